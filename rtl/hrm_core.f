@@ -1,0 +1,14 @@
+-f ${HRM_ROOT}/rtl/hrm_common.f
+${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
+${HRM_ROOT}/rtl/units/hrm_desc_store.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr.sv
+${HRM_ROOT}/rtl/units/hrm_init_tl.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
+${HRM_ROOT}/rtl/units/hrm_tx_fmt.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
+${HRM_ROOT}/rtl/units/hrm_ack_gen.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
+${HRM_ROOT}/rtl/units/hrm_rue.sv
+${HRM_ROOT}/rtl/units/hrm_regs.sv
+${HRM_ROOT}/rtl/top/hrm_top.sv
