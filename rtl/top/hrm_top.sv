@@ -194,6 +194,7 @@ module hrm_top
   desc_t        [3:0] lk_wr_desc, lk_wr_next;
   logic         [1:0] lk_rd_valid, lk_rd_ready, lk_rsp_valid;
   desc_t        [1:0] lk_rd_desc, lk_rsp_next;
+  desc_kind_e   [1:0] lk_rsp_kind;
 
   // Timers, free list and references
   logic     [3:0] tmr_valid, tmr_ready, exp_valid, exp_ready;
@@ -355,7 +356,8 @@ module hrm_top
     .lk_rd_ready_o    (lk_rd_ready),
     .lk_rd_desc_i     (lk_rd_desc),
     .lk_rsp_valid_o   (lk_rsp_valid),
-    .lk_rsp_next_o    (lk_rsp_next)
+    .lk_rsp_next_o    (lk_rsp_next),
+    .lk_rsp_kind_o    (lk_rsp_kind)
   );
 
   // ===========================================================================
@@ -523,6 +525,7 @@ module hrm_top
     .lk_rd_desc_o    (lk_rd_desc[0]),
     .lk_rsp_valid_i  (lk_rsp_valid[0]),
     .lk_rsp_next_i   (lk_rsp_next[0]),
+    .lk_rsp_kind_i   (lk_rsp_kind[0]),
     .lk_wr_valid_o   (lk_wr_valid[2]),
     .lk_wr_ready_i   (lk_wr_ready[2]),
     .lk_wr_desc_o    (lk_wr_desc[2]),
@@ -850,6 +853,7 @@ module hrm_top
     .lk_rd_desc_o     (lk_rd_desc[1]),
     .lk_rsp_valid_i   (lk_rsp_valid[1]),
     .lk_rsp_next_i    (lk_rsp_next[1]),
+    .lk_rsp_kind_i    (lk_rsp_kind[1]),
     .lk_wr_valid_o    (lk_wr_valid[3]),
     .lk_wr_ready_i    (lk_wr_ready[3]),
     .lk_wr_desc_o     (lk_wr_desc[3]),

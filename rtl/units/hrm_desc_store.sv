@@ -66,7 +66,8 @@ module hrm_desc_store
   output logic         [1:0]          lk_rd_ready_o,
   input  desc_t        [1:0]          lk_rd_desc_i,
   output logic         [1:0]          lk_rsp_valid_o,
-  output desc_t        [1:0]          lk_rsp_next_o
+  output desc_t        [1:0]          lk_rsp_next_o,
+  output desc_kind_e   [1:0]          lk_rsp_kind_o    // kind of the next descriptor
 );
 
   assign st_wr_ready_o    = '0;
@@ -86,5 +87,6 @@ module hrm_desc_store
   assign lk_rd_ready_o    = '0;
   assign lk_rsp_valid_o   = '0;
   assign lk_rsp_next_o    = '0;
+  assign lk_rsp_kind_o    = '{default: DK_PUSH};
 
 endmodule

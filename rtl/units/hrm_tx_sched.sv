@@ -55,6 +55,7 @@ module hrm_tx_sched
   output desc_t                lk_rd_desc_o,
   input  logic                 lk_rsp_valid_i,
   input  desc_t                lk_rsp_next_i,
+  input  desc_kind_e           lk_rsp_kind_i,
   output logic                 lk_wr_valid_o,
   input  logic                 lk_wr_ready_i,
   output desc_t                lk_wr_desc_o,
