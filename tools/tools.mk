@@ -1,0 +1,16 @@
+# =============================================================================
+# tools.mk : commands of the team's simulator and synthesis tool
+# =============================================================================
+
+# Simulator: compiles and runs at once, exits 1 on $error or a failed assertion
+SIM          ?= poppy
+SIM_RUN       = $(SIM) sim
+SIM_SEED      = --seed
+SIM_TOP       = --top
+SIM_RAND_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# Synthesis tool: structural checks of the whole design
+SYNTH        ?= gatesyn
+SYNTH_ELAB    = $(SYNTH) lint --rules chip --no-latches --portable
+
+TOOL_CHECK    = command -v $(SIM) >/dev/null && command -v $(SYNTH) >/dev/null
