@@ -1,0 +1,84 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration and models
+# =============================================================================
+
+HRM_ROOT := $(abspath .)
+export HRM_ROOT
+
+include tools/tools.mk
+
+BUILD    ?= build
+BUILDS   := large small
+SEED     ?= 1
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+TOP_CASES  := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.args))))
+KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/tests/known_failures.txt 2>/dev/null)
+
+VERILATOR_WAIVERS := rtl/lint/waivers.vlt
+
+.PHONY: all lint test elab model unit top clean tools-check
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/hrm_$*.f --top-module hrm_top_$*
+	slang --quiet -Weverything -Wno-unused -f rtl/hrm_$*.f --top hrm_top_$*
+
+# -----------------------------------------------------------------------------
+# Tests: unit testbenches, then top-level cases
+# -----------------------------------------------------------------------------
+
+test: unit top
+	@dv/summarize.sh $(BUILD)/test $(KNOWN_FAIL)
+
+unit: $(addprefix $(BUILD)/test/unit_,$(addsuffix .log,$(UNIT_TESTS)))
+
+top: $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(TOP_CASES)))
+
+$(BUILD)/test/unit_%.log: FORCE
+	@mkdir -p $(BUILD)/test
+	@echo "unit $*"
+	@$(SIM_RUN) -f dv/unit/$*/files.f $(SIM_TOP) tb $(SIM_SEED) $(SEED) > $@ 2>&1; echo "exit $$?" >> $@
+
+$(BUILD)/test/top_%.log: FORCE
+	@mkdir -p $(BUILD)/test
+	@echo "top $*"
+	@$(SIM_RUN) -f dv/tb/tb_$(shell sed -n 's/^build=//p' dv/tests/cases/$*.args).f \
+	  -f dv/tests/cases/$*.args $(SIM_TOP) tb $(SIM_SEED) $(SEED) > $@ 2>&1; echo "exit $$?" >> $@
+
+FORCE:
+
+# -----------------------------------------------------------------------------
+# Elaboration by the synthesis tool
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(SYNTH_ELAB) --top hrm_top_$* -f rtl/hrm_$*.f > $(BUILD)/elab/$*.log 2>&1 || \
+	  { cat $(BUILD)/elab/$*.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab/$*.log
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+
+model:
+	model/run.sh model/hrm_msg.m
+	model/run.sh model/hrm_pipe.m
+
+clean:
+	rm -rf $(BUILD)
+
+tools-check:
+	@$(TOOL_CHECK) && command -v verilator >/dev/null && command -v slang >/dev/null || \
+	  { echo "a required tool is missing: see tools/README.rst"; exit 1; }
