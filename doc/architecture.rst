@@ -1,0 +1,567 @@
+.. ============================================================================
+.. architecture.rst : units, pipelines, RAMs and budgets
+.. ============================================================================
+
+====================================
+Hermanus-RDMA architecture
+====================================
+
+The block is built around two per-connection context stores, ``tx_ctx`` for the
+sending side and ``rx_ctx`` for the receiving side, and a pool of packet
+descriptors. Every decision about a connection is a read-modify-write of its
+entry in one of the stores, and the stores serialize those updates, so units
+never hold private copies of connection state. Descriptors carry a packet from
+allocation to release and sit on linked lists whose heads and tails live in
+``tx_ctx``. Payload is never stored. The transmit formatter reads it from host
+memory for every send, and receive buffers hold it only until the ULP takes it.
+
+This document describes the design. The ports, wire format and behaviour are
+specified in the Hermanus-RDMA interface specification, whose section numbers
+are cited below as "spec".
+
+1 Block diagram
+===============
+
+The units and their main paths are shown below. Arrows carry packets, commands
+or events. Every unit reaches the context stores, the descriptor store and the
+timer manager through arbitrated client ports, drawn as one box.
+
+::
+
+          initiator ULP                                  target ULP
+    push   pull   completion   pull payload     request   response   release
+     |      |         ^             ^              ^          |          ^
+     v      v         |             |              |          v          |
+   +-----------------------------------+       +------------------------------+
+   | hrm_init_tl                       |       | hrm_tgt_tl                   |
+   | intake, RSN, completion order,    |       | delivery, push slots, CIE    |
+   | pull data match                   |       | records, parked pulls        |
+   +-----------------------------------+       +------------------------------+
+     | append      ^ completion  ^ pull data      ^ target       | pull
+     |             | events      | class          | class        | responses
+     v             |             |                |              v
+   +--------------------------------------------------------------------------+
+   |  tx_ctx and rx_ctx (hrm_ctx_store)    hrm_desc_store    hrm_timer_mgr      |
+   +--------------------------------------------------------------------------+
+     | wake, pick         ^ release, walk                     ^ admission
+     v                    |                                   |
+   +-----------------+  +-----------------+  ACK, NACK  +-------------------+
+   | hrm_tx_sched    |<-| hrm_ack_proc    |<------------| hrm_rx_parse      |<-- RX
+   | ring, pacer,    |  | release, RACK,  |             | checks, admission,|
+   | retx queue, WRR |  | RTO, NACK, sync |             | class buffers     |
+   +-----------------+  +-----------------+             +-------------------+
+     |         ^              | events                      | ACK and NACK
+     |         |              v                             | requests
+     |         |        +-----------------+                 v
+     |         +--------| hrm_rue         |           +-------------------+
+     |         results  | windows, pacing |           | hrm_ack_gen       |
+     | tx_cmd           +-----------------+           | BACK, EACK, NACK  |
+     v                                                +-------------------+
+   +-----------------+       control packets                |
+   | hrm_tx_fmt      |<-------------------------------------+
+   | reads, headers, |
+   | timestamps      |<-- AXI4 read data (host memory)
+   +-----------------+
+     |
+     v
+     TX
+
+   hrm_regs (AXI4-Lite, commands, events, statistics) reaches the stores,
+   the scheduler, the rate-update engine and the timer manager.
+
+2 Units
+=======
+
+The units are listed below. Each unit may be split into submodules past about
+600 lines of logic.
+
+=============================  ==============  =====================================================
+Unit                           Module          Job
+=============================  ==============  =====================================================
+Connection context store       hrm_ctx_store   Generic store, instantiated as tx_ctx and rx_ctx. Two
+                                               banks by connection bit 0, each a 1R1W RAM with its
+                                               own pipeline and a 32-entry write-through cache,
+                                               client arbitration, read-modify-write with
+                                               forwarding, a per-connection lock, and the init
+                                               sweep.
+Descriptor store               hrm_desc_store  POOL descriptors in RAMs split by writer (static,
+                                               PSN, send time, ack marks), the link RAM and the kind
+                                               RAM.
+Initiator transaction layer    hrm_init_tl     Intake from the push and pull streams, request
+                                               checks, RSN assignment, queue append, pull cap, pull
+                                               data matching, completion ordering in its own RAM,
+                                               error completions.
+Target transaction layer       hrm_tgt_tl      Delivery to the target ULP, push slots and CIE
+                                               records, pull responses, parked pulls and
+                                               re-delivery, target timer, releases.
+Transmit scheduler             hrm_tx_sched    Eligible ring, pacer wheel, window, congestion and
+                                               pacing checks, PSN assignment, retransmission queue
+                                               with strict priority, weighted round robin, parameter
+                                               RAM.
+Transmit formatter             hrm_tx_fmt      AXI4 read engine, payload realignment, headers of
+                                               every type, send and hold timestamps, control-packet
+                                               queue, flow label and abort on TUSER.
+Receive parser                 hrm_rx_parse    Header decode, generation and window checks, bitmaps,
+                                               ordered admission, admission credits, dispatch to
+                                               three class buffers.
+Acknowledgment generator       hrm_ack_gen     Coalescing by count and timer, BACK or EACK build,
+                                               NACK build with rate limits.
+Acknowledgment processor       hrm_ack_proc    Cumulative release, EACK marks, RACK-TLP, RTO with
+                                               backoff, NACK handling, go-back, resynchronization,
+                                               retry limit, delay samples, teardown walk.
+Timer and reclamation manager  hrm_timer_mgr   Three-level timer wheel, descriptor free list with
+                                               the target reserve, reference counting and freeing.
+Rate-update engine             hrm_rue         Event queue, per-connection state RAM, delay-based
+                                               window computation, pacing gap, repathing.
+Register block                 hrm_regs        AXI4-Lite slave, configuration, connection commands,
+                                               error-event queue and interrupt, statistics.
+=============================  ==============  =====================================================
+
+3 Pipelines
+===========
+
+3.1 Clock budget
+----------------
+
+A pipeline stage holds at most one 32-bit add or compare (1.1 ns at the slow
+corner) or one 16x16 multiply (1.5 ns) within the 1.876 ns period. RAM reads
+take a full stage for the address and one for the data. Every read-modify-write
+loop that must sustain back-to-back updates of one connection closes in at most
+two cycles with forwarding (CTX_RMW_GAP = 2). A longer modify takes the
+connection's lock, and a request to a locked connection waits.
+
+3.2 Context store
+-----------------
+
+A request enters the bank selected by connection bit 0. The bank arbiter grants
+one client per cycle, the lower client number first, with age-based promotion so
+no client starves. A granted request checks the bank's 32-entry cache and the
+in-flight write queue in one stage, reads the RAM in the next two, and returns
+the newest value (forwarded from a write in flight if one matches). The client
+writes back exactly two cycles after the response, or takes a lock and writes
+back later. Another client's request for a connection with an update in flight
+is held in the bank until the write, so updates to one connection never overlap.
+Each bank sustains one update per cycle, so a store sustains two.
+
+3.3 Receive path
+----------------
+
+The parser accepts one beat per cycle. It extracts the header from the first
+beats (one beat for every header in the large build, up to three for an EACK in
+the small build) and holds the packet in a hold FIFO of one MTU plus the
+pipeline depth until its last beat shows ``sec_err``. Only then does it issue
+the ``rx_ctx`` read-modify-write, so a rejected packet leaves no trace. The
+modify stage applies the generation check, the window and duplicate checks, the
+ordered RSN rule, the RNR block and the admission credits, and marks the bitmaps
+in the same update. An admitted data or request packet then streams from the
+hold FIFO into its class buffer, and an ACK or NACK goes to the ACK class. A new
+packet can start every two cycles, and a short ACK reaches the acknowledgment
+processor about six cycles after its last beat.
+
+3.4 Transmit path
+-----------------
+
+A pick locks the connection in ``tx_ctx``, reads its scheduler parameters,
+checks the windows, cwnd and the pacing time, assigns PSNs for up to its weight
+in packets, pops the pending queue, appends to the outstanding list, takes the
+send reference and issues one ``tx_cmd_t`` per packet. The formatter reads the
+static descriptor fields, issues AXI4 bursts against its credit, realigns the
+read data from its host offset to byte 64 of the packet, and merges the header.
+The send time is written into the header and the time RAM as the first beat
+leaves. Control packets from the acknowledgment generator take the port at
+packet boundaries and alternate with data so neither starves. After the last
+host read of a packet the formatter reports ``tx_done_t`` and drops the send
+reference.
+
+3.5 Rate-update engine
+----------------------
+
+The engine takes one event per cycle into a queue. Its pipeline reads the
+connection's state, computes both delays against their targets, looks up the
+reciprocals of the window and the delay from constant tables, applies the
+additive or multiplicative step with 16x16 multiplies split over stages, clamps,
+and writes the state back. It is at most 32 cycles deep. A second event for a
+connection already in the pipeline waits for the first one's write, and events
+of other connections pass it. The result goes to the scheduler's parameter RAM
+in two cycles and wakes the connection when it is blocked on cwnd.
+
+4 State and RAMs
+================
+
+4.1 Context words
+-----------------
+
+A ``tx_ctx`` entry (``tx_ctx_t``, 492 bits) holds the connection state and
+generation, the peer's connection ID, flow label, weight and windows, the next
+RSN, the five list heads and tails (pushes, unordered pulls, pull responses, and
+the request and data outstanding lists), the pull count, the next and oldest
+unacknowledged PSN of both windows, the scheduler state, the retransmission
+marks used by Karn's rule, the RACK time and PSN, the RTO backoff and retry
+count, the probe state and the oldest unacknowledged RSN.
+
+An ``rx_ctx`` entry holds ``rx_ctx_t`` (369 bits), the parked-pull head (26
+bits), the request bitmap (REQ_WIN bits) and the data ack and rx bitmaps
+(DATA_WIN bits each): 971 bits in the large build and 683 in the small build.
+The bitmaps are circular, PSN p being bit p mod WIN, and the unit that advances
+a base clears the bits it passes. ``rx_ctx_t`` holds the state and generation,
+the peer's connection ID, windows, both bases, the expected RSN, the RNR block
+and its highest refused RSN, the count of CIE records held, the coalescing count
+and echo fields, and the NACK rate-limit times. The parked-pull head (valid, RSN
+and delay-passed flag) is kept in the same word, so that the update that
+advances the expected RSN sees it.
+
+4.2 Descriptor store
+--------------------
+
+A descriptor's fields are split by writer, so each RAM has one write port:
+static fields written at allocation (``desc_static_t``, 341 bits), PSN and
+window written by the scheduler at a pick (25 bits), the send time written by
+the formatter (32 bits), and the ack and lost marks written by the
+acknowledgment processor (2 bits). The link RAM holds each descriptor's next
+pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
+returns the kind of the next descriptor with every link read, so a list pop
+learns the new head's kind without a second read. A read accepted after a write
+to the same index returns the written value.
+
+4.3 RAM sizes
+-------------
+
+The RAMs of each build are listed below. Widths marked "about" are set by the
+unit that owns the RAM. Arrays over 4,096 bits sit behind ``hrm_ram_1r1w`` or
+``hrm_ram_1p``. ASAP7 provides 1R1W only as small register-file macros, so the
+full-size arrays are synthesized with macros as black boxes for timing and laid
+out at reduced sizes.
+
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
+|                       | large             |                 | small             |                |
++=======================+===================+=================+===================+================+
+| tx_ctx (2 banks)      | 16,384 x 492      | 8,060,928       | 1,024 x 492       | 503,808        |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| rx_ctx (2 banks)      | 16,384 x 971      | 15,908,864      | 1,024 x 683       | 699,392        |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Descriptor static     | 4,096 x 341       | 1,396,736       | 1,024 x 341       | 349,184        |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Descriptor PSN, time, | 4,096 x 61        | 249,856         | 1,024 x 61        | 62,464         |
+| ack, kind             |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Descriptor link       | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Completion order, per | 16,384 x 25       | 409,600         | 1,024 x 21        | 21,504         |
+| connection            |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Completion order, per | 4,096 x 25        | 102,400         | 1,024 x 23        | 23,552         |
+| descriptor            |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Timer entries (3 per  | 53,248 x about 75 | 3,993,600       | 4,096 x about 67  | 274,432        |
+| connection, 1 per     |                   |                 |                   |                |
+| descriptor)           |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Rate-update state     | 16,384 x about    | 2,162,688       | 1,024 x about 132 | 135,168        |
+|                       | 132               |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Scheduler parameters  | 16,384 x about    | 1,703,936       | 1,024 x about 104 | 106,496        |
+|                       | 104               |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Scheduler ring and    | 16,384 x 14       | 229,376         | 1,024 x 10        | 10,240         |
+| pacer links           |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Parked pulls, per     | 16,384 x about 49 | 802,816         | 1,024 x about 45  | 46,080         |
+| connection            |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Receive hold FIFO and | 516,096           | 516,096         | 516,096           | 516,096        |
+| three class buffers   |                   |                 |                   |                |
+| (7 MTU)               |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Total                 |                   | about 35.6 Mbit |                   | about 2.8 Mbit |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+
+Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
+with their CIE records (connection, generation, PSN, code), the timer wheel
+heads (3 x 256 per level), the 64-entry event queue and the statistics counters.
+
+5 Lists, references and freeing
+===============================
+
+``tx_ctx`` holds per connection the head and tail of three pending queues and
+two outstanding lists. Pushes wait in ``push_q``. On an ordered connection pulls
+wait there as well, so first transmissions stay in RSN order, and a flag in the
+entry tells whether the head is a pull. Pulls of unordered connections wait in
+``pull_q``, and target pull responses in ``pdata_q``. Sent packets sit on
+``req_out`` or ``data_out`` in PSN order. An append or a pop is done under the
+connection's lock, with the link write or read completed before the unlock. Only
+the scheduler pops pending queues and appends to outstanding lists, and only the
+acknowledgment processor pops or walks outstanding lists, one descriptor per
+cycle.
+
+A descriptor is allocated with two references, its list place and its open
+transaction, and a send reference is counted up for every queued send or
+retransmission. The list reference is dropped by the cumulative release (or by
+teardown, or by the target layer for a pull descriptor that never reaches
+``pdata_q``). The transaction reference is dropped by the initiator layer when
+it emits the completion record, and by the target layer once its ULP has
+answered. The send count falls when the formatter finishes a packet's reads. The
+timer manager serializes all reference messages and frees a descriptor, exactly
+once, when both references are dropped and the send count is zero. A free of a
+descriptor that carried a pull response produces the release on the target
+release stream. A push that is completed must also wait for its send count to
+reach zero before its completion record is emitted, which the timer manager
+signals to the initiator layer.
+
+The free list hands out never-used indices from a counter before recycled ones,
+so it needs no sweep after reset. Initiator allocations stop when the free count
+reaches the target reserve, and initiator pulls stop at the pull cap.
+
+6 Transaction layers
+====================
+
+The initiator layer checks each request against ``tx_ctx`` (open state,
+generation, length), answers a failed check at once with CPL_BAD_REQ, and
+otherwise allocates a descriptor, writes its static fields and appends it under
+the lock with the next RSN. Its own completion-order RAM keeps each connection's
+open transactions in RSN order (head and tail per connection, a link and a
+record per descriptor). A completion event writes the record, and on an ordered
+connection records leave from the head only, so a later transaction that
+completes first waits. Pull data is matched by the echoed handle (a static read
+that compares connection, generation, RSN and kind), streamed to the ULP and
+then acknowledged, even when it is stale.
+
+The target layer delivers the target class buffer in order. A push is given a
+push slot (its handle) from TGT_SLOTS, which the parser has already reserved as
+an admission credit. The slot holds connection, generation and PSN and becomes
+the CIE record if the ULP answers TRSP_CIE. A retransmitted push whose PSN is
+received but not data-acknowledged is looked up in the slots by connection and
+PSN in one cycle, and a CIE record answers it with NACK_CIE. A pull is given a
+descriptor at admission. An accepted pull response is written into that
+descriptor and appended to ``pdata_q``. A pull refused with RNR is parked on a
+per-connection list in RSN order, with its re-delivery timer armed. When the
+timer fires, the pull's delay-passed flag is set, in ``rx_ctx`` when the pull is
+the head. The update that finds the expected RSN equal to the head's RSN with
+the flag set, whether it advanced the RSN or set the flag, re-delivers the pull,
+steps the expected RSN past it and loads the next parked head.
+
+7 Acknowledgment and retransmission
+===================================
+
+The acknowledgment generator builds an ACK on a threshold, an immediate request
+or a coalescing-timer expiry. It reads ``rx_ctx``, rotates the circular bitmaps
+into the EACK layout starting at base + 1, resets the count and hands a header
+image to the formatter, which inserts the hold time as the first beat leaves.
+NACK requests carry their fields and pass the rate limit in the same update.
+
+The acknowledgment processor locks ``tx_ctx`` for each ACK. It walks the
+outstanding lists from their heads to the reported bases, dropping the list
+reference of each descriptor and emitting CPL_OK events for pushes, then applies
+the EACK marks to the descriptors covered. Loss detection continues the walk
+only up to the first packet sent after the newest one reported received, so a
+walk visits at most the window. It computes the delay sample unless the echoed
+PSN is at or below the window's retransmission mark, sends the event to the
+rate-update engine, re-arms the retransmission timer and wakes the connection if
+a window opened. A NACK is validated by reading the static and PSN fields of the
+named descriptor. Go-back (OOS), RTO and resynchronization walk the lists and
+queue retransmissions in RSN order, each with its send reference taken before
+the command leaves. Teardown walks every list of the connection, completes its
+initiator transactions with CPL_CLOSED, drops list references, and writes the
+closed state with the next generation. The target layer releases the
+connection's parked pulls from its own list in the same command.
+
+8 Timers
+========
+
+The timer manager runs a three-level wheel with 256 slots per level and a tick
+of 2^tick_shift ns, so the wheel spans 2^24 ticks. Each timer object has one
+entry in doubly linked slot lists with separate next and prev RAMs, so an entry
+is unlinked and relinked in one operation. An object moved to an earlier time is
+moved at once. One moved to a later time stays where it is, and when it fires
+early its owner re-arms it for the current expiry, which keeps moves rare on the
+per-ACK path. Objects per connection are the retransmission timer (earliest of
+RTO, probe and reorder), the RNR retry timer and the coalescing timer. Each
+descriptor has one object, used for the pull transaction timeout, the target
+timer or the re-delivery delay. Entries carry the generation. Expiries reach
+their owners one per cycle and cascading moves one entry per cycle. A
+per-connection expiry whose generation differs from the context is ignored by
+its owner, and a descriptor expiry of an old generation makes the target layer
+release the descriptor silently.
+
+9 Budgets
+=========
+
+9.1 Context-store updates
+-------------------------
+
+The receive path must sustain one packet every two cycles with random
+connections, and each store sustains two updates per cycle. The demand of a
+stream of pushes at that rate is shown below.
+
++--------------------------------+-----------------------------------+-----------------------------+
+| Store                          | Updates per push                  | Per cycle at one packet per |
+|                                |                                   | two cycles                  |
++================================+===================================+=============================+
+| rx_ctx (target)                | Admission 1, ULP acceptance 1,    | 1.06 to 1.5 of 2            |
+|                                | ACK build 1/REG_ACK_THR (1 when   |                             |
+|                                | immediate)                        |                             |
++--------------------------------+-----------------------------------+-----------------------------+
+| tx_ctx (initiator)             | Intake 1, pick at most 1, ACK     | 1.06 to 1.5 of 2            |
+|                                | processing 1/REG_ACK_THR (1 when  |                             |
+|                                | immediate)                        |                             |
++--------------------------------+-----------------------------------+-----------------------------+
+| tx_ctx (target, pull response) | Append 1, pick at most 1, ACK     | At most 1.5 of 2            |
+|                                | processing at most 1              |                             |
++--------------------------------+-----------------------------------+-----------------------------+
+
+Register commands and timer-driven ACKs share the remaining quarter. The
+rate-update engine and the completion order use their own RAMs and add nothing
+to either store.
+
+9.2 Other budgets
+-----------------
+
+The remaining budgets are listed below.
+
+=======================  ===========================================================================
+Item                     Figure
+=======================  ===========================================================================
+Transmit goodput, large  4 KB payload and a 64-byte header are 33 beats of 128 bytes, at most 529
+                         Gb/s against 380 Gb/s (95% of 400).
+Transmit goodput, small  130 beats of 32 bytes, at most 134 Gb/s against 95 Gb/s.
+AXI4 read                128 KB outstanding covers 2.6 us (1,398 cycles) of read latency at 400
+                         Gb/s. 32 KB covers the same at 100 Gb/s. 64 bursts cover 4 KB payloads
+                         split at 4 KB boundaries.
+Rate-update latency      Parse 6, tx_ctx update 8, queue and engine 32 and parameter write 2 make
+                         about 50 cycles, and about 82 for an event that waits behind one of its own
+                         connection, against 100.
+Descriptor pool          4,096 x 256 B = 1 MB against 400 KB for 8 us at 400 Gb/s. Small build 256
+                         KB against 100 KB.
+ACK bound                Request to first beat within 64 cycles, of which the rx_ctx update takes
+                         about 8 and the header build 4.
+Init sweep               NUM_CONN / 2 writes per bank, in parallel in both stores, and NUM_CONN
+                         writes of the rate-update state. 16,384 cycles large.
+=======================  ===========================================================================
+
+10 Context-store and RAM updates per packet
+===========================================
+
+The accesses made for each step of a push and a pull are listed below, for every
+store and RAM. I is the initiator, T the target. RMW is a read-modify-write,
+LOCK a locked update, R a read and W a write.
+
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Step                 | tx_ctx          | rx_ctx | Descriptor RAMs       | Other RAMs             |
++======================+=================+========+=======================+========================+
+| Push or pull intake  | 1 LOCK          | none   | static W, link W when | order RAM 1 RMW and    |
+| (I)                  |                 |        | the queue is not      | link W. Pull: timer    |
+|                      |                 |        | empty, kind W         | arm                    |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Pick (I or T)        | 1 LOCK per pick | none   | PSN W per packet,     | scheduler parameters   |
+|                      |                 |        | link R (pop), link W  | R, ring link W         |
+|                      |                 |        | (append)              |                        |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Send (I or T)        | none            | none   | static R, time W      | none                   |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| PUSH_DATA admission  | none            | 1 RMW  | none                  | push slot W (flops)    |
+| (T)                  |                 |        |                       |                        |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Push acceptance (T)  | none            | 1 RMW  | none                  | push slot free (flops) |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| PULL_REQ admission   | none            | 1 RMW  | none                  | free list pop, timer   |
+| (T)                  |                 |        |                       | arm at delivery        |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Pull response (T)    | 1 LOCK          | none   | static W, link W      | timer cancel           |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| PULL_DATA admission  | none            | 1 RMW  | none                  | none                   |
+| (I)                  |                 |        |                       |                        |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Pull data handover   | none            | 1 RMW  | static R              | order RAM 1 RMW, timer |
+| (I)                  |                 |        |                       | cancel                 |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| ACK build (T or I)   | none            | 1 RMW  | none                  | timer arm or cancel    |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| ACK processing       | 1 LOCK          | none   | per descriptor        | rate-update state RMW, |
+| (sender)             |                 |        | walked: PSN R, link   | scheduler parameters   |
+|                      |                 |        | R, time R, ack R and  | W, timer move          |
+|                      |                 |        | W                     |                        |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| NACK processing      | 1 LOCK          | none   | static R, PSN R       | timer arm (RNR)        |
+| (sender)             |                 |        |                       |                        |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Completion (I)       | none            | none   | static R              | order RAM 1 RMW        |
++----------------------+-----------------+--------+-----------------------+------------------------+
+| Descriptor free      | none            | none   | none                  | free list push         |
++----------------------+-----------------+--------+-----------------------+------------------------+
+
+11 Internal interfaces
+======================
+
+11.1 Conventions
+----------------
+
+Every internal channel is valid/ready, with the payload held stable while valid
+is high and valid never waiting for ready. Message structs come from ``hrm_pkg``
+and use the widest legal widths (14 connection bits, 12 descriptor bits). A unit
+uses only the build's own low bits and asserts that the rest are zero. Internal
+times are the low 32 bits of ``ts_i``. Configuration reaches every unit as one
+``cfg_t`` from the register block. Each unit reports statistics as one-cycle
+increment strobes per counter and error events as one-cycle strobes with an
+``err_evt_t``, and the register block counts and queues them. Every ULP and
+network port holds ready low until the init sweep of all stores has ended.
+
+11.2 Context stores
+-------------------
+
+A client issues one of four operations on a connection. CTX_READ returns the
+entry. CTX_RMW returns it and the client writes back exactly two cycles after
+the response, or skips the write in that cycle. CTX_LOCK returns it and holds
+the connection until the client's write, in any later cycle. CTX_WRITE writes
+without a response. Responses come back in request order per client with no
+backpressure. A client that issues back-to-back RMWs on one connection may get a
+response that lacks its own write still in flight, so it forwards its own newer
+value. Clients of ``tx_ctx`` are, in priority order, the acknowledgment
+processor, the scheduler, the target layer, the initiator layer and the register
+block. Clients of ``rx_ctx`` are the parser, the target layer, the
+acknowledgment generator and the register block.
+
+11.3 Descriptor store
+---------------------
+
+The static RAM has two writers (initiator and target layer) and four readers
+(formatter, initiator layer, target layer, acknowledgment processor), each with
+a request and an in-order response. The PSN RAM has the scheduler as its only
+writer, which is never stalled. The time RAM is written by the formatter and
+read by the acknowledgment processor, and the ack RAM is private to the
+acknowledgment processor. The link RAM has four writers (both transaction
+layers, scheduler, acknowledgment processor) and two readers (scheduler and
+acknowledgment processor), and each link read also returns the kind of the
+descriptor it points to.
+
+11.4 Scheduler, formatter and acknowledgment loop
+-------------------------------------------------
+
+A unit that adds work to an idle or blocked connection, or opens its window,
+sets the connection's scheduler state to the ring in its own ``tx_ctx`` update
+and sends a wake message to the scheduler, which appends the connection to its
+ring. Only the scheduler moves a connection off the ring. Retransmissions arrive
+from the acknowledgment processor as complete commands (``retx_req_t``) with the
+send reference already taken and are forwarded ahead of new picks. The formatter
+takes ``tx_cmd_t`` for data-path packets and ``ctrl_pkt_t`` header images for
+BACK, EACK, NACK and full RESYNC, and reports ``tx_done_t`` with a read-error
+flag after each packet's last host read.
+
+The parser sends admitted packets to the target class (``rx_pkt_meta_t`` per
+beat), the pull data class and the ACK class (``rx_ctrl_t`` with the arrival
+time). The target and initiator layers report acceptances (``accept_t``) that
+set ack bits in ``rx_ctx``. Requests to the acknowledgment generator
+(``ack_req_t``) carry a reason: threshold, immediate, timer or NACK with its
+fields. The acknowledgment processor sends completion events (``cpl_evt_t``) to
+the initiator layer, rate-update events (``rue_evt_t``) to the engine, and
+reference messages (``ref_msg_t``) to the timer manager, which answers with
+``freed`` pulses. Timer commands (``tmr_cmd_t``) arm, move or cancel an object
+by kind, index and generation, and expiries (``tmr_exp_t``) return to the owner.
+
+11.5 Register block
+-------------------
+
+SETUP writes both context entries from the command arguments, sets the scheduler
+parameters and initializes the rate-update state. TEARDOWN is handed to the
+acknowledgment processor's list walker, and the register block writes the closed
+receive state with the next generation. Commands are refused while the init
+sweep runs or while another command is busy.

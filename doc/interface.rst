@@ -1,0 +1,1727 @@
+.. ============================================================================
+.. interface.rst : ports, wire format, semantics and registers
+.. ============================================================================
+
+=====================================
+Hermanus-RDMA interface specification
+=====================================
+
+Hermanus-RDMA is a reliable transport engine for RDMA and NVMe-over-fabric
+traffic. It sits between upper-layer protocol (ULP) logic and the packet
+security engine of a NIC and carries transactions over connections to a peer
+instance. A transaction is a push (the initiator sends data) or a pull (the
+initiator asks the target for data), and it is numbered by a request sequence
+number (RSN). A transaction is one request packet and, for a pull, one response
+packet. Packets are numbered by packet sequence numbers (PSN) in two sliding
+windows per direction: the request window carries pull requests, and the data
+window carries push data and pull data, so a stalled pull request never blocks
+data. The receiver acknowledges with coalesced basic ACKs and extended ACKs that
+carry bitmaps, and refuses packets with NACKs. The sender retransmits
+selectively and is paced per connection by a delay-based rate-update engine. The
+block keeps no payload copy and reads payload from host memory for every
+transmission, first or repeated.
+
+This document specifies everything seen at the ports and registers of
+``hrm_top``. The design is described in the Hermanus-RDMA architecture document.
+The protocol follows the transaction and packet-delivery sublayers summarized in
+the Transport overview article. Field layouts, opcodes and bitmap widths are
+this design's own.
+
+1 Overview
+==========
+
+1.1 Boundaries
+--------------
+
+The block has three boundaries, shown below. All ports are in the ``clk_i``
+domain.
+
+::
+
+      ULP logic (RDMA, NVMe)                       Control
+   +---------------------------+           +-------------------+
+   | initiator     | target    |           | AXI4-Lite, irq_o  |
+   | push, pull    | request   |           | ts_i (64-bit ns)  |
+   | completion    | response  |           +---------+---------+
+   | pull payload  | release   |                     |
+   +-------+-------+-----+-----+                     |
+           |             |                           |
+   +-------+-------------+---------------------------+-------+
+   |                         hrm_top                         |
+   |   transaction layer (initiator, target)                 |
+   |   packet-delivery layer (windows, ACK, retransmission,  |
+   |   rate update, scheduler)                               |
+   +-------+-----------------------------+-------------------+
+           |                             |
+   +-------+-------+            +--------+------------------+
+   | AXI4 read     |            | AXI4-Stream TX and RX     |
+   | host memory   |            | security engine, MAC      |
+   +---------------+            +---------------------------+
+
+1.2 Terms
+---------
+
+The following terms have a fixed meaning in this document.
+
+==================  ================================================================================
+Term                Meaning
+==================  ================================================================================
+initiator           The end of a connection that issues a transaction.
+target              The end that serves it. Each instance is initiator and target at once.
+received            A data or request packet that passed the receive checks and admission. It is
+                    marked in the receiver's rx bitmap.
+data-acknowledged   A received data-window packet that is finished at the receiver: a push accepted
+                    by the target ULP, pull data handed to the initiator ULP or discarded as stale,
+                    or a filled PSN. It is marked in the ack bitmap.
+acknowledged        For a request-window packet, received. For a data-window packet,
+                    data-acknowledged.
+descriptor          One of POOL entries that holds a packet from allocation until all references to
+                    it have ended.
+filling RESYNC      A RESYNC that takes the place of one PSN (and the RSN it carried) with no
+                    delivery to a ULP.
+full RESYNC         A RESYNC that gives an unsynchronized receiver the sender's window bases and
+                    RSN.
+ordered connection  A connection whose target delivers requests in RSN order and whose initiator
+                    completes them in RSN order.
+==================  ================================================================================
+
+2 Parameters and builds
+=======================
+
+All sizes are parameters of ``hrm_top``, listed below. NUM_CONN, POOL, DATA_WIN
+and REQ_WIN must be powers of two.
+
+=============  ================  =======  ======  ==================================================
+Parameter      Range             Large    Small   Meaning
+=============  ================  =======  ======  ==================================================
+NUM_CONN       64 to 16,384      16,384   1,024   Connections.
+POOL           64 to 4,096       4,096    1,024   Packet descriptors, pending and in flight.
+DATA_WIN       64 to 1,024       256      128     Largest data window, packets.
+REQ_WIN        32 to 256         64       32      Largest request window, packets.
+DATA_W         256, 512, 1,024   1,024    256     Width of AXI4-Stream, AXI4 read data and ULP
+                                                  payload, bits.
+MTU            128 to 9,216      9,216    9,216   Largest packet including its 64-byte header,
+                                                  bytes. A multiple of 32.
+READ_CREDIT_B  4,096 to 131,072  131,072  32,768  Bytes of AXI4 read data outstanding.
+TGT_SLOTS      16 to 255         64       64      Push slots at the target, which are also the CIE
+                                                  records (section 9.4).
+=============  ================  =======  ======  ==================================================
+
+Only the two builds are shipped, as the wrappers ``hrm_top_large`` and
+``hrm_top_small``. They have the ports of ``hrm_top`` and fix the parameters as
+listed. The large build carries 400 Gb/s per direction and the small build 100
+Gb/s. The largest payload of one packet is MTU - 64 bytes (9,152 bytes in both
+builds). Message fields on the ULP ports have the width of the largest build
+(CONN_W = 14 connection bits, DESC_W = 12 descriptor bits). A connection index
+at or above NUM_CONN is treated as a closed connection.
+
+3 Clock, reset and time
+=======================
+
+``clk_i`` is the only clock. It runs at 533 MHz (period 1.876 ns). At that clock
+the 1,024-bit datapath carries 546 Gb/s raw and the 256-bit datapath 136 Gb/s.
+
+``rst_ni`` is an asynchronous active-low reset. It asserts the internal reset at
+once and is released through a two-stage synchronizer, so the internal reset
+ends at the second rising edge of ``clk_i`` after ``rst_ni`` rises. Section 13
+gives the behaviour after reset.
+
+``ts_i`` is a 64-bit count of nanoseconds in the ``clk_i`` domain. It must never
+decrease and is expected to follow real time. The block writes it into packets
+as send times and uses its low 32 bits for all internal times, so each
+configured interval must be shorter than 2^31 ns (2.1 s). Times in the two
+instances of a connection need not be related.
+
+4 Ports
+=======
+
+All streams are valid/ready. A transfer happens in a cycle in which valid and
+ready are both high. Once valid is high, it stays high and the payload stays
+stable until the transfer. Ports of a struct type carry the types of the package
+``hrm_pkg``, whose fields are listed in section 4.7 in declaration order, most
+significant first.
+
+4.1 Clock, reset and time
+-------------------------
+
+The global inputs are listed below.
+
+======  ===  =====  ===============================
+Port    Dir  Width  Description
+======  ===  =====  ===============================
+clk_i   in   1      Core clock, 533 MHz.
+rst_ni  in   1      Asynchronous reset, active low.
+ts_i    in   64     Time in nanoseconds.
+======  ===  =====  ===============================
+
+4.2 Initiator streams
+---------------------
+
+The initiator ULP issues pushes and pulls on two separate request streams, so a
+pull that cannot be accepted never blocks a push at the port. It receives one
+completion record per transaction and the payload of each successful pull.
+
+=================  ===  ================  ==============================================
+Port               Dir  Width             Description
+=================  ===  ================  ==============================================
+ini_push_valid_i   in   1                 Push request valid.
+ini_push_ready_o   out  1                 Push request accepted.
+ini_push_i         in   ini_req_t         Push request.
+ini_pull_valid_i   in   1                 Pull request valid.
+ini_pull_ready_o   out  1                 Pull request accepted.
+ini_pull_i         in   ini_req_t         Pull request. The address field is ignored.
+ini_cpl_valid_o    out  1                 Completion record valid.
+ini_cpl_ready_i    in   1                 Completion record taken.
+ini_cpl_o          out  ini_cpl_t         Completion record.
+ini_pdata_valid_o  out  1                 Pull payload beat valid.
+ini_pdata_ready_i  in   1                 Pull payload beat taken.
+ini_pdata_data_o   out  DATA_W            Payload. Byte 0 of a beat is bits 7:0.
+ini_pdata_keep_o   out  DATA_W/8          Valid bytes of the beat.
+ini_pdata_last_o   out  1                 Last beat of one pull's payload.
+ini_pdata_meta_o   out  ini_pdata_meta_t  Connection and tag, constant over the payload.
+=================  ===  ================  ==============================================
+
+4.3 Target streams
+------------------
+
+The target ULP receives each delivered push (with its payload) and pull request
+on one stream, answers each on the response stream, and learns on the release
+stream when the host buffer of a pull response may be reused.
+
+===============  ===  ==============  ==============================================================
+Port             Dir  Width           Description
+===============  ===  ==============  ==============================================================
+tgt_req_valid_o  out  1               Target request beat valid.
+tgt_req_ready_i  in   1               Target request beat taken.
+tgt_req_data_o   out  DATA_W          Push payload. Byte 0 of a beat is bits 7:0.
+tgt_req_keep_o   out  DATA_W/8        Valid bytes of the beat. All zero for a pull request or an
+                                      empty push.
+tgt_req_last_o   out  1               Last beat of one request.
+tgt_req_meta_o   out  tgt_req_meta_t  Request description, constant over the request.
+tgt_rsp_valid_i  in   1               Target response valid.
+tgt_rsp_ready_o  out  1               Target response accepted.
+tgt_rsp_i        in   tgt_rsp_t       Target response.
+tgt_rel_valid_o  out  1               Release valid.
+tgt_rel_ready_i  in   1               Release taken.
+tgt_rel_o        out  tgt_rel_t       Handle and connection of a pull response whose buffer may be
+                                      reused.
+===============  ===  ==============  ==============================================================
+
+A payload of n bytes occupies ceil(n / (DATA_W/8)) beats. All beats but the last
+have all keep bits set, and the last has keep bits 0 to k-1 set for the k bytes
+it holds. A pull request and a push of length 0 are one beat with keep all zero
+and last set. The pull payload stream carries nothing for a pull of length 0 or
+a pull that completes in error.
+
+4.4 Host-memory read port
+-------------------------
+
+The block reads payload through an AXI4 read master with one ID. Write channels
+are absent.
+
+===============  ===  ======  ======================================================================
+Port             Dir  Width   Description
+===============  ===  ======  ======================================================================
+m_axi_arvalid_o  out  1       Read address valid.
+m_axi_arready_i  in   1       Read address accepted.
+m_axi_arid_o     out  1       Read ID, always 0.
+m_axi_araddr_o   out  64      Byte address, aligned down to DATA_W/8 bytes.
+m_axi_arlen_o    out  8       Beats in the burst minus one.
+m_axi_arsize_o   out  3       log2(DATA_W/8).
+m_axi_arburst_o  out  2       INCR (01).
+m_axi_rvalid_i   in   1       Read data valid.
+m_axi_rready_o   out  1       Read data taken. May be low while the TX port is stalled.
+m_axi_rid_i      in   1       Read ID. Ignored.
+m_axi_rdata_i    in   DATA_W  Read data.
+m_axi_rresp_i    in   2       SLVERR (10) or DECERR (11) on any beat is a host-read error (section
+                              9.9).
+m_axi_rlast_i    in   1       Last beat of a burst.
+===============  ===  ======  ======================================================================
+
+A read of n bytes at address a covers the beats from a aligned down to DATA_W/8
+bytes up to the beat that holds byte a + n - 1. It is split into bursts that
+never cross a 4 KB boundary. At most 64 bursts and at most READ_CREDIT_B bytes
+of burst data (128 KB large, 32 KB small) are outstanding. Data returns in order
+because all bursts have ID 0. A packet of length 0 reads nothing.
+
+4.5 Network ports
+-----------------
+
+Packets leave and arrive on AXI4-Stream ports of DATA_W bits toward the packet
+security engine. The packet starts at byte 0 of its first beat, and keep marks
+contiguous low bytes on the last beat and all bytes on the other beats. The
+first four bytes are the destination connection ID, which the security engine
+leaves in cleartext.
+
+===========  ===  ==========  ======================================================================
+Port         Dir  Width       Description
+===========  ===  ==========  ======================================================================
+tx_tvalid_o  out  1           Transmit beat valid.
+tx_tready_i  in   1           Transmit beat taken.
+tx_tdata_o   out  DATA_W      Packet bytes, byte k of a beat on bits 8k+7:8k.
+tx_tkeep_o   out  DATA_W/8    Valid bytes.
+tx_tlast_o   out  1           Last beat of the packet.
+tx_tuser_o   out  tx_tuser_t  Flow label of the connection, constant over the packet, and abort on
+                              the last beat.
+rx_tvalid_i  in   1           Receive beat valid.
+rx_tready_o  out  1           Receive beat taken.
+rx_tdata_i   in   DATA_W      Packet bytes.
+rx_tkeep_i   in   DATA_W/8    Valid bytes.
+rx_tlast_i   in   1           Last beat of the packet.
+rx_tuser_i   in   rx_tuser_t  Security engine error flag, sampled on the last beat.
+===========  ===  ==========  ======================================================================
+
+A transmitted packet with abort set on its last beat must be discarded by the
+security engine or the MAC. A received packet with the error flag set on its
+last beat is discarded by the block (section 7.10). The network must deliver
+exactly the bytes that were sent, with any padding removed.
+
+4.6 Register port and interrupt
+-------------------------------
+
+Software reaches the registers of section 12 through an AXI4-Lite slave with
+16-bit byte addresses and 32-bit data. Protection signals are absent.
+
+================  ===  =====  ========================================
+Port              Dir  Width  Description
+================  ===  =====  ========================================
+s_axil_awvalid_i  in   1      Write address valid.
+s_axil_awready_o  out  1      Write address accepted.
+s_axil_awaddr_i   in   16     Write byte address.
+s_axil_wvalid_i   in   1      Write data valid.
+s_axil_wready_o   out  1      Write data accepted.
+s_axil_wdata_i    in   32     Write data.
+s_axil_wstrb_i    in   4      Byte strobes.
+s_axil_bvalid_o   out  1      Write response valid.
+s_axil_bready_i   in   1      Write response taken.
+s_axil_bresp_o    out  2      OKAY, or SLVERR for an unmapped address.
+s_axil_arvalid_i  in   1      Read address valid.
+s_axil_arready_o  out  1      Read address accepted.
+s_axil_araddr_i   in   16     Read byte address.
+s_axil_rvalid_o   out  1      Read data valid.
+s_axil_rready_i   in   1      Read data taken.
+s_axil_rdata_o    out  32     Read data.
+s_axil_rresp_o    out  2      OKAY, or SLVERR for an unmapped address.
+irq_o             out  1      Interrupt, active high, level.
+================  ===  =====  ========================================
+
+4.7 Stream fields
+-----------------
+
+An initiator request (``ini_req_t``, 260 bits) has the following fields. Push
+and pull requests have the same layout.
+
+=======  ====  ===============================================================================
+Field    Bits  Description
+=======  ====  ===============================================================================
+conn     14    Connection index.
+gen      8     Generation of the connection as the ULP knows it.
+tag      32    Tag chosen by the ULP, returned in the completion record and with pull payload.
+ulp_hdr  128   Opaque ULP header, sent in the request packet.
+addr     64    Host byte address of the push payload. Any alignment. Ignored for a pull.
+len      14    Push payload bytes, or requested pull bytes. At most MTU - 64.
+=======  ====  ===============================================================================
+
+A completion record (``ini_cpl_t``, 73 bits) has the following fields.
+
+=======  ====  =====================================================================================
+Field    Bits  Description
+=======  ====  =====================================================================================
+conn     14    Connection index.
+tag      32    Tag of the request.
+is_pull  1     Set for a pull.
+status   4     ``cpl_status_e`` (section 8.4).
+code     8     Error code for CPL_CIE and CPL_REMOTE_ERR, else 0.
+len      14    Push: the request length. Pull: payload bytes delivered, 0 unless the status is
+               CPL_OK.
+=======  ====  =====================================================================================
+
+The pull payload sideband (``ini_pdata_meta_t``) holds ``conn`` (14 bits) and
+``tag`` (32 bits).
+
+A target request description (``tgt_req_meta_t``, 214 bits) has the following
+fields.
+
+=======  ====  ===================================================
+Field    Bits  Description
+=======  ====  ===================================================
+conn     14    Connection index.
+kind     1     ``tgt_req_kind_e``: TREQ_PUSH (0) or TREQ_PULL (1).
+ordered  1     Set on an ordered connection.
+rsn      24    RSN of the request.
+ulp_hdr  128   ULP header from the request packet.
+len      14    Push payload bytes, or requested pull bytes.
+handle   32    ``tgt_handle_t``, to be returned in the response.
+=======  ====  ===================================================
+
+A target handle (``tgt_handle_t``, 32 bits) holds 2 reserved bits, ``kind`` (1
+bit, equal to the request kind) and ``index`` (29 bits, a push slot for a push
+and a descriptor for a pull). The ULP treats it as opaque.
+
+A target response (``tgt_rsp_t``, 150 bits) has the following fields.
+
+========  ====  =============================================================================
+Field     Bits  Description
+========  ====  =============================================================================
+handle    32    Handle of the request answered.
+conn      14    Connection of the request answered.
+status    2     ``tgt_rsp_e``: TRSP_ACCEPT (0), TRSP_RNR (1) or TRSP_CIE (2).
+code      8     CIE code, used with TRSP_CIE.
+delay_us  16    Retry delay in microseconds, used with TRSP_RNR.
+addr      64    Host byte address of the pull response data, used with TRSP_ACCEPT of a pull.
+len       14    Pull response bytes, at most MTU - 64, used with TRSP_ACCEPT of a pull.
+========  ====  =============================================================================
+
+A release (``tgt_rel_t``, 46 bits) holds the ``handle`` (32 bits) and ``conn``
+(14 bits) of the pull it reports.
+
+The network sideband types are listed below.
+
+==========  ==========  ====  =================================================================
+Type        Field       Bits  Description
+==========  ==========  ====  =================================================================
+tx_tuser_t  flow_label  20    Flow label of the connection (bits 20:1).
+tx_tuser_t  pkt_abort   1     Discard this packet (bit 0). Valid on the last beat.
+rx_tuser_t  sec_err     1     The security engine rejected this packet. Valid on the last beat.
+==========  ==========  ====  =================================================================
+
+5 ULP contract
+==============
+
+The block relies on the following rules at the ULP side. A ULP that breaks one
+gets undefined results on the connection concerned, and simulation assertions
+report the breach.
+
+5.1 Handles and tags
+--------------------
+
+The initiator tag is the ULP's own. The block returns it unchanged in the
+completion record and with each beat of pull payload, and does not require it to
+be unique.
+
+The target handle is assigned by the block when it delivers a request. The ULP
+answers every delivered request exactly once, with the handle and connection it
+received. A pull re-delivered after RNR carries the same handle again and is
+answered again. A response whose handle no longer names a delivered, unanswered
+request of that connection (because the connection was torn down or the request
+was reclaimed) is stale. It is taken and dropped, and if it is TRSP_ACCEPT of a
+pull, its release is presented at once.
+
+5.2 Segmentation and lengths
+----------------------------
+
+A transaction is one request packet, and the ULP segments larger messages
+itself. A push length, a pull request length and a pull response length are at
+most MTU - 64 bytes. A request longer than that, or for a connection that is not
+open, or with a generation other than the connection's, completes with
+CPL_BAD_REQ (section 8.4). The block does not compare the length of a pull
+response with the length requested.
+
+5.3 Request order
+-----------------
+
+The block accepts at most one request per cycle across the two request streams,
+and alternates between them when both are valid. RSNs are assigned per
+connection in the order of acceptance. On an ordered connection a ULP that needs
+one request to precede another presents the later request only after the earlier
+one has been accepted.
+
+5.4 Target responses
+--------------------
+
+On an ordered connection the target ULP answers requests in the order they were
+delivered. Once it answers the request with RSN r with TRSP_RNR, it also answers
+with TRSP_RNR every request of that connection with an RSN after r that is
+delivered before r is delivered again (ordered-RNR rule). On an unordered
+connection responses may come in any order.
+
+A push must be answered promptly. A push left unanswered for longer than the
+peer's retry budget (section 6.4) makes the peer's connection reach its retry
+limit.
+
+5.5 Buffer lifetime
+-------------------
+
+The initiator ULP keeps the payload of a push readable at its address until the
+completion record of the push has been taken. The block issues no read of that
+payload after it presents the completion record.
+
+The target ULP keeps the data of a pull response readable until the release for
+its handle has been taken. A release is presented exactly once for every
+TRSP_ACCEPT of a pull, when its PULL_DATA has been data-acknowledged or
+abandoned (teardown, connection error, retry limit, stale response) and no read
+of its data is in progress or queued. No release is presented for TRSP_RNR or
+TRSP_CIE.
+
+6 Connections
+=============
+
+6.1 States and generation
+-------------------------
+
+Each connection index has a state on the send side and on the receive side. The
+states are those of ``conn_state_e`` below.
+
+===========  =====  ================================================================================
+State        Value  Meaning
+===========  =====  ================================================================================
+CONN_CLOSED  0      Not set up, or torn down. Requests complete with CPL_BAD_REQ and packets are
+                    dropped.
+CONN_OPEN    1      In service.
+CONN_UNSYNC  2      Receive side only. Set up without knowledge of the peer's sequence numbers
+                    (section 9.8).
+CONN_ERROR   3      The retry limit was reached (section 9.11). Nothing is sent, packets are
+                    dropped, and requests complete with CPL_BAD_REQ.
+===========  =====  ================================================================================
+
+Software sets a connection up with the SETUP command (section 12.5), which gives
+the generation, the peer's connection ID, ordering, windows, scheduling weight,
+flow label and the initial RSN and PSNs of both directions. Teardown increments
+the generation. A packet carries the connection index and generation of the
+receiver in its destination connection ID, and a packet whose generation differs
+from that of the connection is dropped. Both ends of a connection are set up
+with the same ordering, the same windows and matching sequence numbers (the
+transmit values of each end equal the receive values of the other).
+
+6.2 Sequence spaces and windows
+-------------------------------
+
+Each direction of a connection has three 24-bit sequence spaces: the RSN of
+requests, the PSN of the request window and the PSN of the data window. Every
+comparison uses serial-number arithmetic modulo 2^24, in which a precedes b when
+(a - b) mod 2^24 has bit 23 set. The sender assigns RSNs at acceptance and PSNs
+at first transmission. A PULL_DATA carries the RSN of the pull it answers and a
+PSN of the target's own data window, and consumes no RSN.
+
+The window sizes set at SETUP (``data_win`` from 1 to DATA_WIN, ``req_win`` from
+1 to REQ_WIN) bound both ends. The sender sends a new packet only when its PSN
+is less than the oldest unacknowledged PSN of that window plus the window size.
+Data-window packets are also bounded by the congestion window (section 6.5). The
+receiver keeps a base for each window: the lowest data PSN not yet
+data-acknowledged, and the lowest request PSN not yet received. It accepts a PSN
+p when 0 <= (p - base) mod 2^24 < window, treats a PSN below the base as a
+duplicate, and drops a PSN beyond the window. Retransmissions and filling
+RESYNCs reuse PSNs already inside the window.
+
+6.3 Acknowledgment
+------------------
+
+A request-window packet is acknowledged when it is received. A data-window
+packet is acknowledged when it is data-acknowledged: a push when its target ULP
+accepts it, pull data when it is handed to the initiator ULP (its last beat
+taken) or discarded as stale, and a filling RESYNC when it is applied. Each such
+event is an ack event. The receiver sends one ACK for several ack events, at the
+first of the following:
+
+* The count of ack events since the last ACK reaches REG_ACK_THR. A value of 0
+  or 1 acknowledges every event.
+* REG_ACK_DELAY ns have passed since the first ack event not yet acknowledged.
+* A packet with the ack-request flag becomes acknowledged, a duplicate arrives,
+  or a packet is received above a PSN of its window that is still missing. The
+  ACK is then sent at once.
+
+The ACK is an EACK when any PSN above a base is marked in the receiver's
+bitmaps, and a BACK otherwise. It reports both windows. Its echo fields name the
+newest packet among those it covers, giving its send time t1, its PSN and
+window, and its hold time (the send time of the ACK minus the arrival of the
+packet). The first beat of the ACK is presented on TX within 64 cycles after the
+event that triggers it, not counting cycles with ``tx_tready_i`` low, the
+remaining beats of a packet already started and control packets queued before
+it.
+
+The sender processes an ACK as follows. PSNs below the reported bases are
+acknowledged. Bitmap bits mark further PSNs as data-acknowledged (``data_ack``),
+received (``data_rx``) or received requests (``req_rx``). A reported base that
+precedes the sender's own base or passes its next PSN is ignored, and marks are
+only ever added, so an ACK overtaken by a newer one changes nothing. Whether the
+PSN at data_cum itself has been received is not reported. A push completes when
+its PSN is data-acknowledged. The descriptor of a packet stays on its window
+until the cumulative base passes it.
+
+The sender takes a delay sample from the ACK unless the echoed PSN is at or
+below the highest PSN of its window ever retransmitted on the connection (the
+retransmission mark, which lapses once the base passes it). With t4 the ACK's
+arrival time, the fabric delay is (t4 - t1) - hold, clamped at 0, and the
+end-host delay is hold.
+
+6.4 Loss detection and retransmission
+-------------------------------------
+
+Loss is detected per connection in the manner of RACK-TLP. A packet that has not
+been reported received is declared lost when a packet sent at least REG_REORDER
+ns after it has been reported received, or when REG_REORDER ns have passed since
+a packet sent after it was reported received. When packets are outstanding and
+no ACK has arrived for REG_TLP ns, the newest outstanding packet is sent again
+as a probe with the ack-request flag set. A lost packet and a probe are sent
+again through the retransmission queue, which has strict priority over new
+packets and is not limited by the windows or by pacing. On an ordered connection
+request packets that are sent again leave in RSN order.
+
+The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
+where b counts consecutive expiries and returns to 0 when an ACK advances either
+base or marks a new PSN. At expiry all outstanding packets that are not
+acknowledged is sent again, including packets reported received but not
+data-acknowledged. The retry count equals b. The expiry that would make it
+exceed REG_RETRY_LIMIT instead puts the connection into the error state (section
+9.11). A packet waiting out an RNR or RESOURCE delay is exempt from the probe
+and from RTO until its delay has passed. Timers fire no earlier than their
+expiry and at most two timer ticks (REG_TIMER) after it.
+
+A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
+handle and rereads its payload from host memory.
+
+6.5 Congestion control and pacing
+---------------------------------
+
+The rate-update engine keeps for each connection a fabric window, an end-host
+window, a round-trip estimate, the time of the last decrease and a count of
+congested rounds. Windows are in packets in unsigned 12.10 fixed point. The
+congestion window cwnd is the smaller of the two windows, clamped to
+[REG_RUE_CWND_MIN, REG_RUE_CWND_MAX]. The engine handles one event at a time per
+connection, as listed below. In the table, w is the window concerned, d its
+delay, T its target (REG_RUE_FABRIC for the fabric window with the fabric delay,
+REG_RUE_HOST for the end-host window with the end-host delay), and a decrease is
+allowed when at least one round-trip estimate has passed since the last one.
+
+=======================  ===========================================================================
+Event                    Effect
+=======================  ===========================================================================
+SETUP                    Both windows are set to REG_RUE_CWND_MAX, the round-trip estimate to
+                         REG_MTU_TIME and the count to 0. Until the first result, cwnd is the
+                         smaller of data_win and REG_RUE_CWND_MAX.
+ACK with a delay sample  For each window: if d < T, w grows by REG_RUE_AI x acked / w (by REG_RUE_AI
+                         x acked when w < 1). Otherwise, if a decrease is allowed, w is multiplied
+                         by 1 - min(REG_RUE_BETA x (d - T), REG_RUE_MD_MAX). The round-trip estimate
+                         becomes the larger of t4 - t1 and REG_MTU_TIME.
+ACK without a sample     No change.
+NACK                     No change.
+Retransmission           If a decrease is allowed, both windows are multiplied by 1 -
+                         REG_RUE_MD_MAX.
+RTO                      Both windows are set to REG_RUE_CWND_MIN.
+=======================  ===========================================================================
+
+Each decrease increments the congested-round count, and an ACK whose sample is
+below both targets clears it. When the count reaches REG_RUE_REPATH (0 disables
+repathing), the flow label of the connection is incremented modulo 2^20 and the
+count is cleared. The packets of the connection carry the current flow label in
+TUSER from then on.
+
+The scheduler sends a new data-window packet only while the data packets
+outstanding (sent and not yet below the base) are fewer than the larger of 1 and
+cwnd. When cwnd is below 1, new data-window packets of the connection are also
+spaced by at least the round-trip estimate divided by cwnd. Results are computed
+with reciprocal tables and match the formulas within a relative error of 2^-8
+plus one unit of the last place. A result reaches the scheduler within 100
+cycles of the last beat of the triggering ACK on RX.
+
+Connections are served by weighted round robin. A connection on the ring sends
+up to its weight (REG_CMD_ARG2, 0 counts as 1) in packets per visit.
+
+7 Wire format
+=============
+
+7.1 Framing and byte order
+--------------------------
+
+A packet starts with a header whose size is 32, 64 or 96 bytes and includes the
+4-byte destination connection ID. Payload follows the header at byte 64 in the
+packets that have one. The header is the image of a packed struct of
+``hrm_pkg``: fields in declaration order are in wire order, byte 0 first, and a
+multi-byte field is big-endian (its most significant byte first). Within a byte,
+bit 7 is the most significant. Byte k of the packet travels on bits 8k+7:8k of
+the beat that holds it. Reserved fields are sent as zero and ignored on receipt.
+
+7.2 Packet types
+----------------
+
+The packet types are listed below with their type value (``pkt_type_e``), their
+header size and the window they occupy.
+
+=========  =====  ============  =====================  =============================================
+Type       Value  Bytes         Window                 Purpose
+=========  =====  ============  =====================  =============================================
+PUSH_DATA  0x01   64 + payload  data                   Push request with its payload.
+PULL_REQ   0x02   64            request                Pull request.
+PULL_DATA  0x03   64 + payload  data (target's)        Pull response with its payload, or with no
+                                                       payload and an error.
+RESYNC     0x04   32            data, request or none  Fill of one PSN, or full resynchronization.
+BACK       0x05   32            none                   Cumulative acknowledgment of both windows.
+EACK       0x06   96            none                   BACK followed by bitmaps.
+NACK       0x07   32            none                   Refusal of one packet, or a request for
+                                                       resynchronization.
+=========  =====  ============  =====================  =============================================
+
+7.3 Common header
+-----------------
+
+PUSH_DATA, PULL_REQ and PULL_DATA begin with the 32-byte base header
+(``hdr_base_t``) shown below.
+
+=====  =============  ====  ========================================================================
+Bytes  Field          Bits  Description
+=====  =============  ====  ========================================================================
+0      dst_cid.gen    8     Generation of the receiver's connection.
+1-3    dst_cid.index  24    Receiver's connection index.
+4      pkt_type       8     Packet type.
+5      flags          8     Flags (section 7.4).
+6      kind           8     0, except in an error PULL_DATA (section 7.5).
+7      code           8     0, except in an error PULL_DATA.
+8      rsvd0          8     Reserved.
+9-11   psn            24    PSN in the packet's window.
+12     rsvd1          8     Reserved.
+13-15  rsn            24    RSN of the request. PULL_DATA: RSN of the pull it answers.
+16-23  timestamp      64    Send time t1, ``ts_i`` when the first beat leaves.
+24-27  handle         32    PUSH_DATA, PULL_REQ: sender's descriptor index (low 12 bits, rest zero).
+                            PULL_DATA: the handle of the PULL_REQ it answers.
+28-29  length         16    PUSH_DATA, PULL_DATA: payload bytes. PULL_REQ: requested bytes.
+30-31  rsvd2          16    Reserved.
+=====  =============  ====  ========================================================================
+
+A handle is interpreted only by the end that issued it. The other end echoes all
+32 bits unchanged.
+
+7.4 Flags
+---------
+
+The flags byte (``pkt_flags_t``) is used by all packet types. Its bits are
+listed below.
+
+===  ===========  ==================================================================================
+Bit  Field        Set when
+===  ===========  ==================================================================================
+7    ordered      PUSH_DATA, PULL_REQ and PULL_DATA of an ordered connection. In a filling RESYNC:
+                  the filled packet was a request of an ordered connection, so its RSN counts.
+6    ack_req      The receiver is to acknowledge at once. Set on a probe and on the packet that
+                  fills the last place of a window.
+5    retx         The packet is sent again.
+4    full_resync  RESYNC: a full resynchronization.
+3    window       ``win_e`` of the packet: WIN_DATA (0) or WIN_REQ (1). BACK, EACK: window of the
+                  echoed PSN. NACK: window of the refused packet.
+2    error        PULL_DATA: an error response with no payload.
+1-0  rsvd         Reserved.
+===  ===========  ==================================================================================
+
+7.5 PUSH_DATA, PULL_REQ and PULL_DATA
+-------------------------------------
+
+The 64-byte data header (``hdr_data_t``) is the base header followed by the
+fields below.
+
+=====  =======  ====  ==============================================================================
+Bytes  Field    Bits  Description
+=====  =======  ====  ==============================================================================
+0-31   base     256   Base header (section 7.3).
+32-47  ulp_hdr  128   ULP header. PUSH_DATA, PULL_REQ: from the request. PULL_DATA: the ULP header
+                      of the pull request, echoed.
+48-63  rsvd     128   Reserved.
+=====  =======  ====  ==============================================================================
+
+An error PULL_DATA has the error flag set, length 0 and no payload. Its ``kind``
+and ``code`` bytes give the error as listed below.
+
++------+----------+----------------------------------------------------+---------------------------+
+| kind | code     | Meaning                                            | Initiator status          |
++======+==========+====================================================+===========================+
+| 0x02 | ULP code | The target ULP answered TRSP_CIE.                  | CPL_CIE with the code     |
++------+----------+----------------------------------------------------+---------------------------+
+| 0x00 | 0x01     | Host-read error at the target.                     | CPL_REMOTE_ERR, code 0x01 |
++------+----------+----------------------------------------------------+---------------------------+
+| 0x00 | 0x02     | The target ULP did not answer within               | CPL_REMOTE_ERR, code 0x02 |
+|      |          | REG_TGT_TIMEOUT.                                   |                           |
++------+----------+----------------------------------------------------+---------------------------+
+
+7.6 RESYNC
+----------
+
+The 32-byte RESYNC header (``hdr_resync_t``) is shown below.
+
++-------+-----------+------+---------------------------------+-------------------------------------+
+| Bytes | Field     | Bits | Filling RESYNC                  | Full RESYNC                         |
++=======+===========+======+=================================+=====================================+
+| 0-3   | dst_cid   | 32   | Receiver's connection ID.       | Receiver's connection ID.           |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 4     | pkt_type  | 8    | 0x04                            | 0x04                                |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 5     | flags     | 8    | full_resync 0, window of the    | full_resync 1.                      |
+|       |           |      | filled PSN, ordered as in       |                                     |
+|       |           |      | section 7.4.                    |                                     |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 6-7   | rsvd0     | 16   | Reserved.                       | Reserved.                           |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 8     | rsvd1     | 8    | Reserved.                       | Reserved.                           |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 9-11  | psn       | 24   | Filled PSN.                     | Sender's oldest unacknowledged data |
+|       |           |      |                                 | PSN (its next data PSN if none).    |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 12    | rsvd2     | 8    | Reserved.                       | Reserved.                           |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 13-15 | rsn       | 24   | RSN of the filled request.      | RSN of the sender's oldest request  |
+|       |           |      |                                 | packet not yet acknowledged, or its |
+|       |           |      |                                 | next RSN if none.                   |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 16-23 | timestamp | 64   | Send time t1.                   | Send time t1.                       |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 24    | rsvd3     | 8    | Reserved.                       | Reserved.                           |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 25-27 | req_psn   | 24   | Reserved.                       | Sender's oldest unacknowledged      |
+|       |           |      |                                 | request PSN (its next request PSN   |
+|       |           |      |                                 | if none).                           |
++-------+-----------+------+---------------------------------+-------------------------------------+
+| 28-31 | rsvd4     | 32   | Reserved.                       | Reserved.                           |
++-------+-----------+------+---------------------------------+-------------------------------------+
+
+A filling RESYNC occupies its PSN in its window and is retransmitted like any
+packet until acknowledged. A full RESYNC occupies no PSN and is not
+retransmitted by loss detection. Each NACK_UNSYNC draws a new one.
+
+7.7 BACK
+--------
+
+The 32-byte BACK header (``hdr_ack_t``) is shown below. An EACK begins with the
+same 32 bytes.
+
+=====  ========  ====  =============================================================================
+Bytes  Field     Bits  Description
+=====  ========  ====  =============================================================================
+0-3    dst_cid   32    Receiver's connection ID (the data sender's connection).
+4      pkt_type  8     0x05 (BACK) or 0x06 (EACK).
+5      flags     8     window gives the window of echo_psn. Other flags are 0.
+6-7    rsvd0     16    Reserved.
+8      rsvd1     8     Reserved.
+9-11   data_cum  24    Data base: the lowest data PSN not yet data-acknowledged.
+12     rsvd2     8     Reserved.
+13-15  req_cum   24    Request base: the lowest request PSN not yet received.
+16-23  echo_t1   64    Send time t1 of the echoed packet.
+24     rsvd3     8     Reserved.
+25-27  echo_psn  24    PSN of the echoed packet.
+28-31  hold_ns   32    ACK send time minus the echoed packet's arrival, in ns, taken as the ACK's
+                       first beat leaves.
+=====  ========  ====  =============================================================================
+
+7.8 EACK and bitmap encoding
+----------------------------
+
+The 96-byte EACK (``hdr_eack_t``) appends three bitmaps to the BACK header, as
+listed below.
+
+=====  ========  ====  ==========================================================
+Bytes  Field     Bits  Bit i set means
+=====  ========  ====  ==========================================================
+0-31   ack       256   BACK header with pkt_type 0x06.
+32-47  data_ack  128   Data PSN (data_cum + 1 + i) mod 2^24 is data-acknowledged.
+48-63  data_rx   128   Data PSN (data_cum + 1 + i) mod 2^24 is received.
+64-71  req_rx    64    Request PSN (req_cum + 1 + i) mod 2^24 is received.
+72-95  rsvd      192   Reserved.
+=====  ========  ====  ==========================================================
+
+Each bitmap is one big-endian field, so bit i is bit (i mod 8) of byte (last
+byte of the field) - floor(i / 8). For ``data_ack``, bit 0 (PSN data_cum + 1) is
+bit 0 of byte 47 and bit 127 (PSN data_cum + 128) is bit 7 of byte 32.
+``data_rx`` is laid out in bytes 48 to 63 and ``req_rx`` in bytes 64 to 71 in
+the same way. A data-acknowledged PSN has both its data_ack and data_rx bits
+set. Bits for PSNs at or beyond the receiver's base plus its window are zero.
+The bitmaps have the same width in all builds.
+
+The PSN of a bit is computed modulo 2^24, so a bitmap may straddle the wrap of
+the sequence space. With data_cum = 0xFFFFFE, for example, data_ack bit 0 stands
+for PSN 0xFFFFFF, bit 1 for PSN 0x000000 and bit 2 for PSN 0x000001.
+
+7.9 NACK
+--------
+
+The 32-byte NACK header (``hdr_nack_t``) is shown below. A NACK answers one
+packet and echoes its PSN, RSN and handle, except where the table says
+otherwise.
+
+=====  ========  ====  =======================================================
+Bytes  Field     Bits  Description
+=====  ========  ====  =======================================================
+0-3    dst_cid   32    Receiver's connection ID (the refused packet's sender).
+4      pkt_type  8     0x07.
+5      flags     8     window of the refused packet. Other flags are 0.
+6      kind      8     NACK kind, listed below.
+7      code      8     CIE: the ULP code. Otherwise 0.
+8      rsvd0     8     Reserved.
+9-11   psn       24    PSN of the refused packet.
+12     rsvd1     8     Reserved.
+13-15  rsn       24    RSN of the refused packet. OOS: the expected RSN.
+16-19  retry_ns  32    RNR and RESOURCE: the retry delay in ns. Otherwise 0.
+20-23  rsvd2     32    Reserved.
+24-27  handle    32    Handle of the refused packet (0 for a RESYNC).
+28-31  rsvd3     32    Reserved.
+=====  ========  ====  =======================================================
+
+The NACK kinds (``nack_kind_e``) are listed below.
+
++---------------+-------+-------------------------------------+------------------------------------+
+| Kind          | Value | Sent when                           | Sender's action                    |
++===============+=======+=====================================+====================================+
+| NACK_RNR      | 0x01  | The target ULP answered a push with | Sends the packet again after       |
+|               |       | TRSP_RNR, or admission refused a    | retry_ns.                          |
+|               |       | PUSH_DATA or PULL_DATA, or an       |                                    |
+|               |       | ordered connection refuses a later  |                                    |
+|               |       | RSN (section 9.3).                  |                                    |
++---------------+-------+-------------------------------------+------------------------------------+
+| NACK_CIE      | 0x02  | The target ULP answered a push with | Completes the push with CPL_CIE    |
+|               |       | TRSP_CIE, or a push for a CIE'd PSN | and fills its PSN (section 9.4).   |
+|               |       | arrives again.                      |                                    |
++---------------+-------+-------------------------------------+------------------------------------+
+| NACK_OOS      | 0x03  | An ordered connection received a    | Sends again, in RSN order, every   |
+|               |       | request ahead of the expected RSN.  | unacknowledged request packet from |
+|               |       |                                     | the expected RSN on (section 9.5). |
++---------------+-------+-------------------------------------+------------------------------------+
+| NACK_RESOURCE | 0x04  | Admission refused a PULL_REQ.       | Sends the PULL_REQ again after     |
+|               |       |                                     | retry_ns.                          |
++---------------+-------+-------------------------------------+------------------------------------+
+| NACK_UNSYNC   | 0x05  | The receive side is unsynchronized. | Sends a full RESYNC (section 9.8). |
++---------------+-------+-------------------------------------+------------------------------------+
+
+A NACK is accepted by the sender only when it matches an outstanding packet of
+the connection in generation, window, PSN and RSN. Any other NACK (OOS and
+UNSYNC excepted) is stale and dropped. NACKs that answer the target ULP are sent
+for each answer. NACKs from admission, from the refusals of an ordered
+connection and NACK_RESOURCE are sent at most once per REG_NACK_IVL per
+connection, and NACK_OOS and NACK_UNSYNC at most once per REG_OOS_IVL per
+connection. A packet refused without a NACK is still dropped, and the sender
+recovers it by loss detection.
+
+A NACK_RNR that refuses a PULL_DATA echoes the PULL_DATA's handle, which names
+the initiator's descriptor, so it cannot name the target's descriptor. The
+target recovers such a PULL_DATA by loss detection instead of after retry_ns.
+
+7.10 Receive checks
+-------------------
+
+The receiver applies the checks below, in order, to each packet. A packet that
+fails one is dropped with the counter given and has no other effect.
+
++-----------------------------------------------+--------------------------------------------------+
+| Check                                         | Counter                                          |
++===============================================+==================================================+
+| The last beat has ``sec_err`` set. An         | ST_SEC_DROP                                      |
+| EVT_SEC_ERR event is also queued.             |                                                  |
++-----------------------------------------------+--------------------------------------------------+
+| Unknown type, a byte count that disagrees     | ST_STALE_DROP                                    |
+| with the type and length, or a connection     |                                                  |
+| index not below NUM_CONN.                     |                                                  |
++-----------------------------------------------+--------------------------------------------------+
+| The connection is closed or in the error      | ST_STALE_DROP                                    |
+| state, or dst_cid.gen differs from its        |                                                  |
+| generation. An EVT_STALE_GEN event is queued  |                                                  |
+| for a generation mismatch on an open          |                                                  |
+| connection.                                   |                                                  |
++-----------------------------------------------+--------------------------------------------------+
+| The PSN is beyond the window.                 | ST_WIN_DROP                                      |
++-----------------------------------------------+--------------------------------------------------+
+| The PSN is below the base, or already         | ST_DUP_DROP                                      |
+| received. The packet draws an immediate ACK   |                                                  |
+| (and a NACK_CIE for a CIE'd push, section     |                                                  |
+| 9.4).                                         |                                                  |
++-----------------------------------------------+--------------------------------------------------+
+| Ordered connection: a request or ordered      | ST_WIN_DROP, or ST_ADMIT_REFUSE during the RNR   |
+| filling RESYNC whose RSN is after the         | block                                            |
+| expected RSN (sections 9.3, 9.5).             |                                                  |
++-----------------------------------------------+--------------------------------------------------+
+| Admission (section 9.6).                      | ST_ADMIT_REFUSE                                  |
++-----------------------------------------------+--------------------------------------------------+
+
+A BACK, EACK or NACK is subject to the first three checks only. A full RESYNC is
+subject to the first three checks and is then handled as in section 9.8.
+
+8 Transactions
+==============
+
+8.1 Push
+--------
+
+A push runs as follows on a loss-free network.
+
+#. The initiator ULP presents the push on ``ini_push_*``. The block accepts it,
+   assigns the next RSN and queues it on the connection.
+#. The scheduler assigns the next data PSN when the data window, the congestion
+   window and pacing allow. The block reads the payload over AXI4 and sends
+   PUSH_DATA.
+#. The target checks and admits the packet, marks it received and delivers it on
+   ``tgt_req_*`` with a push handle.
+#. The target ULP answers TRSP_ACCEPT. The target marks the PSN
+   data-acknowledged and acknowledges it (section 6.3).
+#. The initiator receives the ACK and completes the push with CPL_OK.
+
+8.2 Pull
+--------
+
+A pull runs as follows on a loss-free network.
+
+#. The initiator ULP presents the pull on ``ini_pull_*``. The block accepts it,
+   assigns the next RSN, holds a descriptor for it and starts its transaction
+   timer (REG_TXN_TIMEOUT).
+#. The scheduler assigns the next request PSN when the request window allows,
+   and the block sends PULL_REQ.
+#. The target admits the packet, which needs a free descriptor, marks it
+   received and acknowledges it. It delivers the pull on ``tgt_req_*`` with a
+   pull handle and starts the target timer (REG_TGT_TIMEOUT).
+#. The target ULP answers TRSP_ACCEPT with the address and length of the data.
+   The block queues the response, assigns a PSN of its own data window, reads
+   the data over AXI4 and sends PULL_DATA.
+#. The initiator admits the PULL_DATA, matches it to the pull by its handle and
+   RSN, and passes the payload on ``ini_pdata_*`` as it arrives. When the last
+   beat is taken, the pull has completed with CPL_OK, and the PSN is
+   data-acknowledged.
+#. The target receives the ACK for the PULL_DATA and presents the release for
+   the pull's handle.
+
+8.3 Ordered connections
+-----------------------
+
+On an ordered connection the initiator sends first transmissions in RSN order
+across both windows, so a pull that waits for the request window also holds back
+the pushes after it. The target admits a request only when its RSN equals the
+expected RSN and then advances the expected RSN, so requests reach the target
+ULP in RSN order. Completion records reach the initiator ULP in RSN order per
+connection. Pull payload is passed on as it arrives, and only the pull's
+completion record waits for the records before it.
+
+On an unordered connection requests are delivered in the order they are
+admitted, and completion records are presented as transactions complete. Pulls
+wait in their own queue, so a closed request window delays no push.
+
+8.4 Completion status
+---------------------
+
+Each accepted request yields one completion record. The statuses
+(``cpl_status_e``) are listed below.
+
++----------------+-------+-------------------------------------+-----------------------------------+
+| Status         | Value | Push                                | Pull                              |
++================+=======+=====================================+===================================+
+| CPL_OK         | 0x0   | Data-acknowledged by the target.    | Payload delivered.                |
++----------------+-------+-------------------------------------+-----------------------------------+
+| CPL_CIE        | 0x1   | NACK_CIE received. Code from the    | Error PULL_DATA of kind 0x02.     |
+|                |       | target ULP.                         | Code from the target ULP.         |
++----------------+-------+-------------------------------------+-----------------------------------+
+| CPL_TIMEOUT    | 0x2   | Not used.                           | No PULL_DATA within               |
+|                |       |                                     | REG_TXN_TIMEOUT of acceptance.    |
++----------------+-------+-------------------------------------+-----------------------------------+
+| CPL_CLOSED     | 0x3   | Connection torn down first.         | Connection torn down first.       |
++----------------+-------+-------------------------------------+-----------------------------------+
+| CPL_HOST_ERR   | 0x4   | Host-read error on the payload.     | Not used.                         |
++----------------+-------+-------------------------------------+-----------------------------------+
+| CPL_RETRY_EXC  | 0x5   | Retry limit reached on the          | Retry limit reached on the        |
+|                |       | connection.                         | connection.                       |
++----------------+-------+-------------------------------------+-----------------------------------+
+| CPL_BAD_REQ    | 0x6   | Closed or error-state connection,   | The same.                         |
+|                |       | wrong generation or length.         |                                   |
++----------------+-------+-------------------------------------+-----------------------------------+
+| CPL_REMOTE_ERR | 0x7   | Not used.                           | Error PULL_DATA of kind 0x00,     |
+|                |       |                                     | with the code of section 7.5.     |
++----------------+-------+-------------------------------------+-----------------------------------+
+
+The first event that fixes the status of a transaction wins, and later events
+for it report nothing. The status of a pull is fixed when its last payload beat
+is taken or its error PULL_DATA arrives, and its completion record follows the
+last beat of its payload. A transaction holds its descriptor until its
+completion record has been taken, and the completion record of a push is
+presented only when no read of its payload is in progress or queued. A
+CPL_BAD_REQ record consumes no RSN and no descriptor, and its order relative to
+other records of the connection is free. All other records of an ordered
+connection follow RSN order.
+
+9 Errors and special cases
+==========================
+
+9.1 RNR on a push
+-----------------
+
+When the target ULP answers a push with TRSP_RNR, the target clears the PSN's
+received mark and sends NACK_RNR with retry_ns equal to 1,000 x delay_us, or
+REG_RNR_MIN if that is larger. The initiator sends the push again no earlier
+than retry_ns after the NACK arrives. The target delivers it again as a new
+request with a new handle. If the NACK is lost, the initiator's RTO sends the
+push again. A duplicate that results from both is dropped by the target as
+already received, or delivered once if it arrives after the mark was cleared.
+The target ULP sees a push delivered again after each TRSP_RNR and accepts it at
+most once.
+
+9.2 RNR on a pull
+-----------------
+
+When the target ULP answers a pull with TRSP_RNR, the pull request stays
+acknowledged and the target keeps its descriptor. The target delivers the pull
+again, with the same handle, after max(1,000 x delay_us, REG_RNR_MIN) ns. On an
+ordered connection the rules of section 9.3 also apply. Nothing is sent to the
+initiator.
+
+9.3 RNR on an ordered connection
+--------------------------------
+
+On an ordered connection the following rules hold when the target ULP answers a
+request with RSN r with TRSP_RNR.
+
+#. The expected RSN returns to r if r precedes it. The connection enters the RNR
+   block, which lasts until the expected RSN passes the highest RSN answered
+   with TRSP_RNR.
+#. A refused push is handled as in section 9.1. A refused pull is parked at the
+   target in RSN order with its re-delivery delay.
+#. During the block, a request that arrives with an RSN after the expected RSN
+   is dropped unreceived and draws NACK_RNR with REG_RNR_MIN. A filling RESYNC
+   in the same position is dropped without a NACK.
+#. A request that arrives with the expected RSN is admitted and delivered, and
+   the expected RSN advances.
+#. When the expected RSN reaches a parked pull and its delay has passed, the
+   target delivers the pull again locally and steps the expected RSN past it. A
+   re-delivery delay that ends while the RSN of the pull is not yet expected
+   delivers nothing, so a pull is never re-delivered out of RSN order.
+
+By the ordered-RNR rule every request after r that is delivered before r is
+delivered again is refused as well, so the target ULP sees the requests from r
+on again in RSN order. A parked pull is not subject to the target timer while it
+is parked.
+
+9.4 Completion in error (CIE)
+-----------------------------
+
+A pull answered with TRSP_CIE is answered on the wire by an error PULL_DATA of
+kind 0x02 with the ULP's code. It travels reliably in the target's data window,
+and the initiator completes the pull with CPL_CIE and that code.
+
+A push answered with TRSP_CIE keeps its PSN received but not data-acknowledged.
+The target records the connection, PSN and code in a CIE record and sends
+NACK_CIE with the code. Each admitted push holds one of TGT_SLOTS push slots
+from admission. The slot returns to the pool when the ULP answers TRSP_ACCEPT or
+TRSP_RNR, and a push answered with TRSP_CIE keeps its slot as the CIE record, so
+a record is always available and a CIE is never turned into an RNR. The record
+lives until a filling RESYNC for its PSN arrives or the connection is torn down.
+A PUSH_DATA that arrives again for a recorded PSN is answered with NACK_CIE from
+the record and is not delivered again.
+
+The initiator, on NACK_CIE, completes the push with CPL_CIE and the code, and
+turns its descriptor into a filling RESYNC for the same PSN and RSN, sent
+through the retransmission queue. If the NACK is lost, the RTO sends the push
+again and the target answers from the record. A push is never sent again after
+its completion record, and a later NACK_CIE for it is dropped.
+
+9.5 Out-of-sequence requests (OOS)
+----------------------------------
+
+On an ordered connection outside the RNR block, a request or ordered filling
+RESYNC whose RSN is after the expected RSN is dropped unreceived and draws
+NACK_OOS carrying the expected RSN e, at most once per REG_OOS_IVL. The sender
+then sends again, in RSN order, the request packets and ordered filling RESYNCs
+with RSN e or later that are not acknowledged. Later early arrivals or probes
+repeat the NACK after the interval, so a lost NACK or a lost resend costs one
+interval rather than an RTO.
+
+9.6 Admission and RESOURCE
+--------------------------
+
+A packet that passes the window checks is admitted only if the resources it
+needs are available, and the decision is made in the same step that marks it
+received and advances the expected RSN. The needs and refusals are listed below.
+
++----------------+-----------------------------------------------+---------------------------------+
+| Packet         | Needs                                         | Refusal                         |
++================+===============================================+=================================+
+| PULL_REQ       | A free descriptor and room in the target      | NACK_RESOURCE with REG_RNR_MIN. |
+|                | request buffer.                               |                                 |
++----------------+-----------------------------------------------+---------------------------------+
+| PUSH_DATA      | Room for its payload in the target request    | NACK_RNR with REG_RNR_MIN.      |
+|                | buffer and a free push slot.                  |                                 |
++----------------+-----------------------------------------------+---------------------------------+
+| PULL_DATA      | Room for its payload in the pull data buffer. | NACK_RNR with REG_RNR_MIN.      |
++----------------+-----------------------------------------------+---------------------------------+
+| Filling RESYNC | Nothing.                                      | None.                           |
++----------------+-----------------------------------------------+---------------------------------+
+
+A refused packet is not marked and, on an ordered connection, does not advance
+the expected RSN. The buffers hold at least two MTU-sized packets each, so a
+refusal happens only while a ULP holds its ready low. The sender handles
+NACK_RESOURCE like NACK_RNR. Target pulls may use the target reserve of
+descriptors (REG_RESERVE), which initiator requests may not.
+
+9.7 Filling RESYNC
+------------------
+
+The initiator fills a PSN with a RESYNC after a push completes with CPL_CIE or
+CPL_HOST_ERR, after a pull whose PULL_REQ is not yet acknowledged completes with
+CPL_TIMEOUT, and after an UNSYNC (section 9.8). The fill keeps the PSN, the RSN
+and the window of the packet it replaces and is sent through the retransmission
+queue. The receiver handles it as follows.
+
+* A PSN that is not received is marked received and data-acknowledged (data
+  window) or received (request window), with no delivery. On an ordered
+  connection an ordered fill is admitted only at the expected RSN, which it then
+  advances like a request.
+* A PSN that holds a CIE record is marked data-acknowledged, and the record is
+  freed.
+* A PSN that is received and awaits its target ULP answer is left as it is and
+  is acknowledged when the ULP answers. The fill counts as a duplicate.
+* A PSN below the base, or already acknowledged, draws an immediate ACK.
+
+A NACK_RNR or NACK_CIE that names the PSN of a fill makes the sender send the
+fill again.
+
+9.8 Resynchronization after state loss
+--------------------------------------
+
+A connection set up with ``unsync`` has its receive side in CONN_UNSYNC. It
+admits nothing and answers data and request packets with NACK_UNSYNC, at most
+once per REG_OOS_IVL. The sender answers each NACK_UNSYNC as follows.
+
+#. It sends a full RESYNC with its oldest unacknowledged data PSN, request PSN
+   and the RSN of its oldest request packet not yet acknowledged (or its next
+   values where nothing is outstanding).
+#. It turns each outstanding packet that is already acknowledged, with a PSN
+   above those values, into a filling RESYNC for the same PSN and RSN.
+#. It clears the received marks of the remaining outstanding packets, so that
+   they are sent again.
+#. It sends these fills and packets through the retransmission queue, in RSN
+   order on an ordered connection.
+
+An unsynchronized receiver adopts the values of the first full RESYNC: the data
+base, the request base and the expected RSN, with empty bitmaps and no RNR
+block. Its receive side becomes CONN_OPEN. A full RESYNC that arrives at a
+synchronized receiver is dropped.
+
+Transactions of the sender that were acknowledged keep their completions. Pushes
+that were received and not accepted are delivered again. A pull whose PULL_REQ
+had been acknowledged is lost with the receiver's state and completes with
+CPL_TIMEOUT.
+
+9.9 Host-read errors
+--------------------
+
+A host-read error is an AXI4 read response of SLVERR or DECERR on any beat of a
+packet's payload. The packet is still sent to its full length, its bytes after
+the error are undefined, and TUSER abort is set on its last beat. An
+EVT_HOST_READ event is queued. For a push, the transaction completes with
+CPL_HOST_ERR and its PSN is filled with a RESYNC. For a pull response, the
+target sends an error PULL_DATA of kind 0x00 and code 0x01 in place of the
+PULL_DATA, at the same PSN, and the initiator completes the pull with
+CPL_REMOTE_ERR. An error on a retransmission has the same effect. In that case
+the target may already have received and accepted the push, so a CPL_HOST_ERR
+push may or may not have been delivered.
+
+9.10 Timeouts
+-------------
+
+A pull that has not completed within REG_TXN_TIMEOUT of its acceptance completes
+with CPL_TIMEOUT. If its PULL_REQ is not yet acknowledged, the PSN is filled
+with a RESYNC. A PULL_DATA that arrives later is stale, and it is acknowledged
+and discarded.
+
+A target pull that its ULP has not answered within REG_TGT_TIMEOUT of its
+delivery is answered with an error PULL_DATA of kind 0x00 and code 0x02. The
+ULP's later answer is stale. A push has no transaction timer at either end.
+
+A per-connection timer entry of an old generation is dropped. A descriptor timer
+entry of an old generation that expires releases its descriptor silently, with
+no re-delivery and no response. Both count in ST_TMR_STALE.
+
+9.11 Retry limit
+----------------
+
+When an RTO expiry would make the retry count exceed REG_RETRY_LIMIT, the
+connection enters CONN_ERROR on its send and receive sides. All open
+transactions complete with CPL_RETRY_EXC, the descriptors of the connection are
+released, pull responses in progress are abandoned and released, and an
+EVT_RETRY_LIMIT event is queued. In the error state nothing is sent, received
+packets are dropped, and requests complete with CPL_BAD_REQ. Teardown returns
+the connection to CONN_CLOSED.
+
+9.12 Teardown and reuse
+-----------------------
+
+TEARDOWN increments the generation of the connection, sets both sides to
+CONN_CLOSED, completes all open transactions with CPL_CLOSED, releases all
+descriptors of the connection and frees its CIE records. Pull responses in
+progress are abandoned and released. Parked pulls and pulls waiting for their
+ULP are released with no delivery and no response, at the latest when their
+timer entries expire. From the command's completion (REG_CMD_STATUS busy clear)
+on, the connection sends no packet of the old generation, and packets and timer
+entries of the old generation are dropped and counted. Target requests already
+buffered may still be delivered, and their responses are stale.
+
+A connection set up again after teardown uses the generation given at SETUP,
+which must differ from every generation the peer may still send, and fresh
+sequence numbers. A packet of the previous use then fails the generation check,
+and a stale PULL_DATA that still matches a connection index fails the handle and
+RSN match and is acknowledged and discarded.
+
+9.13 Summary
+------------
+
+The table below summarizes, for each case, what is sent, what is marked at the
+receiver and how the transaction completes.
+
++-------------------+------------------------+---------------------------+-------------------------+
+| Case              | Wire                   | Receiver marks            | Completion              |
++===================+========================+===========================+=========================+
+| Push, ULP RNR     | NACK_RNR, push sent    | Received mark cleared     | Later outcome           |
+|                   | again after the delay  |                           |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Pull, ULP RNR     | Nothing                | Request stays             | Later outcome           |
+|                   |                        | acknowledged              |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Push, ULP CIE     | NACK_CIE, then filling | Received, then            | CPL_CIE                 |
+|                   | RESYNC                 | data-acknowledged by the  |                         |
+|                   |                        | fill                      |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Pull, ULP CIE     | Error PULL_DATA, kind  | PULL_DATA                 | CPL_CIE                 |
+|                   | 0x02                   | data-acknowledged         |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Early RSN         | NACK_OOS, requests     | Nothing                   | Later outcome           |
+|                   | sent again from the    |                           |                         |
+|                   | expected RSN           |                           |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Admission refused | NACK_RNR or            | Nothing                   | Later outcome           |
+|                   | NACK_RESOURCE, packet  |                           |                         |
+|                   | sent again             |                           |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| UNSYNC            | NACK_UNSYNC, full      | Bases adopted             | Acknowledged ones kept, |
+|                   | RESYNC, fills and      |                           | others later            |
+|                   | resends                |                           |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Host-read error,  | Aborted PUSH_DATA,     | Data-acknowledged by the  | CPL_HOST_ERR            |
+| push              | filling RESYNC         | fill                      |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Host-read error,  | Aborted PULL_DATA,     | PULL_DATA                 | CPL_REMOTE_ERR          |
+| pull response     | error PULL_DATA        | data-acknowledged         |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Pull timeout      | Filling RESYNC if the  | Request received by the   | CPL_TIMEOUT             |
+|                   | PULL_REQ is            | fill                      |                         |
+|                   | unacknowledged         |                           |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Target timeout    | Error PULL_DATA, kind  | PULL_DATA                 | CPL_REMOTE_ERR          |
+|                   | 0x00 code 0x02         | data-acknowledged         |                         |
++-------------------+------------------------+---------------------------+-------------------------+
+| Retry limit       | Nothing more           | Nothing                   | CPL_RETRY_EXC           |
++-------------------+------------------------+---------------------------+-------------------------+
+| Teardown          | Nothing more           | Old generation dropped    | CPL_CLOSED              |
++-------------------+------------------------+---------------------------+-------------------------+
+
+10 Concurrent events
+====================
+
+Where two events meet on one connection, descriptor, timer or resource, the
+outcome is as listed below. Where the order is free, either outcome is correct
+and the reference model must accept both.
+
+========================================================  ==========================================
+Events that meet                                          Outcome
+========================================================  ==========================================
+Push and pull request, same cycle                         One is accepted per cycle. RSN order is
+                                                          acceptance order.
+Requests, descriptors at the target reserve               Both request streams stall. Target pulls
+                                                          still get descriptors.
+Pull request, pull cap reached                            The pull stream stalls. The push stream is
+                                                          unaffected.
+ACK and a scheduler pick of one connection                Serialized per connection, order free. A
+                                                          pick sees the window before or after the
+                                                          ACK and never sends beyond it. A window
+                                                          opened by the ACK always wakes a blocked
+                                                          connection.
+ACK and a queued retransmission of the same packet        The retransmission may still be sent. It
+                                                          is a duplicate at the receiver, yields no
+                                                          delay sample and does not delay the
+                                                          completion beyond its last read.
+ACK and RTO expiry                                        Order free. If the ACK is first, the timer
+                                                          is re-armed and nothing is resent. If the
+                                                          expiry is first, packets are resent and
+                                                          the ACK then releases them.
+NACK_RNR and RTO expiry (or a lost NACK_RNR)              The push may be sent twice. The target
+                                                          delivers it once per admission and the ULP
+                                                          accepts it at most once.
+NACK_CIE and a retransmission of the push                 A retransmission already reading its
+                                                          payload finishes, and the completion
+                                                          record follows it. Later sends of the PSN
+                                                          are the fill.
+Push acceptance and a duplicate of that push              Duplicate first: dropped without a reply.
+                                                          Acceptance first: the duplicate draws an
+                                                          immediate ACK.
+Filling RESYNC and a pending ULP answer for its PSN       The fill is a duplicate. The answer
+                                                          decides the PSN (section 9.7).
+PULL_DATA and the pull's transaction timeout              Order free. Data first: CPL_OK and the
+                                                          timer is cancelled. Timeout first:
+                                                          CPL_TIMEOUT, and the data is acknowledged
+                                                          and discarded.
+Target ULP answer and the target timer                    Answer first: normal. Timer first: error
+                                                          PULL_DATA, and the answer is stale (a
+                                                          release follows for an ACCEPT).
+Completion and descriptor release                         A descriptor is freed only after its
+                                                          window place, its open transaction and
+                                                          every send in progress have ended. It is
+                                                          never reused before its completion record
+                                                          is taken.
+Target release and a retransmission of the PULL_DATA      The release waits until the
+                                                          retransmission's last read.
+Target release and teardown                               Exactly one release per TRSP_ACCEPT of a
+                                                          pull.
+Parked pull and the expected RSN                          The pull is re-delivered when both its
+                                                          delay has passed and the expected RSN has
+                                                          reached it.
+Teardown and requests of the ULP                          A request accepted before the teardown
+                                                          takes effect completes with CPL_CLOSED,
+                                                          and one accepted after it with
+                                                          CPL_BAD_REQ.
+Teardown and packets in flight                            Packets processed before the teardown are
+                                                          handled. Later ones fail the generation
+                                                          check.
+Teardown and a completion in progress                     Exactly one record. A transaction whose
+                                                          status was fixed keeps it.
+Retry limit and an arriving ACK                           Order free. If the ACK is processed first
+                                                          the retry count clears. Otherwise the
+                                                          connection enters the error state and the
+                                                          ACK is dropped.
+SETUP and packets arriving                                Packets processed before the SETUP are
+                                                          dropped as closed.
+Connection command during init or during another command  Rejected (section 12.5).
+Event queue full and a new event                          The event is dropped and the overflow flag
+                                                          is set.
+Statistics read and an increment                          The 64-bit value read is one snapshot.
+Rate-update result and a pick                             Order free. The pick uses the old or the
+                                                          new parameters.
+Two ACKs of one connection, reordered in the network      The older one changes nothing (section
+                                                          6.3).
+Pull re-delivery timer and teardown                       The entry has an old generation and
+                                                          releases the descriptor silently (section
+                                                          9.10).
+========================================================  ==========================================
+
+11 Flow control
+===============
+
+The parser never waits for a ULP. Admitted packets go to one of three buffers
+(ACK and NACK, target requests, pull data), and each ULP-bound buffer holds at
+least two MTU-sized packets. Backpressure reaches the ports as listed below.
+
+=============================================  =====================================================
+Port                                           Stalls when
+=============================================  =====================================================
+ini_push_ready_o                               Free descriptors are at or below REG_RESERVE,
+                                               REG_CTRL.enable is 0, or in reset and init.
+ini_pull_ready_o                               As for pushes, or descriptors held by initiator pulls
+                                               are at or above REG_PULL_CAP.
+tgt_rsp_ready_o                                The target's internal queue is full. It never waits
+                                               for a descriptor or the network.
+ini_pdata_ready_i, tgt_req_ready_i (held low)  The buffer behind the port fills, and admission then
+                                               refuses (section 9.6).
+ini_cpl_ready_i, tgt_rel_ready_i (held low)    Untaken records keep their descriptors, so the free
+                                               count falls and the request streams stall at
+                                               REG_RESERVE. Pull requests from the peer are then
+                                               refused for want of a descriptor.
+rx_tready_o                                    The parser is at its header rate (one packet per two
+                                               cycles) or the ACK and NACK buffer is full.
+tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
+                                               holds m_axi_rready_o low.
+m_axi_arvalid_o                                64 bursts or READ_CREDIT_B bytes are outstanding.
+=============================================  =====================================================
+
+12 Register map
+===============
+
+12.1 Access rules
+-----------------
+
+Registers are 32 bits wide at word-aligned byte addresses. Byte strobes apply
+per byte to read-write registers. A write to a read-only register is ignored. An
+address that is neither listed in section 12.2 nor in the statistics range
+(0x400 to 0x47C) returns SLVERR and reads as 0. Reads and writes are independent
+channels, and their order is free. Reset values apply after every reset. Times
+are in nanoseconds.
+
+12.2 Map
+--------
+
+The registers are listed below.
+
+======  ================  =======  ==========  =====================================================
+Offset  Name              Access   Reset       Description
+======  ================  =======  ==========  =====================================================
+0x000   REG_ID            RO       0x48524D01  Block identifier.
+0x004   REG_BUILD         RO       build       Build parameters (section 12.3).
+0x008   REG_CTRL          RW       0x1         Bit 0 enable.
+0x00C   REG_STATUS        RO       see 12.3    Init busy, slots, free descriptors.
+0x010   REG_IRQ_STATUS    RO, W1C  0           Bit 0 event pending, bit 1 event overflow.
+0x014   REG_IRQ_ENABLE    RW       0           Enables for REG_IRQ_STATUS bits 0 and 1.
+0x018   REG_TIMER         RW       6           Bits 4:0 tick_shift. Timer tick is 2^tick_shift ns.
+0x01C   REG_ACK_THR       RW       8           Bits 7:0 ack events per ACK.
+0x020   REG_ACK_DELAY     RW       2,000       Coalescing delay.
+0x024   REG_OOS_IVL       RW       8,000       NACK_OOS and NACK_UNSYNC interval.
+0x028   REG_NACK_IVL      RW       2,000       Interval of rate-limited NACK_RNR and NACK_RESOURCE.
+0x02C   REG_RNR_MIN       RW       1,000       Minimum retry delay.
+0x030   REG_RTO_MIN       RW       20,000      First RTO.
+0x034   REG_RTO_MAX       RW       1,000,000   Largest RTO.
+0x038   REG_TLP           RW       10,000      Probe timeout.
+0x03C   REG_REORDER       RW       2,000       Reorder window.
+0x040   REG_TXN_TIMEOUT   RW       1,000,000   Initiator pull timeout.
+0x044   REG_TGT_TIMEOUT   RW       1,000,000   Target ULP answer timeout.
+0x048   REG_RETRY_LIMIT   RW       8           Bits 7:0 RTO expiries allowed.
+0x04C   REG_RESERVE       RW       0           Bits 12:0 descriptors kept for target pulls. 0
+                                               selects POOL/8.
+0x050   REG_PULL_CAP      RW       0           Bits 12:0 descriptors initiator pulls may hold. 0
+                                               selects POOL/2.
+0x054   REG_MTU_TIME      RW       0           Wire time of one MTU at line rate. 0 selects the
+                                               build value.
+0x080   REG_RUE_FABRIC    RW       5,000       Fabric delay target.
+0x084   REG_RUE_HOST      RW       2,000       End-host delay target.
+0x088   REG_RUE_AI        RW       0x0100      Bits 15:0 additive increase, 8.8 packets per round
+                                               trip.
+0x08C   REG_RUE_BETA      RW       0x0010      Bits 15:0 decrease per ns of excess delay, 0.16.
+0x090   REG_RUE_MD_MAX    RW       0x8000      Bits 15:0 largest decrease fraction, 0.16.
+0x094   REG_RUE_CWND_MIN  RW       0x000010    Bits 21:0 smallest window, 12.10 packets.
+0x098   REG_RUE_CWND_MAX  RW       0x100000    Bits 21:0 largest window, 12.10 packets.
+0x09C   REG_RUE_REPATH    RW       4           Bits 7:0 congested rounds before repathing. 0
+                                               disables.
+0x100   REG_CMD_ARG0      RW       0           Connection, generation, flags.
+0x104   REG_CMD_ARG1      RW       0           Peer connection ID.
+0x108   REG_CMD_ARG2      RW       0           Flow label, weight.
+0x10C   REG_CMD_ARG3      RW       0           Windows.
+0x110   REG_CMD_ARG4      RW       0           Bits 23:0 transmit RSN.
+0x114   REG_CMD_ARG5      RW       0           Bits 23:0 transmit request PSN.
+0x118   REG_CMD_ARG6      RW       0           Bits 23:0 transmit data PSN.
+0x11C   REG_CMD_ARG7      RW       0           Bits 23:0 receive RSN.
+0x120   REG_CMD_ARG8      RW       0           Bits 23:0 receive request PSN.
+0x124   REG_CMD_ARG9      RW       0           Bits 23:0 receive data PSN.
+0x140   REG_CMD           WO       none        Bits 1:0 command. A write issues it. Reads as 0.
+0x144   REG_CMD_STATUS    RO       0           Busy, error, reason.
+0x150   REG_QUERY0        RO       0           States, generation, flags of the queried connection.
+0x154   REG_QUERY1        RO       0           Bits 23:0 expected RSN of the receive side.
+0x158   REG_QUERY2        RO       0           Bits 23:0 request base of the receive side.
+0x15C   REG_QUERY3        RO       0           Bits 23:0 data base of the receive side.
+0x200   REG_EVT_COUNT     RO       0           Bits 6:0 events queued.
+0x204   REG_EVT_DATA      RO, pop  0           Oldest event. A read removes it.
+0x400   REG_STAT_BASE     RO       0           16 counters of 64 bits (section 12.7).
+======  ================  =======  ==========  =====================================================
+
+12.3 Identification and status
+------------------------------
+
+REG_BUILD describes the build as listed below.
+
+=====  =============  ======================================
+Bits   Field          Value
+=====  =============  ======================================
+3:0    conn_log2      log2(NUM_CONN)
+7:4    pool_log2      log2(POOL)
+11:8   data_win_log2  log2(DATA_WIN)
+15:12  req_win_log2   log2(REQ_WIN)
+17:16  data_w         0 for 256 bits, 1 for 512, 2 for 1,024
+31:18  mtu            MTU in bytes
+=====  =============  ======================================
+
+REG_STATUS has the fields below.
+
+=====  =========  ===========================================================
+Bits   Field      Description
+=====  =========  ===========================================================
+0      init_busy  1 from reset until the init sweep has ended (section 13.2).
+3:1    rsvd       Reserved, read as zero.
+15:4   slots      TGT_SLOTS, the size of the push slot and CIE record pool.
+28:16  free       Free descriptors.
+31:29  rsvd       Reserved, read as zero.
+=====  =========  ===========================================================
+
+REG_CTRL.enable at 0 holds both initiator request streams' ready low and stops
+first transmissions of new requests. Acknowledgments, retransmissions, pull
+responses and target traffic continue. The build value of REG_MTU_TIME is MTU x
+8 / R ns, with R = 400, 200 or 100 Gb/s for DATA_W = 1,024, 512 or 256 (184 ns
+large, 737 ns small).
+
+12.4 Rate-update registers
+--------------------------
+
+The rate-update registers at 0x080 to 0x09C take effect for events processed
+after the write. Section 6.5 gives their use. The fixed-point formats are
+unsigned: 8.8 has 8 fractional bits, 0.16 has 16 fractional bits and no integer
+part, and 12.10 has 10 fractional bits. The reset values of the windows are 1/64
+packet and 1,024 packets.
+
+12.5 Connection commands
+------------------------
+
+Software writes the argument registers and then REG_CMD. The arguments are laid
+out as listed below.
+
+=================  =====  ================  ========================================================
+Register           Bits   Field             Description
+=================  =====  ================  ========================================================
+REG_CMD_ARG0       13:0   conn              Connection index, below NUM_CONN.
+REG_CMD_ARG0       23:16  gen               Generation.
+REG_CMD_ARG0       24     ordered           Ordered connection.
+REG_CMD_ARG0       25     unsync            Receive side starts in CONN_UNSYNC.
+REG_CMD_ARG1       31:24  remote gen        Peer's generation, sent in dst_cid.
+REG_CMD_ARG1       23:0   remote index      Peer's connection index, sent in dst_cid.
+REG_CMD_ARG2       19:0   flow_label        Initial flow label.
+REG_CMD_ARG2       27:24  weight            Packets per scheduler visit.
+REG_CMD_ARG3       10:0   data_win          Data window, 1 to DATA_WIN.
+REG_CMD_ARG3       24:16  req_win           Request window, 1 to REQ_WIN.
+REG_CMD_ARG4 to 9  23:0   sequence numbers  Transmit RSN, request PSN, data PSN, then receive RSN,
+                                            request PSN, data PSN.
+=================  =====  ================  ========================================================
+
+The commands (``conn_cmd_e``) are listed below. TEARDOWN and QUERY use only the
+connection index of REG_CMD_ARG0.
+
+============  =====  ===============================================================================
+Command       Value  Effect
+============  =====  ===============================================================================
+CMD_SETUP     0      Requires a closed connection. Sets both sides up from the arguments. Rejected
+                     for an open, unsynchronized or error-state connection or an argument out of
+                     range.
+CMD_TEARDOWN  1      Section 9.12. A closed connection is left unchanged.
+CMD_QUERY     2      Loads REG_QUERY0 to REG_QUERY3 with a snapshot of the connection.
+============  =====  ===============================================================================
+
+REG_CMD_STATUS bit 0 (busy) is set from the write to REG_CMD until the command
+has taken full effect. Bit 1 (error) tells whether the last command was
+rejected, and bits 7:4 give the reason: 0 none, 1 init busy, 2 command busy, 3
+wrong state, 4 argument out of range. A command written during init or while
+busy is rejected, and each rejection queues an EVT_CMD_ERR event.
+
+REG_QUERY0 holds the send state in bits 1:0, the receive state in bits 3:2, the
+ordered flag in bit 4, the receive-idle flag in bit 5 (no received packet is
+waiting for a ULP answer or a CIE fill, and no bit is marked above either base),
+the send-idle flag in bit 6 (nothing pending or outstanding) and the generation
+in bits 15:8.
+
+12.6 Error events and interrupt
+-------------------------------
+
+Error events are queued in a 64-entry queue. A read of REG_EVT_DATA returns the
+oldest event and removes it, and returns 0 when the queue is empty. An event
+(``err_evt_t``) holds ``kind`` in bits 31:28, ``conn`` in bits 27:14 and
+``info`` in bits 13:0. The kinds (``err_evt_e``) are listed below.
+
++-----------------+-------+-----------------------------------+------------------------------------+
+| Kind            | Value | Queued when                       | info                               |
++=================+=======+===================================+====================================+
+| EVT_RETRY_LIMIT | 0x1   | A connection reaches its retry    | 0                                  |
+|                 |       | limit.                            |                                    |
++-----------------+-------+-----------------------------------+------------------------------------+
+| EVT_HOST_READ   | 0x2   | A host-read error.                | Bits 11:0 descriptor, bits 13:12   |
+|                 |       |                                   | descriptor kind (0 push, 2 pull    |
+|                 |       |                                   | response).                         |
++-----------------+-------+-----------------------------------+------------------------------------+
+| EVT_SEC_ERR     | 0x3   | A received packet carries         | 0                                  |
+|                 |       | sec_err.                          |                                    |
++-----------------+-------+-----------------------------------+------------------------------------+
+| EVT_STALE_GEN   | 0x4   | A packet for an open connection   | Bits 7:0 the packet's generation.  |
+|                 |       | carries another generation.       |                                    |
++-----------------+-------+-----------------------------------+------------------------------------+
+| EVT_CMD_ERR     | 0x5   | A command is rejected.            | Bits 1:0 command, bits 5:2 reason. |
++-----------------+-------+-----------------------------------+------------------------------------+
+
+When an event arrives at a full queue, it is dropped and REG_IRQ_STATUS bit 1
+(overflow) is set until software writes 1 to it. Bit 0 is 1 while the queue is
+not empty. ``irq_o`` is high while any REG_IRQ_STATUS bit is set together with
+its bit in REG_IRQ_ENABLE.
+
+12.7 Statistics
+---------------
+
+Sixteen 64-bit counters (``stat_e``) start at REG_STAT_BASE, counter n at 0x400
++ 8n with its low word first. A read of the low word captures the high word,
+which the next read of the high word returns. Counters wrap at 2^64 and are
+cleared only by reset. They are listed below.
+
+==  ======  ===============  =======================================================================
+n   Offset  Counter          Counts
+==  ======  ===============  =======================================================================
+0   0x400   ST_TX_PKTS       Packets sent, all types.
+1   0x408   ST_RX_PKTS       Packets received, before any check.
+2   0x410   ST_RETX          Packets sent with the retx flag.
+3   0x418   ST_RTO           RTO expiries.
+4   0x420   ST_TLP           Probes.
+5   0x428   ST_NACK_TX       NACKs sent.
+6   0x430   ST_NACK_RX       NACKs received.
+7   0x438   ST_DUP_DROP      Duplicates dropped.
+8   0x440   ST_WIN_DROP      Packets beyond the window or ahead of the expected RSN.
+9   0x448   ST_STALE_DROP    Malformed packets, and packets for a closed or error-state connection
+                             or of another generation.
+10  0x450   ST_SEC_DROP      Packets with sec_err.
+11  0x458   ST_ADMIT_REFUSE  Admission refusals and refusals by the RNR block.
+12  0x460   ST_ACK_TX        BACKs and EACKs sent.
+13  0x468   ST_CPL_ERR       Completion records with a status other than CPL_OK.
+14  0x470   ST_RUE_EVT       Events taken by the rate-update engine.
+15  0x478   ST_TMR_STALE     Timer entries of an old generation dropped or released silently.
+==  ======  ===============  =======================================================================
+
+13 Reset and initialization
+===========================
+
+13.1 Reset
+----------
+
+While the internal reset is asserted, all valid and ready outputs are low,
+``irq_o`` is low, and no port accepts a transfer. Each register takes its reset
+value and all control state is cleared. RAM contents are not trusted after
+reset.
+
+13.2 Init sweep
+---------------
+
+After the internal reset ends, the block writes the closed state into every
+connection entry. REG_STATUS.init_busy stays 1 and all ULP and network ports
+hold ready low until the sweep ends, at most NUM_CONN + 64 cycles after the
+internal reset ends (16,448 cycles large, 1,088 cycles small). Descriptors are
+handed out from a counter before any freed one is reused, so the free list needs
+no sweep.
+
+13.3 First access after reset
+-----------------------------
+
+The AXI4-Lite port accepts transfers from the first cycle after the internal
+reset ends. Registers read their reset values, writes take effect, and a
+connection command during init is rejected with reason 1. The ULP and network
+ports accept their first transfer in the first cycle with ready high, and it is
+handled like any later one. A request presented then completes with CPL_BAD_REQ,
+since all connections are closed. Each received packet is dropped as closed
+until software sets its connection up.
+
+13.4 Reset of the block alone
+-----------------------------
+
+The block has one reset domain, so a reset always resets the whole block. Its
+AXI4 and AXI4-Stream partners must be reset with it, as AXI requires. A reset
+loses all connections, transactions, descriptors and queued events, with no
+completion record, release or packet for any of them. The ULP must treat every
+transaction it gave to the block, and each target request it holds, as lost. A
+packet cut by the reset ends without TLAST, and the partners discard it.
+
+The peer instance sees its packets to the reset block go unanswered, because the
+block drops them as closed until software sets the connection up again. The
+peer's pulls complete with CPL_TIMEOUT where REG_TXN_TIMEOUT is shorter than its
+retry budget, and its connection then reaches the retry limit. Its remaining
+transactions complete with CPL_RETRY_EXC, its pull responses are released, and
+EVT_RETRY_LIMIT is queued.
+
+Software restores the connection in one of two ways.
+
+* Teardown at the peer, then SETUP at both ends with a new generation and
+  matching sequence numbers. This is always correct.
+* SETUP at the reset end, before the peer reaches its retry limit, with the
+  generation and peer connection ID the peer still uses, ``unsync`` set, and
+  transmit values equal to the peer's receive values read by QUERY (REG_QUERY1
+  to REG_QUERY3). The peer then resynchronizes as in section 9.8 and its
+  transactions complete normally, except pulls whose requests the reset end had
+  acknowledged, which complete with CPL_TIMEOUT. This is correct only if the
+  QUERY reports the peer's receive side idle (REG_QUERY0 bit 5) after packets
+  sent before the reset have left the network.
+
+14 Performance
+==============
+
+The block meets the targets below in both builds. Line rate is 400 Gb/s in the
+large build and 100 Gb/s in the small build.
+
+=============  =====================================================================================
+Item           Target
+=============  =====================================================================================
+Goodput        At least 95% of line rate with 4 KB payloads across 1,024 active connections and no
+               loss.
+Header rate    One received packet every two cycles with uniformly random connection IDs.
+Loss recovery  With 1% independent random drop on 64 connections, at least 99% of losses recovered
+               without an RTO, and goodput at least 90% of the lossless run.
+Rate update    A result reaches the scheduler within 100 cycles of the triggering ACK.
+ACK bound      The first beat of an ACK within 64 cycles of its trigger (section 6.3).
+=============  =====================================================================================
