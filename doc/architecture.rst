@@ -304,9 +304,7 @@ answered. The send count falls when the formatter finishes a packet's reads. The
 timer manager serializes all reference messages and frees a descriptor, exactly
 once, when both references are dropped and the send count is zero. A free of a
 descriptor that carried a pull response produces the release on the target
-release stream. A push that is completed must also wait for its send count to
-reach zero before its completion record is emitted, which the timer manager
-signals to the initiator layer.
+release stream.
 
 The free list hands out never-used indices from a counter before recycled ones,
 so it needs no sweep after reset. Initiator allocations stop when the free count

@@ -442,9 +442,12 @@ limit.
 5.5 Buffer lifetime
 -------------------
 
-The initiator ULP keeps the payload of a push readable at its address until the
-completion record of the push has been taken. The block issues no read of that
-payload after it presents the completion record.
+The initiator ULP keeps the payload of a push unchanged at its address until the
+completion record of the push has been taken. A retransmission that was already
+queued when the push was acknowledged can still read the payload after the
+completion record, so the address must stay readable until the connection is
+torn down or the ULP reuses it for a later push. The receiver discards the data
+of such a read, because its PSN is already acknowledged.
 
 The target ULP keeps the data of a pull response readable until the release for
 its handle has been taken. A release is presented exactly once for every
@@ -1020,8 +1023,7 @@ The first event that fixes the status of a transaction wins, and later events
 for it report nothing. The status of a pull is fixed when its last payload beat
 is taken or its error PULL_DATA arrives, and its completion record follows the
 last beat of its payload. A transaction holds its descriptor until its
-completion record has been taken, and the completion record of a push is
-presented only when no read of its payload is in progress or queued. A
+completion record has been taken. A
 CPL_BAD_REQ record consumes no RSN and no descriptor, and its order relative to
 other records of the connection is free. All other records of an ordered
 connection follow RSN order.
