@@ -15,6 +15,9 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 TOP_CASES  := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.args))))
 KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/tests/known_failures.txt 2>/dev/null)
 
+# Top-level cases start from a random state unless listed here
+FOUR_STATE_CASES := $(shell sed -e 's/\#.*//' dv/tests/four_state.txt 2>/dev/null)
+
 VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all lint test elab model unit top clean tools-check
@@ -51,8 +54,9 @@ $(BUILD)/test/unit_%.log: FORCE
 $(BUILD)/test/top_%.log: FORCE
 	@mkdir -p $(BUILD)/test
 	@echo "top $*"
-	@$(SIM_RUN) -f dv/tb/tb_$(shell sed -n 's/^build=//p' dv/tests/cases/$*.args).f \
-	  -f dv/tests/cases/$*.args $(SIM_TOP) tb $(SIM_SEED) $(SEED) > $@ 2>&1; echo "exit $$?" >> $@
+	@$(SIM_RUN) -f dv/tb/tb.f -f dv/tests/cases/$*.args $(SIM_TOP) tb $(SIM_SEED) $(SEED) \
+	  $(if $(filter $*,$(FOUR_STATE_CASES)),,$(call SIM_RAND_INIT,$(SEED),hrm_top)) > $@ 2>&1; \
+	  echo "exit $$?" >> $@
 
 FORCE:
 
