@@ -35,6 +35,6 @@ module hrm_ram_1p #(
 
   assign rdata_o = rdata_q;
 
-  `HRM_ASSERT(a_addr_range, en_i |-> (addr_i < ADDR_W'(DEPTH)), clk_i, rst_ni)
+  `HRM_ASSERT(a_addr_range, en_i |-> (32'(addr_i) < DEPTH), clk_i, rst_ni)
 
 endmodule

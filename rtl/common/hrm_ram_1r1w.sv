@@ -37,7 +37,7 @@ module hrm_ram_1r1w #(
 
   assign rdata_o = rdata_q;
 
-  `HRM_ASSERT(a_raddr_range, re_i |-> (raddr_i < ADDR_W'(DEPTH)), clk_i, rst_ni)
-  `HRM_ASSERT(a_waddr_range, we_i |-> (waddr_i < ADDR_W'(DEPTH)), clk_i, rst_ni)
+  `HRM_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < DEPTH), clk_i, rst_ni)
+  `HRM_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < DEPTH), clk_i, rst_ni)
 
 endmodule
