@@ -1,5 +1,7 @@
 -f ${HRM_ROOT}/rtl/hrm_common.f
+${HRM_ROOT}/rtl/units/hrm_ctx_store_bank.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
+${HRM_ROOT}/rtl/units/hrm_desc_store_array.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl.sv

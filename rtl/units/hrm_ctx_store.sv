@@ -7,38 +7,210 @@
 module hrm_ctx_store
   import hrm_pkg::*;
 #(
-  parameter int unsigned NUM_CONN    = 1024,
-  parameter int unsigned WIDTH       = 64,
-  parameter int unsigned NUM_CLIENTS = 4,
-  parameter int unsigned CACHE_SIZE  = 64,
-  // Context written by the init sweep
-  parameter logic [WIDTH-1:0] CLOSED_VALUE = '0
+    parameter int unsigned             NUM_CONN     = 1024,
+    parameter int unsigned             WIDTH        = 64,
+    parameter int unsigned             NUM_CLIENTS  = 4,
+    parameter int unsigned             CACHE_SIZE   = 64,
+    // Context written by the init sweep
+    parameter logic        [WIDTH-1:0] CLOSED_VALUE = '0,
+    // Locks held or draining at once, per bank
+    parameter int unsigned             LOCK_SLOTS   = 4
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Client requests, client 0 has the highest priority
-  input  logic    [NUM_CLIENTS-1:0]             req_valid_i,
-  output logic    [NUM_CLIENTS-1:0]             req_ready_o,
-  input  ctx_op_e [NUM_CLIENTS-1:0]             req_op_i,
-  input  conn_t   [NUM_CLIENTS-1:0]             req_conn_i,
-  input  logic    [NUM_CLIENTS-1:0][WIDTH-1:0]  req_wdata_i,
+    // Client requests, client 0 has the highest priority
+    input  logic    [NUM_CLIENTS-1:0]            req_valid_i,
+    output logic    [NUM_CLIENTS-1:0]            req_ready_o,
+    input  ctx_op_e [NUM_CLIENTS-1:0]            req_op_i,
+    input  conn_t   [NUM_CLIENTS-1:0]            req_conn_i,
+    input  logic    [NUM_CLIENTS-1:0][WIDTH-1:0] req_wdata_i,
 
-  // Responses to READ, RMW and LOCK, in request order per client
-  output logic    [NUM_CLIENTS-1:0]             rsp_valid_o,
-  output logic    [NUM_CLIENTS-1:0][WIDTH-1:0]  rsp_data_o,
+    // Responses to READ, RMW and LOCK, in request order per client
+    output logic [NUM_CLIENTS-1:0]            rsp_valid_o,
+    output logic [NUM_CLIENTS-1:0][WIDTH-1:0] rsp_data_o,
 
-  // Write-back of RMW (two cycles after the response) and LOCK (any time)
-  input  logic    [NUM_CLIENTS-1:0]             wr_valid_i,
-  input  conn_t   [NUM_CLIENTS-1:0]             wr_conn_i,
-  input  logic    [NUM_CLIENTS-1:0][WIDTH-1:0]  wr_data_i,
+    // Write-back of RMW (two cycles after the response) and LOCK (any time)
+    input logic  [NUM_CLIENTS-1:0]            wr_valid_i,
+    input conn_t [NUM_CLIENTS-1:0]            wr_conn_i,
+    input logic  [NUM_CLIENTS-1:0][WIDTH-1:0] wr_data_i,
 
-  output logic                                  init_done_o
+    output logic init_done_o
 );
 
-  assign req_ready_o = '0;
-  assign rsp_valid_o = '0;
-  assign rsp_data_o  = '0;
-  assign init_done_o = 1'b0;
+  localparam int unsigned CONN_IDX_W = $clog2(NUM_CONN);
+  localparam int unsigned DEPTH = NUM_CONN / 2;
+  localparam int unsigned BANK_AW = CONN_IDX_W - 1;
+  localparam int unsigned CLI_W = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1;
+  localparam int unsigned AGE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(8);
+
+  // Two equal banks and a power-of-two cache that fits in them
+  if (((NUM_CONN % 2) != 0) || (CACHE_SIZE < 4) || ((CACHE_SIZE & (CACHE_SIZE - 1)) != 0)
+      || (CACHE_SIZE > NUM_CONN)) begin : g_bad_size
+    $error("hrm_ctx_store: NUM_CONN must be even and CACHE_SIZE a power of two up to NUM_CONN");
+  end
+
+  // ===========================================================================
+  // Init sweep
+  // ===========================================================================
+
+  logic               sweep_q;
+  logic [BANK_AW-1:0] sweep_addr_q;
+  logic               init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q      <= 1'b1;
+      sweep_addr_q <= '0;
+      init_done_q  <= 1'b0;
+    end else if (sweep_q) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (sweep_addr_q == BANK_AW'(DEPTH - 1)) begin
+        sweep_q     <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // ===========================================================================
+  // Request aging
+  // ===========================================================================
+
+  // A request left waiting AGE_LIMIT cycles turns urgent and is served
+  // ahead of every non-urgent request of its bank
+  logic [NUM_CLIENTS-1:0][AGE_W-1:0] age_q;
+  logic [NUM_CLIENTS-1:0]            urgent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        if (!req_valid_i[c] || req_ready_o[c]) begin
+          age_q[c] <= '0;
+        end else if (init_done_q && (age_q[c] != AGE_LIMIT)) begin
+          age_q[c] <= age_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      urgent[c] = (age_q[c] == AGE_LIMIT);
+    end
+  end
+
+  // ===========================================================================
+  // Banks by connection bit 0
+  // ===========================================================================
+
+  logic [1:0][NUM_CLIENTS-1:0] bank_req_valid, bank_grant;
+  logic [1:0][NUM_CLIENTS-1:0] bank_wr_valid, bank_wr_rmw, bank_wr_release;
+  logic [NUM_CLIENTS-1:0][BANK_AW-1:0] req_addr, wr_addr;
+  logic [1:0]            bank_rsp_valid;
+  logic [1:0][CLI_W-1:0] bank_rsp_client;
+  logic [1:0][WIDTH-1:0] bank_rsp_data;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      req_addr[c] = req_conn_i[c][CONN_IDX_W-1:1];
+      wr_addr[c]  = wr_conn_i[c][CONN_IDX_W-1:1];
+      for (int unsigned b = 0; b < 2; b++) begin
+        bank_req_valid[b][c] = req_valid_i[c] && (req_conn_i[c][0] == 1'(b));
+        bank_wr_valid[b][c]  = wr_valid_i[c] && (wr_conn_i[c][0] == 1'(b));
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    hrm_ctx_store_bank #(
+        .DEPTH        (DEPTH),
+        .WIDTH        (WIDTH),
+        .NUM_CLIENTS  (NUM_CLIENTS),
+        .CACHE_ENTRIES(CACHE_SIZE / 2),
+        .LOCK_SLOTS   (LOCK_SLOTS),
+        .CLOSED_VALUE (CLOSED_VALUE)
+    ) u_bank (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .sweep_i     (sweep_q),
+        .sweep_addr_i(sweep_addr_q),
+        .enable_i    (init_done_q),
+        .req_valid_i (bank_req_valid[b]),
+        .req_urgent_i(urgent),
+        .req_op_i    (req_op_i),
+        .req_addr_i  (req_addr),
+        .req_wdata_i (req_wdata_i),
+        .grant_o     (bank_grant[b]),
+        .wr_valid_i  (bank_wr_valid[b]),
+        .wr_addr_i   (wr_addr),
+        .wr_data_i   (wr_data_i),
+        .wr_rmw_o    (bank_wr_rmw[b]),
+        .wr_release_o(bank_wr_release[b]),
+        .rsp_valid_o (bank_rsp_valid[b]),
+        .rsp_client_o(bank_rsp_client[b]),
+        .rsp_data_o  (bank_rsp_data[b])
+    );
+  end
+
+  assign req_ready_o = bank_grant[0] | bank_grant[1];
+
+  // ===========================================================================
+  // Responses
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      logic from_bank1;
+      from_bank1     = bank_rsp_valid[1] && (bank_rsp_client[1] == CLI_W'(c));
+      rsp_valid_o[c] = from_bank1 || (bank_rsp_valid[0] && (bank_rsp_client[0] == CLI_W'(c)));
+      rsp_data_o[c]  = from_bank1 ? bank_rsp_data[1] : bank_rsp_data[0];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT(a_ready_after_init, (req_ready_o != '0) |-> init_done_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_init_stays_done, init_done_q |=> init_done_q, clk_i, rst_ni)
+
+  // Both banks never answer one client in the same cycle
+  `HRM_ASSERT(
+      a_one_bank_rsp,
+      !(bank_rsp_valid[0] && bank_rsp_valid[1] && (bank_rsp_client[0] == bank_rsp_client[1])),
+      clk_i, rst_ni)
+
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
+    logic       rsp_expected;
+    logic [2:0] rsp_due_q;
+    assign rsp_expected = req_valid_i[c] && req_ready_o[c] && (req_op_i[c] != CTX_WRITE);
+
+    // Responses owed, by age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_due_q <= '0;
+      end else begin
+        rsp_due_q <= {rsp_due_q[1:0], rsp_expected};
+      end
+    end
+
+    `HRM_ASSERT_HANDSHAKE(a_req, req_valid_i[c], req_ready_o[c], {
+                          req_op_i[c], req_conn_i[c], req_wdata_i[c]}, clk_i, rst_ni)
+    `HRM_ASSERT(a_rsp_has_req, rsp_valid_o[c] |-> rsp_due_q[2], clk_i, rst_ni)
+    `HRM_ASSERT(a_req_has_rsp, rsp_due_q[2] |-> rsp_valid_o[c], clk_i, rst_ni)
+    `HRM_ASSERT(a_one_grant, !(bank_grant[0][c] && bank_grant[1][c]), clk_i, rst_ni)
+    `HRM_ASSERT(a_req_conn_range, req_valid_i[c] |-> (32'(req_conn_i[c]) < NUM_CONN), clk_i, rst_ni)
+    `HRM_ASSERT(a_wr_conn_range, wr_valid_i[c] |-> (32'(wr_conn_i[c]) < NUM_CONN), clk_i, rst_ni)
+    // A write is either the RMW write-back in its slot or a lock release
+    `HRM_ASSERT(a_wr_slot_or_lock,
+                wr_valid_i[c] |-> ((bank_wr_rmw[0][c] || bank_wr_rmw[1][c])
+                                   != (bank_wr_release[0][c] || bank_wr_release[1][c])),
+                clk_i, rst_ni)
+  end
 
 endmodule

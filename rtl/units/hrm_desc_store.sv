@@ -7,86 +7,351 @@
 module hrm_desc_store
   import hrm_pkg::*;
 #(
-  parameter int unsigned POOL = 1024
+    parameter int unsigned POOL = 1024
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Fields fixed at allocation: writers 0 init_tl, 1 tgt_tl
-  input  logic         [1:0]          st_wr_valid_i,
-  output logic         [1:0]          st_wr_ready_o,
-  input  desc_t        [1:0]          st_wr_desc_i,
-  input  desc_static_t [1:0]          st_wr_data_i,
+    // Fields fixed at allocation: writers 0 init_tl, 1 tgt_tl
+    input  logic         [1:0] st_wr_valid_i,
+    output logic         [1:0] st_wr_ready_o,
+    input  desc_t        [1:0] st_wr_desc_i,
+    input  desc_static_t [1:0] st_wr_data_i,
 
-  // Readers 0 tx_fmt, 1 init_tl, 2 tgt_tl, 3 ack_proc
-  input  logic         [3:0]          st_rd_valid_i,
-  output logic         [3:0]          st_rd_ready_o,
-  input  desc_t        [3:0]          st_rd_desc_i,
-  output logic         [3:0]          st_rsp_valid_o,
-  output desc_static_t [3:0]          st_rsp_data_o,
+    // Readers 0 tx_fmt, 1 init_tl, 2 tgt_tl, 3 ack_proc
+    input  logic         [3:0] st_rd_valid_i,
+    output logic         [3:0] st_rd_ready_o,
+    input  desc_t        [3:0] st_rd_desc_i,
+    output logic         [3:0] st_rsp_valid_o,
+    output desc_static_t [3:0] st_rsp_data_o,
 
-  // Per-send fields: PSN from the scheduler
-  input  logic                        psn_wr_valid_i,
-  input  desc_t                       psn_wr_desc_i,
-  input  desc_psn_t                   psn_wr_data_i,
-  // readers 0 ack_proc, 1 init_tl
-  input  logic         [1:0]          psn_rd_valid_i,
-  output logic         [1:0]          psn_rd_ready_o,
-  input  desc_t        [1:0]          psn_rd_desc_i,
-  output logic         [1:0]          psn_rsp_valid_o,
-  output desc_psn_t    [1:0]          psn_rsp_data_o,
+    // Per-send fields: PSN from the scheduler
+    input  logic            psn_wr_valid_i,
+    input  desc_t           psn_wr_desc_i,
+    input  desc_psn_t       psn_wr_data_i,
+    // readers 0 ack_proc, 1 init_tl
+    input  logic      [1:0] psn_rd_valid_i,
+    output logic      [1:0] psn_rd_ready_o,
+    input  desc_t     [1:0] psn_rd_desc_i,
+    output logic      [1:0] psn_rsp_valid_o,
+    output desc_psn_t [1:0] psn_rsp_data_o,
 
-  // Per-send fields: send time from the formatter
-  input  logic                        time_wr_valid_i,
-  input  desc_t                       time_wr_desc_i,
-  input  desc_time_t                  time_wr_data_i,
-  input  logic                        time_rd_valid_i,
-  output logic                        time_rd_ready_o,
-  input  desc_t                       time_rd_desc_i,
-  output logic                        time_rsp_valid_o,
-  output desc_time_t                  time_rsp_data_o,
+    // Per-send fields: send time from the formatter
+    input  logic       time_wr_valid_i,
+    input  desc_t      time_wr_desc_i,
+    input  desc_time_t time_wr_data_i,
+    input  logic       time_rd_valid_i,
+    output logic       time_rd_ready_o,
+    input  desc_t      time_rd_desc_i,
+    output logic       time_rsp_valid_o,
+    output desc_time_t time_rsp_data_o,
 
-  // Per-send fields: acknowledgment marks, owned by ack_proc
-  input  logic                        ack_wr_valid_i,
-  input  desc_t                       ack_wr_desc_i,
-  input  desc_ack_t                   ack_wr_data_i,
-  input  logic                        ack_rd_valid_i,
-  output logic                        ack_rd_ready_o,
-  input  desc_t                       ack_rd_desc_i,
-  output logic                        ack_rsp_valid_o,
-  output desc_ack_t                   ack_rsp_data_o,
+    // Per-send fields: acknowledgment marks, owned by ack_proc
+    input  logic      ack_wr_valid_i,
+    input  desc_t     ack_wr_desc_i,
+    input  desc_ack_t ack_wr_data_i,
+    input  logic      ack_rd_valid_i,
+    output logic      ack_rd_ready_o,
+    input  desc_t     ack_rd_desc_i,
+    output logic      ack_rsp_valid_o,
+    output desc_ack_t ack_rsp_data_o,
 
-  // List links: writers 0 init_tl, 1 tgt_tl, 2 tx_sched, 3 ack_proc
-  input  logic         [3:0]          lk_wr_valid_i,
-  output logic         [3:0]          lk_wr_ready_o,
-  input  desc_t        [3:0]          lk_wr_desc_i,
-  input  desc_t        [3:0]          lk_wr_next_i,
-  // readers 0 tx_sched, 1 ack_proc
-  input  logic         [1:0]          lk_rd_valid_i,
-  output logic         [1:0]          lk_rd_ready_o,
-  input  desc_t        [1:0]          lk_rd_desc_i,
-  output logic         [1:0]          lk_rsp_valid_o,
-  output desc_t        [1:0]          lk_rsp_next_o,
-  output desc_kind_e   [1:0]          lk_rsp_kind_o    // kind of the next descriptor
+    // List links: writers 0 init_tl, 1 tgt_tl, 2 tx_sched, 3 ack_proc
+    input  logic       [3:0] lk_wr_valid_i,
+    output logic       [3:0] lk_wr_ready_o,
+    input  desc_t      [3:0] lk_wr_desc_i,
+    input  desc_t      [3:0] lk_wr_next_i,
+    // readers 0 tx_sched, 1 ack_proc
+    input  logic       [1:0] lk_rd_valid_i,
+    output logic       [1:0] lk_rd_ready_o,
+    input  desc_t      [1:0] lk_rd_desc_i,
+    output logic       [1:0] lk_rsp_valid_o,
+    output desc_t      [1:0] lk_rsp_next_o,
+    output desc_kind_e [1:0] lk_rsp_kind_o    // kind of the next descriptor
 );
 
-  assign st_wr_ready_o    = '0;
-  assign st_rd_ready_o    = '0;
-  assign st_rsp_valid_o   = '0;
-  assign st_rsp_data_o    = '0;
-  assign psn_rd_ready_o   = '0;
-  assign psn_rsp_valid_o  = '0;
-  assign psn_rsp_data_o   = '0;
-  assign time_rd_ready_o  = 1'b0;
-  assign time_rsp_valid_o = 1'b0;
-  assign time_rsp_data_o  = '0;
-  assign ack_rd_ready_o   = 1'b0;
-  assign ack_rsp_valid_o  = 1'b0;
-  assign ack_rsp_data_o   = '0;
-  assign lk_wr_ready_o    = '0;
-  assign lk_rd_ready_o    = '0;
-  assign lk_rsp_valid_o   = '0;
-  assign lk_rsp_next_o    = '0;
-  assign lk_rsp_kind_o    = '{default: DK_PUSH};
+  localparam int unsigned AW = $clog2(POOL);
+  localparam int unsigned STATIC_W = $bits(desc_static_t);
+  localparam int unsigned PSN_W = $bits(desc_psn_t);
+  localparam int unsigned SENT_W = $bits(desc_time_t);
+  localparam int unsigned MARK_W = $bits(desc_ack_t);
+  localparam int unsigned KIND_W = $bits(desc_kind_e);
+
+  // Requests are taken from the first cycle after reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Fields fixed at allocation
+  // ===========================================================================
+
+  logic         [         1:0] st_wr_grant;
+  logic                        st_we;
+  logic         [      AW-1:0] st_waddr;
+  desc_static_t                st_wdata;
+  logic         [STATIC_W-1:0] st_rdata;
+
+  hrm_rr_arb #(
+      .N(2)
+  ) u_st_wr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (st_wr_valid_i),
+      .advance_i(active_q),
+      .grant_o  (st_wr_grant)
+  );
+
+  assign st_wr_ready_o = active_q ? st_wr_grant : '0;
+
+  always_comb begin
+    st_we    = 1'b0;
+    st_waddr = '0;
+    st_wdata = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (st_wr_valid_i[i] && st_wr_ready_o[i]) begin
+        st_we    = 1'b1;
+        st_waddr = st_wr_desc_i[i][AW-1:0];
+        st_wdata = st_wr_data_i[i];
+      end
+    end
+  end
+
+  hrm_desc_store_array #(
+      .DEPTH (POOL),
+      .WIDTH (STATIC_W),
+      .NUM_RD(4)
+  ) u_static (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .active_i   (active_q),
+      .we_i       (st_we),
+      .waddr_i    (st_waddr),
+      .wdata_i    (st_wdata),
+      .rd_valid_i (st_rd_valid_i),
+      .rd_ready_o (st_rd_ready_o),
+      .rd_desc_i  (st_rd_desc_i),
+      .rsp_valid_o(st_rsp_valid_o),
+      .rsp_data_o (st_rdata)
+  );
+
+  always_comb begin
+    for (int unsigned i = 0; i < 4; i++) begin
+      st_rsp_data_o[i] = desc_static_t'(st_rdata);
+    end
+  end
+
+  // ===========================================================================
+  // Per-send fields
+  // ===========================================================================
+
+  // Single writers without ready: every write is taken
+  logic [ PSN_W-1:0] psn_rdata;
+  logic [SENT_W-1:0] time_rdata;
+  logic [MARK_W-1:0] ack_rdata;
+
+  hrm_desc_store_array #(
+      .DEPTH (POOL),
+      .WIDTH (PSN_W),
+      .NUM_RD(2)
+  ) u_psn (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .active_i   (active_q),
+      .we_i       (psn_wr_valid_i),
+      .waddr_i    (psn_wr_desc_i[AW-1:0]),
+      .wdata_i    (psn_wr_data_i),
+      .rd_valid_i (psn_rd_valid_i),
+      .rd_ready_o (psn_rd_ready_o),
+      .rd_desc_i  (psn_rd_desc_i),
+      .rsp_valid_o(psn_rsp_valid_o),
+      .rsp_data_o (psn_rdata)
+  );
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      psn_rsp_data_o[i] = desc_psn_t'(psn_rdata);
+    end
+  end
+
+  hrm_desc_store_array #(
+      .DEPTH (POOL),
+      .WIDTH (SENT_W),
+      .NUM_RD(1)
+  ) u_time (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .active_i   (active_q),
+      .we_i       (time_wr_valid_i),
+      .waddr_i    (time_wr_desc_i[AW-1:0]),
+      .wdata_i    (time_wr_data_i),
+      .rd_valid_i (time_rd_valid_i),
+      .rd_ready_o (time_rd_ready_o),
+      .rd_desc_i  (time_rd_desc_i),
+      .rsp_valid_o(time_rsp_valid_o),
+      .rsp_data_o (time_rdata)
+  );
+
+  assign time_rsp_data_o = desc_time_t'(time_rdata);
+
+  hrm_desc_store_array #(
+      .DEPTH (POOL),
+      .WIDTH (MARK_W),
+      .NUM_RD(1)
+  ) u_ack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .active_i   (active_q),
+      .we_i       (ack_wr_valid_i),
+      .waddr_i    (ack_wr_desc_i[AW-1:0]),
+      .wdata_i    (ack_wr_data_i),
+      .rd_valid_i (ack_rd_valid_i),
+      .rd_ready_o (ack_rd_ready_o),
+      .rd_desc_i  (ack_rd_desc_i),
+      .rsp_valid_o(ack_rsp_valid_o),
+      .rsp_data_o (ack_rdata)
+  );
+
+  assign ack_rsp_data_o = desc_ack_t'(ack_rdata);
+
+  // ===========================================================================
+  // List links
+  // ===========================================================================
+
+  // The link RAM keeps only the pool index bits of the next pointer
+  logic [   3:0] lk_wr_grant;
+  logic          lk_we;
+  logic [AW-1:0] lk_waddr;
+  logic [AW-1:0] lk_wnext;
+  logic [   1:0] lk_next_valid;
+  logic [AW-1:0] lk_next;
+
+  hrm_rr_arb #(
+      .N(4)
+  ) u_lk_wr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (lk_wr_valid_i),
+      .advance_i(active_q),
+      .grant_o  (lk_wr_grant)
+  );
+
+  assign lk_wr_ready_o = active_q ? lk_wr_grant : '0;
+
+  always_comb begin
+    lk_we    = 1'b0;
+    lk_waddr = '0;
+    lk_wnext = '0;
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (lk_wr_valid_i[i] && lk_wr_ready_o[i]) begin
+        lk_we    = 1'b1;
+        lk_waddr = lk_wr_desc_i[i][AW-1:0];
+        lk_wnext = lk_wr_next_i[i][AW-1:0];
+      end
+    end
+  end
+
+  hrm_desc_store_array #(
+      .DEPTH (POOL),
+      .WIDTH (AW),
+      .NUM_RD(2)
+  ) u_link (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .active_i   (active_q),
+      .we_i       (lk_we),
+      .waddr_i    (lk_waddr),
+      .wdata_i    (lk_wnext),
+      .rd_valid_i (lk_rd_valid_i),
+      .rd_ready_o (lk_rd_ready_o),
+      .rd_desc_i  (lk_rd_desc_i),
+      .rsp_valid_o(lk_next_valid),
+      .rsp_data_o (lk_next)
+  );
+
+  // Kind of the next descriptor: a second RAM read, addressed by the link
+  // RAM output and written with every static write
+  logic [KIND_W-1:0] kind_rdata;
+  logic [       1:0] lk_rsp_valid_q;
+  logic [    AW-1:0] lk_next_q;
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(KIND_W)
+  ) u_kind (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (lk_next_valid != '0),
+      .raddr_i(lk_next),
+      .rdata_o(kind_rdata),
+      .we_i   (st_we),
+      .waddr_i(st_waddr),
+      .wdata_i(st_wdata.kind)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_rsp_valid_q <= '0;
+    end else begin
+      lk_rsp_valid_q <= lk_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lk_next_valid != '0) begin
+      lk_next_q <= lk_next;
+    end
+  end
+
+  assign lk_rsp_valid_o = lk_rsp_valid_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      lk_rsp_next_o[i] = desc_t'(lk_next_q);
+      lk_rsp_kind_o[i] = desc_kind_e'(kind_rdata);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // Link reads accepted, by age
+  logic [1:0][1:0] lk_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_due_q <= '0;
+    end else begin
+      lk_due_q <= {lk_due_q[0], lk_rd_valid_i & lk_rd_ready_o};
+    end
+  end
+
+  `HRM_ASSERT(a_lk_rsp_onehot, $onehot0(lk_rsp_valid_o), clk_i, rst_ni)
+  `HRM_ASSERT(a_lk_rsp_matches_read, lk_rsp_valid_o == lk_due_q[1], clk_i, rst_ni)
+  `HRM_ASSERT(a_one_static_write, $onehot0(st_wr_valid_i & st_wr_ready_o), clk_i, rst_ni)
+  `HRM_ASSERT(a_one_link_write, $onehot0(lk_wr_valid_i & lk_wr_ready_o), clk_i, rst_ni)
+  `HRM_ASSERT(a_psn_range, psn_wr_valid_i |-> (32'(psn_wr_desc_i) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_time_range, time_wr_valid_i |-> (32'(time_wr_desc_i) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_ack_range, ack_wr_valid_i |-> (32'(ack_wr_desc_i) < POOL), clk_i, rst_ni)
+
+  for (genvar i = 0; i < 2; i++) begin : g_static_checks
+    `HRM_ASSERT_HANDSHAKE(a_st_wr, st_wr_valid_i[i], st_wr_ready_o[i], {
+                          st_wr_desc_i[i], st_wr_data_i[i]}, clk_i, rst_ni)
+    `HRM_ASSERT(a_st_range, st_wr_valid_i[i] |-> (32'(st_wr_desc_i[i]) < POOL), clk_i, rst_ni)
+  end
+
+  for (genvar i = 0; i < 4; i++) begin : g_link_checks
+    `HRM_ASSERT_HANDSHAKE(a_lk_wr, lk_wr_valid_i[i], lk_wr_ready_o[i], {
+                          lk_wr_desc_i[i], lk_wr_next_i[i]}, clk_i, rst_ni)
+    `HRM_ASSERT(a_lk_range, lk_wr_valid_i[i] |-> (32'(lk_wr_desc_i[i]) < POOL), clk_i, rst_ni)
+    `HRM_ASSERT(a_lk_next_range, lk_wr_valid_i[i] |-> (32'(lk_wr_next_i[i]) < POOL), clk_i, rst_ni)
+  end
 
 endmodule
