@@ -11,6 +11,7 @@ ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
+${HRM_ROOT}/rtl/units/hrm_rue_recip.sv
 ${HRM_ROOT}/rtl/units/hrm_rue.sv
 ${HRM_ROOT}/rtl/units/hrm_regs.sv
 ${HRM_ROOT}/rtl/top/hrm_top.sv

@@ -1,0 +1,4 @@
+-f ${HRM_ROOT}/rtl/hrm_common.f
+${HRM_ROOT}/rtl/units/hrm_rue_recip.sv
+${HRM_ROOT}/rtl/units/hrm_rue.sv
+${HRM_ROOT}/dv/unit/rue/tb.sv
