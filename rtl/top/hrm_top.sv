@@ -252,7 +252,7 @@ module hrm_top
   logic           rue_evt_valid, rue_evt_ready;
   rue_evt_t       rue_evt;
   logic           rue_setup_valid, rue_setup_ready;
-  conn_t          rue_setup_conn;
+  rue_result_t    rue_setup;
   logic           rue_init_done;
   logic           td_valid, td_ready, td_done;
   conn_t          td_conn;
@@ -902,7 +902,7 @@ module hrm_top
     .evt_i         (rue_evt),
     .setup_valid_i (rue_setup_valid),
     .setup_ready_o (rue_setup_ready),
-    .setup_conn_i  (rue_setup_conn),
+    .setup_i       (rue_setup),
     .res_valid_o   (rue_res_valid),
     .res_ready_i   (rue_res_ready),
     .res_o         (rue_res),
@@ -975,7 +975,7 @@ module hrm_top
     .sched_setup_o       (sched_setup),
     .rue_setup_valid_o   (rue_setup_valid),
     .rue_setup_ready_i   (rue_setup_ready),
-    .rue_setup_conn_o    (rue_setup_conn),
+    .rue_setup_o         (rue_setup),
     .td_valid_o          (td_valid),
     .td_ready_i          (td_ready),
     .td_conn_o           (td_conn),

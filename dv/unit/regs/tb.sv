@@ -1,0 +1,928 @@
+// =============================================================================
+// tb.sv : register block unit testbench
+// =============================================================================
+
+module tb;
+  import hrm_pkg::*;
+
+  localparam int unsigned NUM_CONN = 64;
+  localparam int unsigned POOL = 256;
+  localparam int unsigned DATA_WIN = 64;
+  localparam int unsigned REQ_WIN = 32;
+  localparam int unsigned DATA_W = 256;
+  localparam int unsigned MTU = 9216;
+  localparam int unsigned STAT_SRCS = 8;
+  localparam int unsigned ERR_SRCS = 5;
+  localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
+  localparam int unsigned BITMAP_W = REQ_WIN + 2 * DATA_WIN;
+  localparam int unsigned MAX_CYCLES = 400000;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic awvalid, awready, wvalid, wready, bvalid, bready;
+  logic [15:0] awaddr, araddr;
+  logic [31:0] wdata, rdata;
+  logic [3:0] wstrb;
+  logic [1:0] bresp, rresp;
+  logic arvalid, arready, rvalid, rready;
+  logic irq;
+  cfg_t cfg;
+  logic tx_init, rx_init, tmr_init, rue_init;
+  logic [DESC_W:0] free_count;
+
+  logic tctx_req_valid, tctx_req_ready, tctx_rsp_valid, tctx_wr_valid;
+  ctx_op_e tctx_req_op;
+  conn_t tctx_req_conn, tctx_wr_conn;
+  tx_ctx_t tctx_req_wdata, tctx_rsp_data, tctx_wr_data;
+  logic rctx_req_valid, rctx_req_ready, rctx_rsp_valid, rctx_wr_valid;
+  ctx_op_e rctx_req_op;
+  conn_t rctx_req_conn, rctx_wr_conn;
+  logic [RX_CTX_W-1:0] rctx_req_wdata, rctx_rsp_data, rctx_wr_data;
+
+  logic sched_valid, sched_ready, rue_valid, rue_ready;
+  rue_result_t sched_res, rue_res;
+  logic td_valid, td_ready, td_done;
+  conn_t                                td_conn;
+
+  logic     [ ERR_SRCS-1:0]             err_valid;
+  err_evt_t [ ERR_SRCS-1:0]             err_evt;
+  logic     [STAT_SRCS-1:0][ST_NUM-1:0] stat_inc;
+
+  hrm_regs #(
+      .NUM_CONN (NUM_CONN),
+      .POOL     (POOL),
+      .DATA_WIN (DATA_WIN),
+      .REQ_WIN  (REQ_WIN),
+      .DATA_W   (DATA_W),
+      .MTU      (MTU),
+      .STAT_SRCS(STAT_SRCS),
+      .ERR_SRCS (ERR_SRCS)
+  ) dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .s_axil_awvalid_i   (awvalid),
+      .s_axil_awready_o   (awready),
+      .s_axil_awaddr_i    (awaddr),
+      .s_axil_wvalid_i    (wvalid),
+      .s_axil_wready_o    (wready),
+      .s_axil_wdata_i     (wdata),
+      .s_axil_wstrb_i     (wstrb),
+      .s_axil_bvalid_o    (bvalid),
+      .s_axil_bready_i    (bready),
+      .s_axil_bresp_o     (bresp),
+      .s_axil_arvalid_i   (arvalid),
+      .s_axil_arready_o   (arready),
+      .s_axil_araddr_i    (araddr),
+      .s_axil_rvalid_o    (rvalid),
+      .s_axil_rready_i    (rready),
+      .s_axil_rdata_o     (rdata),
+      .s_axil_rresp_o     (rresp),
+      .irq_o              (irq),
+      .cfg_o              (cfg),
+      .tx_init_done_i     (tx_init),
+      .rx_init_done_i     (rx_init),
+      .tmr_init_done_i    (tmr_init),
+      .rue_init_done_i    (rue_init),
+      .free_count_i       (free_count),
+      .tctx_req_valid_o   (tctx_req_valid),
+      .tctx_req_ready_i   (tctx_req_ready),
+      .tctx_req_op_o      (tctx_req_op),
+      .tctx_req_conn_o    (tctx_req_conn),
+      .tctx_req_wdata_o   (tctx_req_wdata),
+      .tctx_rsp_valid_i   (tctx_rsp_valid),
+      .tctx_rsp_data_i    (tctx_rsp_data),
+      .tctx_wr_valid_o    (tctx_wr_valid),
+      .tctx_wr_conn_o     (tctx_wr_conn),
+      .tctx_wr_data_o     (tctx_wr_data),
+      .rctx_req_valid_o   (rctx_req_valid),
+      .rctx_req_ready_i   (rctx_req_ready),
+      .rctx_req_op_o      (rctx_req_op),
+      .rctx_req_conn_o    (rctx_req_conn),
+      .rctx_req_wdata_o   (rctx_req_wdata),
+      .rctx_rsp_valid_i   (rctx_rsp_valid),
+      .rctx_rsp_data_i    (rctx_rsp_data),
+      .rctx_wr_valid_o    (rctx_wr_valid),
+      .rctx_wr_conn_o     (rctx_wr_conn),
+      .rctx_wr_data_o     (rctx_wr_data),
+      .sched_setup_valid_o(sched_valid),
+      .sched_setup_ready_i(sched_ready),
+      .sched_setup_o      (sched_res),
+      .rue_setup_valid_o  (rue_valid),
+      .rue_setup_ready_i  (rue_ready),
+      .rue_setup_o        (rue_res),
+      .td_valid_o         (td_valid),
+      .td_ready_i         (td_ready),
+      .td_conn_o          (td_conn),
+      .td_done_i          (td_done),
+      .err_valid_i        (err_valid),
+      .err_i              (err_evt),
+      .stat_inc_i         (stat_inc)
+  );
+
+  logic [$bits(tx_ctx_t)-1:0] tctx_rsp_bits;
+  assign tctx_rsp_data = tx_ctx_t'(tctx_rsp_bits);
+
+  tb_ctx_model #(
+      .NUM_CONN(NUM_CONN),
+      .WIDTH   ($bits(tx_ctx_t))
+  ) u_tctx (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .init_done_i(tx_init),
+      .req_valid_i(tctx_req_valid),
+      .req_ready_o(tctx_req_ready),
+      .req_op_i   (tctx_req_op),
+      .req_conn_i (tctx_req_conn),
+      .req_wdata_i(tctx_req_wdata),
+      .rsp_valid_o(tctx_rsp_valid),
+      .rsp_data_o (tctx_rsp_bits),
+      .wr_valid_i (tctx_wr_valid),
+      .wr_conn_i  (tctx_wr_conn),
+      .wr_data_i  (tctx_wr_data)
+  );
+
+  tb_ctx_model #(
+      .NUM_CONN(NUM_CONN),
+      .WIDTH   (RX_CTX_W)
+  ) u_rctx (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .init_done_i(rx_init),
+      .req_valid_i(rctx_req_valid),
+      .req_ready_o(rctx_req_ready),
+      .req_op_i   (rctx_req_op),
+      .req_conn_i (rctx_req_conn),
+      .req_wdata_i(rctx_req_wdata),
+      .rsp_valid_o(rctx_rsp_valid),
+      .rsp_data_o (rctx_rsp_data),
+      .wr_valid_i (rctx_wr_valid),
+      .wr_conn_i  (rctx_wr_conn),
+      .wr_data_i  (rctx_wr_data)
+  );
+
+  // ===========================================================================
+  // Checker state
+  // ===========================================================================
+
+  longint cycle;
+  bit     failed;
+  bit     no_delay;
+  int     bp_pct;
+  int     checks;
+
+  task automatic fail(string why);
+    if (!failed) begin
+      failed = 1;
+      $display("TEST FAILED: %s", why);
+      $error("%s", why);
+      $finish;
+    end
+  endtask
+
+  task automatic check(bit ok, string why);
+    checks++;
+    if (!ok) fail(why);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(MAX_CYCLES)) fail("watchdog");
+    if ((u_tctx.errors != 0) || (u_rctx.errors != 0)) fail("context store protocol");
+  end
+
+  // ===========================================================================
+  // AXI4-Lite master
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    bready <= ($urandom_range(0, 99) >= bp_pct);
+    rready <= ($urandom_range(0, 99) >= bp_pct);
+  end
+
+  task automatic axi_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                           output logic [1:0] resp);
+    fork
+      begin
+        if (!no_delay) repeat ($urandom_range(0, 3)) @(posedge clk);
+        awvalid <= 1'b1;
+        awaddr  <= addr;
+        @(posedge clk);
+        while (!awready) @(posedge clk);
+        awvalid <= 1'b0;
+        awaddr  <= 16'hDEAD;
+      end
+      begin
+        if (!no_delay) repeat ($urandom_range(0, 3)) @(posedge clk);
+        wvalid <= 1'b1;
+        wdata  <= data;
+        wstrb  <= strb;
+        @(posedge clk);
+        while (!wready) @(posedge clk);
+        wvalid <= 1'b0;
+        wdata  <= 32'hBAD0_BAD0;
+      end
+    join
+    while (!(bvalid && bready)) @(posedge clk);
+    resp = bresp;
+  endtask
+
+  task automatic axi_read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    arvalid <= 1'b1;
+    araddr  <= addr;
+    @(posedge clk);
+    while (!arready) @(posedge clk);
+    arvalid <= 1'b0;
+    araddr  <= 16'hDEAD;
+    while (!(rvalid && rready)) @(posedge clk);
+    data = rdata;
+    resp = rresp;
+  endtask
+
+  task automatic wr(logic [15:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    axi_write(addr, data, 4'hF, resp);
+    check(resp == 2'b00, $sformatf("write %h answered %0d", addr, resp));
+  endtask
+
+  task automatic rd(logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+    check(resp == 2'b00, $sformatf("read %h answered %0d", addr, resp));
+  endtask
+
+  // ===========================================================================
+  // Register model
+  // ===========================================================================
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } reg_desc_t;
+
+  reg_desc_t   regs   [$];
+  logic [31:0] shadow [logic [15:0]];
+
+  function automatic logic [31:0] mtu_time_default();
+    longint bits, rate;
+    bits = longint'(MTU) * 8 * 1000;
+    rate = longint'(DATA_W) * 533;
+    return 32'((bits + rate - 1) / rate);
+  endfunction
+
+  task automatic add_reg(logic [15:0] addr, logic [31:0] mask, logic [31:0] value);
+    reg_desc_t d;
+    d.addr  = addr;
+    d.mask  = mask;
+    d.reset = value & mask;
+    regs.push_back(d);
+  endtask
+
+  task automatic build_reg_table();
+    regs.delete();
+    add_reg(REG_CTRL, 32'h1, 32'h1);
+    add_reg(REG_TIMER, 32'h1F, 32'd6);
+    add_reg(REG_ACK_THR, 32'hFF, 32'd8);
+    add_reg(REG_ACK_DELAY, '1, 32'd2000);
+    add_reg(REG_OOS_IVL, '1, 32'd8000);
+    add_reg(REG_NACK_IVL, '1, 32'd2000);
+    add_reg(REG_RNR_MIN, '1, 32'd1000);
+    add_reg(REG_RTO_MIN, '1, 32'd20000);
+    add_reg(REG_RTO_MAX, '1, 32'd1000000);
+    add_reg(REG_TLP, '1, 32'd10000);
+    add_reg(REG_REORDER, '1, 32'd2000);
+    add_reg(REG_TXN_TIMEOUT, '1, 32'd1000000);
+    add_reg(REG_TGT_TIMEOUT, '1, 32'd1000000);
+    add_reg(REG_RETRY_LIMIT, 32'hFF, 32'd8);
+    add_reg(REG_RESERVE, 32'h1FFF, 32'(POOL / 8));
+    add_reg(REG_PULL_CAP, 32'h1FFF, 32'(POOL / 2));
+    add_reg(REG_MTU_TIME, '1, mtu_time_default());
+    add_reg(REG_RUE_FABRIC, '1, 32'd5000);
+    add_reg(REG_RUE_HOST, '1, 32'd2000);
+    add_reg(REG_RUE_AI, 32'hFFFF, 32'h0100);
+    add_reg(REG_RUE_BETA, 32'hFFFF, 32'h0010);
+    add_reg(REG_RUE_MD_MAX, 32'hFFFF, 32'h8000);
+    add_reg(REG_RUE_CWND_MIN, 32'h3F_FFFF, 32'h10);
+    add_reg(REG_RUE_CWND_MAX, 32'h3F_FFFF, 32'h100000);
+    add_reg(REG_RUE_REPATH, 32'hFF, 32'd4);
+    add_reg(REG_IRQ_ENABLE, 32'h7, 32'h0);
+    for (int i = 0; i < 10; i++) add_reg(REG_CMD_ARG0 + 16'(4 * i), '1, '0);
+  endtask
+
+  task automatic shadow_reset();
+    shadow.delete();
+    foreach (regs[i]) shadow[regs[i].addr] = regs[i].reset;
+  endtask
+
+  // cfg_o seen through the register view
+  function automatic logic [31:0] cfg_view(logic [15:0] addr);
+    case (addr)
+      REG_CTRL:         return 32'(cfg.enable);
+      REG_TIMER:        return 32'(cfg.tick_shift);
+      REG_ACK_THR:      return 32'(cfg.ack_count_thr);
+      REG_ACK_DELAY:    return cfg.ack_delay_ns;
+      REG_OOS_IVL:      return cfg.oos_interval_ns;
+      REG_NACK_IVL:     return cfg.nack_interval_ns;
+      REG_RNR_MIN:      return cfg.rnr_min_ns;
+      REG_RTO_MIN:      return cfg.rto_min_ns;
+      REG_RTO_MAX:      return cfg.rto_max_ns;
+      REG_TLP:          return cfg.tlp_ns;
+      REG_REORDER:      return cfg.reorder_ns;
+      REG_TXN_TIMEOUT:  return cfg.txn_timeout_ns;
+      REG_TGT_TIMEOUT:  return cfg.tgt_timeout_ns;
+      REG_RETRY_LIMIT:  return 32'(cfg.retry_limit);
+      REG_RESERVE:      return 32'(cfg.tgt_reserve);
+      REG_PULL_CAP:     return 32'(cfg.pull_cap);
+      REG_MTU_TIME:     return cfg.mtu_time_ns;
+      REG_RUE_FABRIC:   return cfg.fabric_target_ns;
+      REG_RUE_HOST:     return cfg.host_target_ns;
+      REG_RUE_AI:       return 32'(cfg.ai_step);
+      REG_RUE_BETA:     return 32'(cfg.md_beta);
+      REG_RUE_MD_MAX:   return 32'(cfg.md_max);
+      REG_RUE_CWND_MIN: return 32'(cfg.cwnd_min);
+      REG_RUE_CWND_MAX: return 32'(cfg.cwnd_max);
+      REG_RUE_REPATH:   return 32'(cfg.repath_rounds);
+      default:          return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  task automatic check_all_regs();
+    logic [31:0] value;
+    foreach (regs[i]) begin
+      rd(regs[i].addr, value);
+      check(value == shadow[regs[i].addr], $sformatf(
+            "reg %h read %h expected %h", regs[i].addr, value, shadow[regs[i].addr]));
+      if (cfg_view(regs[i].addr) != 32'hFFFF_FFFF) begin
+        check(cfg_view(regs[i].addr) == shadow[regs[i].addr], $sformatf(
+              "cfg view of %h is %h expected %h",
+              regs[i].addr,
+              cfg_view(
+                  regs[i].addr
+              ),
+              shadow[regs[i].addr]
+              ));
+      end
+    end
+  endtask
+
+  task automatic random_reg_writes(int count);
+    logic [31:0] data, mask, value;
+    logic [3:0] strb;
+    logic [1:0] resp;
+    logic [15:0] addr;
+    int pick;
+    for (int n = 0; n < count; n++) begin
+      pick = $urandom_range(0, regs.size() - 1);
+      addr = regs[pick].addr;
+      data = $urandom();
+      strb = 4'($urandom_range(0, 15));
+      axi_write(addr, data, strb, resp);
+      check(resp == 2'b00, $sformatf("write %h answered %0d", addr, resp));
+      mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & regs[pick].mask;
+      shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
+      if ($urandom_range(0, 1) == 0) begin
+        rd(addr, value);
+        check(value == shadow[addr], $sformatf(
+              "reg %h read %h expected %h", addr, value, shadow[addr]));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Setup, teardown and query models
+  // ===========================================================================
+
+  typedef struct {
+    int          conn;
+    logic [7:0]  gen;
+    bit          ordered;
+    bit          unsync;
+    logic [31:0] remote;
+    logic [19:0] label;
+    logic [3:0]  weight;
+    logic [10:0] data_win;
+    logic [8:0]  req_win;
+    logic [23:0] seq[6];
+  } conn_args_t;
+
+  int          td_seen;
+  int          td_delay;
+  conn_t       td_last;
+  rue_result_t sched_seen[$];
+  rue_result_t rue_seen  [$];
+
+  always @(posedge clk) begin
+    sched_ready <= ($urandom_range(0, 99) >= bp_pct);
+    rue_ready   <= ($urandom_range(0, 99) >= bp_pct);
+    if (rst_n && sched_valid && sched_ready) sched_seen.push_back(sched_res);
+    if (rst_n && rue_valid && rue_ready) rue_seen.push_back(rue_res);
+  end
+
+  // Teardown walker stand-in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      td_ready <= 1'b0;
+      td_done  <= 1'b0;
+      td_delay = -1;
+    end else begin
+      td_done  <= 1'b0;
+      td_ready <= (td_delay < 0) && ($urandom_range(0, 99) >= bp_pct);
+      if (td_valid && td_ready) begin
+        td_seen++;
+        td_last  = td_conn;
+        td_delay = $urandom_range(3, 40);
+      end else if (td_delay > 0) begin
+        td_delay--;
+      end else if (td_delay == 0) begin
+        td_done <= 1'b1;
+        td_delay = -1;
+      end
+    end
+  end
+
+  function automatic conn_args_t random_args(int conn);
+    conn_args_t a;
+    a.conn     = conn;
+    a.gen      = 8'($urandom());
+    a.ordered  = 1'($urandom());
+    a.unsync   = ($urandom_range(0, 3) == 0);
+    a.remote   = $urandom();
+    a.label    = 20'($urandom());
+    a.weight   = 4'($urandom());
+    a.data_win = 11'(1 << $urandom_range(6, 10));
+    a.req_win  = 9'(1 << $urandom_range(5, 8));
+    for (int i = 0; i < 6; i++)
+    a.seq[i] = 24'(($urandom_range(0, 1) != 0) ? $urandom() : 24'hFFFFF0);
+    return a;
+  endfunction
+
+  task automatic write_args(conn_args_t a);
+    wr(REG_CMD_ARG0, {6'd0, a.unsync, a.ordered, a.gen, 2'd0, 14'(a.conn)});
+    wr(REG_CMD_ARG1, a.remote);
+    wr(REG_CMD_ARG2, {4'd0, a.weight, 4'd0, a.label});
+    wr(REG_CMD_ARG3, {7'd0, a.req_win, 5'd0, a.data_win});
+    for (int i = 0; i < 6; i++) wr(REG_CMD_ARG4 + 16'(4 * i), {8'd0, a.seq[i]});
+  endtask
+
+  task automatic wait_cmd(output logic [31:0] status);
+    int polls;
+    polls = 0;
+    do begin
+      rd(REG_CMD_STATUS, status);
+      polls++;
+      check(polls < 200, "command never finished");
+    end while (status[0]);
+  endtask
+
+  function automatic tx_ctx_t expected_tx(conn_args_t a);
+    tx_ctx_t t;
+    t                    = '0;
+    t.state              = CONN_OPEN;
+    t.gen                = a.gen;
+    t.ordered            = a.ordered;
+    t.remote_cid         = a.remote;
+    t.flow_label         = a.label;
+    t.weight             = a.weight;
+    t.req_win            = a.req_win;
+    t.data_win           = a.data_win;
+    t.next_rsn           = a.seq[0];
+    t.req_next           = a.seq[1];
+    t.req_una            = a.seq[1];
+    t.data_next          = a.seq[2];
+    t.data_una           = a.seq[2];
+    t.sched              = SCH_IDLE;
+    t.rack_psn           = a.seq[2];
+    t.oldest_unacked_rsn = a.seq[0];
+    return t;
+  endfunction
+
+  function automatic rx_ctx_t expected_rx(conn_args_t a);
+    rx_ctx_t r;
+    r            = '0;
+    r.state      = a.unsync ? CONN_UNSYNC : CONN_OPEN;
+    r.gen        = a.gen;
+    r.ordered    = a.ordered;
+    r.remote_cid = a.remote;
+    r.req_win    = a.req_win;
+    r.data_win   = a.data_win;
+    r.data_base  = a.seq[5];
+    r.req_base   = a.seq[4];
+    r.exp_rsn    = a.seq[3];
+    r.echo_psn   = a.seq[5] - 1;
+    return r;
+  endfunction
+
+  task automatic do_setup(conn_args_t a);
+    logic [31:0] status;
+    rue_result_t exp;
+    tx_ctx_t t;
+    rx_ctx_t r;
+    sched_seen.delete();
+    rue_seen.delete();
+    write_args(a);
+    wr(REG_CMD, 32'(CMD_SETUP));
+    wait_cmd(status);
+    check(status[2:1] == 2'b01, $sformatf("setup status %h", status));
+    t = tx_ctx_t'(u_tctx.mem[a.conn]);
+    check(t == expected_tx(a), "setup tx context");
+    r = rx_ctx_t'(u_rctx.mem[a.conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+    check(r == expected_rx(a), "setup rx context");
+    check(u_rctx.mem[a.conn][BITMAP_W-1:0] == '0, "setup rx bitmaps");
+    exp            = '0;
+    exp.conn       = conn_t'(a.conn);
+    exp.cwnd       = 22'(a.data_win) << 10;
+    exp.flow_label = a.label;
+    check((sched_seen.size() == 1) && (sched_seen[0] == exp), "scheduler setup");
+    check((rue_seen.size() == 1) && (rue_seen[0] == exp), "rate-update setup");
+  endtask
+
+  task automatic do_query(int conn, logic [1:0] rx_state, logic [7:0] rx_gen);
+    logic [31:0] status, q0, q1, q2, q3;
+    tx_ctx_t t;
+    wr(REG_CMD_ARG0, 32'(conn));
+    wr(REG_CMD, 32'(CMD_QUERY));
+    wait_cmd(status);
+    check(status[2:1] == 2'b01, $sformatf("query status %h", status));
+    rd(REG_QUERY0, q0);
+    rd(REG_QUERY1, q1);
+    rd(REG_QUERY2, q2);
+    rd(REG_QUERY3, q3);
+    t = tx_ctx_t'(u_tctx.mem[conn]);
+    check(q0 == {8'd0, rx_gen, t.gen, 1'b0, 3'(t.sched), rx_state, 2'(t.state)}, $sformatf(
+          "query0 %h", q0));
+    check(q1 == {8'd0, t.next_rsn}, "query1");
+    check(q2 == {8'd0, t.data_una}, "query2");
+    check(q3 == {8'd0, t.data_next}, "query3");
+  endtask
+
+  task automatic do_teardown(int conn);
+    logic [31:0] status;
+    logic [RX_CTX_W-1:0] old_word;
+    rx_ctx_t r;
+    int seen;
+    old_word = u_rctx.mem[conn];
+    seen = td_seen;
+    wr(REG_CMD_ARG0, 32'(conn));
+    wr(REG_CMD, 32'(CMD_TEARDOWN));
+    wait_cmd(status);
+    check(status[2:1] == 2'b01, $sformatf("teardown status %h", status));
+    check((td_seen == seen + 1) && (int'(td_last) == conn), "teardown walk request");
+    r = rx_ctx_t'(old_word[RX_CTX_W-1-:$bits(rx_ctx_t)]);
+    r.state = CONN_CLOSED;
+    r.gen = r.gen + 1;
+    check(u_rctx.mem[conn] == {r, old_word[BITMAP_W-1:0]}, "teardown rx context");
+  endtask
+
+  // ===========================================================================
+  // Events and statistics
+  // ===========================================================================
+
+  err_evt_t evt_model [ERR_SRCS+1] [$];
+  bit       evt_on;
+  int       evt_pct;
+  longint   stat_model[    ST_NUM];
+  bit       stat_on;
+
+  always @(posedge clk) begin
+    for (int s = 0; s < ERR_SRCS; s++) begin
+      if (evt_on && ($urandom_range(0, 999) < evt_pct)) begin
+        err_valid[s] <= 1'b1;
+        err_evt[s]   <= err_evt_t'($urandom());
+      end else begin
+        err_valid[s] <= 1'b0;
+      end
+    end
+    stat_inc <= stat_on ? {$urandom(), $urandom(), $urandom(), $urandom()} : '0;
+    if (rst_n) begin
+      for (int s = 0; s < ERR_SRCS; s++) begin
+        if (err_valid[s]) evt_model[s].push_back(err_evt[s]);
+      end
+      for (int i = 0; i < ST_NUM; i++) begin
+        for (int s = 0; s < STAT_SRCS; s++) stat_model[i] += longint'(stat_inc[s][i]);
+      end
+    end
+  end
+
+  // Command errors join the model as the register block's own source
+  task automatic expect_cmd_error(int conn, int code);
+    err_evt_t e;
+    e.kind = EVT_CMD_ERR;
+    e.conn = conn_t'(conn);
+    e.info = 14'(code);
+    evt_model[ERR_SRCS].push_back(e);
+  endtask
+
+  // An event must be the oldest of one source; with drops allowed, any
+  // younger event of that source may match, and older ones are discarded
+  task automatic match_event(err_evt_t e, bit allow_drop);
+    bit found;
+    found = 0;
+    for (int s = 0; s <= ERR_SRCS && !found; s++) begin
+      if (allow_drop) begin
+        for (int k = 0; k < evt_model[s].size(); k++) begin
+          if (!found && (evt_model[s][k] == e)) begin
+            for (int j = 0; j <= k; j++) void'(evt_model[s].pop_front());
+            found = 1;
+          end
+        end
+      end else if ((evt_model[s].size() != 0) && (evt_model[s][0] == e)) begin
+        void'(evt_model[s].pop_front());
+        found = 1;
+      end
+    end
+    check(found, $sformatf("event %h not expected", e));
+  endtask
+
+  task automatic drain_events(bit allow_drop);
+    logic [31:0] count, data;
+    int rounds;
+    rounds = 0;
+    rd(REG_EVT_COUNT, count);
+    while (count[6:0] != 0) begin
+      for (int n = 0; n < int'(count[6:0]); n++) begin
+        rd(REG_EVT_DATA, data);
+        match_event(err_evt_t'(data), allow_drop);
+      end
+      rounds++;
+      check(rounds < 4, "event queue keeps refilling");
+      rd(REG_EVT_COUNT, count);
+    end
+    rd(REG_EVT_DATA, data);
+    check(data == 0, "empty event queue read");
+    if (allow_drop) begin
+      for (int s = 0; s <= ERR_SRCS; s++) evt_model[s].delete();
+    end
+    for (int s = 0; s <= ERR_SRCS; s++) begin
+      check(evt_model[s].size() == 0, $sformatf("source %0d events lost", s));
+    end
+  endtask
+
+  task automatic check_stats();
+    logic [31:0] lo, hi;
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < ST_NUM; i++) begin
+      rd(REG_STAT_BASE + 16'(8 * i), lo);
+      rd(REG_STAT_BASE + 16'(8 * i + 4), hi);
+      check({hi, lo} == 64'(stat_model[i]), $sformatf(
+            "stat %0d read %h%h expected %h", i, hi, lo, stat_model[i]));
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  task automatic init_inputs();
+    awvalid = 0;
+    wvalid = 0;
+    arvalid = 0;
+    awaddr = '0;
+    araddr = '0;
+    wdata = '0;
+    wstrb = '0;
+    bready = 1;
+    rready = 1;
+    tx_init = 0;
+    rx_init = 0;
+    tmr_init = 0;
+    rue_init = 0;
+    err_valid = '0;
+    err_evt = '0;
+    stat_inc = '0;
+  endtask
+
+  task automatic reset_models();
+    for (int s = 0; s <= ERR_SRCS; s++) evt_model[s].delete();
+    for (int i = 0; i < ST_NUM; i++) stat_model[i] = 0;
+  endtask
+
+  task automatic release_init();
+    fork
+      begin
+        repeat ($urandom_range(5, 60)) @(posedge clk);
+        tx_init <= 1;
+      end
+      begin
+        repeat ($urandom_range(5, 60)) @(posedge clk);
+        rx_init <= 1;
+      end
+      begin
+        repeat ($urandom_range(5, 60)) @(posedge clk);
+        tmr_init <= 1;
+      end
+      begin
+        repeat ($urandom_range(5, 60)) @(posedge clk);
+        rue_init <= 1;
+      end
+    join
+  endtask
+
+  initial begin
+    logic [31:0] value, status;
+    logic       [1:0] resp;
+    conn_args_t       args  [NUM_CONN];
+    bit               is_set[NUM_CONN];
+    failed   = 0;
+    no_delay = 0;
+    cycle    = 0;
+    checks   = 0;
+    bp_pct   = 0;
+    td_seen  = 0;
+    evt_on   = 0;
+    evt_pct  = 0;
+    stat_on  = 0;
+    free_count = 13'd200;
+    init_inputs();
+    reset_models();
+    build_reg_table();
+    shadow_reset();
+    for (int c = 0; c < NUM_CONN; c++) is_set[c] = 0;
+
+    // Reset; a command in the first cycle after it is refused while the
+    // stores initialize
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n    = 1;
+    no_delay = 1;
+    wr(REG_CMD, 32'(CMD_SETUP));
+    no_delay = 0;
+    expect_cmd_error(0, 1);
+    rd(REG_CMD_STATUS, status);
+    check(status[2:0] == 3'b100 && status[7:4] == 4'd1, $sformatf("init refusal %h", status));
+    rd(REG_STATUS, value);
+    check(value[0] == 1 && value[28:16] == 13'd200, $sformatf("status %h", value));
+
+    // Identification and defaults
+    rd(REG_ID, value);
+    check(value == HRM_ID_VALUE, "id");
+    rd(REG_BUILD, value);
+    check(value == {14'(MTU), 2'd0, 4'd5, 4'd6, 4'd8, 4'd6}, $sformatf("build %h", value));
+    check_all_regs();
+
+    // Unmapped addresses
+    axi_read(16'h0060, value, resp);
+    check(resp == 2'b10, "unmapped read");
+    axi_write(16'h0600, 32'h1234, 4'hF, resp);
+    check(resp == 2'b10, "unmapped write");
+    axi_read(REG_STAT_BASE + 16'(8 * ST_NUM), value, resp);
+    check(resp == 2'b10, "read past the statistics");
+    axi_write(REG_ID, 32'h1234, 4'hF, resp);
+    check(resp == 2'b00, "read-only write");
+    rd(REG_ID, value);
+    check(value == HRM_ID_VALUE, "id after write");
+
+    // Random register traffic with backpressure
+    bp_pct = 30;
+    random_reg_writes(150);
+    check_all_regs();
+    release_init();
+    rd(REG_STATUS, value);
+    check(value[4:0] == 5'b11110, $sformatf("status after init %h", value));
+
+    // Setup, query and teardown
+    for (int n = 0; n < 24; n++) begin
+      int conn;
+      conn = $urandom_range(0, NUM_CONN - 1);
+      case ($urandom_range(
+          0, 3
+      ))
+        0, 1: begin
+          args[conn] = random_args(conn);
+          do_setup(args[conn]);
+          is_set[conn] = 1;
+        end
+        2: begin
+          if (is_set[conn]) begin
+            do_query(conn, args[conn].unsync ? CONN_UNSYNC : CONN_OPEN, args[conn].gen);
+          end
+        end
+        default: begin
+          if (is_set[conn]) begin
+            do_teardown(conn);
+            do_query(conn, CONN_CLOSED, args[conn].gen + 8'd1);
+            is_set[conn] = 0;
+          end
+        end
+      endcase
+    end
+
+    // Refusals: busy, opcode, connection range
+    args[3] = random_args(3);
+    write_args(args[3]);
+    wr(REG_CMD, 32'(CMD_TEARDOWN));
+    wr(REG_CMD, 32'(CMD_QUERY));
+    expect_cmd_error(3, 2);
+    rd(REG_CMD_STATUS, status);
+    check(status[2] && status[7:4] == 4'd2, $sformatf("busy refusal %h", status));
+    wait_cmd(status);
+    wr(REG_CMD, 32'd3);
+    expect_cmd_error(3, 3);
+    rd(REG_CMD_STATUS, status);
+    check(status[2] && status[7:4] == 4'd3, $sformatf("opcode refusal %h", status));
+    wr(REG_CMD_ARG0, 32'(NUM_CONN + 5));
+    wr(REG_CMD, 32'(CMD_SETUP));
+    expect_cmd_error(NUM_CONN + 5, 4);
+    rd(REG_CMD_STATUS, status);
+    check(status[2] && status[7:4] == 4'd4, $sformatf("range refusal %h", status));
+
+    // Event queue and interrupt
+    rd(REG_IRQ_STATUS, value);
+    check(value[2:0] == 3'b101, $sformatf("irq status %h", value));
+    check(!irq, "irq while disabled");
+    wr(REG_IRQ_ENABLE, 32'h1);
+    repeat (3) @(posedge clk);
+    check(irq, "event irq");
+    drain_events(0);
+    wr(REG_IRQ_STATUS, 32'h7);
+    repeat (3) @(posedge clk);
+    check(!irq, "irq after clear");
+    evt_pct = 20;
+    evt_on  = 1;
+    repeat (400) @(posedge clk);
+    evt_on = 0;
+    repeat (20) @(posedge clk);
+    check(irq, "irq after events");
+    rd(REG_EVT_COUNT, value);
+    check(value[31] == 0, "overflow without a burst");
+    drain_events(0);
+
+    // Overflow with bursts on every source
+    evt_pct = 1000;
+    evt_on  = 1;
+    repeat (200) @(posedge clk);
+    evt_on = 0;
+    repeat (20) @(posedge clk);
+    rd(REG_EVT_COUNT, value);
+    check(value[31] && value[6:0] == 7'd64, $sformatf("overflow count %h", value));
+    drain_events(1);
+    wr(REG_IRQ_ENABLE, 32'h2);
+    wr(REG_IRQ_STATUS, 32'h1);
+    repeat (3) @(posedge clk);
+    check(irq, "overflow irq");
+    wr(REG_IRQ_STATUS, 32'h2);
+    repeat (3) @(posedge clk);
+    check(!irq, "overflow irq after clear");
+
+    // Statistics
+    for (int n = 0; n < 4; n++) begin
+      stat_on = 1;
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      stat_on = 0;
+      check_stats();
+    end
+`ifndef VERILATOR
+    // Carry into the high word
+    for (int i = 0; i < ST_NUM; i++) begin
+      dut.stat_lo_q[i] = 32'hFFFF_FF00;
+      stat_model[i] = (stat_model[i] & 64'hFFFF_FFFF_0000_0000) | 64'hFFFF_FF00;
+    end
+    stat_on = 1;
+    repeat (100) @(posedge clk);
+    stat_on = 0;
+    check_stats();
+`endif
+
+    // Reset in mid-command, then a write in the first cycle after it
+    args[7] = random_args(7);
+    write_args(args[7]);
+    fork
+      wr(REG_CMD, 32'(CMD_TEARDOWN));
+    join_none
+    repeat (12) @(posedge clk);
+    #1 rst_n = 0;
+    disable fork;
+    init_inputs();
+    reset_models();
+    shadow_reset();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n    = 1;
+    no_delay = 1;
+    wr(REG_RTO_MIN, 32'd777);
+    no_delay = 0;
+    shadow[REG_RTO_MIN] = 32'd777;
+    rd(REG_CMD_STATUS, status);
+    check(status == 0, $sformatf("command status after reset %h", status));
+    check_all_regs();
+    release_init();
+    args[9] = random_args(9);
+    do_setup(args[9]);
+    do_query(9, args[9].unsync ? CONN_UNSYNC : CONN_OPEN, args[9].gen);
+    drain_events(0);
+
+    $display("%0d checks", checks);
+    if (!failed) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
