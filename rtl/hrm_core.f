@@ -6,6 +6,11 @@ ${HRM_ROOT}/rtl/units/hrm_desc_store.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
+${HRM_ROOT}/rtl/units/hrm_tx_fmt_hdr.sv
+${HRM_ROOT}/rtl/units/hrm_tx_fmt_jobq.sv
+${HRM_ROOT}/rtl/units/hrm_tx_fmt_read.sv
+${HRM_ROOT}/rtl/units/hrm_tx_fmt_align.sv
+${HRM_ROOT}/rtl/units/hrm_tx_fmt_out.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv

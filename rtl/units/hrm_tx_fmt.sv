@@ -7,100 +7,568 @@
 module hrm_tx_fmt
   import hrm_pkg::*;
 #(
-  parameter int unsigned POOL          = 1024,
-  parameter int unsigned DATA_W        = 256,
-  parameter int unsigned MTU           = 9216,
-  parameter int unsigned READ_CREDIT_B = 32768,
-  parameter int unsigned READ_BURSTS   = 64
+    parameter int unsigned POOL          = 1024,
+    parameter int unsigned DATA_W        = 256,
+    parameter int unsigned MTU           = 9216,
+    parameter int unsigned READ_CREDIT_B = 32768,
+    parameter int unsigned READ_BURSTS   = 64
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  cfg_t                  cfg_i,
-  input  logic [TS_W-1:0]       ts_i,
+    input logic            clk_i,
+    input logic            rst_ni,
+    input cfg_t            cfg_i,
+    input logic [TS_W-1:0] ts_i,
 
-  // Packets from the scheduler
-  input  logic                  cmd_valid_i,
-  output logic                  cmd_ready_o,
-  input  tx_cmd_t               cmd_i,
+    // Packets from the scheduler
+    input  logic    cmd_valid_i,
+    output logic    cmd_ready_o,
+    input  tx_cmd_t cmd_i,
 
-  // Control packets: 0 ack_gen, 1 ack_proc
-  input  logic      [1:0]       ctrl_valid_i,
-  output logic      [1:0]       ctrl_ready_o,
-  input  ctrl_pkt_t [1:0]       ctrl_i,
+    // Control packets: 0 ack_gen, 1 ack_proc
+    input  logic      [1:0] ctrl_valid_i,
+    output logic      [1:0] ctrl_ready_o,
+    input  ctrl_pkt_t [1:0] ctrl_i,
 
-  // Descriptor store
-  output logic                  st_rd_valid_o,
-  input  logic                  st_rd_ready_i,
-  output desc_t                 st_rd_desc_o,
-  input  logic                  st_rsp_valid_i,
-  input  desc_static_t          st_rsp_data_i,
-  output logic                  time_wr_valid_o,
-  output desc_t                 time_wr_desc_o,
-  output desc_time_t            time_wr_data_o,
+    // Descriptor store
+    output logic         st_rd_valid_o,
+    input  logic         st_rd_ready_i,
+    output desc_t        st_rd_desc_o,
+    input  logic         st_rsp_valid_i,
+    input  desc_static_t st_rsp_data_i,
+    output logic         time_wr_valid_o,
+    output desc_t        time_wr_desc_o,
+    output desc_time_t   time_wr_data_o,
 
-  // AXI4 read master
-  output logic                  m_axi_arvalid_o,
-  input  logic                  m_axi_arready_i,
-  output logic                  m_axi_arid_o,
-  output logic [ADDR_W-1:0]     m_axi_araddr_o,
-  output logic [7:0]            m_axi_arlen_o,
-  output logic [2:0]            m_axi_arsize_o,
-  output logic [1:0]            m_axi_arburst_o,
-  input  logic                  m_axi_rvalid_i,
-  output logic                  m_axi_rready_o,
-  input  logic                  m_axi_rid_i,
-  input  logic [DATA_W-1:0]     m_axi_rdata_i,
-  input  logic [1:0]            m_axi_rresp_i,
-  input  logic                  m_axi_rlast_i,
+    // AXI4 read master
+    output logic              m_axi_arvalid_o,
+    input  logic              m_axi_arready_i,
+    output logic              m_axi_arid_o,
+    output logic [ADDR_W-1:0] m_axi_araddr_o,
+    output logic [       7:0] m_axi_arlen_o,
+    output logic [       2:0] m_axi_arsize_o,
+    output logic [       1:0] m_axi_arburst_o,
+    input  logic              m_axi_rvalid_i,
+    output logic              m_axi_rready_o,
+    input  logic              m_axi_rid_i,
+    input  logic [DATA_W-1:0] m_axi_rdata_i,
+    input  logic [       1:0] m_axi_rresp_i,
+    input  logic              m_axi_rlast_i,
 
-  // AXI4-Stream to the security engine
-  output logic                  tx_tvalid_o,
-  input  logic                  tx_tready_i,
-  output logic [DATA_W-1:0]     tx_tdata_o,
-  output logic [DATA_W/8-1:0]   tx_tkeep_o,
-  output logic                  tx_tlast_o,
-  output tx_tuser_t             tx_tuser_o,
+    // AXI4-Stream to the security engine
+    output logic                     tx_tvalid_o,
+    input  logic                     tx_tready_i,
+    output logic      [  DATA_W-1:0] tx_tdata_o,
+    output logic      [DATA_W/8-1:0] tx_tkeep_o,
+    output logic                     tx_tlast_o,
+    output tx_tuser_t                tx_tuser_o,
 
-  // After a packet's last host read
-  output logic                  done_valid_o,
-  input  logic                  done_ready_i,
-  output tx_done_t              done_o,
+    // After a packet's last host read
+    output logic     done_valid_o,
+    input  logic     done_ready_i,
+    output tx_done_t done_o,
 
-  // Send-in-progress reference drops
-  output logic                  ref_valid_o,
-  input  logic                  ref_ready_i,
-  output ref_msg_t              ref_o,
+    // Send-in-progress reference drops
+    output logic     ref_valid_o,
+    input  logic     ref_ready_i,
+    output ref_msg_t ref_o,
 
-  output logic                  err_valid_o,
-  output err_evt_t              err_o,
-  output logic [ST_NUM-1:0]     stat_inc_o
+    output logic                  err_valid_o,
+    output err_evt_t              err_o,
+    output logic     [ST_NUM-1:0] stat_inc_o
 );
 
-  assign cmd_ready_o     = 1'b0;
-  assign ctrl_ready_o    = '0;
-  assign st_rd_valid_o   = 1'b0;
-  assign st_rd_desc_o    = '0;
-  assign time_wr_valid_o = 1'b0;
-  assign time_wr_desc_o  = '0;
-  assign time_wr_data_o  = '0;
-  assign m_axi_arvalid_o = 1'b0;
-  assign m_axi_arid_o    = 1'b0;
-  assign m_axi_araddr_o  = '0;
-  assign m_axi_arlen_o   = '0;
-  assign m_axi_arsize_o  = '0;
-  assign m_axi_arburst_o = '0;
-  assign m_axi_rready_o  = 1'b0;
-  assign tx_tvalid_o     = 1'b0;
-  assign tx_tdata_o      = '0;
-  assign tx_tkeep_o      = '0;
-  assign tx_tlast_o      = 1'b0;
-  assign tx_tuser_o      = '0;
-  assign done_valid_o    = 1'b0;
-  assign done_o          = '0;
-  assign ref_valid_o     = 1'b0;
-  assign ref_o           = '0;
-  assign err_valid_o     = 1'b0;
-  assign err_o           = '0;
-  assign stat_inc_o      = '0;
+  // ===========================================================================
+  // Sizes and job records
+  // ===========================================================================
+
+  localparam int unsigned BYTES = DATA_W / 8;
+  localparam int unsigned LB = $clog2(BYTES);
+  localparam int unsigned BEAT_W = $clog2(((MTU > 4096) ? MTU : 4096) / BYTES + 3);
+  localparam int unsigned JOB_HDR_W = 384;
+  localparam int unsigned CMD_DEPTH = 2;
+  localparam int unsigned SRD_DEPTH = 4;  // static reads in flight
+  localparam int unsigned RCMD_DEPTH = 8;
+  localparam int unsigned JOB_DEPTH = READ_BURSTS;  // a payload job holds a burst
+  localparam int unsigned DONE_DEPTH = 8;
+  localparam int unsigned STAMP_W = 4;
+  localparam int unsigned CTRL_RUN = 4;
+  localparam int unsigned INFL_W = $clog2(SRD_DEPTH + 3);
+  localparam int unsigned JCNT_W = $clog2(JOB_DEPTH + 2);
+  localparam int unsigned RCNT_W = $clog2(RCMD_DEPTH + 1);
+  localparam int unsigned SUM_W = JCNT_W + 1;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [BEAT_W-1:0] beats;
+  } rcmd_t;
+
+  typedef struct packed {
+    desc_t             desc;
+    conn_t             conn;
+    logic              pay;
+    logic [BEAT_W-1:0] beats;
+    logic [LB-1:0]     rot;
+    logic [LB-1:0]     thr;
+    logic              skip;
+    logic              flush;
+  } rjob_t;
+
+  typedef struct packed {
+    logic [JOB_HDR_W-1:0] hdr;
+    logic                 pay;
+    logic [BEAT_W-1:0]    lastk;
+    logic [LB:0]          last_bytes;
+    desc_t                desc;
+    flow_label_t flow;
+    logic                 retx;
+  } ojob_t;
+
+  typedef struct packed {
+    desc_t desc;
+    conn_t conn;
+    logic  err;
+  } done_t;
+
+  // Ports take transfers from the first cycle after reset
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
+  // ===========================================================================
+  // Command intake and static descriptor read
+  // ===========================================================================
+
+  logic                              cmd_in_ready;
+  logic                              cmd_valid;
+  tx_cmd_t                           cmd_head;
+  logic                              wait_in_ready;
+  logic                              wait_valid;
+  tx_cmd_t                           wait_head;
+  logic                              st_rd_take;
+  logic    [             INFL_W-1:0] infl_q;
+  logic                              reserve_ok;
+  logic                              build_push;
+  logic    [             JCNT_W-1:0] ojob_count;
+  logic    [             JCNT_W-1:0] rjob_count;
+  logic    [             RCNT_W-1:0] rcmd_count;
+  logic    [$clog2(CMD_DEPTH+1)-1:0] unused_cmd_count;
+  logic    [$clog2(SRD_DEPTH+1)-1:0] unused_wait_count;
+
+  hrm_fifo #(
+      .DEPTH(CMD_DEPTH),
+      .WIDTH($bits(tx_cmd_t))
+  ) u_cmd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cmd_valid_i && active_q),
+      .in_ready_o (cmd_in_ready),
+      .in_data_i  (cmd_i),
+      .out_valid_o(cmd_valid),
+      .out_ready_i(st_rd_take),
+      .out_data_o (cmd_head),
+      .count_o    (unused_cmd_count)
+  );
+
+  assign cmd_ready_o = cmd_in_ready && active_q;
+
+  // A read is issued only with room reserved in every job queue, so the
+  // response, which has no backpressure, always finds space.
+  assign reserve_ok = (SUM_W'(infl_q) + SUM_W'(ojob_count) < SUM_W'(JOB_DEPTH))
+                   && (SUM_W'(infl_q) + SUM_W'(rjob_count) < SUM_W'(JOB_DEPTH))
+                   && (SUM_W'(infl_q) + SUM_W'(rcmd_count) < SUM_W'(RCMD_DEPTH));
+
+  assign st_rd_valid_o = cmd_valid && wait_in_ready && reserve_ok;
+  assign st_rd_desc_o = cmd_head.desc;
+  assign st_rd_take = st_rd_valid_o && st_rd_ready_i;
+
+  hrm_fifo #(
+      .DEPTH(SRD_DEPTH),
+      .WIDTH($bits(tx_cmd_t))
+  ) u_wait_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (st_rd_take),
+      .in_ready_o (wait_in_ready),
+      .in_data_i  (cmd_head),
+      .out_valid_o(wait_valid),
+      .out_ready_i(st_rsp_valid_i),
+      .out_data_o (wait_head),
+      .count_o    (unused_wait_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      infl_q <= '0;
+    end else begin
+      infl_q <= infl_q + INFL_W'(st_rd_take) - INFL_W'(build_push);
+    end
+  end
+
+  // ===========================================================================
+  // Header and geometry build
+  // ===========================================================================
+
+  logic                        job_valid;
+  logic        [   ADDR_W-1:0] job_addr;
+  logic                        job_pay;
+  logic        [   BEAT_W-1:0] job_rbeats;
+  logic        [       LB-1:0] job_rot;
+  logic        [       LB-1:0] job_thr;
+  logic                        job_skip;
+  logic                        job_flush;
+  logic        [JOB_HDR_W-1:0] job_hdr;
+  logic        [   BEAT_W-1:0] job_lastk;
+  logic        [         LB:0] job_last_bytes;
+  desc_t                       job_desc;
+  conn_t                       job_conn;
+  flow_label_t                 job_flow;
+  logic                        job_retx;
+
+  hrm_tx_fmt_hdr #(
+      .POOL  (POOL),
+      .DATA_W(DATA_W),
+      .MTU   (MTU)
+  ) u_hdr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .in_valid_i      (st_rsp_valid_i),
+      .cmd_i           (wait_head),
+      .st_i            (st_rsp_data_i),
+      .job_valid_o     (job_valid),
+      .job_addr_o      (job_addr),
+      .job_pay_o       (job_pay),
+      .job_rbeats_o    (job_rbeats),
+      .job_rot_o       (job_rot),
+      .job_thr_o       (job_thr),
+      .job_skip_o      (job_skip),
+      .job_flush_o     (job_flush),
+      .job_hdr_o       (job_hdr),
+      .job_lastk_o     (job_lastk),
+      .job_last_bytes_o(job_last_bytes),
+      .job_desc_o      (job_desc),
+      .job_conn_o      (job_conn),
+      .job_flow_o      (job_flow),
+      .job_retx_o      (job_retx)
+  );
+
+  assign build_push = job_valid;
+
+  // ===========================================================================
+  // Job queues: host reads, read data order, stream order
+  // ===========================================================================
+
+  rcmd_t rcmd_in;
+  rcmd_t rcmd_head;
+  logic  rcmd_in_ready;
+  logic  rcmd_valid;
+  logic  rcmd_ready;
+  rjob_t rjob_in;
+  rjob_t rjob_head;
+  logic  rjob_in_ready;
+  logic  rjob_valid;
+  logic  rjob_ready;
+  ojob_t ojob_in;
+  ojob_t ojob_head;
+  logic  ojob_valid;
+  logic  ojob_ready;
+
+  assign rcmd_in = '{addr: job_addr, beats: job_rbeats};
+
+  assign rjob_in = '{
+          desc: job_desc,
+          conn: job_conn,
+          pay: job_pay,
+          beats: job_rbeats,
+          rot: job_rot,
+          thr: job_thr,
+          skip: job_skip,
+          flush: job_flush
+      };
+
+  assign ojob_in = '{
+          hdr: job_hdr,
+          pay: job_pay,
+          lastk: job_lastk,
+          last_bytes: job_last_bytes,
+          desc: job_desc,
+          flow : job_flow,
+          retx: job_retx
+      };
+
+  hrm_fifo #(
+      .DEPTH(RCMD_DEPTH),
+      .WIDTH($bits(rcmd_t))
+  ) u_rcmd_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_valid && job_pay),
+      .in_ready_o (rcmd_in_ready),
+      .in_data_i  (rcmd_in),
+      .out_valid_o(rcmd_valid),
+      .out_ready_i(rcmd_ready),
+      .out_data_o (rcmd_head),
+      .count_o    (rcmd_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(rjob_t))
+  ) u_rjob_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_valid),
+      .in_ready_o (rjob_in_ready),
+      .in_data_i  (rjob_in),
+      .out_valid_o(rjob_valid),
+      .out_ready_i(rjob_ready),
+      .out_data_o (rjob_head),
+      .count_o    (rjob_count)
+  );
+
+  hrm_tx_fmt_jobq #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(ojob_t))
+  ) u_ojob_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (job_valid),
+      .in_data_i  (ojob_in),
+      .out_valid_o(ojob_valid),
+      .out_ready_i(ojob_ready),
+      .out_data_o (ojob_head),
+      .count_o    (ojob_count)
+  );
+
+  // ===========================================================================
+  // AXI4 read engine
+  // ===========================================================================
+
+  logic r_beat;
+  logic r_last;
+
+  assign r_beat = m_axi_rvalid_i && m_axi_rready_o;
+  assign r_last = r_beat && m_axi_rlast_i;
+
+  hrm_tx_fmt_read #(
+      .DATA_W       (DATA_W),
+      .MTU          (MTU),
+      .READ_CREDIT_B(READ_CREDIT_B),
+      .READ_BURSTS  (READ_BURSTS)
+  ) u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_valid_i    (rcmd_valid),
+      .job_ready_o    (rcmd_ready),
+      .job_addr_i     (rcmd_head.addr),
+      .job_beats_i    (rcmd_head.beats),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .r_beat_i       (r_beat),
+      .r_last_i       (r_last)
+  );
+
+  // ===========================================================================
+  // Realignment
+  // ===========================================================================
+
+  logic              done_push;
+  logic              done_in_ready;
+  logic              done_err;
+  logic              start;
+  logic              pay_valid;
+  logic              pay_ready;
+  logic [DATA_W-1:0] pay_data;
+  logic              pay_first;
+  logic              pay_last;
+  logic              pay_err;
+
+  hrm_tx_fmt_align #(
+      .DATA_W(DATA_W),
+      .MTU   (MTU)
+  ) u_align (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .active_i      (active_q),
+      .m_axi_rvalid_i(m_axi_rvalid_i),
+      .m_axi_rready_o(m_axi_rready_o),
+      .m_axi_rdata_i (m_axi_rdata_i),
+      .m_axi_rresp_i (m_axi_rresp_i),
+      .job_valid_i   (rjob_valid),
+      .job_ready_o   (rjob_ready),
+      .job_pay_i     (rjob_head.pay),
+      .job_beats_i   (rjob_head.beats),
+      .job_rot_i     (rjob_head.rot),
+      .job_thr_i     (rjob_head.thr),
+      .job_skip_i    (rjob_head.skip),
+      .job_flush_i   (rjob_head.flush),
+      .done_valid_o  (done_push),
+      .done_ready_i  (done_in_ready),
+      .done_err_o    (done_err),
+      .start_o       (start),
+      .pay_valid_o   (pay_valid),
+      .pay_ready_i   (pay_ready),
+      .pay_data_o    (pay_data),
+      .pay_first_o   (pay_first),
+      .pay_last_o    (pay_last),
+      .pay_err_o     (pay_err)
+  );
+
+  // ===========================================================================
+  // Stream assembly
+  // ===========================================================================
+
+  hrm_tx_fmt_out #(
+      .DATA_W  (DATA_W),
+      .MTU     (MTU),
+      .CTRL_RUN(CTRL_RUN)
+  ) u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (active_q),
+      .ts_i            (ts_i),
+      .ctrl_valid_i    (ctrl_valid_i),
+      .ctrl_ready_o    (ctrl_ready_o),
+      .ctrl_i          (ctrl_i),
+      .job_valid_i     (ojob_valid),
+      .job_ready_o     (ojob_ready),
+      .job_hdr_i       (ojob_head.hdr),
+      .job_pay_i       (ojob_head.pay),
+      .job_lastk_i     (ojob_head.lastk),
+      .job_last_bytes_i(ojob_head.last_bytes),
+      .job_desc_i      (ojob_head.desc),
+      .job_flow_i      (ojob_head.flow),
+      .job_retx_i      (ojob_head.retx),
+      .start_i         (start),
+      .pay_valid_i     (pay_valid),
+      .pay_ready_o     (pay_ready),
+      .pay_data_i      (pay_data),
+      .pay_first_i     (pay_first),
+      .pay_last_i      (pay_last),
+      .pay_err_i       (pay_err),
+      .tx_tvalid_o     (tx_tvalid_o),
+      .tx_tready_i     (tx_tready_i),
+      .tx_tdata_o      (tx_tdata_o),
+      .tx_tkeep_o      (tx_tkeep_o),
+      .tx_tlast_o      (tx_tlast_o),
+      .tx_tuser_o      (tx_tuser_o),
+      .time_wr_valid_o (time_wr_valid_o),
+      .time_wr_desc_o  (time_wr_desc_o),
+      .time_wr_data_o  (time_wr_data_o),
+      .stat_inc_o      (stat_inc_o)
+  );
+
+  // ===========================================================================
+  // Read completion, reference drop and error event
+  // ===========================================================================
+
+  done_t                               done_in;
+  done_t                               done_head;
+  logic                                done_valid;
+  logic                                done_pop;
+  logic                                done_sent_q;
+  logic                                ref_sent_q;
+  logic                                done_take;
+  logic                                ref_take;
+  logic     [$clog2(DONE_DEPTH+1)-1:0] unused_done_count;
+  logic     [             STAMP_W-1:0] stamped_q;
+  logic                                err_valid_q;
+  err_evt_t                            err_q;
+
+  assign done_in = '{desc: rjob_head.desc, conn: rjob_head.conn, err: done_err};
+
+  hrm_fifo #(
+      .DEPTH(DONE_DEPTH),
+      .WIDTH($bits(done_t))
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done_push),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (done_in),
+      .out_valid_o(done_valid),
+      .out_ready_i(done_pop),
+      .out_data_o (done_head),
+      .count_o    (unused_done_count)
+  );
+
+  // The send time is written as the first beat leaves, which may follow
+  // the last host read. Both messages wait for it, so the reference is
+  // dropped after the last access to the descriptor and a freed
+  // descriptor never takes a late time write. Reads and time writes come
+  // in command order, so a count of the writes pairs them.
+  assign done_valid_o = done_valid && !done_sent_q && (stamped_q != '0);
+  assign ref_valid_o  = done_valid && !ref_sent_q && (stamped_q != '0);
+  assign done_take    = done_valid_o && done_ready_i;
+  assign ref_take     = ref_valid_o && ref_ready_i;
+  assign done_pop     = done_valid && (done_sent_q || done_take) && (ref_sent_q || ref_take);
+
+  assign done_o       = '{desc: done_head.desc, conn: done_head.conn, read_err: done_head.err};
+  assign ref_o        = '{desc: done_head.desc, kind: REF_SEND, take: 1'b0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_sent_q <= 1'b0;
+      ref_sent_q  <= 1'b0;
+    end else if (done_pop) begin
+      done_sent_q <= 1'b0;
+      ref_sent_q  <= 1'b0;
+    end else begin
+      done_sent_q <= done_sent_q || done_take;
+      ref_sent_q  <= ref_sent_q || ref_take;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamped_q <= '0;
+    end else begin
+      stamped_q <= stamped_q + STAMP_W'(time_wr_valid_o) - STAMP_W'(done_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+    end else begin
+      err_valid_q <= done_push && done_in_ready && done_err;
+      if (done_push && done_in_ready && done_err) begin
+        err_q <= '{kind: EVT_HOST_READ, conn: rjob_head.conn, info: 14'(rjob_head.desc)};
+      end
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_done, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_rsp_expected, st_rsp_valid_i |-> wait_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_infl_bound, infl_q <= INFL_W'(SRD_DEPTH + 2), clk_i, rst_ni)
+  `HRM_ASSERT(a_rcmd_room, job_valid && job_pay |-> rcmd_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rjob_room, job_valid |-> rjob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_ojob_room, job_valid |-> (ojob_count < JCNT_W'(JOB_DEPTH)), clk_i, rst_ni)
+  `HRM_ASSERT(a_stamped_range, time_wr_valid_o |-> (stamped_q != '1), clk_i, rst_ni)
+  `HRM_ASSERT(a_rid, m_axi_rvalid_i |-> (m_axi_rid_i == 1'b0), clk_i, rst_ni)
+  `HRM_ASSERT_KNOWN(a_valid_known, {st_rd_valid_o, m_axi_arvalid_o, tx_tvalid_o, done_valid_o,
+                                    ref_valid_o, err_valid_o}, clk_i, rst_ni)
 
 endmodule
