@@ -1,0 +1,558 @@
+// =============================================================================
+// hrm_init_tl_order.sv : completion records and RSN-order release
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_init_tl_order
+  import hrm_pkg::*;
+#(
+    parameter  int unsigned NUM_CONN = 1024,
+    parameter  int unsigned POOL     = 1024,
+    localparam int unsigned CIW      = $clog2(NUM_CONN),
+    localparam int unsigned DIW      = $clog2(POOL)
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic sweep_done_o,
+
+    // New transaction, in RSN order per connection
+    input  logic           app_valid_i,
+    output logic           app_ready_o,
+    input  logic [DIW-1:0] app_desc_i,
+    input  logic [CIW-1:0] app_conn_i,
+    input  logic           app_ordered_i,
+    input  logic           app_pull_i,
+    input  tag_t           app_tag_i,
+    input  len_t           app_len_i,
+
+    // Completion events from the acknowledgment processor
+    input  logic     evt_valid_i,
+    output logic     evt_ready_o,
+    input  cpl_evt_t evt_i,
+
+    // Transaction timeouts
+    input  logic           tmo_valid_i,
+    output logic           tmo_ready_o,
+    input  logic [DIW-1:0] tmo_desc_i,
+
+    // Pull data: claim the descriptor, then finish after the payload
+    input  logic                  pd_valid_i,
+    output logic                  pd_ready_o,
+    input  logic                  pd_finish_i,
+    input  logic        [DIW-1:0] pd_desc_i,
+    input  logic        [CIW-1:0] pd_conn_i,
+    input  cpl_status_e           pd_status_i,
+    input  logic        [    7:0] pd_code_i,
+    input  len_t                  pd_len_i,
+    output logic                  claim_done_o,
+    output logic                  claim_won_o,
+
+    // Refused requests, completed at once
+    input  logic     bad_valid_i,
+    output logic     bad_ready_o,
+    input  ini_cpl_t bad_i,
+
+    output logic     cpl_valid_o,
+    input  logic     cpl_ready_i,
+    output ini_cpl_t cpl_o,
+
+    // REF_TXN drops as records leave
+    output logic     ref_valid_o,
+    input  logic     ref_ready_i,
+    output ref_msg_t ref_o
+);
+
+  localparam int unsigned INJ_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 4;
+
+  typedef enum logic [2:0] {
+    OP_APPEND,
+    OP_COMPLETE,
+    OP_TIMEOUT,
+    OP_CLAIM,
+    OP_FINISH,
+    OP_DRAIN
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e       kind;
+    logic [DIW-1:0] desc;
+    logic [CIW-1:0] conn;
+    cpl_status_e    status;
+    logic [7:0]     code;
+    len_t           len;
+    tag_t           tag;
+    logic           ordered;
+    logic           is_pull;
+  } op_t;
+
+  // Per-descriptor record
+  typedef struct packed {
+    logic           completed;  // first completion taken
+    logic           ready;      // record may leave
+    logic           ordered;
+    logic           is_pull;
+    logic [CIW-1:0] conn;
+    tag_t           tag;
+    len_t           len;
+    cpl_status_e    status;
+    logic [7:0]     code;
+  } rec_t;
+
+  // Open transactions of a connection, oldest RSN at the head
+  typedef struct packed {
+    logic           valid;
+    logic [DIW-1:0] head;
+    logic [DIW-1:0] tail;
+  } olist_t;
+
+  localparam int unsigned REC_W = $bits(rec_t);
+  localparam int unsigned OL_W = $bits(olist_t);
+  localparam int unsigned OP_W = $bits(op_t);
+
+  // ===========================================================================
+  // Init sweep of the open-list RAM
+  // ===========================================================================
+
+  logic           sweep_q;
+  logic [CIW-1:0] sweep_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q      <= 1'b1;
+      sweep_addr_q <= '0;
+    end else if (sweep_q) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (sweep_addr_q == CIW'(NUM_CONN - 1)) sweep_q <= 1'b0;
+    end
+  end
+
+  assign sweep_done_o = !sweep_q;
+
+  // ===========================================================================
+  // Input selection: drains first, then round robin, within credits
+  // ===========================================================================
+
+  logic s1_valid_q, s2_valid_q;
+  op_t s1_q, s2_q;
+  logic inj_in_valid, inj_in_ready, inj_out_valid, inj_take;
+  op_t                            inj_in;
+  logic [               OP_W-1:0] inj_out;
+  logic [$clog2(INJ_DEPTH+1)-1:0] inj_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] cplq_count, refq_count;
+  logic [3:0] ext_req, ext_grant;
+  logic ext_take, credit, room_ext;
+  logic [2:0] in_flight;
+  op_t ext_op, new_op;
+
+  assign in_flight = 3'(s1_valid_q) + 3'(s2_valid_q);
+
+  // Every op in flight may release one record and inject one drain
+  assign credit = (3'(cplq_count) + in_flight < 3'(OUT_DEPTH)) &&
+                  (3'(refq_count) + in_flight < 3'(OUT_DEPTH));
+  assign room_ext = (3'(inj_count) + in_flight < 3'(INJ_DEPTH)) && !inj_out_valid;
+
+  assign ext_req = {pd_valid_i, tmo_valid_i, evt_valid_i, app_valid_i};
+
+  hrm_rr_arb #(
+      .N(4)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ext_req),
+      .advance_i(ext_take),
+      .grant_o  (ext_grant)
+  );
+
+  assign inj_take = inj_out_valid && credit;
+  assign ext_take = !sweep_q && room_ext && credit && (ext_req != '0);
+
+  assign app_ready_o = ext_take && ext_grant[0];
+  assign evt_ready_o = ext_take && ext_grant[1];
+  assign tmo_ready_o = ext_take && ext_grant[2];
+  assign pd_ready_o = ext_take && ext_grant[3];
+
+  always_comb begin
+    ext_op = '0;
+    if (ext_grant[0]) begin
+      ext_op.kind    = OP_APPEND;
+      ext_op.desc    = app_desc_i;
+      ext_op.conn    = app_conn_i;
+      ext_op.ordered = app_ordered_i;
+      ext_op.is_pull = app_pull_i;
+      ext_op.tag     = app_tag_i;
+      ext_op.len     = app_len_i;
+      ext_op.status  = CPL_OK;
+    end else if (ext_grant[1]) begin
+      ext_op.kind   = OP_COMPLETE;
+      ext_op.desc   = evt_i.desc[DIW-1:0];
+      ext_op.conn   = evt_i.conn[CIW-1:0];
+      ext_op.status = evt_i.status;
+      ext_op.code   = evt_i.code;
+    end else if (ext_grant[2]) begin
+      ext_op.kind   = OP_TIMEOUT;
+      ext_op.desc   = tmo_desc_i;
+      ext_op.status = CPL_TIMEOUT;
+    end else begin
+      ext_op.kind   = pd_finish_i ? OP_FINISH : OP_CLAIM;
+      ext_op.desc   = pd_desc_i;
+      ext_op.conn   = pd_conn_i;
+      ext_op.status = pd_status_i;
+      ext_op.code   = pd_code_i;
+      ext_op.len    = pd_len_i;
+    end
+  end
+
+  assign new_op = inj_take ? op_t'(inj_out) : ext_op;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= inj_take || ext_take;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_q <= new_op;
+    s2_q <= s1_q;
+  end
+
+  // ===========================================================================
+  // RAMs, read in stage 1 and written in stage 2
+  // ===========================================================================
+
+  logic rec_we, ol_we, cl_we;
+  logic [DIW-1:0] rec_waddr, cl_waddr, cl_wdata;
+  logic   [  CIW-1:0] ol_waddr;
+  rec_t               rec_wdata;
+  olist_t             ol_wdata;
+  logic   [REC_W-1:0] rec_raw;
+  logic   [ OL_W-1:0] ol_raw;
+  logic   [  DIW-1:0] cl_raw;
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(REC_W)
+  ) u_rec (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (s1_valid_q),
+      .raddr_i(s1_q.desc),
+      .rdata_o(rec_raw),
+      .we_i   (rec_we),
+      .waddr_i(rec_waddr),
+      .wdata_i(rec_wdata)
+  );
+
+  hrm_ram_1r1w #(
+      .DEPTH(NUM_CONN),
+      .WIDTH(OL_W)
+  ) u_olist (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (s1_valid_q),
+      .raddr_i(s1_q.conn),
+      .rdata_o(ol_raw),
+      .we_i   (ol_we || sweep_q),
+      .waddr_i(sweep_q ? sweep_addr_q : ol_waddr),
+      .wdata_i(sweep_q ? '0 : ol_wdata)
+  );
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(DIW)
+  ) u_clink (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (s1_valid_q),
+      .raddr_i(s1_q.desc),
+      .rdata_o(cl_raw),
+      .we_i   (cl_we),
+      .waddr_i(cl_waddr),
+      .wdata_i(cl_wdata)
+  );
+
+  // Stage 1 read in the cycle of the previous stage-2 write, so that
+  // write is forwarded
+  logic fw_rec_q, fw_ol_q, fw_cl_q;
+  logic [DIW-1:0] fw_rec_addr_q, fw_cl_addr_q, fw_cl_data_q;
+  logic   [CIW-1:0] fw_ol_addr_q;
+  rec_t             fw_rec_data_q;
+  olist_t           fw_ol_data_q;
+  rec_t             rec;
+  olist_t           ol;
+  logic   [DIW-1:0] nx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_rec_q <= 1'b0;
+      fw_ol_q  <= 1'b0;
+      fw_cl_q  <= 1'b0;
+    end else begin
+      fw_rec_q <= rec_we;
+      fw_ol_q  <= ol_we;
+      fw_cl_q  <= cl_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fw_rec_addr_q <= rec_waddr;
+    fw_rec_data_q <= rec_wdata;
+    fw_ol_addr_q  <= ol_waddr;
+    fw_ol_data_q  <= ol_wdata;
+    fw_cl_addr_q  <= cl_waddr;
+    fw_cl_data_q  <= cl_wdata;
+  end
+
+  assign rec = (fw_rec_q && (fw_rec_addr_q == s2_q.desc)) ? fw_rec_data_q : rec_t'(rec_raw);
+  assign ol  = (fw_ol_q && (fw_ol_addr_q == s2_q.conn)) ? fw_ol_data_q : olist_t'(ol_raw);
+  assign nx  = (fw_cl_q && (fw_cl_addr_q == s2_q.desc)) ? fw_cl_data_q : cl_raw;
+
+  // ===========================================================================
+  // Stage 2
+  // ===========================================================================
+
+  logic first, at_head, emit, pop, inject;
+  rec_t out_rec;
+  logic conn_match;
+
+  assign conn_match = (rec.conn == s2_q.conn);
+  assign at_head    = ol.valid && (ol.head == s2_q.desc);
+
+  always_comb begin
+    rec_we    = 1'b0;
+    rec_waddr = s2_q.desc;
+    rec_wdata = rec;
+    ol_we     = 1'b0;
+    ol_waddr  = s2_q.conn;
+    ol_wdata  = ol;
+    cl_we     = 1'b0;
+    cl_waddr  = ol.tail;
+    cl_wdata  = s2_q.desc;
+    first     = 1'b0;
+    emit      = 1'b0;
+    pop       = 1'b0;
+    inject    = 1'b0;
+    inj_in    = '0;
+    out_rec   = rec;
+
+    if (s2_valid_q) begin
+      case (s2_q.kind)
+        OP_APPEND: begin
+          rec_we = 1'b1;
+          rec_wdata = '{
+              completed: 1'b0,
+              ready: 1'b0,
+              ordered: s2_q.ordered,
+              is_pull: s2_q.is_pull,
+              conn: s2_q.conn,
+              tag: s2_q.tag,
+              len: s2_q.len,
+              status: CPL_OK,
+              code: '0
+          };
+          if (s2_q.ordered) begin
+            ol_we = 1'b1;
+            if (ol.valid) begin
+              cl_we         = 1'b1;
+              ol_wdata.tail = s2_q.desc;
+            end else begin
+              ol_wdata = '{valid: 1'b1, head: s2_q.desc, tail: s2_q.desc};
+            end
+          end
+        end
+
+        OP_COMPLETE, OP_TIMEOUT: begin
+          // A timeout comes for a pull that may have been completed and
+          // reused since, so it is taken only by an open pull
+          first = !rec.completed && ((s2_q.kind == OP_TIMEOUT) ? rec.is_pull : conn_match);
+          if (first) begin
+            rec_we              = 1'b1;
+            rec_wdata.completed = 1'b1;
+            rec_wdata.ready     = 1'b1;
+            rec_wdata.status    = s2_q.status;
+            rec_wdata.code      = s2_q.code;
+            out_rec             = rec_wdata;
+            if (!rec.ordered) begin
+              emit = 1'b1;
+            end else if (s2_q.kind == OP_TIMEOUT) begin
+              inject = 1'b1;
+            end else if (at_head) begin
+              emit = 1'b1;
+              pop  = 1'b1;
+            end
+          end
+        end
+
+        OP_CLAIM: begin
+          first = !rec.completed && rec.is_pull && conn_match;
+          if (first) begin
+            rec_we              = 1'b1;
+            rec_wdata.completed = 1'b1;
+            rec_wdata.status    = s2_q.status;
+            rec_wdata.code      = s2_q.code;
+            rec_wdata.len       = s2_q.len;
+          end
+        end
+
+        OP_FINISH: begin
+          rec_we          = 1'b1;
+          rec_wdata.ready = 1'b1;
+          out_rec         = rec_wdata;
+          if (!rec.ordered) begin
+            emit = 1'b1;
+          end else if (at_head) begin
+            emit = 1'b1;
+            pop  = 1'b1;
+          end
+        end
+
+        default: begin
+          // Drain: release the head once its record is ready
+          if (at_head && rec.ready && conn_match) begin
+            emit = 1'b1;
+            pop  = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    // Pop the head and look at the next one
+    if (pop) begin
+      ol_we = 1'b1;
+      if (ol.tail == s2_q.desc) begin
+        ol_wdata.valid = 1'b0;
+      end else begin
+        ol_wdata.head = nx;
+        inject        = 1'b1;
+      end
+    end
+
+    if (inject) begin
+      inj_in.kind = OP_DRAIN;
+      inj_in.desc = pop ? nx : s2_q.desc;
+      inj_in.conn = pop ? s2_q.conn : rec.conn;
+    end
+  end
+
+  assign inj_in_valid = inject;
+
+  hrm_fifo #(
+      .DEPTH(INJ_DEPTH),
+      .WIDTH(OP_W)
+  ) u_inj (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (inj_in_valid),
+      .in_ready_o (inj_in_ready),
+      .in_data_i  (inj_in),
+      .out_valid_o(inj_out_valid),
+      .out_ready_i(inj_take),
+      .out_data_o (inj_out),
+      .count_o    (inj_count)
+  );
+
+  assign claim_done_o = s2_valid_q && (s2_q.kind == OP_CLAIM);
+  assign claim_won_o  = first;
+
+  // ===========================================================================
+  // Released records and reference drops
+  // ===========================================================================
+
+  ini_cpl_t emit_cpl;
+  logic cplq_in_ready, cplq_valid, cplq_ready;
+  logic [$bits(ini_cpl_t)-1:0] cplq_data;
+  logic refq_in_ready, refq_valid;
+  logic [DIW-1:0] refq_desc;
+
+  assign emit_cpl = '{
+          conn: conn_t'(out_rec.conn),
+          tag: out_rec.tag,
+          is_pull: out_rec.is_pull,
+          status: out_rec.status,
+          code: out_rec.code,
+          len: out_rec.len
+      };
+
+  hrm_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(ini_cpl_t))
+  ) u_cplq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (emit),
+      .in_ready_o (cplq_in_ready),
+      .in_data_i  (emit_cpl),
+      .out_valid_o(cplq_valid),
+      .out_ready_i(cplq_ready),
+      .out_data_o (cplq_data),
+      .count_o    (cplq_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(DIW)
+  ) u_refq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (emit),
+      .in_ready_o (refq_in_ready),
+      .in_data_i  (s2_q.desc),
+      .out_valid_o(refq_valid),
+      .out_ready_i(ref_ready_i),
+      .out_data_o (refq_desc),
+      .count_o    (refq_count)
+  );
+
+  assign ref_valid_o = refq_valid;
+  assign ref_o       = '{desc: desc_t'(refq_desc), kind: REF_TXN, take: 1'b0};
+
+  // Completion output: released records and refusals, the choice held
+  // while the ULP stalls
+  logic sel_bad_q, sel_bad, hold_q;
+
+  assign sel_bad = hold_q ? sel_bad_q : (!cplq_valid || (bad_valid_i && !sel_bad_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_bad_q <= 1'b0;
+      hold_q    <= 1'b0;
+    end else begin
+      hold_q <= cpl_valid_o && !cpl_ready_i;
+      if (cpl_valid_o) sel_bad_q <= sel_bad;
+    end
+  end
+
+  assign cpl_valid_o = sel_bad ? bad_valid_i : cplq_valid;
+  assign cpl_o       = sel_bad ? bad_i : ini_cpl_t'(cplq_data);
+  assign cplq_ready  = !sel_bad && cpl_ready_i;
+  assign bad_ready_o = sel_bad && cpl_ready_i;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT(a_inj_room, inj_in_valid |-> inj_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_cplq_room, emit |-> cplq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_refq_room, emit |-> refq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_finish_claimed,
+      (s2_valid_q && (s2_q.kind == OP_FINISH)) |-> (rec.completed && !rec.ready && rec.is_pull),
+      clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_append_fresh,
+      (s2_valid_q && (s2_q.kind == OP_APPEND) && s2_q.ordered && ol.valid) |-> (ol.tail != s2_q.desc),
+      clk_i, rst_ni)
+  `HRM_ASSERT(a_emit_ready, emit |-> out_rec.completed && out_rec.ready, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_evt_range,
+      evt_valid_i |-> ((int'(evt_i.desc) < int'(POOL)) && (int'(evt_i.conn) < int'(NUM_CONN))),
+      clk_i, rst_ni)
+
+endmodule
