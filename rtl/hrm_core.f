@@ -8,6 +8,8 @@ ${HRM_ROOT}/rtl/units/hrm_init_tl_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_order.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_pdata.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_ring.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_hdr.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_jobq.sv

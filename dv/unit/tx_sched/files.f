@@ -1,0 +1,6 @@
+-f ${HRM_ROOT}/rtl/hrm_common.f
+${HRM_ROOT}/rtl/units/hrm_tx_sched_ring.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
+${HRM_ROOT}/dv/unit/tx_sched/tb_ctx_model.sv
+${HRM_ROOT}/dv/unit/tx_sched/tb.sv

@@ -1,0 +1,1112 @@
+// =============================================================================
+// tb.sv : transmit scheduler unit testbench
+// =============================================================================
+
+module tb;
+  import hrm_pkg::*;
+
+  localparam int NC = 64;
+  localparam int POOL = 1024;
+  localparam int WATCHDOG = 400000;
+  localparam int SLOT_NS = 64;  // pacer slot of the design
+
+  // ===========================================================================
+  // Clock, reset, time
+  // ===========================================================================
+
+  logic        clk;
+  logic        rst_n;
+  logic [63:0] ts;
+  int          cyc;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    ts  <= ts + 64'd2;
+  end
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  cfg_t cfg;
+  logic init_done;
+  logic [2:0] wake_valid, wake_ready;
+  conn_t [2:0] wake_conn;
+  logic retx_valid, retx_ready;
+  retx_req_t retx;
+  logic rue_valid, rue_ready;
+  rue_result_t rue;
+  logic setup_valid, setup_ready;
+  rue_result_t setup;
+  logic ctx_req_valid, ctx_req_ready, ctx_rsp_valid, ctx_wr_valid;
+  ctx_op_e ctx_req_op;
+  conn_t ctx_req_conn, ctx_wr_conn;
+  tx_ctx_t ctx_req_wdata, ctx_rsp_data, ctx_wr_data;
+  logic lk_rd_valid, lk_rd_ready, lk_rsp_valid;
+  desc_t lk_rd_desc, lk_rsp_next;
+  desc_kind_e lk_rsp_kind;
+  logic lk_wr_valid, lk_wr_ready;
+  desc_t lk_wr_desc, lk_wr_next;
+  logic      psn_wr_valid;
+  desc_t     psn_wr_desc;
+  desc_psn_t psn_wr_data;
+  logic ref_valid, ref_ready;
+  ref_msg_t ref_msg;
+  logic cmd_valid, cmd_ready;
+  tx_cmd_t              cmd;
+  logic    [ST_NUM-1:0] stat_inc;
+
+  hrm_tx_sched #(
+      .NUM_CONN(NC),
+      .POOL    (POOL)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .ts_i           (ts),
+      .init_done_i    (init_done),
+      .wake_valid_i   (wake_valid),
+      .wake_ready_o   (wake_ready),
+      .wake_conn_i    (wake_conn),
+      .retx_valid_i   (retx_valid),
+      .retx_ready_o   (retx_ready),
+      .retx_i         (retx),
+      .rue_valid_i    (rue_valid),
+      .rue_ready_o    (rue_ready),
+      .rue_i          (rue),
+      .setup_valid_i  (setup_valid),
+      .setup_ready_o  (setup_ready),
+      .setup_i        (setup),
+      .ctx_req_valid_o(ctx_req_valid),
+      .ctx_req_ready_i(ctx_req_ready),
+      .ctx_req_op_o   (ctx_req_op),
+      .ctx_req_conn_o (ctx_req_conn),
+      .ctx_req_wdata_o(ctx_req_wdata),
+      .ctx_rsp_valid_i(ctx_rsp_valid),
+      .ctx_rsp_data_i (ctx_rsp_data),
+      .ctx_wr_valid_o (ctx_wr_valid),
+      .ctx_wr_conn_o  (ctx_wr_conn),
+      .ctx_wr_data_o  (ctx_wr_data),
+      .lk_rd_valid_o  (lk_rd_valid),
+      .lk_rd_ready_i  (lk_rd_ready),
+      .lk_rd_desc_o   (lk_rd_desc),
+      .lk_rsp_valid_i (lk_rsp_valid),
+      .lk_rsp_next_i  (lk_rsp_next),
+      .lk_rsp_kind_i  (lk_rsp_kind),
+      .lk_wr_valid_o  (lk_wr_valid),
+      .lk_wr_ready_i  (lk_wr_ready),
+      .lk_wr_desc_o   (lk_wr_desc),
+      .lk_wr_next_o   (lk_wr_next),
+      .psn_wr_valid_o (psn_wr_valid),
+      .psn_wr_desc_o  (psn_wr_desc),
+      .psn_wr_data_o  (psn_wr_data),
+      .ref_valid_o    (ref_valid),
+      .ref_ready_i    (ref_ready),
+      .ref_o          (ref_msg),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_ready_i    (cmd_ready),
+      .cmd_o          (cmd),
+      .stat_inc_o     (stat_inc)
+  );
+
+  tb_ctx_model #(
+      .NUM_CONN(NC)
+  ) u_ctx (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .init_done_o(init_done),
+      .req_valid_i(ctx_req_valid),
+      .req_ready_o(ctx_req_ready),
+      .req_op_i   (ctx_req_op),
+      .req_conn_i (ctx_req_conn),
+      .req_wdata_i(ctx_req_wdata),
+      .rsp_valid_o(ctx_rsp_valid),
+      .rsp_data_o (ctx_rsp_data),
+      .wr_valid_i (ctx_wr_valid),
+      .wr_conn_i  (ctx_wr_conn),
+      .wr_data_i  (ctx_wr_data)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+
+  int errors;
+  string first_error;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors == 1) first_error = msg;
+    if (errors <= 20) $error("t=%0d %s", cyc, msg);
+  endfunction
+
+  // Per-connection configuration
+  bit c_active [NC];
+  bit c_ordered[NC];
+  int c_dwin[NC], c_rwin[NC], c_weight[NC];
+  wire_cid_t c_rcid[NC];
+  int c_cwnd[NC], c_cwnd_prev[NC], c_cwnd_t[NC];
+  int c_gap[NC];
+  flow_label_t c_fl[NC], c_fl_prev[NC];
+  int c_rue_t[NC];
+
+  // Model of the pending queues and of what has left, per connection
+  int pdq    [NC] [$];
+  int pushq  [NC] [$];
+  bit pushk  [NC] [$];  // a pull on an ordered connection's push queue
+  int pullq  [NC] [$];
+  int dout   [NC] [$];
+  int rout   [NC] [$];
+  int exp_dpsn[NC], exp_rpsn[NC], una_d[NC], una_r[NC];
+  int sent_cnt[NC];
+  int pkt_cnt[NC];
+  longint last_send_ts[NC];
+  int pace_min[NC], pace_max[NC], pace_n[NC];
+  int         free_pool[   $];
+
+  // Descriptor store model
+  int         link_m   [POOL];
+  desc_kind_e kind_m   [POOL];
+  desc_psn_t  psn_m    [POOL];
+  bit         psn_set  [POOL];
+  int         send_refs[POOL];
+
+  // Agent controls
+  bit run_produce, run_ack, run_rue, run_retx, ack_all, fair_mode;
+  int prod_pct, ack_pct, rue_pct, retx_pct, cmd_pct, lk_pct, ref_pct;
+  int prod_kinds;  // bit 0 push, 1 pull, 2 pull data
+  int fill_lo, fill_hi;
+  int      hold_max;
+  int      ack_delay;
+  int      cwnd_policy;  // 0 fixed, 1 random changes
+  int      measure;
+  int      n_active;
+
+  // Wakes
+  int      wq                                        [3] [$];
+  int      wakes_sent;
+
+  // Retransmissions
+  tx_cmd_t retx_exp                                  [$];
+  int      retx_wait_cnt;
+  int retx_sent, retx_seen;
+
+  // Coverage of interesting events
+  int cov_blocked, cov_pacer, cov_req_closed_data, cov_ack_req, cov_lock_wait;
+
+  function automatic int cwnd_lim(int c, int cw);
+    int pk;
+    pk = cw >> 10;
+    if (pk == 0) pk = 1;
+    if (pk > c_dwin[c]) pk = c_dwin[c];
+    return pk;
+  endfunction
+
+  function automatic int seqdiff(int a, int b);
+    return (a - b) & 32'hFFFFFF;
+  endfunction
+
+  // ===========================================================================
+  // Model reset
+  // ===========================================================================
+
+  function automatic void clear_models();
+    for (int c = 0; c < NC; c++) begin
+      pdq[c].delete();
+      pushq[c].delete();
+      pushk[c].delete();
+      pullq[c].delete();
+      dout[c].delete();
+      rout[c].delete();
+      c_active[c]     = 1'b0;
+      sent_cnt[c]     = 0;
+      pkt_cnt[c]      = 0;
+      last_send_ts[c] = -1;
+      pace_min[c]     = 1 << 30;
+      pace_max[c]     = 0;
+      pace_n[c]       = 0;
+      c_rue_t[c]      = -1000;
+    end
+    free_pool.delete();
+    for (int d = 0; d < POOL; d++) begin
+      free_pool.push_back(d);
+      psn_set[d]   = 1'b0;
+      send_refs[d] = 0;
+    end
+    for (int i = 0; i < 3; i++) wq[i].delete();
+    retx_exp.delete();
+    retx_wait_cnt = 0;
+  endfunction
+
+  // ===========================================================================
+  // Descriptor store and reference sink
+  // ===========================================================================
+
+  typedef struct {
+    int         t;
+    int         next;
+    desc_kind_e kind;
+  } lk_rsp_s;
+
+  lk_rsp_s lk_rsps[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_rsps.delete();
+      lk_rd_ready  <= 1'b0;
+      lk_wr_ready  <= 1'b0;
+      ref_ready    <= 1'b0;
+      lk_rsp_valid <= 1'b0;
+      lk_rsp_next  <= '0;
+      lk_rsp_kind  <= DK_PUSH;
+    end else begin
+      if (lk_rd_valid && lk_rd_ready) begin
+        lk_rsp_s r;
+        int d;
+        d      = int'(lk_rd_desc);
+        r.t    = cyc + ($urandom % 2);
+        r.next = link_m[d];
+        r.kind = kind_m[link_m[d]];
+        if ((lk_rsps.size() > 0) && (r.t <= lk_rsps[$].t)) r.t = lk_rsps[$].t + 1;
+        lk_rsps.push_back(r);
+      end
+      if (lk_wr_valid && lk_wr_ready) begin
+        link_m[int'(lk_wr_desc)] = int'(lk_wr_next);
+      end
+      if (psn_wr_valid) begin
+        psn_m[int'(psn_wr_desc)]   = psn_wr_data;
+        psn_set[int'(psn_wr_desc)] = 1'b1;
+      end
+      if (ref_valid && ref_ready) begin
+        if ((ref_msg.kind != REF_SEND) || !ref_msg.take) begin
+          fail($sformatf("unexpected reference message %p", ref_msg));
+        end
+        send_refs[int'(ref_msg.desc)]++;
+      end
+      if ((lk_rsps.size() > 0) && (lk_rsps[0].t == cyc)) begin
+        lk_rsp_s r;
+        r = lk_rsps.pop_front();
+        lk_rsp_valid <= 1'b1;
+        lk_rsp_next  <= desc_t'(r.next);
+        lk_rsp_kind  <= r.kind;
+      end else begin
+        lk_rsp_valid <= 1'b0;
+      end
+      lk_rd_ready <= ($urandom % 100) < lk_pct;
+      lk_wr_ready <= ($urandom % 100) < lk_pct;
+      ref_ready   <= ($urandom % 100) < ref_pct;
+    end
+  end
+
+  // ===========================================================================
+  // Producer: appends work under a testbench lock, wakes idle connections
+  // ===========================================================================
+
+  int hold_until[NC];
+
+  function automatic int pending(int c);
+    return pdq[c].size() + pushq[c].size() + pullq[c].size();
+  endfunction
+
+  function automatic list_t append(list_t l, int d);
+    list_t n;
+    n = l;
+    if (l.valid) begin
+      link_m[int'(l.tail)] = d;
+      n.tail = desc_t'(d);
+    end else begin
+      n.valid = 1'b1;
+      n.head  = desc_t'(d);
+      n.tail  = desc_t'(d);
+    end
+    return n;
+  endfunction
+
+  function automatic void wake_if_idle(int c, int port);
+    if ((u_ctx.mem[c].sched == SCH_IDLE) || (u_ctx.mem[c].sched == SCH_BLOCKED)) begin
+      u_ctx.mem[c].sched = SCH_RING;
+      wq[port].push_back(c);
+      wakes_sent++;
+    end
+  endfunction
+
+  function automatic void produce_one(int c);
+    int n, k, d, port;
+    n = 1 + ($urandom % 3);
+    port = 0;
+    for (int i = 0; i < n; i++) begin
+      if (free_pool.size() == 0) break;
+      do k = $urandom % 3; while (((prod_kinds >> k) & 1) == 0);
+      d = free_pool.pop_front();
+      psn_set[d] = 1'b0;
+      if (k == 2) begin
+        kind_m[d] = DK_PULL_DATA;
+        u_ctx.mem[c].pdata_q = append(u_ctx.mem[c].pdata_q, d);
+        pdq[c].push_back(d);
+        port = 1;
+      end else if ((k == 0) || c_ordered[c]) begin
+        kind_m[d] = (k == 0) ? DK_PUSH : DK_PULL_REQ;
+        if (!u_ctx.mem[c].push_q.valid) u_ctx.mem[c].push_q_head_pull = (k == 1);
+        u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+        pushq[c].push_back(d);
+        pushk[c].push_back(k == 1);
+      end else begin
+        kind_m[d] = DK_PULL_REQ;
+        u_ctx.mem[c].pull_q = append(u_ctx.mem[c].pull_q, d);
+        pullq[c].push_back(d);
+      end
+    end
+    wake_if_idle(c, port);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && init_done && run_produce && (($urandom % 100) < prod_pct)) begin
+      int c;
+      c = $urandom % n_active;
+      if (c_active[c] && (pending(c) < fill_lo) && u_ctx.try_lock(c)) begin
+        while ((pending(c) < fill_hi) && (free_pool.size() > 0)) produce_one(c);
+        hold_until[c] = cyc + ($urandom % (hold_max + 1));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Acknowledgments: release from the window lists, wake blocked connections
+  // ===========================================================================
+
+  function automatic list_t pop_out(list_t l);
+    list_t n;
+    n = l;
+    if (l.head == l.tail) n.valid = 1'b0;
+    else n.head = desc_t'(link_m[int'(l.head)]);
+    return n;
+  endfunction
+
+  function automatic void ack_conn(int c);
+    int kd, kr, d;
+    tx_ctx_t m;
+    m = u_ctx.mem[c];
+
+    // Everything the store shows sent must have left already or be queued
+    if (seqdiff(int'(m.data_next), int'(m.data_una)) < dout[c].size()) begin
+      fail($sformatf("conn %0d data list shorter than the packets seen", c));
+    end
+    if (seqdiff(int'(m.req_next), int'(m.req_una)) < rout[c].size()) begin
+      fail($sformatf("conn %0d request list shorter than the packets seen", c));
+    end
+
+    kd = ack_all ? dout[c].size() : $urandom % (dout[c].size() + 1);
+    kr = ack_all ? rout[c].size() : $urandom % (rout[c].size() + 1);
+    for (int i = 0; i < kd; i++) begin
+      if (!u_ctx.mem[c].data_out.valid) begin
+        fail($sformatf("conn %0d data_out empty with packets outstanding", c));
+        break;
+      end
+      d = int'(u_ctx.mem[c].data_out.head);
+      u_ctx.mem[c].data_out = pop_out(u_ctx.mem[c].data_out);
+      if (d != dout[c][0])
+        fail($sformatf("conn %0d data_out head %0d, expected %0d", c, d, dout[c][0]));
+      void'(dout[c].pop_front());
+      u_ctx.mem[c].data_una = u_ctx.mem[c].data_una + 1'b1;
+      una_d[c] = int'(u_ctx.mem[c].data_una);
+      free_pool.push_back(d);
+    end
+    for (int i = 0; i < kr; i++) begin
+      if (!u_ctx.mem[c].req_out.valid) begin
+        fail($sformatf("conn %0d req_out empty with packets outstanding", c));
+        break;
+      end
+      d = int'(u_ctx.mem[c].req_out.head);
+      u_ctx.mem[c].req_out = pop_out(u_ctx.mem[c].req_out);
+      if (d != rout[c][0])
+        fail($sformatf("conn %0d req_out head %0d, expected %0d", c, d, rout[c][0]));
+      void'(rout[c].pop_front());
+      u_ctx.mem[c].req_una = u_ctx.mem[c].req_una + 1'b1;
+      una_r[c] = int'(u_ctx.mem[c].req_una);
+      free_pool.push_back(d);
+    end
+    if (((kd + kr) > 0) && (u_ctx.mem[c].sched == SCH_BLOCKED)) begin
+      u_ctx.mem[c].sched = SCH_RING;
+      wq[2].push_back(c);
+      wakes_sent++;
+    end
+  endfunction
+
+  int ack_ptr;
+  int sent_t  [NC][$];  // cycle each outstanding data packet left
+
+  always @(posedge clk) begin
+    if (rst_n && init_done && run_ack && (($urandom % 100) < ack_pct)) begin
+      int c;
+      c = fair_mode ? ack_ptr : ($urandom % n_active);
+      ack_ptr = (ack_ptr + 1) % n_active;
+      if (c_active[c] && ((dout[c].size() + rout[c].size()) > 0) &&
+          ((dout[c].size() == 0) || (cyc - sent_t[c][0] >= ack_delay)) && u_ctx.try_lock(
+              c
+          )) begin
+        ack_conn(c);
+        while (sent_t[c].size() > dout[c].size()) void'(sent_t[c].pop_front());
+        hold_until[c] = cyc + ($urandom % (hold_max + 1));
+      end
+    end
+  end
+
+  // Testbench locks end after their hold
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NC; c++) begin
+        if (u_ctx.locked_tb[c] && (cyc >= hold_until[c])) u_ctx.unlock(c);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Wake, rate-update, setup and retransmission drivers
+  // ===========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_valid <= '0;
+      wake_conn  <= '0;
+    end else begin
+      for (int i = 0; i < 3; i++) begin
+        if (wake_valid[i] && wake_ready[i]) begin
+          void'(wq[i].pop_front());
+          wake_valid[i] <= 1'b0;
+        end else if (!wake_valid[i] && (wq[i].size() > 0) && (($urandom % 4) != 0)) begin
+          wake_valid[i] <= 1'b1;
+          wake_conn[i]  <= conn_t'(wq[i][0]);
+        end
+      end
+    end
+  end
+
+  int rue_conn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rue_valid <= 1'b0;
+      rue       <= '0;
+    end else begin
+      if (rue_valid && rue_ready) begin
+        int c;
+        c              = int'(rue.conn);
+        c_cwnd_prev[c] = c_cwnd[c];
+        c_cwnd[c]      = int'(rue.cwnd);
+        c_cwnd_t[c]    = cyc;
+        c_gap[c]       = int'(rue.pace_gap_ns);
+        c_fl_prev[c]   = c_fl[c];
+        c_fl[c]        = rue.flow_label;
+        c_rue_t[c]     = cyc;
+        rue_valid <= 1'b0;
+      end else if (!rue_valid && run_rue && init_done && (($urandom % 1000) < rue_pct)) begin
+        int c;
+        c = $urandom % NC;
+        if (c_active[c] && (c_gap[c] == 0)) begin
+          rue_valid       <= 1'b1;
+          rue.conn        <= conn_t'(c);
+          rue.cwnd        <= 22'((1 + ($urandom % (2 * c_dwin[c]))) << 9);
+          rue.pace_gap_ns <= '0;
+          rue.flow_label  <= ($urandom % 4 == 0) ? flow_label_t'($urandom) : c_fl[c];
+          rue.repath      <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Retransmissions, with a check that they overtake new picks
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_valid <= 1'b0;
+      retx       <= '0;
+    end else begin
+      if (retx_valid && retx_ready) begin
+        retx_exp.push_back(retx);
+        retx_sent++;
+        retx_valid <= 1'b0;
+        retx_wait_cnt = 0;
+      end else if (!retx_valid && run_retx && (($urandom % 1000) < retx_pct)) begin
+        tx_cmd_t r;
+        r            = '0;
+        r.desc       = desc_t'($urandom % POOL);
+        r.conn       = conn_t'($urandom % NC);
+        r.pkt_type   = PKT_PUSH_DATA;
+        r.psn        = seq_t'($urandom);
+        r.retx       = 1'b1;
+        r.flow_label = flow_label_t'($urandom);
+        retx_valid <= 1'b1;
+        retx       <= r;
+      end
+    end
+  end
+
+  task automatic do_setup(int c);
+    setup.conn        = conn_t'(c);
+    setup.cwnd        = 22'(c_cwnd[c]);
+    setup.pace_gap_ns = c_gap[c];
+    setup.flow_label  = c_fl[c];
+    setup.repath      = 1'b0;
+    setup_valid       = 1'b1;
+    do @(posedge clk); while (!setup_ready);
+    #0.1;
+    setup_valid = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Command monitor
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready) begin
+      if (cmd.retx) begin
+        tx_cmd_t e;
+        retx_seen++;
+        if (retx_exp.size() == 0) begin
+          fail("retransmission from nowhere");
+        end else begin
+          e = retx_exp.pop_front();
+          if (e != cmd) fail($sformatf("retransmission %p, expected %p", cmd, e));
+        end
+      end else begin
+        check_cmd();
+      end
+    end
+    // A waiting retransmission overtakes all but what the output queue holds
+    if (rst_n && retx_valid && cmd_valid && cmd_ready && !cmd.retx) begin
+      retx_wait_cnt++;
+      if (retx_wait_cnt > 3) fail("new packets keep leaving ahead of a retransmission");
+    end
+  end
+
+  task automatic check_cmd();
+    int c, d, win_lim, cw;
+    bit found, is_req;
+    desc_kind_e k;
+    c = int'(cmd.conn);
+    d = int'(cmd.desc);
+    found = 1'b0;
+    k = DK_PUSH;
+    if (c >= NC || !c_active[c]) begin
+      fail($sformatf("packet for inactive connection %0d", c));
+      return;
+    end
+    if ((pdq[c].size() > 0) && (pdq[c][0] == d)) begin
+      void'(pdq[c].pop_front());
+      k = DK_PULL_DATA;
+      found = 1'b1;
+    end else if ((pushq[c].size() > 0) && (pushq[c][0] == d)) begin
+      void'(pushq[c].pop_front());
+      k = pushk[c].pop_front() ? DK_PULL_REQ : DK_PUSH;
+      found = 1'b1;
+    end else if ((pullq[c].size() > 0) && (pullq[c][0] == d)) begin
+      void'(pullq[c].pop_front());
+      k = DK_PULL_REQ;
+      found = 1'b1;
+    end
+    if (!found) begin
+      fail($sformatf("conn %0d sent descriptor %0d that heads no pending queue", c, d));
+      return;
+    end
+
+    // Type and window follow the kind
+    is_req = (k == DK_PULL_REQ);
+    case (k)
+      DK_PUSH:     if (cmd.pkt_type != PKT_PUSH_DATA) fail("push sent with wrong type");
+      DK_PULL_REQ: if (cmd.pkt_type != PKT_PULL_REQ) fail("pull sent with wrong type");
+      default:     if (cmd.pkt_type != PKT_PULL_DATA) fail("pull data sent with wrong type");
+    endcase
+    if (cmd.window != (is_req ? WIN_REQ : WIN_DATA)) fail("packet in the wrong window");
+
+    // PSN order and the PSN RAM
+    if (is_req) begin
+      if (int'(cmd.psn) != exp_rpsn[c])
+        fail($sformatf("conn %0d request PSN %0h, expected %0h", c, cmd.psn, exp_rpsn[c]));
+      exp_rpsn[c] = (exp_rpsn[c] + 1) & 32'hFFFFFF;
+    end else begin
+      if (int'(cmd.psn) != exp_dpsn[c])
+        fail($sformatf("conn %0d data PSN %0h, expected %0h", c, cmd.psn, exp_dpsn[c]));
+      exp_dpsn[c] = (exp_dpsn[c] + 1) & 32'hFFFFFF;
+    end
+    if (!psn_set[d] || (psn_m[d].psn != cmd.psn) || (psn_m[d].window != cmd.window)) begin
+      fail($sformatf("PSN RAM of descriptor %0d not written before its packet", d));
+    end
+    if (send_refs[d] == 0) begin
+      fail($sformatf("descriptor %0d sent without its send reference", d));
+    end else begin
+      send_refs[d]--;
+    end
+
+    // Windows are never exceeded
+    if (is_req) begin
+      if (seqdiff(int'(cmd.psn), una_r[c]) >= c_rwin[c]) begin
+        fail($sformatf(
+             "conn %0d request PSN %0h beyond window (una %0h win %0d)",
+             c,
+             cmd.psn,
+             una_r[c],
+             c_rwin[c]
+             ));
+      end
+    end else begin
+      cw = c_cwnd[c];
+      if ((cyc - c_cwnd_t[c] < 200) && (c_cwnd_prev[c] > cw)) cw = c_cwnd_prev[c];
+      win_lim = cwnd_lim(c, cw);
+      if (seqdiff(int'(cmd.psn), una_d[c]) >= win_lim) begin
+        fail(
+            $sformatf(
+            "conn %0d data PSN %0h beyond window (una %0h limit %0d)", c, cmd.psn, una_d[c], win_lim
+            ));
+      end
+      if (seqdiff(int'(cmd.psn), una_r[c]) >= 0 && (seqdiff(exp_rpsn[c], una_r[c]) >= c_rwin[c]))
+        cov_req_closed_data++;
+    end
+
+    // Header fields
+    if (cmd.remote_cid != c_rcid[c]) fail("wrong remote connection ID");
+    if (cmd.ordered != c_ordered[c]) fail("wrong ordered flag");
+    if ((cmd.flow_label != c_fl[c]) && (cmd.flow_label != c_fl_prev[c])) fail("wrong flow label");
+    if (cmd.ack_req) cov_ack_req++;
+
+    // Bookkeeping
+    if (is_req) begin
+      rout[c].push_back(d);
+    end else begin
+      dout[c].push_back(d);
+      sent_t[c].push_back(cyc);
+    end
+    sent_cnt[c]++;
+    if (measure != 0) pkt_cnt[c]++;
+    if (c_gap[c] != 0) begin
+      if (last_send_ts[c] >= 0) begin
+        int sp;
+        sp = int'(ts - last_send_ts[c]);
+        if (sp < pace_min[c]) pace_min[c] = sp;
+        if (sp > pace_max[c]) pace_max[c] = sp;
+        pace_n[c]++;
+      end
+      last_send_ts[c] = ts;
+    end
+  endtask
+
+  // ===========================================================================
+  // Scheduler state checks on the store's LOCK hook
+  // ===========================================================================
+
+  always @(negedge clk) begin
+    if (rst_n && u_ctx.lock_served) begin
+      int c;
+      c = u_ctx.last_lock_conn;
+      cov_lock_wait = u_ctx.lock_waits;
+      if ((u_ctx.last_lock_data.sched != SCH_RING) && (u_ctx.last_lock_data.sched != SCH_PACER) &&
+          (cyc - c_rue_t[c] > 64)) begin
+        fail($sformatf(
+             "conn %0d locked by the scheduler in state %s", c, u_ctx.last_lock_data.sched.name()));
+      end
+    end
+    if (rst_n && ctx_wr_valid) begin
+      if (ctx_wr_data.sched == SCH_BLOCKED) cov_blocked++;
+      if (ctx_wr_data.sched == SCH_PACER) cov_pacer++;
+    end
+  end
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    setup_valid = 1'b0;
+    wait_cycles(3);
+    clear_models();
+    #0.3;
+    rst_n = 1'b1;
+  endtask
+
+  // Connection contexts and parameter words for a phase
+  task automatic configure(int n, int ordered_pct, int dwin_max, int rwin_max, int wmax,
+                           int gap_mode);
+    for (int c = 0; c < n; c++) begin
+      tx_ctx_t m;
+      c_ordered[c]   = ($urandom % 100) < ordered_pct;
+      c_dwin[c]      = 1 << ($clog2(dwin_max) - ($urandom % 2));
+      c_rwin[c]      = 1 << ($clog2(rwin_max) - ($urandom % 2));
+      c_weight[c]    = $urandom % (wmax + 1);
+      c_rcid[c]      = wire_cid_t'($urandom);
+      c_fl[c]        = flow_label_t'($urandom);
+      c_fl_prev[c]   = c_fl[c];
+      c_cwnd[c]      = c_dwin[c] << 10;
+      c_cwnd_prev[c] = c_cwnd[c];
+      c_cwnd_t[c]    = -1000;
+      c_gap[c]       = 0;
+      m              = '0;
+      m.state        = CONN_OPEN;
+      m.gen          = gen_t'($urandom);
+      m.ordered      = c_ordered[c];
+      m.remote_cid   = c_rcid[c];
+      m.flow_label   = c_fl[c];
+      m.weight       = 4'(c_weight[c]);
+      m.req_win      = RWIN_W'(c_rwin[c]);
+      m.data_win     = DWIN_W'(c_dwin[c]);
+      m.next_rsn     = seq_t'($urandom);
+      m.req_next     = seq_t'(32'hFFFFFF - ($urandom % 40));
+      m.req_una      = m.req_next;
+      m.data_next    = seq_t'(32'hFFFFFF - ($urandom % 80));
+      m.data_una     = m.data_next;
+      m.sched        = SCH_IDLE;
+      exp_dpsn[c]    = int'(m.data_next);
+      exp_rpsn[c]    = int'(m.req_next);
+      una_d[c]       = int'(m.data_una);
+      una_r[c]       = int'(m.req_una);
+      u_ctx.mem[c]   = m;
+      if ((gap_mode != 0) && (c < 4)) begin
+        c_cwnd[c] = 512;
+        c_gap[c]  = (c == 0) ? 400 : (c == 1) ? 1000 : (c == 2) ? 3000 : 20000;
+      end
+    end
+    // Work may arrive only once the parameter words are written
+    for (int c = 0; c < n; c++) do_setup(c);
+    for (int c = 0; c < n; c++) c_active[c] = 1'b1;
+    n_active = n;
+    ack_ptr  = 0;
+  endtask
+
+  // Stop producing, let every connection drain, then check the end state
+  task automatic drain(string name);
+    int t0;
+    bit busy;
+    run_produce = 1'b0;
+    run_rue     = 1'b0;
+    run_retx    = 1'b0;
+    ack_all     = 1'b1;
+    ack_delay   = 0;
+    t0          = cyc;
+    do begin
+      wait_cycles(50);
+      busy = (retx_valid || (retx_exp.size() > 0) || rue_valid);
+      for (int i = 0; i < 3; i++) if (wq[i].size() > 0) busy = 1'b1;
+      for (int c = 0; c < NC; c++) begin
+        if (pending(c) + dout[c].size() + rout[c].size() > 0) busy = 1'b1;
+        if (c_active[c] && !u_ctx.locked_tb[c] && (u_ctx.mem[c].sched != SCH_IDLE)) busy = 1'b1;
+      end
+    end while (busy && (cyc - t0 < 60000));
+    if (busy) begin
+      for (int c = 0; c < NC; c++) begin
+        if (c_active[c] && (pending(
+                c
+            ) + dout[c].size() + rout[c].size() > 0 || u_ctx.mem[c].sched != SCH_IDLE)) begin
+          $display("  conn %0d pending %0d out %0d/%0d sched %s", c, pending(c), dout[c].size(),
+                   rout[c].size(), u_ctx.mem[c].sched.name());
+        end
+      end
+      fail($sformatf("%s: connections did not drain", name));
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (c_active[c]) begin
+        tx_ctx_t m;
+        m = u_ctx.mem[c];
+        if (m.push_q.valid || m.pull_q.valid || m.pdata_q.valid || m.data_out.valid ||
+            m.req_out.valid) begin
+          fail($sformatf("%s: conn %0d lists not empty after drain", name, c));
+        end
+        if ((int'(m.data_next) != exp_dpsn[c]) || (int'(m.req_next) != exp_rpsn[c])) begin
+          fail($sformatf("%s: conn %0d next PSNs disagree with the packets seen", name, c));
+        end
+      end
+    end
+    ack_all = 1'b0;
+    $display("%s: drained at cycle %0d", name, cyc);
+  endtask
+
+  // Directed: all three queues filled before one wake
+  task automatic priority_case();
+    int c;
+    int order[$];
+    c = 0;
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    for (int i = 0; i < 3; i++) begin
+      int d;
+      d = free_pool.pop_front();
+      kind_m[d] = DK_PULL_REQ;
+      u_ctx.mem[c].pull_q = append(u_ctx.mem[c].pull_q, d);
+      pullq[c].push_back(d);
+      d = free_pool.pop_front();
+      kind_m[d] = DK_PUSH;
+      u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+      pushq[c].push_back(d);
+      pushk[c].push_back(1'b0);
+      d = free_pool.pop_front();
+      kind_m[d] = DK_PULL_DATA;
+      u_ctx.mem[c].pdata_q = append(u_ctx.mem[c].pdata_q, d);
+      pdq[c].push_back(d);
+    end
+    hold_until[c] = cyc;
+    wake_if_idle(c, 0);
+    for (int i = 0; i < 9; i++) begin
+      do @(posedge clk); while (!(cmd_valid && cmd_ready));
+      order.push_back(int'(cmd.pkt_type));
+    end
+    for (int i = 0; i < 9; i++) begin
+      pkt_type_e want;
+      want = (i < 3) ? PKT_PULL_DATA : (i < 6) ? PKT_PUSH_DATA : PKT_PULL_REQ;
+      if (order[i] != int'(want)) fail($sformatf("priority: packet %0d has type %0d", i, order[i]));
+    end
+  endtask
+
+  // Directed: a closed request window leaves data flowing
+  task automatic req_window_case();
+    int c, d, n0;
+    c = 1;
+    // Fill the request window with pulls that are never acknowledged
+    run_ack = 1'b0;
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    for (int i = 0; i < c_rwin[c] + 2; i++) begin
+      d = free_pool.pop_front();
+      kind_m[d] = DK_PULL_REQ;
+      u_ctx.mem[c].pull_q = append(u_ctx.mem[c].pull_q, d);
+      pullq[c].push_back(d);
+    end
+    hold_until[c] = cyc;
+    wake_if_idle(c, 0);
+    wait_cycles(300);
+    if (rout[c].size() != c_rwin[c]) fail("request window did not fill exactly");
+    // Pushes still leave while pulls wait
+    n0 = dout[c].size();
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    for (int i = 0; i < 4; i++) begin
+      d = free_pool.pop_front();
+      kind_m[d] = DK_PUSH;
+      u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+      pushq[c].push_back(d);
+      pushk[c].push_back(1'b0);
+    end
+    hold_until[c] = cyc;
+    wake_if_idle(c, 0);
+    wait_cycles(300);
+    if (dout[c].size() != n0 + 4) fail("pushes held back by a closed request window");
+    if (pullq[c].size() != 2) fail("pulls sent beyond the request window");
+    if (u_ctx.mem[c].sched != SCH_BLOCKED) fail("connection not blocked on its request window");
+    run_ack = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    int total, wsum;
+    cfg         = CFG_DEFAULT;
+    errors      = 0;
+    cyc         = 0;
+    ts          = 64'h0000_0000_FFFF_0000;
+    rst_n       = 1'b0;
+    setup_valid = 1'b0;
+    setup       = '0;
+    run_produce = 0;
+    run_ack     = 0;
+    run_rue     = 0;
+    run_retx    = 0;
+    ack_all     = 0;
+    fair_mode   = 0;
+    prod_pct    = 50;
+    ack_pct     = 50;
+    rue_pct     = 0;
+    retx_pct    = 0;
+    cmd_pct     = 80;
+    lk_pct      = 80;
+    ref_pct     = 80;
+    prod_kinds  = 7;
+    fill_lo     = 4;
+    fill_hi     = 8;
+    hold_max    = 3;
+    ack_delay   = 0;
+    measure     = 0;
+    ack_ptr     = 0;
+    n_active    = 1;
+    clear_models();
+    wait_cycles(4);
+    #0.3;
+    rst_n = 1'b1;
+
+    // First cycle after reset: setup and a retransmission wait for init
+    @(negedge clk);
+    setup_valid = 1'b1;
+    setup       = '{conn: '0, cwnd: 22'h400, pace_gap_ns: '0, flow_label: '0, repath: 1'b0};
+    run_retx    = 1'b0;
+    while (!init_done) begin
+      @(posedge clk);
+      if (setup_ready && !init_done) fail("setup accepted before init");
+      if (wake_ready != '0) fail("wake accepted before init");
+    end
+    do @(posedge clk); while (!setup_ready);
+    #0.1;
+    setup_valid = 1'b0;
+
+    // 1: directed priority and request-window cases
+    configure(4, 0, 64, 8, 8, 0);
+    c_weight[0] = 15;
+    u_ctx.mem[0].weight = 4'd15;
+    c_weight[1] = 8;
+    u_ctx.mem[1].weight = 4'd8;
+    cmd_pct = 100;
+    run_ack = 1'b1;
+    priority_case();
+    req_window_case();
+    cmd_pct = 80;
+    drain("directed");
+
+    // 2: random traffic with small windows, changing cwnd, retransmissions
+    //    and a reset in the middle
+    for (int round = 0; round < 2; round++) begin
+      do_reset();
+      wait_cycles(1);
+      while (!init_done) @(posedge clk);
+      configure(24, 40, 8, 4, 4, 0);
+      prod_kinds = 7;
+      fill_lo = 3;
+      fill_hi = 6;
+      hold_max = 4;
+      ack_pct = 20;
+      prod_pct = 30;
+      rue_pct = 30;
+      retx_pct = 20;
+      cmd_pct = 60;
+      lk_pct = 70;
+      ref_pct = 70;
+      ack_delay = 20;
+      run_produce = 1;
+      run_ack = 1;
+      run_rue = 1;
+      run_retx = 1;
+      wait_cycles(round == 0 ? 6000 : 15000);
+      if (round == 0) begin
+        $display("mid-traffic reset at cycle %0d", cyc);
+        continue;
+      end
+      drain("random");
+    end
+
+    // 3: fair share by weight
+    do_reset();
+    while (!init_done) @(posedge clk);
+    configure(16, 0, 256, 32, 8, 0);
+    for (int c = 0; c < 16; c++) begin
+      c_weight[c] = 1 + (c % 8);
+      u_ctx.mem[c].weight = 4'(c_weight[c]);
+    end
+    prod_kinds = 1;
+    fill_lo = 24;
+    fill_hi = 40;
+    hold_max = 0;
+    prod_pct = 100;
+    ack_pct = 100;
+    ack_delay = 0;
+    cmd_pct = 90;
+    lk_pct = 95;
+    ref_pct = 95;
+    fair_mode = 1;
+    ack_all = 1;
+    run_produce = 1;
+    run_ack = 1;
+    wait_cycles(3000);
+    measure = 1;
+    wait_cycles(30000);
+    measure = 0;
+    total = 0;
+    wsum = 0;
+    for (int c = 0; c < 16; c++) begin
+      total += pkt_cnt[c];
+      wsum += c_weight[c];
+    end
+    for (int c = 0; c < 16; c++) begin
+      real share, want;
+      share = real'(pkt_cnt[c]) / real'(total);
+      want  = real'(c_weight[c]) / real'(wsum);
+      $display("fair: conn %0d weight %0d packets %0d share %0.4f target %0.4f", c, c_weight[c],
+               pkt_cnt[c], share, want);
+      if ((share > want * 1.1) || (share < want * 0.9)) begin
+        fail($sformatf("conn %0d share %0.4f outside 10%% of %0.4f", c, share, want));
+      end
+    end
+    $display("fair: %0d packets in 30000 cycles", total);
+    if (total < 15000) fail("fair: scheduler throughput below half a packet per cycle");
+    fair_mode = 0;
+    drain("fair");
+
+    // 4: pacing accuracy, with unpaced load alongside
+    do_reset();
+    while (!init_done) @(posedge clk);
+    configure(8, 0, 64, 8, 4, 1);
+    prod_kinds = 1;
+    fill_lo = 2;
+    fill_hi = 3;
+    hold_max = 1;
+    prod_pct = 100;
+    ack_pct = 100;
+    ack_delay = 10;
+    cmd_pct = 100;
+    lk_pct = 100;
+    ref_pct = 100;
+    ack_all = 1;
+    fair_mode = 1;
+    run_produce = 1;
+    run_ack = 1;
+    wait_cycles(60000);
+    for (int c = 0; c < 8; c++) begin
+      if (c_gap[c] != 0) begin
+        $display("pace: conn %0d gap %0d ns spacing %0d..%0d over %0d", c, c_gap[c], pace_min[c],
+                 pace_max[c], pace_n[c]);
+        if (pace_n[c] < 2) fail($sformatf("pace: conn %0d sent too little", c));
+        if (pace_min[c] < c_gap[c] - 20) fail($sformatf("pace: conn %0d spacing below its gap", c));
+        if (pace_max[c] > c_gap[c] + SLOT_NS + 200) begin
+          fail($sformatf("pace: conn %0d spacing %0d above gap %0d", c, pace_max[c], c_gap[c]));
+        end
+      end
+    end
+    fair_mode = 0;
+    drain("pace");
+
+    $display("retx %0d/%0d blocked %0d pacer %0d ack_req %0d lock waits %0d wakes %0d", retx_seen,
+             retx_sent, cov_blocked, cov_pacer, cov_ack_req, cov_lock_wait, wakes_sent);
+    if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0) begin
+      fail("a scenario was not reached");
+    end
+    if (u_ctx.errors != 0) fail("context model reported errors");
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED: %s", first_error);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  // No port takes a transfer before init ends, after every reset
+  always @(posedge clk) begin
+    if (rst_n && !init_done &&
+        (setup_ready || retx_ready || rue_ready || (wake_ready != '0) || ctx_req_valid)) begin
+      fail("transfer before init");
+    end
+  end
+
+  // Output backpressure
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cmd_ready <= 1'b0;
+    else cmd_ready <= ($urandom % 100) < cmd_pct;
+  end
+
+  // Watchdog
+  initial begin
+    #(2 * WATCHDOG);
+    $display("TEST FAILED: watchdog at cycle %0d", cyc);
+    $fatal(1);
+  end
+
+endmodule

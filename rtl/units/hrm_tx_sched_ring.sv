@@ -1,0 +1,316 @@
+// =============================================================================
+// hrm_tx_sched_ring.sv : eligible ring and timing-wheel pacer
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_tx_sched_ring
+  import hrm_pkg::*;
+#(
+    parameter  int unsigned NUM_CONN   = 1024,
+    parameter  int unsigned NUM_REQ    = 8,
+    parameter  int unsigned PACE_SLOTS = 128,
+    parameter  int unsigned PACE_SHIFT = 6,
+    localparam int unsigned CIW        = $clog2(NUM_CONN),
+    localparam int unsigned SLOT_TW    = TIME_W - PACE_SHIFT,
+    localparam int unsigned RND_W      = 4
+) (
+    input logic  clk_i,
+    input logic  rst_ni,
+    input time_t now_i,
+
+    // Appends to the ring or inserts into a pacer slot
+    input  logic [NUM_REQ-1:0]              op_valid_i,
+    output logic [NUM_REQ-1:0]              op_ready_o,
+    input  logic [NUM_REQ-1:0][    CIW-1:0] op_conn_i,
+    input  logic [NUM_REQ-1:0]              op_pace_i,
+    input  logic [NUM_REQ-1:0][SLOT_TW-1:0] op_slot_i,
+    // A pick's requeue names the round it was popped in
+    input  logic [NUM_REQ-1:0]              op_requeue_i,
+    input  logic [NUM_REQ-1:0][  RND_W-1:0] op_round_i,
+
+    // Ring head to a free pick
+    output logic             pop_valid_o,
+    input  logic             pop_ready_i,
+    output logic [  CIW-1:0] pop_conn_o,
+    output logic [RND_W-1:0] round_o
+);
+
+  localparam int unsigned SIW = $clog2(PACE_SLOTS);
+  localparam int unsigned RQW = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  // Two rounds: picks pop the current one, every append goes to the next
+  logic [           1:0] ring_valid_q;
+  logic [       CIW-1:0] ring_head_q  [         2];
+  logic [       CIW-1:0] ring_tail_q  [         2];
+  logic                  cur_q;
+  logic [     RND_W-1:0] round_q;
+  logic                  head_pend_q;
+
+  logic [PACE_SLOTS-1:0] slot_valid_q;
+  logic [       CIW-1:0] slot_head_q  [PACE_SLOTS];
+  logic [       CIW-1:0] slot_tail_q  [PACE_SLOTS];
+  logic [   SLOT_TW-1:0] sweep_q;
+
+  logic lk_re, lk_we;
+  logic [CIW-1:0] lk_raddr, lk_waddr, lk_wdata, lk_rdata;
+
+  // ===========================================================================
+  // Link RAM, one next pointer per connection
+  // ===========================================================================
+
+  hrm_ram_1r1w #(
+      .DEPTH(NUM_CONN),
+      .WIDTH(CIW)
+  ) u_link (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (lk_re),
+      .raddr_i(lk_raddr),
+      .rdata_o(lk_rdata),
+      .we_i   (lk_we),
+      .waddr_i(lk_waddr),
+      .wdata_i(lk_wdata)
+  );
+
+  // ===========================================================================
+  // Pop
+  // ===========================================================================
+
+  logic pop, pop_last, nxt, swap;
+
+  assign nxt         = !cur_q;
+  assign pop_valid_o = ring_valid_q[cur_q] && !head_pend_q;
+  assign pop_conn_o  = ring_head_q[cur_q];
+  assign round_o     = round_q;
+  assign pop         = pop_valid_o && pop_ready_i;
+  assign pop_last    = pop && (ring_head_q[cur_q] == ring_tail_q[cur_q]);
+
+  // Read the next head; it lands one cycle later
+  assign lk_re       = pop && !pop_last;
+  assign lk_raddr    = ring_head_q[cur_q];
+
+  // ===========================================================================
+  // Wheel sweep
+  // ===========================================================================
+
+  logic [SLOT_TW-1:0] now_slot, sweep_lag;
+  logic [SIW-1:0] cur_idx;
+  logic sweep_due, cur_valid, wheel_empty;
+
+  assign now_slot    = now_i[TIME_W-1:PACE_SHIFT];
+  assign sweep_lag   = now_slot - sweep_q;
+  assign sweep_due   = !sweep_lag[SLOT_TW-1];
+  assign cur_idx     = sweep_q[SIW-1:0];
+  assign cur_valid   = slot_valid_q[cur_idx];
+  assign wheel_empty = (slot_valid_q == '0);
+
+  // ===========================================================================
+  // Operation select, registered; a due slot splices first
+  // ===========================================================================
+
+  logic               splice;
+  logic [NUM_REQ-1:0] grant;
+  logic [    RQW-1:0] gid;
+  logic op_take, op_fire;
+  logic opq_valid_q, opq_pace_q, opq_requeue_q;
+  logic [    CIW-1:0] opq_conn_q;
+  logic [SLOT_TW-1:0] opq_slot_q;
+  logic [  RND_W-1:0] opq_round_q;
+
+  assign splice = sweep_due && cur_valid;
+
+  hrm_rr_arb #(
+      .N(NUM_REQ)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (op_valid_i),
+      .advance_i(op_take),
+      .grant_o  (grant)
+  );
+
+  always_comb begin
+    gid = '0;
+    for (int unsigned i = 0; i < NUM_REQ; i++) begin
+      if (grant[i]) gid = RQW'(i);
+    end
+  end
+
+  assign op_fire    = opq_valid_q && !splice;
+  assign op_take    = (grant != '0) && (!opq_valid_q || op_fire);
+  assign op_ready_o = op_take ? grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opq_valid_q <= 1'b0;
+    end else if (op_take) begin
+      opq_valid_q <= 1'b1;
+    end else if (op_fire) begin
+      opq_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_take) begin
+      opq_conn_q    <= op_conn_i[gid];
+      opq_pace_q    <= op_pace_i[gid];
+      opq_slot_q    <= op_slot_i[gid];
+      opq_requeue_q <= op_requeue_i[gid];
+      opq_round_q   <= op_round_i[gid];
+    end
+  end
+
+  // Pacer slot of an insert, kept within one lap of the sweep
+  logic [    CIW-1:0] op_conn;
+  logic [SLOT_TW-1:0] op_off;
+  logic [    SIW-1:0] ins_idx;
+
+  assign op_conn = opq_conn_q;
+  assign op_off  = opq_slot_q - sweep_q;
+
+  always_comb begin
+    if (op_off[SLOT_TW-1]) begin
+      ins_idx = cur_idx;
+    end else if (op_off >= SLOT_TW'(PACE_SLOTS)) begin
+      ins_idx = cur_idx - 1'b1;
+    end else begin
+      ins_idx = opq_slot_q[SIW-1:0];
+    end
+  end
+
+  logic do_append, do_insert, ins_cur;
+  logic tgt;
+
+  assign do_append = op_fire && !opq_pace_q;
+  assign do_insert = op_fire && opq_pace_q;
+  assign ins_cur = do_insert && (ins_idx == cur_idx);
+
+  // Wakes and due slots join the next round. A requeue joins the round
+  // after its own pick's, which is the current one once the rounds moved
+  // on, so a long pick never skips a round.
+  assign tgt = (do_append && opq_requeue_q && (opq_round_q != round_q)) ? cur_q : nxt;
+
+  // The next round starts once the current one is empty
+  assign swap = !ring_valid_q[cur_q] && ring_valid_q[nxt] && !(do_append && (tgt == cur_q));
+
+  // ===========================================================================
+  // Link writes and list updates
+  // ===========================================================================
+
+  logic ring_live;
+
+  // Popping the only member empties the ring before any append
+  assign ring_live = ring_valid_q[tgt] && !(pop_last && (tgt == cur_q));
+
+  always_comb begin
+    lk_we    = 1'b0;
+    lk_waddr = ring_tail_q[tgt];
+    lk_wdata = op_conn;
+    if (splice) begin
+      lk_we    = ring_live;
+      lk_wdata = slot_head_q[cur_idx];
+    end else if (do_append) begin
+      lk_we = ring_live;
+    end else if (do_insert) begin
+      lk_we    = slot_valid_q[ins_idx];
+      lk_waddr = slot_tail_q[ins_idx];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_valid_q <= '0;
+      cur_q        <= 1'b0;
+      round_q      <= '0;
+      head_pend_q  <= 1'b0;
+      slot_valid_q <= '0;
+      sweep_q      <= '0;
+    end else begin
+      head_pend_q <= lk_re;
+      if (pop_last) begin
+        ring_valid_q[cur_q] <= 1'b0;
+      end
+      if (swap) begin
+        cur_q   <= nxt;
+        round_q <= round_q + 1'b1;
+      end
+
+      if (splice || do_append) begin
+        ring_valid_q[tgt] <= 1'b1;
+      end
+
+      // Sweep: splice a due slot, step over an empty one, or catch up
+      if (splice) begin
+        slot_valid_q[cur_idx] <= 1'b0;
+        sweep_q               <= sweep_q + 1'b1;
+      end else if (do_insert) begin
+        slot_valid_q[ins_idx] <= 1'b1;
+        if (sweep_due && !cur_valid && !ins_cur) begin
+          sweep_q <= sweep_q + 1'b1;
+        end
+      end else if (wheel_empty) begin
+        sweep_q <= now_slot;
+      end else if (sweep_due && !cur_valid) begin
+        sweep_q <= sweep_q + 1'b1;
+      end
+    end
+  end
+
+  // Ring and slot heads and tails carry no reset; valid bits guard them
+  always_ff @(posedge clk_i) begin
+    // Head follows the link read
+    if (head_pend_q) begin
+      ring_head_q[cur_q] <= lk_rdata;
+    end
+    if (splice) begin
+      ring_tail_q[tgt] <= slot_tail_q[cur_idx];
+      if (!ring_live) ring_head_q[tgt] <= slot_head_q[cur_idx];
+    end else if (do_append) begin
+      ring_tail_q[tgt] <= op_conn;
+      if (!ring_live) ring_head_q[tgt] <= op_conn;
+    end
+
+    if (do_insert) begin
+      slot_tail_q[ins_idx] <= op_conn;
+      if (!slot_valid_q[ins_idx]) begin
+        slot_head_q[ins_idx] <= op_conn;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT(a_pop_member, pop |-> ring_valid_q[cur_q], clk_i, rst_ni)
+  `HRM_ASSERT(a_no_swap_pending, swap |-> !head_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_grant, $onehot0(op_ready_o), clk_i, rst_ni)
+  `HRM_ASSERT(a_slot_in_range, opq_valid_q |-> (int'(opq_conn_q) < int'(NUM_CONN)), clk_i, rst_ni)
+
+`ifdef HRM_ASSERTIONS
+  // Shadow membership: a connection sits on the ring or one slot at most once
+  logic member_q[NUM_CONN];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NUM_CONN; c++) member_q[c] <= 1'b0;
+    end else begin
+      if (pop) begin
+        member_q[pop_conn_o] <= 1'b0;
+      end
+      if (op_fire) begin
+        member_q[op_conn] <= 1'b1;
+      end
+    end
+  end
+
+  `HRM_ASSERT(a_no_double_queue, op_fire |-> !member_q[op_conn], clk_i, rst_ni)
+  `HRM_ASSERT(a_pop_is_member, pop |-> member_q[pop_conn_o], clk_i, rst_ni)
+`endif
+
+endmodule
