@@ -33,7 +33,7 @@ lint: $(addprefix lint-,$(BUILDS))
 lint-%:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/hrm_$*.f --top-module hrm_top_$*
-	slang --quiet -Weverything -Wno-unused -f rtl/hrm_$*.f --top hrm_top_$*
+	slang --quiet -Werror -f rtl/hrm_$*.f --top hrm_top_$*
 
 # -----------------------------------------------------------------------------
 # Tests: unit testbenches, then top-level cases
