@@ -647,24 +647,27 @@ module hrm_regs
   // Connection commands
   // ===========================================================================
 
-  conn_setup_t                   setup;
-  logic        [            1:0] cmd_opcode;
-  logic        [            3:0] cmd_reject;
-  logic                          cmd_start;
-  logic                          tx_pend_q;
-  logic                          rx_pend_q;
-  logic                          sched_pend_q;
-  logic                          rue_pend_q;
-  logic                          tx_rsp_pend_q;
-  logic                          rx_rsp_pend_q;
-  logic                          td_pend_q;
-  rx_ctx_t                       rx_lock_q;
-  logic        [RX_BITMAP_W-1:0] rx_bitmap_q;
-  tx_ctx_t                       tx_setup;
-  rx_ctx_t                       rx_setup;
-  rue_result_t                   param_setup;
-  rx_ctx_t                       rx_rsp;
-  rx_ctx_t                       rx_closed;
+  conn_setup_t                    setup;
+  logic         [            1:0] cmd_opcode;
+  logic         [            3:0] cmd_reject;
+  logic                           cmd_start;
+  logic                           tx_pend_q;
+  logic                           rx_pend_q;
+  logic                           sched_pend_q;
+  logic                           rue_pend_q;
+  logic                           tx_rsp_pend_q;
+  logic                           rx_rsp_pend_q;
+  logic                           td_pend_q;
+  logic                           tx_wr_pend_q;
+  logic                           tx_lock_wait_q;
+  sched_state_e                   tx_sched_keep_q;
+  rx_ctx_t                        rx_lock_q;
+  logic         [RX_BITMAP_W-1:0] rx_bitmap_q;
+  tx_ctx_t                        tx_setup;
+  rx_ctx_t                        rx_setup;
+  rue_result_t                    param_setup;
+  rx_ctx_t                        rx_rsp;
+  rx_ctx_t                        rx_closed;
 
   // Argument words
   always_comb begin
@@ -702,7 +705,7 @@ module hrm_regs
     tx_setup.req_una            = setup.tx_req_psn;
     tx_setup.data_next          = setup.tx_data_psn;
     tx_setup.data_una           = setup.tx_data_psn;
-    tx_setup.sched              = SCH_IDLE;
+    tx_setup.sched              = tx_sched_keep_q;
     tx_setup.rack_psn           = setup.tx_data_psn;
     tx_setup.oldest_unacked_rsn = setup.tx_rsn;
 
@@ -753,18 +756,21 @@ module hrm_regs
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_state_q   <= CS_IDLE;
-      cmd_done_q    <= 1'b0;
-      cmd_error_q   <= 1'b0;
-      cmd_code_q    <= CERR_NONE;
-      cmd_op_q      <= CMD_SETUP;
-      tx_pend_q     <= 1'b0;
-      rx_pend_q     <= 1'b0;
-      sched_pend_q  <= 1'b0;
-      rue_pend_q    <= 1'b0;
-      tx_rsp_pend_q <= 1'b0;
-      rx_rsp_pend_q <= 1'b0;
-      td_pend_q     <= 1'b0;
+      cmd_state_q     <= CS_IDLE;
+      cmd_done_q      <= 1'b0;
+      cmd_error_q     <= 1'b0;
+      cmd_code_q      <= CERR_NONE;
+      cmd_op_q        <= CMD_SETUP;
+      tx_pend_q       <= 1'b0;
+      rx_pend_q       <= 1'b0;
+      sched_pend_q    <= 1'b0;
+      rue_pend_q      <= 1'b0;
+      tx_rsp_pend_q   <= 1'b0;
+      rx_rsp_pend_q   <= 1'b0;
+      td_pend_q       <= 1'b0;
+      tx_wr_pend_q    <= 1'b0;
+      tx_lock_wait_q  <= 1'b0;
+      tx_sched_keep_q <= SCH_IDLE;
       for (int i = 0; i < 4; i++) query_q[i] <= '0;
     end else begin
       if (cmd_evt_valid) begin
@@ -789,6 +795,7 @@ module hrm_regs
               CMD_SETUP: begin
                 cmd_state_q  <= CS_SETUP;
                 tx_pend_q    <= 1'b1;
+                tx_lock_wait_q <= 1'b1;
                 rx_pend_q    <= 1'b1;
                 sched_pend_q <= 1'b1;
                 rue_pend_q   <= 1'b1;
@@ -808,8 +815,17 @@ module hrm_regs
           end
         end
 
+        // The scheduler's state survives setup: a connection still on the
+        // ring or in a pacer slot must not be woken a second time
         CS_SETUP: begin
-          if (!tx_pend_q && !rx_pend_q && !sched_pend_q && !rue_pend_q) begin
+          if (tctx_rsp_valid_i) begin
+            tx_lock_wait_q  <= 1'b0;
+            tx_wr_pend_q    <= 1'b1;
+            tx_sched_keep_q <= tctx_rsp_data_i.sched;
+          end
+          if (tx_wr_pend_q) tx_wr_pend_q <= 1'b0;
+          if (!tx_pend_q && !tx_lock_wait_q && !tx_wr_pend_q && !rx_pend_q && !sched_pend_q &&
+              !rue_pend_q) begin
             cmd_state_q <= CS_IDLE;
             cmd_done_q  <= 1'b1;
           end
@@ -869,17 +885,17 @@ module hrm_regs
     end
   end
 
-  assign cmd_finish = ((cmd_state_q == CS_SETUP) && !tx_pend_q && !rx_pend_q && !sched_pend_q &&
-                       !rue_pend_q) || (cmd_state_q == CS_TD_WRITE) ||
+  assign cmd_finish = ((cmd_state_q == CS_SETUP) && !tx_pend_q && !tx_lock_wait_q &&
+                       !tx_wr_pend_q && !rx_pend_q && !sched_pend_q && !rue_pend_q) || (cmd_state_q == CS_TD_WRITE) ||
                       ((cmd_state_q == CS_QUERY) && (!tx_rsp_pend_q || tctx_rsp_valid_i) &&
                        (!rx_rsp_pend_q || rctx_rsp_valid_i));
 
   // Store requests
   assign tctx_req_valid_o = tx_pend_q && ((cmd_state_q == CS_SETUP) || (cmd_state_q == CS_QUERY));
-  assign tctx_req_op_o = (cmd_state_q == CS_SETUP) ? CTX_WRITE : CTX_READ;
+  assign tctx_req_op_o = (cmd_state_q == CS_SETUP) ? CTX_LOCK : CTX_READ;
   assign tctx_req_conn_o = setup.conn;
   assign tctx_req_wdata_o = tx_setup;
-  assign tctx_wr_valid_o = 1'b0;
+  assign tctx_wr_valid_o = tx_wr_pend_q;
   assign tctx_wr_conn_o = setup.conn;
   assign tctx_wr_data_o = tx_setup;
 
@@ -917,8 +933,10 @@ module hrm_regs
   `HRM_ASSERT_HANDSHAKE(a_rue, rue_setup_valid_o, rue_setup_ready_i, rue_setup_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_td, td_valid_o, td_ready_i, td_conn_o, clk_i, rst_ni)
   `HRM_ASSERT(a_no_cmd_in_init, init_busy |-> !cmd_start, clk_i, rst_ni)
-  `HRM_ASSERT(a_tx_rsp_expected, tctx_rsp_valid_i |-> (cmd_state_q == CS_QUERY) && tx_rsp_pend_q,
-              clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_tx_rsp_expected,
+      tctx_rsp_valid_i |-> ((cmd_state_q == CS_QUERY) && tx_rsp_pend_q) || ((cmd_state_q == CS_SETUP) && tx_lock_wait_q),
+      clk_i, rst_ni)
   `HRM_ASSERT(a_rx_rsp_expected, rctx_rsp_valid_i |-> rx_rsp_pend_q || (cmd_state_q == CS_TD_LOCK),
               clk_i, rst_ni)
   `HRM_ASSERT(a_td_done_expected, td_done_i |-> (cmd_state_q == CS_TD_WAIT), clk_i, rst_ni)
