@@ -17,6 +17,13 @@ ${HRM_ROOT}/rtl/units/hrm_tx_fmt_read.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_align.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_out.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse_pkg.sv
+${HRM_ROOT}/rtl/units/hrm_win_advance.sv
+${HRM_ROOT}/rtl/units/hrm_rx_ctx_fwd.sv
+${HRM_ROOT}/rtl/units/hrm_rx_class_buf.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse_hold.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse_hdr.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse_admit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv

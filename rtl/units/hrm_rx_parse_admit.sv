@@ -1,0 +1,685 @@
+// =============================================================================
+// hrm_rx_parse_admit.sv : window check, admission and rx_ctx update
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_rx_parse_admit
+  import hrm_pkg::*;
+  import hrm_rx_parse_pkg::*;
+#(
+    parameter  int unsigned NUM_CONN  = 1024,
+    parameter  int unsigned DATA_WIN  = 128,
+    parameter  int unsigned REQ_WIN   = 32,
+    parameter  int unsigned DATA_W    = 256,
+    parameter  int unsigned TGT_SLOTS = 64,
+    parameter  int unsigned TGT_BEATS = 1024,
+    parameter  int unsigned TGT_PKTS  = 32,
+    parameter  int unsigned PD_BEATS  = 1024,
+    parameter  int unsigned PD_PKTS   = 32,
+    parameter  int unsigned INFL      = 8,
+    parameter  int unsigned OUT_DEPTH = 8,
+    localparam int unsigned RX_CTX_W  = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN,
+    localparam int unsigned ROOM_W    = $clog2(OUT_DEPTH + 1)
+) (
+    input logic            clk_i,
+    input logic            rst_ni,
+    input cfg_t            cfg_i,
+    input logic [TS_W-1:0] ts_i,
+
+    input  logic      pkt_valid_i,
+    output logic      pkt_ready_o,
+    input  rx_pinfo_t pkt_i,
+
+    // rx_ctx client
+    output logic                   ctx_req_valid_o,
+    input  logic                   ctx_req_ready_i,
+    output ctx_op_e                ctx_req_op_o,
+    output conn_t                  ctx_req_conn_o,
+    output logic    [RX_CTX_W-1:0] ctx_req_wdata_o,
+    input  logic                   ctx_rsp_valid_i,
+    input  logic    [RX_CTX_W-1:0] ctx_rsp_data_i,
+    output logic                   ctx_wr_valid_o,
+    output conn_t                  ctx_wr_conn_o,
+    output logic    [RX_CTX_W-1:0] ctx_wr_data_o,
+
+    // Credits
+    input  logic  tgt_alloc_valid_i,
+    output logic  tgt_alloc_ready_o,
+    input  desc_t tgt_alloc_desc_i,
+    input  logic  push_slot_ret_i,
+    input  logic  tgt_beat_free_i,
+    input  logic  tgt_pkt_free_i,
+    input  logic  pd_beat_free_i,
+    input  logic  pd_pkt_free_i,
+
+    // Free entries of the two output queues
+    input logic [ROOM_W-1:0] disp_room_i,
+    input logic [ROOM_W-1:0] ack_room_i,
+
+    output logic     disp_valid_o,
+    output rx_disp_t disp_o,
+    output logic     ack_valid_o,
+    output ack_req_t ack_o,
+
+    output logic                  err_valid_o,
+    output err_evt_t              err_o,
+    output logic     [ST_NUM-1:0] stat_inc_o
+);
+
+  localparam int unsigned BYTES = DATA_W / 8;
+  localparam int unsigned BSH = $clog2(BYTES);
+  localparam int unsigned DIDX_W = $clog2(DATA_WIN);
+  localparam int unsigned RIDX_W = $clog2(REQ_WIN);
+  localparam int unsigned CONN_IW = $clog2(NUM_CONN);
+  localparam int unsigned TB_W = $clog2(TGT_BEATS + 1);
+  localparam int unsigned TP_W = $clog2(TGT_PKTS + 1);
+  localparam int unsigned PB_W = $clog2(PD_BEATS + 1);
+  localparam int unsigned PP_W = $clog2(PD_PKTS + 1);
+  localparam int unsigned SL_W = $clog2(TGT_SLOTS + 1);
+  localparam int unsigned IF_W = $clog2(INFL + 1);
+
+  typedef struct packed {
+    rx_ctx_t             c;
+    logic [REQ_WIN-1:0]  req;
+    logic [DATA_WIN-1:0] ack;
+    logic [DATA_WIN-1:0] rx;
+  } word_t;
+
+  // ===========================================================================
+  // Issue: one context update per packet, in packet order
+  // ===========================================================================
+
+  logic fq_valid, fq_ready, fq_push, fq_pop;
+  rx_pinfo_t            fq_head;
+  logic      [IF_W-1:0] fq_count;
+  logic      [IF_W-1:0] noreq_q;
+  logic                 s1_valid_q;
+  logic is_req, room_ok, can_issue, issue_fire;
+  logic [IF_W:0] pending;
+
+  // Everything issued and not yet pushed out must fit the output queues
+  assign pending = (IF_W + 1)'(fq_count) + (IF_W + 1)'(s1_valid_q);
+  assign room_ok = (pending < (IF_W + 1)'(disp_room_i)) && (pending < (IF_W + 1)'(ack_room_i));
+
+  assign is_req = (pkt_i.noreq == NOREQ_NONE);
+  assign can_issue = pkt_valid_i && fq_ready && room_ok && (!is_req || (noreq_q == '0));
+
+  assign ctx_req_valid_o = can_issue && is_req;
+  assign ctx_req_op_o = CTX_RMW;
+  assign ctx_req_conn_o = conn_t'(pkt_i.index[CONN_IW-1:0]);
+  assign ctx_req_wdata_o = '0;
+
+  assign issue_fire = can_issue && (!is_req || ctx_req_ready_i);
+  assign pkt_ready_o = issue_fire;
+  assign fq_push = issue_fire;
+
+  hrm_fifo #(
+      .DEPTH(INFL),
+      .WIDTH($bits(rx_pinfo_t))
+  ) u_inflight (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fq_push),
+      .in_ready_o (fq_ready),
+      .in_data_i  (pkt_i),
+      .out_valid_o(fq_valid),
+      .out_ready_i(fq_pop),
+      .out_data_o (fq_head),
+      .count_o    (fq_count)
+  );
+
+  // A packet retired without access waits for every earlier response, and
+  // later requests wait for it, so it never meets a response at stage 0.
+  logic noreq_head;
+  assign noreq_head = fq_valid && (fq_head.noreq != NOREQ_NONE);
+  assign fq_pop     = ctx_rsp_valid_i || noreq_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noreq_q <= '0;
+    end else begin
+      noreq_q <= noreq_q + IF_W'(issue_fire && !is_req) - IF_W'(noreq_head);
+    end
+  end
+
+  // Own writes the store may not show yet
+  conn_t                fwd_conn;
+  logic  [RX_CTX_W-1:0] fwd_data;
+
+  hrm_rx_ctx_fwd #(
+      .WIDTH(RX_CTX_W),
+      .HIST (4),
+      .OUTST(INFL)
+  ) u_fwd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_fire_i (ctx_req_valid_o && ctx_req_ready_i),
+      .req_conn_i (ctx_req_conn_o),
+      .rsp_valid_i(ctx_rsp_valid_i),
+      .rsp_data_i (ctx_rsp_data_i),
+      .wr_valid_i (ctx_wr_valid_o),
+      .wr_conn_i  (ctx_wr_conn_o),
+      .wr_data_i  (ctx_wr_data_o),
+      .rsp_conn_o (fwd_conn),
+      .rsp_data_o (fwd_data)
+  );
+
+  // ===========================================================================
+  // Credits
+  // ===========================================================================
+
+  logic [TB_W-1:0] tgt_beats_q;
+  logic [TP_W-1:0] tgt_pkts_q;
+  logic [PB_W-1:0] pd_beats_q;
+  logic [PP_W-1:0] pd_pkts_q;
+  logic [SL_W-1:0] push_cred_q;
+  logic take_push, take_preq, take_pdata;
+  len_t        take_beats;
+  logic        desc_valid;
+  desc_t       desc_head;
+  logic  [1:0] unused_desc_level;
+  logic unused_adv_r, unused_adv_d;
+
+  // Descriptors are taken only once out of reset
+  logic running_q, desc_room;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign tgt_alloc_ready_o = running_q && desc_room;
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH(DESC_W)
+  ) u_desc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tgt_alloc_valid_i && running_q),
+      .in_ready_o (desc_room),
+      .in_data_i  (tgt_alloc_desc_i),
+      .out_valid_o(desc_valid),
+      .out_ready_i(take_preq),
+      .out_data_o (desc_head),
+      .count_o    (unused_desc_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tgt_beats_q <= TB_W'(TGT_BEATS);
+      tgt_pkts_q  <= TP_W'(TGT_PKTS);
+      pd_beats_q  <= PB_W'(PD_BEATS);
+      pd_pkts_q   <= PP_W'(PD_PKTS);
+      push_cred_q <= SL_W'(TGT_SLOTS);
+    end else begin
+      tgt_beats_q <= tgt_beats_q + TB_W'(tgt_beat_free_i) - (take_push ? TB_W'(take_beats) : '0);
+      tgt_pkts_q  <= tgt_pkts_q + TP_W'(tgt_pkt_free_i) - TP_W'(take_push || take_preq);
+      pd_beats_q  <= pd_beats_q + PB_W'(pd_beat_free_i) - (take_pdata ? PB_W'(take_beats) : '0);
+      pd_pkts_q   <= pd_pkts_q + PP_W'(pd_pkt_free_i) - PP_W'(take_pdata);
+      push_cred_q <= push_cred_q + SL_W'(push_slot_ret_i) - SL_W'(take_push);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 0: decide on the response, forwarding own updates
+  // ===========================================================================
+
+  // Later stages, declared ahead of the forwarding mux
+  logic s1_ctx_q, s2_valid_q, s2_ctx_q;
+  conn_t s1_conn_q, s2_conn_q;
+  word_t s1_word_q, s2_word_q;
+
+  logic s0_valid, s0_ctx;
+  conn_t s0_conn;
+  word_t w;
+  logic  gap1;
+
+  assign s0_valid = fq_pop;
+  assign s0_ctx   = ctx_rsp_valid_i;
+  assign s0_conn  = conn_t'(fq_head.index[CONN_IW-1:0]);
+
+  // Stage 1 holds an update one cycle older than the write stage; its base
+  // is not yet advanced, and stage 1 of this packet finishes that advance.
+  always_comb begin
+    gap1 = 1'b0;
+    if (s1_valid_q && s1_ctx_q && (s1_conn_q == s0_conn)) begin
+      w    = s1_word_q;
+      gap1 = 1'b1;
+    end else if (s2_valid_q && s2_ctx_q && (s2_conn_q == s0_conn)) begin
+      w = s2_word_q;
+    end else begin
+      w = word_t'(fwd_data);
+    end
+  end
+
+  // Packet and connection facts
+  rx_pinfo_t p;
+  logic is_push, is_preq, is_pdata, is_rs, is_full, is_fill, win_req, data_fill;
+  logic [DWIN_W-1:0] eff_dwin;
+  logic [RWIN_W-1:0] eff_rwin;
+  seq_t base, off;
+  logic below, in_win;
+  logic [DIDX_W-1:0] idx_d;
+  logic [RIDX_W-1:0] idx_r;
+  logic rx_bit, ack_bit, req_bit, marked;
+  logic stale, unsync, ord_chk;
+  time_t now;
+  len_t beats;
+  logic [7:0] nbytes;
+
+  assign p = fq_head;
+  assign now = ts_i[TIME_W-1:0];
+  assign is_push = (p.pkt_type == PKT_PUSH_DATA);
+  assign is_preq = (p.pkt_type == PKT_PULL_REQ);
+  assign is_pdata = (p.pkt_type == PKT_PULL_DATA);
+  assign is_rs = (p.pkt_type == PKT_RESYNC);
+  assign is_full = is_rs && p.flags.full_resync;
+  assign is_fill = is_rs && !p.flags.full_resync;
+  assign win_req = is_preq || (is_fill && (p.flags.window == WIN_REQ));
+  assign data_fill = is_fill && (p.flags.window == WIN_DATA);
+
+  assign eff_dwin = ((w.c.data_win == '0) || (w.c.data_win > DWIN_W'(DATA_WIN))) ?
+                    DWIN_W'(DATA_WIN) : w.c.data_win;
+  assign eff_rwin = ((w.c.req_win == '0) || (w.c.req_win > RWIN_W'(REQ_WIN))) ?
+                    RWIN_W'(REQ_WIN) : w.c.req_win;
+
+  assign base = win_req ? w.c.req_base : w.c.data_base;
+  assign off = p.psn - base;
+  assign below = off[SEQ_W-1];
+  assign in_win = !below && (off < (win_req ? SEQ_W'(eff_rwin) : SEQ_W'(eff_dwin)));
+  assign idx_d = p.psn[DIDX_W-1:0];
+  assign idx_r = p.psn[RIDX_W-1:0];
+
+  assign rx_bit = w.rx[idx_d];
+  assign ack_bit = w.ack[idx_d];
+  assign req_bit = w.req[idx_r];
+  assign marked = win_req ? req_bit : rx_bit;
+
+  assign stale = (w.c.state == CONN_CLOSED) || (w.c.state == CONN_ERROR) || (w.c.gen != p.gen);
+  assign unsync = (w.c.state == CONN_UNSYNC);
+  assign ord_chk = w.c.ordered && (is_push || is_preq || is_fill);
+
+  assign beats = (is_push || is_pdata) ? len_t'((p.len + len_t'(BYTES - 1)) >> BSH) : '0;
+  assign nbytes = (beats == '0) ? 8'd0 : ((p.len[BSH-1:0] == '0) ? 8'(BYTES) : 8'(p.len[BSH-1:0]));
+
+  // Rate-limit prefilters; the generator keeps the authoritative stamps
+  logic oos_due, nack_due;
+  assign oos_due  = ((now - w.c.last_oos) >= cfg_i.oos_interval_ns);
+  assign nack_due = ((now - w.c.last_nack) >= cfg_i.nack_interval_ns);
+
+  // Credit checks
+  logic credit_ok;
+  always_comb begin
+    credit_ok = 1'b1;
+    if (is_push) begin
+      credit_ok = (tgt_beats_q >= TB_W'(beats)) && (tgt_pkts_q != '0) && (push_cred_q != '0);
+    end else if (is_preq) begin
+      credit_ok = desc_valid && (tgt_pkts_q != '0);
+    end else if (is_pdata) begin
+      credit_ok = (pd_beats_q >= PB_W'(beats)) && (pd_pkts_q != '0);
+    end
+  end
+
+  // Decision
+  word_t nw;
+  logic wr, adv_r, adv_d, adopt;
+  rx_disp_t              disp;
+  logic                  ack_v;
+  ack_req_t              ack;
+  logic     [ST_NUM-1:0] st;
+  logic                  err_v;
+  logic     [       7:0] cnt_next;
+  logic                  thr_hit;
+
+  assign cnt_next = (w.c.ack_count == 8'hFF) ? 8'hFF : (w.c.ack_count + 8'd1);
+  assign thr_hit  = (cnt_next >= ((cfg_i.ack_count_thr == '0) ? 8'd1 : cfg_i.ack_count_thr));
+
+  always_comb begin
+    nw                 = w;
+    wr                 = 1'b0;
+    adv_r              = 1'b0;
+    adv_d              = 1'b0;
+    adopt              = 1'b0;
+    st                 = '0;
+    err_v              = 1'b0;
+    take_push          = 1'b0;
+    take_preq          = 1'b0;
+    take_pdata         = 1'b0;
+    take_beats         = beats;
+
+    disp               = '0;
+    disp.dest          = DEST_NONE;
+    disp.hold          = p.hold;
+    disp.beats         = beats;
+    disp.nbytes        = nbytes;
+    disp.meta.conn     = s0_conn;
+    disp.meta.pkt_type = p.pkt_type;
+    disp.meta.ordered  = w.c.ordered;
+    disp.meta.psn      = p.psn;
+    disp.meta.rsn      = p.rsn;
+    disp.meta.ulp_hdr  = p.ulp_hdr;
+    disp.meta.handle   = p.handle;
+    disp.meta.len      = p.len;
+    disp.meta.error    = p.flags.error;
+    // The target class carries the connection generation in code
+    disp.meta.code     = is_pdata ? p.code : w.c.gen;
+    disp.meta.desc     = is_preq ? desc_head : '0;
+    disp.meta.t1       = p.t1;
+    disp.meta.arrival  = p.arrival;
+
+    ack_v              = 1'b0;
+    ack                = '0;
+    ack.conn           = s0_conn;
+    ack.reason         = AR_IMMEDIATE;
+    ack.nack_kind      = NACK_RNR;
+    ack.window         = win_req ? WIN_REQ : WIN_DATA;
+    ack.psn            = p.psn;
+    ack.rsn            = p.rsn;
+    ack.handle         = is_rs ? '0 : p.handle;
+    ack.retry_ns       = cfg_i.rnr_min_ns;
+
+    if (p.noreq == NOREQ_SEC) begin
+      st[ST_SEC_DROP] = 1'b1;
+      err_v           = 1'b1;
+    end else if (p.noreq == NOREQ_BAD) begin
+      st[ST_STALE_DROP] = 1'b1;
+    end else if (stale) begin
+      st[ST_STALE_DROP] = 1'b1;
+    end else if (unsync) begin
+      if (is_full) begin
+        adopt          = 1'b1;
+        wr             = 1'b1;
+        nw.c.state     = CONN_OPEN;
+        nw.c.data_base = p.psn;
+        nw.c.req_base  = p.req_psn;
+        nw.c.exp_rsn   = p.rsn;
+        nw.c.rnr_block = 1'b0;
+        nw.c.ack_count = '0;
+        nw.req         = '0;
+        nw.ack         = '0;
+        nw.rx          = '0;
+      end else begin
+        ack_v         = 1'b1;
+        ack.reason    = AR_NACK;
+        ack.nack_kind = NACK_UNSYNC;
+      end
+    end else if (is_full) begin
+      st[ST_DUP_DROP] = 1'b1;
+    end else if (below) begin
+      st[ST_DUP_DROP] = 1'b1;
+      ack_v           = 1'b1;
+    end else if (!in_win) begin
+      st[ST_WIN_DROP] = 1'b1;
+    end else if (data_fill && rx_bit && !ack_bit) begin
+      // Fill of a PSN answered with CIE: received, now accepted
+      wr                = 1'b1;
+      adv_d             = 1'b1;
+      nw.ack[idx_d]     = 1'b1;
+      nw.c.ack_count    = cnt_next;
+      nw.c.echo_t1      = p.t1;
+      nw.c.echo_psn     = p.psn;
+      nw.c.echo_arrival = p.arrival;
+      ack_v             = p.flags.ack_req || thr_hit || (w.c.ack_count == '0);
+      ack.reason        = p.flags.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
+    end else if (marked) begin
+      st[ST_DUP_DROP] = 1'b1;
+      ack_v           = 1'b1;
+    end else if (ord_chk && (p.rsn != w.c.exp_rsn)) begin
+      if (seq_lt(p.rsn, w.c.exp_rsn)) begin
+        st[ST_DUP_DROP] = 1'b1;
+        ack_v           = 1'b1;
+      end else if (w.c.rnr_block) begin
+        // Later RSNs wait for the refused one
+        st[ST_ADMIT_REFUSE] = 1'b1;
+        ack_v               = !is_fill && nack_due;
+        ack.reason          = AR_NACK;
+        ack.nack_kind       = is_preq ? NACK_RESOURCE : NACK_RNR;
+      end else begin
+        st[ST_ADMIT_REFUSE] = 1'b1;
+        ack_v               = oos_due;
+        ack.reason          = AR_NACK;
+        ack.nack_kind       = NACK_OOS;
+        ack.rsn             = w.c.exp_rsn;
+      end
+    end else if (!credit_ok) begin
+      st[ST_ADMIT_REFUSE] = 1'b1;
+      ack_v               = nack_due;
+      ack.reason          = AR_NACK;
+      ack.nack_kind       = is_preq ? NACK_RESOURCE : NACK_RNR;
+    end else begin
+      wr = 1'b1;
+      if (ord_chk) begin
+        nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
+        if (w.c.rnr_block && (p.rsn == w.c.rnr_rsn)) nw.c.rnr_block = 1'b0;
+      end
+      if (is_push) begin
+        nw.rx[idx_d] = 1'b1;
+        disp.dest    = DEST_TGT;
+        take_push    = 1'b1;
+        ack_v        = p.flags.ack_req;
+      end else if (is_pdata) begin
+        nw.rx[idx_d]      = 1'b1;
+        nw.c.echo_t1      = p.t1;
+        nw.c.echo_psn     = p.psn;
+        nw.c.echo_arrival = p.arrival;
+        disp.dest         = DEST_PD;
+        take_pdata        = 1'b1;
+        ack_v             = p.flags.ack_req;
+      end else begin
+        // Pull requests and fills are acknowledged on arrival
+        nw.c.ack_count = cnt_next;
+        ack_v          = p.flags.ack_req || thr_hit || (w.c.ack_count == '0);
+        ack.reason     = p.flags.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
+        if (win_req) begin
+          nw.req[idx_r] = 1'b1;
+          adv_r         = 1'b1;
+        end else begin
+          nw.rx[idx_d]      = 1'b1;
+          nw.ack[idx_d]     = 1'b1;
+          adv_d             = 1'b1;
+          nw.c.echo_t1      = p.t1;
+          nw.c.echo_psn     = p.psn;
+          nw.c.echo_arrival = p.arrival;
+        end
+        if (is_preq) begin
+          disp.dest = DEST_TGT;
+          take_preq = 1'b1;
+        end
+      end
+    end
+
+    if (!s0_valid) begin
+      take_push  = 1'b0;
+      take_preq  = 1'b0;
+      take_pdata = 1'b0;
+    end
+  end
+
+  // Run lengths with this packet's bit assumed set
+  logic [ REQ_WIN-1:0] hyp_req;
+  logic [DATA_WIN-1:0] hyp_ack;
+  logic [  RIDX_W-1:0] pos_r;
+  logic [  DIDX_W-1:0] pos_d;
+  logic carry_r, carry_d;
+  logic [ REQ_WIN-1:0] clr_r;
+  logic [DATA_WIN-1:0] clr_d;
+
+  always_comb begin
+    hyp_req = w.req;
+    hyp_ack = w.ack;
+    if (win_req) hyp_req[idx_r] = 1'b1;
+    if (data_fill) hyp_ack[idx_d] = 1'b1;
+  end
+
+  hrm_win_advance #(
+      .WIN(REQ_WIN)
+  ) u_adv_req (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (hyp_req),
+      .start_i(w.c.req_base[RIDX_W-1:0]),
+      .pos_o  (pos_r),
+      .carry_o(carry_r),
+      .adv_o  (unused_adv_r),
+      .clear_o(clr_r)
+  );
+
+  hrm_win_advance #(
+      .WIN(DATA_WIN)
+  ) u_adv_data (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (hyp_ack),
+      .start_i(w.c.data_base[DIDX_W-1:0]),
+      .pos_o  (pos_d),
+      .carry_o(carry_d),
+      .adv_o  (unused_adv_d),
+      .clear_o(clr_d)
+  );
+
+  // ===========================================================================
+  // Stage 1: finish the base advance, hand on results
+  // ===========================================================================
+
+  logic s1_wr_q, s1_gap1_q, s1_adv_r_q, s1_adv_d_q, s1_adopt_q;
+  rx_disp_t s1_disp_q;
+  logic s1_ack_v_q, s1_err_q;
+  ack_req_t    s1_ack_q;
+  logic [ST_NUM-1:0] s1_st_q;
+  logic [23:0] s1_index_q;
+  pkt_type_e   s1_type_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_ctx_q   <= 1'b0;
+      s1_wr_q    <= 1'b0;
+      s1_gap1_q  <= 1'b0;
+      s1_adv_r_q <= 1'b0;
+      s1_adv_d_q <= 1'b0;
+      s1_adopt_q <= 1'b0;
+      s1_ack_v_q <= 1'b0;
+      s1_err_q   <= 1'b0;
+      s1_st_q    <= '0;
+      s1_conn_q  <= '0;
+    end else begin
+      s1_valid_q <= s0_valid;
+      s1_ctx_q   <= s0_valid && s0_ctx;
+      s1_wr_q    <= s0_valid && s0_ctx && wr;
+      s1_gap1_q  <= s0_valid && s0_ctx && gap1;
+      s1_adv_r_q <= s0_valid && adv_r;
+      s1_adv_d_q <= s0_valid && adv_d;
+      s1_adopt_q <= s0_valid && adopt;
+      s1_ack_v_q <= s0_valid && ack_v;
+      s1_err_q   <= s0_valid && err_v;
+      s1_st_q    <= s0_valid ? st : '0;
+      s1_conn_q  <= s0_conn;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_word_q  <= nw;
+    s1_disp_q  <= disp;
+    s1_ack_q   <= ack;
+    s1_index_q <= p.index;
+    s1_type_q  <= p.pkt_type;
+  end
+
+  word_t                fin;
+  logic  [ REQ_WIN-1:0] eff_clr_r;
+  logic  [DATA_WIN-1:0] eff_clr_d;
+  logic  [ REQ_WIN-1:0] s2_clr_r_q;
+  logic  [DATA_WIN-1:0] s2_clr_d_q;
+  logic                 carry_en;
+
+  assign carry_en = s1_gap1_q && !s1_adopt_q;
+
+  always_comb begin
+    fin       = s1_word_q;
+    eff_clr_r = '0;
+    eff_clr_d = '0;
+    if (s1_adv_r_q) begin
+      fin.c.req_base = {s1_word_q.c.req_base[SEQ_W-1:RIDX_W] + (SEQ_W - RIDX_W)'(carry_r), pos_r};
+      eff_clr_r      = clr_r;
+    end else if (carry_en) begin
+      fin.c.req_base = s2_word_q.c.req_base;
+      eff_clr_r      = s2_clr_r_q;
+    end
+    if (s1_adv_d_q) begin
+      fin.c.data_base = {s1_word_q.c.data_base[SEQ_W-1:DIDX_W] + (SEQ_W - DIDX_W)'(carry_d), pos_d};
+      eff_clr_d = clr_d;
+    end else if (carry_en) begin
+      fin.c.data_base = s2_word_q.c.data_base;
+      eff_clr_d       = s2_clr_d_q;
+    end
+    fin.req = s1_word_q.req & ~eff_clr_r;
+    fin.ack = s1_word_q.ack & ~eff_clr_d;
+    fin.rx  = s1_word_q.rx & ~eff_clr_d;
+  end
+
+  assign disp_valid_o = s1_valid_q && (s1_disp_q.dest != DEST_NONE || s1_disp_q.hold);
+  assign disp_o       = s1_disp_q;
+  assign ack_valid_o  = s1_ack_v_q;
+  assign ack_o        = s1_ack_q;
+  assign stat_inc_o   = s1_st_q;
+  assign err_valid_o  = s1_err_q;
+
+  always_comb begin
+    err_o      = '0;
+    err_o.kind = EVT_SEC_ERR;
+    err_o.conn = conn_t'(s1_index_q[CONN_IW-1:0]);
+    err_o.info = 14'(s1_type_q);
+  end
+
+  // ===========================================================================
+  // Stage 2: write-back, two cycles after the response
+  // ===========================================================================
+
+  logic s2_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_ctx_q   <= 1'b0;
+      s2_wr_q    <= 1'b0;
+      s2_conn_q  <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_ctx_q   <= s1_ctx_q;
+      s2_wr_q    <= s1_wr_q;
+      s2_conn_q  <= s1_conn_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_word_q  <= fin;
+    s2_clr_r_q <= eff_clr_r;
+    s2_clr_d_q <= eff_clr_d;
+  end
+
+  assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
+  assign ctx_wr_conn_o  = s2_conn_q;
+  assign ctx_wr_data_o  = s2_word_q;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `HRM_ASSERT(a_rsp_at_req_head, ctx_rsp_valid_i |-> (fq_valid && (fq_head.noreq == NOREQ_NONE)),
+              clk_i, rst_ni)
+  `HRM_ASSERT(a_fwd_conn, ctx_rsp_valid_i |-> (fwd_conn == s0_conn), clk_i, rst_ni)
+  `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
+  `HRM_ASSERT(a_push_credit, take_push |-> (push_cred_q != '0), clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_credit_bounds,
+      (tgt_beats_q <= TB_W'(TGT_BEATS)) && (pd_beats_q <= PB_W'(PD_BEATS)) && (push_cred_q <= SL_W'(TGT_SLOTS)),
+      clk_i, rst_ni)
+  `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (pkt_i.index < 24'(NUM_CONN)), clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, {ctx_req_op_o, ctx_req_conn_o
+                        }, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,50 @@
+// =============================================================================
+// hrm_rx_parse_pkg.sv : receive parser internal types
+// =============================================================================
+
+package hrm_rx_parse_pkg;
+
+  import hrm_pkg::*;
+
+  // Packets retired without a context access
+  typedef enum logic [1:0] {
+    NOREQ_NONE = 2'd0,
+    NOREQ_SEC  = 2'd1,  // security engine error
+    NOREQ_BAD  = 2'd2   // runt, unknown type, length or connection
+  } rx_noreq_e;
+
+  // Decoded header of a packet that reaches admission
+  typedef struct packed {
+    rx_noreq_e            noreq;
+    logic                 hold;      // payload beats follow in the hold FIFO
+    logic [23:0]          index;
+    pkt_type_e            pkt_type;
+    pkt_flags_t           flags;
+    gen_t                 gen;
+    seq_t                 psn;
+    seq_t                 rsn;
+    seq_t                 req_psn;   // request base of a full RESYNC
+    logic [7:0]           code;
+    logic [31:0]          handle;
+    len_t                 len;
+    logic [63:0]          t1;
+    logic [ULP_HDR_W-1:0] ulp_hdr;
+    time_t                arrival;
+  } rx_pinfo_t;
+
+  typedef enum logic [1:0] {
+    DEST_NONE = 2'd0,
+    DEST_TGT  = 2'd1,
+    DEST_PD   = 2'd2
+  } rx_dest_e;
+
+  // Admission result, in packet order, for the payload drain
+  typedef struct packed {
+    rx_dest_e     dest;
+    logic         hold;
+    len_t         beats;
+    logic [7:0]   nbytes;  // bytes in the last beat
+    rx_pkt_meta_t meta;
+  } rx_disp_t;
+
+endpackage
