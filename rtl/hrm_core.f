@@ -25,6 +25,9 @@ ${HRM_ROOT}/rtl/units/hrm_rx_parse_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hdr.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_admit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl_pkg.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl_ctx.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv

@@ -7,162 +7,591 @@
 module hrm_tgt_tl
   import hrm_pkg::*;
 #(
-  parameter int unsigned NUM_CONN  = 1024,
-  parameter int unsigned POOL      = 1024,
-  parameter int unsigned DATA_WIN  = 128,
-  parameter int unsigned REQ_WIN   = 32,
-  parameter int unsigned DATA_W    = 256,
-  parameter int unsigned TGT_SLOTS = 64,
-  localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN
+    parameter  int unsigned NUM_CONN  = 1024,
+    parameter  int unsigned POOL      = 1024,
+    parameter  int unsigned DATA_WIN  = 128,
+    parameter  int unsigned REQ_WIN   = 32,
+    parameter  int unsigned DATA_W    = 256,
+    parameter  int unsigned TGT_SLOTS = 64,
+    localparam int unsigned RX_CTX_W  = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  cfg_t                    cfg_i,
-  input  logic [TS_W-1:0]         ts_i,
+    input logic            clk_i,
+    input logic            rst_ni,
+    input cfg_t            cfg_i,
+    input logic [TS_W-1:0] ts_i,
 
-  // Target requests class from the parser
-  input  logic                    rx_valid_i,
-  output logic                    rx_ready_o,
-  input  logic [DATA_W-1:0]       rx_data_i,
-  input  logic [DATA_W/8-1:0]     rx_keep_i,
-  input  logic                    rx_last_i,
-  input  rx_pkt_meta_t            rx_meta_i,
-  output logic                    push_slot_ret_o,
+    // Target requests class from the parser
+    input  logic                        rx_valid_i,
+    output logic                        rx_ready_o,
+    input  logic         [  DATA_W-1:0] rx_data_i,
+    input  logic         [DATA_W/8-1:0] rx_keep_i,
+    input  logic                        rx_last_i,
+    input  rx_pkt_meta_t                rx_meta_i,
+    output logic                        push_slot_ret_o,
 
-  // ULP target requests
-  output logic                    req_valid_o,
-  input  logic                    req_ready_i,
-  output logic [DATA_W-1:0]       req_data_o,
-  output logic [DATA_W/8-1:0]     req_keep_o,
-  output logic                    req_last_o,
-  output tgt_req_meta_t           req_meta_o,
+    // ULP target requests
+    output logic                         req_valid_o,
+    input  logic                         req_ready_i,
+    output logic          [  DATA_W-1:0] req_data_o,
+    output logic          [DATA_W/8-1:0] req_keep_o,
+    output logic                         req_last_o,
+    output tgt_req_meta_t                req_meta_o,
 
-  // ULP target responses
-  input  logic                    rsp_valid_i,
-  output logic                    rsp_ready_o,
-  input  tgt_rsp_t                rsp_i,
+    // ULP target responses
+    input  logic     rsp_valid_i,
+    output logic     rsp_ready_o,
+    input  tgt_rsp_t rsp_i,
 
-  // ULP pull-response buffer release
-  output logic                    rel_valid_o,
-  input  logic                    rel_ready_i,
-  output tgt_rel_t                rel_o,
+    // ULP pull-response buffer release
+    output logic     rel_valid_o,
+    input  logic     rel_ready_i,
+    output tgt_rel_t rel_o,
 
-  // Pull data acceptances from the initiator layer
-  input  logic                    acc_valid_i,
-  output logic                    acc_ready_o,
-  input  accept_t                 acc_i,
+    // Pull data acceptances from the initiator layer
+    input  logic    acc_valid_i,
+    output logic    acc_ready_o,
+    input  accept_t acc_i,
 
-  // rx_ctx client
-  output logic                    rctx_req_valid_o,
-  input  logic                    rctx_req_ready_i,
-  output ctx_op_e                 rctx_req_op_o,
-  output conn_t                   rctx_req_conn_o,
-  output logic [RX_CTX_W-1:0]     rctx_req_wdata_o,
-  input  logic                    rctx_rsp_valid_i,
-  input  logic [RX_CTX_W-1:0]     rctx_rsp_data_i,
-  output logic                    rctx_wr_valid_o,
-  output conn_t                   rctx_wr_conn_o,
-  output logic [RX_CTX_W-1:0]     rctx_wr_data_o,
+    // rx_ctx client
+    output logic                   rctx_req_valid_o,
+    input  logic                   rctx_req_ready_i,
+    output ctx_op_e                rctx_req_op_o,
+    output conn_t                  rctx_req_conn_o,
+    output logic    [RX_CTX_W-1:0] rctx_req_wdata_o,
+    input  logic                   rctx_rsp_valid_i,
+    input  logic    [RX_CTX_W-1:0] rctx_rsp_data_i,
+    output logic                   rctx_wr_valid_o,
+    output conn_t                  rctx_wr_conn_o,
+    output logic    [RX_CTX_W-1:0] rctx_wr_data_o,
 
-  // tx_ctx client
-  output logic                    tctx_req_valid_o,
-  input  logic                    tctx_req_ready_i,
-  output ctx_op_e                 tctx_req_op_o,
-  output conn_t                   tctx_req_conn_o,
-  output tx_ctx_t                 tctx_req_wdata_o,
-  input  logic                    tctx_rsp_valid_i,
-  input  tx_ctx_t                 tctx_rsp_data_i,
-  output logic                    tctx_wr_valid_o,
-  output conn_t                   tctx_wr_conn_o,
-  output tx_ctx_t                 tctx_wr_data_o,
+    // tx_ctx client
+    output logic    tctx_req_valid_o,
+    input  logic    tctx_req_ready_i,
+    output ctx_op_e tctx_req_op_o,
+    output conn_t   tctx_req_conn_o,
+    output tx_ctx_t tctx_req_wdata_o,
+    input  logic    tctx_rsp_valid_i,
+    input  tx_ctx_t tctx_rsp_data_i,
+    output logic    tctx_wr_valid_o,
+    output conn_t   tctx_wr_conn_o,
+    output tx_ctx_t tctx_wr_data_o,
 
-  // Descriptor store
-  output logic                    st_wr_valid_o,
-  input  logic                    st_wr_ready_i,
-  output desc_t                   st_wr_desc_o,
-  output desc_static_t            st_wr_data_o,
-  output logic                    st_rd_valid_o,
-  input  logic                    st_rd_ready_i,
-  output desc_t                   st_rd_desc_o,
-  input  logic                    st_rsp_valid_i,
-  input  desc_static_t            st_rsp_data_i,
-  output logic                    lk_wr_valid_o,
-  input  logic                    lk_wr_ready_i,
-  output desc_t                   lk_wr_desc_o,
-  output desc_t                   lk_wr_next_o,
+    // Descriptor store
+    output logic         st_wr_valid_o,
+    input  logic         st_wr_ready_i,
+    output desc_t        st_wr_desc_o,
+    output desc_static_t st_wr_data_o,
+    output logic         st_rd_valid_o,
+    input  logic         st_rd_ready_i,
+    output desc_t        st_rd_desc_o,
+    input  logic         st_rsp_valid_i,
+    input  desc_static_t st_rsp_data_i,
+    output logic         lk_wr_valid_o,
+    input  logic         lk_wr_ready_i,
+    output desc_t        lk_wr_desc_o,
+    output desc_t        lk_wr_next_o,
 
-  output logic                    wake_valid_o,
-  input  logic                    wake_ready_i,
-  output conn_t                   wake_conn_o,
+    output logic  wake_valid_o,
+    input  logic  wake_ready_i,
+    output conn_t wake_conn_o,
 
-  // Re-delivery and target timeouts
-  output logic                    tmr_valid_o,
-  input  logic                    tmr_ready_i,
-  output tmr_cmd_t                tmr_cmd_o,
-  input  logic                    exp_valid_i,
-  output logic                    exp_ready_o,
-  input  tmr_exp_t                exp_i,
+    // Re-delivery and target timeouts
+    output logic     tmr_valid_o,
+    input  logic     tmr_ready_i,
+    output tmr_cmd_t tmr_cmd_o,
+    input  logic     exp_valid_i,
+    output logic     exp_ready_o,
+    input  tmr_exp_t exp_i,
 
-  output logic                    ref_valid_o,
-  input  logic                    ref_ready_i,
-  output ref_msg_t                ref_o,
-  input  logic                    freed_valid_i,
-  input  desc_t                   freed_desc_i,
+    output logic     ref_valid_o,
+    input  logic     ref_ready_i,
+    output ref_msg_t ref_o,
+    input  logic     freed_valid_i,
+    input  desc_t    freed_desc_i,
 
-  // ACK thresholds and NACK RNR and CIE
-  output logic                    ack_valid_o,
-  input  logic                    ack_ready_i,
-  output ack_req_t                ack_o,
+    // ACK thresholds and NACK RNR and CIE
+    output logic     ack_valid_o,
+    input  logic     ack_ready_i,
+    output ack_req_t ack_o,
 
-  output logic                    err_valid_o,
-  output err_evt_t                err_o,
-  output logic [ST_NUM-1:0]       stat_inc_o
+    output logic                  err_valid_o,
+    output err_evt_t              err_o,
+    output logic     [ST_NUM-1:0] stat_inc_o
 );
 
-  assign rx_ready_o       = 1'b0;
-  assign push_slot_ret_o  = 1'b0;
-  assign req_valid_o      = 1'b0;
-  assign req_data_o       = '0;
-  assign req_keep_o       = '0;
-  assign req_last_o       = 1'b0;
-  assign req_meta_o       = '0;
-  assign rsp_ready_o      = 1'b0;
-  assign rel_valid_o      = 1'b0;
-  assign rel_o            = '0;
-  assign acc_ready_o      = 1'b0;
-  assign rctx_req_valid_o = 1'b0;
-  assign rctx_req_op_o    = CTX_READ;
-  assign rctx_req_conn_o  = '0;
-  assign rctx_req_wdata_o = '0;
-  assign rctx_wr_valid_o  = 1'b0;
-  assign rctx_wr_conn_o   = '0;
-  assign rctx_wr_data_o   = '0;
-  assign tctx_req_valid_o = 1'b0;
-  assign tctx_req_op_o    = CTX_READ;
-  assign tctx_req_conn_o  = '0;
+  import hrm_tgt_tl_pkg::*;
+
+  localparam int unsigned BYTES = DATA_W / 8;
+  localparam int unsigned SW = $clog2(TGT_SLOTS);
+  localparam int unsigned PW = $clog2(POOL);
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OUT_W = DATA_W + BYTES + 1 + $bits(tgt_req_meta_t);
+
+  // ===========================================================================
+  // Pull engine
+  // ===========================================================================
+
+  logic dlv_valid, dlv_ready;
+  logic eng_rsp_valid, eng_rsp_ready;
+  logic rdlv_valid, rdlv_ready;
+  tgt_req_meta_t rdlv;
+  logic eng_op_valid, eng_op_ready;
+  tctx_op_t eng_op;
+  logic res_valid, res_gen_ok, res_go;
+  logic rel_set_valid, rel_set_ready;
+  desc_t rel_set_desc;
+  conn_t rel_set_conn;
+  logic  eng_ready;
+
   assign tctx_req_wdata_o = '0;
-  assign tctx_wr_valid_o  = 1'b0;
-  assign tctx_wr_conn_o   = '0;
-  assign tctx_wr_data_o   = '0;
-  assign st_wr_valid_o    = 1'b0;
-  assign st_wr_desc_o     = '0;
-  assign st_wr_data_o     = '0;
-  assign st_rd_valid_o    = 1'b0;
-  assign st_rd_desc_o     = '0;
-  assign lk_wr_valid_o    = 1'b0;
-  assign lk_wr_desc_o     = '0;
-  assign lk_wr_next_o     = '0;
-  assign wake_valid_o     = 1'b0;
-  assign wake_conn_o      = '0;
-  assign tmr_valid_o      = 1'b0;
-  assign tmr_cmd_o        = '0;
-  assign exp_ready_o      = 1'b0;
-  assign ref_valid_o      = 1'b0;
-  assign ref_o            = '0;
-  assign ack_valid_o      = 1'b0;
-  assign ack_o            = '0;
-  assign err_valid_o      = 1'b0;
-  assign err_o            = '0;
-  assign stat_inc_o       = '0;
+
+  // Inputs are refused in reset and until the first edge after it
+  logic running_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  hrm_tgt_tl_pull #(
+      .POOL(POOL)
+  ) u_pull (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .ts_i            (ts_i),
+      .dlv_valid_i     (dlv_valid),
+      .dlv_ready_o     (dlv_ready),
+      .dlv_meta_i      (rx_meta_i),
+      .rsp_valid_i     (eng_rsp_valid),
+      .rsp_ready_o     (eng_rsp_ready),
+      .rsp_i           (rsp_i),
+      .exp_valid_i     (exp_valid_i && running_q),
+      .exp_ready_o     (exp_ready_o),
+      .exp_i           (exp_i),
+      .st_wr_valid_o   (st_wr_valid_o),
+      .st_wr_ready_i   (st_wr_ready_i),
+      .st_wr_desc_o    (st_wr_desc_o),
+      .st_wr_data_o    (st_wr_data_o),
+      .st_rd_valid_o   (st_rd_valid_o),
+      .st_rd_ready_i   (st_rd_ready_i),
+      .st_rd_desc_o    (st_rd_desc_o),
+      .st_rsp_valid_i  (st_rsp_valid_i),
+      .st_rsp_data_i   (st_rsp_data_i),
+      .lk_wr_valid_o   (lk_wr_valid_o),
+      .lk_wr_ready_i   (lk_wr_ready_i),
+      .lk_wr_desc_o    (lk_wr_desc_o),
+      .lk_wr_next_o    (lk_wr_next_o),
+      .tctx_req_valid_o(tctx_req_valid_o),
+      .tctx_req_ready_i(tctx_req_ready_i),
+      .tctx_req_op_o   (tctx_req_op_o),
+      .tctx_req_conn_o (tctx_req_conn_o),
+      .tctx_rsp_valid_i(tctx_rsp_valid_i),
+      .tctx_rsp_data_i (tctx_rsp_data_i),
+      .tctx_wr_valid_o (tctx_wr_valid_o),
+      .tctx_wr_conn_o  (tctx_wr_conn_o),
+      .tctx_wr_data_o  (tctx_wr_data_o),
+      .wake_valid_o    (wake_valid_o),
+      .wake_ready_i    (wake_ready_i),
+      .wake_conn_o     (wake_conn_o),
+      .tmr_valid_o     (tmr_valid_o),
+      .tmr_ready_i     (tmr_ready_i),
+      .tmr_cmd_o       (tmr_cmd_o),
+      .ref_valid_o     (ref_valid_o),
+      .ref_ready_i     (ref_ready_i),
+      .ref_o           (ref_o),
+      .op_valid_o      (eng_op_valid),
+      .op_ready_i      (eng_op_ready),
+      .op_o            (eng_op),
+      .res_valid_i     (res_valid),
+      .res_gen_ok_i    (res_gen_ok),
+      .res_go_i        (res_go),
+      .rdlv_valid_o    (rdlv_valid),
+      .rdlv_ready_i    (rdlv_ready),
+      .rdlv_o          (rdlv),
+      .rel_set_valid_o (rel_set_valid),
+      .rel_set_ready_i (rel_set_ready),
+      .rel_set_desc_o  (rel_set_desc),
+      .rel_set_conn_o  (rel_set_conn),
+      .ready_o         (eng_ready)
+  );
+
+  // ===========================================================================
+  // Delivery to the ULP, in class order, re-deliveries at packet boundaries
+  // ===========================================================================
+
+  logic oq_in_valid, oq_in_ready, oq_out_valid;
+  logic [OUT_W-1:0] oq_in, oq_out;
+  logic [1:0] unused_oq_level;
+  logic in_pkt_q, pull_ok_q;
+  logic [SW-1:0] cur_slot_q;
+  logic first, is_pull, rdlv_go, rx_go;
+  logic [SW:0] fresh_q;
+  logic fl_valid, fl_in_valid, fl_in_ready;
+  logic [SW-1:0] fl_head, fl_in, new_slot;
+  logic          [$clog2(TGT_SLOTS+1)-1:0] unused_fl_level;
+  logic                                    slot_alloc;
+  tgt_req_meta_t                           meta;
+  logic          [          TGT_SLOTS-1:0] live_q;
+
+  assign first = !in_pkt_q;
+  assign is_pull = (rx_meta_i.pkt_type == PKT_PULL_REQ);
+  assign rdlv_go = first && rdlv_valid;
+  assign rx_go = running_q && rx_valid_i && !rdlv_go && (!first || !is_pull || pull_ok_q);
+
+  assign dlv_valid = running_q && rx_valid_i && first && is_pull && !pull_ok_q;
+  assign rdlv_ready = rdlv_go && oq_in_ready;
+  assign rx_ready_o = rx_go && oq_in_ready;
+  assign oq_in_valid = rdlv_go || rx_go;
+
+  // Free slots: never used ones from a counter, then returned ones
+  assign new_slot = (fresh_q < (SW + 1)'(TGT_SLOTS)) ? SW'(fresh_q) : fl_head;
+  assign slot_alloc = rx_ready_o && first && !is_pull;
+
+  always_comb begin
+    meta              = '0;
+    meta.conn         = rx_meta_i.conn;
+    meta.kind         = is_pull ? TREQ_PULL : TREQ_PUSH;
+    meta.ordered      = rx_meta_i.ordered;
+    meta.rsn          = rx_meta_i.rsn;
+    meta.ulp_hdr      = rx_meta_i.ulp_hdr;
+    meta.len          = rx_meta_i.len;
+    meta.handle.kind  = meta.kind;
+    meta.handle.index = is_pull ? 29'(rx_meta_i.desc) : 29'(first ? new_slot : cur_slot_q);
+    if (rdlv_go) meta = rdlv;
+  end
+
+  assign oq_in = rdlv_go ? {{DATA_W{1'b0}}, {BYTES{1'b0}}, 1'b1, rdlv}
+                         : {rx_data_i, rx_keep_i, rx_last_i, meta};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_pkt_q   <= 1'b0;
+      pull_ok_q  <= 1'b0;
+      cur_slot_q <= '0;
+      fresh_q    <= '0;
+    end else begin
+      if (dlv_ready) pull_ok_q <= 1'b1;
+      if (rx_ready_o) begin
+        in_pkt_q <= !rx_last_i;
+        if (rx_last_i) pull_ok_q <= 1'b0;
+      end
+      if (slot_alloc) begin
+        cur_slot_q <= new_slot;
+        if (fresh_q < (SW + 1)'(TGT_SLOTS)) fresh_q <= fresh_q + 1'b1;
+      end
+    end
+  end
+
+  hrm_fifo #(
+      .DEPTH(TGT_SLOTS),
+      .WIDTH(SW)
+  ) u_free_slots (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fl_in_valid),
+      .in_ready_o (fl_in_ready),
+      .in_data_i  (fl_in),
+      .out_valid_o(fl_valid),
+      .out_ready_i(slot_alloc && (fresh_q == (SW + 1)'(TGT_SLOTS))),
+      .out_data_o (fl_head),
+      .count_o    (unused_fl_level)
+  );
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (oq_in_valid && oq_in_ready),
+      .in_ready_o (oq_in_ready),
+      .in_data_i  (oq_in),
+      .out_valid_o(oq_out_valid),
+      .out_ready_i(req_ready_i),
+      .out_data_o (oq_out),
+      .count_o    (unused_oq_level)
+  );
+
+  assign req_valid_o = oq_out_valid;
+  assign {req_data_o, req_keep_o, req_last_o, req_meta_o} = oq_out;
+
+  // Pushes held by the ULP
+  slot_t slot_wdata, slot_rdata;
+  logic          slot_re;
+  logic [SW-1:0] slot_raddr;
+
+  always_comb begin
+    slot_wdata         = '0;
+    slot_wdata.conn    = rx_meta_i.conn;
+    slot_wdata.gen     = gen_t'(rx_meta_i.code);
+    slot_wdata.ordered = rx_meta_i.ordered;
+    slot_wdata.psn     = rx_meta_i.psn;
+    slot_wdata.rsn     = rx_meta_i.rsn;
+    slot_wdata.handle  = rx_meta_i.handle;
+    slot_wdata.t1      = rx_meta_i.t1;
+    slot_wdata.arrival = rx_meta_i.arrival;
+  end
+
+  hrm_ram_1r1w #(
+      .DEPTH(TGT_SLOTS),
+      .WIDTH($bits(slot_t))
+  ) u_slots (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (slot_re),
+      .raddr_i(slot_raddr),
+      .rdata_o(slot_rdata),
+      .we_i   (slot_alloc),
+      .waddr_i(new_slot),
+      .wdata_i(slot_wdata)
+  );
+
+  // ===========================================================================
+  // ULP answers: pulls to the engine, pushes through the slot table
+  // ===========================================================================
+
+  logic rsp_pull, push_take, rd_pend_q, p1_valid_q, p1_fire;
+  tgt_rsp_t rd_rsp_q, p1_rsp_q;
+  slot_t p1_slot_q;
+  logic [2:0] op_valid, op_ready;
+  tctx_op_t [2:0] ops;
+  logic           slot_live;
+
+  assign rsp_pull = (rsp_i.handle.kind == TREQ_PULL);
+  assign eng_rsp_valid = running_q && rsp_valid_i && rsp_pull;
+  assign push_take     = running_q && rsp_valid_i && !rsp_pull && !rd_pend_q && (!p1_valid_q || p1_fire);
+  assign rsp_ready_o = rsp_pull ? eng_rsp_ready : push_take;
+  assign slot_re = push_take;
+  assign slot_raddr = SW'(rsp_i.handle.index);
+  assign slot_live = live_q[SW'(rd_rsp_q.handle.index)];
+  assign p1_fire = p1_valid_q && op_ready[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pend_q  <= 1'b0;
+      p1_valid_q <= 1'b0;
+      rd_rsp_q   <= '0;
+      p1_rsp_q   <= '0;
+      p1_slot_q  <= '0;
+      live_q     <= '0;
+    end else begin
+      rd_pend_q <= push_take;
+      if (push_take) rd_rsp_q <= rsp_i;
+      if (p1_fire) p1_valid_q <= 1'b0;
+      // An answer for a slot not held is dropped
+      if (rd_pend_q && slot_live) begin
+        p1_valid_q <= 1'b1;
+        p1_rsp_q   <= rd_rsp_q;
+        p1_slot_q  <= slot_rdata;
+      end
+      if (slot_alloc) live_q[new_slot] <= 1'b1;
+      if (rd_pend_q && slot_live) live_q[SW'(rd_rsp_q.handle.index)] <= 1'b0;
+    end
+  end
+
+  assign fl_in_valid     = rd_pend_q && slot_live;
+  assign fl_in           = SW'(rd_rsp_q.handle.index);
+  assign push_slot_ret_o = fl_in_valid;
+
+  always_comb begin
+    ops[1] = '0;
+    ops[1].conn = p1_slot_q.conn;
+    ops[1].gen = p1_slot_q.gen;
+    ops[1].psn = p1_slot_q.psn;
+    ops[1].rsn = p1_slot_q.rsn;
+    ops[1].handle = p1_slot_q.handle;
+    ops[1].t1 = p1_slot_q.t1;
+    ops[1].arrival = p1_slot_q.arrival;
+    ops[1].code = p1_rsp_q.code;
+    ops[1].retry_ns = (time_t'(p1_rsp_q.delay_us) << 10) - (time_t'(p1_rsp_q.delay_us) << 4) -
+                      (time_t'(p1_rsp_q.delay_us) << 3);
+    unique case (p1_rsp_q.status)
+      TRSP_ACCEPT: ops[1].op = TOP_PUSH_ACC;
+      TRSP_RNR:    ops[1].op = TOP_PUSH_RNR;
+      default:     ops[1].op = TOP_PUSH_CIE;
+    endcase
+  end
+
+  always_comb begin
+    ops[2]      = '0;
+    ops[2].op   = TOP_ACC;
+    ops[2].conn = acc_i.conn;
+    ops[2].psn  = acc_i.psn;
+  end
+
+  assign ops[0]       = eng_op;
+  assign op_valid     = {acc_valid_i && running_q, p1_valid_q, eng_op_valid};
+  assign eng_op_ready = op_ready[0];
+  assign acc_ready_o  = op_ready[2];
+
+  // ===========================================================================
+  // Receive context updates and acknowledgment requests
+  // ===========================================================================
+
+  logic aq_in_valid, aq_in_ready;
+  ack_req_t              aq_in;
+  logic     [ROOM_W-1:0] aq_count;
+
+  hrm_tgt_tl_ctx #(
+      .NUM_CONN (NUM_CONN),
+      .DATA_WIN (DATA_WIN),
+      .REQ_WIN  (REQ_WIN),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_ctx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .op_valid_i     (op_valid),
+      .op_ready_o     (op_ready),
+      .op_i           (ops),
+      .ctx_req_valid_o(rctx_req_valid_o),
+      .ctx_req_ready_i(rctx_req_ready_i),
+      .ctx_req_op_o   (rctx_req_op_o),
+      .ctx_req_conn_o (rctx_req_conn_o),
+      .ctx_req_wdata_o(rctx_req_wdata_o),
+      .ctx_rsp_valid_i(rctx_rsp_valid_i),
+      .ctx_rsp_data_i (rctx_rsp_data_i),
+      .ctx_wr_valid_o (rctx_wr_valid_o),
+      .ctx_wr_conn_o  (rctx_wr_conn_o),
+      .ctx_wr_data_o  (rctx_wr_data_o),
+      .ack_room_i     (ROOM_W'(OUT_DEPTH) - aq_count),
+      .ack_valid_o    (aq_in_valid),
+      .ack_o          (aq_in),
+      .res_valid_o    (res_valid),
+      .res_gen_ok_o   (res_gen_ok),
+      .res_go_o       (res_go)
+  );
+
+  hrm_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(ack_req_t))
+  ) u_ack_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aq_in_valid),
+      .in_ready_o (aq_in_ready),
+      .in_data_i  (aq_in),
+      .out_valid_o(ack_valid_o),
+      .out_ready_i(ack_ready_i),
+      .out_data_o (ack_o),
+      .count_o    (aq_count)
+  );
+
+  // ===========================================================================
+  // Releases of descriptors that carried a pull response
+  // ===========================================================================
+
+  // One entry per descriptor: carried a response, and its connection.
+  // Cleared by a sweep after reset; a release ahead of the sweep is ignored.
+  logic rel_re, rel_we, rel_pend_q, sweep_done_q;
+  logic [PW-1:0] rel_waddr, sweep_q;
+  logic [CONN_W:0] rel_wdata, rel_rdata;
+  desc_t rel_desc_q;
+  logic rq_in_valid, rq_in_ready;
+  tgt_rel_t       rq_in;
+  logic     [4:0] unused_rq_level;
+
+  assign rel_re = freed_valid_i && (!sweep_done_q ? (PW'(freed_desc_i) < sweep_q) : 1'b1);
+
+  always_comb begin
+    rel_we        = 1'b0;
+    rel_waddr     = PW'(rel_set_desc);
+    rel_wdata     = {1'b1, rel_set_conn};
+    rel_set_ready = 1'b0;
+    if (!sweep_done_q) begin
+      rel_we    = 1'b1;
+      rel_waddr = sweep_q;
+      rel_wdata = '0;
+    end else if (rel_pend_q && rel_rdata[CONN_W]) begin
+      rel_we    = 1'b1;
+      rel_waddr = PW'(rel_desc_q);
+      rel_wdata = '0;
+    end else if (rel_set_valid) begin
+      rel_we        = 1'b1;
+      rel_set_ready = 1'b1;
+    end
+  end
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(CONN_W + 1)
+  ) u_rel (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rel_re),
+      .raddr_i(PW'(freed_desc_i)),
+      .rdata_o(rel_rdata),
+      .we_i   (rel_we),
+      .waddr_i(rel_waddr),
+      .wdata_i(rel_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_pend_q   <= 1'b0;
+      rel_desc_q   <= '0;
+      sweep_q      <= '0;
+      sweep_done_q <= 1'b0;
+    end else begin
+      rel_pend_q <= rel_re;
+      rel_desc_q <= freed_desc_i;
+      if (!sweep_done_q) begin
+        sweep_q <= sweep_q + 1'b1;
+        if (sweep_q == PW'(POOL - 1)) sweep_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign rq_in_valid        = rel_pend_q && rel_rdata[CONN_W];
+  assign rq_in.handle.rsvd  = '0;
+  assign rq_in.handle.kind  = TREQ_PULL;
+  assign rq_in.handle.index = 29'(rel_desc_q);
+  assign rq_in.conn         = conn_t'(rel_rdata[CONN_W-1:0]);
+
+  hrm_fifo #(
+      .DEPTH(16),
+      .WIDTH($bits(tgt_rel_t))
+  ) u_rel_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rq_in_valid),
+      .in_ready_o (rq_in_ready),
+      .in_data_i  (rq_in),
+      .out_valid_o(rel_valid_o),
+      .out_ready_i(rel_ready_i),
+      .out_data_o (rel_o),
+      .count_o    (unused_rq_level)
+  );
+
+  assign err_valid_o = 1'b0;
+  assign err_o       = '0;
+
+  always_comb begin
+    stat_inc_o = '0;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `HRM_ASSERT(a_slot_free, slot_alloc |-> ((fresh_q < (SW + 1)'(TGT_SLOTS)) || fl_valid), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_slot_list_room, fl_in_valid |-> fl_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_engine_swept, (dlv_ready || eng_rsp_ready) |-> eng_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rel_room, rq_in_valid |-> rq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_pull_desc,
+      (rx_valid_i && first && is_pull) |-> ((DESC_W + 1)'(rx_meta_i.desc) < (DESC_W + 1)'(POOL)),
+      clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_req, req_valid_o, req_ready_i, {req_data_o, req_keep_o, req_last_o,
+                                                          req_meta_o}, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ack, ack_valid_o, ack_ready_i, ack_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_rel, rel_valid_o, rel_ready_i, rel_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_wake, wake_valid_o, wake_ready_i, wake_conn_o, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,1357 @@
+// =============================================================================
+// tb.sv : target transaction layer unit testbench
+// =============================================================================
+
+module tb;
+  import hrm_pkg::*;
+
+  parameter int NUM_CONN = 16;
+  parameter int POOL = 64;
+  parameter int DATA_WIN = 64;
+  parameter int REQ_WIN = 32;
+  parameter int DATA_W = 256;
+  parameter int TGT_SLOTS = 8;
+  parameter int CYCLES = 80000;
+
+  localparam int BYTES = DATA_W / 8;
+  localparam int RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
+  localparam int TX_CTX_W = $bits(tx_ctx_t);
+  localparam longint TS0 = 64'h0000_0003_0000_0000;
+  localparam int SEQ_MASK = 24'hFFFFFF;
+
+  typedef struct packed {
+    rx_ctx_t             c;
+    logic [REQ_WIN-1:0]  req;
+    logic [DATA_WIN-1:0] ack;
+    logic [DATA_WIN-1:0] rx;
+  } word_t;
+
+  // Receive context operations, as the specification names them
+  typedef enum logic [2:0] {
+    Q_PUSH_ACC = 3'd0,
+    Q_PUSH_RNR = 3'd1,
+    Q_PUSH_CIE = 3'd2,
+    Q_ACC = 3'd3,
+    Q_PULL_RNR = 3'd4,
+    Q_REDLV = 3'd5
+  } qop_e;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  longint cycle = 0;
+  logic [63:0] ts;
+  cfg_t cfg;
+  int errors = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+  assign ts = TS0 + 64'(cycle) * 2;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endtask
+
+  initial begin
+    cfg                = CFG_DEFAULT;
+    cfg.ack_count_thr  = 8'd3;
+    cfg.tgt_timeout_ns = 32'd6000;
+    cfg.rnr_min_ns     = 32'd400;
+  end
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic rx_valid = 0, rx_ready, rx_last = 0;
+  logic         [DATA_W-1:0] rx_data = '0;
+  logic         [ BYTES-1:0] rx_keep = '0;
+  rx_pkt_meta_t              rx_meta = '0;
+  logic                      push_slot_ret;
+  logic req_valid, req_ready = 0, req_last;
+  logic          [DATA_W-1:0] req_data;
+  logic          [ BYTES-1:0] req_keep;
+  tgt_req_meta_t              req_meta;
+  logic rsp_valid = 0, rsp_ready;
+  tgt_rsp_t rsp = '0;
+  logic rel_valid, rel_ready = 0;
+  tgt_rel_t rel;
+  logic acc_valid = 0, acc_ready;
+  accept_t acc = '0;
+  logic st_wr_valid, st_wr_ready = 0, st_rd_valid, st_rd_ready = 0, st_rsp_valid = 0;
+  desc_t st_wr_desc, st_rd_desc;
+  desc_static_t st_wr_data, st_rsp_data = '0;
+  logic lk_wr_valid, lk_wr_ready = 0;
+  desc_t lk_wr_desc, lk_wr_next;
+  logic wake_valid, wake_ready = 0;
+  conn_t wake_conn;
+  logic tmr_valid, tmr_ready = 0;
+  tmr_cmd_t tmr_cmd;
+  logic exp_valid = 0, exp_ready;
+  tmr_exp_t exp_in = '0;
+  logic ref_valid, ref_ready = 0;
+  ref_msg_t ref_msg;
+  logic     freed_valid = 0;
+  desc_t    freed_desc = '0;
+  logic ack_valid, ack_ready = 0;
+  ack_req_t              ack;
+  logic                  err_valid;
+  err_evt_t              err;
+  logic     [ST_NUM-1:0] stat_inc;
+
+  logic [1:0] rc_req_valid, rc_req_ready, rc_rsp_valid, rc_wr_valid;
+  ctx_op_e [1:0] rc_req_op;
+  conn_t [1:0] rc_req_conn, rc_wr_conn;
+  logic [1:0][RX_CTX_W-1:0] rc_req_wdata, rc_rsp_data, rc_wr_data;
+  logic [0:0] tc_req_valid, tc_req_ready, tc_rsp_valid, tc_wr_valid;
+  ctx_op_e [0:0] tc_req_op;
+  conn_t [0:0] tc_req_conn, tc_wr_conn;
+  tx_ctx_t tc_req_wdata_t, tc_rsp_data_t, tc_wr_data_t;
+  logic [0:0][TX_CTX_W-1:0] tc_req_wdata, tc_rsp_data, tc_wr_data;
+  logic rinit, tinit;
+
+  assign tc_req_wdata[0] = tc_req_wdata_t;
+  assign tc_wr_data[0]   = tc_wr_data_t;
+  assign tc_rsp_data_t   = tx_ctx_t'(tc_rsp_data[0]);
+
+  hrm_tgt_tl #(
+      .NUM_CONN (NUM_CONN),
+      .POOL     (POOL),
+      .DATA_WIN (DATA_WIN),
+      .REQ_WIN  (REQ_WIN),
+      .DATA_W   (DATA_W),
+      .TGT_SLOTS(TGT_SLOTS)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .ts_i            (ts),
+      .rx_valid_i      (rx_valid),
+      .rx_ready_o      (rx_ready),
+      .rx_data_i       (rx_data),
+      .rx_keep_i       (rx_keep),
+      .rx_last_i       (rx_last),
+      .rx_meta_i       (rx_meta),
+      .push_slot_ret_o (push_slot_ret),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready),
+      .req_data_o      (req_data),
+      .req_keep_o      (req_keep),
+      .req_last_o      (req_last),
+      .req_meta_o      (req_meta),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_ready_o     (rsp_ready),
+      .rsp_i           (rsp),
+      .rel_valid_o     (rel_valid),
+      .rel_ready_i     (rel_ready),
+      .rel_o           (rel),
+      .acc_valid_i     (acc_valid),
+      .acc_ready_o     (acc_ready),
+      .acc_i           (acc),
+      .rctx_req_valid_o(rc_req_valid[0]),
+      .rctx_req_ready_i(rc_req_ready[0]),
+      .rctx_req_op_o   (rc_req_op[0]),
+      .rctx_req_conn_o (rc_req_conn[0]),
+      .rctx_req_wdata_o(rc_req_wdata[0]),
+      .rctx_rsp_valid_i(rc_rsp_valid[0]),
+      .rctx_rsp_data_i (rc_rsp_data[0]),
+      .rctx_wr_valid_o (rc_wr_valid[0]),
+      .rctx_wr_conn_o  (rc_wr_conn[0]),
+      .rctx_wr_data_o  (rc_wr_data[0]),
+      .tctx_req_valid_o(tc_req_valid[0]),
+      .tctx_req_ready_i(tc_req_ready[0]),
+      .tctx_req_op_o   (tc_req_op[0]),
+      .tctx_req_conn_o (tc_req_conn[0]),
+      .tctx_req_wdata_o(tc_req_wdata_t),
+      .tctx_rsp_valid_i(tc_rsp_valid[0]),
+      .tctx_rsp_data_i (tc_rsp_data_t),
+      .tctx_wr_valid_o (tc_wr_valid[0]),
+      .tctx_wr_conn_o  (tc_wr_conn[0]),
+      .tctx_wr_data_o  (tc_wr_data_t),
+      .st_wr_valid_o   (st_wr_valid),
+      .st_wr_ready_i   (st_wr_ready),
+      .st_wr_desc_o    (st_wr_desc),
+      .st_wr_data_o    (st_wr_data),
+      .st_rd_valid_o   (st_rd_valid),
+      .st_rd_ready_i   (st_rd_ready),
+      .st_rd_desc_o    (st_rd_desc),
+      .st_rsp_valid_i  (st_rsp_valid),
+      .st_rsp_data_i   (st_rsp_data),
+      .lk_wr_valid_o   (lk_wr_valid),
+      .lk_wr_ready_i   (lk_wr_ready),
+      .lk_wr_desc_o    (lk_wr_desc),
+      .lk_wr_next_o    (lk_wr_next),
+      .wake_valid_o    (wake_valid),
+      .wake_ready_i    (wake_ready),
+      .wake_conn_o     (wake_conn),
+      .tmr_valid_o     (tmr_valid),
+      .tmr_ready_i     (tmr_ready),
+      .tmr_cmd_o       (tmr_cmd),
+      .exp_valid_i     (exp_valid),
+      .exp_ready_o     (exp_ready),
+      .exp_i           (exp_in),
+      .ref_valid_o     (ref_valid),
+      .ref_ready_i     (ref_ready),
+      .ref_o           (ref_msg),
+      .freed_valid_i   (freed_valid),
+      .freed_desc_i    (freed_desc),
+      .ack_valid_o     (ack_valid),
+      .ack_ready_i     (ack_ready),
+      .ack_o           (ack),
+      .err_valid_o     (err_valid),
+      .err_o           (err),
+      .stat_inc_o      (stat_inc)
+  );
+
+  tb_ctx_store #(
+      .NUM_CONN(NUM_CONN),
+      .WIDTH   (RX_CTX_W),
+      .NC      (2)
+  ) u_rx_store (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(rc_req_valid),
+      .req_ready(rc_req_ready),
+      .req_op   (rc_req_op),
+      .req_conn (rc_req_conn),
+      .req_wdata(rc_req_wdata),
+      .rsp_valid(rc_rsp_valid),
+      .rsp_data (rc_rsp_data),
+      .wr_valid (rc_wr_valid),
+      .wr_conn  (rc_wr_conn),
+      .wr_data  (rc_wr_data),
+      .init_done(rinit)
+  );
+
+  tb_ctx_store #(
+      .NUM_CONN(NUM_CONN),
+      .WIDTH   (TX_CTX_W),
+      .NC      (1)
+  ) u_tx_store (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(tc_req_valid),
+      .req_ready(tc_req_ready),
+      .req_op   (tc_req_op),
+      .req_conn (tc_req_conn),
+      .req_wdata(tc_req_wdata),
+      .rsp_valid(tc_rsp_valid),
+      .rsp_data (tc_rsp_data),
+      .wr_valid (tc_wr_valid),
+      .wr_conn  (tc_wr_conn),
+      .wr_data  (tc_wr_data),
+      .init_done(tinit)
+  );
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+
+  typedef struct {
+    qop_e        op;
+    int          conn,    gen, psn, rsn, code;
+    logic [31:0] handle;
+    logic [63:0] t1;
+    int          arrival;
+    logic [31:0] retry;
+  } xop_t;
+
+  typedef enum int {
+    P_FREE,
+    P_CLASS,
+    P_AT_ULP,
+    P_ANSWERED,
+    P_PARKED,
+    P_APPENDED,
+    P_RELEASED
+  } pst_e;
+
+  typedef struct {
+    pst_e st;
+    rx_pkt_meta_t meta;
+    int answer;  // 0 accept, 1 RNR, 2 CIE, 3 timeout
+    logic [63:0] addr;
+    int len, code;
+    bit cancel_seen, txn_seen, list_seen, st_seen, appended;
+    longint rnr_ts;
+    int delay_us;
+    int redeliveries;
+  } pull_t;
+
+  word_t  rmdl     [NUM_CONN];
+  int     gens     [NUM_CONN];
+  bit     ordered_c[NUM_CONN];
+  xop_t   xpend    [       $];  // expected operations not yet issued
+  xop_t   xcommit  [       $];  // issued, in store order
+  longint rsp_cyc_q[       $];
+  ack_req_t exp_ack[$], got_ack[$];
+  pull_t        pulls         [    POOL];
+  desc_static_t st_mem        [    POOL];
+  desc_t        links         [    POOL];
+  int           appended_order[NUM_CONN] [$];
+  int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc;
+  int      free_descs  [       $];
+  bit      acc_on = 0;
+  int      wake_owed   [NUM_CONN];
+  tx_ctx_t locked      [NUM_CONN];
+  int      n_push_sent;
+
+  function automatic int eff_dwin(word_t w);
+    return (w.c.data_win == 0 || w.c.data_win > DATA_WIN) ? DATA_WIN : int'(w.c.data_win);
+  endfunction
+
+  function automatic bit s_lt(int a, int b);
+    return (((a - b) & SEQ_MASK) >= 24'h800000);
+  endfunction
+
+  function automatic word_t adv_data(word_t w);
+    for (int i = 0; i < DATA_WIN; i++) begin
+      int b;
+      b = int'(w.c.data_base) % DATA_WIN;
+      if (!w.ack[b]) break;
+      w.ack[b] = 0;
+      w.rx[b] = 0;
+      w.c.data_base = seq_t'(w.c.data_base + 1);
+    end
+    return w;
+  endfunction
+
+  // Expected effect of one operation; returns the REDLV verdict
+  task automatic model_op(xop_t o, bit wrote, logic [RX_CTX_W-1:0] wd, output bit gen_ok,
+                          output bit go);
+    word_t w, nw;
+    bit open_ok, in_win, rxb, ackb;
+    int off, idx, cnt;
+    ack_req_t a;
+    bit av;
+    w        = rmdl[o.conn];
+    nw       = w;
+    open_ok  = (w.c.state == CONN_OPEN);
+    gen_ok   = open_ok && (int'(w.c.gen) == o.gen);
+    go       = 0;
+    off      = (o.psn - int'(w.c.data_base)) & SEQ_MASK;
+    in_win   = off < eff_dwin(w);
+    idx      = o.psn % DATA_WIN;
+    rxb      = w.rx[idx];
+    ackb     = w.ack[idx];
+    av       = 0;
+    a        = '0;
+    a.conn   = conn_t'(o.conn);
+    a.window = WIN_DATA;
+    a.psn    = seq_t'(o.psn);
+    a.rsn    = seq_t'(o.rsn);
+    a.handle = o.handle;
+    case (o.op)
+      Q_PUSH_ACC, Q_ACC: begin
+        if ((o.op == Q_ACC ? open_ok : gen_ok) && in_win && rxb && !ackb) begin
+          nw.ack[idx] = 1;
+          cnt = int'(w.c.ack_count) + 1;
+          if (cnt > 255) cnt = 255;
+          nw.c.ack_count = 8'(cnt);
+          if (o.op == Q_PUSH_ACC) begin
+            nw.c.echo_t1 = o.t1;
+            nw.c.echo_psn = seq_t'(o.psn);
+            nw.c.echo_arrival = time_t'(o.arrival);
+          end
+          nw = adv_data(nw);
+          if (cnt >= cfg.ack_count_thr) begin
+            av = 1;
+            a.reason = AR_THRESHOLD;
+          end else if (w.c.ack_count == 0) begin
+            av = 1;
+            a.reason = AR_ARM;
+          end
+        end
+      end
+      Q_PUSH_RNR, Q_PULL_RNR: begin
+        if (gen_ok) begin
+          if (o.op == Q_PUSH_RNR && in_win && rxb && !ackb) nw.rx[idx] = 0;
+          if (w.c.ordered) begin
+            nw.c.rnr_block = 1;
+            if (s_lt(o.rsn, int'(w.c.exp_rsn))) nw.c.exp_rsn = seq_t'(o.rsn);
+            if (!w.c.rnr_block || s_lt(o.rsn, int'(w.c.rnr_rsn))) nw.c.rnr_rsn = seq_t'(o.rsn);
+          end
+          if (o.op == Q_PUSH_RNR) begin
+            av = 1;
+            a.reason = AR_NACK;
+            a.nack_kind = NACK_RNR;
+            a.retry_ns = o.retry;
+          end
+        end
+      end
+      Q_PUSH_CIE: begin
+        if (gen_ok) begin
+          av = 1;
+          a.reason = AR_NACK;
+          a.nack_kind = NACK_CIE;
+          a.code = 8'(o.code);
+        end
+      end
+      Q_REDLV: begin
+        go = gen_ok && (!w.c.ordered || o.rsn == int'(w.c.exp_rsn));
+        if (go && w.c.ordered) begin
+          nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
+          if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
+        end
+      end
+      default: ;
+    endcase
+    if ((nw != w) != wrote)
+      fail($sformatf("op %s on %0d: write %0d expected %0d", o.op.name(), o.conn, wrote, nw != w));
+    else if (wrote && word_t'(wd) != nw)
+      fail($sformatf("op %s on %0d: context differs", o.op.name(), o.conn));
+    rmdl[o.conn] = nw;
+    if (av) exp_ack.push_back(a);
+  endtask
+
+  // Issued operations must match an expected one
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ctx.issue) begin
+      hrm_tgt_tl_pkg::tctx_op_t d;
+      bit found;
+      d = dut.u_ctx.op_d;
+      found = 0;
+      if (d.op == hrm_tgt_tl_pkg::TOP_ACC) begin
+        xop_t o;
+        o = '{Q_ACC, int'(acc.conn), 0, int'(acc.psn), 0, 0, 0, 0, 0, 0};
+        if (!(acc_valid && acc.conn == d.conn && acc.psn == d.psn))
+          fail("acceptance operation differs");
+        xcommit.push_back(o);
+        found = 1;
+      end
+      foreach (xpend[i]) begin
+        if (!found && int'(d.op) == int'(xpend[i].op) && int'(d.conn) == xpend[i].conn &&
+            int'(d.psn) == (xpend[i].psn & SEQ_MASK) &&
+            (d.op == hrm_tgt_tl_pkg::TOP_ACC || (int'(d.gen) == xpend[i].gen)) &&
+            (d.op != hrm_tgt_tl_pkg::TOP_PUSH_ACC || (d.t1 == xpend[i].t1 &&
+                                                     int'(d.arrival) == xpend[i].arrival)) &&
+            (d.op != hrm_tgt_tl_pkg::TOP_PUSH_RNR || d.retry_ns == xpend[i].retry) &&
+            (d.op != hrm_tgt_tl_pkg::TOP_PUSH_CIE || int'(d.code) == xpend[i].code) &&
+            ((d.op == hrm_tgt_tl_pkg::TOP_ACC) || (int'(d.rsn) == (xpend[i].rsn & SEQ_MASK)))) begin
+          xcommit.push_back(xpend[i]);
+          xpend.delete(i);
+          found = 1;
+        end
+      end
+      if (!found)
+        fail($sformatf("unexpected receive context operation %0d on %0d psn %h", d.op, d.conn, d.psn
+             ));
+    end
+  end
+
+  // Commit order from the store log
+  bit redlv_res[$];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (u_rx_store.ev_kind.size() > 0) begin
+        int k, c, conn;
+        longint t;
+        logic [RX_CTX_W-1:0] d;
+        k    = u_rx_store.ev_kind.pop_front();
+        c    = u_rx_store.ev_client.pop_front();
+        conn = u_rx_store.ev_conn.pop_front();
+        t    = u_rx_store.ev_cyc.pop_front();
+        d    = u_rx_store.ev_data.pop_front();
+        if (c == 0 && (k == 2 || k == 3)) begin
+          if (xcommit.size() == 0) begin
+            fail("store access without an operation");
+          end else begin
+            xop_t o;
+            bit g, go;
+            o = xcommit.pop_front();
+            if (o.conn != conn) fail("operation for another connection");
+            model_op(o, k == 2, d, g, go);
+          end
+        end else if (c == 1 && k == 2) begin
+          rmdl[conn] = word_t'(d);
+        end
+      end
+      while (u_tx_store.ev_kind.size() > 0) begin
+        void'(u_tx_store.ev_kind.pop_front());
+        void'(u_tx_store.ev_client.pop_front());
+        void'(u_tx_store.ev_conn.pop_front());
+        void'(u_tx_store.ev_cyc.pop_front());
+        void'(u_tx_store.ev_data.pop_front());
+      end
+      while (got_ack.size() > 0 && exp_ack.size() > 0) begin
+        ack_req_t g, e;
+        g = got_ack.pop_front();
+        e = exp_ack.pop_front();
+        if (g.conn != e.conn || g.reason != e.reason ||
+            (e.reason == AR_NACK && (g.nack_kind != e.nack_kind || g.psn != e.psn || g.rsn != e.rsn ||
+             g.handle != e.handle || (e.nack_kind == NACK_RNR && g.retry_ns != e.retry_ns) ||
+             (e.nack_kind == NACK_CIE && g.code != e.code))))
+          fail($sformatf("ack request %p, expected %p", g, e));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Admission by the testbench: marks a push received, like the parser
+  // ===========================================================================
+
+  typedef struct {
+    rx_pkt_meta_t meta;
+    int           id;
+  } cls_t;
+
+  cls_t adm_q  [$];  // waiting for their mark
+  cls_t cls_q  [$];  // marked, to the class stream
+  cls_t exp_dlv[$];  // in class order
+  logic ad_req_valid = 0, ad_wr_valid = 0;
+  conn_t ad_req_conn = '0, ad_wr_conn = '0;
+  logic [RX_CTX_W-1:0] ad_wr_data = '0;
+  int                  ad_state = 0;
+  bit                  ad_write;
+
+  assign rc_req_valid[1] = ad_req_valid;
+  assign rc_req_op[1]    = CTX_RMW;
+  assign rc_req_conn[1]  = ad_req_conn;
+  assign rc_req_wdata[1] = '0;
+  assign rc_wr_valid[1]  = ad_wr_valid;
+  assign rc_wr_conn[1]   = ad_wr_conn;
+  assign rc_wr_data[1]   = ad_wr_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ad_req_valid <= 0;
+      ad_wr_valid  <= 0;
+      ad_state = 0;
+    end else begin
+      ad_wr_valid <= 0;
+      case (ad_state)
+        0:
+        if (adm_q.size() > 0) begin
+          ad_req_valid <= 1;
+          ad_req_conn  <= adm_q[0].meta.conn;
+          ad_state = 1;
+        end
+        1: begin
+          if (ad_req_valid && rc_req_ready[1]) ad_req_valid <= 0;
+          if (rc_rsp_valid[1]) begin
+            word_t w;
+            cls_t  p;
+            w = word_t'(rc_rsp_data[1]);
+            p = adm_q.pop_front();
+            // The push carries the connection's current generation
+            p.meta.code = w.c.gen;
+            ad_write = 1;
+            if (w.c.ordered) begin
+              // RSN order: an RSN held by a parked pull waits for it
+              for (int d = 0; d < POOL; d++) begin
+                if (pulls[d].st == P_PARKED && pulls[d].meta.conn == p.meta.conn &&
+                    pulls[d].meta.rsn == w.c.exp_rsn)
+                  ad_write = 0;
+              end
+              if (ad_write) begin
+                p.meta.rsn = w.c.exp_rsn;
+                if (w.c.rnr_block && w.c.rnr_rsn == w.c.exp_rsn) w.c.rnr_block = 0;
+                w.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
+              end
+            end
+            if (ad_write && p.meta.pkt_type == PKT_PUSH_DATA) begin
+              p.meta.psn = seq_t'(int'(w.c.data_base) + $urandom_range(0, 3));
+              while (w.rx[int'(p.meta.psn) % DATA_WIN] && ((p.meta.psn - w.c.data_base) & SEQ_MASK) < DATA_WIN - 1)
+              p.meta.psn = seq_t'(p.meta.psn + 1);
+              if (!w.rx[int'(p.meta.psn)%DATA_WIN]) w.rx[int'(p.meta.psn)%DATA_WIN] = 1;
+            end
+            ad_wr_conn <= p.meta.conn;
+            ad_wr_data <= w;
+            if (ad_write) begin
+              cls_q.push_back(p);
+              if (p.meta.pkt_type == PKT_PULL_REQ) pulls[int'(p.meta.desc)].meta = p.meta;
+            end else begin
+              adm_q.push_back(p);
+            end
+            ad_state = 2;
+          end
+        end
+        2: begin
+          ad_wr_valid <= ad_write;
+          ad_state = 3;
+        end
+        default: ad_state = 0;
+      endcase
+    end
+  end
+
+  // Class stream driver
+  int beat_i = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rx_valid && rx_ready) begin
+        if (rx_last) begin
+          exp_dlv.push_back(cls_q.pop_front());
+          beat_i = 0;
+        end else begin
+          beat_i++;
+        end
+      end
+      if (!rx_valid || rx_ready) begin
+        if (cls_q.size() > 0 && $urandom_range(0, 3) != 0) begin
+          cls_t p;
+          int nb, len;
+          p   = cls_q[0];
+          len = (p.meta.pkt_type == PKT_PUSH_DATA) ? int'(p.meta.len) : 0;
+          nb  = (len == 0) ? 1 : (len + BYTES - 1) / BYTES;
+          rx_valid <= 1;
+          rx_meta  <= p.meta;
+          rx_last  <= (beat_i == nb - 1);
+          for (int i = 0; i < BYTES; i++) begin
+            int b;
+            b = beat_i * BYTES + i;
+            rx_data[8*i+:8] <= 8'(p.id * 13 + b);
+            rx_keep[i]      <= (b < len);
+          end
+        end else begin
+          rx_valid <= 0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // ULP model
+  // ===========================================================================
+
+  typedef struct {
+    tgt_rsp_t r;
+    longint   due;
+  } ans_t;
+
+  ans_t ans_q              [$];
+  int   slot_of            [int];  // push handle index -> class id
+  cls_t held               [int];  // outstanding pushes by slot
+  int   no_answer_pct = 10;
+  bit   ulp_rnr_all = 0;
+  byte  dlv_bytes          [$];
+  int   dlv_beats;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dlv_bytes.delete();
+      dlv_beats = 0;
+    end else if (req_valid && req_ready) begin
+      for (int i = 0; i < BYTES; i++) if (req_keep[i]) dlv_bytes.push_back(req_data[8*i+:8]);
+      dlv_beats++;
+      if (req_last) begin
+        cls_t e;
+        ans_t an;
+        int   d;
+        an.due = cycle + $urandom_range(1, 60);
+        an.r = '0;
+        an.r.handle = req_meta.handle;
+        an.r.conn = req_meta.conn;
+        if (req_meta.kind == TREQ_PULL) begin
+          d = int'(req_meta.handle.index);
+          if (pulls[d].st == P_PARKED) begin
+            // Re-delivery of a refused pull
+            n_redeliver++;
+            if (req_meta.conn != pulls[d].meta.conn || req_meta.rsn != pulls[d].meta.rsn ||
+                req_meta.len != pulls[d].meta.len || req_meta.ulp_hdr != pulls[d].meta.ulp_hdr)
+              fail($sformatf("re-delivered pull %0d differs", d));
+          end else begin
+            if (exp_dlv.size() == 0) fail("pull delivered with none expected");
+            else begin
+              e = exp_dlv.pop_front();
+              if (e.meta.pkt_type != PKT_PULL_REQ || e.meta.desc != desc_t'(d) || req_meta.conn != e.meta.conn ||
+                  req_meta.rsn != e.meta.rsn || req_meta.len != e.meta.len || req_meta.ordered != e.meta.ordered ||
+                  req_meta.ulp_hdr != e.meta.ulp_hdr)
+                fail($sformatf("pull delivery differs, desc %0d", d));
+            end
+            if (pulls[d].st != P_CLASS)
+              fail($sformatf("pull %0d delivered in state %0d", d, pulls[d].st));
+          end
+          if (!tmr_armed(TMR_TGT, d)) fail($sformatf("pull %0d delivered without its timer", d));
+          pulls[d].st = P_AT_ULP;
+          pulls[d].answer = ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
+              $urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 2);
+          an.r.status   = (pulls[d].answer == 1) ? TRSP_RNR : (pulls[d].answer == 2) ? TRSP_CIE : TRSP_ACCEPT;
+          an.r.delay_us = 16'($urandom_range(1, 3));
+          an.r.code = 8'($urandom_range(1, 200));
+          an.r.addr = {$urandom, $urandom};
+          an.r.len = len_t'($urandom_range(0, 4000));
+          pulls[d].addr = an.r.addr;
+          pulls[d].len = int'(an.r.len);
+          pulls[d].code = int'(an.r.code);
+          pulls[d].delay_us = int'(an.r.delay_us);
+          if (pulls[d].answer != 3) ans_q.push_back(an);
+        end else begin
+          if (exp_dlv.size() == 0) fail("push delivered with none expected");
+          else begin
+            e = exp_dlv.pop_front();
+            if (e.meta.pkt_type != PKT_PUSH_DATA || req_meta.conn != e.meta.conn || req_meta.rsn != e.meta.rsn ||
+                req_meta.len != e.meta.len || req_meta.ulp_hdr != e.meta.ulp_hdr)
+              fail("push delivery differs");
+            if (dlv_bytes.size() != int'(e.meta.len)) fail("push payload length differs");
+            foreach (dlv_bytes[i])
+            if (dlv_bytes[i] != 8'(e.id * 13 + i)) begin
+              fail("push payload differs");
+              break;
+            end
+            if (held.exists(int'(req_meta.handle.index))) fail("push slot given twice");
+            held[int'(req_meta.handle.index)] = e;
+          end
+          an.r.status   = ulp_rnr_all ? TRSP_RNR : nack_pick();
+          an.r.delay_us = 16'($urandom_range(1, 5));
+          an.r.code     = 8'($urandom_range(1, 255));
+          ans_q.push_back(an);
+        end
+        dlv_bytes.delete();
+        dlv_beats = 0;
+      end
+    end
+  end
+
+  function automatic tgt_rsp_e nack_pick();
+    int r;
+    r = $urandom_range(0, 99);
+    return (r < 70) ? TRSP_ACCEPT : (r < 85) ? TRSP_RNR : TRSP_CIE;
+  endfunction
+
+  // Answers, in due order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid <= 0;
+    end else begin
+      if (rsp_valid && rsp_ready) begin
+        if (rsp.handle.kind == TREQ_PUSH) begin
+          cls_t e;
+          xop_t o;
+          if (!held.exists(int'(rsp.handle.index)))
+            fail($sformatf("answer for push slot %0d not held", rsp.handle.index));
+          e = held[int'(rsp.handle.index)];
+          held.delete(int'(rsp.handle.index));
+          n_push_ans++;
+          o.op      = (rsp.status == TRSP_ACCEPT) ? Q_PUSH_ACC : (rsp.status == TRSP_RNR) ? Q_PUSH_RNR : Q_PUSH_CIE;
+          o.conn = int'(e.meta.conn);
+          o.gen = int'(e.meta.code);
+          o.psn = int'(e.meta.psn);
+          o.rsn = int'(e.meta.rsn);
+          o.handle = e.meta.handle;
+          o.t1 = e.meta.t1;
+          o.arrival = int'(e.meta.arrival);
+          o.code = int'(rsp.code);
+          o.retry = 32'(rsp.delay_us) * 1000;
+          xpend.push_back(o);
+        end else begin
+          int d;
+          d = int'(rsp.handle.index);
+          // An answer after the timeout found the descriptor is dropped
+          if (pulls[d].st == P_AT_ULP) begin
+            pulls[d].st = (rsp.status == TRSP_RNR) ? P_PARKED : P_ANSWERED;
+            pulls[d].rnr_ts = longint'(ts);
+          end
+          if (pulls[d].st == P_PARKED && rsp.status == TRSP_RNR && ordered_c[pulls[d].meta.conn]) begin
+            xop_t o;
+            o = '{
+                Q_PULL_RNR,
+                int'(pulls[d].meta.conn),
+                int'(pulls[d].meta.code),
+                0,
+                int'(pulls[d].meta.rsn),
+                0,
+                0,
+                0,
+                0,
+                0
+            };
+            xpend.push_back(o);
+          end
+        end
+      end
+      if (!rsp_valid || rsp_ready) begin
+        rsp_valid <= 0;
+        for (int i = 0; i < ans_q.size(); i++) begin
+          if (ans_q[i].due <= cycle && $urandom_range(0, 2) != 0) begin
+            rsp_valid <= 1;
+            rsp       <= ans_q[i].r;
+            ans_q.delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Descriptor store, timers, references, wake-ups and releases
+  // ===========================================================================
+
+  typedef struct {
+    bit     armed;
+    longint expiry;
+    int     gen;
+  } tmr_t;
+
+  tmr_t         tmrs       [6]   [POOL];
+  desc_static_t st_rsp_q   [$];
+  longint       st_rsp_due [$];
+  int           rel_pending[int];
+
+  function automatic bit tmr_armed(tmr_kind_e k, int d);
+    return tmrs[k][d].armed;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_rsp_q.delete();
+      st_rsp_due.delete();
+      st_rsp_valid <= 0;
+    end else begin
+      st_wr_ready <= ($urandom_range(0, 99) < 70);
+      st_rd_ready <= ($urandom_range(0, 99) < 70);
+      lk_wr_ready <= ($urandom_range(0, 99) < 70);
+      tmr_ready   <= ($urandom_range(0, 99) < 70);
+      ref_ready   <= ($urandom_range(0, 99) < 70);
+      wake_ready  <= ($urandom_range(0, 99) < 70);
+      ack_ready   <= ($urandom_range(0, 99) < 70);
+      rel_ready   <= ($urandom_range(0, 99) < 70);
+      req_ready   <= ($urandom_range(0, 99) < 70);
+
+      // Static writes
+      if (st_wr_valid && st_wr_ready) begin
+        int d;
+        desc_static_t e;
+        d = int'(st_wr_desc);
+        e = '0;
+        e.kind = DK_PULL_DATA;
+        e.conn = pulls[d].meta.conn;
+        e.gen = gen_t'(pulls[d].meta.code);
+        e.ordered = pulls[d].meta.ordered;
+        e.rsn = pulls[d].meta.rsn;
+        e.ulp_hdr = pulls[d].meta.ulp_hdr;
+        e.pull_len = pulls[d].meta.len;
+        e.peer_handle = pulls[d].meta.handle;
+        if (pulls[d].st == P_ANSWERED) begin
+          if (pulls[d].answer == 0) begin
+            e.addr = pulls[d].addr;
+            e.len  = len_t'(pulls[d].len);
+          end else begin
+            e.code = (pulls[d].answer == 2) ? 8'(pulls[d].code) : 8'hFF;
+          end
+          pulls[d].st_seen = 1;
+        end else if (pulls[d].st != P_CLASS) begin
+          fail($sformatf("static write for descriptor %0d in state %0d", d, pulls[d].st));
+        end
+        if (st_wr_data != e)
+          fail($sformatf("static image of descriptor %0d differs: %p expected %p", d, st_wr_data, e
+               ));
+        st_mem[d] = st_wr_data;
+      end
+      if (st_rd_valid && st_rd_ready) begin
+        st_rsp_q.push_back(st_mem[int'(st_rd_desc)]);
+        st_rsp_due.push_back(cycle + $urandom_range(1, 3));
+      end
+      st_rsp_valid <= 0;
+      if (st_rsp_q.size() > 0 && st_rsp_due[0] <= cycle) begin
+        st_rsp_valid <= 1;
+        st_rsp_data  <= st_rsp_q.pop_front();
+        void'(st_rsp_due.pop_front());
+      end
+
+      if (lk_wr_valid && lk_wr_ready) links[int'(lk_wr_desc)] = lk_wr_next;
+
+      // Timer commands
+      if (tmr_valid && tmr_ready) begin
+        int d;
+        d = int'(tmr_cmd.index);
+        if (tmr_cmd.op == TMR_ARM) begin
+          if (tmr_cmd.kind == TMR_REDELIVER && pulls[d].st == P_PARKED &&
+              tmr_cmd.expiry != time_t'(ts) + cfg.rnr_min_ns) begin
+            longint want;
+            want = pulls[d].rnr_ts + longint'(pulls[d].delay_us) * 1000;
+            if (longint'(tmr_cmd.expiry) < (want & 64'hFFFFFFFF) ||
+                longint'(tmr_cmd.expiry) > ((want + 200) & 64'hFFFFFFFF))
+              fail($sformatf(
+                   "re-delivery timer of %0d at %0d, answer at %0d",
+                   d,
+                   tmr_cmd.expiry,
+                   pulls[d].rnr_ts
+                   ));
+          end
+          if (tmr_cmd.kind == TMR_TGT && tmr_cmd.expiry != time_t'(ts) + cfg.tgt_timeout_ns)
+            fail("target timer expiry wrong");
+          tmrs[tmr_cmd.kind][d] = '{1, longint'(tmr_cmd.expiry), int'(tmr_cmd.gen)};
+        end else begin
+          tmrs[tmr_cmd.kind][d].armed = 0;
+          if (pulls[d].st != P_ANSWERED && pulls[d].st != P_APPENDED && pulls[d].st != P_RELEASED)
+            fail($sformatf("timer cancel for %0d in state %0d", d, pulls[d].st));
+          pulls[d].cancel_seen = 1;
+        end
+      end
+
+      // References dropped
+      if (ref_valid && ref_ready) begin
+        int d;
+        d = int'(ref_msg.desc);
+        if (ref_msg.take) fail("reference taken");
+        if (ref_msg.kind == REF_TXN) begin
+          pulls[d].txn_seen = 1;
+          if (pulls[d].list_seen) pulls[d].st = P_RELEASED;
+          else if (pulls[d].appended) pulls[d].st = P_APPENDED;
+          else fail($sformatf("transaction reference of %0d dropped early", d));
+        end else begin
+          pulls[d].list_seen = 1;
+          n_stale++;
+        end
+      end
+
+      // Unlock writes carry the list append
+      if (tc_wr_valid[0]) begin
+        tx_ctx_t n;
+        int c;
+        n = tc_wr_data_t;
+        c = int'(tc_wr_conn[0]);
+        // The answered descriptor of this connection whose response image
+        // is written goes on the end of the list
+        begin
+          int d;
+          d = -1;
+          for (int k = 0; k < POOL; k++) begin
+            if (pulls[k].st == P_ANSWERED && pulls[k].st_seen && !pulls[k].appended &&
+                int'(pulls[k].meta.conn) == c)
+              d = k;
+          end
+          if (d < 0) begin
+            if (n.pdata_q != locked[c].pdata_q) fail("list changed with no response to append");
+          end else begin
+            if (n.pdata_q.tail != desc_t'(d) || !n.pdata_q.valid)
+              fail($sformatf("descriptor %0d not appended", d));
+            if (locked[c].pdata_q.valid) begin
+              if (n.pdata_q.head != locked[c].pdata_q.head || links[int'(locked[c].pdata_q.tail)] != desc_t'(d))
+                fail($sformatf("descriptor %0d appended without its link", d));
+            end else if (n.pdata_q.head != desc_t'(d)) begin
+              fail($sformatf(
+                   "descriptor %0d appended to an empty list with head %0d", d, n.pdata_q.head));
+            end
+            appended_order[c].push_back(d);
+            pulls[d].appended = 1;
+            n_pull_acc++;
+            if (locked[c].sched == SCH_IDLE || locked[c].sched == SCH_BLOCKED) begin
+              if (n.sched != SCH_RING) fail("idle connection with work not put on the ring");
+              wake_owed[c]++;
+            end else if (n.sched != locked[c].sched) begin
+              fail("scheduler state changed");
+            end
+          end
+        end
+      end
+
+      // Releases
+      if (rel_valid && rel_ready) begin
+        int d;
+        d = int'(rel.handle.index);
+        if (!rel_pending.exists(d)) fail($sformatf("release of %0d not expected", d));
+        else if (rel.conn != conn_t'(rel_pending[d]) || rel.handle.kind != TREQ_PULL)
+          fail("release differs");
+        rel_pending.delete(d);
+        n_rel++;
+      end
+
+      if (push_slot_ret) n_slot_ret++;
+      if (ack_valid && ack_ready) got_ack.push_back(ack);
+    end
+  end
+
+  // Timer expiries when due, and frees of appended descriptors
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (exp_valid && exp_ready) begin
+        int d;
+        d = int'(exp_in.index);
+        if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP) begin
+          pulls[d].st = P_ANSWERED;
+          pulls[d].answer = 3;
+          n_timeout++;
+        end else if (exp_in.kind == TMR_REDELIVER && pulls[d].st == P_PARKED) begin
+          xop_t o;
+          o = '{
+              Q_REDLV,
+              int'(pulls[d].meta.conn),
+              int'(pulls[d].meta.code),
+              0,
+              int'(pulls[d].meta.rsn),
+              0,
+              0,
+              0,
+              0,
+              0
+          };
+          xpend.push_back(o);
+          pulls[d].redeliveries++;
+        end
+      end
+      if (!exp_valid || exp_ready) begin
+        exp_valid <= 0;
+        for (int k = 0; k < 6; k++) begin
+          for (int d = 0; d < POOL; d++) begin
+            if (tmrs[k][d].armed && ((longint'(ts[31:0]) - tmrs[k][d].expiry) & 64'h80000000) == 0 &&
+                !exp_valid) begin
+              tmrs[k][d].armed = 0;
+              exp_valid    <= 1;
+              exp_in       <= '0;
+              exp_in.kind  <= tmr_kind_e'(k);
+              exp_in.index <= CONN_W'(d);
+              exp_in.gen   <= gen_t'(tmrs[k][d].gen);
+              k = 6;
+              break;
+            end
+          end
+        end
+      end
+      freed_valid <= 0;
+      for (int d = 0; d < POOL; d++) begin
+        if ((pulls[d].st == P_APPENDED || pulls[d].st == P_RELEASED) && $urandom_range(
+                0, 30
+            ) == 0) begin
+          freed_valid <= 1;
+          freed_desc  <= desc_t'(d);
+          if (pulls[d].st == P_APPENDED) rel_pending[d] = int'(pulls[d].meta.conn);
+          pulls[d] = empty_pull();
+          pulls[d].st = P_FREE;
+          free_descs.push_back(d);
+          break;
+        end
+      end
+    end
+  end
+
+  // Pull data acceptances for PSNs received on the data window
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!acc_valid || acc_ready) begin
+        acc_valid <= 0;
+        if (acc_on && $urandom_range(0, 99) < 4) begin
+          int c;
+          c = $urandom_range(0, NUM_CONN - 1);
+          acc_valid  <= 1;
+          acc.conn   <= conn_t'(c);
+          acc.window <= WIN_DATA;
+          acc.psn    <= seq_t'(int'(rmdl[c].c.data_base) + $urandom_range(0, 6));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  int next_id = 1;
+
+  task automatic setup(int c, bit ord);
+    word_t   w;
+    tx_ctx_t t;
+    w             = '0;
+    w.c.state     = CONN_OPEN;
+    w.c.gen       = gen_t'($urandom);
+    w.c.ordered   = ord;
+    w.c.data_win  = DWIN_W'(DATA_WIN);
+    w.c.req_win   = RWIN_W'(REQ_WIN);
+    w.c.data_base = (c % 2 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 30)) : seq_t'($urandom);
+    w.c.exp_rsn   = (c % 3 == 0) ? seq_t'(24'hFFFFFE) : seq_t'($urandom);
+    rmdl[c]       = w;
+    gens[c]       = int'(w.c.gen);
+    ordered_c[c]  = ord;
+    u_rx_store.bd_write(c, w);
+    t         = '0;
+    t.state   = CONN_OPEN;
+    t.gen     = w.c.gen;
+    t.ordered = ord;
+    t.sched   = sched_state_e'($urandom_range(0, 4));
+    u_tx_store.bd_write(c, t);
+    appended_order[c].delete();
+  endtask
+
+  task automatic send(int c, bit pull);
+    cls_t p;
+    p.id = next_id++;
+    if (!pull) n_push_sent++;
+    p.meta          = '0;
+    p.meta.conn     = conn_t'(c);
+    p.meta.pkt_type = pull ? PKT_PULL_REQ : PKT_PUSH_DATA;
+    p.meta.ordered  = ordered_c[c];
+    p.meta.rsn      = seq_t'($urandom);
+    p.meta.ulp_hdr  = {$urandom, $urandom, $urandom, $urandom};
+    p.meta.handle   = $urandom;
+    p.meta.len      = pull ? len_t'($urandom_range(1, 4000)) : len_t'($urandom_range(0, 90));
+    p.meta.t1       = {$urandom, $urandom};
+    p.meta.arrival  = $urandom;
+    if (pull) begin
+      int d;
+      d = free_descs.pop_front();
+      p.meta.desc = desc_t'(d);
+      pulls[d] = empty_pull();
+      pulls[d].st = P_CLASS;
+    end
+    adm_q.push_back(p);
+  endtask
+
+  // A wake is owed for every append to an idle or blocked connection
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tc_rsp_valid[0]) locked[int'(dut.u_pull.st_q.conn)] = tc_rsp_data_t;
+      if (wake_valid && wake_ready) begin
+        if (wake_owed[int'(wake_conn)] == 0) fail("wake-up not owed");
+        else wake_owed[int'(wake_conn)]--;
+      end
+    end
+  end
+
+  task automatic traffic(int n, int conn_lo, int conn_n, int pull_pct);
+    for (int i = 0; i < n; i++) begin
+      bit pl;
+      pl = ($urandom_range(0, 99) < pull_pct);
+      // The parser's slot credit: pushes admitted and not yet returned
+      while (adm_q.size() + cls_q.size() > 4 || free_descs.size() < 2 ||
+             (!pl && n_push_sent - n_slot_ret >= TGT_SLOTS))
+      @(posedge clk);
+      send(conn_lo + $urandom_range(0, conn_n - 1), pl);
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle(int max);
+    int n;
+    n = 0;
+    while ((adm_q.size() > 0 || cls_q.size() > 0 || exp_dlv.size() > 0 || held.size() > 0 ||
+            ans_q.size() > 0 || xpend.size() > 0 || xcommit.size() > 0 || exp_ack.size() > 0 ||
+            rel_pending.size() > 0 || busy_pulls() > 0 || acc_valid || owed_wakes() > 0) && n < max) begin
+      // The initiator resends refused requests in RSN order, which lets a
+      // parked pull on an ordered connection reach its turn
+      if (adm_q.size() == 0 && cls_q.size() == 0 && n_push_sent - n_slot_ret < TGT_SLOTS) begin
+        for (int d = 0; d < POOL; d++) begin
+          int c;
+          c = int'(pulls[d].meta.conn);
+          if (pulls[d].st == P_PARKED && ordered_c[c] && pulls[d].meta.rsn != rmdl[c].c.exp_rsn) begin
+            send(c, 0);
+            break;
+          end
+        end
+      end
+      @(posedge clk);
+      n++;
+    end
+    repeat (30) @(posedge clk);
+    if (n >= max)
+      fail($sformatf(
+           "not idle: adm %0d cls %0d dlv %0d held %0d ans %0d ops %0d/%0d acks %0d rel %0d pulls %0d",
+           adm_q.size(),
+           cls_q.size(),
+           exp_dlv.size(),
+           held.size(),
+           ans_q.size(),
+           xpend.size(),
+           xcommit.size(),
+           exp_ack.size(),
+           rel_pending.size(),
+           busy_pulls()
+           ));
+    if (n >= max) begin
+      for (int d = 0; d < POOL; d++)
+      if (pulls[d].st != P_FREE)
+        $display(
+            "  pull %0d state %0d conn %0d rsn %h redeliveries %0d, exp_rsn %h block %0d rnr_rsn %h",
+            d,
+            pulls[d].st,
+            pulls[d].meta.conn,
+            pulls[d].meta.rsn,
+            pulls[d].redeliveries,
+            rmdl[pulls[d].meta.conn].c.exp_rsn,
+            rmdl[pulls[d].meta.conn].c.rnr_block,
+            rmdl[pulls[d].meta.conn].c.rnr_rsn
+        );
+    end
+  endtask
+
+  function automatic pull_t empty_pull();
+    pull_t p;
+    p.st           = P_FREE;
+    p.meta         = '0;
+    p.answer       = 0;
+    p.addr         = '0;
+    p.len          = 0;
+    p.code         = 0;
+    p.cancel_seen  = 0;
+    p.txn_seen     = 0;
+    p.list_seen    = 0;
+    p.st_seen      = 0;
+    p.appended     = 0;
+    p.rnr_ts       = 0;
+    p.delay_us     = 0;
+    p.redeliveries = 0;
+    return p;
+  endfunction
+
+  function automatic int owed_wakes();
+    int n;
+    n = 0;
+    for (int c = 0; c < NUM_CONN; c++) n += wake_owed[c];
+    return n;
+  endfunction
+
+  function automatic int busy_pulls();
+    int n;
+    n = 0;
+    for (int d = 0; d < POOL; d++) if (pulls[d].st != P_FREE) n++;
+    return n;
+  endfunction
+
+  // Every target descriptor is on a list or has a live timer; sampled
+  // between edges, once the timer model's updates have settled
+  always @(negedge clk) begin
+    if (rst_n && cycle % 64 == 0) begin
+      for (int d = 0; d < POOL; d++) begin
+        if (pulls[d].st == P_AT_ULP && !tmrs[TMR_TGT][d].armed &&
+            !(exp_valid && int'(exp_in.index) == d))
+          fail($sformatf("descriptor %0d in state %0d with no timer", d, pulls[d].st));
+      end
+    end
+  end
+
+  task automatic check_store();
+    repeat (10) @(posedge clk);
+    for (int c = 0; c < NUM_CONN; c++) begin
+      if (word_t'(u_rx_store.mem[c]) != rmdl[c]) fail($sformatf("receive context %0d differs", c));
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 0;
+    rx_valid <= 0;
+    rsp_valid <= 0;
+    acc_valid <= 0;
+    exp_valid <= 0;
+    repeat (3) @(posedge clk);
+    adm_q.delete();
+    cls_q.delete();
+    exp_dlv.delete();
+    ans_q.delete();
+    held.delete();
+    xpend.delete();
+    xcommit.delete();
+    exp_ack.delete();
+    got_ack.delete();
+    rel_pending.delete();
+    free_descs.delete();
+    beat_i = 0;
+    for (int c = 0; c < NUM_CONN; c++) wake_owed[c] = 0;
+    n_push_sent = 1;
+    n_slot_ret  = 0;
+    n_push_ans  = 0;
+    for (int d = 0; d < POOL; d++) begin
+      pulls[d] = empty_pull();
+      pulls[d].st = P_FREE;
+      free_descs.push_back(d);
+      for (int k = 0; k < 6; k++) tmrs[k][d] = '{0, 0, 0};
+    end
+    // A push offered in the first cycle after reset
+    begin
+      cls_t p;
+      p.id = 0;
+      p.meta = '0;
+      p.meta.pkt_type = PKT_PUSH_DATA;
+      cls_q.push_back(p);
+      rx_meta <= p.meta;
+    end
+    rx_valid <= 1;
+    rx_last  <= 1;
+    rx_keep  <= '0;
+    @(posedge clk);
+    rst_n <= 1;
+    wait (u_rx_store.init_cnt >= 3);
+    @(posedge clk);
+    for (int c = 0; c < NUM_CONN; c++) setup(c, 0);
+    wait (rinit && tinit);
+    // The first push was delivered on connection 0, answer it
+    @(posedge clk);
+  endtask
+
+  initial begin
+    #(CYCLES * 2);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+
+  initial begin
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    do_reset();
+    wait_first();
+
+    // Unordered traffic, every answer kind, acceptances of pull data
+    acc_on = 1;
+    traffic(400, 0, 8, 40);
+    acc_on = 0;
+    wait_idle(40000);
+    check_store();
+    $display(
+        "unordered: push answers %0d, slot returns %0d, pull responses %0d, timeouts %0d, re-deliveries %0d, releases %0d",
+        n_push_ans, n_slot_ret, n_pull_acc, n_timeout, n_redeliver, n_rel);
+    if (n_push_ans != n_slot_ret) fail("slot returns differ from push answers");
+    if (n_pull_acc == 0 || n_timeout == 0 || n_redeliver == 0 || n_rel == 0)
+      fail("a case was not reached");
+
+    // Ordered connections: refusals rewind the expected RSN
+    for (int c = 8; c < 12; c++) setup(c, 1);
+    traffic(200, 8, 4, 40);
+    wait_idle(40000);
+    check_store();
+
+    // A connection torn down while its pull is at the ULP
+    begin
+      int st0;
+      st0 = n_stale;
+      no_answer_pct = 0;
+      send(12, 1);
+      begin
+        bit any;
+        any = 0;
+        while (!any) begin
+          for (int d = 0; d < POOL; d++) if (pulls[d].st == P_AT_ULP) any = 1;
+          @(posedge clk);
+        end
+      end
+      begin
+        tx_ctx_t t;
+        t = tx_ctx_t'(u_tx_store.mem[12]);
+        t.gen = gen_t'(t.gen + 1);
+        u_tx_store.bd_write(12, t);
+      end
+      wait_idle(20000);
+      if (n_stale == st0) fail("stale pull was not released");
+    end
+
+    // Reset in mid-operation
+    no_answer_pct = 10;
+    traffic(60, 0, 6, 50);
+    do_reset();
+    wait_first();
+    traffic(150, 0, 8, 40);
+    wait_idle(40000);
+    check_store();
+
+    if (u_rx_store.errors != 0 || u_tx_store.errors != 0) fail("store protocol errors");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  // The push offered at reset reaches the ULP with a fresh slot
+  task automatic wait_first();
+    int n;
+    n = 0;
+    while (held.size() == 0 && n < 200) begin
+      @(posedge clk);
+      n++;
+    end
+    wait_idle(5000);
+  endtask
+
+endmodule

@@ -1,0 +1,373 @@
+// =============================================================================
+// hrm_tgt_tl_ctx.sv : target layer receive context updates
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_tgt_tl_ctx
+  import hrm_pkg::*;
+  import hrm_tgt_tl_pkg::*;
+#(
+    parameter int unsigned NUM_CONN = 1024,
+    parameter int unsigned DATA_WIN = 128,
+    parameter int unsigned REQ_WIN = 32,
+    parameter int unsigned OUT_DEPTH = 8,
+    localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN,
+    localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Operations: 0 pull engine, 1 push answers, 2 pull data acceptances
+    input  logic     [2:0] op_valid_i,
+    output logic     [2:0] op_ready_o,
+    input  tctx_op_t [2:0] op_i,
+
+    output logic                   ctx_req_valid_o,
+    input  logic                   ctx_req_ready_i,
+    output ctx_op_e                ctx_req_op_o,
+    output conn_t                  ctx_req_conn_o,
+    output logic    [RX_CTX_W-1:0] ctx_req_wdata_o,
+    input  logic                   ctx_rsp_valid_i,
+    input  logic    [RX_CTX_W-1:0] ctx_rsp_data_i,
+    output logic                   ctx_wr_valid_o,
+    output conn_t                  ctx_wr_conn_o,
+    output logic    [RX_CTX_W-1:0] ctx_wr_data_o,
+
+    // Acknowledgment requests, room guaranteed by the caller's count
+    input  logic     [ROOM_W-1:0] ack_room_i,
+    output logic                  ack_valid_o,
+    output ack_req_t              ack_o,
+
+    // Result of a pull engine operation
+    output logic res_valid_o,
+    output logic res_gen_ok_o,
+    output logic res_go_o
+);
+
+  localparam int unsigned DIDX_W = $clog2(DATA_WIN);
+  localparam int unsigned INFL = 8;
+  localparam int unsigned IF_W = $clog2(INFL + 1);
+
+  typedef struct packed {
+    rx_ctx_t             c;
+    logic [REQ_WIN-1:0]  req;
+    logic [DATA_WIN-1:0] ack;
+    logic [DATA_WIN-1:0] rx;
+  } word_t;
+
+  // ===========================================================================
+  // Issue, one source per cycle, the choice held while the store waits
+  // ===========================================================================
+
+  logic [2:0] grant, sel, held_q;
+  logic held_valid_q, issue, room_ok;
+  logic [IF_W-1:0] infl_q;
+  logic s1_valid_q, s2_valid_q;
+  tctx_op_t op_d;
+
+  hrm_rr_arb #(
+      .N(3)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (op_valid_i),
+      .advance_i(issue),
+      .grant_o  (grant)
+  );
+
+  assign sel             = held_valid_q ? held_q : grant;
+  assign op_d            = sel[0] ? op_i[0] : (sel[1] ? op_i[1] : op_i[2]);
+  assign room_ok         = ((IF_W + 1)'(infl_q) < (IF_W + 1)'(ack_room_i));
+
+  assign ctx_req_valid_o = (sel != '0) && room_ok;
+  assign ctx_req_op_o    = CTX_RMW;
+  assign ctx_req_conn_o  = op_d.conn;
+  assign ctx_req_wdata_o = '0;
+  assign issue           = ctx_req_valid_o && ctx_req_ready_i;
+  assign op_ready_o      = issue ? sel : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_q       <= '0;
+      infl_q       <= '0;
+    end else begin
+      held_valid_q <= ctx_req_valid_o && !ctx_req_ready_i;
+      held_q       <= sel;
+      infl_q       <= infl_q + IF_W'(issue) - IF_W'(s1_valid_q);
+    end
+  end
+
+  logic oq_valid, oq_ready;
+  tctx_op_t op;
+  logic [$clog2(INFL+1)-1:0] unused_oq_level;
+
+  hrm_fifo #(
+      .DEPTH(INFL),
+      .WIDTH($bits(tctx_op_t))
+  ) u_op_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue),
+      .in_ready_o (oq_ready),
+      .in_data_i  (op_d),
+      .out_valid_o(oq_valid),
+      .out_ready_i(ctx_rsp_valid_i),
+      .out_data_o (op),
+      .count_o    (unused_oq_level)
+  );
+
+  conn_t                fwd_conn;
+  logic  [RX_CTX_W-1:0] fwd_data;
+
+  hrm_rx_ctx_fwd #(
+      .WIDTH(RX_CTX_W),
+      .HIST (4),
+      .OUTST(INFL)
+  ) u_fwd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_fire_i (issue),
+      .req_conn_i (ctx_req_conn_o),
+      .rsp_valid_i(ctx_rsp_valid_i),
+      .rsp_data_i (ctx_rsp_data_i),
+      .wr_valid_i (ctx_wr_valid_o),
+      .wr_conn_i  (ctx_wr_conn_o),
+      .wr_data_i  (ctx_wr_data_o),
+      .rsp_conn_o (fwd_conn),
+      .rsp_data_o (fwd_data)
+  );
+
+  // ===========================================================================
+  // Stage 0: decide on the response
+  // ===========================================================================
+
+  conn_t s1_conn_q, s2_conn_q;
+  word_t s1_word_q, s2_word_q;
+  word_t w, nw;
+  logic gap1;
+
+  always_comb begin
+    gap1 = 1'b0;
+    if (s1_valid_q && (s1_conn_q == op.conn)) begin
+      w    = s1_word_q;
+      gap1 = 1'b1;
+    end else if (s2_valid_q && (s2_conn_q == op.conn)) begin
+      w = s2_word_q;
+    end else begin
+      w = word_t'(fwd_data);
+    end
+  end
+
+  logic [DWIN_W-1:0] eff_dwin;
+  seq_t              off;
+  logic in_win, rx_bit, ack_bit, open_ok, gen_ok, ordered;
+  logic [DIDX_W-1:0] idx;
+  logic [       7:0] cnt_next;
+  logic              thr_hit;
+
+  assign eff_dwin = ((w.c.data_win == '0) || (w.c.data_win > DWIN_W'(DATA_WIN))) ?
+                    DWIN_W'(DATA_WIN) : w.c.data_win;
+  assign off = op.psn - w.c.data_base;
+  assign in_win = !off[SEQ_W-1] && (off < SEQ_W'(eff_dwin));
+  assign idx = op.psn[DIDX_W-1:0];
+  assign rx_bit = w.rx[idx];
+  assign ack_bit = w.ack[idx];
+  assign open_ok = (w.c.state == CONN_OPEN);
+  assign gen_ok = open_ok && (w.c.gen == op.gen);
+  assign ordered = w.c.ordered;
+  assign cnt_next = (w.c.ack_count == 8'hFF) ? 8'hFF : (w.c.ack_count + 8'd1);
+  assign thr_hit = (cnt_next >= ((cfg_i.ack_count_thr == '0) ? 8'd1 : cfg_i.ack_count_thr));
+
+  logic wr, adv, ack_v, res_go;
+  ack_req_t ack;
+
+  always_comb begin
+    nw           = w;
+    wr           = 1'b0;
+    adv          = 1'b0;
+    ack_v        = 1'b0;
+    res_go       = 1'b0;
+
+    ack          = '0;
+    ack.conn     = op.conn;
+    ack.reason   = AR_ARM;
+    ack.window   = WIN_DATA;
+    ack.psn      = op.psn;
+    ack.rsn      = op.rsn;
+    ack.handle   = op.handle;
+    ack.code     = op.code;
+    ack.retry_ns = op.retry_ns;
+
+    unique case (op.op)
+      TOP_PUSH_ACC, TOP_ACC: begin
+        if (((op.op == TOP_ACC) ? open_ok : gen_ok) && in_win && rx_bit && !ack_bit) begin
+          wr             = 1'b1;
+          adv            = 1'b1;
+          nw.ack[idx]    = 1'b1;
+          nw.c.ack_count = cnt_next;
+          ack_v          = thr_hit || (w.c.ack_count == '0);
+          ack.reason     = thr_hit ? AR_THRESHOLD : AR_ARM;
+          if (op.op == TOP_PUSH_ACC) begin
+            nw.c.echo_t1      = op.t1;
+            nw.c.echo_psn     = op.psn;
+            nw.c.echo_arrival = op.arrival;
+          end
+        end
+      end
+      TOP_PUSH_RNR, TOP_PULL_RNR: begin
+        if (gen_ok) begin
+          if ((op.op == TOP_PUSH_RNR) && in_win && rx_bit && !ack_bit) begin
+            wr         = 1'b1;
+            nw.rx[idx] = 1'b0;
+          end
+          // Later RSNs are refused until this one is delivered again
+          if (ordered) begin
+            wr = wr || !w.c.rnr_block || seq_lt(op.rsn, w.c.exp_rsn) || seq_lt(op.rsn, w.c.rnr_rsn);
+            nw.c.rnr_block = 1'b1;
+            if (seq_lt(op.rsn, w.c.exp_rsn)) nw.c.exp_rsn = op.rsn;
+            if (!w.c.rnr_block || seq_lt(op.rsn, w.c.rnr_rsn)) nw.c.rnr_rsn = op.rsn;
+          end
+          ack_v         = (op.op == TOP_PUSH_RNR);
+          ack.reason    = AR_NACK;
+          ack.nack_kind = NACK_RNR;
+        end
+      end
+      TOP_PUSH_CIE: begin
+        ack_v         = gen_ok;
+        ack.reason    = AR_NACK;
+        ack.nack_kind = NACK_CIE;
+        ack.retry_ns  = '0;
+      end
+      TOP_REDLV: begin
+        res_go = gen_ok && (!ordered || (op.rsn == w.c.exp_rsn));
+        if (res_go && ordered) begin
+          wr           = 1'b1;
+          nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
+          if (w.c.rnr_block && (w.c.rnr_rsn == op.rsn)) nw.c.rnr_block = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Run length with this update's ack bit assumed set
+  logic [DATA_WIN-1:0] hyp_ack, clr;
+  logic [DIDX_W-1:0] pos;
+  logic carry, unused_adv;
+
+  always_comb begin
+    hyp_ack      = w.ack;
+    hyp_ack[idx] = 1'b1;
+  end
+
+  hrm_win_advance #(
+      .WIN(DATA_WIN)
+  ) u_adv (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (hyp_ack),
+      .start_i(w.c.data_base[DIDX_W-1:0]),
+      .pos_o  (pos),
+      .carry_o(carry),
+      .adv_o  (unused_adv),
+      .clear_o(clr)
+  );
+
+  // ===========================================================================
+  // Stage 1: finish the advance, hand on results
+  // ===========================================================================
+
+  logic s1_wr_q, s1_adv_q, s1_gap1_q, s1_ack_v_q, s1_res_q, s1_gen_ok_q, s1_go_q;
+  ack_req_t s1_ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s1_wr_q     <= 1'b0;
+      s1_adv_q    <= 1'b0;
+      s1_gap1_q   <= 1'b0;
+      s1_ack_v_q  <= 1'b0;
+      s1_res_q    <= 1'b0;
+      s1_gen_ok_q <= 1'b0;
+      s1_go_q     <= 1'b0;
+      s1_conn_q   <= '0;
+    end else begin
+      s1_valid_q  <= ctx_rsp_valid_i;
+      s1_wr_q     <= ctx_rsp_valid_i && wr;
+      s1_adv_q    <= ctx_rsp_valid_i && adv;
+      s1_gap1_q   <= ctx_rsp_valid_i && gap1;
+      s1_ack_v_q  <= ctx_rsp_valid_i && ack_v;
+      s1_res_q    <= ctx_rsp_valid_i && ((op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR));
+      s1_gen_ok_q <= gen_ok;
+      s1_go_q     <= res_go;
+      s1_conn_q   <= op.conn;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_word_q <= nw;
+    s1_ack_q  <= ack;
+  end
+
+  word_t fin;
+  logic [DATA_WIN-1:0] eff_clr, s2_clr_q;
+
+  always_comb begin
+    fin     = s1_word_q;
+    eff_clr = '0;
+    if (s1_adv_q) begin
+      fin.c.data_base = {s1_word_q.c.data_base[SEQ_W-1:DIDX_W] + (SEQ_W - DIDX_W)'(carry), pos};
+      eff_clr         = clr;
+    end else if (s1_gap1_q) begin
+      fin.c.data_base = s2_word_q.c.data_base;
+      eff_clr         = s2_clr_q;
+    end
+    fin.ack = s1_word_q.ack & ~eff_clr;
+    fin.rx  = s1_word_q.rx & ~eff_clr;
+  end
+
+  assign ack_valid_o  = s1_ack_v_q;
+  assign ack_o        = s1_ack_q;
+  assign res_valid_o  = s1_res_q;
+  assign res_gen_ok_o = s1_gen_ok_q;
+  assign res_go_o     = s1_go_q;
+
+  // ===========================================================================
+  // Stage 2: write-back
+  // ===========================================================================
+
+  logic s2_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_wr_q    <= 1'b0;
+      s2_conn_q  <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_wr_q    <= s1_wr_q;
+      s2_conn_q  <= s1_conn_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_word_q <= fin;
+    s2_clr_q  <= eff_clr;
+  end
+
+  assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
+  assign ctx_wr_conn_o  = s2_conn_q;
+  assign ctx_wr_data_o  = s2_word_q;
+
+  `HRM_ASSERT(a_op_room, issue |-> oq_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> oq_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_fwd_conn, ctx_rsp_valid_i |-> (fwd_conn == op.conn), clk_i, rst_ni)
+  `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
+  `HRM_ASSERT(a_conn_range, issue |-> ((CONN_W + 1)'(ctx_req_conn_o) < (CONN_W + 1)'(NUM_CONN)),
+              clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, ctx_req_conn_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,51 @@
+// =============================================================================
+// hrm_tgt_tl_pkg.sv : target transaction layer internal types
+// =============================================================================
+
+package hrm_tgt_tl_pkg;
+
+  import hrm_pkg::*;
+
+  // Receive context operations of the target layer
+  typedef enum logic [2:0] {
+    TOP_PUSH_ACC = 3'd0,  // ULP accepted a push
+    TOP_PUSH_RNR = 3'd1,  // ULP not ready for a push
+    TOP_PUSH_CIE = 3'd2,  // ULP completed a push in error
+    TOP_ACC      = 3'd3,  // initiator layer took pull data
+    TOP_PULL_RNR = 3'd4,  // ULP not ready for a pull, ordered connection
+    TOP_REDLV    = 3'd5   // may a parked pull go out again
+  } tctx_op_e;
+
+  typedef struct packed {
+    tctx_op_e    op;
+    conn_t       conn;
+    gen_t        gen;
+    seq_t        psn;
+    seq_t        rsn;
+    logic [31:0] handle;
+    logic [63:0] t1;
+    time_t       arrival;
+    logic [7:0]  code;
+    logic [31:0] retry_ns;
+  } tctx_op_t;
+
+  // A push delivered to the ULP and not yet answered
+  typedef struct packed {
+    conn_t       conn;
+    gen_t        gen;
+    logic        ordered;
+    seq_t        psn;
+    seq_t        rsn;
+    logic [31:0] handle;
+    logic [63:0] t1;
+    time_t       arrival;
+  } slot_t;
+
+  // Target pull descriptor state
+  typedef enum logic [1:0] {
+    DS_NONE   = 2'd0,
+    DS_AT_ULP = 2'd1,  // delivered, waiting for the answer
+    DS_PARKED = 2'd2   // refused, waiting to go out again
+  } dstate_e;
+
+endpackage
