@@ -7,62 +7,528 @@
 module hrm_ack_gen
   import hrm_pkg::*;
 #(
-  parameter int unsigned NUM_CONN  = 1024,
-  parameter int unsigned DATA_WIN  = 128,
-  parameter int unsigned REQ_WIN   = 32,
-  localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN
+    parameter  int unsigned NUM_CONN = 1024,
+    parameter  int unsigned DATA_WIN = 128,
+    parameter  int unsigned REQ_WIN  = 32,
+    localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  cfg_t                    cfg_i,
-  input  logic [TS_W-1:0]         ts_i,
+    input logic            clk_i,
+    input logic            rst_ni,
+    input cfg_t            cfg_i,
+    input logic [TS_W-1:0] ts_i,
 
-  // Requests: 0 rx_parse, 1 tgt_tl
-  input  logic     [1:0]          req_valid_i,
-  output logic     [1:0]          req_ready_o,
-  input  ack_req_t [1:0]          req_i,
+    // Requests: 0 rx_parse, 1 tgt_tl
+    input  logic     [1:0] req_valid_i,
+    output logic     [1:0] req_ready_o,
+    input  ack_req_t [1:0] req_i,
 
-  // rx_ctx client
-  output logic                    ctx_req_valid_o,
-  input  logic                    ctx_req_ready_i,
-  output ctx_op_e                 ctx_req_op_o,
-  output conn_t                   ctx_req_conn_o,
-  output logic [RX_CTX_W-1:0]     ctx_req_wdata_o,
-  input  logic                    ctx_rsp_valid_i,
-  input  logic [RX_CTX_W-1:0]     ctx_rsp_data_i,
-  output logic                    ctx_wr_valid_o,
-  output conn_t                   ctx_wr_conn_o,
-  output logic [RX_CTX_W-1:0]     ctx_wr_data_o,
+    // rx_ctx client
+    output logic                   ctx_req_valid_o,
+    input  logic                   ctx_req_ready_i,
+    output ctx_op_e                ctx_req_op_o,
+    output conn_t                  ctx_req_conn_o,
+    output logic    [RX_CTX_W-1:0] ctx_req_wdata_o,
+    input  logic                   ctx_rsp_valid_i,
+    input  logic    [RX_CTX_W-1:0] ctx_rsp_data_i,
+    output logic                   ctx_wr_valid_o,
+    output conn_t                  ctx_wr_conn_o,
+    output logic    [RX_CTX_W-1:0] ctx_wr_data_o,
 
-  // Coalescing timers
-  output logic                    tmr_valid_o,
-  input  logic                    tmr_ready_i,
-  output tmr_cmd_t                tmr_cmd_o,
-  input  logic                    exp_valid_i,
-  output logic                    exp_ready_o,
-  input  tmr_exp_t                exp_i,
+    // Coalescing timers
+    output logic     tmr_valid_o,
+    input  logic     tmr_ready_i,
+    output tmr_cmd_t tmr_cmd_o,
+    input  logic     exp_valid_i,
+    output logic     exp_ready_o,
+    input  tmr_exp_t exp_i,
 
-  // Control packets to the formatter
-  output logic                    pkt_valid_o,
-  input  logic                    pkt_ready_i,
-  output ctrl_pkt_t               pkt_o,
+    // Control packets to the formatter
+    output logic      pkt_valid_o,
+    input  logic      pkt_ready_i,
+    output ctrl_pkt_t pkt_o,
 
-  output logic [ST_NUM-1:0]       stat_inc_o
+    output logic [ST_NUM-1:0] stat_inc_o
 );
 
-  assign req_ready_o     = '0;
-  assign ctx_req_valid_o = 1'b0;
-  assign ctx_req_op_o    = CTX_READ;
-  assign ctx_req_conn_o  = '0;
+  localparam int unsigned DIDX_W = $clog2(DATA_WIN);
+  localparam int unsigned RIDX_W = $clog2(REQ_WIN);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned INFL = 8;
+  localparam int unsigned IF_W = $clog2(INFL + 1);
+  localparam int unsigned OC_W = $clog2(OUT_DEPTH + 1);
+
+  typedef struct packed {
+    rx_ctx_t             c;
+    logic [REQ_WIN-1:0]  req;
+    logic [DATA_WIN-1:0] ack;
+    logic [DATA_WIN-1:0] rx;
+  } word_t;
+
+  typedef enum logic [1:0] {
+    OP_ACK   = 2'd0,  // threshold or immediate
+    OP_TIMER = 2'd1,  // coalescing timer expired
+    OP_NACK  = 2'd2
+  } op_e;
+
+  typedef struct packed {
+    op_e      op;
+    logic     limited;  // an admission refusal, subject to the rate limit
+    ack_req_t req;
+  } op_t;
+
+  time_t now;
+  assign now = ts_i[TIME_W-1:0];
+
+  // Inputs are refused in reset and until the first edge after it
+  logic running_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Intake: timer arms go straight out, the rest need the context
+  // ===========================================================================
+
+  logic     [1:0] is_arm;
+  logic     [1:0] arm_fire;
+  logic           tq_ready;
+  tmr_cmd_t       arm_cmd;
+  logic     [1:0] unused_tq_level;
+
+  assign is_arm[0]   = running_q && req_valid_i[0] && (req_i[0].reason == AR_ARM);
+  assign is_arm[1]   = running_q && req_valid_i[1] && (req_i[1].reason == AR_ARM);
+
+  // One arm per cycle, port 0 first
+  assign arm_fire[0] = is_arm[0] && tq_ready;
+  assign arm_fire[1] = is_arm[1] && tq_ready && !is_arm[0];
+
+  always_comb begin
+    arm_cmd        = '0;
+    arm_cmd.op     = TMR_ARM;
+    arm_cmd.kind   = TMR_ACK;
+    arm_cmd.index  = CONN_W'(is_arm[0] ? req_i[0].conn : req_i[1].conn);
+    arm_cmd.gen    = '0;
+    arm_cmd.expiry = now + cfg_i.ack_delay_ns;
+  end
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(tmr_cmd_t))
+  ) u_tmr_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (|arm_fire),
+      .in_ready_o (tq_ready),
+      .in_data_i  (arm_cmd),
+      .out_valid_o(tmr_valid_o),
+      .out_ready_i(tmr_ready_i),
+      .out_data_o (tmr_cmd_o),
+      .count_o    (unused_tq_level)
+  );
+
+  // Round robin over port 0, port 1 and timer expiries. A request is taken
+  // in the cycle the store takes its context request, and the choice is
+  // held while the store waits.
+  logic [2:0] cand, grant, sel, held_q;
+  logic held_valid_q, issue;
+  op_t  op_d;
+  logic exp_ack;
+
+  assign exp_ack = exp_valid_i && (exp_i.kind == TMR_ACK);
+  assign cand    = running_q ? {exp_valid_i, req_valid_i[1] && !is_arm[1], req_valid_i[0] && !is_arm[0]}
+                          : '0;
+
+  hrm_rr_arb #(
+      .N(3)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (cand),
+      .advance_i(issue),
+      .grant_o  (grant)
+  );
+
+  assign sel = held_valid_q ? held_q : grant;
+
+  always_comb begin
+    op_d = '0;
+    if (sel[2]) begin
+      op_d.op         = OP_TIMER;
+      op_d.req.conn   = conn_t'(exp_i.index);
+      op_d.req.reason = AR_TIMER;
+    end else begin
+      op_d.req     = sel[1] ? req_i[1] : req_i[0];
+      op_d.op      = (op_d.req.reason == AR_NACK) ? OP_NACK : OP_ACK;
+      // Only the parser's admission refusals are rate limited
+      op_d.limited = sel[0];
+    end
+  end
+
+  // ===========================================================================
+  // Context request, with room downstream for every packet in flight
+  // ===========================================================================
+
+  logic oq_in_valid, oq_in_ready;
+  ctrl_pkt_t            oq_in;
+  logic      [OC_W-1:0] oq_count;
+  logic      [IF_W-1:0] infl_q;
+  logic s0_valid, s1_valid_q, s2_valid_q;
+  logic room_ok;
+
+  assign room_ok         = (OC_W + 1)'(oq_count) + (OC_W + 1)'(infl_q) < (OC_W + 1)'(OUT_DEPTH);
+  assign ctx_req_valid_o = (sel != '0) && room_ok;
+  assign ctx_req_op_o    = CTX_RMW;
+  assign ctx_req_conn_o  = op_d.req.conn;
   assign ctx_req_wdata_o = '0;
-  assign ctx_wr_valid_o  = 1'b0;
-  assign ctx_wr_conn_o   = '0;
-  assign ctx_wr_data_o   = '0;
-  assign tmr_valid_o     = 1'b0;
-  assign tmr_cmd_o       = '0;
-  assign exp_ready_o     = 1'b0;
-  assign pkt_valid_o     = 1'b0;
-  assign pkt_o           = '0;
-  assign stat_inc_o      = '0;
+  assign issue           = ctx_req_valid_o && ctx_req_ready_i;
+
+  assign req_ready_o[0]  = arm_fire[0] || (issue && sel[0]);
+  assign req_ready_o[1]  = arm_fire[1] || (issue && sel[1]);
+  assign exp_ready_o     = issue && sel[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_q       <= '0;
+      infl_q       <= '0;
+    end else begin
+      held_valid_q <= ctx_req_valid_o && !ctx_req_ready_i;
+      held_q       <= sel;
+      infl_q       <= infl_q + IF_W'(issue) - IF_W'(s2_valid_q);
+    end
+  end
+
+  // Operations in flight, in request order
+  logic opq_valid;
+  op_t opq_head;
+  logic opq_ready;
+  logic [$clog2(INFL+1)-1:0] unused_opq_level;
+
+  hrm_fifo #(
+      .DEPTH(INFL),
+      .WIDTH($bits(op_t))
+  ) u_op_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (issue),
+      .in_ready_o (opq_ready),
+      .in_data_i  (op_d),
+      .out_valid_o(opq_valid),
+      .out_ready_i(ctx_rsp_valid_i),
+      .out_data_o (opq_head),
+      .count_o    (unused_opq_level)
+  );
+
+  conn_t                fwd_conn;
+  logic  [RX_CTX_W-1:0] fwd_data;
+
+  hrm_rx_ctx_fwd #(
+      .WIDTH(RX_CTX_W),
+      .HIST (4),
+      .OUTST(INFL)
+  ) u_fwd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_fire_i (issue),
+      .req_conn_i (ctx_req_conn_o),
+      .rsp_valid_i(ctx_rsp_valid_i),
+      .rsp_data_i (ctx_rsp_data_i),
+      .wr_valid_i (ctx_wr_valid_o),
+      .wr_conn_i  (ctx_wr_conn_o),
+      .wr_data_i  (ctx_wr_data_o),
+      .rsp_conn_o (fwd_conn),
+      .rsp_data_o (fwd_data)
+  );
+
+  // ===========================================================================
+  // Stage 0: read the state, reset the count
+  // ===========================================================================
+
+  conn_t s1_conn_q, s2_conn_q;
+  word_t s1_word_q, s2_word_q;
+  word_t w, nw;
+  logic gap1;
+  op_t  op;
+  logic send_ack, is_nack, open_ok;
+  time_t d_oos, d_nack;
+
+  assign s0_valid = ctx_rsp_valid_i;
+  assign op       = opq_head;
+
+  always_comb begin
+    gap1 = 1'b0;
+    if (s1_valid_q && (s1_conn_q == op.req.conn)) begin
+      w    = s1_word_q;
+      gap1 = 1'b1;
+    end else if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
+      w = s2_word_q;
+    end else begin
+      w = word_t'(fwd_data);
+    end
+  end
+
+  assign open_ok  = (w.c.state == CONN_OPEN);
+  assign is_nack  = (op.op == OP_NACK);
+  assign send_ack = !is_nack && open_ok && ((op.op == OP_ACK) || (w.c.ack_count != '0));
+  assign d_oos    = now - w.c.last_oos;
+  assign d_nack   = now - w.c.last_nack;
+
+  always_comb begin
+    nw = w;
+    if (send_ack) begin
+      nw.c.ack_count = '0;
+      nw.c.ack_due   = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: NACK rate limit, final context; bitmap alignment starts
+  // ===========================================================================
+
+  logic s1_send_ack_q, s1_nack_q, s1_wr_ack_q, s1_gap1_q, s1_closed_q;
+  op_t s1_op_q;
+  time_t s1_d_oos_q, s1_d_nack_q, s1_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q    <= 1'b0;
+      s1_send_ack_q <= 1'b0;
+      s1_nack_q     <= 1'b0;
+      s1_wr_ack_q   <= 1'b0;
+      s1_gap1_q     <= 1'b0;
+      s1_closed_q   <= 1'b0;
+      s1_conn_q     <= '0;
+    end else begin
+      s1_valid_q    <= s0_valid;
+      s1_send_ack_q <= s0_valid && send_ack;
+      s1_nack_q     <= s0_valid && is_nack;
+      s1_wr_ack_q   <= s0_valid && send_ack && ((w.c.ack_count != '0) || w.c.ack_due);
+      s1_gap1_q     <= s0_valid && gap1;
+      s1_closed_q   <= (w.c.state == CONN_CLOSED);
+      s1_conn_q     <= op.req.conn;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_word_q   <= nw;
+    s1_op_q     <= op;
+    s1_d_oos_q  <= d_oos;
+    s1_d_nack_q <= d_nack;
+    s1_now_q    <= now;
+  end
+
+  // A stamp made by the update one cycle ahead is less than a cycle old
+  logic s2_stamp_oos_q, s2_stamp_nack_q;
+  logic kind_oos, kind_rn, stamp_oos, stamp_nack, send_nack;
+  time_t eff_d_oos, eff_d_nack;
+  word_t fin;
+
+  assign kind_oos = (s1_op_q.req.nack_kind == NACK_OOS);
+  assign kind_rn    = s1_op_q.limited && ((s1_op_q.req.nack_kind == NACK_RNR) ||
+                                          (s1_op_q.req.nack_kind == NACK_RESOURCE));
+  assign eff_d_oos = (s1_gap1_q && s2_stamp_oos_q) ? '0 : s1_d_oos_q;
+  assign eff_d_nack = (s1_gap1_q && s2_stamp_nack_q) ? '0 : s1_d_nack_q;
+  assign stamp_oos = s1_nack_q && !s1_closed_q && kind_oos && (eff_d_oos >= cfg_i.oos_interval_ns);
+  assign stamp_nack = s1_nack_q && !s1_closed_q && kind_rn &&
+                      (eff_d_nack >= cfg_i.nack_interval_ns);
+  assign send_nack  = s1_nack_q && !s1_closed_q &&
+                      (kind_oos ? stamp_oos : (kind_rn ? stamp_nack : 1'b1));
+
+  always_comb begin
+    fin = s1_word_q;
+    if (s1_gap1_q) begin
+      fin.c.last_oos  = s2_word_q.c.last_oos;
+      fin.c.last_nack = s2_word_q.c.last_nack;
+    end
+    if (stamp_oos) fin.c.last_oos = s1_now_q;
+    if (stamp_nack) fin.c.last_nack = s1_now_q;
+  end
+
+  // Acknowledgment fields and the first alignment step
+  localparam int unsigned DBM = EACK_DATA_BM;
+  localparam int unsigned RBM = EACK_REQ_BM;
+  localparam int unsigned DREP = (DATA_WIN - 1 + DBM + DATA_WIN - 1) / DATA_WIN;
+  localparam int unsigned RREP = (REQ_WIN - 1 + RBM + REQ_WIN - 1) / REQ_WIN;
+  localparam int unsigned STEP = 16;
+  localparam int unsigned DXW = DATA_WIN * DREP;
+  localparam int unsigned RXW = REQ_WIN * RREP;
+
+  logic [DIDX_W-1:0] dsh;
+  logic [RIDX_W-1:0] rsh;
+  logic [DXW-1:0] ext_ack, ext_rx;
+  logic [RXW-1:0] ext_req;
+  logic [DBM+STEP-1:0] c_ack, c_rx;
+  logic [RBM+STEP-1:0] c_req;
+  logic                gap;
+  logic [DATA_WIN-1:0] base_bit;
+
+  assign dsh = s1_word_q.c.data_base[DIDX_W-1:0] + 1'b1;
+  assign rsh = s1_word_q.c.req_base[RIDX_W-1:0] + 1'b1;
+  assign ext_ack = {DREP{s1_word_q.ack}};
+  assign ext_rx = {DREP{s1_word_q.rx}};
+  assign ext_req = {RREP{s1_word_q.req}};
+
+  // Coarse step: multiples of STEP
+  assign c_ack = (DBM + STEP)'(ext_ack >> (dsh & ~DIDX_W'(STEP - 1)));
+  assign c_rx = (DBM + STEP)'(ext_rx >> (dsh & ~DIDX_W'(STEP - 1)));
+  assign c_req = (RBM + STEP)'(ext_req >> (rsh & ~RIDX_W'(STEP - 1)));
+
+  // A gap is any PSN received beyond the cumulative point
+  always_comb begin
+    base_bit = '0;
+    base_bit[s1_word_q.c.data_base[DIDX_W-1:0]] = 1'b1;
+  end
+  assign gap = ((s1_word_q.rx & ~base_bit) != '0) || (s1_word_q.req != '0);
+
+  // ===========================================================================
+  // Stage 2: write-back; alignment finished and the packet built
+  // ===========================================================================
+
+  logic s2_send_ack_q, s2_send_nack_q, s2_wr_q, s2_gap_q;
+  op_t s2_op_q;
+  logic [DBM+STEP-1:0] s2_c_ack_q, s2_c_rx_q;
+  logic [RBM+STEP-1:0] s2_c_req_q;
+  logic [$clog2(STEP)-1:0] s2_dfine_q, s2_rfine_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q      <= 1'b0;
+      s2_send_ack_q   <= 1'b0;
+      s2_send_nack_q  <= 1'b0;
+      s2_wr_q         <= 1'b0;
+      s2_stamp_oos_q  <= 1'b0;
+      s2_stamp_nack_q <= 1'b0;
+      s2_conn_q       <= '0;
+    end else begin
+      s2_valid_q      <= s1_valid_q;
+      s2_send_ack_q   <= s1_send_ack_q;
+      s2_send_nack_q  <= send_nack;
+      s2_wr_q         <= s1_wr_ack_q || stamp_oos || stamp_nack;
+      s2_stamp_oos_q  <= stamp_oos;
+      s2_stamp_nack_q <= stamp_nack;
+      s2_conn_q       <= s1_conn_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_word_q  <= fin;
+    s2_op_q    <= s1_op_q;
+    s2_gap_q   <= gap;
+    s2_c_ack_q <= c_ack;
+    s2_c_rx_q  <= c_rx;
+    s2_c_req_q <= c_req;
+    s2_dfine_q <= $clog2(STEP)'(dsh);
+    s2_rfine_q <= $clog2(STEP)'(rsh);
+  end
+
+  assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
+  assign ctx_wr_conn_o  = s2_conn_q;
+  assign ctx_wr_data_o  = s2_word_q;
+
+  // Fine step, then clear bits past the window
+  logic [DBM-1:0] bm_ack, bm_rx;
+  logic [RBM-1:0] bm_req;
+
+  always_comb begin
+    bm_ack = DBM'(s2_c_ack_q >> s2_dfine_q);
+    bm_rx  = DBM'(s2_c_rx_q >> s2_dfine_q);
+    bm_req = RBM'(s2_c_req_q >> s2_rfine_q);
+    for (int unsigned i = 0; i < DBM; i++) begin
+      if (i + 1 >= DATA_WIN) begin
+        bm_ack[i] = 1'b0;
+        bm_rx[i]  = 1'b0;
+      end
+    end
+    for (int unsigned i = 0; i < RBM; i++) begin
+      if (i + 1 >= REQ_WIN) bm_req[i] = 1'b0;
+    end
+  end
+
+  hdr_ack_t  hack;
+  hdr_eack_t heack;
+  hdr_nack_t hnack;
+
+  always_comb begin
+    hack               = '0;
+    hack.dst_cid       = s2_word_q.c.remote_cid;
+    hack.pkt_type      = s2_gap_q ? PKT_EACK : PKT_BACK;
+    hack.data_cum      = s2_word_q.c.data_base;
+    hack.req_cum       = s2_word_q.c.req_base;
+    hack.echo_t1       = s2_word_q.c.echo_t1;
+    hack.echo_psn      = s2_word_q.c.echo_psn;
+    hack.hold_ns       = '0;
+
+    heack              = '0;
+    heack.ack          = hack;
+    heack.data_ack     = bm_ack;
+    heack.data_rx      = bm_rx;
+    heack.req_rx       = bm_req;
+
+    hnack              = '0;
+    hnack.dst_cid      = s2_word_q.c.remote_cid;
+    hnack.pkt_type     = PKT_NACK;
+    hnack.flags.window = s2_op_q.req.window;
+    hnack.kind         = s2_op_q.req.nack_kind;
+    hnack.code         = s2_op_q.req.code;
+    hnack.psn          = s2_op_q.req.psn;
+    hnack.rsn          = s2_op_q.req.rsn;
+    hnack.retry_ns     = s2_op_q.req.retry_ns;
+    hnack.handle       = s2_op_q.req.handle;
+  end
+
+  always_comb begin
+    oq_in      = '0;
+    oq_in.conn = s2_conn_q;
+    if (s2_send_nack_q) begin
+      oq_in.pkt_type = PKT_NACK;
+      oq_in.hdr      = (HDR_EACK_B * 8)'(hnack);
+    end else begin
+      oq_in.pkt_type = hack.pkt_type;
+      oq_in.hdr      = s2_gap_q ? heack : (HDR_EACK_B * 8)'(hack);
+      oq_in.hold_fix = 1'b1;
+      oq_in.arrival  = s2_word_q.c.echo_arrival;
+    end
+  end
+
+  assign oq_in_valid = s2_valid_q && (s2_send_ack_q || s2_send_nack_q);
+
+  logic [OC_W-1:0] oq_level;
+  hrm_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH($bits(ctrl_pkt_t))
+  ) u_out_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (oq_in_valid),
+      .in_ready_o (oq_in_ready),
+      .in_data_i  (oq_in),
+      .out_valid_o(pkt_valid_o),
+      .out_ready_i(pkt_ready_i),
+      .out_data_o (pkt_o),
+      .count_o    (oq_level)
+  );
+
+  assign oq_count = oq_level;
+
+  always_comb begin
+    stat_inc_o             = '0;
+    stat_inc_o[ST_ACK_TX]  = oq_in_valid && s2_send_ack_q;
+    stat_inc_o[ST_NACK_TX] = oq_in_valid && s2_send_nack_q;
+  end
+
+  `HRM_ASSERT(a_out_room, oq_in_valid |-> oq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_op_room, issue |-> opq_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> opq_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_fwd_conn, ctx_rsp_valid_i |-> (fwd_conn == opq_head.req.conn), clk_i, rst_ni)
+  `HRM_ASSERT(a_exp_kind, exp_valid_i |-> exp_ack, clk_i, rst_ni)
+  `HRM_ASSERT(a_conn_range, issue |-> ((CONN_W + 1)'(ctx_req_conn_o) < (CONN_W + 1)'(NUM_CONN)),
+              clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_pkt, pkt_valid_o, pkt_ready_i, pkt_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_cmd_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, ctx_req_conn_o, clk_i, rst_ni)
 
 endmodule

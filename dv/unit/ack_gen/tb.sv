@@ -1,0 +1,543 @@
+// =============================================================================
+// tb.sv : acknowledgment generator unit testbench
+// =============================================================================
+
+module tb;
+  import hrm_pkg::*;
+
+  parameter int NUM_CONN = 64;
+  parameter int DATA_WIN = 128;
+  parameter int REQ_WIN = 32;
+  parameter int CYCLES = 40000;
+  parameter int LAT_MAX = 4;
+
+  localparam int RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
+  localparam longint TS0 = 64'h0000_0002_0000_0000;
+  localparam int SEQ_MASK = 24'hFFFFFF;
+  // Cycles from a threshold request's acceptance to its packet: store
+  // response, three stages and the output queue
+  localparam int ACK_BOUND = 3 + LAT_MAX;
+
+  typedef struct packed {
+    rx_ctx_t             c;
+    logic [REQ_WIN-1:0]  req;
+    logic [DATA_WIN-1:0] ack;
+    logic [DATA_WIN-1:0] rx;
+  } word_t;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  longint cycle = 0;
+  logic [63:0] ts;
+  cfg_t cfg;
+  int errors = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+  assign ts = TS0 + 64'(cycle) * 2;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endtask
+
+  initial begin
+    cfg                  = CFG_DEFAULT;
+    cfg.ack_delay_ns     = 32'd777;
+    cfg.oos_interval_ns  = 32'd400;
+    cfg.nack_interval_ns = 32'd150;
+  end
+
+  // ===========================================================================
+  // DUT and store
+  // ===========================================================================
+
+  logic [1:0] req_valid = '0, req_ready;
+  ack_req_t [1:0] req = '0;
+  logic tmr_valid, tmr_ready = 0;
+  tmr_cmd_t tmr_cmd;
+  logic exp_valid = 0, exp_ready;
+  tmr_exp_t exp_in = '0;
+  logic pkt_valid, pkt_ready = 0;
+  ctrl_pkt_t              pkt;
+  logic      [ST_NUM-1:0] stat_inc;
+
+  logic [0:0] cs_req_valid, cs_req_ready, cs_rsp_valid, cs_wr_valid;
+  ctx_op_e [0:0] cs_req_op;
+  conn_t [0:0] cs_req_conn, cs_wr_conn;
+  logic [0:0][RX_CTX_W-1:0] cs_req_wdata, cs_rsp_data, cs_wr_data;
+  logic init_done;
+
+  hrm_ack_gen #(
+      .NUM_CONN(NUM_CONN),
+      .DATA_WIN(DATA_WIN),
+      .REQ_WIN (REQ_WIN)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .ts_i           (ts),
+      .req_valid_i    (req_valid),
+      .req_ready_o    (req_ready),
+      .req_i          (req),
+      .ctx_req_valid_o(cs_req_valid[0]),
+      .ctx_req_ready_i(cs_req_ready[0]),
+      .ctx_req_op_o   (cs_req_op[0]),
+      .ctx_req_conn_o (cs_req_conn[0]),
+      .ctx_req_wdata_o(cs_req_wdata[0]),
+      .ctx_rsp_valid_i(cs_rsp_valid[0]),
+      .ctx_rsp_data_i (cs_rsp_data[0]),
+      .ctx_wr_valid_o (cs_wr_valid[0]),
+      .ctx_wr_conn_o  (cs_wr_conn[0]),
+      .ctx_wr_data_o  (cs_wr_data[0]),
+      .tmr_valid_o    (tmr_valid),
+      .tmr_ready_i    (tmr_ready),
+      .tmr_cmd_o      (tmr_cmd),
+      .exp_valid_i    (exp_valid),
+      .exp_ready_o    (exp_ready),
+      .exp_i          (exp_in),
+      .pkt_valid_o    (pkt_valid),
+      .pkt_ready_i    (pkt_ready),
+      .pkt_o          (pkt),
+      .stat_inc_o     (stat_inc)
+  );
+
+  tb_ctx_store #(
+      .NUM_CONN(NUM_CONN),
+      .WIDTH   (RX_CTX_W),
+      .NC      (1),
+      .LAT_MAX (LAT_MAX)
+  ) u_store (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(cs_req_valid),
+      .req_ready(cs_req_ready),
+      .req_op   (cs_req_op),
+      .req_conn (cs_req_conn),
+      .req_wdata(cs_req_wdata),
+      .rsp_valid(cs_rsp_valid),
+      .rsp_data (cs_rsp_data),
+      .wr_valid (cs_wr_valid),
+      .wr_conn  (cs_wr_conn),
+      .wr_data  (cs_wr_data),
+      .init_done(init_done)
+  );
+
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  typedef struct {
+    int       src;      // 0 parser, 1 target layer, 2 timer
+    ack_req_t r;
+    longint   acc_cyc;
+  } op_t;
+
+  typedef struct {
+    ctrl_pkt_t p;
+    longint    acc_cyc;
+    bit        thr;
+  } exp_pkt_t;
+
+  word_t    mdl    [NUM_CONN];
+  op_t      op_q   [       $];
+  longint   rsp_q  [       $];
+  exp_pkt_t exp_pkt[       $];
+  tmr_cmd_t exp_tmr[       $];
+  longint n_ack, n_nack, n_back, n_eack, n_supp, max_lat, n_thr;
+  longint got_ack_stat, got_nack_stat;
+
+  function automatic ctrl_pkt_t build_ack(word_t w, int conn);
+    ctrl_pkt_t c;
+    hdr_ack_t h;
+    hdr_eack_t e;
+    bit gap;
+    gap = 0;
+    for (int i = 1; i < DATA_WIN; i++) if (w.rx[(int'(w.c.data_base)+i)%DATA_WIN]) gap = 1;
+    for (int i = 0; i < REQ_WIN; i++) if (w.req[i]) gap = 1;
+    h          = '0;
+    h.dst_cid  = w.c.remote_cid;
+    h.pkt_type = gap ? PKT_EACK : PKT_BACK;
+    h.data_cum = w.c.data_base;
+    h.req_cum  = w.c.req_base;
+    h.echo_t1  = w.c.echo_t1;
+    h.echo_psn = w.c.echo_psn;
+    e          = '0;
+    e.ack      = h;
+    // Bit i stands for cum + 1 + i, within the window
+    for (int i = 0; i < EACK_DATA_BM; i++) begin
+      int psn;
+      psn = (int'(w.c.data_base) + 1 + i) & SEQ_MASK;
+      if (((psn - int'(w.c.data_base)) & SEQ_MASK) < DATA_WIN) begin
+        e.data_ack[i] = w.ack[psn%DATA_WIN];
+        e.data_rx[i]  = w.rx[psn%DATA_WIN];
+      end
+    end
+    for (int i = 0; i < EACK_REQ_BM; i++) begin
+      int psn;
+      psn = (int'(w.c.req_base) + 1 + i) & SEQ_MASK;
+      if (((psn - int'(w.c.req_base)) & SEQ_MASK) < REQ_WIN) e.req_rx[i] = w.req[psn%REQ_WIN];
+    end
+    c          = '0;
+    c.conn     = conn_t'(conn);
+    c.pkt_type = h.pkt_type;
+    c.hdr      = gap ? e : {512'b0, h};
+    c.hold_fix = 1;
+    c.arrival  = w.c.echo_arrival;
+    if (gap) n_eack++;
+    else n_back++;
+    return c;
+  endfunction
+
+  function automatic ctrl_pkt_t build_nack(word_t w, ack_req_t r);
+    ctrl_pkt_t c;
+    hdr_nack_t n;
+    n              = '0;
+    n.dst_cid      = w.c.remote_cid;
+    n.pkt_type     = PKT_NACK;
+    n.flags.window = r.window;
+    n.kind         = r.nack_kind;
+    n.code         = r.code;
+    n.psn          = r.psn;
+    n.rsn          = r.rsn;
+    n.retry_ns     = r.retry_ns;
+    n.handle       = r.handle;
+    c              = '0;
+    c.conn         = r.conn;
+    c.pkt_type     = PKT_NACK;
+    c.hdr          = {512'b0, n};
+    return c;
+  endfunction
+
+  task automatic model_op(op_t o, longint rsp_cyc, bit wrote, logic [RX_CTX_W-1:0] wd);
+    word_t w, nw;
+    bit send;
+    ctrl_pkt_t c;
+    longint now;
+    int conn;
+    conn = int'(o.r.conn);
+    w    = mdl[conn];
+    nw   = w;
+    send = 0;
+    now  = TS0 + rsp_cyc * 2;
+    if (o.src == 2 || o.r.reason != AR_NACK) begin
+      if (w.c.state == CONN_OPEN && (o.src != 2 || w.c.ack_count != 0)) begin
+        send = 1;
+        c = build_ack(w, conn);
+        nw.c.ack_count = 0;
+        nw.c.ack_due = 0;
+      end
+    end else if (w.c.state != CONN_CLOSED) begin
+      send = 1;
+      if (o.r.nack_kind == NACK_OOS) begin
+        send = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
+        if (send) nw.c.last_oos = time_t'(now);
+      end else if (o.src == 0 && (o.r.nack_kind == NACK_RNR || o.r.nack_kind == NACK_RESOURCE)) begin
+        send = (32'(now - longint'(w.c.last_nack)) >= cfg.nack_interval_ns);
+        if (send) nw.c.last_nack = time_t'(now);
+      end
+      if (!send) n_supp++;
+      if (send) c = build_nack(w, o.r);
+    end
+    if ((nw != w) != wrote) begin
+      fail($sformatf("op on %0d: write %0d expected %0d", conn, wrote, nw != w));
+    end else if (wrote && word_t'(wd) != nw) begin
+      fail($sformatf("op on %0d: written context differs", conn));
+    end
+    mdl[conn] = nw;
+    if (send) begin
+      exp_pkt.push_back('{c, o.acc_cyc, (o.r.reason == AR_THRESHOLD)});
+      if (c.pkt_type == PKT_NACK) n_nack++;
+      else n_ack++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      while (u_store.ev_kind.size() > 0) begin
+        int k;
+        longint t;
+        logic [RX_CTX_W-1:0] d;
+        k = u_store.ev_kind.pop_front();
+        void'(u_store.ev_client.pop_front());
+        void'(u_store.ev_conn.pop_front());
+        t = u_store.ev_cyc.pop_front();
+        d = u_store.ev_data.pop_front();
+        if (k == 1) begin
+          rsp_q.push_back(t);
+        end else if (k == 2 || k == 3) begin
+          if (op_q.size() == 0 || rsp_q.size() == 0) begin
+            fail("store access with no operation");
+          end else begin
+            model_op(op_q.pop_front(), rsp_q.pop_front(), k == 2, d);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus and monitors
+  // ===========================================================================
+
+  int conn_lo = 0, conn_n = 8;
+  int valid_pct = 30;
+  int pkt_ready_pct = 70;
+  bit thr_only = 0;
+  bit quiet = 0;
+
+  function automatic ack_req_t rand_req(int port);
+    ack_req_t r;
+    int k;
+    r          = '0;
+    r.conn     = conn_t'(conn_lo + $urandom_range(0, conn_n - 1));
+    r.window   = win_e'($urandom_range(0, 1));
+    r.psn      = seq_t'($urandom);
+    r.rsn      = seq_t'($urandom);
+    r.handle   = $urandom;
+    r.code     = $urandom;
+    r.retry_ns = $urandom;
+    k          = $urandom_range(0, 99);
+    if (thr_only) begin
+      r.reason = AR_THRESHOLD;
+    end else if (k < 20) begin
+      r.reason = AR_ARM;
+    end else if (k < 40) begin
+      r.reason = AR_THRESHOLD;
+    end else if (k < 55) begin
+      r.reason = AR_IMMEDIATE;
+    end else begin
+      r.reason = AR_NACK;
+      r.nack_kind = nack_kind_e'($urandom_range(1, 5));
+    end
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        if (req_valid[p] && req_ready[p]) begin
+          if (req[p].reason == AR_ARM) begin
+            tmr_cmd_t t;
+            t        = '0;
+            t.op     = TMR_ARM;
+            t.kind   = TMR_ACK;
+            t.index  = CONN_W'(req[p].conn);
+            t.expiry = time_t'(ts) + cfg.ack_delay_ns;
+            exp_tmr.push_back(t);
+          end else begin
+            op_q.push_back('{p, req[p], cycle});
+            if (req[p].reason == AR_THRESHOLD) n_thr++;
+          end
+        end
+        if (!req_valid[p] || req_ready[p]) begin
+          req_valid[p] <= !quiet && ($urandom_range(0, 99) < valid_pct);
+          req[p]       <= rand_req(p);
+        end
+      end
+      if (exp_valid && exp_ready) begin
+        ack_req_t r;
+        r = '0;
+        r.conn = conn_t'(exp_in.index);
+        op_q.push_back('{2, r, cycle});
+      end
+      if (!exp_valid || exp_ready) begin
+        exp_valid    <= !quiet && !thr_only && ($urandom_range(0, 99) < valid_pct / 2);
+        exp_in       <= '0;
+        exp_in.kind  <= TMR_ACK;
+        exp_in.index <= CONN_W'(conn_lo + $urandom_range(0, conn_n - 1));
+      end
+      tmr_ready <= ($urandom_range(0, 99) < 70);
+      pkt_ready <= ($urandom_range(0, 99) < pkt_ready_pct);
+    end
+  end
+
+  // Output checks, in order
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tmr_valid && tmr_ready) begin
+        if (exp_tmr.size() == 0) fail("timer command with none expected");
+        else if (tmr_cmd != exp_tmr.pop_front()) fail("timer command differs");
+      end
+      if (pkt_valid && pkt_ready) begin
+        exp_pkt_t e;
+        if (exp_pkt.size() == 0) begin
+          fail($sformatf("packet type %0d for %0d with none expected", pkt.pkt_type, pkt.conn));
+        end else begin
+          e = exp_pkt.pop_front();
+          if (pkt != e.p) begin
+            fail($sformatf(
+                 "packet for %0d type %0d, expected %0d type %0d",
+                 pkt.conn,
+                 pkt.pkt_type,
+                 e.p.conn,
+                 e.p.pkt_type
+                 ));
+          end
+          if (e.thr && pkt_ready_pct == 100) begin
+            longint lat;
+            lat = cycle - e.acc_cyc;
+            if (lat > max_lat) max_lat = lat;
+            if (lat > ACK_BOUND) fail($sformatf("threshold ACK after %0d cycles", lat));
+          end
+        end
+      end
+      if (stat_inc[ST_ACK_TX]) got_ack_stat++;
+      if (stat_inc[ST_NACK_TX]) got_nack_stat++;
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  function automatic word_t new_conn(int i);
+    word_t w;
+    w.c = '0;
+    w.c.state = (i % 11 == 5) ? CONN_UNSYNC : (i % 13 == 7) ? CONN_CLOSED : CONN_OPEN;
+    w.c.gen = gen_t'($urandom);
+    w.c.remote_cid = $urandom;
+    w.c.data_base = (i % 2 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 200)) : seq_t'($urandom);
+    w.c.req_base = (i % 3 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 70)) : seq_t'($urandom);
+    w.c.ack_count = ($urandom_range(0, 1) == 1) ? 8'($urandom_range(1, 9)) : 8'd0;
+    w.c.echo_t1 = {$urandom, $urandom};
+    w.c.echo_psn = seq_t'($urandom);
+    w.c.echo_arrival = $urandom;
+    w.c.last_oos = time_t'(TS0 - 1000);
+    w.c.last_nack = time_t'(TS0 - 1000);
+    w.req = '0;
+    w.ack = '0;
+    w.rx = '0;
+    // No gap on a third of them, random bits elsewhere
+    if (i % 3 != 0) begin
+      for (int k = 0; k < DATA_WIN; k++) begin
+        w.rx[k]  = ($urandom_range(0, 3) == 0);
+        w.ack[k] = w.rx[k] && $urandom_range(0, 1);
+      end
+      for (int k = 0; k < REQ_WIN; k++) w.req[k] = ($urandom_range(0, 4) == 0);
+      w.rx[int'(w.c.data_base)%DATA_WIN] = $urandom_range(0, 1);
+    end else if ($urandom_range(0, 1)) begin
+      w.rx[int'(w.c.data_base)%DATA_WIN] = 1;
+    end
+    return w;
+  endfunction
+
+  task automatic refresh(int lo, int n);
+    for (int i = lo; i < lo + n; i++) begin
+      mdl[i] = new_conn(i);
+      u_store.bd_write(i, mdl[i]);
+    end
+  endtask
+
+  task automatic wait_idle();
+    int n;
+    n = 0;
+    while ((op_q.size() > 0 || exp_pkt.size() > 0 || exp_tmr.size() > 0 || req_valid != 0 ||
+            exp_valid) && n < 5000) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (10) @(posedge clk);
+    if (n >= 5000)
+      fail($sformatf(
+           "not idle: ops %0d packets %0d timers %0d", op_q.size(), exp_pkt.size(), exp_tmr.size()
+           ));
+  endtask
+
+  task automatic check_store();
+    for (int i = 0; i < NUM_CONN; i++) begin
+      if (word_t'(u_store.mem[i]) != mdl[i]) fail($sformatf("context %0d differs", i));
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 0;
+    req_valid <= '0;
+    exp_valid <= 0;
+    repeat (3) @(posedge clk);
+    op_q.delete();
+    rsp_q.delete();
+    exp_pkt.delete();
+    exp_tmr.delete();
+    n_ack = 0;
+    n_nack = 0;
+    got_ack_stat = 0;
+    got_nack_stat = 0;
+    // A threshold request offered in the first cycle after reset
+    req_valid[0] <= 1;
+    begin
+      ack_req_t r0;
+      r0 = '0;
+      r0.conn = conn_t'(1);
+      r0.reason = AR_THRESHOLD;
+      req[0] <= r0;
+    end
+    @(posedge clk);
+    rst_n <= 1;
+    wait (u_store.init_cnt >= 3);
+    @(posedge clk);
+    refresh(0, NUM_CONN);
+    wait (init_done);
+    @(posedge clk);
+  endtask
+
+  initial begin
+    #(CYCLES * 2);
+    $display("TEST FAILED: watchdog at cycle %0d", cycle);
+    $fatal(1);
+  end
+
+  initial begin
+    rst_n = 0;
+    repeat (4) @(posedge clk);
+    do_reset();
+
+    // Mixed requests with backpressure everywhere
+    quiet = 0;
+    repeat (3000) @(posedge clk);
+    quiet = 1;
+    wait_idle();
+    check_store();
+    refresh(0, NUM_CONN);
+    quiet  = 0;
+    conn_n = 3;
+    repeat (2000) @(posedge clk);
+    // Reset in mid-operation
+    do_reset();
+    conn_n = 16;
+    repeat (3000) @(posedge clk);
+    quiet = 1;
+    wait_idle();
+    check_store();
+    if (got_ack_stat != n_ack || got_nack_stat != n_nack)
+      fail($sformatf(
+           "statistics: ACK %0d/%0d NACK %0d/%0d", got_ack_stat, n_ack, got_nack_stat, n_nack));
+    if (n_back == 0 || n_eack == 0 || n_supp == 0 || n_nack == 0) fail("a case was not reached");
+
+    // ACK bound: threshold requests only, formatter always ready
+    refresh(0, NUM_CONN);
+    thr_only = 1;
+    pkt_ready_pct = 100;
+    valid_pct = 20;
+    u_store.stall_pct = 0;
+    quiet = 0;
+    repeat (3000) @(posedge clk);
+    quiet = 1;
+    wait_idle();
+    check_store();
+    $display(
+        "BACK %0d, EACK %0d, NACK %0d, suppressed %0d, threshold ACK latency max %0d (bound %0d)",
+        n_back, n_eack, n_nack, n_supp, max_lat, ACK_BOUND);
+    if (max_lat == 0) fail("bound not measured");
+
+    if (u_store.errors != 0) fail("store protocol errors");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
