@@ -3,6 +3,12 @@ ${HRM_ROOT}/rtl/units/hrm_ctx_store_bank.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store_array.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_ram.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_cmd.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_heads.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_wheel.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_free.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_ref.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_order.sv

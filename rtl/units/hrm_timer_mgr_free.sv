@@ -1,0 +1,208 @@
+// =============================================================================
+// hrm_timer_mgr_free.sv : descriptor free list with the target reserve
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_timer_mgr_free
+  import hrm_pkg::*;
+#(
+    parameter int unsigned POOL   = 1024,
+    parameter int unsigned PIDX_W = $clog2(POOL)
+) (
+    input logic            clk_i,
+    input logic            rst_ni,
+    input logic            enable_i,
+    input logic [DESC_W:0] reserve_i,
+
+    // Freed descriptors, at most one per cycle
+    input logic              push_valid_i,
+    input logic [PIDX_W-1:0] push_desc_i,
+
+    output logic              ini_valid_o,
+    input  logic              ini_ready_i,
+    output logic [PIDX_W-1:0] ini_desc_o,
+
+    output logic              tgt_valid_o,
+    input  logic              tgt_ready_i,
+    output logic [PIDX_W-1:0] tgt_desc_o,
+
+    output logic [DESC_W:0] free_count_o,
+    output logic            ini_held_o
+);
+
+  localparam int unsigned CNT_W = PIDX_W + 1;
+  localparam int unsigned INI_DEPTH = 1;
+  localparam int unsigned TGT_DEPTH = 2;
+
+  // Never-used indices, then the recycle queue
+  logic [ CNT_W-1:0] next_new_q;
+  logic [ CNT_W-1:0] queued_q;
+  logic [PIDX_W-1:0] wr_ptr_q;
+  logic [PIDX_W-1:0] rd_ptr_q;
+  logic [PIDX_W-1:0] queue_rdata;
+  logic              new_left;
+  logic              supply;
+
+  // Fetch stage
+  logic              ini_room;
+  logic              tgt_room;
+  logic              ini_want;
+  logic              tgt_want;
+  logic              fetch;
+  logic              fetch_tgt;
+  logic              turn_q;
+  logic              got_valid_q;
+  logic              got_tgt_q;
+  logic              got_ram_q;
+  logic [PIDX_W-1:0] got_desc_q;
+  logic [PIDX_W-1:0] got_desc;
+
+  // Offers and counts
+  logic              ini_push_ready;
+  logic              tgt_push_ready;
+  logic [       0:0] ini_count;
+  logic [       1:0] tgt_count;
+  logic [  DESC_W:0] free_q;
+  logic              tgt_take;
+
+  assign new_left  = (32'(next_new_q) < POOL);
+  assign supply    = new_left || (queued_q != '0);
+
+  // ===========================================================================
+  // Fetch
+  // ===========================================================================
+
+  // The initiator side holds at most one offer, fetched only above the
+  // reserve, and that offer leaves the free count at once. The reserve is
+  // then exact for the target side.
+  assign ini_room  = (ini_count == '0) && !(got_valid_q && !got_tgt_q);
+  assign tgt_room  = (tgt_count + 2'(got_valid_q && got_tgt_q)) < 2'(TGT_DEPTH);
+  assign ini_want  = enable_i && supply && ini_room && (32'(free_q) > 32'(reserve_i));
+  assign tgt_want  = enable_i && supply && tgt_room;
+  assign fetch_tgt = tgt_want && (!ini_want || turn_q);
+  assign fetch     = ini_want || tgt_want;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_new_q  <= '0;
+      queued_q    <= '0;
+      wr_ptr_q    <= '0;
+      rd_ptr_q    <= '0;
+      turn_q      <= 1'b0;
+      got_valid_q <= 1'b0;
+      got_tgt_q   <= 1'b0;
+      got_ram_q   <= 1'b0;
+    end else begin
+      got_valid_q <= fetch;
+      got_tgt_q   <= fetch_tgt;
+      got_ram_q   <= !new_left;
+      if (ini_want && tgt_want) begin
+        turn_q <= !turn_q;
+      end
+      if (fetch && new_left) begin
+        next_new_q <= next_new_q + 1'b1;
+      end
+      if (fetch && !new_left) begin
+        rd_ptr_q <= (32'(rd_ptr_q) == POOL - 1) ? '0 : rd_ptr_q + 1'b1;
+      end
+      if (push_valid_i) begin
+        wr_ptr_q <= (32'(wr_ptr_q) == POOL - 1) ? '0 : wr_ptr_q + 1'b1;
+      end
+      queued_q <= queued_q + CNT_W'(push_valid_i) - CNT_W'(fetch && !new_left);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch) begin
+      got_desc_q <= next_new_q[PIDX_W-1:0];
+    end
+  end
+
+  hrm_ram_1r1w #(
+      .DEPTH (POOL),
+      .WIDTH (PIDX_W),
+      .ADDR_W(PIDX_W)
+  ) u_queue_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (fetch && !new_left),
+      .raddr_i(rd_ptr_q),
+      .rdata_o(queue_rdata),
+      .we_i   (push_valid_i),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(push_desc_i)
+  );
+
+  assign got_desc = got_ram_q ? queue_rdata : got_desc_q;
+
+  // ===========================================================================
+  // Offers
+  // ===========================================================================
+
+  hrm_fifo #(
+      .DEPTH(INI_DEPTH),
+      .WIDTH(PIDX_W)
+  ) u_ini_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (got_valid_q && !got_tgt_q),
+      .in_ready_o (ini_push_ready),
+      .in_data_i  (got_desc),
+      .out_valid_o(ini_valid_o),
+      .out_ready_i(ini_ready_i),
+      .out_data_o (ini_desc_o),
+      .count_o    (ini_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(TGT_DEPTH),
+      .WIDTH(PIDX_W)
+  ) u_tgt_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (got_valid_q && got_tgt_q),
+      .in_ready_o (tgt_push_ready),
+      .in_data_i  (got_desc),
+      .out_valid_o(tgt_valid_o),
+      .out_ready_i(tgt_ready_i),
+      .out_data_o (tgt_desc_o),
+      .count_o    (tgt_count)
+  );
+
+  assign tgt_take = tgt_valid_o && tgt_ready_i;
+
+  // Free count: down at an initiator fetch or a target take, up at a free
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= (DESC_W + 1)'(POOL);
+    end else begin
+      free_q <= free_q + (DESC_W + 1)'(push_valid_i) - (DESC_W + 1)'(fetch && !fetch_tgt) -
+                (DESC_W + 1)'(tgt_take);
+    end
+  end
+
+  assign free_count_o = free_q;
+  assign ini_held_o   = (ini_count != '0) || (got_valid_q && !got_tgt_q);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  logic [CNT_W+1:0] held;
+  assign held = (CNT_W + 2)'(POOL - 32'(next_new_q)) + (CNT_W + 2)'(queued_q) +
+                (CNT_W + 2)'(tgt_count) + (CNT_W + 2)'(got_valid_q && got_tgt_q);
+
+  `HRM_ASSERT(a_free_count, 32'(free_q) == 32'(held), clk_i, rst_ni)
+  `HRM_ASSERT(a_queue_room, push_valid_i |-> ((32'(free_q) + 32'(ini_held_o)) < POOL), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_ini_room, (got_valid_q && !got_tgt_q) |-> ini_push_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_tgt_room, (got_valid_q && got_tgt_q) |-> tgt_push_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(free_q) > 32'(reserve_i)), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_fetch_supply, fetch |-> supply, clk_i, rst_ni)
+  `HRM_ASSERT(a_push_range, push_valid_i |-> (32'(push_desc_i) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ini, ini_valid_o, ini_ready_i, ini_desc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_tgt, tgt_valid_o, tgt_ready_i, tgt_desc_o, clk_i, rst_ni)
+
+endmodule
