@@ -87,6 +87,12 @@ package hrm_pkg;
     NACK_UNSYNC   = 8'h05
   } nack_kind_e;
 
+  // Kind and code bytes of an error PULL_DATA
+  localparam logic [7:0] PD_KIND_REMOTE  = 8'h00;
+  localparam logic [7:0] PD_KIND_CIE     = 8'h02;
+  localparam logic [7:0] PD_CODE_HOST_RD = 8'h01;
+  localparam logic [7:0] PD_CODE_TGT_TMO = 8'h02;
+
   // Window a packet belongs to
   typedef enum logic [0:0] {
     WIN_DATA = 1'b0,
@@ -126,11 +132,13 @@ package hrm_pkg;
     logic [15:0] rsvd2;       // 30..31
   } hdr_base_t;
 
-  // PUSH_DATA, PULL_REQ, PULL_DATA: base plus ULP header and reserved
+  // PUSH_DATA, PULL_REQ, PULL_DATA: base, ULP header and the sender's
+  // own descriptor, which a NACK of the packet echoes
   typedef struct packed {
-    hdr_base_t            base;     // 0..31
-    logic [ULP_HDR_W-1:0] ulp_hdr;  // 32..47
-    logic [127:0]         rsvd;     // 48..63
+    hdr_base_t            base;        // 0..31
+    logic [ULP_HDR_W-1:0] ulp_hdr;     // 32..47
+    logic [31:0]          src_handle;  // 48..51
+    logic [95:0]          rsvd;        // 52..63
   } hdr_data_t;
 
   // BACK: cumulative acknowledgment of both windows
@@ -428,6 +436,8 @@ package hrm_pkg;
     logic [ADDR_W-1:0]    addr;
     len_t                 len;        // payload bytes on the wire
     len_t                 pull_len;   // requested length of a pull
+    logic                 error;      // error PULL_DATA, no payload
+    logic                 cie;        // error given by the target ULP
     logic [7:0]           code;       // error code of an error PULL_DATA
     logic [31:0]          peer_handle;// initiator handle a PULL_DATA echoes
   } desc_static_t;
@@ -477,6 +487,7 @@ package hrm_pkg;
     logic        retx;
     logic        ack_req;
     logic        ordered;
+    logic        host_err;   // PULL_DATA: send the host-read error instead
   } tx_cmd_t;
 
   // Control packet built outside the formatter: BACK, EACK, NACK, full RESYNC
@@ -484,7 +495,9 @@ package hrm_pkg;
     conn_t       conn;
     flow_label_t flow_label;
     pkt_type_e   pkt_type;
-    logic [HDR_EACK_B*8-1:0] hdr;  // struct image, MSB is byte 0
+    // Struct image zero-extended to the field, so a 32-byte header fills
+    // the low 256 bits; its MSB is byte 0
+    logic [HDR_EACK_B*8-1:0] hdr;
     logic        hold_fix;         // insert hold time as the first beat leaves
     time_t       arrival;          // arrival time of the echoed packet
   } ctrl_pkt_t;
@@ -516,14 +529,17 @@ package hrm_pkg;
   // Per-beat sideband of an admitted data packet in a class buffer
   typedef struct packed {
     conn_t                conn;
+    gen_t                 gen;       // connection generation
     pkt_type_e            pkt_type;
     logic                 ordered;
     seq_t                 psn;
     seq_t                 rsn;
     logic [ULP_HDR_W-1:0] ulp_hdr;
-    logic [31:0]          handle;    // sender's handle
+    logic [31:0]          handle;    // handle field of the header
+    logic [31:0]          src_handle;// sender's descriptor
     len_t                 len;
     logic                 error;     // error PULL_DATA
+    logic [7:0]           kind;      // kind byte of an error PULL_DATA
     logic [7:0]           code;
     logic [7:0]           slot;      // delivery slot for a push
     desc_t                desc;      // target descriptor for a pull request
@@ -535,7 +551,7 @@ package hrm_pkg;
   typedef struct packed {
     conn_t        conn;
     time_t        arrival;   // t4, low bits of the timestamp input
-    logic [HDR_EACK_B*8-1:0] hdr;  // struct image
+    logic [HDR_EACK_B*8-1:0] hdr;  // struct image, zero-extended as in ctrl_pkt_t
   } rx_ctrl_t;
 
   typedef enum logic [2:0] {

@@ -197,8 +197,9 @@ module hrm_top
   desc_kind_e   [1:0] lk_rsp_kind;
 
   // Timers, free list and references
-  logic     [3:0] tmr_valid, tmr_ready, exp_valid, exp_ready;
-  tmr_cmd_t [3:0] tmr_cmd;
+  logic     [4:0] tmr_valid, tmr_ready;
+  tmr_cmd_t [4:0] tmr_cmd;
+  logic     [3:0] exp_valid, exp_ready;
   tmr_exp_t [3:0] tmr_exp;
   logic           ini_alloc_valid, ini_alloc_ready;
   desc_t          ini_alloc_desc;
@@ -241,6 +242,7 @@ module hrm_top
   logic               rxc_valid, rxc_ready;
   rx_ctrl_t           rxc;
   logic               push_slot_ret;
+  logic [7:0]         tgt_admits;
 
   // Acknowledgment loop
   logic     [1:0] ackq_valid, ackq_ready;
@@ -254,7 +256,7 @@ module hrm_top
   logic           rue_setup_valid, rue_setup_ready;
   rue_result_t    rue_setup;
   logic           rue_init_done;
-  logic           td_valid, td_ready, td_done;
+  logic           td_valid, td_ready, td_walked, td_done;
   conn_t          td_conn;
 
   // Software events
@@ -480,6 +482,9 @@ module hrm_top
     .ref_valid_o     (ref_valid[0]),
     .ref_ready_i     (ref_ready[0]),
     .ref_o           (ref_msg[0]),
+    .td_valid_i      (td_walked),
+    .td_conn_i       (td_conn),
+    .td_done_o       (td_done),
     .err_valid_o     (err_valid[0]),
     .err_o           (err_evt[0]),
     .stat_inc_o      (stat_inc[0])
@@ -533,6 +538,9 @@ module hrm_top
     .psn_wr_valid_o  (psn_wr_valid),
     .psn_wr_desc_o   (psn_wr_desc),
     .psn_wr_data_o   (psn_wr_data),
+    .tmr_valid_o     (tmr_valid[4]),
+    .tmr_ready_i     (tmr_ready[4]),
+    .tmr_cmd_o       (tmr_cmd[4]),
     .ref_valid_o     (ref_valid[2]),
     .ref_ready_i     (ref_ready[2]),
     .ref_o           (ref_msg[2]),
@@ -637,6 +645,7 @@ module hrm_top
     .tgt_alloc_ready_o (tgt_alloc_ready),
     .tgt_alloc_desc_i  (tgt_alloc_desc),
     .push_slot_ret_i   (push_slot_ret),
+    .tgt_admits_o      (tgt_admits),
     .tgt_valid_o       (tcls_valid),
     .tgt_ready_i       (tcls_ready),
     .tgt_data_o        (tcls_data),
@@ -683,6 +692,7 @@ module hrm_top
     .rx_last_i        (tcls_last),
     .rx_meta_i        (tcls_meta),
     .push_slot_ret_o  (push_slot_ret),
+    .rx_admits_i      (tgt_admits),
     .req_valid_o      (tgt_req_valid_o),
     .req_ready_i      (tgt_req_ready_i),
     .req_data_o       (tgt_req_data_o),
@@ -814,7 +824,7 @@ module hrm_top
     .td_valid_i       (td_valid),
     .td_ready_o       (td_ready),
     .td_conn_i        (td_conn),
-    .td_done_o        (td_done),
+    .td_done_o        (td_walked),
     .ctx_req_valid_o  (tctx_req_valid[TC_ACK]),
     .ctx_req_ready_i  (tctx_req_ready[TC_ACK]),
     .ctx_req_op_o     (tctx_req_op[TC_ACK]),

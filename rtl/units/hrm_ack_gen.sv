@@ -512,13 +512,10 @@ module hrm_ack_gen
       .count_o    (oq_level)
   );
 
-  assign oq_count = oq_level;
+  assign oq_count   = oq_level;
 
-  always_comb begin
-    stat_inc_o             = '0;
-    stat_inc_o[ST_ACK_TX]  = oq_in_valid && s2_send_ack_q;
-    stat_inc_o[ST_NACK_TX] = oq_in_valid && s2_send_nack_q;
-  end
+  // ACKs and NACKs are counted by the formatter as they leave
+  assign stat_inc_o = '0;
 
   `HRM_ASSERT(a_out_room, oq_in_valid |-> oq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_op_room, issue |-> opq_ready, clk_i, rst_ni)

@@ -162,7 +162,10 @@ module hrm_ack_proc
     S_RTO3      = 5'd19,
     S_WB        = 5'd20,
     S_EMIT      = 5'd21,
-    S_TD_NEXT   = 5'd22
+    S_TD_NEXT   = 5'd22,
+    S_RS_RD     = 5'd23,
+    S_RS_NEXT   = 5'd24,
+    S_RS_LINK   = 5'd25
   } state_e;
 
   typedef enum logic [2:0] {
@@ -230,11 +233,18 @@ module hrm_ack_proc
 
   assign ack_hdr  = hdr_ack_t'(job_q.hdr[HDR_W-1-:SHORT_W]);
   assign nack_hdr = hdr_nack_t'(job_q.hdr[HDR_W-1-:SHORT_W]);
-  assign base_hdr = hdr_base_t'(rx_i.hdr[HDR_W-1-:SHORT_W]);
+  // A 32-byte image sits in the low bits of the header field and an EACK
+  // fills it; both are kept with byte 0 at the top from here on
+  logic             rx_eack;
+  logic [HDR_W-1:0] rx_hdr;
+  assign rx_eack  = (rx_i.hdr[HDR_W-33-:8] == PKT_EACK);
+  assign rx_hdr   = rx_eack ? rx_i.hdr : {rx_i.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
+
+  assign base_hdr = hdr_base_t'(rx_hdr[HDR_W-1-:SHORT_W]);
 
   hdr_nack_t rx_nack;
   logic [31:0] rx_handle;
-  assign rx_nack   = hdr_nack_t'(rx_i.hdr[HDR_W-1-:SHORT_W]);
+  assign rx_nack   = hdr_nack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
   assign rx_handle = rx_nack.handle;
 
   // ACK bookkeeping
@@ -262,6 +272,13 @@ module hrm_ack_proc
   win_e                      send_win_q;
   seq_t                      send_psn_q;
   logic                      send_fill_q;
+  logic                      send_herr_q;
+
+  // Resend walk over a window list: RTO and OOS from the heads, RNR from
+  // the refused packet on
+  desc_t                     rs_cur_q;
+  desc_t                     rs_tail_q;
+  logic                      rs_walk_q;
 
   // RTO bookkeeping
   logic                      rto_data_q;
@@ -345,22 +362,47 @@ module hrm_ack_proc
   // RNR slot: the descriptor to resend when the RNR timer fires
   // ===========================================================================
 
+  // The slot RAM is cleared after reset before any job is taken
+  logic             sweep_q;
+  logic [IDX_W-1:0] sweep_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q      <= 1'b1;
+      sweep_addr_q <= '0;
+    end else if (sweep_q) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (sweep_addr_q == IDX_W'(NUM_CONN - 1)) sweep_q <= 1'b0;
+    end
+  end
+
+  // The earliest refused packet of the connection still waiting out its
+  // delay; a later refusal in the same window leaves it in place
+  typedef struct packed {
+    logic  valid;
+    win_e  window;
+    seq_t  psn;
+    desc_t desc;
+  } slot_t;
+
   logic  slot_we;
-  desc_t slot_rdata;
+  slot_t slot_wdata;
+  slot_t slot_rdata;
+  slot_t slot_q;
   logic  slot_re;
 
   hrm_ram_1r1w #(
       .DEPTH(NUM_CONN),
-      .WIDTH($bits(desc_t))
+      .WIDTH($bits(slot_t))
   ) u_slot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (slot_re),
       .raddr_i(IDX_W'(job_q.conn)),
       .rdata_o(slot_rdata),
-      .we_i   (slot_we),
-      .waddr_i(IDX_W'(job_q.conn)),
-      .wdata_i(desc_q)
+      .we_i   (slot_we || sweep_q),
+      .waddr_i(sweep_q ? sweep_addr_q : IDX_W'(job_q.conn)),
+      .wdata_i(sweep_q ? '0 : slot_wdata)
   );
 
   // ===========================================================================
@@ -376,11 +418,13 @@ module hrm_ack_proc
                       (base_hdr.pkt_type == PKT_NACK);
   assign exp_useful = (exp_i.kind == TMR_RETX) || (exp_i.kind == TMR_RNR);
 
-  assign take_td = (state_q == S_IDLE) && td_valid_i;
-  assign take_exp = (state_q == S_IDLE) && !td_valid_i && exp_valid_i;
-  assign take_done = (state_q == S_IDLE) && !td_valid_i && !exp_valid_i && done_q_valid;
-  assign take_rx   = (state_q == S_IDLE) && !td_valid_i && !exp_valid_i && !done_q_valid &&
-                     rx_valid_i;
+  logic idle;
+  assign idle = (state_q == S_IDLE) && !sweep_q;
+
+  assign take_td = idle && td_valid_i;
+  assign take_exp = idle && !td_valid_i && exp_valid_i;
+  assign take_done = idle && !td_valid_i && !exp_valid_i && done_q_valid;
+  assign take_rx = idle && !td_valid_i && !exp_valid_i && !done_q_valid && rx_valid_i;
 
   assign td_ready_o = take_td;
   assign exp_ready_o = take_exp;
@@ -500,8 +544,13 @@ module hrm_ack_proc
       send_win_q    <= WIN_DATA;
       send_psn_q    <= '0;
       send_fill_q   <= 1'b0;
+      send_herr_q   <= 1'b0;
       rto_data_q    <= 1'b0;
       rto_req_q     <= 1'b0;
+      rs_cur_q      <= '0;
+      rs_tail_q     <= '0;
+      rs_walk_q     <= 1'b0;
+      slot_q        <= '0;
       rto_shift_q   <= '0;
       rto_q         <= '0;
       cpl_q         <= '0;
@@ -600,8 +649,19 @@ module hrm_ack_proc
             end
             J_NACK, J_DONE: begin
               desc_q <= job_q.desc;
-              if ((ctx_q.state != CONN_OPEN) || !job_q.desc_ok) state_q <= S_WB;
-              else state_q <= S_DESC_RD;
+              if (ctx_q.state != CONN_OPEN) begin
+                state_q <= S_WB;
+              end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
+                // Every outstanding packet goes again, the receiver drops
+                // what it has; its NACK rate limit paces repeats
+                rto_data_q <= (ctx_q.data_una != ctx_q.data_next);
+                rto_req_q  <= (ctx_q.req_una != ctx_q.req_next);
+                state_q    <= S_RTO_NEXT;
+              end else if (!job_q.desc_ok) begin
+                state_q <= S_WB;
+              end else begin
+                state_q <= S_DESC_RD;
+              end
             end
             J_RNR: begin
               if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen)) begin
@@ -727,11 +787,13 @@ module hrm_ack_proc
         // -------------------------------------------------------------------
         // Descriptor named by a NACK handle, a report or the RNR slot
         S_SLOT: begin
-          desc_q  <= slot_rdata;
-          state_q <= S_DESC_RD;
+          slot_q  <= slot_rdata;
+          desc_q  <= slot_rdata.desc;
+          state_q <= slot_rdata.valid ? S_DESC_RD : S_WB;
         end
 
         S_DESC_RD: begin
+          if ((job_q.kind == J_NACK) && !rs_walk_q) slot_q <= slot_rdata;
           st_pend_q  <= 1'b1;
           psn_pend_q <= 1'b1;
           st_wait_q  <= 1'b1;
@@ -747,12 +809,11 @@ module hrm_ack_proc
 
         S_DESC_CHK: begin
           send_kind_q <= st_q.kind;
-          if (job_q.kind != J_RTO) begin
-            send_win_q <= psn_q.window;
-            send_psn_q <= psn_q.psn;
-          end
-          state_q <= S_WB;
-          case (job_q.kind)
+          send_win_q  <= psn_q.window;
+          send_psn_q  <= psn_q.psn;
+          state_q     <= S_WB;
+          // Every packet of a resend walk goes as an RTO resend
+          case (rs_walk_q ? J_RTO : job_q.kind)
             J_NACK: begin
               if (desc_valid_d && nack_match) begin
                 case (nack_hdr.kind)
@@ -783,29 +844,33 @@ module hrm_ack_proc
                 endcase
               end
             end
+            // The formatter queues the error event itself
             J_DONE: begin
-              if (desc_valid_d) begin
-                err_q     <= 1'b1;
-                err_evt_q <= '{kind: EVT_HOST_READ, conn: job_q.conn, info: 14'(job_q.desc)};
-                state_q   <= S_CIE_CPL;
-              end
+              if (desc_valid_d) state_q <= S_CIE_CPL;
             end
             J_RTO: begin
               send_fill_q <= 1'b0;
-              ret_q       <= S_RTO_NEXT;
+              ret_q       <= S_RS_NEXT;
               state_q     <= S_SEND_REF;
             end
             default: begin
-              if (desc_valid_d) begin
-                send_fill_q <= 1'b0;
-                ret_q       <= S_WB;
-                state_q     <= S_SEND_REF;
+              // RNR expiry: the refused packet and every later one of its
+              // window go again, in PSN order
+              send_fill_q <= 1'b0;
+              if (desc_valid_d && (psn_q.psn == slot_q.psn) &&
+                           (psn_q.window == slot_q.window)) begin
+                rs_walk_q <= 1'b1;
+                rs_cur_q  <= desc_q;
+                rs_tail_q <= (psn_q.window == WIN_REQ) ? ctx_q.req_out.tail : ctx_q.data_out.tail;
+                ret_q     <= S_RS_NEXT;
+                state_q   <= S_SEND_REF;
               end
             end
           endcase
         end
 
-        // Error completion, then a filling RESYNC for the PSN
+        // Error completion, then a filling RESYNC for the PSN. A pull
+        // response that failed its read goes again as an error PULL_DATA.
         S_CIE_CPL: begin
           if (st_q.kind == DK_PUSH) begin
             cpl_valid_q <= 1'b1;
@@ -816,7 +881,8 @@ module hrm_ack_proc
                 code: (job_q.kind == J_NACK) ? nack_hdr.code : 8'd0
             };
           end
-          send_fill_q <= 1'b1;
+          send_fill_q <= !((job_q.kind == J_DONE) && (st_q.kind == DK_PULL_DATA));
+          send_herr_q <= (job_q.kind == J_DONE) && (st_q.kind == DK_PULL_DATA);
           ret_q       <= S_WB;
           state_q     <= S_SEND_REF;
         end
@@ -844,10 +910,11 @@ module hrm_ack_proc
                 psn: send_psn_q,
                 retx: 1'b1,
                 ack_req: 1'b1,
-                ordered: ctx_q.ordered
+                ordered: ctx_q.ordered,
+                host_err: send_herr_q
             };
+            send_herr_q <= 1'b0;
             ctx_q <= mark_sent(ctx_q, send_win_q, send_psn_q);
-            stat_q[ST_RETX] <= !send_fill_q;
             state_q <= ret_q;
           end
         end
@@ -857,21 +924,18 @@ module hrm_ack_proc
         S_RTO_NEXT: begin
           if (rto_data_q) begin
             rto_data_q <= 1'b0;
-            desc_q     <= ctx_q.data_out.head;
-            st_pend_q  <= 1'b1;
-            st_wait_q  <= 1'b1;
-            send_win_q <= WIN_DATA;
-            send_psn_q <= ctx_q.data_una;
-            state_q    <= S_DESC_WAIT;
+            rs_walk_q  <= 1'b1;
+            rs_cur_q   <= ctx_q.data_out.head;
+            rs_tail_q  <= ctx_q.data_out.tail;
+            state_q    <= S_RS_RD;
           end else if (rto_req_q) begin
-            rto_req_q   <= 1'b0;
-            desc_q      <= ctx_q.req_out.head;
-            send_kind_q <= DK_PULL_REQ;
-            send_win_q  <= WIN_REQ;
-            send_psn_q  <= ctx_q.req_una;
-            send_fill_q <= 1'b0;
-            ret_q       <= S_RTO_NEXT;
-            state_q     <= S_SEND_REF;
+            rto_req_q <= 1'b0;
+            rs_walk_q <= 1'b1;
+            rs_cur_q  <= ctx_q.req_out.head;
+            rs_tail_q <= ctx_q.req_out.tail;
+            state_q   <= S_RS_RD;
+          end else if (job_q.kind != J_RTO) begin
+            state_q <= S_WB;
           end else begin
             ctx_q.rto_backoff <= (ctx_q.rto_backoff == 4'(BACKOFF_MAX)) ?
                 ctx_q.rto_backoff : ctx_q.rto_backoff + 4'd1;
@@ -982,6 +1046,32 @@ module hrm_ack_proc
         end
 
         // -------------------------------------------------------------------
+        // Resend walk: static and PSN of each packet, the send, then the link
+        S_RS_RD: begin
+          desc_q  <= rs_cur_q;
+          state_q <= S_DESC_RD;
+        end
+
+        S_RS_NEXT: begin
+          if (rs_cur_q == rs_tail_q) begin
+            rs_walk_q <= 1'b0;
+            state_q   <= (job_q.kind == J_RNR) ? S_WB : S_RTO_NEXT;
+          end else begin
+            desc_q    <= rs_cur_q;
+            lk_pend_q <= 1'b1;
+            lk_wait_q <= 1'b1;
+            state_q   <= S_RS_LINK;
+          end
+        end
+
+        S_RS_LINK: begin
+          if (lk_rsp_valid_i) begin
+            rs_cur_q <= lk_rsp_next_i;
+            state_q  <= S_RS_RD;
+          end
+        end
+
+        // -------------------------------------------------------------------
         S_WB: begin
           wb_q    <= 1'b1;
           state_q <= S_EMIT;
@@ -1078,7 +1168,7 @@ module hrm_ack_proc
       job_q.kind    <= (base_hdr.pkt_type == PKT_NACK) ? J_NACK : J_ACK;
       job_q.conn    <= rx_i.conn;
       job_q.arrival <= rx_i.arrival;
-      job_q.hdr     <= rx_i.hdr;
+      job_q.hdr     <= rx_hdr;
       job_q.desc    <= desc_t'(rx_handle);
       job_q.desc_ok <= (rx_handle < POOL);
     end
@@ -1095,9 +1185,30 @@ module hrm_ack_proc
   // Outputs
   // ===========================================================================
 
-  assign slot_re = (state_q == S_DISPATCH) && (job_q.kind == J_RNR);
-  assign slot_we = (state_q == S_DESC_CHK) && (job_q.kind == J_NACK) && desc_valid_d &&
-                   nack_match && ((nack_hdr.kind == NACK_RNR) || (nack_hdr.kind == NACK_RESOURCE));
+  // A NACK reads the slot to compare, an expiry to use it
+  logic slot_keep;
+  seq_t slot_una;
+
+  assign slot_re = (state_q == S_DISPATCH) && ((job_q.kind == J_RNR) || (job_q.kind == J_NACK));
+  assign slot_una = (slot_q.window == WIN_REQ) ? ctx_q.req_una : ctx_q.data_una;
+  assign slot_keep = slot_q.valid && (slot_q.window == psn_q.window) && seq_le(
+      slot_una, slot_q.psn
+  ) && seq_lt(
+      slot_q.psn, psn_q.psn
+  );
+
+  always_comb begin
+    slot_we    = 1'b0;
+    slot_wdata = '{valid: 1'b1, window: psn_q.window, psn: psn_q.psn, desc: desc_q};
+    if ((state_q == S_DESC_CHK) && (job_q.kind == J_NACK) && desc_valid_d && nack_match &&
+        ((nack_hdr.kind == NACK_RNR) || (nack_hdr.kind == NACK_RESOURCE))) begin
+      slot_we = !slot_keep;
+    end else if (((state_q == S_DESC_CHK) && (job_q.kind == J_RNR) && !rs_walk_q) ||
+                 ((state_q == S_TD_NEXT) && (walk_q == W_DONE) && (list_q == L_END))) begin
+      slot_we          = 1'b1;
+      slot_wdata.valid = 1'b0;
+    end
+  end
 
   assign ctx_req_valid_o = ctx_req_q;
   assign ctx_req_op_o = CTX_LOCK;

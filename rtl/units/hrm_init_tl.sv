@@ -114,6 +114,12 @@ module hrm_init_tl
     input  logic     ref_ready_i,
     output ref_msg_t ref_o,
 
+    // Teardown after the acknowledgment processor's walk; done when every
+    // open transaction of the connection has its completion
+    input  logic  td_valid_i,
+    input  conn_t td_conn_i,
+    output logic  td_done_o,
+
     output logic                  err_valid_o,
     output err_evt_t              err_o,
     output logic     [ST_NUM-1:0] stat_inc_o
@@ -361,7 +367,10 @@ module hrm_init_tl
       .cpl_o        (cpl_o),
       .ref_valid_o  (ref_valid_o),
       .ref_ready_i  (ref_ready_i),
-      .ref_o        (ref_o)
+      .ref_o        (ref_o),
+      .td_valid_i   (td_valid_i),
+      .td_conn_i    (td_conn_i[CIW-1:0]),
+      .td_done_o    (td_done_o)
   );
 
   // ===========================================================================

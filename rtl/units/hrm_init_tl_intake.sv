@@ -386,6 +386,8 @@ module hrm_init_tl_intake
           addr: c_ent.is_pull ? '0 : c_ent.req.addr,
           len: c_ent.is_pull ? '0 : c_ent.req.len,
           pull_len: c_ent.is_pull ? c_ent.req.len : '0,
+          error: 1'b0,
+          cie: 1'b0,
           code: '0,
           peer_handle: '0
       };

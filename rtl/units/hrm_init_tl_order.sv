@@ -60,7 +60,12 @@ module hrm_init_tl_order
     // REF_TXN drops as records leave
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
-    output ref_msg_t ref_o
+    output ref_msg_t ref_o,
+
+    // Teardown: every open transaction of the connection completes
+    input  logic           td_valid_i,
+    input  logic [CIW-1:0] td_conn_i,
+    output logic           td_done_o
 );
 
   localparam int unsigned INJ_DEPTH = 4;
@@ -72,7 +77,9 @@ module hrm_init_tl_order
     OP_TIMEOUT,
     OP_CLAIM,
     OP_FINISH,
-    OP_DRAIN
+    OP_DRAIN,
+    OP_TD_START,
+    OP_TD_STEP
   } op_kind_e;
 
   typedef struct packed {
@@ -100,7 +107,8 @@ module hrm_init_tl_order
     logic [7:0]     code;
   } rec_t;
 
-  // Open transactions of a connection, oldest RSN at the head
+  // Open transactions of a connection, oldest RSN at the head, doubly
+  // linked so that an unordered record leaves from any place
   typedef struct packed {
     logic           valid;
     logic [DIW-1:0] head;
@@ -165,8 +173,37 @@ module hrm_init_tl_order
       .grant_o  (ext_grant)
   );
 
+  // A teardown holds off every input until the pipeline is empty, then
+  // walks the connection's list alone
+  logic td_pend_q, td_run_q, td_start, td_end;
+  logic [CIW-1:0] td_conn_q;
+  logic pipe_empty;
+
+  assign pipe_empty = !s1_valid_q && !s2_valid_q && (inj_count == '0) && !inj_out_valid;
+  assign td_start   = td_pend_q && !td_run_q && pipe_empty && credit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      td_pend_q <= 1'b0;
+      td_run_q  <= 1'b0;
+      td_conn_q <= '0;
+    end else begin
+      if (td_valid_i) begin
+        td_pend_q <= 1'b1;
+        td_conn_q <= td_conn_i;
+      end
+      if (td_start) td_run_q <= 1'b1;
+      if (td_end) begin
+        td_pend_q <= 1'b0;
+        td_run_q  <= 1'b0;
+      end
+    end
+  end
+
+  assign td_done_o = td_end;
+
   assign inj_take = inj_out_valid && credit;
-  assign ext_take = !sweep_q && room_ext && credit && (ext_req != '0);
+  assign ext_take = !sweep_q && !td_pend_q && room_ext && credit && (ext_req != '0);
 
   assign app_ready_o = ext_take && ext_grant[0];
   assign evt_ready_o = ext_take && ext_grant[1];
@@ -175,7 +212,10 @@ module hrm_init_tl_order
 
   always_comb begin
     ext_op = '0;
-    if (ext_grant[0]) begin
+    if (td_pend_q) begin
+      ext_op.kind = OP_TD_START;
+      ext_op.conn = td_conn_q;
+    end else if (ext_grant[0]) begin
       ext_op.kind    = OP_APPEND;
       ext_op.desc    = app_desc_i;
       ext_op.conn    = app_conn_i;
@@ -211,7 +251,7 @@ module hrm_init_tl_order
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= inj_take || ext_take;
+      s1_valid_q <= inj_take || ext_take || td_start;
       s2_valid_q <= s1_valid_q;
     end
   end
@@ -225,14 +265,15 @@ module hrm_init_tl_order
   // RAMs, read in stage 1 and written in stage 2
   // ===========================================================================
 
-  logic rec_we, ol_we, cl_we;
-  logic [DIW-1:0] rec_waddr, cl_waddr, cl_wdata;
+  logic rec_we, ol_we, cl_we, pl_we;
+  logic [DIW-1:0] rec_waddr, cl_waddr, cl_wdata, pl_waddr, pl_wdata;
   logic   [  CIW-1:0] ol_waddr;
   rec_t               rec_wdata;
   olist_t             ol_wdata;
   logic   [REC_W-1:0] rec_raw;
   logic   [ OL_W-1:0] ol_raw;
   logic   [  DIW-1:0] cl_raw;
+  logic   [  DIW-1:0] pl_raw;
 
   hrm_ram_1r1w #(
       .DEPTH(POOL),
@@ -262,6 +303,7 @@ module hrm_init_tl_order
       .wdata_i(sweep_q ? '0 : ol_wdata)
   );
 
+  // Next and previous links
   hrm_ram_1r1w #(
       .DEPTH(POOL),
       .WIDTH(DIW)
@@ -276,26 +318,43 @@ module hrm_init_tl_order
       .wdata_i(cl_wdata)
   );
 
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(DIW)
+  ) u_plink (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (s1_valid_q),
+      .raddr_i(s1_q.desc),
+      .rdata_o(pl_raw),
+      .we_i   (pl_we),
+      .waddr_i(pl_waddr),
+      .wdata_i(pl_wdata)
+  );
+
   // Stage 1 read in the cycle of the previous stage-2 write, so that
   // write is forwarded
-  logic fw_rec_q, fw_ol_q, fw_cl_q;
-  logic [DIW-1:0] fw_rec_addr_q, fw_cl_addr_q, fw_cl_data_q;
+  logic fw_rec_q, fw_ol_q, fw_cl_q, fw_pl_q;
+  logic [DIW-1:0] fw_rec_addr_q, fw_cl_addr_q, fw_cl_data_q, fw_pl_addr_q, fw_pl_data_q;
   logic   [CIW-1:0] fw_ol_addr_q;
   rec_t             fw_rec_data_q;
   olist_t           fw_ol_data_q;
   rec_t             rec;
   olist_t           ol;
   logic   [DIW-1:0] nx;
+  logic   [DIW-1:0] pv;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fw_rec_q <= 1'b0;
       fw_ol_q  <= 1'b0;
       fw_cl_q  <= 1'b0;
+      fw_pl_q  <= 1'b0;
     end else begin
       fw_rec_q <= rec_we;
       fw_ol_q  <= ol_we;
       fw_cl_q  <= cl_we;
+      fw_pl_q  <= pl_we;
     end
   end
 
@@ -306,17 +365,23 @@ module hrm_init_tl_order
     fw_ol_data_q  <= ol_wdata;
     fw_cl_addr_q  <= cl_waddr;
     fw_cl_data_q  <= cl_wdata;
+    fw_pl_addr_q  <= pl_waddr;
+    fw_pl_data_q  <= pl_wdata;
   end
 
   assign rec = (fw_rec_q && (fw_rec_addr_q == s2_q.desc)) ? fw_rec_data_q : rec_t'(rec_raw);
   assign ol  = (fw_ol_q && (fw_ol_addr_q == s2_q.conn)) ? fw_ol_data_q : olist_t'(ol_raw);
   assign nx  = (fw_cl_q && (fw_cl_addr_q == s2_q.desc)) ? fw_cl_data_q : cl_raw;
+  assign pv  = (fw_pl_q && (fw_pl_addr_q == s2_q.desc)) ? fw_pl_data_q : pl_raw;
 
   // ===========================================================================
   // Stage 2
   // ===========================================================================
 
-  logic first, at_head, emit, pop, inject;
+  // A record leaves its list when it is emitted: at the head of an ordered
+  // list, from any place of an unordered one. A teardown step stands in
+  // for the drain of the next record.
+  logic first, at_head, emit, unlink, inject, step, closing;
   rec_t out_rec;
   logic conn_match;
 
@@ -333,10 +398,16 @@ module hrm_init_tl_order
     cl_we     = 1'b0;
     cl_waddr  = ol.tail;
     cl_wdata  = s2_q.desc;
+    pl_we     = 1'b0;
+    pl_waddr  = s2_q.desc;
+    pl_wdata  = ol.tail;
     first     = 1'b0;
     emit      = 1'b0;
-    pop       = 1'b0;
+    unlink    = 1'b0;
     inject    = 1'b0;
+    step      = 1'b0;
+    closing   = 1'b0;
+    td_end    = 1'b0;
     inj_in    = '0;
     out_rec   = rec;
 
@@ -355,20 +426,20 @@ module hrm_init_tl_order
               status: CPL_OK,
               code: '0
           };
-          if (s2_q.ordered) begin
-            ol_we = 1'b1;
-            if (ol.valid) begin
-              cl_we         = 1'b1;
-              ol_wdata.tail = s2_q.desc;
-            end else begin
-              ol_wdata = '{valid: 1'b1, head: s2_q.desc, tail: s2_q.desc};
-            end
+          ol_we = 1'b1;
+          if (ol.valid) begin
+            cl_we         = 1'b1;
+            pl_we         = 1'b1;
+            ol_wdata.tail = s2_q.desc;
+          end else begin
+            ol_wdata = '{valid: 1'b1, head: s2_q.desc, tail: s2_q.desc};
           end
         end
 
         OP_COMPLETE, OP_TIMEOUT: begin
           // A timeout comes for a pull that may have been completed and
-          // reused since, so it is taken only by an open pull
+          // reused since, so it is taken only by an open pull. It names no
+          // connection, so its record leaves through a drain.
           first = !rec.completed && ((s2_q.kind == OP_TIMEOUT) ? rec.is_pull : conn_match);
           if (first) begin
             rec_we              = 1'b1;
@@ -377,13 +448,11 @@ module hrm_init_tl_order
             rec_wdata.status    = s2_q.status;
             rec_wdata.code      = s2_q.code;
             out_rec             = rec_wdata;
-            if (!rec.ordered) begin
-              emit = 1'b1;
-            end else if (s2_q.kind == OP_TIMEOUT) begin
+            if (s2_q.kind == OP_TIMEOUT) begin
               inject = 1'b1;
-            end else if (at_head) begin
-              emit = 1'b1;
-              pop  = 1'b1;
+            end else if (!rec.ordered || at_head) begin
+              emit   = 1'b1;
+              unlink = 1'b1;
             end
           end
         end
@@ -403,39 +472,88 @@ module hrm_init_tl_order
           rec_we          = 1'b1;
           rec_wdata.ready = 1'b1;
           out_rec         = rec_wdata;
-          if (!rec.ordered) begin
-            emit = 1'b1;
-          end else if (at_head) begin
-            emit = 1'b1;
-            pop  = 1'b1;
+          if (!rec.ordered || at_head) begin
+            emit   = 1'b1;
+            unlink = 1'b1;
+          end
+        end
+
+        OP_TD_START: begin
+          if (ol.valid) begin
+            inject = 1'b1;
+            step   = 1'b1;
+          end else begin
+            td_end = 1'b1;
+          end
+        end
+
+        OP_TD_STEP: begin
+          // Close what is still open; a pull whose payload is passing
+          // keeps its status and leaves at its finish
+          closing = !rec.completed;
+          if (closing) begin
+            rec_we              = 1'b1;
+            rec_wdata.completed = 1'b1;
+            rec_wdata.ready     = 1'b1;
+            rec_wdata.status    = CPL_CLOSED;
+            rec_wdata.code      = '0;
+            out_rec             = rec_wdata;
+          end
+          if (out_rec.ready && (!rec.ordered || at_head)) begin
+            emit   = 1'b1;
+            unlink = 1'b1;
+          end
+          if (ol.tail == s2_q.desc) begin
+            td_end = 1'b1;
+          end else begin
+            inject = 1'b1;
+            step   = 1'b1;
           end
         end
 
         default: begin
-          // Drain: release the head once its record is ready
-          if (at_head && rec.ready && conn_match) begin
-            emit = 1'b1;
-            pop  = 1'b1;
+          // Drain: release the head once its record is ready, or a timed
+          // out unordered record from its place
+          if (rec.ready && conn_match && (!rec.ordered || at_head)) begin
+            emit   = 1'b1;
+            unlink = 1'b1;
           end
         end
       endcase
     end
 
-    // Pop the head and look at the next one
-    if (pop) begin
+    // Take the record out of its list; the next one of an ordered list
+    // may be ready to follow
+    if (unlink) begin
       ol_we = 1'b1;
-      if (ol.tail == s2_q.desc) begin
+      if (at_head && (ol.tail == s2_q.desc)) begin
         ol_wdata.valid = 1'b0;
-      end else begin
+      end else if (at_head) begin
         ol_wdata.head = nx;
-        inject        = 1'b1;
+        if (rec.ordered && !step && (s2_q.kind != OP_TD_STEP)) inject = 1'b1;
+      end else if (ol.tail == s2_q.desc) begin
+        ol_wdata.tail = pv;
+      end else begin
+        ol_we    = 1'b0;
+        cl_we    = 1'b1;
+        cl_waddr = pv;
+        cl_wdata = nx;
+        pl_we    = 1'b1;
+        pl_waddr = nx;
+        pl_wdata = pv;
       end
     end
 
     if (inject) begin
-      inj_in.kind = OP_DRAIN;
-      inj_in.desc = pop ? nx : s2_q.desc;
-      inj_in.conn = pop ? s2_q.conn : rec.conn;
+      if (step) begin
+        inj_in.kind = OP_TD_STEP;
+        inj_in.desc = (s2_q.kind == OP_TD_START) ? ol.head : nx;
+        inj_in.conn = s2_q.conn;
+      end else begin
+        inj_in.kind = OP_DRAIN;
+        inj_in.desc = unlink ? nx : s2_q.desc;
+        inj_in.conn = unlink ? s2_q.conn : rec.conn;
+      end
     end
   end
 
@@ -475,7 +593,7 @@ module hrm_init_tl_order
           is_pull: out_rec.is_pull,
           status: out_rec.status,
           code: out_rec.code,
-          len: out_rec.len
+          len: (out_rec.is_pull && (out_rec.status != CPL_OK)) ? '0 : out_rec.len
       };
 
   hrm_fifo #(

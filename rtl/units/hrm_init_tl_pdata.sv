@@ -92,7 +92,8 @@ module hrm_init_tl_pdata
   assign pd_finish_o = (state_q == D_END);
   assign pd_desc_o = meta_q.handle[DIW-1:0];
   assign pd_conn_o = conn;
-  assign pd_status_o = meta_q.error ? CPL_CIE : CPL_OK;
+  assign pd_status_o = !meta_q.error ? CPL_OK :
+                       (meta_q.kind == PD_KIND_CIE) ? CPL_CIE : CPL_REMOTE_ERR;
   assign pd_code_o = meta_q.error ? meta_q.code : '0;
   assign pd_len_o = meta_q.error ? '0 : meta_q.len;
 
@@ -117,7 +118,7 @@ module hrm_init_tl_pdata
   logic match, beat_last, end_ok;
 
   assign match = (st_rsp_data_i.kind == DK_PULL_REQ) && (st_rsp_data_i.conn == meta_q.conn) &&
-                 (st_rsp_data_i.rsn == meta_q.rsn);
+                 (st_rsp_data_i.gen == meta_q.gen) && (st_rsp_data_i.rsn == meta_q.rsn);
   assign beat_last = streaming && rx_valid_i && rx_ready_o && rx_last_i;
   assign end_ok    = (acc_done_q || acc_ready_i) &&
                      (!won_q || fin_done_q || (pd_valid_o && pd_ready_i));
@@ -152,7 +153,8 @@ module hrm_init_tl_pdata
         D_WAIT: begin
           if (claim_done_i) begin
             won_q     <= claim_won_i;
-            deliver_q <= claim_won_i && !meta_q.error;
+            // An empty or error response passes no beat to the ULP
+            deliver_q <= claim_won_i && !meta_q.error && (meta_q.len != '0);
             stale_o   <= !claim_won_i;
             state_q   <= D_STREAM;
           end

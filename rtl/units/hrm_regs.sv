@@ -647,6 +647,7 @@ module hrm_regs
   // Connection commands
   // ===========================================================================
 
+  conn_setup_t                    arg_setup;
   conn_setup_t                    setup;
   logic         [            1:0] cmd_opcode;
   logic         [            3:0] cmd_reject;
@@ -671,22 +672,22 @@ module hrm_regs
 
   // Argument words
   always_comb begin
-    setup             = '0;
-    setup.conn        = arg_q[0][CONN_W-1:0];
-    setup.gen         = arg_q[0][23:16];
-    setup.ordered     = arg_q[0][24];
-    setup.unsync      = arg_q[0][25];
-    setup.remote_cid  = arg_q[1];
-    setup.flow_label  = arg_q[2][FLOW_LABEL_W-1:0];
-    setup.weight      = arg_q[2][27:24];
-    setup.data_win    = arg_q[3][DWIN_W-1:0];
-    setup.req_win     = arg_q[3][16+:RWIN_W];
-    setup.tx_rsn      = arg_q[4][SEQ_W-1:0];
-    setup.tx_req_psn  = arg_q[5][SEQ_W-1:0];
-    setup.tx_data_psn = arg_q[6][SEQ_W-1:0];
-    setup.rx_rsn      = arg_q[7][SEQ_W-1:0];
-    setup.rx_req_psn  = arg_q[8][SEQ_W-1:0];
-    setup.rx_data_psn = arg_q[9][SEQ_W-1:0];
+    arg_setup             = '0;
+    arg_setup.conn        = arg_q[0][CONN_W-1:0];
+    arg_setup.gen         = arg_q[0][23:16];
+    arg_setup.ordered     = arg_q[0][24];
+    arg_setup.unsync      = arg_q[0][25];
+    arg_setup.remote_cid  = arg_q[1];
+    arg_setup.flow_label  = arg_q[2][FLOW_LABEL_W-1:0];
+    arg_setup.weight      = arg_q[2][27:24];
+    arg_setup.data_win    = arg_q[3][DWIN_W-1:0];
+    arg_setup.req_win     = arg_q[3][16+:RWIN_W];
+    arg_setup.tx_rsn      = arg_q[4][SEQ_W-1:0];
+    arg_setup.tx_req_psn  = arg_q[5][SEQ_W-1:0];
+    arg_setup.tx_data_psn = arg_q[6][SEQ_W-1:0];
+    arg_setup.rx_rsn      = arg_q[7][SEQ_W-1:0];
+    arg_setup.rx_req_psn  = arg_q[8][SEQ_W-1:0];
+    arg_setup.rx_data_psn = arg_q[9][SEQ_W-1:0];
   end
 
   // Initial contexts
@@ -740,7 +741,7 @@ module hrm_regs
     if (init_busy) cmd_reject = CERR_INIT;
     else if (cmd_state_q != CS_IDLE) cmd_reject = CERR_BUSY;
     else if (cmd_opcode > 2'(CMD_QUERY)) cmd_reject = CERR_OPCODE;
-    else if (32'(setup.conn) >= NUM_CONN) cmd_reject = CERR_CONN;
+    else if (32'(arg_setup.conn) >= NUM_CONN) cmd_reject = CERR_CONN;
   end
 
   assign cmd_start     = cmd_write && (cmd_reject == CERR_NONE);
@@ -749,7 +750,7 @@ module hrm_regs
   always_comb begin
     cmd_evt      = '0;
     cmd_evt.kind = EVT_CMD_ERR;
-    cmd_evt.conn = setup.conn;
+    cmd_evt.conn = arg_setup.conn;
     cmd_evt.info = 14'(cmd_reject);
   end
 
@@ -875,6 +876,16 @@ module hrm_regs
 
         default: cmd_state_q <= CS_IDLE;
       endcase
+    end
+  end
+
+  // Arguments are held for the whole command, so software may write the
+  // next command's arguments while this one is busy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup <= '0;
+    end else if (cmd_start) begin
+      setup <= arg_setup;
     end
   end
 

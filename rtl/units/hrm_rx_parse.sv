@@ -63,6 +63,9 @@ module hrm_rx_parse
     output logic                        pd_last_o,
     output rx_pkt_meta_t                pd_meta_o,
 
+    // Packets admitted to the target class, a free-running count
+    output logic [7:0] tgt_admits_o,
+
     // ACK and NACK class
     output logic     ctrl_valid_o,
     input  logic     ctrl_ready_i,
@@ -250,6 +253,19 @@ module hrm_rx_parse
   );
 
   logic dq_in_ready, aq_in_ready;
+
+  // Target-class admissions, in the order the class buffer delivers them
+  logic [7:0] tgt_admits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tgt_admits_q <= '0;
+    end else if (dq_in_valid && (dq_in.dest == DEST_TGT)) begin
+      tgt_admits_q <= tgt_admits_q + 1'b1;
+    end
+  end
+
+  assign tgt_admits_o = tgt_admits_q;
 
   hrm_fifo #(
       .DEPTH(OUT_DEPTH),

@@ -197,21 +197,23 @@ module hrm_rx_parse_hdr
 
   rx_pinfo_t pinfo;
   always_comb begin
-    pinfo          = '0;
-    pinfo.index    = hd.base.dst_cid.index;
-    pinfo.pkt_type = pkt_type_e'(type_byte);
-    pinfo.flags    = hd.base.flags;
-    pinfo.gen      = hd.base.dst_cid.gen;
-    pinfo.psn      = hd.base.psn;
-    pinfo.rsn      = hd.base.rsn;
-    pinfo.req_psn  = hr.req_psn;
-    pinfo.code     = hd.base.code;
-    pinfo.handle   = hd.base.handle;
-    pinfo.len      = len_t'(hd.base.length);
-    pinfo.t1       = hd.base.timestamp;
-    pinfo.ulp_hdr  = hd.ulp_hdr;
-    pinfo.arrival  = (bidx_q == '0) ? beat_time : arrival_q;
-    pinfo.hold     = has_pay && !runt && pay_follows;
+    pinfo            = '0;
+    pinfo.index      = hd.base.dst_cid.index;
+    pinfo.pkt_type   = pkt_type_e'(type_byte);
+    pinfo.flags      = hd.base.flags;
+    pinfo.gen        = hd.base.dst_cid.gen;
+    pinfo.psn        = hd.base.psn;
+    pinfo.rsn        = hd.base.rsn;
+    pinfo.req_psn    = hr.req_psn;
+    pinfo.kind       = hd.base.kind;
+    pinfo.code       = hd.base.code;
+    pinfo.handle     = hd.base.handle;
+    pinfo.src_handle = hd.src_handle;
+    pinfo.len        = len_t'(hd.base.length);
+    pinfo.t1         = hd.base.timestamp;
+    pinfo.ulp_hdr    = hd.ulp_hdr;
+    pinfo.arrival    = (bidx_q == '0) ? beat_time : arrival_q;
+    pinfo.hold       = has_pay && !runt && pay_follows;
     if (sec) begin
       pinfo.noreq = NOREQ_SEC;
     end else if (runt || bad_conn || bad_len) begin

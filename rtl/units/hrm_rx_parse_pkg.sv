@@ -16,16 +16,18 @@ package hrm_rx_parse_pkg;
   // Decoded header of a packet that reaches admission
   typedef struct packed {
     rx_noreq_e            noreq;
-    logic                 hold;      // payload beats follow in the hold FIFO
+    logic                 hold;        // payload beats follow in the hold FIFO
     logic [23:0]          index;
     pkt_type_e            pkt_type;
     pkt_flags_t           flags;
     gen_t                 gen;
     seq_t                 psn;
     seq_t                 rsn;
-    seq_t                 req_psn;   // request base of a full RESYNC
+    seq_t                 req_psn;     // request base of a full RESYNC
+    logic [7:0]           kind;
     logic [7:0]           code;
     logic [31:0]          handle;
+    logic [31:0]          src_handle;
     len_t                 len;
     logic [63:0]          t1;
     logic [ULP_HDR_W-1:0] ulp_hdr;

@@ -28,6 +28,7 @@ module hrm_tgt_tl
     input  logic                        rx_last_i,
     input  rx_pkt_meta_t                rx_meta_i,
     output logic                        push_slot_ret_o,
+    input  logic         [         7:0] rx_admits_i,
 
     // ULP target requests
     output logic                         req_valid_o,
@@ -143,6 +144,9 @@ module hrm_tgt_tl
   desc_t rel_set_desc;
   conn_t rel_set_conn;
   logic  eng_ready;
+  logic srel_valid, srel_ready;
+  tgt_rel_t srel;
+  logic [7:0] taken_q;
 
   assign tctx_req_wdata_o = '0;
 
@@ -216,6 +220,11 @@ module hrm_tgt_tl
       .rel_set_ready_i (rel_set_ready),
       .rel_set_desc_o  (rel_set_desc),
       .rel_set_conn_o  (rel_set_conn),
+      .admits_i        (rx_admits_i),
+      .taken_i         (taken_q),
+      .srel_valid_o    (srel_valid),
+      .srel_ready_i    (srel_ready),
+      .srel_o          (srel),
       .ready_o         (eng_ready)
   );
 
@@ -266,6 +275,16 @@ module hrm_tgt_tl
 
   assign oq_in = rdlv_go ? {{DATA_W{1'b0}}, {BYTES{1'b0}}, 1'b1, rdlv}
                          : {rx_data_i, rx_keep_i, rx_last_i, meta};
+
+  // Class packets taken, against which a re-delivery waits for every
+  // request admitted ahead of it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (rx_ready_o && rx_valid_i && first) begin
+      taken_q <= taken_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,11 +346,11 @@ module hrm_tgt_tl
   always_comb begin
     slot_wdata         = '0;
     slot_wdata.conn    = rx_meta_i.conn;
-    slot_wdata.gen     = gen_t'(rx_meta_i.code);
+    slot_wdata.gen     = rx_meta_i.gen;
     slot_wdata.ordered = rx_meta_i.ordered;
     slot_wdata.psn     = rx_meta_i.psn;
     slot_wdata.rsn     = rx_meta_i.rsn;
-    slot_wdata.handle  = rx_meta_i.handle;
+    slot_wdata.handle  = rx_meta_i.src_handle;
     slot_wdata.t1      = rx_meta_i.t1;
     slot_wdata.arrival = rx_meta_i.arrival;
   end
@@ -493,7 +512,7 @@ module hrm_tgt_tl
   desc_t rel_desc_q;
   logic rq_in_valid, rq_in_ready;
   tgt_rel_t       rq_in;
-  logic     [4:0] unused_rq_level;
+  logic     [4:0] rq_level;
 
   assign rel_re = freed_valid_i && (!sweep_done_q ? (PW'(freed_desc_i) < sweep_q) : 1'b1);
 
@@ -546,11 +565,21 @@ module hrm_tgt_tl
     end
   end
 
-  assign rq_in_valid        = rel_pend_q && rel_rdata[CONN_W];
-  assign rq_in.handle.rsvd  = '0;
-  assign rq_in.handle.kind  = TREQ_PULL;
-  assign rq_in.handle.index = 29'(rel_desc_q);
-  assign rq_in.conn         = conn_t'(rel_rdata[CONN_W-1:0]);
+  // Freed responses first; a stale answer's release leaves room for them
+  logic rq_freed;
+  assign rq_freed    = rel_pend_q && rel_rdata[CONN_W];
+  assign srel_ready  = !rq_freed && (rq_level < 5'd14);
+  assign rq_in_valid = rq_freed || srel_valid && srel_ready;
+
+  always_comb begin
+    rq_in = srel;
+    if (rq_freed) begin
+      rq_in.handle.rsvd  = '0;
+      rq_in.handle.kind  = TREQ_PULL;
+      rq_in.handle.index = 29'(rel_desc_q);
+      rq_in.conn         = conn_t'(rel_rdata[CONN_W-1:0]);
+    end
+  end
 
   hrm_fifo #(
       .DEPTH(16),
@@ -564,7 +593,7 @@ module hrm_tgt_tl
       .out_valid_o(rel_valid_o),
       .out_ready_i(rel_ready_i),
       .out_data_o (rel_o),
-      .count_o    (unused_rq_level)
+      .count_o    (rq_level)
   );
 
   assign err_valid_o = 1'b0;

@@ -85,10 +85,21 @@ module hrm_tgt_tl_pull
     output desc_t rel_set_desc_o,
     output conn_t rel_set_conn_o,
 
+    // Target-class packets admitted and taken. A pull goes out again only
+    // after every request admitted before its re-delivery was granted.
+    input logic [7:0] admits_i,
+    input logic [7:0] taken_i,
+
+    // Release of a stale TRSP_ACCEPT, presented at once
+    output logic     srel_valid_o,
+    input  logic     srel_ready_i,
+    output tgt_rel_t srel_o,
+
     output logic ready_o
 );
 
   localparam int unsigned PW = $clog2(POOL);
+  localparam int unsigned RDLV_DEPTH = 4;
 
   typedef enum logic [4:0] {
     E_SWEEP,
@@ -112,7 +123,8 @@ module hrm_tgt_tl_pull
     E_CANCEL,
     E_REF_TXN,
     E_REL_SET,
-    E_REF_LIST
+    E_REF_LIST,
+    E_STALE_REL
   } estate_e;
 
   typedef enum logic [1:0] {
@@ -163,15 +175,19 @@ module hrm_tgt_tl_pull
   // ===========================================================================
 
   logic take_dlv, take_rsp, take_exp;
+  logic rq_room;
   assign take_dlv = (state_q == E_IDLE) && dlv_valid_i;
   assign take_rsp = (state_q == E_IDLE) && !dlv_valid_i && rsp_valid_i;
-  assign take_exp = (state_q == E_IDLE) && !dlv_valid_i && !rsp_valid_i && exp_valid_i;
+  // A re-delivery is taken only with room in its queue, so the engine
+  // never waits on the class stream it serves
+  assign take_exp = (state_q == E_IDLE) && !dlv_valid_i && !rsp_valid_i && exp_valid_i &&
+                    ((exp_i.kind != TMR_REDELIVER) || rq_room);
 
   assign rsp_ready_o = take_rsp;
   assign exp_ready_o = take_exp;
   assign dlv_ready_o = (state_q == E_DLV_TMR) && tmr_ready_i;
 
-  assign sr_re    = take_rsp || take_exp;
+  assign sr_re = take_rsp || take_exp;
   assign sr_raddr = take_rsp ? PW'(rsp_i.handle.index) : PW'(exp_i.index);
 
   // Nanoseconds of an RNR delay given in microseconds
@@ -188,13 +204,18 @@ module hrm_tgt_tl_pull
     resp_st.kind = DK_PULL_DATA;
     resp_st.tag  = '0;
     if ((kind_q == K_RSP) && (rsp_q.status == TRSP_ACCEPT)) begin
-      resp_st.addr = rsp_q.addr;
-      resp_st.len  = rsp_q.len;
-      resp_st.code = '0;
+      resp_st.addr  = rsp_q.addr;
+      resp_st.len   = rsp_q.len;
+      resp_st.error = 1'b0;
+      resp_st.cie   = 1'b0;
+      resp_st.code  = '0;
     end else begin
-      resp_st.addr = '0;
-      resp_st.len  = '0;
-      resp_st.code = (kind_q == K_RSP) ? rsp_q.code : 8'hFF;
+      // CIE from the ULP, or no answer within the target timeout
+      resp_st.addr  = '0;
+      resp_st.len   = '0;
+      resp_st.error = 1'b1;
+      resp_st.cie   = (kind_q == K_RSP);
+      resp_st.code  = (kind_q == K_RSP) ? rsp_q.code : PD_CODE_TGT_TMO;
     end
   end
 
@@ -203,7 +224,7 @@ module hrm_tgt_tl_pull
     dlv_st             = '0;
     dlv_st.kind        = DK_PULL_DATA;
     dlv_st.conn        = dlv_meta_i.conn;
-    dlv_st.gen         = gen_t'(dlv_meta_i.code);
+    dlv_st.gen         = dlv_meta_i.gen;
     dlv_st.ordered     = dlv_meta_i.ordered;
     dlv_st.rsn         = dlv_meta_i.rsn;
     dlv_st.ulp_hdr     = dlv_meta_i.ulp_hdr;
@@ -270,7 +291,7 @@ module hrm_tgt_tl_pull
       E_DLV_TMR: begin
         tmr_valid_o     = 1'b1;
         tmr_cmd_o.index = CONN_W'(dlv_meta_i.desc);
-        tmr_cmd_o.gen   = gen_t'(dlv_meta_i.code);
+        tmr_cmd_o.gen   = dlv_meta_i.gen;
       end
       E_CANCEL: begin
         tmr_valid_o  = 1'b1;
@@ -306,20 +327,63 @@ module hrm_tgt_tl_pull
     op_o.rsn   = st_q.rsn;
   end
 
-  assign rdlv_valid_o        = (state_q == E_RDLV_OUT);
-  assign rdlv_o.conn         = st_q.conn;
-  assign rdlv_o.kind         = TREQ_PULL;
-  assign rdlv_o.ordered      = st_q.ordered;
-  assign rdlv_o.rsn          = st_q.rsn;
-  assign rdlv_o.ulp_hdr      = st_q.ulp_hdr;
-  assign rdlv_o.len          = st_q.pull_len;
-  assign rdlv_o.handle.rsvd  = '0;
-  assign rdlv_o.handle.kind  = TREQ_PULL;
-  assign rdlv_o.handle.index = 29'(desc_q);
+  // Re-deliveries wait in admission order, each behind the requests
+  // admitted before it was granted, while the engine serves new pulls
+  typedef struct packed {
+    logic [7:0]    admits;
+    tgt_req_meta_t meta;
+  } rdlv_t;
 
-  assign rel_set_valid_o     = (state_q == E_REL_SET);
-  assign rel_set_desc_o      = desc_q;
-  assign rel_set_conn_o      = st_q.conn;
+  logic [7:0] admits_q, behind;
+  logic rq_in_ready, rq_valid;
+  rdlv_t rq_in, rq_head;
+  logic [$clog2(RDLV_DEPTH+1)-1:0] rq_level;
+
+  always_comb begin
+    rq_in                   = '0;
+    rq_in.admits            = admits_q;
+    rq_in.meta.conn         = st_q.conn;
+    rq_in.meta.kind         = TREQ_PULL;
+    rq_in.meta.ordered      = st_q.ordered;
+    rq_in.meta.rsn          = st_q.rsn;
+    rq_in.meta.ulp_hdr      = st_q.ulp_hdr;
+    rq_in.meta.len          = st_q.pull_len;
+    rq_in.meta.handle.kind  = TREQ_PULL;
+    rq_in.meta.handle.index = 29'(desc_q);
+  end
+
+  hrm_fifo #(
+      .DEPTH(RDLV_DEPTH),
+      .WIDTH($bits(rdlv_t))
+  ) u_rdlv_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (state_q == E_RDLV_OUT),
+      .in_ready_o (rq_in_ready),
+      .in_data_i  (rq_in),
+      .out_valid_o(rq_valid),
+      .out_ready_i(rdlv_ready_i),
+      .out_data_o (rq_head),
+      .count_o    (rq_level)
+  );
+
+  assign rq_room      = (32'(rq_level) < RDLV_DEPTH);
+  assign behind       = rq_head.admits - taken_i;
+  assign rdlv_valid_o = rq_valid && ((behind == '0) || behind[7]);
+  assign rdlv_o       = rq_head.meta;
+
+  // Only an accepted response owes the ULP a release. A stale answer names
+  // the handle and connection the ULP gave.
+  logic    stale_acc;
+  estate_e rel_next;
+  assign stale_acc       = (kind_q == K_RSP) && (rsp_q.status == TRSP_ACCEPT);
+  assign rel_next        = stale_acc ? E_REL_SET : E_REF_TXN;
+  assign srel_valid_o    = (state_q == E_STALE_REL);
+  assign srel_o          = '{handle: rsp_q.handle, conn: rsp_q.conn};
+
+  assign rel_set_valid_o = (state_q == E_REL_SET);
+  assign rel_set_desc_o  = desc_q;
+  assign rel_set_conn_o  = st_q.conn;
 
   // State RAM writes
   always_comb begin
@@ -369,6 +433,7 @@ module hrm_tgt_tl_pull
       rdlv_go_q <= 1'b0;
       release_q <= 1'b0;
       sweep_q   <= '0;
+      admits_q  <= '0;
     end else begin
       unique case (state_q)
         E_SWEEP: begin
@@ -407,7 +472,7 @@ module hrm_tgt_tl_pull
         E_DECIDE: begin
           // Answers and timeouts meet only a descriptor in the right state
           if ((kind_q == K_REDLV) ? (ds_q != DS_PARKED) : (ds_q != DS_AT_ULP)) begin
-            state_q <= E_IDLE;
+            state_q <= stale_acc ? E_STALE_REL : E_IDLE;
           end else if (kind_q == K_REDLV) begin
             state_q <= E_RNR_CTX;
           end else if ((kind_q == K_RSP) && (rsp_q.status == TRSP_RNR)) begin
@@ -432,12 +497,13 @@ module hrm_tgt_tl_pull
               state_q   <= E_REF_LIST;
             end else begin
               rdlv_go_q <= res_go_i;
+              admits_q  <= admits_i;
               state_q   <= E_RDLV_TMR;
             end
           end
         end
         E_RDLV_TMR: if (tmr_ready_i) state_q <= rdlv_go_q ? E_RDLV_OUT : E_IDLE;
-        E_RDLV_OUT: if (rdlv_ready_i) state_q <= E_IDLE;
+        E_RDLV_OUT: if (rq_in_ready) state_q <= E_IDLE;
         E_LOCK:     if (tctx_req_ready_i) state_q <= E_LOCK_WAIT;
         E_LOCK_WAIT: begin
           if (tctx_rsp_valid_i) begin
@@ -459,12 +525,15 @@ module hrm_tgt_tl_pull
           if (release_q) begin
             state_q <= cancel_q ? E_CANCEL : E_REF_LIST;
           end else begin
-            state_q <= wake_q ? E_WAKE : (cancel_q ? E_CANCEL : E_REL_SET);
+            state_q <= wake_q ? E_WAKE : (cancel_q ? E_CANCEL : rel_next);
           end
         end
-        E_WAKE:     if (wake_ready_i) state_q <= cancel_q ? E_CANCEL : E_REL_SET;
-        E_CANCEL:   if (tmr_ready_i) state_q <= release_q ? E_REF_LIST : E_REL_SET;
-        E_REF_LIST: if (ref_ready_i) state_q <= E_REF_TXN;
+        E_WAKE:     if (wake_ready_i) state_q <= cancel_q ? E_CANCEL : rel_next;
+        E_CANCEL:   if (tmr_ready_i) state_q <= release_q ? E_REF_LIST : rel_next;
+        E_REF_LIST: if (ref_ready_i) state_q <= stale_acc ? E_STALE_REL : E_REF_TXN;
+        E_STALE_REL: begin
+          if (srel_ready_i) state_q <= release_q ? E_REF_TXN : E_IDLE;
+        end
         // The release mark is set before the last reference this engine
         // holds goes, so the free that follows always finds it.
         E_REL_SET:  if (rel_set_ready_i) state_q <= E_REF_TXN;
@@ -480,6 +549,7 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tctx, tctx_req_valid_o, tctx_req_ready_i, tctx_req_conn_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rdlv, rdlv_valid_o, rdlv_ready_i, rdlv_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_rdlv_room, (state_q == E_RDLV_OUT) |-> rq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> (state_q == E_RD_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_tctx_rsp_expected, tctx_rsp_valid_i |-> (state_q == E_LOCK_WAIT), clk_i, rst_ni)
 

@@ -15,10 +15,11 @@ module hrm_timer_mgr
     input cfg_t            cfg_i,
     input logic [TS_W-1:0] ts_i,
 
-    // Timer commands: 0 ack_proc, 1 tgt_tl, 2 init_tl, 3 ack_gen
-    input  logic     [3:0] tmr_valid_i,
-    output logic     [3:0] tmr_ready_o,
-    input  tmr_cmd_t [3:0] tmr_cmd_i,
+    // Timer commands: 0 ack_proc, 1 tgt_tl, 2 init_tl, 3 ack_gen,
+    // 4 tx_sched (retransmission timer at a connection's first send)
+    input  logic     [4:0] tmr_valid_i,
+    output logic     [4:0] tmr_ready_o,
+    input  tmr_cmd_t [4:0] tmr_cmd_i,
 
     // Expiries by owner: 0 ack_proc (RETX, RNR), 1 tgt_tl (REDELIVER, TGT),
     // 2 init_tl (TXN), 3 ack_gen (ACK)

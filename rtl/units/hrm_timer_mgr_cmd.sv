@@ -9,7 +9,8 @@ module hrm_timer_mgr_cmd
 #(
     parameter int unsigned NUM_CONN = 1024,
     parameter int unsigned POOL     = 1024,
-    parameter int unsigned OBJ_W    = $clog2(3 * NUM_CONN + POOL)
+    parameter int unsigned OBJ_W    = $clog2(3 * NUM_CONN + POOL),
+    parameter int unsigned NCMD     = 5
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -17,10 +18,10 @@ module hrm_timer_mgr_cmd
     input logic  [4:0] shift_i,
     input time_t       mask_i,
 
-    // Commands: 0 ack_proc, 1 tgt_tl, 2 init_tl, 3 ack_gen
-    input  logic     [3:0] tmr_valid_i,
-    output logic     [3:0] tmr_ready_o,
-    input  tmr_cmd_t [3:0] tmr_cmd_i,
+    // Commands: 0 ack_proc, 1 tgt_tl, 2 init_tl, 3 ack_gen, 4 tx_sched
+    input  logic     [NCMD-1:0] tmr_valid_i,
+    output logic     [NCMD-1:0] tmr_ready_o,
+    input  tmr_cmd_t [NCMD-1:0] tmr_cmd_i,
 
     // One command at a time toward the wheel
     output logic                  cmd_valid_o,
@@ -60,7 +61,7 @@ module hrm_timer_mgr_cmd
     endcase
   endfunction
 
-  logic       [       3:0] grant;
+  logic       [  NCMD-1:0] grant;
   logic                    room;
   logic                    accept;
   logic       [QCNT_W-1:0] queue_count;
@@ -85,11 +86,11 @@ module hrm_timer_mgr_cmd
   assign room      = enable_i && ((queue_count + in_flight) < QCNT_W'(QUEUE_DEPTH));
 
   hrm_rr_arb #(
-      .N(4)
+      .N(NCMD)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (tmr_valid_i & {4{room}}),
+      .req_i    (tmr_valid_i & {NCMD{room}}),
       .advance_i(accept),
       .grant_o  (grant)
   );
@@ -99,7 +100,7 @@ module hrm_timer_mgr_cmd
 
   always_comb begin
     picked = '0;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < NCMD; i++) begin
       if (grant[i]) begin
         picked = tmr_cmd_i[i];
       end

@@ -83,7 +83,7 @@ module hrm_tx_fmt
   localparam int unsigned BYTES = DATA_W / 8;
   localparam int unsigned LB = $clog2(BYTES);
   localparam int unsigned BEAT_W = $clog2(((MTU > 4096) ? MTU : 4096) / BYTES + 3);
-  localparam int unsigned JOB_HDR_W = 384;
+  localparam int unsigned JOB_HDR_W = 416;
   localparam int unsigned CMD_DEPTH = 2;
   localparam int unsigned SRD_DEPTH = 4;  // static reads in flight
   localparam int unsigned RCMD_DEPTH = 8;
@@ -104,6 +104,7 @@ module hrm_tx_fmt
   typedef struct packed {
     desc_t             desc;
     conn_t             conn;
+    desc_kind_e        kind;
     logic              pay;
     logic [BEAT_W-1:0] beats;
     logic [LB-1:0]     rot;
@@ -231,6 +232,7 @@ module hrm_tx_fmt
   conn_t                       job_conn;
   flow_label_t                 job_flow;
   logic                        job_retx;
+  desc_kind_e                  job_kind;
 
   hrm_tx_fmt_hdr #(
       .POOL  (POOL),
@@ -256,7 +258,8 @@ module hrm_tx_fmt
       .job_desc_o      (job_desc),
       .job_conn_o      (job_conn),
       .job_flow_o      (job_flow),
-      .job_retx_o      (job_retx)
+      .job_retx_o      (job_retx),
+      .job_kind_o      (job_kind)
   );
 
   assign build_push = job_valid;
@@ -285,6 +288,7 @@ module hrm_tx_fmt
   assign rjob_in = '{
           desc: job_desc,
           conn: job_conn,
+          kind: job_kind,
           pay: job_pay,
           beats: job_rbeats,
           rot: job_rot,
@@ -546,7 +550,11 @@ module hrm_tx_fmt
     end else begin
       err_valid_q <= done_push && done_in_ready && done_err;
       if (done_push && done_in_ready && done_err) begin
-        err_q <= '{kind: EVT_HOST_READ, conn: rjob_head.conn, info: 14'(rjob_head.desc)};
+        err_q <= '{
+            kind: EVT_HOST_READ,
+            conn: rjob_head.conn,
+            info: {2'(rjob_head.kind), 12'(rjob_head.desc)}
+        };
       end
     end
   end

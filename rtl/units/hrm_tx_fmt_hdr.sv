@@ -13,7 +13,7 @@ module hrm_tx_fmt_hdr
     localparam int unsigned BYTES     = DATA_W / 8,
     localparam int unsigned LB        = $clog2(BYTES),
     localparam int unsigned BEAT_W    = $clog2(((MTU > 4096) ? MTU : 4096) / BYTES + 3),
-    localparam int unsigned JOB_HDR_W = 384
+    localparam int unsigned JOB_HDR_W = 416
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,7 +38,8 @@ module hrm_tx_fmt_hdr
     output desc_t                       job_desc_o,
     output conn_t                       job_conn_o,
     output flow_label_t                 job_flow_o,
-    output logic                        job_retx_o
+    output logic                        job_retx_o,
+    output desc_kind_e                  job_kind_o
 );
 
   // Header bytes that share the first payload beat, and beats of header alone
@@ -77,6 +78,8 @@ module hrm_tx_fmt_hdr
   logic                    is_resync;
   logic                    is_pull_req;
   logic                    is_pull_data;
+  logic                    rd_err_resp;
+  logic                    pay_error;
   logic                    pay;
   len_t                    pay_len;
   logic        [   LB-1:0] offset;
@@ -90,7 +93,10 @@ module hrm_tx_fmt_hdr
   assign is_resync = (s1_cmd_q.pkt_type == PKT_RESYNC);
   assign is_pull_req = (s1_cmd_q.pkt_type == PKT_PULL_REQ);
   assign is_pull_data = (s1_cmd_q.pkt_type == PKT_PULL_DATA);
-  assign pay = ((s1_cmd_q.pkt_type == PKT_PUSH_DATA) || is_pull_data) && (s1_st_q.len != '0);
+  assign rd_err_resp = is_pull_data && s1_cmd_q.host_err;
+  assign pay_error = is_pull_data && (s1_st_q.error || s1_cmd_q.host_err);
+  assign pay = ((s1_cmd_q.pkt_type == PKT_PUSH_DATA) || is_pull_data) && !pay_error &&
+               (s1_st_q.len != '0);
   assign pay_len = pay ? s1_st_q.len : '0;
   assign offset = s1_st_q.addr[LB-1:0];
 
@@ -100,30 +106,32 @@ module hrm_tx_fmt_hdr
                                                       : SUM_W'(HDR_DATA_B - 1));
 
   always_comb begin
-    hdr_data                    = '0;
-    hdr_data.base.dst_cid       = s1_cmd_q.remote_cid;
-    hdr_data.base.pkt_type      = s1_cmd_q.pkt_type;
+    hdr_data = '0;
+    hdr_data.base.dst_cid = s1_cmd_q.remote_cid;
+    hdr_data.base.pkt_type = s1_cmd_q.pkt_type;
     hdr_data.base.flags.ordered = s1_cmd_q.ordered;
     hdr_data.base.flags.ack_req = s1_cmd_q.ack_req;
-    hdr_data.base.flags.retx    = s1_cmd_q.retx;
-    hdr_data.base.flags.window  = s1_cmd_q.window;
-    hdr_data.base.flags.error   = is_pull_data && (s1_st_q.code != '0);
-    hdr_data.base.code          = is_pull_data ? s1_st_q.code : '0;
-    hdr_data.base.psn           = s1_cmd_q.psn;
-    hdr_data.base.rsn           = s1_st_q.rsn;
-    hdr_data.base.handle        = is_pull_data ? s1_st_q.peer_handle : 32'(s1_cmd_q.desc);
-    hdr_data.base.length        = is_pull_req ? 16'(s1_st_q.pull_len) : 16'(pay_len);
-    hdr_data.ulp_hdr            = s1_st_q.ulp_hdr;
+    hdr_data.base.flags.retx = s1_cmd_q.retx;
+    hdr_data.base.flags.window = s1_cmd_q.window;
+    hdr_data.base.flags.error = pay_error;
+    hdr_data.base.kind = (pay_error && !rd_err_resp && s1_st_q.cie) ? PD_KIND_CIE : PD_KIND_REMOTE;
+    hdr_data.base.code = !pay_error ? '0 : (rd_err_resp ? PD_CODE_HOST_RD : s1_st_q.code);
+    hdr_data.base.psn = s1_cmd_q.psn;
+    hdr_data.base.rsn = s1_st_q.rsn;
+    hdr_data.base.handle = is_pull_data ? s1_st_q.peer_handle : 32'(s1_cmd_q.desc);
+    hdr_data.base.length = is_pull_req ? 16'(s1_st_q.pull_len) : 16'(pay_len);
+    hdr_data.ulp_hdr = s1_st_q.ulp_hdr;
+    hdr_data.src_handle = 32'(s1_cmd_q.desc);
 
-    hdr_resync                  = '0;
-    hdr_resync.dst_cid          = s1_cmd_q.remote_cid;
-    hdr_resync.pkt_type         = PKT_RESYNC;
-    hdr_resync.flags.ordered    = s1_cmd_q.ordered;
-    hdr_resync.flags.ack_req    = s1_cmd_q.ack_req;
-    hdr_resync.flags.retx       = s1_cmd_q.retx;
-    hdr_resync.flags.window     = s1_cmd_q.window;
-    hdr_resync.psn              = s1_cmd_q.psn;
-    hdr_resync.rsn              = s1_st_q.rsn;
+    hdr_resync = '0;
+    hdr_resync.dst_cid = s1_cmd_q.remote_cid;
+    hdr_resync.pkt_type = PKT_RESYNC;
+    hdr_resync.flags.ordered = s1_cmd_q.ordered;
+    hdr_resync.flags.ack_req = s1_cmd_q.ack_req;
+    hdr_resync.flags.retx = s1_cmd_q.retx;
+    hdr_resync.flags.window = s1_cmd_q.window;
+    hdr_resync.psn = s1_cmd_q.psn;
+    hdr_resync.rsn = s1_st_q.rsn;
   end
 
   assign image_data   = hdr_to_wire(HDR_W'(hdr_data), HDR_DATA_B);
@@ -141,6 +149,7 @@ module hrm_tx_fmt_hdr
   conn_t                       s2_conn_q;
   flow_label_t                 s2_flow_q;
   logic                        s2_retx_q;
+  desc_kind_e                  s2_kind_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -163,6 +172,7 @@ module hrm_tx_fmt_hdr
       s2_conn_q       <= s1_cmd_q.conn;
       s2_flow_q       <= s1_cmd_q.flow_label;
       s2_retx_q       <= s1_cmd_q.retx;
+      s2_kind_q       <= s1_st_q.kind;
     end
   end
 
@@ -195,6 +205,7 @@ module hrm_tx_fmt_hdr
   assign job_conn_o       = s2_conn_q;
   assign job_flow_o       = s2_flow_q;
   assign job_retx_o       = s2_retx_q;
+  assign job_kind_o       = s2_kind_q;
 
   // ===========================================================================
   // Assertions

@@ -13,7 +13,7 @@ module hrm_tx_fmt_out
     localparam int unsigned BYTES     = DATA_W / 8,
     localparam int unsigned LB        = $clog2(BYTES),
     localparam int unsigned BEAT_W    = $clog2(((MTU > 4096) ? MTU : 4096) / BYTES + 3),
-    localparam int unsigned JOB_HDR_W = 384
+    localparam int unsigned JOB_HDR_W = 416
 ) (
     input logic            clk_i,
     input logic            rst_ni,

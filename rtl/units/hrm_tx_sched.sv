@@ -64,6 +64,11 @@ module hrm_tx_sched
     output desc_t      psn_wr_desc_o,
     output desc_psn_t  psn_wr_data_o,
 
+    // Retransmission timer at the first send of an idle connection
+    output logic     tmr_valid_o,
+    input  logic     tmr_ready_i,
+    output tmr_cmd_t tmr_cmd_o,
+
     // Send-in-progress references
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
@@ -157,8 +162,10 @@ module hrm_tx_sched
   logic [NUM_PICKS-1:0] pk_cmd_valid, pk_cmd_ready;
   tx_cmd_t [NUM_PICKS-1:0] pk_cmd;
   logic [NUM_PICKS-1:0] pk_wr_valid, pk_wr_ready, pk_pace_wr;
-  tx_ctx_t     [NUM_PICKS-1:0] pk_wr_data;
-  time_t       [NUM_PICKS-1:0] pk_pace_next;
+  tx_ctx_t [NUM_PICKS-1:0] pk_wr_data;
+  time_t   [NUM_PICKS-1:0] pk_pace_next;
+  logic [NUM_PICKS-1:0] pk_arm_valid, pk_arm_ready;
+  gen_t        [NUM_PICKS-1:0] pk_arm_gen;
 
   tx_ctx_t                     rsp_data;
   rue_result_t                 prm_rdata;
@@ -214,6 +221,9 @@ module hrm_tx_sched
         .wr_data_o     (pk_wr_data[p]),
         .pace_wr_o     (pk_pace_wr[p]),
         .pace_wr_next_o(pk_pace_next[p]),
+        .arm_valid_o   (pk_arm_valid[p]),
+        .arm_ready_i   (pk_arm_ready[p]),
+        .arm_gen_o     (pk_arm_gen[p]),
         .rq_valid_o    (rq_valid[3+p]),
         .rq_ready_i    (rq_ready[3+p]),
         .rq_pace_o     (rq_pace[3+p]),
@@ -221,6 +231,61 @@ module hrm_tx_sched
         .rq_round_o    (rq_round[3+p])
     );
     assign rq_conn[3+p] = pk_conn[p];
+  end
+
+  // ===========================================================================
+  // Retransmission timer arms, one pick at a time
+  // ===========================================================================
+
+  logic [NUM_PICKS-1:0] arm_grant, arm_rr, arm_held_q;
+  logic  [PKW-1:0] arm_id;
+  logic            arm_fire;
+  time_t           arm_now_q;
+
+  hrm_rr_arb #(
+      .N(NUM_PICKS)
+  ) u_arm_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (pk_arm_valid),
+      .advance_i(arm_fire),
+      .grant_o  (arm_rr)
+  );
+
+  // The presented command stays until the timer manager takes it
+  assign arm_grant = (arm_held_q != '0) ? arm_held_q : arm_rr;
+
+  always_comb begin
+    arm_id = '0;
+    for (int unsigned p = 0; p < NUM_PICKS; p++) begin
+      if (arm_grant[p]) arm_id = PKW'(p);
+    end
+  end
+
+  assign tmr_valid_o  = (arm_grant != '0);
+  assign arm_fire     = tmr_valid_o && tmr_ready_i;
+  assign pk_arm_ready = tmr_ready_i ? arm_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_held_q <= '0;
+    end else begin
+      arm_held_q <= (tmr_valid_o && !tmr_ready_i) ? arm_grant : '0;
+    end
+  end
+
+  always_comb begin
+    tmr_cmd_o        = '0;
+    tmr_cmd_o.op     = TMR_ARM;
+    tmr_cmd_o.kind   = TMR_RETX;
+    tmr_cmd_o.index  = CONN_W'(pk_conn[arm_id]);
+    tmr_cmd_o.gen    = pk_arm_gen[arm_id];
+    tmr_cmd_o.expiry = arm_now_q + cfg_i.rto_min_ns;
+  end
+
+  // Expiry taken when the command is first presented
+  always_ff @(posedge clk_i) begin
+    if (arm_held_q == '0) arm_now_q <= now;
   end
 
   // ===========================================================================

@@ -49,7 +49,7 @@ module hrm_tx_sched_pick
     input  desc_t      lk_rsp_next_i,
     input  desc_kind_e lk_rsp_kind_i,
 
-    // Packets, held one back so the last of a burst carries ack_req
+    // Packets, each held until the next is chosen or the pick ends
     output logic    cmd_valid_o,
     input  logic    cmd_ready_i,
     output tx_cmd_t cmd_o,
@@ -60,6 +60,12 @@ module hrm_tx_sched_pick
     output tx_ctx_t wr_data_o,
     output logic    pace_wr_o,
     output time_t   pace_wr_next_o,
+
+    // Retransmission timer, armed when a pick starts sending on a
+    // connection with nothing outstanding
+    output logic arm_valid_o,
+    input  logic arm_ready_i,
+    output gen_t arm_gen_o,
 
     // Requeue on the ring or a pacer slot
     output logic               rq_valid_o,
@@ -101,7 +107,7 @@ module hrm_tx_sched_pick
   logic [DWIN_W:0] data_room_q;
   logic [RWIN_W:0] req_room_q;
   logic [     4:0] budget_q;
-  logic open_q, paced_q, pace_wait_q, sent_q;
+  logic open_q, paced_q, pace_wait_q, sent_q, sent_data_q;
   logic [SLOT_TW-1:0] slot_send_q, slot_wait_q;
 
   // Packet in progress and the one held back
@@ -113,12 +119,13 @@ module hrm_tx_sched_pick
   tx_cmd_t held_q;
   logic    held_valid_q;
   logic wr_done_q, rq_done_q;
+  logic idle_before_q, arm_done_q, arm_need;
 
   // ===========================================================================
   // Candidate choice: target responses, then pushes, then pulls
   // ===========================================================================
 
-  logic can_data, can_req, head_pull;
+  logic can_data, can_req, head_pull, data_ok;
   logic c_pdata, c_push, c_pull, any_cand, go;
   pend_q_e    pick_q;
   list_t      pick_list;
@@ -126,14 +133,16 @@ module hrm_tx_sched_pick
   win_e       pick_win;
   list_t      out_list;
 
+  // Pacing spaces data-window packets only; pull requests are not held
   assign can_data  = (data_room_q != '0);
   assign can_req   = (req_room_q != '0);
+  assign data_ok   = !pace_wait_q && !(paced_q && sent_data_q);
   assign head_pull = ctx_q.push_q_head_pull;
-  assign c_pdata   = ctx_q.pdata_q.valid && can_data;
-  assign c_push    = ctx_q.push_q.valid && (head_pull ? can_req : can_data);
+  assign c_pdata   = ctx_q.pdata_q.valid && can_data && data_ok;
+  assign c_push    = ctx_q.push_q.valid && (head_pull ? can_req : (can_data && data_ok));
   assign c_pull    = ctx_q.pull_q.valid && can_req;
   assign any_cand  = c_pdata || c_push || c_pull;
-  assign go        = open_q && !pace_wait_q && (budget_q != '0) && any_cand;
+  assign go        = open_q && (budget_q != '0) && any_cand;
 
   always_comb begin
     if (c_pdata) begin
@@ -168,6 +177,9 @@ module hrm_tx_sched_pick
     new_cmd.window     = pick_win;
     new_cmd.psn        = (pick_win == WIN_REQ) ? ctx_q.req_next : ctx_q.data_next;
     new_cmd.ordered    = ctx_q.ordered;
+    // The packet that takes the last place of its window asks for an
+    // immediate acknowledgment, since nothing more leaves until one comes
+    new_cmd.ack_req    = (pick_win == WIN_REQ) ? (req_room_q == 1) : (data_room_q == 1);
     case (pick_kind)
       DK_PUSH:     new_cmd.pkt_type = PKT_PUSH_DATA;
       DK_PULL_REQ: new_cmd.pkt_type = PKT_PULL_REQ;
@@ -192,10 +204,7 @@ module hrm_tx_sched_pick
   assign cmd_last    = (state_q == P_FIN);
   assign cmd_valid_o = held_valid_q && !cmd_done_q &&
                        (((state_q == P_PKT) && go) || cmd_last);
-  always_comb begin
-    cmd_o         = held_q;
-    cmd_o.ack_req = cmd_last;
-  end
+  assign cmd_o = held_q;
 
   assign lk_next = lk_seen_q ? lk_next_q : lk_rsp_next_i;
   assign lk_kind = lk_seen_q ? lk_kind_q : lk_rsp_kind_i;
@@ -204,28 +213,28 @@ module hrm_tx_sched_pick
   // Outcome of the pick
   // ===========================================================================
 
-  logic         more_work;
+  logic more_work, data_pend;
   sched_state_e next_sched;
   logic requeue, rq_pace;
 
   assign more_work = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid;
+  assign data_pend = ctx_q.pdata_q.valid || (ctx_q.push_q.valid && !head_pull);
 
+  // Data held only by pacing waits on a pacer slot; a request still
+  // sendable keeps the connection on the ring
   always_comb begin
     rq_pace = 1'b0;
-    if (!open_q) begin
+    if (!open_q || !more_work) begin
       next_sched = SCH_IDLE;
-    end else if (pace_wait_q) begin
-      next_sched = SCH_PACER;
-      rq_pace    = 1'b1;
-    end else if (!more_work) begin
-      next_sched = SCH_IDLE;
-    end else if (!any_cand) begin
-      next_sched = SCH_BLOCKED;
-    end else if (paced_q && sent_q) begin
-      next_sched = SCH_PACER;
-      rq_pace    = 1'b1;
-    end else begin
+    end else if (any_cand && !(paced_q && sent_data_q)) begin
       next_sched = SCH_RING;
+    end else if (data_pend && can_data && !data_ok) begin
+      next_sched = SCH_PACER;
+      rq_pace    = 1'b1;
+    end else if (any_cand) begin
+      next_sched = SCH_RING;
+    end else begin
+      next_sched = SCH_BLOCKED;
     end
   end
 
@@ -236,8 +245,13 @@ module hrm_tx_sched_pick
     wr_data_o.sched = next_sched;
   end
 
-  assign wr_valid_o     = (state_q == P_WB) && !wr_done_q;
-  assign pace_wr_o      = paced_q && sent_q;
+  // The timer command is accepted before the write-back, so it is ordered
+  // with the acknowledgment processor's own commands for the connection
+  assign arm_need       = sent_q && idle_before_q && open_q;
+  assign arm_valid_o    = (state_q == P_WB) && arm_need && !arm_done_q;
+  assign arm_gen_o      = ctx_q.gen;
+  assign wr_valid_o     = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
+  assign pace_wr_o      = paced_q && sent_data_q;
   assign pace_wr_next_o = send_next_q;
   assign rq_valid_o     = (state_q == P_WB) && requeue && !rq_done_q;
   assign rq_pace_o      = rq_pace;
@@ -288,6 +302,7 @@ module hrm_tx_sched_pick
                     (!lk_wait_q || lk_seen_q || lk_rsp_valid_i);
   assign wb_fire  = (state_q == P_WB) &&
                     (wr_done_q || (wr_valid_o && wr_ready_i)) &&
+                    (!arm_need || arm_done_q) &&
                     (!requeue || rq_done_q || (rq_valid_o && rq_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,7 +318,9 @@ module hrm_tx_sched_pick
       lk_seen_q    <= 1'b0;
       wr_done_q    <= 1'b0;
       rq_done_q    <= 1'b0;
+      arm_done_q   <= 1'b0;
       sent_q       <= 1'b0;
+      sent_data_q  <= 1'b0;
     end else begin
       // The job may finish, and its link read return, before P_PWAIT
       if (job_done_i) unit_done_q <= 1'b1;
@@ -316,6 +333,7 @@ module hrm_tx_sched_pick
             round_q      <= start_round_i;
             held_valid_q <= 1'b0;
             sent_q       <= 1'b0;
+            sent_data_q  <= 1'b0;
             state_q      <= P_LOCK;
           end
         end
@@ -337,8 +355,9 @@ module hrm_tx_sched_pick
               cmd_done_q   <= 1'b0;
               held_valid_q <= 1'b1;
               sent_q       <= 1'b1;
-              lk_wait_q    <= job_pop_o;
-              state_q      <= P_PWAIT;
+              if (pick_win == WIN_DATA) sent_data_q <= 1'b1;
+              lk_wait_q <= job_pop_o;
+              state_q   <= P_PWAIT;
             end
           end
         end
@@ -359,10 +378,12 @@ module hrm_tx_sched_pick
         P_WB: begin
           if (wr_valid_o && wr_ready_i) wr_done_q <= 1'b1;
           if (rq_valid_o && rq_ready_i) rq_done_q <= 1'b1;
+          if (arm_valid_o && arm_ready_i) arm_done_q <= 1'b1;
           if (wb_fire) begin
             wr_done_q <= 1'b0;
             rq_done_q <= 1'b0;
-            state_q   <= P_FREE;
+            arm_done_q <= 1'b0;
+            state_q <= P_FREE;
           end
         end
         default: state_q <= P_FREE;
@@ -380,15 +401,16 @@ module hrm_tx_sched_pick
 
     // Stage 1 on the response: in-flight counts, pace remainder, next send
     if ((state_q == P_RSP) && rsp_valid_i) begin
-      ctx_q       <= rsp_data_i;
-      open_q      <= (rsp_data_i.state == CONN_OPEN);
-      data_infl_q <= data_infl_d;
-      req_infl_q  <= req_infl_d;
-      data_lim_q  <= cwnd_lim;
-      paced_q     <= (prm.pace_gap_ns != '0);
-      pace_rem_q  <= pace_next - now_i;
-      send_next_q <= now_i + prm.pace_gap_ns;
-      budget_q    <= (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
+      ctx_q         <= rsp_data_i;
+      open_q        <= (rsp_data_i.state == CONN_OPEN);
+      data_infl_q   <= data_infl_d;
+      req_infl_q    <= req_infl_d;
+      idle_before_q <= (data_infl_d == '0) && (req_infl_d == '0);
+      data_lim_q    <= cwnd_lim;
+      paced_q       <= (prm.pace_gap_ns != '0);
+      pace_rem_q    <= pace_next - now_i;
+      send_next_q   <= now_i + prm.pace_gap_ns;
+      budget_q      <= (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
     end
 
     // Stage 2: room in each window, pacing verdict, wheel slots

@@ -509,9 +509,9 @@ module tb;
     quiet = 1;
     wait_idle();
     check_store();
-    if (got_ack_stat != n_ack || got_nack_stat != n_nack)
-      fail($sformatf(
-           "statistics: ACK %0d/%0d NACK %0d/%0d", got_ack_stat, n_ack, got_nack_stat, n_nack));
+    // The formatter counts ACKs and NACKs on the wire, so none here
+    if (got_ack_stat != 0 || got_nack_stat != 0)
+      fail($sformatf("statistics strobes: ACK %0d NACK %0d", got_ack_stat, got_nack_stat));
     if (n_back == 0 || n_eack == 0 || n_supp == 0 || n_nack == 0) fail("a case was not reached");
 
     // ACK bound: threshold requests only, formatter always ready

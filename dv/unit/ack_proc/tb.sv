@@ -310,7 +310,12 @@ module tb;
   int        free_q      [       $];
   tx_ctx_t   mctx        [NUM_CONN];
   int        lists       [NUM_CONN] [5][$];
-  int        slot        [NUM_CONN];
+  // RNR slot of each connection, as the DUT keeps it: the earliest refused
+  // packet of one window, untouched by setup and cleared by a list walk
+  bit        s_valid     [NUM_CONN];
+  win_e      s_win       [NUM_CONN];
+  seq_t      s_psn       [NUM_CONN];
+  int        s_desc      [NUM_CONN];
 
   cpl_evt_t  exp_cpl     [       $];
   ref_msg_t  exp_ref     [       $];
@@ -444,7 +449,6 @@ module tb;
       default: t.sched = SCH_RING;
     endcase
     mctx[c] = t;
-    slot[c] = -1;
     sync_lists(c);
     backdoor_store(c);
   endtask
@@ -470,7 +474,7 @@ module tb;
   endtask
 
   // Expected effect of one send of descriptor d
-  task automatic expect_send(int c, int d, bit fill);
+  task automatic expect_send(int c, int d, bit fill, bit herr = 1'b0);
     retx_req_t r;
     exp_ref.push_back('{desc: desc_t'(d), kind: REF_SEND, take: 1'b1});
     r            = '0;
@@ -484,6 +488,7 @@ module tb;
     r.retx       = 1'b1;
     r.ack_req    = 1'b1;
     r.ordered    = mctx[c].ordered;
+    r.host_err   = herr;
     exp_retx.push_back(r);
     if (dinfo[d].win == WIN_REQ) begin
       if (!mctx[c].req_retx_valid || seq_lt(mctx[c].req_retx_hi, dinfo[d].psn)) begin
@@ -505,8 +510,14 @@ module tb;
     return in_win(mctx[c].data_una, mctx[c].data_next, dinfo[d].psn);
   endfunction
 
+  // Every packet of a window list from position j on goes again
+  task automatic expect_resend(int c, int l, int j0);
+    for (int j = j0; j < lists[c][l].size(); j++) expect_send(c, lists[c][l][j], 1'b0);
+  endtask
+
   task automatic expect_walk(int c, cpl_status_e status);
     int order[5] = '{L_PUSH, L_PULL, L_PDATA, L_REQ, L_DATA};
+    s_valid[c] = 1'b0;
     for (int i = 0; i < 5; i++) begin
       for (int j = 0; j < lists[c][order[i]].size(); j++) begin
         int d;
@@ -719,7 +730,7 @@ module tb;
     e          = '0;
     e.ack      = h;
     e.data_ack = {$urandom(), $urandom(), $urandom(), $urandom()};
-    drive_rx(c, (h.pkt_type == PKT_EACK) ? HDR_W'(e) : {h, 512'd0});
+    drive_rx(c, (h.pkt_type == PKT_EACK) ? HDR_W'(e) : HDR_W'(h));
     wait_quiet();
     compare("ack");
   endtask
@@ -750,6 +761,11 @@ module tb;
     if (pick == 1) h.handle = 32'(POOL + 3);
     if (pick == 2) h.flags.window = (h.flags.window == WIN_REQ) ? WIN_DATA : WIN_REQ;
     valid = (mctx[c].state == CONN_OPEN) && (pick > 2) && desc_live(c, d);
+    // OOS needs no match: every outstanding packet goes again
+    if ((kind == NACK_OOS) && (mctx[c].state == CONN_OPEN)) begin
+      expect_resend(c, L_DATA, 0);
+      expect_resend(c, L_REQ, 0);
+    end
     if (valid) begin
       case (kind)
         NACK_RNR, NACK_RESOURCE: begin
@@ -757,7 +773,14 @@ module tb;
                             expiry: now32() + h.retry_ns});
           exp_rue.push_back('{conn: conn_t'(c), kind: RUE_NACK, sample_valid: 1'b0,
                             fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
-          slot[c] = d;
+          if (!(s_valid[c] && (s_win[c] == dinfo[d].win) &&
+                seq_le((s_win[c] == WIN_REQ) ? mctx[c].req_una : mctx[c].data_una, s_psn[c]) &&
+                seq_lt(s_psn[c], dinfo[d].psn))) begin
+            s_valid[c] = 1'b1;
+            s_win[c]   = dinfo[d].win;
+            s_psn[c]   = dinfo[d].psn;
+            s_desc[c]  = d;
+          end
         end
         NACK_CIE: begin
           if (dinfo[d].kind == DK_PUSH) begin
@@ -769,7 +792,7 @@ module tb;
         default: ;
       endcase
     end
-    drive_rx(c, {h, 512'd0});
+    drive_rx(c, HDR_W'(h));
     wait_quiet();
     compare("nack");
   endtask
@@ -777,9 +800,20 @@ module tb;
   task automatic op_rnr_expiry(int c);
     gen_t gen;
     gen = ($urandom_range(0, 7) == 0) ? mctx[c].gen + 1 : mctx[c].gen;
-    if (slot[c] < 0) return;
-    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && desc_live(c, slot[c])) begin
-      expect_send(c, slot[c], 1'b0);
+    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && s_valid[c]) begin
+      int d, l;
+      d = s_desc[c];
+      s_valid[c] = 1'b0;
+      if (desc_live(c, d) && (dinfo[d].psn == s_psn[c]) && (dinfo[d].win == s_win[c])) begin
+        // The refused packet and every later one of its window
+        l = (s_win[c] == WIN_REQ) ? L_REQ : L_DATA;
+        for (int j = 0; j < lists[c][l].size(); j++) begin
+          if (lists[c][l][j] == d) begin
+            expect_resend(c, l, j);
+            break;
+          end
+        end
+      end
     end
     drive_exp(TMR_RNR, c, gen);
     wait_quiet();
@@ -796,12 +830,14 @@ module tb;
     end
     d = lists[c][L_DATA][$urandom_range(0, lists[c][L_DATA].size()-1)];
     if ((mctx[c].state == CONN_OPEN) && desc_live(c, d)) begin
-      exp_err.push_back('{kind: EVT_HOST_READ, conn: conn_t'(c), info: 14'(d)});
+      // The formatter queues the event; a pull response goes again as
+      // an error PULL_DATA, anything else is filled
       if (dinfo[d].kind == DK_PUSH) begin
         exp_cpl.push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_HOST_ERR, code: '0
                           });
       end
-      expect_send(c, d, 1'b1);
+      if (dinfo[d].kind == DK_PULL_DATA) expect_send(c, d, 1'b0, 1'b1);
+      else expect_send(c, d, 1'b1);
     end
     drive_done(c, d, 1'b1);
     wait_quiet();
@@ -819,8 +855,8 @@ module tb;
         expect_walk(c, CPL_RETRY_EXC);
       end else begin
         mctx[c].retries++;
-        if (lists[c][L_DATA].size() != 0) expect_send(c, lists[c][L_DATA][0], 1'b0);
-        if (lists[c][L_REQ].size() != 0) expect_send(c, lists[c][L_REQ][0], 1'b0);
+        expect_resend(c, L_DATA, 0);
+        expect_resend(c, L_REQ, 0);
         if (mctx[c].rto_backoff != 4'd15) mctx[c].rto_backoff++;
         exp_rue.push_back('{conn: conn_t'(c), kind: RUE_TIMEOUT, sample_valid: 1'b0,
                           fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
@@ -860,6 +896,7 @@ module tb;
 
   task automatic reset_model();
     free_q.delete();
+    for (int c = 0; c < NUM_CONN; c++) s_valid[c] = 1'b0;
     for (int d = 0; d < POOL; d++) begin
       free_q.push_back(d);
       dinfo[d] = '{kind: DK_PUSH, conn: -1, gen: '0, win: WIN_DATA, psn: '0};

@@ -101,6 +101,11 @@ module tb;
   assign cs_wr_data[1]   = dut_wr_data;
   assign tb_rsp_ctx      = tx_ctx_t'(cs_rsp_data[0]);
 
+  // Teardown walk
+  logic  td_valid = 1'b0;
+  conn_t td_conn = '0;
+  logic  td_done;
+
   hrm_init_tl #(
       .NUM_CONN(NC),
       .POOL    (POOL),
@@ -184,6 +189,9 @@ module tb;
       .ref_valid_o    (ref_valid),
       .ref_ready_i    (ref_ready),
       .ref_o          (ref_msg),
+      .td_valid_i     (td_valid),
+      .td_conn_i      (td_conn),
+      .td_done_o      (td_done),
       .err_valid_o    (err_valid),
       .err_o          (err_msg),
       .stat_inc_o     (stat_inc)
@@ -329,7 +337,7 @@ module tb;
   // Coverage
   int cov_cap_stall, cov_ooo_held, cov_unordered_pass, cov_dup, cov_stale, cov_timeout;
   int cov_bad[4];
-  int cov_blocked_wake, cov_ring_nowake, cov_cie_data, cov_stale_exp;
+  int cov_blocked_wake, cov_ring_nowake, cov_cie_data, cov_stale_exp, cov_td_closed;
 
   // ===========================================================================
   // Resets of the models
@@ -926,7 +934,8 @@ module tb;
       else add_act(dly(), A_EVT, t, CPL_CLOSED, 0, 0, 1);
     end else begin
       if (x < 50) add_act(dly(), A_DATA, t, CPL_OK, 0, 0, (($urandom % 4) == 0) ? 4 : 5);
-      else if (x < 60) add_act(dly(), A_DATA, t, CPL_CIE, 1 + ($urandom % 200), 1, 5);
+      else if (x < 56) add_act(dly(), A_DATA, t, CPL_CIE, 1 + ($urandom % 200), 1, 5);
+      else if (x < 60) add_act(dly(), A_DATA, t, CPL_REMOTE_ERR, 1 + ($urandom % 2), 1, 5);
       else if (x < 70) add_act(dly(), A_DATA, t, CPL_OK, 0, 0, 3);
       else if (x < 85) add_act(dly(), A_EXP, t, CPL_TIMEOUT, 0, 0, 2);
       else add_act(dly(), A_EVT, t, CPL_CLOSED, 0, 0, 2);
@@ -948,7 +957,8 @@ module tb;
         t_first[t] = 1'b1;
         t_st[t]    = a.status;
         t_code[t]  = a.code;
-        t_clen[t]  = (a.kind == A_DATA) ? (a.error ? 0 : t_len[t]) : t_len[t];
+        // A pull reports its payload length only with CPL_OK
+        t_clen[t]  = (t_pull[t] && (a.status != CPL_OK)) ? 0 : t_len[t];
         if (a.kind == A_EXP) cov_timeout++;
         if ((a.kind == A_DATA) && a.error) cov_cie_data++;
       end else begin
@@ -1119,9 +1129,11 @@ module tb;
     m.pkt_type = PKT_PULL_DATA;
     m.psn      = seq_t'(psn_ctr);
     m.rsn      = seq_t'(t_rsn[t] + a.rsn_skew);
+    m.gen      = gen_t'(t_gen[t]);
     m.handle   = 32'(d);
     m.len      = len_t'(rx_len);
     m.error    = a.error;
+    m.kind     = (a.error && (a.status == CPL_CIE)) ? 8'h02 : 8'h00;
     m.code     = 8'(a.code);
     if ((a.kind == A_BOGUS) && ((d < 0) || (d_tag[d] != t))) begin
       m.handle = 32'(POOL + ($urandom % 1000));
@@ -1140,7 +1152,7 @@ module tb;
     p.tag     = t;
     p.psn     = int'(m.psn);
     p.beats   = rx_beats;
-    p.deliver = win && !a.error;
+    p.deliver = win && !a.error && (rx_len != 0);
     if (p.deliver) pd_exp.push_back(p);
     acc_exp.push_back(int'(m.psn));
     acc_conn_exp.push_back(int'(m.conn));
@@ -1397,6 +1409,66 @@ module tb;
     end
   endtask
 
+  // Directed: teardown of a connection with transactions open, some still
+  // queued and some sent with their fates far off; every one of them
+  // completes with CPL_CLOSED and the later fates are stale
+  int td_done_cnt;
+  always @(posedge clk) if (td_done) td_done_cnt++;
+
+  task automatic teardown_case();
+    int t0, n0, n_closed, c, best, cnt;
+    same_conn_pct = 70;
+    bad_pct       = 0;
+    pull_pct      = 50;
+    fate_min      = 3000;
+    fate_span     = 1;
+    run_ulp       = 1'b1;
+    wait_cycles(300);
+    run_ulp = 1'b0;
+    wait_cycles(300);
+    // The connection with the most open transactions
+    c    = 0;
+    best = -1;
+    for (int k = 0; k < n_conn; k++) begin
+      cnt = 0;
+      for (int t = 0; t < next_tag; t++) begin
+        if ((t_conn[t] == k) && ((t_state[t] == T_OPEN) || (t_state[t] == T_SENT))) cnt++;
+      end
+      if (cnt > best) begin
+        best = cnt;
+        c    = k;
+      end
+    end
+    n_closed = 0;
+    for (int t = 0; t < next_tag; t++) begin
+      if ((t_conn[t] == c) && ((t_state[t] == T_OPEN) || (t_state[t] == T_SENT)) && !t_first[t])
+      begin
+        t_first[t] = 1'b1;
+        t_st[t]    = CPL_CLOSED;
+        t_code[t]  = 0;
+        t_clen[t]  = t_pull[t] ? 0 : t_len[t];
+        n_closed++;
+      end
+    end
+    if (n_closed == 0) begin
+      fail("teardown: nothing open");
+    end
+    n0 = td_done_cnt;
+    @(negedge clk);
+    td_conn  = conn_t'(c);
+    td_valid = 1'b1;
+    @(negedge clk);
+    td_valid = 1'b0;
+    t0 = cyc;
+    while ((td_done_cnt == n0) && (cyc - t0 < 3000)) @(posedge clk);
+    if (td_done_cnt != n0 + 1) fail("teardown: walk never finished");
+    cov_td_closed += n_closed;
+    fate_min      = 5;
+    fate_span     = 300;
+    same_conn_pct = 30;
+    bad_pct       = 10;
+  endtask
+
   // Intake rate with every port ready and descriptors free
   task automatic rate_case(int same, string name);
     int n0, t0, n;
@@ -1483,6 +1555,14 @@ module tb;
     pull_pct = 50;
     drain("ordered");
 
+    // Teardown of an ordered and of an unordered connection
+    configure(8, 100);
+    teardown_case();
+    drain("teardown ordered");
+    configure(8, 0);
+    teardown_case();
+    drain("teardown unordered");
+
     // 2: random traffic with a small pull cap, a reset in the middle
     configure(16, 50);
     run_ulp = 1'b1;
@@ -1511,10 +1591,11 @@ module tb;
         "cover: stale %0d, timeouts %0d, stale expiries %0d, error data %0d, bad %0d/%0d/%0d/%0d",
         cov_stale, cov_timeout, cov_stale_exp, cov_cie_data, cov_bad[0], cov_bad[1], cov_bad[2],
         cov_bad[3]);
-    $display("cover: blocked then woken %0d, left on ring %0d", cov_blocked_wake, cov_ring_nowake);
+    $display("cover: blocked then woken %0d, left on ring %0d, closed by teardown %0d",
+             cov_blocked_wake, cov_ring_nowake, cov_td_closed);
     if ((cov_cap_stall == 0) || (cov_ooo_held == 0) || (cov_unordered_pass == 0) || (cov_dup == 0) ||
         (cov_stale == 0) || (cov_timeout == 0) || (cov_cie_data == 0) || (cov_bad[0] == 0) ||
-        (cov_bad[1] == 0) || (cov_bad[2] == 0) || (cov_bad[3] == 0)) begin
+        (cov_bad[1] == 0) || (cov_bad[2] == 0) || (cov_bad[3] == 0) || (cov_td_closed == 0)) begin
       fail("a scenario was not reached");
     end
     if (errors == 0) $display("TEST PASSED");

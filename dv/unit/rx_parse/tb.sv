@@ -73,6 +73,8 @@ module tb;
   logic         [DATA_W-1:0] tgt_data;
   logic         [ BYTES-1:0] tgt_keep;
   rx_pkt_meta_t              tgt_meta;
+  logic         [       7:0] tgt_admits;
+  logic         [       7:0] tgt_out_n;
   logic pd_valid, pd_ready = 0, pd_last;
   logic         [DATA_W-1:0] pd_data;
   logic         [ BYTES-1:0] pd_keep;
@@ -124,6 +126,7 @@ module tb;
       .tgt_alloc_ready_o(tgt_alloc_ready),
       .tgt_alloc_desc_i (tgt_alloc_desc),
       .push_slot_ret_i  (push_slot_ret),
+      .tgt_admits_o     (tgt_admits),
       .tgt_valid_o      (tgt_valid),
       .tgt_ready_i      (tgt_ready),
       .tgt_data_o       (tgt_data),
@@ -181,6 +184,8 @@ module tb;
     int psn, rsn, req_psn;
     longint t1;
     int handle;
+    int src_handle;
+    int kind;
     int len;
     logic [127:0] ulp;
     bit sec, runt;
@@ -315,7 +320,7 @@ module tb;
     a.window   = win_req ? WIN_REQ : WIN_DATA;
     a.psn      = seq_t'(p.psn);
     a.rsn      = seq_t'(p.rsn);
-    a.handle   = (p.ptype == PKT_RESYNC) ? 0 : p.handle;
+    a.handle   = (p.ptype == PKT_RESYNC) ? 0 : p.src_handle;
     a.retry_ns = cfg.rnr_min_ns;
     a.reason   = AR_IMMEDIATE;
     thr        = (cfg.ack_count_thr == 0) ? 1 : int'(cfg.ack_count_thr);
@@ -440,10 +445,13 @@ module tb;
     m.psn      = seq_t'(p.psn);
     m.rsn      = seq_t'(p.rsn);
     m.ulp_hdr  = p.ulp;
+    m.gen      = w.c.gen;
     m.handle   = p.handle;
+    m.src_handle = p.src_handle;
     m.len      = len_t'(p.len);
-    m.error    = p.f_err;
-    m.code     = (p.ptype == PKT_PULL_DATA) ? 8'(p.code) : w.c.gen;
+    m.error    = (p.ptype == PKT_PULL_DATA) && p.f_err;
+    m.kind     = (p.ptype == PKT_PULL_DATA) ? 8'(p.kind) : 8'h00;
+    m.code     = (p.ptype == PKT_PULL_DATA) ? 8'(p.code) : 8'h00;
     m.t1       = p.t1;
     m.arrival  = time_t'(p.arrival);
     return m;
@@ -723,6 +731,7 @@ module tb;
       pd_bytes.delete();
       tgt_beat_n = 0;
       pd_beat_n  = 0;
+      tgt_out_n  = 0;
     end else begin
       if (tgt_valid && tgt_ready) begin
         for (int i = 0; i < BYTES; i++) if (tgt_keep[i]) tgt_bytes.push_back(tgt_data[8*i+:8]);
@@ -732,6 +741,7 @@ module tb;
           check_cls("target", exp_tgt, tgt_meta, tgt_bytes, tgt_beat_n);
           if (tgt_meta.pkt_type == PKT_PUSH_DATA) ret_delay.push_back($urandom_range(0, 12));
           dlv_tgt_pkts++;
+          tgt_out_n = tgt_out_n + 8'd1;
           tgt_bytes.delete();
           tgt_beat_n = 0;
         end
@@ -852,6 +862,7 @@ module tb;
     put_be(b, 1, p.index, 3);
     b[4] = byte'(p.ptype);
     b[5] = byte'({p.f_ord, p.f_ackreq, 1'b0, p.f_full, p.f_win, p.f_err, 2'b00});
+    b[6] = byte'(p.kind);
     b[7] = byte'(p.code);
     put_be(b, 9, p.psn, 3);
     put_be(b, 13, p.rsn, 3);
@@ -862,6 +873,7 @@ module tb;
     if (hdr >= 48) begin
       for (int i = 0; i < 16; i++) b[32+i] = p.ulp[8*(15-i)+:8];
     end
+    if (hdr >= 64) put_be(b, 48, p.src_handle, 4);
     if (p.raw.size() > 0) begin
       for (int i = 0; i < hdr; i++) b[i] = p.raw[i];
     end
@@ -1003,6 +1015,7 @@ module tb;
     p.f_ord     = w.c.ordered;
     p.t1        = {$urandom, $urandom};
     p.handle    = $urandom;
+    p.src_handle = $urandom;
     p.ulp       = {$urandom, $urandom, $urandom, $urandom};
     p.rsn       = pick_rsn(w);
     p.f_ackreq  = ($urandom_range(0, 99) < 8);
@@ -1020,6 +1033,7 @@ module tb;
       p.ptype = PKT_PULL_DATA;
       p.psn   = pick_data_psn(w);
       p.f_err = ($urandom_range(0, 4) == 0);
+      p.kind  = p.f_err ? 2 * $urandom_range(0, 1) : 0;
       p.code  = p.f_err ? $urandom_range(1, 255) : 0;
       p.len   = p.f_err ? 0 : $urandom_range(0, 90);
     end else if (r < 80) begin
@@ -1480,6 +1494,9 @@ module tb;
     check_store();
     check_counts("rate");
 
+    // The admission count matches the target-class packets delivered
+    if (tgt_admits != tgt_out_n)
+      fail($sformatf("target admissions %0d, packets delivered %0d", tgt_admits, tgt_out_n));
     if (u_store.errors != 0) fail("store protocol errors");
     if (errors == 0) begin
       $display("TEST PASSED");

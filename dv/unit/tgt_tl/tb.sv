@@ -114,6 +114,9 @@ module tb;
   assign tc_wr_data[0]   = tc_wr_data_t;
   assign tc_rsp_data_t   = tx_ctx_t'(tc_rsp_data[0]);
 
+  // Packets admitted to the class stream, counted as the parser does
+  logic [7:0] admits = '0;
+
   hrm_tgt_tl #(
       .NUM_CONN (NUM_CONN),
       .POOL     (POOL),
@@ -133,6 +136,7 @@ module tb;
       .rx_last_i       (rx_last),
       .rx_meta_i       (rx_meta),
       .push_slot_ret_o (push_slot_ret),
+      .rx_admits_i     (admits),
       .req_valid_o     (req_valid),
       .req_ready_i     (req_ready),
       .req_data_o      (req_data),
@@ -273,6 +277,7 @@ module tb;
     logic [63:0] addr;
     int len, code;
     bit cancel_seen, txn_seen, list_seen, st_seen, appended;
+    bit accepted;  // answered TRSP_ACCEPT while at the ULP
     longint rnr_ts;
     int delay_us;
     int redeliveries;
@@ -516,6 +521,7 @@ module tb;
     if (!rst_n) begin
       ad_req_valid <= 0;
       ad_wr_valid  <= 0;
+      admits       <= '0;
       ad_state = 0;
     end else begin
       ad_wr_valid <= 0;
@@ -534,7 +540,7 @@ module tb;
             w = word_t'(rc_rsp_data[1]);
             p = adm_q.pop_front();
             // The push carries the connection's current generation
-            p.meta.code = w.c.gen;
+            p.meta.gen = w.c.gen;
             ad_write = 1;
             if (w.c.ordered) begin
               // RSN order: an RSN held by a parked pull waits for it
@@ -559,6 +565,7 @@ module tb;
             ad_wr_data <= w;
             if (ad_write) begin
               cls_q.push_back(p);
+              admits <= admits + 1'b1;
               if (p.meta.pkt_type == PKT_PULL_REQ) pulls[int'(p.meta.desc)].meta = p.meta;
             end else begin
               adm_q.push_back(p);
@@ -725,10 +732,10 @@ module tb;
           n_push_ans++;
           o.op      = (rsp.status == TRSP_ACCEPT) ? Q_PUSH_ACC : (rsp.status == TRSP_RNR) ? Q_PUSH_RNR : Q_PUSH_CIE;
           o.conn = int'(e.meta.conn);
-          o.gen = int'(e.meta.code);
+          o.gen = int'(e.meta.gen);
           o.psn = int'(e.meta.psn);
           o.rsn = int'(e.meta.rsn);
-          o.handle = e.meta.handle;
+          o.handle = e.meta.src_handle;
           o.t1 = e.meta.t1;
           o.arrival = int'(e.meta.arrival);
           o.code = int'(rsp.code);
@@ -737,8 +744,14 @@ module tb;
         end else begin
           int d;
           d = int'(rsp.handle.index);
-          // An answer after the timeout found the descriptor is dropped
+          // An answer after the timeout found the descriptor is dropped;
+          // an accept among them has its release presented at once
+          if ((pulls[d].st != P_AT_ULP) && (rsp.status == TRSP_ACCEPT)) begin
+            if (!stale_rel.exists(d)) stale_rel[d] = 0;
+            stale_rel[d]++;
+          end
           if (pulls[d].st == P_AT_ULP) begin
+            pulls[d].accepted = (rsp.status == TRSP_ACCEPT);
             pulls[d].st = (rsp.status == TRSP_RNR) ? P_PARKED : P_ANSWERED;
             pulls[d].rnr_ts = longint'(ts);
           end
@@ -747,7 +760,7 @@ module tb;
             o = '{
                 Q_PULL_RNR,
                 int'(pulls[d].meta.conn),
-                int'(pulls[d].meta.code),
+                int'(pulls[d].meta.gen),
                 0,
                 int'(pulls[d].meta.rsn),
                 0,
@@ -788,6 +801,7 @@ module tb;
   desc_static_t st_rsp_q   [$];
   longint       st_rsp_due [$];
   int           rel_pending[int];
+  int           stale_rel  [int];
 
   function automatic bit tmr_armed(tmr_kind_e k, int d);
     return tmrs[k][d].armed;
@@ -817,7 +831,7 @@ module tb;
         e = '0;
         e.kind = DK_PULL_DATA;
         e.conn = pulls[d].meta.conn;
-        e.gen = gen_t'(pulls[d].meta.code);
+        e.gen = pulls[d].meta.gen;
         e.ordered = pulls[d].meta.ordered;
         e.rsn = pulls[d].meta.rsn;
         e.ulp_hdr = pulls[d].meta.ulp_hdr;
@@ -828,7 +842,10 @@ module tb;
             e.addr = pulls[d].addr;
             e.len  = len_t'(pulls[d].len);
           end else begin
-            e.code = (pulls[d].answer == 2) ? 8'(pulls[d].code) : 8'hFF;
+            // CIE keeps the ULP code; a timeout sends code 0x02
+            e.error = 1'b1;
+            e.cie   = (pulls[d].answer == 2);
+            e.code  = (pulls[d].answer == 2) ? 8'(pulls[d].code) : 8'h02;
           end
           pulls[d].st_seen = 1;
         end else if (pulls[d].st != P_CLASS) begin
@@ -894,6 +911,11 @@ module tb;
         end else begin
           pulls[d].list_seen = 1;
           n_stale++;
+          // A torn-down connection's accepted pull is released at once
+          if (pulls[d].accepted) begin
+            if (!stale_rel.exists(d)) stale_rel[d] = 0;
+            stale_rel[d]++;
+          end
         end
       end
 
@@ -942,10 +964,15 @@ module tb;
       if (rel_valid && rel_ready) begin
         int d;
         d = int'(rel.handle.index);
-        if (!rel_pending.exists(d)) fail($sformatf("release of %0d not expected", d));
-        else if (rel.conn != conn_t'(rel_pending[d]) || rel.handle.kind != TREQ_PULL)
-          fail("release differs");
-        rel_pending.delete(d);
+        if (stale_rel.exists(d) && (stale_rel[d] > 0)) begin
+          stale_rel[d]--;
+        end else if (!rel_pending.exists(d)) begin
+          fail($sformatf("release of %0d not expected", d));
+        end else begin
+          if (rel.conn != conn_t'(rel_pending[d]) || rel.handle.kind != TREQ_PULL)
+            fail("release differs");
+          rel_pending.delete(d);
+        end
         n_rel++;
       end
 
@@ -969,7 +996,7 @@ module tb;
           o = '{
               Q_REDLV,
               int'(pulls[d].meta.conn),
-              int'(pulls[d].meta.code),
+              int'(pulls[d].meta.gen),
               0,
               int'(pulls[d].meta.rsn),
               0,
@@ -1007,7 +1034,9 @@ module tb;
             ) == 0) begin
           freed_valid <= 1;
           freed_desc  <= desc_t'(d);
-          if (pulls[d].st == P_APPENDED) rel_pending[d] = int'(pulls[d].meta.conn);
+          // Only an accepted response is released
+          if ((pulls[d].st == P_APPENDED) && pulls[d].accepted)
+            rel_pending[d] = int'(pulls[d].meta.conn);
           pulls[d] = empty_pull();
           pulls[d].st = P_FREE;
           free_descs.push_back(d);
@@ -1075,6 +1104,7 @@ module tb;
     p.meta.rsn      = seq_t'($urandom);
     p.meta.ulp_hdr  = {$urandom, $urandom, $urandom, $urandom};
     p.meta.handle   = $urandom;
+    p.meta.src_handle = $urandom;
     p.meta.len      = pull ? len_t'($urandom_range(1, 4000)) : len_t'($urandom_range(0, 90));
     p.meta.t1       = {$urandom, $urandom};
     p.meta.arrival  = $urandom;
@@ -1112,12 +1142,20 @@ module tb;
     end
   endtask
 
+  function automatic int stale_owed();
+    int n;
+    n = 0;
+    foreach (stale_rel[d]) n += stale_rel[d];
+    return n;
+  endfunction
+
   task automatic wait_idle(int max);
     int n;
     n = 0;
     while ((adm_q.size() > 0 || cls_q.size() > 0 || exp_dlv.size() > 0 || held.size() > 0 ||
             ans_q.size() > 0 || xpend.size() > 0 || xcommit.size() > 0 || exp_ack.size() > 0 ||
-            rel_pending.size() > 0 || busy_pulls() > 0 || acc_valid || owed_wakes() > 0) && n < max) begin
+            rel_pending.size() > 0 || stale_owed() > 0 || busy_pulls() > 0 || acc_valid ||
+            owed_wakes() > 0) && n < max) begin
       // The initiator resends refused requests in RSN order, which lets a
       // parked pull on an ordered connection reach its turn
       if (adm_q.size() == 0 && cls_q.size() == 0 && n_push_sent - n_slot_ret < TGT_SLOTS) begin
@@ -1174,6 +1212,7 @@ module tb;
     p.len          = 0;
     p.code         = 0;
     p.cancel_seen  = 0;
+    p.accepted     = 0;
     p.txn_seen     = 0;
     p.list_seen    = 0;
     p.st_seen      = 0;

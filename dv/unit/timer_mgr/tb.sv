@@ -24,9 +24,11 @@ module tb;
   always #1 clk = ~clk;
 
   // DUT ports
-  logic     [     3:0] tmr_valid;
-  logic     [     3:0] tmr_ready;
-  tmr_cmd_t [     3:0] tmr_cmd;
+  // Command clients: ack_proc, tgt_tl, init_tl, ack_gen, tx_sched
+  localparam int NCMD = 5;
+  logic     [NCMD-1:0] tmr_valid;
+  logic     [NCMD-1:0] tmr_ready;
+  tmr_cmd_t [NCMD-1:0] tmr_cmd;
   logic     [     3:0] exp_valid;
   logic     [     3:0] exp_ready;
   tmr_exp_t [     3:0] exp;
@@ -102,10 +104,10 @@ module tb;
   int unsigned tgt_mode;
 
   // Directed requests, presented by the drivers ahead of random ones
-  bit dir_pending[4];
-  tmr_cmd_t dir_cmd[4];
-  bit dir_done[4];
-  bit tmr_dir[4];
+  bit dir_pending[NCMD];
+  tmr_cmd_t dir_cmd[NCMD];
+  bit dir_done[NCMD];
+  bit tmr_dir[NCMD];
   bit dref_pending[NREF];
   ref_msg_t dref_msg[NREF];
   bit dref_done[NREF];
@@ -366,7 +368,7 @@ module tb;
   // Monitor
   // ===========================================================================
 
-  bit                     tmr_taken        [   4];
+  bit                     tmr_taken        [NCMD];
   bit                     ref_taken        [NREF];
   bit                     seen_init;
   bit                     first_access_due;
@@ -377,7 +379,7 @@ module tb;
   always @(posedge clk) begin
     cyc++;
     if (cyc > WATCHDOG) fail("watchdog");
-    for (int i = 0; i < 4; i++) tmr_taken[i] = 1'b0;
+    for (int i = 0; i < NCMD; i++) tmr_taken[i] = 1'b0;
     for (int i = 0; i < NREF; i++) ref_taken[i] = 1'b0;
 
     if (!rst_n) begin
@@ -402,7 +404,7 @@ module tb;
         first_access_due = 1'b0;
       end
 
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < NCMD; i++) begin
         if (tmr_valid[i] && tmr_ready[i]) begin
           apply_cmd(tmr_cmd[i], ts);
           tmr_taken[i] = 1'b1;
@@ -458,7 +460,8 @@ module tb;
       0:       c.kind = ($urandom_range(1) == 0) ? TMR_RETX : TMR_RNR;
       1:       c.kind = ($urandom_range(1) == 0) ? TMR_REDELIVER : TMR_TGT;
       2:       c.kind = TMR_TXN;
-      default: c.kind = TMR_ACK;
+      3:       c.kind = TMR_ACK;
+      default: c.kind = TMR_RETX;
     endcase
     c.index = CONN_W'((c.kind inside {TMR_RETX, TMR_RNR, TMR_ACK}) ? $urandom_range(NUM_CONN - 1) :
                       $urandom_range(POOL - 1));
@@ -542,7 +545,7 @@ module tb;
     end
 
     // Timer commands. A directed command is held through reset.
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < NCMD; i++) begin
       if (!rst_n) begin
         if (dir_pending[i]) begin
           tmr_valid[i] <= 1'b1;

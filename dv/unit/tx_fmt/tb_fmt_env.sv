@@ -153,6 +153,7 @@ module tb_fmt_env
     desc_t  desc;
     conn_t  conn;
     bit     err;
+    logic [1:0] kind;  // descriptor kind in the error event
     longint need_r;  // read beats seen before the completion
   } exp_done_t;
 
@@ -303,6 +304,7 @@ module tb_fmt_env
     hdr_data_t           h;
     hdr_resync_t         r;
     bit                  pay;
+    bit                  err;
     bit                  bad;
     logic         [63:0] a;
 
@@ -318,6 +320,8 @@ module tb_fmt_env
     s.addr = addr;
     s.len = len_t'(len);
     s.pull_len = len_t'(pull_len);
+    s.error = (code != 0);
+    s.cie = 1'($urandom);
     s.code = code;
     s.peer_handle = $urandom;
 
@@ -331,6 +335,7 @@ module tb_fmt_env
     c.retx = retx;
     c.ack_req = 1'($urandom);
     c.ordered = 1'($urandom);
+    c.host_err = (kind == PKT_PULL_DATA) && ($urandom_range(0, 9) == 0);
     st_mem[next_desc] = s;
     next_desc = (next_desc + 1) % POOL;
 
@@ -341,7 +346,9 @@ module tb_fmt_env
     e.conn = c.conn;
     e.retx = retx;
     e.kind = kind;
-    pay = ((kind == PKT_PUSH_DATA) || (kind == PKT_PULL_DATA)) && (len != 0);
+    // An error response, from the descriptor or the command, has no payload
+    err = (kind == PKT_PULL_DATA) && (s.error || c.host_err);
+    pay = ((kind == PKT_PUSH_DATA) || (kind == PKT_PULL_DATA)) && !err && (len != 0);
     if (kind == PKT_RESYNC) begin
       r               = '0;
       r.dst_cid       = c.remote_cid;
@@ -361,13 +368,15 @@ module tb_fmt_env
       h.base.flags.ack_req = c.ack_req;
       h.base.flags.retx    = c.retx;
       h.base.flags.window  = c.window;
-      h.base.flags.error   = (kind == PKT_PULL_DATA) && (code != 0);
-      h.base.code          = (kind == PKT_PULL_DATA) ? code : 8'h00;
+      h.base.flags.error   = err;
+      h.base.kind          = (err && !c.host_err && s.cie) ? 8'h02 : 8'h00;
+      h.base.code          = !err ? 8'h00 : c.host_err ? 8'h01 : code;
       h.base.psn           = c.psn;
       h.base.rsn           = s.rsn;
       h.base.handle        = (kind == PKT_PULL_DATA) ? s.peer_handle : 32'(c.desc);
       h.base.length        = (kind == PKT_PULL_REQ) ? 16'(pull_len) : pay ? 16'(len) : 16'h0;
       h.ulp_hdr            = s.ulp_hdr;
+      h.src_handle         = 32'(c.desc);
       put_struct(e, (HDR_EACK_B * 8)'(h), HDR_DATA_B);
     end
 
@@ -516,7 +525,13 @@ module tb_fmt_env
     e = pend_pkt.pop_front();
     void'(pend_cmd.pop_front());
     exp_data.push_back(e);
-    d = '{desc: e.desc, conn: e.conn, err: e.abort, need_r: r_need + longint'(e.rbeats)};
+    d = '{
+        desc: e.desc,
+        conn: e.conn,
+        err: e.abort,
+        kind: (e.kind == PKT_PULL_DATA) ? 2'(DK_PULL_DATA) : 2'(DK_PUSH),
+        need_r: r_need + longint'(e.rbeats)
+    };
     r_need <= d.need_r;
     exp_done.push_back(d);
     exp_ref.push_back(d);
@@ -931,7 +946,7 @@ module tb_fmt_env
           exp_done_t d;
           d = exp_err.pop_front();
           if ((err_evt.kind != EVT_HOST_READ) || (err_evt.conn != d.conn)
-              || (err_evt.info != 14'(d.desc))) begin
+              || (err_evt.info != {d.kind, 12'(d.desc)})) begin
             fail("error event differs");
           end
         end

@@ -59,6 +59,28 @@ module tb;
   ref_msg_t ref_msg;
   logic cmd_valid, cmd_ready;
   tx_cmd_t              cmd;
+
+  // Retransmission timer arms: an armed connection holds a packet in flight
+  // and the command carries its generation
+  logic     tmr_valid, tmr_ready;
+  tmr_cmd_t tmr_cmd;
+  int       n_arm;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tmr_ready <= 1'b0;
+    end else begin
+      tmr_ready <= ($urandom_range(0, 99) < 70);
+      if (tmr_valid && tmr_ready) begin
+        tx_ctx_t m;
+        n_arm++;
+        m = u_ctx.mem[int'(tmr_cmd.index)];
+        if ((tmr_cmd.op != TMR_ARM) || (tmr_cmd.kind != TMR_RETX) || (int'(tmr_cmd.index) >= NC) ||
+            (tmr_cmd.gen != m.gen) || (tmr_cmd.expiry - ts[31:0] > cfg.rto_min_ns))
+          fail($sformatf("retransmission timer command %p", tmr_cmd));
+      end
+    end
+  end
   logic    [ST_NUM-1:0] stat_inc;
 
   hrm_tx_sched #(
@@ -105,6 +127,9 @@ module tb;
       .psn_wr_valid_o (psn_wr_valid),
       .psn_wr_desc_o  (psn_wr_desc),
       .psn_wr_data_o  (psn_wr_data),
+      .tmr_valid_o    (tmr_valid),
+      .tmr_ready_i    (tmr_ready),
+      .tmr_cmd_o      (tmr_cmd),
       .ref_valid_o    (ref_valid),
       .ref_ready_i    (ref_ready),
       .ref_o          (ref_msg),
@@ -681,7 +706,8 @@ module tb;
     end
     sent_cnt[c]++;
     if (measure != 0) pkt_cnt[c]++;
-    if (c_gap[c] != 0) begin
+    // Pacing spaces data-window packets only
+    if ((c_gap[c] != 0) && !is_req) begin
       if (last_send_ts[c] >= 0) begin
         int sp;
         sp = int'(ts - last_send_ts[c]);
@@ -1076,7 +1102,8 @@ module tb;
 
     $display("retx %0d/%0d blocked %0d pacer %0d ack_req %0d lock waits %0d wakes %0d", retx_seen,
              retx_sent, cov_blocked, cov_pacer, cov_ack_req, cov_lock_wait, wakes_sent);
-    if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0) begin
+    $display("retransmission timer arms %0d", n_arm);
+    if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm == 0) begin
       fail("a scenario was not reached");
     end
     if (u_ctx.errors != 0) fail("context model reported errors");
