@@ -7,11 +7,10 @@ Hermanus-RDMA
 =========================
 
 Hermanus-RDMA is a hardware reliable transport engine for RDMA and
-NVMe-over-fabric traffic.
+NVMe-over-fabric traffic. It is described by the documents below.
 
-.. toctree::
-   :maxdepth: 2
-
-   interface
-   architecture
-   design_review
+* Hermanus-RDMA interface specification: ports, wire format, behaviour and
+  registers.
+* Hermanus-RDMA architecture: units, pipelines, RAMs and budgets.
+* Hermanus-RDMA verification plan: testbench, reference model and tests.
+* Hermanus-RDMA design review: review findings and their fixes.

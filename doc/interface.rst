@@ -127,10 +127,12 @@ ends at the second rising edge of ``clk_i`` after ``rst_ni`` rises. Section 13
 gives the behaviour after reset.
 
 ``ts_i`` is a 64-bit count of nanoseconds in the ``clk_i`` domain. It must never
-decrease and is expected to follow real time. The block writes it into packets
-as send times and uses its low 32 bits for all internal times, so each
-configured interval must be shorter than 2^31 ns (2.1 s). Times in the two
-instances of a connection need not be related.
+decrease and is expected to follow real time. The block registers it once at
+its input. Every time it writes into a packet or uses internally is therefore
+the value of ``ts_i`` one cycle earlier. Send times in packets carry all 64 bits, and
+internal times use the low 32 bits, so each configured interval must be shorter
+than 2^31 ns (2.1 s). Times in the two instances of a connection need not be
+related.
 
 4 Ports
 =======
@@ -268,13 +270,18 @@ rx_tready_o  out  1           Receive beat taken.
 rx_tdata_i   in   DATA_W      Packet bytes.
 rx_tkeep_i   in   DATA_W/8    Valid bytes.
 rx_tlast_i   in   1           Last beat of the packet.
-rx_tuser_i   in   rx_tuser_t  Security engine error flag, sampled on the last beat.
+rx_tuser_i   in   rx_tuser_t  Security engine error flag (section 4.7).
 ===========  ===  ==========  ======================================================================
 
 A transmitted packet with abort set on its last beat must be discarded by the
-security engine or the MAC. A received packet with the error flag set on its
-last beat is discarded by the block (section 7.10). The network must deliver
-exactly the bytes that were sent, with any padding removed.
+security engine or the MAC. A received packet with the error flag set is
+discarded by the block (section 7.10). The network must deliver exactly the
+bytes that were sent, with any padding removed.
+
+The transmit port is shared by data packets (PUSH_DATA, PULL_REQ, PULL_DATA and
+filling RESYNC) and control packets (BACK, EACK, NACK and full RESYNC). At each
+packet boundary a waiting control packet goes first, except that a waiting data
+packet is passed over by at most four control packets in a row.
 
 4.6 Register port and interrupt
 -------------------------------
@@ -375,14 +382,17 @@ len       14    Pull response bytes, at most MTU - 64, used with TRSP_ACCEPT of 
 A release (``tgt_rel_t``, 46 bits) holds the ``handle`` (32 bits) and ``conn``
 (14 bits) of the pull it reports.
 
-The network sideband types are listed below.
+The network sideband types are listed below. The block decides admission from
+the header and misses a ``sec_err`` raised only after the last beat that holds
+header bytes.
 
 ==========  ==========  ====  =================================================================
 Type        Field       Bits  Description
 ==========  ==========  ====  =================================================================
 tx_tuser_t  flow_label  20    Flow label of the connection (bits 20:1).
 tx_tuser_t  pkt_abort   1     Discard this packet (bit 0). Valid on the last beat.
-rx_tuser_t  sec_err     1     The security engine rejected this packet. Valid on the last beat.
+rx_tuser_t  sec_err     1     The security engine rejected this packet. Must be set on every beat
+                              of a rejected packet. It is sampled up to the last header beat.
 ==========  ==========  ====  =================================================================
 
 5 ULP contract
@@ -454,7 +464,10 @@ its handle has been taken. A release is presented exactly once for every
 TRSP_ACCEPT of a pull, when its PULL_DATA has been data-acknowledged or
 abandoned (teardown, connection error, retry limit, stale response) and no read
 of its data is in progress or queued. No release is presented for TRSP_RNR or
-TRSP_CIE.
+TRSP_CIE. The descriptor is freed before its release is taken. Releases wait
+in a 16-entry queue that cannot stall the block, and the ULP must keep taking
+them. A simulation assertion reports a release that finds the queue
+full.
 
 6 Connections
 =============
@@ -527,10 +540,11 @@ The ACK is an EACK when any PSN above a base is marked in the receiver's
 bitmaps, and a BACK otherwise. It reports both windows. Its echo fields name the
 newest packet among those it covers, giving its send time t1, its PSN and
 window, and its hold time (the send time of the ACK minus the arrival of the
-packet). The first beat of the ACK is presented on TX within 64 cycles after the
-event that triggers it, not counting cycles with ``tx_tready_i`` low, the
-remaining beats of a packet already started and control packets queued before
-it.
+packet). The first beat of the ACK is presented on TX within 16 cycles after the
+event that triggers it, not counting the cycles in which the transmit port is
+busy ahead of it: cycles with ``tx_tready_i`` low, the remaining beats of a
+packet already started, control packets queued before it and a data packet that
+goes first under the rule of section 4.5.
 
 The sender processes an ACK as follows. PSNs below the reported bases are
 acknowledged. Bitmap bits mark further PSNs as data-acknowledged (``data_ack``),
@@ -563,12 +577,17 @@ request packets that are sent again leave in RSN order.
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances either
 base or marks a new PSN. At expiry all outstanding packets that are not
-acknowledged is sent again, including packets reported received but not
+acknowledged are sent again, including packets reported received but not
 data-acknowledged. The retry count equals b. The expiry that would make it
 exceed REG_RETRY_LIMIT instead puts the connection into the error state (section
 9.11). A packet waiting out an RNR or RESOURCE delay is exempt from the probe
 and from RTO until its delay has passed. Timers fire no earlier than their
 expiry and at most two timer ticks (REG_TIMER) after it.
+
+The retransmission timer of a connection is armed for REG_RTO_MIN when a packet
+is sent for the first time while nothing of the connection is outstanding. ACK
+processing re-arms it for the current RTO after each expiry and whenever an ACK
+advances a base, and cancels it when nothing remains outstanding.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory.
@@ -577,48 +596,91 @@ handle and rereads its payload from host memory.
 ---------------------------------
 
 The rate-update engine keeps for each connection a fabric window, an end-host
-window, a round-trip estimate, the time of the last decrease and a count of
-congested rounds. Windows are in packets in unsigned 12.10 fixed point. The
-congestion window cwnd is the smaller of the two windows, clamped to
-[REG_RUE_CWND_MIN, REG_RUE_CWND_MAX]. The engine handles one event at a time per
-connection, as listed below. In the table, w is the window concerned, d its
-delay, T its target (REG_RUE_FABRIC for the fabric window with the fabric delay,
-REG_RUE_HOST for the end-host window with the end-host delay), and a decrease is
-allowed when at least one round-trip estimate has passed since the last one.
+window, a round-trip estimate, the time of the last decrease, the state of the
+current round and a count of congested rounds. Windows are unsigned 12.10 fixed
+point in packets and are written below as raw integers W, in which one packet
+is 1,024. Every step of the arithmetic rounds down. Where a rule compares a time
+with the round-trip estimate, an ACK with a delay sample uses its new estimate.
+The engine uses the reciprocal table and the functions below.
+
+=========  =========================================================================================
+Term       Definition
+=========  =========================================================================================
+lead(x)    Position of the leading one of x, and 0 for x = 0.
+R[i]       Reciprocal table, R[i] = min(round(2^24 / (256 + i)), 65,535) for i = 0 to 255.
+r(x)       R[i] with i = floor(x x 2^(8 - lead(x))) - 256, the eight bits below the leading one.
+clamp(W)   W limited to [REG_RUE_CWND_MIN, REG_RUE_CWND_MAX].
+=========  =========================================================================================
+
+The engine takes the events listed below, one at a time per connection. In the
+table, d is a window's delay and T its target (the fabric delay against
+REG_RUE_FABRIC for the fabric window, the end-host delay against REG_RUE_HOST
+for the end-host window). A decrease is allowed when the connection has had no
+decrease since SETUP, or when at least one round-trip estimate has passed since
+the last one.
 
 =======================  ===========================================================================
 Event                    Effect
 =======================  ===========================================================================
-SETUP                    Both windows are set to REG_RUE_CWND_MAX, the round-trip estimate to
-                         REG_MTU_TIME and the count to 0. Until the first result, cwnd is the
-                         smaller of data_win and REG_RUE_CWND_MAX.
-ACK with a delay sample  For each window: if d < T, w grows by REG_RUE_AI x acked / w (by REG_RUE_AI
-                         x acked when w < 1). Otherwise, if a decrease is allowed, w is multiplied
-                         by 1 - min(REG_RUE_BETA x (d - T), REG_RUE_MD_MAX). The round-trip estimate
-                         becomes the larger of t4 - t1 and REG_MTU_TIME.
-ACK without a sample     No change.
-NACK                     No change.
-Retransmission           If a decrease is allowed, both windows are multiplied by 1 -
+SETUP                    Both windows are set to data_win packets, the round-trip estimate to
+                         REG_RUE_FABRIC + REG_RUE_HOST and the count to 0, with no decrease and no
+                         round yet. The flow label is taken from the command. SETUP produces no
+                         result, and the scheduler starts with cwnd equal to data_win and no pacing
+                         gap.
+ACK with a delay sample  For each window, if d < T the window is increased. Otherwise, if a decrease
+                         is allowed, it is decreased with factor f = min(floor(REG_RUE_BETA x ratio
+                         / 2^16), REG_RUE_MD_MAX). The round-trip estimate becomes the sum of the
+                         fabric and end-host delays, at most 2^32 - 1.
+ACK without a sample     Windows and round-trip estimate are unchanged.
+NACK_RNR, NACK_RESOURCE  If a decrease is allowed, the end-host window is decreased with f =
                          REG_RUE_MD_MAX.
-RTO                      Both windows are set to REG_RUE_CWND_MIN.
+Retransmission           If a decrease is allowed, the fabric window is decreased with f =
+                         REG_RUE_MD_MAX.
+RTO                      Both windows are decreased with f = REG_RUE_MD_MAX, whether or not a
+                         decrease is allowed.
 =======================  ===========================================================================
 
-Each decrease increments the congested-round count, and an ACK whose sample is
-below both targets clears it. When the count reaches REG_RUE_REPATH (0 disables
-repathing), the flow label of the connection is incremented modulo 2^20 and the
-count is cleared. The packets of the connection carry the current flow label in
+The steps are computed as follows.
+
+==========  ========================================================================================
+Step        Result
+==========  ========================================================================================
+Increase    W' = clamp(W + floor(REG_RUE_AI x acked x r(c) / 2^(4 + p))), where c = max(W, 1,024),
+            p = lead(c) and acked is the number of data PSNs the ACK moved below the base, at most
+            4,095. The increment saturates at 2^22 - 1.
+Ratio       ratio = min(floor(floor((d - T) / 2^s) x r(d) / 2^(lead(d) - s)), 65,535), where s =
+            max(lead(d) - 15, 0). It is about 2^16 x (d - T) / d.
+Decrease    W' = clamp(W - floor(W x f / 2^16)). Any decrease records the event time as the time of
+            the last decrease.
+cwnd        The smaller of the two windows.
+Pacing gap  0 when cwnd is at least 1,024. Otherwise floor(rtt x r(e) / 2^(6 + lead(e))) ns, at
+            most 2^32 - 1, where e = max(cwnd, 1) and rtt is the new round-trip estimate.
+==========  ========================================================================================
+
+Each event other than SETUP also counts rounds. The first event after SETUP
+opens a round, and the first event at least one round-trip estimate after the
+start of a round closes it and opens the next. A round is congested when an
+event in it is an ACK with a fabric delay at or above REG_RUE_FABRIC, a
+retransmission or an RTO. When a round closes, the congested-round count is
+incremented if the round was congested and cleared otherwise. When the count
+reaches REG_RUE_REPATH (0 disables repathing), the flow label of the connection
+steps once and the count is cleared. A step shifts the label left by one and
+fills bit 0 with bit 19 XOR bit 16 (an LFSR with taps 20 and 17), and a result
+of 0 is replaced by 1. The packets of the connection carry the new flow label in
 TUSER from then on.
 
-The scheduler sends a new data-window packet only while the data packets
-outstanding (sent and not yet below the base) are fewer than the larger of 1 and
-cwnd. When cwnd is below 1, new data-window packets of the connection are also
-spaced by at least the round-trip estimate divided by cwnd. Results are computed
-with reciprocal tables and match the formulas within a relative error of 2^-8
-plus one unit of the last place. A result reaches the scheduler within 100
-cycles of the last beat of the triggering ACK on RX.
+Each event other than SETUP gives a result, the cwnd and the pacing gap, which
+reaches the scheduler within 100 cycles of the last beat of the triggering ACK
+on RX. The scheduler sends a new data-window packet only while the data packets
+outstanding (sent and not yet below the base) are fewer than both data_win and
+the integer part of cwnd (at least 1). A connection with a pacing gap sends one
+packet per visit, and its new data-window packets are spaced by at least the
+gap. Pull requests are neither limited by cwnd nor paced. A paced connection
+waits in a wheel of 128 slots of 64 ns, and a gap longer than the wheel laps it.
 
-Connections are served by weighted round robin. A connection on the ring sends
-up to its weight (REG_CMD_ARG2, 0 counts as 1) in packets per visit.
+Connections are served in rounds. In each round every connection on the ring is
+visited once and sends up to its weight (REG_CMD_ARG2, 0 counts as 1) in
+packets. A connection woken during a round joins the next round.
 
 7 Wire format
 =============
@@ -673,7 +735,7 @@ Bytes  Field          Bits  Description
 9-11   psn            24    PSN in the packet's window.
 12     rsvd1          8     Reserved.
 13-15  rsn            24    RSN of the request. PULL_DATA: RSN of the pull it answers.
-16-23  timestamp      64    Send time t1, ``ts_i`` when the first beat leaves.
+16-23  timestamp      64    Send time t1, the time at which the first beat leaves (section 3).
 24-27  handle         32    PUSH_DATA, PULL_REQ: sender's descriptor index (low 12 bits, rest zero).
                             PULL_DATA: the handle of the PULL_REQ it answers.
 28-29  length         16    PUSH_DATA, PULL_DATA: payload bytes. PULL_REQ: requested bytes.
@@ -681,7 +743,7 @@ Bytes  Field          Bits  Description
 =====  =============  ====  ========================================================================
 
 A handle is interpreted only by the end that issued it. The other end echoes all
-32 bits unchanged.
+32 bits unchanged, in the handle field of a PULL_DATA or a NACK.
 
 7.4 Flags
 ---------
@@ -694,8 +756,9 @@ Bit  Field        Set when
 ===  ===========  ==================================================================================
 7    ordered      PUSH_DATA, PULL_REQ and PULL_DATA of an ordered connection. In a filling RESYNC:
                   the filled packet was a request of an ordered connection, so its RSN counts.
-6    ack_req      The receiver is to acknowledge at once. Set on a probe and on the packet that
-                  fills the last place of a window.
+6    ack_req      The receiver is to acknowledge at once. Set on a first transmission that takes
+                  the last place the window (and for data, cwnd) allows, on a probe and on every
+                  packet sent again.
 5    retx         The packet is sent again.
 4    full_resync  RESYNC: a full resynchronization.
 3    window       ``win_e`` of the packet: WIN_DATA (0) or WIN_REQ (1). BACK, EACK: window of the
@@ -710,14 +773,16 @@ Bit  Field        Set when
 The 64-byte data header (``hdr_data_t``) is the base header followed by the
 fields below.
 
-=====  =======  ====  ==============================================================================
-Bytes  Field    Bits  Description
-=====  =======  ====  ==============================================================================
-0-31   base     256   Base header (section 7.3).
-32-47  ulp_hdr  128   ULP header. PUSH_DATA, PULL_REQ: from the request. PULL_DATA: the ULP header
-                      of the pull request, echoed.
-48-63  rsvd     128   Reserved.
-=====  =======  ====  ==============================================================================
+=====  ==========  ====  ===========================================================================
+Bytes  Field       Bits  Description
+=====  ==========  ====  ===========================================================================
+0-31   base        256   Base header (section 7.3).
+32-47  ulp_hdr     128   ULP header. PUSH_DATA, PULL_REQ: from the request. PULL_DATA: the ULP
+                         header of the pull request, echoed.
+48-51  src_handle  32    Sender's own descriptor index (low 12 bits, rest zero). A NACK of the
+                         packet echoes it.
+52-63  rsvd        96    Reserved.
+=====  ==========  ====  ===========================================================================
 
 An error PULL_DATA has the error flag set, length 0 and no payload. Its ``kind``
 and ``code`` bytes give the error as listed below.
@@ -833,7 +898,7 @@ for PSN 0xFFFFFF, bit 1 for PSN 0x000000 and bit 2 for PSN 0x000001.
 --------
 
 The 32-byte NACK header (``hdr_nack_t``) is shown below. A NACK answers one
-packet and echoes its PSN, RSN and handle, except where the table says
+packet and echoes its PSN, RSN and source handle, except where the table says
 otherwise.
 
 =====  ========  ====  =======================================================
@@ -850,7 +915,7 @@ Bytes  Field     Bits  Description
 13-15  rsn       24    RSN of the refused packet. OOS: the expected RSN.
 16-19  retry_ns  32    RNR and RESOURCE: the retry delay in ns. Otherwise 0.
 20-23  rsvd2     32    Reserved.
-24-27  handle    32    Handle of the refused packet (0 for a RESYNC).
+24-27  handle    32    src_handle of the refused packet (0 for a RESYNC).
 28-31  rsvd3     32    Reserved.
 =====  ========  ====  =======================================================
 
@@ -859,38 +924,36 @@ The NACK kinds (``nack_kind_e``) are listed below.
 +---------------+-------+-------------------------------------+------------------------------------+
 | Kind          | Value | Sent when                           | Sender's action                    |
 +===============+=======+=====================================+====================================+
-| NACK_RNR      | 0x01  | The target ULP answered a push with | Sends the packet again after       |
-|               |       | TRSP_RNR, or admission refused a    | retry_ns.                          |
-|               |       | PUSH_DATA or PULL_DATA, or an       |                                    |
-|               |       | ordered connection refuses a later  |                                    |
-|               |       | RSN (section 9.3).                  |                                    |
+| NACK_RNR      | 0x01  | The target ULP answered a push with | After retry_ns, sends the refused  |
+|               |       | TRSP_RNR, or admission or the RNR   | packet again and every later       |
+|               |       | block refused a PUSH_DATA or        | outstanding packet of its window,  |
+|               |       | PULL_DATA (sections 9.3, 9.6).      | in PSN order (section 9.1).        |
 +---------------+-------+-------------------------------------+------------------------------------+
 | NACK_CIE      | 0x02  | The target ULP answered a push with | Completes the push with CPL_CIE    |
 |               |       | TRSP_CIE, or a push for a CIE'd PSN | and fills its PSN (section 9.4).   |
 |               |       | arrives again.                      |                                    |
 +---------------+-------+-------------------------------------+------------------------------------+
-| NACK_OOS      | 0x03  | An ordered connection received a    | Sends again, in RSN order, every   |
-|               |       | request ahead of the expected RSN.  | unacknowledged request packet from |
-|               |       |                                     | the expected RSN on (section 9.5). |
+| NACK_OOS      | 0x03  | An ordered connection received a    | Sends every outstanding packet     |
+|               |       | request ahead of the expected RSN.  | again (section 9.5).               |
 +---------------+-------+-------------------------------------+------------------------------------+
-| NACK_RESOURCE | 0x04  | Admission refused a PULL_REQ.       | Sends the PULL_REQ again after     |
-|               |       |                                     | retry_ns.                          |
+| NACK_RESOURCE | 0x04  | Admission or the RNR block refused  | As for NACK_RNR.                   |
+|               |       | a PULL_REQ.                         |                                    |
 +---------------+-------+-------------------------------------+------------------------------------+
 | NACK_UNSYNC   | 0x05  | The receive side is unsynchronized. | Sends a full RESYNC (section 9.8). |
 +---------------+-------+-------------------------------------+------------------------------------+
 
 A NACK is accepted by the sender only when it matches an outstanding packet of
 the connection in generation, window, PSN and RSN. Any other NACK (OOS and
-UNSYNC excepted) is stale and dropped. NACKs that answer the target ULP are sent
-for each answer. NACKs from admission, from the refusals of an ordered
-connection and NACK_RESOURCE are sent at most once per REG_NACK_IVL per
-connection, and NACK_OOS and NACK_UNSYNC at most once per REG_OOS_IVL per
-connection. A packet refused without a NACK is still dropped, and the sender
-recovers it by loss detection.
+UNSYNC excepted) is stale and dropped. Because the NACK echoes the refused
+packet's src_handle, a NACK of a PULL_DATA names the target's own descriptor,
+and a refused PULL_DATA is sent again after retry_ns like a push.
 
-A NACK_RNR that refuses a PULL_DATA echoes the PULL_DATA's handle, which names
-the initiator's descriptor, so it cannot name the target's descriptor. The
-target recovers such a PULL_DATA by loss detection instead of after retry_ns.
+Refusals by admission and by the RNR block are answered at most once per
+REG_NACK_IVL per connection, and NACK_OOS at most once per REG_OOS_IVL per
+connection. Every other NACK is sent for each packet or answer that causes it,
+so NACK_RNR and NACK_CIE that answer the target ULP always go out. A packet
+refused without a NACK is still dropped, and the sender recovers it by loss
+detection.
 
 7.10 Receive checks
 -------------------
@@ -901,8 +964,9 @@ fails one is dropped with the counter given and has no other effect.
 +-----------------------------------------------+--------------------------------------------------+
 | Check                                         | Counter                                          |
 +===============================================+==================================================+
-| The last beat has ``sec_err`` set. An         | ST_SEC_DROP                                      |
-| EVT_SEC_ERR event is also queued.             |                                                  |
+| ``sec_err`` is set on a beat up to the last   | ST_SEC_DROP                                      |
+| header beat. An EVT_SEC_ERR event is also     |                                                  |
+| queued.                                       |                                                  |
 +-----------------------------------------------+--------------------------------------------------+
 | Unknown type, a byte count that disagrees     | ST_STALE_DROP                                    |
 | with the type and length, or a connection     |                                                  |
@@ -928,8 +992,11 @@ fails one is dropped with the counter given and has no other effect.
 | Admission (section 9.6).                      | ST_ADMIT_REFUSE                                  |
 +-----------------------------------------------+--------------------------------------------------+
 
-A BACK, EACK or NACK is subject to the first three checks only. A full RESYNC is
-subject to the first three checks and is then handled as in section 9.8.
+A BACK, EACK or NACK is subject to the first two checks only. It is then
+validated by the acknowledgment processing of the sender, which ignores it
+without a counter when its connection is not open (sections 6.3 and 7.9). A full
+RESYNC is subject to the first three checks and is then handled as in section
+9.8.
 
 8 Transactions
 ==============
@@ -1036,22 +1103,30 @@ connection follow RSN order.
 
 When the target ULP answers a push with TRSP_RNR, the target clears the PSN's
 received mark and sends NACK_RNR with retry_ns equal to 1,000 x delay_us, or
-REG_RNR_MIN if that is larger. The initiator sends the push again no earlier
-than retry_ns after the NACK arrives. The target delivers it again as a new
-request with a new handle. If the NACK is lost, the initiator's RTO sends the
-push again. A duplicate that results from both is dropped by the target as
-already received, or delivered once if it arrives after the mark was cleared.
-The target ULP sees a push delivered again after each TRSP_RNR and accepts it at
-most once.
+REG_RNR_MIN if that is larger. The initiator sends the push again as described
+below, and the target delivers it as a new request with a new handle. If the
+NACK is lost, the initiator's RTO sends the push again. A duplicate that results
+from both is dropped by the target as already received, or delivered once if it
+arrives after the mark was cleared. The target ULP sees a push delivered again
+after each TRSP_RNR and accepts it at most once.
+
+The sender of a packet refused with NACK_RNR or NACK_RESOURCE keeps one refused
+packet per connection, the earliest outstanding one named by such a NACK. A
+refusal in the other window replaces it, and the packet replaced is then
+recovered by the RTO. Each such NACK restarts the delay at its retry_ns. When
+the delay has passed and the kept packet is still outstanding, the sender sends
+it again, followed by every later outstanding packet of its window in PSN
+order.
 
 9.2 RNR on a pull
 -----------------
 
 When the target ULP answers a pull with TRSP_RNR, the pull request stays
 acknowledged and the target keeps its descriptor. The target delivers the pull
-again, with the same handle, after max(1,000 x delay_us, REG_RNR_MIN) ns. On an
-ordered connection the rules of section 9.3 also apply. Nothing is sent to the
-initiator.
+again, with the same handle, after max(1,000 x delay_us, REG_RNR_MIN) ns. The
+pull delivered again waits until every request admitted before its re-delivery
+has been delivered. On an ordered connection the rules of section 9.3 also
+apply. Nothing is sent to the initiator.
 
 9.3 RNR on an ordered connection
 --------------------------------
@@ -1065,14 +1140,15 @@ request with RSN r with TRSP_RNR.
 #. A refused push is handled as in section 9.1. A refused pull is parked at the
    target in RSN order with its re-delivery delay.
 #. During the block, a request that arrives with an RSN after the expected RSN
-   is dropped unreceived and draws NACK_RNR with REG_RNR_MIN. A filling RESYNC
-   in the same position is dropped without a NACK.
+   is dropped unreceived and draws the NACK of an admission refusal (section
+   9.6). A filling RESYNC in the same position is dropped without a NACK.
 #. A request that arrives with the expected RSN is admitted and delivered, and
    the expected RSN advances.
-#. When the expected RSN reaches a parked pull and its delay has passed, the
-   target delivers the pull again locally and steps the expected RSN past it. A
-   re-delivery delay that ends while the RSN of the pull is not yet expected
-   delivers nothing, so a pull is never re-delivered out of RSN order.
+#. When the delay of a parked pull has passed and its RSN equals the expected
+   RSN, the target delivers the pull again locally and steps the expected RSN
+   past it. A delay that ends while the RSN of the pull is not yet expected
+   delivers nothing and is extended by REG_RNR_MIN, so a pull is never
+   re-delivered out of RSN order.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r
@@ -1107,11 +1183,11 @@ its completion record, and a later NACK_CIE for it is dropped.
 
 On an ordered connection outside the RNR block, a request or ordered filling
 RESYNC whose RSN is after the expected RSN is dropped unreceived and draws
-NACK_OOS carrying the expected RSN e, at most once per REG_OOS_IVL. The sender
-then sends again, in RSN order, the request packets and ordered filling RESYNCs
-with RSN e or later that are not acknowledged. Later early arrivals or probes
-repeat the NACK after the interval, so a lost NACK or a lost resend costs one
-interval rather than an RTO.
+NACK_OOS carrying the expected RSN, at most once per REG_OOS_IVL. The sender
+then sends every outstanding packet of the connection again, each window in PSN
+order, and the receiver drops those it already holds. Either window may go
+first. Later early arrivals or probes repeat the NACK after the interval, so a
+lost NACK or a lost resend costs one interval rather than an RTO.
 
 9.6 Admission and RESOURCE
 --------------------------
@@ -1166,8 +1242,8 @@ fill again.
 --------------------------------------
 
 A connection set up with ``unsync`` has its receive side in CONN_UNSYNC. It
-admits nothing and answers data and request packets with NACK_UNSYNC, at most
-once per REG_OOS_IVL. The sender answers each NACK_UNSYNC as follows.
+admits nothing and answers each data and request packet with NACK_UNSYNC. The
+sender answers each NACK_UNSYNC as follows.
 
 #. It sends a full RESYNC with its oldest unacknowledged data PSN, request PSN
    and the RSN of its oldest request packet not yet acknowledged (or its next
@@ -1193,12 +1269,12 @@ CPL_TIMEOUT.
 --------------------
 
 A host-read error is an AXI4 read response of SLVERR or DECERR on any beat of a
-packet's payload. The packet is still sent to its full length, its bytes after
-the error are undefined, and TUSER abort is set on its last beat. An
-EVT_HOST_READ event is queued. For a push, the transaction completes with
-CPL_HOST_ERR and its PSN is filled with a RESYNC. For a pull response, the
-target sends an error PULL_DATA of kind 0x00 and code 0x01 in place of the
-PULL_DATA, at the same PSN, and the initiator completes the pull with
+packet's payload. The packet is still sent to its full length, the payload read
+from the failing beat on is sent as zeros, and TUSER abort is set on its last
+beat. One EVT_HOST_READ event is queued for each packet with an error. For a
+push, the transaction completes with CPL_HOST_ERR and its PSN is filled with a
+RESYNC. For a pull response, the target then sends an error PULL_DATA of kind
+0x00 and code 0x01 at the same PSN, and the initiator completes the pull with
 CPL_REMOTE_ERR. An error on a retransmission has the same effect. In that case
 the target may already have received and accepted the push, so a CPL_HOST_ERR
 push may or may not have been delivered.
@@ -1234,9 +1310,11 @@ the connection to CONN_CLOSED.
 -----------------------
 
 TEARDOWN increments the generation of the connection, sets both sides to
-CONN_CLOSED, completes all open transactions with CPL_CLOSED, releases all
-descriptors of the connection and frees its CIE records. Pull responses in
-progress are abandoned and released. Parked pulls and pulls waiting for their
+CONN_CLOSED, releases all descriptors of the connection and frees its CIE
+records. Every open transaction of the connection that has not completed yet
+completes with CPL_CLOSED, in RSN order. REG_CMD_STATUS busy stays set until the
+ULP has taken these completion records. Pull responses in progress are
+abandoned and released. Parked pulls and pulls waiting for their
 ULP are released with no delivery and no response, at the latest when their
 timer entries expire. From the command's completion (REG_CMD_STATUS busy clear)
 on, the connection sends no packet of the old generation, and packets and timer
@@ -1358,9 +1436,9 @@ Target release and a retransmission of the PULL_DATA      The release waits unti
                                                           retransmission's last read.
 Target release and teardown                               Exactly one release per TRSP_ACCEPT of a
                                                           pull.
-Parked pull and the expected RSN                          The pull is re-delivered when both its
-                                                          delay has passed and the expected RSN has
-                                                          reached it.
+Parked pull and the expected RSN                          The pull is re-delivered at the end of a
+                                                          delay that finds the expected RSN equal
+                                                          to its RSN (section 9.3).
 Teardown and requests of the ULP                          A request accepted before the teardown
                                                           takes effect completes with CPL_CLOSED,
                                                           and one accepted after it with
@@ -1376,7 +1454,7 @@ Retry limit and an arriving ACK                           Order free. If the ACK
                                                           ACK is dropped.
 SETUP and packets arriving                                Packets processed before the SETUP are
                                                           dropped as closed.
-Connection command during init or during another command  Rejected (section 12.5).
+Connection command during init or during another command  Refused (section 12.5).
 Event queue full and a new event                          The event is dropped and the overflow flag
                                                           is set.
 Statistics read and an increment                          The 64-bit value read is one snapshot.
@@ -1384,6 +1462,10 @@ Rate-update result and a pick                             Order free. The pick u
                                                           new parameters.
 Two ACKs of one connection, reordered in the network      The older one changes nothing (section
                                                           6.3).
+Packet one cycle after a base update of its connection    The window check uses the base before
+                                                          that update. Only a PSN the sender was
+                                                          not allowed to send can be judged
+                                                          differently.
 Pull re-delivery timer and teardown                       The entry has an old generation and
                                                           releases the descriptor silently (section
                                                           9.10).
@@ -1407,10 +1489,13 @@ tgt_rsp_ready_o                                The target's internal queue is fu
                                                for a descriptor or the network.
 ini_pdata_ready_i, tgt_req_ready_i (held low)  The buffer behind the port fills, and admission then
                                                refuses (section 9.6).
-ini_cpl_ready_i, tgt_rel_ready_i (held low)    Untaken records keep their descriptors, so the free
+ini_cpl_ready_i (held low)                     Untaken records keep their descriptors, so the free
                                                count falls and the request streams stall at
                                                REG_RESERVE. Pull requests from the peer are then
-                                               refused for want of a descriptor.
+                                               refused for want of a descriptor. A teardown stays
+                                               busy (section 9.12).
+tgt_rel_ready_i (held low)                     Releases collect in the release queue, which the ULP
+                                               must keep from filling (section 5.5).
 rx_tready_o                                    The parser is at its header rate (one packet per two
                                                cycles) or the ACK and NACK buffer is full.
 tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
@@ -1424,17 +1509,19 @@ m_axi_arvalid_o                                64 bursts or READ_CREDIT_B bytes 
 12.1 Access rules
 -----------------
 
-Registers are 32 bits wide at word-aligned byte addresses. Byte strobes apply
-per byte to read-write registers. A write to a read-only register is ignored. An
-address that is neither listed in section 12.2 nor in the statistics range
-(0x400 to 0x47C) returns SLVERR and reads as 0. Reads and writes are independent
-channels, and their order is free. Reset values apply after every reset. Times
-are in nanoseconds.
+Registers are 32 bits wide at word-aligned byte addresses, and the two low
+address bits are ignored. Byte strobes apply per byte to read-write registers.
+A write to a read-only register is ignored and answered with OKAY. An address
+that is neither listed in section 12.2 nor in the statistics range (0x400 to
+0x47C) answers SLVERR, and a read of it returns 0. Reads and writes are
+independent channels, and their order is free. Reset values apply after every
+reset. Times are in nanoseconds, and every time register uses all 32 bits.
 
 12.2 Map
 --------
 
-The registers are listed below.
+The registers are listed below. Fields start at bit 0 unless a bit range is
+given, and unused bits read as zero.
 
 ======  ================  =======  ==========  =====================================================
 Offset  Name              Access   Reset       Description
@@ -1442,14 +1529,14 @@ Offset  Name              Access   Reset       Description
 0x000   REG_ID            RO       0x48524D01  Block identifier.
 0x004   REG_BUILD         RO       build       Build parameters (section 12.3).
 0x008   REG_CTRL          RW       0x1         Bit 0 enable.
-0x00C   REG_STATUS        RO       see 12.3    Init busy, slots, free descriptors.
-0x010   REG_IRQ_STATUS    RO, W1C  0           Bit 0 event pending, bit 1 event overflow.
-0x014   REG_IRQ_ENABLE    RW       0           Enables for REG_IRQ_STATUS bits 0 and 1.
+0x00C   REG_STATUS        RO       see 12.3    Init state and free descriptors.
+0x010   REG_IRQ_STATUS    RO, W1C  0           Interrupt causes (section 12.6).
+0x014   REG_IRQ_ENABLE    RW       0           Enables for REG_IRQ_STATUS bits 2:0.
 0x018   REG_TIMER         RW       6           Bits 4:0 tick_shift. Timer tick is 2^tick_shift ns.
 0x01C   REG_ACK_THR       RW       8           Bits 7:0 ack events per ACK.
 0x020   REG_ACK_DELAY     RW       2,000       Coalescing delay.
-0x024   REG_OOS_IVL       RW       8,000       NACK_OOS and NACK_UNSYNC interval.
-0x028   REG_NACK_IVL      RW       2,000       Interval of rate-limited NACK_RNR and NACK_RESOURCE.
+0x024   REG_OOS_IVL       RW       8,000       NACK_OOS interval.
+0x028   REG_NACK_IVL      RW       2,000       Interval of NACKs for admission refusals.
 0x02C   REG_RNR_MIN       RW       1,000       Minimum retry delay.
 0x030   REG_RTO_MIN       RW       20,000      First RTO.
 0x034   REG_RTO_MAX       RW       1,000,000   Largest RTO.
@@ -1458,23 +1545,23 @@ Offset  Name              Access   Reset       Description
 0x040   REG_TXN_TIMEOUT   RW       1,000,000   Initiator pull timeout.
 0x044   REG_TGT_TIMEOUT   RW       1,000,000   Target ULP answer timeout.
 0x048   REG_RETRY_LIMIT   RW       8           Bits 7:0 RTO expiries allowed.
-0x04C   REG_RESERVE       RW       0           Bits 12:0 descriptors kept for target pulls. 0
+0x04C   REG_RESERVE       RW       POOL/8      Bits 12:0 descriptors kept for target pulls. 0
                                                selects POOL/8.
-0x050   REG_PULL_CAP      RW       0           Bits 12:0 descriptors initiator pulls may hold. 0
+0x050   REG_PULL_CAP      RW       POOL/2      Bits 12:0 descriptors initiator pulls may hold. 0
                                                selects POOL/2.
-0x054   REG_MTU_TIME      RW       0           Wire time of one MTU at line rate. 0 selects the
-                                               build value.
+0x054   REG_MTU_TIME      RW       build       Wire time of one MTU at the datapath rate (section
+                                               12.3).
 0x080   REG_RUE_FABRIC    RW       5,000       Fabric delay target.
 0x084   REG_RUE_HOST      RW       2,000       End-host delay target.
 0x088   REG_RUE_AI        RW       0x0100      Bits 15:0 additive increase, 8.8 packets per round
                                                trip.
-0x08C   REG_RUE_BETA      RW       0x0010      Bits 15:0 decrease per ns of excess delay, 0.16.
+0x08C   REG_RUE_BETA      RW       0x0010      Bits 15:0 gain on the relative excess delay, 0.16.
 0x090   REG_RUE_MD_MAX    RW       0x8000      Bits 15:0 largest decrease fraction, 0.16.
 0x094   REG_RUE_CWND_MIN  RW       0x000010    Bits 21:0 smallest window, 12.10 packets.
 0x098   REG_RUE_CWND_MAX  RW       0x100000    Bits 21:0 largest window, 12.10 packets.
 0x09C   REG_RUE_REPATH    RW       4           Bits 7:0 congested rounds before repathing. 0
                                                disables.
-0x100   REG_CMD_ARG0      RW       0           Connection, generation, flags.
+0x100   REG_CMD_ARG0      RW       0           Connection, generation, flags (section 12.5).
 0x104   REG_CMD_ARG1      RW       0           Peer connection ID.
 0x108   REG_CMD_ARG2      RW       0           Flow label, weight.
 0x10C   REG_CMD_ARG3      RW       0           Windows.
@@ -1484,13 +1571,16 @@ Offset  Name              Access   Reset       Description
 0x11C   REG_CMD_ARG7      RW       0           Bits 23:0 receive RSN.
 0x120   REG_CMD_ARG8      RW       0           Bits 23:0 receive request PSN.
 0x124   REG_CMD_ARG9      RW       0           Bits 23:0 receive data PSN.
-0x140   REG_CMD           WO       none        Bits 1:0 command. A write issues it. Reads as 0.
-0x144   REG_CMD_STATUS    RO       0           Busy, error, reason.
-0x150   REG_QUERY0        RO       0           States, generation, flags of the queried connection.
+0x140   REG_CMD           WO       none        Bits 1:0 command. A write with byte 0 strobed starts
+                                               it. Reads as 0.
+0x144   REG_CMD_STATUS    RO       0           Busy, done, error, reason, command.
+0x150   REG_QUERY0        RO       0           States, flags and generations of the queried
+                                               connection.
 0x154   REG_QUERY1        RO       0           Bits 23:0 expected RSN of the receive side.
 0x158   REG_QUERY2        RO       0           Bits 23:0 request base of the receive side.
 0x15C   REG_QUERY3        RO       0           Bits 23:0 data base of the receive side.
-0x200   REG_EVT_COUNT     RO       0           Bits 6:0 events queued.
+0x200   REG_EVT_COUNT     RO       0           Bits 6:0 events queued. Bit 31 overflow, a copy of
+                                               REG_IRQ_STATUS bit 1.
 0x204   REG_EVT_DATA      RO, pop  0           Oldest event. A read removes it.
 0x400   REG_STAT_BASE     RO       0           16 counters of 64 bits (section 12.7).
 ======  ================  =======  ==========  =====================================================
@@ -1498,7 +1588,7 @@ Offset  Name              Access   Reset       Description
 12.3 Identification and status
 ------------------------------
 
-REG_BUILD describes the build as listed below.
+REG_BUILD describes the build as listed below. Each log2 field is rounded up.
 
 =====  =============  ======================================
 Bits   Field          Value
@@ -1513,21 +1603,24 @@ Bits   Field          Value
 
 REG_STATUS has the fields below.
 
-=====  =========  ===========================================================
-Bits   Field      Description
-=====  =========  ===========================================================
-0      init_busy  1 from reset until the init sweep has ended (section 13.2).
-3:1    rsvd       Reserved, read as zero.
-15:4   slots      TGT_SLOTS, the size of the push slot and CIE record pool.
-28:16  free       Free descriptors.
-31:29  rsvd       Reserved, read as zero.
-=====  =========  ===========================================================
+=====  =============  ====================================================================
+Bits   Field          Description
+=====  =============  ====================================================================
+0      init_busy      1 from reset until the init sweep has ended (section 13.2).
+1      tx_init_done   The ``tx_ctx`` store has ended its sweep.
+2      rx_init_done   The ``rx_ctx`` store has ended its sweep.
+3      tmr_init_done  The timer manager has ended its sweep.
+4      rue_init_done  The rate-update engine has ended its sweep.
+15:5   rsvd           Reserved, read as zero.
+28:16  free           Free descriptors.
+31:29  rsvd           Reserved, read as zero.
+=====  =============  ====================================================================
 
 REG_CTRL.enable at 0 holds both initiator request streams' ready low and stops
 first transmissions of new requests. Acknowledgments, retransmissions, pull
-responses and target traffic continue. The build value of REG_MTU_TIME is MTU x
-8 / R ns, with R = 400, 200 or 100 Gb/s for DATA_W = 1,024, 512 or 256 (184 ns
-large, 737 ns small).
+responses and target traffic continue. The reset value of REG_MTU_TIME is
+ceil(MTU x 8,000 / (DATA_W x 533)) ns, the time one MTU takes on the datapath at
+533 MHz (136 ns large, 541 ns small).
 
 12.4 Rate-update registers
 --------------------------
@@ -1562,29 +1655,60 @@ REG_CMD_ARG4 to 9  23:0   sequence numbers  Transmit RSN, request PSN, data PSN,
 =================  =====  ================  ========================================================
 
 The commands (``conn_cmd_e``) are listed below. TEARDOWN and QUERY use only the
-connection index of REG_CMD_ARG0.
+connection index of REG_CMD_ARG0. The arguments are captured when the command
+starts, and software may write the next command's arguments while one is busy.
 
 ============  =====  ===============================================================================
 Command       Value  Effect
 ============  =====  ===============================================================================
-CMD_SETUP     0      Requires a closed connection. Sets both sides up from the arguments. Rejected
-                     for an open, unsynchronized or error-state connection or an argument out of
-                     range.
-CMD_TEARDOWN  1      Section 9.12. A closed connection is left unchanged.
+CMD_SETUP     0      Sets both sides up from the arguments if both are CONN_CLOSED, and is refused
+                     with reason 3 otherwise. The scheduler state of the connection is kept, and a
+                     connection still on the ring from its previous use is not queued twice. The
+                     receive side's echo PSN starts at the receive data PSN minus 1.
+CMD_TEARDOWN  1      Section 9.12. On a closed connection it only increments the generation of both
+                     sides.
 CMD_QUERY     2      Loads REG_QUERY0 to REG_QUERY3 with a snapshot of the connection.
 ============  =====  ===============================================================================
 
-REG_CMD_STATUS bit 0 (busy) is set from the write to REG_CMD until the command
-has taken full effect. Bit 1 (error) tells whether the last command was
-rejected, and bits 7:4 give the reason: 0 none, 1 init busy, 2 command busy, 3
-wrong state, 4 argument out of range. A command written during init or while
-busy is rejected, and each rejection queues an EVT_CMD_ERR event.
+REG_CMD_STATUS has the fields below.
 
-REG_QUERY0 holds the send state in bits 1:0, the receive state in bits 3:2, the
-ordered flag in bit 4, the receive-idle flag in bit 5 (no received packet is
-waiting for a ULP answer or a CIE fill, and no bit is marked above either base),
-the send-idle flag in bit 6 (nothing pending or outstanding) and the generation
-in bits 15:8.
+=====  ======  =====================================================================================
+Bits   Field   Description
+=====  ======  =====================================================================================
+0      busy    1 from the write that starts a command until the command has taken full effect.
+1      done    The last command started has finished, with or without a refusal.
+2      error   The last command written was refused.
+7:4    reason  Reason of the refusal: 0 none, 1 init busy, 2 command busy, 3 wrong state, 4
+               argument out of range.
+9:8    op      Command last started.
+=====  ======  =====================================================================================
+
+A command is refused at its write with reason 1 during init and with reason 2
+while another command is busy. Reason 4 refuses an opcode above 2, a connection
+index at or above NUM_CONN, and for SETUP a data_win outside 1 to DATA_WIN or a
+req_win outside 1 to REQ_WIN. A refusal at the write sets error and reason and
+leaves busy, done and op unchanged. A SETUP refused for the state of the
+connection finishes with done, error and reason 3. Each refusal queues an
+EVT_CMD_ERR event.
+
+REG_QUERY0 has the fields below. REG_QUERY1 to REG_QUERY3 hold the receive
+side's expected RSN, request base and data base. The request window of the
+send side is not reported.
+
+=====  =========  ==================================================================================
+Bits   Field      Description
+=====  =========  ==================================================================================
+1:0    tx_state   State of the send side (``conn_state_e``).
+3:2    rx_state   State of the receive side.
+4      ordered    Ordered connection.
+5      rx_idle    No bit is set in the receive side's rx, ack or request bitmaps.
+6      tx_idle    All five lists of the send side are empty.
+7      rsvd       Reserved, read as zero.
+10:8   sched      Scheduler state (``sched_state_e``): 0 idle, 1 ring, 2 pacer, 3 blocked, 4 pick.
+15:11  rsvd       Reserved, read as zero.
+23:16  tx_gen     Generation of the send side.
+31:24  rx_gen     Generation of the receive side.
+=====  =========  ==================================================================================
 
 12.6 Error events and interrupt
 -------------------------------
@@ -1600,7 +1724,7 @@ oldest event and removes it, and returns 0 when the queue is empty. An event
 | EVT_RETRY_LIMIT | 0x1   | A connection reaches its retry    | 0                                  |
 |                 |       | limit.                            |                                    |
 +-----------------+-------+-----------------------------------+------------------------------------+
-| EVT_HOST_READ   | 0x2   | A host-read error.                | Bits 11:0 descriptor, bits 13:12   |
+| EVT_HOST_READ   | 0x2   | A packet had a host-read error.   | Bits 11:0 descriptor, bits 13:12   |
 |                 |       |                                   | descriptor kind (0 push, 2 pull    |
 |                 |       |                                   | response).                         |
 +-----------------+-------+-----------------------------------+------------------------------------+
@@ -1610,13 +1734,20 @@ oldest event and removes it, and returns 0 when the queue is empty. An event
 | EVT_STALE_GEN   | 0x4   | A packet for an open connection   | Bits 7:0 the packet's generation.  |
 |                 |       | carries another generation.       |                                    |
 +-----------------+-------+-----------------------------------+------------------------------------+
-| EVT_CMD_ERR     | 0x5   | A command is rejected.            | Bits 1:0 command, bits 5:2 reason. |
+| EVT_CMD_ERR     | 0x5   | A command is refused.             | Bits 1:0 command, bits 5:2 reason. |
 +-----------------+-------+-----------------------------------+------------------------------------+
 
-When an event arrives at a full queue, it is dropped and REG_IRQ_STATUS bit 1
-(overflow) is set until software writes 1 to it. Bit 0 is 1 while the queue is
-not empty. ``irq_o`` is high while any REG_IRQ_STATUS bit is set together with
-its bit in REG_IRQ_ENABLE.
+REG_IRQ_STATUS has the bits below. Each bit is set by its cause and cleared when
+software writes 1 to it (with byte strobe 0). ``irq_o`` is high while any bit is
+set together with its bit in REG_IRQ_ENABLE.
+
+===  =========  ========================================================================
+Bit  Field      Set when
+===  =========  ========================================================================
+0    event      An event enters the queue.
+1    overflow   An event is dropped because the queue is full.
+2    command    A command finishes or is refused.
+===  =========  ========================================================================
 
 12.7 Statistics
 ---------------
@@ -1674,7 +1805,7 @@ no sweep.
 
 The AXI4-Lite port accepts transfers from the first cycle after the internal
 reset ends. Registers read their reset values, writes take effect, and a
-connection command during init is rejected with reason 1. The ULP and network
+connection command during init is refused with reason 1. The ULP and network
 ports accept their first transfer in the first cycle with ready high, and it is
 handled like any later one. A request presented then completes with CPL_BAD_REQ,
 since all connections are closed. Each received packet is dropped as closed
@@ -1724,6 +1855,6 @@ Goodput        At least 95% of line rate with 4 KB payloads across 1,024 active 
 Header rate    One received packet every two cycles with uniformly random connection IDs.
 Loss recovery  With 1% independent random drop on 64 connections, at least 99% of losses recovered
                without an RTO, and goodput at least 90% of the lossless run.
-Rate update    A result reaches the scheduler within 100 cycles of the triggering ACK.
-ACK bound      The first beat of an ACK within 64 cycles of its trigger (section 6.3).
+Rate update    A result reaches the scheduler within the bound of section 6.5.
+ACK bound      The first beat of an ACK leaves within the bound of section 6.3.
 =============  =====================================================================================
