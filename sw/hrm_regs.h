@@ -37,8 +37,10 @@
 #define HRM_BUILD_MTU_SHIFT       18
 #define HRM_BUILD_MTU_MASK        0xFFFC0000u
 
+#define HRM_CTRL_ENABLE_SHIFT     0
 #define HRM_CTRL_ENABLE           0x00000001u
 
+/* STATUS: init busy, the init-done flag of each store, free descriptors */
 #define HRM_STATUS_INIT_BUSY      0x00000001u
 #define HRM_STATUS_TX_INIT_DONE   0x00000002u
 #define HRM_STATUS_RX_INIT_DONE   0x00000004u
@@ -51,6 +53,7 @@
 #define HRM_IRQ_EVT               0x00000001u
 #define HRM_IRQ_OVERFLOW          0x00000002u
 #define HRM_IRQ_CMD               0x00000004u
+#define HRM_IRQ_MASK              0x00000007u
 
 /* -----------------------------------------------------------------------------
  * Configuration
@@ -73,11 +76,14 @@
 #define HRM_REG_PULL_CAP          0x0050u
 #define HRM_REG_MTU_TIME          0x0054u
 
+/* Every field starts at bit 0; time registers use all 32 bits, in ns */
 #define HRM_TIMER_TICK_SHIFT_MASK 0x0000001Fu
 #define HRM_ACK_THR_MASK          0x000000FFu
+#define HRM_TIME_MASK             0xFFFFFFFFu
 #define HRM_RETRY_LIMIT_MASK      0x000000FFu
 #define HRM_RESERVE_MASK          0x00001FFFu
 #define HRM_PULL_CAP_MASK         0x00001FFFu
+#define HRM_MTU_TIME_MASK         0xFFFFFFFFu
 
 #define HRM_REG_RUE_FABRIC        0x0080u
 #define HRM_REG_RUE_HOST          0x0084u
@@ -88,6 +94,8 @@
 #define HRM_REG_RUE_CWND_MAX      0x0098u
 #define HRM_REG_RUE_REPATH        0x009Cu
 
+#define HRM_RUE_FABRIC_MASK       0xFFFFFFFFu
+#define HRM_RUE_HOST_MASK         0xFFFFFFFFu
 #define HRM_RUE_AI_MASK           0x0000FFFFu
 #define HRM_RUE_BETA_MASK         0x0000FFFFu
 #define HRM_RUE_MD_MAX_MASK       0x0000FFFFu
@@ -119,24 +127,35 @@
 #define HRM_ARG0_CONN_MASK        0x00003FFFu
 #define HRM_ARG0_GEN_SHIFT        16
 #define HRM_ARG0_GEN_MASK         0x00FF0000u
+#define HRM_ARG0_ORDERED_SHIFT    24
 #define HRM_ARG0_ORDERED          0x01000000u
+#define HRM_ARG0_UNSYNC_SHIFT     25
 #define HRM_ARG0_UNSYNC           0x02000000u
+#define HRM_ARG1_REMOTE_INDEX_SHIFT 0
 #define HRM_ARG1_REMOTE_INDEX_MASK 0x00FFFFFFu
 #define HRM_ARG1_REMOTE_GEN_SHIFT 24
 #define HRM_ARG1_REMOTE_GEN_MASK  0xFF000000u
+#define HRM_ARG2_FLOW_LABEL_SHIFT 0
 #define HRM_ARG2_FLOW_LABEL_MASK  0x000FFFFFu
 #define HRM_ARG2_WEIGHT_SHIFT     24
 #define HRM_ARG2_WEIGHT_MASK      0x0F000000u
+#define HRM_ARG3_DATA_WIN_SHIFT   0
 #define HRM_ARG3_DATA_WIN_MASK    0x000007FFu
 #define HRM_ARG3_REQ_WIN_SHIFT    16
 #define HRM_ARG3_REQ_WIN_MASK     0x01FF0000u
+/* ARG4..ARG9: tx RSN, tx request PSN, tx data PSN, rx RSN, rx request PSN,
+ * rx data PSN */
+#define HRM_ARG_SEQ_SHIFT         0
 #define HRM_ARG_SEQ_MASK          0x00FFFFFFu
 
+/* CMD: a write starts the command, reads return 0 */
+#define HRM_CMD_OP_SHIFT          0
 #define HRM_CMD_OP_MASK           0x00000003u
 #define HRM_CMD_SETUP             0u
 #define HRM_CMD_TEARDOWN          1u
 #define HRM_CMD_QUERY             2u
 
+/* CMD_STATUS: busy, done, error and its reason, last accepted command */
 #define HRM_CMD_STATUS_BUSY       0x00000001u
 #define HRM_CMD_STATUS_DONE       0x00000002u
 #define HRM_CMD_STATUS_ERROR      0x00000004u
@@ -145,24 +164,40 @@
 #define HRM_CMD_STATUS_OP_SHIFT   8
 #define HRM_CMD_STATUS_OP_MASK    0x00000300u
 
+/* Refusal reasons, in CMD_STATUS and in EVT_CMD_ERR events */
 #define HRM_CMD_ERR_NONE          0u
 #define HRM_CMD_ERR_INIT          1u
 #define HRM_CMD_ERR_BUSY          2u
-#define HRM_CMD_ERR_OPCODE        3u
-#define HRM_CMD_ERR_CONN          4u
+#define HRM_CMD_ERR_STATE         3u
+#define HRM_CMD_ERR_ARG           4u
 
+/* QUERY0: states, idle flags, scheduler state and generations */
+#define HRM_QUERY0_TX_STATE_SHIFT 0
 #define HRM_QUERY0_TX_STATE_MASK  0x00000003u
 #define HRM_QUERY0_RX_STATE_SHIFT 2
 #define HRM_QUERY0_RX_STATE_MASK  0x0000000Cu
-#define HRM_QUERY0_SCHED_SHIFT    4
-#define HRM_QUERY0_SCHED_MASK     0x00000070u
-#define HRM_QUERY0_TX_GEN_SHIFT   8
-#define HRM_QUERY0_TX_GEN_MASK    0x0000FF00u
-#define HRM_QUERY0_RX_GEN_SHIFT   16
-#define HRM_QUERY0_RX_GEN_MASK    0x00FF0000u
-#define HRM_QUERY1_NEXT_RSN_MASK  0x00FFFFFFu
-#define HRM_QUERY2_DATA_UNA_MASK  0x00FFFFFFu
-#define HRM_QUERY3_DATA_NEXT_MASK 0x00FFFFFFu
+#define HRM_QUERY0_ORDERED_SHIFT  4
+#define HRM_QUERY0_ORDERED        0x00000010u
+#define HRM_QUERY0_RX_IDLE_SHIFT  5
+#define HRM_QUERY0_RX_IDLE        0x00000020u
+#define HRM_QUERY0_TX_IDLE_SHIFT  6
+#define HRM_QUERY0_TX_IDLE        0x00000040u
+#define HRM_QUERY0_SCHED_SHIFT    8
+#define HRM_QUERY0_SCHED_MASK     0x00000700u
+#define HRM_QUERY0_TX_GEN_SHIFT   16
+#define HRM_QUERY0_TX_GEN_MASK    0x00FF0000u
+#define HRM_QUERY0_RX_GEN_SHIFT   24
+#define HRM_QUERY0_RX_GEN_MASK    0xFF000000u
+/* QUERY1..QUERY3: receive side expected RSN, request base, data base */
+#define HRM_QUERY1_RX_RSN_MASK    0x00FFFFFFu
+#define HRM_QUERY2_RX_REQ_BASE_MASK 0x00FFFFFFu
+#define HRM_QUERY3_RX_DATA_BASE_MASK 0x00FFFFFFu
+
+#define HRM_SCHED_IDLE            0u
+#define HRM_SCHED_RING            1u
+#define HRM_SCHED_PACER           2u
+#define HRM_SCHED_BLOCKED         3u
+#define HRM_SCHED_PICK            4u
 
 #define HRM_CONN_CLOSED           0u
 #define HRM_CONN_OPEN             1u
@@ -176,9 +211,12 @@
 #define HRM_REG_EVT_COUNT         0x0200u
 #define HRM_REG_EVT_DATA          0x0204u
 
+#define HRM_EVT_COUNT_SHIFT       0
 #define HRM_EVT_COUNT_MASK        0x0000007Fu
 #define HRM_EVT_COUNT_OVERFLOW    0x80000000u
 
+/* EVT_DATA: one event per read, 0 when the queue is empty */
+#define HRM_EVT_INFO_SHIFT        0
 #define HRM_EVT_INFO_MASK         0x00003FFFu
 #define HRM_EVT_CONN_SHIFT        14
 #define HRM_EVT_CONN_MASK         0x0FFFC000u
@@ -191,6 +229,19 @@
 #define HRM_EVT_SEC_ERR           3u
 #define HRM_EVT_STALE_GEN         4u
 #define HRM_EVT_CMD_ERR           5u
+
+/* Info of EVT_CMD_ERR: command written, refusal reason */
+#define HRM_EVT_CMD_OP_SHIFT      0
+#define HRM_EVT_CMD_OP_MASK       0x00000003u
+#define HRM_EVT_CMD_CODE_SHIFT    2
+#define HRM_EVT_CMD_CODE_MASK     0x0000003Cu
+
+/* Info of EVT_HOST_READ: descriptor, descriptor kind (0 push, 2 pull
+ * response) */
+#define HRM_EVT_HOST_DESC_SHIFT   0
+#define HRM_EVT_HOST_DESC_MASK    0x00000FFFu
+#define HRM_EVT_HOST_KIND_SHIFT   12
+#define HRM_EVT_HOST_KIND_MASK    0x00003000u
 
 /* -----------------------------------------------------------------------------
  * Statistics: 64-bit counters, low word first; reading the low word

@@ -101,7 +101,7 @@ module hrm_regs
   localparam int unsigned EVT_DEPTH = 64;
   localparam int unsigned EVT_CNT_W = $clog2(EVT_DEPTH + 1);
   localparam int unsigned SRC_DEPTH = 2;
-  localparam int unsigned EVT_SRCS = ERR_SRCS + 1;
+  localparam int unsigned EVT_SRCS = ERR_SRCS + 2;
   localparam int unsigned INC_W = $clog2(STAT_SRCS + 1);
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -144,23 +144,35 @@ module hrm_regs
   localparam int unsigned CST_ERROR = 2;
   localparam int unsigned CST_CODE_LSB = 4;
   localparam int unsigned CST_OP_LSB = 8;
+  localparam int unsigned Q0_TX_STATE_LSB = 0;
+  localparam int unsigned Q0_RX_STATE_LSB = 2;
+  localparam int unsigned Q0_ORDERED = 4;
+  localparam int unsigned Q0_RX_IDLE = 5;
+  localparam int unsigned Q0_TX_IDLE = 6;
+  localparam int unsigned Q0_SCHED_LSB = 8;
+  localparam int unsigned Q0_TX_GEN_LSB = 16;
+  localparam int unsigned Q0_RX_GEN_LSB = 24;
+  localparam int unsigned EVT_INFO_OP_LSB = 0;
+  localparam int unsigned EVT_INFO_CODE_LSB = 2;
   localparam int unsigned EVT_OVERFLOW_BIT = 31;
 
   // Command error codes
   localparam logic [3:0] CERR_NONE = 4'd0;
   localparam logic [3:0] CERR_INIT = 4'd1;
   localparam logic [3:0] CERR_BUSY = 4'd2;
-  localparam logic [3:0] CERR_OPCODE = 4'd3;
-  localparam logic [3:0] CERR_CONN = 4'd4;
+  localparam logic [3:0] CERR_STATE = 4'd3;
+  localparam logic [3:0] CERR_ARG = 4'd4;
 
-  typedef enum logic [2:0] {
-    CS_IDLE     = 3'd0,
-    CS_SETUP    = 3'd1,
-    CS_TD_SEND  = 3'd2,
-    CS_TD_WAIT  = 3'd3,
-    CS_TD_LOCK  = 3'd4,
-    CS_TD_WRITE = 3'd5,
-    CS_QUERY    = 3'd6
+  typedef enum logic [3:0] {
+    CS_IDLE        = 4'd0,
+    CS_SETUP_LOCK  = 4'd1,
+    CS_SETUP_WRITE = 4'd2,
+    CS_SETUP_PARAM = 4'd3,
+    CS_TD_SEND     = 4'd4,
+    CS_TD_WAIT     = 4'd5,
+    CS_TD_LOCK     = 4'd6,
+    CS_TD_WRITE    = 4'd7,
+    CS_QUERY       = 4'd8
   } cmd_state_e;
 
   // ===========================================================================
@@ -203,8 +215,18 @@ module hrm_regs
   logic [31:0] wr_word;
   logic        wr_mapped;
 
-  assign s_axil_awready_o = !aw_held_q && !b_valid_q;
-  assign s_axil_wready_o  = !w_held_q && !b_valid_q;
+  // No transfer is taken while the block is in reset
+  logic        running_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready_o = running_q && !aw_held_q && !b_valid_q;
+  assign s_axil_wready_o  = running_q && !w_held_q && !b_valid_q;
   assign s_axil_bvalid_o  = b_valid_q;
   assign s_axil_bresp_o   = b_resp_q;
   assign wr_fire          = aw_held_q && w_held_q && !b_valid_q;
@@ -413,6 +435,8 @@ module hrm_regs
   logic     [ EVT_SRCS-1:0][$clog2(SRC_DEPTH+1)-1:0] src_count;
   logic                                              cmd_evt_valid;
   err_evt_t                                          cmd_evt;
+  logic                                              state_evt_valid;
+  err_evt_t                                          state_evt;
   logic                                              evt_in_valid;
   logic                                              evt_in_ready;
   err_evt_t                                          evt_in;
@@ -422,8 +446,10 @@ module hrm_regs
   logic     [EVT_CNT_W-1:0]                          evt_count;
   logic                                              evt_overflow;
 
-  assign src_valid = {cmd_evt_valid, err_valid_i};
-  assign src_evt   = {cmd_evt, err_i};
+  // Refusals at the write and wrong-state refusals of a running setup
+  // have sources of their own, since both can happen in one cycle
+  assign src_valid = {state_evt_valid, cmd_evt_valid, err_valid_i};
+  assign src_evt   = {state_evt, cmd_evt, err_i};
 
   for (genvar s = 0; s < EVT_SRCS; s++) begin : g_src
     hrm_fifo #(
@@ -495,7 +521,7 @@ module hrm_regs
       end
       if (evt_in_valid && evt_in_ready) irq_status_q[IRQ_EVT] <= 1'b1;
       if (evt_overflow) irq_status_q[IRQ_OVERFLOW] <= 1'b1;
-      if (cmd_finish || cmd_evt_valid) irq_status_q[IRQ_CMD] <= 1'b1;
+      if (cmd_finish || cmd_evt_valid || state_evt_valid) irq_status_q[IRQ_CMD] <= 1'b1;
       irq_q <= |(irq_status_q & irq_enable_q);
     end
   end
@@ -553,7 +579,7 @@ module hrm_regs
   logic                      rd_stat_low;
   logic [$clog2(ST_NUM)-1:0] rd_stat_index;
 
-  assign s_axil_arready_o = !r_valid_q;
+  assign s_axil_arready_o = running_q && !r_valid_q;
   assign s_axil_rvalid_o = r_valid_q;
   assign s_axil_rdata_o = r_data_q;
   assign s_axil_rresp_o = r_resp_q;
@@ -647,28 +673,32 @@ module hrm_regs
   // Connection commands
   // ===========================================================================
 
-  conn_setup_t                    arg_setup;
-  conn_setup_t                    setup;
-  logic         [            1:0] cmd_opcode;
-  logic         [            3:0] cmd_reject;
-  logic                           cmd_start;
-  logic                           tx_pend_q;
-  logic                           rx_pend_q;
-  logic                           sched_pend_q;
-  logic                           rue_pend_q;
-  logic                           tx_rsp_pend_q;
-  logic                           rx_rsp_pend_q;
-  logic                           td_pend_q;
-  logic                           tx_wr_pend_q;
-  logic                           tx_lock_wait_q;
-  sched_state_e                   tx_sched_keep_q;
-  rx_ctx_t                        rx_lock_q;
-  logic         [RX_BITMAP_W-1:0] rx_bitmap_q;
-  tx_ctx_t                        tx_setup;
-  rx_ctx_t                        rx_setup;
-  rue_result_t                    param_setup;
-  rx_ctx_t                        rx_rsp;
-  rx_ctx_t                        rx_closed;
+  conn_setup_t                   arg_setup;
+  conn_setup_t                   setup;
+  logic        [            1:0] cmd_opcode;
+  logic                          arg_bad;
+  logic        [            3:0] cmd_reject;
+  logic                          cmd_start;
+  logic                          tx_pend_q;
+  logic                          rx_pend_q;
+  logic                          tx_rsp_pend_q;
+  logic                          rx_rsp_pend_q;
+  logic                          rsp_wait;
+  logic                          sched_pend_q;
+  logic                          rue_pend_q;
+  logic                          param_done;
+  logic                          td_pend_q;
+  tx_ctx_t                       tx_lock_q;
+  rx_ctx_t                       rx_lock_q;
+  logic        [RX_BITMAP_W-1:0] rx_bitmap_q;
+  logic                          setup_ok;
+  tx_ctx_t                       tx_setup;
+  rx_ctx_t                       rx_setup;
+  rue_result_t                   param_setup;
+  rx_ctx_t                       rx_rsp;
+  rx_ctx_t                       rx_closed;
+  logic                          tx_rsp_idle;
+  logic                          rx_rsp_idle;
 
   // Argument words
   always_comb begin
@@ -706,7 +736,7 @@ module hrm_regs
     tx_setup.req_una            = setup.tx_req_psn;
     tx_setup.data_next          = setup.tx_data_psn;
     tx_setup.data_una           = setup.tx_data_psn;
-    tx_setup.sched              = tx_sched_keep_q;
+    tx_setup.sched              = tx_lock_q.sched;
     tx_setup.rack_psn           = setup.tx_data_psn;
     tx_setup.oldest_unacked_rsn = setup.tx_rsn;
 
@@ -733,54 +763,76 @@ module hrm_regs
     rx_closed.gen               = rx_lock_q.gen + 1'b1;
   end
 
-  // Acceptance checks
+  // Idle flags of a query
+  assign tx_rsp_idle = !(tctx_rsp_data_i.push_q.valid || tctx_rsp_data_i.pull_q.valid ||
+                         tctx_rsp_data_i.pdata_q.valid || tctx_rsp_data_i.req_out.valid ||
+                         tctx_rsp_data_i.data_out.valid);
+  assign rx_rsp_idle = (rctx_rsp_data_i[RX_BITMAP_W-1:0] == '0);
+
+  // Acceptance checks; the windows matter to a setup only
   assign cmd_opcode = w_data_q[1:0];
+
+  always_comb begin
+    arg_bad = (32'(arg_setup.conn) >= NUM_CONN) || (cmd_opcode > 2'(CMD_QUERY));
+    if (cmd_opcode == 2'(CMD_SETUP)) begin
+      if ((arg_setup.data_win == '0) || (32'(arg_setup.data_win) > DATA_WIN)) arg_bad = 1'b1;
+      if ((arg_setup.req_win == '0) || (32'(arg_setup.req_win) > REQ_WIN)) arg_bad = 1'b1;
+    end
+  end
 
   always_comb begin
     cmd_reject = CERR_NONE;
     if (init_busy) cmd_reject = CERR_INIT;
     else if (cmd_state_q != CS_IDLE) cmd_reject = CERR_BUSY;
-    else if (cmd_opcode > 2'(CMD_QUERY)) cmd_reject = CERR_OPCODE;
-    else if (32'(arg_setup.conn) >= NUM_CONN) cmd_reject = CERR_CONN;
+    else if (arg_bad) cmd_reject = CERR_ARG;
   end
 
-  assign cmd_start     = cmd_write && (cmd_reject == CERR_NONE);
-  assign cmd_evt_valid = cmd_write && (cmd_reject != CERR_NONE);
+  assign cmd_start       = cmd_write && (cmd_reject == CERR_NONE);
+  assign cmd_evt_valid   = cmd_write && (cmd_reject != CERR_NONE);
+
+  // A setup goes ahead only when both sides were closed
+  assign setup_ok        = (tx_lock_q.state == CONN_CLOSED) && (rx_lock_q.state == CONN_CLOSED);
+  assign state_evt_valid = (cmd_state_q == CS_SETUP_WRITE) && !setup_ok;
 
   always_comb begin
-    cmd_evt      = '0;
-    cmd_evt.kind = EVT_CMD_ERR;
-    cmd_evt.conn = arg_setup.conn;
-    cmd_evt.info = 14'(cmd_reject);
+    cmd_evt                              = '0;
+    cmd_evt.kind                         = EVT_CMD_ERR;
+    cmd_evt.conn                         = arg_setup.conn;
+    cmd_evt.info[EVT_INFO_OP_LSB+:2]     = cmd_opcode;
+    cmd_evt.info[EVT_INFO_CODE_LSB+:4]   = cmd_reject;
+
+    state_evt                            = '0;
+    state_evt.kind                       = EVT_CMD_ERR;
+    state_evt.conn                       = setup.conn;
+    state_evt.info[EVT_INFO_OP_LSB+:2]   = CMD_SETUP;
+    state_evt.info[EVT_INFO_CODE_LSB+:4] = CERR_STATE;
   end
+
+  // Store responses still owed, counting those arriving now
+  assign rsp_wait   = (tx_rsp_pend_q && !tctx_rsp_valid_i) || (rx_rsp_pend_q && !rctx_rsp_valid_i);
+  assign param_done = (!sched_pend_q || sched_setup_ready_i) && (!rue_pend_q || rue_setup_ready_i);
 
   // Sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_state_q     <= CS_IDLE;
-      cmd_done_q      <= 1'b0;
-      cmd_error_q     <= 1'b0;
-      cmd_code_q      <= CERR_NONE;
-      cmd_op_q        <= CMD_SETUP;
-      tx_pend_q       <= 1'b0;
-      rx_pend_q       <= 1'b0;
-      sched_pend_q    <= 1'b0;
-      rue_pend_q      <= 1'b0;
-      tx_rsp_pend_q   <= 1'b0;
-      rx_rsp_pend_q   <= 1'b0;
-      td_pend_q       <= 1'b0;
-      tx_wr_pend_q    <= 1'b0;
-      tx_lock_wait_q  <= 1'b0;
-      tx_sched_keep_q <= SCH_IDLE;
+      cmd_state_q   <= CS_IDLE;
+      cmd_done_q    <= 1'b0;
+      cmd_error_q   <= 1'b0;
+      cmd_code_q    <= CERR_NONE;
+      cmd_op_q      <= CMD_SETUP;
+      tx_pend_q     <= 1'b0;
+      rx_pend_q     <= 1'b0;
+      tx_rsp_pend_q <= 1'b0;
+      rx_rsp_pend_q <= 1'b0;
+      sched_pend_q  <= 1'b0;
+      rue_pend_q    <= 1'b0;
+      td_pend_q     <= 1'b0;
       for (int i = 0; i < 4; i++) query_q[i] <= '0;
     end else begin
-      if (cmd_evt_valid) begin
-        cmd_error_q <= 1'b1;
-        cmd_code_q  <= cmd_reject;
-      end
-
       if (tctx_req_valid_o && tctx_req_ready_i) tx_pend_q <= 1'b0;
       if (rctx_req_valid_o && rctx_req_ready_i) rx_pend_q <= 1'b0;
+      if (tctx_rsp_valid_i) tx_rsp_pend_q <= 1'b0;
+      if (rctx_rsp_valid_i) rx_rsp_pend_q <= 1'b0;
       if (sched_setup_valid_o && sched_setup_ready_i) sched_pend_q <= 1'b0;
       if (rue_setup_valid_o && rue_setup_ready_i) rue_pend_q <= 1'b0;
       if (td_valid_o && td_ready_i) td_pend_q <= 1'b0;
@@ -794,12 +846,11 @@ module hrm_regs
             cmd_code_q  <= CERR_NONE;
             case (conn_cmd_e'(cmd_opcode))
               CMD_SETUP: begin
-                cmd_state_q  <= CS_SETUP;
-                tx_pend_q    <= 1'b1;
-                tx_lock_wait_q <= 1'b1;
-                rx_pend_q    <= 1'b1;
-                sched_pend_q <= 1'b1;
-                rue_pend_q   <= 1'b1;
+                cmd_state_q   <= CS_SETUP_LOCK;
+                tx_pend_q     <= 1'b1;
+                rx_pend_q     <= 1'b1;
+                tx_rsp_pend_q <= 1'b1;
+                rx_rsp_pend_q <= 1'b1;
               end
               CMD_TEARDOWN: begin
                 cmd_state_q <= CS_TD_SEND;
@@ -816,17 +867,28 @@ module hrm_regs
           end
         end
 
-        // The scheduler's state survives setup: a connection still on the
-        // ring or in a pacer slot must not be woken a second time
-        CS_SETUP: begin
-          if (tctx_rsp_valid_i) begin
-            tx_lock_wait_q  <= 1'b0;
-            tx_wr_pend_q    <= 1'b1;
-            tx_sched_keep_q <= tctx_rsp_data_i.sched;
+        // Both sides stay locked until the decision is written back. The
+        // scheduler's state survives setup, so a connection still on the
+        // ring or in a pacer slot is not woken a second time.
+        CS_SETUP_LOCK: begin
+          if (!rsp_wait) cmd_state_q <= CS_SETUP_WRITE;
+        end
+
+        CS_SETUP_WRITE: begin
+          if (setup_ok) begin
+            cmd_state_q  <= CS_SETUP_PARAM;
+            sched_pend_q <= 1'b1;
+            rue_pend_q   <= 1'b1;
+          end else begin
+            cmd_state_q <= CS_IDLE;
+            cmd_done_q  <= 1'b1;
+            cmd_error_q <= 1'b1;
+            cmd_code_q  <= CERR_STATE;
           end
-          if (tx_wr_pend_q) tx_wr_pend_q <= 1'b0;
-          if (!tx_pend_q && !tx_lock_wait_q && !tx_wr_pend_q && !rx_pend_q && !sched_pend_q &&
-              !rue_pend_q) begin
+        end
+
+        CS_SETUP_PARAM: begin
+          if (param_done) begin
             cmd_state_q <= CS_IDLE;
             cmd_done_q  <= 1'b1;
           end
@@ -839,8 +901,9 @@ module hrm_regs
         // The receive side closes only after the walk has finished
         CS_TD_WAIT: begin
           if (td_done_i) begin
-            cmd_state_q <= CS_TD_LOCK;
-            rx_pend_q   <= 1'b1;
+            cmd_state_q   <= CS_TD_LOCK;
+            rx_pend_q     <= 1'b1;
+            rx_rsp_pend_q <= 1'b1;
           end
         end
 
@@ -855,20 +918,21 @@ module hrm_regs
 
         CS_QUERY: begin
           if (tctx_rsp_valid_i) begin
-            tx_rsp_pend_q    <= 1'b0;
-            query_q[0][1:0]  <= tctx_rsp_data_i.state;
-            query_q[0][6:4]  <= tctx_rsp_data_i.sched;
-            query_q[0][15:8] <= tctx_rsp_data_i.gen;
-            query_q[1]       <= 32'(tctx_rsp_data_i.next_rsn);
-            query_q[2]       <= 32'(tctx_rsp_data_i.data_una);
-            query_q[3]       <= 32'(tctx_rsp_data_i.data_next);
+            query_q[0][Q0_TX_STATE_LSB+:2] <= tctx_rsp_data_i.state;
+            query_q[0][Q0_ORDERED]         <= tctx_rsp_data_i.ordered;
+            query_q[0][Q0_TX_IDLE]         <= tx_rsp_idle;
+            query_q[0][Q0_SCHED_LSB+:3]    <= tctx_rsp_data_i.sched;
+            query_q[0][Q0_TX_GEN_LSB+:8]   <= tctx_rsp_data_i.gen;
           end
           if (rctx_rsp_valid_i) begin
-            rx_rsp_pend_q     <= 1'b0;
-            query_q[0][3:2]   <= rx_rsp.state;
-            query_q[0][23:16] <= rx_rsp.gen;
+            query_q[0][Q0_RX_STATE_LSB+:2] <= rx_rsp.state;
+            query_q[0][Q0_RX_IDLE]         <= rx_rsp_idle;
+            query_q[0][Q0_RX_GEN_LSB+:8]   <= rx_rsp.gen;
+            query_q[1]                     <= 32'(rx_rsp.exp_rsn);
+            query_q[2]                     <= 32'(rx_rsp.req_base);
+            query_q[3]                     <= 32'(rx_rsp.data_base);
           end
-          if ((!tx_rsp_pend_q || tctx_rsp_valid_i) && (!rx_rsp_pend_q || rctx_rsp_valid_i)) begin
+          if (!rsp_wait) begin
             cmd_state_q <= CS_IDLE;
             cmd_done_q  <= 1'b1;
           end
@@ -876,6 +940,12 @@ module hrm_regs
 
         default: cmd_state_q <= CS_IDLE;
       endcase
+
+      // A refusal at the write describes the newest command
+      if (cmd_evt_valid) begin
+        cmd_error_q <= 1'b1;
+        cmd_code_q  <= cmd_reject;
+      end
     end
   end
 
@@ -889,41 +959,49 @@ module hrm_regs
     end
   end
 
+  // Locked contexts, written back unchanged on a refusal
   always_ff @(posedge clk_i) begin
-    if ((cmd_state_q == CS_TD_LOCK) && rctx_rsp_valid_i) begin
+    if ((cmd_state_q == CS_SETUP_LOCK) && tctx_rsp_valid_i) begin
+      tx_lock_q <= tctx_rsp_data_i;
+    end
+    if (((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_TD_LOCK)) && rctx_rsp_valid_i) begin
       rx_lock_q   <= rx_rsp;
       rx_bitmap_q <= rctx_rsp_data_i[RX_BITMAP_W-1:0];
     end
   end
 
-  assign cmd_finish = ((cmd_state_q == CS_SETUP) && !tx_pend_q && !tx_lock_wait_q &&
-                       !tx_wr_pend_q && !rx_pend_q && !sched_pend_q && !rue_pend_q) || (cmd_state_q == CS_TD_WRITE) ||
-                      ((cmd_state_q == CS_QUERY) && (!tx_rsp_pend_q || tctx_rsp_valid_i) &&
-                       (!rx_rsp_pend_q || rctx_rsp_valid_i));
+  assign cmd_finish = ((cmd_state_q == CS_SETUP_WRITE) && !setup_ok) ||
+                      ((cmd_state_q == CS_SETUP_PARAM) && param_done) ||
+                      (cmd_state_q == CS_TD_WRITE) || ((cmd_state_q == CS_QUERY) && !rsp_wait);
 
   // Store requests
-  assign tctx_req_valid_o = tx_pend_q && ((cmd_state_q == CS_SETUP) || (cmd_state_q == CS_QUERY));
-  assign tctx_req_op_o = (cmd_state_q == CS_SETUP) ? CTX_LOCK : CTX_READ;
+  assign tctx_req_valid_o = tx_pend_q && ((cmd_state_q == CS_SETUP_LOCK) ||
+                                          (cmd_state_q == CS_QUERY));
+  assign tctx_req_op_o = (cmd_state_q == CS_QUERY) ? CTX_READ : CTX_LOCK;
   assign tctx_req_conn_o = setup.conn;
-  assign tctx_req_wdata_o = tx_setup;
-  assign tctx_wr_valid_o = tx_wr_pend_q;
+  assign tctx_req_wdata_o = '0;
+  assign tctx_wr_valid_o = (cmd_state_q == CS_SETUP_WRITE);
   assign tctx_wr_conn_o = setup.conn;
-  assign tctx_wr_data_o = tx_setup;
+  assign tctx_wr_data_o = setup_ok ? tx_setup : tx_lock_q;
 
-  assign rctx_req_valid_o = rx_pend_q && ((cmd_state_q == CS_SETUP) ||
+  assign rctx_req_valid_o = rx_pend_q && ((cmd_state_q == CS_SETUP_LOCK) ||
                                           (cmd_state_q == CS_QUERY) ||
                                           (cmd_state_q == CS_TD_LOCK));
-  assign rctx_req_op_o    = (cmd_state_q == CS_SETUP) ? CTX_WRITE :
-                            (cmd_state_q == CS_TD_LOCK) ? CTX_LOCK : CTX_READ;
+  assign rctx_req_op_o = (cmd_state_q == CS_QUERY) ? CTX_READ : CTX_LOCK;
   assign rctx_req_conn_o = setup.conn;
-  assign rctx_req_wdata_o = {rx_setup, RX_BITMAP_W'(0)};
-  assign rctx_wr_valid_o = (cmd_state_q == CS_TD_WRITE);
+  assign rctx_req_wdata_o = '0;
+  assign rctx_wr_valid_o = (cmd_state_q == CS_SETUP_WRITE) || (cmd_state_q == CS_TD_WRITE);
   assign rctx_wr_conn_o = setup.conn;
-  assign rctx_wr_data_o = {rx_closed, rx_bitmap_q};
 
-  assign sched_setup_valid_o = sched_pend_q && (cmd_state_q == CS_SETUP);
+  always_comb begin
+    if (cmd_state_q == CS_TD_WRITE) rctx_wr_data_o = {rx_closed, rx_bitmap_q};
+    else if (setup_ok) rctx_wr_data_o = {rx_setup, RX_BITMAP_W'(0)};
+    else rctx_wr_data_o = {rx_lock_q, rx_bitmap_q};
+  end
+
+  assign sched_setup_valid_o = sched_pend_q && (cmd_state_q == CS_SETUP_PARAM);
   assign sched_setup_o = param_setup;
-  assign rue_setup_valid_o = rue_pend_q && (cmd_state_q == CS_SETUP);
+  assign rue_setup_valid_o = rue_pend_q && (cmd_state_q == CS_SETUP_PARAM);
   assign rue_setup_o = param_setup;
   assign td_valid_o = td_pend_q && (cmd_state_q == CS_TD_SEND);
   assign td_conn_o = setup.conn;
@@ -944,11 +1022,24 @@ module hrm_regs
   `HRM_ASSERT_HANDSHAKE(a_rue, rue_setup_valid_o, rue_setup_ready_i, rue_setup_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_td, td_valid_o, td_ready_i, td_conn_o, clk_i, rst_ni)
   `HRM_ASSERT(a_no_cmd_in_init, init_busy |-> !cmd_start, clk_i, rst_ni)
+  `HRM_ASSERT(a_quiet_until_running,
+              !running_q |-> !(s_axil_awready_o || s_axil_wready_o || s_axil_arready_o), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_cmd_conn_range, (cmd_state_q != CS_IDLE) |-> (32'(setup.conn) < NUM_CONN), clk_i,
+              rst_ni)
   `HRM_ASSERT(
       a_tx_rsp_expected,
-      tctx_rsp_valid_i |-> ((cmd_state_q == CS_QUERY) && tx_rsp_pend_q) || ((cmd_state_q == CS_SETUP) && tx_lock_wait_q),
+      tctx_rsp_valid_i |-> tx_rsp_pend_q && ((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_QUERY)),
       clk_i, rst_ni)
-  `HRM_ASSERT(a_rx_rsp_expected, rctx_rsp_valid_i |-> rx_rsp_pend_q || (cmd_state_q == CS_TD_LOCK),
+  `HRM_ASSERT(
+      a_rx_rsp_expected,
+      rctx_rsp_valid_i |-> rx_rsp_pend_q && ((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_QUERY) || (cmd_state_q == CS_TD_LOCK)),
+      clk_i, rst_ni)
+  `HRM_ASSERT(a_setup_closed,
+              tctx_wr_valid_o && (tctx_wr_data_o.state != tx_lock_q.state) |-> setup_ok, clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_setup_windows,
+              (cmd_state_q == CS_SETUP_PARAM) |-> (setup.data_win != '0) && (setup.req_win != '0),
               clk_i, rst_ni)
   `HRM_ASSERT(a_td_done_expected, td_done_i |-> (cmd_state_q == CS_TD_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_one_write, wr_fire |-> !b_valid_q, clk_i, rst_ni)

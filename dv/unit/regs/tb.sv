@@ -16,6 +16,11 @@ module tb;
   localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
   localparam int unsigned BITMAP_W = REQ_WIN + 2 * DATA_WIN;
   localparam int unsigned MAX_CYCLES = 400000;
+  // Event sources: the error inputs, refusals at the write, refusals of a
+  // setup that found a connection not closed
+  localparam int unsigned MODEL_SRCS = ERR_SRCS + 2;
+  localparam int unsigned SRC_WRITE = ERR_SRCS;
+  localparam int unsigned SRC_STATE = ERR_SRCS + 1;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -196,6 +201,10 @@ module tb;
     cycle <= cycle + 1;
     if (cycle > longint'(MAX_CYCLES)) fail("watchdog");
     if ((u_tctx.errors != 0) || (u_rctx.errors != 0)) fail("context store protocol");
+    // The first edge only applies the reset, so its sample is skipped
+    if (!rst_n && (cycle > 0) && (awready || wready || arready || bvalid || rvalid || irq)) begin
+      fail("register port active in reset");
+    end
   end
 
   // ===========================================================================
@@ -443,23 +452,46 @@ module tb;
       end else if (td_delay > 0) begin
         td_delay--;
       end else if (td_delay == 0) begin
+        tx_ctx_t t;
         td_done <= 1'b1;
-        td_delay = -1;
+        td_delay                  = -1;
+        // The list walker closes the send side and keeps the scheduler state
+        t                         = tx_ctx_t'(u_tctx.mem[int'(td_last)]);
+        t.state                   = CONN_CLOSED;
+        t.gen                     = t.gen + 8'd1;
+        t.push_q.valid            = 1'b0;
+        t.pull_q.valid            = 1'b0;
+        t.pdata_q.valid           = 1'b0;
+        t.req_out.valid           = 1'b0;
+        t.data_out.valid          = 1'b0;
+        u_tctx.mem[int'(td_last)] = t;
       end
     end
   end
 
   function automatic conn_args_t random_args(int conn);
     conn_args_t a;
-    a.conn     = conn;
-    a.gen      = 8'($urandom());
-    a.ordered  = 1'($urandom());
-    a.unsync   = ($urandom_range(0, 3) == 0);
-    a.remote   = $urandom();
-    a.label    = 20'($urandom());
-    a.weight   = 4'($urandom());
-    a.data_win = 11'(1 << $urandom_range(6, 10));
-    a.req_win  = 9'(1 << $urandom_range(5, 8));
+    a.conn    = conn;
+    a.gen     = 8'($urandom());
+    a.ordered = 1'($urandom());
+    a.unsync  = ($urandom_range(0, 3) == 0);
+    a.remote  = $urandom();
+    a.label   = 20'($urandom());
+    a.weight  = 4'($urandom());
+    case ($urandom_range(
+        0, 3
+    ))
+      0: a.data_win = 11'(DATA_WIN);
+      1: a.data_win = 11'd1;
+      default: a.data_win = 11'($urandom_range(1, DATA_WIN));
+    endcase
+    case ($urandom_range(
+        0, 3
+    ))
+      0: a.req_win = 9'(REQ_WIN);
+      1: a.req_win = 9'd1;
+      default: a.req_win = 9'($urandom_range(1, REQ_WIN));
+    endcase
     for (int i = 0; i < 6; i++)
     a.seq[i] = 24'(($urandom_range(0, 1) != 0) ? $urandom() : 24'hFFFFF0);
     return a;
@@ -483,7 +515,7 @@ module tb;
     end while (status[0]);
   endtask
 
-  function automatic tx_ctx_t expected_tx(conn_args_t a);
+  function automatic tx_ctx_t expected_tx(conn_args_t a, sched_state_e sched);
     tx_ctx_t t;
     t                    = '0;
     t.state              = CONN_OPEN;
@@ -499,7 +531,7 @@ module tb;
     t.req_una            = a.seq[1];
     t.data_next          = a.seq[2];
     t.data_una           = a.seq[2];
-    t.sched              = SCH_IDLE;
+    t.sched              = sched;
     t.rack_psn           = a.seq[2];
     t.oldest_unacked_rsn = a.seq[0];
     return t;
@@ -521,19 +553,49 @@ module tb;
     return r;
   endfunction
 
+  // Scheduler state left by a previous use, which setup keeps
+  task automatic scramble_sched(int conn);
+    tx_ctx_t t;
+    t = tx_ctx_t'(u_tctx.mem[conn]);
+    t.sched = sched_state_e'($urandom_range(0, 4));
+    u_tctx.mem[conn] = t;
+  endtask
+
+  // Lists and bitmaps of a connection in use, as a query finds them
+  task automatic scramble_busy(int conn);
+    tx_ctx_t t;
+    t                = tx_ctx_t'(u_tctx.mem[conn]);
+    t.push_q.valid   = ($urandom_range(0, 7) == 0);
+    t.pull_q.valid   = ($urandom_range(0, 7) == 0);
+    t.pdata_q.valid  = ($urandom_range(0, 7) == 0);
+    t.req_out.valid  = ($urandom_range(0, 7) == 0);
+    t.data_out.valid = ($urandom_range(0, 7) == 0);
+    t.sched          = sched_state_e'($urandom_range(0, 4));
+    u_tctx.mem[conn] = t;
+    if ($urandom_range(0, 1) == 0) begin
+      u_rctx.mem[conn][BITMAP_W-1:0] = '0;
+    end else begin
+      u_rctx.mem[conn][$urandom_range(0, BITMAP_W-1)] = 1'b1;
+    end
+  endtask
+
   task automatic do_setup(conn_args_t a);
     logic [31:0] status;
     rue_result_t exp;
     tx_ctx_t t;
     rx_ctx_t r;
+    sched_state_e sched;
     sched_seen.delete();
     rue_seen.delete();
+    t = tx_ctx_t'(u_tctx.mem[a.conn]);
+    sched = t.sched;
     write_args(a);
     wr(REG_CMD, 32'(CMD_SETUP));
     wait_cmd(status);
-    check(status[2:1] == 2'b01, $sformatf("setup status %h", status));
+    check(status[2:0] == 3'b010 && status[9:8] == 2'(CMD_SETUP), $sformatf("setup status %h", status
+          ));
     t = tx_ctx_t'(u_tctx.mem[a.conn]);
-    check(t == expected_tx(a), "setup tx context");
+    check(t == expected_tx(a, sched), "setup tx context");
     r = rx_ctx_t'(u_rctx.mem[a.conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
     check(r == expected_rx(a), "setup rx context");
     check(u_rctx.mem[a.conn][BITMAP_W-1:0] == '0, "setup rx bitmaps");
@@ -545,23 +607,61 @@ module tb;
     check((rue_seen.size() == 1) && (rue_seen[0] == exp), "rate-update setup");
   endtask
 
-  task automatic do_query(int conn, logic [1:0] rx_state, logic [7:0] rx_gen);
-    logic [31:0] status, q0, q1, q2, q3;
+  // A setup of a connection that is not closed on both sides changes nothing
+  task automatic do_setup_refused(conn_args_t a);
+    logic [31:0] status;
+    logic [$bits(tx_ctx_t)-1:0] tx_old;
+    logic [RX_CTX_W-1:0] rx_old;
+    sched_seen.delete();
+    rue_seen.delete();
+    tx_old = u_tctx.mem[a.conn];
+    rx_old = u_rctx.mem[a.conn];
+    write_args(a);
+    wr(REG_CMD, 32'(CMD_SETUP));
+    expect_cmd_error(a.conn, int'(CMD_SETUP), 3, 1);
+    wait_cmd(status);
+    check(status[2:0] == 3'b110 && status[7:4] == 4'd3 && status[9:8] == 2'(CMD_SETUP), $sformatf(
+          "wrong-state setup status %h", status));
+    check(u_tctx.mem[a.conn] == tx_old, "refused setup changed the tx context");
+    check(u_rctx.mem[a.conn] == rx_old, "refused setup changed the rx context");
+    check((sched_seen.size() == 0) && (rue_seen.size() == 0),
+          "refused setup reached the scheduler or the rate-update engine");
+  endtask
+
+  // Expected query words, from the context words as stored
+  task automatic do_query(int conn);
+    logic [31:0] status, q0, q1, q2, q3, want0;
     tx_ctx_t t;
+    rx_ctx_t r;
+    bit tx_idle, rx_idle;
     wr(REG_CMD_ARG0, 32'(conn));
     wr(REG_CMD, 32'(CMD_QUERY));
     wait_cmd(status);
-    check(status[2:1] == 2'b01, $sformatf("query status %h", status));
+    check(status[2:0] == 3'b010 && status[9:8] == 2'(CMD_QUERY), $sformatf("query status %h", status
+          ));
     rd(REG_QUERY0, q0);
     rd(REG_QUERY1, q1);
     rd(REG_QUERY2, q2);
     rd(REG_QUERY3, q3);
     t = tx_ctx_t'(u_tctx.mem[conn]);
-    check(q0 == {8'd0, rx_gen, t.gen, 1'b0, 3'(t.sched), rx_state, 2'(t.state)}, $sformatf(
-          "query0 %h", q0));
-    check(q1 == {8'd0, t.next_rsn}, "query1");
-    check(q2 == {8'd0, t.data_una}, "query2");
-    check(q3 == {8'd0, t.data_next}, "query3");
+    r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+    tx_idle = !t.push_q.valid && !t.pull_q.valid && !t.pdata_q.valid && !t.req_out.valid &&
+        !t.data_out.valid;
+    rx_idle = 1;
+    for (int b = 0; b < BITMAP_W; b++) if (u_rctx.mem[conn][b]) rx_idle = 0;
+    want0 = '0;
+    want0[1:0] = t.state;
+    want0[3:2] = r.state;
+    want0[4] = t.ordered;
+    want0[5] = rx_idle;
+    want0[6] = tx_idle;
+    want0[10:8] = t.sched;
+    want0[23:16] = t.gen;
+    want0[31:24] = r.gen;
+    check(q0 == want0, $sformatf("query0 %h expected %h", q0, want0));
+    check(q1 == {8'd0, r.exp_rsn}, "query1");
+    check(q2 == {8'd0, r.req_base}, "query2");
+    check(q3 == {8'd0, r.data_base}, "query3");
   endtask
 
   task automatic do_teardown(int conn);
@@ -586,7 +686,7 @@ module tb;
   // Events and statistics
   // ===========================================================================
 
-  err_evt_t evt_model [ERR_SRCS+1] [$];
+  err_evt_t evt_model [MODEL_SRCS] [$];
   bit       evt_on;
   int       evt_pct;
   longint   stat_model[    ST_NUM];
@@ -612,13 +712,14 @@ module tb;
     end
   end
 
-  // Command errors join the model as the register block's own source
-  task automatic expect_cmd_error(int conn, int code);
+  // Command refusals join the model as the register block's own sources;
+  // the info field holds the command and the reason
+  task automatic expect_cmd_error(int conn, int op, int code, bit late = 0);
     err_evt_t e;
     e.kind = EVT_CMD_ERR;
     e.conn = conn_t'(conn);
-    e.info = 14'(code);
-    evt_model[ERR_SRCS].push_back(e);
+    e.info = {8'd0, 4'(code), 2'(op)};
+    evt_model[late?SRC_STATE : SRC_WRITE].push_back(e);
   endtask
 
   // An event must be the oldest of one source; with drops allowed, any
@@ -626,7 +727,7 @@ module tb;
   task automatic match_event(err_evt_t e, bit allow_drop);
     bit found;
     found = 0;
-    for (int s = 0; s <= ERR_SRCS && !found; s++) begin
+    for (int s = 0; s < MODEL_SRCS && !found; s++) begin
       if (allow_drop) begin
         for (int k = 0; k < evt_model[s].size(); k++) begin
           if (!found && (evt_model[s][k] == e)) begin
@@ -659,9 +760,9 @@ module tb;
     rd(REG_EVT_DATA, data);
     check(data == 0, "empty event queue read");
     if (allow_drop) begin
-      for (int s = 0; s <= ERR_SRCS; s++) evt_model[s].delete();
+      for (int s = 0; s < MODEL_SRCS; s++) evt_model[s].delete();
     end
-    for (int s = 0; s <= ERR_SRCS; s++) begin
+    for (int s = 0; s < MODEL_SRCS; s++) begin
       check(evt_model[s].size() == 0, $sformatf("source %0d events lost", s));
     end
   endtask
@@ -701,7 +802,7 @@ module tb;
   endtask
 
   task automatic reset_models();
-    for (int s = 0; s <= ERR_SRCS; s++) evt_model[s].delete();
+    for (int s = 0; s < MODEL_SRCS; s++) evt_model[s].delete();
     for (int i = 0; i < ST_NUM; i++) stat_model[i] = 0;
   endtask
 
@@ -756,7 +857,7 @@ module tb;
     no_delay = 1;
     wr(REG_CMD, 32'(CMD_SETUP));
     no_delay = 0;
-    expect_cmd_error(0, 1);
+    expect_cmd_error(0, int'(CMD_SETUP), 1);
     rd(REG_CMD_STATUS, status);
     check(status[2:0] == 3'b100 && status[7:4] == 4'd1, $sformatf("init refusal %h", status));
     rd(REG_STATUS, value);
@@ -789,51 +890,154 @@ module tb;
     rd(REG_STATUS, value);
     check(value[4:0] == 5'b11110, $sformatf("status after init %h", value));
 
-    // Setup, query and teardown
-    for (int n = 0; n < 24; n++) begin
+    // Setup, query and teardown; a setup of a connection in use is refused
+    for (int n = 0; n < 48; n++) begin
       int conn;
       conn = $urandom_range(0, NUM_CONN - 1);
+      if ((n % 6) == 5) begin
+        for (int c = 0; c < NUM_CONN; c++) if (is_set[c]) conn = c;
+      end
       case ($urandom_range(
           0, 3
       ))
         0, 1: begin
-          args[conn] = random_args(conn);
-          do_setup(args[conn]);
-          is_set[conn] = 1;
+          if (is_set[conn]) begin
+            do_setup_refused(random_args(conn));
+          end else begin
+            args[conn] = random_args(conn);
+            scramble_sched(conn);
+            do_setup(args[conn]);
+            is_set[conn] = 1;
+          end
         end
         2: begin
-          if (is_set[conn]) begin
-            do_query(conn, args[conn].unsync ? CONN_UNSYNC : CONN_OPEN, args[conn].gen);
-          end
+          if (is_set[conn]) scramble_busy(conn);
+          do_query(conn);
         end
         default: begin
           if (is_set[conn]) begin
             do_teardown(conn);
-            do_query(conn, CONN_CLOSED, args[conn].gen + 8'd1);
+            do_query(conn);
             is_set[conn] = 0;
           end
         end
       endcase
     end
 
-    // Refusals: busy, opcode, connection range
+    // Each side in every state other than closed makes a setup fail
+    for (int k = 0; k < 6; k++) begin
+      int conn;
+      tx_ctx_t t;
+      rx_ctx_t r;
+      conn = NUM_CONN - 1 - k;
+      if (is_set[conn]) begin
+        do_teardown(conn);
+        is_set[conn] = 0;
+      end
+      t = tx_ctx_t'(u_tctx.mem[conn]);
+      r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+      case (k)
+        0: t.state = CONN_OPEN;
+        1: t.state = CONN_ERROR;
+        2: t.state = CONN_UNSYNC;
+        3: r.state = CONN_OPEN;
+        4: r.state = CONN_UNSYNC;
+        default: r.state = CONN_ERROR;
+      endcase
+      u_tctx.mem[conn] = t;
+      u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)] = r;
+      scramble_busy(conn);
+      do_setup_refused(random_args(conn));
+      do_query(conn);
+      t = tx_ctx_t'(u_tctx.mem[conn]);
+      r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+      t.state = CONN_CLOSED;
+      r.state = CONN_CLOSED;
+      u_tctx.mem[conn] = t;
+      u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)] = r;
+      args[conn] = random_args(conn);
+      do_setup(args[conn]);
+      is_set[conn] = 1;
+    end
+
+    drain_events(0);
+
+    // Refusals at the write: busy, then arguments out of range
     args[3] = random_args(3);
     write_args(args[3]);
     wr(REG_CMD, 32'(CMD_TEARDOWN));
     wr(REG_CMD, 32'(CMD_QUERY));
-    expect_cmd_error(3, 2);
+    expect_cmd_error(3, int'(CMD_QUERY), 2);
     rd(REG_CMD_STATUS, status);
     check(status[2] && status[7:4] == 4'd2, $sformatf("busy refusal %h", status));
     wait_cmd(status);
+    is_set[3] = 0;
+    check(status[9:8] == 2'(CMD_TEARDOWN), $sformatf("last accepted command %h", status));
     wr(REG_CMD, 32'd3);
-    expect_cmd_error(3, 3);
+    expect_cmd_error(3, 3, 4);
     rd(REG_CMD_STATUS, status);
-    check(status[2] && status[7:4] == 4'd3, $sformatf("opcode refusal %h", status));
+    check(status[2:0] == 3'b110 && status[7:4] == 4'd4 && status[9:8] == 2'(CMD_TEARDOWN),
+          $sformatf("opcode refusal %h", status));
     wr(REG_CMD_ARG0, 32'(NUM_CONN + 5));
-    wr(REG_CMD, 32'(CMD_SETUP));
-    expect_cmd_error(NUM_CONN + 5, 4);
-    rd(REG_CMD_STATUS, status);
-    check(status[2] && status[7:4] == 4'd4, $sformatf("range refusal %h", status));
+    for (int op = 0; op < 3; op++) begin
+      wr(REG_CMD, 32'(op));
+      expect_cmd_error(NUM_CONN + 5, op, 4);
+      rd(REG_CMD_STATUS, status);
+      check(status[2:0] == 3'b110 && status[7:4] == 4'd4, $sformatf("range refusal %h", status));
+    end
+    begin
+      logic [31:0] bad_win[5];
+      logic [$bits(tx_ctx_t)-1:0] tx_old;
+      logic [RX_CTX_W-1:0] rx_old;
+      bad_win[0] = {7'd0, 9'd1, 5'd0, 11'd0};
+      bad_win[1] = {7'd0, 9'd1, 5'd0, 11'(DATA_WIN + 1)};
+      bad_win[2] = {7'd0, 9'd0, 5'd0, 11'd1};
+      bad_win[3] = {7'd0, 9'(REQ_WIN + 1), 5'd0, 11'd1};
+      bad_win[4] = 32'hFFFF_FFFF;
+      args[3] = random_args(3);
+      write_args(args[3]);
+      tx_old = u_tctx.mem[3];
+      rx_old = u_rctx.mem[3];
+      foreach (bad_win[k]) begin
+        wr(REG_CMD_ARG3, bad_win[k]);
+        wr(REG_CMD, 32'(CMD_SETUP));
+        expect_cmd_error(3, int'(CMD_SETUP), 4);
+        rd(REG_CMD_STATUS, status);
+        check(status[2:0] == 3'b110 && status[7:4] == 4'd4, $sformatf(
+              "window refusal %h for %h", status, bad_win[k]));
+      end
+      check((u_tctx.mem[3] == tx_old) && (u_rctx.mem[3] == rx_old), "refused setup wrote");
+      // Windows matter to a setup only
+      wr(REG_CMD_ARG3, 32'd0);
+      do_query(3);
+    end
+
+    drain_events(0);
+
+    // A command written while a refused setup runs is refused as busy, or
+    // runs after it
+    for (int k = 0; k < 12; k++) begin
+      conn_args_t a;
+      int conn;
+      conn = 0;
+      for (int c = 0; c < NUM_CONN; c++) if (is_set[c]) conn = c;
+      a = random_args(conn);
+      write_args(a);
+      wr(REG_CMD, 32'(CMD_SETUP));
+      expect_cmd_error(conn, int'(CMD_SETUP), 3, 1);
+      no_delay = 1;
+      repeat (k) @(posedge clk);
+      wr(REG_CMD, 32'(CMD_QUERY));
+      no_delay = 0;
+      wait_cmd(status);
+      if (status[9:8] == 2'(CMD_QUERY)) begin
+        check(status[2:0] == 3'b010, $sformatf("query after refused setup %h", status));
+      end else begin
+        expect_cmd_error(conn, int'(CMD_QUERY), 2);
+        check(status[2:1] == 2'b11 && (status[7:4] == 4'd2 || status[7:4] == 4'd3), $sformatf(
+              "busy refusal during a refused setup %h", status));
+      end
+    end
 
     // Event queue and interrupt
     rd(REG_IRQ_STATUS, value);
@@ -901,6 +1105,11 @@ module tb;
     repeat (12) @(posedge clk);
     #1 rst_n = 0;
     disable fork;
+    // The stores' init sweep closes every connection
+    for (int c = 0; c < NUM_CONN; c++) begin
+      u_tctx.mem[c] = '0;
+      u_rctx.mem[c] = '0;
+    end
     init_inputs();
     reset_models();
     shadow_reset();
@@ -917,7 +1126,8 @@ module tb;
     release_init();
     args[9] = random_args(9);
     do_setup(args[9]);
-    do_query(9, args[9].unsync ? CONN_UNSYNC : CONN_OPEN, args[9].gen);
+    do_query(9);
+    do_setup_refused(random_args(9));
     drain_events(0);
 
     $display("%0d checks", checks);
