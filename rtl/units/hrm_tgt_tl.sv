@@ -128,6 +128,8 @@ module hrm_tgt_tl
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OUT_W = DATA_W + BYTES + 1 + $bits(tgt_req_meta_t);
+  localparam int unsigned OWED_W = $clog2(POOL + 1);
+  localparam int unsigned REL_W = $bits(tgt_rel_t);
 
   // ===========================================================================
   // Pull engine
@@ -379,9 +381,12 @@ module hrm_tgt_tl
   logic [2:0] op_valid, op_ready;
   tctx_op_t [2:0] ops;
   logic           slot_live;
+  logic           owed_room;
 
+  // An accepted pull waits while every release the queue can hold is owed
   assign rsp_pull = (rsp_i.handle.kind == TREQ_PULL);
-  assign eng_rsp_valid = running_q && rsp_valid_i && rsp_pull;
+  assign eng_rsp_valid = running_q && rsp_valid_i && rsp_pull &&
+                         (owed_room || (rsp_i.status != TRSP_ACCEPT));
   assign push_take     = running_q && rsp_valid_i && !rsp_pull && !rd_pend_q && (!p1_valid_q || p1_fire);
   assign rsp_ready_o = rsp_pull ? eng_rsp_ready : push_take;
   assign slot_re = push_take;
@@ -509,10 +514,9 @@ module hrm_tgt_tl
   logic rel_re, rel_we, rel_pend_q, sweep_done_q;
   logic [PW-1:0] rel_waddr, sweep_q;
   logic [CONN_W:0] rel_wdata, rel_rdata;
-  desc_t rel_desc_q;
-  logic rq_in_valid, rq_in_ready;
-  tgt_rel_t       rq_in;
-  logic     [4:0] rq_level;
+  desc_t    rel_desc_q;
+  logic     rq_in_valid;
+  tgt_rel_t rq_in;
 
   assign rel_re = freed_valid_i && (!sweep_done_q ? (PW'(freed_desc_i) < sweep_q) : 1'b1);
 
@@ -565,11 +569,11 @@ module hrm_tgt_tl
     end
   end
 
-  // Freed responses first; a stale answer's release leaves room for them
+  // Freed responses first, since a free cannot wait
   logic rq_freed;
   assign rq_freed    = rel_pend_q && rel_rdata[CONN_W];
-  assign srel_ready  = !rq_freed && (rq_level < 5'd14);
-  assign rq_in_valid = rq_freed || srel_valid && srel_ready;
+  assign srel_ready  = !rq_freed;
+  assign rq_in_valid = rq_freed || srel_valid;
 
   always_comb begin
     rq_in = srel;
@@ -581,19 +585,80 @@ module hrm_tgt_tl
     end
   end
 
+  // ===========================================================================
+  // Release queue
+  // ===========================================================================
+
+  // Every TRSP_ACCEPT of a pull owes the ULP one release, from the answer
+  // until the ULP takes it. Accepted answers wait while POOL releases are
+  // owed, so a queue of POOL entries never overflows, however long the
+  // ULP holds its ready low.
+  logic [OWED_W-1:0] owed_q;
+  logic acc_taken, rel_taken;
+
+  assign owed_room = (owed_q < OWED_W'(POOL));
+  assign acc_taken = eng_rsp_valid && eng_rsp_ready && (rsp_i.status == TRSP_ACCEPT);
+  assign rel_taken = rel_valid_o && rel_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OWED_W'(acc_taken) - OWED_W'(rel_taken);
+    end
+  end
+
+  // RAM of POOL entries, then a two-entry output stage filled one cycle
+  // after each read
+  logic [PW-1:0] rq_wr_ptr_q, rq_rd_ptr_q;
+  logic [OWED_W-1:0] rq_count_q;
+  logic rq_re, rq_rd_pend_q, rq_out_ready;
+  logic [REL_W-1:0] rq_rdata;
+  logic [1:0] rq_out_level;
+
+  assign rq_re = (rq_count_q != '0) && ((rq_out_level + {1'b0, rq_rd_pend_q}) < 2'd2);
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(REL_W)
+  ) u_rel_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rq_re),
+      .raddr_i(rq_rd_ptr_q),
+      .rdata_o(rq_rdata),
+      .we_i   (rq_in_valid),
+      .waddr_i(rq_wr_ptr_q),
+      .wdata_i(rq_in)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_wr_ptr_q  <= '0;
+      rq_rd_ptr_q  <= '0;
+      rq_count_q   <= '0;
+      rq_rd_pend_q <= 1'b0;
+    end else begin
+      if (rq_in_valid) rq_wr_ptr_q <= (rq_wr_ptr_q == PW'(POOL - 1)) ? '0 : rq_wr_ptr_q + 1'b1;
+      if (rq_re) rq_rd_ptr_q <= (rq_rd_ptr_q == PW'(POOL - 1)) ? '0 : rq_rd_ptr_q + 1'b1;
+      rq_count_q   <= rq_count_q + OWED_W'(rq_in_valid) - OWED_W'(rq_re);
+      rq_rd_pend_q <= rq_re;
+    end
+  end
+
   hrm_fifo #(
-      .DEPTH(16),
-      .WIDTH($bits(tgt_rel_t))
-  ) u_rel_q (
+      .DEPTH(2),
+      .WIDTH(REL_W)
+  ) u_rel_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rq_in_valid),
-      .in_ready_o (rq_in_ready),
-      .in_data_i  (rq_in),
+      .in_valid_i (rq_rd_pend_q),
+      .in_ready_o (rq_out_ready),
+      .in_data_i  (rq_rdata),
       .out_valid_o(rel_valid_o),
       .out_ready_i(rel_ready_i),
       .out_data_o (rel_o),
-      .count_o    (rq_level)
+      .count_o    (rq_out_level)
   );
 
   assign err_valid_o = 1'b0;
@@ -612,7 +677,12 @@ module hrm_tgt_tl
   `HRM_ASSERT(a_slot_list_room, fl_in_valid |-> fl_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_engine_swept, (dlv_ready || eng_rsp_ready) |-> eng_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_rel_room, rq_in_valid |-> rq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rel_room, rq_in_valid |-> (32'(rq_count_q) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_rel_out_room, rq_rd_pend_q |-> rq_out_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rel_owed_max, 32'(owed_q) <= POOL, clk_i, rst_ni)
+  `HRM_ASSERT(a_rel_queued_owed,
+              (32'(rq_count_q) + 32'(rq_rd_pend_q) + 32'(rq_out_level)) <= 32'(owed_q), clk_i,
+              rst_ni)
   `HRM_ASSERT(
       a_pull_desc,
       (rx_valid_i && first && is_pull) |-> ((DESC_W + 1)'(rx_meta_i.desc) < (DESC_W + 1)'(POOL)),

@@ -2,6 +2,11 @@
 // tb.sv : target transaction layer unit testbench
 // =============================================================================
 
+// Model arithmetic mixes int with narrower fields, and both reset and the
+// class driver drive the stream inputs
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off MULTIDRIVEN */
 module tb;
   import hrm_pkg::*;
 
@@ -626,6 +631,7 @@ module tb;
     longint   due;
   } ans_t;
 
+  int   stale_rel          [int];  // releases of stale accepts owed
   ans_t ans_q              [$];
   int   slot_of            [int];  // push handle index -> class id
   cls_t held               [int];  // outstanding pushes by slot
@@ -797,11 +803,21 @@ module tb;
     int     gen;
   } tmr_t;
 
-  tmr_t         tmrs       [6]   [POOL];
-  desc_static_t st_rsp_q   [$];
-  longint       st_rsp_due [$];
-  int           rel_pending[int];
-  int           stale_rel  [int];
+  tmr_t         tmrs      [6] [POOL];
+  desc_static_t st_rsp_q  [$];
+  longint       st_rsp_due[$];
+  // Releases owed for freed descriptors, oldest first; a descriptor can be
+  // freed and reused while its release still waits for the ULP
+  typedef struct {
+    int d;
+    int conn;
+  } owed_rel_t;
+
+  owed_rel_t rel_pending                                                  [$];
+  bit        rel_hold = 0;
+  int        rel_owed = 0;  // accepted pull answers not yet released
+  int        rel_owed_max = 0;
+  longint    rel_limit_cycles = 0;  // an accepted pull waits at the limit
 
   function automatic bit tmr_armed(tmr_kind_e k, int d);
     return tmrs[k][d].armed;
@@ -820,7 +836,7 @@ module tb;
       ref_ready   <= ($urandom_range(0, 99) < 70);
       wake_ready  <= ($urandom_range(0, 99) < 70);
       ack_ready   <= ($urandom_range(0, 99) < 70);
-      rel_ready   <= ($urandom_range(0, 99) < 70);
+      rel_ready   <= !rel_hold && ($urandom_range(0, 99) < 70);
       req_ready   <= ($urandom_range(0, 99) < 70);
 
       // Static writes
@@ -962,19 +978,31 @@ module tb;
 
       // Releases
       if (rel_valid && rel_ready) begin
-        int d;
+        int d, k;
         d = int'(rel.handle.index);
+        k = -1;
+        foreach (rel_pending[i]) if (k < 0 && rel_pending[i].d == d) k = i;
         if (stale_rel.exists(d) && (stale_rel[d] > 0)) begin
           stale_rel[d]--;
-        end else if (!rel_pending.exists(d)) begin
+        end else if (k < 0) begin
           fail($sformatf("release of %0d not expected", d));
         end else begin
-          if (rel.conn != conn_t'(rel_pending[d]) || rel.handle.kind != TREQ_PULL)
+          if (rel.conn != conn_t'(rel_pending[k].conn) || rel.handle.kind != TREQ_PULL)
             fail("release differs");
-          rel_pending.delete(d);
+          rel_pending.delete(k);
         end
         n_rel++;
+        rel_owed--;
       end
+
+      // Every accepted pull answer owes one release, and at most POOL are
+      // owed: an accepted answer waits at that limit
+      if (rsp_valid && rsp.handle.kind == TREQ_PULL && rsp.status == TRSP_ACCEPT) begin
+        if (rsp_ready) rel_owed++;
+        else if (rel_owed == POOL) rel_limit_cycles++;
+      end
+      if (rel_owed > POOL) fail($sformatf("%0d releases owed", rel_owed));
+      if (rel_owed > rel_owed_max) rel_owed_max = rel_owed;
 
       if (push_slot_ret) n_slot_ret++;
       if (ack_valid && ack_ready) got_ack.push_back(ack);
@@ -1036,7 +1064,7 @@ module tb;
           freed_desc  <= desc_t'(d);
           // Only an accepted response is released
           if ((pulls[d].st == P_APPENDED) && pulls[d].accepted)
-            rel_pending[d] = int'(pulls[d].meta.conn);
+            rel_pending.push_back('{d, int'(pulls[d].meta.conn)});
           pulls[d] = empty_pull();
           pulls[d].st = P_FREE;
           free_descs.push_back(d);
@@ -1097,17 +1125,17 @@ module tb;
     cls_t p;
     p.id = next_id++;
     if (!pull) n_push_sent++;
-    p.meta          = '0;
-    p.meta.conn     = conn_t'(c);
-    p.meta.pkt_type = pull ? PKT_PULL_REQ : PKT_PUSH_DATA;
-    p.meta.ordered  = ordered_c[c];
-    p.meta.rsn      = seq_t'($urandom);
-    p.meta.ulp_hdr  = {$urandom, $urandom, $urandom, $urandom};
-    p.meta.handle   = $urandom;
+    p.meta            = '0;
+    p.meta.conn       = conn_t'(c);
+    p.meta.pkt_type   = pull ? PKT_PULL_REQ : PKT_PUSH_DATA;
+    p.meta.ordered    = ordered_c[c];
+    p.meta.rsn        = seq_t'($urandom);
+    p.meta.ulp_hdr    = {$urandom, $urandom, $urandom, $urandom};
+    p.meta.handle     = $urandom;
     p.meta.src_handle = $urandom;
-    p.meta.len      = pull ? len_t'($urandom_range(1, 4000)) : len_t'($urandom_range(0, 90));
-    p.meta.t1       = {$urandom, $urandom};
-    p.meta.arrival  = $urandom;
+    p.meta.len        = pull ? len_t'($urandom_range(1, 4000)) : len_t'($urandom_range(0, 90));
+    p.meta.t1         = {$urandom, $urandom};
+    p.meta.arrival    = $urandom;
     if (pull) begin
       int d;
       d = free_descs.pop_front();
@@ -1273,6 +1301,8 @@ module tb;
     exp_ack.delete();
     got_ack.delete();
     rel_pending.delete();
+    stale_rel.delete();
+    rel_owed = 0;
     free_descs.delete();
     beat_i = 0;
     for (int c = 0; c < NUM_CONN; c++) wake_owed[c] = 0;
@@ -1363,6 +1393,38 @@ module tb;
       if (n_stale == st0) fail("stale pull was not released");
     end
 
+    // The ULP holds the release ready low until every release it can be
+    // owed is waiting; accepted pull answers then wait for room. The target
+    // timeout is long here, so no answer arrives after its pull timed out.
+    begin
+      int rel0;
+      longint c0;
+      rel0 = n_rel;
+      rel_owed_max = 0;
+      rel_limit_cycles = 0;
+      cfg.tgt_timeout_ns = 32'd10_000_000;
+      no_answer_pct = 0;
+      rel_hold = 1;
+      fork
+        traffic(300, 0, 8, 90);
+        begin
+          c0 = cycle;
+          while (rel_owed < POOL && cycle < c0 + 30000) @(posedge clk);
+          repeat (2000) @(posedge clk);
+          if (rel_valid && rel_ready) fail("release taken while held");
+          rel_hold = 0;
+        end
+      join
+      wait_idle(40000);
+      check_store();
+      cfg.tgt_timeout_ns = 32'd6000;
+      $display("held releases: %0d owed at most, %0d released, %0d cycles at the limit",
+               rel_owed_max, n_rel - rel0, rel_limit_cycles);
+      if (rel_owed_max != POOL || rel_limit_cycles == 0)
+        fail("the release limit was not reached while the ULP held ready low");
+      if (rel_owed != 0) fail($sformatf("%0d releases still owed", rel_owed));
+    end
+
     // Reset in mid-operation
     no_answer_pct = 10;
     traffic(60, 0, 6, 50);
@@ -1394,3 +1456,7 @@ module tb;
   endtask
 
 endmodule
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on MULTIDRIVEN */
