@@ -54,6 +54,7 @@ module hrm_rx_parse_hdr
   localparam int unsigned OFF = HDR_DATA_B % BYTES;
   localparam int unsigned HALF = DATA_W / 2;
   localparam int unsigned BIDX_W = 3;
+  localparam int unsigned KEEP_IW = $clog2(BYTES);
   localparam int unsigned CONN_IW = $clog2(NUM_CONN);
 
   // ===========================================================================
@@ -149,10 +150,11 @@ module hrm_rx_parse_hdr
 
   // Header completes on this beat; a runt ends before its last header byte
   logic hdr_now, runt, hdr_ends_here, last_hdr_byte;
-  int unsigned hdr_tail;
+  logic [KEEP_IW-1:0] hdr_tail;
 
   assign hdr_ends_here = ((int'(bidx_q) + 1) * BYTES >= hdr_bytes);
-  assign hdr_tail      = (hdr_bytes - 1) % BYTES;
+  // BYTES is a power of two, so the low bits are the offset in the beat
+  assign hdr_tail      = KEEP_IW'(hdr_bytes - 1);
   assign last_hdr_byte = beat_keep[hdr_tail];
   assign hdr_now       = !done_q && (hdr_ends_here || beat_last);
   assign runt          = beat_last && (!hdr_ends_here || !last_hdr_byte);

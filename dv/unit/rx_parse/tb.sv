@@ -2,7 +2,11 @@
 // tb.sv : receive parser unit testbench
 // =============================================================================
 
-
+// Model arithmetic mixes int with narrower fields, and both reset and the
+// beat driver drive the stream inputs
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off MULTIDRIVEN */
 module tb;
   import hrm_pkg::*;
 
@@ -438,22 +442,22 @@ module tb;
 
   function automatic rx_pkt_meta_t exp_meta(tpkt_t p, word_t w);
     rx_pkt_meta_t m;
-    m          = '0;
-    m.conn     = conn_t'(p.index);
-    m.pkt_type = pkt_type_e'(p.ptype);
-    m.ordered  = w.c.ordered;
-    m.psn      = seq_t'(p.psn);
-    m.rsn      = seq_t'(p.rsn);
-    m.ulp_hdr  = p.ulp;
-    m.gen      = w.c.gen;
-    m.handle   = p.handle;
+    m            = '0;
+    m.conn       = conn_t'(p.index);
+    m.pkt_type   = pkt_type_e'(p.ptype);
+    m.ordered    = w.c.ordered;
+    m.psn        = seq_t'(p.psn);
+    m.rsn        = seq_t'(p.rsn);
+    m.ulp_hdr    = p.ulp;
+    m.gen        = w.c.gen;
+    m.handle     = p.handle;
     m.src_handle = p.src_handle;
-    m.len      = len_t'(p.len);
-    m.error    = (p.ptype == PKT_PULL_DATA) && p.f_err;
-    m.kind     = (p.ptype == PKT_PULL_DATA) ? 8'(p.kind) : 8'h00;
-    m.code     = (p.ptype == PKT_PULL_DATA) ? 8'(p.code) : 8'h00;
-    m.t1       = p.t1;
-    m.arrival  = time_t'(p.arrival);
+    m.len        = len_t'(p.len);
+    m.error      = (p.ptype == PKT_PULL_DATA) && p.f_err;
+    m.kind       = (p.ptype == PKT_PULL_DATA) ? 8'(p.kind) : 8'h00;
+    m.code       = (p.ptype == PKT_PULL_DATA) ? 8'(p.code) : 8'h00;
+    m.t1         = p.t1;
+    m.arrival    = time_t'(p.arrival);
     return m;
   endfunction
 
@@ -1008,19 +1012,19 @@ module tb;
     tpkt_t p;
     word_t w;
     int r;
-    p.id        = next_id++;
-    p.index     = active_lo + $urandom_range(0, active_n - 1);
-    w           = mdl[p.index];
-    p.gen       = int'(w.c.gen);
-    p.f_ord     = w.c.ordered;
-    p.t1        = {$urandom, $urandom};
-    p.handle    = $urandom;
+    p.id         = next_id++;
+    p.index      = active_lo + $urandom_range(0, active_n - 1);
+    w            = mdl[p.index];
+    p.gen        = int'(w.c.gen);
+    p.f_ord      = w.c.ordered;
+    p.t1         = {$urandom, $urandom};
+    p.handle     = $urandom;
     p.src_handle = $urandom;
-    p.ulp       = {$urandom, $urandom, $urandom, $urandom};
-    p.rsn       = pick_rsn(w);
-    p.f_ackreq  = ($urandom_range(0, 99) < 8);
-    p.bytes_hdr = 64;
-    r           = $urandom_range(0, 99);
+    p.ulp        = {$urandom, $urandom, $urandom, $urandom};
+    p.rsn        = pick_rsn(w);
+    p.f_ackreq   = ($urandom_range(0, 99) < 8);
+    p.bytes_hdr  = 64;
+    r            = $urandom_range(0, 99);
     if (r < 34) begin
       p.ptype = PKT_PUSH_DATA;
       p.psn   = pick_data_psn(w);
@@ -1508,3 +1512,7 @@ module tb;
   end
 
 endmodule
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on MULTIDRIVEN */

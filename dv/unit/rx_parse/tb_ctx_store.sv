@@ -2,6 +2,9 @@
 // tb_ctx_store.sv : behavioural connection context store for unit tests
 // =============================================================================
 
+// Model arithmetic mixes int with narrower fields on purpose
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
 module tb_ctx_store
   import hrm_pkg::*;
 #(
@@ -224,3 +227,6 @@ module tb_ctx_store
   always @(posedge clk) cyc <= cyc + 1;
 
 endmodule
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
