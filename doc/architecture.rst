@@ -359,7 +359,9 @@ expiry re-delivers the pull only when its RSN equals the expected RSN.
 Otherwise the timer is re-armed for REG_RNR_MIN. A re-delivered pull waits
 until every request admitted before its re-delivery was granted has been
 delivered. Releases are produced only for accepted pull responses, a stale
-acceptance is released at once, and releases leave through a 16-entry queue.
+acceptance is released at once, and releases leave through a queue of POOL
+entries in RAM. The count of releases owed throttles pull acceptances at POOL,
+so the queue cannot overflow.
 
 7 Acknowledgment and retransmission
 ===================================

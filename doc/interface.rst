@@ -465,9 +465,11 @@ TRSP_ACCEPT of a pull, when its PULL_DATA has been data-acknowledged or
 abandoned (teardown, connection error, retry limit, stale response) and no read
 of its data is in progress or queued. No release is presented for TRSP_RNR or
 TRSP_CIE. The descriptor is freed before its release is taken. Releases wait
-in a 16-entry queue that cannot stall the block, and the ULP must keep taking
-them. A simulation assertion reports a release that finds the queue
-full.
+in a queue of POOL entries. While POOL releases are owed (accepted pull answers
+whose release the ULP has not taken), the block holds ``tgt_rsp_ready_o`` low
+for the next pull acceptance, and target responses behind it wait too. The ULP
+must therefore never make taking a release depend on its responses being
+taken.
 
 6 Connections
 =============
@@ -1494,8 +1496,9 @@ ini_cpl_ready_i (held low)                     Untaken records keep their descri
                                                REG_RESERVE. Pull requests from the peer are then
                                                refused for want of a descriptor. A teardown stays
                                                busy (section 9.12).
-tgt_rel_ready_i (held low)                     Releases collect in the release queue, which the ULP
-                                               must keep from filling (section 5.5).
+tgt_rel_ready_i (held low)                     Releases collect in the release queue. At POOL owed
+                                               releases, pull acceptances on tgt_rsp wait (section
+                                               5.5).
 rx_tready_o                                    The parser is at its header rate (one packet per two
                                                cycles) or the ACK and NACK buffer is full.
 tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
