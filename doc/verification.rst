@@ -1,0 +1,452 @@
+.. ============================================================================
+.. verification.rst : top-level testbench and test plan
+.. ============================================================================
+
+==================================
+Hermanus-RDMA verification plan
+==================================
+
+The top-level testbench connects two instances of ``hrm_top`` (A and B) back to
+back through a network model, with a ULP, host-memory and security-engine model
+at each end. A transaction-level reference model, written from the
+Hermanus-RDMA interface specification alone, predicts every ULP outcome, and a
+scoreboard checks each one against it. Monitors on the ports and on the wire
+check the invariants of the specification, and every case has a cycle
+watchdog. The testbench runs in the simulator and in Verilator, which measures
+line, branch and functional coverage. Section numbers below refer to the
+interface specification.
+
+1 Environment
+=============
+
+1.1 Structure
+-------------
+
+The components and their connections are shown below. Each end has its own
+models, and the two links are independent.
+
+::
+
+     +-----------+  +-----------+                 +-----------+  +-----------+
+     | initiator |  | target    |                 | initiator |  | target    |
+     | ULP A     |  | ULP A     |                 | ULP B     |  | ULP B     |
+     +-----+-----+  +-----+-----+                 +-----+-----+  +-----+-----+
+           |              |                             |              |
+     +-----+--------------+------+             +--------+--------------+---+
+     |        hrm_top A          |             |        hrm_top B          |
+     +--+--------+--------+------+             +--+--------+--------+------+
+        |        |        |   TX +--> network A->B --> RX  |        |
+        |        |        |   RX <-- network B->A <--+ TX  |        |
+     AXI4-Lite  AXI4     ts_i                    AXI4-Lite  AXI4     ts_i
+     driver     host                             driver     host
+                memory A                                    memory B
+
+     reference model and scoreboard: fed by every port of both ends
+     wire monitor: fed by both links
+
+1.2 Components
+--------------
+
+The components are SystemVerilog classes in ``hrm_tb_pkg``, driven through a
+virtual interface per end (``hrm_tb_if``, which also holds the port
+assertions). Build parameters and the error log are in ``hrm_tb_base_pkg``. The
+components are listed below.
+
+========================  ==========================================================================
+Component                 Behaviour
+========================  ==========================================================================
+Initiator ULP             Issues pushes and pulls on the two request streams from a traffic profile
+                          (connection, kind, length, host offset, ordered share, bad requests). RSN
+                          order is taken from acceptance order. Completion and pull payload ready
+                          follow a pattern.
+Target ULP                Takes each request with a ready pattern, answers after a random latency
+                          with TRSP_ACCEPT, TRSP_RNR or TRSP_CIE by percentage, answers in delivery
+                          order on ordered connections and follows the ordered-RNR rule (section
+                          5.4). Pull responses come from a pool of its own buffers, and a buffer is
+                          reused only after its release has been taken (section 5.5). It can answer
+                          late to provoke the target and transaction timers, and in the storage
+                          pattern it holds its request ready low until its own pull completes.
+Host memory and AXI4      Returns read data after a configurable latency (1,000 cycles or more in
+slave                     the throughput cases), in order, with SLVERR on an address range. Each
+                          buffer sits in its own 16 KB slot, and a read of a slot whose owner has
+                          released it is an error. Contents are a hash of the address and a salt
+                          that changes on reuse, so a late read also fails the payload check.
+Network link              Paces each direction at line rate (400, 200 or 100 Gb/s by datapath, as a
+                          byte budget per 1.876 ns cycle), delays packets by a fixed time plus
+                          jitter, stalls TX ready and RX valid by pattern, and can drop, reorder and
+                          duplicate packets. Each knob has its own plusarg, and the seed is fixed.
+Security engine           Checks the cleartext connection ID of every packet, discards packets with
+                          TUSER abort, and can set ``sec_err`` on a delivered packet.
+Timestamp source          ``ts_i`` follows simulated time at 1.876 ns per cycle, with its own
+                          offset at each end.
+Register driver           AXI4-Lite transfers, connection commands (SETUP, TEARDOWN, QUERY), event
+                          and statistics reads.
+========================  ==========================================================================
+
+1.3 Parameters
+--------------
+
+The build under test is chosen by defines, listed below. Without a define the
+testbench builds the sweep size: NUM_CONN 64, POOL 64, DATA_WIN 64, REQ_WIN 32,
+DATA_W 256, MTU 2048, READ_CREDIT_B 32,768 and TGT_SLOTS 64.
+
+========================  ==================================================================
+Define                    Effect
+========================  ==================================================================
+``HRM_BUILD_LARGE``       Parameters of the large build (section 2).
+``HRM_BUILD_SMALL``       Parameters of the small build.
+``HRM_NUM_CONN`` and the  One sweep parameter each: ``HRM_POOL``, ``HRM_DATA_WIN``,
+others                    ``HRM_REQ_WIN``, ``HRM_DATA_W``, ``HRM_MTU``, ``HRM_READ_CREDIT_B``,
+                          ``HRM_TGT_SLOTS``.
+========================  ==================================================================
+
+2 Reference model
+=================
+
+The model keeps one record per accepted request and one per connection pair.
+At acceptance it decides whether the request is bad (closed connection, wrong
+generation, length over MTU - 64), and otherwise assigns the next RSN of the
+connection. The target ULP reports every delivery and answer, the initiator ULP
+every completion and pull payload beat, and the model predicts from these what
+each port must show next.
+
+The predictions are listed below.
+
+==========================  ========================================================================
+Outcome                     Prediction
+==========================  ========================================================================
+Delivery to the target      Connection, kind, ordered flag, RSN, ULP header and length of a request
+                            that was issued. The push payload equals host memory at the push
+                            address. A request is delivered again only after a TRSP_RNR, and a pull
+                            delivered again carries its first handle.
+Delivery order              On an ordered connection each delivery continues the RSN sequence, skips
+                            only RSNs that will be filled (a push whose payload read fails), or
+                            restarts at the lowest RSN refused with TRSP_RNR and not yet delivered
+                            again (section 9.3). Unordered connections may deliver in any order.
+Completion status           From the target's final answer: TRSP_ACCEPT gives CPL_OK, TRSP_CIE gives
+                            CPL_CIE with the code, a failed host read gives CPL_HOST_ERR (push) or
+                            CPL_REMOTE_ERR 0x01 (pull response), an answer after REG_TGT_TIMEOUT
+                            gives CPL_REMOTE_ERR 0x02. CPL_TIMEOUT is allowed only after
+                            REG_TXN_TIMEOUT.
+Completion content          Connection, tag, kind, code, and the length (the request length for a
+                            push, the payload bytes for a pull, 0 for a failed pull).
+Completion order            RSN order per ordered connection, except CPL_BAD_REQ.
+Pull payload                The bytes of the target's buffer at the time of its answer, contiguous
+                            beats per pull, all before the completion record.
+Release                     Exactly one per TRSP_ACCEPT of a pull, after the initiator took the
+                            last payload beat when the pull succeeded.
+Statistics and queries      Counters that the ports determine (ST_TX_PKTS, ST_RX_PKTS, ST_RETX,
+                            ST_NACK_TX, ST_NACK_RX, ST_SEC_DROP, ST_ACK_TX, ST_CPL_ERR), the
+                            expected RSN and both bases of every connection at rest, and the free
+                            descriptor count.
+==========================  ========================================================================
+
+Where the specification leaves the outcome free (section 10), the model keeps
+a set of allowed statuses per transaction. A reset of one end loses that end's
+transactions, which must then never complete, and lets the peer's open ones end
+with CPL_RETRY_EXC, CPL_CLOSED or, for pulls, CPL_TIMEOUT. A teardown lets the
+open transactions of the connection end with CPL_CLOSED, and a request
+accepted while it runs may also end with CPL_BAD_REQ.
+
+The model takes the following decisions where the specification leaves room.
+
+* A pull's payload beats are contiguous and carry one tag, so beats of two
+  pulls never interleave.
+* A target delivery is the transfer of its last beat, and the target timer is
+  taken to run from between the first valid beat and that transfer.
+* Read credit counts burst data not yet returned, released beat by beat.
+* The send time in a header lies between ``ts_i`` of the cycle the first beat
+  became valid and of the cycle it was taken.
+* The receive side's expected RSN (REG_QUERY1) is checked on ordered
+  connections only.
+
+3 Checks
+========
+
+3.1 Ports and wire
+------------------
+
+Every case runs the checks below.
+
+=============================================  ================================================  =========
+Check                                          Where                                             Section
+=============================================  ================================================  =========
+Payload stays stable while valid waits         Concurrent assertions, every stream both ways     4
+Keep contiguous, all-ones on inner beats       Assertions on TX, pull payload, target requests   4.3, 4.5
+At most one request accepted per cycle         Assertion on the two request streams              5.3
+AXI4 read: ID 0, INCR, size, alignment, no     Assertions and AXI4 slave                         4.4
+4 KB crossing, 64 bursts, READ_CREDIT_B
+No read of a buffer after its completion       Host memory slot state                            5.5
+record was presented or its release taken
+All valid, ready and irq outputs low during    Assertion against the internal reset, which       13.1
+reset                                          ends at the second edge after ``rst_ni`` rises
+No unknown control output out of reset         Assertions (four-state runs)                      13
+Headers: size by type and length, reserved     Wire monitor on every sent packet                 7
+fields zero, flags, handle width, NACK fields
+Send time within the first beat's cycles       Wire monitor                                      7.3
+Destination names an open connection with      Security-engine check in the wire monitor         6.1, 9.12
+the peer's generation
+No packet beyond either window                 Wire monitor: a new PSN is the next one and lies  6.2
+                                               below the sender's base (from ACKs it received)
+                                               plus the window, a resent PSN was sent before
+EACK bits only for sent PSNs inside the        Wire monitor                                      7.8
+window, data_ack implies data_rx
+Flow label constant within a packet            Network link                                      4.5
+=============================================  ================================================  =========
+
+3.2 Transactions
+----------------
+
+The scoreboard checks the invariants below.
+
+=================================================  ==================================================
+Invariant                                          Check
+=================================================  ==================================================
+Every transaction completes exactly once, with     Completion by tag, never twice, never after a
+data or an error                                   reset lost it, and none left open at the end
+Delivery content, count and order                  Section 2
+Pull payload content and completion after it       Section 2
+Exactly one release per accepted pull response     Release by handle, none left at the end
+The data window progresses while pull requests     No push accepted, sent or completed for
+are stalled                                        PROGRESS_LIMIT cycles (40,000 by default) while
+                                                   the pull stream is stalled and pushes wait is an
+                                                   error
+No descriptor leak                                 REG_STATUS free equals POOL at rest and after
+                                                   teardown
+No unexpected error event                          Only EVT_HOST_READ, one per aborted packet
+A hang                                             Cycle watchdog (MAX_CYCLES) in every case
+=================================================  ==================================================
+
+4 Running
+=========
+
+A case is a file of simulator arguments in ``dv/tests/cases`` (defines and
+plusargs, one per line), run on ``tb`` with seed 1. Cases start from a random
+register state in ``hrm_top`` unless listed in ``dv/tests/four_state.txt``. A
+case prints ``TEST PASSED`` and calls ``$finish``, or prints ``TEST FAILED:``
+with the first error and calls ``$fatal``. Assertion failures of the testbench
+count as errors. The case's flow is chosen by ``+TEST`` (``traffic``,
+``reset_first``, ``reset_alone``, ``reset_mid``, ``teardown_busy``,
+``perf_tput``, ``perf_hdr``, ``perf_rue``).
+
+The Verilator build for coverage uses the same file list:
+``verilator --binary --timing --assert --coverage-user -f dv/tb/tb.f -f CASE.args --top-module tb``.
+A case with a define needs a build of its own, and the cases without one share
+the default build.
+
+5 Cases
+=======
+
+5.1 Traffic and errors
+----------------------
+
+All cases below run on a lossless network with delay, jitter and stalls. Unless
+a case says otherwise, traffic runs in both directions, connections are
+ordered with probability one half, windows are the largest or random, payload
+lengths run from 0 to MTU - 64 with the edges weighted, and push addresses take
+every offset within a 4 KB page. The cases are listed below.
+
+==================  ================================================================================
+Case                Covers
+==================  ================================================================================
+smoke               A short mix on four connections.
+smoke_4state        The same from the four-state start, for X checks on the outputs.
+mix_unordered       Push and pull mix on unordered connections.
+mix_ordered         Push and pull mix on ordered connections: delivery and completion order.
+mix_seq_wrap        All sequence numbers start within 40 of the 24-bit wrap.
+mix_time_wrap       The low 32 bits of ``ts_i`` wrap during traffic at both ends.
+mix_lengths         Edge lengths (0, 1, a beat and either side of it, 4 KB, MTU - 64) at offsets
+                    through every byte of a beat and across 4 KB, pull responses longer or shorter
+                    than requested.
+bad_requests        CPL_BAD_REQ for a wrong generation, a closed connection and an overlong
+                    request, mixed with good traffic.
+rnr_push            TRSP_RNR on pushes: NACK_RNR, resend, delivery again with a new handle.
+rnr_pull            TRSP_RNR on pulls: local re-delivery with the same handle.
+rnr_mixed_ordered   RNR on pushes and pulls of ordered connections: ordered-RNR rule, parked
+                    pulls, expected RSN returning to the refused request.
+cie                 TRSP_CIE on pushes (NACK_CIE, filling RESYNC) and pulls (error PULL_DATA).
+host_read_err       SLVERR on push payload (CPL_HOST_ERR, fill) and on pull responses
+                    (CPL_REMOTE_ERR 0x01), on ordered connections too, and EVT_HOST_READ.
+pull_timeout        Target answers after REG_TXN_TIMEOUT: CPL_TIMEOUT, stale PULL_DATA acknowledged
+                    and discarded, window not pinned.
+tgt_timeout         Target answers after REG_TGT_TIMEOUT: CPL_REMOTE_ERR 0x02, stale answer,
+                    release at once.
+admit_refuse        Target request, pull payload, completion and release ready held low for long
+                    bursts: admission refusals (NACK_RNR, NACK_RESOURCE) and the reserve.
+nvme_target         Storage-target pattern: B's ULP holds its request ready low until its own pull
+                    from A completes.
+pull_stall          REG_PULL_CAP of 4 and slow pull answers: the pull stream stalls, pushes flow.
+backpressure        Ready low about half the time on every port, including AXI4, AXI4-Lite and
+                    both network directions.
+==================  ================================================================================
+
+5.2 Reset and teardown
+----------------------
+
+The reset and teardown cases are listed below.
+
+==================  ================================================================================
+Case                Covers
+==================  ================================================================================
+reset_first         Both ends, then A alone: a register read and write in the first cycle after the
+                    internal reset, a command during init (reason 1, EVT_CMD_ERR, irq), a push, a
+                    pull and a packet presented from that cycle (CPL_BAD_REQ, dropped as closed),
+                    readies low through init and high by NUM_CONN + 64 cycles, traffic afterwards.
+reset_alone         A is reset alone while B holds open connections, then teardown at B, SETUP at
+                    both with new generations, traffic again.
+reset_mid           A is reset alone with traffic in flight both ways: A's transactions never
+                    complete, B's end by timeout or retry limit with one EVT_RETRY_LIMIT per
+                    connection, releases still come once, then recovery as above.
+teardown_busy       Teardown at both ends with traffic in flight and pulls held by the target ULP,
+                    no descriptor left behind, reuse while old timer entries expire.
+==================  ================================================================================
+
+5.3 Parameter sweep
+-------------------
+
+Each sweep case changes one parameter of the sweep build and runs a traffic mix
+sized to stress it. They are listed below.
+
+==================  ==================  ==========================================================
+Case                Parameter           Traffic
+==================  ==================  ==========================================================
+sweep_conn          NUM_CONN 256        48 connections at random indices.
+sweep_pool          POOL 256            16 connections, back-to-back requests.
+sweep_data_win      DATA_WIN 256        Full windows, short pushes back to back.
+sweep_req_win       REQ_WIN 128         Full windows, mostly pulls back to back.
+sweep_dw256         DATA_W 256          Offsets through every byte of a beat.
+sweep_dw512         DATA_W 512          The same.
+sweep_dw1024        DATA_W 1,024        The same.
+sweep_mtu           MTU 9,216           Payloads up to 9,152 bytes over three 4 KB pages.
+sweep_mtu_min       MTU 128             Payloads up to 64 bytes, edge lengths.
+==================  ==================  ==========================================================
+
+6 Measurements
+==============
+
+Each measurement case prints a line starting ``MEASURED`` with its figure and
+target, and passes only when the target is met. They are listed below.
+
+================  ======  =============================================  ==================================
+Case              Build   Figure                                         Target
+================  ======  =============================================  ==================================
+perf_tput_large   Large   Push payload delivered at B between 10% and    380 Gb/s (95% of 400)
+                          90% of 4,096 pushes of 4 KB on 1,024
+                          connections, read latency 1,000 to 1,100
+                          cycles, no stalls
+perf_tput_small   Small   The same with 2,048 pushes                     95 Gb/s (95% of 100)
+perf_hdr_small    Small   Packets accepted per cycle on RX, 4,096        0.5, and every packet
+                          zero-length pushes back to back to all 1,024   delivered
+                          connections in random order, first and last
+                          sixteenth excluded
+perf_hdr_large    Large   The same on 1,024 of 16,384 connections at     0.5, and every packet
+                          random indices                                 delivered
+perf_rue          Sweep   Cycles from the last beat of the first ACK     100 cycles
+                          on A's RX to the first TX packet with the
+                          repathed flow label (REG_RUE_REPATH 1, delay
+                          targets 0, so that ACK's sample forces a
+                          decrease), and cycles from the target ULP's
+                          acceptance to the first beat of its ACK        64 cycles (section 6.3)
+================  ======  =============================================  ==================================
+
+When deliveries stop for 50,000 cycles before 90% of the pushes, the
+throughput cases print the figure over what was delivered and fail.
+
+The header-rate packets are written onto B's receive port by the testbench,
+which never resends, so an admission refusal shows as a packet never
+delivered. Since the target ULP holds its ready high, no refusal is allowed
+(section 9.6).
+
+The rate-update figure is taken at the ports, so it also contains the time
+from the scheduler's pick to the wire. It is an upper bound on the latency the
+specification states, and a pass is conclusive while a failure is not. To
+judge a failure, the case also prints the time from a push's acceptance to its
+first beat on TX on an idle connection, which contains the pick-to-wire time.
+Pushes are spaced five cycles apart so that a pick follows the result without a
+queue.
+
+In the simulator on two cores, perf_tput_large runs for about 3 minutes,
+perf_hdr_large for 40 seconds and the other measurement cases for 15 to 30
+seconds. The traffic cases take 15 seconds to 2 minutes, most of that while
+the RTL hangs, and the whole suite takes about 15 minutes with two cases at a
+time.
+
+7 Design-review coverage
+========================
+
+The rows of the Hermanus-RDMA design review map to cases as listed below.
+Rows that need a lossy network or an unsynchronized SETUP are not yet covered.
+
+=====  ==========================================  ================================================
+Row    Case                                        What is checked
+=====  ==========================================  ================================================
+DR-01  nvme_target, admit_refuse                   Pull data and ACKs flow while a target ULP holds
+                                                   its request stream, all transactions complete.
+DR-02  pull_timeout                                Stale pull data is acknowledged (bases at rest),
+                                                   later traffic completes.
+DR-03  cie, pull_timeout, all traffic cases        Free count equals POOL at rest, payload checks
+                                                   catch a reused descriptor. The spurious
+                                                   retransmission part is not yet covered.
+DR-04  host_read_err                               Ordered delivery skips the filled RSN, later
+                                                   requests complete.
+DR-05  Not yet covered                             Needs the unsynchronized SETUP case.
+DR-06  admit_refuse                                Refused pull requests complete with CPL_OK, no
+                                                   CPL_TIMEOUT on a lossless network.
+DR-07  perf_hdr_small, perf_hdr_large              Header rate with random connections.
+DR-08  Not yet covered                             Needs the loss cases.
+DR-09  perf_tput_large, perf_tput_small            Goodput at 1,000 cycles of read latency, burst
+                                                   and byte credit limits.
+DR-10  perf_rue                                    Rate-update result within 100 cycles.
+DR-11  Not yet covered                             Needs probes and backoff under loss.
+DR-12  teardown_busy                               Free count equals POOL after teardown with pulls
+                                                   held by the target ULP.
+DR-13  reset_alone, reset_mid                      New generations after reset, no stale match.
+SR-1   all pull cases, admit_refuse                Release after the payload reached the initiator,
+                                                   no read after release, buffer reuse changes data.
+SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
+SR-3   Not yet covered                             Needs the unsynchronized SETUP case.
+SR-4   pull_stall, every traffic case              Data window progresses while pulls stall.
+SR-5   teardown_busy                               No delivery or packet from an old generation.
+SR-6   cie                                         Concurrent CIE records, no CIE reported as
+                                                   success. A CIE'd push resent after a lost NACK
+                                                   is not yet covered.
+=====  ==========================================  ================================================
+
+8 Functional coverage
+=====================
+
+The covergroups are in ``hrm_tb_cov`` and are sampled by the models. Coverage
+closure must hit every bin below, over the whole suite.
+
+===============  ===============================================================================
+Group            Cover points and crosses
+===============  ===============================================================================
+cg_request       Kind, ordered, bad. Length: 0, below a beat, one beat, between, MTU - 64, over
+                 MTU - 64. Offset in the beat: 0, 1 to 3, middle, last byte. Push crossing a 4 KB
+                 boundary. Crosses kind by ordered and kind by length.
+cg_answer        Kind, ordered, status (ACCEPT, RNR, CIE), forced by the ordered-RNR rule. Crosses
+                 kind by status and kind by ordered by status.
+cg_cpl           Kind, ordered, every ``cpl_status_e`` value. Cross kind by status (push timeout
+                 and remote error and pull host error are unreachable and excluded).
+cg_packet        Every packet type, retx flag, window, ack_req. Cross type by retx.
+cg_nack          Every NACK kind.
+cg_backpressure  Valid waiting for ready on each of the eleven streams.
+cg_event         Ordered restart, push and pull delivered again, forced RNR, reset in traffic,
+                 reset idle, first access after reset, PSN window across the wrap, RSN wrap,
+                 EACK bitmap across the wrap, pull buffer reuse, storage-target hold, stale
+                 target answer, teardown with traffic open.
+cg_build         DATA_W 256, 512, 1,024. MTU smallest, middle, largest. NUM_CONN smallest,
+                 middle, largest.
+===============  ===============================================================================
+
+NACK_OOS, NACK_UNSYNC, the RTO and probe packets and the EACK bins are reached
+only by the loss and resynchronization cases, which are not yet written.
+
+9 Status
+========
+
+Every define set of the cases builds in Verilator, and every case compiles and
+runs in the simulator. Against the RTL of the integration in progress every
+case fails, most of them on register-block deviations (AXI4-Lite ready during
+reset, the init bound, REG_STATUS and REG_CMD_STATUS fields), and several on
+hangs of features not yet built. The known-issues list tracks them.

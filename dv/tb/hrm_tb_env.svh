@@ -1,0 +1,534 @@
+// =============================================================================
+// hrm_tb_env.svh : environment, bring-up and end-of-phase checks
+// =============================================================================
+
+class hrm_tb_env;
+  virtual hrm_tb_if vif[2];
+  hrm_tb_hostmem    mem[2];
+  hrm_tb_axi_slave  axi[2];
+  hrm_tb_regs       regs[2];
+  hrm_tb_ini_ulp    ini[2];
+  hrm_tb_tgt_ulp    tgt[2];
+  hrm_tb_net        net[2];
+  hrm_tb_wire_mon   mon;
+  hrm_tb_model      model;
+  hrm_tb_cov        cov;
+
+  // case profile
+  string            test;
+  int unsigned      conns;
+  int unsigned      txns;
+  int unsigned      dir;
+  int unsigned      ordered_pct;
+  int unsigned      seq_wrap;
+  int unsigned      win_mode;
+  int unsigned      progress_limit;
+  int unsigned      query_max;
+  bit               check_stats;
+
+  // reset and init observation
+  longint unsigned  released_at[2];
+  longint unsigned  ready_rise[2][4];
+  longint unsigned  busy_seen_at[2];
+
+  hrm_tb_pair       pairs[$];
+  longint unsigned  events_seen[2];
+  int unsigned      used_conn[2][int unsigned];
+
+  function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
+    vif[0] = a;
+    vif[1] = b;
+    cov    = new();
+    for (int unsigned e = 0; e < 2; e++) mem[e] = new(e);
+    model  = new(mem[0], mem[1], cov);
+    mon    = new(model, cov);
+    for (int unsigned e = 0; e < 2; e++) begin
+      axi[e]  = new(vif[e], mem[e], cov, e);
+      regs[e] = new(vif[e], e);
+      ini[e]  = new(vif[e], e, model, mem[e], cov);
+      tgt[e]  = new(vif[e], e, model, mem[e], cov, ini[e]);
+    end
+    net[0] = new(vif[0], vif[1], 0, mon, cov);
+    net[1] = new(vif[1], vif[0], 1, mon, cov);
+
+    test           = hrm_tb_knob::get_str("TEST", "traffic");
+    conns          = hrm_tb_knob::get("CONNS", 8);
+    txns           = hrm_tb_knob::get("TXNS", 200);
+    dir            = hrm_tb_knob::get("DIR", 0);
+    ordered_pct    = hrm_tb_knob::get("ORDERED_PCT", 50);
+    seq_wrap       = hrm_tb_knob::get("SEQ_WRAP", 0);
+    win_mode       = hrm_tb_knob::get("WIN_MODE", 1);
+    progress_limit = hrm_tb_knob::get("PROGRESS_LIMIT", 40000);
+    query_max      = hrm_tb_knob::get("QUERY_MAX", 1 << 30);
+    check_stats    = hrm_tb_knob::get("CHECK_STATS", 1);
+    if (conns > hrm_tb_base_pkg::NUM_CONN) conns = hrm_tb_base_pkg::NUM_CONN;
+  endfunction
+
+  // ===========================================================================
+  // Background processes
+  // ===========================================================================
+
+  function void idle_signals();
+    for (int unsigned e = 0; e < 2; e++) begin
+      vif[e].rst_n <= 1'b0;
+      regs[e].idle_signals();
+      ini[e].idle_signals();
+      tgt[e].idle_signals();
+      net[e].idle_signals();
+    end
+  endfunction
+
+  task start();
+    for (int unsigned e = 0; e < 2; e++) begin
+      automatic int unsigned k = e;
+      fork
+        axi[k].run();
+        ini[k].run();
+        tgt[k].run();
+        net[k].run();
+        watch_ready(k);
+        watch_progress(k);
+      join_none
+    end
+  endtask
+
+  // First cycle each ready rises after reset
+  task watch_ready(int unsigned e);
+    forever begin
+      @(posedge vif[e].clk);
+      if (vif[e].in_reset) begin
+        for (int unsigned k = 0; k < 4; k++) ready_rise[e][k] = 0;
+        continue;
+      end
+      if (ready_rise[e][0] == 0 && vif[e].ini_push_ready) ready_rise[e][0] = vif[e].cycle;
+      if (ready_rise[e][1] == 0 && vif[e].ini_pull_ready) ready_rise[e][1] = vif[e].cycle;
+      if (ready_rise[e][2] == 0 && vif[e].tgt_rsp_ready)  ready_rise[e][2] = vif[e].cycle;
+      if (ready_rise[e][3] == 0 && vif[e].rx_tready)      ready_rise[e][3] = vif[e].cycle;
+    end
+  endtask
+
+  // Pushes must keep moving while pulls wait at the port
+  task watch_progress(int unsigned e);
+    longint unsigned stalled = 0;
+    longint unsigned last_data = 0;
+    int unsigned last_push = 0;
+    forever begin
+      @(posedge vif[e].clk);
+      if (vif[e].in_reset) begin
+        stalled = 0;
+        continue;
+      end
+      if (mon.new_data[e] != last_data || model.open_push[e] != last_push ||
+          !(vif[e].ini_pull_valid && !vif[e].ini_pull_ready) ||
+          (model.open_push[e] == 0 && ini[e].push_plan.size() == 0 && !vif[e].ini_push_valid)) begin
+        stalled = 0;
+      end else begin
+        stalled++;
+      end
+      last_data = mon.new_data[e];
+      last_push = model.open_push[e];
+      if (stalled == progress_limit) begin
+        hrm_tb_log::error($sformatf("end %0d: no push progress for %0d cycles while pulls stall",
+                                    e, progress_limit));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Reset and init
+  // ===========================================================================
+
+  task reset_end(int unsigned e, int unsigned cycles = 12);
+    vif[e].rst_n <= 1'b0;
+    @(posedge vif[e].clk);
+    model.on_reset(e);
+    ini[e].drop_plans();
+    mon.clear_counts(e);
+    events_seen[e] = 0;
+    model.cpl_err[e] = 0;
+    repeat (cycles) @(posedge vif[e].clk);
+    vif[e].rst_n <= 1'b1;
+    repeat (2) @(posedge vif[e].clk);
+    released_at[e] = vif[e].cycle;
+  endtask
+
+  task wait_init(int unsigned e);
+    bit [31:0] status;
+    longint unsigned first_ready;
+    busy_seen_at[e] = 0;
+    forever begin
+      longint unsigned asked = vif[e].cycle;
+      regs[e].read(hrm_pkg::REG_STATUS, status);
+      if (!status[0]) break;
+      busy_seen_at[e] = asked;
+      if (vif[e].cycle > released_at[e] + 4 * hrm_tb_base_pkg::INIT_BOUND + 1000) begin
+        hrm_tb_log::error($sformatf("end %0d: init sweep never ended", e));
+        return;
+      end
+    end
+    if (vif[e].cycle > released_at[e] + hrm_tb_base_pkg::INIT_BOUND + 16) begin
+      hrm_tb_log::error($sformatf("end %0d: init sweep read as busy until %0d cycles after reset",
+                                  e, vif[e].cycle - released_at[e]));
+    end
+
+    // ports hold ready low through init and raise it by the init bound
+    repeat (4) @(posedge vif[e].clk);
+    for (int unsigned k = 0; k < 4; k++) begin
+      string port_name[4] = '{"ini_push_ready", "ini_pull_ready", "tgt_rsp_ready", "rx_tready"};
+      if (ready_rise[e][k] == 0 ||
+          ready_rise[e][k] > released_at[e] + hrm_tb_base_pkg::INIT_BOUND + 2) begin
+        hrm_tb_log::error($sformatf("end %0d: %s not high by the init bound", e, port_name[k]));
+      end else if (ready_rise[e][k] <= busy_seen_at[e]) begin
+        hrm_tb_log::error($sformatf("end %0d: %s high while init was busy", e, port_name[k]));
+      end
+    end
+  endtask
+
+  task check_reset_values(int unsigned e, bit after_command = 1'b0);
+    bit [31:0] build, data;
+    build = $clog2(hrm_tb_base_pkg::NUM_CONN) | ($clog2(hrm_tb_base_pkg::POOL) << 4) |
+            ($clog2(hrm_tb_base_pkg::DATA_WIN) << 8) | ($clog2(hrm_tb_base_pkg::REQ_WIN) << 12) |
+            ((hrm_tb_base_pkg::DATA_W == 1024 ? 2 : hrm_tb_base_pkg::DATA_W == 512 ? 1 : 0) << 16) |
+            (hrm_tb_base_pkg::MTU << 18);
+    regs[e].expect_read(hrm_pkg::REG_ID, hrm_pkg::HRM_ID_VALUE);
+    regs[e].expect_read(hrm_pkg::REG_BUILD, build);
+    regs[e].expect_read(hrm_pkg::REG_CTRL, 32'h1);
+    regs[e].expect_read(hrm_pkg::REG_STATUS, (hrm_tb_base_pkg::POOL << 16) |
+                        (hrm_tb_base_pkg::TGT_SLOTS << 4));
+    regs[e].expect_read(hrm_pkg::REG_IRQ_STATUS, 0);
+    regs[e].expect_read(hrm_pkg::REG_IRQ_ENABLE, 0);
+    regs[e].expect_read(hrm_pkg::REG_TIMER, 6);
+    regs[e].expect_read(hrm_pkg::REG_ACK_THR, 8);
+    regs[e].expect_read(hrm_pkg::REG_ACK_DELAY, 2000);
+    regs[e].expect_read(hrm_pkg::REG_OOS_IVL, 8000);
+    regs[e].expect_read(hrm_pkg::REG_NACK_IVL, 2000);
+    regs[e].expect_read(hrm_pkg::REG_RNR_MIN, 1000);
+    regs[e].expect_read(hrm_pkg::REG_RTO_MIN, 20000);
+    regs[e].expect_read(hrm_pkg::REG_RTO_MAX, 1000000);
+    regs[e].expect_read(hrm_pkg::REG_TLP, 10000);
+    regs[e].expect_read(hrm_pkg::REG_REORDER, 2000);
+    regs[e].expect_read(hrm_pkg::REG_TXN_TIMEOUT, 1000000);
+    regs[e].expect_read(hrm_pkg::REG_TGT_TIMEOUT, 1000000);
+    regs[e].expect_read(hrm_pkg::REG_RETRY_LIMIT, 8);
+    regs[e].expect_read(hrm_pkg::REG_RESERVE, 0);
+    regs[e].expect_read(hrm_pkg::REG_PULL_CAP, 0);
+    regs[e].expect_read(hrm_pkg::REG_MTU_TIME, 0);
+    regs[e].expect_read(hrm_pkg::REG_RUE_FABRIC, 5000);
+    regs[e].expect_read(hrm_pkg::REG_RUE_HOST, 2000);
+    regs[e].expect_read(hrm_pkg::REG_RUE_AI, 32'h0100);
+    regs[e].expect_read(hrm_pkg::REG_RUE_BETA, 32'h0010);
+    regs[e].expect_read(hrm_pkg::REG_RUE_MD_MAX, 32'h8000);
+    regs[e].expect_read(hrm_pkg::REG_RUE_CWND_MIN, 32'h10);
+    regs[e].expect_read(hrm_pkg::REG_RUE_CWND_MAX, 32'h100000);
+    regs[e].expect_read(hrm_pkg::REG_RUE_REPATH, 4);
+    for (int unsigned k = 0; k < 10; k++) regs[e].expect_read(hrm_pkg::REG_CMD_ARG0 + 16'(4 * k), 0);
+    regs[e].expect_read(hrm_pkg::REG_CMD, 0);
+    if (!after_command) regs[e].expect_read(hrm_pkg::REG_CMD_STATUS, 0);
+    for (int unsigned k = 0; k < 4; k++) regs[e].expect_read(hrm_pkg::REG_QUERY0 + 16'(4 * k), 0);
+    regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
+    regs[e].expect_read(hrm_pkg::REG_EVT_DATA, 0);
+
+    // unmapped words answer SLVERR and read as zero
+    regs[e].read(16'h0060, data, 1'b1);
+    if (data != 0) hrm_tb_log::error($sformatf("end %0d: unmapped word reads %h", e, data));
+    regs[e].write(16'h0060, 32'hFFFF_FFFF, 1'b1);
+    regs[e].read(16'h0480, data, 1'b1);
+
+    // read-only words ignore writes, byte strobes apply
+    regs[e].write(hrm_pkg::REG_ID, 32'h0);
+    regs[e].expect_read(hrm_pkg::REG_ID, hrm_pkg::HRM_ID_VALUE);
+    regs[e].write(hrm_pkg::REG_ACK_DELAY, 32'h1234_5678, 1'b0, 4'b0010);
+    regs[e].expect_read(hrm_pkg::REG_ACK_DELAY, (2000 & 32'hFFFF_00FF) | 32'h0000_5600);
+    regs[e].write(hrm_pkg::REG_ACK_DELAY, 2000);
+  endtask
+
+  // Registers a case sets by plusarg, written at every end after init
+  task configure(int unsigned e);
+    string names[$];
+    bit [15:0] addrs[$];
+    names = '{"REG_CTRL", "REG_IRQ_ENABLE", "REG_TIMER", "REG_ACK_THR", "REG_ACK_DELAY",
+              "REG_OOS_IVL", "REG_NACK_IVL", "REG_RNR_MIN", "REG_RTO_MIN", "REG_RTO_MAX",
+              "REG_TLP", "REG_REORDER", "REG_TXN_TIMEOUT", "REG_TGT_TIMEOUT",
+              "REG_RETRY_LIMIT", "REG_RESERVE", "REG_PULL_CAP", "REG_MTU_TIME",
+              "REG_RUE_FABRIC", "REG_RUE_HOST", "REG_RUE_AI", "REG_RUE_BETA", "REG_RUE_MD_MAX",
+              "REG_RUE_CWND_MIN", "REG_RUE_CWND_MAX", "REG_RUE_REPATH"};
+    addrs = '{hrm_pkg::REG_CTRL, hrm_pkg::REG_IRQ_ENABLE, hrm_pkg::REG_TIMER,
+              hrm_pkg::REG_ACK_THR, hrm_pkg::REG_ACK_DELAY, hrm_pkg::REG_OOS_IVL,
+              hrm_pkg::REG_NACK_IVL, hrm_pkg::REG_RNR_MIN, hrm_pkg::REG_RTO_MIN,
+              hrm_pkg::REG_RTO_MAX, hrm_pkg::REG_TLP, hrm_pkg::REG_REORDER,
+              hrm_pkg::REG_TXN_TIMEOUT, hrm_pkg::REG_TGT_TIMEOUT, hrm_pkg::REG_RETRY_LIMIT,
+              hrm_pkg::REG_RESERVE, hrm_pkg::REG_PULL_CAP, hrm_pkg::REG_MTU_TIME,
+              hrm_pkg::REG_RUE_FABRIC, hrm_pkg::REG_RUE_HOST, hrm_pkg::REG_RUE_AI,
+              hrm_pkg::REG_RUE_BETA, hrm_pkg::REG_RUE_MD_MAX, hrm_pkg::REG_RUE_CWND_MIN,
+              hrm_pkg::REG_RUE_CWND_MAX, hrm_pkg::REG_RUE_REPATH};
+    foreach (names[k]) begin
+      longint unsigned value;
+      if ($value$plusargs({names[k], "=%d"}, value)) begin
+        regs[e].write(addrs[k], 32'(value));
+        regs[e].expect_read(addrs[k], 32'(value));
+      end
+    end
+    model.txn_timeout_ns = hrm_tb_knob::get("REG_TXN_TIMEOUT", 1000000);
+    model.tgt_timeout_ns = hrm_tb_knob::get("REG_TGT_TIMEOUT", 1000000);
+    model.tick_shift     = hrm_tb_knob::get("REG_TIMER", 6);
+  endtask
+
+  task bring_up();
+    fork
+      begin reset_end(0); end
+      begin reset_end(1); end
+    join
+    fork
+      begin wait_init(0); check_reset_values(0); configure(0); end
+      begin wait_init(1); check_reset_values(1); configure(1); end
+    join
+  endtask
+
+  // ===========================================================================
+  // Connections
+  // ===========================================================================
+
+  function int unsigned pick_conn(int unsigned e);
+    int unsigned c;
+    bit seq = hrm_tb_knob::get("CONN_SEQ", 0);
+    do begin
+      c = seq ? used_conn[e].num() : rnd(0, hrm_tb_base_pkg::NUM_CONN - 1);
+    end while (used_conn[e].exists(c));
+    used_conn[e][c] = 1;
+    return c;
+  endfunction
+
+  function int unsigned pick_seq();
+    if (seq_wrap) return (24'hFF_FFFF - rnd(0, 40)) & 24'hFF_FFFF;
+    return $urandom & 24'hFF_FFFF;
+  endfunction
+
+  function void fresh_numbers(hrm_tb_pair p);
+    for (int unsigned e = 0; e < 2; e++) begin
+      p.gen[e]         = (p.gen[e] + rnd(1, 100)) & 8'hFF;
+      p.tx_rsn[e]      = pick_seq();
+      p.tx_req_psn[e]  = pick_seq();
+      p.tx_data_psn[e] = pick_seq();
+      p.flow_label[e]  = $urandom & 20'hF_FFFF;
+      p.weight[e]      = rnd(0, 15);
+    end
+    p.restart();
+    mon.start_pair(p);
+  endfunction
+
+  function void make_pairs(int unsigned count);
+    for (int unsigned k = 0; k < count; k++) begin
+      hrm_tb_pair p = new();
+      p.conn[0]  = pick_conn(0);
+      p.conn[1]  = pick_conn(1);
+      p.gen[0]   = rnd(0, 255);
+      p.gen[1]   = rnd(0, 255);
+      p.ordered  = chance(ordered_pct);
+      p.data_win = hrm_tb_base_pkg::DATA_WIN;
+      p.req_win  = hrm_tb_base_pkg::REQ_WIN;
+      if (win_mode == 1 && chance(50)) p.data_win = rnd(1, hrm_tb_base_pkg::DATA_WIN);
+      if (win_mode == 1 && chance(50)) p.req_win = rnd(1, hrm_tb_base_pkg::REQ_WIN);
+      model.add_pair(p);
+      fresh_numbers(p);
+      pairs.push_back(p);
+    end
+  endfunction
+
+  task setup_end(int unsigned e);
+    foreach (pairs[k]) begin
+      regs[e].setup(pairs[k], e);
+      pairs[k].open[e] = 1'b1;
+    end
+  endtask
+
+  task setup_all();
+    fork
+      setup_end(0);
+      setup_end(1);
+    join
+    for (int unsigned e = 0; e < 2; e++) begin
+      ini[e].active.delete();
+      foreach (pairs[k]) ini[e].active.push_back(pairs[k]);
+    end
+  endtask
+
+  task teardown_end(int unsigned e, int unsigned limit);
+    foreach (pairs[k]) begin
+      if (k >= limit) break;
+      model.on_teardown(e, pairs[k]);
+      pairs[k].closing[e] = 1'b1;
+      regs[e].teardown(pairs[k].conn[e]);
+      pairs[k].closing[e]   = 1'b0;
+      pairs[k].open[e]      = 1'b0;
+      pairs[k].closed_at[e] = vif[e].cycle;
+    end
+  endtask
+
+  task renew_pairs();
+    foreach (pairs[k]) begin
+      pairs[k].epoch++;
+      fresh_numbers(pairs[k]);
+    end
+    setup_all();
+  endtask
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  task traffic(int unsigned count);
+    if (dir != 2) ini[0].plan(count);
+    if (dir != 1) ini[1].plan(count);
+    wait_done();
+  endtask
+
+  task wait_done();
+    while (ini[0].pending() + ini[1].pending() > 0 || !model.idle() ||
+           tgt[0].pending() + tgt[1].pending() > 0) begin
+      @(posedge vif[0].clk);
+    end
+  endtask
+
+  task quiesce();
+    longint unsigned quiet = hrm_tb_knob::get("QUIET_CYCLES", 6000);
+    do @(posedge vif[0].clk);
+    while (vif[0].cycle - mon.last_activity < quiet || net[0].in_flight() + net[1].in_flight() > 0);
+  endtask
+
+  // ===========================================================================
+  // End-of-phase checks
+  // ===========================================================================
+
+  task check_queries(int unsigned e);
+    int unsigned peer = 1 - e;
+    foreach (pairs[k]) begin
+      bit [31:0] q[4];
+      hrm_tb_pair p = pairs[k];
+      string where;
+      if (k >= query_max) break;
+      where = $sformatf("end %0d conn %0d", e, p.conn[e]);
+      regs[e].query(p.conn[e], q);
+      if (q[0][1:0] != hrm_pkg::CONN_OPEN || q[0][3:2] != hrm_pkg::CONN_OPEN) begin
+        hrm_tb_log::error($sformatf("%s: states %0d/%0d, both should be open", where, q[0][1:0],
+                                    q[0][3:2]));
+      end
+      if (q[0][4] != p.ordered || q[0][15:8] != p.gen[e]) begin
+        hrm_tb_log::error($sformatf("%s: query0 %h, ordered %0d gen %0d", where, q[0], p.ordered,
+                                    p.gen[e]));
+      end
+      if (!q[0][5] || !q[0][6]) begin
+        hrm_tb_log::error($sformatf("%s: not idle after the traffic drained (query0 %h)", where,
+                                    q[0]));
+      end
+      if (p.ordered && q[1][23:0] != p.next_rsn[peer]) begin
+        hrm_tb_log::error($sformatf("%s: expected RSN %06h, peer issued up to %06h", where,
+                                    q[1][23:0], p.next_rsn[peer]));
+      end
+      if (q[2][23:0] != mon.next_psn[peer][p.id][1]) begin
+        hrm_tb_log::error($sformatf("%s: request base %06h, peer sent up to %06h", where,
+                                    q[2][23:0], mon.next_psn[peer][p.id][1]));
+      end
+      if (q[3][23:0] != mon.next_psn[peer][p.id][0]) begin
+        hrm_tb_log::error($sformatf("%s: data base %06h, peer sent up to %06h", where,
+                                    q[3][23:0], mon.next_psn[peer][p.id][0]));
+      end
+    end
+  endtask
+
+  task check_stats_end(int unsigned e);
+    int unsigned     ids[8];
+    longint unsigned want[8];
+    string           names[8];
+    ids   = '{0, 1, 2, 5, 6, 10, 12, 13};
+    names = '{"ST_TX_PKTS", "ST_RX_PKTS", "ST_RETX", "ST_NACK_TX", "ST_NACK_RX", "ST_SEC_DROP",
+              "ST_ACK_TX", "ST_CPL_ERR"};
+    want  = '{mon.tx_pkts[e], mon.rx_pkts[e], mon.retx[e], mon.nack_tx[e], mon.nack_rx[e],
+              mon.sec_drop[e], mon.ack_tx[e], model.cpl_err[e]};
+    foreach (ids[k]) begin
+      longint unsigned value;
+      regs[e].read_stat(ids[k], value);
+      if (value != want[k]) begin
+        hrm_tb_log::error($sformatf("end %0d: %s is %0d, the ports show %0d", e, names[k], value,
+                                    want[k]));
+      end
+    end
+  endtask
+
+  task check_free(int unsigned e);
+    bit [31:0] status;
+    regs[e].read(hrm_pkg::REG_STATUS, status);
+    if (status[28:16] != hrm_tb_base_pkg::POOL) begin
+      hrm_tb_log::error($sformatf("end %0d: %0d descriptors free of %0d at rest", e, status[28:16],
+                                  hrm_tb_base_pkg::POOL));
+    end
+  endtask
+
+  // Pops every queued event, returns them
+  task drain_events(int unsigned e, output bit [31:0] events[$]);
+    bit [31:0] count, data;
+    events.delete();
+    regs[e].read(hrm_pkg::REG_EVT_COUNT, count);
+    for (int unsigned k = 0; k < count[6:0]; k++) begin
+      regs[e].read(hrm_pkg::REG_EVT_DATA, data);
+      events.push_back(data);
+    end
+    regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
+  endtask
+
+  // Host-read errors are the only events of a healthy run, one per aborted packet
+  task expect_no_events(int unsigned e, bit allow_stale_gen = 1'b0);
+    bit [31:0] events[$];
+    int unsigned host_read = 0;
+    drain_events(e, events);
+    foreach (events[k]) begin
+      if (events[k][31:28] == hrm_pkg::EVT_HOST_READ) begin
+        host_read++;
+      end else if (!(allow_stale_gen && events[k][31:28] == hrm_pkg::EVT_STALE_GEN)) begin
+        hrm_tb_log::error($sformatf("end %0d: unexpected event %h (kind %0d conn %0d info %h)", e,
+                                    events[k], events[k][31:28], events[k][27:14],
+                                    events[k][13:0]));
+      end
+    end
+    if (host_read != mon.aborted[e] - events_seen[e] && mon.aborted[e] - events_seen[e] < 64) begin
+      hrm_tb_log::error($sformatf("end %0d: %0d host-read events for %0d aborted packets", e,
+                                  host_read, mon.aborted[e] - events_seen[e]));
+    end
+    events_seen[e] = mon.aborted[e];
+  endtask
+
+  task phase_checks(bit teardown);
+    model.final_check();
+    fork
+      begin
+        check_queries(0);
+        if (check_stats) check_stats_end(0);
+        check_free(0);
+        expect_no_events(0);
+      end
+      begin
+        check_queries(1);
+        if (check_stats) check_stats_end(1);
+        check_free(1);
+        expect_no_events(1);
+      end
+    join
+    if (!teardown) return;
+    fork
+      teardown_end(0, query_max);
+      teardown_end(1, query_max);
+    join
+    for (int unsigned e = 0; e < 2; e++) begin
+      foreach (pairs[k]) begin
+        bit [31:0] q[4];
+        if (k >= query_max || k >= 8) break;
+        regs[e].query(pairs[k].conn[e], q);
+        if (q[0][3:0] != 0 || q[0][15:8] != ((pairs[k].gen[e] + 1) & 8'hFF)) begin
+          hrm_tb_log::error($sformatf("end %0d conn %0d: after teardown query0 %h", e,
+                                      pairs[k].conn[e], q[0]));
+        end
+      end
+      check_free(e);
+    end
+  endtask
+
+endclass

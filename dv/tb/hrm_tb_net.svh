@@ -1,0 +1,505 @@
+// =============================================================================
+// hrm_tb_net.svh : network link, security engine and wire monitor
+// =============================================================================
+
+// =============================================================================
+// Wire monitor
+// =============================================================================
+
+// Follows the windows of every sender from the packets it sends and the
+// acknowledgments it receives, and checks each header against the format.
+class hrm_tb_wire_mon;
+  hrm_tb_model     model;
+  hrm_tb_cov       cov;
+  bit              enabled;
+
+  // per sender end, pair and window
+  int unsigned     next_psn[2][int unsigned][2];
+  int unsigned     una[2][int unsigned][2];
+
+  // counts per end, for the statistics checks
+  longint unsigned tx_pkts[2];
+  longint unsigned rx_pkts[2];
+  longint unsigned retx[2];
+  longint unsigned nack_tx[2];
+  longint unsigned nack_rx[2];
+  longint unsigned ack_tx[2];
+  longint unsigned sec_drop[2];
+  longint unsigned aborted[2];
+  longint unsigned new_data[2];
+  longint unsigned last_activity;
+
+  // rate-update and ACK timing
+  bit              watch_on[2];
+  int unsigned     watch_label[2];
+  longint unsigned label_change_at[2];
+  int unsigned     label_new[2];
+  longint unsigned ack_tx_first[2][$];
+  longint unsigned ack_rx_last[2][$];
+
+  function new(hrm_tb_model model, hrm_tb_cov cov);
+    this.model   = model;
+    this.cov     = cov;
+    this.enabled = 1'b1;
+  endfunction
+
+  function void start_pair(hrm_tb_pair p);
+    for (int unsigned e = 0; e < 2; e++) begin
+      next_psn[e][p.id][0] = p.tx_data_psn[e];
+      next_psn[e][p.id][1] = p.tx_req_psn[e];
+      una[e][p.id][0]      = p.tx_data_psn[e];
+      una[e][p.id][1]      = p.tx_req_psn[e];
+    end
+  endfunction
+
+  // ===========================================================================
+  // Header format
+  // ===========================================================================
+
+  function void reserved(hrm_tb_pkt pk, string where, int unsigned offsets[$]);
+    foreach (offsets[k]) begin
+      if (offsets[k] < pk.b.size() && pk.b[offsets[k]] != 0) begin
+        hrm_tb_log::error($sformatf("%s: reserved byte %0d is %02h", where, offsets[k],
+                                    pk.b[offsets[k]]));
+        return;
+      end
+    end
+  endfunction
+
+  function void check_format(hrm_tb_pkt pk, string where);
+    int unsigned t = pk.ptype();
+    if (pk.expected_size() == 0) begin
+      hrm_tb_log::error($sformatf("%s: unknown packet type", where));
+      return;
+    end
+    if (pk.b.size() != pk.expected_size()) begin
+      hrm_tb_log::error($sformatf("%s: %0d bytes, type and length give %0d", where, pk.b.size(),
+                                  pk.expected_size()));
+    end
+    if (pk.flags() & 8'h03) hrm_tb_log::error($sformatf("%s: reserved flags set", where));
+    case (t)
+      8'h01, 8'h02, 8'h03: begin
+        reserved(pk, where, '{8, 12, 30, 31, 48, 49, 50, 51, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61,
+                              62, 63});
+        if (t != 8'h03 && pk.field(24, 4) >> hrm_pkg::DESC_W != 0) begin
+          hrm_tb_log::error($sformatf("%s: handle %h wider than a descriptor", where,
+                                      pk.field(24, 4)));
+        end
+        if (!(t == 8'h03 && pk.f_error()) && (pk.kind() != 0 || pk.code() != 0)) begin
+          hrm_tb_log::error($sformatf("%s: kind or code set outside an error PULL_DATA", where));
+        end
+        if (pk.f_error() && (t != 8'h03 || pk.plen() != 0)) begin
+          hrm_tb_log::error($sformatf("%s: error flag on a packet with payload", where));
+        end
+        if (pk.f_full()) hrm_tb_log::error($sformatf("%s: full_resync flag on data", where));
+        if (pk.f_window() != (t == 8'h02)) begin
+          hrm_tb_log::error($sformatf("%s: window flag %0d", where, pk.f_window()));
+        end
+      end
+      8'h04: begin
+        reserved(pk, where, '{6, 7, 8, 12, 24, 28, 29, 30, 31});
+        if (!pk.f_full()) reserved(pk, where, '{25, 26, 27});
+      end
+      8'h05, 8'h06: begin
+        reserved(pk, where, '{6, 7, 8, 12, 24});
+        if (t == 8'h06 && !pk.zero(72, 24)) begin
+          hrm_tb_log::error($sformatf("%s: reserved byte %0d not zero", where, pk.nonzero(72, 24)));
+        end
+        if (pk.flags() & 8'hF7) hrm_tb_log::error($sformatf("%s: ACK flags other than window", where));
+      end
+      8'h07: begin
+        reserved(pk, where, '{8, 12, 20, 21, 22, 23, 28, 29, 30, 31});
+        if (pk.flags() & 8'hF7) hrm_tb_log::error($sformatf("%s: NACK flags other than window", where));
+        if (!(pk.kind() inside {[1 : 5]})) begin
+          hrm_tb_log::error($sformatf("%s: NACK kind %0d", where, pk.kind()));
+        end
+        if (pk.kind() != 2 && pk.code() != 0) hrm_tb_log::error($sformatf("%s: NACK code set", where));
+        if (!(pk.kind() inside {1, 4}) && pk.field(16, 4) != 0) begin
+          hrm_tb_log::error($sformatf("%s: retry_ns set on NACK kind %0d", where, pk.kind()));
+        end
+      end
+      default: ;
+    endcase
+
+    // send time: fixed while the first beat waits, so between first valid and transfer
+    if (t inside {8'h01, 8'h02, 8'h03, 8'h04}) begin
+      longint unsigned t1 = pk.field(16, 8);
+      if (t1 < pk.ts_valid - 4 || t1 > pk.ts_first) begin
+        hrm_tb_log::error($sformatf("%s: send time %0d outside [%0d, %0d]", where, t1,
+                                    pk.ts_valid, pk.ts_first));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sent packets
+  // ===========================================================================
+
+  function void on_tx(hrm_tb_pkt pk);
+    int unsigned s = pk.src;
+    int unsigned d = 1 - s;
+    hrm_tb_pair  p;
+    string where;
+    int w;
+
+    tx_pkts[s]++;
+    last_activity = pk.t_last;
+    if (pk.f_retx()) retx[s]++;
+    if (pk.ptype() == 8'h07) nack_tx[s]++;
+    if (pk.is_ack()) begin
+      ack_tx[s]++;
+      ack_tx_first[s].push_back(pk.t_first);
+    end
+    if (watch_on[s] && label_change_at[s] == 0 && pk.flow_label != watch_label[s]) begin
+      label_change_at[s] = pk.t_first;
+      label_new[s]       = pk.flow_label;
+    end
+    if (pk.abort) aborted[s]++;
+    if (!enabled) return;
+    cov.sample_packet(pk);
+
+    where = $sformatf("end %0d sent %s", s, pk.describe());
+    check_format(pk, where);
+
+    // cleartext connection ID, as the security engine sees it
+    if (pk.dst_index() >= hrm_tb_base_pkg::NUM_CONN || !model.pair_of[d].exists(pk.dst_index())) begin
+      hrm_tb_log::error($sformatf("%s: destination names no connection of the peer", where));
+      return;
+    end
+    p = model.pairs[model.pair_of[d][pk.dst_index()]];
+    if (!p.open[s]) begin
+      hrm_tb_log::error($sformatf("%s: sent on a connection that is not open", where));
+      return;
+    end
+    if (pk.dst_gen() != p.gen[d]) begin
+      hrm_tb_log::error($sformatf("%s: generation %0d, peer's is %0d", where, pk.dst_gen(),
+                                  p.gen[d]));
+    end
+
+    if (pk.is_data_pkt() && pk.f_ordered() != p.ordered) begin
+      hrm_tb_log::error($sformatf("%s: ordered flag %0d", where, pk.f_ordered()));
+    end
+
+    w = pk.win();
+    if (w >= 0) check_window(s, p, pk, w, where);
+    if (pk.is_ack()) check_ack(s, p, pk, where);
+  endfunction
+
+  function void check_window(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    int unsigned psn  = pk.psn();
+    int unsigned next = next_psn[s][p.id][w];
+    int unsigned base = una[s][p.id][w];
+    int unsigned size = (w == 0) ? p.data_win : p.req_win;
+    bit reuse;
+
+    // fills, resends, and an error PULL_DATA in place of an aborted one keep their PSN
+    reuse = pk.f_retx() || pk.ptype() == 8'h04 ||
+            (pk.ptype() == 8'h03 && pk.f_error() && seq_before(psn, next));
+    if (!reuse) begin
+      if (psn != next) begin
+        hrm_tb_log::error($sformatf("%s: new packet with psn %06h, next is %06h", where, psn, next));
+      end
+      if (seq_diff(psn, base) >= size) begin
+        hrm_tb_log::error($sformatf("%s: psn %06h beyond window %0d at base %06h", where, psn,
+                                    size, base));
+      end
+      if (psn == 0 || psn < base) cov.sample_event(hrm_tb_cov::EV_PSN_WRAP);
+      next_psn[s][p.id][w] = seq_add(psn, 1);
+      if (w == 0) new_data[s]++;
+    end else if (!seq_before(psn, next)) begin
+      hrm_tb_log::error($sformatf("%s: resent psn %06h never sent (next %06h)", where, psn, next));
+    end
+  endfunction
+
+  // The receiver can report only what was sent to it
+  function void check_ack(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    int unsigned d = 1 - s;
+    int unsigned data_cum = int'(pk.field(9, 3));
+    int unsigned req_cum  = int'(pk.field(13, 3));
+    int unsigned dnext    = next_psn[d][p.id][0];
+    int unsigned rnext    = next_psn[d][p.id][1];
+    if (seq_before(dnext, data_cum)) begin
+      hrm_tb_log::error($sformatf("%s: data_cum %06h beyond next %06h", where, data_cum, dnext));
+    end
+    if (seq_before(rnext, req_cum)) begin
+      hrm_tb_log::error($sformatf("%s: req_cum %06h beyond next %06h", where, req_cum, rnext));
+    end
+    if (pk.ptype() != 8'h06) return;
+    if (data_cum + 128 > 24'hFF_FFFF) cov.sample_event(hrm_tb_cov::EV_EACK_WRAP);
+    for (int unsigned i = 0; i < hrm_pkg::EACK_DATA_BM; i++) begin
+      bit ack_bit = pk.b[47 - i / 8] >> (i % 8) & 1;
+      bit rx_bit  = pk.b[63 - i / 8] >> (i % 8) & 1;
+      int unsigned psn = seq_add(data_cum, 1 + i);
+      if (ack_bit && !rx_bit) begin
+        hrm_tb_log::error($sformatf("%s: data_ack bit %0d without data_rx", where, i));
+      end
+      if ((ack_bit || rx_bit) && (i + 1 >= p.data_win || !seq_before(psn, dnext))) begin
+        hrm_tb_log::error($sformatf("%s: data bitmap bit %0d beyond the window or never sent",
+                                    where, i));
+      end
+    end
+    for (int unsigned i = 0; i < hrm_pkg::EACK_REQ_BM; i++) begin
+      bit rx_bit = pk.b[71 - i / 8] >> (i % 8) & 1;
+      int unsigned psn = seq_add(req_cum, 1 + i);
+      if (rx_bit && (i + 1 >= p.req_win || !seq_before(psn, rnext))) begin
+        hrm_tb_log::error($sformatf("%s: req_rx bit %0d beyond the window or never sent", where,
+                                    i));
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Delivered packets
+  // ===========================================================================
+
+  function void clear_counts(int unsigned e);
+    tx_pkts[e]  = 0;
+    rx_pkts[e]  = 0;
+    retx[e]     = 0;
+    nack_tx[e]  = 0;
+    nack_rx[e]  = 0;
+    ack_tx[e]   = 0;
+    sec_drop[e] = 0;
+    aborted[e]  = 0;
+  endfunction
+
+  function void on_rx(hrm_tb_pkt pk, int unsigned d, longint unsigned now);
+    hrm_tb_pair p;
+    rx_pkts[d]++;
+    last_activity = now;
+    if (pk.is_ack()) ack_rx_last[d].push_back(now);
+    if (pk.sec_err) sec_drop[d]++;
+    if (pk.ptype() == 8'h07) nack_rx[d]++;
+    if (!enabled || pk.sec_err || !pk.is_ack()) return;
+    if (!model.pair_of[d].exists(pk.dst_index())) return;
+    p = model.pairs[model.pair_of[d][pk.dst_index()]];
+    if (pk.dst_gen() != p.gen[d]) return;
+    advance(d, p, 0, int'(pk.field(9, 3)));
+    advance(d, p, 1, int'(pk.field(13, 3)));
+  endfunction
+
+  // A base moves only forward and never past what was sent
+  function void advance(int unsigned e, hrm_tb_pair p, int unsigned w, int unsigned cum);
+    int unsigned base = una[e][p.id][w];
+    int unsigned next = next_psn[e][p.id][w];
+    if (seq_before(base, cum) && !seq_before(next, cum)) una[e][p.id][w] = cum;
+  endfunction
+endclass
+
+// =============================================================================
+// Network link
+// =============================================================================
+
+class hrm_tb_net;
+  virtual hrm_tb_if src;
+  virtual hrm_tb_if dst;
+  int unsigned      s;
+  int unsigned      d;
+  hrm_tb_wire_mon   mon;
+  hrm_tb_cov        cov;
+
+  hrm_tb_pkt        flight[$];
+  hrm_tb_pkt        inject[$];
+  hrm_tb_pkt        cap;
+  hrm_tb_pkt        out;
+  int unsigned      out_beat;
+  longint           credit;
+  longint unsigned  last_due;
+
+  // knobs
+  int unsigned      delay;
+  int unsigned      jitter;
+  int unsigned      drop_ppm;
+  int unsigned      dup_ppm;
+  int unsigned      reorder_ppm;
+  int unsigned      sec_ppm;
+  int unsigned      rate;
+  bit               inject_mode;
+  bit               sink_only;
+  hrm_tb_ready_gen  tx_gen;
+  hrm_tb_ready_gen  rx_gen;
+
+  // counts
+  longint unsigned  dropped;
+  longint unsigned  duplicated;
+  longint unsigned  reordered;
+  longint unsigned  sec_marked;
+  longint unsigned  rx_first_beats[$];
+
+  function new(virtual hrm_tb_if src, virtual hrm_tb_if dst, int unsigned s, hrm_tb_wire_mon mon,
+               hrm_tb_cov cov);
+    this.src    = src;
+    this.dst    = dst;
+    this.s      = s;
+    this.d      = 1 - s;
+    this.mon    = mon;
+    this.cov    = cov;
+    delay       = hrm_tb_knob::get("NET_DELAY", 400);
+    jitter      = hrm_tb_knob::get("NET_JITTER", 100);
+    drop_ppm    = hrm_tb_knob::get("NET_DROP_PPM", 0);
+    dup_ppm     = hrm_tb_knob::get("NET_DUP_PPM", 0);
+    reorder_ppm = hrm_tb_knob::get("NET_REORDER_PPM", 0);
+    sec_ppm     = hrm_tb_knob::get("NET_SEC_ERR_PPM", 0);
+    rate        = hrm_tb_knob::get("NET_RATE_MB", hrm_tb_base_pkg::LINE_MB_PER_CYCLE);
+    tx_gen      = new(hrm_tb_knob::get("NET_TX_READY_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
+    rx_gen      = new(hrm_tb_knob::get("NET_RX_VALID_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
+  endfunction
+
+  function int unsigned in_flight();
+    return flight.size() + inject.size() + (out != null ? 1 : 0) + (cap != null ? 1 : 0);
+  endfunction
+
+  // ===========================================================================
+  // Transmit side
+  // ===========================================================================
+
+  function void capture();
+    int unsigned bytes = 0;
+    if (cap == null && src.tx_tvalid) begin
+      cap = new();
+      cap.src      = s;
+      cap.ts_valid = src.ts;
+    end
+    if (!(src.tx_tvalid && src.tx_tready)) begin
+      if (src.tx_tvalid) cov.sample_bp(hrm_tb_cov::BP_TX);
+      return;
+    end
+    if (cap.b.size() == 0) begin
+      cap.t_first    = src.cycle;
+      cap.ts_first   = src.ts;
+      cap.flow_label = src.tx_tuser.flow_label;
+    end else if (cap.flow_label != src.tx_tuser.flow_label) begin
+      hrm_tb_log::error($sformatf("end %0d: flow label changed inside a packet", s));
+    end
+    for (int unsigned k = 0; k < hrm_tb_base_pkg::BEAT_B; k++) begin
+      if (src.tx_tkeep[k]) begin
+        cap.b.push_back(src.tx_tdata[8*k +: 8]);
+        bytes++;
+      end
+    end
+    credit -= longint'(bytes) * 1000;
+    if (src.tx_tlast) begin
+      cap.t_last = src.cycle;
+      cap.abort  = src.tx_tuser.pkt_abort;
+      mon.on_tx(cap);
+      if (!cap.abort && !sink_only) enqueue(cap);
+      cap = null;
+    end
+  endfunction
+
+  function void enqueue(hrm_tb_pkt pk);
+    longint unsigned due;
+    if (chance_ppm(drop_ppm)) begin
+      dropped++;
+      return;
+    end
+    due = src.cycle + delay + rnd(0, jitter);
+    if (due < last_due) due = last_due;
+    last_due = due;
+    pk.due = due;
+    pk.sec_err = chance_ppm(sec_ppm);
+    if (pk.sec_err) sec_marked++;
+    if (flight.size() > 0 && chance_ppm(reorder_ppm)) begin
+      flight.insert(flight.size() - 1, pk);
+      reordered++;
+    end else begin
+      flight.push_back(pk);
+    end
+    if (chance_ppm(dup_ppm)) begin
+      hrm_tb_pkt copy = new();
+      copy.b       = pk.b;
+      copy.src     = pk.src;
+      copy.due     = due;
+      copy.sec_err = 1'b0;
+      flight.push_back(copy);
+      duplicated++;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Receive side
+  // ===========================================================================
+
+  function void present();
+    logic [hrm_tb_base_pkg::DATA_W-1:0] data;
+    logic [hrm_tb_base_pkg::BEAT_B-1:0] keep;
+    int unsigned base = out_beat * hrm_tb_base_pkg::BEAT_B;
+    bit last;
+    data = '0;
+    keep = '0;
+    for (int unsigned k = 0; k < hrm_tb_base_pkg::BEAT_B; k++) begin
+      if (base + k < out.b.size()) begin
+        data[8*k +: 8] = out.b[base + k];
+        keep[k] = 1'b1;
+      end
+    end
+    last = base + hrm_tb_base_pkg::BEAT_B >= out.b.size();
+    dst.rx_tvalid         <= 1'b1;
+    dst.rx_tdata          <= data;
+    dst.rx_tkeep          <= keep;
+    dst.rx_tlast          <= last;
+    dst.rx_tuser.sec_err  <= last && out.sec_err;
+  endfunction
+
+  function void deliver();
+    bit gap;
+    if (dst.rx_tvalid && dst.rx_tready) begin
+      if (out_beat == 0) rx_first_beats.push_back(dst.cycle);
+      out_beat++;
+      if (dst.rx_tlast) begin
+        mon.on_rx(out, d, dst.cycle);
+        out = null;
+      end
+    end else if (dst.rx_tvalid) begin
+      cov.sample_bp(hrm_tb_cov::BP_RX);
+      return;
+    end
+
+    // gaps are allowed between beats, never inside a held beat
+    gap = !inject_mode && !rx_gen.next();
+    if (inject.size() > 0) gap = 1'b0;
+    if (out == null && !gap) begin
+      if (inject.size() > 0) begin
+        out = inject.pop_front();
+        out_beat = 0;
+      end else if (!inject_mode && flight.size() > 0 && flight[0].due <= dst.cycle) begin
+        out = flight.pop_front();
+        out_beat = 0;
+      end
+    end
+    if (out != null && !gap) present();
+    else dst.rx_tvalid <= 1'b0;
+  endfunction
+
+  function void idle_signals();
+    src.tx_tready <= 1'b0;
+    dst.rx_tvalid <= 1'b0;
+    dst.rx_tdata  <= '0;
+    dst.rx_tkeep  <= '0;
+    dst.rx_tlast  <= 1'b0;
+    dst.rx_tuser  <= '0;
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge src.clk);
+
+      // the partners of a block in reset drop what they hold of a packet
+      if (!src.drv_ok) begin
+        cap = null;
+        src.tx_tready <= 1'b0;
+      end else begin
+        capture();
+        if (credit < longint'(hrm_tb_base_pkg::BEAT_B) * 1000) credit += rate;
+        src.tx_tready <= tx_gen.next() && credit > 0;
+      end
+
+      if (!dst.drv_ok) begin
+        out = null;
+        dst.rx_tvalid <= 1'b0;
+      end else begin
+        deliver();
+      end
+    end
+  endtask
+endclass

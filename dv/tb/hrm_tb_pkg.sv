@@ -1,0 +1,23 @@
+// =============================================================================
+// hrm_tb_pkg.sv : testbench classes
+// =============================================================================
+
+package hrm_tb_pkg;
+  import hrm_tb_base_pkg::*;
+
+  typedef class hrm_tb_txn;
+  typedef class hrm_tb_pair;
+  typedef class hrm_tb_model;
+  typedef class hrm_tb_cov;
+
+  `include "hrm_tb_util.svh"
+  `include "hrm_tb_cov.svh"
+  `include "hrm_tb_mem.svh"
+  `include "hrm_tb_model.svh"
+  `include "hrm_tb_regs.svh"
+  `include "hrm_tb_ulp.svh"
+  `include "hrm_tb_net.svh"
+  `include "hrm_tb_env.svh"
+  `include "hrm_tb_cases.svh"
+
+endpackage

@@ -1,0 +1,6 @@
+-f ${HRM_ROOT}/rtl/hrm_core.f
++incdir+${HRM_ROOT}/dv/tb
+${HRM_ROOT}/dv/tb/hrm_tb_base_pkg.sv
+${HRM_ROOT}/dv/tb/hrm_tb_if.sv
+${HRM_ROOT}/dv/tb/hrm_tb_pkg.sv
+${HRM_ROOT}/dv/tb/tb.sv

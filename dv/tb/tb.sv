@@ -1,0 +1,169 @@
+// =============================================================================
+// tb.sv : two instances back to back through a network model
+// =============================================================================
+
+module tb;
+  import hrm_pkg::*;
+  import hrm_tb_base_pkg::*;
+  import hrm_tb_pkg::*;
+
+  // ===========================================================================
+  // Clock, cycle count and time
+  // ===========================================================================
+
+  logic            clk;
+  longint unsigned cycle = 0;
+  longint unsigned ts_offset[2];
+  longint unsigned max_cycles;
+  bit              closed;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) hrm_tb_log::now = cycle;
+
+  initial begin
+    ts_offset[0] = hrm_tb_knob::get64("TS_OFFSET_A", 64'd1_000_000_000);
+    ts_offset[1] = hrm_tb_knob::get64("TS_OFFSET_B", 64'd7_000_123_457);
+    max_cycles   = hrm_tb_knob::get64("MAX_CYCLES", 400000);
+  end
+
+  // ===========================================================================
+  // Instances
+  // ===========================================================================
+
+  hrm_tb_if ends[2] (.clk(clk));
+
+  for (genvar e = 0; e < 2; e++) begin : g_end
+    assign ends[e].cycle = cycle;
+
+    always_ff @(posedge clk) ends[e].ts <= ts_offset[e] + cycle * CLK_PS / 1000;
+
+    hrm_top #(
+      .NUM_CONN      (NUM_CONN),
+      .POOL          (POOL),
+      .DATA_WIN      (DATA_WIN),
+      .REQ_WIN       (REQ_WIN),
+      .DATA_W        (DATA_W),
+      .MTU           (MTU),
+      .READ_CREDIT_B (READ_CREDIT_B),
+      .TGT_SLOTS     (TGT_SLOTS)
+    ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (ends[e].rst_n),
+      .ts_i              (ends[e].ts),
+      .ini_push_valid_i  (ends[e].ini_push_valid),
+      .ini_push_ready_o  (ends[e].ini_push_ready),
+      .ini_push_i        (ends[e].ini_push),
+      .ini_pull_valid_i  (ends[e].ini_pull_valid),
+      .ini_pull_ready_o  (ends[e].ini_pull_ready),
+      .ini_pull_i        (ends[e].ini_pull),
+      .ini_cpl_valid_o   (ends[e].ini_cpl_valid),
+      .ini_cpl_ready_i   (ends[e].ini_cpl_ready),
+      .ini_cpl_o         (ends[e].ini_cpl),
+      .ini_pdata_valid_o (ends[e].ini_pdata_valid),
+      .ini_pdata_ready_i (ends[e].ini_pdata_ready),
+      .ini_pdata_data_o  (ends[e].ini_pdata_data),
+      .ini_pdata_keep_o  (ends[e].ini_pdata_keep),
+      .ini_pdata_last_o  (ends[e].ini_pdata_last),
+      .ini_pdata_meta_o  (ends[e].ini_pdata_meta),
+      .tgt_req_valid_o   (ends[e].tgt_req_valid),
+      .tgt_req_ready_i   (ends[e].tgt_req_ready),
+      .tgt_req_data_o    (ends[e].tgt_req_data),
+      .tgt_req_keep_o    (ends[e].tgt_req_keep),
+      .tgt_req_last_o    (ends[e].tgt_req_last),
+      .tgt_req_meta_o    (ends[e].tgt_req_meta),
+      .tgt_rsp_valid_i   (ends[e].tgt_rsp_valid),
+      .tgt_rsp_ready_o   (ends[e].tgt_rsp_ready),
+      .tgt_rsp_i         (ends[e].tgt_rsp),
+      .tgt_rel_valid_o   (ends[e].tgt_rel_valid),
+      .tgt_rel_ready_i   (ends[e].tgt_rel_ready),
+      .tgt_rel_o         (ends[e].tgt_rel),
+      .m_axi_arvalid_o   (ends[e].m_axi_arvalid),
+      .m_axi_arready_i   (ends[e].m_axi_arready),
+      .m_axi_arid_o      (ends[e].m_axi_arid),
+      .m_axi_araddr_o    (ends[e].m_axi_araddr),
+      .m_axi_arlen_o     (ends[e].m_axi_arlen),
+      .m_axi_arsize_o    (ends[e].m_axi_arsize),
+      .m_axi_arburst_o   (ends[e].m_axi_arburst),
+      .m_axi_rvalid_i    (ends[e].m_axi_rvalid),
+      .m_axi_rready_o    (ends[e].m_axi_rready),
+      .m_axi_rid_i       (ends[e].m_axi_rid),
+      .m_axi_rdata_i     (ends[e].m_axi_rdata),
+      .m_axi_rresp_i     (ends[e].m_axi_rresp),
+      .m_axi_rlast_i     (ends[e].m_axi_rlast),
+      .tx_tvalid_o       (ends[e].tx_tvalid),
+      .tx_tready_i       (ends[e].tx_tready),
+      .tx_tdata_o        (ends[e].tx_tdata),
+      .tx_tkeep_o        (ends[e].tx_tkeep),
+      .tx_tlast_o        (ends[e].tx_tlast),
+      .tx_tuser_o        (ends[e].tx_tuser),
+      .rx_tvalid_i       (ends[e].rx_tvalid),
+      .rx_tready_o       (ends[e].rx_tready),
+      .rx_tdata_i        (ends[e].rx_tdata),
+      .rx_tkeep_i        (ends[e].rx_tkeep),
+      .rx_tlast_i        (ends[e].rx_tlast),
+      .rx_tuser_i        (ends[e].rx_tuser),
+      .s_axil_awvalid_i  (ends[e].s_axil_awvalid),
+      .s_axil_awready_o  (ends[e].s_axil_awready),
+      .s_axil_awaddr_i   (ends[e].s_axil_awaddr),
+      .s_axil_wvalid_i   (ends[e].s_axil_wvalid),
+      .s_axil_wready_o   (ends[e].s_axil_wready),
+      .s_axil_wdata_i    (ends[e].s_axil_wdata),
+      .s_axil_wstrb_i    (ends[e].s_axil_wstrb),
+      .s_axil_bvalid_o   (ends[e].s_axil_bvalid),
+      .s_axil_bready_i   (ends[e].s_axil_bready),
+      .s_axil_bresp_o    (ends[e].s_axil_bresp),
+      .s_axil_arvalid_i  (ends[e].s_axil_arvalid),
+      .s_axil_arready_o  (ends[e].s_axil_arready),
+      .s_axil_araddr_i   (ends[e].s_axil_araddr),
+      .s_axil_rvalid_o   (ends[e].s_axil_rvalid),
+      .s_axil_rready_i   (ends[e].s_axil_rready),
+      .s_axil_rdata_o    (ends[e].s_axil_rdata),
+      .s_axil_rresp_o    (ends[e].s_axil_rresp),
+      .irq_o             (ends[e].irq)
+    );
+  end
+
+  // ===========================================================================
+  // Closing line
+  // ===========================================================================
+
+  function automatic void close_test(string reason);
+    if (closed) return;
+    closed = 1'b1;
+    if (reason == "" && hrm_tb_log::errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      if (reason == "") reason = hrm_tb_log::first_error;
+      hrm_tb_log::summary();
+      $display("TEST FAILED: %s", reason);
+      $fatal(1, "%0d errors", hrm_tb_log::errors);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Run and watchdog
+  // ===========================================================================
+
+  hrm_tb_cases env;
+
+  initial begin
+    env = new(ends[0], ends[1]);
+    env.run();
+    close_test("");
+  end
+
+  initial begin
+    wait (cycle >= max_cycles && max_cycles != 0);
+    env.model.dump_open(6);
+    close_test($sformatf({"watchdog at cycle %0d: %0d transactions open, %0d releases awaited, ",
+                          "%0d/%0d completions, %0d/%0d deliveries"}, cycle,
+                         env.model.outstanding, env.model.awaiting_release,
+                         env.model.cpl_count[0], env.model.cpl_count[1],
+                         env.model.delivered[0], env.model.delivered[1]));
+  end
+
+endmodule
