@@ -83,8 +83,8 @@ include syn/synth.mk
 # -----------------------------------------------------------------------------
 
 model:
-	model/run.sh model/hrm_msg.m
-	model/run.sh model/hrm_pipe.m
+	model/run.sh hrm_msg
+	model/run.sh hrm_pipe
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,568 @@
+.. ==========================================================================
+.. protocol_model.rst : rumur models of retry, NACK and tx_ctx pipeline
+.. ==========================================================================
+
+==============
+Protocol Model
+==============
+
+1. Design
+=========
+
+The retry and NACK protocol is checked with two Murphi models before its RTL
+is written. ``model/hrm_msg.m`` holds the messages of one connection between
+an initiator and a target over a lossy channel. ``model/hrm_pipe.m`` holds the
+``tx_ctx`` update pipeline cycle by cycle, with the scheduler's append and
+pick, the acknowledgment processor's list walks and the descriptor reference
+drops. Both are checked by exhaustive search with rumur. A message or a state
+that the protocol does not expect is an error in both models.
+
+Each model keeps its sizes as constants at the top of the file. Some
+constants switch off a rule that the model found necessary, so that the
+counterexample behind that rule can be seen again (section 7).
+
+2. Running
+==========
+
+``model/run.sh`` generates the C verifier with rumur (two threads, stuck-state
+detection), compiles it with ``cc -O2 -mcx16``, runs it under a limit of 300 s
+and exits non-zero on a missing tool, an error, a counterexample, a cover
+that was not reached, a liveness failure or the time limit. Constants can be
+overridden on the command line. ``MODEL_BUILD_DIR`` sets the build folder
+(default ``/tmp/hrm_model``) and ``MODEL_TIMEOUT`` the limit in seconds.
+
+The three runs that make up the check are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+   * - Messages, two transactions
+     - ``model/run.sh hrm_msg``
+   * - Messages, three transactions
+     - ``model/run.sh hrm_msg TXNS=3 CHAN=1``
+   * - Pipeline
+     - ``model/run.sh hrm_pipe``
+
+rumur is the Debian package ``rumur`` (version 2025.02.02 was used).
+
+3. Message Model
+================
+
+3.1 Scope
+---------
+
+The model holds one connection. The initiator issues push and pull
+transactions, and the target answers them. The target's own transactions
+toward the initiator are not modeled, but its pull data travel in their own
+data window with their own acknowledgments and NACKs.
+
+The initiator keeps one descriptor per transaction with its PSN, list
+membership, acknowledged, fill and delay flags and the completed flag, the
+oldest unacknowledged and next PSN of each window, the receive window for
+pull data and a pending full RESYNC. The target keeps the receive context
+(synchronized flag, data window positions with their CIE records, request
+window positions, expected RSN, OOS rate limit), one transaction-layer record
+per request (with the ULP, parked, parked and ready, answered), the ULP
+delivery FIFO and the send window of its pull data.
+
+Both directions share one channel of ``CHAN`` packets, held as a multiset, so
+packets are reordered freely. Any packet can be lost at any step, and a packet
+that finds the channel full is lost. Duplication is a rare event (below).
+
+Timers are nondeterministic. The initiator may resend any outstanding,
+unacknowledged packet that is not waiting out an RNR or RESOURCE delay at any
+step. This covers the RTO, the tail-loss probe, RACK, the OOS resend and
+bitmap-driven retransmission alike. A delay ends at any step, and so does the
+OOS interval. The target treats its pull data the same way. An ACK leaves in
+the step that makes it due, and a coalesced ACK is covered by the loss of
+earlier ones. An ACK carries the cumulative point of both windows and one
+selective bit per window, which is the whole bitmap for a window of two.
+
+The ULP at the target accepts, refuses (RNR) or fails (CIE) each request, and
+it obeys the refusal contract: after a refusal it also refuses every request
+already handed to it whose RSN is not below the expected RSN.
+
+Rare events are limited to ``RARE`` per run (one by default). They are: a
+duplicated packet, an admission refusal for lack of credit (RESOURCE for a
+pull request, RNR for a push or for pull data at the initiator), a host-read
+error at the initiator on any send of a push, a host-read error at the target
+on any send of pull data, a pull transaction timeout, and the loss of the
+target's receive context. The loss happens only while the target transaction
+layer is idle and, by rule 1 of section 6, while no target packet and no full
+RESYNC is in flight. After the loss the target answers every packet with NACK
+UNSYNC until a full RESYNC arrives.
+
+3.2 Sizes
+---------
+
+Each constant of the message model is listed below with its default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Default
+     - Meaning
+   * - ``TXNS``
+     - 2
+     - transactions, each push or pull, and the connection ordered or not
+   * - ``WIN``
+     - 2
+     - data window, request window and pull data window (must stay 2,
+       because an ACK carries one selective bit per window)
+   * - ``SEQ``
+     - 8
+     - RSN and PSN space, compared with serial arithmetic
+   * - ``RSN_INIT``, ``DPSN_INIT``, ``RPSN_INIT``, ``TPSN_INIT``
+     - 6, 7, 6, 7
+     - first RSN and PSNs, so that every run wraps
+   * - ``CHAN``
+     - 2
+     - packets in flight, both directions together
+   * - ``RARE``
+     - 1
+     - rare events in one run
+   * - ``DUPS``, ``REFUSALS``, ``HOSTERR_I``, ``HOSTERR_T``, ``TIMEOUTS``,
+       ``RXLOSS``
+     - 1
+     - enable each kind of rare event
+   * - ``QUIET``, ``FILLWAIT``, ``ACKORDER``
+     - 2, 1, 1
+     - rules 1, 2 and 3 of section 6, lowered only to show their
+       counterexamples
+
+The start states cover every mix of pushes and pulls on an ordered and an
+unordered connection (8 start states for two transactions, 16 for three).
+
+3.3 Checks
+----------
+
+The properties of the message model are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked as
+   * - Completion exactly once
+     - assertion at every completion that the completed flag is clear
+   * - Right status
+     - OK needs the target ULP to have accepted, CIE a ULP error, host error
+       a read error at the initiator, remote host error one at the target,
+       TIMEOUT a fired timeout
+   * - Delivery to the target ULP
+     - a request is consumed at most once (a second time only after the
+       receive context was lost), and on an ordered connection every earlier
+       RSN was consumed or filled first
+   * - Windows
+     - every new packet falls inside the receiver's window, in both
+       directions, and no sender holds more than ``WIN`` PSNs
+   * - Expected messages
+     - no ACK beyond the next PSN, no NACK for an unsent request or with a
+       wrong RSN, no RNR for a pull request, no CIE for a pull, no OOS on an
+       unordered connection, no pull data for a push, no new PSN whose RSN
+       is already passed, no queued push missing from the window
+   * - Progress
+     - liveness: from every reachable state a state is reachable in which
+       every transaction is completed and its descriptor released
+   * - No stuck state
+     - rumur's stuck-state detection, with the finished state marked legal
+   * - Reached
+     - 13 covers, among them an OOS NACK, a RESOURCE NACK, an UNSYNC NACK,
+       error pull data, an RNR NACK racing a retransmission that was already
+       admitted, a held CIE record, a held pull request acknowledgment, a
+       parked pull waiting for the expected RSN, a host-read error fill, an
+       acknowledged push turned into a fill by a full RESYNC, late pull data
+       after a timeout and a resynchronized receiver
+
+3.4 Cuts
+--------
+
+The following is left out of the message model or cut to fit the time limit:
+
+* Three transactions are checked only with one packet in flight, which
+  removes reordering and any race between two packets. Three transactions
+  with two packets in flight had not finished after 28.7 million states and
+  586 s, even without the liveness check.
+* At most one rare event happens in a run, so a host-read error is never
+  combined with a state loss, a duplicate or a timeout. With two rare events
+  an initiator ACK can outlive two state losses, which the packet lifetime
+  forbids, and it then aliases (section 7).
+* The receive context is lost only while the target transaction layer is
+  idle. A full node reset, with the transaction layer and the ULP lost too,
+  is not modeled.
+* Completion ordering at the initiator, coalescing timers and counts, the
+  data-rx bitmap, handles reused by another transaction, generations,
+  teardown, the retry limit, the error state and the reclamation of target
+  pulls that the ULP never answers are not modeled.
+* How quickly OOS, RACK and the tail-loss probe recover is not checked,
+  because any retransmission may happen at any step.
+
+4. Pipeline Model
+=================
+
+4.1 Tables and Clients
+----------------------
+
+One step of the model is one clock cycle. Inputs chosen freely in each cycle
+are a ULP request, an ACK that advances the cumulative point by 1 to ``WIN``
+transmitted PSNs, a loss event that starts a go-back walk, and the formatter
+finishing its head command.
+
+The tables of the model are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Contents
+   * - ``tx_ctx`` entry
+     - pending queue head and tail, outstanding data-window list head and
+       tail, next PSN, oldest unacknowledged PSN, scheduler state (idle, on
+       the ring, blocked)
+   * - Link RAM
+     - one link per descriptor, used by whichever list holds it
+   * - Descriptor
+     - PSN
+   * - Reference flags
+     - list and transaction flags and a send count per descriptor
+   * - Free list
+     - FIFO of free descriptors
+   * - Drop queue
+     - reference drops toward the reclamation manager, one served a cycle
+   * - Formatter queue
+     - send commands (first sends and retransmissions)
+   * - Completion queue
+     - released transactions toward the initiator layer
+   * - Eligible ring
+     - membership of the one connection
+
+The three clients of the store are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Access
+     - Work
+   * - Intake (``hrm_init_tl``)
+     - RMW, up to two back to back
+     - allocates a descriptor, appends it to the pending queue, puts an idle
+       connection on the ring
+   * - Pick (``hrm_tx_sched``)
+     - RMW with a dependent link read at the response
+     - pops the pending head into the outstanding list, assigns the PSN,
+       takes the list and send references, queues the send, sets the
+       scheduler state
+   * - Walker (``hrm_ack_proc``)
+     - LOCK
+     - release walk (pops the head while its PSN is below the ACK, drops the
+       list reference, reports the transaction) or go-back walk (queues a
+       retransmission of every outstanding descriptor), one descriptor a
+       cycle
+
+The store grants one request a cycle (one bank), with the walker first, then
+the pick, then intake. A response comes one cycle after the grant and holds
+the entry as it was at the grant. An RMW writes the whole entry exactly two
+cycles after the response. A lock ends with the walker's write in any later
+cycle. A request of another client is held while an RMW or a lock is open, up
+to and including its write cycle. Intake forwards its own write that has not
+landed when its next access is granted.
+
+4.2 Sizes
+---------
+
+Each constant of the pipeline model is listed below with its default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Default
+     - Meaning
+   * - ``POOL``
+     - 4
+     - descriptors
+   * - ``NREQ``
+     - 8
+     - ULP requests in a run, so every descriptor is reused
+   * - ``WIN``
+     - 3
+     - data window
+   * - ``SEQ``
+     - 8
+     - PSN space
+   * - ``FMTQ``
+     - 5
+     - formatter queue
+   * - ``DROPQ``
+     - 2
+     - drop queue
+   * - ``SENDREF``
+     - ``FMTQ``
+     - largest send count (1 makes it a flag)
+   * - ``HOLDWRITE``, ``FWDWRITE``, ``FMTCHECK``
+     - 1
+     - rules 18, 19 and 21 of section 6, lowered only to show their
+       counterexamples
+
+4.3 Checks
+----------
+
+The properties of the pipeline model are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checked as
+   * - Ownership
+     - no reference dropped that is not held, no descriptor freed while on a
+       list or with a send queued, none allocated while in use, no
+       formatter access to a descriptor freed or reused since its command
+       was queued
+   * - Never lost
+     - the free list holds exactly the free descriptors, and liveness
+   * - List integrity
+     - whenever no RMW or lock is open, each list runs from its head to its
+       tail, ends in null there and holds exactly the descriptors in that
+       state. The pick takes only pending descriptors, the walks only
+       outstanding ones
+   * - Order
+     - first sends leave in PSN order
+   * - Scheduler
+     - the connection is never put on the ring twice, nor while in a pick
+   * - Queues
+     - no overflow of the formatter or drop queue
+   * - Progress
+     - liveness: from every reachable state a state is reachable in which
+       every request was sent, acknowledged and freed
+   * - Reached
+     - 8 covers: back-to-back appends with forwarding, a pick held behind
+       an append, a blocked window, a release that reopens it, two sends of
+       one descriptor queued, a reused descriptor, a release over two
+       descriptors and a full drop queue
+
+4.4 Cuts
+--------
+
+The following is left out of the pipeline model:
+
+* One connection, so one bank and one ring member. The two banks split by
+  connection bit 0 and the context cache are covered by the store contract
+  only.
+* The pull request and pull data queues and the request-window list, which
+  use the same append, pick and walk as the push queue and data list.
+* Pacer slots, weights above one packet a pick, the congestion window and the
+  rate-update engine.
+* The timer wheel, teardown and the loss-detection walk that stops at the
+  first packet sent after the newest delivered one. The go-back walk covers
+  the walk mechanics.
+* The target reserve that stalls intake.
+
+5. Results
+==========
+
+The runs below were measured with the commands of section 2 on an 8-core
+machine, two verifier threads each, timed with ``/usr/bin/time``. The time
+includes the liveness proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Search time
+     - Wall time
+     - Peak memory
+   * - ``model/run.sh hrm_msg``
+     - 2,333,143
+     - 16,205,053
+     - 82 s
+     - 95 s
+     - 182 MB
+   * - ``model/run.sh hrm_msg TXNS=3 CHAN=1``
+     - 5,874,823
+     - 35,055,326
+     - 173 s
+     - 184 s
+     - 383 MB
+   * - ``model/run.sh hrm_pipe``
+     - 99,379
+     - 3,180,128
+     - 40 s
+     - 46 s
+     - 120 MB
+
+Every run ended with no error, every cover reached and the liveness property
+proved.
+
+6. Decisions for the Specification
+==================================
+
+The rules below were decided while building the models and are not stated
+elsewhere. Rules 1 to 3 were forced by counterexamples. The specification
+must state each of them.
+
+1. Setup leaves a receiver unsynchronized only after a quiet time of at least
+   the packet lifetime, during which it sends nothing on that connection. No
+   ACK or NACK of its earlier state and no full RESYNC of an earlier
+   resynchronization can then still be in flight.
+2. On an ordered connection, a filling RESYNC whose RSN is the expected RSN
+   is admitted only when no earlier request of the connection is still with
+   the target ULP. Otherwise it is dropped unreceived, and the sender's
+   retransmission brings it again.
+3. On an ordered connection, a pull request is acknowledged only when every
+   request with an earlier RSN is acknowledged (a push accepted by the ULP,
+   or its CIE record filled). Until then it is received but unacknowledged,
+   so a retransmission of it is a duplicate. On an unordered connection it
+   is acknowledged on arrival.
+4. A filling RESYNC passes the same RSN check as a request on an ordered
+   connection. With the expected RSN it marks its PSN and steps past the
+   RSN, with a later RSN it is dropped as early (OOS rules apply). A filling
+   RESYNC that finds a CIE record marks the PSN accepted and frees the
+   record, leaving the expected RSN alone. It needs no admission credit.
+5. When the ULP refuses a request on an ordered connection, the expected RSN
+   becomes the lower of itself and the refused RSN. A refused push has its
+   PSN unmarked and draws NACK RNR. A refused pull is parked with its
+   request still marked received.
+6. A parked pull is delivered again after its delay. On an ordered
+   connection it also waits until the expected RSN equals its RSN, and the
+   expected RSN then steps past it.
+7. A packet whose PSN is below the receive window or already marked is a
+   duplicate and draws an ACK of the current state, except a push that finds
+   its CIE record, which draws NACK CIE again with no delivery.
+8. A NACK RNR or RESOURCE delays the next retransmission of its descriptor
+   only when handle, PSN and RSN match an outstanding, unacknowledged
+   descriptor, and it also delays a descriptor already turned into a
+   filling RESYNC. A NACK CIE completes the push and turns its descriptor
+   into a filling RESYNC only when it matches an outstanding push that is
+   not yet one. Any other NACK reports nothing.
+9. An ACK whose cumulative point is below the oldest unacknowledged PSN is
+   stale and ignored. One beyond the next PSN is a protocol error. A
+   selective bit is applied when its PSN is outstanding, and it completes a
+   push at once.
+10. A pull whose data arrive before its request is acknowledged completes at
+    once. Its request stays on the request list until acknowledged and may
+    be sent again, and the target drops it as a duplicate.
+11. A host-read error on a retransmission completes the push in error even
+    when the target accepted an earlier copy. The error completion means that
+    the outcome at the target is unknown.
+12. A pull that times out with its request unacknowledged has the request
+    PSN filled with its RSN. With the request acknowledged nothing is filled,
+    and any pull data that arrive later are acknowledged and discarded.
+13. A host-read error on pull data at the target, on the first send or a
+    retransmission, turns the response into zero-length error PULL_DATA at
+    the same PSN.
+14. Every NACK UNSYNC makes the sender send a full RESYNC built at that
+    moment. In the same step every descriptor acknowledged above the oldest
+    unacknowledged PSN of its window becomes a filling RESYNC. A filling
+    RESYNC counts as a request packet when the RSN of the full RESYNC is
+    chosen.
+15. Pull data refused at initiator admission draw NACK RNR, and the target
+    resends them after the delay.
+16. After a loss of the receive context, a request that the lost state had
+    accepted but not yet acknowledged is delivered to the ULP again.
+17. No RSN or PSN is used twice within the packet lifetime, so serial
+    comparison never sees more than half the space in use.
+18. A store request held behind another client's RMW or lock is granted no
+    earlier than the cycle after that client's write.
+19. A client's forwarding covers each of its own writes that has not landed
+    at the start of the grant cycle, including one that lands in that cycle.
+20. The send reference is a count per descriptor, wide enough for every
+    send that can be queued at once.
+21. The pick checks formatter queue space at its response. Without space it
+    picks nothing and the connection returns to the ring.
+22. Reference drops pass through a bounded queue. A producer stalls while the
+    queue is full, and the release walk holds its current descriptor until
+    the drop is taken.
+23. A descriptor freed in one cycle can be allocated from the next, and its
+    link is set to null at allocation.
+24. The store serves the walker before the pick and the pick before intake.
+    No check depends on this order.
+
+7. Counterexamples
+==================
+
+Each counterexample found while the models were built is listed below with
+the rule that removed it and the command that shows it again. Each becomes a
+directed top-level test under the name given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Counterexample
+     - Fixed by
+     - Shown by
+   * - ``msg_stale_ack_after_full_resync``
+     - The target accepts a push, loses its receive context and answers the
+       next packet with UNSYNC. The initiator sends a full RESYNC, and only
+       then the ACK sent before the loss arrives. Its cumulative point moves
+       the initiator's window past the base the target adopts, so the next
+       push lands beyond the receive window. With a selective bit instead,
+       the PSN is never filled and the connection hangs
+     - rule 1
+     - ``model/run.sh hrm_msg QUIET=0``
+   * - ``msg_stale_full_resync_second_loss``
+     - A full RESYNC from the first resynchronization is still in flight when
+       the target loses its context again. It synchronizes the target with
+       old values, no UNSYNC follows, and a PSN acknowledged selectively
+       before the second loss is never filled
+     - rule 1
+     - ``model/run.sh hrm_msg RARE=2 QUIET=1``
+   * - ``msg_fill_lost_by_rnr_rollback``
+     - Ordered push, push, pull. The first push is with the ULP when the
+       second completes with a host-read error and its filling RESYNC steps
+       the expected RSN past it. The ULP then refuses the first push, the
+       expected RSN returns to it, and the pull is parked. After the push is
+       accepted the target waits for the filled RSN, which is never sent
+       again, and the parked pull is never delivered
+     - rule 2
+     - ``model/run.sh hrm_msg TXNS=3 CHAN=1 FILLWAIT=0``
+   * - ``msg_resync_rsn_hole_after_lost_cie``
+     - Ordered push, pull, push. The ULP fails the first push and its NACK
+       CIE is lost, while the pull is acknowledged on arrival and completes.
+       The target loses its context, and the full RESYNC carries the RSN of
+       the first push. After the push is delivered again the target waits for
+       the pull's RSN, which the initiator never sends again, and the last
+       push is dropped as early for ever
+     - rule 3
+     - ``model/run.sh hrm_msg TXNS=3 CHAN=1 ACKORDER=0``
+   * - ``msg_pull_data_ack_outlives_two_losses``
+     - Unordered pull, pull with two losses of the receive context. Each pull
+       is answered three times, so their pull data use six of the eight
+       PSNs. An initiator ACK of pull data sent before the first loss arrives
+       after the second and reads as one beyond the next PSN. The packet
+       lifetime forbids a packet to outlive a quiet time, but the model
+       enforces the quiet time only for target packets and full RESYNCs
+     - rules 1 and 17, no protocol change (a limit of the model)
+     - ``MODEL_TIMEOUT=600 model/run.sh hrm_msg RARE=2``
+   * - ``pipe_grant_in_other_write_cycle``
+     - Two back-to-back appends. The pick is granted in the cycle in which
+       the second append writes, reads the tail as the first descriptor,
+       empties the queue and loses the second descriptor
+     - rule 18
+     - ``model/run.sh hrm_pipe HOLDWRITE=0``
+   * - ``pipe_forward_own_write_in_grant_cycle``
+     - The second of two appends is granted in the cycle in which the first
+       writes and does not forward it. It reads an empty queue and an idle
+       connection, overwrites the head and puts the connection on the ring a
+       second time while a pick is pending
+     - rule 19
+     - ``model/run.sh hrm_pipe FWDWRITE=0``
+   * - ``pipe_two_retransmissions_send_flag``
+     - Two go-back walks queue two retransmissions of one descriptor. With a
+       send flag the first finished send clears it and the second drops it
+       again, so the descriptor could be freed while the formatter still
+       holds a command for it
+     - rule 20
+     - ``model/run.sh hrm_pipe SENDREF=1``
+   * - ``pipe_pick_formatter_full``
+     - Go-back walks fill the formatter queue, and a pick then queues a
+       first send into the full queue
+     - rule 21
+     - ``model/run.sh hrm_pipe FMTCHECK=0``
