@@ -83,8 +83,9 @@ include syn/synth.mk
 # -----------------------------------------------------------------------------
 
 model:
-	model/run.sh hrm_msg
-	model/run.sh hrm_pipe
+	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg
+	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg TXNS=3 CHAN=1
+	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_pipe
 
 clean:
 	rm -rf $(BUILD)
