@@ -1,4 +1,5 @@
 -f ${HRM_ROOT}/rtl/hrm_common.f
+${HRM_ROOT}/rtl/units/hrm_ctx_store_queue.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store_bank.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store_array.sv
@@ -25,7 +26,6 @@ ${HRM_ROOT}/rtl/units/hrm_tx_fmt_out.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_win_advance.sv
-${HRM_ROOT}/rtl/units/hrm_rx_ctx_fwd.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_class_buf.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hdr.sv

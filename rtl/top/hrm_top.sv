@@ -134,6 +134,18 @@ module hrm_top
     .rst_no (rst_n)
   );
 
+  // The timestamp is registered once, so that no path from the port reaches
+  // the sums in the units. Every unit sees the time one cycle late.
+  logic [TS_W-1:0] ts_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_q <= '0;
+    end else begin
+      ts_q <= ts_i;
+    end
+  end
+
   // ===========================================================================
   // Interconnect
   // ===========================================================================
@@ -210,6 +222,9 @@ module hrm_top
   logic           freed_valid;
   desc_t          freed_desc;
   logic [DESC_W:0] free_count;
+  logic [DESC_W:0] ini_alloc_spare;
+  logic [DESC_W:0] tgt_alloc_spare;
+  logic [DESC_W:0] free_total;
   logic           tmr_init_done;
 
   // Scheduler inputs
@@ -225,20 +240,28 @@ module hrm_top
   // Formatter inputs and reports
   logic           cmd_valid, cmd_ready;
   tx_cmd_t        tx_cmd;
+  logic     [7:0] cmd_queued;
+  logic           cmd_sent;
   logic      [1:0] ctrl_valid, ctrl_ready;
   ctrl_pkt_t [1:0] ctrl_pkt;
   logic           done_valid, done_ready;
   tx_done_t       tx_done;
+  logic           tmo_rpt_valid, tmo_rpt_ready;
+  tx_done_t       tmo_rpt;
+  logic           report_valid, report_ready;
+  tx_done_t       report;
 
   // Receive classes
   logic               tcls_valid, tcls_ready, tcls_last;
   logic [DATA_W-1:0]  tcls_data;
   logic [DATA_W/8-1:0] tcls_keep;
   rx_pkt_meta_t       tcls_meta;
+  logic               tcls_ack_req;
   logic               pcls_valid, pcls_ready, pcls_last;
   logic [DATA_W-1:0]  pcls_data;
   logic [DATA_W/8-1:0] pcls_keep;
   rx_pkt_meta_t       pcls_meta;
+  logic               pcls_ack_req;
   logic               rxc_valid, rxc_ready;
   rx_ctrl_t           rxc;
   logic               push_slot_ret;
@@ -248,6 +271,7 @@ module hrm_top
   logic     [1:0] ackq_valid, ackq_ready;
   ack_req_t [1:0] ackq;
   logic           acc_valid, acc_ready;
+  logic           acc_ack_req;
   accept_t        acc;
   logic           cpl_evt_valid, cpl_evt_ready;
   cpl_evt_t       cpl_evt;
@@ -373,7 +397,7 @@ module hrm_top
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .cfg_i             (cfg),
-    .ts_i              (ts_i),
+    .ts_i              (ts_q),
     .tmr_valid_i       (tmr_valid),
     .tmr_ready_o       (tmr_ready),
     .tmr_cmd_i         (tmr_cmd),
@@ -408,7 +432,7 @@ module hrm_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
-    .ts_i            (ts_i),
+    .ts_i            (ts_q),
     .init_done_i     (tctx_init_done && rctx_init_done && tmr_init_done),
     .push_valid_i    (ini_push_valid_i),
     .push_ready_o    (ini_push_ready_o),
@@ -428,6 +452,7 @@ module hrm_top
     .alloc_valid_i   (ini_alloc_valid),
     .alloc_ready_o   (ini_alloc_ready),
     .alloc_desc_i    (ini_alloc_desc),
+    .alloc_spare_o   (ini_alloc_spare),
     .freed_valid_i   (freed_valid),
     .freed_desc_i    (freed_desc),
     .st_wr_valid_o   (st_wr_valid[0]),
@@ -467,9 +492,11 @@ module hrm_top
     .rx_keep_i       (pcls_keep),
     .rx_last_i       (pcls_last),
     .rx_meta_i       (pcls_meta),
+    .rx_ack_req_i    (pcls_ack_req),
     .acc_valid_o     (acc_valid),
     .acc_ready_i     (acc_ready),
     .acc_o           (acc),
+    .acc_ack_req_o   (acc_ack_req),
     .evt_valid_i     (cpl_evt_valid),
     .evt_ready_o     (cpl_evt_ready),
     .evt_i           (cpl_evt),
@@ -479,6 +506,9 @@ module hrm_top
     .exp_valid_i     (exp_valid[2]),
     .exp_ready_o     (exp_ready[2]),
     .exp_i           (tmr_exp[2]),
+    .tmo_rpt_valid_o (tmo_rpt_valid),
+    .tmo_rpt_ready_i (tmo_rpt_ready),
+    .tmo_rpt_o       (tmo_rpt),
     .ref_valid_o     (ref_valid[0]),
     .ref_ready_i     (ref_ready[0]),
     .ref_o           (ref_msg[0]),
@@ -501,7 +531,7 @@ module hrm_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
-    .ts_i            (ts_i),
+    .ts_i            (ts_q),
     .init_done_i     (tctx_init_done),
     .wake_valid_i    (wake_valid),
     .wake_ready_o    (wake_ready),
@@ -547,6 +577,7 @@ module hrm_top
     .cmd_valid_o     (cmd_valid),
     .cmd_ready_i     (cmd_ready),
     .cmd_o           (tx_cmd),
+    .cmd_queued_o    (cmd_queued),
     .stat_inc_o      (stat_inc[1])
   );
 
@@ -563,7 +594,7 @@ module hrm_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
-    .ts_i            (ts_i),
+    .ts_i            (ts_q),
     .cmd_valid_i     (cmd_valid),
     .cmd_ready_o     (cmd_ready),
     .cmd_i           (tx_cmd),
@@ -597,6 +628,7 @@ module hrm_top
     .tx_tkeep_o      (tx_tkeep_o),
     .tx_tlast_o      (tx_tlast_o),
     .tx_tuser_o      (tx_tuser_o),
+    .cmd_sent_o      (cmd_sent),
     .done_valid_o    (done_valid),
     .done_ready_i    (done_ready),
     .done_o          (tx_done),
@@ -623,7 +655,7 @@ module hrm_top
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .cfg_i             (cfg),
-    .ts_i              (ts_i),
+    .ts_i              (ts_q),
     .init_done_i       (rctx_init_done && tmr_init_done),
     .rx_tvalid_i       (rx_tvalid_i),
     .rx_tready_o       (rx_tready_o),
@@ -644,6 +676,7 @@ module hrm_top
     .tgt_alloc_valid_i (tgt_alloc_valid),
     .tgt_alloc_ready_o (tgt_alloc_ready),
     .tgt_alloc_desc_i  (tgt_alloc_desc),
+    .tgt_alloc_spare_o (tgt_alloc_spare),
     .push_slot_ret_i   (push_slot_ret),
     .tgt_admits_o      (tgt_admits),
     .tgt_valid_o       (tcls_valid),
@@ -652,12 +685,14 @@ module hrm_top
     .tgt_keep_o        (tcls_keep),
     .tgt_last_o        (tcls_last),
     .tgt_meta_o        (tcls_meta),
+    .tgt_ack_req_o     (tcls_ack_req),
     .pd_valid_o        (pcls_valid),
     .pd_ready_i        (pcls_ready),
     .pd_data_o         (pcls_data),
     .pd_keep_o         (pcls_keep),
     .pd_last_o         (pcls_last),
     .pd_meta_o         (pcls_meta),
+    .pd_ack_req_o      (pcls_ack_req),
     .ctrl_valid_o      (rxc_valid),
     .ctrl_ready_i      (rxc_ready),
     .ctrl_o            (rxc),
@@ -684,13 +719,14 @@ module hrm_top
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .cfg_i            (cfg),
-    .ts_i             (ts_i),
+    .ts_i             (ts_q),
     .rx_valid_i       (tcls_valid),
     .rx_ready_o       (tcls_ready),
     .rx_data_i        (tcls_data),
     .rx_keep_i        (tcls_keep),
     .rx_last_i        (tcls_last),
     .rx_meta_i        (tcls_meta),
+    .rx_ack_req_i     (tcls_ack_req),
     .push_slot_ret_o  (push_slot_ret),
     .rx_admits_i      (tgt_admits),
     .req_valid_o      (tgt_req_valid_o),
@@ -708,6 +744,7 @@ module hrm_top
     .acc_valid_i      (acc_valid),
     .acc_ready_o      (acc_ready),
     .acc_i            (acc),
+    .acc_ack_req_i    (acc_ack_req),
     .rctx_req_valid_o (rctx_req_valid[RC_TGT]),
     .rctx_req_ready_i (rctx_req_ready[RC_TGT]),
     .rctx_req_op_o    (rctx_req_op[RC_TGT]),
@@ -775,7 +812,7 @@ module hrm_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
-    .ts_i            (ts_i),
+    .ts_i            (ts_q),
     .req_valid_i     (ackq_valid),
     .req_ready_o     (ackq_ready),
     .req_i           (ackq),
@@ -805,6 +842,13 @@ module hrm_top
   // Acknowledgment processor and retransmission engine
   // ===========================================================================
 
+  // Formatter reports first; a timed-out pull reaches the acknowledgment
+  // processor on the same queue, marked as an error of its PULL_REQ
+  assign report_valid  = done_valid || tmo_rpt_valid;
+  assign report        = done_valid ? tx_done : tmo_rpt;
+  assign done_ready    = report_ready;
+  assign tmo_rpt_ready = !done_valid && report_ready;
+
   hrm_ack_proc #(
     .NUM_CONN (NUM_CONN),
     .POOL     (POOL),
@@ -814,13 +858,13 @@ module hrm_top
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .cfg_i            (cfg),
-    .ts_i             (ts_i),
+    .ts_i             (ts_q),
     .rx_valid_i       (rxc_valid),
     .rx_ready_o       (rxc_ready),
     .rx_i             (rxc),
-    .done_valid_i     (done_valid),
-    .done_ready_o     (done_ready),
-    .done_i           (tx_done),
+    .done_valid_i     (report_valid),
+    .done_ready_o     (report_ready),
+    .done_i           (report),
     .td_valid_i       (td_valid),
     .td_ready_o       (td_ready),
     .td_conn_i        (td_conn),
@@ -924,6 +968,9 @@ module hrm_top
   // Register block
   // ===========================================================================
 
+  // Descriptors prefetched by the intake and by admission are still free
+  assign free_total = free_count + ini_alloc_spare + tgt_alloc_spare;
+
   hrm_regs #(
     .NUM_CONN  (NUM_CONN),
     .POOL      (POOL),
@@ -959,7 +1006,7 @@ module hrm_top
     .rx_init_done_i      (rctx_init_done),
     .tmr_init_done_i     (tmr_init_done),
     .rue_init_done_i     (rue_init_done),
-    .free_count_i        (free_count),
+    .free_count_i        (free_total),
     .tctx_req_valid_o    (tctx_req_valid[TC_REGS]),
     .tctx_req_ready_i    (tctx_req_ready[TC_REGS]),
     .tctx_req_op_o       (tctx_req_op[TC_REGS]),
@@ -990,6 +1037,9 @@ module hrm_top
     .td_ready_i          (td_ready),
     .td_conn_o           (td_conn),
     .td_done_i           (td_done),
+    .send_queued_i       (cmd_queued),
+    .send_take_i         (cmd_valid && cmd_ready),
+    .send_sent_i         (cmd_sent),
     .err_valid_i         (err_valid),
     .err_i               (err_evt),
     .stat_inc_i          (stat_inc)

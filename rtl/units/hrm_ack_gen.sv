@@ -223,27 +223,6 @@ module hrm_ack_gen
       .count_o    (unused_opq_level)
   );
 
-  conn_t                fwd_conn;
-  logic  [RX_CTX_W-1:0] fwd_data;
-
-  hrm_rx_ctx_fwd #(
-      .WIDTH(RX_CTX_W),
-      .HIST (4),
-      .OUTST(INFL)
-  ) u_fwd (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_fire_i (issue),
-      .req_conn_i (ctx_req_conn_o),
-      .rsp_valid_i(ctx_rsp_valid_i),
-      .rsp_data_i (ctx_rsp_data_i),
-      .wr_valid_i (ctx_wr_valid_o),
-      .wr_conn_i  (ctx_wr_conn_o),
-      .wr_data_i  (ctx_wr_data_o),
-      .rsp_conn_o (fwd_conn),
-      .rsp_data_o (fwd_data)
-  );
-
   // ===========================================================================
   // Stage 0: read the state, reset the count
   // ===========================================================================
@@ -259,23 +238,35 @@ module hrm_ack_gen
   assign s0_valid = ctx_rsp_valid_i;
   assign op       = opq_head;
 
+  // The response holds every write made before its cycle, so only the two
+  // write-backs still in stages 1 and 2 are forwarded
   always_comb begin
     gap1 = 1'b0;
     if (s1_valid_q && (s1_conn_q == op.req.conn)) begin
       w    = s1_word_q;
       gap1 = 1'b1;
+      // The stage 1 word lacks the stamps of the update in stage 2, which
+      // stage 1 adds only to its final word
+      if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
+        w.c.last_oos  = s2_word_q.c.last_oos;
+        w.c.last_nack = s2_word_q.c.last_nack;
+      end
     end else if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
       w = s2_word_q;
     end else begin
-      w = word_t'(fwd_data);
+      w = word_t'(ctx_rsp_data_i);
     end
   end
 
-  assign open_ok  = (w.c.state == CONN_OPEN);
-  assign is_nack  = (op.op == OP_NACK);
-  assign send_ack = !is_nack && open_ok && ((op.op == OP_ACK) || (w.c.ack_count != '0));
-  assign d_oos    = now - w.c.last_oos;
-  assign d_nack   = now - w.c.last_nack;
+  assign open_ok = (w.c.state == CONN_OPEN);
+  assign is_nack = (op.op == OP_NACK);
+  // A threshold request finds a zero count when an ACK built after it was
+  // queued already covers it, and sends nothing
+  assign send_ack = !is_nack && open_ok &&
+                    (((op.op == OP_ACK) && (op.req.reason != AR_THRESHOLD)) ||
+                     (w.c.ack_count != '0));
+  assign d_oos = now - w.c.last_oos;
+  assign d_nack = now - w.c.last_nack;
 
   always_comb begin
     nw = w;
@@ -520,7 +511,6 @@ module hrm_ack_gen
   `HRM_ASSERT(a_out_room, oq_in_valid |-> oq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_op_room, issue |-> opq_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> opq_valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_fwd_conn, ctx_rsp_valid_i |-> (fwd_conn == opq_head.req.conn), clk_i, rst_ni)
   `HRM_ASSERT(a_exp_kind, exp_valid_i |-> exp_ack, clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, issue |-> ((CONN_W + 1)'(ctx_req_conn_o) < (CONN_W + 1)'(NUM_CONN)),
               clk_i, rst_ni)

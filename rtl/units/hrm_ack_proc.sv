@@ -250,10 +250,12 @@ module hrm_ack_proc
   // ACK bookkeeping
   seq_t                      data_adv_q;
   seq_t                      req_adv_q;
+  seq_t                      echo_off_q;
   logic                      data_all_q;
   logic                      req_all_q;
   logic                      progress_q;
   logic                      sample_q;
+  logic         [      16:0] rtt_low_q;
   time_t                     rtt_q;
   time_t                     fabric_q;
   logic         [      11:0] acked_q;
@@ -443,10 +445,20 @@ module hrm_ack_proc
   logic [63:0] rto_shift_d;
   assign rto_shift_d = {32'd0, cfg_i.rto_min_ns} << ctx_q.rto_backoff;
 
-  // Delay sample pieces
-  logic [31:0] rtt_d;
+  // A sample needs an echo that this ACK newly acknowledges. An ACK sent for
+  // a request echoes the newest data packet, which may have arrived long
+  // before, and its hold time would be read as end-host delay.
+  logic echo_new;
+  assign echo_new = (ack_hdr.flags.window == WIN_REQ) ? (echo_off_q < req_adv_q) :
+                                                        (echo_off_q < data_adv_q);
+
+  // Delay sample pieces. The round trip is taken in halves, the low one
+  // while the lock is requested.
+  logic [16:0] rtt_low_d;
+  logic [15:0] rtt_high_d;
   logic        karn_block;
-  assign rtt_d = job_q.arrival - ack_hdr.echo_t1[31:0];
+  assign rtt_low_d = {1'b0, job_q.arrival[15:0]} - {1'b0, ack_hdr.echo_t1[15:0]};
+  assign rtt_high_d = job_q.arrival[31:16] - ack_hdr.echo_t1[31:16] - 16'(rtt_low_q[16]);
   assign karn_block = (ack_hdr.flags.window == WIN_REQ) ? (ctx_q.req_retx_valid && seq_le(
       ack_hdr.echo_psn, ctx_q.req_retx_hi
   )) : (ctx_q.data_retx_valid && seq_le(
@@ -533,10 +545,12 @@ module hrm_ack_proc
       desc_q        <= '0;
       data_adv_q    <= '0;
       req_adv_q     <= '0;
+      echo_off_q    <= '0;
       data_all_q    <= 1'b0;
       req_all_q     <= 1'b0;
       progress_q    <= 1'b0;
       sample_q      <= 1'b0;
+      rtt_low_q     <= '0;
       rtt_q         <= '0;
       fabric_q      <= '0;
       acked_q       <= '0;
@@ -612,6 +626,7 @@ module hrm_ack_proc
         end
 
         S_LOCK: begin
+          rtt_low_q <= rtt_low_d;
           if (ctx_req_valid_o && ctx_req_ready_i) state_q <= S_CTX;
         end
 
@@ -644,6 +659,10 @@ module hrm_ack_proc
                 )) ? seq_off(
                     ack_hdr.req_cum, ctx_q.req_una
                 ) : '0;
+                echo_off_q <= seq_off(
+                    ack_hdr.echo_psn,
+                    (ack_hdr.flags.window == WIN_REQ) ? ctx_q.req_una : ctx_q.data_una
+                );
                 state_q <= S_ACK_DATA;
               end
             end
@@ -754,8 +773,8 @@ module hrm_ack_proc
         // Delay sample, Karn's rule, new bases
         S_ACK_FIN1: begin
           progress_q     <= (data_adv_q != '0) || (req_adv_q != '0);
-          sample_q       <= ((data_adv_q != '0) || (req_adv_q != '0)) && !karn_block;
-          rtt_q          <= rtt_d;
+          sample_q       <= ((data_adv_q != '0) || (req_adv_q != '0)) && !karn_block && echo_new;
+          rtt_q          <= {rtt_high_d, rtt_low_q[15:0]};
           acked_q        <= (data_adv_q[SEQ_W-1:12] != '0) ? 12'hFFF : data_adv_q[11:0];
           ctx_q.data_una <= ctx_q.data_una + data_adv_q;
           ctx_q.req_una  <= ctx_q.req_una + req_adv_q;
@@ -844,7 +863,8 @@ module hrm_ack_proc
                 endcase
               end
             end
-            // The formatter queues the error event itself
+            // The formatter queues the error event itself. A timed-out
+            // pull comes here too and fills its PULL_REQ while unacknowledged.
             J_DONE: begin
               if (desc_valid_d) state_q <= S_CIE_CPL;
             end
@@ -1111,9 +1131,12 @@ module hrm_ack_proc
           if (!ref_valid_q && !cpl_valid_q) begin
             ref_valid_q <= 1'b1;
             ref_q       <= '{desc: cur_q, kind: REF_LIST, take: 1'b0};
-            if ((walk_status_q == CPL_OK) ? (cur_kind_q == DK_PUSH) : is_initiator(
+            // Teardown leaves the CPL_CLOSED records to the initiator layer,
+            // which emits them in RSN order
+            if ((walk_status_q == CPL_OK) ? (cur_kind_q == DK_PUSH) :
+                ((walk_status_q != CPL_CLOSED) && is_initiator(
                     cur_kind_q
-                )) begin
+                ))) begin
               cpl_valid_q <= 1'b1;
               cpl_q       <= '{desc: cur_q, conn: job_q.conn, status: walk_status_q, code: 8'd0};
             end
@@ -1293,5 +1316,8 @@ module hrm_ack_proc
   `HRM_ASSERT(a_count_walk_left, (walk_q == W_STEP) && count_mode_q |-> (remain_q != '0), clk_i,
               rst_ni)
   `HRM_ASSERT(a_send_ref_first, $rose(retx_valid_o) |-> !ref_valid_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_rtt_halves,
+              (state_q == S_ACK_FIN2) |-> (rtt_q == (job_q.arrival - ack_hdr.echo_t1[31:0])),
+              clk_i, rst_ni)
 
 endmodule

@@ -42,8 +42,6 @@ module hrm_ctx_store
   localparam int unsigned DEPTH = NUM_CONN / 2;
   localparam int unsigned BANK_AW = CONN_IDX_W - 1;
   localparam int unsigned CLI_W = (NUM_CLIENTS > 1) ? $clog2(NUM_CLIENTS) : 1;
-  localparam int unsigned AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(8);
 
   // Two equal banks and a power-of-two cache that fits in them
   if (((NUM_CONN % 2) != 0) || (CACHE_SIZE < 4) || ((CACHE_SIZE & (CACHE_SIZE - 1)) != 0)
@@ -58,6 +56,9 @@ module hrm_ctx_store
   logic               sweep_q;
   logic [BANK_AW-1:0] sweep_addr_q;
   logic               init_done_q;
+  logic               init_done_d;
+
+  assign init_done_d = init_done_q || (sweep_q && (sweep_addr_q == BANK_AW'(DEPTH - 1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,42 +67,44 @@ module hrm_ctx_store
       init_done_q  <= 1'b0;
     end else if (sweep_q) begin
       sweep_addr_q <= sweep_addr_q + 1'b1;
-      if (sweep_addr_q == BANK_AW'(DEPTH - 1)) begin
-        sweep_q     <= 1'b0;
-        init_done_q <= 1'b1;
-      end
+      sweep_q      <= !init_done_d;
+      init_done_q  <= init_done_d;
     end
   end
 
   assign init_done_o = init_done_q;
 
   // ===========================================================================
-  // Request aging
+  // Request queues
   // ===========================================================================
 
-  // A request left waiting AGE_LIMIT cycles turns urgent and is served
-  // ahead of every non-urgent request of its bank
-  logic [NUM_CLIENTS-1:0][AGE_W-1:0] age_q;
-  logic [NUM_CLIENTS-1:0]            urgent;
+  // Each client's requests wait in a two-entry queue, so req_ready_o comes
+  // from a register and the arbiters see registered connections
+  logic [NUM_CLIENTS-1:0] head_valid, head_urgent, grant;
+  ctx_op_e [NUM_CLIENTS-1:0]                 head_op;
+  logic    [NUM_CLIENTS-1:0][CONN_IDX_W-1:0] head_conn;
+  logic    [NUM_CLIENTS-1:0][     WIDTH-1:0] taken_wdata;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      age_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-        if (!req_valid_i[c] || req_ready_o[c]) begin
-          age_q[c] <= '0;
-        end else if (init_done_q && (age_q[c] != AGE_LIMIT)) begin
-          age_q[c] <= age_q[c] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      urgent[c] = (age_q[c] == AGE_LIMIT);
-    end
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_queue
+    hrm_ctx_store_queue #(
+        .WIDTH  (WIDTH),
+        .INDEX_W(CONN_IDX_W)
+    ) u_queue (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .accept_en_i  (init_done_d),
+        .req_valid_i  (req_valid_i[c]),
+        .req_ready_o  (req_ready_o[c]),
+        .req_op_i     (req_op_i[c]),
+        .req_conn_i   (req_conn_i[c][CONN_IDX_W-1:0]),
+        .req_wdata_i  (req_wdata_i[c]),
+        .head_valid_o (head_valid[c]),
+        .head_op_o    (head_op[c]),
+        .head_conn_o  (head_conn[c]),
+        .head_urgent_o(head_urgent[c]),
+        .grant_i      (grant[c]),
+        .taken_wdata_o(taken_wdata[c])
+    );
   end
 
   // ===========================================================================
@@ -117,10 +120,10 @@ module hrm_ctx_store
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
-      req_addr[c] = req_conn_i[c][CONN_IDX_W-1:1];
+      req_addr[c] = head_conn[c][CONN_IDX_W-1:1];
       wr_addr[c]  = wr_conn_i[c][CONN_IDX_W-1:1];
       for (int unsigned b = 0; b < 2; b++) begin
-        bank_req_valid[b][c] = req_valid_i[c] && (req_conn_i[c][0] == 1'(b));
+        bank_req_valid[b][c] = head_valid[c] && (head_conn[c][0] == 1'(b));
         bank_wr_valid[b][c]  = wr_valid_i[c] && (wr_conn_i[c][0] == 1'(b));
       end
     end
@@ -135,29 +138,29 @@ module hrm_ctx_store
         .LOCK_SLOTS   (LOCK_SLOTS),
         .CLOSED_VALUE (CLOSED_VALUE)
     ) u_bank (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .sweep_i     (sweep_q),
-        .sweep_addr_i(sweep_addr_q),
-        .enable_i    (init_done_q),
-        .req_valid_i (bank_req_valid[b]),
-        .req_urgent_i(urgent),
-        .req_op_i    (req_op_i),
-        .req_addr_i  (req_addr),
-        .req_wdata_i (req_wdata_i),
-        .grant_o     (bank_grant[b]),
-        .wr_valid_i  (bank_wr_valid[b]),
-        .wr_addr_i   (wr_addr),
-        .wr_data_i   (wr_data_i),
-        .wr_rmw_o    (bank_wr_rmw[b]),
-        .wr_release_o(bank_wr_release[b]),
-        .rsp_valid_o (bank_rsp_valid[b]),
-        .rsp_client_o(bank_rsp_client[b]),
-        .rsp_data_o  (bank_rsp_data[b])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .sweep_i      (sweep_q),
+        .sweep_addr_i (sweep_addr_q),
+        .enable_i     (init_done_q),
+        .req_valid_i  (bank_req_valid[b]),
+        .req_urgent_i (head_urgent),
+        .req_op_i     (head_op),
+        .req_addr_i   (req_addr),
+        .grant_o      (bank_grant[b]),
+        .taken_wdata_i(taken_wdata),
+        .wr_valid_i   (bank_wr_valid[b]),
+        .wr_addr_i    (wr_addr),
+        .wr_data_i    (wr_data_i),
+        .wr_rmw_o     (bank_wr_rmw[b]),
+        .wr_release_o (bank_wr_release[b]),
+        .rsp_valid_o  (bank_rsp_valid[b]),
+        .rsp_client_o (bank_rsp_client[b]),
+        .rsp_data_o   (bank_rsp_data[b])
     );
   end
 
-  assign req_ready_o = bank_grant[0] | bank_grant[1];
+  assign grant = bank_grant[0] | bank_grant[1];
 
   // ===========================================================================
   // Responses
@@ -188,9 +191,9 @@ module hrm_ctx_store
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
     logic       rsp_expected;
     logic [2:0] rsp_due_q;
-    assign rsp_expected = req_valid_i[c] && req_ready_o[c] && (req_op_i[c] != CTX_WRITE);
+    assign rsp_expected = grant[c] && (head_op[c] != CTX_WRITE);
 
-    // Responses owed, by age
+    // Responses owed, by cycles since the grant
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rsp_due_q <= '0;

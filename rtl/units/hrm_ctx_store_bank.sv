@@ -24,13 +24,15 @@ module hrm_ctx_store_bank
     input logic [BANK_AW-1:0] sweep_addr_i,
     input logic               enable_i,
 
-    // Requests that address this bank
+    // Queued requests that address this bank
     input  logic    [NUM_CLIENTS-1:0]              req_valid_i,
     input  logic    [NUM_CLIENTS-1:0]              req_urgent_i,
     input  ctx_op_e [NUM_CLIENTS-1:0]              req_op_i,
     input  logic    [NUM_CLIENTS-1:0][BANK_AW-1:0] req_addr_i,
-    input  logic    [NUM_CLIENTS-1:0][  WIDTH-1:0] req_wdata_i,
     output logic    [NUM_CLIENTS-1:0]              grant_o,
+
+    // Write data of each client's request granted in the previous cycle
+    input logic [NUM_CLIENTS-1:0][WIDTH-1:0] taken_wdata_i,
 
     // Writes that address this bank
     input  logic [NUM_CLIENTS-1:0]              wr_valid_i,
@@ -62,6 +64,22 @@ module hrm_ctx_store_bank
     logic [BANK_AW-1:0] addr;
   } stage_t;
 
+  // A committed RAM write, held one cycle in front of the RAM
+  typedef struct packed {
+    logic               valid;
+    logic               cache;
+    logic [BANK_AW-1:0] addr;
+  } commit_t;
+
+  // Source of the newest data of a read, chosen the cycle before the select
+  typedef struct packed {
+    logic [LOCK_SLOTS-1:0] pend;
+    logic                  last;
+    logic                  prior;
+    logic                  cache;
+    logic                  ram;
+  } source_t;
+
   function automatic logic [CTAG_W-1:0] tag_of(logic [BANK_AW-1:0] addr);
     return CTAG_W'(addr >> IDX_W);
   endfunction
@@ -77,21 +95,28 @@ module hrm_ctx_store_bank
   // Grant pipeline: s1 reads the RAM, s2 selects the newest data, s3
   // responds, s5 is the client's write-back slot of an RMW
   stage_t s1_q, s2_q, s3_q, s4_q, s5_q;
-  logic        [        WIDTH-1:0]              s1_wdata_q;
-  logic        [        WIDTH-1:0]              s3_data_q;
+  logic        [NUM_CLIENTS-1:0]              s1_pick_q;
+  logic                                       s1_read_q;
+  logic        [    BANK_AW-1:0]              s1_raddr_q;
+  source_t                                    s2_source_q;
+  logic                                       s2_hit_q;
+  logic        [      WIDTH-1:0]              s3_data_q;
 
   // Lock table, which also holds a released value until the RAM takes it
-  lock_state_e [   LOCK_SLOTS-1:0]              lock_state_q;
-  logic        [   LOCK_SLOTS-1:0][  CLI_W-1:0] lock_client_q;
-  logic        [   LOCK_SLOTS-1:0][BANK_AW-1:0] lock_addr_q;
-  logic        [        WIDTH-1:0]              lock_data_q   [   LOCK_SLOTS];
+  lock_state_e [ LOCK_SLOTS-1:0]              lock_state_q;
+  logic        [ LOCK_SLOTS-1:0][  CLI_W-1:0] lock_client_q;
+  logic        [ LOCK_SLOTS-1:0][BANK_AW-1:0] lock_addr_q;
+  logic        [      WIDTH-1:0]              lock_data_q   [LOCK_SLOTS];
 
-  // Direct-mapped write-through cache
-  logic        [CACHE_ENTRIES-1:0]              cache_valid_q;
-  logic        [       CTAG_W-1:0]              cache_tag_q   [CACHE_ENTRIES];
-  logic        [        WIDTH-1:0]              cache_data_q  [CACHE_ENTRIES];
+  // RAM writes committed one (last) and two (prior) cycles ago
+  commit_t                                    last_q;
+  logic [WIDTH-1:0] last_data_q, prior_data_q;
 
-  logic        [        WIDTH-1:0]              ram_rdata;
+  // Tags of the direct-mapped write-through cache, whose data is in a RAM
+  logic [CACHE_ENTRIES-1:0] cache_valid_q;
+  logic [       CTAG_W-1:0] cache_tag_q   [CACHE_ENTRIES];
+
+  logic [WIDTH-1:0] ram_rdata, cache_rdata;
 
   // ===========================================================================
   // Hazards
@@ -216,19 +241,16 @@ module hrm_ctx_store_bank
 
   assign grant_o = pick;
 
-  stage_t             grant_stage;
-  logic   [WIDTH-1:0] grant_wdata;
+  stage_t grant_stage;
 
   always_comb begin
     grant_stage = '0;
-    grant_wdata = '0;
     for (int unsigned j = 0; j < NUM_CLIENTS; j++) begin
       if (pick[j]) begin
         grant_stage.valid  = 1'b1;
         grant_stage.op     = req_op_i[j];
         grant_stage.client = CLI_W'(j);
         grant_stage.addr   = req_addr_i[j];
-        grant_wdata        = req_wdata_i[j];
       end
     end
   end
@@ -274,10 +296,23 @@ module hrm_ctx_store_bank
     end
   end
 
+  // A held slot takes every write of its client, so the wide capture waits
+  // on no address compare. Only the release, the last of them, is ever read.
+  logic [LOCK_SLOTS-1:0] holder_wr;
+  logic [     WIDTH-1:0] holder_data[LOCK_SLOTS];
+
   always_comb begin
     wr_release_o = '0;
     for (int unsigned e = 0; e < LOCK_SLOTS; e++) begin
       wr_release_o |= release_hit[e];
+      holder_wr[e]   = 1'b0;
+      holder_data[e] = '0;
+      for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+        if (lock_client_q[e] == CLI_W'(c)) begin
+          holder_wr[e]   = wr_valid_i[c] && (lock_state_q[e] == LK_HELD);
+          holder_data[e] = wr_data_i[c];
+        end
+      end
     end
   end
 
@@ -286,100 +321,138 @@ module hrm_ctx_store_bank
   // One RAM write a cycle. An RMW write-back owns the cycle five after its
   // grant and a WRITE the cycle after its grant. A released value drains
   // into any other cycle, lowest lock slot first.
-  logic rmw_we, write_we, drain_we;
-  logic [LOCK_W-1:0] drain_slot;
-  logic ram_we, cache_we;
-  logic [BANK_AW-1:0] ram_waddr;
-  logic [  WIDTH-1:0] ram_wdata;
+  logic rmw_we, write_we, drain_we, commit_any;
+  logic [LOCK_SLOTS-1:0] drain_pick;
+  logic [WIDTH-1:0] rmw_data, write_data, drain_data;
+  logic    [BANK_AW-1:0] drain_addr;
+  commit_t               commit;
+  logic    [  WIDTH-1:0] commit_data;
 
-  assign rmw_we   = (rmw_wb != '0);
-  assign write_we = s1_q.valid && (s1_q.op == CTX_WRITE);
-  assign drain_we = pend_any && !s5_rmw && !write_we && !sweep_i;
+  assign rmw_we     = (rmw_wb != '0);
+  assign write_we   = s1_q.valid && (s1_q.op == CTX_WRITE);
+  assign drain_we   = pend_any && !s5_rmw && !write_we && !sweep_i;
+  assign drain_pick = lock_pend & (~lock_pend + 1'b1);
 
+  // Data selects come from registers: the RMW slot excludes every other
+  // write, and the client compare only decides whether the write happens.
+  // Selects are one-hot, so a client number past NUM_CLIENTS never indexes.
   always_comb begin
-    drain_slot = '0;
-    for (int unsigned e = LOCK_SLOTS; e > 0; e--) begin
-      if (lock_pend[e-1]) begin
-        drain_slot = LOCK_W'(e - 1);
-      end
+    rmw_data   = '0;
+    write_data = '0;
+    for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
+      rmw_data |= {WIDTH{s5_q.client == CLI_W'(c)}} & wr_data_i[c];
+      write_data |= {WIDTH{s1_pick_q[c]}} & taken_wdata_i[c];
+    end
+    drain_addr = '0;
+    drain_data = '0;
+    for (int unsigned e = 0; e < LOCK_SLOTS; e++) begin
+      drain_addr |= {BANK_AW{drain_pick[e]}} & lock_addr_q[e];
+      drain_data |= {WIDTH{drain_pick[e]}} & lock_data_q[e];
     end
   end
 
+  assign commit_any = sweep_i || s5_rmw || write_we || drain_we;
+
   always_comb begin
+    commit.valid = sweep_i || rmw_we || write_we || drain_we;
+    commit.cache = !sweep_i;
     if (sweep_i) begin
-      ram_waddr = sweep_addr_i;
-      ram_wdata = CLOSED_VALUE;
-    end else if (rmw_we) begin
-      ram_waddr = s5_q.addr;
-      ram_wdata = wr_data_i[s5_q.client];
+      commit.addr = sweep_addr_i;
+      commit_data = CLOSED_VALUE;
+    end else if (s5_rmw) begin
+      commit.addr = s5_q.addr;
+      commit_data = rmw_data;
     end else if (write_we) begin
-      ram_waddr = s1_q.addr;
-      ram_wdata = s1_wdata_q;
+      commit.addr = s1_q.addr;
+      commit_data = write_data;
     end else begin
-      ram_waddr = lock_addr_q[drain_slot];
-      ram_wdata = lock_data_q[drain_slot];
+      commit.addr = drain_addr;
+      commit_data = drain_data;
     end
   end
 
-  assign cache_we = !sweep_i && (rmw_we || write_we || drain_we);
-  assign ram_we   = sweep_i || cache_we;
-
+  // The RAMs take a write one cycle after its commit, from a register, so the
+  // choice of the write stays off the wide write port
   hrm_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (s1_q.valid && (s1_q.op != CTX_WRITE)),
-      .raddr_i(s1_q.addr),
+      .re_i   (s1_read_q),
+      .raddr_i(s1_raddr_q),
       .rdata_o(ram_rdata),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata)
+      .we_i   (last_q.valid),
+      .waddr_i(last_q.addr),
+      .wdata_i(last_data_q)
+  );
+
+  hrm_ram_1r1w #(
+      .DEPTH(CACHE_ENTRIES),
+      .WIDTH(WIDTH)
+  ) u_cache (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (s1_read_q),
+      .raddr_i(s1_raddr_q[IDX_W-1:0]),
+      .rdata_o(cache_rdata),
+      .we_i   (last_q.valid && last_q.cache),
+      .waddr_i(last_q.addr[IDX_W-1:0]),
+      .wdata_i(last_data_q)
   );
 
   // ===========================================================================
   // Newest data
   // ===========================================================================
 
-  // Priority: a write in this very cycle, a release not yet in the RAM, the
-  // cache (RAM writes of the last cycle), then the RAM
-  logic [NUM_CLIENTS-1:0] fwd_wr;
-  logic [ LOCK_SLOTS-1:0] fwd_pend;
-  logic [      IDX_W-1:0] s2_index;
-  logic                   cache_hit;
-  logic [WIDTH-1:0] fwd_wr_data, fwd_pend_data, s2_data;
+  // The RAM and the cache read in s1 miss the writes committed in the two
+  // cycles before s2 and in s2 itself. The source is chosen in s1, in the
+  // order: a release not yet in the RAM, the write committed in s1 (last in
+  // s2), the one before it (prior in s2), the cache, then the RAM. A write on
+  // the client ports in s2 overrides them all.
+  logic [LOCK_SLOTS-1:0] lock_match, pend_next;
+  logic    [IDX_W-1:0] s1_index;
+  logic                s1_hit;
+  source_t             s1_source;
 
-  assign s2_index  = s2_q.addr[IDX_W-1:0];
-  assign cache_hit = cache_valid_q[s2_index] && (cache_tag_q[s2_index] == tag_of(s2_q.addr));
+  assign s1_index = s1_q.addr[IDX_W-1:0];
+  assign s1_hit   = cache_valid_q[s1_index] && (cache_tag_q[s1_index] == tag_of(s1_q.addr));
+
+  always_comb begin
+    logic last_match, prior_match;
+    for (int unsigned e = 0; e < LOCK_SLOTS; e++) begin
+      lock_match[e] = (lock_addr_q[e] == s1_q.addr);
+      pend_next[e]  = (lock_pend[e] && !(drain_we && drain_pick[e])) || release_slot[e];
+    end
+    last_match = (rmw_we && (s5_q.addr == s1_q.addr))
+              || (drain_we && ((drain_pick & lock_match) != '0));
+    prior_match = last_q.valid && (last_q.addr == s1_q.addr);
+
+    s1_source = '0;
+    s1_source.pend = lock_match & pend_next;
+    s1_source.last = (s1_source.pend == '0) && last_match;
+    s1_source.prior = (s1_source.pend == '0) && !last_match && prior_match;
+    s1_source.cache = (s1_source.pend == '0) && !last_match && !prior_match && s1_hit;
+    s1_source.ram = (s1_source.pend == '0) && !last_match && !prior_match && !s1_hit;
+  end
+
+  logic [NUM_CLIENTS-1:0] fwd_wr;
+  logic [WIDTH-1:0] fwd_wr_data, held_data, s2_data;
 
   always_comb begin
     fwd_wr_data = '0;
     for (int unsigned c = 0; c < NUM_CLIENTS; c++) begin
       fwd_wr[c] = wr_valid_i[c] && (wr_addr_i[c] == s2_q.addr);
-      if (fwd_wr[c]) begin
-        fwd_wr_data = wr_data_i[c];
-      end
+      fwd_wr_data |= {WIDTH{fwd_wr[c]}} & wr_data_i[c];
     end
-    fwd_pend_data = '0;
+    held_data = ({WIDTH{s2_source_q.last}} & last_data_q)
+              | ({WIDTH{s2_source_q.prior}} & prior_data_q)
+              | ({WIDTH{s2_source_q.cache}} & cache_rdata)
+              | ({WIDTH{s2_source_q.ram}} & ram_rdata);
     for (int unsigned e = 0; e < LOCK_SLOTS; e++) begin
-      fwd_pend[e] = lock_pend[e] && (lock_addr_q[e] == s2_q.addr);
-      if (fwd_pend[e]) begin
-        fwd_pend_data = lock_data_q[e];
-      end
+      held_data |= {WIDTH{s2_source_q.pend[e]}} & lock_data_q[e];
     end
-  end
-
-  always_comb begin
-    if (fwd_wr != '0) begin
-      s2_data = fwd_wr_data;
-    end else if (fwd_pend != '0) begin
-      s2_data = fwd_pend_data;
-    end else if (cache_hit) begin
-      s2_data = cache_data_q[s2_index];
-    end else begin
-      s2_data = ram_rdata;
-    end
+    s2_data = (fwd_wr != '0) ? fwd_wr_data : held_data;
   end
 
   // ===========================================================================
@@ -389,26 +462,57 @@ module hrm_ctx_store_bank
   // Pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_q <= '0;
-      s2_q <= '0;
-      s3_q <= '0;
-      s4_q <= '0;
-      s5_q <= '0;
+      s1_q        <= '0;
+      s2_q        <= '0;
+      s3_q        <= '0;
+      s4_q        <= '0;
+      s5_q        <= '0;
+      s1_pick_q   <= '0;
+      s1_read_q   <= 1'b0;
+      s2_source_q <= '0;
+      s2_hit_q    <= 1'b0;
     end else begin
-      s1_q <= grant_stage;
-      s2_q <= s1_q;
-      s3_q <= s2_q;
-      s4_q <= s3_q;
-      s5_q <= s4_q;
+      s1_q        <= grant_stage;
+      s2_q        <= s1_q;
+      s3_q        <= s2_q;
+      s4_q        <= s3_q;
+      s5_q        <= s4_q;
+      s1_pick_q   <= pick;
+      s1_read_q   <= grant_stage.valid && (grant_stage.op != CTX_WRITE);
+      s2_source_q <= s1_source;
+      s2_hit_q    <= s1_hit;
+    end
+  end
+
+  // The RAM read address has its own register, because it drives every
+  // macro row and the hazard compares read s1_q
+  always_ff @(posedge clk_i) begin
+    if (grant_stage.valid) begin
+      s1_raddr_q <= grant_stage.addr;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_stage.valid && (grant_stage.op == CTX_WRITE)) begin
-      s1_wdata_q <= grant_wdata;
-    end
     if (s2_q.valid && (s2_q.op != CTX_WRITE)) begin
       s3_data_q <= s2_data;
+    end
+  end
+
+  // Committed writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= '0;
+    end else begin
+      last_q <= commit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_any) begin
+      last_data_q <= commit_data;
+    end
+    if (last_q.valid) begin
+      prior_data_q <= last_data_q;
     end
   end
 
@@ -426,7 +530,7 @@ module hrm_ctx_store_bank
           lock_addr_q[e]   <= grant_stage.addr;
         end else if (release_slot[e]) begin
           lock_state_q[e] <= LK_PEND;
-        end else if (drain_we && (drain_slot == LOCK_W'(e))) begin
+        end else if (drain_we && drain_pick[e]) begin
           lock_state_q[e] <= LK_FREE;
         end
       end
@@ -435,25 +539,24 @@ module hrm_ctx_store_bank
 
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < LOCK_SLOTS; e++) begin
-      if (release_slot[e]) begin
-        lock_data_q[e] <= wr_data_i[lock_client_q[e]];
+      if (holder_wr[e]) begin
+        lock_data_q[e] <= holder_data[e];
       end
     end
   end
 
-  // Cache
+  // Cache tags, written with the cache RAM
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cache_valid_q <= '0;
-    end else if (cache_we) begin
-      cache_valid_q[ram_waddr[IDX_W-1:0]] <= 1'b1;
+    end else if (last_q.valid && last_q.cache) begin
+      cache_valid_q[last_q.addr[IDX_W-1:0]] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cache_we) begin
-      cache_tag_q[ram_waddr[IDX_W-1:0]]  <= tag_of(ram_waddr);
-      cache_data_q[ram_waddr[IDX_W-1:0]] <= ram_wdata;
+    if (last_q.valid && last_q.cache) begin
+      cache_tag_q[last_q.addr[IDX_W-1:0]] <= tag_of(last_q.addr);
     end
   end
 
@@ -471,11 +574,18 @@ module hrm_ctx_store_bank
 
   `HRM_ASSERT(a_grant_onehot, $onehot0(grant_o), clk_i, rst_ni)
   `HRM_ASSERT(a_grant_enabled, (grant_o != '0) |-> enable_i && !sweep_i, clk_i, rst_ni)
-  `HRM_ASSERT(a_one_ram_write, $onehot0({rmw_we, write_we, drain_we}), clk_i, rst_ni)
+  `HRM_ASSERT(a_one_ram_write, $onehot0({sweep_i, rmw_we, write_we, drain_we}), clk_i, rst_ni)
   `HRM_ASSERT(a_write_slot_free, write_we |-> !s5_rmw, clk_i, rst_ni)
   `HRM_ASSERT(a_one_fwd_write, s2_q.valid |-> $onehot0(fwd_wr), clk_i, rst_ni)
-  `HRM_ASSERT(a_one_fwd_release, s2_q.valid |-> $onehot0(fwd_pend), clk_i, rst_ni)
+  `HRM_ASSERT(a_one_source, s1_q.valid |-> $onehot(s1_source), clk_i, rst_ni)
   `HRM_ASSERT(a_lock_alloc_free, alloc |-> !lock_full, clk_i, rst_ni)
+  `HRM_ASSERT(a_raddr_copy, s1_read_q |-> (s1_raddr_q == s1_q.addr), clk_i, rst_ni)
+  `HRM_ASSERT(a_no_read_in_sweep, (s1_q.valid || s2_q.valid) |-> !sweep_i, clk_i, rst_ni)
+
+  // The cache holds exactly the RAM's value of every connection it tags
+  `HRM_ASSERT(a_cache_matches_ram,
+              (s2_q.valid && (s2_q.op != CTX_WRITE) && s2_hit_q) |-> (cache_rdata == ram_rdata),
+              clk_i, rst_ni)
 
   // A client never relocks, RMWs or overwrites a connection it holds
   for (genvar j = 0; j < NUM_CLIENTS; j++) begin : g_client_checks

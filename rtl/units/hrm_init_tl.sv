@@ -40,11 +40,12 @@ module hrm_init_tl
     output ini_pdata_meta_t                pdata_meta_o,
 
     // Free descriptors
-    input  logic  alloc_valid_i,
-    output logic  alloc_ready_o,
-    input  desc_t alloc_desc_i,
-    input  logic  freed_valid_i,
-    input  desc_t freed_desc_i,
+    input  logic             alloc_valid_i,
+    output logic             alloc_ready_o,
+    input  desc_t            alloc_desc_i,
+    output logic  [DESC_W:0] alloc_spare_o,
+    input  logic             freed_valid_i,
+    input  desc_t            freed_desc_i,
 
     // Descriptor store
     output logic         st_wr_valid_o,
@@ -90,11 +91,13 @@ module hrm_init_tl
     input  logic         [DATA_W/8-1:0] rx_keep_i,
     input  logic                        rx_last_i,
     input  rx_pkt_meta_t                rx_meta_i,
+    input  logic                        rx_ack_req_i,
 
     // Pull data handed over or discarded, to be acknowledged
     output logic    acc_valid_o,
     input  logic    acc_ready_i,
     output accept_t acc_o,
+    output logic    acc_ack_req_o,
 
     // Completion events from the acknowledgment processor
     input  logic     evt_valid_i,
@@ -108,6 +111,11 @@ module hrm_init_tl
     input  logic     exp_valid_i,
     output logic     exp_ready_o,
     input  tmr_exp_t exp_i,
+
+    // Pulls that timed out, so that an unacknowledged PULL_REQ is filled
+    output logic     tmo_rpt_valid_o,
+    input  logic     tmo_rpt_ready_i,
+    output tx_done_t tmo_rpt_o,
 
     // References
     output logic     ref_valid_o,
@@ -224,6 +232,7 @@ module hrm_init_tl
       .alloc_valid_i  (alloc_valid_i),
       .alloc_ready_o  (alloc_ready_o),
       .alloc_desc_i   (alloc_desc_i),
+      .alloc_spare_o  (alloc_spare_o),
       .freed_pull_i   (freed_pull),
       .ctx_req_valid_o(ctx_req_valid_o),
       .ctx_req_ready_i(ctx_req_ready_i),
@@ -290,6 +299,7 @@ module hrm_init_tl
       .rx_keep_i     (rx_keep_i),
       .rx_last_i     (rx_last_i),
       .rx_meta_i     (rx_meta_i),
+      .rx_ack_req_i  (rx_ack_req_i),
       .pdata_valid_o (pdata_valid_o),
       .pdata_ready_i (pdata_ready_i),
       .pdata_data_o  (pdata_data_o),
@@ -314,6 +324,7 @@ module hrm_init_tl
       .acc_valid_o   (acc_valid_o),
       .acc_ready_i   (acc_ready_i),
       .acc_o         (acc_o),
+      .acc_ack_req_o (acc_ack_req_o),
       .stale_o       (stale)
   );
 
@@ -327,6 +338,11 @@ module hrm_init_tl
   assign evt_ready_o = evt_ready && init_ok;
   assign tmo_valid   = exp_valid_i && init_ok;
   assign exp_ready_o = tmo_ready && init_ok;
+
+  logic [DIW-1:0] rpt_desc;
+  logic [CIW-1:0] rpt_conn;
+
+  assign tmo_rpt_o = '{desc: desc_t'(rpt_desc), conn: conn_t'(rpt_conn), read_err: 1'b1};
 
   hrm_init_tl_order #(
       .NUM_CONN(NUM_CONN),
@@ -349,6 +365,10 @@ module hrm_init_tl
       .tmo_valid_i  (tmo_valid),
       .tmo_ready_o  (tmo_ready),
       .tmo_desc_i   (exp_i.index[DIW-1:0]),
+      .rpt_valid_o  (tmo_rpt_valid_o),
+      .rpt_ready_i  (tmo_rpt_ready_i),
+      .rpt_desc_o   (rpt_desc),
+      .rpt_conn_o   (rpt_conn),
       .pd_valid_i   (pd_valid),
       .pd_ready_o   (pd_ready),
       .pd_finish_i  (pd_finish),

@@ -28,10 +28,11 @@ module hrm_init_tl_intake
     input  ini_req_t pull_i,
 
     // Free descriptors, and pulls returned to the pool
-    input  logic  alloc_valid_i,
-    output logic  alloc_ready_o,
-    input  desc_t alloc_desc_i,
-    input  logic  freed_pull_i,
+    input  logic             alloc_valid_i,
+    output logic             alloc_ready_o,
+    input  desc_t            alloc_desc_i,
+    output logic  [DESC_W:0] alloc_spare_o,
+    input  logic             freed_pull_i,
 
     // tx_ctx client
     output logic    ctx_req_valid_o,
@@ -103,6 +104,7 @@ module hrm_init_tl_intake
   logic [$clog2(PF_DEPTH+1)-1:0] pf_count;
 
   assign alloc_ready_o = init_ok_i && pf_in_ready;
+  assign alloc_spare_o = (DESC_W + 1)'(pf_count);
 
   hrm_fifo #(
       .DEPTH(PF_DEPTH),
@@ -140,9 +142,12 @@ module hrm_init_tl_intake
   assign pull_pre_bad = pre_bad(pull_i.conn, pull_i.len);
 
 
-  assign acc_req[0] = push_valid_i && (push_pre_bad ? bad_room : i1_in_ready);
+  // A request is taken only with a descriptor set aside for it (desc_room)
+  logic desc_room;
+
+  assign acc_req[0] = push_valid_i && (push_pre_bad ? bad_room : (i1_in_ready && desc_room));
   assign acc_req[1] = pull_valid_i && (pull_pre_bad ? bad_room :
-                                       (i1_in_ready && (pull_cnt_q < cap)));
+                                       (i1_in_ready && desc_room && (pull_cnt_q < cap)));
 
   hrm_rr_arb #(
       .N(2)
@@ -227,6 +232,11 @@ module hrm_init_tl_intake
   // Every entry behind a LOCK has a prefetched descriptor waiting, so a
   // LOCK is never held while the free list is empty
   assign desc_ok = int'(pf_count) > int'(w_count_q);
+
+  // An accepted request never waits on the free list. Left waiting there it
+  // could meet a teardown or the retry limit before its commit, and would
+  // then be refused although it was accepted first.
+  assign desc_room = int'(pf_count) > (int'(i1_count) + int'(w_count_q));
 
   assign ctx_req_valid_o = i1_valid && !conflict && desc_ok && (int'(w_count_q) < WAIT_DEPTH);
   assign ctx_req_op_o = CTX_LOCK;
@@ -404,7 +414,7 @@ module hrm_init_tl_intake
           is_pull: c_ent.is_pull,
           status: CPL_BAD_REQ,
           code: '0,
-          len: c_ent.req.len
+          len: c_ent.is_pull ? '0 : c_ent.req.len
       };
     end
   end
@@ -476,7 +486,7 @@ module hrm_init_tl_intake
           is_pull: acc_pull,
           status: CPL_BAD_REQ,
           code: '0,
-          len: acc_r.len
+          len: acc_pull ? '0 : acc_r.len
       };
 
   hrm_fifo #(

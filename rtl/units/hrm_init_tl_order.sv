@@ -36,6 +36,12 @@ module hrm_init_tl_order
     output logic           tmo_ready_o,
     input  logic [DIW-1:0] tmo_desc_i,
 
+    // Pulls that timed out, for a fill of their PULL_REQ
+    output logic           rpt_valid_o,
+    input  logic           rpt_ready_i,
+    output logic [DIW-1:0] rpt_desc_o,
+    output logic [CIW-1:0] rpt_conn_o,
+
     // Pull data: claim the descriptor, then finish after the payload
     input  logic                  pd_valid_i,
     output logic                  pd_ready_o,
@@ -70,6 +76,7 @@ module hrm_init_tl_order
 
   localparam int unsigned INJ_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned RPT_DEPTH = 4;
 
   typedef enum logic [2:0] {
     OP_APPEND,
@@ -149,6 +156,8 @@ module hrm_init_tl_order
   logic [               OP_W-1:0] inj_out;
   logic [$clog2(INJ_DEPTH+1)-1:0] inj_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] cplq_count, refq_count;
+  logic [$clog2(RPT_DEPTH+1)-1:0] rptq_count;
+  logic rpt_room;
   logic [3:0] ext_req, ext_grant;
   logic ext_take, credit, room_ext;
   logic [2:0] in_flight;
@@ -161,7 +170,9 @@ module hrm_init_tl_order
                   (3'(refq_count) + in_flight < 3'(OUT_DEPTH));
   assign room_ext = (3'(inj_count) + in_flight < 3'(INJ_DEPTH)) && !inj_out_valid;
 
-  assign ext_req = {pd_valid_i, tmo_valid_i, evt_valid_i, app_valid_i};
+  // A timeout is taken only with room for its report
+  assign rpt_room = (3'(rptq_count) + in_flight < 3'(RPT_DEPTH));
+  assign ext_req = {pd_valid_i, tmo_valid_i && rpt_room, evt_valid_i, app_valid_i};
 
   hrm_rr_arb #(
       .N(4)
@@ -577,6 +588,26 @@ module hrm_init_tl_order
   assign claim_done_o = s2_valid_q && (s2_q.kind == OP_CLAIM);
   assign claim_won_o  = first;
 
+  // Timed-out pulls
+  logic rpt_in_valid, rpt_in_ready;
+
+  assign rpt_in_valid = s2_valid_q && (s2_q.kind == OP_TIMEOUT) && first;
+
+  hrm_fifo #(
+      .DEPTH(RPT_DEPTH),
+      .WIDTH(DIW + CIW)
+  ) u_rptq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rpt_in_valid),
+      .in_ready_o (rpt_in_ready),
+      .in_data_i  ({s2_q.desc, rec.conn}),
+      .out_valid_o(rpt_valid_o),
+      .out_ready_i(rpt_ready_i),
+      .out_data_o ({rpt_desc_o, rpt_conn_o}),
+      .count_o    (rptq_count)
+  );
+
   // ===========================================================================
   // Released records and reference drops
   // ===========================================================================
@@ -655,6 +686,8 @@ module hrm_init_tl_order
   // ===========================================================================
 
   `HRM_ASSERT(a_inj_room, inj_in_valid |-> inj_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rptq_room, rpt_in_valid |-> rpt_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_rpt, rpt_valid_o, rpt_ready_i, {rpt_desc_o, rpt_conn_o}, clk_i, rst_ni)
   `HRM_ASSERT(a_cplq_room, emit |-> cplq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_refq_room, emit |-> refq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(

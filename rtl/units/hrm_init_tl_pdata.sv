@@ -24,6 +24,7 @@ module hrm_init_tl_pdata
     input  logic         [DATA_W/8-1:0] rx_keep_i,
     input  logic                        rx_last_i,
     input  rx_pkt_meta_t                rx_meta_i,
+    input  logic                        rx_ack_req_i,
 
     // ULP payload
     output logic                           pdata_valid_o,
@@ -56,6 +57,7 @@ module hrm_init_tl_pdata
     output logic    acc_valid_o,
     input  logic    acc_ready_i,
     output accept_t acc_o,
+    output logic    acc_ack_req_o,
 
     output logic stale_o
 );
@@ -72,6 +74,7 @@ module hrm_init_tl_pdata
 
   pd_state_e    state_q;
   rx_pkt_meta_t meta_q;
+  logic         ack_req_q;
   tag_t         tag_q;
   logic deliver_q, won_q;
   logic acc_done_q, fin_done_q;
@@ -110,6 +113,7 @@ module hrm_init_tl_pdata
 
   assign acc_valid_o   = (state_q == D_END) && !acc_done_q;
   assign acc_o         = '{conn: meta_q.conn, window: WIN_DATA, psn: meta_q.psn};
+  assign acc_ack_req_o = ack_req_q;
 
   // ===========================================================================
   // Sequencer
@@ -175,7 +179,8 @@ module hrm_init_tl_pdata
 
   always_ff @(posedge clk_i) begin
     if ((state_q == D_IDLE) && rx_valid_i) begin
-      meta_q <= rx_meta_i;
+      meta_q    <= rx_meta_i;
+      ack_req_q <= rx_ack_req_i;
     end
     if ((state_q == D_CHECK) && st_rsp_valid_i) begin
       tag_q <= st_rsp_data_i.tag;
@@ -188,7 +193,7 @@ module hrm_init_tl_pdata
 
   `HRM_ASSERT_HANDSHAKE(a_pdata, pdata_valid_o, pdata_ready_i, {
                         pdata_data_o, pdata_keep_o, pdata_last_o, pdata_meta_o}, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_acc, acc_valid_o, acc_ready_i, acc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_acc, acc_valid_o, acc_ready_i, {acc_o, acc_ack_req_o}, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_pd, pd_valid_o, pd_ready_i, {pd_finish_o, pd_desc_o, pd_status_o}, clk_i,
                         rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)

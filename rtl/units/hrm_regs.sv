@@ -87,6 +87,11 @@ module hrm_regs
     output conn_t td_conn_o,
     input  logic  td_done_i,
 
+    // Commands on their way to the wire, for the teardown fence
+    input logic [7:0] send_queued_i,
+    input logic       send_take_i,
+    input logic       send_sent_i,
+
     // Error events and statistics
     input logic     [ ERR_SRCS-1:0]             err_valid_i,
     input err_evt_t [ ERR_SRCS-1:0]             err_i,
@@ -103,6 +108,7 @@ module hrm_regs
   localparam int unsigned SRC_DEPTH = 2;
   localparam int unsigned EVT_SRCS = ERR_SRCS + 2;
   localparam int unsigned INC_W = $clog2(STAT_SRCS + 1);
+  localparam int unsigned FENCE_W = 12;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -172,26 +178,30 @@ module hrm_regs
     CS_TD_WAIT     = 4'd5,
     CS_TD_LOCK     = 4'd6,
     CS_TD_WRITE    = 4'd7,
-    CS_QUERY       = 4'd8
+    CS_QUERY       = 4'd8,
+    CS_TD_FENCE    = 4'd9
   } cmd_state_e;
 
   // ===========================================================================
   // Register storage
   // ===========================================================================
 
-  cfg_t                   cfg_q;
-  logic       [IRQ_W-1:0] irq_status_q;
-  logic       [IRQ_W-1:0] irq_enable_q;
-  logic                   irq_q;
-  logic       [     31:0] arg_q        [10];
-  logic       [     31:0] query_q      [ 4];
-  cmd_state_e             cmd_state_q;
-  logic                   cmd_done_q;
-  logic                   cmd_error_q;
-  logic       [      3:0] cmd_code_q;
-  conn_cmd_e              cmd_op_q;
+  cfg_t                              cfg_q;
+  logic       [           IRQ_W-1:0] irq_status;
+  logic       [           IRQ_W-1:0] irq_enable_q;
+  logic                              irq_q;
+  logic       [                31:0] arg_q        [10];
+  logic       [                31:0] query_q      [ 4];
+  cmd_state_e                        cmd_state_q;
+  logic                              cmd_done_q;
+  logic                              cmd_error_q;
+  logic       [                 3:0] cmd_code_q;
+  conn_cmd_e                         cmd_op_q;
 
-  logic                   init_busy;
+  logic                              init_busy;
+
+  // Sticky interrupt causes
+  logic       [IRQ_W-1:IRQ_OVERFLOW] irq_sticky_q;
 
   always_comb begin
     cfg_o     = cfg_q;
@@ -332,8 +342,8 @@ module hrm_regs
       REG_TXN_TIMEOUT:  n.txn_timeout_ns = word;
       REG_TGT_TIMEOUT:  n.tgt_timeout_ns = word;
       REG_RETRY_LIMIT:  n.retry_limit = word[7:0];
-      REG_RESERVE:      n.tgt_reserve = word[DESC_W:0];
-      REG_PULL_CAP:     n.pull_cap = word[DESC_W:0];
+      REG_RESERVE:      n.tgt_reserve = (word[DESC_W:0] == '0) ? RESERVE_DEFAULT : word[DESC_W:0];
+      REG_PULL_CAP:     n.pull_cap = (word[DESC_W:0] == '0) ? PULL_CAP_DEFAULT : word[DESC_W:0];
       REG_MTU_TIME:     n.mtu_time_ns = word;
       REG_RUE_FABRIC:   n.fabric_target_ns = word;
       REG_RUE_HOST:     n.host_target_ns = word;
@@ -511,18 +521,24 @@ module hrm_regs
 
   logic cmd_finish;
 
+  // The event bit follows the queue level, the others are sticky
+  always_comb begin
+    irq_status                       = '0;
+    irq_status[IRQ_EVT]              = evt_out_valid;
+    irq_status[IRQ_W-1:IRQ_OVERFLOW] = irq_sticky_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q <= '0;
+      irq_sticky_q <= '0;
       irq_q        <= 1'b0;
     end else begin
-      for (int i = 0; i < IRQ_W; i++) begin
-        if (irq_clear_write && w_strb_q[0] && w_data_q[i]) irq_status_q[i] <= 1'b0;
+      for (int i = IRQ_OVERFLOW; i < IRQ_W; i++) begin
+        if (irq_clear_write && w_strb_q[0] && w_data_q[i]) irq_sticky_q[i] <= 1'b0;
       end
-      if (evt_in_valid && evt_in_ready) irq_status_q[IRQ_EVT] <= 1'b1;
-      if (evt_overflow) irq_status_q[IRQ_OVERFLOW] <= 1'b1;
-      if (cmd_finish || cmd_evt_valid || state_evt_valid) irq_status_q[IRQ_CMD] <= 1'b1;
-      irq_q <= |(irq_status_q & irq_enable_q);
+      if (evt_overflow) irq_sticky_q[IRQ_OVERFLOW] <= 1'b1;
+      if (cmd_finish || cmd_evt_valid || state_evt_valid) irq_sticky_q[IRQ_CMD] <= 1'b1;
+      irq_q <= |(irq_status & irq_enable_q);
     end
   end
 
@@ -613,7 +629,7 @@ module hrm_regs
           rd_word[STATUS_RUE_DONE]           = rue_init_done_i;
           rd_word[STATUS_FREE_LSB+:DESC_W+1] = free_count_i;
         end
-        REG_IRQ_STATUS: rd_word[IRQ_W-1:0] = irq_status_q;
+        REG_IRQ_STATUS: rd_word[IRQ_W-1:0] = irq_status;
         REG_IRQ_ENABLE: rd_word[IRQ_W-1:0] = irq_enable_q;
         REG_CMD:        rd_word = '0;
         REG_CMD_STATUS: begin
@@ -629,7 +645,7 @@ module hrm_regs
         REG_QUERY3:     rd_word = query_q[3];
         REG_EVT_COUNT: begin
           rd_word[EVT_CNT_W-1:0]    = evt_count;
-          rd_word[EVT_OVERFLOW_BIT] = irq_status_q[IRQ_OVERFLOW];
+          rd_word[EVT_OVERFLOW_BIT] = irq_sticky_q[IRQ_OVERFLOW];
         end
         REG_EVT_DATA:   rd_word = evt_out_valid ? 32'(evt_out) : '0;
         default:        rd_mapped = 1'b0;
@@ -688,6 +704,8 @@ module hrm_regs
   logic                          rue_pend_q;
   logic                          param_done;
   logic                          td_pend_q;
+  logic        [    FENCE_W-1:0] fmt_pend_q;
+  logic        [    FENCE_W-1:0] fence_q;
   tx_ctx_t                       tx_lock_q;
   rx_ctx_t                       rx_lock_q;
   logic        [RX_BITMAP_W-1:0] rx_bitmap_q;
@@ -912,8 +930,14 @@ module hrm_regs
         end
 
         CS_TD_WRITE: begin
-          cmd_state_q <= CS_IDLE;
-          cmd_done_q  <= 1'b1;
+          cmd_state_q <= CS_TD_FENCE;
+        end
+
+        CS_TD_FENCE: begin
+          if (fence_q == '0) begin
+            cmd_state_q <= CS_IDLE;
+            cmd_done_q  <= 1'b1;
+          end
         end
 
         CS_QUERY: begin
@@ -949,6 +973,24 @@ module hrm_regs
     end
   end
 
+  // Teardown fence. Commands reach the wire in the order they entered the
+  // scheduler's queues, so the packets ahead of the walk's end are the next
+  // fence_q command packets to leave. The teardown finishes only after them,
+  // and no packet of the old generation follows its completion.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fmt_pend_q <= '0;
+      fence_q    <= '0;
+    end else begin
+      fmt_pend_q <= fmt_pend_q + FENCE_W'(send_take_i) - FENCE_W'(send_sent_i);
+      if ((cmd_state_q == CS_TD_WAIT) && td_done_i) begin
+        fence_q <= fmt_pend_q + FENCE_W'(send_queued_i) - FENCE_W'(send_sent_i);
+      end else if (send_sent_i && (fence_q != '0)) begin
+        fence_q <= fence_q - 1'b1;
+      end
+    end
+  end
+
   // Arguments are held for the whole command, so software may write the
   // next command's arguments while this one is busy
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -972,7 +1014,8 @@ module hrm_regs
 
   assign cmd_finish = ((cmd_state_q == CS_SETUP_WRITE) && !setup_ok) ||
                       ((cmd_state_q == CS_SETUP_PARAM) && param_done) ||
-                      (cmd_state_q == CS_TD_WRITE) || ((cmd_state_q == CS_QUERY) && !rsp_wait);
+                      ((cmd_state_q == CS_TD_FENCE) && (fence_q == '0)) ||
+                      ((cmd_state_q == CS_QUERY) && !rsp_wait);
 
   // Store requests
   assign tctx_req_valid_o = tx_pend_q && ((cmd_state_q == CS_SETUP_LOCK) ||
@@ -1043,6 +1086,11 @@ module hrm_regs
               clk_i, rst_ni)
   `HRM_ASSERT(a_td_done_expected, td_done_i |-> (cmd_state_q == CS_TD_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_one_write, wr_fire |-> !b_valid_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_free_range, 32'(free_count_i) <= POOL, clk_i, rst_ni)
+  `HRM_ASSERT(a_fence_sent, send_sent_i |-> (fmt_pend_q != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_fence_bound,
+              (cmd_state_q == CS_TD_FENCE) |-> (fence_q <= fmt_pend_q + FENCE_W'(send_queued_i)),
+              clk_i, rst_ni)
   `HRM_ASSERT(a_evt_no_overflow,
               evt_in_valid && evt_in_ready |-> evt_count < EVT_CNT_W'(EVT_DEPTH), clk_i, rst_ni)
 

@@ -42,10 +42,11 @@ module hrm_rx_parse
     output logic    [RX_CTX_W-1:0] ctx_wr_data_o,
 
     // Admission credits: target descriptors and push delivery slots
-    input  logic  tgt_alloc_valid_i,
-    output logic  tgt_alloc_ready_o,
-    input  desc_t tgt_alloc_desc_i,
-    input  logic  push_slot_ret_i,
+    input  logic             tgt_alloc_valid_i,
+    output logic             tgt_alloc_ready_o,
+    input  desc_t            tgt_alloc_desc_i,
+    output logic  [DESC_W:0] tgt_alloc_spare_o,
+    input  logic             push_slot_ret_i,
 
     // Target requests class
     output logic                        tgt_valid_o,
@@ -54,6 +55,7 @@ module hrm_rx_parse
     output logic         [DATA_W/8-1:0] tgt_keep_o,
     output logic                        tgt_last_o,
     output rx_pkt_meta_t                tgt_meta_o,
+    output logic                        tgt_ack_req_o,
 
     // Pull data class
     output logic                        pd_valid_o,
@@ -62,6 +64,7 @@ module hrm_rx_parse
     output logic         [DATA_W/8-1:0] pd_keep_o,
     output logic                        pd_last_o,
     output rx_pkt_meta_t                pd_meta_o,
+    output logic                        pd_ack_req_o,
 
     // Packets admitted to the target class, a free-running count
     output logic [7:0] tgt_admits_o,
@@ -236,6 +239,7 @@ module hrm_rx_parse
       .tgt_alloc_valid_i(tgt_alloc_valid_i),
       .tgt_alloc_ready_o(tgt_alloc_ready_o),
       .tgt_alloc_desc_i (tgt_alloc_desc_i),
+      .tgt_alloc_spare_o(tgt_alloc_spare_o),
       .push_slot_ret_i  (push_slot_ret_i),
       .tgt_beat_free_i  (tgt_beat_free),
       .tgt_pkt_free_i   (tgt_pkt_free),
@@ -380,6 +384,44 @@ module hrm_rx_parse
       .pkt_free_o   (pd_pkt_free)
   );
 
+  // Acknowledgment requests ride beside the class records, one per packet
+  // from its admission until its last beat is taken
+  localparam int unsigned AR_DEPTH = CLS_PKTS + 4;
+  localparam int unsigned AR_CW = $clog2(AR_DEPTH + 1);
+
+  logic tar_ready, tar_valid, par_ready, par_valid;
+  logic [AR_CW-1:0] unused_tar_level, unused_par_level;
+
+  hrm_fifo #(
+      .DEPTH(AR_DEPTH),
+      .WIDTH(1)
+  ) u_tgt_ack_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done && (dq.dest == DEST_TGT)),
+      .in_ready_o (tar_ready),
+      .in_data_i  (dq.ack_req),
+      .out_valid_o(tar_valid),
+      .out_ready_i(tgt_valid_o && tgt_ready_i && tgt_last_o),
+      .out_data_o (tgt_ack_req_o),
+      .count_o    (unused_tar_level)
+  );
+
+  hrm_fifo #(
+      .DEPTH(AR_DEPTH),
+      .WIDTH(1)
+  ) u_pd_ack_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done && (dq.dest == DEST_PD)),
+      .in_ready_o (par_ready),
+      .in_data_i  (dq.ack_req),
+      .out_valid_o(par_valid),
+      .out_ready_i(pd_valid_o && pd_ready_i && pd_last_o),
+      .out_data_o (pd_ack_req_o),
+      .count_o    (unused_par_level)
+  );
+
   // ===========================================================================
   // Statistics and error events
   // ===========================================================================
@@ -431,6 +473,10 @@ module hrm_rx_parse
   `HRM_ASSERT_HANDSHAKE(a_ctrl, ctrl_valid_o, ctrl_ready_i, ctrl_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tgt, tgt_valid_o, tgt_ready_i, {tgt_data_o, tgt_keep_o, tgt_last_o,
                                                           tgt_meta_o}, clk_i, rst_ni)
+  `HRM_ASSERT(a_tgt_ack_req_room, (done && (dq.dest == DEST_TGT)) |-> tar_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_pd_ack_req_room, (done && (dq.dest == DEST_PD)) |-> par_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_tgt_ack_req_present, tgt_valid_o |-> tar_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_pd_ack_req_present, pd_valid_o |-> par_valid, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_pd, pd_valid_o, pd_ready_i, {pd_data_o, pd_keep_o, pd_last_o, pd_meta_o},
                         clk_i, rst_ni)
   `HRM_ASSERT(a_no_ready_before_init, !init_done_i |-> !rx_tready_o, clk_i, rst_ni)

@@ -18,6 +18,7 @@ module hrm_rx_parse_admit
     parameter  int unsigned PD_BEATS  = 1024,
     parameter  int unsigned PD_PKTS   = 32,
     parameter  int unsigned INFL      = 8,
+    parameter  int unsigned HDR_BURST = 4,
     parameter  int unsigned OUT_DEPTH = 8,
     localparam int unsigned RX_CTX_W  = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN,
     localparam int unsigned ROOM_W    = $clog2(OUT_DEPTH + 1)
@@ -44,14 +45,15 @@ module hrm_rx_parse_admit
     output logic    [RX_CTX_W-1:0] ctx_wr_data_o,
 
     // Credits
-    input  logic  tgt_alloc_valid_i,
-    output logic  tgt_alloc_ready_o,
-    input  desc_t tgt_alloc_desc_i,
-    input  logic  push_slot_ret_i,
-    input  logic  tgt_beat_free_i,
-    input  logic  tgt_pkt_free_i,
-    input  logic  pd_beat_free_i,
-    input  logic  pd_pkt_free_i,
+    input  logic             tgt_alloc_valid_i,
+    output logic             tgt_alloc_ready_o,
+    input  desc_t            tgt_alloc_desc_i,
+    output logic  [DESC_W:0] tgt_alloc_spare_o,
+    input  logic             push_slot_ret_i,
+    input  logic             tgt_beat_free_i,
+    input  logic             tgt_pkt_free_i,
+    input  logic             pd_beat_free_i,
+    input  logic             pd_pkt_free_i,
 
     // Free entries of the two output queues
     input logic [ROOM_W-1:0] disp_room_i,
@@ -102,8 +104,21 @@ module hrm_rx_parse_admit
   assign pending = (IF_W + 1)'(fq_count) + (IF_W + 1)'(s1_valid_q);
   assign room_ok = (pending < (IF_W + 1)'(disp_room_i)) && (pending < (IF_W + 1)'(ack_room_i));
 
+  // Header rate: context updates are paced at one per two cycles, with a
+  // short burst after idle time. Faster admission of one-beat packets would
+  // outrun the target layer's answers, which share the store, and push
+  // slots would run out with the ULP ready.
+  localparam int unsigned RATE_MAX = 2 * HDR_BURST;
+  localparam int unsigned RATE_W = $clog2(RATE_MAX + 1);
+
+  logic [RATE_W-1:0] rate_q;
+  logic              rate_ok;
+
+  assign rate_ok = (rate_q >= RATE_W'(2));
+
   assign is_req = (pkt_i.noreq == NOREQ_NONE);
-  assign can_issue = pkt_valid_i && fq_ready && room_ok && (!is_req || (noreq_q == '0));
+  assign can_issue = pkt_valid_i && fq_ready && room_ok &&
+                     (!is_req || ((noreq_q == '0) && rate_ok));
 
   assign ctx_req_valid_o = can_issue && is_req;
   assign ctx_req_op_o = CTX_RMW;
@@ -138,32 +153,13 @@ module hrm_rx_parse_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       noreq_q <= '0;
+      rate_q  <= RATE_W'(RATE_MAX);
     end else begin
       noreq_q <= noreq_q + IF_W'(issue_fire && !is_req) - IF_W'(noreq_head);
+      rate_q  <= rate_q + RATE_W'(rate_q != RATE_W'(RATE_MAX)) -
+                 ((issue_fire && is_req) ? RATE_W'(2) : '0);
     end
   end
-
-  // Own writes the store may not show yet
-  conn_t                fwd_conn;
-  logic  [RX_CTX_W-1:0] fwd_data;
-
-  hrm_rx_ctx_fwd #(
-      .WIDTH(RX_CTX_W),
-      .HIST (4),
-      .OUTST(INFL)
-  ) u_fwd (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_fire_i (ctx_req_valid_o && ctx_req_ready_i),
-      .req_conn_i (ctx_req_conn_o),
-      .rsp_valid_i(ctx_rsp_valid_i),
-      .rsp_data_i (ctx_rsp_data_i),
-      .wr_valid_i (ctx_wr_valid_o),
-      .wr_conn_i  (ctx_wr_conn_o),
-      .wr_data_i  (ctx_wr_data_o),
-      .rsp_conn_o (fwd_conn),
-      .rsp_data_o (fwd_data)
-  );
 
   // ===========================================================================
   // Credits
@@ -178,7 +174,7 @@ module hrm_rx_parse_admit
   len_t        take_beats;
   logic        desc_valid;
   desc_t       desc_head;
-  logic  [1:0] unused_desc_level;
+  logic  [1:0] desc_level;
   logic unused_adv_r, unused_adv_d;
 
   // Descriptors are taken only once out of reset
@@ -192,6 +188,7 @@ module hrm_rx_parse_admit
   end
 
   assign tgt_alloc_ready_o = running_q && desc_room;
+  assign tgt_alloc_spare_o = (DESC_W + 1)'(desc_level);
 
   hrm_fifo #(
       .DEPTH(2),
@@ -205,7 +202,7 @@ module hrm_rx_parse_admit
       .out_valid_o(desc_valid),
       .out_ready_i(take_preq),
       .out_data_o (desc_head),
-      .count_o    (unused_desc_level)
+      .count_o    (desc_level)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,8 +239,10 @@ module hrm_rx_parse_admit
   assign s0_ctx   = ctx_rsp_valid_i;
   assign s0_conn  = conn_t'(fq_head.index[CONN_IW-1:0]);
 
-  // Stage 1 holds an update one cycle older than the write stage; its base
-  // is not yet advanced, and stage 1 of this packet finishes that advance.
+  // The response holds every write made before its cycle, so only the two
+  // write-backs still in stages 1 and 2 are forwarded. Stage 1 holds an
+  // update one cycle older than the write stage; its base is not yet
+  // advanced, and stage 1 of this packet finishes that advance.
   always_comb begin
     gap1 = 1'b0;
     if (s1_valid_q && s1_ctx_q && (s1_conn_q == s0_conn)) begin
@@ -252,7 +251,7 @@ module hrm_rx_parse_admit
     end else if (s2_valid_q && s2_ctx_q && (s2_conn_q == s0_conn)) begin
       w = s2_word_q;
     end else begin
-      w = word_t'(fwd_data);
+      w = word_t'(ctx_rsp_data_i);
     end
   end
 
@@ -408,6 +407,7 @@ module hrm_rx_parse_admit
         ack_v         = 1'b1;
         ack.reason    = AR_NACK;
         ack.nack_kind = NACK_UNSYNC;
+        ack.retry_ns  = '0;
       end
     end else if (is_full) begin
       st[ST_DUP_DROP] = 1'b1;
@@ -446,6 +446,7 @@ module hrm_rx_parse_admit
         ack.reason          = AR_NACK;
         ack.nack_kind       = NACK_OOS;
         ack.rsn             = w.c.exp_rsn;
+        ack.retry_ns        = '0;
       end
     end else if (!credit_ok) begin
       st[ST_ADMIT_REFUSE] = 1'b1;
@@ -462,7 +463,7 @@ module hrm_rx_parse_admit
         nw.rx[idx_d] = 1'b1;
         disp.dest    = DEST_TGT;
         take_push    = 1'b1;
-        ack_v        = p.flags.ack_req;
+        disp.ack_req = p.flags.ack_req;
       end else if (is_pdata) begin
         nw.rx[idx_d]      = 1'b1;
         nw.c.echo_t1      = p.t1;
@@ -470,7 +471,7 @@ module hrm_rx_parse_admit
         nw.c.echo_arrival = p.arrival;
         disp.dest         = DEST_PD;
         take_pdata        = 1'b1;
-        ack_v             = p.flags.ack_req;
+        disp.ack_req      = p.flags.ack_req;
       end else begin
         // Pull requests and fills are acknowledged on arrival
         nw.c.ack_count = cnt_next;
@@ -673,7 +674,6 @@ module hrm_rx_parse_admit
 
   `HRM_ASSERT(a_rsp_at_req_head, ctx_rsp_valid_i |-> (fq_valid && (fq_head.noreq == NOREQ_NONE)),
               clk_i, rst_ni)
-  `HRM_ASSERT(a_fwd_conn, ctx_rsp_valid_i |-> (fwd_conn == s0_conn), clk_i, rst_ni)
   `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
   `HRM_ASSERT(a_push_credit, take_push |-> (push_cred_q != '0), clk_i, rst_ni)
   `HRM_ASSERT(

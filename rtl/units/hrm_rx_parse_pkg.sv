@@ -46,6 +46,7 @@ package hrm_rx_parse_pkg;
     logic         hold;
     len_t         beats;
     logic [7:0]   nbytes;  // bytes in the last beat
+    logic         ack_req;  // acknowledge at once when accepted
     rx_pkt_meta_t meta;
   } rx_disp_t;
 

@@ -27,6 +27,7 @@ module hrm_tgt_tl
     input  logic         [DATA_W/8-1:0] rx_keep_i,
     input  logic                        rx_last_i,
     input  rx_pkt_meta_t                rx_meta_i,
+    input  logic                        rx_ack_req_i,
     output logic                        push_slot_ret_o,
     input  logic         [         7:0] rx_admits_i,
 
@@ -52,6 +53,7 @@ module hrm_tgt_tl
     input  logic    acc_valid_i,
     output logic    acc_ready_o,
     input  accept_t acc_i,
+    input  logic    acc_ack_req_i,
 
     // rx_ctx client
     output logic                   rctx_req_valid_o,
@@ -145,6 +147,7 @@ module hrm_tgt_tl
   logic rel_set_valid, rel_set_ready;
   desc_t rel_set_desc;
   conn_t rel_set_conn;
+  htag_t rel_set_tag;
   logic  eng_ready;
   logic srel_valid, srel_ready;
   tgt_rel_t srel;
@@ -222,6 +225,7 @@ module hrm_tgt_tl
       .rel_set_ready_i (rel_set_ready),
       .rel_set_desc_o  (rel_set_desc),
       .rel_set_conn_o  (rel_set_conn),
+      .rel_set_tag_o   (rel_set_tag),
       .admits_i        (rx_admits_i),
       .taken_i         (taken_q),
       .srel_valid_o    (srel_valid),
@@ -263,15 +267,16 @@ module hrm_tgt_tl
   assign slot_alloc = rx_ready_o && first && !is_pull;
 
   always_comb begin
-    meta              = '0;
-    meta.conn         = rx_meta_i.conn;
-    meta.kind         = is_pull ? TREQ_PULL : TREQ_PUSH;
-    meta.ordered      = rx_meta_i.ordered;
-    meta.rsn          = rx_meta_i.rsn;
-    meta.ulp_hdr      = rx_meta_i.ulp_hdr;
-    meta.len          = rx_meta_i.len;
-    meta.handle.kind  = meta.kind;
-    meta.handle.index = is_pull ? 29'(rx_meta_i.desc) : 29'(first ? new_slot : cur_slot_q);
+    meta = '0;
+    meta.conn = rx_meta_i.conn;
+    meta.kind = is_pull ? TREQ_PULL : TREQ_PUSH;
+    meta.ordered = rx_meta_i.ordered;
+    meta.rsn = rx_meta_i.rsn;
+    meta.ulp_hdr = rx_meta_i.ulp_hdr;
+    meta.len = rx_meta_i.len;
+    meta.handle.kind = meta.kind;
+    meta.handle.index = is_pull ? pull_index(rx_meta_i.desc, rx_meta_i.rsn[HTAG_W-1:0]) :
+        29'(first ? new_slot : cur_slot_q);
     if (rdlv_go) meta = rdlv;
   end
 
@@ -355,6 +360,7 @@ module hrm_tgt_tl
     slot_wdata.handle  = rx_meta_i.src_handle;
     slot_wdata.t1      = rx_meta_i.t1;
     slot_wdata.arrival = rx_meta_i.arrival;
+    slot_wdata.ack_req = rx_ack_req_i;
   end
 
   hrm_ram_1r1w #(
@@ -375,9 +381,12 @@ module hrm_tgt_tl
   // ULP answers: pulls to the engine, pushes through the slot table
   // ===========================================================================
 
-  logic rsp_pull, push_take, rd_pend_q, p1_valid_q, p1_fire;
-  tgt_rsp_t rd_rsp_q, p1_rsp_q;
-  slot_t p1_slot_q;
+  localparam int unsigned P1_DEPTH = 3;
+
+  logic rsp_pull, push_take, rd_pend_q, p1_valid, p1_fire, p1_in_ready;
+  tgt_rsp_t rd_rsp_q, p1_rsp;
+  slot_t p1_slot;
+  logic [$clog2(P1_DEPTH+1)-1:0] p1_count;
   logic [2:0] op_valid, op_ready;
   tctx_op_t [2:0] ops;
   logic           slot_live;
@@ -387,31 +396,39 @@ module hrm_tgt_tl
   assign rsp_pull = (rsp_i.handle.kind == TREQ_PULL);
   assign eng_rsp_valid = running_q && rsp_valid_i && rsp_pull &&
                          (owed_room || (rsp_i.status != TRSP_ACCEPT));
-  assign push_take     = running_q && rsp_valid_i && !rsp_pull && !rd_pend_q && (!p1_valid_q || p1_fire);
+  // One answer a cycle: the queue has room for the slot read in flight
+  assign push_take     = running_q && rsp_valid_i && !rsp_pull &&
+                         ((32'(p1_count) + 32'(rd_pend_q)) < P1_DEPTH);
   assign rsp_ready_o = rsp_pull ? eng_rsp_ready : push_take;
   assign slot_re = push_take;
   assign slot_raddr = SW'(rsp_i.handle.index);
   assign slot_live = live_q[SW'(rd_rsp_q.handle.index)];
-  assign p1_fire = p1_valid_q && op_ready[1];
+  assign p1_fire = p1_valid && op_ready[1];
+
+  // An answer for a slot not held is dropped
+  hrm_fifo #(
+      .DEPTH(P1_DEPTH),
+      .WIDTH($bits(tgt_rsp_t) + $bits(slot_t))
+  ) u_push_ans (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rd_pend_q && slot_live),
+      .in_ready_o (p1_in_ready),
+      .in_data_i  ({rd_rsp_q, slot_rdata}),
+      .out_valid_o(p1_valid),
+      .out_ready_i(p1_fire),
+      .out_data_o ({p1_rsp, p1_slot}),
+      .count_o    (p1_count)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pend_q  <= 1'b0;
-      p1_valid_q <= 1'b0;
-      rd_rsp_q   <= '0;
-      p1_rsp_q   <= '0;
-      p1_slot_q  <= '0;
-      live_q     <= '0;
+      rd_pend_q <= 1'b0;
+      rd_rsp_q  <= '0;
+      live_q    <= '0;
     end else begin
       rd_pend_q <= push_take;
       if (push_take) rd_rsp_q <= rsp_i;
-      if (p1_fire) p1_valid_q <= 1'b0;
-      // An answer for a slot not held is dropped
-      if (rd_pend_q && slot_live) begin
-        p1_valid_q <= 1'b1;
-        p1_rsp_q   <= rd_rsp_q;
-        p1_slot_q  <= slot_rdata;
-      end
       if (slot_alloc) live_q[new_slot] <= 1'b1;
       if (rd_pend_q && slot_live) live_q[SW'(rd_rsp_q.handle.index)] <= 1'b0;
     end
@@ -423,17 +440,18 @@ module hrm_tgt_tl
 
   always_comb begin
     ops[1] = '0;
-    ops[1].conn = p1_slot_q.conn;
-    ops[1].gen = p1_slot_q.gen;
-    ops[1].psn = p1_slot_q.psn;
-    ops[1].rsn = p1_slot_q.rsn;
-    ops[1].handle = p1_slot_q.handle;
-    ops[1].t1 = p1_slot_q.t1;
-    ops[1].arrival = p1_slot_q.arrival;
-    ops[1].code = p1_rsp_q.code;
-    ops[1].retry_ns = (time_t'(p1_rsp_q.delay_us) << 10) - (time_t'(p1_rsp_q.delay_us) << 4) -
-                      (time_t'(p1_rsp_q.delay_us) << 3);
-    unique case (p1_rsp_q.status)
+    ops[1].conn = p1_slot.conn;
+    ops[1].gen = p1_slot.gen;
+    ops[1].psn = p1_slot.psn;
+    ops[1].rsn = p1_slot.rsn;
+    ops[1].handle = p1_slot.handle;
+    ops[1].t1 = p1_slot.t1;
+    ops[1].arrival = p1_slot.arrival;
+    ops[1].code = p1_rsp.code;
+    ops[1].ack_req = p1_slot.ack_req;
+    ops[1].retry_ns = (time_t'(p1_rsp.delay_us) << 10) - (time_t'(p1_rsp.delay_us) << 4) -
+                      (time_t'(p1_rsp.delay_us) << 3);
+    unique case (p1_rsp.status)
       TRSP_ACCEPT: ops[1].op = TOP_PUSH_ACC;
       TRSP_RNR:    ops[1].op = TOP_PUSH_RNR;
       default:     ops[1].op = TOP_PUSH_CIE;
@@ -445,10 +463,11 @@ module hrm_tgt_tl
     ops[2].op   = TOP_ACC;
     ops[2].conn = acc_i.conn;
     ops[2].psn  = acc_i.psn;
+    ops[2].ack_req = acc_ack_req_i;
   end
 
   assign ops[0]       = eng_op;
-  assign op_valid     = {acc_valid_i && running_q, p1_valid_q, eng_op_valid};
+  assign op_valid     = {acc_valid_i && running_q, p1_valid, eng_op_valid};
   assign eng_op_ready = op_ready[0];
   assign acc_ready_o  = op_ready[2];
 
@@ -509,11 +528,12 @@ module hrm_tgt_tl
   // Releases of descriptors that carried a pull response
   // ===========================================================================
 
-  // One entry per descriptor: carried a response, and its connection.
+  // One entry per descriptor: carried a response, its connection and the
+  // handle tag.
   // Cleared by a sweep after reset; a release ahead of the sweep is ignored.
   logic rel_re, rel_we, rel_pend_q, sweep_done_q;
   logic [PW-1:0] rel_waddr, sweep_q;
-  logic [CONN_W:0] rel_wdata, rel_rdata;
+  logic [HTAG_W+CONN_W:0] rel_wdata, rel_rdata;
   desc_t    rel_desc_q;
   logic     rq_in_valid;
   tgt_rel_t rq_in;
@@ -523,13 +543,13 @@ module hrm_tgt_tl
   always_comb begin
     rel_we        = 1'b0;
     rel_waddr     = PW'(rel_set_desc);
-    rel_wdata     = {1'b1, rel_set_conn};
+    rel_wdata     = {1'b1, rel_set_tag, rel_set_conn};
     rel_set_ready = 1'b0;
     if (!sweep_done_q) begin
       rel_we    = 1'b1;
       rel_waddr = sweep_q;
       rel_wdata = '0;
-    end else if (rel_pend_q && rel_rdata[CONN_W]) begin
+    end else if (rel_pend_q && rel_rdata[HTAG_W+CONN_W]) begin
       rel_we    = 1'b1;
       rel_waddr = PW'(rel_desc_q);
       rel_wdata = '0;
@@ -541,7 +561,7 @@ module hrm_tgt_tl
 
   hrm_ram_1r1w #(
       .DEPTH(POOL),
-      .WIDTH(CONN_W + 1)
+      .WIDTH(HTAG_W + CONN_W + 1)
   ) u_rel (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -571,7 +591,7 @@ module hrm_tgt_tl
 
   // Freed responses first, since a free cannot wait
   logic rq_freed;
-  assign rq_freed    = rel_pend_q && rel_rdata[CONN_W];
+  assign rq_freed    = rel_pend_q && rel_rdata[HTAG_W+CONN_W];
   assign srel_ready  = !rq_freed;
   assign rq_in_valid = rq_freed || srel_valid;
 
@@ -580,7 +600,7 @@ module hrm_tgt_tl
     if (rq_freed) begin
       rq_in.handle.rsvd  = '0;
       rq_in.handle.kind  = TREQ_PULL;
-      rq_in.handle.index = 29'(rel_desc_q);
+      rq_in.handle.index = {rel_rdata[HTAG_W+CONN_W-1:CONN_W], rel_desc_q};
       rq_in.conn         = conn_t'(rel_rdata[CONN_W-1:0]);
     end
   end
@@ -675,6 +695,7 @@ module hrm_tgt_tl
   `HRM_ASSERT(a_slot_free, slot_alloc |-> ((fresh_q < (SW + 1)'(TGT_SLOTS)) || fl_valid), clk_i,
               rst_ni)
   `HRM_ASSERT(a_slot_list_room, fl_in_valid |-> fl_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_push_ans_room, (rd_pend_q && slot_live) |-> p1_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_engine_swept, (dlv_ready || eng_rsp_ready) |-> eng_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rel_room, rq_in_valid |-> (32'(rq_count_q) < POOL), clk_i, rst_ni)

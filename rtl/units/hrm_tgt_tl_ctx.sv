@@ -119,27 +119,6 @@ module hrm_tgt_tl_ctx
       .count_o    (unused_oq_level)
   );
 
-  conn_t                fwd_conn;
-  logic  [RX_CTX_W-1:0] fwd_data;
-
-  hrm_rx_ctx_fwd #(
-      .WIDTH(RX_CTX_W),
-      .HIST (4),
-      .OUTST(INFL)
-  ) u_fwd (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_fire_i (issue),
-      .req_conn_i (ctx_req_conn_o),
-      .rsp_valid_i(ctx_rsp_valid_i),
-      .rsp_data_i (ctx_rsp_data_i),
-      .wr_valid_i (ctx_wr_valid_o),
-      .wr_conn_i  (ctx_wr_conn_o),
-      .wr_data_i  (ctx_wr_data_o),
-      .rsp_conn_o (fwd_conn),
-      .rsp_data_o (fwd_data)
-  );
-
   // ===========================================================================
   // Stage 0: decide on the response
   // ===========================================================================
@@ -149,6 +128,8 @@ module hrm_tgt_tl_ctx
   word_t w, nw;
   logic gap1;
 
+  // The response holds every write made before its cycle, so only the two
+  // write-backs still in stages 1 and 2 are forwarded
   always_comb begin
     gap1 = 1'b0;
     if (s1_valid_q && (s1_conn_q == op.conn)) begin
@@ -157,7 +138,7 @@ module hrm_tgt_tl_ctx
     end else if (s2_valid_q && (s2_conn_q == op.conn)) begin
       w = s2_word_q;
     end else begin
-      w = word_t'(fwd_data);
+      w = word_t'(ctx_rsp_data_i);
     end
   end
 
@@ -208,8 +189,8 @@ module hrm_tgt_tl_ctx
           adv            = 1'b1;
           nw.ack[idx]    = 1'b1;
           nw.c.ack_count = cnt_next;
-          ack_v          = thr_hit || (w.c.ack_count == '0);
-          ack.reason     = thr_hit ? AR_THRESHOLD : AR_ARM;
+          ack_v          = op.ack_req || thr_hit || (w.c.ack_count == '0);
+          ack.reason     = op.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
           if (op.op == TOP_PUSH_ACC) begin
             nw.c.echo_t1      = op.t1;
             nw.c.echo_psn     = op.psn;
@@ -364,7 +345,6 @@ module hrm_tgt_tl_ctx
 
   `HRM_ASSERT(a_op_room, issue |-> oq_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> oq_valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_fwd_conn, ctx_rsp_valid_i |-> (fwd_conn == op.conn), clk_i, rst_ni)
   `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, issue |-> ((CONN_W + 1)'(ctx_req_conn_o) < (CONN_W + 1)'(NUM_CONN)),
               clk_i, rst_ni)

@@ -27,6 +27,7 @@ package hrm_tgt_tl_pkg;
     time_t       arrival;
     logic [7:0]  code;
     logic [31:0] retry_ns;
+    logic        ack_req;  // acknowledge at once
   } tctx_op_t;
 
   // A push delivered to the ULP and not yet answered
@@ -39,7 +40,19 @@ package hrm_tgt_tl_pkg;
     logic [31:0] handle;
     logic [63:0] t1;
     time_t       arrival;
+    logic        ack_req;
   } slot_t;
+
+  // A pull handle carries the low RSN bits above the descriptor, so an
+  // answer that arrives after its descriptor was reused on the same
+  // connection does not match the new pull.
+  localparam int unsigned HTAG_W = 29 - DESC_W;
+
+  typedef logic [HTAG_W-1:0] htag_t;
+
+  function automatic logic [28:0] pull_index(desc_t desc, htag_t tag);
+    return {tag, desc};
+  endfunction
 
   // Target pull descriptor state
   typedef enum logic [1:0] {

@@ -84,6 +84,7 @@ module hrm_tgt_tl_pull
     input  logic  rel_set_ready_i,
     output desc_t rel_set_desc_o,
     output conn_t rel_set_conn_o,
+    output htag_t rel_set_tag_o,
 
     // Target-class packets admitted and taken. A pull goes out again only
     // after every request admitted before its re-delivery was granted.
@@ -349,7 +350,7 @@ module hrm_tgt_tl_pull
     rq_in.meta.ulp_hdr      = st_q.ulp_hdr;
     rq_in.meta.len          = st_q.pull_len;
     rq_in.meta.handle.kind  = TREQ_PULL;
-    rq_in.meta.handle.index = 29'(desc_q);
+    rq_in.meta.handle.index = pull_index(desc_q, st_q.rsn[HTAG_W-1:0]);
   end
 
   hrm_fifo #(
@@ -374,9 +375,13 @@ module hrm_tgt_tl_pull
 
   // Only an accepted response owes the ULP a release. A stale answer names
   // the handle and connection the ULP gave.
-  logic    stale_acc;
-  estate_e rel_next;
+  logic           stale_acc;
+  logic           owner_ok;
+  logic    [28:0] own_index;
+  estate_e        rel_next;
   assign stale_acc       = (kind_q == K_RSP) && (rsp_q.status == TRSP_ACCEPT);
+  assign own_index       = pull_index(desc_q, st_q.rsn[HTAG_W-1:0]);
+  assign owner_ok        = (rsp_q.conn == st_q.conn) && (rsp_q.handle.index == own_index);
   assign rel_next        = stale_acc ? E_REL_SET : E_REF_TXN;
   assign srel_valid_o    = (state_q == E_STALE_REL);
   assign srel_o          = '{handle: rsp_q.handle, conn: rsp_q.conn};
@@ -384,6 +389,7 @@ module hrm_tgt_tl_pull
   assign rel_set_valid_o = (state_q == E_REL_SET);
   assign rel_set_desc_o  = desc_q;
   assign rel_set_conn_o  = st_q.conn;
+  assign rel_set_tag_o   = st_q.rsn[HTAG_W-1:0];
 
   // State RAM writes
   always_comb begin
@@ -471,7 +477,9 @@ module hrm_tgt_tl_pull
         end
         E_DECIDE: begin
           // Answers and timeouts meet only a descriptor in the right state
-          if ((kind_q == K_REDLV) ? (ds_q != DS_PARKED) : (ds_q != DS_AT_ULP)) begin
+          // An answer must also name the pull the descriptor holds now
+          if ((kind_q == K_REDLV) ? (ds_q != DS_PARKED) :
+              ((ds_q != DS_AT_ULP) || ((kind_q == K_RSP) && !owner_ok))) begin
             state_q <= stale_acc ? E_STALE_REL : E_IDLE;
           end else if (kind_q == K_REDLV) begin
             state_q <= E_RNR_CTX;

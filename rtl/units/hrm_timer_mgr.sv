@@ -85,6 +85,7 @@ module hrm_timer_mgr
   logic      [PIDX_W-1:0] ini_desc;
   logic      [PIDX_W-1:0] tgt_desc;
   logic                   ini_held;
+  logic      [  DESC_W:0] list_count;
 
   function automatic time_t low_mask(logic [5:0] bits);
     return (bits >= 6'(TIME_W)) ? '1 : ((time_t'(1) << bits) - time_t'(1));
@@ -198,7 +199,7 @@ module hrm_timer_mgr
       .tgt_valid_o (tgt_alloc_valid_o),
       .tgt_ready_i (tgt_alloc_ready_i),
       .tgt_desc_o  (tgt_desc),
-      .free_count_o(free_count_o),
+      .free_count_o(list_count),
       .ini_held_o  (ini_held)
   );
 
@@ -218,7 +219,7 @@ module hrm_timer_mgr
       .ini_desc_i  (ini_desc),
       .tgt_take_i  (tgt_alloc_valid_o && tgt_alloc_ready_i),
       .tgt_desc_i  (tgt_desc),
-      .free_count_i(free_count_o),
+      .free_count_i(list_count),
       .ini_held_i  (ini_held),
       .init_done_o (ref_init_done)
   );
@@ -226,6 +227,9 @@ module hrm_timer_mgr
   assign ini_alloc_desc_o = desc_t'(ini_desc);
   assign tgt_alloc_desc_o = desc_t'(tgt_desc);
   assign freed_valid_o    = release_valid;
+
+  // The initiator's offer is still a free descriptor
+  assign free_count_o     = list_count + (DESC_W + 1)'(ini_held);
   assign freed_desc_o     = desc_t'(release_desc);
 
   // ===========================================================================

@@ -34,7 +34,8 @@ module hrm_timer_mgr_cmd
     output logic      [     23:0] cmd_tick_o
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = 5;
+  localparam int unsigned HALF = TIME_W / 2;
   localparam int unsigned QCNT_W = $clog2(QUEUE_DEPTH + 1);
 
   typedef struct packed {
@@ -70,6 +71,12 @@ module hrm_timer_mgr_cmd
 
   logic                    sel_valid_q;
   tmr_cmd_t                sel_q;
+  logic                    half_valid_q;
+  rounded_t                half_q;
+  logic                    half_carry_q;
+  logic       [  HALF-1:0] half_mask_q;
+  logic       [    HALF:0] low_sum;
+  logic       [  HALF-1:0] high_sum;
   logic                    round_valid_q;
   rounded_t                round_q;
   wheel_cmd_t              queue_in;
@@ -80,9 +87,9 @@ module hrm_timer_mgr_cmd
   // Client arbitration
   // ===========================================================================
 
-  // Credits cover the two stages ahead of the queue, so a grant never waits
-  // on the wheel.
-  assign in_flight = QCNT_W'(sel_valid_q) + QCNT_W'(round_valid_q);
+  // Credits cover the three stages ahead of the queue, so a grant never
+  // waits on the wheel.
+  assign in_flight = QCNT_W'(sel_valid_q) + QCNT_W'(half_valid_q) + QCNT_W'(round_valid_q);
   assign room      = enable_i && ((queue_count + in_flight) < QCNT_W'(QUEUE_DEPTH));
 
   hrm_rr_arb #(
@@ -114,24 +121,38 @@ module hrm_timer_mgr_cmd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_valid_q   <= 1'b0;
+      half_valid_q  <= 1'b0;
       round_valid_q <= 1'b0;
     end else begin
       sel_valid_q   <= accept;
-      round_valid_q <= sel_valid_q;
+      half_valid_q  <= sel_valid_q;
+      round_valid_q <= half_valid_q;
     end
   end
 
-  // Expiry rounds up to a tick boundary, so an entry never fires early
+  // Expiry rounds up to a tick boundary, so an entry never fires early. The
+  // sum is split in halves over two stages, low half first.
+  assign low_sum  = ({1'b0, sel_q.expiry[HALF-1:0]} + {1'b0, mask_i[HALF-1:0]}) &
+                    {1'b1, ~mask_i[HALF-1:0]};
+  assign high_sum = (half_q.expiry[TIME_W-1:HALF] + half_mask_q + HALF'(half_carry_q)) &
+                    ~half_mask_q;
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       sel_q <= picked;
     end
     if (sel_valid_q) begin
-      round_q.op     <= sel_q.op;
-      round_q.kind   <= sel_q.kind;
-      round_q.gen    <= sel_q.gen;
-      round_q.obj    <= object_base(sel_q.kind) + OBJ_W'(sel_q.index);
-      round_q.expiry <= (sel_q.expiry + mask_i) & ~mask_i;
+      half_q.op     <= sel_q.op;
+      half_q.kind   <= sel_q.kind;
+      half_q.gen    <= sel_q.gen;
+      half_q.obj    <= object_base(sel_q.kind) + OBJ_W'(sel_q.index);
+      half_q.expiry <= {sel_q.expiry[TIME_W-1:HALF], low_sum[HALF-1:0]};
+      half_carry_q  <= low_sum[HALF];
+      half_mask_q   <= mask_i[TIME_W-1:HALF];
+    end
+    if (half_valid_q) begin
+      round_q        <= half_q;
+      round_q.expiry <= {high_sum, half_q.expiry[HALF-1:0]};
     end
   end
 
@@ -180,5 +201,14 @@ module hrm_timer_mgr_cmd
       a_desc_index,
       (sel_valid_q && (sel_q.kind inside {TMR_TXN, TMR_REDELIVER, TMR_TGT})) |-> (32'(sel_q.index) < POOL),
       clk_i, rst_ni)
+
+`ifdef HRM_ASSERTIONS
+  // The split sum equals the whole one
+  time_t round_whole;
+  assign round_whole = (sel_q.expiry + mask_i) & ~mask_i;
+
+  `HRM_ASSERT(a_round_split, round_valid_q |-> (round_q.expiry == $past(round_whole, 2)), clk_i,
+              rst_ni)
+`endif
 
 endmodule

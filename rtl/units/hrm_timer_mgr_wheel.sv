@@ -117,6 +117,10 @@ module hrm_timer_mgr_wheel
     endcase
   endfunction
 
+  function automatic logic on_list(where_t w, logic valid, where_t list);
+    return valid && (list == w);
+  endfunction
+
   function automatic logic [OBJ_W-1:0] object_base(tmr_kind_e kind);
     case (kind)
       TMR_RETX: object_base = '0;
@@ -142,6 +146,7 @@ module hrm_timer_mgr_wheel
   logic                                 tick_ready;
   logic                                 realign;
   logic                                 realign_pending;
+  logic                                 wheel_idle;
   logic                                 wrap_next;
   logic                                 next_al8;
   logic                                 next_al16;
@@ -167,9 +172,9 @@ module hrm_timer_mgr_wheel
   // RAMs
   logic                                 ram_re;
   logic      [OBJ_W-1:0]                ram_raddr;
-  entry_t                               rd_data;
-  link_t                                rd_next;
-  logic      [OBJ_W-1:0]                rd_prev;
+  entry_t                               ram_data;
+  link_t                                ram_next;
+  logic      [OBJ_W-1:0]                ram_prev;
   logic                                 data_we;
   logic      [OBJ_W-1:0]                data_waddr;
   entry_t                               data_wdata;
@@ -180,9 +185,19 @@ module hrm_timer_mgr_wheel
   logic      [OBJ_W-1:0]                prev_waddr;
   logic      [OBJ_W-1:0]                prev_wdata;
 
+  // Writes of the last cycle, for the read made in that cycle
+  logic                                 lw_data_we_q;
+  logic      [OBJ_W-1:0]                lw_data_addr_q;
+  entry_t                               lw_data_q;
+  logic                                 lw_next_we_q;
+  logic      [OBJ_W-1:0]                lw_next_addr_q;
+  link_t                                lw_next_q;
+  logic                                 lw_prev_we_q;
+  logic      [OBJ_W-1:0]                lw_prev_addr_q;
+  logic      [OBJ_W-1:0]                lw_prev_q;
+
   // Issue
   where_t                               ph_where;
-  link_t                                ph_stored;
   link_t                                ph_link;
   logic                                 ph_want;
   logic                                 ph_ok;
@@ -196,7 +211,9 @@ module hrm_timer_mgr_wheel
   logic      [OBJ_W-1:0]                park_obj;
   logic                                 wm_pop;
   logic                                 wm_cmd;
-  logic                                 ph_touched;
+  logic                                 ph_busy;
+  logic                                 cmd_new;
+  logic                                 cmd_old;
   logic                                 park_touched;
   logic                                 limbo;
   logic                                 wheel_want;
@@ -210,7 +227,30 @@ module hrm_timer_mgr_wheel
   logic      [OBJ_W-1:0]                iss_obj;
   where_t                               iss_where;
 
-  // Main W stage: a command or a pop, one cycle after its read
+  // R stage: the read data arrives and is registered with the writes made
+  // since the read
+  logic                                 r_valid_q;
+  wheel_op_e                            r_op_q;
+  logic      [OBJ_W-1:0]                r_obj_q;
+  where_t                               r_where_q;
+  tmr_op_e                              r_cmd_op_q;
+  tmr_kind_e                            r_kind_q;
+  gen_t                                 r_gen_q;
+  time_t                                r_expiry_q;
+  logic      [     23:0]                r_tick_q;
+  logic                                 r_held_q;
+  entry_t                               r_hold_data_q;
+  link_t                                r_hold_next_q;
+  logic      [OBJ_W-1:0]                r_hold_prev_q;
+  entry_t                               r_data;
+  link_t                                r_next;
+  logic      [OBJ_W-1:0]                r_prev;
+  link_t                                r_chain;
+  logic                                 r_pop;
+  logic                                 r_cas;
+  logic                                 r_exp;
+
+  // Main W stage: a command or a pop, two cycles after its read
   logic                                 wm_valid_q;
   wheel_op_e                            wm_op_q;
   logic                                 wm_move2_q;
@@ -222,6 +262,20 @@ module hrm_timer_mgr_wheel
   time_t                                wm_expiry_q;
   logic      [     23:0]                wm_tick_q;
   time_t                                wm_delta_q;
+  entry_t                               wm_data_q;
+  link_t                                wm_next_q;
+  logic      [OBJ_W-1:0]                wm_prev_q;
+  logic                                 pop_valid;
+  logic                                 pop_done;
+  logic                                 pop_drop;
+  logic                                 wm_cas;
+  logic                                 wm_exp;
+
+  // Lists the command in W touched in the last cycle
+  logic                                 lt_new_q;
+  where_t                               lt_new_where_q;
+  logic                                 lt_old_q;
+  where_t                               lt_old_where_q;
 
   // Cascaded entry on its way back into the wheel
   logic                                 k1_valid_q;
@@ -265,8 +319,9 @@ module hrm_timer_mgr_wheel
 
   assign lag             = ts_lo_i - cur_ns_q;
   assign tick_ready      = !lag[TIME_W-1];
+  assign wheel_idle      = !r_valid_q && !wm_valid_q && !k1_valid_q;
   assign realign_pending = (cur_shift_q != shift_i);
-  assign realign         = !init_done_q || (realign_pending && !wm_valid_q && !k1_valid_q);
+  assign realign         = !init_done_q || (realign_pending && wheel_idle);
 
   assign wrap_next       = (cur_tick_q == tick_mask_i);
   assign next_al8        = wrap_next || (cur_tick_q[7:0] == 8'hFF);
@@ -343,7 +398,7 @@ module hrm_timer_mgr_wheel
   // Entry, next and previous RAMs
   // ===========================================================================
 
-  hrm_timer_mgr_ram #(
+  hrm_ram_1r1w #(
       .DEPTH (NOBJ),
       .WIDTH ($bits(entry_t)),
       .ADDR_W(OBJ_W)
@@ -352,13 +407,13 @@ module hrm_timer_mgr_wheel
       .rst_ni (rst_ni),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
-      .rdata_o(rd_data),
+      .rdata_o(ram_data),
       .we_i   (data_we),
       .waddr_i(data_waddr),
       .wdata_i(data_wdata)
   );
 
-  hrm_timer_mgr_ram #(
+  hrm_ram_1r1w #(
       .DEPTH (NOBJ),
       .WIDTH ($bits(link_t)),
       .ADDR_W(OBJ_W)
@@ -367,13 +422,13 @@ module hrm_timer_mgr_wheel
       .rst_ni (rst_ni),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
-      .rdata_o(rd_next),
+      .rdata_o(ram_next),
       .we_i   (next_we),
       .waddr_i(next_waddr),
       .wdata_i(next_wdata)
   );
 
-  hrm_timer_mgr_ram #(
+  hrm_ram_1r1w #(
       .DEPTH (NOBJ),
       .WIDTH (OBJ_W),
       .ADDR_W(OBJ_W)
@@ -382,23 +437,49 @@ module hrm_timer_mgr_wheel
       .rst_ni (rst_ni),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
-      .rdata_o(rd_prev),
+      .rdata_o(ram_prev),
       .we_i   (prev_we),
       .waddr_i(prev_waddr),
       .wdata_i(prev_wdata)
   );
 
+  // The RAMs return old data for a write of the read cycle, so every write
+  // is kept one cycle and applied in R. No RAM read reaches the address of
+  // a write this way.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lw_data_we_q <= 1'b0;
+      lw_next_we_q <= 1'b0;
+      lw_prev_we_q <= 1'b0;
+    end else begin
+      lw_data_we_q <= data_we;
+      lw_next_we_q <= next_we;
+      lw_prev_we_q <= prev_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lw_data_addr_q <= data_waddr;
+    lw_data_q      <= data_wdata;
+    lw_next_addr_q <= next_waddr;
+    lw_next_q      <= next_wdata;
+    lw_prev_addr_q <= prev_waddr;
+    lw_prev_q      <= prev_wdata;
+  end
+
   // ===========================================================================
   // Issue
   // ===========================================================================
 
-  // Serialization: every operation reads its object in the issue cycle and
-  // writes in the next (W), and the RAMs forward a write to a read of the
-  // same cycle, so each operation sees all earlier ones. Slot heads are
-  // read in W except by a pop, which takes the head of the list it follows
-  // straight from the next link read of the pop before it. A cascaded entry
-  // is off every list from its pop until its re-insert one cycle after W,
-  // so a command never issues while a cascade pop is in W.
+  // Serialization: an operation reads its object at issue, registers the
+  // data in R and writes in W. R applies the writes of the read cycle and of
+  // its own cycle, so W sees every earlier operation. Slot heads are read in
+  // W. A pop issues on the head read at issue, or on the next link of a pop
+  // of the same list still in R or W. A command in W blocks pops of the
+  // lists it leaves or enters, but one in R cannot be seen yet, so a pop
+  // that reaches W right behind a command on its list becomes a bubble and
+  // its list waits a cycle. A cascaded entry is off every list from its pop
+  // until its re-insert one cycle after W, so no command is in W then.
 
   always_comb begin
     if (phase_q == PH_L2) begin
@@ -410,21 +491,53 @@ module hrm_timer_mgr_wheel
     end
   end
 
+  assign r_pop = r_valid_q && (r_op_q inside {OP_CAS, OP_EXP, OP_PARK});
+  assign r_cas = r_valid_q && (r_op_q == OP_CAS);
+  assign r_exp = r_valid_q && (r_op_q == OP_EXP);
   assign wm_pop = wm_valid_q && (wm_op_q inside {OP_CAS, OP_EXP, OP_PARK});
   assign wm_cmd = wm_valid_q && (wm_op_q == OP_CMD);
-  assign limbo = (wm_valid_q && (wm_op_q == OP_CAS)) || k1_valid_q;
+  assign wm_cas = wm_valid_q && (wm_op_q == OP_CAS);
+  assign wm_exp = wm_valid_q && (wm_op_q == OP_EXP);
+  assign limbo = r_cas || wm_cas || k1_valid_q;
 
-  assign ph_stored = '{valid: head_valid[0], obj: head_obj[0]};
-  assign ph_link = (wm_pop && (wm_where_q == ph_where)) ? rd_next : ph_stored;
+  // The next link of a pop in R comes straight from the RAM, without the
+  // writes since its read. A write to that link comes from a command on the
+  // list, which has blocked this pop's successor.
+  assign r_chain = r_held_q ? r_hold_next_q : ram_next;
 
   // A command in W may change the lists it leaves or enters, so a pop or a
-  // tick advance on one of them waits a cycle.
-  function automatic logic cmd_touches(where_t w);
-    return wm_cmd && ((wm_cmd_op_q == TMR_ARM && cmd_where == w) ||
-                      (rd_data.armed && rd_data.place == w));
-  endfunction
+  // tick advance on one of them waits a cycle. So does the list of a pop
+  // dropped in W.
+  assign cmd_new = wm_cmd && (wm_cmd_op_q == TMR_ARM);
+  assign cmd_old = wm_cmd && wm_data_q.armed;
+  assign pop_valid = !(lt_new_q && (lt_new_where_q == wm_where_q)) &&
+                     !(lt_old_q && (lt_old_where_q == wm_where_q));
+  assign pop_done = wm_pop && pop_valid;
+  assign pop_drop = wm_pop && !pop_valid;
 
-  assign ph_touched = cmd_touches(ph_where);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lt_new_q <= 1'b0;
+      lt_old_q <= 1'b0;
+    end else begin
+      lt_new_q <= cmd_new;
+      lt_old_q <= cmd_old;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lt_new_where_q <= cmd_where;
+    lt_old_where_q <= old_where;
+  end
+
+  // Head of the phase list after the pops in flight
+  always_comb begin
+    ph_link = '{valid: head_valid[0], obj: head_obj[0]};
+    if (on_list(ph_where, wm_pop, wm_where_q)) ph_link = wm_next_q;
+    if (on_list(ph_where, r_pop, r_where_q)) ph_link = r_chain;
+    ph_busy = on_list(ph_where, cmd_new, cmd_where) || on_list(ph_where, cmd_old, old_where) ||
+        on_list(ph_where, pop_drop, wm_where_q);
+  end
 
   // Phase work of the current tick
   always_comb begin
@@ -432,30 +545,31 @@ module hrm_timer_mgr_wheel
     if (phase_q == PH_L0) begin
       ph_op   = OP_EXP;
       ph_want = tick_ready && ph_link.valid;
-      ph_ok   = ph_want && !limbo && !ph_touched;
+      ph_ok   = ph_want && !limbo && !ph_busy;
     end else begin
       ph_op   = OP_CAS;
       ph_want = ph_link.valid;
-      ph_ok   = ph_link.valid && !ph_touched;
-      if (!ph_link.valid) begin
+      ph_ok   = ph_link.valid && !ph_busy;
+      if (!ph_link.valid && !ph_busy) begin
         phase_d = (phase_q == PH_L2) ? PH_L1 : PH_L0;
       end
     end
   end
 
-  // Parked expiries, waiting for their owner
+  // Parked expiries, waiting for their owner. A park pop in R or W takes a
+  // place in its owner queue ahead of time.
   always_comb begin
     for (int unsigned o = 0; o < 4; o++) begin
-      logic                   parking;
       logic   [EXP_CNT_W-1:0] used;
       where_t                 list;
-      link_t                  stored;
       list         = '{lvl: LVL_PARK, slot: 8'(o)};
-      stored       = '{valid: park_valid[o], obj: park_head[o]};
-      parking      = wm_valid_q && (wm_op_q == OP_PARK) && (wm_where_q == list);
-      park_link[o] = (wm_pop && (wm_where_q == list)) ? rd_next : stored;
-      used         = exp_count[o] + EXP_CNT_W'(parking);
-      park_req[o]  = park_link[o].valid && (used < EXP_CNT_W'(EXP_DEPTH));
+      park_link[o] = '{valid: park_valid[o], obj: park_head[o]};
+      if (on_list(list, wm_pop, wm_where_q)) park_link[o] = wm_next_q;
+      if (on_list(list, r_pop, r_where_q)) park_link[o] = r_chain;
+      used = exp_count[o] + EXP_CNT_W'(on_list(list, wm_pop, wm_where_q)) +
+          EXP_CNT_W'(on_list(list, r_pop, r_where_q));
+      park_req[o] = park_link[o].valid && (used < EXP_CNT_W'(EXP_DEPTH)) &&
+          !on_list(list, pop_drop, wm_where_q);
     end
   end
 
@@ -480,21 +594,27 @@ module hrm_timer_mgr_wheel
     end
   end
 
-  assign park_touched = cmd_touches(park_where);
-  assign park_ok      = (|park_req) && !(wm_valid_q && (wm_op_q inside {OP_EXP, OP_CAS})) &&
-                        !park_touched;
+  // An expiry in R or W may park on these lists and a cascade in R needs
+  // W free at its re-insert, so park pops wait for both
+  assign park_touched = on_list(
+      park_where, cmd_new, cmd_where
+  ) || on_list(
+      park_where, cmd_old, old_where
+  );
+  assign park_ok = (|park_req) && !r_exp && !wm_exp && !r_cas && !park_touched;
 
-  // Commands and the wheel take turns when both have work
+  // Commands and the wheel take turns when both have work. A command behind
+  // a cascade pop in R would be in W at its re-insert.
   assign wheel_want = (|park_req) || ph_want;
   assign wheel_ok = park_ok || ph_ok;
-  assign cmd_ok = cmd_valid_i && !(wm_valid_q && (wm_op_q == OP_CAS));
+  assign cmd_ok = cmd_valid_i && !r_cas;
   assign hold = !init_done_q || realign_pending || move_start;
 
   // An empty tick is passed without an issue slot, so the wheel catches up
-  // one tick per cycle under any command load. A command issued in the
-  // same cycle measures its expiry from the next tick.
+  // one tick per cycle under any command load. A command measures its
+  // expiry from the tick of its W cycle.
   assign advance = !hold && (phase_q == PH_L0) && tick_ready && !ph_link.valid && !limbo &&
-                   !ph_touched;
+                   !ph_busy;
 
   always_comb begin
     grant_cmd   = 1'b0;
@@ -544,11 +664,29 @@ module hrm_timer_mgr_wheel
   end
 
   // ===========================================================================
-  // W stage registers
+  // R stage
   // ===========================================================================
 
+  // Read data, or the data held through a move in W, with the writes of
+  // the read cycle and of this cycle applied in that order
+  always_comb begin
+    r_data = r_held_q ? r_hold_data_q : ram_data;
+    r_next = r_held_q ? r_hold_next_q : ram_next;
+    r_prev = r_held_q ? r_hold_prev_q : ram_prev;
+    if (!r_held_q && lw_data_we_q && (lw_data_addr_q == r_obj_q)) r_data = lw_data_q;
+    if (!r_held_q && lw_next_we_q && (lw_next_addr_q == r_obj_q)) r_next = lw_next_q;
+    if (!r_held_q && lw_prev_we_q && (lw_prev_addr_q == r_obj_q)) r_prev = lw_prev_q;
+    if (data_we && (data_waddr == r_obj_q)) r_data = data_wdata;
+    if (next_we && (next_waddr == r_obj_q)) r_next = next_wdata;
+    if (prev_we && (prev_waddr == r_obj_q)) r_prev = prev_wdata;
+  end
+
+  // A move keeps W for a second cycle, and R waits with it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_valid_q  <= 1'b0;
+      r_op_q     <= OP_NONE;
+      r_held_q   <= 1'b0;
       wm_valid_q <= 1'b0;
       wm_op_q    <= OP_NONE;
       wm_move2_q <= 1'b0;
@@ -556,35 +694,58 @@ module hrm_timer_mgr_wheel
     end else begin
       if (move_start) begin
         wm_move2_q <= 1'b1;
+        r_held_q   <= r_valid_q;
       end else begin
-        wm_valid_q <= (iss_op != OP_NONE);
-        wm_op_q    <= iss_op;
+        wm_valid_q <= r_valid_q;
+        wm_op_q    <= r_op_q;
         wm_move2_q <= 1'b0;
+        r_valid_q  <= (iss_op != OP_NONE);
+        r_op_q     <= iss_op;
+        r_held_q   <= 1'b0;
       end
       k1_valid_q <= k1_load;
     end
   end
 
+  // A command measures its expiry from the tick that W will see
   always_ff @(posedge clk_i) begin
-    if (!move_start && (iss_op != OP_NONE)) begin
-      wm_obj_q    <= iss_obj;
-      wm_where_q  <= iss_where;
-      wm_cmd_op_q <= cmd_op_i;
-      wm_kind_q   <= cmd_kind_i;
-      wm_gen_q    <= cmd_gen_i;
-      wm_expiry_q <= cmd_expiry_i;
-      wm_tick_q   <= cmd_tick_i;
-      wm_delta_q  <= advance ? (cmd_expiry_i - cur_next_q) : (cmd_expiry_i - cur_ns_q);
+    if (move_start) begin
+      r_hold_data_q <= r_data;
+      r_hold_next_q <= r_next;
+      r_hold_prev_q <= r_prev;
+    end else begin
+      if (r_valid_q) begin
+        wm_obj_q    <= r_obj_q;
+        wm_where_q  <= r_where_q;
+        wm_cmd_op_q <= r_cmd_op_q;
+        wm_kind_q   <= r_kind_q;
+        wm_gen_q    <= r_gen_q;
+        wm_expiry_q <= r_expiry_q;
+        wm_tick_q   <= r_tick_q;
+        wm_delta_q  <= advance ? (r_expiry_q - cur_next_q) : (r_expiry_q - cur_ns_q);
+        wm_data_q   <= r_data;
+        wm_next_q   <= r_next;
+        wm_prev_q   <= r_prev;
+      end
+      if (iss_op != OP_NONE) begin
+        r_obj_q    <= iss_obj;
+        r_where_q  <= iss_where;
+        r_cmd_op_q <= cmd_op_i;
+        r_kind_q   <= cmd_kind_i;
+        r_gen_q    <= cmd_gen_i;
+        r_expiry_q <= cmd_expiry_i;
+        r_tick_q   <= cmd_tick_i;
+      end
     end
     if (k1_load) begin
       k1_obj_q   <= wm_obj_q;
-      k1_entry_q <= rd_data;
+      k1_entry_q <= wm_data_q;
       k1_delta_q <= pop_delta;
-      k1_tick_q  <= 24'(rd_data.expiry >> shift_i);
+      k1_tick_q  <= 24'(wm_data_q.expiry >> shift_i);
     end
   end
 
-  assign pop_delta = rd_data.expiry - cur_ns_q;
+  assign pop_delta = wm_data_q.expiry - cur_ns_q;
 
   // ===========================================================================
   // W stage actions
@@ -593,16 +754,16 @@ module hrm_timer_mgr_wheel
   assign cmd_where = place_of(
       wm_delta_q, wm_tick_q, cur_tick_q[7:0], cur_tick_q[23:16], mask8_i, mask16_i, mask24_i
   );
-  assign old_where = rd_data.place;
+  assign old_where = wm_data_q.place;
   assign old_head = link_t'{valid: head_valid[1], obj: head_obj[1]};
   assign old_is_head = old_head.valid && (old_head.obj == wm_obj_q);
-  assign same_list = rd_data.armed && (old_where == cmd_where);
-  assign exp_owner = owner_of(rd_data.kind);
-  assign exp_index = wm_obj_q - object_base(rd_data.kind);
+  assign same_list = wm_data_q.armed && (old_where == cmd_where);
+  assign exp_owner = owner_of(wm_data_q.kind);
+  assign exp_index = wm_obj_q - object_base(wm_data_q.kind);
 
   // A move unlinks in W and inserts in the cycle after, because each link
   // RAM takes one write per cycle. Nothing issues in between.
-  assign move_start = wm_cmd && !wm_move2_q && (wm_cmd_op_q == TMR_ARM) && rd_data.armed &&
+  assign move_start = wm_cmd && !wm_move2_q && (wm_cmd_op_q == TMR_ARM) && wm_data_q.armed &&
                       !same_list;
 
   always_comb begin
@@ -614,7 +775,7 @@ module hrm_timer_mgr_wheel
     unl_is_head = old_is_head;
     pop_en      = 1'b0;
     dwr_en      = 1'b0;
-    dwr_entry   = rd_data;
+    dwr_entry   = wm_data_q;
     push_en     = 1'b0;
     push_owner  = exp_owner;
     k1_load     = 1'b0;
@@ -631,27 +792,27 @@ module hrm_timer_mgr_wheel
     if (wm_valid_q) begin
       case (wm_op_q)
         OP_CAS: begin
-          pop_en  = 1'b1;
-          k1_load = 1'b1;
+          pop_en  = pop_valid;
+          k1_load = pop_valid;
         end
         OP_EXP: begin
-          pop_en = 1'b1;
-          if (exp_count[exp_owner] < EXP_CNT_W'(EXP_DEPTH)) begin
+          pop_en = pop_valid;
+          if (pop_valid && (exp_count[exp_owner] < EXP_CNT_W'(EXP_DEPTH))) begin
             push_en         = 1'b1;
             dwr_en          = 1'b1;
             dwr_entry.armed = 1'b0;
-          end else begin
+          end else if (pop_valid) begin
             // Owner queue full: park the entry on its owner's list
             ins_en          = 1'b1;
-            ins_entry       = rd_data;
+            ins_entry       = wm_data_q;
             ins_entry.place = '{lvl: LVL_PARK, slot: 8'(exp_owner)};
           end
         end
         OP_PARK: begin
-          pop_en          = 1'b1;
-          push_en         = 1'b1;
+          pop_en          = pop_valid;
+          push_en         = pop_valid;
           push_owner      = wm_where_q.slot[1:0];
-          dwr_en          = 1'b1;
+          dwr_en          = pop_valid;
           dwr_entry.armed = 1'b0;
         end
         OP_CMD: begin
@@ -665,7 +826,7 @@ module hrm_timer_mgr_wheel
           if (wm_move2_q) begin
             ins_en = 1'b1;
           end else if (wm_cmd_op_q == TMR_ARM) begin
-            if (!rd_data.armed) begin
+            if (!wm_data_q.armed) begin
               ins_en = 1'b1;
             end else if (same_list) begin
               dwr_en    = 1'b1;
@@ -673,7 +834,7 @@ module hrm_timer_mgr_wheel
             end else begin
               unl_en = 1'b1;
             end
-          end else if (rd_data.armed) begin
+          end else if (wm_data_q.armed) begin
             unl_en          = 1'b1;
             dwr_en          = 1'b1;
             dwr_entry.armed = 1'b0;
@@ -687,13 +848,13 @@ module hrm_timer_mgr_wheel
 
   assign ins_head = link_t'{valid: head_valid[2], obj: head_obj[2]};
 
-  assign push_exp = '{kind: rd_data.kind, index: CONN_W'(exp_index), gen: rd_data.gen};
+  assign push_exp = '{kind: wm_data_q.kind, index: CONN_W'(exp_index), gen: wm_data_q.gen};
 
   // Head writes
   always_comb begin
     hwa_en    = 1'b0;
     hwa_where = wm_where_q;
-    hwa_link  = rd_next;
+    hwa_link  = wm_next_q;
     if (pop_en) begin
       hwa_en = 1'b1;
     end else if (unl_en && unl_is_head) begin
@@ -718,11 +879,11 @@ module hrm_timer_mgr_wheel
       prev_we = ins_head.valid;
     end else if (unl_en && !unl_is_head) begin
       next_we    = 1'b1;
-      next_waddr = rd_prev;
-      next_wdata = rd_next;
-      prev_we    = rd_next.valid;
-      prev_waddr = rd_next.obj;
-      prev_wdata = rd_prev;
+      next_waddr = wm_prev_q;
+      next_wdata = wm_next_q;
+      prev_we    = wm_next_q.valid;
+      prev_waddr = wm_next_q.obj;
+      prev_wdata = wm_prev_q;
     end
   end
 
@@ -778,31 +939,36 @@ module hrm_timer_mgr_wheel
   time_t tick_past;
   time_t ts_past;
 
-  assign tick_past = cur_ns_q - rd_data.expiry;
-  assign ts_past   = ts_lo_i - rd_data.expiry;
+  assign tick_past = cur_ns_q - wm_data_q.expiry;
+  assign ts_past   = ts_lo_i - wm_data_q.expiry;
 
-  // A popped entry is armed and filed on the list it came from
-  `HRM_ASSERT(a_pop_filed,
-              (wm_pop && init_done_q) |-> (rd_data.armed && (rd_data.place == wm_where_q)), clk_i,
+  // A pop that goes ahead takes the head of the list it names
+  `HRM_ASSERT(a_pop_head,
+              pop_done |-> (wm_data_q.armed && (old_where == wm_where_q) && old_is_head), clk_i,
               rst_ni)
   // Never early: an expiry is at or before the tick and the timestamp
   `HRM_ASSERT(a_exp_not_early,
-              (wm_valid_q && (wm_op_q == OP_EXP)) |-> (!tick_past[TIME_W-1] && !ts_past[TIME_W-1]),
-              clk_i, rst_ni)
+              (wm_exp && pop_valid) |-> (!tick_past[TIME_W-1] && !ts_past[TIME_W-1]), clk_i, rst_ni)
   // A cascade is never late
   `HRM_ASSERT(a_cascade_ahead, k1_load |-> !pop_delta[TIME_W-1], clk_i, rst_ni)
-  `HRM_ASSERT(a_cmd_not_limbo, grant_cmd |-> !(wm_valid_q && (wm_op_q == OP_CAS)), clk_i, rst_ni)
+  `HRM_ASSERT(a_cmd_not_limbo, grant_cmd |-> !r_cas, clk_i, rst_ni)
   `HRM_ASSERT(a_reinsert_alone, k1_valid_q |-> (!wm_valid_q || (wm_op_q == OP_CAS)), clk_i, rst_ni)
-  `HRM_ASSERT(a_advance_empty, advance |-> (!ph_link.valid && !limbo && !ph_touched), clk_i, rst_ni)
+  `HRM_ASSERT(a_advance_empty, advance |-> (!ph_link.valid && !limbo && !ph_busy), clk_i, rst_ni)
   `HRM_ASSERT(a_write_exclusive, !(ins_en && (unl_en || dwr_en)), clk_i, rst_ni)
   `HRM_ASSERT(a_cmd_kind, wm_cmd |-> (wm_kind_q <= TMR_TGT), clk_i, rst_ni)
   `HRM_ASSERT(a_issue_one, !(grant_cmd && grant_wheel), clk_i, rst_ni)
   `HRM_ASSERT(a_ready_init, cmd_ready_o |-> init_done_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_move_no_issue, move_start |-> (iss_op == OP_NONE), clk_i, rst_ni)
+  `HRM_ASSERT(a_held_move, r_held_q |-> (wm_cmd && wm_move2_q), clk_i, rst_ni)
 
   `HRM_COVER(c_move, move_start, clk_i, rst_ni)
-  `HRM_COVER(c_park, wm_valid_q && (wm_op_q == OP_EXP) && !push_en, clk_i, rst_ni)
-  `HRM_COVER(c_cascade_l2, wm_valid_q && (wm_op_q == OP_CAS) && (wm_where_q.lvl == 2'd2), clk_i,
-             rst_ni)
+  `HRM_COVER(c_move_held, move_start && r_valid_q, clk_i, rst_ni)
+  `HRM_COVER(c_park, wm_exp && pop_valid && !push_en, clk_i, rst_ni)
+  `HRM_COVER(c_cascade_l2, wm_cas && (wm_where_q.lvl == 2'd2), clk_i, rst_ni)
   `HRM_COVER(c_unlink_inner, unl_en && !unl_is_head, clk_i, rst_ni)
+  `HRM_COVER(c_pop_bubble, wm_pop && !pop_valid, clk_i, rst_ni)
+  `HRM_COVER(c_chain, ram_re && r_pop && (iss_obj == r_chain.obj), clk_i, rst_ni)
+  `HRM_COVER(c_read_cycle_write,
+             r_valid_q && !r_held_q && lw_data_we_q && (lw_data_addr_q == r_obj_q), clk_i, rst_ni)
 
 endmodule

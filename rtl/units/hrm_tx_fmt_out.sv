@@ -53,6 +53,9 @@ module hrm_tx_fmt_out
     output logic                     tx_tlast_o,
     output tx_tuser_t                tx_tuser_o,
 
+    // Last beat of a packet built from a command
+    output logic cmd_sent_o,
+
     // Send time of a data packet
     output logic       time_wr_valid_o,
     output desc_t      time_wr_desc_o,
@@ -421,6 +424,9 @@ module hrm_tx_fmt_out
   logic                          tx_end;
 
   assign tx_end = tx_tvalid_o && tx_tready_i && tx_tlast_o;
+
+  // Only packets built from a command carry t1
+  assign cmd_sent_o = tx_end && ov_q.ts;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -75,9 +75,10 @@ module hrm_tx_sched
     output ref_msg_t ref_o,
 
     // Packets to the formatter
-    output logic    cmd_valid_o,
-    input  logic    cmd_ready_i,
-    output tx_cmd_t cmd_o,
+    output logic          cmd_valid_o,
+    input  logic          cmd_ready_i,
+    output tx_cmd_t       cmd_o,
+    output logic    [7:0] cmd_queued_o,
 
     output logic [ST_NUM-1:0] stat_inc_o
 );
@@ -95,6 +96,9 @@ module hrm_tx_sched
   localparam int unsigned RUE_DEPTH = 4;
   localparam int unsigned PRM_W = $bits(rue_result_t);
   localparam int unsigned PACE_W = 1 + TIME_W;
+  localparam int unsigned CMDQ_DEPTH = NUM_PICKS;
+  localparam int unsigned CQ_W = $clog2(CMDQ_DEPTH + 1);
+  localparam int unsigned RETXQ_DEPTH = 2;
 
   time_t now;
   assign now = ts_i[TIME_W-1:0];
@@ -160,6 +164,7 @@ module hrm_tx_sched
   desc_psn_t [NUM_PICKS-1:0] pk_job_psn;
   logic [NUM_PICKS-1:0] pk_job_done, pk_lk_rsp;
   logic [NUM_PICKS-1:0] pk_cmd_valid, pk_cmd_ready;
+  logic [NUM_PICKS-1:0] pk_slot_req, pk_slot_grant, pk_slot_ret;
   tx_cmd_t [NUM_PICKS-1:0] pk_cmd;
   logic [NUM_PICKS-1:0] pk_wr_valid, pk_wr_ready, pk_pace_wr;
   tx_ctx_t [NUM_PICKS-1:0] pk_wr_data;
@@ -175,9 +180,10 @@ module hrm_tx_sched
 
   // A popped connection goes to the lowest free pick
   logic [NUM_PICKS-1:0] free_first;
+  logic                 pop_slot_ok;
 
   assign free_first = pk_free & (~pk_free + 1'b1);
-  assign pop_ready  = init_done_i && cfg_i.enable && (pk_free != '0);
+  assign pop_ready  = init_done_i && cfg_i.enable && (pk_free != '0) && pop_slot_ok;
   assign pk_start   = (pop_valid && pop_ready) ? free_first : '0;
 
   for (genvar p = 0; p < NUM_PICKS; p++) begin : g_pick
@@ -198,6 +204,9 @@ module hrm_tx_sched
         .lock_ready_i  (pk_lock_ready[p]),
         .rsp_valid_i   (pk_rsp_valid[p]),
         .rsp_data_i    (rsp_data),
+        .slot_req_o    (pk_slot_req[p]),
+        .slot_grant_i  (pk_slot_grant[p]),
+        .slot_ret_o    (pk_slot_ret[p]),
         .prm_valid_i   (pk_prm_valid[p]),
         .prm_i         (prm_rdata),
         .pace_valid_i  (pace_rdata[PACE_W-1]),
@@ -303,6 +312,7 @@ module hrm_tx_sched
   logic       [CIW-1:0] rue_conn_q;
   tx_ctx_t              rue_ctx_q;
   logic                 rue_wake;
+  logic                 rue_locked_q;
   logic rue_wr_done_q, rue_rq_done_q;
   logic rue_lock_valid, rue_lock_ready, rue_rsp_valid;
   logic rue_wr_valid, rue_wr_ready;
@@ -362,16 +372,31 @@ module hrm_tx_sched
       rue_conn_q    <= '0;
       rue_wr_done_q <= 1'b0;
       rue_rq_done_q <= 1'b0;
+      rue_locked_q  <= 1'b0;
     end else begin
       case (rue_state_q)
         R_IDLE: begin
           if (rueq_out_valid) begin
-            rue_conn_q  <= rueq_out_conn;
-            rue_state_q <= R_LOCK;
+            rue_conn_q   <= rueq_out_conn;
+            rue_locked_q <= 1'b0;
+            rue_state_q  <= R_LOCK;
           end
         end
         R_LOCK: if (rue_lock_ready) rue_state_q <= R_RSP;
-        R_RSP:  if (rue_rsp_valid) rue_state_q <= R_WB;
+        // A READ finds most connections not blocked and takes no lock; a
+        // blocked one is locked and checked again
+        R_RSP: begin
+          if (rue_rsp_valid) begin
+            if (rue_locked_q) begin
+              rue_state_q <= R_WB;
+            end else if ((rsp_data.sched == SCH_BLOCKED) && (rsp_data.state == CONN_OPEN)) begin
+              rue_locked_q <= 1'b1;
+              rue_state_q  <= R_LOCK;
+            end else begin
+              rue_state_q <= R_IDLE;
+            end
+          end
+        end
         default: begin
           if (rue_wr_valid && rue_wr_ready) rue_wr_done_q <= 1'b1;
           if (rq_valid[NUM_RQ-1] && rq_ready[NUM_RQ-1]) rue_rq_done_q <= 1'b1;
@@ -442,7 +467,7 @@ module hrm_tx_sched
   // The presented request stays until the store takes it
   assign lk_id           = pres_valid_q ? pres_id_q : lk_gid;
   assign ctx_req_valid_o = pres_valid_q || (lk_elig != '0);
-  assign ctx_req_op_o    = CTX_LOCK;
+  assign ctx_req_op_o    = ((lk_id == LKW'(RUE_LOCK)) && !rue_locked_q) ? CTX_READ : CTX_LOCK;
   assign ctx_req_conn_o  = conn_t'(lk_conn[lk_id]);
   assign ctx_req_wdata_o = '0;
   assign lk_fire         = ctx_req_valid_o && ctx_req_ready_i;
@@ -519,7 +544,7 @@ module hrm_tx_sched
         pres_valid_q <= 1'b0;
       end
       for (int unsigned r = 0; r < NUM_LOCK; r++) begin
-        if (lk_fire && (lk_id == LKW'(r))) begin
+        if (lk_fire && (lk_id == LKW'(r)) && (ctx_req_op_o == CTX_LOCK)) begin
           lk_held_q[r] <= 1'b1;
         end else if (lk_wr_grant[r]) begin
           lk_held_q[r] <= 1'b0;
@@ -709,15 +734,69 @@ module hrm_tx_sched
   end
 
   // ===========================================================================
+  // Command slots
+  // ===========================================================================
+
+  // A pick runs only with a slot of the command queue reserved for its next
+  // packet, so it never holds its tx_ctx lock while the formatter is busy.
+  // Slots go to running picks first, then to a new pick.
+  logic [NUM_PICKS-1:0] slot_rr;
+  logic [     CQ_W-1:0] resv_q;
+  logic [     CQ_W-1:0] cmdq_count;
+  logic [       CQ_W:0] slot_used;
+  logic                 slot_avail;
+  logic slot_give, pop_take, cmd_take;
+  logic [CQ_W-1:0] slot_rets;
+
+  hrm_rr_arb #(
+      .N(NUM_PICKS)
+  ) u_slot_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (pk_slot_req),
+      .advance_i(slot_give),
+      .grant_o  (slot_rr)
+  );
+
+  assign slot_used     = (CQ_W + 1)'(cmdq_count) + (CQ_W + 1)'(resv_q);
+  assign slot_avail    = (slot_used < (CQ_W + 1)'(CMDQ_DEPTH));
+  assign slot_give     = slot_avail && (pk_slot_req != '0);
+  assign pk_slot_grant = slot_give ? slot_rr : '0;
+  assign pop_slot_ok   = slot_avail && (pk_slot_req == '0);
+  assign pop_take      = pop_valid && pop_ready;
+
+  always_comb begin
+    slot_rets = '0;
+    for (int unsigned p = 0; p < NUM_PICKS; p++) begin
+      slot_rets = slot_rets + CQ_W'(pk_slot_ret[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_q <= '0;
+    end else begin
+      resv_q <= resv_q + CQ_W'(slot_give) + CQ_W'(pop_take) - CQ_W'(cmd_take) - slot_rets;
+    end
+  end
+
+  // ===========================================================================
   // Commands: retransmissions first
   // ===========================================================================
 
   logic [NUM_PICKS-1:0] cmd_grant;
   logic [      PKW-1:0] cmd_gid;
-  logic cmdq_in_valid, cmdq_in_ready, cmd_take;
-  tx_cmd_t                       cmdq_in;
-  logic    [$bits(tx_cmd_t)-1:0] cmdq_out;
-  logic    [                1:0] cmdq_count;
+  logic                 cmdq_in_ready;
+  logic cmdq_valid, cmdq_ready;
+  logic [$bits(tx_cmd_t)-1:0] cmdq_out;
+  logic retxq_in_ready, retxq_valid, retxq_ready;
+  logic [$bits(tx_cmd_t)-1:0] retxq_out;
+  logic [CQ_W:0] cmd_in_cnt_q, cmd_out_cnt_q, retxq_snap;
+  logic retx_turn;
+  logic [$clog2(RETXQ_DEPTH+1)-1:0] retxq_count;
+  logic out_retx, out_take, out_valid_q;
+  tx_cmd_t out_head, out_cmd_q;
+  flow_label_t out_label;
 
   hrm_rr_arb #(
       .N(NUM_PICKS)
@@ -736,29 +815,109 @@ module hrm_tx_sched
     end
   end
 
-  assign retx_ready_o  = init_done_i && cmdq_in_ready;
-  assign cmd_take      = !retx_valid_i && cmdq_in_ready && (pk_cmd_valid != '0);
-  assign pk_cmd_ready  = cmd_take ? cmd_grant : '0;
-  assign cmdq_in_valid = (retx_valid_i && retx_ready_o) || cmd_take;
-  assign cmdq_in       = retx_valid_i ? retx_i : pk_cmd[cmd_gid];
+  assign cmd_take     = cmdq_in_ready && (pk_cmd_valid != '0);
+  assign pk_cmd_ready = cmd_take ? cmd_grant : '0;
 
   hrm_fifo #(
-      .DEPTH(2),
+      .DEPTH(CMDQ_DEPTH),
       .WIDTH($bits(tx_cmd_t))
   ) u_cmd_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cmdq_in_valid),
+      .in_valid_i (cmd_take),
       .in_ready_o (cmdq_in_ready),
-      .in_data_i  (cmdq_in),
-      .out_valid_o(cmd_valid_o),
-      .out_ready_i(cmd_ready_i),
+      .in_data_i  (pk_cmd[cmd_gid]),
+      .out_valid_o(cmdq_valid),
+      .out_ready_i(cmdq_ready),
       .out_data_o (cmdq_out),
       .count_o    (cmdq_count)
   );
 
-  assign cmd_o      = tx_cmd_t'(cmdq_out);
-  assign stat_inc_o = '0;
+  assign retx_ready_o = init_done_i && retxq_in_ready;
+
+  // A retransmission keeps the count of first transmissions queued ahead
+  // of it, and leaves only after them: the scheduler writes a packet to the
+  // window list before its command leaves, so the acknowledgment processor
+  // can resend a packet whose first transmission still waits here.
+  hrm_fifo #(
+      .DEPTH(RETXQ_DEPTH),
+      .WIDTH(CQ_W + 1 + $bits(tx_cmd_t))
+  ) u_retx_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (retx_valid_i && retx_ready_o),
+      .in_ready_o (retxq_in_ready),
+      .in_data_i  ({cmd_in_cnt_q, retx_i}),
+      .out_valid_o(retxq_valid),
+      .out_ready_i(retxq_ready),
+      .out_data_o ({retxq_snap, retxq_out}),
+      .count_o    (retxq_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_in_cnt_q  <= '0;
+      cmd_out_cnt_q <= '0;
+    end else begin
+      if (cmd_take) cmd_in_cnt_q <= cmd_in_cnt_q + 1'b1;
+      if (cmdq_valid && cmdq_ready) cmd_out_cnt_q <= cmd_out_cnt_q + 1'b1;
+    end
+  end
+
+  assign retx_turn   = retxq_valid && (retxq_snap == cmd_out_cnt_q);
+
+  // ===========================================================================
+  // Output register with the current flow label
+  // ===========================================================================
+
+  // Every command takes its connection's flow label as it leaves, so a
+  // retransmission follows a repath and labels never step back on the wire.
+  // The label RAM is a copy of the parameter RAM's label field.
+  assign out_retx    = retx_turn;
+  assign out_head    = tx_cmd_t'(out_retx ? retxq_out : cmdq_out);
+  assign out_take    = (out_retx || cmdq_valid) && (!out_valid_q || cmd_ready_i);
+  assign retxq_ready = out_take && out_retx;
+  assign cmdq_ready  = out_take && !out_retx;
+
+  hrm_ram_1r1w #(
+      .DEPTH(NUM_CONN),
+      .WIDTH(FLOW_LABEL_W)
+  ) u_label (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (out_take),
+      .raddr_i(out_head.conn[CIW-1:0]),
+      .rdata_o(out_label),
+      .we_i   (prm_we),
+      .waddr_i(prm_waddr),
+      .wdata_i(prm_wdata.flow_label)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_take) begin
+      out_valid_q <= 1'b1;
+    end else if (cmd_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_take) out_cmd_q <= out_head;
+  end
+
+  always_comb begin
+    cmd_o            = out_cmd_q;
+    cmd_o.flow_label = out_label;
+  end
+
+  assign cmd_valid_o  = out_valid_q;
+
+  // Commands still here, for the teardown fence
+  assign cmd_queued_o = 8'(cmdq_count) + 8'(retxq_count) + 8'(out_valid_q);
+
+  assign stat_inc_o   = '0;
 
   // ===========================================================================
   // Assertions
@@ -776,7 +935,12 @@ module hrm_tx_sched
   `HRM_ASSERT(a_lk_tag_room, (lk_rd_valid_o && lk_rd_ready_i) |-> lkt_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tag_bound, tag_count <= $bits(tag_count)'(NUM_LOCK), clk_i, rst_ni)
   `HRM_ASSERT(a_lk_tag_bound, lkt_count <= 3'd1 + 3'(lk_rsp_valid_i), clk_i, rst_ni)
-  `HRM_ASSERT(a_cmdq_bound, cmdq_count <= 2'd2, clk_i, rst_ni)
+  `HRM_ASSERT(a_cmdq_bound, slot_used <= (CQ_W + 1)'(CMDQ_DEPTH), clk_i, rst_ni)
+  `HRM_ASSERT(a_cmd_reserved, cmd_take |-> (resv_q != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_retxq_bound, retxq_count <= $bits(retxq_count)'(RETXQ_DEPTH), clk_i, rst_ni)
+  `HRM_ASSERT(a_retx_order,
+              retxq_valid |-> ((retxq_snap - cmd_out_cnt_q) <= (CQ_W + 1)'(cmdq_count)), clk_i,
+              rst_ni)
   `HRM_ASSERT(a_rueq_bound, rueq_count <= $bits(rueq_count)'(RUE_DEPTH), clk_i, rst_ni)
   `HRM_ASSERT(a_lk_rsp_tagged, lk_rsp_valid_i |-> lkt_out_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_no_ctx_before_init, ctx_req_valid_o |-> init_done_i, clk_i, rst_ni)

@@ -10,6 +10,8 @@ module hrm_tx_sched_pick
     parameter  int unsigned NUM_CONN   = 1024,
     parameter  int unsigned POOL       = 1024,
     parameter  int unsigned PACE_SHIFT = 6,
+    // Packets sent under one lock before the pick lets others in
+    parameter  int unsigned YIELD_PKTS = 4,
     localparam int unsigned CIW        = $clog2(NUM_CONN),
     localparam int unsigned SLOT_TW    = TIME_W - PACE_SHIFT
 ) (
@@ -48,6 +50,12 @@ module hrm_tx_sched_pick
     input  logic       lk_rsp_valid_i,
     input  desc_t      lk_rsp_next_i,
     input  desc_kind_e lk_rsp_kind_i,
+
+    // Command queue slot for the next packet. The start brings one; a
+    // slot not used by the end of the pick goes back.
+    output logic slot_req_o,
+    input  logic slot_grant_i,
+    output logic slot_ret_o,
 
     // Packets, each held until the next is chosen or the pick ends
     output logic    cmd_valid_o,
@@ -120,13 +128,16 @@ module hrm_tx_sched_pick
   logic    held_valid_q;
   logic wr_done_q, rq_done_q;
   logic idle_before_q, arm_done_q, arm_need;
+  logic slot_q;
+  logic yield_q, resume_q;
+  logic [$clog2(YIELD_PKTS+1)-1:0] lock_pkts_q;
 
   // ===========================================================================
   // Candidate choice: target responses, then pushes, then pulls
   // ===========================================================================
 
   logic can_data, can_req, head_pull, data_ok;
-  logic c_pdata, c_push, c_pull, any_cand, go;
+  logic c_pdata, c_push, c_pull, any_cand, want, go;
   pend_q_e    pick_q;
   list_t      pick_list;
   desc_kind_e pick_kind;
@@ -142,7 +153,8 @@ module hrm_tx_sched_pick
   assign c_push    = ctx_q.push_q.valid && (head_pull ? can_req : (can_data && data_ok));
   assign c_pull    = ctx_q.pull_q.valid && can_req;
   assign any_cand  = c_pdata || c_push || c_pull;
-  assign go        = open_q && (budget_q != '0) && any_cand;
+  assign want      = open_q && (budget_q != '0) && any_cand;
+  assign go        = want && slot_q;
 
   always_comb begin
     if (c_pdata) begin
@@ -188,15 +200,20 @@ module hrm_tx_sched_pick
   end
 
   assign start_ready_o = (state_q == P_FREE);
-  assign conn_o        = conn_q;
-  assign lock_valid_o  = (state_q == P_LOCK);
 
-  assign job_valid_o   = (state_q == P_PKT) && go && !job_acc_q;
-  assign job_desc_o    = pick_list.head;
-  assign job_psn_o     = '{window: pick_win, psn: new_cmd.psn};
-  assign job_pop_o     = (pick_list.head != pick_list.tail);
-  assign job_append_o  = out_list.valid;
-  assign job_tail_o    = out_list.tail;
+  // A slot is asked for while a packet is in progress, so that the next one
+  // rarely waits, in P_PKT when none is held, and before locking again
+  assign slot_req_o    = !slot_q && (((state_q == P_PWAIT) && (budget_q != '0)) ||
+                                     ((state_q == P_PKT) && want) || (state_q == P_LOCK));
+  assign conn_o = conn_q;
+  assign lock_valid_o = (state_q == P_LOCK) && slot_q;
+
+  assign job_valid_o = (state_q == P_PKT) && go && !job_acc_q;
+  assign job_desc_o = pick_list.head;
+  assign job_psn_o = '{window: pick_win, psn: new_cmd.psn};
+  assign job_pop_o = (pick_list.head != pick_list.tail);
+  assign job_append_o = out_list.valid;
+  assign job_tail_o = out_list.tail;
 
   // The held packet leaves when the next is chosen, or at the end
   logic cmd_last;
@@ -238,11 +255,12 @@ module hrm_tx_sched_pick
     end
   end
 
-  assign requeue = (next_sched == SCH_RING) || (next_sched == SCH_PACER);
+  // A pick that yields its lock keeps the connection and its state
+  assign requeue = !yield_q && ((next_sched == SCH_RING) || (next_sched == SCH_PACER));
 
   always_comb begin
-    wr_data_o       = ctx_q;
-    wr_data_o.sched = next_sched;
+    wr_data_o = ctx_q;
+    if (!yield_q) wr_data_o.sched = next_sched;
   end
 
   // The timer command is accepted before the write-back, so it is ordered
@@ -304,6 +322,7 @@ module hrm_tx_sched_pick
                     (wr_done_q || (wr_valid_o && wr_ready_i)) &&
                     (!arm_need || arm_done_q) &&
                     (!requeue || rq_done_q || (rq_valid_o && rq_ready_i));
+  assign slot_ret_o = wb_fire && slot_q && !yield_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -321,7 +340,13 @@ module hrm_tx_sched_pick
       arm_done_q   <= 1'b0;
       sent_q       <= 1'b0;
       sent_data_q  <= 1'b0;
+      slot_q       <= 1'b0;
+      yield_q      <= 1'b0;
+      resume_q     <= 1'b0;
+      lock_pkts_q  <= '0;
     end else begin
+      if (slot_grant_i) slot_q <= 1'b1;
+
       // The job may finish, and its link read return, before P_PWAIT
       if (job_done_i) unit_done_q <= 1'b1;
       if (lk_rsp_valid_i) lk_seen_q <= 1'b1;
@@ -334,6 +359,8 @@ module hrm_tx_sched_pick
             held_valid_q <= 1'b0;
             sent_q       <= 1'b0;
             sent_data_q  <= 1'b0;
+            slot_q       <= 1'b1;
+            resume_q     <= 1'b0;
             state_q      <= P_LOCK;
           end
         end
@@ -341,12 +368,23 @@ module hrm_tx_sched_pick
           if (lock_ready_i) state_q <= P_RSP;
         end
         P_RSP: begin
-          if (rsp_valid_i) state_q <= P_DEC;
+          if (rsp_valid_i) begin
+            sent_q      <= 1'b0;
+            lock_pkts_q <= '0;
+            state_q     <= P_DEC;
+          end
         end
         P_DEC:   state_q <= P_PKT;
         P_PKT: begin
+          // Without a command slot the pick lets its lock go and waits
+          // for one, keeping what is left of its budget
           if (!go) begin
-            state_q <= P_FIN;
+            if (!want) begin
+              state_q <= P_FIN;
+            end else if (!slot_grant_i) begin
+              yield_q <= 1'b1;
+              state_q <= P_FIN;
+            end
           end else begin
             if (job_fire) job_acc_q <= 1'b1;
             if (cmd_fire) cmd_done_q <= 1'b1;
@@ -355,6 +393,8 @@ module hrm_tx_sched_pick
               cmd_done_q   <= 1'b0;
               held_valid_q <= 1'b1;
               sent_q       <= 1'b1;
+              slot_q       <= 1'b0;
+              lock_pkts_q  <= lock_pkts_q + 1'b1;
               if (pick_win == WIN_DATA) sent_data_q <= 1'b1;
               lk_wait_q <= job_pop_o;
               state_q   <= P_PWAIT;
@@ -366,7 +406,16 @@ module hrm_tx_sched_pick
             unit_done_q <= 1'b0;
             lk_seen_q   <= 1'b0;
             lk_wait_q   <= 1'b0;
-            state_q     <= (budget_q == '0) ? P_FIN : P_PKT;
+            if (budget_q == '0) begin
+              state_q <= P_FIN;
+            end else if (32'(lock_pkts_q) == YIELD_PKTS) begin
+              // Write back and lock again, so a long pick never keeps the
+              // acknowledgment processor waiting for the whole weight
+              yield_q <= 1'b1;
+              state_q <= P_FIN;
+            end else begin
+              state_q <= P_PKT;
+            end
           end
         end
         P_FIN: begin
@@ -380,10 +429,17 @@ module hrm_tx_sched_pick
           if (rq_valid_o && rq_ready_i) rq_done_q <= 1'b1;
           if (arm_valid_o && arm_ready_i) arm_done_q <= 1'b1;
           if (wb_fire) begin
-            wr_done_q <= 1'b0;
-            rq_done_q <= 1'b0;
+            wr_done_q  <= 1'b0;
+            rq_done_q  <= 1'b0;
             arm_done_q <= 1'b0;
-            state_q <= P_FREE;
+            yield_q    <= 1'b0;
+            if (yield_q) begin
+              resume_q <= 1'b1;
+              state_q  <= P_LOCK;
+            end else begin
+              slot_q  <= 1'b0;
+              state_q <= P_FREE;
+            end
           end
         end
         default: state_q <= P_FREE;
@@ -410,7 +466,7 @@ module hrm_tx_sched_pick
       paced_q       <= (prm.pace_gap_ns != '0);
       pace_rem_q    <= pace_next - now_i;
       send_next_q   <= now_i + prm.pace_gap_ns;
-      budget_q      <= (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
+      if (!resume_q) budget_q <= (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
     end
 
     // Stage 2: room in each window, pacing verdict, wheel slots
@@ -493,6 +549,7 @@ module hrm_tx_sched_pick
   `HRM_ASSERT_HANDSHAKE(a_rq, rq_valid_o, rq_ready_i, {rq_pace_o, rq_slot_o}, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_lock, lock_valid_o, lock_ready_i, conn_o, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, rsp_valid_i |-> (state_q == P_RSP), clk_i, rst_ni)
+  `HRM_ASSERT(a_slot_asked, slot_grant_i |-> slot_req_o, clk_i, rst_ni)
   `HRM_ASSERT(
       a_lk_rsp_expected,
       lk_rsp_valid_i |-> !lk_seen_q && (((state_q == P_PWAIT) && lk_wait_q) || ((state_q == P_PKT) && job_acc_q)),

@@ -221,7 +221,9 @@ module tb;
     send = 0;
     now  = TS0 + rsp_cyc * 2;
     if (o.src == 2 || o.r.reason != AR_NACK) begin
-      if (w.c.state == CONN_OPEN && (o.src != 2 || w.c.ack_count != 0)) begin
+      // A threshold request already covered by an earlier ACK sends nothing
+      if (w.c.state == CONN_OPEN &&
+          ((o.src != 2 && o.r.reason != AR_THRESHOLD) || w.c.ack_count != 0)) begin
         send = 1;
         c = build_ack(w, conn);
         nw.c.ack_count = 0;

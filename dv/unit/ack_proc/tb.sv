@@ -523,7 +523,9 @@ module tb;
         int d;
         d = lists[c][order[i]][j];
         exp_ref.push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
-        if ((dinfo[d].kind == DK_PUSH) || (dinfo[d].kind == DK_PULL_REQ)) begin
+        // Teardown closes transactions in the initiator layer, not here
+        if (((dinfo[d].kind == DK_PUSH) || (dinfo[d].kind == DK_PULL_REQ)) &&
+            (status != CPL_CLOSED)) begin
           exp_cpl.push_back('{desc: desc_t'(d), conn: conn_t'(c), status: status, code: 8'd0});
         end
       end
@@ -651,7 +653,7 @@ module tb;
     hdr_ack_t  h;
     hdr_eack_t e;
     int nd, nr, rd, rr, pick;
-    bit progress, sample, karn;
+    bit progress, sample, karn, echo_new;
     time_t rtt;
     nd = lists[c][L_DATA].size();
     nr = lists[c][L_REQ].size();
@@ -677,6 +679,10 @@ module tb;
       karn = (h.flags.window == WIN_REQ) ?
           (mctx[c].req_retx_valid && seq_le(h.echo_psn, mctx[c].req_retx_hi)) :
           (mctx[c].data_retx_valid && seq_le(h.echo_psn, mctx[c].data_retx_hi));
+      // Only an echo that this ACK newly acknowledges gives a sample
+      echo_new = (h.flags.window == WIN_REQ) ?
+          (int'(seq_t'(h.echo_psn - mctx[c].req_una)) < rr) :
+          (int'(seq_t'(h.echo_psn - mctx[c].data_una)) < rd);
       for (int i = 0; i < rd; i++) begin
         int d;
         d = lists[c][L_DATA].pop_front();
@@ -700,7 +706,7 @@ module tb;
       mctx[c].data_una += seq_t'(rd);
       mctx[c].req_una += seq_t'(rr);
       progress = (rd + rr) > 0;
-      sample   = progress && !karn;
+      sample   = progress && !karn && echo_new;
       if (mctx[c].data_retx_valid && seq_lt(mctx[c].data_retx_hi, mctx[c].data_una)) begin
         mctx[c].data_retx_valid = 1'b0;
       end

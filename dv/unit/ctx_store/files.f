@@ -1,4 +1,5 @@
 -f ${HRM_ROOT}/rtl/hrm_common.f
+${HRM_ROOT}/rtl/units/hrm_ctx_store_queue.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store_bank.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
 ${HRM_ROOT}/dv/unit/ctx_store/tb.sv

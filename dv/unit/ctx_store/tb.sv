@@ -7,9 +7,14 @@ module tb;
 
   parameter int unsigned NUM_CONN = 128;
   localparam int unsigned WIDTH = 64;
-  localparam int unsigned NCLI = 4;
+  localparam int unsigned NCLI = 5;
+  localparam int unsigned LAST = NCLI - 1;
   localparam int unsigned DEPTH = NUM_CONN / 2;
+  // Cycles from the grant to the response, and from acceptance when the
+  // request is granted at once
   localparam int unsigned LATENCY = 3;
+  localparam int unsigned MIN_LATENCY = 4;
+  localparam int unsigned QUEUE = 2;
   localparam int unsigned MAX_WAIT = 2000;
   localparam longint MAX_CYCLES = 400000;
   localparam logic [WIDTH-1:0] CLOSED = 64'h0000_0000_C105_ED00;
@@ -62,8 +67,10 @@ module tb;
   // ===========================================================================
 
   // Every WRITE, RMW and LOCK takes the next version of its connection when
-  // it is accepted. A response must show the newest version accepted before
-  // it, once the client has patched in its own writes not yet made.
+  // it is granted. A response must show the newest version granted before
+  // it, once the client has patched in its own writes not yet made. The
+  // grant is observed inside the store (one strobe per client), and only its
+  // cycle is taken from there.
   logic [WIDTH-1:0] ver_val[longint];
   int               ver_cnt[NUM_CONN];
 
@@ -86,8 +93,17 @@ module tb;
     int      conn;
     int      ver;
     longint  acc;
+    longint  accepted;
     int      hold;
   } expect_t;
+
+  typedef struct {
+    ctx_op_e          op;
+    int               conn;
+    logic [WIDTH-1:0] data;
+    int               hold;
+    longint           accepted;
+  } queued_t;
 
   typedef struct {
     int               conn;
@@ -108,36 +124,41 @@ module tb;
     int               hold;
   } dreq_t;
 
-  mode_e   mode          [    NCLI];
-  int      pct_read      [    NCLI];
-  int      pct_rmw       [    NCLI];
-  int      pct_lock      [    NCLI];
-  int      pct_idle      [    NCLI];
-  int      pct_skip      [    NCLI];
-  int      pct_hot       [    NCLI];
-  int      parity        [    NCLI];
+  mode_e   mode            [    NCLI];
+  int      pct_read        [    NCLI];
+  int      pct_rmw         [    NCLI];
+  int      pct_lock        [    NCLI];
+  int      pct_idle        [    NCLI];
+  int      pct_skip        [    NCLI];
+  int      pct_hot         [    NCLI];
+  int      parity          [    NCLI];
   int      hot_base;
   int      hot_size;
   int      hold_max;
 
-  dreq_t   dq            [    NCLI] [       $];
-  expect_t expq          [    NCLI] [       $];
-  write_t  wq            [    NCLI] [       $];
-  lock_t   lq            [    NCLI] [       $];
-  bit      self_lock     [    NCLI] [NUM_CONN];
-  int      n_locks       [    NCLI];
-  int      req_hold      [    NCLI];
-  longint  wait_start    [    NCLI];
-  int      unlock_conn   [    NCLI] [       $];
-  longint  unlock_cyc    [    NCLI] [       $];
+  dreq_t   dq              [    NCLI] [       $];
+  expect_t expq            [    NCLI] [       $];
+  queued_t aq              [    NCLI] [       $];
+  write_t  wq              [    NCLI] [       $];
+  lock_t   lq              [    NCLI] [       $];
+  bit      self_lock       [    NCLI] [NUM_CONN];
+  int      n_locks         [    NCLI];
+  int      req_hold        [    NCLI];
+  longint  wait_start      [    NCLI];
+  int      unlock_conn     [    NCLI] [       $];
+  longint  unlock_cyc      [    NCLI] [       $];
 
   // Measurements
   longint  cyc;
-  longint  acc_rmw       [    NCLI];
-  longint  acc_total     [    NCLI];
+  longint  acc_rmw         [    NCLI];
+  longint  acc_total       [    NCLI];
   longint  rsp_total;
-  int      max_wait      [    NCLI];
-  longint  last_release  [NUM_CONN];
+  int      max_wait        [    NCLI];
+  longint  last_release    [NUM_CONN];
+  longint  last_grant      [    NCLI];
+  longint  fast_rsp;
+  longint  full_waits;
+  longint  src_count       [       6];
 
   // Directed checks
   bit      bubble_armed;
@@ -149,6 +170,9 @@ module tb;
   longint  burst_first;
   longint  burst_last;
   int      burst_count;
+  longint  burst_acc_first;
+  longint  burst_acc_last;
+  int      burst_acc_count;
   bit      first_armed;
   bit      first_done;
   longint  reset_release;
@@ -192,6 +216,8 @@ module tb;
     end
     for (int c = 0; c < NCLI; c++) begin
       expq[c].delete();
+      aq[c].delete();
+      last_grant[c] = -100;
       wq[c].delete();
       lq[c].delete();
       unlock_conn[c].delete();
@@ -215,64 +241,91 @@ module tb;
     return ver_val[vkey(conn, ver)];
   endfunction
 
+  // Client side: the request enters the store's queue
   task automatic on_accept(int c, longint n);
     int      conn;
     ctx_op_e op;
-    int      waited;
-    conn   = int'(req_conn[c]);
-    op     = req_op[c];
-    waited = int'(n - wait_start[c]);
-    if (waited > max_wait[c]) begin
-      max_wait[c] = waited;
-    end
+    conn = int'(req_conn[c]);
+    op   = req_op[c];
     acc_total[c]++;
-    if (op == CTX_RMW) begin
-      acc_rmw[c]++;
-    end
     if (self_lock[c][conn]) begin
       fail($sformatf("tb client %0d accessed its own locked connection", c));
     end
-
-    unique case (op)
-      CTX_WRITE: begin
-        ver_cnt[conn]++;
-        ver_val[vkey(conn, ver_cnt[conn])] = req_wdata[c];
-      end
-      CTX_READ: begin
-        expq[c].push_back('{op: op, conn: conn, ver: ver_cnt[conn], acc: n, hold: 0});
-      end
-      default: begin
-        expq[c].push_back('{op: op, conn: conn, ver: ver_cnt[conn], acc: n, hold: req_hold[c]
-                          });
-        ver_cnt[conn]++;
-        if (op == CTX_LOCK) begin
-          self_lock[c][conn] = 1'b1;
-          n_locks[c]++;
-        end
-      end
-    endcase
-
-    // A read waiting on a lock goes in the cycle after the release
-    if (bubble_armed && (c == bubble_client) && (conn == bubble_conn)) begin
-      if (n != last_release[conn] + 1) begin
-        fail($sformatf(
-             "read of a released lock accepted at %0d, release at %0d", n, last_release[conn]));
-      end
-      bubble_armed = 1'b0;
-      bubble_done  = 1'b1;
+    if (op == CTX_LOCK) begin
+      self_lock[c][conn] = 1'b1;
+      n_locks[c]++;
     end
+    aq[c].push_back('{op: op, conn: conn, data: req_wdata[c], hold: req_hold[c], accepted: n});
 
     if (burst_armed && (c == 0) && (conn == burst_conn) && (op == CTX_RMW)) begin
-      if (burst_count == 0) begin
-        burst_first = n;
+      if (burst_acc_count == 0) begin
+        burst_acc_first = n;
       end
-      burst_last = n;
-      burst_count++;
+      burst_acc_last = n;
+      burst_acc_count++;
     end
 
     if (first_armed) begin
       first_armed = 1'b0;
       first_done  = 1'b1;
+    end
+  endtask
+
+  // Store side: the oldest queued request of the client takes effect
+  task automatic on_grant(int c, longint n);
+    queued_t q;
+    longint  waited;
+    if (aq[c].size() == 0) begin
+      fail($sformatf("client %0d: grant without a queued request", c));
+      return;
+    end
+    q = aq[c].pop_front();
+    if (q.accepted >= n) begin
+      fail($sformatf("client %0d: granted in the cycle of its acceptance", c));
+    end
+
+    // Wait at the head of the queue
+    waited = n - ((q.accepted > last_grant[c]) ? q.accepted : last_grant[c]) - 1;
+    last_grant[c] = n;
+    if (waited > longint'(max_wait[c])) begin
+      max_wait[c] = int'(waited);
+    end
+    if (q.op == CTX_RMW) begin
+      acc_rmw[c]++;
+    end
+
+    unique case (q.op)
+      CTX_WRITE: begin
+        ver_cnt[q.conn]++;
+        ver_val[vkey(q.conn, ver_cnt[q.conn])] = q.data;
+      end
+      CTX_READ: begin
+        expq[c].push_back('{op: q.op, conn: q.conn, ver: ver_cnt[q.conn], acc: n,
+                          accepted: q.accepted, hold: 0});
+      end
+      default: begin
+        expq[c].push_back('{op: q.op, conn: q.conn, ver: ver_cnt[q.conn], acc: n,
+                          accepted: q.accepted, hold: q.hold});
+        ver_cnt[q.conn]++;
+      end
+    endcase
+
+    // A read waiting on a lock goes in the cycle after the release
+    if (bubble_armed && (c == bubble_client) && (q.conn == bubble_conn)) begin
+      if (n != last_release[q.conn] + 1) begin
+        fail($sformatf(
+             "read of a released lock granted at %0d, release at %0d", n, last_release[q.conn]));
+      end
+      bubble_armed = 1'b0;
+      bubble_done  = 1'b1;
+    end
+
+    if (burst_armed && (c == 0) && (q.conn == burst_conn) && (q.op == CTX_RMW)) begin
+      if (burst_count == 0) begin
+        burst_first = n;
+      end
+      burst_last = n;
+      burst_count++;
     end
   endtask
 
@@ -287,7 +340,13 @@ module tb;
     e = expq[c].pop_front();
     rsp_total++;
     if (n - e.acc != longint'(LATENCY)) begin
-      fail($sformatf("client %0d: response latency %0d", c, n - e.acc));
+      fail($sformatf("client %0d: response %0d cycles after the grant", c, n - e.acc));
+    end
+    if (n - e.accepted < longint'(MIN_LATENCY)) begin
+      fail($sformatf("client %0d: response %0d cycles after acceptance", c, n - e.accepted));
+    end
+    if (n - e.accepted == longint'(MIN_LATENCY)) begin
+      fast_rsp++;
     end
 
     // Client forwarding: its own writes not made before this cycle
@@ -315,7 +374,7 @@ module tb;
 
     if (e.op == CTX_RMW) begin
       skip                           = (int'($urandom_range(99)) < pct_skip[c]);
-      new_value                      = view + (64'h1 << (16 * c));
+      new_value                      = view + (64'h1 << (12 * c));
       ver_val[vkey(e.conn, e.ver+1)] = skip ? view : new_value;
       if (!skip) begin
         wq[c].push_back('{conn: e.conn, data: new_value, cyc: n + longint'(CTX_RMW_GAP)});
@@ -325,6 +384,40 @@ module tb;
       ver_val[vkey(e.conn, e.ver+1)] = new_value;
       lq[c].push_back('{conn: e.conn, data: new_value, due: n + 1 + longint'(e.hold)});
     end
+  endtask
+
+  // Where each read found its newest data: a client write in the select
+  // cycle, a released value, the two writes before the RAM, cache or RAM
+  localparam string SRC_NAME[6] = '{
+      "client write",
+      "release",
+      "last write",
+      "prior write",
+      "cache",
+      "RAM"
+  };
+
+  task automatic count_source(logic valid, ctx_op_e op, logic fwd, logic pend, logic last,
+                              logic prior, logic cache, logic ram);
+    if (valid && (op != CTX_WRITE)) begin
+      if (fwd) src_count[0]++;
+      else if (pend) src_count[1]++;
+      else if (last) src_count[2]++;
+      else if (prior) src_count[3]++;
+      else if (cache) src_count[4]++;
+      else if (ram) src_count[5]++;
+    end
+  endtask
+
+  task automatic count_sources();
+    count_source(dut.g_bank[0].u_bank.s2_q.valid, dut.g_bank[0].u_bank.s2_q.op,
+                 |dut.g_bank[0].u_bank.fwd_wr, |dut.g_bank[0].u_bank.s2_source_q.pend,
+                 dut.g_bank[0].u_bank.s2_source_q.last, dut.g_bank[0].u_bank.s2_source_q.prior,
+                 dut.g_bank[0].u_bank.s2_source_q.cache, dut.g_bank[0].u_bank.s2_source_q.ram);
+    count_source(dut.g_bank[1].u_bank.s2_q.valid, dut.g_bank[1].u_bank.s2_q.op,
+                 |dut.g_bank[1].u_bank.fwd_wr, |dut.g_bank[1].u_bank.s2_source_q.pend,
+                 dut.g_bank[1].u_bank.s2_source_q.last, dut.g_bank[1].u_bank.s2_source_q.prior,
+                 dut.g_bank[1].u_bank.s2_source_q.cache, dut.g_bank[1].u_bank.s2_source_q.ram);
   endtask
 
   task automatic drive_write(int c, longint n);
@@ -454,6 +547,26 @@ module tb;
         end
       end
 
+      // Ready comes from a register: it follows the queue left by the last
+      // cycle and never this cycle's requests or grants
+      for (int c = 0; c < NCLI; c++) begin
+        if (req_ready[c] !== (init_done && (aq[c].size() < QUEUE))) begin
+          fail($sformatf("client %0d: ready %b with %0d queued", c, req_ready[c], aq[c].size()));
+        end
+        if (init_done && req_valid[c] && !req_ready[c]) begin
+          full_waits++;
+        end
+      end
+
+      for (int c = 0; c < NCLI; c++) begin
+        if (dut.grant[c]) begin
+          on_grant(c, n);
+        end
+        if ((aq[c].size() > 0) && (n - aq[c][0].accepted > longint'(MAX_WAIT))) begin
+          fail($sformatf("client %0d: queued over %0d cycles", c, MAX_WAIT));
+        end
+      end
+
       for (int c = 0; c < NCLI; c++) begin
         if (req_valid[c] && req_ready[c]) begin
           on_accept(c, n);
@@ -461,6 +574,8 @@ module tb;
           fail($sformatf("client %0d waited over %0d cycles", c, MAX_WAIT));
         end
       end
+
+      count_sources();
 
       for (int c = 0; c < NCLI; c++) begin
         drive_write(c, n);
@@ -504,7 +619,8 @@ module tb;
 
   function automatic bit quiet();
     for (int c = 0; c < NCLI; c++) begin
-      if (req_valid[c] || (expq[c].size() > 0) || (lq[c].size() > 0) || (dq[c].size() > 0)
+      if (req_valid[c] || (expq[c].size() > 0) || (aq[c].size() > 0) || (lq[c].size() > 0)
+          || (dq[c].size() > 0)
           || wr_valid[c] || (wq[c].size() > 0 && wq[c][$].cyc >= cyc)) begin
         return 1'b0;
       end
@@ -558,16 +674,22 @@ module tb;
   endtask
 
   initial begin
-    real rate;
-    int  x;
+    real    rate;
+    int     x;
+    longint mark;
 
     failed = 1'b0;
     cyc    = 0;
-    rst_n  = 1'b0;
-    hot_base = 0;
-    hot_size = 8;
-    hold_max = 12;
-    rsp_total = 0;
+    // Power-on reset: an edge before the first clock, from any start state
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
+    hot_base   = 0;
+    hot_size   = 8;
+    hold_max   = 12;
+    rsp_total  = 0;
+    fast_rsp   = 0;
+    full_waits = 0;
+    for (int i = 0; i < 6; i++) src_count[i] = 0;
     bubble_armed = 1'b0;
     burst_armed  = 1'b0;
     first_armed  = 1'b0;
@@ -627,6 +749,31 @@ module tb;
     drain();
 
     // -------------------------------------------------------------------------
+    // Queue: one cycle more on an idle store, two requests held behind a lock
+    // -------------------------------------------------------------------------
+    mark = fast_rsp;
+    for (int c = 0; c < NCLI; c++) mode[c] = MODE_DIRECTED;
+    push(2, CTX_READ, 33, '0, 0);
+    drain();
+    if (fast_rsp != mark + 1) begin
+      fail("read on an idle store not answered four cycles after acceptance");
+    end
+    mark = full_waits;
+    push(0, CTX_LOCK, 34, '0, 30);
+    wait (self_lock[0][34]);
+    cycles(1);
+    push(1, CTX_READ, 34, '0, 0);
+    push(1, CTX_RMW, 35, '0, 0);
+    push(1, CTX_READ, 36, '0, 0);
+    push(1, CTX_WRITE, 37, rand_word(), 0);
+    cycles(20);
+    if ((aq[1].size() != QUEUE) || !req_valid[1] || (full_waits - mark < 15)) begin
+      fail($sformatf(
+           "queue behind a lock holds %0d with %0d full cycles", aq[1].size(), full_waits - mark));
+    end
+    drain();
+
+    // -------------------------------------------------------------------------
     // Read waiting on a lock goes in the cycle after the release
     // -------------------------------------------------------------------------
     for (int c = 0; c < NCLI; c++) mode[c] = MODE_DIRECTED;
@@ -663,17 +810,25 @@ module tb;
     // -------------------------------------------------------------------------
     for (int c = 0; c < NCLI; c++) mode[c] = MODE_DIRECTED;
     pct_skip[0] = 0;
-    burst_conn  = 60;
+    burst_conn = 60;
     burst_count = 0;
     burst_armed = 1'b1;
+    burst_acc_count = 0;
     for (int i = 0; i < 40; i++) push(0, CTX_RMW, 60, '0, 0);
     drain();
     burst_armed = 1'b0;
     if ((burst_count != 40) || (burst_last - burst_first != 39)) begin
       fail($sformatf(
-           "same-connection burst took %0d cycles for %0d RMWs",
+           "same-connection burst granted in %0d cycles for %0d RMWs",
            burst_last - burst_first + 1,
            burst_count
+           ));
+    end
+    if ((burst_acc_count != 40) || (burst_acc_last - burst_acc_first != 39)) begin
+      fail($sformatf(
+           "same-connection burst accepted in %0d cycles for %0d RMWs",
+           burst_acc_last - burst_acc_first + 1,
+           burst_acc_count
            ));
     end
     push(2, CTX_READ, 60, '0, 0);
@@ -691,43 +846,46 @@ module tb;
     drain();
 
     // -------------------------------------------------------------------------
-    // Starvation: three clients hammer bank 0, client 3 still gets through
+    // Starvation: three clients hammer bank 0, the last one still gets through
     // -------------------------------------------------------------------------
     for (int c = 0; c < 3; c++) set_random(c, 0, 100, 0, 0, 0, 0, 0);
-    set_random(3, 100, 0, 0, 0, 0, 0, 0);
+    set_random(LAST, 100, 0, 0, 0, 0, 0, 0);
     for (int c = 0; c < NCLI; c++) max_wait[c] = 0;
     cycles(3000);
     drain();
-    $display("starvation: longest wait of client 3 on a busy bank %0d cycles", max_wait[3]);
-    if (max_wait[3] > 24) begin
-      fail($sformatf("client 3 waited %0d cycles on a busy bank", max_wait[3]));
+    $display("starvation: longest wait of client %0d on a busy bank %0d cycles", LAST,
+             max_wait[LAST]);
+    if (max_wait[LAST] > 24) begin
+      fail($sformatf("client %0d waited %0d cycles on a busy bank", LAST, max_wait[LAST]));
     end
 
-    // Locks streaming through bank 0 while client 3 waits with RMWs
+    // Locks streaming through bank 0 while the last client waits with RMWs
     hold_max = 0;
     for (int c = 0; c < 3; c++) set_random(c, 0, 0, 100, 0, 0, 0, 0);
-    set_random(3, 0, 100, 0, 0, 0, 0, 0);
+    set_random(LAST, 0, 100, 0, 0, 0, 0, 0);
     for (int c = 0; c < NCLI; c++) max_wait[c] = 0;
     cycles(3000);
     drain();
-    $display("starvation: longest wait of client 3 behind streaming locks %0d cycles", max_wait[3]);
+    $display("starvation: longest wait of client %0d behind streaming locks %0d cycles", LAST,
+             max_wait[LAST]);
     // Up to three lock holders may queue ahead of it on one connection
-    if (max_wait[3] > 48) begin
-      fail($sformatf("client 3 waited %0d cycles behind streaming locks", max_wait[3]));
+    if (max_wait[LAST] > 48) begin
+      fail($sformatf("client %0d waited %0d cycles behind streaming locks", LAST, max_wait[LAST]));
     end
 
-    // Same connection hammered by client 0 while client 3 reads it
+    // Same connection hammered by client 0 while the last client reads it
     hot_base = 70;
     hot_size = 1;
     set_random(0, 0, 100, 0, 0, 0, 100, -1);
-    set_random(3, 50, 50, 0, 0, 10, 100, -1);
+    set_random(LAST, 50, 50, 0, 0, 10, 100, -1);
     for (int c = 0; c < NCLI; c++) max_wait[c] = 0;
     cycles(2000);
     drain();
-    $display("starvation: longest wait of client 3 on a hammered connection %0d cycles",
-             max_wait[3]);
-    if (max_wait[3] > 24) begin
-      fail($sformatf("client 3 waited %0d cycles on a hammered connection", max_wait[3]));
+    $display("starvation: longest wait of client %0d on a hammered connection %0d cycles", LAST,
+             max_wait[LAST]);
+    if (max_wait[LAST] > 24) begin
+      fail($sformatf("client %0d waited %0d cycles on a hammered connection", LAST, max_wait[LAST]
+           ));
     end
 
     // -------------------------------------------------------------------------
@@ -737,9 +895,9 @@ module tb;
     hot_size = 8;
     hold_max = 12;
     for (int c = 0; c < NCLI; c++) set_random(c, 30, 40, 12, 20, 15, 30, -1);
-    pct_read[3] = 20;
-    pct_rmw[3]  = 30;
-    pct_lock[3] = 10;  // the rest are WRITEs
+    pct_read[LAST] = 20;
+    pct_rmw[LAST]  = 30;
+    pct_lock[LAST] = 10;  // the rest are WRITEs
     cycles(8000);
     do_reset(3);
     cycles(8000);
@@ -774,6 +932,14 @@ module tb;
     for (int c = 0; c < NCLI; c++) mode[c] = MODE_DIRECTED;
     for (int i = 0; i < NUM_CONN; i++) push(i % NCLI, CTX_READ, i, '0, 0);
     drain();
+
+    // Every source of the newest data was exercised
+    for (int i = 0; i < 6; i++) begin
+      $display("reads served from %s: %0d", SRC_NAME[i], src_count[i]);
+      if (src_count[i] == 0) begin
+        fail($sformatf("no read served from %s", SRC_NAME[i]));
+      end
+    end
 
     if (!failed) begin
       $display("responses checked: %0d", rsp_total);

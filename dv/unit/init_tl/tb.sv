@@ -56,7 +56,8 @@ module tb;
   logic [DATA_W-1:0]   rx_data;
   logic [DATA_W/8-1:0] rx_keep;
   rx_pkt_meta_t    rx_meta;
-  logic acc_valid, acc_ready;
+  logic            rx_ack_req;
+  logic acc_valid, acc_ready, acc_ack_req;
   accept_t acc;
   logic evt_valid, evt_ready;
   cpl_evt_t evt;
@@ -100,6 +101,14 @@ module tb;
   assign cs_req_wdata[1] = dut_req_wdata;
   assign cs_wr_data[1]   = dut_wr_data;
   assign tb_rsp_ctx      = tx_ctx_t'(cs_rsp_data[0]);
+
+  // Reports of timed-out pulls, with their expected order
+  logic     rpt_valid;
+  logic     rpt_ready = 1'b0;
+  tx_done_t rpt_msg;
+  int       rpt_exp_desc[$];
+  int       rpt_exp_conn[$];
+  int       n_rpt = 0;
 
   // Teardown walk
   logic  td_valid = 1'b0;
@@ -174,9 +183,11 @@ module tb;
       .rx_keep_i      (rx_keep),
       .rx_last_i      (rx_last),
       .rx_meta_i      (rx_meta),
+      .rx_ack_req_i   (rx_ack_req),
       .acc_valid_o    (acc_valid),
       .acc_ready_i    (acc_ready),
       .acc_o          (acc),
+      .acc_ack_req_o  (acc_ack_req),
       .evt_valid_i    (evt_valid),
       .evt_ready_o    (evt_ready),
       .evt_i          (evt),
@@ -186,6 +197,9 @@ module tb;
       .exp_valid_i    (exp_valid),
       .exp_ready_o    (exp_ready),
       .exp_i          (exp_msg),
+      .tmo_rpt_valid_o(rpt_valid),
+      .tmo_rpt_ready_i(rpt_ready),
+      .tmo_rpt_o      (rpt_msg),
       .ref_valid_o    (ref_valid),
       .ref_ready_i    (ref_ready),
       .ref_o          (ref_msg),
@@ -960,6 +974,11 @@ module tb;
         // A pull reports its payload length only with CPL_OK
         t_clen[t]  = (t_pull[t] && (a.status != CPL_OK)) ? 0 : t_len[t];
         if (a.kind == A_EXP) cov_timeout++;
+        // A pull that times out first is reported for its fill
+        if ((a.kind == A_EXP) && t_pull[t]) begin
+          rpt_exp_desc.push_back(t_desc[t]);
+          rpt_exp_conn.push_back(t_conn[t]);
+        end
         if ((a.kind == A_DATA) && a.error) cov_cie_data++;
       end else begin
         cov_dup++;
@@ -1030,6 +1049,20 @@ module tb;
         evt.status <= a.status;
         evt.code   <= 8'(a.code);
       end
+      rpt_ready <= (($urandom % 4) != 0);
+      if (rpt_valid && rpt_ready) begin
+        n_rpt++;
+        if (rpt_exp_desc.size() == 0) begin
+          fail("timeout report with none expected");
+        end else begin
+          if ((int'(rpt_msg.desc) != rpt_exp_desc[0]) || (int'(rpt_msg.conn) != rpt_exp_conn[0]) ||
+              !rpt_msg.read_err)
+            fail($sformatf("timeout report desc %0d conn %0d, expected desc %0d conn %0d",
+                           rpt_msg.desc, rpt_msg.conn, rpt_exp_desc[0], rpt_exp_conn[0]));
+          void'(rpt_exp_desc.pop_front());
+          void'(rpt_exp_conn.pop_front());
+        end
+      end
       if (exp_valid && exp_ready) begin
         act_left(exp_q.pop_front());
         exp_valid <= 1'b0;
@@ -1064,6 +1097,7 @@ module tb;
   pkt_s pd_exp      [$];  // packets whose payload the ULP must see
   int   acc_exp     [$];  // PSNs to be acknowledged, in order
   int   acc_conn_exp[$];
+  bit   acc_req_exp [$];
   int   rx_beat;
   act_s rx_cur;
   bit   rx_busy;
@@ -1156,7 +1190,9 @@ module tb;
     if (p.deliver) pd_exp.push_back(p);
     acc_exp.push_back(int'(m.psn));
     acc_conn_exp.push_back(int'(m.conn));
+    acc_req_exp.push_back(($urandom % 4) == 0);
     rx_meta  <= m;
+    rx_ack_req <= acc_req_exp[$];
     rx_data  <= beat_data(t, 0);
     rx_keep  <= (rx_beats == 1) ? keep_last(rx_len) : '1;
     rx_last  <= (rx_beats == 1);
@@ -1200,8 +1236,11 @@ module tb;
           fail("acceptance nobody expects");
         end else begin
           int ps, ac;
+          bit ar;
           ps = acc_exp.pop_front();
           ac = acc_conn_exp.pop_front();
+          ar = acc_req_exp.pop_front();
+          if (acc_ack_req !== ar) fail("acceptance ACK request differs from the packet's");
           if ((int'(acc.psn) != ps) || (int'(acc.conn) != ac) || (acc.window != WIN_DATA)) begin
             fail($sformatf(
                  "acceptance conn %0d psn %0h, expected %0d/%0h", acc.conn, acc.psn, ac, ps));
@@ -1236,7 +1275,7 @@ module tb;
     c = t_conn[t];
     if ((int'(cpl.conn) != c) || (cpl.is_pull != t_pull[t])) fail("completion conn or kind wrong");
     if (t_state[t] == T_BAD) begin
-      if ((cpl.status != CPL_BAD_REQ) || (int'(cpl.len) != t_len[t])) begin
+      if ((cpl.status != CPL_BAD_REQ) || (int'(cpl.len) != (t_pull[t] ? 0 : t_len[t]))) begin
         fail($sformatf("tag %0d refused with %s", t, cpl.status.name()));
       end
     end else begin
@@ -1339,6 +1378,7 @@ module tb;
     if (pulls_held != 0) fail($sformatf("%s: %0d pulls still held", name, pulls_held));
     if (pd_exp.size() != 0 || acc_exp.size() != 0)
       fail($sformatf("%s: payload or acceptance missing", name));
+    if (rpt_exp_desc.size() != 0) fail($sformatf("%s: timeout reports missing", name));
     // Next RSN in the store agrees with the model
     read_done = 1'b0;
     read_go   = 1'b1;
@@ -1373,10 +1413,13 @@ module tb;
     acts.delete();
     evt_q.delete();
     exp_q.delete();
+    rpt_exp_desc.delete();
+    rpt_exp_conn.delete();
     rx_q.delete();
     pd_exp.delete();
     acc_exp.delete();
     acc_conn_exp.delete();
+    acc_req_exp.delete();
     pending_arm.delete();
     setup_go = 1'b0;
     read_go  = 1'b0;
@@ -1591,11 +1634,12 @@ module tb;
         "cover: stale %0d, timeouts %0d, stale expiries %0d, error data %0d, bad %0d/%0d/%0d/%0d",
         cov_stale, cov_timeout, cov_stale_exp, cov_cie_data, cov_bad[0], cov_bad[1], cov_bad[2],
         cov_bad[3]);
-    $display("cover: blocked then woken %0d, left on ring %0d, closed by teardown %0d",
-             cov_blocked_wake, cov_ring_nowake, cov_td_closed);
+    $display("cover: blocked then woken %0d, left on ring %0d, closed by teardown %0d, timeout reports %0d",
+             cov_blocked_wake, cov_ring_nowake, cov_td_closed, n_rpt);
     if ((cov_cap_stall == 0) || (cov_ooo_held == 0) || (cov_unordered_pass == 0) || (cov_dup == 0) ||
         (cov_stale == 0) || (cov_timeout == 0) || (cov_cie_data == 0) || (cov_bad[0] == 0) ||
-        (cov_bad[1] == 0) || (cov_bad[2] == 0) || (cov_bad[3] == 0) || (cov_td_closed == 0)) begin
+        (cov_bad[1] == 0) || (cov_bad[2] == 0) || (cov_bad[3] == 0) || (cov_td_closed == 0) ||
+        (n_rpt == 0)) begin
       fail("a scenario was not reached");
     end
     if (errors == 0) $display("TEST PASSED");

@@ -55,7 +55,9 @@ module tb;
   logic sched_valid, sched_ready, rue_valid, rue_ready;
   rue_result_t sched_res, rue_res;
   logic td_valid, td_ready, td_done;
-  conn_t                                td_conn;
+  conn_t       td_conn;
+  logic  [7:0] send_queued;
+  logic send_take, send_sent;
 
   logic     [ ERR_SRCS-1:0]             err_valid;
   err_evt_t [ ERR_SRCS-1:0]             err_evt;
@@ -127,6 +129,9 @@ module tb;
       .td_ready_i         (td_ready),
       .td_conn_o          (td_conn),
       .td_done_i          (td_done),
+      .send_queued_i      (send_queued),
+      .send_take_i        (send_take),
+      .send_sent_i        (send_sent),
       .err_valid_i        (err_valid),
       .err_i              (err_evt),
       .stat_inc_i         (stat_inc)
@@ -398,6 +403,9 @@ module tb;
       check(resp == 2'b00, $sformatf("write %h answered %0d", addr, resp));
       mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & regs[pick].mask;
       shadow[addr] = (shadow[addr] & ~mask) | (data & mask);
+      // A zero reserve or pull cap selects the build value, which reads back
+      if ((addr == REG_RESERVE) && (shadow[addr] == 0)) shadow[addr] = 32'(POOL / 8);
+      if ((addr == REG_PULL_CAP) && (shadow[addr] == 0)) shadow[addr] = 32'(POOL / 2);
       if ($urandom_range(0, 1) == 0) begin
         rd(addr, value);
         check(value == shadow[addr], $sformatf(
@@ -466,6 +474,40 @@ module tb;
         t.data_out.valid          = 1'b0;
         u_tctx.mem[int'(td_last)] = t;
       end
+    end
+  end
+
+  // Send path stand-in: a scheduler queue feeding a formatter, both in
+  // order. A teardown may finish only once every packet queued at the end
+  // of its walk has left.
+  int send_sched;
+  int send_fmt;
+  int fence_left;
+  int fence_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_sched = 0;
+      send_fmt   = 0;
+      fence_left = -1;
+      send_queued <= '0;
+      send_take   <= 1'b0;
+      send_sent   <= 1'b0;
+    end else begin
+      if (td_done) begin
+        fence_left = send_fmt + send_sched - int'(send_sent);
+        fence_seen++;
+      end else if (send_sent && (fence_left > 0)) begin
+        fence_left--;
+      end
+      if ((fence_left > 0) && (dut.cmd_state_q == 0)) fail("teardown ended before the send fence");
+      if (fence_left == 0) fence_left = -1;
+      send_sched = send_sched - int'(send_take);
+      send_fmt   = send_fmt + int'(send_take) - int'(send_sent);
+      if ((send_sched < 12) && ($urandom_range(0, 99) < 30)) send_sched++;
+      send_queued <= 8'(send_sched);
+      send_take   <= (send_sched > 0) && ($urandom_range(0, 99) < 40);
+      send_sent   <= (send_fmt > 0) && ($urandom_range(0, 99) < 35);
     end
   end
 
@@ -886,6 +928,13 @@ module tb;
     bp_pct = 30;
     random_reg_writes(150);
     check_all_regs();
+
+    // A zero reserve or pull cap reads back as the build value
+    wr(REG_RESERVE, 32'h0);
+    wr(REG_PULL_CAP, 32'h0);
+    shadow[REG_RESERVE]  = 32'(POOL / 8);
+    shadow[REG_PULL_CAP] = 32'(POOL / 2);
+    check_all_regs();
     release_init();
     rd(REG_STATUS, value);
     check(value[4:0] == 5'b11110, $sformatf("status after init %h", value));
@@ -1039,7 +1088,8 @@ module tb;
       end
     end
 
-    // Event queue and interrupt
+    // Event queue and interrupt; the random writes may have left enables set
+    wr(REG_IRQ_ENABLE, 32'h0);
     rd(REG_IRQ_STATUS, value);
     check(value[2:0] == 3'b101, $sformatf("irq status %h", value));
     check(!irq, "irq while disabled");
@@ -1058,7 +1108,16 @@ module tb;
     check(irq, "irq after events");
     rd(REG_EVT_COUNT, value);
     check(value[31] == 0, "overflow without a burst");
+
+    // The event bit is a level: a write of one leaves it, draining clears it
+    wr(REG_IRQ_STATUS, 32'h1);
+    rd(REG_IRQ_STATUS, value);
+    check(value[0], "event bit cleared by a write while events are queued");
     drain_events(0);
+    rd(REG_IRQ_STATUS, value);
+    check(!value[0], "event bit set with the queue empty");
+    repeat (3) @(posedge clk);
+    check(!irq, "event irq with the queue empty");
 
     // Overflow with bursts on every source
     evt_pct = 1000;
@@ -1130,7 +1189,11 @@ module tb;
     do_setup_refused(random_args(9));
     drain_events(0);
 
-    $display("%0d checks", checks);
+    // Teardowns behind a busy send path
+    for (int k = 0; k < 8; k++) do_teardown($urandom_range(0, NUM_CONN - 1));
+    check(fence_seen > 10, $sformatf("only %0d teardown fences", fence_seen));
+
+    $display("%0d checks, %0d teardown fences", checks, fence_seen);
     if (!failed) $display("TEST PASSED");
     $finish;
   end

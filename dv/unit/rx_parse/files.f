@@ -1,7 +1,6 @@
 -f ${HRM_ROOT}/rtl/hrm_common.f
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_win_advance.sv
-${HRM_ROOT}/rtl/units/hrm_rx_ctx_fwd.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_class_buf.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hdr.sv

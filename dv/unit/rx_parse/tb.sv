@@ -77,12 +77,14 @@ module tb;
   logic         [DATA_W-1:0] tgt_data;
   logic         [ BYTES-1:0] tgt_keep;
   rx_pkt_meta_t              tgt_meta;
+  logic                      tgt_ack_req;
   logic         [       7:0] tgt_admits;
   logic         [       7:0] tgt_out_n;
   logic pd_valid, pd_ready = 0, pd_last;
   logic         [DATA_W-1:0] pd_data;
   logic         [ BYTES-1:0] pd_keep;
   rx_pkt_meta_t              pd_meta;
+  logic                      pd_ack_req;
   logic ctrl_valid, ctrl_ready = 0;
   rx_ctrl_t ctrl;
   logic ack_valid, ack_ready = 0;
@@ -137,12 +139,14 @@ module tb;
       .tgt_keep_o       (tgt_keep),
       .tgt_last_o       (tgt_last),
       .tgt_meta_o       (tgt_meta),
+      .tgt_ack_req_o    (tgt_ack_req),
       .pd_valid_o       (pd_valid),
       .pd_ready_i       (pd_ready),
       .pd_data_o        (pd_data),
       .pd_keep_o        (pd_keep),
       .pd_last_o        (pd_last),
       .pd_meta_o        (pd_meta),
+      .pd_ack_req_o     (pd_ack_req),
       .ctrl_valid_o     (ctrl_valid),
       .ctrl_ready_i     (ctrl_ready),
       .ctrl_o           (ctrl),
@@ -230,6 +234,7 @@ module tb;
     int           id;
     int           len;
     bit           pay;
+    bit           ack_req;
   } exp_cls_t;
   exp_cls_t exp_tgt[$], exp_pd[$];
   ack_req_t exp_ack[$], got_ack[$];
@@ -349,6 +354,7 @@ module tb;
       ack_v = 1;
       a.reason = AR_NACK;
       a.nack_kind = NACK_UNSYNC;
+      a.retry_ns = 0;
       return O_UNSYNC;
     end
     if (p.ptype == PKT_RESYNC && p.f_full) return O_FULL_DROP;
@@ -387,6 +393,7 @@ module tb;
         end
         a.nack_kind = NACK_OOS;
         a.rsn = w.c.exp_rsn;
+        a.retry_ns = 0;
         ack_v = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
         return O_OOS;
       end
@@ -396,8 +403,8 @@ module tb;
         nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
       end
       if (is_push) begin
+        // Acknowledged at acceptance, so the ACK request travels with it
         nw.rx[idx] = 1;
-        ack_v = p.f_ackreq;
         return O_ADMIT;
       end
       if (is_pdata) begin
@@ -405,7 +412,6 @@ module tb;
         nw.c.echo_t1 = p.t1;
         nw.c.echo_psn = seq_t'(p.psn);
         nw.c.echo_arrival = time_t'(p.arrival);
-        ack_v = p.f_ackreq;
         return O_ADMIT;
       end
       if (win_req) begin
@@ -590,6 +596,7 @@ module tb;
       e.id   = p.id;
       e.len  = p.len;
       e.pay  = (beats > 0);
+      e.ack_req = p.f_ackreq && (p.ptype != PKT_PULL_REQ);
       if (p.ptype == PKT_PUSH_DATA) begin
         adm_tgt_beats += beats;
         adm_tgt_pkts++;
@@ -691,14 +698,17 @@ module tb;
   bit tgt_stall = 0, pd_stall = 0;
   int ready_pct = 75;
 
-  task automatic check_cls(string name, ref exp_cls_t q[$], rx_pkt_meta_t m, ref byte b[$],
-                           input int nbeats);
+  task automatic check_cls(string name, ref exp_cls_t q[$], rx_pkt_meta_t m, logic ack_req,
+                           ref byte b[$], input int nbeats);
     exp_cls_t e;
     if (q.size() == 0) begin
       fail($sformatf("%s packet with none expected, psn %h", name, m.psn));
       return;
     end
     e = q.pop_front();
+    if (ack_req !== e.ack_req) begin
+      fail($sformatf("%s ack request %b, expected %b, packet %0d", name, ack_req, e.ack_req, e.id));
+    end
     if (m != e.meta) begin
       fail($sformatf(
            "%s meta mismatch, packet %0d: conn %0d/%0d psn %h/%h type %0d/%0d desc %0d/%0d",
@@ -742,7 +752,7 @@ module tb;
         tgt_beat_n++;
         if (tgt_keep != '0) dlv_tgt_beats++;
         if (tgt_last) begin
-          check_cls("target", exp_tgt, tgt_meta, tgt_bytes, tgt_beat_n);
+          check_cls("target", exp_tgt, tgt_meta, tgt_ack_req, tgt_bytes, tgt_beat_n);
           if (tgt_meta.pkt_type == PKT_PUSH_DATA) ret_delay.push_back($urandom_range(0, 12));
           dlv_tgt_pkts++;
           tgt_out_n = tgt_out_n + 8'd1;
@@ -755,7 +765,7 @@ module tb;
         pd_beat_n++;
         if (pd_keep != '0) dlv_pd_beats++;
         if (pd_last) begin
-          check_cls("pull data", exp_pd, pd_meta, pd_bytes, pd_beat_n);
+          check_cls("pull data", exp_pd, pd_meta, pd_ack_req, pd_bytes, pd_beat_n);
           dlv_pd_pkts++;
           pd_bytes.delete();
           pd_beat_n = 0;

@@ -47,11 +47,9 @@ module tb_ctx_store
   endfunction
 
   typedef struct {
-    ctx_op_e          op;
-    int               conn;
-    longint           rsp_cyc;
-    bit               snap;
-    logic [WIDTH-1:0] data;
+    ctx_op_e op;
+    int      conn;
+    longint  rsp_cyc;
   } rq_t;
 
   typedef struct {
@@ -71,7 +69,6 @@ module tb_ctx_store
   bit     [      1:0] bank_stall;
   int                 stall_pct = 20;
   int                 errors;
-  bit                 snap_rand = 1;
   longint             grants         [      NC];
 
   function automatic bit blocked(int c, int conn);
@@ -136,8 +133,6 @@ module tb_ctx_store
             $error("tb_ctx_store: connection %0d out of range", r.conn);
             errors++;
           end
-          r.snap = snap_rand ? ($urandom_range(0, 1) == 1) : 1'b0;
-          r.data = mem[r.conn];
           lat = $urandom_range(LAT_MIN, LAT_MAX);
           r.rsp_cyc = (cyc + lat > last_rsp[c] + 1) ? cyc + lat : last_rsp[c] + 1;
           grants[c]++;
@@ -200,14 +195,14 @@ module tb_ctx_store
         end
       end
 
-      // Responses for the next cycle
+      // Responses for the next cycle, holding every write made up to this one
       for (int c = 0; c < NC; c++) begin
         rsp_valid[c] <= 1'b0;
         if (rq[c].size() > 0 && rq[c][0].rsp_cyc == cyc + 1) begin
           rq_t r;
           r = rq[c].pop_front();
           rsp_valid[c] <= 1'b1;
-          rsp_data[c]  <= r.snap ? r.data : mem[r.conn];
+          rsp_data[c]  <= mem[r.conn];
           log_ev(1, c, r.conn, cyc + 1, '0);
           if (r.op == CTX_RMW) wq[c].push_back('{r.conn, cyc + 3});
         end

@@ -1,6 +1,5 @@
 -f ${HRM_ROOT}/rtl/hrm_common.f
 ${HRM_ROOT}/rtl/units/hrm_win_advance.sv
-${HRM_ROOT}/rtl/units/hrm_rx_ctx_fwd.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_ctx.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv

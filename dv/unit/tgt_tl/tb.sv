@@ -72,6 +72,7 @@ module tb;
   logic         [DATA_W-1:0] rx_data = '0;
   logic         [ BYTES-1:0] rx_keep = '0;
   rx_pkt_meta_t              rx_meta = '0;
+  logic                      rx_ack_req = 0;
   logic                      push_slot_ret;
   logic req_valid, req_ready = 0, req_last;
   logic          [DATA_W-1:0] req_data;
@@ -83,6 +84,7 @@ module tb;
   tgt_rel_t rel;
   logic acc_valid = 0, acc_ready;
   accept_t acc = '0;
+  logic acc_ack_req = 0;
   logic st_wr_valid, st_wr_ready = 0, st_rd_valid, st_rd_ready = 0, st_rsp_valid = 0;
   desc_t st_wr_desc, st_rd_desc;
   desc_static_t st_wr_data, st_rsp_data = '0;
@@ -140,6 +142,7 @@ module tb;
       .rx_keep_i       (rx_keep),
       .rx_last_i       (rx_last),
       .rx_meta_i       (rx_meta),
+      .rx_ack_req_i    (rx_ack_req),
       .push_slot_ret_o (push_slot_ret),
       .rx_admits_i     (admits),
       .req_valid_o     (req_valid),
@@ -157,6 +160,7 @@ module tb;
       .acc_valid_i     (acc_valid),
       .acc_ready_o     (acc_ready),
       .acc_i           (acc),
+      .acc_ack_req_i   (acc_ack_req),
       .rctx_req_valid_o(rc_req_valid[0]),
       .rctx_req_ready_i(rc_req_ready[0]),
       .rctx_req_op_o   (rc_req_op[0]),
@@ -263,6 +267,7 @@ module tb;
     logic [63:0] t1;
     int          arrival;
     logic [31:0] retry;
+    bit          ack_req;
   } xop_t;
 
   typedef enum int {
@@ -364,7 +369,10 @@ module tb;
             nw.c.echo_arrival = time_t'(o.arrival);
           end
           nw = adv_data(nw);
-          if (cnt >= cfg.ack_count_thr) begin
+          if (o.ack_req) begin
+            av = 1;
+            a.reason = AR_IMMEDIATE;
+          end else if (cnt >= cfg.ack_count_thr) begin
             av = 1;
             a.reason = AR_THRESHOLD;
           end else if (w.c.ack_count == 0) begin
@@ -423,8 +431,8 @@ module tb;
       found = 0;
       if (d.op == hrm_tgt_tl_pkg::TOP_ACC) begin
         xop_t o;
-        o = '{Q_ACC, int'(acc.conn), 0, int'(acc.psn), 0, 0, 0, 0, 0, 0};
-        if (!(acc_valid && acc.conn == d.conn && acc.psn == d.psn))
+        o = '{Q_ACC, int'(acc.conn), 0, int'(acc.psn), 0, 0, 0, 0, 0, 0, acc_ack_req};
+        if (!(acc_valid && acc.conn == d.conn && acc.psn == d.psn && acc_ack_req == d.ack_req))
           fail("acceptance operation differs");
         xcommit.push_back(o);
         found = 1;
@@ -436,6 +444,7 @@ module tb;
             (d.op != hrm_tgt_tl_pkg::TOP_PUSH_ACC || (d.t1 == xpend[i].t1 &&
                                                      int'(d.arrival) == xpend[i].arrival)) &&
             (d.op != hrm_tgt_tl_pkg::TOP_PUSH_RNR || d.retry_ns == xpend[i].retry) &&
+            (d.op != hrm_tgt_tl_pkg::TOP_PUSH_ACC || d.ack_req == xpend[i].ack_req) &&
             (d.op != hrm_tgt_tl_pkg::TOP_PUSH_CIE || int'(d.code) == xpend[i].code) &&
             ((d.op == hrm_tgt_tl_pkg::TOP_ACC) || (int'(d.rsn) == (xpend[i].rsn & SEQ_MASK)))) begin
           xcommit.push_back(xpend[i]);
@@ -503,6 +512,7 @@ module tb;
   typedef struct {
     rx_pkt_meta_t meta;
     int           id;
+    bit           ack_req;
   } cls_t;
 
   cls_t adm_q  [$];  // waiting for their mark
@@ -608,6 +618,7 @@ module tb;
           nb  = (len == 0) ? 1 : (len + BYTES - 1) / BYTES;
           rx_valid <= 1;
           rx_meta  <= p.meta;
+          rx_ack_req <= p.ack_req;
           rx_last  <= (beat_i == nb - 1);
           for (int i = 0; i < BYTES; i++) begin
             int b;
@@ -656,7 +667,10 @@ module tb;
         an.r.handle = req_meta.handle;
         an.r.conn = req_meta.conn;
         if (req_meta.kind == TREQ_PULL) begin
-          d = int'(req_meta.handle.index);
+          d = int'(req_meta.handle.index[DESC_W-1:0]);
+          // The RSN's low bits sit above the descriptor
+          if (req_meta.handle.index[28:DESC_W] != req_meta.rsn[28-DESC_W:0])
+            fail($sformatf("pull %0d handle %h does not carry its RSN", d, req_meta.handle));
           if (pulls[d].st == P_PARKED) begin
             // Re-delivery of a refused pull
             n_redeliver++;
@@ -746,10 +760,11 @@ module tb;
           o.arrival = int'(e.meta.arrival);
           o.code = int'(rsp.code);
           o.retry = 32'(rsp.delay_us) * 1000;
+          o.ack_req = e.ack_req;
           xpend.push_back(o);
         end else begin
           int d;
-          d = int'(rsp.handle.index);
+          d = int'(rsp.handle.index[DESC_W-1:0]);
           // An answer after the timeout found the descriptor is dropped;
           // an accept among them has its release presented at once
           if ((pulls[d].st != P_AT_ULP) && (rsp.status == TRSP_ACCEPT)) begin
@@ -769,6 +784,7 @@ module tb;
                 int'(pulls[d].meta.gen),
                 0,
                 int'(pulls[d].meta.rsn),
+                0,
                 0,
                 0,
                 0,
@@ -979,7 +995,7 @@ module tb;
       // Releases
       if (rel_valid && rel_ready) begin
         int d, k;
-        d = int'(rel.handle.index);
+        d = int'(rel.handle.index[DESC_W-1:0]);
         k = -1;
         foreach (rel_pending[i]) if (k < 0 && rel_pending[i].d == d) k = i;
         if (stale_rel.exists(d) && (stale_rel[d] > 0)) begin
@@ -1027,6 +1043,7 @@ module tb;
               int'(pulls[d].meta.gen),
               0,
               int'(pulls[d].meta.rsn),
+              0,
               0,
               0,
               0,
@@ -1086,6 +1103,7 @@ module tb;
           acc.conn   <= conn_t'(c);
           acc.window <= WIN_DATA;
           acc.psn    <= seq_t'(int'(rmdl[c].c.data_base) + $urandom_range(0, 6));
+          acc_ack_req <= ($urandom_range(0, 3) == 0);
         end
       end
     end
@@ -1136,6 +1154,7 @@ module tb;
     p.meta.len        = pull ? len_t'($urandom_range(1, 4000)) : len_t'($urandom_range(0, 90));
     p.meta.t1         = {$urandom, $urandom};
     p.meta.arrival    = $urandom;
+    p.ack_req         = !pull && ($urandom_range(0, 3) == 0);
     if (pull) begin
       int d;
       d = free_descs.pop_front();

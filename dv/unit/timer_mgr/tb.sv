@@ -438,7 +438,7 @@ module tb;
       end else if (quiet < 8) begin
         quiet++;
       end
-      if (init_done && quiet == 6 && (32'(free_count) + 32'(ini_valid) != free_model())) begin
+      if (init_done && quiet == 6 && (32'(free_count) != free_model())) begin
         fail($sformatf("free count %0d, model %0d", free_count, free_model()));
       end
       last_count = free_count;
@@ -804,6 +804,21 @@ module tb;
     wait_timers(64'd20_000);
   endtask
 
+  // Parked expiries drain while new ones of the same owner expire back to
+  // back, with the owner ready at random
+  task automatic park_race();
+    longint unsigned t = tick_ns;
+    longint unsigned start = ts;
+    slack_ns = (6 * NOBJ + 64) * step_ns;
+    exp_mode[1] = 2;
+    for (int i = 0; i < POOL / 2; i++) arm(TMR_TGT, i, longint'(start + 10 * t - ts));
+    for (int i = POOL / 2; i < POOL; i++) arm(TMR_REDELIVER, i, longint'(start + 60 * t - ts));
+    while (ts < start + 50 * t) @(posedge clk);
+    exp_mode[1] = 1;
+    wait_timers(64'd20_000);
+    exp_mode[1] = 0;
+  endtask
+
   // Reference drops in every order
   task automatic drop_orders();
     ref_kind_e order[6][3] = '{
@@ -887,8 +902,7 @@ module tb;
     ref_on      = 1'b0;
     release_all = 1'b0;
     wait_cycles(10);
-    if (32'(free_count) + 32'(ini_valid) != POOL)
-      fail("free count after the release of every descriptor");
+    if (32'(free_count) != POOL) fail("free count after the release of every descriptor");
   endtask
 
   // Random traffic on every channel
@@ -924,6 +938,7 @@ module tb;
     directed_timers();
     cascade_collision();
     owner_stall();
+    park_race();
     drop_orders();
     exhaustion();
     random_phase(60_000, 12);

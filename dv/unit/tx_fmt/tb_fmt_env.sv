@@ -120,6 +120,7 @@ module tb_fmt_env
       .tx_tkeep_o     (tkeep),
       .tx_tlast_o     (tlast),
       .tx_tuser_o     (tuser),
+      .cmd_sent_o     (),
       .done_valid_o   (done_valid),
       .done_ready_i   (done_ready),
       .done_o         (done),

@@ -136,6 +136,7 @@ module tb;
       .cmd_valid_o    (cmd_valid),
       .cmd_ready_i    (cmd_ready),
       .cmd_o          (cmd),
+      .cmd_queued_o   (),
       .stat_inc_o     (stat_inc)
   );
 
@@ -521,7 +522,8 @@ module tb;
       if (rue_valid && rue_ready) begin
         int c;
         c              = int'(rue.conn);
-        c_cwnd_prev[c] = c_cwnd[c];
+        // A pick may still send under any window set in the last 200 cycles
+        if ((cyc - c_cwnd_t[c] >= 200) || (c_cwnd[c] > c_cwnd_prev[c])) c_cwnd_prev[c] = c_cwnd[c];
         c_cwnd[c]      = int'(rue.cwnd);
         c_cwnd_t[c]    = cyc;
         c_gap[c]       = int'(rue.pace_gap_ns);
@@ -544,7 +546,11 @@ module tb;
     end
   end
 
-  // Retransmissions, with a check that they overtake new picks
+  // Retransmissions, with a check that they overtake new picks. They are
+  // made for connections set up, whose flow label they leave with.
+  int retx_pick;
+  always @(posedge clk) retx_pick = $urandom % NC;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retx_valid <= 1'b0;
@@ -555,11 +561,12 @@ module tb;
         retx_sent++;
         retx_valid <= 1'b0;
         retx_wait_cnt = 0;
-      end else if (!retx_valid && run_retx && (($urandom % 1000) < retx_pct)) begin
+      end else if (!retx_valid && run_retx && (($urandom % 1000) < retx_pct) &&
+                   c_active[retx_pick]) begin
         tx_cmd_t r;
         r            = '0;
         r.desc       = desc_t'($urandom % POOL);
-        r.conn       = conn_t'($urandom % NC);
+        r.conn       = conn_t'(retx_pick);
         r.pkt_type   = PKT_PUSH_DATA;
         r.psn        = seq_t'($urandom);
         r.retx       = 1'b1;
@@ -595,6 +602,10 @@ module tb;
           fail("retransmission from nowhere");
         end else begin
           e = retx_exp.pop_front();
+          if ((cmd.flow_label != c_fl[int'(cmd.conn)]) && (cmd.flow_label != c_fl_prev[int'(cmd.conn)])) begin
+            fail($sformatf("retransmission flow label %h", cmd.flow_label));
+          end
+          e.flow_label = cmd.flow_label;
           if (e != cmd) fail($sformatf("retransmission %p, expected %p", cmd, e));
         end
       end else begin
