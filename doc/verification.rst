@@ -49,34 +49,37 @@ models, and the two links are independent.
 
 The components are SystemVerilog classes in ``hrm_tb_pkg``, driven through a
 virtual interface per end (``hrm_tb_if``, which also holds the port
-assertions). Build parameters and the error log are in ``hrm_tb_base_pkg``. The
-components are listed below.
+assertions). Build parameters, the error log and the white-box probe record
+are in ``hrm_tb_base_pkg``. The components are listed below.
 
 ========================  ==========================================================================
 Component                 Behaviour
 ========================  ==========================================================================
 Initiator ULP             Issues pushes and pulls on the two request streams from a traffic profile
-                          (connection, kind, length, host offset, ordered share, bad requests). RSN
-                          order is taken from acceptance order. Completion and pull payload ready
-                          follow a pattern.
+                          (connection, kind, length, host offset, ordered share, bad requests, a cap
+                          on open pushes). RSN order is taken from acceptance order. Completion and
+                          pull payload ready follow a pattern.
 Target ULP                Takes each request with a ready pattern, answers after a random latency
                           with TRSP_ACCEPT, TRSP_RNR or TRSP_CIE by percentage, answers in delivery
                           order on ordered connections and follows the ordered-RNR rule (section
                           5.4). Pull responses come from a pool of its own buffers, and a buffer is
                           reused only after its release has been taken (section 5.5). It can answer
-                          late to provoke the target and transaction timers, and in the storage
-                          pattern it holds its request ready low until its own pull completes.
+                          late to provoke the target and transaction timers, hold a share of push
+                          answers for a set time, and in the storage pattern it holds its request
+                          ready low until its own pull completes.
 Host memory and AXI4      Returns read data after a configurable latency (1,000 cycles or more in
 slave                     the throughput cases), in order, with SLVERR on an address range. Each
-                          buffer sits in its own 16 KB slot, and a read of a slot whose owner has
-                          released it is an error. Contents are a hash of the address and a salt
-                          that changes on reuse, so a late read also fails the payload check.
+                          buffer sits in its own 16 KB slot. A push buffer stays readable until its
+                          connection is torn down or its end is reset, and a pull response buffer
+                          until its release is taken (section 5.5). A read of a slot outside that
+                          time is an error. Contents are a hash of the address and a salt that
+                          changes on reuse, so a late read also fails the payload check.
 Network link              Paces each direction at line rate (400, 200 or 100 Gb/s by datapath, as a
                           byte budget per 1.876 ns cycle), delays packets by a fixed time plus
                           jitter, stalls TX ready and RX valid by pattern, and can drop, reorder and
                           duplicate packets. Each knob has its own plusarg, and the seed is fixed.
 Security engine           Checks the cleartext connection ID of every packet, discards packets with
-                          TUSER abort, and can set ``sec_err`` on a delivered packet.
+                          TUSER abort, and can set ``sec_err`` on every beat of a delivered packet.
 Timestamp source          ``ts_i`` follows simulated time at 1.876 ns per cycle, with its own
                           offset at each end.
 Register driver           AXI4-Lite transfers, connection commands (SETUP, TEARDOWN, QUERY), event
@@ -107,8 +110,9 @@ The model keeps one record per accepted request and one per connection pair.
 At acceptance it decides whether the request is bad (closed connection, wrong
 generation, length over MTU - 64), and otherwise assigns the next RSN of the
 connection. The target ULP reports every delivery and answer, the initiator ULP
-every completion and pull payload beat, and the model predicts from these what
-each port must show next.
+every completion and pull payload beat, and the wire monitor the PSN of every
+push and PULL_DATA and the ACKs that cover them. The model predicts from these
+what each port must show next.
 
 The predictions are listed below.
 
@@ -125,40 +129,42 @@ Delivery order              On an ordered connection each delivery continues the
                             again (section 9.3). Unordered connections may deliver in any order.
 Completion status           From the target's final answer: TRSP_ACCEPT gives CPL_OK, TRSP_CIE gives
                             CPL_CIE with the code, a failed host read gives CPL_HOST_ERR (push) or
-                            CPL_REMOTE_ERR 0x01 (pull response), an answer after REG_TGT_TIMEOUT
-                            gives CPL_REMOTE_ERR 0x02. CPL_TIMEOUT is allowed only after
-                            REG_TXN_TIMEOUT.
+                            CPL_REMOTE_ERR 0x01 (pull response), and a pull unanswered
+                            REG_TGT_TIMEOUT after its request was presented gives CPL_REMOTE_ERR
+                            0x02. A pull whose first payload beat was presented completes with
+                            CPL_OK, and CPL_TIMEOUT is allowed only for a pull with no beat
+                            presented REG_TXN_TIMEOUT after acceptance (section 9.10). A push
+                            completes with CPL_OK only after an ACK data-acknowledged its PSN.
 Completion content          Connection, tag, kind, code, and the length (the request length for a
                             push, the payload bytes for a pull, 0 for a failed pull).
-Completion order            RSN order per ordered connection, except CPL_BAD_REQ.
+Completion order            RSN order per ordered connection, except CPL_BAD_REQ. The CPL_CLOSED
+                            records of a teardown in RSN order on every connection.
 Pull payload                The bytes of the target's buffer at the time of its answer, contiguous
-                            beats per pull, all before the completion record.
-Release                     Exactly one per TRSP_ACCEPT of a pull, after the initiator took the
-                            last payload beat when the pull succeeded.
+                            beats per pull, all before the completion record, the first beat
+                            before the transaction timer has fired.
+Release                     Exactly one per TRSP_ACCEPT of a pull, after the initiator took the last
+                            payload beat and after an ACK covering the PULL_DATA reached the target,
+                            unless the response was abandoned.
+Pull cap                    No pull is accepted while REG_PULL_CAP pulls of the end are open.
 Statistics and queries      Counters that the ports determine (ST_TX_PKTS, ST_RX_PKTS, ST_RETX,
-                            ST_NACK_TX, ST_NACK_RX, ST_SEC_DROP, ST_ACK_TX, ST_CPL_ERR), the
-                            expected RSN and both bases of every connection at rest, and the free
+                            ST_NACK_TX, ST_NACK_RX after the receive checks, ST_SEC_DROP,
+                            ST_ACK_TX, ST_CPL_ERR), the states, generations, expected RSN (ordered
+                            connections) and both bases of every connection at rest, and the free
                             descriptor count.
 ==========================  ========================================================================
 
 Where the specification leaves the outcome free (section 10), the model keeps
 a set of allowed statuses per transaction. A reset of one end loses that end's
-transactions, which must then never complete, and lets the peer's open ones end
-with CPL_RETRY_EXC, CPL_CLOSED or, for pulls, CPL_TIMEOUT. A teardown lets the
-open transactions of the connection end with CPL_CLOSED, and a request
-accepted while it runs may also end with CPL_BAD_REQ.
+transactions, which must then never complete, lets the peer's open ones end
+with CPL_RETRY_EXC, CPL_CLOSED or, for pulls, CPL_TIMEOUT, and lets the peer
+release its pull responses without an ACK. A teardown lets the open
+transactions of the connection end with CPL_CLOSED, and a request accepted
+while it runs may also end with CPL_BAD_REQ.
 
-The model takes the following decisions where the specification leaves room.
-
-* A pull's payload beats are contiguous and carry one tag, so beats of two
-  pulls never interleave.
-* A target delivery is the transfer of its last beat, and the target timer is
-  taken to run from between the first valid beat and that transfer.
-* Read credit counts burst data not yet returned, released beat by beat.
-* The send time in a header lies between ``ts_i`` of the cycle the first beat
-  became valid and of the cycle it was taken.
-* The receive side's expected RSN (REG_QUERY1) is checked on ordered
-  connections only.
+Outcomes decided by a timer are accepted within the timer's tolerance: two
+timer ticks (REG_TIMER) after expiry, plus 64 cycles for the transaction timer
+and 512 cycles for the target timer, whose start the model takes from the
+first cycle the request was presented.
 
 3 Checks
 ========
@@ -174,16 +180,36 @@ Check                                          Where                            
 Payload stays stable while valid waits         Concurrent assertions, every stream both ways     4
 Keep contiguous, all-ones on inner beats       Assertions on TX, pull payload, target requests   4.3, 4.5
 At most one request accepted per cycle         Assertion on the two request streams              5.3
-AXI4 read: ID 0, INCR, size, alignment, no     Assertions and AXI4 slave                         4.4
-4 KB crossing, 64 bursts, READ_CREDIT_B
-No read of a buffer after its completion       Host memory slot state                            5.5
-record was presented or its release taken
+AXI4 read: ID 0, INCR, size, alignment, no     Assertions and AXI4 slave, credit returned per    4.4
+4 KB crossing, 64 bursts, READ_CREDIT_B        R beat
+No read of a push buffer after teardown or     Host memory slot state                            5.5
+reset, nor of a pull response buffer after
+its release was taken
 All valid, ready and irq outputs low during    Assertion against the internal reset, which       13.1
 reset                                          ends at the second edge after ``rst_ni`` rises
+Readies only after init, by 3 x NUM_CONN +     Environment, for transfers presented during       13.2
+POOL + 64 cycles for a waiting transfer        init
 No unknown control output out of reset         Assertions (four-state runs)                      13
 Headers: size by type and length, reserved     Wire monitor on every sent packet                 7
-fields zero, flags, handle width, NACK fields
-Send time within the first beat's cycles       Wire monitor                                      7.3
+fields zero, flags, handle and src_handle
+width, NACK fields
+Send time t1 equals ``ts_i`` of the cycle      Wire monitor, exact in send_time_exact and        7.3
+before the first beat was first presented      within two cycles elsewhere
+retx on every filling RESYNC and on the error  Wire monitor                                      7.4
+PULL_DATA that replaces an aborted one,
+ack_req on every data packet sent again and
+on a first transmission that takes the last
+place of its window
+A packet sent again keeps its type, RSN and    Wire monitor                                      6.4, 9.7
+handle, a fill keeps the RSN
+PULL_DATA carries the handle of its PULL_REQ,  Wire monitor                                      7.3, 7.9
+a NACK echoes the src_handle and RSN of a
+transmission of the PSN it names
+An ACK echoes a packet that arrived, with its  Wire monitor                                      6.3, 7.7
+t1, and a hold no longer than the time since
+that arrival
+Aborted packets only from failing reads, with  Wire monitor                                      9.9
+the payload zero
 Destination names an open connection with      Security-engine check in the wire monitor         6.1, 9.12
 the peer's generation
 No packet beyond either window                 Wire monitor: a new PSN is the next one and lies  6.2
@@ -191,7 +217,8 @@ No packet beyond either window                 Wire monitor: a new PSN is the ne
                                                plus the window, a resent PSN was sent before
 EACK bits only for sent PSNs inside the        Wire monitor                                      7.8
 window, data_ack implies data_rx
-Flow label constant within a packet            Network link                                      4.5
+Flow label constant within a packet, and the   Network link and wire monitor (control packets    4.5, 6.5
+connection's label or its repath steps         in ack_flow_label only)
 =============================================  ================================================  =========
 
 3.2 Transactions
@@ -206,15 +233,24 @@ Every transaction completes exactly once, with     Completion by tag, never twic
 data or an error                                   reset lost it, and none left open at the end
 Delivery content, count and order                  Section 2
 Pull payload content and completion after it       Section 2
-Exactly one release per accepted pull response     Release by handle, none left at the end
+Exactly one release per accepted pull response,    Release by handle, after an ACK covering the
+never before its PULL_DATA is acknowledged         PULL_DATA, none left at the end
 The data window progresses while pull requests     No push accepted, sent or completed for
 are stalled                                        PROGRESS_LIMIT cycles (40,000 by default) while
                                                    the pull stream is stalled and pushes wait is an
-                                                   error
+                                                   error. With PUSH_WAIT_MAX set, no push waits at
+                                                   the port longer than that while pulls stall.
+Push completion follows its acknowledgment         With ACK_CPL_BOUND set, the record of a push is
+                                                   presented within that many cycles of the ACK
+                                                   that data-acknowledged its PSN
+A push arriving at a CIE record draws NACK_CIE     With CIE_RECORD set, one NACK_CIE per answer and
+                                                   per arrival of the PSN before its fill
 No descriptor leak                                 REG_STATUS free equals POOL at rest and after
                                                    teardown
 No unexpected error event                          Only EVT_HOST_READ, one per aborted packet
-A hang                                             Cycle watchdog (MAX_CYCLES) in every case
+A hang                                             Cycle watchdog (MAX_CYCLES) in every case, which
+                                                   prints the open transactions and the window
+                                                   state of their connections
 =================================================  ==================================================
 
 4 Running
@@ -225,14 +261,22 @@ plusargs, one per line), run on ``tb`` with seed 1. Cases start from a random
 register state in ``hrm_top`` unless listed in ``dv/tests/four_state.txt``. A
 case prints ``TEST PASSED`` and calls ``$finish``, or prints ``TEST FAILED:``
 with the first error and calls ``$fatal``. Assertion failures of the testbench
-count as errors. The case's flow is chosen by ``+TEST`` (``traffic``,
-``reset_first``, ``reset_alone``, ``reset_mid``, ``teardown_busy``,
-``perf_tput``, ``perf_hdr``, ``perf_rue``).
+and of the design count as errors. The case's flow is chosen by ``+TEST``
+(``traffic``, ``regs``, ``reset_first``, ``reset_alone``, ``reset_mid``,
+``teardown_busy``, ``teardown_rnr_pull``, ``perf_tput``, ``perf_hdr``,
+``perf_rue``). ``+TRACE_CONN=n`` prints every packet of the pair whose A index
+is n (65535 for all), for debugging a hang.
 
-The Verilator build for coverage uses the same file list:
-``verilator --binary --timing --assert --coverage-user -f dv/tb/tb.f -f CASE.args --top-module tb``.
-A case with a define needs a build of its own, and the cases without one share
-the default build.
+Cases whose subject is not congestion control set REG_RUE_CWND_MIN to one
+packet. Long ULP stalls and retransmissions otherwise shrink the congestion
+window to 1/64 packet, and the pacing gap of 64 round trips that follows is
+correct but outlasts the watchdog.
+
+The Verilator build for coverage uses the same file list with the case's
+defines, and the plusargs go to the binary:
+``verilator --binary --timing --assert --coverage-user -f dv/tb/tb.f $(grep '^+define' CASE.args) --top-module tb``,
+then ``obj_dir/Vtb $(grep -v '^+define' CASE.args)``. A case with a define needs
+a build of its own, and the cases without one share the default build.
 
 5 Cases
 =======
@@ -246,60 +290,85 @@ ordered with probability one half, windows are the largest or random, payload
 lengths run from 0 to MTU - 64 with the edges weighted, and push addresses take
 every offset within a 4 KB page. The cases are listed below.
 
-==================  ================================================================================
-Case                Covers
-==================  ================================================================================
-smoke               A short mix on four connections.
-smoke_4state        The same from the four-state start, for X checks on the outputs.
-mix_unordered       Push and pull mix on unordered connections.
-mix_ordered         Push and pull mix on ordered connections: delivery and completion order.
-mix_seq_wrap        All sequence numbers start within 40 of the 24-bit wrap.
-mix_time_wrap       The low 32 bits of ``ts_i`` wrap during traffic at both ends.
-mix_lengths         Edge lengths (0, 1, a beat and either side of it, 4 KB, MTU - 64) at offsets
-                    through every byte of a beat and across 4 KB, pull responses longer or shorter
-                    than requested.
-bad_requests        CPL_BAD_REQ for a wrong generation, a closed connection and an overlong
-                    request, mixed with good traffic.
-rnr_push            TRSP_RNR on pushes: NACK_RNR, resend, delivery again with a new handle.
-rnr_pull            TRSP_RNR on pulls: local re-delivery with the same handle.
-rnr_mixed_ordered   RNR on pushes and pulls of ordered connections: ordered-RNR rule, parked
-                    pulls, expected RSN returning to the refused request.
-cie                 TRSP_CIE on pushes (NACK_CIE, filling RESYNC) and pulls (error PULL_DATA).
-host_read_err       SLVERR on push payload (CPL_HOST_ERR, fill) and on pull responses
-                    (CPL_REMOTE_ERR 0x01), on ordered connections too, and EVT_HOST_READ.
-pull_timeout        Target answers after REG_TXN_TIMEOUT: CPL_TIMEOUT, stale PULL_DATA acknowledged
-                    and discarded, window not pinned.
-tgt_timeout         Target answers after REG_TGT_TIMEOUT: CPL_REMOTE_ERR 0x02, stale answer,
-                    release at once.
-admit_refuse        Target request, pull payload, completion and release ready held low for long
-                    bursts: admission refusals (NACK_RNR, NACK_RESOURCE) and the reserve.
-nvme_target         Storage-target pattern: B's ULP holds its request ready low until its own pull
-                    from A completes.
-pull_stall          REG_PULL_CAP of 4 and slow pull answers: the pull stream stalls, pushes flow.
-backpressure        Ready low about half the time on every port, including AXI4, AXI4-Lite and
-                    both network directions.
-==================  ================================================================================
+======================  ============================================================================
+Case                    Covers
+======================  ============================================================================
+smoke                   A short mix on four connections.
+smoke_4state            The same from the four-state start, for X checks on the outputs.
+send_time_exact         The smoke mix with the send time checked to the cycle.
+ack_flow_label          The smoke mix with the flow label checked on ACK and NACK packets too.
+mix_unordered           Push and pull mix on unordered connections.
+mix_ordered             Push and pull mix on ordered connections: delivery and completion order.
+mix_seq_wrap            All sequence numbers start within 40 of the 24-bit wrap.
+mix_time_wrap           The low 32 bits of ``ts_i`` wrap during traffic at both ends.
+mix_lengths             Edge lengths (0, 1, a beat and either side of it, 4 KB, MTU - 64) at offsets
+                        through every byte of a beat and across 4 KB, pull responses longer or
+                        shorter than requested.
+bad_requests            CPL_BAD_REQ for a wrong generation, a closed connection and an overlong
+                        request, mixed with good traffic.
+rnr_push                TRSP_RNR on pushes: NACK_RNR, resend, delivery again with a new handle.
+rnr_pull                TRSP_RNR on pulls: local re-delivery with the same handle.
+rnr_mixed_ordered       RNR on pushes and pulls of ordered connections: ordered-RNR rule, parked
+                        pulls, expected RSN returning to the refused request.
+cie                     TRSP_CIE on pushes (NACK_CIE, filling RESYNC) and pulls (error PULL_DATA).
+host_read_err           SLVERR on push payload (CPL_HOST_ERR, fill) and on pull responses
+                        (CPL_REMOTE_ERR 0x01), on ordered connections too, and EVT_HOST_READ.
+pull_timeout            Target answers after REG_TXN_TIMEOUT: CPL_TIMEOUT, stale PULL_DATA
+                        acknowledged and discarded, window not pinned.
+tgt_timeout             Target answers after REG_TGT_TIMEOUT: CPL_REMOTE_ERR 0x02, stale answer,
+                        release at once.
+admit_refuse            Target request, pull payload, completion and release ready held low for long
+                        bursts: admission refusals (NACK_RNR, NACK_RESOURCE) and the reserve.
+nvme_target             Storage-target pattern: B's ULP holds its request ready low until its own
+                        pull from A completes, with the largest windows so that the PULL_DATA finds
+                        room behind the held pushes.
+pull_stall              REG_PULL_CAP of 4 and slow pull answers: the pull stream stalls, pushes
+                        flow.
+pull_stall_push_flow    One connection, REG_PULL_CAP of 4, pull answers held 3,000 cycles, pushes
+                        capped at 16 open in a data window of 16 so that descriptors never reach
+                        the reserve: no push waits more than 32 cycles at the port while the pull
+                        stream stalls, the data window keeps moving, and most pushes are taken
+                        while pulls stall (none fails the case).
+pull_release_after_ack  Pulls only, ACKs coalesced up to 32 events or 8 us, release ready 70%: each
+                        release comes once, after the payload reached the initiator and after an ACK
+                        covering its PULL_DATA reached the target.
+backpressure            Ready low about half the time on every port, including AXI4, AXI4-Lite and
+                        both network directions.
+======================  ============================================================================
 
-5.2 Reset and teardown
-----------------------
+5.2 Registers, reset and teardown
+---------------------------------
 
-The reset and teardown cases are listed below.
+The register, reset and teardown cases are listed below.
 
-==================  ================================================================================
-Case                Covers
-==================  ================================================================================
-reset_first         Both ends, then A alone: a register read and write in the first cycle after the
-                    internal reset, a command during init (reason 1, EVT_CMD_ERR, irq), a push, a
-                    pull and a packet presented from that cycle (CPL_BAD_REQ, dropped as closed),
-                    readies low through init and high by NUM_CONN + 64 cycles, traffic afterwards.
-reset_alone         A is reset alone while B holds open connections, then teardown at B, SETUP at
-                    both with new generations, traffic again.
-reset_mid           A is reset alone with traffic in flight both ways: A's transactions never
-                    complete, B's end by timeout or retry limit with one EVT_RETRY_LIMIT per
-                    connection, releases still come once, then recovery as above.
-teardown_busy       Teardown at both ends with traffic in flight and pulls held by the target ULP,
-                    no descriptor left behind, reuse while old timer entries expire.
-==================  ================================================================================
+=================  =================================================================================
+Case               Covers
+=================  =================================================================================
+reg_rules          A zero written to REG_RESERVE and REG_PULL_CAP reads back as POOL/8 and POOL/2,
+                   a REG_CMD write without byte 0 starts nothing, command refusals at the write
+                   (reasons 2 and 4) leave busy, done and op alone and queue EVT_CMD_ERR with
+                   ARG0's connection, a TEARDOWN keeps the arguments captured at its start and
+                   stays busy until its CPL_CLOSED record is taken, a SETUP of an open connection
+                   ends with reason 3, a full event queue drops the 65th event and flags the
+                   overflow in REG_IRQ_STATUS and REG_EVT_COUNT, IRQ bit 0 follows the queue and
+                   bits 1 and 2 are cleared by writing one, then traffic.
+reset_first        Both ends, then A alone: register accesses presented from the cycle ``rst_ni``
+                   rises are taken within 4 cycles, a command during init (reason 1, EVT_CMD_ERR
+                   with ARG0's connection, irq within 2 cycles of its cause and of its enable), a
+                   push, a pull and a packet presented from that cycle (CPL_BAD_REQ, dropped as
+                   closed), readies low through init and high by the init bound, traffic
+                   afterwards.
+reset_alone        A is reset alone while B holds open connections, then teardown at B, SETUP at
+                   both with new generations, traffic again.
+reset_mid          A is reset alone with traffic in flight both ways: A's transactions never
+                   complete, B's end by timeout or retry limit with one EVT_RETRY_LIMIT per
+                   connection, releases still come once, then recovery as above.
+teardown_busy      Teardown at both ends with traffic in flight and pulls held by the target ULP,
+                   no descriptor left behind, reuse while old timer entries expire.
+teardown_rnr_pull  A pull answered TRSP_RNR with a 20 us delay, then teardown at both ends while it
+                   waits: B's free count returns to POOL by the end of the delay plus two ticks,
+                   the pull is never delivered again, and the reused connection carries traffic.
+=================  =================================================================================
 
 5.3 Parameter sweep
 -------------------
@@ -321,6 +390,30 @@ sweep_mtu           MTU 9,216           Payloads up to 9,152 bytes over three 4 
 sweep_mtu_min       MTU 128             Payloads up to 64 bytes, edge lengths.
 ==================  ==================  ==========================================================
 
+5.4 Features on a lossless network
+----------------------------------
+
+The cases below reach loss recovery, EACK processing, resynchronization and
+CIE records without dropping a packet. They are listed below.
+
+==============  ====================================================================================
+Case            Covers
+==============  ====================================================================================
+eack_complete   Unordered pushes, 5% of answers held 8,000 cycles: the pushes after a held one are
+                marked in EACK bitmaps and must complete within 2,000 cycles of that ACK (section
+                6.3), not when the base passes.
+cie_record      TRSP_CIE on half the pushes, answers after 300 to 600 cycles and REG_RTO_MIN of 1
+                us, below the round trip: spurious RTO resends reach the target after its CIE
+                answer and must each draw NACK_CIE from the record (section 9.4), completions stay
+                CPL_CIE.
+unsync_resync   A's receive sides set up with ``unsync`` and unrelated receive values: B's first
+                packets draw NACK_UNSYNC, the full RESYNC synchronizes A, and all traffic completes
+                with both bases at rest (section 9.8).
+tlp_probe       One connection, 30% of push answers held 12,000 cycles, REG_TLP of 4 us and an RTO
+                far away: probes are sent (ST_TLP), each the newest packet of its window with
+                ack_req (section 6.4).
+==============  ====================================================================================
+
 6 Measurements
 ==============
 
@@ -341,12 +434,12 @@ perf_hdr_small    Small   Packets accepted per cycle on RX, 4,096        0.5, an
                           sixteenth excluded
 perf_hdr_large    Large   The same on 1,024 of 16,384 connections at     0.5, and every packet
                           random indices                                 delivered
-perf_rue          Sweep   Cycles from the last beat of the first ACK     100 cycles
-                          on A's RX to the first TX packet with the
-                          repathed flow label (REG_RUE_REPATH 1, delay
-                          targets 0, so that ACK's sample forces a
-                          decrease), and cycles from the target ULP's
-                          acceptance to the first beat of its ACK        64 cycles (section 6.3)
+perf_rue          Sweep   Cycles from the last beat of each ACK on A's   100 cycles (section 6.5)
+                          RX to the next write of A's connection into
+                          the scheduler's parameter RAM, over all ACKs
+                          of 400 empty pushes, and cycles from the
+                          target ULP's acceptance to the first beat of
+                          its ACK, not counting TX stalls                16 cycles (section 6.3)
 ================  ======  =============================================  ==================================
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the
@@ -357,25 +450,25 @@ which never resends, so an admission refusal shows as a packet never
 delivered. Since the target ULP holds its ready high, no refusal is allowed
 (section 9.6).
 
-The rate-update figure is taken at the ports, so it also contains the time
-from the scheduler's pick to the wire. It is an upper bound on the latency the
-specification states, and a pass is conclusive while a failure is not. To
-judge a failure, the case also prints the time from a push's acceptance to its
-first beat on TX on an idle connection, which contains the pick-to-wire time.
-Pushes are spaced five cycles apart so that a pick follows the result without a
-queue.
+perf_rue observes the parameter-RAM write through one white-box probe, the
+write port of ``u_dut.u_tx_sched.u_prm`` (``we_i`` and ``waddr_i``), sampled in
+``tb.sv``. The probe gives the time only. REG_RUE_REPATH is 1 and both delay
+targets are 0, so every round is congested, and the case also checks that the
+flow label of A's data packets steps as the LFSR of section 6.5.
 
-In the simulator on two cores, perf_tput_large runs for about 3 minutes,
-perf_hdr_large for 40 seconds and the other measurement cases for 15 to 30
-seconds. The traffic cases take 15 seconds to 2 minutes, most of that while
-the RTL hangs, and the whole suite takes about 15 minutes with two cases at a
-time.
+The run times depend on the load of the machine. In the simulator, four cases
+at a time, perf_tput_large runs for 45 seconds to 2.5 minutes, perf_tput_small
+for 25 seconds to 2 minutes, perf_hdr_large for 15 to 35 seconds and
+perf_hdr_small and perf_rue for 5 to 25 seconds. The other cases take 5 seconds
+to 1.5 minutes, the longest being admit_refuse, pull_stall and the failing
+cases that run to their watchdog. The top-level cases add up to 8 to 30 minutes
+of simulator time, and ``make -j4 test`` with the unit tests took under 4
+minutes on the quicker end of that range.
 
 7 Design-review coverage
 ========================
 
 The rows of the Hermanus-RDMA design review map to cases as listed below.
-Rows that need a lossy network or an unsynchronized SETUP are not yet covered.
 
 =====  ==========================================  ================================================
 Row    Case                                        What is checked
@@ -384,32 +477,41 @@ DR-01  nvme_target, admit_refuse                   Pull data and ACKs flow while
                                                    its request stream, all transactions complete.
 DR-02  pull_timeout                                Stale pull data is acknowledged (bases at rest),
                                                    later traffic completes.
-DR-03  cie, pull_timeout, all traffic cases        Free count equals POOL at rest, payload checks
-                                                   catch a reused descriptor. The spurious
-                                                   retransmission part is not yet covered.
+DR-03  cie, pull_timeout, cie_record, all traffic  Free count equals POOL at rest, payload checks
+       cases                                       catch a reused descriptor, spurious RTO resends
+                                                   in cie_record.
 DR-04  host_read_err                               Ordered delivery skips the filled RSN, later
                                                    requests complete.
-DR-05  Not yet covered                             Needs the unsynchronized SETUP case.
+DR-05  unsync_resync                               Full RESYNC after an unsynchronized SETUP. A pull
+                                                   acknowledged before the resynchronization is not
+                                                   reached on a lossless network.
 DR-06  admit_refuse                                Refused pull requests complete with CPL_OK, no
                                                    CPL_TIMEOUT on a lossless network.
 DR-07  perf_hdr_small, perf_hdr_large              Header rate with random connections.
-DR-08  Not yet covered                             Needs the loss cases.
+DR-08  Not covered                                 Needs packet loss.
 DR-09  perf_tput_large, perf_tput_small            Goodput at 1,000 cycles of read latency, burst
                                                    and byte credit limits.
-DR-10  perf_rue                                    Rate-update result within 100 cycles.
-DR-11  Not yet covered                             Needs probes and backoff under loss.
-DR-12  teardown_busy                               Free count equals POOL after teardown with pulls
-                                                   held by the target ULP.
+DR-10  perf_rue                                    Rate-update result within 100 cycles of every
+                                                   ACK.
+DR-11  tlp_probe                                   Probes ahead of a distant RTO. Backoff reset by
+                                                   an ACK is not covered.
+DR-12  teardown_busy, teardown_rnr_pull            Free count equals POOL after teardown with pulls
+                                                   held by the target ULP or waiting out an RNR
+                                                   delay.
 DR-13  reset_alone, reset_mid                      New generations after reset, no stale match.
-SR-1   all pull cases, admit_refuse                Release after the payload reached the initiator,
-                                                   no read after release, buffer reuse changes data.
+SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA and
+                                                   the payload at the initiator, no read after
+                                                   release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
-SR-3   Not yet covered                             Needs the unsynchronized SETUP case.
-SR-4   pull_stall, every traffic case              Data window progresses while pulls stall.
-SR-5   teardown_busy                               No delivery or packet from an old generation.
-SR-6   cie                                         Concurrent CIE records, no CIE reported as
-                                                   success. A CIE'd push resent after a lost NACK
-                                                   is not yet covered.
+SR-3   unsync_resync                               Resynchronization with nothing acknowledged
+                                                   before it, so the fills are not reached.
+SR-4   pull_stall, pull_stall_push_flow            Pushes taken at the port and the data window
+                                                   moving while pulls stall at the pull cap.
+SR-5   teardown_busy, teardown_rnr_pull            No delivery or packet from an old generation,
+                                                   no re-delivery of a torn-down pull.
+SR-6   cie, cie_record                             Concurrent CIE records, no CIE reported as
+                                                   success, a CIE'd push sent again answered from
+                                                   its record.
 =====  ==========================================  ================================================
 
 8 Functional coverage
@@ -434,19 +536,18 @@ cg_backpressure  Valid waiting for ready on each of the eleven streams.
 cg_event         Ordered restart, push and pull delivered again, forced RNR, reset in traffic,
                  reset idle, first access after reset, PSN window across the wrap, RSN wrap,
                  EACK bitmap across the wrap, pull buffer reuse, storage-target hold, stale
-                 target answer, teardown with traffic open.
+                 target answer, teardown with traffic open, push arriving at a CIE record,
+                 teardown during an RNR delay, unsynchronized SETUP.
 cg_build         DATA_W 256, 512, 1,024. MTU smallest, middle, largest. NUM_CONN smallest,
                  middle, largest.
 ===============  ===============================================================================
 
-NACK_OOS, NACK_UNSYNC, the RTO and probe packets and the EACK bins are reached
-only by the loss and resynchronization cases, which are not yet written.
+NACK_OOS is reached only with packet loss, which no case runs yet. NACK_UNSYNC
+and full RESYNC need unsync_resync, probes need tlp_probe, and the EACK bins
+need the held answers of eack_complete and cie_record.
 
 9 Status
 ========
 
-Every define set of the cases builds in Verilator, and every case compiles and
-runs in the simulator. Against the RTL of the integration in progress every
-case fails, most of them on register-block deviations (AXI4-Lite ready during
-reset, the init bound, REG_STATUS and REG_CMD_STATUS fields), and several on
-hangs of features not yet built. The known-issues list tracks them.
+The cases that fail against the current design are listed, each with its
+reason, in ``dv/tests/known_failures.txt``.

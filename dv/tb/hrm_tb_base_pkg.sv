@@ -79,7 +79,23 @@ package hrm_tb_base_pkg;
   // Line rate as thousandths of a byte per cycle (93,800 at 400 Gb/s)
   localparam int unsigned LINE_MB_PER_CYCLE = LINE_GBPS * CLK_PS / 8;
 
-  localparam int unsigned INIT_BOUND  = NUM_CONN + 64;
+  // Init sweep bound from the rise of rst_ni, and the MTU time at reset
+  localparam int unsigned INIT_BOUND  = 3 * NUM_CONN + POOL + 64;
+  localparam int unsigned MTU_TIME_NS = (MTU * 8000 + DATA_W * 533 - 1) / (DATA_W * 533);
+
+  // ===========================================================================
+  // White-box probe: writes of the scheduler's parameter RAM, for timing only
+  // ===========================================================================
+
+  class hrm_tb_probe;
+    static longint unsigned prm_cycle[2][$];
+    static int unsigned     prm_conn[2][$];
+
+    static function void prm_write(int unsigned e, longint unsigned cycle, int unsigned conn);
+      prm_cycle[e].push_back(cycle);
+      prm_conn[e].push_back(conn);
+    endfunction
+  endclass
 
   // ===========================================================================
   // Error log

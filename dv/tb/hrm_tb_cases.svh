@@ -18,6 +18,230 @@ class hrm_tb_cases extends hrm_tb_env;
     setup_all();
     traffic(txns);
     quiesce();
+    if (push_wait_max > 0) begin
+      hrm_tb_log::info($sformatf("%0d pushes taken while the pull stream stalled",
+                                 both_waiting[0] + both_waiting[1]));
+      if (both_waiting[0] + both_waiting[1] == 0) begin
+        hrm_tb_log::error("no push was taken while the pull stream stalled, the case proves nothing");
+      end
+    end
+    if (hrm_tb_knob::get("EXPECT_TLP", 0)) begin
+      longint unsigned probes;
+      regs[0].read_stat(hrm_pkg::ST_TLP, probes);
+      if (probes == 0) hrm_tb_log::error("end 0: no probe while answers were held past REG_TLP");
+    end
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Register rules
+  // ===========================================================================
+
+  // Writes REG_CMD and checks the refusal at the write: status fields, the
+  // event and its connection
+  task refused(int unsigned e, bit [31:0] arg0, bit [1:0] cmd, int unsigned reason,
+               bit [31:0] prior);
+    bit [31:0] status, events[$];
+    regs[e].write(hrm_pkg::REG_CMD_ARG0, arg0);
+    regs[e].write(hrm_pkg::REG_CMD, {30'b0, cmd});
+    regs[e].read(hrm_pkg::REG_CMD_STATUS, status);
+    if (status[2] != 1'b1 || status[7:4] != reason || status[1:0] != prior[1:0] ||
+        status[9:8] != prior[9:8]) begin
+      hrm_tb_log::error($sformatf("end %0d: command %0d with ARG0 %h gave status %h, expected reason %0d over %h",
+                                  e, cmd, arg0, status, reason, prior));
+    end
+    drain_events(e, events);
+    if (events.size() != 1 || events[0][31:28] != hrm_pkg::EVT_CMD_ERR ||
+        events[0][27:14] != arg0[13:0] || events[0][13:0] != {8'b0, 4'(reason), cmd}) begin
+      hrm_tb_log::error($sformatf("end %0d: command %0d refused for reason %0d: %0d events, first %h",
+                                  e, cmd, reason, events.size(), events.size() > 0 ? events[0] : 0));
+    end
+  endtask
+
+  task t_regs();
+    bit [31:0] status, prior, events[$];
+    hrm_tb_pair p;
+    bring_up();
+    check_zero_selects(0);
+    check_zero_selects(1);
+    regs[0].write(hrm_pkg::REG_RESERVE, hrm_tb_base_pkg::POOL / 8);
+    regs[0].write(hrm_pkg::REG_PULL_CAP, hrm_tb_base_pkg::POOL / 2);
+    regs[1].write(hrm_pkg::REG_RESERVE, hrm_tb_base_pkg::POOL / 8);
+    regs[1].write(hrm_pkg::REG_PULL_CAP, hrm_tb_base_pkg::POOL / 2);
+    make_pairs(conns);
+    setup_all();
+    p = pairs[0];
+
+    // a write to REG_CMD without byte 0 starts nothing
+    regs[0].write(hrm_pkg::REG_IRQ_STATUS, 32'h7);
+    regs[0].read(hrm_pkg::REG_CMD_STATUS, prior);
+    regs[0].write(hrm_pkg::REG_CMD, 32'h3, 1'b0, 4'b1110);
+    regs[0].expect_read(hrm_pkg::REG_CMD_STATUS, prior);
+    regs[0].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
+
+    // refusals at the write leave busy, done and op alone
+    refused(0, 32'd7, 2'd3, 4, prior);
+    refused(0, hrm_tb_base_pkg::NUM_CONN + 3, hrm_pkg::CMD_QUERY, 4, prior);
+    regs[0].write(hrm_pkg::REG_CMD_ARG3, 32'h0001_0000);
+    refused(0, 32'd9, hrm_pkg::CMD_SETUP, 4, prior);
+
+    // SETUP of an open connection starts and finishes refused with reason 3
+    regs[0].setup(p, 0, 1'b0, 1'b1);
+    regs[0].read(hrm_pkg::REG_CMD_STATUS, status);
+    if (status[9:0] != 10'h036) begin
+      hrm_tb_log::error($sformatf("end 0: SETUP of an open connection ended with status %h, expected 036",
+                                  status));
+    end
+    drain_events(0, events);
+    if (events.size() != 1 || events[0] != {hrm_pkg::EVT_CMD_ERR, 14'(p.conn[0]), 8'b0, 4'd3, 2'd0}) begin
+      hrm_tb_log::error($sformatf("end 0: %0d events after the SETUP refused for its state, first %h",
+                                  events.size(), events.size() > 0 ? events[0] : 0));
+    end
+    regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h4);
+
+    // a full event queue drops the next event and flags the overflow
+    for (int unsigned k = 0; k < 65; k++) begin
+      regs[0].write(hrm_pkg::REG_CMD_ARG0, 32'(k));
+      regs[0].write(hrm_pkg::REG_CMD, 32'd3);
+    end
+    regs[0].expect_read(hrm_pkg::REG_EVT_COUNT, 32'h8000_0040);
+    regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h7);
+    drain_events(0, events);
+    foreach (events[k]) begin
+      if (events[k][27:14] != k) begin
+        hrm_tb_log::error($sformatf("end 0: event %0d of the full queue names conn %0d", k,
+                                    events[k][27:14]));
+        break;
+      end
+    end
+    regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h6);
+    regs[0].write(hrm_pkg::REG_IRQ_STATUS, 32'h2);
+    regs[0].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
+    regs[0].write(hrm_pkg::REG_IRQ_STATUS, 32'h4);
+    regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 0);
+    repeat (20) @(posedge vif[0].clk);
+    regs[0].read(hrm_pkg::REG_EVT_COUNT, status);
+    if (status != 0) begin
+      hrm_tb_log::error($sformatf("end 0: %0d events queued after the full queue was drained, the dropped one came later",
+                                  status[6:0]));
+      drain_events(0, events);
+    end
+
+    // a command written while a teardown waits for its records is refused with reason 2
+    ini[0].cpl_hold = 1'b1;
+    ini[0].plan_one(p, 1'b0, 64);
+    while (model.open_push[0] == 0) @(posedge vif[0].clk);
+    model.on_teardown(0, p);
+    p.closing[0] = 1'b1;
+    regs[0].write(hrm_pkg::REG_CMD_ARG0, 32'(p.conn[0]));
+    regs[0].write(hrm_pkg::REG_CMD, hrm_pkg::CMD_TEARDOWN);
+    regs[0].read(hrm_pkg::REG_CMD_STATUS, prior);
+    if (!prior[0]) begin
+      hrm_tb_log::error($sformatf("end 0: TEARDOWN not busy with a record untaken (status %h)",
+                                  prior));
+    end else begin
+      refused(0, 32'(pairs[1].conn[0]), hrm_pkg::CMD_QUERY, 2, prior);
+    end
+    ini[0].cpl_hold = 1'b0;
+    do regs[0].read(hrm_pkg::REG_CMD_STATUS, status); while (status[0]);
+    if (!status[1] || status[9:8] != hrm_pkg::CMD_TEARDOWN) begin
+      hrm_tb_log::error($sformatf("end 0: TEARDOWN ended with status %h", status));
+    end
+
+    // the teardown kept the arguments captured at its start
+    begin
+      bit [31:0] q[4];
+      regs[0].query(p.conn[0], q);
+      if (q[0][3:0] != 0) begin
+        hrm_tb_log::error($sformatf("end 0 conn %0d: query0 %h after its teardown", p.conn[0], q[0]));
+      end
+      regs[0].query(pairs[1].conn[0], q);
+      if (q[0][1:0] != hrm_pkg::CONN_OPEN) begin
+        hrm_tb_log::error($sformatf("end 0 conn %0d: query0 %h, torn down by a later ARG0 write",
+                                    pairs[1].conn[0], q[0]));
+      end
+    end
+    model.close_push_bufs(0, p);
+    p.closing[0] = 1'b0;
+    p.open[0]    = 1'b0;
+    regs[0].write(hrm_pkg::REG_IRQ_STATUS, 32'h4);
+    fork
+      teardown_end(0, pairs.size());
+      teardown_end(1, pairs.size());
+    join
+    wait_done();
+    quiesce();
+    expect_no_events(0, 1'b1);
+    expect_no_events(1, 1'b1);
+
+    renew_pairs();
+    traffic(txns);
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Teardown with a target pull waiting out its RNR delay
+  // ===========================================================================
+
+  task t_teardown_rnr_pull();
+    hrm_tb_pair p;
+    hrm_tb_txn t;
+    bit [31:0] status;
+    longint unsigned t_rnr, deadline, stale;
+    int unsigned deliveries;
+    bring_up();
+    make_pairs(1);
+    setup_all();
+    p = pairs[0];
+
+    // one pull from A, which B's ULP refuses with a long retry delay
+    tgt[1].rnr_pct = 100;
+    tgt[1].rnr_max = 1;
+    ini[0].plan_one(p, 1'b1, 256);
+    t = null;
+    while (t == null) begin
+      @(posedge vif[0].clk);
+      foreach (model.all[k]) if (model.all[k].is_pull && model.all[k].rnr_count > 0) t = model.all[k];
+    end
+    t_rnr      = vif[1].cycle;
+    deliveries = t.deliveries;
+    tgt[1].rnr_pct = 0;
+    cov.sample_event(hrm_tb_cov::EV_RNR_TEARDOWN);
+
+    // teardown at both ends while the pull waits at B for its re-delivery
+    fork
+      teardown_end(0, 1);
+      teardown_end(1, 1);
+    join
+    deadline = t_rnr + ns_to_cycles(longint'(tgt[1].rnr_us) * 1000) + model.timer_slack() + 200;
+    if (vif[1].cycle >= deadline) begin
+      hrm_tb_log::error("teardown outlasted the RNR delay, the case proves nothing");
+    end
+    do begin
+      regs[1].read(hrm_pkg::REG_STATUS, status);
+    end while (status[28:16] != hrm_tb_base_pkg::POOL && vif[1].cycle < deadline);
+    if (status[28:16] != hrm_tb_base_pkg::POOL) begin
+      hrm_tb_log::error($sformatf("end 1: %0d descriptors free of %0d after the re-delivery timer expired",
+                                  status[28:16], hrm_tb_base_pkg::POOL));
+    end
+    while (vif[1].cycle < deadline + 2000) @(posedge vif[1].clk);
+    if (t.deliveries != deliveries) begin
+      hrm_tb_log::error($sformatf("end 1: %s delivered again after its connection was torn down",
+                                  t.name()));
+    end
+    check_free(1);
+    regs[1].read_stat(hrm_pkg::ST_TMR_STALE, stale);
+    hrm_tb_log::info($sformatf("end 1: ST_TMR_STALE %0d after the teardown", stale));
+    wait_done();
+    quiesce();
+    expect_no_events(0, 1'b1);
+    expect_no_events(1, 1'b1);
+
+    // reuse the connection index
+    renew_pairs();
+    traffic(txns);
+    quiesce();
     phase_checks(1'b1);
   endtask
 
@@ -26,6 +250,7 @@ class hrm_tb_cases extends hrm_tb_env;
     bit [31:0] events[$];
     hrm_tb_pkt pk;
     int unsigned delivered_before = model.delivered[e];
+    int unsigned took[3];
 
     // a push, a pull and a packet wait from the first cycle out of reset
     ini[e].active.delete();
@@ -57,11 +282,10 @@ class hrm_tb_cases extends hrm_tb_env;
     events_seen[e] = 0;
     model.cpl_err[e] = 0;
     repeat (8) @(posedge vif[e].clk);
-    vif[e].rst_n <= 1'b1;
-    repeat (2) @(posedge vif[e].clk);
-    released_at[e] = vif[e].cycle;
 
-    // register accesses in the first cycle after the internal reset
+    // register accesses presented from the cycle rst_n rises, held until taken
+    vif[e].rst_n          <= 1'b1;
+    rise_at[e]            = vif[e].cycle;
     vif[e].s_axil_arvalid <= 1'b1;
     vif[e].s_axil_araddr  <= hrm_pkg::REG_ID;
     vif[e].s_axil_awvalid <= 1'b1;
@@ -71,16 +295,12 @@ class hrm_tb_cases extends hrm_tb_env;
     vif[e].s_axil_wstrb   <= 4'hF;
     vif[e].s_axil_rready  <= 1'b1;
     vif[e].s_axil_bready  <= 1'b1;
-    @(posedge vif[e].clk);
-    if (!vif[e].s_axil_arready || !vif[e].s_axil_awready || !vif[e].s_axil_wready) begin
-      hrm_tb_log::error($sformatf("end %0d: register port refused its first cycle (ar %0d aw %0d w %0d)",
-                                  e, vif[e].s_axil_arready, vif[e].s_axil_awready,
-                                  vif[e].s_axil_wready));
-    end
     cov.sample_event(hrm_tb_cov::EV_FIRST_ACCESS);
+    took = '{0, 0, 0};
     fork
       begin
-        while (!(vif[e].s_axil_arvalid && vif[e].s_axil_arready)) @(posedge vif[e].clk);
+        do @(posedge vif[e].clk); while (!(vif[e].s_axil_arvalid && vif[e].s_axil_arready));
+        took[0] = vif[e].cycle - rise_at[e];
         vif[e].s_axil_arvalid <= 1'b0;
         while (!(vif[e].s_axil_rvalid && vif[e].s_axil_rready)) @(posedge vif[e].clk);
         if (vif[e].s_axil_rdata != hrm_pkg::HRM_ID_VALUE) begin
@@ -89,44 +309,68 @@ class hrm_tb_cases extends hrm_tb_env;
         vif[e].s_axil_rready <= 1'b0;
       end
       begin
-        while (!(vif[e].s_axil_awvalid && vif[e].s_axil_awready)) @(posedge vif[e].clk);
+        do @(posedge vif[e].clk); while (!(vif[e].s_axil_awvalid && vif[e].s_axil_awready));
+        took[1] = vif[e].cycle - rise_at[e];
         vif[e].s_axil_awvalid <= 1'b0;
       end
       begin
-        while (!(vif[e].s_axil_wvalid && vif[e].s_axil_wready)) @(posedge vif[e].clk);
+        do @(posedge vif[e].clk); while (!(vif[e].s_axil_wvalid && vif[e].s_axil_wready));
+        took[2] = vif[e].cycle - rise_at[e];
         vif[e].s_axil_wvalid <= 1'b0;
       end
     join
+    if (took[0] > 4 || took[1] > 4 || took[2] > 4) begin
+      hrm_tb_log::error($sformatf({"end %0d: register port took its first access %0d, %0d and %0d ",
+                                   "cycles after reset (ar, aw, w), bound 4"},
+                                  e, took[0], took[1], took[2]));
+    end
     while (!(vif[e].s_axil_bvalid && vif[e].s_axil_bready)) @(posedge vif[e].clk);
+    if (vif[e].s_axil_bresp != 2'b00) begin
+      hrm_tb_log::error($sformatf("end %0d: first write answered %0d", e, vif[e].s_axil_bresp));
+    end
     vif[e].s_axil_bready <= 1'b0;
     @(posedge vif[e].clk);
 
-    // a command during init is refused with reason 1 and an event
-    regs[e].write(hrm_pkg::REG_CMD_ARG0, 0);
+    // a command during init is refused with reason 1 and an event naming ARG0's connection
+    regs[e].write(hrm_pkg::REG_CMD_ARG0, 32'd5);
     regs[e].write(hrm_pkg::REG_CMD, hrm_pkg::CMD_QUERY);
     regs[e].read(hrm_pkg::REG_STATUS, status);
     regs[e].read(hrm_pkg::REG_CMD_STATUS, data);
     if (!status[0]) begin
       hrm_tb_log::info($sformatf("end %0d: init ended before the command test", e));
-    end else if (!data[1] || data[7:4] != 1) begin
-      hrm_tb_log::error($sformatf("end %0d: command during init gave status %h", e, data));
+    end else if (data != 32'h14) begin
+      hrm_tb_log::error($sformatf("end %0d: command during init gave status %h, expected 00000014",
+                                  e, data));
     end
     wait_init(e);
     regs[e].expect_read(hrm_pkg::REG_IRQ_ENABLE, 32'h3);
     if (status[0]) begin
-      repeat (8) @(posedge vif[e].clk);
+      repeat (2) @(posedge vif[e].clk);
       if (!vif[e].irq) hrm_tb_log::error($sformatf("end %0d: irq low with an event queued", e));
+      regs[e].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h5);
       drain_events(e, events);
       if (events.size() != 1 || events[0][31:28] != hrm_pkg::EVT_CMD_ERR ||
-          events[0][1:0] != hrm_pkg::CMD_QUERY || events[0][5:2] != 1) begin
+          events[0][27:14] != 5 || events[0][13:0] != {8'b0, 4'd1, hrm_pkg::CMD_QUERY}) begin
         hrm_tb_log::error($sformatf("end %0d: %0d events after the refused command, first %h", e,
                                     events.size(), events.size() > 0 ? events[0] : 0));
       end
+
+      // bit 0 follows the queue, bit 2 stays until written with one
+      regs[e].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h4);
+      repeat (2) @(posedge vif[e].clk);
+      if (vif[e].irq) hrm_tb_log::error($sformatf("end %0d: irq high with no enabled cause", e));
+      regs[e].write(hrm_pkg::REG_IRQ_STATUS, 32'h1);
+      regs[e].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h4);
+      regs[e].write(hrm_pkg::REG_IRQ_ENABLE, 32'h4);
+      repeat (2) @(posedge vif[e].clk);
+      if (!vif[e].irq) hrm_tb_log::error($sformatf("end %0d: irq low 2 cycles after its cause was enabled", e));
+      regs[e].write(hrm_pkg::REG_IRQ_STATUS, 32'h4);
+      repeat (2) @(posedge vif[e].clk);
+      if (vif[e].irq) hrm_tb_log::error($sformatf("end %0d: irq high 2 cycles after its cause was cleared", e));
       regs[e].expect_read(hrm_pkg::REG_IRQ_STATUS, 0);
-      repeat (8) @(posedge vif[e].clk);
-      if (vif[e].irq) hrm_tb_log::error($sformatf("end %0d: irq high with no event", e));
     end
     regs[e].write(hrm_pkg::REG_IRQ_ENABLE, 0);
+    regs[e].write(hrm_pkg::REG_CMD_ARG0, 0);
 
     // the early push and pull complete as bad requests, the packet is dropped
     while (ini[e].pending() > 0 || model.outstanding > 0) @(posedge vif[e].clk);
@@ -399,10 +643,14 @@ class hrm_tb_cases extends hrm_tb_env;
     check_free(1);
   endtask
 
+  // ACK bound at B, and at A the time from each ACK's last beat to the next
+  // write of A's connection into the scheduler's parameter RAM
   task t_perf_rue();
     hrm_tb_pair p;
-    longint unsigned t_accept, t_ack_tx, t_ack_rx, t_intake, stall;
-    longint unsigned ack_lat, rue_lat;
+    longint unsigned t_accept, t_intake, stall;
+    longint unsigned ack_lat, rue_lat, rue_max;
+    int unsigned acks, matched, next_write, over;
+    longint unsigned first_lat;
     bring_up();
     make_pairs(1);
     setup_all();
@@ -410,6 +658,8 @@ class hrm_tb_cases extends hrm_tb_env;
     repeat (2000) @(posedge vif[0].clk);
     mon.watch_on[0]    = 1'b1;
     mon.watch_label[0] = p.flow_label[0];
+    hrm_tb_probe::prm_cycle[0].delete();
+    hrm_tb_probe::prm_conn[0].delete();
 
     // one push, then a steady stream of empty pushes that picks up the new label
     ini[0].plan_one(p, 1'b0, 0);
@@ -419,36 +669,55 @@ class hrm_tb_cases extends hrm_tb_env;
     $display("MEASURED push intake to first TX beat %0d cycles on an idle connection (for reference)",
              vif[0].cycle - t_intake);
     while (tgt[1].answered == 0) @(posedge vif[1].clk);
-    t_accept = vif[1].cycle;
+    t_accept = model.all[0].t_answer;
     ini[0].plan(hrm_tb_knob::get("TXNS", 400));
     stall = 0;
     while (mon.ack_tx_first[1].size() == 0) begin
       @(posedge vif[1].clk);
       if (!vif[1].tx_tready) stall++;
     end
-    t_ack_tx = mon.ack_tx_first[1][0];
-    while (mon.ack_rx_last[0].size() == 0) @(posedge vif[0].clk);
-    t_ack_rx = mon.ack_rx_last[0][0];
-    while (mon.label_change_at[0] == 0 && vif[0].cycle < t_ack_rx + 20000) @(posedge vif[0].clk);
+    ack_lat = mon.ack_tx_first[1][0] - t_accept - stall;
+    $display("MEASURED ACK first beat %0d cycles after the acceptance, target 16", ack_lat);
+    if (ack_lat > 16) hrm_tb_log::error($sformatf("ACK after %0d cycles, bound 16", ack_lat));
 
-    ack_lat = t_ack_tx - t_accept - stall;
-    $display("MEASURED ACK first beat %0d cycles after the acceptance, target 64", ack_lat);
-    if (ack_lat > 64) hrm_tb_log::error($sformatf("ACK after %0d cycles, bound 64", ack_lat));
-    if (mon.label_change_at[0] == 0) begin
-      hrm_tb_log::error("no repath seen after a congested ACK");
-    end else begin
-      rue_lat = mon.label_change_at[0] - t_ack_rx;
-      $display("MEASURED rate update seen on TX %0d cycles after the ACK's last beat, target 100",
-               rue_lat);
-      if (rue_lat > 100) hrm_tb_log::error($sformatf("rate update after %0d cycles, bound 100", rue_lat));
-      if (mon.label_new[0] != ((p.flow_label[0] + 1) & 20'hF_FFFF)) begin
-        hrm_tb_log::error($sformatf("flow label %h after repath, expected %h", mon.label_new[0],
-                                    (p.flow_label[0] + 1) & 20'hF_FFFF));
-      end
-    end
     wait_done();
     quiesce();
     model.final_check();
+
+    // every ACK A received is followed by a result within 100 cycles
+    acks       = mon.ack_rx_last[0].size();
+    matched    = 0;
+    rue_max    = 0;
+    next_write = 0;
+    over       = 0;
+    first_lat  = 0;
+    foreach (mon.ack_rx_last[0][k]) begin
+      longint unsigned t_ack = mon.ack_rx_last[0][k];
+      while (next_write < hrm_tb_probe::prm_cycle[0].size() &&
+             (hrm_tb_probe::prm_cycle[0][next_write] <= t_ack ||
+              hrm_tb_probe::prm_conn[0][next_write] != p.conn[0])) begin
+        next_write++;
+      end
+      if (next_write >= hrm_tb_probe::prm_cycle[0].size()) begin
+        hrm_tb_log::error($sformatf("no rate-update result after the ACK at cycle %0d", t_ack));
+        break;
+      end
+      rue_lat = hrm_tb_probe::prm_cycle[0][next_write] - t_ack;
+      if (rue_lat > rue_max) rue_max = rue_lat;
+      if (rue_lat > 100) over++;
+      if (k == 0) first_lat = rue_lat;
+      matched++;
+    end
+    $display("MEASURED rate update written %0d cycles at most after an ACK's last beat over %0d ACKs (%0d over 100, first %0d), target 100",
+             rue_max, matched, over, first_lat);
+    if (acks == 0) hrm_tb_log::error("no ACK reached A");
+    if (rue_max > 100) hrm_tb_log::error($sformatf("rate update after %0d cycles, bound 100", rue_max));
+    if (mon.label_change_at[0] == 0) begin
+      hrm_tb_log::error("no repath seen after congested rounds");
+    end else if (mon.label_new[0] != label_step(p.flow_label[0])) begin
+      hrm_tb_log::error($sformatf("flow label %h after repath, expected %h", mon.label_new[0],
+                                  label_step(p.flow_label[0])));
+    end
   endtask
 
   // ===========================================================================
@@ -469,6 +738,8 @@ class hrm_tb_cases extends hrm_tb_env;
       "reset_alone":   t_reset_alone();
       "reset_mid":     t_reset_mid();
       "teardown_busy": t_teardown_busy();
+      "teardown_rnr_pull": t_teardown_rnr_pull();
+      "regs":          t_regs();
       "perf_tput":     t_perf_tput();
       "perf_hdr":      t_perf_hdr();
       "perf_rue":      t_perf_rue();

@@ -17,7 +17,10 @@ class hrm_tb_cov;
     EV_BUF_REUSE       = 10,
     EV_NVME_HOLD       = 11,
     EV_STALE_RSP       = 12,
-    EV_TEARDOWN_OPEN   = 13
+    EV_TEARDOWN_OPEN   = 13,
+    EV_CIE_AGAIN       = 14,
+    EV_RNR_TEARDOWN    = 15,
+    EV_UNSYNC_SETUP    = 16
   } event_e;
 
   typedef enum int {
@@ -152,6 +155,9 @@ class hrm_tb_cov;
       bins nvme_hold       = {EV_NVME_HOLD};
       bins stale_rsp       = {EV_STALE_RSP};
       bins teardown_open   = {EV_TEARDOWN_OPEN};
+      bins cie_again       = {EV_CIE_AGAIN};
+      bins rnr_teardown    = {EV_RNR_TEARDOWN};
+      bins unsync_setup    = {EV_UNSYNC_SETUP};
     }
   endgroup
 

@@ -23,12 +23,16 @@ class hrm_tb_env;
   int unsigned      seq_wrap;
   int unsigned      win_mode;
   int unsigned      progress_limit;
+  int unsigned      push_wait_max;
+  longint unsigned  both_waiting[2];
+  int unsigned      unsync_end;
   int unsigned      query_max;
   bit               check_stats;
 
   // reset and init observation
-  longint unsigned  released_at[2];
+  longint unsigned  rise_at[2];
   longint unsigned  ready_rise[2][4];
+  longint unsigned  valid_seen[2][4];
   longint unsigned  busy_seen_at[2];
 
   hrm_tb_pair       pairs[$];
@@ -59,6 +63,8 @@ class hrm_tb_env;
     seq_wrap       = hrm_tb_knob::get("SEQ_WRAP", 0);
     win_mode       = hrm_tb_knob::get("WIN_MODE", 1);
     progress_limit = hrm_tb_knob::get("PROGRESS_LIMIT", 40000);
+    push_wait_max  = hrm_tb_knob::get("PUSH_WAIT_MAX", 0);
+    unsync_end     = hrm_tb_knob::get("UNSYNC_END", 0);
     query_max      = hrm_tb_knob::get("QUERY_MAX", 1 << 30);
     check_stats    = hrm_tb_knob::get("CHECK_STATS", 1);
     if (conns > hrm_tb_base_pkg::NUM_CONN) conns = hrm_tb_base_pkg::NUM_CONN;
@@ -92,31 +98,54 @@ class hrm_tb_env;
     end
   endtask
 
-  // First cycle each ready rises after reset
+  // First cycle each ready rises and each valid is seen after reset
   task watch_ready(int unsigned e);
     forever begin
+      bit valid[4], ready[4];
       @(posedge vif[e].clk);
-      if (vif[e].in_reset) begin
-        for (int unsigned k = 0; k < 4; k++) ready_rise[e][k] = 0;
+      if (!vif[e].rst_n) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          ready_rise[e][k] = 0;
+          valid_seen[e][k] = 0;
+        end
         continue;
       end
-      if (ready_rise[e][0] == 0 && vif[e].ini_push_ready) ready_rise[e][0] = vif[e].cycle;
-      if (ready_rise[e][1] == 0 && vif[e].ini_pull_ready) ready_rise[e][1] = vif[e].cycle;
-      if (ready_rise[e][2] == 0 && vif[e].tgt_rsp_ready)  ready_rise[e][2] = vif[e].cycle;
-      if (ready_rise[e][3] == 0 && vif[e].rx_tready)      ready_rise[e][3] = vif[e].cycle;
+      valid = '{vif[e].ini_push_valid, vif[e].ini_pull_valid, vif[e].tgt_rsp_valid, vif[e].rx_tvalid};
+      ready = '{vif[e].ini_push_ready, vif[e].ini_pull_ready, vif[e].tgt_rsp_ready, vif[e].rx_tready};
+      for (int unsigned k = 0; k < 4; k++) begin
+        if (valid_seen[e][k] == 0 && valid[k]) valid_seen[e][k] = vif[e].cycle;
+        if (ready_rise[e][k] == 0 && ready[k] && !vif[e].in_reset) ready_rise[e][k] = vif[e].cycle;
+      end
     end
   endtask
 
-  // Pushes must keep moving while pulls wait at the port
+  // Pushes must keep moving while pulls wait at the port. With a bound set,
+  // a push waits at most that long while the pull stream is stalled.
   task watch_progress(int unsigned e);
     longint unsigned stalled = 0;
     longint unsigned last_data = 0;
     int unsigned last_push = 0;
+    int unsigned push_wait = 0;
     forever begin
       @(posedge vif[e].clk);
       if (vif[e].in_reset) begin
-        stalled = 0;
+        stalled   = 0;
+        push_wait = 0;
         continue;
+      end
+      if (vif[e].ini_push_valid && vif[e].ini_push_ready && vif[e].ini_pull_valid &&
+          !vif[e].ini_pull_ready) begin
+        both_waiting[e]++;
+      end
+      if (vif[e].ini_push_valid && !vif[e].ini_push_ready && vif[e].ini_pull_valid &&
+          !vif[e].ini_pull_ready) begin
+        push_wait++;
+        if (push_wait_max > 0 && push_wait == push_wait_max + 1) begin
+          hrm_tb_log::error($sformatf("end %0d: push waited %0d cycles at the port while pulls stalled",
+                                      e, push_wait));
+        end
+      end else if (!vif[e].ini_push_valid || vif[e].ini_push_ready) begin
+        push_wait = 0;
       end
       if (mon.new_data[e] != last_data || model.open_push[e] != last_push ||
           !(vif[e].ini_pull_valid && !vif[e].ini_pull_ready) ||
@@ -139,6 +168,7 @@ class hrm_tb_env;
   // ===========================================================================
 
   task reset_end(int unsigned e, int unsigned cycles = 12);
+    hrm_tb_log::info($sformatf("end %0d: reset", e));
     vif[e].rst_n <= 1'b0;
     @(posedge vif[e].clk);
     model.on_reset(e);
@@ -148,37 +178,49 @@ class hrm_tb_env;
     model.cpl_err[e] = 0;
     repeat (cycles) @(posedge vif[e].clk);
     vif[e].rst_n <= 1'b1;
+    rise_at[e] = vif[e].cycle;
     repeat (2) @(posedge vif[e].clk);
-    released_at[e] = vif[e].cycle;
   endtask
 
+  // Polls REG_STATUS until init ends. A read issued after the init bound
+  // must not return busy, and the readies rise only once it has ended.
   task wait_init(int unsigned e);
     bit [31:0] status;
-    longint unsigned first_ready;
     busy_seen_at[e] = 0;
     forever begin
       longint unsigned asked = vif[e].cycle;
       regs[e].read(hrm_pkg::REG_STATUS, status);
       if (!status[0]) break;
       busy_seen_at[e] = asked;
-      if (vif[e].cycle > released_at[e] + 4 * hrm_tb_base_pkg::INIT_BOUND + 1000) begin
+      if (vif[e].cycle > rise_at[e] + 4 * hrm_tb_base_pkg::INIT_BOUND + 1000) begin
         hrm_tb_log::error($sformatf("end %0d: init sweep never ended", e));
         return;
       end
     end
-    if (vif[e].cycle > released_at[e] + hrm_tb_base_pkg::INIT_BOUND + 16) begin
-      hrm_tb_log::error($sformatf("end %0d: init sweep read as busy until %0d cycles after reset",
-                                  e, vif[e].cycle - released_at[e]));
+    if (busy_seen_at[e] > rise_at[e] + hrm_tb_base_pkg::INIT_BOUND) begin
+      hrm_tb_log::error($sformatf("end %0d: init sweep read as busy %0d cycles after reset, bound %0d",
+                                  e, busy_seen_at[e] - rise_at[e], hrm_tb_base_pkg::INIT_BOUND));
+    end
+    if (status[4:1] != 4'hF) begin
+      hrm_tb_log::error($sformatf("end %0d: REG_STATUS %h after init, done bits not all set", e,
+                                  status));
     end
 
-    // ports hold ready low through init and raise it by the init bound
+    // a ready rises only once init has ended, and by the init bound for a
+    // transfer presented during init
     repeat (4) @(posedge vif[e].clk);
     for (int unsigned k = 0; k < 4; k++) begin
       string port_name[4] = '{"ini_push_ready", "ini_pull_ready", "tgt_rsp_ready", "rx_tready"};
-      if (ready_rise[e][k] == 0 ||
-          ready_rise[e][k] > released_at[e] + hrm_tb_base_pkg::INIT_BOUND + 2) begin
-        hrm_tb_log::error($sformatf("end %0d: %s not high by the init bound", e, port_name[k]));
-      end else if (ready_rise[e][k] <= busy_seen_at[e]) begin
+      if (valid_seen[e][k] == 0 || valid_seen[e][k] > rise_at[e] + hrm_tb_base_pkg::INIT_BOUND) begin
+        if (ready_rise[e][k] != 0 && ready_rise[e][k] + 2 <= busy_seen_at[e]) begin
+          hrm_tb_log::error($sformatf("end %0d: %s high while init was busy", e, port_name[k]));
+        end
+      end else if (ready_rise[e][k] == 0 ||
+          ready_rise[e][k] > rise_at[e] + hrm_tb_base_pkg::INIT_BOUND + 2) begin
+        hrm_tb_log::error($sformatf("end %0d: %s not high by the init bound (%0d cycles after reset, bound %0d)",
+                                    e, port_name[k], ready_rise[e][k] - rise_at[e],
+                                    hrm_tb_base_pkg::INIT_BOUND));
+      end else if (ready_rise[e][k] + 2 <= busy_seen_at[e]) begin
         hrm_tb_log::error($sformatf("end %0d: %s high while init was busy", e, port_name[k]));
       end
     end
@@ -193,8 +235,7 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_ID, hrm_pkg::HRM_ID_VALUE);
     regs[e].expect_read(hrm_pkg::REG_BUILD, build);
     regs[e].expect_read(hrm_pkg::REG_CTRL, 32'h1);
-    regs[e].expect_read(hrm_pkg::REG_STATUS, (hrm_tb_base_pkg::POOL << 16) |
-                        (hrm_tb_base_pkg::TGT_SLOTS << 4));
+    regs[e].expect_read(hrm_pkg::REG_STATUS, (hrm_tb_base_pkg::POOL << 16) | 32'h1E);
     regs[e].expect_read(hrm_pkg::REG_IRQ_STATUS, 0);
     regs[e].expect_read(hrm_pkg::REG_IRQ_ENABLE, 0);
     regs[e].expect_read(hrm_pkg::REG_TIMER, 6);
@@ -210,9 +251,9 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_TXN_TIMEOUT, 1000000);
     regs[e].expect_read(hrm_pkg::REG_TGT_TIMEOUT, 1000000);
     regs[e].expect_read(hrm_pkg::REG_RETRY_LIMIT, 8);
-    regs[e].expect_read(hrm_pkg::REG_RESERVE, 0);
-    regs[e].expect_read(hrm_pkg::REG_PULL_CAP, 0);
-    regs[e].expect_read(hrm_pkg::REG_MTU_TIME, 0);
+    regs[e].expect_read(hrm_pkg::REG_RESERVE, hrm_tb_base_pkg::POOL / 8);
+    regs[e].expect_read(hrm_pkg::REG_PULL_CAP, hrm_tb_base_pkg::POOL / 2);
+    regs[e].expect_read(hrm_pkg::REG_MTU_TIME, hrm_tb_base_pkg::MTU_TIME_NS);
     regs[e].expect_read(hrm_pkg::REG_RUE_FABRIC, 5000);
     regs[e].expect_read(hrm_pkg::REG_RUE_HOST, 2000);
     regs[e].expect_read(hrm_pkg::REG_RUE_AI, 32'h0100);
@@ -234,12 +275,26 @@ class hrm_tb_env;
     regs[e].write(16'h0060, 32'hFFFF_FFFF, 1'b1);
     regs[e].read(16'h0480, data, 1'b1);
 
-    // read-only words ignore writes, byte strobes apply
+    // read-only words ignore writes, byte strobes apply, low address bits are ignored
     regs[e].write(hrm_pkg::REG_ID, 32'h0);
     regs[e].expect_read(hrm_pkg::REG_ID, hrm_pkg::HRM_ID_VALUE);
+    regs[e].expect_read(hrm_pkg::REG_ID | 16'h3, hrm_pkg::HRM_ID_VALUE);
     regs[e].write(hrm_pkg::REG_ACK_DELAY, 32'h1234_5678, 1'b0, 4'b0010);
     regs[e].expect_read(hrm_pkg::REG_ACK_DELAY, (2000 & 32'hFFFF_00FF) | 32'h0000_5600);
-    regs[e].write(hrm_pkg::REG_ACK_DELAY, 2000);
+    regs[e].write(hrm_pkg::REG_ACK_DELAY | 16'h2, 2000);
+    regs[e].expect_read(hrm_pkg::REG_ACK_DELAY, 2000);
+  endtask
+
+  // A zero reserve or pull cap selects the build value, which reads back
+  task check_zero_selects(int unsigned e);
+    regs[e].write(hrm_pkg::REG_RESERVE, 3);
+    regs[e].expect_read(hrm_pkg::REG_RESERVE, 3);
+    regs[e].write(hrm_pkg::REG_RESERVE, 0);
+    regs[e].expect_read(hrm_pkg::REG_RESERVE, hrm_tb_base_pkg::POOL / 8);
+    regs[e].write(hrm_pkg::REG_PULL_CAP, 5);
+    regs[e].expect_read(hrm_pkg::REG_PULL_CAP, 5);
+    regs[e].write(hrm_pkg::REG_PULL_CAP, 0);
+    regs[e].expect_read(hrm_pkg::REG_PULL_CAP, hrm_tb_base_pkg::POOL / 2);
   endtask
 
   // Registers a case sets by plusarg, written at every end after init
@@ -271,6 +326,8 @@ class hrm_tb_env;
     model.txn_timeout_ns = hrm_tb_knob::get("REG_TXN_TIMEOUT", 1000000);
     model.tgt_timeout_ns = hrm_tb_knob::get("REG_TGT_TIMEOUT", 1000000);
     model.tick_shift     = hrm_tb_knob::get("REG_TIMER", 6);
+    model.pull_cap       = hrm_tb_knob::get("REG_PULL_CAP", 0);
+    if (model.pull_cap == 0) model.pull_cap = hrm_tb_base_pkg::POOL / 2;
   endtask
 
   task bring_up();
@@ -328,15 +385,20 @@ class hrm_tb_env;
       p.req_win  = hrm_tb_base_pkg::REQ_WIN;
       if (win_mode == 1 && chance(50)) p.data_win = rnd(1, hrm_tb_base_pkg::DATA_WIN);
       if (win_mode == 1 && chance(50)) p.req_win = rnd(1, hrm_tb_base_pkg::REQ_WIN);
+      p.data_win = hrm_tb_knob::get("DATA_WIN_SET", p.data_win);
+      p.req_win  = hrm_tb_knob::get("REQ_WIN_SET", p.req_win);
       model.add_pair(p);
       fresh_numbers(p);
       pairs.push_back(p);
     end
   endfunction
 
+  // With UNSYNC_END set, that end's receive sides start unsynchronized with
+  // receive values unrelated to the peer's
   task setup_end(int unsigned e);
+    if (unsync_end == e + 1) cov.sample_event(hrm_tb_cov::EV_UNSYNC_SETUP);
     foreach (pairs[k]) begin
-      regs[e].setup(pairs[k], e);
+      regs[e].setup(pairs[k], e, unsync_end == e + 1);
       pairs[k].open[e] = 1'b1;
     end
   endtask
@@ -358,6 +420,7 @@ class hrm_tb_env;
       model.on_teardown(e, pairs[k]);
       pairs[k].closing[e] = 1'b1;
       regs[e].teardown(pairs[k].conn[e]);
+      model.close_push_bufs(e, pairs[k]);
       pairs[k].closing[e]   = 1'b0;
       pairs[k].open[e]      = 1'b0;
       pairs[k].closed_at[e] = vif[e].cycle;
@@ -412,7 +475,8 @@ class hrm_tb_env;
         hrm_tb_log::error($sformatf("%s: states %0d/%0d, both should be open", where, q[0][1:0],
                                     q[0][3:2]));
       end
-      if (q[0][4] != p.ordered || q[0][15:8] != p.gen[e]) begin
+      if (q[0][4] != p.ordered || q[0][23:16] != p.gen[e] || q[0][31:24] != p.gen[e] ||
+          q[0][7] || q[0][15:11] != 0) begin
         hrm_tb_log::error($sformatf("%s: query0 %h, ordered %0d gen %0d", where, q[0], p.ordered,
                                     p.gen[e]));
       end
@@ -522,7 +586,8 @@ class hrm_tb_env;
         bit [31:0] q[4];
         if (k >= query_max || k >= 8) break;
         regs[e].query(pairs[k].conn[e], q);
-        if (q[0][3:0] != 0 || q[0][15:8] != ((pairs[k].gen[e] + 1) & 8'hFF)) begin
+        if (q[0][3:0] != 0 || q[0][23:16] != ((pairs[k].gen[e] + 1) & 8'hFF) ||
+            q[0][31:24] != ((pairs[k].gen[e] + 1) & 8'hFF)) begin
           hrm_tb_log::error($sformatf("end %0d conn %0d: after teardown query0 %h", e,
                                       pairs[k].conn[e], q[0]));
         end

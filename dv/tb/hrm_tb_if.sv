@@ -115,8 +115,8 @@ interface hrm_tb_if
 
   assign in_reset = !rst_n || (rst_edges < 2);
 
-  // Drivers may present a transfer for the cycle after the second edge
-  assign drv_ok = rst_n && (rst_edges >= 1);
+  // Drivers may present a transfer from the first cycle after rst_n rises
+  assign drv_ok = rst_n;
 
   // ===========================================================================
   // Reset outputs

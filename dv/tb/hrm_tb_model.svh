@@ -36,6 +36,13 @@ class hrm_tb_pair;
   int unsigned     next_rsn[2];
   hrm_tb_txn       open_q[2][$];
 
+  // push buffers, readable until teardown or reset
+  longint unsigned push_bufs[2][$];
+
+  // CPL_CLOSED records of a teardown, in RSN order
+  bit              closed_valid[2];
+  int unsigned     last_closed[2];
+
   // target side, per initiating end
   bit              tgt_has_last[2];
   int unsigned     tgt_last[2];
@@ -48,6 +55,7 @@ class hrm_tb_pair;
       tgt_has_last[e] = 1'b0;
       tgt_last[e]     = 0;
       tgt_didx[e]     = 0;
+      closed_valid[e] = 1'b0;
       open_q[e].delete();
       blocks[e].delete();
     end
@@ -98,7 +106,26 @@ class hrm_tb_txn;
   int unsigned     pdata_bytes;
   bit              pdata_bad;
   bit              pdata_last;
+  bit              pdata_seen;
+  longint unsigned t_pdata_first;
   longint unsigned t_pdata_last;
+
+  // wire view: PULL_DATA of a target answer and the ACK that covers it,
+  // the first PSN of a push and the ACK that data-acknowledges it
+  bit              pd_sent;
+  int unsigned     pd_psn;
+  longint unsigned pd_acked_at;
+  bit              psn_valid;
+  int unsigned     psn;
+  longint unsigned t_acked;
+  longint unsigned t_cpl_shown;
+
+  // CIE record: the final answer's time, NACK_CIE sent and due, fill seen
+  longint unsigned t_answer;
+  longint unsigned t_final;
+  int unsigned     cie_nacks;
+  int unsigned     cie_nacks_due;
+  bit              fill_seen;
   bit              cpl_presented;
   bit              done;
   int unsigned     status;
@@ -138,12 +165,15 @@ class hrm_tb_model;
   int unsigned     outstanding;
   int unsigned     open_push[2];
   int unsigned     open_pull[2];
+  int unsigned     held_pull[2];
   int unsigned     awaiting_release;
 
   // configuration the predictions depend on
   longint unsigned txn_timeout_ns;
   longint unsigned tgt_timeout_ns;
   int unsigned     tick_shift;
+  int unsigned     pull_cap;
+  longint unsigned ack_cpl_bound;
 
   // counters for the statistics checks
   int unsigned     cpl_err[2];
@@ -158,6 +188,13 @@ class hrm_tb_model;
     txn_timeout_ns = 1000000;
     tgt_timeout_ns = 1000000;
     tick_shift     = 6;
+    pull_cap       = hrm_tb_base_pkg::POOL / 2;
+    ack_cpl_bound  = hrm_tb_knob::get("ACK_CPL_BOUND", 0);
+  endfunction
+
+  // Cycles a timer may fire after its expiry: two ticks, and pipeline slack
+  function longint unsigned timer_slack();
+    return ns_to_cycles(longint'(2) << tick_shift) + 64;
   endfunction
 
   // ===========================================================================
@@ -208,7 +245,13 @@ class hrm_tb_model;
     p = find_pair(end_id, req.conn);
     t.bad = (p == null) || !p.open[end_id] || (req.gen != p.gen[end_id]) ||
             (req.len > hrm_tb_base_pkg::MAX_PAYLOAD) || (req.conn >= hrm_tb_base_pkg::NUM_CONN);
+    if (is_pull && held_pull[end_id] >= pull_cap) begin
+      hrm_tb_log::error($sformatf("end %0d: pull accepted with %0d pulls open, REG_PULL_CAP %0d",
+                                  end_id, held_pull[end_id], pull_cap));
+    end
     if (!t.bad) begin
+      if (is_pull) held_pull[end_id]++;
+      else p.push_bufs[end_id].push_back(req.addr);
       t.pair    = p;
       t.epoch   = p.epoch;
       t.ordered = p.ordered;
@@ -432,12 +475,13 @@ class hrm_tb_model;
     bit stale, stale_maybe;
 
     t.answered = 1'b1;
+    t.t_answer = now;
     cov.sample_answer(t, rsp.status);
 
     stale       = 1'b0;
     stale_maybe = 1'b0;
     if (t.is_pull) begin
-      if (now - t.t_deliver > tmo + slack) stale = 1'b1;
+      if (now - t.t_deliver_valid > tmo + slack) stale = 1'b1;
       else if (now - t.t_deliver_valid >= tmo) stale_maybe = 1'b1;
     end
 
@@ -459,6 +503,7 @@ class hrm_tb_model;
         hrm_pkg::TRSP_CIE: begin
           t.final_rsp = hrm_pkg::TRSP_CIE;
           t.cie_code  = rsp.code;
+          t.t_final   = now;
         end
         default: begin
           t.final_rsp = hrm_pkg::TRSP_ACCEPT;
@@ -487,6 +532,14 @@ class hrm_tb_model;
   // Completions
   // ===========================================================================
 
+  // The target timer of a delivered pull may have fired: its answer came
+  // late, or has not come by REG_TGT_TIMEOUT after the request was presented
+  function bit tgt_timed_out(hrm_tb_txn t, longint unsigned now);
+    if (!t.is_pull || t.deliveries == 0) return 1'b0;
+    if (t.tgt_stale || t.tgt_stale_maybe) return 1'b1;
+    return !t.answered && now - t.t_deliver_valid >= ns_to_cycles(tgt_timeout_ns);
+  endfunction
+
   function bit [15:0] allowed(hrm_tb_txn t, longint unsigned now);
     bit [15:0] mask;
     if (t.bad) return 16'(1) << hrm_pkg::CPL_BAD_REQ;
@@ -495,8 +548,10 @@ class hrm_tb_model;
       if (t.host_err) mask[hrm_pkg::CPL_HOST_ERR] = 1'b1;
       else if (t.final_rsp == hrm_pkg::TRSP_ACCEPT) mask[hrm_pkg::CPL_OK] = 1'b1;
       else if (t.final_rsp == hrm_pkg::TRSP_CIE) mask[hrm_pkg::CPL_CIE] = 1'b1;
+    end else if (t.pdata_seen) begin
+      return 16'(1) << hrm_pkg::CPL_OK;
     end else begin
-      if (t.tgt_stale || t.tgt_stale_maybe) mask[hrm_pkg::CPL_REMOTE_ERR] = 1'b1;
+      if (tgt_timed_out(t, now)) mask[hrm_pkg::CPL_REMOTE_ERR] = 1'b1;
       if (t.final_rsp == hrm_pkg::TRSP_ACCEPT) begin
         if (t.rsp_host_err) mask[hrm_pkg::CPL_REMOTE_ERR] = 1'b1;
         else mask[hrm_pkg::CPL_OK] = 1'b1;
@@ -507,13 +562,18 @@ class hrm_tb_model;
     return mask;
   endfunction
 
-  function void on_cpl_presented(int unsigned end_id, hrm_pkg::ini_cpl_t cpl);
+  function void on_cpl_presented(int unsigned end_id, hrm_pkg::ini_cpl_t cpl,
+                                longint unsigned now);
     hrm_tb_txn t;
     if (!by_tag[end_id].exists(cpl.tag)) return;
     t = by_tag[end_id][cpl.tag];
     if (t.cpl_presented || t.done) return;
     t.cpl_presented = 1'b1;
-    if (!t.is_pull) mem[end_id].close(t.addr);
+    t.t_cpl_shown   = now;
+    if (ack_cpl_bound > 0 && !t.is_pull && t.t_acked != 0 && now - t.t_acked > ack_cpl_bound) begin
+      hrm_tb_log::error($sformatf("end %0d: %s completed %0d cycles after an ACK acknowledged its PSN, bound %0d",
+                                  end_id, t.name(), now - t.t_acked, ack_cpl_bound));
+    end
   endfunction
 
   function void on_cpl(int unsigned end_id, hrm_pkg::ini_cpl_t cpl, longint unsigned now);
@@ -550,6 +610,9 @@ class hrm_tb_model;
     if (!mask[cpl.status]) begin
       hrm_tb_log::error($sformatf("%s: status %0d, allowed mask %b", where, cpl.status, mask));
     end
+    if (!t.is_pull && cpl.status == hrm_pkg::CPL_OK && t.psn_valid && t.t_acked == 0) begin
+      hrm_tb_log::error($sformatf("%s: CPL_OK before any ACK acknowledged psn %06h", where, t.psn));
+    end
 
     // code
     if (cpl.status == hrm_pkg::CPL_CIE && cpl.code != t.cie_code) begin
@@ -558,7 +621,7 @@ class hrm_tb_model;
     end
     if (cpl.status == hrm_pkg::CPL_REMOTE_ERR) begin
       bit code_ok;
-      code_ok = ((t.tgt_stale || t.tgt_stale_maybe) && cpl.code == 8'h02) ||
+      code_ok = (tgt_timed_out(t, now) && cpl.code == 8'h02) ||
                 (t.rsp_host_err && !t.tgt_stale && cpl.code == 8'h01);
       if (!code_ok) begin
         hrm_tb_log::error($sformatf("%s: remote error code %02h", where, cpl.code));
@@ -601,11 +664,20 @@ class hrm_tb_model;
         end
         p.open_q[end_id].delete(found);
       end
+      if (cpl.status == hrm_pkg::CPL_CLOSED && t.epoch == p.epoch) begin
+        if (p.closed_valid[end_id] && !seq_before(p.last_closed[end_id], t.rsn)) begin
+          hrm_tb_log::error($sformatf("%s: CPL_CLOSED after rsn %06h, not in RSN order", where,
+                                      p.last_closed[end_id]));
+        end
+        p.closed_valid[end_id] = 1'b1;
+        p.last_closed[end_id]  = t.rsn;
+      end
+      if (t.is_pull) held_pull[end_id]--;
     end
 
     t.done   = 1'b1;
     t.status = cpl.status;
-    if (!t.is_pull) mem[end_id].close(t.addr);
+    if (!t.is_pull && t.bad) mem[end_id].close(t.addr);
     outstanding--;
     if (t.is_pull) open_pull[end_id]--;
     else open_push[end_id]--;
@@ -614,6 +686,22 @@ class hrm_tb_model;
   // ===========================================================================
   // Pull payload
   // ===========================================================================
+
+  // The first beat presented fixes CPL_OK, so it must come before the
+  // transaction timer has fired
+  function void on_pdata_presented(int unsigned end_id, hrm_pkg::ini_pdata_meta_t meta,
+                                   longint unsigned now);
+    hrm_tb_txn t;
+    if (!by_tag[end_id].exists(meta.tag)) return;
+    t = by_tag[end_id][meta.tag];
+    if (t.pdata_seen || t.done || !t.is_pull) return;
+    t.pdata_seen    = 1'b1;
+    t.t_pdata_first = now;
+    if (now - t.t_accept > ns_to_cycles(txn_timeout_ns) + timer_slack()) begin
+      hrm_tb_log::error($sformatf("end %0d: payload of %s begun %0d cycles after acceptance, after its transaction timer",
+                                  end_id, t.name(), now - t.t_accept));
+    end
+  endfunction
 
   function void on_pdata(int unsigned end_id, logic [hrm_tb_base_pkg::DATA_W-1:0] data,
                          logic [hrm_tb_base_pkg::BEAT_B-1:0] keep, logic last,
@@ -674,10 +762,16 @@ class hrm_tb_model;
     by_handle.delete(key);
     awaiting_release--;
     t.released = 1'b1;
-    if (!t.relaxed && !t.tgt_stale && !t.rsp_host_err && !t.lost && !t.no_cpl &&
-        t.rsp_len > 0 && !t.pdata_last && !t.done) begin
-      hrm_tb_log::error($sformatf("end %0d: release of %s before its payload reached the initiator",
-                                  tgt_end, t.name()));
+    if (!t.relaxed && !t.tgt_stale && !t.tgt_stale_maybe && !t.lost && !t.no_cpl) begin
+      if (!t.rsp_host_err && t.rsp_len > 0 && !t.pdata_last && !t.done) begin
+        hrm_tb_log::error($sformatf("end %0d: release of %s before its payload reached the initiator",
+                                    tgt_end, t.name()));
+      end
+      if (!t.pd_sent || t.pd_acked_at == 0) begin
+        hrm_tb_log::error($sformatf("end %0d: release of %s before an ACK covered its PULL_DATA%s",
+                                    tgt_end, t.name(),
+                                    t.pd_sent ? $sformatf(" (psn %06h)", t.pd_psn) : " (never sent)"));
+      end
     end
     return t;
   endfunction
@@ -705,16 +799,28 @@ class hrm_tb_model;
         if (t.is_pull) t.extra_ok[hrm_pkg::CPL_TIMEOUT] = 1'b1;
       end
     end
+    // pull responses of the peer may now be abandoned at its retry limit
+    foreach (by_handle[key]) by_handle[key].relaxed = 1'b1;
     foreach (by_handle[key]) if (key >> 62 == end_id) drop.push_back(key);
     foreach (drop[k]) begin
       by_handle.delete(drop[k]);
       awaiting_release--;
     end
     pdata_cur[end_id] = null;
-    foreach (pairs[k]) pairs[k].open[end_id] = 1'b0;
+    held_pull[end_id] = 0;
+    foreach (pairs[k]) begin
+      pairs[k].open[end_id] = 1'b0;
+      close_push_bufs(end_id, pairs[k]);
+    end
+  endfunction
+
+  function void close_push_bufs(int unsigned end_id, hrm_tb_pair p);
+    for (int k = 0; k < p.push_bufs[end_id].size(); k++) mem[end_id].close(p.push_bufs[end_id][k]);
+    p.push_bufs[end_id].delete();
   endfunction
 
   function void on_teardown(int unsigned end_id, hrm_tb_pair p);
+    p.closed_valid[end_id] = 1'b0;
     foreach (all[k]) begin
       hrm_tb_txn t = all[k];
       if (t.done || t.lost || t.bad || t.pair != p) continue;
@@ -744,12 +850,17 @@ class hrm_tb_model;
     return by_tag[end_id].exists(tag) && by_tag[end_id][tag].done;
   endfunction
 
-  function void dump_open(int unsigned limit);
+  function void dump_open(int unsigned limit, hrm_tb_wire_mon mon = null);
     int unsigned shown = 0;
+    bit dumped[int unsigned];
     foreach (all[k]) begin
       hrm_tb_txn t = all[k];
       if (t.done || t.lost || t.no_cpl || shown >= limit) continue;
       shown++;
+      if (mon != null && t.pair != null && !dumped.exists(t.pair.id)) begin
+        dumped[t.pair.id] = 1;
+        mon.dump_pair(t.pair);
+      end
       $display("open: %s accepted %0d, %0d deliveries, %0d RNR, final %0d, answered %0d, payload %0d/%0d%s",
                t.name(), t.t_accept, t.deliveries, t.rnr_count, t.final_rsp, t.answered,
                t.pdata_bytes, t.rsp_len, t.cpl_presented ? ", record waiting" : "");
@@ -774,6 +885,17 @@ class hrm_tb_model;
     if (shown > 5) hrm_tb_log::error($sformatf("%0d transactions never completed", shown));
     if (awaiting_release != 0) begin
       hrm_tb_log::error($sformatf("%0d pull responses never released", awaiting_release));
+    end
+    if (hrm_tb_knob::get("CIE_RECORD", 0)) begin
+      int unsigned short = 0;
+      foreach (all[k]) begin
+        hrm_tb_txn t = all[k];
+        if (t.is_pull || t.final_rsp != hrm_pkg::TRSP_CIE || t.epoch != t.pair.epoch) continue;
+        if (t.cie_nacks < 1 + t.cie_nacks_due && short++ < 3) begin
+          hrm_tb_log::error($sformatf("%s: %0d NACK_CIE sent for its answer and %0d arrivals at its CIE record",
+                                      t.name(), t.cie_nacks, t.cie_nacks_due));
+        end
+      end
     end
   endfunction
 endclass

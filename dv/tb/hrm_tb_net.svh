@@ -12,10 +12,25 @@ class hrm_tb_wire_mon;
   hrm_tb_model     model;
   hrm_tb_cov       cov;
   bit              enabled;
+  bit              ctrl_label;
+  bit              ts_exact;
+  bit              cie_record;
+  bit              probe_only;
+  int              trace_conn;
 
   // per sender end, pair and window
   int unsigned     next_psn[2][int unsigned][2];
   int unsigned     una[2][int unsigned][2];
+  int unsigned     label[2][int unsigned];
+
+  // every transmission of a PSN, and the handle of each PULL_REQ by RSN
+  hrm_tb_pkt       sent[longint unsigned][$];
+  int unsigned     preq_handle[longint unsigned];
+
+  // pushes waiting for the ACK of their PSN, PULL_DATA waiting for theirs,
+  // per end that sent them and pair
+  hrm_tb_txn       push_wait[2][int unsigned][$];
+  hrm_tb_txn       pd_wait[2][int unsigned][$];
 
   // counts per end, for the statistics checks
   longint unsigned tx_pkts[2];
@@ -38,9 +53,14 @@ class hrm_tb_wire_mon;
   longint unsigned ack_rx_last[2][$];
 
   function new(hrm_tb_model model, hrm_tb_cov cov);
-    this.model   = model;
-    this.cov     = cov;
-    this.enabled = 1'b1;
+    this.model      = model;
+    this.cov        = cov;
+    this.enabled    = 1'b1;
+    this.ctrl_label = hrm_tb_knob::get("CTRL_LABEL", 0);
+    this.ts_exact   = hrm_tb_knob::get("TS_EXACT", 0);
+    this.cie_record = hrm_tb_knob::get("CIE_RECORD", 0);
+    this.probe_only = hrm_tb_knob::get("PROBE_ONLY", 0);
+    this.trace_conn = int'(hrm_tb_knob::get("TRACE_CONN", 32'hFFFF_FFFF));
   endfunction
 
   function void start_pair(hrm_tb_pair p);
@@ -49,7 +69,15 @@ class hrm_tb_wire_mon;
       next_psn[e][p.id][1] = p.tx_req_psn[e];
       una[e][p.id][0]      = p.tx_data_psn[e];
       una[e][p.id][1]      = p.tx_req_psn[e];
+      label[e][p.id]       = p.flow_label[e];
+      push_wait[e][p.id].delete();
+      pd_wait[e][p.id].delete();
     end
+  endfunction
+
+  function longint unsigned key(int unsigned s, hrm_tb_pair p, int unsigned w, int unsigned psn);
+    return (longint'(s) << 63) | (longint'(p.epoch & 8'hFF) << 50) | (longint'(p.id) << 26) |
+           (longint'(w) << 25) | psn;
   endfunction
 
   // ===========================================================================
@@ -79,11 +107,13 @@ class hrm_tb_wire_mon;
     if (pk.flags() & 8'h03) hrm_tb_log::error($sformatf("%s: reserved flags set", where));
     case (t)
       8'h01, 8'h02, 8'h03: begin
-        reserved(pk, where, '{8, 12, 30, 31, 48, 49, 50, 51, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61,
-                              62, 63});
-        if (t != 8'h03 && pk.field(24, 4) >> hrm_pkg::DESC_W != 0) begin
-          hrm_tb_log::error($sformatf("%s: handle %h wider than a descriptor", where,
-                                      pk.field(24, 4)));
+        reserved(pk, where, '{8, 12, 30, 31, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61, 62, 63});
+        if (t != 8'h03 && pk.handle() >> hrm_pkg::DESC_W != 0) begin
+          hrm_tb_log::error($sformatf("%s: handle %h wider than a descriptor", where, pk.handle()));
+        end
+        if (pk.src_handle() >> hrm_pkg::DESC_W != 0) begin
+          hrm_tb_log::error($sformatf("%s: src_handle %h wider than a descriptor", where,
+                                      pk.src_handle()));
         end
         if (!(t == 8'h03 && pk.f_error()) && (pk.kind() != 0 || pk.code() != 0)) begin
           hrm_tb_log::error($sformatf("%s: kind or code set outside an error PULL_DATA", where));
@@ -95,10 +125,16 @@ class hrm_tb_wire_mon;
         if (pk.f_window() != (t == 8'h02)) begin
           hrm_tb_log::error($sformatf("%s: window flag %0d", where, pk.f_window()));
         end
+        if (pk.f_retx() && !pk.f_error() && !pk.f_ack_req()) begin
+          hrm_tb_log::error($sformatf("%s: sent again without ack_req", where));
+        end
       end
       8'h04: begin
         reserved(pk, where, '{6, 7, 8, 12, 24, 28, 29, 30, 31});
         if (!pk.f_full()) reserved(pk, where, '{25, 26, 27});
+        if (!pk.f_full() && !pk.f_retx()) begin
+          hrm_tb_log::error($sformatf("%s: filling RESYNC without retx", where));
+        end
       end
       8'h05, 8'h06: begin
         reserved(pk, where, '{6, 7, 8, 12, 24});
@@ -121,14 +157,41 @@ class hrm_tb_wire_mon;
       default: ;
     endcase
 
-    // send time: fixed while the first beat waits, so between first valid and transfer
-    if (t inside {8'h01, 8'h02, 8'h03, 8'h04}) begin
-      longint unsigned t1 = pk.field(16, 8);
-      if (t1 < pk.ts_valid - 4 || t1 > pk.ts_first) begin
-        hrm_tb_log::error($sformatf("%s: send time %0d outside [%0d, %0d]", where, t1,
-                                    pk.ts_valid, pk.ts_first));
+    // send time: ts_i of the cycle before the first beat was first presented,
+    // or within two cycles of it unless the exact check is on
+    if (t inside {8'h01, 8'h02, 8'h03, 8'h04} &&
+        (pk.t1() > pk.ts_valid || pk.t1() + (ts_exact ? 0 : 4) < pk.ts_valid)) begin
+      hrm_tb_log::error($sformatf("%s: send time %0d, the first beat was presented at time %0d",
+                                  where, pk.t1(), pk.ts_valid));
+    end
+
+    // a host-read error zero-fills the payload (every error buffer fails throughout)
+    if (pk.abort && t inside {8'h01, 8'h03} && !pk.zero(64, pk.b.size() > 64 ? pk.b.size() - 64 : 0)) begin
+      hrm_tb_log::error($sformatf("%s: aborted packet carries nonzero payload at byte %0d", where,
+                                  pk.nonzero(64, pk.b.size() - 64)));
+    end
+  endfunction
+
+  // Flow label: the connection's, or a repath step of it
+  function void check_label(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    int unsigned cur = label[s][p.id];
+    if (pk.flow_label == cur) return;
+    for (int unsigned k = 0; k < 8; k++) begin
+      cur = label_step(cur);
+      if (pk.flow_label == cur) begin
+        label[s][p.id] = cur;
+        return;
       end
     end
+    foreach (model.pairs[k]) begin
+      if (model.pairs[k].flow_label[s] == pk.flow_label) begin
+        hrm_tb_log::error($sformatf("%s: flow label %h of conn %0d, the connection's is %h", where,
+                                    pk.flow_label, model.pairs[k].conn[s], label[s][p.id]));
+        return;
+      end
+    end
+    hrm_tb_log::error($sformatf("%s: flow label %h, the connection's is %h", where, pk.flow_label,
+                                label[s][p.id]));
   endfunction
 
   // ===========================================================================
@@ -150,7 +213,8 @@ class hrm_tb_wire_mon;
       ack_tx[s]++;
       ack_tx_first[s].push_back(pk.t_first);
     end
-    if (watch_on[s] && label_change_at[s] == 0 && pk.flow_label != watch_label[s]) begin
+    if (watch_on[s] && label_change_at[s] == 0 && pk.is_data_pkt() &&
+        pk.flow_label != watch_label[s]) begin
       label_change_at[s] = pk.t_first;
       label_new[s]       = pk.flow_label;
     end
@@ -167,6 +231,10 @@ class hrm_tb_wire_mon;
       return;
     end
     p = model.pairs[model.pair_of[d][pk.dst_index()]];
+    if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
+      hrm_tb_log::info($sformatf("trace: end %0d sent %s kind %0d%s", s, pk.describe(), pk.kind(),
+                                 pk.abort ? " aborted" : ""));
+    end
     if (!p.open[s]) begin
       hrm_tb_log::error($sformatf("%s: sent on a connection that is not open", where));
       return;
@@ -175,13 +243,28 @@ class hrm_tb_wire_mon;
       hrm_tb_log::error($sformatf("%s: generation %0d, peer's is %0d", where, pk.dst_gen(),
                                   p.gen[d]));
     end
-
     if (pk.is_data_pkt() && pk.f_ordered() != p.ordered) begin
       hrm_tb_log::error($sformatf("%s: ordered flag %0d", where, pk.f_ordered()));
     end
+    if (pk.ptype() != 8'h04 && (ctrl_label || pk.is_data_pkt())) check_label(s, p, pk, where);
 
     w = pk.win();
-    if (w >= 0) check_window(s, p, pk, w, where);
+    if (w >= 0) begin
+      check_window(s, p, pk, w, where);
+      check_resend(s, p, pk, w, where);
+      sent[key(s, p, w, pk.psn())].push_back(pk);
+    end
+    case (pk.ptype())
+      8'h01: note_push(s, p, pk, where);
+      8'h02: preq_handle[key(s, p, 1, pk.rsn())] = pk.handle();
+      8'h03: note_pull_data(s, p, pk, where);
+      8'h07: check_nack(s, p, pk, where);
+      default: ;
+    endcase
+    if (pk.ptype() == 8'h07 && pk.kind() == 2) begin
+      longint unsigned rk = model.rsn_key(d, p, p.epoch, pk.rsn());
+      if (model.by_rsn.exists(rk)) model.by_rsn[rk].cie_nacks++;
+    end
     if (pk.is_ack()) check_ack(s, p, pk, where);
   endfunction
 
@@ -202,27 +285,133 @@ class hrm_tb_wire_mon;
       if (seq_diff(psn, base) >= size) begin
         hrm_tb_log::error($sformatf("%s: psn %06h beyond window %0d at base %06h", where, psn,
                                     size, base));
+      end else if (seq_diff(psn, base) == size - 1 && !pk.f_ack_req()) begin
+        hrm_tb_log::error($sformatf("%s: takes the last place of window %0d at base %06h without ack_req",
+                                    where, size, base));
       end
       if (psn == 0 || psn < base) cov.sample_event(hrm_tb_cov::EV_PSN_WRAP);
       next_psn[s][p.id][w] = seq_add(psn, 1);
       if (w == 0) new_data[s]++;
     end else if (!seq_before(psn, next)) begin
       hrm_tb_log::error($sformatf("%s: resent psn %06h never sent (next %06h)", where, psn, next));
+    end else if (probe_only && pk.ptype() != 8'h04 && psn != seq_add(next, 24'hFF_FFFF)) begin
+      hrm_tb_log::error($sformatf("%s: probe of psn %06h, the newest packet is %06h", where, psn,
+                                  seq_add(next, 24'hFF_FFFF)));
     end
   endfunction
 
-  // The receiver can report only what was sent to it
+  // A packet sent again keeps its RSN and handle, and the error PULL_DATA
+  // that replaces an aborted one carries retx
+  function void check_resend(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    longint unsigned k = key(s, p, w, pk.psn());
+    hrm_tb_pkt first;
+    if (!sent.exists(k) || sent[k].size() == 0) return;
+    first = sent[k][0];
+    if (pk.ptype() == 8'h03 && pk.f_error() && !pk.f_retx()) begin
+      hrm_tb_log::error($sformatf("%s: error PULL_DATA in place of a sent one without retx", where));
+    end
+    if (pk.ptype() == 8'h04 || first.ptype() == 8'h04) begin
+      if (pk.rsn() != first.rsn()) begin
+        hrm_tb_log::error($sformatf("%s: fill of psn %06h with rsn %06h, the packet had %06h",
+                                    where, pk.psn(), pk.rsn(), first.rsn()));
+      end
+      return;
+    end
+    if (pk.ptype() != first.ptype() || pk.rsn() != first.rsn() || pk.handle() != first.handle()) begin
+      hrm_tb_log::error($sformatf("%s: sent again as type %02h rsn %06h handle %h, first %02h %06h %h",
+                                  where, pk.ptype(), pk.rsn(), pk.handle(), first.ptype(),
+                                  first.rsn(), first.handle()));
+    end
+  endfunction
+
+  function void note_push(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    longint unsigned rk = model.rsn_key(s, p, p.epoch, pk.rsn());
+    hrm_tb_txn t;
+    if (!model.by_rsn.exists(rk)) return;
+    t = model.by_rsn[rk];
+    if (pk.abort && !t.host_err) begin
+      hrm_tb_log::error($sformatf("%s: aborted, but its payload reads without error", where));
+    end
+    if (t.psn_valid) return;
+    t.psn_valid = 1'b1;
+    t.psn       = pk.psn();
+    push_wait[s][p.id].push_back(t);
+  endfunction
+
+  // PULL_DATA: handle of the PULL_REQ it answers, then wait for its ACK
+  function void note_pull_data(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    longint unsigned hk = key(1 - s, p, 1, pk.rsn());
+    longint unsigned rk = model.rsn_key(1 - s, p, p.epoch, pk.rsn());
+    hrm_tb_txn t;
+    if (!preq_handle.exists(hk)) begin
+      hrm_tb_log::error($sformatf("%s: answers rsn %06h, for which no PULL_REQ was sent", where,
+                                  pk.rsn()));
+    end else if (pk.handle() != preq_handle[hk]) begin
+      hrm_tb_log::error($sformatf("%s: handle %h, the PULL_REQ carried %h", where, pk.handle(),
+                                  preq_handle[hk]));
+    end
+    if (!model.by_rsn.exists(rk)) return;
+    t = model.by_rsn[rk];
+    if (pk.abort && !t.rsp_host_err) begin
+      hrm_tb_log::error($sformatf("%s: aborted, but its payload reads without error", where));
+    end
+    if (t.pd_sent) return;
+    t.pd_sent = 1'b1;
+    t.pd_psn  = pk.psn();
+    pd_wait[s][p.id].push_back(t);
+  endfunction
+
+  // A NACK names a packet the peer sent, with its src_handle and RSN
+  function void check_nack(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    longint unsigned k = key(1 - s, p, pk.f_window(), pk.psn());
+    bit found = 1'b0;
+    if (!sent.exists(k)) begin
+      hrm_tb_log::error($sformatf("%s: NACK of a PSN the peer never sent", where));
+      return;
+    end
+    for (int j = 0; j < sent[k].size(); j++) begin
+      hrm_tb_pkt r = sent[k][j];
+      int unsigned want = (r.ptype() == 8'h04) ? 0 : r.src_handle();
+      if (pk.handle() == want && (pk.kind() == 3 || pk.rsn() == r.rsn())) found = 1'b1;
+    end
+    if (!found) begin
+      hrm_tb_log::error($sformatf({"%s: handle %h or rsn %06h echo no transmission of the PSN ",
+                                   "(src_handle %h, rsn %06h)"},
+                                  where, pk.handle(), pk.rsn(), sent[k][$].src_handle(),
+                                  sent[k][$].rsn()));
+    end
+  endfunction
+
+  // The receiver can report only what was sent to it, and echoes a packet it received
   function void check_ack(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
     int unsigned d = 1 - s;
     int unsigned data_cum = int'(pk.field(9, 3));
     int unsigned req_cum  = int'(pk.field(13, 3));
     int unsigned dnext    = next_psn[d][p.id][0];
     int unsigned rnext    = next_psn[d][p.id][1];
+    longint unsigned ek   = key(d, p, pk.f_window(), int'(pk.field(25, 3)));
+    longint unsigned echo_t1 = pk.field(16, 8);
+    longint unsigned hold    = pk.field(28, 4);
     if (seq_before(dnext, data_cum)) begin
       hrm_tb_log::error($sformatf("%s: data_cum %06h beyond next %06h", where, data_cum, dnext));
     end
     if (seq_before(rnext, req_cum)) begin
       hrm_tb_log::error($sformatf("%s: req_cum %06h beyond next %06h", where, req_cum, rnext));
+    end
+    if (sent.exists(ek)) begin
+      hrm_tb_pkt echoed = null;
+      for (int j = 0; j < sent[ek].size(); j++) if (sent[ek][j].t1() == echo_t1) echoed = sent[ek][j];
+      if (echoed == null) begin
+        hrm_tb_log::error($sformatf("%s: echo_t1 %0d matches no transmission of echo_psn", where,
+                                    echo_t1));
+      end else if (!echoed.rx_seen) begin
+        hrm_tb_log::error($sformatf("%s: echoes a packet that has not arrived", where));
+      end else if (hold > pk.ts_valid - echoed.rx_ts_lo) begin
+        hrm_tb_log::error($sformatf("%s: hold %0d ns, more than the %0d ns since the echoed packet arrived",
+                                    where, hold, pk.ts_valid - echoed.rx_ts_lo));
+      end
+    end else if (echo_t1 != 0) begin
+      hrm_tb_log::error($sformatf("%s: echo_psn names no packet of the peer", where));
     end
     if (pk.ptype() != 8'h06) return;
     if (data_cum + 128 > 24'hFF_FFFF) cov.sample_event(hrm_tb_cov::EV_EACK_WRAP);
@@ -269,13 +458,78 @@ class hrm_tb_wire_mon;
     last_activity = now;
     if (pk.is_ack()) ack_rx_last[d].push_back(now);
     if (pk.sec_err) sec_drop[d]++;
-    if (pk.ptype() == 8'h07) nack_rx[d]++;
-    if (!enabled || pk.sec_err || !pk.is_ack()) return;
+    if (pk.ptype() == 8'h07 && !pk.sec_err && pk.b.size() == 32 &&
+        pk.dst_index() < hrm_tb_base_pkg::NUM_CONN) begin
+      nack_rx[d]++;
+    end
+    if (!enabled || pk.sec_err) return;
     if (!model.pair_of[d].exists(pk.dst_index())) return;
     p = model.pairs[model.pair_of[d][pk.dst_index()]];
+    if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
+      hrm_tb_log::info($sformatf("trace: end %0d received %s", d, pk.describe()));
+    end
     if (pk.dst_gen() != p.gen[d]) return;
+    if (pk.ptype() inside {8'h01, 8'h04} && !pk.f_full()) cie_arrival(pk, p, d, now);
+    if (!pk.is_ack()) return;
     advance(d, p, 0, int'(pk.field(9, 3)));
     advance(d, p, 1, int'(pk.field(13, 3)));
+    mark_acked(pk, p, d, now, 1'b1);
+    mark_acked(pk, p, d, now, 1'b0);
+  endfunction
+
+  // A push that arrives for a PSN holding a CIE record draws NACK_CIE from
+  // the record, until the fill of the PSN arrives
+  function void cie_arrival(hrm_tb_pkt pk, hrm_tb_pair p, int unsigned r, longint unsigned now);
+    longint unsigned rk = model.rsn_key(1 - r, p, p.epoch, pk.rsn());
+    hrm_tb_txn t;
+    if (!cie_record || !model.by_rsn.exists(rk)) return;
+    t = model.by_rsn[rk];
+    if (t.is_pull || t.final_rsp != hrm_pkg::TRSP_CIE) return;
+    if (pk.ptype() == 8'h04) begin
+      t.fill_seen = 1'b1;
+    end else if (!t.fill_seen && now > t.t_final + 64) begin
+      t.cie_nacks_due++;
+      cov.sample_event(hrm_tb_cov::EV_CIE_AGAIN);
+    end
+  endfunction
+
+  // Data PSNs the ACK acknowledges: below data_cum, or data_ack bits
+  function bit data_acked(hrm_tb_pkt pk, int unsigned psn);
+    int unsigned data_cum = int'(pk.field(9, 3));
+    int unsigned i;
+    if (seq_before(psn, data_cum)) return 1'b1;
+    if (pk.ptype() != 8'h06 || psn == data_cum) return 1'b0;
+    i = seq_diff(psn, data_cum) - 1;
+    if (i >= hrm_pkg::EACK_DATA_BM) return 1'b0;
+    return pk.b[47 - i / 8] >> (i % 8) & 1;
+  endfunction
+
+  // Pushes or PULL_DATA sent by end e on the pair that the ACK covers
+  function void mark_acked(hrm_tb_pkt pk, hrm_tb_pair p, int unsigned e, longint unsigned now,
+                           bit is_push);
+    hrm_tb_txn q[$] = is_push ? push_wait[e][p.id] : pd_wait[e][p.id];
+    hrm_tb_txn keep[$];
+    foreach (q[k]) begin
+      hrm_tb_txn t = q[k];
+      if (t.epoch != p.epoch) continue;
+      if (data_acked(pk, is_push ? t.psn : t.pd_psn)) begin
+        if (is_push) t.t_acked = now;
+        else t.pd_acked_at = now;
+      end else begin
+        keep.push_back(t);
+      end
+    end
+    if (is_push) push_wait[e][p.id] = keep;
+    else pd_wait[e][p.id] = keep;
+  endfunction
+
+  // Window state of a pair at both senders, for a hang report
+  function void dump_pair(hrm_tb_pair p);
+    for (int unsigned e = 0; e < 2; e++) begin
+      $display("wire: end %0d conn %0d sends data %06h..%06h req %06h..%06h (base..next)", e,
+               p.conn[e], una[e][p.id][0], next_psn[e][p.id][0], una[e][p.id][1],
+               next_psn[e][p.id][1]);
+    end
   endfunction
 
   // A base moves only forward and never past what was sent
@@ -305,6 +559,10 @@ class hrm_tb_net;
   int unsigned      out_beat;
   longint           credit;
   longint unsigned  last_due;
+
+  // ts_i of the previous cycle at each end, the time the block registers
+  longint unsigned  src_ts_prev;
+  longint unsigned  dst_ts_prev;
 
   // knobs
   int unsigned      delay;
@@ -358,7 +616,7 @@ class hrm_tb_net;
     if (cap == null && src.tx_tvalid) begin
       cap = new();
       cap.src      = s;
-      cap.ts_valid = src.ts;
+      cap.ts_valid = src_ts_prev;
     end
     if (!(src.tx_tvalid && src.tx_tready)) begin
       if (src.tx_tvalid) cov.sample_bp(hrm_tb_cov::BP_TX);
@@ -438,13 +696,17 @@ class hrm_tb_net;
     dst.rx_tdata          <= data;
     dst.rx_tkeep          <= keep;
     dst.rx_tlast          <= last;
-    dst.rx_tuser.sec_err  <= last && out.sec_err;
+    dst.rx_tuser.sec_err  <= out.sec_err;
   endfunction
 
   function void deliver();
     bit gap;
     if (dst.rx_tvalid && dst.rx_tready) begin
-      if (out_beat == 0) rx_first_beats.push_back(dst.cycle);
+      if (out_beat == 0) begin
+        rx_first_beats.push_back(dst.cycle);
+        out.rx_ts_lo = dst_ts_prev;
+        out.rx_seen  = 1'b1;
+      end
       out_beat++;
       if (dst.rx_tlast) begin
         mon.on_rx(out, d, dst.cycle);
@@ -500,6 +762,8 @@ class hrm_tb_net;
       end else begin
         deliver();
       end
+      src_ts_prev = src.ts;
+      dst_ts_prev = dst.ts;
     end
   endtask
 endclass

@@ -9,6 +9,7 @@ package hrm_tb_pkg;
   typedef class hrm_tb_pair;
   typedef class hrm_tb_model;
   typedef class hrm_tb_cov;
+  typedef class hrm_tb_wire_mon;
 
   `include "hrm_tb_util.svh"
   `include "hrm_tb_cov.svh"

@@ -127,17 +127,26 @@ class hrm_tb_regs;
   // Connection commands
   // ===========================================================================
 
-  // Returns REG_CMD_STATUS once busy has cleared
-  task command(bit [1:0] cmd, output bit [31:0] status);
+  // REG_CMD_STATUS fields
+  localparam int unsigned CS_BUSY  = 0;
+  localparam int unsigned CS_DONE  = 1;
+  localparam int unsigned CS_ERROR = 2;
+
+  // Returns REG_CMD_STATUS once busy has cleared. A command that is not
+  // refused at its write must end with done set and its opcode in op.
+  task command(bit [1:0] cmd, output bit [31:0] status, input int unsigned max_polls = 4000);
     int unsigned n;
     write(hrm_pkg::REG_CMD, {30'b0, cmd});
     n = 0;
     do begin
       read(hrm_pkg::REG_CMD_STATUS, status);
       n++;
-    end while (status[0] && n < 2000);
-    if (status[0]) begin
+    end while (status[CS_BUSY] && n < max_polls);
+    if (status[CS_BUSY]) begin
       hrm_tb_log::error($sformatf("end %0d: command %0d still busy", end_id, cmd));
+    end else if (!status[CS_ERROR] && (!status[CS_DONE] || status[9:8] != cmd)) begin
+      hrm_tb_log::error($sformatf("end %0d: command %0d ended with status %h", end_id, cmd,
+                                  status));
     end
   endtask
 
@@ -151,11 +160,11 @@ class hrm_tb_regs;
     write(hrm_pkg::REG_CMD_ARG4, {8'b0, 24'(p.tx_rsn[e])});
     write(hrm_pkg::REG_CMD_ARG5, {8'b0, 24'(p.tx_req_psn[e])});
     write(hrm_pkg::REG_CMD_ARG6, {8'b0, 24'(p.tx_data_psn[e])});
-    write(hrm_pkg::REG_CMD_ARG7, {8'b0, 24'(p.tx_rsn[peer])});
-    write(hrm_pkg::REG_CMD_ARG8, {8'b0, 24'(p.tx_req_psn[peer])});
-    write(hrm_pkg::REG_CMD_ARG9, {8'b0, 24'(p.tx_data_psn[peer])});
+    write(hrm_pkg::REG_CMD_ARG7, {8'b0, 24'(p.tx_rsn[peer] ^ (unsync ? $urandom : 0))});
+    write(hrm_pkg::REG_CMD_ARG8, {8'b0, 24'(p.tx_req_psn[peer] ^ (unsync ? $urandom : 0))});
+    write(hrm_pkg::REG_CMD_ARG9, {8'b0, 24'(p.tx_data_psn[peer] ^ (unsync ? $urandom : 0))});
     command(hrm_pkg::CMD_SETUP, status);
-    if (status[1] != expect_reject) begin
+    if (status[CS_ERROR] != expect_reject) begin
       hrm_tb_log::error($sformatf("end %0d: SETUP of conn %0d %s (status %h)", end_id, p.conn[e],
                                   status[1] ? "rejected" : "accepted", status));
     end
@@ -165,7 +174,7 @@ class hrm_tb_regs;
     bit [31:0] status;
     write(hrm_pkg::REG_CMD_ARG0, {18'b0, 14'(conn)});
     command(hrm_pkg::CMD_TEARDOWN, status);
-    if (status[1]) begin
+    if (status[CS_ERROR]) begin
       hrm_tb_log::error($sformatf("end %0d: TEARDOWN of conn %0d rejected (status %h)", end_id,
                                   conn, status));
     end
@@ -175,7 +184,7 @@ class hrm_tb_regs;
     bit [31:0] status;
     write(hrm_pkg::REG_CMD_ARG0, {18'b0, 14'(conn)});
     command(hrm_pkg::CMD_QUERY, status);
-    if (status[1]) begin
+    if (status[CS_ERROR]) begin
       hrm_tb_log::error($sformatf("end %0d: QUERY of conn %0d rejected", end_id, conn));
     end
     read(hrm_pkg::REG_QUERY0, q[0]);

@@ -36,6 +36,8 @@ class hrm_tb_ini_ulp;
   int unsigned      len_fixed;
   int unsigned      len_max;
   int unsigned      addr_mode;
+  int unsigned      max_open_push;
+  bit               cpl_hold;
 
   hrm_tb_ready_gen  cpl_gen;
   hrm_tb_ready_gen  pdata_gen;
@@ -59,6 +61,7 @@ class hrm_tb_ini_ulp;
     addr_mode   = hrm_tb_knob::get("ADDR_MODE", 0);
     issue_gap   = hrm_tb_knob::get("ISSUE_GAP", 4);
     gap_min     = hrm_tb_knob::get("ISSUE_GAP_MIN", 0);
+    max_open_push = hrm_tb_knob::get("MAX_OPEN_PUSH", 0);
     cpl_gen     = new(hrm_tb_knob::get("CPL_READY_PCT", 100), hrm_tb_knob::get("CPL_READY_BURST", 8));
     pdata_gen   = new(hrm_tb_knob::get("PDATA_READY_PCT", 100),
                       hrm_tb_knob::get("PDATA_READY_BURST", 8));
@@ -203,16 +206,17 @@ class hrm_tb_ini_ulp;
 
       // completions and pull payload
       if (vif.ini_cpl_valid) begin
-        model.on_cpl_presented(end_id, vif.ini_cpl);
+        model.on_cpl_presented(end_id, vif.ini_cpl, vif.cycle);
         if (!vif.ini_cpl_ready) cov.sample_bp(hrm_tb_cov::BP_CPL);
       end
       if (vif.ini_cpl_valid && vif.ini_cpl_ready) model.on_cpl(end_id, vif.ini_cpl, vif.cycle);
+      if (vif.ini_pdata_valid) model.on_pdata_presented(end_id, vif.ini_pdata_meta, vif.cycle);
       if (vif.ini_pdata_valid && vif.ini_pdata_ready) begin
         model.on_pdata(end_id, vif.ini_pdata_data, vif.ini_pdata_keep, vif.ini_pdata_last,
                        vif.ini_pdata_meta, vif.cycle);
       end
       if (vif.ini_pdata_valid && !vif.ini_pdata_ready) cov.sample_bp(hrm_tb_cov::BP_PDATA);
-      vif.ini_cpl_ready   <= cpl_gen.next();
+      vif.ini_cpl_ready   <= cpl_gen.next() && !cpl_hold;
       vif.ini_pdata_ready <= pdata_gen.next();
 
       // push stream
@@ -225,7 +229,8 @@ class hrm_tb_ini_ulp;
         cov.sample_bp(hrm_tb_cov::BP_PUSH);
       end
       if (!push_on && push_wait > 0) push_wait--;
-      if (!push_on && push_wait == 0 && push_plan.size() > 0) begin
+      if (!push_on && push_wait == 0 && push_plan.size() > 0 &&
+          (max_open_push == 0 || model.open_push[end_id] < max_open_push)) begin
         plan_t pl = push_plan.pop_front();
         vif.ini_push <= pl.req;
         push_on = 1'b1;
@@ -293,6 +298,8 @@ class hrm_tb_tgt_ulp;
   int unsigned       cie_pct;
   int unsigned       late_pct;
   int unsigned       late_cycles;
+  int unsigned       slow_pct;
+  int unsigned       slow_cycles;
   int unsigned       pull_extra;
   int unsigned       rnr_us;
   int unsigned       rnr_max;
@@ -320,6 +327,8 @@ class hrm_tb_tgt_ulp;
     cie_pct       = hrm_tb_knob::get("TGT_CIE_PCT", 0);
     late_pct      = hrm_tb_knob::get("TGT_LATE_PCT", 0);
     late_cycles   = hrm_tb_knob::get("TGT_LATE_CYCLES", 0);
+    slow_pct      = hrm_tb_knob::get("TGT_SLOW_PCT", 0);
+    slow_cycles   = hrm_tb_knob::get("TGT_SLOW_CYCLES", 0);
     pull_extra    = hrm_tb_knob::get("TGT_PULL_EXTRA", 0);
     rnr_us        = hrm_tb_knob::get("TGT_RNR_US", 1);
     rnr_max       = hrm_tb_knob::get("TGT_RNR_MAX", 3);
@@ -379,6 +388,7 @@ class hrm_tb_tgt_ulp;
     it.due  = vif.cycle + rnd(lat_min, lat_max);
     if (hold_after > 0 && model.delivered[end_id] > hold_after) it.due += hold_cycles;
     if (t.is_pull) it.due += pull_extra;
+    if (!t.is_pull && chance(slow_pct)) it.due += slow_cycles;
     if (t.is_pull && chance(late_pct)) begin
       it.due = vif.cycle + (late_cycles > 0 ? late_cycles : 2 * ns_to_cycles(model.tgt_timeout_ns));
       cov.sample_event(hrm_tb_cov::EV_STALE_RSP);

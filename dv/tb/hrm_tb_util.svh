@@ -94,6 +94,15 @@ function automatic bit seq_before(int unsigned a, int unsigned b);
 endfunction
 
 // =============================================================================
+// Flow label step: shift left, bit 0 from bits 19 and 16, never zero
+// =============================================================================
+
+function automatic int unsigned label_step(int unsigned label);
+  int unsigned next = ((label << 1) | (((label >> 19) ^ (label >> 16)) & 1)) & 20'hF_FFFF;
+  return (next == 0) ? 1 : next;
+endfunction
+
+// =============================================================================
 // Cycles and nanoseconds
 // =============================================================================
 
@@ -114,6 +123,8 @@ class hrm_tb_pkt;
   longint unsigned t_last;
   longint unsigned ts_first;
   longint unsigned ts_valid;
+  longint unsigned rx_ts_lo;
+  bit              rx_seen;
   longint unsigned due;
   int unsigned     flow_label;
 
@@ -144,6 +155,9 @@ class hrm_tb_pkt;
   function int unsigned psn();       return int'(field(9, 3));                      endfunction
   function int unsigned rsn();       return int'(field(13, 3));                     endfunction
   function int unsigned plen();      return int'(field(28, 2));                     endfunction
+  function int unsigned handle();    return int'(field(24, 4));                     endfunction
+  function int unsigned src_handle(); return int'(field(48, 4));                    endfunction
+  function longint unsigned t1();    return field(16, 8);                           endfunction
   function int unsigned kind();      return int'(field(6, 1));                      endfunction
   function int unsigned code();      return int'(field(7, 1));                      endfunction
   function bit f_ordered();          return flags() >> 7 & 1;                       endfunction

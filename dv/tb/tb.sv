@@ -124,6 +124,13 @@ module tb;
       .s_axil_rresp_o    (ends[e].s_axil_rresp),
       .irq_o             (ends[e].irq)
     );
+
+    // Parameter-RAM writes of the scheduler, which perf_rue times
+    always @(posedge clk) begin
+      if (ends[e].rst_n && u_dut.u_tx_sched.u_prm.we_i) begin
+        hrm_tb_probe::prm_write(e, cycle, int'(u_dut.u_tx_sched.u_prm.waddr_i));
+      end
+    end
   end
 
   // ===========================================================================
@@ -158,7 +165,7 @@ module tb;
 
   initial begin
     wait (cycle >= max_cycles && max_cycles != 0);
-    env.model.dump_open(6);
+    env.model.dump_open(6, env.mon);
     close_test($sformatf({"watchdog at cycle %0d: %0d transactions open, %0d releases awaited, ",
                           "%0d/%0d completions, %0d/%0d deliveries"}, cycle,
                          env.model.outstanding, env.model.awaiting_release,
