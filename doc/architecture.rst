@@ -168,9 +168,18 @@ acknowledgment processor about six cycles after its last beat.
 A pick locks the connection in ``tx_ctx``, reads its scheduler parameters,
 checks the windows, cwnd and the pacing time, assigns PSNs for up to its weight
 in packets, pops the pending queue, appends to the outstanding list, takes the
-send reference and issues one ``tx_cmd_t`` per packet. The formatter reads the
-static descriptor fields, issues AXI4 bursts against its credit, realigns the
-read data from its host offset to byte 64 of the packet, and merges the header.
+send reference and issues one ``tx_cmd_t`` per packet. A pick starts only with
+a slot of the scheduler's command queue reserved for its next packet, so it
+never holds its lock while the formatter is busy. After four packets, or when no
+slot is free, it writes the context back and locks the connection again with
+what is left of its weight, so that the acknowledgment processor never waits
+for a whole weight. Every command takes its connection's current flow label as
+it leaves the scheduler, from a copy of the label field of the parameter RAM,
+so retransmissions follow a repath and labels never step back on the wire.
+
+The formatter reads the static descriptor fields, issues AXI4 bursts against
+its credit, realigns the read data from its host offset to byte 64 of the
+packet, and merges the header.
 The send time is written into the header and the time RAM as the first beat
 leaves. Control packets take the port at packet boundaries ahead of data, but a
 waiting data packet is passed over by at most four control packets in a row. A
@@ -279,6 +288,8 @@ out at reduced sizes.
 | Scheduler parameters  | 16,384 x about    | 1,703,936       | 1,024 x about 104 | 106,496        |
 |                       | 104               |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
+| Scheduler flow labels | 16,384 x 20       | 327,680         | 1,024 x 20        | 20,480         |
++-----------------------+-------------------+-----------------+-------------------+----------------+
 | Scheduler ring and    | 16,384 x 14       | 229,376         | 1,024 x 10        | 10,240         |
 | pacer links           |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -289,7 +300,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 35.6 Mbit |                   | about 2.8 Mbit |
+| Total                 |                   | about 35.9 Mbit |                   | about 2.8 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots

@@ -213,7 +213,8 @@ A payload of n bytes occupies ceil(n / (DATA_W/8)) beats. All beats but the last
 have all keep bits set, and the last has keep bits 0 to k-1 set for the k bytes
 it holds. A pull request and a push of length 0 are one beat with keep all zero
 and last set. The pull payload stream carries nothing for a pull of length 0 or
-a pull that completes in error.
+a pull that completes in error. The beats of one pull's payload are presented
+contiguously, first to last, and never interleave with those of another pull.
 
 4.4 Host-memory read port
 -------------------------
@@ -243,8 +244,9 @@ m_axi_rlast_i    in   1       Last beat of a burst.
 A read of n bytes at address a covers the beats from a aligned down to DATA_W/8
 bytes up to the beat that holds byte a + n - 1. It is split into bursts that
 never cross a 4 KB boundary. At most 64 bursts and at most READ_CREDIT_B bytes
-of burst data (128 KB large, 32 KB small) are outstanding. Data returns in order
-because all bursts have ID 0. A packet of length 0 reads nothing.
+of burst data (128 KB large, 32 KB small) are outstanding, and the byte credit
+of a beat returns when that R beat is received. Data returns in order because
+all bursts have ID 0. A packet of length 0 reads nothing.
 
 4.5 Network ports
 -----------------
@@ -617,18 +619,17 @@ clamp(W)   W limited to [REG_RUE_CWND_MIN, REG_RUE_CWND_MAX].
 The engine takes the events listed below, one at a time per connection. In the
 table, d is a window's delay and T its target (the fabric delay against
 REG_RUE_FABRIC for the fabric window, the end-host delay against REG_RUE_HOST
-for the end-host window). A decrease is allowed when the connection has had no
-decrease since SETUP, or when at least one round-trip estimate has passed since
-the last one.
+for the end-host window). A decrease is allowed when at least one round-trip
+estimate has passed since the time of the last decrease.
 
 =======================  ===========================================================================
 Event                    Effect
 =======================  ===========================================================================
 SETUP                    Both windows are set to data_win packets, the round-trip estimate to
-                         REG_RUE_FABRIC + REG_RUE_HOST and the count to 0, with no decrease and no
-                         round yet. The flow label is taken from the command. SETUP produces no
-                         result, and the scheduler starts with cwnd equal to data_win and no pacing
-                         gap.
+                         REG_RUE_FABRIC + REG_RUE_HOST, the count and the time of the last decrease
+                         to 0, with no round yet. The flow label is taken from the command. SETUP
+                         produces no result, and the scheduler starts with cwnd equal to data_win
+                         and no pacing gap.
 ACK with a delay sample  For each window, if d < T the window is increased. Otherwise, if a decrease
                          is allowed, it is decreased with factor f = min(floor(REG_RUE_BETA x ratio
                          / 2^16), REG_RUE_MD_MAX). The round-trip estimate becomes the sum of the
@@ -648,8 +649,8 @@ The steps are computed as follows.
 Step        Result
 ==========  ========================================================================================
 Increase    W' = clamp(W + floor(REG_RUE_AI x acked x r(c) / 2^(4 + p))), where c = max(W, 1,024),
-            p = lead(c) and acked is the number of data PSNs the ACK moved below the base, at most
-            4,095. The increment saturates at 2^22 - 1.
+            p = lead(c) and acked is the number of data packets the ACK newly acknowledges, at
+            most 4,095. The increment saturates at 2^22 - 1.
 Ratio       ratio = min(floor(floor((d - T) / 2^s) x r(d) / 2^(lead(d) - s)), 65,535), where s =
             max(lead(d) - 15, 0). It is about 2^16 x (d - T) / d.
 Decrease    W' = clamp(W - floor(W x f / 2^16)). Any decrease records the event time as the time of
@@ -664,7 +665,8 @@ opens a round, and the first event at least one round-trip estimate after the
 start of a round closes it and opens the next. A round is congested when an
 event in it is an ACK with a fabric delay at or above REG_RUE_FABRIC, a
 retransmission or an RTO. When a round closes, the congested-round count is
-incremented if the round was congested and cleared otherwise. When the count
+incremented if the round was congested and cleared otherwise, so an event that
+decreases both windows counts once. When the count
 reaches REG_RUE_REPATH (0 disables repathing), the flow label of the connection
 steps once and the count is cleared. A step shifts the label left by one and
 fills bit 0 with bit 19 XOR bit 16 (an LFSR with taps 20 and 17), and a result
@@ -672,13 +674,14 @@ of 0 is replaced by 1. The packets of the connection carry the new flow label in
 TUSER from then on.
 
 Each event other than SETUP gives a result, the cwnd and the pacing gap, which
-reaches the scheduler within 100 cycles of the last beat of the triggering ACK
-on RX. The scheduler sends a new data-window packet only while the data packets
-outstanding (sent and not yet below the base) are fewer than both data_win and
-the integer part of cwnd (at least 1). A connection with a pacing gap sends one
-packet per visit, and its new data-window packets are spaced by at least the
-gap. Pull requests are neither limited by cwnd nor paced. A paced connection
-waits in a wheel of 128 slots of 64 ns, and a gap longer than the wheel laps it.
+is written into the scheduler's parameter RAM within 100 cycles of the last beat
+of the triggering ACK on RX. The scheduler sends a new data-window packet only
+while the data packets outstanding (sent and not yet below the base) are fewer
+than both data_win and the integer part of cwnd (at least 1). A connection with
+a pacing gap sends one packet per visit, and its new data-window packets are
+spaced by at least the gap. Pull requests are neither limited by cwnd nor paced.
+A paced connection waits in a wheel of 128 slots of 64 ns, and a gap longer than
+the wheel laps it.
 
 Connections are served in rounds. In each round every connection on the ring is
 visited once and sends up to its weight (REG_CMD_ARG2, 0 counts as 1) in
@@ -737,7 +740,8 @@ Bytes  Field          Bits  Description
 9-11   psn            24    PSN in the packet's window.
 12     rsvd1          8     Reserved.
 13-15  rsn            24    RSN of the request. PULL_DATA: RSN of the pull it answers.
-16-23  timestamp      64    Send time t1, the time at which the first beat leaves (section 3).
+16-23  timestamp      64    Send time t1, the time of the cycle in which the first beat is first
+                            presented (section 3). It stays stable while tx_tready_i is low.
 24-27  handle         32    PUSH_DATA, PULL_REQ: sender's descriptor index (low 12 bits, rest zero).
                             PULL_DATA: the handle of the PULL_REQ it answers.
 28-29  length         16    PUSH_DATA, PULL_DATA: payload bytes. PULL_REQ: requested bytes.
@@ -761,7 +765,8 @@ Bit  Field        Set when
 6    ack_req      The receiver is to acknowledge at once. Set on a first transmission that takes
                   the last place the window (and for data, cwnd) allows, on a probe and on every
                   packet sent again.
-5    retx         The packet is sent again.
+5    retx         The packet is sent again. Also set on a filling RESYNC and on the error PULL_DATA
+                  that replaces an aborted PULL_DATA.
 4    full_resync  RESYNC: a full resynchronization.
 3    window       ``win_e`` of the packet: WIN_DATA (0) or WIN_REQ (1). BACK, EACK: window of the
                   echoed PSN. NACK: window of the refused packet.
@@ -864,8 +869,8 @@ Bytes  Field     Bits  Description
 16-23  echo_t1   64    Send time t1 of the echoed packet.
 24     rsvd3     8     Reserved.
 25-27  echo_psn  24    PSN of the echoed packet.
-28-31  hold_ns   32    ACK send time minus the echoed packet's arrival, in ns, taken as the ACK's
-                       first beat leaves.
+28-31  hold_ns   32    ACK send time minus the echoed packet's arrival, in ns, with the send time
+                       taken as for t1 (section 7.3).
 =====  ========  ====  =============================================================================
 
 7.8 EACK and bitmap encoding
@@ -1071,7 +1076,7 @@ Each accepted request yields one completion record. The statuses
 | CPL_CIE        | 0x1   | NACK_CIE received. Code from the    | Error PULL_DATA of kind 0x02.     |
 |                |       | target ULP.                         | Code from the target ULP.         |
 +----------------+-------+-------------------------------------+-----------------------------------+
-| CPL_TIMEOUT    | 0x2   | Not used.                           | No PULL_DATA within               |
+| CPL_TIMEOUT    | 0x2   | Not used.                           | No payload begun within           |
 |                |       |                                     | REG_TXN_TIMEOUT of acceptance.    |
 +----------------+-------+-------------------------------------+-----------------------------------+
 | CPL_CLOSED     | 0x3   | Connection torn down first.         | Connection torn down first.       |
@@ -1089,10 +1094,11 @@ Each accepted request yields one completion record. The statuses
 +----------------+-------+-------------------------------------+-----------------------------------+
 
 The first event that fixes the status of a transaction wins, and later events
-for it report nothing. The status of a pull is fixed when its last payload beat
-is taken or its error PULL_DATA arrives, and its completion record follows the
-last beat of its payload. A transaction holds its descriptor until its
-completion record has been taken. A
+for it report nothing. The status of a pull is fixed when the first beat of its
+payload is presented on ``ini_pdata_*``, when its PULL_DATA arrives with no
+payload or in error, or when its transaction timer fires, whichever comes
+first. Its completion record follows the last beat of its payload. A
+transaction holds its descriptor until its completion record has been taken. A
 CPL_BAD_REQ record consumes no RSN and no descriptor, and its order relative to
 other records of the connection is free. All other records of an ordered
 connection follow RSN order.
@@ -1284,14 +1290,19 @@ push may or may not have been delivered.
 9.10 Timeouts
 -------------
 
-A pull that has not completed within REG_TXN_TIMEOUT of its acceptance completes
-with CPL_TIMEOUT. If its PULL_REQ is not yet acknowledged, the PSN is filled
-with a RESYNC. A PULL_DATA that arrives later is stale, and it is acknowledged
-and discarded.
+The transaction timer of a pull expires REG_TXN_TIMEOUT after its acceptance.
+If it fires before the first beat of the payload is presented and before a
+PULL_DATA with no payload or in error arrives, the pull completes with
+CPL_TIMEOUT. A pull whose first beat has been presented completes with CPL_OK
+after its last beat. If the PULL_REQ of a timed-out pull is not yet
+acknowledged, the PSN is filled with a RESYNC. A PULL_DATA that arrives later
+is stale, and it is acknowledged and discarded.
 
-A target pull that its ULP has not answered within REG_TGT_TIMEOUT of its
-delivery is answered with an error PULL_DATA of kind 0x00 and code 0x02. The
-ULP's later answer is stale. A push has no transaction timer at either end.
+A target pull that its ULP has not answered within REG_TGT_TIMEOUT is answered
+with an error PULL_DATA of kind 0x00 and code 0x02. The target timer runs from
+the first cycle in which the request is presented on ``tgt_req_*`` (valid high),
+at each delivery. The ULP's later answer is stale. A push has no transaction
+timer at either end.
 
 A per-connection timer entry of an old generation is dropped. A descriptor timer
 entry of an old generation that expires releases its descriptor silently, with
@@ -1422,10 +1433,10 @@ Push acceptance and a duplicate of that push              Duplicate first: dropp
                                                           immediate ACK.
 Filling RESYNC and a pending ULP answer for its PSN       The fill is a duplicate. The answer
                                                           decides the PSN (section 9.7).
-PULL_DATA and the pull's transaction timeout              Order free. Data first: CPL_OK and the
-                                                          timer is cancelled. Timeout first:
-                                                          CPL_TIMEOUT, and the data is acknowledged
-                                                          and discarded.
+PULL_DATA and the pull's transaction timeout              Order free. Data first (its first beat
+                                                          presented): CPL_OK and the timer is
+                                                          cancelled. Timeout first: CPL_TIMEOUT, and
+                                                          the data is acknowledged and discarded.
 Target ULP answer and the target timer                    Answer first: normal. Timer first: error
                                                           PULL_DATA, and the answer is stale (a
                                                           release follows for an ACCEPT).
@@ -1623,7 +1634,9 @@ REG_CTRL.enable at 0 holds both initiator request streams' ready low and stops
 first transmissions of new requests. Acknowledgments, retransmissions, pull
 responses and target traffic continue. The reset value of REG_MTU_TIME is
 ceil(MTU x 8,000 / (DATA_W x 533)) ns, the time one MTU takes on the datapath at
-533 MHz (136 ns large, 541 ns small).
+533 MHz (136 ns large, 541 ns small). REG_RESERVE, REG_PULL_CAP and
+REG_MTU_TIME read back the value in effect, so a 0 written to REG_RESERVE or
+REG_PULL_CAP reads as POOL/8 or POOL/2.
 
 12.4 Rate-update registers
 --------------------------
@@ -1695,8 +1708,9 @@ connection finishes with done, error and reason 3. Each refusal queues an
 EVT_CMD_ERR event.
 
 REG_QUERY0 has the fields below. REG_QUERY1 to REG_QUERY3 hold the receive
-side's expected RSN, request base and data base. The request window of the
-send side is not reported.
+side's expected RSN, request base and data base. The expected RSN is kept on
+ordered connections only, so REG_QUERY1 is unspecified on an unordered one. The
+request window of the send side is not reported.
 
 =====  =========  ==================================================================================
 Bits   Field      Description
@@ -1737,17 +1751,20 @@ oldest event and removes it, and returns 0 when the queue is empty. An event
 | EVT_STALE_GEN   | 0x4   | A packet for an open connection   | Bits 7:0 the packet's generation.  |
 |                 |       | carries another generation.       |                                    |
 +-----------------+-------+-----------------------------------+------------------------------------+
-| EVT_CMD_ERR     | 0x5   | A command is refused.             | Bits 1:0 command, bits 5:2 reason. |
+| EVT_CMD_ERR     | 0x5   | A command is refused. conn is the | Bits 1:0 command, bits 5:2 reason. |
+|                 |       | connection index in REG_CMD_ARG0  |                                    |
+|                 |       | at the write of REG_CMD.          |                                    |
 +-----------------+-------+-----------------------------------+------------------------------------+
 
-REG_IRQ_STATUS has the bits below. Each bit is set by its cause and cleared when
-software writes 1 to it (with byte strobe 0). ``irq_o`` is high while any bit is
-set together with its bit in REG_IRQ_ENABLE.
+REG_IRQ_STATUS has the bits below. Bit 0 is a level, and a write has no effect
+on it. Bits 1 and 2 are set by their cause and cleared when software writes 1
+to them (with byte strobe 0). ``irq_o`` is high while any bit is set together
+with its bit in REG_IRQ_ENABLE, and follows its cause within 2 cycles.
 
 ===  =========  ========================================================================
 Bit  Field      Set when
 ===  =========  ========================================================================
-0    event      An event enters the queue.
+0    event      The event queue is not empty.
 1    overflow   An event is dropped because the queue is full.
 2    command    A command finishes or is refused.
 ===  =========  ========================================================================
@@ -1769,7 +1786,7 @@ n   Offset  Counter          Counts
 3   0x418   ST_RTO           RTO expiries.
 4   0x420   ST_TLP           Probes.
 5   0x428   ST_NACK_TX       NACKs sent.
-6   0x430   ST_NACK_RX       NACKs received.
+6   0x430   ST_NACK_RX       NACKs received that passed the receive checks (section 7.10).
 7   0x438   ST_DUP_DROP      Duplicates dropped.
 8   0x440   ST_WIN_DROP      Packets beyond the window or ahead of the expected RSN.
 9   0x448   ST_STALE_DROP    Malformed packets, and packets for a closed or error-state connection
@@ -1797,22 +1814,23 @@ reset.
 ---------------
 
 After the internal reset ends, the block writes the closed state into every
-connection entry. REG_STATUS.init_busy stays 1 and all ULP and network ports
-hold ready low until the sweep ends, at most NUM_CONN + 64 cycles after the
-internal reset ends (16,448 cycles large, 1,088 cycles small). Descriptors are
-handed out from a counter before any freed one is reused, so the free list needs
-no sweep.
+connection entry, and the timer manager clears the entry of every timer object.
+REG_STATUS.init_busy stays 1 and all ULP and network ports hold ready low until
+the sweep ends, at most 3 x NUM_CONN + POOL + 64 cycles after ``rst_ni`` rises
+(53,312 cycles large, 4,160 cycles small). Descriptors are handed out from a
+counter before any freed one is reused, so the free list needs no sweep.
 
 13.3 First access after reset
 -----------------------------
 
-The AXI4-Lite port accepts transfers from the first cycle after the internal
-reset ends. Registers read their reset values, writes take effect, and a
-connection command during init is refused with reason 1. The ULP and network
-ports accept their first transfer in the first cycle with ready high, and it is
-handled like any later one. A request presented then completes with CPL_BAD_REQ,
-since all connections are closed. Each received packet is dropped as closed
-until software sets its connection up.
+A transfer may be presented on any port from the first cycle after ``rst_ni``
+rises and held until it is taken. The AXI4-Lite readies rise within 4 cycles of
+``rst_ni`` rising, and the ULP and network readies when the init sweep ends.
+The transfer is then handled like any later one. Registers read their reset
+values, writes take effect, and a connection command during init is refused
+with reason 1. A request completes with CPL_BAD_REQ, since all connections are
+closed, and each received packet is dropped as closed until software sets its
+connection up.
 
 13.4 Reset of the block alone
 -----------------------------
