@@ -20,7 +20,7 @@ FOUR_STATE_CASES := $(shell sed -e 's/\#.*//' dv/tests/four_state.txt 2>/dev/nul
 
 VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint test elab model unit top clean tools-check
+.PHONY: all lint test elab model unit top perf clean tools-check
 
 all: lint test elab
 
@@ -45,6 +45,11 @@ test: unit top
 unit: $(addprefix $(BUILD)/test/unit_,$(addsuffix .log,$(UNIT_TESTS)))
 
 top: $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(TOP_CASES)))
+
+# Measurement cases alone, each printing its figure against its target
+perf: $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(filter perf_%,$(TOP_CASES))))
+	@grep -h MEASURED $^ || true
+	@dv/summarize.sh $(BUILD)/test $(KNOWN_FAIL)
 
 $(BUILD)/test/unit_%.log: FORCE
 	@mkdir -p $(BUILD)/test
