@@ -140,8 +140,19 @@ in-flight write queue in one stage, reads the RAM in the next two, and returns
 the newest value (forwarded from a write in flight if one matches). The client
 writes back exactly two cycles after the response, or takes a lock and writes
 back later. Another client's request for a connection with an update in flight
-is held in the bank until the write, so updates to one connection never overlap.
-Each bank sustains one update per cycle, so a store sustains two.
+is held in the bank and granted no earlier than the cycle after the write, so
+updates to one connection never overlap. Each bank sustains one update per
+cycle, so a store sustains two.
+
+The store gives its clients the guarantees below.
+
+* Each client has a two-entry request queue, and its ready is registered.
+* A response comes 3 cycles after the grant.
+* A response holds every write made before its cycle. It lacks only the
+  client's own write-backs due in the response cycle and the next, and the
+  client forwards those itself.
+* Requests of different clients for one connection take effect in the order
+  of their grants.
 
 3.3 Receive path
 ----------------
@@ -331,7 +342,10 @@ answered. The send count falls when the formatter reports the packet done. The
 timer manager serializes all reference messages and frees a descriptor, exactly
 once, when both references are dropped and the send count is zero. A free of a
 descriptor that carried a pull response produces the release on the target
-release stream.
+release stream. Reference drops reach the timer manager through a bounded
+queue. A producer stalls while it is full, and the release walk holds its
+current descriptor until the drop is taken. A descriptor freed in one cycle can
+be allocated from the next, and its link is set to null at allocation.
 
 The free list hands out never-used indices from a counter before recycled ones,
 so it needs no sweep after reset. Initiator allocations stop when the free count
@@ -561,12 +575,11 @@ entry. CTX_RMW returns it and the client writes back exactly two cycles after
 the response, or skips the write in that cycle. CTX_LOCK returns it and holds
 the connection until the client's write, in any later cycle. CTX_WRITE writes
 without a response. Responses come back in request order per client with no
-backpressure. A client that issues back-to-back RMWs on one connection may get a
-response that lacks its own write still in flight, so it forwards its own newer
-value. Clients of ``tx_ctx`` are, in priority order, the acknowledgment
-processor, the scheduler, the target layer, the initiator layer and the register
-block. Clients of ``rx_ctx`` are the parser, the target layer, the
-acknowledgment generator and the register block.
+backpressure, and the client forwards its own writes as in section 3.2. Clients
+of ``tx_ctx`` are, in priority order, the acknowledgment processor, the
+scheduler, the target layer, the initiator layer and the register block. Clients
+of ``rx_ctx`` are the parser, the target layer, the acknowledgment generator and
+the register block.
 
 11.3 Descriptor store
 ---------------------

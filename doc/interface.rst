@@ -73,7 +73,8 @@ received            A data or request packet that passed the receive checks and 
 data-acknowledged   A received data-window packet that is finished at the receiver: a push accepted
                     by the target ULP, pull data handed to the initiator ULP or discarded as stale,
                     or a filled PSN. It is marked in the ack bitmap.
-acknowledged        For a request-window packet, received. For a data-window packet,
+acknowledged        For a request-window packet, received, and on an ordered connection also
+                    every earlier request acknowledged (section 6.3). For a data-window packet,
                     data-acknowledged.
 descriptor          One of POOL entries that holds a packet from allocation until all references to
                     it have ended.
@@ -83,6 +84,8 @@ full RESYNC         A RESYNC that gives an unsynchronized receiver the sender's 
                     RSN.
 ordered connection  A connection whose target delivers requests in RSN order and whose initiator
                     completes them in RSN order.
+packet lifetime     The longest time a packet can stay in the network. The network and software
+                    bound it, and the block relies on the bound (sections 6.2, 9.8).
 ==================  ================================================================================
 
 2 Parameters and builds
@@ -518,20 +521,28 @@ The window sizes set at SETUP (``data_win`` from 1 to DATA_WIN, ``req_win`` from
 is less than the oldest unacknowledged PSN of that window plus the window size.
 Data-window packets are also bounded by the congestion window (section 6.5). The
 receiver keeps a base for each window: the lowest data PSN not yet
-data-acknowledged, and the lowest request PSN not yet received. It accepts a PSN
+data-acknowledged, and the lowest request PSN not yet acknowledged. It accepts a PSN
 p when 0 <= (p - base) mod 2^24 < window, treats a PSN below the base as a
 duplicate, and drops a PSN beyond the window. Retransmissions and filling
 RESYNCs reuse PSNs already inside the window.
 
+No RSN or PSN is used twice within the packet lifetime, so a serial comparison
+never meets values more than half the space apart. The windows ensure this
+within one use of a connection. Across a teardown or a reset, software must
+choose the sequence numbers given at SETUP to keep it.
+
 6.3 Acknowledgment
 ------------------
 
-A request-window packet is acknowledged when it is received. A data-window
-packet is acknowledged when it is data-acknowledged: a push when its target ULP
-accepts it, pull data when it is handed to the initiator ULP (its last beat
-taken) or discarded as stale, and a filling RESYNC when it is applied. Each such
-event is an ack event. The receiver sends one ACK for several ack events, at the
-first of the following:
+A data-window packet is acknowledged when it is data-acknowledged: a push when
+its target ULP accepts it, pull data when it is handed to the initiator ULP (its
+last beat taken) or discarded as stale, and a filling RESYNC when it is applied.
+A request-window packet is acknowledged when it is received. On an ordered
+connection a PULL_REQ is acknowledged only once every request with an earlier
+RSN is acknowledged, so it waits for each earlier push to be accepted or filled.
+Until then it is received but not acknowledged, and a copy that arrives again is
+a duplicate. Each acknowledgment is an ack event. The receiver sends one ACK for
+several ack events, at the first of the following:
 
 * The count of ack events since the last ACK reaches REG_ACK_THR. A value of 0
   or 1 acknowledges every event.
@@ -551,13 +562,14 @@ packet already started, control packets queued before it and a data packet that
 goes first under the rule of section 4.5.
 
 The sender processes an ACK as follows. PSNs below the reported bases are
-acknowledged. Bitmap bits mark further PSNs as data-acknowledged (``data_ack``),
-received (``data_rx``) or received requests (``req_rx``). A reported base that
-precedes the sender's own base or passes its next PSN is ignored, and marks are
-only ever added, so an ACK overtaken by a newer one changes nothing. Whether the
-PSN at data_cum itself has been received is not reported. A push completes when
-its PSN is data-acknowledged. The descriptor of a packet stays on its window
-until the cumulative base passes it.
+acknowledged. Bitmap bits mark further outstanding PSNs as data-acknowledged
+(``data_ack``), received (``data_rx``) or received requests (``req_rx``). A
+reported base that precedes the sender's own base or passes its next PSN is
+ignored, and marks are only ever added, so an ACK overtaken by a newer one
+changes nothing. Whether the PSN at data_cum itself has been received is not
+reported. A push completes when its PSN is data-acknowledged, by a bitmap bit as
+well as by the base. The descriptor of a packet stays on its window until the
+cumulative base passes it.
 
 The sender takes a delay sample from the ACK unless the echoed PSN is at or
 below the highest PSN of its window ever retransmitted on the connection (the
@@ -950,8 +962,11 @@ The NACK kinds (``nack_kind_e``) are listed below.
 +---------------+-------+-------------------------------------+------------------------------------+
 
 A NACK is accepted by the sender only when it matches an outstanding packet of
-the connection in generation, window, PSN and RSN. Any other NACK (OOS and
-UNSYNC excepted) is stale and dropped. Because the NACK echoes the refused
+the connection that is not yet acknowledged, in generation, window, PSN, RSN and
+handle. Any other NACK (OOS and UNSYNC excepted) is stale and dropped. NACK_RNR
+and NACK_RESOURCE delay a packet that has already become a filling RESYNC like
+any other. NACK_CIE completes a push only while the push has not yet become a
+fill. Because the NACK echoes the refused
 packet's src_handle, a NACK of a PULL_DATA names the target's own descriptor,
 and a refused PULL_DATA is sent again after retry_ns like a push.
 
@@ -1035,7 +1050,8 @@ A pull runs as follows on a loss-free network.
 #. The scheduler assigns the next request PSN when the request window allows,
    and the block sends PULL_REQ.
 #. The target admits the packet, which needs a free descriptor, marks it
-   received and acknowledges it. It delivers the pull on ``tgt_req_*`` with a
+   received and acknowledges it (on an ordered connection once every earlier
+   request is acknowledged, section 6.3). It delivers the pull on ``tgt_req_*`` with a
    pull handle and starts the target timer (REG_TGT_TIMEOUT).
 #. The target ULP answers TRSP_ACCEPT with the address and length of the data.
    The block queues the response, assigns a PSN of its own data window, reads
@@ -1236,9 +1252,13 @@ queue. The receiver handles it as follows.
 * A PSN that is not received is marked received and data-acknowledged (data
   window) or received (request window), with no delivery. On an ordered
   connection an ordered fill is admitted only at the expected RSN, which it then
-  advances like a request.
+  advances like a request, and only while no earlier request of the connection
+  is with the target ULP awaiting its answer. Otherwise it is dropped
+  unreceived without a NACK and arrives again with the sender's retransmission.
+  This keeps a TRSP_RNR for the earlier request from returning the expected RSN
+  below a fill that was already applied and is never sent again.
 * A PSN that holds a CIE record is marked data-acknowledged, and the record is
-  freed.
+  freed. The expected RSN is left as it is.
 * A PSN that is received and awaits its target ULP answer is left as it is and
   is acknowledged when the ULP answers. The fill counts as a duplicate.
 * A PSN below the base, or already acknowledged, draws an immediate ACK.
@@ -1250,12 +1270,19 @@ fill again.
 --------------------------------------
 
 A connection set up with ``unsync`` has its receive side in CONN_UNSYNC. It
-admits nothing and answers each data and request packet with NACK_UNSYNC. The
-sender answers each NACK_UNSYNC as follows.
+admits nothing and answers each data and request packet with NACK_UNSYNC.
+Software may set a receive side up with ``unsync`` only after a quiet time of
+at least the packet lifetime in which the connection has sent nothing, so that
+no ACK or NACK of its earlier state and no full RESYNC of an earlier
+resynchronization can still be in flight.
+
+The sender answers every NACK_UNSYNC as follows, using its state at the moment
+it processes the NACK.
 
 #. It sends a full RESYNC with its oldest unacknowledged data PSN, request PSN
    and the RSN of its oldest request packet not yet acknowledged (or its next
-   values where nothing is outstanding).
+   values where nothing is outstanding). A filling RESYNC, including one made
+   in step 2, counts as a request packet for this choice.
 #. It turns each outstanding packet that is already acknowledged, with a PSN
    above those values, into a filling RESYNC for the same PSN and RSN.
 #. It clears the received marks of the remaining outstanding packets, so that
@@ -1268,8 +1295,9 @@ base, the request base and the expected RSN, with empty bitmaps and no RNR
 block. Its receive side becomes CONN_OPEN. A full RESYNC that arrives at a
 synchronized receiver is dropped.
 
-Transactions of the sender that were acknowledged keep their completions. Pushes
-that were received and not accepted are delivered again. A pull whose PULL_REQ
+Transactions of the sender that were acknowledged keep their completions.
+Requests that the lost state had received but not yet acknowledged are delivered
+to the target ULP again. A pull whose PULL_REQ
 had been acknowledged is lost with the receiver's state and completes with
 CPL_TIMEOUT.
 
@@ -1433,6 +1461,10 @@ Push acceptance and a duplicate of that push              Duplicate first: dropp
                                                           immediate ACK.
 Filling RESYNC and a pending ULP answer for its PSN       The fill is a duplicate. The answer
                                                           decides the PSN (section 9.7).
+PULL_DATA before the ACK of its PULL_REQ                  The pull completes from the data. The
+                                                          PULL_REQ stays on the request window
+                                                          until acknowledged and may be sent again,
+                                                          and the target drops it as a duplicate.
 PULL_DATA and the pull's transaction timeout              Order free. Data first (its first beat
                                                           presented): CPL_OK and the timer is
                                                           cancelled. Timeout first: CPL_TIMEOUT, and

@@ -514,7 +514,76 @@ SR-6   cie, cie_record                             Concurrent CIE records, no CI
                                                    its record.
 =====  ==========================================  ================================================
 
-8 Functional coverage
+8 Protocol-model counterexamples
+================================
+
+Each counterexample that the protocol model found while it was built is to
+become a directed top-level case under the name below, once the loss recovery
+and resynchronization features are built. The fixing rule is given by its
+section of the interface specification, or of the Hermanus-RDMA architecture
+where marked. The model runs (``make model``) check every rule with the model's
+switches at their defaults. The counterexamples are listed below.
+
+=====================================  ==============================  ========================  ==============
+Test                                   Counterexample                  Fixed by                  State
+=====================================  ==============================  ========================  ==============
+msg_stale_ack_after_full_resync        An ACK sent before the target   Quiet time of at least    Not yet a test
+                                       lost its state arrives after    the packet lifetime
+                                       the full RESYNC and moves the   before an unsynchronized
+                                       sender's window past the base   SETUP (section 9.8).
+                                       the target adopted.
+msg_stale_full_resync_second_loss      A full RESYNC of the first      The same quiet time       Not yet a test
+                                       resynchronization arrives       (section 9.8).
+                                       after a second state loss and
+                                       synchronizes the target with
+                                       old values, so a selectively
+                                       acknowledged PSN is never
+                                       filled.
+msg_fill_lost_by_rnr_rollback          On an ordered connection a      An ordered fill is        Not yet a test
+                                       fill steps the expected RSN     admitted only while no
+                                       past a host-read error, then a  earlier request is with
+                                       TRSP_RNR for an earlier push    the target ULP (section
+                                       returns it below the fill,      9.7).
+                                       which is never sent again.
+msg_resync_rsn_hole_after_lost_cie     A pull acknowledged on arrival  An ordered PULL_REQ is    Not yet a test
+                                       behind a push whose NACK_CIE    acknowledged only after
+                                       was lost completes, and after   every earlier request
+                                       a state loss the target waits   (section 6.3).
+                                       for the pull's RSN, which is
+                                       never sent again.
+msg_pull_data_ack_outlives_two_losses  An ACK of pull data outlives    No protocol change. The   Not yet a test
+                                       two state losses and reads as   packet lifetime forbids
+                                       beyond the next PSN.            it (section 6.2), and
+                                                                       the model does not
+                                                                       enforce that bound for
+                                                                       every packet.
+pipe_grant_in_other_write_cycle        A pick granted in the cycle in  A held request is         Not yet a test
+                                       which an append writes reads    granted no earlier than
+                                       the old tail, empties the       the cycle after the
+                                       queue and loses the appended    other client's write
+                                       descriptor.                     (architecture 3.2).
+pipe_forward_own_write_in_grant_cycle  A second append granted in the  A client forwards its     Not yet a test
+                                       cycle in which the first        own write-backs due in
+                                       writes does not forward it,     the response cycle and
+                                       overwrites the queue head and   the next (architecture
+                                       puts the connection on the      3.2).
+                                       ring twice.
+pipe_two_retransmissions_send_flag     Two go-back walks queue two     The send reference is a   Not yet a test
+                                       resends of one descriptor, and  count per descriptor
+                                       a send flag lets it be freed    (architecture 5).
+                                       while the formatter still
+                                       holds a command for it.
+pipe_pick_formatter_full               Go-back walks fill the          A pick starts only with   Not yet a test
+                                       formatter queue, and a pick     a command-queue slot
+                                       then queues a first send into   reserved (architecture
+                                       it.                             3.4).
+=====================================  ==============================  ========================  ==============
+
+The ctx_store unit test checks the store rules behind the two pipeline
+counterexamples of section 3.2 of the architecture: the grant order of
+different clients and the forwarding of a client's own write-backs.
+
+9 Functional coverage
 =====================
 
 The covergroups are in ``hrm_tb_cov`` and are sampled by the models. Coverage
@@ -546,8 +615,8 @@ NACK_OOS is reached only with packet loss, which no case runs yet. NACK_UNSYNC
 and full RESYNC need unsync_resync, probes need tlp_probe, and the EACK bins
 need the held answers of eack_complete and cie_record.
 
-9 Status
-========
+10 Status
+=========
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``.
