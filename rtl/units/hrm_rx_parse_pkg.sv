@@ -45,7 +45,7 @@ package hrm_rx_parse_pkg;
     rx_dest_e     dest;
     logic         hold;
     len_t         beats;
-    logic [7:0]   nbytes;  // bytes in the last beat
+    logic [7:0]   nbytes;   // bytes in the last beat
     logic         ack_req;  // acknowledge at once when accepted
     rx_pkt_meta_t meta;
   } rx_disp_t;

@@ -459,10 +459,10 @@ module hrm_tgt_tl
   end
 
   always_comb begin
-    ops[2]      = '0;
-    ops[2].op   = TOP_ACC;
-    ops[2].conn = acc_i.conn;
-    ops[2].psn  = acc_i.psn;
+    ops[2]         = '0;
+    ops[2].op      = TOP_ACC;
+    ops[2].conn    = acc_i.conn;
+    ops[2].psn     = acc_i.psn;
     ops[2].ack_req = acc_ack_req_i;
   end
 

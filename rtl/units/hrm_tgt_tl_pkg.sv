@@ -27,7 +27,7 @@ package hrm_tgt_tl_pkg;
     time_t       arrival;
     logic [7:0]  code;
     logic [31:0] retry_ns;
-    logic        ack_req;  // acknowledge at once
+    logic        ack_req;   // acknowledge at once
   } tctx_op_t;
 
   // A push delivered to the ULP and not yet answered

@@ -144,6 +144,7 @@ module tb;
       .alloc_valid_i  (alloc_valid),
       .alloc_ready_o  (alloc_ready),
       .alloc_desc_i   (alloc_desc),
+      .alloc_spare_o  (),
       .freed_valid_i  (freed_valid),
       .freed_desc_i   (freed_desc),
       .st_wr_valid_o  (ds_st_wr_valid[0]),

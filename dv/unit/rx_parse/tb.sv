@@ -131,6 +131,7 @@ module tb;
       .tgt_alloc_valid_i(tgt_alloc_valid),
       .tgt_alloc_ready_o(tgt_alloc_ready),
       .tgt_alloc_desc_i (tgt_alloc_desc),
+      .tgt_alloc_spare_o(),
       .push_slot_ret_i  (push_slot_ret),
       .tgt_admits_o     (tgt_admits),
       .tgt_valid_o      (tgt_valid),
