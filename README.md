@@ -115,8 +115,9 @@ CI reports them without failing.
 
 | Item | Reason |
 |------|--------|
-| `nvme_target` fails | Pushes that the target refuses while its ULP waits for its own pull fill the data window and the congestion window ahead of the PULL_DATA, which then cannot leave (DR-01 pattern with small windows). |
-| `admit_refuse` fails | A pull can be accepted with REG_PULL_CAP pulls already open. |
+| `nvme_target` fails | The receive side of DR-01 works: pull data is admitted and delivered while the target request stream is held. The sender side deadlocks: pushes refused with RNR stay outstanding, pin the data-window base and shrink the congestion window, so the PULL_DATA behind them cannot leave, and the pinned base keeps target descriptors from being freed. Closing it needs an architecture decision (PULL_DATA outside the congestion window with its own window, or RNR'd pushes that stop pinning the base). |
+| Delay sample from request-only ACKs | An ACK that acknowledges only PULL_REQs echoes the setup values of the data window, which gives one delay sample of about 1.7 s; the receive context has no echo-window field yet. |
+| `admit_refuse` fails | A pull can be accepted with REG_PULL_CAP pulls already open, because the initiator layer drops a transaction reference when a completion record enters its output queue rather than when the ULP takes it. |
 | `perf_rue` fails | The first ACK beat leaves 18 cycles after its trigger against the specification's limit of 16. The rate-update figure itself is met. |
 | `reg_rules` fails | With a full event queue the next event is kept and the overflow flag is never set. |
 | `send_time_exact` fails | The send time t1 is taken one cycle before the first beat is presented. |
