@@ -85,9 +85,12 @@ Each figure below was printed by the named case of `make perf` (also part of
 | Receive header rate, random connections, small | `perf_hdr_small`  | 0.5 packet/cycle  | 0.500           |
 | Rate-update result after the triggering ACK    | `perf_rue`        | within 100 cycles | 68 cycles worst |
 
-The loss-recovery target (1% random drop on 64 connections) is not measured
-yet; see the known issues. Synthesis results per unit and for both builds are
-in `syn/README.rst` (`make synth`).
+Synthesis of the whole design at the slow ASAP7 corner against 533 MHz
+(`make synth-small-top`, `make synth-large-top`) gives a worst slack of +6 ps
+(484,184 cells, small build) and +5 ps (763,333 cells with 6,227 macro tiles,
+large build), by the synthesis tool's estimate of the layout; see
+`syn/README.rst`. No layout has been run. The loss-recovery target (1% random
+drop on 64 connections) is not measured yet; see the known issues.
 
 ## Documents
 
@@ -127,4 +130,4 @@ CI reports them without failing.
 | Serial engines | The acknowledgment processor handles one connection at a time, and the target layer's pull events and the initiator's pull-data path handle one request at a time. |
 | Security flag timing | Admission happens at the header, so TUSER.sec_err must be set by the last header beat of a failed packet. |
 | Formal proofs, coverage, mutants, layout | Not run yet: no SymbiYosys proofs, no coverage closure, no mutant table, no `make pnr`. |
-| Timing | Per-unit and whole-design slack is listed in `syn/README.rst`; any negative figure there is a miss against 533 MHz. |
+| Timing margin | The synthesis estimate meets 533 MHz by only 5 to 6 ps, and no layout (`make pnr`) or hold check at the fast corner has been run. |
