@@ -5,29 +5,36 @@
 `include "hrm_assert.svh"
 
 module hrm_ram_1p #(
-  parameter int unsigned DEPTH   = 64,
-  parameter int unsigned WIDTH   = 32,
-  parameter int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic              en_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  output logic [WIDTH-1:0]  rdata_o
+    input  logic              en_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
   // Read data one cycle after a read; a write returns nothing
+  // Arrays over 4,096 bits become macro tiles only where synthesis defines
+  // HRM_RAM_MACROS; everywhere else the register model stands in
 `ifdef HRM_RAM_MACROS
-  // ===========================================================================
-  // Single-port macros of the PDK, for synthesis and layout
-  // ===========================================================================
-
   localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
+  if (USE_MACROS) begin : g_macro
+`ifdef HRM_RAM_MACROS
+    // ===========================================================================
+    // Single-port macros of the PDK, for synthesis and layout
+    // ===========================================================================
+
     localparam int unsigned TILE_DEPTH = (DEPTH >= 2048) ? 2048 :
                                          ((DEPTH > 128) ? 256 : ((DEPTH > 64) ? 128 : 64));
     localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 2048) ? 39 :
@@ -133,6 +140,7 @@ module hrm_ram_1p #(
     end
 
     assign rdata_o = row_rdata[rrow_q][WIDTH-1:0];
+`endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
@@ -149,22 +157,6 @@ module hrm_ram_1p #(
 
     assign rdata_o = rdata_q;
   end
-`else
-  logic [WIDTH-1:0] mem_q [DEPTH];
-  logic [WIDTH-1:0] rdata_q;
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_q <= mem_q[addr_i];
-      end
-    end
-  end
-
-  assign rdata_o = rdata_q;
-`endif
 
   `HRM_ASSERT(a_addr_range, en_i |-> (32'(addr_i) < DEPTH), clk_i, rst_ni)
 

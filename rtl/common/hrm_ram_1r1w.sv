@@ -5,32 +5,39 @@
 `include "hrm_assert.svh"
 
 module hrm_ram_1r1w #(
-  parameter int unsigned DEPTH   = 64,
-  parameter int unsigned WIDTH   = 32,
-  parameter int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic              re_i,
-  input  logic [ADDR_W-1:0] raddr_i,
-  output logic [WIDTH-1:0]  rdata_o,
+    input  logic              re_i,
+    input  logic [ADDR_W-1:0] raddr_i,
+    output logic [ WIDTH-1:0] rdata_o,
 
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] waddr_i,
-  input  logic [WIDTH-1:0]  wdata_i
+    input logic              we_i,
+    input logic [ADDR_W-1:0] waddr_i,
+    input logic [ WIDTH-1:0] wdata_i
 );
 
   // Read data one cycle after re_i. A read and a write of one address in
   // the same cycle return the old data, as the register-file macros do.
+  // Arrays over 4,096 bits become macro tiles only where synthesis defines
+  // HRM_RAM_MACROS; everywhere else the register model stands in
 `ifdef HRM_RAM_MACROS
-  // ===========================================================================
-  // Register-file macros of the PDK, for synthesis and layout
-  // ===========================================================================
-
   localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACROS = 1'b0;
+`endif
 
-  if (DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_macro
+  if (USE_MACROS) begin : g_macro
+`ifdef HRM_RAM_MACROS
+    // ===========================================================================
+    // Register-file macros of the PDK, for synthesis and layout
+    // ===========================================================================
+
     localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : ((DEPTH <= 64) ? 64 : 128);
     localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
@@ -122,6 +129,7 @@ module hrm_ram_1r1w #(
     end
 
     assign rdata_o = row_rdata[rrow_q][WIDTH-1:0];
+`endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
@@ -137,21 +145,6 @@ module hrm_ram_1r1w #(
 
     assign rdata_o = rdata_q;
   end
-`else
-  logic [WIDTH-1:0] mem_q [DEPTH];
-  logic [WIDTH-1:0] rdata_q;
-
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
-    end
-  end
-
-  assign rdata_o = rdata_q;
-`endif
 
   `HRM_ASSERT(a_raddr_range, re_i |-> (32'(raddr_i) < DEPTH), clk_i, rst_ni)
   `HRM_ASSERT(a_waddr_range, we_i |-> (32'(waddr_i) < DEPTH), clk_i, rst_ni)
