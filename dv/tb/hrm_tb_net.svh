@@ -104,7 +104,7 @@ class hrm_tb_wire_mon;
       hrm_tb_log::error($sformatf("%s: %0d bytes, type and length give %0d", where, pk.b.size(),
                                   pk.expected_size()));
     end
-    if (pk.flags() & 8'h03) hrm_tb_log::error($sformatf("%s: reserved flags set", where));
+    if (pk.flags() & 8'h01) hrm_tb_log::error($sformatf("%s: reserved flags set", where));
     case (t)
       8'h01, 8'h02, 8'h03: begin
         reserved(pk, where, '{8, 12, 30, 31, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61, 62, 63});
@@ -141,11 +141,11 @@ class hrm_tb_wire_mon;
         if (t == 8'h06 && !pk.zero(72, 24)) begin
           hrm_tb_log::error($sformatf("%s: reserved byte %0d not zero", where, pk.nonzero(72, 24)));
         end
-        if (pk.flags() & 8'hF7) hrm_tb_log::error($sformatf("%s: ACK flags other than window", where));
+        if (pk.flags() & 8'hF3) hrm_tb_log::error($sformatf("%s: ACK flags other than window", where));
       end
       8'h07: begin
         reserved(pk, where, '{8, 12, 20, 21, 22, 23, 28, 29, 30, 31});
-        if (pk.flags() & 8'hF7) hrm_tb_log::error($sformatf("%s: NACK flags other than window", where));
+        if (pk.flags() & 8'hF3) hrm_tb_log::error($sformatf("%s: NACK flags other than window", where));
         if (!(pk.kind() inside {[1 : 5]})) begin
           hrm_tb_log::error($sformatf("%s: NACK kind %0d", where, pk.kind()));
         end

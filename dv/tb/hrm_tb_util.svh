@@ -164,8 +164,8 @@ class hrm_tb_pkt;
   function bit f_ack_req();          return flags() >> 6 & 1;                       endfunction
   function bit f_retx();             return flags() >> 5 & 1;                       endfunction
   function bit f_full();             return flags() >> 4 & 1;                       endfunction
-  function bit f_window();           return flags() >> 3 & 1;                       endfunction
-  function bit f_error();            return flags() >> 2 & 1;                       endfunction
+  function bit [1:0] f_window();     return flags() >> 2 & 3;                       endfunction
+  function bit f_error();            return flags() >> 1 & 1;                       endfunction
 
   function bit is_data_pkt();
     return ptype() inside {8'h01, 8'h02, 8'h03};

@@ -93,11 +93,14 @@ package hrm_pkg;
   localparam logic [7:0] PD_CODE_HOST_RD = 8'h01;
   localparam logic [7:0] PD_CODE_TGT_TMO = 8'h02;
 
-  // Window a packet belongs to
-  typedef enum logic [0:0] {
-    WIN_DATA = 1'b0,
-    WIN_REQ  = 1'b1
+  // Window a packet belongs to. WIN_DATA is the push-data window.
+  typedef enum logic [1:0] {
+    WIN_DATA  = 2'd0,
+    WIN_REQ   = 2'd1,
+    WIN_PDATA = 2'd2
   } win_e;
+
+  localparam int unsigned NUM_WIN = 3;
 
   typedef struct packed {
     gen_t        gen;
@@ -112,7 +115,7 @@ package hrm_pkg;
     logic full_resync;
     win_e window;
     logic error;
-    logic [1:0] rsvd;
+    logic rsvd;
   } pkt_flags_t;
 
   // Bytes 0..31 of every packet
@@ -141,14 +144,13 @@ package hrm_pkg;
     logic [95:0]          rsvd;        // 52..63
   } hdr_data_t;
 
-  // BACK: cumulative acknowledgment of both windows
+  // BACK: cumulative acknowledgment of the three windows
   typedef struct packed {
     wire_cid_t   dst_cid;     // 0..3
     pkt_type_e   pkt_type;    // 4
     pkt_flags_t  flags;       // 5
-    logic [15:0] rsvd0;       // 6..7
-    logic [7:0]  rsvd1;       // 8
-    seq_t        data_cum;    // 9..11, next data PSN not accepted
+    seq_t        pdata_cum;   // 6..8, next pull-data PSN not received
+    seq_t        data_cum;    // 9..11, next push-data PSN not accepted
     logic [7:0]  rsvd2;       // 12
     seq_t        req_cum;     // 13..15, next request PSN not received
     logic [63:0] echo_t1;     // 16..23
@@ -163,7 +165,8 @@ package hrm_pkg;
     logic [EACK_DATA_BM-1:0] data_ack;  // 32..47
     logic [EACK_DATA_BM-1:0] data_rx;   // 48..63
     logic [EACK_REQ_BM-1:0]  req_rx;    // 64..71
-    logic [191:0]            rsvd;      // 72..95
+    logic [EACK_DATA_BM-1:0] pdata_ack; // 72..87
+    logic [63:0]             rsvd;      // 88..95
   } hdr_eack_t;
 
   // NACK: echoes the refused packet's PSN, RSN and handle
@@ -188,9 +191,8 @@ package hrm_pkg;
     wire_cid_t   dst_cid;     // 0..3
     pkt_type_e   pkt_type;    // 4
     pkt_flags_t  flags;       // 5, full_resync and window
-    logic [15:0] rsvd0;       // 6..7
-    logic [7:0]  rsvd1;       // 8
-    seq_t        psn;         // 9..11, filled PSN or data base
+    seq_t        pdata_psn;   // 6..8, pull-data base of a full RESYNC
+    seq_t        psn;         // 9..11, filled PSN or push-data base
     logic [7:0]  rsvd2;       // 12
     seq_t        rsn;         // 13..15, replaced RSN or oldest RSN
     logic [63:0] timestamp;   // 16..23
@@ -327,6 +329,20 @@ package hrm_pkg;
     desc_t tail;
   } list_t;
 
+  // Sender state of one window, indexed by win_e in tx_ctx_t
+  typedef struct packed {
+    seq_t         next;          // next PSN to assign
+    seq_t         una;           // oldest PSN not acknowledged
+    list_t        out;           // outstanding packets in PSN order
+    logic         retx_valid;
+    seq_t         retx_hi;       // Karn mark: no sample at or below
+    logic         rack_valid;
+    time_t        rack_sent;     // send time of newest packet reported received
+    logic         refused;       // a kept packet waits out its RNR or RESOURCE delay
+    logic         resend;        // the pick sends the list again from resend_desc
+    desc_t        resend_desc;
+  } tx_win_t;
+
   // Sender state, one entry per connection in tx_ctx
   typedef struct packed {
     conn_state_e  state;
@@ -346,22 +362,11 @@ package hrm_pkg;
     list_t        pdata_q;      // target pull responses
     logic [DESC_W:0] pulls_held;
 
-    // packet delivery
-    seq_t         req_next;
-    seq_t         req_una;
-    seq_t         data_next;
-    seq_t         data_una;
-    list_t        req_out;
-    list_t        data_out;
+    // packet delivery, one entry per window
+    tx_win_t [NUM_WIN-1:0] win;
     sched_state_e sched;
 
     // loss detection
-    logic         data_retx_valid;
-    seq_t         data_retx_hi;  // Karn mark: no sample at or below
-    logic         req_retx_valid;
-    seq_t         req_retx_hi;
-    time_t        rack_sent;     // send time of newest delivered packet
-    seq_t         rack_psn;
     logic [3:0]   rto_backoff;
     logic [7:0]   retries;
     logic         tlp_armed;
@@ -370,8 +375,10 @@ package hrm_pkg;
 
   // Receiver state, one entry per connection in rx_ctx. The bitmaps
   // follow this struct in the store word: {rx_ctx_t, req_rx, data_ack,
-  // data_rx}, widths REQ_WIN, DATA_WIN and DATA_WIN. They are circular:
-  // PSN p sits at bit p mod the window, so the base moves with no shift.
+  // data_rx, pdata_ack}, widths REQ_WIN, DATA_WIN, DATA_WIN and DATA_WIN.
+  // They are circular: PSN p sits at bit p mod the window, so the base
+  // moves with no shift. A PULL_DATA is acknowledged at admission, so its
+  // window has one bitmap.
   typedef struct packed {
     conn_state_e  state;
     gen_t         gen;
@@ -380,8 +387,9 @@ package hrm_pkg;
     logic [RWIN_W-1:0] req_win;
     logic [DWIN_W-1:0] data_win;
 
-    seq_t         data_base;     // next data PSN not accepted
+    seq_t         data_base;     // next push-data PSN not accepted
     seq_t         req_base;      // next request PSN not received
+    seq_t         pdata_base;    // next pull-data PSN not received
     seq_t         exp_rsn;       // ordered: next RSN to admit
     logic         rnr_block;     // ordered: later RSNs refused
     seq_t         rnr_rsn;
@@ -392,10 +400,17 @@ package hrm_pkg;
     logic         ack_due;
     logic [63:0]  echo_t1;
     seq_t         echo_psn;
+    win_e         echo_win;
     time_t        echo_arrival;
     time_t        last_oos;      // NACK OOS rate limit
-    time_t        last_nack;     // NACK RNR and RESOURCE rate limit
+    time_t [NUM_WIN-1:0] last_nack; // admission NACK rate limit, per window
   } rx_ctx_t;
+
+  // Width of an rx_ctx store word
+  function automatic int unsigned rx_word_bits(int unsigned req_win,
+                                               int unsigned data_win);
+    return $bits(rx_ctx_t) + req_win + 3 * data_win;
+  endfunction
 
   // ===========================================================================
   // Context store access
@@ -676,9 +691,11 @@ package hrm_pkg;
     seq_t              tx_rsn;
     seq_t              tx_req_psn;
     seq_t              tx_data_psn;
+    seq_t              tx_pdata_psn;
     seq_t              rx_rsn;
     seq_t              rx_req_psn;
     seq_t              rx_data_psn;
+    seq_t              rx_pdata_psn;
   } conn_setup_t;
 
   // Acceptance of a data-window packet, sets its ack bit
@@ -816,12 +833,15 @@ package hrm_pkg;
   localparam logic [15:0] REG_CMD_ARG7     = 16'h011C;  // rx RSN
   localparam logic [15:0] REG_CMD_ARG8     = 16'h0120;  // rx request PSN
   localparam logic [15:0] REG_CMD_ARG9     = 16'h0124;  // rx data PSN
+  localparam logic [15:0] REG_CMD_ARG10    = 16'h0128;  // tx pull-data PSN
+  localparam logic [15:0] REG_CMD_ARG11    = 16'h012C;  // rx pull-data PSN
   localparam logic [15:0] REG_CMD          = 16'h0140;
   localparam logic [15:0] REG_CMD_STATUS   = 16'h0144;
   localparam logic [15:0] REG_QUERY0       = 16'h0150;
   localparam logic [15:0] REG_QUERY1       = 16'h0154;
   localparam logic [15:0] REG_QUERY2       = 16'h0158;
   localparam logic [15:0] REG_QUERY3       = 16'h015C;
+  localparam logic [15:0] REG_QUERY4       = 16'h0160;
 
   localparam logic [15:0] REG_EVT_COUNT    = 16'h0200;
   localparam logic [15:0] REG_EVT_DATA     = 16'h0204;  // read pops

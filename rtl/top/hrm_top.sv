@@ -104,7 +104,7 @@ module hrm_top
 );
 
   localparam int unsigned TX_CTX_W  = $bits(tx_ctx_t);
-  localparam int unsigned RX_CTX_W  = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
+  localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam int unsigned TX_CLI    = 5;
   localparam int unsigned RX_CLI    = 4;
   localparam int unsigned STAT_SRCS = 8;

@@ -10,7 +10,7 @@ module hrm_ack_gen
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned DATA_WIN = 128,
     parameter  int unsigned REQ_WIN  = 32,
-    localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN
+    localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -62,6 +62,7 @@ module hrm_ack_gen
     logic [REQ_WIN-1:0]  req;
     logic [DATA_WIN-1:0] ack;
     logic [DATA_WIN-1:0] rx;
+    logic [DATA_WIN-1:0] pdata;
   } word_t;
 
   typedef enum logic [1:0] {
@@ -249,7 +250,7 @@ module hrm_ack_gen
       // stage 1 adds only to its final word
       if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
         w.c.last_oos  = s2_word_q.c.last_oos;
-        w.c.last_nack = s2_word_q.c.last_nack;
+        w.c.last_nack[WIN_DATA] = s2_word_q.c.last_nack[WIN_DATA];
       end
     end else if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
       w = s2_word_q;
@@ -266,7 +267,7 @@ module hrm_ack_gen
                     (((op.op == OP_ACK) && (op.req.reason != AR_THRESHOLD)) ||
                      (w.c.ack_count != '0));
   assign d_oos = now - w.c.last_oos;
-  assign d_nack = now - w.c.last_nack;
+  assign d_nack = now - w.c.last_nack[WIN_DATA];
 
   always_comb begin
     nw = w;
@@ -333,10 +334,10 @@ module hrm_ack_gen
     fin = s1_word_q;
     if (s1_gap1_q) begin
       fin.c.last_oos  = s2_word_q.c.last_oos;
-      fin.c.last_nack = s2_word_q.c.last_nack;
+      fin.c.last_nack[WIN_DATA] = s2_word_q.c.last_nack[WIN_DATA];
     end
     if (stamp_oos) fin.c.last_oos = s1_now_q;
-    if (stamp_nack) fin.c.last_nack = s1_now_q;
+    if (stamp_nack) fin.c.last_nack[WIN_DATA] = s1_now_q;
   end
 
   // Acknowledgment fields and the first alignment step

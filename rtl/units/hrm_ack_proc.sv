@@ -459,10 +459,10 @@ module hrm_ack_proc
   logic        karn_block;
   assign rtt_low_d = {1'b0, job_q.arrival[15:0]} - {1'b0, ack_hdr.echo_t1[15:0]};
   assign rtt_high_d = job_q.arrival[31:16] - ack_hdr.echo_t1[31:16] - 16'(rtt_low_q[16]);
-  assign karn_block = (ack_hdr.flags.window == WIN_REQ) ? (ctx_q.req_retx_valid && seq_le(
-      ack_hdr.echo_psn, ctx_q.req_retx_hi
-  )) : (ctx_q.data_retx_valid && seq_le(
-      ack_hdr.echo_psn, ctx_q.data_retx_hi
+  assign karn_block = (ack_hdr.flags.window == WIN_REQ) ? (ctx_q.win[WIN_REQ].retx_valid && seq_le(
+      ack_hdr.echo_psn, ctx_q.win[WIN_REQ].retx_hi
+  )) : (ctx_q.win[WIN_DATA].retx_valid && seq_le(
+      ack_hdr.echo_psn, ctx_q.win[WIN_DATA].retx_hi
   ));
 
   // Karn mark after a send of PSN send_psn_q
@@ -470,11 +470,11 @@ module hrm_ack_proc
     tx_ctx_t n;
     n = c;
     if (window == WIN_REQ) begin
-      if (!c.req_retx_valid || seq_lt(c.req_retx_hi, psn)) n.req_retx_hi = psn;
-      n.req_retx_valid = 1'b1;
+      if (!c.win[WIN_REQ].retx_valid || seq_lt(c.win[WIN_REQ].retx_hi, psn)) n.win[WIN_REQ].retx_hi = psn;
+      n.win[WIN_REQ].retx_valid = 1'b1;
     end else begin
-      if (!c.data_retx_valid || seq_lt(c.data_retx_hi, psn)) n.data_retx_hi = psn;
-      n.data_retx_valid = 1'b1;
+      if (!c.win[WIN_DATA].retx_valid || seq_lt(c.win[WIN_DATA].retx_hi, psn)) n.win[WIN_DATA].retx_hi = psn;
+      n.win[WIN_DATA].retx_valid = 1'b1;
     end
     return n;
   endfunction
@@ -484,9 +484,9 @@ module hrm_ack_proc
   assign desc_valid_d = (st_q.conn == job_q.conn) && (st_q.gen == ctx_q.gen) &&
                         ((psn_q.window == WIN_REQ) ?
                          in_window(
-      ctx_q.req_una, ctx_q.req_next, psn_q.psn
+      ctx_q.win[WIN_REQ].una, ctx_q.win[WIN_REQ].next, psn_q.psn
   ) : in_window(
-      ctx_q.data_una, ctx_q.data_next, psn_q.psn
+      ctx_q.win[WIN_DATA].una, ctx_q.win[WIN_DATA].next, psn_q.psn
   ));
 
   logic nack_match;
@@ -498,8 +498,8 @@ module hrm_ack_proc
       L_PUSH:  walk_list = ctx_q.push_q;
       L_PULL:  walk_list = ctx_q.pull_q;
       L_PDATA: walk_list = ctx_q.pdata_q;
-      L_REQ:   walk_list = ctx_q.req_out;
-      default: walk_list = ctx_q.data_out;
+      L_REQ:   walk_list = ctx_q.win[WIN_REQ].out;
+      default: walk_list = ctx_q.win[WIN_DATA].out;
     endcase
   end
 
@@ -646,22 +646,22 @@ module hrm_ack_proc
               end else begin
                 // Releases beyond the sent PSNs are ignored
                 data_adv_q <= (seq_off(
-                    ack_hdr.data_cum, ctx_q.data_una
+                    ack_hdr.data_cum, ctx_q.win[WIN_DATA].una
                 ) <= seq_off(
-                    ctx_q.data_next, ctx_q.data_una
+                    ctx_q.win[WIN_DATA].next, ctx_q.win[WIN_DATA].una
                 )) ? seq_off(
-                    ack_hdr.data_cum, ctx_q.data_una
+                    ack_hdr.data_cum, ctx_q.win[WIN_DATA].una
                 ) : '0;
                 req_adv_q <= (seq_off(
-                    ack_hdr.req_cum, ctx_q.req_una
+                    ack_hdr.req_cum, ctx_q.win[WIN_REQ].una
                 ) <= seq_off(
-                    ctx_q.req_next, ctx_q.req_una
+                    ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una
                 )) ? seq_off(
-                    ack_hdr.req_cum, ctx_q.req_una
+                    ack_hdr.req_cum, ctx_q.win[WIN_REQ].una
                 ) : '0;
                 echo_off_q <= seq_off(
                     ack_hdr.echo_psn,
-                    (ack_hdr.flags.window == WIN_REQ) ? ctx_q.req_una : ctx_q.data_una
+                    (ack_hdr.flags.window == WIN_REQ) ? ctx_q.win[WIN_REQ].una : ctx_q.win[WIN_DATA].una
                 );
                 state_q <= S_ACK_DATA;
               end
@@ -673,8 +673,8 @@ module hrm_ack_proc
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
                 // Every outstanding packet goes again, the receiver drops
                 // what it has; its NACK rate limit paces repeats
-                rto_data_q <= (ctx_q.data_una != ctx_q.data_next);
-                rto_req_q  <= (ctx_q.req_una != ctx_q.req_next);
+                rto_data_q <= (ctx_q.win[WIN_DATA].una != ctx_q.win[WIN_DATA].next);
+                rto_req_q  <= (ctx_q.win[WIN_REQ].una != ctx_q.win[WIN_REQ].next);
                 state_q    <= S_RTO_NEXT;
               end else if (!job_q.desc_ok) begin
                 state_q <= S_WB;
@@ -691,7 +691,7 @@ module hrm_ack_proc
             end
             J_RTO: begin
               if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) ||
-                  ((ctx_q.data_una == ctx_q.data_next) && (ctx_q.req_una == ctx_q.req_next))) begin
+                  ((ctx_q.win[WIN_DATA].una == ctx_q.win[WIN_DATA].next) && (ctx_q.win[WIN_REQ].una == ctx_q.win[WIN_REQ].next))) begin
                 state_q <= S_WB;
               end else if (ctx_q.retries >= cfg_i.retry_limit) begin
                 // Retry limit: every open transaction completes in error
@@ -703,8 +703,8 @@ module hrm_ack_proc
                 state_q       <= S_TD_NEXT;
               end else begin
                 ctx_q.retries  <= ctx_q.retries + 8'd1;
-                rto_data_q     <= (ctx_q.data_una != ctx_q.data_next);
-                rto_req_q      <= (ctx_q.req_una != ctx_q.req_next);
+                rto_data_q     <= (ctx_q.win[WIN_DATA].una != ctx_q.win[WIN_DATA].next);
+                rto_req_q      <= (ctx_q.win[WIN_REQ].una != ctx_q.win[WIN_REQ].next);
                 stat_q[ST_RTO] <= 1'b1;
                 state_q        <= S_RTO_NEXT;
               end
@@ -725,19 +725,19 @@ module hrm_ack_proc
               walk_any_q <= 1'b0;
               state_q    <= S_ACK_REQ;
               if (data_all_q) begin
-                ctx_q.data_out.valid <= 1'b0;
+                ctx_q.win[WIN_DATA].out.valid <= 1'b0;
               end else begin
-                ctx_q.data_out.head <= next_q;
+                ctx_q.win[WIN_DATA].out.head <= next_q;
               end
             end else if (data_adv_q != '0) begin
               walk_any_q    <= 1'b1;
               walk_q        <= W_HEAD;
-              cur_q         <= ctx_q.data_out.head;
-              tail_q        <= ctx_q.data_out.tail;
+              cur_q         <= ctx_q.win[WIN_DATA].out.head;
+              tail_q        <= ctx_q.win[WIN_DATA].out.tail;
               remain_q      <= data_adv_q;
               count_mode_q  <= 1'b1;
               walk_status_q <= CPL_OK;
-              data_all_q    <= (data_adv_q == seq_off(ctx_q.data_next, ctx_q.data_una));
+              data_all_q    <= (data_adv_q == seq_off(ctx_q.win[WIN_DATA].next, ctx_q.win[WIN_DATA].una));
             end else begin
               state_q <= S_ACK_REQ;
             end
@@ -750,20 +750,20 @@ module hrm_ack_proc
               walk_any_q <= 1'b0;
               state_q    <= S_ACK_FIN1;
               if (req_all_q) begin
-                ctx_q.req_out.valid <= 1'b0;
+                ctx_q.win[WIN_REQ].out.valid <= 1'b0;
               end else begin
-                ctx_q.req_out.head <= next_q;
+                ctx_q.win[WIN_REQ].out.head <= next_q;
               end
             end else if (req_adv_q != '0) begin
               walk_any_q    <= 1'b1;
               walk_q        <= W_STEP;
-              cur_q         <= ctx_q.req_out.head;
+              cur_q         <= ctx_q.win[WIN_REQ].out.head;
               cur_kind_q    <= DK_PULL_REQ;
-              tail_q        <= ctx_q.req_out.tail;
+              tail_q        <= ctx_q.win[WIN_REQ].out.tail;
               remain_q      <= req_adv_q;
               count_mode_q  <= 1'b1;
               walk_status_q <= CPL_OK;
-              req_all_q     <= (req_adv_q == seq_off(ctx_q.req_next, ctx_q.req_una));
+              req_all_q     <= (req_adv_q == seq_off(ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una));
             end else begin
               state_q <= S_ACK_FIN1;
             end
@@ -776,18 +776,18 @@ module hrm_ack_proc
           sample_q       <= ((data_adv_q != '0) || (req_adv_q != '0)) && !karn_block && echo_new;
           rtt_q          <= {rtt_high_d, rtt_low_q[15:0]};
           acked_q        <= (data_adv_q[SEQ_W-1:12] != '0) ? 12'hFFF : data_adv_q[11:0];
-          ctx_q.data_una <= ctx_q.data_una + data_adv_q;
-          ctx_q.req_una  <= ctx_q.req_una + req_adv_q;
+          ctx_q.win[WIN_DATA].una <= ctx_q.win[WIN_DATA].una + data_adv_q;
+          ctx_q.win[WIN_REQ].una  <= ctx_q.win[WIN_REQ].una + req_adv_q;
           state_q        <= S_ACK_FIN2;
         end
 
         S_ACK_FIN2: begin
           fabric_q <= (rtt_q > ack_hdr.hold_ns) ? (rtt_q - ack_hdr.hold_ns) : '0;
-          if (ctx_q.data_retx_valid && seq_lt(ctx_q.data_retx_hi, ctx_q.data_una)) begin
-            ctx_q.data_retx_valid <= 1'b0;
+          if (ctx_q.win[WIN_DATA].retx_valid && seq_lt(ctx_q.win[WIN_DATA].retx_hi, ctx_q.win[WIN_DATA].una)) begin
+            ctx_q.win[WIN_DATA].retx_valid <= 1'b0;
           end
-          if (ctx_q.req_retx_valid && seq_lt(ctx_q.req_retx_hi, ctx_q.req_una)) begin
-            ctx_q.req_retx_valid <= 1'b0;
+          if (ctx_q.win[WIN_REQ].retx_valid && seq_lt(ctx_q.win[WIN_REQ].retx_hi, ctx_q.win[WIN_REQ].una)) begin
+            ctx_q.win[WIN_REQ].retx_valid <= 1'b0;
           end
           if (progress_q) begin
             ctx_q.rto_backoff <= '0;
@@ -881,7 +881,7 @@ module hrm_ack_proc
                            (psn_q.window == slot_q.window)) begin
                 rs_walk_q <= 1'b1;
                 rs_cur_q  <= desc_q;
-                rs_tail_q <= (psn_q.window == WIN_REQ) ? ctx_q.req_out.tail : ctx_q.data_out.tail;
+                rs_tail_q <= (psn_q.window == WIN_REQ) ? ctx_q.win[WIN_REQ].out.tail : ctx_q.win[WIN_DATA].out.tail;
                 ret_q     <= S_RS_NEXT;
                 state_q   <= S_SEND_REF;
               end
@@ -945,14 +945,14 @@ module hrm_ack_proc
           if (rto_data_q) begin
             rto_data_q <= 1'b0;
             rs_walk_q  <= 1'b1;
-            rs_cur_q   <= ctx_q.data_out.head;
-            rs_tail_q  <= ctx_q.data_out.tail;
+            rs_cur_q   <= ctx_q.win[WIN_DATA].out.head;
+            rs_tail_q  <= ctx_q.win[WIN_DATA].out.tail;
             state_q    <= S_RS_RD;
           end else if (rto_req_q) begin
             rto_req_q <= 1'b0;
             rs_walk_q <= 1'b1;
-            rs_cur_q  <= ctx_q.req_out.head;
-            rs_tail_q <= ctx_q.req_out.tail;
+            rs_cur_q  <= ctx_q.win[WIN_REQ].out.head;
+            rs_tail_q <= ctx_q.win[WIN_REQ].out.tail;
             state_q   <= S_RS_RD;
           end else if (job_q.kind != J_RTO) begin
             state_q <= S_WB;
@@ -988,7 +988,7 @@ module hrm_ack_proc
 
         S_RTO3: begin
           tmr_valid_q <= 1'b1;
-          if ((ctx_q.data_una == ctx_q.data_next) && (ctx_q.req_una == ctx_q.req_next)) begin
+          if ((ctx_q.win[WIN_DATA].una == ctx_q.win[WIN_DATA].next) && (ctx_q.win[WIN_REQ].una == ctx_q.win[WIN_REQ].next)) begin
             tmr_q <= '{
                 op: TMR_CANCEL,
                 kind: TMR_RETX,
@@ -1028,8 +1028,8 @@ module hrm_ack_proc
               ctx_q.push_q.valid   <= 1'b0;
               ctx_q.pull_q.valid   <= 1'b0;
               ctx_q.pdata_q.valid  <= 1'b0;
-              ctx_q.req_out.valid  <= 1'b0;
-              ctx_q.data_out.valid <= 1'b0;
+              ctx_q.win[WIN_REQ].out.valid  <= 1'b0;
+              ctx_q.win[WIN_DATA].out.valid <= 1'b0;
               ctx_q.pulls_held     <= '0;
               if (walk_status_q == CPL_CLOSED) begin
                 ctx_q.state <= CONN_CLOSED;
@@ -1213,7 +1213,7 @@ module hrm_ack_proc
   seq_t slot_una;
 
   assign slot_re = (state_q == S_DISPATCH) && ((job_q.kind == J_RNR) || (job_q.kind == J_NACK));
-  assign slot_una = (slot_q.window == WIN_REQ) ? ctx_q.req_una : ctx_q.data_una;
+  assign slot_una = (slot_q.window == WIN_REQ) ? ctx_q.win[WIN_REQ].una : ctx_q.win[WIN_DATA].una;
   assign slot_keep = slot_q.valid && (slot_q.window == psn_q.window) && seq_le(
       slot_una, slot_q.psn
   ) && seq_lt(
@@ -1307,9 +1307,9 @@ module hrm_ack_proc
 
   // The outstanding lists match the sequence numbers
   `HRM_ASSERT(a_data_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
-                             ctx_q.data_next, ctx_q.data_una)) <= DATA_WIN), clk_i, rst_ni)
+                             ctx_q.win[WIN_DATA].next, ctx_q.win[WIN_DATA].una)) <= DATA_WIN), clk_i, rst_ni)
   `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
-                            ctx_q.req_next, ctx_q.req_una)) <= REQ_WIN), clk_i, rst_ni)
+                            ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i, rst_ni)
   `HRM_ASSERT(a_count_walk_tail,
               (walk_q == W_STEP) && count_mode_q && (cur_q == tail_q) |-> (remain_q == seq_t'(1)),
               clk_i, rst_ni)

@@ -15,7 +15,7 @@ module hrm_regs
     parameter  int unsigned MTU       = 9216,
     parameter  int unsigned STAT_SRCS = 8,
     parameter  int unsigned ERR_SRCS  = 5,
-    localparam int unsigned RX_CTX_W  = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN
+    localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -102,7 +102,7 @@ module hrm_regs
   // Constants
   // ===========================================================================
 
-  localparam int unsigned RX_BITMAP_W = REQ_WIN + 2 * DATA_WIN;
+  localparam int unsigned RX_BITMAP_W = REQ_WIN + 3 * DATA_WIN;
   localparam int unsigned EVT_DEPTH = 64;
   localparam int unsigned EVT_CNT_W = $clog2(EVT_DEPTH + 1);
   localparam int unsigned SRC_DEPTH = 2;
@@ -750,12 +750,11 @@ module hrm_regs
     tx_setup.req_win            = setup.req_win;
     tx_setup.data_win           = setup.data_win;
     tx_setup.next_rsn           = setup.tx_rsn;
-    tx_setup.req_next           = setup.tx_req_psn;
-    tx_setup.req_una            = setup.tx_req_psn;
-    tx_setup.data_next          = setup.tx_data_psn;
-    tx_setup.data_una           = setup.tx_data_psn;
+    tx_setup.win[WIN_REQ].next           = setup.tx_req_psn;
+    tx_setup.win[WIN_REQ].una            = setup.tx_req_psn;
+    tx_setup.win[WIN_DATA].next          = setup.tx_data_psn;
+    tx_setup.win[WIN_DATA].una           = setup.tx_data_psn;
     tx_setup.sched              = tx_lock_q.sched;
-    tx_setup.rack_psn           = setup.tx_data_psn;
     tx_setup.oldest_unacked_rsn = setup.tx_rsn;
 
     rx_setup                    = '0;
@@ -783,8 +782,8 @@ module hrm_regs
 
   // Idle flags of a query
   assign tx_rsp_idle = !(tctx_rsp_data_i.push_q.valid || tctx_rsp_data_i.pull_q.valid ||
-                         tctx_rsp_data_i.pdata_q.valid || tctx_rsp_data_i.req_out.valid ||
-                         tctx_rsp_data_i.data_out.valid);
+                         tctx_rsp_data_i.pdata_q.valid || tctx_rsp_data_i.win[WIN_REQ].out.valid ||
+                         tctx_rsp_data_i.win[WIN_DATA].out.valid);
   assign rx_rsp_idle = (rctx_rsp_data_i[RX_BITMAP_W-1:0] == '0);
 
   // Acceptance checks; the windows matter to a setup only

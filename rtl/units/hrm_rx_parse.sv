@@ -13,7 +13,7 @@ module hrm_rx_parse
     parameter  int unsigned DATA_W    = 256,
     parameter  int unsigned MTU       = 9216,
     parameter  int unsigned TGT_SLOTS = 64,
-    localparam int unsigned RX_CTX_W  = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN
+    localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
     input logic            rst_ni,

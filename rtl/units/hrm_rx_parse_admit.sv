@@ -20,7 +20,7 @@ module hrm_rx_parse_admit
     parameter  int unsigned INFL      = 8,
     parameter  int unsigned HDR_BURST = 4,
     parameter  int unsigned OUT_DEPTH = 8,
-    localparam int unsigned RX_CTX_W  = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN,
+    localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN),
     localparam int unsigned ROOM_W    = $clog2(OUT_DEPTH + 1)
 ) (
     input logic            clk_i,
@@ -86,6 +86,7 @@ module hrm_rx_parse_admit
     logic [REQ_WIN-1:0]  req;
     logic [DATA_WIN-1:0] ack;
     logic [DATA_WIN-1:0] rx;
+    logic [DATA_WIN-1:0] pdata;
   } word_t;
 
   // ===========================================================================
@@ -308,7 +309,7 @@ module hrm_rx_parse_admit
   // Rate-limit prefilters; the generator keeps the authoritative stamps
   logic oos_due, nack_due;
   assign oos_due  = ((now - w.c.last_oos) >= cfg_i.oos_interval_ns);
-  assign nack_due = ((now - w.c.last_nack) >= cfg_i.nack_interval_ns);
+  assign nack_due = ((now - w.c.last_nack[WIN_DATA]) >= cfg_i.nack_interval_ns);
 
   // Credit checks
   logic credit_ok;

@@ -12,7 +12,7 @@ module hrm_tgt_tl_ctx
     parameter int unsigned DATA_WIN = 128,
     parameter int unsigned REQ_WIN = 32,
     parameter int unsigned OUT_DEPTH = 8,
-    localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN,
+    localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN),
     localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1)
 ) (
     input logic clk_i,
@@ -55,6 +55,7 @@ module hrm_tgt_tl_ctx
     logic [REQ_WIN-1:0]  req;
     logic [DATA_WIN-1:0] ack;
     logic [DATA_WIN-1:0] rx;
+    logic [DATA_WIN-1:0] pdata;
   } word_t;
 
   // ===========================================================================

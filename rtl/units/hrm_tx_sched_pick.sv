@@ -171,7 +171,7 @@ module hrm_tx_sched_pick
       pick_kind = DK_PULL_REQ;
     end
     pick_win = (pick_kind == DK_PULL_REQ) ? WIN_REQ : WIN_DATA;
-    out_list = (pick_win == WIN_REQ) ? ctx_q.req_out : ctx_q.data_out;
+    out_list = (pick_win == WIN_REQ) ? ctx_q.win[WIN_REQ].out : ctx_q.win[WIN_DATA].out;
   end
 
   // ===========================================================================
@@ -187,7 +187,7 @@ module hrm_tx_sched_pick
     new_cmd.remote_cid = ctx_q.remote_cid;
     new_cmd.flow_label = prm_q.flow_label;
     new_cmd.window     = pick_win;
-    new_cmd.psn        = (pick_win == WIN_REQ) ? ctx_q.req_next : ctx_q.data_next;
+    new_cmd.psn        = (pick_win == WIN_REQ) ? ctx_q.win[WIN_REQ].next : ctx_q.win[WIN_DATA].next;
     new_cmd.ordered    = ctx_q.ordered;
     // The packet that takes the last place of its window asks for an
     // immediate acknowledgment, since nothing more leaves until one comes
@@ -291,8 +291,8 @@ module hrm_tx_sched_pick
   assign prm         = prm_valid_i ? prm_i : prm_q;
   assign pace_next   = prm_valid_i ? pace_next_i : pace_next_q;
   assign cwnd_pkts   = prm.cwnd[21:10];
-  assign data_infl_d = rsp_data_i.data_next - rsp_data_i.data_una;
-  assign req_infl_d  = rsp_data_i.req_next - rsp_data_i.req_una;
+  assign data_infl_d = rsp_data_i.win[WIN_DATA].next - rsp_data_i.win[WIN_DATA].una;
+  assign req_infl_d  = rsp_data_i.win[WIN_REQ].next - rsp_data_i.win[WIN_REQ].una;
 
   // A window below one packet still lets one packet out; pacing spaces them
   always_comb begin
@@ -494,19 +494,19 @@ module hrm_tx_sched_pick
       held_q   <= new_cmd;
       budget_q <= budget_q - 1'b1;
       if (pick_win == WIN_REQ) begin
-        ctx_q.req_next <= ctx_q.req_next + 1'b1;
+        ctx_q.win[WIN_REQ].next <= ctx_q.win[WIN_REQ].next + 1'b1;
         req_room_q <= req_room_q - 1'b1;
-        ctx_q.req_out <= '{
+        ctx_q.win[WIN_REQ].out <= '{
             valid: 1'b1,
-            head: ctx_q.req_out.valid ? ctx_q.req_out.head : pick_list.head,
+            head: ctx_q.win[WIN_REQ].out.valid ? ctx_q.win[WIN_REQ].out.head : pick_list.head,
             tail: pick_list.head
         };
       end else begin
-        ctx_q.data_next <= ctx_q.data_next + 1'b1;
+        ctx_q.win[WIN_DATA].next <= ctx_q.win[WIN_DATA].next + 1'b1;
         data_room_q <= data_room_q - 1'b1;
-        ctx_q.data_out <= '{
+        ctx_q.win[WIN_DATA].out <= '{
             valid: 1'b1,
-            head: ctx_q.data_out.valid ? ctx_q.data_out.head : pick_list.head,
+            head: ctx_q.win[WIN_DATA].out.valid ? ctx_q.win[WIN_DATA].out.head : pick_list.head,
             tail: pick_list.head
         };
       end

@@ -11,7 +11,7 @@ module tb;
   parameter int CYCLES = 40000;
   parameter int LAT_MAX = 4;
 
-  localparam int RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
+  localparam int RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam longint TS0 = 64'h0000_0002_0000_0000;
   localparam int SEQ_MASK = 24'hFFFFFF;
   // Cycles from a threshold request's acceptance to its packet: store
@@ -23,6 +23,7 @@ module tb;
     logic [REQ_WIN-1:0]  req;
     logic [DATA_WIN-1:0] ack;
     logic [DATA_WIN-1:0] rx;
+    logic [DATA_WIN-1:0] pdata;
   } word_t;
 
   logic clk = 0;
@@ -235,8 +236,8 @@ module tb;
         send = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
         if (send) nw.c.last_oos = time_t'(now);
       end else if (o.src == 0 && (o.r.nack_kind == NACK_RNR || o.r.nack_kind == NACK_RESOURCE)) begin
-        send = (32'(now - longint'(w.c.last_nack)) >= cfg.nack_interval_ns);
-        if (send) nw.c.last_nack = time_t'(now);
+        send = (32'(now - longint'(w.c.last_nack[WIN_DATA])) >= cfg.nack_interval_ns);
+        if (send) nw.c.last_nack[WIN_DATA][WIN_DATA] = time_t'(now);
       end
       if (!send) n_supp++;
       if (send) c = build_nack(w, o.r);
@@ -406,7 +407,7 @@ module tb;
     w.c.echo_psn = seq_t'($urandom);
     w.c.echo_arrival = $urandom;
     w.c.last_oos = time_t'(TS0 - 1000);
-    w.c.last_nack = time_t'(TS0 - 1000);
+    w.c.last_nack[WIN_DATA] = time_t'(TS0 - 1000);
     w.req = '0;
     w.ack = '0;
     w.rx = '0;

@@ -358,8 +358,8 @@ module tb;
         L_PUSH:  l = mctx[c].push_q;
         L_PULL:  l = mctx[c].pull_q;
         L_PDATA: l = mctx[c].pdata_q;
-        L_REQ:   l = mctx[c].req_out;
-        default: l = mctx[c].data_out;
+        L_REQ:   l = mctx[c].win[WIN_REQ].out;
+        default: l = mctx[c].win[WIN_DATA].out;
       endcase
       if (lists[c][k].size() == 0) begin
         l.valid = 1'b0;
@@ -372,8 +372,8 @@ module tb;
         L_PUSH:  mctx[c].push_q = l;
         L_PULL:  mctx[c].pull_q = l;
         L_PDATA: mctx[c].pdata_q = l;
-        L_REQ:   mctx[c].req_out = l;
-        default: mctx[c].data_out = l;
+        L_REQ:   mctx[c].win[WIN_REQ].out = l;
+        default: mctx[c].win[WIN_DATA].out = l;
       endcase
     end
     if (lists[c][L_PUSH].size() != 0) begin
@@ -398,11 +398,11 @@ module tb;
     dinfo[d].win = (k == L_REQ) ? WIN_REQ : WIN_DATA;
     dinfo[d].psn = '0;
     if (k == L_DATA) begin
-      dinfo[d].psn = mctx[c].data_next;
-      mctx[c].data_next++;
+      dinfo[d].psn = mctx[c].win[WIN_DATA].next;
+      mctx[c].win[WIN_DATA].next++;
     end else if (k == L_REQ) begin
-      dinfo[d].psn = mctx[c].req_next;
-      mctx[c].req_next++;
+      dinfo[d].psn = mctx[c].win[WIN_REQ].next;
+      mctx[c].win[WIN_REQ].next++;
     end
     st              = '0;
     st.kind         = kind;
@@ -437,10 +437,10 @@ module tb;
     t.req_win    = RWIN_W'(REQ_WIN);
     t.data_win   = DWIN_W'(DATA_WIN);
     t.next_rsn   = seq_t'($urandom());
-    t.req_next   = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFFC;
-    t.req_una    = t.req_next;
-    t.data_next  = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFFA;
-    t.data_una   = t.data_next;
+    t.win[WIN_REQ].next   = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFFC;
+    t.win[WIN_REQ].una    = t.win[WIN_REQ].next;
+    t.win[WIN_DATA].next  = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFFA;
+    t.win[WIN_DATA].una   = t.win[WIN_DATA].next;
     case ($urandom_range(
         0, 2
     ))
@@ -491,23 +491,23 @@ module tb;
     r.host_err   = herr;
     exp_retx.push_back(r);
     if (dinfo[d].win == WIN_REQ) begin
-      if (!mctx[c].req_retx_valid || seq_lt(mctx[c].req_retx_hi, dinfo[d].psn)) begin
-        mctx[c].req_retx_hi = dinfo[d].psn;
+      if (!mctx[c].win[WIN_REQ].retx_valid || seq_lt(mctx[c].win[WIN_REQ].retx_hi, dinfo[d].psn)) begin
+        mctx[c].win[WIN_REQ].retx_hi = dinfo[d].psn;
       end
-      mctx[c].req_retx_valid = 1'b1;
+      mctx[c].win[WIN_REQ].retx_valid = 1'b1;
     end else begin
-      if (!mctx[c].data_retx_valid || seq_lt(mctx[c].data_retx_hi, dinfo[d].psn)) begin
-        mctx[c].data_retx_hi = dinfo[d].psn;
+      if (!mctx[c].win[WIN_DATA].retx_valid || seq_lt(mctx[c].win[WIN_DATA].retx_hi, dinfo[d].psn)) begin
+        mctx[c].win[WIN_DATA].retx_hi = dinfo[d].psn;
       end
-      mctx[c].data_retx_valid = 1'b1;
+      mctx[c].win[WIN_DATA].retx_valid = 1'b1;
     end
   endtask
 
   function automatic bit desc_live(int c, int d);
     if ((d < 0) || (d >= int'(POOL))) return 0;
     if ((dinfo[d].conn != c) || (dinfo[d].gen != mctx[c].gen)) return 0;
-    if (dinfo[d].win == WIN_REQ) return in_win(mctx[c].req_una, mctx[c].req_next, dinfo[d].psn);
-    return in_win(mctx[c].data_una, mctx[c].data_next, dinfo[d].psn);
+    if (dinfo[d].win == WIN_REQ) return in_win(mctx[c].win[WIN_REQ].una, mctx[c].win[WIN_REQ].next, dinfo[d].psn);
+    return in_win(mctx[c].win[WIN_DATA].una, mctx[c].win[WIN_DATA].next, dinfo[d].psn);
   endfunction
 
   // Every packet of a window list from position j on goes again
@@ -537,8 +537,8 @@ module tb;
     mctx[c].push_q.valid   = 1'b0;
     mctx[c].pull_q.valid   = 1'b0;
     mctx[c].pdata_q.valid  = 1'b0;
-    mctx[c].req_out.valid  = 1'b0;
-    mctx[c].data_out.valid = 1'b0;
+    mctx[c].win[WIN_REQ].out.valid  = 1'b0;
+    mctx[c].win[WIN_DATA].out.valid = 1'b0;
     mctx[c].pulls_held     = '0;
     exp_tmr.push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                       expiry: '0});
@@ -662,11 +662,11 @@ module tb;
     h = '0;
     h.dst_cid = '{gen: mctx[c].gen, index: 24'(c)};
     h.pkt_type = ($urandom_range(0, 1) != 0) ? PKT_BACK : PKT_EACK;
-    h.data_cum = mctx[c].data_una + seq_t'(rd);
-    h.req_cum = mctx[c].req_una + seq_t'(rr);
+    h.data_cum = mctx[c].win[WIN_DATA].una + seq_t'(rd);
+    h.req_cum = mctx[c].win[WIN_REQ].una + seq_t'(rr);
     pick = $urandom_range(0, 9);
-    if (pick == 0) h.data_cum = mctx[c].data_una - seq_t'($urandom_range(1, 5));
-    if (pick == 1) h.req_cum = mctx[c].req_next + seq_t'($urandom_range(1, 5));
+    if (pick == 0) h.data_cum = mctx[c].win[WIN_DATA].una - seq_t'($urandom_range(1, 5));
+    if (pick == 1) h.req_cum = mctx[c].win[WIN_REQ].next + seq_t'($urandom_range(1, 5));
     if (pick == 0) rd = 0;
     if (pick == 1) rr = 0;
     h.flags.window = ($urandom_range(0, 3) == 0) ? WIN_REQ : WIN_DATA;
@@ -677,12 +677,12 @@ module tb;
 
     if (mctx[c].state == CONN_OPEN) begin
       karn = (h.flags.window == WIN_REQ) ?
-          (mctx[c].req_retx_valid && seq_le(h.echo_psn, mctx[c].req_retx_hi)) :
-          (mctx[c].data_retx_valid && seq_le(h.echo_psn, mctx[c].data_retx_hi));
+          (mctx[c].win[WIN_REQ].retx_valid && seq_le(h.echo_psn, mctx[c].win[WIN_REQ].retx_hi)) :
+          (mctx[c].win[WIN_DATA].retx_valid && seq_le(h.echo_psn, mctx[c].win[WIN_DATA].retx_hi));
       // Only an echo that this ACK newly acknowledges gives a sample
       echo_new = (h.flags.window == WIN_REQ) ?
-          (int'(seq_t'(h.echo_psn - mctx[c].req_una)) < rr) :
-          (int'(seq_t'(h.echo_psn - mctx[c].data_una)) < rd);
+          (int'(seq_t'(h.echo_psn - mctx[c].win[WIN_REQ].una)) < rr) :
+          (int'(seq_t'(h.echo_psn - mctx[c].win[WIN_DATA].una)) < rd);
       for (int i = 0; i < rd; i++) begin
         int d;
         d = lists[c][L_DATA].pop_front();
@@ -699,19 +699,19 @@ module tb;
         free_q.push_back(d);
       end
       // Emptied lists keep their old head and tail
-      if (lists[c][L_DATA].size() != 0) mctx[c].data_out.head = desc_t'(lists[c][L_DATA][0]);
-      else mctx[c].data_out.valid = 1'b0;
-      if (lists[c][L_REQ].size() != 0) mctx[c].req_out.head = desc_t'(lists[c][L_REQ][0]);
-      else mctx[c].req_out.valid = 1'b0;
-      mctx[c].data_una += seq_t'(rd);
-      mctx[c].req_una += seq_t'(rr);
+      if (lists[c][L_DATA].size() != 0) mctx[c].win[WIN_DATA].out.head = desc_t'(lists[c][L_DATA][0]);
+      else mctx[c].win[WIN_DATA].out.valid = 1'b0;
+      if (lists[c][L_REQ].size() != 0) mctx[c].win[WIN_REQ].out.head = desc_t'(lists[c][L_REQ][0]);
+      else mctx[c].win[WIN_REQ].out.valid = 1'b0;
+      mctx[c].win[WIN_DATA].una += seq_t'(rd);
+      mctx[c].win[WIN_REQ].una += seq_t'(rr);
       progress = (rd + rr) > 0;
       sample   = progress && !karn && echo_new;
-      if (mctx[c].data_retx_valid && seq_lt(mctx[c].data_retx_hi, mctx[c].data_una)) begin
-        mctx[c].data_retx_valid = 1'b0;
+      if (mctx[c].win[WIN_DATA].retx_valid && seq_lt(mctx[c].win[WIN_DATA].retx_hi, mctx[c].win[WIN_DATA].una)) begin
+        mctx[c].win[WIN_DATA].retx_valid = 1'b0;
       end
-      if (mctx[c].req_retx_valid && seq_lt(mctx[c].req_retx_hi, mctx[c].req_una)) begin
-        mctx[c].req_retx_valid = 1'b0;
+      if (mctx[c].win[WIN_REQ].retx_valid && seq_lt(mctx[c].win[WIN_REQ].retx_hi, mctx[c].win[WIN_REQ].una)) begin
+        mctx[c].win[WIN_REQ].retx_valid = 1'b0;
       end
       if (progress) begin
         mctx[c].rto_backoff = '0;
@@ -720,7 +720,7 @@ module tb;
           mctx[c].sched = SCH_RING;
           exp_wake.push_back(conn_t'(c));
         end
-        if ((mctx[c].data_una == mctx[c].data_next) && (mctx[c].req_una == mctx[c].req_next)) begin
+        if ((mctx[c].win[WIN_DATA].una == mctx[c].win[WIN_DATA].next) && (mctx[c].win[WIN_REQ].una == mctx[c].win[WIN_REQ].next)) begin
           exp_tmr.push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
                             gen: mctx[c].gen, expiry: '0});
         end else begin
@@ -780,7 +780,7 @@ module tb;
           exp_rue.push_back('{conn: conn_t'(c), kind: RUE_NACK, sample_valid: 1'b0,
                             fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
           if (!(s_valid[c] && (s_win[c] == dinfo[d].win) &&
-                seq_le((s_win[c] == WIN_REQ) ? mctx[c].req_una : mctx[c].data_una, s_psn[c]) &&
+                seq_le((s_win[c] == WIN_REQ) ? mctx[c].win[WIN_REQ].una : mctx[c].win[WIN_DATA].una, s_psn[c]) &&
                 seq_lt(s_psn[c], dinfo[d].psn))) begin
             s_valid[c] = 1'b1;
             s_win[c]   = dinfo[d].win;

@@ -13,8 +13,8 @@ module tb;
   localparam int unsigned MTU = 9216;
   localparam int unsigned STAT_SRCS = 8;
   localparam int unsigned ERR_SRCS = 5;
-  localparam int unsigned RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
-  localparam int unsigned BITMAP_W = REQ_WIN + 2 * DATA_WIN;
+  localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
+  localparam int unsigned BITMAP_W = REQ_WIN + 3 * DATA_WIN;
   localparam int unsigned MAX_CYCLES = 400000;
   // Event sources: the error inputs, refusals at the write, refusals of a
   // setup that found a connection not closed
@@ -470,8 +470,8 @@ module tb;
         t.push_q.valid            = 1'b0;
         t.pull_q.valid            = 1'b0;
         t.pdata_q.valid           = 1'b0;
-        t.req_out.valid           = 1'b0;
-        t.data_out.valid          = 1'b0;
+        t.win[WIN_REQ].out.valid           = 1'b0;
+        t.win[WIN_DATA].out.valid          = 1'b0;
         u_tctx.mem[int'(td_last)] = t;
       end
     end
@@ -569,12 +569,11 @@ module tb;
     t.req_win            = a.req_win;
     t.data_win           = a.data_win;
     t.next_rsn           = a.seq[0];
-    t.req_next           = a.seq[1];
-    t.req_una            = a.seq[1];
-    t.data_next          = a.seq[2];
-    t.data_una           = a.seq[2];
+    t.win[WIN_REQ].next           = a.seq[1];
+    t.win[WIN_REQ].una            = a.seq[1];
+    t.win[WIN_DATA].next          = a.seq[2];
+    t.win[WIN_DATA].una           = a.seq[2];
     t.sched              = sched;
-    t.rack_psn           = a.seq[2];
     t.oldest_unacked_rsn = a.seq[0];
     return t;
   endfunction
@@ -610,8 +609,8 @@ module tb;
     t.push_q.valid   = ($urandom_range(0, 7) == 0);
     t.pull_q.valid   = ($urandom_range(0, 7) == 0);
     t.pdata_q.valid  = ($urandom_range(0, 7) == 0);
-    t.req_out.valid  = ($urandom_range(0, 7) == 0);
-    t.data_out.valid = ($urandom_range(0, 7) == 0);
+    t.win[WIN_REQ].out.valid  = ($urandom_range(0, 7) == 0);
+    t.win[WIN_DATA].out.valid = ($urandom_range(0, 7) == 0);
     t.sched          = sched_state_e'($urandom_range(0, 4));
     u_tctx.mem[conn] = t;
     if ($urandom_range(0, 1) == 0) begin
@@ -687,8 +686,8 @@ module tb;
     rd(REG_QUERY3, q3);
     t = tx_ctx_t'(u_tctx.mem[conn]);
     r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
-    tx_idle = !t.push_q.valid && !t.pull_q.valid && !t.pdata_q.valid && !t.req_out.valid &&
-        !t.data_out.valid;
+    tx_idle = !t.push_q.valid && !t.pull_q.valid && !t.pdata_q.valid && !t.win[WIN_REQ].out.valid &&
+        !t.win[WIN_DATA].out.valid;
     rx_idle = 1;
     for (int b = 0; b < BITMAP_W; b++) if (u_rctx.mem[conn][b]) rx_idle = 0;
     want0 = '0;

@@ -19,7 +19,7 @@ module tb;
   parameter int CYCLES = 60000;
 
   localparam int BYTES = DATA_W / 8;
-  localparam int RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
+  localparam int RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam int PAY_MAX = MTU - 64;
   // Guaranteed class buffer size: two MTU packets and 32 records
   localparam int CLS_BEATS = 2 * ((PAY_MAX + BYTES - 1) / BYTES);
@@ -32,6 +32,7 @@ module tb;
     logic [REQ_WIN-1:0]  req;
     logic [DATA_WIN-1:0] ack;
     logic [DATA_WIN-1:0] rx;
+    logic [DATA_WIN-1:0] pdata;
   } word_t;
 
   // ===========================================================================
@@ -389,7 +390,7 @@ module tb;
         a.reason = AR_NACK;
         if (w.c.rnr_block) begin
           a.nack_kind = is_preq ? NACK_RESOURCE : NACK_RNR;
-          ack_v = !is_fill && (32'(now - longint'(w.c.last_nack)) >= cfg.nack_interval_ns);
+          ack_v = !is_fill && (32'(now - longint'(w.c.last_nack[WIN_DATA])) >= cfg.nack_interval_ns);
           return O_BLOCKED;
         end
         a.nack_kind = NACK_OOS;
@@ -520,7 +521,7 @@ module tb;
       a.reason = AR_NACK;
       a.nack_kind = (p.ptype == PKT_PULL_REQ) ? NACK_RESOURCE : NACK_RNR;
       a.rsn = seq_t'(p.rsn);
-      ack_v = (32'(now - longint'(w.c.last_nack)) >= cfg.nack_interval_ns);
+      ack_v = (32'(now - longint'(w.c.last_nack[WIN_DATA])) >= cfg.nack_interval_ns);
       refusals++;
       if ($test$plusargs("trace"))
         $display(
@@ -530,7 +531,7 @@ module tb;
             p.index,
             p.psn,
             w.c.data_base,
-            w.c.last_nack,
+            w.c.last_nack[WIN_DATA],
             32'(now),
             ack_v
         );
@@ -1130,7 +1131,7 @@ module tb;
     w.c.req_base = (i % 3 == 1) ? seq_t'(24'hFFFFFF - $urandom_range(0, 20)) : seq_t'($urandom);
     w.c.exp_rsn = (i % 2 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 10)) : seq_t'($urandom);
     w.c.last_oos = 0;
-    w.c.last_nack = 0;
+    w.c.last_nack[WIN_DATA] = 0;
     if (mode == 1) w.c.state = CONN_UNSYNC;
     if (mode == 2) w.c.state = CONN_CLOSED;
     return w;
@@ -1198,7 +1199,7 @@ module tb;
             if (tb_mode == 1) begin
               nw.c.last_oos = time_t'(ts);
             end else if (tb_mode == 2) begin
-              nw.c.last_nack = time_t'(ts);
+              nw.c.last_nack[WIN_DATA][WIN_DATA] = time_t'(ts);
             end else if (w.c.state == CONN_OPEN) begin
               // Accept the oldest received PSN, or refuse one now and then
               for (int i = 0; i < eff_dwin(w); i++) begin

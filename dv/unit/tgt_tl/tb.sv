@@ -19,7 +19,7 @@ module tb;
   parameter int CYCLES = 80000;
 
   localparam int BYTES = DATA_W / 8;
-  localparam int RX_CTX_W = $bits(rx_ctx_t) + REQ_WIN + 2 * DATA_WIN;
+  localparam int RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam int TX_CTX_W = $bits(tx_ctx_t);
   localparam longint TS0 = 64'h0000_0003_0000_0000;
   localparam int SEQ_MASK = 24'hFFFFFF;
@@ -29,6 +29,7 @@ module tb;
     logic [REQ_WIN-1:0]  req;
     logic [DATA_WIN-1:0] ack;
     logic [DATA_WIN-1:0] rx;
+    logic [DATA_WIN-1:0] pdata;
   } word_t;
 
   // Receive context operations, as the specification names them

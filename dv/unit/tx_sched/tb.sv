@@ -419,41 +419,41 @@ module tb;
     m = u_ctx.mem[c];
 
     // Everything the store shows sent must have left already or be queued
-    if (seqdiff(int'(m.data_next), int'(m.data_una)) < dout[c].size()) begin
+    if (seqdiff(int'(m.win[WIN_DATA].next), int'(m.win[WIN_DATA].una)) < dout[c].size()) begin
       fail($sformatf("conn %0d data list shorter than the packets seen", c));
     end
-    if (seqdiff(int'(m.req_next), int'(m.req_una)) < rout[c].size()) begin
+    if (seqdiff(int'(m.win[WIN_REQ].next), int'(m.win[WIN_REQ].una)) < rout[c].size()) begin
       fail($sformatf("conn %0d request list shorter than the packets seen", c));
     end
 
     kd = ack_all ? dout[c].size() : $urandom % (dout[c].size() + 1);
     kr = ack_all ? rout[c].size() : $urandom % (rout[c].size() + 1);
     for (int i = 0; i < kd; i++) begin
-      if (!u_ctx.mem[c].data_out.valid) begin
+      if (!u_ctx.mem[c].win[WIN_DATA].out.valid) begin
         fail($sformatf("conn %0d data_out empty with packets outstanding", c));
         break;
       end
-      d = int'(u_ctx.mem[c].data_out.head);
-      u_ctx.mem[c].data_out = pop_out(u_ctx.mem[c].data_out);
+      d = int'(u_ctx.mem[c].win[WIN_DATA].out.head);
+      u_ctx.mem[c].win[WIN_DATA].out = pop_out(u_ctx.mem[c].win[WIN_DATA].out);
       if (d != dout[c][0])
         fail($sformatf("conn %0d data_out head %0d, expected %0d", c, d, dout[c][0]));
       void'(dout[c].pop_front());
-      u_ctx.mem[c].data_una = u_ctx.mem[c].data_una + 1'b1;
-      una_d[c] = int'(u_ctx.mem[c].data_una);
+      u_ctx.mem[c].win[WIN_DATA].una = u_ctx.mem[c].win[WIN_DATA].una + 1'b1;
+      una_d[c] = int'(u_ctx.mem[c].win[WIN_DATA].una);
       free_pool.push_back(d);
     end
     for (int i = 0; i < kr; i++) begin
-      if (!u_ctx.mem[c].req_out.valid) begin
+      if (!u_ctx.mem[c].win[WIN_REQ].out.valid) begin
         fail($sformatf("conn %0d req_out empty with packets outstanding", c));
         break;
       end
-      d = int'(u_ctx.mem[c].req_out.head);
-      u_ctx.mem[c].req_out = pop_out(u_ctx.mem[c].req_out);
+      d = int'(u_ctx.mem[c].win[WIN_REQ].out.head);
+      u_ctx.mem[c].win[WIN_REQ].out = pop_out(u_ctx.mem[c].win[WIN_REQ].out);
       if (d != rout[c][0])
         fail($sformatf("conn %0d req_out head %0d, expected %0d", c, d, rout[c][0]));
       void'(rout[c].pop_front());
-      u_ctx.mem[c].req_una = u_ctx.mem[c].req_una + 1'b1;
-      una_r[c] = int'(u_ctx.mem[c].req_una);
+      u_ctx.mem[c].win[WIN_REQ].una = u_ctx.mem[c].win[WIN_REQ].una + 1'b1;
+      una_r[c] = int'(u_ctx.mem[c].win[WIN_REQ].una);
       free_pool.push_back(d);
     end
     if (((kd + kr) > 0) && (u_ctx.mem[c].sched == SCH_BLOCKED)) begin
@@ -794,15 +794,15 @@ module tb;
       m.req_win      = RWIN_W'(c_rwin[c]);
       m.data_win     = DWIN_W'(c_dwin[c]);
       m.next_rsn     = seq_t'($urandom);
-      m.req_next     = seq_t'(32'hFFFFFF - ($urandom % 40));
-      m.req_una      = m.req_next;
-      m.data_next    = seq_t'(32'hFFFFFF - ($urandom % 80));
-      m.data_una     = m.data_next;
+      m.win[WIN_REQ].next     = seq_t'(32'hFFFFFF - ($urandom % 40));
+      m.win[WIN_REQ].una      = m.win[WIN_REQ].next;
+      m.win[WIN_DATA].next    = seq_t'(32'hFFFFFF - ($urandom % 80));
+      m.win[WIN_DATA].una     = m.win[WIN_DATA].next;
       m.sched        = SCH_IDLE;
-      exp_dpsn[c]    = int'(m.data_next);
-      exp_rpsn[c]    = int'(m.req_next);
-      una_d[c]       = int'(m.data_una);
-      una_r[c]       = int'(m.req_una);
+      exp_dpsn[c]    = int'(m.win[WIN_DATA].next);
+      exp_rpsn[c]    = int'(m.win[WIN_REQ].next);
+      una_d[c]       = int'(m.win[WIN_DATA].una);
+      una_r[c]       = int'(m.win[WIN_REQ].una);
       u_ctx.mem[c]   = m;
       if ((gap_mode != 0) && (c < 4)) begin
         c_cwnd[c] = 512;
@@ -850,11 +850,11 @@ module tb;
       if (c_active[c]) begin
         tx_ctx_t m;
         m = u_ctx.mem[c];
-        if (m.push_q.valid || m.pull_q.valid || m.pdata_q.valid || m.data_out.valid ||
-            m.req_out.valid) begin
+        if (m.push_q.valid || m.pull_q.valid || m.pdata_q.valid || m.win[WIN_DATA].out.valid ||
+            m.win[WIN_REQ].out.valid) begin
           fail($sformatf("%s: conn %0d lists not empty after drain", name, c));
         end
-        if ((int'(m.data_next) != exp_dpsn[c]) || (int'(m.req_next) != exp_rpsn[c])) begin
+        if ((int'(m.win[WIN_DATA].next) != exp_dpsn[c]) || (int'(m.win[WIN_REQ].next) != exp_rpsn[c])) begin
           fail($sformatf("%s: conn %0d next PSNs disagree with the packets seen", name, c));
         end
       end
