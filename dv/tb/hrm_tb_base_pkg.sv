@@ -79,9 +79,8 @@ package hrm_tb_base_pkg;
   // Line rate as thousandths of a byte per cycle (93,800 at 400 Gb/s)
   localparam int unsigned LINE_MB_PER_CYCLE = LINE_GBPS * CLK_PS / 8;
 
-  // Init sweep bound from the rise of rst_ni, and the MTU time at reset
+  // Init sweep bound from the rise of rst_ni
   localparam int unsigned INIT_BOUND  = 3 * NUM_CONN + POOL + 64;
-  localparam int unsigned MTU_TIME_NS = (MTU * 8000 + DATA_W * 533 - 1) / (DATA_W * 533);
 
   // ===========================================================================
   // White-box probe: writes of the scheduler's parameter RAM, for timing only

@@ -150,7 +150,7 @@ class hrm_tb_cases extends hrm_tb_env;
 
     // the teardown kept the arguments captured at its start
     begin
-      bit [31:0] q[4];
+      bit [31:0] q[5];
       regs[0].query(p.conn[0], q);
       if (q[0][3:0] != 0) begin
         hrm_tb_log::error($sformatf("end 0 conn %0d: query0 %h after its teardown", p.conn[0], q[0]));

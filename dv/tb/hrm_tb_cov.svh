@@ -20,7 +20,9 @@ class hrm_tb_cov;
     EV_TEARDOWN_OPEN   = 13,
     EV_CIE_AGAIN       = 14,
     EV_RNR_TEARDOWN    = 15,
-    EV_UNSYNC_SETUP    = 16
+    EV_UNSYNC_SETUP    = 16,
+    EV_PDATA_REFUSED   = 17,
+    EV_PDATA_WRAP      = 18
   } event_e;
 
   typedef enum int {
@@ -96,7 +98,7 @@ class hrm_tb_cov;
     kind_status : cross cp_kind, cp_status;
   endgroup
 
-  covergroup cg_packet with function sample(int unsigned ptype, bit retx, bit window,
+  covergroup cg_packet with function sample(int unsigned ptype, bit retx, bit [1:0] window,
                                             bit ack_req);
     cp_type   : coverpoint ptype {
       bins push_data = {1};
@@ -108,9 +110,14 @@ class hrm_tb_cov;
       bins nack      = {7};
     }
     cp_retx    : coverpoint retx;
-    cp_window  : coverpoint window;
+    cp_window  : coverpoint window {
+      bins data  = {0};
+      bins req   = {1};
+      bins pdata = {2};
+    }
     cp_ack_req : coverpoint ack_req;
     type_retx  : cross cp_type, cp_retx;
+    type_win   : cross cp_type, cp_window;
   endgroup
 
   covergroup cg_nack with function sample(int unsigned kind);
@@ -158,6 +165,8 @@ class hrm_tb_cov;
       bins cie_again       = {EV_CIE_AGAIN};
       bins rnr_teardown    = {EV_RNR_TEARDOWN};
       bins unsync_setup    = {EV_UNSYNC_SETUP};
+      bins pdata_refused   = {EV_PDATA_REFUSED};
+      bins pdata_wrap      = {EV_PDATA_WRAP};
     }
   endgroup
 

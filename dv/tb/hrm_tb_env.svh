@@ -253,7 +253,6 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_RETRY_LIMIT, 8);
     regs[e].expect_read(hrm_pkg::REG_RESERVE, hrm_tb_base_pkg::POOL / 8);
     regs[e].expect_read(hrm_pkg::REG_PULL_CAP, hrm_tb_base_pkg::POOL / 2);
-    regs[e].expect_read(hrm_pkg::REG_MTU_TIME, hrm_tb_base_pkg::MTU_TIME_NS);
     regs[e].expect_read(hrm_pkg::REG_RUE_FABRIC, 5000);
     regs[e].expect_read(hrm_pkg::REG_RUE_HOST, 2000);
     regs[e].expect_read(hrm_pkg::REG_RUE_AI, 32'h0100);
@@ -262,16 +261,18 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_RUE_CWND_MIN, 32'h10);
     regs[e].expect_read(hrm_pkg::REG_RUE_CWND_MAX, 32'h100000);
     regs[e].expect_read(hrm_pkg::REG_RUE_REPATH, 4);
-    for (int unsigned k = 0; k < 10; k++) regs[e].expect_read(hrm_pkg::REG_CMD_ARG0 + 16'(4 * k), 0);
+    for (int unsigned k = 0; k < 12; k++) regs[e].expect_read(hrm_pkg::REG_CMD_ARG0 + 16'(4 * k), 0);
     regs[e].expect_read(hrm_pkg::REG_CMD, 0);
     if (!after_command) regs[e].expect_read(hrm_pkg::REG_CMD_STATUS, 0);
-    for (int unsigned k = 0; k < 4; k++) regs[e].expect_read(hrm_pkg::REG_QUERY0 + 16'(4 * k), 0);
+    for (int unsigned k = 0; k < 5; k++) regs[e].expect_read(hrm_pkg::REG_QUERY0 + 16'(4 * k), 0);
     regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
     regs[e].expect_read(hrm_pkg::REG_EVT_DATA, 0);
 
-    // unmapped words answer SLVERR and read as zero
+    // unmapped words answer SLVERR and read as zero, the old MTU time word among them
     regs[e].read(16'h0060, data, 1'b1);
     if (data != 0) hrm_tb_log::error($sformatf("end %0d: unmapped word reads %h", e, data));
+    regs[e].read(16'h0054, data, 1'b1);
+    if (data != 0) hrm_tb_log::error($sformatf("end %0d: word 0054 reads %h", e, data));
     regs[e].write(16'h0060, 32'hFFFF_FFFF, 1'b1);
     regs[e].read(16'h0480, data, 1'b1);
 
@@ -304,7 +305,7 @@ class hrm_tb_env;
     names = '{"REG_CTRL", "REG_IRQ_ENABLE", "REG_TIMER", "REG_ACK_THR", "REG_ACK_DELAY",
               "REG_OOS_IVL", "REG_NACK_IVL", "REG_RNR_MIN", "REG_RTO_MIN", "REG_RTO_MAX",
               "REG_TLP", "REG_REORDER", "REG_TXN_TIMEOUT", "REG_TGT_TIMEOUT",
-              "REG_RETRY_LIMIT", "REG_RESERVE", "REG_PULL_CAP", "REG_MTU_TIME",
+              "REG_RETRY_LIMIT", "REG_RESERVE", "REG_PULL_CAP",
               "REG_RUE_FABRIC", "REG_RUE_HOST", "REG_RUE_AI", "REG_RUE_BETA", "REG_RUE_MD_MAX",
               "REG_RUE_CWND_MIN", "REG_RUE_CWND_MAX", "REG_RUE_REPATH"};
     addrs = '{hrm_pkg::REG_CTRL, hrm_pkg::REG_IRQ_ENABLE, hrm_pkg::REG_TIMER,
@@ -312,7 +313,7 @@ class hrm_tb_env;
               hrm_pkg::REG_NACK_IVL, hrm_pkg::REG_RNR_MIN, hrm_pkg::REG_RTO_MIN,
               hrm_pkg::REG_RTO_MAX, hrm_pkg::REG_TLP, hrm_pkg::REG_REORDER,
               hrm_pkg::REG_TXN_TIMEOUT, hrm_pkg::REG_TGT_TIMEOUT, hrm_pkg::REG_RETRY_LIMIT,
-              hrm_pkg::REG_RESERVE, hrm_pkg::REG_PULL_CAP, hrm_pkg::REG_MTU_TIME,
+              hrm_pkg::REG_RESERVE, hrm_pkg::REG_PULL_CAP,
               hrm_pkg::REG_RUE_FABRIC, hrm_pkg::REG_RUE_HOST, hrm_pkg::REG_RUE_AI,
               hrm_pkg::REG_RUE_BETA, hrm_pkg::REG_RUE_MD_MAX, hrm_pkg::REG_RUE_CWND_MIN,
               hrm_pkg::REG_RUE_CWND_MAX, hrm_pkg::REG_RUE_REPATH};
@@ -366,6 +367,7 @@ class hrm_tb_env;
       p.tx_rsn[e]      = pick_seq();
       p.tx_req_psn[e]  = pick_seq();
       p.tx_data_psn[e] = pick_seq();
+      p.tx_pdata_psn[e] = pick_seq();
       p.flow_label[e]  = $urandom & 20'hF_FFFF;
       p.weight[e]      = rnd(0, 15);
     end
@@ -465,7 +467,7 @@ class hrm_tb_env;
   task check_queries(int unsigned e);
     int unsigned peer = 1 - e;
     foreach (pairs[k]) begin
-      bit [31:0] q[4];
+      bit [31:0] q[5];
       hrm_tb_pair p = pairs[k];
       string where;
       if (k >= query_max) break;
@@ -495,6 +497,14 @@ class hrm_tb_env;
       if (q[3][23:0] != mon.next_psn[peer][p.id][0]) begin
         hrm_tb_log::error($sformatf("%s: data base %06h, peer sent up to %06h", where,
                                     q[3][23:0], mon.next_psn[peer][p.id][0]));
+      end
+      if (q[4][23:0] != mon.next_psn[peer][p.id][2]) begin
+        hrm_tb_log::error($sformatf("%s: pull-data base %06h, peer sent up to %06h", where,
+                                    q[4][23:0], mon.next_psn[peer][p.id][2]));
+      end
+      if (q[1][31:24] != 0 || q[2][31:24] != 0 || q[3][31:24] != 0 || q[4][31:24] != 0) begin
+        hrm_tb_log::error($sformatf("%s: unused query bits set (%h %h %h %h)", where, q[1], q[2],
+                                    q[3], q[4]));
       end
     end
   endtask
@@ -583,7 +593,7 @@ class hrm_tb_env;
     join
     for (int unsigned e = 0; e < 2; e++) begin
       foreach (pairs[k]) begin
-        bit [31:0] q[4];
+        bit [31:0] q[5];
         if (k >= query_max || k >= 8) break;
         regs[e].query(pairs[k].conn[e], q);
         if (q[0][3:0] != 0 || q[0][23:16] != ((pairs[k].gen[e] + 1) & 8'hFF) ||

@@ -31,6 +31,7 @@ class hrm_tb_pair;
   int unsigned     tx_rsn[2];
   int unsigned     tx_req_psn[2];
   int unsigned     tx_data_psn[2];
+  int unsigned     tx_pdata_psn[2];
 
   // initiator side, per initiating end
   int unsigned     next_rsn[2];

@@ -16,12 +16,35 @@ class hrm_tb_wire_mon;
   bit              ts_exact;
   bit              cie_record;
   bit              probe_only;
+  bit              echo_strict;
+  bit              label_fixed;
+  bit              refusal_order;
+  bit              retx_refusal_only;
+  int unsigned     refusal_slack;
+  int unsigned     cwnd_cap;
   int              trace_conn;
 
-  // per sender end, pair and window
-  int unsigned     next_psn[2][int unsigned][2];
-  int unsigned     una[2][int unsigned][2];
+  // per sender end, pair and window (win_e)
+  int unsigned     next_psn[2][int unsigned][3];
+  int unsigned     una[2][int unsigned][3];
+  int unsigned     max_out[2][int unsigned][3];
   int unsigned     label[2][int unsigned];
+  int unsigned     acks_in[2][int unsigned];
+  longint unsigned cwnd_from[2][int unsigned];
+
+  // refusal slot of each window at its sender: the kept PSN, the end of its
+  // delay, and the PSNs that were outstanding at the last NACK
+  typedef struct {
+    bit              valid;
+    bit              kept_acked;
+    int unsigned     kept;
+    int unsigned     hi;
+    longint unsigned nack_at;
+    longint unsigned expiry;
+  } refusal_t;
+  refusal_t        refusal[2][int unsigned][3];
+  longint unsigned refusal_nacks[2];
+  longint unsigned refusal_resends[2];
 
   // every transmission of a PSN, and the handle of each PULL_REQ by RSN
   hrm_tb_pkt       sent[longint unsigned][$];
@@ -42,6 +65,7 @@ class hrm_tb_wire_mon;
   longint unsigned sec_drop[2];
   longint unsigned aborted[2];
   longint unsigned new_data[2];
+  longint unsigned new_pdata[2];
   longint unsigned last_activity;
 
   // rate-update and ACK timing
@@ -60,6 +84,12 @@ class hrm_tb_wire_mon;
     this.ts_exact   = hrm_tb_knob::get("TS_EXACT", 0);
     this.cie_record = hrm_tb_knob::get("CIE_RECORD", 0);
     this.probe_only = hrm_tb_knob::get("PROBE_ONLY", 0);
+    this.echo_strict = hrm_tb_knob::get("ECHO_STRICT", 0);
+    this.label_fixed = hrm_tb_knob::get("LABEL_FIXED", 0);
+    this.refusal_order = hrm_tb_knob::get("REFUSAL_ORDER", 0);
+    this.retx_refusal_only = hrm_tb_knob::get("RETX_REFUSAL_ONLY", 0);
+    this.refusal_slack = hrm_tb_knob::get("REFUSAL_SLACK", 500);
+    this.cwnd_cap   = hrm_tb_knob::get("CWND_CAP", 0);
     this.trace_conn = int'(hrm_tb_knob::get("TRACE_CONN", 32'hFFFF_FFFF));
   endfunction
 
@@ -67,17 +97,23 @@ class hrm_tb_wire_mon;
     for (int unsigned e = 0; e < 2; e++) begin
       next_psn[e][p.id][0] = p.tx_data_psn[e];
       next_psn[e][p.id][1] = p.tx_req_psn[e];
-      una[e][p.id][0]      = p.tx_data_psn[e];
-      una[e][p.id][1]      = p.tx_req_psn[e];
+      next_psn[e][p.id][2] = p.tx_pdata_psn[e];
+      for (int unsigned w = 0; w < 3; w++) begin
+        una[e][p.id][w]     = next_psn[e][p.id][w];
+        max_out[e][p.id][w] = 0;
+        refusal[e][p.id][w] = '{default: 0};
+      end
       label[e][p.id]       = p.flow_label[e];
+      acks_in[e][p.id]     = 0;
+      cwnd_from[e][p.id]   = 0;
       push_wait[e][p.id].delete();
       pd_wait[e][p.id].delete();
     end
   endfunction
 
   function longint unsigned key(int unsigned s, hrm_tb_pair p, int unsigned w, int unsigned psn);
-    return (longint'(s) << 63) | (longint'(p.epoch & 8'hFF) << 50) | (longint'(p.id) << 26) |
-           (longint'(w) << 25) | psn;
+    return (longint'(s) << 63) | (longint'(p.epoch & 8'hFF) << 50) | (longint'(p.id) << 27) |
+           (longint'(w) << 24) | psn;
   endfunction
 
   // ===========================================================================
@@ -122,30 +158,37 @@ class hrm_tb_wire_mon;
           hrm_tb_log::error($sformatf("%s: error flag on a packet with payload", where));
         end
         if (pk.f_full()) hrm_tb_log::error($sformatf("%s: full_resync flag on data", where));
-        if (pk.f_window() != (t == 8'h02)) begin
-          hrm_tb_log::error($sformatf("%s: window flag %0d", where, pk.f_window()));
+        if (pk.f_window() != hrm_tb_pkt::type_win(t)) begin
+          hrm_tb_log::error($sformatf("%s: window flag %0d, the type's window is %0d", where,
+                                      pk.f_window(), hrm_tb_pkt::type_win(t)));
         end
         if (pk.f_retx() && !pk.f_error() && !pk.f_ack_req()) begin
           hrm_tb_log::error($sformatf("%s: sent again without ack_req", where));
         end
       end
       8'h04: begin
-        reserved(pk, where, '{6, 7, 8, 12, 24, 28, 29, 30, 31});
-        if (!pk.f_full()) reserved(pk, where, '{25, 26, 27});
+        reserved(pk, where, '{12, 24, 28, 29, 30, 31});
+        if (!pk.f_full()) reserved(pk, where, '{6, 7, 8, 25, 26, 27});
+        if (pk.f_window() == 3 || (pk.f_full() && pk.f_window() != 0)) begin
+          hrm_tb_log::error($sformatf("%s: window flag %0d", where, pk.f_window()));
+        end
+        if (pk.f_error()) hrm_tb_log::error($sformatf("%s: error flag on a RESYNC", where));
         if (!pk.f_full() && !pk.f_retx()) begin
           hrm_tb_log::error($sformatf("%s: filling RESYNC without retx", where));
         end
       end
       8'h05, 8'h06: begin
-        reserved(pk, where, '{6, 7, 8, 12, 24});
-        if (t == 8'h06 && !pk.zero(72, 24)) begin
-          hrm_tb_log::error($sformatf("%s: reserved byte %0d not zero", where, pk.nonzero(72, 24)));
+        reserved(pk, where, '{12, 24});
+        if (t == 8'h06 && !pk.zero(88, 8)) begin
+          hrm_tb_log::error($sformatf("%s: reserved byte %0d not zero", where, pk.nonzero(88, 8)));
         end
         if (pk.flags() & 8'hF3) hrm_tb_log::error($sformatf("%s: ACK flags other than window", where));
+        if (pk.f_window() == 3) hrm_tb_log::error($sformatf("%s: echo window 3", where));
       end
       8'h07: begin
         reserved(pk, where, '{8, 12, 20, 21, 22, 23, 28, 29, 30, 31});
         if (pk.flags() & 8'hF3) hrm_tb_log::error($sformatf("%s: NACK flags other than window", where));
+        if (pk.f_window() == 3) hrm_tb_log::error($sformatf("%s: NACK window 3", where));
         if (!(pk.kind() inside {[1 : 5]})) begin
           hrm_tb_log::error($sformatf("%s: NACK kind %0d", where, pk.kind()));
         end
@@ -176,6 +219,11 @@ class hrm_tb_wire_mon;
   function void check_label(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
     int unsigned cur = label[s][p.id];
     if (pk.flow_label == cur) return;
+    if (label_fixed) begin
+      hrm_tb_log::error($sformatf("%s: flow label %h, the connection was set up with %h and may not repath",
+                                  where, pk.flow_label, cur));
+      return;
+    end
     for (int unsigned k = 0; k < 8; k++) begin
       cur = label_step(cur);
       if (pk.flow_label == cur) begin
@@ -252,8 +300,10 @@ class hrm_tb_wire_mon;
     if (w >= 0) begin
       check_window(s, p, pk, w, where);
       check_resend(s, p, pk, w, where);
+      if (pk.f_retx()) check_refusal(s, p, pk, w, where);
       sent[key(s, p, w, pk.psn())].push_back(pk);
     end
+    if (pk.ptype() == 8'h04 && pk.f_full()) check_full_resync(s, p, pk, where);
     case (pk.ptype())
       8'h01: note_push(s, p, pk, where);
       8'h02: preq_handle[key(s, p, 1, pk.rsn())] = pk.handle();
@@ -272,8 +322,15 @@ class hrm_tb_wire_mon;
     int unsigned psn  = pk.psn();
     int unsigned next = next_psn[s][p.id][w];
     int unsigned base = una[s][p.id][w];
-    int unsigned size = (w == 0) ? p.data_win : p.req_win;
+    int unsigned size = (w == 1) ? p.req_win : p.data_win;
+    int unsigned limit = size;
     bit reuse;
+
+    // with cwnd held at CWND_CAP packets, each data window is bounded on its own
+    if (cwnd_cap > 0 && w != 1 && cwnd_from[s][p.id] != 0 && pk.t_first >= cwnd_from[s][p.id] &&
+        cwnd_cap < limit) begin
+      limit = cwnd_cap;
+    end
 
     // fills, resends, and an error PULL_DATA in place of an aborted one keep their PSN
     reuse = pk.f_retx() || pk.ptype() == 8'h04 ||
@@ -285,13 +342,19 @@ class hrm_tb_wire_mon;
       if (seq_diff(psn, base) >= size) begin
         hrm_tb_log::error($sformatf("%s: psn %06h beyond window %0d at base %06h", where, psn,
                                     size, base));
+      end else if (seq_diff(psn, base) >= limit) begin
+        hrm_tb_log::error($sformatf("%s: psn %06h beyond cwnd %0d of window %0d at base %06h",
+                                    where, psn, limit, w, base));
       end else if (seq_diff(psn, base) == size - 1 && !pk.f_ack_req()) begin
         hrm_tb_log::error($sformatf("%s: takes the last place of window %0d at base %06h without ack_req",
                                     where, size, base));
       end
-      if (psn == 0 || psn < base) cov.sample_event(hrm_tb_cov::EV_PSN_WRAP);
+      if (psn == 0 || psn < base) cov.sample_event(w == 2 ? hrm_tb_cov::EV_PDATA_WRAP :
+                                                   hrm_tb_cov::EV_PSN_WRAP);
       next_psn[s][p.id][w] = seq_add(psn, 1);
+      if (seq_diff(psn, base) + 1 > max_out[s][p.id][w]) max_out[s][p.id][w] = seq_diff(psn, base) + 1;
       if (w == 0) new_data[s]++;
+      if (w == 2) new_pdata[s]++;
     end else if (!seq_before(psn, next)) begin
       hrm_tb_log::error($sformatf("%s: resent psn %06h never sent (next %06h)", where, psn, next));
     end else if (probe_only && pk.ptype() != 8'h04 && psn != seq_add(next, 24'hFF_FFFF)) begin
@@ -322,6 +385,60 @@ class hrm_tb_wire_mon;
                                   where, pk.ptype(), pk.rsn(), pk.handle(), first.ptype(),
                                   first.rsn(), first.handle()));
     end
+  endfunction
+
+  // A refused window is sent again only after its delay, the kept packet
+  // first. A resend already queued when the NACK arrived may still leave
+  // within REFUSAL_SLACK cycles.
+  function void check_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    refusal_t r = refusal[s][p.id][w];
+    int unsigned psn = pk.psn();
+    bit covered = r.valid && !seq_before(psn, r.kept) && seq_before(psn, r.hi);
+    if (covered) refusal_resends[s]++;
+    if (r.valid && !r.kept_acked && !seq_before(psn, r.kept)) begin
+      if (pk.t_first > r.nack_at + refusal_slack && pk.t_first < r.expiry) begin
+        hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends",
+                                    where, r.expiry - pk.t_first, r.kept));
+      end else if (refusal_order && pk.t_first >= r.expiry && psn != r.kept) begin
+        hrm_tb_log::error($sformatf("%s: sent again before the kept packet %06h was acknowledged",
+                                    where, r.kept));
+      end
+    end
+    if (retx_refusal_only && !covered && !(pk.ptype() == 8'h03 && pk.f_error())) begin
+      hrm_tb_log::error($sformatf("%s: retransmission that no refusal explains", where));
+    end
+  endfunction
+
+  // A full RESYNC gives bases the sender has reached, at most a window back
+  function void check_full_resync(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    int unsigned value[3];
+    value = '{pk.psn(), int'(pk.field(25, 3)), int'(pk.field(6, 3))};
+    for (int unsigned w = 0; w < 3; w++) begin
+      int unsigned next = next_psn[s][p.id][w];
+      int unsigned size = (w == 1) ? p.req_win : p.data_win;
+      if (seq_before(next, value[w]) || seq_diff(next, value[w]) > size) begin
+        hrm_tb_log::error($sformatf("%s: full RESYNC names %06h for window %0d, next is %06h",
+                                    where, value[w], w, next));
+      end
+    end
+  endfunction
+
+  // NACK_RNR or NACK_RESOURCE at the sender: keep the earliest PSN, restart the delay
+  function void note_refusal(int unsigned d, hrm_tb_pair p, hrm_tb_pkt pk, longint unsigned now);
+    int unsigned w = pk.f_window();
+    int unsigned q = pk.psn();
+    if (w > 2 || seq_before(q, una[d][p.id][w])) return;
+    refusal_nacks[d]++;
+    if (w == 2) cov.sample_event(hrm_tb_cov::EV_PDATA_REFUSED);
+    if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
+        seq_before(q, refusal[d][p.id][w].kept)) begin
+      refusal[d][p.id][w].kept       = q;
+      refusal[d][p.id][w].kept_acked = 1'b0;
+    end
+    refusal[d][p.id][w].valid   = 1'b1;
+    refusal[d][p.id][w].nack_at = now;
+    refusal[d][p.id][w].expiry  = now + ns_to_cycles(pk.field(16, 4));
+    refusal[d][p.id][w].hi      = next_psn[d][p.id][w];
   endfunction
 
   function void note_push(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
@@ -385,18 +502,18 @@ class hrm_tb_wire_mon;
   // The receiver can report only what was sent to it, and echoes a packet it received
   function void check_ack(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
     int unsigned d = 1 - s;
-    int unsigned data_cum = int'(pk.field(9, 3));
-    int unsigned req_cum  = int'(pk.field(13, 3));
-    int unsigned dnext    = next_psn[d][p.id][0];
-    int unsigned rnext    = next_psn[d][p.id][1];
-    longint unsigned ek   = key(d, p, pk.f_window(), int'(pk.field(25, 3)));
+    int unsigned cum[3];
+    string       name[3];
+    longint unsigned ek   = key(d, p, pk.f_window(), pk.echo_psn());
     longint unsigned echo_t1 = pk.field(16, 8);
     longint unsigned hold    = pk.field(28, 4);
-    if (seq_before(dnext, data_cum)) begin
-      hrm_tb_log::error($sformatf("%s: data_cum %06h beyond next %06h", where, data_cum, dnext));
-    end
-    if (seq_before(rnext, req_cum)) begin
-      hrm_tb_log::error($sformatf("%s: req_cum %06h beyond next %06h", where, req_cum, rnext));
+    cum  = '{pk.data_cum(), pk.req_cum(), pk.pdata_cum()};
+    name = '{"data_cum", "req_cum", "pdata_cum"};
+    for (int unsigned w = 0; w < 3; w++) begin
+      if (seq_before(next_psn[d][p.id][w], cum[w])) begin
+        hrm_tb_log::error($sformatf("%s: %s %06h beyond next %06h", where, name[w], cum[w],
+                                    next_psn[d][p.id][w]));
+      end
     end
     if (sent.exists(ek)) begin
       hrm_tb_pkt echoed = null;
@@ -410,27 +527,33 @@ class hrm_tb_wire_mon;
         hrm_tb_log::error($sformatf("%s: hold %0d ns, more than the %0d ns since the echoed packet arrived",
                                     where, hold, pk.ts_valid - echoed.rx_ts_lo));
       end
-    end else if (echo_t1 != 0) begin
-      hrm_tb_log::error($sformatf("%s: echo_psn names no packet of the peer", where));
+    end else if (echo_t1 != 0 || echo_strict) begin
+      hrm_tb_log::error($sformatf("%s: echo_psn %06h in window %0d names no packet of the peer (echo_t1 %0d)",
+                                  where, pk.echo_psn(), pk.f_window(), echo_t1));
     end
     if (pk.ptype() != 8'h06) return;
-    if (data_cum + 128 > 24'hFF_FFFF) cov.sample_event(hrm_tb_cov::EV_EACK_WRAP);
+    if (cum[0] + 128 > 24'hFF_FFFF) cov.sample_event(hrm_tb_cov::EV_EACK_WRAP);
     for (int unsigned i = 0; i < hrm_pkg::EACK_DATA_BM; i++) begin
-      bit ack_bit = pk.b[47 - i / 8] >> (i % 8) & 1;
-      bit rx_bit  = pk.b[63 - i / 8] >> (i % 8) & 1;
-      int unsigned psn = seq_add(data_cum, 1 + i);
+      bit ack_bit   = pk.bm(47, i);
+      bit rx_bit    = pk.bm(63, i);
+      bit pdata_bit = pk.bm(87, i);
       if (ack_bit && !rx_bit) begin
         hrm_tb_log::error($sformatf("%s: data_ack bit %0d without data_rx", where, i));
       end
-      if ((ack_bit || rx_bit) && (i + 1 >= p.data_win || !seq_before(psn, dnext))) begin
+      if ((ack_bit || rx_bit) && (i + 1 >= p.data_win || !seq_before(seq_add(cum[0], 1 + i),
+                                                                     next_psn[d][p.id][0]))) begin
         hrm_tb_log::error($sformatf("%s: data bitmap bit %0d beyond the window or never sent",
+                                    where, i));
+      end
+      if (pdata_bit && (i + 1 >= p.data_win || !seq_before(seq_add(cum[2], 1 + i),
+                                                            next_psn[d][p.id][2]))) begin
+        hrm_tb_log::error($sformatf("%s: pdata_ack bit %0d beyond the window or never sent",
                                     where, i));
       end
     end
     for (int unsigned i = 0; i < hrm_pkg::EACK_REQ_BM; i++) begin
-      bit rx_bit = pk.b[71 - i / 8] >> (i % 8) & 1;
-      int unsigned psn = seq_add(req_cum, 1 + i);
-      if (rx_bit && (i + 1 >= p.req_win || !seq_before(psn, rnext))) begin
+      if (pk.bm(71, i) && (i + 1 >= p.req_win || !seq_before(seq_add(cum[1], 1 + i),
+                                                              next_psn[d][p.id][1]))) begin
         hrm_tb_log::error($sformatf("%s: req_rx bit %0d beyond the window or never sent", where,
                                     i));
       end
@@ -470,11 +593,22 @@ class hrm_tb_wire_mon;
     end
     if (pk.dst_gen() != p.gen[d]) return;
     if (pk.ptype() inside {8'h01, 8'h04} && !pk.f_full()) cie_arrival(pk, p, d, now);
+    if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) note_refusal(d, p, pk, now);
     if (!pk.is_ack()) return;
-    advance(d, p, 0, int'(pk.field(9, 3)));
-    advance(d, p, 1, int'(pk.field(13, 3)));
+    advance(d, p, 0, pk.data_cum());
+    advance(d, p, 1, pk.req_cum());
+    advance(d, p, 2, pk.pdata_cum());
     mark_acked(pk, p, d, now, 1'b1);
     mark_acked(pk, p, d, now, 1'b0);
+    for (int unsigned w = 0; w < 3; w++) begin
+      if (refusal[d][p.id][w].valid && acked(pk, refusal[d][p.id][w].kept, w)) begin
+        refusal[d][p.id][w].kept_acked = 1'b1;
+      end
+    end
+
+    // cwnd is the configured one once a rate-update result has followed an ACK with a sample
+    acks_in[d][p.id]++;
+    if (acks_in[d][p.id] == 2) cwnd_from[d][p.id] = now + 200;
   endfunction
 
   // A push that arrives for a PSN holding a CIE record draws NACK_CIE from
@@ -493,15 +627,18 @@ class hrm_tb_wire_mon;
     end
   endfunction
 
-  // Data PSNs the ACK acknowledges: below data_cum, or data_ack bits
-  function bit data_acked(hrm_tb_pkt pk, int unsigned psn);
-    int unsigned data_cum = int'(pk.field(9, 3));
+  // PSNs of a window the ACK acknowledges: below its cumulative base, or
+  // bits of its bitmap (data_ack, req_rx, pdata_ack)
+  function bit acked(hrm_tb_pkt pk, int unsigned psn, int unsigned w);
+    int unsigned cum = (w == 0) ? pk.data_cum() : (w == 1) ? pk.req_cum() : pk.pdata_cum();
+    int unsigned last = (w == 0) ? 47 : (w == 1) ? 71 : 87;
+    int unsigned width = (w == 1) ? hrm_pkg::EACK_REQ_BM : hrm_pkg::EACK_DATA_BM;
     int unsigned i;
-    if (seq_before(psn, data_cum)) return 1'b1;
-    if (pk.ptype() != 8'h06 || psn == data_cum) return 1'b0;
-    i = seq_diff(psn, data_cum) - 1;
-    if (i >= hrm_pkg::EACK_DATA_BM) return 1'b0;
-    return pk.b[47 - i / 8] >> (i % 8) & 1;
+    if (seq_before(psn, cum)) return 1'b1;
+    if (pk.ptype() != 8'h06 || psn == cum) return 1'b0;
+    i = seq_diff(psn, cum) - 1;
+    if (i >= width) return 1'b0;
+    return pk.bm(last, i);
   endfunction
 
   // Pushes or PULL_DATA sent by end e on the pair that the ACK covers
@@ -512,7 +649,7 @@ class hrm_tb_wire_mon;
     foreach (q[k]) begin
       hrm_tb_txn t = q[k];
       if (t.epoch != p.epoch) continue;
-      if (data_acked(pk, is_push ? t.psn : t.pd_psn)) begin
+      if (acked(pk, is_push ? t.psn : t.pd_psn, is_push ? 0 : 2)) begin
         if (is_push) t.t_acked = now;
         else t.pd_acked_at = now;
       end else begin
@@ -526,9 +663,9 @@ class hrm_tb_wire_mon;
   // Window state of a pair at both senders, for a hang report
   function void dump_pair(hrm_tb_pair p);
     for (int unsigned e = 0; e < 2; e++) begin
-      $display("wire: end %0d conn %0d sends data %06h..%06h req %06h..%06h (base..next)", e,
-               p.conn[e], una[e][p.id][0], next_psn[e][p.id][0], una[e][p.id][1],
-               next_psn[e][p.id][1]);
+      $display("wire: end %0d conn %0d sends data %06h..%06h req %06h..%06h pdata %06h..%06h (base..next)",
+               e, p.conn[e], una[e][p.id][0], next_psn[e][p.id][0], una[e][p.id][1],
+               next_psn[e][p.id][1], una[e][p.id][2], next_psn[e][p.id][2]);
     end
   endfunction
 

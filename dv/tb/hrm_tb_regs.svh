@@ -163,6 +163,8 @@ class hrm_tb_regs;
     write(hrm_pkg::REG_CMD_ARG7, {8'b0, 24'(p.tx_rsn[peer] ^ (unsync ? $urandom : 0))});
     write(hrm_pkg::REG_CMD_ARG8, {8'b0, 24'(p.tx_req_psn[peer] ^ (unsync ? $urandom : 0))});
     write(hrm_pkg::REG_CMD_ARG9, {8'b0, 24'(p.tx_data_psn[peer] ^ (unsync ? $urandom : 0))});
+    write(hrm_pkg::REG_CMD_ARG10, {8'b0, 24'(p.tx_pdata_psn[e])});
+    write(hrm_pkg::REG_CMD_ARG11, {8'b0, 24'(p.tx_pdata_psn[peer] ^ (unsync ? $urandom : 0))});
     command(hrm_pkg::CMD_SETUP, status);
     if (status[CS_ERROR] != expect_reject) begin
       hrm_tb_log::error($sformatf("end %0d: SETUP of conn %0d %s (status %h)", end_id, p.conn[e],
@@ -180,7 +182,7 @@ class hrm_tb_regs;
     end
   endtask
 
-  task query(int unsigned conn, output bit [31:0] q[4]);
+  task query(int unsigned conn, output bit [31:0] q[5]);
     bit [31:0] status;
     write(hrm_pkg::REG_CMD_ARG0, {18'b0, 14'(conn)});
     command(hrm_pkg::CMD_QUERY, status);
@@ -191,5 +193,6 @@ class hrm_tb_regs;
     read(hrm_pkg::REG_QUERY1, q[1]);
     read(hrm_pkg::REG_QUERY2, q[2]);
     read(hrm_pkg::REG_QUERY3, q[3]);
+    read(hrm_pkg::REG_QUERY4, q[4]);
   endtask
 endclass

@@ -175,14 +175,31 @@ class hrm_tb_pkt;
     return ptype() inside {8'h05, 8'h06};
   endfunction
 
-  // Window a data-path packet occupies, -1 for none
+  // Window a data-path packet occupies (win_e), -1 for none
   function int win();
     case (ptype())
-      8'h01, 8'h03: return 0;
-      8'h02:        return 1;
-      8'h04:        return f_full() ? -1 : int'(f_window());
-      default:      return -1;
+      8'h01:   return 0;
+      8'h02:   return 1;
+      8'h03:   return 2;
+      8'h04:   return f_full() ? -1 : int'(f_window());
+      default: return -1;
     endcase
+  endfunction
+
+  // Window a data-path type belongs to
+  static function int unsigned type_win(int unsigned t);
+    return (t == 8'h02) ? 1 : (t == 8'h03) ? 2 : 0;
+  endfunction
+
+  // BACK and EACK fields
+  function int unsigned pdata_cum(); return int'(field(6, 3));                     endfunction
+  function int unsigned data_cum();  return int'(field(9, 3));                     endfunction
+  function int unsigned req_cum();   return int'(field(13, 3));                    endfunction
+  function int unsigned echo_psn();  return int'(field(25, 3));                    endfunction
+
+  // EACK bitmap bit i of the field ending at byte last
+  function bit bm(int unsigned last, int unsigned i);
+    return b[last - i / 8] >> (i % 8) & 1;
   endfunction
 
   // Bytes the type and length call for, 0 for an unknown type
@@ -199,5 +216,12 @@ class hrm_tb_pkt;
   function string describe();
     return $sformatf("type %02h cid %0d/%0d psn %06h rsn %06h flags %02h len %0d",
                      ptype(), dst_gen(), dst_index(), psn(), rsn(), flags(), b.size());
+  endfunction
+
+  function hrm_tb_pkt copy();
+    hrm_tb_pkt c = new();
+    c.b   = b;
+    c.src = src;
+    return c;
   endfunction
 endclass
