@@ -46,6 +46,7 @@ class hrm_tb_env;
     for (int unsigned e = 0; e < 2; e++) mem[e] = new(e);
     model  = new(mem[0], mem[1], cov);
     mon    = new(model, cov);
+    model.mon = mon;
     for (int unsigned e = 0; e < 2; e++) begin
       axi[e]  = new(vif[e], mem[e], cov, e);
       regs[e] = new(vif[e], e);

@@ -154,6 +154,7 @@ endclass
 class hrm_tb_model;
   hrm_tb_hostmem   mem[2];
   hrm_tb_cov       cov;
+  hrm_tb_wire_mon  mon;
   hrm_tb_pair      pairs[$];
   int              pair_of[2][int unsigned];
   hrm_tb_txn       by_tag[2][bit [31:0]];
@@ -181,6 +182,7 @@ class hrm_tb_model;
   int unsigned     cpl_count[2];
   int unsigned     delivered[2];
   longint unsigned goodput_bytes[2];
+  longint unsigned pull_bytes[2];
 
   function new(hrm_tb_hostmem mem_a, hrm_tb_hostmem mem_b, hrm_tb_cov cov);
     mem[0]         = mem_a;
@@ -494,6 +496,9 @@ class hrm_tb_model;
       case (rsp.status)
         hrm_pkg::TRSP_RNR: begin
           t.rnr_count++;
+          if (!t.is_pull && t.psn_valid && t.pair != null && mon != null) begin
+            mon.forget(t.ini_end, t.pair, t.psn);
+          end
           if (t.pair != null && t.pair.ordered && t.epoch == t.pair.epoch) begin
             hrm_tb_pair::block_t b;
             b.rsn      = t.rsn;
@@ -736,6 +741,7 @@ class hrm_tb_model;
         t.pdata_bad = 1'b1;
       end
       t.pdata_bytes++;
+      pull_bytes[end_id]++;
     end
     if (last) begin
       t.pdata_last   = 1'b1;

@@ -66,6 +66,25 @@ class hrm_tb_wire_mon;
   longint unsigned aborted[2];
   longint unsigned new_data[2];
   longint unsigned new_pdata[2];
+
+  // receiver view for the statistics: PSNs received, duplicates, accepted ACKs
+  bit              rcvd[longint unsigned];
+  longint unsigned dup_drop[2];
+  longint unsigned win_drop[2];
+  longint unsigned stale_drop[2];
+  longint unsigned stale_gen[2];
+  longint unsigned ack_in[2];
+  longint unsigned echo_win[2][3];
+  longint unsigned eack_wrap_bits;
+
+  // a packet rejected on its last beat: its PSN stays unacknowledged until a
+  // copy without the rejection has arrived
+  bit              sec_last_open;
+  int unsigned     sec_last_pair;
+  int unsigned     sec_last_psn;
+  int unsigned     sec_last_rsn;
+  longint unsigned sec_last_at;
+  longint unsigned sec_last_again;
   longint unsigned last_activity;
 
   // rate-update and ACK timing
@@ -75,6 +94,7 @@ class hrm_tb_wire_mon;
   int unsigned     label_new[2];
   longint unsigned ack_tx_first[2][$];
   longint unsigned ack_rx_last[2][$];
+  int unsigned     ack_rx_adv[2][$];
 
   function new(hrm_tb_model model, hrm_tb_cov cov);
     this.model      = model;
@@ -531,8 +551,16 @@ class hrm_tb_wire_mon;
       hrm_tb_log::error($sformatf("%s: echo_psn %06h in window %0d names no packet of the peer (echo_t1 %0d)",
                                   where, pk.echo_psn(), pk.f_window(), echo_t1));
     end
+    if (sec_last_open && sec_last_again == 0 && p.id == sec_last_pair && s == 1 &&
+        acked(pk, sec_last_psn, 0)) begin
+      hrm_tb_log::error($sformatf("%s: acknowledges psn %06h, whose only copy was rejected on its last beat",
+                                  where, sec_last_psn));
+    end
     if (pk.ptype() != 8'h06) return;
     if (cum[0] + 128 > 24'hFF_FFFF) cov.sample_event(hrm_tb_cov::EV_EACK_WRAP);
+    for (int unsigned i = 0; i < hrm_pkg::EACK_DATA_BM; i++) begin
+      if ((pk.bm(63, i) || pk.bm(87, i)) && i + 1 > 24'hFF_FFFF - cum[0]) eack_wrap_bits++;
+    end
     for (int unsigned i = 0; i < hrm_pkg::EACK_DATA_BM; i++) begin
       bit ack_bit   = pk.bm(47, i);
       bit rx_bit    = pk.bm(63, i);
@@ -564,6 +592,11 @@ class hrm_tb_wire_mon;
   // Delivered packets
   // ===========================================================================
 
+  // The receiver forgets a push answered TRSP_RNR, so its next copy is no duplicate
+  function void forget(int unsigned ini_end, hrm_tb_pair p, int unsigned psn);
+    rcvd.delete(key(ini_end, p, 0, psn));
+  endfunction
+
   function void clear_counts(int unsigned e);
     tx_pkts[e]  = 0;
     rx_pkts[e]  = 0;
@@ -579,20 +612,48 @@ class hrm_tb_wire_mon;
     hrm_tb_pair p;
     rx_pkts[d]++;
     last_activity = now;
-    if (pk.is_ack()) ack_rx_last[d].push_back(now);
-    if (pk.sec_err) sec_drop[d]++;
+    if (pk.is_ack()) begin
+      int unsigned adv = 0;
+      ack_rx_last[d].push_back(now);
+      if (model.pair_of[d].exists(pk.dst_index())) begin
+        hrm_tb_pair q = model.pairs[model.pair_of[d][pk.dst_index()]];
+        int unsigned base = una[d][q.id][0];
+        if (seq_before(base, pk.data_cum()) && !seq_before(next_psn[d][q.id][0], pk.data_cum())) begin
+          adv = seq_diff(pk.data_cum(), base);
+        end
+      end
+      ack_rx_adv[d].push_back(adv);
+    end
+    if (pk.sec_err || pk.sec_last) sec_drop[d]++;
     if (pk.ptype() == 8'h07 && !pk.sec_err && pk.b.size() == 32 &&
         pk.dst_index() < hrm_tb_base_pkg::NUM_CONN) begin
       nack_rx[d]++;
     end
-    if (!enabled || pk.sec_err) return;
+    if (pk.sec_last) begin
+      sec_last_open = 1'b1;
+      sec_last_at   = now;
+    end
+    if (!enabled || pk.sec_err || pk.sec_last || pk.injected) return;
     if (!model.pair_of[d].exists(pk.dst_index())) return;
     p = model.pairs[model.pair_of[d][pk.dst_index()]];
+    if (sec_last_open && sec_last_again == 0 && p.id == sec_last_pair && pk.ptype() == 8'h01 &&
+        pk.psn() == sec_last_psn) begin
+      sec_last_again = now;
+    end
     if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
       hrm_tb_log::info($sformatf("trace: end %0d received %s", d, pk.describe()));
     end
     if (pk.dst_gen() != p.gen[d]) return;
     if (pk.ptype() inside {8'h01, 8'h04} && !pk.f_full()) cie_arrival(pk, p, d, now);
+    if (pk.win() >= 0 && p.open[d]) begin
+      longint unsigned k = key(1 - d, p, pk.win(), pk.psn());
+      if (rcvd.exists(k)) dup_drop[d]++;
+      else rcvd[k] = 1'b1;
+    end
+    if (pk.is_ack() && p.open[d]) begin
+      ack_in[d]++;
+      echo_win[d][pk.f_window() & 2'b11]++;
+    end
     if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) note_refusal(d, p, pk, now);
     if (!pk.is_ack()) return;
     advance(d, p, 0, pk.data_cum());
@@ -708,9 +769,21 @@ class hrm_tb_net;
   int unsigned      dup_ppm;
   int unsigned      reorder_ppm;
   int unsigned      sec_ppm;
+  int unsigned      sec_dup_ppm;
+  int unsigned      sec_last_nth;
+  int unsigned      sec_last_seen;
+  int unsigned      drop_type;
+  int unsigned      drop_kind;
+  int unsigned      drop_first;
+  longint unsigned  hold_ack;
+  longint unsigned  held_at;
+  longint unsigned  held_out_at;
+  hrm_tb_pkt        held[$];
   int unsigned      rate;
   bit               inject_mode;
   bit               sink_only;
+  bit               keep;
+  hrm_tb_pkt        kept[$];
   hrm_tb_ready_gen  tx_gen;
   hrm_tb_ready_gen  rx_gen;
 
@@ -719,6 +792,9 @@ class hrm_tb_net;
   longint unsigned  duplicated;
   longint unsigned  reordered;
   longint unsigned  sec_marked;
+  longint unsigned  type_dropped;
+  longint unsigned  bytes_sent;
+  longint unsigned  pkts_sent;
   longint unsigned  rx_first_beats[$];
 
   function new(virtual hrm_tb_if src, virtual hrm_tb_if dst, int unsigned s, hrm_tb_wire_mon mon,
@@ -735,13 +811,19 @@ class hrm_tb_net;
     dup_ppm     = hrm_tb_knob::get("NET_DUP_PPM", 0);
     reorder_ppm = hrm_tb_knob::get("NET_REORDER_PPM", 0);
     sec_ppm     = hrm_tb_knob::get("NET_SEC_ERR_PPM", 0);
+    sec_dup_ppm = hrm_tb_knob::get("NET_SEC_DUP_PPM", 0);
+    sec_last_nth = (s == 0) ? hrm_tb_knob::get("NET_SEC_LAST", 0) : 0;
+    drop_type   = (s == hrm_tb_knob::get("NET_DROP_FROM", 1)) ? hrm_tb_knob::get("NET_DROP_TYPE", 0) : 0;
+    drop_kind   = hrm_tb_knob::get("NET_DROP_KIND", 0);
+    drop_first  = hrm_tb_knob::get("NET_DROP_FIRST", 1);
     rate        = hrm_tb_knob::get("NET_RATE_MB", hrm_tb_base_pkg::LINE_MB_PER_CYCLE);
     tx_gen      = new(hrm_tb_knob::get("NET_TX_READY_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
     rx_gen      = new(hrm_tb_knob::get("NET_RX_VALID_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
   endfunction
 
   function int unsigned in_flight();
-    return flight.size() + inject.size() + (out != null ? 1 : 0) + (cap != null ? 1 : 0);
+    return flight.size() + inject.size() + held.size() + (out != null ? 1 : 0) +
+           (cap != null ? 1 : 0);
   endfunction
 
   // ===========================================================================
@@ -773,10 +855,13 @@ class hrm_tb_net;
       end
     end
     credit -= longint'(bytes) * 1000;
+    bytes_sent += bytes;
     if (src.tx_tlast) begin
       cap.t_last = src.cycle;
       cap.abort  = src.tx_tuser.pkt_abort;
+      pkts_sent++;
       mon.on_tx(cap);
+      if (keep) kept.push_back(cap);
       if (!cap.abort && !sink_only) enqueue(cap);
       cap = null;
     end
@@ -788,12 +873,41 @@ class hrm_tb_net;
       dropped++;
       return;
     end
+
+    // targeted loss: the first packets of one type (and NACK kind)
+    if (drop_type != 0 && type_dropped < drop_first && pk.ptype() == drop_type &&
+        (drop_kind == 0 || pk.kind() == drop_kind)) begin
+      type_dropped++;
+      hrm_tb_log::info($sformatf("link %0d drops %s", s, pk.describe()));
+      return;
+    end
+
+    // one ACK held back while later packets pass it
+    if (hold_ack > 0 && pk.is_ack()) begin
+      pk.due   = src.cycle + hold_ack;
+      held_at  = src.cycle;
+      hold_ack = 0;
+      held.push_back(pk);
+      return;
+    end
     due = src.cycle + delay + rnd(0, jitter);
     if (due < last_due) due = last_due;
     last_due = due;
     pk.due = due;
     pk.sec_err = chance_ppm(sec_ppm);
     if (pk.sec_err) sec_marked++;
+
+    // rejection on the last beat of a first transmission of the largest push
+    if (sec_last_nth > 0 && pk.ptype() == 8'h01 && !pk.f_retx() &&
+        pk.plen() == hrm_tb_base_pkg::MAX_PAYLOAD && ++sec_last_seen == sec_last_nth &&
+        mon.model.pair_of[d].exists(pk.dst_index())) begin
+      pk.sec_last        = 1'b1;
+      mon.sec_last_pair  = mon.model.pair_of[d][pk.dst_index()];
+      mon.sec_last_psn   = pk.psn();
+      mon.sec_last_rsn   = pk.rsn();
+      sec_marked++;
+      hrm_tb_log::info($sformatf("link %0d rejects on the last beat %s", s, pk.describe()));
+    end
     if (flight.size() > 0 && chance_ppm(reorder_ppm)) begin
       flight.insert(flight.size() - 1, pk);
       reordered++;
@@ -805,7 +919,8 @@ class hrm_tb_net;
       copy.b       = pk.b;
       copy.src     = pk.src;
       copy.due     = due;
-      copy.sec_err = 1'b0;
+      copy.sec_err = chance_ppm(sec_dup_ppm);
+      if (copy.sec_err) sec_marked++;
       flight.push_back(copy);
       duplicated++;
     end
@@ -833,7 +948,7 @@ class hrm_tb_net;
     dst.rx_tdata          <= data;
     dst.rx_tkeep          <= keep;
     dst.rx_tlast          <= last;
-    dst.rx_tuser.sec_err  <= out.sec_err;
+    dst.rx_tuser.sec_err  <= out.sec_err || (out.sec_last && last);
   endfunction
 
   function void deliver();
@@ -858,7 +973,11 @@ class hrm_tb_net;
     gap = !inject_mode && !rx_gen.next();
     if (inject.size() > 0) gap = 1'b0;
     if (out == null && !gap) begin
-      if (inject.size() > 0) begin
+      if (held.size() > 0 && held[0].due <= dst.cycle) begin
+        out = held.pop_front();
+        out_beat = 0;
+        held_out_at = dst.cycle;
+      end else if (inject.size() > 0) begin
         out = inject.pop_front();
         out_beat = 0;
       end else if (!inject_mode && flight.size() > 0 && flight[0].due <= dst.cycle) begin

@@ -310,6 +310,12 @@ class hrm_tb_tgt_ulp;
   bit                nvme;
   int unsigned       answered;
 
+  // pushes of one connection refused until a cycle, and a timed request hold
+  int                rnr_only_conn;
+  longint unsigned   rnr_until;
+  longint unsigned   hold_from;
+  longint unsigned   hold_until;
+
   localparam longint unsigned BUF_BASE = 64'h0000_2000_0000_0000;
 
   function new(virtual hrm_tb_if vif, int unsigned end_id, hrm_tb_model model,
@@ -342,6 +348,7 @@ class hrm_tb_tgt_ulp;
                         hrm_tb_knob::get("REL_READY_BURST", 8));
     rsp_gen       = new(hrm_tb_knob::get("TGT_RSP_PCT", 100));
     bufs          = hrm_tb_knob::get("TGT_BUFS", 48);
+    rnr_only_conn = -1;
     buf_uses      = new[bufs];
     for (int unsigned k = 0; k < bufs; k++) buf_free.push_back(k);
   endfunction
@@ -424,6 +431,10 @@ class hrm_tb_tgt_ulp;
     rsp.handle   = it.meta.handle;
     rsp.conn     = it.meta.conn;
     rsp.delay_us = 16'(rnr_us);
+    if (!t.is_pull && int'(it.meta.conn) == rnr_only_conn && vif.cycle < rnr_until) begin
+      rsp.status = hrm_pkg::TRSP_RNR;
+      return 1'b1;
+    end
     if (model.must_rnr(t, it.didx)) begin
       rsp.status = hrm_pkg::TRSP_RNR;
       cov.sample_forced(t);
@@ -520,7 +531,8 @@ class hrm_tb_tgt_ulp;
           end
         end
       end
-      vif.tgt_req_ready <= req_gen.next() && !hold;
+      vif.tgt_req_ready <= req_gen.next() && !hold &&
+                           !(vif.cycle >= hold_from && vif.cycle < hold_until);
       vif.tgt_rel_ready <= rel_gen.next();
     end
   endtask

@@ -118,6 +118,8 @@ class hrm_tb_pkt;
   byte unsigned    b[$];
   int unsigned     src;
   bit              sec_err;
+  bit              sec_last;
+  bit              injected;
   bit              abort;
   longint unsigned t_first;
   longint unsigned t_last;
