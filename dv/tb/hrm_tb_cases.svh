@@ -16,8 +16,24 @@ class hrm_tb_cases extends hrm_tb_perf;
     bring_up();
     make_pairs(conns);
     setup_all();
-    traffic(txns);
+    if (dir != 2) ini[0].plan(txns);
+    if (dir != 1) ini[1].plan(txns);
+    if (hrm_tb_knob::get("INJECT_STRAYS", 0)) begin
+      while (model.cpl_count[0] + model.cpl_count[1] < txns / 4) @(posedge vif[0].clk);
+      inject_strays();
+    end
+    wait_done();
     quiesce();
+    if (hrm_tb_knob::get("NET_SEC_LAST", 0)) check_sec_last();
+    if (hrm_tb_knob::get("EXPECT_ECHO_REQ", 0) && mon.echo_win[0][1] == 0) begin
+      hrm_tb_log::error("no ACK that reached A echoed a PULL_REQ, the case proves nothing");
+    end
+    if (hrm_tb_knob::get("EXPECT_EACK_WRAP", 0)) begin
+      hrm_tb_log::info($sformatf("%0d EACK bits set for PSNs past the wrap", mon.eack_wrap_bits));
+      if (mon.eack_wrap_bits == 0) begin
+        hrm_tb_log::error("no EACK marked a PSN past the sequence wrap, the case proves nothing");
+      end
+    end
     if (push_wait_max > 0) begin
       hrm_tb_log::info($sformatf("%0d pushes taken while the pull stream stalled",
                                  both_waiting[0] + both_waiting[1]));
@@ -29,6 +45,390 @@ class hrm_tb_cases extends hrm_tb_perf;
       longint unsigned probes;
       regs[0].read_stat(hrm_pkg::ST_TLP, probes);
       if (probes == 0) hrm_tb_log::error("end 0: no probe while answers were held past REG_TLP");
+    end
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Stray packets for the receive checks
+  // ===========================================================================
+
+  // Written onto B's receive port between the link's packets: each fails one
+  // receive check, and the statistics count them
+  task inject_strays();
+    hrm_tb_pair p = pairs[0];
+    hrm_tb_pkt  pk[$];
+    int unsigned closed = 0;
+    for (int unsigned k = 0; k < 7; k++) begin
+      hrm_tb_pkt x = blank(0, 64);
+      put_cid(x, p, 1);
+      x.b[4] = 8'h01;
+      put(x, 9, 3, mon.next_psn[0][p.id][0]);
+      put(x, 16, 8, vif[0].ts);
+      pk.push_back(x);
+    end
+
+    // another generation, an unknown type, a wrong length, an index out of range, a closed index
+    pk[0].b[0] = p.gen[1] ^ 8'h5A;
+    pk[1].b[4] = 8'h09;
+    put(pk[2], 28, 2, 100);
+    put(pk[3], 1, 3, hrm_tb_base_pkg::NUM_CONN + 5);
+    while (model.pair_of[1].exists(closed)) closed++;
+    put(pk[4], 1, 3, closed);
+
+    // beyond the push-data and the request window
+    put(pk[5], 9, 3, seq_add(mon.next_psn[0][p.id][0], p.data_win + 16));
+    pk[6].b[4] = 8'h02;
+    pk[6].b[5] = {p.ordered, 3'b0, 2'd1, 2'b0};
+    put(pk[6], 9, 3, seq_add(mon.next_psn[0][p.id][1], p.req_win + 16));
+    pk[0].b[5] = {p.ordered, 7'b0};
+    pk[5].b[5] = {p.ordered, 7'b0};
+
+    mon.stale_drop[1] += 5;
+    mon.stale_gen[1]  += 1;
+    mon.win_drop[1]   += 2;
+    foreach (pk[k]) net[0].inject.push_back(pk[k]);
+  endtask
+
+  // ===========================================================================
+  // Rejection on the last beat
+  // ===========================================================================
+
+  task check_sec_last();
+    longint unsigned rk;
+    hrm_tb_txn t;
+    if (!mon.sec_last_open) begin
+      hrm_tb_log::error("no packet was rejected on its last beat, the case proves nothing");
+      return;
+    end
+    if (mon.sec_last_again == 0) begin
+      hrm_tb_log::error($sformatf("psn %06h was never sent again after its rejection",
+                                  mon.sec_last_psn));
+      return;
+    end
+    rk = model.rsn_key(0, pairs[mon.sec_last_pair], pairs[mon.sec_last_pair].epoch,
+                       mon.sec_last_rsn);
+    if (!model.by_rsn.exists(rk)) return;
+    t = model.by_rsn[rk];
+    hrm_tb_log::info($sformatf("%s rejected at cycle %0d, sent again by cycle %0d, delivered at %0d",
+                               t.name(), mon.sec_last_at, mon.sec_last_again, t.t_deliver));
+    if (t.deliveries != 1 || t.t_deliver < mon.sec_last_again) begin
+      hrm_tb_log::error($sformatf("%s delivered %0d times, last at cycle %0d, its copy without rejection arrived at %0d",
+                                  t.name(), t.deliveries, t.t_deliver, mon.sec_last_again));
+    end
+  endtask
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  typedef struct {
+    bit [15:0] addr;
+    string     access;
+    bit [31:0] reset;
+    bit [31:0] mask;
+  } reg_row_t;
+
+  // Every register of the map with its access type, reset value and the bits
+  // a write sets. REG_RESERVE and REG_PULL_CAP read the value in effect.
+  task t_reg_reset();
+    reg_row_t rows[$];
+    bit [31:0] build, data;
+    bit [15:0] unmapped[$];
+    build = $clog2(hrm_tb_base_pkg::NUM_CONN) | ($clog2(hrm_tb_base_pkg::POOL) << 4) |
+            ($clog2(hrm_tb_base_pkg::DATA_WIN) << 8) | ($clog2(hrm_tb_base_pkg::REQ_WIN) << 12) |
+            ((hrm_tb_base_pkg::DATA_W == 1024 ? 2 : hrm_tb_base_pkg::DATA_W == 512 ? 1 : 0) << 16) |
+            (hrm_tb_base_pkg::MTU << 18);
+    rows = '{
+      '{hrm_pkg::REG_ID,           "RO",  hrm_pkg::HRM_ID_VALUE, 32'h0},
+      '{hrm_pkg::REG_BUILD,        "RO",  build,                 32'h0},
+      '{hrm_pkg::REG_CTRL,         "RW",  32'h1,                 32'h0000_0001},
+      '{hrm_pkg::REG_STATUS,       "RO",  (hrm_tb_base_pkg::POOL << 16) | 32'h1E, 32'h0},
+      '{hrm_pkg::REG_IRQ_STATUS,   "W1C", 32'h0,                 32'h0},
+      '{hrm_pkg::REG_IRQ_ENABLE,   "RW",  32'h0,                 32'h0000_0007},
+      '{hrm_pkg::REG_TIMER,        "RW",  32'd6,                 32'h0000_001F},
+      '{hrm_pkg::REG_ACK_THR,      "RW",  32'd8,                 32'h0000_00FF},
+      '{hrm_pkg::REG_ACK_DELAY,    "RW",  32'd2000,              32'hFFFF_FFFF},
+      '{hrm_pkg::REG_OOS_IVL,      "RW",  32'd8000,              32'hFFFF_FFFF},
+      '{hrm_pkg::REG_NACK_IVL,     "RW",  32'd2000,              32'hFFFF_FFFF},
+      '{hrm_pkg::REG_RNR_MIN,      "RW",  32'd1000,              32'hFFFF_FFFF},
+      '{hrm_pkg::REG_RTO_MIN,      "RW",  32'd20000,             32'hFFFF_FFFF},
+      '{hrm_pkg::REG_RTO_MAX,      "RW",  32'd1000000,           32'hFFFF_FFFF},
+      '{hrm_pkg::REG_TLP,          "RW",  32'd10000,             32'hFFFF_FFFF},
+      '{hrm_pkg::REG_REORDER,      "RW",  32'd2000,              32'hFFFF_FFFF},
+      '{hrm_pkg::REG_TXN_TIMEOUT,  "RW",  32'd1000000,           32'hFFFF_FFFF},
+      '{hrm_pkg::REG_TGT_TIMEOUT,  "RW",  32'd1000000,           32'hFFFF_FFFF},
+      '{hrm_pkg::REG_RETRY_LIMIT,  "RW",  32'd8,                 32'h0000_00FF},
+      '{hrm_pkg::REG_RESERVE,      "SEL", hrm_tb_base_pkg::POOL / 8, 32'h0000_1FFF},
+      '{hrm_pkg::REG_PULL_CAP,     "SEL", hrm_tb_base_pkg::POOL / 2, 32'h0000_1FFF},
+      '{hrm_pkg::REG_RUE_FABRIC,   "RW",  32'd5000,              32'hFFFF_FFFF},
+      '{hrm_pkg::REG_RUE_HOST,     "RW",  32'd2000,              32'hFFFF_FFFF},
+      '{hrm_pkg::REG_RUE_AI,       "RW",  32'h0100,              32'h0000_FFFF},
+      '{hrm_pkg::REG_RUE_BETA,     "RW",  32'h0010,              32'h0000_FFFF},
+      '{hrm_pkg::REG_RUE_MD_MAX,   "RW",  32'h8000,              32'h0000_FFFF},
+      '{hrm_pkg::REG_RUE_CWND_MIN, "RW",  32'h10,                32'h003F_FFFF},
+      '{hrm_pkg::REG_RUE_CWND_MAX, "RW",  32'h100000,            32'h003F_FFFF},
+      '{hrm_pkg::REG_RUE_REPATH,   "RW",  32'd4,                 32'h0000_00FF},
+      '{hrm_pkg::REG_CMD_ARG0,     "RW",  32'h0,                 32'h03FF_3FFF},
+      '{hrm_pkg::REG_CMD_ARG1,     "RW",  32'h0,                 32'hFFFF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG2,     "RW",  32'h0,                 32'h0F0F_FFFF},
+      '{hrm_pkg::REG_CMD_ARG3,     "RW",  32'h0,                 32'h01FF_07FF},
+      '{hrm_pkg::REG_CMD_ARG4,     "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG5,     "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG6,     "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG7,     "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG8,     "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG9,     "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG10,    "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD_ARG11,    "RW",  32'h0,                 32'h00FF_FFFF},
+      '{hrm_pkg::REG_CMD,          "WO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_CMD_STATUS,   "RO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_QUERY0,       "RO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_QUERY1,       "RO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_QUERY2,       "RO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_QUERY3,       "RO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_QUERY4,       "RO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_EVT_COUNT,    "RO",  32'h0,                 32'h0},
+      '{hrm_pkg::REG_EVT_DATA,     "POP", 32'h0,                 32'h0}
+    };
+    unmapped = '{16'h0054, 16'h0058, 16'h005C, 16'h0060, 16'h007C, 16'h00A0, 16'h00FC, 16'h0130,
+                 16'h013C, 16'h0148, 16'h014C, 16'h0164, 16'h01FC, 16'h0208, 16'h03FC, 16'h0480,
+                 16'h0800, 16'hFFFC};
+    bring_up();
+
+    for (int unsigned e = 0; e < 2; e++) begin
+      // reset values, then the access type of each word
+      foreach (rows[k]) regs[e].expect_read(rows[k].addr, rows[k].reset);
+      foreach (rows[k]) begin
+        reg_row_t r = rows[k];
+        case (r.access)
+          "RW": begin
+            regs[e].write(r.addr, 32'hFFFF_FFFF);
+            regs[e].expect_read(r.addr, r.mask);
+            regs[e].write(r.addr, 32'h0);
+            regs[e].expect_read(r.addr, 32'h0);
+            regs[e].write(r.addr, r.reset);
+            regs[e].expect_read(r.addr, r.reset);
+          end
+          "SEL": begin
+            regs[e].write(r.addr, 32'hFFFF_E005);
+            regs[e].expect_read(r.addr, 32'h5);
+            regs[e].write(r.addr, 32'h0);
+            regs[e].expect_read(r.addr, r.reset);
+          end
+          "W1C": begin
+            regs[e].write(r.addr, 32'hFFFF_FFFF);
+            regs[e].expect_read(r.addr, 32'h0);
+          end
+          "WO": begin
+            regs[e].write(r.addr, 32'hFFFF_FFFF, 1'b0, 4'b1110);
+            regs[e].expect_read(r.addr, 32'h0);
+            regs[e].expect_read(hrm_pkg::REG_CMD_STATUS, 32'h0);
+          end
+          default: begin
+            regs[e].write(r.addr, 32'hFFFF_FFFF);
+            regs[e].expect_read(r.addr, r.reset);
+          end
+        endcase
+      end
+      regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 32'h0);
+
+      // the statistics are read-only and start at zero
+      for (int unsigned n = 0; n < 32; n++) begin
+        regs[e].write(hrm_pkg::REG_STAT_BASE + 16'(4 * n), 32'hFFFF_FFFF);
+        regs[e].expect_read(hrm_pkg::REG_STAT_BASE + 16'(4 * n), 32'h0);
+      end
+
+      // unlisted words answer SLVERR on both channels and read as zero
+      foreach (unmapped[k]) begin
+        regs[e].read(unmapped[k], data, 1'b1);
+        if (data != 0) hrm_tb_log::error($sformatf("end %0d: unlisted word %h reads %h", e, unmapped[k], data));
+        regs[e].write(unmapped[k], 32'hFFFF_FFFF, 1'b1);
+      end
+      foreach (rows[k]) regs[e].expect_read(rows[k].addr, rows[k].reset);
+    end
+
+    // reset values apply after every reset
+    for (int unsigned e = 0; e < 2; e++) begin
+      foreach (rows[k]) if (rows[k].access == "RW") regs[e].write(rows[k].addr, rows[k].mask);
+    end
+    reset_end(0);
+    wait_init(0);
+    foreach (rows[k]) regs[0].expect_read(rows[k].addr, rows[k].reset);
+    foreach (rows[k]) begin
+      if (rows[k].access == "RW" && rows[k].mask != rows[k].reset) regs[1].expect_read(rows[k].addr, rows[k].mask);
+    end
+  endtask
+
+  // ===========================================================================
+  // Refusals
+  // ===========================================================================
+
+  // Goodput at B of 4 KB pushes from A on the given pairs, from the start of
+  // the plan to the last delivery
+  task push_goodput(int unsigned first, int unsigned count, int unsigned per_pair, output real rate);
+    int unsigned base = model.delivered[1];
+    longint unsigned t0 = vif[0].cycle;
+    longint unsigned b0 = model.goodput_bytes[1];
+    for (int unsigned r = 0; r < per_pair; r++) begin
+      for (int unsigned k = first; k < first + count; k++) ini[0].plan_one(pairs[k], 1'b0, 4096);
+    end
+    wait_delivered(base + count * per_pair);
+    rate = gbps(model.goodput_bytes[1] - b0, vif[0].cycle - t0);
+  endtask
+
+  // B's ULP refuses the pushes of one connection for HOLD_CYCLES while the
+  // pulls of B on that connection and the pushes of other connections go on
+  task t_rnr_storage();
+    longint unsigned hold = hrm_tb_knob::get64("HOLD_CYCLES", 60000);
+    int unsigned per_pair = hrm_tb_knob::get("OTHER_PUSHES", 24);
+    int unsigned pulls = hrm_tb_knob::get("STORAGE_PULLS", 32);
+    hrm_tb_pair p;
+    real alone, refused;
+    longint unsigned hold_end, retx0, pdata0, pdata_hold, retx_hold, bound;
+    bring_up();
+    make_pairs(4);
+    setup_all();
+    p = pairs[0];
+
+    // other connections alone
+    push_goodput(1, 3, per_pair, alone);
+    wait_done();
+
+    // a full window of 4 KB pushes refused, with B's own pulls on the same connection
+    tgt[1].rnr_only_conn = p.conn[1];
+    tgt[1].rnr_until     = vif[0].cycle + hold;
+    hold_end                = tgt[1].rnr_until;
+    retx0  = mon.retx_pair[0].exists(p.id) ? mon.retx_pair[0][p.id] : 0;
+    pdata0 = mon.new_pdata[0];
+    for (int unsigned k = 0; k < p.data_win; k++) ini[0].plan_one(p, 1'b0, 4096);
+    while (mon.refusal_nacks[0] == 0 && vif[0].cycle < hold_end) @(posedge vif[0].clk);
+    for (int unsigned k = 0; k < pulls; k++) ini[1].plan_one(p, 1'b1, 4096);
+    repeat (2000) @(posedge vif[0].clk);
+    push_goodput(1, 3, per_pair, refused);
+    if (vif[0].cycle >= hold_end) begin
+      hrm_tb_log::error("the other connections finished after the refusals ended, the case proves nothing");
+    end
+    while (vif[0].cycle < hold_end) @(posedge vif[0].clk);
+    pdata_hold = mon.new_pdata[0] - pdata0;
+    retx_hold  = (mon.retx_pair[0].exists(p.id) ? mon.retx_pair[0][p.id] : 0) - retx0;
+    bound      = p.data_win + hold * hrm_tb_base_pkg::CLK_PS / 1000 / (1000 * tgt[1].rnr_us);
+
+    $display("MEASURED other connections %0.1f Gb/s while one window is refused, %0.1f Gb/s alone, target 90%%",
+             refused, alone);
+    $display("MEASURED %0d packets of the refused window sent again during %0d cycles of refusals, bound %0d; %0d PULL_DATA sent",
+             retx_hold, hold, bound, pdata_hold);
+    if (refused < 0.9 * alone) begin
+      hrm_tb_log::error($sformatf("other connections fell to %0.1f%% of their goodput", 100.0 * refused / alone));
+    end
+    if (retx_hold > bound) begin
+      hrm_tb_log::error($sformatf("%0d resends of the refused window, bound %0d", retx_hold, bound));
+    end
+    if (pdata_hold == 0 || model.open_pull[1] != 0) begin
+      hrm_tb_log::error($sformatf("%0d PULL_DATA sent and %0d of B's pulls open when the refusals ended",
+                                  pdata_hold, model.open_pull[1]));
+    end
+    wait_done();
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
+  // B's target ULP is held for many round trips while B pulls from A on the
+  // same connection. Refusals are no congestion signal, so A sends nothing
+  // again but what the refusal rules allow, keeps its flow label and its
+  // congestion window.
+  task t_refusal();
+    longint unsigned hold = hrm_tb_knob::get64("HOLD_CYCLES", 40000);
+    hrm_tb_pair p;
+    longint unsigned hold_end, pdata0, value;
+    bring_up();
+    make_pairs(1);
+    setup_all();
+    p = pairs[0];
+
+    tgt[1].hold_from  = vif[0].cycle;
+    tgt[1].hold_until = vif[0].cycle + hold;
+    hold_end             = tgt[1].hold_until;
+    pdata0 = mon.new_pdata[0];
+    for (int unsigned k = 0; k < 48; k++) ini[0].plan_one(p, 1'b0, 1024);
+    for (int unsigned k = 0; k < 64; k++) ini[1].plan_one(p, 1'b1, 1024);
+    while (vif[0].cycle < hold_end) @(posedge vif[0].clk);
+    hrm_tb_log::info($sformatf("%0d NACKs refused A's packets, %0d PULL_DATA sent, %0d of B's pulls open when the hold ended",
+                               mon.refusal_nacks[0], mon.new_pdata[0] - pdata0, model.open_pull[1]));
+    if (mon.refusal_nacks[0] == 0) hrm_tb_log::error("no refusal reached A, the case proves nothing");
+    if (model.open_pull[1] != 0) hrm_tb_log::error("B's pulls did not complete while its target ULP was held");
+    wait_done();
+    quiesce();
+
+    // the window is still whole: a full window of pushes outstanding at once
+    for (int unsigned w = 0; w < 3; w++) mon.max_out[0][p.id][w] = 0;
+    tgt[1].hold_from  = vif[0].cycle;
+    tgt[1].hold_until = vif[0].cycle + 6000;
+    for (int unsigned k = 0; k < 2 * p.data_win; k++) ini[0].plan_one(p, 1'b0, 64);
+    wait_done();
+    quiesce();
+    $display("MEASURED %0d pushes outstanding at most after the refusals, window %0d", mon.max_out[0][p.id][0],
+             p.data_win);
+    if (mon.max_out[0][p.id][0] < p.data_win) begin
+      hrm_tb_log::error($sformatf("at most %0d pushes outstanding after the refusals, window %0d: cwnd was decreased",
+                                  mon.max_out[0][p.id][0], p.data_win));
+    end
+    for (int unsigned e = 0; e < 2; e++) begin
+      regs[e].read_stat(hrm_pkg::ST_RTO, value);
+      if (value != 0) hrm_tb_log::error($sformatf("end %0d: %0d RTO expiries", e, value));
+      regs[e].read_stat(hrm_pkg::ST_TLP, value);
+      if (value != 0) hrm_tb_log::error($sformatf("end %0d: %0d probes", e, value));
+    end
+    phase_checks(1'b1);
+  endtask
+
+  // A spurious retransmission whose ACK comes late must not yield a delay
+  // sample. With cwnd below one packet the pacing gap follows the round-trip
+  // estimate, so a sample of the late ACK would stretch the next gap.
+  task t_karn();
+    longint unsigned held_for = hrm_tb_knob::get64("ACK_HOLD_CYCLES", 20000);
+    hrm_tb_pair p;
+    longint unsigned retx0, gap_before, gap_after, t_late;
+    int unsigned first;
+    bring_up();
+    make_pairs(1);
+    setup_all();
+    p = pairs[0];
+
+    // pacing gap with a true estimate
+    for (int unsigned k = 0; k < 8; k++) ini[0].plan_one(p, 1'b0, 64);
+    wait_done();
+    quiesce();
+    gap_before = 0;
+    for (int unsigned k = 4; k < mon.new_push_at[0].size(); k++) begin
+      longint unsigned gap = mon.new_push_at[0][k] - mon.new_push_at[0][k - 1];
+      if (gap > gap_before) gap_before = gap;
+    end
+
+    // the ACK of one push is held hold_end an RTO has sent the push again
+    retx0 = mon.retx[0];
+    net[1].hold_ack = held_for;
+    ini[0].plan_one(p, 1'b0, 64);
+    wait_done();
+    while (net[1].held.size() > 0) @(posedge vif[0].clk);
+    t_late = net[1].held_out_at;
+    if (mon.retx[0] == retx0) begin
+      hrm_tb_log::error("the push was not sent again while its ACK was held, the case proves nothing");
+    end
+    repeat (200) @(posedge vif[0].clk);
+
+    // the gap after the late ACK
+    first = mon.new_push_at[0].size();
+    for (int unsigned k = 0; k < 4; k++) ini[0].plan_one(p, 1'b0, 64);
+    wait_done();
+    quiesce();
+    gap_after = (mon.new_push_at[0].size() >= first + 2) ?
+                mon.new_push_at[0][first + 1] - mon.new_push_at[0][first] : 0;
+    $display("MEASURED pacing gap %0d cycles after the late ACK (held %0d cycles), %0d cycles at most before",
+             gap_after, held_for, gap_before);
+    if (gap_after == 0 || gap_after > 4 * gap_before + 2000) begin
+      hrm_tb_log::error($sformatf("pacing gap %0d cycles after the late ACK, %0d before: the late ACK gave a delay sample",
+                                  gap_after, gap_before));
     end
     phase_checks(1'b1);
   endtask
@@ -279,11 +679,13 @@ class hrm_tb_cases extends hrm_tb_perf;
     @(posedge vif[e].clk);
     model.on_reset(e);
     mon.clear_counts(e);
-    events_seen[e] = 0;
-    model.cpl_err[e] = 0;
+    events_seen[e]    = 0;
+    sec_seen[e]       = 0;
+    stale_gen_seen[e] = 0;
+    model.cpl_err[e]  = 0;
     repeat (8) @(posedge vif[e].clk);
 
-    // register accesses presented from the cycle rst_n rises, held until taken
+    // register accesses presented from the cycle rst_n rises, held hold_end taken
     vif[e].rst_n          <= 1'b1;
     rise_at[e]            = vif[e].cycle;
     vif[e].s_axil_arvalid <= 1'b1;
@@ -355,7 +757,7 @@ class hrm_tb_cases extends hrm_tb_perf;
                                     events.size(), events.size() > 0 ? events[0] : 0));
       end
 
-      // bit 0 follows the queue, bit 2 stays until written with one
+      // bit 0 follows the queue, bit 2 stays hold_end written with one
       regs[e].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h4);
       repeat (2) @(posedge vif[e].clk);
       if (vif[e].irq) hrm_tb_log::error($sformatf("end %0d: irq high with no enabled cause", e));
@@ -538,6 +940,12 @@ class hrm_tb_cases extends hrm_tb_perf;
       "perf_tput":     t_perf_tput();
       "perf_hdr":      t_perf_hdr();
       "perf_rue":      t_perf_rue();
+      "perf_tput_mix": t_perf_tput_mix();
+      "perf_loss":     t_perf_loss();
+      "reg_reset":     t_reg_reset();
+      "rnr_storage":   t_rnr_storage();
+      "refusal":       t_refusal();
+      "karn":          t_karn();
       default:         hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

@@ -37,6 +37,8 @@ class hrm_tb_env;
 
   hrm_tb_pair       pairs[$];
   longint unsigned  events_seen[2];
+  longint unsigned  sec_seen[2];
+  longint unsigned  stale_gen_seen[2];
   int unsigned      used_conn[2][int unsigned];
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
@@ -175,8 +177,10 @@ class hrm_tb_env;
     model.on_reset(e);
     ini[e].drop_plans();
     mon.clear_counts(e);
-    events_seen[e] = 0;
-    model.cpl_err[e] = 0;
+    events_seen[e]    = 0;
+    sec_seen[e]       = 0;
+    stale_gen_seen[e] = 0;
+    model.cpl_err[e]  = 0;
     repeat (cycles) @(posedge vif[e].clk);
     vif[e].rst_n <= 1'b1;
     rise_at[e] = vif[e].cycle;
@@ -510,15 +514,32 @@ class hrm_tb_env;
     end
   endtask
 
+  // The counters the ports determine in every case, and with STATS_ALL set
+  // the rest as well, for a run without loss, refusals, timeouts or teardown
   task check_stats_end(int unsigned e);
-    int unsigned     ids[8];
-    longint unsigned want[8];
-    string           names[8];
+    int unsigned     ids[$];
+    longint unsigned want[$];
+    string           names[$];
     ids   = '{0, 1, 2, 5, 6, 10, 12, 13};
     names = '{"ST_TX_PKTS", "ST_RX_PKTS", "ST_RETX", "ST_NACK_TX", "ST_NACK_RX", "ST_SEC_DROP",
               "ST_ACK_TX", "ST_CPL_ERR"};
     want  = '{mon.tx_pkts[e], mon.rx_pkts[e], mon.retx[e], mon.nack_tx[e], mon.nack_rx[e],
               mon.sec_drop[e], mon.ack_tx[e], model.cpl_err[e]};
+    if (hrm_tb_knob::get("STATS_ALL", 0)) begin
+      int unsigned     more_ids[8];
+      longint unsigned more_want[8];
+      string           more_names[8];
+      more_ids   = '{3, 4, 7, 8, 9, 11, 14, 15};
+      more_names = '{"ST_RTO", "ST_TLP", "ST_DUP_DROP", "ST_WIN_DROP", "ST_STALE_DROP",
+                     "ST_ADMIT_REFUSE", "ST_RUE_EVT", "ST_TMR_STALE"};
+      more_want  = '{0, 0, mon.dup_drop[e], mon.win_drop[e], mon.stale_drop[e], 0, mon.ack_in[e],
+                     0};
+      foreach (more_ids[k]) begin
+        ids.push_back(more_ids[k]);
+        names.push_back(more_names[k]);
+        want.push_back(more_want[k]);
+      end
+    end
     foreach (ids[k]) begin
       longint unsigned value;
       regs[e].read_stat(ids[k], value);
@@ -550,15 +571,23 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
   endtask
 
-  // Host-read errors are the only events of a healthy run, one per aborted packet
+  // Host-read errors are the only events of a healthy run, one per aborted
+  // packet, with one EVT_SEC_ERR per rejected packet and one EVT_STALE_GEN
+  // per packet of another generation the testbench wrote
   task expect_no_events(int unsigned e, bit allow_stale_gen = 1'b0);
     bit [31:0] events[$];
     int unsigned host_read = 0;
+    int unsigned sec_err = 0;
+    int unsigned stale_gen = 0;
     drain_events(e, events);
     foreach (events[k]) begin
       if (events[k][31:28] == hrm_pkg::EVT_HOST_READ) begin
         host_read++;
-      end else if (!(allow_stale_gen && events[k][31:28] == hrm_pkg::EVT_STALE_GEN)) begin
+      end else if (events[k][31:28] == hrm_pkg::EVT_SEC_ERR) begin
+        sec_err++;
+      end else if (events[k][31:28] == hrm_pkg::EVT_STALE_GEN) begin
+        stale_gen++;
+      end else begin
         hrm_tb_log::error($sformatf("end %0d: unexpected event %h (kind %0d conn %0d info %h)", e,
                                     events[k], events[k][31:28], events[k][27:14],
                                     events[k][13:0]));
@@ -568,7 +597,17 @@ class hrm_tb_env;
       hrm_tb_log::error($sformatf("end %0d: %0d host-read events for %0d aborted packets", e,
                                   host_read, mon.aborted[e] - events_seen[e]));
     end
-    events_seen[e] = mon.aborted[e];
+    if (sec_err != mon.sec_drop[e] - sec_seen[e] && events.size() < 64) begin
+      hrm_tb_log::error($sformatf("end %0d: %0d EVT_SEC_ERR events for %0d rejected packets", e,
+                                  sec_err, mon.sec_drop[e] - sec_seen[e]));
+    end
+    if (!allow_stale_gen && stale_gen != mon.stale_gen[e] - stale_gen_seen[e]) begin
+      hrm_tb_log::error($sformatf("end %0d: %0d EVT_STALE_GEN events for %0d packets of another generation",
+                                  e, stale_gen, mon.stale_gen[e] - stale_gen_seen[e]));
+    end
+    events_seen[e]    = mon.aborted[e];
+    sec_seen[e]       = mon.sec_drop[e];
+    stale_gen_seen[e] = mon.stale_gen[e];
   endtask
 
   task phase_checks(bit teardown);

@@ -66,6 +66,8 @@ class hrm_tb_wire_mon;
   longint unsigned aborted[2];
   longint unsigned new_data[2];
   longint unsigned new_pdata[2];
+  longint unsigned retx_pair[2][int unsigned];
+  longint unsigned new_push_at[2][$];
 
   // receiver view for the statistics: PSNs received, duplicates, accepted ACKs
   bit              rcvd[longint unsigned];
@@ -320,7 +322,10 @@ class hrm_tb_wire_mon;
     if (w >= 0) begin
       check_window(s, p, pk, w, where);
       check_resend(s, p, pk, w, where);
-      if (pk.f_retx()) check_refusal(s, p, pk, w, where);
+      if (pk.f_retx()) begin
+        check_refusal(s, p, pk, w, where);
+        retx_pair[s][p.id] = retx_pair[s].exists(p.id) ? retx_pair[s][p.id] + 1 : 1;
+      end
       sent[key(s, p, w, pk.psn())].push_back(pk);
     end
     if (pk.ptype() == 8'h04 && pk.f_full()) check_full_resync(s, p, pk, where);
@@ -374,6 +379,7 @@ class hrm_tb_wire_mon;
       next_psn[s][p.id][w] = seq_add(psn, 1);
       if (seq_diff(psn, base) + 1 > max_out[s][p.id][w]) max_out[s][p.id][w] = seq_diff(psn, base) + 1;
       if (w == 0) new_data[s]++;
+      if (w == 0) new_push_at[s].push_back(pk.t_first);
       if (w == 2) new_pdata[s]++;
     end else if (!seq_before(psn, next)) begin
       hrm_tb_log::error($sformatf("%s: resent psn %06h never sent (next %06h)", where, psn, next));
@@ -598,6 +604,11 @@ class hrm_tb_wire_mon;
   endfunction
 
   function void clear_counts(int unsigned e);
+    dup_drop[e]   = 0;
+    win_drop[e]   = 0;
+    stale_drop[e] = 0;
+    stale_gen[e]  = 0;
+    ack_in[e]     = 0;
     tx_pkts[e]  = 0;
     rx_pkts[e]  = 0;
     retx[e]     = 0;
@@ -625,7 +636,7 @@ class hrm_tb_wire_mon;
       ack_rx_adv[d].push_back(adv);
     end
     if (pk.sec_err || pk.sec_last) sec_drop[d]++;
-    if (pk.ptype() == 8'h07 && !pk.sec_err && pk.b.size() == 32 &&
+    if (pk.ptype() == 8'h07 && !pk.sec_err && !pk.sec_last && pk.b.size() == 32 &&
         pk.dst_index() < hrm_tb_base_pkg::NUM_CONN) begin
       nack_rx[d]++;
     end
