@@ -395,12 +395,12 @@ class hrm_tb_cases extends hrm_tb_perf;
     setup_all();
     p = pairs[0];
 
-    // pacing gap with a true estimate
-    for (int unsigned k = 0; k < 8; k++) ini[0].plan_one(p, 1'b0, 64);
+    // pacing gap with a true estimate, once cwnd has come down to its clamp
+    for (int unsigned k = 0; k < 24; k++) ini[0].plan_one(p, 1'b0, 64);
     wait_done();
     quiesce();
     gap_before = 0;
-    for (int unsigned k = 4; k < mon.new_push_at[0].size(); k++) begin
+    for (int unsigned k = 16; k < mon.new_push_at[0].size(); k++) begin
       longint unsigned gap = mon.new_push_at[0][k] - mon.new_push_at[0][k - 1];
       if (gap > gap_before) gap_before = gap;
     end

@@ -452,10 +452,18 @@ class hrm_tb_env;
     wait_done();
   endtask
 
+  // Idle on two cycles in a row, because a request taken from a plan shows
+  // as valid only one cycle later
   task wait_done();
-    while (ini[0].pending() + ini[1].pending() > 0 || !model.idle() ||
-           tgt[0].pending() + tgt[1].pending() > 0) begin
-      @(posedge vif[0].clk);
+    int unsigned idle_cycles = 0;
+    while (idle_cycles < 2) begin
+      if (ini[0].pending() + ini[1].pending() > 0 || !model.idle() ||
+          tgt[0].pending() + tgt[1].pending() > 0) begin
+        idle_cycles = 0;
+      end else begin
+        idle_cycles++;
+      end
+      if (idle_cycles < 2) @(posedge vif[0].clk);
     end
   endtask
 

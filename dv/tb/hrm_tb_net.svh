@@ -673,8 +673,10 @@ class hrm_tb_wire_mon;
     mark_acked(pk, p, d, now, 1'b1);
     mark_acked(pk, p, d, now, 1'b0);
     for (int unsigned w = 0; w < 3; w++) begin
-      if (refusal[d][p.id][w].valid && acked(pk, refusal[d][p.id][w].kept, w)) begin
+      if (refusal[d][p.id][w].valid && !refusal[d][p.id][w].kept_acked &&
+          acked(pk, refusal[d][p.id][w].kept, w)) begin
         refusal[d][p.id][w].kept_acked = 1'b1;
+        refusal[d][p.id][w].hi         = next_psn[d][p.id][w];
       end
     end
 

@@ -334,7 +334,10 @@ class hrm_tb_perf extends hrm_tb_env;
         hrm_tb_log::error($sformatf("%s completed with status %0d", t.name(), t.status));
       end
     end
-    if (cls inside {"push", "back", "eack"}) check_free(1);
+    if (cls inside {"push", "back", "eack"}) begin
+      repeat (2000) @(posedge vif[0].clk);
+      check_free(1);
+    end
   endtask
 
   // ===========================================================================
