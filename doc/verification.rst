@@ -66,7 +66,9 @@ Target ULP                Takes each request with a ready pattern, answers after
                           reused only after its release has been taken (section 5.5). It can answer
                           late to provoke the target and transaction timers, hold a share of push
                           answers for a set time, and in the storage pattern it holds its request
-                          ready low until its own pull completes.
+                          ready low until its own pull completes. It can also hold its request
+                          ready low for a set time, and answer every push of one connection with
+                          TRSP_RNR until a set time.
 Host memory and AXI4      Returns read data after a configurable latency (1,000 cycles or more in
 slave                     the throughput cases), in order, with SLVERR on an address range. Each
                           buffer sits in its own 16 KB slot. A push buffer stays readable until its
@@ -77,9 +79,14 @@ slave                     the throughput cases), in order, with SLVERR on an add
 Network link              Paces each direction at line rate (400, 200 or 100 Gb/s by datapath, as a
                           byte budget per 1.876 ns cycle), delays packets by a fixed time plus
                           jitter, stalls TX ready and RX valid by pattern, and can drop, reorder and
-                          duplicate packets. Each knob has its own plusarg, and the seed is fixed.
+                          duplicate packets. It can also drop the first packets of one type (and
+                          NACK kind), hold one ACK back while later packets pass it, and mark a
+                          duplicate copy as rejected. Each knob has its own plusarg, and the seed
+                          is fixed.
 Security engine           Checks the cleartext connection ID of every packet, discards packets with
-                          TUSER abort, and can set ``sec_err`` on every beat of a delivered packet.
+                          TUSER abort, and can set ``sec_err`` on every beat of a delivered packet,
+                          or on the last beat only of one first transmission of a push of MTU - 64
+                          bytes.
 Timestamp source          ``ts_i`` follows simulated time at 1.876 ns per cycle, with its own
                           offset at each end.
 Register driver           AXI4-Lite transfers, connection commands (SETUP, TEARDOWN, QUERY), event
@@ -107,9 +114,12 @@ others                    ``HRM_REQ_WIN``, ``HRM_DATA_W``, ``HRM_MTU``, ``HRM_RE
 =================
 
 The model keeps one record per accepted request and one per connection pair.
-At acceptance it decides whether the request is bad (closed connection, wrong
-generation, length over MTU - 64), and otherwise assigns the next RSN of the
-connection. The target ULP reports every delivery and answer, the initiator ULP
+A pair holds the sequence numbers of its SETUP for each end: RSN, request PSN,
+push-data PSN and pull-data PSN. The transmit values of one end are written as
+the receive values of the other (REG_CMD_ARG4 to REG_CMD_ARG11), and in some
+cases all of them start within 40 of the 24-bit wrap. At acceptance the model
+decides whether the request is bad (closed connection, wrong generation,
+length over MTU - 64), and otherwise assigns the next RSN of the connection. The target ULP reports every delivery and answer, the initiator ULP
 every completion and pull payload beat, and the wire monitor the PSN of every
 push and PULL_DATA and the ACKs that cover them. The model predicts from these
 what each port must show next.
@@ -149,8 +159,9 @@ Pull cap                    No pull is accepted while REG_PULL_CAP pulls of the 
 Statistics and queries      Counters that the ports determine (ST_TX_PKTS, ST_RX_PKTS, ST_RETX,
                             ST_NACK_TX, ST_NACK_RX after the receive checks, ST_SEC_DROP,
                             ST_ACK_TX, ST_CPL_ERR), the states, generations, expected RSN (ordered
-                            connections) and both bases of every connection at rest, and the free
-                            descriptor count.
+                            connections) and the three bases of every connection at rest
+                            (REG_QUERY2 to REG_QUERY4), and the free descriptor count. In
+                            stats_count also the other eight counters (section 5.2).
 ==========================  ========================================================================
 
 Where the specification leaves the outcome free (section 10), the model keeps
@@ -192,7 +203,9 @@ POOL + 64 cycles for a waiting transfer        init
 No unknown control output out of reset         Assertions (four-state runs)                      13
 Headers: size by type and length, reserved     Wire monitor on every sent packet                 7
 fields zero, flags, handle and src_handle
-width, NACK fields
+width, NACK fields, the window flag of each
+type (PUSH_DATA WIN_DATA, PULL_REQ WIN_REQ,
+PULL_DATA WIN_PDATA), never window 3
 Send time t1 equals ``ts_i`` of the cycle      Wire monitor, exact in send_time_exact and        7.3
 before the first beat was first presented      within two cycles elsewhere
 retx on every filling RESYNC and on the error  Wire monitor                                      7.4
@@ -212,13 +225,39 @@ Aborted packets only from failing reads, with  Wire monitor                     
 the payload zero
 Destination names an open connection with      Security-engine check in the wire monitor         6.1, 9.12
 the peer's generation
-No packet beyond either window                 Wire monitor: a new PSN is the next one and lies  6.2
-                                               below the sender's base (from ACKs it received)
-                                               plus the window, a resent PSN was sent before
+No packet beyond any window                    Wire monitor, per window: a new PSN is the next   6.2
+                                               one and lies below the sender's base (from the
+                                               ACKs it received) plus data_win or req_win, a
+                                               resent PSN was sent before
+Each data window bounded by cwnd on its own    With CWND_CAP and cwnd held there by              6.5
+                                               REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, at most
+                                               that many new PUSH_DATA and, separately,
+                                               PULL_DATA outstanding from 200 cycles after the
+                                               second ACK of the connection
+BACK and EACK bases never beyond what was      Wire monitor: data_cum, req_cum and pdata_cum     7.7
+sent, a full RESYNC names bases within a       against the sender's next PSN of each window      7.6
+window of the sender's next PSNs
 EACK bits only for sent PSNs inside the        Wire monitor                                      7.8
-window, data_ack implies data_rx
+window, data_ack implies data_rx, pdata_ack
+likewise for the pull-data window
+A refused window is sent again only after its  Wire monitor: a NACK_RNR or NACK_RESOURCE that    9.1
+delay, from the kept packet on                 names an unacknowledged PSN keeps the
+                                               earliest PSN of its window and restarts the
+                                               delay at retry_ns. No PSN at or after the kept
+                                               one leaves again before the delay ends, except
+                                               within REFUSAL_SLACK cycles (500) of the NACK,
+                                               where a resend queued earlier may leave. With
+                                               REFUSAL_ORDER set, no later PSN leaves again
+                                               before the kept one is acknowledged.
+Every resend explained by a refusal            With RETX_REFUSAL_ONLY set, a packet with retx    9.1
+                                               must lie at or after the kept PSN of a refused
+                                               window
+An ACK echoes a real packet                    With ECHO_STRICT set, echo_psn and the window     6.3
+                                               flag name a transmission that arrived, with
+                                               its t1
 Flow label constant within a packet, and the   Network link and wire monitor (control packets    4.5, 6.5
-connection's label or its repath steps         in ack_flow_label only)
+connection's label or its repath steps         in ack_flow_label only). With LABEL_FIXED set,
+                                               the label of SETUP only.
 =============================================  ================================================  =========
 
 3.2 Transactions
@@ -235,11 +274,14 @@ Delivery content, count and order                  Section 2
 Pull payload content and completion after it       Section 2
 Exactly one release per accepted pull response,    Release by handle, after an ACK covering the
 never before its PULL_DATA is acknowledged         PULL_DATA, none left at the end
-The data window progresses while pull requests     No push accepted, sent or completed for
+The data windows progress while pull requests      No push accepted, sent or completed for
 are stalled                                        PROGRESS_LIMIT cycles (40,000 by default) while
                                                    the pull stream is stalled and pushes wait is an
                                                    error. With PUSH_WAIT_MAX set, no push waits at
-                                                   the port longer than that while pulls stall.
+                                                   the port longer than that while pulls stall. In
+                                                   the refusal cases PULL_DATA leaves and the
+                                                   peer's pulls complete while the push-data window
+                                                   is refused.
 Push completion follows its acknowledgment         With ACK_CPL_BOUND set, the record of a push is
                                                    presented within that many cycles of the ACK
                                                    that data-acknowledged its PSN
@@ -247,7 +289,10 @@ A push arriving at a CIE record draws NACK_CIE     With CIE_RECORD set, one NACK
                                                    per arrival of the PSN before its fill
 No descriptor leak                                 REG_STATUS free equals POOL at rest and after
                                                    teardown
-No unexpected error event                          Only EVT_HOST_READ, one per aborted packet
+No unexpected error event                          EVT_HOST_READ, one per aborted packet,
+                                                   EVT_SEC_ERR, one per rejected packet, and
+                                                   EVT_STALE_GEN, one per packet of another
+                                                   generation written by the testbench
 A hang                                             Cycle watchdog (MAX_CYCLES) in every case, which
                                                    prints the open transactions and the window
                                                    state of their connections
@@ -262,9 +307,10 @@ register state in ``hrm_top`` unless listed in ``dv/tests/four_state.txt``. A
 case prints ``TEST PASSED`` and calls ``$finish``, or prints ``TEST FAILED:``
 with the first error and calls ``$fatal``. Assertion failures of the testbench
 and of the design count as errors. The case's flow is chosen by ``+TEST``
-(``traffic``, ``regs``, ``reset_first``, ``reset_alone``, ``reset_mid``,
-``teardown_busy``, ``teardown_rnr_pull``, ``perf_tput``, ``perf_hdr``,
-``perf_rue``). ``+TRACE_CONN=n`` prints every packet of the pair whose A index
+(``traffic``, ``regs``, ``reg_reset``, ``reset_first``, ``reset_alone``,
+``reset_mid``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
+``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
+``perf_rue``, ``perf_loss``). ``+TRACE_CONN=n`` prints every packet of the pair whose A index
 is n (65535 for all), for debugging a hang.
 
 Cases whose subject is not congestion control set REG_RUE_CWND_MIN to one
@@ -322,6 +368,18 @@ admit_refuse            Target request, pull payload, completion and release rea
 nvme_target             Storage-target pattern: B's ULP holds its request ready low until its own
                         pull from A completes, with the largest windows so that the PULL_DATA finds
                         room behind the held pushes.
+nvme_target_ordered     The same on ordered connections only.
+nvme_target_pool        The same on 32 connections sharing the 64 descriptors of the sweep build.
+ack_echo_req            Pulls only, answers held 3,000 cycles, so that B's ACKs acknowledge only
+                        PULL_REQs: every ACK echoes a transmission that arrived (ECHO_STRICT), and
+                        at least one ACK reaching A echoes a PULL_REQ in WIN_REQ.
+cwnd_per_window         cwnd held at 4 packets by REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, data_win
+                        32, pushes and pulls with slow answers: each data window is bounded by cwnd
+                        on its own (CWND_CAP).
+sec_err_last_beat       The third push of MTU - 64 bytes from A is rejected on its last beat in
+                        mid-traffic: no ACK covers its PSN before a later copy arrives, the push is
+                        delivered once and from that copy, ST_SEC_DROP counts it and one
+                        EVT_SEC_ERR is queued.
 pull_stall              REG_PULL_CAP of 4 and slow pull answers: the pull stream stalls, pushes
                         flow.
 pull_stall_push_flow    One connection, REG_PULL_CAP of 4, pull answers held 3,000 cycles, pushes
@@ -368,6 +426,21 @@ teardown_busy      Teardown at both ends with traffic in flight and pulls held b
 teardown_rnr_pull  A pull answered TRSP_RNR with a 20 us delay, then teardown at both ends while it
                    waits: B's free count returns to POOL by the end of the delay plus two ticks,
                    the pull is never delivered again, and the reused connection carries traffic.
+reg_reset_values   Every register of the map at both ends: reset value, then its access type (a
+                   read-write word takes ones only in its fields and reads back zero and its reset
+                   value, a read-only word ignores a write, REG_IRQ_STATUS clears by writing one,
+                   REG_CMD reads zero and starts nothing without byte 0, REG_RESERVE and
+                   REG_PULL_CAP read the value in effect), the statistics read zero and ignore
+                   writes, unlisted words (0x054 among them) answer SLVERR on both channels, and
+                   after a reset of A alone A reads its reset values while B keeps its own.
+stats_count        Pushes and pulls on unordered connections with TRSP_RNR on 10% of answers, 3%
+                   of packets duplicated by the link and 30% of the copies rejected, and seven
+                   stray packets written to B (another generation, an unknown type, a wrong
+                   length, an index out of range, a closed index, a PSN beyond the push-data and
+                   the request window). Every counter of section 12.7 matches the model at rest:
+                   duplicates from the receiver's marks (cleared by TRSP_RNR on a push), window
+                   and stale drops from the strays, one ST_RUE_EVT per ACK received, and zero
+                   RTO expiries, probes, admission refusals and stale timer entries.
 =================  =================================================================================
 
 5.3 Parameter sweep
@@ -414,6 +487,61 @@ tlp_probe       One connection, 30% of push answers held 12,000 cycles, REG_TLP 
                 ack_req (section 6.4).
 ==============  ====================================================================================
 
+5.5 Refusals
+------------
+
+The cases below check the refusal rules of section 9.1 on a lossless network.
+They are listed below.
+
+=====================  =============================================================================
+Case                   Covers
+=====================  =============================================================================
+rnr_storage_window     Sweep build with DATA_WIN 256, DATA_W 1,024 and MTU 4,224. B's ULP answers
+                       every push of one connection with TRSP_RNR (2 us) for 60,000 cycles while A
+                       fills that connection's window of 256 pushes of 4 KB and B pulls 32 times 4
+                       KB from A on it. The refused window is sent again at most data_win + the
+                       refusal time over the delay times, B's pulls complete during the refusals,
+                       and 4 KB pushes on three other connections keep at least 90% of the goodput
+                       they reach alone. Each figure is printed on a MEASURED line.
+refusal_no_congestion  B's target ULP is held for 40,000 cycles (about 50 round trips) while A
+                       pushes 48 times 1 KB and B pulls 64 times 1 KB from A on the same
+                       connection, with REG_NACK_IVL below REG_RNR_MIN so that every refused
+                       resend draws a NACK. Delay targets far above the delays, REG_RUE_AI 0 and
+                       REG_RUE_REPATH 1 make any congestion signal visible: no packet is sent again
+                       that the refusal rules do not explain, the flow label never changes on TUSER,
+                       B's pulls complete during the hold, ST_RTO and ST_TLP stay zero, and
+                       afterwards a full window of 16 pushes is outstanding at once, so cwnd was
+                       not decreased.
+=====================  =============================================================================
+
+5.6 Loss recovery
+-----------------
+
+The cases below need packet loss or a late packet. They were written ahead of
+the loss-recovery features and are listed below.
+
+=======================  ===========================================================================
+Case                     Covers
+=======================  ===========================================================================
+lost_rnr_rto             The first two NACK_RNR from B are dropped while A's RTO (4 us) is shorter
+                         than the RNR delay (20 us): a push is accepted by the target ULP at most
+                         once, and the refused windows are not sent again during their delay.
+spurious_retx_karn       cwnd held at 1/2 packet, so the pacing gap follows the round-trip
+                         estimate. The ACK of one push is held 20,000 cycles, the RTO sends the push
+                         again, and the late ACK arrives after the duplicate's: the next pacing gap
+                         stays within four times the gap before plus 2,000 cycles, so the late ACK
+                         gave no delay sample.
+teardown_reuse_inflight  teardown_busy with a link delay of 4,000 cycles, so packets of the old
+                         generation are in flight while the connections are set up again.
+eack_wrap                Sequence numbers within 40 of the wrap and 10% of push answers held 3,000
+                         cycles: at least one EACK marks a PSN past the wrap, and each push
+                         completes within 2,000 cycles of the ACK that acknowledged it.
+lossy_unordered          Pushes and pulls on unordered connections with 1% drop, 0.5% duplication,
+                         1% reordering, jitter, 0.2% rejection by the security engine and stalls
+                         on the link, with ULP, completion and host-memory backpressure.
+lossy_ordered            The same on ordered connections.
+=======================  ===========================================================================
+
 6 Measurements
 ==============
 
@@ -440,10 +568,45 @@ perf_rue          Sweep   Cycles from the last beat of each ACK on A's   100 cyc
                           of 400 empty pushes, and cycles from the
                           target ULP's acceptance to the first beat of
                           its ACK, not counting TX stalls                16 cycles (section 6.3)
+perf_rue_release  Sweep   As perf_rue, over the ACKs that release 100    100 cycles (section 6.5)
+                          or more descriptors, with DATA_WIN 256, POOL
+                          512 and REG_ACK_THR 128
+perf_hdr_pullreq  Both    Packets accepted per cycle on B's RX, as       0.5, and every request delivered
+_large, _small            perf_hdr with PULL_REQ (3,072 and 768)
+perf_hdr_pdata    Both    The same with empty PULL_DATA answering B's    0.5, and every pull completed
+_large, _small            own pulls (1,920 and 480)
+perf_hdr_back     Both    The same with BACKs, each releasing one push   0.5, and every push completed
+_large, _small            of B (3,072 and 768)
+perf_hdr_eack     Both    The same with EACKs                            0.5 large, 1/3 small (three beats
+_large, _small                                                           back to back), every push
+                                                                         completed
+perf_tput256      Both    Goodput of 256-byte pushes and pulls on 1,024  None. The line names the limit.
+_large, _small            connections (4 and 2 per connection), links
+                          busy and packets per cycle
+perf_loss_large   Large   64 connections, 4 KB pushes (8 per             99% without an RTO, 90% of the
+                          connection), 1% drop of every packet in both   lossless goodput
+                          directions, unordered then ordered: losses
+                          recovered without an RTO (1 - RTO expiries /
+                          losses) and goodput against the same run
+                          without loss
+perf_loss_small   Small   The same with 4 pushes per connection          The same
 ================  ======  =============================================  ==================================
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the
 throughput cases print the figure over what was delivered and fail.
+
+The header-rate classes other than PUSH_DATA reach B as follows. PULL_REQs are
+written to B like the pushes. For PULL_DATA, BACK and EACK, B first issues its
+own empty pulls or pushes to random connections, which the link captures
+instead of delivering to A. The testbench then writes one answer per captured
+packet onto B's RX, in a random order of connections and in PSN order within
+one, so that each ACK releases exactly one descriptor. The target is one packet
+every two cycles, or the wire rate where a packet takes more than two beats.
+
+perf_tput256 has no target. It prints the goodput, the share of each link in
+use and the packet rate, and names the limit: the line rate of a link when
+one is 90% busy, the header rate at 0.45 packets per cycle, and otherwise the
+round trip and read latency.
 
 The header-rate packets are written onto B's receive port by the testbench,
 which never resends, so an admission refusal shows as a packet never
@@ -473,8 +636,9 @@ The rows of the Hermanus-RDMA design review map to cases as listed below.
 =====  ==========================================  ================================================
 Row    Case                                        What is checked
 =====  ==========================================  ================================================
-DR-01  nvme_target, admit_refuse                   Pull data and ACKs flow while a target ULP holds
-                                                   its request stream, all transactions complete.
+DR-01  nvme_target, nvme_target_ordered,           Pull data and ACKs flow while a target ULP holds
+       nvme_target_pool, rnr_storage_window,       its request stream, all transactions complete,
+       refusal_no_congestion, admit_refuse         and a refused window sends no congestion signal.
 DR-02  pull_timeout                                Stale pull data is acknowledged (bases at rest),
                                                    later traffic completes.
 DR-03  cie, pull_timeout, cie_record, all traffic  Free count equals POOL at rest, payload checks
@@ -487,12 +651,15 @@ DR-05  unsync_resync                               Full RESYNC after an unsynchr
                                                    reached on a lossless network.
 DR-06  admit_refuse                                Refused pull requests complete with CPL_OK, no
                                                    CPL_TIMEOUT on a lossless network.
-DR-07  perf_hdr_small, perf_hdr_large              Header rate with random connections.
-DR-08  Not covered                                 Needs packet loss.
+DR-07  perf_hdr_small, perf_hdr_large and the      Header rate with random connections, per packet
+       perf_hdr cases of each packet class         class.
+DR-08  lossy_unordered, lossy_ordered,              Recovery with random loss of every packet type.
+       perf_loss_large, perf_loss_small
 DR-09  perf_tput_large, perf_tput_small            Goodput at 1,000 cycles of read latency, burst
                                                    and byte credit limits.
-DR-10  perf_rue                                    Rate-update result within 100 cycles of every
-                                                   ACK.
+DR-10  perf_rue, perf_rue_release                  Rate-update result within 100 cycles of every
+                                                   ACK, and of an ACK that releases 100 or more
+                                                   descriptors.
 DR-11  tlp_probe                                   Probes ahead of a distant RTO. Backoff reset by
                                                    an ACK is not covered.
 DR-12  teardown_busy, teardown_rnr_pull            Free count equals POOL after teardown with pulls
@@ -599,21 +766,24 @@ cg_answer        Kind, ordered, status (ACCEPT, RNR, CIE), forced by the ordered
                  kind by status and kind by ordered by status.
 cg_cpl           Kind, ordered, every ``cpl_status_e`` value. Cross kind by status (push timeout
                  and remote error and pull host error are unreachable and excluded).
-cg_packet        Every packet type, retx flag, window, ack_req. Cross type by retx.
+cg_packet        Every packet type, retx flag, window (WIN_DATA, WIN_REQ, WIN_PDATA), ack_req.
+                 Crosses type by retx and type by window.
 cg_nack          Every NACK kind.
 cg_backpressure  Valid waiting for ready on each of the eleven streams.
 cg_event         Ordered restart, push and pull delivered again, forced RNR, reset in traffic,
                  reset idle, first access after reset, PSN window across the wrap, RSN wrap,
                  EACK bitmap across the wrap, pull buffer reuse, storage-target hold, stale
                  target answer, teardown with traffic open, push arriving at a CIE record,
-                 teardown during an RNR delay, unsynchronized SETUP.
+                 teardown during an RNR delay, unsynchronized SETUP, PULL_DATA refused,
+                 pull-data PSN across the wrap.
 cg_build         DATA_W 256, 512, 1,024. MTU smallest, middle, largest. NUM_CONN smallest,
                  middle, largest.
 ===============  ===============================================================================
 
-NACK_OOS is reached only with packet loss, which no case runs yet. NACK_UNSYNC
-and full RESYNC need unsync_resync, probes need tlp_probe, and the EACK bins
-need the held answers of eack_complete and cie_record.
+NACK_OOS is reached only with packet loss (lossy_ordered). NACK_UNSYNC and full
+RESYNC need unsync_resync, probes need tlp_probe, and the EACK bins need the
+held answers of eack_complete and cie_record. A refused PULL_DATA needs the
+held pull payload of admit_refuse.
 
 10 Status
 =========
