@@ -434,10 +434,10 @@ reg_reset_values   Every register of the map at both ends: reset value, then its
                    writes, unlisted words (0x054 among them) answer SLVERR on both channels, and
                    after a reset of A alone A reads its reset values while B keeps its own.
 stats_count        Pushes and pulls on unordered connections with TRSP_RNR on 10% of answers, 3%
-                   of packets duplicated by the link and 30% of the copies rejected, and seven
+                   of packets duplicated by the link and 30% of the copies rejected, and eight
                    stray packets written to B (another generation, an unknown type, a wrong
-                   length, an index out of range, a closed index, a PSN beyond the push-data and
-                   the request window). Every counter of section 12.7 matches the model at rest:
+                   length, an index out of range, a closed index, a window field that disagrees
+                   with the type, a PSN beyond the push-data and the request window). Every counter of section 12.7 matches the model at rest:
                    duplicates from the receiver's marks (cleared by TRSP_RNR on a push), window
                    and stale drops from the strays, one ST_RUE_EVT per ACK received, and zero
                    RTO expiries, probes, admission refusals and stale timer entries.
@@ -583,13 +583,13 @@ _large, _small                                                           back to
 perf_tput256      Both    Goodput of 256-byte pushes and pulls on 1,024  None. The line names the limit.
 _large, _small            connections (4 and 2 per connection), links
                           busy and packets per cycle
-perf_loss_large   Large   64 connections, 4 KB pushes (8 per             99% without an RTO, 90% of the
+perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% without an RTO, 90% of the
                           connection), 1% drop of every packet in both   lossless goodput
                           directions, unordered then ordered: losses
                           recovered without an RTO (1 - RTO expiries /
                           losses) and goodput against the same run
-                          without loss
-perf_loss_small   Small   The same with 4 pushes per connection          The same
+                          without loss, which has half the pushes
+perf_loss_small   Small   The same with 16 pushes per connection         The same
 ================  ======  =============================================  ==================================
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the

@@ -59,7 +59,7 @@ class hrm_tb_cases extends hrm_tb_perf;
     hrm_tb_pair p = pairs[0];
     hrm_tb_pkt  pk[$];
     int unsigned closed = 0;
-    for (int unsigned k = 0; k < 7; k++) begin
+    for (int unsigned k = 0; k < 8; k++) begin
       hrm_tb_pkt x = blank(0, 64);
       put_cid(x, p, 1);
       x.b[4] = 8'h01;
@@ -84,7 +84,10 @@ class hrm_tb_cases extends hrm_tb_perf;
     pk[0].b[5] = {p.ordered, 7'b0};
     pk[5].b[5] = {p.ordered, 7'b0};
 
-    mon.stale_drop[1] += 5;
+    // a window field that disagrees with the type
+    pk[7].b[5] = {p.ordered, 3'b0, 2'd2, 2'b0};
+
+    mon.stale_drop[1] += 6;
     mon.stale_gen[1]  += 1;
     mon.win_drop[1]   += 2;
     foreach (pk[k]) net[0].inject.push_back(pk[k]);

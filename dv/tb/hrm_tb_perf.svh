@@ -149,8 +149,7 @@ class hrm_tb_perf extends hrm_tb_env;
       limit = $sformatf("round trip and read latency: links busy %0.0f%% and %0.0f%%, %0d read bursts at most",
                         100.0 * occupancy[0], 100.0 * occupancy[1], axi[0].max_bursts);
     end
-    $display({"MEASURED goodput %0.1f Gb/s (push %0.1f, pull %0.1f) of %0d Gb/s per direction with %0d-byte ",
-              "payloads, no target (%0d connections, %0d transactions)"},
+    $display("MEASURED goodput %0.1f Gb/s (push %0.1f, pull %0.1f) of %0d Gb/s per direction with %0d-byte payloads, no target (%0d connections, %0d transactions)",
              push_rate + pull_rate, push_rate, pull_rate, hrm_tb_base_pkg::LINE_GBPS, len, pairs.size(),
              total);
     $display("MEASURED links A to B %0.1f%% and B to A %0.1f%% busy, %0.3f and %0.3f packets per cycle, limited by the %s",
@@ -448,8 +447,7 @@ class hrm_tb_perf extends hrm_tb_env;
 
   // 4 KB pushes from A on every pair with independent random drop in both
   // directions. Returns the goodput between 10% and 90% of the deliveries.
-  task loss_run(int unsigned drop_ppm, output real rate);
-    int unsigned per_conn = hrm_tb_knob::get("TXNS_PER_CONN", 4);
+  task loss_run(int unsigned drop_ppm, int unsigned per_conn, output real rate);
     int unsigned base = model.delivered[1];
     int unsigned total;
     longint unsigned t0, t1, b0, b1;
@@ -478,8 +476,10 @@ class hrm_tb_perf extends hrm_tb_env;
     quiesce();
   endtask
 
+  // The lossless reference runs half as many pushes
   task t_perf_loss();
     int unsigned drop_ppm = hrm_tb_knob::get("LOSS_PPM", 10000);
+    int unsigned per_conn = hrm_tb_knob::get("TXNS_PER_CONN", 16);
     bring_up();
     make_pairs(conns);
     foreach (pairs[k]) pairs[k].ordered = 1'b0;
@@ -497,13 +497,14 @@ class hrm_tb_perf extends hrm_tb_env;
         foreach (pairs[k]) pairs[k].ordered = 1'b1;
         renew_pairs();
       end
-      loss_run(0, clean);
+      loss_run(0, per_conn / 2, clean);
       for (int unsigned e = 0; e < 2; e++) regs[e].read_stat(hrm_pkg::ST_RTO, rto0[e]);
       drops0 = net[0].dropped + net[1].dropped;
-      loss_run(drop_ppm, lossy);
+      loss_run(drop_ppm, per_conn, lossy);
       for (int unsigned e = 0; e < 2; e++) regs[e].read_stat(hrm_pkg::ST_RTO, rto1[e]);
       drops = net[0].dropped + net[1].dropped - drops0;
       share = (drops > 0) ? 1.0 - real'(rto1[0] + rto1[1] - rto0[0] - rto0[1]) / real'(drops) : 0.0;
+      if (share < 0.0) share = 0.0;
       $display("MEASURED %s: %0d losses, %0d RTO expiries, %0.1f%% recovered without an RTO, target 99%%",
                kind, drops, rto1[0] + rto1[1] - rto0[0] - rto0[1], 100.0 * share);
       $display("MEASURED %s: goodput %0.1f Gb/s with %0d ppm drop, %0.1f Gb/s without, %0.1f%%, target 90%%",
