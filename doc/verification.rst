@@ -152,9 +152,10 @@ Completion order            RSN order per ordered connection, except CPL_BAD_REQ
 Pull payload                The bytes of the target's buffer at the time of its answer, contiguous
                             beats per pull, all before the completion record, the first beat
                             before the transaction timer has fired.
-Release                     Exactly one per TRSP_ACCEPT of a pull, after the initiator took the last
-                            payload beat and after an ACK covering the PULL_DATA reached the target,
-                            unless the response was abandoned.
+Release                     Exactly one per TRSP_ACCEPT of a pull, after an ACK covering the
+                            PULL_DATA reached the target, unless the response was abandoned. The
+                            PULL_DATA is acknowledged at its admission, so the release may come
+                            before the initiator ULP has taken the payload.
 Pull cap                    No pull is accepted while REG_PULL_CAP pulls of the end are open.
 Statistics and queries      Counters that the ports determine (ST_TX_PKTS, ST_RX_PKTS, ST_RETX,
                             ST_NACK_TX, ST_NACK_RX after the receive checks, ST_SEC_DROP,
@@ -388,8 +389,7 @@ pull_stall_push_flow    One connection, REG_PULL_CAP of 4, pull answers held 3,0
                         stream stalls, the data window keeps moving, and most pushes are taken
                         while pulls stall (none fails the case).
 pull_release_after_ack  Pulls only, ACKs coalesced up to 32 events or 8 us, release ready 70%: each
-                        release comes once, after the payload reached the initiator and after an ACK
-                        covering its PULL_DATA reached the target.
+                        release comes once, after an ACK covering its PULL_DATA reached the target.
 backpressure            Ready low about half the time on every port, including AXI4, AXI4-Lite and
                         both network directions.
 ======================  ============================================================================
@@ -502,16 +502,19 @@ rnr_storage_window     Sweep build with DATA_WIN 256, DATA_W 1,024 and MTU 4,224
                        KB from A on it. The refused window is sent again at most data_win + the
                        refusal time over the delay times, B's pulls complete during the refusals,
                        and 4 KB pushes on three other connections keep at least 90% of the goodput
-                       they reach alone. Each figure is printed on a MEASURED line.
+                       they reach alone. Each figure is printed on a MEASURED line. REG_RTO_MIN is
+                       200 us, beyond the refusals, because an RTO that expires between the end of a
+                       delay and the next NACK may send the window again.
 refusal_no_congestion  B's target ULP is held for 40,000 cycles (about 50 round trips) while A
-                       pushes 48 times 1 KB and B pulls 64 times 1 KB from A on the same
-                       connection, with REG_NACK_IVL below REG_RNR_MIN so that every refused
+                       pushes 48 times 1 KB and B pulls 80 times 1 KB from A on the same
+                       connection, one request every 500 to 600 cycles, so that pull data and its
+                       ACKs flow throughout. REG_NACK_IVL is below REG_RNR_MIN, so every refused
                        resend draws a NACK. Delay targets far above the delays, REG_RUE_AI 0 and
                        REG_RUE_REPATH 1 make any congestion signal visible: no packet is sent again
                        that the refusal rules do not explain, the flow label never changes on TUSER,
-                       B's pulls complete during the hold, ST_RTO and ST_TLP stay zero, and
-                       afterwards a full window of 16 pushes is outstanding at once, so cwnd was
-                       not decreased.
+                       each pull of B taken 5,000 cycles before the hold ends has completed by then,
+                       ST_RTO and ST_TLP stay zero, and afterwards a full window of 16 pushes is
+                       outstanding at once, so cwnd was not decreased.
 =====================  =============================================================================
 
 5.6 Loss recovery
@@ -666,9 +669,8 @@ DR-12  teardown_busy, teardown_rnr_pull            Free count equals POOL after 
                                                    held by the target ULP or waiting out an RNR
                                                    delay.
 DR-13  reset_alone, reset_mid                      New generations after reset, no stale match.
-SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA and
-                                                   the payload at the initiator, no read after
-                                                   release, buffer reuse changes data.
+SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
+                                                   read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
 SR-3   unsync_resync                               Resynchronization with nothing acknowledged
                                                    before it, so the fills are not reached.

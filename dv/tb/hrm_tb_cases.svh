@@ -354,17 +354,26 @@ class hrm_tb_cases extends hrm_tb_perf;
     hold_end             = tgt[1].hold_until;
     pdata0 = mon.new_pdata[0];
     for (int unsigned k = 0; k < 48; k++) ini[0].plan_one(p, 1'b0, 1024);
-    for (int unsigned k = 0; k < 64; k++) ini[1].plan_one(p, 1'b1, 1024);
+    for (int unsigned k = 0; k < hrm_tb_knob::get("STORAGE_PULLS", 64); k++) ini[1].plan_one(p, 1'b1, 1024);
     while (vif[0].cycle < hold_end) @(posedge vif[0].clk);
     hrm_tb_log::info($sformatf("%0d NACKs refused A's packets, %0d PULL_DATA sent, %0d of B's pulls open when the hold ended",
                                mon.refusal_nacks[0], mon.new_pdata[0] - pdata0, model.open_pull[1]));
     if (mon.refusal_nacks[0] == 0) hrm_tb_log::error("no refusal reached A, the case proves nothing");
-    if (model.open_pull[1] != 0) hrm_tb_log::error("B's pulls did not complete while its target ULP was held");
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      if (t.ini_end == 1 && t.is_pull && t.t_accept + 5000 < hold_end && !t.done) begin
+        hrm_tb_log::error($sformatf("%s accepted at cycle %0d still open when the hold ended at %0d",
+                                    t.name(), t.t_accept, hold_end));
+        break;
+      end
+    end
     wait_done();
     quiesce();
 
     // the window is still whole: a full window of pushes outstanding at once
     for (int unsigned w = 0; w < 3; w++) mon.max_out[0][p.id][w] = 0;
+    ini[0].issue_gap = 0;
+    ini[0].gap_min   = 0;
     tgt[1].hold_from  = vif[0].cycle;
     tgt[1].hold_until = vif[0].cycle + 6000;
     for (int unsigned k = 0; k < 2 * p.data_win; k++) ini[0].plan_one(p, 1'b0, 64);

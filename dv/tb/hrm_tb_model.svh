@@ -770,10 +770,6 @@ class hrm_tb_model;
     awaiting_release--;
     t.released = 1'b1;
     if (!t.relaxed && !t.tgt_stale && !t.tgt_stale_maybe && !t.lost && !t.no_cpl) begin
-      if (!t.rsp_host_err && t.rsp_len > 0 && !t.pdata_last && !t.done) begin
-        hrm_tb_log::error($sformatf("end %0d: release of %s before its payload reached the initiator",
-                                    tgt_end, t.name()));
-      end
       if (!t.pd_sent || t.pd_acked_at == 0) begin
         hrm_tb_log::error($sformatf("end %0d: release of %s before an ACK covered its PULL_DATA%s",
                                     tgt_end, t.name(),
