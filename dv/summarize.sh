@@ -23,7 +23,8 @@ for log in "$log_dir"/*.log; do
     passed=$((passed + 1))
     case "$known" in *" $name "*) echo "PASS  $name (listed as a known failure)";; *) echo "PASS  $name";; esac
   else
-    reason=$(grep -m1 -E 'TEST FAILED|Error|error|Assertion|FATAL|fatal' "$log" | cut -c1-160)
+    reason=$(grep -m1 'TEST FAILED' "$log" | cut -c1-160)
+    [ -n "$reason" ] || reason=$(grep -m1 -E 'Error|error|Assertion|FATAL|fatal' "$log" | cut -c1-160)
     case "$known" in
       *" $name "*)
         known_failed=$((known_failed + 1))

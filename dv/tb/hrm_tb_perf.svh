@@ -222,9 +222,10 @@ class hrm_tb_perf extends hrm_tb_env;
       end
       foreach (net[1].kept[k]) begin
         hrm_tb_pkt  sent = net[1].kept[k];
-        if (!sent.is_data_pkt()) continue;
-        hrm_tb_pair p = model.pairs[model.pair_of[0][sent.dst_index()]];
+        hrm_tb_pair p;
         hrm_tb_pkt  pk;
+        if (!sent.is_data_pkt()) continue;
+        p = model.pairs[model.pair_of[0][sent.dst_index()]];
         if (!todo.exists(p.id)) ids.push_back(p.id);
         if (cls == "pdata") begin
           pk = blank(0, 64);
