@@ -669,6 +669,23 @@ DR-12  teardown_busy, teardown_rnr_pull            Free count equals POOL after 
                                                    held by the target ULP or waiting out an RNR
                                                    delay.
 DR-13  reset_alone, reset_mid                      New generations after reset, no stale match.
+DR-14  nvme_target, nvme_target_ordered,           PULL_DATA leaves in its own window while the
+       nvme_target_pool                            pushes of the same connection are refused, all
+                                                   transactions complete.
+DR-15  perf_hdr cases of each packet class,        Header rate of PULL_REQ, PULL_DATA, BACK and EACK
+       perf_tput256_large, perf_tput256_small      with one release per ACK, and the goodput of
+                                                   256-byte transfers with its limit.
+DR-16  rnr_storage_window                          Resends of a refused window of 256 pushes stay
+                                                   bounded, PULL_DATA leaves, other connections
+                                                   keep their goodput.
+DR-17  refusal_no_congestion                       No resend but the refusal rules allow, no flow
+                                                   label step, no cwnd decrease.
+DR-18  unsync_resync                               Resynchronization of connections with pull data
+                                                   outstanding.
+DR-19  perf_rue_release                            Rate-update result within 100 cycles of an ACK
+                                                   that releases 100 or more descriptors.
+DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
+       perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
 SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
                                                    read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
