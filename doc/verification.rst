@@ -375,8 +375,9 @@ ack_echo_req            Pulls only, answers held 3,000 cycles, so that B's ACKs 
                         PULL_REQs: every ACK echoes a transmission that arrived (ECHO_STRICT), and
                         at least one ACK reaching A echoes a PULL_REQ in WIN_REQ.
 cwnd_per_window         cwnd held at 4 packets by REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, data_win
-                        32, pushes and pulls with slow answers: each data window is bounded by cwnd
-                        on its own (CWND_CAP).
+                        32, pushes and pulls both ways with slow answers: each data window is
+                        bounded by cwnd on its own (CWND_CAP), more than 4 PULL_REQs are outstanding
+                        at some time, and at one end pushes and pull data together exceed 4.
 sec_err_last_beat       The third push of MTU - 64 bytes from A is rejected on its last beat in
                         mid-traffic: no ACK covers its PSN before a later copy arrives, the push is
                         delivered once and from that copy, ST_SEC_DROP counts it and one

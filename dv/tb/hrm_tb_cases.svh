@@ -28,6 +28,24 @@ class hrm_tb_cases extends hrm_tb_perf;
     if (hrm_tb_knob::get("EXPECT_ECHO_REQ", 0) && mon.echo_win[0][1] == 0) begin
       hrm_tb_log::error("no ACK that reached A echoed a PULL_REQ, the case proves nothing");
     end
+    if (mon.cwnd_cap > 0) begin
+      int unsigned req_out = 0;
+      foreach (pairs[k]) begin
+        for (int unsigned e = 0; e < 2; e++) begin
+          if (mon.max_out[e][pairs[k].id][1] > req_out) req_out = mon.max_out[e][pairs[k].id][1];
+        end
+      end
+      hrm_tb_log::info($sformatf("cwnd %0d: up to %0d PULL_REQs and %0d and %0d data packets of both data windows outstanding",
+                                 mon.cwnd_cap, req_out, mon.max_data_out[0], mon.max_data_out[1]));
+      if (req_out <= mon.cwnd_cap) begin
+        hrm_tb_log::error($sformatf("at most %0d PULL_REQs outstanding with cwnd %0d: pull requests are limited by cwnd",
+                                    req_out, mon.cwnd_cap));
+      end
+      if (mon.max_data_out[0] <= mon.cwnd_cap && mon.max_data_out[1] <= mon.cwnd_cap) begin
+        hrm_tb_log::error($sformatf("push and pull data together never exceeded cwnd %0d: the data windows share it",
+                                    mon.cwnd_cap));
+      end
+    end
     if (hrm_tb_knob::get("EXPECT_EACK_WRAP", 0)) begin
       hrm_tb_log::info($sformatf("%0d EACK bits set for PSNs past the wrap", mon.eack_wrap_bits));
       if (mon.eack_wrap_bits == 0) begin

@@ -28,6 +28,7 @@ class hrm_tb_wire_mon;
   int unsigned     next_psn[2][int unsigned][3];
   int unsigned     una[2][int unsigned][3];
   int unsigned     max_out[2][int unsigned][3];
+  int unsigned     max_data_out[2];
   int unsigned     label[2][int unsigned];
   int unsigned     acks_in[2][int unsigned];
   longint unsigned cwnd_from[2][int unsigned];
@@ -378,6 +379,12 @@ class hrm_tb_wire_mon;
                                                    hrm_tb_cov::EV_PSN_WRAP);
       next_psn[s][p.id][w] = seq_add(psn, 1);
       if (seq_diff(psn, base) + 1 > max_out[s][p.id][w]) max_out[s][p.id][w] = seq_diff(psn, base) + 1;
+      if (w != 1) begin
+        int unsigned push_out  = seq_diff(next_psn[s][p.id][0], una[s][p.id][0]);
+        int unsigned pdata_out = seq_diff(next_psn[s][p.id][2], una[s][p.id][2]);
+        int unsigned both = (push_out > p.data_win ? 0 : push_out) + (pdata_out > p.data_win ? 0 : pdata_out);
+        if (both > max_data_out[s]) max_data_out[s] = both;
+      end
       if (w == 0) new_data[s]++;
       if (w == 0) new_push_at[s].push_back(pk.t_first);
       if (w == 2) new_pdata[s]++;
