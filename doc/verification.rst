@@ -608,9 +608,12 @@ one, so that each ACK releases exactly one descriptor. The target is one packet
 every two cycles, or the wire rate where a packet takes more than two beats.
 
 perf_tput256 has no target. It prints the goodput, the share of each link in
-use and the packet rate, and names the limit: the line rate of a link when
-one is 90% busy, the header rate at 0.45 packets per cycle, and otherwise the
-round trip and read latency.
+use and the packet rate, and names the first limit that applies: the line rate
+of a link that is 90% busy, the header rate at 0.45 packets per cycle, the
+acknowledgment path when a push completes more than 1,000 cycles after the ACK
+that acknowledged it, the descriptor pool when the open transactions average three quarters of the
+descriptors above the reserve, the host reads when 64 bursts were outstanding,
+and otherwise the round trip.
 
 The header-rate packets are written onto B's receive port by the testbench,
 which never resends, so an admission refusal shows as a packet never

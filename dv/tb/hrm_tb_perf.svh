@@ -107,8 +107,9 @@ class hrm_tb_perf extends hrm_tb_env;
     int unsigned per_conn = hrm_tb_knob::get("TXNS_PER_CONN", 4);
     int unsigned len      = hrm_tb_knob::get("LEN", 256);
     int unsigned total;
-    longint unsigned t0, t1, push_start, pull_start, wire0[2], pkts0[2], cycles;
-    real push_rate, pull_rate, occupancy[2], pkt_rate[2], line_b;
+    longint unsigned t0, t1, push_start, pull_start, wire0[2], pkts0[2], cycles, open_sum;
+    real push_rate, pull_rate, occupancy[2], pkt_rate[2], line_b, ack_to_cpl;
+    int unsigned acked_pushes;
     string limit;
     bring_up();
     make_pairs(conns);
@@ -125,7 +126,19 @@ class hrm_tb_perf extends hrm_tb_env;
       wire0[e] = net[e].bytes_sent;
       pkts0[e] = net[e].pkts_sent;
     end
-    wait_cpl(0, total * 9 / 10);
+
+    // open transactions summed over the interval, for the average in flight
+    open_sum = 0;
+    begin
+      int unsigned last = model.cpl_count[0];
+      int unsigned still = 0;
+      while (model.cpl_count[0] < total * 9 / 10 && still < 50000) begin
+        @(posedge vif[0].clk);
+        open_sum += model.outstanding;
+        still = (model.cpl_count[0] == last) ? still + 1 : 0;
+        last  = model.cpl_count[0];
+      end
+    end
     t1 = vif[0].cycle;
     cycles = t1 - t0;
     if (model.cpl_count[0] < total * 9 / 10) begin
@@ -138,6 +151,16 @@ class hrm_tb_perf extends hrm_tb_env;
       occupancy[e] = (cycles > 0) ? real'(net[e].bytes_sent - wire0[e]) / (real'(cycles) * line_b) : 0.0;
       pkt_rate[e]  = (cycles > 0) ? real'(net[e].pkts_sent - pkts0[e]) / real'(cycles) : 0.0;
     end
+    // cycles from the ACK of a push to its completion record
+    ack_to_cpl   = 0.0;
+    acked_pushes = 0;
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      if (t.is_pull || t.t_acked == 0 || t.t_cpl_shown < t0 || t.t_cpl_shown > t1) continue;
+      ack_to_cpl += real'(t.t_cpl_shown - t.t_acked);
+      acked_pushes++;
+    end
+    if (acked_pushes > 0) ack_to_cpl = ack_to_cpl / real'(acked_pushes);
     push_rate = gbps(model.goodput_bytes[1] - push_start, cycles);
     pull_rate = gbps(model.pull_bytes[0] - pull_start, cycles);
     if (occupancy[0] >= 0.9 || occupancy[1] >= 0.9) begin
@@ -145,9 +168,20 @@ class hrm_tb_perf extends hrm_tb_env;
                         occupancy[0] >= occupancy[1] ? "A to B" : "B to A", len);
     end else if (pkt_rate[0] >= 0.45 || pkt_rate[1] >= 0.45) begin
       limit = "header rate of one packet every two cycles";
+    end else if (ack_to_cpl > 1000.0) begin
+      limit = $sformatf("acknowledgment processing: a push completes %0.0f cycles after its ACK on average",
+                        ack_to_cpl);
+    end else if (real'(open_sum) >= 0.75 * real'(cycles) * (hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8)) begin
+      limit = $sformatf("descriptor pool: %0.0f transactions open on average of %0d descriptors above the reserve",
+                        real'(open_sum) / real'(cycles), hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8);
+    end else if (axi[0].max_bursts >= 64 || axi[1].max_bursts >= 64) begin
+      limit = $sformatf("host reads: 64 bursts outstanding over a read latency of %0d to %0d cycles",
+                        axi[0].lat_min, axi[0].lat_max);
     end else begin
-      limit = $sformatf("round trip and read latency: links busy %0.0f%% and %0.0f%%, %0d read bursts at most",
-                        100.0 * occupancy[0], 100.0 * occupancy[1], axi[0].max_bursts);
+      limit = $sformatf({"round trip: %0.0f transactions open on average, read latency %0d to %0d cycles, ",
+                         "%0d read bursts at most, completion %0.0f cycles after the ACK"},
+                        cycles > 0 ? real'(open_sum) / real'(cycles) : 0.0, axi[0].lat_min, axi[0].lat_max,
+                        axi[0].max_bursts, ack_to_cpl);
     end
     $display("MEASURED goodput %0.1f Gb/s (push %0.1f, pull %0.1f) of %0d Gb/s per direction with %0d-byte payloads, no target (%0d connections, %0d transactions)",
              push_rate + pull_rate, push_rate, pull_rate, hrm_tb_base_pkg::LINE_GBPS, len, pairs.size(),
