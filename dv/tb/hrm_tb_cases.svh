@@ -325,7 +325,13 @@ class hrm_tb_cases extends hrm_tb_perf;
     for (int unsigned k = 0; k < p.data_win; k++) ini[0].plan_one(p, 1'b0, 4096);
     while (mon.refusal_nacks[0] == 0 && vif[0].cycle < hold_end) @(posedge vif[0].clk);
     for (int unsigned k = 0; k < pulls; k++) ini[1].plan_one(p, 1'b1, 4096);
-    repeat (2000) @(posedge vif[0].clk);
+
+    // the other connections start once the whole window has been sent
+    while (seq_diff(mon.next_psn[0][p.id][0], p.tx_data_psn[0]) < p.data_win &&
+           vif[0].cycle + 20000 < hold_end) begin
+      @(posedge vif[0].clk);
+    end
+    repeat (1000) @(posedge vif[0].clk);
     push_goodput(1, 3, per_pair, refused);
     if (vif[0].cycle >= hold_end) begin
       hrm_tb_log::error("the other connections finished after the refusals ended, the case proves nothing");
