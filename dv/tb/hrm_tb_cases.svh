@@ -302,7 +302,7 @@ class hrm_tb_cases extends hrm_tb_perf;
   // pulls of B on that connection and the pushes of other connections go on
   task t_rnr_storage();
     longint unsigned hold = hrm_tb_knob::get64("HOLD_CYCLES", 60000);
-    int unsigned per_pair = hrm_tb_knob::get("OTHER_PUSHES", 24);
+    int unsigned per_pair = hrm_tb_knob::get("OTHER_PUSHES", 48);
     int unsigned pulls = hrm_tb_knob::get("STORAGE_PULLS", 32);
     hrm_tb_pair p;
     real alone, refused;
