@@ -119,10 +119,11 @@ push-data PSN and pull-data PSN. The transmit values of one end are written as
 the receive values of the other (REG_CMD_ARG4 to REG_CMD_ARG11), and in some
 cases all of them start within 40 of the 24-bit wrap. At acceptance the model
 decides whether the request is bad (closed connection, wrong generation,
-length over MTU - 64), and otherwise assigns the next RSN of the connection. The target ULP reports every delivery and answer, the initiator ULP
-every completion and pull payload beat, and the wire monitor the PSN of every
-push and PULL_DATA and the ACKs that cover them. The model predicts from these
-what each port must show next.
+length over MTU - 64), and otherwise assigns the next RSN of the connection.
+The target ULP reports every delivery and answer, the initiator ULP every
+completion and pull payload beat, and the wire monitor the PSN of every push
+and PULL_DATA and the ACKs that cover them. The model predicts from these what
+each port must show next.
 
 The predictions are listed below.
 
@@ -311,8 +312,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 (``traffic``, ``regs``, ``reg_reset``, ``reset_first``, ``reset_alone``,
 ``reset_mid``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
-``perf_rue``, ``perf_loss``). ``+TRACE_CONN=n`` prints every packet of the pair whose A index
-is n (65535 for all), for debugging a hang.
+``perf_rue``, ``perf_loss``). ``+TRACE_CONN=n`` prints every packet of the
+pair whose A index is n (65535 for all), for debugging a hang.
 
 Cases whose subject is not congestion control set REG_RUE_CWND_MIN to one
 packet. Long ULP stalls and retransmissions otherwise shrink the congestion
@@ -438,10 +439,11 @@ stats_count        Pushes and pulls on unordered connections with TRSP_RNR on 10
                    of packets duplicated by the link and 30% of the copies rejected, and eight
                    stray packets written to B (another generation, an unknown type, a wrong
                    length, an index out of range, a closed index, a window field that disagrees
-                   with the type, a PSN beyond the push-data and the request window). Every counter of section 12.7 matches the model at rest:
-                   duplicates from the receiver's marks (cleared by TRSP_RNR on a push), window
-                   and stale drops from the strays, one ST_RUE_EVT per ACK received, and zero
-                   RTO expiries, probes, admission refusals and stale timer entries.
+                   with the type, a PSN beyond the push-data and the request window). Every
+                   counter of section 12.7 matches the model at rest: duplicates from the
+                   receiver's marks (cleared by TRSP_RNR on a push), window and stale drops from
+                   the strays, one ST_RUE_EVT per ACK received, and zero RTO expiries, probes,
+                   admission refusals and stale timer entries.
 =================  =================================================================================
 
 5.3 Parameter sweep
