@@ -1613,10 +1613,12 @@ Offset  Name              Access   Reset       Description
 0x10C   REG_CMD_ARG3      RW       0           Windows.
 0x110   REG_CMD_ARG4      RW       0           Bits 23:0 transmit RSN.
 0x114   REG_CMD_ARG5      RW       0           Bits 23:0 transmit request PSN.
-0x118   REG_CMD_ARG6      RW       0           Bits 23:0 transmit data PSN.
+0x118   REG_CMD_ARG6      RW       0           Bits 23:0 transmit push-data PSN.
 0x11C   REG_CMD_ARG7      RW       0           Bits 23:0 receive RSN.
 0x120   REG_CMD_ARG8      RW       0           Bits 23:0 receive request PSN.
-0x124   REG_CMD_ARG9      RW       0           Bits 23:0 receive data PSN.
+0x124   REG_CMD_ARG9      RW       0           Bits 23:0 receive push-data PSN.
+0x128   REG_CMD_ARG10     RW       0           Bits 23:0 transmit pull-data PSN.
+0x12C   REG_CMD_ARG11     RW       0           Bits 23:0 receive pull-data PSN.
 0x140   REG_CMD           WO       none        Bits 1:0 command. A write with byte 0 strobed starts
                                                it. Reads as 0.
 0x144   REG_CMD_STATUS    RO       0           Busy, done, error, reason, command.
@@ -1624,7 +1626,8 @@ Offset  Name              Access   Reset       Description
                                                connection.
 0x154   REG_QUERY1        RO       0           Bits 23:0 expected RSN of the receive side.
 0x158   REG_QUERY2        RO       0           Bits 23:0 request base of the receive side.
-0x15C   REG_QUERY3        RO       0           Bits 23:0 data base of the receive side.
+0x15C   REG_QUERY3        RO       0           Bits 23:0 push-data base of the receive side.
+0x160   REG_QUERY4        RO       0           Bits 23:0 pull-data base of the receive side.
 0x200   REG_EVT_COUNT     RO       0           Bits 6:0 events queued. Bit 31 overflow, a copy of
                                                REG_IRQ_STATUS bit 1.
 0x204   REG_EVT_DATA      RO, pop  0           Oldest event. A read removes it.
@@ -1696,10 +1699,12 @@ REG_CMD_ARG1       31:24  remote gen        Peer's generation, sent in dst_cid.
 REG_CMD_ARG1       23:0   remote index      Peer's connection index, sent in dst_cid.
 REG_CMD_ARG2       19:0   flow_label        Initial flow label.
 REG_CMD_ARG2       27:24  weight            Packets per scheduler visit.
-REG_CMD_ARG3       10:0   data_win          Data window, 1 to DATA_WIN.
+REG_CMD_ARG3       10:0   data_win          Size of each data window, 1 to DATA_WIN.
 REG_CMD_ARG3       24:16  req_win           Request window, 1 to REQ_WIN.
-REG_CMD_ARG4 to 9  23:0   sequence numbers  Transmit RSN, request PSN, data PSN, then receive RSN,
-                                            request PSN, data PSN.
+REG_CMD_ARG4 to 6  23:0   transmit          Transmit RSN, request PSN and push-data PSN.
+REG_CMD_ARG7 to 9  23:0   receive           Receive RSN, request PSN and push-data PSN.
+REG_CMD_ARG10      23:0   tx_pdata_psn      Transmit pull-data PSN.
+REG_CMD_ARG11      23:0   rx_pdata_psn      Receive pull-data PSN.
 =================  =====  ================  ========================================================
 
 The commands (``conn_cmd_e``) are listed below. TEARDOWN and QUERY use only the
@@ -1711,12 +1716,19 @@ Command       Value  Effect
 ============  =====  ===============================================================================
 CMD_SETUP     0      Sets both sides up from the arguments if both are CONN_CLOSED, and is refused
                      with reason 3 otherwise. The scheduler state of the connection is kept, and a
-                     connection still on the ring from its previous use is not queued twice. The
-                     receive side's echo PSN starts at the receive data PSN minus 1.
-CMD_TEARDOWN  1      Section 9.12. On a closed connection it only increments the generation of both
-                     sides.
-CMD_QUERY     2      Loads REG_QUERY0 to REG_QUERY3 with a snapshot of the connection.
+                     connection still on the ring from its previous use is not queued twice.
+CMD_TEARDOWN  1      Section 9.12. If both sides are CONN_CLOSED, it only increments the generation
+                     of both sides.
+CMD_QUERY     2      Loads REG_QUERY0 to REG_QUERY4 with a snapshot of the connection.
 ============  =====  ===============================================================================
+
+SETUP starts each of the three send windows with its next PSN and its oldest
+unacknowledged PSN both at the transmit PSN of that window, an empty
+outstanding list, no retransmission mark, no RACK time, and no refusal or
+resend pending. The receive side starts with its request, push-data and
+pull-data bases at the receive PSNs and all bitmaps clear. Its echo fields name
+the push-data window and the PSN before the receive push-data PSN, with send
+time and arrival 0.
 
 REG_CMD_STATUS has the fields below.
 
@@ -1739,8 +1751,9 @@ leaves busy, done and op unchanged. A SETUP refused for the state of the
 connection finishes with done, error and reason 3. Each refusal queues an
 EVT_CMD_ERR event.
 
-REG_QUERY0 has the fields below. REG_QUERY1 to REG_QUERY3 hold the receive
-side's expected RSN, request base and data base. The expected RSN is kept on
+REG_QUERY0 has the fields below. REG_QUERY1 to REG_QUERY4 hold the receive
+side's expected RSN, request base, push-data base and pull-data base. The
+expected RSN is kept on
 ordered connections only, so REG_QUERY1 is unspecified on an unordered one. The
 request window of the send side is not reported.
 
@@ -1750,8 +1763,9 @@ Bits   Field      Description
 1:0    tx_state   State of the send side (``conn_state_e``).
 3:2    rx_state   State of the receive side.
 4      ordered    Ordered connection.
-5      rx_idle    No bit is set in the receive side's rx, ack or request bitmaps.
-6      tx_idle    All five lists of the send side are empty.
+5      rx_idle    No bit is set in the four bitmaps of the receive side (section 6.3).
+6      tx_idle    The six lists of the send side are empty: the push, pull and pull-response queues
+                  and the outstanding lists of the three windows.
 7      rsvd       Reserved, read as zero.
 10:8   sched      Scheduler state (``sched_state_e``): 0 idle, 1 ring, 2 pacer, 3 blocked, 4 pick.
 15:11  rsvd       Reserved, read as zero.
@@ -1797,7 +1811,7 @@ with its bit in REG_IRQ_ENABLE, and follows its cause within 2 cycles.
 Bit  Field      Set when
 ===  =========  ========================================================================
 0    event      The event queue is not empty.
-1    overflow   An event is dropped because the queue is full.
+1    overflow   An event is dropped because 64 events are queued.
 2    command    A command finishes or is refused.
 ===  =========  ========================================================================
 

@@ -116,12 +116,15 @@
 #define HRM_REG_CMD_ARG7          0x011Cu
 #define HRM_REG_CMD_ARG8          0x0120u
 #define HRM_REG_CMD_ARG9          0x0124u
+#define HRM_REG_CMD_ARG10         0x0128u
+#define HRM_REG_CMD_ARG11         0x012Cu
 #define HRM_REG_CMD               0x0140u
 #define HRM_REG_CMD_STATUS        0x0144u
 #define HRM_REG_QUERY0            0x0150u
 #define HRM_REG_QUERY1            0x0154u
 #define HRM_REG_QUERY2            0x0158u
 #define HRM_REG_QUERY3            0x015Cu
+#define HRM_REG_QUERY4            0x0160u
 
 #define HRM_ARG0_CONN_SHIFT       0
 #define HRM_ARG0_CONN_MASK        0x00003FFFu
@@ -143,8 +146,8 @@
 #define HRM_ARG3_DATA_WIN_MASK    0x000007FFu
 #define HRM_ARG3_REQ_WIN_SHIFT    16
 #define HRM_ARG3_REQ_WIN_MASK     0x01FF0000u
-/* ARG4..ARG9: tx RSN, tx request PSN, tx data PSN, rx RSN, rx request PSN,
- * rx data PSN */
+/* ARG4..ARG11: tx RSN, tx request PSN, tx push-data PSN, rx RSN, rx request
+ * PSN, rx push-data PSN, tx pull-data PSN, rx pull-data PSN */
 #define HRM_ARG_SEQ_SHIFT         0
 #define HRM_ARG_SEQ_MASK          0x00FFFFFFu
 
@@ -188,10 +191,12 @@
 #define HRM_QUERY0_TX_GEN_MASK    0x00FF0000u
 #define HRM_QUERY0_RX_GEN_SHIFT   24
 #define HRM_QUERY0_RX_GEN_MASK    0xFF000000u
-/* QUERY1..QUERY3: receive side expected RSN, request base, data base */
+/* QUERY1..QUERY4: receive side expected RSN, request base, push-data base,
+ * pull-data base */
 #define HRM_QUERY1_RX_RSN_MASK    0x00FFFFFFu
 #define HRM_QUERY2_RX_REQ_BASE_MASK 0x00FFFFFFu
 #define HRM_QUERY3_RX_DATA_BASE_MASK 0x00FFFFFFu
+#define HRM_QUERY4_RX_PDATA_BASE_MASK 0x00FFFFFFu
 
 #define HRM_SCHED_IDLE            0u
 #define HRM_SCHED_RING            1u

@@ -109,6 +109,8 @@ module hrm_regs
   localparam int unsigned EVT_SRCS = ERR_SRCS + 2;
   localparam int unsigned INC_W = $clog2(STAT_SRCS + 1);
   localparam int unsigned FENCE_W = 12;
+  localparam int unsigned ARG_NUM = 12;
+  localparam int unsigned QUERY_NUM = 5;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -179,7 +181,9 @@ module hrm_regs
     CS_TD_LOCK     = 4'd6,
     CS_TD_WRITE    = 4'd7,
     CS_QUERY       = 4'd8,
-    CS_TD_FENCE    = 4'd9
+    CS_TD_FENCE    = 4'd9,
+    CS_TD_PEEK     = 4'd10,
+    CS_TD_DECIDE   = 4'd11
   } cmd_state_e;
 
   // ===========================================================================
@@ -190,8 +194,8 @@ module hrm_regs
   logic       [           IRQ_W-1:0] irq_status;
   logic       [           IRQ_W-1:0] irq_enable_q;
   logic                              irq_q;
-  logic       [                31:0] arg_q        [10];
-  logic       [                31:0] query_q      [ 4];
+  logic       [                31:0] arg_q        [  ARG_NUM];
+  logic       [                31:0] query_q      [QUERY_NUM];
   cmd_state_e                        cmd_state_q;
   logic                              cmd_done_q;
   logic                              cmd_error_q;
@@ -290,35 +294,35 @@ module hrm_regs
   endfunction
 
   // Configuration word at an address
-  function automatic logic [31:0] cfg_word(cfg_t c, logic [15:0] addr);
+  function automatic logic [31:0] cfg_word(logic [15:0] addr);
     logic [31:0] word;
     word = '0;
     case (addr)
-      REG_CTRL:         word[CTRL_ENABLE] = c.enable;
-      REG_TIMER:        word[4:0] = c.tick_shift;
-      REG_ACK_THR:      word[7:0] = c.ack_count_thr;
-      REG_ACK_DELAY:    word = c.ack_delay_ns;
-      REG_OOS_IVL:      word = c.oos_interval_ns;
-      REG_NACK_IVL:     word = c.nack_interval_ns;
-      REG_RNR_MIN:      word = c.rnr_min_ns;
-      REG_RTO_MIN:      word = c.rto_min_ns;
-      REG_RTO_MAX:      word = c.rto_max_ns;
-      REG_TLP:          word = c.tlp_ns;
-      REG_REORDER:      word = c.reorder_ns;
-      REG_TXN_TIMEOUT:  word = c.txn_timeout_ns;
-      REG_TGT_TIMEOUT:  word = c.tgt_timeout_ns;
-      REG_RETRY_LIMIT:  word[7:0] = c.retry_limit;
-      REG_RESERVE:      word[DESC_W:0] = c.tgt_reserve;
-      REG_PULL_CAP:     word[DESC_W:0] = c.pull_cap;
-      REG_MTU_TIME:     word = c.mtu_time_ns;
-      REG_RUE_FABRIC:   word = c.fabric_target_ns;
-      REG_RUE_HOST:     word = c.host_target_ns;
-      REG_RUE_AI:       word[15:0] = c.ai_step;
-      REG_RUE_BETA:     word[15:0] = c.md_beta;
-      REG_RUE_MD_MAX:   word[15:0] = c.md_max;
-      REG_RUE_CWND_MIN: word[21:0] = c.cwnd_min;
-      REG_RUE_CWND_MAX: word[21:0] = c.cwnd_max;
-      REG_RUE_REPATH:   word[7:0] = c.repath_rounds;
+      REG_CTRL:         word[CTRL_ENABLE] = cfg_q.enable;
+      REG_TIMER:        word[4:0] = cfg_q.tick_shift;
+      REG_ACK_THR:      word[7:0] = cfg_q.ack_count_thr;
+      REG_ACK_DELAY:    word = cfg_q.ack_delay_ns;
+      REG_OOS_IVL:      word = cfg_q.oos_interval_ns;
+      REG_NACK_IVL:     word = cfg_q.nack_interval_ns;
+      REG_RNR_MIN:      word = cfg_q.rnr_min_ns;
+      REG_RTO_MIN:      word = cfg_q.rto_min_ns;
+      REG_RTO_MAX:      word = cfg_q.rto_max_ns;
+      REG_TLP:          word = cfg_q.tlp_ns;
+      REG_REORDER:      word = cfg_q.reorder_ns;
+      REG_TXN_TIMEOUT:  word = cfg_q.txn_timeout_ns;
+      REG_TGT_TIMEOUT:  word = cfg_q.tgt_timeout_ns;
+      REG_RETRY_LIMIT:  word[7:0] = cfg_q.retry_limit;
+      REG_RESERVE:      word[DESC_W:0] = cfg_q.tgt_reserve;
+      REG_PULL_CAP:     word[DESC_W:0] = cfg_q.pull_cap;
+      REG_MTU_TIME:     word = cfg_q.mtu_time_ns;
+      REG_RUE_FABRIC:   word = cfg_q.fabric_target_ns;
+      REG_RUE_HOST:     word = cfg_q.host_target_ns;
+      REG_RUE_AI:       word[15:0] = cfg_q.ai_step;
+      REG_RUE_BETA:     word[15:0] = cfg_q.md_beta;
+      REG_RUE_MD_MAX:   word[15:0] = cfg_q.md_max;
+      REG_RUE_CWND_MIN: word[21:0] = cfg_q.cwnd_min;
+      REG_RUE_CWND_MAX: word[21:0] = cfg_q.cwnd_max;
+      REG_RUE_REPATH:   word[7:0] = cfg_q.repath_rounds;
       default:          word = '0;
     endcase
     return word;
@@ -358,14 +362,14 @@ module hrm_regs
     return n;
   endfunction
 
-  // Word-aligned address of an argument register, or ten
+  // Index of an argument register, or ARG_NUM for any other address
   function automatic int unsigned arg_index(logic [15:0] addr);
-    if ((addr >= REG_CMD_ARG0) && (addr <= REG_CMD_ARG9)) begin
+    if ((addr >= REG_CMD_ARG0) && (addr <= REG_CMD_ARG11)) begin
       logic [15:0] offset;
       offset = addr - REG_CMD_ARG0;
       return int'(32'(offset) >> 2);
     end
-    return 10;
+    return ARG_NUM;
   endfunction
 
   // ===========================================================================
@@ -381,23 +385,23 @@ module hrm_regs
 
   assign wr_addr = {aw_addr_q[15:2], 2'b00};
   assign cfg_hit = cfg_mapped(wr_addr);
-  assign cfg_old = cfg_word(cfg_q, wr_addr);
+  assign cfg_old = cfg_word(wr_addr);
 
   always_comb begin
     wr_old = '0;
     if (cfg_hit) wr_old = cfg_old;
     else if (wr_addr == REG_IRQ_ENABLE) wr_old = 32'(irq_enable_q);
-    else if (arg_index(wr_addr) < 10) wr_old = arg_q[arg_index(wr_addr)];
+    else if (arg_index(wr_addr) < ARG_NUM) wr_old = arg_q[arg_index(wr_addr)];
   end
 
   assign wr_word = (wr_old & ~wr_mask) | (w_data_q & wr_mask);
 
   // Read-only registers accept a write and ignore it
   always_comb begin
-    wr_mapped = cfg_hit || (arg_index(wr_addr) < 10);
+    wr_mapped = cfg_hit || (arg_index(wr_addr) < ARG_NUM);
     case (wr_addr)
       REG_ID, REG_BUILD, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CMD, REG_CMD_STATUS,
-      REG_QUERY0, REG_QUERY1, REG_QUERY2, REG_QUERY3, REG_EVT_COUNT, REG_EVT_DATA:
+      REG_QUERY0, REG_QUERY1, REG_QUERY2, REG_QUERY3, REG_QUERY4, REG_EVT_COUNT, REG_EVT_DATA:
       wr_mapped = 1'b1;
       default: ;
     endcase
@@ -425,8 +429,8 @@ module hrm_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < 10; i++) arg_q[i] <= '0;
-    end else if (wr_fire && (arg_index(wr_addr) < 10)) begin
+      for (int i = 0; i < ARG_NUM; i++) arg_q[i] <= '0;
+    end else if (wr_fire && (arg_index(wr_addr) < ARG_NUM)) begin
       arg_q[arg_index(wr_addr)] <= wr_word;
     end
   end
@@ -438,6 +442,7 @@ module hrm_regs
   logic     [ EVT_SRCS-1:0]                          src_valid;
   err_evt_t [ EVT_SRCS-1:0]                          src_evt;
   logic     [ EVT_SRCS-1:0]                          src_ready;
+  logic     [ EVT_SRCS-1:0]                          src_take;
   logic     [ EVT_SRCS-1:0]                          src_out_valid;
   err_evt_t [ EVT_SRCS-1:0]                          src_out;
   logic     [ EVT_SRCS-1:0]                          src_grant;
@@ -454,12 +459,34 @@ module hrm_regs
   logic                                              evt_pop;
   err_evt_t                                          evt_out;
   logic     [EVT_CNT_W-1:0]                          evt_count;
+  logic     [EVT_CNT_W-1:0]                          evt_held_q;
+  logic     [EVT_CNT_W-1:0]                          evt_taken;
+  logic     [EVT_CNT_W-1:0]                          evt_staged;
   logic                                              evt_overflow;
 
   // Refusals at the write and wrong-state refusals of a running setup
   // have sources of their own, since both can happen in one cycle
   assign src_valid = {state_evt_valid, cmd_evt_valid, err_valid_i};
   assign src_evt   = {state_evt, cmd_evt, err_i};
+
+  // Events still staged count against the queue, so an event that finds
+  // the queue full is dropped at once and never enters it later
+  always_comb begin
+    evt_taken = '0;
+    for (int s = 0; s < EVT_SRCS; s++) begin
+      src_take[s] = src_valid[s] && src_ready[s] &&
+          (evt_held_q + evt_taken < EVT_CNT_W'(EVT_DEPTH));
+      evt_taken = evt_taken + EVT_CNT_W'(src_take[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_held_q <= '0;
+    end else begin
+      evt_held_q <= evt_held_q + evt_taken - EVT_CNT_W'(evt_pop);
+    end
+  end
 
   for (genvar s = 0; s < EVT_SRCS; s++) begin : g_src
     hrm_fifo #(
@@ -468,7 +495,7 @@ module hrm_regs
     ) u_src (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (src_valid[s] && src_ready[s]),
+        .in_valid_i (src_take[s]),
         .in_ready_o (src_ready[s]),
         .in_data_i  (src_evt[s]),
         .out_valid_o(src_out_valid[s]),
@@ -476,7 +503,7 @@ module hrm_regs
         .out_data_o (src_out[s]),
         .count_o    (src_count[s])
     );
-    assign src_dropped[s] = src_valid[s] && !src_ready[s];
+    assign src_dropped[s] = src_valid[s] && !src_take[s];
     `HRM_ASSERT(a_src_count, src_count[s] <= ($clog2(SRC_DEPTH + 1))'(SRC_DEPTH), clk_i, rst_ni)
   end
 
@@ -495,6 +522,11 @@ module hrm_regs
     for (int s = 0; s < EVT_SRCS; s++) begin
       if (src_grant[s]) evt_in = src_out[s];
     end
+  end
+
+  always_comb begin
+    evt_staged = evt_count;
+    for (int s = 0; s < EVT_SRCS; s++) evt_staged = evt_staged + EVT_CNT_W'(src_count[s]);
   end
 
   assign evt_in_valid = |src_out_valid;
@@ -602,7 +634,7 @@ module hrm_regs
   assign rd_fire = s_axil_arvalid_i && s_axil_arready_o;
   assign rd_addr = {s_axil_araddr_i[15:2], 2'b00};
   assign rd_cfg_hit = cfg_mapped(rd_addr);
-  assign rd_cfg = cfg_word(cfg_q, rd_addr);
+  assign rd_cfg = cfg_word(rd_addr);
   assign rd_stat = (rd_addr >= REG_STAT_BASE) && (rd_addr < REG_STAT_BASE + 16'(8 * ST_NUM));
   assign rd_stat_low = !rd_addr[2];
   assign rd_stat_index = rd_addr[3+:$clog2(ST_NUM)];
@@ -613,7 +645,7 @@ module hrm_regs
     rd_mapped = 1'b1;
     if (rd_cfg_hit) begin
       rd_word = rd_cfg;
-    end else if (arg_index(rd_addr) < 10) begin
+    end else if (arg_index(rd_addr) < ARG_NUM) begin
       rd_word = arg_q[arg_index(rd_addr)];
     end else if (rd_stat) begin
       rd_word = rd_stat_low ? stat_lo_q[rd_stat_index] : stat_latch_q;
@@ -643,6 +675,7 @@ module hrm_regs
         REG_QUERY1:     rd_word = query_q[1];
         REG_QUERY2:     rd_word = query_q[2];
         REG_QUERY3:     rd_word = query_q[3];
+        REG_QUERY4:     rd_word = query_q[4];
         REG_EVT_COUNT: begin
           rd_word[EVT_CNT_W-1:0]    = evt_count;
           rd_word[EVT_OVERFLOW_BIT] = irq_sticky_q[IRQ_OVERFLOW];
@@ -715,75 +748,86 @@ module hrm_regs
   rue_result_t                   param_setup;
   rx_ctx_t                       rx_rsp;
   rx_ctx_t                       rx_closed;
+  rx_ctx_t                       rx_bumped;
+  logic                          td_closed;
   logic                          tx_rsp_idle;
   logic                          rx_rsp_idle;
 
   // Argument words
   always_comb begin
-    arg_setup             = '0;
-    arg_setup.conn        = arg_q[0][CONN_W-1:0];
-    arg_setup.gen         = arg_q[0][23:16];
-    arg_setup.ordered     = arg_q[0][24];
-    arg_setup.unsync      = arg_q[0][25];
-    arg_setup.remote_cid  = arg_q[1];
-    arg_setup.flow_label  = arg_q[2][FLOW_LABEL_W-1:0];
-    arg_setup.weight      = arg_q[2][27:24];
-    arg_setup.data_win    = arg_q[3][DWIN_W-1:0];
-    arg_setup.req_win     = arg_q[3][16+:RWIN_W];
-    arg_setup.tx_rsn      = arg_q[4][SEQ_W-1:0];
-    arg_setup.tx_req_psn  = arg_q[5][SEQ_W-1:0];
-    arg_setup.tx_data_psn = arg_q[6][SEQ_W-1:0];
-    arg_setup.rx_rsn      = arg_q[7][SEQ_W-1:0];
-    arg_setup.rx_req_psn  = arg_q[8][SEQ_W-1:0];
-    arg_setup.rx_data_psn = arg_q[9][SEQ_W-1:0];
+    arg_setup              = '0;
+    arg_setup.conn         = arg_q[0][CONN_W-1:0];
+    arg_setup.gen          = arg_q[0][23:16];
+    arg_setup.ordered      = arg_q[0][24];
+    arg_setup.unsync       = arg_q[0][25];
+    arg_setup.remote_cid   = arg_q[1];
+    arg_setup.flow_label   = arg_q[2][FLOW_LABEL_W-1:0];
+    arg_setup.weight       = arg_q[2][27:24];
+    arg_setup.data_win     = arg_q[3][DWIN_W-1:0];
+    arg_setup.req_win      = arg_q[3][16+:RWIN_W];
+    arg_setup.tx_rsn       = arg_q[4][SEQ_W-1:0];
+    arg_setup.tx_req_psn   = arg_q[5][SEQ_W-1:0];
+    arg_setup.tx_data_psn  = arg_q[6][SEQ_W-1:0];
+    arg_setup.rx_rsn       = arg_q[7][SEQ_W-1:0];
+    arg_setup.rx_req_psn   = arg_q[8][SEQ_W-1:0];
+    arg_setup.rx_data_psn  = arg_q[9][SEQ_W-1:0];
+    arg_setup.tx_pdata_psn = arg_q[10][SEQ_W-1:0];
+    arg_setup.rx_pdata_psn = arg_q[11][SEQ_W-1:0];
   end
 
   // Initial contexts
   always_comb begin
-    tx_setup                    = '0;
-    tx_setup.state              = CONN_OPEN;
-    tx_setup.gen                = setup.gen;
-    tx_setup.ordered            = setup.ordered;
-    tx_setup.remote_cid         = setup.remote_cid;
-    tx_setup.flow_label         = setup.flow_label;
-    tx_setup.weight             = setup.weight;
-    tx_setup.req_win            = setup.req_win;
-    tx_setup.data_win           = setup.data_win;
-    tx_setup.next_rsn           = setup.tx_rsn;
-    tx_setup.win[WIN_REQ].next           = setup.tx_req_psn;
-    tx_setup.win[WIN_REQ].una            = setup.tx_req_psn;
-    tx_setup.win[WIN_DATA].next          = setup.tx_data_psn;
-    tx_setup.win[WIN_DATA].una           = setup.tx_data_psn;
-    tx_setup.sched              = tx_lock_q.sched;
-    tx_setup.oldest_unacked_rsn = setup.tx_rsn;
+    tx_setup                     = '0;
+    tx_setup.state               = CONN_OPEN;
+    tx_setup.gen                 = setup.gen;
+    tx_setup.ordered             = setup.ordered;
+    tx_setup.remote_cid          = setup.remote_cid;
+    tx_setup.flow_label          = setup.flow_label;
+    tx_setup.weight              = setup.weight;
+    tx_setup.req_win             = setup.req_win;
+    tx_setup.data_win            = setup.data_win;
+    tx_setup.next_rsn            = setup.tx_rsn;
+    tx_setup.win[WIN_REQ].next   = setup.tx_req_psn;
+    tx_setup.win[WIN_REQ].una    = setup.tx_req_psn;
+    tx_setup.win[WIN_DATA].next  = setup.tx_data_psn;
+    tx_setup.win[WIN_DATA].una   = setup.tx_data_psn;
+    tx_setup.win[WIN_PDATA].next = setup.tx_pdata_psn;
+    tx_setup.win[WIN_PDATA].una  = setup.tx_pdata_psn;
+    tx_setup.sched               = tx_lock_q.sched;
+    tx_setup.oldest_unacked_rsn  = setup.tx_rsn;
 
-    rx_setup                    = '0;
-    rx_setup.state              = setup.unsync ? CONN_UNSYNC : CONN_OPEN;
-    rx_setup.gen                = setup.gen;
-    rx_setup.ordered            = setup.ordered;
-    rx_setup.remote_cid         = setup.remote_cid;
-    rx_setup.req_win            = setup.req_win;
-    rx_setup.data_win           = setup.data_win;
-    rx_setup.data_base          = setup.rx_data_psn;
-    rx_setup.req_base           = setup.rx_req_psn;
-    rx_setup.exp_rsn            = setup.rx_rsn;
-    rx_setup.echo_psn           = setup.rx_data_psn - 1'b1;
+    rx_setup                     = '0;
+    rx_setup.state               = setup.unsync ? CONN_UNSYNC : CONN_OPEN;
+    rx_setup.gen                 = setup.gen;
+    rx_setup.ordered             = setup.ordered;
+    rx_setup.remote_cid          = setup.remote_cid;
+    rx_setup.req_win             = setup.req_win;
+    rx_setup.data_win            = setup.data_win;
+    rx_setup.data_base           = setup.rx_data_psn;
+    rx_setup.req_base            = setup.rx_req_psn;
+    rx_setup.pdata_base          = setup.rx_pdata_psn;
+    rx_setup.exp_rsn             = setup.rx_rsn;
+    rx_setup.echo_psn            = setup.rx_data_psn - 1'b1;
+    rx_setup.echo_win            = WIN_DATA;
 
-    param_setup                 = '0;
-    param_setup.conn            = setup.conn;
-    param_setup.cwnd            = 22'(setup.data_win) << 10;
-    param_setup.flow_label      = setup.flow_label;
+    param_setup                  = '0;
+    param_setup.conn             = setup.conn;
+    param_setup.cwnd             = 22'(setup.data_win) << 10;
+    param_setup.flow_label       = setup.flow_label;
 
-    rx_rsp                      = rx_ctx_t'(rctx_rsp_data_i[RX_CTX_W-1-:$bits(rx_ctx_t)]);
-    rx_closed                   = rx_lock_q;
-    rx_closed.state             = CONN_CLOSED;
-    rx_closed.gen               = rx_lock_q.gen + 1'b1;
+    rx_rsp                       = rx_ctx_t'(rctx_rsp_data_i[RX_CTX_W-1-:$bits(rx_ctx_t)]);
+    rx_closed                    = rx_lock_q;
+    rx_closed.state              = CONN_CLOSED;
+    rx_closed.gen                = rx_lock_q.gen + 1'b1;
+    rx_bumped                    = rx_lock_q;
+    rx_bumped.gen                = rx_lock_q.gen + 1'b1;
   end
 
   // Idle flags of a query
   assign tx_rsp_idle = !(tctx_rsp_data_i.push_q.valid || tctx_rsp_data_i.pull_q.valid ||
                          tctx_rsp_data_i.pdata_q.valid || tctx_rsp_data_i.win[WIN_REQ].out.valid ||
-                         tctx_rsp_data_i.win[WIN_DATA].out.valid);
+                         tctx_rsp_data_i.win[WIN_DATA].out.valid ||
+                         tctx_rsp_data_i.win[WIN_PDATA].out.valid);
   assign rx_rsp_idle = (rctx_rsp_data_i[RX_BITMAP_W-1:0] == '0);
 
   // Acceptance checks; the windows matter to a setup only
@@ -809,6 +853,7 @@ module hrm_regs
 
   // A setup goes ahead only when both sides were closed
   assign setup_ok        = (tx_lock_q.state == CONN_CLOSED) && (rx_lock_q.state == CONN_CLOSED);
+  assign td_closed       = setup_ok;
   assign state_evt_valid = (cmd_state_q == CS_SETUP_WRITE) && !setup_ok;
 
   always_comb begin
@@ -844,7 +889,7 @@ module hrm_regs
       sched_pend_q  <= 1'b0;
       rue_pend_q    <= 1'b0;
       td_pend_q     <= 1'b0;
-      for (int i = 0; i < 4; i++) query_q[i] <= '0;
+      for (int i = 0; i < QUERY_NUM; i++) query_q[i] <= '0;
     end else begin
       if (tctx_req_valid_o && tctx_req_ready_i) tx_pend_q <= 1'b0;
       if (rctx_req_valid_o && rctx_req_ready_i) rx_pend_q <= 1'b0;
@@ -870,8 +915,11 @@ module hrm_regs
                 rx_rsp_pend_q <= 1'b1;
               end
               CMD_TEARDOWN: begin
-                cmd_state_q <= CS_TD_SEND;
-                td_pend_q   <= 1'b1;
+                cmd_state_q   <= CS_TD_PEEK;
+                tx_pend_q     <= 1'b1;
+                rx_pend_q     <= 1'b1;
+                tx_rsp_pend_q <= 1'b1;
+                rx_rsp_pend_q <= 1'b1;
               end
               default: begin
                 cmd_state_q   <= CS_QUERY;
@@ -908,6 +956,22 @@ module hrm_regs
           if (param_done) begin
             cmd_state_q <= CS_IDLE;
             cmd_done_q  <= 1'b1;
+          end
+        end
+
+        // A connection closed on both sides only moves to the next
+        // generation. Any other one is unlocked and walked.
+        CS_TD_PEEK: begin
+          if (!rsp_wait) cmd_state_q <= CS_TD_DECIDE;
+        end
+
+        CS_TD_DECIDE: begin
+          if (td_closed) begin
+            cmd_state_q <= CS_IDLE;
+            cmd_done_q  <= 1'b1;
+          end else begin
+            cmd_state_q <= CS_TD_SEND;
+            td_pend_q   <= 1'b1;
           end
         end
 
@@ -954,6 +1018,7 @@ module hrm_regs
             query_q[1]                     <= 32'(rx_rsp.exp_rsn);
             query_q[2]                     <= 32'(rx_rsp.req_base);
             query_q[3]                     <= 32'(rx_rsp.data_base);
+            query_q[4]                     <= 32'(rx_rsp.pdata_base);
           end
           if (!rsp_wait) begin
             cmd_state_q <= CS_IDLE;
@@ -1002,41 +1067,56 @@ module hrm_regs
 
   // Locked contexts, written back unchanged on a refusal
   always_ff @(posedge clk_i) begin
-    if ((cmd_state_q == CS_SETUP_LOCK) && tctx_rsp_valid_i) begin
+    if (((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_TD_PEEK)) && tctx_rsp_valid_i) begin
       tx_lock_q <= tctx_rsp_data_i;
     end
-    if (((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_TD_LOCK)) && rctx_rsp_valid_i) begin
+    if (((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_TD_PEEK) ||
+         (cmd_state_q == CS_TD_LOCK)) && rctx_rsp_valid_i) begin
       rx_lock_q   <= rx_rsp;
       rx_bitmap_q <= rctx_rsp_data_i[RX_BITMAP_W-1:0];
     end
   end
 
   assign cmd_finish = ((cmd_state_q == CS_SETUP_WRITE) && !setup_ok) ||
+                      ((cmd_state_q == CS_TD_DECIDE) && td_closed) ||
                       ((cmd_state_q == CS_SETUP_PARAM) && param_done) ||
                       ((cmd_state_q == CS_TD_FENCE) && (fence_q == '0)) ||
                       ((cmd_state_q == CS_QUERY) && !rsp_wait);
 
   // Store requests
   assign tctx_req_valid_o = tx_pend_q && ((cmd_state_q == CS_SETUP_LOCK) ||
+                                          (cmd_state_q == CS_TD_PEEK) ||
                                           (cmd_state_q == CS_QUERY));
   assign tctx_req_op_o = (cmd_state_q == CS_QUERY) ? CTX_READ : CTX_LOCK;
   assign tctx_req_conn_o = setup.conn;
   assign tctx_req_wdata_o = '0;
-  assign tctx_wr_valid_o = (cmd_state_q == CS_SETUP_WRITE);
+  assign tctx_wr_valid_o = (cmd_state_q == CS_SETUP_WRITE) || (cmd_state_q == CS_TD_DECIDE);
   assign tctx_wr_conn_o = setup.conn;
-  assign tctx_wr_data_o = setup_ok ? tx_setup : tx_lock_q;
+
+  always_comb begin
+    tctx_wr_data_o = tx_lock_q;
+    if (cmd_state_q == CS_TD_DECIDE) begin
+      if (td_closed) tctx_wr_data_o.gen = tx_lock_q.gen + 1'b1;
+    end else if (setup_ok) begin
+      tctx_wr_data_o = tx_setup;
+    end
+  end
 
   assign rctx_req_valid_o = rx_pend_q && ((cmd_state_q == CS_SETUP_LOCK) ||
+                                          (cmd_state_q == CS_TD_PEEK) ||
                                           (cmd_state_q == CS_QUERY) ||
                                           (cmd_state_q == CS_TD_LOCK));
   assign rctx_req_op_o = (cmd_state_q == CS_QUERY) ? CTX_READ : CTX_LOCK;
   assign rctx_req_conn_o = setup.conn;
   assign rctx_req_wdata_o = '0;
-  assign rctx_wr_valid_o = (cmd_state_q == CS_SETUP_WRITE) || (cmd_state_q == CS_TD_WRITE);
+  assign rctx_wr_valid_o = (cmd_state_q == CS_SETUP_WRITE) || (cmd_state_q == CS_TD_DECIDE) ||
+                           (cmd_state_q == CS_TD_WRITE);
   assign rctx_wr_conn_o = setup.conn;
 
   always_comb begin
     if (cmd_state_q == CS_TD_WRITE) rctx_wr_data_o = {rx_closed, rx_bitmap_q};
+    else if (cmd_state_q == CS_TD_DECIDE)
+      rctx_wr_data_o = {td_closed ? rx_bumped : rx_lock_q, rx_bitmap_q};
     else if (setup_ok) rctx_wr_data_o = {rx_setup, RX_BITMAP_W'(0)};
     else rctx_wr_data_o = {rx_lock_q, rx_bitmap_q};
   end
@@ -1071,11 +1151,11 @@ module hrm_regs
               rst_ni)
   `HRM_ASSERT(
       a_tx_rsp_expected,
-      tctx_rsp_valid_i |-> tx_rsp_pend_q && ((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_QUERY)),
+      tctx_rsp_valid_i |-> tx_rsp_pend_q && ((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_TD_PEEK) || (cmd_state_q == CS_QUERY)),
       clk_i, rst_ni)
   `HRM_ASSERT(
       a_rx_rsp_expected,
-      rctx_rsp_valid_i |-> rx_rsp_pend_q && ((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_QUERY) || (cmd_state_q == CS_TD_LOCK)),
+      rctx_rsp_valid_i |-> rx_rsp_pend_q && ((cmd_state_q == CS_SETUP_LOCK) || (cmd_state_q == CS_TD_PEEK) || (cmd_state_q == CS_QUERY) || (cmd_state_q == CS_TD_LOCK)),
       clk_i, rst_ni)
   `HRM_ASSERT(a_setup_closed,
               tctx_wr_valid_o && (tctx_wr_data_o.state != tx_lock_q.state) |-> setup_ok, clk_i,
@@ -1092,5 +1172,6 @@ module hrm_regs
               clk_i, rst_ni)
   `HRM_ASSERT(a_evt_no_overflow,
               evt_in_valid && evt_in_ready |-> evt_count < EVT_CNT_W'(EVT_DEPTH), clk_i, rst_ni)
+  `HRM_ASSERT(a_evt_held, evt_held_q == evt_staged, clk_i, rst_ni)
 
 endmodule

@@ -1,4 +1,4 @@
 -f ${HRM_ROOT}/rtl/hrm_common.f
 ${HRM_ROOT}/rtl/units/hrm_regs.sv
-${HRM_ROOT}/dv/unit/regs/tb_ctx_model.sv
+${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/regs/tb.sv

@@ -138,15 +138,21 @@ module tb;
   );
 
   logic [$bits(tx_ctx_t)-1:0] tctx_rsp_bits;
+  logic                       tctx_model_ready;
+  logic                       rctx_model_ready;
   assign tctx_rsp_data = tx_ctx_t'(tctx_rsp_bits);
 
-  tb_ctx_model #(
+  // The register block issues no store request before the init sweep has
+  // ended, so the models need no sweep of their own
+  tb_ctx_store_model #(
       .NUM_CONN(NUM_CONN),
-      .WIDTH   ($bits(tx_ctx_t))
+      .WIDTH   ($bits(tx_ctx_t)),
+      .CLIENTS (1),
+      .LAT_MIN (2),
+      .LAT_MAX (4)
   ) u_tctx (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .init_done_i(tx_init),
       .req_valid_i(tctx_req_valid),
       .req_ready_o(tctx_req_ready),
       .req_op_i   (tctx_req_op),
@@ -156,16 +162,19 @@ module tb;
       .rsp_data_o (tctx_rsp_bits),
       .wr_valid_i (tctx_wr_valid),
       .wr_conn_i  (tctx_wr_conn),
-      .wr_data_i  (tctx_wr_data)
+      .wr_data_i  (tctx_wr_data),
+      .init_done_o(tctx_model_ready)
   );
 
-  tb_ctx_model #(
+  tb_ctx_store_model #(
       .NUM_CONN(NUM_CONN),
-      .WIDTH   (RX_CTX_W)
+      .WIDTH   (RX_CTX_W),
+      .CLIENTS (1),
+      .LAT_MIN (2),
+      .LAT_MAX (4)
   ) u_rctx (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .init_done_i(rx_init),
       .req_valid_i(rctx_req_valid),
       .req_ready_o(rctx_req_ready),
       .req_op_i   (rctx_req_op),
@@ -175,7 +184,8 @@ module tb;
       .rsp_data_o (rctx_rsp_data),
       .wr_valid_i (rctx_wr_valid),
       .wr_conn_i  (rctx_wr_conn),
-      .wr_data_i  (rctx_wr_data)
+      .wr_data_i  (rctx_wr_data),
+      .init_done_o(rctx_model_ready)
   );
 
   // ===========================================================================
@@ -329,7 +339,7 @@ module tb;
     add_reg(REG_RUE_CWND_MAX, 32'h3F_FFFF, 32'h100000);
     add_reg(REG_RUE_REPATH, 32'hFF, 32'd4);
     add_reg(REG_IRQ_ENABLE, 32'h7, 32'h0);
-    for (int i = 0; i < 10; i++) add_reg(REG_CMD_ARG0 + 16'(4 * i), '1, '0);
+    for (int i = 0; i < 12; i++) add_reg(REG_CMD_ARG0 + 16'(4 * i), '1, '0);
   endtask
 
   task automatic shadow_reset();
@@ -414,6 +424,58 @@ module tb;
     end
   endtask
 
+  // Read-only registers after reset: value, and a write answered OKAY that
+  // changes nothing. The event and command fields hold what the first
+  // cycle's refused command left, if any.
+  task automatic check_readonly_regs(bit refused);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    logic [15:0] addr  [$];
+    logic [31:0] want  [$];
+    addr = '{
+        16'h000,
+        16'h004,
+        16'h00C,
+        16'h010,
+        16'h140,
+        16'h144,
+        16'h150,
+        16'h154,
+        16'h158,
+        16'h15C,
+        16'h160,
+        16'h200
+    };
+    want = '{
+        32'h4852_4D01,
+        {14'(MTU), 2'd0, 4'd5, 4'd6, 4'd8, 4'd6},
+        32'h00C8_0001,
+        refused ? 32'h5 : 32'h0,
+        32'h0,
+        refused ? 32'h14 : 32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        32'h0,
+        refused ? 32'h1 : 32'h0
+    };
+    for (int i = 0; i < ST_NUM * 2; i++) begin
+      addr.push_back(16'h400 + 16'(4 * i));
+      want.push_back(32'h0);
+    end
+    foreach (addr[i]) begin
+      rd(addr[i], value);
+      check(value == want[i], $sformatf(
+            "reset value of %h is %h, expected %h", addr[i], value, want[i]));
+      if ((addr[i] == 16'h010) || (addr[i] == 16'h140)) continue;
+      axi_write(addr[i], 32'hFFFF_FFFF, 4'hF, resp);
+      check(resp == 2'b00, $sformatf("write of read-only %h answered %0d", addr[i], resp));
+      rd(addr[i], value);
+      check(value == want[i], $sformatf("write changed read-only %h to %h", addr[i], value));
+    end
+  endtask
+
   // ===========================================================================
   // Setup, teardown and query models
   // ===========================================================================
@@ -428,14 +490,15 @@ module tb;
     logic [3:0]  weight;
     logic [10:0] data_win;
     logic [8:0]  req_win;
-    logic [23:0] seq[6];
+    logic [23:0] seq[8];
   } conn_args_t;
 
   int          td_seen;
+  int          td_closed_seen;
   int          td_delay;
   conn_t       td_last;
-  rue_result_t sched_seen[$];
-  rue_result_t rue_seen  [$];
+  rue_result_t sched_seen     [$];
+  rue_result_t rue_seen       [$];
 
   always @(posedge clk) begin
     sched_ready <= ($urandom_range(0, 99) >= bp_pct);
@@ -462,17 +525,18 @@ module tb;
       end else if (td_delay == 0) begin
         tx_ctx_t t;
         td_done <= 1'b1;
-        td_delay                  = -1;
+        td_delay                   = -1;
         // The list walker closes the send side and keeps the scheduler state
-        t                         = tx_ctx_t'(u_tctx.mem[int'(td_last)]);
-        t.state                   = CONN_CLOSED;
-        t.gen                     = t.gen + 8'd1;
-        t.push_q.valid            = 1'b0;
-        t.pull_q.valid            = 1'b0;
-        t.pdata_q.valid           = 1'b0;
-        t.win[WIN_REQ].out.valid           = 1'b0;
-        t.win[WIN_DATA].out.valid          = 1'b0;
-        u_tctx.mem[int'(td_last)] = t;
+        t                          = tx_ctx_t'(u_tctx.mem[int'(td_last)]);
+        t.state                    = CONN_CLOSED;
+        t.gen                      = t.gen + 8'd1;
+        t.push_q.valid             = 1'b0;
+        t.pull_q.valid             = 1'b0;
+        t.pdata_q.valid            = 1'b0;
+        t.win[WIN_REQ].out.valid   = 1'b0;
+        t.win[WIN_DATA].out.valid  = 1'b0;
+        t.win[WIN_PDATA].out.valid = 1'b0;
+        u_tctx.mem[int'(td_last)]  = t;
       end
     end
   end
@@ -534,7 +598,7 @@ module tb;
       1: a.req_win = 9'd1;
       default: a.req_win = 9'($urandom_range(1, REQ_WIN));
     endcase
-    for (int i = 0; i < 6; i++)
+    for (int i = 0; i < 8; i++)
     a.seq[i] = 24'(($urandom_range(0, 1) != 0) ? $urandom() : 24'hFFFFF0);
     return a;
   endfunction
@@ -544,7 +608,7 @@ module tb;
     wr(REG_CMD_ARG1, a.remote);
     wr(REG_CMD_ARG2, {4'd0, a.weight, 4'd0, a.label});
     wr(REG_CMD_ARG3, {7'd0, a.req_win, 5'd0, a.data_win});
-    for (int i = 0; i < 6; i++) wr(REG_CMD_ARG4 + 16'(4 * i), {8'd0, a.seq[i]});
+    for (int i = 0; i < 8; i++) wr(REG_CMD_ARG4 + 16'(4 * i), {8'd0, a.seq[i]});
   endtask
 
   task automatic wait_cmd(output logic [31:0] status);
@@ -559,22 +623,24 @@ module tb;
 
   function automatic tx_ctx_t expected_tx(conn_args_t a, sched_state_e sched);
     tx_ctx_t t;
-    t                    = '0;
-    t.state              = CONN_OPEN;
-    t.gen                = a.gen;
-    t.ordered            = a.ordered;
-    t.remote_cid         = a.remote;
-    t.flow_label         = a.label;
-    t.weight             = a.weight;
-    t.req_win            = a.req_win;
-    t.data_win           = a.data_win;
-    t.next_rsn           = a.seq[0];
-    t.win[WIN_REQ].next           = a.seq[1];
-    t.win[WIN_REQ].una            = a.seq[1];
-    t.win[WIN_DATA].next          = a.seq[2];
-    t.win[WIN_DATA].una           = a.seq[2];
-    t.sched              = sched;
-    t.oldest_unacked_rsn = a.seq[0];
+    t                     = '0;
+    t.state               = CONN_OPEN;
+    t.gen                 = a.gen;
+    t.ordered             = a.ordered;
+    t.remote_cid          = a.remote;
+    t.flow_label          = a.label;
+    t.weight              = a.weight;
+    t.req_win             = a.req_win;
+    t.data_win            = a.data_win;
+    t.next_rsn            = a.seq[0];
+    t.win[WIN_REQ].next   = a.seq[1];
+    t.win[WIN_REQ].una    = a.seq[1];
+    t.win[WIN_DATA].next  = a.seq[2];
+    t.win[WIN_DATA].una   = a.seq[2];
+    t.win[WIN_PDATA].next = a.seq[6];
+    t.win[WIN_PDATA].una  = a.seq[6];
+    t.sched               = sched;
+    t.oldest_unacked_rsn  = a.seq[0];
     return t;
   endfunction
 
@@ -590,7 +656,9 @@ module tb;
     r.data_base  = a.seq[5];
     r.req_base   = a.seq[4];
     r.exp_rsn    = a.seq[3];
+    r.pdata_base = a.seq[7];
     r.echo_psn   = a.seq[5] - 1;
+    r.echo_win   = WIN_DATA;
     return r;
   endfunction
 
@@ -605,14 +673,15 @@ module tb;
   // Lists and bitmaps of a connection in use, as a query finds them
   task automatic scramble_busy(int conn);
     tx_ctx_t t;
-    t                = tx_ctx_t'(u_tctx.mem[conn]);
-    t.push_q.valid   = ($urandom_range(0, 7) == 0);
-    t.pull_q.valid   = ($urandom_range(0, 7) == 0);
-    t.pdata_q.valid  = ($urandom_range(0, 7) == 0);
-    t.win[WIN_REQ].out.valid  = ($urandom_range(0, 7) == 0);
-    t.win[WIN_DATA].out.valid = ($urandom_range(0, 7) == 0);
-    t.sched          = sched_state_e'($urandom_range(0, 4));
-    u_tctx.mem[conn] = t;
+    t                          = tx_ctx_t'(u_tctx.mem[conn]);
+    t.push_q.valid             = ($urandom_range(0, 7) == 0);
+    t.pull_q.valid             = ($urandom_range(0, 7) == 0);
+    t.pdata_q.valid            = ($urandom_range(0, 7) == 0);
+    t.win[WIN_REQ].out.valid   = ($urandom_range(0, 7) == 0);
+    t.win[WIN_DATA].out.valid  = ($urandom_range(0, 7) == 0);
+    t.win[WIN_PDATA].out.valid = ($urandom_range(0, 7) == 0);
+    t.sched                    = sched_state_e'($urandom_range(0, 4));
+    u_tctx.mem[conn]           = t;
     if ($urandom_range(0, 1) == 0) begin
       u_rctx.mem[conn][BITMAP_W-1:0] = '0;
     end else begin
@@ -671,7 +740,7 @@ module tb;
 
   // Expected query words, from the context words as stored
   task automatic do_query(int conn);
-    logic [31:0] status, q0, q1, q2, q3, want0;
+    logic [31:0] status, q0, q1, q2, q3, q4, want0;
     tx_ctx_t t;
     rx_ctx_t r;
     bit tx_idle, rx_idle;
@@ -684,10 +753,11 @@ module tb;
     rd(REG_QUERY1, q1);
     rd(REG_QUERY2, q2);
     rd(REG_QUERY3, q3);
+    rd(REG_QUERY4, q4);
     t = tx_ctx_t'(u_tctx.mem[conn]);
     r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
     tx_idle = !t.push_q.valid && !t.pull_q.valid && !t.pdata_q.valid && !t.win[WIN_REQ].out.valid &&
-        !t.win[WIN_DATA].out.valid;
+        !t.win[WIN_DATA].out.valid && !t.win[WIN_PDATA].out.valid;
     rx_idle = 1;
     for (int b = 0; b < BITMAP_W; b++) if (u_rctx.mem[conn][b]) rx_idle = 0;
     want0 = '0;
@@ -703,24 +773,39 @@ module tb;
     check(q1 == {8'd0, r.exp_rsn}, "query1");
     check(q2 == {8'd0, r.req_base}, "query2");
     check(q3 == {8'd0, r.data_base}, "query3");
+    check(q4 == {8'd0, r.pdata_base}, "query4");
   endtask
 
+  // A connection closed on both sides only moves to the next generation;
+  // any other one is walked and closed
   task automatic do_teardown(int conn);
     logic [31:0] status;
     logic [RX_CTX_W-1:0] old_word;
+    tx_ctx_t t;
     rx_ctx_t r;
+    bit closed;
     int seen;
     old_word = u_rctx.mem[conn];
+    t = tx_ctx_t'(u_tctx.mem[conn]);
+    r = rx_ctx_t'(old_word[RX_CTX_W-1-:$bits(rx_ctx_t)]);
+    closed = (t.state == CONN_CLOSED) && (r.state == CONN_CLOSED);
     seen = td_seen;
     wr(REG_CMD_ARG0, 32'(conn));
     wr(REG_CMD, 32'(CMD_TEARDOWN));
     wait_cmd(status);
-    check(status[2:1] == 2'b01, $sformatf("teardown status %h", status));
-    check((td_seen == seen + 1) && (int'(td_last) == conn), "teardown walk request");
-    r = rx_ctx_t'(old_word[RX_CTX_W-1-:$bits(rx_ctx_t)]);
+    check(status[2:1] == 2'b01 && status[9:8] == 2'(CMD_TEARDOWN), $sformatf(
+          "teardown status %h", status));
     r.state = CONN_CLOSED;
-    r.gen = r.gen + 1;
+    r.gen   = r.gen + 1;
     check(u_rctx.mem[conn] == {r, old_word[BITMAP_W-1:0]}, "teardown rx context");
+    if (closed) begin
+      t.gen = t.gen + 1;
+      check(td_seen == seen, "teardown of a closed connection walked its lists");
+      check(tx_ctx_t'(u_tctx.mem[conn]) == t, "teardown of a closed connection, tx context");
+      td_closed_seen++;
+    end else begin
+      check((td_seen == seen + 1) && (int'(td_last) == conn), "teardown walk request");
+    end
   endtask
 
   // ===========================================================================
@@ -879,6 +964,7 @@ module tb;
     checks   = 0;
     bp_pct   = 0;
     td_seen  = 0;
+    td_closed_seen = 0;
     evt_on   = 0;
     evt_pct  = 0;
     stat_on  = 0;
@@ -903,6 +989,7 @@ module tb;
     check(status[2:0] == 3'b100 && status[7:4] == 4'd1, $sformatf("init refusal %h", status));
     rd(REG_STATUS, value);
     check(value[0] == 1 && value[28:16] == 13'd200, $sformatf("status %h", value));
+    check_readonly_regs(1);
 
     // Identification and defaults
     rd(REG_ID, value);
@@ -914,6 +1001,10 @@ module tb;
     // Unmapped addresses
     axi_read(16'h0060, value, resp);
     check(resp == 2'b10, "unmapped read");
+    axi_read(16'h0164, value, resp);
+    check(resp == 2'b10, "read past REG_QUERY4");
+    axi_write(16'h0130, 32'h1234, 4'hF, resp);
+    check(resp == 2'b10, "write past REG_CMD_ARG11");
     axi_write(16'h0600, 32'h1234, 4'hF, resp);
     check(resp == 2'b10, "unmapped write");
     axi_read(REG_STAT_BASE + 16'(8 * ST_NUM), value, resp);
@@ -1008,19 +1099,49 @@ module tb;
       is_set[conn] = 1;
     end
 
+    // Teardown of a closed connection, twice, and of one closed on one side
+    for (int k = 0; k < 8; k++) begin
+      int conn;
+      tx_ctx_t t;
+      rx_ctx_t r;
+      conn = $urandom_range(0, NUM_CONN - 8);
+      if (is_set[conn]) begin
+        do_teardown(conn);
+        is_set[conn] = 0;
+      end
+      scramble_busy(conn);
+      do_teardown(conn);
+      do_teardown(conn);
+      if (k >= 4) begin
+        t = tx_ctx_t'(u_tctx.mem[conn]);
+        r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+        if (k[0]) t.state = conn_state_e'($urandom_range(1, 3));
+        else r.state = conn_state_e'($urandom_range(1, 3));
+        u_tctx.mem[conn] = t;
+        u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)] = r;
+        do_teardown(conn);
+      end
+      do_query(conn);
+    end
+    check(td_closed_seen >= 16, $sformatf("only %0d teardowns of closed connections", td_closed_seen
+          ));
+
     drain_events(0);
 
-    // Refusals at the write: busy, then arguments out of range
-    args[3] = random_args(3);
+    // Refusals at the write: busy, then arguments out of range. The
+    // teardown of an open connection is busy for its walk.
+    args[3] = args[NUM_CONN-1];
     write_args(args[3]);
     wr(REG_CMD, 32'(CMD_TEARDOWN));
     wr(REG_CMD, 32'(CMD_QUERY));
-    expect_cmd_error(3, int'(CMD_QUERY), 2);
+    expect_cmd_error(NUM_CONN - 1, int'(CMD_QUERY), 2);
     rd(REG_CMD_STATUS, status);
     check(status[2] && status[7:4] == 4'd2, $sformatf("busy refusal %h", status));
     wait_cmd(status);
-    is_set[3] = 0;
+    is_set[NUM_CONN-1] = 0;
     check(status[9:8] == 2'(CMD_TEARDOWN), $sformatf("last accepted command %h", status));
+    args[3] = random_args(3);
+    write_args(args[3]);
     wr(REG_CMD, 32'd3);
     expect_cmd_error(3, 3, 4);
     rd(REG_CMD_STATUS, status);
@@ -1118,6 +1239,27 @@ module tb;
     repeat (3) @(posedge clk);
     check(!irq, "event irq with the queue empty");
 
+    // The 65th event finds the queue full, is dropped at once and flags
+    // the overflow
+    wr(REG_IRQ_STATUS, 32'h7);
+    for (int k = 0; k < 65; k++) begin
+      wr(REG_CMD_ARG0, 32'(k));
+      wr(REG_CMD, 32'd3);
+      if (k < 64) expect_cmd_error(k, 3, 4);
+    end
+    repeat (5) @(posedge clk);
+    rd(REG_EVT_COUNT, value);
+    check(value == 32'h8000_0040, $sformatf("event count %h after 65 refusals", value));
+    rd(REG_IRQ_STATUS, value);
+    check(value[2:0] == 3'b111, $sformatf("irq status %h with the queue overflowed", value));
+    drain_events(0);
+    repeat (20) @(posedge clk);
+    rd(REG_EVT_COUNT, value);
+    check(value == 32'h8000_0000, $sformatf("event count %h after the drain", value));
+    wr(REG_IRQ_STATUS, 32'h2);
+    rd(REG_EVT_COUNT, value);
+    check(value == 0, $sformatf("event count %h after the overflow clear", value));
+
     // Overflow with bursts on every source
     evt_pct = 1000;
     evt_on  = 1;
@@ -1181,6 +1323,7 @@ module tb;
     rd(REG_CMD_STATUS, status);
     check(status == 0, $sformatf("command status after reset %h", status));
     check_all_regs();
+    check_readonly_regs(0);
     release_init();
     args[9] = random_args(9);
     do_setup(args[9]);
@@ -1189,7 +1332,15 @@ module tb;
     drain_events(0);
 
     // Teardowns behind a busy send path
-    for (int k = 0; k < 8; k++) do_teardown($urandom_range(0, NUM_CONN - 1));
+    for (int k = 0; k < 8; k++) begin
+      int conn;
+      conn = $urandom_range(0, NUM_CONN - 1);
+      if (k != 0) begin
+        args[conn] = random_args(conn);
+        do_setup(args[conn]);
+      end
+      do_teardown(conn);
+    end
     check(fence_seen > 10, $sformatf("only %0d teardown fences", fence_seen));
 
     $display("%0d checks, %0d teardown fences", checks, fence_seen);
