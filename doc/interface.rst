@@ -1595,8 +1595,6 @@ Offset  Name              Access   Reset       Description
                                                selects POOL/8.
 0x050   REG_PULL_CAP      RW       POOL/2      Bits 12:0 descriptors initiator pulls may hold. 0
                                                selects POOL/2.
-0x054   REG_MTU_TIME      RW       build       Wire time of one MTU at the datapath rate (section
-                                               12.3).
 0x080   REG_RUE_FABRIC    RW       5,000       Fabric delay target.
 0x084   REG_RUE_HOST      RW       2,000       End-host delay target.
 0x088   REG_RUE_AI        RW       0x0100      Bits 15:0 additive increase, 8.8 packets per round
@@ -1667,11 +1665,8 @@ Bits   Field          Description
 
 REG_CTRL.enable at 0 holds both initiator request streams' ready low and stops
 first transmissions of new requests. Acknowledgments, retransmissions, pull
-responses and target traffic continue. The reset value of REG_MTU_TIME is
-ceil(MTU x 8,000 / (DATA_W x 533)) ns, the time one MTU takes on the datapath at
-533 MHz (136 ns large, 541 ns small). REG_RESERVE, REG_PULL_CAP and
-REG_MTU_TIME read back the value in effect, so a 0 written to REG_RESERVE or
-REG_PULL_CAP reads as POOL/8 or POOL/2.
+responses and target traffic continue. REG_RESERVE and REG_PULL_CAP read back
+the value in effect, so a 0 written to either reads as POOL/8 or POOL/2.
 
 12.4 Rate-update registers
 --------------------------

@@ -74,7 +74,6 @@
 #define HRM_REG_RETRY_LIMIT       0x0048u
 #define HRM_REG_RESERVE           0x004Cu
 #define HRM_REG_PULL_CAP          0x0050u
-#define HRM_REG_MTU_TIME          0x0054u
 
 /* Every field starts at bit 0; time registers use all 32 bits, in ns */
 #define HRM_TIMER_TICK_SHIFT_MASK 0x0000001Fu
@@ -83,7 +82,6 @@
 #define HRM_RETRY_LIMIT_MASK      0x000000FFu
 #define HRM_RESERVE_MASK          0x00001FFFu
 #define HRM_PULL_CAP_MASK         0x00001FFFu
-#define HRM_MTU_TIME_MASK         0xFFFFFFFFu
 
 #define HRM_REG_RUE_FABRIC        0x0080u
 #define HRM_REG_RUE_HOST          0x0084u

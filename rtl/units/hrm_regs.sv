@@ -116,14 +116,10 @@ module hrm_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Build defaults
-  localparam int unsigned MTU_TIME_NS = (MTU * 8 * 1000 + DATA_W * 533 - 1) / (DATA_W * 533);
-
   localparam logic [DESC_W:0] RESERVE_DEFAULT =
       (CFG_DEFAULT.tgt_reserve != '0) ? CFG_DEFAULT.tgt_reserve : (DESC_W + 1)'(POOL / 8);
   localparam logic [DESC_W:0] PULL_CAP_DEFAULT =
       (CFG_DEFAULT.pull_cap != '0) ? CFG_DEFAULT.pull_cap : (DESC_W + 1)'(POOL / 2);
-  localparam logic [31:0] MTU_TIME_DEFAULT =
-      (CFG_DEFAULT.mtu_time_ns != '0) ? CFG_DEFAULT.mtu_time_ns : 32'(MTU_TIME_NS);
 
   localparam logic [1:0] DATA_W_CODE = (DATA_W >= 1024) ? 2'd2 : (DATA_W >= 512) ? 2'd1 : 2'd0;
   localparam logic [31:0] BUILD_VALUE = {
@@ -285,9 +281,8 @@ module hrm_regs
     case (addr)
       REG_CTRL, REG_TIMER, REG_ACK_THR, REG_ACK_DELAY, REG_OOS_IVL, REG_NACK_IVL, REG_RNR_MIN,
       REG_RTO_MIN, REG_RTO_MAX, REG_TLP, REG_REORDER, REG_TXN_TIMEOUT, REG_TGT_TIMEOUT,
-      REG_RETRY_LIMIT, REG_RESERVE, REG_PULL_CAP, REG_MTU_TIME, REG_RUE_FABRIC, REG_RUE_HOST,
-      REG_RUE_AI, REG_RUE_BETA, REG_RUE_MD_MAX, REG_RUE_CWND_MIN, REG_RUE_CWND_MAX,
-      REG_RUE_REPATH:
+      REG_RETRY_LIMIT, REG_RESERVE, REG_PULL_CAP, REG_RUE_FABRIC, REG_RUE_HOST, REG_RUE_AI,
+      REG_RUE_BETA, REG_RUE_MD_MAX, REG_RUE_CWND_MIN, REG_RUE_CWND_MAX, REG_RUE_REPATH:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -314,7 +309,6 @@ module hrm_regs
       REG_RETRY_LIMIT:  word[7:0] = cfg_q.retry_limit;
       REG_RESERVE:      word[DESC_W:0] = cfg_q.tgt_reserve;
       REG_PULL_CAP:     word[DESC_W:0] = cfg_q.pull_cap;
-      REG_MTU_TIME:     word = cfg_q.mtu_time_ns;
       REG_RUE_FABRIC:   word = cfg_q.fabric_target_ns;
       REG_RUE_HOST:     word = cfg_q.host_target_ns;
       REG_RUE_AI:       word[15:0] = cfg_q.ai_step;
@@ -348,7 +342,6 @@ module hrm_regs
       REG_RETRY_LIMIT:  n.retry_limit = word[7:0];
       REG_RESERVE:      n.tgt_reserve = (word[DESC_W:0] == '0) ? RESERVE_DEFAULT : word[DESC_W:0];
       REG_PULL_CAP:     n.pull_cap = (word[DESC_W:0] == '0) ? PULL_CAP_DEFAULT : word[DESC_W:0];
-      REG_MTU_TIME:     n.mtu_time_ns = word;
       REG_RUE_FABRIC:   n.fabric_target_ns = word;
       REG_RUE_HOST:     n.host_target_ns = word;
       REG_RUE_AI:       n.ai_step = word[15:0];
@@ -419,7 +412,6 @@ module hrm_regs
       cfg_q             <= CFG_DEFAULT;
       cfg_q.tgt_reserve <= RESERVE_DEFAULT;
       cfg_q.pull_cap    <= PULL_CAP_DEFAULT;
-      cfg_q.mtu_time_ns <= MTU_TIME_DEFAULT;
       irq_enable_q      <= '0;
     end else if (wr_fire) begin
       if (cfg_hit) cfg_q <= cfg_update(cfg_q, wr_addr, wr_word);

@@ -296,13 +296,6 @@ module tb;
   reg_desc_t   regs   [$];
   logic [31:0] shadow [logic [15:0]];
 
-  function automatic logic [31:0] mtu_time_default();
-    longint bits, rate;
-    bits = longint'(MTU) * 8 * 1000;
-    rate = longint'(DATA_W) * 533;
-    return 32'((bits + rate - 1) / rate);
-  endfunction
-
   task automatic add_reg(logic [15:0] addr, logic [31:0] mask, logic [31:0] value);
     reg_desc_t d;
     d.addr  = addr;
@@ -329,7 +322,6 @@ module tb;
     add_reg(REG_RETRY_LIMIT, 32'hFF, 32'd8);
     add_reg(REG_RESERVE, 32'h1FFF, 32'(POOL / 8));
     add_reg(REG_PULL_CAP, 32'h1FFF, 32'(POOL / 2));
-    add_reg(REG_MTU_TIME, '1, mtu_time_default());
     add_reg(REG_RUE_FABRIC, '1, 32'd5000);
     add_reg(REG_RUE_HOST, '1, 32'd2000);
     add_reg(REG_RUE_AI, 32'hFFFF, 32'h0100);
@@ -366,7 +358,6 @@ module tb;
       REG_RETRY_LIMIT:  return 32'(cfg.retry_limit);
       REG_RESERVE:      return 32'(cfg.tgt_reserve);
       REG_PULL_CAP:     return 32'(cfg.pull_cap);
-      REG_MTU_TIME:     return cfg.mtu_time_ns;
       REG_RUE_FABRIC:   return cfg.fabric_target_ns;
       REG_RUE_HOST:     return cfg.host_target_ns;
       REG_RUE_AI:       return 32'(cfg.ai_step);
@@ -998,9 +989,13 @@ module tb;
     check(value == {14'(MTU), 2'd0, 4'd5, 4'd6, 4'd8, 4'd6}, $sformatf("build %h", value));
     check_all_regs();
 
-    // Unmapped addresses
+    // Unmapped addresses, among them the former MTU time register
     axi_read(16'h0060, value, resp);
     check(resp == 2'b10, "unmapped read");
+    axi_read(16'h0054, value, resp);
+    check(resp == 2'b10 && value == 0, "read of 0x054");
+    axi_write(16'h0054, 32'h1234, 4'hF, resp);
+    check(resp == 2'b10, "write of 0x054");
     axi_read(16'h0164, value, resp);
     check(resp == 2'b10, "read past REG_QUERY4");
     axi_write(16'h0130, 32'h1234, 4'hF, resp);
