@@ -39,5 +39,8 @@ ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv
 ${HRM_ROOT}/rtl/units/hrm_rue.sv
+${HRM_ROOT}/rtl/units/hrm_regs_evt.sv
+${HRM_ROOT}/rtl/units/hrm_regs_stat.sv
+${HRM_ROOT}/rtl/units/hrm_regs_cmd.sv
 ${HRM_ROOT}/rtl/units/hrm_regs.sv
 ${HRM_ROOT}/rtl/top/hrm_top.sv

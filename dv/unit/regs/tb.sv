@@ -555,7 +555,7 @@ module tb;
       end else if (send_sent && (fence_left > 0)) begin
         fence_left--;
       end
-      if ((fence_left > 0) && (dut.cmd_state_q == 0)) fail("teardown ended before the send fence");
+      if ((fence_left > 0) && (dut.u_cmd.cmd_state_q == 0)) fail("teardown ended before the send fence");
       if (fence_left == 0) fence_left = -1;
       send_sched = send_sched - int'(send_take);
       send_fmt   = send_fmt + int'(send_take) - int'(send_sent);
@@ -1282,7 +1282,7 @@ module tb;
 `ifndef VERILATOR
     // Carry into the high word
     for (int i = 0; i < ST_NUM; i++) begin
-      dut.stat_lo_q[i] = 32'hFFFF_FF00;
+      dut.u_stat.lo_q[i] = 32'hFFFF_FF00;
       stat_model[i] = (stat_model[i] & 64'hFFFF_FFFF_0000_0000) | 64'hFFFF_FF00;
     end
     stat_on = 1;
