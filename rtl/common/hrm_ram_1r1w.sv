@@ -131,6 +131,8 @@ module hrm_ram_1r1w #(
     assign rdata_o = row_rdata[rrow_q][WIDTH-1:0];
 `endif
   end else begin : g_flops
+    // A read past a depth that is no power of two returns zero, so the read
+    // select never leaves the array
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
@@ -139,7 +141,7 @@ module hrm_ram_1r1w #(
         mem_q[waddr_i] <= wdata_i;
       end
       if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+        rdata_q <= (32'(raddr_i) < DEPTH) ? mem_q[raddr_i] : '0;
       end
     end
 
