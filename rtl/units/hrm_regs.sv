@@ -156,6 +156,8 @@ module hrm_regs
   logic      [           IRQ_W-1:0]       irq_enable_q;
   logic                                   irq_q;
   logic      [         ARG_NUM-1:0][31:0] arg_q;
+  logic      [                 1:0][15:0] cfg_addr;
+  logic      [                 1:0][31:0] cfg_view;
   logic                                   init_busy;
 
   // Sticky interrupt causes
@@ -259,40 +261,6 @@ module hrm_regs
     endcase
   endfunction
 
-  // Configuration word at an address
-  function automatic logic [31:0] cfg_word(logic [15:0] addr);
-    logic [31:0] word;
-    word = '0;
-    case (addr)
-      REG_CTRL:         word[CTRL_ENABLE] = cfg_q.enable;
-      REG_TIMER:        word[4:0] = cfg_q.tick_shift;
-      REG_ACK_THR:      word[7:0] = cfg_q.ack_count_thr;
-      REG_ACK_DELAY:    word = cfg_q.ack_delay_ns;
-      REG_OOS_IVL:      word = cfg_q.oos_interval_ns;
-      REG_NACK_IVL:     word = cfg_q.nack_interval_ns;
-      REG_RNR_MIN:      word = cfg_q.rnr_min_ns;
-      REG_RTO_MIN:      word = cfg_q.rto_min_ns;
-      REG_RTO_MAX:      word = cfg_q.rto_max_ns;
-      REG_TLP:          word = cfg_q.tlp_ns;
-      REG_REORDER:      word = cfg_q.reorder_ns;
-      REG_TXN_TIMEOUT:  word = cfg_q.txn_timeout_ns;
-      REG_TGT_TIMEOUT:  word = cfg_q.tgt_timeout_ns;
-      REG_RETRY_LIMIT:  word[7:0] = cfg_q.retry_limit;
-      REG_RESERVE:      word[DESC_W:0] = cfg_q.tgt_reserve;
-      REG_PULL_CAP:     word[DESC_W:0] = cfg_q.pull_cap;
-      REG_RUE_FABRIC:   word = cfg_q.fabric_target_ns;
-      REG_RUE_HOST:     word = cfg_q.host_target_ns;
-      REG_RUE_AI:       word[15:0] = cfg_q.ai_step;
-      REG_RUE_BETA:     word[15:0] = cfg_q.md_beta;
-      REG_RUE_MD_MAX:   word[15:0] = cfg_q.md_max;
-      REG_RUE_CWND_MIN: word[21:0] = cfg_q.cwnd_min;
-      REG_RUE_CWND_MAX: word[21:0] = cfg_q.cwnd_max;
-      REG_RUE_REPATH:   word[7:0] = cfg_q.repath_rounds;
-      default:          word = '0;
-    endcase
-    return word;
-  endfunction
-
   function automatic cfg_t cfg_update(cfg_t c, logic [15:0] addr, logic [31:0] word);
     cfg_t n;
     n = c;
@@ -349,7 +317,7 @@ module hrm_regs
 
   assign wr_addr = {aw_addr_q[15:2], 2'b00};
   assign cfg_hit = cfg_mapped(wr_addr);
-  assign cfg_old = cfg_word(wr_addr);
+  assign cfg_old = cfg_view[0];
 
   always_comb begin
     wr_old = '0;
@@ -496,7 +464,7 @@ module hrm_regs
   assign rd_fire = s_axil_arvalid_i && s_axil_arready_o;
   assign rd_addr = {s_axil_araddr_i[15:2], 2'b00};
   assign rd_cfg_hit = cfg_mapped(rd_addr);
-  assign rd_cfg = cfg_word(rd_addr);
+  assign rd_cfg = cfg_view[1];
   assign rd_stat = (rd_addr >= REG_STAT_BASE) && (rd_addr < REG_STAT_BASE + 16'(8 * ST_NUM));
   assign rd_stat_low = !rd_addr[2];
   assign stat_index = rd_addr[3+:STAT_INDEX_W];
@@ -564,6 +532,42 @@ module hrm_regs
   always_ff @(posedge clk_i) begin
     if (rd_fire) r_data_q <= rd_word;
   end
+
+  // Configuration words at the write and the read address, ports 0 and 1
+  always_comb begin
+    cfg_addr = {rd_addr, wr_addr};
+    for (int p = 0; p < 2; p++) begin
+      cfg_view[p] = '0;
+      case (cfg_addr[p])
+        REG_CTRL:         cfg_view[p][CTRL_ENABLE] = cfg_q.enable;
+        REG_TIMER:        cfg_view[p][4:0] = cfg_q.tick_shift;
+        REG_ACK_THR:      cfg_view[p][7:0] = cfg_q.ack_count_thr;
+        REG_ACK_DELAY:    cfg_view[p] = cfg_q.ack_delay_ns;
+        REG_OOS_IVL:      cfg_view[p] = cfg_q.oos_interval_ns;
+        REG_NACK_IVL:     cfg_view[p] = cfg_q.nack_interval_ns;
+        REG_RNR_MIN:      cfg_view[p] = cfg_q.rnr_min_ns;
+        REG_RTO_MIN:      cfg_view[p] = cfg_q.rto_min_ns;
+        REG_RTO_MAX:      cfg_view[p] = cfg_q.rto_max_ns;
+        REG_TLP:          cfg_view[p] = cfg_q.tlp_ns;
+        REG_REORDER:      cfg_view[p] = cfg_q.reorder_ns;
+        REG_TXN_TIMEOUT:  cfg_view[p] = cfg_q.txn_timeout_ns;
+        REG_TGT_TIMEOUT:  cfg_view[p] = cfg_q.tgt_timeout_ns;
+        REG_RETRY_LIMIT:  cfg_view[p][7:0] = cfg_q.retry_limit;
+        REG_RESERVE:      cfg_view[p][DESC_W:0] = cfg_q.tgt_reserve;
+        REG_PULL_CAP:     cfg_view[p][DESC_W:0] = cfg_q.pull_cap;
+        REG_RUE_FABRIC:   cfg_view[p] = cfg_q.fabric_target_ns;
+        REG_RUE_HOST:     cfg_view[p] = cfg_q.host_target_ns;
+        REG_RUE_AI:       cfg_view[p][15:0] = cfg_q.ai_step;
+        REG_RUE_BETA:     cfg_view[p][15:0] = cfg_q.md_beta;
+        REG_RUE_MD_MAX:   cfg_view[p][15:0] = cfg_q.md_max;
+        REG_RUE_CWND_MIN: cfg_view[p][21:0] = cfg_q.cwnd_min;
+        REG_RUE_CWND_MAX: cfg_view[p][21:0] = cfg_q.cwnd_max;
+        REG_RUE_REPATH:   cfg_view[p][7:0] = cfg_q.repath_rounds;
+        default:          ;
+      endcase
+    end
+  end
+
 
   // ===========================================================================
   // Connection commands
