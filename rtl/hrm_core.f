@@ -4,9 +4,13 @@ ${HRM_ROOT}/rtl/units/hrm_ctx_store_bank.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store_array.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_ram.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_cmd.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_heads.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_links.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_owner.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_update.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_wheel.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_free.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_ref.sv

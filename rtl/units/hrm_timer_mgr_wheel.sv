@@ -6,6 +6,7 @@
 
 module hrm_timer_mgr_wheel
   import hrm_pkg::*;
+  import hrm_timer_mgr_pkg::*;
 #(
     parameter int unsigned NUM_CONN = 1024,
     parameter int unsigned POOL     = 1024,
@@ -44,92 +45,16 @@ module hrm_timer_mgr_wheel
   localparam int unsigned NOBJ = 3 * NUM_CONN + POOL;
   localparam int unsigned EXP_DEPTH = 2;
   localparam int unsigned EXP_CNT_W = $clog2(EXP_DEPTH + 1);
-  localparam logic [1:0] LVL_PARK = 2'd3;
 
   // ===========================================================================
   // Types
   // ===========================================================================
-
-  // Level 3 holds the parked lists, one per owner, in slots 0 to 3
-  typedef struct packed {
-    logic [1:0] lvl;
-    logic [7:0] slot;
-  } where_t;
-
-  typedef struct packed {
-    logic      armed;
-    tmr_kind_e kind;
-    gen_t      gen;
-    time_t     expiry;
-    where_t    place;
-  } entry_t;
 
   typedef struct packed {
     logic             valid;
     logic [OBJ_W-1:0] obj;
   } link_t;
 
-  typedef enum logic [2:0] {
-    OP_NONE = 3'd0,
-    OP_CMD  = 3'd1,
-    OP_CAS  = 3'd2,
-    OP_EXP  = 3'd3,
-    OP_PARK = 3'd4
-  } wheel_op_e;
-
-  typedef enum logic [1:0] {
-    PH_L0 = 2'd0,
-    PH_L1 = 2'd1,
-    PH_L2 = 2'd2
-  } phase_e;
-
-  // ===========================================================================
-  // Functions
-  // ===========================================================================
-
-  // Level and slot for an expiry d ns after the current tick. Past entries
-  // go to the current slot, and those beyond the wheel to the last level-2
-  // slot, which re-files them when it cascades.
-  function automatic where_t place_of(time_t d, logic [23:0] tick, logic [7:0] cur0,
-                                      logic [7:0] cur2, time_t m8, time_t m16, time_t m24);
-    where_t w;
-    if (d[TIME_W-1]) begin
-      w = '{lvl: 2'd0, slot: cur0};
-    end else if ((d & ~m8) == '0) begin
-      w = '{lvl: 2'd0, slot: tick[7:0]};
-    end else if ((d & ~m16) == '0) begin
-      w = '{lvl: 2'd1, slot: tick[15:8]};
-    end else if ((d & ~m24) == '0) begin
-      w = '{lvl: 2'd2, slot: tick[23:16]};
-    end else begin
-      w = '{lvl: 2'd2, slot: cur2 - 8'd1};
-    end
-    return w;
-  endfunction
-
-  function automatic logic [1:0] owner_of(tmr_kind_e kind);
-    case (kind)
-      TMR_RETX, TMR_RNR:      owner_of = 2'd0;
-      TMR_REDELIVER, TMR_TGT: owner_of = 2'd1;
-      TMR_TXN:                owner_of = 2'd2;
-      TMR_ACK:                owner_of = 2'd3;
-      default:                owner_of = 2'd3;
-    endcase
-  endfunction
-
-  function automatic logic on_list(where_t w, logic valid, where_t list);
-    return valid && (list == w);
-  endfunction
-
-  function automatic logic [OBJ_W-1:0] object_base(tmr_kind_e kind);
-    case (kind)
-      TMR_RETX: object_base = '0;
-      TMR_RNR: object_base = OBJ_W'(NUM_CONN);
-      TMR_ACK: object_base = OBJ_W'(2 * NUM_CONN);
-      TMR_TXN, TMR_REDELIVER, TMR_TGT: object_base = OBJ_W'(3 * NUM_CONN);
-      default: object_base = OBJ_W'(3 * NUM_CONN);
-    endcase
-  endfunction
 
   // ===========================================================================
   // Signals
@@ -169,12 +94,9 @@ module hrm_timer_mgr_wheel
   where_t                               hwb_where;
   logic      [OBJ_W-1:0]                hwb_obj;
 
-  // RAMs
+  // Entry and link RAMs
   logic                                 ram_re;
   logic      [OBJ_W-1:0]                ram_raddr;
-  entry_t                               ram_data;
-  link_t                                ram_next;
-  logic      [OBJ_W-1:0]                ram_prev;
   logic                                 data_we;
   logic      [OBJ_W-1:0]                data_waddr;
   entry_t                               data_wdata;
@@ -185,26 +107,13 @@ module hrm_timer_mgr_wheel
   logic      [OBJ_W-1:0]                prev_waddr;
   logic      [OBJ_W-1:0]                prev_wdata;
 
-  // Writes of the last cycle, for the read made in that cycle
-  logic                                 lw_data_we_q;
-  logic      [OBJ_W-1:0]                lw_data_addr_q;
-  entry_t                               lw_data_q;
-  logic                                 lw_next_we_q;
-  logic      [OBJ_W-1:0]                lw_next_addr_q;
-  link_t                                lw_next_q;
-  logic                                 lw_prev_we_q;
-  logic      [OBJ_W-1:0]                lw_prev_addr_q;
-  logic      [OBJ_W-1:0]                lw_prev_q;
-
   // Issue
   where_t                               ph_where;
   link_t                                ph_link;
   logic                                 ph_want;
   logic                                 ph_ok;
   wheel_op_e                            ph_op;
-  link_t     [      3:0]                park_link;
-  logic      [      3:0]                park_req;
-  logic      [      3:0]                park_grant;
+  logic                                 park_want;
   logic                                 park_ok;
   logic                                 park_take;
   where_t                               park_where;
@@ -239,9 +148,6 @@ module hrm_timer_mgr_wheel
   time_t                                r_expiry_q;
   logic      [     23:0]                r_tick_q;
   logic                                 r_held_q;
-  entry_t                               r_hold_data_q;
-  link_t                                r_hold_next_q;
-  logic      [OBJ_W-1:0]                r_hold_prev_q;
   entry_t                               r_data;
   link_t                                r_next;
   logic      [OBJ_W-1:0]                r_prev;
@@ -293,24 +199,12 @@ module hrm_timer_mgr_wheel
   logic                                 old_is_head;
   logic                                 same_list;
   logic                                 move_start;
-  logic                                 ins_en;
-  logic      [OBJ_W-1:0]                ins_obj;
-  entry_t                               ins_entry;
-  link_t                                ins_head;
-  logic                                 unl_en;
-  logic                                 unl_is_head;
-  where_t                               unl_where;
-  logic                                 pop_en;
-  logic                                 dwr_en;
-  entry_t                               dwr_entry;
+  where_t                               ins_place;
   logic                                 push_en;
   logic      [      1:0]                push_owner;
   tmr_exp_t                             push_exp;
-  logic      [      1:0]                exp_owner;
-  logic      [OBJ_W-1:0]                exp_index;
 
   // Owner queues
-  logic      [      3:0]                exp_in_ready;
   logic      [      3:0][EXP_CNT_W-1:0] exp_count;
 
   // ===========================================================================
@@ -373,7 +267,7 @@ module hrm_timer_mgr_wheel
   // Read ports: the phase list at issue, and the old and new lists in W
   assign head_where[0] = 10'(ph_where);
   assign head_where[1] = 10'(old_where);
-  assign head_where[2] = 10'(ins_entry.place);
+  assign head_where[2] = 10'(ins_place);
 
   hrm_timer_mgr_heads #(
       .OBJ_W(OBJ_W)
@@ -395,77 +289,34 @@ module hrm_timer_mgr_wheel
   );
 
   // ===========================================================================
-  // Entry, next and previous RAMs
+  // Entry and link RAMs
   // ===========================================================================
 
-  hrm_ram_1r1w #(
-      .DEPTH (NOBJ),
-      .WIDTH ($bits(entry_t)),
-      .ADDR_W(OBJ_W)
-  ) u_data_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_data),
-      .we_i   (data_we),
-      .waddr_i(data_waddr),
-      .wdata_i(data_wdata)
+  hrm_timer_mgr_links #(
+      .DEPTH(NOBJ),
+      .OBJ_W(OBJ_W)
+  ) u_links (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .re_i        (ram_re),
+      .raddr_i     (ram_raddr),
+      .obj_i       (r_obj_q),
+      .hold_i      (move_start),
+      .held_i      (r_held_q),
+      .data_o      (r_data),
+      .next_o      (r_next),
+      .prev_o      (r_prev),
+      .chain_o     (r_chain),
+      .data_we_i   (data_we),
+      .data_waddr_i(data_waddr),
+      .data_wdata_i(data_wdata),
+      .next_we_i   (next_we),
+      .next_waddr_i(next_waddr),
+      .next_wdata_i(next_wdata),
+      .prev_we_i   (prev_we),
+      .prev_waddr_i(prev_waddr),
+      .prev_wdata_i(prev_wdata)
   );
-
-  hrm_ram_1r1w #(
-      .DEPTH (NOBJ),
-      .WIDTH ($bits(link_t)),
-      .ADDR_W(OBJ_W)
-  ) u_next_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_next),
-      .we_i   (next_we),
-      .waddr_i(next_waddr),
-      .wdata_i(next_wdata)
-  );
-
-  hrm_ram_1r1w #(
-      .DEPTH (NOBJ),
-      .WIDTH (OBJ_W),
-      .ADDR_W(OBJ_W)
-  ) u_prev_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_prev),
-      .we_i   (prev_we),
-      .waddr_i(prev_waddr),
-      .wdata_i(prev_wdata)
-  );
-
-  // The RAMs return old data for a write of the read cycle, so every write
-  // is kept one cycle and applied in R. No RAM read reaches the address of
-  // a write this way.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lw_data_we_q <= 1'b0;
-      lw_next_we_q <= 1'b0;
-      lw_prev_we_q <= 1'b0;
-    end else begin
-      lw_data_we_q <= data_we;
-      lw_next_we_q <= next_we;
-      lw_prev_we_q <= prev_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lw_data_addr_q <= data_waddr;
-    lw_data_q      <= data_wdata;
-    lw_next_addr_q <= next_waddr;
-    lw_next_q      <= next_wdata;
-    lw_prev_addr_q <= prev_waddr;
-    lw_prev_q      <= prev_wdata;
-  end
 
   // ===========================================================================
   // Issue
@@ -499,11 +350,6 @@ module hrm_timer_mgr_wheel
   assign wm_cas = wm_valid_q && (wm_op_q == OP_CAS);
   assign wm_exp = wm_valid_q && (wm_op_q == OP_EXP);
   assign limbo = r_cas || wm_cas || k1_valid_q;
-
-  // The next link of a pop in R comes straight from the RAM, without the
-  // writes since its read. A write to that link comes from a command on the
-  // list, which has blocked this pop's successor.
-  assign r_chain = r_held_q ? r_hold_next_q : ram_next;
 
   // A command in W may change the lists it leaves or enters, so a pop or a
   // tick advance on one of them waits a cycle. So does the list of a pop
@@ -556,43 +402,34 @@ module hrm_timer_mgr_wheel
     end
   end
 
-  // Parked expiries, waiting for their owner. A park pop in R or W takes a
-  // place in its owner queue ahead of time.
-  always_comb begin
-    for (int unsigned o = 0; o < 4; o++) begin
-      logic   [EXP_CNT_W-1:0] used;
-      where_t                 list;
-      list         = '{lvl: LVL_PARK, slot: 8'(o)};
-      park_link[o] = '{valid: park_valid[o], obj: park_head[o]};
-      if (on_list(list, wm_pop, wm_where_q)) park_link[o] = wm_next_q;
-      if (on_list(list, r_pop, r_where_q)) park_link[o] = r_chain;
-      used = exp_count[o] + EXP_CNT_W'(on_list(list, wm_pop, wm_where_q)) +
-          EXP_CNT_W'(on_list(list, r_pop, r_where_q));
-      park_req[o] = park_link[o].valid && (used < EXP_CNT_W'(EXP_DEPTH)) &&
-          !on_list(list, pop_drop, wm_where_q);
-    end
-  end
-
-  hrm_rr_arb #(
-      .N(4)
-  ) u_park_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (park_req),
-      .advance_i(park_take),
-      .grant_o  (park_grant)
+  // Parked expiries, waiting for their owner, and the owner queues
+  hrm_timer_mgr_owner #(
+      .OBJ_W    (OBJ_W),
+      .EXP_DEPTH(EXP_DEPTH)
+  ) u_owner (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .park_valid_i(park_valid),
+      .park_head_i (park_head),
+      .r_pop_i     (r_pop),
+      .r_where_i   (r_where_q),
+      .r_chain_i   (r_chain),
+      .wm_pop_i    (wm_pop),
+      .wm_where_i  (wm_where_q),
+      .wm_next_i   (wm_next_q),
+      .pop_drop_i  (pop_drop),
+      .park_want_o (park_want),
+      .park_take_i (park_take),
+      .park_where_o(park_where),
+      .park_obj_o  (park_obj),
+      .push_i      (push_en),
+      .push_owner_i(push_owner),
+      .push_exp_i  (push_exp),
+      .count_o     (exp_count),
+      .exp_valid_o (exp_valid_o),
+      .exp_ready_i (exp_ready_i),
+      .exp_o       (exp_o)
   );
-
-  always_comb begin
-    park_where = '{lvl: LVL_PARK, slot: '0};
-    park_obj   = '0;
-    for (int unsigned o = 0; o < 4; o++) begin
-      if (park_grant[o]) begin
-        park_where.slot = 8'(o);
-        park_obj        = park_link[o].obj;
-      end
-    end
-  end
 
   // An expiry in R or W may park on these lists and a cascade in R needs
   // W free at its re-insert, so park pops wait for both
@@ -601,11 +438,11 @@ module hrm_timer_mgr_wheel
   ) || on_list(
       park_where, cmd_old, old_where
   );
-  assign park_ok = (|park_req) && !r_exp && !wm_exp && !r_cas && !park_touched;
+  assign park_ok = park_want && !r_exp && !wm_exp && !r_cas && !park_touched;
 
   // Commands and the wheel take turns when both have work. A command behind
   // a cascade pop in R would be in W at its re-insert.
-  assign wheel_want = (|park_req) || ph_want;
+  assign wheel_want = park_want || ph_want;
   assign wheel_ok = park_ok || ph_ok;
   assign cmd_ok = cmd_valid_i && !r_cas;
   assign hold = !init_done_q || realign_pending || move_start;
@@ -667,20 +504,6 @@ module hrm_timer_mgr_wheel
   // R stage
   // ===========================================================================
 
-  // Read data, or the data held through a move in W, with the writes of
-  // the read cycle and of this cycle applied in that order
-  always_comb begin
-    r_data = r_held_q ? r_hold_data_q : ram_data;
-    r_next = r_held_q ? r_hold_next_q : ram_next;
-    r_prev = r_held_q ? r_hold_prev_q : ram_prev;
-    if (!r_held_q && lw_data_we_q && (lw_data_addr_q == r_obj_q)) r_data = lw_data_q;
-    if (!r_held_q && lw_next_we_q && (lw_next_addr_q == r_obj_q)) r_next = lw_next_q;
-    if (!r_held_q && lw_prev_we_q && (lw_prev_addr_q == r_obj_q)) r_prev = lw_prev_q;
-    if (data_we && (data_waddr == r_obj_q)) r_data = data_wdata;
-    if (next_we && (next_waddr == r_obj_q)) r_next = next_wdata;
-    if (prev_we && (prev_waddr == r_obj_q)) r_prev = prev_wdata;
-  end
-
   // A move keeps W for a second cycle, and R waits with it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -709,11 +532,7 @@ module hrm_timer_mgr_wheel
 
   // A command measures its expiry from the tick that W will see
   always_ff @(posedge clk_i) begin
-    if (move_start) begin
-      r_hold_data_q <= r_data;
-      r_hold_next_q <= r_next;
-      r_hold_prev_q <= r_prev;
-    end else begin
+    if (!move_start) begin
       if (r_valid_q) begin
         wm_obj_q    <= r_obj_q;
         wm_where_q  <= r_where_q;
@@ -758,179 +577,70 @@ module hrm_timer_mgr_wheel
   assign old_head = link_t'{valid: head_valid[1], obj: head_obj[1]};
   assign old_is_head = old_head.valid && (old_head.obj == wm_obj_q);
   assign same_list = wm_data_q.armed && (old_where == cmd_where);
-  assign exp_owner = owner_of(wm_data_q.kind);
-  assign exp_index = wm_obj_q - object_base(wm_data_q.kind);
 
   // A move unlinks in W and inserts in the cycle after, because each link
   // RAM takes one write per cycle. Nothing issues in between.
   assign move_start = wm_cmd && !wm_move2_q && (wm_cmd_op_q == TMR_ARM) && wm_data_q.armed &&
                       !same_list;
 
-  always_comb begin
-    ins_en      = 1'b0;
-    ins_obj     = wm_obj_q;
-    ins_entry   = '0;
-    unl_en      = 1'b0;
-    unl_where   = old_where;
-    unl_is_head = old_is_head;
-    pop_en      = 1'b0;
-    dwr_en      = 1'b0;
-    dwr_entry   = wm_data_q;
-    push_en     = 1'b0;
-    push_owner  = exp_owner;
-    k1_load     = 1'b0;
-
-    // Re-insert of a cascaded entry
-    if (k1_valid_q) begin
-      ins_en = 1'b1;
-      ins_obj = k1_obj_q;
-      ins_entry = k1_entry_q;
-      ins_entry.place = place_of(k1_delta_q, k1_tick_q, cur_tick_q[7:0], cur_tick_q[23:16], mask8_i,
-                                 mask16_i, mask24_i);
-    end
-
-    if (wm_valid_q) begin
-      case (wm_op_q)
-        OP_CAS: begin
-          pop_en  = pop_valid;
-          k1_load = pop_valid;
-        end
-        OP_EXP: begin
-          pop_en = pop_valid;
-          if (pop_valid && (exp_count[exp_owner] < EXP_CNT_W'(EXP_DEPTH))) begin
-            push_en         = 1'b1;
-            dwr_en          = 1'b1;
-            dwr_entry.armed = 1'b0;
-          end else if (pop_valid) begin
-            // Owner queue full: park the entry on its owner's list
-            ins_en          = 1'b1;
-            ins_entry       = wm_data_q;
-            ins_entry.place = '{lvl: LVL_PARK, slot: 8'(exp_owner)};
-          end
-        end
-        OP_PARK: begin
-          pop_en          = pop_valid;
-          push_en         = pop_valid;
-          push_owner      = wm_where_q.slot[1:0];
-          dwr_en          = pop_valid;
-          dwr_entry.armed = 1'b0;
-        end
-        OP_CMD: begin
-          ins_entry = '{
-              armed: 1'b1,
-              kind: wm_kind_q,
-              gen: wm_gen_q,
-              expiry: wm_expiry_q,
-              place: cmd_where
-          };
-          if (wm_move2_q) begin
-            ins_en = 1'b1;
-          end else if (wm_cmd_op_q == TMR_ARM) begin
-            if (!wm_data_q.armed) begin
-              ins_en = 1'b1;
-            end else if (same_list) begin
-              dwr_en    = 1'b1;
-              dwr_entry = ins_entry;
-            end else begin
-              unl_en = 1'b1;
-            end
-          end else if (wm_data_q.armed) begin
-            unl_en          = 1'b1;
-            dwr_en          = 1'b1;
-            dwr_entry.armed = 1'b0;
-          end
-        end
-        OP_NONE: ;
-        default: ;
-      endcase
-    end
-  end
-
-  assign ins_head = link_t'{valid: head_valid[2], obj: head_obj[2]};
-
-  assign push_exp = '{kind: wm_data_q.kind, index: CONN_W'(exp_index), gen: wm_data_q.gen};
-
-  // Head writes
-  always_comb begin
-    hwa_en    = 1'b0;
-    hwa_where = wm_where_q;
-    hwa_link  = wm_next_q;
-    if (pop_en) begin
-      hwa_en = 1'b1;
-    end else if (unl_en && unl_is_head) begin
-      hwa_en    = 1'b1;
-      hwa_where = unl_where;
-    end
-    hwb_en    = ins_en;
-    hwb_where = ins_entry.place;
-    hwb_obj   = ins_obj;
-  end
-
-  // Link writes
-  always_comb begin
-    next_we    = 1'b0;
-    next_waddr = ins_obj;
-    next_wdata = ins_head;
-    prev_we    = 1'b0;
-    prev_waddr = ins_head.obj;
-    prev_wdata = ins_obj;
-    if (ins_en) begin
-      next_we = 1'b1;
-      prev_we = ins_head.valid;
-    end else if (unl_en && !unl_is_head) begin
-      next_we    = 1'b1;
-      next_waddr = wm_prev_q;
-      next_wdata = wm_next_q;
-      prev_we    = wm_next_q.valid;
-      prev_waddr = wm_next_q.obj;
-      prev_wdata = wm_prev_q;
-    end
-  end
-
-  // Entry writes
-  always_comb begin
-    data_we    = 1'b0;
-    data_waddr = ins_obj;
-    data_wdata = ins_entry;
-    if (!init_done_q) begin
-      data_we    = 1'b1;
-      data_waddr = sweep_obj_q;
-      data_wdata = '0;
-    end else if (ins_en) begin
-      data_we = 1'b1;
-    end else if (dwr_en) begin
-      data_we    = 1'b1;
-      data_waddr = wm_obj_q;
-      data_wdata = dwr_entry;
-    end
-  end
-
-  // ===========================================================================
-  // Owner queues
-  // ===========================================================================
-
-  for (genvar o = 0; o < 4; o++) begin : g_owner
-    localparam logic [1:0] OWNER = 2'(o);
-
-    hrm_fifo #(
-        .DEPTH(EXP_DEPTH),
-        .WIDTH($bits(tmr_exp_t))
-    ) u_exp_fifo (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (push_en && (push_owner == OWNER)),
-        .in_ready_o (exp_in_ready[o]),
-        .in_data_i  (push_exp),
-        .out_valid_o(exp_valid_o[o]),
-        .out_ready_i(exp_ready_i[o]),
-        .out_data_o (exp_o[o]),
-        .count_o    (exp_count[o])
-    );
-
-    `HRM_ASSERT_HANDSHAKE(a_exp, exp_valid_o[o], exp_ready_i[o], exp_o[o], clk_i, rst_ni)
-    `HRM_ASSERT(a_exp_owner, exp_valid_o[o] |-> (owner_of(exp_o[o].kind) == OWNER), clk_i, rst_ni)
-    `HRM_ASSERT(a_exp_room, (push_en && (push_owner == OWNER)) |-> exp_in_ready[o], clk_i, rst_ni)
-  end
+  hrm_timer_mgr_update #(
+      .NUM_CONN (NUM_CONN),
+      .OBJ_W    (OBJ_W),
+      .EXP_DEPTH(EXP_DEPTH)
+  ) u_update (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_q),
+      .sweep_obj_i     (sweep_obj_q),
+      .tick_i          (cur_tick_q),
+      .mask8_i         (mask8_i),
+      .mask16_i        (mask16_i),
+      .mask24_i        (mask24_i),
+      .wm_valid_i      (wm_valid_q),
+      .wm_op_i         (wm_op_q),
+      .wm_move2_i      (wm_move2_q),
+      .wm_obj_i        (wm_obj_q),
+      .wm_where_i      (wm_where_q),
+      .wm_cmd_op_i     (wm_cmd_op_q),
+      .wm_kind_i       (wm_kind_q),
+      .wm_gen_i        (wm_gen_q),
+      .wm_expiry_i     (wm_expiry_q),
+      .wm_data_i       (wm_data_q),
+      .wm_next_i       (wm_next_q),
+      .wm_prev_i       (wm_prev_q),
+      .pop_valid_i     (pop_valid),
+      .cmd_where_i     (cmd_where),
+      .same_list_i     (same_list),
+      .old_is_head_i   (old_is_head),
+      .exp_count_i     (exp_count),
+      .k1_valid_i      (k1_valid_q),
+      .k1_obj_i        (k1_obj_q),
+      .k1_entry_i      (k1_entry_q),
+      .k1_delta_i      (k1_delta_q),
+      .k1_tick_i       (k1_tick_q),
+      .k1_load_o       (k1_load),
+      .ins_place_o     (ins_place),
+      .ins_head_valid_i(head_valid[2]),
+      .ins_head_obj_i  (head_obj[2]),
+      .push_o          (push_en),
+      .push_owner_o    (push_owner),
+      .push_exp_o      (push_exp),
+      .hwa_en_o        (hwa_en),
+      .hwa_where_o     (hwa_where),
+      .hwa_link_o      (hwa_link),
+      .hwb_en_o        (hwb_en),
+      .hwb_where_o     (hwb_where),
+      .hwb_obj_o       (hwb_obj),
+      .data_we_o       (data_we),
+      .data_waddr_o    (data_waddr),
+      .data_wdata_o    (data_wdata),
+      .next_we_o       (next_we),
+      .next_waddr_o    (next_waddr),
+      .next_wdata_o    (next_wdata),
+      .prev_we_o       (prev_we),
+      .prev_waddr_o    (prev_waddr),
+      .prev_wdata_o    (prev_wdata)
+  );
 
   // ===========================================================================
   // Assertions
@@ -954,7 +664,6 @@ module hrm_timer_mgr_wheel
   `HRM_ASSERT(a_cmd_not_limbo, grant_cmd |-> !r_cas, clk_i, rst_ni)
   `HRM_ASSERT(a_reinsert_alone, k1_valid_q |-> (!wm_valid_q || (wm_op_q == OP_CAS)), clk_i, rst_ni)
   `HRM_ASSERT(a_advance_empty, advance |-> (!ph_link.valid && !limbo && !ph_busy), clk_i, rst_ni)
-  `HRM_ASSERT(a_write_exclusive, !(ins_en && (unl_en || dwr_en)), clk_i, rst_ni)
   `HRM_ASSERT(a_cmd_kind, wm_cmd |-> (wm_kind_q <= TMR_TGT), clk_i, rst_ni)
   `HRM_ASSERT(a_issue_one, !(grant_cmd && grant_wheel), clk_i, rst_ni)
   `HRM_ASSERT(a_ready_init, cmd_ready_o |-> init_done_q, clk_i, rst_ni)
@@ -963,12 +672,8 @@ module hrm_timer_mgr_wheel
 
   `HRM_COVER(c_move, move_start, clk_i, rst_ni)
   `HRM_COVER(c_move_held, move_start && r_valid_q, clk_i, rst_ni)
-  `HRM_COVER(c_park, wm_exp && pop_valid && !push_en, clk_i, rst_ni)
   `HRM_COVER(c_cascade_l2, wm_cas && (wm_where_q.lvl == 2'd2), clk_i, rst_ni)
-  `HRM_COVER(c_unlink_inner, unl_en && !unl_is_head, clk_i, rst_ni)
   `HRM_COVER(c_pop_bubble, wm_pop && !pop_valid, clk_i, rst_ni)
   `HRM_COVER(c_chain, ram_re && r_pop && (iss_obj == r_chain.obj), clk_i, rst_ni)
-  `HRM_COVER(c_read_cycle_write,
-             r_valid_q && !r_held_q && lw_data_we_q && (lw_data_addr_q == r_obj_q), clk_i, rst_ni)
 
 endmodule
