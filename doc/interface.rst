@@ -1748,9 +1748,8 @@ EVT_CMD_ERR event.
 
 REG_QUERY0 has the fields below. REG_QUERY1 to REG_QUERY4 hold the receive
 side's expected RSN, request base, push-data base and pull-data base. The
-expected RSN is kept on
-ordered connections only, so REG_QUERY1 is unspecified on an unordered one. The
-request window of the send side is not reported.
+expected RSN is kept on ordered connections only, so REG_QUERY1 is unspecified
+on an unordered one. The request window of the send side is not reported.
 
 =====  =========  ==================================================================================
 Bits   Field      Description
@@ -1758,7 +1757,8 @@ Bits   Field      Description
 1:0    tx_state   State of the send side (``conn_state_e``).
 3:2    rx_state   State of the receive side.
 4      ordered    Ordered connection.
-5      rx_idle    No bit is set in the four bitmaps of the receive side (section 6.3).
+5      rx_idle    No bit is set in the four bitmaps of the receive side: requests received, push
+                  data acknowledged, push data received and pull data acknowledged.
 6      tx_idle    The six lists of the send side are empty: the push, pull and pull-response queues
                   and the outstanding lists of the three windows.
 7      rsvd       Reserved, read as zero.
