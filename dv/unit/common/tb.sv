@@ -196,14 +196,16 @@ module tb;
     wait (done_count == CLIENTS);
     repeat (10) @(posedge clk);
     for (int k = 0; k < NUM_CONN; k++) begin
-      check(u_store.peek(k) == WIDTH'(base[k] + adds[k]), $sformatf(
-            "connection %0d holds %0d, expected %0d", k, u_store.peek(k), base[k] + adds[k]));
+      check(u_store.bd_read(k) == WIDTH'(base[k] + adds[k]), $sformatf(
+            "connection %0d holds %0d, expected %0d", k, u_store.bd_read(k), base[k] + adds[k]));
     end
     check(
         u_store.grants[0] + u_store.grants[1] + u_store.grants[2] ==
               longint'(CLIENTS * OPS + 2 * NUM_CONN),
         "grant count");
     check(u_store.waits > 0, "no request ever waited");
+    for (int k = 0; k < NUM_CONN; k++)
+    check(!u_store.is_locked(k), $sformatf("connection %0d left locked", k));
     check(u_store.ev_kind.size() > 0, "event log empty");
 
     $display("%0d checks, %0d waits", checks, u_store.waits);

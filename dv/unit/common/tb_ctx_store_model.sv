@@ -58,27 +58,36 @@ module tb_ctx_store_model
     longint  due;
   } response_t;
 
-  logic      [WIDTH-1:0] mem        [NUM_CONN];
-  request_t              queue      [ CLIENTS] [$];
-  response_t             pending    [ CLIENTS] [$];
-  int                    lock_owner [int];
-  longint                rmw_slot   [int];
-  int                    rmw_owner  [int];
-  bit                    tb_held    [int];
-  longint                last_due   [ CLIENTS];
+  logic      [WIDTH-1:0] mem                   [NUM_CONN];
+  request_t              queue                 [ CLIENTS] [$];
+  response_t             pending               [ CLIENTS] [$];
+  int                    lock_owner            [int];
+  longint                rmw_slot              [int];
+  int                    rmw_owner             [int];
+  bit                    tb_held               [int];
+  longint                last_due              [ CLIENTS];
   longint                edge_count;
   int                    init_count;
   int                    errors;
-  longint                grants     [ CLIENTS];
+  longint                grants                [ CLIENTS];
   longint                waits;
+
+  // Backpressure, which a testbench may change at run time
+  int                    ready_pct = READY_PCT;
+  int                    stall_pct = STALL_PCT;
+
+  // The last LOCK granted, and whether it was granted at the last edge
+  int                    last_lock_conn;
+  logic      [WIDTH-1:0] last_lock_data;
+  bit                    lock_granted;
 
   // Event log for testbench models, in commit order: kind 0 grant,
   // 1 response, 2 write, 3 skipped RMW write-back
-  int                    ev_kind    [       $];
-  int                    ev_client  [       $];
-  int                    ev_conn    [       $];
-  longint                ev_cyc     [       $];
-  logic      [WIDTH-1:0] ev_data    [       $];
+  int                    ev_kind               [       $];
+  int                    ev_client             [       $];
+  int                    ev_conn               [       $];
+  longint                ev_cyc                [       $];
+  logic      [WIDTH-1:0] ev_data               [       $];
 
   initial begin
     errors = 0;
@@ -105,12 +114,16 @@ module tb_ctx_store_model
   // Backdoor for the testbench
   // ===========================================================================
 
-  function automatic logic [WIDTH-1:0] peek(int conn);
+  function automatic logic [WIDTH-1:0] bd_read(int conn);
     return mem[conn];
   endfunction
 
-  function automatic void poke(int conn, logic [WIDTH-1:0] data);
+  function automatic void bd_write(int conn, logic [WIDTH-1:0] data);
     mem[conn] = data;
+  endfunction
+
+  function automatic bit is_locked(int conn);
+    return lock_owner.exists(conn) || tb_held.exists(conn);
   endfunction
 
   // A lock taken by the testbench itself, which holds off every client
@@ -173,6 +186,7 @@ module tb_ctx_store_model
     end else begin
       bit bank_used[2];
       edge_count++;
+      lock_granted = 1'b0;
       bank_used[0] = 1'b0;
       bank_used[1] = 1'b0;
 
@@ -216,7 +230,7 @@ module tb_ctx_store_model
           int bank;
           r    = queue[c][0];
           bank = r.conn % 2;
-          if (bank_used[bank] || blocked(c, r.conn) || ($urandom_range(0, 99) < STALL_PCT)) begin
+          if (bank_used[bank] || blocked(c, r.conn) || ($urandom_range(0, 99) < stall_pct)) begin
             waits++;
           end else begin
             bank_used[bank] = 1'b1;
@@ -234,7 +248,12 @@ module tb_ctx_store_model
               if (p.due <= last_due[c]) p.due = last_due[c] + 1;
               last_due[c] = p.due;
               pending[c].push_back(p);
-              if (r.op == CTX_LOCK) lock_owner[r.conn] = c;
+              if (r.op == CTX_LOCK) begin
+                lock_owner[r.conn] = c;
+                lock_granted       = 1'b1;
+                last_lock_conn     = r.conn;
+                last_lock_data     = mem[r.conn];
+              end
               if (r.op == CTX_RMW) begin
                 rmw_owner[r.conn] = c;
                 rmw_slot[r.conn]  = p.due + longint'(CTX_RMW_GAP);
@@ -283,7 +302,7 @@ module tb_ctx_store_model
         init_done_o <= 1'b1;
         for (int c = 0; c < CLIENTS; c++) begin
           req_ready_o[c] <= (queue[c].size() < int'(QUEUE_DEPTH)) &&
-              ($urandom_range(0, 99) < READY_PCT);
+              ($urandom_range(0, 99) < ready_pct);
         end
       end
     end
