@@ -247,7 +247,7 @@ module hrm_regs_cmd
                          tctx_rsp_data_i.win[WIN_PDATA].out.valid);
   assign rx_rsp_idle = (rctx_rsp_data_i[RX_BITMAP_W-1:0] == '0);
 
-  // Acceptance checks; the windows matter to a setup only
+  // Acceptance checks, the windows for a setup only
   assign cmd_opcode = opcode_i;
 
   always_comb begin

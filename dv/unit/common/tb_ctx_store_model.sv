@@ -2,8 +2,7 @@
 // tb_ctx_store_model.sv : behavioural context store for unit testbenches
 // =============================================================================
 
-// The ports are those of hrm_ctx_store, so a testbench can use either.
-// Model arithmetic mixes int with the narrower port fields.
+// Model arithmetic mixes int with the narrower port fields
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 module tb_ctx_store_model

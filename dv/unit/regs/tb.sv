@@ -415,9 +415,9 @@ module tb;
     end
   endtask
 
-  // Read-only registers after reset: value, and a write answered OKAY that
-  // changes nothing. The event and command fields hold what the first
-  // cycle's refused command left, if any.
+  // Read-only registers after reset read their reset value, and a write to
+  // one is answered OKAY and changes nothing. The event and command fields
+  // hold what the refused command of the first cycle left, if any.
   task automatic check_readonly_regs(bit refused);
     logic [31:0] value;
     logic [ 1:0] resp;
@@ -555,7 +555,8 @@ module tb;
       end else if (send_sent && (fence_left > 0)) begin
         fence_left--;
       end
-      if ((fence_left > 0) && (dut.u_cmd.cmd_state_q == 0)) fail("teardown ended before the send fence");
+      if ((fence_left > 0) && (dut.u_cmd.cmd_state_q == 0))
+        fail("teardown ended before the send fence");
       if (fence_left == 0) fence_left = -1;
       send_sched = send_sched - int'(send_take);
       send_fmt   = send_fmt + int'(send_take) - int'(send_sent);
@@ -767,8 +768,8 @@ module tb;
     check(q4 == {8'd0, r.pdata_base}, "query4");
   endtask
 
-  // A connection closed on both sides only moves to the next generation;
-  // any other one is walked and closed
+  // A connection closed on both sides only moves to the next generation.
+  // Any other one is walked and closed.
   task automatic do_teardown(int conn);
     logic [31:0] status;
     logic [RX_CTX_W-1:0] old_word;
@@ -989,7 +990,7 @@ module tb;
     check(value == {14'(MTU), 2'd0, 4'd5, 4'd6, 4'd8, 4'd6}, $sformatf("build %h", value));
     check_all_regs();
 
-    // Unmapped addresses, among them the former MTU time register
+    // Unmapped addresses, 0x054 among them
     axi_read(16'h0060, value, resp);
     check(resp == 2'b10, "unmapped read");
     axi_read(16'h0054, value, resp);
