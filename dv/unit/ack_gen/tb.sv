@@ -237,7 +237,7 @@ module tb;
         if (send) nw.c.last_oos = time_t'(now);
       end else if (o.src == 0 && (o.r.nack_kind == NACK_RNR || o.r.nack_kind == NACK_RESOURCE)) begin
         send = (32'(now - longint'(w.c.last_nack[WIN_DATA])) >= cfg.nack_interval_ns);
-        if (send) nw.c.last_nack[WIN_DATA][WIN_DATA] = time_t'(now);
+        if (send) nw.c.last_nack[WIN_DATA] = time_t'(now);
       end
       if (!send) n_supp++;
       if (send) c = build_nack(w, o.r);

@@ -877,7 +877,7 @@ module tb;
     b[0] = byte'(p.gen);
     put_be(b, 1, p.index, 3);
     b[4] = byte'(p.ptype);
-    b[5] = byte'({p.f_ord, p.f_ackreq, 1'b0, p.f_full, p.f_win, p.f_err, 2'b00});
+    b[5] = byte'({p.f_ord, p.f_ackreq, 1'b0, p.f_full, 1'b0, p.f_win, p.f_err, 1'b0});
     b[6] = byte'(p.kind);
     b[7] = byte'(p.code);
     put_be(b, 9, p.psn, 3);
@@ -1199,7 +1199,7 @@ module tb;
             if (tb_mode == 1) begin
               nw.c.last_oos = time_t'(ts);
             end else if (tb_mode == 2) begin
-              nw.c.last_nack[WIN_DATA][WIN_DATA] = time_t'(ts);
+              nw.c.last_nack[WIN_DATA] = time_t'(ts);
             end else if (w.c.state == CONN_OPEN) begin
               // Accept the oldest received PSN, or refuse one now and then
               for (int i = 0; i < eff_dwin(w); i++) begin
