@@ -6,6 +6,7 @@
 
 module hrm_ack_gen
   import hrm_pkg::*;
+  import hrm_rx_parse_pkg::stamp_recent;
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned DATA_WIN = 128,
@@ -199,7 +200,7 @@ module hrm_ack_gen
     end else begin
       held_valid_q <= ctx_req_valid_o && !ctx_req_ready_i;
       held_q       <= sel;
-      infl_q       <= infl_q + IF_W'(issue) - IF_W'(s2_valid_q);
+      infl_q       <= infl_q + IF_W'(issue) - IF_W'(s0_valid);
     end
   end
 
@@ -225,16 +226,33 @@ module hrm_ack_gen
   );
 
   // ===========================================================================
-  // Stage 0: read the state, reset the count
+  // Stage 0: decide, stamp and build the packet in the response cycle
   // ===========================================================================
+
+  // The packet leaves from the response cycle to keep the ACK bound, so the
+  // rate-limit test compares a stamp with registered interval bounds rather
+  // than subtracting and comparing in one stage. The time is one cycle old.
+  time_t now_q, oos_lo_q, nack_lo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q     <= '0;
+      oos_lo_q  <= '0;
+      nack_lo_q <= '0;
+    end else begin
+      now_q     <= now;
+      oos_lo_q  <= now - cfg_i.oos_interval_ns;
+      nack_lo_q <= now - cfg_i.nack_interval_ns;
+    end
+  end
 
   conn_t s1_conn_q, s2_conn_q;
   word_t s1_word_q, s2_word_q;
   word_t w, nw;
-  logic gap1;
-  op_t  op;
-  logic send_ack, is_nack, open_ok;
-  time_t d_oos, d_nack;
+  op_t   op;
+  win_e  nack_win;
+  logic send_ack, send_nack, is_nack, open_ok, closed;
+  logic kind_oos, kind_rn, stamp_oos, stamp_nack, wr;
 
   assign s0_valid = ctx_rsp_valid_i;
   assign op       = opq_head;
@@ -242,16 +260,8 @@ module hrm_ack_gen
   // The response holds every write made before its cycle, so only the two
   // write-backs still in stages 1 and 2 are forwarded
   always_comb begin
-    gap1 = 1'b0;
     if (s1_valid_q && (s1_conn_q == op.req.conn)) begin
-      w    = s1_word_q;
-      gap1 = 1'b1;
-      // The stage 1 word lacks the stamps of the update in stage 2, which
-      // stage 1 adds only to its final word
-      if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
-        w.c.last_oos  = s2_word_q.c.last_oos;
-        w.c.last_nack[WIN_DATA] = s2_word_q.c.last_nack[WIN_DATA];
-      end
+      w = s1_word_q;
     end else if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
       w = s2_word_q;
     end else begin
@@ -260,14 +270,26 @@ module hrm_ack_gen
   end
 
   assign open_ok = (w.c.state == CONN_OPEN);
+  assign closed = (w.c.state == CONN_CLOSED);
   assign is_nack = (op.op == OP_NACK);
   // A threshold request finds a zero count when an ACK built after it was
   // queued already covers it, and sends nothing
   assign send_ack = !is_nack && open_ok &&
                     (((op.op == OP_ACK) && (op.req.reason != AR_THRESHOLD)) ||
                      (w.c.ack_count != '0));
-  assign d_oos = now - w.c.last_oos;
-  assign d_nack = now - w.c.last_nack[WIN_DATA];
+
+  // Admission refusals are limited per window, NACK_OOS per connection
+  assign nack_win = (op.req.window == WIN_REQ) ? WIN_REQ :
+                    ((op.req.window == WIN_PDATA) ? WIN_PDATA : WIN_DATA);
+  assign kind_oos = (op.req.nack_kind == NACK_OOS);
+  assign kind_rn = op.limited && ((op.req.nack_kind == NACK_RNR) ||
+                                  (op.req.nack_kind == NACK_RESOURCE));
+  assign stamp_oos = is_nack && !closed && kind_oos &&
+                     !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
+  assign stamp_nack = is_nack && !closed && kind_rn &&
+                      !stamp_recent(w.c.last_nack[nack_win], nack_lo_q, now_q);
+  assign send_nack = is_nack && !closed && (kind_oos ? stamp_oos : (kind_rn ? stamp_nack : 1'b1));
+  assign wr = (send_ack && ((w.c.ack_count != '0) || w.c.ack_due)) || stamp_oos || stamp_nack;
 
   always_comb begin
     nw = w;
@@ -275,164 +297,46 @@ module hrm_ack_gen
       nw.c.ack_count = '0;
       nw.c.ack_due   = 1'b0;
     end
+    if (stamp_oos) nw.c.last_oos = now_q;
+    if (stamp_nack) nw.c.last_nack[nack_win] = now_q;
   end
 
-  // ===========================================================================
-  // Stage 1: NACK rate limit, final context; bitmap alignment starts
-  // ===========================================================================
-
-  logic s1_send_ack_q, s1_nack_q, s1_wr_ack_q, s1_gap1_q, s1_closed_q;
-  op_t s1_op_q;
-  time_t s1_d_oos_q, s1_d_nack_q, s1_now_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q    <= 1'b0;
-      s1_send_ack_q <= 1'b0;
-      s1_nack_q     <= 1'b0;
-      s1_wr_ack_q   <= 1'b0;
-      s1_gap1_q     <= 1'b0;
-      s1_closed_q   <= 1'b0;
-      s1_conn_q     <= '0;
-    end else begin
-      s1_valid_q    <= s0_valid;
-      s1_send_ack_q <= s0_valid && send_ack;
-      s1_nack_q     <= s0_valid && is_nack;
-      s1_wr_ack_q   <= s0_valid && send_ack && ((w.c.ack_count != '0) || w.c.ack_due);
-      s1_gap1_q     <= s0_valid && gap1;
-      s1_closed_q   <= (w.c.state == CONN_CLOSED);
-      s1_conn_q     <= op.req.conn;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s1_word_q   <= nw;
-    s1_op_q     <= op;
-    s1_d_oos_q  <= d_oos;
-    s1_d_nack_q <= d_nack;
-    s1_now_q    <= now;
-  end
-
-  // A stamp made by the update one cycle ahead is less than a cycle old
-  logic s2_stamp_oos_q, s2_stamp_nack_q;
-  logic kind_oos, kind_rn, stamp_oos, stamp_nack, send_nack;
-  time_t eff_d_oos, eff_d_nack;
-  word_t fin;
-
-  assign kind_oos = (s1_op_q.req.nack_kind == NACK_OOS);
-  assign kind_rn    = s1_op_q.limited && ((s1_op_q.req.nack_kind == NACK_RNR) ||
-                                          (s1_op_q.req.nack_kind == NACK_RESOURCE));
-  assign eff_d_oos = (s1_gap1_q && s2_stamp_oos_q) ? '0 : s1_d_oos_q;
-  assign eff_d_nack = (s1_gap1_q && s2_stamp_nack_q) ? '0 : s1_d_nack_q;
-  assign stamp_oos = s1_nack_q && !s1_closed_q && kind_oos && (eff_d_oos >= cfg_i.oos_interval_ns);
-  assign stamp_nack = s1_nack_q && !s1_closed_q && kind_rn &&
-                      (eff_d_nack >= cfg_i.nack_interval_ns);
-  assign send_nack  = s1_nack_q && !s1_closed_q &&
-                      (kind_oos ? stamp_oos : (kind_rn ? stamp_nack : 1'b1));
-
-  always_comb begin
-    fin = s1_word_q;
-    if (s1_gap1_q) begin
-      fin.c.last_oos  = s2_word_q.c.last_oos;
-      fin.c.last_nack[WIN_DATA] = s2_word_q.c.last_nack[WIN_DATA];
-    end
-    if (stamp_oos) fin.c.last_oos = s1_now_q;
-    if (stamp_nack) fin.c.last_nack[WIN_DATA] = s1_now_q;
-  end
-
-  // Acknowledgment fields and the first alignment step
+  // Bitmaps rotated so that bit i stands for base + 1 + i
   localparam int unsigned DBM = EACK_DATA_BM;
   localparam int unsigned RBM = EACK_REQ_BM;
   localparam int unsigned DREP = (DATA_WIN - 1 + DBM + DATA_WIN - 1) / DATA_WIN;
   localparam int unsigned RREP = (REQ_WIN - 1 + RBM + REQ_WIN - 1) / REQ_WIN;
-  localparam int unsigned STEP = 16;
   localparam int unsigned DXW = DATA_WIN * DREP;
   localparam int unsigned RXW = REQ_WIN * RREP;
 
-  logic [DIDX_W-1:0] dsh;
+  logic [DIDX_W-1:0] dsh, psh;
   logic [RIDX_W-1:0] rsh;
-  logic [DXW-1:0] ext_ack, ext_rx;
+  logic [DXW-1:0] ext_ack, ext_rx, ext_pd;
   logic [RXW-1:0] ext_req;
-  logic [DBM+STEP-1:0] c_ack, c_rx;
-  logic [RBM+STEP-1:0] c_req;
+  logic [DBM-1:0] bm_ack, bm_rx, bm_pd;
+  logic [RBM-1:0] bm_req;
   logic                gap;
   logic [DATA_WIN-1:0] base_bit;
 
-  assign dsh = s1_word_q.c.data_base[DIDX_W-1:0] + 1'b1;
-  assign rsh = s1_word_q.c.req_base[RIDX_W-1:0] + 1'b1;
-  assign ext_ack = {DREP{s1_word_q.ack}};
-  assign ext_rx = {DREP{s1_word_q.rx}};
-  assign ext_req = {RREP{s1_word_q.req}};
+  assign dsh     = w.c.data_base[DIDX_W-1:0] + 1'b1;
+  assign psh     = w.c.pdata_base[DIDX_W-1:0] + 1'b1;
+  assign rsh     = w.c.req_base[RIDX_W-1:0] + 1'b1;
+  assign ext_ack = {DREP{w.ack}};
+  assign ext_rx  = {DREP{w.rx}};
+  assign ext_pd  = {DREP{w.pdata}};
+  assign ext_req = {RREP{w.req}};
 
-  // Coarse step: multiples of STEP
-  assign c_ack = (DBM + STEP)'(ext_ack >> (dsh & ~DIDX_W'(STEP - 1)));
-  assign c_rx = (DBM + STEP)'(ext_rx >> (dsh & ~DIDX_W'(STEP - 1)));
-  assign c_req = (RBM + STEP)'(ext_req >> (rsh & ~RIDX_W'(STEP - 1)));
-
-  // A gap is any PSN received beyond the cumulative point
+  // Bits past the window are cleared
   always_comb begin
-    base_bit = '0;
-    base_bit[s1_word_q.c.data_base[DIDX_W-1:0]] = 1'b1;
-  end
-  assign gap = ((s1_word_q.rx & ~base_bit) != '0) || (s1_word_q.req != '0);
-
-  // ===========================================================================
-  // Stage 2: write-back; alignment finished and the packet built
-  // ===========================================================================
-
-  logic s2_send_ack_q, s2_send_nack_q, s2_wr_q, s2_gap_q;
-  op_t s2_op_q;
-  logic [DBM+STEP-1:0] s2_c_ack_q, s2_c_rx_q;
-  logic [RBM+STEP-1:0] s2_c_req_q;
-  logic [$clog2(STEP)-1:0] s2_dfine_q, s2_rfine_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q      <= 1'b0;
-      s2_send_ack_q   <= 1'b0;
-      s2_send_nack_q  <= 1'b0;
-      s2_wr_q         <= 1'b0;
-      s2_stamp_oos_q  <= 1'b0;
-      s2_stamp_nack_q <= 1'b0;
-      s2_conn_q       <= '0;
-    end else begin
-      s2_valid_q      <= s1_valid_q;
-      s2_send_ack_q   <= s1_send_ack_q;
-      s2_send_nack_q  <= send_nack;
-      s2_wr_q         <= s1_wr_ack_q || stamp_oos || stamp_nack;
-      s2_stamp_oos_q  <= stamp_oos;
-      s2_stamp_nack_q <= stamp_nack;
-      s2_conn_q       <= s1_conn_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s2_word_q  <= fin;
-    s2_op_q    <= s1_op_q;
-    s2_gap_q   <= gap;
-    s2_c_ack_q <= c_ack;
-    s2_c_rx_q  <= c_rx;
-    s2_c_req_q <= c_req;
-    s2_dfine_q <= $clog2(STEP)'(dsh);
-    s2_rfine_q <= $clog2(STEP)'(rsh);
-  end
-
-  assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
-  assign ctx_wr_conn_o  = s2_conn_q;
-  assign ctx_wr_data_o  = s2_word_q;
-
-  // Fine step, then clear bits past the window
-  logic [DBM-1:0] bm_ack, bm_rx;
-  logic [RBM-1:0] bm_req;
-
-  always_comb begin
-    bm_ack = DBM'(s2_c_ack_q >> s2_dfine_q);
-    bm_rx  = DBM'(s2_c_rx_q >> s2_dfine_q);
-    bm_req = RBM'(s2_c_req_q >> s2_rfine_q);
+    bm_ack = DBM'(ext_ack >> dsh);
+    bm_rx  = DBM'(ext_rx >> dsh);
+    bm_pd  = DBM'(ext_pd >> psh);
+    bm_req = RBM'(ext_req >> rsh);
     for (int unsigned i = 0; i < DBM; i++) begin
       if (i + 1 >= DATA_WIN) begin
         bm_ack[i] = 1'b0;
         bm_rx[i]  = 1'b0;
+        bm_pd[i]  = 1'b0;
       end
     end
     for (int unsigned i = 0; i < RBM; i++) begin
@@ -440,18 +344,28 @@ module hrm_ack_gen
     end
   end
 
+  // A gap is any PSN marked beyond a cumulative point. Pull data is marked
+  // only above its base, which passes every mark it reaches.
+  always_comb begin
+    base_bit = '0;
+    base_bit[w.c.data_base[DIDX_W-1:0]] = 1'b1;
+  end
+  assign gap = ((w.rx & ~base_bit) != '0) || (w.req != '0) || (w.pdata != '0);
+
   hdr_ack_t  hack;
   hdr_eack_t heack;
   hdr_nack_t hnack;
 
   always_comb begin
     hack               = '0;
-    hack.dst_cid       = s2_word_q.c.remote_cid;
-    hack.pkt_type      = s2_gap_q ? PKT_EACK : PKT_BACK;
-    hack.data_cum      = s2_word_q.c.data_base;
-    hack.req_cum       = s2_word_q.c.req_base;
-    hack.echo_t1       = s2_word_q.c.echo_t1;
-    hack.echo_psn      = s2_word_q.c.echo_psn;
+    hack.dst_cid       = w.c.remote_cid;
+    hack.pkt_type      = gap ? PKT_EACK : PKT_BACK;
+    hack.flags.window  = w.c.echo_win;
+    hack.pdata_cum     = w.c.pdata_base;
+    hack.data_cum      = w.c.data_base;
+    hack.req_cum       = w.c.req_base;
+    hack.echo_t1       = w.c.echo_t1;
+    hack.echo_psn      = w.c.echo_psn;
     hack.hold_ns       = '0;
 
     heack              = '0;
@@ -459,34 +373,35 @@ module hrm_ack_gen
     heack.data_ack     = bm_ack;
     heack.data_rx      = bm_rx;
     heack.req_rx       = bm_req;
+    heack.pdata_ack    = bm_pd;
 
     hnack              = '0;
-    hnack.dst_cid      = s2_word_q.c.remote_cid;
+    hnack.dst_cid      = w.c.remote_cid;
     hnack.pkt_type     = PKT_NACK;
-    hnack.flags.window = s2_op_q.req.window;
-    hnack.kind         = s2_op_q.req.nack_kind;
-    hnack.code         = s2_op_q.req.code;
-    hnack.psn          = s2_op_q.req.psn;
-    hnack.rsn          = s2_op_q.req.rsn;
-    hnack.retry_ns     = s2_op_q.req.retry_ns;
-    hnack.handle       = s2_op_q.req.handle;
+    hnack.flags.window = op.req.window;
+    hnack.kind         = op.req.nack_kind;
+    hnack.code         = op.req.code;
+    hnack.psn          = op.req.psn;
+    hnack.rsn          = op.req.rsn;
+    hnack.retry_ns     = op.req.retry_ns;
+    hnack.handle       = op.req.handle;
   end
 
   always_comb begin
     oq_in      = '0;
-    oq_in.conn = s2_conn_q;
-    if (s2_send_nack_q) begin
+    oq_in.conn = op.req.conn;
+    if (is_nack) begin
       oq_in.pkt_type = PKT_NACK;
       oq_in.hdr      = (HDR_EACK_B * 8)'(hnack);
     end else begin
       oq_in.pkt_type = hack.pkt_type;
-      oq_in.hdr      = s2_gap_q ? heack : (HDR_EACK_B * 8)'(hack);
+      oq_in.hdr      = gap ? heack : (HDR_EACK_B * 8)'(hack);
       oq_in.hold_fix = 1'b1;
-      oq_in.arrival  = s2_word_q.c.echo_arrival;
+      oq_in.arrival  = w.c.echo_arrival;
     end
   end
 
-  assign oq_in_valid = s2_valid_q && (s2_send_ack_q || s2_send_nack_q);
+  assign oq_in_valid = s0_valid && (send_ack || send_nack);
 
   logic [OC_W-1:0] oq_level;
   hrm_fifo #(
@@ -504,7 +419,40 @@ module hrm_ack_gen
       .count_o    (oq_level)
   );
 
-  assign oq_count   = oq_level;
+  assign oq_count = oq_level;
+
+  // ===========================================================================
+  // Stages 1 and 2: write-back two cycles after the response
+  // ===========================================================================
+
+  logic s1_wr_q, s2_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_wr_q    <= 1'b0;
+      s1_conn_q  <= '0;
+      s2_valid_q <= 1'b0;
+      s2_wr_q    <= 1'b0;
+      s2_conn_q  <= '0;
+    end else begin
+      s1_valid_q <= s0_valid;
+      s1_wr_q    <= s0_valid && wr;
+      s1_conn_q  <= op.req.conn;
+      s2_valid_q <= s1_valid_q;
+      s2_wr_q    <= s1_wr_q;
+      s2_conn_q  <= s1_conn_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_word_q <= nw;
+    s2_word_q <= s1_word_q;
+  end
+
+  assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
+  assign ctx_wr_conn_o  = s2_conn_q;
+  assign ctx_wr_data_o  = s2_word_q;
 
   // ACKs and NACKs are counted by the formatter as they leave
   assign stat_inc_o = '0;

@@ -10,7 +10,7 @@ package hrm_rx_parse_pkg;
   typedef enum logic [1:0] {
     NOREQ_NONE = 2'd0,
     NOREQ_SEC  = 2'd1,  // security engine error
-    NOREQ_BAD  = 2'd2   // runt, unknown type, length or connection
+    NOREQ_BAD  = 2'd2   // byte count, length, window or connection
   } rx_noreq_e;
 
   // Decoded header of a packet that reaches admission
@@ -24,6 +24,7 @@ package hrm_rx_parse_pkg;
     seq_t                 psn;
     seq_t                 rsn;
     seq_t                 req_psn;     // request base of a full RESYNC
+    seq_t                 pdata_psn;   // pull-data base of a full RESYNC
     logic [7:0]           kind;
     logic [7:0]           code;
     logic [31:0]          handle;
@@ -49,5 +50,14 @@ package hrm_rx_parse_pkg;
     logic         ack_req;  // acknowledge at once when accepted
     rx_pkt_meta_t meta;
   } rx_disp_t;
+
+  // A stamp within (lo, now], circularly, is younger than the interval that
+  // gave lo = now - interval. One compare deep, unlike (now - stamp) >= ivl.
+  function automatic logic stamp_recent(time_t stamp, time_t lo, time_t now);
+    if (lo <= now) begin
+      return (stamp > lo) && (stamp <= now);
+    end
+    return (stamp > lo) || (stamp <= now);
+  endfunction
 
 endpackage

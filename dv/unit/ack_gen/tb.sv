@@ -15,8 +15,10 @@ module tb;
   localparam longint TS0 = 64'h0000_0002_0000_0000;
   localparam int SEQ_MASK = 24'hFFFFFF;
   // Cycles from a threshold request's acceptance to its packet: store
-  // response, three stages and the output queue
-  localparam int ACK_BOUND = 3 + LAT_MAX;
+  // response, then the output queue
+  localparam int ACK_BOUND = 1 + LAT_MAX;
+  // Response latency of the design's context store
+  localparam int STORE_LAT = 3;
 
   typedef struct packed {
     rx_ctx_t             c;
@@ -141,6 +143,8 @@ module tb;
   } exp_pkt_t;
 
   word_t    mdl    [NUM_CONN];
+  ctrl_pkt_t got_pkt[$];
+  longint   got_cyc[$];
   op_t      op_q   [       $];
   longint   rsp_q  [       $];
   exp_pkt_t exp_pkt[       $];
@@ -156,10 +160,13 @@ module tb;
     gap = 0;
     for (int i = 1; i < DATA_WIN; i++) if (w.rx[(int'(w.c.data_base)+i)%DATA_WIN]) gap = 1;
     for (int i = 0; i < REQ_WIN; i++) if (w.req[i]) gap = 1;
-    h          = '0;
-    h.dst_cid  = w.c.remote_cid;
-    h.pkt_type = gap ? PKT_EACK : PKT_BACK;
-    h.data_cum = w.c.data_base;
+    for (int i = 0; i < DATA_WIN; i++) if (w.pdata[i]) gap = 1;
+    h              = '0;
+    h.dst_cid      = w.c.remote_cid;
+    h.pkt_type     = gap ? PKT_EACK : PKT_BACK;
+    h.flags.window = w.c.echo_win;
+    h.pdata_cum    = w.c.pdata_base;
+    h.data_cum     = w.c.data_base;
     h.req_cum  = w.c.req_base;
     h.echo_t1  = w.c.echo_t1;
     h.echo_psn = w.c.echo_psn;
@@ -173,6 +180,8 @@ module tb;
         e.data_ack[i] = w.ack[psn%DATA_WIN];
         e.data_rx[i]  = w.rx[psn%DATA_WIN];
       end
+      psn = (int'(w.c.pdata_base) + 1 + i) & SEQ_MASK;
+      if (((psn - int'(w.c.pdata_base)) & SEQ_MASK) < DATA_WIN) e.pdata_ack[i] = w.pdata[psn%DATA_WIN];
     end
     for (int i = 0; i < EACK_REQ_BM; i++) begin
       int psn;
@@ -220,7 +229,8 @@ module tb;
     w    = mdl[conn];
     nw   = w;
     send = 0;
-    now  = TS0 + rsp_cyc * 2;
+    // Rate limits use the time of the cycle before the response
+    now  = TS0 + (rsp_cyc - 1) * 2;
     if (o.src == 2 || o.r.reason != AR_NACK) begin
       // A threshold request already covered by an earlier ACK sends nothing
       if (w.c.state == CONN_OPEN &&
@@ -236,8 +246,8 @@ module tb;
         send = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
         if (send) nw.c.last_oos = time_t'(now);
       end else if (o.src == 0 && (o.r.nack_kind == NACK_RNR || o.r.nack_kind == NACK_RESOURCE)) begin
-        send = (32'(now - longint'(w.c.last_nack[WIN_DATA])) >= cfg.nack_interval_ns);
-        if (send) nw.c.last_nack[WIN_DATA] = time_t'(now);
+        send = (32'(now - longint'(w.c.last_nack[o.r.window])) >= cfg.nack_interval_ns);
+        if (send) nw.c.last_nack[o.r.window] = time_t'(now);
       end
       if (!send) n_supp++;
       if (send) c = build_nack(w, o.r);
@@ -294,7 +304,7 @@ module tb;
     int k;
     r          = '0;
     r.conn     = conn_t'(conn_lo + $urandom_range(0, conn_n - 1));
-    r.window   = win_e'($urandom_range(0, 1));
+    r.window   = win_e'($urandom_range(0, 2));
     r.psn      = seq_t'($urandom);
     r.rsn      = seq_t'($urandom);
     r.handle   = $urandom;
@@ -363,10 +373,17 @@ module tb;
         else if (tmr_cmd != exp_tmr.pop_front()) fail("timer command differs");
       end
       if (pkt_valid && pkt_ready) begin
+        got_pkt.push_back(pkt);
+        got_cyc.push_back(cycle);
+      end
+      // The write-back that the model waits for comes after the packet
+      while (got_pkt.size() > 0 && exp_pkt.size() > 0) begin
         exp_pkt_t e;
-        if (exp_pkt.size() == 0) begin
-          fail($sformatf("packet type %0d for %0d with none expected", pkt.pkt_type, pkt.conn));
-        end else begin
+        ctrl_pkt_t pkt;
+        longint pkt_cyc;
+        pkt = got_pkt.pop_front();
+        pkt_cyc = got_cyc.pop_front();
+        begin
           e = exp_pkt.pop_front();
           if (pkt != e.p) begin
             fail($sformatf(
@@ -379,7 +396,7 @@ module tb;
           end
           if (e.thr && pkt_ready_pct == 100) begin
             longint lat;
-            lat = cycle - e.acc_cyc;
+            lat = pkt_cyc - e.acc_cyc;
             if (lat > max_lat) max_lat = lat;
             if (lat > ACK_BOUND) fail($sformatf("threshold ACK after %0d cycles", lat));
           end
@@ -405,12 +422,15 @@ module tb;
     w.c.ack_count = ($urandom_range(0, 1) == 1) ? 8'($urandom_range(1, 9)) : 8'd0;
     w.c.echo_t1 = {$urandom, $urandom};
     w.c.echo_psn = seq_t'($urandom);
+    w.c.echo_win = win_e'($urandom_range(0, 2));
+    w.c.pdata_base = (i % 4 == 1) ? seq_t'(24'hFFFFFF - $urandom_range(0, 200)) : seq_t'($urandom);
     w.c.echo_arrival = $urandom;
     w.c.last_oos = time_t'(TS0 - 1000);
-    w.c.last_nack[WIN_DATA] = time_t'(TS0 - 1000);
+    for (int k = 0; k < NUM_WIN; k++) w.c.last_nack[k] = time_t'(TS0 - 1000 + 60 * k);
     w.req = '0;
     w.ack = '0;
     w.rx = '0;
+    w.pdata = '0;
     // No gap on a third of them, random bits elsewhere
     if (i % 3 != 0) begin
       for (int k = 0; k < DATA_WIN; k++) begin
@@ -418,6 +438,11 @@ module tb;
         w.ack[k] = w.rx[k] && $urandom_range(0, 1);
       end
       for (int k = 0; k < REQ_WIN; k++) w.req[k] = ($urandom_range(0, 4) == 0);
+      // Pull data is marked only above its base
+      if (i % 3 == 1) begin
+        for (int k = 1; k < DATA_WIN; k++)
+          w.pdata[(int'(w.c.pdata_base)+k)%DATA_WIN] = ($urandom_range(0, 3) == 0);
+      end
       w.rx[int'(w.c.data_base)%DATA_WIN] = $urandom_range(0, 1);
     end else if ($urandom_range(0, 1)) begin
       w.rx[int'(w.c.data_base)%DATA_WIN] = 1;
@@ -435,12 +460,13 @@ module tb;
   task automatic wait_idle();
     int n;
     n = 0;
-    while ((op_q.size() > 0 || exp_pkt.size() > 0 || exp_tmr.size() > 0 || req_valid != 0 ||
-            exp_valid) && n < 5000) begin
+    while ((op_q.size() > 0 || exp_pkt.size() > 0 || got_pkt.size() > 0 || exp_tmr.size() > 0 ||
+            req_valid != 0 || exp_valid) && n < 5000) begin
       @(posedge clk);
       n++;
     end
     repeat (10) @(posedge clk);
+    if (got_pkt.size() > 0) fail($sformatf("%0d packets with none expected", got_pkt.size()));
     if (n >= 5000)
       fail($sformatf(
            "not idle: ops %0d packets %0d timers %0d", op_q.size(), exp_pkt.size(), exp_tmr.size()
@@ -461,6 +487,8 @@ module tb;
     op_q.delete();
     rsp_q.delete();
     exp_pkt.delete();
+    got_pkt.delete();
+    got_cyc.delete();
     exp_tmr.delete();
     n_ack = 0;
     n_nack = 0;
@@ -532,6 +560,20 @@ module tb;
         "BACK %0d, EACK %0d, NACK %0d, suppressed %0d, threshold ACK latency max %0d (bound %0d)",
         n_back, n_eack, n_nack, n_supp, max_lat, ACK_BOUND);
     if (max_lat == 0) fail("bound not measured");
+
+    // The same at the design store's latency, no stalls
+    refresh(0, NUM_CONN);
+    u_store.lat_lo = STORE_LAT;
+    u_store.lat_hi = STORE_LAT;
+    max_lat = 0;
+    quiet = 0;
+    repeat (2000) @(posedge clk);
+    quiet = 1;
+    wait_idle();
+    check_store();
+    $display("threshold ACK: %0d cycles from request to ctrl_pkt valid at store latency %0d",
+             max_lat, STORE_LAT);
+    if (max_lat == 0 || max_lat > STORE_LAT + 1) fail("ACK latency at the store latency");
 
     if (u_store.errors != 0) fail("store protocol errors");
     if (errors == 0) begin

@@ -68,6 +68,8 @@ module tb_ctx_store
   int                 init_cnt;
   bit     [      1:0] bank_stall;
   int                 stall_pct = 20;
+  int                 lat_lo = LAT_MIN;
+  int                 lat_hi = LAT_MAX;
   int                 errors;
   longint             grants         [      NC];
 
@@ -133,7 +135,7 @@ module tb_ctx_store
             $error("tb_ctx_store: connection %0d out of range", r.conn);
             errors++;
           end
-          lat = $urandom_range(LAT_MIN, LAT_MAX);
+          lat = $urandom_range(lat_lo, lat_hi);
           r.rsp_cyc = (cyc + lat > last_rsp[c] + 1) ? cyc + lat : last_rsp[c] + 1;
           grants[c]++;
           log_ev(0, c, r.conn, cyc, '0);
