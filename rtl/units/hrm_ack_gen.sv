@@ -249,8 +249,8 @@ module hrm_ack_gen
   conn_t s1_conn_q, s2_conn_q;
   word_t s1_word_q, s2_word_q;
   word_t w, nw;
-  op_t   op;
-  win_e  nack_win;
+  op_t  op;
+  win_e nack_win;
   logic send_ack, send_nack, is_nack, open_ok, closed;
   logic kind_oos, kind_rn, stamp_oos, stamp_nack, wr;
 
@@ -284,10 +284,10 @@ module hrm_ack_gen
   assign kind_oos = (op.req.nack_kind == NACK_OOS);
   assign kind_rn = op.limited && ((op.req.nack_kind == NACK_RNR) ||
                                   (op.req.nack_kind == NACK_RESOURCE));
-  assign stamp_oos = is_nack && !closed && kind_oos &&
-                     !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
-  assign stamp_nack = is_nack && !closed && kind_rn &&
-                      !stamp_recent(w.c.last_nack[nack_win], nack_lo_q, now_q);
+  assign stamp_oos = is_nack && !closed && kind_oos && !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
+  assign stamp_nack = is_nack && !closed && kind_rn && !stamp_recent(
+      w.c.last_nack[nack_win], nack_lo_q, now_q
+  );
   assign send_nack = is_nack && !closed && (kind_oos ? stamp_oos : (kind_rn ? stamp_nack : 1'b1));
   assign wr = (send_ack && ((w.c.ack_count != '0) || w.c.ack_due)) || stamp_oos || stamp_nack;
 
@@ -314,7 +314,7 @@ module hrm_ack_gen
   logic [DXW-1:0] ext_ack, ext_rx, ext_pd;
   logic [RXW-1:0] ext_req;
   logic [DBM-1:0] bm_ack, bm_rx, bm_pd;
-  logic [RBM-1:0] bm_req;
+  logic [     RBM-1:0] bm_req;
   logic                gap;
   logic [DATA_WIN-1:0] base_bit;
 
@@ -451,8 +451,8 @@ module hrm_ack_gen
   end
 
   assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
-  assign ctx_wr_conn_o  = s2_conn_q;
-  assign ctx_wr_data_o  = s2_word_q;
+  assign ctx_wr_conn_o = s2_conn_q;
+  assign ctx_wr_data_o = s2_word_q;
 
   // ACKs and NACKs are counted by the formatter as they leave
   assign stat_inc_o = '0;

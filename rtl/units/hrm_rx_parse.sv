@@ -90,7 +90,12 @@ module hrm_rx_parse
   localparam int unsigned PAY_BEATS = (2 * (MTU - HDR_DATA_B) + BYTES - 1) / BYTES;
   localparam int unsigned CLS_BEATS = 2 ** $clog2(PAY_BEATS);
   localparam int unsigned CLS_PKTS = 32;
-  localparam int unsigned HOLD_DEPTH = 32;
+  // The hold FIFO keeps a whole packet until its last beat, when sec_err is
+  // final, plus the beats of the next packet that arrive while the first
+  // waits for admission
+  localparam int unsigned HOLD_PKT = (MTU - HDR_DATA_B + BYTES - 1) / BYTES + 2;
+  localparam int unsigned HOLD_SLACK = 32;
+  localparam int unsigned HOLD_DEPTH = HOLD_PKT + HOLD_SLACK;
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned CB_W = $clog2(CLS_BEATS + 1);

@@ -258,36 +258,61 @@ module hrm_rx_parse_admit
 
   // Packet and connection facts
   rx_pinfo_t p;
-  logic is_push, is_preq, is_pdata, is_rs, is_full, is_fill, win_req, data_fill;
+  logic is_push, is_preq, is_pdata, is_rs, is_full, is_fill;
+  win_e pwin;
+  logic win_req, win_pd, data_fill, own_pd;
   logic [DWIN_W-1:0] eff_dwin;
   logic [RWIN_W-1:0] eff_rwin;
   seq_t base, off;
   logic below, in_win;
   logic [DIDX_W-1:0] idx_d;
   logic [RIDX_W-1:0] idx_r;
-  logic rx_bit, ack_bit, req_bit, marked;
-  logic stale, unsync, ord_chk;
-  time_t now;
+  logic rx_bit, ack_bit, req_bit, pd_bit, marked;
+  logic stale, gen_err, unsync, ord_chk, echo_ok;
   len_t beats;
   logic [7:0] nbytes;
 
   assign p = fq_head;
-  assign now = ts_i[TIME_W-1:0];
   assign is_push = (p.pkt_type == PKT_PUSH_DATA);
   assign is_preq = (p.pkt_type == PKT_PULL_REQ);
   assign is_pdata = (p.pkt_type == PKT_PULL_DATA);
   assign is_rs = (p.pkt_type == PKT_RESYNC);
   assign is_full = is_rs && p.flags.full_resync;
   assign is_fill = is_rs && !p.flags.full_resync;
-  assign win_req = is_preq || (is_fill && (p.flags.window == WIN_REQ));
-  assign data_fill = is_fill && (p.flags.window == WIN_DATA);
+
+  // A PULL_DATA flagged WIN_DATA comes from a sender that still numbers
+  // pull data in its push-data window. It is checked there and acknowledged
+  // by the initiator layer as before.
+  always_comb begin
+    if (is_push) begin
+      pwin = WIN_DATA;
+    end else if (is_preq) begin
+      pwin = WIN_REQ;
+    end else if (is_pdata) begin
+      pwin = (p.flags.window == WIN_PDATA) ? WIN_PDATA : WIN_DATA;
+    end else begin
+      pwin = p.flags.window;
+    end
+  end
+
+  assign win_req = (pwin == WIN_REQ);
+  assign win_pd = (pwin == WIN_PDATA);
+  assign data_fill = is_fill && (pwin == WIN_DATA);
+  assign own_pd = is_pdata && win_pd;
 
   assign eff_dwin = ((w.c.data_win == '0) || (w.c.data_win > DWIN_W'(DATA_WIN))) ?
                     DWIN_W'(DATA_WIN) : w.c.data_win;
   assign eff_rwin = ((w.c.req_win == '0) || (w.c.req_win > RWIN_W'(REQ_WIN))) ?
                     RWIN_W'(REQ_WIN) : w.c.req_win;
 
-  assign base = win_req ? w.c.req_base : w.c.data_base;
+  always_comb begin
+    unique case (pwin)
+      WIN_REQ:   base = w.c.req_base;
+      WIN_PDATA: base = w.c.pdata_base;
+      default:   base = w.c.data_base;
+    endcase
+  end
+
   assign off = p.psn - base;
   assign below = off[SEQ_W-1];
   assign in_win = !below && (off < (win_req ? SEQ_W'(eff_rwin) : SEQ_W'(eff_dwin)));
@@ -297,19 +322,42 @@ module hrm_rx_parse_admit
   assign rx_bit = w.rx[idx_d];
   assign ack_bit = w.ack[idx_d];
   assign req_bit = w.req[idx_r];
-  assign marked = win_req ? req_bit : rx_bit;
+  assign pd_bit = w.pdata[idx_d];
+  assign marked = win_req ? req_bit : (win_pd ? pd_bit : rx_bit);
 
-  assign stale = (w.c.state == CONN_CLOSED) || (w.c.state == CONN_ERROR) || (w.c.gen != p.gen);
+  assign gen_err = (w.c.gen != p.gen);
+  assign stale = (w.c.state == CONN_CLOSED) || (w.c.state == CONN_ERROR) || gen_err;
   assign unsync = (w.c.state == CONN_UNSYNC);
-  assign ord_chk = w.c.ordered && (is_push || is_preq || is_fill);
+  // The target layer writes the echo of a push again when the push is
+  // accepted, and leaves echo_win alone, so a packet of another window
+  // keeps off the echo while a push awaits its answer
+  assign echo_ok = (pwin == WIN_DATA) || ((w.rx & ~w.ack) == '0);
+
+  // Pull data and its fills consume no RSN
+  assign ord_chk = w.c.ordered && (is_push || is_preq || (is_fill && !win_pd));
 
   assign beats = (is_push || is_pdata) ? len_t'((p.len + len_t'(BYTES - 1)) >> BSH) : '0;
   assign nbytes = (beats == '0) ? 8'd0 : ((p.len[BSH-1:0] == '0) ? 8'(BYTES) : 8'(p.len[BSH-1:0]));
 
-  // Rate-limit prefilters; the generator keeps the authoritative stamps
+  // Rate-limit prefilters; the generator keeps the authoritative stamps.
+  // The interval bounds are registered, so the time is one cycle old.
+  time_t now_q, oos_lo_q, nack_lo_q;
   logic oos_due, nack_due;
-  assign oos_due  = ((now - w.c.last_oos) >= cfg_i.oos_interval_ns);
-  assign nack_due = ((now - w.c.last_nack[WIN_DATA]) >= cfg_i.nack_interval_ns);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q     <= '0;
+      oos_lo_q  <= '0;
+      nack_lo_q <= '0;
+    end else begin
+      now_q     <= ts_i[TIME_W-1:0];
+      oos_lo_q  <= ts_i[TIME_W-1:0] - cfg_i.oos_interval_ns;
+      nack_lo_q <= ts_i[TIME_W-1:0] - cfg_i.nack_interval_ns;
+    end
+  end
+
+  assign oos_due  = !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
+  assign nack_due = !stamp_recent(w.c.last_nack[pwin], nack_lo_q, now_q);
 
   // Credit checks
   logic credit_ok;
@@ -326,12 +374,13 @@ module hrm_rx_parse_admit
 
   // Decision
   word_t nw;
-  logic wr, adv_r, adv_d, adopt;
+  logic wr, adv_r, adv_d, adv_p, adopt;
   rx_disp_t              disp;
   logic                  ack_v;
   ack_req_t              ack;
   logic     [ST_NUM-1:0] st;
   logic                  err_v;
+  err_evt_t              err;
   logic     [       7:0] cnt_next;
   logic                  thr_hit;
 
@@ -343,9 +392,13 @@ module hrm_rx_parse_admit
     wr                   = 1'b0;
     adv_r                = 1'b0;
     adv_d                = 1'b0;
+    adv_p                = 1'b0;
     adopt                = 1'b0;
     st                   = '0;
     err_v                = 1'b0;
+    err                  = '0;
+    err.kind             = EVT_SEC_ERR;
+    err.conn             = s0_conn;
     take_push            = 1'b0;
     take_preq            = 1'b0;
     take_pdata           = 1'b0;
@@ -378,7 +431,7 @@ module hrm_rx_parse_admit
     ack.conn             = s0_conn;
     ack.reason           = AR_IMMEDIATE;
     ack.nack_kind        = NACK_RNR;
-    ack.window           = win_req ? WIN_REQ : WIN_DATA;
+    ack.window           = pwin;
     ack.psn              = p.psn;
     ack.rsn              = p.rsn;
     ack.handle           = is_rs ? '0 : p.src_handle;
@@ -391,19 +444,26 @@ module hrm_rx_parse_admit
       st[ST_STALE_DROP] = 1'b1;
     end else if (stale) begin
       st[ST_STALE_DROP] = 1'b1;
+      if ((w.c.state == CONN_OPEN) && gen_err) begin
+        err_v    = 1'b1;
+        err.kind = EVT_STALE_GEN;
+        err.info = 14'(p.gen);
+      end
     end else if (unsync) begin
       if (is_full) begin
-        adopt          = 1'b1;
-        wr             = 1'b1;
-        nw.c.state     = CONN_OPEN;
-        nw.c.data_base = p.psn;
-        nw.c.req_base  = p.req_psn;
-        nw.c.exp_rsn   = p.rsn;
-        nw.c.rnr_block = 1'b0;
-        nw.c.ack_count = '0;
-        nw.req         = '0;
-        nw.ack         = '0;
-        nw.rx          = '0;
+        adopt           = 1'b1;
+        wr              = 1'b1;
+        nw.c.state      = CONN_OPEN;
+        nw.c.data_base  = p.psn;
+        nw.c.req_base   = p.req_psn;
+        nw.c.pdata_base = p.pdata_psn;
+        nw.c.exp_rsn    = p.rsn;
+        nw.c.rnr_block  = 1'b0;
+        nw.c.ack_count  = '0;
+        nw.req          = '0;
+        nw.ack          = '0;
+        nw.rx           = '0;
+        nw.pdata        = '0;
       end else begin
         ack_v         = 1'b1;
         ack.reason    = AR_NACK;
@@ -425,6 +485,7 @@ module hrm_rx_parse_admit
       nw.c.ack_count    = cnt_next;
       nw.c.echo_t1      = p.t1;
       nw.c.echo_psn     = p.psn;
+      nw.c.echo_win     = pwin;
       nw.c.echo_arrival = p.arrival;
       ack_v             = p.flags.ack_req || thr_hit || (w.c.ack_count == '0);
       ack.reason        = p.flags.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
@@ -456,42 +517,46 @@ module hrm_rx_parse_admit
       ack.nack_kind       = is_preq ? NACK_RESOURCE : NACK_RNR;
     end else begin
       wr = 1'b1;
+      if (echo_ok) begin
+        nw.c.echo_t1      = p.t1;
+        nw.c.echo_psn     = p.psn;
+        nw.c.echo_win     = pwin;
+        nw.c.echo_arrival = p.arrival;
+      end
       if (ord_chk) begin
         nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
         if (w.c.rnr_block && (p.rsn == w.c.rnr_rsn)) nw.c.rnr_block = 1'b0;
       end
-      if (is_push) begin
+      if (is_push || (is_pdata && !own_pd)) begin
+        // Acknowledged when the ULP takes it
         nw.rx[idx_d] = 1'b1;
-        disp.dest    = DEST_TGT;
-        take_push    = 1'b1;
+        disp.dest    = is_push ? DEST_TGT : DEST_PD;
+        take_push    = is_push;
+        take_pdata   = is_pdata;
         disp.ack_req = p.flags.ack_req;
-      end else if (is_pdata) begin
-        nw.rx[idx_d]      = 1'b1;
-        nw.c.echo_t1      = p.t1;
-        nw.c.echo_psn     = p.psn;
-        nw.c.echo_arrival = p.arrival;
-        disp.dest         = DEST_PD;
-        take_pdata        = 1'b1;
-        disp.ack_req      = p.flags.ack_req;
       end else begin
-        // Pull requests and fills are acknowledged on arrival
+        // Pull requests, pull data and fills are acknowledged on admission
         nw.c.ack_count = cnt_next;
         ack_v          = p.flags.ack_req || thr_hit || (w.c.ack_count == '0);
         ack.reason     = p.flags.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
         if (win_req) begin
           nw.req[idx_r] = 1'b1;
           adv_r         = 1'b1;
+        end else if (win_pd) begin
+          nw.pdata[idx_d] = 1'b1;
+          adv_p           = 1'b1;
         end else begin
-          nw.rx[idx_d]      = 1'b1;
-          nw.ack[idx_d]     = 1'b1;
-          adv_d             = 1'b1;
-          nw.c.echo_t1      = p.t1;
-          nw.c.echo_psn     = p.psn;
-          nw.c.echo_arrival = p.arrival;
+          nw.rx[idx_d]  = 1'b1;
+          nw.ack[idx_d] = 1'b1;
+          adv_d         = 1'b1;
         end
         if (is_preq) begin
           disp.dest = DEST_TGT;
           take_preq = 1'b1;
+        end
+        if (is_pdata) begin
+          disp.dest  = DEST_PD;
+          take_pdata = 1'b1;
         end
       end
     end
@@ -504,19 +569,21 @@ module hrm_rx_parse_admit
   end
 
   // Run lengths with this packet's bit assumed set
-  logic [ REQ_WIN-1:0] hyp_req;
-  logic [DATA_WIN-1:0] hyp_ack;
-  logic [  RIDX_W-1:0] pos_r;
-  logic [  DIDX_W-1:0] pos_d;
-  logic carry_r, carry_d;
-  logic [ REQ_WIN-1:0] clr_r;
-  logic [DATA_WIN-1:0] clr_d;
+  logic [REQ_WIN-1:0] hyp_req;
+  logic [DATA_WIN-1:0] hyp_ack, hyp_pd;
+  logic [RIDX_W-1:0] pos_r;
+  logic [DIDX_W-1:0] pos_d, pos_p;
+  logic carry_r, carry_d, carry_p, unused_adv_p;
+  logic [REQ_WIN-1:0] clr_r;
+  logic [DATA_WIN-1:0] clr_d, clr_p;
 
   always_comb begin
     hyp_req = w.req;
     hyp_ack = w.ack;
+    hyp_pd  = w.pdata;
     if (win_req) hyp_req[idx_r] = 1'b1;
     if (data_fill) hyp_ack[idx_d] = 1'b1;
+    if (win_pd) hyp_pd[idx_d] = 1'b1;
   end
 
   hrm_win_advance #(
@@ -545,17 +612,29 @@ module hrm_rx_parse_admit
       .clear_o(clr_d)
   );
 
+  hrm_win_advance #(
+      .WIN(DATA_WIN)
+  ) u_adv_pdata (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (hyp_pd),
+      .start_i(w.c.pdata_base[DIDX_W-1:0]),
+      .pos_o  (pos_p),
+      .carry_o(carry_p),
+      .adv_o  (unused_adv_p),
+      .clear_o(clr_p)
+  );
+
   // ===========================================================================
   // Stage 1: finish the base advance, hand on results
   // ===========================================================================
 
-  logic s1_wr_q, s1_gap1_q, s1_adv_r_q, s1_adv_d_q, s1_adopt_q;
+  logic s1_wr_q, s1_gap1_q, s1_adv_r_q, s1_adv_d_q, s1_adv_p_q, s1_adopt_q;
   rx_disp_t s1_disp_q;
   logic s1_ack_v_q, s1_err_q;
-  ack_req_t    s1_ack_q;
-  logic [ST_NUM-1:0] s1_st_q;
-  logic [23:0] s1_index_q;
-  pkt_type_e   s1_type_q;
+  ack_req_t              s1_ack_q;
+  err_evt_t              s1_err_evt_q;
+  logic     [ST_NUM-1:0] s1_st_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -565,6 +644,7 @@ module hrm_rx_parse_admit
       s1_gap1_q  <= 1'b0;
       s1_adv_r_q <= 1'b0;
       s1_adv_d_q <= 1'b0;
+      s1_adv_p_q <= 1'b0;
       s1_adopt_q <= 1'b0;
       s1_ack_v_q <= 1'b0;
       s1_err_q   <= 1'b0;
@@ -577,6 +657,7 @@ module hrm_rx_parse_admit
       s1_gap1_q  <= s0_valid && s0_ctx && gap1;
       s1_adv_r_q <= s0_valid && adv_r;
       s1_adv_d_q <= s0_valid && adv_d;
+      s1_adv_p_q <= s0_valid && adv_p;
       s1_adopt_q <= s0_valid && adopt;
       s1_ack_v_q <= s0_valid && ack_v;
       s1_err_q   <= s0_valid && err_v;
@@ -586,19 +667,18 @@ module hrm_rx_parse_admit
   end
 
   always_ff @(posedge clk_i) begin
-    s1_word_q  <= nw;
-    s1_disp_q  <= disp;
-    s1_ack_q   <= ack;
-    s1_index_q <= p.index;
-    s1_type_q  <= p.pkt_type;
+    s1_word_q    <= nw;
+    s1_disp_q    <= disp;
+    s1_ack_q     <= ack;
+    s1_err_evt_q <= err;
   end
 
-  word_t                fin;
-  logic  [ REQ_WIN-1:0] eff_clr_r;
-  logic  [DATA_WIN-1:0] eff_clr_d;
-  logic  [ REQ_WIN-1:0] s2_clr_r_q;
-  logic  [DATA_WIN-1:0] s2_clr_d_q;
-  logic                 carry_en;
+  word_t               fin;
+  logic  [REQ_WIN-1:0] eff_clr_r;
+  logic [DATA_WIN-1:0] eff_clr_d, eff_clr_p;
+  logic [REQ_WIN-1:0] s2_clr_r_q;
+  logic [DATA_WIN-1:0] s2_clr_d_q, s2_clr_p_q;
+  logic carry_en;
 
   assign carry_en = s1_gap1_q && !s1_adopt_q;
 
@@ -606,6 +686,7 @@ module hrm_rx_parse_admit
     fin       = s1_word_q;
     eff_clr_r = '0;
     eff_clr_d = '0;
+    eff_clr_p = '0;
     if (s1_adv_r_q) begin
       fin.c.req_base = {s1_word_q.c.req_base[SEQ_W-1:RIDX_W] + (SEQ_W - RIDX_W)'(carry_r), pos_r};
       eff_clr_r      = clr_r;
@@ -620,9 +701,19 @@ module hrm_rx_parse_admit
       fin.c.data_base = s2_word_q.c.data_base;
       eff_clr_d       = s2_clr_d_q;
     end
-    fin.req = s1_word_q.req & ~eff_clr_r;
-    fin.ack = s1_word_q.ack & ~eff_clr_d;
-    fin.rx  = s1_word_q.rx & ~eff_clr_d;
+    if (s1_adv_p_q) begin
+      fin.c.pdata_base = {
+        s1_word_q.c.pdata_base[SEQ_W-1:DIDX_W] + (SEQ_W - DIDX_W)'(carry_p), pos_p
+      };
+      eff_clr_p = clr_p;
+    end else if (carry_en) begin
+      fin.c.pdata_base = s2_word_q.c.pdata_base;
+      eff_clr_p        = s2_clr_p_q;
+    end
+    fin.req   = s1_word_q.req & ~eff_clr_r;
+    fin.ack   = s1_word_q.ack & ~eff_clr_d;
+    fin.rx    = s1_word_q.rx & ~eff_clr_d;
+    fin.pdata = s1_word_q.pdata & ~eff_clr_p;
   end
 
   assign disp_valid_o = s1_valid_q && (s1_disp_q.dest != DEST_NONE || s1_disp_q.hold);
@@ -632,12 +723,7 @@ module hrm_rx_parse_admit
   assign stat_inc_o   = s1_st_q;
   assign err_valid_o  = s1_err_q;
 
-  always_comb begin
-    err_o      = '0;
-    err_o.kind = EVT_SEC_ERR;
-    err_o.conn = conn_t'(s1_index_q[CONN_IW-1:0]);
-    err_o.info = 14'(s1_type_q);
-  end
+  assign err_o        = s1_err_evt_q;
 
   // ===========================================================================
   // Stage 2: write-back, two cycles after the response
@@ -663,6 +749,7 @@ module hrm_rx_parse_admit
     s2_word_q  <= fin;
     s2_clr_r_q <= eff_clr_r;
     s2_clr_d_q <= eff_clr_d;
+    s2_clr_p_q <= eff_clr_p;
   end
 
   assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;

@@ -25,12 +25,12 @@ module hrm_rx_parse_hdr
     input  logic                   rx_tlast_i,
     input  rx_tuser_t              rx_tuser_i,
 
-    // Data, request and RESYNC packets
+    // Data, request and RESYNC packets, at their last beat
     output logic      pkt_valid_o,
     input  logic      pkt_ready_i,
     output rx_pinfo_t pkt_o,
 
-    // ACK and NACK packets
+    // ACK and NACK packets, at their last beat
     output logic     ctrl_valid_o,
     input  logic     ctrl_ready_i,
     output rx_ctrl_t ctrl_o,
@@ -50,12 +50,14 @@ module hrm_rx_parse_hdr
 
   localparam int unsigned HDR_MAX = HDR_EACK_B;
   localparam int unsigned IN_W = DATA_W + BYTES + 2 + TIME_W;
-  // Payload offset inside its first beat, and beats before that beat
+  // Payload offset inside its first beat
   localparam int unsigned OFF = HDR_DATA_B % BYTES;
   localparam int unsigned HALF = DATA_W / 2;
   localparam int unsigned BIDX_W = 3;
-  localparam int unsigned KEEP_IW = $clog2(BYTES);
+  localparam int unsigned NB_W = $clog2(BYTES + 1);
   localparam int unsigned CONN_IW = $clog2(NUM_CONN);
+  // Bytes still owed by a packet, signed so an overrun shows
+  localparam int unsigned REM_W = 18;
 
   // ===========================================================================
   // Input register
@@ -91,14 +93,15 @@ module hrm_rx_parse_hdr
   // Packet state
   // ===========================================================================
 
-  logic  [   BIDX_W-1:0] bidx_q;  // beat index, saturating
-  logic  [HDR_MAX*8-1:0] hbuf_q;  // header bytes in wire order
-  logic                  sec_q;
-  logic                  done_q;  // header already handed on
-  logic                  route_q;  // later beats go to the hold FIFO
-  logic                  flush_q;  // one realigned tail beat owed
-  logic  [     HALF-1:0] prev_hi_q;
-  time_t                 arrival_q;
+  logic        [   BIDX_W-1:0] bidx_q;  // beat index, saturating
+  logic        [HDR_MAX*8-1:0] hbuf_q;  // header bytes in wire order
+  logic                        sec_q;
+  logic                        done_q;  // header complete on an earlier beat
+  logic                        route_q;  // later beats go to the hold FIFO
+  logic                        flush_q;  // one realigned tail beat owed
+  logic                        over_q;  // more bytes than the header announced
+  logic signed [    REM_W-1:0] rem_q;  // bytes owed from the next beat on
+  time_t                       arrival_q;
   logic pkt_sent_q, ctrl_sent_q, hold_sent_q;
 
   // Header bytes seen so far, this beat included
@@ -148,16 +151,10 @@ module hrm_rx_parse_hdr
     endcase
   end
 
-  // Header completes on this beat; a runt ends before its last header byte
-  logic hdr_now, runt, hdr_ends_here, last_hdr_byte;
-  logic [KEEP_IW-1:0] hdr_tail;
+  logic hdr_ends_here, hdr_end;
 
   assign hdr_ends_here = ((int'(bidx_q) + 1) * BYTES >= hdr_bytes);
-  // BYTES is a power of two, so the low bits are the offset in the beat
-  assign hdr_tail      = KEEP_IW'(hdr_bytes - 1);
-  assign last_hdr_byte = beat_keep[hdr_tail];
-  assign hdr_now       = !done_q && (hdr_ends_here || beat_last);
-  assign runt          = beat_last && (!hdr_ends_here || !last_hdr_byte);
+  assign hdr_end       = !done_q && hdr_ends_here;
 
   // ===========================================================================
   // Decode
@@ -184,18 +181,85 @@ module hrm_rx_parse_hdr
   assign hr  = hdr_resync_t'(img_data[HDR_DATA_B*8-1-:HDR_SHORT_B*8]);
   assign sec = sec_q || beat_sec;
 
-  // Payload bytes continue past this beat, or sit in its upper half
-  logic upper_bytes, pay_follows;
-  if (OFF == 0) begin : g_upper_none
-    assign upper_bytes = 1'b0;
-  end else begin : g_upper
-    assign upper_bytes = (beat_keep[BYTES-1:OFF] != '0);
-  end
-  assign pay_follows = !beat_last || upper_bytes;
+  // Byte count. The type and length sit in the first beat, so the count
+  // owed is known there and counted down by whole beats.
+  logic [NB_W-1:0] nbytes;
+  logic signed [REM_W-1:0] rem_cur;
+  logic size_bad;
 
-  logic bad_conn, bad_len;
+  always_comb begin
+    nbytes = '0;
+    for (int unsigned i = 0; i < BYTES; i++) begin
+      if (beat_keep[i]) nbytes = NB_W'(i + 1);
+    end
+  end
+
+  always_comb begin
+    if (bidx_q == '0) begin
+      rem_cur = REM_W'(hdr_bytes) + (has_pay ? REM_W'(hd.base.length) : '0);
+    end else begin
+      rem_cur = rem_q;
+    end
+  end
+
+  assign size_bad = over_q || (rem_cur != REM_W'(nbytes));
+
+  logic bad_conn, bad_len, bad_win, bad_hdr, pay_ok;
   assign bad_conn = (hd.base.dst_cid.index >= 24'(NUM_CONN));
-  assign bad_len  = has_pay && (hd.base.length > 16'(MTU - HDR_DATA_B));
+  assign bad_len = has_pay && (hd.base.length > 16'(MTU - HDR_DATA_B));
+  assign bad_win  = (type_byte == PKT_RESYNC) && !hr.flags.full_resync &&
+                    (2'(hr.flags.window) == 2'd3);
+  assign bad_hdr = bad_conn || bad_len || bad_win;
+  // Payload goes to the hold FIFO only for a packet still good at its header
+  assign pay_ok = is_data && has_pay && !bad_hdr && !sec;
+
+  // ===========================================================================
+  // Beat routing
+  // ===========================================================================
+
+  logic need_pkt, need_ctrl, need_hold, held, beat_done;
+  logic [DATA_W-1:0] hold_data, flush_data;
+  logic hold_last;
+  logic flush_next;
+  logic in_size;
+
+  // A beat past the announced size is not held, so a packet never takes
+  // more of the hold FIFO than its header allows
+  assign in_size   = !over_q && (rem_cur > REM_W'(BYTES));
+  assign need_pkt  = beat_last && is_data;
+  assign need_ctrl = beat_last && is_ctrl && !sec && !size_bad && !bad_conn;
+
+  if (OFF == 0) begin : g_route_aligned
+    assign need_hold  = route_q && (in_size || beat_last);
+    assign held       = route_q;
+    assign hold_data  = beat_data;
+    assign hold_last  = beat_last;
+    assign flush_next = 1'b0;
+    assign flush_data = '0;
+  end else begin : g_route_split
+    // The payload starts half way into beat 0, so each beat takes its low
+    // half from the previous wire beat, and a tail may need one more beat.
+    logic first_tail, upper_bytes;
+    logic [HALF-1:0] prev_hi_q, flush_hi_q;
+
+    always_ff @(posedge clk_i) begin
+      if (beat_done) prev_hi_q <= beat_data[DATA_W-1:HALF];
+      if (beat_done && flush_next) flush_hi_q <= beat_data[DATA_W-1:HALF];
+    end
+
+    assign upper_bytes = (beat_keep[BYTES-1:OFF] != '0);
+    assign first_tail = hdr_end && pay_ok && beat_last && upper_bytes;
+    assign need_hold = (route_q && (in_size || beat_last)) || first_tail;
+    assign held = route_q || first_tail;
+    assign hold_data  = first_tail ? {{HALF{1'b0}}, beat_data[DATA_W-1:HALF]}
+                                   : {beat_data[HALF-1:0], prev_hi_q};
+    assign hold_last = first_tail || (beat_last && !upper_bytes);
+    assign flush_next = route_q && beat_last && upper_bytes;
+
+    // The tail beat of a packet is written while the next packet's first
+    // beat is decoded, so it has a register of its own
+    assign flush_data = {{HALF{1'b0}}, flush_hi_q};
+  end
 
   rx_pinfo_t pinfo;
   always_comb begin
@@ -207,6 +271,7 @@ module hrm_rx_parse_hdr
     pinfo.psn        = hd.base.psn;
     pinfo.rsn        = hd.base.rsn;
     pinfo.req_psn    = hr.req_psn;
+    pinfo.pdata_psn  = hr.pdata_psn;
     pinfo.kind       = hd.base.kind;
     pinfo.code       = hd.base.code;
     pinfo.handle     = hd.base.handle;
@@ -215,58 +280,30 @@ module hrm_rx_parse_hdr
     pinfo.t1         = hd.base.timestamp;
     pinfo.ulp_hdr    = hd.ulp_hdr;
     pinfo.arrival    = (bidx_q == '0) ? beat_time : arrival_q;
-    pinfo.hold       = has_pay && !runt && pay_follows;
+    pinfo.hold       = held;
     if (sec) begin
       pinfo.noreq = NOREQ_SEC;
-    end else if (runt || bad_conn || bad_len) begin
+    end else if (size_bad || bad_hdr) begin
       pinfo.noreq = NOREQ_BAD;
     end else begin
       pinfo.noreq = NOREQ_NONE;
     end
   end
 
-  // ===========================================================================
-  // Beat routing
-  // ===========================================================================
-
-  logic need_pkt, need_ctrl, need_hold;
-  logic [DATA_W-1:0] hold_data;
-  logic              hold_last;
-  logic              flush_next;
-
-  assign need_pkt  = hdr_now && is_data;
-  assign need_ctrl = hdr_now && is_ctrl && !runt && !sec && !bad_conn;
-
-  if (OFF == 0) begin : g_route_aligned
-    assign need_hold  = done_q && route_q;
-    assign hold_data  = beat_data;
-    assign hold_last  = beat_last;
-    assign flush_next = 1'b0;
-  end else begin : g_route_split
-    // The payload starts half way into beat 0, so each beat takes its low
-    // half from the previous wire beat, and a tail may need one more beat.
-    logic first_tail;
-    assign first_tail = hdr_now && is_data && pinfo.hold && beat_last;
-    assign need_hold = (done_q && route_q) || first_tail;
-    assign hold_data  = first_tail ? {{HALF{1'b0}}, beat_data[DATA_W-1:HALF]}
-                                   : {beat_data[HALF-1:0], prev_hi_q};
-    assign hold_last = first_tail || (beat_last && !upper_bytes);
-    assign flush_next = done_q && route_q && beat_last && upper_bytes;
-  end
-
   // Each output of a beat is sent once; the beat leaves when all are sent
   logic pkt_fire, ctrl_fire, hold_fire;
-  logic beat_done;
 
-  assign pkt_valid_o = in_valid && !flush_q && need_pkt && !pkt_sent_q;
-  assign ctrl_valid_o = in_valid && !flush_q && need_ctrl && !ctrl_sent_q;
+  // A beat that needs no hold FIFO write proceeds beside a tail beat
+  assign pkt_valid_o = in_valid && !(flush_q && need_hold) && need_pkt && !pkt_sent_q;
+  assign ctrl_valid_o = in_valid && !(flush_q && need_hold) && need_ctrl && !ctrl_sent_q;
   assign hold_valid_o = flush_q || (in_valid && need_hold && !hold_sent_q);
 
   assign pkt_fire = pkt_valid_o && pkt_ready_i;
   assign ctrl_fire = ctrl_valid_o && ctrl_ready_i;
   assign hold_fire = hold_valid_o && hold_ready_i;
 
-  assign beat_done = in_valid && !flush_q && (!need_pkt || pkt_sent_q || pkt_ready_i) &&
+  assign beat_done = in_valid && !(flush_q && need_hold) &&
+                     (!need_pkt || pkt_sent_q || pkt_ready_i) &&
                      (!need_ctrl || ctrl_sent_q || ctrl_ready_i) &&
                      (!need_hold || hold_sent_q || hold_ready_i);
   assign in_pop = beat_done;
@@ -280,11 +317,11 @@ module hrm_rx_parse_hdr
   assign ctrl_o.arrival = (bidx_q == '0) ? beat_time : arrival_q;
   assign ctrl_o.hdr = img_ctrl;
 
-  assign hold_data_o = flush_q ? {{HALF{1'b0}}, prev_hi_q} : hold_data;
+  assign hold_data_o = flush_q ? flush_data : hold_data;
   assign hold_last_o = flush_q || hold_last;
 
-  assign ctrl_sec_drop_o = beat_done && hdr_now && is_ctrl && sec;
-  assign ctrl_bad_drop_o = beat_done && hdr_now && !is_data && !sec && !need_ctrl;
+  assign ctrl_sec_drop_o = beat_done && beat_last && !is_data && sec;
+  assign ctrl_bad_drop_o = beat_done && beat_last && !is_data && !sec && !need_ctrl;
   assign ctrl_index_o = hd.base.dst_cid.index;
   assign rx_pkt_o = beat_done && (bidx_q == '0);
 
@@ -299,42 +336,47 @@ module hrm_rx_parse_hdr
       done_q      <= 1'b0;
       route_q     <= 1'b0;
       flush_q     <= 1'b0;
+      over_q      <= 1'b0;
+      rem_q       <= '0;
       arrival_q   <= '0;
       pkt_sent_q  <= 1'b0;
       ctrl_sent_q <= 1'b0;
       hold_sent_q <= 1'b0;
-    end else if (flush_q) begin
-      if (hold_ready_i) flush_q <= 1'b0;
-    end else if (beat_done) begin
-      pkt_sent_q  <= 1'b0;
-      ctrl_sent_q <= 1'b0;
-      hold_sent_q <= 1'b0;
-      if (bidx_q == '0) arrival_q <= beat_time;
-      if (beat_last) begin
-        bidx_q  <= '0;
-        sec_q   <= 1'b0;
-        done_q  <= 1'b0;
-        route_q <= 1'b0;
-        flush_q <= flush_next;
-      end else begin
-        if (bidx_q != '1) bidx_q <= bidx_q + 1'b1;
-        sec_q <= sec;
-        if (hdr_now) begin
-          done_q  <= 1'b1;
-          route_q <= pinfo.hold && is_data;
-        end
-      end
     end else begin
-      if (pkt_fire) pkt_sent_q <= 1'b1;
-      if (ctrl_fire) ctrl_sent_q <= 1'b1;
-      if (hold_fire) hold_sent_q <= 1'b1;
+      if (flush_q && hold_ready_i) flush_q <= 1'b0;
+      if (beat_done) begin
+        pkt_sent_q  <= 1'b0;
+        ctrl_sent_q <= 1'b0;
+        hold_sent_q <= 1'b0;
+        if (bidx_q == '0) arrival_q <= beat_time;
+        if (beat_last) begin
+          bidx_q  <= '0;
+          sec_q   <= 1'b0;
+          done_q  <= 1'b0;
+          route_q <= 1'b0;
+          over_q  <= 1'b0;
+          if (flush_next) flush_q <= 1'b1;
+        end else begin
+          if (bidx_q != '1) bidx_q <= bidx_q + 1'b1;
+          sec_q  <= sec;
+          rem_q  <= rem_cur - REM_W'(BYTES);
+          over_q <= over_q || !in_size;
+          if (hdr_end) begin
+            done_q  <= 1'b1;
+            route_q <= pay_ok;
+          end
+        end
+      end else begin
+        if (pkt_fire) pkt_sent_q <= 1'b1;
+        if (ctrl_fire) ctrl_sent_q <= 1'b1;
+        if (hold_fire && !flush_q) hold_sent_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (beat_done) begin
-      hbuf_q    <= hbuf;
-      prev_hi_q <= beat_data[DATA_W-1:HALF];
+      hbuf_q <= hbuf;
     end
   end
 
@@ -343,5 +385,7 @@ module hrm_rx_parse_hdr
   `HRM_ASSERT_HANDSHAKE(a_hold, hold_valid_o, hold_ready_i, {hold_data_o, hold_last_o}, clk_i,
                         rst_ni)
   `HRM_ASSERT(a_no_ready_before_init, !init_done_i |-> !rx_tready_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_flush_alone, (beat_done && flush_next) |-> !flush_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_keep_contiguous, (in_valid && !beat_last) |-> (beat_keep == '1), clk_i, rst_ni)
 
 endmodule

@@ -7,16 +7,21 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off MULTIDRIVEN */
-module tb;
+module tb_rx_parse_run
   import hrm_pkg::*;
+#(
+    parameter int DATA_W = 256,
+    parameter int MTU    = 9216
+) (
+    output bit done,
+    output int errs
+);
 
-  parameter int NUM_CONN = 256;
-  parameter int DATA_WIN = 128;
-  parameter int REQ_WIN = 32;
-  parameter int DATA_W = 256;
-  parameter int MTU = 1024;
-  parameter int TGT_SLOTS = 8;
-  parameter int CYCLES = 60000;
+  localparam int NUM_CONN = 256;
+  localparam int DATA_WIN = 128;
+  localparam int REQ_WIN = 32;
+  localparam int TGT_SLOTS = 16;
+  localparam int CYCLES = 200000;
 
   localparam int BYTES = DATA_W / 8;
   localparam int RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
@@ -52,7 +57,7 @@ module tb;
 
   task automatic fail(string msg);
     errors++;
-    $error("%0d: %s", cycle, msg);
+    $error("%0d-bit, %0d: %s", DATA_W, cycle, msg);
   endtask
 
   initial begin
@@ -189,7 +194,9 @@ module tb;
     int ptype;
     int index;
     int gen;
-    bit f_ord, f_ackreq, f_full, f_win, f_err;
+    bit f_ord, f_ackreq, f_full, f_err;
+    int win;      // window flag
+    int pdata_psn;
     int code;
     int psn, rsn, req_psn;
     longint t1;
@@ -199,6 +206,8 @@ module tb;
     int len;
     logic [127:0] ulp;
     bit sec, runt;
+    bit sec_last;  // sec_err on the last beat only
+    bit longer;    // bytes past the announced length
     int bytes_hdr;
     longint arrival;
     byte raw[$];  // header bytes as sent, control packets
@@ -224,7 +233,7 @@ module tb;
 
   word_t mdl        [NUM_CONN];  // expected store contents
   bit    last_valid;
-  int last_conn, last_dbase, last_rbase;
+  int last_conn, last_dbase, last_rbase, last_pbase;
   longint last_rsp;
   tpkt_t  sent_q     [$];  // data-path packets in arrival order
   longint grant_rsp_q[$];  // response cycle per parser grant
@@ -239,11 +248,13 @@ module tb;
     bit           ack_req;
   } exp_cls_t;
   exp_cls_t exp_tgt[$], exp_pd[$];
+  err_evt_t got_evt[$];
   ack_req_t exp_ack[$], got_ack[$];
   rx_ctrl_t exp_ctrl[$], got_ctrl[$];
   longint exp_stat[ST_NUM];
   longint got_stat[ST_NUM];
-  int exp_err, got_err;
+  int exp_err, got_err, n_gen_evt;
+  err_evt_t exp_evt[$];
 
   // Credit accounting for refusal checks
   longint adm_tgt_beats, adm_tgt_pkts, adm_pd_beats, adm_pd_pkts, adm_push, adm_preq;
@@ -293,6 +304,32 @@ module tb;
     return w;
   endfunction
 
+  function automatic word_t adv_pdata(word_t w);
+    for (int i = 0; i < DATA_WIN; i++) begin
+      int b;
+      b = int'(w.c.pdata_base) % DATA_WIN;
+      if (!w.pdata[b]) break;
+      w.pdata[b]     = 1'b0;
+      w.c.pdata_base = seq_t'(w.c.pdata_base + 1);
+    end
+    return w;
+  endfunction
+
+  // Window of a packet: pull data flagged WIN_DATA is the older numbering
+  function automatic int win_of(tpkt_t p);
+    if (p.ptype == PKT_PUSH_DATA) return WIN_DATA;
+    if (p.ptype == PKT_PULL_REQ) return WIN_REQ;
+    if (p.ptype == PKT_PULL_DATA) return (p.win == WIN_PDATA) ? WIN_PDATA : WIN_DATA;
+    return p.win;
+  endfunction
+
+  function automatic bit is_bad(tpkt_t p);
+    bit pay;
+    pay = (p.ptype == PKT_PUSH_DATA || p.ptype == PKT_PULL_DATA);
+    return p.runt || p.longer || p.index >= NUM_CONN || (pay && p.len > PAY_MAX) ||
+        (p.ptype == PKT_RESYNC && !p.f_full && p.win == 3);
+  endfunction
+
   function automatic int beats_of(int len);
     return (len + BYTES - 1) / BYTES;
   endfunction
@@ -309,9 +346,11 @@ module tb;
   // connection is checked against that update's base before its advance
   // (ub_valid, ub_dbase, ub_rbase), so the upper window edge lags by it.
   function automatic outcome_e decide(tpkt_t p, word_t w, longint now, bit ub_valid, int ub_dbase,
-                                      int ub_rbase, output word_t nw, output bit ack_v,
-                                      output ack_req_t a, output bit credit_dep);
-    bit win_req, is_push, is_preq, is_pdata, is_fill, data_fill;
+                                      int ub_rbase, int ub_pbase, output word_t nw,
+                                      output bit ack_v, output ack_req_t a,
+                                      output bit credit_dep, output bit gen_evt);
+    bit win_req, win_pd, own_pd, is_push, is_preq, is_pdata, is_fill, data_fill, echo_ok;
+    int pwin;
     int base, off, win, idx;
     bit marked, stale, ord_chk;
     int thr, cnt;
@@ -320,15 +359,19 @@ module tb;
     nw         = w;
     ack_v      = 0;
     credit_dep = 0;
+    gen_evt    = 0;
     a          = '0;
     is_push    = (p.ptype == PKT_PUSH_DATA);
     is_preq    = (p.ptype == PKT_PULL_REQ);
     is_pdata   = (p.ptype == PKT_PULL_DATA);
     is_fill    = (p.ptype == PKT_RESYNC) && !p.f_full;
-    win_req    = is_preq || (is_fill && p.f_win);
-    data_fill  = is_fill && !p.f_win;
+    pwin       = win_of(p);
+    win_req    = (pwin == WIN_REQ);
+    win_pd     = (pwin == WIN_PDATA);
+    own_pd     = is_pdata && win_pd;
+    data_fill  = is_fill && (pwin == WIN_DATA);
     a.conn     = conn_t'(p.index);
-    a.window   = win_req ? WIN_REQ : WIN_DATA;
+    a.window   = win_e'(pwin);
     a.psn      = seq_t'(p.psn);
     a.rsn      = seq_t'(p.rsn);
     a.handle   = (p.ptype == PKT_RESYNC) ? 0 : p.src_handle;
@@ -337,20 +380,25 @@ module tb;
     thr        = (cfg.ack_count_thr == 0) ? 1 : int'(cfg.ack_count_thr);
 
     if (p.sec) return O_SEC;
-    if (p.runt || p.index >= NUM_CONN || ((is_push || is_pdata) && p.len > PAY_MAX)) return O_BAD;
+    if (is_bad(p)) return O_BAD;
     stale = (w.c.state == CONN_CLOSED) || (w.c.state == CONN_ERROR) || (int'(w.c.gen) != p.gen);
-    if (stale) return O_STALE;
+    if (stale) begin
+      gen_evt = (w.c.state == CONN_OPEN);
+      return O_STALE;
+    end
     if (w.c.state == CONN_UNSYNC) begin
       if (p.ptype == PKT_RESYNC && p.f_full) begin
         nw.c.state     = CONN_OPEN;
         nw.c.data_base = seq_t'(p.psn);
         nw.c.req_base  = seq_t'(p.req_psn);
+        nw.c.pdata_base = seq_t'(p.pdata_psn);
         nw.c.exp_rsn   = seq_t'(p.rsn);
         nw.c.rnr_block = 0;
         nw.c.ack_count = 0;
         nw.req         = '0;
         nw.ack         = '0;
         nw.rx          = '0;
+        nw.pdata       = '0;
         return O_ADOPT;
       end
       ack_v = 1;
@@ -361,7 +409,9 @@ module tb;
     end
     if (p.ptype == PKT_RESYNC && p.f_full) return O_FULL_DROP;
 
-    base = win_req ? int'(w.c.req_base) : int'(w.c.data_base);
+    // A push awaiting its ULP answer keeps the echo for its acceptance
+    echo_ok = (pwin == WIN_DATA) || ((w.rx & ~w.ack) == '0);
+    base = win_req ? int'(w.c.req_base) : win_pd ? int'(w.c.pdata_base) : int'(w.c.data_base);
     win  = win_req ? eff_rwin(w) : eff_dwin(w);
     off  = (p.psn - base) & SEQ_MASK;
     if (off >= 24'h800000) begin
@@ -369,19 +419,20 @@ module tb;
       return O_BELOW;
     end
     if (off >= win) return O_WIN;
-    if (ub_valid && (((p.psn - (win_req ? ub_rbase : ub_dbase)) & SEQ_MASK) >= win)) return O_WIN;
+    if (ub_valid && (((p.psn - (win_req ? ub_rbase : win_pd ? ub_pbase : ub_dbase)) & SEQ_MASK) >= win))
+      return O_WIN;
     idx = win_req ? (p.psn % REQ_WIN) : (p.psn % DATA_WIN);
     if (data_fill && w.rx[idx] && !w.ack[idx]) begin
       nw.ack[idx] = 1;
       nw = adv_data(nw);
       o = O_CIE_FILL;
     end else begin
-      marked = win_req ? w.req[idx] : w.rx[idx];
+      marked = win_req ? w.req[idx] : win_pd ? w.pdata[idx] : w.rx[idx];
       if (marked) begin
         ack_v = 1;
         return O_DUP;
       end
-      ord_chk = w.c.ordered && (is_push || is_preq || is_fill);
+      ord_chk = w.c.ordered && (is_push || is_preq || (is_fill && !win_pd));
       if (ord_chk && p.rsn != int'(w.c.exp_rsn)) begin
         if (s_lt(p.rsn, int'(w.c.exp_rsn))) begin
           ack_v = 1;
@@ -390,7 +441,7 @@ module tb;
         a.reason = AR_NACK;
         if (w.c.rnr_block) begin
           a.nack_kind = is_preq ? NACK_RESOURCE : NACK_RNR;
-          ack_v = !is_fill && (32'(now - longint'(w.c.last_nack[WIN_DATA])) >= cfg.nack_interval_ns);
+          ack_v = !is_fill && (32'(now - longint'(w.c.last_nack[pwin])) >= cfg.nack_interval_ns);
           return O_BLOCKED;
         end
         a.nack_kind = NACK_OOS;
@@ -404,21 +455,23 @@ module tb;
         if (w.c.rnr_block && p.rsn == int'(w.c.rnr_rsn)) nw.c.rnr_block = 0;
         nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
       end
-      if (is_push) begin
-        // Acknowledged at acceptance, so the ACK request travels with it
-        nw.rx[idx] = 1;
-        return O_ADMIT;
-      end
-      if (is_pdata) begin
-        nw.rx[idx] = 1;
+      if (echo_ok) begin
         nw.c.echo_t1 = p.t1;
         nw.c.echo_psn = seq_t'(p.psn);
+        nw.c.echo_win = win_e'(pwin);
         nw.c.echo_arrival = time_t'(p.arrival);
+      end
+      if (is_push || (is_pdata && !own_pd)) begin
+        // Acknowledged at acceptance, so the ACK request travels with it
+        nw.rx[idx] = 1;
         return O_ADMIT;
       end
       if (win_req) begin
         nw.req[idx] = 1;
         nw = adv_req(nw);
+      end else if (win_pd) begin
+        nw.pdata[idx] = 1;
+        nw = adv_pdata(nw);
       end else begin
         nw.rx[idx] = 1;
         nw.ack[idx] = 1;
@@ -426,13 +479,14 @@ module tb;
       end
       o = O_ADMIT;
     end
-    // Acknowledged on arrival: fills and pull requests
+    // Acknowledged on arrival: fills, pull requests and pull data
     cnt = int'(w.c.ack_count) + 1;
     if (cnt > 255) cnt = 255;
     nw.c.ack_count = 8'(cnt);
-    if (!win_req) begin
+    if (echo_ok) begin
       nw.c.echo_t1 = p.t1;
       nw.c.echo_psn = seq_t'(p.psn);
+      nw.c.echo_win = win_e'(pwin);
       nw.c.echo_arrival = time_t'(p.arrival);
     end
     if (p.f_ackreq) begin
@@ -473,7 +527,7 @@ module tb;
   task automatic model_packet(tpkt_t p, bit has_grant, longint rsp_cyc, bit wrote,
                               logic [RX_CTX_W-1:0] wdata, snap_t sn);
     word_t w, nw;
-    bit ack_v, cdep;
+    bit ack_v, cdep, gen_evt;
     ack_req_t a;
     outcome_e o;
     longint now;
@@ -481,10 +535,11 @@ module tb;
     bit refuse_ok;
     bit gap;
 
-    now = TS0 + rsp_cyc * 2;
+    // Rate limits use the time of the cycle before the response
+    now = TS0 + (rsp_cyc - 1) * 2;
     w   = (p.index < NUM_CONN) ? mdl[p.index] : '0;
     gap = has_grant && last_valid && (last_conn == p.index) && (last_rsp == rsp_cyc - 1);
-    o   = decide(p, w, now, gap, last_dbase, last_rbase, nw, ack_v, a, cdep);
+    o   = decide(p, w, now, gap, last_dbase, last_rbase, last_pbase, nw, ack_v, a, cdep, gen_evt);
     if (has_grant) begin
       last_valid = 1;
       last_conn  = p.index;
@@ -492,9 +547,11 @@ module tb;
       if (o == O_ADOPT) begin
         last_dbase = int'(nw.c.data_base);
         last_rbase = int'(nw.c.req_base);
+        last_pbase = int'(nw.c.pdata_base);
       end else if (!gap) begin
         last_dbase = int'(w.c.data_base);
         last_rbase = int'(w.c.req_base);
+        last_pbase = int'(w.c.pdata_base);
       end
     end
     beats = (p.ptype == PKT_PUSH_DATA || p.ptype == PKT_PULL_DATA) ? beats_of(p.len) : 0;
@@ -521,7 +578,7 @@ module tb;
       a.reason = AR_NACK;
       a.nack_kind = (p.ptype == PKT_PULL_REQ) ? NACK_RESOURCE : NACK_RNR;
       a.rsn = seq_t'(p.rsn);
-      ack_v = (32'(now - longint'(w.c.last_nack[WIN_DATA])) >= cfg.nack_interval_ns);
+      ack_v = (32'(now - longint'(w.c.last_nack[win_of(p)])) >= cfg.nack_interval_ns);
       refusals++;
       if ($test$plusargs("trace"))
         $display(
@@ -583,7 +640,15 @@ module tb;
       O_BLOCKED, O_OOS, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
       default: ;
     endcase
-    if (o == O_SEC) exp_err++;
+    if (o == O_SEC) begin
+      exp_err++;
+      exp_evt.push_back('{EVT_SEC_ERR, conn_t'(p.index % NUM_CONN), 14'd0});
+    end
+    if (gen_evt) begin
+      exp_err++;
+      n_gen_evt++;
+      exp_evt.push_back('{EVT_STALE_GEN, conn_t'(p.index), 14'(p.gen)});
+    end
     if (ack_v) begin
       exp_ack.push_back(a);
       if (a.reason == AR_NACK && a.nack_kind == NACK_OOS) oos_sent++;
@@ -598,7 +663,8 @@ module tb;
       e.id   = p.id;
       e.len  = p.len;
       e.pay  = (beats > 0);
-      e.ack_req = p.f_ackreq && (p.ptype != PKT_PULL_REQ);
+      e.ack_req = p.f_ackreq && (p.ptype == PKT_PUSH_DATA ||
+                                 (p.ptype == PKT_PULL_DATA && win_of(p) == WIN_DATA));
       if (p.ptype == PKT_PUSH_DATA) begin
         adm_tgt_beats += beats;
         adm_tgt_pkts++;
@@ -628,9 +694,7 @@ module tb;
   snap_t wr_snap_q[$];
 
   task automatic retire_noreq();
-    while (sent_q.size() > 0 && (sent_q[0].sec || sent_q[0].runt || sent_q[0].index >= NUM_CONN ||
-           ((sent_q[0].ptype == PKT_PUSH_DATA || sent_q[0].ptype == PKT_PULL_DATA) &&
-            sent_q[0].len > PAY_MAX))) begin
+    while (sent_q.size() > 0 && (sent_q[0].sec || is_bad(sent_q[0]))) begin
       snap_t z;
       z = '{0, 0, 0, 0, 0, 0};
       model_packet(sent_q.pop_front(), 0, 0, 0, '0, z);
@@ -777,7 +841,7 @@ module tb;
       if (ctrl_valid && ctrl_ready) got_ctrl.push_back(ctrl);
       if (err_valid) begin
         got_err++;
-        if (err.kind != EVT_SEC_ERR) fail("error event of the wrong kind");
+        got_evt.push_back(err);
       end
       for (int s = 0; s < ST_NUM; s++) if (stat_inc[s]) got_stat[s]++;
     end
@@ -877,14 +941,17 @@ module tb;
     b[0] = byte'(p.gen);
     put_be(b, 1, p.index, 3);
     b[4] = byte'(p.ptype);
-    b[5] = byte'({p.f_ord, p.f_ackreq, 1'b0, p.f_full, 1'b0, p.f_win, p.f_err, 1'b0});
+    b[5] = byte'({p.f_ord, p.f_ackreq, 1'b0, p.f_full, 2'(p.win), p.f_err, 1'b0});
     b[6] = byte'(p.kind);
     b[7] = byte'(p.code);
     put_be(b, 9, p.psn, 3);
     put_be(b, 13, p.rsn, 3);
     put_be(b, 16, p.t1, 8);
     put_be(b, 24, p.handle, 4);
-    if (p.ptype == PKT_RESYNC) put_be(b, 25, p.req_psn, 3);
+    if (p.ptype == PKT_RESYNC) begin
+      put_be(b, 6, p.pdata_psn, 3);
+      put_be(b, 25, p.req_psn, 3);
+    end
     put_be(b, 28, p.len, 2);
     if (hdr >= 48) begin
       for (int i = 0; i < 16; i++) b[32+i] = p.ulp[8*(15-i)+:8];
@@ -901,6 +968,11 @@ module tb;
     if (p.runt) begin
       while (b.size() > 20) void'(b.pop_back());
     end
+    if (p.longer) begin
+      int extra;
+      extra = $urandom_range(1, 2 * BYTES + 5);
+      for (int i = 0; i < extra; i++) b.push_back(byte'($urandom));
+    end
     total = b.size();
     nb = (total + BYTES - 1) / BYTES;
     pend_pkt[p.id] = p;
@@ -915,7 +987,7 @@ module tb;
         end
       end
       bt.last  = (k == nb - 1);
-      bt.sec   = p.sec;
+      bt.sec   = p.sec && (!p.sec_last || k == nb - 1);
       bt.first = (k == 0);
       bt.pidx  = p.id;
       beat_q.push_back(bt);
@@ -934,7 +1006,7 @@ module tb;
           pend_pkt.delete(bt.pidx);
           p.arrival = longint'(ts[31:0]);
           if (p.ptype == PKT_BACK || p.ptype == PKT_EACK || p.ptype == PKT_NACK) begin
-            if (!p.sec && !p.runt && p.index < NUM_CONN) begin
+            if (!p.sec && !p.runt && !p.longer && p.index < NUM_CONN) begin
               rx_ctrl_t e;
               e.conn    = conn_t'(p.index);
               e.arrival = time_t'(p.arrival);
@@ -943,10 +1015,17 @@ module tb;
               exp_ctrl.push_back(e);
             end else begin
               exp_stat[p.sec?ST_SEC_DROP : ST_STALE_DROP]++;
-              if (p.sec) exp_err++;
+              if (p.sec) begin
+                exp_err++;
+                exp_evt.push_back('{EVT_SEC_ERR, conn_t'(p.index % NUM_CONN), 14'd0});
+              end
             end
           end else if (p.ptype >= 1 && p.ptype <= 4) begin
             sent_q.push_back(p);
+          end else if (p.sec) begin
+            exp_stat[ST_SEC_DROP]++;
+            exp_err++;
+            exp_evt.push_back('{EVT_SEC_ERR, conn_t'(p.index % NUM_CONN), 14'd0});
           end else begin
             exp_stat[ST_STALE_DROP]++;
           end
@@ -984,6 +1063,20 @@ module tb;
     if (r < 90) return (base - $urandom_range(1, 4)) & SEQ_MASK;
     if (r < 95) return (base + win + $urandom_range(0, 3)) & SEQ_MASK;
     return (base + 24'h400000 + $urandom_range(0, 10)) & SEQ_MASK;
+  endfunction
+
+  function automatic int pick_pdata_psn(word_t w);
+    int base, win, r;
+    base = int'(w.c.pdata_base);
+    win = eff_dwin(w);
+    r = $urandom_range(0, 99);
+    if (r < 60) begin
+      for (int i = 0; i < win; i++) if (!w.pdata[(base+i)%DATA_WIN]) return (base + i) & SEQ_MASK;
+      return (base + win) & SEQ_MASK;
+    end
+    if (r < 85) return (base + $urandom_range(0, win - 1)) & SEQ_MASK;
+    if (r < 95) return (base - $urandom_range(1, 4)) & SEQ_MASK;
+    return (base + win + $urandom_range(0, 3)) & SEQ_MASK;
   endfunction
 
   function automatic int pick_req_psn(word_t w);
@@ -1047,7 +1140,9 @@ module tb;
       p.len   = $urandom_range(1, 4000);
     end else if (r < 70) begin
       p.ptype = PKT_PULL_DATA;
-      p.psn   = pick_data_psn(w);
+      // Mostly the pull-data window, sometimes the older numbering
+      p.win   = ($urandom_range(0, 3) == 0) ? WIN_DATA : WIN_PDATA;
+      p.psn   = (p.win == WIN_PDATA) ? pick_pdata_psn(w) : pick_data_psn(w);
       p.f_err = ($urandom_range(0, 4) == 0);
       p.kind  = p.f_err ? 2 * $urandom_range(0, 1) : 0;
       p.code  = p.f_err ? $urandom_range(1, 255) : 0;
@@ -1055,9 +1150,11 @@ module tb;
     end else if (r < 80) begin
       p.ptype = PKT_RESYNC;
       p.bytes_hdr = 32;
-      p.f_win = ($urandom_range(0, 2) == 0);
-      if (p.f_win) begin
+      p.win = $urandom_range(0, 2);
+      if (p.win == WIN_REQ) begin
         p.psn = pick_req_psn(w);
+      end else if (p.win == WIN_PDATA) begin
+        p.psn = pick_pdata_psn(w);
       end else begin
         p.psn = pick_data_psn(w);
         // Aim at a PSN received but not accepted
@@ -1071,12 +1168,14 @@ module tb;
         end
       end
       p.req_psn = $urandom & SEQ_MASK;
+      p.pdata_psn = $urandom & SEQ_MASK;
     end else if (r < 83) begin
       p.ptype = PKT_RESYNC;
       p.bytes_hdr = 32;
       p.f_full = 1;
       p.psn = $urandom & SEQ_MASK;
       p.req_psn = $urandom & SEQ_MASK;
+      p.pdata_psn = $urandom & SEQ_MASK;
       p.rsn = $urandom & SEQ_MASK;
     end else if (r < 93) begin
       int k;
@@ -1093,13 +1192,24 @@ module tb;
       p.len   = $urandom_range(0, 40);
       if (mix_bad) begin
         case ($urandom_range(
-            0, 5
+            0, 8
         ))
           0: p.sec = 1;
           1: p.index = NUM_CONN + $urandom_range(0, 100);
           2: p.gen = (p.gen + 1) & 8'hFF;
           3: p.runt = 1;
           4: p.len = PAY_MAX + 1 + $urandom_range(0, 30);
+          5: begin
+            p.sec = 1;
+            p.sec_last = 1;
+            p.len = $urandom_range(0, 3 * BYTES);
+          end
+          6: p.longer = 1;
+          7: begin
+            p.ptype = PKT_RESYNC;
+            p.bytes_hdr = 32;
+            p.win = 3;
+          end
           default: begin
             p.ptype = 8'h09;
             p.bytes_hdr = 32;
@@ -1130,8 +1240,9 @@ module tb;
     w.c.data_base = (i % 3 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 40)) : seq_t'($urandom);
     w.c.req_base = (i % 3 == 1) ? seq_t'(24'hFFFFFF - $urandom_range(0, 20)) : seq_t'($urandom);
     w.c.exp_rsn = (i % 2 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 10)) : seq_t'($urandom);
+    w.c.pdata_base = (i % 3 == 2) ? seq_t'(24'hFFFFFF - $urandom_range(0, 40)) : seq_t'($urandom);
     w.c.last_oos = 0;
-    w.c.last_nack[WIN_DATA] = 0;
+    for (int k = 0; k < NUM_WIN; k++) w.c.last_nack[k] = 0;
     if (mode == 1) w.c.state = CONN_UNSYNC;
     if (mode == 2) w.c.state = CONN_CLOSED;
     return w;
@@ -1150,6 +1261,8 @@ module tb;
   bit                    tb_enable = 0;
   int                    stamp_conn                                                  [$];
   int                    stamp_kind                                                  [$];
+  int                    stamp_win                                                   [$];
+  int                    tb_win;
   longint                tb_rsp_cyc;
 
   assign cs_req_valid[1] = tb_req_valid;
@@ -1167,11 +1280,13 @@ module tb;
       tb_state = 0;
       stamp_conn.delete();
       stamp_kind.delete();
+      stamp_win.delete();
     end else begin
       if (ack_valid && ack_ready && ack.reason == AR_NACK &&
           (ack.nack_kind == NACK_OOS || ack.nack_kind == NACK_RNR || ack.nack_kind == NACK_RESOURCE)) begin
         stamp_conn.push_back(int'(ack.conn));
         stamp_kind.push_back(int'(ack.nack_kind));
+        stamp_win.push_back(int'(ack.window));
       end
       tb_wr_valid <= 0;
       case (tb_state)
@@ -1180,8 +1295,10 @@ module tb;
             tb_req_valid <= 1;
             tb_req_conn  <= conn_t'(stamp_conn[0]);
             tb_mode = (stamp_kind[0] == NACK_OOS) ? 1 : 2;
+            tb_win = stamp_win[0];
             void'(stamp_conn.pop_front());
             void'(stamp_kind.pop_front());
+            void'(stamp_win.pop_front());
             tb_state = 1;
           end else if (tb_enable && $urandom_range(0, 99) < 40) begin
             tb_req_valid <= 1;
@@ -1199,7 +1316,7 @@ module tb;
             if (tb_mode == 1) begin
               nw.c.last_oos = time_t'(ts);
             end else if (tb_mode == 2) begin
-              nw.c.last_nack[WIN_DATA] = time_t'(ts);
+              nw.c.last_nack[tb_win] = time_t'(ts);
             end else if (w.c.state == CONN_OPEN) begin
               // Accept the oldest received PSN, or refuse one now and then
               for (int i = 0; i < eff_dwin(w); i++) begin
@@ -1282,6 +1399,8 @@ module tb;
     end
     exp_err = 0;
     got_err = 0;
+    exp_evt.delete();
+    got_evt.delete();
     last_valid = 0;
     adm_tgt_beats = 0;
     adm_tgt_pkts = 0;
@@ -1344,6 +1463,153 @@ module tb;
     end
     if (exp_err != got_err)
       fail($sformatf("%s: %0d error events, expected %0d", phase, got_err, exp_err));
+    // Control-packet events come from the decoder, so events match in any order
+    while (got_evt.size() > 0) begin
+      err_evt_t g;
+      int k;
+      g = got_evt.pop_front();
+      k = -1;
+      foreach (exp_evt[j]) begin
+        if (exp_evt[j] == g) begin
+          k = j;
+          break;
+        end
+      end
+      if (k < 0) fail($sformatf("%s: event %p not expected", phase, g));
+      else exp_evt.delete(k);
+    end
+    if (exp_evt.size() != 0) fail($sformatf("%s: %0d events missing", phase, exp_evt.size()));
+  endtask
+
+  // One maximum-size push or pull data, rejected on its last beat or not
+  int n_sec_max;
+
+  task automatic gen_max(bit pull, bit reject);
+    tpkt_t p;
+    word_t w;
+    p.id         = next_id++;
+    p.index      = active_lo + $urandom_range(0, active_n - 1);
+    w            = mdl[p.index];
+    p.gen        = int'(w.c.gen);
+    p.f_ord      = w.c.ordered;
+    p.t1         = {$urandom, $urandom};
+    p.handle     = $urandom;
+    p.src_handle = $urandom;
+    p.ulp        = {$urandom, $urandom, $urandom, $urandom};
+    p.rsn        = int'(w.c.exp_rsn);
+    p.bytes_hdr  = 64;
+    p.len        = PAY_MAX;
+    if (pull) begin
+      p.ptype = PKT_PULL_DATA;
+      p.win   = WIN_PDATA;
+      p.psn   = pick_pdata_psn(w);
+    end else begin
+      p.ptype = PKT_PUSH_DATA;
+      p.psn   = pick_data_psn(w);
+    end
+    if (reject) begin
+      p.sec      = 1;
+      p.sec_last = 1;
+      n_sec_max++;
+    end
+    send(p);
+  endtask
+
+  // Packets of one class back to back on random connections, each at the
+  // next PSN of its window. Classes: 0 PUSH_DATA, 1 PULL_REQ, 2 PULL_DATA,
+  // 3 BACK, 4 EACK, 5 maximum-size PULL_DATA.
+  task automatic rate_phase(int cls, int n_pkts);
+    string name;
+    int nbeats, hdr, stalls, firsts;
+    longint t0, t1;
+    real rate, need;
+    for (int i = 0; i < n_pkts; i++) begin
+      tpkt_t p;
+      word_t w;
+      p.id = next_id++;
+      p.ulp = {$urandom, $urandom, $urandom, $urandom};
+      p.index = $urandom_range(0, NUM_CONN - 1);
+      w = mdl[p.index];
+      p.gen = w.c.gen;
+      p.f_ord = w.c.ordered;
+      p.t1 = {$urandom, $urandom};
+      p.src_handle = $urandom;
+      p.bytes_hdr = 64;
+      p.rsn = int'(w.c.exp_rsn);
+      case (cls)
+        0: begin
+          p.ptype = PKT_PUSH_DATA;
+          p.psn = int'(w.c.data_base);
+          mdl[p.index].c.data_base = seq_t'(w.c.data_base + 1);
+          mdl[p.index].c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
+        end
+        1: begin
+          p.ptype = PKT_PULL_REQ;
+          p.len = $urandom_range(1, 4000);
+          p.psn = int'(w.c.req_base);
+          mdl[p.index].c.req_base = seq_t'(w.c.req_base + 1);
+          mdl[p.index].c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
+        end
+        2, 5: begin
+          p.ptype = PKT_PULL_DATA;
+          p.win = WIN_PDATA;
+          p.psn = int'(w.c.pdata_base);
+          mdl[p.index].c.pdata_base = seq_t'(w.c.pdata_base + 1);
+          if (cls == 5) begin
+            p.len = PAY_MAX;
+          end else begin
+            p.f_err = 1;
+            p.kind = 2;
+            p.code = $urandom_range(1, 255);
+          end
+        end
+        default: begin
+          p.ptype = (cls == 3) ? PKT_BACK : PKT_EACK;
+          p.bytes_hdr = (cls == 3) ? 32 : 96;
+          for (int b = 0; b < p.bytes_hdr; b++) p.raw.push_back(byte'($urandom));
+          p.raw[0] = byte'(p.gen);
+          put_be(p.raw, 1, p.index, 3);
+          p.raw[4] = byte'(p.ptype);
+        end
+      endcase
+      send(p);
+    end
+    // Restore the model view, the generator only borrowed the bases
+    for (int i = 0; i < NUM_CONN; i++) mdl[i] = word_t'(u_store.mem[i]);
+    t0 = -1;
+    t1 = -1;
+    stalls = 0;
+    firsts = 0;
+    while (beat_q.size() > 0) begin
+      @(posedge clk);
+      if (rx_tvalid && rx_tready && beat_q[0].first) begin
+        if (t0 < 0) t0 = cycle;
+        t1 = cycle;
+        firsts++;
+      end
+      if (rx_tvalid && !rx_tready && t0 >= 0) stalls++;
+    end
+    wait_idle(40000);
+    check_store();
+    hdr = (cls == 3) ? 32 : (cls == 4) ? 96 : 64;
+    nbeats = (hdr + ((cls == 5) ? PAY_MAX : 0) + BYTES - 1) / BYTES;
+    rate = real'(firsts - 1) / real'(t1 - t0);
+    // One packet per two cycles, or back to back for longer packets
+    need = (nbeats >= 2) ? 1.0 / real'(nbeats) : 0.5;
+    case (cls)
+      0: name = "PUSH_DATA";
+      1: name = "PULL_REQ";
+      2: name = "PULL_DATA";
+      3: name = "BACK";
+      4: name = "EACK";
+      default: name = "maximum-size PULL_DATA";
+    endcase
+    $display("%0d-bit header rate, %s: %0d packets of %0d beats, %0.3f per cycle, %0d stall cycles",
+             DATA_W, name, firsts, nbeats, rate, stalls);
+    if (firsts != n_pkts) fail($sformatf("%s: %0d packets timed", name, firsts));
+    if (rate < need * 0.98) fail($sformatf("%s: %0.3f packets per cycle, need %0.3f", name, rate, need));
+    if (nbeats >= 2 && stalls != 0) fail($sformatf("%s: %0d stall cycles at wire rate", name, stalls));
+    check_counts(name);
   endtask
 
   // Watchdog
@@ -1361,9 +1627,6 @@ module tb;
 
 
   initial begin
-    int n_pkts;
-    longint t0, t1, busy;
-    int stalls;
     clear_model();
 
     // Reset, with a packet offered from the first cycle
@@ -1455,7 +1718,26 @@ module tb;
     check_store();
     check_counts("random");
 
-    // ---- Header rate with uniformly random connections ----
+    // ---- Rejection on the last beat of maximum-size packets in mid-traffic ----
+    tb_enable = 1;
+    mix_bad   = 1;
+    active_lo = 0;
+    active_n  = 32;
+    n_sec_max = 0;
+    for (int k = 0; k < 12; k++) begin
+      feed(12, 200);
+      while (beat_q.size() > 6) @(posedge clk);
+      gen_max(k % 2, (k % 3) != 2);
+    end
+    feed(40, 200);
+    wait_idle(40000);
+    check_store();
+    check_counts("maximum size");
+    $display("%0d-bit maximum size: %0d packets of %0d bytes rejected on their last beat",
+             DATA_W, n_sec_max, MTU);
+    if (n_sec_max == 0) fail("no maximum-size rejection");
+
+    // ---- Header rate with uniformly random connections, every class ----
     tb_enable = 0;
     mix_bad = 0;
     ready_pct = 100;
@@ -1468,63 +1750,57 @@ module tb;
       u_store.bd_write(i, mdl[i]);
     end
     wait_idle(2000);
-    n_pkts = 2000;
-    for (int i = 0; i < n_pkts; i++) begin
-      tpkt_t p;
-      word_t w;
-      p.id = next_id++;
-      p.ulp = '0;
-      p.index = $urandom_range(0, NUM_CONN - 1);
-      w = mdl[p.index];
-      p.gen = w.c.gen;
-      p.bytes_hdr = 64;
-      p.ptype = ($urandom_range(0, 1) == 0) ? PKT_PULL_REQ : PKT_PULL_DATA;
-      // Next PSN in order on every connection
-      if (p.ptype == PKT_PULL_REQ) begin
-        p.psn = int'(w.c.req_base);
-        mdl[p.index].c.req_base = seq_t'(w.c.req_base + 1);
-        p.rsn = int'(w.c.exp_rsn);
-        mdl[p.index].c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
-      end else begin
-        p.psn = int'(w.c.data_base);
-        mdl[p.index].c.data_base = seq_t'(w.c.data_base + 1);
-        p.f_err = 1;
-      end
-      send(p);
-    end
-    // Restore the model view, the generator only borrowed the bases
-    for (int i = 0; i < NUM_CONN; i++) mdl[i] = word_t'(u_store.mem[i]);
-    t0 = -1;
-    busy = 0;
-    stalls = 0;
-    while (beat_q.size() > 0) begin
-      @(posedge clk);
-      if (rx_tvalid && rx_tready && t0 < 0) t0 = cycle;
-      if (rx_tvalid && !rx_tready && t0 >= 0) stalls++;
-    end
-    t1 = cycle;
-    wait_idle(20000);
-    $display("header rate: %0d packets in %0d cycles (%0.3f per cycle), %0d stall cycles", n_pkts,
-             t1 - t0, real'(n_pkts) / real'(t1 - t0), stalls);
-    if (real'(n_pkts) / real'(t1 - t0) < 0.49) fail("header rate below one packet per two cycles");
-    check_store();
-    check_counts("rate");
+    for (int cls = 0; cls < 5; cls++) rate_phase(cls, 600);
+
+    // ---- Back-to-back maximum-size packets at wire rate ----
+    rate_phase(5, 6);
 
     // The admission count matches the target-class packets delivered
     if (tgt_admits != tgt_out_n)
       fail($sformatf("target admissions %0d, packets delivered %0d", tgt_admits, tgt_out_n));
     if (u_store.errors != 0) fail("store protocol errors");
-    if (errors == 0) begin
+    $display("%0d-bit receive parser: %0d errors", DATA_W, errors);
+    errs = errors;
+    done = 1;
+  end
+
+endmodule
+
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on MULTIDRIVEN */
+
+// Both datapath widths of the builds, at the largest MTU
+module tb;
+  bit done_small, done_large;
+  int errs_small, errs_large;
+
+  tb_rx_parse_run #(
+      .DATA_W(256),
+      .MTU   (9216)
+  ) u_small (
+      .done(done_small),
+      .errs(errs_small)
+  );
+
+  tb_rx_parse_run #(
+      .DATA_W(1024),
+      .MTU   (9216)
+  ) u_large (
+      .done(done_large),
+      .errs(errs_large)
+  );
+
+  initial begin
+    wait (done_small && done_large);
+    if (errs_small + errs_large == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED: %0d errors", errors);
+      $display("TEST FAILED: %0d errors", errs_small + errs_large);
       $fatal(1);
     end
     $finish;
   end
 
 endmodule
-
-/* verilator lint_on WIDTHEXPAND */
-/* verilator lint_on WIDTHTRUNC */
-/* verilator lint_on MULTIDRIVEN */
