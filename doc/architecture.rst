@@ -159,19 +159,70 @@ The store gives its clients the guarantees below.
 
 The parser accepts one beat per cycle. It extracts the header from the first
 beats (one beat for every header in the large build, up to three for an EACK in
-the small build) and issues the ``rx_ctx`` read-modify-write as soon as the last
-header beat has arrived. The payload meanwhile waits in a 32-beat hold FIFO
-that covers the admission latency. Admission therefore sees ``sec_err`` only up
-to the last header beat, and the security engine must raise it by then. The
-modify stage applies the generation check, the window and duplicate checks, the
-ordered RSN rule, the RNR block and the admission credits, and marks the bitmaps
-in the same update. A packet that arrives one cycle after an update of its
-connection is checked against the base that update read, which matters only for
-a PSN the sender could not have sent. An admitted data or request packet then
-streams from the hold FIFO into its class buffer. An ACK or NACK goes to the ACK
-class without touching ``rx_ctx``, and the acknowledgment processor validates
-it. A new packet can start every two cycles, and a short ACK reaches the
-acknowledgment processor about six cycles after its last beat.
+the small build) and takes the byte count the packet must have from the type
+and length in its first beat. The security engine may reject a packet as late
+as its last beat, so ``sec_err`` is taken on every beat and a packet reaches
+admission only when its last beat has arrived. Its payload waits in the hold
+FIFO meanwhile. A rejected packet therefore never updates ``rx_ctx``, is never
+marked or acknowledged and never enters a class buffer. It counts ST_SEC_DROP
+and queues EVT_SEC_ERR. A packet whose byte count differs from the one its
+header announces is dropped at its last beat as malformed, and no beat past the
+announced length enters the hold FIFO.
+
+The hold FIFO holds one packet of the largest MTU, two beats for the tail of
+the payload realignment, and 32 beats for the next packet that arrives while
+the first waits for admission. Back-to-back packets of 9,216 bytes therefore
+stream with no idle beat. The sizes are listed below.
+
+=========  ========  ===========  =========
+Datapath   MTU       Depth        Bits
+=========  ========  ===========  =========
+256 bit    9,216 B   320 beats    82,240
+1,024 bit  9,216 B   106 beats    108,650
+=========  ========  ===========  =========
+
+At the last beat the parser issues the ``rx_ctx`` read-modify-write. The modify
+stage applies the generation check, the window and duplicate checks in the
+packet's window, the ordered RSN rule, the RNR block and the admission
+credits, marks the bitmap and advances the base in the same update. A packet
+of an open connection that carries another generation also queues
+EVT_STALE_GEN. Each direction has three windows, listed below. Every base
+advances over the run of marked PSNs above it, found in two stages by
+``hrm_win_advance``, and clears the marks it passes.
+
+===========  ======================================  ==========  ===================  ===================
+Window       Packets                                 Base        Bitmaps              Acknowledged
+===========  ======================================  ==========  ===================  ===================
+Push data    PUSH_DATA and its fills                 data_base   data_rx, data_ack    At ULP acceptance
+Request      PULL_REQ and its fills                  req_base    req_rx               At admission
+Pull data    PULL_DATA, error PULL_DATA and fills    pdata_base  pdata_ack            At admission
+===========  ======================================  ==========  ===================  ===================
+
+A PULL_DATA is acknowledged when it is admitted because its payload is then in
+the block's own pull-data buffer. One that arrives with the window flag
+WIN_DATA is checked in the push-data window instead and acknowledged by the
+initiator layer when its last beat is taken. Pull data and its fills take part
+in no RSN comparison. A full RESYNC at an unsynchronized receiver sets the three
+bases and the expected RSN and clears every bitmap.
+
+Every admitted data or request packet writes the echo fields (send time, PSN,
+window and arrival), so an ACK that covers only pull requests echoes one of
+them. The target layer writes the echo of a push again when the ULP accepts it
+and leaves the window field alone, so a packet of another window does not
+write the echo while a push of the connection awaits its answer. Admission
+refusals draw NACK_RNR or NACK_RESOURCE at most once per REG_NACK_IVL in each
+window, and NACK_OOS at most once per REG_OOS_IVL per connection. The parser
+filters with the stamps it reads, and the acknowledgment generator makes the
+final decision.
+
+A packet that arrives one cycle after an update of its connection is checked
+against the base that update read, which matters only for a PSN the sender
+could not have sent. An admitted data or request packet then streams from the
+hold FIFO into its class buffer. An ACK or NACK goes to the ACK class at its
+last beat without touching ``rx_ctx``, and the acknowledgment processor
+validates it. A new packet can start every two cycles for every class, and a
+packet longer than two beats (an EACK in the small build) is taken at wire
+rate.
 
 3.4 Transmit path
 -----------------
@@ -392,10 +443,15 @@ so the queue cannot overflow.
 ===================================
 
 The acknowledgment generator builds an ACK on a threshold, an immediate request
-or a coalescing-timer expiry. It reads ``rx_ctx``, rotates the circular bitmaps
-into the EACK layout starting at base + 1, resets the count and hands a header
-image to the formatter, which inserts the hold time as the first beat leaves.
-NACK requests carry their fields and pass the rate limit in the same update.
+or a coalescing-timer expiry. It reads ``rx_ctx`` and, in the cycle of the
+response, resets the count, rotates the circular bitmaps of the three windows
+into the EACK layout starting at base + 1 and queues a header image for the
+formatter, which inserts the hold time as the first beat leaves. The ACK
+carries the three bases, and its window flag names the window of the echoed
+PSN. NACK requests carry their fields and pass the rate limit in the same cycle.
+The limit compares the stamp with interval bounds registered a cycle ahead, so
+it takes one compare. The write-back follows two cycles after the response. A
+packet is offered to the formatter one cycle after the response.
 
 The acknowledgment processor is one serial engine. It takes teardowns first,
 then timer expiries, formatter read-error reports and the ACK class, and
