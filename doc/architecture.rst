@@ -171,14 +171,15 @@ announced length enters the hold FIFO.
 
 The hold FIFO holds one packet of the largest MTU, two beats for the tail of
 the payload realignment, and 32 beats for the next packet that arrives while
-the first waits for admission. Back-to-back packets of 9,216 bytes therefore
-stream with no idle beat. The sizes are listed below.
+the first waits for admission, rounded up to a power of two. Back-to-back
+packets of 9,216 bytes therefore stream with no idle beat. The sizes are listed
+below.
 
 =========  ========  ===========  =========
 Datapath   MTU       Depth        Bits
 =========  ========  ===========  =========
-256 bit    9,216 B   320 beats    82,240
-1,024 bit  9,216 B   106 beats    108,650
+256 bit    9,216 B   512 beats    131,584
+1,024 bit  9,216 B   128 beats    131,200
 =========  ========  ===========  =========
 
 At the last beat the parser issues the ``rx_ctx`` read-modify-write. The modify

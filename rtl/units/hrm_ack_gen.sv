@@ -7,6 +7,7 @@
 module hrm_ack_gen
   import hrm_pkg::*;
   import hrm_rx_parse_pkg::stamp_recent;
+  import hrm_rx_parse_pkg::nack_stamp;
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned DATA_WIN = 128,
@@ -286,7 +287,7 @@ module hrm_ack_gen
                                   (op.req.nack_kind == NACK_RESOURCE));
   assign stamp_oos = is_nack && !closed && kind_oos && !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
   assign stamp_nack = is_nack && !closed && kind_rn && !stamp_recent(
-      w.c.last_nack[nack_win], nack_lo_q, now_q
+      nack_stamp(w.c.last_nack, nack_win), nack_lo_q, now_q
   );
   assign send_nack = is_nack && !closed && (kind_oos ? stamp_oos : (kind_rn ? stamp_nack : 1'b1));
   assign wr = (send_ack && ((w.c.ack_count != '0) || w.c.ack_due)) || stamp_oos || stamp_nack;

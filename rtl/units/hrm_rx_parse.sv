@@ -95,7 +95,7 @@ module hrm_rx_parse
   // waits for admission
   localparam int unsigned HOLD_PKT = (MTU - HDR_DATA_B + BYTES - 1) / BYTES + 2;
   localparam int unsigned HOLD_SLACK = 32;
-  localparam int unsigned HOLD_DEPTH = HOLD_PKT + HOLD_SLACK;
+  localparam int unsigned HOLD_DEPTH = 2 ** $clog2(HOLD_PKT + HOLD_SLACK);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned CB_W = $clog2(CLS_BEATS + 1);

@@ -357,7 +357,7 @@ module hrm_rx_parse_admit
   end
 
   assign oos_due  = !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
-  assign nack_due = !stamp_recent(w.c.last_nack[pwin], nack_lo_q, now_q);
+  assign nack_due = !stamp_recent(nack_stamp(w.c.last_nack, pwin), nack_lo_q, now_q);
 
   // Credit checks
   logic credit_ok;

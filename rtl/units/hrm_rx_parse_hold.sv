@@ -57,8 +57,8 @@ module hrm_rx_parse_hold #(
       ram_count_q <= '0;
       pending_q   <= 1'b0;
     end else begin
-      if (push) wr_ptr_q <= (wr_ptr_q == AW'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
-      if (re) rd_ptr_q <= (rd_ptr_q == AW'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (re) rd_ptr_q <= rd_ptr_q + 1'b1;
       ram_count_q <= ram_count_q + CNT_W'(push) - CNT_W'(re);
       pending_q   <= re;
     end

@@ -60,4 +60,13 @@ package hrm_rx_parse_pkg;
     return (stamp > lo) || (stamp <= now);
   endfunction
 
+  // Admission NACK stamp of a window; the unused code reads the push-data one
+  function automatic time_t nack_stamp(time_t [NUM_WIN-1:0] stamps, win_e win);
+    unique case (win)
+      WIN_REQ:   return stamps[WIN_REQ];
+      WIN_PDATA: return stamps[WIN_PDATA];
+      default:   return stamps[WIN_DATA];
+    endcase
+  endfunction
+
 endpackage
