@@ -202,7 +202,13 @@ module hrm_rx_parse_hdr
     end
   end
 
-  assign size_bad = over_q || (rem_cur != REM_W'(nbytes));
+  // On the first beat the length is compared with the beat's own bytes less
+  // the header, which keeps the add off the path to the handshakes
+  logic size_bad_first;
+  assign size_bad_first = has_pay ?
+      (REM_W'(hd.base.length) != (REM_W'(nbytes) - REM_W'(HDR_DATA_B))) :
+      (REM_W'(nbytes) != REM_W'(hdr_bytes));
+  assign size_bad = (bidx_q == '0) ? size_bad_first : (over_q || (rem_q != REM_W'(nbytes)));
 
   logic bad_conn, bad_len, bad_win, bad_hdr, pay_ok;
   assign bad_conn = (hd.base.dst_cid.index >= 24'(NUM_CONN));

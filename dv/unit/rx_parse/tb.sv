@@ -254,6 +254,7 @@ module tb_rx_parse_run
   longint exp_stat[ST_NUM];
   longint got_stat[ST_NUM];
   int exp_err, got_err, n_gen_evt;
+  int n_pd_own, n_pd_fill, n_pd_refuse;
   err_evt_t exp_evt[$];
 
   // Credit accounting for refusal checks
@@ -595,6 +596,11 @@ module tb_rx_parse_run
     end
 
     model_out[o] = model_out.exists(o) ? model_out[o] + 1 : 1;
+    if (o == O_ADMIT && win_of(p) == WIN_PDATA) begin
+      if (p.ptype == PKT_PULL_DATA) n_pd_own++;
+      else n_pd_fill++;
+    end
+    if (o == O_REFUSE && win_of(p) == WIN_PDATA) n_pd_refuse++;
 
     // Store write
     if (has_grant) begin
@@ -1146,7 +1152,8 @@ module tb_rx_parse_run
       p.f_err = ($urandom_range(0, 4) == 0);
       p.kind  = p.f_err ? 2 * $urandom_range(0, 1) : 0;
       p.code  = p.f_err ? $urandom_range(1, 255) : 0;
-      p.len   = p.f_err ? 0 : $urandom_range(0, 90);
+      p.len   = p.f_err ? 0 : ($urandom_range(0, 9) == 0) ? $urandom_range(0, max_len) :
+          $urandom_range(0, 90);
     end else if (r < 80) begin
       p.ptype = PKT_RESYNC;
       p.bytes_hdr = 32;
@@ -1672,7 +1679,7 @@ module tb_rx_parse_run
       u_store.bd_write(i, mdl[i]);
     end
     refusals = 0;
-    feed(120, PAY_MAX);
+    feed(300, PAY_MAX);
     repeat (3000) @(posedge clk);
     if (refusals == 0) fail("no refusal with class buffers full");
     tgt_stall = 0;
@@ -1717,6 +1724,10 @@ module tb_rx_parse_run
     wait_idle(40000);
     check_store();
     check_counts("random");
+    $display("%0d-bit pull-data window: %0d admitted, %0d fills, %0d refused; %0d stale generations",
+             DATA_W, n_pd_own, n_pd_fill, n_pd_refuse, n_gen_evt);
+    if (n_pd_own == 0 || n_pd_fill == 0 || n_pd_refuse == 0 || n_gen_evt == 0)
+      fail("a pull-data or generation case was not reached");
 
     // ---- Rejection on the last beat of maximum-size packets in mid-traffic ----
     tb_enable = 1;
