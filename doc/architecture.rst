@@ -187,17 +187,17 @@ stage applies the generation check, the window and duplicate checks in the
 packet's window, the ordered RSN rule, the RNR block and the admission
 credits, marks the bitmap and advances the base in the same update. A packet
 of an open connection that carries another generation also queues
-EVT_STALE_GEN. Each direction has three windows, listed below. Every base
-advances over the run of marked PSNs above it, found in two stages by
-``hrm_win_advance``, and clears the marks it passes.
+EVT_STALE_GEN. Each direction has three windows, listed below. A base
+advances over the run of acknowledged PSNs that starts at it, found in two
+stages by ``hrm_win_advance``, and clears the marks it passes.
 
-===========  ======================================  ==========  ===================  ===================
-Window       Packets                                 Base        Bitmaps              Acknowledged
-===========  ======================================  ==========  ===================  ===================
-Push data    PUSH_DATA and its fills                 data_base   data_rx, data_ack    At ULP acceptance
-Request      PULL_REQ and its fills                  req_base    req_rx               At admission
-Pull data    PULL_DATA, error PULL_DATA and fills    pdata_base  pdata_ack            At admission
-===========  ======================================  ==========  ===================  ===================
+=========  =========================  ==========  =================  =================
+Window     Packets                    Base        Bitmaps            Acknowledged
+=========  =========================  ==========  =================  =================
+Push data  PUSH_DATA and its fills    data_base   data_rx, data_ack  At ULP acceptance
+Request    PULL_REQ and its fills     req_base    req_rx             At admission
+Pull data  PULL_DATA and its fills    pdata_base  pdata_ack          At admission
+=========  =========================  ==========  =================  =================
 
 A PULL_DATA is acknowledged when it is admitted because its payload is then in
 the block's own pull-data buffer. One that arrives with the window flag
