@@ -1689,6 +1689,36 @@ module tb_rx_parse_run
     check_counts("refusal");
     $display("refusal phase: %0d refusals", refusals);
 
+    // ---- Pull data refused while its class buffer is held full ----
+    pd_stall = 1;
+    begin
+      int pbase[4];
+      for (int i = 0; i < 4; i++) pbase[i] = int'(mdl[8+i].c.pdata_base);
+      for (int k = 0; k < CLS_PKTS + 12; k++) begin
+        tpkt_t p;
+        while (beat_q.size() > 6) @(posedge clk);
+        p.id         = next_id++;
+        p.index      = 8 + (k % 4);
+        p.gen        = int'(mdl[p.index].c.gen);
+        p.t1         = {$urandom, $urandom};
+        p.src_handle = $urandom;
+        p.ulp        = '0;
+        p.bytes_hdr  = 64;
+        p.ptype      = PKT_PULL_DATA;
+        p.win        = WIN_PDATA;
+        p.psn        = pbase[k%4];
+        p.len        = $urandom_range(1, 200);
+        pbase[k%4]   = (pbase[k%4] + 1) & SEQ_MASK;
+        send(p);
+      end
+    end
+    repeat (2000) @(posedge clk);
+    pd_stall = 0;
+    wait_idle(20000);
+    check_store();
+    check_counts("pull-data refusal");
+    $display("%0d-bit pull-data refusal phase: %0d refused", DATA_W, n_pd_refuse);
+
     // ---- Ordered connections, OOS rate limit ----
     active_lo = 12;
     active_n  = 2;
