@@ -74,11 +74,6 @@ module hrm_rx_parse_admit
   localparam int unsigned DIDX_W = $clog2(DATA_WIN);
   localparam int unsigned RIDX_W = $clog2(REQ_WIN);
   localparam int unsigned CONN_IW = $clog2(NUM_CONN);
-  localparam int unsigned TB_W = $clog2(TGT_BEATS + 1);
-  localparam int unsigned TP_W = $clog2(TGT_PKTS + 1);
-  localparam int unsigned PB_W = $clog2(PD_BEATS + 1);
-  localparam int unsigned PP_W = $clog2(PD_PKTS + 1);
-  localparam int unsigned SL_W = $clog2(TGT_SLOTS + 1);
   localparam int unsigned IF_W = $clog2(INFL + 1);
 
   typedef struct packed {
@@ -166,61 +161,40 @@ module hrm_rx_parse_admit
   // Credits
   // ===========================================================================
 
-  logic [TB_W-1:0] tgt_beats_q;
-  logic [TP_W-1:0] tgt_pkts_q;
-  logic [PB_W-1:0] pd_beats_q;
-  logic [PP_W-1:0] pd_pkts_q;
-  logic [SL_W-1:0] push_cred_q;
-  logic take_push, take_preq, take_pdata;
-  len_t        take_beats;
-  logic        desc_valid;
-  desc_t       desc_head;
-  logic  [1:0] desc_level;
+  logic take_push, take_preq, take_pdata, credit_ok;
+  logic is_push, is_preq, is_pdata, is_rs, is_full, is_fill;
+  desc_t desc_head;
   logic unused_adv_r, unused_adv_d;
+  len_t beats;
 
-  // Descriptors are taken only once out of reset
-  logic running_q, desc_room;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  assign tgt_alloc_ready_o = running_q && desc_room;
-  assign tgt_alloc_spare_o = (DESC_W + 1)'(desc_level);
-
-  hrm_fifo #(
-      .DEPTH(2),
-      .WIDTH(DESC_W)
-  ) u_desc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (tgt_alloc_valid_i && running_q),
-      .in_ready_o (desc_room),
-      .in_data_i  (tgt_alloc_desc_i),
-      .out_valid_o(desc_valid),
-      .out_ready_i(take_preq),
-      .out_data_o (desc_head),
-      .count_o    (desc_level)
+  hrm_rx_parse_credit #(
+      .TGT_SLOTS(TGT_SLOTS),
+      .TGT_BEATS(TGT_BEATS),
+      .TGT_PKTS (TGT_PKTS),
+      .PD_BEATS (PD_BEATS),
+      .PD_PKTS  (PD_PKTS)
+  ) u_credit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tgt_alloc_valid_i(tgt_alloc_valid_i),
+      .tgt_alloc_ready_o(tgt_alloc_ready_o),
+      .tgt_alloc_desc_i (tgt_alloc_desc_i),
+      .tgt_alloc_spare_o(tgt_alloc_spare_o),
+      .push_slot_ret_i  (push_slot_ret_i),
+      .tgt_beat_free_i  (tgt_beat_free_i),
+      .tgt_pkt_free_i   (tgt_pkt_free_i),
+      .pd_beat_free_i   (pd_beat_free_i),
+      .pd_pkt_free_i    (pd_pkt_free_i),
+      .is_push_i        (is_push),
+      .is_preq_i        (is_preq),
+      .is_pdata_i       (is_pdata),
+      .beats_i          (beats),
+      .ok_o             (credit_ok),
+      .desc_o           (desc_head),
+      .take_push_i      (take_push),
+      .take_preq_i      (take_preq),
+      .take_pdata_i     (take_pdata)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tgt_beats_q <= TB_W'(TGT_BEATS);
-      tgt_pkts_q  <= TP_W'(TGT_PKTS);
-      pd_beats_q  <= PB_W'(PD_BEATS);
-      pd_pkts_q   <= PP_W'(PD_PKTS);
-      push_cred_q <= SL_W'(TGT_SLOTS);
-    end else begin
-      tgt_beats_q <= tgt_beats_q + TB_W'(tgt_beat_free_i) - (take_push ? TB_W'(take_beats) : '0);
-      tgt_pkts_q  <= tgt_pkts_q + TP_W'(tgt_pkt_free_i) - TP_W'(take_push || take_preq);
-      pd_beats_q  <= pd_beats_q + PB_W'(pd_beat_free_i) - (take_pdata ? PB_W'(take_beats) : '0);
-      pd_pkts_q   <= pd_pkts_q + PP_W'(pd_pkt_free_i) - PP_W'(take_pdata);
-      push_cred_q <= push_cred_q + SL_W'(push_slot_ret_i) - SL_W'(take_push);
-    end
-  end
 
   // ===========================================================================
   // Stage 0: decide on the response, forwarding own updates
@@ -258,7 +232,6 @@ module hrm_rx_parse_admit
 
   // Packet and connection facts
   rx_pinfo_t p;
-  logic is_push, is_preq, is_pdata, is_rs, is_full, is_fill;
   win_e pwin;
   logic win_req, win_pd, data_fill, own_pd;
   logic [DWIN_W-1:0] eff_dwin;
@@ -269,7 +242,6 @@ module hrm_rx_parse_admit
   logic [RIDX_W-1:0] idx_r;
   logic rx_bit, ack_bit, req_bit, pd_bit, marked;
   logic stale, gen_err, unsync, ord_chk, echo_ok;
-  len_t beats;
   logic [7:0] nbytes;
 
   assign p = fq_head;
@@ -359,19 +331,6 @@ module hrm_rx_parse_admit
   assign oos_due  = !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
   assign nack_due = !stamp_recent(nack_stamp(w.c.last_nack, pwin), nack_lo_q, now_q);
 
-  // Credit checks
-  logic credit_ok;
-  always_comb begin
-    credit_ok = 1'b1;
-    if (is_push) begin
-      credit_ok = (tgt_beats_q >= TB_W'(beats)) && (tgt_pkts_q != '0) && (push_cred_q != '0);
-    end else if (is_preq) begin
-      credit_ok = desc_valid && (tgt_pkts_q != '0);
-    end else if (is_pdata) begin
-      credit_ok = (pd_beats_q >= PB_W'(beats)) && (pd_pkts_q != '0);
-    end
-  end
-
   // Decision
   word_t nw;
   logic wr, adv_r, adv_d, adv_p, adopt;
@@ -402,7 +361,6 @@ module hrm_rx_parse_admit
     take_push            = 1'b0;
     take_preq            = 1'b0;
     take_pdata           = 1'b0;
-    take_beats           = beats;
 
     disp                 = '0;
     disp.dest            = DEST_NONE;
@@ -763,11 +721,6 @@ module hrm_rx_parse_admit
   `HRM_ASSERT(a_rsp_at_req_head, ctx_rsp_valid_i |-> (fq_valid && (fq_head.noreq == NOREQ_NONE)),
               clk_i, rst_ni)
   `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
-  `HRM_ASSERT(a_push_credit, take_push |-> (push_cred_q != '0), clk_i, rst_ni)
-  `HRM_ASSERT(
-      a_credit_bounds,
-      (tgt_beats_q <= TB_W'(TGT_BEATS)) && (pd_beats_q <= PB_W'(PD_BEATS)) && (push_cred_q <= SL_W'(TGT_SLOTS)),
-      clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (pkt_i.index < 24'(NUM_CONN)), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, {ctx_req_op_o, ctx_req_conn_o
                         }, clk_i, rst_ni)

@@ -1,0 +1,122 @@
+// =============================================================================
+// hrm_rx_parse_credit.sv : admission credits of the receive parser
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_rx_parse_credit
+  import hrm_pkg::*;
+#(
+    parameter int unsigned TGT_SLOTS = 64,
+    parameter int unsigned TGT_BEATS = 1024,
+    parameter int unsigned TGT_PKTS  = 32,
+    parameter int unsigned PD_BEATS  = 1024,
+    parameter int unsigned PD_PKTS   = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Target descriptors and push delivery slots
+    input  logic             tgt_alloc_valid_i,
+    output logic             tgt_alloc_ready_o,
+    input  desc_t            tgt_alloc_desc_i,
+    output logic  [DESC_W:0] tgt_alloc_spare_o,
+    input  logic             push_slot_ret_i,
+
+    // Class buffer space given back
+    input logic tgt_beat_free_i,
+    input logic tgt_pkt_free_i,
+    input logic pd_beat_free_i,
+    input logic pd_pkt_free_i,
+
+    // Packet at the decision stage
+    input  logic  is_push_i,
+    input  logic  is_preq_i,
+    input  logic  is_pdata_i,
+    input  len_t  beats_i,
+    output logic  ok_o,
+    output desc_t desc_o,
+
+    // Credits taken by its admission
+    input logic take_push_i,
+    input logic take_preq_i,
+    input logic take_pdata_i
+);
+
+  localparam int unsigned TB_W = $clog2(TGT_BEATS + 1);
+  localparam int unsigned TP_W = $clog2(TGT_PKTS + 1);
+  localparam int unsigned PB_W = $clog2(PD_BEATS + 1);
+  localparam int unsigned PP_W = $clog2(PD_PKTS + 1);
+  localparam int unsigned SL_W = $clog2(TGT_SLOTS + 1);
+
+  logic [TB_W-1:0] tgt_beats_q;
+  logic [TP_W-1:0] tgt_pkts_q;
+  logic [PB_W-1:0] pd_beats_q;
+  logic [PP_W-1:0] pd_pkts_q;
+  logic [SL_W-1:0] push_cred_q;
+  logic            desc_valid;
+  logic [     1:0] desc_level;
+
+  // Descriptors are taken only once out of reset
+  logic running_q, desc_room;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign tgt_alloc_ready_o = running_q && desc_room;
+  assign tgt_alloc_spare_o = (DESC_W + 1)'(desc_level);
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH(DESC_W)
+  ) u_desc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tgt_alloc_valid_i && running_q),
+      .in_ready_o (desc_room),
+      .in_data_i  (tgt_alloc_desc_i),
+      .out_valid_o(desc_valid),
+      .out_ready_i(take_preq_i),
+      .out_data_o (desc_o),
+      .count_o    (desc_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tgt_beats_q <= TB_W'(TGT_BEATS);
+      tgt_pkts_q  <= TP_W'(TGT_PKTS);
+      pd_beats_q  <= PB_W'(PD_BEATS);
+      pd_pkts_q   <= PP_W'(PD_PKTS);
+      push_cred_q <= SL_W'(TGT_SLOTS);
+    end else begin
+      tgt_beats_q <= tgt_beats_q + TB_W'(tgt_beat_free_i) - (take_push_i ? TB_W'(beats_i) : '0);
+      tgt_pkts_q  <= tgt_pkts_q + TP_W'(tgt_pkt_free_i) - TP_W'(take_push_i || take_preq_i);
+      pd_beats_q  <= pd_beats_q + PB_W'(pd_beat_free_i) - (take_pdata_i ? PB_W'(beats_i) : '0);
+      pd_pkts_q   <= pd_pkts_q + PP_W'(pd_pkt_free_i) - PP_W'(take_pdata_i);
+      push_cred_q <= push_cred_q + SL_W'(push_slot_ret_i) - SL_W'(take_push_i);
+    end
+  end
+
+  always_comb begin
+    ok_o = 1'b1;
+    if (is_push_i) begin
+      ok_o = (tgt_beats_q >= TB_W'(beats_i)) && (tgt_pkts_q != '0) && (push_cred_q != '0);
+    end else if (is_preq_i) begin
+      ok_o = desc_valid && (tgt_pkts_q != '0);
+    end else if (is_pdata_i) begin
+      ok_o = (pd_beats_q >= PB_W'(beats_i)) && (pd_pkts_q != '0);
+    end
+  end
+
+  `HRM_ASSERT(a_push_credit, take_push_i |-> (push_cred_q != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_desc_present, take_preq_i |-> desc_valid, clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_credit_bounds,
+      (tgt_beats_q <= TB_W'(TGT_BEATS)) && (pd_beats_q <= PB_W'(PD_BEATS)) && (push_cred_q <= SL_W'(TGT_SLOTS)),
+      clk_i, rst_ni)
+
+endmodule
