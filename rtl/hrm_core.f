@@ -15,7 +15,12 @@ ${HRM_ROOT}/rtl/units/hrm_init_tl_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_order.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_pdata.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_ring.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_lock.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_job.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_out.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_rue.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_hdr.sv

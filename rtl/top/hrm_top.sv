@@ -578,6 +578,9 @@ module hrm_top
     .cmd_ready_i     (cmd_ready),
     .cmd_o           (tx_cmd),
     .cmd_queued_o    (cmd_queued),
+    .label_wr_valid_o(),
+    .label_wr_conn_o (),
+    .label_wr_data_o (),
     .stat_inc_o      (stat_inc[1])
   );
 

@@ -6,6 +6,7 @@
 
 module hrm_tx_sched_pick
   import hrm_pkg::*;
+  import hrm_tx_sched_pkg::*;
 #(
     parameter  int unsigned NUM_CONN   = 1024,
     parameter  int unsigned POOL       = 1024,
@@ -35,14 +36,14 @@ module hrm_tx_sched_pick
     // Parameter and pace words, one cycle after the LOCK is accepted
     input logic        prm_valid_i,
     input rue_result_t prm_i,
-    input logic        pace_valid_i,
-    input time_t       pace_next_i,
+    input sched_word_t word_i,
 
     // Per-packet job: PSN write, pending pop, window append, send reference
     output logic       job_valid_o,
     input  logic       job_ready_i,
     output desc_t      job_desc_o,
     output desc_psn_t  job_psn_o,
+    output logic       job_psn_wr_o,
     output logic       job_pop_o,
     output logic       job_append_o,
     output desc_t      job_tail_o,
@@ -62,12 +63,12 @@ module hrm_tx_sched_pick
     input  logic    cmd_ready_i,
     output tx_cmd_t cmd_o,
 
-    // Write-back, with the pace word when a paced packet left
-    output logic    wr_valid_o,
-    input  logic    wr_ready_i,
-    output tx_ctx_t wr_data_o,
-    output logic    pace_wr_o,
-    output time_t   pace_wr_next_o,
+    // Write-back, with the pace word when a paced packet or a resend left
+    output logic        wr_valid_o,
+    input  logic        wr_ready_i,
+    output tx_ctx_t     wr_data_o,
+    output logic        word_wr_o,
+    output sched_word_t word_wr_data_o,
 
     // Retransmission timer, armed when a pick starts sending on a
     // connection with nothing outstanding
@@ -94,36 +95,45 @@ module hrm_tx_sched_pick
     P_WB
   } pick_state_e;
 
+  // Sources of a packet, in priority order
   typedef enum logic [1:0] {
+    Q_RESEND,
     Q_PDATA,
     Q_PUSH,
     Q_PULL
-  } pend_q_e;
+  } pick_src_e;
+
+  localparam int unsigned ROOM_W = DWIN_W + 1;
 
   pick_state_e           state_q;
   logic        [CIW-1:0] conn_q;
   logic        [    3:0] round_q;
   tx_ctx_t               ctx_q;
   rue_result_t           prm_q;
-  logic                  pace_valid_q;
-  time_t                 pace_next_q;
+  sched_word_t           word_q;
 
-  // Decision registers
-  logic [SEQ_W-1:0] data_infl_q, req_infl_q;
-  logic [DWIN_W:0] data_lim_q;
+  // Decision registers, one entry per window
+  logic [NUM_WIN-1:0][ SEQ_W-1:0] infl_q;
+  logic [NUM_WIN-1:0][ SEQ_W-1:0] walk_off_q;
+  logic [NUM_WIN-1:0][ROOM_W-1:0] room_q;
+  logic [ ROOM_W-1:0] data_lim_q;
   logic [TIME_W-1:0] pace_rem_q, send_next_q;
-  logic [DWIN_W:0] data_room_q;
-  logic [RWIN_W:0] req_room_q;
-  logic [     4:0] budget_q;
+  logic [4:0] budget_q;
   logic open_q, paced_q, pace_wait_q, sent_q, sent_data_q;
   logic [SLOT_TW-1:0] slot_send_q, slot_wait_q;
+
+  // Resend walk of this pick: window, cursor PSN, and whether one left
+  logic rs_act_q, rs_sent_q;
+  win_e rs_win_q;
+  seq_t rs_psn_q;
+  logic [NUM_WIN-1:0] rs_wait_q;
 
   // Packet in progress and the one held back
   logic job_acc_q, cmd_done_q, unit_done_q;
   logic lk_wait_q, lk_seen_q;
   desc_t lk_next_q, lk_next;
   desc_kind_e lk_kind_q, lk_kind;
-  pend_q_e pq_q;
+  pick_src_e src_q;
   tx_cmd_t held_q;
   logic    held_valid_q;
   logic wr_done_q, rq_done_q;
@@ -133,45 +143,92 @@ module hrm_tx_sched_pick
   logic [$clog2(YIELD_PKTS+1)-1:0] lock_pkts_q;
 
   // ===========================================================================
-  // Candidate choice: target responses, then pushes, then pulls
+  // Window fields of the candidates
   // ===========================================================================
 
-  logic can_data, can_req, head_pull, data_ok;
-  logic c_pdata, c_push, c_pull, any_cand, want, go;
-  pend_q_e    pick_q;
-  list_t      pick_list;
-  desc_kind_e pick_kind;
-  win_e       pick_win;
-  list_t      out_list;
+  logic head_pull;
+  win_e push_win;
+  win_e pick_win;
+  list_t rs_out, pick_out;
+  desc_t rs_cursor;
+  seq_t pick_next;
+  logic [ROOM_W-1:0] pick_room;
+  logic pick_tail;
 
-  // Pacing spaces data-window packets only; pull requests are not held
-  assign can_data  = (data_room_q != '0);
-  assign can_req   = (req_room_q != '0);
-  assign data_ok   = !pace_wait_q && !(paced_q && sent_data_q);
   assign head_pull = ctx_q.push_q_head_pull;
-  assign c_pdata   = ctx_q.pdata_q.valid && can_data && data_ok;
-  assign c_push    = ctx_q.push_q.valid && (head_pull ? can_req : (can_data && data_ok));
-  assign c_pull    = ctx_q.pull_q.valid && can_req;
-  assign any_cand  = c_pdata || c_push || c_pull;
-  assign want      = open_q && (budget_q != '0) && any_cand;
-  assign go        = want && slot_q;
+  assign push_win  = head_pull ? WIN_REQ : WIN_DATA;
 
   always_comb begin
-    if (c_pdata) begin
-      pick_q    = Q_PDATA;
-      pick_list = ctx_q.pdata_q;
-      pick_kind = DK_PULL_DATA;
-    end else if (c_push) begin
-      pick_q    = Q_PUSH;
-      pick_list = ctx_q.push_q;
-      pick_kind = head_pull ? DK_PULL_REQ : DK_PUSH;
-    end else begin
-      pick_q    = Q_PULL;
-      pick_list = ctx_q.pull_q;
-      pick_kind = DK_PULL_REQ;
+    rs_out    = '0;
+    rs_cursor = '0;
+    pick_out  = '0;
+    pick_next = '0;
+    pick_room = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (rs_win_q == win_e'(w)) begin
+        rs_out    = ctx_q.win[w].out;
+        rs_cursor = ctx_q.win[w].resend_desc;
+      end
+      if (pick_win == win_e'(w)) begin
+        pick_out  = ctx_q.win[w].out;
+        pick_next = ctx_q.win[w].next;
+        pick_room = room_q[w];
+      end
     end
-    pick_win = (pick_kind == DK_PULL_REQ) ? WIN_REQ : WIN_DATA;
-    out_list = (pick_win == WIN_REQ) ? ctx_q.win[WIN_REQ].out : ctx_q.win[WIN_DATA].out;
+  end
+
+  // ===========================================================================
+  // Candidate choice: resends, target responses, pushes, then pulls
+  // ===========================================================================
+
+  // Pacing spaces every data packet; pull requests are never held by it
+  logic data_ok, rs_data;
+  logic e_rs, e_pdata, e_push, e_pull;
+  logic c_rs, c_pdata, c_push, c_pull;
+  logic any_cand, want, go;
+  pick_src_e pick_src;
+  list_t pick_list;
+  desc_t pick_desc;
+
+  assign data_ok  = !pace_wait_q && !(paced_q && sent_data_q);
+  assign rs_data  = (rs_win_q != WIN_REQ);
+
+  // Eligible by window, cwnd and state; pacing is applied after
+  assign e_rs     = rs_act_q;
+  assign e_pdata  = ctx_q.pdata_q.valid && (room_q[WIN_PDATA] != '0);
+  assign e_push   = ctx_q.push_q.valid &&
+                    ((head_pull ? room_q[WIN_REQ] : room_q[WIN_DATA]) != '0);
+  assign e_pull   = ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0);
+
+  assign c_rs     = e_rs && (!rs_data || data_ok);
+  assign c_pdata  = e_pdata && data_ok;
+  assign c_push   = e_push && (head_pull || data_ok);
+  assign c_pull   = e_pull;
+  assign any_cand = c_rs || c_pdata || c_push || c_pull;
+  assign want     = open_q && (budget_q != '0) && any_cand;
+  assign go       = want && slot_q;
+
+  always_comb begin
+    if (c_rs) begin
+      pick_src  = Q_RESEND;
+      pick_list = '0;
+      pick_win  = rs_win_q;
+    end else if (c_pdata) begin
+      pick_src  = Q_PDATA;
+      pick_list = ctx_q.pdata_q;
+      pick_win  = WIN_PDATA;
+    end else if (c_push) begin
+      pick_src  = Q_PUSH;
+      pick_list = ctx_q.push_q;
+      pick_win  = push_win;
+    end else begin
+      pick_src  = Q_PULL;
+      pick_list = ctx_q.pull_q;
+      pick_win  = WIN_REQ;
+    end
+    pick_desc = (pick_src == Q_RESEND) ? rs_cursor : pick_list.head;
+    pick_tail = (pick_src == Q_RESEND) ? (rs_cursor == rs_out.tail)
+                                       : (pick_list.head == pick_list.tail);
   end
 
   // ===========================================================================
@@ -182,21 +239,28 @@ module hrm_tx_sched_pick
 
   always_comb begin
     new_cmd            = '0;
-    new_cmd.desc       = pick_list.head;
+    new_cmd.desc       = pick_desc;
     new_cmd.conn       = conn_t'(conn_q);
     new_cmd.remote_cid = ctx_q.remote_cid;
     new_cmd.flow_label = prm_q.flow_label;
     new_cmd.window     = pick_win;
-    new_cmd.psn        = (pick_win == WIN_REQ) ? ctx_q.win[WIN_REQ].next : ctx_q.win[WIN_DATA].next;
     new_cmd.ordered    = ctx_q.ordered;
-    // The packet that takes the last place of its window asks for an
-    // immediate acknowledgment, since nothing more leaves until one comes
-    new_cmd.ack_req    = (pick_win == WIN_REQ) ? (req_room_q == 1) : (data_room_q == 1);
-    case (pick_kind)
-      DK_PUSH:     new_cmd.pkt_type = PKT_PUSH_DATA;
-      DK_PULL_REQ: new_cmd.pkt_type = PKT_PULL_REQ;
-      default:     new_cmd.pkt_type = PKT_PULL_DATA;
-    endcase
+    if (pick_src == Q_RESEND) begin
+      new_cmd.pkt_type = resend_type(rs_win_q);
+      new_cmd.psn      = rs_psn_q;
+      new_cmd.retx     = 1'b1;
+      new_cmd.ack_req  = 1'b1;
+    end else begin
+      case (pick_win)
+        WIN_DATA:  new_cmd.pkt_type = PKT_PUSH_DATA;
+        WIN_REQ:   new_cmd.pkt_type = PKT_PULL_REQ;
+        default:   new_cmd.pkt_type = PKT_PULL_DATA;
+      endcase
+      new_cmd.psn     = pick_next;
+      // The packet that takes the last place of its window asks for an
+      // immediate acknowledgment, since nothing more leaves until one comes
+      new_cmd.ack_req = (pick_room == ROOM_W'(1));
+    end
   end
 
   assign start_ready_o = (state_q == P_FREE);
@@ -208,12 +272,15 @@ module hrm_tx_sched_pick
   assign conn_o = conn_q;
   assign lock_valid_o = (state_q == P_LOCK) && slot_q;
 
+  // A resend keeps its PSN and list place, and reads its link only to step
+  // the cursor
   assign job_valid_o = (state_q == P_PKT) && go && !job_acc_q;
-  assign job_desc_o = pick_list.head;
+  assign job_desc_o = pick_desc;
   assign job_psn_o = '{window: pick_win, psn: new_cmd.psn};
-  assign job_pop_o = (pick_list.head != pick_list.tail);
-  assign job_append_o = out_list.valid;
-  assign job_tail_o = out_list.tail;
+  assign job_psn_wr_o = (pick_src != Q_RESEND);
+  assign job_pop_o = !pick_tail;
+  assign job_append_o = (pick_src != Q_RESEND) && pick_out.valid;
+  assign job_tail_o = pick_out.tail;
 
   // The held packet leaves when the next is chosen, or at the end
   logic cmd_last;
@@ -230,25 +297,31 @@ module hrm_tx_sched_pick
   // Outcome of the pick
   // ===========================================================================
 
-  logic more_work, data_pend;
+  logic more_work, data_held, rs_other;
   sched_state_e next_sched;
   logic requeue, rq_pace;
 
-  assign more_work = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid;
-  assign data_pend = ctx_q.pdata_q.valid || (ctx_q.push_q.valid && !head_pull);
+  // A resend waiting behind the walk of another window brings the
+  // connection back to the ring
+  assign rs_other  = (rs_wait_q != '0);
+  assign more_work = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid ||
+                     rs_act_q || rs_other;
+  assign data_held = !data_ok &&
+                     ((e_rs && rs_data) || e_pdata || (e_push && !head_pull));
 
   // Data held only by pacing waits on a pacer slot; a request still
-  // sendable keeps the connection on the ring
+  // sendable keeps the connection on the ring. Work behind a closed window
+  // parks the connection only when no window has any.
   always_comb begin
     rq_pace = 1'b0;
     if (!open_q || !more_work) begin
       next_sched = SCH_IDLE;
-    end else if (any_cand && !(paced_q && sent_data_q)) begin
+    end else if ((any_cand || rs_other) && !(paced_q && sent_data_q)) begin
       next_sched = SCH_RING;
-    end else if (data_pend && can_data && !data_ok) begin
+    end else if (data_held) begin
       next_sched = SCH_PACER;
       rq_pace    = 1'b1;
-    end else if (any_cand) begin
+    end else if (any_cand || rs_other) begin
       next_sched = SCH_RING;
     end else begin
       next_sched = SCH_BLOCKED;
@@ -263,45 +336,117 @@ module hrm_tx_sched_pick
     if (!yield_q) wr_data_o.sched = next_sched;
   end
 
+  // The pace word keeps the cursor of a walk that stops before its tail
+  logic pace_wr;
+
+  assign pace_wr = paced_q && sent_data_q;
+
+  always_comb begin
+    word_wr_data_o            = word_q;
+    word_wr_data_o.walk_valid = rs_act_q;
+    word_wr_data_o.walk_win   = rs_win_q;
+    word_wr_data_o.walk_desc  = rs_cursor;
+    word_wr_data_o.walk_psn   = rs_psn_q;
+    if (pace_wr) begin
+      word_wr_data_o.pace_valid = 1'b1;
+      word_wr_data_o.pace_next  = send_next_q;
+    end
+  end
+
   // The timer command is accepted before the write-back, so it is ordered
   // with the acknowledgment processor's own commands for the connection
-  assign arm_need       = sent_q && idle_before_q && open_q;
-  assign arm_valid_o    = (state_q == P_WB) && arm_need && !arm_done_q;
-  assign arm_gen_o      = ctx_q.gen;
-  assign wr_valid_o     = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
-  assign pace_wr_o      = paced_q && sent_data_q;
-  assign pace_wr_next_o = send_next_q;
-  assign rq_valid_o     = (state_q == P_WB) && requeue && !rq_done_q;
-  assign rq_pace_o      = rq_pace;
-  assign rq_slot_o      = pace_wait_q ? slot_wait_q : slot_send_q;
-  assign rq_round_o     = round_q;
+  assign arm_need    = sent_q && idle_before_q && open_q;
+  assign arm_valid_o = (state_q == P_WB) && arm_need && !arm_done_q;
+  assign arm_gen_o   = ctx_q.gen;
+  assign wr_valid_o  = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
+  assign word_wr_o   = pace_wr || rs_sent_q;
+  assign rq_valid_o  = (state_q == P_WB) && requeue && !rq_done_q;
+  assign rq_pace_o   = rq_pace;
+  assign rq_slot_o   = pace_wait_q ? slot_wait_q : slot_send_q;
+  assign rq_round_o  = round_q;
 
   // ===========================================================================
   // Decision arithmetic
   // ===========================================================================
 
   logic [11:0] cwnd_pkts;
-  logic [DWIN_W:0] cwnd_lim;
-  logic [SEQ_W-1:0] data_infl_d, req_infl_d;
+  logic [ROOM_W-1:0] cwnd_lim;
+  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d, walk_off_d;
+  logic idle_d;
 
   // A response one cycle after the LOCK meets the parameter word in flight
   rue_result_t prm;
-  time_t       pace_next;
+  sched_word_t word;
 
-  assign prm         = prm_valid_i ? prm_i : prm_q;
-  assign pace_next   = prm_valid_i ? pace_next_i : pace_next_q;
-  assign cwnd_pkts   = prm.cwnd[21:10];
-  assign data_infl_d = rsp_data_i.win[WIN_DATA].next - rsp_data_i.win[WIN_DATA].una;
-  assign req_infl_d  = rsp_data_i.win[WIN_REQ].next - rsp_data_i.win[WIN_REQ].una;
+  assign prm       = prm_valid_i ? prm_i : prm_q;
+  assign word      = prm_valid_i ? word_i : word_q;
+  assign cwnd_pkts = prm.cwnd[21:10];
+
+  always_comb begin
+    idle_d = 1'b1;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      infl_d[w]     = rsp_data_i.win[w].next - rsp_data_i.win[w].una;
+      walk_off_d[w] = word.walk_psn - rsp_data_i.win[w].una;
+      if (infl_d[w] != '0) idle_d = 1'b0;
+    end
+  end
 
   // A window below one packet still lets one packet out; pacing spaces them
   always_comb begin
     if (cwnd_pkts == '0) begin
-      cwnd_lim = (DWIN_W + 1)'(1);
+      cwnd_lim = ROOM_W'(1);
     end else if (cwnd_pkts > 12'(rsp_data_i.data_win)) begin
-      cwnd_lim = (DWIN_W + 1)'(rsp_data_i.data_win);
+      cwnd_lim = ROOM_W'(rsp_data_i.data_win);
     end else begin
-      cwnd_lim = (DWIN_W + 1)'(cwnd_pkts);
+      cwnd_lim = ROOM_W'(cwnd_pkts);
+    end
+  end
+
+  // Window limits: cwnd bounds each data window on its own
+  logic [NUM_WIN-1:0][ROOM_W-1:0] lim;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      lim[w] = (win_e'(w) == WIN_REQ) ? ROOM_W'(ctx_q.req_win) : data_lim_q;
+    end
+  end
+
+  // Resend walks: a cursor at its list head has PSN una; one further down
+  // is known only from the pace word of the walk that left it there. Any
+  // other cursor names a packet no longer outstanding, and the resend ends.
+  logic [NUM_WIN-1:0] rs_head, rs_word, rs_live, rs_stale;
+  logic rs_pick;
+  win_e rs_pick_win;
+  seq_t rs_pick_psn;
+
+  always_comb begin
+    rs_pick     = 1'b0;
+    rs_pick_win = WIN_DATA;
+    rs_pick_psn = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      rs_head[w]  = ctx_q.win[w].out.valid && (ctx_q.win[w].resend_desc == ctx_q.win[w].out.head);
+      rs_word[w]  = ctx_q.win[w].out.valid && word_q.walk_valid &&
+                    (word_q.walk_win == win_e'(w)) &&
+                    (word_q.walk_desc == ctx_q.win[w].resend_desc) && (walk_off_q[w] < infl_q[w]);
+      rs_live[w]  = ctx_q.win[w].resend && !ctx_q.win[w].refused && (rs_head[w] || rs_word[w]);
+      rs_stale[w] = ctx_q.win[w].resend && !rs_head[w] && !rs_word[w];
+    end
+    // A walk under way goes first, so one cursor at most is off its head
+    for (int unsigned w = NUM_WIN; w > 0; w--) begin
+      if (rs_live[w-1] && !rs_head[w-1]) begin
+        rs_pick     = 1'b1;
+        rs_pick_win = win_e'(w - 1);
+        rs_pick_psn = word_q.walk_psn;
+      end
+    end
+    if (!rs_pick) begin
+      for (int unsigned w = NUM_WIN; w > 0; w--) begin
+        if (rs_live[w-1]) begin
+          rs_pick     = 1'b1;
+          rs_pick_win = win_e'(w - 1);
+          rs_pick_psn = ctx_q.win[w-1].una;
+        end
+      end
     end
   end
 
@@ -344,6 +489,8 @@ module hrm_tx_sched_pick
       yield_q      <= 1'b0;
       resume_q     <= 1'b0;
       lock_pkts_q  <= '0;
+      rs_act_q     <= 1'b0;
+      rs_sent_q    <= 1'b0;
     end else begin
       if (slot_grant_i) slot_q <= 1'b1;
 
@@ -361,6 +508,7 @@ module hrm_tx_sched_pick
             sent_data_q  <= 1'b0;
             slot_q       <= 1'b1;
             resume_q     <= 1'b0;
+            rs_sent_q    <= 1'b0;
             state_q      <= P_LOCK;
           end
         end
@@ -374,7 +522,10 @@ module hrm_tx_sched_pick
             state_q     <= P_DEC;
           end
         end
-        P_DEC:   state_q <= P_PKT;
+        P_DEC: begin
+          rs_act_q <= rs_pick;
+          state_q  <= P_PKT;
+        end
         P_PKT: begin
           // Without a command slot the pick lets its lock go and waits
           // for one, keeping what is left of its budget
@@ -395,7 +546,11 @@ module hrm_tx_sched_pick
               sent_q       <= 1'b1;
               slot_q       <= 1'b0;
               lock_pkts_q  <= lock_pkts_q + 1'b1;
-              if (pick_win == WIN_DATA) sent_data_q <= 1'b1;
+              if (pick_win != WIN_REQ) sent_data_q <= 1'b1;
+              if (pick_src == Q_RESEND) begin
+                rs_sent_q <= 1'b1;
+                if (pick_tail) rs_act_q <= 1'b0;
+              end
               lk_wait_q <= job_pop_o;
               state_q   <= P_PWAIT;
             end
@@ -433,6 +588,7 @@ module hrm_tx_sched_pick
             rq_done_q  <= 1'b0;
             arm_done_q <= 1'b0;
             yield_q    <= 1'b0;
+            rs_act_q   <= 1'b0;
             if (yield_q) begin
               resume_q <= 1'b1;
               state_q  <= P_LOCK;
@@ -450,82 +606,93 @@ module hrm_tx_sched_pick
   // Datapath registers, meaningful only in the states that load them
   always_ff @(posedge clk_i) begin
     if (prm_valid_i) begin
-      prm_q        <= prm_i;
-      pace_valid_q <= pace_valid_i;
-      pace_next_q  <= pace_next_i;
+      prm_q  <= prm_i;
+      word_q <= word_i;
     end
 
     // Stage 1 on the response: in-flight counts, pace remainder, next send
     if ((state_q == P_RSP) && rsp_valid_i) begin
       ctx_q         <= rsp_data_i;
       open_q        <= (rsp_data_i.state == CONN_OPEN);
-      data_infl_q   <= data_infl_d;
-      req_infl_q    <= req_infl_d;
-      idle_before_q <= (data_infl_d == '0) && (req_infl_d == '0);
+      infl_q        <= infl_d;
+      walk_off_q    <= walk_off_d;
+      idle_before_q <= idle_d;
       data_lim_q    <= cwnd_lim;
       paced_q       <= (prm.pace_gap_ns != '0);
-      pace_rem_q    <= pace_next - now_i;
+      pace_rem_q    <= word.pace_next - now_i;
       send_next_q   <= now_i + prm.pace_gap_ns;
       if (!resume_q) budget_q <= (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
     end
 
-    // Stage 2: room in each window, pacing verdict, wheel slots
+    // Stage 2: room in each window, resend walk, pacing verdict, wheel slots
     if (state_q == P_DEC) begin
-      if ((data_infl_q[SEQ_W-1:DWIN_W+1] != '0) || (data_infl_q[DWIN_W:0] >= data_lim_q)) begin
-        data_room_q <= '0;
-      end else begin
-        data_room_q <= data_lim_q - data_infl_q[DWIN_W:0];
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if ((infl_q[w][SEQ_W-1:ROOM_W] != '0) || (infl_q[w][ROOM_W-1:0] >= lim[w])) begin
+          room_q[w] <= '0;
+        end else begin
+          room_q[w] <= lim[w] - infl_q[w][ROOM_W-1:0];
+        end
+        if (rs_stale[w]) ctx_q.win[w].resend <= 1'b0;
+        rs_wait_q[w] <= rs_live[w] && (!rs_pick || (rs_pick_win != win_e'(w)));
       end
-      if ((req_infl_q[SEQ_W-1:RWIN_W+1] != '0) ||
-          (req_infl_q[RWIN_W:0] >= {1'b0, ctx_q.req_win})) begin
-        req_room_q <= '0;
-      end else begin
-        req_room_q <= {1'b0, ctx_q.req_win} - req_infl_q[RWIN_W:0];
-      end
-      pace_wait_q <= paced_q && pace_valid_q && (pace_rem_q != '0) &&
+      rs_win_q    <= rs_pick_win;
+      rs_psn_q    <= rs_pick_psn;
+      pace_wait_q <= paced_q && word_q.pace_valid && (pace_rem_q != '0) &&
                      (pace_rem_q <= prm_q.pace_gap_ns);
       if (paced_q) budget_q <= 5'd1;
       slot_send_q <= send_next_q[TIME_W-1:PACE_SHIFT] + 1'b1;
-      slot_wait_q <= pace_next_q[TIME_W-1:PACE_SHIFT] + 1'b1;
+      slot_wait_q <= word_q.pace_next[TIME_W-1:PACE_SHIFT] + 1'b1;
     end
 
-    // Packet accepted: PSN, window list, pending head, rooms
+    // Packet accepted. A new packet takes the next PSN of its window and
+    // joins the list tail; a resend raises the window's Karn mark over it
+    // and steps the cursor, ending the walk at the tail.
     if (pkt_fire) begin
       held_q   <= new_cmd;
       budget_q <= budget_q - 1'b1;
-      if (pick_win == WIN_REQ) begin
-        ctx_q.win[WIN_REQ].next <= ctx_q.win[WIN_REQ].next + 1'b1;
-        req_room_q <= req_room_q - 1'b1;
-        ctx_q.win[WIN_REQ].out <= '{
-            valid: 1'b1,
-            head: ctx_q.win[WIN_REQ].out.valid ? ctx_q.win[WIN_REQ].out.head : pick_list.head,
-            tail: pick_list.head
-        };
-      end else begin
-        ctx_q.win[WIN_DATA].next <= ctx_q.win[WIN_DATA].next + 1'b1;
-        data_room_q <= data_room_q - 1'b1;
-        ctx_q.win[WIN_DATA].out <= '{
-            valid: 1'b1,
-            head: ctx_q.win[WIN_DATA].out.valid ? ctx_q.win[WIN_DATA].out.head : pick_list.head,
-            tail: pick_list.head
-        };
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (pick_win == win_e'(w)) begin
+          if (pick_src == Q_RESEND) begin
+            ctx_q.win[w].retx_valid <= 1'b1;
+            if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, rs_psn_q)) begin
+              ctx_q.win[w].retx_hi <= rs_psn_q;
+            end
+            if (pick_tail) ctx_q.win[w].resend <= 1'b0;
+          end else begin
+            ctx_q.win[w].next <= ctx_q.win[w].next + 1'b1;
+            room_q[w]         <= room_q[w] - 1'b1;
+            ctx_q.win[w].out  <= '{
+                valid: 1'b1,
+                head: ctx_q.win[w].out.valid ? ctx_q.win[w].out.head : pick_list.head,
+                tail: pick_list.head
+            };
+          end
+        end
       end
-      if (!job_pop_o) begin
-        case (pick_q)
+      if (pick_src == Q_RESEND) rs_psn_q <= rs_psn_q + 1'b1;
+      if (pick_tail) begin
+        case (pick_src)
           Q_PDATA: ctx_q.pdata_q.valid <= 1'b0;
           Q_PUSH:  ctx_q.push_q.valid <= 1'b0;
-          default: ctx_q.pull_q.valid <= 1'b0;
+          Q_PULL:  ctx_q.pull_q.valid <= 1'b0;
+          default: ;
         endcase
       end
+      src_q <= pick_src;
     end
 
-    // New pending head from the link read
+    // New pending head or resend cursor from the link read
     if (lk_rsp_valid_i) begin
       lk_next_q <= lk_rsp_next_i;
       lk_kind_q <= lk_rsp_kind_i;
     end
     if (pkt_done && lk_wait_q) begin
-      case (pq_q)
+      case (src_q)
+        Q_RESEND: begin
+          for (int unsigned w = 0; w < NUM_WIN; w++) begin
+            if (rs_win_q == win_e'(w)) ctx_q.win[w].resend_desc <= lk_next;
+          end
+        end
         Q_PDATA: ctx_q.pdata_q.head <= lk_next;
         Q_PUSH: begin
           ctx_q.push_q.head      <= lk_next;
@@ -534,17 +701,15 @@ module hrm_tx_sched_pick
         default: ctx_q.pull_q.head <= lk_next;
       endcase
     end
-    if (pkt_fire) begin
-      pq_q <= pick_q;
-    end
   end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT_HANDSHAKE(a_job, job_valid_o, job_ready_i, {job_desc_o, job_psn_o, job_pop_o,
-                                                          job_append_o, job_tail_o}, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_job, job_valid_o, job_ready_i, {job_desc_o, job_psn_o, job_psn_wr_o,
+                                                          job_pop_o, job_append_o, job_tail_o},
+                        clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rq, rq_valid_o, rq_ready_i, {rq_pace_o, rq_slot_o}, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_lock, lock_valid_o, lock_ready_i, conn_o, clk_i, rst_ni)
@@ -566,5 +731,9 @@ module hrm_tx_sched_pick
   `HRM_ASSERT(a_desc_range,
               job_valid_o |-> (int'(job_desc_o) < int'(POOL)) && (int'(job_tail_o) < int'(POOL)),
               clk_i, rst_ni)
+  // A resend never leaves outside its window
+  `HRM_ASSERT(a_resend_in_window, job_valid_o && !job_psn_wr_o |-> (pick_out.valid && rs_act_q),
+              clk_i, rst_ni)
+  `HRM_ASSERT(a_new_in_window, job_valid_o && job_psn_wr_o |-> (pick_room != '0), clk_i, rst_ni)
 
 endmodule

@@ -37,7 +37,6 @@ module hrm_tx_sched_ring
 );
 
   localparam int unsigned SIW = $clog2(PACE_SLOTS);
-  localparam int unsigned RQW = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1;
 
   // ===========================================================================
   // State
@@ -115,7 +114,6 @@ module hrm_tx_sched_ring
 
   logic               splice;
   logic [NUM_REQ-1:0] grant;
-  logic [    RQW-1:0] gid;
   logic op_take, op_fire;
   logic opq_valid_q, opq_pace_q, opq_requeue_q;
   logic [    CIW-1:0] opq_conn_q;
@@ -134,13 +132,6 @@ module hrm_tx_sched_ring
       .grant_o  (grant)
   );
 
-  always_comb begin
-    gid = '0;
-    for (int unsigned i = 0; i < NUM_REQ; i++) begin
-      if (grant[i]) gid = RQW'(i);
-    end
-  end
-
   assign op_fire    = opq_valid_q && !splice;
   assign op_take    = (grant != '0) && (!opq_valid_q || op_fire);
   assign op_ready_o = op_take ? grant : '0;
@@ -155,13 +146,36 @@ module hrm_tx_sched_ring
     end
   end
 
+  // One-hot select of the granted operation
+  logic [    CIW-1:0] sel_conn;
+  logic               sel_pace, sel_requeue;
+  logic [SLOT_TW-1:0] sel_slot;
+  logic [  RND_W-1:0] sel_round;
+
+  always_comb begin
+    sel_conn    = '0;
+    sel_pace    = 1'b0;
+    sel_slot    = '0;
+    sel_requeue = 1'b0;
+    sel_round   = '0;
+    for (int unsigned i = 0; i < NUM_REQ; i++) begin
+      if (grant[i]) begin
+        sel_conn    = sel_conn | op_conn_i[i];
+        sel_pace    = sel_pace | op_pace_i[i];
+        sel_slot    = sel_slot | op_slot_i[i];
+        sel_requeue = sel_requeue | op_requeue_i[i];
+        sel_round   = sel_round | op_round_i[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (op_take) begin
-      opq_conn_q    <= op_conn_i[gid];
-      opq_pace_q    <= op_pace_i[gid];
-      opq_slot_q    <= op_slot_i[gid];
-      opq_requeue_q <= op_requeue_i[gid];
-      opq_round_q   <= op_round_i[gid];
+      opq_conn_q    <= sel_conn;
+      opq_pace_q    <= sel_pace;
+      opq_slot_q    <= sel_slot;
+      opq_requeue_q <= sel_requeue;
+      opq_round_q   <= sel_round;
     end
   end
 

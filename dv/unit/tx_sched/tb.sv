@@ -82,6 +82,9 @@ module tb;
     end
   end
   logic    [ST_NUM-1:0] stat_inc;
+  logic                 label_wr_valid;
+  conn_t                label_wr_conn;
+  flow_label_t          label_wr_data;
 
   hrm_tx_sched #(
       .NUM_CONN(NC),
@@ -136,8 +139,11 @@ module tb;
       .cmd_valid_o    (cmd_valid),
       .cmd_ready_i    (cmd_ready),
       .cmd_o          (cmd),
-      .cmd_queued_o   (),
-      .stat_inc_o     (stat_inc)
+      .cmd_queued_o    (),
+      .label_wr_valid_o(label_wr_valid),
+      .label_wr_conn_o (label_wr_conn),
+      .label_wr_data_o (label_wr_data),
+      .stat_inc_o      (stat_inc)
   );
 
   tb_ctx_model #(
@@ -186,9 +192,10 @@ module tb;
   int pushq  [NC] [$];
   bit pushk  [NC] [$];  // a pull on an ordered connection's push queue
   int pullq  [NC] [$];
-  int dout   [NC] [$];
-  int rout   [NC] [$];
-  int exp_dpsn[NC], exp_rpsn[NC], una_d[NC], una_r[NC];
+  // Outstanding lists, next PSN and base of each window
+  int wout   [NC] [NUM_WIN] [$];
+  int exp_psn[NC] [NUM_WIN];
+  int una_w  [NC] [NUM_WIN];
   int sent_cnt[NC];
   int pkt_cnt[NC];
   longint last_send_ts[NC];
@@ -224,6 +231,7 @@ module tb;
 
   // Coverage of interesting events
   int cov_blocked, cov_pacer, cov_req_closed_data, cov_ack_req, cov_lock_wait;
+  int cov_pdata_past_push, cov_walks, cov_stale_walk;
 
   function automatic int cwnd_lim(int c, int cw);
     int pk;
@@ -247,8 +255,7 @@ module tb;
       pushq[c].delete();
       pushk[c].delete();
       pullq[c].delete();
-      dout[c].delete();
-      rout[c].delete();
+      for (int w = 0; w < NUM_WIN; w++) wout[c][w].delete();
       c_active[c]     = 1'b0;
       sent_cnt[c]     = 0;
       pkt_cnt[c]      = 0;
@@ -413,50 +420,43 @@ module tb;
     return n;
   endfunction
 
+  function automatic int outstanding(int c);
+    return wout[c][WIN_DATA].size() + wout[c][WIN_REQ].size() + wout[c][WIN_PDATA].size();
+  endfunction
+
   function automatic void ack_conn(int c);
-    int kd, kr, d;
+    int k, d, acked;
     tx_ctx_t m;
     m = u_ctx.mem[c];
-
-    // Everything the store shows sent must have left already or be queued
-    if (seqdiff(int'(m.win[WIN_DATA].next), int'(m.win[WIN_DATA].una)) < dout[c].size()) begin
-      fail($sformatf("conn %0d data list shorter than the packets seen", c));
-    end
-    if (seqdiff(int'(m.win[WIN_REQ].next), int'(m.win[WIN_REQ].una)) < rout[c].size()) begin
-      fail($sformatf("conn %0d request list shorter than the packets seen", c));
-    end
-
-    kd = ack_all ? dout[c].size() : $urandom % (dout[c].size() + 1);
-    kr = ack_all ? rout[c].size() : $urandom % (rout[c].size() + 1);
-    for (int i = 0; i < kd; i++) begin
-      if (!u_ctx.mem[c].win[WIN_DATA].out.valid) begin
-        fail($sformatf("conn %0d data_out empty with packets outstanding", c));
-        break;
+    acked = 0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      // Everything the store shows sent must have left already or be queued
+      if (seqdiff(int'(m.win[w].next), int'(m.win[w].una)) < wout[c][w].size()) begin
+        fail($sformatf("conn %0d window %0d list shorter than the packets seen", c, w));
       end
-      d = int'(u_ctx.mem[c].win[WIN_DATA].out.head);
-      u_ctx.mem[c].win[WIN_DATA].out = pop_out(u_ctx.mem[c].win[WIN_DATA].out);
-      if (d != dout[c][0])
-        fail($sformatf("conn %0d data_out head %0d, expected %0d", c, d, dout[c][0]));
-      void'(dout[c].pop_front());
-      u_ctx.mem[c].win[WIN_DATA].una = u_ctx.mem[c].win[WIN_DATA].una + 1'b1;
-      una_d[c] = int'(u_ctx.mem[c].win[WIN_DATA].una);
-      free_pool.push_back(d);
-    end
-    for (int i = 0; i < kr; i++) begin
-      if (!u_ctx.mem[c].win[WIN_REQ].out.valid) begin
-        fail($sformatf("conn %0d req_out empty with packets outstanding", c));
-        break;
+      k = ack_all ? wout[c][w].size() : $urandom % (wout[c][w].size() + 1);
+      for (int i = 0; i < k; i++) begin
+        if (!u_ctx.mem[c].win[w].out.valid) begin
+          fail($sformatf("conn %0d window %0d list empty with packets outstanding", c, w));
+          break;
+        end
+        d = int'(u_ctx.mem[c].win[w].out.head);
+        u_ctx.mem[c].win[w].out = pop_out(u_ctx.mem[c].win[w].out);
+        if (d != wout[c][w][0])
+          fail($sformatf("conn %0d window %0d head %0d, expected %0d", c, w, d, wout[c][w][0]));
+        void'(wout[c][w].pop_front());
+        u_ctx.mem[c].win[w].una = u_ctx.mem[c].win[w].una + 1'b1;
+        una_w[c][w] = int'(u_ctx.mem[c].win[w].una);
+        free_pool.push_back(d);
+        acked++;
       end
-      d = int'(u_ctx.mem[c].win[WIN_REQ].out.head);
-      u_ctx.mem[c].win[WIN_REQ].out = pop_out(u_ctx.mem[c].win[WIN_REQ].out);
-      if (d != rout[c][0])
-        fail($sformatf("conn %0d req_out head %0d, expected %0d", c, d, rout[c][0]));
-      void'(rout[c].pop_front());
-      u_ctx.mem[c].win[WIN_REQ].una = u_ctx.mem[c].win[WIN_REQ].una + 1'b1;
-      una_r[c] = int'(u_ctx.mem[c].win[WIN_REQ].una);
-      free_pool.push_back(d);
+      // The base passing the Karn mark lapses it
+      if (u_ctx.mem[c].win[w].retx_valid &&
+          seq_lt(u_ctx.mem[c].win[w].retx_hi, u_ctx.mem[c].win[w].una)) begin
+        u_ctx.mem[c].win[w].retx_valid = 1'b0;
+      end
     end
-    if (((kd + kr) > 0) && (u_ctx.mem[c].sched == SCH_BLOCKED)) begin
+    if ((acked > 0) && (u_ctx.mem[c].sched == SCH_BLOCKED)) begin
       u_ctx.mem[c].sched = SCH_RING;
       wq[2].push_back(c);
       wakes_sent++;
@@ -471,12 +471,11 @@ module tb;
       int c;
       c = fair_mode ? ack_ptr : ($urandom % n_active);
       ack_ptr = (ack_ptr + 1) % n_active;
-      if (c_active[c] && ((dout[c].size() + rout[c].size()) > 0) &&
-          ((dout[c].size() == 0) || (cyc - sent_t[c][0] >= ack_delay)) && u_ctx.try_lock(
-              c
-          )) begin
+      if (c_active[c] && (outstanding(c) > 0) &&
+          ((wout[c][WIN_DATA].size() == 0) || (cyc - sent_t[c][0] >= ack_delay)) &&
+          u_ctx.try_lock(c)) begin
         ack_conn(c);
-        while (sent_t[c].size() > dout[c].size()) void'(sent_t[c].pop_front());
+        while (sent_t[c].size() > wout[c][WIN_DATA].size()) void'(sent_t[c].pop_front());
         hold_until[c] = cyc + ($urandom % (hold_max + 1));
       end
     end
@@ -547,7 +546,7 @@ module tb;
   end
 
   // Retransmissions, with a check that they overtake new picks. They are
-  // made for connections set up, whose flow label they leave with.
+  // made for connections set up and pass through unchanged.
   int retx_pick;
   always @(posedge clk) retx_pick = $urandom % NC;
 
@@ -567,7 +566,7 @@ module tb;
         r            = '0;
         r.desc       = desc_t'($urandom % POOL);
         r.conn       = conn_t'(retx_pick);
-        r.pkt_type   = PKT_PUSH_DATA;
+        r.pkt_type   = PKT_RESYNC;
         r.psn        = seq_t'($urandom);
         r.retx       = 1'b1;
         r.flow_label = flow_label_t'($urandom);
@@ -595,17 +594,15 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && cmd_valid && cmd_ready) begin
-      if (cmd.retx) begin
+      if (cmd.retx && (cmd.pkt_type != PKT_RESYNC)) begin
+        check_resend();
+      end else if (cmd.retx) begin
         tx_cmd_t e;
         retx_seen++;
         if (retx_exp.size() == 0) begin
           fail("retransmission from nowhere");
         end else begin
           e = retx_exp.pop_front();
-          if ((cmd.flow_label != c_fl[int'(cmd.conn)]) && (cmd.flow_label != c_fl_prev[int'(cmd.conn)])) begin
-            fail($sformatf("retransmission flow label %h", cmd.flow_label));
-          end
-          e.flow_label = cmd.flow_label;
           if (e != cmd) fail($sformatf("retransmission %p, expected %p", cmd, e));
         end
       end else begin
@@ -613,9 +610,30 @@ module tb;
       end
     end
     // A waiting retransmission overtakes all but what the output queue holds
-    if (rst_n && retx_valid && cmd_valid && cmd_ready && !cmd.retx) begin
+    if (rst_n && retx_valid && cmd_valid && cmd_ready && (cmd.pkt_type != PKT_RESYNC)) begin
       retx_wait_cnt++;
       if (retx_wait_cnt > 3) fail("new packets keep leaving ahead of a retransmission");
+    end
+  end
+
+  // Every label the parameter RAM takes is copied out in the same cycle
+  int n_label;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit          sf, rf;
+      conn_t       wc;
+      flow_label_t wl;
+      sf = setup_valid && setup_ready;
+      rf = rue_valid && rue_ready;
+      wc = sf ? setup.conn : rue.conn;
+      wl = sf ? setup.flow_label : rue.flow_label;
+      if (label_wr_valid != (sf || rf)) fail("label copy out of step with the parameter RAM");
+      if (label_wr_valid && ((label_wr_conn != wc) || (label_wr_data != wl))) begin
+        fail($sformatf("label copy conn %0d label %h, expected %0d %h", label_wr_conn,
+                       label_wr_data, wc, wl));
+      end
+      if (label_wr_valid) n_label++;
     end
   end
 
@@ -623,6 +641,7 @@ module tb;
     int c, d, win_lim, cw;
     bit found, is_req;
     desc_kind_e k;
+    win_e w;
     c = int'(cmd.conn);
     d = int'(cmd.desc);
     found = 1'b0;
@@ -649,25 +668,22 @@ module tb;
       return;
     end
 
-    // Type and window follow the kind
-    is_req = (k == DK_PULL_REQ);
+    // Type and window follow the kind: pull data has a window of its own
+    w = (k == DK_PULL_REQ) ? WIN_REQ : (k == DK_PULL_DATA) ? WIN_PDATA : WIN_DATA;
+    is_req = (w == WIN_REQ);
     case (k)
       DK_PUSH:     if (cmd.pkt_type != PKT_PUSH_DATA) fail("push sent with wrong type");
       DK_PULL_REQ: if (cmd.pkt_type != PKT_PULL_REQ) fail("pull sent with wrong type");
       default:     if (cmd.pkt_type != PKT_PULL_DATA) fail("pull data sent with wrong type");
     endcase
-    if (cmd.window != (is_req ? WIN_REQ : WIN_DATA)) fail("packet in the wrong window");
+    if (cmd.window != w) fail($sformatf("packet of kind %s in window %0d", k.name(), cmd.window));
+    if (cmd.retx) fail("first transmission flagged as sent again");
 
     // PSN order and the PSN RAM
-    if (is_req) begin
-      if (int'(cmd.psn) != exp_rpsn[c])
-        fail($sformatf("conn %0d request PSN %0h, expected %0h", c, cmd.psn, exp_rpsn[c]));
-      exp_rpsn[c] = (exp_rpsn[c] + 1) & 32'hFFFFFF;
-    end else begin
-      if (int'(cmd.psn) != exp_dpsn[c])
-        fail($sformatf("conn %0d data PSN %0h, expected %0h", c, cmd.psn, exp_dpsn[c]));
-      exp_dpsn[c] = (exp_dpsn[c] + 1) & 32'hFFFFFF;
+    if (int'(cmd.psn) != exp_psn[c][w]) begin
+      fail($sformatf("conn %0d window %0d PSN %0h, expected %0h", c, w, cmd.psn, exp_psn[c][w]));
     end
+    exp_psn[c][w] = (exp_psn[c][w] + 1) & 32'hFFFFFF;
     if (!psn_set[d] || (psn_m[d].psn != cmd.psn) || (psn_m[d].window != cmd.window)) begin
       fail($sformatf("PSN RAM of descriptor %0d not written before its packet", d));
     end
@@ -677,48 +693,41 @@ module tb;
       send_refs[d]--;
     end
 
-    // Windows are never exceeded
+    // Windows are never exceeded, and cwnd bounds each data window alone
     if (is_req) begin
-      if (seqdiff(int'(cmd.psn), una_r[c]) >= c_rwin[c]) begin
-        fail($sformatf(
-             "conn %0d request PSN %0h beyond window (una %0h win %0d)",
-             c,
-             cmd.psn,
-             una_r[c],
-             c_rwin[c]
-             ));
-      end
+      win_lim = c_rwin[c];
     end else begin
       cw = c_cwnd[c];
       if ((cyc - c_cwnd_t[c] < 200) && (c_cwnd_prev[c] > cw)) cw = c_cwnd_prev[c];
       win_lim = cwnd_lim(c, cw);
-      if (seqdiff(int'(cmd.psn), una_d[c]) >= win_lim) begin
-        fail(
-            $sformatf(
-            "conn %0d data PSN %0h beyond window (una %0h limit %0d)", c, cmd.psn, una_d[c], win_lim
-            ));
-      end
-      if (seqdiff(int'(cmd.psn), una_r[c]) >= 0 && (seqdiff(exp_rpsn[c], una_r[c]) >= c_rwin[c]))
-        cov_req_closed_data++;
     end
+    if (seqdiff(int'(cmd.psn), una_w[c][w]) >= win_lim) begin
+      fail($sformatf("conn %0d window %0d PSN %0h beyond its limit (una %0h limit %0d)", c, w,
+                     cmd.psn, una_w[c][w], win_lim));
+    end
+    if (!is_req && (seqdiff(exp_psn[c][WIN_REQ], una_w[c][WIN_REQ]) >= c_rwin[c]))
+      cov_req_closed_data++;
+    if ((w == WIN_PDATA) && (seqdiff(exp_psn[c][WIN_DATA], una_w[c][WIN_DATA]) >= cwnd_lim(
+            c, c_cwnd[c]
+        )))
+      cov_pdata_past_push++;
 
     // Header fields
     if (cmd.remote_cid != c_rcid[c]) fail("wrong remote connection ID");
     if (cmd.ordered != c_ordered[c]) fail("wrong ordered flag");
-    if ((cmd.flow_label != c_fl[c]) && (cmd.flow_label != c_fl_prev[c])) fail("wrong flow label");
     if (cmd.ack_req) cov_ack_req++;
 
     // Bookkeeping
-    if (is_req) begin
-      rout[c].push_back(d);
-    end else begin
-      dout[c].push_back(d);
-      sent_t[c].push_back(cyc);
-    end
+    wout[c][w].push_back(d);
+    if (w == WIN_DATA) sent_t[c].push_back(cyc);
     sent_cnt[c]++;
     if (measure != 0) pkt_cnt[c]++;
-    // Pacing spaces data-window packets only
-    if ((c_gap[c] != 0) && !is_req) begin
+    if (!is_req) pace_note(c);
+  endtask
+
+  // Pacing spaces every data packet, new or sent again
+  function automatic void pace_note(int c);
+    if (c_gap[c] != 0) begin
       if (last_send_ts[c] >= 0) begin
         int sp;
         sp = int'(ts - last_send_ts[c]);
@@ -728,6 +737,54 @@ module tb;
       end
       last_send_ts[c] = ts;
     end
+  endfunction
+
+  // ===========================================================================
+  // Resend walks: the model keeps the list a walk started from
+  // ===========================================================================
+
+  bit   rs_on  [NC];
+  win_e rs_w   [NC];
+  int   rs_list[NC] [$];
+  int   rs_psn0[NC];
+  int   rs_seen[NC];
+  int   rs_cut [NC];  // entries before a cursor the testbench released, or -1
+
+  task automatic check_resend();
+    int c, d, i;
+    c = int'(cmd.conn);
+    d = int'(cmd.desc);
+    if ((c >= NC) || !rs_on[c]) begin
+      fail($sformatf("resend on conn %0d with no walk", c));
+      return;
+    end
+    i = rs_seen[c];
+    if (i >= rs_list[c].size()) begin
+      fail($sformatf("conn %0d resend past the list tail", c));
+      return;
+    end
+    if ((rs_cut[c] >= 0) && (i >= rs_cut[c])) begin
+      fail($sformatf("conn %0d resend of entry %0d after its cursor was released", c, i));
+    end
+    if ((d != rs_list[c][i]) || (int'(cmd.psn) != ((rs_psn0[c] + i) & 32'hFFFFFF)) ||
+        (cmd.window != rs_w[c]) || !cmd.ack_req) begin
+      fail($sformatf("conn %0d resend %0d: desc %0d PSN %0h window %0d ack_req %0b, expected %0d %0h %0d 1",
+                     c, i, d, cmd.psn, cmd.window, cmd.ack_req, rs_list[c][i],
+                     (rs_psn0[c] + i) & 32'hFFFFFF, rs_w[c]));
+    end
+    case (rs_w[c])
+      WIN_DATA: if (cmd.pkt_type != PKT_PUSH_DATA) fail("push resent with wrong type");
+      WIN_REQ:  if (cmd.pkt_type != PKT_PULL_REQ) fail("pull resent with wrong type");
+      default:  if (cmd.pkt_type != PKT_PULL_DATA) fail("pull data resent with wrong type");
+    endcase
+    if ((psn_m[d].psn != cmd.psn) || (psn_m[d].window != cmd.window)) begin
+      fail($sformatf("PSN RAM of resent descriptor %0d changed", d));
+    end
+    if (send_refs[d] == 0) fail($sformatf("descriptor %0d resent without its send reference", d));
+    else send_refs[d]--;
+    if (cmd.remote_cid != c_rcid[c]) fail("wrong remote connection ID on a resend");
+    rs_seen[c]++;
+    if (rs_w[c] != WIN_REQ) pace_note(c);
   endtask
 
   // ===========================================================================
@@ -739,8 +796,10 @@ module tb;
       int c;
       c = u_ctx.last_lock_conn;
       cov_lock_wait = u_ctx.lock_waits;
+      // The rate-update path locks a blocked connection to wake it, and its
+      // queue of four can hold a result back for a few hundred cycles
       if ((u_ctx.last_lock_data.sched != SCH_RING) && (u_ctx.last_lock_data.sched != SCH_PACER) &&
-          (cyc - c_rue_t[c] > 64)) begin
+          (cyc - c_rue_t[c] > 300)) begin
         fail($sformatf(
              "conn %0d locked by the scheduler in state %s", c, u_ctx.last_lock_data.sched.name()));
       end
@@ -798,11 +857,13 @@ module tb;
       m.win[WIN_REQ].una      = m.win[WIN_REQ].next;
       m.win[WIN_DATA].next    = seq_t'(32'hFFFFFF - ($urandom % 80));
       m.win[WIN_DATA].una     = m.win[WIN_DATA].next;
+      m.win[WIN_PDATA].next   = seq_t'($urandom);
+      m.win[WIN_PDATA].una    = m.win[WIN_PDATA].next;
       m.sched        = SCH_IDLE;
-      exp_dpsn[c]    = int'(m.win[WIN_DATA].next);
-      exp_rpsn[c]    = int'(m.win[WIN_REQ].next);
-      una_d[c]       = int'(m.win[WIN_DATA].una);
-      una_r[c]       = int'(m.win[WIN_REQ].una);
+      for (int w = 0; w < NUM_WIN; w++) begin
+        exp_psn[c][w] = int'(m.win[w].next);
+        una_w[c][w]   = int'(m.win[w].una);
+      end
       u_ctx.mem[c]   = m;
       if ((gap_mode != 0) && (c < 4)) begin
         c_cwnd[c] = 512;
@@ -831,7 +892,7 @@ module tb;
       busy = (retx_valid || (retx_exp.size() > 0) || rue_valid);
       for (int i = 0; i < 3; i++) if (wq[i].size() > 0) busy = 1'b1;
       for (int c = 0; c < NC; c++) begin
-        if (pending(c) + dout[c].size() + rout[c].size() > 0) busy = 1'b1;
+        if (pending(c) + outstanding(c) > 0) busy = 1'b1;
         if (c_active[c] && !u_ctx.locked_tb[c] && (u_ctx.mem[c].sched != SCH_IDLE)) busy = 1'b1;
       end
     end while (busy && (cyc - t0 < 60000));
@@ -839,9 +900,10 @@ module tb;
       for (int c = 0; c < NC; c++) begin
         if (c_active[c] && (pending(
                 c
-            ) + dout[c].size() + rout[c].size() > 0 || u_ctx.mem[c].sched != SCH_IDLE)) begin
-          $display("  conn %0d pending %0d out %0d/%0d sched %s", c, pending(c), dout[c].size(),
-                   rout[c].size(), u_ctx.mem[c].sched.name());
+            ) + outstanding(c) > 0 || u_ctx.mem[c].sched != SCH_IDLE)) begin
+          $display("  conn %0d pending %0d out %0d/%0d/%0d sched %s", c, pending(c),
+                   wout[c][WIN_DATA].size(), wout[c][WIN_REQ].size(), wout[c][WIN_PDATA].size(),
+                   u_ctx.mem[c].sched.name());
         end
       end
       fail($sformatf("%s: connections did not drain", name));
@@ -851,10 +913,12 @@ module tb;
         tx_ctx_t m;
         m = u_ctx.mem[c];
         if (m.push_q.valid || m.pull_q.valid || m.pdata_q.valid || m.win[WIN_DATA].out.valid ||
-            m.win[WIN_REQ].out.valid) begin
+            m.win[WIN_REQ].out.valid || m.win[WIN_PDATA].out.valid) begin
           fail($sformatf("%s: conn %0d lists not empty after drain", name, c));
         end
-        if ((int'(m.win[WIN_DATA].next) != exp_dpsn[c]) || (int'(m.win[WIN_REQ].next) != exp_rpsn[c])) begin
+        if ((int'(m.win[WIN_DATA].next) != exp_psn[c][WIN_DATA]) ||
+            (int'(m.win[WIN_REQ].next) != exp_psn[c][WIN_REQ]) ||
+            (int'(m.win[WIN_PDATA].next) != exp_psn[c][WIN_PDATA])) begin
           fail($sformatf("%s: conn %0d next PSNs disagree with the packets seen", name, c));
         end
       end
@@ -914,9 +978,9 @@ module tb;
     hold_until[c] = cyc;
     wake_if_idle(c, 0);
     wait_cycles(300);
-    if (rout[c].size() != c_rwin[c]) fail("request window did not fill exactly");
+    if (wout[c][WIN_REQ].size() != c_rwin[c]) fail("request window did not fill exactly");
     // Pushes still leave while pulls wait
-    n0 = dout[c].size();
+    n0 = wout[c][WIN_DATA].size();
     while (!u_ctx.try_lock(c)) wait_cycles(1);
     for (int i = 0; i < 4; i++) begin
       d = free_pool.pop_front();
@@ -928,10 +992,161 @@ module tb;
     hold_until[c] = cyc;
     wake_if_idle(c, 0);
     wait_cycles(300);
-    if (dout[c].size() != n0 + 4) fail("pushes held back by a closed request window");
+    if (wout[c][WIN_DATA].size() != n0 + 4) fail("pushes held back by a closed request window");
     if (pullq[c].size() != 2) fail("pulls sent beyond the request window");
     if (u_ctx.mem[c].sched != SCH_BLOCKED) fail("connection not blocked on its request window");
     run_ack = 1'b1;
+  endtask
+
+  // Directed: a full push-data window leaves pull data flowing, and a full
+  // pull-data window leaves pushes flowing
+  task automatic pdata_window_case();
+    int c, d, lim, n0;
+    c = 2;
+    run_ack = 1'b0;
+    lim = cwnd_lim(c, c_cwnd[c]);
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    for (int i = 0; i < lim + 2; i++) begin
+      d = free_pool.pop_front();
+      kind_m[d] = DK_PUSH;
+      u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+      pushq[c].push_back(d);
+      pushk[c].push_back(1'b0);
+    end
+    hold_until[c] = cyc;
+    wake_if_idle(c, 0);
+    wait_cycles(1500);
+    if (wout[c][WIN_DATA].size() != lim) begin
+      fail($sformatf("push-data window holds %0d of %0d", wout[c][WIN_DATA].size(), lim));
+    end
+    n0 = wout[c][WIN_PDATA].size();
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    for (int i = 0; i < lim + 3; i++) begin
+      d = free_pool.pop_front();
+      kind_m[d] = DK_PULL_DATA;
+      u_ctx.mem[c].pdata_q = append(u_ctx.mem[c].pdata_q, d);
+      pdq[c].push_back(d);
+    end
+    hold_until[c] = cyc;
+    wake_if_idle(c, 1);
+    wait_cycles(1500);
+    if (wout[c][WIN_PDATA].size() != n0 + lim) fail("pull data held back by a full push-data window");
+    if (pushq[c].size() != 2) fail("pushes sent beyond the push-data window");
+    if (pdq[c].size() != 3) fail("pull data sent beyond the pull-data window");
+    if (u_ctx.mem[c].sched != SCH_BLOCKED) fail("connection not blocked on its data windows");
+
+    // Release the pushes alone: the pushes left go, pull data still waits
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    for (int i = 0; i < lim; i++) begin
+      d = int'(u_ctx.mem[c].win[WIN_DATA].out.head);
+      u_ctx.mem[c].win[WIN_DATA].out = pop_out(u_ctx.mem[c].win[WIN_DATA].out);
+      void'(wout[c][WIN_DATA].pop_front());
+      u_ctx.mem[c].win[WIN_DATA].una = u_ctx.mem[c].win[WIN_DATA].una + 1'b1;
+      una_w[c][WIN_DATA] = int'(u_ctx.mem[c].win[WIN_DATA].una);
+      free_pool.push_back(d);
+    end
+    while (sent_t[c].size() > wout[c][WIN_DATA].size()) void'(sent_t[c].pop_front());
+    hold_until[c] = cyc;
+    if (u_ctx.mem[c].sched == SCH_BLOCKED) begin
+      u_ctx.mem[c].sched = SCH_RING;
+      wq[2].push_back(c);
+      wakes_sent++;
+    end
+    wait_cycles(1500);
+    if (pushq[c].size() != 0) fail("pushes held back by a full pull-data window");
+    if (pdq[c].size() != 3) fail("pull data sent beyond the pull-data window");
+    run_ack = 1'b1;
+  endtask
+
+  // Directed: a resend walk over an outstanding list built through the
+  // backdoor. With stale set, the testbench releases the packets up to the
+  // walk's cursor halfway, which ends the walk.
+  task automatic resend_case(int c, win_e w, int n, int weight, bit stale);
+    int d, base, ci, expect_n, t0;
+    desc_kind_e k;
+    k = (w == WIN_REQ) ? DK_PULL_REQ : (w == WIN_PDATA) ? DK_PULL_DATA : DK_PUSH;
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    if (wout[c][w].size() != 0) fail("resend case needs an empty list");
+    base = int'(u_ctx.mem[c].win[w].next);
+    rs_list[c].delete();
+    for (int i = 0; i < n; i++) begin
+      d = free_pool.pop_front();
+      kind_m[d] = k;
+      psn_m[d] = '{window: w, psn: seq_t'(base + i)};
+      psn_set[d] = 1'b1;
+      u_ctx.mem[c].win[w].out = append(u_ctx.mem[c].win[w].out, d);
+      rs_list[c].push_back(d);
+      wout[c][w].push_back(d);
+    end
+    u_ctx.mem[c].win[w].una         = seq_t'(base);
+    u_ctx.mem[c].win[w].next        = seq_t'(base + n);
+    u_ctx.mem[c].win[w].resend      = 1'b1;
+    u_ctx.mem[c].win[w].resend_desc = desc_t'(rs_list[c][0]);
+    u_ctx.mem[c].win[w].retx_valid  = 1'b0;
+    u_ctx.mem[c].weight             = 4'(weight);
+    c_weight[c]                     = weight;
+    exp_psn[c][w]                   = (base + n) & 32'hFFFFFF;
+    una_w[c][w]                     = base;
+    rs_on[c]                        = 1'b1;
+    rs_w[c]                         = w;
+    rs_psn0[c]                      = base;
+    rs_seen[c]                      = 0;
+    rs_cut[c]                       = -1;
+    last_send_ts[c]                 = -1;
+    pace_min[c]                     = 1 << 30;
+    pace_n[c]                       = 0;
+    hold_until[c]                   = cyc;
+    wake_if_idle(c, 2);
+    expect_n = n;
+
+    if (stale) begin
+      while (rs_seen[c] < n / 2) wait_cycles(1);
+      while (!u_ctx.try_lock(c)) wait_cycles(1);
+      // The cursor the scheduler wrote back names the next entry to go
+      ci = n;
+      if (u_ctx.mem[c].win[w].resend) begin
+        for (int i = 0; i < n; i++) begin
+          if (rs_list[c][i] == int'(u_ctx.mem[c].win[w].resend_desc)) ci = i;
+        end
+      end
+      if (ci < n - 1) begin
+        for (int i = 0; i <= ci; i++) begin
+          d = int'(u_ctx.mem[c].win[w].out.head);
+          u_ctx.mem[c].win[w].out = pop_out(u_ctx.mem[c].win[w].out);
+          void'(wout[c][w].pop_front());
+          u_ctx.mem[c].win[w].una = u_ctx.mem[c].win[w].una + 1'b1;
+          una_w[c][w] = int'(u_ctx.mem[c].win[w].una);
+          if (d != rs_list[c][i]) fail("resend case list out of step");
+        end
+        rs_cut[c] = ci + 1;
+        expect_n  = ci;
+        cov_stale_walk++;
+      end
+      hold_until[c] = cyc;
+    end
+
+    t0 = cyc;
+    while ((rs_seen[c] < expect_n) && (cyc - t0 < 20000)) wait_cycles(1);
+    wait_cycles(300);
+    if (rs_seen[c] != expect_n) begin
+      fail($sformatf("conn %0d window %0d: %0d resends, expected %0d", c, w, rs_seen[c], expect_n));
+    end
+    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    if (u_ctx.mem[c].win[w].resend) fail($sformatf("conn %0d window %0d resend not cleared", c, w));
+    if (!stale && (!u_ctx.mem[c].win[w].retx_valid ||
+                   (int'(u_ctx.mem[c].win[w].retx_hi) != ((base + n - 1) & 32'hFFFFFF)))) begin
+      fail($sformatf("conn %0d window %0d Karn mark does not cover the resends", c, w));
+    end
+    if ((w != WIN_REQ) && (c_gap[c] != 0)) begin
+      $display("resend pace: conn %0d gap %0d ns spacing at least %0d over %0d", c, c_gap[c],
+               pace_min[c], pace_n[c]);
+      if ((pace_n[c] == 0) || (pace_min[c] < c_gap[c] - 20)) begin
+        fail($sformatf("conn %0d resends not paced by gap %0d", c, c_gap[c]));
+      end
+    end
+    hold_until[c] = cyc;
+    rs_on[c] = 1'b0;
+    cov_walks++;
   endtask
 
   // ===========================================================================
@@ -997,6 +1212,7 @@ module tb;
     run_ack = 1'b1;
     priority_case();
     req_window_case();
+    pdata_window_case();
     cmd_pct = 80;
     drain("directed");
 
@@ -1111,10 +1327,31 @@ module tb;
     fair_mode = 0;
     drain("pace");
 
+    // 5: resend walks, paced and not, across picks, and one cut short
+    do_reset();
+    while (!init_done) @(posedge clk);
+    configure(8, 0, 64, 8, 4, 1);
+    cmd_pct = 80;
+    lk_pct = 80;
+    ref_pct = 80;
+    ack_all = 1;
+    run_ack = 0;
+    resend_case(1, WIN_DATA, 5, 1, 1'b0);
+    resend_case(2, WIN_PDATA, 3, 3, 1'b0);
+    resend_case(4, WIN_REQ, c_rwin[4], 1, 1'b0);
+    resend_case(5, WIN_PDATA, 12, 2, 1'b0);
+    resend_case(6, WIN_DATA, 16, 1, 1'b1);
+    resend_case(7, WIN_PDATA, 20, 3, 1'b1);
+    run_ack = 1;
+    drain("resend");
+
     $display("retx %0d/%0d blocked %0d pacer %0d ack_req %0d lock waits %0d wakes %0d", retx_seen,
              retx_sent, cov_blocked, cov_pacer, cov_ack_req, cov_lock_wait, wakes_sent);
     $display("retransmission timer arms %0d", n_arm);
-    if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm == 0) begin
+    $display("pull data past a full push-data window %0d, resend walks %0d (%0d cut short), label copies %0d",
+             cov_pdata_past_push, cov_walks, cov_stale_walk, n_label);
+    if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm == 0 ||
+        cov_pdata_past_push == 0 || cov_walks != 6 || cov_stale_walk == 0 || n_label == 0) begin
       fail("a scenario was not reached");
     end
     if (u_ctx.errors != 0) fail("context model reported errors");

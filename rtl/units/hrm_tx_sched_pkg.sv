@@ -1,0 +1,30 @@
+// =============================================================================
+// hrm_tx_sched_pkg.sv : transmit scheduler internal types
+// =============================================================================
+
+package hrm_tx_sched_pkg;
+
+  import hrm_pkg::*;
+
+  // Per-connection word of the scheduler's pace RAM: the earliest next send
+  // of a paced connection, and the cursor of a resend walk that stopped
+  // short of its list tail
+  typedef struct packed {
+    logic  pace_valid;
+    time_t pace_next;
+    logic  walk_valid;
+    win_e  walk_win;
+    desc_t walk_desc;
+    seq_t  walk_psn;
+  } sched_word_t;
+
+  // Packet type of a resend, from its window
+  function automatic pkt_type_e resend_type(win_e window);
+    case (window)
+      WIN_REQ:   return PKT_PULL_REQ;
+      WIN_PDATA: return PKT_PULL_DATA;
+      default:   return PKT_PUSH_DATA;
+    endcase
+  endfunction
+
+endpackage
