@@ -242,6 +242,9 @@ module hrm_top
   tx_cmd_t        tx_cmd;
   logic     [7:0] cmd_queued;
   logic           cmd_sent;
+  logic           label_wr_valid;
+  conn_t          label_wr_conn;
+  flow_label_t    label_wr_data;
   logic      [1:0] ctrl_valid, ctrl_ready;
   ctrl_pkt_t [1:0] ctrl_pkt;
   logic           done_valid, done_ready;
@@ -578,9 +581,9 @@ module hrm_top
     .cmd_ready_i     (cmd_ready),
     .cmd_o           (tx_cmd),
     .cmd_queued_o    (cmd_queued),
-    .label_wr_valid_o(),
-    .label_wr_conn_o (),
-    .label_wr_data_o (),
+    .label_wr_valid_o(label_wr_valid),
+    .label_wr_conn_o (label_wr_conn),
+    .label_wr_data_o (label_wr_data),
     .stat_inc_o      (stat_inc[1])
   );
 
@@ -589,6 +592,7 @@ module hrm_top
   // ===========================================================================
 
   hrm_tx_fmt #(
+    .NUM_CONN      (NUM_CONN),
     .POOL          (POOL),
     .DATA_W        (DATA_W),
     .MTU           (MTU),
@@ -597,7 +601,10 @@ module hrm_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
-    .ts_i            (ts_q),
+    .ts_next_i       (ts_i),
+    .label_wr_valid_i(label_wr_valid),
+    .label_wr_conn_i (label_wr_conn),
+    .label_wr_data_i (label_wr_data),
     .cmd_valid_i     (cmd_valid),
     .cmd_ready_o     (cmd_ready),
     .cmd_i           (tx_cmd),

@@ -7,6 +7,7 @@
 module hrm_tx_fmt
   import hrm_pkg::*;
 #(
+    parameter int unsigned NUM_CONN      = 1024,
     parameter int unsigned POOL          = 1024,
     parameter int unsigned DATA_W        = 256,
     parameter int unsigned MTU           = 9216,
@@ -16,7 +17,14 @@ module hrm_tx_fmt
     input logic            clk_i,
     input logic            rst_ni,
     input cfg_t            cfg_i,
-    input logic [TS_W-1:0] ts_i,
+    // Time of the next cycle: send times are those of the cycle in which
+    // a first beat is first presented
+    input logic [TS_W-1:0] ts_next_i,
+
+    // Flow labels written into the scheduler's parameter RAM
+    input logic        label_wr_valid_i,
+    input conn_t       label_wr_conn_i,
+    input flow_label_t label_wr_data_i,
 
     // Packets from the scheduler
     input  logic    cmd_valid_i,
@@ -122,7 +130,7 @@ module hrm_tx_fmt
     logic [BEAT_W-1:0]    lastk;
     logic [LB:0]          last_bytes;
     desc_t                desc;
-    flow_label_t flow;
+    conn_t                conn;
     logic                 retx;
   } ojob_t;
 
@@ -233,7 +241,6 @@ module hrm_tx_fmt
   logic        [         LB:0] job_last_bytes;
   desc_t                       job_desc;
   conn_t                       job_conn;
-  flow_label_t                 job_flow;
   logic                        job_retx;
   desc_kind_e                  job_kind;
 
@@ -260,7 +267,6 @@ module hrm_tx_fmt
       .job_last_bytes_o(job_last_bytes),
       .job_desc_o      (job_desc),
       .job_conn_o      (job_conn),
-      .job_flow_o      (job_flow),
       .job_retx_o      (job_retx),
       .job_kind_o      (job_kind)
   );
@@ -306,7 +312,7 @@ module hrm_tx_fmt
           lastk: job_lastk,
           last_bytes: job_last_bytes,
           desc: job_desc,
-          flow : job_flow,
+          conn: job_conn,
           retx: job_retx
       };
 
@@ -438,6 +444,7 @@ module hrm_tx_fmt
   // ===========================================================================
 
   hrm_tx_fmt_out #(
+      .NUM_CONN(NUM_CONN),
       .DATA_W  (DATA_W),
       .MTU     (MTU),
       .CTRL_RUN(CTRL_RUN)
@@ -445,7 +452,10 @@ module hrm_tx_fmt
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (active_q),
-      .ts_i            (ts_i),
+      .ts_next_i       (ts_next_i),
+      .label_wr_valid_i(label_wr_valid_i),
+      .label_wr_conn_i (label_wr_conn_i),
+      .label_wr_data_i (label_wr_data_i),
       .ctrl_valid_i    (ctrl_valid_i),
       .ctrl_ready_o    (ctrl_ready_o),
       .ctrl_i          (ctrl_i),
@@ -456,7 +466,7 @@ module hrm_tx_fmt
       .job_lastk_i     (ojob_head.lastk),
       .job_last_bytes_i(ojob_head.last_bytes),
       .job_desc_i      (ojob_head.desc),
-      .job_flow_i      (ojob_head.flow),
+      .job_conn_i      (ojob_head.conn),
       .job_retx_i      (ojob_head.retx),
       .start_i         (start),
       .pay_valid_i     (pay_valid),

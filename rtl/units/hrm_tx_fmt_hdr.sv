@@ -37,7 +37,6 @@ module hrm_tx_fmt_hdr
     output logic        [         LB:0] job_last_bytes_o,
     output desc_t                       job_desc_o,
     output conn_t                       job_conn_o,
-    output flow_label_t                 job_flow_o,
     output logic                        job_retx_o,
     output desc_kind_e                  job_kind_o
 );
@@ -89,6 +88,7 @@ module hrm_tx_fmt_hdr
   hdr_resync_t             hdr_resync;
   logic        [HDR_W-1:0] image_data;
   logic        [HDR_W-1:0] image_resync;
+  win_e                    window;
 
   assign is_resync = (s1_cmd_q.pkt_type == PKT_RESYNC);
   assign is_pull_req = (s1_cmd_q.pkt_type == PKT_PULL_REQ);
@@ -99,6 +99,17 @@ module hrm_tx_fmt_hdr
                (s1_st_q.len != '0);
   assign pay_len = pay ? s1_st_q.len : '0;
   assign offset = s1_st_q.addr[LB-1:0];
+
+  // The window follows the descriptor, so a fill or a packet sent again
+  // names the window of the packet it stands for
+  always_comb begin
+    case (s1_st_q.kind)
+      DK_PUSH:      window = WIN_DATA;
+      DK_PULL_REQ:  window = WIN_REQ;
+      DK_PULL_DATA: window = WIN_PDATA;
+      default:      window = s1_cmd_q.window;
+    endcase
+  end
 
   // Host beats touched, and wire bytes minus one
   assign read_sum = SUM_W'(offset) + SUM_W'(pay_len) + SUM_W'(BYTES - 1);
@@ -112,7 +123,7 @@ module hrm_tx_fmt_hdr
     hdr_data.base.flags.ordered = s1_cmd_q.ordered;
     hdr_data.base.flags.ack_req = s1_cmd_q.ack_req;
     hdr_data.base.flags.retx = s1_cmd_q.retx;
-    hdr_data.base.flags.window = s1_cmd_q.window;
+    hdr_data.base.flags.window = window;
     hdr_data.base.flags.error = pay_error;
     hdr_data.base.kind = (pay_error && !rd_err_resp && s1_st_q.cie) ? PD_KIND_CIE : PD_KIND_REMOTE;
     hdr_data.base.code = !pay_error ? '0 : (rd_err_resp ? PD_CODE_HOST_RD : s1_st_q.code);
@@ -129,7 +140,7 @@ module hrm_tx_fmt_hdr
     hdr_resync.flags.ordered = s1_cmd_q.ordered;
     hdr_resync.flags.ack_req = s1_cmd_q.ack_req;
     hdr_resync.flags.retx = s1_cmd_q.retx;
-    hdr_resync.flags.window = s1_cmd_q.window;
+    hdr_resync.flags.window = window;
     hdr_resync.psn = s1_cmd_q.psn;
     hdr_resync.rsn = s1_st_q.rsn;
   end
@@ -147,7 +158,6 @@ module hrm_tx_fmt_hdr
   logic        [JOB_HDR_W-1:0] s2_hdr_q;
   desc_t                       s2_desc_q;
   conn_t                       s2_conn_q;
-  flow_label_t                 s2_flow_q;
   logic                        s2_retx_q;
   desc_kind_e                  s2_kind_q;
 
@@ -170,7 +180,6 @@ module hrm_tx_fmt_hdr
       s2_hdr_q        <= is_resync ? image_resync[JOB_HDR_W-1:0] : image_data[JOB_HDR_W-1:0];
       s2_desc_q       <= s1_cmd_q.desc;
       s2_conn_q       <= s1_cmd_q.conn;
-      s2_flow_q       <= s1_cmd_q.flow_label;
       s2_retx_q       <= s1_cmd_q.retx;
       s2_kind_q       <= s1_st_q.kind;
     end
@@ -203,7 +212,6 @@ module hrm_tx_fmt_hdr
   assign job_last_bytes_o = s2_last_bytes_q;
   assign job_desc_o       = s2_desc_q;
   assign job_conn_o       = s2_conn_q;
-  assign job_flow_o       = s2_flow_q;
   assign job_retx_o       = s2_retx_q;
   assign job_kind_o       = s2_kind_q;
 

@@ -7,18 +7,26 @@
 module hrm_tx_fmt_out
   import hrm_pkg::*;
 #(
+    parameter  int unsigned NUM_CONN  = 1024,
     parameter  int unsigned DATA_W    = 256,
     parameter  int unsigned MTU       = 9216,
     parameter  int unsigned CTRL_RUN  = 4,
     localparam int unsigned BYTES     = DATA_W / 8,
     localparam int unsigned LB        = $clog2(BYTES),
     localparam int unsigned BEAT_W    = $clog2(((MTU > 4096) ? MTU : 4096) / BYTES + 3),
-    localparam int unsigned JOB_HDR_W = 416
+    localparam int unsigned JOB_HDR_W = 416,
+    localparam int unsigned CIW       = $clog2(NUM_CONN)
 ) (
     input logic            clk_i,
     input logic            rst_ni,
     input logic            active_i,
-    input logic [TS_W-1:0] ts_i,
+    // Time of the next cycle
+    input logic [TS_W-1:0] ts_next_i,
+
+    // Copy of the scheduler's flow labels
+    input logic        label_wr_valid_i,
+    input conn_t       label_wr_conn_i,
+    input flow_label_t label_wr_data_i,
 
     // Control packets: 0 ack_gen, 1 ack_proc
     input  logic      [1:0] ctrl_valid_i,
@@ -33,7 +41,7 @@ module hrm_tx_fmt_out
     input  logic        [   BEAT_W-1:0] job_lastk_i,
     input  logic        [         LB:0] job_last_bytes_i,
     input  desc_t                       job_desc_i,
-    input  flow_label_t                 job_flow_i,
+    input  conn_t                       job_conn_i,
     input  logic                        job_retx_i,
 
     // Realigned payload
@@ -89,7 +97,7 @@ module hrm_tx_fmt_out
     logic [LB:0]       last_bytes;
     logic              hold;
     time_t             arrival;
-    flow_label_t flow;
+    logic [CIW-1:0]    conn;
     logic [3:0]        stat;
   } cbuf_t;
 
@@ -148,8 +156,13 @@ module hrm_tx_fmt_out
   // Control packet buffers
   // ===========================================================================
 
+  // A control packet that arrives at an idle boundary with its buffer
+  // empty is chosen straight from the port, which saves the buffer cycle
+  // on the ACK path. Otherwise it waits in its buffer.
   logic  [1:0] cbuf_valid_q;
   cbuf_t [1:0] cbuf_q;
+  cbuf_t [1:0] cand;
+  logic  [1:0] cand_valid;
   logic  [1:0] pick_ctrl;
 
   for (genvar i = 0; i < 2; i++) begin : g_cbuf
@@ -166,7 +179,7 @@ module hrm_tx_fmt_out
                               : (LB + 1)'((HDR_SHORT_B - 1) % BYTES + 1);
       entry.hold = ctrl_i[i].hold_fix;
       entry.arrival = ctrl_i[i].arrival;
-      entry.flow = ctrl_i[i].flow_label;
+      entry.conn = ctrl_i[i].conn[CIW-1:0];
       entry.stat = '0;
       entry.stat[SK_PKT] = 1'b1;
       entry.stat[SK_ACK] = (ctrl_i[i].pkt_type == PKT_BACK) || eack;
@@ -174,12 +187,14 @@ module hrm_tx_fmt_out
     end
 
     assign ctrl_ready_o[i] = active_i && (!cbuf_valid_q[i] || pick_ctrl[i]);
+    assign cand_valid[i]   = cbuf_valid_q[i] || (active_i && ctrl_valid_i[i]);
+    assign cand[i]         = cbuf_valid_q[i] ? cbuf_q[i] : entry;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         cbuf_valid_q[i] <= 1'b0;
       end else if (ctrl_ready_o[i]) begin
-        cbuf_valid_q[i] <= ctrl_valid_i[i];
+        cbuf_valid_q[i] <= ctrl_valid_i[i] && !(pick_ctrl[i] && !cbuf_valid_q[i]);
       end
     end
 
@@ -208,7 +223,7 @@ module hrm_tx_fmt_out
   logic [STARTS_W-1:0] starts_q;
 
   assign data_ready  = job_valid_i && (!job_pay_i || (starts_q != '0));
-  assign use_data    = data_ready && ((cbuf_valid_q == '0) || (run_q >= RUN_W'(CTRL_RUN)));
+  assign use_data    = data_ready && ((cand_valid == '0) || (run_q >= RUN_W'(CTRL_RUN)));
   assign pick_data   = load_en && use_data;
   assign pick_ctrl   = load_en ? grant : 2'b00;
   assign job_ready_o = pick_data;
@@ -218,7 +233,7 @@ module hrm_tx_fmt_out
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (use_data ? 2'b00 : cbuf_valid_q),
+      .req_i    (use_data ? 2'b00 : cand_valid),
       .advance_i(load_en),
       .grant_o  (grant)
   );
@@ -258,12 +273,11 @@ module hrm_tx_fmt_out
   logic                            cur_hold_q;
   time_t                           cur_arrival_q;
   desc_t                           cur_desc_q;
-  flow_label_t                     cur_flow_q;
   logic        [              3:0] cur_stat_q;
   cbuf_t                           cbuf_sel;
   logic        [              3:0] job_stat;
 
-  assign cbuf_sel = grant[1] ? cbuf_q[1] : cbuf_q[0];
+  assign cbuf_sel = grant[1] ? cand[1] : cand[0];
 
   always_comb begin
     job_stat          = '0;
@@ -311,15 +325,37 @@ module hrm_tx_fmt_out
       cur_image_q[JOB_HDR_W-1:0] <= job_hdr_i;
       cur_arrival_q              <= '0;
       cur_desc_q                 <= job_desc_i;
-      cur_flow_q                 <= job_flow_i;
     end else if (pick_ctrl != '0) begin
       cur_image_q            <= '0;
       cur_image_q[HDR_W-1:0] <= cbuf_sel.image;
       cur_arrival_q          <= cbuf_sel.arrival;
       cur_desc_q             <= '0;
-      cur_flow_q             <= cbuf_sel.flow;
     end
   end
+
+  // ===========================================================================
+  // Flow labels
+  // ===========================================================================
+
+  // The label is read as the packet is chosen, so every packet, data or
+  // control, leaves with its connection's current label, and labels never
+  // step back on the wire. The RAM holds its read data until the next
+  // choice, past the last beat.
+  flow_label_t label;
+
+  hrm_ram_1r1w #(
+      .DEPTH(NUM_CONN),
+      .WIDTH(FLOW_LABEL_W)
+  ) u_label (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (pick_data || (pick_ctrl != '0)),
+      .raddr_i(pick_data ? job_conn_i[CIW-1:0] : cbuf_sel.conn),
+      .rdata_o(label),
+      .we_i   (label_wr_valid_i),
+      .waddr_i(label_wr_conn_i[CIW-1:0]),
+      .wdata_i(label_wr_data_i)
+  );
 
   // ===========================================================================
   // Beat assembly
@@ -348,7 +384,7 @@ module hrm_tx_fmt_out
     beat.keep            = beat_last ? cur_keep_q : '1;
     beat.data            = (hdr_slice | (beat_pay ? pay_part : '0)) & byte_mask(beat.keep);
     beat.last            = beat_last;
-    beat.user.flow_label = cur_flow_q;
+    beat.user.flow_label = label;
     beat.user.pkt_abort  = beat_last && beat_pay && pay_err_i;
     beat.first           = (cur_k_q == '0);
     beat.ts              = cur_ts_q;
@@ -362,8 +398,8 @@ module hrm_tx_fmt_out
   // Output register and skid
   // ===========================================================================
 
-  // The visible register takes t1 and hold_ns from ts_i as a first beat
-  // enters it, so the stamp is the time the beat is first presented.
+  // The visible register takes t1 and hold_ns as a first beat enters it,
+  // from the time of the next cycle, in which the beat is first presented.
   logic  ov_valid_q;
   beat_t ov_q;
   logic  sk_valid_q;
@@ -381,7 +417,7 @@ module hrm_tx_fmt_out
   always_comb begin
     ov_next = ov_src;
     ov_next.data = stamp(ov_src.data, ov_src.first && ov_src.ts, ov_src.first && ov_src.hold,
-                         ov_src.arrival, ts_i);
+                         ov_src.arrival, ts_next_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -438,7 +474,7 @@ module hrm_tx_fmt_out
       tw_valid_q <= ov_load && ov_src.first && ov_src.ts;
       if (ov_load && ov_src.first && ov_src.ts) begin
         tw_desc_q <= ov_src.desc;
-        tw_sent_q <= ts_i[TIME_W-1:0];
+        tw_sent_q <= ts_next_i[TIME_W-1:0];
       end
       stat_q             <= '0;
       stat_q[ST_TX_PKTS] <= tx_end && ov_q.stat[SK_PKT];

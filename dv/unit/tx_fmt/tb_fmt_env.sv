@@ -24,6 +24,9 @@ module tb_fmt_env
   localparam int unsigned CTRL_RUN = 4;
   localparam int unsigned STALL_MAX = 6000;
   localparam int unsigned TPUT_PKTS = 64;
+  localparam int unsigned NCONN = 1024;
+  localparam int unsigned LABEL_CONNS = 64;  // connections of the packets
+  localparam int unsigned CTRL_LAT = 2;  // control valid to first beat on an idle port
 
   // ===========================================================================
   // DUT
@@ -32,6 +35,10 @@ module tb_fmt_env
   logic                      rst_n;
   cfg_t                      cfg;
   logic         [  TS_W-1:0] ts;
+  logic         [  TS_W-1:0] ts_nx;  // the value ts takes at the next edge
+  logic                      label_we;
+  conn_t                     label_conn;
+  flow_label_t               label_val;
   logic                      cmd_valid;
   logic                      cmd_ready;
   tx_cmd_t                   cmd;
@@ -77,6 +84,7 @@ module tb_fmt_env
   assign cfg = CFG_DEFAULT;
 
   hrm_tx_fmt #(
+      .NUM_CONN     (NCONN),
       .POOL         (POOL),
       .DATA_W       (DATA_W),
       .MTU          (MTU),
@@ -86,7 +94,10 @@ module tb_fmt_env
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
-      .ts_i           (ts),
+      .ts_next_i       (ts_nx),
+      .label_wr_valid_i(label_we),
+      .label_wr_conn_i (label_conn),
+      .label_wr_data_i (label_val),
       .cmd_valid_i    (cmd_valid),
       .cmd_ready_o    (cmd_ready),
       .cmd_i          (cmd),
@@ -142,7 +153,7 @@ module tb_fmt_env
     bit                  hold;  // hold_ns inserted
     logic         [31:0] arrival;
     bit                  abort;
-    logic         [19:0] flow;
+    longint              t_acc;  // cycle of its handshake
     desc_t               desc;
     conn_t               conn;
     bit                  retx;
@@ -289,6 +300,83 @@ module tb_fmt_env
     end
   endfunction
 
+  // Window flag of a packet: that of its descriptor's kind, so a fill
+  // carries the window of the packet it replaces
+  function automatic win_e kind_window(desc_kind_e kind, win_e cmd_window);
+    case (kind)
+      DK_PUSH:      return WIN_DATA;
+      DK_PULL_REQ:  return WIN_REQ;
+      DK_PULL_DATA: return WIN_PDATA;
+      default:      return cmd_window;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Flow labels: every write is kept with its cycle
+  // ===========================================================================
+
+  typedef struct {
+    longint      cyc;
+    flow_label_t label;
+    int          seq;
+  } lab_w_t;
+
+  lab_w_t lab_hist [LABEL_CONNS][$];
+  int     lab_wire_seq[LABEL_CONNS];  // newest write seen on the wire
+  int     lab_seq = 0;
+  bit     lab_run = 1'b0;
+  int unsigned p_label = 3;
+  int unsigned n_label_steps;
+  longint      last_ctrl_lat;
+
+  // Writes of the parameter RAM's labels, one connection at a time
+  always @(posedge clk) begin
+    if (label_we && (32'(label_conn) < LABEL_CONNS)) begin
+      lab_seq++;
+      lab_hist[label_conn].push_back('{cyc: cyc, label: label_val, seq: lab_seq});
+      // The oldest entries are never needed again
+      while (lab_hist[label_conn].size() > 64) void'(lab_hist[label_conn].pop_front());
+    end
+    label_we   <= lab_run && chance(p_label);
+    label_conn <= conn_t'($urandom_range(0, LABEL_CONNS - 1));
+    label_val  <= flow_label_t'($urandom);
+  end
+
+  // Every connection gets a label before any packet leaves
+  conn_t       init_conn;
+  flow_label_t init_label;
+
+  task automatic init_labels();
+    lab_run = 1'b0;
+    for (int unsigned c = 0; c < NCONN; c++) begin
+      @(negedge clk);
+      init_conn  = conn_t'(c);
+      init_label = flow_label_t'($urandom);
+      force label_we = 1'b1;
+      force label_conn = init_conn;
+      force label_val = init_label;
+    end
+    @(negedge clk);
+    release label_we;
+    release label_conn;
+    release label_val;
+    foreach (lab_wire_seq[c]) lab_wire_seq[c] = 0;
+    lab_run = 1'b1;
+  endtask
+
+  // Index of the label write a packet carries: the one in force at its
+  // handshake or any later one up to its first beat, newest first
+  function automatic int label_match(exp_pkt e, flow_label_t got, longint first_cyc);
+    int n;
+    n = lab_hist[e.conn].size();
+    for (int i = n - 1; i >= 0; i--) begin
+      if (lab_hist[e.conn][i].cyc >= first_cyc) continue;
+      if (lab_hist[e.conn][i].label == got) return i;
+      if (lab_hist[e.conn][i].cyc < e.t_acc) break;
+    end
+    return -1;
+  endfunction
+
   // ===========================================================================
   // Stimulus generation
   // ===========================================================================
@@ -310,9 +398,10 @@ module tb_fmt_env
     logic         [63:0] a;
 
     throttle();
+    // A fill names the descriptor of the packet it stands for
     s.kind        = (kind == PKT_PULL_REQ) ? DK_PULL_REQ : (kind == PKT_PULL_DATA) ? DK_PULL_DATA :
-                    (kind == PKT_RESYNC) ? DK_RESYNC : DK_PUSH;
-    s.conn = conn_t'($urandom_range(0, 1023));
+                    (kind == PKT_RESYNC) ? desc_kind_e'($urandom_range(0, 3)) : DK_PUSH;
+    s.conn = conn_t'($urandom_range(0, LABEL_CONNS - 1));
     s.gen = gen_t'($urandom);
     s.ordered = 1'($urandom);
     s.rsn = seq_t'($urandom);
@@ -342,7 +431,6 @@ module tb_fmt_env
 
     e = new();
     e.data = 1'b1;
-    e.flow = c.flow_label;
     e.desc = c.desc;
     e.conn = c.conn;
     e.retx = retx;
@@ -357,7 +445,7 @@ module tb_fmt_env
       r.flags.ordered = c.ordered;
       r.flags.ack_req = c.ack_req;
       r.flags.retx    = c.retx;
-      r.flags.window  = c.window;
+      r.flags.window  = kind_window(s.kind, c.window);
       r.psn           = c.psn;
       r.rsn           = s.rsn;
       put_struct(e, (HDR_EACK_B * 8)'(r), HDR_SHORT_B);
@@ -368,7 +456,7 @@ module tb_fmt_env
       h.base.flags.ordered = c.ordered;
       h.base.flags.ack_req = c.ack_req;
       h.base.flags.retx    = c.retx;
-      h.base.flags.window  = c.window;
+      h.base.flags.window  = kind_window(s.kind, c.window);
       h.base.flags.error   = err;
       h.base.kind          = (err && !c.host_err && s.cie) ? 8'h02 : 8'h00;
       h.base.code          = !err ? 8'h00 : c.host_err ? 8'h01 : code;
@@ -410,7 +498,7 @@ module tb_fmt_env
 
     cid = '{gen: gen_t'($urandom), index: 24'($urandom_range(24'h80_0000, 24'hFF_FFFF))};
     e = new();
-    c.conn = conn_t'($urandom);
+    c.conn = conn_t'($urandom_range(0, LABEL_CONNS - 1));
     c.flow_label = flow_label_t'($urandom);
     c.pkt_type = kind;
     c.hold_fix = hold_fix;
@@ -468,7 +556,7 @@ module tb_fmt_env
     e.hold    = hold_fix;
     e.arrival = c.arrival;
     e.abort   = 1'b0;
-    e.flow    = c.flow_label;
+    e.conn    = c.conn;
     e.kind    = kind;
     if (src == 0) begin
       pend_ctrl0.push_back(c);
@@ -525,6 +613,7 @@ module tb_fmt_env
     exp_done_t d;
     e = pend_pkt.pop_front();
     void'(pend_cmd.pop_front());
+    e.t_acc = cyc;
     exp_data.push_back(e);
     d = '{
         desc: e.desc,
@@ -550,10 +639,12 @@ module tb_fmt_env
       if (pend_ctrl1.size() > 0) ctrl[1] <= pend_ctrl1[0];
     end else begin
       if (ctrl_valid[0] && ctrl_ready[0]) begin
+        pend_cpkt0[0].t_acc = cyc;
         exp_c0.push_back(pend_cpkt0.pop_front());
         void'(pend_ctrl0.pop_front());
       end
       if (ctrl_valid[1] && ctrl_ready[1]) begin
+        pend_cpkt1[0].t_acc = cyc;
         exp_c1.push_back(pend_cpkt1.pop_front());
         void'(pend_ctrl1.pop_front());
       end
@@ -698,19 +789,19 @@ module tb_fmt_env
   // Stream sink and packet checker
   // ===========================================================================
 
-  logic         [TS_W-1:0] ts_edge_q;  // ts_i as sampled at the previous edge
   logic                    tx_pend_q;
   bit                      in_pkt;
   byte unsigned            got                                                [$];
   logic         [TS_W-1:0] got_t1;
+  longint                  got_pres_cyc;
   logic         [    19:0] got_flow;
   bit                      got_abort;
   longint                  got_first_cyc;
   longint                  got_first_beats;
 
   always @(posedge clk) begin
-    ts        <= (cyc == 0) ? 64'h0000_0001_FFFF_F000 : ts + 64'(1 + $urandom_range(0, 2));
-    ts_edge_q <= ts;
+    ts        <= (cyc == 0) ? 64'h0000_0001_FFFF_F000 : ts_nx;
+    ts_nx     <= (cyc == 0) ? 64'h0000_0001_FFFF_F001 : ts_nx + 64'(1 + $urandom_range(0, 2));
     cyc       <= cyc + 1;
     if (in_reset || (tvalid && tready) || (rvalid && rready) || (done_valid && done_ready)) begin
       last_progress <= cyc;
@@ -733,8 +824,11 @@ module tb_fmt_env
         tw_total++;
       end
       if (tvalid) begin
+        // t1 is the time of the cycle in which the first beat is first
+        // presented, held while the beat waits
         if (!tx_pend_q && !in_pkt) begin
-          got_t1 = ts_edge_q;
+          got_t1 = ts;
+          got_pres_cyc = cyc;
         end
         if (tready) begin
           take_beat();
@@ -782,7 +876,7 @@ module tb_fmt_env
       hold = got_t1[31:0] - e.arrival;
       for (int unsigned j = 0; j < 4; j++) want[28+j] = hold[8*(3-j)+:8];
     end
-    return (want == got) && (e.abort == got_abort) && (e.flow == got_flow);
+    return (want == got) && (e.abort == got_abort) && (label_match(e, got_flow, got_pres_cyc) >= 0);
   endfunction
 
   task automatic check_packet();
@@ -803,6 +897,16 @@ module tb_fmt_env
       default: e = exp_c1.pop_front();
     endcase
     n_pkts++;
+    begin
+      int m;
+      m = label_match(e, got_flow, got_pres_cyc);
+      if (lab_hist[e.conn][m].seq < lab_wire_seq[e.conn]) begin
+        fail($sformatf("conn %0d flow label stepped back on the wire", e.conn));
+      end
+      lab_wire_seq[e.conn] = lab_hist[e.conn][m].seq;
+      if (lab_hist[e.conn][m].cyc >= e.t_acc) n_label_steps++;
+    end
+    if (!e.data) last_ctrl_lat = got_pres_cyc - e.t_acc;
     if (e.kind inside {PKT_BACK, PKT_EACK} && !e.data) n_ack++;
     if (e.kind == PKT_NACK) n_nack++;
     if (e.abort) n_abort++;
@@ -865,8 +969,9 @@ module tb_fmt_env
            ));
     end else if (e.abort != got_abort) begin
       fail($sformatf("abort %0d, expected %0d", got_abort, e.abort));
-    end else if (e.flow != got_flow) begin
-      fail("flow label differs");
+    end else if (label_match(e, got_flow, got_pres_cyc) < 0) begin
+      fail($sformatf("%s %s flow label %h is none of its connection's since its handshake", who,
+                     e.kind.name(), got_flow));
     end else begin
       for (int unsigned k = 0; k < want.size(); k++) begin
         if (want[k] != got[k]) begin
@@ -1224,6 +1329,22 @@ module tb_fmt_env
     wait_idle("reset in a packet");
   endtask
 
+  // One control packet at a time on an idle port: cycles from its valid to
+  // the first beat presented, the formatter's share of the ACK bound
+  task automatic phase_ctrl_latency();
+    set_knobs(1'b0);
+    for (int unsigned i = 0; i < 24; i++) begin
+      gen_ctrl_any(i % 2);
+      wait_idle("control latency");
+      if (last_ctrl_lat != longint'(CTRL_LAT)) begin
+        fail($sformatf("control packet first beat %0d cycles after its valid, expected %0d",
+                       last_ctrl_lat, CTRL_LAT));
+      end
+    end
+    $display("[w%0d] control packet valid to first beat on an idle port: %0d cycles", DATA_W,
+             last_ctrl_lat);
+  endtask
+
   // Back-to-back 4 KB packets against a 1,000-cycle read latency
   task automatic phase_throughput(bit aligned);
     real         util;
@@ -1265,9 +1386,11 @@ module tb_fmt_env
     rst_n     = 1'b0;
     in_reset  = 1'b1;
     next_desc = 0;
+    init_labels();
     apply_reset(4);
 
     phase_types();
+    phase_ctrl_latency();
     phase_offsets();
     phase_lengths();
     phase_errors();
@@ -1292,6 +1415,9 @@ module tb_fmt_env
     end
     if (n_4k_split == 0) fail("no burst was split at 4 KB");
     if (n_abort == 0) fail("no packet was aborted");
+    if (n_label_steps == 0) fail("no label changed between a handshake and its packet");
+    $display("[w%0d] %0d packets took a label written after their handshake", DATA_W,
+             n_label_steps);
     $display(
         "[w%0d] %0d packets (%0d data, %0d aborted), %0d 4 KB splits, %0d bursts and %0d beats outstanding at most",
         DATA_W, n_pkts, n_data, n_abort, n_4k_split, max_bursts_out, max_beats_out);
