@@ -176,29 +176,85 @@ acknowledgment processor about six cycles after its last beat.
 3.4 Transmit path
 -----------------
 
-A pick locks the connection in ``tx_ctx``, reads its scheduler parameters,
-checks the windows, cwnd and the pacing time, assigns PSNs for up to its weight
-in packets, pops the pending queue, appends to the outstanding list, takes the
-send reference and issues one ``tx_cmd_t`` per packet. A pick starts only with
-a slot of the scheduler's command queue reserved for its next packet, so it
-never holds its lock while the formatter is busy. After four packets, or when no
-slot is free, it writes the context back and locks the connection again with
-what is left of its weight, so that the acknowledgment processor never waits
-for a whole weight. Every command takes its connection's current flow label as
-it leaves the scheduler, from a copy of the label field of the parameter RAM,
-so retransmissions follow a repath and labels never step back on the wire.
+A pick locks the connection in ``tx_ctx``, reads its scheduler parameters and
+its pace word, checks each window, cwnd and the pacing time, assigns PSNs for up
+to its weight in packets, pops the pending queue, appends to the outstanding
+list of the packet's window, takes the send reference and issues one
+``tx_cmd_t`` per packet. A pick starts only with a slot of the scheduler's
+command queue reserved for its next packet, so it never holds its lock while
+the formatter is busy. After four packets, or when no slot is free, it writes
+the context back and locks the connection again with what is left of its
+weight, so that the acknowledgment processor never waits for a whole weight.
+
+Each window is checked on its own, so a closed window holds back only its own
+packets. A connection is parked in SCH_BLOCKED only when no pending queue has a
+packet that its window lets out. The windows of a new packet are listed below,
+where the data limit is min(data_win, max(1, floor(cwnd))) packets outstanding
+in the window.
+
+=========  ==========================  ==========  =====
+Window     Packets                     Limit       Paced
+=========  ==========================  ==========  =====
+WIN_DATA   PUSH_DATA                   Data limit  Yes
+WIN_REQ    PULL_REQ                    req_win     No
+WIN_PDATA  PULL_DATA, error PULL_DATA  Data limit  Yes
+=========  ==========================  ==========  =====
+
+A pick serves, in order, a resend walk, the target responses of ``pdata_q``,
+the head of ``push_q`` and the head of ``pull_q``. A paced connection sends one
+data packet per visit, and PULL_DATA takes part in no RSN ordering.
+
+When ``win[w].resend`` is set and the window is not refused, the pick sends the
+window's outstanding list again from ``resend_desc`` to the list tail in PSN
+order, one descriptor per packet slot. A resend carries the retx and ack_req
+flags, keeps its PSN (the PSN RAM is not written), takes its send reference,
+counts against the weight and is paced like new data of its window, but is not
+limited by the window or cwnd. Each resend raises the window's Karn mark to its
+PSN, and the cursor steps by the link read of the descriptor store. The walk
+clears ``resend`` at the tail, so no descriptor is queued twice.
+
+The PSN of a cursor at its list head is the window's ``una``. A walk that stops
+short of the tail (weight, pacing or a yield) leaves its window, cursor
+descriptor and PSN in the connection's pace word, and that walk is finished
+before another window's starts. A cursor that is neither the list head nor the
+one in the pace word names a packet that has been released, and the pick then
+clears ``resend``. The pace word of each connection, cleared at SETUP, holds
+the fields below (72 bits).
+
+=============  ====  ===========================================
+Field          Bits  Description
+=============  ====  ===========================================
+pace_valid     1     A paced packet has left.
+pace_next      32    Earliest time of the next paced packet.
+walk_valid     1     A resend walk stopped short of its tail.
+walk_win       2     Window of the walk.
+walk_desc      12    Descriptor at the cursor.
+walk_psn       24    PSN of the descriptor at the cursor.
+=============  ====  ===========================================
 
 The formatter reads the static descriptor fields, issues AXI4 bursts against
 its credit, realigns the read data from its host offset to byte 64 of the
-packet, and merges the header.
-The send time is written into the header and the time RAM as the first beat
-leaves. Control packets take the port at packet boundaries ahead of data, but a
-waiting data packet is passed over by at most four control packets in a row. A
-data packet with payload competes only once its first host beat has entered the
-realigner. It therefore never holds the port while its read is outstanding. A read
-error replaces the payload from the failing beat on with zeros, sets
-``pkt_abort`` on the last beat and queues one EVT_HOST_READ event with the
-descriptor and its kind.
+packet, and merges the header. The window flag is taken from the descriptor's
+kind, so a packet sent again and a fill carry the window of the packet they
+stand for. Control packets take the port at packet boundaries ahead of data,
+but a waiting data packet is passed over by at most four control packets in a
+row. A control packet that finds its buffer empty at an idle boundary is chosen
+straight from its port, so its first beat is presented two cycles after the
+cycle in which its valid is first high. A data packet with payload competes only
+once its first host beat has entered the realigner. It therefore never holds
+the port while its read is outstanding. A read error replaces the payload from
+the failing beat on with zeros, sets ``pkt_abort`` on the last beat and queues
+one EVT_HOST_READ event with the descriptor and its kind.
+
+The send time t1 and the hold time are inserted as a first beat enters the
+output register, from the time the block's input register will hold in the next
+cycle, which is the cycle in which the beat is first presented. The value stays
+in the register while ``tx_tready_i`` is low, and the time RAM is written with
+the same value. The formatter keeps a copy of the label field of the
+scheduler's parameter RAM, written in the same cycle as the parameter RAM, and
+reads it as each packet is chosen. Data and control packets therefore leave
+with their connection's current flow label, and labels never step back on the
+wire.
 
 The formatter reports ``tx_done_t`` and drops the send reference once the
 packet's last host read has returned and its send time has been written, or
