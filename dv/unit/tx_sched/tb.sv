@@ -231,7 +231,7 @@ module tb;
 
   // Coverage of interesting events
   int cov_blocked, cov_pacer, cov_req_closed_data, cov_ack_req, cov_lock_wait;
-  int cov_pdata_past_push, cov_walks, cov_stale_walk;
+  int cov_pdata_past_push, cov_walks, cov_stale_walk, cov_behind_walk;
 
   function automatic int cwnd_lim(int c, int cw);
     int pk;
@@ -1059,9 +1059,16 @@ module tb;
   endtask
 
   // Directed: a resend walk over an outstanding list built through the
-  // backdoor. With stale set, the testbench releases the packets up to the
-  // walk's cursor halfway, which ends the walk.
-  task automatic resend_case(int c, win_e w, int n, int weight, bit stale);
+  // backdoor. Halfway, mode RS_CUT releases the packets up to and including
+  // the walk's cursor, which ends the walk, and mode RS_BEHIND releases all
+  // but the last before the cursor, and the walk goes on from the cursor. Mode RS_REFUSED starts
+  // with the window refused: nothing may leave until the refusal ends.
+  localparam int RS_PLAIN = 0;
+  localparam int RS_CUT = 1;
+  localparam int RS_BEHIND = 2;
+  localparam int RS_REFUSED = 3;
+
+  task automatic resend_case(int c, win_e w, int n, int weight, int mode);
     int d, base, ci, expect_n, t0;
     desc_kind_e k;
     k = (w == WIN_REQ) ? DK_PULL_REQ : (w == WIN_PDATA) ? DK_PULL_DATA : DK_PUSH;
@@ -1083,6 +1090,7 @@ module tb;
     u_ctx.mem[c].win[w].resend      = 1'b1;
     u_ctx.mem[c].win[w].resend_desc = desc_t'(rs_list[c][0]);
     u_ctx.mem[c].win[w].retx_valid  = 1'b0;
+    u_ctx.mem[c].win[w].refused     = (mode == RS_REFUSED);
     u_ctx.mem[c].weight             = 4'(weight);
     c_weight[c]                     = weight;
     exp_psn[c][w]                   = (base + n) & 32'hFFFFFF;
@@ -1099,7 +1107,16 @@ module tb;
     wake_if_idle(c, 2);
     expect_n = n;
 
-    if (stale) begin
+    if (mode == RS_REFUSED) begin
+      wait_cycles(600);
+      if (rs_seen[c] != 0) fail($sformatf("conn %0d resent a refused window", c));
+      while (!u_ctx.try_lock(c)) wait_cycles(1);
+      u_ctx.mem[c].win[w].refused = 1'b0;
+      hold_until[c] = cyc;
+      wake_if_idle(c, 2);
+    end
+
+    if ((mode == RS_CUT) || (mode == RS_BEHIND)) begin
       while (rs_seen[c] < n / 2) wait_cycles(1);
       while (!u_ctx.try_lock(c)) wait_cycles(1);
       // The cursor the scheduler wrote back names the next entry to go
@@ -1109,7 +1126,20 @@ module tb;
           if (rs_list[c][i] == int'(u_ctx.mem[c].win[w].resend_desc)) ci = i;
         end
       end
-      if (ci < n - 1) begin
+      // One packet is left ahead of the cursor, so the cursor stays off
+      // the list head while the base moves
+      if ((mode == RS_BEHIND) && (ci > 1) && (ci < n)) begin
+        for (int i = 0; i < ci - 1; i++) begin
+          d = int'(u_ctx.mem[c].win[w].out.head);
+          u_ctx.mem[c].win[w].out = pop_out(u_ctx.mem[c].win[w].out);
+          void'(wout[c][w].pop_front());
+          u_ctx.mem[c].win[w].una = u_ctx.mem[c].win[w].una + 1'b1;
+          una_w[c][w] = int'(u_ctx.mem[c].win[w].una);
+          if (d != rs_list[c][i]) fail("resend case list out of step");
+        end
+        cov_behind_walk++;
+      end
+      if ((mode == RS_CUT) && (ci < n - 1)) begin
         for (int i = 0; i <= ci; i++) begin
           d = int'(u_ctx.mem[c].win[w].out.head);
           u_ctx.mem[c].win[w].out = pop_out(u_ctx.mem[c].win[w].out);
@@ -1133,7 +1163,7 @@ module tb;
     end
     while (!u_ctx.try_lock(c)) wait_cycles(1);
     if (u_ctx.mem[c].win[w].resend) fail($sformatf("conn %0d window %0d resend not cleared", c, w));
-    if (!stale && (!u_ctx.mem[c].win[w].retx_valid ||
+    if ((mode != RS_CUT) && (!u_ctx.mem[c].win[w].retx_valid ||
                    (int'(u_ctx.mem[c].win[w].retx_hi) != ((base + n - 1) & 32'hFFFFFF)))) begin
       fail($sformatf("conn %0d window %0d Karn mark does not cover the resends", c, w));
     end
@@ -1336,22 +1366,27 @@ module tb;
     ref_pct = 80;
     ack_all = 1;
     run_ack = 0;
-    resend_case(1, WIN_DATA, 5, 1, 1'b0);
-    resend_case(2, WIN_PDATA, 3, 3, 1'b0);
-    resend_case(4, WIN_REQ, c_rwin[4], 1, 1'b0);
-    resend_case(5, WIN_PDATA, 12, 2, 1'b0);
-    resend_case(6, WIN_DATA, 16, 1, 1'b1);
-    resend_case(7, WIN_PDATA, 20, 3, 1'b1);
+    resend_case(1, WIN_DATA, 5, 1, RS_PLAIN);
+    resend_case(2, WIN_PDATA, 3, 3, RS_PLAIN);
+    resend_case(4, WIN_REQ, c_rwin[4], 1, RS_PLAIN);
+    resend_case(5, WIN_PDATA, 12, 2, RS_REFUSED);
+    resend_case(6, WIN_DATA, 16, 1, RS_CUT);
+    resend_case(7, WIN_PDATA, 20, 3, RS_CUT);
+    resend_case(0, WIN_DATA, 10, 1, RS_BEHIND);
+    resend_case(5, WIN_REQ, c_rwin[5], 2, RS_BEHIND);
     run_ack = 1;
     drain("resend");
 
     $display("retx %0d/%0d blocked %0d pacer %0d ack_req %0d lock waits %0d wakes %0d", retx_seen,
              retx_sent, cov_blocked, cov_pacer, cov_ack_req, cov_lock_wait, wakes_sent);
     $display("retransmission timer arms %0d", n_arm);
-    $display("pull data past a full push-data window %0d, resend walks %0d (%0d cut short), label copies %0d",
-             cov_pdata_past_push, cov_walks, cov_stale_walk, n_label);
+    $display("pull data past a full push-data window %0d, label copies %0d", cov_pdata_past_push,
+             n_label);
+    $display("resend walks %0d, %0d cut short, %0d with the base moved under the cursor", cov_walks,
+             cov_stale_walk, cov_behind_walk);
     if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm == 0 ||
-        cov_pdata_past_push == 0 || cov_walks != 6 || cov_stale_walk == 0 || n_label == 0) begin
+        cov_pdata_past_push == 0 || cov_walks != 8 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
+        n_label == 0) begin
       fail("a scenario was not reached");
     end
     if (u_ctx.errors != 0) fail("context model reported errors");
