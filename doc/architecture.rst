@@ -159,46 +159,154 @@ The store gives its clients the guarantees below.
 
 The parser accepts one beat per cycle. It extracts the header from the first
 beats (one beat for every header in the large build, up to three for an EACK in
-the small build) and issues the ``rx_ctx`` read-modify-write as soon as the last
-header beat has arrived. The payload meanwhile waits in a 32-beat hold FIFO
-that covers the admission latency. Admission therefore sees ``sec_err`` only up
-to the last header beat, and the security engine must raise it by then. The
-modify stage applies the generation check, the window and duplicate checks, the
-ordered RSN rule, the RNR block and the admission credits, and marks the bitmaps
-in the same update. A packet that arrives one cycle after an update of its
-connection is checked against the base that update read, which matters only for
-a PSN the sender could not have sent. An admitted data or request packet then
-streams from the hold FIFO into its class buffer. An ACK or NACK goes to the ACK
-class without touching ``rx_ctx``, and the acknowledgment processor validates
-it. A new packet can start every two cycles, and a short ACK reaches the
-acknowledgment processor about six cycles after its last beat.
+the small build) and takes the byte count the packet must have from the type
+and length in its first beat. The security engine may reject a packet as late
+as its last beat, so ``sec_err`` is taken on every beat and a packet reaches
+admission only when its last beat has arrived. Its payload waits in the hold
+FIFO meanwhile. A rejected packet therefore never updates ``rx_ctx``, is never
+marked or acknowledged and never enters a class buffer. It counts ST_SEC_DROP
+and queues EVT_SEC_ERR. A packet whose byte count differs from the one its
+header announces is dropped at its last beat as malformed, and no beat past the
+announced length enters the hold FIFO.
+
+The hold FIFO holds one packet of the largest MTU, two beats for the tail of
+the payload realignment, and 32 beats for the next packet that arrives while
+the first waits for admission, rounded up to a power of two. Back-to-back
+packets of 9,216 bytes therefore stream with no idle beat. The sizes are listed
+below.
+
+=========  ========  ===========  =========
+Datapath   MTU       Depth        Bits
+=========  ========  ===========  =========
+256 bit    9,216 B   512 beats    131,584
+1,024 bit  9,216 B   128 beats    131,200
+=========  ========  ===========  =========
+
+At the last beat the parser issues the ``rx_ctx`` read-modify-write. The modify
+stage applies the generation check, the window and duplicate checks in the
+packet's window, the ordered RSN rule, the RNR block and the admission
+credits, marks the bitmap and advances the base in the same update. A packet
+of an open connection that carries another generation also queues
+EVT_STALE_GEN. Each direction has three windows, listed below. A base
+advances over the run of acknowledged PSNs that starts at it, found in two
+stages by ``hrm_win_advance``, and clears the marks it passes.
+
+=========  =========================  ==========  =================  =================
+Window     Packets                    Base        Bitmaps            Acknowledged
+=========  =========================  ==========  =================  =================
+Push data  PUSH_DATA and its fills    data_base   data_rx, data_ack  At ULP acceptance
+Request    PULL_REQ and its fills     req_base    req_rx             At admission
+Pull data  PULL_DATA and its fills    pdata_base  pdata_ack          At admission
+=========  =========================  ==========  =================  =================
+
+A PULL_DATA is acknowledged when it is admitted because its payload is then in
+the block's own pull-data buffer. One that arrives with the window flag
+WIN_DATA is checked in the push-data window instead and acknowledged by the
+initiator layer when its last beat is taken. Pull data and its fills take part
+in no RSN comparison. A full RESYNC at an unsynchronized receiver sets the three
+bases and the expected RSN and clears every bitmap.
+
+Every admitted data or request packet writes the echo fields (send time, PSN,
+window and arrival), so an ACK that covers only pull requests echoes one of
+them. The target layer writes the echo of a push again when the ULP accepts it
+and leaves the window field alone, so a packet of another window does not
+write the echo while a push of the connection awaits its answer. Admission
+refusals draw NACK_RNR or NACK_RESOURCE at most once per REG_NACK_IVL in each
+window, and NACK_OOS at most once per REG_OOS_IVL per connection. The parser
+filters with the stamps it reads, and the acknowledgment generator makes the
+final decision.
+
+A packet that arrives one cycle after an update of its connection is checked
+against the base that update read, which matters only for a PSN the sender
+could not have sent. An admitted data or request packet then streams from the
+hold FIFO into its class buffer. An ACK or NACK goes to the ACK class at its
+last beat without touching ``rx_ctx``, and the acknowledgment processor
+validates it. A new packet can start every two cycles for every class, and a
+packet longer than two beats (an EACK in the small build) is taken at wire
+rate.
 
 3.4 Transmit path
 -----------------
 
-A pick locks the connection in ``tx_ctx``, reads its scheduler parameters,
-checks the windows, cwnd and the pacing time, assigns PSNs for up to its weight
-in packets, pops the pending queue, appends to the outstanding list, takes the
-send reference and issues one ``tx_cmd_t`` per packet. A pick starts only with
-a slot of the scheduler's command queue reserved for its next packet, so it
-never holds its lock while the formatter is busy. After four packets, or when no
-slot is free, it writes the context back and locks the connection again with
-what is left of its weight, so that the acknowledgment processor never waits
-for a whole weight. Every command takes its connection's current flow label as
-it leaves the scheduler, from a copy of the label field of the parameter RAM,
-so retransmissions follow a repath and labels never step back on the wire.
+A pick locks the connection in ``tx_ctx``, reads its scheduler parameters and
+its pace word, checks each window, cwnd and the pacing time, assigns PSNs for up
+to its weight in packets, pops the pending queue, appends to the outstanding
+list of the packet's window, takes the send reference and issues one
+``tx_cmd_t`` per packet. A pick starts only with a slot of the scheduler's
+command queue reserved for its next packet, so it never holds its lock while
+the formatter is busy. After four packets, or when no slot is free, it writes
+the context back and locks the connection again with what is left of its
+weight, so that the acknowledgment processor never waits for a whole weight.
+
+Each window is checked on its own, so a closed window holds back only its own
+packets. A connection is parked in SCH_BLOCKED only when no pending queue has a
+packet that its window lets out. The windows of a new packet are listed below,
+where the data limit is min(data_win, max(1, floor(cwnd))) packets outstanding
+in the window.
+
+=========  ==========================  ==========  =====
+Window     Packets                     Limit       Paced
+=========  ==========================  ==========  =====
+WIN_DATA   PUSH_DATA                   Data limit  Yes
+WIN_REQ    PULL_REQ                    req_win     No
+WIN_PDATA  PULL_DATA, error PULL_DATA  Data limit  Yes
+=========  ==========================  ==========  =====
+
+A pick serves, in order, a resend walk, the target responses of ``pdata_q``,
+the head of ``push_q`` and the head of ``pull_q``. A paced connection sends one
+data packet per visit, and PULL_DATA takes part in no RSN ordering.
+
+When ``win[w].resend`` is set and the window is not refused, the pick sends the
+window's outstanding list again from ``resend_desc`` to the list tail in PSN
+order, one descriptor per packet slot. A resend carries the retx and ack_req
+flags, keeps its PSN (the PSN RAM is not written), takes its send reference,
+counts against the weight and is paced like new data of its window, but is not
+limited by the window or cwnd. Each resend raises the window's Karn mark to its
+PSN, and the cursor steps by the link read of the descriptor store. The walk
+clears ``resend`` at the tail, so no descriptor is queued twice.
+
+The PSN of a cursor at its list head is the window's ``una``. A walk that stops
+short of the tail (weight, pacing or a yield) leaves its window, cursor
+descriptor and PSN in the connection's pace word, and that walk is finished
+before another window's starts. A cursor that is neither the list head nor the
+one in the pace word names a packet that has been released, and the pick then
+clears ``resend``. The pace word of each connection, cleared at SETUP, holds
+the fields below (72 bits).
+
+=============  ====  ===========================================
+Field          Bits  Description
+=============  ====  ===========================================
+pace_valid     1     A paced packet has left.
+pace_next      32    Earliest time of the next paced packet.
+walk_valid     1     A resend walk stopped short of its tail.
+walk_win       2     Window of the walk.
+walk_desc      12    Descriptor at the cursor.
+walk_psn       24    PSN of the descriptor at the cursor.
+=============  ====  ===========================================
 
 The formatter reads the static descriptor fields, issues AXI4 bursts against
 its credit, realigns the read data from its host offset to byte 64 of the
-packet, and merges the header.
-The send time is written into the header and the time RAM as the first beat
-leaves. Control packets take the port at packet boundaries ahead of data, but a
-waiting data packet is passed over by at most four control packets in a row. A
-data packet with payload competes only once its first host beat has entered the
-realigner. It therefore never holds the port while its read is outstanding. A read
-error replaces the payload from the failing beat on with zeros, sets
-``pkt_abort`` on the last beat and queues one EVT_HOST_READ event with the
-descriptor and its kind.
+packet, and merges the header. The window flag is taken from the descriptor's
+kind, so a packet sent again and a fill carry the window of the packet they
+stand for. Control packets take the port at packet boundaries ahead of data,
+but a waiting data packet is passed over by at most four control packets in a
+row. A control packet that finds its buffer empty at an idle boundary is chosen
+straight from its port, so its first beat is presented two cycles after the
+cycle in which its valid is first high. A data packet with payload competes only
+once its first host beat has entered the realigner. It therefore never holds
+the port while its read is outstanding. A read error replaces the payload from
+the failing beat on with zeros, sets ``pkt_abort`` on the last beat and queues
+one EVT_HOST_READ event with the descriptor and its kind.
+
+The send time t1 and the hold time are inserted as a first beat enters the
+output register, from the time the block's input register will hold in the next
+cycle, which is the cycle in which the beat is first presented. The value stays
+in the register while ``tx_tready_i`` is low, and the time RAM is written with
+the same value. The formatter keeps a copy of the label field of the
+scheduler's parameter RAM, written in the same cycle as the parameter RAM, and
+reads it as each packet is chosen. Data and control packets therefore leave
+with their connection's current flow label, and labels never step back on the
+wire.
 
 The formatter reports ``tx_done_t`` and drops the send reference once the
 packet's last host read has returned and its send time has been written, or
@@ -392,10 +500,15 @@ so the queue cannot overflow.
 ===================================
 
 The acknowledgment generator builds an ACK on a threshold, an immediate request
-or a coalescing-timer expiry. It reads ``rx_ctx``, rotates the circular bitmaps
-into the EACK layout starting at base + 1, resets the count and hands a header
-image to the formatter, which inserts the hold time as the first beat leaves.
-NACK requests carry their fields and pass the rate limit in the same update.
+or a coalescing-timer expiry. It reads ``rx_ctx`` and, in the cycle of the
+response, resets the count, rotates the circular bitmaps of the three windows
+into the EACK layout starting at base + 1 and queues a header image for the
+formatter, which inserts the hold time as the first beat leaves. The ACK
+carries the three bases, and its window flag names the window of the echoed
+PSN. NACK requests carry their fields and pass the rate limit in the same cycle.
+The limit compares the stamp with interval bounds registered a cycle ahead, so
+it takes one compare. The write-back follows two cycles after the response. A
+packet is offered to the formatter one cycle after the response.
 
 The acknowledgment processor is one serial engine. It takes teardowns first,
 then timer expiries, formatter read-error reports and the ACK class, and
