@@ -55,7 +55,10 @@ class hrm_tb_hostmem;
       hrm_tb_log::error($sformatf("end %0d: buffer slot %h opened twice", end_id, slot));
     end
     if (slot_state.exists(slot)) begin
-      for (int unsigned p = 0; p < 4; p++) salt[(slot << 2) + p] = salt[(slot << 2) + p] + 1;
+      for (int unsigned p = 0; p < 4; p++) begin
+        longint unsigned k = (slot << 2) + p;
+        salt[k] = salt.exists(k) ? salt[k] + 1 : 1;
+      end
     end
     slot_state[slot] = LIVE;
     slot_owner[slot] = owner;

@@ -519,9 +519,10 @@ class hrm_tb_model;
 
     if (t.is_pull && rsp.status == hrm_pkg::TRSP_ACCEPT) begin
       longint unsigned key = handle_key(tgt_end, rsp.conn, rsp.handle);
+      // a stale answer's buffer is still the ULP's until its release
+      t.rsp_addr = rsp.addr;
       if (!stale) begin
         t.rsp_len      = rsp.len;
-        t.rsp_addr     = rsp.addr;
         t.rsp_host_err = mem[tgt_end].in_error(rsp.addr, rsp.len);
         mem[tgt_end].snapshot(rsp.addr, rsp.len, t.rsp_data);
       end

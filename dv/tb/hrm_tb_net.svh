@@ -422,14 +422,15 @@ class hrm_tb_wire_mon;
 
   // A refused window is sent again only after its delay, the kept packet
   // first. A resend already queued when the NACK arrived may still leave
-  // within REFUSAL_SLACK cycles.
+  // within REFUSAL_SLACK cycles, and the end of the delay may round two
+  // cycles early because ts_i counts whole nanoseconds.
   function void check_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t r = refusal[s][p.id][w];
     int unsigned psn = pk.psn();
     bit covered = r.valid && !seq_before(psn, r.kept) && seq_before(psn, r.hi);
     if (covered) refusal_resends[s]++;
     if (r.valid && !r.kept_acked && !seq_before(psn, r.kept)) begin
-      if (pk.t_first > r.nack_at + refusal_slack && pk.t_first < r.expiry) begin
+      if (pk.t_first > r.nack_at + refusal_slack && pk.t_first + 2 < r.expiry) begin
         hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends",
                                     where, r.expiry - pk.t_first, r.kept));
       end else if (refusal_order && pk.t_first >= r.expiry && psn != r.kept) begin

@@ -435,7 +435,7 @@ class hrm_tb_perf extends hrm_tb_env;
     over        = 0;
     first_lat   = 0;
     release_max = 0;
-    foreach (mon.ack_rx_last[0][k]) begin
+    for (int k = 0; k < mon.ack_rx_last[0].size(); k++) begin
       longint unsigned t_ack = mon.ack_rx_last[0][k];
       if (mon.ack_rx_adv[0][k] > release_max) release_max = mon.ack_rx_adv[0][k];
       if (mon.ack_rx_adv[0][k] < release_min) continue;
