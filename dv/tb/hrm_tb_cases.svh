@@ -102,8 +102,10 @@ class hrm_tb_cases extends hrm_tb_perf;
     pk[0].b[5] = {p.ordered, 7'b0};
     pk[5].b[5] = {p.ordered, 7'b0};
 
-    // a window field that disagrees with the type
+    // a window field that disagrees with the type, on a PSN below the push-data
+    // base, so that a receiver that missed the field drops it as a duplicate
     pk[7].b[5] = {p.ordered, 3'b0, 2'd2, 2'b0};
+    put(pk[7], 9, 3, seq_add(mon.una[0][p.id][0], 24'hFF_FFFF));
 
     mon.stale_drop[1] += 6;
     mon.stale_gen[1]  += 1;
