@@ -63,7 +63,7 @@ module hrm_init_tl_order
     input  logic     cpl_ready_i,
     output ini_cpl_t cpl_o,
 
-    // REF_TXN drops as records leave
+    // REF_TXN drops as the ULP takes records
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
     output ref_msg_t ref_o,
@@ -166,8 +166,7 @@ module hrm_init_tl_order
   assign in_flight = 3'(s1_valid_q) + 3'(s2_valid_q);
 
   // Every op in flight may release one record and inject one drain
-  assign credit = (3'(cplq_count) + in_flight < 3'(OUT_DEPTH)) &&
-                  (3'(refq_count) + in_flight < 3'(OUT_DEPTH));
+  assign credit = (3'(cplq_count) + in_flight < 3'(OUT_DEPTH));
   assign room_ext = (3'(inj_count) + in_flight < 3'(INJ_DEPTH)) && !inj_out_valid;
 
   // A timeout is taken only with room for its report
@@ -613,8 +612,10 @@ module hrm_init_tl_order
   // ===========================================================================
 
   ini_cpl_t emit_cpl;
-  logic cplq_in_ready, cplq_valid, cplq_ready;
-  logic [$bits(ini_cpl_t)-1:0] cplq_data;
+  logic cplq_in_ready, cplq_valid, cplq_ready, cplq_avail, cpl_taken;
+  logic [$bits(ini_cpl_t)+DIW-1:0] cplq_data;
+  ini_cpl_t cplq_cpl;
+  logic [DIW-1:0] cplq_desc;
   logic refq_in_ready, refq_valid;
   logic [DIW-1:0] refq_desc;
 
@@ -629,18 +630,26 @@ module hrm_init_tl_order
 
   hrm_fifo #(
       .DEPTH(OUT_DEPTH),
-      .WIDTH($bits(ini_cpl_t))
+      .WIDTH($bits(ini_cpl_t) + DIW)
   ) u_cplq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (emit),
       .in_ready_o (cplq_in_ready),
-      .in_data_i  (emit_cpl),
+      .in_data_i  ({emit_cpl, s2_q.desc}),
       .out_valid_o(cplq_valid),
       .out_ready_i(cplq_ready),
       .out_data_o (cplq_data),
       .count_o    (cplq_count)
   );
+
+  assign {cplq_cpl, cplq_desc} = cplq_data;
+
+  // The transaction reference goes when the ULP takes the record, not when
+  // the record is queued, so a pull stays under the pull cap until then.
+  // A record is offered only with room for its drop.
+  assign cplq_avail = cplq_valid && refq_in_ready;
+  assign cpl_taken  = cplq_avail && cplq_ready;
 
   hrm_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -648,9 +657,9 @@ module hrm_init_tl_order
   ) u_refq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (emit),
+      .in_valid_i (cpl_taken),
       .in_ready_o (refq_in_ready),
-      .in_data_i  (s2_q.desc),
+      .in_data_i  (cplq_desc),
       .out_valid_o(refq_valid),
       .out_ready_i(ref_ready_i),
       .out_data_o (refq_desc),
@@ -664,7 +673,7 @@ module hrm_init_tl_order
   // while the ULP stalls
   logic sel_bad_q, sel_bad, hold_q;
 
-  assign sel_bad = hold_q ? sel_bad_q : (!cplq_valid || (bad_valid_i && !sel_bad_q));
+  assign sel_bad = hold_q ? sel_bad_q : (!cplq_avail || (bad_valid_i && !sel_bad_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -676,9 +685,9 @@ module hrm_init_tl_order
     end
   end
 
-  assign cpl_valid_o = sel_bad ? bad_valid_i : cplq_valid;
-  assign cpl_o       = sel_bad ? bad_i : ini_cpl_t'(cplq_data);
-  assign cplq_ready  = !sel_bad && cpl_ready_i;
+  assign cpl_valid_o = sel_bad ? bad_valid_i : cplq_avail;
+  assign cpl_o       = sel_bad ? bad_i : cplq_cpl;
+  assign cplq_ready  = !sel_bad && cpl_ready_i && refq_in_ready;
   assign bad_ready_o = sel_bad && cpl_ready_i;
 
   // ===========================================================================
@@ -689,7 +698,8 @@ module hrm_init_tl_order
   `HRM_ASSERT(a_rptq_room, rpt_in_valid |-> rpt_in_ready, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rpt, rpt_valid_o, rpt_ready_i, {rpt_desc_o, rpt_conn_o}, clk_i, rst_ni)
   `HRM_ASSERT(a_cplq_room, emit |-> cplq_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_refq_room, emit |-> refq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_refq_room, cpl_taken |-> refq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_refq_bound, 32'(refq_count) <= OUT_DEPTH, clk_i, rst_ni)
   `HRM_ASSERT(
       a_finish_claimed,
       (s2_valid_q && (s2_q.kind == OP_FINISH)) |-> (rec.completed && !rec.ready && rec.is_pull),

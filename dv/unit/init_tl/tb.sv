@@ -529,8 +529,9 @@ module tb;
         if (!d_alloc[d] || !d_txn[d])
           fail($sformatf("REF_TXN drop for descriptor %0d not held", d));
         t = d_tag[d];
-        if ((t < 0) || !(t_first[t] || (t_state[t] == T_DONE))) begin
-          fail($sformatf("REF_TXN drop for descriptor %0d before its completion", d));
+        // The pull cap counts a pull until the ULP has taken its record
+        if ((t < 0) || (t_state[t] != T_DONE)) begin
+          fail($sformatf("REF_TXN drop for descriptor %0d before its record was taken", d));
         end
         d_txn[d] = 1'b0;
         if (!d_list[d]) free_q.push_back(d);
