@@ -343,7 +343,7 @@ module tb;
   int pending_arm[$];
 
   // Agent controls
-  bit run_ulp, ulp_burst, sched_pause;
+  bit run_ulp, ulp_burst, sched_pause, pd_rate;
   int bad_pct, pull_pct, same_conn_pct;
   int cpl_pct, pdata_pct, acc_pct, ref_pct, tmr_pct, alloc_pct, wake_pct;
   int fate_min, fate_span;
@@ -405,7 +405,7 @@ module tb;
     r.tag     = tag_t'(next_tag);
     r.ulp_hdr = {$urandom, $urandom, $urandom, $urandom};
     r.addr    = {$urandom, $urandom};
-    r.len     = len_t'(1 + ($urandom % (is_pull ? 300 : 4096)));
+    r.len     = len_t'(1 + ($urandom % (!is_pull ? 4096 : pd_rate ? BEAT_B : 300)));
     if (x < bad_pct) begin
       cat = 1 + ($urandom % 4);
       case (cat)
@@ -434,11 +434,12 @@ module tb;
       if (push_valid && push_ready) begin
         take_req(push_req, 1'b0, push_cat);
         push_valid <= 1'b0;
-        if (ulp_burst && run_ulp) begin
+        if (ulp_burst && run_ulp && !pd_rate) begin
           push_req   <= make_req(1'b0, push_cat);
           push_valid <= 1'b1;
         end
-      end else if (!push_valid && run_ulp && (($urandom % 100) < 60) && (next_tag < MAXT - 2)) begin
+      end else if (!push_valid && run_ulp && !pd_rate && (($urandom % 100) < 60) &&
+                   (next_tag < MAXT - 2)) begin
         push_req   <= make_req(1'b0, push_cat);
         push_valid <= 1'b1;
       end
@@ -948,6 +949,8 @@ module tb;
       else if (x < 80) add_act(dly(), A_EVT, t, CPL_CIE, 1 + ($urandom % 200), 0, 5);
       else if (x < 90) add_act(dly(), A_EVT, t, CPL_HOST_ERR, 0, 0, 5);
       else add_act(dly(), A_EVT, t, CPL_CLOSED, 0, 0, 1);
+    end else if (pd_rate) begin
+      add_act(dly(), A_DATA, t, CPL_OK, 0, 0, 5);
     end else begin
       if (x < 50) add_act(dly(), A_DATA, t, CPL_OK, 0, 0, (($urandom % 4) == 0) ? 4 : 5);
       else if (x < 56) add_act(dly(), A_DATA, t, CPL_CIE, 1 + ($urandom % 200), 1, 5);
@@ -1101,6 +1104,7 @@ module tb;
   int   acc_conn_exp[$];
   bit   acc_req_exp [$];
   int   rx_beat;
+  int   pd_last_cyc[$];  // last beats passed to the ULP in the rate case
   act_s rx_cur;
   bit   rx_busy;
   int rx_beats, rx_len;
@@ -1123,6 +1127,8 @@ module tb;
           rx_valid <= 1'b0;
           rx_busy = 1'b0;
           act_left(rx_cur);
+          // Packets back to back in the rate case
+          if (pd_rate && (rx_q.size() > 0)) start_pkt(rx_q.pop_front());
         end else begin
           rx_valid <= ($urandom % 4) != 0;
           rx_data  <= beat_data(rx_cur.tag, rx_beat);
@@ -1228,6 +1234,7 @@ module tb;
           if (pdata_last != (pd_beat == p.beats - 1)) fail("payload last flag misplaced");
           pd_beat++;
           if (pdata_last) begin
+            if (pd_rate) pd_last_cyc.push_back(cyc);
             pd_beat = 0;
             void'(pd_exp.pop_front());
           end
@@ -1548,6 +1555,57 @@ module tb;
     drain(name);
   endtask
 
+  // Pull data rate: one-beat packets back to back on many connections,
+  // every port ready
+  task automatic pdata_rate_case();
+    int n0, n, t0;
+    real rate;
+    same_conn_pct = 0;
+    bad_pct = 0;
+    pull_pct = 100;
+    fate_min = 100000;
+    fate_span = 1;
+    cpl_pct = 100;
+    pdata_pct = 100;
+    acc_pct = 100;
+    ref_pct = 100;
+    tmr_pct = 100;
+    alloc_pct = 100;
+    wake_pct = 100;
+    pd_rate = 1'b1;
+    pd_last_cyc.delete();
+    cfg.pull_cap = 13'd48;
+    n = cap_now() - 4;
+    n0 = accepted;
+    t0 = cyc;
+    ulp_burst = 1'b1;
+    run_ulp = 1'b1;
+    while ((accepted - n0 < n) && (cyc - t0 < 2000)) @(posedge clk);
+    run_ulp = 1'b0;
+    ulp_burst = 1'b0;
+    // Every pull sent, then all their data at once
+    t0 = cyc;
+    wait_cycles(4);
+    n = accepted - n0;
+    while ((acts.size() < n) && (cyc - t0 < 2000)) @(posedge clk);
+    foreach (acts[i]) if (acts[i].kind == A_DATA) acts[i].due = cyc + 2;
+    t0 = cyc;
+    while ((pd_last_cyc.size() < n) && (cyc - t0 < 2000)) @(posedge clk);
+    if (pd_last_cyc.size() < n) begin
+      fail($sformatf("pull data rate: %0d of %0d packets taken", pd_last_cyc.size(), n));
+    end else begin
+      rate = real'(n - 1) / real'(pd_last_cyc[n-1] - pd_last_cyc[0]);
+      $display("pull data rate: %0d one-beat packets in %0d cycles, %0.3f per cycle", n,
+               pd_last_cyc[n-1] - pd_last_cyc[0], rate);
+      if (rate < 0.5) fail("pull data below one packet every two cycles");
+    end
+    pd_rate = 1'b0;
+    cfg.pull_cap = '0;
+    fate_min = 5;
+    fate_span = 300;
+    drain("pull data rate");
+  endtask
+
   initial begin
     cfg           = CFG_DEFAULT;
     errors        = 0;
@@ -1557,6 +1615,7 @@ module tb;
     run_ulp       = 1'b0;
     ulp_burst     = 1'b0;
     sched_pause   = 1'b0;
+    pd_rate       = 1'b0;
     next_tag      = 0;
     psn_ctr       = 0;
     accepted      = 0;
@@ -1629,6 +1688,8 @@ module tb;
     configure(60, 50);
     rate_case(100, "rate one connection");
     rate_case(0, "rate many connections");
+    configure(60, 0);
+    pdata_rate_case();
 
     $display("cover: cap stalls %0d, held out of order %0d, unordered passing %0d, duplicates %0d",
              cov_cap_stall, cov_ooo_held, cov_unordered_pass, cov_dup);
