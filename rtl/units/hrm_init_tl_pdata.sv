@@ -333,18 +333,21 @@ module hrm_init_tl_pdata
   logic [$bits(fin_t)-1:0] fin_raw;
   logic [$clog2(2+1)-1:0] unused_fin_level;
 
-  function automatic fin_t op_of(rx_pkt_meta_t m);
+  function automatic fin_t op_of(logic [DIW-1:0] desc, logic [CIW-1:0] conn, logic error,
+                                 logic [7:0] kind, logic [7:0] code, len_t len);
     fin_t f;
-    f.desc   = m.handle[DIW-1:0];
-    f.conn   = m.conn[CIW-1:0];
-    f.status = !m.error ? CPL_OK : (m.kind == PD_KIND_CIE) ? CPL_CIE : CPL_REMOTE_ERR;
-    f.code   = m.error ? m.code : '0;
-    f.len    = m.error ? '0 : m.len;
+    f.desc   = desc;
+    f.conn   = conn;
+    f.status = !error ? CPL_OK : (kind == PD_KIND_CIE) ? CPL_CIE : CPL_REMOTE_ERR;
+    f.code   = error ? code : '0;
+    f.len    = error ? '0 : len;
     return f;
   endfunction
 
-  assign fin_in   = op_of(cl.meta);
-  assign claim_op = op_of(rd.meta);
+  assign fin_in   = op_of(cl.meta.handle[DIW-1:0], cl.meta.conn[CIW-1:0], cl.meta.error,
+                          cl.meta.kind, cl.meta.code, cl.meta.len);
+  assign claim_op = op_of(rd.meta.handle[DIW-1:0], rd.meta.conn[CIW-1:0], rd.meta.error,
+                          rd.meta.kind, rd.meta.code, rd.meta.len);
 
   hrm_fifo #(
       .DEPTH(2),

@@ -255,7 +255,7 @@ module hrm_tgt_tl
   assign first = !in_pkt_q;
   assign is_pull = (rx_meta_i.pkt_type == PKT_PULL_REQ);
   assign rdlv_go = first && rdlv_valid;
-  assign rx_go = running_q && rx_valid_i && !rdlv_go && (!first || !is_pull || pull_ok_q);
+  assign rx_go = running_q && rx_valid_i && !rdlv_go && (!first || !is_pull || pull_ok_q || dlv_ready);
 
   assign dlv_valid = running_q && rx_valid_i && first && is_pull && !pull_ok_q;
   assign rdlv_ready = rdlv_go && oq_in_ready;

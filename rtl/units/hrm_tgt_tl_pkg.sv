@@ -58,7 +58,29 @@ package hrm_tgt_tl_pkg;
   typedef enum logic [1:0] {
     DS_NONE   = 2'd0,
     DS_AT_ULP = 2'd1,  // delivered, waiting for the answer
-    DS_PARKED = 2'd2   // refused, waiting to go out again
+    DS_PARKED = 2'd2,  // refused, waiting to go out again
+    DS_BUSY   = 2'd3   // refusal or re-delivery in progress
   } dstate_e;
+
+  // Per-descriptor match word, written at delivery
+  typedef struct packed {
+    dstate_e st;
+    logic    ordered;
+    conn_t   conn;
+    htag_t   tag;
+  } dword_t;
+
+  // Pull response to be queued on pdata_q
+  typedef struct packed {
+    desc_t       desc;
+    conn_t       conn;
+    htag_t       tag;
+    logic        accept;  // TRSP_ACCEPT, owes a release
+    logic        cancel;  // answered, so the target timer goes
+    logic        cie;
+    logic [7:0]  code;
+    logic [63:0] addr;
+    len_t        len;
+  } rjob_t;
 
 endpackage

@@ -1,5 +1,5 @@
 // =============================================================================
-// hrm_tgt_tl_pull.sv : target pull delivery, response and timer engine
+// hrm_tgt_tl_pull.sv : target pull delivery, answers, timers and re-delivery
 // =============================================================================
 
 `include "hrm_assert.svh"
@@ -101,65 +101,71 @@ module hrm_tgt_tl_pull
 
   localparam int unsigned PW = $clog2(POOL);
   localparam int unsigned RDLV_DEPTH = 4;
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned JOB_CW = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned DW_W = $bits(dword_t);
 
-  typedef enum logic [4:0] {
-    E_SWEEP,
-    E_IDLE,
-    E_DLV_ST,
-    E_DLV_TMR,
-    E_RD,
-    E_RD_WAIT,
-    E_DECIDE,
-    E_RNR_ARM,
-    E_RNR_CTX,
-    E_RES_WAIT,
-    E_RDLV_TMR,
-    E_RDLV_OUT,
-    E_LOCK,
-    E_LOCK_WAIT,
-    E_ST_WR,
-    E_LK_WR,
-    E_UNLOCK,
-    E_WAKE,
-    E_CANCEL,
-    E_REF_TXN,
-    E_REL_SET,
-    E_REF_LIST,
-    E_STALE_REL
-  } estate_e;
+  time_t now;
+  assign now = ts_i[TIME_W-1:0];
 
-  typedef enum logic [1:0] {
-    K_RSP   = 2'd0,
-    K_TGT   = 2'd1,
-    K_REDLV = 2'd2
-  } kind_e;
-
-  estate_e      state_q;
-  kind_e        kind_q;
-  desc_t        desc_q;
-  tgt_rsp_t     rsp_q;
-  desc_static_t st_q;
-  tx_ctx_t      tx_q;
-  dstate_e      ds_q;
-  logic wake_q, cancel_q, rdlv_go_q, release_q;
-  logic  [PW-1:0] sweep_q;
-  time_t          now;
-
-  assign now     = ts_i[TIME_W-1:0];
-  assign ready_o = (state_q != E_SWEEP);
+  // Nanoseconds of an RNR delay given in microseconds
+  function automatic time_t us_to_ns(logic [15:0] us);
+    time_t v;
+    v = time_t'(us);
+    return (v << 10) - (v << 4) - (v << 3);
+  endfunction
 
   // ===========================================================================
-  // Descriptor state RAM, cleared after reset
+  // Match words, cleared after reset
   // ===========================================================================
 
+  logic sweep_q;
+  logic [PW-1:0] sweep_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q      <= 1'b1;
+      sweep_addr_q <= '0;
+    end else if (sweep_q) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (sweep_addr_q == PW'(POOL - 1)) sweep_q <= 1'b0;
+    end
+  end
+
+  assign ready_o = !sweep_q;
+
+  // One write a cycle: the sweep, then the match stage, then the refusal
+  // engine, then delivery
   logic sr_re, sr_we;
   logic [PW-1:0] sr_raddr, sr_waddr;
-  dstate_e       sr_wdata;
-  logic    [1:0] sr_rdata;
+  dword_t sr_wdata;
+  logic [DW_W-1:0] sr_rdata;
+  logic m_we, x_we, d_we, x_wgrant, d_wgrant;
+  logic [PW-1:0] m_waddr, x_waddr, d_waddr;
+  dword_t m_wdata, x_wdata, d_wdata;
+
+  assign x_wgrant = !sweep_q && !m_we && x_we;
+  assign d_wgrant = !sweep_q && !m_we && !x_we && d_we;
+  assign sr_we    = sweep_q || m_we || x_we || d_we;
+
+  always_comb begin
+    sr_waddr = d_waddr;
+    sr_wdata = d_wdata;
+    if (sweep_q) begin
+      sr_waddr = sweep_addr_q;
+      sr_wdata = '0;
+    end else if (m_we) begin
+      sr_waddr = m_waddr;
+      sr_wdata = m_wdata;
+    end else if (x_we) begin
+      sr_waddr = x_waddr;
+      sr_wdata = x_wdata;
+    end
+  end
 
   hrm_ram_1r1w #(
       .DEPTH(POOL),
-      .WIDTH(2)
+      .WIDTH(DW_W)
   ) u_state (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -172,185 +178,514 @@ module hrm_tgt_tl_pull
   );
 
   // ===========================================================================
-  // Command intake
+  // Shared ports, the choice held while a request waits
   // ===========================================================================
 
-  logic take_dlv, take_rsp, take_exp;
-  logic rq_room;
-  assign take_dlv = (state_q == E_IDLE) && dlv_valid_i;
-  assign take_rsp = (state_q == E_IDLE) && !dlv_valid_i && rsp_valid_i;
-  // A re-delivery is taken only with room in its queue, so the engine
-  // never waits on the class stream it serves
-  assign take_exp = (state_q == E_IDLE) && !dlv_valid_i && !rsp_valid_i && exp_valid_i &&
-                    ((exp_i.kind != TMR_REDELIVER) || rq_room);
+  // Static writes: responses and deliveries take turns
+  logic q_st_wr_valid, d_st_valid, st_wr_pick_q, st_wr_hold_q, st_wr_pick_q_src, st_wr_turn_q;
+  desc_t q_st_wr_desc;
+  desc_static_t q_st_wr_data, d_st_data;
+  desc_t d_st_desc;
 
-  assign rsp_ready_o = take_rsp;
-  assign exp_ready_o = take_exp;
-  assign dlv_ready_o = (state_q == E_DLV_TMR) && tmr_ready_i;
+  assign st_wr_pick_q_src = st_wr_hold_q ? st_wr_pick_q :
+                            (q_st_wr_valid && (!d_st_valid || st_wr_turn_q));
+  assign st_wr_valid_o    = st_wr_pick_q_src ? q_st_wr_valid : d_st_valid;
+  assign st_wr_desc_o     = st_wr_pick_q_src ? q_st_wr_desc : d_st_desc;
+  assign st_wr_data_o     = st_wr_pick_q_src ? q_st_wr_data : d_st_data;
 
-  assign sr_re = take_rsp || take_exp;
-  assign sr_raddr = take_rsp ? PW'(rsp_i.handle.index) : PW'(exp_i.index);
+  // Static reads: responses, then the refusal engine
+  logic q_st_rd_valid, x_st_rd_valid, st_rd_pick_q, st_rd_hold_q, st_rd_q_src;
+  desc_t q_st_rd_desc, x_st_rd_desc;
 
-  // Nanoseconds of an RNR delay given in microseconds
-  function automatic time_t us_to_ns(logic [15:0] us);
-    time_t v;
-    v = time_t'(us);
-    return (v << 10) - (v << 4) - (v << 3);
-  endfunction
+  assign st_rd_q_src   = st_rd_hold_q ? st_rd_pick_q : q_st_rd_valid;
+  assign st_rd_valid_o = st_rd_q_src ? q_st_rd_valid : x_st_rd_valid;
+  assign st_rd_desc_o  = st_rd_q_src ? q_st_rd_desc : x_st_rd_desc;
 
-  // Response image of the descriptor
-  desc_static_t resp_st;
+  // Timer commands: refusal engine first, then response cancels and
+  // deliveries in turn
+  logic x_tmr_valid, q_tmr_valid, d_tmr_valid;
+  tmr_cmd_t x_tmr_cmd, q_tmr_cmd, d_tmr_cmd;
+  logic [2:0] tmr_req, tmr_pick, tmr_pick_q;
+  logic tmr_hold_q, tmr_turn_q;
+
+  assign tmr_req = {d_tmr_valid, q_tmr_valid, x_tmr_valid};
+
   always_comb begin
-    resp_st      = st_q;
-    resp_st.kind = DK_PULL_DATA;
-    resp_st.tag  = '0;
-    if ((kind_q == K_RSP) && (rsp_q.status == TRSP_ACCEPT)) begin
-      resp_st.addr  = rsp_q.addr;
-      resp_st.len   = rsp_q.len;
-      resp_st.error = 1'b0;
-      resp_st.cie   = 1'b0;
-      resp_st.code  = '0;
+    tmr_pick = tmr_hold_q ? tmr_pick_q : 3'b000;
+    if (!tmr_hold_q) begin
+      if (tmr_req[0]) tmr_pick = 3'b001;
+      else if (tmr_req[1] && (!tmr_req[2] || tmr_turn_q)) tmr_pick = 3'b010;
+      else if (tmr_req[2]) tmr_pick = 3'b100;
+    end
+  end
+
+  assign tmr_valid_o = |(tmr_pick & tmr_req);
+  assign tmr_cmd_o   = tmr_pick[0] ? x_tmr_cmd : (tmr_pick[1] ? q_tmr_cmd : d_tmr_cmd);
+
+  // References: responses, then the refusal engine
+  logic q_ref_valid, x_ref_valid, ref_pick_q, ref_hold_q, ref_q_src;
+  ref_msg_t q_ref, x_ref;
+
+  assign ref_q_src   = ref_hold_q ? ref_pick_q : q_ref_valid;
+  assign ref_valid_o = ref_q_src ? q_ref_valid : x_ref_valid;
+  assign ref_o       = ref_q_src ? q_ref : x_ref;
+
+  // Stale releases: answers that matched nothing, then torn-down responses
+  logic m_srel_valid, q_srel_valid, srel_pick_q, srel_hold_q, srel_m_src;
+  tgt_rel_t m_srel, q_srel;
+
+  assign srel_m_src   = srel_hold_q ? srel_pick_q : m_srel_valid;
+  assign srel_valid_o = srel_m_src ? m_srel_valid : q_srel_valid;
+  assign srel_o       = srel_m_src ? m_srel : q_srel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_wr_hold_q <= 1'b0;
+      st_wr_pick_q <= 1'b0;
+      st_wr_turn_q <= 1'b0;
+      tmr_turn_q   <= 1'b0;
+      st_rd_hold_q <= 1'b0;
+      st_rd_pick_q <= 1'b0;
+      tmr_hold_q   <= 1'b0;
+      tmr_pick_q   <= '0;
+      ref_hold_q   <= 1'b0;
+      ref_pick_q   <= 1'b0;
+      srel_hold_q  <= 1'b0;
+      srel_pick_q  <= 1'b0;
     end else begin
-      // CIE from the ULP, or no answer within the target timeout
-      resp_st.addr  = '0;
-      resp_st.len   = '0;
-      resp_st.error = 1'b1;
-      resp_st.cie   = (kind_q == K_RSP);
-      resp_st.code  = (kind_q == K_RSP) ? rsp_q.code : PD_CODE_TGT_TMO;
+      st_wr_hold_q <= st_wr_valid_o && !st_wr_ready_i;
+      st_wr_pick_q <= st_wr_pick_q_src;
+      if (st_wr_valid_o && st_wr_ready_i) st_wr_turn_q <= !st_wr_pick_q_src;
+      if (tmr_valid_o && tmr_ready_i && !tmr_pick[0]) tmr_turn_q <= tmr_pick[2];
+      st_rd_hold_q <= st_rd_valid_o && !st_rd_ready_i;
+      st_rd_pick_q <= st_rd_q_src;
+      tmr_hold_q   <= tmr_valid_o && !tmr_ready_i;
+      tmr_pick_q   <= tmr_pick;
+      ref_hold_q   <= ref_valid_o && !ref_ready_i;
+      ref_pick_q   <= ref_q_src;
+      srel_hold_q  <= srel_valid_o && !srel_ready_i;
+      srel_pick_q  <= srel_m_src;
     end
   end
 
-  desc_static_t dlv_st;
+  // Static responses return in read order to the unit that asked
+  logic rdo_valid, rdo_in_ready, rdo_engine;
+  logic [$clog2(8+1)-1:0] unused_rdo_level;
+
+  hrm_fifo #(
+      .DEPTH(8),
+      .WIDTH(1)
+  ) u_rd_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (st_rd_valid_o && st_rd_ready_i),
+      .in_ready_o (rdo_in_ready),
+      .in_data_i  (!st_rd_q_src),
+      .out_valid_o(rdo_valid),
+      .out_ready_i(st_rsp_valid_i),
+      .out_data_o (rdo_engine),
+      .count_o    (unused_rdo_level)
+  );
+
+  // ===========================================================================
+  // Delivery: static image, target timer and match word at once
+  // ===========================================================================
+
+  logic d_st_done_q, d_tmr_done_q, d_sr_done_q, d_st_ok, d_tmr_ok, d_sr_ok;
+
   always_comb begin
-    dlv_st             = '0;
-    dlv_st.kind        = DK_PULL_DATA;
-    dlv_st.conn        = dlv_meta_i.conn;
-    dlv_st.gen         = dlv_meta_i.gen;
-    dlv_st.ordered     = dlv_meta_i.ordered;
-    dlv_st.rsn         = dlv_meta_i.rsn;
-    dlv_st.ulp_hdr     = dlv_meta_i.ulp_hdr;
-    dlv_st.pull_len    = dlv_meta_i.len;
-    dlv_st.peer_handle = dlv_meta_i.handle;
+    d_st_data             = '0;
+    d_st_data.kind        = DK_PULL_DATA;
+    d_st_data.conn        = dlv_meta_i.conn;
+    d_st_data.gen         = dlv_meta_i.gen;
+    d_st_data.ordered     = dlv_meta_i.ordered;
+    d_st_data.rsn         = dlv_meta_i.rsn;
+    d_st_data.ulp_hdr     = dlv_meta_i.ulp_hdr;
+    d_st_data.pull_len    = dlv_meta_i.len;
+    d_st_data.peer_handle = dlv_meta_i.handle;
   end
 
-  // ===========================================================================
-  // Outputs by state
-  // ===========================================================================
+  assign d_st_desc   = dlv_meta_i.desc;
+  assign d_st_valid  = dlv_valid_i && ready_o && !d_st_done_q;
+  assign d_tmr_valid = dlv_valid_i && ready_o && !d_tmr_done_q;
+  assign d_tmr_cmd   = '{
+          op: TMR_ARM,
+          kind: TMR_TGT,
+          index: CONN_W'(dlv_meta_i.desc),
+          gen: dlv_meta_i.gen,
+          expiry: now + cfg_i.tgt_timeout_ns
+      };
+  assign d_we = dlv_valid_i && ready_o && !d_sr_done_q;
+  assign d_waddr = PW'(dlv_meta_i.desc);
+  assign d_wdata = '{
+          st: DS_AT_ULP,
+          ordered: dlv_meta_i.ordered,
+          conn: dlv_meta_i.conn,
+          tag: dlv_meta_i.rsn[HTAG_W-1:0]
+      };
 
-  tx_ctx_t tx_new;
-  always_comb begin
-    tx_new = tx_q;
-    if (tx_q.pdata_q.valid) begin
-      tx_new.pdata_q.tail = desc_q;
+  assign d_st_ok = d_st_done_q || (!st_wr_pick_q_src && st_wr_ready_i);
+  assign d_tmr_ok = d_tmr_done_q || (tmr_pick[2] && tmr_ready_i);
+  assign d_sr_ok = d_sr_done_q || d_wgrant;
+  assign dlv_ready_o = dlv_valid_i && ready_o && d_st_ok && d_tmr_ok && d_sr_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_st_done_q  <= 1'b0;
+      d_tmr_done_q <= 1'b0;
+      d_sr_done_q  <= 1'b0;
+    end else if (dlv_ready_o) begin
+      d_st_done_q  <= 1'b0;
+      d_tmr_done_q <= 1'b0;
+      d_sr_done_q  <= 1'b0;
     end else begin
-      tx_new.pdata_q.valid = 1'b1;
-      tx_new.pdata_q.head  = desc_q;
-      tx_new.pdata_q.tail  = desc_q;
-    end
-    if ((tx_q.sched == SCH_IDLE) || (tx_q.sched == SCH_BLOCKED)) tx_new.sched = SCH_RING;
-  end
-
-  always_comb begin
-    st_wr_valid_o = 1'b0;
-    st_wr_desc_o  = desc_q;
-    st_wr_data_o  = resp_st;
-    if (state_q == E_DLV_ST) begin
-      st_wr_valid_o = 1'b1;
-      st_wr_desc_o  = dlv_meta_i.desc;
-      st_wr_data_o  = dlv_st;
-    end else if (state_q == E_ST_WR) begin
-      st_wr_valid_o = 1'b1;
+      if (d_st_valid && d_st_ok) d_st_done_q <= 1'b1;
+      if (d_tmr_valid && d_tmr_ok) d_tmr_done_q <= 1'b1;
+      if (d_we && d_wgrant) d_sr_done_q <= 1'b1;
     end
   end
 
-  assign st_rd_valid_o = (state_q == E_RD);
-  assign st_rd_desc_o  = desc_q;
+  // ===========================================================================
+  // Match: ULP answers and timer expiries against the descriptor's state
+  // ===========================================================================
 
-  assign lk_wr_valid_o = (state_q == E_LK_WR);
-  assign lk_wr_desc_o  = tx_q.pdata_q.tail;
-  assign lk_wr_next_o  = desc_q;
+  // Refusal engine jobs
+  typedef struct packed {
+    logic        redeliver;
+    desc_t       desc;
+    dword_t      word;
+    logic [15:0] delay_us;
+  } xjob_t;
 
-  assign tctx_req_valid_o = (state_q == E_LOCK);
-  assign tctx_req_op_o    = CTX_LOCK;
-  assign tctx_req_conn_o  = st_q.conn;
-  assign tctx_wr_valid_o  = (state_q == E_UNLOCK);
-  assign tctx_wr_conn_o   = st_q.conn;
-  assign tctx_wr_data_o   = release_q ? tx_q : tx_new;
+  logic m0_take, m0_rsp, m_room, pri_q;
+  logic m1_valid_q, m1_rsp_q;
+  tgt_rsp_t m1_ans_q;
+  tmr_kind_e m1_kind_q;
+  desc_t m1_desc_q;
+  logic [JOB_CW-1:0] qjob_level, xjob_level, srelq_level;
 
-  assign wake_valid_o = (state_q == E_WAKE);
-  assign wake_conn_o  = st_q.conn;
+  // Room for whatever the stage in flight and this one may produce
+  assign m_room = (32'(qjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
+                  (32'(xjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
+                  (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH);
+
+  // Answers and expiries take turns when both wait
+  assign m0_rsp      = rsp_valid_i && (!exp_valid_i || !pri_q);
+  assign m0_take     = ready_o && m_room && (rsp_valid_i || exp_valid_i);
+  assign rsp_ready_o = m0_take && m0_rsp;
+  assign exp_ready_o = m0_take && !m0_rsp;
+  assign sr_re       = m0_take;
+  assign sr_raddr    = m0_rsp ? PW'(rsp_i.handle.index) : PW'(exp_i.index);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pri_q      <= 1'b0;
+      m1_valid_q <= 1'b0;
+      m1_rsp_q   <= 1'b0;
+    end else begin
+      if (m0_take && rsp_valid_i && exp_valid_i) pri_q <= !pri_q;
+      m1_valid_q <= m0_take;
+      m1_rsp_q   <= m0_rsp;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m0_take) begin
+      m1_ans_q  <= rsp_i;
+      m1_kind_q <= exp_i.kind;
+      m1_desc_q <= m0_rsp ? desc_t'(rsp_i.handle.index) : desc_t'(exp_i.index);
+    end
+  end
+
+  // The write made in the cycle of the read is forwarded
+  logic fw_q;
+  logic [PW-1:0] fw_addr_q;
+  dword_t fw_data_q, word;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_q <= 1'b0;
+    end else begin
+      fw_q <= sr_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fw_addr_q <= sr_waddr;
+    fw_data_q <= sr_wdata;
+  end
+
+  assign word = (fw_q && (fw_addr_q == PW'(m1_desc_q))) ? fw_data_q : dword_t'(sr_rdata);
+
+  logic owner, at_ulp, m_qjob, m_xjob, m_srel_in;
+  rjob_t qjob_in;
+  xjob_t xjob_in;
+
+  assign owner = (word.conn == m1_ans_q.conn) &&
+                 (m1_ans_q.handle.index == pull_index(m1_desc_q, word.tag));
+  assign at_ulp = (word.st == DS_AT_ULP);
 
   always_comb begin
-    tmr_valid_o      = 1'b0;
-    tmr_cmd_o        = '0;
-    tmr_cmd_o.op     = TMR_ARM;
-    tmr_cmd_o.kind   = TMR_TGT;
-    tmr_cmd_o.index  = CONN_W'(desc_q);
-    tmr_cmd_o.gen    = st_q.gen;
-    tmr_cmd_o.expiry = now + cfg_i.tgt_timeout_ns;
-    unique case (state_q)
-      E_DLV_TMR: begin
-        tmr_valid_o     = 1'b1;
-        tmr_cmd_o.index = CONN_W'(dlv_meta_i.desc);
-        tmr_cmd_o.gen   = dlv_meta_i.gen;
-      end
-      E_CANCEL: begin
-        tmr_valid_o  = 1'b1;
-        tmr_cmd_o.op = TMR_CANCEL;
-      end
-      E_RNR_ARM: begin
-        tmr_valid_o      = 1'b1;
-        tmr_cmd_o.kind   = TMR_REDELIVER;
-        tmr_cmd_o.expiry = now + us_to_ns(rsp_q.delay_us);
-      end
-      E_RDLV_TMR: begin
-        tmr_valid_o = 1'b1;
-        if (!rdlv_go_q) begin
-          tmr_cmd_o.kind   = TMR_REDELIVER;
-          tmr_cmd_o.expiry = now + cfg_i.rnr_min_ns;
+    m_we      = 1'b0;
+    m_waddr   = PW'(m1_desc_q);
+    m_wdata   = word;
+    m_qjob    = 1'b0;
+    m_xjob    = 1'b0;
+    m_srel_in = 1'b0;
+
+    qjob_in        = '0;
+    qjob_in.desc   = m1_desc_q;
+    qjob_in.conn   = word.conn;
+    qjob_in.tag    = word.tag;
+    qjob_in.accept = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
+    qjob_in.cancel = m1_rsp_q;
+    qjob_in.cie    = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
+    qjob_in.code   = m1_ans_q.code;
+    qjob_in.addr   = m1_ans_q.addr;
+    qjob_in.len    = m1_ans_q.len;
+
+    xjob_in           = '0;
+    xjob_in.redeliver = !m1_rsp_q;
+    xjob_in.desc      = m1_desc_q;
+    xjob_in.word      = word;
+    xjob_in.delay_us  = m1_ans_q.delay_us;
+
+    if (m1_valid_q) begin
+      if (m1_rsp_q) begin
+        // An answer must name the pull the descriptor holds now
+        if (at_ulp && owner) begin
+          m_we = 1'b1;
+          if (m1_ans_q.status == TRSP_RNR) begin
+            m_wdata.st = DS_BUSY;
+            m_xjob     = 1'b1;
+          end else begin
+            m_wdata.st = DS_NONE;
+            m_qjob     = 1'b1;
+          end
+        end else begin
+          m_srel_in = (m1_ans_q.status == TRSP_ACCEPT);
         end
+      end else if ((m1_kind_q == TMR_TGT) && at_ulp) begin
+        // No answer in time: an error response
+        m_we       = 1'b1;
+        m_wdata.st = DS_NONE;
+        m_qjob     = 1'b1;
+      end else if ((m1_kind_q == TMR_REDELIVER) && (word.st == DS_PARKED)) begin
+        m_we       = 1'b1;
+        m_wdata.st = DS_BUSY;
+        m_xjob     = 1'b1;
       end
-      default: ;
-    endcase
+    end
   end
 
-  assign ref_valid_o = (state_q == E_REF_TXN) || (state_q == E_REF_LIST);
-  assign ref_o.desc  = desc_q;
-  assign ref_o.kind  = (state_q == E_REF_LIST) ? REF_LIST : REF_TXN;
-  assign ref_o.take  = 1'b0;
+  // ===========================================================================
+  // Job queues
+  // ===========================================================================
+
+  logic qjob_valid, qjob_ready, qjob_in_ready;
+  logic [$bits(rjob_t)-1:0] qjob_raw;
+
+  hrm_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(rjob_t))
+  ) u_qjob (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_qjob),
+      .in_ready_o (qjob_in_ready),
+      .in_data_i  (qjob_in),
+      .out_valid_o(qjob_valid),
+      .out_ready_i(qjob_ready),
+      .out_data_o (qjob_raw),
+      .count_o    (qjob_level)
+  );
+
+  logic xjob_valid, xjob_pop, xjob_in_ready, x_done;
+  logic [$bits(xjob_t)-1:0] xjob_raw;
+  xjob_t xjob;
+
+  hrm_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(xjob_t))
+  ) u_xjob (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_xjob),
+      .in_ready_o (xjob_in_ready),
+      .in_data_i  (xjob_in),
+      .out_valid_o(xjob_valid),
+      .out_ready_i(xjob_pop),
+      .out_data_o (xjob_raw),
+      .count_o    (xjob_level)
+  );
+
+  assign xjob = xjob_t'(xjob_raw);
+
+  logic srelq_in_ready;
+  logic [$bits(tgt_rel_t)-1:0] m_srel_raw;
+
+  hrm_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(tgt_rel_t))
+  ) u_srelq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_srel_in),
+      .in_ready_o (srelq_in_ready),
+      .in_data_i  ({m1_ans_q.handle, m1_ans_q.conn}),
+      .out_valid_o(m_srel_valid),
+      .out_ready_i(srel_m_src && srel_ready_i),
+      .out_data_o (m_srel_raw),
+      .count_o    (srelq_level)
+  );
+
+  assign m_srel = tgt_rel_t'(m_srel_raw);
+
+  // ===========================================================================
+  // Response queuing
+  // ===========================================================================
+
+  logic q_lock_valid;
+  conn_t q_lock_conn;
+
+  hrm_tgt_tl_rspq u_rspq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_valid_i     (qjob_valid),
+      .job_ready_o     (qjob_ready),
+      .job_i           (rjob_t'(qjob_raw)),
+      .st_rd_valid_o   (q_st_rd_valid),
+      .st_rd_ready_i   (st_rd_q_src && st_rd_ready_i),
+      .st_rd_desc_o    (q_st_rd_desc),
+      .st_rsp_valid_i  (st_rsp_valid_i && !rdo_engine),
+      .st_rsp_data_i   (st_rsp_data_i),
+      .st_wr_valid_o   (q_st_wr_valid),
+      .st_wr_ready_i   (st_wr_pick_q_src && st_wr_ready_i),
+      .st_wr_desc_o    (q_st_wr_desc),
+      .st_wr_data_o    (q_st_wr_data),
+      .lk_wr_valid_o   (lk_wr_valid_o),
+      .lk_wr_ready_i   (lk_wr_ready_i),
+      .lk_wr_desc_o    (lk_wr_desc_o),
+      .lk_wr_next_o    (lk_wr_next_o),
+      .tctx_req_valid_o(q_lock_valid),
+      .tctx_req_ready_i(tctx_req_ready_i),
+      .tctx_req_conn_o (q_lock_conn),
+      .tctx_rsp_valid_i(tctx_rsp_valid_i),
+      .tctx_rsp_data_i (tctx_rsp_data_i),
+      .tctx_wr_valid_o (tctx_wr_valid_o),
+      .tctx_wr_conn_o  (tctx_wr_conn_o),
+      .tctx_wr_data_o  (tctx_wr_data_o),
+      .wake_valid_o    (wake_valid_o),
+      .wake_ready_i    (wake_ready_i),
+      .wake_conn_o     (wake_conn_o),
+      .tmr_valid_o     (q_tmr_valid),
+      .tmr_ready_i     (tmr_pick[1] && tmr_ready_i),
+      .tmr_cmd_o       (q_tmr_cmd),
+      .rel_set_valid_o (rel_set_valid_o),
+      .rel_set_ready_i (rel_set_ready_i),
+      .rel_set_desc_o  (rel_set_desc_o),
+      .rel_set_conn_o  (rel_set_conn_o),
+      .rel_set_tag_o   (rel_set_tag_o),
+      .srel_valid_o    (q_srel_valid),
+      .srel_ready_i    (!srel_m_src && srel_ready_i),
+      .srel_o          (q_srel),
+      .ref_valid_o     (q_ref_valid),
+      .ref_ready_i     (ref_q_src && ref_ready_i),
+      .ref_o           (q_ref)
+  );
+
+  assign tctx_req_valid_o = q_lock_valid;
+  assign tctx_req_op_o    = CTX_LOCK;
+  assign tctx_req_conn_o  = q_lock_conn;
+
+  // ===========================================================================
+  // Refusal engine: RNR answers and re-deliveries, rare, one at a time
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    X_IDLE,
+    X_RD,
+    X_RD_WAIT,
+    X_ARM,
+    X_CTX,
+    X_RES,
+    X_TMR,
+    X_STATE,
+    X_OUT,
+    X_REF_LIST,
+    X_REF_TXN
+  } xstate_e;
+
+  xstate_e x_q;
+  desc_static_t x_st_q;
+  logic x_go_q, x_gone_q;
+  logic [7:0] admits_q;
+
+  assign xjob_pop = x_done;
+
+  assign x_st_rd_valid = (x_q == X_RD);
+  assign x_st_rd_desc  = xjob.desc;
 
   always_comb begin
-    op_valid_o = (state_q == E_RNR_CTX);
-    op_o       = '0;
-    op_o.op    = (kind_q == K_REDLV) ? TOP_REDLV : TOP_PULL_RNR;
-    op_o.conn  = st_q.conn;
-    op_o.gen   = st_q.gen;
-    op_o.rsn   = st_q.rsn;
+    x_tmr_valid      = (x_q == X_ARM) || (x_q == X_TMR);
+    x_tmr_cmd        = '0;
+    x_tmr_cmd.op     = TMR_ARM;
+    x_tmr_cmd.kind   = TMR_REDELIVER;
+    x_tmr_cmd.index  = CONN_W'(xjob.desc);
+    x_tmr_cmd.gen    = x_st_q.gen;
+    x_tmr_cmd.expiry = now + us_to_ns(xjob.delay_us);
+    if (x_q == X_TMR) begin
+      // Out again now, with the target timer; else wait the minimum
+      x_tmr_cmd.kind   = x_go_q ? TMR_TGT : TMR_REDELIVER;
+      x_tmr_cmd.expiry = now + (x_go_q ? cfg_i.tgt_timeout_ns : cfg_i.rnr_min_ns);
+    end
   end
+
+  always_comb begin
+    op_valid_o = (x_q == X_CTX);
+    op_o       = '0;
+    op_o.op    = xjob.redeliver ? TOP_REDLV : TOP_PULL_RNR;
+    op_o.conn  = x_st_q.conn;
+    op_o.gen   = x_st_q.gen;
+    op_o.rsn   = x_st_q.rsn;
+  end
+
+  assign x_we    = (x_q == X_STATE);
+  assign x_waddr = PW'(xjob.desc);
+
+  always_comb begin
+    x_wdata = xjob.word;
+    if (!xjob.redeliver) x_wdata.st = DS_PARKED;
+    else if (x_gone_q) x_wdata.st = DS_NONE;
+    else x_wdata.st = x_go_q ? DS_AT_ULP : DS_PARKED;
+  end
+
+  assign x_ref_valid = (x_q == X_REF_LIST) || (x_q == X_REF_TXN);
+  assign x_ref       = '{desc: xjob.desc, kind: (x_q == X_REF_LIST) ? REF_LIST : REF_TXN, take: 1'b0};
 
   // Re-deliveries wait in admission order, each behind the requests
-  // admitted before it was granted, while the engine serves new pulls
+  // admitted before it was granted
   typedef struct packed {
     logic [7:0]    admits;
     tgt_req_meta_t meta;
   } rdlv_t;
 
-  logic [7:0] admits_q, behind;
+  logic [7:0] behind;
   logic rq_in_ready, rq_valid;
   rdlv_t rq_in, rq_head;
-  logic [$clog2(RDLV_DEPTH+1)-1:0] rq_level;
+  logic [$clog2(RDLV_DEPTH+1)-1:0] unused_rq_level;
 
   always_comb begin
     rq_in                   = '0;
     rq_in.admits            = admits_q;
-    rq_in.meta.conn         = st_q.conn;
+    rq_in.meta.conn         = x_st_q.conn;
     rq_in.meta.kind         = TREQ_PULL;
-    rq_in.meta.ordered      = st_q.ordered;
-    rq_in.meta.rsn          = st_q.rsn;
-    rq_in.meta.ulp_hdr      = st_q.ulp_hdr;
-    rq_in.meta.len          = st_q.pull_len;
+    rq_in.meta.ordered      = x_st_q.ordered;
+    rq_in.meta.rsn          = x_st_q.rsn;
+    rq_in.meta.ulp_hdr      = x_st_q.ulp_hdr;
+    rq_in.meta.len          = x_st_q.pull_len;
     rq_in.meta.handle.kind  = TREQ_PULL;
-    rq_in.meta.handle.index = pull_index(desc_q, st_q.rsn[HTAG_W-1:0]);
+    rq_in.meta.handle.index = pull_index(xjob.desc, x_st_q.rsn[HTAG_W-1:0]);
   end
 
   hrm_fifo #(
@@ -359,206 +694,93 @@ module hrm_tgt_tl_pull
   ) u_rdlv_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (state_q == E_RDLV_OUT),
+      .in_valid_i ((x_q == X_OUT) && rq_in_ready),
       .in_ready_o (rq_in_ready),
       .in_data_i  (rq_in),
       .out_valid_o(rq_valid),
       .out_ready_i(rdlv_ready_i),
       .out_data_o (rq_head),
-      .count_o    (rq_level)
+      .count_o    (unused_rq_level)
   );
 
-  assign rq_room      = (32'(rq_level) < RDLV_DEPTH);
   assign behind       = rq_head.admits - taken_i;
   assign rdlv_valid_o = rq_valid && ((behind == '0) || behind[7]);
   assign rdlv_o       = rq_head.meta;
 
-  // Only an accepted response owes the ULP a release. A stale answer names
-  // the handle and connection the ULP gave.
-  logic           stale_acc;
-  logic           owner_ok;
-  logic    [28:0] own_index;
-  estate_e        rel_next;
-  assign stale_acc       = (kind_q == K_RSP) && (rsp_q.status == TRSP_ACCEPT);
-  assign own_index       = pull_index(desc_q, st_q.rsn[HTAG_W-1:0]);
-  assign owner_ok        = (rsp_q.conn == st_q.conn) && (rsp_q.handle.index == own_index);
-  assign rel_next        = stale_acc ? E_REL_SET : E_REF_TXN;
-  assign srel_valid_o    = (state_q == E_STALE_REL);
-  assign srel_o          = '{handle: rsp_q.handle, conn: rsp_q.conn};
-
-  assign rel_set_valid_o = (state_q == E_REL_SET);
-  assign rel_set_desc_o  = desc_q;
-  assign rel_set_conn_o  = st_q.conn;
-  assign rel_set_tag_o   = st_q.rsn[HTAG_W-1:0];
-
-  // State RAM writes
-  always_comb begin
-    sr_we    = 1'b0;
-    sr_waddr = PW'(desc_q);
-    sr_wdata = DS_NONE;
-    unique case (state_q)
-      E_SWEEP: begin
-        sr_we    = 1'b1;
-        sr_waddr = sweep_q;
-      end
-      E_DLV_TMR: begin
-        sr_we    = tmr_ready_i;
-        sr_waddr = PW'(dlv_meta_i.desc);
-        sr_wdata = DS_AT_ULP;
-      end
-      E_RNR_ARM: begin
-        sr_we    = tmr_ready_i;
-        sr_wdata = DS_PARKED;
-      end
-      E_RES_WAIT: begin
-        sr_we    = res_valid_i && (kind_q == K_REDLV) && res_gen_ok_i && res_go_i;
-        sr_wdata = DS_AT_ULP;
-      end
-      E_REF_TXN: begin
-        sr_we = ref_ready_i;
-      end
-      default: ;
-    endcase
-  end
-
-  // ===========================================================================
-  // Sequencing
-  // ===========================================================================
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= E_SWEEP;
-      kind_q    <= K_RSP;
-      desc_q    <= '0;
-      rsp_q     <= '0;
-      st_q      <= '0;
-      tx_q      <= '0;
-      ds_q      <= DS_NONE;
-      wake_q    <= 1'b0;
-      cancel_q  <= 1'b0;
-      rdlv_go_q <= 1'b0;
-      release_q <= 1'b0;
-      sweep_q   <= '0;
-      admits_q  <= '0;
+      x_q      <= X_IDLE;
+      x_go_q   <= 1'b0;
+      x_gone_q <= 1'b0;
+      admits_q <= '0;
     end else begin
-      unique case (state_q)
-        E_SWEEP: begin
-          sweep_q <= sweep_q + 1'b1;
-          if (sweep_q == PW'(POOL - 1)) state_q <= E_IDLE;
+      unique case (x_q)
+        X_IDLE: begin
+          x_go_q   <= 1'b0;
+          x_gone_q <= 1'b0;
+          if (xjob_valid) x_q <= X_RD;
         end
-        E_IDLE: begin
-          release_q <= 1'b0;
-          if (take_dlv) begin
-            state_q <= E_DLV_ST;
-          end else if (take_rsp) begin
-            kind_q   <= K_RSP;
-            rsp_q    <= rsp_i;
-            desc_q   <= desc_t'(rsp_i.handle.index);
-            cancel_q <= 1'b1;
-            state_q  <= E_RD;
-          end else if (take_exp) begin
-            kind_q   <= (exp_i.kind == TMR_REDELIVER) ? K_REDLV : K_TGT;
-            desc_q   <= desc_t'(exp_i.index);
-            cancel_q <= 1'b0;
-            state_q  <= ((exp_i.kind == TMR_REDELIVER) || (exp_i.kind == TMR_TGT)) ? E_RD : E_IDLE;
-          end
+        X_RD:      if (!st_rd_q_src && st_rd_ready_i) x_q <= X_RD_WAIT;
+        X_RD_WAIT: if (st_rsp_valid_i && rdo_engine) x_q <= xjob.redeliver ? X_CTX : X_STATE;
+        // The descriptor is parked before the re-delivery timer is armed.
+        // Arming it without cancelling the target timer first keeps a live
+        // timer on the descriptor throughout; a late target expiry finds it
+        // parked and is ignored.
+        X_ARM: begin
+          if (tmr_pick[0] && tmr_ready_i) x_q <= xjob.word.ordered ? X_CTX : X_IDLE;
         end
-        E_DLV_ST:   if (st_wr_ready_i) state_q <= E_DLV_TMR;
-        E_DLV_TMR:  if (tmr_ready_i) state_q <= E_IDLE;
-        E_RD: begin
-          ds_q <= dstate_e'(sr_rdata);
-          if (st_rd_ready_i) state_q <= E_RD_WAIT;
-        end
-        E_RD_WAIT: begin
-          if (st_rsp_valid_i) begin
-            st_q    <= st_rsp_data_i;
-            state_q <= E_DECIDE;
-          end
-        end
-        E_DECIDE: begin
-          // Answers and timeouts meet only a descriptor in the right state
-          // An answer must also name the pull the descriptor holds now
-          if ((kind_q == K_REDLV) ? (ds_q != DS_PARKED) :
-              ((ds_q != DS_AT_ULP) || ((kind_q == K_RSP) && !owner_ok))) begin
-            state_q <= stale_acc ? E_STALE_REL : E_IDLE;
-          end else if (kind_q == K_REDLV) begin
-            state_q <= E_RNR_CTX;
-          end else if ((kind_q == K_RSP) && (rsp_q.status == TRSP_RNR)) begin
-            // Arming the re-delivery timer without cancelling the target
-            // timer first keeps a live timer on the descriptor throughout;
-            // a late target expiry finds it parked and is ignored.
-            state_q <= E_RNR_ARM;
-          end else begin
-            state_q <= E_LOCK;
-          end
-        end
-        E_RNR_ARM:  if (tmr_ready_i) state_q <= st_q.ordered ? E_RNR_CTX : E_RES_WAIT;
-        E_RNR_CTX:  if (op_ready_i) state_q <= E_RES_WAIT;
-        E_RES_WAIT: begin
-          if (!st_q.ordered && (kind_q == K_RSP)) begin
-            state_q <= E_IDLE;
-          end else if (res_valid_i) begin
-            if (kind_q == K_RSP) begin
-              state_q <= E_IDLE;
-            end else if (!res_gen_ok_i) begin
-              release_q <= 1'b1;
-              state_q   <= E_REF_LIST;
+        X_CTX:     if (op_ready_i) x_q <= X_RES;
+        X_RES: begin
+          if (res_valid_i) begin
+            if (!xjob.redeliver) begin
+              x_q <= X_IDLE;
             end else begin
-              rdlv_go_q <= res_go_i;
-              admits_q  <= admits_i;
-              state_q   <= E_RDLV_TMR;
+              x_gone_q <= !res_gen_ok_i;
+              x_go_q   <= res_gen_ok_i && res_go_i;
+              admits_q <= admits_i;
+              x_q      <= X_STATE;
             end
           end
         end
-        E_RDLV_TMR: if (tmr_ready_i) state_q <= rdlv_go_q ? E_RDLV_OUT : E_IDLE;
-        E_RDLV_OUT: if (rq_in_ready) state_q <= E_IDLE;
-        E_LOCK:     if (tctx_req_ready_i) state_q <= E_LOCK_WAIT;
-        E_LOCK_WAIT: begin
-          if (tctx_rsp_valid_i) begin
-            tx_q <= tctx_rsp_data_i;
-            // A connection torn down since delivery takes no response
-            if ((tctx_rsp_data_i.state != CONN_OPEN) || (tctx_rsp_data_i.gen != st_q.gen)) begin
-              release_q <= 1'b1;
-              state_q   <= E_UNLOCK;
-            end else begin
-              wake_q  <= (tctx_rsp_data_i.sched == SCH_IDLE) ||
-                         (tctx_rsp_data_i.sched == SCH_BLOCKED);
-              state_q <= E_ST_WR;
-            end
-          end
+        X_STATE: begin
+          if (x_wgrant) x_q <= !xjob.redeliver ? X_ARM : (x_gone_q ? X_REF_LIST : X_TMR);
         end
-        E_ST_WR:    if (st_wr_ready_i) state_q <= tx_q.pdata_q.valid ? E_LK_WR : E_UNLOCK;
-        E_LK_WR:    if (lk_wr_ready_i) state_q <= E_UNLOCK;
-        E_UNLOCK: begin
-          if (release_q) begin
-            state_q <= cancel_q ? E_CANCEL : E_REF_LIST;
-          end else begin
-            state_q <= wake_q ? E_WAKE : (cancel_q ? E_CANCEL : rel_next);
-          end
-        end
-        E_WAKE:     if (wake_ready_i) state_q <= cancel_q ? E_CANCEL : rel_next;
-        E_CANCEL:   if (tmr_ready_i) state_q <= release_q ? E_REF_LIST : rel_next;
-        E_REF_LIST: if (ref_ready_i) state_q <= stale_acc ? E_STALE_REL : E_REF_TXN;
-        E_STALE_REL: begin
-          if (srel_ready_i) state_q <= release_q ? E_REF_TXN : E_IDLE;
-        end
-        // The release mark is set before the last reference this engine
-        // holds goes, so the free that follows always finds it.
-        E_REL_SET:  if (rel_set_ready_i) state_q <= E_REF_TXN;
-        E_REF_TXN:  if (ref_ready_i) state_q <= E_IDLE;
-        default:    state_q <= E_IDLE;
+        X_TMR:     if (tmr_pick[0] && tmr_ready_i) x_q <= x_go_q ? X_OUT : X_IDLE;
+        X_OUT:     if (rq_in_ready) x_q <= X_IDLE;
+        X_REF_LIST: if (!ref_q_src && ref_ready_i) x_q <= X_REF_TXN;
+        X_REF_TXN: if (!ref_q_src && ref_ready_i) x_q <= X_IDLE;
+        default:   x_q <= X_IDLE;
       endcase
     end
   end
 
+  // The job stays at the head of its queue until the engine is done
+  assign x_done = ((x_q == X_ARM) && !xjob.word.ordered && tmr_pick[0] && tmr_ready_i) ||
+                  ((x_q == X_RES) && res_valid_i && !xjob.redeliver) ||
+                  ((x_q == X_TMR) && !x_go_q && tmr_pick[0] && tmr_ready_i) ||
+                  ((x_q == X_OUT) && rq_in_ready) ||
+                  ((x_q == X_REF_TXN) && !ref_q_src && ref_ready_i);
+
+  always_ff @(posedge clk_i) begin
+    if ((x_q == X_RD_WAIT) && st_rsp_valid_i && rdo_engine) x_st_q <= st_rsp_data_i;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
   `HRM_ASSERT_HANDSHAKE(a_st_wr, st_wr_valid_o, st_wr_ready_i, {st_wr_desc_o, st_wr_data_o}, clk_i,
                         rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_cmd_o.index, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_tctx, tctx_req_valid_o, tctx_req_ready_i, tctx_req_conn_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_srel, srel_valid_o, srel_ready_i, srel_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rdlv, rdlv_valid_o, rdlv_ready_i, rdlv_o, clk_i, rst_ni)
-  `HRM_ASSERT(a_rdlv_room, (state_q == E_RDLV_OUT) |-> rq_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> (state_q == E_RD_WAIT), clk_i, rst_ni)
-  `HRM_ASSERT(a_tctx_rsp_expected, tctx_rsp_valid_i |-> (state_q == E_LOCK_WAIT), clk_i, rst_ni)
+  `HRM_ASSERT(a_rdo_room, (st_rd_valid_o && st_rd_ready_i) |-> rdo_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_rsp_expected, st_rsp_valid_i |-> rdo_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_qjob_room, m_qjob |-> qjob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_xjob_room, m_xjob |-> xjob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_srelq_room, m_srel_in |-> srelq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_job, (x_q != X_IDLE) |-> xjob_valid, clk_i, rst_ni)
 
 endmodule

@@ -311,6 +311,8 @@ module tb;
   int      wake_owed   [NUM_CONN];
   tx_ctx_t locked      [NUM_CONN];
   int      n_push_sent;
+  bit      fast = 0;  // rate case: every port ready, answers at once
+  longint ev_dlv[$], ev_ans[$], ev_app[$], ev_rel[$];
 
   function automatic int eff_dwin(word_t w);
     return (w.c.data_win == 0 || w.c.data_win > DATA_WIN) ? DATA_WIN : int'(w.c.data_win);
@@ -543,7 +545,16 @@ module tb;
       ad_wr_valid <= 0;
       case (ad_state)
         0:
-        if (adm_q.size() > 0) begin
+        if (fast && adm_q.size() > 0 && adm_q[0].meta.pkt_type == PKT_PULL_REQ &&
+            !ordered_c[adm_q[0].meta.conn]) begin
+          // Rate case: an unordered pull needs no context change at admission
+          cls_t p;
+          p = adm_q.pop_front();
+          p.meta.gen = rmdl[p.meta.conn].c.gen;
+          cls_q.push_back(p);
+          admits <= admits + 1'b1;
+          pulls[int'(p.meta.desc)].meta = p.meta;
+        end else if (adm_q.size() > 0) begin
           ad_req_valid <= 1;
           ad_req_conn  <= adm_q[0].meta.conn;
           ad_state = 1;
@@ -611,7 +622,7 @@ module tb;
         end
       end
       if (!rx_valid || rx_ready) begin
-        if (cls_q.size() > 0 && $urandom_range(0, 3) != 0) begin
+        if (cls_q.size() > 0 && (fast || $urandom_range(0, 3) != 0)) begin
           cls_t p;
           int nb, len;
           p   = cls_q[0];
@@ -663,7 +674,7 @@ module tb;
         cls_t e;
         ans_t an;
         int   d;
-        an.due = cycle + $urandom_range(1, 60);
+        an.due = cycle + (fast ? 1 : $urandom_range(1, 60));
         an.r = '0;
         an.r.handle = req_meta.handle;
         an.r.conn = req_meta.conn;
@@ -692,7 +703,8 @@ module tb;
           end
           if (!tmr_armed(TMR_TGT, d)) fail($sformatf("pull %0d delivered without its timer", d));
           pulls[d].st = P_AT_ULP;
-          pulls[d].answer = ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
+          if (fast) ev_dlv.push_back(cycle);
+          pulls[d].answer = fast ? 0 : ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
               $urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 2);
           an.r.status   = (pulls[d].answer == 1) ? TRSP_RNR : (pulls[d].answer == 2) ? TRSP_CIE : TRSP_ACCEPT;
           an.r.delay_us = 16'($urandom_range(1, 3));
@@ -766,6 +778,7 @@ module tb;
         end else begin
           int d;
           d = int'(rsp.handle.index[DESC_W-1:0]);
+          if (fast) ev_ans.push_back(cycle);
           // An answer after the timeout found the descriptor is dropped;
           // an accept among them has its release presented at once
           if ((pulls[d].st != P_AT_ULP) && (rsp.status == TRSP_ACCEPT)) begin
@@ -799,7 +812,7 @@ module tb;
       if (!rsp_valid || rsp_ready) begin
         rsp_valid <= 0;
         for (int i = 0; i < ans_q.size(); i++) begin
-          if (ans_q[i].due <= cycle && $urandom_range(0, 2) != 0) begin
+          if (ans_q[i].due <= cycle && (fast || $urandom_range(0, 2) != 0)) begin
             rsp_valid <= 1;
             rsp       <= ans_q[i].r;
             ans_q.delete(i);
@@ -846,15 +859,15 @@ module tb;
       st_rsp_due.delete();
       st_rsp_valid <= 0;
     end else begin
-      st_wr_ready <= ($urandom_range(0, 99) < 70);
-      st_rd_ready <= ($urandom_range(0, 99) < 70);
-      lk_wr_ready <= ($urandom_range(0, 99) < 70);
-      tmr_ready   <= ($urandom_range(0, 99) < 70);
-      ref_ready   <= ($urandom_range(0, 99) < 70);
-      wake_ready  <= ($urandom_range(0, 99) < 70);
-      ack_ready   <= ($urandom_range(0, 99) < 70);
-      rel_ready   <= !rel_hold && ($urandom_range(0, 99) < 70);
-      req_ready   <= ($urandom_range(0, 99) < 70);
+      st_wr_ready <= fast || ($urandom_range(0, 99) < 70);
+      st_rd_ready <= fast || ($urandom_range(0, 99) < 70);
+      lk_wr_ready <= fast || ($urandom_range(0, 99) < 70);
+      tmr_ready   <= fast || ($urandom_range(0, 99) < 70);
+      ref_ready   <= fast || ($urandom_range(0, 99) < 70);
+      wake_ready  <= fast || ($urandom_range(0, 99) < 70);
+      ack_ready   <= fast || ($urandom_range(0, 99) < 70);
+      rel_ready   <= !rel_hold && (fast || ($urandom_range(0, 99) < 70));
+      req_ready   <= fast || ($urandom_range(0, 99) < 70);
 
       // Static writes
       if (st_wr_valid && st_wr_ready) begin
@@ -958,31 +971,48 @@ module tb;
         int c;
         n = tc_wr_data_t;
         c = int'(tc_wr_conn[0]);
-        // The answered descriptor of this connection whose response image
-        // is written goes on the end of the list
+        // The answered descriptors of this connection whose response
+        // images are written go on the end of the list, in link order
         begin
+          int cand[$], got[$];
           int d;
-          d = -1;
+          cand.delete();
+          got.delete();
           for (int k = 0; k < POOL; k++) begin
             if (pulls[k].st == P_ANSWERED && pulls[k].st_seen && !pulls[k].appended &&
                 int'(pulls[k].meta.conn) == c)
-              d = k;
+              cand.push_back(k);
           end
-          if (d < 0) begin
+          if (cand.size() == 0) begin
             if (n.pdata_q != locked[c].pdata_q) fail("list changed with no response to append");
+          end else if (!n.pdata_q.valid) begin
+            fail("responses written but the list is empty");
           end else begin
-            if (n.pdata_q.tail != desc_t'(d) || !n.pdata_q.valid)
-              fail($sformatf("descriptor %0d not appended", d));
             if (locked[c].pdata_q.valid) begin
-              if (n.pdata_q.head != locked[c].pdata_q.head || links[int'(locked[c].pdata_q.tail)] != desc_t'(d))
-                fail($sformatf("descriptor %0d appended without its link", d));
-            end else if (n.pdata_q.head != desc_t'(d)) begin
-              fail($sformatf(
-                   "descriptor %0d appended to an empty list with head %0d", d, n.pdata_q.head));
+              if (n.pdata_q.head != locked[c].pdata_q.head) fail("list head changed by an append");
+              d = int'(links[int'(locked[c].pdata_q.tail)]);
+            end else begin
+              d = int'(n.pdata_q.head);
             end
-            appended_order[c].push_back(d);
-            pulls[d].appended = 1;
-            n_pull_acc++;
+            // Walk the links from the old tail to the new one
+            for (int k = 0; k < cand.size(); k++) begin
+              got.push_back(d);
+              if (desc_t'(d) == n.pdata_q.tail) break;
+              d = int'(links[d]);
+            end
+            if (got.size() != cand.size() || desc_t'(got[$]) != n.pdata_q.tail)
+              fail($sformatf("conn %0d: %0d responses written, %0d appended", c, cand.size(),
+                             got.size()));
+            foreach (got[i]) begin
+              bit hit;
+              hit = 0;
+              foreach (cand[j]) if (cand[j] == got[i]) hit = 1;
+              if (!hit) fail($sformatf("descriptor %0d appended without its response", got[i]));
+              appended_order[c].push_back(got[i]);
+              pulls[got[i]].appended = 1;
+              n_pull_acc++;
+              if (fast) ev_app.push_back(cycle);
+            end
             if (locked[c].sched == SCH_IDLE || locked[c].sched == SCH_BLOCKED) begin
               if (n.sched != SCH_RING) fail("idle connection with work not put on the ring");
               wake_owed[c]++;
@@ -1010,6 +1040,7 @@ module tb;
         end
         n_rel++;
         rel_owed--;
+        if (fast) ev_rel.push_back(cycle);
       end
 
       // Every accepted pull answer owes one release, and at most POOL are
@@ -1075,9 +1106,8 @@ module tb;
       end
       freed_valid <= 0;
       for (int d = 0; d < POOL; d++) begin
-        if ((pulls[d].st == P_APPENDED || pulls[d].st == P_RELEASED) && $urandom_range(
-                0, 30
-            ) == 0) begin
+        if ((pulls[d].st == P_APPENDED || pulls[d].st == P_RELEASED) &&
+            (fast || $urandom_range(0, 30) == 0)) begin
           freed_valid <= 1;
           freed_desc  <= desc_t'(d);
           // Only an accepted response is released
@@ -1167,9 +1197,14 @@ module tb;
   endtask
 
   // A wake is owed for every append to an idle or blocked connection
+  int lock_conn_q[$];
   always @(posedge clk) begin
     if (rst_n) begin
-      if (tc_rsp_valid[0]) locked[int'(dut.u_pull.st_q.conn)] = tc_rsp_data_t;
+      if (tc_req_valid[0] && tc_req_ready[0]) lock_conn_q.push_back(int'(tc_req_conn[0]));
+      if (tc_rsp_valid[0]) begin
+        if (lock_conn_q.size() == 0) fail("context response with no request");
+        else locked[lock_conn_q.pop_front()] = tc_rsp_data_t;
+      end
       if (wake_valid && wake_ready) begin
         if (wake_owed[int'(wake_conn)] == 0) fail("wake-up not owed");
         else wake_owed[int'(wake_conn)]--;
@@ -1322,6 +1357,7 @@ module tb;
     got_ack.delete();
     rel_pending.delete();
     stale_rel.delete();
+    lock_conn_q.delete();
     rel_owed = 0;
     free_descs.delete();
     beat_i = 0;
@@ -1445,6 +1481,9 @@ module tb;
       if (rel_owed != 0) fail($sformatf("%0d releases still owed", rel_owed));
     end
 
+    pull_rate_case();
+    check_store();
+
     // Reset in mid-operation
     no_answer_pct = 10;
     traffic(60, 0, 6, 50);
@@ -1463,6 +1502,47 @@ module tb;
     end
     $finish;
   end
+
+  // Events of one kind a cycle, in a window of cycles away from the start
+  // and end of a run. Every kind may lag the window by two events.
+  function automatic real win_rate(longint ev[$], longint t0, longint t1);
+    int n;
+    n = 0;
+    foreach (ev[i]) if (ev[i] >= t0 && ev[i] < t1) n++;
+    return real'(n + 2) / real'(t1 - t0);
+  endfunction
+
+  // Pull rate: back-to-back pulls on unordered connections, every port
+  // ready, each answered TRSP_ACCEPT at once
+  task automatic pull_rate_case();
+    real r_dlv, r_ans, r_app, r_rel;
+    longint t0, t1;
+    fast = 1;
+    no_answer_pct = 0;
+    ev_dlv.delete();
+    ev_ans.delete();
+    ev_app.delete();
+    ev_rel.delete();
+    for (int i = 0; i < 400; i++) begin
+      while (adm_q.size() + cls_q.size() > 4 || free_descs.size() < 2) @(posedge clk);
+      send(i % 8, 1);
+      @(posedge clk);
+    end
+    wait_idle(20000);
+    fast = 0;
+    t0 = ev_dlv[100];
+    t1 = ev_dlv[300];
+    r_dlv = win_rate(ev_dlv, t0, t1);
+    r_ans = win_rate(ev_ans, t0, t1);
+    r_app = win_rate(ev_app, t0, t1);
+    r_rel = win_rate(ev_rel, t0, t1);
+    $display("pull rate: %0d pulls, cycles %0d to %0d, per cycle: delivered %0.3f, answered %0.3f, queued %0.3f, released %0.3f",
+             ev_dlv.size(), t0, t1, r_dlv, r_ans, r_app, r_rel);
+    if (ev_dlv.size() != 400 || ev_ans.size() != 400 || ev_app.size() != 400 || ev_rel.size() != 400)
+      fail("pull rate: not every pull was delivered, answered, queued and released");
+    if (r_dlv < 0.5 || r_ans < 0.5 || r_app < 0.5 || r_rel < 0.5)
+      fail("pull rate: a pull event below one every two cycles");
+  endtask
 
   // The push offered at reset reaches the ULP with a fresh slot
   task automatic wait_first();
