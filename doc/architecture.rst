@@ -354,39 +354,101 @@ reaches the target reserve, and initiator pulls stop at the pull cap.
 6 Transaction layers
 ====================
 
+6.1 Initiator layer
+-------------------
+
 The initiator layer checks each request against ``tx_ctx`` (open state,
 generation, length), answers a failed check at once with CPL_BAD_REQ, and
 otherwise allocates a descriptor, writes its static fields and appends it under
-the lock with the next RSN. Its own completion-order RAM keeps each connection's
-open transactions in RSN order (head and tail per connection, a link and a
-record per descriptor). A completion event writes the record, and on an ordered
-connection records leave from the head only, so a later transaction that
-completes first waits. Pull data is matched by the echoed handle (a static read
-that compares connection, generation, RSN and kind), streamed to the ULP and
-then acknowledged, even when it is stale. A pull record carries length 0 unless
-its status is CPL_OK. On TEARDOWN the layer walks the connection's open
-transactions in the completion-order RAM and completes each one not yet
-completed with CPL_CLOSED, in RSN order. The walk waits for the ULP to take the
-records, and the command stays busy until it ends.
+the lock with the next RSN. It takes at least one request every two cycles. Its
+own completion-order RAM keeps each connection's open transactions in RSN order
+(head and tail per connection, a link and a record per descriptor). A completion
+event writes the record, and on an ordered connection records leave from the
+head only, so a later transaction that completes first waits. Records leave
+through a four-entry queue, and the transaction reference of a descriptor is
+dropped when the ULP takes its record. A pull therefore counts against
+REG_PULL_CAP until its record has been taken.
+
+Pull data passes through the in-order stages below, so the match of one packet
+overlaps the streaming of the packets ahead of it.
+
+=======  ======================================================================
+Stage    Work
+=======  ======================================================================
+Intake   Beats enter an eight-beat buffer, and each packet's header enters the
+         match.
+Read     The echoed handle is range-checked and its static fields are read.
+Claim    Connection, generation, RSN and kind are compared. A packet that
+         matches claims its record, which fixes the status of the pull.
+Stream   The payload of a claim won goes to the ULP, any other payload is
+         dropped, and after the last beat the finish marks the record ready and
+         the packet is acknowledged, even when it is stale.
+=======  ======================================================================
+
+Claims and finishes share the one operation a cycle of the completion-order
+pipeline, so one-beat pull data is handled at one packet every two cycles. A
+claim can be made while up to eight beats of earlier packets still wait for the
+ULP, so the status of a pull is fixed that much ahead of its first beat. A pull
+record carries length 0 unless its status is CPL_OK. On TEARDOWN the layer walks
+the connection's open transactions in the completion-order RAM and completes
+each one not yet completed with CPL_CLOSED, in RSN order. The walk waits for the
+ULP to take the records, and the command stays busy until it ends.
+
+6.2 Target layer
+----------------
 
 The target layer delivers the target class buffer in order. A push is given a
 push slot (its handle) from TGT_SLOTS, which the parser has already reserved as
-an admission credit. The slot holds connection, generation and PSN and becomes
-the CIE record if the ULP answers TRSP_CIE. A retransmitted push whose PSN is
-received but not data-acknowledged is looked up in the slots by connection and
-PSN in one cycle, and a CIE record answers it with NACK_CIE. A pull is given a
-descriptor at admission. An accepted pull response is written into that
-descriptor and appended to ``pdata_q``. Pull responses, target-timer expiries
-and re-deliveries are handled by one sequential engine. A pull refused with RNR
-keeps its descriptor and arms its re-delivery timer. On an ordered connection
-the refusal also rewinds the expected RSN and sets the RNR block, and the
-expiry re-delivers the pull only when its RSN equals the expected RSN.
-Otherwise the timer is re-armed for REG_RNR_MIN. A re-delivered pull waits
-until every request admitted before its re-delivery was granted has been
-delivered. Releases are produced only for accepted pull responses, a stale
-acceptance is released at once, and releases leave through a queue of POOL
-entries in RAM. The count of releases owed throttles pull acceptances at POOL,
-so the queue cannot overflow.
+an admission credit. The slot holds the connection, generation, PSN and echo
+fields of the push and returns to the pool with the ULP's answer. A pull is
+given a descriptor at admission. Pull events take the separate paths listed
+below, and each path sustains one event every two cycles while the others run.
+
+================  ================================  ===========================================
+Path              Events                            Work
+================  ================================  ===========================================
+Delivery          Pull at the head of the class     Static fields, target timer and the
+                  buffer                            descriptor's match word, in one cycle when
+                                                    the ports allow.
+Match             ULP answer, target-timer and      Read-modify-write of the match word in two
+                  re-delivery expiries              stages, one event a cycle.
+Response queuing  TRSP_ACCEPT, TRSP_CIE, target     Static read and LOCK, response image, append
+                  timeout                           to ``pdata_q``, write-back and wake, then
+                                                    timer cancel, release mark and reference
+                                                    drop.
+Release           Free of a descriptor that         Release queue of POOL entries.
+                  carried an accepted response
+================  ================================  ===========================================
+
+The match word of a descriptor holds its state (at the ULP, parked, or in the
+refusal engine), the connection, the RSN bits of the pull handle and the
+ordered flag. It orders a ULP answer against a target-timer expiry of the same
+pull. The first of the two to reach the match finds the pull at the ULP and
+decides it, an answer as a response and an expiry as an error PULL_DATA. An
+answer that comes second is stale and dropped, and if it is TRSP_ACCEPT its
+release is presented at once. An expiry that comes second is ignored. An answer
+must also name the pull that the descriptor holds now.
+
+Response queuing holds up to four responses between the LOCK and the commit. A
+response for the connection of the youngest waiting response joins its lock, up
+to four in a run, and the context is written back once at the end of the run.
+The timer cancel, release mark and reference drop of a response wait until its
+run is written back. The release mark is set and the timer cancelled before the
+transaction reference goes, so a free that follows always finds the mark and no
+live timer. A connection torn down since delivery takes no response. Its list
+and transaction references are dropped, and an accepted answer is released at
+once. Delivery and response queuing take turns at the static write port and at
+the timer port, each of which a pull uses twice, so a pull costs two cycles.
+
+Refusals and re-deliveries go through one engine, one at a time. A pull refused
+with RNR keeps its descriptor, is parked, and has its re-delivery timer armed.
+On an ordered connection the refusal also rewinds the expected RSN and sets the
+RNR block, and the expiry re-delivers the pull only when its RSN equals the
+expected RSN. Otherwise the timer is re-armed for REG_RNR_MIN. A re-delivered
+pull waits until every request admitted before its re-delivery was granted has
+been delivered. Releases are produced only for accepted pull responses, and
+they leave through a queue of POOL entries in RAM. The count of releases owed
+throttles pull acceptances at POOL, so the queue cannot overflow.
 
 7 Acknowledgment and retransmission
 ===================================
