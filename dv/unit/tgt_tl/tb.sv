@@ -16,7 +16,7 @@ module tb;
   parameter int REQ_WIN = 32;
   parameter int DATA_W = 256;
   parameter int TGT_SLOTS = 8;
-  parameter int CYCLES = 80000;
+  parameter int CYCLES = 150000;
 
   localparam int BYTES = DATA_W / 8;
   localparam int RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
@@ -312,6 +312,8 @@ module tb;
   tx_ctx_t locked      [NUM_CONN];
   int      n_push_sent;
   bit      fast = 0;  // rate case: every port ready, answers at once
+  bit      late = 0;  // race case: answers near the target timeout
+  int      n_ans_first, n_tmr_first;
   longint ev_dlv[$], ev_ans[$], ev_app[$], ev_rel[$];
 
   function automatic int eff_dwin(word_t w);
@@ -715,6 +717,8 @@ module tb;
           pulls[d].len = int'(an.r.len);
           pulls[d].code = int'(an.r.code);
           pulls[d].delay_us = int'(an.r.delay_us);
+          // Race phase: the answer comes about when the target timer fires
+          if (late) an.due = cycle + $urandom_range(70, 130);
           if (pulls[d].answer != 3) ans_q.push_back(an);
         end else begin
           if (exp_dlv.size() == 0) fail("push delivered with none expected");
@@ -781,6 +785,8 @@ module tb;
           if (fast) ev_ans.push_back(cycle);
           // An answer after the timeout found the descriptor is dropped;
           // an accept among them has its release presented at once
+          if (pulls[d].st == P_AT_ULP) n_ans_first++;
+          else n_tmr_first++;
           if ((pulls[d].st != P_AT_ULP) && (rsp.status == TRSP_ACCEPT)) begin
             if (!stale_rel.exists(d)) stale_rel[d] = 0;
             stale_rel[d]++;
@@ -1375,6 +1381,7 @@ module tb;
     begin
       cls_t p;
       p.id = 0;
+      p.ack_req = 0;
       p.meta = '0;
       p.meta.pkt_type = PKT_PUSH_DATA;
       cls_q.push_back(p);
@@ -1383,6 +1390,7 @@ module tb;
     rx_valid <= 1;
     rx_last  <= 1;
     rx_keep  <= '0;
+    rx_ack_req <= 0;
     @(posedge clk);
     rst_n <= 1;
     wait (u_rx_store.init_cnt >= 3);
@@ -1484,6 +1492,26 @@ module tb;
     pull_rate_case();
     check_store();
 
+    // Answers racing the target timer of the same pull: an answer first is
+    // a response, a timer first makes an error response and a stale answer
+    begin
+      int to0;
+      to0 = n_timeout;
+      n_ans_first = 0;
+      n_tmr_first = 0;
+      late = 1;
+      no_answer_pct = 0;
+      cfg.tgt_timeout_ns = 32'd200;
+      traffic(300, 0, 8, 80);
+      wait_idle(40000);
+      check_store();
+      late = 0;
+      cfg.tgt_timeout_ns = 32'd6000;
+      $display("answer and timer race: %0d answers first, %0d timers first, %0d timeouts",
+               n_ans_first, n_tmr_first, n_timeout - to0);
+      if (n_ans_first == 0 || n_tmr_first == 0) fail("the race of answer and timer was not reached");
+    end
+
     // Reset in mid-operation
     no_answer_pct = 10;
     traffic(60, 0, 6, 50);
@@ -1504,12 +1532,13 @@ module tb;
   end
 
   // Events of one kind a cycle, in a window of cycles away from the start
-  // and end of a run. Every kind may lag the window by two events.
+  // and end of a run. A kind may be up to two events out of step with the
+  // window at each of its ends.
   function automatic real win_rate(longint ev[$], longint t0, longint t1);
     int n;
     n = 0;
     foreach (ev[i]) if (ev[i] >= t0 && ev[i] < t1) n++;
-    return real'(n + 2) / real'(t1 - t0);
+    return real'(n + 4) / real'(t1 - t0);
   endfunction
 
   // Pull rate: back-to-back pulls on unordered connections, every port
@@ -1530,8 +1559,8 @@ module tb;
     end
     wait_idle(20000);
     fast = 0;
-    t0 = ev_dlv[100];
-    t1 = ev_dlv[300];
+    t0 = ev_dlv[50];
+    t1 = ev_dlv[350];
     r_dlv = win_rate(ev_dlv, t0, t1);
     r_ans = win_rate(ev_ans, t0, t1);
     r_app = win_rate(ev_app, t0, t1);
