@@ -649,7 +649,7 @@ module hrm_init_tl_order
   // the record is queued, so a pull stays under the pull cap until then.
   // A record is offered only with room for its drop.
   assign cplq_avail = cplq_valid && refq_in_ready;
-  assign cpl_taken  = cplq_avail && cplq_ready;
+  assign cpl_taken = cplq_avail && cplq_ready;
 
   hrm_fifo #(
       .DEPTH(OUT_DEPTH),

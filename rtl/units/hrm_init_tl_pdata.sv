@@ -153,12 +153,11 @@ module hrm_init_tl_pdata
   logic [PKT_W-1:0] rd_raw;
   pkt_t rd_in, rd;
 
-  assign handle_ok = (int'(hdr.meta.handle) < int'(POOL)) &&
-                     (int'(hdr.meta.conn) < int'(NUM_CONN));
+  assign handle_ok = (int'(hdr.meta.handle) < int'(POOL)) && (int'(hdr.meta.conn) < int'(NUM_CONN));
 
   assign st_rd_valid_o = hdr_valid && handle_ok && rd_in_ready;
-  assign st_rd_desc_o  = desc_t'(hdr.meta.handle[DIW-1:0]);
-  assign hdr_pop       = hdr_valid && rd_in_ready && (!handle_ok || st_rd_ready_i);
+  assign st_rd_desc_o = desc_t'(hdr.meta.handle[DIW-1:0]);
+  assign hdr_pop = hdr_valid && rd_in_ready && (!handle_ok || st_rd_ready_i);
 
   always_comb begin
     rd_in      = hdr;
@@ -185,11 +184,11 @@ module hrm_init_tl_pdata
   // Read results, one per packet read, compared as they arrive
   logic rsp_in_ready, rsp_valid, rsp_pop, rsp_match;
   logic [$clog2(PIPE_DEPTH+1)-1:0] unused_rsp_level;
-  tag_t  rsp_tag;
+  tag_t rsp_tag;
   conn_t rsp_conn;
-  gen_t  rsp_gen;
-  seq_t  rsp_rsn;
-  logic  cmp_match;
+  gen_t rsp_gen;
+  seq_t rsp_rsn;
+  logic cmp_match;
 
   assign cmp_match = (st_rsp_data_i.kind == DK_PULL_REQ);
 
@@ -197,16 +196,17 @@ module hrm_init_tl_pdata
       .DEPTH(PIPE_DEPTH),
       .WIDTH(1 + $bits(tag_t) + $bits(conn_t) + $bits(gen_t) + $bits(seq_t))
   ) u_rsp (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (st_rsp_valid_i),
-      .in_ready_o (rsp_in_ready),
-      .in_data_i  ({cmp_match, st_rsp_data_i.tag, st_rsp_data_i.conn, st_rsp_data_i.gen,
-                    st_rsp_data_i.rsn}),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(st_rsp_valid_i),
+      .in_ready_o(rsp_in_ready),
+      .in_data_i({
+        cmp_match, st_rsp_data_i.tag, st_rsp_data_i.conn, st_rsp_data_i.gen, st_rsp_data_i.rsn
+      }),
       .out_valid_o(rsp_valid),
       .out_ready_i(rsp_pop),
-      .out_data_o ({rsp_match, rsp_tag, rsp_conn, rsp_gen, rsp_rsn}),
-      .count_o    (unused_rsp_level)
+      .out_data_o({rsp_match, rsp_tag, rsp_conn, rsp_gen, rsp_rsn}),
+      .count_o(unused_rsp_level)
   );
 
   // ===========================================================================
@@ -227,9 +227,9 @@ module hrm_init_tl_pdata
   // A claim needs the port; a finish, which is older, has it first unless a
   // claim is already presented
   assign claim_valid = match_go && rd.read && same_pull;
-  assign claim_take  = claim_valid && pd_ready_i && !(fin_valid && !claim_hold_q);
-  assign rd_pop      = match_go && (!(rd.read && same_pull) || claim_take);
-  assign rsp_pop     = rd_pop && rd.read;
+  assign claim_take = claim_valid && pd_ready_i && !(fin_valid && !claim_hold_q);
+  assign rd_pop = match_go && (!(rd.read && same_pull) || claim_take);
+  assign rsp_pop = rd_pop && rd.read;
 
   always_comb begin
     cl_in         = rd;
@@ -279,26 +279,26 @@ module hrm_init_tl_pdata
 
   logic cur_ok, cur_won, deliver, beat_last, acc_in_ready, fin_in_ready, end_ok;
   logic [DATA_W-1:0] beat_data;
-  logic [BYTES-1:0] beat_keep;
+  logic [ BYTES-1:0] beat_keep;
 
   assign {beat_data, beat_keep, beat_last} = beat_out;
 
   // An empty or error response passes no beat to the ULP
-  assign cur_ok  = cl_valid && (!cl.claimed || won_valid);
+  assign cur_ok = cl_valid && (!cl.claimed || won_valid);
   assign cur_won = cl.claimed && won;
   assign deliver = cur_won && !cl.meta.error && (cl.meta.len != '0);
-  assign end_ok  = acc_in_ready && fin_in_ready;
+  assign end_ok = acc_in_ready && fin_in_ready;
 
   assign pdata_valid_o = cur_ok && deliver && beat_valid && (!beat_last || end_ok);
-  assign pdata_data_o  = beat_data;
-  assign pdata_keep_o  = beat_keep;
-  assign pdata_last_o  = beat_last;
-  assign pdata_meta_o  = '{conn: cl.meta.conn, tag: cl.tag};
+  assign pdata_data_o = beat_data;
+  assign pdata_keep_o = beat_keep;
+  assign pdata_last_o = beat_last;
+  assign pdata_meta_o = '{conn: cl.meta.conn, tag: cl.tag};
 
   assign beat_pop = cur_ok && beat_valid && (!beat_last || end_ok) &&
                     (deliver ? pdata_ready_i : 1'b1);
-  assign cl_pop   = beat_pop && beat_last;
-  assign won_pop  = cl_pop && cl.claimed;
+  assign cl_pop = beat_pop && beat_last;
+  assign won_pop = cl_pop && cl.claimed;
 
   // Acceptances of every packet, finishes of the claims won
   logic [$clog2(4+1)-1:0] unused_acc_level;
@@ -331,7 +331,7 @@ module hrm_init_tl_pdata
 
   fin_t fin_in, fin, claim_op;
   logic [$bits(fin_t)-1:0] fin_raw;
-  logic [$clog2(2+1)-1:0] unused_fin_level;
+  logic [ $clog2(2+1)-1:0] unused_fin_level;
 
   function automatic fin_t op_of(logic [DIW-1:0] desc, logic [CIW-1:0] conn, logic error,
                                  logic [7:0] kind, logic [7:0] code, len_t len);
@@ -344,10 +344,22 @@ module hrm_init_tl_pdata
     return f;
   endfunction
 
-  assign fin_in   = op_of(cl.meta.handle[DIW-1:0], cl.meta.conn[CIW-1:0], cl.meta.error,
-                          cl.meta.kind, cl.meta.code, cl.meta.len);
-  assign claim_op = op_of(rd.meta.handle[DIW-1:0], rd.meta.conn[CIW-1:0], rd.meta.error,
-                          rd.meta.kind, rd.meta.code, rd.meta.len);
+  assign fin_in = op_of(
+      cl.meta.handle[DIW-1:0],
+      cl.meta.conn[CIW-1:0],
+      cl.meta.error,
+      cl.meta.kind,
+      cl.meta.code,
+      cl.meta.len
+  );
+  assign claim_op = op_of(
+      rd.meta.handle[DIW-1:0],
+      rd.meta.conn[CIW-1:0],
+      rd.meta.error,
+      rd.meta.kind,
+      rd.meta.code,
+      rd.meta.len
+  );
 
   hrm_fifo #(
       .DEPTH(2),
@@ -402,7 +414,6 @@ module hrm_init_tl_pdata
   // Reads and claims in flight never exceed the packets that wait for them
   `HRM_ASSERT(a_rsp_room, st_rsp_valid_i |-> rsp_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_won_room, claim_done_i |-> won_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_beat_with_packet, beat_valid |-> (cl_valid || rd_valid || hdr_valid), clk_i,
-              rst_ni)
+  `HRM_ASSERT(a_beat_with_packet, beat_valid |-> (cl_valid || rd_valid || hdr_valid), clk_i, rst_ni)
 
 endmodule

@@ -189,9 +189,9 @@ module hrm_tgt_tl_pull
 
   assign st_wr_pick_q_src = st_wr_hold_q ? st_wr_pick_q :
                             (q_st_wr_valid && (!d_st_valid || st_wr_turn_q));
-  assign st_wr_valid_o    = st_wr_pick_q_src ? q_st_wr_valid : d_st_valid;
-  assign st_wr_desc_o     = st_wr_pick_q_src ? q_st_wr_desc : d_st_desc;
-  assign st_wr_data_o     = st_wr_pick_q_src ? q_st_wr_data : d_st_data;
+  assign st_wr_valid_o = st_wr_pick_q_src ? q_st_wr_valid : d_st_valid;
+  assign st_wr_desc_o = st_wr_pick_q_src ? q_st_wr_desc : d_st_desc;
+  assign st_wr_data_o = st_wr_pick_q_src ? q_st_wr_data : d_st_data;
 
   // Static reads: responses, then the refusal engine
   logic q_st_rd_valid, x_st_rd_valid, st_rd_pick_q, st_rd_hold_q, st_rd_q_src;
@@ -305,10 +305,10 @@ module hrm_tgt_tl_pull
     d_st_data.peer_handle = dlv_meta_i.handle;
   end
 
-  assign d_st_desc   = dlv_meta_i.desc;
-  assign d_st_valid  = dlv_valid_i && ready_o && !d_st_done_q;
+  assign d_st_desc = dlv_meta_i.desc;
+  assign d_st_valid = dlv_valid_i && ready_o && !d_st_done_q;
   assign d_tmr_valid = dlv_valid_i && ready_o && !d_tmr_done_q;
-  assign d_tmr_cmd   = '{
+  assign d_tmr_cmd = '{
           op: TMR_ARM,
           kind: TMR_TGT,
           index: CONN_W'(dlv_meta_i.desc),
@@ -370,12 +370,12 @@ module hrm_tgt_tl_pull
                   (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH);
 
   // Answers and expiries take turns when both wait
-  assign m0_rsp      = rsp_valid_i && (!exp_valid_i || !pri_q);
-  assign m0_take     = ready_o && m_room && (rsp_valid_i || exp_valid_i);
+  assign m0_rsp = rsp_valid_i && (!exp_valid_i || !pri_q);
+  assign m0_take = ready_o && m_room && (rsp_valid_i || exp_valid_i);
   assign rsp_ready_o = m0_take && m0_rsp;
   assign exp_ready_o = m0_take && !m0_rsp;
-  assign sr_re       = m0_take;
-  assign sr_raddr    = m0_rsp ? PW'(rsp_i.handle.index) : PW'(exp_i.index);
+  assign sr_re = m0_take;
+  assign sr_raddr = m0_rsp ? PW'(rsp_i.handle.index) : PW'(exp_i.index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -421,28 +421,29 @@ module hrm_tgt_tl_pull
   rjob_t qjob_in;
   xjob_t xjob_in;
 
-  assign owner = (word.conn == m1_ans_q.conn) &&
-                 (m1_ans_q.handle.index == pull_index(m1_desc_q, word.tag));
+  assign owner = (word.conn == m1_ans_q.conn) && (m1_ans_q.handle.index == pull_index(
+      m1_desc_q, word.tag
+  ));
   assign at_ulp = (word.st == DS_AT_ULP);
 
   always_comb begin
-    m_we      = 1'b0;
-    m_waddr   = PW'(m1_desc_q);
-    m_wdata   = word;
-    m_qjob    = 1'b0;
-    m_xjob    = 1'b0;
-    m_srel_in = 1'b0;
+    m_we              = 1'b0;
+    m_waddr           = PW'(m1_desc_q);
+    m_wdata           = word;
+    m_qjob            = 1'b0;
+    m_xjob            = 1'b0;
+    m_srel_in         = 1'b0;
 
-    qjob_in        = '0;
-    qjob_in.desc   = m1_desc_q;
-    qjob_in.conn   = word.conn;
-    qjob_in.tag    = word.tag;
-    qjob_in.accept = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
-    qjob_in.cancel = m1_rsp_q;
-    qjob_in.cie    = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
-    qjob_in.code   = m1_ans_q.code;
-    qjob_in.addr   = m1_ans_q.addr;
-    qjob_in.len    = m1_ans_q.len;
+    qjob_in           = '0;
+    qjob_in.desc      = m1_desc_q;
+    qjob_in.conn      = word.conn;
+    qjob_in.tag       = word.tag;
+    qjob_in.accept    = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
+    qjob_in.cancel    = m1_rsp_q;
+    qjob_in.cie       = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
+    qjob_in.code      = m1_ans_q.code;
+    qjob_in.addr      = m1_ans_q.addr;
+    qjob_in.len       = m1_ans_q.len;
 
     xjob_in           = '0;
     xjob_in.redeliver = !m1_rsp_q;
@@ -545,7 +546,7 @@ module hrm_tgt_tl_pull
   // Response queuing
   // ===========================================================================
 
-  logic q_lock_valid;
+  logic  q_lock_valid;
   conn_t q_lock_conn;
 
   hrm_tgt_tl_rspq u_rspq (
@@ -624,7 +625,7 @@ module hrm_tgt_tl_pull
   assign xjob_pop = x_done;
 
   assign x_st_rd_valid = (x_q == X_RD);
-  assign x_st_rd_desc  = xjob.desc;
+  assign x_st_rd_desc = xjob.desc;
 
   always_comb begin
     x_tmr_valid      = (x_q == X_ARM) || (x_q == X_TMR);
@@ -661,7 +662,7 @@ module hrm_tgt_tl_pull
   end
 
   assign x_ref_valid = (x_q == X_REF_LIST) || (x_q == X_REF_TXN);
-  assign x_ref       = '{desc: xjob.desc, kind: (x_q == X_REF_LIST) ? REF_LIST : REF_TXN, take: 1'b0};
+  assign x_ref = '{desc: xjob.desc, kind: (x_q == X_REF_LIST) ? REF_LIST : REF_TXN, take: 1'b0};
 
   // Re-deliveries wait in admission order, each behind the requests
   // admitted before it was granted
@@ -720,8 +721,8 @@ module hrm_tgt_tl_pull
           x_gone_q <= 1'b0;
           if (xjob_valid) x_q <= X_RD;
         end
-        X_RD:      if (!st_rd_q_src && st_rd_ready_i) x_q <= X_RD_WAIT;
-        X_RD_WAIT: if (st_rsp_valid_i && rdo_engine) x_q <= xjob.redeliver ? X_CTX : X_STATE;
+        X_RD:       if (!st_rd_q_src && st_rd_ready_i) x_q <= X_RD_WAIT;
+        X_RD_WAIT:  if (st_rsp_valid_i && rdo_engine) x_q <= xjob.redeliver ? X_CTX : X_STATE;
         // The descriptor is parked before the re-delivery timer is armed.
         // Arming it without cancelling the target timer first keeps a live
         // timer on the descriptor throughout; a late target expiry finds it
@@ -729,7 +730,7 @@ module hrm_tgt_tl_pull
         X_ARM: begin
           if (tmr_pick[0] && tmr_ready_i) x_q <= xjob.word.ordered ? X_CTX : X_IDLE;
         end
-        X_CTX:     if (op_ready_i) x_q <= X_RES;
+        X_CTX:      if (op_ready_i) x_q <= X_RES;
         X_RES: begin
           if (res_valid_i) begin
             if (!xjob.redeliver) begin
@@ -745,11 +746,11 @@ module hrm_tgt_tl_pull
         X_STATE: begin
           if (x_wgrant) x_q <= !xjob.redeliver ? X_ARM : (x_gone_q ? X_REF_LIST : X_TMR);
         end
-        X_TMR:     if (tmr_pick[0] && tmr_ready_i) x_q <= x_go_q ? X_OUT : X_IDLE;
-        X_OUT:     if (rq_in_ready) x_q <= X_IDLE;
+        X_TMR:      if (tmr_pick[0] && tmr_ready_i) x_q <= x_go_q ? X_OUT : X_IDLE;
+        X_OUT:      if (rq_in_ready) x_q <= X_IDLE;
         X_REF_LIST: if (!ref_q_src && ref_ready_i) x_q <= X_REF_TXN;
-        X_REF_TXN: if (!ref_q_src && ref_ready_i) x_q <= X_IDLE;
-        default:   x_q <= X_IDLE;
+        X_REF_TXN:  if (!ref_q_src && ref_ready_i) x_q <= X_IDLE;
+        default:    x_q <= X_IDLE;
       endcase
     end
   end

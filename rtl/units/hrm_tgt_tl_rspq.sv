@@ -74,8 +74,8 @@ module hrm_tgt_tl_rspq
   // for the same connection
   // ===========================================================================
 
-  rjob_t               w_job_q    [WAIT_DEPTH];
-  logic [WAIT_DEPTH-1:0] w_attach_q;
+  rjob_t                  w_job_q    [WAIT_DEPTH];
+  logic  [WAIT_DEPTH-1:0] w_attach_q;
   logic [PTR_W-1:0] w_wr_q, w_rd_q, w_young, w_next;
   logic [CNT_W-1:0] w_count_q;
 
@@ -103,10 +103,10 @@ module hrm_tgt_tl_rspq
   assign attach     = young_same && (young_run_q < CNT_W'(WAIT_DEPTH)) &&
                       !((w_count_q == CNT_W'(1)) && c_fire && c_wb);
 
-  assign st_rd_valid_o    = job_valid_i && w_room && (young_same || !conflict) && !i_st_done_q;
-  assign st_rd_desc_o     = job_i.desc;
+  assign st_rd_valid_o = job_valid_i && w_room && (young_same || !conflict) && !i_st_done_q;
+  assign st_rd_desc_o = job_i.desc;
   assign tctx_req_valid_o = job_valid_i && w_room && !conflict && !i_lk_done_q;
-  assign tctx_req_conn_o  = job_i.conn;
+  assign tctx_req_conn_o = job_i.conn;
 
   assign i_fire = job_valid_i && w_room && (attach || !conflict) &&
                   (i_st_done_q || st_rd_ready_i) && (attach || i_lk_done_q || tctx_req_ready_i);
@@ -200,9 +200,9 @@ module hrm_tgt_tl_rspq
   tx_ctx_t work_q, c_ctx, c_new;
   desc_static_t resp_st;
 
-  assign c_job    = w_job_q[w_rd_q];
+  assign c_job = w_job_q[w_rd_q];
   assign c_attach = w_attach_q[w_rd_q];
-  assign c_ctx    = c_attach ? work_q : lock_ctx;
+  assign c_ctx = c_attach ? work_q : lock_ctx;
   assign c_ready  = (w_count_q != '0) && stq_valid && (c_attach || rspq_valid) && wake_room &&
                     post_room;
 
@@ -210,7 +210,7 @@ module hrm_tgt_tl_rspq
   assign c_torn = (c_ctx.state != CONN_OPEN) || (c_ctx.gen != st.gen);
   assign c_link = !c_torn && c_ctx.pdata_q.valid;
   assign c_wake = !c_torn && ((c_ctx.sched == SCH_IDLE) || (c_ctx.sched == SCH_BLOCKED));
-  assign c_wb   = !((w_count_q > CNT_W'(1)) && w_attach_q[w_next]);
+  assign c_wb = !((w_count_q > CNT_W'(1)) && w_attach_q[w_next]);
 
   always_comb begin
     c_new = c_ctx;
@@ -245,19 +245,19 @@ module hrm_tgt_tl_rspq
   end
 
   assign st_wr_valid_o = c_ready && !c_torn && !c_st_done_q;
-  assign st_wr_desc_o  = c_job.desc;
-  assign st_wr_data_o  = resp_st;
+  assign st_wr_desc_o = c_job.desc;
+  assign st_wr_data_o = resp_st;
   assign lk_wr_valid_o = c_ready && c_link && !c_lk_done_q;
-  assign lk_wr_desc_o  = c_ctx.pdata_q.tail;
-  assign lk_wr_next_o  = c_job.desc;
+  assign lk_wr_desc_o = c_ctx.pdata_q.tail;
+  assign lk_wr_next_o = c_job.desc;
 
   assign c_fire = c_ready && (c_torn || c_st_done_q || st_wr_ready_i) &&
                   (!c_link || c_lk_done_q || lk_wr_ready_i);
   assign c_lock_pop = c_fire && !c_attach;
 
   assign tctx_wr_valid_o = c_fire && c_wb;
-  assign tctx_wr_conn_o  = c_job.conn;
-  assign tctx_wr_data_o  = c_new;
+  assign tctx_wr_conn_o = c_job.conn;
+  assign tctx_wr_data_o = c_new;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -362,30 +362,30 @@ module hrm_tgt_tl_rspq
   desc_t txnq_desc;
   logic [1:0] unused_txnq_level;
 
-  assign tmr_valid_o      = post_run && post.cancel && !p_tmr_done_q;
-  assign tmr_cmd_o.op     = TMR_CANCEL;
-  assign tmr_cmd_o.kind   = TMR_TGT;
-  assign tmr_cmd_o.index  = CONN_W'(post.desc);
-  assign tmr_cmd_o.gen    = post.gen;
+  assign tmr_valid_o = post_run && post.cancel && !p_tmr_done_q;
+  assign tmr_cmd_o.op = TMR_CANCEL;
+  assign tmr_cmd_o.kind = TMR_TGT;
+  assign tmr_cmd_o.index = CONN_W'(post.desc);
+  assign tmr_cmd_o.gen = post.gen;
   assign tmr_cmd_o.expiry = '0;
 
   assign rel_set_valid_o = post_run && post.accept && !post.torn && !p_rel_done_q;
-  assign rel_set_desc_o  = post.desc;
-  assign rel_set_conn_o  = post.conn;
-  assign rel_set_tag_o   = post.tag;
+  assign rel_set_desc_o = post.desc;
+  assign rel_set_conn_o = post.conn;
+  assign rel_set_tag_o = post.tag;
 
   assign srel_valid_o = post_run && post.accept && post.torn && !p_srel_done_q;
-  assign srel_o       = '{
+  assign srel_o = '{
           handle: '{rsvd: '0, kind: TREQ_PULL, index: pull_index(post.desc, post.tag)},
           conn: post.conn
       };
 
   assign p_list_ref = post_run && post.torn && !p_ref_done_q && !txnq_valid;
-  assign p_tmr_ok   = !post.cancel || p_tmr_done_q || tmr_ready_i;
-  assign p_rel_ok   = !(post.accept && !post.torn) || p_rel_done_q || rel_set_ready_i;
-  assign p_srel_ok  = !(post.accept && post.torn) || p_srel_done_q || srel_ready_i;
-  assign p_ref_ok   = !post.torn || p_ref_done_q || (p_list_ref && ref_ready_i);
-  assign post_pop   = post_run && p_tmr_ok && p_rel_ok && p_srel_ok && p_ref_ok && txnq_in_ready;
+  assign p_tmr_ok = !post.cancel || p_tmr_done_q || tmr_ready_i;
+  assign p_rel_ok = !(post.accept && !post.torn) || p_rel_done_q || rel_set_ready_i;
+  assign p_srel_ok = !(post.accept && post.torn) || p_srel_done_q || srel_ready_i;
+  assign p_ref_ok = !post.torn || p_ref_done_q || (p_list_ref && ref_ready_i);
+  assign post_pop = post_run && p_tmr_ok && p_rel_ok && p_srel_ok && p_ref_ok && txnq_in_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,7 +424,7 @@ module hrm_tgt_tl_rspq
   // Transaction references first; a list reference of a torn-down
   // connection takes a free cycle of the port
   assign ref_valid_o = txnq_valid || p_list_ref;
-  assign ref_o       = '{
+  assign ref_o = '{
           desc: txnq_valid ? txnq_desc : post.desc,
           kind: txnq_valid ? REF_TXN : REF_LIST,
           take: 1'b0
