@@ -182,16 +182,16 @@ module hrm_tgt_tl_pull
   // ===========================================================================
 
   // Static writes: responses and deliveries take turns
-  logic q_st_wr_valid, d_st_valid, st_wr_pick_q, st_wr_hold_q, st_wr_pick_q_src, st_wr_turn_q;
+  logic q_st_wr_valid, d_st_valid, st_wr_pick_q, st_wr_hold_q, st_wr_q_src, st_wr_turn_q;
   desc_t q_st_wr_desc;
   desc_static_t q_st_wr_data, d_st_data;
   desc_t d_st_desc;
 
-  assign st_wr_pick_q_src = st_wr_hold_q ? st_wr_pick_q :
+  assign st_wr_q_src = st_wr_hold_q ? st_wr_pick_q :
                             (q_st_wr_valid && (!d_st_valid || st_wr_turn_q));
-  assign st_wr_valid_o = st_wr_pick_q_src ? q_st_wr_valid : d_st_valid;
-  assign st_wr_desc_o = st_wr_pick_q_src ? q_st_wr_desc : d_st_desc;
-  assign st_wr_data_o = st_wr_pick_q_src ? q_st_wr_data : d_st_data;
+  assign st_wr_valid_o = st_wr_q_src ? q_st_wr_valid : d_st_valid;
+  assign st_wr_desc_o = st_wr_q_src ? q_st_wr_desc : d_st_desc;
+  assign st_wr_data_o = st_wr_q_src ? q_st_wr_data : d_st_data;
 
   // Static reads: responses, then the refusal engine
   logic q_st_rd_valid, x_st_rd_valid, st_rd_pick_q, st_rd_hold_q, st_rd_q_src;
@@ -254,8 +254,8 @@ module hrm_tgt_tl_pull
       srel_pick_q  <= 1'b0;
     end else begin
       st_wr_hold_q <= st_wr_valid_o && !st_wr_ready_i;
-      st_wr_pick_q <= st_wr_pick_q_src;
-      if (st_wr_valid_o && st_wr_ready_i) st_wr_turn_q <= !st_wr_pick_q_src;
+      st_wr_pick_q <= st_wr_q_src;
+      if (st_wr_valid_o && st_wr_ready_i) st_wr_turn_q <= !st_wr_q_src;
       if (tmr_valid_o && tmr_ready_i && !tmr_pick[0]) tmr_turn_q <= tmr_pick[2];
       st_rd_hold_q <= st_rd_valid_o && !st_rd_ready_i;
       st_rd_pick_q <= st_rd_q_src;
@@ -324,7 +324,7 @@ module hrm_tgt_tl_pull
           tag: dlv_meta_i.rsn[HTAG_W-1:0]
       };
 
-  assign d_st_ok = d_st_done_q || (!st_wr_pick_q_src && st_wr_ready_i);
+  assign d_st_ok = d_st_done_q || (!st_wr_q_src && st_wr_ready_i);
   assign d_tmr_ok = d_tmr_done_q || (tmr_pick[2] && tmr_ready_i);
   assign d_sr_ok = d_sr_done_q || d_wgrant;
   assign dlv_ready_o = dlv_valid_i && ready_o && d_st_ok && d_tmr_ok && d_sr_ok;
@@ -561,7 +561,7 @@ module hrm_tgt_tl_pull
       .st_rsp_valid_i  (st_rsp_valid_i && !rdo_engine),
       .st_rsp_data_i   (st_rsp_data_i),
       .st_wr_valid_o   (q_st_wr_valid),
-      .st_wr_ready_i   (st_wr_pick_q_src && st_wr_ready_i),
+      .st_wr_ready_i   (st_wr_q_src && st_wr_ready_i),
       .st_wr_desc_o    (q_st_wr_desc),
       .st_wr_data_o    (q_st_wr_data),
       .lk_wr_valid_o   (lk_wr_valid_o),
