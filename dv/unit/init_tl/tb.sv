@@ -1603,6 +1603,9 @@ module tb;
     cfg.pull_cap = '0;
     fate_min = 5;
     fate_span = 300;
+    // A pull still offered when the burst stopped gets its data now
+    wait_cycles(200);
+    foreach (acts[i]) if (acts[i].due > cyc + 1000) acts[i].due = cyc + 2;
     drain("pull data rate");
   endtask
 
