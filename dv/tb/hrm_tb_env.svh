@@ -37,6 +37,8 @@ class hrm_tb_env;
 
   hrm_tb_pair       pairs[$];
   longint unsigned  events_seen[2];
+  longint unsigned  sec_seen[2];
+  longint unsigned  stale_gen_seen[2];
   int unsigned      used_conn[2][int unsigned];
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
@@ -46,6 +48,7 @@ class hrm_tb_env;
     for (int unsigned e = 0; e < 2; e++) mem[e] = new(e);
     model  = new(mem[0], mem[1], cov);
     mon    = new(model, cov);
+    model.mon = mon;
     for (int unsigned e = 0; e < 2; e++) begin
       axi[e]  = new(vif[e], mem[e], cov, e);
       regs[e] = new(vif[e], e);
@@ -174,8 +177,10 @@ class hrm_tb_env;
     model.on_reset(e);
     ini[e].drop_plans();
     mon.clear_counts(e);
-    events_seen[e] = 0;
-    model.cpl_err[e] = 0;
+    events_seen[e]    = 0;
+    sec_seen[e]       = 0;
+    stale_gen_seen[e] = 0;
+    model.cpl_err[e]  = 0;
     repeat (cycles) @(posedge vif[e].clk);
     vif[e].rst_n <= 1'b1;
     rise_at[e] = vif[e].cycle;
@@ -253,7 +258,6 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_RETRY_LIMIT, 8);
     regs[e].expect_read(hrm_pkg::REG_RESERVE, hrm_tb_base_pkg::POOL / 8);
     regs[e].expect_read(hrm_pkg::REG_PULL_CAP, hrm_tb_base_pkg::POOL / 2);
-    regs[e].expect_read(hrm_pkg::REG_MTU_TIME, hrm_tb_base_pkg::MTU_TIME_NS);
     regs[e].expect_read(hrm_pkg::REG_RUE_FABRIC, 5000);
     regs[e].expect_read(hrm_pkg::REG_RUE_HOST, 2000);
     regs[e].expect_read(hrm_pkg::REG_RUE_AI, 32'h0100);
@@ -262,16 +266,18 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_RUE_CWND_MIN, 32'h10);
     regs[e].expect_read(hrm_pkg::REG_RUE_CWND_MAX, 32'h100000);
     regs[e].expect_read(hrm_pkg::REG_RUE_REPATH, 4);
-    for (int unsigned k = 0; k < 10; k++) regs[e].expect_read(hrm_pkg::REG_CMD_ARG0 + 16'(4 * k), 0);
+    for (int unsigned k = 0; k < 12; k++) regs[e].expect_read(hrm_pkg::REG_CMD_ARG0 + 16'(4 * k), 0);
     regs[e].expect_read(hrm_pkg::REG_CMD, 0);
     if (!after_command) regs[e].expect_read(hrm_pkg::REG_CMD_STATUS, 0);
-    for (int unsigned k = 0; k < 4; k++) regs[e].expect_read(hrm_pkg::REG_QUERY0 + 16'(4 * k), 0);
+    for (int unsigned k = 0; k < 5; k++) regs[e].expect_read(hrm_pkg::REG_QUERY0 + 16'(4 * k), 0);
     regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
     regs[e].expect_read(hrm_pkg::REG_EVT_DATA, 0);
 
-    // unmapped words answer SLVERR and read as zero
+    // unmapped words answer SLVERR and read as zero, the old MTU time word among them
     regs[e].read(16'h0060, data, 1'b1);
     if (data != 0) hrm_tb_log::error($sformatf("end %0d: unmapped word reads %h", e, data));
+    regs[e].read(16'h0054, data, 1'b1);
+    if (data != 0) hrm_tb_log::error($sformatf("end %0d: word 0054 reads %h", e, data));
     regs[e].write(16'h0060, 32'hFFFF_FFFF, 1'b1);
     regs[e].read(16'h0480, data, 1'b1);
 
@@ -304,7 +310,7 @@ class hrm_tb_env;
     names = '{"REG_CTRL", "REG_IRQ_ENABLE", "REG_TIMER", "REG_ACK_THR", "REG_ACK_DELAY",
               "REG_OOS_IVL", "REG_NACK_IVL", "REG_RNR_MIN", "REG_RTO_MIN", "REG_RTO_MAX",
               "REG_TLP", "REG_REORDER", "REG_TXN_TIMEOUT", "REG_TGT_TIMEOUT",
-              "REG_RETRY_LIMIT", "REG_RESERVE", "REG_PULL_CAP", "REG_MTU_TIME",
+              "REG_RETRY_LIMIT", "REG_RESERVE", "REG_PULL_CAP",
               "REG_RUE_FABRIC", "REG_RUE_HOST", "REG_RUE_AI", "REG_RUE_BETA", "REG_RUE_MD_MAX",
               "REG_RUE_CWND_MIN", "REG_RUE_CWND_MAX", "REG_RUE_REPATH"};
     addrs = '{hrm_pkg::REG_CTRL, hrm_pkg::REG_IRQ_ENABLE, hrm_pkg::REG_TIMER,
@@ -312,7 +318,7 @@ class hrm_tb_env;
               hrm_pkg::REG_NACK_IVL, hrm_pkg::REG_RNR_MIN, hrm_pkg::REG_RTO_MIN,
               hrm_pkg::REG_RTO_MAX, hrm_pkg::REG_TLP, hrm_pkg::REG_REORDER,
               hrm_pkg::REG_TXN_TIMEOUT, hrm_pkg::REG_TGT_TIMEOUT, hrm_pkg::REG_RETRY_LIMIT,
-              hrm_pkg::REG_RESERVE, hrm_pkg::REG_PULL_CAP, hrm_pkg::REG_MTU_TIME,
+              hrm_pkg::REG_RESERVE, hrm_pkg::REG_PULL_CAP,
               hrm_pkg::REG_RUE_FABRIC, hrm_pkg::REG_RUE_HOST, hrm_pkg::REG_RUE_AI,
               hrm_pkg::REG_RUE_BETA, hrm_pkg::REG_RUE_MD_MAX, hrm_pkg::REG_RUE_CWND_MIN,
               hrm_pkg::REG_RUE_CWND_MAX, hrm_pkg::REG_RUE_REPATH};
@@ -366,6 +372,7 @@ class hrm_tb_env;
       p.tx_rsn[e]      = pick_seq();
       p.tx_req_psn[e]  = pick_seq();
       p.tx_data_psn[e] = pick_seq();
+      p.tx_pdata_psn[e] = pick_seq();
       p.flow_label[e]  = $urandom & 20'hF_FFFF;
       p.weight[e]      = rnd(0, 15);
     end
@@ -445,10 +452,18 @@ class hrm_tb_env;
     wait_done();
   endtask
 
+  // Idle on two cycles in a row, because a request taken from a plan shows
+  // as valid only one cycle later
   task wait_done();
-    while (ini[0].pending() + ini[1].pending() > 0 || !model.idle() ||
-           tgt[0].pending() + tgt[1].pending() > 0) begin
-      @(posedge vif[0].clk);
+    int unsigned idle_cycles = 0;
+    while (idle_cycles < 2) begin
+      if (ini[0].pending() + ini[1].pending() > 0 || !model.idle() ||
+          tgt[0].pending() + tgt[1].pending() > 0) begin
+        idle_cycles = 0;
+      end else begin
+        idle_cycles++;
+      end
+      if (idle_cycles < 2) @(posedge vif[0].clk);
     end
   endtask
 
@@ -465,7 +480,7 @@ class hrm_tb_env;
   task check_queries(int unsigned e);
     int unsigned peer = 1 - e;
     foreach (pairs[k]) begin
-      bit [31:0] q[4];
+      bit [31:0] q[5];
       hrm_tb_pair p = pairs[k];
       string where;
       if (k >= query_max) break;
@@ -496,18 +511,43 @@ class hrm_tb_env;
         hrm_tb_log::error($sformatf("%s: data base %06h, peer sent up to %06h", where,
                                     q[3][23:0], mon.next_psn[peer][p.id][0]));
       end
+      if (q[4][23:0] != mon.next_psn[peer][p.id][2]) begin
+        hrm_tb_log::error($sformatf("%s: pull-data base %06h, peer sent up to %06h", where,
+                                    q[4][23:0], mon.next_psn[peer][p.id][2]));
+      end
+      if (q[1][31:24] != 0 || q[2][31:24] != 0 || q[3][31:24] != 0 || q[4][31:24] != 0) begin
+        hrm_tb_log::error($sformatf("%s: unused query bits set (%h %h %h %h)", where, q[1], q[2],
+                                    q[3], q[4]));
+      end
     end
   endtask
 
+  // The counters the ports determine in every case, and with STATS_ALL set
+  // the rest as well, for a run without loss, refusals, timeouts or teardown
   task check_stats_end(int unsigned e);
-    int unsigned     ids[8];
-    longint unsigned want[8];
-    string           names[8];
+    int unsigned     ids[$];
+    longint unsigned want[$];
+    string           names[$];
     ids   = '{0, 1, 2, 5, 6, 10, 12, 13};
     names = '{"ST_TX_PKTS", "ST_RX_PKTS", "ST_RETX", "ST_NACK_TX", "ST_NACK_RX", "ST_SEC_DROP",
               "ST_ACK_TX", "ST_CPL_ERR"};
     want  = '{mon.tx_pkts[e], mon.rx_pkts[e], mon.retx[e], mon.nack_tx[e], mon.nack_rx[e],
               mon.sec_drop[e], mon.ack_tx[e], model.cpl_err[e]};
+    if (hrm_tb_knob::get("STATS_ALL", 0)) begin
+      int unsigned     more_ids[8];
+      longint unsigned more_want[8];
+      string           more_names[8];
+      more_ids   = '{3, 4, 7, 8, 9, 11, 14, 15};
+      more_names = '{"ST_RTO", "ST_TLP", "ST_DUP_DROP", "ST_WIN_DROP", "ST_STALE_DROP",
+                     "ST_ADMIT_REFUSE", "ST_RUE_EVT", "ST_TMR_STALE"};
+      more_want  = '{0, 0, mon.dup_drop[e], mon.win_drop[e], mon.stale_drop[e], 0, mon.ack_in[e],
+                     0};
+      foreach (more_ids[k]) begin
+        ids.push_back(more_ids[k]);
+        names.push_back(more_names[k]);
+        want.push_back(more_want[k]);
+      end
+    end
     foreach (ids[k]) begin
       longint unsigned value;
       regs[e].read_stat(ids[k], value);
@@ -539,15 +579,23 @@ class hrm_tb_env;
     regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
   endtask
 
-  // Host-read errors are the only events of a healthy run, one per aborted packet
+  // Host-read errors are the only events of a healthy run, one per aborted
+  // packet, with one EVT_SEC_ERR per rejected packet and one EVT_STALE_GEN
+  // per packet of another generation the testbench wrote
   task expect_no_events(int unsigned e, bit allow_stale_gen = 1'b0);
     bit [31:0] events[$];
     int unsigned host_read = 0;
+    int unsigned sec_err = 0;
+    int unsigned stale_gen = 0;
     drain_events(e, events);
     foreach (events[k]) begin
       if (events[k][31:28] == hrm_pkg::EVT_HOST_READ) begin
         host_read++;
-      end else if (!(allow_stale_gen && events[k][31:28] == hrm_pkg::EVT_STALE_GEN)) begin
+      end else if (events[k][31:28] == hrm_pkg::EVT_SEC_ERR) begin
+        sec_err++;
+      end else if (events[k][31:28] == hrm_pkg::EVT_STALE_GEN) begin
+        stale_gen++;
+      end else begin
         hrm_tb_log::error($sformatf("end %0d: unexpected event %h (kind %0d conn %0d info %h)", e,
                                     events[k], events[k][31:28], events[k][27:14],
                                     events[k][13:0]));
@@ -557,7 +605,17 @@ class hrm_tb_env;
       hrm_tb_log::error($sformatf("end %0d: %0d host-read events for %0d aborted packets", e,
                                   host_read, mon.aborted[e] - events_seen[e]));
     end
-    events_seen[e] = mon.aborted[e];
+    if (sec_err != mon.sec_drop[e] - sec_seen[e] && events.size() < 64) begin
+      hrm_tb_log::error($sformatf("end %0d: %0d EVT_SEC_ERR events for %0d rejected packets", e,
+                                  sec_err, mon.sec_drop[e] - sec_seen[e]));
+    end
+    if (!allow_stale_gen && stale_gen != mon.stale_gen[e] - stale_gen_seen[e]) begin
+      hrm_tb_log::error($sformatf("end %0d: %0d EVT_STALE_GEN events for %0d packets of another generation",
+                                  e, stale_gen, mon.stale_gen[e] - stale_gen_seen[e]));
+    end
+    events_seen[e]    = mon.aborted[e];
+    sec_seen[e]       = mon.sec_drop[e];
+    stale_gen_seen[e] = mon.stale_gen[e];
   endtask
 
   task phase_checks(bit teardown);
@@ -583,7 +641,7 @@ class hrm_tb_env;
     join
     for (int unsigned e = 0; e < 2; e++) begin
       foreach (pairs[k]) begin
-        bit [31:0] q[4];
+        bit [31:0] q[5];
         if (k >= query_max || k >= 8) break;
         regs[e].query(pairs[k].conn[e], q);
         if (q[0][3:0] != 0 || q[0][23:16] != ((pairs[k].gen[e] + 1) & 8'hFF) ||

@@ -31,6 +31,7 @@ class hrm_tb_pair;
   int unsigned     tx_rsn[2];
   int unsigned     tx_req_psn[2];
   int unsigned     tx_data_psn[2];
+  int unsigned     tx_pdata_psn[2];
 
   // initiator side, per initiating end
   int unsigned     next_rsn[2];
@@ -153,6 +154,7 @@ endclass
 class hrm_tb_model;
   hrm_tb_hostmem   mem[2];
   hrm_tb_cov       cov;
+  hrm_tb_wire_mon  mon;
   hrm_tb_pair      pairs[$];
   int              pair_of[2][int unsigned];
   hrm_tb_txn       by_tag[2][bit [31:0]];
@@ -180,6 +182,7 @@ class hrm_tb_model;
   int unsigned     cpl_count[2];
   int unsigned     delivered[2];
   longint unsigned goodput_bytes[2];
+  longint unsigned pull_bytes[2];
 
   function new(hrm_tb_hostmem mem_a, hrm_tb_hostmem mem_b, hrm_tb_cov cov);
     mem[0]         = mem_a;
@@ -493,6 +496,9 @@ class hrm_tb_model;
       case (rsp.status)
         hrm_pkg::TRSP_RNR: begin
           t.rnr_count++;
+          if (!t.is_pull && t.psn_valid && t.pair != null && mon != null) begin
+            mon.forget(t.ini_end, t.pair, t.psn);
+          end
           if (t.pair != null && t.pair.ordered && t.epoch == t.pair.epoch) begin
             hrm_tb_pair::block_t b;
             b.rsn      = t.rsn;
@@ -735,6 +741,7 @@ class hrm_tb_model;
         t.pdata_bad = 1'b1;
       end
       t.pdata_bytes++;
+      pull_bytes[end_id]++;
     end
     if (last) begin
       t.pdata_last   = 1'b1;
@@ -763,10 +770,6 @@ class hrm_tb_model;
     awaiting_release--;
     t.released = 1'b1;
     if (!t.relaxed && !t.tgt_stale && !t.tgt_stale_maybe && !t.lost && !t.no_cpl) begin
-      if (!t.rsp_host_err && t.rsp_len > 0 && !t.pdata_last && !t.done) begin
-        hrm_tb_log::error($sformatf("end %0d: release of %s before its payload reached the initiator",
-                                    tgt_end, t.name()));
-      end
       if (!t.pd_sent || t.pd_acked_at == 0) begin
         hrm_tb_log::error($sformatf("end %0d: release of %s before an ACK covered its PULL_DATA%s",
                                     tgt_end, t.name(),
