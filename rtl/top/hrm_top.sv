@@ -207,6 +207,9 @@ module hrm_top
   logic         [1:0] lk_rd_valid, lk_rd_ready, lk_rsp_valid;
   desc_t        [1:0] lk_rd_desc, lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
+  logic               rl_rd_valid, rl_rd_self, rl_rsp_valid;
+  desc_t              rl_rd_desc, rl_rsp_next;
+  desc_kind_e         rl_rsp_kind;
 
   // Timers, free list and references
   logic     [4:0] tmr_valid, tmr_ready;
@@ -383,7 +386,13 @@ module hrm_top
     .lk_rd_desc_i     (lk_rd_desc),
     .lk_rsp_valid_o   (lk_rsp_valid),
     .lk_rsp_next_o    (lk_rsp_next),
-    .lk_rsp_kind_o    (lk_rsp_kind)
+    .lk_rsp_kind_o    (lk_rsp_kind),
+    .rl_rd_valid_i    (rl_rd_valid),
+    .rl_rd_desc_i     (rl_rd_desc),
+    .rl_rd_self_i     (rl_rd_self),
+    .rl_rsp_valid_o   (rl_rsp_valid),
+    .rl_rsp_next_o    (rl_rsp_next),
+    .rl_rsp_kind_o    (rl_rsp_kind)
   );
 
   // ===========================================================================
@@ -908,6 +917,12 @@ module hrm_top
     .lk_rsp_valid_i   (lk_rsp_valid[1]),
     .lk_rsp_next_i    (lk_rsp_next[1]),
     .lk_rsp_kind_i    (lk_rsp_kind[1]),
+    .rl_rd_valid_o    (rl_rd_valid),
+    .rl_rd_desc_o     (rl_rd_desc),
+    .rl_rd_self_o     (rl_rd_self),
+    .rl_rsp_valid_i   (rl_rsp_valid),
+    .rl_rsp_next_i    (rl_rsp_next),
+    .rl_rsp_kind_i    (rl_rsp_kind),
     .lk_wr_valid_o    (lk_wr_valid[3]),
     .lk_wr_ready_i    (lk_wr_ready[3]),
     .lk_wr_desc_o     (lk_wr_desc[3]),

@@ -67,7 +67,16 @@ module hrm_desc_store
     input  desc_t      [1:0] lk_rd_desc_i,
     output logic       [1:0] lk_rsp_valid_o,
     output desc_t      [1:0] lk_rsp_next_o,
-    output desc_kind_e [1:0] lk_rsp_kind_o    // kind of the next descriptor
+    output desc_kind_e [1:0] lk_rsp_kind_o,   // kind of the next descriptor
+
+    // Release walk of ack_proc: a private copy of the links, always ready.
+    // With self set the answer is the kind of the descriptor read.
+    input  logic       rl_rd_valid_i,
+    input  desc_t      rl_rd_desc_i,
+    input  logic       rl_rd_self_i,
+    output logic       rl_rsp_valid_o,
+    output desc_t      rl_rsp_next_o,
+    output desc_kind_e rl_rsp_kind_o
 );
 
   localparam int unsigned AW = $clog2(POOL);
@@ -319,6 +328,72 @@ module hrm_desc_store
   end
 
   // ===========================================================================
+  // Release-walk copy of the links
+  // ===========================================================================
+
+  // Same writes as the shared copy, so the release walk never waits for the
+  // scheduler's pops
+  logic [    AW-1:0] rl_next;
+  logic [KIND_W-1:0] rl_kind;
+  logic              rl_valid_q;
+  logic              rl_valid_qq;
+  logic              rl_self_q;
+  logic [    AW-1:0] rl_desc_q;
+  logic [    AW-1:0] rl_next_q;
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(AW)
+  ) u_link_rel (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rl_rd_valid_i),
+      .raddr_i(rl_rd_desc_i[AW-1:0]),
+      .rdata_o(rl_next),
+      .we_i   (lk_we),
+      .waddr_i(lk_waddr),
+      .wdata_i(lk_wnext)
+  );
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(KIND_W)
+  ) u_kind_rel (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rl_valid_q),
+      .raddr_i(rl_self_q ? rl_desc_q : rl_next),
+      .rdata_o(rl_kind),
+      .we_i   (st_we),
+      .waddr_i(st_waddr),
+      .wdata_i(st_wdata.kind)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rl_valid_q  <= 1'b0;
+      rl_valid_qq <= 1'b0;
+    end else begin
+      rl_valid_q  <= rl_rd_valid_i;
+      rl_valid_qq <= rl_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rl_rd_valid_i) begin
+      rl_self_q <= rl_rd_self_i;
+      rl_desc_q <= rl_rd_desc_i[AW-1:0];
+    end
+    if (rl_valid_q) begin
+      rl_next_q <= rl_next;
+    end
+  end
+
+  assign rl_rsp_valid_o = rl_valid_qq;
+  assign rl_rsp_next_o  = desc_t'(rl_next_q);
+  assign rl_rsp_kind_o  = desc_kind_e'(rl_kind);
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -340,6 +415,7 @@ module hrm_desc_store
   `HRM_ASSERT(a_psn_range, psn_wr_valid_i |-> (32'(psn_wr_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_time_range, time_wr_valid_i |-> (32'(time_wr_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_ack_range, ack_wr_valid_i |-> (32'(ack_wr_desc_i) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_rl_range, rl_rd_valid_i |-> (32'(rl_rd_desc_i) < POOL), clk_i, rst_ni)
 
   for (genvar i = 0; i < 2; i++) begin : g_static_checks
     `HRM_ASSERT_HANDSHAKE(a_st_wr, st_wr_valid_i[i], st_wr_ready_o[i], {

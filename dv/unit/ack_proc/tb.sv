@@ -5,12 +5,14 @@
 module tb;
   import hrm_pkg::*;
 
-  localparam int unsigned NUM_CONN = 16;
-  localparam int unsigned POOL = 64;
-  localparam int unsigned DATA_WIN = 16;
-  localparam int unsigned REQ_WIN = 8;
-  localparam int unsigned MAX_CYCLES = 800000;
-  localparam int unsigned HDR_W = HDR_EACK_B * 8;
+  localparam int unsigned NUM_CONN   = 16;
+  localparam int unsigned POOL       = 1024;
+  localparam int unsigned DATA_WIN   = 128;
+  localparam int unsigned REQ_WIN    = 32;
+  localparam int unsigned JOBS       = 8;
+  localparam int unsigned MAX_CYCLES = 3000000;
+  localparam int unsigned HDR_W      = HDR_EACK_B * 8;
+  localparam int unsigned NUM_LISTS  = 6;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -43,6 +45,9 @@ module tb;
   logic lk_rd_valid, lk_rd_ready, lk_rsp_valid;
   desc_t              lk_rd_desc;
   logic  [DESC_W+1:0] lk_rsp_bits;
+  logic rl_rd_valid, rl_rd_self, rl_rsp_valid;
+  desc_t rl_rd_desc, rl_rsp_next;
+  desc_kind_e rl_rsp_kind;
   logic time_rd_valid, ack_wr_valid, ack_rd_valid, lk_wr_valid;
   desc_t time_rd_desc, ack_wr_desc, ack_rd_desc, lk_wr_desc, lk_wr_next;
   desc_ack_t ack_wr_data;
@@ -72,7 +77,8 @@ module tb;
       .NUM_CONN(NUM_CONN),
       .POOL    (POOL),
       .DATA_WIN(DATA_WIN),
-      .REQ_WIN (REQ_WIN)
+      .REQ_WIN (REQ_WIN),
+      .JOBS    (JOBS)
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -127,6 +133,12 @@ module tb;
       .lk_rsp_valid_i  (lk_rsp_valid),
       .lk_rsp_next_i   (lk_rsp_bits[DESC_W-1:0]),
       .lk_rsp_kind_i   (desc_kind_e'(lk_rsp_bits[DESC_W+:2])),
+      .rl_rd_valid_o   (rl_rd_valid),
+      .rl_rd_desc_o    (rl_rd_desc),
+      .rl_rd_self_o    (rl_rd_self),
+      .rl_rsp_valid_i  (rl_rsp_valid),
+      .rl_rsp_next_i   (rl_rsp_next),
+      .rl_rsp_kind_i   (rl_rsp_kind),
       .lk_wr_valid_o   (lk_wr_valid),
       .lk_wr_ready_i   (1'b1),
       .lk_wr_desc_o    (lk_wr_desc),
@@ -160,18 +172,16 @@ module tb;
       .stat_inc_o      (stat_inc)
   );
 
-  tb_ctx_model #(
+  tb_lock_model #(
       .NUM_CONN(NUM_CONN),
       .WIDTH   ($bits(tx_ctx_t))
   ) u_ctx (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .init_done_i(1'b1),
       .req_valid_i(ctx_req_valid),
       .req_ready_o(ctx_req_ready),
       .req_op_i   (ctx_req_op),
       .req_conn_i (ctx_req_conn),
-      .req_wdata_i(ctx_req_wdata),
       .rsp_valid_o(ctx_rsp_valid),
       .rsp_data_o (ctx_rsp_bits),
       .wr_valid_i (ctx_wr_valid),
@@ -215,6 +225,25 @@ module tb;
       .rsp_data_o (lk_rsp_bits)
   );
 
+  // Private link copy: always ready, answer two cycles after the read
+  desc_kind_e kind_mem[POOL];
+  logic       rl_v1, rl_s1;
+  desc_t      rl_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rl_v1        <= 1'b0;
+      rl_rsp_valid <= 1'b0;
+    end else begin
+      rl_v1        <= rl_rd_valid;
+      rl_s1        <= rl_rd_self;
+      rl_d1        <= rl_rd_desc;
+      rl_rsp_valid <= rl_v1;
+      rl_rsp_next  <= u_link.mem[rl_d1][DESC_W-1:0];
+      rl_rsp_kind  <= rl_s1 ? kind_mem[rl_d1] : desc_kind_e'(u_link.mem[rl_d1][DESC_W+:2]);
+    end
+  end
+
   // ===========================================================================
   // Checker basics
   // ===========================================================================
@@ -244,18 +273,24 @@ module tb;
   end
 
   // ===========================================================================
-  // Output sinks
+  // Output sinks, kept per connection or per descriptor: outputs of
+  // different connections may interleave in any order
   // ===========================================================================
 
-  cpl_evt_t  got_cpl     [$];
-  ref_msg_t  got_ref     [$];
-  retx_req_t got_retx    [$];
-  conn_t     got_wake    [$];
-  rue_evt_t  got_rue     [$];
-  tmr_cmd_t  got_tmr     [$];
-  err_evt_t  got_err     [$];
+  cpl_evt_t  got_cpl  [int][$];
+  ref_msg_t  got_ref  [int][$];
+  retx_req_t got_retx [int][$];
+  int        got_wake [int];
+  rue_evt_t  got_rue  [int][$];
+  tmr_cmd_t  got_tmr  [int][$];
+  err_evt_t  got_err  [int][$];
   int        got_td_done;
-  int        send_refs   [int];
+  int        send_refs[int];
+
+  // Cycle stamps for the rate checks
+  longint    acc_cycle[$];
+  longint    drop_cycle[int][$];
+  longint    rue_cycle[int][$];
 
   always @(posedge clk) begin
     cpl_ready  <= ($urandom_range(0, 99) >= bp_pct);
@@ -266,13 +301,15 @@ module tb;
     tmr_ready  <= ($urandom_range(0, 99) >= bp_pct);
     ctrl_ready <= 1'b1;
     if (rst_n) begin
-      if (cpl_valid && cpl_ready) got_cpl.push_back(cpl);
+      if (rx_valid && rx_ready) acc_cycle.push_back(cycle);
+      if (cpl_valid && cpl_ready) got_cpl[int'(cpl.desc)].push_back(cpl);
       if (ref_valid && ref_ready) begin
-        got_ref.push_back(ref_msg);
+        got_ref[int'(ref_msg.desc)].push_back(ref_msg);
         if ((ref_msg.kind == REF_SEND) && ref_msg.take) send_refs[int'(ref_msg.desc)]++;
+        if (ref_msg.kind == REF_LIST) drop_cycle[drop_conn(ref_msg.desc)].push_back(cycle);
       end
       if (retx_valid && retx_ready) begin
-        got_retx.push_back(retx);
+        got_retx[int'(retx.conn)].push_back(retx);
         // The send reference must already be taken
         if (send_refs[int'(retx.desc)] == 0) begin
           fail($sformatf("retransmission %p before its send reference", retx));
@@ -280,10 +317,13 @@ module tb;
           send_refs[int'(retx.desc)]--;
         end
       end
-      if (wake_valid && wake_ready) got_wake.push_back(wake_conn);
-      if (rue_valid && rue_ready) got_rue.push_back(rue);
-      if (tmr_valid && tmr_ready) got_tmr.push_back(tmr);
-      if (err_valid) got_err.push_back(err);
+      if (wake_valid && wake_ready) got_wake[int'(wake_conn)]++;
+      if (rue_valid && rue_ready) begin
+        got_rue[int'(rue.conn)].push_back(rue);
+        rue_cycle[int'(rue.conn)].push_back(cycle);
+      end
+      if (tmr_valid && tmr_ready) got_tmr[int'(tmr.index)].push_back(tmr);
+      if (err_valid) got_err[int'(err.conn)].push_back(err);
       if (td_done) got_td_done++;
     end
   end
@@ -300,31 +340,41 @@ module tb;
     seq_t       psn;
   } dinfo_t;
 
+  // Pending queues, then the outstanding list of each window
   localparam int L_PUSH = 0;
   localparam int L_PULL = 1;
   localparam int L_PDATA = 2;
   localparam int L_REQ = 3;
   localparam int L_DATA = 4;
+  localparam int L_PDW = 5;
 
-  dinfo_t    dinfo       [    POOL];
-  int        free_q      [       $];
-  tx_ctx_t   mctx        [NUM_CONN];
-  int        lists       [NUM_CONN] [5][$];
-  // RNR slot of each connection, as the DUT keeps it: the earliest refused
-  // packet of one window, untouched by setup and cleared by a list walk
-  bit        s_valid     [NUM_CONN];
-  win_e      s_win       [NUM_CONN];
-  seq_t      s_psn       [NUM_CONN];
-  int        s_desc      [NUM_CONN];
+  typedef enum int {
+    K_EMPTY,
+    K_REFUSED,
+    K_WAITING
+  } kept_e;
 
-  cpl_evt_t  exp_cpl     [       $];
-  ref_msg_t  exp_ref     [       $];
-  retx_req_t exp_retx    [       $];
-  conn_t     exp_wake    [       $];
-  rue_evt_t  exp_rue     [       $];
-  tmr_cmd_t  exp_tmr     [       $];
-  err_evt_t  exp_err     [       $];
+  dinfo_t    dinfo      [POOL];
+  int        free_q     [$];
+  tx_ctx_t   mctx       [NUM_CONN];
+  int        lists      [NUM_CONN] [NUM_LISTS][$];
+  kept_e     s_state    [NUM_CONN] [NUM_WIN];
+  seq_t      s_psn      [NUM_CONN] [NUM_WIN];
+  int        s_desc     [NUM_CONN] [NUM_WIN];
+  time_t     s_exp      [NUM_CONN] [NUM_WIN];
+
+  cpl_evt_t  exp_cpl    [int][$];
+  ref_msg_t  exp_ref    [int][$];
+  retx_req_t exp_retx   [int][$];
+  int        exp_wake   [int];
+  rue_evt_t  exp_rue    [int][$];
+  tmr_cmd_t  exp_tmr    [int][$];
+  err_evt_t  exp_err    [int][$];
   int        exp_td_done;
+
+  function automatic int drop_conn(desc_t d);
+    return dinfo[d].conn;
+  endfunction
 
   function automatic time_t now32();
     return ts[31:0];
@@ -332,6 +382,20 @@ module tb;
 
   function automatic bit in_win(seq_t una, seq_t next, seq_t psn);
     return seq_le(una, psn) && seq_lt(psn, next);
+  endfunction
+
+  function automatic bit t_le(time_t a, time_t b);
+    time_t diff;
+    diff = b - a;
+    return !diff[31];
+  endfunction
+
+  function automatic int list_of(win_e w);
+    case (w)
+      WIN_REQ:   return L_REQ;
+      WIN_PDATA: return L_PDW;
+      default:   return L_DATA;
+    endcase
   endfunction
 
   function automatic pkt_type_e pkt_for(desc_kind_e kind);
@@ -350,30 +414,38 @@ module tb;
     return time_t'(value);
   endfunction
 
+  function automatic bit busy_win(int c, int w);
+    return mctx[c].win[w].una != mctx[c].win[w].next;
+  endfunction
+
   // Mirror list queues into the model context
   task automatic sync_lists(int c);
     list_t l;
-    for (int k = 0; k < 5; k++) begin
-      case (k)
-        L_PUSH:  l = mctx[c].push_q;
-        L_PULL:  l = mctx[c].pull_q;
-        L_PDATA: l = mctx[c].pdata_q;
-        L_REQ:   l = mctx[c].win[WIN_REQ].out;
-        default: l = mctx[c].win[WIN_DATA].out;
-      endcase
-      if (lists[c][k].size() == 0) begin
-        l.valid = 1'b0;
-      end else begin
+    for (int k = 0; k < NUM_LISTS; k++) begin
+      l = '0;
+      if (lists[c][k].size() != 0) begin
         l.valid = 1'b1;
         l.head  = desc_t'(lists[c][k][0]);
         l.tail  = desc_t'(lists[c][k][$]);
+      end else begin
+        // An emptied list keeps its last pointers
+        case (k)
+          L_PUSH:  l = mctx[c].push_q;
+          L_PULL:  l = mctx[c].pull_q;
+          L_PDATA: l = mctx[c].pdata_q;
+          L_REQ:   l = mctx[c].win[WIN_REQ].out;
+          L_DATA:  l = mctx[c].win[WIN_DATA].out;
+          default: l = mctx[c].win[WIN_PDATA].out;
+        endcase
+        l.valid = 1'b0;
       end
       case (k)
         L_PUSH:  mctx[c].push_q = l;
         L_PULL:  mctx[c].pull_q = l;
         L_PDATA: mctx[c].pdata_q = l;
         L_REQ:   mctx[c].win[WIN_REQ].out = l;
-        default: mctx[c].win[WIN_DATA].out = l;
+        L_DATA:  mctx[c].win[WIN_DATA].out = l;
+        default: mctx[c].win[WIN_PDATA].out = l;
       endcase
     end
     if (lists[c][L_PUSH].size() != 0) begin
@@ -388,21 +460,21 @@ module tb;
   // Scheduler and intake stand-in: place a descriptor on a list
   task automatic append(int c, int k, desc_kind_e kind);
     int d, prev;
+    win_e w;
     desc_static_t st;
     desc_psn_t ps;
     if (free_q.size() == 0) return;
+    w = (k == L_REQ) ? WIN_REQ : ((k == L_PDW) ? WIN_PDATA : WIN_DATA);
     d = free_q.pop_front();
     dinfo[d].kind = kind;
     dinfo[d].conn = c;
-    dinfo[d].gen = mctx[c].gen;
-    dinfo[d].win = (k == L_REQ) ? WIN_REQ : WIN_DATA;
-    dinfo[d].psn = '0;
-    if (k == L_DATA) begin
-      dinfo[d].psn = mctx[c].win[WIN_DATA].next;
-      mctx[c].win[WIN_DATA].next++;
-    end else if (k == L_REQ) begin
-      dinfo[d].psn = mctx[c].win[WIN_REQ].next;
-      mctx[c].win[WIN_REQ].next++;
+    dinfo[d].gen  = mctx[c].gen;
+    dinfo[d].win  = w;
+    dinfo[d].psn  = '0;
+    kind_mem[d]   = kind;
+    if ((k == L_DATA) || (k == L_REQ) || (k == L_PDW)) begin
+      dinfo[d].psn = mctx[c].win[w].next;
+      mctx[c].win[w].next++;
     end
     st              = '0;
     st.kind         = kind;
@@ -410,21 +482,21 @@ module tb;
     st.gen          = mctx[c].gen;
     st.rsn          = seq_t'($urandom());
     u_static.mem[d] = st;
-    ps.window       = dinfo[d].win;
+    ps.window       = w;
     ps.psn          = dinfo[d].psn;
     u_psn.mem[d]    = ps;
     if (lists[c][k].size() != 0) begin
       prev = lists[c][k][$];
       u_link.mem[prev] = {2'(kind), desc_t'(d)};
     end
-    u_link.mem[d] = {2'($urandom()), desc_t'($urandom())};
+    u_link.mem[d] = {2'($urandom()), desc_t'($urandom_range(0, POOL - 1))};
     lists[c][k].push_back(d);
     sync_lists(c);
   endtask
 
   task automatic setup_conn(int c);
     tx_ctx_t t;
-    for (int k = 0; k < 5; k++) begin
+    for (int k = 0; k < NUM_LISTS; k++) begin
       for (int i = 0; i < lists[c][k].size(); i++) free_q.push_back(lists[c][k][i]);
       lists[c][k].delete();
     end
@@ -437,13 +509,11 @@ module tb;
     t.req_win    = RWIN_W'(REQ_WIN);
     t.data_win   = DWIN_W'(DATA_WIN);
     t.next_rsn   = seq_t'($urandom());
-    t.win[WIN_REQ].next   = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFFC;
-    t.win[WIN_REQ].una    = t.win[WIN_REQ].next;
-    t.win[WIN_DATA].next  = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFFA;
-    t.win[WIN_DATA].una   = t.win[WIN_DATA].next;
-    case ($urandom_range(
-        0, 2
-    ))
+    for (int w = 0; w < NUM_WIN; w++) begin
+      t.win[w].next = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFF0 + 24'(w);
+      t.win[w].una  = t.win[w].next;
+    end
+    case ($urandom_range(0, 2))
       0: t.sched = SCH_IDLE;
       1: t.sched = SCH_BLOCKED;
       default: t.sched = SCH_RING;
@@ -453,17 +523,22 @@ module tb;
     backdoor_store(c);
   endtask
 
-  // Send side of a window: fill up to a random count
-  task automatic send_some(int c);
+  // Send side: fill the windows up to a random count
+  task automatic send_some(int c, int most = 6);
     int n;
     if (mctx[c].state != CONN_OPEN) return;
-    n = $urandom_range(0, 6);
+    n = $urandom_range(0, most);
     for (int i = 0; i < n; i++) begin
-      if ((lists[c][L_DATA].size() < int'(DATA_WIN)) && ($urandom_range(0, 2) != 0)) begin
-        append(c, L_DATA, ($urandom_range(0, 3) == 0) ? DK_PULL_DATA : DK_PUSH);
-      end else if (lists[c][L_REQ].size() < int'(REQ_WIN)) begin
-        append(c, L_REQ, DK_PULL_REQ);
-      end
+      case ($urandom_range(0, 5))
+        0, 1, 2: begin
+          if (lists[c][L_DATA].size() < int'(DATA_WIN)) begin
+            // Pull responses still travel in the push-data window at times
+            append(c, L_DATA, ($urandom_range(0, 5) == 0) ? DK_PULL_DATA : DK_PUSH);
+          end
+        end
+        3: if (lists[c][L_PDW].size() < int'(DATA_WIN)) append(c, L_PDW, DK_PULL_DATA);
+        default: if (lists[c][L_REQ].size() < int'(REQ_WIN)) append(c, L_REQ, DK_PULL_REQ);
+      endcase
     end
     if ($urandom_range(0, 3) == 0)
       append(c, L_PUSH, ($urandom_range(0, 1) != 0) ? DK_PUSH : DK_PULL_REQ);
@@ -473,91 +548,231 @@ module tb;
     backdoor_store(c);
   endtask
 
-  // Expected effect of one send of descriptor d
+  // Expected effect of one send of descriptor d, and its Karn mark
   task automatic expect_send(int c, int d, bit fill, bit herr = 1'b0);
     retx_req_t r;
-    exp_ref.push_back('{desc: desc_t'(d), kind: REF_SEND, take: 1'b1});
+    win_e w;
+    w = dinfo[d].win;
+    exp_ref[d].push_back('{desc: desc_t'(d), kind: REF_SEND, take: 1'b1});
     r            = '0;
     r.desc       = desc_t'(d);
     r.conn       = conn_t'(c);
     r.remote_cid = mctx[c].remote_cid;
     r.flow_label = mctx[c].flow_label;
     r.pkt_type   = fill ? PKT_RESYNC : pkt_for(dinfo[d].kind);
-    r.window     = dinfo[d].win;
+    r.window     = w;
     r.psn        = dinfo[d].psn;
     r.retx       = 1'b1;
     r.ack_req    = 1'b1;
     r.ordered    = mctx[c].ordered;
     r.host_err   = herr;
-    exp_retx.push_back(r);
-    if (dinfo[d].win == WIN_REQ) begin
-      if (!mctx[c].win[WIN_REQ].retx_valid || seq_lt(mctx[c].win[WIN_REQ].retx_hi, dinfo[d].psn)) begin
-        mctx[c].win[WIN_REQ].retx_hi = dinfo[d].psn;
-      end
-      mctx[c].win[WIN_REQ].retx_valid = 1'b1;
-    end else begin
-      if (!mctx[c].win[WIN_DATA].retx_valid || seq_lt(mctx[c].win[WIN_DATA].retx_hi, dinfo[d].psn)) begin
-        mctx[c].win[WIN_DATA].retx_hi = dinfo[d].psn;
-      end
-      mctx[c].win[WIN_DATA].retx_valid = 1'b1;
+    exp_retx[c].push_back(r);
+    if (!mctx[c].win[w].retx_valid || seq_lt(mctx[c].win[w].retx_hi, dinfo[d].psn)) begin
+      mctx[c].win[w].retx_hi = dinfo[d].psn;
     end
+    mctx[c].win[w].retx_valid = 1'b1;
   endtask
 
   function automatic bit desc_live(int c, int d);
+    win_e w;
     if ((d < 0) || (d >= int'(POOL))) return 0;
     if ((dinfo[d].conn != c) || (dinfo[d].gen != mctx[c].gen)) return 0;
-    if (dinfo[d].win == WIN_REQ) return in_win(mctx[c].win[WIN_REQ].una, mctx[c].win[WIN_REQ].next, dinfo[d].psn);
-    return in_win(mctx[c].win[WIN_DATA].una, mctx[c].win[WIN_DATA].next, dinfo[d].psn);
+    w = dinfo[d].win;
+    return in_win(mctx[c].win[w].una, mctx[c].win[w].next, dinfo[d].psn);
   endfunction
 
-  // Every packet of a window list from position j on goes again
-  task automatic expect_resend(int c, int l, int j0);
-    for (int j = j0; j < lists[c][l].size(); j++) expect_send(c, lists[c][l][j], 1'b0);
+  task automatic expect_resend_list(int c, int l);
+    for (int j = 0; j < lists[c][l].size(); j++) expect_send(c, lists[c][l][j], 1'b0);
+  endtask
+
+  // The pick sends the rest of window w again from its head
+  task automatic start_resend(int c, int w);
+    mctx[c].win[w].resend      = 1'b1;
+    mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
+    mctx[c].win[w].retx_valid  = 1'b1;
+    mctx[c].win[w].retx_hi     = mctx[c].win[w].next - 1;
+  endtask
+
+  task automatic wake_rule(int c);
+    if ((mctx[c].sched == SCH_IDLE) || (mctx[c].sched == SCH_BLOCKED)) begin
+      mctx[c].sched = SCH_RING;
+      exp_wake[c]++;
+    end
+  endtask
+
+  task automatic expect_rnr_arm(int c);
+    bit any;
+    time_t t;
+    any = 0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      if (s_state[c][w] == K_REFUSED) begin
+        if (!any || !t_le(t, s_exp[c][w])) t = s_exp[c][w];
+        any = 1;
+      end
+    end
+    if (any) begin
+      exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RNR, index: CONN_W'(c), gen: mctx[c].gen,
+                           expiry: t});
+    end
   endtask
 
   task automatic expect_walk(int c, cpl_status_e status);
-    int order[5] = '{L_PUSH, L_PULL, L_PDATA, L_REQ, L_DATA};
-    s_valid[c] = 1'b0;
-    for (int i = 0; i < 5; i++) begin
+    int order[NUM_LISTS] = '{L_PUSH, L_PULL, L_PDATA, L_REQ, L_DATA, L_PDW};
+    for (int i = 0; i < NUM_LISTS; i++) begin
       for (int j = 0; j < lists[c][order[i]].size(); j++) begin
         int d;
         d = lists[c][order[i]][j];
-        exp_ref.push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
+        exp_ref[d].push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
         // Teardown closes transactions in the initiator layer, not here
         if (((dinfo[d].kind == DK_PUSH) || (dinfo[d].kind == DK_PULL_REQ)) &&
             (status != CPL_CLOSED)) begin
-          exp_cpl.push_back('{desc: desc_t'(d), conn: conn_t'(c), status: status, code: 8'd0});
+          exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: status, code: 8'd0});
         end
       end
     end
-    for (int k = 0; k < 5; k++) begin
+    for (int k = 0; k < NUM_LISTS; k++) begin
       for (int i = 0; i < lists[c][k].size(); i++) free_q.push_back(lists[c][k][i]);
       lists[c][k].delete();
     end
-    mctx[c].push_q.valid   = 1'b0;
-    mctx[c].pull_q.valid   = 1'b0;
-    mctx[c].pdata_q.valid  = 1'b0;
-    mctx[c].win[WIN_REQ].out.valid  = 1'b0;
-    mctx[c].win[WIN_DATA].out.valid = 1'b0;
-    mctx[c].pulls_held     = '0;
-    exp_tmr.push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                      expiry: '0});
-    exp_tmr.push_back('{op: TMR_CANCEL, kind: TMR_RNR, index: CONN_W'(c), gen: mctx[c].gen,
-                      expiry: '0});
+    sync_lists(c);
+    for (int w = 0; w < NUM_WIN; w++) begin
+      mctx[c].win[w].refused = 1'b0;
+      mctx[c].win[w].resend  = 1'b0;
+      s_state[c][w]          = K_EMPTY;
+    end
+    mctx[c].pulls_held = '0;
+    exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                         expiry: '0});
+    exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RNR, index: CONN_W'(c), gen: mctx[c].gen,
+                         expiry: '0});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ACK processing as the interface specification describes it
+  // ---------------------------------------------------------------------------
+
+  task automatic model_ack(int c, hdr_ack_t h, time_t arrival);
+    seq_t  adv      [NUM_WIN];
+    seq_t  una_old  [NUM_WIN];
+    bit    kept_hit [NUM_WIN];
+    bit    cur_rel  [NUM_WIN];
+    bit    progress;
+    bit    all_empty;
+    bit    sample;
+    int    ew;
+    int    acked;
+    time_t rtt, fabric;
+    if (mctx[c].state != CONN_OPEN) return;
+    progress = 0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      seq_t cum;
+      cum = (w == WIN_REQ) ? h.req_cum : ((w == WIN_PDATA) ? h.pdata_cum : h.data_cum);
+      una_old[w]  = mctx[c].win[w].una;
+      adv[w]      = cum - una_old[w];
+      kept_hit[w] = 0;
+      cur_rel[w]  = 0;
+      if (adv[w] > (mctx[c].win[w].next - una_old[w])) adv[w] = 0;
+      if (adv[w] != 0) progress = 1;
+    end
+    ew = (h.flags.window == WIN_REQ) ? WIN_REQ : ((h.flags.window == WIN_PDATA) ? WIN_PDATA :
+                                                                                  WIN_DATA);
+    sample = progress && (seq_t'(h.echo_psn - una_old[ew]) < adv[ew]) &&
+             !(mctx[c].win[ew].retx_valid && seq_le(h.echo_psn, mctx[c].win[ew].retx_hi));
+    acked = int'(adv[WIN_DATA]) + int'(adv[WIN_PDATA]);
+    rtt = arrival - h.echo_t1[31:0];
+    fabric = (rtt > h.hold_ns) ? rtt - h.hold_ns : 0;
+
+    // Cumulative release
+    all_empty = 1;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      int l;
+      l = list_of(win_e'(w));
+      if ((s_state[c][w] == K_WAITING) && (seq_t'(s_psn[c][w] - una_old[w]) < adv[w])) begin
+        kept_hit[w] = 1;
+      end
+      for (int i = 0; i < int'(adv[w]); i++) begin
+        int d;
+        d = lists[c][l].pop_front();
+        exp_ref[d].push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
+        if (dinfo[d].kind == DK_PUSH) begin
+          exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_OK, code: 8'd0});
+        end
+        if (mctx[c].win[w].resend && (mctx[c].win[w].resend_desc == desc_t'(d))) cur_rel[w] = 1;
+        free_q.push_back(d);
+      end
+      mctx[c].win[w].una = una_old[w] + adv[w];
+      if (mctx[c].win[w].retx_valid && seq_lt(mctx[c].win[w].retx_hi, mctx[c].win[w].una)) begin
+        mctx[c].win[w].retx_valid = 1'b0;
+      end
+      if (mctx[c].win[w].una != mctx[c].win[w].next) all_empty = 0;
+    end
+    sync_lists(c);
+
+    // A walk that empties a list leaves its head at the tail
+    for (int w = 0; w < NUM_WIN; w++) begin
+      if ((adv[w] != 0) && (lists[c][list_of(win_e'(w))].size() == 0)) begin
+        mctx[c].win[w].out.head = mctx[c].win[w].out.tail;
+      end
+    end
+
+    if (progress) begin
+      mctx[c].rto_backoff = '0;
+      mctx[c].retries     = '0;
+      if (mctx[c].sched == SCH_BLOCKED) begin
+        mctx[c].sched = SCH_RING;
+        exp_wake[c]++;
+      end
+      exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_ACK, sample_valid: sample,
+                           fabric_ns: fabric, host_ns: h.hold_ns,
+                           acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
+      if (all_empty) begin
+        exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
+                             gen: mctx[c].gen, expiry: '0});
+      end else begin
+        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                             expiry: now32() + rto_for(0)});
+      end
+    end
+
+    // Kept packet acknowledged: the rest of its window goes again
+    for (int w = 0; w < NUM_WIN; w++) begin
+      int l;
+      l = list_of(win_e'(w));
+      if (kept_hit[w] && (lists[c][l].size() != 0)) begin
+        start_resend(c, w);
+        wake_rule(c);
+      end else if (cur_rel[w]) begin
+        if (lists[c][l].size() != 0) mctx[c].win[w].resend_desc = desc_t'(lists[c][l][0]);
+        else mctx[c].win[w].resend = 1'b0;
+      end
+    end
   endtask
 
   // ===========================================================================
   // Stimulus
   // ===========================================================================
 
-  task automatic drive_rx(int c, logic [HDR_W-1:0] hdr);
-    rx_valid   <= 1'b1;
-    rx.conn    <= conn_t'(c);
-    rx.arrival <= now32();
-    rx.hdr     <= hdr;
-    @(posedge clk);
-    while (!rx_ready) @(posedge clk);
-    rx_valid <= 1'b0;
+  // The ACK class is fed from a queue, so ACKs can follow back to back
+  rx_ctrl_t rx_q[$];
+
+  always @(posedge clk) begin
+    if (rx_valid && rx_ready) void'(rx_q.pop_front());
+    if (!rx_valid || rx_ready) begin
+      if (rx_q.size() != 0) begin
+        rx_valid <= 1'b1;
+        rx       <= rx_q[0];
+      end else begin
+        rx_valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic send_rx(int c, logic [HDR_W-1:0] hdr);
+    rx_ctrl_t r;
+    r.conn    = conn_t'(c);
+    r.arrival = now32();
+    r.hdr     = hdr;
+    rx_q.push_back(r);
   endtask
 
   task automatic drive_exp(tmr_kind_e kind, int c, gen_t gen);
@@ -588,18 +803,18 @@ module tb;
     td_valid <= 1'b0;
   endtask
 
-  // Quiet: engine idle, lock released, no output pending
+  // Quiet: both engines idle, locks released, no output pending
   task automatic wait_quiet();
     int quiet, spins;
     quiet = 0;
     spins = 0;
-    while (quiet < 4) begin
+    while (quiet < 6) begin
       @(posedge clk);
       spins++;
-      if (spins > 5000) fail("operation never finished");
-      if ((dut.state_q == 0) && !cpl_valid && !ref_valid && !retx_valid && !wake_valid &&
-          !rue_valid && !tmr_valid && !ctx_req_valid && !rx_valid && !exp_valid && !td_valid &&
-          !done_valid) begin
+      if (spins > 40000) fail("operation never finished");
+      if (dut.u_rel.idle_o && dut.u_serial.idle_o && !cpl_valid && !ref_valid && !retx_valid &&
+          !wake_valid && !rue_valid && !tmr_valid && !ctx_req_valid && !rx_valid &&
+          (rx_q.size() == 0) && !exp_valid && !td_valid && !done_valid) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -608,25 +823,66 @@ module tb;
   endtask
 
   task automatic compare(string what);
-    if (got_cpl != exp_cpl)
-      fail($sformatf("%s: completions %p expected %p", what, got_cpl, exp_cpl));
-    if (got_ref != exp_ref)
-      fail($sformatf("%s: references %p expected %p", what, got_ref, exp_ref));
-    if (got_retx != exp_retx) fail($sformatf("%s: sends %p expected %p", what, got_retx, exp_retx));
-    if (got_wake != exp_wake) fail($sformatf("%s: wakes %p expected %p", what, got_wake, exp_wake));
-    if (got_rue != exp_rue)
-      fail($sformatf("%s: rate events %p expected %p", what, got_rue, exp_rue));
-    if (got_tmr != exp_tmr) fail($sformatf("%s: timers %p expected %p", what, got_tmr, exp_tmr));
-    if (got_err != exp_err)
-      fail($sformatf("%s: error events %p expected %p", what, got_err, exp_err));
-    if (got_td_done != exp_td_done) fail($sformatf("%s: teardown done count", what));
+    tx_ctx_t stored;
+    // Missing keys read as empty queues
+    foreach (exp_cpl[k]) if (!got_cpl.exists(k)) got_cpl[k] = {};
+    foreach (got_cpl[k]) if (!exp_cpl.exists(k)) exp_cpl[k] = {};
+    foreach (exp_ref[k]) if (!got_ref.exists(k)) got_ref[k] = {};
+    foreach (got_ref[k]) if (!exp_ref.exists(k)) exp_ref[k] = {};
     for (int c = 0; c < NUM_CONN; c++) begin
+      if (!got_retx.exists(c)) got_retx[c] = {};
+      if (!exp_retx.exists(c)) exp_retx[c] = {};
+      if (!got_wake.exists(c)) got_wake[c] = 0;
+      if (!exp_wake.exists(c)) exp_wake[c] = 0;
+      if (!got_rue.exists(c)) got_rue[c] = {};
+      if (!exp_rue.exists(c)) exp_rue[c] = {};
+      if (!got_tmr.exists(c)) got_tmr[c] = {};
+      if (!exp_tmr.exists(c)) exp_tmr[c] = {};
+      if (!got_err.exists(c)) got_err[c] = {};
+      if (!exp_err.exists(c)) exp_err[c] = {};
+    end
+    foreach (exp_cpl[k]) if (got_cpl[k] != exp_cpl[k])
+      fail($sformatf("%s: completions of %0d %p expected %p", what, k, got_cpl[k], exp_cpl[k]));
+    foreach (exp_ref[k]) if (got_ref[k] != exp_ref[k])
+      fail($sformatf("%s: references of %0d %p expected %p", what, k, got_ref[k], exp_ref[k]));
+    for (int c = 0; c < NUM_CONN; c++) begin
+      if (got_retx[c] != exp_retx[c])
+        fail($sformatf("%s: sends of %0d %p expected %p", what, c, got_retx[c], exp_retx[c]));
+      if (got_wake[c] != exp_wake[c])
+        fail($sformatf("%s: %0d wakes of %0d, expected %0d", what, got_wake[c], c, exp_wake[c]));
+      if (got_rue[c] != exp_rue[c])
+        fail($sformatf("%s: rate events of %0d %p expected %p", what, c, got_rue[c], exp_rue[c]));
+      if (got_tmr[c] != exp_tmr[c])
+        fail($sformatf("%s: timers of %0d %p expected %p", what, c, got_tmr[c], exp_tmr[c]));
+      if (got_err[c] != exp_err[c])
+        fail($sformatf("%s: error events of %0d %p expected %p", what, c, got_err[c], exp_err[c]));
       if (u_ctx.locked[c]) fail($sformatf("%s: connection %0d still locked", what, c));
+      // The resend cursor means nothing while no resend is set
+      stored = u_ctx.mem[c];
+      for (int w = 0; w < NUM_WIN; w++) begin
+        if (!mctx[c].win[w].resend && !stored.win[w].resend) begin
+          mctx[c].win[w].resend_desc = stored.win[w].resend_desc;
+        end
+      end
       if (tx_ctx_t'(u_ctx.mem[c]) != mctx[c]) begin
-        fail($sformatf(
-             "%s: context %0d is %p expected %p", what, c, tx_ctx_t'(u_ctx.mem[c]), mctx[c]));
+        tx_ctx_t g;
+        g = tx_ctx_t'(u_ctx.mem[c]);
+        for (int w = 0; w < NUM_WIN; w++) begin
+          if (g.win[w] != mctx[c].win[w]) begin
+            $display("window %0d is %p expected %p", w, g.win[w], mctx[c].win[w]);
+          end
+        end
+        g.win = mctx[c].win;
+        fail($sformatf("%s: context %0d is %p expected %p", what, c, g, mctx[c]));
       end
     end
+    if (got_td_done != exp_td_done) fail($sformatf("%s: teardown done count", what));
+    clear_outputs();
+    ops++;
+    op_count[what]++;
+  endtask
+
+  task automatic clear_outputs();
     got_cpl.delete();
     got_ref.delete();
     got_retx.delete();
@@ -641,115 +897,70 @@ module tb;
     exp_rue.delete();
     exp_tmr.delete();
     exp_err.delete();
-    ops++;
-    op_count[what]++;
+    got_td_done = 0;
+    exp_td_done = 0;
   endtask
 
   // ---------------------------------------------------------------------------
   // Operations
   // ---------------------------------------------------------------------------
 
-  task automatic op_ack(int c);
+  // A random base for window w: mostly inside the sent range
+  function automatic seq_t pick_cum(int c, int w);
+    int out;
+    out = int'(mctx[c].win[w].next - mctx[c].win[w].una);
+    case ($urandom_range(0, 9))
+      0:       return mctx[c].win[w].una - seq_t'($urandom_range(1, 5));
+      1:       return mctx[c].win[w].next + seq_t'($urandom_range(1, 5));
+      2, 3:    return mctx[c].win[w].una;
+      default: return mctx[c].win[w].una + seq_t'($urandom_range(0, out));
+    endcase
+  endfunction
+
+  // One ACK of connection c, applied to the model and queued for the DUT
+  task automatic queue_ack(int c, int release_data = -1);
     hdr_ack_t  h;
     hdr_eack_t e;
-    int nd, nr, rd, rr, pick;
-    bit progress, sample, karn, echo_new;
-    time_t rtt;
-    nd = lists[c][L_DATA].size();
-    nr = lists[c][L_REQ].size();
-    rd = $urandom_range(0, nd);
-    rr = $urandom_range(0, nr);
-    h = '0;
-    h.dst_cid = '{gen: mctx[c].gen, index: 24'(c)};
-    h.pkt_type = ($urandom_range(0, 1) != 0) ? PKT_BACK : PKT_EACK;
-    h.data_cum = mctx[c].win[WIN_DATA].una + seq_t'(rd);
-    h.req_cum = mctx[c].win[WIN_REQ].una + seq_t'(rr);
-    pick = $urandom_range(0, 9);
-    if (pick == 0) h.data_cum = mctx[c].win[WIN_DATA].una - seq_t'($urandom_range(1, 5));
-    if (pick == 1) h.req_cum = mctx[c].win[WIN_REQ].next + seq_t'($urandom_range(1, 5));
-    if (pick == 0) rd = 0;
-    if (pick == 1) rr = 0;
-    h.flags.window = ($urandom_range(0, 3) == 0) ? WIN_REQ : WIN_DATA;
-    h.echo_psn = (h.flags.window == WIN_REQ) ? h.req_cum - 1 : h.data_cum - 1;
-    if ($urandom_range(0, 3) == 0) h.echo_psn = h.echo_psn - seq_t'($urandom_range(0, 8));
-    h.echo_t1 = {32'($urandom()), now32() - 32'($urandom_range(100, 20000))};
-    h.hold_ns = 32'($urandom_range(0, 3000));
-
-    if (mctx[c].state == CONN_OPEN) begin
-      karn = (h.flags.window == WIN_REQ) ?
-          (mctx[c].win[WIN_REQ].retx_valid && seq_le(h.echo_psn, mctx[c].win[WIN_REQ].retx_hi)) :
-          (mctx[c].win[WIN_DATA].retx_valid && seq_le(h.echo_psn, mctx[c].win[WIN_DATA].retx_hi));
-      // Only an echo that this ACK newly acknowledges gives a sample
-      echo_new = (h.flags.window == WIN_REQ) ?
-          (int'(seq_t'(h.echo_psn - mctx[c].win[WIN_REQ].una)) < rr) :
-          (int'(seq_t'(h.echo_psn - mctx[c].win[WIN_DATA].una)) < rd);
-      for (int i = 0; i < rd; i++) begin
-        int d;
-        d = lists[c][L_DATA].pop_front();
-        exp_ref.push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
-        if (dinfo[d].kind == DK_PUSH) begin
-          exp_cpl.push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_OK, code: 8'd0});
-        end
-        free_q.push_back(d);
-      end
-      for (int i = 0; i < rr; i++) begin
-        int d;
-        d = lists[c][L_REQ].pop_front();
-        exp_ref.push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
-        free_q.push_back(d);
-      end
-      // Emptied lists keep their old head and tail
-      if (lists[c][L_DATA].size() != 0) mctx[c].win[WIN_DATA].out.head = desc_t'(lists[c][L_DATA][0]);
-      else mctx[c].win[WIN_DATA].out.valid = 1'b0;
-      if (lists[c][L_REQ].size() != 0) mctx[c].win[WIN_REQ].out.head = desc_t'(lists[c][L_REQ][0]);
-      else mctx[c].win[WIN_REQ].out.valid = 1'b0;
-      mctx[c].win[WIN_DATA].una += seq_t'(rd);
-      mctx[c].win[WIN_REQ].una += seq_t'(rr);
-      progress = (rd + rr) > 0;
-      sample   = progress && !karn && echo_new;
-      if (mctx[c].win[WIN_DATA].retx_valid && seq_lt(mctx[c].win[WIN_DATA].retx_hi, mctx[c].win[WIN_DATA].una)) begin
-        mctx[c].win[WIN_DATA].retx_valid = 1'b0;
-      end
-      if (mctx[c].win[WIN_REQ].retx_valid && seq_lt(mctx[c].win[WIN_REQ].retx_hi, mctx[c].win[WIN_REQ].una)) begin
-        mctx[c].win[WIN_REQ].retx_valid = 1'b0;
-      end
-      if (progress) begin
-        mctx[c].rto_backoff = '0;
-        mctx[c].retries     = '0;
-        if (mctx[c].sched == SCH_BLOCKED) begin
-          mctx[c].sched = SCH_RING;
-          exp_wake.push_back(conn_t'(c));
-        end
-        if ((mctx[c].win[WIN_DATA].una == mctx[c].win[WIN_DATA].next) && (mctx[c].win[WIN_REQ].una == mctx[c].win[WIN_REQ].next)) begin
-          exp_tmr.push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
-                            gen: mctx[c].gen, expiry: '0});
-        end else begin
-          exp_tmr.push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                            expiry: now32() + rto_for(4'd0)});
-        end
-        rtt = now32() - h.echo_t1[31:0];
-        exp_rue.push_back('{conn: conn_t'(c), kind: RUE_ACK, sample_valid: sample,
-                          fabric_ns: (rtt > h.hold_ns) ? rtt - h.hold_ns : '0, host_ns: h.hold_ns,
-                          acked: 12'(rd), now: now32()});
-      end
+    int ew;
+    h            = '0;
+    h.dst_cid    = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type   = ($urandom_range(0, 3) == 0) ? PKT_EACK : PKT_BACK;
+    h.data_cum   = pick_cum(c, WIN_DATA);
+    h.req_cum    = pick_cum(c, WIN_REQ);
+    h.pdata_cum  = pick_cum(c, WIN_PDATA);
+    if (release_data >= 0) begin
+      h.data_cum  = mctx[c].win[WIN_DATA].una + seq_t'(release_data);
+      h.req_cum   = mctx[c].win[WIN_REQ].una;
+      h.pdata_cum = mctx[c].win[WIN_PDATA].una;
     end
+    ew             = $urandom_range(0, 2);
+    h.flags.window = win_e'(ew);
+    h.echo_psn     = mctx[c].win[ew].una + seq_t'($urandom_range(0, 8)) - 2;
+    h.echo_t1      = {32'($urandom()), now32() - 32'($urandom_range(0, 40000))};
+    h.hold_ns      = ($urandom_range(0, 3) == 0) ? 32'($urandom()) : 32'($urandom_range(0, 9000));
+    model_ack(c, h, now32());
     e          = '0;
     e.ack      = h;
     e.data_ack = {$urandom(), $urandom(), $urandom(), $urandom()};
-    drive_rx(c, (h.pkt_type == PKT_EACK) ? HDR_W'(e) : HDR_W'(h));
+    send_rx(c, (h.pkt_type == PKT_EACK) ? HDR_W'(e) : HDR_W'(h));
+  endtask
+
+  task automatic op_ack(int c);
+    queue_ack(c);
     wait_quiet();
     compare("ack");
   endtask
 
-  task automatic op_nack(int c, nack_kind_e kind);
+  // A NACK naming a descriptor of c, sometimes stale
+  task automatic queue_nack(int c, nack_kind_e kind);
     hdr_nack_t h;
     int d, pick;
     bit valid;
-    d = -1;
-    if ((lists[c][L_DATA].size() != 0) && ($urandom_range(0, 2) != 0)) begin
-      d = lists[c][L_DATA][$urandom_range(0, lists[c][L_DATA].size()-1)];
-    end else if (lists[c][L_REQ].size() != 0) begin
-      d = lists[c][L_REQ][$urandom_range(0, lists[c][L_REQ].size()-1)];
+    int lsel;
+    lsel = $urandom_range(0, 2);
+    lsel = (lsel == 0) ? L_DATA : ((lsel == 1) ? L_REQ : L_PDW);
+    if (lists[c][lsel].size() != 0) begin
+      d = lists[c][lsel][$urandom_range(0, lists[c][lsel].size() - 1)];
     end else begin
       d = $urandom_range(0, POOL - 1);
     end
@@ -765,40 +976,43 @@ module tb;
     pick           = $urandom_range(0, 9);
     if (pick == 0) h.psn = h.psn + 1;
     if (pick == 1) h.handle = 32'(POOL + 3);
-    if (pick == 2) h.flags.window = (h.flags.window == WIN_REQ) ? WIN_DATA : WIN_REQ;
+    if (pick == 2) h.flags.window = (h.flags.window == WIN_REQ) ? WIN_PDATA : WIN_REQ;
     valid = (mctx[c].state == CONN_OPEN) && (pick > 2) && desc_live(c, d);
-    // OOS needs no match: every outstanding packet goes again
     if ((kind == NACK_OOS) && (mctx[c].state == CONN_OPEN)) begin
-      expect_resend(c, L_DATA, 0);
-      expect_resend(c, L_REQ, 0);
+      // The push-data and request windows go again
+      expect_resend_list(c, L_DATA);
+      expect_resend_list(c, L_REQ);
     end
     if (valid) begin
       case (kind)
         NACK_RNR, NACK_RESOURCE: begin
-          exp_tmr.push_back('{op: TMR_ARM, kind: TMR_RNR, index: CONN_W'(c), gen: mctx[c].gen,
-                            expiry: now32() + h.retry_ns});
-          exp_rue.push_back('{conn: conn_t'(c), kind: RUE_NACK, sample_valid: 1'b0,
-                            fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
-          if (!(s_valid[c] && (s_win[c] == dinfo[d].win) &&
-                seq_le((s_win[c] == WIN_REQ) ? mctx[c].win[WIN_REQ].una : mctx[c].win[WIN_DATA].una, s_psn[c]) &&
-                seq_lt(s_psn[c], dinfo[d].psn))) begin
-            s_valid[c] = 1'b1;
-            s_win[c]   = dinfo[d].win;
-            s_psn[c]   = dinfo[d].psn;
-            s_desc[c]  = d;
+          int w;
+          w = dinfo[d].win;
+          if (!((s_state[c][w] != K_EMPTY) && seq_le(mctx[c].win[w].una, s_psn[c][w]) &&
+                seq_lt(s_psn[c][w], dinfo[d].psn))) begin
+            s_psn[c][w]  = dinfo[d].psn;
+            s_desc[c][w] = d;
           end
+          s_state[c][w]          = K_REFUSED;
+          s_exp[c][w]            = now32() + h.retry_ns;
+          mctx[c].win[w].refused = 1'b1;
+          expect_rnr_arm(c);
         end
         NACK_CIE: begin
           if (dinfo[d].kind == DK_PUSH) begin
-            exp_cpl.push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_CIE,
-                              code: h.code});
+            exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_CIE,
+                                 code: h.code});
           end
           expect_send(c, d, 1'b1);
         end
         default: ;
       endcase
     end
-    drive_rx(c, HDR_W'(h));
+    send_rx(c, HDR_W'(h));
+  endtask
+
+  task automatic op_nack(int c, nack_kind_e kind);
+    queue_nack(c, kind);
     wait_quiet();
     compare("nack");
   endtask
@@ -806,20 +1020,25 @@ module tb;
   task automatic op_rnr_expiry(int c);
     gen_t gen;
     gen = ($urandom_range(0, 7) == 0) ? mctx[c].gen + 1 : mctx[c].gen;
-    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && s_valid[c]) begin
-      int d, l;
-      d = s_desc[c];
-      s_valid[c] = 1'b0;
-      if (desc_live(c, d) && (dinfo[d].psn == s_psn[c]) && (dinfo[d].win == s_win[c])) begin
-        // The refused packet and every later one of its window
-        l = (s_win[c] == WIN_REQ) ? L_REQ : L_DATA;
-        for (int j = 0; j < lists[c][l].size(); j++) begin
-          if (lists[c][l][j] == d) begin
-            expect_resend(c, l, j);
-            break;
+    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen)) begin
+      for (int w = 0; w < NUM_WIN; w++) begin
+        int d;
+        if ((s_state[c][w] != K_REFUSED) || !t_le(s_exp[c][w], now32())) continue;
+        d = s_desc[c][w];
+        mctx[c].win[w].refused = 1'b0;
+        if (desc_live(c, d) && (dinfo[d].psn == s_psn[c][w]) && (dinfo[d].win == win_e'(w))) begin
+          // Only the kept packet goes again
+          expect_send(c, d, 1'b0);
+          s_state[c][w] = K_WAITING;
+        end else begin
+          s_state[c][w] = K_EMPTY;
+          if (lists[c][list_of(win_e'(w))].size() != 0) begin
+            start_resend(c, w);
+            wake_rule(c);
           end
         end
       end
+      expect_rnr_arm(c);
     end
     drive_exp(TMR_RNR, c, gen);
     wait_quiet();
@@ -827,20 +1046,20 @@ module tb;
   endtask
 
   task automatic op_read_error(int c);
-    int d;
-    if (lists[c][L_DATA].size() == 0) begin
+    int d, l;
+    l = ($urandom_range(0, 1) != 0) ? L_DATA : L_PDW;
+    if (lists[c][l].size() == 0) begin
       drive_done(c, 0, 1'b0);
       wait_quiet();
       compare("clean report");
       return;
     end
-    d = lists[c][L_DATA][$urandom_range(0, lists[c][L_DATA].size()-1)];
+    d = lists[c][l][$urandom_range(0, lists[c][l].size() - 1)];
     if ((mctx[c].state == CONN_OPEN) && desc_live(c, d)) begin
-      // The formatter queues the event; a pull response goes again as
-      // an error PULL_DATA, anything else is filled
+      // A pull response goes again as an error PULL_DATA, a push is filled
       if (dinfo[d].kind == DK_PUSH) begin
-        exp_cpl.push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_HOST_ERR, code: '0
-                          });
+        exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_HOST_ERR,
+                             code: '0});
       end
       if (dinfo[d].kind == DK_PULL_DATA) expect_send(c, d, 1'b0, 1'b1);
       else expect_send(c, d, 1'b1);
@@ -852,22 +1071,33 @@ module tb;
 
   task automatic op_rto(int c);
     gen_t gen;
+    bit any, live;
     gen = ($urandom_range(0, 9) == 0) ? mctx[c].gen - 1 : mctx[c].gen;
-    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) &&
-        ((lists[c][L_DATA].size() != 0) || (lists[c][L_REQ].size() != 0))) begin
-      if (mctx[c].retries >= cfg.retry_limit) begin
-        exp_err.push_back('{kind: EVT_RETRY_LIMIT, conn: conn_t'(c), info: '0});
+    any  = 0;
+    live = 0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      if (busy_win(c, w)) any = 1;
+      if (busy_win(c, w) && !mctx[c].win[w].refused) live = 1;
+    end
+    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
+      if (!live) begin
+        // Refused windows wait out their delay
+        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+      end else if (mctx[c].retries >= cfg.retry_limit) begin
+        exp_err[c].push_back('{kind: EVT_RETRY_LIMIT, conn: conn_t'(c), info: '0});
         mctx[c].state = CONN_ERROR;
         expect_walk(c, CPL_RETRY_EXC);
       end else begin
         mctx[c].retries++;
-        expect_resend(c, L_DATA, 0);
-        expect_resend(c, L_REQ, 0);
+        for (int w = 0; w < NUM_WIN; w++) begin
+          if (busy_win(c, w) && !mctx[c].win[w].refused) expect_resend_list(c, list_of(win_e'(w)));
+        end
         if (mctx[c].rto_backoff != 4'd15) mctx[c].rto_backoff++;
-        exp_rue.push_back('{conn: conn_t'(c), kind: RUE_TIMEOUT, sample_valid: 1'b0,
-                          fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
-        exp_tmr.push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                          expiry: now32() + rto_for(mctx[c].rto_backoff)});
+        exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_TIMEOUT, sample_valid: 1'b0,
+                             fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
+        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
       end
     end
     drive_exp(TMR_RETX, c, gen);
@@ -885,11 +1115,167 @@ module tb;
     compare("teardown");
   endtask
 
+  // ACKs and NACKs of several connections, back to back
+  task automatic op_burst(int count, int hot);
+    int c;
+    for (int n = 0; n < count; n++) begin
+      c = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
+      case ($urandom_range(0, 11))
+        0: queue_nack(c, NACK_RNR);
+        1: queue_nack(c, NACK_CIE);
+        2: queue_nack(c, ($urandom_range(0, 1) != 0) ? NACK_RESOURCE : NACK_OOS);
+        default: queue_ack(c);
+      endcase
+    end
+    wait_quiet();
+    compare("burst");
+  endtask
+
+  // ===========================================================================
+  // Rate checks
+  // ===========================================================================
+
+  task automatic fast_timing();
+    bp_pct          = 0;
+    u_ctx.ready_pct = 100;
+    u_ctx.lat_min   = 4;
+    u_ctx.lat_max   = 4;
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic slow_timing();
+    u_ctx.ready_pct = 70;
+    u_ctx.lat_min   = 2;
+    u_ctx.lat_max   = 4;
+  endtask
+
+  task automatic fill_data(int c, int count);
+    for (int i = 0; i < count; i++) begin
+      if (lists[c][L_DATA].size() < int'(DATA_WIN)) append(c, L_DATA, DK_PUSH);
+    end
+    backdoor_store(c);
+  endtask
+
+  // One ACK per connection, each releasing one descriptor
+  task automatic rate_other_conns();
+    longint span;
+    int n;
+    n = 0;
+    for (int c = 0; c < NUM_CONN; c++) fill_data(c, 3);
+    acc_cycle.delete();
+    for (int r = 0; r < 2; r++) begin
+      for (int c = 0; c < NUM_CONN; c++) begin
+        if (mctx[c].state != CONN_OPEN) continue;
+        queue_ack(c, 1);
+        n++;
+      end
+    end
+    wait_quiet();
+    compare("rate, other connections");
+    span = acc_cycle[$] - acc_cycle[0];
+    $display("MEASURED %0d ACKs of different connections accepted in %0d cycles", n, span + 1);
+    if (span > 2 * longint'(n - 1) + 2) fail("ACKs of different connections slower than one per two cycles");
+  endtask
+
+  // ACKs of one connection back to back, and one ACK that releases many
+  task automatic rate_one_conn(int c, int acks, int step, int long_release);
+    longint span, rue_delay;
+    int drops;
+    setup_conn(c);
+    fill_data(c, acks * step + 2);
+    acc_cycle.delete();
+    drop_cycle.delete();
+    rue_cycle.delete();
+    for (int i = 0; i < acks; i++) queue_ack(c, step);
+    wait_quiet();
+    compare("rate, one connection");
+    // The lock is taken once, while the first ACKs wait
+    span  = acc_cycle[$] - acc_cycle[3];
+    drops = drop_cycle[c].size();
+    $display("MEASURED %0d ACKs of one connection accepted in %0d cycles after the first three",
+             acks - 3, span + 1);
+    if (span > 2 * longint'(acks - 4) + 2) fail("ACKs of one connection slower than one per two cycles");
+    span = drop_cycle[c][$] - drop_cycle[c][0];
+    $display("MEASURED %0d descriptors of one connection released in %0d cycles", drops, span + 1);
+    if (span > 2 * longint'(drops - 1) + 2) fail("releases slower than one per two cycles");
+
+    acc_cycle.delete();
+    drop_cycle.delete();
+    rue_cycle.delete();
+    fill_data(c, long_release);
+    queue_ack(c, long_release);
+    wait_quiet();
+    compare("rate, long release");
+    rue_delay = rue_cycle[c][0] - acc_cycle[0];
+    span      = drop_cycle[c][$] - drop_cycle[c][0];
+    drops     = drop_cycle[c].size();
+    $display("MEASURED rate-update event %0d cycles after an ACK that releases %0d descriptors",
+             rue_delay, drops);
+    $display("MEASURED %0d descriptors released by one ACK in %0d cycles", drops, span + 1);
+    if (drops < long_release) fail("long release incomplete");
+    if (rue_delay > 20) fail("rate-update event waits for the release walk");
+    if (span > 2 * longint'(drops - 1) + 2) fail("long release slower than one per two cycles");
+  endtask
+
+  // ===========================================================================
+  // Directed refusal sequence
+  // ===========================================================================
+
+  // A refused push is kept; after the delay only it goes again, and its
+  // acknowledgment starts the resend of the rest of the window
+  task automatic refusal_sequence(int c);
+    hdr_nack_t h;
+    tx_ctx_t stored;
+    int d;
+    setup_conn(c);
+    mctx[c].sched = SCH_IDLE;
+    fill_data(c, 6);
+    for (int i = 0; i < 3; i++) append(c, L_PDW, DK_PULL_DATA);
+    backdoor_store(c);
+    d              = lists[c][L_DATA][2];
+    h              = '0;
+    h.dst_cid      = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type     = PKT_NACK;
+    h.kind         = NACK_RNR;
+    h.psn          = dinfo[d].psn;
+    h.flags.window = WIN_DATA;
+    h.retry_ns     = 32'd3000;
+    h.handle       = 32'(d);
+    s_state[c][WIN_DATA]          = K_REFUSED;
+    s_psn[c][WIN_DATA]            = dinfo[d].psn;
+    s_desc[c][WIN_DATA]           = d;
+    s_exp[c][WIN_DATA]            = now32() + 32'd3000;
+    mctx[c].win[WIN_DATA].refused = 1'b1;
+    expect_rnr_arm(c);
+    send_rx(c, HDR_W'(h));
+    wait_quiet();
+    compare("refusal");
+    stored = u_ctx.mem[c];
+    if (!stored.win[WIN_DATA].refused) fail("refused flag not set");
+
+    // RTO leaves the refused window alone and resends the pull-data window
+    op_rto(c);
+
+    // Delay over: the kept packet alone
+    ts = ts + 64'd3000;
+    op_rnr_expiry(c);
+    stored = u_ctx.mem[c];
+    if (stored.win[WIN_DATA].refused) fail("refused flag not cleared");
+
+    // Its acknowledgment wakes the connection for the rest of the window
+    queue_ack(c, 3);
+    wait_quiet();
+    compare("kept packet acknowledged");
+    stored = u_ctx.mem[c];
+    if (!stored.win[WIN_DATA].resend) fail("resend not set");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
 
   task automatic idle_inputs();
+    rx_q.delete();
     rx_valid   = 0;
     rx         = '0;
     done_valid = 0;
@@ -902,24 +1288,19 @@ module tb;
 
   task automatic reset_model();
     free_q.delete();
-    for (int c = 0; c < NUM_CONN; c++) s_valid[c] = 1'b0;
+    for (int c = 0; c < NUM_CONN; c++) begin
+      for (int w = 0; w < NUM_WIN; w++) s_state[c][w] = K_EMPTY;
+    end
     for (int d = 0; d < POOL; d++) begin
       free_q.push_back(d);
       dinfo[d] = '{kind: DK_PUSH, conn: -1, gen: '0, win: WIN_DATA, psn: '0};
     end
     for (int c = 0; c < NUM_CONN; c++) begin
-      for (int k = 0; k < 5; k++) lists[c][k].delete();
+      for (int k = 0; k < NUM_LISTS; k++) lists[c][k].delete();
       setup_conn(c);
     end
-    got_cpl.delete();
-    got_ref.delete();
-    got_retx.delete();
-    got_wake.delete();
-    got_rue.delete();
-    got_tmr.delete();
-    got_err.delete();
-    got_td_done = 0;
-    exp_td_done = 0;
+    clear_outputs();
+    send_refs.delete();
   endtask
 
   task automatic random_ops(int count, int hot);
@@ -927,18 +1308,20 @@ module tb;
     for (int n = 0; n < count; n++) begin
       c  = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
       ts = ts + 64'($urandom_range(0, 5000));
-      case ($urandom_range(
-          0, 19
-      ))
+      case ($urandom_range(0, 21))
         0, 1, 2, 3, 4: send_some(c);
-        5, 6, 7, 8, 9: op_ack(c);
-        10:            op_nack(c, NACK_RNR);
-        11:            op_nack(c, NACK_RESOURCE);
-        12:            op_nack(c, NACK_CIE);
-        13:            op_nack(c, ($urandom_range(0, 1) != 0) ? NACK_OOS : NACK_UNSYNC);
-        14:            op_rnr_expiry(c);
+        5, 6, 7, 8:    op_ack(c);
+        9:             op_nack(c, NACK_RNR);
+        10:            op_nack(c, NACK_RESOURCE);
+        11:            op_nack(c, NACK_CIE);
+        12:            op_nack(c, ($urandom_range(0, 1) != 0) ? NACK_OOS : NACK_UNSYNC);
+        13, 14:        op_rnr_expiry(c);
         15:            op_read_error(c);
         16, 17:        op_rto(c);
+        18, 19: begin
+          for (int k = 0; k < 6; k++) send_some($urandom_range(0, NUM_CONN - 1));
+          op_burst($urandom_range(2, 24), hot);
+        end
         default: begin
           if ($urandom_range(0, 3) == 0) begin
             op_teardown(c);
@@ -968,29 +1351,26 @@ module tb;
     repeat (4) @(posedge clk);
     #1 rst_n = 1;
 
-    // An ACK in the first cycle after reset
+    // The slot sweep holds every input for NUM_CONN cycles
     send_some(0);
     send_some(0);
     op_ack(0);
 
-    // Directed: release, Karn, RNR retry, CIE fill, teardown
-    for (int i = 0; i < 8; i++) send_some(1);
-    op_ack(1);
-    op_nack(1, NACK_RNR);
-    op_rnr_expiry(1);
-    op_ack(1);
-    op_nack(1, NACK_CIE);
-    op_ack(1);
-    op_rto(1);
-    op_rto(1);
-    op_teardown(1);
-    setup_conn(1);
+    // Directed: refusal and resend, then the rates with a ready environment
+    refusal_sequence(3);
+    fast_timing();
+    rate_other_conns();
+    rate_one_conn(1, 24, 2, 110);
+    rate_one_conn(4, 30, 1, 120);
+    slow_timing();
 
     // Random, without and with backpressure
     random_ops(1500, 0);
     bp_pct = 40;
     cfg.rto_max_ns = 32'hFFFF_FFFF;
     random_ops(1500, 3);
+    bp_pct = 0;
+    random_ops(800, 2);
 
     // Reset in mid-operation, then traffic right after it
     for (int i = 0; i < 6; i++) send_some(2);
@@ -1009,11 +1389,13 @@ module tb;
     op_ack(2);
     random_ops(800, 0);
 
-    $display("%0d operations checked", ops);
+    $display("%0d operations checked, at most %0d locks held at once", ops, u_ctx.max_locks);
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
-    if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0) begin
+    if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
+        op_count["burst"] == 0) begin
       fail("an operation kind was never exercised");
     end
+    if (u_ctx.max_locks < 3) fail("never more than two connections locked at once");
     if (!failed) $display("TEST PASSED");
     $finish;
   end

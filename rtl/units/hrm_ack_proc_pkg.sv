@@ -1,0 +1,69 @@
+// =============================================================================
+// hrm_ack_proc_pkg.sv : acknowledgment processor internal types
+// =============================================================================
+
+package hrm_ack_proc_pkg;
+
+  import hrm_pkg::*;
+
+  // An ACK reduced to the fields the release path uses
+  typedef struct packed {
+    conn_t                    conn;
+    time_t                    arrival;
+    seq_t [NUM_WIN-1:0]       cum;       // reported base of each window
+    win_e                     echo_win;
+    time_t                    echo_t1;
+    seq_t                     echo_psn;
+    time_t                    hold_ns;
+  } ack_job_t;
+
+  // Jobs of the serial engine
+  typedef enum logic [2:0] {
+    J_NACK = 3'd1,
+    J_RNR  = 3'd2,
+    J_DONE = 3'd3,
+    J_RTO  = 3'd4,
+    J_TD   = 3'd5
+  } job_e;
+
+  localparam int unsigned HDR_W = HDR_EACK_B * 8;
+
+  typedef struct packed {
+    job_e             kind;
+    conn_t            conn;
+    gen_t             gen;
+    desc_t            desc;
+    logic             desc_ok;
+    time_t            arrival;
+    logic [HDR_W-1:0] hdr;
+  } slow_job_t;
+
+  // RNR slot of one window: the kept packet, refused or resent and
+  // waiting for its acknowledgment
+  typedef enum logic [1:0] {
+    SLOT_EMPTY   = 2'd0,
+    SLOT_REFUSED = 2'd1,
+    SLOT_WAITING = 2'd2
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e state;
+    seq_t        psn;
+    desc_t       desc;
+    time_t       expiry;
+  } slot_t;
+
+  // The part of a slot the release path reads
+  typedef struct packed {
+    logic waiting;
+    seq_t psn;
+  } kept_t;
+
+  // Expiry a at or before b, over the wrapping 32-bit time
+  function automatic logic time_le(time_t a, time_t b);
+    time_t diff;
+    diff = b - a;
+    return !diff[TIME_W-1];
+  endfunction
+
+endpackage

@@ -1,0 +1,988 @@
+// =============================================================================
+// hrm_ack_proc_serial.sv : NACK, timer, read-error and teardown engine
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_ack_proc_serial
+  import hrm_pkg::*;
+  import hrm_ack_proc_pkg::*;
+#(
+    parameter  int unsigned NUM_CONN = 1024,
+    parameter  int unsigned POOL     = 1024,
+    parameter  int unsigned DATA_WIN = 128,
+    parameter  int unsigned REQ_WIN  = 32,
+    localparam int unsigned IDX_W    = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1
+) (
+    input logic  clk_i,
+    input logic  rst_ni,
+    input cfg_t  cfg_i,
+    input time_t now_i,
+
+    // Jobs, taken one at a time
+    input  logic      job_valid_i,
+    output logic      job_ready_o,
+    input  slow_job_t job_i,
+    output logic      sweep_o,
+    output logic      act_o,
+    output conn_t     act_conn_o,
+    output logic      idle_o,
+
+    // tx_ctx lock
+    output logic    ctx_req_valid_o,
+    input  logic    ctx_req_ready_i,
+    output conn_t   ctx_req_conn_o,
+    input  logic    ctx_rsp_valid_i,
+    input  tx_ctx_t ctx_rsp_data_i,
+    output logic    ctx_wr_valid_o,
+    output conn_t   ctx_wr_conn_o,
+    output tx_ctx_t ctx_wr_data_o,
+
+    // Descriptor store
+    output logic         st_rd_valid_o,
+    input  logic         st_rd_ready_i,
+    output desc_t        st_rd_desc_o,
+    input  logic         st_rsp_valid_i,
+    input  desc_static_t st_rsp_data_i,
+    output logic         psn_rd_valid_o,
+    input  logic         psn_rd_ready_i,
+    output desc_t        psn_rd_desc_o,
+    input  logic         psn_rsp_valid_i,
+    input  desc_psn_t    psn_rsp_data_i,
+    output logic         lk_rd_valid_o,
+    input  logic         lk_rd_ready_i,
+    output desc_t        lk_rd_desc_o,
+    input  logic         lk_rsp_valid_i,
+    input  desc_t        lk_rsp_next_i,
+    input  desc_kind_e   lk_rsp_kind_i,
+
+    // Kept packets for the release path
+    output logic                       kept_we_o,
+    output logic  [         IDX_W-1:0] kept_waddr_o,
+    output kept_t [NUM_WIN-1:0]        kept_wdata_o,
+
+    // Outputs
+    output logic      cpl_valid_o,
+    input  logic      cpl_ready_i,
+    output cpl_evt_t  cpl_o,
+    output logic      ref_valid_o,
+    input  logic      ref_ready_i,
+    output ref_msg_t  ref_o,
+    output logic      retx_valid_o,
+    input  logic      retx_ready_i,
+    output retx_req_t retx_o,
+    output logic      wake_valid_o,
+    input  logic      wake_ready_i,
+    output conn_t     wake_o,
+    output logic      rue_valid_o,
+    input  logic      rue_ready_i,
+    output rue_evt_t  rue_o,
+    output logic      tmr_valid_o,
+    input  logic      tmr_ready_i,
+    output tmr_cmd_t  tmr_o,
+
+    output logic                  td_done_o,
+    output logic                  err_valid_o,
+    output err_evt_t              err_o,
+    output logic     [ST_NUM-1:0] stat_inc_o
+);
+
+  // ===========================================================================
+  // Types and constants
+  // ===========================================================================
+
+  localparam int unsigned SHORT_W     = HDR_SHORT_B * 8;
+  localparam int unsigned BACKOFF_MAX = 15;
+
+  typedef enum logic [4:0] {
+    S_IDLE      = 5'd0,
+    S_LOCK      = 5'd1,
+    S_CTX       = 5'd2,
+    S_DISPATCH  = 5'd3,
+    S_SLOT      = 5'd4,
+    S_DESC_RD   = 5'd5,
+    S_DESC_WAIT = 5'd6,
+    S_DESC_CHK  = 5'd7,
+    S_CIE_CPL   = 5'd8,
+    S_SEND_REF  = 5'd9,
+    S_SEND_CMD  = 5'd10,
+    S_RTO_NEXT  = 5'd11,
+    S_RTO1      = 5'd12,
+    S_RTO2      = 5'd13,
+    S_RTO3      = 5'd14,
+    S_TD_NEXT   = 5'd15,
+    S_RS_RD     = 5'd16,
+    S_RS_NEXT   = 5'd17,
+    S_RS_LINK   = 5'd18,
+    S_RNR_NEXT  = 5'd19,
+    S_RNR_ARM1  = 5'd20,
+    S_RNR_ARM2  = 5'd21,
+    S_WB        = 5'd22,
+    S_EMIT      = 5'd23
+  } state_e;
+
+  typedef enum logic [2:0] {
+    W_HEAD = 3'd0,
+    W_KIND = 3'd1,
+    W_STEP = 3'd2,
+    W_LINK = 3'd3,
+    W_DONE = 3'd4
+  } walk_state_e;
+
+  // Lists walked at teardown and at the retry limit, in order
+  typedef enum logic [2:0] {
+    L_PUSH  = 3'd0,
+    L_PULL  = 3'd1,
+    L_PDATA = 3'd2,
+    L_REQ   = 3'd3,
+    L_DATA  = 3'd4,
+    L_PDWIN = 3'd5,
+    L_END   = 3'd6
+  } list_e;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic logic in_window(seq_t una, seq_t next, seq_t psn);
+    return seq_le(una, psn) && seq_lt(psn, next);
+  endfunction
+
+  function automatic pkt_type_e pkt_of(desc_kind_e kind);
+    case (kind)
+      DK_PULL_REQ:  return PKT_PULL_REQ;
+      DK_PULL_DATA: return PKT_PULL_DATA;
+      DK_RESYNC:    return PKT_RESYNC;
+      default:      return PKT_PUSH_DATA;
+    endcase
+  endfunction
+
+  function automatic logic is_initiator(desc_kind_e kind);
+    return (kind == DK_PUSH) || (kind == DK_PULL_REQ);
+  endfunction
+
+  // Lowest window of a set
+  function automatic win_e first_win(logic [NUM_WIN-1:0] set);
+    for (int w = NUM_WIN - 1; w >= 0; w--) begin
+      if (set[w]) first_win = win_e'(w);
+    end
+    if (set == '0) first_win = WIN_DATA;
+  endfunction
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  state_e    state_q;
+  state_e    ret_q;
+  slow_job_t job_q;
+  tx_ctx_t   ctx_q;
+  hdr_nack_t nack_hdr;
+
+  assign nack_hdr = hdr_nack_t'(job_q.hdr[HDR_W-1-:SHORT_W]);
+
+  // Descriptor under examination
+  desc_t        desc_q;
+  desc_static_t st_q;
+  desc_psn_t    psn_q;
+  logic         st_pend_q;
+  logic         psn_pend_q;
+  logic         st_wait_q;
+  logic         psn_wait_q;
+
+  // One send
+  desc_kind_e send_kind_q;
+  win_e       send_win_q;
+  seq_t       send_psn_q;
+  logic       send_fill_q;
+  logic       send_herr_q;
+
+  // Resend walk over a window list
+  desc_t rs_cur_q;
+  desc_t rs_tail_q;
+  logic  rs_walk_q;
+
+  // Windows still to resend, and RTO arithmetic
+  logic [NUM_WIN-1:0] rs_set_q;
+  logic               rto_count_q;
+  logic [63:0]        rto_shift_q;
+  time_t              rto_q;
+
+  // RNR slots of the connection and the window being served
+  slot_t [NUM_WIN-1:0] slot_q;
+  logic                slot_dirty_q;
+  win_e                rnr_w_q;
+  logic                rnr_more_q;
+  logic                arm_valid_q;
+  time_t               arm_time_q;
+
+  // Output registers
+  logic        cpl_valid_q;
+  cpl_evt_t    cpl_q;
+  logic        ref_valid_q;
+  ref_msg_t    ref_q;
+  logic        retx_valid_q;
+  retx_req_t   retx_q;
+  logic        wake_valid_q;
+  logic        rue_valid_q;
+  rue_evt_t    rue_q;
+  logic        tmr_valid_q;
+  tmr_cmd_t    tmr_q;
+  logic        tmr2_valid_q;
+  tmr_cmd_t    tmr2_q;
+  logic        ctx_req_q;
+  logic        wb_q;
+  logic        td_done_q;
+  logic        err_q;
+  err_evt_t    err_evt_q;
+  logic [ST_NUM-1:0] stat_q;
+
+  // List walker
+  walk_state_e walk_q;
+  list_e       list_q;
+  desc_t       cur_q;
+  desc_t       tail_q;
+  desc_kind_e  cur_kind_q;
+  cpl_status_e walk_status_q;
+  logic        lk_pend_q;
+  logic        lk_wait_q;
+
+  // ===========================================================================
+  // RNR slots, cleared after reset before any job is taken
+  // ===========================================================================
+
+  logic             sweep_q;
+  logic [IDX_W-1:0] sweep_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q      <= 1'b1;
+      sweep_addr_q <= '0;
+    end else if (sweep_q) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (sweep_addr_q == IDX_W'(NUM_CONN - 1)) sweep_q <= 1'b0;
+    end
+  end
+
+  logic                              slot_re;
+  logic                              slot_we;
+  logic [NUM_WIN*$bits(slot_t)-1:0]  slot_rdata;
+
+  assign slot_re = (state_q == S_DISPATCH);
+  assign slot_we = sweep_q || ((state_q == S_WB) && slot_dirty_q);
+
+  hrm_ram_1r1w #(
+      .DEPTH(NUM_CONN),
+      .WIDTH(NUM_WIN * $bits(slot_t))
+  ) u_slot (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (slot_re),
+      .raddr_i(IDX_W'(job_q.conn)),
+      .rdata_o(slot_rdata),
+      .we_i   (slot_we),
+      .waddr_i(sweep_q ? sweep_addr_q : IDX_W'(job_q.conn)),
+      .wdata_i(sweep_q ? '0 : slot_q)
+  );
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      kept_wdata_o[w].waiting = !sweep_q && (slot_q[w].state == SLOT_WAITING);
+      kept_wdata_o[w].psn     = sweep_q ? '0 : slot_q[w].psn;
+    end
+  end
+
+  assign kept_we_o    = slot_we;
+  assign kept_waddr_o = sweep_q ? sweep_addr_q : IDX_W'(job_q.conn);
+
+  // ===========================================================================
+  // Derived values
+  // ===========================================================================
+
+  assign job_ready_o = (state_q == S_IDLE) && !sweep_q;
+  assign sweep_o     = sweep_q;
+  assign act_o       = (state_q != S_IDLE);
+  assign act_conn_o  = job_q.conn;
+
+  logic outputs_idle;
+  assign outputs_idle = !cpl_valid_q && !ref_valid_q && !retx_valid_q && !wake_valid_q &&
+                        !rue_valid_q && !tmr_valid_q && !tmr2_valid_q;
+  assign idle_o = (state_q == S_IDLE) && outputs_idle;
+
+  logic [63:0] rto_shift_d;
+  assign rto_shift_d = {32'd0, cfg_i.rto_min_ns} << ctx_q.rto_backoff;
+
+  // Outstanding windows, and those a refusal exempts from the RTO
+  logic [NUM_WIN-1:0] win_busy;
+  logic [NUM_WIN-1:0] win_refused;
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      win_busy[w]    = (ctx_q.win[w].una != ctx_q.win[w].next);
+      win_refused[w] = ctx_q.win[w].refused;
+    end
+  end
+
+  // Karn mark after a send
+  function automatic tx_ctx_t mark_sent(tx_ctx_t c, win_e window, seq_t psn);
+    tx_ctx_t n;
+    n = c;
+    if (!c.win[window].retx_valid || seq_lt(c.win[window].retx_hi, psn)) begin
+      n.win[window].retx_hi = psn;
+    end
+    n.win[window].retx_valid = 1'b1;
+    return n;
+  endfunction
+
+  // Outstanding test of the examined descriptor
+  logic    psn_win_ok;
+  tx_win_t psn_win;
+  logic    desc_valid_d;
+  assign psn_win_ok   = (psn_q.window == WIN_DATA) || (psn_q.window == WIN_REQ) ||
+                        (psn_q.window == WIN_PDATA);
+  assign psn_win      = ctx_q.win[psn_win_ok ? psn_q.window : WIN_DATA];
+  assign desc_valid_d = psn_win_ok && (st_q.conn == job_q.conn) && (st_q.gen == ctx_q.gen) &&
+                        in_window(psn_win.una, psn_win.next, psn_q.psn);
+
+  logic nack_match;
+  assign nack_match = (psn_q.psn == nack_hdr.psn) && (psn_q.window == nack_hdr.flags.window);
+
+  // A refusal keeps the earlier packet still outstanding in its slot
+  slot_t slot_w;
+  logic  slot_keep;
+  assign slot_w    = slot_q[psn_win_ok ? psn_q.window : WIN_DATA];
+  assign slot_keep = (slot_w.state != SLOT_EMPTY) && seq_le(psn_win.una, slot_w.psn) &&
+                     seq_lt(slot_w.psn, psn_q.psn);
+
+  // The RNR slot served at an expiry
+  slot_t rnr_slot;
+  assign rnr_slot = slot_q[rnr_w_q];
+
+  list_t walk_list;
+  always_comb begin
+    case (list_q)
+      L_PUSH:  walk_list = ctx_q.push_q;
+      L_PULL:  walk_list = ctx_q.pull_q;
+      L_PDATA: walk_list = ctx_q.pdata_q;
+      L_REQ:   walk_list = ctx_q.win[WIN_REQ].out;
+      L_DATA:  walk_list = ctx_q.win[WIN_DATA].out;
+      default: walk_list = ctx_q.win[WIN_PDATA].out;
+    endcase
+  end
+
+  desc_kind_e list_head_kind;
+  always_comb begin
+    case (list_q)
+      L_PUSH:  list_head_kind = ctx_q.push_q_head_pull ? DK_PULL_REQ : DK_PUSH;
+      L_PDATA: list_head_kind = DK_PULL_DATA;
+      default: list_head_kind = DK_PULL_REQ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= S_IDLE;
+      ret_q         <= S_IDLE;
+      walk_q        <= W_DONE;
+      list_q        <= L_PUSH;
+      ctx_req_q     <= 1'b0;
+      wb_q          <= 1'b0;
+      td_done_q     <= 1'b0;
+      err_q         <= 1'b0;
+      stat_q        <= '0;
+      cpl_valid_q   <= 1'b0;
+      ref_valid_q   <= 1'b0;
+      retx_valid_q  <= 1'b0;
+      wake_valid_q  <= 1'b0;
+      rue_valid_q   <= 1'b0;
+      tmr_valid_q   <= 1'b0;
+      tmr2_valid_q  <= 1'b0;
+      st_pend_q     <= 1'b0;
+      psn_pend_q    <= 1'b0;
+      st_wait_q     <= 1'b0;
+      psn_wait_q    <= 1'b0;
+      lk_pend_q     <= 1'b0;
+      lk_wait_q     <= 1'b0;
+      ctx_q         <= '0;
+      desc_q        <= '0;
+      send_kind_q   <= DK_PUSH;
+      send_win_q    <= WIN_DATA;
+      send_psn_q    <= '0;
+      send_fill_q   <= 1'b0;
+      send_herr_q   <= 1'b0;
+      rs_set_q      <= '0;
+      rto_count_q   <= 1'b0;
+      rs_cur_q      <= '0;
+      rs_tail_q     <= '0;
+      rs_walk_q     <= 1'b0;
+      slot_q        <= '0;
+      slot_dirty_q  <= 1'b0;
+      rnr_w_q       <= WIN_DATA;
+      rnr_more_q    <= 1'b0;
+      arm_valid_q   <= 1'b0;
+      arm_time_q    <= '0;
+      rto_shift_q   <= '0;
+      rto_q         <= '0;
+      cpl_q         <= '0;
+      ref_q         <= '0;
+      retx_q        <= '0;
+      rue_q         <= '0;
+      tmr_q         <= '0;
+      tmr2_q        <= '0;
+      err_evt_q     <= '0;
+      cur_q         <= '0;
+      tail_q        <= '0;
+      cur_kind_q    <= DK_PUSH;
+      walk_status_q <= CPL_OK;
+    end else begin
+      wb_q      <= 1'b0;
+      td_done_q <= 1'b0;
+      err_q     <= 1'b0;
+      stat_q    <= '0;
+
+      // Output handshakes
+      if (cpl_valid_o && cpl_ready_i) cpl_valid_q <= 1'b0;
+      if (ref_valid_o && ref_ready_i) ref_valid_q <= 1'b0;
+      if (retx_valid_o && retx_ready_i) retx_valid_q <= 1'b0;
+      if (wake_valid_o && wake_ready_i) wake_valid_q <= 1'b0;
+      if (rue_valid_o && rue_ready_i) rue_valid_q <= 1'b0;
+      if (tmr_valid_o && tmr_ready_i) begin
+        tmr_valid_q  <= tmr2_valid_q;
+        tmr2_valid_q <= 1'b0;
+        tmr_q        <= tmr2_q;
+      end
+      if (ctx_req_valid_o && ctx_req_ready_i) ctx_req_q <= 1'b0;
+      if (st_rd_valid_o && st_rd_ready_i) st_pend_q <= 1'b0;
+      if (psn_rd_valid_o && psn_rd_ready_i) psn_pend_q <= 1'b0;
+      if (st_rsp_valid_i) st_wait_q <= 1'b0;
+      if (psn_rsp_valid_i) psn_wait_q <= 1'b0;
+      if (lk_rd_valid_o && lk_rd_ready_i) lk_pend_q <= 1'b0;
+      if (lk_rsp_valid_i) lk_wait_q <= 1'b0;
+
+      case (state_q)
+        // -------------------------------------------------------------------
+        S_IDLE: begin
+          if (job_valid_i && job_ready_o) begin
+            state_q      <= S_LOCK;
+            ctx_req_q    <= 1'b1;
+            slot_dirty_q <= 1'b0;
+            rs_walk_q    <= 1'b0;
+          end
+        end
+
+        S_LOCK: begin
+          if (ctx_req_valid_o && ctx_req_ready_i) state_q <= S_CTX;
+        end
+
+        S_CTX: begin
+          if (ctx_rsp_valid_i) begin
+            ctx_q   <= ctx_rsp_data_i;
+            state_q <= S_DISPATCH;
+          end
+        end
+
+        // -------------------------------------------------------------------
+        S_DISPATCH: begin
+          state_q <= S_WB;
+          case (job_q.kind)
+            J_NACK, J_DONE: begin
+              desc_q <= job_q.desc;
+              if (ctx_q.state != CONN_OPEN) begin
+                state_q <= S_WB;
+              end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
+                // The push-data and request windows go again
+                rs_set_q    <= win_busy & {1'b0, 1'b1, 1'b1};
+                rto_count_q <= 1'b0;
+                state_q     <= S_RTO_NEXT;
+              end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin
+                state_q <= S_WB;
+              end else if (job_q.desc_ok) begin
+                state_q <= S_SLOT;
+              end
+            end
+            J_RNR: begin
+              if ((ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)) begin
+                rnr_w_q    <= WIN_DATA;
+                rnr_more_q <= 1'b1;
+                state_q    <= S_SLOT;
+              end
+            end
+            J_RTO: begin
+              if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (win_busy == '0)) begin
+                state_q <= S_WB;
+              end else if ((win_busy & ~win_refused) == '0) begin
+                // Only refused windows are outstanding: re-arm, no retry
+                ret_q   <= S_WB;
+                state_q <= S_RTO1;
+              end else if (ctx_q.retries >= cfg_i.retry_limit) begin
+                ctx_q.state   <= CONN_ERROR;
+                err_q         <= 1'b1;
+                err_evt_q     <= '{kind: EVT_RETRY_LIMIT, conn: job_q.conn, info: '0};
+                walk_status_q <= CPL_RETRY_EXC;
+                list_q        <= L_PUSH;
+                state_q       <= S_TD_NEXT;
+              end else begin
+                ctx_q.retries  <= ctx_q.retries + 8'd1;
+                rs_set_q       <= win_busy & ~win_refused;
+                rto_count_q    <= 1'b1;
+                stat_q[ST_RTO] <= 1'b1;
+                state_q        <= S_RTO_NEXT;
+              end
+            end
+            default: begin
+              walk_status_q <= CPL_CLOSED;
+              list_q        <= L_PUSH;
+              state_q       <= S_TD_NEXT;
+            end
+          endcase
+        end
+
+        // Slots read at dispatch
+        S_SLOT: begin
+          slot_q  <= slot_rdata;
+          state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT : S_DESC_RD;
+        end
+
+        // -------------------------------------------------------------------
+        S_DESC_RD: begin
+          st_pend_q  <= 1'b1;
+          psn_pend_q <= 1'b1;
+          st_wait_q  <= 1'b1;
+          psn_wait_q <= 1'b1;
+          state_q    <= S_DESC_WAIT;
+        end
+
+        S_DESC_WAIT: begin
+          if ((!st_wait_q || st_rsp_valid_i) && (!psn_wait_q || psn_rsp_valid_i)) begin
+            state_q <= S_DESC_CHK;
+          end
+        end
+
+        S_DESC_CHK: begin
+          send_kind_q <= st_q.kind;
+          send_win_q  <= psn_q.window;
+          send_psn_q  <= psn_q.psn;
+          send_fill_q <= 1'b0;
+          state_q     <= S_WB;
+          if (rs_walk_q) begin
+            ret_q   <= S_RS_NEXT;
+            state_q <= S_SEND_REF;
+          end else begin
+            case (job_q.kind)
+              J_NACK: begin
+                if (desc_valid_d && nack_match) begin
+                  case (nack_hdr.kind)
+                    NACK_RNR, NACK_RESOURCE: begin
+                      slot_dirty_q                      <= 1'b1;
+                      slot_q[psn_q.window].state        <= SLOT_REFUSED;
+                      slot_q[psn_q.window].expiry       <= now_i + nack_hdr.retry_ns;
+                      ctx_q.win[psn_q.window].refused   <= 1'b1;
+                      if (!slot_keep) begin
+                        slot_q[psn_q.window].psn  <= psn_q.psn;
+                        slot_q[psn_q.window].desc <= desc_q;
+                      end
+                      state_q <= S_RNR_ARM1;
+                    end
+                    NACK_CIE: state_q <= S_CIE_CPL;
+                    default:  ;
+                  endcase
+                end
+              end
+              // A timed-out pull comes here too and fills its PULL_REQ
+              J_DONE: begin
+                if (desc_valid_d) state_q <= S_CIE_CPL;
+              end
+              default: begin
+                // RNR expiry: only the kept packet goes again
+                slot_dirty_q                <= 1'b1;
+                ctx_q.win[rnr_w_q].refused  <= 1'b0;
+                ret_q                       <= S_RNR_NEXT;
+                state_q                     <= S_RNR_NEXT;
+                if (desc_valid_d && (psn_q.psn == rnr_slot.psn) && (psn_q.window == rnr_w_q)) begin
+                  slot_q[rnr_w_q].state <= SLOT_WAITING;
+                  state_q               <= S_SEND_REF;
+                end else begin
+                  // Acknowledged during the delay: the rest of the window follows
+                  slot_q[rnr_w_q].state <= SLOT_EMPTY;
+                  if (ctx_q.win[rnr_w_q].out.valid) begin
+                    ctx_q.win[rnr_w_q].resend      <= 1'b1;
+                    ctx_q.win[rnr_w_q].resend_desc <= ctx_q.win[rnr_w_q].out.head;
+                    ctx_q.win[rnr_w_q].retx_valid  <= 1'b1;
+                    ctx_q.win[rnr_w_q].retx_hi     <= ctx_q.win[rnr_w_q].next - seq_t'(1);
+                    if ((ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED)) begin
+                      ctx_q.sched  <= SCH_RING;
+                      wake_valid_q <= 1'b1;
+                    end
+                  end
+                end
+              end
+            endcase
+          end
+        end
+
+        // Error completion, then a filling RESYNC for the PSN. A pull
+        // response that failed its read goes again as an error PULL_DATA.
+        S_CIE_CPL: begin
+          if (st_q.kind == DK_PUSH) begin
+            cpl_valid_q <= 1'b1;
+            cpl_q <= '{
+                desc: job_q.desc,
+                conn: job_q.conn,
+                status: (job_q.kind == J_NACK) ? CPL_CIE : CPL_HOST_ERR,
+                code: (job_q.kind == J_NACK) ? nack_hdr.code : 8'd0
+            };
+          end
+          send_fill_q <= !((job_q.kind == J_DONE) && (st_q.kind == DK_PULL_DATA));
+          send_herr_q <= (job_q.kind == J_DONE) && (st_q.kind == DK_PULL_DATA);
+          ret_q       <= S_WB;
+          state_q     <= S_SEND_REF;
+        end
+
+        // -------------------------------------------------------------------
+        // One send: the send reference is accepted before the command leaves
+        S_SEND_REF: begin
+          if (!ref_valid_q) begin
+            ref_valid_q <= 1'b1;
+            ref_q       <= '{desc: desc_q, kind: REF_SEND, take: 1'b1};
+            state_q     <= S_SEND_CMD;
+          end
+        end
+
+        S_SEND_CMD: begin
+          if (!ref_valid_q && !retx_valid_q) begin
+            retx_valid_q <= 1'b1;
+            retx_q <= '{
+                desc: desc_q,
+                conn: job_q.conn,
+                remote_cid: ctx_q.remote_cid,
+                flow_label: ctx_q.flow_label,
+                pkt_type: send_fill_q ? PKT_RESYNC : pkt_of(send_kind_q),
+                window: send_win_q,
+                psn: send_psn_q,
+                retx: 1'b1,
+                ack_req: 1'b1,
+                ordered: ctx_q.ordered,
+                host_err: send_herr_q
+            };
+            send_herr_q <= 1'b0;
+            ctx_q       <= mark_sent(ctx_q, send_win_q, send_psn_q);
+            state_q     <= ret_q;
+          end
+        end
+
+        // -------------------------------------------------------------------
+        // RTO and OOS: every outstanding packet of the chosen windows
+        S_RTO_NEXT: begin
+          if (rs_set_q != '0) begin
+            rs_set_q[first_win(rs_set_q)] <= 1'b0;
+            rs_walk_q                     <= 1'b1;
+            rs_cur_q                      <= ctx_q.win[first_win(rs_set_q)].out.head;
+            rs_tail_q                     <= ctx_q.win[first_win(rs_set_q)].out.tail;
+            state_q                       <= S_RS_RD;
+          end else if (!rto_count_q) begin
+            state_q <= S_WB;
+          end else begin
+            ctx_q.rto_backoff <= (ctx_q.rto_backoff == 4'(BACKOFF_MAX)) ?
+                ctx_q.rto_backoff : ctx_q.rto_backoff + 4'd1;
+            rue_valid_q <= 1'b1;
+            rue_q <= '{
+                conn: job_q.conn,
+                kind: RUE_TIMEOUT,
+                sample_valid: 1'b0,
+                fabric_ns: '0,
+                host_ns: '0,
+                acked: '0,
+                now: now_i
+            };
+            ret_q   <= S_WB;
+            state_q <= S_RTO1;
+          end
+        end
+
+        // Timer arm: shift, cap, add
+        S_RTO1: begin
+          rto_shift_q <= rto_shift_d;
+          state_q     <= S_RTO2;
+        end
+
+        S_RTO2: begin
+          rto_q   <= ((rto_shift_q[63:32] != '0) || (rto_shift_q[31:0] > cfg_i.rto_max_ns)) ?
+              cfg_i.rto_max_ns : rto_shift_q[31:0];
+          state_q <= S_RTO3;
+        end
+
+        S_RTO3: begin
+          tmr_valid_q <= 1'b1;
+          tmr_q <= '{
+              op: TMR_ARM,
+              kind: TMR_RETX,
+              index: CONN_W'(job_q.conn),
+              gen: ctx_q.gen,
+              expiry: now_i + rto_q
+          };
+          state_q <= ret_q;
+        end
+
+        // -------------------------------------------------------------------
+        // RNR expiry: each window whose delay has passed
+        S_RNR_NEXT: begin
+          if (!rnr_more_q) begin
+            state_q <= S_RNR_ARM1;
+          end else if ((rnr_slot.state == SLOT_REFUSED) && time_le(rnr_slot.expiry, now_i)) begin
+            desc_q  <= rnr_slot.desc;
+            state_q <= S_DESC_RD;
+          end else if (rnr_w_q == WIN_PDATA) begin
+            rnr_more_q <= 1'b0;
+          end else begin
+            rnr_w_q <= (rnr_w_q == WIN_DATA) ? WIN_REQ : WIN_PDATA;
+          end
+        end
+
+        // Earliest refused window arms the RNR timer
+        S_RNR_ARM1: begin
+          arm_valid_q <= (slot_q[0].state == SLOT_REFUSED) || (slot_q[1].state == SLOT_REFUSED);
+          if ((slot_q[0].state == SLOT_REFUSED) &&
+              ((slot_q[1].state != SLOT_REFUSED) || time_le(slot_q[0].expiry, slot_q[1].expiry))) begin
+            arm_time_q <= slot_q[0].expiry;
+          end else begin
+            arm_time_q <= slot_q[1].expiry;
+          end
+          state_q <= S_RNR_ARM2;
+        end
+
+        S_RNR_ARM2: begin
+          if ((slot_q[2].state == SLOT_REFUSED) || arm_valid_q) begin
+            tmr_valid_q <= 1'b1;
+            tmr_q <= '{
+                op: TMR_ARM,
+                kind: TMR_RNR,
+                index: CONN_W'(job_q.conn),
+                gen: ctx_q.gen,
+                expiry: ((slot_q[2].state == SLOT_REFUSED) &&
+                         (!arm_valid_q || time_le(slot_q[2].expiry, arm_time_q))) ?
+                        slot_q[2].expiry : arm_time_q
+            };
+          end
+          state_q <= S_WB;
+        end
+
+        // -------------------------------------------------------------------
+        // Teardown and retry limit: walk every list of the connection
+        S_TD_NEXT: begin
+          if (walk_q == W_DONE) begin
+            if (list_q == L_END) begin
+              ctx_q.push_q.valid  <= 1'b0;
+              ctx_q.pull_q.valid  <= 1'b0;
+              ctx_q.pdata_q.valid <= 1'b0;
+              for (int unsigned w = 0; w < NUM_WIN; w++) begin
+                ctx_q.win[w].out.valid <= 1'b0;
+                ctx_q.win[w].refused   <= 1'b0;
+                ctx_q.win[w].resend    <= 1'b0;
+                slot_q[w].state        <= SLOT_EMPTY;
+              end
+              slot_dirty_q     <= 1'b1;
+              ctx_q.pulls_held <= '0;
+              if (walk_status_q == CPL_CLOSED) begin
+                ctx_q.state <= CONN_CLOSED;
+                ctx_q.gen   <= ctx_q.gen + 1'b1;
+              end
+              tmr_valid_q  <= 1'b1;
+              tmr2_valid_q <= 1'b1;
+              tmr_q <= '{
+                  op: TMR_CANCEL,
+                  kind: TMR_RETX,
+                  index: CONN_W'(job_q.conn),
+                  gen: ctx_q.gen,
+                  expiry: '0
+              };
+              tmr2_q <= '{
+                  op: TMR_CANCEL,
+                  kind: TMR_RNR,
+                  index: CONN_W'(job_q.conn),
+                  gen: ctx_q.gen,
+                  expiry: '0
+              };
+              state_q <= S_WB;
+            end else begin
+              list_q <= list_e'(3'(list_q) + 3'd1);
+              if (walk_list.valid) begin
+                walk_q     <= ((list_q == L_DATA) || (list_q == L_PDWIN)) ? W_HEAD : W_STEP;
+                cur_q      <= walk_list.head;
+                cur_kind_q <= list_head_kind;
+                tail_q     <= walk_list.tail;
+              end
+            end
+          end
+        end
+
+        // -------------------------------------------------------------------
+        // Resend walk: static and PSN of each packet, the send, then the link
+        S_RS_RD: begin
+          desc_q  <= rs_cur_q;
+          state_q <= S_DESC_RD;
+        end
+
+        S_RS_NEXT: begin
+          if (rs_cur_q == rs_tail_q) begin
+            rs_walk_q <= 1'b0;
+            state_q   <= S_RTO_NEXT;
+          end else begin
+            desc_q    <= rs_cur_q;
+            lk_pend_q <= 1'b1;
+            lk_wait_q <= 1'b1;
+            state_q   <= S_RS_LINK;
+          end
+        end
+
+        S_RS_LINK: begin
+          if (lk_rsp_valid_i) begin
+            rs_cur_q <= lk_rsp_next_i;
+            state_q  <= S_RS_RD;
+          end
+        end
+
+        // -------------------------------------------------------------------
+        S_WB: begin
+          wb_q    <= 1'b1;
+          state_q <= S_EMIT;
+        end
+
+        S_EMIT: begin
+          if (outputs_idle) begin
+            td_done_q <= (job_q.kind == J_TD);
+            state_q   <= S_IDLE;
+          end
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+
+      // -----------------------------------------------------------------------
+      // List walker: each step drops the list reference, completes when the
+      // kind asks for it, and reads the link unless the step is the tail
+      case (walk_q)
+        W_HEAD: begin
+          if (!st_pend_q && !st_wait_q) begin
+            desc_q    <= cur_q;
+            st_pend_q <= 1'b1;
+            st_wait_q <= 1'b1;
+            walk_q    <= W_KIND;
+          end
+        end
+
+        W_KIND: begin
+          if (st_rsp_valid_i) begin
+            cur_kind_q <= st_rsp_data_i.kind;
+            walk_q     <= W_STEP;
+          end
+        end
+
+        W_STEP: begin
+          if (!ref_valid_q && !cpl_valid_q) begin
+            ref_valid_q <= 1'b1;
+            ref_q       <= '{desc: cur_q, kind: REF_LIST, take: 1'b0};
+            // Teardown leaves the CPL_CLOSED records to the initiator layer,
+            // which emits them in RSN order
+            if ((walk_status_q != CPL_CLOSED) && is_initiator(cur_kind_q)) begin
+              cpl_valid_q <= 1'b1;
+              cpl_q       <= '{desc: cur_q, conn: job_q.conn, status: walk_status_q, code: 8'd0};
+            end
+            desc_q <= cur_q;
+            if (cur_q == tail_q) begin
+              walk_q <= W_DONE;
+            end else begin
+              lk_pend_q <= 1'b1;
+              lk_wait_q <= 1'b1;
+              walk_q    <= W_LINK;
+            end
+          end
+        end
+
+        W_LINK: begin
+          if (lk_rsp_valid_i) begin
+            cur_q      <= lk_rsp_next_i;
+            cur_kind_q <= lk_rsp_kind_i;
+            walk_q     <= W_STEP;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // Payload registers without reset
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i && job_ready_o) job_q <= job_i;
+    if ((state_q == S_DESC_WAIT) && st_rsp_valid_i) st_q <= st_rsp_data_i;
+    if ((state_q == S_DESC_WAIT) && psn_rsp_valid_i) psn_q <= psn_rsp_data_i;
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign ctx_req_valid_o = ctx_req_q;
+  assign ctx_req_conn_o  = job_q.conn;
+  assign ctx_wr_valid_o  = wb_q;
+  assign ctx_wr_conn_o   = job_q.conn;
+  assign ctx_wr_data_o   = ctx_q;
+
+  assign st_rd_valid_o  = st_pend_q;
+  assign st_rd_desc_o   = desc_q;
+  assign psn_rd_valid_o = psn_pend_q;
+  assign psn_rd_desc_o  = desc_q;
+  assign lk_rd_valid_o  = lk_pend_q;
+  assign lk_rd_desc_o   = desc_q;
+
+  assign cpl_valid_o  = cpl_valid_q;
+  assign cpl_o        = cpl_q;
+  assign ref_valid_o  = ref_valid_q;
+  assign ref_o        = ref_q;
+  assign retx_valid_o = retx_valid_q;
+  assign retx_o       = retx_q;
+  assign wake_valid_o = wake_valid_q;
+  assign wake_o       = job_q.conn;
+  assign rue_valid_o  = rue_valid_q;
+  assign rue_o        = rue_q;
+  assign tmr_valid_o  = tmr_valid_q;
+  assign tmr_o        = tmr_q;
+  assign td_done_o    = td_done_q;
+  assign err_valid_o  = err_q;
+  assign err_o        = err_evt_q;
+  assign stat_inc_o   = stat_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_retx, retx_valid_o, retx_ready_i, retx_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_wake, wake_valid_o, wake_ready_i, wake_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_rue, rue_valid_o, rue_ready_i, rue_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, ctx_req_conn_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_psn_rd, psn_rd_valid_o, psn_rd_ready_i, psn_rd_desc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_lk_rd, lk_rd_valid_o, lk_rd_ready_i, lk_rd_desc_o, clk_i, rst_ni)
+
+  `HRM_ASSERT(a_ctx_rsp_expected, ctx_rsp_valid_i |-> (state_q == S_CTX), clk_i, rst_ni)
+  `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> st_wait_q && !st_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_psn_rsp_expected, psn_rsp_valid_i |-> psn_wait_q && !psn_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_lk_rsp_expected, lk_rsp_valid_i |-> lk_wait_q && !lk_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_desc_range,
+              st_rd_valid_o || psn_rd_valid_o || lk_rd_valid_o |-> (32'(desc_q) < POOL), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_ref_range, ref_valid_o |-> (32'(ref_o.desc) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (32'(ctx_req_conn_o) < NUM_CONN), clk_i, rst_ni)
+  `HRM_ASSERT(a_data_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
+              ctx_q.win[WIN_DATA].next, ctx_q.win[WIN_DATA].una)) <= DATA_WIN), clk_i, rst_ni)
+  `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
+              ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i, rst_ni)
+  `HRM_ASSERT(a_send_ref_first, $rose(retx_valid_o) |-> !ref_valid_o, clk_i, rst_ni)
+
+endmodule
