@@ -64,6 +64,12 @@ module tb;
   logic         [1:0] lk_rsp_valid;
   desc_t        [1:0] lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
+  logic               rl_rd_valid;
+  desc_t              rl_rd_desc;
+  logic               rl_rd_self;
+  logic               rl_rsp_valid;
+  desc_t              rl_rsp_next;
+  desc_kind_e         rl_rsp_kind;
 
   hrm_desc_store #(
       .POOL(POOL)
@@ -112,11 +118,111 @@ module tb;
       .lk_rd_desc_i    (lk_rd_desc),
       .lk_rsp_valid_o  (lk_rsp_valid),
       .lk_rsp_next_o   (lk_rsp_next),
-      .lk_rsp_kind_o   (lk_rsp_kind)
+      .lk_rsp_kind_o   (lk_rsp_kind),
+      .rl_rd_valid_i   (rl_rd_valid),
+      .rl_rd_desc_i    (rl_rd_desc),
+      .rl_rd_self_i    (rl_rd_self),
+      .rl_rsp_valid_o  (rl_rsp_valid),
+      .rl_rsp_next_o   (rl_rsp_next),
+      .rl_rsp_kind_o   (rl_rsp_kind)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Release-walk link copy: its own shadow of links and kinds
+  // ===========================================================================
+
+  // A read sees the writes taken before its cycle; the kind comes from the
+  // cycle after, addressed by the link read or by the descriptor itself
+  typedef struct {
+    int         desc;
+    bit         self;
+    desc_t      next;
+    bit         next_known;
+    desc_kind_e kind;
+    bit         kind_known;
+  } rl_read_t;
+
+  desc_t      rl_link      [POOL];
+  bit         rl_link_known[POOL];
+  desc_kind_e rl_kind_sh   [POOL];
+  bit         rl_kind_known[POOL];
+  rl_read_t   rl_stage1[$];
+  rl_read_t   rl_stage2[$];
+  longint     rl_checked;
+
+  always @(posedge clk) begin
+    rl_read_t r;
+    if (!rst_n) begin
+      rl_rd_valid <= 1'b0;
+      rl_stage1.delete();
+      rl_stage2.delete();
+      for (int x = 0; x < POOL; x++) begin
+        rl_link_known[x] = 1'b0;
+        rl_kind_known[x] = 1'b0;
+      end
+    end else begin
+      // Answers of reads two cycles old
+      if (rl_rsp_valid != (rl_stage2.size() != 0)) fail("release link answer out of step");
+      if (rl_stage2.size() != 0) begin
+        r = rl_stage2.pop_front();
+        if (!r.self && r.next_known && (rl_rsp_next != r.next)) begin
+          fail($sformatf("release link of %0d: next %0d, model %0d", r.desc, rl_rsp_next, r.next));
+        end
+        if (r.kind_known && (rl_rsp_kind != r.kind)) begin
+          fail($sformatf("release link of %0d: kind %0d, model %0d", r.desc, rl_rsp_kind, r.kind));
+        end
+        rl_checked++;
+      end
+
+      // Kinds of reads one cycle old, before this cycle's writes
+      if (rl_stage1.size() != 0) begin
+        int at;
+        r  = rl_stage1.pop_front();
+        at = r.self ? r.desc : int'(r.next);
+        r.kind_known = (r.self || r.next_known) && rl_kind_known[at];
+        r.kind       = rl_kind_sh[at];
+        rl_stage2.push_back(r);
+      end
+
+      // This cycle's read
+      if (rl_rd_valid) begin
+        r.desc       = int'(rl_rd_desc);
+        r.self       = rl_rd_self;
+        r.next       = rl_link[rl_rd_desc];
+        r.next_known = rl_link_known[rl_rd_desc];
+        rl_stage1.push_back(r);
+      end
+
+      // Writes taken this cycle
+      for (int i = 0; i < 4; i++) begin
+        if (lk_wr_valid[i] && lk_wr_ready[i]) begin
+          rl_link[lk_wr_desc[i]]       = lk_wr_next[i];
+          rl_link_known[lk_wr_desc[i]] = 1'b1;
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (st_wr_valid[i] && st_wr_ready[i]) begin
+          rl_kind_sh[st_wr_desc[i]]    = st_wr_data[i].kind;
+          rl_kind_known[st_wr_desc[i]] = 1'b1;
+        end
+      end
+
+      // Next read, often on an index just written. A link never written
+      // would address the kind RAM with an unknown value, so it reads the
+      // kind of the descriptor itself.
+      begin
+        int d;
+        d = ($urandom_range(0, 1) != 0) ? int'(lk_wr_desc[$urandom_range(0, 3)]) :
+                                          $urandom_range(0, POOL - 1);
+        rl_rd_valid <= ($urandom_range(0, 99) < 60);
+        rl_rd_desc  <= desc_t'(d);
+        rl_rd_self  <= ($urandom_range(0, 3) == 0) || !rl_link_known[d];
+      end
+    end
+  end
 
   // ===========================================================================
   // Port tables
@@ -613,6 +719,8 @@ module tb;
       if (raw_checks[a] == 0) fail($sformatf("array %0d: no read right after a write", a));
     end
     if (alt_seen == 0) fail("no same-cycle read and write of one index");
+    if (rl_checked < 1000) fail("release link port hardly read");
+    $display("release link answers checked: %0d", rl_checked);
     $display("responses checked: %0d, read right after write per array: %0d %0d %0d %0d %0d",
              rsp_total, raw_checks[A_ST], raw_checks[A_PSN], raw_checks[A_TIME], raw_checks[A_ACK],
              raw_checks[A_LK]);
