@@ -397,30 +397,133 @@ into the EACK layout starting at base + 1, resets the count and hands a header
 image to the formatter, which inserts the hold time as the first beat leaves.
 NACK requests carry their fields and pass the rate limit in the same update.
 
-The acknowledgment processor is one serial engine. It takes teardowns first,
-then timer expiries, formatter read-error reports and the ACK class, and
-handles one job at a time under the connection's ``tx_ctx`` lock. A job costs
-about 6 to 8 cycles plus about 3 cycles per descriptor released. For an ACK on
-an open connection it walks the outstanding lists from their heads to the
-reported bases, ignoring a base outside the sent range, and drops the list
-reference of each descriptor and emits CPL_OK events for pushes. It computes
-the delay sample unless the echoed PSN is at or below the window's
-retransmission mark, sends the event to the rate-update engine, re-arms or
-cancels the retransmission timer and wakes the connection if a window opened.
+The acknowledgment processor has two engines that share its ``tx_ctx`` client
+port and its outputs. The release path handles BACK and EACK in a pipeline. The
+serial engine handles NACKs, timer expiries, formatter read-error reports and
+teardown, one job at a time. Both take the connection's ``tx_ctx`` entry with
+CTX_LOCK, and a connection is never held by both at once.
 
-A NACK is validated by reading the static and PSN fields of the descriptor its
-handle names. NACK_RNR and NACK_RESOURCE restart the connection's RNR timer and
-keep the refused descriptor in a slot RAM of one entry per connection, which
-holds the earliest refused packet of a window. At expiry the slot's descriptor
-and the rest of its window list are sent again. NACK_OOS and RTO walk both
-outstanding lists, the data window first, and send every packet again. Every
-resend takes its send reference before the command leaves and carries
-``ack_req``. A read-error report completes a push with CPL_HOST_ERR and sends a
-filling RESYNC, or sends a pull response again as an error PULL_DATA
-(``tx_cmd_t.host_err``). Teardown walks every list of the connection, emits
-CPL_CLOSED for initiator descriptors, drops list references and writes the
-closed state with the next generation, and then hands the command to the
-initiator layer's walk.
+7.1 Release path
+----------------
+
+The release path keeps JOBS job entries (8 by default), each holding one
+connection's context under its lock. An ACK of a connection that an entry
+already holds joins that entry, which buffers one ACK besides the one it
+applies. Any other ACK takes a free entry, which requests the lock at once. The
+release path therefore takes an ACK every two cycles, holds up to JOBS
+connections, and takes only one lock while ACKs of one connection follow each
+other.
+
+An ACK is applied to the held context in two stages, one ACK every two cycles.
+The first stage computes the advance of each window (reported base minus
+``win[w].una``), the outstanding count, the round trip and the Karn test on
+``win[echo window]``, where the echo window is ``flags.window`` of the ACK. The
+second stage ignores an advance beyond the outstanding count, sets the new
+bases, lets a retransmission mark lapse once its base passes it, clears the
+backoff and the retry count when a base moved, and moves a connection blocked
+on its window to the ring. When a base moved it also sends the rate-update
+event and the timer command: the event carries the sum of the advances of the
+two data windows as ``acked``, and the retransmission timer is re-armed for
+REG_RTO_MIN (at most REG_RTO_MAX), or cancelled when every window is empty.
+Both leave before any descriptor is released.
+
+The advances are then released by one walk per entry and window, the same logic
+for the three windows. A walk step drops the list reference of the window's
+head, sends CPL_OK for a push, and reads the head's link, unless the head is
+the tail, in which case the list becomes empty. Links are read from a private
+copy of the link RAM in the descriptor store, which takes every link write and
+answers in two cycles. An answer can start the walk's next step in the same
+cycle, so a walk releases one descriptor every two cycles. The port takes one
+read per cycle, and walks of all entries and windows share it in round robin.
+The first step of a walk reads the kind of the head from the same port. A new
+ACK of a held connection adds its advance to the walk in progress.
+
+The entry writes the context back once its walks have ended and no ACK waits.
+An entry whose ACK finds the event queues full writes back as well and locks
+again later, because the scheduler locks the connection to take a rate-update
+result, and waiting under the lock could deadlock.
+
+7.2 Serial engine
+-----------------
+
+The serial engine takes teardowns first, then timer expiries, read-error
+reports and NACKs. A NACK is validated by reading the static and PSN fields of
+the descriptor its handle names. It must match the connection, generation,
+window (NACK ``flags.window``), PSN, and lie between ``win[w].una`` and
+``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
+handled in WIN_PDATA like any other.
+
+A read-error report completes a push with CPL_HOST_ERR and sends a filling
+RESYNC, or sends a pull response again as an error PULL_DATA
+(``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
+CPL_CIE and fills its PSN. NACK_OOS sends every outstanding packet of the
+push-data window and then of the request window again. An RTO expiry sends
+every outstanding packet of each window that is not refused again, the
+push-data window first, the request window and the pull-data window after it,
+raises the backoff and sends RUE_TIMEOUT. When only refused windows are
+outstanding, it re-arms the timer for the current RTO and counts no retry.
+Teardown and the retry limit walk the pending queues and the outstanding lists
+of the three windows.
+
+Every packet sent again takes its send reference before its command leaves,
+carries ``retx`` and ``ack_req``, goes through the retransmission queue and
+raises the Karn mark of its window.
+
+7.3 Refusals
+------------
+
+NACK_RNR and NACK_RESOURCE are no congestion signal and send no rate-update
+event. Each connection has an RNR slot per window in a RAM of the serial
+engine, holding the kept packet (PSN and descriptor), its expiry and its state.
+
+* A refusal keeps the earlier of the slot's packet, while still outstanding, and
+  the refused packet, restarts the window's delay at ``retry_ns``, and sets
+  ``win[w].refused``. The connection's TMR_RNR object is armed for the earliest
+  expiry of the refused windows.
+* At a TMR_RNR expiry every refused window whose delay has passed sends its
+  kept packet alone again, clears ``refused`` and waits for the kept packet's
+  acknowledgment. A kept packet that is no longer outstanding starts the resend
+  of its window at once.
+* The release path reads the slots of a connection when it takes the lock. When
+  an ACK passes a waiting kept packet and packets remain outstanding after it,
+  the write-back sets ``win[w].resend`` with ``resend_desc`` at the new head,
+  raises the Karn mark to ``win[w].next`` - 1, and moves an idle or blocked
+  connection to the ring with a wake. A walk that releases the resend cursor
+  moves it to the new head, or clears ``resend`` when the list is empty.
+* A refused window is skipped by the RTO until its delay has ended.
+
+The scheduler then sends the rest of the window again from ``resend_desc``.
+
+7.4 Ordering and bounds
+-----------------------
+
+A NACK waits for the release path to finish every ACK of its connection that
+arrived before it, and an ACK that arrives while the serial engine holds or
+waits for its connection waits in its entry. A serial job that does not come
+from the ACK class closes the entries of its connection to further ACKs, so it
+waits for at most the ACKs already taken. A serial job starts only after the
+release path's rate-update and timer queues are empty, so events of one
+connection leave in order.
+
+The serial engine holds up ACKs of other connections only when a NACK waits at
+the head of the ACK class, or when two ACKs of the connection it holds arrive
+during its job. The hold-up is then at most the job in progress, with ready
+outputs about 12 cycles plus 10 cycles for each packet sent again (at most
+2 x data_win + req_win for an RTO or a NACK_OOS) or 4 cycles for each
+descriptor walked (every descriptor of the connection, at most POOL, at
+teardown or the retry limit). ACKs of connections that an entry already holds
+or that find a free entry go on meanwhile.
+
+Over its life an outstanding descriptor is visited once by the release walk,
+once by each RTO expiry or NACK_OOS that sends its window again, once by each
+NACK that names it, once by each RNR expiry that finds it kept, and once by a
+teardown or retry-limit walk. ACK processing costs one stage pair per ACK and
+one step per released descriptor, never a pass over the window.
+
+The latency of a rate-update result after an ACK does not depend on the
+descriptors it releases: the ACK waits one cycle for its entry, the lock takes
+the store latency (about 5 cycles), the application 2 cycles, and the engine
+and the parameter write 21 cycles, about 35 cycles after parsing.
 
 8 Timers
 ========

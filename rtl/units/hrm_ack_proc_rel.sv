@@ -234,16 +234,24 @@ module hrm_ack_proc_rel
   );
 
   // ===========================================================================
-  // ACK application: offsets, then checks and updates, one ACK per two cycles
+  // ACK application: offsets, checks and new bases, then counts and events.
+  // One ACK every two cycles, so the bases written by the second stage are
+  // read by the first stage of the next ACK.
   // ===========================================================================
+
+  localparam int unsigned EVT_DEPTH = 4;
 
   logic [JOBS-1:0] app_req;
   logic [JOBS-1:0] app_grant;
   logic            app_go;
+  logic            app_room;
   logic            rue_in_ready;
   logic            tmr_in_ready;
+  logic [2:0]      rue_count;
+  logic [2:0]      tmr_count;
 
   logic             p_valid_q;
+  logic             q_valid_q;
   logic [JOB_W-1:0] p_idx_q;
   ack_job_t         p_ack_q;
   logic             p_open_q;
@@ -256,6 +264,7 @@ module hrm_ack_proc_rel
   logic [NUM_WIN-1:0] p_lt_una_q;
   logic [NUM_WIN-1:0] p_retx_q;
   logic [NUM_WIN-1:0] p_kept_q;
+  logic [NUM_WIN-1:0] p_moved_q;
   seq_t             p_echo_off_q;
   logic             p_karn_q;
   time_t            p_rtt_q;
@@ -266,7 +275,10 @@ module hrm_ack_proc_rel
     end
   end
 
-  assign app_go = !p_valid_q && rue_in_ready && tmr_in_ready && (app_req != '0);
+  // Room for the events of the ACKs in flight
+  assign app_room = ({1'b0, rue_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH)) &&
+                    ({1'b0, tmr_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH));
+  assign app_go   = !p_valid_q && app_room && (app_req != '0);
 
   hrm_rr_arb #(
       .N(JOBS)
@@ -317,6 +329,7 @@ module hrm_ack_proc_rel
         p_lt_cum_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ack.cum[w]);
         p_lt_una_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
         p_retx_q[w]     <= a_ctx.win[w].retx_valid;
+        p_moved_q[w]    <= (a_ack.cum[w] != a_ctx.win[w].una);
       end
       p_echo_off_q <= a_ack.echo_psn - a_echo.una;
       p_karn_q     <= a_echo.retx_valid && seq_le(a_ack.echo_psn, a_echo.retx_hi);
@@ -325,31 +338,23 @@ module hrm_ack_proc_rel
   end
 
   // Checks: a base outside the sent range is ignored
-  logic [NUM_WIN-1:0]            c_ok;
-  seq_t [NUM_WIN-1:0]            c_adv;
-  logic [NUM_WIN-1:0]            c_empty;
-  logic [NUM_WIN-1:0]            c_lapse;
-  logic [NUM_WIN-1:0]            c_kept_hit;
-  logic                          c_progress;
-  logic                          c_all_empty;
-  logic                          c_sample;
-  time_t                         c_fabric;
-  logic [12:0]                   c_acked;
-  time_t                         rto_first;
+  logic [NUM_WIN-1:0] c_ok;
+  logic [NUM_WIN-1:0] c_empty;
+  logic [NUM_WIN-1:0] c_lapse;
+  logic [NUM_WIN-1:0] c_kept_hit;
+  logic               c_progress;
+  logic               c_echo_new;
+  time_t              rto_first;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       c_ok[w]       = p_open_q && (p_adv_q[w] <= p_out_q[w]);
-      c_adv[w]      = c_ok[w] ? p_adv_q[w] : '0;
-      c_empty[w]    = (c_adv[w] == p_out_q[w]);
+      c_empty[w]    = c_ok[w] ? (p_adv_q[w] == p_out_q[w]) : (p_out_q[w] == '0);
       c_lapse[w]    = p_retx_q[w] && (c_ok[w] ? p_lt_cum_q[w] : p_lt_una_q[w]);
       c_kept_hit[w] = p_kept_q[w] && c_ok[w] && (p_kept_off_q[w] < p_adv_q[w]);
     end
-    c_progress  = (c_adv != '0);
-    c_all_empty = (c_empty == '1);
-    c_sample    = c_progress && !p_karn_q && (p_echo_off_q < c_adv[p_ack_q.echo_win]);
-    c_fabric    = (p_rtt_q > p_ack_q.hold_ns) ? (p_rtt_q - p_ack_q.hold_ns) : '0;
-    c_acked     = 13'(c_adv[WIN_DATA]) + 13'(c_adv[WIN_PDATA]);
+    c_progress = ((c_ok & p_moved_q) != '0);
+    c_echo_new = c_ok[p_ack_q.echo_win] && (p_echo_off_q < p_adv_q[p_ack_q.echo_win]);
   end
 
   // The first RTO after progress is REG_RTO_MIN, capped
@@ -357,39 +362,77 @@ module hrm_ack_proc_rel
     rto_first <= (cfg_i.rto_min_ns > cfg_i.rto_max_ns) ? cfg_i.rto_max_ns : cfg_i.rto_min_ns;
   end
 
-  logic     [1:0] rue_count;
-  logic     [1:0] tmr_count;
+  // Third stage: counts to release and the events
+  logic [JOB_W-1:0]   q_idx_q;
+  logic               q_progress_q;
+  seq_t [NUM_WIN-1:0] q_adv_q;
+  logic               q_all_empty_q;
+  logic               q_sample_q;
+  time_t              q_fabric_q;
+  time_t              q_expiry_q;
+  time_t              q_hold_q;
+  conn_t              q_conn_q;
+  gen_t               q_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_valid_q <= 1'b0;
+    end else begin
+      q_valid_q <= p_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_valid_q) begin
+      q_idx_q       <= p_idx_q;
+      q_progress_q  <= c_progress;
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
+      end
+      q_all_empty_q <= (c_empty == '1);
+      q_sample_q    <= c_progress && !p_karn_q && c_echo_new;
+      q_fabric_q    <= (p_rtt_q > p_ack_q.hold_ns) ? (p_rtt_q - p_ack_q.hold_ns) : '0;
+      q_expiry_q    <= now_i + rto_first;
+      q_hold_q      <= p_ack_q.hold_ns;
+      q_conn_q      <= p_ack_q.conn;
+      q_gen_q       <= p_gen_q;
+    end
+  end
+
+  logic [12:0] q_acked;
+  assign q_acked = 13'(q_adv_q[WIN_DATA]) + 13'(q_adv_q[WIN_PDATA]);
+
+  logic     [1:0] wake_count;
   logic     [2:0] ref_count;
   logic     [2:0] cpl_count;
-  logic     [1:0] wake_count;
 
   logic     rue_push;
   rue_evt_t rue_in;
   logic     tmr_push;
   tmr_cmd_t tmr_in;
 
-  assign rue_push = p_valid_q && c_progress;
-  assign tmr_push = p_valid_q && c_progress;
+  assign rue_push = q_valid_q && q_progress_q;
+  assign tmr_push = q_valid_q && q_progress_q;
 
   always_comb begin
     rue_in              = '0;
-    rue_in.conn         = p_ack_q.conn;
+    rue_in.conn         = q_conn_q;
     rue_in.kind         = RUE_ACK;
-    rue_in.sample_valid = c_sample;
-    rue_in.fabric_ns    = c_fabric;
-    rue_in.host_ns      = p_ack_q.hold_ns;
-    rue_in.acked        = (c_acked[12]) ? 12'hFFF : c_acked[11:0];
+    rue_in.sample_valid = q_sample_q;
+    rue_in.fabric_ns    = q_fabric_q;
+    rue_in.host_ns      = q_hold_q;
+    rue_in.acked        = q_acked[12] ? 12'hFFF : q_acked[11:0];
     rue_in.now          = now_i;
     tmr_in              = '0;
-    tmr_in.op           = c_all_empty ? TMR_CANCEL : TMR_ARM;
+    tmr_in.op           = q_all_empty_q ? TMR_CANCEL : TMR_ARM;
     tmr_in.kind         = TMR_RETX;
-    tmr_in.index        = CONN_W'(p_ack_q.conn);
-    tmr_in.gen          = p_gen_q;
-    tmr_in.expiry       = c_all_empty ? '0 : (now_i + rto_first);
+    tmr_in.index        = CONN_W'(q_conn_q);
+    tmr_in.gen          = q_gen_q;
+    tmr_in.expiry       = q_all_empty_q ? '0 : q_expiry_q;
   end
 
   hrm_fifo #(
-      .DEPTH(2),
+      .DEPTH(EVT_DEPTH),
       .WIDTH($bits(rue_evt_t))
   ) u_rue_q (
       .clk_i      (clk_i),
@@ -404,7 +447,7 @@ module hrm_ack_proc_rel
   );
 
   hrm_fifo #(
-      .DEPTH(2),
+      .DEPTH(EVT_DEPTH),
       .WIDTH($bits(tmr_cmd_t))
   ) u_tmr_q (
       .clk_i      (clk_i),
@@ -439,6 +482,7 @@ module hrm_ack_proc_rel
   logic [WALKS-1:0] walk_grant;
   logic             walk_go;
   logic [WALKS-1:0] walk_step;     // releases its head, else reads its kind
+  logic [WALKS-1:0] walk_tail;
   desc_t            walk_head  [WALKS];
   desc_kind_e       walk_kind  [WALKS];
 
@@ -451,6 +495,7 @@ module hrm_ack_proc_rel
         walk_head[k] = (answer && !rl_s2_q) ? rl_rsp_next_i : ctx_q[e].win[w].out.head;
         walk_kind[k] = answer ? rl_rsp_kind_i : kind_q[e][w];
         walk_step[k] = answer || kind_ok_q[e][w];
+        walk_tail[k] = (walk_head[k] == ctx_q[e].win[w].out.tail);
         walk_req[k]  = (state_q[e] == E_HELD) && (remain_q[e][w] != '0) &&
                        (answer || !busy_q[e][w]) &&
                        (!walk_step[k] || (ref_in_ready && cpl_in_ready));
@@ -492,7 +537,7 @@ module hrm_ack_proc_rel
           g_head = walk_head[e*NUM_WIN+w];
           g_kind = walk_kind[e*NUM_WIN+w];
           g_step = walk_step[e*NUM_WIN+w];
-          g_tail = (walk_head[e*NUM_WIN+w] == ctx_q[e].win[w].out.tail);
+          g_tail = walk_tail[e*NUM_WIN+w];
         end
       end
     end
@@ -604,9 +649,10 @@ module hrm_ack_proc_rel
       end
       // An ACK that finds the event queues full gives the lock up and waits,
       // because the scheduler locks the connection to take a rate result
-      wb_ready[e] = (state_q[e] == E_HELD) && (!pend_q[e] || !rue_in_ready || !tmr_in_ready) &&
+      wb_ready[e] = (state_q[e] == E_HELD) && (!pend_q[e] || !app_room) &&
                     (remain_q[e] == '0) && (busy_q[e] == '0) &&
-                    !(p_valid_q && (p_idx_q == JOB_W'(e))) && (!wb_wake[e] || wake_in_ready);
+                    !(p_valid_q && (p_idx_q == JOB_W'(e))) &&
+                    !(q_valid_q && (q_idx_q == JOB_W'(e))) && (!wb_wake[e] || wake_in_ready);
     end
   end
 
@@ -725,7 +771,7 @@ module hrm_ack_proc_rel
               busy_q[e][w] <= 1'b1;
             end
           end
-          if (p_valid_q && (p_idx_q == JOB_W'(e))) left = left + REM_W'(c_adv[w]);
+          if (q_valid_q && (q_idx_q == JOB_W'(e))) left = left + REM_W'(q_adv_q[w]);
           remain_q[e][w] <= left;
         end
       end
@@ -761,6 +807,12 @@ module hrm_ack_proc_rel
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (c_ok[w]) ctx_q[p_idx_q].win[w].una <= p_ack_q.cum[w];
         if (c_lapse[w]) ctx_q[p_idx_q].win[w].retx_valid <= 1'b0;
+        // A resend to come raises the Karn mark at once, for the later ACKs
+        // applied under this lock as for those after it
+        if (c_kept_hit[w] && !c_empty[w]) begin
+          ctx_q[p_idx_q].win[w].retx_valid <= 1'b1;
+          ctx_q[p_idx_q].win[w].retx_hi    <= ctx_q[p_idx_q].win[w].next - seq_t'(1);
+        end
       end
       if (c_progress) begin
         ctx_q[p_idx_q].rto_backoff <= '0;

@@ -857,11 +857,14 @@ module tb;
       if (got_err[c] != exp_err[c])
         fail($sformatf("%s: error events of %0d %p expected %p", what, c, got_err[c], exp_err[c]));
       if (u_ctx.locked[c]) fail($sformatf("%s: connection %0d still locked", what, c));
-      // The resend cursor means nothing while no resend is set
+      // The resend cursor and the mark mean nothing while they are not set
       stored = u_ctx.mem[c];
       for (int w = 0; w < NUM_WIN; w++) begin
         if (!mctx[c].win[w].resend && !stored.win[w].resend) begin
           mctx[c].win[w].resend_desc = stored.win[w].resend_desc;
+        end
+        if (!mctx[c].win[w].retx_valid && !stored.win[w].retx_valid) begin
+          mctx[c].win[w].retx_hi = stored.win[w].retx_hi;
         end
       end
       if (tx_ctx_t'(u_ctx.mem[c]) != mctx[c]) begin
@@ -1017,9 +1020,9 @@ module tb;
     compare("nack");
   endtask
 
-  task automatic op_rnr_expiry(int c);
+  task automatic op_rnr_expiry(int c, bit stale_ok = 1'b1);
     gen_t gen;
-    gen = ($urandom_range(0, 7) == 0) ? mctx[c].gen + 1 : mctx[c].gen;
+    gen = (stale_ok && ($urandom_range(0, 7) == 0)) ? mctx[c].gen + 1 : mctx[c].gen;
     if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen)) begin
       for (int w = 0; w < NUM_WIN; w++) begin
         int d;
@@ -1069,10 +1072,10 @@ module tb;
     compare("read error");
   endtask
 
-  task automatic op_rto(int c);
+  task automatic op_rto(int c, bit stale_ok = 1'b1);
     gen_t gen;
     bit any, live;
-    gen = ($urandom_range(0, 9) == 0) ? mctx[c].gen - 1 : mctx[c].gen;
+    gen = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
     any  = 0;
     live = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
@@ -1254,11 +1257,11 @@ module tb;
     if (!stored.win[WIN_DATA].refused) fail("refused flag not set");
 
     // RTO leaves the refused window alone and resends the pull-data window
-    op_rto(c);
+    op_rto(c, 1'b0);
 
     // Delay over: the kept packet alone
     ts = ts + 64'd3000;
-    op_rnr_expiry(c);
+    op_rnr_expiry(c, 1'b0);
     stored = u_ctx.mem[c];
     if (stored.win[WIN_DATA].refused) fail("refused flag not cleared");
 
