@@ -133,10 +133,10 @@ module hrm_ack_proc
   // ===========================================================================
 
   localparam int unsigned DONE_DEPTH = 4;
-  localparam int unsigned SHORT_W    = HDR_SHORT_B * 8;
-  localparam int unsigned JOB_W      = (JOBS > 1) ? $clog2(JOBS) : 1;
-  localparam int unsigned IDX_W      = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1;
-  localparam int unsigned TAG_DEPTH  = 8;
+  localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
+  localparam int unsigned JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1;
+  localparam int unsigned IDX_W = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1;
+  localparam int unsigned TAG_DEPTH = 8;
 
   time_t now;
   assign now = ts_i[TIME_W-1:0];
@@ -174,13 +174,13 @@ module hrm_ack_proc
 
   // A 32-byte image sits in the low bits of the header field and an EACK
   // fills it; both are kept with byte 0 at the top from here on
-  logic             rx_eack;
-  logic [HDR_W-1:0] rx_hdr;
-  hdr_base_t        rx_base;
-  hdr_ack_t         rx_ack;
-  hdr_nack_t        rx_nack;
-  logic             rx_is_ack;
-  logic             rx_is_nack;
+  logic                  rx_eack;
+  logic      [HDR_W-1:0] rx_hdr;
+  hdr_base_t             rx_base;
+  hdr_ack_t              rx_ack;
+  hdr_nack_t             rx_nack;
+  logic                  rx_is_ack;
+  logic                  rx_is_nack;
 
   assign rx_eack    = (rx_i.hdr[HDR_W-33-:8] == PKT_EACK);
   assign rx_hdr     = rx_eack ? rx_i.hdr : {rx_i.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
@@ -192,38 +192,38 @@ module hrm_ack_proc
 
   ack_job_t rx_job;
   always_comb begin
-    rx_job                = '0;
-    rx_job.conn           = rx_i.conn;
-    rx_job.arrival        = rx_i.arrival;
-    rx_job.cum[WIN_DATA]  = rx_ack.data_cum;
-    rx_job.cum[WIN_REQ]   = rx_ack.req_cum;
+    rx_job = '0;
+    rx_job.conn = rx_i.conn;
+    rx_job.arrival = rx_i.arrival;
+    rx_job.cum[WIN_DATA] = rx_ack.data_cum;
+    rx_job.cum[WIN_REQ] = rx_ack.req_cum;
     rx_job.cum[WIN_PDATA] = rx_ack.pdata_cum;
     rx_job.echo_win       = (rx_ack.flags.window == WIN_REQ) ? WIN_REQ :
                             (rx_ack.flags.window == WIN_PDATA) ? WIN_PDATA : WIN_DATA;
-    rx_job.echo_t1        = rx_ack.echo_t1[TIME_W-1:0];
-    rx_job.echo_psn       = rx_ack.echo_psn;
-    rx_job.hold_ns        = rx_ack.hold_ns;
+    rx_job.echo_t1 = rx_ack.echo_t1[TIME_W-1:0];
+    rx_job.echo_psn = rx_ack.echo_psn;
+    rx_job.hold_ns = rx_ack.hold_ns;
   end
 
   // ===========================================================================
   // Serial jobs: teardown, timer expiries, read errors, then NACKs
   // ===========================================================================
 
-  logic      sweep;
-  logic      slow_ready;
-  logic      slow_act;
-  conn_t     slow_act_conn;
-  logic      slow_idle;
-  logic      job_valid;
-  slow_job_t job;
-  logic      job_held;
-  logic      job_take;
-  logic      exp_useful;
+  logic                 sweep;
+  logic                 slow_ready;
+  logic                 slow_act;
+  conn_t                slow_act_conn;
+  logic                 slow_idle;
+  logic                 job_valid;
+  slow_job_t            job;
+  logic                 job_held;
+  logic                 job_take;
+  logic                 exp_useful;
 
-  logic             rel_evt_idle;
-  logic  [JOBS-1:0] rel_held;
-  logic  [JOBS-1:0] rel_used;
-  conn_t [JOBS-1:0] rel_held_conn;
+  logic                 rel_evt_idle;
+  logic      [JOBS-1:0] rel_held;
+  logic      [JOBS-1:0] rel_used;
+  conn_t     [JOBS-1:0] rel_held_conn;
 
   assign exp_useful = (exp_i.kind == TMR_RETX) || (exp_i.kind == TMR_RNR);
 
@@ -269,9 +269,9 @@ module hrm_ack_proc
 
   assign job_take = job_valid && !job_held && rel_evt_idle && slow_ready;
 
-  assign td_ready_o  = job_take && (job.kind == J_TD);
+  assign td_ready_o = job_take && (job.kind == J_TD);
   assign exp_ready_o = !sweep && exp_valid_i && !td_valid_i && (!exp_useful || job_take);
-  assign done_q_pop  = job_take && (job.kind == J_DONE);
+  assign done_q_pop = job_take && (job.kind == J_DONE);
 
   // ===========================================================================
   // Release path
@@ -285,26 +285,26 @@ module hrm_ack_proc
                        rx_is_nack ? (job_take && (job.kind == J_NACK)) : 1'b1);
 
   // tx_ctx client shared by both engines
-  logic             s_req_valid;
-  logic             s_req_ready;
-  conn_t            s_req_conn;
-  logic             r_req_valid;
-  logic             r_req_ready;
-  conn_t            r_req_conn;
-  logic [JOB_W-1:0] r_req_tag;
-  logic             req_sel;
-  logic             s_wr_valid;
-  conn_t            s_wr_conn;
-  tx_ctx_t          s_wr_data;
-  logic             r_wr_valid;
-  conn_t            r_wr_conn;
-  tx_ctx_t          r_wr_data;
+  logic                s_req_valid;
+  logic                s_req_ready;
+  conn_t               s_req_conn;
+  logic                r_req_valid;
+  logic                r_req_ready;
+  conn_t               r_req_conn;
+  logic    [JOB_W-1:0] r_req_tag;
+  logic                req_sel;
+  logic                s_wr_valid;
+  conn_t               s_wr_conn;
+  tx_ctx_t             s_wr_data;
+  logic                r_wr_valid;
+  conn_t               r_wr_conn;
+  tx_ctx_t             r_wr_data;
 
-  logic [JOB_W-1:0] tag_in;
-  logic             tag_room;
-  logic [      3:0] tag_count;
-  logic [  JOB_W:0] tag_head;
-  logic             tag_valid;
+  logic    [JOB_W-1:0] tag_in;
+  logic                tag_room;
+  logic    [      3:0] tag_count;
+  logic    [  JOB_W:0] tag_head;
+  logic                tag_valid;
 
   hrm_ack_proc_merge #(
       .WIDTH(CONN_W + JOB_W)
@@ -348,21 +348,21 @@ module hrm_ack_proc
   assign ctx_wr_data_o  = s_wr_valid ? s_wr_data : r_wr_data;
 
   // Output merges
-  logic     ref_sel, cpl_sel, rue_sel, tmr_sel, wake_sel;
-  logic     s_ref_valid, s_ref_ready, r_ref_valid, r_ref_ready;
+  logic ref_sel, cpl_sel, rue_sel, tmr_sel, wake_sel;
+  logic s_ref_valid, s_ref_ready, r_ref_valid, r_ref_ready;
   ref_msg_t s_ref, r_ref;
-  logic     s_cpl_valid, s_cpl_ready, r_cpl_valid, r_cpl_ready;
+  logic s_cpl_valid, s_cpl_ready, r_cpl_valid, r_cpl_ready;
   cpl_evt_t s_cpl, r_cpl;
-  logic     s_rue_valid, s_rue_ready, r_rue_valid, r_rue_ready;
+  logic s_rue_valid, s_rue_ready, r_rue_valid, r_rue_ready;
   rue_evt_t s_rue, r_rue;
-  logic     s_tmr_valid, s_tmr_ready, r_tmr_valid, r_tmr_ready;
+  logic s_tmr_valid, s_tmr_ready, r_tmr_valid, r_tmr_ready;
   tmr_cmd_t s_tmr, r_tmr;
-  logic     s_wake_valid, s_wake_ready, r_wake_valid, r_wake_ready;
-  conn_t    s_wake, r_wake;
+  logic s_wake_valid, s_wake_ready, r_wake_valid, r_wake_ready;
+  conn_t s_wake, r_wake;
 
-  logic                       kept_we;
-  logic [IDX_W-1:0]           kept_waddr;
-  kept_t [NUM_WIN-1:0]        kept_wdata;
+  logic                kept_we;
+  logic  [  IDX_W-1:0] kept_waddr;
+  kept_t [NUM_WIN-1:0] kept_wdata;
 
   hrm_ack_proc_rel #(
       .NUM_CONN(NUM_CONN),

@@ -30,10 +30,10 @@ module hrm_ack_proc_merge #(
   logic last_q;
   logic sel;
 
-  assign sel     = held_q ? held_sel_q : ((a_valid_i && b_valid_i) ? !last_q : !a_valid_i);
-  assign valid_o = sel ? b_valid_i : a_valid_i;
-  assign data_o  = sel ? b_data_i : a_data_i;
-  assign sel_o   = sel;
+  assign sel       = held_q ? held_sel_q : ((a_valid_i && b_valid_i) ? !last_q : !a_valid_i);
+  assign valid_o   = sel ? b_valid_i : a_valid_i;
+  assign data_o    = sel ? b_data_i : a_data_i;
+  assign sel_o     = sel;
 
   assign a_ready_o = !sel && ready_i;
   assign b_ready_o = sel && ready_i;

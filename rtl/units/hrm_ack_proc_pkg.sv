@@ -8,13 +8,13 @@ package hrm_ack_proc_pkg;
 
   // An ACK reduced to the fields the release path uses
   typedef struct packed {
-    conn_t                    conn;
-    time_t                    arrival;
-    seq_t [NUM_WIN-1:0]       cum;       // reported base of each window
-    win_e                     echo_win;
-    time_t                    echo_t1;
-    seq_t                     echo_psn;
-    time_t                    hold_ns;
+    conn_t              conn;
+    time_t              arrival;
+    seq_t [NUM_WIN-1:0] cum;       // reported base of each window
+    win_e               echo_win;
+    time_t              echo_t1;
+    seq_t               echo_psn;
+    time_t              hold_ns;
   } ack_job_t;
 
   // Jobs of the serial engine

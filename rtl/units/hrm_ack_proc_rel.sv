@@ -25,33 +25,33 @@ module hrm_ack_proc_rel
     input  ack_job_t ack_i,
 
     // Serial engine: the connection it works on and the one it waits for
-    input  logic                 slow_act_i,
-    input  conn_t                slow_act_conn_i,
-    input  logic                 slow_want_i,
-    input  conn_t                slow_want_conn_i,
-    output logic  [JOBS-1:0]     held_o,
-    output logic  [JOBS-1:0]     used_o,
-    output conn_t [JOBS-1:0]     held_conn_o,
-    output logic                 idle_o,
-    output logic                 evt_idle_o,
+    input  logic             slow_act_i,
+    input  conn_t            slow_act_conn_i,
+    input  logic             slow_want_i,
+    input  conn_t            slow_want_conn_i,
+    output logic  [JOBS-1:0] held_o,
+    output logic  [JOBS-1:0] used_o,
+    output conn_t [JOBS-1:0] held_conn_o,
+    output logic             idle_o,
+    output logic             evt_idle_o,
 
     // tx_ctx locks, tagged with the job entry
-    output logic                 ctx_req_valid_o,
-    input  logic                 ctx_req_ready_i,
-    output conn_t                ctx_req_conn_o,
-    output logic     [JOB_W-1:0] ctx_req_tag_o,
-    input  logic                 ctx_rsp_valid_i,
-    input  logic     [JOB_W-1:0] ctx_rsp_tag_i,
-    input  tx_ctx_t              ctx_rsp_data_i,
-    output logic                 ctx_wr_valid_o,
-    input  logic                 ctx_wr_ready_i,
-    output conn_t                ctx_wr_conn_o,
-    output tx_ctx_t              ctx_wr_data_o,
+    output logic                ctx_req_valid_o,
+    input  logic                ctx_req_ready_i,
+    output conn_t               ctx_req_conn_o,
+    output logic    [JOB_W-1:0] ctx_req_tag_o,
+    input  logic                ctx_rsp_valid_i,
+    input  logic    [JOB_W-1:0] ctx_rsp_tag_i,
+    input  tx_ctx_t             ctx_rsp_data_i,
+    output logic                ctx_wr_valid_o,
+    input  logic                ctx_wr_ready_i,
+    output conn_t               ctx_wr_conn_o,
+    output tx_ctx_t             ctx_wr_data_o,
 
     // Kept packets, written by the serial engine with its slots
-    input logic                       kept_we_i,
-    input logic  [         IDX_W-1:0] kept_waddr_i,
-    input kept_t [NUM_WIN-1:0]        kept_wdata_i,
+    input logic                kept_we_i,
+    input logic  [  IDX_W-1:0] kept_waddr_i,
+    input kept_t [NUM_WIN-1:0] kept_wdata_i,
 
     // Private link port of the descriptor store
     output logic       rl_rd_valid_o,
@@ -98,22 +98,22 @@ module hrm_ack_proc_rel
   // Job entries
   // ===========================================================================
 
-  ent_e                         state_q   [JOBS];
-  logic                         open_q    [JOBS];
-  conn_t                        conn_q    [JOBS];
-  tx_ctx_t                      ctx_q     [JOBS];
-  logic                         pend_q    [JOBS];
-  ack_job_t                     pack_q    [JOBS];
-  logic                         wake_q    [JOBS];
-  logic     [NUM_WIN-1:0][REM_W-1:0] remain_q[JOBS];
-  logic     [NUM_WIN-1:0]       busy_q    [JOBS];
-  logic     [NUM_WIN-1:0]       kind_ok_q [JOBS];
-  desc_kind_e [NUM_WIN-1:0]     kind_q    [JOBS];
-  kept_t    [NUM_WIN-1:0]       kept_q    [JOBS];
-  logic     [NUM_WIN-1:0]       resend_q  [JOBS];
-  logic     [NUM_WIN-1:0]       cursor_q  [JOBS];    // walk passed the resend cursor
+  ent_e state_q[JOBS];
+  logic open_q[JOBS];
+  conn_t conn_q[JOBS];
+  tx_ctx_t ctx_q[JOBS];
+  logic pend_q[JOBS];
+  ack_job_t pack_q[JOBS];
+  logic wake_q[JOBS];
+  logic [NUM_WIN-1:0][REM_W-1:0] remain_q[JOBS];
+  logic [NUM_WIN-1:0] busy_q[JOBS];
+  logic [NUM_WIN-1:0] kind_ok_q[JOBS];
+  desc_kind_e [NUM_WIN-1:0] kind_q[JOBS];
+  kept_t [NUM_WIN-1:0] kept_q[JOBS];
+  logic [NUM_WIN-1:0] resend_q[JOBS];
+  logic [NUM_WIN-1:0] cursor_q[JOBS];  // walk passed the resend cursor
 
-  logic [JOBS-1:0] active;    // holds or is locking its connection
+  logic [JOBS-1:0] active;  // holds or is locking its connection
   logic [JOBS-1:0] is_free;
   logic [JOBS-1:0] is_req;
 
@@ -149,8 +149,8 @@ module hrm_ack_proc_rel
     end
   end
 
-  assign free_first  = is_free & (~is_free + 1'b1);
-  assign join_found    = (join_hit != '0);
+  assign free_first = is_free & (~is_free + 1'b1);
+  assign join_found = (join_hit != '0);
   assign slow_on_ack = (slow_act_i && (slow_act_conn_i == ack_i.conn)) ||
                        (slow_want_i && (slow_want_conn_i == ack_i.conn));
 
@@ -212,10 +212,10 @@ module hrm_ack_proc_rel
   // Kept packets of each connection
   // ===========================================================================
 
-  logic                      kept_re;
+  logic                             kept_re;
   logic [NUM_WIN*$bits(kept_t)-1:0] kept_rdata;
-  logic                      kept_ld_q;
-  logic [JOB_W-1:0]          kept_idx_q;
+  logic                             kept_ld_q;
+  logic [                JOB_W-1:0] kept_idx_q;
 
   assign kept_re = ctx_req_valid_o && ctx_req_ready_i;
 
@@ -241,33 +241,33 @@ module hrm_ack_proc_rel
 
   localparam int unsigned EVT_DEPTH = 4;
 
-  logic [JOBS-1:0] app_req;
-  logic [JOBS-1:0] app_grant;
-  logic            app_go;
-  logic            app_room;
-  logic            rue_in_ready;
-  logic            tmr_in_ready;
-  logic [2:0]      rue_count;
-  logic [2:0]      tmr_count;
+  logic     [   JOBS-1:0] app_req;
+  logic     [   JOBS-1:0] app_grant;
+  logic                   app_go;
+  logic                   app_room;
+  logic                   rue_in_ready;
+  logic                   tmr_in_ready;
+  logic     [        2:0] rue_count;
+  logic     [        2:0] tmr_count;
 
-  logic             p_valid_q;
-  logic             q_valid_q;
-  logic [JOB_W-1:0] p_idx_q;
-  ack_job_t         p_ack_q;
-  logic             p_open_q;
-  logic             p_blocked_q;
-  gen_t             p_gen_q;
-  seq_t [NUM_WIN-1:0] p_adv_q;
-  seq_t [NUM_WIN-1:0] p_out_q;
-  seq_t [NUM_WIN-1:0] p_kept_off_q;
-  logic [NUM_WIN-1:0] p_lt_cum_q;
-  logic [NUM_WIN-1:0] p_lt_una_q;
-  logic [NUM_WIN-1:0] p_retx_q;
-  logic [NUM_WIN-1:0] p_kept_q;
-  logic [NUM_WIN-1:0] p_moved_q;
-  seq_t             p_echo_off_q;
-  logic             p_karn_q;
-  time_t            p_rtt_q;
+  logic                   p_valid_q;
+  logic                   q_valid_q;
+  logic     [  JOB_W-1:0] p_idx_q;
+  ack_job_t               p_ack_q;
+  logic                   p_open_q;
+  logic                   p_blocked_q;
+  gen_t                   p_gen_q;
+  seq_t     [NUM_WIN-1:0] p_adv_q;
+  seq_t     [NUM_WIN-1:0] p_out_q;
+  seq_t     [NUM_WIN-1:0] p_kept_off_q;
+  logic     [NUM_WIN-1:0] p_lt_cum_q;
+  logic     [NUM_WIN-1:0] p_lt_una_q;
+  logic     [NUM_WIN-1:0] p_retx_q;
+  logic     [NUM_WIN-1:0] p_kept_q;
+  logic     [NUM_WIN-1:0] p_moved_q;
+  seq_t                   p_echo_off_q;
+  logic                   p_karn_q;
+  time_t                  p_rtt_q;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
@@ -278,7 +278,7 @@ module hrm_ack_proc_rel
   // Room for the events of the ACKs in flight
   assign app_room = ({1'b0, rue_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH)) &&
                     ({1'b0, tmr_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH));
-  assign app_go   = !p_valid_q && app_room && (app_req != '0);
+  assign app_go = !p_valid_q && app_room && (app_req != '0);
 
   hrm_rr_arb #(
       .N(JOBS)
@@ -302,9 +302,14 @@ module hrm_ack_proc_rel
   tx_ctx_t  a_ctx;
   ack_job_t a_ack;
   tx_win_t  a_echo;
-  assign a_ctx  = ctx_q[app_idx];
-  assign a_ack  = pack_q[app_idx];
-  assign a_echo = a_ctx.win[a_ack.echo_win];
+  assign a_ctx = ctx_q[app_idx];
+  assign a_ack = pack_q[app_idx];
+  always_comb begin
+    a_echo = a_ctx.win[WIN_DATA];
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (a_ack.echo_win == win_e'(w)) a_echo = a_ctx.win[w];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,11 +321,11 @@ module hrm_ack_proc_rel
 
   always_ff @(posedge clk_i) begin
     if (app_go) begin
-      p_idx_q      <= app_idx;
-      p_ack_q      <= a_ack;
-      p_open_q     <= (a_ctx.state == CONN_OPEN);
-      p_blocked_q  <= (a_ctx.sched == SCH_BLOCKED);
-      p_gen_q      <= a_ctx.gen;
+      p_idx_q     <= app_idx;
+      p_ack_q     <= a_ack;
+      p_open_q    <= (a_ctx.state == CONN_OPEN);
+      p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
+      p_gen_q     <= a_ctx.gen;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         p_adv_q[w]      <= a_ack.cum[w] - a_ctx.win[w].una;
         p_out_q[w]      <= a_ctx.win[w].next - a_ctx.win[w].una;
@@ -338,13 +343,13 @@ module hrm_ack_proc_rel
   end
 
   // Checks: a base outside the sent range is ignored
-  logic [NUM_WIN-1:0] c_ok;
-  logic [NUM_WIN-1:0] c_empty;
-  logic [NUM_WIN-1:0] c_lapse;
-  logic [NUM_WIN-1:0] c_kept_hit;
-  logic               c_progress;
-  logic               c_echo_new;
-  time_t              rto_first;
+  logic  [NUM_WIN-1:0] c_ok;
+  logic  [NUM_WIN-1:0] c_empty;
+  logic  [NUM_WIN-1:0] c_lapse;
+  logic  [NUM_WIN-1:0] c_kept_hit;
+  logic                c_progress;
+  logic                c_echo_new;
+  time_t               rto_first;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
@@ -354,7 +359,10 @@ module hrm_ack_proc_rel
       c_kept_hit[w] = p_kept_q[w] && c_ok[w] && (p_kept_off_q[w] < p_adv_q[w]);
     end
     c_progress = ((c_ok & p_moved_q) != '0);
-    c_echo_new = c_ok[p_ack_q.echo_win] && (p_echo_off_q < p_adv_q[p_ack_q.echo_win]);
+    c_echo_new = 1'b0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (p_ack_q.echo_win == win_e'(w)) c_echo_new = c_ok[w] && (p_echo_off_q < p_adv_q[w]);
+    end
   end
 
   // The first RTO after progress is REG_RTO_MIN, capped
@@ -363,16 +371,16 @@ module hrm_ack_proc_rel
   end
 
   // Third stage: counts to release and the events
-  logic [JOB_W-1:0]   q_idx_q;
-  logic               q_progress_q;
-  seq_t [NUM_WIN-1:0] q_adv_q;
-  logic               q_all_empty_q;
-  logic               q_sample_q;
-  time_t              q_fabric_q;
-  time_t              q_expiry_q;
-  time_t              q_hold_q;
-  conn_t              q_conn_q;
-  gen_t               q_gen_q;
+  logic  [  JOB_W-1:0] q_idx_q;
+  logic                q_progress_q;
+  seq_t  [NUM_WIN-1:0] q_adv_q;
+  logic                q_all_empty_q;
+  logic                q_sample_q;
+  time_t               q_fabric_q;
+  time_t               q_expiry_q;
+  time_t               q_hold_q;
+  conn_t               q_conn_q;
+  gen_t                q_gen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,8 +392,8 @@ module hrm_ack_proc_rel
 
   always_ff @(posedge clk_i) begin
     if (p_valid_q) begin
-      q_idx_q       <= p_idx_q;
-      q_progress_q  <= c_progress;
+      q_idx_q      <= p_idx_q;
+      q_progress_q <= c_progress;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
       end
@@ -406,10 +414,10 @@ module hrm_ack_proc_rel
   logic     [2:0] ref_count;
   logic     [2:0] cpl_count;
 
-  logic     rue_push;
-  rue_evt_t rue_in;
-  logic     tmr_push;
-  tmr_cmd_t tmr_in;
+  logic           rue_push;
+  rue_evt_t       rue_in;
+  logic           tmr_push;
+  tmr_cmd_t       tmr_in;
 
   assign rue_push = q_valid_q && q_progress_q;
   assign tmr_push = q_valid_q && q_progress_q;
@@ -466,25 +474,25 @@ module hrm_ack_proc_rel
   // ===========================================================================
 
   // Link answers come two cycles after the read
-  logic             rl_v1_q;
-  logic             rl_v2_q;
-  logic [JOB_W-1:0] rl_e1_q;
-  logic [JOB_W-1:0] rl_e2_q;
-  win_e             rl_w1_q;
-  win_e             rl_w2_q;
-  logic             rl_s1_q;
-  logic             rl_s2_q;
+  logic                   rl_v1_q;
+  logic                   rl_v2_q;
+  logic       [JOB_W-1:0] rl_e1_q;
+  logic       [JOB_W-1:0] rl_e2_q;
+  win_e                   rl_w1_q;
+  win_e                   rl_w2_q;
+  logic                   rl_s1_q;
+  logic                   rl_s2_q;
 
-  logic ref_in_ready;
-  logic cpl_in_ready;
+  logic                   ref_in_ready;
+  logic                   cpl_in_ready;
 
-  logic [WALKS-1:0] walk_req;
-  logic [WALKS-1:0] walk_grant;
-  logic             walk_go;
-  logic [WALKS-1:0] walk_step;     // releases its head, else reads its kind
-  logic [WALKS-1:0] walk_tail;
-  desc_t            walk_head  [WALKS];
-  desc_kind_e       walk_kind  [WALKS];
+  logic       [WALKS-1:0] walk_req;
+  logic       [WALKS-1:0] walk_grant;
+  logic                   walk_go;
+  logic       [WALKS-1:0] walk_step;  // releases its head, else reads its kind
+  logic       [WALKS-1:0] walk_tail;
+  desc_t                  walk_head                                            [WALKS];
+  desc_kind_e             walk_kind                                            [WALKS];
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
@@ -515,12 +523,12 @@ module hrm_ack_proc_rel
       .grant_o  (walk_grant)
   );
 
-  logic [JOB_W-1:0] g_e;
-  win_e             g_w;
-  desc_t            g_head;
-  desc_kind_e       g_kind;
-  logic             g_step;
-  logic             g_tail;
+  logic       [JOB_W-1:0] g_e;
+  win_e                   g_w;
+  desc_t                  g_head;
+  desc_kind_e             g_kind;
+  logic                   g_step;
+  logic                   g_tail;
 
   always_comb begin
     g_e    = '0;
@@ -619,10 +627,10 @@ module hrm_ack_proc_rel
   // starts the resend of the rest of its window
   // ===========================================================================
 
-  logic [JOBS-1:0] wb_ready;
-  logic            wake_in_ready;
-  tx_ctx_t         wb_ctx       [JOBS];
-  logic [JOBS-1:0] wb_wake;
+  logic    [JOBS-1:0] wb_ready;
+  logic               wake_in_ready;
+  tx_ctx_t            wb_ctx        [JOBS];
+  logic    [JOBS-1:0] wb_wake;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
@@ -842,12 +850,10 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_one_req, $onehot0(is_req), clk_i, rst_ni)
   `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
-  `HRM_ASSERT(a_rsp_expected,
-              ctx_rsp_valid_i |-> (state_q[ctx_rsp_tag_i] == E_READ), clk_i, rst_ni)
-  `HRM_ASSERT(a_tail_last,
-              walk_go && g_step && g_tail |-> (remain_q[g_e][g_w] == REM_W'(1)), clk_i, rst_ni)
-  `HRM_ASSERT(a_step_listed,
-              walk_go && g_step |-> ctx_q[g_e].win[g_w].out.valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> (state_q[ctx_rsp_tag_i] == E_READ), clk_i, rst_ni)
+  `HRM_ASSERT(a_tail_last, walk_go && g_step && g_tail |-> (remain_q[g_e][g_w] == REM_W'(1)),
+              clk_i, rst_ni)
+  `HRM_ASSERT(a_step_listed, walk_go && g_step |-> ctx_q[g_e].win[g_w].out.valid, clk_i, rst_ni)
   `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
@@ -856,12 +862,11 @@ module hrm_ack_proc_rel
   for (genvar e = 0; e < JOBS; e++) begin : g_entry_checks
     for (genvar f = 0; f < JOBS; f++) begin : g_pair
       if (e < f) begin : g_lt
-        `HRM_ASSERT(a_one_lock, active[e] && active[f] |-> (conn_q[e] != conn_q[f]), clk_i,
-                    rst_ni)
+        `HRM_ASSERT(a_one_lock, active[e] && active[f] |-> (conn_q[e] != conn_q[f]), clk_i, rst_ni)
       end
     end
-    `HRM_ASSERT(a_no_serial_overlap,
-                active[e] && slow_act_i |-> (conn_q[e] != slow_act_conn_i), clk_i, rst_ni)
+    `HRM_ASSERT(a_no_serial_overlap, active[e] && slow_act_i |-> (conn_q[e] != slow_act_conn_i),
+                clk_i, rst_ni)
   end
 
 endmodule

@@ -57,9 +57,9 @@ module hrm_ack_proc_serial
     input  desc_kind_e   lk_rsp_kind_i,
 
     // Kept packets for the release path
-    output logic                       kept_we_o,
-    output logic  [         IDX_W-1:0] kept_waddr_o,
-    output kept_t [NUM_WIN-1:0]        kept_wdata_o,
+    output logic                kept_we_o,
+    output logic  [  IDX_W-1:0] kept_waddr_o,
+    output kept_t [NUM_WIN-1:0] kept_wdata_o,
 
     // Outputs
     output logic      cpl_valid_o,
@@ -91,7 +91,7 @@ module hrm_ack_proc_serial
   // Types and constants
   // ===========================================================================
 
-  localparam int unsigned SHORT_W     = HDR_SHORT_B * 8;
+  localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
   localparam int unsigned BACKOFF_MAX = 15;
 
   typedef enum logic [4:0] {
@@ -182,77 +182,77 @@ module hrm_ack_proc_serial
   assign nack_hdr = hdr_nack_t'(job_q.hdr[HDR_W-1-:SHORT_W]);
 
   // Descriptor under examination
-  desc_t        desc_q;
-  desc_static_t st_q;
-  desc_psn_t    psn_q;
-  logic         st_pend_q;
-  logic         psn_pend_q;
-  logic         st_wait_q;
-  logic         psn_wait_q;
+  desc_t                      desc_q;
+  desc_static_t               st_q;
+  desc_psn_t                  psn_q;
+  logic                       st_pend_q;
+  logic                       psn_pend_q;
+  logic                       st_wait_q;
+  logic                       psn_wait_q;
 
   // One send
-  desc_kind_e send_kind_q;
-  win_e       send_win_q;
-  seq_t       send_psn_q;
-  logic       send_fill_q;
-  logic       send_herr_q;
+  desc_kind_e                 send_kind_q;
+  win_e                       send_win_q;
+  seq_t                       send_psn_q;
+  logic                       send_fill_q;
+  logic                       send_herr_q;
 
   // Resend walk over a window list
-  desc_t rs_cur_q;
-  desc_t rs_tail_q;
-  logic  rs_walk_q;
+  desc_t                      rs_cur_q;
+  desc_t                      rs_tail_q;
+  logic                       rs_walk_q;
 
   // Windows still to resend, and RTO arithmetic
-  logic [NUM_WIN-1:0] rs_set_q;
-  logic               rto_count_q;
-  logic [63:0]        rto_shift_q;
-  time_t              rto_q;
+  logic         [NUM_WIN-1:0] rs_set_q;
+  logic                       rto_count_q;
+  logic         [       63:0] rto_shift_q;
+  time_t                      rto_q;
 
   // RNR slots of the connection and the window being served
-  slot_t [NUM_WIN-1:0] slot_q;
-  logic                slot_dirty_q;
-  win_e                rnr_w_q;
-  logic                rnr_more_q;
-  logic                arm_valid_q;
-  time_t               arm_time_q;
+  slot_t        [NUM_WIN-1:0] slot_q;
+  logic                       slot_dirty_q;
+  win_e                       rnr_w_q;
+  logic                       rnr_more_q;
+  logic                       arm_valid_q;
+  time_t                      arm_time_q;
 
   // Output registers
-  logic        cpl_valid_q;
-  cpl_evt_t    cpl_q;
-  logic        ref_valid_q;
-  ref_msg_t    ref_q;
-  logic        retx_valid_q;
-  retx_req_t   retx_q;
-  logic        wake_valid_q;
-  logic        rue_valid_q;
-  rue_evt_t    rue_q;
-  logic        tmr_valid_q;
-  tmr_cmd_t    tmr_q;
-  logic        tmr2_valid_q;
-  tmr_cmd_t    tmr2_q;
-  logic        ctx_req_q;
-  logic        wb_q;
-  logic        td_done_q;
-  logic        err_q;
-  err_evt_t    err_evt_q;
-  logic [ST_NUM-1:0] stat_q;
+  logic                       cpl_valid_q;
+  cpl_evt_t                   cpl_q;
+  logic                       ref_valid_q;
+  ref_msg_t                   ref_q;
+  logic                       retx_valid_q;
+  retx_req_t                  retx_q;
+  logic                       wake_valid_q;
+  logic                       rue_valid_q;
+  rue_evt_t                   rue_q;
+  logic                       tmr_valid_q;
+  tmr_cmd_t                   tmr_q;
+  logic                       tmr2_valid_q;
+  tmr_cmd_t                   tmr2_q;
+  logic                       ctx_req_q;
+  logic                       wb_q;
+  logic                       td_done_q;
+  logic                       err_q;
+  err_evt_t                   err_evt_q;
+  logic         [ ST_NUM-1:0] stat_q;
 
   // List walker
-  walk_state_e walk_q;
-  list_e       list_q;
-  desc_t       cur_q;
-  desc_t       tail_q;
-  desc_kind_e  cur_kind_q;
-  cpl_status_e walk_status_q;
-  logic        lk_pend_q;
-  logic        lk_wait_q;
+  walk_state_e                walk_q;
+  list_e                      list_q;
+  desc_t                      cur_q;
+  desc_t                      tail_q;
+  desc_kind_e                 cur_kind_q;
+  cpl_status_e                walk_status_q;
+  logic                       lk_pend_q;
+  logic                       lk_wait_q;
 
   // ===========================================================================
   // RNR slots, cleared after reset before any job is taken
   // ===========================================================================
 
-  logic             sweep_q;
-  logic [IDX_W-1:0] sweep_addr_q;
+  logic                       sweep_q;
+  logic         [  IDX_W-1:0] sweep_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,9 +264,9 @@ module hrm_ack_proc_serial
     end
   end
 
-  logic                              slot_re;
-  logic                              slot_we;
-  logic [NUM_WIN*$bits(slot_t)-1:0]  slot_rdata;
+  logic                             slot_re;
+  logic                             slot_we;
+  logic [NUM_WIN*$bits(slot_t)-1:0] slot_rdata;
 
   assign slot_re = (state_q == S_DISPATCH);
   assign slot_we = sweep_q || ((state_q == S_WB) && slot_dirty_q);
@@ -299,10 +299,10 @@ module hrm_ack_proc_serial
   // Derived values
   // ===========================================================================
 
-  assign job_ready_o = (state_q == S_IDLE) && !sweep_q;
-  assign sweep_o     = sweep_q;
-  assign act_o       = (state_q != S_IDLE);
-  assign act_conn_o  = job_q.conn;
+  assign job_ready_o  = (state_q == S_IDLE) && !sweep_q;
+  assign sweep_o      = sweep_q;
+  assign act_o        = (state_q != S_IDLE);
+  assign act_conn_o   = job_q.conn;
 
   logic outputs_idle;
   assign outputs_idle = !cpl_valid_q && !ref_valid_q && !retx_valid_q && !wake_valid_q &&
@@ -326,11 +326,28 @@ module hrm_ack_proc_serial
   function automatic tx_ctx_t mark_sent(tx_ctx_t c, win_e window, seq_t psn);
     tx_ctx_t n;
     n = c;
-    if (!c.win[window].retx_valid || seq_lt(c.win[window].retx_hi, psn)) begin
-      n.win[window].retx_hi = psn;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (window == win_e'(w)) begin
+        if (!c.win[w].retx_valid || seq_lt(c.win[w].retx_hi, psn)) n.win[w].retx_hi = psn;
+        n.win[w].retx_valid = 1'b1;
+      end
     end
-    n.win[window].retx_valid = 1'b1;
     return n;
+  endfunction
+
+  // Window state and slot of a window, by a constant-indexed select
+  function automatic tx_win_t win_of(tx_win_t [NUM_WIN-1:0] wins, win_e window);
+    win_of = wins[WIN_DATA];
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (window == win_e'(w)) win_of = wins[w];
+    end
+  endfunction
+
+  function automatic slot_t slot_of(slot_t [NUM_WIN-1:0] slots, win_e window);
+    slot_of = slots[WIN_DATA];
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (window == win_e'(w)) slot_of = slots[w];
+    end
   endfunction
 
   // Outstanding test of the examined descriptor
@@ -339,9 +356,11 @@ module hrm_ack_proc_serial
   logic    desc_valid_d;
   assign psn_win_ok   = (psn_q.window == WIN_DATA) || (psn_q.window == WIN_REQ) ||
                         (psn_q.window == WIN_PDATA);
-  assign psn_win      = ctx_q.win[psn_win_ok ? psn_q.window : WIN_DATA];
+  assign psn_win = win_of(ctx_q.win, psn_q.window);
   assign desc_valid_d = psn_win_ok && (st_q.conn == job_q.conn) && (st_q.gen == ctx_q.gen) &&
-                        in_window(psn_win.una, psn_win.next, psn_q.psn);
+                        in_window(
+      psn_win.una, psn_win.next, psn_q.psn
+  );
 
   logic nack_match;
   assign nack_match = (psn_q.psn == nack_hdr.psn) && (psn_q.window == nack_hdr.flags.window);
@@ -349,13 +368,22 @@ module hrm_ack_proc_serial
   // A refusal keeps the earlier packet still outstanding in its slot
   slot_t slot_w;
   logic  slot_keep;
-  assign slot_w    = slot_q[psn_win_ok ? psn_q.window : WIN_DATA];
-  assign slot_keep = (slot_w.state != SLOT_EMPTY) && seq_le(psn_win.una, slot_w.psn) &&
-                     seq_lt(slot_w.psn, psn_q.psn);
+  assign slot_w = slot_of(slot_q, psn_q.window);
+  assign slot_keep = (slot_w.state != SLOT_EMPTY) && seq_le(
+      psn_win.una, slot_w.psn
+  ) && seq_lt(
+      slot_w.psn, psn_q.psn
+  );
 
-  // The RNR slot served at an expiry
-  slot_t rnr_slot;
-  assign rnr_slot = slot_q[rnr_w_q];
+  // The RNR slot served at an expiry, and the next window of a resend
+  slot_t   rnr_slot;
+  tx_win_t rnr_win;
+  win_e    rs_next;
+  tx_win_t rs_win;
+  assign rnr_slot = slot_of(slot_q, rnr_w_q);
+  assign rnr_win  = win_of(ctx_q.win, rnr_w_q);
+  assign rs_next  = first_win(rs_set_q);
+  assign rs_win   = win_of(ctx_q.win, rs_next);
 
   list_t walk_list;
   always_comb begin
@@ -576,10 +604,10 @@ module hrm_ack_proc_serial
                 if (desc_valid_d && nack_match) begin
                   case (nack_hdr.kind)
                     NACK_RNR, NACK_RESOURCE: begin
-                      slot_dirty_q                      <= 1'b1;
-                      slot_q[psn_q.window].state        <= SLOT_REFUSED;
-                      slot_q[psn_q.window].expiry       <= now_i + nack_hdr.retry_ns;
-                      ctx_q.win[psn_q.window].refused   <= 1'b1;
+                      slot_dirty_q                    <= 1'b1;
+                      slot_q[psn_q.window].state      <= SLOT_REFUSED;
+                      slot_q[psn_q.window].expiry     <= now_i + nack_hdr.retry_ns;
+                      ctx_q.win[psn_q.window].refused <= 1'b1;
                       if (!slot_keep) begin
                         slot_q[psn_q.window].psn  <= psn_q.psn;
                         slot_q[psn_q.window].desc <= desc_q;
@@ -597,21 +625,21 @@ module hrm_ack_proc_serial
               end
               default: begin
                 // RNR expiry: only the kept packet goes again
-                slot_dirty_q                <= 1'b1;
-                ctx_q.win[rnr_w_q].refused  <= 1'b0;
-                ret_q                       <= S_RNR_NEXT;
-                state_q                     <= S_RNR_NEXT;
+                slot_dirty_q               <= 1'b1;
+                ctx_q.win[rnr_w_q].refused <= 1'b0;
+                ret_q                      <= S_RNR_NEXT;
+                state_q                    <= S_RNR_NEXT;
                 if (desc_valid_d && (psn_q.psn == rnr_slot.psn) && (psn_q.window == rnr_w_q)) begin
                   slot_q[rnr_w_q].state <= SLOT_WAITING;
                   state_q               <= S_SEND_REF;
                 end else begin
                   // Acknowledged during the delay: the rest of the window follows
                   slot_q[rnr_w_q].state <= SLOT_EMPTY;
-                  if (ctx_q.win[rnr_w_q].out.valid) begin
+                  if (rnr_win.out.valid) begin
                     ctx_q.win[rnr_w_q].resend      <= 1'b1;
-                    ctx_q.win[rnr_w_q].resend_desc <= ctx_q.win[rnr_w_q].out.head;
+                    ctx_q.win[rnr_w_q].resend_desc <= rnr_win.out.head;
                     ctx_q.win[rnr_w_q].retx_valid  <= 1'b1;
-                    ctx_q.win[rnr_w_q].retx_hi     <= ctx_q.win[rnr_w_q].next - seq_t'(1);
+                    ctx_q.win[rnr_w_q].retx_hi     <= rnr_win.next - seq_t'(1);
                     if ((ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED)) begin
                       ctx_q.sched  <= SCH_RING;
                       wake_valid_q <= 1'b1;
@@ -668,8 +696,8 @@ module hrm_ack_proc_serial
                 host_err: send_herr_q
             };
             send_herr_q <= 1'b0;
-            ctx_q       <= mark_sent(ctx_q, send_win_q, send_psn_q);
-            state_q     <= ret_q;
+            ctx_q <= mark_sent(ctx_q, send_win_q, send_psn_q);
+            state_q <= ret_q;
           end
         end
 
@@ -677,11 +705,11 @@ module hrm_ack_proc_serial
         // RTO and OOS: every outstanding packet of the chosen windows
         S_RTO_NEXT: begin
           if (rs_set_q != '0) begin
-            rs_set_q[first_win(rs_set_q)] <= 1'b0;
-            rs_walk_q                     <= 1'b1;
-            rs_cur_q                      <= ctx_q.win[first_win(rs_set_q)].out.head;
-            rs_tail_q                     <= ctx_q.win[first_win(rs_set_q)].out.tail;
-            state_q                       <= S_RS_RD;
+            rs_set_q[rs_next] <= 1'b0;
+            rs_walk_q         <= 1'b1;
+            rs_cur_q          <= rs_win.out.head;
+            rs_tail_q         <= rs_win.out.tail;
+            state_q           <= S_RS_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else begin
@@ -697,7 +725,7 @@ module hrm_ack_proc_serial
                 acked: '0,
                 now: now_i
             };
-            ret_q   <= S_WB;
+            ret_q <= S_WB;
             state_q <= S_RTO1;
           end
         end
@@ -744,8 +772,9 @@ module hrm_ack_proc_serial
         // Earliest refused window arms the RNR timer
         S_RNR_ARM1: begin
           arm_valid_q <= (slot_q[0].state == SLOT_REFUSED) || (slot_q[1].state == SLOT_REFUSED);
-          if ((slot_q[0].state == SLOT_REFUSED) &&
-              ((slot_q[1].state != SLOT_REFUSED) || time_le(slot_q[0].expiry, slot_q[1].expiry))) begin
+          if ((slot_q[0].state == SLOT_REFUSED) && ((slot_q[1].state != SLOT_REFUSED) || time_le(
+                  slot_q[0].expiry, slot_q[1].expiry
+              ))) begin
             arm_time_q <= slot_q[0].expiry;
           end else begin
             arm_time_q <= slot_q[1].expiry;
@@ -761,9 +790,17 @@ module hrm_ack_proc_serial
                 kind: TMR_RNR,
                 index: CONN_W'(job_q.conn),
                 gen: ctx_q.gen,
-                expiry: ((slot_q[2].state == SLOT_REFUSED) &&
-                         (!arm_valid_q || time_le(slot_q[2].expiry, arm_time_q))) ?
-                        slot_q[2].expiry : arm_time_q
+                expiry:
+                (
+                (
+                slot_q[2].state == SLOT_REFUSED
+                ) && (
+                !arm_valid_q || time_le(slot_q[2].expiry, arm_time_q)
+                )
+                ) ?
+                slot_q[2].expiry
+                :
+                arm_time_q
             };
           end
           state_q <= S_WB;
@@ -789,7 +826,7 @@ module hrm_ack_proc_serial
                 ctx_q.state <= CONN_CLOSED;
                 ctx_q.gen   <= ctx_q.gen + 1'b1;
               end
-              tmr_valid_q  <= 1'b1;
+              tmr_valid_q <= 1'b1;
               tmr2_valid_q <= 1'b1;
               tmr_q <= '{
                   op: TMR_CANCEL,
@@ -931,29 +968,29 @@ module hrm_ack_proc_serial
   assign ctx_wr_conn_o   = job_q.conn;
   assign ctx_wr_data_o   = ctx_q;
 
-  assign st_rd_valid_o  = st_pend_q;
-  assign st_rd_desc_o   = desc_q;
-  assign psn_rd_valid_o = psn_pend_q;
-  assign psn_rd_desc_o  = desc_q;
-  assign lk_rd_valid_o  = lk_pend_q;
-  assign lk_rd_desc_o   = desc_q;
+  assign st_rd_valid_o   = st_pend_q;
+  assign st_rd_desc_o    = desc_q;
+  assign psn_rd_valid_o  = psn_pend_q;
+  assign psn_rd_desc_o   = desc_q;
+  assign lk_rd_valid_o   = lk_pend_q;
+  assign lk_rd_desc_o    = desc_q;
 
-  assign cpl_valid_o  = cpl_valid_q;
-  assign cpl_o        = cpl_q;
-  assign ref_valid_o  = ref_valid_q;
-  assign ref_o        = ref_q;
-  assign retx_valid_o = retx_valid_q;
-  assign retx_o       = retx_q;
-  assign wake_valid_o = wake_valid_q;
-  assign wake_o       = job_q.conn;
-  assign rue_valid_o  = rue_valid_q;
-  assign rue_o        = rue_q;
-  assign tmr_valid_o  = tmr_valid_q;
-  assign tmr_o        = tmr_q;
-  assign td_done_o    = td_done_q;
-  assign err_valid_o  = err_q;
-  assign err_o        = err_evt_q;
-  assign stat_inc_o   = stat_q;
+  assign cpl_valid_o     = cpl_valid_q;
+  assign cpl_o           = cpl_q;
+  assign ref_valid_o     = ref_valid_q;
+  assign ref_o           = ref_q;
+  assign retx_valid_o    = retx_valid_q;
+  assign retx_o          = retx_q;
+  assign wake_valid_o    = wake_valid_q;
+  assign wake_o          = job_q.conn;
+  assign rue_valid_o     = rue_valid_q;
+  assign rue_o           = rue_q;
+  assign tmr_valid_o     = tmr_valid_q;
+  assign tmr_o           = tmr_q;
+  assign td_done_o       = td_done_q;
+  assign err_valid_o     = err_q;
+  assign err_o           = err_evt_q;
+  assign stat_inc_o      = stat_q;
 
   // ===========================================================================
   // Assertions
@@ -979,10 +1016,12 @@ module hrm_ack_proc_serial
               rst_ni)
   `HRM_ASSERT(a_ref_range, ref_valid_o |-> (32'(ref_o.desc) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (32'(ctx_req_conn_o) < NUM_CONN), clk_i, rst_ni)
-  `HRM_ASSERT(a_data_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
+  `HRM_ASSERT(a_data_window,
+              (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
               ctx_q.win[WIN_DATA].next, ctx_q.win[WIN_DATA].una)) <= DATA_WIN), clk_i, rst_ni)
   `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
-              ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i, rst_ni)
+                            ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i,
+              rst_ni)
   `HRM_ASSERT(a_send_ref_first, $rose(retx_valid_o) |-> !ref_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -5,14 +5,14 @@
 module tb;
   import hrm_pkg::*;
 
-  localparam int unsigned NUM_CONN   = 16;
-  localparam int unsigned POOL       = 1024;
-  localparam int unsigned DATA_WIN   = 128;
-  localparam int unsigned REQ_WIN    = 32;
-  localparam int unsigned JOBS       = 8;
+  localparam int unsigned NUM_CONN = 16;
+  localparam int unsigned POOL = 1024;
+  localparam int unsigned DATA_WIN = 128;
+  localparam int unsigned REQ_WIN = 32;
+  localparam int unsigned JOBS = 8;
   localparam int unsigned MAX_CYCLES = 3000000;
-  localparam int unsigned HDR_W      = HDR_EACK_B * 8;
-  localparam int unsigned NUM_LISTS  = 6;
+  localparam int unsigned HDR_W = HDR_EACK_B * 8;
+  localparam int unsigned NUM_LISTS = 6;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -227,8 +227,8 @@ module tb;
 
   // Private link copy: always ready, answer two cycles after the read
   desc_kind_e kind_mem[POOL];
-  logic       rl_v1, rl_s1;
-  desc_t      rl_d1;
+  logic rl_v1, rl_s1;
+  desc_t rl_d1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,20 +277,20 @@ module tb;
   // different connections may interleave in any order
   // ===========================================================================
 
-  cpl_evt_t  got_cpl  [int][$];
-  ref_msg_t  got_ref  [int][$];
-  retx_req_t got_retx [int][$];
-  int        got_wake [int];
-  rue_evt_t  got_rue  [int][$];
-  tmr_cmd_t  got_tmr  [int][$];
-  err_evt_t  got_err  [int][$];
+  cpl_evt_t  got_cpl     [int] [$];
+  ref_msg_t  got_ref     [int] [$];
+  retx_req_t got_retx    [int] [$];
+  int        got_wake    [int];
+  rue_evt_t  got_rue     [int] [$];
+  tmr_cmd_t  got_tmr     [int] [$];
+  err_evt_t  got_err     [int] [$];
   int        got_td_done;
-  int        send_refs[int];
+  int        send_refs   [int];
 
   // Cycle stamps for the rate checks
-  longint    acc_cycle[$];
-  longint    drop_cycle[int][$];
-  longint    rue_cycle[int][$];
+  longint    acc_cycle   [$];
+  longint    drop_cycle  [int] [$];
+  longint    rue_cycle   [int] [$];
 
   always @(posedge clk) begin
     cpl_ready  <= ($urandom_range(0, 99) >= bp_pct);
@@ -354,22 +354,22 @@ module tb;
     K_WAITING
   } kept_e;
 
-  dinfo_t    dinfo      [POOL];
-  int        free_q     [$];
-  tx_ctx_t   mctx       [NUM_CONN];
-  int        lists      [NUM_CONN] [NUM_LISTS][$];
-  kept_e     s_state    [NUM_CONN] [NUM_WIN];
-  seq_t      s_psn      [NUM_CONN] [NUM_WIN];
-  int        s_desc     [NUM_CONN] [NUM_WIN];
-  time_t     s_exp      [NUM_CONN] [NUM_WIN];
+  dinfo_t    dinfo       [    POOL];
+  int        free_q      [       $];
+  tx_ctx_t   mctx        [NUM_CONN];
+  int        lists       [NUM_CONN] [NUM_LISTS] [$];
+  kept_e     s_state     [NUM_CONN] [  NUM_WIN];
+  seq_t      s_psn       [NUM_CONN] [  NUM_WIN];
+  int        s_desc      [NUM_CONN] [  NUM_WIN];
+  time_t     s_exp       [NUM_CONN] [  NUM_WIN];
 
-  cpl_evt_t  exp_cpl    [int][$];
-  ref_msg_t  exp_ref    [int][$];
-  retx_req_t exp_retx   [int][$];
-  int        exp_wake   [int];
-  rue_evt_t  exp_rue    [int][$];
-  tmr_cmd_t  exp_tmr    [int][$];
-  err_evt_t  exp_err    [int][$];
+  cpl_evt_t  exp_cpl     [int]      [        $];
+  ref_msg_t  exp_ref     [int]      [        $];
+  retx_req_t exp_retx    [int]      [        $];
+  int        exp_wake    [int];
+  rue_evt_t  exp_rue     [int]      [        $];
+  tmr_cmd_t  exp_tmr     [int]      [        $];
+  err_evt_t  exp_err     [int]      [        $];
   int        exp_td_done;
 
   function automatic int drop_conn(desc_t d);
@@ -468,10 +468,10 @@ module tb;
     d = free_q.pop_front();
     dinfo[d].kind = kind;
     dinfo[d].conn = c;
-    dinfo[d].gen  = mctx[c].gen;
-    dinfo[d].win  = w;
-    dinfo[d].psn  = '0;
-    kind_mem[d]   = kind;
+    dinfo[d].gen = mctx[c].gen;
+    dinfo[d].win = w;
+    dinfo[d].psn = '0;
+    kind_mem[d] = kind;
     if ((k == L_DATA) || (k == L_REQ) || (k == L_PDW)) begin
       dinfo[d].psn = mctx[c].win[w].next;
       mctx[c].win[w].next++;
@@ -513,7 +513,9 @@ module tb;
       t.win[w].next = ($urandom_range(0, 1) != 0) ? seq_t'($urandom()) : 24'hFFFFF0 + 24'(w);
       t.win[w].una  = t.win[w].next;
     end
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0: t.sched = SCH_IDLE;
       1: t.sched = SCH_BLOCKED;
       default: t.sched = SCH_RING;
@@ -529,7 +531,9 @@ module tb;
     if (mctx[c].state != CONN_OPEN) return;
     n = $urandom_range(0, most);
     for (int i = 0; i < n; i++) begin
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0, 1, 2: begin
           if (lists[c][L_DATA].size() < int'(DATA_WIN)) begin
             // Pull responses still travel in the push-data window at times
@@ -626,7 +630,8 @@ module tb;
         // Teardown closes transactions in the initiator layer, not here
         if (((dinfo[d].kind == DK_PUSH) || (dinfo[d].kind == DK_PULL_REQ)) &&
             (status != CPL_CLOSED)) begin
-          exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: status, code: 8'd0});
+          exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: status, code: 8'd0
+                               });
         end
       end
     end
@@ -652,21 +657,21 @@ module tb;
   // ---------------------------------------------------------------------------
 
   task automatic model_ack(int c, hdr_ack_t h, time_t arrival);
-    seq_t  adv      [NUM_WIN];
-    seq_t  una_old  [NUM_WIN];
-    bit    kept_hit [NUM_WIN];
-    bit    cur_rel  [NUM_WIN];
-    bit    progress;
-    bit    all_empty;
-    bit    sample;
-    int    ew;
-    int    acked;
+    seq_t adv       [NUM_WIN];
+    seq_t una_old   [NUM_WIN];
+    bit   kept_hit  [NUM_WIN];
+    bit   cur_rel   [NUM_WIN];
+    bit   progress;
+    bit   all_empty;
+    bit   sample;
+    int   ew;
+    int   acked;
     time_t rtt, fabric;
     if (mctx[c].state != CONN_OPEN) return;
     progress = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
       seq_t cum;
-      cum = (w == WIN_REQ) ? h.req_cum : ((w == WIN_PDATA) ? h.pdata_cum : h.data_cum);
+      cum         = (w == WIN_REQ) ? h.req_cum : ((w == WIN_PDATA) ? h.pdata_cum : h.data_cum);
       una_old[w]  = mctx[c].win[w].una;
       adv[w]      = cum - una_old[w];
       kept_hit[w] = 0;
@@ -695,7 +700,8 @@ module tb;
         d = lists[c][l].pop_front();
         exp_ref[d].push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
         if (dinfo[d].kind == DK_PUSH) begin
-          exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_OK, code: 8'd0});
+          exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_OK, code: 8'd0
+                               });
         end
         if (mctx[c].win[w].resend && (mctx[c].win[w].resend_desc == desc_t'(d))) cur_rel[w] = 1;
         free_q.push_back(d);
@@ -841,10 +847,12 @@ module tb;
       if (!got_err.exists(c)) got_err[c] = {};
       if (!exp_err.exists(c)) exp_err[c] = {};
     end
-    foreach (exp_cpl[k]) if (got_cpl[k] != exp_cpl[k])
-      fail($sformatf("%s: completions of %0d %p expected %p", what, k, got_cpl[k], exp_cpl[k]));
-    foreach (exp_ref[k]) if (got_ref[k] != exp_ref[k])
-      fail($sformatf("%s: references of %0d %p expected %p", what, k, got_ref[k], exp_ref[k]));
+    foreach (exp_cpl[k])
+      if (got_cpl[k] != exp_cpl[k])
+        fail($sformatf("%s: completions of %0d %p expected %p", what, k, got_cpl[k], exp_cpl[k]));
+    foreach (exp_ref[k])
+      if (got_ref[k] != exp_ref[k])
+        fail($sformatf("%s: references of %0d %p expected %p", what, k, got_ref[k], exp_ref[k]));
     for (int c = 0; c < NUM_CONN; c++) begin
       if (got_retx[c] != exp_retx[c])
         fail($sformatf("%s: sends of %0d %p expected %p", what, c, got_retx[c], exp_retx[c]));
@@ -912,7 +920,9 @@ module tb;
   function automatic seq_t pick_cum(int c, int w);
     int out;
     out = int'(mctx[c].win[w].next - mctx[c].win[w].una);
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0:       return mctx[c].win[w].una - seq_t'($urandom_range(1, 5));
       1:       return mctx[c].win[w].next + seq_t'($urandom_range(1, 5));
       2, 3:    return mctx[c].win[w].una;
@@ -922,15 +932,15 @@ module tb;
 
   // One ACK of connection c, applied to the model and queued for the DUT
   task automatic queue_ack(int c, int release_data = -1);
-    hdr_ack_t  h;
+    hdr_ack_t h;
     hdr_eack_t e;
     int ew;
-    h            = '0;
-    h.dst_cid    = '{gen: mctx[c].gen, index: 24'(c)};
-    h.pkt_type   = ($urandom_range(0, 3) == 0) ? PKT_EACK : PKT_BACK;
-    h.data_cum   = pick_cum(c, WIN_DATA);
-    h.req_cum    = pick_cum(c, WIN_REQ);
-    h.pdata_cum  = pick_cum(c, WIN_PDATA);
+    h           = '0;
+    h.dst_cid   = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type  = ($urandom_range(0, 3) == 0) ? PKT_EACK : PKT_BACK;
+    h.data_cum  = pick_cum(c, WIN_DATA);
+    h.req_cum   = pick_cum(c, WIN_REQ);
+    h.pdata_cum = pick_cum(c, WIN_PDATA);
     if (release_data >= 0) begin
       h.data_cum  = mctx[c].win[WIN_DATA].una + seq_t'(release_data);
       h.req_cum   = mctx[c].win[WIN_REQ].una;
@@ -963,7 +973,7 @@ module tb;
     lsel = $urandom_range(0, 2);
     lsel = (lsel == 0) ? L_DATA : ((lsel == 1) ? L_REQ : L_PDW);
     if (lists[c][lsel].size() != 0) begin
-      d = lists[c][lsel][$urandom_range(0, lists[c][lsel].size() - 1)];
+      d = lists[c][lsel][$urandom_range(0, lists[c][lsel].size()-1)];
     end else begin
       d = $urandom_range(0, POOL - 1);
     end
@@ -991,8 +1001,11 @@ module tb;
         NACK_RNR, NACK_RESOURCE: begin
           int w;
           w = dinfo[d].win;
-          if (!((s_state[c][w] != K_EMPTY) && seq_le(mctx[c].win[w].una, s_psn[c][w]) &&
-                seq_lt(s_psn[c][w], dinfo[d].psn))) begin
+          if (!((s_state[c][w] != K_EMPTY) && seq_le(
+                  mctx[c].win[w].una, s_psn[c][w]
+              ) && seq_lt(
+                  s_psn[c][w], dinfo[d].psn
+              ))) begin
             s_psn[c][w]  = dinfo[d].psn;
             s_desc[c][w] = d;
           end
@@ -1057,7 +1070,7 @@ module tb;
       compare("clean report");
       return;
     end
-    d = lists[c][l][$urandom_range(0, lists[c][l].size() - 1)];
+    d = lists[c][l][$urandom_range(0, lists[c][l].size()-1)];
     if ((mctx[c].state == CONN_OPEN) && desc_live(c, d)) begin
       // A pull response goes again as an error PULL_DATA, a push is filled
       if (dinfo[d].kind == DK_PUSH) begin
@@ -1075,7 +1088,7 @@ module tb;
   task automatic op_rto(int c, bit stale_ok = 1'b1);
     gen_t gen;
     bit any, live;
-    gen = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
+    gen  = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
     any  = 0;
     live = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
@@ -1123,7 +1136,9 @@ module tb;
     int c;
     for (int n = 0; n < count; n++) begin
       c = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
-      case ($urandom_range(0, 11))
+      case ($urandom_range(
+          0, 11
+      ))
         0: queue_nack(c, NACK_RNR);
         1: queue_nack(c, NACK_CIE);
         2: queue_nack(c, ($urandom_range(0, 1) != 0) ? NACK_RESOURCE : NACK_OOS);
@@ -1177,7 +1192,8 @@ module tb;
     compare("rate, other connections");
     span = acc_cycle[$] - acc_cycle[0];
     $display("MEASURED %0d ACKs of different connections accepted in %0d cycles", n, span + 1);
-    if (span > 2 * longint'(n - 1) + 2) fail("ACKs of different connections slower than one per two cycles");
+    if (span > 2 * longint'(n - 1) + 2)
+      fail("ACKs of different connections slower than one per two cycles");
   endtask
 
   // ACKs of one connection back to back, and one ACK that releases many
@@ -1197,7 +1213,8 @@ module tb;
     drops = drop_cycle[c].size();
     $display("MEASURED %0d ACKs of one connection accepted in %0d cycles after the first three",
              acks - 3, span + 1);
-    if (span > 2 * longint'(acks - 4) + 2) fail("ACKs of one connection slower than one per two cycles");
+    if (span > 2 * longint'(acks - 4) + 2)
+      fail("ACKs of one connection slower than one per two cycles");
     span = drop_cycle[c][$] - drop_cycle[c][0];
     $display("MEASURED %0d descriptors of one connection released in %0d cycles", drops, span + 1);
     if (span > 2 * longint'(drops - 1) + 2) fail("releases slower than one per two cycles");
@@ -1235,15 +1252,15 @@ module tb;
     fill_data(c, 6);
     for (int i = 0; i < 3; i++) append(c, L_PDW, DK_PULL_DATA);
     backdoor_store(c);
-    d              = lists[c][L_DATA][2];
-    h              = '0;
-    h.dst_cid      = '{gen: mctx[c].gen, index: 24'(c)};
-    h.pkt_type     = PKT_NACK;
-    h.kind         = NACK_RNR;
-    h.psn          = dinfo[d].psn;
-    h.flags.window = WIN_DATA;
-    h.retry_ns     = 32'd3000;
-    h.handle       = 32'(d);
+    d                             = lists[c][L_DATA][2];
+    h                             = '0;
+    h.dst_cid                     = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type                    = PKT_NACK;
+    h.kind                        = NACK_RNR;
+    h.psn                         = dinfo[d].psn;
+    h.flags.window                = WIN_DATA;
+    h.retry_ns                    = 32'd3000;
+    h.handle                      = 32'(d);
     s_state[c][WIN_DATA]          = K_REFUSED;
     s_psn[c][WIN_DATA]            = dinfo[d].psn;
     s_desc[c][WIN_DATA]           = d;
@@ -1311,7 +1328,9 @@ module tb;
     for (int n = 0; n < count; n++) begin
       c  = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
       ts = ts + 64'($urandom_range(0, 5000));
-      case ($urandom_range(0, 21))
+      case ($urandom_range(
+          0, 21
+      ))
         0, 1, 2, 3, 4: send_some(c);
         5, 6, 7, 8:    op_ack(c);
         9:             op_nack(c, NACK_RNR);

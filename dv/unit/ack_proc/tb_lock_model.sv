@@ -29,9 +29,9 @@ module tb_lock_model
     int     conn;
   } pending_t;
 
-  logic     [WIDTH-1:0] mem        [NUM_CONN];
-  bit                   locked     [NUM_CONN];
-  pending_t             pendq      [       $];
+  logic     [WIDTH-1:0] mem       [NUM_CONN];
+  bit                   locked    [NUM_CONN];
+  pending_t             pendq     [       $];
   longint               cycle;
   longint               last_due;
   int                   errors;
@@ -98,7 +98,7 @@ module tb_lock_model
           p.conn = rc;
           p.due  = cycle + longint'($urandom_range(lat_min, lat_max));
           if (p.due <= last_due) p.due = last_due + 1;
-          last_due = p.due;
+          last_due   = p.due;
           locked[rc] = 1;
           pendq.push_back(p);
           if (lock_count() > max_locks) max_locks = lock_count();

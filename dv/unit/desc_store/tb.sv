@@ -149,8 +149,8 @@ module tb;
   bit         rl_link_known[POOL];
   desc_kind_e rl_kind_sh   [POOL];
   bit         rl_kind_known[POOL];
-  rl_read_t   rl_stage1[$];
-  rl_read_t   rl_stage2[$];
+  rl_read_t   rl_stage1    [   $];
+  rl_read_t   rl_stage2    [   $];
   longint     rl_checked;
 
   always @(posedge clk) begin
@@ -180,8 +180,8 @@ module tb;
       // Kinds of reads one cycle old, before this cycle's writes
       if (rl_stage1.size() != 0) begin
         int at;
-        r  = rl_stage1.pop_front();
-        at = r.self ? r.desc : int'(r.next);
+        r            = rl_stage1.pop_front();
+        at           = r.self ? r.desc : int'(r.next);
         r.kind_known = (r.self || r.next_known) && rl_kind_known[at];
         r.kind       = rl_kind_sh[at];
         rl_stage2.push_back(r);
@@ -216,7 +216,7 @@ module tb;
       begin
         int d;
         d = ($urandom_range(0, 1) != 0) ? int'(lk_wr_desc[$urandom_range(0, 3)]) :
-                                          $urandom_range(0, POOL - 1);
+            $urandom_range(0, POOL - 1);
         rl_rd_valid <= ($urandom_range(0, 99) < 60);
         rl_rd_desc  <= desc_t'(d);
         rl_rd_self  <= ($urandom_range(0, 3) == 0) || !rl_link_known[d];
