@@ -38,7 +38,9 @@ ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_merge.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv

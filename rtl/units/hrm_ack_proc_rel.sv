@@ -239,35 +239,24 @@ module hrm_ack_proc_rel
   // read by the first stage of the next ACK.
   // ===========================================================================
 
-  localparam int unsigned EVT_DEPTH = 4;
+  // Stages of the application
+  logic               p_valid;
+  logic [  JOB_W-1:0] p_idx;
+  seq_t [NUM_WIN-1:0] p_cum;
+  logic [NUM_WIN-1:0] p_ok;
+  logic [NUM_WIN-1:0] p_lapse;
+  logic [NUM_WIN-1:0] p_raise;
+  logic [NUM_WIN-1:0] p_kept_hit;
+  logic               p_progress;
+  logic               p_blocked;
+  logic               q_valid;
+  logic [  JOB_W-1:0] q_idx;
+  seq_t [NUM_WIN-1:0] q_adv;
 
-  logic     [   JOBS-1:0] app_req;
-  logic     [   JOBS-1:0] app_grant;
-  logic                   app_go;
-  logic                   app_room;
-  logic                   rue_in_ready;
-  logic                   tmr_in_ready;
-  logic     [        2:0] rue_count;
-  logic     [        2:0] tmr_count;
-
-  logic                   p_valid_q;
-  logic                   q_valid_q;
-  logic     [  JOB_W-1:0] p_idx_q;
-  ack_job_t               p_ack_q;
-  logic                   p_open_q;
-  logic                   p_blocked_q;
-  gen_t                   p_gen_q;
-  seq_t     [NUM_WIN-1:0] p_adv_q;
-  seq_t     [NUM_WIN-1:0] p_out_q;
-  seq_t     [NUM_WIN-1:0] p_kept_off_q;
-  logic     [NUM_WIN-1:0] p_lt_cum_q;
-  logic     [NUM_WIN-1:0] p_lt_una_q;
-  logic     [NUM_WIN-1:0] p_retx_q;
-  logic     [NUM_WIN-1:0] p_kept_q;
-  logic     [NUM_WIN-1:0] p_moved_q;
-  seq_t                   p_echo_off_q;
-  logic                   p_karn_q;
-  time_t                  p_rtt_q;
+  logic [   JOBS-1:0] app_req;
+  logic [   JOBS-1:0] app_grant;
+  logic               app_go;
+  logic               app_room;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
@@ -275,10 +264,7 @@ module hrm_ack_proc_rel
     end
   end
 
-  // Room for the events of the ACKs in flight
-  assign app_room = ({1'b0, rue_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH)) &&
-                    ({1'b0, tmr_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH));
-  assign app_go = !p_valid_q && app_room && (app_req != '0);
+  assign app_go = !p_valid && app_room && (app_req != '0);
 
   hrm_rr_arb #(
       .N(JOBS)
@@ -298,176 +284,43 @@ module hrm_ack_proc_rel
     end
   end
 
-  // Offsets from the held context
-  tx_ctx_t  a_ctx;
-  ack_job_t a_ack;
-  tx_win_t  a_echo;
-  assign a_ctx = ctx_q[app_idx];
-  assign a_ack = pack_q[app_idx];
-  always_comb begin
-    a_echo = a_ctx.win[WIN_DATA];
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (a_ack.echo_win == win_e'(w)) a_echo = a_ctx.win[w];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p_valid_q <= 1'b0;
-    end else begin
-      p_valid_q <= app_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (app_go) begin
-      p_idx_q     <= app_idx;
-      p_ack_q     <= a_ack;
-      p_open_q    <= (a_ctx.state == CONN_OPEN);
-      p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
-      p_gen_q     <= a_ctx.gen;
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        p_adv_q[w]      <= a_ack.cum[w] - a_ctx.win[w].una;
-        p_out_q[w]      <= a_ctx.win[w].next - a_ctx.win[w].una;
-        p_kept_off_q[w] <= kept_q[app_idx][w].psn - a_ctx.win[w].una;
-        p_kept_q[w]     <= kept_q[app_idx][w].waiting;
-        p_lt_cum_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ack.cum[w]);
-        p_lt_una_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
-        p_retx_q[w]     <= a_ctx.win[w].retx_valid;
-        p_moved_q[w]    <= (a_ack.cum[w] != a_ctx.win[w].una);
-      end
-      p_echo_off_q <= a_ack.echo_psn - a_echo.una;
-      p_karn_q     <= a_echo.retx_valid && seq_le(a_ack.echo_psn, a_echo.retx_hi);
-      p_rtt_q      <= a_ack.arrival - a_ack.echo_t1;
-    end
-  end
-
-  // Checks: a base outside the sent range is ignored
-  logic  [NUM_WIN-1:0] c_ok;
-  logic  [NUM_WIN-1:0] c_empty;
-  logic  [NUM_WIN-1:0] c_lapse;
-  logic  [NUM_WIN-1:0] c_kept_hit;
-  logic                c_progress;
-  logic                c_echo_new;
-  time_t               rto_first;
-
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      c_ok[w]       = p_open_q && (p_adv_q[w] <= p_out_q[w]);
-      c_empty[w]    = c_ok[w] ? (p_adv_q[w] == p_out_q[w]) : (p_out_q[w] == '0);
-      c_lapse[w]    = p_retx_q[w] && (c_ok[w] ? p_lt_cum_q[w] : p_lt_una_q[w]);
-      c_kept_hit[w] = p_kept_q[w] && c_ok[w] && (p_kept_off_q[w] < p_adv_q[w]);
-    end
-    c_progress = ((c_ok & p_moved_q) != '0);
-    c_echo_new = 1'b0;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (p_ack_q.echo_win == win_e'(w)) c_echo_new = c_ok[w] && (p_echo_off_q < p_adv_q[w]);
-    end
-  end
-
-  // The first RTO after progress is REG_RTO_MIN, capped
-  always_ff @(posedge clk_i) begin
-    rto_first <= (cfg_i.rto_min_ns > cfg_i.rto_max_ns) ? cfg_i.rto_max_ns : cfg_i.rto_min_ns;
-  end
-
-  // Third stage: counts to release and the events
-  logic  [  JOB_W-1:0] q_idx_q;
-  logic                q_progress_q;
-  seq_t  [NUM_WIN-1:0] q_adv_q;
-  logic                q_all_empty_q;
-  logic                q_sample_q;
-  time_t               q_fabric_q;
-  time_t               q_expiry_q;
-  time_t               q_hold_q;
-  conn_t               q_conn_q;
-  gen_t                q_gen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q_valid_q <= 1'b0;
-    end else begin
-      q_valid_q <= p_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p_valid_q) begin
-      q_idx_q      <= p_idx_q;
-      q_progress_q <= c_progress;
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
-      end
-      q_all_empty_q <= (c_empty == '1);
-      q_sample_q    <= c_progress && !p_karn_q && c_echo_new;
-      q_fabric_q    <= (p_rtt_q > p_ack_q.hold_ns) ? (p_rtt_q - p_ack_q.hold_ns) : '0;
-      q_expiry_q    <= now_i + rto_first;
-      q_hold_q      <= p_ack_q.hold_ns;
-      q_conn_q      <= p_ack_q.conn;
-      q_gen_q       <= p_gen_q;
-    end
-  end
-
-  logic [12:0] q_acked;
-  assign q_acked = 13'(q_adv_q[WIN_DATA]) + 13'(q_adv_q[WIN_PDATA]);
-
-  logic     [1:0] wake_count;
-  logic     [2:0] ref_count;
-  logic     [2:0] cpl_count;
-
-  logic           rue_push;
-  rue_evt_t       rue_in;
-  logic           tmr_push;
-  tmr_cmd_t       tmr_in;
-
-  assign rue_push = q_valid_q && q_progress_q;
-  assign tmr_push = q_valid_q && q_progress_q;
-
-  always_comb begin
-    rue_in              = '0;
-    rue_in.conn         = q_conn_q;
-    rue_in.kind         = RUE_ACK;
-    rue_in.sample_valid = q_sample_q;
-    rue_in.fabric_ns    = q_fabric_q;
-    rue_in.host_ns      = q_hold_q;
-    rue_in.acked        = q_acked[12] ? 12'hFFF : q_acked[11:0];
-    rue_in.now          = now_i;
-    tmr_in              = '0;
-    tmr_in.op           = q_all_empty_q ? TMR_CANCEL : TMR_ARM;
-    tmr_in.kind         = TMR_RETX;
-    tmr_in.index        = CONN_W'(q_conn_q);
-    tmr_in.gen          = q_gen_q;
-    tmr_in.expiry       = q_all_empty_q ? '0 : q_expiry_q;
-  end
-
-  hrm_fifo #(
-      .DEPTH(EVT_DEPTH),
-      .WIDTH($bits(rue_evt_t))
-  ) u_rue_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rue_push),
-      .in_ready_o (rue_in_ready),
-      .in_data_i  (rue_in),
-      .out_valid_o(rue_valid_o),
-      .out_ready_i(rue_ready_i),
-      .out_data_o (rue_o),
-      .count_o    (rue_count)
+  hrm_ack_proc_apply #(
+      .JOBS(JOBS)
+  ) u_apply (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .now_i       (now_i),
+      .go_i        (app_go),
+      .idx_i       (app_idx),
+      .ctx_i       (ctx_q[app_idx]),
+      .ack_i       (pack_q[app_idx]),
+      .kept_i      (kept_q[app_idx]),
+      .room_o      (app_room),
+      .evt_idle_o  (evt_idle_o),
+      .p_valid_o   (p_valid),
+      .p_idx_o     (p_idx),
+      .p_cum_o     (p_cum),
+      .p_ok_o      (p_ok),
+      .p_lapse_o   (p_lapse),
+      .p_raise_o   (p_raise),
+      .p_kept_hit_o(p_kept_hit),
+      .p_progress_o(p_progress),
+      .p_blocked_o (p_blocked),
+      .q_valid_o   (q_valid),
+      .q_idx_o     (q_idx),
+      .q_adv_o     (q_adv),
+      .rue_valid_o (rue_valid_o),
+      .rue_ready_i (rue_ready_i),
+      .rue_o       (rue_o),
+      .tmr_valid_o (tmr_valid_o),
+      .tmr_ready_i (tmr_ready_i),
+      .tmr_o       (tmr_o)
   );
 
-  hrm_fifo #(
-      .DEPTH(EVT_DEPTH),
-      .WIDTH($bits(tmr_cmd_t))
-  ) u_tmr_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (tmr_push),
-      .in_ready_o (tmr_in_ready),
-      .in_data_i  (tmr_in),
-      .out_valid_o(tmr_valid_o),
-      .out_ready_i(tmr_ready_i),
-      .out_data_o (tmr_o),
-      .count_o    (tmr_count)
-  );
+  logic       [      1:0] wake_count;
+  logic       [      2:0] ref_count;
+  logic       [      2:0] cpl_count;
 
   // ===========================================================================
   // Release walks: one per entry and window, one step granted per cycle
@@ -659,8 +512,8 @@ module hrm_ack_proc_rel
       // because the scheduler locks the connection to take a rate result
       wb_ready[e] = (state_q[e] == E_HELD) && (!pend_q[e] || !app_room) &&
                     (remain_q[e] == '0) && (busy_q[e] == '0) &&
-                    !(p_valid_q && (p_idx_q == JOB_W'(e))) &&
-                    !(q_valid_q && (q_idx_q == JOB_W'(e))) && (!wb_wake[e] || wake_in_ready);
+                    !(p_valid && (p_idx == JOB_W'(e))) &&
+                    !(q_valid && (q_idx == JOB_W'(e))) && (!wb_wake[e] || wake_in_ready);
     end
   end
 
@@ -750,11 +603,11 @@ module hrm_ack_proc_rel
       end
 
       // Applied ACK
-      if (p_valid_q) begin
+      if (p_valid) begin
         for (int unsigned w = 0; w < NUM_WIN; w++) begin
-          if (c_kept_hit[w]) resend_q[p_idx_q][w] <= 1'b1;
+          if (p_kept_hit[w]) resend_q[p_idx][w] <= 1'b1;
         end
-        if (c_progress && p_blocked_q) wake_q[p_idx_q] <= 1'b1;
+        if (p_progress && p_blocked) wake_q[p_idx] <= 1'b1;
       end
 
       // Link answers and steps
@@ -779,7 +632,7 @@ module hrm_ack_proc_rel
               busy_q[e][w] <= 1'b1;
             end
           end
-          if (q_valid_q && (q_idx_q == JOB_W'(e))) left = left + REM_W'(q_adv_q[w]);
+          if (q_valid && (q_idx == JOB_W'(e))) left = left + REM_W'(q_adv[w]);
           remain_q[e][w] <= left;
         end
       end
@@ -811,21 +664,21 @@ module hrm_ack_proc_rel
     end
 
     // Applied ACK
-    if (p_valid_q) begin
+    if (p_valid) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (c_ok[w]) ctx_q[p_idx_q].win[w].una <= p_ack_q.cum[w];
-        if (c_lapse[w]) ctx_q[p_idx_q].win[w].retx_valid <= 1'b0;
+        if (p_ok[w]) ctx_q[p_idx].win[w].una <= p_cum[w];
+        if (p_lapse[w]) ctx_q[p_idx].win[w].retx_valid <= 1'b0;
         // A resend to come raises the Karn mark at once, for the later ACKs
         // applied under this lock as for those after it
-        if (c_kept_hit[w] && !c_empty[w]) begin
-          ctx_q[p_idx_q].win[w].retx_valid <= 1'b1;
-          ctx_q[p_idx_q].win[w].retx_hi    <= ctx_q[p_idx_q].win[w].next - seq_t'(1);
+        if (p_raise[w]) begin
+          ctx_q[p_idx].win[w].retx_valid <= 1'b1;
+          ctx_q[p_idx].win[w].retx_hi    <= ctx_q[p_idx].win[w].next - seq_t'(1);
         end
       end
-      if (c_progress) begin
-        ctx_q[p_idx_q].rto_backoff <= '0;
-        ctx_q[p_idx_q].retries     <= '0;
-        if (p_blocked_q) ctx_q[p_idx_q].sched <= SCH_RING;
+      if (p_progress) begin
+        ctx_q[p_idx].rto_backoff <= '0;
+        ctx_q[p_idx].retries     <= '0;
+        if (p_blocked) ctx_q[p_idx].sched <= SCH_RING;
       end
     end
     if (kept_re) kept_idx_q <= req_idx;
@@ -833,10 +686,6 @@ module hrm_ack_proc_rel
 
   logic unused_counts;
   assign unused_counts = ^{ref_count, cpl_count, wake_count};
-
-  // The serial engine starts a job only once these events have left, so
-  // rate and timer events of one connection stay in order
-  assign evt_idle_o = (rue_count == '0) && (tmr_count == '0);
 
   assign idle_o = (is_free == '1) && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
                   !tmr_valid_o && !wake_valid_o;
@@ -856,8 +705,6 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_step_listed, walk_go && g_step |-> ctx_q[g_e].win[g_w].out.valid, clk_i, rst_ni)
   `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_tmr_room, tmr_push |-> tmr_in_ready, clk_i, rst_ni)
 
   for (genvar e = 0; e < JOBS; e++) begin : g_entry_checks
     for (genvar f = 0; f < JOBS; f++) begin : g_pair

@@ -110,7 +110,7 @@ module hrm_ack_proc_serial
     S_RTO1      = 5'd12,
     S_RTO2      = 5'd13,
     S_RTO3      = 5'd14,
-    S_TD_NEXT   = 5'd15,
+    S_TD_START  = 5'd15,
     S_RS_RD     = 5'd16,
     S_RS_NEXT   = 5'd17,
     S_RS_LINK   = 5'd18,
@@ -118,27 +118,9 @@ module hrm_ack_proc_serial
     S_RNR_ARM1  = 5'd20,
     S_RNR_ARM2  = 5'd21,
     S_WB        = 5'd22,
-    S_EMIT      = 5'd23
+    S_EMIT      = 5'd23,
+    S_TD_WAIT   = 5'd24
   } state_e;
-
-  typedef enum logic [2:0] {
-    W_HEAD = 3'd0,
-    W_KIND = 3'd1,
-    W_STEP = 3'd2,
-    W_LINK = 3'd3,
-    W_DONE = 3'd4
-  } walk_state_e;
-
-  // Lists walked at teardown and at the retry limit, in order
-  typedef enum logic [2:0] {
-    L_PUSH  = 3'd0,
-    L_PULL  = 3'd1,
-    L_PDATA = 3'd2,
-    L_REQ   = 3'd3,
-    L_DATA  = 3'd4,
-    L_PDWIN = 3'd5,
-    L_END   = 3'd6
-  } list_e;
 
   // ===========================================================================
   // Helpers
@@ -155,10 +137,6 @@ module hrm_ack_proc_serial
       DK_RESYNC:    return PKT_RESYNC;
       default:      return PKT_PUSH_DATA;
     endcase
-  endfunction
-
-  function automatic logic is_initiator(desc_kind_e kind);
-    return (kind == DK_PUSH) || (kind == DK_PULL_REQ);
   endfunction
 
   // Lowest window of a set
@@ -233,19 +211,12 @@ module hrm_ack_proc_serial
   logic                       ctx_req_q;
   logic                       wb_q;
   logic                       td_done_q;
+  logic                       lk_pend_q;
+  logic                       lk_wait_q;
+  cpl_status_e                walk_status_q;
   logic                       err_q;
   err_evt_t                   err_evt_q;
   logic         [ ST_NUM-1:0] stat_q;
-
-  // List walker
-  walk_state_e                walk_q;
-  list_e                      list_q;
-  desc_t                      cur_q;
-  desc_t                      tail_q;
-  desc_kind_e                 cur_kind_q;
-  cpl_status_e                walk_status_q;
-  logic                       lk_pend_q;
-  logic                       lk_wait_q;
 
   // ===========================================================================
   // RNR slots, cleared after reset before any job is taken
@@ -304,9 +275,64 @@ module hrm_ack_proc_serial
   assign act_o        = (state_q != S_IDLE);
   assign act_conn_o   = job_q.conn;
 
+  // ===========================================================================
+  // Teardown and retry-limit walk, with the ports while the sequencer waits
+  // ===========================================================================
+
+  logic                   td_start;
+  logic                   td_done;
+  logic                   td_busy;
+  logic                   td_st_valid;
+  desc_t                  td_st_desc;
+  logic                   td_lk_valid;
+  desc_t                  td_lk_desc;
+  logic                   td_ref_valid;
+  ref_msg_t               td_ref;
+  logic                   td_cpl_valid;
+  cpl_evt_t               td_cpl;
+  list_t    [NUM_WIN-1:0] td_out;
+
+  assign td_start = (state_q == S_TD_START);
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) td_out[w] = ctx_q.win[w].out;
+  end
+
+  hrm_ack_proc_lists #(
+      .POOL(POOL)
+  ) u_lists (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (td_start),
+      .status_i      (walk_status_q),
+      .conn_i        (job_q.conn),
+      .queues_i      ({ctx_q.pdata_q, ctx_q.pull_q, ctx_q.push_q}),
+      .head_pull_i   (ctx_q.push_q_head_pull),
+      .out_i         (td_out),
+      .done_o        (td_done),
+      .busy_o        (td_busy),
+      .st_rd_valid_o (td_st_valid),
+      .st_rd_ready_i (st_rd_ready_i),
+      .st_rd_desc_o  (td_st_desc),
+      .st_rsp_valid_i(st_rsp_valid_i),
+      .st_rsp_data_i (st_rsp_data_i),
+      .lk_rd_valid_o (td_lk_valid),
+      .lk_rd_ready_i (lk_rd_ready_i),
+      .lk_rd_desc_o  (td_lk_desc),
+      .lk_rsp_valid_i(lk_rsp_valid_i),
+      .lk_rsp_next_i (lk_rsp_next_i),
+      .lk_rsp_kind_i (lk_rsp_kind_i),
+      .ref_valid_o   (td_ref_valid),
+      .ref_ready_i   (ref_ready_i),
+      .ref_o         (td_ref),
+      .cpl_valid_o   (td_cpl_valid),
+      .cpl_ready_i   (cpl_ready_i),
+      .cpl_o         (td_cpl)
+  );
+
   logic outputs_idle;
   assign outputs_idle = !cpl_valid_q && !ref_valid_q && !retx_valid_q && !wake_valid_q &&
-                        !rue_valid_q && !tmr_valid_q && !tmr2_valid_q;
+                        !rue_valid_q && !tmr_valid_q && !tmr2_valid_q && !td_busy;
   assign idle_o = (state_q == S_IDLE) && outputs_idle;
 
   logic [63:0] rto_shift_d;
@@ -385,86 +411,59 @@ module hrm_ack_proc_serial
   assign rs_next  = first_win(rs_set_q);
   assign rs_win   = win_of(ctx_q.win, rs_next);
 
-  list_t walk_list;
-  always_comb begin
-    case (list_q)
-      L_PUSH:  walk_list = ctx_q.push_q;
-      L_PULL:  walk_list = ctx_q.pull_q;
-      L_PDATA: walk_list = ctx_q.pdata_q;
-      L_REQ:   walk_list = ctx_q.win[WIN_REQ].out;
-      L_DATA:  walk_list = ctx_q.win[WIN_DATA].out;
-      default: walk_list = ctx_q.win[WIN_PDATA].out;
-    endcase
-  end
-
-  desc_kind_e list_head_kind;
-  always_comb begin
-    case (list_q)
-      L_PUSH:  list_head_kind = ctx_q.push_q_head_pull ? DK_PULL_REQ : DK_PUSH;
-      L_PDATA: list_head_kind = DK_PULL_DATA;
-      default: list_head_kind = DK_PULL_REQ;
-    endcase
-  end
-
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= S_IDLE;
-      ret_q         <= S_IDLE;
-      walk_q        <= W_DONE;
-      list_q        <= L_PUSH;
-      ctx_req_q     <= 1'b0;
-      wb_q          <= 1'b0;
-      td_done_q     <= 1'b0;
-      err_q         <= 1'b0;
-      stat_q        <= '0;
-      cpl_valid_q   <= 1'b0;
-      ref_valid_q   <= 1'b0;
-      retx_valid_q  <= 1'b0;
-      wake_valid_q  <= 1'b0;
-      rue_valid_q   <= 1'b0;
-      tmr_valid_q   <= 1'b0;
-      tmr2_valid_q  <= 1'b0;
-      st_pend_q     <= 1'b0;
-      psn_pend_q    <= 1'b0;
-      st_wait_q     <= 1'b0;
-      psn_wait_q    <= 1'b0;
-      lk_pend_q     <= 1'b0;
-      lk_wait_q     <= 1'b0;
-      ctx_q         <= '0;
-      desc_q        <= '0;
-      send_kind_q   <= DK_PUSH;
-      send_win_q    <= WIN_DATA;
-      send_psn_q    <= '0;
-      send_fill_q   <= 1'b0;
-      send_herr_q   <= 1'b0;
-      rs_set_q      <= '0;
-      rto_count_q   <= 1'b0;
-      rs_cur_q      <= '0;
-      rs_tail_q     <= '0;
-      rs_walk_q     <= 1'b0;
-      slot_q        <= '0;
-      slot_dirty_q  <= 1'b0;
-      rnr_w_q       <= WIN_DATA;
-      rnr_more_q    <= 1'b0;
-      arm_valid_q   <= 1'b0;
-      arm_time_q    <= '0;
-      rto_shift_q   <= '0;
-      rto_q         <= '0;
-      cpl_q         <= '0;
-      ref_q         <= '0;
-      retx_q        <= '0;
-      rue_q         <= '0;
-      tmr_q         <= '0;
-      tmr2_q        <= '0;
-      err_evt_q     <= '0;
-      cur_q         <= '0;
-      tail_q        <= '0;
-      cur_kind_q    <= DK_PUSH;
-      walk_status_q <= CPL_OK;
+      state_q      <= S_IDLE;
+      ret_q        <= S_IDLE;
+      ctx_req_q    <= 1'b0;
+      wb_q         <= 1'b0;
+      td_done_q    <= 1'b0;
+      err_q        <= 1'b0;
+      stat_q       <= '0;
+      cpl_valid_q  <= 1'b0;
+      ref_valid_q  <= 1'b0;
+      retx_valid_q <= 1'b0;
+      wake_valid_q <= 1'b0;
+      rue_valid_q  <= 1'b0;
+      tmr_valid_q  <= 1'b0;
+      tmr2_valid_q <= 1'b0;
+      st_pend_q    <= 1'b0;
+      psn_pend_q   <= 1'b0;
+      st_wait_q    <= 1'b0;
+      psn_wait_q   <= 1'b0;
+      lk_pend_q    <= 1'b0;
+      lk_wait_q    <= 1'b0;
+      ctx_q        <= '0;
+      desc_q       <= '0;
+      send_kind_q  <= DK_PUSH;
+      send_win_q   <= WIN_DATA;
+      send_psn_q   <= '0;
+      send_fill_q  <= 1'b0;
+      send_herr_q  <= 1'b0;
+      rs_set_q     <= '0;
+      rto_count_q  <= 1'b0;
+      rs_cur_q     <= '0;
+      rs_tail_q    <= '0;
+      rs_walk_q    <= 1'b0;
+      slot_q       <= '0;
+      slot_dirty_q <= 1'b0;
+      rnr_w_q      <= WIN_DATA;
+      rnr_more_q   <= 1'b0;
+      arm_valid_q  <= 1'b0;
+      arm_time_q   <= '0;
+      rto_shift_q  <= '0;
+      rto_q        <= '0;
+      cpl_q        <= '0;
+      ref_q        <= '0;
+      retx_q       <= '0;
+      rue_q        <= '0;
+      tmr_q        <= '0;
+      tmr2_q       <= '0;
+      err_evt_q    <= '0;
     end else begin
       wb_q      <= 1'b0;
       td_done_q <= 1'b0;
@@ -472,8 +471,8 @@ module hrm_ack_proc_serial
       stat_q    <= '0;
 
       // Output handshakes
-      if (cpl_valid_o && cpl_ready_i) cpl_valid_q <= 1'b0;
-      if (ref_valid_o && ref_ready_i) ref_valid_q <= 1'b0;
+      if (cpl_valid_q && cpl_ready_i) cpl_valid_q <= 1'b0;
+      if (ref_valid_q && ref_ready_i) ref_valid_q <= 1'b0;
       if (retx_valid_o && retx_ready_i) retx_valid_q <= 1'b0;
       if (wake_valid_o && wake_ready_i) wake_valid_q <= 1'b0;
       if (rue_valid_o && rue_ready_i) rue_valid_q <= 1'b0;
@@ -483,12 +482,12 @@ module hrm_ack_proc_serial
         tmr_q        <= tmr2_q;
       end
       if (ctx_req_valid_o && ctx_req_ready_i) ctx_req_q <= 1'b0;
-      if (st_rd_valid_o && st_rd_ready_i) st_pend_q <= 1'b0;
+      if (st_pend_q && st_rd_ready_i) st_pend_q <= 1'b0;
       if (psn_rd_valid_o && psn_rd_ready_i) psn_pend_q <= 1'b0;
-      if (st_rsp_valid_i) st_wait_q <= 1'b0;
+      if (st_rsp_valid_i && !td_busy) st_wait_q <= 1'b0;
       if (psn_rsp_valid_i) psn_wait_q <= 1'b0;
-      if (lk_rd_valid_o && lk_rd_ready_i) lk_pend_q <= 1'b0;
-      if (lk_rsp_valid_i) lk_wait_q <= 1'b0;
+      if (lk_pend_q && lk_rd_ready_i) lk_pend_q <= 1'b0;
+      if (lk_rsp_valid_i && !td_busy) lk_wait_q <= 1'b0;
 
       case (state_q)
         // -------------------------------------------------------------------
@@ -550,8 +549,7 @@ module hrm_ack_proc_serial
                 err_q         <= 1'b1;
                 err_evt_q     <= '{kind: EVT_RETRY_LIMIT, conn: job_q.conn, info: '0};
                 walk_status_q <= CPL_RETRY_EXC;
-                list_q        <= L_PUSH;
-                state_q       <= S_TD_NEXT;
+                state_q       <= S_TD_START;
               end else begin
                 ctx_q.retries  <= ctx_q.retries + 8'd1;
                 rs_set_q       <= win_busy & ~win_refused;
@@ -562,8 +560,7 @@ module hrm_ack_proc_serial
             end
             default: begin
               walk_status_q <= CPL_CLOSED;
-              list_q        <= L_PUSH;
-              state_q       <= S_TD_NEXT;
+              state_q       <= S_TD_START;
             end
           endcase
         end
@@ -808,50 +805,44 @@ module hrm_ack_proc_serial
 
         // -------------------------------------------------------------------
         // Teardown and retry limit: walk every list of the connection
-        S_TD_NEXT: begin
-          if (walk_q == W_DONE) begin
-            if (list_q == L_END) begin
-              ctx_q.push_q.valid  <= 1'b0;
-              ctx_q.pull_q.valid  <= 1'b0;
-              ctx_q.pdata_q.valid <= 1'b0;
-              for (int unsigned w = 0; w < NUM_WIN; w++) begin
-                ctx_q.win[w].out.valid <= 1'b0;
-                ctx_q.win[w].refused   <= 1'b0;
-                ctx_q.win[w].resend    <= 1'b0;
-                slot_q[w].state        <= SLOT_EMPTY;
-              end
-              slot_dirty_q     <= 1'b1;
-              ctx_q.pulls_held <= '0;
-              if (walk_status_q == CPL_CLOSED) begin
-                ctx_q.state <= CONN_CLOSED;
-                ctx_q.gen   <= ctx_q.gen + 1'b1;
-              end
-              tmr_valid_q <= 1'b1;
-              tmr2_valid_q <= 1'b1;
-              tmr_q <= '{
-                  op: TMR_CANCEL,
-                  kind: TMR_RETX,
-                  index: CONN_W'(job_q.conn),
-                  gen: ctx_q.gen,
-                  expiry: '0
-              };
-              tmr2_q <= '{
-                  op: TMR_CANCEL,
-                  kind: TMR_RNR,
-                  index: CONN_W'(job_q.conn),
-                  gen: ctx_q.gen,
-                  expiry: '0
-              };
-              state_q <= S_WB;
-            end else begin
-              list_q <= list_e'(3'(list_q) + 3'd1);
-              if (walk_list.valid) begin
-                walk_q     <= ((list_q == L_DATA) || (list_q == L_PDWIN)) ? W_HEAD : W_STEP;
-                cur_q      <= walk_list.head;
-                cur_kind_q <= list_head_kind;
-                tail_q     <= walk_list.tail;
-              end
+        S_TD_START: begin
+          state_q <= S_TD_WAIT;
+        end
+
+        S_TD_WAIT: begin
+          if (td_done) begin
+            ctx_q.push_q.valid  <= 1'b0;
+            ctx_q.pull_q.valid  <= 1'b0;
+            ctx_q.pdata_q.valid <= 1'b0;
+            for (int unsigned w = 0; w < NUM_WIN; w++) begin
+              ctx_q.win[w].out.valid <= 1'b0;
+              ctx_q.win[w].refused   <= 1'b0;
+              ctx_q.win[w].resend    <= 1'b0;
+              slot_q[w].state        <= SLOT_EMPTY;
             end
+            slot_dirty_q     <= 1'b1;
+            ctx_q.pulls_held <= '0;
+            if (walk_status_q == CPL_CLOSED) begin
+              ctx_q.state <= CONN_CLOSED;
+              ctx_q.gen   <= ctx_q.gen + 1'b1;
+            end
+            tmr_valid_q <= 1'b1;
+            tmr2_valid_q <= 1'b1;
+            tmr_q <= '{
+                op: TMR_CANCEL,
+                kind: TMR_RETX,
+                index: CONN_W'(job_q.conn),
+                gen: ctx_q.gen,
+                expiry: '0
+            };
+            tmr2_q <= '{
+                op: TMR_CANCEL,
+                kind: TMR_RNR,
+                index: CONN_W'(job_q.conn),
+                gen: ctx_q.gen,
+                expiry: '0
+            };
+            state_q <= S_WB;
           end
         end
 
@@ -897,57 +888,6 @@ module hrm_ack_proc_serial
         default: state_q <= S_IDLE;
       endcase
 
-      // -----------------------------------------------------------------------
-      // List walker: each step drops the list reference, completes when the
-      // kind asks for it, and reads the link unless the step is the tail
-      case (walk_q)
-        W_HEAD: begin
-          if (!st_pend_q && !st_wait_q) begin
-            desc_q    <= cur_q;
-            st_pend_q <= 1'b1;
-            st_wait_q <= 1'b1;
-            walk_q    <= W_KIND;
-          end
-        end
-
-        W_KIND: begin
-          if (st_rsp_valid_i) begin
-            cur_kind_q <= st_rsp_data_i.kind;
-            walk_q     <= W_STEP;
-          end
-        end
-
-        W_STEP: begin
-          if (!ref_valid_q && !cpl_valid_q) begin
-            ref_valid_q <= 1'b1;
-            ref_q       <= '{desc: cur_q, kind: REF_LIST, take: 1'b0};
-            // Teardown leaves the CPL_CLOSED records to the initiator layer,
-            // which emits them in RSN order
-            if ((walk_status_q != CPL_CLOSED) && is_initiator(cur_kind_q)) begin
-              cpl_valid_q <= 1'b1;
-              cpl_q       <= '{desc: cur_q, conn: job_q.conn, status: walk_status_q, code: 8'd0};
-            end
-            desc_q <= cur_q;
-            if (cur_q == tail_q) begin
-              walk_q <= W_DONE;
-            end else begin
-              lk_pend_q <= 1'b1;
-              lk_wait_q <= 1'b1;
-              walk_q    <= W_LINK;
-            end
-          end
-        end
-
-        W_LINK: begin
-          if (lk_rsp_valid_i) begin
-            cur_q      <= lk_rsp_next_i;
-            cur_kind_q <= lk_rsp_kind_i;
-            walk_q     <= W_STEP;
-          end
-        end
-
-        default: ;
-      endcase
     end
   end
 
@@ -968,17 +908,17 @@ module hrm_ack_proc_serial
   assign ctx_wr_conn_o   = job_q.conn;
   assign ctx_wr_data_o   = ctx_q;
 
-  assign st_rd_valid_o   = st_pend_q;
-  assign st_rd_desc_o    = desc_q;
+  assign st_rd_valid_o   = st_pend_q || td_st_valid;
+  assign st_rd_desc_o    = td_st_valid ? td_st_desc : desc_q;
   assign psn_rd_valid_o  = psn_pend_q;
   assign psn_rd_desc_o   = desc_q;
-  assign lk_rd_valid_o   = lk_pend_q;
-  assign lk_rd_desc_o    = desc_q;
+  assign lk_rd_valid_o   = lk_pend_q || td_lk_valid;
+  assign lk_rd_desc_o    = td_lk_valid ? td_lk_desc : desc_q;
 
-  assign cpl_valid_o     = cpl_valid_q;
-  assign cpl_o           = cpl_q;
-  assign ref_valid_o     = ref_valid_q;
-  assign ref_o           = ref_q;
+  assign cpl_valid_o     = cpl_valid_q || td_cpl_valid;
+  assign cpl_o           = td_cpl_valid ? td_cpl : cpl_q;
+  assign ref_valid_o     = ref_valid_q || td_ref_valid;
+  assign ref_o           = td_ref_valid ? td_ref : ref_q;
   assign retx_valid_o    = retx_valid_q;
   assign retx_o          = retx_q;
   assign wake_valid_o    = wake_valid_q;
@@ -1008,12 +948,15 @@ module hrm_ack_proc_serial
   `HRM_ASSERT_HANDSHAKE(a_lk_rd, lk_rd_valid_o, lk_rd_ready_i, lk_rd_desc_o, clk_i, rst_ni)
 
   `HRM_ASSERT(a_ctx_rsp_expected, ctx_rsp_valid_i |-> (state_q == S_CTX), clk_i, rst_ni)
-  `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> st_wait_q && !st_pend_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_psn_rsp_expected, psn_rsp_valid_i |-> psn_wait_q && !psn_pend_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_lk_rsp_expected, lk_rsp_valid_i |-> lk_wait_q && !lk_pend_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_desc_range,
-              st_rd_valid_o || psn_rd_valid_o || lk_rd_valid_o |-> (32'(desc_q) < POOL), clk_i,
+  `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> (st_wait_q && !st_pend_q) || td_busy, clk_i,
               rst_ni)
+  `HRM_ASSERT(a_psn_rsp_expected, psn_rsp_valid_i |-> psn_wait_q && !psn_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_lk_rsp_expected, lk_rsp_valid_i |-> (lk_wait_q && !lk_pend_q) || td_busy, clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_desc_range, st_pend_q || psn_pend_q || lk_pend_q |-> (32'(desc_q) < POOL), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_walk_alone, td_busy |-> !st_pend_q && !lk_pend_q && !ref_valid_q && !cpl_valid_q,
+              clk_i, rst_ni)
   `HRM_ASSERT(a_ref_range, ref_valid_o |-> (32'(ref_o.desc) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (32'(ctx_req_conn_o) < NUM_CONN), clk_i, rst_ni)
   `HRM_ASSERT(a_data_window,

@@ -1,7 +1,9 @@
 -f ${HRM_ROOT}/rtl/hrm_common.f
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_merge.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/dv/unit/ack_proc/tb_lock_model.sv

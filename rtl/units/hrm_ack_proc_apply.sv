@@ -1,0 +1,270 @@
+// =============================================================================
+// hrm_ack_proc_apply.sv : ACK application stages and event queues
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_ack_proc_apply
+  import hrm_pkg::*;
+  import hrm_ack_proc_pkg::*;
+#(
+    parameter  int unsigned JOBS  = 8,
+    localparam int unsigned JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1
+) (
+    input logic  clk_i,
+    input logic  rst_ni,
+    input cfg_t  cfg_i,
+    input time_t now_i,
+
+    // ACK and held context of the entry granted
+    input  logic                   go_i,
+    input  logic     [  JOB_W-1:0] idx_i,
+    input  tx_ctx_t                ctx_i,
+    input  ack_job_t               ack_i,
+    input  kept_t    [NUM_WIN-1:0] kept_i,
+    output logic                   room_o,
+    output logic                   evt_idle_o,
+
+    // Second stage: the context updates
+    output logic               p_valid_o,
+    output logic [  JOB_W-1:0] p_idx_o,
+    output seq_t [NUM_WIN-1:0] p_cum_o,
+    output logic [NUM_WIN-1:0] p_ok_o,
+    output logic [NUM_WIN-1:0] p_lapse_o,
+    output logic [NUM_WIN-1:0] p_raise_o,
+    output logic [NUM_WIN-1:0] p_kept_hit_o,
+    output logic               p_progress_o,
+    output logic               p_blocked_o,
+
+    // Third stage: the counts to release
+    output logic               q_valid_o,
+    output logic [  JOB_W-1:0] q_idx_o,
+    output seq_t [NUM_WIN-1:0] q_adv_o,
+
+    output logic     rue_valid_o,
+    input  logic     rue_ready_i,
+    output rue_evt_t rue_o,
+    output logic     tmr_valid_o,
+    input  logic     tmr_ready_i,
+    output tmr_cmd_t tmr_o
+);
+
+  localparam int unsigned EVT_DEPTH = 4;
+
+  logic                   p_valid_q;
+  logic                   q_valid_q;
+  logic     [  JOB_W-1:0] p_idx_q;
+  ack_job_t               p_ack_q;
+  logic                   p_open_q;
+  logic                   p_blocked_q;
+  gen_t                   p_gen_q;
+  seq_t     [NUM_WIN-1:0] p_adv_q;
+  seq_t     [NUM_WIN-1:0] p_out_q;
+  seq_t     [NUM_WIN-1:0] p_kept_off_q;
+  logic     [NUM_WIN-1:0] p_lt_cum_q;
+  logic     [NUM_WIN-1:0] p_lt_una_q;
+  logic     [NUM_WIN-1:0] p_retx_q;
+  logic     [NUM_WIN-1:0] p_kept_q;
+  logic     [NUM_WIN-1:0] p_moved_q;
+  seq_t                   p_echo_off_q;
+  logic                   p_karn_q;
+  time_t                  p_rtt_q;
+  logic     [        2:0] rue_count;
+  logic     [        2:0] tmr_count;
+  logic                   rue_in_ready;
+  logic                   tmr_in_ready;
+
+  // Room for the events of the ACKs in flight
+  assign room_o = ({1'b0, rue_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH)) &&
+                  ({1'b0, tmr_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH));
+
+  // The serial engine starts a job only once these events have left, so
+  // rate and timer events of one connection stay in order
+  assign evt_idle_o = (rue_count == '0) && (tmr_count == '0);
+
+  // Offsets from the held context
+  tx_ctx_t  a_ctx;
+  ack_job_t a_ack;
+  tx_win_t  a_echo;
+  assign a_ctx = ctx_i;
+  assign a_ack = ack_i;
+  always_comb begin
+    a_echo = a_ctx.win[WIN_DATA];
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (a_ack.echo_win == win_e'(w)) a_echo = a_ctx.win[w];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+    end else begin
+      p_valid_q <= go_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go_i) begin
+      p_idx_q     <= idx_i;
+      p_ack_q     <= a_ack;
+      p_open_q    <= (a_ctx.state == CONN_OPEN);
+      p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
+      p_gen_q     <= a_ctx.gen;
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        p_adv_q[w]      <= a_ack.cum[w] - a_ctx.win[w].una;
+        p_out_q[w]      <= a_ctx.win[w].next - a_ctx.win[w].una;
+        p_kept_off_q[w] <= kept_i[w].psn - a_ctx.win[w].una;
+        p_kept_q[w]     <= kept_i[w].waiting;
+        p_lt_cum_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ack.cum[w]);
+        p_lt_una_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
+        p_retx_q[w]     <= a_ctx.win[w].retx_valid;
+        p_moved_q[w]    <= (a_ack.cum[w] != a_ctx.win[w].una);
+      end
+      p_echo_off_q <= a_ack.echo_psn - a_echo.una;
+      p_karn_q     <= a_echo.retx_valid && seq_le(a_ack.echo_psn, a_echo.retx_hi);
+      p_rtt_q      <= a_ack.arrival - a_ack.echo_t1;
+    end
+  end
+
+  // Checks: a base outside the sent range is ignored
+  logic  [NUM_WIN-1:0] c_ok;
+  logic  [NUM_WIN-1:0] c_empty;
+  logic  [NUM_WIN-1:0] c_lapse;
+  logic  [NUM_WIN-1:0] c_kept_hit;
+  logic                c_progress;
+  logic                c_echo_new;
+  time_t               rto_first;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      c_ok[w]       = p_open_q && (p_adv_q[w] <= p_out_q[w]);
+      c_empty[w]    = c_ok[w] ? (p_adv_q[w] == p_out_q[w]) : (p_out_q[w] == '0);
+      c_lapse[w]    = p_retx_q[w] && (c_ok[w] ? p_lt_cum_q[w] : p_lt_una_q[w]);
+      c_kept_hit[w] = p_kept_q[w] && c_ok[w] && (p_kept_off_q[w] < p_adv_q[w]);
+    end
+    c_progress = ((c_ok & p_moved_q) != '0);
+    c_echo_new = 1'b0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (p_ack_q.echo_win == win_e'(w)) c_echo_new = c_ok[w] && (p_echo_off_q < p_adv_q[w]);
+    end
+  end
+
+  // The first RTO after progress is REG_RTO_MIN, capped
+  always_ff @(posedge clk_i) begin
+    rto_first <= (cfg_i.rto_min_ns > cfg_i.rto_max_ns) ? cfg_i.rto_max_ns : cfg_i.rto_min_ns;
+  end
+
+  // Third stage: counts to release and the events
+  logic  [  JOB_W-1:0] q_idx_q;
+  logic                q_progress_q;
+  seq_t  [NUM_WIN-1:0] q_adv_q;
+  logic                q_all_empty_q;
+  logic                q_sample_q;
+  time_t               q_fabric_q;
+  time_t               q_expiry_q;
+  time_t               q_hold_q;
+  conn_t               q_conn_q;
+  gen_t                q_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_valid_q <= 1'b0;
+    end else begin
+      q_valid_q <= p_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_valid_q) begin
+      q_idx_q      <= p_idx_q;
+      q_progress_q <= c_progress;
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
+      end
+      q_all_empty_q <= (c_empty == '1);
+      q_sample_q    <= c_progress && !p_karn_q && c_echo_new;
+      q_fabric_q    <= (p_rtt_q > p_ack_q.hold_ns) ? (p_rtt_q - p_ack_q.hold_ns) : '0;
+      q_expiry_q    <= now_i + rto_first;
+      q_hold_q      <= p_ack_q.hold_ns;
+      q_conn_q      <= p_ack_q.conn;
+      q_gen_q       <= p_gen_q;
+    end
+  end
+
+  logic [12:0] q_acked;
+  assign q_acked = 13'(q_adv_q[WIN_DATA]) + 13'(q_adv_q[WIN_PDATA]);
+
+  logic     rue_push;
+  rue_evt_t rue_in;
+  logic     tmr_push;
+  tmr_cmd_t tmr_in;
+
+  assign rue_push = q_valid_q && q_progress_q;
+  assign tmr_push = q_valid_q && q_progress_q;
+
+  always_comb begin
+    rue_in              = '0;
+    rue_in.conn         = q_conn_q;
+    rue_in.kind         = RUE_ACK;
+    rue_in.sample_valid = q_sample_q;
+    rue_in.fabric_ns    = q_fabric_q;
+    rue_in.host_ns      = q_hold_q;
+    rue_in.acked        = q_acked[12] ? 12'hFFF : q_acked[11:0];
+    rue_in.now          = now_i;
+    tmr_in              = '0;
+    tmr_in.op           = q_all_empty_q ? TMR_CANCEL : TMR_ARM;
+    tmr_in.kind         = TMR_RETX;
+    tmr_in.index        = CONN_W'(q_conn_q);
+    tmr_in.gen          = q_gen_q;
+    tmr_in.expiry       = q_all_empty_q ? '0 : q_expiry_q;
+  end
+
+  hrm_fifo #(
+      .DEPTH(EVT_DEPTH),
+      .WIDTH($bits(rue_evt_t))
+  ) u_rue_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rue_push),
+      .in_ready_o (rue_in_ready),
+      .in_data_i  (rue_in),
+      .out_valid_o(rue_valid_o),
+      .out_ready_i(rue_ready_i),
+      .out_data_o (rue_o),
+      .count_o    (rue_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(EVT_DEPTH),
+      .WIDTH($bits(tmr_cmd_t))
+  ) u_tmr_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (tmr_push),
+      .in_ready_o (tmr_in_ready),
+      .in_data_i  (tmr_in),
+      .out_valid_o(tmr_valid_o),
+      .out_ready_i(tmr_ready_i),
+      .out_data_o (tmr_o),
+      .count_o    (tmr_count)
+  );
+
+  // Outputs of the stages
+  assign p_valid_o    = p_valid_q;
+  assign p_idx_o      = p_idx_q;
+  assign p_cum_o      = p_ack_q.cum;
+  assign p_ok_o       = c_ok;
+  assign p_lapse_o    = c_lapse;
+  assign p_raise_o    = c_kept_hit & ~c_empty;
+  assign p_kept_hit_o = c_kept_hit;
+  assign p_progress_o = c_progress;
+  assign p_blocked_o  = p_blocked_q;
+  assign q_valid_o    = q_valid_q;
+  assign q_idx_o      = q_idx_q;
+  assign q_adv_o      = q_adv_q;
+
+  `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_tmr_room, tmr_push |-> tmr_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_two_cycles, p_valid_q |-> !go_i, clk_i, rst_ni)
+
+endmodule
