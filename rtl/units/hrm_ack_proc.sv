@@ -490,6 +490,9 @@ module hrm_ack_proc
       .tmr_valid_o    (s_tmr_valid),
       .tmr_ready_i    (s_tmr_ready),
       .tmr_o          (s_tmr),
+      .ctrl_valid_o   (ctrl_valid_o),
+      .ctrl_ready_i   (ctrl_ready_i),
+      .ctrl_o         (ctrl_o),
       .td_done_o      (td_done_o),
       .err_valid_o    (err_valid_o),
       .err_o          (err_o),
@@ -601,12 +604,10 @@ module hrm_ack_proc
   assign lk_wr_valid_o   = 1'b0;
   assign lk_wr_desc_o    = '0;
   assign lk_wr_next_o    = '0;
-  assign ctrl_valid_o    = 1'b0;
-  assign ctrl_o          = '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{time_rd_ready_i, time_rsp_valid_i, time_rsp_data_i, ack_rd_ready_i,
-                           ack_rsp_valid_i, ack_rsp_data_i, lk_wr_ready_i, ctrl_ready_i,
+                           ack_rsp_valid_i, ack_rsp_data_i, lk_wr_ready_i,
                            done_count, slow_idle, rel_idle, tag_valid, tag_count, ref_sel,
                            cpl_sel, rue_sel, tmr_sel, wake_sel};
 

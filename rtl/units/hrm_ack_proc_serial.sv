@@ -80,6 +80,9 @@ module hrm_ack_proc_serial
     output logic      tmr_valid_o,
     input  logic      tmr_ready_i,
     output tmr_cmd_t  tmr_o,
+    output logic      ctrl_valid_o,
+    input  logic      ctrl_ready_i,
+    output ctrl_pkt_t ctrl_o,
 
     output logic                  td_done_o,
     output logic                  err_valid_o,
@@ -119,7 +122,12 @@ module hrm_ack_proc_serial
     S_RNR_ARM2  = 5'd21,
     S_WB        = 5'd22,
     S_EMIT      = 5'd23,
-    S_TD_WAIT   = 5'd24
+    S_TD_WAIT   = 5'd24,
+    S_US_NEXT   = 5'd25,
+    S_US_WAIT   = 5'd26,
+    S_US_CHK    = 5'd27,
+    S_US_LINK   = 5'd28,
+    S_US_SEND   = 5'd29
   } state_e;
 
   // ===========================================================================
@@ -188,6 +196,10 @@ module hrm_ack_proc_serial
 
   // RNR slots of the connection and the window being served
   slot_t        [NUM_WIN-1:0] slot_q;
+  logic                       us_seen_q;  // packets were sent again for an UNSYNC
+  time_t                      us_last_q;
+  time_t                      us_elapsed_q;
+  logic                       us_due_q;
   logic                       slot_dirty_q;
   win_e                       rnr_w_q;
   logic                       rnr_more_q;
@@ -196,6 +208,14 @@ module hrm_ack_proc_serial
 
   // Output registers
   logic                       cpl_valid_q;
+  logic                       ctrl_valid_q;
+  ctrl_pkt_t                  ctrl_q;
+
+  // Full RESYNC: the request window is scanned first, then the push-data
+  // window up to its first request packet
+  win_e                       us_win_q;
+  logic                       us_rsn_valid_q;
+  seq_t                       us_rsn_q;
   cpl_evt_t                   cpl_q;
   logic                       ref_valid_q;
   ref_msg_t                   ref_q;
@@ -235,16 +255,16 @@ module hrm_ack_proc_serial
     end
   end
 
-  logic                             slot_re;
-  logic                             slot_we;
-  logic [NUM_WIN*$bits(slot_t)-1:0] slot_rdata;
+  logic                                  slot_re;
+  logic                                  slot_we;
+  logic [NUM_WIN*$bits(slot_t)+TIME_W:0] slot_rdata;
 
   assign slot_re = (state_q == S_DISPATCH);
   assign slot_we = sweep_q || ((state_q == S_WB) && slot_dirty_q);
 
   hrm_ram_1r1w #(
       .DEPTH(NUM_CONN),
-      .WIDTH(NUM_WIN * $bits(slot_t))
+      .WIDTH(NUM_WIN * $bits(slot_t) + TIME_W + 1)
   ) u_slot (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -253,7 +273,7 @@ module hrm_ack_proc_serial
       .rdata_o(slot_rdata),
       .we_i   (slot_we),
       .waddr_i(sweep_q ? sweep_addr_q : IDX_W'(job_q.conn)),
-      .wdata_i(sweep_q ? '0 : slot_q)
+      .wdata_i(sweep_q ? '0 : {slot_q, us_seen_q, us_last_q})
   );
 
   always_comb begin
@@ -279,18 +299,38 @@ module hrm_ack_proc_serial
   // Teardown and retry-limit walk, with the ports while the sequencer waits
   // ===========================================================================
 
-  logic                   td_start;
-  logic                   td_done;
-  logic                   td_busy;
-  logic                   td_st_valid;
-  desc_t                  td_st_desc;
-  logic                   td_lk_valid;
-  desc_t                  td_lk_desc;
-  logic                   td_ref_valid;
-  ref_msg_t               td_ref;
-  logic                   td_cpl_valid;
-  cpl_evt_t               td_cpl;
-  list_t    [NUM_WIN-1:0] td_out;
+  logic                      td_start;
+  logic                      td_done;
+  logic                      td_busy;
+  logic                      td_st_valid;
+  desc_t                     td_st_desc;
+  logic                      td_lk_valid;
+  desc_t                     td_lk_desc;
+  logic                      td_ref_valid;
+  ref_msg_t                  td_ref;
+  logic                      td_cpl_valid;
+  cpl_evt_t                  td_cpl;
+  list_t       [NUM_WIN-1:0] td_out;
+  ctrl_pkt_t                 us_ctrl;
+  hdr_resync_t               us_hdr;
+
+  // Full RESYNC with the oldest unacknowledged PSN of each window and the
+  // oldest request RSN, or the next values
+  always_comb begin
+    us_hdr                   = '0;
+    us_hdr.dst_cid           = ctx_q.remote_cid;
+    us_hdr.pkt_type          = PKT_RESYNC;
+    us_hdr.flags.full_resync = 1'b1;
+    us_hdr.pdata_psn         = ctx_q.win[WIN_PDATA].una;
+    us_hdr.psn               = ctx_q.win[WIN_DATA].una;
+    us_hdr.rsn               = us_rsn_valid_q ? us_rsn_q : ctx_q.next_rsn;
+    us_hdr.req_psn           = ctx_q.win[WIN_REQ].una;
+    us_ctrl                  = '0;
+    us_ctrl.conn             = job_q.conn;
+    us_ctrl.flow_label       = ctx_q.flow_label;
+    us_ctrl.pkt_type         = PKT_RESYNC;
+    us_ctrl.hdr              = HDR_W'(us_hdr);
+  end
 
   assign td_start = (state_q == S_TD_START);
 
@@ -332,7 +372,8 @@ module hrm_ack_proc_serial
 
   logic outputs_idle;
   assign outputs_idle = !cpl_valid_q && !ref_valid_q && !retx_valid_q && !wake_valid_q &&
-                        !rue_valid_q && !tmr_valid_q && !tmr2_valid_q && !td_busy;
+                        !rue_valid_q && !tmr_valid_q && !tmr2_valid_q && !ctrl_valid_q &&
+                        !td_busy;
   assign idle_o = (state_q == S_IDLE) && outputs_idle;
 
   logic [63:0] rto_shift_d;
@@ -389,7 +430,8 @@ module hrm_ack_proc_serial
   );
 
   logic nack_match;
-  assign nack_match = (psn_q.psn == nack_hdr.psn) && (psn_q.window == nack_hdr.flags.window);
+  assign nack_match = (psn_q.psn == nack_hdr.psn) && (psn_q.window == nack_hdr.flags.window) &&
+                      (st_q.rsn == nack_hdr.rsn);
 
   // A refusal keeps the earlier packet still outstanding in its slot
   slot_t slot_w;
@@ -400,6 +442,10 @@ module hrm_ack_proc_serial
   ) && seq_lt(
       slot_w.psn, psn_q.psn
   );
+
+  // Window scanned for the full RESYNC
+  logic us_busy;
+  assign us_busy = (us_win_q == WIN_REQ) ? win_busy[WIN_REQ] : win_busy[WIN_DATA];
 
   // The RNR slot served at an expiry, and the next window of a resend
   slot_t   rnr_slot;
@@ -417,53 +463,61 @@ module hrm_ack_proc_serial
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= S_IDLE;
-      ret_q        <= S_IDLE;
-      ctx_req_q    <= 1'b0;
-      wb_q         <= 1'b0;
-      td_done_q    <= 1'b0;
-      err_q        <= 1'b0;
-      stat_q       <= '0;
-      cpl_valid_q  <= 1'b0;
-      ref_valid_q  <= 1'b0;
-      retx_valid_q <= 1'b0;
-      wake_valid_q <= 1'b0;
-      rue_valid_q  <= 1'b0;
-      tmr_valid_q  <= 1'b0;
-      tmr2_valid_q <= 1'b0;
-      st_pend_q    <= 1'b0;
-      psn_pend_q   <= 1'b0;
-      st_wait_q    <= 1'b0;
-      psn_wait_q   <= 1'b0;
-      lk_pend_q    <= 1'b0;
-      lk_wait_q    <= 1'b0;
-      ctx_q        <= '0;
-      desc_q       <= '0;
-      send_kind_q  <= DK_PUSH;
-      send_win_q   <= WIN_DATA;
-      send_psn_q   <= '0;
-      send_fill_q  <= 1'b0;
-      send_herr_q  <= 1'b0;
-      rs_set_q     <= '0;
-      rto_count_q  <= 1'b0;
-      rs_cur_q     <= '0;
-      rs_tail_q    <= '0;
-      rs_walk_q    <= 1'b0;
-      slot_q       <= '0;
-      slot_dirty_q <= 1'b0;
-      rnr_w_q      <= WIN_DATA;
-      rnr_more_q   <= 1'b0;
-      arm_valid_q  <= 1'b0;
-      arm_time_q   <= '0;
-      rto_shift_q  <= '0;
-      rto_q        <= '0;
-      cpl_q        <= '0;
-      ref_q        <= '0;
-      retx_q       <= '0;
-      rue_q        <= '0;
-      tmr_q        <= '0;
-      tmr2_q       <= '0;
-      err_evt_q    <= '0;
+      state_q        <= S_IDLE;
+      ret_q          <= S_IDLE;
+      ctx_req_q      <= 1'b0;
+      wb_q           <= 1'b0;
+      td_done_q      <= 1'b0;
+      err_q          <= 1'b0;
+      stat_q         <= '0;
+      cpl_valid_q    <= 1'b0;
+      ctrl_valid_q   <= 1'b0;
+      us_win_q       <= WIN_REQ;
+      us_rsn_valid_q <= 1'b0;
+      us_rsn_q       <= '0;
+      ref_valid_q    <= 1'b0;
+      retx_valid_q   <= 1'b0;
+      wake_valid_q   <= 1'b0;
+      rue_valid_q    <= 1'b0;
+      tmr_valid_q    <= 1'b0;
+      tmr2_valid_q   <= 1'b0;
+      st_pend_q      <= 1'b0;
+      psn_pend_q     <= 1'b0;
+      st_wait_q      <= 1'b0;
+      psn_wait_q     <= 1'b0;
+      lk_pend_q      <= 1'b0;
+      lk_wait_q      <= 1'b0;
+      ctx_q          <= '0;
+      desc_q         <= '0;
+      send_kind_q    <= DK_PUSH;
+      send_win_q     <= WIN_DATA;
+      send_psn_q     <= '0;
+      send_fill_q    <= 1'b0;
+      send_herr_q    <= 1'b0;
+      rs_set_q       <= '0;
+      rto_count_q    <= 1'b0;
+      rs_cur_q       <= '0;
+      rs_tail_q      <= '0;
+      rs_walk_q      <= 1'b0;
+      slot_q         <= '0;
+      us_seen_q      <= 1'b0;
+      us_last_q      <= '0;
+      us_elapsed_q   <= '0;
+      us_due_q       <= 1'b0;
+      slot_dirty_q   <= 1'b0;
+      rnr_w_q        <= WIN_DATA;
+      rnr_more_q     <= 1'b0;
+      arm_valid_q    <= 1'b0;
+      arm_time_q     <= '0;
+      rto_shift_q    <= '0;
+      rto_q          <= '0;
+      cpl_q          <= '0;
+      ref_q          <= '0;
+      retx_q         <= '0;
+      rue_q          <= '0;
+      tmr_q          <= '0;
+      tmr2_q         <= '0;
+      err_evt_q      <= '0;
     end else begin
       wb_q      <= 1'b0;
       td_done_q <= 1'b0;
@@ -472,6 +526,7 @@ module hrm_ack_proc_serial
 
       // Output handshakes
       if (cpl_valid_q && cpl_ready_i) cpl_valid_q <= 1'b0;
+      if (ctrl_valid_q && ctrl_ready_i) ctrl_valid_q <= 1'b0;
       if (ref_valid_q && ref_ready_i) ref_valid_q <= 1'b0;
       if (retx_valid_o && retx_ready_i) retx_valid_q <= 1'b0;
       if (wake_valid_o && wake_ready_i) wake_valid_q <= 1'b0;
@@ -525,7 +580,11 @@ module hrm_ack_proc_serial
                 rto_count_q <= 1'b0;
                 state_q     <= S_RTO_NEXT;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin
-                state_q <= S_WB;
+                us_win_q       <= WIN_REQ;
+                us_rsn_valid_q <= 1'b0;
+                rs_cur_q       <= ctx_q.win[WIN_REQ].out.head;
+                rs_tail_q      <= ctx_q.win[WIN_REQ].out.tail;
+                state_q        <= S_SLOT;
               end else if (job_q.desc_ok) begin
                 state_q <= S_SLOT;
               end
@@ -567,8 +626,10 @@ module hrm_ack_proc_serial
 
         // Slots read at dispatch
         S_SLOT: begin
-          slot_q  <= slot_rdata;
-          state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT : S_DESC_RD;
+          {slot_q, us_seen_q, us_last_q} <= slot_rdata;
+          us_elapsed_q <= now_i - slot_rdata[TIME_W-1:0];
+          state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT :
+                     ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_NEXT : S_DESC_RD;
         end
 
         // -------------------------------------------------------------------
@@ -821,6 +882,7 @@ module hrm_ack_proc_serial
               slot_q[w].state        <= SLOT_EMPTY;
             end
             slot_dirty_q     <= 1'b1;
+            us_seen_q        <= 1'b0;
             ctx_q.pulls_held <= '0;
             if (walk_status_q == CPL_CLOSED) begin
               ctx_q.state <= CONN_CLOSED;
@@ -873,6 +935,76 @@ module hrm_ack_proc_serial
         end
 
         // -------------------------------------------------------------------
+        // NACK_UNSYNC: the oldest request RSN, the full RESYNC, then every
+        // outstanding packet again. Pull responses and their fills take
+        // part in no RSN choice.
+        S_US_NEXT: begin
+          us_due_q <= !us_seen_q || (us_elapsed_q >= cfg_i.oos_interval_ns);
+          if (us_busy) begin
+            desc_q    <= rs_cur_q;
+            st_pend_q <= 1'b1;
+            st_wait_q <= 1'b1;
+            state_q   <= S_US_WAIT;
+          end else if (us_win_q == WIN_REQ) begin
+            us_win_q  <= WIN_DATA;
+            rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
+            rs_tail_q <= ctx_q.win[WIN_DATA].out.tail;
+          end else begin
+            state_q <= S_US_SEND;
+          end
+        end
+
+        S_US_WAIT: begin
+          if (st_rsp_valid_i) state_q <= S_US_CHK;
+        end
+
+        S_US_CHK: begin
+          if (st_q.kind != DK_PULL_DATA) begin
+            if (!us_rsn_valid_q || seq_lt(st_q.rsn, us_rsn_q)) us_rsn_q <= st_q.rsn;
+            us_rsn_valid_q <= 1'b1;
+          end
+          if (us_win_q == WIN_REQ) begin
+            us_win_q  <= WIN_DATA;
+            rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
+            rs_tail_q <= ctx_q.win[WIN_DATA].out.tail;
+            state_q   <= S_US_NEXT;
+          end else if ((st_q.kind != DK_PULL_DATA) || (rs_cur_q == rs_tail_q)) begin
+            state_q <= S_US_SEND;
+          end else begin
+            lk_pend_q <= 1'b1;
+            lk_wait_q <= 1'b1;
+            state_q   <= S_US_LINK;
+          end
+        end
+
+        S_US_LINK: begin
+          if (lk_rsp_valid_i) begin
+            rs_cur_q  <= lk_rsp_next_i;
+            desc_q    <= lk_rsp_next_i;
+            st_pend_q <= 1'b1;
+            st_wait_q <= 1'b1;
+            state_q   <= S_US_WAIT;
+          end
+        end
+
+        // The packets go again at most once per REG_OOS_IVL, so the
+        // NACK_UNSYNC of every packet in flight cannot queue a descriptor
+        // more often than its send count holds
+        S_US_SEND: begin
+          ctrl_valid_q <= 1'b1;
+          ctrl_q       <= us_ctrl;
+          rto_count_q  <= 1'b0;
+          state_q      <= S_WB;
+          if (us_due_q) begin
+            rs_set_q     <= win_busy;
+            us_seen_q    <= 1'b1;
+            us_last_q    <= now_i;
+            slot_dirty_q <= 1'b1;
+            state_q      <= S_RTO_NEXT;
+          end
+        end
+
+        // -------------------------------------------------------------------
         S_WB: begin
           wb_q    <= 1'b1;
           state_q <= S_EMIT;
@@ -894,7 +1026,9 @@ module hrm_ack_proc_serial
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
-    if ((state_q == S_DESC_WAIT) && st_rsp_valid_i) st_q <= st_rsp_data_i;
+    if (((state_q == S_DESC_WAIT) || (state_q == S_US_WAIT)) && st_rsp_valid_i) begin
+      st_q <= st_rsp_data_i;
+    end
     if ((state_q == S_DESC_WAIT) && psn_rsp_valid_i) psn_q <= psn_rsp_data_i;
   end
 
@@ -927,6 +1061,8 @@ module hrm_ack_proc_serial
   assign rue_o           = rue_q;
   assign tmr_valid_o     = tmr_valid_q;
   assign tmr_o           = tmr_q;
+  assign ctrl_valid_o    = ctrl_valid_q;
+  assign ctrl_o          = ctrl_q;
   assign td_done_o       = td_done_q;
   assign err_valid_o     = err_q;
   assign err_o           = err_evt_q;
@@ -942,6 +1078,7 @@ module hrm_ack_proc_serial
   `HRM_ASSERT_HANDSHAKE(a_wake, wake_valid_o, wake_ready_i, wake_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rue, rue_valid_o, rue_ready_i, rue_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ctrl, ctrl_valid_o, ctrl_ready_i, ctrl_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, ctx_req_conn_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_psn_rd, psn_rd_valid_o, psn_rd_ready_i, psn_rd_desc_o, clk_i, rst_ni)

@@ -267,7 +267,7 @@ module tb;
     cycle <= cycle + 1;
     if (cycle > longint'(MAX_CYCLES)) fail("watchdog");
     if (u_ctx.errors != 0) fail("context store protocol");
-    if (rst_n && (time_rd_valid || ack_wr_valid || ack_rd_valid || lk_wr_valid || ctrl_valid)) begin
+    if (rst_n && (time_rd_valid || ack_wr_valid || ack_rd_valid || lk_wr_valid)) begin
       fail("unexpected request on an unused port");
     end
   end
@@ -284,6 +284,7 @@ module tb;
   rue_evt_t  got_rue     [int] [$];
   tmr_cmd_t  got_tmr     [int] [$];
   err_evt_t  got_err     [int] [$];
+  ctrl_pkt_t got_ctrl    [int] [$];
   int        got_td_done;
   int        send_refs   [int];
 
@@ -299,7 +300,7 @@ module tb;
     wake_ready <= ($urandom_range(0, 99) >= bp_pct);
     rue_ready  <= ($urandom_range(0, 99) >= bp_pct);
     tmr_ready  <= ($urandom_range(0, 99) >= bp_pct);
-    ctrl_ready <= 1'b1;
+    ctrl_ready <= ($urandom_range(0, 99) >= bp_pct);
     if (rst_n) begin
       if (rx_valid && rx_ready) acc_cycle.push_back(cycle);
       if (cpl_valid && cpl_ready) got_cpl[int'(cpl.desc)].push_back(cpl);
@@ -324,6 +325,7 @@ module tb;
       end
       if (tmr_valid && tmr_ready) got_tmr[int'(tmr.index)].push_back(tmr);
       if (err_valid) got_err[int'(err.conn)].push_back(err);
+      if (ctrl_valid && ctrl_ready) got_ctrl[int'(ctrl.conn)].push_back(ctrl);
       if (td_done) got_td_done++;
     end
   end
@@ -338,6 +340,7 @@ module tb;
     gen_t       gen;
     win_e       win;
     seq_t       psn;
+    seq_t       rsn;
   } dinfo_t;
 
   // Pending queues, then the outstanding list of each window
@@ -362,6 +365,8 @@ module tb;
   seq_t      s_psn       [NUM_CONN] [  NUM_WIN];
   int        s_desc      [NUM_CONN] [  NUM_WIN];
   time_t     s_exp       [NUM_CONN] [  NUM_WIN];
+  bit        us_seen     [NUM_CONN];
+  time_t     us_last     [NUM_CONN];
 
   cpl_evt_t  exp_cpl     [int]      [        $];
   ref_msg_t  exp_ref     [int]      [        $];
@@ -370,6 +375,7 @@ module tb;
   rue_evt_t  exp_rue     [int]      [        $];
   tmr_cmd_t  exp_tmr     [int]      [        $];
   err_evt_t  exp_err     [int]      [        $];
+  ctrl_pkt_t exp_ctrl    [int]      [        $];
   int        exp_td_done;
 
   function automatic int drop_conn(desc_t d);
@@ -481,6 +487,7 @@ module tb;
     st.conn         = conn_t'(c);
     st.gen          = mctx[c].gen;
     st.rsn          = seq_t'($urandom());
+    dinfo[d].rsn    = st.rsn;
     u_static.mem[d] = st;
     ps.window       = w;
     ps.psn          = dinfo[d].psn;
@@ -646,6 +653,7 @@ module tb;
       s_state[c][w]          = K_EMPTY;
     end
     mctx[c].pulls_held = '0;
+    us_seen[c]         = 1'b0;
     exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                          expiry: '0});
     exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RNR, index: CONN_W'(c), gen: mctx[c].gen,
@@ -845,6 +853,8 @@ module tb;
       if (!got_tmr.exists(c)) got_tmr[c] = {};
       if (!exp_tmr.exists(c)) exp_tmr[c] = {};
       if (!got_err.exists(c)) got_err[c] = {};
+      if (!got_ctrl.exists(c)) got_ctrl[c] = {};
+      if (!exp_ctrl.exists(c)) exp_ctrl[c] = {};
       if (!exp_err.exists(c)) exp_err[c] = {};
     end
     foreach (exp_cpl[k])
@@ -862,6 +872,9 @@ module tb;
         fail($sformatf("%s: rate events of %0d %p expected %p", what, c, got_rue[c], exp_rue[c]));
       if (got_tmr[c] != exp_tmr[c])
         fail($sformatf("%s: timers of %0d %p expected %p", what, c, got_tmr[c], exp_tmr[c]));
+      if (got_ctrl[c] != exp_ctrl[c])
+        fail($sformatf(
+             "%s: control packets of %0d %p expected %p", what, c, got_ctrl[c], exp_ctrl[c]));
       if (got_err[c] != exp_err[c])
         fail($sformatf("%s: error events of %0d %p expected %p", what, c, got_err[c], exp_err[c]));
       if (u_ctx.locked[c]) fail($sformatf("%s: connection %0d still locked", what, c));
@@ -901,6 +914,8 @@ module tb;
     got_rue.delete();
     got_tmr.delete();
     got_err.delete();
+    got_ctrl.delete();
+    exp_ctrl.delete();
     exp_cpl.delete();
     exp_ref.delete();
     exp_retx.delete();
@@ -964,6 +979,51 @@ module tb;
     compare("ack");
   endtask
 
+  // Full RESYNC from the oldest request packet, then every outstanding
+  // packet again
+  task automatic expect_unsync(int c);
+    hdr_resync_t r;
+    ctrl_pkt_t   k;
+    bit          have;
+    seq_t        rsn;
+    have = 0;
+    rsn  = mctx[c].next_rsn;
+    if (lists[c][L_REQ].size() != 0) begin
+      have = 1;
+      rsn  = dinfo[lists[c][L_REQ][0]].rsn;
+    end
+    foreach (lists[c][L_DATA][j]) begin
+      int d;
+      d = lists[c][L_DATA][j];
+      if (dinfo[d].kind != DK_PULL_DATA) begin
+        if (!have || seq_lt(dinfo[d].rsn, rsn)) rsn = dinfo[d].rsn;
+        break;
+      end
+    end
+    r                   = '0;
+    r.dst_cid           = mctx[c].remote_cid;
+    r.pkt_type          = PKT_RESYNC;
+    r.flags.full_resync = 1'b1;
+    r.pdata_psn         = mctx[c].win[WIN_PDATA].una;
+    r.psn               = mctx[c].win[WIN_DATA].una;
+    r.rsn               = rsn;
+    r.req_psn           = mctx[c].win[WIN_REQ].una;
+    k                   = '0;
+    k.conn              = conn_t'(c);
+    k.flow_label        = mctx[c].flow_label;
+    k.pkt_type          = PKT_RESYNC;
+    k.hdr               = HDR_W'(r);
+    exp_ctrl[c].push_back(k);
+    // Packets go again at most once per REG_OOS_IVL
+    if (!us_seen[c] || (time_t'(now32() - us_last[c]) >= cfg.oos_interval_ns)) begin
+      us_seen[c] = 1'b1;
+      us_last[c] = now32();
+      expect_resend_list(c, L_DATA);
+      expect_resend_list(c, L_REQ);
+      expect_resend_list(c, L_PDW);
+    end
+  endtask
+
   // A NACK naming a descriptor of c, sometimes stale
   task automatic queue_nack(int c, nack_kind_e kind);
     hdr_nack_t h;
@@ -983,19 +1043,22 @@ module tb;
     h.kind         = kind;
     h.code         = 8'($urandom());
     h.psn          = dinfo[d].psn;
+    h.rsn          = dinfo[d].rsn;
     h.flags.window = dinfo[d].win;
     h.retry_ns     = 32'($urandom_range(100, 50000));
     h.handle       = 32'(d);
-    pick           = $urandom_range(0, 9);
+    pick           = $urandom_range(0, 11);
     if (pick == 0) h.psn = h.psn + 1;
     if (pick == 1) h.handle = 32'(POOL + 3);
     if (pick == 2) h.flags.window = (h.flags.window == WIN_REQ) ? WIN_PDATA : WIN_REQ;
-    valid = (mctx[c].state == CONN_OPEN) && (pick > 2) && desc_live(c, d);
+    if (pick == 3) h.rsn = h.rsn ^ seq_t'($urandom_range(1, 255));
+    valid = (mctx[c].state == CONN_OPEN) && (pick > 3) && desc_live(c, d);
     if ((kind == NACK_OOS) && (mctx[c].state == CONN_OPEN)) begin
       // The push-data and request windows go again
       expect_resend_list(c, L_DATA);
       expect_resend_list(c, L_REQ);
     end
+    if ((kind == NACK_UNSYNC) && (mctx[c].state == CONN_OPEN)) expect_unsync(c);
     if (valid) begin
       case (kind)
         NACK_RNR, NACK_RESOURCE: begin
@@ -1139,9 +1202,17 @@ module tb;
       case ($urandom_range(
           0, 11
       ))
-        0: queue_nack(c, NACK_RNR);
-        1: queue_nack(c, NACK_CIE);
-        2: queue_nack(c, ($urandom_range(0, 1) != 0) ? NACK_RESOURCE : NACK_OOS);
+        0:       queue_nack(c, NACK_RNR);
+        1:       queue_nack(c, NACK_CIE);
+        2: begin
+          case ($urandom_range(
+              0, 2
+          ))
+            0:       queue_nack(c, NACK_RESOURCE);
+            1:       queue_nack(c, NACK_OOS);
+            default: queue_nack(c, NACK_UNSYNC);
+          endcase
+        end
         default: queue_ack(c);
       endcase
     end
@@ -1258,6 +1329,7 @@ module tb;
     h.pkt_type                    = PKT_NACK;
     h.kind                        = NACK_RNR;
     h.psn                         = dinfo[d].psn;
+    h.rsn                         = dinfo[d].rsn;
     h.flags.window                = WIN_DATA;
     h.retry_ns                    = 32'd3000;
     h.handle                      = 32'(d);
@@ -1310,10 +1382,11 @@ module tb;
     free_q.delete();
     for (int c = 0; c < NUM_CONN; c++) begin
       for (int w = 0; w < NUM_WIN; w++) s_state[c][w] = K_EMPTY;
+      us_seen[c] = 1'b0;
     end
     for (int d = 0; d < POOL; d++) begin
       free_q.push_back(d);
-      dinfo[d] = '{kind: DK_PUSH, conn: -1, gen: '0, win: WIN_DATA, psn: '0};
+      dinfo[d] = '{kind: DK_PUSH, conn: -1, gen: '0, win: WIN_DATA, psn: '0, rsn: '0};
     end
     for (int c = 0; c < NUM_CONN; c++) begin
       for (int k = 0; k < NUM_LISTS; k++) lists[c][k].delete();
