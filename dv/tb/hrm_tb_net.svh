@@ -431,8 +431,9 @@ class hrm_tb_wire_mon;
     if (covered) refusal_resends[s]++;
     if (r.valid && !r.kept_acked && !seq_before(psn, r.kept)) begin
       if (pk.t_first > r.nack_at + refusal_slack && pk.t_first + 2 < r.expiry) begin
-        hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends",
-                                    where, r.expiry - pk.t_first, r.kept));
+        hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends (last NACK at cycle %0d, delay %0d cycles)",
+                                    where, r.expiry - pk.t_first, r.kept, r.nack_at,
+                                    r.expiry - r.nack_at));
       end else if (refusal_order && pk.t_first >= r.expiry && psn != r.kept) begin
         hrm_tb_log::error($sformatf("%s: sent again before the kept packet %06h was acknowledged",
                                     where, r.kept));

@@ -166,6 +166,8 @@ module tb;
   initial begin
     wait (cycle >= max_cycles && max_cycles != 0);
     env.model.dump_open(6, env.mon);
+    env.tgt[0].dump(4);
+    env.tgt[1].dump(4);
     close_test($sformatf({"watchdog at cycle %0d: %0d transactions open, %0d releases awaited, ",
                           "%0d/%0d completions, %0d/%0d deliveries"}, cycle,
                          env.model.outstanding, env.model.awaiting_release,
