@@ -539,6 +539,8 @@ spurious_retx_karn       cwnd held at 1/2 packet, so the pacing gap follows the 
                          gave no delay sample.
 teardown_reuse_inflight  teardown_busy with a link delay of 4,000 cycles, so packets of the old
                          generation are in flight while the connections are set up again.
+                         REG_RTO_MIN is 60 us and REG_TLP 50 us, above the round trip of about
+                         20 us.
 eack_wrap                Sequence numbers within 40 of the wrap and 10% of push answers held 3,000
                          cycles: at least one EACK marks a PSN past the wrap, and each push
                          completes within 2,000 cycles of the ACK that acknowledged it.
@@ -594,7 +596,9 @@ perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% wit
                           directions, unordered then ordered: losses
                           recovered without an RTO (1 - RTO expiries /
                           losses) and goodput against the same run
-                          without loss, which has half the pushes
+                          without loss, which has half the pushes.
+                          REG_RTO_MAX is 100 us, so that a loss left
+                          to the RTO ends within the case
 perf_loss_small   Small   The same with 16 pushes per connection         The same
 ================  ======  =============================================  ==================================
 

@@ -168,6 +168,11 @@ module tb;
     env.model.dump_open(6, env.mon);
     env.tgt[0].dump(4);
     env.tgt[1].dump(4);
+    for (int e = 0; e < 2; e++) begin
+      $display("link %0d: %0d packets in flight, rx_tready %0d at the receiver, last packet delivered at cycle %0d",
+               e, env.net[e].in_flight(), (e == 0) ? ends[1].rx_tready : ends[0].rx_tready,
+               env.net[e].rx_first_beats.size() > 0 ? env.net[e].rx_first_beats[$] : 0);
+    end
     close_test($sformatf({"watchdog at cycle %0d: %0d transactions open, %0d releases awaited, ",
                           "%0d/%0d completions, %0d/%0d deliveries"}, cycle,
                          env.model.outstanding, env.model.awaiting_release,
