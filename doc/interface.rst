@@ -12,12 +12,13 @@ security engine of a NIC and carries transactions over connections to a peer
 instance. A transaction is a push (the initiator sends data) or a pull (the
 initiator asks the target for data), and it is numbered by a request sequence
 number (RSN). A transaction is one request packet and, for a pull, one response
-packet. Packets are numbered by packet sequence numbers (PSN) in two sliding
-windows per direction: the request window carries pull requests, and the data
-window carries push data and pull data, so a stalled pull request never blocks
-data. The receiver acknowledges with coalesced basic ACKs and extended ACKs that
-carry bitmaps, and refuses packets with NACKs. The sender retransmits
-selectively and is paced per connection by a delay-based rate-update engine. The
+packet. Packets are numbered by packet sequence numbers (PSN) in three sliding
+windows per direction: the push-data window carries push data, the request
+window carries pull requests and the pull-data window carries pull data, so a
+stalled or refused packet of one window never blocks the others. The receiver
+acknowledges with coalesced basic ACKs and extended ACKs that carry bitmaps, and
+refuses packets with NACKs. The sender retransmits selectively and is paced per
+connection by a delay-based rate-update engine. The
 block keeps no payload copy and reads payload from host memory for every
 transmission, first or repeated.
 
@@ -68,16 +69,27 @@ Term                Meaning
 ==================  ================================================================================
 initiator           The end of a connection that issues a transaction.
 target              The end that serves it. Each instance is initiator and target at once.
-received            A data or request packet that passed the receive checks and admission. It is
-                    marked in the receiver's rx bitmap.
-data-acknowledged   A received data-window packet that is finished at the receiver: a push accepted
-                    by the target ULP, pull data handed to the initiator ULP or discarded as stale,
-                    or a filled PSN. It is marked in the ack bitmap.
+push-data window    The window of PUSH_DATA and of the fills that replace a PUSH_DATA (WIN_DATA).
+request window      The window of PULL_REQ and of the fills that replace a PULL_REQ (WIN_REQ).
+pull-data window    The window of PULL_DATA, error PULL_DATA included, and of the fills that
+                    replace a PULL_DATA (WIN_PDATA).
+data window         The push-data window or the pull-data window.
+data packet         A packet that occupies a PSN: PUSH_DATA, PULL_REQ, PULL_DATA or a filling
+                    RESYNC.
+received            A data packet that passed the receive checks and admission. It is marked in a
+                    bitmap of its window (section 7.8).
+data-acknowledged   A received packet of a data window that is finished at the receiver: a push
+                    accepted by the target ULP, a PULL_DATA at its admission, or a filled PSN.
+                    It is marked in the ack bitmap of its window.
 acknowledged        For a request-window packet, received, and on an ordered connection also
                     every earlier request acknowledged (section 6.3). For a data-window packet,
                     data-acknowledged.
+request packet      A PUSH_DATA or a PULL_REQ, the packets that consume an RSN.
 descriptor          One of POOL entries that holds a packet from allocation until all references to
                     it have ended.
+refusal             A NACK_RNR or NACK_RESOURCE. The refused packet is sent again after a delay.
+kept packet         The earliest outstanding packet of a window named by a refusal, which the
+                    sender sends again alone when the delay ends (section 9.1).
 filling RESYNC      A RESYNC that takes the place of one PSN (and the RSN it carried) with no
                     delivery to a ULP.
 full RESYNC         A RESYNC that gives an unsynchronized receiver the sender's window bases and
@@ -99,7 +111,7 @@ Parameter      Range             Large    Small   Meaning
 =============  ================  =======  ======  ==================================================
 NUM_CONN       64 to 16,384      16,384   1,024   Connections.
 POOL           64 to 4,096       4,096    1,024   Packet descriptors, pending and in flight.
-DATA_WIN       64 to 1,024       256      128     Largest data window, packets.
+DATA_WIN       64 to 1,024       256      128     Largest push-data and pull-data window, packets.
 REQ_WIN        32 to 256         64       32      Largest request window, packets.
 DATA_W         256, 512, 1,024   1,024    256     Width of AXI4-Stream, AXI4 read data and ULP
                                                   payload, bits.
@@ -279,9 +291,10 @@ rx_tuser_i   in   rx_tuser_t  Security engine error flag (section 4.7).
 ===========  ===  ==========  ======================================================================
 
 A transmitted packet with abort set on its last beat must be discarded by the
-security engine or the MAC. A received packet with the error flag set is
-discarded by the block (section 7.10). The network must deliver exactly the
-bytes that were sent, with any padding removed.
+security engine or the MAC. The error flag of a received packet is taken on
+every beat up to and including its last beat, and a packet with the flag set on
+any beat is discarded by the block (section 7.10). The network must deliver
+exactly the bytes that were sent, with any padding removed.
 
 The transmit port is shared by data packets (PUSH_DATA, PULL_REQ, PULL_DATA and
 filling RESYNC) and control packets (BACK, EACK, NACK and full RESYNC). At each
@@ -387,18 +400,17 @@ len       14    Pull response bytes, at most MTU - 64, used with TRSP_ACCEPT of 
 A release (``tgt_rel_t``, 46 bits) holds the ``handle`` (32 bits) and ``conn``
 (14 bits) of the pull it reports.
 
-The network sideband types are listed below. The block decides admission from
-the header and misses a ``sec_err`` raised only after the last beat that holds
-header bytes.
+The network sideband types are listed below.
 
 ==========  ==========  ====  =================================================================
 Type        Field       Bits  Description
 ==========  ==========  ====  =================================================================
 tx_tuser_t  flow_label  20    Flow label of the connection (bits 20:1).
 tx_tuser_t  pkt_abort   1     Discard this packet (bit 0). Valid on the last beat.
-rx_tuser_t  sec_err     1     The security engine rejected this packet. Must be set on every beat
-                              of a rejected packet. It is sampled up to the last header beat.
+rx_tuser_t  sec_err     1     The security engine rejected this packet. It may be raised on any
+                              beat and is taken on every beat up to and including the last.
 ==========  ==========  ====  =================================================================
+
 
 5 ULP contract
 ==============
@@ -509,22 +521,28 @@ transmit values of each end equal the receive values of the other).
 6.2 Sequence spaces and windows
 -------------------------------
 
-Each direction of a connection has three 24-bit sequence spaces: the RSN of
-requests, the PSN of the request window and the PSN of the data window. Every
+Each direction of a connection has four 24-bit sequence spaces: the RSN of
+requests and the PSNs of the push-data, request and pull-data windows. Every
 comparison uses serial-number arithmetic modulo 2^24, in which a precedes b when
 (a - b) mod 2^24 has bit 23 set. The sender assigns RSNs at acceptance and PSNs
-at first transmission. A PULL_DATA carries the RSN of the pull it answers and a
-PSN of the target's own data window, and consumes no RSN.
+at first transmission. A PUSH_DATA takes its PSN from the push-data window, a
+PULL_REQ from the request window and a PULL_DATA from the pull-data window of
+the target that sends it. A PULL_DATA carries the RSN of the pull it answers and
+consumes no RSN. A filling RESYNC keeps the window of the packet it replaces.
 
-The window sizes set at SETUP (``data_win`` from 1 to DATA_WIN, ``req_win`` from
-1 to REQ_WIN) bound both ends. The sender sends a new packet only when its PSN
-is less than the oldest unacknowledged PSN of that window plus the window size.
-Data-window packets are also bounded by the congestion window (section 6.5). The
-receiver keeps a base for each window: the lowest data PSN not yet
-data-acknowledged, and the lowest request PSN not yet acknowledged. It accepts a PSN
-p when 0 <= (p - base) mod 2^24 < window, treats a PSN below the base as a
+The window sizes set at SETUP bound both ends. ``data_win`` (1 to DATA_WIN)
+sizes the push-data window and the pull-data window alike, and ``req_win`` (1
+to REQ_WIN) sizes the request window. The sender sends a new packet only when
+its PSN is less than the oldest unacknowledged PSN of its window plus the
+window size. Packets of the data windows are also bounded by the congestion
+window (section 6.5). The receiver keeps a base for each window: the lowest
+push-data PSN not yet data-acknowledged, the lowest request PSN not yet
+acknowledged and the lowest pull-data PSN not yet received. It accepts a PSN p
+when 0 <= (p - base) mod 2^24 < window, treats a PSN below the base as a
 duplicate, and drops a PSN beyond the window. Retransmissions and filling
-RESYNCs reuse PSNs already inside the window.
+RESYNCs reuse PSNs already inside the window. Apart from the RSN order of first
+transmissions on an ordered connection (section 8.3), no window holds back a
+packet of another.
 
 No RSN or PSN is used twice within the packet lifetime, so a serial comparison
 never meets values more than half the space apart. The windows ensure this
@@ -534,15 +552,19 @@ choose the sequence numbers given at SETUP to keep it.
 6.3 Acknowledgment
 ------------------
 
-A data-window packet is acknowledged when it is data-acknowledged: a push when
-its target ULP accepts it, pull data when it is handed to the initiator ULP (its
-last beat taken) or discarded as stale, and a filling RESYNC when it is applied.
-A request-window packet is acknowledged when it is received. On an ordered
-connection a PULL_REQ is acknowledged only once every request with an earlier
-RSN is acknowledged, so it waits for each earlier push to be accepted or filled.
-Until then it is received but not acknowledged, and a copy that arrives again is
-a duplicate. Each acknowledgment is an ack event. The receiver sends one ACK for
-several ack events, at the first of the following:
+A push-data packet is acknowledged when it is data-acknowledged: a push when its
+target ULP accepts it, and a filling RESYNC when it is applied. A pull-data
+packet is data-acknowledged when it is admitted, because its payload is then in
+the block's own pull-data buffer. This holds for an error PULL_DATA and for a
+PULL_DATA that turns out to be stale, and a fill of a pull-data PSN is
+data-acknowledged when it is applied. The pull-data base therefore advances at
+admission, and the initiator ULP taking the payload adds nothing. A request-window
+packet is acknowledged when it is received. On an ordered connection a PULL_REQ
+is acknowledged only once every request with an earlier RSN is acknowledged, so
+it waits for each earlier push to be accepted or filled. Until then it is
+received but not acknowledged, and a copy that arrives again is a duplicate.
+Each acknowledgment is an ack event. The receiver sends one ACK for several ack
+events, at the first of the following:
 
 * The count of ack events since the last ACK reaches REG_ACK_THR. A value of 0
   or 1 acknowledges every event.
@@ -552,53 +574,60 @@ several ack events, at the first of the following:
   ACK is then sent at once.
 
 The ACK is an EACK when any PSN above a base is marked in the receiver's
-bitmaps, and a BACK otherwise. It reports both windows. Its echo fields name the
-newest packet among those it covers, giving its send time t1, its PSN and
-window, and its hold time (the send time of the ACK minus the arrival of the
-packet). The first beat of the ACK is presented on TX within 16 cycles after the
+bitmaps, and a BACK otherwise. It reports all three windows. Its echo fields
+name the data packet admitted last before the ACK is built, giving its send time
+t1, its PSN and window, and its hold time (the send time of the ACK minus the
+arrival of the packet). Every admitted data packet updates the echo fields, so
+an ACK that acknowledges only pull requests echoes one of them in the request
+window. The first beat of the ACK is presented on TX within 16 cycles after the
 event that triggers it, not counting the cycles in which the transmit port is
 busy ahead of it: cycles with ``tx_tready_i`` low, the remaining beats of a
 packet already started, control packets queued before it and a data packet that
 goes first under the rule of section 4.5.
 
-The sender processes an ACK as follows. PSNs below the reported bases are
+The sender processes an ACK as follows. PSNs below the three reported bases are
 acknowledged. Bitmap bits mark further outstanding PSNs as data-acknowledged
-(``data_ack``), received (``data_rx``) or received requests (``req_rx``). A
-reported base that precedes the sender's own base or passes its next PSN is
-ignored, and marks are only ever added, so an ACK overtaken by a newer one
-changes nothing. Whether the PSN at data_cum itself has been received is not
-reported. A push completes when its PSN is data-acknowledged, by a bitmap bit as
-well as by the base. The descriptor of a packet stays on its window until the
-cumulative base passes it.
+(``data_ack``, ``pdata_ack``), received (``data_rx``) or received requests
+(``req_rx``). A reported base that precedes the sender's own base of that window
+or passes its next PSN is ignored, and marks are only ever added, so an ACK
+overtaken by a newer one changes nothing. Whether the PSN at data_cum itself has
+been received is not reported. A push completes when its PSN is
+data-acknowledged, by a bitmap bit as well as by the base. The descriptor of a
+packet stays on its window until the cumulative base passes it.
 
-The sender takes a delay sample from the ACK unless the echoed PSN is at or
-below the highest PSN of its window ever retransmitted on the connection (the
-retransmission mark, which lapses once the base passes it). With t4 the ACK's
-arrival time, the fabric delay is (t4 - t1) - hold, clamped at 0, and the
-end-host delay is hold.
+Each window has its own retransmission mark, the highest PSN of the window ever
+sent with the retx flag, which lapses once the window's base passes it. The
+sender takes a delay sample from the ACK unless the echoed PSN is at or below
+the mark of the echoed window (Karn's rule). With t4 the ACK's arrival time, the
+fabric delay is (t4 - t1) - hold, clamped at 0, and the end-host delay is hold.
 
 6.4 Loss detection and retransmission
 -------------------------------------
 
-Loss is detected per connection in the manner of RACK-TLP. A packet that has not
-been reported received is declared lost when a packet sent at least REG_REORDER
-ns after it has been reported received, or when REG_REORDER ns have passed since
-a packet sent after it was reported received. When packets are outstanding and
-no ACK has arrived for REG_TLP ns, the newest outstanding packet is sent again
-as a probe with the ack-request flag set. A lost packet and a probe are sent
-again through the retransmission queue, which has strict priority over new
-packets and is not limited by the windows or by pacing. On an ordered connection
-request packets that are sent again leave in RSN order.
+Loss is detected per window in the manner of RACK-TLP. A packet that has not
+been reported received is declared lost when a packet of its window sent at
+least REG_REORDER ns after it has been reported received, or when REG_REORDER
+ns have passed since a packet of its window sent after it was reported received.
+When packets are outstanding and no ACK has arrived for REG_TLP ns, the newest
+outstanding packet is sent again as a probe with the ack-request flag set. A
+lost packet and a probe are sent again through the retransmission queue, which
+has strict priority over new packets and is not limited by the windows or by
+pacing. On an ordered connection request packets that are sent again leave in
+RSN order.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
-where b counts consecutive expiries and returns to 0 when an ACK advances either
+where b counts consecutive expiries and returns to 0 when an ACK advances any
 base or marks a new PSN. At expiry all outstanding packets that are not
 acknowledged are sent again, including packets reported received but not
 data-acknowledged. The retry count equals b. The expiry that would make it
 exceed REG_RETRY_LIMIT instead puts the connection into the error state (section
-9.11). A packet waiting out an RNR or RESOURCE delay is exempt from the probe
-and from RTO until its delay has passed. Timers fire no earlier than their
-expiry and at most two timer ticks (REG_TIMER) after it.
+9.11). Timers fire no earlier than their expiry and at most two timer ticks
+(REG_TIMER) after it.
+
+A refusal makes the packets of its window from the kept packet on exempt from
+the probe and the RTO until the window's delay has ended, and exempt from RACK
+until the window's resend of section 9.1 has ended. An exempt packet is neither
+declared lost, nor sent as a probe, nor sent again at an RTO expiry.
 
 The retransmission timer of a connection is armed for REG_RTO_MIN when a packet
 is sent for the first time while nothing of the connection is outstanding. ACK
@@ -647,13 +676,15 @@ ACK with a delay sample  For each window, if d < T the window is increased. Othe
                          / 2^16), REG_RUE_MD_MAX). The round-trip estimate becomes the sum of the
                          fabric and end-host delays, at most 2^32 - 1.
 ACK without a sample     Windows and round-trip estimate are unchanged.
-NACK_RNR, NACK_RESOURCE  If a decrease is allowed, the end-host window is decreased with f =
-                         REG_RUE_MD_MAX.
 Retransmission           If a decrease is allowed, the fabric window is decreased with f =
                          REG_RUE_MD_MAX.
 RTO                      Both windows are decreased with f = REG_RUE_MD_MAX, whether or not a
                          decrease is allowed.
 =======================  ===========================================================================
+
+Refusals are not congestion signals. A NACK_RNR or NACK_RESOURCE gives the
+engine no event, and a packet sent again after a refusal delay (section 9.1) is
+no retransmission event.
 
 The steps are computed as follows.
 
@@ -661,8 +692,8 @@ The steps are computed as follows.
 Step        Result
 ==========  ========================================================================================
 Increase    W' = clamp(W + floor(REG_RUE_AI x acked x r(c) / 2^(4 + p))), where c = max(W, 1,024),
-            p = lead(c) and acked is the number of data packets the ACK newly acknowledges, at
-            most 4,095. The increment saturates at 2^22 - 1.
+            p = lead(c) and acked is the sum of the advances of the push-data and pull-data
+            bases that the ACK reports, at most 4,095. The increment saturates at 2^22 - 1.
 Ratio       ratio = min(floor(floor((d - T) / 2^s) x r(d) / 2^(lead(d) - s)), 65,535), where s =
             max(lead(d) - 15, 0). It is about 2^16 x (d - T) / d.
 Decrease    W' = clamp(W - floor(W x f / 2^16)). Any decrease records the event time as the time of
@@ -687,13 +718,19 @@ TUSER from then on.
 
 Each event other than SETUP gives a result, the cwnd and the pacing gap, which
 is written into the scheduler's parameter RAM within 100 cycles of the last beat
-of the triggering ACK on RX. The scheduler sends a new data-window packet only
-while the data packets outstanding (sent and not yet below the base) are fewer
-than both data_win and the integer part of cwnd (at least 1). A connection with
-a pacing gap sends one packet per visit, and its new data-window packets are
-spaced by at least the gap. Pull requests are neither limited by cwnd nor paced.
-A paced connection waits in a wheel of 128 slots of 64 ns, and a gap longer than
-the wheel laps it.
+of the triggering ACK on RX, however many descriptors the ACK releases.
+
+The congestion window bounds each data window on its own. A new PUSH_DATA or
+PULL_DATA is sent only while next - una of its window (the packets sent and not
+yet below the base) is less than min(data_win, max(1, floor(cwnd))), with cwnd
+in packets. A connection that sends pushes and pull data at once can therefore
+have up to twice cwnd in flight. Pacing applies to every data packet of the
+push-data and pull-data windows that the scheduler picks, new packets and the
+resends of section 9.1 alike. A connection with a pacing gap sends one packet
+per visit, and its paced packets are spaced by at least the gap. Pull requests
+are neither limited by cwnd nor paced. A paced connection waits in a
+wheel of 128 slots of 64 ns, and a gap longer than the wheel laps it.
+
 
 Connections are served in rounds. In each round every connection on the ring is
 visited once and sends up to its weight (REG_CMD_ARG2, 0 counts as 1) in
@@ -719,19 +756,21 @@ the beat that holds it. Reserved fields are sent as zero and ignored on receipt.
 The packet types are listed below with their type value (``pkt_type_e``), their
 header size and the window they occupy.
 
-=========  =====  ============  =====================  =============================================
-Type       Value  Bytes         Window                 Purpose
-=========  =====  ============  =====================  =============================================
-PUSH_DATA  0x01   64 + payload  data                   Push request with its payload.
-PULL_REQ   0x02   64            request                Pull request.
-PULL_DATA  0x03   64 + payload  data (target's)        Pull response with its payload, or with no
-                                                       payload and an error.
-RESYNC     0x04   32            data, request or none  Fill of one PSN, or full resynchronization.
-BACK       0x05   32            none                   Cumulative acknowledgment of both windows.
-EACK       0x06   96            none                   BACK followed by bitmaps.
-NACK       0x07   32            none                   Refusal of one packet, or a request for
-                                                       resynchronization.
-=========  =====  ============  =====================  =============================================
+=========  =====  ============  ===================  ===============================================
+Type       Value  Bytes         Window               Purpose
+=========  =====  ============  ===================  ===============================================
+PUSH_DATA  0x01   64 + payload  push-data            Push request with its payload.
+PULL_REQ   0x02   64            request              Pull request.
+PULL_DATA  0x03   64 + payload  pull-data            Pull response with its payload, or with no
+                                                     payload and an error.
+RESYNC     0x04   32            any of three, or     Fill of one PSN, or full resynchronization.
+                                none
+BACK       0x05   32            none                 Cumulative acknowledgment of the three
+                                                     windows.
+EACK       0x06   96            none                 BACK followed by bitmaps.
+NACK       0x07   32            none                 Refusal of one packet, or a request for
+                                                     resynchronization.
+=========  =====  ============  ===================  ===============================================
 
 7.3 Common header
 -----------------
@@ -775,16 +814,21 @@ Bit  Field        Set when
 7    ordered      PUSH_DATA, PULL_REQ and PULL_DATA of an ordered connection. In a filling RESYNC:
                   the filled packet was a request of an ordered connection, so its RSN counts.
 6    ack_req      The receiver is to acknowledge at once. Set on a first transmission that takes
-                  the last place the window (and for data, cwnd) allows, on a probe and on every
-                  packet sent again.
+                  the last place the window (and for a data window, cwnd) allows, on a probe and
+                  on every packet sent again.
 5    retx         The packet is sent again. Also set on a filling RESYNC and on the error PULL_DATA
                   that replaces an aborted PULL_DATA.
 4    full_resync  RESYNC: a full resynchronization.
-3    window       ``win_e`` of the packet: WIN_DATA (0) or WIN_REQ (1). BACK, EACK: window of the
-                  echoed PSN. NACK: window of the refused packet.
-2    error        PULL_DATA: an error response with no payload.
-1-0  rsvd         Reserved.
+3-2  window       ``win_e`` of the packet: WIN_DATA (0, push-data), WIN_REQ (1, request) or
+                  WIN_PDATA (2, pull-data). Value 3 is reserved. BACK, EACK: window of the echoed
+                  PSN. NACK: window of the packet it answers. Full RESYNC: 0.
+1    error        PULL_DATA: an error response with no payload.
+0    rsvd         Reserved.
 ===  ===========  ==================================================================================
+
+The window of a PUSH_DATA, PULL_REQ or PULL_DATA is the one its type names
+(section 7.2).
+
 
 7.5 PUSH_DATA, PULL_REQ and PULL_DATA
 -------------------------------------
@@ -829,22 +873,21 @@ The 32-byte RESYNC header (``hdr_resync_t``) is shown below.
 +-------+-----------+------+---------------------------------+-------------------------------------+
 | 4     | pkt_type  | 8    | 0x04                            | 0x04                                |
 +-------+-----------+------+---------------------------------+-------------------------------------+
-| 5     | flags     | 8    | full_resync 0, window of the    | full_resync 1.                      |
+| 5     | flags     | 8    | full_resync 0, window of the    | full_resync 1, other flags 0.       |
 |       |           |      | filled PSN, ordered as in       |                                     |
 |       |           |      | section 7.4.                    |                                     |
 +-------+-----------+------+---------------------------------+-------------------------------------+
-| 6-7   | rsvd0     | 16   | Reserved.                       | Reserved.                           |
+| 6-8   | pdata_psn | 24   | Reserved.                       | Sender's oldest unacknowledged      |
+|       |           |      |                                 | pull-data PSN (its next pull-data   |
+|       |           |      |                                 | PSN if none).                       |
 +-------+-----------+------+---------------------------------+-------------------------------------+
-| 8     | rsvd1     | 8    | Reserved.                       | Reserved.                           |
-+-------+-----------+------+---------------------------------+-------------------------------------+
-| 9-11  | psn       | 24   | Filled PSN.                     | Sender's oldest unacknowledged data |
-|       |           |      |                                 | PSN (its next data PSN if none).    |
+| 9-11  | psn       | 24   | Filled PSN.                     | Sender's oldest unacknowledged      |
+|       |           |      |                                 | push-data PSN (its next push-data   |
+|       |           |      |                                 | PSN if none).                       |
 +-------+-----------+------+---------------------------------+-------------------------------------+
 | 12    | rsvd2     | 8    | Reserved.                       | Reserved.                           |
 +-------+-----------+------+---------------------------------+-------------------------------------+
-| 13-15 | rsn       | 24   | RSN of the filled request.      | RSN of the sender's oldest request  |
-|       |           |      |                                 | packet not yet acknowledged, or its |
-|       |           |      |                                 | next RSN if none.                   |
+| 13-15 | rsn       | 24   | RSN of the replaced packet.     | RSN chosen as in section 9.8.       |
 +-------+-----------+------+---------------------------------+-------------------------------------+
 | 16-23 | timestamp | 64   | Send time t1.                   | Send time t1.                       |
 +-------+-----------+------+---------------------------------+-------------------------------------+
@@ -867,47 +910,51 @@ retransmitted by loss detection. Each NACK_UNSYNC draws a new one.
 The 32-byte BACK header (``hdr_ack_t``) is shown below. An EACK begins with the
 same 32 bytes.
 
-=====  ========  ====  =============================================================================
-Bytes  Field     Bits  Description
-=====  ========  ====  =============================================================================
-0-3    dst_cid   32    Receiver's connection ID (the data sender's connection).
-4      pkt_type  8     0x05 (BACK) or 0x06 (EACK).
-5      flags     8     window gives the window of echo_psn. Other flags are 0.
-6-7    rsvd0     16    Reserved.
-8      rsvd1     8     Reserved.
-9-11   data_cum  24    Data base: the lowest data PSN not yet data-acknowledged.
-12     rsvd2     8     Reserved.
-13-15  req_cum   24    Request base: the lowest request PSN not yet received.
-16-23  echo_t1   64    Send time t1 of the echoed packet.
-24     rsvd3     8     Reserved.
-25-27  echo_psn  24    PSN of the echoed packet.
-28-31  hold_ns   32    ACK send time minus the echoed packet's arrival, in ns, with the send time
-                       taken as for t1 (section 7.3).
-=====  ========  ====  =============================================================================
+=====  =========  ====  ============================================================================
+Bytes  Field      Bits  Description
+=====  =========  ====  ============================================================================
+0-3    dst_cid    32    Receiver's connection ID (the data sender's connection).
+4      pkt_type   8     0x05 (BACK) or 0x06 (EACK).
+5      flags      8     window gives the window of echo_psn. Other flags are 0.
+6-8    pdata_cum  24    Pull-data base: the lowest pull-data PSN not yet received.
+9-11   data_cum   24    Push-data base: the lowest push-data PSN not yet data-acknowledged.
+12     rsvd2      8     Reserved.
+13-15  req_cum    24    Request base: the lowest request PSN not yet acknowledged.
+16-23  echo_t1    64    Send time t1 of the echoed packet.
+24     rsvd3      8     Reserved.
+25-27  echo_psn   24    PSN of the echoed packet.
+28-31  hold_ns    32    ACK send time minus the echoed packet's arrival, in ns, with the send time
+                        taken as for t1 (section 7.3).
+=====  =========  ====  ============================================================================
 
 7.8 EACK and bitmap encoding
 ----------------------------
 
-The 96-byte EACK (``hdr_eack_t``) appends three bitmaps to the BACK header, as
+The 96-byte EACK (``hdr_eack_t``) appends four bitmaps to the BACK header, as
 listed below.
 
-=====  ========  ====  ==========================================================
-Bytes  Field     Bits  Bit i set means
-=====  ========  ====  ==========================================================
-0-31   ack       256   BACK header with pkt_type 0x06.
-32-47  data_ack  128   Data PSN (data_cum + 1 + i) mod 2^24 is data-acknowledged.
-48-63  data_rx   128   Data PSN (data_cum + 1 + i) mod 2^24 is received.
-64-71  req_rx    64    Request PSN (req_cum + 1 + i) mod 2^24 is received.
-72-95  rsvd      192   Reserved.
-=====  ========  ====  ==========================================================
+=====  =========  ====  ==============================================================
+Bytes  Field      Bits  Bit i set means
+=====  =========  ====  ==============================================================
+0-31   ack        256   BACK header with pkt_type 0x06.
+32-47  data_ack   128   Push-data PSN (data_cum + 1 + i) mod 2^24 is data-acknowledged.
+48-63  data_rx    128   Push-data PSN (data_cum + 1 + i) mod 2^24 is received.
+64-71  req_rx     64    Request PSN (req_cum + 1 + i) mod 2^24 is received.
+72-87  pdata_ack  128   Pull-data PSN (pdata_cum + 1 + i) mod 2^24 is received, and so
+                        data-acknowledged.
+88-95  rsvd       64    Reserved.
+=====  =========  ====  ==============================================================
 
 Each bitmap is one big-endian field, so bit i is bit (i mod 8) of byte (last
 byte of the field) - floor(i / 8). For ``data_ack``, bit 0 (PSN data_cum + 1) is
 bit 0 of byte 47 and bit 127 (PSN data_cum + 128) is bit 7 of byte 32.
-``data_rx`` is laid out in bytes 48 to 63 and ``req_rx`` in bytes 64 to 71 in
-the same way. A data-acknowledged PSN has both its data_ack and data_rx bits
-set. Bits for PSNs at or beyond the receiver's base plus its window are zero.
-The bitmaps have the same width in all builds.
+``data_rx``, ``req_rx`` and ``pdata_ack`` are laid out in bytes 48 to 63, 64 to
+71 and 72 to 87 in the same way. A data-acknowledged push-data PSN has both its
+data_ack and data_rx bits set. The pull-data window has one bitmap, because a
+PULL_DATA is data-acknowledged at admission. Bits for PSNs at or beyond the
+receiver's base plus its window are zero. The bitmaps have the same width in all
+builds.
+
 
 The PSN of a bit is computed modulo 2^24, so a bitmap may straddle the wrap of
 the sequence space. With data_cum = 0xFFFFFE, for example, data_ack bit 0 stands
@@ -925,7 +972,7 @@ Bytes  Field     Bits  Description
 =====  ========  ====  =======================================================
 0-3    dst_cid   32    Receiver's connection ID (the refused packet's sender).
 4      pkt_type  8     0x07.
-5      flags     8     window of the refused packet. Other flags are 0.
+5      flags     8     window of the packet answered. Other flags are 0.
 6      kind      8     NACK kind, listed below.
 7      code      8     CIE: the ULP code. Otherwise 0.
 8      rsvd0     8     Reserved.
@@ -943,17 +990,19 @@ The NACK kinds (``nack_kind_e``) are listed below.
 +---------------+-------+-------------------------------------+------------------------------------+
 | Kind          | Value | Sent when                           | Sender's action                    |
 +===============+=======+=====================================+====================================+
-| NACK_RNR      | 0x01  | The target ULP answered a push with | After retry_ns, sends the refused  |
-|               |       | TRSP_RNR, or admission or the RNR   | packet again and every later       |
-|               |       | block refused a PUSH_DATA or        | outstanding packet of its window,  |
-|               |       | PULL_DATA (sections 9.3, 9.6).      | in PSN order (section 9.1).        |
+| NACK_RNR      | 0x01  | The target ULP answered a push with | After the delay, sends the kept    |
+|               |       | TRSP_RNR, admission refused a       | packet of the window again, and    |
+|               |       | PUSH_DATA or PULL_DATA, or the RNR  | once it is acknowledged the rest   |
+|               |       | block refused a PUSH_DATA (sections | of the window in PSN order         |
+|               |       | 9.3, 9.6).                          | (section 9.1).                     |
 +---------------+-------+-------------------------------------+------------------------------------+
 | NACK_CIE      | 0x02  | The target ULP answered a push with | Completes the push with CPL_CIE    |
 |               |       | TRSP_CIE, or a push for a CIE'd PSN | and fills its PSN (section 9.4).   |
 |               |       | arrives again.                      |                                    |
 +---------------+-------+-------------------------------------+------------------------------------+
-| NACK_OOS      | 0x03  | An ordered connection received a    | Sends every outstanding packet     |
-|               |       | request ahead of the expected RSN.  | again (section 9.5).               |
+| NACK_OOS      | 0x03  | An ordered connection received a    | Sends every outstanding packet of  |
+|               |       | request ahead of the expected RSN.  | the push-data and request windows  |
+|               |       |                                     | again (section 9.5).               |
 +---------------+-------+-------------------------------------+------------------------------------+
 | NACK_RESOURCE | 0x04  | Admission or the RNR block refused  | As for NACK_RNR.                   |
 |               |       | a PULL_REQ.                         |                                    |
@@ -966,16 +1015,18 @@ the connection that is not yet acknowledged, in generation, window, PSN, RSN and
 handle. Any other NACK (OOS and UNSYNC excepted) is stale and dropped. NACK_RNR
 and NACK_RESOURCE delay a packet that has already become a filling RESYNC like
 any other. NACK_CIE completes a push only while the push has not yet become a
-fill. Because the NACK echoes the refused
-packet's src_handle, a NACK of a PULL_DATA names the target's own descriptor,
-and a refused PULL_DATA is sent again after retry_ns like a push.
+fill. Because the NACK echoes the refused packet's src_handle, a NACK of a
+PULL_DATA names the target's own descriptor, and a refused PULL_DATA is handled
+in the pull-data window as a refused push is in the push-data window.
 
 Refusals by admission and by the RNR block are answered at most once per
-REG_NACK_IVL per connection, and NACK_OOS at most once per REG_OOS_IVL per
+REG_NACK_IVL per window of a connection, so a refusal in one window never
+silences one in another. NACK_OOS is sent at most once per REG_OOS_IVL per
 connection. Every other NACK is sent for each packet or answer that causes it,
 so NACK_RNR and NACK_CIE that answer the target ULP always go out. A packet
 refused without a NACK is still dropped, and the sender recovers it by loss
-detection.
+detection or by the resend of section 9.1.
+
 
 7.10 Receive checks
 -------------------
@@ -986,13 +1037,15 @@ fails one is dropped with the counter given and has no other effect.
 +-----------------------------------------------+--------------------------------------------------+
 | Check                                         | Counter                                          |
 +===============================================+==================================================+
-| ``sec_err`` is set on a beat up to the last   | ST_SEC_DROP                                      |
-| header beat. An EVT_SEC_ERR event is also     |                                                  |
-| queued.                                       |                                                  |
+| ``sec_err`` is set on any beat of the packet, | ST_SEC_DROP                                      |
+| up to and including its last beat. An         |                                                  |
+| EVT_SEC_ERR event is also queued.             |                                                  |
 +-----------------------------------------------+--------------------------------------------------+
 | Unknown type, a byte count that disagrees     | ST_STALE_DROP                                    |
-| with the type and length, or a connection     |                                                  |
-| index not below NUM_CONN.                     |                                                  |
+| with the type and length, a window field that |                                                  |
+| is 3 or disagrees with the type (section      |                                                  |
+| 7.4), or a connection index not below         |                                                  |
+| NUM_CONN.                                     |                                                  |
 +-----------------------------------------------+--------------------------------------------------+
 | The connection is closed or in the error      | ST_STALE_DROP                                    |
 | state, or dst_cid.gen differs from its        |                                                  |
@@ -1014,7 +1067,13 @@ fails one is dropped with the counter given and has no other effect.
 | Admission (section 9.6).                      | ST_ADMIT_REFUSE                                  |
 +-----------------------------------------------+--------------------------------------------------+
 
+The security check covers the whole packet, its last beat included. A packet
+that fails it is never marked, acknowledged or delivered, in whole or in part,
+and a BACK, EACK or NACK that fails it has no effect at the sender. Each
+dropped packet counts once and queues one event.
+
 A BACK, EACK or NACK is subject to the first two checks only. It is then
+
 validated by the acknowledgment processing of the sender, which ignores it
 without a counter when its connection is not open (sections 6.3 and 7.9). A full
 RESYNC is subject to the first three checks and is then handled as in section
@@ -1030,9 +1089,9 @@ A push runs as follows on a loss-free network.
 
 #. The initiator ULP presents the push on ``ini_push_*``. The block accepts it,
    assigns the next RSN and queues it on the connection.
-#. The scheduler assigns the next data PSN when the data window, the congestion
-   window and pacing allow. The block reads the payload over AXI4 and sends
-   PUSH_DATA.
+#. The scheduler assigns the next push-data PSN when the push-data window, the
+   congestion window and pacing allow. The block reads the payload over AXI4
+   and sends PUSH_DATA.
 #. The target checks and admits the packet, marks it received and delivers it on
    ``tgt_req_*`` with a push handle.
 #. The target ULP answers TRSP_ACCEPT. The target marks the PSN
@@ -1054,25 +1113,29 @@ A pull runs as follows on a loss-free network.
    request is acknowledged, section 6.3). It delivers the pull on ``tgt_req_*`` with a
    pull handle and starts the target timer (REG_TGT_TIMEOUT).
 #. The target ULP answers TRSP_ACCEPT with the address and length of the data.
-   The block queues the response, assigns a PSN of its own data window, reads
+   The block queues the response and assigns the next PSN of its own pull-data
+   window when that window, the congestion window and pacing allow. It reads
    the data over AXI4 and sends PULL_DATA.
-#. The initiator admits the PULL_DATA, matches it to the pull by its handle and
-   RSN, and passes the payload on ``ini_pdata_*`` as it arrives. When the last
-   beat is taken, the pull has completed with CPL_OK, and the PSN is
-   data-acknowledged.
+#. The initiator admits the PULL_DATA into its pull-data buffer, which marks
+   the PSN data-acknowledged (section 6.3). It matches the packet to the pull
+   by its handle and RSN and passes the payload on ``ini_pdata_*``. When the
+   last beat is taken, the pull has completed with CPL_OK.
 #. The target receives the ACK for the PULL_DATA and presents the release for
    the pull's handle.
 
 8.3 Ordered connections
 -----------------------
 
-On an ordered connection the initiator sends first transmissions in RSN order
-across both windows, so a pull that waits for the request window also holds back
-the pushes after it. The target admits a request only when its RSN equals the
-expected RSN and then advances the expected RSN, so requests reach the target
-ULP in RSN order. Completion records reach the initiator ULP in RSN order per
-connection. Pull payload is passed on as it arrives, and only the pull's
-completion record waits for the records before it.
+On an ordered connection the initiator sends first transmissions of request
+packets in RSN order across the push-data and request windows, so a pull that
+waits for the request window also holds back the pushes after it. The target
+admits a request only when its RSN equals the expected RSN and then advances
+the expected RSN, so requests reach the target ULP in RSN order. PULL_DATA and
+its fills take part in no RSN comparison at either end. Completion records reach
+the initiator ULP in RSN order per connection. Pull payload is passed on as it
+is admitted, and only the pull's completion record waits for the records before
+it.
+
 
 On an unordered connection requests are delivered in the order they are
 admitted, and completion records are presented as transactions complete. Pulls
@@ -1122,8 +1185,8 @@ connection follow RSN order.
 9 Errors and special cases
 ==========================
 
-9.1 RNR on a push
------------------
+9.1 RNR on a push and recovery from refusals
+--------------------------------------------
 
 When the target ULP answers a push with TRSP_RNR, the target clears the PSN's
 received mark and sends NACK_RNR with retry_ns equal to 1,000 x delay_us, or
@@ -1134,13 +1197,31 @@ from both is dropped by the target as already received, or delivered once if it
 arrives after the mark was cleared. The target ULP sees a push delivered again
 after each TRSP_RNR and accepts it at most once.
 
-The sender of a packet refused with NACK_RNR or NACK_RESOURCE keeps one refused
-packet per connection, the earliest outstanding one named by such a NACK. A
-refusal in the other window replaces it, and the packet replaced is then
-recovered by the RTO. Each such NACK restarts the delay at its retry_ns. When
-the delay has passed and the kept packet is still outstanding, the sender sends
-it again, followed by every later outstanding packet of its window in PSN
-order.
+The sender handles refusals per window, and each of its three windows has an
+RNR slot with its own delay. The slot keeps the kept packet, the earliest
+outstanding packet of the window named by an accepted NACK_RNR or
+NACK_RESOURCE. Each such NACK restarts the window's delay at its retry_ns and
+marks the window refused. A refusal in one window never changes the slot or the
+delay of another. The sender then recovers the window in two steps.
+
+#. When the delay has passed, the kept packet alone is sent again through the
+   retransmission queue with the ack_req flag, if it is still outstanding, and
+   the window is no longer refused.
+#. Once the kept packet is acknowledged (the window's base passes it) and the
+   window is not refused, the packets that remain outstanding after it are sent
+   again by the scheduler, in PSN order from the first of them to the list
+   tail, with the retx and ack_req flags. These resends go through the
+   connection's own picks ahead of its new packets of that window. Each takes
+   one packet place of the weight and is paced like new data, but the window
+   and cwnd do not limit it, because its PSN is already inside both. The resend
+   ends at the list tail, or earlier when the packet at which it stands is no
+   longer outstanding.
+
+A refusal accepted in a window while its resend runs ends that resend, and
+step 2 starts again from the new kept packet. A resend sends each packet once,
+and a refusal never queues the rest of its window, so no descriptor is ever
+queued twice for a resend of this section. A resend after a refusal delay
+yields no delay sample and no rate-update event (sections 6.3 and 6.5).
 
 9.2 RNR on a pull
 -----------------
@@ -1183,8 +1264,8 @@ is parked.
 -----------------------------
 
 A pull answered with TRSP_CIE is answered on the wire by an error PULL_DATA of
-kind 0x02 with the ULP's code. It travels reliably in the target's data window,
-and the initiator completes the pull with CPL_CIE and that code.
+kind 0x02 with the ULP's code. It travels reliably in the target's pull-data
+window, and the initiator completes the pull with CPL_CIE and that code.
 
 A push answered with TRSP_CIE keeps its PSN received but not data-acknowledged.
 The target records the connection, PSN and code in a CIE record and sends
@@ -1208,10 +1289,12 @@ its completion record, and a later NACK_CIE for it is dropped.
 On an ordered connection outside the RNR block, a request or ordered filling
 RESYNC whose RSN is after the expected RSN is dropped unreceived and draws
 NACK_OOS carrying the expected RSN, at most once per REG_OOS_IVL. The sender
-then sends every outstanding packet of the connection again, each window in PSN
-order, and the receiver drops those it already holds. Either window may go
-first. Later early arrivals or probes repeat the NACK after the interval, so a
-lost NACK or a lost resend costs one interval rather than an RTO.
+then sends every outstanding packet of its push-data and request windows again,
+each window in PSN order, and the receiver drops those it already holds. Either
+window may go first. The pull-data window is not sent again, because its
+packets take part in no RSN comparison. Later early arrivals or probes repeat
+the NACK after the interval, so a lost NACK or a lost resend costs one interval
+rather than an RTO.
 
 9.6 Admission and RESOURCE
 --------------------------
@@ -1229,28 +1312,31 @@ received and advances the expected RSN. The needs and refusals are listed below.
 | PUSH_DATA      | Room for its payload in the target request    | NACK_RNR with REG_RNR_MIN.      |
 |                | buffer and a free push slot.                  |                                 |
 +----------------+-----------------------------------------------+---------------------------------+
-| PULL_DATA      | Room for its payload in the pull data buffer. | NACK_RNR with REG_RNR_MIN.      |
+| PULL_DATA      | Room for its payload in the pull-data buffer. | NACK_RNR with REG_RNR_MIN.      |
 +----------------+-----------------------------------------------+---------------------------------+
 | Filling RESYNC | Nothing.                                      | None.                           |
 +----------------+-----------------------------------------------+---------------------------------+
 
 A refused packet is not marked and, on an ordered connection, does not advance
-the expected RSN. The buffers hold at least two MTU-sized packets each, so a
-refusal happens only while a ULP holds its ready low. The sender handles
-NACK_RESOURCE like NACK_RNR. Target pulls may use the target reserve of
-descriptors (REG_RESERVE), which initiator requests may not.
+the expected RSN. An admitted PULL_DATA is marked data-acknowledged in the same
+step. The buffers hold at least two MTU-sized packets each, so a refusal happens
+only while a ULP holds its ready low. The sender handles NACK_RESOURCE like
+NACK_RNR. Target pulls may use the target reserve of descriptors (REG_RESERVE),
+which initiator requests may not.
+
 
 9.7 Filling RESYNC
 ------------------
 
 The initiator fills a PSN with a RESYNC after a push completes with CPL_CIE or
-CPL_HOST_ERR, after a pull whose PULL_REQ is not yet acknowledged completes with
-CPL_TIMEOUT, and after an UNSYNC (section 9.8). The fill keeps the PSN, the RSN
-and the window of the packet it replaces and is sent through the retransmission
-queue. The receiver handles it as follows.
+CPL_HOST_ERR and after a pull whose PULL_REQ is not yet acknowledged completes
+with CPL_TIMEOUT. Either end fills PSNs after an UNSYNC (section 9.8), which is
+the only case in which a pull-data PSN is filled. The fill keeps the PSN, the
+RSN and the window of the packet it replaces and is sent through the
+retransmission queue. The receiver handles it as follows.
 
 * A PSN that is not received is marked received and data-acknowledged (data
-  window) or received (request window), with no delivery. On an ordered
+  windows) or received (request window), with no delivery. On an ordered
   connection an ordered fill is admitted only at the expected RSN, which it then
   advances like a request, and only while no earlier request of the connection
   is with the target ULP awaiting its answer. Otherwise it is dropped
@@ -1279,21 +1365,26 @@ resynchronization can still be in flight.
 The sender answers every NACK_UNSYNC as follows, using its state at the moment
 it processes the NACK.
 
-#. It sends a full RESYNC with its oldest unacknowledged data PSN, request PSN
-   and the RSN of its oldest request packet not yet acknowledged (or its next
-   values where nothing is outstanding). A filling RESYNC, including one made
-   in step 2, counts as a request packet for this choice.
+#. It sends a full RESYNC with the oldest unacknowledged PSN of each of its
+   three windows and the RSN of its oldest request packet not yet acknowledged
+   (or its next values where nothing is outstanding). A filling RESYNC that
+   replaces a PUSH_DATA or a PULL_REQ, including one made in step 2, counts as a
+   request packet for this choice. PULL_DATA and the fills that replace it
+   never supply the RSN.
 #. It turns each outstanding packet that is already acknowledged, with a PSN
-   above those values, into a filling RESYNC for the same PSN and RSN.
+   above the value sent for its window, into a filling RESYNC for the same PSN
+   and RSN.
 #. It clears the received marks of the remaining outstanding packets, so that
    they are sent again.
-#. It sends these fills and packets through the retransmission queue, in RSN
-   order on an ordered connection.
+#. It sends these fills and packets through the retransmission queue, each
+   window in PSN order, and request packets and their fills in RSN order on an
+   ordered connection.
 
-An unsynchronized receiver adopts the values of the first full RESYNC: the data
-base, the request base and the expected RSN, with empty bitmaps and no RNR
-block. Its receive side becomes CONN_OPEN. A full RESYNC that arrives at a
-synchronized receiver is dropped.
+An unsynchronized receiver adopts the values of the first full RESYNC: the
+push-data, request and pull-data bases and the expected RSN, with empty bitmaps
+and no RNR block. Its receive side becomes CONN_OPEN. A full RESYNC that
+arrives at a synchronized receiver is dropped.
+
 
 Transactions of the sender that were acknowledged keep their completions.
 Requests that the lost state had received but not yet acknowledged are delivered
@@ -1395,8 +1486,10 @@ receiver and how the transaction completes.
 |                   | expected RSN           |                           |                         |
 +-------------------+------------------------+---------------------------+-------------------------+
 | Admission refused | NACK_RNR or            | Nothing                   | Later outcome           |
-|                   | NACK_RESOURCE, packet  |                           |                         |
-|                   | sent again             |                           |                         |
+|                   | NACK_RESOURCE, kept    |                           |                         |
+|                   | packet sent again,     |                           |                         |
+|                   | then the rest of its   |                           |                         |
+|                   | window                 |                           |                         |
 +-------------------+------------------------+---------------------------+-------------------------+
 | UNSYNC            | NACK_UNSYNC, full      | Bases adopted             | Acknowledged ones kept, |
 |                   | RESYNC, fills and      |                           | others later            |
@@ -1452,6 +1545,18 @@ ACK and RTO expiry                                        Order free. If the ACK
 NACK_RNR and RTO expiry (or a lost NACK_RNR)              The push may be sent twice. The target
                                                           delivers it once per admission and the ULP
                                                           accepts it at most once.
+Refusals in two windows of one connection                 Each window keeps its own packet and
+                                                          delay, and the delays end in either
+                                                          order. Neither refusal delays or resends
+                                                          a packet of the other window.
+ACK of a kept packet and a new refusal in its window      Order free. ACK first: the resend starts
+                                                          and the refusal ends it. Refusal first:
+                                                          the resend starts when the new delay has
+                                                          ended.
+Resend of a window and a retransmission of the same       The packet may be sent twice. The receiver
+packet (RTO, RACK, probe or NACK_OOS)                     drops the second copy as a duplicate.
+Resend of a window and an ACK that passes its position    The resend ends. Packets still outstanding
+                                                          are recovered by loss detection.
 NACK_CIE and a retransmission of the push                 A retransmission already reading its
                                                           payload finishes, and the completion
                                                           record follows it. Later sends of the PSN
@@ -1533,7 +1638,9 @@ ini_pull_ready_o                               As for pushes, or descriptors hel
 tgt_rsp_ready_o                                The target's internal queue is full. It never waits
                                                for a descriptor or the network.
 ini_pdata_ready_i, tgt_req_ready_i (held low)  The buffer behind the port fills, and admission then
-                                               refuses (section 9.6).
+                                               refuses (section 9.6). The refusals hold back only
+                                               the refused packets' own windows at the sender
+                                               (section 9.1).
 ini_cpl_ready_i (held low)                     Untaken records keep their descriptors, so the free
                                                count falls and the request streams stall at
                                                REG_RESERVE. Pull requests from the peer are then
@@ -1888,7 +1995,8 @@ Software restores the connection in one of two ways.
 * SETUP at the reset end, before the peer reaches its retry limit, with the
   generation and peer connection ID the peer still uses, ``unsync`` set, and
   transmit values equal to the peer's receive values read by QUERY (REG_QUERY1
-  to REG_QUERY3). The peer then resynchronizes as in section 9.8 and its
+  to REG_QUERY4). The peer then resynchronizes as in section 9.8 and its
+
   transactions complete normally, except pulls whose requests the reset end had
   acknowledged, which complete with CPL_TIMEOUT. This is correct only if the
   QUERY reports the peer's receive side idle (REG_QUERY0 bit 5) after packets
@@ -1905,9 +2013,19 @@ Item           Target
 =============  =====================================================================================
 Goodput        At least 95% of line rate with 4 KB payloads across 1,024 active connections and no
                loss.
-Header rate    One received packet every two cycles with uniformly random connection IDs.
+Header rate    One received packet every two cycles with uniformly random connection IDs, for
+               each packet class alone: PUSH_DATA, PULL_REQ, PULL_DATA, BACK and EACK. Each BACK
+               or EACK releases one descriptor. A class whose packets are longer than two beats
+               (the EACK of the small build) is received back to back at the wire rate.
+Small packets  Packets of 256 bytes at line rate (about 0.37 packets per cycle in the large
+               build), on which the descriptor pool is sized, are received, acknowledged and
+               released at that rate.
+
 Loss recovery  With 1% independent random drop on 64 connections, at least 99% of losses recovered
                without an RTO, and goodput at least 90% of the lossless run.
+Release rate   An ACK that advances a base releases at least one descriptor every two cycles,
+               and ACKs of different connections are taken at one every two cycles.
 Rate update    A result reaches the scheduler within the bound of section 6.5.
+
 ACK bound      The first beat of an ACK leaves within the bound of section 6.3.
 =============  =====================================================================================
