@@ -95,20 +95,24 @@ Target transaction layer       hrm_tgt_tl      Delivery to the target ULP, push 
                                                records, pull responses, parked pulls and
                                                re-delivery, target timer, releases.
 Transmit scheduler             hrm_tx_sched    Eligible ring, pacer wheel, window, congestion and
-                                               pacing checks, PSN assignment, retransmission queue
-                                               with strict priority, weighted round robin, parameter
+                                               pacing checks per window, PSN assignment,
+                                               retransmission queue with strict priority, resends
+                                               after a refusal, weighted round robin, parameter
                                                RAM.
 Transmit formatter             hrm_tx_fmt      AXI4 read engine, payload realignment, headers of
                                                every type, send and hold timestamps, control-packet
                                                queue, flow label and abort on TUSER.
-Receive parser                 hrm_rx_parse    Header decode, generation and window checks, bitmaps,
-                                               ordered admission, admission credits, dispatch to
-                                               three class buffers.
+Receive parser                 hrm_rx_parse    Header decode, generation and window checks, bitmaps
+                                               of three windows, ordered admission, admission
+                                               credits, pull-data acknowledgment at admission,
+                                               dispatch to three class buffers.
 Acknowledgment generator       hrm_ack_gen     Coalescing by count and timer, BACK or EACK build,
-                                               NACK build with rate limits.
-Acknowledgment processor       hrm_ack_proc    Cumulative release, EACK marks, RACK-TLP, RTO with
-                                               backoff, NACK handling, go-back, resynchronization,
-                                               retry limit, delay samples, teardown walk.
+                                               NACK build with per-window rate limits.
+Acknowledgment processor       hrm_ack_proc    Pipelined cumulative release of three windows, EACK
+                                               marks, RACK-TLP per window, RTO with backoff, NACK
+                                               handling with an RNR slot per window, go-back,
+                                               resynchronization, retry limit, delay samples,
+                                               teardown walk.
 Timer and reclamation manager  hrm_timer_mgr   Three-level timer wheel, descriptor free list with
                                                the target reserve, reference counting and freeing.
 Rate-update engine             hrm_rue         Event queue, per-connection state RAM, delay-based
@@ -227,31 +231,34 @@ connection when it is blocked on cwnd.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``, 492 bits) holds the connection state and
-generation, the peer's connection ID, flow label, weight and windows, the next
-RSN, the five list heads and tails (pushes, unordered pulls, pull responses, and
-the request and data outstanding lists), the pull count, the next and oldest
-unacknowledged PSN of both windows, the scheduler state, the retransmission
-marks used by Karn's rule, the RACK time and PSN, the RTO backoff and retry
-count, the probe state and the oldest unacknowledged RSN.
+A ``tx_ctx`` entry (``tx_ctx_t``) is 675 bits in both builds. It holds the
+connection state and generation, the peer's connection ID, flow label, weight
+and windows, the next RSN, the heads and tails of the three pending queues
+(pushes, unordered pulls, pull responses), the pull count, the scheduler state,
+the RTO backoff and retry count, the probe state and the oldest unacknowledged
+RSN. Each of the three windows has its own ``tx_win_t`` of 145 bits in the
+entry: the next and oldest unacknowledged PSN, the outstanding list, the
+retransmission mark used by Karn's rule, the RACK time, and the refusal state
+(refused, resend and the resend position).
 
-An ``rx_ctx`` entry holds ``rx_ctx_t`` (369 bits), the parked-pull head (26
-bits), the request bitmap (REQ_WIN bits) and the data ack and rx bitmaps
-(DATA_WIN bits each): 971 bits in the large build and 683 in the small build.
-The bitmaps are circular, PSN p being bit p mod WIN, and the unit that advances
-a base clears the bits it passes. ``rx_ctx_t`` holds the state and generation,
-the peer's connection ID, windows, both bases, the expected RSN, the RNR block
-and its highest refused RSN, the count of CIE records held, the coalescing count
-and echo fields, and the NACK rate-limit times. The parked-pull head (valid, RSN
-and delay-passed flag) is kept in the same word, so that the update that
-advances the expected RSN sees it.
+An ``rx_ctx`` entry holds ``rx_ctx_t`` (459 bits) followed by the request rx
+bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
+bitmap (DATA_WIN bits each): 1,291 bits in the large build and 875 in the small
+build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
+advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
+generation, the peer's connection ID, windows, the three bases, the expected
+RSN, the RNR block and its highest refused RSN, the count of CIE records held,
+the coalescing count, the echo fields with the echoed window, the NACK_OOS
+rate-limit time and one admission NACK rate-limit time per window. Both widths
+are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
+``rx_word_bits(REQ_WIN, DATA_WIN)``).
 
 4.2 Descriptor store
 --------------------
 
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
-window written by the scheduler at a pick (25 bits), the send time written by
+window written by the scheduler at a pick (26 bits), the send time written by
 the formatter (32 bits), and the ack and lost marks written by the
 acknowledgment processor (2 bits). The link RAM holds each descriptor's next
 pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
@@ -272,13 +279,13 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 492      | 8,060,928       | 1,024 x 492       | 503,808        |
+| tx_ctx (2 banks)      | 16,384 x 675      | 11,059,200      | 1,024 x 675       | 691,200        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| rx_ctx (2 banks)      | 16,384 x 971      | 15,908,864      | 1,024 x 683       | 699,392        |
+| rx_ctx (2 banks)      | 16,384 x 1,291    | 21,151,744      | 1,024 x 875       | 896,000        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Descriptor PSN, time, | 4,096 x 61        | 249,856         | 1,024 x 61        | 62,464         |
+| Descriptor PSN, time, | 4,096 x 62        | 253,952         | 1,024 x 62        | 63,488         |
 | ack, kind             |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor link       | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
@@ -311,7 +318,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 35.9 Mbit |                   | about 2.8 Mbit |
+| Total                 |                   | about 44.2 Mbit |                   | about 3.2 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
@@ -321,16 +328,20 @@ heads (3 x 256 per level), the 64-entry event queue and the statistics counters.
 5 Lists, references and freeing
 ===============================
 
-``tx_ctx`` holds per connection the head and tail of three pending queues and
-two outstanding lists. Pushes wait in ``push_q``. On an ordered connection pulls
-wait there as well, so first transmissions stay in RSN order, and a flag in the
-entry tells whether the head is a pull. Pulls of unordered connections wait in
-``pull_q``, and target pull responses in ``pdata_q``. Sent packets sit on
-``req_out`` or ``data_out`` in PSN order. An append or a pop is done under the
-connection's lock, with the link write or read completed before the unlock. Only
-the scheduler pops pending queues and appends to outstanding lists, and only the
-acknowledgment processor pops or walks outstanding lists, one descriptor per
-cycle.
+``tx_ctx`` holds per connection the heads and tails of six lists, three pending
+queues and three outstanding lists. Pushes wait in ``push_q``. On an ordered
+connection pulls wait there as well, so first transmissions stay in RSN order,
+and a flag in the entry tells whether the head is a pull. Pulls of unordered
+connections wait in ``pull_q``, and target pull responses in ``pdata_q``. Sent
+packets sit in PSN order on the outstanding list of their window,
+``win[WIN_DATA].out`` for pushes, ``win[WIN_REQ].out`` for pull requests and
+``win[WIN_PDATA].out`` for pull responses, and a fill stays on the list of the
+packet it replaces. An append or a pop is done under the connection's lock, with
+the link write or read completed before the unlock. Only the scheduler pops
+pending queues and appends to outstanding lists, and only the acknowledgment
+processor pops outstanding lists. Walks of an outstanding list are made by the
+acknowledgment processor and, for the resend after a refusal, by the scheduler,
+which only reads the links from its resend position.
 
 A descriptor is allocated with two references, its list place and its open
 transaction, and a send reference is counted up for every queued send or
@@ -435,8 +446,12 @@ per-ACK path. Objects per connection are the retransmission timer (earliest of
 RTO, probe and reorder), the RNR retry timer and the coalescing timer. The
 scheduler arms the retransmission timer when it sends a packet of a connection
 with nothing outstanding, and the acknowledgment processor re-arms or cancels
-it. Each
+it. The three windows share the one RNR retry timer. Each window's RNR slot
+keeps its own delay expiry, and the timer is armed for the earliest of them, so
+its expiry ends every delay that has passed and re-arms the timer for the next.
+Each
 descriptor has one object, used for the pull transaction timeout, the target
+
 timer or the re-delivery delay. Entries carry the generation. Expiries reach
 their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
@@ -450,8 +465,8 @@ release the descriptor silently.
 -------------------------
 
 The receive path must sustain one packet every two cycles with random
-connections, and each store sustains two updates per cycle. The demand of a
-stream of pushes at that rate is shown below.
+connections for every packet class, and each store sustains two updates per
+cycle. The demand of a stream of each class at that rate is shown below.
 
 +--------------------------------+-----------------------------------+-----------------------------+
 | Store                          | Updates per push                  | Per cycle at one packet per |
@@ -468,12 +483,42 @@ stream of pushes at that rate is shown below.
 | tx_ctx (target, pull response) | Append 1, pick at most 1, ACK     | At most 1.5 of 2            |
 |                                | processing at most 1              |                             |
 +--------------------------------+-----------------------------------+-----------------------------+
+| rx_ctx (initiator, pull data)  | Admission 1, which also marks the | 0.56 to 1 of 2              |
+|                                | PSN acknowledged, ACK build       |                             |
+|                                | 1/REG_ACK_THR (1 when immediate)  |                             |
++--------------------------------+-----------------------------------+-----------------------------+
+| rx_ctx (target, pull request)  | Admission 1, ACK build            | 0.56 to 1 of 2              |
+|                                | 1/REG_ACK_THR (1 when immediate)  |                             |
++--------------------------------+-----------------------------------+-----------------------------+
 
 Register commands and timer-driven ACKs share the remaining quarter. The
 rate-update engine and the completion order use their own RAMs and add nothing
 to either store.
 
-9.2 Other budgets
+9.2 Acknowledgment path
+-----------------------
+
+The acknowledgment path keeps the header rate for every packet class, so BACKs
+and EACKs that each release one descriptor arrive at one every two cycles. The
+acknowledgment processor is pipelined and holds jobs of several connections at
+once, each under its connection's ``tx_ctx`` lock. It accepts an ACK every two
+cycles while connections differ, and within one connection it releases at least
+one descriptor every two cycles by interleaving the link reads of the walks in
+flight. One release path, parameterized by window, serves the three windows.
+Pull data at the same rate needs the initiator's pull-data matcher to overlap
+the match of the next packet with the streaming of the current one, and the
+target's pull events (delivery, ULP answer, queuing of the response, release)
+to sustain one event every two cycles each, so a pull costs two cycles of each
+path. The small build's EACK is three beats long, so EACKs there arrive at the
+wire rate, one every three cycles.
+
+The rate-update event of an ACK leaves from the job's first ``tx_ctx`` read,
+ahead of the release walk. The delay sample needs only the echo fields and the
+retransmission mark of the echoed window, and the acknowledged count is the sum
+of the advances of the push-data and pull-data bases, so the latency of the
+result does not depend on how many descriptors the ACK releases.
+
+9.3 Other budgets
 -----------------
 
 The remaining budgets are listed below.
@@ -487,15 +532,17 @@ Transmit goodput, small  130 beats of 32 bytes, at most 134 Gb/s against 95 Gb/s
 AXI4 read                128 KB outstanding covers 2.6 us (1,398 cycles) of read latency at 400
                          Gb/s. 32 KB covers the same at 100 Gb/s. 64 bursts cover 4 KB payloads
                          split at 4 KB boundaries.
-Rate-update latency      Parse 6, ACK processing about 11 for one released descriptor, engine 19 and
-                         parameter write 2 make about 38 cycles, and about 42 for an event that
-                         waits behind one of its own connection, against 100. Each further
-                         descriptor released adds about 3.
+Rate-update latency      Parse 6, the ACK job's first tx_ctx read about 5 (grant and a response 3
+                         cycles later), building the event 1, engine 19 and parameter write 2 make
+                         about 33 cycles, and about 37 for an event that waits behind one of its
+                         own connection, against 100. Descriptors released by the ACK add nothing.
 Descriptor pool          4,096 x 256 B = 1 MB against 400 KB for 8 us at 400 Gb/s. Small build 256
                          KB against 100 KB.
 ACK bound                A threshold ACK leaves the generator L + 3 cycles after its request, where
                          L is the store response latency of 3 cycles, against 16 cycles to the first
-                         beat on a free port.
+                         beat on a free port. The bound holds for an ACK requested by the admission
+                         of a PULL_DATA, which is an ack event in the same update.
+
 Init sweep               NUM_CONN / 2 writes per bank, in parallel in both stores, and NUM_CONN
                          writes of the rate-update state. 16,384 cycles large.
 =======================  ===========================================================================
@@ -518,6 +565,9 @@ LOCK a locked update, R a read and W a write.
 |                      |                 |        | link R (pop), link W  | R, ring link W         |
 |                      |                 |        | (append)              |                        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
+| Resend after a       | 1 LOCK per pick | none   | link R per packet     | scheduler parameters R |
+| refusal (I or T)     |                 |        |                       |                        |
++----------------------+-----------------+--------+-----------------------+------------------------+
 | Send (I or T)        | none            | none   | static R, time W      | none                   |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | PUSH_DATA admission  | none            | 1 RMW  | none                  | push slot W (flops)    |
@@ -533,7 +583,7 @@ LOCK a locked update, R a read and W a write.
 | PULL_DATA admission  | none            | 1 RMW  | none                  | none                   |
 | (I)                  |                 |        |                       |                        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
-| Pull data handover   | none            | 1 RMW  | static R              | order RAM 1 RMW, timer |
+| Pull data handover   | none            | none   | static R              | order RAM 1 RMW, timer |
 | (I)                  |                 |        |                       | cancel                 |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | ACK build (T or I)   | none            | 1 RMW  | none                  | timer arm or cancel    |
@@ -543,13 +593,16 @@ LOCK a locked update, R a read and W a write.
 |                      |                 |        | R, time R, ack R and  | W, timer move          |
 |                      |                 |        | W                     |                        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
-| NACK processing      | 1 LOCK          | none   | static R, PSN R       | timer arm (RNR)        |
-| (sender)             |                 |        |                       |                        |
+| NACK processing      | 1 LOCK          | none   | static R, PSN R       | RNR slot W, timer arm  |
+| (sender)             |                 |        |                       | (RNR)                  |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | Completion (I)       | none            | none   | static R              | order RAM 1 RMW        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | Descriptor free      | none            | none   | none                  | free list push         |
 +----------------------+-----------------+--------+-----------------------+------------------------+
+
+The admission of a PULL_DATA marks its PSN acknowledged in the same update, so
+the handover of its payload to the ULP touches no store.
 
 11 Internal interfaces
 ======================
@@ -602,7 +655,12 @@ sets the connection's scheduler state to the ring in its own ``tx_ctx`` update
 and sends a wake message to the scheduler, which appends the connection to its
 ring. Only the scheduler moves a connection off the ring. Retransmissions arrive
 from the acknowledgment processor as complete commands (``retx_req_t``) with the
-send reference already taken and are forwarded ahead of new picks. The formatter
+send reference already taken and are forwarded ahead of new picks. The resend
+after a refusal is not sent this way. The acknowledgment processor sets
+``win[w].resend`` and ``win[w].resend_desc`` in its ``tx_ctx`` update and wakes
+the connection, and the scheduler's pick sends one descriptor per packet place
+from that position, takes the send reference for each and clears ``resend`` at
+the list tail or at a descriptor that is no longer outstanding. The formatter
 takes ``tx_cmd_t`` for data-path packets and ``ctrl_pkt_t`` header images for
 BACK, EACK, NACK and full RESYNC. The ``host_err`` flag of ``tx_cmd_t`` makes a
 pull response go out as an error PULL_DATA with the host-read code. The
@@ -612,12 +670,15 @@ formatter reports ``tx_done_t`` with a read-error flag when a packet is done
 The parser sends admitted packets to the target class and the pull data class
 (``rx_pkt_meta_t`` per beat, which carries the header's handle and src_handle
 fields for a NACK raised after delivery) and to the ACK class (``rx_ctrl_t``
-with the arrival time). The target and initiator layers report acceptances
-(``accept_t``) that set ack bits in ``rx_ctx``. Requests to the acknowledgment
+with the arrival time). The target layer reports push acceptances (``accept_t``)
+that set ack bits in ``rx_ctx``. The initiator layer sends none, because pull
+data is acknowledged at admission. Requests to the acknowledgment
 generator (``ack_req_t``) carry a reason: threshold, immediate, timer, arm (the
 first unacknowledged packet, which starts the coalescing timer) or NACK with its
 fields. The acknowledgment processor sends completion events (``cpl_evt_t``) to
-the initiator layer, rate-update events (``rue_evt_t``) to the engine, and
+the initiator layer, rate-update events (``rue_evt_t``) to the engine for ACKs,
+retransmissions and RTO expiries but never for a refusal, and
+
 reference messages (``ref_msg_t``) to the timer manager, which answers with
 ``freed`` pulses. Timer commands (``tmr_cmd_t``) arm, move or cancel an object
 by kind, index and generation, and expiries (``tmr_exp_t``) return to the owner.
@@ -638,10 +699,7 @@ while another command is busy, or for an argument out of range.
 12 Implementation status
 ========================
 
-The current RTL does not yet implement selective retransmission from EACK
-bitmaps, RACK-TLP loss detection and its probes (so losses are recovered by the
-RTO), the sender's answer to NACK_UNSYNC (the full RESYNC and the fills that
-follow it), the CIE records at the target (a push sent again for a CIE'd PSN is
-acknowledged instead of answered with NACK_CIE), the parked-pull list that keeps
-refused pulls of an ordered connection in RSN order, or the flow label of ACK
-and NACK packets, which is sent as 0.
+The package ``hrm_pkg`` holds the three windows of each direction, the
+per-window sender state and the wire fields of the pull-data window, with the
+context widths of section 4.1. The units are being brought to the same design,
+and this section will be completed when they are integrated.

@@ -411,7 +411,6 @@ rx_tuser_t  sec_err     1     The security engine rejected this packet. It may b
                               beat and is taken on every beat up to and including the last.
 ==========  ==========  ====  =================================================================
 
-
 5 ULP contract
 ==============
 
@@ -558,13 +557,13 @@ packet is data-acknowledged when it is admitted, because its payload is then in
 the block's own pull-data buffer. This holds for an error PULL_DATA and for a
 PULL_DATA that turns out to be stale, and a fill of a pull-data PSN is
 data-acknowledged when it is applied. The pull-data base therefore advances at
-admission, and the initiator ULP taking the payload adds nothing. A request-window
-packet is acknowledged when it is received. On an ordered connection a PULL_REQ
-is acknowledged only once every request with an earlier RSN is acknowledged, so
-it waits for each earlier push to be accepted or filled. Until then it is
-received but not acknowledged, and a copy that arrives again is a duplicate.
-Each acknowledgment is an ack event. The receiver sends one ACK for several ack
-events, at the first of the following:
+admission, and the initiator ULP taking the payload adds nothing. A
+request-window packet is acknowledged when it is received. On an ordered
+connection a PULL_REQ is acknowledged only once every request with an earlier
+RSN is acknowledged, so it waits for each earlier push to be accepted or filled.
+Until then it is received but not acknowledged, and a copy that arrives again is
+a duplicate. Each acknowledgment is an ack event. The receiver sends one ACK for
+several ack events, at the first of the following:
 
 * The count of ack events since the last ACK reaches REG_ACK_THR. A value of 0
   or 1 acknowledges every event.
@@ -731,7 +730,6 @@ per visit, and its paced packets are spaced by at least the gap. Pull requests
 are neither limited by cwnd nor paced. A paced connection waits in a
 wheel of 128 slots of 64 ns, and a gap longer than the wheel laps it.
 
-
 Connections are served in rounds. In each round every connection on the ring is
 visited once and sends up to its weight (REG_CMD_ARG2, 0 counts as 1) in
 packets. A connection woken during a round joins the next round.
@@ -828,7 +826,6 @@ Bit  Field        Set when
 
 The window of a PUSH_DATA, PULL_REQ or PULL_DATA is the one its type names
 (section 7.2).
-
 
 7.5 PUSH_DATA, PULL_REQ and PULL_DATA
 -------------------------------------
@@ -955,7 +952,6 @@ PULL_DATA is data-acknowledged at admission. Bits for PSNs at or beyond the
 receiver's base plus its window are zero. The bitmaps have the same width in all
 builds.
 
-
 The PSN of a bit is computed modulo 2^24, so a bitmap may straddle the wrap of
 the sequence space. With data_cum = 0xFFFFFE, for example, data_ack bit 0 stands
 for PSN 0xFFFFFF, bit 1 for PSN 0x000000 and bit 2 for PSN 0x000001.
@@ -1026,7 +1022,6 @@ connection. Every other NACK is sent for each packet or answer that causes it,
 so NACK_RNR and NACK_CIE that answer the target ULP always go out. A packet
 refused without a NACK is still dropped, and the sender recovers it by loss
 detection or by the resend of section 9.1.
-
 
 7.10 Receive checks
 -------------------
@@ -1135,7 +1130,6 @@ its fills take part in no RSN comparison at either end. Completion records reach
 the initiator ULP in RSN order per connection. Pull payload is passed on as it
 is admitted, and only the pull's completion record waits for the records before
 it.
-
 
 On an unordered connection requests are delivered in the order they are
 admitted, and completion records are presented as transactions complete. Pulls
@@ -1324,7 +1318,6 @@ only while a ULP holds its ready low. The sender handles NACK_RESOURCE like
 NACK_RNR. Target pulls may use the target reserve of descriptors (REG_RESERVE),
 which initiator requests may not.
 
-
 9.7 Filling RESYNC
 ------------------
 
@@ -1384,7 +1377,6 @@ An unsynchronized receiver adopts the values of the first full RESYNC: the
 push-data, request and pull-data bases and the expected RSN, with empty bitmaps
 and no RNR block. Its receive side becomes CONN_OPEN. A full RESYNC that
 arrives at a synchronized receiver is dropped.
-
 
 Transactions of the sender that were acknowledged keep their completions.
 Requests that the lost state had received but not yet acknowledged are delivered
