@@ -10,9 +10,11 @@ The architecture was reviewed before design work started by working concrete
 cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the budgets. A second review of the revised
 design checked the port structure and the error handling again. Every fault
-below was shown with a failing case and is fixed in the design. DR rows come
-from the first review and SR rows from the second. Section numbers refer to the
-Hermanus-RDMA interface specification.
+below was shown with a failing case and is fixed in the design. DR-01 to DR-13
+come from the first review and SR rows from the second. DR-14 to DR-20 concern
+the design as it was first integrated. Their fixes give each direction a
+pull-data window and keep the acknowledgment path at the header rate. Section
+numbers refer to the Hermanus-RDMA interface specification.
 
 The last column names the top-level case of the Hermanus-RDMA verification
 plan, or the unit test, that checks each fix. A case that still fails against
@@ -196,4 +198,84 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | initiator reports success   |          | from its record (section    |                        |
 |       | for a push the target       |          | 9.4).                       |                        |
 |       | refused.                    |          |                             |                        |
++-------+-----------------------------+----------+-----------------------------+------------------------+
+| DR-14 | A storage target refuses    | High     | A pull-data window of its   | nvme_target,           |
+|       | pushes with RNR while its   |          | own in each direction, cwnd | nvme_target_ordered,   |
+|       | ULP waits for its own pull. |          | applied to each data window | nvme_target_pool (not  |
+|       | With push and pull data in  |          | alone, and refusals that    | yet run)               |
+|       | one data window, the        |          | are no congestion signal    |                        |
+|       | refused pushes pin the      |          | (sections 6.2, 6.5, 9.1).   |                        |
+|       | sender's base and their     |          |                             |                        |
+|       | retries shrink its cwnd, so |          |                             |                        |
+|       | the PULL_DATA the ULP waits |          |                             |                        |
+|       | for never leaves, and the   |          |                             |                        |
+|       | pinned base also keeps      |          |                             |                        |
+|       | pull-response descriptors   |          |                             |                        |
+|       | from being freed.           |          |                             |                        |
++-------+-----------------------------+----------+-----------------------------+------------------------+
+| DR-15 | Packets of 256 bytes at 400 | High     | A pipelined acknowledgment  | perf_hdr_pullreq_large |
+|       | Gb/s arrive at about 0.37 a |          | processor, pull-data        | ,                      |
+|       | cycle. An ACK that releases |          | matcher and target          | perf_hdr_pdata_large,  |
+|       | one descriptor takes 9 to   |          | pull-event path, and the    | perf_hdr_back_large,   |
+|       | 11 cycles in a serial       |          | header rate required for    | perf_hdr_eack_large, p |
+|       | acknowledgment processor    |          | every packet class (section | erf_hdr_pullreq_small, |
+|       | and a PULL_DATA about 7 in  |          | 14).                        | perf_hdr_pdata_small,  |
+|       | the pull-data matcher, so   |          |                             | perf_hdr_back_small,   |
+|       | ACKs and pull data back up  |          |                             | perf_hdr_eack_small,   |
+|       | while zero-length pushes    |          |                             | perf_tput256_large,    |
+|       | alone meet the header rate. |          |                             | perf_tput256_small     |
+|       |                             |          |                             | (not yet run)          |
++-------+-----------------------------+----------+-----------------------------+------------------------+
+| DR-16 | A target refuses one push   | High     | After the delay only the    | rnr_storage_window     |
+|       | of a full window of 4 KB    |          | kept packet is sent again.  | (not yet run)          |
+|       | pushes. After each delay    |          | The rest of its window      |                        |
+|       | the sender queues the       |          | follows through the         |                        |
+|       | refused push and every      |          | connection's own picks once |                        |
+|       | later one at strict         |          | it is acknowledged, and no  |                        |
+|       | priority, and each new      |          | descriptor is queued twice  |                        |
+|       | NACK_RNR queues them again, |          | for a resend (section 9.1). |                        |
+|       | so the retransmission queue |          |                             |                        |
+|       | never drains and the        |          |                             |                        |
+|       | PULL_DATA that would end    |          |                             |                        |
+|       | the refusals never leaves.  |          |                             |                        |
++-------+-----------------------------+----------+-----------------------------+------------------------+
+| DR-17 | While pushes are refused,   | Medium   | RACK state per window, a    | refusal_no_congestion  |
+|       | an acknowledged PULL_DATA   |          | refused window exempt from  | (not yet run)          |
+|       | makes a RACK state shared   |          | RACK, the probe and the RTO |                        |
+|       | by all windows declare them |          | from its kept packet on,    |                        |
+|       | lost every round trip. cwnd |          | and admission NACKs         |                        |
+|       | falls to its minimum and    |          | rate-limited per window     |                        |
+|       | the flow label steps with   |          | (sections 6.4, 7.9).        |                        |
+|       | nothing lost.               |          |                             |                        |
++-------+-----------------------------+----------+-----------------------------+------------------------+
+| DR-18 | Ordered connection with     | High     | PULL_DATA and its fills     | unsync_resync (not yet |
+|       | none of its own requests    |          | take part in no RSN         | run), protocol model   |
+|       | outstanding and two         |          | comparison, and NACK_OOS    |                        |
+|       | PULL_DATA outstanding, the  |          | goes back in the push-data  |                        |
+|       | later one acknowledged.     |          | and request windows only    |                        |
+|       | After NACK_UNSYNC the later |          | (sections 8.3, 9.5, 9.8).   |                        |
+|       | one becomes a fill, the     |          |                             |                        |
+|       | full RESYNC takes the       |          |                             |                        |
+|       | pull's RSN, and the         |          |                             |                        |
+|       | receiver waits for RSNs     |          |                             |                        |
+|       | that are never sent again.  |          |                             |                        |
++-------+-----------------------------+----------+-----------------------------+------------------------+
+| DR-19 | An ACK after a recovered    | Medium   | The event leaves from the   | perf_rue_release (not  |
+|       | loss releases about a       |          | ACK job's first context     | yet run)               |
+|       | hundred descriptors. With   |          | read, with the acknowledged |                        |
+|       | the rate-update event sent  |          | count taken from the base   |                        |
+|       | after the release walk, the |          | advances (section 6.5).     |                        |
+|       | result reaches the          |          |                             |                        |
+|       | scheduler about 240 cycles  |          |                             |                        |
+|       | after the ACK.              |          |                             |                        |
++-------+-----------------------------+----------+-----------------------------+------------------------+
+| DR-20 | Pulls at one every two      | Medium   | Each kind of target pull    | perf_hdr_pdata_large,  |
+|       | cycles need four target     |          | event (delivery, ULP        | tgt_tl unit test (not  |
+|       | events each. With one       |          | answer, response, release)  | yet run)               |
+|       | target event every two      |          | sustains one every two      |                        |
+|       | cycles in all, the target   |          | cycles on its own path      |                        |
+|       | finishes one pull in eight  |          | (section 14).               |                        |
+|       | cycles and admission        |          |                             |                        |
+|       | refuses three pulls in      |          |                             |                        |
+|       | four.                       |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
