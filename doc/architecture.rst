@@ -449,11 +449,9 @@ with nothing outstanding, and the acknowledgment processor re-arms or cancels
 it. The three windows share the one RNR retry timer. Each window's RNR slot
 keeps its own delay expiry, and the timer is armed for the earliest of them, so
 its expiry ends every delay that has passed and re-arms the timer for the next.
-Each
-descriptor has one object, used for the pull transaction timeout, the target
-
-timer or the re-delivery delay. Entries carry the generation. Expiries reach
-their owners one per cycle and cascading moves one entry per cycle. A
+Each descriptor has one object, used for the pull transaction timeout, the
+target timer or the re-delivery delay. Entries carry the generation. Expiries
+reach their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer
 release the descriptor silently.
@@ -542,7 +540,6 @@ ACK bound                A threshold ACK leaves the generator L + 3 cycles after
                          L is the store response latency of 3 cycles, against 16 cycles to the first
                          beat on a free port. The bound holds for an ACK requested by the admission
                          of a PULL_DATA, which is an ack event in the same update.
-
 Init sweep               NUM_CONN / 2 writes per bank, in parallel in both stores, and NUM_CONN
                          writes of the rate-update state. 16,384 cycles large.
 =======================  ===========================================================================
@@ -678,7 +675,6 @@ first unacknowledged packet, which starts the coalescing timer) or NACK with its
 fields. The acknowledgment processor sends completion events (``cpl_evt_t``) to
 the initiator layer, rate-update events (``rue_evt_t``) to the engine for ACKs,
 retransmissions and RTO expiries but never for a refusal, and
-
 reference messages (``ref_msg_t``) to the timer manager, which answers with
 ``freed`` pulses. Timer commands (``tmr_cmd_t``) arm, move or cancel an object
 by kind, index and generation, and expiries (``tmr_exp_t``) return to the owner.

@@ -1068,7 +1068,6 @@ and a BACK, EACK or NACK that fails it has no effect at the sender. Each
 dropped packet counts once and queues one event.
 
 A BACK, EACK or NACK is subject to the first two checks only. It is then
-
 validated by the acknowledgment processing of the sender, which ignores it
 without a counter when its connection is not open (sections 6.3 and 7.9). A full
 RESYNC is subject to the first three checks and is then handled as in section
@@ -1988,7 +1987,6 @@ Software restores the connection in one of two ways.
   generation and peer connection ID the peer still uses, ``unsync`` set, and
   transmit values equal to the peer's receive values read by QUERY (REG_QUERY1
   to REG_QUERY4). The peer then resynchronizes as in section 9.8 and its
-
   transactions complete normally, except pulls whose requests the reset end had
   acknowledged, which complete with CPL_TIMEOUT. This is correct only if the
   QUERY reports the peer's receive side idle (REG_QUERY0 bit 5) after packets
@@ -2012,12 +2010,10 @@ Header rate    One received packet every two cycles with uniformly random connec
 Small packets  Packets of 256 bytes at line rate (about 0.37 packets per cycle in the large
                build), on which the descriptor pool is sized, are received, acknowledged and
                released at that rate.
-
 Loss recovery  With 1% independent random drop on 64 connections, at least 99% of losses recovered
                without an RTO, and goodput at least 90% of the lossless run.
 Release rate   An ACK that advances a base releases at least one descriptor every two cycles,
                and ACKs of different connections are taken at one every two cycles.
 Rate update    A result reaches the scheduler within the bound of section 6.5.
-
 ACK bound      The first beat of an ACK leaves within the bound of section 6.3.
 =============  =====================================================================================
