@@ -55,30 +55,47 @@ rumur is the Debian package ``rumur`` (version 2025.02.02 was used).
 
 The model holds one connection. The initiator issues push and pull
 transactions, and the target answers them. The target's own transactions
-toward the initiator are not modeled, but its pull data travel in their own
-data window with their own acknowledgments and NACKs.
+toward the initiator are not modeled, but its pull data travel in the
+target's pull-data window with their own acknowledgments and NACKs. The
+initiator's push-data and request windows and the target's pull-data window
+make up the three windows of the interface specification.
 
 The initiator keeps one descriptor per transaction with its PSN, list
-membership, acknowledged, fill and delay flags and the completed flag, the
-oldest unacknowledged and next PSN of each window, the receive window for
-pull data and a pending full RESYNC. The target keeps the receive context
-(synchronized flag, data window positions with their CIE records, request
-window positions, expected RSN, OOS rate limit), one transaction-layer record
-per request (with the ULP, parked, parked and ready, answered), the ULP
-delivery FIFO and the send window of its pull data.
+membership, acknowledged and fill flags and the completed flag, the oldest
+unacknowledged and next PSN of each window, an RNR slot per window, the
+receive side of the pull-data window (synchronized flag, base and one
+position) and a pending full RESYNC. The target keeps the receive context
+(synchronized flag, push-data window positions with their CIE records,
+request window positions, expected RSN, OOS rate limit), one
+transaction-layer record per request (with the ULP, parked, parked and ready,
+answered, and for a pull response its PSN, selective acknowledgment and fill
+flags), the ULP delivery FIFO, the send window of its pull data with its RNR
+slot and a pending full RESYNC.
+
+Each RNR slot holds the kept packet of its window and whether the window is
+refused. A NACK_RNR or NACK_RESOURCE that matches an outstanding packet makes
+the slot keep the earlier of its packet and the one already kept, and marks
+the window refused. While the window is refused, its packets from the kept
+packet on are never sent again, and once the base has passed the kept packet
+that holds for the whole window. The delay ends at any step, and the kept
+packet alone is then sent again if it is still unacknowledged. The slot is
+emptied at that point. A pull data packet is acknowledged when the initiator
+admits it. The initiator's ACK carries the cumulative point of the pull-data
+window and one selective bit.
 
 Both directions share one channel of ``CHAN`` packets, held as a multiset, so
 packets are reordered freely. Any packet can be lost at any step, and a packet
 that finds the channel full is lost. Duplication is a rare event (below).
 
 Timers are nondeterministic. The initiator may resend any outstanding,
-unacknowledged packet that is not waiting out an RNR or RESOURCE delay at any
-step. This covers the RTO, the tail-loss probe, RACK, the OOS resend and
-bitmap-driven retransmission alike. A delay ends at any step, and so does the
-OOS interval. The target treats its pull data the same way. An ACK leaves in
-the step that makes it due, and a coalesced ACK is covered by the loss of
-earlier ones. An ACK carries the cumulative point of both windows and one
-selective bit per window, which is the whole bitmap for a window of two.
+unacknowledged packet at any step, except a packet that a refusal exempts.
+This covers the RTO, the tail-loss probe, RACK, the OOS resend,
+bitmap-driven retransmission and the scheduler's resend of a window after its
+kept packet alike. A delay ends at any step, and so does the OOS interval.
+The target treats its pull data the same way. An ACK leaves in the step that
+makes it due, and a coalesced ACK is covered by the loss of earlier ones. An
+ACK carries the cumulative point of each window and one selective bit per
+window, which is the whole bitmap for a window of two.
 
 The ULP at the target accepts, refuses (RNR) or fails (CIE) each request, and
 it obeys the refusal contract: after a refusal it also refuses every request
@@ -88,11 +105,16 @@ Rare events are limited to ``RARE`` per run (one by default). They are: a
 duplicated packet, an admission refusal for lack of credit (RESOURCE for a
 pull request, RNR for a push or for pull data at the initiator), a host-read
 error at the initiator on any send of a push, a host-read error at the target
-on any send of pull data, a pull transaction timeout, and the loss of the
-target's receive context. The loss happens only while the target transaction
-layer is idle and, by rule 1 of section 6, while no target packet and no full
-RESYNC is in flight. After the loss the target answers every packet with NACK
-UNSYNC until a full RESYNC arrives.
+on any send of pull data, a pull transaction timeout, the loss of the
+target's receive context and the loss of the initiator's receive context. The
+target's loss happens only while its transaction layer is idle and, by rule 1
+of section 6, while no target packet and no full RESYNC is in flight. After
+the loss the target answers every packet with NACK UNSYNC until a full RESYNC
+arrives. The initiator's loss, which takes the receive side of the pull-data
+window, happens only while no initiator packet and no full RESYNC is in
+flight. The initiator then answers pull data and their fills with NACK UNSYNC,
+and the target sends a full RESYNC with its pull-data base, turns
+selectively acknowledged pull data into fills and sends the rest again.
 
 3.2 Sizes
 ---------
@@ -118,6 +140,9 @@ Each constant of the message model is listed below with its default.
    * - ``RSN_INIT``, ``DPSN_INIT``, ``RPSN_INIT``, ``TPSN_INIT``
      - 6, 7, 6, 7
      - first RSN and PSNs, so that every run wraps
+   * - ``TRSN_INIT``
+     - 3
+     - next RSN of the target, which sends no request of its own
    * - ``CHAN``
      - 2
      - packets in flight, both directions together
@@ -125,12 +150,12 @@ Each constant of the message model is listed below with its default.
      - 1
      - rare events in one run
    * - ``DUPS``, ``REFUSALS``, ``HOSTERR_I``, ``HOSTERR_T``, ``TIMEOUTS``,
-       ``RXLOSS``
+       ``RXLOSS``, ``RXLOSS_I``
      - 1
      - enable each kind of rare event
-   * - ``QUIET``, ``FILLWAIT``, ``ACKORDER``
-     - 2, 1, 1
-     - rules 1, 2 and 3 of section 6, lowered only to show their
+   * - ``QUIET``, ``FILLWAIT``, ``ACKORDER``, ``PDRSN``
+     - 2, 1, 1, 1
+     - rules 1, 2, 3 and 25 of section 6, lowered only to show their
        counterexamples
 
 The start states cover every mix of pushes and pulls on an ordered and an
@@ -160,22 +185,31 @@ The properties of the message model are listed below.
      - every new packet falls inside the receiver's window, in both
        directions, and no sender holds more than ``WIN`` PSNs
    * - Expected messages
-     - no ACK beyond the next PSN, no NACK for an unsent request or with a
-       wrong RSN, no RNR for a pull request, no CIE for a pull, no OOS on an
-       unordered connection, no pull data for a push, no new PSN whose RSN
-       is already passed, no queued push missing from the window
+     - no ACK beyond the next PSN, no selective bit for an unsent PSN, no
+       NACK for an unsent request or with a wrong RSN, no RNR for a pull
+       request, no CIE for a pull, no OOS on an unordered connection, no pull
+       data for a push, no new PSN whose RSN is already passed, no queued push
+       missing from the window, no pull-data fill without a loss of the
+       initiator's receive context
+   * - Refusals
+     - a kept packet is still on its window when its delay ends, and a full
+       RESYNC of the pull-data sender names the next RSN of its own requests,
+       never the RSN of pull data or of a fill that replaces it
    * - Progress
      - liveness: from every reachable state a state is reachable in which
        every transaction is completed and its descriptor released
    * - No stuck state
      - rumur's stuck-state detection, with the finished state marked legal
    * - Reached
-     - 13 covers, among them an OOS NACK, a RESOURCE NACK, an UNSYNC NACK,
+     - 18 covers, among them an OOS NACK, a RESOURCE NACK, an UNSYNC NACK,
        error pull data, an RNR NACK racing a retransmission that was already
        admitted, a held CIE record, a held pull request acknowledgment, a
        parked pull waiting for the expected RSN, a host-read error fill, an
        acknowledged push turned into a fill by a full RESYNC, late pull data
-       after a timeout and a resynchronized receiver
+       after a timeout, a resynchronized receiver at either end, the
+       push-data and request windows refused at once, a refused pull-data
+       window, a kept packet acknowledged before its delay ended and a
+       pull-data fill
 
 3.4 Cuts
 --------
@@ -197,8 +231,27 @@ The following is left out of the message model or cut to fit the time limit:
   data-rx bitmap, handles reused by another transaction, generations,
   teardown, the retry limit, the error state and the reclamation of target
   pulls that the ULP never answers are not modeled.
-* How quickly OOS, RACK and the tail-loss probe recover is not checked,
-  because any retransmission may happen at any step.
+* How quickly OOS, RACK, the tail-loss probe and the resend after a refusal
+  recover is not checked, because any retransmission outside an exemption
+  may happen at any step. The resend of a window through the scheduler's
+  picks, its end at the list tail, and the rule that no descriptor is queued
+  twice for it are therefore not modeled as steps of their own. Sends leave
+  at once, so the model has no retransmission queue.
+* The RACK exemption that lasts until the window's resend has ended is not
+  told apart from the probe and RTO exemption, which ends with the delay,
+  because a retransmission at any step stands for the RTO as well.
+* The slot forgets its kept packet when the delay ends, so a later refusal
+  keeps its own packet even while an earlier kept packet is still
+  unacknowledged. That only narrows the exemption, and every send it then
+  allows is one the retransmission rule allows anyway.
+* Admission NACKs are not rate-limited, so every refusal draws its NACK.
+  A NACK silenced by the limit is covered by the loss of the NACK.
+* The congestion window, pacing, delay samples and Karn's rule are not
+  modeled, so the rule that refusals give no congestion signal is not
+  checked here.
+* The target sends no requests of its own, so the RSN of its full RESYNC is
+  checked only against its next RSN, and the initiator keeps no expected RSN
+  for the target's requests.
 
 4. Pipeline Model
 =================
@@ -353,8 +406,13 @@ The following is left out of the pipeline model:
 * One connection, so one bank and one ring member. The two banks split by
   connection bit 0 and the context cache are covered by the store contract
   only.
-* The pull request and pull data queues and the request-window list, which
-  use the same append, pick and walk as the push queue and data list.
+* The pull request and pull data queues and the request-window and
+  pull-data outstanding lists, which use the same append, pick and walk as
+  the push queue and the push-data list.
+* The scheduler's resend after a refusal, which reads the links of an
+  outstanding list from its resend position during a pick.
+* The pipelined acknowledgment processor, which holds several connections'
+  jobs at once. The model has one connection and one walker.
 * Pacer slots, weights above one packet a pick, the congestion window and the
   rate-update engine.
 * The timer wheel, teardown and the loss-detection walk that stops at the
@@ -366,8 +424,9 @@ The following is left out of the pipeline model:
 ==========
 
 The runs below were measured with the commands of section 2 on an 8-core
-machine, two verifier threads each, timed with ``/usr/bin/time``. The time
-includes the liveness proof.
+machine, two verifier threads each, one run at a time while other jobs
+shared the machine, timed with ``/usr/bin/time``. The time includes the
+liveness proof.
 
 .. list-table::
    :header-rows: 1
@@ -379,23 +438,23 @@ includes the liveness proof.
      - Wall time
      - Peak memory
    * - ``model/run.sh hrm_msg``
-     - 2,333,143
-     - 16,205,053
-     - 82 s
-     - 95 s
-     - 182 MB
+     - 3,094,774
+     - 21,309,384
+     - 59 s
+     - 65 s
+     - 212 MB
    * - ``model/run.sh hrm_msg TXNS=3 CHAN=1``
-     - 5,874,823
-     - 35,055,326
-     - 173 s
-     - 184 s
-     - 383 MB
+     - 7,640,654
+     - 45,142,421
+     - 131 s
+     - 135 s
+     - 616 MB
    * - ``model/run.sh hrm_pipe``
      - 99,379
      - 3,180,128
-     - 40 s
-     - 46 s
-     - 120 MB
+     - 23 s
+     - 25 s
+     - 122 MB
 
 Every run ended with no error, every cover reached and the liveness property
 proved.
@@ -404,8 +463,8 @@ proved.
 ==================================
 
 The rules below were decided while building the models and are not stated
-elsewhere. Rules 1 to 3 were forced by counterexamples. The specification
-must state each of them.
+elsewhere. Rules 1 to 3 and 25 were forced by counterexamples. The
+specification must state each of them.
 
 1. Setup leaves a receiver unsynchronized only after a quiet time of at least
    the packet lifetime, during which it sends nothing on that connection. No
@@ -435,10 +494,10 @@ must state each of them.
 7. A packet whose PSN is below the receive window or already marked is a
    duplicate and draws an ACK of the current state, except a push that finds
    its CIE record, which draws NACK CIE again with no delivery.
-8. A NACK RNR or RESOURCE delays the next retransmission of its descriptor
-   only when handle, PSN and RSN match an outstanding, unacknowledged
-   descriptor, and it also delays a descriptor already turned into a
-   filling RESYNC. A NACK CIE completes the push and turns its descriptor
+8. A NACK RNR or RESOURCE is accepted only when handle, PSN and RSN match an
+   outstanding, unacknowledged descriptor, one already turned into a filling
+   RESYNC included, and it then refuses the descriptor's window (rule 26). A
+   NACK CIE completes the push and turns its descriptor
    into a filling RESYNC only when it matches an outstanding push that is
    not yet one. Any other NACK reports nothing.
 9. An ACK whose cumulative point is below the oldest unacknowledged PSN is
@@ -460,10 +519,10 @@ must state each of them.
 14. Every NACK UNSYNC makes the sender send a full RESYNC built at that
     moment. In the same step every descriptor acknowledged above the oldest
     unacknowledged PSN of its window becomes a filling RESYNC. A filling
-    RESYNC counts as a request packet when the RSN of the full RESYNC is
-    chosen.
-15. Pull data refused at initiator admission draw NACK RNR, and the target
-    resends them after the delay.
+    RESYNC that replaces a request packet counts as one when the RSN of the
+    full RESYNC is chosen.
+15. Pull data refused at initiator admission draw NACK RNR in the pull-data
+    window, and the target sends them again as in rule 26.
 16. After a loss of the receive context, a request that the lost state had
     accepted but not yet acknowledged is delivered to the ULP again.
 17. No RSN or PSN is used twice within the packet lifetime, so serial
@@ -483,6 +542,17 @@ must state each of them.
     link is set to null at allocation.
 24. The store serves the walker before the pick and the pick before intake.
     No check depends on this order.
+25. Pull data and the fills that replace them never supply the RSN of a full
+    RESYNC. A sender with no request packet outstanding sends its next RSN.
+26. Each window has its own RNR slot. A refusal keeps the earliest
+    outstanding packet of its window that a refusal named, marks the window
+    refused and restarts its delay, and leaves the other windows alone.
+    While the window is refused, none of its packets from the kept packet on
+    is sent again. When the delay ends, the kept packet alone is sent again,
+    and the rest of the window follows once the kept packet is acknowledged.
+27. Pull data are acknowledged when the initiator admits them, so the
+    pull-data window needs one position per PSN and no acceptance by the
+    initiator ULP.
 
 7. Counterexamples
 ==================
@@ -532,6 +602,16 @@ directed top-level test under the name given.
        push is dropped as early for ever
      - rule 3
      - ``model/run.sh hrm_msg TXNS=3 CHAN=1 ACKORDER=0``
+   * - ``msg_resync_rsn_from_pull_data_fill``
+     - Two pulls. The target sends both PULL_DATA, and the initiator admits
+       and selectively acknowledges the second while the first is still on
+       its way. The initiator loses its receive context and answers the
+       first with UNSYNC. The target turns the acknowledged PULL_DATA into a
+       fill, and its full RESYNC takes the RSN of that fill, which is an RSN
+       of the initiator's own requests. An ordered receiver would then wait
+       for RSNs the target never sends
+     - rule 25
+     - ``model/run.sh hrm_msg PDRSN=0``
    * - ``msg_pull_data_ack_outlives_two_losses``
      - Unordered pull, pull with two losses of the receive context. Each pull
        is answered three times, so their pull data use six of the eight

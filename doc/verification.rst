@@ -551,6 +551,13 @@ msg_resync_rsn_hole_after_lost_cie     A pull acknowledged on arrival  An ordere
                                        a state loss the target waits   (section 6.3).
                                        for the pull's RSN, which is
                                        never sent again.
+msg_resync_rsn_from_pull_data_fill     After the initiator loses its   Pull data and their       Not yet a test
+                                       receive context, the target     fills never supply the
+                                       turns selectively acknowledged  RSN of a full RESYNC
+                                       pull data into a fill, and its  (section 9.8).
+                                       full RESYNC takes the RSN of
+                                       that fill, an RSN the target
+                                       never sends.
 msg_pull_data_ack_outlives_two_losses  An ACK of pull data outlives    No protocol change. The   Not yet a test
                                        two state losses and reads as   packet lifetime forbids
                                        beyond the next PSN.            it (section 6.2), and

@@ -28,11 +28,16 @@ const
   HOSTERR_T : 1;
   TIMEOUTS  : 1;
   RXLOSS    : 1;
+  RXLOSS_I  : 1;
+
+  -- next RSN of the target's own requests, of which it sends none here
+  TRSN_INIT : 3;
 
   -- protocol rules found by this model, lower to see their counterexamples
   QUIET     : 2;
   FILLWAIT  : 1;
   ACKORDER  : 1;
+  PDRSN     : 1;
 
 type
   seq_t    : 0..SEQ-1;
@@ -50,19 +55,30 @@ type
   rpos_t   : enum { R_NONE, R_RX, R_ACK };
   ulp_t    : enum { U_ACCEPT, U_RNR, U_CIE };
 
+  -- RNR slot of one window: the kept packet, held until the window's base
+  -- passes it, then passed until the refusal delay has ended
+  rfst_t   : enum { RF_NONE, RF_HELD, RF_PASSED };
+  rf_t : record
+    st      : rfst_t;
+    psn     : seq_t;
+    refused : boolean;
+  end;
+
   -- initiator to target
-  itype_t : enum { I_PUSH, I_PULLREQ, I_FILL, I_FULLRS, I_ACK, I_RNR };
+  itype_t : enum { I_PUSH, I_PULLREQ, I_FILL, I_FULLRS, I_ACK, I_RNR, I_UNSYNC };
   imsg_t : record
     mtype : itype_t;
     win   : win_t;
     psn   : seq_t;
     psn2  : seq_t;
+    sel   : boolean;
     rsn   : seq_t;
     txn   : txn_t;
   end;
 
   -- target to initiator
-  ttype_t : enum { T_ACK, T_RNR, T_RES, T_CIE, T_OOS, T_UNSYNC, T_PDATA };
+  ttype_t : enum { T_ACK, T_RNR, T_RES, T_CIE, T_OOS, T_UNSYNC, T_PDATA,
+                   T_PFILL, T_FULLRS };
   tmsg_t : record
     mtype : ttype_t;
     psn   : seq_t;
@@ -90,7 +106,6 @@ type
     onlist : boolean;
     acked  : boolean;
     fill   : boolean;
-    delay  : boolean;
     done   : boolean;
   end;
 
@@ -100,6 +115,8 @@ type
     duna    : seq_t;
     rnxt    : seq_t;
     runa    : seq_t;
+    rf      : array [win_t] of rf_t;
+    isync   : boolean;
     ibase   : seq_t;
     ipos1   : boolean;
     ack_due : boolean;
@@ -129,14 +146,17 @@ type
     code   : code_t;
     tsent  : boolean;
     tpsn   : seq_t;
-    tdelay : boolean;
+    tacked : boolean;
+    tfill  : boolean;
   end;
 
   tx_t : record
-    tnxt  : seq_t;
-    tuna  : seq_t;
-    dq    : array [txn_t] of txn_t;
-    dqlen : count_t;
+    tnxt    : seq_t;
+    tuna    : seq_t;
+    rf      : rf_t;
+    rs_pend : boolean;
+    dq      : array [txn_t] of txn_t;
+    dqlen   : count_t;
   end;
 
   ghost_t : record
@@ -157,6 +177,7 @@ var
   ch        : array [slot_t] of pkt_t;
   rare_left   : 0..RARE;
   lost      : boolean;
+  lost_i    : boolean;
   ghost     : array [txn_t] of ghost_t;
 
 -- ----------------------------------------------------------------------------
@@ -197,6 +218,56 @@ begin
     return W_DATA;
   end;
   return W_REQ;
+end;
+
+function una_of(w : win_t) : seq_t;
+begin
+  if w = W_DATA then
+    return ini.duna;
+  end;
+  return ini.runa;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Refusals, one RNR slot per window
+-- ----------------------------------------------------------------------------
+
+procedure rf_clear(var f : rf_t);
+begin
+  undefine f;
+  f.st := RF_NONE;
+  f.refused := false;
+end;
+
+-- The slot keeps the earliest outstanding packet named by a refusal, and
+-- every refusal restarts the delay.
+procedure rf_refuse(var f : rf_t; p : seq_t; una : seq_t);
+begin
+  if f.st != RF_HELD | sdist(p, una) < sdist(f.psn, una) then
+    f.st := RF_HELD;
+    f.psn := p;
+  end;
+  f.refused := true;
+end;
+
+-- From the kept packet on, loss detection leaves the window alone until the
+-- delay has ended. Once the base has passed the kept packet, that is the
+-- whole window.
+function rf_exempt(f : rf_t; p : seq_t; una : seq_t) : boolean;
+begin
+  if !f.refused then
+    return false;
+  end;
+  return f.st = RF_PASSED | (f.st = RF_HELD & sdist(p, una) >= sdist(f.psn, una));
+end;
+
+-- The base passed the kept packet while the window is refused.
+procedure rf_advance(var f : rf_t; una : seq_t);
+begin
+  if f.refused & f.st = RF_HELD & sdist(f.psn, una) >= HALF then
+    f.st := RF_PASSED;
+    undefine f.psn;
+  end;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -319,13 +390,11 @@ procedure to_fill(t : txn_t);
 begin
   desc[t].fill := true;
   desc[t].acked := false;
-  desc[t].delay := false;
 end;
 
 procedure set_acked(t : txn_t);
 begin
   desc[t].acked := true;
-  desc[t].delay := false;
   if desc[t].kind = K_PUSH & !desc[t].fill & !desc[t].done then
     complete(t, S_OK);
   end;
@@ -339,7 +408,6 @@ begin
   desc[t].onlist := false;
   desc[t].acked := false;
   desc[t].fill := false;
-  desc[t].delay := false;
   undefine desc[t].psn;
 end;
 
@@ -385,6 +453,7 @@ begin
   else
     ini.runa := cum;
   end;
+  rf_advance(ini.rf[w], cum);
 
   -- selective bit for cum + 1
   if sel then
@@ -421,7 +490,7 @@ begin
       assert desc[t].kind = K_PULL "RESOURCE NACK for a push";
     end;
     if nack_match(m) then
-      desc[t].delay := true;
+      rf_refuse(ini.rf[win_of(t)], m.psn, una_of(win_of(t)));
     end;
 
   case T_CIE:
@@ -439,13 +508,30 @@ begin
   case T_UNSYNC:
     ini.rs_pend := true;
 
-  case T_PDATA:
+  case T_FULLRS:
+    if !ini.isync then
+      assert m.rsn = TRSN_INIT "full RESYNC names an RSN its sender never sends again";
+      ini.isync := true;
+      ini.ibase := m.psn;
+      ini.ipos1 := false;
+    end;
+
+  case T_PDATA, T_PFILL:
+    if !ini.isync then
+      undefine r;
+      r.mtype := I_UNSYNC;
+      send_i(r);
+      return;
+    end;
     d := sdist(m.psn, ini.ibase);
     if d >= HALF | (d = 1 & ini.ipos1) then
       ini.ack_due := true;
       return;
     end;
     assert d < WIN "pull data beyond the receive window";
+    if m.mtype = T_PFILL then
+      assert lost_i "pull-data fill without a loss of the receive state";
+    end;
     if !credit then
       rare_left := rare_left - 1;
       undefine r;
@@ -465,8 +551,11 @@ begin
       ini.ipos1 := true;
     end;
     ini.ack_due := true;
+    if m.mtype = T_PFILL then
+      return;
+    end;
 
-    -- stale data is acknowledged and discarded
+    -- acknowledged at admission, stale data then discarded
     t := m.txn;
     assert desc[t].kind = K_PULL "pull data for a push";
     if !desc[t].done then
@@ -701,12 +790,29 @@ begin
       end;
     end;
     tx.tuna := m.psn;
+    rf_advance(tx.rf, tx.tuna);
+
+    -- selective bit for tuna + 1
+    if m.sel then
+      assert sdist(sadd(m.psn, 1), m.psn) < sdist(tx.tnxt, m.psn) "selective ACK of unsent pull data";
+      for u : txn_t do
+        if item[u].st = Q_RESP & item[u].tsent then
+          if item[u].tpsn = sadd(m.psn, 1) then
+            item[u].tacked := true;
+            undefine item[u].code;
+          end;
+        end;
+      end;
+    end;
 
   case I_RNR:
     t := m.txn;
-    if item[t].st = Q_RESP & item[t].tsent & item[t].tpsn = m.psn then
-      item[t].tdelay := true;
+    if item[t].st = Q_RESP & item[t].tsent & item[t].tpsn = m.psn & !item[t].tacked then
+      rf_refuse(tx.rf, m.psn, tx.tuna);
     end;
+
+  case I_UNSYNC:
+    tx.rs_pend := true;
 
   case I_FULLRS:
     if !rx.sync then
@@ -749,6 +855,10 @@ begin
   ini.duna := DPSN_INIT;
   ini.rnxt := RPSN_INIT;
   ini.runa := RPSN_INIT;
+  for w : win_t do
+    rf_clear(ini.rf[w]);
+  end;
+  ini.isync := true;
   ini.ibase := TPSN_INIT;
   ini.ipos1 := false;
   ini.ack_due := false;
@@ -759,7 +869,6 @@ begin
     desc[t].onlist := false;
     desc[t].acked := false;
     desc[t].fill := false;
-    desc[t].delay := false;
     desc[t].done := false;
     item[t].st := Q_NONE;
     ghost[t].ok := false;
@@ -794,6 +903,8 @@ begin
 
   tx.tnxt := TPSN_INIT;
   tx.tuna := TPSN_INIT;
+  rf_clear(tx.rf);
+  tx.rs_pend := false;
   tx.dqlen := 0;
 
   for s : slot_t do
@@ -802,6 +913,7 @@ begin
 
   rare_left := RARE;
   lost := false;
+  lost_i := false;
 end;
 end;
 
@@ -855,9 +967,11 @@ ruleset t : txn_t; err : boolean do
     end;
   end;
 
-  -- Any loss detection (RACK, TLP, RTO, NACK, bitmap) may pick the packet.
+  -- Any loss detection (RACK, TLP, RTO, NACK, bitmap) may pick the packet,
+  -- except in a refused window from its kept packet on.
   rule "initiator retransmits"
-    desc[t].onlist & !desc[t].acked & !desc[t].delay &
+    desc[t].onlist & !desc[t].acked &
+    !rf_exempt(ini.rf[win_of(t)], desc[t].psn, una_of(win_of(t))) &
     (!err | (HOSTERR_I > 0 & rare_left > 0 & desc[t].kind = K_PUSH & !desc[t].fill))
   ==>
   begin
@@ -870,15 +984,27 @@ ruleset t : txn_t; err : boolean do
 
 end;
 
-ruleset t : txn_t do
+ruleset w : win_t do
 
-  rule "initiator retry delay ends"
-    desc[t].onlist & desc[t].delay
+  -- Only the kept packet is sent again when the delay ends.
+  rule "initiator refusal delay ends"
+    ini.rf[w].refused
   ==>
+  var k : count_t;
   begin
-    desc[t].delay := false;
+    if ini.rf[w].st = RF_HELD then
+      k := find_psn(w, ini.rf[w].psn);
+      assert k < TXNS "kept packet no longer on its window";
+      if !desc[k].acked then
+        ini_emit(k);
+      end;
+    end;
+    rf_clear(ini.rf[w]);
   end;
 
+end;
+
+ruleset t : txn_t do
   rule "initiator pull times out"
     TIMEOUTS > 0 & rare_left > 0 & desc[t].kind = K_PULL & desc[t].sent & !desc[t].done
   ==>
@@ -929,9 +1055,37 @@ begin
     undefine m;
     m.mtype := I_ACK;
     m.psn := ini.ibase;
+    m.sel := ini.ipos1;
     send_i(m);
     ini.ack_due := false;
   end;
+end;
+
+-- The initiator's receive side, which holds the pull-data window here, is
+-- lost only after a packet lifetime in which the initiator sent nothing.
+function quiet_i() : boolean;
+begin
+  for s : slot_t do
+    if ch[s].dir = D_TGT then
+      return false;
+    end;
+    if ch[s].dir = D_INI & ch[s].t.mtype = T_FULLRS then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
+rule "initiator loses its receive state"
+  RXLOSS_I > 0 & rare_left > 0 & ini.isync & quiet_i()
+==>
+begin
+  rare_left := rare_left - 1;
+  lost_i := true;
+  ini.isync := false;
+  undefine ini.ibase;
+  undefine ini.ipos1;
+  ini.ack_due := false;
 end;
 
 ruleset s : slot_t; credit : boolean do
@@ -1121,29 +1275,104 @@ ruleset t : txn_t do
     tgt_flush_ack();
   end;
 
-  rule "target pull data delay ends"
-    item[t].st = Q_RESP & item[t].tsent & item[t].tdelay
-  ==>
-  begin
-    item[t].tdelay := false;
-  end;
+end;
 
+procedure tgt_emit(t : txn_t);
+var m : tmsg_t;
+begin
+  undefine m;
+  if item[t].tfill then
+    m.mtype := T_PFILL;
+  else
+    m.mtype := T_PDATA;
+    m.code := item[t].code;
+  end;
+  m.psn := item[t].tpsn;
+  m.rsn := item[t].rsn;
+  m.txn := t;
+  send_t(m);
+end;
+
+function find_tpsn(p : seq_t) : count_t;
+begin
+  for u : txn_t do
+    if item[u].st = Q_RESP & item[u].tsent then
+      if item[u].tpsn = p then
+        return u;
+      end;
+    end;
+  end;
+  return TXNS;
+end;
+
+rule "target pull-data refusal delay ends"
+  tx.rf.refused
+==>
+var k : count_t;
+begin
+  if tx.rf.st = RF_HELD then
+    k := find_tpsn(tx.rf.psn);
+    assert k < TXNS "kept pull data no longer outstanding";
+    if !item[k].tacked then
+      tgt_emit(k);
+    end;
+  end;
+  rf_clear(tx.rf);
+end;
+
+-- Pull data and their fills never supply the RSN of a full RESYNC. The
+-- target has no requests of its own here, so the RSN is its next one.
+rule "target sends a full RESYNC"
+  tx.rs_pend
+==>
+var m : tmsg_t;
+    r : seq_t;
+    best : dist_t;
+begin
+  r := TRSN_INIT;
+  if PDRSN = 0 then
+    best := WIN;
+    for u : txn_t do
+      if item[u].st = Q_RESP & item[u].tsent & (item[u].tacked | item[u].tfill) then
+        if sdist(item[u].tpsn, tx.tuna) < best then
+          best := sdist(item[u].tpsn, tx.tuna);
+          r := item[u].rsn;
+        end;
+      end;
+    end;
+  end;
+  undefine m;
+  m.mtype := T_FULLRS;
+  m.psn := tx.tuna;
+  m.rsn := r;
+  send_t(m);
+  tx.rs_pend := false;
+
+  -- fill what was acknowledged above the base sent, resend the rest
+  for u : txn_t do
+    if item[u].st = Q_RESP & item[u].tsent & item[u].tacked then
+      item[u].tacked := false;
+      item[u].tfill := true;
+      undefine item[u].code;
+    end;
+  end;
 end;
 
 ruleset t : txn_t; err : boolean do
 
+  -- First send, or loss detection outside a refused window's kept packet on.
   rule "target sends pull data"
     item[t].st = Q_RESP &
     ((!item[t].tsent & sdist(tx.tnxt, tx.tuna) < WIN) |
-     (item[t].tsent & !item[t].tdelay)) &
-    (!err | (HOSTERR_T > 0 & rare_left > 0 & item[t].code = C_OK))
+     (item[t].tsent & !item[t].tacked & !rf_exempt(tx.rf, item[t].tpsn, tx.tuna))) &
+    (!err | (HOSTERR_T > 0 & rare_left > 0 & (!item[t].tsent | !item[t].tfill) & item[t].code = C_OK))
   ==>
-  var m : tmsg_t;
   begin
     if !item[t].tsent then
       item[t].tsent := true;
       item[t].tpsn := tx.tnxt;
-      item[t].tdelay := false;
+      item[t].tacked := false;
+      item[t].tfill := false;
       tx.tnxt := sadd(tx.tnxt, 1);
     end;
     if err then
@@ -1151,13 +1380,7 @@ ruleset t : txn_t; err : boolean do
       ghost[t].terr := true;
       item[t].code := C_HOSTERR;
     else
-      undefine m;
-      m.mtype := T_PDATA;
-      m.psn := item[t].tpsn;
-      m.rsn := item[t].rsn;
-      m.txn := t;
-      m.code := item[t].code;
-      send_t(m);
+      tgt_emit(t);
     end;
   end;
 
@@ -1274,3 +1497,20 @@ cover "late pull data after a timeout"
 
 cover "full RESYNC in flight"
   in_flight_i(I_FULLRS);
+
+cover "push-data and request windows refused at once"
+  ini.rf[W_DATA].refused & ini.rf[W_REQ].refused;
+
+cover "pull-data window refused"
+  tx.rf.refused;
+
+-- needs a copy in flight when the refusal arrives
+cover "kept packet acknowledged before its delay ended"
+  CHAN = 1 |
+  ini.rf[W_DATA].st = RF_PASSED | ini.rf[W_REQ].st = RF_PASSED | tx.rf.st = RF_PASSED;
+
+cover "pull-data fill outstanding"
+  exists t : txn_t do item[t].st = Q_RESP & item[t].tsent & item[t].tfill end;
+
+cover "initiator receive side synchronized again"
+  lost_i & ini.isync;
