@@ -624,9 +624,11 @@ exceed REG_RETRY_LIMIT instead puts the connection into the error state (section
 (REG_TIMER) after it.
 
 A refusal makes the packets of its window from the kept packet on exempt from
-the probe and the RTO until the window's delay has ended, and exempt from RACK
-until the window's resend of section 9.1 has ended. An exempt packet is neither
-declared lost, nor sent as a probe, nor sent again at an RTO expiry.
+the probe and the RTO until the window's delay has ended. They stay exempt from
+RACK until the kept packet has been acknowledged and the window's resend of
+section 9.1 has ended, so the kept packet sent again never makes RACK declare
+the packets after it lost. An exempt packet is neither declared lost, nor sent
+as a probe, nor sent again at an RTO expiry.
 
 The retransmission timer of a connection is armed for REG_RTO_MIN when a packet
 is sent for the first time while nothing of the connection is outstanding. ACK
