@@ -1546,8 +1546,9 @@ ACK of a kept packet and a new refusal in its window      Order free. ACK first:
                                                           and the refusal ends it. Refusal first:
                                                           the resend starts when the new delay has
                                                           ended.
-Resend of a window and a retransmission of the same       The packet may be sent twice. The receiver
-packet (RTO, RACK, probe or NACK_OOS)                     drops the second copy as a duplicate.
+Resend of a window and a retransmission of its packet     The packet may be sent twice (RTO, RACK,
+                                                          probe or NACK_OOS). The receiver drops
+                                                          the second copy as a duplicate.
 Resend of a window and an ACK that passes its position    The resend ends. Packets still outstanding
                                                           are recovered by loss detection.
 NACK_CIE and a retransmission of the push                 A retransmission already reading its
