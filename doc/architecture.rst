@@ -411,7 +411,8 @@ Delivery          Pull at the head of the class     Static fields, target timer 
                   buffer                            descriptor's match word, in one cycle when
                                                     the ports allow.
 Match             ULP answer, target-timer and      Read-modify-write of the match word in two
-                  re-delivery expiries              stages, one event a cycle.
+                  re-delivery expiries              stages, one event a cycle. A refusal arms
+                                                    the re-delivery timer.
 Response queuing  TRSP_ACCEPT, TRSP_CIE, target     Static read and LOCK, response image, append
                   timeout                           to ``pdata_q``, write-back and wake, then
                                                     timer cancel, release mark and reference
@@ -421,13 +422,13 @@ Release           Free of a descriptor that         Release queue of POOL entrie
 ================  ================================  ===========================================
 
 The match word of a descriptor holds its state (at the ULP, parked, or in the
-refusal engine), the connection, the RSN bits of the pull handle and the
-ordered flag. It orders a ULP answer against a target-timer expiry of the same
-pull. The first of the two to reach the match finds the pull at the ULP and
-decides it, an answer as a response and an expiry as an error PULL_DATA. An
-answer that comes second is stale and dropped, and if it is TRSP_ACCEPT its
-release is presented at once. An expiry that comes second is ignored. An answer
-must also name the pull that the descriptor holds now.
+re-delivery engine), the connection, generation, RSN and ordered flag of the
+pull. It orders a ULP answer against a target-timer expiry of the same pull. The
+first of the two to reach the match finds the pull at the ULP and decides it, an
+answer as a response and an expiry as an error PULL_DATA. An answer that comes
+second is stale and dropped, and if it is TRSP_ACCEPT its release is presented
+at once. An expiry that comes second is ignored. An answer must also name the
+pull that the descriptor holds now.
 
 Response queuing holds up to four responses between the LOCK and the commit. A
 response for the connection of the youngest waiting response joins its lock, up
@@ -440,15 +441,19 @@ and transaction references are dropped, and an accepted answer is released at
 once. Delivery and response queuing take turns at the static write port and at
 the timer port, each of which a pull uses twice, so a pull costs two cycles.
 
-Refusals and re-deliveries go through one engine, one at a time. A pull refused
-with RNR keeps its descriptor, is parked, and has its re-delivery timer armed.
-On an ordered connection the refusal also rewinds the expected RSN and sets the
-RNR block, and the expiry re-delivers the pull only when its RSN equals the
-expected RSN. Otherwise the timer is re-armed for REG_RNR_MIN. A re-delivered
-pull waits until every request admitted before its re-delivery was granted has
-been delivered. Releases are produced only for accepted pull responses, and
-they leave through a queue of POOL entries in RAM. The count of releases owed
-throttles pull acceptances at POOL, so the queue cannot overflow.
+A pull refused with RNR keeps its descriptor. The match parks it, and the
+refusal path then arms its re-delivery timer for max(1,000 x delay_us,
+REG_RNR_MIN) ns. On an ordered connection the refusal first issues the rewind of
+the expected RSN and the RNR block, and arms the timer after it, so the rewind
+reaches ``rx_ctx`` ahead of any re-delivery check. Re-delivery expiries go
+through one engine, one at a time, because each needs a static read and a
+receive-context check. On an ordered connection the expiry re-delivers the pull
+only when its RSN equals the expected RSN, and otherwise re-arms the timer for
+REG_RNR_MIN. A re-delivered pull waits until every request admitted before its
+re-delivery was granted has been delivered. Releases are produced only for
+accepted pull responses, and they leave through a queue of POOL entries in RAM.
+The count of releases owed throttles pull acceptances at POOL, so the queue
+cannot overflow.
 
 7 Acknowledgment and retransmission
 ===================================

@@ -59,7 +59,7 @@ package hrm_tgt_tl_pkg;
     DS_NONE   = 2'd0,
     DS_AT_ULP = 2'd1,  // delivered, waiting for the answer
     DS_PARKED = 2'd2,  // refused, waiting to go out again
-    DS_BUSY   = 2'd3   // refusal or re-delivery in progress
+    DS_BUSY   = 2'd3   // re-delivery in progress
   } dstate_e;
 
   // Per-descriptor match word, written at delivery
@@ -67,7 +67,8 @@ package hrm_tgt_tl_pkg;
     dstate_e st;
     logic    ordered;
     conn_t   conn;
-    htag_t   tag;
+    gen_t    gen;
+    seq_t    rsn;
   } dword_t;
 
   // Pull response to be queued on pdata_q

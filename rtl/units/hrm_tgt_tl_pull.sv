@@ -201,26 +201,62 @@ module hrm_tgt_tl_pull
   assign st_rd_valid_o = st_rd_q_src ? q_st_rd_valid : x_st_rd_valid;
   assign st_rd_desc_o  = st_rd_q_src ? q_st_rd_desc : x_st_rd_desc;
 
-  // Timer commands: refusal engine first, then response cancels and
-  // deliveries in turn
-  logic x_tmr_valid, q_tmr_valid, d_tmr_valid;
-  tmr_cmd_t x_tmr_cmd, q_tmr_cmd, d_tmr_cmd;
-  logic [2:0] tmr_req, tmr_pick, tmr_pick_q;
+  // Timer commands: re-delivery engine, refusals, then response cancels
+  // and deliveries in turn
+  logic x_tmr_valid, q_tmr_valid, d_tmr_valid, n_tmr_valid;
+  tmr_cmd_t x_tmr_cmd, q_tmr_cmd, d_tmr_cmd, n_tmr_cmd;
+  logic [3:0] tmr_req, tmr_pick, tmr_pick_q;
   logic tmr_hold_q, tmr_turn_q;
 
-  assign tmr_req = {d_tmr_valid, q_tmr_valid, x_tmr_valid};
+  assign tmr_req = {n_tmr_valid, d_tmr_valid, q_tmr_valid, x_tmr_valid};
 
   always_comb begin
-    tmr_pick = tmr_hold_q ? tmr_pick_q : 3'b000;
+    tmr_pick = tmr_hold_q ? tmr_pick_q : 4'b0000;
     if (!tmr_hold_q) begin
-      if (tmr_req[0]) tmr_pick = 3'b001;
-      else if (tmr_req[1] && (!tmr_req[2] || tmr_turn_q)) tmr_pick = 3'b010;
-      else if (tmr_req[2]) tmr_pick = 3'b100;
+      if (tmr_req[0]) tmr_pick = 4'b0001;
+      else if (tmr_req[3]) tmr_pick = 4'b1000;
+      else if (tmr_req[1] && (!tmr_req[2] || tmr_turn_q)) tmr_pick = 4'b0010;
+      else if (tmr_req[2]) tmr_pick = 4'b0100;
     end
   end
 
   assign tmr_valid_o = |(tmr_pick & tmr_req);
-  assign tmr_cmd_o   = tmr_pick[0] ? x_tmr_cmd : (tmr_pick[1] ? q_tmr_cmd : d_tmr_cmd);
+
+  always_comb begin
+    unique case (1'b1)
+      tmr_pick[0]: tmr_cmd_o = x_tmr_cmd;
+      tmr_pick[1]: tmr_cmd_o = q_tmr_cmd;
+      tmr_pick[3]: tmr_cmd_o = n_tmr_cmd;
+      default:     tmr_cmd_o = d_tmr_cmd;
+    endcase
+  end
+
+  // Receive context checks: re-delivery engine, then refusals. Results come
+  // back in issue order, and only the engine waits for them.
+  logic x_op_valid, n_op_valid, op_pick_q, op_hold_q, op_x_src;
+  tctx_op_t x_op, n_op;
+
+  assign op_x_src   = op_hold_q ? op_pick_q : x_op_valid;
+  assign op_valid_o = op_x_src ? x_op_valid : n_op_valid;
+  assign op_o       = op_x_src ? x_op : n_op;
+
+  logic reso_valid, reso_in_ready, reso_engine;
+  logic [$clog2(8+1)-1:0] unused_reso_level;
+
+  hrm_fifo #(
+      .DEPTH(8),
+      .WIDTH(1)
+  ) u_res_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (op_valid_o && op_ready_i),
+      .in_ready_o (reso_in_ready),
+      .in_data_i  (op_x_src),
+      .out_valid_o(reso_valid),
+      .out_ready_i(res_valid_i),
+      .out_data_o (reso_engine),
+      .count_o    (unused_reso_level)
+  );
 
   // References: responses, then the refusal engine
   logic q_ref_valid, x_ref_valid, ref_pick_q, ref_hold_q, ref_q_src;
@@ -248,6 +284,8 @@ module hrm_tgt_tl_pull
       st_rd_pick_q <= 1'b0;
       tmr_hold_q   <= 1'b0;
       tmr_pick_q   <= '0;
+      op_hold_q    <= 1'b0;
+      op_pick_q    <= 1'b0;
       ref_hold_q   <= 1'b0;
       ref_pick_q   <= 1'b0;
       srel_hold_q  <= 1'b0;
@@ -256,11 +294,13 @@ module hrm_tgt_tl_pull
       st_wr_hold_q <= st_wr_valid_o && !st_wr_ready_i;
       st_wr_pick_q <= st_wr_q_src;
       if (st_wr_valid_o && st_wr_ready_i) st_wr_turn_q <= !st_wr_q_src;
-      if (tmr_valid_o && tmr_ready_i && !tmr_pick[0]) tmr_turn_q <= tmr_pick[2];
+      if (tmr_valid_o && tmr_ready_i && (tmr_pick[1] || tmr_pick[2])) tmr_turn_q <= tmr_pick[2];
       st_rd_hold_q <= st_rd_valid_o && !st_rd_ready_i;
       st_rd_pick_q <= st_rd_q_src;
       tmr_hold_q   <= tmr_valid_o && !tmr_ready_i;
       tmr_pick_q   <= tmr_pick;
+      op_hold_q    <= op_valid_o && !op_ready_i;
+      op_pick_q    <= op_x_src;
       ref_hold_q   <= ref_valid_o && !ref_ready_i;
       ref_pick_q   <= ref_q_src;
       srel_hold_q  <= srel_valid_o && !srel_ready_i;
@@ -321,7 +361,8 @@ module hrm_tgt_tl_pull
           st: DS_AT_ULP,
           ordered: dlv_meta_i.ordered,
           conn: dlv_meta_i.conn,
-          tag: dlv_meta_i.rsn[HTAG_W-1:0]
+          gen: dlv_meta_i.gen,
+          rsn: dlv_meta_i.rsn
       };
 
   assign d_st_ok = d_st_done_q || (!st_wr_q_src && st_wr_ready_i);
@@ -349,24 +390,29 @@ module hrm_tgt_tl_pull
   // Match: ULP answers and timer expiries against the descriptor's state
   // ===========================================================================
 
-  // Refusal engine jobs
+  // Re-delivery engine jobs, and refusals
   typedef struct packed {
-    logic        redeliver;
+    desc_t  desc;
+    dword_t word;
+  } xjob_t;
+
+  typedef struct packed {
     desc_t       desc;
     dword_t      word;
     logic [15:0] delay_us;
-  } xjob_t;
+  } njob_t;
 
   logic m0_take, m0_rsp, m_room, pri_q;
   logic m1_valid_q, m1_rsp_q;
   tgt_rsp_t m1_ans_q;
   tmr_kind_e m1_kind_q;
   desc_t m1_desc_q;
-  logic [JOB_CW-1:0] qjob_level, xjob_level, srelq_level;
+  logic [JOB_CW-1:0] qjob_level, xjob_level, njob_level, srelq_level;
 
   // Room for whatever the stage in flight and this one may produce
   assign m_room = (32'(qjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
                   (32'(xjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
+                  (32'(njob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
                   (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH);
 
   // Answers and expiries take turns when both wait
@@ -417,39 +463,38 @@ module hrm_tgt_tl_pull
 
   assign word = (fw_q && (fw_addr_q == PW'(m1_desc_q))) ? fw_data_q : dword_t'(sr_rdata);
 
-  logic owner, at_ulp, m_qjob, m_xjob, m_srel_in;
+  logic owner, at_ulp, m_qjob, m_xjob, m_njob, m_srel_in;
   rjob_t qjob_in;
   xjob_t xjob_in;
+  njob_t njob_in;
 
   assign owner = (word.conn == m1_ans_q.conn) && (m1_ans_q.handle.index == pull_index(
-      m1_desc_q, word.tag
+      m1_desc_q, word.rsn[HTAG_W-1:0]
   ));
   assign at_ulp = (word.st == DS_AT_ULP);
 
   always_comb begin
-    m_we              = 1'b0;
-    m_waddr           = PW'(m1_desc_q);
-    m_wdata           = word;
-    m_qjob            = 1'b0;
-    m_xjob            = 1'b0;
-    m_srel_in         = 1'b0;
+    m_we           = 1'b0;
+    m_waddr        = PW'(m1_desc_q);
+    m_wdata        = word;
+    m_qjob         = 1'b0;
+    m_xjob         = 1'b0;
+    m_njob         = 1'b0;
+    m_srel_in      = 1'b0;
 
-    qjob_in           = '0;
-    qjob_in.desc      = m1_desc_q;
-    qjob_in.conn      = word.conn;
-    qjob_in.tag       = word.tag;
-    qjob_in.accept    = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
-    qjob_in.cancel    = m1_rsp_q;
-    qjob_in.cie       = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
-    qjob_in.code      = m1_ans_q.code;
-    qjob_in.addr      = m1_ans_q.addr;
-    qjob_in.len       = m1_ans_q.len;
+    qjob_in        = '0;
+    qjob_in.desc   = m1_desc_q;
+    qjob_in.conn   = word.conn;
+    qjob_in.tag    = word.rsn[HTAG_W-1:0];
+    qjob_in.accept = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
+    qjob_in.cancel = m1_rsp_q;
+    qjob_in.cie    = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
+    qjob_in.code   = m1_ans_q.code;
+    qjob_in.addr   = m1_ans_q.addr;
+    qjob_in.len    = m1_ans_q.len;
 
-    xjob_in           = '0;
-    xjob_in.redeliver = !m1_rsp_q;
-    xjob_in.desc      = m1_desc_q;
-    xjob_in.word      = word;
-    xjob_in.delay_us  = m1_ans_q.delay_us;
+    xjob_in        = '{desc: m1_desc_q, word: word};
+    njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us};
 
     if (m1_valid_q) begin
       if (m1_rsp_q) begin
@@ -457,8 +502,8 @@ module hrm_tgt_tl_pull
         if (at_ulp && owner) begin
           m_we = 1'b1;
           if (m1_ans_q.status == TRSP_RNR) begin
-            m_wdata.st = DS_BUSY;
-            m_xjob     = 1'b1;
+            m_wdata.st = DS_PARKED;
+            m_njob     = 1'b1;
           end else begin
             m_wdata.st = DS_NONE;
             m_qjob     = 1'b1;
@@ -521,6 +566,27 @@ module hrm_tgt_tl_pull
   );
 
   assign xjob = xjob_t'(xjob_raw);
+
+  logic njob_valid, njob_pop, njob_in_ready;
+  logic [$bits(njob_t)-1:0] njob_raw;
+  njob_t njob;
+
+  hrm_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(njob_t))
+  ) u_njob (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_njob),
+      .in_ready_o (njob_in_ready),
+      .in_data_i  (njob_in),
+      .out_valid_o(njob_valid),
+      .out_ready_i(njob_pop),
+      .out_data_o (njob_raw),
+      .count_o    (njob_level)
+  );
+
+  assign njob = njob_t'(njob_raw);
 
   logic srelq_in_ready;
   logic [$bits(tgt_rel_t)-1:0] m_srel_raw;
@@ -600,18 +666,71 @@ module hrm_tgt_tl_pull
   assign tctx_req_conn_o  = q_lock_conn;
 
   // ===========================================================================
-  // Refusal engine: RNR answers and re-deliveries, rare, one at a time
+  // Refusals: re-delivery timer, and the RNR rewind on an ordered connection
+  // ===========================================================================
+
+  // The descriptor was parked by the match before its re-delivery timer is
+  // armed. Arming it without cancelling the target timer first keeps a live
+  // timer on the descriptor throughout; a late target expiry finds it parked
+  // and is ignored. The rewind is issued before the timer is armed, so it
+  // reaches the receive context ahead of any re-delivery check.
+  logic n_tmr_done_q, n_op_done_q, n_tmr_ok, n_op_ok;
+  time_t n_delay_ns;
+
+  assign n_delay_ns = (us_to_ns(
+      njob.delay_us
+  ) > time_t'(cfg_i.rnr_min_ns)) ? us_to_ns(
+      njob.delay_us
+  ) : time_t'(cfg_i.rnr_min_ns);
+
+  assign n_tmr_valid = njob_valid && !n_tmr_done_q && (!njob.word.ordered || n_op_done_q);
+  assign n_tmr_cmd = '{
+          op: TMR_ARM,
+          kind: TMR_REDELIVER,
+          index: CONN_W'(njob.desc),
+          gen: njob.word.gen,
+          expiry: now + n_delay_ns
+      };
+
+  assign n_op_valid = njob_valid && njob.word.ordered && !n_op_done_q;
+
+  always_comb begin
+    n_op      = '0;
+    n_op.op   = TOP_PULL_RNR;
+    n_op.conn = njob.word.conn;
+    n_op.gen  = njob.word.gen;
+    n_op.rsn  = njob.word.rsn;
+  end
+
+  assign n_tmr_ok = n_tmr_done_q || (tmr_pick[3] && tmr_ready_i);
+  assign n_op_ok  = !njob.word.ordered || n_op_done_q || (!op_x_src && op_ready_i);
+  assign njob_pop = njob_valid && n_tmr_ok && n_op_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      n_tmr_done_q <= 1'b0;
+      n_op_done_q  <= 1'b0;
+    end else if (njob_pop) begin
+      n_tmr_done_q <= 1'b0;
+      n_op_done_q  <= 1'b0;
+    end else begin
+      if (n_tmr_valid && n_tmr_ok) n_tmr_done_q <= 1'b1;
+      if (n_op_valid && n_op_ok) n_op_done_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Re-delivery engine: rare, one at a time
   // ===========================================================================
 
   typedef enum logic [3:0] {
     X_IDLE,
     X_RD,
     X_RD_WAIT,
-    X_ARM,
     X_CTX,
     X_RES,
-    X_TMR,
     X_STATE,
+    X_TMR,
     X_OUT,
     X_REF_LIST,
     X_REF_TXN
@@ -619,36 +738,33 @@ module hrm_tgt_tl_pull
 
   xstate_e x_q;
   desc_static_t x_st_q;
-  logic x_go_q, x_gone_q;
+  logic x_go_q, x_gone_q, x_res;
   logic [7:0] admits_q;
 
   assign xjob_pop = x_done;
+  assign x_res = res_valid_i && reso_engine;
 
   assign x_st_rd_valid = (x_q == X_RD);
   assign x_st_rd_desc = xjob.desc;
 
-  always_comb begin
-    x_tmr_valid      = (x_q == X_ARM) || (x_q == X_TMR);
-    x_tmr_cmd        = '0;
-    x_tmr_cmd.op     = TMR_ARM;
-    x_tmr_cmd.kind   = TMR_REDELIVER;
-    x_tmr_cmd.index  = CONN_W'(xjob.desc);
-    x_tmr_cmd.gen    = x_st_q.gen;
-    x_tmr_cmd.expiry = now + us_to_ns(xjob.delay_us);
-    if (x_q == X_TMR) begin
-      // Out again now, with the target timer; else wait the minimum
-      x_tmr_cmd.kind   = x_go_q ? TMR_TGT : TMR_REDELIVER;
-      x_tmr_cmd.expiry = now + (x_go_q ? cfg_i.tgt_timeout_ns : cfg_i.rnr_min_ns);
-    end
-  end
+  // Out again now, with the target timer, or wait the minimum
+  assign x_tmr_valid = (x_q == X_TMR);
+  assign x_tmr_cmd = '{
+          op: TMR_ARM,
+          kind: x_go_q ? TMR_TGT : TMR_REDELIVER,
+          index: CONN_W'(xjob.desc),
+          gen: xjob.word.gen,
+          expiry: now + (x_go_q ? cfg_i.tgt_timeout_ns : cfg_i.rnr_min_ns)
+      };
+
+  assign x_op_valid = (x_q == X_CTX);
 
   always_comb begin
-    op_valid_o = (x_q == X_CTX);
-    op_o       = '0;
-    op_o.op    = xjob.redeliver ? TOP_REDLV : TOP_PULL_RNR;
-    op_o.conn  = x_st_q.conn;
-    op_o.gen   = x_st_q.gen;
-    op_o.rsn   = x_st_q.rsn;
+    x_op      = '0;
+    x_op.op   = TOP_REDLV;
+    x_op.conn = xjob.word.conn;
+    x_op.gen  = xjob.word.gen;
+    x_op.rsn  = xjob.word.rsn;
   end
 
   assign x_we    = (x_q == X_STATE);
@@ -656,8 +772,7 @@ module hrm_tgt_tl_pull
 
   always_comb begin
     x_wdata = xjob.word;
-    if (!xjob.redeliver) x_wdata.st = DS_PARKED;
-    else if (x_gone_q) x_wdata.st = DS_NONE;
+    if (x_gone_q) x_wdata.st = DS_NONE;
     else x_wdata.st = x_go_q ? DS_AT_ULP : DS_PARKED;
   end
 
@@ -722,30 +837,17 @@ module hrm_tgt_tl_pull
           if (xjob_valid) x_q <= X_RD;
         end
         X_RD:       if (!st_rd_q_src && st_rd_ready_i) x_q <= X_RD_WAIT;
-        X_RD_WAIT:  if (st_rsp_valid_i && rdo_engine) x_q <= xjob.redeliver ? X_CTX : X_STATE;
-        // The descriptor is parked before the re-delivery timer is armed.
-        // Arming it without cancelling the target timer first keeps a live
-        // timer on the descriptor throughout; a late target expiry finds it
-        // parked and is ignored.
-        X_ARM: begin
-          if (tmr_pick[0] && tmr_ready_i) x_q <= xjob.word.ordered ? X_CTX : X_IDLE;
-        end
-        X_CTX:      if (op_ready_i) x_q <= X_RES;
+        X_RD_WAIT:  if (st_rsp_valid_i && rdo_engine) x_q <= X_CTX;
+        X_CTX:      if (op_x_src && op_ready_i) x_q <= X_RES;
         X_RES: begin
-          if (res_valid_i) begin
-            if (!xjob.redeliver) begin
-              x_q <= X_IDLE;
-            end else begin
-              x_gone_q <= !res_gen_ok_i;
-              x_go_q   <= res_gen_ok_i && res_go_i;
-              admits_q <= admits_i;
-              x_q      <= X_STATE;
-            end
+          if (x_res) begin
+            x_gone_q <= !res_gen_ok_i;
+            x_go_q   <= res_gen_ok_i && res_go_i;
+            admits_q <= admits_i;
+            x_q      <= X_STATE;
           end
         end
-        X_STATE: begin
-          if (x_wgrant) x_q <= !xjob.redeliver ? X_ARM : (x_gone_q ? X_REF_LIST : X_TMR);
-        end
+        X_STATE:    if (x_wgrant) x_q <= x_gone_q ? X_REF_LIST : X_TMR;
         X_TMR:      if (tmr_pick[0] && tmr_ready_i) x_q <= x_go_q ? X_OUT : X_IDLE;
         X_OUT:      if (rq_in_ready) x_q <= X_IDLE;
         X_REF_LIST: if (!ref_q_src && ref_ready_i) x_q <= X_REF_TXN;
@@ -756,9 +858,7 @@ module hrm_tgt_tl_pull
   end
 
   // The job stays at the head of its queue until the engine is done
-  assign x_done = ((x_q == X_ARM) && !xjob.word.ordered && tmr_pick[0] && tmr_ready_i) ||
-                  ((x_q == X_RES) && res_valid_i && !xjob.redeliver) ||
-                  ((x_q == X_TMR) && !x_go_q && tmr_pick[0] && tmr_ready_i) ||
+  assign x_done = ((x_q == X_TMR) && !x_go_q && tmr_pick[0] && tmr_ready_i) ||
                   ((x_q == X_OUT) && rq_in_ready) ||
                   ((x_q == X_REF_TXN) && !ref_q_src && ref_ready_i);
 
@@ -781,6 +881,10 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT(a_rsp_expected, st_rsp_valid_i |-> rdo_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_qjob_room, m_qjob |-> qjob_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_xjob_room, m_xjob |-> xjob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_njob_room, m_njob |-> njob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_res_order_room, (op_valid_o && op_ready_i) |-> reso_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_res_expected, res_valid_i |-> reso_valid, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_ready_i, op_o, clk_i, rst_ni)
   `HRM_ASSERT(a_srelq_room, m_srel_in |-> srelq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_one_job, (x_q != X_IDLE) |-> xjob_valid, clk_i, rst_ni)
 

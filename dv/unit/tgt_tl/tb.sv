@@ -314,7 +314,8 @@ module tb;
   bit      fast = 0;  // rate case: every port ready, answers at once
   bit      late = 0;  // race case: answers near the target timeout
   int      n_ans_first, n_tmr_first;
-  longint ev_dlv[$], ev_ans[$], ev_app[$], ev_rel[$];
+  bit      rnr_first = 0;  // rate case: a pull is refused once, then accepted
+  longint ev_dlv[$], ev_ans[$], ev_app[$], ev_rel[$], ev_rnr[$];
 
   function automatic int eff_dwin(word_t w);
     return (w.c.data_win == 0 || w.c.data_win > DATA_WIN) ? DATA_WIN : int'(w.c.data_win);
@@ -706,10 +707,11 @@ module tb;
           if (!tmr_armed(TMR_TGT, d)) fail($sformatf("pull %0d delivered without its timer", d));
           pulls[d].st = P_AT_ULP;
           if (fast) ev_dlv.push_back(cycle);
-          pulls[d].answer = fast ? 0 : ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
+          pulls[d].answer = fast ? ((rnr_first && pulls[d].redeliveries == 0) ? 1 : 0) :
+              ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
               $urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 2);
           an.r.status   = (pulls[d].answer == 1) ? TRSP_RNR : (pulls[d].answer == 2) ? TRSP_CIE : TRSP_ACCEPT;
-          an.r.delay_us = 16'($urandom_range(1, 3));
+          an.r.delay_us = rnr_first ? 16'd8 : 16'($urandom_range(1, 3));
           an.r.code = 8'($urandom_range(1, 200));
           an.r.addr = {$urandom, $urandom};
           an.r.len = len_t'($urandom_range(0, 4000));
@@ -783,6 +785,7 @@ module tb;
           int d;
           d = int'(rsp.handle.index[DESC_W-1:0]);
           if (fast) ev_ans.push_back(cycle);
+          if (fast && rsp.status == TRSP_RNR) ev_rnr.push_back(cycle);
           // An answer after the timeout found the descriptor is dropped;
           // an accept among them has its release presented at once
           if (pulls[d].st == P_AT_ULP) n_ans_first++;
@@ -1491,6 +1494,8 @@ module tb;
 
     pull_rate_case();
     check_store();
+    pull_rnr_rate_case();
+    check_store();
 
     // Answers racing the target timer of the same pull: an answer first is
     // a response, a timer first makes an error response and a stale answer
@@ -1532,13 +1537,18 @@ module tb;
   end
 
   // Events of one kind a cycle, in a window of cycles away from the start
-  // and end of a run. A kind may be up to two events out of step with the
-  // window at each of its ends.
+  // and end of a run
   function automatic real win_rate(longint ev[$], longint t0, longint t1);
     int n;
     n = 0;
     foreach (ev[i]) if (ev[i] >= t0 && ev[i] < t1) n++;
-    return real'(n + 4) / real'(t1 - t0);
+    return real'(n) / real'(t1 - t0);
+  endfunction
+
+  // One event every two cycles, where a kind may be up to two events out of
+  // step with the window at each of its ends
+  function automatic bit half_rate(real r, longint t0, longint t1);
+    return r + 4.0 / real'(t1 - t0) >= 0.5;
   endfunction
 
   // Pull rate: back-to-back pulls on unordered connections, every port
@@ -1569,8 +1579,43 @@ module tb;
              ev_dlv.size(), t0, t1, r_dlv, r_ans, r_app, r_rel);
     if (ev_dlv.size() != 400 || ev_ans.size() != 400 || ev_app.size() != 400 || ev_rel.size() != 400)
       fail("pull rate: not every pull was delivered, answered, queued and released");
-    if (r_dlv < 0.5 || r_ans < 0.5 || r_app < 0.5 || r_rel < 0.5)
+    if (!half_rate(r_dlv, t0, t1) || !half_rate(r_ans, t0, t1) || !half_rate(r_app, t0, t1) ||
+        !half_rate(r_rel, t0, t1))
       fail("pull rate: a pull event below one every two cycles");
+  endtask
+
+  // Refusal rate: every pull refused with RNR at its first delivery and
+  // accepted when it comes again, 8 us later, so the burst of refusals fits
+  // in the pool
+  task automatic pull_rnr_rate_case();
+    real r_rnr;
+    longint t0, t1;
+    int rd0;
+    fast = 1;
+    rnr_first = 1;
+    no_answer_pct = 0;
+    rd0 = n_redeliver;
+    ev_rnr.delete();
+    for (int i = 0; i < 56; i++) begin
+      while (adm_q.size() + cls_q.size() > 4 || free_descs.size() < 2) @(posedge clk);
+      send(i % 8, 1);
+      @(posedge clk);
+    end
+    wait_idle(40000);
+    fast = 0;
+    rnr_first = 0;
+    if (ev_rnr.size() < 56) begin
+      fail($sformatf("refusal rate: %0d refusals", ev_rnr.size()));
+    end else begin
+      t0 = ev_rnr[8];
+      t1 = ev_rnr[48];
+      r_rnr = win_rate(ev_rnr, t0, t1);
+      $display("refusal rate: %0d pulls refused, %0d delivered again, cycles %0d to %0d, %0.3f refusals per cycle",
+               ev_rnr.size(), n_redeliver - rd0, t0, t1, r_rnr);
+      if (!half_rate(r_rnr, t0, t1)) fail("refusal rate: below one RNR answer every two cycles");
+    end
+    if (ev_rnr.size() != 56 || n_redeliver - rd0 != 56)
+      fail("refusal rate: not every pull was refused once and delivered again");
   endtask
 
   // The push offered at reset reaches the ULP with a fresh slot
