@@ -449,7 +449,7 @@ result, and waiting under the lock could deadlock.
 The serial engine takes teardowns first, then timer expiries, read-error
 reports and NACKs. A NACK is validated by reading the static and PSN fields of
 the descriptor its handle names. It must match the connection, generation,
-window (NACK ``flags.window``), PSN, and lie between ``win[w].una`` and
+window (NACK ``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
 ``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
 handled in WIN_PDATA like any other.
 
@@ -464,6 +464,18 @@ raises the backoff and sends RUE_TIMEOUT. When only refused windows are
 outstanding, it re-arms the timer for the current RTO and counts no retry.
 Teardown and the retry limit walk the pending queues and the outstanding lists
 of the three windows.
+
+A NACK_UNSYNC is answered with a full RESYNC on the control-packet port. It
+carries ``win[w].una`` of the three windows and the RSN of the oldest request
+packet outstanding, or ``next_rsn``. The RSN comes from the head of the request
+window and the first packet of the push-data window that is not a pull
+response, because pull responses and their fills take part in no RSN
+comparison. The outstanding packets of the three windows are then sent again,
+but at most once per REG_OOS_IVL for a connection. The receiver answers every
+packet with NACK_UNSYNC until the full RESYNC arrives, and without that limit
+the answers would queue one descriptor more often than its send count holds.
+The time of the last such resend is kept with the RNR slots. No received
+marks are kept, so no fills are made.
 
 Every packet sent again takes its send reference before its command leaves,
 carries ``retx`` and ``ack_req``, goes through the retransmission queue and
@@ -507,9 +519,10 @@ connection leave in order.
 
 The serial engine holds up ACKs of other connections only when a NACK waits at
 the head of the ACK class, or when two ACKs of the connection it holds arrive
-during its job. The hold-up is then at most the job in progress, with ready
-outputs about 12 cycles plus 10 cycles for each packet sent again (at most
-2 x data_win + req_win for an RTO or a NACK_OOS) or 4 cycles for each
+during its job. The hold-up is then at most the job in progress plus 20 cycles
+for the lock and the application of the waiting ACK. With ready outputs a job
+takes at most 20 cycles plus 12 cycles for each packet sent again (at most 2 x
+data_win + req_win for an RTO, a NACK_OOS or a NACK_UNSYNC) or 6 cycles for each
 descriptor walked (every descriptor of the connection, at most POOL, at
 teardown or the retry limit). ACKs of connections that an entry already holds
 or that find a free entry go on meanwhile.

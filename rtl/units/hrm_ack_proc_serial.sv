@@ -116,7 +116,6 @@ module hrm_ack_proc_serial
     S_TD_START  = 5'd15,
     S_RS_RD     = 5'd16,
     S_RS_NEXT   = 5'd17,
-    S_RS_LINK   = 5'd18,
     S_RNR_NEXT  = 5'd19,
     S_RNR_ARM1  = 5'd20,
     S_RNR_ARM2  = 5'd21,
@@ -185,6 +184,7 @@ module hrm_ack_proc_serial
 
   // Resend walk over a window list
   desc_t                      rs_cur_q;
+  desc_t                      rs_next_q;
   desc_t                      rs_tail_q;
   logic                       rs_walk_q;
 
@@ -633,12 +633,17 @@ module hrm_ack_proc_serial
         end
 
         // -------------------------------------------------------------------
+        // A resend walk reads the link together with the fields
         S_DESC_RD: begin
           st_pend_q  <= 1'b1;
           psn_pend_q <= 1'b1;
           st_wait_q  <= 1'b1;
           psn_wait_q <= 1'b1;
-          state_q    <= S_DESC_WAIT;
+          if (rs_walk_q && (rs_cur_q != rs_tail_q)) begin
+            lk_pend_q <= 1'b1;
+            lk_wait_q <= 1'b1;
+          end
+          state_q <= S_DESC_WAIT;
         end
 
         S_DESC_WAIT: begin
@@ -919,18 +924,10 @@ module hrm_ack_proc_serial
           if (rs_cur_q == rs_tail_q) begin
             rs_walk_q <= 1'b0;
             state_q   <= S_RTO_NEXT;
-          end else begin
-            desc_q    <= rs_cur_q;
-            lk_pend_q <= 1'b1;
-            lk_wait_q <= 1'b1;
-            state_q   <= S_RS_LINK;
-          end
-        end
-
-        S_RS_LINK: begin
-          if (lk_rsp_valid_i) begin
-            rs_cur_q <= lk_rsp_next_i;
-            state_q  <= S_RS_RD;
+          end else if (!lk_wait_q || lk_rsp_valid_i) begin
+            rs_cur_q <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
+            desc_q   <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
+            state_q  <= S_DESC_RD;
           end
         end
 
@@ -1026,6 +1023,7 @@ module hrm_ack_proc_serial
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
+    if (rs_walk_q && lk_rsp_valid_i) rs_next_q <= lk_rsp_next_i;
     if (((state_q == S_DESC_WAIT) || (state_q == S_US_WAIT)) && st_rsp_valid_i) begin
       st_q <= st_rsp_data_i;
     end

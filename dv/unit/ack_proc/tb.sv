@@ -277,21 +277,26 @@ module tb;
   // different connections may interleave in any order
   // ===========================================================================
 
-  cpl_evt_t  got_cpl     [int] [$];
-  ref_msg_t  got_ref     [int] [$];
-  retx_req_t got_retx    [int] [$];
-  int        got_wake    [int];
-  rue_evt_t  got_rue     [int] [$];
-  tmr_cmd_t  got_tmr     [int] [$];
-  err_evt_t  got_err     [int] [$];
-  ctrl_pkt_t got_ctrl    [int] [$];
+  cpl_evt_t  got_cpl       [int] [$];
+  ref_msg_t  got_ref       [int] [$];
+  retx_req_t got_retx      [int] [$];
+  int        got_wake      [int];
+  rue_evt_t  got_rue       [int] [$];
+  tmr_cmd_t  got_tmr       [int] [$];
+  err_evt_t  got_err       [int] [$];
+  ctrl_pkt_t got_ctrl      [int] [$];
   int        got_td_done;
-  int        send_refs   [int];
+  int        send_refs     [int];
 
   // Cycle stamps for the rate checks
-  longint    acc_cycle   [$];
-  longint    drop_cycle  [int] [$];
-  longint    rue_cycle   [int] [$];
+  longint    acc_cycle     [$];
+  longint    drop_cycle    [int] [$];
+  longint    rue_cycle     [int] [$];
+  longint    acc_conn_cycle[int] [$];
+  longint    exp_cycle;
+  longint    td_cycle;
+  longint    td_done_cycle;
+  longint    retx_cycle;
 
   always @(posedge clk) begin
     cpl_ready  <= ($urandom_range(0, 99) >= bp_pct);
@@ -302,7 +307,14 @@ module tb;
     tmr_ready  <= ($urandom_range(0, 99) >= bp_pct);
     ctrl_ready <= ($urandom_range(0, 99) >= bp_pct);
     if (rst_n) begin
-      if (rx_valid && rx_ready) acc_cycle.push_back(cycle);
+      if (rx_valid && rx_ready) begin
+        acc_cycle.push_back(cycle);
+        acc_conn_cycle[int'(rx.conn)].push_back(cycle);
+      end
+      if (exp_valid && exp_ready) exp_cycle = cycle;
+      if (td_valid && td_ready) td_cycle = cycle;
+      if (td_done) td_done_cycle = cycle;
+      if (retx_valid && retx_ready) retx_cycle = cycle;
       if (cpl_valid && cpl_ready) got_cpl[int'(cpl.desc)].push_back(cpl);
       if (ref_valid && ref_ready) begin
         got_ref[int'(ref_msg.desc)].push_back(ref_msg);
@@ -1150,8 +1162,15 @@ module tb;
 
   task automatic op_rto(int c, bit stale_ok = 1'b1);
     gen_t gen;
+    gen = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
+    model_rto(c, gen);
+    drive_exp(TMR_RETX, c, gen);
+    wait_quiet();
+    compare("rto");
+  endtask
+
+  task automatic model_rto(int c, gen_t gen);
     bit any, live;
-    gen  = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
     any  = 0;
     live = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
@@ -1179,9 +1198,6 @@ module tb;
                              expiry: now32() + rto_for(mctx[c].rto_backoff)});
       end
     end
-    drive_exp(TMR_RETX, c, gen);
-    wait_quiet();
-    compare("rto");
   endtask
 
   task automatic op_teardown(int c);
@@ -1306,6 +1322,57 @@ module tb;
     if (drops < long_release) fail("long release incomplete");
     if (rue_delay > 20) fail("rate-update event waits for the release walk");
     if (span > 2 * longint'(drops - 1) + 2) fail("long release slower than one per two cycles");
+  endtask
+
+  // ===========================================================================
+  // Serial engine bounds
+  // ===========================================================================
+
+  // An RTO of connection a with many packets holds up an ACK of connection
+  // b only while two ACKs of a wait in front of it, and by at most the job
+  task automatic serial_bounds(int a, int b);
+    int     sent;
+    int     walked;
+    longint job;
+    longint held;
+    setup_conn(a);
+    fill_data(a, 48);
+    for (int i = 0; i < 12; i++) append(a, L_REQ, DK_PULL_REQ);
+    backdoor_store(a);
+    fill_data(b, 2);
+    sent = lists[a][L_DATA].size() + lists[a][L_REQ].size();
+    acc_conn_cycle.delete();
+    model_rto(a, mctx[a].gen);
+    fork
+      drive_exp(TMR_RETX, a, mctx[a].gen);
+    join_none
+    @(posedge clk);
+    queue_ack(a, 1);
+    queue_ack(a, 1);
+    queue_ack(b, 1);
+    wait_quiet();
+    compare("serial bound, rto");
+    job  = retx_cycle - exp_cycle;
+    held = acc_conn_cycle[b][0] - exp_cycle;
+    $display(
+        "MEASURED RTO of %0d packets in %0d cycles, an ACK of another connection held %0d cycles",
+        sent, job + 1, held);
+    if (job > 20 + 12 * longint'(sent)) fail("RTO slower than its stated bound");
+    if (held > 40 + 12 * longint'(sent)) fail("ACK of another connection held past the bound");
+
+    walked = 0;
+    for (int k = 0; k < NUM_LISTS; k++) walked += lists[a][k].size();
+    expect_walk(a, CPL_CLOSED);
+    mctx[a].state = CONN_CLOSED;
+    mctx[a].gen   = mctx[a].gen + 1;
+    exp_td_done++;
+    drive_td(a);
+    wait_quiet();
+    compare("serial bound, teardown");
+    job = td_done_cycle - td_cycle;
+    $display("MEASURED teardown of %0d descriptors in %0d cycles", walked, job + 1);
+    if (job > 20 + 6 * longint'(walked)) fail("teardown slower than its stated bound");
+    setup_conn(a);
   endtask
 
   // ===========================================================================
@@ -1457,6 +1524,7 @@ module tb;
     rate_other_conns();
     rate_one_conn(1, 24, 2, 110);
     rate_one_conn(4, 30, 1, 120);
+    serial_bounds(5, 6);
     slow_timing();
 
     // Random, without and with backpressure
