@@ -136,7 +136,8 @@ module hrm_ack_proc
   localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
   localparam int unsigned JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned IDX_W = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1;
-  localparam int unsigned TAG_DEPTH = 8;
+  // Each entry and the serial engine have at most one lock request open
+  localparam int unsigned TAG_DEPTH = JOBS + 1;
 
   time_t now;
   assign now = ts_i[TIME_W-1:0];
@@ -285,26 +286,26 @@ module hrm_ack_proc
                        rx_is_nack ? (job_take && (job.kind == J_NACK)) : 1'b1);
 
   // tx_ctx client shared by both engines
-  logic                s_req_valid;
-  logic                s_req_ready;
-  conn_t               s_req_conn;
-  logic                r_req_valid;
-  logic                r_req_ready;
-  conn_t               r_req_conn;
-  logic    [JOB_W-1:0] r_req_tag;
-  logic                req_sel;
-  logic                s_wr_valid;
-  conn_t               s_wr_conn;
-  tx_ctx_t             s_wr_data;
-  logic                r_wr_valid;
-  conn_t               r_wr_conn;
-  tx_ctx_t             r_wr_data;
+  logic                              s_req_valid;
+  logic                              s_req_ready;
+  conn_t                             s_req_conn;
+  logic                              r_req_valid;
+  logic                              r_req_ready;
+  conn_t                             r_req_conn;
+  logic    [              JOB_W-1:0] r_req_tag;
+  logic                              req_sel;
+  logic                              s_wr_valid;
+  conn_t                             s_wr_conn;
+  tx_ctx_t                           s_wr_data;
+  logic                              r_wr_valid;
+  conn_t                             r_wr_conn;
+  tx_ctx_t                           r_wr_data;
 
-  logic    [JOB_W-1:0] tag_in;
-  logic                tag_room;
-  logic    [      3:0] tag_count;
-  logic    [  JOB_W:0] tag_head;
-  logic                tag_valid;
+  logic    [              JOB_W-1:0] tag_in;
+  logic                              tag_room;
+  logic    [$clog2(TAG_DEPTH+1)-1:0] tag_count;
+  logic    [                JOB_W:0] tag_head;
+  logic                              tag_valid;
 
   hrm_ack_proc_merge #(
       .WIDTH(CONN_W + JOB_W)
