@@ -35,6 +35,7 @@ module hrm_ack_proc_apply
     output logic [NUM_WIN-1:0] p_kept_hit_o,
     output logic               p_progress_o,
     output logic               p_blocked_o,
+    output logic               p_tlp_o,
 
     // Third stage: the counts to release
     output logic               q_valid_o,
@@ -134,6 +135,8 @@ module hrm_ack_proc_apply
   logic                c_progress;
   logic                c_echo_new;
   time_t               rto_first;
+  time_t               retx_first;
+  logic                tlp_first;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
@@ -149,9 +152,12 @@ module hrm_ack_proc_apply
     end
   end
 
-  // The first RTO after progress is REG_RTO_MIN, capped
+  // After progress the timer runs for REG_TLP when that is set and shorter
+  // than REG_RTO_MIN (capped), and for REG_RTO_MIN otherwise
   always_ff @(posedge clk_i) begin
-    rto_first <= (cfg_i.rto_min_ns > cfg_i.rto_max_ns) ? cfg_i.rto_max_ns : cfg_i.rto_min_ns;
+    rto_first  <= (cfg_i.rto_min_ns > cfg_i.rto_max_ns) ? cfg_i.rto_max_ns : cfg_i.rto_min_ns;
+    tlp_first  <= (cfg_i.tlp_ns != '0) && (cfg_i.tlp_ns < rto_first);
+    retx_first <= tlp_first ? cfg_i.tlp_ns : rto_first;
   end
 
   // Third stage: counts to release and the events
@@ -184,7 +190,7 @@ module hrm_ack_proc_apply
       q_all_empty_q <= (c_empty == '1);
       q_sample_q    <= c_progress && !p_karn_q && c_echo_new;
       q_fabric_q    <= (p_rtt_q > p_ack_q.hold_ns) ? (p_rtt_q - p_ack_q.hold_ns) : '0;
-      q_expiry_q    <= now_i + rto_first;
+      q_expiry_q    <= now_i + retx_first;
       q_hold_q      <= p_ack_q.hold_ns;
       q_conn_q      <= p_ack_q.conn;
       q_gen_q       <= p_gen_q;
@@ -259,6 +265,7 @@ module hrm_ack_proc_apply
   assign p_kept_hit_o = c_kept_hit;
   assign p_progress_o = c_progress;
   assign p_blocked_o  = p_blocked_q;
+  assign p_tlp_o      = tlp_first && (c_empty != '1);
   assign q_valid_o    = q_valid_q;
   assign q_idx_o      = q_idx_q;
   assign q_adv_o      = q_adv_q;

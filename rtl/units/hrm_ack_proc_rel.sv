@@ -249,6 +249,7 @@ module hrm_ack_proc_rel
   logic [NUM_WIN-1:0] p_kept_hit;
   logic               p_progress;
   logic               p_blocked;
+  logic               p_tlp;
   logic               q_valid;
   logic [  JOB_W-1:0] q_idx;
   seq_t [NUM_WIN-1:0] q_adv;
@@ -307,6 +308,7 @@ module hrm_ack_proc_rel
       .p_kept_hit_o(p_kept_hit),
       .p_progress_o(p_progress),
       .p_blocked_o (p_blocked),
+      .p_tlp_o     (p_tlp),
       .q_valid_o   (q_valid),
       .q_idx_o     (q_idx),
       .q_adv_o     (q_adv),
@@ -677,6 +679,7 @@ module hrm_ack_proc_rel
       end
       if (p_progress) begin
         ctx_q[p_idx].rto_backoff <= '0;
+        ctx_q[p_idx].tlp_armed   <= p_tlp;
         ctx_q[p_idx].retries     <= '0;
         if (p_blocked) ctx_q[p_idx].sched <= SCH_RING;
       end

@@ -191,6 +191,7 @@ module hrm_ack_proc_serial
   // Windows still to resend, and RTO arithmetic
   logic         [NUM_WIN-1:0] rs_set_q;
   logic                       rto_count_q;
+  logic                       probe_q;
   logic         [       63:0] rto_shift_q;
   time_t                      rto_q;
 
@@ -496,6 +497,7 @@ module hrm_ack_proc_serial
       send_herr_q    <= 1'b0;
       rs_set_q       <= '0;
       rto_count_q    <= 1'b0;
+      probe_q        <= 1'b0;
       rs_cur_q       <= '0;
       rs_tail_q      <= '0;
       rs_walk_q      <= 1'b0;
@@ -552,6 +554,7 @@ module hrm_ack_proc_serial
             ctx_req_q    <= 1'b1;
             slot_dirty_q <= 1'b0;
             rs_walk_q    <= 1'b0;
+            probe_q      <= 1'b0;
           end
         end
 
@@ -601,8 +604,15 @@ module hrm_ack_proc_serial
                 state_q <= S_WB;
               end else if ((win_busy & ~win_refused) == '0) begin
                 // Only refused windows are outstanding: re-arm, no retry
-                ret_q   <= S_WB;
-                state_q <= S_RTO1;
+                ctx_q.tlp_armed <= 1'b0;
+                ret_q           <= S_WB;
+                state_q         <= S_RTO1;
+              end else if (ctx_q.tlp_armed) begin
+                // Tail-loss probe: the newest packet of each window again
+                rs_set_q    <= win_busy & ~win_refused;
+                rto_count_q <= 1'b1;
+                probe_q     <= 1'b1;
+                state_q     <= S_RTO_NEXT;
               end else if (ctx_q.retries >= cfg_i.retry_limit) begin
                 ctx_q.state   <= CONN_ERROR;
                 err_q         <= 1'b1;
@@ -770,11 +780,17 @@ module hrm_ack_proc_serial
           if (rs_set_q != '0) begin
             rs_set_q[rs_next] <= 1'b0;
             rs_walk_q         <= 1'b1;
-            rs_cur_q          <= rs_win.out.head;
+            rs_cur_q          <= probe_q ? rs_win.out.tail : rs_win.out.head;
             rs_tail_q         <= rs_win.out.tail;
             state_q           <= S_RS_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
+          end else if (probe_q) begin
+            // The RTO runs on behind the probe
+            ctx_q.tlp_armed <= 1'b0;
+            stat_q[ST_TLP]  <= 1'b1;
+            ret_q           <= S_WB;
+            state_q         <= S_RTO1;
           end else begin
             ctx_q.rto_backoff <= (ctx_q.rto_backoff == 4'(BACKOFF_MAX)) ?
                 ctx_q.rto_backoff : ctx_q.rto_backoff + 4'd1;

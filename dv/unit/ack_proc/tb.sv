@@ -751,12 +751,15 @@ module tb;
       exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_ACK, sample_valid: sample,
                            fabric_ns: fabric, host_ns: h.hold_ns,
                            acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
+      // The probe timer goes first when REG_TLP is shorter than the RTO
       if (all_empty) begin
+        mctx[c].tlp_armed = 1'b0;
         exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
                              gen: mctx[c].gen, expiry: '0});
       end else begin
+        mctx[c].tlp_armed = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(0)});
+                             expiry: now32() + (mctx[c].tlp_armed ? cfg.tlp_ns : rto_for(0))});
       end
     end
 
@@ -1180,6 +1183,18 @@ module tb;
     if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
       if (!live) begin
         // Refused windows wait out their delay
+        mctx[c].tlp_armed = 1'b0;
+        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+      end else if (mctx[c].tlp_armed) begin
+        // Tail-loss probe: the newest packet of each live window, then the RTO
+        for (int w = 0; w < NUM_WIN; w++) begin
+          int l;
+          l = list_of(win_e'(w));
+          if (busy_win(c, w) && !mctx[c].win[w].refused) expect_send(c, lists[c][l][$], 1'b0);
+        end
+        mctx[c].tlp_armed = 1'b0;
+        op_count["probe"]++;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                              expiry: now32() + rto_for(mctx[c].rto_backoff)});
       end else if (mctx[c].retries >= cfg.retry_limit) begin
@@ -1555,7 +1570,7 @@ module tb;
     $display("%0d operations checked, at most %0d locks held at once", ops, u_ctx.max_locks);
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
-        op_count["burst"] == 0) begin
+        op_count["burst"] == 0 || op_count["probe"] == 0) begin
       fail("an operation kind was never exercised");
     end
     if (u_ctx.max_locks < 3) fail("never more than two connections locked at once");
