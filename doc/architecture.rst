@@ -414,18 +414,22 @@ release path therefore takes an ACK every two cycles, holds up to JOBS
 connections, and takes only one lock while ACKs of one connection follow each
 other.
 
-An ACK is applied to the held context in two stages, one ACK every two cycles.
-The first stage computes the advance of each window (reported base minus
+An ACK is applied to the held context in three stages, and a new ACK enters
+every two cycles, so the bases set by the second stage are read by the first
+stage of the next ACK. The first stage computes the advance of each window (reported base minus
 ``win[w].una``), the outstanding count, the round trip and the Karn test on
 ``win[echo window]``, where the echo window is ``flags.window`` of the ACK. The
 second stage ignores an advance beyond the outstanding count, sets the new
 bases, lets a retransmission mark lapse once its base passes it, clears the
 backoff and the retry count when a base moved, and moves a connection blocked
-on its window to the ring. When a base moved it also sends the rate-update
-event and the timer command: the event carries the sum of the advances of the
-two data windows as ``acked``, and the retransmission timer is re-armed for
-REG_RTO_MIN (at most REG_RTO_MAX), or cancelled when every window is empty.
-Both leave before any descriptor is released.
+on its window to the ring. The third stage adds the advances to the release
+walks and, when a base moved, sends the rate-update event and the timer
+command. The event carries the sum of the advances of the
+two data windows as ``acked``, and the retransmission timer is re-armed, or
+cancelled when every window is empty. It is re-armed for REG_TLP with
+``tlp_armed`` set when REG_TLP is not 0 and shorter than REG_RTO_MIN (at most
+REG_RTO_MAX), and for that RTO otherwise. Both leave before any descriptor is
+released.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk step drops the list reference of the window's
@@ -461,9 +465,13 @@ push-data window and then of the request window again. An RTO expiry sends
 every outstanding packet of each window that is not refused again, the
 push-data window first, the request window and the pull-data window after it,
 raises the backoff and sends RUE_TIMEOUT. When only refused windows are
-outstanding, it re-arms the timer for the current RTO and counts no retry.
-Teardown and the retry limit walk the pending queues and the outstanding lists
-of the three windows.
+outstanding, it re-arms the timer for the current RTO and counts no retry. An
+expiry that finds ``tlp_armed`` set is a tail-loss probe instead: the newest
+packet of each window that is not refused goes again, ``tlp_armed`` is cleared,
+ST_TLP counts it, and the timer is re-armed for the current RTO without a retry
+or a rate-update event. RACK loss detection is not built, so a lost packet that
+the probe does not recover waits for the RTO. Teardown and the retry limit walk
+the pending queues and the outstanding lists of the three windows.
 
 A NACK_UNSYNC is answered with a full RESYNC on the control-packet port. It
 carries ``win[w].una`` of the three windows and the RSN of the oldest request
@@ -520,22 +528,31 @@ connection leave in order.
 The serial engine holds up ACKs of other connections only when a NACK waits at
 the head of the ACK class, or when two ACKs of the connection it holds arrive
 during its job. The hold-up is then at most the job in progress plus 20 cycles
-for the lock and the application of the waiting ACK. With ready outputs a job
-takes at most 20 cycles plus 12 cycles for each packet sent again (at most 2 x
-data_win + req_win for an RTO, a NACK_OOS or a NACK_UNSYNC) or 6 cycles for each
-descriptor walked (every descriptor of the connection, at most POOL, at
-teardown or the retry limit). ACKs of connections that an entry already holds
-or that find a free entry go on meanwhile.
+for the lock and the application of the waiting ACK. ACKs of connections that
+an entry already holds or that find a free entry go on meanwhile. The longest
+jobs take, with ready outputs, the cycles listed below.
+
+==============================================  ==========================================
+Job                                             Cycles at most
+==============================================  ==========================================
+RTO, NACK_OOS or NACK_UNSYNC resend             20 + 12 per packet sent again (at most
+                                                2 x data_win + req_win packets)
+Teardown or retry-limit walk                    20 + 6 per descriptor walked (at most
+                                                POOL)
+NACK, RNR expiry, probe or read-error report    20 + 12 per packet sent again (at most 3)
+==============================================  ==========================================
 
 Over its life an outstanding descriptor is visited once by the release walk,
-once by each RTO expiry or NACK_OOS that sends its window again, once by each
-NACK that names it, once by each RNR expiry that finds it kept, and once by a
-teardown or retry-limit walk. ACK processing costs one stage pair per ACK and
-one step per released descriptor, never a pass over the window.
+once by each RTO expiry, NACK_OOS or NACK_UNSYNC resend that sends its window
+again, once by each probe that finds it newest, once by each NACK that names
+it, once by each RNR expiry that finds it kept, and once by a teardown or
+retry-limit walk. EACK bitmaps are not applied, so no descriptor is visited for
+a mark. ACK processing costs one pass through the application stages per ACK
+and one walk step per released descriptor, never a pass over the window.
 
 The latency of a rate-update result after an ACK does not depend on the
 descriptors it releases: the ACK waits one cycle for its entry, the lock takes
-the store latency (about 5 cycles), the application 2 cycles, and the engine
+the store latency (about 5 cycles), the application 3 cycles, and the engine
 and the parameter write 21 cycles, about 35 cycles after parsing.
 
 8 Timers
