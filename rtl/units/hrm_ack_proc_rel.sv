@@ -1,5 +1,5 @@
 // =============================================================================
-// hrm_ack_proc_rel.sv : pipelined ACK application and release walks
+// hrm_ack_proc_rel.sv : ACK job entries and release walks
 // =============================================================================
 
 `include "hrm_assert.svh"
@@ -10,7 +10,7 @@ module hrm_ack_proc_rel
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned POOL     = 1024,
-    parameter  int unsigned JOBS     = 4,
+    parameter  int unsigned JOBS     = 8,
     localparam int unsigned JOB_W    = (JOBS > 1) ? $clog2(JOBS) : 1,
     localparam int unsigned IDX_W    = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1
 ) (
