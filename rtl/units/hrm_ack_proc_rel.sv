@@ -101,9 +101,9 @@ module hrm_ack_proc_rel
   ent_e state_q[JOBS];
   logic open_q[JOBS];
   conn_t conn_q[JOBS];
-  tx_ctx_t ctx_q[JOBS];
+  tx_ctx_t [JOBS-1:0] ctx_q;
   logic pend_q[JOBS];
-  ack_job_t pack_q[JOBS];
+  ack_job_t [JOBS-1:0] pack_q;
   logic wake_q[JOBS];
   logic [NUM_WIN-1:0][REM_W-1:0] remain_q[JOBS];
   logic [NUM_WIN-1:0] busy_q[JOBS];
@@ -484,7 +484,7 @@ module hrm_ack_proc_rel
 
   logic    [JOBS-1:0] wb_ready;
   logic               wake_in_ready;
-  tx_ctx_t            wb_ctx        [JOBS];
+  tx_ctx_t [JOBS-1:0] wb_ctx;
   logic    [JOBS-1:0] wb_wake;
 
   always_comb begin
