@@ -116,7 +116,6 @@ module hrm_ack_proc_serial
     S_TD_START  = 5'd15,
     S_RS_RD     = 5'd16,
     S_RS_NEXT   = 5'd17,
-    S_RS_LINK   = 5'd18,
     S_RNR_NEXT  = 5'd19,
     S_RNR_ARM1  = 5'd20,
     S_RNR_ARM2  = 5'd21,
@@ -185,12 +184,14 @@ module hrm_ack_proc_serial
 
   // Resend walk over a window list
   desc_t                      rs_cur_q;
+  desc_t                      rs_next_q;
   desc_t                      rs_tail_q;
   logic                       rs_walk_q;
 
   // Windows still to resend, and RTO arithmetic
   logic         [NUM_WIN-1:0] rs_set_q;
   logic                       rto_count_q;
+  logic                       probe_q;
   logic         [       63:0] rto_shift_q;
   time_t                      rto_q;
 
@@ -496,6 +497,7 @@ module hrm_ack_proc_serial
       send_herr_q    <= 1'b0;
       rs_set_q       <= '0;
       rto_count_q    <= 1'b0;
+      probe_q        <= 1'b0;
       rs_cur_q       <= '0;
       rs_tail_q      <= '0;
       rs_walk_q      <= 1'b0;
@@ -552,6 +554,7 @@ module hrm_ack_proc_serial
             ctx_req_q    <= 1'b1;
             slot_dirty_q <= 1'b0;
             rs_walk_q    <= 1'b0;
+            probe_q      <= 1'b0;
           end
         end
 
@@ -601,8 +604,15 @@ module hrm_ack_proc_serial
                 state_q <= S_WB;
               end else if ((win_busy & ~win_refused) == '0) begin
                 // Only refused windows are outstanding: re-arm, no retry
-                ret_q   <= S_WB;
-                state_q <= S_RTO1;
+                ctx_q.tlp_armed <= 1'b0;
+                ret_q           <= S_WB;
+                state_q         <= S_RTO1;
+              end else if (ctx_q.tlp_armed) begin
+                // Tail-loss probe: the newest packet of each window again
+                rs_set_q    <= win_busy & ~win_refused;
+                rto_count_q <= 1'b1;
+                probe_q     <= 1'b1;
+                state_q     <= S_RTO_NEXT;
               end else if (ctx_q.retries >= cfg_i.retry_limit) begin
                 ctx_q.state   <= CONN_ERROR;
                 err_q         <= 1'b1;
@@ -633,12 +643,17 @@ module hrm_ack_proc_serial
         end
 
         // -------------------------------------------------------------------
+        // A resend walk reads the link together with the fields
         S_DESC_RD: begin
           st_pend_q  <= 1'b1;
           psn_pend_q <= 1'b1;
           st_wait_q  <= 1'b1;
           psn_wait_q <= 1'b1;
-          state_q    <= S_DESC_WAIT;
+          if (rs_walk_q && (rs_cur_q != rs_tail_q)) begin
+            lk_pend_q <= 1'b1;
+            lk_wait_q <= 1'b1;
+          end
+          state_q <= S_DESC_WAIT;
         end
 
         S_DESC_WAIT: begin
@@ -765,11 +780,17 @@ module hrm_ack_proc_serial
           if (rs_set_q != '0) begin
             rs_set_q[rs_next] <= 1'b0;
             rs_walk_q         <= 1'b1;
-            rs_cur_q          <= rs_win.out.head;
+            rs_cur_q          <= probe_q ? rs_win.out.tail : rs_win.out.head;
             rs_tail_q         <= rs_win.out.tail;
             state_q           <= S_RS_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
+          end else if (probe_q) begin
+            // The RTO runs on behind the probe
+            ctx_q.tlp_armed <= 1'b0;
+            stat_q[ST_TLP]  <= 1'b1;
+            ret_q           <= S_WB;
+            state_q         <= S_RTO1;
           end else begin
             ctx_q.rto_backoff <= (ctx_q.rto_backoff == 4'(BACKOFF_MAX)) ?
                 ctx_q.rto_backoff : ctx_q.rto_backoff + 4'd1;
@@ -919,18 +940,10 @@ module hrm_ack_proc_serial
           if (rs_cur_q == rs_tail_q) begin
             rs_walk_q <= 1'b0;
             state_q   <= S_RTO_NEXT;
-          end else begin
-            desc_q    <= rs_cur_q;
-            lk_pend_q <= 1'b1;
-            lk_wait_q <= 1'b1;
-            state_q   <= S_RS_LINK;
-          end
-        end
-
-        S_RS_LINK: begin
-          if (lk_rsp_valid_i) begin
-            rs_cur_q <= lk_rsp_next_i;
-            state_q  <= S_RS_RD;
+          end else if (!lk_wait_q || lk_rsp_valid_i) begin
+            rs_cur_q <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
+            desc_q   <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
+            state_q  <= S_DESC_RD;
           end
         end
 
@@ -1026,6 +1039,7 @@ module hrm_ack_proc_serial
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
+    if (rs_walk_q && lk_rsp_valid_i) rs_next_q <= lk_rsp_next_i;
     if (((state_q == S_DESC_WAIT) || (state_q == S_US_WAIT)) && st_rsp_valid_i) begin
       st_q <= st_rsp_data_i;
     end
