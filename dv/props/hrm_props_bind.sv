@@ -1,0 +1,105 @@
+// =============================================================================
+// hrm_props_bind.sv : property checkers bound into the units
+// =============================================================================
+
+// ===========================================================================
+// Window and bitmap
+// ===========================================================================
+
+bind hrm_win_advance hrm_win_props #(
+    .WIN(WIN)
+) u_win_props (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .bits_i (bits_i),
+    .start_i(start_i),
+    .pos_o  (pos_o),
+    .carry_o(carry_o),
+    .clear_o(clear_o)
+);
+
+bind hrm_rx_parse_admit hrm_ctx_window_props #(
+    .DATA_WIN(DATA_WIN),
+    .REQ_WIN (REQ_WIN)
+) u_ctx_window_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ctx_wr_valid_o(ctx_wr_valid_o),
+    .ctx_wr_data_o (ctx_wr_data_o)
+);
+
+bind hrm_tgt_tl_ctx hrm_ctx_window_props #(
+    .DATA_WIN(DATA_WIN),
+    .REQ_WIN (REQ_WIN)
+) u_ctx_window_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ctx_wr_valid_o(ctx_wr_valid_o),
+    .ctx_wr_data_o (ctx_wr_data_o)
+);
+
+// ===========================================================================
+// Descriptor free list
+// ===========================================================================
+
+bind hrm_timer_mgr_free hrm_free_props #(
+    .POOL  (POOL),
+    .PIDX_W(PIDX_W)
+) u_free_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(push_valid_i),
+    .push_desc_i (push_desc_i),
+    .ini_valid_o (ini_valid_o),
+    .ini_ready_i (ini_ready_i),
+    .ini_desc_o  (ini_desc_o),
+    .tgt_valid_o (tgt_valid_o),
+    .tgt_ready_i (tgt_ready_i),
+    .tgt_desc_o  (tgt_desc_o),
+    .free_count_o(free_count_o),
+    .ini_held_o  (ini_held_o)
+);
+
+// ===========================================================================
+// Ordered delivery
+// ===========================================================================
+
+bind hrm_tgt_tl hrm_order_props #(
+    .NUM_CONN(NUM_CONN)
+) u_order_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_o(req_valid_o),
+    .req_ready_i(req_ready_i),
+    .req_last_o (req_last_o),
+    .req_meta_o (req_meta_o),
+    .rsp_valid_i(rsp_valid_i),
+    .rsp_ready_o(rsp_ready_o),
+    .rsp_i      (rsp_i)
+);
+
+// ===========================================================================
+// ACK after a coalescing threshold
+// ===========================================================================
+
+// The store and formatter latencies of the design exceed those of the
+// proof, so simulation allows 64 unstalled cycles
+bind hrm_ack_gen hrm_ack_props #(
+    .DATA_WIN(DATA_WIN),
+    .REQ_WIN (REQ_WIN),
+    .BOUND   (64)
+) u_ack_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_valid_i    (req_valid_i),
+    .req_ready_o    (req_ready_o),
+    .req_i          (req_i),
+    .ctx_req_valid_o(ctx_req_valid_o),
+    .ctx_req_ready_i(ctx_req_ready_i),
+    .ctx_req_conn_o (ctx_req_conn_o),
+    .ctx_rsp_valid_i(ctx_rsp_valid_i),
+    .ctx_rsp_data_i (ctx_rsp_data_i),
+    .pkt_valid_o    (pkt_valid_o),
+    .pkt_ready_i    (pkt_ready_i),
+    .pkt_o          (pkt_o)
+);

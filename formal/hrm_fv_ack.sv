@@ -1,0 +1,265 @@
+// =============================================================================
+// hrm_fv_ack.sv : proof wrapper of the ACK coalescing bound
+// =============================================================================
+
+module hrm_fv_ack
+  import hrm_pkg::*;
+#(
+    parameter  int unsigned NUM_CONN = 2,
+    parameter  int unsigned DATA_WIN = 8,
+    parameter  int unsigned REQ_WIN  = 8,
+    parameter  int unsigned LAT      = 2,   // store response latency
+    parameter  int unsigned RDY_GAP  = 2,   // longest run of ready low
+    parameter  int unsigned BOUND    = 24,  // cycles from request to ACK
+    localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
+) (
+    input logic            clk_i,
+    input logic            rst_ni,
+    input cfg_t            cfg_i,
+    input logic [TS_W-1:0] ts_i,
+
+    input logic     [1:0] req_valid_i,
+    input ack_req_t [1:0] req_i,
+    input logic           exp_valid_i,
+    input tmr_exp_t       exp_i,
+    input logic           tmr_ready_i,
+    input logic           pkt_ready_i,
+
+    // Store model: ready, the fields it does not keep, writes by others
+    input logic                ctx_ready_i,
+    input logic [RX_CTX_W-1:0] ctx_free_i,
+    input logic                other_wr_i,
+    input conn_t               other_conn_i,
+    input logic [         7:0] other_count_i,
+
+    // Request chosen for the bound
+    input logic pick_i
+);
+
+  typedef struct packed {
+    rx_ctx_t             c;
+    logic [REQ_WIN-1:0]  req;
+    logic [DATA_WIN-1:0] ack;
+    logic [DATA_WIN-1:0] rx;
+    logic [DATA_WIN-1:0] pdata;
+  } word_t;
+
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  // ===========================================================================
+  // Unit under proof
+  // ===========================================================================
+
+  // Unit ports used: req_*, ctx_req_*, ctx_rsp_*, ctx_wr_*, exp_*, tmr_*, pkt_*
+  logic [1:0] req_ready;
+  logic ctx_req_valid, ctx_rsp_valid, ctx_wr_valid;
+  ctx_op_e ctx_req_op;
+  conn_t ctx_req_conn, ctx_wr_conn;
+  logic [RX_CTX_W-1:0] ctx_req_wdata, ctx_rsp_data, ctx_wr_data;
+  logic tmr_valid, exp_ready, pkt_valid;
+  tmr_cmd_t tmr_cmd;
+  ctrl_pkt_t pkt;
+  logic [ST_NUM-1:0] unused_stat;
+
+  hrm_ack_gen #(
+      .NUM_CONN(NUM_CONN),
+      .DATA_WIN(DATA_WIN),
+      .REQ_WIN (REQ_WIN)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .ts_i           (ts_i),
+      .req_valid_i    (req_valid_i),
+      .req_ready_o    (req_ready),
+      .req_i          (req_i),
+      .ctx_req_valid_o(ctx_req_valid),
+      .ctx_req_ready_i(ctx_ready_i),
+      .ctx_req_op_o   (ctx_req_op),
+      .ctx_req_conn_o (ctx_req_conn),
+      .ctx_req_wdata_o(ctx_req_wdata),
+      .ctx_rsp_valid_i(ctx_rsp_valid),
+      .ctx_rsp_data_i (ctx_rsp_data),
+      .ctx_wr_valid_o (ctx_wr_valid),
+      .ctx_wr_conn_o  (ctx_wr_conn),
+      .ctx_wr_data_o  (ctx_wr_data),
+      .tmr_valid_o    (tmr_valid),
+      .tmr_ready_i    (tmr_ready_i),
+      .tmr_cmd_o      (tmr_cmd),
+      .exp_valid_i    (exp_valid_i),
+      .exp_ready_o    (exp_ready),
+      .exp_i          (exp_i),
+      .pkt_valid_o    (pkt_valid),
+      .pkt_ready_i    (pkt_ready_i),
+      .pkt_o          (pkt),
+      .stat_inc_o     (unused_stat)
+  );
+
+  // ===========================================================================
+  // Abstract store: count and due flag per connection, fixed latency
+  // ===========================================================================
+
+  logic [NUM_CONN-1:0][7:0] count_q;
+  logic [NUM_CONN-1:0] due_q;
+  logic [LAT-1:0] pipe_valid_q;
+  conn_t [LAT-1:0] pipe_conn_q;
+  conn_t rsp_conn;
+  word_t rsp_word, wr_word;
+  logic issue;
+
+  assign issue = ctx_req_valid && ctx_ready_i;
+  assign ctx_rsp_valid = pipe_valid_q[LAT-1];
+  assign rsp_conn = pipe_conn_q[LAT-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[LAT-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pipe_conn_q <= {pipe_conn_q[LAT-2:0], ctx_req_conn};
+  end
+
+  always_comb begin
+    rsp_word             = word_t'(ctx_free_i);
+    rsp_word.c.state     = CONN_OPEN;
+    rsp_word.c.ack_count = count_q[rsp_conn[0]];
+    rsp_word.c.ack_due   = due_q[rsp_conn[0]];
+  end
+
+  assign ctx_rsp_data = rsp_word;
+  assign wr_word      = word_t'(ctx_wr_data);
+
+  // Connections between response and write-back take no other update
+  logic [2:0][NUM_CONN-1:0] busy_q;
+  logic [NUM_CONN-1:0] busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q[0] <= ctx_rsp_valid ? NUM_CONN'(1) << rsp_conn[0] : '0;
+      busy_q[1] <= busy_q[0];
+      busy_q[2] <= busy_q[1];
+    end
+  end
+
+  assign busy = busy_q[0] | busy_q[1] | (ctx_rsp_valid ? NUM_CONN'(1) << rsp_conn[0] : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      due_q   <= '0;
+    end else begin
+      if (other_wr_i) begin
+        count_q[other_conn_i[0]] <= other_count_i;
+      end
+      if (ctx_wr_valid) begin
+        count_q[ctx_wr_conn[0]] <= wr_word.c.ack_count;
+        due_q[ctx_wr_conn[0]]   <= wr_word.c.ack_due;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Environment rules
+  // ===========================================================================
+
+  logic [$clog2(RDY_GAP+1):0] ctx_wait_q, out_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_wait_q <= '0;
+      out_wait_q <= '0;
+    end else begin
+      ctx_wait_q <= (ctx_req_valid && !ctx_ready_i) ? ctx_wait_q + 1'b1 : '0;
+      out_wait_q <= (pkt_valid && !pkt_ready_i) ? out_wait_q + 1'b1 : '0;
+    end
+  end
+
+  // Held inputs, registered to state the hold rule
+  logic [1:0] req_wait_q;
+  ack_req_t [1:0] req_last_q;
+  logic exp_wait_q;
+  tmr_exp_t exp_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_wait_q <= '0;
+      exp_wait_q <= 1'b0;
+    end else begin
+      req_wait_q <= req_valid_i & ~req_ready;
+      exp_wait_q <= exp_valid_i && !exp_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_last_q <= req_i;
+    exp_last_q <= exp_i;
+  end
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+
+    // Fair readies
+    if (ctx_wait_q >= RDY_GAP) assume (!ctx_req_valid || ctx_ready_i);
+    if (out_wait_q >= RDY_GAP) assume (!pkt_valid || pkt_ready_i);
+
+    // Valid held with stable payload, connections in range
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (req_wait_q[p]) assume (req_valid_i[p] && (req_i[p] == req_last_q[p]));
+      assume ((32'(req_i[p].conn) < NUM_CONN) && (32'(req_i[p].reason) <= 4));
+    end
+    if (exp_wait_q) assume (exp_valid_i && (exp_i == exp_last_q));
+    assume ((exp_i.kind == TMR_ACK) && (32'(exp_i.index) < NUM_CONN));
+
+    // Writes by the parser: counts only rise, never inside an update
+    assume ((32'(other_conn_i) < NUM_CONN) && (other_count_i != '0));
+    if (other_wr_i) assume (!busy[other_conn_i[0]] && !ctx_wr_valid);
+  end
+
+  // ===========================================================================
+  // Bound from a threshold request to an ACK of its connection
+  // ===========================================================================
+
+  logic track_q, start, ack_out;
+  conn_t track_conn_q;
+  logic [7:0] age_q;
+
+  // The parser writes the raised count with its threshold request
+  assign start = !track_q && pick_i && req_valid_i[0] && !req_wait_q[0] &&
+                 (req_i[0].reason == AR_THRESHOLD);
+  assign ack_out = pkt_valid && pkt_ready_i && (pkt.conn == track_conn_q) &&
+                   (pkt.pkt_type != PKT_NACK);
+
+  always_comb begin
+    if (start) assume (other_wr_i && (other_conn_i == req_i[0].conn));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_q      <= 1'b0;
+      track_conn_q <= '0;
+      age_q        <= '0;
+    end else if (start) begin
+      track_q      <= 1'b1;
+      track_conn_q <= req_i[0].conn;
+      age_q        <= '0;
+    end else if (track_q) begin
+      track_q <= !ack_out;
+      age_q   <= age_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      assert (!track_q || (32'(age_q) < BOUND));
+    end
+  end
+
+endmodule

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : run the SymbiYosys proofs and tabulate the results
+# ============================================================================
+#
+# Usage: formal/run.sh [JOB ...]
+# Environment: FORMAL_BUILD_DIR (build folder), FORMAL_JOBS (parallel runs),
+# FORMAL_TIMEOUT (seconds per proof)
+
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=${FORMAL_BUILD_DIR:-${TMPDIR:-/tmp}/hrm_formal}
+parallel=${FORMAL_JOBS:-2}
+limit=${FORMAL_TIMEOUT:-240}
+
+# Proofs: job file and task
+all_jobs=(
+  hrm_fv_window:win8
+  hrm_fv_window:win64
+  hrm_fv_window:reach8
+  hrm_fv_free:
+  hrm_fv_order:prove
+  hrm_fv_order:reach
+  hrm_fv_ack:
+)
+jobs=("${@:-${all_jobs[@]}}")
+
+for tool in sby yosys timeout; do
+  command -v "$tool" >/dev/null || { echo "run.sh: $tool not found" >&2; exit 2; }
+done
+mkdir -p "$build"
+
+# One proof: status line into its own result file
+run_one() {
+  local job=$1 file=${1%%:*} task=${1#*:}
+  local name=$file${task:+_$task}
+  local start end status
+  start=$(date +%s)
+  (cd "$here" && timeout "$limit" sby -f -d "$build/$name" "$file.sby" $task) \
+    > "$build/$name.log" 2>&1
+  end=$(date +%s)
+  status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$build/$name.log" | tail -n 1)
+  [ -n "$status" ] || status=TIMEOUT
+  printf '%-24s %-8s %5d s\n' "$name" "$status" $((end - start)) > "$build/$name.result"
+}
+export -f run_one
+export here build limit
+
+printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -I{} bash -c 'run_one {}'
+
+# Summary; anything but PASS fails the run
+fail=0
+echo "proof                    status    time"
+for job in "${jobs[@]}"; do
+  file=${job%%:*}
+  task=${job#*:}
+  name=$file${task:+_$task}
+  if [ -f "$build/$name.result" ]; then
+    cat "$build/$name.result"
+    grep -q ' PASS ' "$build/$name.result" || fail=1
+  else
+    printf '%-24s %-8s\n' "$name" MISSING
+    fail=1
+  fi
+done
+exit $fail
