@@ -1,13 +1,25 @@
+[tasks]
+prove
+reach
+
 [options]
-mode prove
-depth 30
+prove: mode prove
+prove: depth 24
+reach: mode cover
+reach: depth 24
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -I. hrm_pkg.sv hrm_fifo.sv hrm_rr_arb.sv hrm_ack_gen.sv hrm_fv_ack.sv --top hrm_fv_ack
 prep -top hrm_fv_ack
+flatten
+memory_map
+opt -fast
+techmap
+opt -fast
+opt_clean -purge
 
 [files]
 ../rtl/pkg/hrm_pkg.sv

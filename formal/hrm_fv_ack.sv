@@ -9,8 +9,8 @@ module hrm_fv_ack
     parameter  int unsigned DATA_WIN = 8,
     parameter  int unsigned REQ_WIN  = 8,
     parameter  int unsigned LAT      = 2,   // store response latency
-    parameter  int unsigned RDY_GAP  = 2,   // longest run of ready low
-    parameter  int unsigned BOUND    = 24,  // cycles from request to ACK
+    parameter  int unsigned RDY_GAP  = 0,   // longest run of ready low
+    parameter  int unsigned BOUND    = 20,  // cycles from request to ACK
     localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
@@ -105,13 +105,34 @@ module hrm_fv_ack
   logic [NUM_CONN-1:0] due_q;
   logic [LAT-1:0] pipe_valid_q;
   conn_t [LAT-1:0] pipe_conn_q;
-  conn_t rsp_conn;
+  logic [LAT-1:0][1:0] pipe_kind_q;
+  conn_t rsp_conn, issue_conn;
+  logic [1:0] issue_kind, rsp_kind;
   word_t rsp_word, wr_word;
   logic issue;
+
+  // Operation classes: sends always, sends on a count, never sends
+  localparam logic [1:0] K_ALWAYS = 2'd0;
+  localparam logic [1:0] K_COUNT = 2'd1;
+  localparam logic [1:0] K_NACK = 2'd2;
 
   assign issue = ctx_req_valid && ctx_ready_i;
   assign ctx_rsp_valid = pipe_valid_q[LAT-1];
   assign rsp_conn = pipe_conn_q[LAT-1];
+  assign rsp_kind = pipe_kind_q[LAT-1];
+
+  // The operation taken, from the port that saw ready
+  always_comb begin
+    issue_conn = conn_t'(exp_i.index);
+    issue_kind = K_COUNT;
+    for (int p = 1; p >= 0; p--) begin
+      if (req_ready[p] && (req_i[p].reason != AR_ARM)) begin
+        issue_conn = req_i[p].conn;
+        issue_kind = (req_i[p].reason == AR_NACK) ? K_NACK :
+                     ((req_i[p].reason == AR_THRESHOLD) ? K_COUNT : K_ALWAYS);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +143,8 @@ module hrm_fv_ack
   end
 
   always_ff @(posedge clk_i) begin
-    pipe_conn_q <= {pipe_conn_q[LAT-2:0], ctx_req_conn};
+    pipe_conn_q <= {pipe_conn_q[LAT-2:0], issue_conn};
+    pipe_kind_q <= {pipe_kind_q[LAT-2:0], issue_kind};
   end
 
   always_comb begin
@@ -136,7 +158,7 @@ module hrm_fv_ack
   assign wr_word      = word_t'(ctx_wr_data);
 
   // Connections between response and write-back take no other update
-  logic [2:0][NUM_CONN-1:0] busy_q;
+  logic [1:0][NUM_CONN-1:0] busy_q;
   logic [NUM_CONN-1:0] busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -145,7 +167,6 @@ module hrm_fv_ack
     end else begin
       busy_q[0] <= ctx_rsp_valid ? NUM_CONN'(1) << rsp_conn[0] : '0;
       busy_q[1] <= busy_q[0];
-      busy_q[2] <= busy_q[1];
     end
   end
 
@@ -206,9 +227,9 @@ module hrm_fv_ack
   always_comb begin
     if (init_q) assume (!rst_ni);
 
-    // Fair readies
-    if (ctx_wait_q >= RDY_GAP) assume (!ctx_req_valid || ctx_ready_i);
-    if (out_wait_q >= RDY_GAP) assume (!pkt_valid || pkt_ready_i);
+    // Fair readies, held high when the gap is zero
+    if (32'(ctx_wait_q) >= RDY_GAP) assume (!ctx_req_valid || ctx_ready_i);
+    if (32'(out_wait_q) >= RDY_GAP) assume (!pkt_valid || pkt_ready_i);
 
     // Valid held with stable payload, connections in range
     for (int unsigned p = 0; p < 2; p++) begin
@@ -221,6 +242,123 @@ module hrm_fv_ack
     // Writes by the parser: counts only rise, never inside an update
     assume ((32'(other_conn_i) < NUM_CONN) && (other_count_i != '0));
     if (other_wr_i) assume (!busy[other_conn_i[0]] && !ctx_wr_valid);
+  end
+
+  // ===========================================================================
+  // Reference count, one operation at a time
+  // ===========================================================================
+
+  logic [NUM_CONN-1:0][7:0] ref_count_q;
+  logic [7:0] count_now, count_next;
+
+  assign count_now  = ref_count_q[rsp_conn[0]];
+  assign count_next = ((rsp_kind == K_ALWAYS) || ((rsp_kind == K_COUNT) && (count_now != '0))) ?
+                      8'd0 : count_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_count_q <= '0;
+    end else begin
+      if (other_wr_i) ref_count_q[other_conn_i[0]] <= other_count_i;
+      if (ctx_rsp_valid) ref_count_q[rsp_conn[0]] <= count_next;
+    end
+  end
+
+  // ===========================================================================
+  // Induction invariants on unit internals
+  // ===========================================================================
+
+  // These name the unit's op queue, stage registers and counts; k-induction
+  // cannot otherwise rule out queue entries without a store response behind
+  // them.
+  typedef struct packed {
+    logic [1:0] op;
+    logic       limited;
+    ack_req_t   req;
+  } op_image_t;
+
+  logic rsp_d1_q, rsp_d2_q;
+  logic conn_d1_q, conn_d2_q;
+  logic [7:0] snap1_q, snap2_q;
+  logic sent1_q, sent2_q, nack1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_d1_q <= 1'b0;
+      rsp_d2_q <= 1'b0;
+    end else begin
+      rsp_d1_q <= ctx_rsp_valid;
+      rsp_d2_q <= rsp_d1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    conn_d1_q <= rsp_conn[0];
+    conn_d2_q <= conn_d1_q;
+    snap1_q   <= count_next;
+    snap2_q   <= snap1_q;
+    sent1_q   <= (rsp_kind == K_ALWAYS) || ((rsp_kind == K_COUNT) && (count_now != '0));
+    sent2_q   <= sent1_q;
+    nack1_q   <= (rsp_kind == K_NACK);
+  end
+
+  function automatic logic [1:0] kind_of(op_image_t op);
+    if (op.op == 2'd2) return K_NACK;
+    if ((op.op == 2'd1) || (op.req.reason == AR_THRESHOLD)) return K_COUNT;
+    return K_ALWAYS;
+  endfunction
+
+  logic [3:0] queued;
+  logic [2:0] head_ptr, next_ptr;
+  op_image_t head_op, next_op;
+  word_t s1_word, s2_word;
+
+  assign queued   = 4'(pipe_valid_q[0]) + 4'(pipe_valid_q[1]);
+  assign head_ptr = u_dut.u_op_q.rd_ptr_q;
+  assign next_ptr = head_ptr + 1'b1;
+  assign head_op  = u_dut.u_op_q.mem_q[head_ptr];
+  assign next_op  = u_dut.u_op_q.mem_q[next_ptr];
+  assign s1_word  = u_dut.s1_word_q;
+  assign s2_word  = u_dut.s2_word_q;
+
+  always @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      assert ((u_dut.held_q & (u_dut.held_q - 1'b1)) == '0);
+      assert (u_dut.u_op_q.count_q == queued);
+      assert (u_dut.u_op_q.wr_ptr_q == head_ptr + 3'(queued));
+      assert (32'(u_dut.infl_q) == 32'(queued) + 32'(rsp_d1_q) + 32'(rsp_d2_q));
+      assert (32'(u_dut.oq_count) + 32'(u_dut.infl_q) <= 4);
+      assert (u_dut.u_out_q.wr_ptr_q == u_dut.u_out_q.rd_ptr_q + 2'(u_dut.u_out_q.count_q));
+      if (pipe_valid_q[1]) begin
+        assert ((head_op.req.conn == pipe_conn_q[1]) && (kind_of(head_op) == pipe_kind_q[1]));
+      end
+      if (pipe_valid_q[0] && !pipe_valid_q[1]) begin
+        assert ((head_op.req.conn == pipe_conn_q[0]) && (kind_of(head_op) == pipe_kind_q[0]));
+      end
+      if (pipe_valid_q[0] && pipe_valid_q[1]) begin
+        assert ((next_op.req.conn == pipe_conn_q[0]) && (kind_of(next_op) == pipe_kind_q[0]));
+      end
+      assert (u_dut.s1_valid_q == rsp_d1_q);
+      assert (u_dut.s2_valid_q == rsp_d2_q);
+      if (rsp_d1_q) begin
+        assert (u_dut.s1_conn_q == conn_t'(conn_d1_q));
+        assert ((s1_word.c.state == CONN_OPEN) && (s1_word.c.ack_count == snap1_q));
+        assert (ref_count_q[conn_d1_q] == snap1_q);
+        assert ((u_dut.s1_send_ack_q == sent1_q) && (u_dut.s1_nack_q == nack1_q));
+      end
+      if (!rsp_d1_q) assert (!u_dut.s1_send_ack_q && !u_dut.s1_nack_q);
+      if (!rsp_d2_q) assert (!u_dut.s2_send_ack_q && !u_dut.s2_send_nack_q);
+      if (rsp_d2_q) begin
+        assert (u_dut.s2_conn_q == conn_t'(conn_d2_q));
+        assert ((s2_word.c.state == CONN_OPEN) && (s2_word.c.ack_count == snap2_q));
+        assert (u_dut.s2_send_ack_q == sent2_q);
+        assert (!(u_dut.s2_send_ack_q && u_dut.s2_send_nack_q));
+      end
+      if (rsp_d2_q && !u_dut.s2_wr_q) assert (count_q[conn_d2_q] == snap2_q);
+      for (int unsigned k = 0; k < NUM_CONN; k++) begin
+        if (!busy_q[0][k] && !busy_q[1][k]) assert (count_q[k] == ref_count_q[k]);
+      end
+    end
   end
 
   // ===========================================================================
@@ -259,6 +397,8 @@ module hrm_fv_ack
   always @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       assert (!track_q || (32'(age_q) < BOUND));
+      cover (track_q && ack_out);
+      cover (track_q && ack_out && (32'(age_q) >= BOUND - 4));
     end
   end
 

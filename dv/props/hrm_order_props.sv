@@ -9,6 +9,10 @@ module hrm_order_props
 ) (
     input logic          clk_i,
     input logic          rst_ni,
+    input logic          rx_valid_i,
+    input logic          rx_ready_o,
+    input logic          rx_last_i,
+    input rx_pkt_meta_t  rx_meta_i,
     input logic          req_valid_o,
     input logic          req_ready_i,
     input logic          req_last_o,
@@ -23,6 +27,18 @@ module hrm_order_props
   seq_t refused_q[NUM_CONN];
   logic [NUM_CONN-1:0] have_q, pending_q;
   logic in_pkt_q;
+
+  // A new generation restarts the record at its first RSN. Deliveries of
+  // the old generation still in flight are not checked until then.
+  gen_t gen_q[NUM_CONN];
+  seq_t first_q[NUM_CONN];
+  logic [NUM_CONN-1:0] seen_q, fresh_q;
+  logic in_rx_q, intake, new_gen;
+  conn_t rx_conn;
+
+  assign rx_conn = rx_meta_i.conn;
+  assign intake  = rx_valid_i && rx_ready_o && !in_rx_q;
+  assign new_gen = intake && (!seen_q[rx_conn] || (gen_q[rx_conn] != rx_meta_i.gen));
 
   // RSN and order flag of each handle out at the ULP
   seq_t handle_rsn[logic [31:0]];
@@ -42,20 +58,32 @@ module hrm_order_props
 
   // Continue the sequence, skip ahead over filled RSNs, or restart at the
   // lowest RSN refused since
-  assign in_order = !have_q[conn] || (rsn == next) || seq_lt(next, rsn) ||
+  assign in_order = !have_q[conn] || fresh_q[conn] || (rsn == next) || seq_lt(next, rsn) ||
                     (pending_q[conn] && (rsn == refused_q[conn]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_pkt_q  <= 1'b0;
+      in_rx_q   <= 1'b0;
       have_q    <= '0;
       pending_q <= '0;
+      seen_q    <= '0;
+      fresh_q   <= '0;
     end else begin
       if (req_valid_o && req_ready_i) in_pkt_q <= !req_last_o;
-      if (deliver && req_meta_o.ordered) begin
-        have_q[conn] <= 1'b1;
-        last_q[conn] <= rsn;
+      if (rx_valid_i && rx_ready_o) in_rx_q <= !rx_last_i;
+      if (deliver && req_meta_o.ordered && !(fresh_q[conn] && (rsn != first_q[conn]))) begin
+        have_q[conn]  <= 1'b1;
+        fresh_q[conn] <= 1'b0;
+        last_q[conn]  <= rsn;
         if (pending_q[conn] && (rsn == refused_q[conn])) pending_q[conn] <= 1'b0;
+      end
+      if (new_gen) begin
+        seen_q[rx_conn]    <= 1'b1;
+        gen_q[rx_conn]     <= rx_meta_i.gen;
+        first_q[rx_conn]   <= rx_meta_i.rsn;
+        fresh_q[rx_conn]   <= 1'b1;
+        pending_q[rx_conn] <= 1'b0;
       end
       if (answer_rnr && ans_known && ans_ordered) begin
         if (!pending_q[rsp_i.conn] || seq_lt(ans_rsn, refused_q[rsp_i.conn])) begin
@@ -85,6 +113,8 @@ module hrm_order_props
   end
 
   a_order_rsn: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (deliver && req_meta_o.ordered) |-> in_order);
+    (deliver && req_meta_o.ordered) |-> in_order)
+    else $error("%m: connection %0d RSN %0d after %0d, lowest refused %0d (%0b)", conn, rsn,
+                last_q[conn], refused_q[conn], pending_q[conn]);
 
 endmodule

@@ -69,6 +69,10 @@ bind hrm_tgt_tl hrm_order_props #(
 ) u_order_props (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
+    .rx_valid_i (rx_valid_i),
+    .rx_ready_o (rx_ready_o),
+    .rx_last_i  (rx_last_i),
+    .rx_meta_i  (rx_meta_i),
     .req_valid_o(req_valid_o),
     .req_ready_i(req_ready_i),
     .req_last_o (req_last_o),
