@@ -92,6 +92,15 @@ model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg TXNS=3 CHAN=1
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_pipe
 
+# -----------------------------------------------------------------------------
+# Formal proofs, outside CI
+# -----------------------------------------------------------------------------
+
+.PHONY: formal
+
+formal:
+	FORMAL_BUILD_DIR=$(abspath $(BUILD))/formal formal/run.sh
+
 clean:
 	rm -rf $(BUILD)
 

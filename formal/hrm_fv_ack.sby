@@ -4,9 +4,9 @@ reach
 
 [options]
 prove: mode prove
-prove: depth 24
+prove: depth 14
 reach: mode cover
-reach: depth 24
+reach: depth 16
 
 [engines]
 smtbmc bitwuzla

@@ -10,7 +10,7 @@ module hrm_fv_ack
     parameter  int unsigned REQ_WIN  = 8,
     parameter  int unsigned LAT      = 2,   // store response latency
     parameter  int unsigned RDY_GAP  = 0,   // longest run of ready low
-    parameter  int unsigned BOUND    = 20,  // cycles from request to ACK
+    parameter  int unsigned BOUND    = 10,  // cycles from request to ACK
     localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
@@ -398,7 +398,7 @@ module hrm_fv_ack
     if (!init_q && rst_ni) begin
       assert (!track_q || (32'(age_q) < BOUND));
       cover (track_q && ack_out);
-      cover (track_q && ack_out && (32'(age_q) >= BOUND - 4));
+      cover (track_q && ack_out && (32'(age_q) >= BOUND - 3));
     end
   end
 

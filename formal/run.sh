@@ -4,14 +4,15 @@
 # ============================================================================
 #
 # Usage: formal/run.sh [JOB ...]
-# Environment: FORMAL_BUILD_DIR (build folder), FORMAL_JOBS (parallel runs),
+# Environment: FORMAL_BUILD_DIR (build folder), FORMAL_JOBS (proofs at a time,
+# each smtbmc proof runs its base case and induction side by side),
 # FORMAL_TIMEOUT (seconds per proof)
 
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 build=${FORMAL_BUILD_DIR:-${TMPDIR:-/tmp}/hrm_formal}
-parallel=${FORMAL_JOBS:-2}
+parallel=${FORMAL_JOBS:-1}
 limit=${FORMAL_TIMEOUT:-240}
 
 # Proofs: job file and task
@@ -22,7 +23,8 @@ all_jobs=(
   hrm_fv_free:
   hrm_fv_order:prove
   hrm_fv_order:reach
-  hrm_fv_ack:
+  hrm_fv_ack:prove
+  hrm_fv_ack:reach
 )
 jobs=("${@:-${all_jobs[@]}}")
 
