@@ -620,3 +620,145 @@ need the held answers of eack_complete and cie_record.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``.
+
+11 Formal proofs
+================
+
+The properties that simulation misses most easily are proved with SymbiYosys
+at small sizes. Each proof has a wrapper in ``formal/`` that instantiates one
+unit, drives its inputs freely within the rules of its ports and states the
+property as immediate assertions, which the proof front end accepts. The same
+properties are written as concurrent assertions in checker modules under
+``dv/props/``, which ``dv/props/hrm_props_bind.sv`` binds into the units for
+simulation. ``make formal`` runs every proof one at a time and fails unless
+each one passes. A failed or undecided proof, and a proof that runs past 240
+seconds, fails the target.
+
+11.1 Results
+------------
+
+The proofs and their results are listed below. A complete proof holds for
+every reachable state, and the depth given is that of the k-induction. A
+reachability run shows that the states the properties are about occur, and its
+depth is the bound of the search. Times are those of one ``make formal`` run
+on two cores, 1 minute 53 seconds in all.
+
+====================================  =======================  ===============  ==================  ====
+Property                              Unit                     Engine           Result              Time
+====================================  =======================  ===============  ==================  ====
+``seq_lt`` and the in-window test     ``hrm_pkg``,             smtbmc bitwuzla  Complete, depth 4   1 s
+agree with the distance from the      ``hrm_win_advance``
+base for every base and operand. A    (WIN 8)
+run of set bits is passed exactly:
+the base stops at the first unset
+bit, bits passed are cleared, the
+rest are kept, and no bit outside
+[base, base + window) is ever set
+The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   19 s
+                                      (WIN 64)
+The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  0 s
+after a run of three bits             (WIN 8)                                   and 7 of 12
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            42 s
+before it is freed, the two offers    (POOL 4)
+never hold one descriptor, and the
+free count equals POOL less the
+descriptors owned and the initiator
+offer held
+A parked pull is re-delivered only    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Complete, depth 6   4 s
+when its RSN is the expected one,     (NUM_CONN 2, DATA_WIN
+every delivery continues the RSN      8, REQ_WIN 8)
+sequence unless a refusal came in
+between, and the stored expected
+RSN, RNR block and refused RSN match
+a one-at-a-time reference
+A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  1 s
+one that continues the sequence                                                 and 5 of 14
+A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 14  14 s
+port is followed by a BACK or EACK    (NUM_CONN 2, DATA_WIN
+of its connection leaving the         8, REQ_WIN 8)
+generator within 10 cycles of the
+cycle it is first presented
+An ACK that leaves 8 or more cycles   ``hrm_ack_gen``          smtbmc bitwuzla  Reached at step 13  32 s
+after its request                                                               of 16
+====================================  =======================  ===============  ==================  ====
+
+The free count holds an initiator offer from its fetch, so a free always finds
+room in the recycle queue once the count matches. Since the proof assumes that
+only an owned descriptor is freed, a free of a free descriptor cannot occur
+while the ports keep that rule.
+
+11.2 Models around the units
+----------------------------
+
+The window proof holds the base and bitmap of one connection and updates them
+as the receive parser does. A packet is marked only inside the window,
+``hrm_win_advance`` computes the run over the two cycles of the update, and the
+next packet waits until the update is written. The start base and the window
+length (1 to WIN) are free, so every base, the wrap included, is covered. The
+forwarding between back-to-back updates of one connection in the parser is not
+part of this proof.
+
+The target layer is too large for a proof. Delivery order is decided in its
+context update, ``hrm_tgt_tl_ctx``, which admits a parked pull again only when
+its RSN equals the expected RSN and rewinds the expected RSN on a refusal, so
+the proof is made there. The context store is a model that keeps the
+connection state, generation, ordered flag, expected RSN, RNR block and
+refused RSN of each connection, and answers every read-modify-write two
+cycles after the request. The other fields of the word are free. Admissions by
+the receive parser are an event of the model that takes the expected RSN on an
+open ordered connection with no update in flight, as the parser's ordered RSN
+rule does. The class buffer and the ULP port are outside the proof, and
+simulation checks the order there.
+
+The acknowledgment proof uses a store model that keeps the ACK count and due
+flag of each connection and answers two cycles after each request. The
+parser's count update is an event of the model, which comes with the tracked
+threshold request and never falls inside another update of the same
+connection. Requests on both ports and timer expiries are free, and the
+request ports hold their requests until taken. The store and formatter readies
+are held high. A threshold request that finds a zero count sends nothing, but
+then an ACK that started after it has already cleared the count, so the bound
+covers that case too.
+
+The order and acknowledgment wrappers also assert invariants on the unit's
+operation queue and stage registers, named by hierarchical reference, because
+k-induction cannot otherwise exclude queue entries that have no store response
+behind them. A renamed register in those units must be renamed in the wrapper.
+
+11.3 Simulation checkers
+------------------------
+
+The checkers are listed below. Their bind file is added to the file list of a
+testbench, and a bind to a unit that the list does not hold is skipped with a
+warning.
+
+========================  =======================  ==================================================
+Checker                   Bound into               Assertions
+========================  =======================  ==================================================
+``hrm_win_props``         ``hrm_win_advance``      The run covers set bits only, stops at the first
+                                                   unset bit and equals a bit-by-bit reference, and
+                                                   the carry is consistent. Cycles with unknown
+                                                   inputs are skipped, because the units feed the
+                                                   advance every cycle.
+``hrm_ctx_window_props``  ``hrm_rx_parse_admit``,  A written context of an open connection has no bit
+                          ``hrm_tgt_tl_ctx``       set outside either window and a clear bit at each
+                                                   base.
+``hrm_free_props``        ``hrm_timer_mgr_free``   Only owned descriptors are freed, no descriptor is
+                                                   handed out while owned, the offers differ, and the
+                                                   free count matches.
+``hrm_order_props``       ``hrm_tgt_tl``           On an ordered connection each delivery to the ULP
+                                                   continues the RSN sequence, skips ahead, or
+                                                   restarts at the lowest RSN refused with TRSP_RNR
+                                                   since. A new generation restarts the record.
+``hrm_ack_props``         ``hrm_ack_gen``          A threshold request is followed by an ACK of its
+                                                   connection within 64 cycles, not counting cycles
+                                                   in which the formatter or the store holds ready
+                                                   low.
+========================  =======================  ==================================================
+
+The simulation bound of the ACK checker is larger than the proved one because
+the context store of the design answers later than the proof's model. The
+order checker admits a skip ahead, which a push whose payload read fails
+causes, so it catches a delivery that goes back without a refusal. Each checker
+fired on a planted one-line fault of a unit it is bound into, in the smoke or
+mix_ordered case.

@@ -4,9 +4,7 @@
 
 module hrm_order_props
   import hrm_pkg::*;
-#(
-    parameter int unsigned NUM_CONN = 1024
-) (
+(
     input logic          clk_i,
     input logic          rst_ni,
     input logic          rx_valid_i,
@@ -22,17 +20,17 @@ module hrm_order_props
     input tgt_rsp_t      rsp_i
 );
 
-  // Delivery record per connection
-  seq_t last_q[NUM_CONN];
-  seq_t refused_q[NUM_CONN];
-  logic [NUM_CONN-1:0] have_q, pending_q;
+  // Delivery record per connection, indexed by the full connection field
+  seq_t last_q[CONN_MAX];
+  seq_t refused_q[CONN_MAX];
+  logic [CONN_MAX-1:0] have_q, pending_q;
   logic in_pkt_q;
 
   // A new generation restarts the record at its first RSN. Deliveries of
   // the old generation still in flight are not checked until then.
-  gen_t gen_q[NUM_CONN];
-  seq_t first_q[NUM_CONN];
-  logic [NUM_CONN-1:0] seen_q, fresh_q;
+  gen_t gen_q[CONN_MAX];
+  seq_t first_q[CONN_MAX];
+  logic [CONN_MAX-1:0] seen_q, fresh_q;
   logic in_rx_q, intake, new_gen;
   conn_t rx_conn;
 

@@ -64,9 +64,7 @@ bind hrm_timer_mgr_free hrm_free_props #(
 // Ordered delivery
 // ===========================================================================
 
-bind hrm_tgt_tl hrm_order_props #(
-    .NUM_CONN(NUM_CONN)
-) u_order_props (
+bind hrm_tgt_tl hrm_order_props u_order_props (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .rx_valid_i (rx_valid_i),

@@ -17,7 +17,7 @@ module hrm_win_props #(
 
   logic [WIN-1:0] bits_q;
   logic [IDX_W-1:0] start_q;
-  logic live_q;
+  logic live_q, check;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,14 +53,18 @@ module hrm_win_props #(
 
   assign all_set = (bits_q == '1);
 
+  // The units feed the advance every cycle and use its result only after a
+  // store response, so cycles with unknown inputs are skipped
+  assign check = live_q && !$isunknown({bits_q, start_q});
+
   // Bits passed were set, and the run stops at the first clear bit
   a_win_run_set: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q |-> ((clear_o & ~bits_q) == '0));
+    check |-> ((clear_o & ~bits_q) == '0));
   a_win_run_stop: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q |-> (all_set || !bits_q[pos_o]));
+    check |-> (all_set || !bits_q[pos_o]));
   a_win_run_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q |-> ((clear_o == run_ref) && (all_set || (pos_o == pos_ref))));
+    check |-> ((clear_o == run_ref) && (all_set || (pos_o == pos_ref))));
   a_win_carry: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    live_q |-> (carry_o == (all_set || (pos_o < start_q))));
+    check |-> (carry_o == (all_set || (pos_o < start_q))));
 
 endmodule
