@@ -105,3 +105,21 @@ bind hrm_ack_gen hrm_ack_props #(
     .pkt_ready_i    (pkt_ready_i),
     .pkt_o          (pkt_o)
 );
+
+// ===========================================================================
+// Context store ownership
+// ===========================================================================
+
+bind hrm_ctx_store hrm_ctx_props #(
+    .NUM_CLIENTS(NUM_CLIENTS)
+) u_ctx_props (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_valid_i(req_valid_i),
+    .req_ready_o(req_ready_o),
+    .req_op_i   (req_op_i),
+    .req_conn_i (req_conn_i),
+    .rsp_valid_o(rsp_valid_o),
+    .wr_valid_i (wr_valid_i),
+    .wr_conn_i  (wr_conn_i)
+);
