@@ -95,20 +95,24 @@ Target transaction layer       hrm_tgt_tl      Delivery to the target ULP, push 
                                                records, pull responses, parked pulls and
                                                re-delivery, target timer, releases.
 Transmit scheduler             hrm_tx_sched    Eligible ring, pacer wheel, window, congestion and
-                                               pacing checks, PSN assignment, retransmission queue
-                                               with strict priority, weighted round robin, parameter
+                                               pacing checks per window, PSN assignment,
+                                               retransmission queue with strict priority, resends
+                                               after a refusal, weighted round robin, parameter
                                                RAM.
 Transmit formatter             hrm_tx_fmt      AXI4 read engine, payload realignment, headers of
                                                every type, send and hold timestamps, control-packet
                                                queue, flow label and abort on TUSER.
-Receive parser                 hrm_rx_parse    Header decode, generation and window checks, bitmaps,
-                                               ordered admission, admission credits, dispatch to
-                                               three class buffers.
+Receive parser                 hrm_rx_parse    Header decode, generation and window checks, bitmaps
+                                               of three windows, ordered admission, admission
+                                               credits, pull-data acknowledgment at admission,
+                                               dispatch to three class buffers.
 Acknowledgment generator       hrm_ack_gen     Coalescing by count and timer, BACK or EACK build,
-                                               NACK build with rate limits.
-Acknowledgment processor       hrm_ack_proc    Cumulative release, EACK marks, RACK-TLP, RTO with
-                                               backoff, NACK handling, go-back, resynchronization,
-                                               retry limit, delay samples, teardown walk.
+                                               NACK build with per-window rate limits.
+Acknowledgment processor       hrm_ack_proc    Pipelined cumulative release of three windows, EACK
+                                               marks, RACK-TLP per window, RTO with backoff, NACK
+                                               handling with an RNR slot per window, go-back,
+                                               resynchronization, retry limit, delay samples,
+                                               teardown walk.
 Timer and reclamation manager  hrm_timer_mgr   Three-level timer wheel, descriptor free list with
                                                the target reserve, reference counting and freeing.
 Rate-update engine             hrm_rue         Event queue, per-connection state RAM, delay-based
@@ -335,31 +339,34 @@ connection when it is blocked on cwnd.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``, 492 bits) holds the connection state and
-generation, the peer's connection ID, flow label, weight and windows, the next
-RSN, the five list heads and tails (pushes, unordered pulls, pull responses, and
-the request and data outstanding lists), the pull count, the next and oldest
-unacknowledged PSN of both windows, the scheduler state, the retransmission
-marks used by Karn's rule, the RACK time and PSN, the RTO backoff and retry
-count, the probe state and the oldest unacknowledged RSN.
+A ``tx_ctx`` entry (``tx_ctx_t``) is 675 bits in both builds. It holds the
+connection state and generation, the peer's connection ID, flow label, weight
+and windows, the next RSN, the heads and tails of the three pending queues
+(pushes, unordered pulls, pull responses), the pull count, the scheduler state,
+the RTO backoff and retry count, the probe state and the oldest unacknowledged
+RSN. Each of the three windows has its own ``tx_win_t`` of 145 bits in the
+entry: the next and oldest unacknowledged PSN, the outstanding list, the
+retransmission mark used by Karn's rule, the RACK time, and the refusal state
+(refused, resend and the resend position).
 
-An ``rx_ctx`` entry holds ``rx_ctx_t`` (369 bits), the parked-pull head (26
-bits), the request bitmap (REQ_WIN bits) and the data ack and rx bitmaps
-(DATA_WIN bits each): 971 bits in the large build and 683 in the small build.
-The bitmaps are circular, PSN p being bit p mod WIN, and the unit that advances
-a base clears the bits it passes. ``rx_ctx_t`` holds the state and generation,
-the peer's connection ID, windows, both bases, the expected RSN, the RNR block
-and its highest refused RSN, the count of CIE records held, the coalescing count
-and echo fields, and the NACK rate-limit times. The parked-pull head (valid, RSN
-and delay-passed flag) is kept in the same word, so that the update that
-advances the expected RSN sees it.
+An ``rx_ctx`` entry holds ``rx_ctx_t`` (459 bits) followed by the request rx
+bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
+bitmap (DATA_WIN bits each): 1,291 bits in the large build and 875 in the small
+build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
+advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
+generation, the peer's connection ID, windows, the three bases, the expected
+RSN, the RNR block and its highest refused RSN, the count of CIE records held,
+the coalescing count, the echo fields with the echoed window, the NACK_OOS
+rate-limit time and one admission NACK rate-limit time per window. Both widths
+are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
+``rx_word_bits(REQ_WIN, DATA_WIN)``).
 
 4.2 Descriptor store
 --------------------
 
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
-window written by the scheduler at a pick (25 bits), the send time written by
+window written by the scheduler at a pick (26 bits), the send time written by
 the formatter (32 bits), and the ack and lost marks written by the
 acknowledgment processor (2 bits). The link RAM holds each descriptor's next
 pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
@@ -380,13 +387,13 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 492      | 8,060,928       | 1,024 x 492       | 503,808        |
+| tx_ctx (2 banks)      | 16,384 x 675      | 11,059,200      | 1,024 x 675       | 691,200        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| rx_ctx (2 banks)      | 16,384 x 971      | 15,908,864      | 1,024 x 683       | 699,392        |
+| rx_ctx (2 banks)      | 16,384 x 1,291    | 21,151,744      | 1,024 x 875       | 896,000        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Descriptor PSN, time, | 4,096 x 61        | 249,856         | 1,024 x 61        | 62,464         |
+| Descriptor PSN, time, | 4,096 x 62        | 253,952         | 1,024 x 62        | 63,488         |
 | ack, kind             |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor link       | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
@@ -419,7 +426,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 35.9 Mbit |                   | about 2.8 Mbit |
+| Total                 |                   | about 44.2 Mbit |                   | about 3.2 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
@@ -429,16 +436,20 @@ heads (3 x 256 per level), the 64-entry event queue and the statistics counters.
 5 Lists, references and freeing
 ===============================
 
-``tx_ctx`` holds per connection the head and tail of three pending queues and
-two outstanding lists. Pushes wait in ``push_q``. On an ordered connection pulls
-wait there as well, so first transmissions stay in RSN order, and a flag in the
-entry tells whether the head is a pull. Pulls of unordered connections wait in
-``pull_q``, and target pull responses in ``pdata_q``. Sent packets sit on
-``req_out`` or ``data_out`` in PSN order. An append or a pop is done under the
-connection's lock, with the link write or read completed before the unlock. Only
-the scheduler pops pending queues and appends to outstanding lists, and only the
-acknowledgment processor pops or walks outstanding lists, one descriptor per
-cycle.
+``tx_ctx`` holds per connection the heads and tails of six lists, three pending
+queues and three outstanding lists. Pushes wait in ``push_q``. On an ordered
+connection pulls wait there as well, so first transmissions stay in RSN order,
+and a flag in the entry tells whether the head is a pull. Pulls of unordered
+connections wait in ``pull_q``, and target pull responses in ``pdata_q``. Sent
+packets sit in PSN order on the outstanding list of their window,
+``win[WIN_DATA].out`` for pushes, ``win[WIN_REQ].out`` for pull requests and
+``win[WIN_PDATA].out`` for pull responses, and a fill stays on the list of the
+packet it replaces. An append or a pop is done under the connection's lock, with
+the link write or read completed before the unlock. Only the scheduler pops
+pending queues and appends to outstanding lists, and only the acknowledgment
+processor pops outstanding lists. Walks of an outstanding list are made by the
+acknowledgment processor and, for the resend after a refusal, by the scheduler,
+which only reads the links from its resend position.
 
 A descriptor is allocated with two references, its list place and its open
 transaction, and a send reference is counted up for every queued send or
@@ -519,7 +530,8 @@ Delivery          Pull at the head of the class     Static fields, target timer 
                   buffer                            descriptor's match word, in one cycle when
                                                     the ports allow.
 Match             ULP answer, target-timer and      Read-modify-write of the match word in two
-                  re-delivery expiries              stages, one event a cycle.
+                  re-delivery expiries              stages, one event a cycle. A refusal arms
+                                                    the re-delivery timer.
 Response queuing  TRSP_ACCEPT, TRSP_CIE, target     Static read and LOCK, response image, append
                   timeout                           to ``pdata_q``, write-back and wake, then
                                                     timer cancel, release mark and reference
@@ -529,13 +541,13 @@ Release           Free of a descriptor that         Release queue of POOL entrie
 ================  ================================  ===========================================
 
 The match word of a descriptor holds its state (at the ULP, parked, or in the
-refusal engine), the connection, the RSN bits of the pull handle and the
-ordered flag. It orders a ULP answer against a target-timer expiry of the same
-pull. The first of the two to reach the match finds the pull at the ULP and
-decides it, an answer as a response and an expiry as an error PULL_DATA. An
-answer that comes second is stale and dropped, and if it is TRSP_ACCEPT its
-release is presented at once. An expiry that comes second is ignored. An answer
-must also name the pull that the descriptor holds now.
+re-delivery engine), the connection, generation, RSN and ordered flag of the
+pull. It orders a ULP answer against a target-timer expiry of the same pull. The
+first of the two to reach the match finds the pull at the ULP and decides it, an
+answer as a response and an expiry as an error PULL_DATA. An answer that comes
+second is stale and dropped, and if it is TRSP_ACCEPT its release is presented
+at once. An expiry that comes second is ignored. An answer must also name the
+pull that the descriptor holds now.
 
 Response queuing holds up to four responses between the LOCK and the commit. A
 response for the connection of the youngest waiting response joins its lock, up
@@ -548,15 +560,19 @@ and transaction references are dropped, and an accepted answer is released at
 once. Delivery and response queuing take turns at the static write port and at
 the timer port, each of which a pull uses twice, so a pull costs two cycles.
 
-Refusals and re-deliveries go through one engine, one at a time. A pull refused
-with RNR keeps its descriptor, is parked, and has its re-delivery timer armed.
-On an ordered connection the refusal also rewinds the expected RSN and sets the
-RNR block, and the expiry re-delivers the pull only when its RSN equals the
-expected RSN. Otherwise the timer is re-armed for REG_RNR_MIN. A re-delivered
-pull waits until every request admitted before its re-delivery was granted has
-been delivered. Releases are produced only for accepted pull responses, and
-they leave through a queue of POOL entries in RAM. The count of releases owed
-throttles pull acceptances at POOL, so the queue cannot overflow.
+A pull refused with RNR keeps its descriptor. The match parks it, and the
+refusal path then arms its re-delivery timer for max(1,000 x delay_us,
+REG_RNR_MIN) ns. On an ordered connection the refusal first issues the rewind of
+the expected RSN and the RNR block, and arms the timer after it, so the rewind
+reaches ``rx_ctx`` ahead of any re-delivery check. Re-delivery expiries go
+through one engine, one at a time, because each needs a static read and a
+receive-context check. On an ordered connection the expiry re-delivers the pull
+only when its RSN equals the expected RSN, and otherwise re-arms the timer for
+REG_RNR_MIN. A re-delivered pull waits until every request admitted before its
+re-delivery was granted has been delivered. Releases are produced only for
+accepted pull responses, and they leave through a queue of POOL entries in RAM.
+The count of releases owed throttles pull acceptances at POOL, so the queue
+cannot overflow.
 
 7 Acknowledgment and retransmission
 ===================================
@@ -589,18 +605,22 @@ release path therefore takes an ACK every two cycles, holds up to JOBS
 connections, and takes only one lock while ACKs of one connection follow each
 other.
 
-An ACK is applied to the held context in two stages, one ACK every two cycles.
-The first stage computes the advance of each window (reported base minus
+An ACK is applied to the held context in three stages, and a new ACK enters
+every two cycles, so the bases set by the second stage are read by the first
+stage of the next ACK. The first stage computes the advance of each window (reported base minus
 ``win[w].una``), the outstanding count, the round trip and the Karn test on
 ``win[echo window]``, where the echo window is ``flags.window`` of the ACK. The
 second stage ignores an advance beyond the outstanding count, sets the new
 bases, lets a retransmission mark lapse once its base passes it, clears the
 backoff and the retry count when a base moved, and moves a connection blocked
-on its window to the ring. When a base moved it also sends the rate-update
-event and the timer command: the event carries the sum of the advances of the
-two data windows as ``acked``, and the retransmission timer is re-armed for
-REG_RTO_MIN (at most REG_RTO_MAX), or cancelled when every window is empty.
-Both leave before any descriptor is released.
+on its window to the ring. The third stage adds the advances to the release
+walks and, when a base moved, sends the rate-update event and the timer
+command. The event carries the sum of the advances of the
+two data windows as ``acked``, and the retransmission timer is re-armed, or
+cancelled when every window is empty. It is re-armed for REG_TLP with
+``tlp_armed`` set when REG_TLP is not 0 and shorter than REG_RTO_MIN (at most
+REG_RTO_MAX), and for that RTO otherwise. Both leave before any descriptor is
+released.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk step drops the list reference of the window's
@@ -624,7 +644,7 @@ result, and waiting under the lock could deadlock.
 The serial engine takes teardowns first, then timer expiries, read-error
 reports and NACKs. A NACK is validated by reading the static and PSN fields of
 the descriptor its handle names. It must match the connection, generation,
-window (NACK ``flags.window``), PSN, and lie between ``win[w].una`` and
+window (NACK ``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
 ``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
 handled in WIN_PDATA like any other.
 
@@ -636,9 +656,25 @@ push-data window and then of the request window again. An RTO expiry sends
 every outstanding packet of each window that is not refused again, the
 push-data window first, the request window and the pull-data window after it,
 raises the backoff and sends RUE_TIMEOUT. When only refused windows are
-outstanding, it re-arms the timer for the current RTO and counts no retry.
-Teardown and the retry limit walk the pending queues and the outstanding lists
-of the three windows.
+outstanding, it re-arms the timer for the current RTO and counts no retry. An
+expiry that finds ``tlp_armed`` set is a tail-loss probe instead: the newest
+packet of each window that is not refused goes again, ``tlp_armed`` is cleared,
+ST_TLP counts it, and the timer is re-armed for the current RTO without a retry
+or a rate-update event. RACK loss detection is not built, so a lost packet that
+the probe does not recover waits for the RTO. Teardown and the retry limit walk
+the pending queues and the outstanding lists of the three windows.
+
+A NACK_UNSYNC is answered with a full RESYNC on the control-packet port. It
+carries ``win[w].una`` of the three windows and the RSN of the oldest request
+packet outstanding, or ``next_rsn``. The RSN comes from the head of the request
+window and the first packet of the push-data window that is not a pull
+response, because pull responses and their fills take part in no RSN
+comparison. The outstanding packets of the three windows are then sent again,
+but at most once per REG_OOS_IVL for a connection. The receiver answers every
+packet with NACK_UNSYNC until the full RESYNC arrives, and without that limit
+the answers would queue one descriptor more often than its send count holds.
+The time of the last such resend is kept with the RNR slots. No received
+marks are kept, so no fills are made.
 
 Every packet sent again takes its send reference before its command leaves,
 carries ``retx`` and ``ack_req``, goes through the retransmission queue and
@@ -682,22 +718,32 @@ connection leave in order.
 
 The serial engine holds up ACKs of other connections only when a NACK waits at
 the head of the ACK class, or when two ACKs of the connection it holds arrive
-during its job. The hold-up is then at most the job in progress, with ready
-outputs about 12 cycles plus 10 cycles for each packet sent again (at most
-2 x data_win + req_win for an RTO or a NACK_OOS) or 4 cycles for each
-descriptor walked (every descriptor of the connection, at most POOL, at
-teardown or the retry limit). ACKs of connections that an entry already holds
-or that find a free entry go on meanwhile.
+during its job. The hold-up is then at most the job in progress plus 20 cycles
+for the lock and the application of the waiting ACK. ACKs of connections that
+an entry already holds or that find a free entry go on meanwhile. The longest
+jobs take, with ready outputs, the cycles listed below.
+
+==============================================  ==========================================
+Job                                             Cycles at most
+==============================================  ==========================================
+RTO, NACK_OOS or NACK_UNSYNC resend             20 + 12 per packet sent again (at most
+                                                2 x data_win + req_win packets)
+Teardown or retry-limit walk                    20 + 6 per descriptor walked (at most
+                                                POOL)
+NACK, RNR expiry, probe or read-error report    20 + 12 per packet sent again (at most 3)
+==============================================  ==========================================
 
 Over its life an outstanding descriptor is visited once by the release walk,
-once by each RTO expiry or NACK_OOS that sends its window again, once by each
-NACK that names it, once by each RNR expiry that finds it kept, and once by a
-teardown or retry-limit walk. ACK processing costs one stage pair per ACK and
-one step per released descriptor, never a pass over the window.
+once by each RTO expiry, NACK_OOS or NACK_UNSYNC resend that sends its window
+again, once by each probe that finds it newest, once by each NACK that names
+it, once by each RNR expiry that finds it kept, and once by a teardown or
+retry-limit walk. EACK bitmaps are not applied, so no descriptor is visited for
+a mark. ACK processing costs one pass through the application stages per ACK
+and one walk step per released descriptor, never a pass over the window.
 
 The latency of a rate-update result after an ACK does not depend on the
 descriptors it releases: the ACK waits one cycle for its entry, the lock takes
-the store latency (about 5 cycles), the application 2 cycles, and the engine
+the store latency (about 5 cycles), the application 3 cycles, and the engine
 and the parameter write 21 cycles, about 35 cycles after parsing.
 
 8 Timers
@@ -713,10 +759,12 @@ per-ACK path. Objects per connection are the retransmission timer (earliest of
 RTO, probe and reorder), the RNR retry timer and the coalescing timer. The
 scheduler arms the retransmission timer when it sends a packet of a connection
 with nothing outstanding, and the acknowledgment processor re-arms or cancels
-it. Each
-descriptor has one object, used for the pull transaction timeout, the target
-timer or the re-delivery delay. Entries carry the generation. Expiries reach
-their owners one per cycle and cascading moves one entry per cycle. A
+it. The three windows share the one RNR retry timer. Each window's RNR slot
+keeps its own delay expiry, and the timer is armed for the earliest of them, so
+its expiry ends every delay that has passed and re-arms the timer for the next.
+Each descriptor has one object, used for the pull transaction timeout, the
+target timer or the re-delivery delay. Entries carry the generation. Expiries
+reach their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer
 release the descriptor silently.
@@ -728,8 +776,8 @@ release the descriptor silently.
 -------------------------
 
 The receive path must sustain one packet every two cycles with random
-connections, and each store sustains two updates per cycle. The demand of a
-stream of pushes at that rate is shown below.
+connections for every packet class, and each store sustains two updates per
+cycle. The demand of a stream of each class at that rate is shown below.
 
 +--------------------------------+-----------------------------------+-----------------------------+
 | Store                          | Updates per push                  | Per cycle at one packet per |
@@ -746,12 +794,42 @@ stream of pushes at that rate is shown below.
 | tx_ctx (target, pull response) | Append 1, pick at most 1, ACK     | At most 1.5 of 2            |
 |                                | processing at most 1              |                             |
 +--------------------------------+-----------------------------------+-----------------------------+
+| rx_ctx (initiator, pull data)  | Admission 1, which also marks the | 0.56 to 1 of 2              |
+|                                | PSN acknowledged, ACK build       |                             |
+|                                | 1/REG_ACK_THR (1 when immediate)  |                             |
++--------------------------------+-----------------------------------+-----------------------------+
+| rx_ctx (target, pull request)  | Admission 1, ACK build            | 0.56 to 1 of 2              |
+|                                | 1/REG_ACK_THR (1 when immediate)  |                             |
++--------------------------------+-----------------------------------+-----------------------------+
 
 Register commands and timer-driven ACKs share the remaining quarter. The
 rate-update engine and the completion order use their own RAMs and add nothing
 to either store.
 
-9.2 Other budgets
+9.2 Acknowledgment path
+-----------------------
+
+The acknowledgment path keeps the header rate for every packet class, so BACKs
+and EACKs that each release one descriptor arrive at one every two cycles. The
+acknowledgment processor is pipelined and holds jobs of several connections at
+once, each under its connection's ``tx_ctx`` lock. It accepts an ACK every two
+cycles while connections differ, and within one connection it releases at least
+one descriptor every two cycles by interleaving the link reads of the walks in
+flight. One release path, parameterized by window, serves the three windows.
+Pull data at the same rate needs the initiator's pull-data matcher to overlap
+the match of the next packet with the streaming of the current one, and the
+target's pull events (delivery, ULP answer, queuing of the response, release)
+to sustain one event every two cycles each, so a pull costs two cycles of each
+path. The small build's EACK is three beats long, so EACKs there arrive at the
+wire rate, one every three cycles.
+
+The rate-update event of an ACK leaves from the job's first ``tx_ctx`` read,
+ahead of the release walk. The delay sample needs only the echo fields and the
+retransmission mark of the echoed window, and the acknowledged count is the sum
+of the advances of the push-data and pull-data bases, so the latency of the
+result does not depend on how many descriptors the ACK releases.
+
+9.3 Other budgets
 -----------------
 
 The remaining budgets are listed below.
@@ -765,15 +843,16 @@ Transmit goodput, small  130 beats of 32 bytes, at most 134 Gb/s against 95 Gb/s
 AXI4 read                128 KB outstanding covers 2.6 us (1,398 cycles) of read latency at 400
                          Gb/s. 32 KB covers the same at 100 Gb/s. 64 bursts cover 4 KB payloads
                          split at 4 KB boundaries.
-Rate-update latency      Parse 6, ACK processing about 11 for one released descriptor, engine 19 and
-                         parameter write 2 make about 38 cycles, and about 42 for an event that
-                         waits behind one of its own connection, against 100. Each further
-                         descriptor released adds about 3.
+Rate-update latency      Parse 6, the ACK job's first tx_ctx read about 5 (grant and a response 3
+                         cycles later), building the event 1, engine 19 and parameter write 2 make
+                         about 33 cycles, and about 37 for an event that waits behind one of its
+                         own connection, against 100. Descriptors released by the ACK add nothing.
 Descriptor pool          4,096 x 256 B = 1 MB against 400 KB for 8 us at 400 Gb/s. Small build 256
                          KB against 100 KB.
 ACK bound                A threshold ACK leaves the generator L + 3 cycles after its request, where
                          L is the store response latency of 3 cycles, against 16 cycles to the first
-                         beat on a free port.
+                         beat on a free port. The bound holds for an ACK requested by the admission
+                         of a PULL_DATA, which is an ack event in the same update.
 Init sweep               NUM_CONN / 2 writes per bank, in parallel in both stores, and NUM_CONN
                          writes of the rate-update state. 16,384 cycles large.
 =======================  ===========================================================================
@@ -796,6 +875,9 @@ LOCK a locked update, R a read and W a write.
 |                      |                 |        | link R (pop), link W  | R, ring link W         |
 |                      |                 |        | (append)              |                        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
+| Resend after a       | 1 LOCK per pick | none   | link R per packet     | scheduler parameters R |
+| refusal (I or T)     |                 |        |                       |                        |
++----------------------+-----------------+--------+-----------------------+------------------------+
 | Send (I or T)        | none            | none   | static R, time W      | none                   |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | PUSH_DATA admission  | none            | 1 RMW  | none                  | push slot W (flops)    |
@@ -811,7 +893,7 @@ LOCK a locked update, R a read and W a write.
 | PULL_DATA admission  | none            | 1 RMW  | none                  | none                   |
 | (I)                  |                 |        |                       |                        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
-| Pull data handover   | none            | 1 RMW  | static R              | order RAM 1 RMW, timer |
+| Pull data handover   | none            | none   | static R              | order RAM 1 RMW, timer |
 | (I)                  |                 |        |                       | cancel                 |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | ACK build (T or I)   | none            | 1 RMW  | none                  | timer arm or cancel    |
@@ -821,13 +903,16 @@ LOCK a locked update, R a read and W a write.
 |                      |                 |        | R, time R, ack R and  | W, timer move          |
 |                      |                 |        | W                     |                        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
-| NACK processing      | 1 LOCK          | none   | static R, PSN R       | timer arm (RNR)        |
-| (sender)             |                 |        |                       |                        |
+| NACK processing      | 1 LOCK          | none   | static R, PSN R       | RNR slot W, timer arm  |
+| (sender)             |                 |        |                       | (RNR)                  |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | Completion (I)       | none            | none   | static R              | order RAM 1 RMW        |
 +----------------------+-----------------+--------+-----------------------+------------------------+
 | Descriptor free      | none            | none   | none                  | free list push         |
 +----------------------+-----------------+--------+-----------------------+------------------------+
+
+The admission of a PULL_DATA marks its PSN acknowledged in the same update, so
+the handover of its payload to the ULP touches no store.
 
 11 Internal interfaces
 ======================
@@ -880,7 +965,12 @@ sets the connection's scheduler state to the ring in its own ``tx_ctx`` update
 and sends a wake message to the scheduler, which appends the connection to its
 ring. Only the scheduler moves a connection off the ring. Retransmissions arrive
 from the acknowledgment processor as complete commands (``retx_req_t``) with the
-send reference already taken and are forwarded ahead of new picks. The formatter
+send reference already taken and are forwarded ahead of new picks. The resend
+after a refusal is not sent this way. The acknowledgment processor sets
+``win[w].resend`` and ``win[w].resend_desc`` in its ``tx_ctx`` update and wakes
+the connection, and the scheduler's pick sends one descriptor per packet place
+from that position, takes the send reference for each and clears ``resend`` at
+the list tail or at a descriptor that is no longer outstanding. The formatter
 takes ``tx_cmd_t`` for data-path packets and ``ctrl_pkt_t`` header images for
 BACK, EACK, NACK and full RESYNC. The ``host_err`` flag of ``tx_cmd_t`` makes a
 pull response go out as an error PULL_DATA with the host-read code. The
@@ -890,12 +980,14 @@ formatter reports ``tx_done_t`` with a read-error flag when a packet is done
 The parser sends admitted packets to the target class and the pull data class
 (``rx_pkt_meta_t`` per beat, which carries the header's handle and src_handle
 fields for a NACK raised after delivery) and to the ACK class (``rx_ctrl_t``
-with the arrival time). The target and initiator layers report acceptances
-(``accept_t``) that set ack bits in ``rx_ctx``. Requests to the acknowledgment
+with the arrival time). The target layer reports push acceptances (``accept_t``)
+that set ack bits in ``rx_ctx``. The initiator layer sends none, because pull
+data is acknowledged at admission. Requests to the acknowledgment
 generator (``ack_req_t``) carry a reason: threshold, immediate, timer, arm (the
 first unacknowledged packet, which starts the coalescing timer) or NACK with its
 fields. The acknowledgment processor sends completion events (``cpl_evt_t``) to
-the initiator layer, rate-update events (``rue_evt_t``) to the engine, and
+the initiator layer, rate-update events (``rue_evt_t``) to the engine for ACKs,
+retransmissions and RTO expiries but never for a refusal, and
 reference messages (``ref_msg_t``) to the timer manager, which answers with
 ``freed`` pulses. Timer commands (``tmr_cmd_t``) arm, move or cancel an object
 by kind, index and generation, and expiries (``tmr_exp_t``) return to the owner.
@@ -916,10 +1008,7 @@ while another command is busy, or for an argument out of range.
 12 Implementation status
 ========================
 
-The current RTL does not yet implement selective retransmission from EACK
-bitmaps, RACK-TLP loss detection and its probes (so losses are recovered by the
-RTO), the sender's answer to NACK_UNSYNC (the full RESYNC and the fills that
-follow it), the CIE records at the target (a push sent again for a CIE'd PSN is
-acknowledged instead of answered with NACK_CIE), the parked-pull list that keeps
-refused pulls of an ordered connection in RSN order, or the flow label of ACK
-and NACK packets, which is sent as 0.
+The package ``hrm_pkg`` holds the three windows of each direction, the
+per-window sender state and the wire fields of the pull-data window, with the
+context widths of section 4.1. The units are being brought to the same design,
+and this section will be completed when they are integrated.
