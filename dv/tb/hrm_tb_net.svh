@@ -192,6 +192,9 @@ class hrm_tb_wire_mon;
       8'h04: begin
         reserved(pk, where, '{12, 24, 28, 29, 30, 31});
         if (!pk.f_full()) reserved(pk, where, '{6, 7, 8, 25, 26, 27});
+        if (pk.f_full() && pk.flags() != 8'h10) begin
+          hrm_tb_log::error($sformatf("%s: full RESYNC with flags other than full_resync", where));
+        end
         if (pk.f_window() == 3 || (pk.f_full() && pk.f_window() != 0)) begin
           hrm_tb_log::error($sformatf("%s: window flag %0d", where, pk.f_window()));
         end
