@@ -632,14 +632,13 @@ write port of ``u_dut.u_tx_sched.u_prm`` (``we_i`` and ``waddr_i``), sampled in
 targets are 0, so every round is congested, and the case also checks that the
 flow label of A's data packets steps as the LFSR of section 6.5.
 
-The run times depend on the load of the machine. In the simulator, four cases
-at a time, perf_tput_large runs for 45 seconds to 2.5 minutes, perf_tput_small
-for 25 seconds to 2 minutes, perf_hdr_large for 15 to 35 seconds and
-perf_hdr_small and perf_rue for 5 to 25 seconds. The other cases take 5 seconds
-to 1.5 minutes, the longest being admit_refuse, pull_stall and the failing
-cases that run to their watchdog. The top-level cases add up to 8 to 30 minutes
-of simulator time, and ``make -j4 test`` with the unit tests took under 4
-minutes on the quicker end of that range.
+The run times depend on the load of the machine. On a shared machine, three
+cases at a time, ``make -j3 top`` ran the 75 top-level cases in 6 minutes 22
+seconds of wall time and 12.8 minutes of processor time. The longest cases
+were perf_loss_small (53 seconds, to its watchdog), perf_tput_small (44
+seconds), perf_loss_large (42 seconds), nvme_target_pool (39 seconds),
+admit_refuse (35 seconds), perf_tput_large and pull_stall (29 seconds each).
+The other cases took 3 to 28 seconds.
 
 7 Design-review coverage
 ========================
