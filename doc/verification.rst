@@ -638,7 +638,7 @@ seconds of wall time and 12.8 minutes of processor time. The longest cases
 were perf_loss_small (53 seconds, to its watchdog), perf_tput_small (44
 seconds), perf_loss_large (42 seconds), nvme_target_pool (39 seconds),
 admit_refuse (35 seconds), perf_tput_large and pull_stall (29 seconds each).
-The other cases took 3 to 28 seconds.
+The other cases took 2 to 28 seconds.
 
 7 Design-review coverage
 ========================
