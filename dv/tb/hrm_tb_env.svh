@@ -542,6 +542,8 @@ class hrm_tb_env;
                      "ST_ADMIT_REFUSE", "ST_RUE_EVT", "ST_TMR_STALE"};
       more_want  = '{0, 0, mon.dup_drop[e], mon.win_drop[e], mon.stale_drop[e], 0, mon.ack_in[e],
                      0};
+      hrm_tb_log::info($sformatf("end %0d: %0d ACKs received, %0d of them advance a base", e,
+                                 mon.ack_in[e], mon.ack_advancing[e]));
       foreach (more_ids[k]) begin
         ids.push_back(more_ids[k]);
         names.push_back(more_names[k]);

@@ -77,6 +77,7 @@ class hrm_tb_wire_mon;
   longint unsigned stale_drop[2];
   longint unsigned stale_gen[2];
   longint unsigned ack_in[2];
+  longint unsigned ack_advancing[2];
   longint unsigned echo_win[2][3];
   longint unsigned eack_wrap_bits;
 
@@ -621,6 +622,7 @@ class hrm_tb_wire_mon;
     stale_drop[e] = 0;
     stale_gen[e]  = 0;
     ack_in[e]     = 0;
+    ack_advancing[e] = 0;
     tx_pkts[e]  = 0;
     rx_pkts[e]  = 0;
     retx[e]     = 0;
@@ -675,6 +677,10 @@ class hrm_tb_wire_mon;
     end
     if (pk.is_ack() && p.open[d]) begin
       ack_in[d]++;
+      if (seq_before(una[d][p.id][0], pk.data_cum()) || seq_before(una[d][p.id][1], pk.req_cum()) ||
+          seq_before(una[d][p.id][2], pk.pdata_cum())) begin
+        ack_advancing[d]++;
+      end
       echo_win[d][pk.f_window() & 2'b11]++;
     end
     if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) note_refusal(d, p, pk, now);
