@@ -235,7 +235,7 @@ Each data window bounded by cwnd on its own    With CWND_CAP and cwnd held there
                                                REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, at most
                                                that many new PUSH_DATA and, separately,
                                                PULL_DATA outstanding from 200 cycles after the
-                                               second ACK of the connection
+                                               first ACK that advances a base
 BACK and EACK bases never beyond what was      Wire monitor: data_cum, req_cum and pdata_cum     7.7
 sent, a full RESYNC names bases within a       against the sender's next PSN of each window      7.6
 window of the sender's next PSNs

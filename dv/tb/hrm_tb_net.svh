@@ -685,6 +685,14 @@ class hrm_tb_wire_mon;
     end
     if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) note_refusal(d, p, pk, now);
     if (!pk.is_ack()) return;
+
+    // cwnd is the configured one once a rate-update result has followed an
+    // ACK that advances a base
+    if (cwnd_from[d][p.id] == 0 &&
+        (seq_before(una[d][p.id][0], pk.data_cum()) || seq_before(una[d][p.id][1], pk.req_cum()) ||
+         seq_before(una[d][p.id][2], pk.pdata_cum()))) begin
+      cwnd_from[d][p.id] = now + 200;
+    end
     advance(d, p, 0, pk.data_cum());
     advance(d, p, 1, pk.req_cum());
     advance(d, p, 2, pk.pdata_cum());
@@ -698,9 +706,7 @@ class hrm_tb_wire_mon;
       end
     end
 
-    // cwnd is the configured one once a rate-update result has followed an ACK with a sample
     acks_in[d][p.id]++;
-    if (acks_in[d][p.id] == 2) cwnd_from[d][p.id] = now + 200;
   endfunction
 
   // A push that arrives for a PSN holding a CIE record draws NACK_CIE from
