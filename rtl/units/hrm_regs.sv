@@ -304,6 +304,15 @@ module hrm_regs
     return ARG_NUM;
   endfunction
 
+  // Defined bits of each argument register, the rest read as zero
+  localparam logic [ARG_NUM-1:0][31:0] ARG_MASK = {
+    {(ARG_NUM - 4) {32'h00FF_FFFF}},
+    32'h01FF_07FF,
+    32'h0F0F_FFFF,
+    32'hFFFF_FFFF,
+    32'h03FF_3FFF
+  };
+
   // ===========================================================================
   // Write decode
   // ===========================================================================
@@ -362,7 +371,7 @@ module hrm_regs
     if (!rst_ni) begin
       arg_q <= '0;
     end else if (wr_fire && (arg_index(wr_addr) < ARG_NUM)) begin
-      arg_q[arg_index(wr_addr)] <= wr_word;
+      arg_q[arg_index(wr_addr)] <= wr_word & ARG_MASK[arg_index(wr_addr)];
     end
   end
 

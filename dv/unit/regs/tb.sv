@@ -331,7 +331,11 @@ module tb;
     add_reg(REG_RUE_CWND_MAX, 32'h3F_FFFF, 32'h100000);
     add_reg(REG_RUE_REPATH, 32'hFF, 32'd4);
     add_reg(REG_IRQ_ENABLE, 32'h7, 32'h0);
-    for (int i = 0; i < 12; i++) add_reg(REG_CMD_ARG0 + 16'(4 * i), '1, '0);
+    add_reg(REG_CMD_ARG0, 32'h03FF_3FFF, '0);
+    add_reg(REG_CMD_ARG1, '1, '0);
+    add_reg(REG_CMD_ARG2, 32'h0F0F_FFFF, '0);
+    add_reg(REG_CMD_ARG3, 32'h01FF_07FF, '0);
+    for (int i = 4; i < 12; i++) add_reg(REG_CMD_ARG0 + 16'(4 * i), 32'h00FF_FFFF, '0);
   endtask
 
   task automatic shadow_reset();
