@@ -96,6 +96,7 @@ module hrm_tx_fmt_out
     logic [1:0]        lastk;
     logic [LB:0]       last_bytes;
     logic              hold;
+    logic              t1;
     time_t             arrival;
     logic [CIW-1:0]    conn;
     logic [3:0]        stat;
@@ -107,7 +108,8 @@ module hrm_tx_fmt_out
     logic              last;
     tx_tuser_t         user;
     logic              first;
-    logic              ts;       // insert t1
+    logic              ts;       // command packet: insert t1, write its send time
+    logic              t1;       // control packet that carries t1 (full RESYNC)
     logic              hold;     // insert hold_ns
     time_t             arrival;
     desc_t             desc;
@@ -178,6 +180,7 @@ module hrm_tx_fmt_out
       entry.last_bytes = eack ? (LB + 1)'((HDR_EACK_B - 1) % BYTES + 1)
                               : (LB + 1)'((HDR_SHORT_B - 1) % BYTES + 1);
       entry.hold = ctrl_i[i].hold_fix;
+      entry.t1 = (ctrl_i[i].pkt_type == PKT_RESYNC);
       entry.arrival = ctrl_i[i].arrival;
       entry.conn = ctrl_i[i].conn[CIW-1:0];
       entry.stat = '0;
@@ -270,6 +273,7 @@ module hrm_tx_fmt_out
   logic        [        BYTES-1:0] cur_keep_q;
   logic                            cur_pay_q;
   logic                            cur_ts_q;
+  logic                            cur_t1_q;
   logic                            cur_hold_q;
   time_t                           cur_arrival_q;
   desc_t                           cur_desc_q;
@@ -293,6 +297,7 @@ module hrm_tx_fmt_out
       cur_keep_q  <= '0;
       cur_pay_q   <= 1'b0;
       cur_ts_q    <= 1'b0;
+      cur_t1_q    <= 1'b0;
       cur_hold_q  <= 1'b0;
       cur_stat_q  <= '0;
     end else if (load_en) begin
@@ -303,6 +308,7 @@ module hrm_tx_fmt_out
         cur_keep_q  <= keep_mask(job_last_bytes_i);
         cur_pay_q   <= job_pay_i;
         cur_ts_q    <= 1'b1;
+        cur_t1_q    <= 1'b0;
         cur_hold_q  <= 1'b0;
         cur_stat_q  <= job_stat;
       end else if (pick_ctrl != '0) begin
@@ -310,6 +316,7 @@ module hrm_tx_fmt_out
         cur_keep_q  <= keep_mask(cbuf_sel.last_bytes);
         cur_pay_q   <= 1'b0;
         cur_ts_q    <= 1'b0;
+        cur_t1_q    <= cbuf_sel.t1;
         cur_hold_q  <= cbuf_sel.hold;
         cur_stat_q  <= cbuf_sel.stat;
       end
@@ -388,6 +395,7 @@ module hrm_tx_fmt_out
     beat.user.pkt_abort  = beat_last && beat_pay && pay_err_i;
     beat.first           = (cur_k_q == '0);
     beat.ts              = cur_ts_q;
+    beat.t1              = cur_t1_q;
     beat.hold            = cur_hold_q;
     beat.arrival         = cur_arrival_q;
     beat.desc            = cur_desc_q;
@@ -416,7 +424,8 @@ module hrm_tx_fmt_out
 
   always_comb begin
     ov_next = ov_src;
-    ov_next.data = stamp(ov_src.data, ov_src.first && ov_src.ts, ov_src.first && ov_src.hold,
+    ov_next.data = stamp(ov_src.data, ov_src.first && (ov_src.ts || ov_src.t1),
+                         ov_src.first && ov_src.hold,
                          ov_src.arrival, ts_next_i);
   end
 

@@ -869,7 +869,7 @@ module tb_fmt_env
   function automatic bit same(exp_pkt e, ref byte unsigned want[$]);
     logic [31:0] hold;
     want = e.bytes;
-    if (e.data) begin
+    if (e.data || (e.kind == PKT_RESYNC)) begin
       for (int unsigned j = 0; j < 8; j++) want[16+j] = got_t1[8*(7-j)+:8];
     end
     if (e.hold) begin
