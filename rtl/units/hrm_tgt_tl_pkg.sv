@@ -71,6 +71,12 @@ package hrm_tgt_tl_pkg;
     seq_t    rsn;
   } dword_t;
 
+  // Parked pull whose re-delivery delay has passed
+  typedef struct packed {
+    desc_t  desc;
+    dword_t word;
+  } xjob_t;
+
   // Pull response to be queued on pdata_q
   typedef struct packed {
     desc_t       desc;

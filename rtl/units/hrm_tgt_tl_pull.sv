@@ -100,7 +100,6 @@ module hrm_tgt_tl_pull
 );
 
   localparam int unsigned PW = $clog2(POOL);
-  localparam int unsigned RDLV_DEPTH = 4;
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned JOB_CW = $clog2(JOB_DEPTH + 1);
   localparam int unsigned DW_W = $bits(dword_t);
@@ -134,8 +133,8 @@ module hrm_tgt_tl_pull
 
   assign ready_o = !sweep_q;
 
-  // One write a cycle: the sweep, then the match stage, then the refusal
-  // engine, then delivery
+  // One write a cycle: the sweep, then the match stage, then the
+  // re-delivery engine, then delivery
   logic sr_re, sr_we;
   logic [PW-1:0] sr_raddr, sr_waddr;
   dword_t sr_wdata;
@@ -193,7 +192,7 @@ module hrm_tgt_tl_pull
   assign st_wr_desc_o = st_wr_q_src ? q_st_wr_desc : d_st_desc;
   assign st_wr_data_o = st_wr_q_src ? q_st_wr_data : d_st_data;
 
-  // Static reads: responses, then the refusal engine
+  // Static reads: responses, then the re-delivery engine
   logic q_st_rd_valid, x_st_rd_valid, st_rd_pick_q, st_rd_hold_q, st_rd_q_src;
   desc_t q_st_rd_desc, x_st_rd_desc;
 
@@ -258,7 +257,7 @@ module hrm_tgt_tl_pull
       .count_o    (unused_reso_level)
   );
 
-  // References: responses, then the refusal engine
+  // References: responses, then the re-delivery engine
   logic q_ref_valid, x_ref_valid, ref_pick_q, ref_hold_q, ref_q_src;
   ref_msg_t q_ref, x_ref;
 
@@ -390,12 +389,7 @@ module hrm_tgt_tl_pull
   // Match: ULP answers and timer expiries against the descriptor's state
   // ===========================================================================
 
-  // Re-delivery engine jobs, and refusals
-  typedef struct packed {
-    desc_t  desc;
-    dword_t word;
-  } xjob_t;
-
+  // Refusals
   typedef struct packed {
     desc_t       desc;
     dword_t      word;
@@ -720,151 +714,48 @@ module hrm_tgt_tl_pull
   end
 
   // ===========================================================================
-  // Re-delivery engine: rare, one at a time
+  // Re-delivery engine
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    X_IDLE,
-    X_RD,
-    X_RD_WAIT,
-    X_CTX,
-    X_RES,
-    X_STATE,
-    X_TMR,
-    X_OUT,
-    X_REF_LIST,
-    X_REF_TXN
-  } xstate_e;
-
-  xstate_e x_q;
-  desc_static_t x_st_q;
-  logic x_go_q, x_gone_q, x_res;
-  logic [7:0] admits_q;
-
-  assign xjob_pop = x_done;
-  assign x_res = res_valid_i && reso_engine;
-
-  assign x_st_rd_valid = (x_q == X_RD);
-  assign x_st_rd_desc = xjob.desc;
-
-  // Out again now, with the target timer, or wait the minimum
-  assign x_tmr_valid = (x_q == X_TMR);
-  assign x_tmr_cmd = '{
-          op: TMR_ARM,
-          kind: x_go_q ? TMR_TGT : TMR_REDELIVER,
-          index: CONN_W'(xjob.desc),
-          gen: xjob.word.gen,
-          expiry: now + (x_go_q ? cfg_i.tgt_timeout_ns : cfg_i.rnr_min_ns)
-      };
-
-  assign x_op_valid = (x_q == X_CTX);
-
-  always_comb begin
-    x_op      = '0;
-    x_op.op   = TOP_REDLV;
-    x_op.conn = xjob.word.conn;
-    x_op.gen  = xjob.word.gen;
-    x_op.rsn  = xjob.word.rsn;
-  end
-
-  assign x_we    = (x_q == X_STATE);
-  assign x_waddr = PW'(xjob.desc);
-
-  always_comb begin
-    x_wdata = xjob.word;
-    if (x_gone_q) x_wdata.st = DS_NONE;
-    else x_wdata.st = x_go_q ? DS_AT_ULP : DS_PARKED;
-  end
-
-  assign x_ref_valid = (x_q == X_REF_LIST) || (x_q == X_REF_TXN);
-  assign x_ref = '{desc: xjob.desc, kind: (x_q == X_REF_LIST) ? REF_LIST : REF_TXN, take: 1'b0};
-
-  // Re-deliveries wait in admission order, each behind the requests
-  // admitted before it was granted
-  typedef struct packed {
-    logic [7:0]    admits;
-    tgt_req_meta_t meta;
-  } rdlv_t;
-
-  logic [7:0] behind;
-  logic rq_in_ready, rq_valid;
-  rdlv_t rq_in, rq_head;
-  logic [$clog2(RDLV_DEPTH+1)-1:0] unused_rq_level;
-
-  always_comb begin
-    rq_in                   = '0;
-    rq_in.admits            = admits_q;
-    rq_in.meta.conn         = x_st_q.conn;
-    rq_in.meta.kind         = TREQ_PULL;
-    rq_in.meta.ordered      = x_st_q.ordered;
-    rq_in.meta.rsn          = x_st_q.rsn;
-    rq_in.meta.ulp_hdr      = x_st_q.ulp_hdr;
-    rq_in.meta.len          = x_st_q.pull_len;
-    rq_in.meta.handle.kind  = TREQ_PULL;
-    rq_in.meta.handle.index = pull_index(xjob.desc, x_st_q.rsn[HTAG_W-1:0]);
-  end
-
-  hrm_fifo #(
-      .DEPTH(RDLV_DEPTH),
-      .WIDTH($bits(rdlv_t))
-  ) u_rdlv_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i ((x_q == X_OUT) && rq_in_ready),
-      .in_ready_o (rq_in_ready),
-      .in_data_i  (rq_in),
-      .out_valid_o(rq_valid),
-      .out_ready_i(rdlv_ready_i),
-      .out_data_o (rq_head),
-      .count_o    (unused_rq_level)
+  hrm_tgt_tl_redlv #(
+      .POOL(POOL)
+  ) u_redlv (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .now_i         (now),
+      .job_valid_i   (xjob_valid),
+      .job_done_o    (x_done),
+      .job_i         (xjob),
+      .st_rd_valid_o (x_st_rd_valid),
+      .st_rd_grant_i (!st_rd_q_src && st_rd_ready_i),
+      .st_rd_desc_o  (x_st_rd_desc),
+      .st_rsp_valid_i(st_rsp_valid_i && rdo_engine),
+      .st_rsp_data_i (st_rsp_data_i),
+      .op_valid_o    (x_op_valid),
+      .op_grant_i    (op_x_src && op_ready_i),
+      .op_o          (x_op),
+      .res_valid_i   (res_valid_i && reso_engine),
+      .res_gen_ok_i  (res_gen_ok_i),
+      .res_go_i      (res_go_i),
+      .sr_we_o       (x_we),
+      .sr_grant_i    (x_wgrant),
+      .sr_waddr_o    (x_waddr),
+      .sr_wdata_o    (x_wdata),
+      .tmr_valid_o   (x_tmr_valid),
+      .tmr_grant_i   (tmr_pick[0] && tmr_ready_i),
+      .tmr_cmd_o     (x_tmr_cmd),
+      .ref_valid_o   (x_ref_valid),
+      .ref_grant_i   (!ref_q_src && ref_ready_i),
+      .ref_o         (x_ref),
+      .admits_i      (admits_i),
+      .taken_i       (taken_i),
+      .rdlv_valid_o  (rdlv_valid_o),
+      .rdlv_ready_i  (rdlv_ready_i),
+      .rdlv_o        (rdlv_o)
   );
 
-  assign behind       = rq_head.admits - taken_i;
-  assign rdlv_valid_o = rq_valid && ((behind == '0) || behind[7]);
-  assign rdlv_o       = rq_head.meta;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      x_q      <= X_IDLE;
-      x_go_q   <= 1'b0;
-      x_gone_q <= 1'b0;
-      admits_q <= '0;
-    end else begin
-      unique case (x_q)
-        X_IDLE: begin
-          x_go_q   <= 1'b0;
-          x_gone_q <= 1'b0;
-          if (xjob_valid) x_q <= X_RD;
-        end
-        X_RD:       if (!st_rd_q_src && st_rd_ready_i) x_q <= X_RD_WAIT;
-        X_RD_WAIT:  if (st_rsp_valid_i && rdo_engine) x_q <= X_CTX;
-        X_CTX:      if (op_x_src && op_ready_i) x_q <= X_RES;
-        X_RES: begin
-          if (x_res) begin
-            x_gone_q <= !res_gen_ok_i;
-            x_go_q   <= res_gen_ok_i && res_go_i;
-            admits_q <= admits_i;
-            x_q      <= X_STATE;
-          end
-        end
-        X_STATE:    if (x_wgrant) x_q <= x_gone_q ? X_REF_LIST : X_TMR;
-        X_TMR:      if (tmr_pick[0] && tmr_ready_i) x_q <= x_go_q ? X_OUT : X_IDLE;
-        X_OUT:      if (rq_in_ready) x_q <= X_IDLE;
-        X_REF_LIST: if (!ref_q_src && ref_ready_i) x_q <= X_REF_TXN;
-        X_REF_TXN:  if (!ref_q_src && ref_ready_i) x_q <= X_IDLE;
-        default:    x_q <= X_IDLE;
-      endcase
-    end
-  end
-
-  // The job stays at the head of its queue until the engine is done
-  assign x_done = ((x_q == X_TMR) && !x_go_q && tmr_pick[0] && tmr_ready_i) ||
-                  ((x_q == X_OUT) && rq_in_ready) ||
-                  ((x_q == X_REF_TXN) && !ref_q_src && ref_ready_i);
-
-  always_ff @(posedge clk_i) begin
-    if ((x_q == X_RD_WAIT) && st_rsp_valid_i && rdo_engine) x_st_q <= st_rsp_data_i;
-  end
+  assign xjob_pop = x_done;
 
   // ===========================================================================
   // Assertions
@@ -876,7 +767,6 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_cmd_o.index, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_srel, srel_valid_o, srel_ready_i, srel_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_rdlv, rdlv_valid_o, rdlv_ready_i, rdlv_o, clk_i, rst_ni)
   `HRM_ASSERT(a_rdo_room, (st_rd_valid_o && st_rd_ready_i) |-> rdo_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, st_rsp_valid_i |-> rdo_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_qjob_room, m_qjob |-> qjob_in_ready, clk_i, rst_ni)
@@ -886,6 +776,5 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT(a_res_expected, res_valid_i |-> reso_valid, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_ready_i, op_o, clk_i, rst_ni)
   `HRM_ASSERT(a_srelq_room, m_srel_in |-> srelq_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_one_job, (x_q != X_IDLE) |-> xjob_valid, clk_i, rst_ni)
 
 endmodule

@@ -3,6 +3,7 @@ ${HRM_ROOT}/rtl/units/hrm_win_advance.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_ctx.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_rspq.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl_redlv.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/dv/unit/rx_parse/tb_ctx_store.sv
