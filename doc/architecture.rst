@@ -381,13 +381,13 @@ Read     The echoed handle is range-checked and its static fields are read.
 Claim    Connection, generation, RSN and kind are compared. A packet that
          matches claims its record, which fixes the status of the pull.
 Stream   The payload of a claim won goes to the ULP, any other payload is
-         dropped, and after the last beat the finish marks the record ready and
-         the packet is acknowledged, even when it is stale.
+         dropped, and after the last beat the finish marks the record ready.
 =======  ======================================================================
 
 Claims and finishes share the one operation a cycle of the completion-order
-pipeline, so one-beat pull data is handled at one packet every two cycles. A
-claim can be made while up to eight beats of earlier packets still wait for the
+pipeline, so one-beat pull data is handled at one packet every two cycles. The
+parser data-acknowledges pull data at admission, so the layer sends no
+acceptance for it, and stale pull data is dropped. A claim can be made while up to eight beats of earlier packets still wait for the
 ULP, so the status of a pull is fixed that much ahead of its first beat. A pull
 record carries length 0 unless its status is CPL_OK. On TEARDOWN the layer walks
 the connection's open transactions in the completion-order RAM and completes

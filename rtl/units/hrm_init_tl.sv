@@ -93,7 +93,7 @@ module hrm_init_tl
     input  rx_pkt_meta_t                rx_meta_i,
     input  logic                        rx_ack_req_i,
 
-    // Pull data handed over or discarded, to be acknowledged
+    // Pull data acceptances, none: the parser acknowledges pull data
     output logic    acc_valid_o,
     input  logic    acc_ready_i,
     output accept_t acc_o,
@@ -299,7 +299,6 @@ module hrm_init_tl
       .rx_keep_i     (rx_keep_i),
       .rx_last_i     (rx_last_i),
       .rx_meta_i     (rx_meta_i),
-      .rx_ack_req_i  (rx_ack_req_i),
       .pdata_valid_o (pdata_valid_o),
       .pdata_ready_i (pdata_ready_i),
       .pdata_data_o  (pdata_data_o),
@@ -321,10 +320,6 @@ module hrm_init_tl
       .pd_len_o      (pd_len),
       .claim_done_i  (claim_done),
       .claim_won_i   (claim_won),
-      .acc_valid_o   (acc_valid_o),
-      .acc_ready_i   (acc_ready_i),
-      .acc_o         (acc_o),
-      .acc_ack_req_o (acc_ack_req_o),
       .stale_o       (stale)
   );
 
@@ -402,9 +397,15 @@ module hrm_init_tl
   assign psn_rd_valid_o = 1'b0;
   assign psn_rd_desc_o  = '0;
 
+  // Pull data is data-acknowledged by the parser at admission, so no
+  // acceptance leaves this layer
+  assign acc_valid_o    = 1'b0;
+  assign acc_o          = '0;
+  assign acc_ack_req_o  = 1'b0;
+
   // verilator lint_off UNUSEDSIGNAL
   logic unused_psn;
-  assign unused_psn  = ^{psn_rd_ready_i, psn_rsp_data_i};
+  assign unused_psn  = ^{psn_rd_ready_i, psn_rsp_data_i, acc_ready_i, rx_ack_req_i};
   // verilator lint_on UNUSEDSIGNAL
   assign err_valid_o = 1'b0;
   assign err_o       = '0;

@@ -24,7 +24,6 @@ module hrm_init_tl_pdata
     input  logic         [DATA_W/8-1:0] rx_keep_i,
     input  logic                        rx_last_i,
     input  rx_pkt_meta_t                rx_meta_i,
-    input  logic                        rx_ack_req_i,
 
     // ULP payload
     output logic                           pdata_valid_o,
@@ -53,12 +52,6 @@ module hrm_init_tl_pdata
     input  logic                  claim_done_i,
     input  logic                  claim_won_i,
 
-    // Every packet, stale or not, is acknowledged
-    output logic    acc_valid_o,
-    input  logic    acc_ready_i,
-    output accept_t acc_o,
-    output logic    acc_ack_req_o,
-
     output logic stale_o
 );
 
@@ -71,7 +64,6 @@ module hrm_init_tl_pdata
   // Packet as it moves through the match
   typedef struct packed {
     rx_pkt_meta_t meta;
-    logic         ack_req;
     logic         read;     // static read issued
     logic         claimed;  // claim sent to the completion records
     tag_t         tag;
@@ -107,9 +99,8 @@ module hrm_init_tl_pdata
   end
 
   always_comb begin
-    hdr_in         = '0;
-    hdr_in.meta    = rx_meta_i;
-    hdr_in.ack_req = rx_ack_req_i;
+    hdr_in      = '0;
+    hdr_in.meta = rx_meta_i;
   end
 
   hrm_fifo #(
@@ -274,10 +265,12 @@ module hrm_init_tl_pdata
   );
 
   // ===========================================================================
-  // Streaming, then acceptance and finish
+  // Streaming, then the finish
   // ===========================================================================
 
-  logic cur_ok, cur_won, deliver, beat_last, acc_in_ready, fin_in_ready, end_ok;
+  // Pull data was data-acknowledged at admission, so a stale packet is
+  // simply dropped here
+  logic cur_ok, cur_won, deliver, beat_last, fin_in_ready, end_ok;
   logic [DATA_W-1:0] beat_data;
   logic [ BYTES-1:0] beat_keep;
 
@@ -287,7 +280,7 @@ module hrm_init_tl_pdata
   assign cur_ok = cl_valid && (!cl.claimed || won_valid);
   assign cur_won = cl.claimed && won;
   assign deliver = cur_won && !cl.meta.error && (cl.meta.len != '0);
-  assign end_ok = acc_in_ready && fin_in_ready;
+  assign end_ok = fin_in_ready;
 
   assign pdata_valid_o = cur_ok && deliver && beat_valid && (!beat_last || end_ok);
   assign pdata_data_o = beat_data;
@@ -300,27 +293,7 @@ module hrm_init_tl_pdata
   assign cl_pop = beat_pop && beat_last;
   assign won_pop = cl_pop && cl.claimed;
 
-  // Acceptances of every packet, finishes of the claims won
-  logic [$clog2(4+1)-1:0] unused_acc_level;
-  logic [$bits(accept_t)-1:0] acc_raw;
-
-  hrm_fifo #(
-      .DEPTH(4),
-      .WIDTH($bits(accept_t) + 1)
-  ) u_acc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cl_pop),
-      .in_ready_o (acc_in_ready),
-      .in_data_i  ({cl.meta.conn, WIN_DATA, cl.meta.psn, cl.ack_req}),
-      .out_valid_o(acc_valid_o),
-      .out_ready_i(acc_ready_i),
-      .out_data_o ({acc_raw, acc_ack_req_o}),
-      .count_o    (unused_acc_level)
-  );
-
-  assign acc_o = accept_t'(acc_raw);
-
+  // Finishes of the claims won
   typedef struct packed {
     logic [DIW-1:0] desc;
     logic [CIW-1:0] conn;
@@ -407,7 +380,6 @@ module hrm_init_tl_pdata
 
   `HRM_ASSERT_HANDSHAKE(a_pdata, pdata_valid_o, pdata_ready_i, {
                         pdata_data_o, pdata_keep_o, pdata_last_o, pdata_meta_o}, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_acc, acc_valid_o, acc_ready_i, {acc_o, acc_ack_req_o}, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_pd, pd_valid_o, pd_ready_i, {pd_finish_o, pd_desc_o, pd_status_o}, clk_i,
                         rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)

@@ -1196,11 +1196,8 @@ module tb;
     p.beats   = rx_beats;
     p.deliver = win && !a.error && (rx_len != 0);
     if (p.deliver) pd_exp.push_back(p);
-    acc_exp.push_back(int'(m.psn));
-    acc_conn_exp.push_back(int'(m.conn));
-    acc_req_exp.push_back(($urandom % 4) == 0);
     rx_meta  <= m;
-    rx_ack_req <= acc_req_exp[$];
+    rx_ack_req <= (($urandom % 4) == 0);
     rx_data  <= beat_data(t, 0);
     rx_keep  <= (rx_beats == 1) ? keep_last(rx_len) : '1;
     rx_last  <= (rx_beats == 1);
@@ -1240,22 +1237,8 @@ module tb;
           end
         end
       end
-      if (acc_valid && acc_ready) begin
-        if (acc_exp.size() == 0) begin
-          fail("acceptance nobody expects");
-        end else begin
-          int ps, ac;
-          bit ar;
-          ps = acc_exp.pop_front();
-          ac = acc_conn_exp.pop_front();
-          ar = acc_req_exp.pop_front();
-          if (acc_ack_req !== ar) fail("acceptance ACK request differs from the packet's");
-          if ((int'(acc.psn) != ps) || (int'(acc.conn) != ac) || (acc.window != WIN_DATA)) begin
-            fail($sformatf(
-                 "acceptance conn %0d psn %0h, expected %0d/%0h", acc.conn, acc.psn, ac, ps));
-          end
-        end
-      end
+      // Pull data is acknowledged at admission, never by this layer
+      if (acc_valid) fail("acceptance of pull data");
       pdata_ready <= ($urandom % 100) < pdata_pct;
       acc_ready   <= ($urandom % 100) < acc_pct;
     end
