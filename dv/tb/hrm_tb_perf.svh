@@ -164,29 +164,30 @@ class hrm_tb_perf extends hrm_tb_env;
     push_rate = gbps(model.goodput_bytes[1] - push_start, cycles);
     pull_rate = gbps(model.pull_bytes[0] - pull_start, cycles);
     if (occupancy[0] >= 0.9 || occupancy[1] >= 0.9) begin
-      limit = $sformatf("line rate of the %s link, with a 64-byte header on every %0d-byte payload",
+      limit = $sformatf("the line rate of the %s link, with a 64-byte header on every %0d-byte payload",
                         occupancy[0] >= occupancy[1] ? "A to B" : "B to A", len);
     end else if (pkt_rate[0] >= 0.45 || pkt_rate[1] >= 0.45) begin
-      limit = "header rate of one packet every two cycles";
+      limit = "the header rate of one packet every two cycles";
     end else if (ack_to_cpl > 1000.0) begin
-      limit = $sformatf("acknowledgment processing: a push completes %0.0f cycles after its ACK on average",
+      limit = $sformatf("the acknowledgment path: a push completes %0.0f cycles after its ACK on average",
                         ack_to_cpl);
     end else if (real'(open_sum) >= 0.75 * real'(cycles) * (hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8)) begin
-      limit = $sformatf("descriptor pool: %0.0f transactions open on average of %0d descriptors above the reserve",
+      limit = $sformatf("the descriptor pool: %0.0f transactions open on average of %0d descriptors above the reserve",
                         real'(open_sum) / real'(cycles), hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8);
     end else if (axi[0].max_bursts >= 64 || axi[1].max_bursts >= 64) begin
-      limit = $sformatf("host reads: 64 bursts outstanding over a read latency of %0d to %0d cycles",
+      limit = $sformatf("the host reads: 64 bursts outstanding over a read latency of %0d to %0d cycles",
                         axi[0].lat_min, axi[0].lat_max);
     end else begin
-      limit = $sformatf({"round trip: %0.0f transactions open on average, read latency %0d to %0d cycles, ",
-                         "%0d read bursts at most, completion %0.0f cycles after the ACK"},
+      limit = $sformatf({"none seen at the ports (links, header rate, acknowledgment path, pool, host reads), %0.0f ",
+                         "transactions open on average, read latency %0d to %0d cycles, %0d read bursts at most, ",
+                         "completion %0.0f cycles after the ACK"},
                         cycles > 0 ? real'(open_sum) / real'(cycles) : 0.0, axi[0].lat_min, axi[0].lat_max,
                         axi[0].max_bursts, ack_to_cpl);
     end
     $display("MEASURED goodput %0.1f Gb/s (push %0.1f, pull %0.1f) of %0d Gb/s per direction with %0d-byte payloads, no target (%0d connections, %0d transactions)",
              push_rate + pull_rate, push_rate, pull_rate, hrm_tb_base_pkg::LINE_GBPS, len, pairs.size(),
              total);
-    $display("MEASURED links A to B %0.1f%% and B to A %0.1f%% busy, %0.3f and %0.3f packets per cycle, limited by the %s",
+    $display("MEASURED links A to B %0.1f%% and B to A %0.1f%% busy, %0.3f and %0.3f packets per cycle, limit: %s",
              100.0 * occupancy[0], 100.0 * occupancy[1], pkt_rate[0], pkt_rate[1], limit);
     if (model.cpl_count[0] < total * 9 / 10) return;
     wait_done();
