@@ -169,13 +169,13 @@ class hrm_tb_perf extends hrm_tb_env;
     end else if (pkt_rate[0] >= 0.45 || pkt_rate[1] >= 0.45) begin
       limit = "the header rate of one packet every two cycles";
     end else if (ack_to_cpl > 1000.0) begin
-      limit = $sformatf("the acknowledgment path: a push completes %0.0f cycles after its ACK on average",
+      limit = $sformatf("the acknowledgment path, a push completes %0.0f cycles after its ACK on average",
                         ack_to_cpl);
     end else if (real'(open_sum) >= 0.75 * real'(cycles) * (hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8)) begin
-      limit = $sformatf("the descriptor pool: %0.0f transactions open on average of %0d descriptors above the reserve",
+      limit = $sformatf("the descriptor pool, %0.0f transactions open on average of %0d descriptors above the reserve",
                         real'(open_sum) / real'(cycles), hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8);
     end else if (axi[0].max_bursts >= 64 || axi[1].max_bursts >= 64) begin
-      limit = $sformatf("the host reads: 64 bursts outstanding over a read latency of %0d to %0d cycles",
+      limit = $sformatf("the host reads, 64 bursts outstanding over a read latency of %0d to %0d cycles",
                         axi[0].lat_min, axi[0].lat_max);
     end else begin
       limit = $sformatf({"none seen at the ports (links, header rate, acknowledgment path, pool, host reads), %0.0f ",
