@@ -235,7 +235,7 @@ Each data window bounded by cwnd on its own    With CWND_CAP and cwnd held there
                                                REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, at most
                                                that many new PUSH_DATA and, separately,
                                                PULL_DATA outstanding from 200 cycles after the
-                                               second ACK of the connection
+                                               first ACK that advances a base
 BACK and EACK bases never beyond what was      Wire monitor: data_cum, req_cum and pdata_cum     7.7
 sent, a full RESYNC names bases within a       against the sender's next PSN of each window      7.6
 window of the sender's next PSNs
@@ -539,6 +539,8 @@ spurious_retx_karn       cwnd held at 1/2 packet, so the pacing gap follows the 
                          gave no delay sample.
 teardown_reuse_inflight  teardown_busy with a link delay of 4,000 cycles, so packets of the old
                          generation are in flight while the connections are set up again.
+                         REG_RTO_MIN is 60 us and REG_TLP 50 us, above the round trip of about
+                         20 us.
 eack_wrap                Sequence numbers within 40 of the wrap and 10% of push answers held 3,000
                          cycles: at least one EACK marks a PSN past the wrap, and each push
                          completes within 2,000 cycles of the ACK that acknowledged it.
@@ -594,7 +596,9 @@ perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% wit
                           directions, unordered then ordered: losses
                           recovered without an RTO (1 - RTO expiries /
                           losses) and goodput against the same run
-                          without loss, which has half the pushes
+                          without loss, which has half the pushes.
+                          REG_RTO_MAX is 100 us, so that a loss left
+                          to the RTO ends within the case
 perf_loss_small   Small   The same with 16 pushes per connection         The same
 ================  ======  =============================================  ==================================
 
@@ -628,14 +632,13 @@ write port of ``u_dut.u_tx_sched.u_prm`` (``we_i`` and ``waddr_i``), sampled in
 targets are 0, so every round is congested, and the case also checks that the
 flow label of A's data packets steps as the LFSR of section 6.5.
 
-The run times depend on the load of the machine. In the simulator, four cases
-at a time, perf_tput_large runs for 45 seconds to 2.5 minutes, perf_tput_small
-for 25 seconds to 2 minutes, perf_hdr_large for 15 to 35 seconds and
-perf_hdr_small and perf_rue for 5 to 25 seconds. The other cases take 5 seconds
-to 1.5 minutes, the longest being admit_refuse, pull_stall and the failing
-cases that run to their watchdog. The top-level cases add up to 8 to 30 minutes
-of simulator time, and ``make -j4 test`` with the unit tests took under 4
-minutes on the quicker end of that range.
+The run times depend on the load of the machine. On a shared machine, three
+cases at a time, ``make -j3 top`` ran the 75 top-level cases in 6 minutes 22
+seconds of wall time and 12.8 minutes of processor time. The longest cases
+were perf_loss_small (53 seconds, to its watchdog), perf_tput_small (44
+seconds), perf_loss_large (42 seconds), nvme_target_pool (39 seconds),
+admit_refuse (35 seconds), perf_tput_large and pull_stall (29 seconds each).
+The other cases took 2 to 28 seconds.
 
 7 Design-review coverage
 ========================

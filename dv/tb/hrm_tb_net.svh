@@ -77,6 +77,7 @@ class hrm_tb_wire_mon;
   longint unsigned stale_drop[2];
   longint unsigned stale_gen[2];
   longint unsigned ack_in[2];
+  longint unsigned ack_advancing[2];
   longint unsigned echo_win[2][3];
   longint unsigned eack_wrap_bits;
 
@@ -192,6 +193,9 @@ class hrm_tb_wire_mon;
       8'h04: begin
         reserved(pk, where, '{12, 24, 28, 29, 30, 31});
         if (!pk.f_full()) reserved(pk, where, '{6, 7, 8, 25, 26, 27});
+        if (pk.f_full() && pk.flags() != 8'h10) begin
+          hrm_tb_log::error($sformatf("%s: full RESYNC with flags other than full_resync", where));
+        end
         if (pk.f_window() == 3 || (pk.f_full() && pk.f_window() != 0)) begin
           hrm_tb_log::error($sformatf("%s: window flag %0d", where, pk.f_window()));
         end
@@ -431,8 +435,9 @@ class hrm_tb_wire_mon;
     if (covered) refusal_resends[s]++;
     if (r.valid && !r.kept_acked && !seq_before(psn, r.kept)) begin
       if (pk.t_first > r.nack_at + refusal_slack && pk.t_first + 2 < r.expiry) begin
-        hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends",
-                                    where, r.expiry - pk.t_first, r.kept));
+        hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends (last NACK at cycle %0d, delay %0d cycles)",
+                                    where, r.expiry - pk.t_first, r.kept, r.nack_at,
+                                    r.expiry - r.nack_at));
       end else if (refusal_order && pk.t_first >= r.expiry && psn != r.kept) begin
         hrm_tb_log::error($sformatf("%s: sent again before the kept packet %06h was acknowledged",
                                     where, r.kept));
@@ -617,6 +622,7 @@ class hrm_tb_wire_mon;
     stale_drop[e] = 0;
     stale_gen[e]  = 0;
     ack_in[e]     = 0;
+    ack_advancing[e] = 0;
     tx_pkts[e]  = 0;
     rx_pkts[e]  = 0;
     retx[e]     = 0;
@@ -671,10 +677,22 @@ class hrm_tb_wire_mon;
     end
     if (pk.is_ack() && p.open[d]) begin
       ack_in[d]++;
+      if (seq_before(una[d][p.id][0], pk.data_cum()) || seq_before(una[d][p.id][1], pk.req_cum()) ||
+          seq_before(una[d][p.id][2], pk.pdata_cum())) begin
+        ack_advancing[d]++;
+      end
       echo_win[d][pk.f_window() & 2'b11]++;
     end
     if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) note_refusal(d, p, pk, now);
     if (!pk.is_ack()) return;
+
+    // cwnd is the configured one once a rate-update result has followed an
+    // ACK that advances a base
+    if (cwnd_from[d][p.id] == 0 &&
+        (seq_before(una[d][p.id][0], pk.data_cum()) || seq_before(una[d][p.id][1], pk.req_cum()) ||
+         seq_before(una[d][p.id][2], pk.pdata_cum()))) begin
+      cwnd_from[d][p.id] = now + 200;
+    end
     advance(d, p, 0, pk.data_cum());
     advance(d, p, 1, pk.req_cum());
     advance(d, p, 2, pk.pdata_cum());
@@ -688,9 +706,7 @@ class hrm_tb_wire_mon;
       end
     end
 
-    // cwnd is the configured one once a rate-update result has followed an ACK with a sample
     acks_in[d][p.id]++;
-    if (acks_in[d][p.id] == 2) cwnd_from[d][p.id] = now + 200;
   endfunction
 
   // A push that arrives for a PSN holding a CIE record draws NACK_CIE from
