@@ -9,6 +9,8 @@ module tb;
   localparam int unsigned WIDTH = 40;
   localparam int unsigned CLIENTS = 3;
   localparam int unsigned OPS = 400;
+  localparam int unsigned CHAIN_OPS = 200;
+  localparam int CHAIN_CONN = 3;
   localparam longint MAX_CYCLES = 200000;
 
   // ===========================================================================
@@ -162,6 +164,72 @@ module tb;
   end
 
   // ===========================================================================
+  // RMW chain of one client on one connection
+  // ===========================================================================
+
+  // Edges are counted at the falling edge, so every process that resumes at a
+  // rising edge reads the same number
+  longint           edge_n = 0;
+  bit               chain_active = 1'b0;
+  longint           chain_wr_due [$];
+  logic [WIDTH-1:0] chain_wr_data[$];
+
+  always @(negedge clk) edge_n <= edge_n + 1;
+
+  always @(posedge clk) begin
+    if (chain_active) begin
+      if ((chain_wr_due.size() != 0) && (chain_wr_due[0] == edge_n + 1)) begin
+        wr_valid[0] <= 1'b1;
+        wr_conn[0]  <= conn_t'(CHAIN_CONN);
+        wr_data[0]  <= chain_wr_data[0];
+        void'(chain_wr_due.pop_front());
+        void'(chain_wr_data.pop_front());
+      end else begin
+        wr_valid[0] <= 1'b0;
+      end
+    end
+  end
+
+  // Client 0 issues RMWs of one connection as fast as ready allows. A response
+  // at edge t holds the writes taken up to edge t-1, and the client forwards
+  // its own write-backs due at t and t+1.
+  task automatic rmw_chain();
+    logic [WIDTH-1:0] start_value, value, stored, data;
+    longint           written_edge [$];
+    logic   [WIDTH-1:0] written_value[$];
+    int               overlaps;
+
+    start_value = u_store.bd_read(CHAIN_CONN);
+    value       = start_value;
+    overlaps    = 0;
+    chain_active = 1'b1;
+    fork
+      for (int n = 0; n < CHAIN_OPS; n++) g_client[0].request(CTX_RMW, CHAIN_CONN, '0);
+      for (int n = 0; n < CHAIN_OPS; n++) begin
+        @(posedge clk);
+        g_client[0].response(data);
+        stored = start_value;
+        foreach (written_edge[i]) begin
+          if (written_edge[i] <= edge_n - 1) stored = written_value[i];
+          else overlaps++;
+        end
+        check(data == stored, $sformatf("chained RMW read %0d, store held %0d", data, stored));
+        value = value + 1'b1;
+        written_edge.push_back(edge_n + 2);
+        written_value.push_back(value);
+        chain_wr_due.push_back(edge_n + 2);
+        chain_wr_data.push_back(value);
+      end
+    join
+    repeat (4) @(posedge clk);
+    chain_active = 1'b0;
+    check(overlaps > 0, "no RMW of the chain overlapped the previous write-back");
+    check(u_store.bd_read(CHAIN_CONN) == start_value + WIDTH'(CHAIN_OPS), $sformatf(
+          "RMW chain left %0d, expected %0d", u_store.bd_read(CHAIN_CONN),
+          start_value + WIDTH'(CHAIN_OPS)));
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -203,6 +271,8 @@ module tb;
         u_store.grants[0] + u_store.grants[1] + u_store.grants[2] ==
               longint'(CLIENTS * OPS + 2 * NUM_CONN),
         "grant count");
+
+    rmw_chain();
     check(u_store.waits > 0, "no request ever waited");
     for (int k = 0; k < NUM_CONN; k++)
     check(!u_store.is_locked(k), $sformatf("connection %0d left locked", k));

@@ -57,12 +57,17 @@ module tb_ctx_store_model
     longint  due;
   } response_t;
 
+  typedef struct {
+    int     client;
+    int     conn;
+    longint slot;
+  } rmw_slot_t;
+
   logic      [WIDTH-1:0] mem                   [NUM_CONN];
   request_t              queue                 [ CLIENTS] [$];
   response_t             pending               [ CLIENTS] [$];
   int                    lock_owner            [int];
-  longint                rmw_slot              [int];
-  int                    rmw_owner             [int];
+  rmw_slot_t             rmw_slots             [       $];
   bit                    tb_held               [int];
   longint                last_due              [ CLIENTS];
   longint                edge_count;
@@ -121,19 +126,33 @@ module tb_ctx_store_model
     mem[conn] = data;
   endfunction
 
+  // A client may keep several RMWs of one connection in flight, so the
+  // write-back slots form a list rather than one entry per connection
+  function automatic bit rmw_busy(int conn, int other_than);
+    foreach (rmw_slots[i]) begin
+      if ((rmw_slots[i].conn == conn) && (rmw_slots[i].client != other_than)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit take_rmw_slot(int client, int conn);
+    foreach (rmw_slots[i]) begin
+      if ((rmw_slots[i].client == client) && (rmw_slots[i].conn == conn) &&
+          (rmw_slots[i].slot == edge_count)) begin
+        rmw_slots.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit is_locked(int conn);
     return lock_owner.exists(conn) || tb_held.exists(conn);
   endfunction
 
   // A lock taken by the testbench itself, which holds off every client
   function automatic bit tb_lock(int conn);
-    if (!init_done_o || lock_owner.exists(
-            conn
-        ) || rmw_owner.exists(
-            conn
-        ) || tb_held.exists(
-            conn
-        )) begin
+    if (!init_done_o || lock_owner.exists(conn) || rmw_busy(conn, -1) || tb_held.exists(conn)) begin
       return 1'b0;
     end
     tb_held[conn] = 1'b1;
@@ -147,7 +166,7 @@ module tb_ctx_store_model
 
   function automatic bit blocked(int client, int conn);
     if (tb_held.exists(conn) || lock_owner.exists(conn)) return 1'b1;
-    return rmw_owner.exists(conn) && (rmw_owner[conn] != client);
+    return rmw_busy(conn, client);
   endfunction
 
   function automatic void clear_all();
@@ -158,8 +177,7 @@ module tb_ctx_store_model
       grants[c]   = 0;
     end
     lock_owner.delete();
-    rmw_slot.delete();
-    rmw_owner.delete();
+    rmw_slots.delete();
     tb_held.delete();
     ev_kind.delete();
     ev_client.delete();
@@ -196,11 +214,7 @@ module tb_ctx_store_model
           conn = int'(wr_conn_i[c]);
           if (conn >= NUM_CONN) begin
             fail($sformatf("client %0d writes connection %0d out of range", c, conn));
-          end else if (rmw_owner.exists(
-                  conn
-              ) && (rmw_owner[conn] == c) && (rmw_slot[conn] == edge_count)) begin
-            rmw_owner.delete(conn);
-            rmw_slot.delete(conn);
+          end else if (take_rmw_slot(c, conn)) begin
             mem[conn] = wr_data_i[c];
             log_event(2, c, conn, wr_data_i[c]);
           end else if (lock_owner.exists(conn) && (lock_owner[conn] == c)) begin
@@ -214,11 +228,12 @@ module tb_ctx_store_model
       end
 
       // RMW slots that passed without a write
-      foreach (rmw_slot[conn]) begin
-        if (rmw_slot[conn] <= edge_count) begin
-          log_event(3, rmw_owner[conn], conn, '0);
-          rmw_owner.delete(conn);
-          rmw_slot.delete(conn);
+      for (int i = 0; i < rmw_slots.size();) begin
+        if (rmw_slots[i].slot <= edge_count) begin
+          log_event(3, rmw_slots[i].client, rmw_slots[i].conn, '0);
+          rmw_slots.delete(i);
+        end else begin
+          i++;
         end
       end
 
@@ -254,8 +269,11 @@ module tb_ctx_store_model
                 last_lock_data     = mem[r.conn];
               end
               if (r.op == CTX_RMW) begin
-                rmw_owner[r.conn] = c;
-                rmw_slot[r.conn]  = p.due + longint'(CTX_RMW_GAP);
+                rmw_slot_t s;
+                s.client = c;
+                s.conn   = r.conn;
+                s.slot   = p.due + longint'(CTX_RMW_GAP);
+                rmw_slots.push_back(s);
               end
             end
           end
