@@ -273,6 +273,23 @@ module tb;
         "grant count");
 
     rmw_chain();
+
+    // A client reads a connection it holds locked
+    begin
+      logic [WIDTH-1:0] locked_data;
+      g_client[2].request(CTX_LOCK, 5, '0);
+      @(posedge clk);
+      g_client[2].response(locked_data);
+      check(locked_data == u_store.bd_read(5), "LOCK returned a stale value");
+      g_client[2].request(CTX_READ, 5, '0);
+      @(posedge clk);
+      g_client[2].response(data);
+      check(data == locked_data, "read under the own lock differs");
+      check(u_store.is_locked(5), "lock lost before its write");
+      g_client[2].write_back(5, locked_data + 1'b1);
+      @(posedge clk);
+      check(u_store.bd_read(5) == locked_data + 1'b1, "write under the own lock lost");
+    end
     check(u_store.waits > 0, "no request ever waited");
     for (int k = 0; k < NUM_CONN; k++)
     check(!u_store.is_locked(k), $sformatf("connection %0d left locked", k));

@@ -164,8 +164,11 @@ module tb_ctx_store_model
     tb_held.delete(conn);
   endfunction
 
-  function automatic bit blocked(int client, int conn);
-    if (tb_held.exists(conn) || lock_owner.exists(conn)) return 1'b1;
+  // A client may read a connection it holds locked, and gets the value from
+  // before its lock
+  function automatic bit blocked(int client, ctx_op_e op, int conn);
+    if (tb_held.exists(conn)) return 1'b1;
+    if (lock_owner.exists(conn) && !((op == CTX_READ) && (lock_owner[conn] == client))) return 1'b1;
     return rmw_busy(conn, client);
   endfunction
 
@@ -244,7 +247,7 @@ module tb_ctx_store_model
           int bank;
           r    = queue[c][0];
           bank = r.conn % 2;
-          if (bank_used[bank] || blocked(c, r.conn) || ($urandom_range(0, 99) < stall_pct)) begin
+          if (bank_used[bank] || blocked(c, r.op, r.conn) || ($urandom_range(0, 99) < stall_pct)) begin
             waits++;
           end else begin
             bank_used[bank] = 1'b1;
@@ -290,7 +293,7 @@ module tb_ctx_store_model
           if (r.conn >= NUM_CONN) begin
             fail($sformatf("client %0d requests connection %0d out of range", c, r.conn));
           end else begin
-            if (lock_owner.exists(r.conn) && (lock_owner[r.conn] == c)) begin
+            if ((r.op != CTX_READ) && lock_owner.exists(r.conn) && (lock_owner[r.conn] == c)) begin
               fail($sformatf("client %0d requests connection %0d it holds locked", c, r.conn));
             end
             queue[c].push_back(r);
