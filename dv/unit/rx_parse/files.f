@@ -7,5 +7,5 @@ ${HRM_ROOT}/rtl/units/hrm_rx_parse_hdr.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_credit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_admit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
-${HRM_ROOT}/dv/unit/rx_parse/tb_ctx_store.sv
+${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/rx_parse/tb.sv

@@ -165,25 +165,37 @@ module tb_rx_parse_run
       .stat_inc_o       (stat_inc)
   );
 
-  tb_ctx_store #(
-      .NUM_CONN(NUM_CONN),
-      .WIDTH   (RX_CTX_W),
-      .NC      (2)
+  tb_ctx_store_model #(
+      .NUM_CONN   (NUM_CONN),
+      .WIDTH      (RX_CTX_W),
+      .CLIENTS    (2),
+      .LAT_MIN    (1),
+      .LAT_MAX    (4),
+      .READY_PCT  (80),
+      .STALL_PCT  (20),
+      .INIT_CYCLES(24),
+      .LOG        (1'b1)
   ) u_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(cs_req_valid),
-      .req_ready(cs_req_ready),
-      .req_op   (cs_req_op),
-      .req_conn (cs_req_conn),
-      .req_wdata(cs_req_wdata),
-      .rsp_valid(cs_rsp_valid),
-      .rsp_data (cs_rsp_data),
-      .wr_valid (cs_wr_valid),
-      .wr_conn  (cs_wr_conn),
-      .wr_data  (cs_wr_data),
-      .init_done(init_done)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(cs_req_valid),
+      .req_ready_o(cs_req_ready),
+      .req_op_i   (cs_req_op),
+      .req_conn_i (cs_req_conn),
+      .req_wdata_i(cs_req_wdata),
+      .rsp_valid_o(cs_rsp_valid),
+      .rsp_data_o (cs_rsp_data),
+      .wr_valid_i (cs_wr_valid),
+      .wr_conn_i  (cs_wr_conn),
+      .wr_data_i  (cs_wr_data),
+      .init_done_o(init_done)
   );
+
+  // The store counts edges from reset. This offset turns its event times into
+  // the testbench's cycle numbers, and it is sampled at the falling edge,
+  // where both counts are stable.
+  longint store_base = 0;
+  always @(negedge clk) if (rst_n) store_base = cycle - u_store.edge_count;
 
   // ===========================================================================
   // Reference model state
@@ -716,7 +728,7 @@ module tb_rx_parse_run
         k    = u_store.ev_kind.pop_front();
         c    = u_store.ev_client.pop_front();
         conn = u_store.ev_conn.pop_front();
-        t    = u_store.ev_cyc.pop_front();
+        t    = u_store.ev_cyc.pop_front() + store_base;
         d    = u_store.ev_data.pop_front();
         if (c == 0 && k == 1) begin
           grant_rsp_q.push_back(t);
@@ -1442,7 +1454,7 @@ module tb_rx_parse_run
     rx_tkeep  <= beat_q[0].keep;
     rx_tlast  <= beat_q[0].last;
     rx_tuser  <= '{sec_err: beat_q[0].sec};
-    wait (u_store.init_cnt >= 3);
+    wait (u_store.init_count >= 3);
     @(posedge clk);
     for (int i = 0; i < NUM_CONN; i++) u_store.bd_write(i, mdl[i]);
     wait (init_done);
