@@ -14,11 +14,13 @@ module tb;
   localparam int RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam longint TS0 = 64'h0000_0002_0000_0000;
   localparam int SEQ_MASK = 24'hFFFFFF;
-  // Cycles from a threshold request's acceptance to its packet: store
-  // response, then the output queue
-  localparam int ACK_BOUND = 1 + LAT_MAX;
-  // Response latency of the design's context store
+  // Response latency of the design's context store, counted from the grant
   localparam int STORE_LAT = 3;
+  // A store request is granted no earlier than the cycle after its acceptance
+  localparam int STORE_QUEUE = 1;
+  // Cycles from a threshold request's acceptance to its packet: store
+  // request and response, then the output queue
+  localparam int ACK_BOUND = 1 + STORE_QUEUE + LAT_MAX;
 
   typedef struct packed {
     rx_ctx_t             c;
@@ -105,26 +107,75 @@ module tb;
       .stat_inc_o     (stat_inc)
   );
 
-  tb_ctx_store #(
-      .NUM_CONN(NUM_CONN),
-      .WIDTH   (RX_CTX_W),
-      .NC      (1),
-      .LAT_MAX (LAT_MAX)
+  // Two store models share the port, one with random latency and one at the
+  // design's latency. The testbench switches between them only when idle and
+  // loads both with the same contents.
+  bit                       fixed_lat = 1'b0;
+  logic [0:0]               rs_req_ready, rs_rsp_valid, fs_req_ready, fs_rsp_valid;
+  logic [0:0][RX_CTX_W-1:0] rs_rsp_data, fs_rsp_data;
+  logic                     fixed_init_done;
+
+  assign cs_req_ready = fixed_lat ? fs_req_ready : rs_req_ready;
+  assign cs_rsp_valid = fixed_lat ? fs_rsp_valid : rs_rsp_valid;
+  assign cs_rsp_data  = fixed_lat ? fs_rsp_data : rs_rsp_data;
+
+  tb_ctx_store_model #(
+      .NUM_CONN   (NUM_CONN),
+      .WIDTH      (RX_CTX_W),
+      .CLIENTS    (1),
+      .LAT_MIN    (1),
+      .LAT_MAX    (LAT_MAX),
+      .READY_PCT  (80),
+      .STALL_PCT  (20),
+      .INIT_CYCLES(24),
+      .LOG        (1'b1)
   ) u_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(cs_req_valid),
-      .req_ready(cs_req_ready),
-      .req_op   (cs_req_op),
-      .req_conn (cs_req_conn),
-      .req_wdata(cs_req_wdata),
-      .rsp_valid(cs_rsp_valid),
-      .rsp_data (cs_rsp_data),
-      .wr_valid (cs_wr_valid),
-      .wr_conn  (cs_wr_conn),
-      .wr_data  (cs_wr_data),
-      .init_done(init_done)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(cs_req_valid & {1{!fixed_lat}}),
+      .req_ready_o(rs_req_ready),
+      .req_op_i   (cs_req_op),
+      .req_conn_i (cs_req_conn),
+      .req_wdata_i(cs_req_wdata),
+      .rsp_valid_o(rs_rsp_valid),
+      .rsp_data_o (rs_rsp_data),
+      .wr_valid_i (cs_wr_valid & {1{!fixed_lat}}),
+      .wr_conn_i  (cs_wr_conn),
+      .wr_data_i  (cs_wr_data),
+      .init_done_o(init_done)
   );
+
+  tb_ctx_store_model #(
+      .NUM_CONN   (NUM_CONN),
+      .WIDTH      (RX_CTX_W),
+      .CLIENTS    (1),
+      .LAT_MIN    (STORE_LAT),
+      .LAT_MAX    (STORE_LAT),
+      .READY_PCT  (100),
+      .STALL_PCT  (0),
+      .INIT_CYCLES(24),
+      .LOG        (1'b1)
+  ) u_store_fixed (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(cs_req_valid & {1{fixed_lat}}),
+      .req_ready_o(fs_req_ready),
+      .req_op_i   (cs_req_op),
+      .req_conn_i (cs_req_conn),
+      .req_wdata_i(cs_req_wdata),
+      .rsp_valid_o(fs_rsp_valid),
+      .rsp_data_o (fs_rsp_data),
+      .wr_valid_i (cs_wr_valid & {1{fixed_lat}}),
+      .wr_conn_i  (cs_wr_conn),
+      .wr_data_i  (cs_wr_data),
+      .init_done_o(fixed_init_done)
+  );
+
+  // The stores count edges from reset. This offset turns their event times
+  // into the testbench's cycle numbers, and it is sampled at the falling edge,
+  // where both counts are stable.
+  longint store_base = 0;
+  always @(negedge clk) if (rst_n) store_base = cycle - u_store.edge_count;
 
   // ===========================================================================
   // Reference model
@@ -265,26 +316,31 @@ module tb;
     end
   endtask
 
+  task automatic store_event(int k, longint t, logic [RX_CTX_W-1:0] d);
+    if (k == 1) begin
+      rsp_q.push_back(t + store_base);
+    end else if (k == 2 || k == 3) begin
+      if (op_q.size() == 0 || rsp_q.size() == 0) begin
+        fail("store access with no operation");
+      end else begin
+        model_op(op_q.pop_front(), rsp_q.pop_front(), k == 2, d);
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n) begin
       while (u_store.ev_kind.size() > 0) begin
-        int k;
-        longint t;
-        logic [RX_CTX_W-1:0] d;
-        k = u_store.ev_kind.pop_front();
         void'(u_store.ev_client.pop_front());
         void'(u_store.ev_conn.pop_front());
-        t = u_store.ev_cyc.pop_front();
-        d = u_store.ev_data.pop_front();
-        if (k == 1) begin
-          rsp_q.push_back(t);
-        end else if (k == 2 || k == 3) begin
-          if (op_q.size() == 0 || rsp_q.size() == 0) begin
-            fail("store access with no operation");
-          end else begin
-            model_op(op_q.pop_front(), rsp_q.pop_front(), k == 2, d);
-          end
-        end
+        store_event(u_store.ev_kind.pop_front(), u_store.ev_cyc.pop_front(),
+                    u_store.ev_data.pop_front());
+      end
+      while (u_store_fixed.ev_kind.size() > 0) begin
+        void'(u_store_fixed.ev_client.pop_front());
+        void'(u_store_fixed.ev_conn.pop_front());
+        store_event(u_store_fixed.ev_kind.pop_front(), u_store_fixed.ev_cyc.pop_front(),
+                    u_store_fixed.ev_data.pop_front());
       end
     end
   end
@@ -454,6 +510,7 @@ module tb;
     for (int i = lo; i < lo + n; i++) begin
       mdl[i] = new_conn(i);
       u_store.bd_write(i, mdl[i]);
+      u_store_fixed.bd_write(i, mdl[i]);
     end
   endtask
 
@@ -475,7 +532,8 @@ module tb;
 
   task automatic check_store();
     for (int i = 0; i < NUM_CONN; i++) begin
-      if (word_t'(u_store.mem[i]) != mdl[i]) fail($sformatf("context %0d differs", i));
+      if (word_t'(fixed_lat ? u_store_fixed.mem[i] : u_store.mem[i]) != mdl[i])
+        fail($sformatf("context %0d differs", i));
     end
   endtask
 
@@ -505,7 +563,7 @@ module tb;
     end
     @(posedge clk);
     rst_n <= 1;
-    wait (u_store.init_cnt >= 3);
+    wait ((u_store.init_count >= 3) && (u_store_fixed.init_count >= 3));
     @(posedge clk);
     refresh(0, NUM_CONN);
     wait (init_done);
@@ -551,6 +609,7 @@ module tb;
     pkt_ready_pct = 100;
     valid_pct = 20;
     u_store.stall_pct = 0;
+    u_store.ready_pct = 100;
     quiet = 0;
     repeat (3000) @(posedge clk);
     quiet = 1;
@@ -562,9 +621,8 @@ module tb;
     if (max_lat == 0) fail("bound not measured");
 
     // The same at the design store's latency, no stalls
+    fixed_lat = 1'b1;
     refresh(0, NUM_CONN);
-    u_store.lat_lo = STORE_LAT;
-    u_store.lat_hi = STORE_LAT;
     max_lat = 0;
     quiet = 0;
     repeat (2000) @(posedge clk);
@@ -573,9 +631,9 @@ module tb;
     check_store();
     $display("threshold ACK: %0d cycles from request to ctrl_pkt valid at store latency %0d",
              max_lat, STORE_LAT);
-    if (max_lat == 0 || max_lat > STORE_LAT + 1) fail("ACK latency at the store latency");
+    if (max_lat == 0 || max_lat > STORE_QUEUE + STORE_LAT + 1) fail("ACK latency at the store latency");
 
-    if (u_store.errors != 0) fail("store protocol errors");
+    if (u_store.errors != 0 || u_store_fixed.errors != 0) fail("store protocol errors");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
