@@ -6,5 +6,5 @@ ${HRM_ROOT}/rtl/units/hrm_tgt_tl_rspq.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_redlv.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
-${HRM_ROOT}/dv/unit/rx_parse/tb_ctx_store.sv
+${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/tgt_tl/tb.sv

@@ -217,44 +217,56 @@ module tb;
       .stat_inc_o      (stat_inc)
   );
 
-  tb_ctx_store #(
-      .NUM_CONN(NUM_CONN),
-      .WIDTH   (RX_CTX_W),
-      .NC      (2)
+  tb_ctx_store_model #(
+      .NUM_CONN   (NUM_CONN),
+      .WIDTH      (RX_CTX_W),
+      .CLIENTS    (2),
+      .LAT_MIN    (1),
+      .LAT_MAX    (4),
+      .READY_PCT  (80),
+      .STALL_PCT  (20),
+      .INIT_CYCLES(24),
+      .LOG        (1'b1)
   ) u_rx_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(rc_req_valid),
-      .req_ready(rc_req_ready),
-      .req_op   (rc_req_op),
-      .req_conn (rc_req_conn),
-      .req_wdata(rc_req_wdata),
-      .rsp_valid(rc_rsp_valid),
-      .rsp_data (rc_rsp_data),
-      .wr_valid (rc_wr_valid),
-      .wr_conn  (rc_wr_conn),
-      .wr_data  (rc_wr_data),
-      .init_done(rinit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(rc_req_valid),
+      .req_ready_o(rc_req_ready),
+      .req_op_i   (rc_req_op),
+      .req_conn_i (rc_req_conn),
+      .req_wdata_i(rc_req_wdata),
+      .rsp_valid_o(rc_rsp_valid),
+      .rsp_data_o (rc_rsp_data),
+      .wr_valid_i (rc_wr_valid),
+      .wr_conn_i  (rc_wr_conn),
+      .wr_data_i  (rc_wr_data),
+      .init_done_o(rinit)
   );
 
-  tb_ctx_store #(
-      .NUM_CONN(NUM_CONN),
-      .WIDTH   (TX_CTX_W),
-      .NC      (1)
+  tb_ctx_store_model #(
+      .NUM_CONN   (NUM_CONN),
+      .WIDTH      (TX_CTX_W),
+      .CLIENTS    (1),
+      .LAT_MIN    (1),
+      .LAT_MAX    (4),
+      .READY_PCT  (80),
+      .STALL_PCT  (20),
+      .INIT_CYCLES(24),
+      .LOG        (1'b0)
   ) u_tx_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(tc_req_valid),
-      .req_ready(tc_req_ready),
-      .req_op   (tc_req_op),
-      .req_conn (tc_req_conn),
-      .req_wdata(tc_req_wdata),
-      .rsp_valid(tc_rsp_valid),
-      .rsp_data (tc_rsp_data),
-      .wr_valid (tc_wr_valid),
-      .wr_conn  (tc_wr_conn),
-      .wr_data  (tc_wr_data),
-      .init_done(tinit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(tc_req_valid),
+      .req_ready_o(tc_req_ready),
+      .req_op_i   (tc_req_op),
+      .req_conn_i (tc_req_conn),
+      .req_wdata_i(tc_req_wdata),
+      .rsp_valid_o(tc_rsp_valid),
+      .rsp_data_o (tc_rsp_data),
+      .wr_valid_i (tc_wr_valid),
+      .wr_conn_i  (tc_wr_conn),
+      .wr_data_i  (tc_wr_data),
+      .init_done_o(tinit)
   );
 
   // ===========================================================================
@@ -490,13 +502,6 @@ module tb;
         end else if (c == 1 && k == 2) begin
           rmdl[conn] = word_t'(d);
         end
-      end
-      while (u_tx_store.ev_kind.size() > 0) begin
-        void'(u_tx_store.ev_kind.pop_front());
-        void'(u_tx_store.ev_client.pop_front());
-        void'(u_tx_store.ev_conn.pop_front());
-        void'(u_tx_store.ev_cyc.pop_front());
-        void'(u_tx_store.ev_data.pop_front());
       end
       while (got_ack.size() > 0 && exp_ack.size() > 0) begin
         ack_req_t g, e;
@@ -1396,7 +1401,7 @@ module tb;
     rx_ack_req <= 0;
     @(posedge clk);
     rst_n <= 1;
-    wait (u_rx_store.init_cnt >= 3);
+    wait (u_rx_store.init_count >= 3);
     @(posedge clk);
     for (int c = 0; c < NUM_CONN; c++) setup(c, 0);
     wait (rinit && tinit);
@@ -1552,11 +1557,17 @@ module tb;
   endfunction
 
   // Pull rate: back-to-back pulls on unordered connections, every port
-  // ready, each answered TRSP_ACCEPT at once
+  // ready, each answered TRSP_ACCEPT at once. The stores run without random
+  // backpressure here, like the design's store, because the budget is set for
+  // it and the model's stalls alone pull the rate below one every two cycles.
   task automatic pull_rate_case();
     real r_dlv, r_ans, r_app, r_rel;
     longint t0, t1;
     fast = 1;
+    u_rx_store.ready_pct = 100;
+    u_tx_store.ready_pct = 100;
+    u_rx_store.stall_pct = 0;
+    u_tx_store.stall_pct = 0;
     no_answer_pct = 0;
     ev_dlv.delete();
     ev_ans.delete();
@@ -1569,6 +1580,10 @@ module tb;
     end
     wait_idle(20000);
     fast = 0;
+    u_rx_store.ready_pct = 80;
+    u_tx_store.ready_pct = 80;
+    u_rx_store.stall_pct = 20;
+    u_tx_store.stall_pct = 20;
     t0 = ev_dlv[50];
     t1 = ev_dlv[350];
     r_dlv = win_rate(ev_dlv, t0, t1);
