@@ -70,6 +70,7 @@ module tb_ctx_store_model
   rmw_slot_t             rmw_slots             [       $];
   bit                    tb_held               [int];
   longint                last_due              [ CLIENTS];
+  bit                    head_checked          [ CLIENTS];
   longint                edge_count;
   int                    init_count;
   int                    errors;
@@ -177,6 +178,7 @@ module tb_ctx_store_model
       queue[c].delete();
       pending[c].delete();
       last_due[c] = 0;
+      head_checked[c] = 1'b0;
       grants[c]   = 0;
     end
     lock_owner.delete();
@@ -209,6 +211,20 @@ module tb_ctx_store_model
       lock_granted = 1'b0;
       bank_used[0] = 1'b0;
       bank_used[1] = 1'b0;
+
+      // Own-lock check on each queue head, against the locks held in the
+      // cycle that ends here. The real store checks the request its bank
+      // sees, so a request queued behind its own LOCK is caught as well.
+      for (int c = 0; c < CLIENTS; c++) begin
+        if ((queue[c].size() != 0) && !head_checked[c]) begin
+          request_t r;
+          r = queue[c][0];
+          head_checked[c] = 1'b1;
+          if ((r.op != CTX_READ) && lock_owner.exists(r.conn) && (lock_owner[r.conn] == c)) begin
+            fail($sformatf("client %0d requests connection %0d it holds locked", c, r.conn));
+          end
+        end
+      end
 
       // Write-backs of the cycle that ends here
       for (int c = 0; c < CLIENTS; c++) begin
@@ -252,6 +268,7 @@ module tb_ctx_store_model
           end else begin
             bank_used[bank] = 1'b1;
             void'(queue[c].pop_front());
+            head_checked[c] = 1'b0;
             grants[c]++;
             log_event(0, c, r.conn, '0);
             if (r.op == CTX_WRITE) begin
@@ -293,9 +310,6 @@ module tb_ctx_store_model
           if (r.conn >= NUM_CONN) begin
             fail($sformatf("client %0d requests connection %0d out of range", c, r.conn));
           end else begin
-            if ((r.op != CTX_READ) && lock_owner.exists(r.conn) && (lock_owner[r.conn] == c)) begin
-              fail($sformatf("client %0d requests connection %0d it holds locked", c, r.conn));
-            end
             queue[c].push_back(r);
           end
         end
