@@ -7,5 +7,5 @@ ${HRM_ROOT}/rtl/units/hrm_tx_sched_out.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_rue.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
-${HRM_ROOT}/dv/unit/tx_sched/tb_ctx_model.sv
+${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/tx_sched/tb.sv

@@ -146,22 +146,34 @@ module tb;
       .stat_inc_o      (stat_inc)
   );
 
-  tb_ctx_model #(
-      .NUM_CONN(NC)
+  // Response data is unknown outside a response, so a read of it shows up
+  logic [$bits(tx_ctx_t)-1:0] ctx_rsp_bits;
+  assign ctx_rsp_data = ctx_rsp_valid ? tx_ctx_t'(ctx_rsp_bits) : 'x;
+
+  tb_ctx_store_model #(
+      .NUM_CONN   (NC),
+      .WIDTH      ($bits(tx_ctx_t)),
+      .CLIENTS    (1),
+      .LAT_MIN    (2),
+      .LAT_MAX    (4),
+      .READY_PCT  (80),
+      .STALL_PCT  (10),
+      .INIT_CYCLES(40),
+      .LOG        (1'b0)
   ) u_ctx (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .init_done_o(init_done),
       .req_valid_i(ctx_req_valid),
       .req_ready_o(ctx_req_ready),
       .req_op_i   (ctx_req_op),
       .req_conn_i (ctx_req_conn),
       .req_wdata_i(ctx_req_wdata),
       .rsp_valid_o(ctx_rsp_valid),
-      .rsp_data_o (ctx_rsp_data),
+      .rsp_data_o (ctx_rsp_bits),
       .wr_valid_i (ctx_wr_valid),
       .wr_conn_i  (ctx_wr_conn),
-      .wr_data_i  (ctx_wr_data)
+      .wr_data_i  (ctx_wr_data),
+      .init_done_o(init_done)
   );
 
   // ===========================================================================
@@ -361,8 +373,11 @@ module tb;
   endfunction
 
   function automatic void wake_if_idle(int c, int port);
-    if ((u_ctx.mem[c].sched == SCH_IDLE) || (u_ctx.mem[c].sched == SCH_BLOCKED)) begin
-      u_ctx.mem[c].sched = SCH_RING;
+    tx_ctx_t m;
+    m = u_ctx.mem[c];
+    if ((m.sched == SCH_IDLE) || (m.sched == SCH_BLOCKED)) begin
+      m.sched = SCH_RING;
+      u_ctx.bd_write(c, m);
       wq[port].push_back(c);
       wakes_sent++;
     end
@@ -370,6 +385,8 @@ module tb;
 
   function automatic void produce_one(int c);
     int n, k, d, port;
+    tx_ctx_t m;
+    m = u_ctx.mem[c];
     n = 1 + ($urandom % 3);
     port = 0;
     for (int i = 0; i < n; i++) begin
@@ -379,21 +396,22 @@ module tb;
       psn_set[d] = 1'b0;
       if (k == 2) begin
         kind_m[d] = DK_PULL_DATA;
-        u_ctx.mem[c].pdata_q = append(u_ctx.mem[c].pdata_q, d);
+        m.pdata_q = append(m.pdata_q, d);
         pdq[c].push_back(d);
         port = 1;
       end else if ((k == 0) || c_ordered[c]) begin
         kind_m[d] = (k == 0) ? DK_PUSH : DK_PULL_REQ;
-        if (!u_ctx.mem[c].push_q.valid) u_ctx.mem[c].push_q_head_pull = (k == 1);
-        u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+        if (!m.push_q.valid) m.push_q_head_pull = (k == 1);
+        m.push_q = append(m.push_q, d);
         pushq[c].push_back(d);
         pushk[c].push_back(k == 1);
       end else begin
         kind_m[d] = DK_PULL_REQ;
-        u_ctx.mem[c].pull_q = append(u_ctx.mem[c].pull_q, d);
+        m.pull_q = append(m.pull_q, d);
         pullq[c].push_back(d);
       end
     end
+    u_ctx.bd_write(c, m);
     wake_if_idle(c, port);
   endfunction
 
@@ -401,7 +419,7 @@ module tb;
     if (rst_n && init_done && run_produce && (($urandom % 100) < prod_pct)) begin
       int c;
       c = $urandom % n_active;
-      if (c_active[c] && (pending(c) < fill_lo) && u_ctx.try_lock(c)) begin
+      if (c_active[c] && (pending(c) < fill_lo) && u_ctx.tb_lock(c)) begin
         while ((pending(c) < fill_hi) && (free_pool.size() > 0)) produce_one(c);
         hold_until[c] = cyc + ($urandom % (hold_max + 1));
       end
@@ -436,31 +454,31 @@ module tb;
       end
       k = ack_all ? wout[c][w].size() : $urandom % (wout[c][w].size() + 1);
       for (int i = 0; i < k; i++) begin
-        if (!u_ctx.mem[c].win[w].out.valid) begin
+        if (!m.win[w].out.valid) begin
           fail($sformatf("conn %0d window %0d list empty with packets outstanding", c, w));
           break;
         end
-        d = int'(u_ctx.mem[c].win[w].out.head);
-        u_ctx.mem[c].win[w].out = pop_out(u_ctx.mem[c].win[w].out);
+        d = int'(m.win[w].out.head);
+        m.win[w].out = pop_out(m.win[w].out);
         if (d != wout[c][w][0])
           fail($sformatf("conn %0d window %0d head %0d, expected %0d", c, w, d, wout[c][w][0]));
         void'(wout[c][w].pop_front());
-        u_ctx.mem[c].win[w].una = u_ctx.mem[c].win[w].una + 1'b1;
-        una_w[c][w] = int'(u_ctx.mem[c].win[w].una);
+        m.win[w].una = m.win[w].una + 1'b1;
+        una_w[c][w] = int'(m.win[w].una);
         free_pool.push_back(d);
         acked++;
       end
       // The base passing the Karn mark lapses it
-      if (u_ctx.mem[c].win[w].retx_valid &&
-          seq_lt(u_ctx.mem[c].win[w].retx_hi, u_ctx.mem[c].win[w].una)) begin
-        u_ctx.mem[c].win[w].retx_valid = 1'b0;
+      if (m.win[w].retx_valid && seq_lt(m.win[w].retx_hi, m.win[w].una)) begin
+        m.win[w].retx_valid = 1'b0;
       end
     end
-    if ((acked > 0) && (u_ctx.mem[c].sched == SCH_BLOCKED)) begin
-      u_ctx.mem[c].sched = SCH_RING;
+    if ((acked > 0) && (m.sched == SCH_BLOCKED)) begin
+      m.sched = SCH_RING;
       wq[2].push_back(c);
       wakes_sent++;
     end
+    u_ctx.bd_write(c, m);
   endfunction
 
   int ack_ptr;
@@ -473,7 +491,7 @@ module tb;
       ack_ptr = (ack_ptr + 1) % n_active;
       if (c_active[c] && (outstanding(c) > 0) &&
           ((wout[c][WIN_DATA].size() == 0) || (cyc - sent_t[c][0] >= ack_delay)) &&
-          u_ctx.try_lock(c)) begin
+          u_ctx.tb_lock(c)) begin
         ack_conn(c);
         while (sent_t[c].size() > wout[c][WIN_DATA].size()) void'(sent_t[c].pop_front());
         hold_until[c] = cyc + ($urandom % (hold_max + 1));
@@ -485,7 +503,7 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < NC; c++) begin
-        if (u_ctx.locked_tb[c] && (cyc >= hold_until[c])) u_ctx.unlock(c);
+        if (u_ctx.tb_held.exists(c) && (cyc >= hold_until[c])) u_ctx.tb_unlock(c);
       end
     end
   end
@@ -792,16 +810,16 @@ module tb;
   // ===========================================================================
 
   always @(negedge clk) begin
-    if (rst_n && u_ctx.lock_served) begin
+    if (rst_n && u_ctx.lock_granted) begin
       int c;
+      tx_ctx_t m;
       c = u_ctx.last_lock_conn;
-      cov_lock_wait = u_ctx.lock_waits;
+      m = u_ctx.last_lock_data;
+      cov_lock_wait = u_ctx.waits;
       // The rate-update path locks a blocked connection to wake it, and its
       // queue of four can hold a result back for a few hundred cycles
-      if ((u_ctx.last_lock_data.sched != SCH_RING) && (u_ctx.last_lock_data.sched != SCH_PACER) &&
-          (cyc - c_rue_t[c] > 300)) begin
-        fail($sformatf(
-             "conn %0d locked by the scheduler in state %s", c, u_ctx.last_lock_data.sched.name()));
+      if ((m.sched != SCH_RING) && (m.sched != SCH_PACER) && (cyc - c_rue_t[c] > 300)) begin
+        fail($sformatf("conn %0d locked by the scheduler in state %s", c, m.sched.name()));
       end
     end
     if (rst_n && ctx_wr_valid) begin
@@ -892,18 +910,20 @@ module tb;
       busy = (retx_valid || (retx_exp.size() > 0) || rue_valid);
       for (int i = 0; i < 3; i++) if (wq[i].size() > 0) busy = 1'b1;
       for (int c = 0; c < NC; c++) begin
+        tx_ctx_t m;
+        m = u_ctx.mem[c];
         if (pending(c) + outstanding(c) > 0) busy = 1'b1;
-        if (c_active[c] && !u_ctx.locked_tb[c] && (u_ctx.mem[c].sched != SCH_IDLE)) busy = 1'b1;
+        if (c_active[c] && !u_ctx.tb_held.exists(c) && (m.sched != SCH_IDLE)) busy = 1'b1;
       end
     end while (busy && (cyc - t0 < 60000));
     if (busy) begin
       for (int c = 0; c < NC; c++) begin
-        if (c_active[c] && (pending(
-                c
-            ) + outstanding(c) > 0 || u_ctx.mem[c].sched != SCH_IDLE)) begin
+        tx_ctx_t m;
+        m = u_ctx.mem[c];
+        if (c_active[c] && (pending(c) + outstanding(c) > 0 || m.sched != SCH_IDLE)) begin
           $display("  conn %0d pending %0d out %0d/%0d/%0d sched %s", c, pending(c),
                    wout[c][WIN_DATA].size(), wout[c][WIN_REQ].size(), wout[c][WIN_PDATA].size(),
-                   u_ctx.mem[c].sched.name());
+                   m.sched.name());
         end
       end
       fail($sformatf("%s: connections did not drain", name));
@@ -930,25 +950,28 @@ module tb;
   // Directed: all three queues filled before one wake
   task automatic priority_case();
     int c;
+    tx_ctx_t m;
     int order[$];
     c = 0;
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
     for (int i = 0; i < 3; i++) begin
       int d;
       d = free_pool.pop_front();
       kind_m[d] = DK_PULL_REQ;
-      u_ctx.mem[c].pull_q = append(u_ctx.mem[c].pull_q, d);
+      m.pull_q = append(m.pull_q, d);
       pullq[c].push_back(d);
       d = free_pool.pop_front();
       kind_m[d] = DK_PUSH;
-      u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+      m.push_q = append(m.push_q, d);
       pushq[c].push_back(d);
       pushk[c].push_back(1'b0);
       d = free_pool.pop_front();
       kind_m[d] = DK_PULL_DATA;
-      u_ctx.mem[c].pdata_q = append(u_ctx.mem[c].pdata_q, d);
+      m.pdata_q = append(m.pdata_q, d);
       pdq[c].push_back(d);
     end
+    u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     wake_if_idle(c, 0);
     for (int i = 0; i < 9; i++) begin
@@ -965,36 +988,42 @@ module tb;
   // Directed: a closed request window leaves data flowing
   task automatic req_window_case();
     int c, d, n0;
+    tx_ctx_t m;
     c = 1;
     // Fill the request window with pulls that are never acknowledged
     run_ack = 1'b0;
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
     for (int i = 0; i < c_rwin[c] + 2; i++) begin
       d = free_pool.pop_front();
       kind_m[d] = DK_PULL_REQ;
-      u_ctx.mem[c].pull_q = append(u_ctx.mem[c].pull_q, d);
+      m.pull_q = append(m.pull_q, d);
       pullq[c].push_back(d);
     end
+    u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     wake_if_idle(c, 0);
     wait_cycles(300);
     if (wout[c][WIN_REQ].size() != c_rwin[c]) fail("request window did not fill exactly");
     // Pushes still leave while pulls wait
     n0 = wout[c][WIN_DATA].size();
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
     for (int i = 0; i < 4; i++) begin
       d = free_pool.pop_front();
       kind_m[d] = DK_PUSH;
-      u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+      m.push_q = append(m.push_q, d);
       pushq[c].push_back(d);
       pushk[c].push_back(1'b0);
     end
+    u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     wake_if_idle(c, 0);
     wait_cycles(300);
     if (wout[c][WIN_DATA].size() != n0 + 4) fail("pushes held back by a closed request window");
     if (pullq[c].size() != 2) fail("pulls sent beyond the request window");
-    if (u_ctx.mem[c].sched != SCH_BLOCKED) fail("connection not blocked on its request window");
+    m = u_ctx.mem[c];
+    if (m.sched != SCH_BLOCKED) fail("connection not blocked on its request window");
     run_ack = 1'b1;
   endtask
 
@@ -1002,17 +1031,20 @@ module tb;
   // pull-data window leaves pushes flowing
   task automatic pdata_window_case();
     int c, d, lim, n0;
+    tx_ctx_t m;
     c = 2;
     run_ack = 1'b0;
     lim = cwnd_lim(c, c_cwnd[c]);
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
     for (int i = 0; i < lim + 2; i++) begin
       d = free_pool.pop_front();
       kind_m[d] = DK_PUSH;
-      u_ctx.mem[c].push_q = append(u_ctx.mem[c].push_q, d);
+      m.push_q = append(m.push_q, d);
       pushq[c].push_back(d);
       pushk[c].push_back(1'b0);
     end
+    u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     wake_if_idle(c, 0);
     wait_cycles(1500);
@@ -1020,38 +1052,43 @@ module tb;
       fail($sformatf("push-data window holds %0d of %0d", wout[c][WIN_DATA].size(), lim));
     end
     n0 = wout[c][WIN_PDATA].size();
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
     for (int i = 0; i < lim + 3; i++) begin
       d = free_pool.pop_front();
       kind_m[d] = DK_PULL_DATA;
-      u_ctx.mem[c].pdata_q = append(u_ctx.mem[c].pdata_q, d);
+      m.pdata_q = append(m.pdata_q, d);
       pdq[c].push_back(d);
     end
+    u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     wake_if_idle(c, 1);
     wait_cycles(1500);
     if (wout[c][WIN_PDATA].size() != n0 + lim) fail("pull data held back by a full push-data window");
     if (pushq[c].size() != 2) fail("pushes sent beyond the push-data window");
     if (pdq[c].size() != 3) fail("pull data sent beyond the pull-data window");
-    if (u_ctx.mem[c].sched != SCH_BLOCKED) fail("connection not blocked on its data windows");
+    m = u_ctx.mem[c];
+    if (m.sched != SCH_BLOCKED) fail("connection not blocked on its data windows");
 
     // Release the pushes alone: the pushes left go, pull data still waits
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
     for (int i = 0; i < lim; i++) begin
-      d = int'(u_ctx.mem[c].win[WIN_DATA].out.head);
-      u_ctx.mem[c].win[WIN_DATA].out = pop_out(u_ctx.mem[c].win[WIN_DATA].out);
+      d = int'(m.win[WIN_DATA].out.head);
+      m.win[WIN_DATA].out = pop_out(m.win[WIN_DATA].out);
       void'(wout[c][WIN_DATA].pop_front());
-      u_ctx.mem[c].win[WIN_DATA].una = u_ctx.mem[c].win[WIN_DATA].una + 1'b1;
-      una_w[c][WIN_DATA] = int'(u_ctx.mem[c].win[WIN_DATA].una);
+      m.win[WIN_DATA].una = m.win[WIN_DATA].una + 1'b1;
+      una_w[c][WIN_DATA] = int'(m.win[WIN_DATA].una);
       free_pool.push_back(d);
     end
     while (sent_t[c].size() > wout[c][WIN_DATA].size()) void'(sent_t[c].pop_front());
-    hold_until[c] = cyc;
-    if (u_ctx.mem[c].sched == SCH_BLOCKED) begin
-      u_ctx.mem[c].sched = SCH_RING;
+    if (m.sched == SCH_BLOCKED) begin
+      m.sched = SCH_RING;
       wq[2].push_back(c);
       wakes_sent++;
     end
+    u_ctx.bd_write(c, m);
+    hold_until[c] = cyc;
     wait_cycles(1500);
     if (pushq[c].size() != 0) fail("pushes held back by a full pull-data window");
     if (pdq[c].size() != 3) fail("pull data sent beyond the pull-data window");
@@ -1070,88 +1107,95 @@ module tb;
 
   task automatic resend_case(int c, win_e w, int n, int weight, int mode);
     int d, base, ci, expect_n, t0;
+    tx_ctx_t m;
     desc_kind_e k;
     k = (w == WIN_REQ) ? DK_PULL_REQ : (w == WIN_PDATA) ? DK_PULL_DATA : DK_PUSH;
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
     if (wout[c][w].size() != 0) fail("resend case needs an empty list");
-    base = int'(u_ctx.mem[c].win[w].next);
+    base = int'(m.win[w].next);
     rs_list[c].delete();
     for (int i = 0; i < n; i++) begin
       d = free_pool.pop_front();
       kind_m[d] = k;
       psn_m[d] = '{window: w, psn: seq_t'(base + i)};
       psn_set[d] = 1'b1;
-      u_ctx.mem[c].win[w].out = append(u_ctx.mem[c].win[w].out, d);
+      m.win[w].out = append(m.win[w].out, d);
       rs_list[c].push_back(d);
       wout[c][w].push_back(d);
     end
-    u_ctx.mem[c].win[w].una         = seq_t'(base);
-    u_ctx.mem[c].win[w].next        = seq_t'(base + n);
-    u_ctx.mem[c].win[w].resend      = 1'b1;
-    u_ctx.mem[c].win[w].resend_desc = desc_t'(rs_list[c][0]);
-    u_ctx.mem[c].win[w].retx_valid  = 1'b0;
-    u_ctx.mem[c].win[w].refused     = (mode == RS_REFUSED);
-    u_ctx.mem[c].weight             = 4'(weight);
-    c_weight[c]                     = weight;
-    exp_psn[c][w]                   = (base + n) & 32'hFFFFFF;
-    una_w[c][w]                     = base;
-    rs_on[c]                        = 1'b1;
-    rs_w[c]                         = w;
-    rs_psn0[c]                      = base;
-    rs_seen[c]                      = 0;
-    rs_cut[c]                       = -1;
-    last_send_ts[c]                 = -1;
-    pace_min[c]                     = 1 << 30;
-    pace_n[c]                       = 0;
-    hold_until[c]                   = cyc;
+    m.win[w].una         = seq_t'(base);
+    m.win[w].next        = seq_t'(base + n);
+    m.win[w].resend      = 1'b1;
+    m.win[w].resend_desc = desc_t'(rs_list[c][0]);
+    m.win[w].retx_valid  = 1'b0;
+    m.win[w].refused     = (mode == RS_REFUSED);
+    m.weight             = 4'(weight);
+    c_weight[c]          = weight;
+    exp_psn[c][w]        = (base + n) & 32'hFFFFFF;
+    una_w[c][w]          = base;
+    rs_on[c]             = 1'b1;
+    rs_w[c]              = w;
+    rs_psn0[c]           = base;
+    rs_seen[c]           = 0;
+    rs_cut[c]            = -1;
+    last_send_ts[c]      = -1;
+    pace_min[c]          = 1 << 30;
+    pace_n[c]            = 0;
+    u_ctx.bd_write(c, m);
+    hold_until[c]        = cyc;
     wake_if_idle(c, 2);
     expect_n = n;
 
     if (mode == RS_REFUSED) begin
       wait_cycles(600);
       if (rs_seen[c] != 0) fail($sformatf("conn %0d resent a refused window", c));
-      while (!u_ctx.try_lock(c)) wait_cycles(1);
-      u_ctx.mem[c].win[w].refused = 1'b0;
+      while (!u_ctx.tb_lock(c)) wait_cycles(1);
+      m = u_ctx.mem[c];
+      m.win[w].refused = 1'b0;
+      u_ctx.bd_write(c, m);
       hold_until[c] = cyc;
       wake_if_idle(c, 2);
     end
 
     if ((mode == RS_CUT) || (mode == RS_BEHIND)) begin
       while (rs_seen[c] < n / 2) wait_cycles(1);
-      while (!u_ctx.try_lock(c)) wait_cycles(1);
+      while (!u_ctx.tb_lock(c)) wait_cycles(1);
+      m = u_ctx.mem[c];
       // The cursor the scheduler wrote back names the next entry to go
       ci = n;
-      if (u_ctx.mem[c].win[w].resend) begin
+      if (m.win[w].resend) begin
         for (int i = 0; i < n; i++) begin
-          if (rs_list[c][i] == int'(u_ctx.mem[c].win[w].resend_desc)) ci = i;
+          if (rs_list[c][i] == int'(m.win[w].resend_desc)) ci = i;
         end
       end
       // One packet is left ahead of the cursor, so the cursor stays off
       // the list head while the base moves
       if ((mode == RS_BEHIND) && (ci > 1) && (ci < n)) begin
         for (int i = 0; i < ci - 1; i++) begin
-          d = int'(u_ctx.mem[c].win[w].out.head);
-          u_ctx.mem[c].win[w].out = pop_out(u_ctx.mem[c].win[w].out);
+          d = int'(m.win[w].out.head);
+          m.win[w].out = pop_out(m.win[w].out);
           void'(wout[c][w].pop_front());
-          u_ctx.mem[c].win[w].una = u_ctx.mem[c].win[w].una + 1'b1;
-          una_w[c][w] = int'(u_ctx.mem[c].win[w].una);
+          m.win[w].una = m.win[w].una + 1'b1;
+          una_w[c][w] = int'(m.win[w].una);
           if (d != rs_list[c][i]) fail("resend case list out of step");
         end
         cov_behind_walk++;
       end
       if ((mode == RS_CUT) && (ci < n - 1)) begin
         for (int i = 0; i <= ci; i++) begin
-          d = int'(u_ctx.mem[c].win[w].out.head);
-          u_ctx.mem[c].win[w].out = pop_out(u_ctx.mem[c].win[w].out);
+          d = int'(m.win[w].out.head);
+          m.win[w].out = pop_out(m.win[w].out);
           void'(wout[c][w].pop_front());
-          u_ctx.mem[c].win[w].una = u_ctx.mem[c].win[w].una + 1'b1;
-          una_w[c][w] = int'(u_ctx.mem[c].win[w].una);
+          m.win[w].una = m.win[w].una + 1'b1;
+          una_w[c][w] = int'(m.win[w].una);
           if (d != rs_list[c][i]) fail("resend case list out of step");
         end
         rs_cut[c] = ci + 1;
         expect_n  = ci;
         cov_stale_walk++;
       end
+      u_ctx.bd_write(c, m);
       hold_until[c] = cyc;
     end
 
@@ -1161,10 +1205,11 @@ module tb;
     if (rs_seen[c] != expect_n) begin
       fail($sformatf("conn %0d window %0d: %0d resends, expected %0d", c, w, rs_seen[c], expect_n));
     end
-    while (!u_ctx.try_lock(c)) wait_cycles(1);
-    if (u_ctx.mem[c].win[w].resend) fail($sformatf("conn %0d window %0d resend not cleared", c, w));
-    if ((mode != RS_CUT) && (!u_ctx.mem[c].win[w].retx_valid ||
-                   (int'(u_ctx.mem[c].win[w].retx_hi) != ((base + n - 1) & 32'hFFFFFF)))) begin
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
+    if (m.win[w].resend) fail($sformatf("conn %0d window %0d resend not cleared", c, w));
+    if ((mode != RS_CUT) && (!m.win[w].retx_valid ||
+                   (int'(m.win[w].retx_hi) != ((base + n - 1) & 32'hFFFFFF)))) begin
       fail($sformatf("conn %0d window %0d Karn mark does not cover the resends", c, w));
     end
     if ((w != WIN_REQ) && (c_gap[c] != 0)) begin
@@ -1174,6 +1219,7 @@ module tb;
         fail($sformatf("conn %0d resends not paced by gap %0d", c, c_gap[c]));
       end
     end
+    u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     rs_on[c] = 1'b0;
     cov_walks++;
@@ -1234,10 +1280,17 @@ module tb;
 
     // 1: directed priority and request-window cases
     configure(4, 0, 64, 8, 8, 0);
-    c_weight[0] = 15;
-    u_ctx.mem[0].weight = 4'd15;
-    c_weight[1] = 8;
-    u_ctx.mem[1].weight = 4'd8;
+    begin
+      tx_ctx_t m;
+      c_weight[0] = 15;
+      m = u_ctx.mem[0];
+      m.weight = 4'd15;
+      u_ctx.bd_write(0, m);
+      c_weight[1] = 8;
+      m = u_ctx.mem[1];
+      m.weight = 4'd8;
+      u_ctx.bd_write(1, m);
+    end
     cmd_pct = 100;
     run_ack = 1'b1;
     priority_case();
@@ -1282,8 +1335,11 @@ module tb;
     while (!init_done) @(posedge clk);
     configure(16, 0, 256, 32, 8, 0);
     for (int c = 0; c < 16; c++) begin
+      tx_ctx_t m;
       c_weight[c] = 1 + (c % 8);
-      u_ctx.mem[c].weight = 4'(c_weight[c]);
+      m = u_ctx.mem[c];
+      m.weight = 4'(c_weight[c]);
+      u_ctx.bd_write(c, m);
     end
     prod_kinds = 1;
     fill_lo = 24;
