@@ -764,12 +764,21 @@ module tb_rx_parse_run
     end
   end
 
-  // Credit snapshot at each parser grant
-  always @(posedge clk) begin
-    if (rst_n && cs_req_valid[0] && cs_req_ready[0]) begin
-      grant_snap_q.push_back('{dlv_tgt_beats, dlv_tgt_pkts, dlv_pd_beats, dlv_pd_pkts, slot_rets,
-                             desc_handed});
+  // Credit snapshot at each parser grant, with the counts from before the
+  // grant's edge. The store grants a request a cycle or more after taking it,
+  // so the handshake would give an older and looser snapshot.
+  snap_t  snap_prev;
+  longint grants_seen = 0;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      grants_seen = 0;
+    end else begin
+      while (grants_seen < u_store.grants[0]) begin
+        grant_snap_q.push_back(snap_prev);
+        grants_seen++;
+      end
     end
+    snap_prev = '{dlv_tgt_beats, dlv_tgt_pkts, dlv_pd_beats, dlv_pd_pkts, slot_rets, desc_handed};
   end
 
   // ===========================================================================
