@@ -631,7 +631,9 @@ module tb;
     check_store();
     $display("threshold ACK: %0d cycles from request to ctrl_pkt valid at store latency %0d",
              max_lat, STORE_LAT);
-    if (max_lat == 0 || max_lat > STORE_QUEUE + STORE_LAT + 1) fail("ACK latency at the store latency");
+    if (max_lat == 0 || max_lat > STORE_QUEUE + STORE_LAT + 1) begin
+      fail("ACK latency at the store latency");
+    end
 
     if (u_store.errors != 0 || u_store_fixed.errors != 0) fail("store protocol errors");
     if (errors == 0) begin

@@ -194,14 +194,14 @@ module tb;
   // at edge t holds the writes taken up to edge t-1, and the client forwards
   // its own write-backs due at t and t+1.
   task automatic rmw_chain();
-    logic [WIDTH-1:0] start_value, value, stored, data;
-    longint           written_edge [$];
+    logic   [WIDTH-1:0] start_value, value, stored, data;
+    longint             written_edge [$];
     logic   [WIDTH-1:0] written_value[$];
-    int               overlaps;
+    int                 overlaps;
 
-    start_value = u_store.bd_read(CHAIN_CONN);
-    value       = start_value;
-    overlaps    = 0;
+    start_value  = u_store.bd_read(CHAIN_CONN);
+    value        = start_value;
+    overlaps     = 0;
     chain_active = 1'b1;
     fork
       for (int n = 0; n < CHAIN_OPS; n++) g_client[0].request(CTX_RMW, CHAIN_CONN, '0);
@@ -290,6 +290,7 @@ module tb;
       @(posedge clk);
       check(u_store.bd_read(5) == locked_data + 1'b1, "write under the own lock lost");
     end
+
     check(u_store.waits > 0, "no request ever waited");
     for (int k = 0; k < NUM_CONN; k++)
     check(!u_store.is_locked(k), $sformatf("connection %0d left locked", k));

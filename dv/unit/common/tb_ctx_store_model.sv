@@ -263,7 +263,8 @@ module tb_ctx_store_model
           int bank;
           r    = queue[c][0];
           bank = r.conn % 2;
-          if (bank_used[bank] || blocked(c, r.op, r.conn) || ($urandom_range(0, 99) < stall_pct)) begin
+          if (bank_used[bank] || blocked(c, r.op, r.conn) ||
+              ($urandom_range(0, 99) < stall_pct)) begin
             waits++;
           end else begin
             bank_used[bank] = 1'b1;
