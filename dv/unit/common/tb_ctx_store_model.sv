@@ -57,14 +57,20 @@ module tb_ctx_store_model
     longint  due;
   } response_t;
 
+  typedef struct {
+    int     client;
+    int     conn;
+    longint slot;
+  } rmw_slot_t;
+
   logic      [WIDTH-1:0] mem                   [NUM_CONN];
   request_t              queue                 [ CLIENTS] [$];
   response_t             pending               [ CLIENTS] [$];
   int                    lock_owner            [int];
-  longint                rmw_slot              [int];
-  int                    rmw_owner             [int];
+  rmw_slot_t             rmw_slots             [       $];
   bit                    tb_held               [int];
   longint                last_due              [ CLIENTS];
+  bit                    head_checked          [ CLIENTS];
   longint                edge_count;
   int                    init_count;
   int                    errors;
@@ -121,19 +127,33 @@ module tb_ctx_store_model
     mem[conn] = data;
   endfunction
 
+  // A client may keep several RMWs of one connection in flight, so the
+  // write-back slots form a list rather than one entry per connection
+  function automatic bit rmw_busy(int conn, int other_than);
+    foreach (rmw_slots[i]) begin
+      if ((rmw_slots[i].conn == conn) && (rmw_slots[i].client != other_than)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit take_rmw_slot(int client, int conn);
+    foreach (rmw_slots[i]) begin
+      if ((rmw_slots[i].client == client) && (rmw_slots[i].conn == conn) &&
+          (rmw_slots[i].slot == edge_count)) begin
+        rmw_slots.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit is_locked(int conn);
     return lock_owner.exists(conn) || tb_held.exists(conn);
   endfunction
 
   // A lock taken by the testbench itself, which holds off every client
   function automatic bit tb_lock(int conn);
-    if (!init_done_o || lock_owner.exists(
-            conn
-        ) || rmw_owner.exists(
-            conn
-        ) || tb_held.exists(
-            conn
-        )) begin
+    if (!init_done_o || lock_owner.exists(conn) || rmw_busy(conn, -1) || tb_held.exists(conn)) begin
       return 1'b0;
     end
     tb_held[conn] = 1'b1;
@@ -145,9 +165,12 @@ module tb_ctx_store_model
     tb_held.delete(conn);
   endfunction
 
-  function automatic bit blocked(int client, int conn);
-    if (tb_held.exists(conn) || lock_owner.exists(conn)) return 1'b1;
-    return rmw_owner.exists(conn) && (rmw_owner[conn] != client);
+  // A client may read a connection it holds locked, and gets the value from
+  // before its lock
+  function automatic bit blocked(int client, ctx_op_e op, int conn);
+    if (tb_held.exists(conn)) return 1'b1;
+    if (lock_owner.exists(conn) && !((op == CTX_READ) && (lock_owner[conn] == client))) return 1'b1;
+    return rmw_busy(conn, client);
   endfunction
 
   function automatic void clear_all();
@@ -155,11 +178,11 @@ module tb_ctx_store_model
       queue[c].delete();
       pending[c].delete();
       last_due[c] = 0;
+      head_checked[c] = 1'b0;
       grants[c]   = 0;
     end
     lock_owner.delete();
-    rmw_slot.delete();
-    rmw_owner.delete();
+    rmw_slots.delete();
     tb_held.delete();
     ev_kind.delete();
     ev_client.delete();
@@ -189,6 +212,20 @@ module tb_ctx_store_model
       bank_used[0] = 1'b0;
       bank_used[1] = 1'b0;
 
+      // Own-lock check on each queue head, against the locks held in the
+      // cycle that ends here. The real store checks the request its bank
+      // sees, so a request queued behind its own LOCK is caught as well.
+      for (int c = 0; c < CLIENTS; c++) begin
+        if ((queue[c].size() != 0) && !head_checked[c]) begin
+          request_t r;
+          r = queue[c][0];
+          head_checked[c] = 1'b1;
+          if ((r.op != CTX_READ) && lock_owner.exists(r.conn) && (lock_owner[r.conn] == c)) begin
+            fail($sformatf("client %0d requests connection %0d it holds locked", c, r.conn));
+          end
+        end
+      end
+
       // Write-backs of the cycle that ends here
       for (int c = 0; c < CLIENTS; c++) begin
         if (wr_valid_i[c]) begin
@@ -196,11 +233,7 @@ module tb_ctx_store_model
           conn = int'(wr_conn_i[c]);
           if (conn >= NUM_CONN) begin
             fail($sformatf("client %0d writes connection %0d out of range", c, conn));
-          end else if (rmw_owner.exists(
-                  conn
-              ) && (rmw_owner[conn] == c) && (rmw_slot[conn] == edge_count)) begin
-            rmw_owner.delete(conn);
-            rmw_slot.delete(conn);
+          end else if (take_rmw_slot(c, conn)) begin
             mem[conn] = wr_data_i[c];
             log_event(2, c, conn, wr_data_i[c]);
           end else if (lock_owner.exists(conn) && (lock_owner[conn] == c)) begin
@@ -214,11 +247,12 @@ module tb_ctx_store_model
       end
 
       // RMW slots that passed without a write
-      foreach (rmw_slot[conn]) begin
-        if (rmw_slot[conn] <= edge_count) begin
-          log_event(3, rmw_owner[conn], conn, '0);
-          rmw_owner.delete(conn);
-          rmw_slot.delete(conn);
+      for (int i = 0; i < rmw_slots.size();) begin
+        if (rmw_slots[i].slot <= edge_count) begin
+          log_event(3, rmw_slots[i].client, rmw_slots[i].conn, '0);
+          rmw_slots.delete(i);
+        end else begin
+          i++;
         end
       end
 
@@ -229,11 +263,13 @@ module tb_ctx_store_model
           int bank;
           r    = queue[c][0];
           bank = r.conn % 2;
-          if (bank_used[bank] || blocked(c, r.conn) || ($urandom_range(0, 99) < stall_pct)) begin
+          if (bank_used[bank] || blocked(c, r.op, r.conn) ||
+              ($urandom_range(0, 99) < stall_pct)) begin
             waits++;
           end else begin
             bank_used[bank] = 1'b1;
             void'(queue[c].pop_front());
+            head_checked[c] = 1'b0;
             grants[c]++;
             log_event(0, c, r.conn, '0);
             if (r.op == CTX_WRITE) begin
@@ -254,8 +290,11 @@ module tb_ctx_store_model
                 last_lock_data     = mem[r.conn];
               end
               if (r.op == CTX_RMW) begin
-                rmw_owner[r.conn] = c;
-                rmw_slot[r.conn]  = p.due + longint'(CTX_RMW_GAP);
+                rmw_slot_t s;
+                s.client = c;
+                s.conn   = r.conn;
+                s.slot   = p.due + longint'(CTX_RMW_GAP);
+                rmw_slots.push_back(s);
               end
             end
           end
@@ -272,9 +311,6 @@ module tb_ctx_store_model
           if (r.conn >= NUM_CONN) begin
             fail($sformatf("client %0d requests connection %0d out of range", c, r.conn));
           end else begin
-            if (lock_owner.exists(r.conn) && (lock_owner[r.conn] == c)) begin
-              fail($sformatf("client %0d requests connection %0d it holds locked", c, r.conn));
-            end
             queue[c].push_back(r);
           end
         end
