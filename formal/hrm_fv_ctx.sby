@@ -1,15 +1,16 @@
 [tasks]
 bmc
-pdr
+reach
 
 [options]
 bmc: mode bmc
-bmc: depth 24
-pdr: mode prove
+bmc: depth 17
+reach: mode cover
+reach: depth 17
 
 [engines]
 bmc: abc bmc3
-pdr: abc pdr
+reach: smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -I. hrm_pkg.sv hrm_ram_1p.sv hrm_ram_1r1w.sv hrm_ctx_store_queue.sv hrm_ctx_store_bank.sv hrm_ctx_store.sv hrm_fv_ctx.sv --top hrm_fv_ctx

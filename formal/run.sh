@@ -25,6 +25,10 @@ all_jobs=(
   hrm_fv_order:reach
   hrm_fv_ack:prove
   hrm_fv_ack:reach
+  hrm_fv_ctx:bmc
+  hrm_fv_ctx:reach
+  hrm_fv_class:bmc
+  hrm_fv_class:reach
 )
 jobs=("${@:-${all_jobs[@]}}")
 
@@ -48,6 +52,13 @@ run_one() {
 }
 export -f run_one
 export here build limit
+
+# Results of an earlier run never stand in for this one
+for job in "${jobs[@]}"; do
+  file=${job%%:*}
+  task=${job#*:}
+  rm -f "$build/$file${task:+_$task}.result"
+done
 
 printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -I{} bash -c 'run_one {}'
 

@@ -123,3 +123,26 @@ bind hrm_ctx_store hrm_ctx_props #(
     .wr_valid_i (wr_valid_i),
     .wr_conn_i  (wr_conn_i)
 );
+
+// ===========================================================================
+// Class buffers
+// ===========================================================================
+
+bind hrm_rx_class_buf hrm_class_props #(
+    .DATA_W(DATA_W),
+    .DEPTH (DEPTH)
+) u_class_props (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .wr_valid_i  (wr_valid_i),
+    .wr_data_i   (wr_data_i),
+    .done_valid_i(done_valid_i),
+    .done_meta_i (done_meta_i),
+    .done_beats_i(done_beats_i),
+    .out_valid_o (out_valid_o),
+    .out_ready_i (out_ready_i),
+    .out_data_o  (out_data_o),
+    .out_keep_o  (out_keep_o),
+    .out_last_o  (out_last_o),
+    .out_meta_o  (out_meta_o)
+);
