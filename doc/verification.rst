@@ -639,9 +639,10 @@ seconds, fails the target.
 
 The proofs and their results are listed below. A complete proof holds for
 every reachable state, and the depth given is that of the k-induction. A
-reachability run shows that the states the properties are about occur, and its
-depth is the bound of the search. Times are those of one ``make formal`` run
-on two cores, 1 minute 53 seconds in all.
+bounded proof covers every trace from reset up to its depth. A reachability
+run shows that the states the properties are about occur, and its depth is the
+bound of the search. Times are those of one ``make formal`` run on two cores,
+2 minutes 42 seconds in all.
 
 ====================================  =======================  ===============  ==================  ====
 Property                              Unit                     Engine           Result              Time
@@ -654,11 +655,11 @@ the base stops at the first unset
 bit, bits passed are cleared, the
 rest are kept, and no bit outside
 [base, base + window) is ever set
-The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   19 s
+The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   21 s
                                       (WIN 64)
-The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  0 s
+The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  1 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            42 s
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            41 s
 before it is freed, the two offers    (POOL 4)
 never hold one descriptor, and the
 free count equals POOL less the
@@ -673,13 +674,28 @@ RSN, RNR block and refused RSN match
 a one-at-a-time reference
 A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  1 s
 one that continues the sequence                                                 and 5 of 14
-A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 14  14 s
+A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 14  16 s
 port is followed by a BACK or EACK    (NUM_CONN 2, DATA_WIN
 of its connection leaving the         8, REQ_WIN 8)
 generator within 10 cycles of the
 cycle it is first presented
-An ACK that leaves 8 or more cycles   ``hrm_ack_gen``          smtbmc bitwuzla  Reached at step 13  32 s
+An ACK that leaves 8 or more cycles   ``hrm_ack_gen``          smtbmc bitwuzla  Reached at step 13  27 s
 after its request                                                               of 16
+An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   24 s
+never answered while another          (NUM_CONN 8, 2 clients,
+client's RMW awaits its write-back    CACHE_SIZE 4,
+or another client holds the lock,     LOCK_SLOTS 2, WIDTH 2)
+every response carries the last
+value written, and no two clients
+write one connection in one cycle
+A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  2 s
+cycle                                                                           of 17
+Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   23 s
+the order written, each once, with    (DATA_W 16, DEPTH 4,
+the data, record, length and last     MDEPTH 2)
+keep written
+Both RAM pointers wrap                ``hrm_rx_class_buf``     smtbmc bitwuzla  Reached at steps    1 s
+                                                                                10 and 7 of 12
 ====================================  =======================  ===============  ==================  ====
 
 The free count holds an initiator offer from its fetch, so a free always finds
@@ -720,6 +736,22 @@ are held high. A threshold request that finds a zero count sends nothing, but
 then an ACK that started after it has already cleared the count, so the bound
 covers that case too.
 
+The context store proof has two clients that issue READ, RMW and LOCK
+requests freely. A client writes an RMW back two cycles after its response or
+skips the write, holds at most one lock, releases it by a write in any later
+cycle that is not an RMW write-back slot, and never sends an RMW or LOCK for
+the connection it holds, as the store requires. Blind writes are left out. A
+reference array takes every write, and a client's own pending write-backs are
+excluded from the value check, because the clients forward them. The init
+sweep takes four cycles of the depth. abc pdr did not finish this proof in 7
+minutes, so the store is proved to a bound.
+
+The class buffer proof follows one beat and one packet, chosen freely by
+index, through the buffer. The writer keeps to the credits, gives each record
+the number of beats written since the last one, and varies only the
+connection and RSN of a record, so that the solver finishes. Both RAMs wrap
+within the depth.
+
 The order and acknowledgment wrappers also assert invariants on the unit's
 operation queue and stage registers, named by hierarchical reference, because
 k-induction cannot otherwise exclude queue entries that have no store response
@@ -754,11 +786,18 @@ Checker                   Bound into               Assertions
                                                    connection within 64 cycles, not counting cycles
                                                    in which the formatter or the store holds ready
                                                    low.
+``hrm_ctx_props``         ``hrm_ctx_store``        Every response was owed, and an RMW or LOCK is
+                                                   never answered while another client's RMW awaits
+                                                   its write-back or another client holds the lock.
+``hrm_class_props``       ``hrm_rx_class_buf``     Beats and records leave in the order written, each
+                                                   once, with the length written.
 ========================  =======================  ==================================================
 
 The simulation bound of the ACK checker is larger than the proved one because
-the context store of the design answers later than the proof's model. The
-order checker admits a skip ahead, which a push whose payload read fails
-causes, so it catches a delivery that goes back without a refusal. Each checker
-fired on a planted one-line fault of a unit it is bound into, in the smoke or
-mix_ordered case.
+the context store of the design answers later than the proof's model. The order
+checker admits a skip ahead, which a push whose payload read fails causes, so
+it catches a delivery that goes back without a refusal. Every checker but
+``hrm_ctx_props`` fired on a planted one-line fault of a unit it is bound into,
+in the smoke or mix_ordered case. A planted fault that lets an RMW through a
+lock held by another client was missed by the smoke and rnr_mixed_ordered cases
+and found by the context store proof at step 11.
