@@ -5,12 +5,12 @@
 module hrm_fv_ack
   import hrm_pkg::*;
 #(
-    parameter  int unsigned NUM_CONN = 2,
-    parameter  int unsigned DATA_WIN = 8,
-    parameter  int unsigned REQ_WIN  = 8,
-    parameter  int unsigned LAT      = 2,   // store response latency
-    parameter  int unsigned RDY_GAP  = 0,   // longest run of ready low
-    parameter  int unsigned BOUND    = 10,  // cycles from request to ACK
+    parameter int unsigned NUM_CONN = 2,
+    parameter int unsigned DATA_WIN = 8,
+    parameter int unsigned REQ_WIN = 8,
+    parameter int unsigned LAT = 2,  // store response latency
+    parameter int unsigned RDY_GAP = 0,  // longest run of ready low
+    parameter int unsigned BOUND = 10,  // cycles from request to ACK
     localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
@@ -26,11 +26,11 @@ module hrm_fv_ack
     input logic           pkt_ready_i,
 
     // Store model: ready, the fields it does not keep, writes by others
-    input logic                ctx_ready_i,
-    input logic [RX_CTX_W-1:0] ctx_free_i,
-    input logic                other_wr_i,
-    input conn_t               other_conn_i,
-    input logic [         7:0] other_count_i,
+    input logic                 ctx_ready_i,
+    input logic  [RX_CTX_W-1:0] ctx_free_i,
+    input logic                 other_wr_i,
+    input conn_t                other_conn_i,
+    input logic  [         7:0] other_count_i,
 
     // Request chosen for the bound
     input logic pick_i
@@ -239,7 +239,7 @@ module hrm_fv_ack
     if (exp_wait_q) assume (exp_valid_i && (exp_i == exp_last_q));
     assume ((exp_i.kind == TMR_ACK) && (32'(exp_i.index) < NUM_CONN));
 
-    // Writes by the parser: counts only rise, never inside an update
+    // Parser writes set a nonzero count, never inside an update
     assume ((32'(other_conn_i) < NUM_CONN) && (other_count_i != '0));
     if (other_wr_i) assume (!busy[other_conn_i[0]] && !ctx_wr_valid);
   end
@@ -251,7 +251,7 @@ module hrm_fv_ack
   logic [NUM_CONN-1:0][7:0] ref_count_q;
   logic [7:0] count_now, count_next;
 
-  assign count_now  = ref_count_q[rsp_conn[0]];
+  assign count_now = ref_count_q[rsp_conn[0]];
   assign count_next = ((rsp_kind == K_ALWAYS) || ((rsp_kind == K_COUNT) && (count_now != '0))) ?
                       8'd0 : count_now;
 
@@ -268,9 +268,9 @@ module hrm_fv_ack
   // Induction invariants on unit internals
   // ===========================================================================
 
-  // These name the unit's op queue, stage registers and counts; k-induction
-  // cannot otherwise rule out queue entries without a store response behind
-  // them.
+  // These name the unit's op queue, stage registers and counts. Without them
+  // k-induction cannot rule out queue entries that have no store response
+  // behind them.
   typedef struct packed {
     logic [1:0] op;
     logic       limited;

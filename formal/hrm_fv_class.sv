@@ -109,7 +109,7 @@ module hrm_fv_class
     if (!done_valid_i) assume (32'(cur_beats_q) + 32'(wr_valid_i) <= DEPTH);
 
     // Only the connection and RSN of a record vary, which keeps the record
-    // RAM small for the solver; every bit still passes the same path
+    // RAM small for the solver. Every bit still takes the same path.
     assume ((done_meta_i & ~meta_free) == '0);
   end
 

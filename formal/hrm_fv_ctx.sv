@@ -37,7 +37,7 @@ module hrm_fv_ctx
   // ===========================================================================
 
   // Unit ports used: every port of hrm_ctx_store
-  logic  [NUM_CLIENTS-1:0]            req_ready, rsp_valid, wr_valid;
+  logic [NUM_CLIENTS-1:0] req_ready, rsp_valid, wr_valid;
   logic  [NUM_CLIENTS-1:0][WIDTH-1:0] rsp_data;
   conn_t [NUM_CLIENTS-1:0]            wr_conn;
   logic                               init_done;
@@ -92,7 +92,7 @@ module hrm_fv_ctx
       for (int unsigned i = 0; i < PEND; i++) begin
         if (pend_valid_q[c][i] && (pend_op_q[c][i] == CTX_LOCK)) lock_asked[c] = 1'b1;
       end
-      // The RMW write-back has the slot; a release waits for a free cycle
+      // A release waits while the RMW write-back has the slot
       wr_valid[c] = (wb2_q[c] && rmw_write_i[c]) || (held_q[c] && release_i[c] && !wb2_q[c]);
       wr_conn[c]  = conn_t'(wb2_q[c] ? wb2_conn_q[c] : held_conn_q[c]);
     end
@@ -131,10 +131,10 @@ module hrm_fv_ctx
         pend_op_q[c]    <= o;
         pend_conn_q[c]  <= n;
 
-        wb1_q[c]      <= rsp_valid[c] && (head_op[c] == CTX_RMW);
-        wb1_conn_q[c] <= head_conn[c];
-        wb2_q[c]      <= wb1_q[c];
-        wb2_conn_q[c] <= wb1_conn_q[c];
+        wb1_q[c]        <= rsp_valid[c] && (head_op[c] == CTX_RMW);
+        wb1_conn_q[c]   <= head_conn[c];
+        wb2_q[c]        <= wb1_q[c];
+        wb2_conn_q[c]   <= wb1_conn_q[c];
 
         if (rsp_valid[c] && (head_op[c] == CTX_LOCK)) begin
           held_q[c]      <= 1'b1;
@@ -173,8 +173,8 @@ module hrm_fv_ctx
       if (req_wait_q[c]) begin
         assume (req_valid_i[c] && (req_op_i[c] == op_last_q[c]) && (req_conn_i[c] == conn_last_q[c]));
       end
-      // Reads, RMWs and locks; one lock per client, never a request
-      // other than a read for the connection it holds
+      // Reads, RMWs and locks only. A client holds one lock at most and sends
+      // nothing but reads for the connection it holds.
       assume ((32'(req_conn_i[c]) < NUM_CONN) && (req_op_i[c] != CTX_WRITE));
       if (req_valid_i[c] && (req_op_i[c] == CTX_LOCK)) assume (!held_q[c] && !lock_asked[c]);
       if (req_valid_i[c] && (req_op_i[c] != CTX_READ) && held_q[c]) begin

@@ -10,7 +10,7 @@ module hrm_fv_order
     parameter  int unsigned DATA_WIN  = 8,
     parameter  int unsigned REQ_WIN   = 8,
     parameter  int unsigned OUT_DEPTH = 4,
-    parameter  int unsigned LAT       = 2,  // store response latency
+    parameter  int unsigned LAT       = 2,                                // store response latency
     localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN),
     localparam int unsigned ROOM_W    = $clog2(OUT_DEPTH + 1)
 ) (
@@ -18,15 +18,15 @@ module hrm_fv_order
     input logic rst_ni,
     input cfg_t cfg_i,
 
-    input logic     [2:0] op_valid_i,
-    input tctx_op_t [2:0] op_i,
-    input logic [ROOM_W-1:0] ack_room_i,
+    input logic     [       2:0] op_valid_i,
+    input tctx_op_t [       2:0] op_i,
+    input logic     [ROOM_W-1:0] ack_room_i,
 
     // Store model: ready, the fields it does not keep, admissions
-    input logic                ctx_ready_i,
-    input logic [RX_CTX_W-1:0] ctx_free_i,
-    input logic                admit_i,
-    input conn_t               admit_conn_i
+    input logic                 ctx_ready_i,
+    input logic  [RX_CTX_W-1:0] ctx_free_i,
+    input logic                 admit_i,
+    input conn_t                admit_conn_i
 );
 
   typedef struct packed {
@@ -322,8 +322,9 @@ module hrm_fv_order
   // Induction invariants on unit internals
   // ===========================================================================
 
-  // These name the unit's op queue and stage registers; k-induction cannot
-  // otherwise rule out queue entries without a store response behind them.
+  // These name the unit's op queue and stage registers. Without them
+  // k-induction cannot rule out queue entries that have no store response
+  // behind them.
   logic rsp_d1_q, rsp_d2_q;
   logic conn_d1_q, conn_d2_q;
 
@@ -369,7 +370,8 @@ module hrm_fv_order
       assert (u_dut.u_op_q.count_q == queued);
       assert (u_dut.u_op_q.wr_ptr_q == head_ptr + 3'(queued));
       if (pipe_valid_q[1]) assert (u_dut.u_op_q.mem_q[head_ptr] == pipe_op_q[1]);
-      if (pipe_valid_q[0] && !pipe_valid_q[1]) assert (u_dut.u_op_q.mem_q[head_ptr] == pipe_op_q[0]);
+      if (pipe_valid_q[0] && !pipe_valid_q[1])
+        assert (u_dut.u_op_q.mem_q[head_ptr] == pipe_op_q[0]);
       if (pipe_valid_q[0] && pipe_valid_q[1]) assert (u_dut.u_op_q.mem_q[next_ptr] == pipe_op_q[0]);
       assert (u_dut.s1_valid_q == rsp_d1_q);
       assert (u_dut.s2_valid_q == rsp_d2_q);

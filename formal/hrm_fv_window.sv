@@ -130,10 +130,10 @@ module hrm_fv_window
     rest_kept   = 1'b1;
     for (int unsigned k = 0; k < WIN; k++) begin
       if (SEQ_W'(k) < step) begin
-        if (!s1_hyp_q[IDX_W'(s1_base_q + SEQ_W'(k))]) run_set = 1'b0;
-        if (bits_next[IDX_W'(s1_base_q + SEQ_W'(k))]) run_cleared = 1'b0;
+        if (!s1_hyp_q[IDX_W'(s1_base_q+SEQ_W'(k))]) run_set = 1'b0;
+        if (bits_next[IDX_W'(s1_base_q+SEQ_W'(k))]) run_cleared = 1'b0;
       end else begin
-        if (bits_next[IDX_W'(s1_base_q + SEQ_W'(k))] != s1_hyp_q[IDX_W'(s1_base_q + SEQ_W'(k))]) begin
+        if (bits_next[IDX_W'(s1_base_q+SEQ_W'(k))] != s1_hyp_q[IDX_W'(s1_base_q+SEQ_W'(k))]) begin
           rest_kept = 1'b0;
         end
       end
@@ -143,7 +143,7 @@ module hrm_fv_window
   always_comb begin
     outside_clear = 1'b1;
     for (int unsigned k = 0; k < WIN; k++) begin
-      if ((k >= 32'(win_len_q)) && bits_q[IDX_W'(base_q + SEQ_W'(k))]) outside_clear = 1'b0;
+      if ((k >= 32'(win_len_q)) && bits_q[IDX_W'(base_q+SEQ_W'(k))]) outside_clear = 1'b0;
     end
   end
 

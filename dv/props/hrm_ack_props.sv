@@ -10,19 +10,19 @@ module hrm_ack_props
     parameter int unsigned BOUND    = 24,
     localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic       [     1:0] req_valid_i,
-    input logic       [     1:0] req_ready_o,
-    input ack_req_t   [     1:0] req_i,
-    input logic                  ctx_req_valid_o,
-    input logic                  ctx_req_ready_i,
-    input conn_t                 ctx_req_conn_o,
-    input logic                  ctx_rsp_valid_i,
-    input logic       [RX_CTX_W-1:0] ctx_rsp_data_i,
-    input logic                  pkt_valid_o,
-    input logic                  pkt_ready_i,
-    input ctrl_pkt_t             pkt_o
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic      [         1:0] req_valid_i,
+    input logic      [         1:0] req_ready_o,
+    input ack_req_t  [         1:0] req_i,
+    input logic                     ctx_req_valid_o,
+    input logic                     ctx_req_ready_i,
+    input conn_t                    ctx_req_conn_o,
+    input logic                     ctx_rsp_valid_i,
+    input logic      [RX_CTX_W-1:0] ctx_rsp_data_i,
+    input logic                     pkt_valid_o,
+    input logic                     pkt_ready_i,
+    input ctrl_pkt_t                pkt_o
 );
 
   typedef struct packed {
@@ -61,11 +61,11 @@ module hrm_ack_props
   conn_t track_conn_q;
   int unsigned age_q;
 
-  assign start   = !track_q && req_valid_i[0] && !waiting_q && (req_i[0].reason == AR_THRESHOLD);
+  assign start = !track_q && req_valid_i[0] && !waiting_q && (req_i[0].reason == AR_THRESHOLD);
   assign ack_out = pkt_valid_o && pkt_ready_i && (pkt_o.conn == track_conn_q) &&
                    (pkt_o.pkt_type != PKT_NACK);
-  assign stall   = (pkt_valid_o && !pkt_ready_i) || (ctx_req_valid_o && !ctx_req_ready_i);
-  assign gone    = ctx_rsp_valid_i && (rsp_conn == track_conn_q) && (rsp_word.c.state != CONN_OPEN);
+  assign stall = (pkt_valid_o && !pkt_ready_i) || (ctx_req_valid_o && !ctx_req_ready_i);
+  assign gone = ctx_rsp_valid_i && (rsp_conn == track_conn_q) && (rsp_word.c.state != CONN_OPEN);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,7 +86,7 @@ module hrm_ack_props
     end
   end
 
-  a_ack_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    track_q |-> (age_q < BOUND));
+  a_ack_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) track_q |-> (age_q < BOUND));
 
 endmodule

@@ -69,11 +69,11 @@ module hrm_class_props
     end
   end
 
-  a_class_record: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_fire |-> meta_ok);
-  a_class_beat: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_beat |-> beat_ok);
-  a_class_length: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_fire |-> length_ok);
+  a_class_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_fire |-> meta_ok);
+  a_class_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_beat |-> beat_ok);
+  a_class_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_fire |-> length_ok);
 
 endmodule

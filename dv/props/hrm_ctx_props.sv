@@ -44,7 +44,9 @@ module hrm_ctx_props
           if (d != c) begin
             if ((wb1_q[d] && (wb1_conn_q[d] == head[c].conn)) ||
                 (wb2_q[d] && (wb2_conn_q[d] == head[c].conn)) ||
-                held[d].exists(head[c].conn)) begin
+                held[d].exists(
+                    head[c].conn
+                )) begin
               overlap[c] = 1'b1;
             end
           end
@@ -85,12 +87,13 @@ module hrm_ctx_props
   end
 
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
-    a_ctx_rsp_owed: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_ctx_rsp_owed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_valid_o[c] |-> (pend[c].size() != 0));
-    a_ctx_exclusive: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !overlap[c])
-      else $error("%m: connection %0d answered to client %0d while another holds it",
-                  head[c].conn, c);
+    a_ctx_exclusive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !overlap[c])
+    else
+      $error("%m: connection %0d answered to client %0d while another holds it", head[c].conn, c);
   end
 
 endmodule

@@ -50,7 +50,7 @@ module hrm_ctx_window_props
       end
     end
     for (int unsigned k = 0; k < REQ_WIN; k++) begin
-      if ((k >= 32'(rwin)) && w.req[RIDX_W'(32'(w.c.req_base[RIDX_W-1:0]) + k)]) begin
+      if ((k >= 32'(rwin)) && w.req[RIDX_W'(32'(w.c.req_base[RIDX_W-1:0])+k)]) begin
         req_outside = 1'b1;
       end
     end
@@ -60,13 +60,17 @@ module hrm_ctx_window_props
   logic open;
   assign open = (w.c.state == CONN_OPEN);
 
-  a_ctx_data_inside: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ctx_data_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ctx_wr_valid_o && open) |-> !data_outside);
-  a_ctx_req_inside: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ctx_req_inside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ctx_wr_valid_o && open) |-> !req_outside);
-  a_ctx_data_base_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ctx_data_base_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ctx_wr_valid_o && open) |-> !w.ack[w.c.data_base[DIDX_W-1:0]]);
-  a_ctx_req_base_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_ctx_req_base_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ctx_wr_valid_o && open) |-> !w.req[w.c.req_base[RIDX_W-1:0]]);
 
 endmodule

@@ -43,16 +43,18 @@ module hrm_free_props
   end
 
   // Input rule: only an owned descriptor is freed
-  a_free_owned: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push_valid_i |-> owned_q[push_desc_i]);
+  a_free_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> owned_q[push_desc_i]);
 
-  a_free_ini_new: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ini_take |-> !owned_q[ini_desc_o]);
-  a_free_tgt_new: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tgt_take |-> !owned_q[tgt_desc_o]);
-  a_free_offers_differ: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_free_ini_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ini_take |-> !owned_q[ini_desc_o]);
+  a_free_tgt_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tgt_take |-> !owned_q[tgt_desc_o]);
+  a_free_offers_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (ini_valid_o && tgt_valid_o) |-> (ini_desc_o != tgt_desc_o));
-  a_free_count: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(free_count_o) == POOL - 32'(owned_count_q) - 32'(ini_held_o));
 
 endmodule

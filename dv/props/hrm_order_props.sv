@@ -48,16 +48,17 @@ module hrm_order_props
   conn_t conn;
   seq_t rsn, next;
 
-  assign deliver    = req_valid_o && req_ready_i && !in_pkt_q;
+  assign deliver = req_valid_o && req_ready_i && !in_pkt_q;
   assign answer_rnr = rsp_valid_i && rsp_ready_o && (rsp_i.status == TRSP_RNR);
-  assign conn       = req_meta_o.conn;
-  assign rsn        = req_meta_o.rsn;
-  assign next       = last_q[conn] + 1'b1;
+  assign conn = req_meta_o.conn;
+  assign rsn = req_meta_o.rsn;
+  assign next = last_q[conn] + 1'b1;
 
   // Continue the sequence, skip ahead over filled RSNs, or restart at the
   // lowest RSN refused since
-  assign in_order = !have_q[conn] || fresh_q[conn] || (rsn == next) || seq_lt(next, rsn) ||
-                    (pending_q[conn] && (rsn == refused_q[conn]));
+  assign in_order = !have_q[conn] || fresh_q[conn] || (rsn == next) || seq_lt(
+      next, rsn
+  ) || (pending_q[conn] && (rsn == refused_q[conn]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,9 +111,17 @@ module hrm_order_props
     end
   end
 
-  a_order_rsn: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_order_rsn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (deliver && req_meta_o.ordered) |-> in_order)
-    else $error("%m: connection %0d RSN %0d after %0d, lowest refused %0d (%0b)", conn, rsn,
-                last_q[conn], refused_q[conn], pending_q[conn]);
+  else
+    $error(
+        "%m: connection %0d RSN %0d after %0d, lowest refused %0d (%0b)",
+        conn,
+        rsn,
+        last_q[conn],
+        refused_q[conn],
+        pending_q[conn]
+    );
 
 endmodule
