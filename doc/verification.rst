@@ -642,7 +642,7 @@ every reachable state, and the depth given is that of the k-induction. A
 bounded proof covers every trace from reset up to its depth. A reachability
 run shows that the states the properties are about occur, and its depth is the
 bound of the search. Times are those of one ``make formal`` run on two cores,
-2 minutes 42 seconds in all.
+3 minutes 9 seconds in all.
 
 ====================================  =======================  ===============  ==================  ====
 Property                              Unit                     Engine           Result              Time
@@ -655,11 +655,11 @@ the base stops at the first unset
 bit, bits passed are cleared, the
 rest are kept, and no bit outside
 [base, base + window) is ever set
-The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   21 s
+The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   17 s
                                       (WIN 64)
 The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  1 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            41 s
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            31 s
 before it is freed, the two offers    (POOL 4)
 never hold one descriptor, and the
 free count equals POOL less the
@@ -674,14 +674,18 @@ RSN, RNR block and refused RSN match
 a one-at-a-time reference
 A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  1 s
 one that continues the sequence                                                 and 5 of 14
-A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 14  16 s
+A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 14  18 s
 port is followed by a BACK or EACK    (NUM_CONN 2, DATA_WIN
 of its connection leaving the         8, REQ_WIN 8)
 generator within 10 cycles of the
-cycle it is first presented
-An ACK that leaves 8 or more cycles   ``hrm_ack_gen``          smtbmc bitwuzla  Reached at step 13  27 s
+cycle it is first presented, with
+the readies held high
+The same within 14 cycles, with each  ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 18  31 s
+ready low for at most one cycle in a
+row
+An ACK that leaves 8 or more cycles   ``hrm_ack_gen``          smtbmc bitwuzla  Reached at step 13  32 s
 after its request                                                               of 16
-An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   24 s
+An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   25 s
 never answered while another          (NUM_CONN 8, 2 clients,
 client's RMW awaits its write-back    CACHE_SIZE 4,
 or another client holds the lock,     LOCK_SLOTS 2, WIDTH 2)
@@ -690,7 +694,7 @@ value written, and no two clients
 write one connection in one cycle
 A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  2 s
 cycle                                                                           of 17
-Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   23 s
+Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   25 s
 the order written, each once, with    (DATA_W 16, DEPTH 4,
 the data, record, length and last     MDEPTH 2)
 keep written
@@ -727,14 +731,16 @@ rule does. The class buffer and the ULP port are outside the proof, and
 simulation checks the order there.
 
 The acknowledgment proof uses a store model that keeps the ACK count and due
-flag of each connection and answers two cycles after each request. The
-parser's count update is an event of the model, which comes with the tracked
-threshold request and never falls inside another update of the same
-connection. Requests on both ports and timer expiries are free, and the
-request ports hold their requests until taken. The store and formatter readies
-are held high. A threshold request that finds a zero count sends nothing, but
-then an ACK that started after it has already cleared the count, so the bound
-covers that case too.
+flag of each connection and answers two cycles after each request. The parser's
+count update is an event of the model, which comes with the tracked threshold
+request and never falls inside another update of the same connection. Requests
+on both ports and timer expiries are free, and the request ports hold their
+requests until taken. The store and formatter readies are held high in one
+proof and may drop for one cycle at a time in the other. With drops of two
+cycles and a bound of 20 cycles the induction failed, so no bound is given for
+that case. A threshold request that finds a zero count sends nothing, but then
+an ACK that started after it has already cleared the count, so the bound covers
+that case too.
 
 The context store proof has two clients that issue READ, RMW and LOCK
 requests freely. A client writes an RMW back two cycles after its response or

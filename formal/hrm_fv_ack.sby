@@ -1,10 +1,13 @@
 [tasks]
 prove
+fair
 reach
 
 [options]
 prove: mode prove
 prove: depth 14
+fair: mode prove
+fair: depth 18
 reach: mode cover
 reach: depth 16
 
@@ -12,7 +15,9 @@ reach: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -I. hrm_pkg.sv hrm_fifo.sv hrm_rr_arb.sv hrm_ack_gen.sv hrm_fv_ack.sv --top hrm_fv_ack
+prove: read_slang -DSYNTHESIS -I. hrm_pkg.sv hrm_fifo.sv hrm_rr_arb.sv hrm_ack_gen.sv hrm_fv_ack.sv --top hrm_fv_ack
+reach: read_slang -DSYNTHESIS -I. hrm_pkg.sv hrm_fifo.sv hrm_rr_arb.sv hrm_ack_gen.sv hrm_fv_ack.sv --top hrm_fv_ack
+fair: read_slang -DSYNTHESIS -I. hrm_pkg.sv hrm_fifo.sv hrm_rr_arb.sv hrm_ack_gen.sv hrm_fv_ack.sv -G RDY_GAP=1 -G BOUND=14 --top hrm_fv_ack
 prep -top hrm_fv_ack
 flatten
 memory_map

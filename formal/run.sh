@@ -24,6 +24,7 @@ all_jobs=(
   hrm_fv_order:prove
   hrm_fv_order:reach
   hrm_fv_ack:prove
+  hrm_fv_ack:fair
   hrm_fv_ack:reach
   hrm_fv_ctx:bmc
   hrm_fv_ctx:reach
