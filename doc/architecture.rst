@@ -203,6 +203,16 @@ Request    PULL_REQ and its fills     req_base    req_rx             At admissio
 Pull data  PULL_DATA and its fills    pdata_base  pdata_ack          At admission
 =========  =========================  ==========  =================  =================
 
+A push-data PSN that is received but not data-acknowledged is either with the
+target ULP or held by a CIE record, and only the target layer knows which. A
+PUSH_DATA that arrives again for such a PSN counts ST_DUP_DROP and draws its
+immediate ACK as any duplicate does, and a filling RESYNC for it is not applied
+by the parser. In the same update either packet is passed to the target class
+as a lookup, a record without payload flagged beside the class stream. A lookup
+takes a target packet entry but no beats and no push slot. When no packet entry
+is free the lookup is not made, and a fill dropped this way counts
+ST_ADMIT_REFUSE and arrives again with the sender's retransmission.
+
 A PULL_DATA is acknowledged when it is admitted because its payload is then in
 the block's own pull-data buffer. One that arrives with the window flag
 WIN_DATA is checked in the push-data window instead and acknowledged by the
@@ -519,9 +529,10 @@ ULP to take the records, and the command stays busy until it ends.
 The target layer delivers the target class buffer in order. A push is given a
 push slot (its handle) from TGT_SLOTS, which the parser has already reserved as
 an admission credit. The slot holds the connection, generation, PSN and echo
-fields of the push and returns to the pool with the ULP's answer. A pull is
-given a descriptor at admission. Pull events take the separate paths listed
-below, and each path sustains one event every two cycles while the others run.
+fields of the push and returns to the pool with a TRSP_ACCEPT or TRSP_RNR
+answer. A pull is given a descriptor at admission. Pull events take the
+separate paths listed below, and each path sustains one event every two cycles
+while the others run.
 
 ================  ================================  ===========================================
 Path              Events                            Work
@@ -548,6 +559,28 @@ answer as a response and an expiry as an error PULL_DATA. An answer that comes
 second is stale and dropped, and if it is TRSP_ACCEPT its release is presented
 at once. An expiry that comes second is ignored. An answer must also name the
 pull that the descriptor holds now.
+
+A push answered TRSP_CIE keeps its slot as its CIE record, and the parser's
+push-slot credit stays taken with it. The records (connection, generation, PSN
+and code) sit in flops, and a lookup from the class stream compares its
+connection, generation and PSN with all of them in one cycle. The outcomes are
+listed below.
+
+==============  ============================================  ================================
+Lookup          Record found                                  No record
+==============  ============================================  ================================
+PUSH_DATA       NACK_CIE with the recorded code, no delivery  Nothing more
+Filling RESYNC  PSN data-acknowledged, record freed           Immediate ACK, ST_DUP_DROP
+==============  ============================================  ================================
+
+Lookup results update ``rx_ctx`` through the same path as the ULP answers, and
+a fill is applied only while the PSN is received and not data-acknowledged in a
+connection of the record's generation. A record is also freed by the teardown
+of its connection, at the end of the teardown walk, and when the update made
+for its TRSP_CIE answer finds the connection closed or of another generation.
+Freed records return their slots to the pool one per cycle, behind the slots of
+TRSP_ACCEPT and TRSP_RNR answers. A record whose generation check is still in
+flight keeps its slot, so the check never lands on a slot given out again.
 
 Response queuing holds up to four responses between the LOCK and the commit. A
 response for the connection of the youngest waiting response joins its lock, up

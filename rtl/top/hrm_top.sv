@@ -263,6 +263,7 @@ module hrm_top
   logic [DATA_W/8-1:0] tcls_keep;
   rx_pkt_meta_t       tcls_meta;
   logic               tcls_ack_req;
+  logic               tcls_probe;
   logic               pcls_valid, pcls_ready, pcls_last;
   logic [DATA_W-1:0]  pcls_data;
   logic [DATA_W/8-1:0] pcls_keep;
@@ -705,6 +706,7 @@ module hrm_top
     .tgt_last_o        (tcls_last),
     .tgt_meta_o        (tcls_meta),
     .tgt_ack_req_o     (tcls_ack_req),
+    .tgt_probe_o       (tcls_probe),
     .pd_valid_o        (pcls_valid),
     .pd_ready_i        (pcls_ready),
     .pd_data_o         (pcls_data),
@@ -746,6 +748,7 @@ module hrm_top
     .rx_last_i        (tcls_last),
     .rx_meta_i        (tcls_meta),
     .rx_ack_req_i     (tcls_ack_req),
+    .rx_probe_i       (tcls_probe),
     .push_slot_ret_o  (push_slot_ret),
     .rx_admits_i      (tgt_admits),
     .req_valid_o      (tgt_req_valid_o),
@@ -764,6 +767,8 @@ module hrm_top
     .acc_ready_o      (acc_ready),
     .acc_i            (acc),
     .acc_ack_req_i    (acc_ack_req),
+    .td_done_i        (td_done),
+    .td_conn_i        (td_conn),
     .rctx_req_valid_o (rctx_req_valid[RC_TGT]),
     .rctx_req_ready_i (rctx_req_ready[RC_TGT]),
     .rctx_req_op_o    (rctx_req_op[RC_TGT]),

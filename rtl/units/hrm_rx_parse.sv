@@ -56,6 +56,7 @@ module hrm_rx_parse
     output logic                        tgt_last_o,
     output rx_pkt_meta_t                tgt_meta_o,
     output logic                        tgt_ack_req_o,
+    output logic                        tgt_probe_o,
 
     // Pull data class
     output logic                        pd_valid_o,
@@ -399,16 +400,16 @@ module hrm_rx_parse
 
   hrm_fifo #(
       .DEPTH(AR_DEPTH),
-      .WIDTH(1)
+      .WIDTH(2)
   ) u_tgt_ack_req (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (done && (dq.dest == DEST_TGT)),
       .in_ready_o (tar_ready),
-      .in_data_i  (dq.ack_req),
+      .in_data_i  ({dq.probe, dq.ack_req}),
       .out_valid_o(tar_valid),
       .out_ready_i(tgt_valid_o && tgt_ready_i && tgt_last_o),
-      .out_data_o (tgt_ack_req_o),
+      .out_data_o ({tgt_probe_o, tgt_ack_req_o}),
       .count_o    (unused_tar_level)
   );
 

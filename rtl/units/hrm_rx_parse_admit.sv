@@ -161,7 +161,7 @@ module hrm_rx_parse_admit
   // Credits
   // ===========================================================================
 
-  logic take_push, take_preq, take_pdata, credit_ok;
+  logic take_push, take_preq, take_pdata, take_probe, credit_ok, probe_ok;
   logic is_push, is_preq, is_pdata, is_rs, is_full, is_fill;
   desc_t desc_head;
   logic unused_adv_r, unused_adv_d;
@@ -193,7 +193,9 @@ module hrm_rx_parse_admit
       .desc_o           (desc_head),
       .take_push_i      (take_push),
       .take_preq_i      (take_preq),
-      .take_pdata_i     (take_pdata)
+      .take_pdata_i     (take_pdata),
+      .probe_ok_o       (probe_ok),
+      .take_probe_i     (take_probe)
   );
 
   // ===========================================================================
@@ -361,6 +363,7 @@ module hrm_rx_parse_admit
     take_push            = 1'b0;
     take_preq            = 1'b0;
     take_pdata           = 1'b0;
+    take_probe           = 1'b0;
 
     disp                 = '0;
     disp.dest            = DEST_NONE;
@@ -436,20 +439,27 @@ module hrm_rx_parse_admit
     end else if (!in_win) begin
       st[ST_WIN_DROP] = 1'b1;
     end else if (data_fill && rx_bit && !ack_bit) begin
-      // Fill of a PSN answered with CIE: received, now accepted
-      wr                = 1'b1;
-      adv_d             = 1'b1;
-      nw.ack[idx_d]     = 1'b1;
-      nw.c.ack_count    = cnt_next;
-      nw.c.echo_t1      = p.t1;
-      nw.c.echo_psn     = p.psn;
-      nw.c.echo_win     = pwin;
-      nw.c.echo_arrival = p.arrival;
-      ack_v             = p.flags.ack_req || thr_hit || (w.c.ack_count == '0);
-      ack.reason        = p.flags.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
+      // Fill of a received push: the target layer applies it to a CIE
+      // record, and otherwise counts it as a duplicate
+      if (probe_ok) begin
+        take_probe   = 1'b1;
+        disp.dest    = DEST_TGT;
+        disp.probe   = 1'b1;
+        disp.ack_req = p.flags.ack_req;
+      end else begin
+        st[ST_ADMIT_REFUSE] = 1'b1;
+      end
     end else if (marked) begin
       st[ST_DUP_DROP] = 1'b1;
       ack_v           = 1'b1;
+      // A push sent again for a PSN not yet accepted may meet a CIE record
+      if (is_push && !ack_bit && probe_ok) begin
+        take_probe  = 1'b1;
+        disp.dest   = DEST_TGT;
+        disp.probe  = 1'b1;
+        disp.beats  = '0;
+        disp.nbytes = '0;
+      end
     end else if (ord_chk && (p.rsn != w.c.exp_rsn)) begin
       if (seq_lt(p.rsn, w.c.exp_rsn)) begin
         st[ST_DUP_DROP] = 1'b1;
@@ -523,6 +533,7 @@ module hrm_rx_parse_admit
       take_push  = 1'b0;
       take_preq  = 1'b0;
       take_pdata = 1'b0;
+      take_probe = 1'b0;
     end
   end
 

@@ -40,7 +40,11 @@ module hrm_rx_parse_credit
     // Credits taken by its admission
     input logic take_push_i,
     input logic take_preq_i,
-    input logic take_pdata_i
+    input logic take_pdata_i,
+
+    // Lookup of a CIE record, one target-class entry without payload
+    output logic probe_ok_o,
+    input  logic take_probe_i
 );
 
   localparam int unsigned TB_W = $clog2(TGT_BEATS + 1);
@@ -85,6 +89,9 @@ module hrm_rx_parse_credit
       .count_o    (desc_level)
   );
 
+  logic tgt_pkt_take;
+  assign tgt_pkt_take = take_push_i || take_preq_i || take_probe_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tgt_beats_q <= TB_W'(TGT_BEATS);
@@ -94,7 +101,7 @@ module hrm_rx_parse_credit
       push_cred_q <= SL_W'(TGT_SLOTS);
     end else begin
       tgt_beats_q <= tgt_beats_q + TB_W'(tgt_beat_free_i) - (take_push_i ? TB_W'(beats_i) : '0);
-      tgt_pkts_q  <= tgt_pkts_q + TP_W'(tgt_pkt_free_i) - TP_W'(take_push_i || take_preq_i);
+      tgt_pkts_q  <= tgt_pkts_q + TP_W'(tgt_pkt_free_i) - TP_W'(tgt_pkt_take);
       pd_beats_q  <= pd_beats_q + PB_W'(pd_beat_free_i) - (take_pdata_i ? PB_W'(beats_i) : '0);
       pd_pkts_q   <= pd_pkts_q + PP_W'(pd_pkt_free_i) - PP_W'(take_pdata_i);
       push_cred_q <= push_cred_q + SL_W'(push_slot_ret_i) - SL_W'(take_push_i);
@@ -112,6 +119,11 @@ module hrm_rx_parse_credit
     end
   end
 
+  assign probe_ok_o = (tgt_pkts_q != '0);
+
+  `HRM_ASSERT(a_probe_credit, take_probe_i |-> probe_ok_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_take, $onehot0({take_push_i, take_preq_i, take_pdata_i, take_probe_i}), clk_i,
+              rst_ni)
   `HRM_ASSERT(a_push_credit, take_push_i |-> (push_cred_q != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_desc_present, take_preq_i |-> desc_valid, clk_i, rst_ni)
   `HRM_ASSERT(

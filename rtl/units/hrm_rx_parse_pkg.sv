@@ -48,6 +48,7 @@ package hrm_rx_parse_pkg;
     len_t         beats;
     logic [7:0]   nbytes;   // bytes in the last beat
     logic         ack_req;  // acknowledge at once when accepted
+    logic         probe;    // CIE record lookup, no payload
     rx_pkt_meta_t meta;
   } rx_disp_t;
 

@@ -28,6 +28,7 @@ module hrm_tgt_tl
     input  logic                        rx_last_i,
     input  rx_pkt_meta_t                rx_meta_i,
     input  logic                        rx_ack_req_i,
+    input  logic                        rx_probe_i,
     output logic                        push_slot_ret_o,
     input  logic         [         7:0] rx_admits_i,
 
@@ -54,6 +55,10 @@ module hrm_tgt_tl
     output logic    acc_ready_o,
     input  accept_t acc_i,
     input  logic    acc_ack_req_i,
+
+    // Teardown of a connection, which frees its CIE records
+    input logic  td_done_i,
+    input conn_t td_conn_i,
 
     // rx_ctx client
     output logic                   rctx_req_valid_o,
@@ -243,7 +248,7 @@ module hrm_tgt_tl
   logic [1:0] unused_oq_level;
   logic in_pkt_q, pull_ok_q;
   logic [SW-1:0] cur_slot_q;
-  logic first, is_pull, rdlv_go, rx_go;
+  logic first, is_pull, probe, lk_ready, rdlv_go, rx_go;
   logic [SW:0] fresh_q;
   logic fl_valid, fl_in_valid, fl_in_ready;
   logic [SW-1:0] fl_head, fl_in, new_slot;
@@ -254,17 +259,18 @@ module hrm_tgt_tl
 
   assign first = !in_pkt_q;
   assign is_pull = (rx_meta_i.pkt_type == PKT_PULL_REQ);
+  assign probe = first && rx_probe_i;
   assign rdlv_go = first && rdlv_valid;
   assign rx_go = running_q && rx_valid_i && !rdlv_go && (!first || !is_pull || pull_ok_q || dlv_ready);
 
   assign dlv_valid = running_q && rx_valid_i && first && is_pull && !pull_ok_q;
   assign rdlv_ready = rdlv_go && oq_in_ready;
-  assign rx_ready_o = rx_go && oq_in_ready;
-  assign oq_in_valid = rdlv_go || rx_go;
+  assign rx_ready_o = rx_go && (probe ? lk_ready : oq_in_ready);
+  assign oq_in_valid = rdlv_go || (rx_go && !probe);
 
   // Free slots: never used ones from a counter, then returned ones
   assign new_slot = (fresh_q < (SW + 1)'(TGT_SLOTS)) ? SW'(fresh_q) : fl_head;
-  assign slot_alloc = rx_ready_o && first && !is_pull;
+  assign slot_alloc = rx_ready_o && first && !is_pull && !probe;
 
   always_comb begin
     meta = '0;
@@ -387,8 +393,8 @@ module hrm_tgt_tl
   tgt_rsp_t rd_rsp_q, p1_rsp;
   slot_t p1_slot;
   logic [$clog2(P1_DEPTH+1)-1:0] p1_count;
-  logic [2:0] op_valid, op_ready;
-  tctx_op_t [2:0] ops;
+  logic [3:0] op_valid, op_ready;
+  tctx_op_t [3:0] ops;
   logic           slot_live;
   logic           owed_room;
 
@@ -434,9 +440,136 @@ module hrm_tgt_tl
     end
   end
 
-  assign fl_in_valid     = rd_pend_q && slot_live;
-  assign fl_in           = SW'(rd_rsp_q.handle.index);
+  // ===========================================================================
+  // CIE records
+  // ===========================================================================
+
+  // A push answered TRSP_CIE keeps its slot as the record. The record is
+  // looked up by a push sent again or a fill, both of which the parser
+  // passes on as a probe without payload, in class order.
+  cie_rec_t [TGT_SLOTS-1:0] rec_q, rec_c;
+  logic [TGT_SLOTS-1:0] rec_valid_q, rec_valid_c, rec_wait_q, dead_q;
+  logic [TGT_SLOTS-1:0] hit, kill, td_hit, stale_hit, drainable, drain_pick;
+  logic [SW-1:0] ans_slot, drain_slot;
+  logic cie_new, ans_ret, drain_any, lk_take, lk_fill, lk_hit;
+  logic [7:0] lk_code;
+  logic cie_res_valid, cie_res_stale;
+  logic [7:0] cie_res_slot;
+
+  assign ans_slot = SW'(rd_rsp_q.handle.index);
+  assign cie_new  = rd_pend_q && slot_live && (rd_rsp_q.status == TRSP_CIE);
+  assign ans_ret  = rd_pend_q && slot_live && (rd_rsp_q.status != TRSP_CIE);
+
+  always_comb begin
+    rec_c       = rec_q;
+    rec_valid_c = rec_valid_q;
+    if (cie_new) begin
+      rec_c[ans_slot].conn  = slot_rdata.conn;
+      rec_c[ans_slot].gen   = slot_rdata.gen;
+      rec_c[ans_slot].psn   = slot_rdata.psn;
+      rec_c[ans_slot].code  = rd_rsp_q.code;
+      rec_valid_c[ans_slot] = 1'b1;
+    end
+  end
+
+  // Lookup
+  always_comb begin
+    lk_code = '0;
+    for (int unsigned i = 0; i < TGT_SLOTS; i++) begin
+      hit[i] = rec_valid_q[i] && (rec_q[i].conn == rx_meta_i.conn) &&
+               (rec_q[i].gen == rx_meta_i.gen) && (rec_q[i].psn == rx_meta_i.psn);
+      if (hit[i]) lk_code = lk_code | rec_q[i].code;
+    end
+  end
+
+  assign lk_hit  = (hit != '0);
+  assign lk_take = rx_valid_i && rx_ready_o && probe;
+  assign lk_fill = (rx_meta_i.pkt_type == PKT_RESYNC);
+
+  // Frees: a fill, a teardown, or an answer whose connection has gone
+  always_comb begin
+    for (int unsigned i = 0; i < TGT_SLOTS; i++) begin
+      td_hit[i]    = td_done_i && rec_valid_c[i] && (rec_c[i].conn == td_conn_i);
+      stale_hit[i] = cie_res_valid && cie_res_stale && (cie_res_slot == 8'(i)) && rec_valid_c[i];
+    end
+  end
+
+  assign kill = td_hit | stale_hit | ((lk_take && lk_fill) ? hit : '0);
+
+  // A record whose generation check is still out keeps its slot, so the
+  // check never lands on a reused slot
+  assign drainable = dead_q & ~rec_wait_q;
+  assign drain_pick = drainable & (~drainable + 1'b1);
+  assign drain_any = !ans_ret && (drainable != '0);
+
+  always_comb begin
+    drain_slot = '0;
+    for (int unsigned i = 0; i < TGT_SLOTS; i++) begin
+      if (drain_pick[i]) drain_slot = SW'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+      rec_wait_q  <= '0;
+      dead_q      <= '0;
+    end else begin
+      rec_valid_q <= rec_valid_c & ~kill;
+      dead_q      <= (dead_q & ~(drain_any ? drain_pick : '0)) | kill;
+      if (cie_res_valid) rec_wait_q[SW'(cie_res_slot)] <= 1'b0;
+      if (cie_new) rec_wait_q[ans_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rec_q <= rec_c;
+  end
+
+  assign fl_in_valid     = ans_ret || drain_any;
+  assign fl_in           = ans_ret ? ans_slot : drain_slot;
   assign push_slot_ret_o = fl_in_valid;
+
+  // Lookup results for the receive context
+  logic lk_in_valid, lk_valid;
+  tctx_op_t lk_op, lk_in;
+  logic [1:0] unused_lk_level;
+
+  always_comb begin
+    lk_in         = '0;
+    lk_in.conn    = rx_meta_i.conn;
+    lk_in.gen     = rx_meta_i.gen;
+    lk_in.psn     = rx_meta_i.psn;
+    lk_in.rsn     = rx_meta_i.rsn;
+    lk_in.handle  = rx_meta_i.src_handle;
+    lk_in.t1      = rx_meta_i.t1;
+    lk_in.arrival = rx_meta_i.arrival;
+    lk_in.code    = lk_code;
+    lk_in.ack_req = rx_ack_req_i;
+    if (!lk_fill) begin
+      lk_in.op = TOP_CIE_AGAIN;
+    end else begin
+      lk_in.op = lk_hit ? TOP_FILL : TOP_FILL_DUP;
+    end
+  end
+
+  // A push sent again with no record was counted by the parser
+  assign lk_in_valid = lk_take && (lk_fill || lk_hit);
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(tctx_op_t))
+  ) u_lookup (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (lk_in_valid),
+      .in_ready_o (lk_ready),
+      .in_data_i  (lk_in),
+      .out_valid_o(lk_valid),
+      .out_ready_i(op_ready[3]),
+      .out_data_o (lk_op),
+      .count_o    (unused_lk_level)
+  );
 
   always_comb begin
     ops[1] = '0;
@@ -449,6 +582,7 @@ module hrm_tgt_tl
     ops[1].arrival = p1_slot.arrival;
     ops[1].code = p1_rsp.code;
     ops[1].ack_req = p1_slot.ack_req;
+    ops[1].slot = 8'(p1_rsp.handle.index[SW-1:0]);
     ops[1].retry_ns = (time_t'(p1_rsp.delay_us) << 10) - (time_t'(p1_rsp.delay_us) << 4) -
                       (time_t'(p1_rsp.delay_us) << 3);
     unique case (p1_rsp.status)
@@ -467,7 +601,8 @@ module hrm_tgt_tl
   end
 
   assign ops[0]       = eng_op;
-  assign op_valid     = {acc_valid_i && running_q, p1_valid, eng_op_valid};
+  assign ops[3]       = lk_op;
+  assign op_valid     = {lk_valid, acc_valid_i && running_q, p1_valid, eng_op_valid};
   assign eng_op_ready = op_ready[0];
   assign acc_ready_o  = op_ready[2];
 
@@ -506,7 +641,10 @@ module hrm_tgt_tl
       .ack_o          (aq_in),
       .res_valid_o    (res_valid),
       .res_gen_ok_o   (res_gen_ok),
-      .res_go_o       (res_go)
+      .res_go_o       (res_go),
+      .cie_valid_o    (cie_res_valid),
+      .cie_stale_o    (cie_res_stale),
+      .cie_slot_o     (cie_res_slot)
   );
 
   hrm_fifo #(
@@ -686,6 +824,7 @@ module hrm_tgt_tl
 
   always_comb begin
     stat_inc_o = '0;
+    stat_inc_o[ST_DUP_DROP] = lk_take && lk_fill && !lk_hit;
   end
 
   // ===========================================================================
@@ -695,6 +834,11 @@ module hrm_tgt_tl
   `HRM_ASSERT(a_slot_free, slot_alloc |-> ((fresh_q < (SW + 1)'(TGT_SLOTS)) || fl_valid), clk_i,
               rst_ni)
   `HRM_ASSERT(a_slot_list_room, fl_in_valid |-> fl_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_probe_one_beat, (rx_valid_i && probe) |-> rx_last_i, clk_i, rst_ni)
+  `HRM_ASSERT(a_record_unique, $onehot0(hit), clk_i, rst_ni)
+  `HRM_ASSERT(a_record_slot_held, cie_new |-> !rec_valid_q[ans_slot] && !dead_q[ans_slot], clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_record_check_owed, cie_res_valid |-> rec_wait_q[SW'(cie_res_slot)], clk_i, rst_ni)
   `HRM_ASSERT(a_push_ans_room, (rd_pend_q && slot_live) |-> p1_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_engine_swept, (dlv_ready || eng_rsp_ready) |-> eng_ready, clk_i, rst_ni)

@@ -13,16 +13,18 @@ module hrm_tgt_tl_ctx
     parameter int unsigned REQ_WIN = 32,
     parameter int unsigned OUT_DEPTH = 8,
     localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN),
-    localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1)
+    localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1),
+    localparam int unsigned NUM_SRC = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
 
-    // Operations: 0 pull engine, 1 push answers, 2 pull data acceptances
-    input  logic     [2:0] op_valid_i,
-    output logic     [2:0] op_ready_o,
-    input  tctx_op_t [2:0] op_i,
+    // Operations: 0 pull engine, 1 push answers, 2 pull data acceptances,
+    // 3 CIE record lookups
+    input  logic     [NUM_SRC-1:0] op_valid_i,
+    output logic     [NUM_SRC-1:0] op_ready_o,
+    input  tctx_op_t [NUM_SRC-1:0] op_i,
 
     output logic                   ctx_req_valid_o,
     input  logic                   ctx_req_ready_i,
@@ -43,7 +45,12 @@ module hrm_tgt_tl_ctx
     // Result of a pull engine operation
     output logic res_valid_o,
     output logic res_gen_ok_o,
-    output logic res_go_o
+    output logic res_go_o,
+
+    // Generation check of a push answered TRSP_CIE
+    output logic       cie_valid_o,
+    output logic       cie_stale_o,
+    output logic [7:0] cie_slot_o
 );
 
   localparam int unsigned DIDX_W = $clog2(DATA_WIN);
@@ -62,14 +69,14 @@ module hrm_tgt_tl_ctx
   // Issue, one source per cycle, the choice held while the store waits
   // ===========================================================================
 
-  logic [2:0] grant, sel, held_q;
+  logic [NUM_SRC-1:0] grant, sel, held_q;
   logic held_valid_q, issue, room_ok;
   logic [IF_W-1:0] infl_q;
   logic s1_valid_q, s2_valid_q;
   tctx_op_t op_d;
 
   hrm_rr_arb #(
-      .N(3)
+      .N(NUM_SRC)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -78,8 +85,14 @@ module hrm_tgt_tl_ctx
       .grant_o  (grant)
   );
 
-  assign sel             = held_valid_q ? held_q : grant;
-  assign op_d            = sel[0] ? op_i[0] : (sel[1] ? op_i[1] : op_i[2]);
+  assign sel = held_valid_q ? held_q : grant;
+  always_comb begin
+    op_d = op_i[NUM_SRC-1];
+    for (int i = NUM_SRC - 2; i >= 0; i--) begin
+      if (sel[i]) op_d = op_i[i];
+    end
+  end
+
   assign room_ok         = ((IF_W + 1)'(infl_q) < (IF_W + 1)'(ack_room_i));
 
   assign ctx_req_valid_o = (sel != '0) && room_ok;
@@ -184,7 +197,7 @@ module hrm_tgt_tl_ctx
     ack.retry_ns = op.retry_ns;
 
     unique case (op.op)
-      TOP_PUSH_ACC, TOP_ACC: begin
+      TOP_PUSH_ACC, TOP_ACC, TOP_FILL: begin
         if (((op.op == TOP_ACC) ? open_ok : gen_ok) && in_win && rx_bit && !ack_bit) begin
           wr             = 1'b1;
           adv            = 1'b1;
@@ -192,11 +205,12 @@ module hrm_tgt_tl_ctx
           nw.c.ack_count = cnt_next;
           ack_v          = op.ack_req || thr_hit || (w.c.ack_count == '0);
           ack.reason     = op.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
-          if (op.op == TOP_PUSH_ACC) begin
+          if (op.op != TOP_ACC) begin
             nw.c.echo_t1      = op.t1;
             nw.c.echo_psn     = op.psn;
             nw.c.echo_arrival = op.arrival;
           end
+          if (op.op == TOP_FILL) nw.c.echo_win = WIN_DATA;
         end
       end
       TOP_PUSH_RNR, TOP_PULL_RNR: begin
@@ -217,11 +231,15 @@ module hrm_tgt_tl_ctx
           ack.nack_kind = NACK_RNR;
         end
       end
-      TOP_PUSH_CIE: begin
+      TOP_PUSH_CIE, TOP_CIE_AGAIN: begin
         ack_v         = gen_ok;
         ack.reason    = AR_NACK;
         ack.nack_kind = NACK_CIE;
         ack.retry_ns  = '0;
+      end
+      TOP_FILL_DUP: begin
+        ack_v      = gen_ok;
+        ack.reason = AR_IMMEDIATE;
       end
       TOP_REDLV: begin
         res_go = gen_ok && (!ordered || (op.rsn == w.c.exp_rsn));
@@ -262,7 +280,8 @@ module hrm_tgt_tl_ctx
   // Stage 1: finish the advance, hand on results
   // ===========================================================================
 
-  logic s1_wr_q, s1_adv_q, s1_gap1_q, s1_ack_v_q, s1_res_q, s1_gen_ok_q, s1_go_q;
+  logic s1_wr_q, s1_adv_q, s1_gap1_q, s1_ack_v_q, s1_res_q, s1_gen_ok_q, s1_go_q, s1_cie_q;
+  logic [7:0] s1_slot_q;
   ack_req_t s1_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -275,6 +294,8 @@ module hrm_tgt_tl_ctx
       s1_res_q    <= 1'b0;
       s1_gen_ok_q <= 1'b0;
       s1_go_q     <= 1'b0;
+      s1_cie_q    <= 1'b0;
+      s1_slot_q   <= '0;
       s1_conn_q   <= '0;
     end else begin
       s1_valid_q  <= ctx_rsp_valid_i;
@@ -285,6 +306,8 @@ module hrm_tgt_tl_ctx
       s1_res_q    <= ctx_rsp_valid_i && ((op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR));
       s1_gen_ok_q <= gen_ok;
       s1_go_q     <= res_go;
+      s1_cie_q    <= ctx_rsp_valid_i && (op.op == TOP_PUSH_CIE);
+      s1_slot_q   <= op.slot;
       s1_conn_q   <= op.conn;
     end
   end
@@ -316,6 +339,9 @@ module hrm_tgt_tl_ctx
   assign res_valid_o  = s1_res_q;
   assign res_gen_ok_o = s1_gen_ok_q;
   assign res_go_o     = s1_go_q;
+  assign cie_valid_o  = s1_cie_q;
+  assign cie_stale_o  = !s1_gen_ok_q;
+  assign cie_slot_o   = s1_slot_q;
 
   // ===========================================================================
   // Stage 2: write-back

@@ -7,13 +7,16 @@ package hrm_tgt_tl_pkg;
   import hrm_pkg::*;
 
   // Receive context operations of the target layer
-  typedef enum logic [2:0] {
-    TOP_PUSH_ACC = 3'd0,  // ULP accepted a push
-    TOP_PUSH_RNR = 3'd1,  // ULP not ready for a push
-    TOP_PUSH_CIE = 3'd2,  // ULP completed a push in error
-    TOP_ACC      = 3'd3,  // initiator layer took pull data
-    TOP_PULL_RNR = 3'd4,  // ULP not ready for a pull, ordered connection
-    TOP_REDLV    = 3'd5   // may a parked pull go out again
+  typedef enum logic [3:0] {
+    TOP_PUSH_ACC  = 4'd0,  // ULP accepted a push
+    TOP_PUSH_RNR  = 4'd1,  // ULP not ready for a push
+    TOP_PUSH_CIE  = 4'd2,  // ULP completed a push in error
+    TOP_ACC       = 4'd3,  // initiator layer took pull data
+    TOP_PULL_RNR  = 4'd4,  // ULP not ready for a pull, ordered connection
+    TOP_REDLV     = 4'd5,  // may a parked pull go out again
+    TOP_CIE_AGAIN = 4'd6,  // push arrived again for a CIE record
+    TOP_FILL      = 4'd7,  // fill of a CIE record
+    TOP_FILL_DUP  = 4'd8   // fill of a push still at the ULP
   } tctx_op_e;
 
   typedef struct packed {
@@ -28,6 +31,7 @@ package hrm_tgt_tl_pkg;
     logic [7:0]  code;
     logic [31:0] retry_ns;
     logic        ack_req;   // acknowledge at once
+    logic [7:0]  slot;
   } tctx_op_t;
 
   // A push delivered to the ULP and not yet answered
@@ -42,6 +46,14 @@ package hrm_tgt_tl_pkg;
     time_t       arrival;
     logic        ack_req;
   } slot_t;
+
+  // Push answered TRSP_CIE, kept in its slot until its fill or teardown
+  typedef struct packed {
+    conn_t      conn;
+    gen_t       gen;
+    seq_t       psn;
+    logic [7:0] code;
+  } cie_rec_t;
 
   // A pull handle carries the low RSN bits above the descriptor, so an
   // answer that arrives after its descriptor was reused on the same

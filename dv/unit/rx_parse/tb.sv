@@ -84,6 +84,7 @@ module tb_rx_parse_run
   logic         [ BYTES-1:0] tgt_keep;
   rx_pkt_meta_t              tgt_meta;
   logic                      tgt_ack_req;
+  logic                      tgt_probe;
   logic         [       7:0] tgt_admits;
   logic         [       7:0] tgt_out_n;
   logic pd_valid, pd_ready = 0, pd_last;
@@ -147,6 +148,7 @@ module tb_rx_parse_run
       .tgt_last_o       (tgt_last),
       .tgt_meta_o       (tgt_meta),
       .tgt_ack_req_o    (tgt_ack_req),
+      .tgt_probe_o      (tgt_probe),
       .pd_valid_o       (pd_valid),
       .pd_ready_i       (pd_ready),
       .pd_data_o        (pd_data),
@@ -246,6 +248,8 @@ module tb_rx_parse_run
     int           len;
     bit           pay;
     bit           ack_req;
+    bit           probe;  // CIE record lookup for the target layer
+    bit           maybe;  // a probe the packet credit may have refused
   } exp_cls_t;
   exp_cls_t exp_tgt[$], exp_pd[$];
   err_evt_t got_evt[$];
@@ -263,7 +267,7 @@ module tb_rx_parse_run
   typedef struct {longint tgt_beats, tgt_pkts, pd_beats, pd_pkts, rets, handed;} snap_t;
   snap_t grant_snap_q[$];
   desc_t desc_q[$];
-  int refusals, oos_sent, nacks_sent, admits;
+  int refusals, oos_sent, nacks_sent, admits, n_probe;
 
   function automatic int seq(longint v);
     return int'(v & SEQ_MASK);
@@ -424,9 +428,8 @@ module tb_rx_parse_run
       return O_WIN;
     idx = win_req ? (p.psn % REQ_WIN) : (p.psn % DATA_WIN);
     if (data_fill && w.rx[idx] && !w.ack[idx]) begin
-      nw.ack[idx] = 1;
-      nw = adv_data(nw);
-      o = O_CIE_FILL;
+      // Left to the target layer, which holds the CIE records
+      return O_CIE_FILL;
     end else begin
       marked = win_req ? w.req[idx] : win_pd ? w.pdata[idx] : w.rx[idx];
       if (marked) begin
@@ -661,6 +664,24 @@ module tb_rx_parse_run
       if (a.reason == AR_NACK) nacks_sent++;
     end
 
+    // CIE record lookups: a fill of a received push, or a push sent again
+    // before its acceptance. The packet credit at the decision is at least
+    // the one seen at the grant.
+    if (has_grant && (o == O_CIE_FILL || (o == O_DUP && p.ptype == PKT_PUSH_DATA &&
+                                          w.rx[p.psn % DATA_WIN] && !w.ack[p.psn % DATA_WIN]))) begin
+      exp_cls_t e;
+      e.meta    = exp_meta(p, w);
+      e.id      = p.id;
+      e.len     = 0;
+      e.pay     = 0;
+      e.ack_req = (o == O_CIE_FILL) && p.f_ackreq;
+      e.probe   = 1;
+      e.maybe   = (adm_tgt_pkts - sn.tgt_pkts + 1 > CLS_PKTS);
+      if (!e.maybe) adm_tgt_pkts++;
+      exp_tgt.push_back(e);
+      n_probe++;
+    end
+
     // Delivery
     if (o == O_ADMIT) begin
       exp_cls_t e;
@@ -671,6 +692,8 @@ module tb_rx_parse_run
       e.pay  = (beats > 0);
       e.ack_req = p.f_ackreq && (p.ptype == PKT_PUSH_DATA ||
                                  (p.ptype == PKT_PULL_DATA && win_of(p) == WIN_DATA));
+      e.probe = 0;
+      e.maybe = 0;
       if (p.ptype == PKT_PUSH_DATA) begin
         adm_tgt_beats += beats;
         adm_tgt_pkts++;
@@ -770,16 +793,45 @@ module tb_rx_parse_run
   bit tgt_stall = 0, pd_stall = 0;
   int ready_pct = 75;
 
+  // A RESYNC header has no ULP header or handles, so a fill's probe is
+  // compared without them
+  function automatic rx_pkt_meta_t probe_key(rx_pkt_meta_t m);
+    if (m.pkt_type == PKT_RESYNC) begin
+      m.ulp_hdr    = '0;
+      m.handle     = '0;
+      m.src_handle = '0;
+    end
+    return m;
+  endfunction
+
+  // A probe the credit may have refused is dropped from the expected
+  // stream when the next packet is not that probe
+  task automatic skip_maybe(ref exp_cls_t q[$], input bit probe, rx_pkt_meta_t m);
+    while (q.size() > 0 && q[0].maybe && !(probe && probe_key(m) == probe_key(q[0].meta))) begin
+      if (q[0].meta.pkt_type == PKT_RESYNC) exp_stat[ST_ADMIT_REFUSE]++;
+      void'(q.pop_front());
+    end
+    if (q.size() > 0 && q[0].maybe) adm_tgt_pkts++;
+  endtask
+
   task automatic check_cls(string name, ref exp_cls_t q[$], rx_pkt_meta_t m, logic ack_req,
-                           ref byte b[$], input int nbeats);
+                           input logic probe, ref byte b[$], input int nbeats);
     exp_cls_t e;
+    skip_maybe(q, probe, m);
     if (q.size() == 0) begin
       fail($sformatf("%s packet with none expected, psn %h", name, m.psn));
       return;
     end
     e = q.pop_front();
+    if (probe !== e.probe) begin
+      fail($sformatf("%s probe flag %b, expected %b, packet %0d", name, probe, e.probe, e.id));
+    end
     if (ack_req !== e.ack_req) begin
       fail($sformatf("%s ack request %b, expected %b, packet %0d", name, ack_req, e.ack_req, e.id));
+    end
+    if (e.probe) begin
+      m = probe_key(m);
+      e.meta = probe_key(e.meta);
     end
     if (m != e.meta) begin
       fail($sformatf(
@@ -824,8 +876,9 @@ module tb_rx_parse_run
         tgt_beat_n++;
         if (tgt_keep != '0) dlv_tgt_beats++;
         if (tgt_last) begin
-          check_cls("target", exp_tgt, tgt_meta, tgt_ack_req, tgt_bytes, tgt_beat_n);
-          if (tgt_meta.pkt_type == PKT_PUSH_DATA) ret_delay.push_back($urandom_range(0, 12));
+          check_cls("target", exp_tgt, tgt_meta, tgt_ack_req, tgt_probe, tgt_bytes, tgt_beat_n);
+          if (tgt_meta.pkt_type == PKT_PUSH_DATA && !tgt_probe)
+            ret_delay.push_back($urandom_range(0, 12));
           dlv_tgt_pkts++;
           tgt_out_n = tgt_out_n + 8'd1;
           tgt_bytes.delete();
@@ -837,7 +890,7 @@ module tb_rx_parse_run
         pd_beat_n++;
         if (pd_keep != '0) dlv_pd_beats++;
         if (pd_last) begin
-          check_cls("pull data", exp_pd, pd_meta, pd_ack_req, pd_bytes, pd_beat_n);
+          check_cls("pull data", exp_pd, pd_meta, pd_ack_req, 1'b0, pd_bytes, pd_beat_n);
           dlv_pd_pkts++;
           pd_bytes.delete();
           pd_beat_n = 0;
@@ -1363,10 +1416,18 @@ module tb_rx_parse_run
   // Test sequence
   // ===========================================================================
 
+  // Target packets owed, leaving out probes the credit may have refused
+  function automatic int tgt_owed();
+    int n;
+    n = 0;
+    foreach (exp_tgt[i]) if (!exp_tgt[i].maybe) n++;
+    return n;
+  endfunction
+
   task automatic wait_idle(int max_cycles);
     int n;
     n = 0;
-    while ((beat_q.size() > 0 || sent_q.size() > 0 || exp_tgt.size() > 0 || exp_pd.size() > 0 ||
+    while ((beat_q.size() > 0 || sent_q.size() > 0 || tgt_owed() > 0 || exp_pd.size() > 0 ||
             exp_ack.size() > 0 || exp_ctrl.size() > 0 || got_ack.size() > 0) && n < max_cycles) begin
       @(posedge clk);
       retire_noreq();
@@ -1374,6 +1435,7 @@ module tb_rx_parse_run
     end
     repeat (20) @(posedge clk);
     retire_noreq();
+    skip_maybe(exp_tgt, 1'b0, '0);
     if (n >= max_cycles)
       fail($sformatf(
            "not idle: beats %0d sent %0d tgt %0d pd %0d ack %0d/%0d ctrl %0d",
@@ -1463,6 +1525,7 @@ module tb_rx_parse_run
   endtask
 
   task automatic check_counts(string phase);
+    skip_maybe(exp_tgt, 1'b0, '0);
     for (int s = 0; s < ST_NUM; s++) begin
       if (exp_stat[s] != got_stat[s])
         fail($sformatf(
@@ -1659,13 +1722,16 @@ module tb_rx_parse_run
             O_ADMIT
         ) == 0 || outs(
             O_CIE_FILL
-        ) == 0)
+        ) == 0 || n_probe == outs(
+            O_CIE_FILL
+        ))
       fail("window phase missed a case");
     check_store();
     check_counts("window");
-    $display("window phase: admits %0d dup %0d below %0d win %0d cie-fill %0d oos %0d past %0d",
-             outs(O_ADMIT), outs(O_DUP), outs(O_BELOW), outs(O_WIN), outs(O_CIE_FILL), outs(O_OOS),
-             outs(O_PAST));
+    $display(
+        "window phase: admits %0d dup %0d below %0d win %0d cie-fill %0d oos %0d past %0d probes %0d",
+        outs(O_ADMIT), outs(O_DUP), outs(O_BELOW), outs(O_WIN), outs(O_CIE_FILL), outs(O_OOS),
+        outs(O_PAST), n_probe);
 
     // ---- Admission refusal without credit ----
     tgt_stall = 1;

@@ -33,13 +33,16 @@ module tb;
   } word_t;
 
   // Receive context operations, as the specification names them
-  typedef enum logic [2:0] {
-    Q_PUSH_ACC = 3'd0,
-    Q_PUSH_RNR = 3'd1,
-    Q_PUSH_CIE = 3'd2,
-    Q_ACC = 3'd3,
-    Q_PULL_RNR = 3'd4,
-    Q_REDLV = 3'd5
+  typedef enum logic [3:0] {
+    Q_PUSH_ACC = 4'd0,
+    Q_PUSH_RNR = 4'd1,
+    Q_PUSH_CIE = 4'd2,
+    Q_ACC = 4'd3,
+    Q_PULL_RNR = 4'd4,
+    Q_REDLV = 4'd5,
+    Q_CIE_AGAIN = 4'd6,
+    Q_FILL = 4'd7,
+    Q_FILL_DUP = 4'd8
   } qop_e;
 
   logic clk = 0;
@@ -74,6 +77,9 @@ module tb;
   logic         [ BYTES-1:0] rx_keep = '0;
   rx_pkt_meta_t              rx_meta = '0;
   logic                      rx_ack_req = 0;
+  logic                      rx_probe = 0;
+  logic                      td_done = 0;
+  conn_t                     td_conn = '0;
   logic                      push_slot_ret;
   logic req_valid, req_ready = 0, req_last;
   logic          [DATA_W-1:0] req_data;
@@ -144,6 +150,7 @@ module tb;
       .rx_last_i       (rx_last),
       .rx_meta_i       (rx_meta),
       .rx_ack_req_i    (rx_ack_req),
+      .rx_probe_i      (rx_probe),
       .push_slot_ret_o (push_slot_ret),
       .rx_admits_i     (admits),
       .req_valid_o     (req_valid),
@@ -162,6 +169,8 @@ module tb;
       .acc_ready_o     (acc_ready),
       .acc_i           (acc),
       .acc_ack_req_i   (acc_ack_req),
+      .td_done_i       (td_done),
+      .td_conn_i       (td_conn),
       .rctx_req_valid_o(rc_req_valid[0]),
       .rctx_req_ready_i(rc_req_ready[0]),
       .rctx_req_op_o   (rc_req_op[0]),
@@ -317,6 +326,25 @@ module tb;
   bit      rnr_first = 0;  // rate case: a pull is refused once, then accepted
   longint ev_dlv[$], ev_ans[$], ev_app[$], ev_rel[$], ev_rnr[$];
 
+  // CIE records: a push answered TRSP_CIE on an open connection of its
+  // generation, until its fill or the teardown of its connection
+  typedef struct {
+    int conn, gen, psn, rsn, code;
+    bit filling;
+  } rec_t;
+
+  rec_t recs[$];
+  int   n_rec_freed, n_cie_ans, n_fill, n_fill_dup, n_again, n_dup_stat;
+  bit   cie_fill_on = 1;
+  bit   cie_all = 0;  // the ULP answers every push TRSP_CIE
+  bit   hold_ans = 0;  // the ULP holds its answers back
+
+  function automatic int rec_find(int conn, int gen, int psn);
+    foreach (recs[i])
+    if (recs[i].conn == conn && recs[i].gen == gen && recs[i].psn == (psn & SEQ_MASK)) return i;
+    return -1;
+  endfunction
+
   function automatic int eff_dwin(word_t w);
     return (w.c.data_win == 0 || w.c.data_win > DATA_WIN) ? DATA_WIN : int'(w.c.data_win);
   endfunction
@@ -363,17 +391,18 @@ module tb;
     a.rsn    = seq_t'(o.rsn);
     a.handle = o.handle;
     case (o.op)
-      Q_PUSH_ACC, Q_ACC: begin
+      Q_PUSH_ACC, Q_ACC, Q_FILL: begin
         if ((o.op == Q_ACC ? open_ok : gen_ok) && in_win && rxb && !ackb) begin
           nw.ack[idx] = 1;
           cnt = int'(w.c.ack_count) + 1;
           if (cnt > 255) cnt = 255;
           nw.c.ack_count = 8'(cnt);
-          if (o.op == Q_PUSH_ACC) begin
+          if (o.op != Q_ACC) begin
             nw.c.echo_t1 = o.t1;
             nw.c.echo_psn = seq_t'(o.psn);
             nw.c.echo_arrival = time_t'(o.arrival);
           end
+          if (o.op == Q_FILL) nw.c.echo_win = WIN_DATA;
           nw = adv_data(nw);
           if (o.ack_req) begin
             av = 1;
@@ -403,12 +432,23 @@ module tb;
           end
         end
       end
-      Q_PUSH_CIE: begin
+      Q_PUSH_CIE, Q_CIE_AGAIN: begin
         if (gen_ok) begin
           av = 1;
           a.reason = AR_NACK;
           a.nack_kind = NACK_CIE;
           a.code = 8'(o.code);
+        end
+        // The record of an answer whose connection has gone is freed
+        if (o.op == Q_PUSH_CIE) begin
+          if (gen_ok) recs.push_back('{o.conn, o.gen, o.psn & SEQ_MASK, o.rsn, o.code, 0});
+          else n_rec_freed++;
+        end
+      end
+      Q_FILL_DUP: begin
+        if (gen_ok) begin
+          av = 1;
+          a.reason = AR_IMMEDIATE;
         end
       end
       Q_REDLV: begin
@@ -447,11 +487,13 @@ module tb;
         if (!found && int'(d.op) == int'(xpend[i].op) && int'(d.conn) == xpend[i].conn &&
             int'(d.psn) == (xpend[i].psn & SEQ_MASK) &&
             (d.op == hrm_tgt_tl_pkg::TOP_ACC || (int'(d.gen) == xpend[i].gen)) &&
-            (d.op != hrm_tgt_tl_pkg::TOP_PUSH_ACC || (d.t1 == xpend[i].t1 &&
-                                                     int'(d.arrival) == xpend[i].arrival)) &&
+            (!(d.op inside {hrm_tgt_tl_pkg::TOP_PUSH_ACC, hrm_tgt_tl_pkg::TOP_FILL}) ||
+             (d.t1 == xpend[i].t1 && int'(d.arrival) == xpend[i].arrival &&
+              d.ack_req == xpend[i].ack_req)) &&
             (d.op != hrm_tgt_tl_pkg::TOP_PUSH_RNR || d.retry_ns == xpend[i].retry) &&
-            (d.op != hrm_tgt_tl_pkg::TOP_PUSH_ACC || d.ack_req == xpend[i].ack_req) &&
-            (d.op != hrm_tgt_tl_pkg::TOP_PUSH_CIE || int'(d.code) == xpend[i].code) &&
+            (!(d.op inside {hrm_tgt_tl_pkg::TOP_PUSH_CIE, hrm_tgt_tl_pkg::TOP_CIE_AGAIN}) ||
+             int'(d.code) == xpend[i].code) &&
+            (d.op != hrm_tgt_tl_pkg::TOP_CIE_AGAIN || d.handle == xpend[i].handle) &&
             ((d.op == hrm_tgt_tl_pkg::TOP_ACC) || (int'(d.rsn) == (xpend[i].rsn & SEQ_MASK)))) begin
           xcommit.push_back(xpend[i]);
           xpend.delete(i);
@@ -519,6 +561,7 @@ module tb;
     rx_pkt_meta_t meta;
     int           id;
     bit           ack_req;
+    bit           probe;
   } cls_t;
 
   cls_t adm_q  [$];  // waiting for their mark
@@ -548,7 +591,11 @@ module tb;
       ad_wr_valid <= 0;
       case (ad_state)
         0:
-        if (fast && adm_q.size() > 0 && adm_q[0].meta.pkt_type == PKT_PULL_REQ &&
+        if (adm_q.size() > 0 && adm_q[0].probe) begin
+          // A CIE record lookup needs no context change at admission
+          cls_q.push_back(adm_q.pop_front());
+          admits <= admits + 1'b1;
+        end else if (fast && adm_q.size() > 0 && adm_q[0].meta.pkt_type == PKT_PULL_REQ &&
             !ordered_c[adm_q[0].meta.conn]) begin
           // Rate case: an unordered pull needs no context change at admission
           cls_t p;
@@ -612,13 +659,92 @@ module tb;
     end
   end
 
+  // A probe taken from the class stream looks its PSN up in the records
+  task automatic probe_taken(cls_t p);
+    xop_t o;
+    int   k;
+    k         = rec_find(int'(p.meta.conn), int'(p.meta.gen), int'(p.meta.psn));
+    o.conn    = int'(p.meta.conn);
+    o.gen     = int'(p.meta.gen);
+    o.psn     = int'(p.meta.psn);
+    o.rsn     = int'(p.meta.rsn);
+    o.handle  = p.meta.src_handle;
+    o.t1      = p.meta.t1;
+    o.arrival = int'(p.meta.arrival);
+    o.code    = (k >= 0) ? recs[k].code : 0;
+    o.retry   = 0;
+    o.ack_req = p.ack_req;
+    if (p.meta.pkt_type == PKT_RESYNC) begin
+      if (k >= 0) begin
+        o.op = Q_FILL;
+        recs.delete(k);
+        n_rec_freed++;
+        n_fill++;
+      end else begin
+        o.op = Q_FILL_DUP;
+        n_fill_dup++;
+      end
+      xpend.push_back(o);
+    end else if (k >= 0) begin
+      o.op = Q_CIE_AGAIN;
+      n_again++;
+      xpend.push_back(o);
+    end
+  endtask
+
+  // The initiator's side of a CIE: the push sent again now and then, and
+  // the fill that ends the record. Lookups that miss come from fills of
+  // PSNs without a record and pushes sent again for PSNs never recorded.
+  task automatic send_probe(int conn, int gen, int psn, int rsn, bit fill);
+    cls_t p;
+    p.id              = next_id++;
+    p.probe           = 1;
+    p.ack_req         = fill && ($urandom_range(0, 1) == 0);
+    p.meta            = '0;
+    p.meta.conn       = conn_t'(conn);
+    p.meta.gen        = gen_t'(gen);
+    p.meta.pkt_type   = fill ? PKT_RESYNC : PKT_PUSH_DATA;
+    p.meta.psn        = seq_t'(psn);
+    p.meta.rsn        = seq_t'(rsn);
+    p.meta.src_handle = fill ? 0 : $urandom;
+    p.meta.t1         = {$urandom, $urandom};
+    p.meta.arrival    = $urandom;
+    adm_q.push_back(p);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && cie_fill_on && $urandom_range(0, 15) == 0) begin
+      int r;
+      r = $urandom_range(0, 9);
+      if (recs.size() > 0 && r < 8) begin
+        int k;
+        k = $urandom_range(0, recs.size() - 1);
+        if (!recs[k].filling) begin
+          recs[k].filling = (r >= 3);
+          send_probe(recs[k].conn, recs[k].gen, recs[k].psn, recs[k].rsn, r >= 3);
+        end
+      end else if (r == 8) begin
+        int c;
+        c = $urandom_range(0, 7);
+        send_probe(c, gens[c], int'(rmdl[c].c.data_base) ^ 24'h400000, $urandom, 0);
+      end else if (r == 9) begin
+        int c;
+        c = $urandom_range(0, 7);
+        send_probe(c, gens[c], int'(rmdl[c].c.data_base) ^ 24'h400000, $urandom, 1);
+      end
+    end
+  end
+
   // Class stream driver
   int beat_i = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       if (rx_valid && rx_ready) begin
         if (rx_last) begin
-          exp_dlv.push_back(cls_q.pop_front());
+          cls_t t;
+          t = cls_q.pop_front();
+          if (t.probe) probe_taken(t);
+          else exp_dlv.push_back(t);
           beat_i = 0;
         end else begin
           beat_i++;
@@ -629,11 +755,12 @@ module tb;
           cls_t p;
           int nb, len;
           p   = cls_q[0];
-          len = (p.meta.pkt_type == PKT_PUSH_DATA) ? int'(p.meta.len) : 0;
+          len = (p.meta.pkt_type == PKT_PUSH_DATA && !p.probe) ? int'(p.meta.len) : 0;
           nb  = (len == 0) ? 1 : (len + BYTES - 1) / BYTES;
           rx_valid <= 1;
           rx_meta  <= p.meta;
           rx_ack_req <= p.ack_req;
+          rx_probe <= p.probe;
           rx_last  <= (beat_i == nb - 1);
           for (int i = 0; i < BYTES; i++) begin
             int b;
@@ -738,7 +865,7 @@ module tb;
             if (held.exists(int'(req_meta.handle.index))) fail("push slot given twice");
             held[int'(req_meta.handle.index)] = e;
           end
-          an.r.status   = ulp_rnr_all ? TRSP_RNR : nack_pick();
+          an.r.status   = ulp_rnr_all ? TRSP_RNR : cie_all ? TRSP_CIE : nack_pick();
           an.r.delay_us = 16'($urandom_range(1, 5));
           an.r.code     = 8'($urandom_range(1, 255));
           ans_q.push_back(an);
@@ -769,6 +896,7 @@ module tb;
           e = held[int'(rsp.handle.index)];
           held.delete(int'(rsp.handle.index));
           n_push_ans++;
+          if (rsp.status == TRSP_CIE) n_cie_ans++;
           o.op      = (rsp.status == TRSP_ACCEPT) ? Q_PUSH_ACC : (rsp.status == TRSP_RNR) ? Q_PUSH_RNR : Q_PUSH_CIE;
           o.conn = int'(e.meta.conn);
           o.gen = int'(e.meta.gen);
@@ -821,7 +949,7 @@ module tb;
       if (!rsp_valid || rsp_ready) begin
         rsp_valid <= 0;
         for (int i = 0; i < ans_q.size(); i++) begin
-          if (ans_q[i].due <= cycle && (fast || $urandom_range(0, 2) != 0)) begin
+          if (ans_q[i].due <= cycle && !hold_ans && (fast || $urandom_range(0, 2) != 0)) begin
             rsp_valid <= 1;
             rsp       <= ans_q[i].r;
             ans_q.delete(i);
@@ -1062,6 +1190,7 @@ module tb;
       if (rel_owed > rel_owed_max) rel_owed_max = rel_owed;
 
       if (push_slot_ret) n_slot_ret++;
+      if (stat_inc[ST_DUP_DROP]) n_dup_stat++;
       if (ack_valid && ack_ready) got_ack.push_back(ack);
     end
   end
@@ -1245,6 +1374,7 @@ module tb;
     int n;
     n = 0;
     while ((adm_q.size() > 0 || cls_q.size() > 0 || exp_dlv.size() > 0 || held.size() > 0 ||
+            (cie_fill_on && recs.size() > 0) ||
             ans_q.size() > 0 || xpend.size() > 0 || xcommit.size() > 0 || exp_ack.size() > 0 ||
             rel_pending.size() > 0 || stale_owed() > 0 || busy_pulls() > 0 || acc_valid ||
             owed_wakes() > 0) && n < max) begin
@@ -1341,6 +1471,33 @@ module tb;
     end
   end
 
+  // Every push answer but TRSP_CIE returns its slot, and every freed CIE
+  // record returns one later
+  task automatic check_slots();
+    int exp_ret;
+    exp_ret = n_push_ans - n_cie_ans + n_rec_freed;
+    if (n_slot_ret != exp_ret)
+      fail($sformatf("%0d slot returns, expected %0d", n_slot_ret, exp_ret));
+    if ($countones(dut.rec_valid_q) != recs.size())
+      fail($sformatf("%0d CIE records held, expected %0d", $countones(dut.rec_valid_q), recs.size()));
+    if (n_dup_stat != n_fill_dup)
+      fail($sformatf("%0d duplicate fills counted, expected %0d", n_dup_stat, n_fill_dup));
+  endtask
+
+  // Teardown of a connection in the cycle of its walk's end
+  task automatic teardown_pulse(int c);
+    td_conn <= conn_t'(c);
+    td_done <= 1;
+    @(posedge clk);
+    td_done <= 0;
+    for (int i = recs.size() - 1; i >= 0; i--) begin
+      if (recs[i].conn == c) begin
+        recs.delete(i);
+        n_rec_freed++;
+      end
+    end
+  endtask
+
   task automatic check_store();
     repeat (10) @(posedge clk);
     for (int c = 0; c < NUM_CONN; c++) begin
@@ -1374,6 +1531,9 @@ module tb;
     n_push_sent = 1;
     n_slot_ret  = 0;
     n_push_ans  = 0;
+    n_cie_ans   = 0;
+    n_rec_freed = 0;
+    recs.delete();
     for (int d = 0; d < POOL; d++) begin
       pulls[d] = empty_pull();
       pulls[d].st = P_FREE;
@@ -1426,7 +1586,7 @@ module tb;
     $display(
         "unordered: push answers %0d, slot returns %0d, pull responses %0d, timeouts %0d, re-deliveries %0d, releases %0d",
         n_push_ans, n_slot_ret, n_pull_acc, n_timeout, n_redeliver, n_rel);
-    if (n_push_ans != n_slot_ret) fail("slot returns differ from push answers");
+    check_slots();
     if (n_pull_acc == 0 || n_timeout == 0 || n_redeliver == 0 || n_rel == 0)
       fail("a case was not reached");
 
@@ -1435,6 +1595,46 @@ module tb;
     traffic(200, 8, 4, 40);
     wait_idle(40000);
     check_store();
+
+    // CIE records: a push sent again is answered from its record, teardown
+    // frees the records of its connection, and an answer that comes after
+    // its connection has gone keeps no record
+    begin
+      rec_t r;
+      int again0;
+      cie_fill_on = 0;
+      cie_all = 1;
+      for (int i = 0; i < 3; i++) send(14, 0);
+      wait_idle(20000);
+      if (recs.size() != 3) fail($sformatf("%0d CIE records on connection 14, expected 3", recs.size()));
+      check_slots();
+      again0 = n_again;
+      r = recs[0];
+      send_probe(r.conn, r.gen, r.psn, r.rsn, 0);
+      wait_idle(5000);
+      if (n_again != again0 + 1) fail("push sent again drew no NACK_CIE from its record");
+      teardown_pulse(14);
+      send_probe(r.conn, r.gen, r.psn, r.rsn, 0);
+      wait_idle(5000);
+      check_slots();
+      if (n_again != again0 + 1) fail("a record outlived the teardown of its connection");
+
+      hold_ans = 1;
+      for (int i = 0; i < 2; i++) send(15, 0);
+      while (held.size() < 2) @(posedge clk);
+      rmdl[15].c.gen = gen_t'(rmdl[15].c.gen + 1);
+      gens[15] = int'(rmdl[15].c.gen);
+      u_rx_store.bd_write(15, rmdl[15]);
+      hold_ans = 0;
+      wait_idle(5000);
+      check_slots();
+      check_store();
+      cie_all = 0;
+      cie_fill_on = 1;
+      $display("CIE records: %0d answers, %0d pushes sent again, %0d fills, %0d fills without a record",
+               n_cie_ans, n_again, n_fill, n_fill_dup);
+      if (n_fill == 0 || n_fill_dup == 0) fail("a CIE case was not reached");
+    end
 
     // A connection torn down while its pull is at the ULP
     begin
@@ -1525,6 +1725,7 @@ module tb;
     traffic(150, 0, 8, 40);
     wait_idle(40000);
     check_store();
+    check_slots();
 
     if (u_rx_store.errors != 0 || u_tx_store.errors != 0) fail("store protocol errors");
     if (errors == 0) begin
