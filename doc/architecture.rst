@@ -203,6 +203,12 @@ Request    PULL_REQ and its fills     req_base    req_rx             At admissio
 Pull data  PULL_DATA and its fills    pdata_base  pdata_ack          At admission
 =========  =========================  ==========  =================  =================
 
+An admitted packet draws an immediate ACK when a PSN of its window between the
+base and its own PSN has not been received (for the push-data window, whose
+base waits for acceptance, a PSN without its data_rx bit). The modify stage
+masks the window's bitmap from the base up to the packet's PSN with two
+thermometer codes and reduces the result, so the check adds no stage.
+
 A push-data PSN that is received but not data-acknowledged is either with the
 target ULP or held by a CIE record, and only the target layer knows which. A
 PUSH_DATA that arrives again for such a PSN counts ST_DUP_DROP and draws its

@@ -307,6 +307,31 @@ module hrm_rx_parse_admit
   // keeps off the echo while a push awaits its answer
   assign echo_ok = (pwin == WIN_DATA) || ((w.rx & ~w.ack) == '0);
 
+  // Gap below the packet: a PSN from the base up to this one not received.
+  // The span is built from two thermometer codes rather than a compare per
+  // bit, so it stays one decode and one reduction deep.
+  logic [DATA_WIN-1:0] span_d, from_d, upto_d;
+  logic [REQ_WIN-1:0] span_r, from_r, upto_r;
+  logic [DATA_WIN-1:0] span_p, from_p, upto_p;
+  logic gap_d, gap_r, gap_p, gap;
+
+  always_comb begin
+    from_d = {DATA_WIN{1'b1}} << w.c.data_base[DIDX_W-1:0];
+    upto_d = {DATA_WIN{1'b1}} << idx_d;
+    span_d = (idx_d >= w.c.data_base[DIDX_W-1:0]) ? (from_d & ~upto_d) : (from_d | ~upto_d);
+    from_r = {REQ_WIN{1'b1}} << w.c.req_base[RIDX_W-1:0];
+    upto_r = {REQ_WIN{1'b1}} << idx_r;
+    span_r = (idx_r >= w.c.req_base[RIDX_W-1:0]) ? (from_r & ~upto_r) : (from_r | ~upto_r);
+    from_p = {DATA_WIN{1'b1}} << w.c.pdata_base[DIDX_W-1:0];
+    upto_p = {DATA_WIN{1'b1}} << idx_d;
+    span_p = (idx_d >= w.c.pdata_base[DIDX_W-1:0]) ? (from_p & ~upto_p) : (from_p | ~upto_p);
+  end
+
+  assign gap_d = |(span_d & ~w.rx);
+  assign gap_r = |(span_r & ~w.req);
+  assign gap_p = |(span_p & ~w.pdata);
+  assign gap = win_req ? gap_r : (win_pd ? gap_p : gap_d);
+
   // Pull data and its fills consume no RSN
   assign ord_chk = w.c.ordered && (is_push || is_preq || (is_fill && !win_pd));
 
@@ -502,11 +527,16 @@ module hrm_rx_parse_admit
         take_push    = is_push;
         take_pdata   = is_pdata;
         disp.ack_req = p.flags.ack_req;
+        ack_v        = gap;
       end else begin
         // Pull requests, pull data and fills are acknowledged on admission
         nw.c.ack_count = cnt_next;
-        ack_v          = p.flags.ack_req || thr_hit || (w.c.ack_count == '0);
-        ack.reason     = p.flags.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
+        ack_v          = p.flags.ack_req || gap || thr_hit || (w.c.ack_count == '0);
+        if (p.flags.ack_req || gap) begin
+          ack.reason = AR_IMMEDIATE;
+        end else begin
+          ack.reason = thr_hit ? AR_THRESHOLD : AR_ARM;
+        end
         if (win_req) begin
           nw.req[idx_r] = 1'b1;
           adv_r         = 1'b1;

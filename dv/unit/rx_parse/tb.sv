@@ -267,7 +267,7 @@ module tb_rx_parse_run
   typedef struct {longint tgt_beats, tgt_pkts, pd_beats, pd_pkts, rets, handed;} snap_t;
   snap_t grant_snap_q[$];
   desc_t desc_q[$];
-  int refusals, oos_sent, nacks_sent, admits, n_probe;
+  int refusals, oos_sent, nacks_sent, admits, n_probe, n_gap;
 
   function automatic int seq(longint v);
     return int'(v & SEQ_MASK);
@@ -357,7 +357,7 @@ module tb_rx_parse_run
     bit win_req, win_pd, own_pd, is_push, is_preq, is_pdata, is_fill, data_fill, echo_ok;
     int pwin;
     int base, off, win, idx;
-    bit marked, stale, ord_chk;
+    bit marked, stale, ord_chk, gap;
     int thr, cnt;
     outcome_e o;
 
@@ -455,6 +455,16 @@ module tb_rx_parse_run
         return O_OOS;
       end
       credit_dep = is_push || is_preq || is_pdata;
+      // A PSN of the window between its base and this packet not received
+      // draws an immediate ACK
+      gap = 0;
+      for (int k = 0; k < off; k++) begin
+        int j;
+        j = (base + k) & SEQ_MASK;
+        if (win_req ? !w.req[j % REQ_WIN] : win_pd ? !w.pdata[j % DATA_WIN] : !w.rx[j % DATA_WIN])
+          gap = 1;
+      end
+      if (gap) n_gap++;
       if (ord_chk) begin
         if (w.c.rnr_block && p.rsn == int'(w.c.rnr_rsn)) nw.c.rnr_block = 0;
         nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
@@ -468,6 +478,7 @@ module tb_rx_parse_run
       if (is_push || (is_pdata && !own_pd)) begin
         // Acknowledged at acceptance, so the ACK request travels with it
         nw.rx[idx] = 1;
+        ack_v = gap;
         return O_ADMIT;
       end
       if (win_req) begin
@@ -493,7 +504,7 @@ module tb_rx_parse_run
       nw.c.echo_win = win_e'(pwin);
       nw.c.echo_arrival = time_t'(p.arrival);
     end
-    if (p.f_ackreq) begin
+    if (p.f_ackreq || gap) begin
       ack_v = 1;
       a.reason = AR_IMMEDIATE;
     end else if (cnt >= thr) begin
@@ -1724,14 +1735,14 @@ module tb_rx_parse_run
             O_CIE_FILL
         ) == 0 || n_probe == outs(
             O_CIE_FILL
-        ))
+        ) || n_gap == 0)
       fail("window phase missed a case");
     check_store();
     check_counts("window");
     $display(
-        "window phase: admits %0d dup %0d below %0d win %0d cie-fill %0d oos %0d past %0d probes %0d",
+        "window phase: admits %0d dup %0d below %0d win %0d cie-fill %0d oos %0d past %0d probes %0d gaps %0d",
         outs(O_ADMIT), outs(O_DUP), outs(O_BELOW), outs(O_WIN), outs(O_CIE_FILL), outs(O_OOS),
-        outs(O_PAST), n_probe);
+        outs(O_PAST), n_probe, n_gap);
 
     // ---- Admission refusal without credit ----
     tgt_stall = 1;
