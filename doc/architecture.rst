@@ -652,7 +652,8 @@ A read-error report completes a push with CPL_HOST_ERR and sends a filling
 RESYNC, or sends a pull response again as an error PULL_DATA
 (``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
 CPL_CIE and fills its PSN. NACK_OOS sends every outstanding packet of the
-push-data window and then of the request window again. An RTO expiry sends
+push-data window and then of the request window again, skipping a refused
+window. An RTO expiry sends
 every outstanding packet of each window that is not refused again, the
 push-data window first, the request window and the pull-data window after it,
 raises the backoff and sends RUE_TIMEOUT. When only refused windows are
@@ -701,7 +702,8 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   raises the Karn mark to ``win[w].next`` - 1, and moves an idle or blocked
   connection to the ring with a wake. A walk that releases the resend cursor
   moves it to the new head, or clears ``resend`` when the list is empty.
-* A refused window is skipped by the RTO until its delay has ended.
+* A refused window is skipped by the RTO, the probe and NACK_OOS until its
+  delay has ended.
 
 The scheduler then sends the rest of the window again from ``resend_desc``.
 

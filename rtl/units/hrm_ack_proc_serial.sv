@@ -578,8 +578,9 @@ module hrm_ack_proc_serial
               if (ctx_q.state != CONN_OPEN) begin
                 state_q <= S_WB;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
-                // The push-data and request windows go again
-                rs_set_q    <= win_busy & {1'b0, 1'b1, 1'b1};
+                // The push-data and request windows go again, except a
+                // refused one, whose kept packet alone leaves after its delay
+                rs_set_q    <= win_busy & ~win_refused & {1'b0, 1'b1, 1'b1};
                 rto_count_q <= 1'b0;
                 state_q     <= S_RTO_NEXT;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin

@@ -1069,9 +1069,9 @@ module tb;
     if (pick == 3) h.rsn = h.rsn ^ seq_t'($urandom_range(1, 255));
     valid = (mctx[c].state == CONN_OPEN) && (pick > 3) && desc_live(c, d);
     if ((kind == NACK_OOS) && (mctx[c].state == CONN_OPEN)) begin
-      // The push-data and request windows go again
-      expect_resend_list(c, L_DATA);
-      expect_resend_list(c, L_REQ);
+      // The push-data and request windows go again, unless refused
+      if (!mctx[c].win[WIN_DATA].refused) expect_resend_list(c, L_DATA);
+      if (!mctx[c].win[WIN_REQ].refused) expect_resend_list(c, L_REQ);
     end
     if ((kind == NACK_UNSYNC) && (mctx[c].state == CONN_OPEN)) expect_unsync(c);
     if (valid) begin
