@@ -689,8 +689,9 @@ event. Each connection has an RNR slot per window in a RAM of the serial
 engine, holding the kept packet (PSN and descriptor), its expiry and its state.
 
 * A refusal keeps the earlier of the slot's packet, while still outstanding, and
-  the refused packet, restarts the window's delay at ``retry_ns``, and sets
-  ``win[w].refused``. The connection's TMR_RNR object is armed for the earliest
+  the refused packet, restarts the window's delay at ``retry_ns``, sets
+  ``win[w].refused`` and clears ``win[w].resend``, which ends a resend under
+  way. The connection's TMR_RNR object is armed for the earliest
   expiry of the refused windows.
 * At a TMR_RNR expiry every refused window whose delay has passed sends its
   kept packet alone again, clears ``refused`` and waits for the kept packet's

@@ -682,6 +682,9 @@ module hrm_ack_proc_serial
                       slot_q[psn_q.window].state      <= SLOT_REFUSED;
                       slot_q[psn_q.window].expiry     <= now_i + nack_hdr.retry_ns;
                       ctx_q.win[psn_q.window].refused <= 1'b1;
+                      // A resend under way ends, and starts again once the
+                      // new kept packet is acknowledged
+                      ctx_q.win[psn_q.window].resend  <= 1'b0;
                       if (!slot_keep) begin
                         slot_q[psn_q.window].psn  <= psn_q.psn;
                         slot_q[psn_q.window].desc <= desc_q;

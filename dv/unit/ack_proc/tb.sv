@@ -1090,6 +1090,7 @@ module tb;
           s_state[c][w]          = K_REFUSED;
           s_exp[c][w]            = now32() + h.retry_ns;
           mctx[c].win[w].refused = 1'b1;
+          mctx[c].win[w].resend  = 1'b0;
           expect_rnr_arm(c);
         end
         NACK_CIE: begin
