@@ -95,6 +95,7 @@ module hrm_tx_sched
   localparam int unsigned CIW = $clog2(NUM_CONN);
   localparam int unsigned SLOT_TW = TIME_W - PACE_SHIFT;
   localparam int unsigned NUM_LOCK = NUM_PICKS + 1;  // picks, then the rue path
+  localparam int unsigned RUE_READS = 4;  // READs of the rue path in flight
   localparam int unsigned LKW = $clog2(NUM_LOCK);
   localparam int unsigned PKW = $clog2(NUM_PICKS);
   localparam int unsigned RUE_LOCK = NUM_PICKS;
@@ -313,7 +314,8 @@ module hrm_tx_sched
   assign rue_fire      = rue_valid_i && rue_ready_o;
 
   hrm_tx_sched_rue #(
-      .NUM_CONN(NUM_CONN)
+      .NUM_CONN(NUM_CONN),
+      .READS   (RUE_READS)
   ) u_rue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -356,7 +358,8 @@ module hrm_tx_sched
 
   hrm_tx_sched_lock #(
       .NUM_CONN(NUM_CONN),
-      .NUM_REQ (NUM_LOCK)
+      .NUM_REQ (NUM_LOCK),
+      .TAGS    (NUM_LOCK + RUE_READS - 1)
   ) u_lock (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

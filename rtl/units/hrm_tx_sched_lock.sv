@@ -9,6 +9,8 @@ module hrm_tx_sched_lock
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned NUM_REQ  = 9,
+    // Requests in flight: one per requester, more for one that only READs
+    parameter  int unsigned TAGS     = NUM_REQ,
     localparam int unsigned CIW      = $clog2(NUM_CONN),
     localparam int unsigned IDW      = $clog2(NUM_REQ)
 ) (
@@ -111,10 +113,10 @@ module hrm_tx_sched_lock
   // Response routing, in request order
   logic tag_out_valid, tag_in_ready;
   logic [IDW-1:0] tag_out_id;
-  logic [$clog2(NUM_REQ+1)-1:0] tag_count;
+  logic [$clog2(TAGS+1)-1:0] tag_count;
 
   hrm_fifo #(
-      .DEPTH(NUM_REQ),
+      .DEPTH(TAGS),
       .WIDTH(IDW)
   ) u_tag (
       .clk_i      (clk_i),
@@ -194,7 +196,7 @@ module hrm_tx_sched_lock
                         }, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_tagged, ctx_rsp_valid_i |-> tag_out_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_tag_room, fire |-> tag_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_tag_bound, tag_count <= $bits(tag_count)'(NUM_REQ), clk_i, rst_ni)
+  `HRM_ASSERT(a_tag_bound, tag_count <= $bits(tag_count)'(TAGS), clk_i, rst_ni)
   `HRM_ASSERT(a_one_lock_per_conn, fire |-> ((take_o & conflict) == '0), clk_i, rst_ni)
   `HRM_ASSERT(a_id_range, ctx_req_valid_o |-> (32'(id) < NUM_REQ), clk_i, rst_ni)
 

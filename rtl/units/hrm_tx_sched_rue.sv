@@ -9,6 +9,8 @@ module hrm_tx_sched_rue
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned DEPTH    = 4,
+    // READs in flight, so results are taken at the store's rate
+    parameter  int unsigned READS    = 4,
     localparam int unsigned CIW      = $clog2(NUM_CONN)
 ) (
     input logic clk_i,
@@ -35,6 +37,8 @@ module hrm_tx_sched_rue
     input  logic rq_ready_i
 );
 
+  localparam int unsigned RCNT_W = $clog2(READS + 1);
+
   typedef enum logic [1:0] {
     R_IDLE,
     R_LOCK,
@@ -46,7 +50,7 @@ module hrm_tx_sched_rue
   logic       [CIW-1:0] conn_q;
   tx_ctx_t              ctx_q;
   logic                 wake;
-  logic locked_q, wr_done_q, rq_done_q;
+  logic wr_done_q, rq_done_q;
   logic out_valid, out_ready;
   logic [CIW-1:0] out_conn;
   logic [$clog2(DEPTH+1)-1:0] count;
@@ -66,10 +70,67 @@ module hrm_tx_sched_rue
       .count_o    (count)
   );
 
-  assign out_ready    = (state_q == R_IDLE);
-  assign lock_valid_o = (state_q == R_LOCK);
-  assign lock_read_o  = !locked_q;
-  assign conn_o       = conn_q;
+  // ===========================================================================
+  // READs in flight and the blocked connections they find
+  // ===========================================================================
+
+  logic rd_push, rd_pop, rd_valid, rd_in_ready;
+  logic [CIW-1:0] rd_conn;
+  logic [RCNT_W-1:0] rd_count;
+  logic blk_push, blk_pop, blk_valid, blk_in_ready;
+  logic [CIW-1:0] blk_conn;
+  logic [RCNT_W-1:0] blk_count;
+  logic read_mode, read_room, rd_rsp, rd_pres_q;
+
+  hrm_fifo #(
+      .DEPTH(READS),
+      .WIDTH(CIW)
+  ) u_reads (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rd_push),
+      .in_ready_o (rd_in_ready),
+      .in_data_i  (out_conn),
+      .out_valid_o(rd_valid),
+      .out_ready_i(rd_pop),
+      .out_data_o (rd_conn),
+      .count_o    (rd_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(READS),
+      .WIDTH(CIW)
+  ) u_blocked (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (blk_push),
+      .in_ready_o (blk_in_ready),
+      .in_data_i  (rd_conn),
+      .out_valid_o(blk_valid),
+      .out_ready_i(blk_pop),
+      .out_data_o (blk_conn),
+      .count_o    (blk_count)
+  );
+
+  // Every READ in flight keeps a place for the blocked connection it may
+  // find. READs stop while one waits, so its LOCK answer comes alone, but a
+  // READ already presented stays until it is taken.
+  assign read_mode = (state_q == R_IDLE) && (!blk_valid || rd_pres_q);
+  assign read_room = ((RCNT_W + 1)'(rd_count) + (RCNT_W + 1)'(blk_count)) < (RCNT_W + 1)'(READS);
+  assign rd_push   = read_mode && out_valid && read_room && lock_take_i;
+  assign out_ready = rd_push;
+  assign rd_rsp    = rsp_valid_i && rd_valid;
+  assign rd_pop    = rd_rsp;
+  assign blk_push  = rd_rsp && (rsp_data_i.sched == SCH_BLOCKED) && (rsp_data_i.state == CONN_OPEN);
+  assign blk_pop   = (state_q == R_IDLE) && blk_valid && !rd_valid && !rd_pres_q;
+
+  // ===========================================================================
+  // LOCK, check and wake of one blocked connection
+  // ===========================================================================
+
+  assign lock_valid_o = read_mode ? (out_valid && read_room) : (state_q == R_LOCK);
+  assign lock_read_o  = read_mode;
+  assign conn_o       = read_mode ? out_conn : conn_q;
   assign wake         = (ctx_q.sched == SCH_BLOCKED) && (ctx_q.state == CONN_OPEN);
   assign wr_valid_o   = (state_q == R_WB) && !wr_done_q;
   assign rq_valid_o   = (state_q == R_WB) && wake && !rq_done_q;
@@ -90,31 +151,18 @@ module hrm_tx_sched_rue
       conn_q    <= '0;
       wr_done_q <= 1'b0;
       rq_done_q <= 1'b0;
-      locked_q  <= 1'b0;
+      rd_pres_q <= 1'b0;
     end else begin
+      rd_pres_q <= lock_valid_o && lock_read_o && !lock_take_i;
       case (state_q)
         R_IDLE: begin
-          if (out_valid) begin
-            conn_q   <= out_conn;
-            locked_q <= 1'b0;
-            state_q  <= R_LOCK;
+          if (blk_pop) begin
+            conn_q  <= blk_conn;
+            state_q <= R_LOCK;
           end
         end
         R_LOCK: if (lock_take_i) state_q <= R_RSP;
-        // A READ finds most connections not blocked and takes no lock; a
-        // blocked one is locked and checked again
-        R_RSP: begin
-          if (rsp_valid_i) begin
-            if (locked_q) begin
-              state_q <= R_WB;
-            end else if ((rsp_data_i.sched == SCH_BLOCKED) && (rsp_data_i.state == CONN_OPEN)) begin
-              locked_q <= 1'b1;
-              state_q  <= R_LOCK;
-            end else begin
-              state_q <= R_IDLE;
-            end
-          end
-        end
+        R_RSP:  if (rsp_valid_i) state_q <= R_WB;
         default: begin
           if (wr_valid_o && wr_ready_i) wr_done_q <= 1'b1;
           if (rq_valid_o && rq_ready_i) rq_done_q <= 1'b1;
@@ -139,7 +187,10 @@ module hrm_tx_sched_rue
   // ===========================================================================
 
   `HRM_ASSERT(a_bound, count <= $bits(count)'(DEPTH), clk_i, rst_ni)
-  `HRM_ASSERT(a_rsp_expected, rsp_valid_i |-> (state_q == R_RSP), clk_i, rst_ni)
+  `HRM_ASSERT(a_rsp_expected, rsp_valid_i |-> rd_valid || (state_q == R_RSP), clk_i, rst_ni)
+  `HRM_ASSERT(a_lock_alone, (state_q != R_IDLE) |-> !rd_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_read_room, rd_push |-> rd_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_blocked_room, blk_push |-> blk_in_ready, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rq, rq_valid_o, rq_ready_i, conn_q, clk_i, rst_ni)
 
 endmodule
