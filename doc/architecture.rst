@@ -642,10 +642,11 @@ result, and waiting under the lock could deadlock.
 -----------------
 
 The serial engine takes teardowns first, then timer expiries, read-error
-reports and NACKs. A NACK is validated by reading the static and PSN fields of
-the descriptor its handle names. It must match the connection, generation,
-window (NACK ``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
-``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
+reports and NACKs. An expiry whose generation differs from the context's is
+dropped and counted in ST_TMR_STALE. A NACK is validated by reading the static
+and PSN fields of the descriptor its handle names. It must match the
+connection, generation, window (NACK ``flags.window``), PSN and RSN, and lie
+between ``win[w].una`` and ``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
 handled in WIN_PDATA like any other.
 
 A read-error report completes a push with CPL_HOST_ERR and sends a filling

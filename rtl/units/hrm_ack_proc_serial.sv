@@ -594,6 +594,7 @@ module hrm_ack_proc_serial
               end
             end
             J_RNR: begin
+              stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
               if ((ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)) begin
                 rnr_w_q    <= WIN_DATA;
                 rnr_more_q <= 1'b1;
@@ -601,6 +602,7 @@ module hrm_ack_proc_serial
               end
             end
             J_RTO: begin
+              stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
               if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (win_busy == '0)) begin
                 state_q <= S_WB;
               end else if ((win_busy & ~win_refused) == '0) begin

@@ -263,6 +263,21 @@ module tb;
     end
   endtask
 
+  // Timer entries of an old generation, counted by the DUT and the model
+  int stale_got;
+  int stale_exp;
+
+  always @(posedge clk) begin
+    if (rst_n && stat_inc[ST_TMR_STALE]) stale_got <= stale_got + 1;
+  end
+
+  task automatic check_stale(string where);
+    if (stale_got != stale_exp) begin
+      fail($sformatf("%s: ST_TMR_STALE strobed %0d times, expected %0d", where, stale_got,
+                     stale_exp));
+    end
+  endtask
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > longint'(MAX_CYCLES)) fail("watchdog");
@@ -1115,6 +1130,7 @@ module tb;
   task automatic op_rnr_expiry(int c, bit stale_ok = 1'b1);
     gen_t gen;
     gen = (stale_ok && ($urandom_range(0, 7) == 0)) ? mctx[c].gen + 1 : mctx[c].gen;
+    if (gen != mctx[c].gen) stale_exp++;
     if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen)) begin
       for (int w = 0; w < NUM_WIN; w++) begin
         int d;
@@ -1138,6 +1154,7 @@ module tb;
     drive_exp(TMR_RNR, c, gen);
     wait_quiet();
     compare("rnr expiry");
+    check_stale("rnr expiry");
   endtask
 
   task automatic op_read_error(int c);
@@ -1167,10 +1184,12 @@ module tb;
   task automatic op_rto(int c, bit stale_ok = 1'b1);
     gen_t gen;
     gen = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
+    if (gen != mctx[c].gen) stale_exp++;
     model_rto(c, gen);
     drive_exp(TMR_RETX, c, gen);
     wait_quiet();
     compare("rto");
+    check_stale("rto");
   endtask
 
   task automatic model_rto(int c, gen_t gen);
@@ -1575,6 +1594,8 @@ module tb;
       fail("an operation kind was never exercised");
     end
     if (u_ctx.max_locks < 3) fail("never more than two connections locked at once");
+    $display("%0d timer entries of an old generation dropped", stale_got);
+    if (stale_exp == 0) fail("no timer entry of an old generation was driven");
     if (!failed) $display("TEST PASSED");
     $finish;
   end
