@@ -6,6 +6,6 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
-${HRM_ROOT}/dv/unit/ack_proc/tb_lock_model.sv
+${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/ack_proc/tb_desc_model.sv
 ${HRM_ROOT}/dv/unit/ack_proc/tb.sv
