@@ -22,15 +22,15 @@ module hrm_tx_sched_rue
     input  logic [CIW-1:0] in_conn_i,
 
     // tx_ctx READ, then LOCK of a blocked connection
-    output logic           lock_valid_o,
-    output logic           lock_read_o,
-    output logic [CIW-1:0] conn_o,
-    input  logic           lock_take_i,
-    input  logic           rsp_valid_i,
-    input  tx_ctx_t        rsp_data_i,
-    output logic           wr_valid_o,
-    input  logic           wr_ready_i,
-    output tx_ctx_t        wr_data_o,
+    output logic              lock_valid_o,
+    output logic              lock_read_o,
+    output logic    [CIW-1:0] conn_o,
+    input  logic              lock_take_i,
+    input  logic              rsp_valid_i,
+    input  tx_ctx_t           rsp_data_i,
+    output logic              wr_valid_o,
+    input  logic              wr_ready_i,
+    output tx_ctx_t           wr_data_o,
 
     // Append to the ring
     output logic rq_valid_o,
@@ -117,23 +117,23 @@ module hrm_tx_sched_rue
   // READ already presented stays until it is taken.
   assign read_mode = (state_q == R_IDLE) && (!blk_valid || rd_pres_q);
   assign read_room = ((RCNT_W + 1)'(rd_count) + (RCNT_W + 1)'(blk_count)) < (RCNT_W + 1)'(READS);
-  assign rd_push   = read_mode && out_valid && read_room && lock_take_i;
+  assign rd_push = read_mode && out_valid && read_room && lock_take_i;
   assign out_ready = rd_push;
-  assign rd_rsp    = rsp_valid_i && rd_valid;
-  assign rd_pop    = rd_rsp;
-  assign blk_push  = rd_rsp && (rsp_data_i.sched == SCH_BLOCKED) && (rsp_data_i.state == CONN_OPEN);
-  assign blk_pop   = (state_q == R_IDLE) && blk_valid && !rd_valid && !rd_pres_q;
+  assign rd_rsp = rsp_valid_i && rd_valid;
+  assign rd_pop = rd_rsp;
+  assign blk_push = rd_rsp && (rsp_data_i.sched == SCH_BLOCKED) && (rsp_data_i.state == CONN_OPEN);
+  assign blk_pop = (state_q == R_IDLE) && blk_valid && !rd_valid && !rd_pres_q;
 
   // ===========================================================================
   // LOCK, check and wake of one blocked connection
   // ===========================================================================
 
   assign lock_valid_o = read_mode ? (out_valid && read_room) : (state_q == R_LOCK);
-  assign lock_read_o  = read_mode;
-  assign conn_o       = read_mode ? out_conn : conn_q;
-  assign wake         = (ctx_q.sched == SCH_BLOCKED) && (ctx_q.state == CONN_OPEN);
-  assign wr_valid_o   = (state_q == R_WB) && !wr_done_q;
-  assign rq_valid_o   = (state_q == R_WB) && wake && !rq_done_q;
+  assign lock_read_o = read_mode;
+  assign conn_o = read_mode ? out_conn : conn_q;
+  assign wake = (ctx_q.sched == SCH_BLOCKED) && (ctx_q.state == CONN_OPEN);
+  assign wr_valid_o = (state_q == R_WB) && !wr_done_q;
+  assign rq_valid_o = (state_q == R_WB) && wake && !rq_done_q;
 
   always_comb begin
     wr_data_o = ctx_q;
