@@ -895,6 +895,43 @@ module tb;
     ack_ptr  = 0;
   endtask
 
+  // Rate-update results offered back to back to idle connections are taken
+  // within about two cycles each, which needs several tx_ctx READs of the
+  // wake path in flight
+  int burst_offered;
+  int burst_taken;
+  int burst_reads_max;
+  bit burst_on;
+
+  always @(posedge clk) begin
+    if (burst_on) begin
+      if (rue_valid) burst_offered++;
+      if (rue_valid && rue_ready) burst_taken++;
+      if (int'(dut.u_rue.rd_count) > burst_reads_max) burst_reads_max = int'(dut.u_rue.rd_count);
+    end
+  end
+
+  task automatic rue_burst();
+    int keep_pct;
+    keep_pct        = rue_pct;
+    burst_offered   = 0;
+    burst_taken     = 0;
+    burst_reads_max = 0;
+    rue_pct         = 1000;
+    run_rue         = 1'b1;
+    burst_on        = 1'b1;
+    wait_cycles(2000);
+    burst_on = 1'b0;
+    run_rue  = 1'b0;
+    rue_pct  = keep_pct;
+    wait_cycles(50);
+    $display("MEASURED %0d rate-update results taken in %0d offered cycles, %0d READs in flight",
+             burst_taken, burst_offered, burst_reads_max);
+    if (burst_taken < 200) fail("rate-update burst too short to measure");
+    if (burst_offered > 2 * burst_taken + 20) fail("rate-update results taken slower than offered");
+    if (burst_reads_max < 2) fail("rate-update wake path never had two READs in flight");
+  endtask
+
   // Stop producing, let every connection drain, then check the end state
   task automatic drain(string name);
     int t0;
@@ -1328,6 +1365,7 @@ module tb;
         continue;
       end
       drain("random");
+      rue_burst();
     end
 
     // 3: fair share by weight
