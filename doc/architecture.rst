@@ -681,17 +681,19 @@ result, and waiting under the lock could deadlock.
 -----------------
 
 The serial engine takes teardowns first, then timer expiries, read-error
-reports and NACKs. A NACK is validated by reading the static and PSN fields of
-the descriptor its handle names. It must match the connection, generation,
-window (NACK ``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
-``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
+reports and NACKs. An expiry whose generation differs from the context's is
+dropped and counted in ST_TMR_STALE. A NACK is validated by reading the static
+and PSN fields of the descriptor its handle names. It must match the
+connection, generation, window (NACK ``flags.window``), PSN and RSN, and lie
+between ``win[w].una`` and ``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
 handled in WIN_PDATA like any other.
 
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
 RESYNC, or sends a pull response again as an error PULL_DATA
 (``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
 CPL_CIE and fills its PSN. NACK_OOS sends every outstanding packet of the
-push-data window and then of the request window again. An RTO expiry sends
+push-data window and then of the request window again, skipping a refused
+window. An RTO expiry sends
 every outstanding packet of each window that is not refused again, the
 push-data window first, the request window and the pull-data window after it,
 raises the backoff and sends RUE_TIMEOUT. When only refused windows are
@@ -727,8 +729,9 @@ event. Each connection has an RNR slot per window in a RAM of the serial
 engine, holding the kept packet (PSN and descriptor), its expiry and its state.
 
 * A refusal keeps the earlier of the slot's packet, while still outstanding, and
-  the refused packet, restarts the window's delay at ``retry_ns``, and sets
-  ``win[w].refused``. The connection's TMR_RNR object is armed for the earliest
+  the refused packet, restarts the window's delay at ``retry_ns``, sets
+  ``win[w].refused`` and clears ``win[w].resend``, which ends a resend under
+  way. The connection's TMR_RNR object is armed for the earliest
   expiry of the refused windows.
 * At a TMR_RNR expiry every refused window whose delay has passed sends its
   kept packet alone again, clears ``refused`` and waits for the kept packet's
@@ -740,7 +743,8 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   raises the Karn mark to ``win[w].next`` - 1, and moves an idle or blocked
   connection to the ring with a wake. A walk that releases the resend cursor
   moves it to the new head, or clears ``resend`` when the list is empty.
-* A refused window is skipped by the RTO until its delay has ended.
+* A refused window is skipped by the RTO, the probe and NACK_OOS until its
+  delay has ended.
 
 The scheduler then sends the rest of the window again from ``resend_desc``.
 
