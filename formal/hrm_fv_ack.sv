@@ -5,13 +5,14 @@
 module hrm_fv_ack
   import hrm_pkg::*;
 #(
-    parameter int unsigned NUM_CONN = 2,
-    parameter int unsigned DATA_WIN = 8,
-    parameter int unsigned REQ_WIN = 8,
-    parameter int unsigned LAT = 2,  // store response latency
-    parameter int unsigned RDY_GAP = 0,  // longest run of ready low
-    parameter int unsigned BOUND = 10,  // cycles from request to ACK
-    localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
+    parameter  int unsigned NUM_CONN    = 2,
+    parameter  int unsigned DATA_WIN    = 8,
+    parameter  int unsigned REQ_WIN     = 8,
+    parameter  int unsigned LAT         = 2,        // store response latency
+    parameter  int unsigned RDY_GAP     = 0,        // longest run of ready low
+    parameter  int unsigned BOUND       = 5,        // cycles from request to ACK
+    parameter  int unsigned TAKEN_BOUND = LAT + 1,  // cycles from acceptance to ACK
+    localparam int unsigned RX_CTX_W    = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -280,7 +281,6 @@ module hrm_fv_ack
   logic rsp_d1_q, rsp_d2_q;
   logic conn_d1_q, conn_d2_q;
   logic [7:0] snap1_q, snap2_q;
-  logic sent1_q, sent2_q, nack1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,9 +297,6 @@ module hrm_fv_ack
     conn_d2_q <= conn_d1_q;
     snap1_q   <= count_next;
     snap2_q   <= snap1_q;
-    sent1_q   <= (rsp_kind == K_ALWAYS) || ((rsp_kind == K_COUNT) && (count_now != '0));
-    sent2_q   <= sent1_q;
-    nack1_q   <= (rsp_kind == K_NACK);
   end
 
   function automatic logic [1:0] kind_of(op_image_t op);
@@ -326,7 +323,7 @@ module hrm_fv_ack
       assert ((u_dut.held_q & (u_dut.held_q - 1'b1)) == '0);
       assert (u_dut.u_op_q.count_q == queued);
       assert (u_dut.u_op_q.wr_ptr_q == head_ptr + 3'(queued));
-      assert (32'(u_dut.infl_q) == 32'(queued) + 32'(rsp_d1_q) + 32'(rsp_d2_q));
+      assert (32'(u_dut.infl_q) == 32'(queued));
       assert (32'(u_dut.oq_count) + 32'(u_dut.infl_q) <= 4);
       assert (u_dut.u_out_q.wr_ptr_q == u_dut.u_out_q.rd_ptr_q + 2'(u_dut.u_out_q.count_q));
       if (pipe_valid_q[1]) begin
@@ -340,19 +337,19 @@ module hrm_fv_ack
       end
       assert (u_dut.s1_valid_q == rsp_d1_q);
       assert (u_dut.s2_valid_q == rsp_d2_q);
+      if (!rsp_d1_q) assert (!u_dut.s1_wr_q);
+      if (!rsp_d2_q) assert (!u_dut.s2_wr_q);
       if (rsp_d1_q) begin
         assert (u_dut.s1_conn_q == conn_t'(conn_d1_q));
         assert ((s1_word.c.state == CONN_OPEN) && (s1_word.c.ack_count == snap1_q));
         assert (ref_count_q[conn_d1_q] == snap1_q);
-        assert ((u_dut.s1_send_ack_q == sent1_q) && (u_dut.s1_nack_q == nack1_q));
       end
-      if (!rsp_d1_q) assert (!u_dut.s1_send_ack_q && !u_dut.s1_nack_q);
-      if (!rsp_d2_q) assert (!u_dut.s2_send_ack_q && !u_dut.s2_send_nack_q);
       if (rsp_d2_q) begin
         assert (u_dut.s2_conn_q == conn_t'(conn_d2_q));
         assert ((s2_word.c.state == CONN_OPEN) && (s2_word.c.ack_count == snap2_q));
-        assert (u_dut.s2_send_ack_q == sent2_q);
-        assert (!(u_dut.s2_send_ack_q && u_dut.s2_send_nack_q));
+      end
+      if (rsp_d1_q && !u_dut.s1_wr_q && !(rsp_d2_q && (conn_d2_q == conn_d1_q))) begin
+        assert (count_q[conn_d1_q] == snap1_q);
       end
       if (rsp_d2_q && !u_dut.s2_wr_q) assert (count_q[conn_d2_q] == snap2_q);
       for (int unsigned k = 0; k < NUM_CONN; k++) begin
@@ -365,13 +362,14 @@ module hrm_fv_ack
   // Bound from a threshold request to an ACK of its connection
   // ===========================================================================
 
-  logic track_q, start, ack_out;
+  logic track_q, taken_q, start, take, ack_out;
   conn_t track_conn_q;
-  logic [7:0] age_q;
+  logic [7:0] age_q, since_q;
 
   // The parser writes the raised count with its threshold request
   assign start = !track_q && pick_i && req_valid_i[0] && !req_wait_q[0] &&
                  (req_i[0].reason == AR_THRESHOLD);
+  assign take = (start || (track_q && !taken_q)) && req_ready[0];
   assign ack_out = pkt_valid && pkt_ready_i && (pkt.conn == track_conn_q) &&
                    (pkt.pkt_type != PKT_NACK);
 
@@ -382,23 +380,33 @@ module hrm_fv_ack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_q      <= 1'b0;
+      taken_q      <= 1'b0;
       track_conn_q <= '0;
       age_q        <= '0;
+      since_q      <= '0;
     end else if (start) begin
       track_q      <= 1'b1;
+      taken_q      <= take;
       track_conn_q <= req_i[0].conn;
       age_q        <= '0;
+      since_q      <= '0;
     end else if (track_q) begin
       track_q <= !ack_out;
+      taken_q <= !ack_out && (taken_q || take);
       age_q   <= age_q + 1'b1;
+      since_q <= taken_q ? since_q + 1'b1 : '0;
     end
   end
 
+  // Bounds from the first cycle the request is presented and from the cycle
+  // it is taken
   always @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       assert (!track_q || (32'(age_q) < BOUND));
+      assert (!taken_q || (32'(since_q) < TAKEN_BOUND));
       cover (track_q && ack_out);
-      cover (track_q && ack_out && (32'(age_q) >= BOUND - 3));
+      cover (track_q && ack_out && (32'(age_q) == BOUND - 1));
+      cover (taken_q && ack_out && (32'(since_q) == TAKEN_BOUND - 1));
     end
   end
 
