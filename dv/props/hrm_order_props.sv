@@ -23,7 +23,7 @@ module hrm_order_props
   // Delivery record per connection, indexed by the full connection field
   seq_t last_q[CONN_MAX];
   seq_t refused_q[CONN_MAX];
-  logic [CONN_MAX-1:0] have_q, pending_q;
+  logic [CONN_MAX-1:0] have_q, pending_q, broken_q;
   logic in_pkt_q;
 
   // A new generation restarts the record at its first RSN. Deliveries of
@@ -44,19 +44,22 @@ module hrm_order_props
   logic ans_known, ans_ordered;
   seq_t ans_rsn;
 
-  logic deliver, answer_rnr, in_order;
+  logic deliver, answer_rnr, answer_other, in_order;
   conn_t conn;
   seq_t rsn, next;
 
   assign deliver = req_valid_o && req_ready_i && !in_pkt_q;
   assign answer_rnr = rsp_valid_i && rsp_ready_o && (rsp_i.status == TRSP_RNR);
+  assign answer_other = rsp_valid_i && rsp_ready_o && (rsp_i.status != TRSP_RNR);
   assign conn = req_meta_o.conn;
   assign rsn = req_meta_o.rsn;
   assign next = last_q[conn] + 1'b1;
 
   // Continue the sequence, skip ahead over filled RSNs, or restart at the
-  // lowest RSN refused since
-  assign in_order = !have_q[conn] || fresh_q[conn] || (rsn == next) || seq_lt(
+  // lowest RSN refused since. A ULP that accepts a later request while an
+  // earlier one stands refused breaks the ordered-RNR rule, and the
+  // connection is not checked again until its next generation.
+  assign in_order = !have_q[conn] || fresh_q[conn] || broken_q[conn] || (rsn == next) || seq_lt(
       next, rsn
   ) || (pending_q[conn] && (rsn == refused_q[conn]));
 
@@ -66,6 +69,7 @@ module hrm_order_props
       in_rx_q   <= 1'b0;
       have_q    <= '0;
       pending_q <= '0;
+      broken_q  <= '0;
       seen_q    <= '0;
       fresh_q   <= '0;
     end else begin
@@ -83,12 +87,17 @@ module hrm_order_props
         first_q[rx_conn]   <= rx_meta_i.rsn;
         fresh_q[rx_conn]   <= 1'b1;
         pending_q[rx_conn] <= 1'b0;
+        broken_q[rx_conn]  <= 1'b0;
       end
       if (answer_rnr && ans_known && ans_ordered) begin
         if (!pending_q[rsp_i.conn] || seq_lt(ans_rsn, refused_q[rsp_i.conn])) begin
           refused_q[rsp_i.conn] <= ans_rsn;
         end
         pending_q[rsp_i.conn] <= 1'b1;
+      end
+      if (answer_other && ans_known && ans_ordered && pending_q[rsp_i.conn] &&
+          seq_lt(refused_q[rsp_i.conn], ans_rsn)) begin
+        broken_q[rsp_i.conn] <= 1'b1;
       end
     end
   end

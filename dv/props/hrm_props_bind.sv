@@ -85,11 +85,13 @@ bind hrm_tgt_tl hrm_order_props u_order_props (
 // ===========================================================================
 
 // The store and formatter latencies of the design exceed those of the
-// proof, so simulation allows 64 unstalled cycles
+// proof, so simulation allows 64 unstalled cycles from the request and 16
+// from its acceptance
 bind hrm_ack_gen hrm_ack_props #(
-    .DATA_WIN(DATA_WIN),
-    .REQ_WIN (REQ_WIN),
-    .BOUND   (64)
+    .DATA_WIN   (DATA_WIN),
+    .REQ_WIN    (REQ_WIN),
+    .BOUND      (64),
+    .TAKEN_BOUND(16)
 ) u_ack_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
