@@ -4,3 +4,4 @@ ${HRM_ROOT}/dv/tb/hrm_tb_base_pkg.sv
 ${HRM_ROOT}/dv/tb/hrm_tb_if.sv
 ${HRM_ROOT}/dv/tb/hrm_tb_pkg.sv
 ${HRM_ROOT}/dv/tb/tb.sv
+-f ${HRM_ROOT}/formal/props.f

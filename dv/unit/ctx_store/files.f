@@ -3,3 +3,4 @@ ${HRM_ROOT}/rtl/units/hrm_ctx_store_queue.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store_bank.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
 ${HRM_ROOT}/dv/unit/ctx_store/tb.sv
+-f ${HRM_ROOT}/formal/props.f

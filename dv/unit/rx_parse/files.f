@@ -9,3 +9,4 @@ ${HRM_ROOT}/rtl/units/hrm_rx_parse_admit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
 ${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/rx_parse/tb.sv
+-f ${HRM_ROOT}/formal/props.f

@@ -8,3 +8,4 @@ ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/tgt_tl/tb.sv
+-f ${HRM_ROOT}/formal/props.f

@@ -11,3 +11,4 @@ ${HRM_ROOT}/rtl/units/hrm_timer_mgr_free.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_ref.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr.sv
 ${HRM_ROOT}/dv/unit/timer_mgr/tb.sv
+-f ${HRM_ROOT}/formal/props.f
