@@ -847,7 +847,7 @@ every reachable state, and the depth given is that of the k-induction. A
 bounded proof covers every trace from reset up to its depth. A reachability
 run shows that the states the properties are about occur, and its depth is the
 bound of the search. Times are those of one ``make formal`` run on two cores,
-3 minutes 9 seconds in all.
+3 minutes 24 seconds in all.
 
 ====================================  =======================  ===============  ==================  ====
 Property                              Unit                     Engine           Result              Time
@@ -860,11 +860,11 @@ the base stops at the first unset
 bit, bits passed are cleared, the
 rest are kept, and no bit outside
 [base, base + window) is ever set
-The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   17 s
+The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   25 s
                                       (WIN 64)
-The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  1 s
+The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  0 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            31 s
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            30 s
 before it is freed, the two offers    (POOL 4)
 never hold one descriptor, and the
 free count equals POOL less the
@@ -877,20 +877,23 @@ sequence unless a refusal came in
 between, and the stored expected
 RSN, RNR block and refused RSN match
 a one-at-a-time reference
-A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  1 s
+A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  2 s
 one that continues the sequence                                                 and 5 of 14
-A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 14  18 s
+A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 8   14 s
 port is followed by a BACK or EACK    (NUM_CONN 2, DATA_WIN
-of its connection leaving the         8, REQ_WIN 8)
-generator within 10 cycles of the
-cycle it is first presented, with
-the readies held high
-The same within 14 cycles, with each  ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 18  31 s
-ready low for at most one cycle in a
-row
-An ACK that leaves 8 or more cycles   ``hrm_ack_gen``          smtbmc bitwuzla  Reached at step 13  32 s
-after its request                                                               of 16
-An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   25 s
+of its connection leaving the         8, REQ_WIN 8, L 2)
+generator within L + 3 = 5 cycles of
+the cycle it is first presented and
+within L + 1 = 3 cycles of the cycle
+it is taken, with the readies held
+high
+The same within 12 and 7 cycles,      ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 16  50 s
+with each ready low for at most one
+cycle in a row
+An ACK that leaves 5 cycles after     ``hrm_ack_gen``          smtbmc bitwuzla  Reached at steps 9  18 s
+its request, and one that leaves 3                                              and 6 of 16
+cycles after the request is taken
+An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   33 s
 never answered while another          (NUM_CONN 8, 2 clients,
 client's RMW awaits its write-back    CACHE_SIZE 4,
 or another client holds the lock,     LOCK_SLOTS 2, WIDTH 2)
@@ -899,7 +902,7 @@ value written, and no two clients
 write one connection in one cycle
 A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  2 s
 cycle                                                                           of 17
-Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   25 s
+Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   23 s
 the order written, each once, with    (DATA_W 16, DEPTH 4,
 the data, record, length and last     MDEPTH 2)
 keep written
@@ -936,16 +939,22 @@ rule does. The class buffer and the ULP port are outside the proof, and
 simulation checks the order there.
 
 The acknowledgment proof uses a store model that keeps the ACK count and due
-flag of each connection and answers two cycles after each request. The parser's
-count update is an event of the model, which comes with the tracked threshold
-request and never falls inside another update of the same connection. Requests
-on both ports and timer expiries are free, and the request ports hold their
-requests until taken. The store and formatter readies are held high in one
-proof and may drop for one cycle at a time in the other. With drops of two
-cycles and a bound of 20 cycles the induction failed, so no bound is given for
-that case. A threshold request that finds a zero count sends nothing, but then
-an ACK that started after it has already cleared the count, so the bound covers
-that case too.
+flag of each connection and answers two cycles after each request (L = 2). The
+parser's count update is an event of the model, which comes with the tracked
+threshold request and never falls inside another update of the same
+connection. Requests on both ports and timer expiries are free, and the request
+ports hold their requests until taken. The store and formatter readies are held
+high in one proof and may drop for one cycle at a time in the other. A
+threshold request that finds a zero count sends nothing, but then an ACK built
+after it has already cleared the count, so the bound covers that case too.
+
+Each ACK bound is the tightest that holds in its proof. With each bound lowered
+by one cycle, a bounded check found a trace that exceeds it: at step 9 for the
+bound from presentation and at step 6 for the bound from acceptance with the
+readies high, and at steps 19 and 13 with the readies dropping. The bound from
+acceptance is the L + 1 cycles of the architecture. The bound from presentation
+adds two cycles, in which the round robin serves the request port of the
+target layer and a timer expiry first.
 
 The context store proof has two clients that issue READ, RMW and LOCK
 requests freely. A client writes an RMW back two cycles after its response or
@@ -967,12 +976,17 @@ The order and acknowledgment wrappers also assert invariants on the unit's
 operation queue and stage registers, named by hierarchical reference, because
 k-induction cannot otherwise exclude queue entries that have no store response
 behind them. A renamed register in those units must be renamed in the wrapper.
+The acknowledgment wrapper names ``s1_valid_q``, ``s1_wr_q``, ``s1_conn_q``,
+``s1_word_q``, their stage 2 counterparts, ``held_q``, ``infl_q`` and the
+pointers and counts of ``u_op_q`` and ``u_out_q``.
 
 11.3 Simulation checkers
 ------------------------
 
-The checkers are listed below. Their bind file is added to the file list of a
-testbench, and a bind to a unit that the list does not hold is skipped with a
+The checkers are listed below. The file list ``formal/props.f`` holds the
+checkers and their bind file, and is included by the top-level testbench and by
+the unit testbenches of ``ack_gen``, ``ctx_store``, ``rx_parse``, ``tgt_tl`` and
+``timer_mgr``. A bind to a unit that a testbench does not hold is skipped with a
 warning.
 
 ========================  =======================  ==================================================
@@ -992,11 +1006,16 @@ Checker                   Bound into               Assertions
 ``hrm_order_props``       ``hrm_tgt_tl``           On an ordered connection each delivery to the ULP
                                                    continues the RSN sequence, skips ahead, or
                                                    restarts at the lowest RSN refused with TRSP_RNR
-                                                   since. A new generation restarts the record.
+                                                   since. A new generation restarts the record. A
+                                                   connection whose ULP accepts a later request
+                                                   while an earlier one stands refused is not checked
+                                                   until its next generation.
 ``hrm_ack_props``         ``hrm_ack_gen``          A threshold request is followed by an ACK of its
-                                                   connection within 64 cycles, not counting cycles
-                                                   in which the formatter or the store holds ready
-                                                   low.
+                                                   connection within 64 cycles, and within 16 cycles
+                                                   of being taken, not counting cycles in which the
+                                                   formatter or the store holds ready low. A request
+                                                   whose context read finds the connection not open
+                                                   or the count at zero owes no ACK.
 ``hrm_ctx_props``         ``hrm_ctx_store``        Every response was owed, and an RMW or LOCK is
                                                    never answered while another client's RMW awaits
                                                    its write-back or another client holds the lock.
@@ -1004,11 +1023,28 @@ Checker                   Bound into               Assertions
                                                    once, with the length written.
 ========================  =======================  ==================================================
 
-The simulation bound of the ACK checker is larger than the proved one because
-the context store of the design answers later than the proof's model. The order
-checker admits a skip ahead, which a push whose payload read fails causes, so
-it catches a delivery that goes back without a refusal. Every checker but
-``hrm_ctx_props`` fired on a planted one-line fault of a unit it is bound into,
-in the smoke or mix_ordered case. A planted fault that lets an RMW through a
-lock held by another client was missed by the smoke and rnr_mixed_ordered cases
-and found by the context store proof at step 11.
+The simulation bounds of the ACK checker are larger than the proved ones
+because the context store of the design answers later than the proof's model.
+A request whose read finds the count at zero is released because the unit
+testbench of ``ack_gen`` offers threshold requests on connections with no ack
+event pending. Under the interface specification, section 6.3, a threshold
+request follows an ack event, and with REG_ACK_THR at 0 or 1 every event is
+acknowledged. A zero count therefore means that no event is left
+unacknowledged, and the generator rightly sends nothing. The unit testbench of
+``tgt_tl`` answers ordered connections at random, so its ULP can accept a
+request while an earlier one stands refused, against the ordered-RNR rule of
+section 5.4 of the interface specification. The order checker leaves such a
+connection alone rather than flag the deliveries that follow.
+
+The order checker admits a skip ahead, which a push whose payload read fails
+causes, so it catches a delivery that goes back without a refusal.
+
+With the checkers bound, the unit tests of ``ack_gen``, ``ctx_store``,
+``rx_parse``, ``tgt_tl`` and ``timer_mgr`` and the top-level cases smoke,
+mix_ordered, rnr_pull and perf_hdr_small passed, and no checker fired. A
+threshold ACK that is not sent while the count is 1 made both ACK assertions
+fire in the ``ack_gen`` unit test. A re-delivery of a parked pull that ignores
+the expected RSN made the order checker fire in the rnr_pull case. A planted
+fault that lets an RMW through a lock held by another client was missed by the
+smoke and rnr_mixed_ordered cases and found by the context store proof at step
+11.
