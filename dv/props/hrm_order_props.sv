@@ -59,9 +59,8 @@ module hrm_order_props
   // lowest RSN refused since. A ULP that accepts a later request while an
   // earlier one stands refused breaks the ordered-RNR rule, and the
   // connection is not checked again until its next generation.
-  assign in_order = !have_q[conn] || fresh_q[conn] || broken_q[conn] || (rsn == next) || seq_lt(
-      next, rsn
-  ) || (pending_q[conn] && (rsn == refused_q[conn]));
+  assign in_order = !have_q[conn] || fresh_q[conn] || broken_q[conn] || (rsn == next) ||
+                    seq_lt(next, rsn) || (pending_q[conn] && (rsn == refused_q[conn]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
