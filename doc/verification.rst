@@ -847,12 +847,12 @@ every reachable state, and the depth given is that of the k-induction. A
 bounded proof covers every trace from reset up to its depth. A reachability
 run shows that the states the properties are about occur, and its depth is the
 bound of the search. Times are those of one ``make formal`` run on two cores,
-3 minutes 24 seconds in all.
+2 minutes 57 seconds in all.
 
 ====================================  =======================  ===============  ==================  ====
 Property                              Unit                     Engine           Result              Time
 ====================================  =======================  ===============  ==================  ====
-``seq_lt`` and the in-window test     ``hrm_pkg``,             smtbmc bitwuzla  Complete, depth 4   1 s
+``seq_lt`` and the in-window test     ``hrm_pkg``,             smtbmc bitwuzla  Complete, depth 4   0 s
 agree with the distance from the      ``hrm_win_advance``
 base for every base and operand. A    (WIN 8)
 run of set bits is passed exactly:
@@ -860,11 +860,11 @@ the base stops at the first unset
 bit, bits passed are cleared, the
 rest are kept, and no bit outside
 [base, base + window) is ever set
-The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   25 s
+The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   17 s
                                       (WIN 64)
-The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  0 s
+The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  1 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            30 s
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            40 s
 before it is freed, the two offers    (POOL 4)
 never hold one descriptor, and the
 free count equals POOL less the
@@ -877,9 +877,9 @@ sequence unless a refusal came in
 between, and the stored expected
 RSN, RNR block and refused RSN match
 a one-at-a-time reference
-A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  2 s
+A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  1 s
 one that continues the sequence                                                 and 5 of 14
-A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 8   14 s
+A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 8   10 s
 port is followed by a BACK or EACK    (NUM_CONN 2, DATA_WIN
 of its connection leaving the         8, REQ_WIN 8, L 2)
 generator within L + 3 = 5 cycles of
@@ -887,22 +887,22 @@ the cycle it is first presented and
 within L + 1 = 3 cycles of the cycle
 it is taken, with the readies held
 high
-The same within 12 and 7 cycles,      ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 16  50 s
+The same within 12 and 7 cycles,      ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 16  35 s
 with each ready low for at most one
 cycle in a row
 An ACK that leaves 5 cycles after     ``hrm_ack_gen``          smtbmc bitwuzla  Reached at steps 9  18 s
 its request, and one that leaves 3                                              and 6 of 16
 cycles after the request is taken
-An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   33 s
+An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   25 s
 never answered while another          (NUM_CONN 8, 2 clients,
 client's RMW awaits its write-back    CACHE_SIZE 4,
 or another client holds the lock,     LOCK_SLOTS 2, WIDTH 2)
 every response carries the last
 value written, and no two clients
 write one connection in one cycle
-A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  2 s
+A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  1 s
 cycle                                                                           of 17
-Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   23 s
+Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   24 s
 the order written, each once, with    (DATA_W 16, DEPTH 4,
 the data, record, length and last     MDEPTH 2)
 keep written
