@@ -578,8 +578,9 @@ module hrm_ack_proc_serial
               if (ctx_q.state != CONN_OPEN) begin
                 state_q <= S_WB;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
-                // The push-data and request windows go again
-                rs_set_q    <= win_busy & {1'b0, 1'b1, 1'b1};
+                // The push-data and request windows go again, except a
+                // refused one, whose kept packet alone leaves after its delay
+                rs_set_q    <= win_busy & ~win_refused & {1'b0, 1'b1, 1'b1};
                 rto_count_q <= 1'b0;
                 state_q     <= S_RTO_NEXT;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin
@@ -593,6 +594,7 @@ module hrm_ack_proc_serial
               end
             end
             J_RNR: begin
+              stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
               if ((ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)) begin
                 rnr_w_q    <= WIN_DATA;
                 rnr_more_q <= 1'b1;
@@ -600,6 +602,7 @@ module hrm_ack_proc_serial
               end
             end
             J_RTO: begin
+              stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
               if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (win_busy == '0)) begin
                 state_q <= S_WB;
               end else if ((win_busy & ~win_refused) == '0) begin
@@ -681,6 +684,9 @@ module hrm_ack_proc_serial
                       slot_q[psn_q.window].state      <= SLOT_REFUSED;
                       slot_q[psn_q.window].expiry     <= now_i + nack_hdr.retry_ns;
                       ctx_q.win[psn_q.window].refused <= 1'b1;
+                      // A resend under way ends, and starts again once the
+                      // new kept packet is acknowledged
+                      ctx_q.win[psn_q.window].resend  <= 1'b0;
                       if (!slot_keep) begin
                         slot_q[psn_q.window].psn  <= psn_q.psn;
                         slot_q[psn_q.window].desc <= desc_q;
