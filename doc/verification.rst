@@ -634,12 +634,12 @@ targets are 0, so every round is congested, and the case also checks that the
 flow label of A's data packets steps as the LFSR of section 6.5.
 
 The run times depend on the load of the machine. On a shared machine, three
-cases at a time, ``make -j3 top`` ran the 75 top-level cases in 6 minutes 22
-seconds of wall time and 12.8 minutes of processor time. The longest cases
-were perf_loss_small (53 seconds, to its watchdog), perf_tput_small (44
-seconds), perf_loss_large (42 seconds), nvme_target_pool (39 seconds),
-admit_refuse (35 seconds), perf_tput_large and pull_stall (29 seconds each).
-The other cases took 2 to 28 seconds.
+cases at a time, ``make -j3 top`` ran the 75 top-level cases in 4 minutes 43
+seconds of wall time and 15 minutes of processor time. The longest cases were
+perf_loss_small (61 seconds, to its watchdog), perf_loss_large (49 seconds),
+perf_tput_small (35 seconds), perf_tput_large (32 seconds), perf_tput256_large
+(24 seconds) and pull_stall (23 seconds). The other cases took 1 to 22
+seconds.
 
 7 Design-review coverage
 ========================
