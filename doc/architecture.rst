@@ -608,10 +608,11 @@ through one engine, one at a time, because each needs a static read and a
 receive-context check. On an ordered connection the expiry re-delivers the pull
 only when its RSN equals the expected RSN, and otherwise re-arms the timer for
 REG_RNR_MIN. A re-delivered pull waits until every request admitted before its
-re-delivery was granted has been delivered. Releases are produced only for
-accepted pull responses, and they leave through a queue of POOL entries in RAM.
-The count of releases owed throttles pull acceptances at POOL, so the queue
-cannot overflow.
+re-delivery was granted has been delivered. The check has already advanced the
+expected RSN, so the requests admitted after it are held at the class buffer
+until the pull has gone out. Releases are produced only for accepted pull
+responses, and they leave through a queue of POOL entries in RAM. The count of
+releases owed throttles pull acceptances at POOL, so the queue cannot overflow.
 
 7 Acknowledgment and retransmission
 ===================================

@@ -144,7 +144,7 @@ module hrm_tgt_tl
 
   logic dlv_valid, dlv_ready;
   logic eng_rsp_valid, eng_rsp_ready;
-  logic rdlv_valid, rdlv_ready;
+  logic rdlv_valid, rdlv_ready, rdlv_hold;
   tgt_req_meta_t rdlv;
   logic eng_op_valid, eng_op_ready;
   tctx_op_t eng_op;
@@ -233,6 +233,7 @@ module hrm_tgt_tl
       .rel_set_tag_o   (rel_set_tag),
       .admits_i        (rx_admits_i),
       .taken_i         (taken_q),
+      .rdlv_hold_o     (rdlv_hold),
       .srel_valid_o    (srel_valid),
       .srel_ready_i    (srel_ready),
       .srel_o          (srel),
@@ -261,7 +262,8 @@ module hrm_tgt_tl
   assign is_pull = (rx_meta_i.pkt_type == PKT_PULL_REQ);
   assign probe = first && rx_probe_i;
   assign rdlv_go = first && rdlv_valid;
-  assign rx_go = running_q && rx_valid_i && !rdlv_go && (!first || !is_pull || pull_ok_q || dlv_ready);
+  assign rx_go = running_q && rx_valid_i && !rdlv_go && !(first && rdlv_hold) &&
+                 (!first || !is_pull || pull_ok_q || dlv_ready);
 
   assign dlv_valid = running_q && rx_valid_i && first && is_pull && !pull_ok_q;
   assign rdlv_ready = rdlv_go && oq_in_ready;

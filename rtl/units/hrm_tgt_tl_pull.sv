@@ -87,9 +87,11 @@ module hrm_tgt_tl_pull
     output htag_t rel_set_tag_o,
 
     // Target-class packets admitted and taken. A pull goes out again only
-    // after every request admitted before its re-delivery was granted.
-    input logic [7:0] admits_i,
-    input logic [7:0] taken_i,
+    // after every request admitted before its re-delivery was granted, and
+    // the class stream holds the requests admitted later until it has.
+    input  logic [7:0] admits_i,
+    input  logic [7:0] taken_i,
+    output logic       rdlv_hold_o,
 
     // Release of a stale TRSP_ACCEPT, presented at once
     output logic     srel_valid_o,
@@ -750,6 +752,7 @@ module hrm_tgt_tl_pull
       .ref_o         (x_ref),
       .admits_i      (admits_i),
       .taken_i       (taken_i),
+      .hold_o        (rdlv_hold_o),
       .rdlv_valid_o  (rdlv_valid_o),
       .rdlv_ready_i  (rdlv_ready_i),
       .rdlv_o        (rdlv_o)

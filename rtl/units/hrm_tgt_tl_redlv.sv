@@ -53,6 +53,9 @@ module hrm_tgt_tl_redlv
     input logic [7:0] admits_i,
     input logic [7:0] taken_i,
 
+    // Class packets admitted after the check wait for the pull
+    output logic hold_o,
+
     output logic          rdlv_valid_o,
     input  logic          rdlv_ready_i,
     output tgt_req_meta_t rdlv_o
@@ -192,6 +195,15 @@ module hrm_tgt_tl_redlv
       endcase
     end
   end
+
+  // The check has already advanced the expected RSN, so a pull that may go
+  // out again is ahead of every class packet admitted after the check, even
+  // while it still waits for the timer and the queue
+  logic [7:0] x_behind;
+
+  assign x_behind = admits_q - taken_i;
+  assign hold_o   = x_go_q && ((x_q == X_STATE) || (x_q == X_TMR) || (x_q == X_OUT)) &&
+                    ((x_behind == '0) || x_behind[7]);
 
   // The job stays at the head of its queue until the engine is done
   assign job_done_o = ((x_q == X_TMR) && !x_go_q && tmr_grant_i) ||
