@@ -1627,9 +1627,17 @@ module tb;
       hold_ans = 1;
       for (int i = 0; i < 2; i++) send(15, 0);
       while (held.size() < 2) @(posedge clk);
+
+      // Generation change under a testbench lock. A push can reach the ULP
+      // before its admission write-back lands, so the change waits until no
+      // RMW of the connection is in flight and the commit log has caught up.
+      while (!u_rx_store.tb_lock(15)) @(posedge clk);
+      @(posedge clk);
+      @(negedge clk);
       rmdl[15].c.gen = gen_t'(rmdl[15].c.gen + 1);
       gens[15] = int'(rmdl[15].c.gen);
       u_rx_store.bd_write(15, rmdl[15]);
+      u_rx_store.tb_unlock(15);
       hold_ans = 0;
       wait_idle(5000);
       check_slots();
