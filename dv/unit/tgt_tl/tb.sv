@@ -1559,6 +1559,7 @@ module tb;
     rx_last  <= 1;
     rx_keep  <= '0;
     rx_ack_req <= 0;
+    rx_probe <= 0;
     @(posedge clk);
     rst_n <= 1;
     wait (u_rx_store.init_count >= 3);
