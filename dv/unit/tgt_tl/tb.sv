@@ -590,7 +590,8 @@ module tb;
     if (!rst_n) begin
       ad_req_valid <= 0;
       ad_wr_valid  <= 0;
-      admits       <= '0;
+      // The push offered at reset counts as admitted
+      admits       <= 8'd1;
       ad_state = 0;
     end else begin
       ad_wr_valid <= 0;
