@@ -1331,14 +1331,36 @@ module tb;
     p.meta.arrival    = $urandom;
     p.ack_req         = !pull && ($urandom_range(0, 3) == 0);
     if (pull) begin
-      int d;
-      d = free_descs.pop_front();
+      int d, k;
+      // Responses never leave the lists here, so a descriptor that is still
+      // a list's tail is not given out again, or its next append would
+      // rewrite the link of the older list
+      k = 0;
+      while (k >= free_descs.size() || list_tail(free_descs[k])) begin
+        if (k >= free_descs.size()) begin
+          @(posedge clk);
+          k = 0;
+        end else begin
+          k++;
+        end
+      end
+      d = free_descs[k];
+      free_descs.delete(k);
       p.meta.desc = desc_t'(d);
       pulls[d] = empty_pull();
       pulls[d].st = P_CLASS;
     end
     adm_q.push_back(p);
   endtask
+
+  function automatic bit list_tail(int d);
+    for (int c = 0; c < NUM_CONN; c++) begin
+      tx_ctx_t t;
+      t = tx_ctx_t'(u_tx_store.mem[c]);
+      if (t.pdata_q.valid && t.pdata_q.tail == desc_t'(d)) return 1;
+    end
+    return 0;
+  endfunction
 
   // A wake is owed for every append to an idle or blocked connection
   int lock_conn_q[$];
