@@ -20,7 +20,7 @@ FOUR_STATE_CASES := $(shell sed -e 's/\#.*//' dv/tests/four_state.txt 2>/dev/nul
 
 VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint test elab model unit top perf clean tools-check
+.PHONY: all lint test elab model unit top perf coverage mutants clean tools-check
 
 all: lint test elab
 
@@ -64,6 +64,37 @@ $(BUILD)/test/top_%.log: FORCE
 	  echo "exit $$?" >> $@
 
 FORCE:
+
+# -----------------------------------------------------------------------------
+# The same tests under Verilator, with line, branch and cover-point coverage
+# -----------------------------------------------------------------------------
+
+VL_OUT := $(BUILD)/vl
+
+coverage: $(addprefix $(VL_OUT)/log/unit_,$(addsuffix .log,$(UNIT_TESTS))) \
+          $(addprefix $(VL_OUT)/log/top_,$(addsuffix .log,$(TOP_CASES)))
+	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL)
+	@dv/coverage/report.py $(VL_OUT)/cov/*.dat | tee $(VL_OUT)/coverage.txt
+
+$(VL_OUT)/log/unit_%.log: FORCE
+	@echo "verilator unit $*"
+	@dv/coverage/vl_case.sh unit $* $(abspath $(VL_OUT)) $(SEED)
+
+$(VL_OUT)/log/top_%.log: FORCE
+	@echo "verilator top $*"
+	@dv/coverage/vl_case.sh top $* $(abspath $(VL_OUT)) $(SEED)
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each applied to a copy
+# -----------------------------------------------------------------------------
+
+MUTANTS := $(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
+
+mutants:
+	@mkdir -p $(BUILD)/mutants
+	@printf '%s\n' $(MUTANTS) | xargs -P $(or $(MUTANT_JOBS),4) -I{} \
+	  dv/mutants/run.sh {} $(abspath $(BUILD))/mutants > $(BUILD)/mutants/results.txt
+	@dv/mutants/score.sh $(BUILD)/mutants/results.txt
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis tool

@@ -13,7 +13,7 @@ interface hrm_tb_if
   // Global
   // ===========================================================================
 
-  logic                  rst_n;
+  logic                  rst_n = 1'b1;  // a falling edge at time 0 resets every start state
   logic [TS_W-1:0]       ts;
   longint unsigned       cycle;
   int unsigned           rst_edges;

@@ -1,0 +1,125 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : line, branch and cover-point figures per unit
+# =============================================================================
+"""Merges the simulator's coverage files and prints figures per unit.
+
+A line or branch point counts as hit when any instance of its module hit it.
+Points listed in exclusions.txt (file:line and a reason) are left out.
+"""
+
+import argparse
+import collections
+import pathlib
+import re
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+ENTRY = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def fields(key):
+    out = {}
+    for part in key.split("\x01"):
+        if "\x02" in part:
+            name, value = part.split("\x02", 1)
+            out[name] = value
+    return out
+
+
+def unit_of(path):
+    name = pathlib.Path(path).stem
+    for prefix in ("hrm_ctx_store", "hrm_desc_store", "hrm_timer_mgr", "hrm_init_tl",
+                   "hrm_tgt_tl", "hrm_tx_sched", "hrm_tx_fmt", "hrm_rx_parse", "hrm_ack_gen",
+                   "hrm_ack_proc", "hrm_rue", "hrm_regs"):
+        if name.startswith(prefix):
+            return prefix[4:]
+    if name in ("hrm_win_advance", "hrm_rx_class_buf"):
+        return "rx_parse"
+    if "/rtl/top/" in path:
+        return "top"
+    return "common"
+
+
+def load_exclusions():
+    excluded = set()
+    table = ROOT / "dv" / "coverage" / "exclusions.txt"
+    if table.exists():
+        for line in table.read_text().splitlines():
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            location, reason = line.split(None, 1)
+            if not reason:
+                raise SystemExit(f"exclusion without a reason: {line}")
+            excluded.add(location)
+    return excluded
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    excluded = load_exclusions()
+    points = collections.defaultdict(int)
+    user = collections.defaultdict(int)
+    for name in args.files:
+        for line in pathlib.Path(name).read_text(errors="replace").splitlines():
+            match = ENTRY.match(line)
+            if not match:
+                if line.startswith("C "):
+                    raise SystemExit(f"{name}: unparsed line: {line[:80]}")
+                continue
+            f = fields(match.group(1))
+            count = int(match.group(2))
+            path = f.get("f", "")
+            kind = f.get("page", "").split("/")[0]
+            if kind == "v_user":
+                user[(f.get("page", ""), f.get("o", ""), f.get("h", ""))] += count
+                continue
+            if "/rtl/" not in path or kind not in ("v_line", "v_branch"):
+                continue
+            rel = path[path.index("/rtl/") + 1:]
+            key = (rel, f.get("l"), f.get("n"), kind)
+            points[key] += count
+
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    missed = collections.defaultdict(list)
+    for (rel, line, _column, kind), count in points.items():
+        if f"{rel}:{line}" in excluded:
+            continue
+        row = table[unit_of(rel)]
+        slot = 0 if kind == "v_line" else 2
+        row[slot + 1] += 1
+        if count:
+            row[slot] += 1
+        else:
+            missed[rel].append(int(line))
+
+    print(f"{'unit':<12} {'lines':>14} {'branches':>14}")
+    total = [0, 0, 0, 0]
+    for unit in sorted(table):
+        row = table[unit]
+        total = [a + b for a, b in zip(total, row)]
+        print(f"{unit:<12} {pct(row[0], row[1]):>14} {pct(row[2], row[3]):>14}")
+    print(f"{'all':<12} {pct(total[0], total[1]):>14} {pct(total[2], total[3]):>14}")
+
+    print("\nlargest uncovered areas (file: points missed)")
+    for rel, lines in sorted(missed.items(), key=lambda item: -len(item[1]))[:12]:
+        print(f"  {rel}: {len(lines)}")
+
+    hit = sum(1 for count in user.values() if count)
+    print(f"\ncover points: {hit} of {len(user)} hit")
+    for key, count in sorted(user.items()):
+        if not count:
+            print(f"  not hit: {key[1]} {key[0]}")
+    return 0
+
+
+def pct(hit, total):
+    return f"{hit}/{total} {100.0 * hit / total:5.1f}%" if total else "none"
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# =============================================================================
+# vl_case.sh : one unit test or top-level case under Verilator
+# =============================================================================
+# Usage: vl_case.sh unit|top NAME OUT_DIR SEED
+set -u
+kind=$1
+name=$2
+out=$3
+seed=$4
+root=${HRM_ROOT:?}
+
+flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN
+       --coverage-line --coverage-user --x-assign unique --x-initial unique
+       -O1 -j 4 --top-module tb)
+
+if [ "$kind" = unit ]; then
+  flist=(-f "$root/dv/unit/$name/files.f")
+  defines=""
+  plusargs=()
+else
+  flist=(-f "$root/dv/tb/tb.f")
+  args="$root/dv/tests/cases/$name.args"
+  defines=$(grep '^+define' "$args" | sort | tr '\n' ' ')
+  mapfile -t plusargs < <(grep -v '^+define' "$args" | grep -v '^\s*$')
+fi
+
+# One build per unit, and one per define set of the top level
+key="${kind}_$( [ "$kind" = unit ] && echo "$name" || echo "$defines" | md5sum | cut -c1-8 )"
+obj="$out/obj/$key"
+mkdir -p "$obj" "$out/log" "$out/cov"
+(
+  flock 9
+  if [ ! -x "$obj/vtb" ]; then
+    # shellcheck disable=SC2086
+    verilator "${flags[@]}" "${flist[@]}" $defines -Mdir "$obj" -o vtb > "$obj/build.log" 2>&1 ||
+      { echo "build failed: see $obj/build.log"; exit 1; }
+  fi
+) 9> "$obj.lock" || { echo "exit 1" > "$out/log/${kind}_$name.log"; exit 1; }
+
+log="$out/log/${kind}_$name.log"
+"$obj/vtb" "${plusargs[@]}" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+coverage+file+"$out/cov/${kind}_$name.dat" > "$log" 2>&1
+echo "exit $?" >> "$log"
