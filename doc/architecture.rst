@@ -159,46 +159,154 @@ The store gives its clients the guarantees below.
 
 The parser accepts one beat per cycle. It extracts the header from the first
 beats (one beat for every header in the large build, up to three for an EACK in
-the small build) and issues the ``rx_ctx`` read-modify-write as soon as the last
-header beat has arrived. The payload meanwhile waits in a 32-beat hold FIFO
-that covers the admission latency. Admission therefore sees ``sec_err`` only up
-to the last header beat, and the security engine must raise it by then. The
-modify stage applies the generation check, the window and duplicate checks, the
-ordered RSN rule, the RNR block and the admission credits, and marks the bitmaps
-in the same update. A packet that arrives one cycle after an update of its
-connection is checked against the base that update read, which matters only for
-a PSN the sender could not have sent. An admitted data or request packet then
-streams from the hold FIFO into its class buffer. An ACK or NACK goes to the ACK
-class without touching ``rx_ctx``, and the acknowledgment processor validates
-it. A new packet can start every two cycles, and a short ACK reaches the
-acknowledgment processor about six cycles after its last beat.
+the small build) and takes the byte count the packet must have from the type
+and length in its first beat. The security engine may reject a packet as late
+as its last beat, so ``sec_err`` is taken on every beat and a packet reaches
+admission only when its last beat has arrived. Its payload waits in the hold
+FIFO meanwhile. A rejected packet therefore never updates ``rx_ctx``, is never
+marked or acknowledged and never enters a class buffer. It counts ST_SEC_DROP
+and queues EVT_SEC_ERR. A packet whose byte count differs from the one its
+header announces is dropped at its last beat as malformed, and no beat past the
+announced length enters the hold FIFO.
+
+The hold FIFO holds one packet of the largest MTU, two beats for the tail of
+the payload realignment, and 32 beats for the next packet that arrives while
+the first waits for admission, rounded up to a power of two. Back-to-back
+packets of 9,216 bytes therefore stream with no idle beat. The sizes are listed
+below.
+
+=========  ========  ===========  =========
+Datapath   MTU       Depth        Bits
+=========  ========  ===========  =========
+256 bit    9,216 B   512 beats    131,584
+1,024 bit  9,216 B   128 beats    131,200
+=========  ========  ===========  =========
+
+At the last beat the parser issues the ``rx_ctx`` read-modify-write. The modify
+stage applies the generation check, the window and duplicate checks in the
+packet's window, the ordered RSN rule, the RNR block and the admission
+credits, marks the bitmap and advances the base in the same update. A packet
+of an open connection that carries another generation also queues
+EVT_STALE_GEN. Each direction has three windows, listed below. A base
+advances over the run of acknowledged PSNs that starts at it, found in two
+stages by ``hrm_win_advance``, and clears the marks it passes.
+
+=========  =========================  ==========  =================  =================
+Window     Packets                    Base        Bitmaps            Acknowledged
+=========  =========================  ==========  =================  =================
+Push data  PUSH_DATA and its fills    data_base   data_rx, data_ack  At ULP acceptance
+Request    PULL_REQ and its fills     req_base    req_rx             At admission
+Pull data  PULL_DATA and its fills    pdata_base  pdata_ack          At admission
+=========  =========================  ==========  =================  =================
+
+A PULL_DATA is acknowledged when it is admitted because its payload is then in
+the block's own pull-data buffer. One that arrives with the window flag
+WIN_DATA is checked in the push-data window instead and acknowledged by the
+initiator layer when its last beat is taken. Pull data and its fills take part
+in no RSN comparison. A full RESYNC at an unsynchronized receiver sets the three
+bases and the expected RSN and clears every bitmap.
+
+Every admitted data or request packet writes the echo fields (send time, PSN,
+window and arrival), so an ACK that covers only pull requests echoes one of
+them. The target layer writes the echo of a push again when the ULP accepts it
+and leaves the window field alone, so a packet of another window does not
+write the echo while a push of the connection awaits its answer. Admission
+refusals draw NACK_RNR or NACK_RESOURCE at most once per REG_NACK_IVL in each
+window, and NACK_OOS at most once per REG_OOS_IVL per connection. The parser
+filters with the stamps it reads, and the acknowledgment generator makes the
+final decision.
+
+A packet that arrives one cycle after an update of its connection is checked
+against the base that update read, which matters only for a PSN the sender
+could not have sent. An admitted data or request packet then streams from the
+hold FIFO into its class buffer. An ACK or NACK goes to the ACK class at its
+last beat without touching ``rx_ctx``, and the acknowledgment processor
+validates it. A new packet can start every two cycles for every class, and a
+packet longer than two beats (an EACK in the small build) is taken at wire
+rate.
 
 3.4 Transmit path
 -----------------
 
-A pick locks the connection in ``tx_ctx``, reads its scheduler parameters,
-checks the windows, cwnd and the pacing time, assigns PSNs for up to its weight
-in packets, pops the pending queue, appends to the outstanding list, takes the
-send reference and issues one ``tx_cmd_t`` per packet. A pick starts only with
-a slot of the scheduler's command queue reserved for its next packet, so it
-never holds its lock while the formatter is busy. After four packets, or when no
-slot is free, it writes the context back and locks the connection again with
-what is left of its weight, so that the acknowledgment processor never waits
-for a whole weight. Every command takes its connection's current flow label as
-it leaves the scheduler, from a copy of the label field of the parameter RAM,
-so retransmissions follow a repath and labels never step back on the wire.
+A pick locks the connection in ``tx_ctx``, reads its scheduler parameters and
+its pace word, checks each window, cwnd and the pacing time, assigns PSNs for up
+to its weight in packets, pops the pending queue, appends to the outstanding
+list of the packet's window, takes the send reference and issues one
+``tx_cmd_t`` per packet. A pick starts only with a slot of the scheduler's
+command queue reserved for its next packet, so it never holds its lock while
+the formatter is busy. After four packets, or when no slot is free, it writes
+the context back and locks the connection again with what is left of its
+weight, so that the acknowledgment processor never waits for a whole weight.
+
+Each window is checked on its own, so a closed window holds back only its own
+packets. A connection is parked in SCH_BLOCKED only when no pending queue has a
+packet that its window lets out. The windows of a new packet are listed below,
+where the data limit is min(data_win, max(1, floor(cwnd))) packets outstanding
+in the window.
+
+=========  ==========================  ==========  =====
+Window     Packets                     Limit       Paced
+=========  ==========================  ==========  =====
+WIN_DATA   PUSH_DATA                   Data limit  Yes
+WIN_REQ    PULL_REQ                    req_win     No
+WIN_PDATA  PULL_DATA, error PULL_DATA  Data limit  Yes
+=========  ==========================  ==========  =====
+
+A pick serves, in order, a resend walk, the target responses of ``pdata_q``,
+the head of ``push_q`` and the head of ``pull_q``. A paced connection sends one
+data packet per visit, and PULL_DATA takes part in no RSN ordering.
+
+When ``win[w].resend`` is set and the window is not refused, the pick sends the
+window's outstanding list again from ``resend_desc`` to the list tail in PSN
+order, one descriptor per packet slot. A resend carries the retx and ack_req
+flags, keeps its PSN (the PSN RAM is not written), takes its send reference,
+counts against the weight and is paced like new data of its window, but is not
+limited by the window or cwnd. Each resend raises the window's Karn mark to its
+PSN, and the cursor steps by the link read of the descriptor store. The walk
+clears ``resend`` at the tail, so no descriptor is queued twice.
+
+The PSN of a cursor at its list head is the window's ``una``. A walk that stops
+short of the tail (weight, pacing or a yield) leaves its window, cursor
+descriptor and PSN in the connection's pace word, and that walk is finished
+before another window's starts. A cursor that is neither the list head nor the
+one in the pace word names a packet that has been released, and the pick then
+clears ``resend``. The pace word of each connection, cleared at SETUP, holds
+the fields below (72 bits).
+
+=============  ====  ===========================================
+Field          Bits  Description
+=============  ====  ===========================================
+pace_valid     1     A paced packet has left.
+pace_next      32    Earliest time of the next paced packet.
+walk_valid     1     A resend walk stopped short of its tail.
+walk_win       2     Window of the walk.
+walk_desc      12    Descriptor at the cursor.
+walk_psn       24    PSN of the descriptor at the cursor.
+=============  ====  ===========================================
 
 The formatter reads the static descriptor fields, issues AXI4 bursts against
 its credit, realigns the read data from its host offset to byte 64 of the
-packet, and merges the header.
-The send time is written into the header and the time RAM as the first beat
-leaves. Control packets take the port at packet boundaries ahead of data, but a
-waiting data packet is passed over by at most four control packets in a row. A
-data packet with payload competes only once its first host beat has entered the
-realigner. It therefore never holds the port while its read is outstanding. A read
-error replaces the payload from the failing beat on with zeros, sets
-``pkt_abort`` on the last beat and queues one EVT_HOST_READ event with the
-descriptor and its kind.
+packet, and merges the header. The window flag is taken from the descriptor's
+kind, so a packet sent again and a fill carry the window of the packet they
+stand for. Control packets take the port at packet boundaries ahead of data,
+but a waiting data packet is passed over by at most four control packets in a
+row. A control packet that finds its buffer empty at an idle boundary is chosen
+straight from its port, so its first beat is presented two cycles after the
+cycle in which its valid is first high. A data packet with payload competes only
+once its first host beat has entered the realigner. It therefore never holds
+the port while its read is outstanding. A read error replaces the payload from
+the failing beat on with zeros, sets ``pkt_abort`` on the last beat and queues
+one EVT_HOST_READ event with the descriptor and its kind.
+
+The send time t1 and the hold time are inserted as a first beat enters the
+output register, from the time the block's input register will hold in the next
+cycle, which is the cycle in which the beat is first presented. The value stays
+in the register while ``tx_tready_i`` is low, and the time RAM is written with
+the same value. The formatter keeps a copy of the label field of the
+scheduler's parameter RAM, written in the same cycle as the parameter RAM, and
+reads it as each packet is chosen. Data and control packets therefore leave
+with their connection's current flow label, and labels never step back on the
+wire.
 
 The formatter reports ``tx_done_t`` and drops the send reference once the
 packet's last host read has returned and its send time has been written, or
@@ -354,73 +462,243 @@ reaches the target reserve, and initiator pulls stop at the pull cap.
 6 Transaction layers
 ====================
 
+6.1 Initiator layer
+-------------------
+
 The initiator layer checks each request against ``tx_ctx`` (open state,
 generation, length), answers a failed check at once with CPL_BAD_REQ, and
 otherwise allocates a descriptor, writes its static fields and appends it under
-the lock with the next RSN. Its own completion-order RAM keeps each connection's
-open transactions in RSN order (head and tail per connection, a link and a
-record per descriptor). A completion event writes the record, and on an ordered
-connection records leave from the head only, so a later transaction that
-completes first waits. Pull data is matched by the echoed handle (a static read
-that compares connection, generation, RSN and kind), streamed to the ULP and
-then acknowledged, even when it is stale. A pull record carries length 0 unless
-its status is CPL_OK. On TEARDOWN the layer walks the connection's open
-transactions in the completion-order RAM and completes each one not yet
-completed with CPL_CLOSED, in RSN order. The walk waits for the ULP to take the
-records, and the command stays busy until it ends.
+the lock with the next RSN. It takes at least one request every two cycles. Its
+own completion-order RAM keeps each connection's open transactions in RSN order
+(head and tail per connection, a link and a record per descriptor). A completion
+event writes the record, and on an ordered connection records leave from the
+head only, so a later transaction that completes first waits. Records leave
+through a four-entry queue, and the transaction reference of a descriptor is
+dropped when the ULP takes its record. A pull therefore counts against
+REG_PULL_CAP until its record has been taken.
+
+Pull data passes through the in-order stages below, so the match of one packet
+overlaps the streaming of the packets ahead of it.
+
+=======  ======================================================================
+Stage    Work
+=======  ======================================================================
+Intake   Beats enter an eight-beat buffer, and each packet's header enters the
+         match.
+Read     The echoed handle is range-checked and its static fields are read.
+Claim    Connection, generation, RSN and kind are compared. A packet that
+         matches claims its record, which fixes the status of the pull.
+Stream   The payload of a claim won goes to the ULP, any other payload is
+         dropped, and after the last beat the finish marks the record ready.
+=======  ======================================================================
+
+Claims and finishes share the one operation a cycle of the completion-order
+pipeline, so one-beat pull data is handled at one packet every two cycles. The
+parser data-acknowledges pull data at admission, so the layer sends no
+acceptance for it, and stale pull data is dropped. A claim can be made while up to eight beats of earlier packets still wait for the
+ULP, so the status of a pull is fixed that much ahead of its first beat. A pull
+record carries length 0 unless its status is CPL_OK. On TEARDOWN the layer walks
+the connection's open transactions in the completion-order RAM and completes
+each one not yet completed with CPL_CLOSED, in RSN order. The walk waits for the
+ULP to take the records, and the command stays busy until it ends.
+
+6.2 Target layer
+----------------
 
 The target layer delivers the target class buffer in order. A push is given a
 push slot (its handle) from TGT_SLOTS, which the parser has already reserved as
-an admission credit. The slot holds connection, generation and PSN and becomes
-the CIE record if the ULP answers TRSP_CIE. A retransmitted push whose PSN is
-received but not data-acknowledged is looked up in the slots by connection and
-PSN in one cycle, and a CIE record answers it with NACK_CIE. A pull is given a
-descriptor at admission. An accepted pull response is written into that
-descriptor and appended to ``pdata_q``. Pull responses, target-timer expiries
-and re-deliveries are handled by one sequential engine. A pull refused with RNR
-keeps its descriptor and arms its re-delivery timer. On an ordered connection
-the refusal also rewinds the expected RSN and sets the RNR block, and the
-expiry re-delivers the pull only when its RSN equals the expected RSN.
-Otherwise the timer is re-armed for REG_RNR_MIN. A re-delivered pull waits
-until every request admitted before its re-delivery was granted has been
-delivered. Releases are produced only for accepted pull responses, a stale
-acceptance is released at once, and releases leave through a queue of POOL
-entries in RAM. The count of releases owed throttles pull acceptances at POOL,
-so the queue cannot overflow.
+an admission credit. The slot holds the connection, generation, PSN and echo
+fields of the push and returns to the pool with the ULP's answer. A pull is
+given a descriptor at admission. Pull events take the separate paths listed
+below, and each path sustains one event every two cycles while the others run.
+
+================  ================================  ===========================================
+Path              Events                            Work
+================  ================================  ===========================================
+Delivery          Pull at the head of the class     Static fields, target timer and the
+                  buffer                            descriptor's match word, in one cycle when
+                                                    the ports allow.
+Match             ULP answer, target-timer and      Read-modify-write of the match word in two
+                  re-delivery expiries              stages, one event a cycle.
+Response queuing  TRSP_ACCEPT, TRSP_CIE, target     Static read and LOCK, response image, append
+                  timeout                           to ``pdata_q``, write-back and wake, then
+                                                    timer cancel, release mark and reference
+                                                    drop.
+Release           Free of a descriptor that         Release queue of POOL entries.
+                  carried an accepted response
+================  ================================  ===========================================
+
+The match word of a descriptor holds its state (at the ULP, parked, or in the
+refusal engine), the connection, the RSN bits of the pull handle and the
+ordered flag. It orders a ULP answer against a target-timer expiry of the same
+pull. The first of the two to reach the match finds the pull at the ULP and
+decides it, an answer as a response and an expiry as an error PULL_DATA. An
+answer that comes second is stale and dropped, and if it is TRSP_ACCEPT its
+release is presented at once. An expiry that comes second is ignored. An answer
+must also name the pull that the descriptor holds now.
+
+Response queuing holds up to four responses between the LOCK and the commit. A
+response for the connection of the youngest waiting response joins its lock, up
+to four in a run, and the context is written back once at the end of the run.
+The timer cancel, release mark and reference drop of a response wait until its
+run is written back. The release mark is set and the timer cancelled before the
+transaction reference goes, so a free that follows always finds the mark and no
+live timer. A connection torn down since delivery takes no response. Its list
+and transaction references are dropped, and an accepted answer is released at
+once. Delivery and response queuing take turns at the static write port and at
+the timer port, each of which a pull uses twice, so a pull costs two cycles.
+
+Refusals and re-deliveries go through one engine, one at a time. A pull refused
+with RNR keeps its descriptor, is parked, and has its re-delivery timer armed.
+On an ordered connection the refusal also rewinds the expected RSN and sets the
+RNR block, and the expiry re-delivers the pull only when its RSN equals the
+expected RSN. Otherwise the timer is re-armed for REG_RNR_MIN. A re-delivered
+pull waits until every request admitted before its re-delivery was granted has
+been delivered. Releases are produced only for accepted pull responses, and
+they leave through a queue of POOL entries in RAM. The count of releases owed
+throttles pull acceptances at POOL, so the queue cannot overflow.
 
 7 Acknowledgment and retransmission
 ===================================
 
 The acknowledgment generator builds an ACK on a threshold, an immediate request
-or a coalescing-timer expiry. It reads ``rx_ctx``, rotates the circular bitmaps
-into the EACK layout starting at base + 1, resets the count and hands a header
-image to the formatter, which inserts the hold time as the first beat leaves.
-NACK requests carry their fields and pass the rate limit in the same update.
+or a coalescing-timer expiry. It reads ``rx_ctx`` and, in the cycle of the
+response, resets the count, rotates the circular bitmaps of the three windows
+into the EACK layout starting at base + 1 and queues a header image for the
+formatter, which inserts the hold time as the first beat leaves. The ACK
+carries the three bases, and its window flag names the window of the echoed
+PSN. NACK requests carry their fields and pass the rate limit in the same cycle.
+The limit compares the stamp with interval bounds registered a cycle ahead, so
+it takes one compare. The write-back follows two cycles after the response. A
+packet is offered to the formatter one cycle after the response.
 
-The acknowledgment processor is one serial engine. It takes teardowns first,
-then timer expiries, formatter read-error reports and the ACK class, and
-handles one job at a time under the connection's ``tx_ctx`` lock. A job costs
-about 6 to 8 cycles plus about 3 cycles per descriptor released. For an ACK on
-an open connection it walks the outstanding lists from their heads to the
-reported bases, ignoring a base outside the sent range, and drops the list
-reference of each descriptor and emits CPL_OK events for pushes. It computes
-the delay sample unless the echoed PSN is at or below the window's
-retransmission mark, sends the event to the rate-update engine, re-arms or
-cancels the retransmission timer and wakes the connection if a window opened.
+The acknowledgment processor has two engines that share its ``tx_ctx`` client
+port and its outputs. The release path handles BACK and EACK in a pipeline. The
+serial engine handles NACKs, timer expiries, formatter read-error reports and
+teardown, one job at a time. Both take the connection's ``tx_ctx`` entry with
+CTX_LOCK, and a connection is never held by both at once.
 
-A NACK is validated by reading the static and PSN fields of the descriptor its
-handle names. NACK_RNR and NACK_RESOURCE restart the connection's RNR timer and
-keep the refused descriptor in a slot RAM of one entry per connection, which
-holds the earliest refused packet of a window. At expiry the slot's descriptor
-and the rest of its window list are sent again. NACK_OOS and RTO walk both
-outstanding lists, the data window first, and send every packet again. Every
-resend takes its send reference before the command leaves and carries
-``ack_req``. A read-error report completes a push with CPL_HOST_ERR and sends a
-filling RESYNC, or sends a pull response again as an error PULL_DATA
-(``tx_cmd_t.host_err``). Teardown walks every list of the connection, emits
-CPL_CLOSED for initiator descriptors, drops list references and writes the
-closed state with the next generation, and then hands the command to the
-initiator layer's walk.
+7.1 Release path
+----------------
+
+The release path keeps JOBS job entries (8 by default), each holding one
+connection's context under its lock. An ACK of a connection that an entry
+already holds joins that entry, which buffers one ACK besides the one it
+applies. Any other ACK takes a free entry, which requests the lock at once. The
+release path therefore takes an ACK every two cycles, holds up to JOBS
+connections, and takes only one lock while ACKs of one connection follow each
+other.
+
+An ACK is applied to the held context in two stages, one ACK every two cycles.
+The first stage computes the advance of each window (reported base minus
+``win[w].una``), the outstanding count, the round trip and the Karn test on
+``win[echo window]``, where the echo window is ``flags.window`` of the ACK. The
+second stage ignores an advance beyond the outstanding count, sets the new
+bases, lets a retransmission mark lapse once its base passes it, clears the
+backoff and the retry count when a base moved, and moves a connection blocked
+on its window to the ring. When a base moved it also sends the rate-update
+event and the timer command: the event carries the sum of the advances of the
+two data windows as ``acked``, and the retransmission timer is re-armed for
+REG_RTO_MIN (at most REG_RTO_MAX), or cancelled when every window is empty.
+Both leave before any descriptor is released.
+
+The advances are then released by one walk per entry and window, the same logic
+for the three windows. A walk step drops the list reference of the window's
+head, sends CPL_OK for a push, and reads the head's link, unless the head is
+the tail, in which case the list becomes empty. Links are read from a private
+copy of the link RAM in the descriptor store, which takes every link write and
+answers in two cycles. An answer can start the walk's next step in the same
+cycle, so a walk releases one descriptor every two cycles. The port takes one
+read per cycle, and walks of all entries and windows share it in round robin.
+The first step of a walk reads the kind of the head from the same port. A new
+ACK of a held connection adds its advance to the walk in progress.
+
+The entry writes the context back once its walks have ended and no ACK waits.
+An entry whose ACK finds the event queues full writes back as well and locks
+again later, because the scheduler locks the connection to take a rate-update
+result, and waiting under the lock could deadlock.
+
+7.2 Serial engine
+-----------------
+
+The serial engine takes teardowns first, then timer expiries, read-error
+reports and NACKs. A NACK is validated by reading the static and PSN fields of
+the descriptor its handle names. It must match the connection, generation,
+window (NACK ``flags.window``), PSN, and lie between ``win[w].una`` and
+``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
+handled in WIN_PDATA like any other.
+
+A read-error report completes a push with CPL_HOST_ERR and sends a filling
+RESYNC, or sends a pull response again as an error PULL_DATA
+(``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
+CPL_CIE and fills its PSN. NACK_OOS sends every outstanding packet of the
+push-data window and then of the request window again. An RTO expiry sends
+every outstanding packet of each window that is not refused again, the
+push-data window first, the request window and the pull-data window after it,
+raises the backoff and sends RUE_TIMEOUT. When only refused windows are
+outstanding, it re-arms the timer for the current RTO and counts no retry.
+Teardown and the retry limit walk the pending queues and the outstanding lists
+of the three windows.
+
+Every packet sent again takes its send reference before its command leaves,
+carries ``retx`` and ``ack_req``, goes through the retransmission queue and
+raises the Karn mark of its window.
+
+7.3 Refusals
+------------
+
+NACK_RNR and NACK_RESOURCE are no congestion signal and send no rate-update
+event. Each connection has an RNR slot per window in a RAM of the serial
+engine, holding the kept packet (PSN and descriptor), its expiry and its state.
+
+* A refusal keeps the earlier of the slot's packet, while still outstanding, and
+  the refused packet, restarts the window's delay at ``retry_ns``, and sets
+  ``win[w].refused``. The connection's TMR_RNR object is armed for the earliest
+  expiry of the refused windows.
+* At a TMR_RNR expiry every refused window whose delay has passed sends its
+  kept packet alone again, clears ``refused`` and waits for the kept packet's
+  acknowledgment. A kept packet that is no longer outstanding starts the resend
+  of its window at once.
+* The release path reads the slots of a connection when it takes the lock. When
+  an ACK passes a waiting kept packet and packets remain outstanding after it,
+  the write-back sets ``win[w].resend`` with ``resend_desc`` at the new head,
+  raises the Karn mark to ``win[w].next`` - 1, and moves an idle or blocked
+  connection to the ring with a wake. A walk that releases the resend cursor
+  moves it to the new head, or clears ``resend`` when the list is empty.
+* A refused window is skipped by the RTO until its delay has ended.
+
+The scheduler then sends the rest of the window again from ``resend_desc``.
+
+7.4 Ordering and bounds
+-----------------------
+
+A NACK waits for the release path to finish every ACK of its connection that
+arrived before it, and an ACK that arrives while the serial engine holds or
+waits for its connection waits in its entry. A serial job that does not come
+from the ACK class closes the entries of its connection to further ACKs, so it
+waits for at most the ACKs already taken. A serial job starts only after the
+release path's rate-update and timer queues are empty, so events of one
+connection leave in order.
+
+The serial engine holds up ACKs of other connections only when a NACK waits at
+the head of the ACK class, or when two ACKs of the connection it holds arrive
+during its job. The hold-up is then at most the job in progress, with ready
+outputs about 12 cycles plus 10 cycles for each packet sent again (at most
+2 x data_win + req_win for an RTO or a NACK_OOS) or 4 cycles for each
+descriptor walked (every descriptor of the connection, at most POOL, at
+teardown or the retry limit). ACKs of connections that an entry already holds
+or that find a free entry go on meanwhile.
+
+Over its life an outstanding descriptor is visited once by the release walk,
+once by each RTO expiry or NACK_OOS that sends its window again, once by each
+NACK that names it, once by each RNR expiry that finds it kept, and once by a
+teardown or retry-limit walk. ACK processing costs one stage pair per ACK and
+one step per released descriptor, never a pass over the window.
+
+The latency of a rate-update result after an ACK does not depend on the
+descriptors it releases: the ACK waits one cycle for its entry, the lock takes
+the store latency (about 5 cycles), the application 2 cycles, and the engine
+and the parameter write 21 cycles, about 35 cycles after parsing.
 
 8 Timers
 ========

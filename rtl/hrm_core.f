@@ -4,9 +4,13 @@ ${HRM_ROOT}/rtl/units/hrm_ctx_store_bank.sv
 ${HRM_ROOT}/rtl/units/hrm_ctx_store.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store_array.sv
 ${HRM_ROOT}/rtl/units/hrm_desc_store.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_ram.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_cmd.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_heads.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_links.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_owner.sv
+${HRM_ROOT}/rtl/units/hrm_timer_mgr_update.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_wheel.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_free.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_ref.sv
@@ -15,7 +19,12 @@ ${HRM_ROOT}/rtl/units/hrm_init_tl_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_order.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_pdata.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_ring.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_lock.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_job.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_out.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_rue.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_hdr.sv
@@ -29,15 +38,26 @@ ${HRM_ROOT}/rtl/units/hrm_win_advance.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_class_buf.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hdr.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse_credit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_admit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_ctx.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl_rspq.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_pkg.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_merge.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv
 ${HRM_ROOT}/rtl/units/hrm_rue.sv
+${HRM_ROOT}/rtl/units/hrm_regs_evt.sv
+${HRM_ROOT}/rtl/units/hrm_regs_stat.sv
+${HRM_ROOT}/rtl/units/hrm_regs_cmd.sv
 ${HRM_ROOT}/rtl/units/hrm_regs.sv
 ${HRM_ROOT}/rtl/top/hrm_top.sv

@@ -207,6 +207,9 @@ module hrm_top
   logic         [1:0] lk_rd_valid, lk_rd_ready, lk_rsp_valid;
   desc_t        [1:0] lk_rd_desc, lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
+  logic               rl_rd_valid, rl_rd_self, rl_rsp_valid;
+  desc_t              rl_rd_desc, rl_rsp_next;
+  desc_kind_e         rl_rsp_kind;
 
   // Timers, free list and references
   logic     [4:0] tmr_valid, tmr_ready;
@@ -242,6 +245,9 @@ module hrm_top
   tx_cmd_t        tx_cmd;
   logic     [7:0] cmd_queued;
   logic           cmd_sent;
+  logic           label_wr_valid;
+  conn_t          label_wr_conn;
+  flow_label_t    label_wr_data;
   logic      [1:0] ctrl_valid, ctrl_ready;
   ctrl_pkt_t [1:0] ctrl_pkt;
   logic           done_valid, done_ready;
@@ -383,7 +389,13 @@ module hrm_top
     .lk_rd_desc_i     (lk_rd_desc),
     .lk_rsp_valid_o   (lk_rsp_valid),
     .lk_rsp_next_o    (lk_rsp_next),
-    .lk_rsp_kind_o    (lk_rsp_kind)
+    .lk_rsp_kind_o    (lk_rsp_kind),
+    .rl_rd_valid_i    (rl_rd_valid),
+    .rl_rd_desc_i     (rl_rd_desc),
+    .rl_rd_self_i     (rl_rd_self),
+    .rl_rsp_valid_o   (rl_rsp_valid),
+    .rl_rsp_next_o    (rl_rsp_next),
+    .rl_rsp_kind_o    (rl_rsp_kind)
   );
 
   // ===========================================================================
@@ -578,6 +590,9 @@ module hrm_top
     .cmd_ready_i     (cmd_ready),
     .cmd_o           (tx_cmd),
     .cmd_queued_o    (cmd_queued),
+    .label_wr_valid_o(label_wr_valid),
+    .label_wr_conn_o (label_wr_conn),
+    .label_wr_data_o (label_wr_data),
     .stat_inc_o      (stat_inc[1])
   );
 
@@ -586,6 +601,7 @@ module hrm_top
   // ===========================================================================
 
   hrm_tx_fmt #(
+    .NUM_CONN      (NUM_CONN),
     .POOL          (POOL),
     .DATA_W        (DATA_W),
     .MTU           (MTU),
@@ -594,7 +610,10 @@ module hrm_top
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .cfg_i           (cfg),
-    .ts_i            (ts_q),
+    .ts_next_i       (ts_i),
+    .label_wr_valid_i(label_wr_valid),
+    .label_wr_conn_i (label_wr_conn),
+    .label_wr_data_i (label_wr_data),
     .cmd_valid_i     (cmd_valid),
     .cmd_ready_o     (cmd_ready),
     .cmd_i           (tx_cmd),
@@ -908,6 +927,12 @@ module hrm_top
     .lk_rsp_valid_i   (lk_rsp_valid[1]),
     .lk_rsp_next_i    (lk_rsp_next[1]),
     .lk_rsp_kind_i    (lk_rsp_kind[1]),
+    .rl_rd_valid_o    (rl_rd_valid),
+    .rl_rd_desc_o     (rl_rd_desc),
+    .rl_rd_self_o     (rl_rd_self),
+    .rl_rsp_valid_i   (rl_rsp_valid),
+    .rl_rsp_next_i    (rl_rsp_next),
+    .rl_rsp_kind_i    (rl_rsp_kind),
     .lk_wr_valid_o    (lk_wr_valid[3]),
     .lk_wr_ready_i    (lk_wr_ready[3]),
     .lk_wr_desc_o     (lk_wr_desc[3]),
@@ -971,6 +996,7 @@ module hrm_top
   // Descriptors prefetched by the intake and by admission are still free
   assign free_total = free_count + ini_alloc_spare + tgt_alloc_spare;
 
+  // No unit strobes ST_TLP or ST_TMR_STALE, so those two counters read zero
   hrm_regs #(
     .NUM_CONN  (NUM_CONN),
     .POOL      (POOL),
