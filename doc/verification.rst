@@ -235,7 +235,7 @@ Each data window bounded by cwnd on its own    With CWND_CAP and cwnd held there
                                                REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, at most
                                                that many new PUSH_DATA and, separately,
                                                PULL_DATA outstanding from 200 cycles after the
-                                               second ACK of the connection
+                                               first ACK that advances a base
 BACK and EACK bases never beyond what was      Wire monitor: data_cum, req_cum and pdata_cum     7.7
 sent, a full RESYNC names bases within a       against the sender's next PSN of each window      7.6
 window of the sender's next PSNs
@@ -539,6 +539,8 @@ spurious_retx_karn       cwnd held at 1/2 packet, so the pacing gap follows the 
                          gave no delay sample.
 teardown_reuse_inflight  teardown_busy with a link delay of 4,000 cycles, so packets of the old
                          generation are in flight while the connections are set up again.
+                         REG_RTO_MIN is 60 us and REG_TLP 50 us, above the round trip of about
+                         20 us.
 eack_wrap                Sequence numbers within 40 of the wrap and 10% of push answers held 3,000
                          cycles: at least one EACK marks a PSN past the wrap, and each push
                          completes within 2,000 cycles of the ACK that acknowledged it.
@@ -594,7 +596,9 @@ perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% wit
                           directions, unordered then ordered: losses
                           recovered without an RTO (1 - RTO expiries /
                           losses) and goodput against the same run
-                          without loss, which has half the pushes
+                          without loss, which has half the pushes.
+                          REG_RTO_MAX is 100 us, so that a loss left
+                          to the RTO ends within the case
 perf_loss_small   Small   The same with 16 pushes per connection         The same
 ================  ======  =============================================  ==================================
 
@@ -628,14 +632,13 @@ write port of ``u_dut.u_tx_sched.u_prm`` (``we_i`` and ``waddr_i``), sampled in
 targets are 0, so every round is congested, and the case also checks that the
 flow label of A's data packets steps as the LFSR of section 6.5.
 
-The run times depend on the load of the machine. In the simulator, four cases
-at a time, perf_tput_large runs for 45 seconds to 2.5 minutes, perf_tput_small
-for 25 seconds to 2 minutes, perf_hdr_large for 15 to 35 seconds and
-perf_hdr_small and perf_rue for 5 to 25 seconds. The other cases take 5 seconds
-to 1.5 minutes, the longest being admit_refuse, pull_stall and the failing
-cases that run to their watchdog. The top-level cases add up to 8 to 30 minutes
-of simulator time, and ``make -j4 test`` with the unit tests took under 4
-minutes on the quicker end of that range.
+The run times depend on the load of the machine. On a shared machine, three
+cases at a time, ``make -j3 top`` ran the 75 top-level cases in 6 minutes 22
+seconds of wall time and 12.8 minutes of processor time. The longest cases
+were perf_loss_small (53 seconds, to its watchdog), perf_tput_small (44
+seconds), perf_loss_large (42 seconds), nvme_target_pool (39 seconds),
+admit_refuse (35 seconds), perf_tput_large and pull_stall (29 seconds each).
+The other cases took 2 to 28 seconds.
 
 7 Design-review coverage
 ========================
@@ -743,6 +746,13 @@ msg_resync_rsn_hole_after_lost_cie     A pull acknowledged on arrival  An ordere
                                        a state loss the target waits   (section 6.3).
                                        for the pull's RSN, which is
                                        never sent again.
+msg_resync_rsn_from_pull_data_fill     After the initiator loses its   Pull data and their       Not yet a test
+                                       receive context, the target     fills never supply the
+                                       turns selectively acknowledged  RSN of a full RESYNC
+                                       pull data into a fill, and its  (section 9.8).
+                                       full RESYNC takes the RSN of
+                                       that fill, an RSN the target
+                                       never sends.
 msg_pull_data_ack_outlives_two_losses  An ACK of pull data outlives    No protocol change. The   Not yet a test
                                        two state losses and reads as   packet lifetime forbids
                                        beyond the next PSN.            it (section 6.2), and
@@ -815,3 +825,190 @@ held pull payload of admit_refuse.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``.
+
+11 Formal proofs
+================
+
+The properties that simulation misses most easily are proved with SymbiYosys
+at small sizes. Each proof has a wrapper in ``formal/`` that instantiates one
+unit, drives its inputs freely within the rules of its ports and states the
+property as immediate assertions, which the proof front end accepts. The same
+properties are written as concurrent assertions in checker modules under
+``dv/props/``, which ``dv/props/hrm_props_bind.sv`` binds into the units for
+simulation. ``make formal`` runs every proof one at a time and fails unless
+each one passes. A failed or undecided proof, and a proof that runs past 240
+seconds, fails the target.
+
+11.1 Results
+------------
+
+The proofs and their results are listed below. A complete proof holds for
+every reachable state, and the depth given is that of the k-induction. A
+bounded proof covers every trace from reset up to its depth. A reachability
+run shows that the states the properties are about occur, and its depth is the
+bound of the search. Times are those of one ``make formal`` run on two cores,
+3 minutes 9 seconds in all.
+
+====================================  =======================  ===============  ==================  ====
+Property                              Unit                     Engine           Result              Time
+====================================  =======================  ===============  ==================  ====
+``seq_lt`` and the in-window test     ``hrm_pkg``,             smtbmc bitwuzla  Complete, depth 4   1 s
+agree with the distance from the      ``hrm_win_advance``
+base for every base and operand. A    (WIN 8)
+run of set bits is passed exactly:
+the base stops at the first unset
+bit, bits passed are cleared, the
+rest are kept, and no bit outside
+[base, base + window) is ever set
+The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   17 s
+                                      (WIN 64)
+The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  1 s
+after a run of three bits             (WIN 8)                                   and 7 of 12
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            31 s
+before it is freed, the two offers    (POOL 4)
+never hold one descriptor, and the
+free count equals POOL less the
+descriptors owned and the initiator
+offer held
+A parked pull is re-delivered only    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Complete, depth 6   4 s
+when its RSN is the expected one,     (NUM_CONN 2, DATA_WIN
+every delivery continues the RSN      8, REQ_WIN 8)
+sequence unless a refusal came in
+between, and the stored expected
+RSN, RNR block and refused RSN match
+a one-at-a-time reference
+A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  1 s
+one that continues the sequence                                                 and 5 of 14
+A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 14  18 s
+port is followed by a BACK or EACK    (NUM_CONN 2, DATA_WIN
+of its connection leaving the         8, REQ_WIN 8)
+generator within 10 cycles of the
+cycle it is first presented, with
+the readies held high
+The same within 14 cycles, with each  ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 18  31 s
+ready low for at most one cycle in a
+row
+An ACK that leaves 8 or more cycles   ``hrm_ack_gen``          smtbmc bitwuzla  Reached at step 13  32 s
+after its request                                                               of 16
+An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   25 s
+never answered while another          (NUM_CONN 8, 2 clients,
+client's RMW awaits its write-back    CACHE_SIZE 4,
+or another client holds the lock,     LOCK_SLOTS 2, WIDTH 2)
+every response carries the last
+value written, and no two clients
+write one connection in one cycle
+A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  2 s
+cycle                                                                           of 17
+Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   25 s
+the order written, each once, with    (DATA_W 16, DEPTH 4,
+the data, record, length and last     MDEPTH 2)
+keep written
+Both RAM pointers wrap                ``hrm_rx_class_buf``     smtbmc bitwuzla  Reached at steps    1 s
+                                                                                10 and 7 of 12
+====================================  =======================  ===============  ==================  ====
+
+The free count holds an initiator offer from its fetch, so a free always finds
+room in the recycle queue once the count matches. Since the proof assumes that
+only an owned descriptor is freed, a free of a free descriptor cannot occur
+while the ports keep that rule.
+
+11.2 Models around the units
+----------------------------
+
+The window proof holds the base and bitmap of one connection and updates them
+as the receive parser does. A packet is marked only inside the window,
+``hrm_win_advance`` computes the run over the two cycles of the update, and the
+next packet waits until the update is written. The start base and the window
+length (1 to WIN) are free, so every base, the wrap included, is covered. The
+forwarding between back-to-back updates of one connection in the parser is not
+part of this proof.
+
+The target layer is too large for a proof. Delivery order is decided in its
+context update, ``hrm_tgt_tl_ctx``, which admits a parked pull again only when
+its RSN equals the expected RSN and rewinds the expected RSN on a refusal, so
+the proof is made there. The context store is a model that keeps the
+connection state, generation, ordered flag, expected RSN, RNR block and
+refused RSN of each connection, and answers every read-modify-write two
+cycles after the request. The other fields of the word are free. Admissions by
+the receive parser are an event of the model that takes the expected RSN on an
+open ordered connection with no update in flight, as the parser's ordered RSN
+rule does. The class buffer and the ULP port are outside the proof, and
+simulation checks the order there.
+
+The acknowledgment proof uses a store model that keeps the ACK count and due
+flag of each connection and answers two cycles after each request. The parser's
+count update is an event of the model, which comes with the tracked threshold
+request and never falls inside another update of the same connection. Requests
+on both ports and timer expiries are free, and the request ports hold their
+requests until taken. The store and formatter readies are held high in one
+proof and may drop for one cycle at a time in the other. With drops of two
+cycles and a bound of 20 cycles the induction failed, so no bound is given for
+that case. A threshold request that finds a zero count sends nothing, but then
+an ACK that started after it has already cleared the count, so the bound covers
+that case too.
+
+The context store proof has two clients that issue READ, RMW and LOCK
+requests freely. A client writes an RMW back two cycles after its response or
+skips the write, holds at most one lock, releases it by a write in any later
+cycle that is not an RMW write-back slot, and never sends an RMW or LOCK for
+the connection it holds, as the store requires. Blind writes are left out. A
+reference array takes every write, and a client's own pending write-backs are
+excluded from the value check, because the clients forward them. The init
+sweep takes four cycles of the depth. abc pdr did not finish this proof in 7
+minutes, so the store is proved to a bound.
+
+The class buffer proof follows one beat and one packet, chosen freely by
+index, through the buffer. The writer keeps to the credits, gives each record
+the number of beats written since the last one, and varies only the
+connection and RSN of a record, so that the solver finishes. Both RAMs wrap
+within the depth.
+
+The order and acknowledgment wrappers also assert invariants on the unit's
+operation queue and stage registers, named by hierarchical reference, because
+k-induction cannot otherwise exclude queue entries that have no store response
+behind them. A renamed register in those units must be renamed in the wrapper.
+
+11.3 Simulation checkers
+------------------------
+
+The checkers are listed below. Their bind file is added to the file list of a
+testbench, and a bind to a unit that the list does not hold is skipped with a
+warning.
+
+========================  =======================  ==================================================
+Checker                   Bound into               Assertions
+========================  =======================  ==================================================
+``hrm_win_props``         ``hrm_win_advance``      The run covers set bits only, stops at the first
+                                                   unset bit and equals a bit-by-bit reference, and
+                                                   the carry is consistent. Cycles with unknown
+                                                   inputs are skipped, because the units feed the
+                                                   advance every cycle.
+``hrm_ctx_window_props``  ``hrm_rx_parse_admit``,  A written context of an open connection has no bit
+                          ``hrm_tgt_tl_ctx``       set outside either window and a clear bit at each
+                                                   base.
+``hrm_free_props``        ``hrm_timer_mgr_free``   Only owned descriptors are freed, no descriptor is
+                                                   handed out while owned, the offers differ, and the
+                                                   free count matches.
+``hrm_order_props``       ``hrm_tgt_tl``           On an ordered connection each delivery to the ULP
+                                                   continues the RSN sequence, skips ahead, or
+                                                   restarts at the lowest RSN refused with TRSP_RNR
+                                                   since. A new generation restarts the record.
+``hrm_ack_props``         ``hrm_ack_gen``          A threshold request is followed by an ACK of its
+                                                   connection within 64 cycles, not counting cycles
+                                                   in which the formatter or the store holds ready
+                                                   low.
+``hrm_ctx_props``         ``hrm_ctx_store``        Every response was owed, and an RMW or LOCK is
+                                                   never answered while another client's RMW awaits
+                                                   its write-back or another client holds the lock.
+``hrm_class_props``       ``hrm_rx_class_buf``     Beats and records leave in the order written, each
+                                                   once, with the length written.
+========================  =======================  ==================================================
+
+The simulation bound of the ACK checker is larger than the proved one because
+the context store of the design answers later than the proof's model. The order
+checker admits a skip ahead, which a push whose payload read fails causes, so
+it catches a delivery that goes back without a refusal. Every checker but
+``hrm_ctx_props`` fired on a planted one-line fault of a unit it is bound into,
+in the smoke or mix_ordered case. A planted fault that lets an RMW through a
+lock held by another client was missed by the smoke and rnr_mixed_ordered cases
+and found by the context store proof at step 11.

@@ -1,5 +1,5 @@
 // =============================================================================
-// hrm_ack_proc_rel.sv : pipelined ACK application and release walks
+// hrm_ack_proc_rel.sv : ACK job entries and release walks
 // =============================================================================
 
 `include "hrm_assert.svh"
@@ -10,7 +10,7 @@ module hrm_ack_proc_rel
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned POOL     = 1024,
-    parameter  int unsigned JOBS     = 4,
+    parameter  int unsigned JOBS     = 8,
     localparam int unsigned JOB_W    = (JOBS > 1) ? $clog2(JOBS) : 1,
     localparam int unsigned IDX_W    = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1
 ) (
@@ -101,9 +101,9 @@ module hrm_ack_proc_rel
   ent_e state_q[JOBS];
   logic open_q[JOBS];
   conn_t conn_q[JOBS];
-  tx_ctx_t ctx_q[JOBS];
+  tx_ctx_t [JOBS-1:0] ctx_q;
   logic pend_q[JOBS];
-  ack_job_t pack_q[JOBS];
+  ack_job_t [JOBS-1:0] pack_q;
   logic wake_q[JOBS];
   logic [NUM_WIN-1:0][REM_W-1:0] remain_q[JOBS];
   logic [NUM_WIN-1:0] busy_q[JOBS];
@@ -249,6 +249,7 @@ module hrm_ack_proc_rel
   logic [NUM_WIN-1:0] p_kept_hit;
   logic               p_progress;
   logic               p_blocked;
+  logic               p_tlp;
   logic               q_valid;
   logic [  JOB_W-1:0] q_idx;
   seq_t [NUM_WIN-1:0] q_adv;
@@ -307,6 +308,7 @@ module hrm_ack_proc_rel
       .p_kept_hit_o(p_kept_hit),
       .p_progress_o(p_progress),
       .p_blocked_o (p_blocked),
+      .p_tlp_o     (p_tlp),
       .q_valid_o   (q_valid),
       .q_idx_o     (q_idx),
       .q_adv_o     (q_adv),
@@ -482,7 +484,7 @@ module hrm_ack_proc_rel
 
   logic    [JOBS-1:0] wb_ready;
   logic               wake_in_ready;
-  tx_ctx_t            wb_ctx        [JOBS];
+  tx_ctx_t [JOBS-1:0] wb_ctx;
   logic    [JOBS-1:0] wb_wake;
 
   always_comb begin
@@ -677,6 +679,7 @@ module hrm_ack_proc_rel
       end
       if (p_progress) begin
         ctx_q[p_idx].rto_backoff <= '0;
+        ctx_q[p_idx].tlp_armed   <= p_tlp;
         ctx_q[p_idx].retries     <= '0;
         if (p_blocked) ctx_q[p_idx].sched <= SCH_RING;
       end

@@ -217,44 +217,56 @@ module tb;
       .stat_inc_o      (stat_inc)
   );
 
-  tb_ctx_store #(
-      .NUM_CONN(NUM_CONN),
-      .WIDTH   (RX_CTX_W),
-      .NC      (2)
+  tb_ctx_store_model #(
+      .NUM_CONN   (NUM_CONN),
+      .WIDTH      (RX_CTX_W),
+      .CLIENTS    (2),
+      .LAT_MIN    (1),
+      .LAT_MAX    (4),
+      .READY_PCT  (80),
+      .STALL_PCT  (20),
+      .INIT_CYCLES(24),
+      .LOG        (1'b1)
   ) u_rx_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(rc_req_valid),
-      .req_ready(rc_req_ready),
-      .req_op   (rc_req_op),
-      .req_conn (rc_req_conn),
-      .req_wdata(rc_req_wdata),
-      .rsp_valid(rc_rsp_valid),
-      .rsp_data (rc_rsp_data),
-      .wr_valid (rc_wr_valid),
-      .wr_conn  (rc_wr_conn),
-      .wr_data  (rc_wr_data),
-      .init_done(rinit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(rc_req_valid),
+      .req_ready_o(rc_req_ready),
+      .req_op_i   (rc_req_op),
+      .req_conn_i (rc_req_conn),
+      .req_wdata_i(rc_req_wdata),
+      .rsp_valid_o(rc_rsp_valid),
+      .rsp_data_o (rc_rsp_data),
+      .wr_valid_i (rc_wr_valid),
+      .wr_conn_i  (rc_wr_conn),
+      .wr_data_i  (rc_wr_data),
+      .init_done_o(rinit)
   );
 
-  tb_ctx_store #(
-      .NUM_CONN(NUM_CONN),
-      .WIDTH   (TX_CTX_W),
-      .NC      (1)
+  tb_ctx_store_model #(
+      .NUM_CONN   (NUM_CONN),
+      .WIDTH      (TX_CTX_W),
+      .CLIENTS    (1),
+      .LAT_MIN    (1),
+      .LAT_MAX    (4),
+      .READY_PCT  (80),
+      .STALL_PCT  (20),
+      .INIT_CYCLES(24),
+      .LOG        (1'b0)
   ) u_tx_store (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(tc_req_valid),
-      .req_ready(tc_req_ready),
-      .req_op   (tc_req_op),
-      .req_conn (tc_req_conn),
-      .req_wdata(tc_req_wdata),
-      .rsp_valid(tc_rsp_valid),
-      .rsp_data (tc_rsp_data),
-      .wr_valid (tc_wr_valid),
-      .wr_conn  (tc_wr_conn),
-      .wr_data  (tc_wr_data),
-      .init_done(tinit)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_valid_i(tc_req_valid),
+      .req_ready_o(tc_req_ready),
+      .req_op_i   (tc_req_op),
+      .req_conn_i (tc_req_conn),
+      .req_wdata_i(tc_req_wdata),
+      .rsp_valid_o(tc_rsp_valid),
+      .rsp_data_o (tc_rsp_data),
+      .wr_valid_i (tc_wr_valid),
+      .wr_conn_i  (tc_wr_conn),
+      .wr_data_i  (tc_wr_data),
+      .init_done_o(tinit)
   );
 
   // ===========================================================================
@@ -314,7 +326,8 @@ module tb;
   bit      fast = 0;  // rate case: every port ready, answers at once
   bit      late = 0;  // race case: answers near the target timeout
   int      n_ans_first, n_tmr_first;
-  longint ev_dlv[$], ev_ans[$], ev_app[$], ev_rel[$];
+  bit      rnr_first = 0;  // rate case: a pull is refused once, then accepted
+  longint ev_dlv[$], ev_ans[$], ev_app[$], ev_rel[$], ev_rnr[$];
 
   function automatic int eff_dwin(word_t w);
     return (w.c.data_win == 0 || w.c.data_win > DATA_WIN) ? DATA_WIN : int'(w.c.data_win);
@@ -489,13 +502,6 @@ module tb;
         end else if (c == 1 && k == 2) begin
           rmdl[conn] = word_t'(d);
         end
-      end
-      while (u_tx_store.ev_kind.size() > 0) begin
-        void'(u_tx_store.ev_kind.pop_front());
-        void'(u_tx_store.ev_client.pop_front());
-        void'(u_tx_store.ev_conn.pop_front());
-        void'(u_tx_store.ev_cyc.pop_front());
-        void'(u_tx_store.ev_data.pop_front());
       end
       while (got_ack.size() > 0 && exp_ack.size() > 0) begin
         ack_req_t g, e;
@@ -706,10 +712,11 @@ module tb;
           if (!tmr_armed(TMR_TGT, d)) fail($sformatf("pull %0d delivered without its timer", d));
           pulls[d].st = P_AT_ULP;
           if (fast) ev_dlv.push_back(cycle);
-          pulls[d].answer = fast ? 0 : ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
+          pulls[d].answer = fast ? ((rnr_first && pulls[d].redeliveries == 0) ? 1 : 0) :
+              ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
               $urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 2);
           an.r.status   = (pulls[d].answer == 1) ? TRSP_RNR : (pulls[d].answer == 2) ? TRSP_CIE : TRSP_ACCEPT;
-          an.r.delay_us = 16'($urandom_range(1, 3));
+          an.r.delay_us = rnr_first ? 16'd8 : 16'($urandom_range(1, 3));
           an.r.code = 8'($urandom_range(1, 200));
           an.r.addr = {$urandom, $urandom};
           an.r.len = len_t'($urandom_range(0, 4000));
@@ -783,6 +790,7 @@ module tb;
           int d;
           d = int'(rsp.handle.index[DESC_W-1:0]);
           if (fast) ev_ans.push_back(cycle);
+          if (fast && rsp.status == TRSP_RNR) ev_rnr.push_back(cycle);
           // An answer after the timeout found the descriptor is dropped;
           // an accept among them has its release presented at once
           if (pulls[d].st == P_AT_ULP) n_ans_first++;
@@ -1393,7 +1401,7 @@ module tb;
     rx_ack_req <= 0;
     @(posedge clk);
     rst_n <= 1;
-    wait (u_rx_store.init_cnt >= 3);
+    wait (u_rx_store.init_count >= 3);
     @(posedge clk);
     for (int c = 0; c < NUM_CONN; c++) setup(c, 0);
     wait (rinit && tinit);
@@ -1491,6 +1499,8 @@ module tb;
 
     pull_rate_case();
     check_store();
+    pull_rnr_rate_case();
+    check_store();
 
     // Answers racing the target timer of the same pull: an answer first is
     // a response, a timer first makes an error response and a stale answer
@@ -1532,21 +1542,32 @@ module tb;
   end
 
   // Events of one kind a cycle, in a window of cycles away from the start
-  // and end of a run. A kind may be up to two events out of step with the
-  // window at each of its ends.
+  // and end of a run
   function automatic real win_rate(longint ev[$], longint t0, longint t1);
     int n;
     n = 0;
     foreach (ev[i]) if (ev[i] >= t0 && ev[i] < t1) n++;
-    return real'(n + 4) / real'(t1 - t0);
+    return real'(n) / real'(t1 - t0);
+  endfunction
+
+  // One event every two cycles, where a kind may be up to two events out of
+  // step with the window at each of its ends
+  function automatic bit half_rate(real r, longint t0, longint t1);
+    return r + 4.0 / real'(t1 - t0) >= 0.5;
   endfunction
 
   // Pull rate: back-to-back pulls on unordered connections, every port
-  // ready, each answered TRSP_ACCEPT at once
+  // ready, each answered TRSP_ACCEPT at once. The stores run without random
+  // backpressure here, like the design's store, because the budget is set for
+  // it and the model's stalls alone pull the rate below one every two cycles.
   task automatic pull_rate_case();
     real r_dlv, r_ans, r_app, r_rel;
     longint t0, t1;
     fast = 1;
+    u_rx_store.ready_pct = 100;
+    u_tx_store.ready_pct = 100;
+    u_rx_store.stall_pct = 0;
+    u_tx_store.stall_pct = 0;
     no_answer_pct = 0;
     ev_dlv.delete();
     ev_ans.delete();
@@ -1559,6 +1580,10 @@ module tb;
     end
     wait_idle(20000);
     fast = 0;
+    u_rx_store.ready_pct = 80;
+    u_tx_store.ready_pct = 80;
+    u_rx_store.stall_pct = 20;
+    u_tx_store.stall_pct = 20;
     t0 = ev_dlv[50];
     t1 = ev_dlv[350];
     r_dlv = win_rate(ev_dlv, t0, t1);
@@ -1569,8 +1594,43 @@ module tb;
              ev_dlv.size(), t0, t1, r_dlv, r_ans, r_app, r_rel);
     if (ev_dlv.size() != 400 || ev_ans.size() != 400 || ev_app.size() != 400 || ev_rel.size() != 400)
       fail("pull rate: not every pull was delivered, answered, queued and released");
-    if (r_dlv < 0.5 || r_ans < 0.5 || r_app < 0.5 || r_rel < 0.5)
+    if (!half_rate(r_dlv, t0, t1) || !half_rate(r_ans, t0, t1) || !half_rate(r_app, t0, t1) ||
+        !half_rate(r_rel, t0, t1))
       fail("pull rate: a pull event below one every two cycles");
+  endtask
+
+  // Refusal rate: every pull refused with RNR at its first delivery and
+  // accepted when it comes again, 8 us later, so the burst of refusals fits
+  // in the pool
+  task automatic pull_rnr_rate_case();
+    real r_rnr;
+    longint t0, t1;
+    int rd0;
+    fast = 1;
+    rnr_first = 1;
+    no_answer_pct = 0;
+    rd0 = n_redeliver;
+    ev_rnr.delete();
+    for (int i = 0; i < 56; i++) begin
+      while (adm_q.size() + cls_q.size() > 4 || free_descs.size() < 2) @(posedge clk);
+      send(i % 8, 1);
+      @(posedge clk);
+    end
+    wait_idle(40000);
+    fast = 0;
+    rnr_first = 0;
+    if (ev_rnr.size() < 56) begin
+      fail($sformatf("refusal rate: %0d refusals", ev_rnr.size()));
+    end else begin
+      t0 = ev_rnr[8];
+      t1 = ev_rnr[48];
+      r_rnr = win_rate(ev_rnr, t0, t1);
+      $display("refusal rate: %0d pulls refused, %0d delivered again, cycles %0d to %0d, %0.3f refusals per cycle",
+               ev_rnr.size(), n_redeliver - rd0, t0, t1, r_rnr);
+      if (!half_rate(r_rnr, t0, t1)) fail("refusal rate: below one RNR answer every two cycles");
+    end
+    if (ev_rnr.size() != 56 || n_redeliver - rd0 != 56)
+      fail("refusal rate: not every pull was refused once and delivered again");
   endtask
 
   // The push offered at reset reaches the ULP with a fresh slot
