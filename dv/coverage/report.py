@@ -64,6 +64,7 @@ def main():
     excluded = load_exclusions()
     points = collections.defaultdict(int)
     user = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
     for name in args.files:
         for line in pathlib.Path(name).read_text(errors="replace").splitlines():
             match = ENTRY.match(line)
@@ -75,6 +76,9 @@ def main():
             count = int(match.group(2))
             path = f.get("f", "")
             kind = f.get("page", "").split("/")[0]
+            if kind == "v_covergroup":
+                bins[f.get("h", "")] += count
+                continue
             if kind == "v_user":
                 user[(f.get("page", ""), f.get("o", ""), f.get("h", ""))] += count
                 continue
@@ -109,8 +113,14 @@ def main():
     for rel, lines in sorted(missed.items(), key=lambda item: -len(item[1]))[:12]:
         print(f"  {rel}: {len(lines)}")
 
+    hit = sum(1 for count in bins.values() if count)
+    print(f"\ntest plan cover bins: {hit} of {len(bins)} hit")
+    for name, count in sorted(bins.items()):
+        if not count:
+            print(f"  not hit: {name}")
+
     hit = sum(1 for count in user.values() if count)
-    print(f"\ncover points: {hit} of {len(user)} hit")
+    print(f"\nRTL cover properties: {hit} of {len(user)} hit")
     for key, count in sorted(user.items()):
         if not count:
             print(f"  not hit: {key[1]} {key[0]}")
