@@ -22,7 +22,7 @@ VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all lint test elab model unit top perf coverage mutants clean tools-check
 
-all: lint test elab
+all: lint test elab formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -136,5 +136,5 @@ clean:
 	rm -rf $(BUILD)
 
 tools-check:
-	@$(TOOL_CHECK) && command -v verilator >/dev/null && command -v slang >/dev/null || \
-	  { echo "a required tool is missing: see tools/README.rst"; exit 1; }
+	@$(TOOL_CHECK) && for t in verilator slang sby yosys yosys-abc bitwuzla python3; do \
+	  command -v $$t >/dev/null || { echo "$$t is missing: see tools/README.rst"; exit 1; }; done

@@ -31,4 +31,4 @@ done < <(sort "$results")
 
 ran=$(wc -l < "$results")
 echo "mutants: $rows in the table, $ran run, $killed killed, $waived waived, $open open"
-[ "$ran" -eq "$rows" ] && [ "$open" -eq 0 ] && [ "$waived" -le 2 ]
+[ "$rows" -gt 0 ] && [ "$ran" -eq "$rows" ] && [ "$open" -eq 0 ] && [ "$waived" -le 2 ]
