@@ -732,11 +732,10 @@ package hrm_pkg;
     logic [21:0] cwnd_min;         // 12.10 packets
     logic [21:0] cwnd_max;
     logic [7:0]  repath_rounds;
-    logic [31:0] mtu_time_ns;      // wire time of one MTU at line rate
   } cfg_t;
 
-  // Reset values; the register block derives the reserve, the pull cap
-  // and the MTU time from the build when these hold zero
+  // Reset values; the register block derives the reserve and the pull
+  // cap from the build when these hold zero
   localparam cfg_t CFG_DEFAULT = '{
     enable:           1'b1,
     tick_shift:       5'd6,
@@ -761,8 +760,7 @@ package hrm_pkg;
     md_max:           16'h8000,
     cwnd_min:         22'h000010,
     cwnd_max:         22'h100000,
-    repath_rounds:    8'd4,
-    mtu_time_ns:      32'd0
+    repath_rounds:    8'd4
   };
 
   // Statistics counters, one increment strobe each
@@ -811,7 +809,6 @@ package hrm_pkg;
   localparam logic [15:0] REG_RETRY_LIMIT  = 16'h0048;
   localparam logic [15:0] REG_RESERVE      = 16'h004C;
   localparam logic [15:0] REG_PULL_CAP     = 16'h0050;
-  localparam logic [15:0] REG_MTU_TIME     = 16'h0054;
 
   localparam logic [15:0] REG_RUE_FABRIC   = 16'h0080;
   localparam logic [15:0] REG_RUE_HOST     = 16'h0084;
