@@ -1540,10 +1540,10 @@ NACK_RNR and RTO expiry (or a lost NACK_RNR)              The push may be sent t
                                                           accepts it at most once.
 NACK_RNR or NACK_RESOURCE and a packet of its window      A packet whose send was queued for the
 already queued for sending                                transmit port before the NACK was
-                                                          processed may still leave during the
-                                                          delay, within the transmit backlog of
-                                                          section 11. It is a duplicate or a new
-                                                          refusal at the receiver.
+                                                          processed still leaves, also during the
+                                                          delay. It is a duplicate or a new
+                                                          refusal at the receiver. Sends queued
+                                                          after the NACK wait for the delay.
 Refusals in two windows of one connection                 Each window keeps its own packet and
                                                           delay, and the delays end in either
                                                           order. Neither refusal delays or resends
@@ -1623,11 +1623,6 @@ Pull re-delivery timer and teardown                       The entry has an old g
 
 11 Flow control
 ===============
-
-The transmit backlog is bounded. A packet whose send is queued at the
-formatter presents its first beat within READ_CREDIT_B / (DATA_W / 8) cycles
-plus the host read latency, not counting cycles in which ``tx_tready_i`` is
-low, because the reads ahead of it are limited by the read credit.
 
 The parser never waits for a ULP. Admitted packets go to one of three buffers
 (ACK and NACK, target requests, pull data), and each ULP-bound buffer holds at
