@@ -1538,6 +1538,12 @@ ACK and RTO expiry                                        Order free. If the ACK
 NACK_RNR and RTO expiry (or a lost NACK_RNR)              The push may be sent twice. The target
                                                           delivers it once per admission and the ULP
                                                           accepts it at most once.
+NACK_RNR or NACK_RESOURCE and a packet of its window      A packet whose send was queued for the
+already queued for sending                                transmit port before the NACK was
+                                                          processed still leaves, also during the
+                                                          delay. It is a duplicate or a new
+                                                          refusal at the receiver. Sends queued
+                                                          after the NACK wait for the delay.
 Refusals in two windows of one connection                 Each window keeps its own packet and
                                                           delay, and the delays end in either
                                                           order. Neither refusal delays or resends

@@ -590,7 +590,8 @@ module tb;
     if (!rst_n) begin
       ad_req_valid <= 0;
       ad_wr_valid  <= 0;
-      admits       <= '0;
+      // The push offered at reset counts as admitted
+      admits       <= 8'd1;
       ad_state = 0;
     end else begin
       ad_wr_valid <= 0;
@@ -1330,14 +1331,36 @@ module tb;
     p.meta.arrival    = $urandom;
     p.ack_req         = !pull && ($urandom_range(0, 3) == 0);
     if (pull) begin
-      int d;
-      d = free_descs.pop_front();
+      int d, k;
+      // Responses never leave the lists here, so a descriptor that is still
+      // a list's tail is not given out again, or its next append would
+      // rewrite the link of the older list
+      k = 0;
+      while (k >= free_descs.size() || list_tail(free_descs[k])) begin
+        if (k >= free_descs.size()) begin
+          @(posedge clk);
+          k = 0;
+        end else begin
+          k++;
+        end
+      end
+      d = free_descs[k];
+      free_descs.delete(k);
       p.meta.desc = desc_t'(d);
       pulls[d] = empty_pull();
       pulls[d].st = P_CLASS;
     end
     adm_q.push_back(p);
   endtask
+
+  function automatic bit list_tail(int d);
+    for (int c = 0; c < NUM_CONN; c++) begin
+      tx_ctx_t t;
+      t = tx_ctx_t'(u_tx_store.mem[c]);
+      if (t.pdata_q.valid && t.pdata_q.tail == desc_t'(d)) return 1;
+    end
+    return 0;
+  endfunction
 
   // A wake is owed for every append to an idle or blocked connection
   int lock_conn_q[$];
@@ -1559,6 +1582,7 @@ module tb;
     rx_last  <= 1;
     rx_keep  <= '0;
     rx_ack_req <= 0;
+    rx_probe <= 0;
     @(posedge clk);
     rst_n <= 1;
     wait (u_rx_store.init_count >= 3);
@@ -1627,9 +1651,17 @@ module tb;
       hold_ans = 1;
       for (int i = 0; i < 2; i++) send(15, 0);
       while (held.size() < 2) @(posedge clk);
+
+      // Generation change under a testbench lock. A push can reach the ULP
+      // before its admission write-back lands, so the change waits until no
+      // RMW of the connection is in flight and the commit log has caught up.
+      while (!u_rx_store.tb_lock(15)) @(posedge clk);
+      @(posedge clk);
+      @(negedge clk);
       rmdl[15].c.gen = gen_t'(rmdl[15].c.gen + 1);
       gens[15] = int'(rmdl[15].c.gen);
       u_rx_store.bd_write(15, rmdl[15]);
+      u_rx_store.tb_unlock(15);
       hold_ans = 0;
       wait_idle(5000);
       check_slots();
