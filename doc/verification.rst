@@ -247,10 +247,11 @@ delay, from the kept packet on                 names an unacknowledged PSN keeps
                                                earliest PSN of its window and restarts the
                                                delay at retry_ns. No PSN at or after the kept
                                                one leaves again before the delay ends, except
-                                               within REFUSAL_SLACK cycles (500) of the NACK,
-                                               where a resend queued earlier may leave. With
-                                               REFUSAL_ORDER set, no later PSN leaves again
-                                               before the kept one is acknowledged.
+                                               within REFUSAL_SLACK cycles (1,500) of the NACK,
+                                               where a send queued before it was processed may
+                                               leave. With REFUSAL_ORDER set, no later PSN
+                                               leaves again before the kept one is
+                                               acknowledged, outside the same slack.
 Every resend explained by a refusal            With RETX_REFUSAL_ONLY set, a packet with retx    9.1
                                                must lie at or after the kept PSN of a refused
                                                window

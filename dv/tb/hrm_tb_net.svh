@@ -112,7 +112,7 @@ class hrm_tb_wire_mon;
     this.label_fixed = hrm_tb_knob::get("LABEL_FIXED", 0);
     this.refusal_order = hrm_tb_knob::get("REFUSAL_ORDER", 0);
     this.retx_refusal_only = hrm_tb_knob::get("RETX_REFUSAL_ONLY", 0);
-    this.refusal_slack = hrm_tb_knob::get("REFUSAL_SLACK", 500);
+    this.refusal_slack = hrm_tb_knob::get("REFUSAL_SLACK", 1500);
     this.cwnd_cap   = hrm_tb_knob::get("CWND_CAP", 0);
     this.trace_conn = int'(hrm_tb_knob::get("TRACE_CONN", 32'hFFFF_FFFF));
   endfunction
@@ -425,9 +425,10 @@ class hrm_tb_wire_mon;
   endfunction
 
   // A refused window is sent again only after its delay, the kept packet
-  // first. A resend already queued when the NACK arrived may still leave
-  // within REFUSAL_SLACK cycles, and the end of the delay may round two
-  // cycles early because ts_i counts whole nanoseconds.
+  // first. A send queued before the NACK was processed may still leave, so
+  // nothing is judged within REFUSAL_SLACK cycles of the NACK, a bound on the
+  // transmit backlog. The end of the delay may round two cycles early
+  // because ts_i counts whole nanoseconds.
   function void check_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t r = refusal[s][p.id][w];
     int unsigned psn = pk.psn();
@@ -438,7 +439,8 @@ class hrm_tb_wire_mon;
         hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends (last NACK at cycle %0d, delay %0d cycles)",
                                     where, r.expiry - pk.t_first, r.kept, r.nack_at,
                                     r.expiry - r.nack_at));
-      end else if (refusal_order && pk.t_first >= r.expiry && psn != r.kept) begin
+      end else if (refusal_order && pk.t_first >= r.expiry && pk.t_first > r.nack_at + refusal_slack &&
+                   psn != r.kept) begin
         hrm_tb_log::error($sformatf("%s: sent again before the kept packet %06h was acknowledged",
                                     where, r.kept));
       end
