@@ -536,8 +536,8 @@ module tb_rx_parse_run
     bit refuse_ok;
     bit gap;
 
-    // Rate limits use the time of the cycle before the response
-    now = TS0 + (rsp_cyc - 1) * 2;
+    // Rate limits use the time of two cycles before the response
+    now = TS0 + (rsp_cyc - 2) * 2;
     w   = (p.index < NUM_CONN) ? mdl[p.index] : '0;
     gap = has_grant && last_valid && (last_conn == p.index) && (last_rsp == rsp_cyc - 1);
     o   = decide(p, w, now, gap, last_dbase, last_rbase, last_pbase, nw, ack_v, a, cdep, gen_evt);
