@@ -432,8 +432,9 @@ module hrm_rx_parse
   // ===========================================================================
 
   // Drops of control packets are counted a cycle later if admission counts
-  // the same statistic in that cycle.
-  logic [ST_NUM-1:0] hdr_stat, owed_q, stat_now;
+  // the same statistic in that cycle. The strobes leave through a register,
+  // because the header decode behind them takes most of the cycle.
+  logic [ST_NUM-1:0] hdr_stat, owed_q, stat_now, stat_q;
   logic     hdr_err_q;
   err_evt_t hdr_evt_q;
 
@@ -445,15 +446,17 @@ module hrm_rx_parse
   end
 
   assign stat_now   = adm_stat | hdr_stat | owed_q;
-  assign stat_inc_o = stat_now;
+  assign stat_inc_o = stat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q    <= '0;
+      stat_q    <= '0;
       hdr_err_q <= 1'b0;
       hdr_evt_q <= '0;
     end else begin
       owed_q <= (adm_stat & hdr_stat) | ((adm_stat | hdr_stat) & owed_q);
+      stat_q <= stat_now;
       if (ctrl_sec_drop) begin
         hdr_err_q      <= 1'b1;
         hdr_evt_q      <= '0;
