@@ -121,6 +121,10 @@ module hrm_rue
     flow_label_t       init_label;
     time_t             rtt_evt;
     logic [27:0]       ai_acked;
+    logic [19:0]       ai_part_lo;
+    logic [19:0]       ai_part_mid;
+    logic [19:0]       ai_part_hi;
+    logic [23:0]       ai_upper;
     win_work_t [1:0]   win;
     state_t            st;
     state_t            nst;
@@ -273,7 +277,10 @@ module hrm_rue
       .value_o(eff_recip)
   );
 
-  // Sample stage 1: target comparisons, sum delay, AI gain
+  // Sample stage 1: target comparisons, sum delay, AI gain partial products.
+  // The AI gain is a 16 by 12 product, which is summed over the next two
+  // stages because a whole multiply does not fit one cycle. It is read
+  // first in stage 8.
   always_comb begin
     work_t w;
     time_t delay, target;
@@ -294,11 +301,13 @@ module hrm_rue
       sum = {1'b0, w.win[W_FAB].delay} + {1'b0, w.win[W_HOST].delay};
     end
     w.rtt_evt = sum[32] ? '1 : sum[31:0];
-    w.ai_acked = 28'(cfg_i.ai_step) * 28'(w.acked);
+    w.ai_part_lo = 20'(cfg_i.ai_step) * 20'(w.acked[3:0]);
+    w.ai_part_mid = 20'(cfg_i.ai_step) * 20'(w.acked[7:4]);
+    w.ai_part_hi = 20'(cfg_i.ai_step) * 20'(w.acked[11:8]);
     calc[1] = w;
   end
 
-  // Sample stage 2: normalize the delays
+  // Sample stage 2: normalize the delays, sum the upper AI partials
   always_comb begin
     work_t w;
     time_t delay;
@@ -319,14 +328,16 @@ module hrm_rue
         w.win[i].ratio_shift = pos[3:0];
       end
     end
+    w.ai_upper = 24'(w.ai_part_mid) + {w.ai_part_hi, 4'd0};
     calc[2] = w;
   end
 
-  // Sample stage 3: delay reciprocals
+  // Sample stage 3: delay reciprocals, AI gain
   always_comb begin
     work_t w;
     w = work_q[2];
     for (int i = 0; i < 2; i++) w.win[i].delay_recip = delay_recip[i];
+    w.ai_acked = 28'(w.ai_part_lo) + {w.ai_upper, 4'd0};
     calc[3] = w;
   end
 
