@@ -81,6 +81,8 @@ module hrm_rue
     time_t             delay;
     logic              below;
     time_t             excess;
+    logic [16:0]       excess_low;
+    logic [15:0]       target_high;
     logic [4:0]        delay_msb;
     logic [7:0]        delay_idx;
     logic [15:0]       excess16;
@@ -120,6 +122,9 @@ module hrm_rue
     logic [CWND_W-1:0] init_cwnd;
     flow_label_t       init_label;
     time_t             rtt_evt;
+    logic [16:0]       rtt_low;
+    logic [15:0]       rtt_high_a;
+    logic [15:0]       rtt_high_b;
     logic [27:0]       ai_acked;
     logic [19:0]       ai_part_lo;
     logic [19:0]       ai_part_mid;
@@ -277,46 +282,56 @@ module hrm_rue
       .value_o(eff_recip)
   );
 
-  // Sample stage 1: target comparisons, sum delay, AI gain partial products.
-  // The AI gain is a 16 by 12 product, which is summed over the next two
-  // stages because a whole multiply does not fit one cycle. It is read
-  // first in stage 8.
+  // Sample stage 1: lower halves of the target comparisons and of the delay
+  // sum, AI gain partial products. The comparisons and the delay sum end in
+  // stage 2 and the 16 by 12 AI gain product in stage 3, because none of
+  // them fits one cycle whole. The sum is read first in stage 5 and the gain
+  // in stage 8.
   always_comb begin
     work_t w;
     time_t delay, target;
-    logic [32:0] diff;
-    logic [32:0] sum;
+    time_t rtt_a, rtt_b;
     w = work_q[0];
     for (int i = 0; i < 2; i++) begin
-      delay              = w.win[i].delay;
-      target             = (i == W_FAB) ? cfg_i.fabric_target_ns : cfg_i.host_target_ns;
-      diff               = {1'b0, delay} - {1'b0, target};
-      w.win[i].below     = diff[32];
-      w.win[i].excess    = diff[31:0];
-      w.win[i].delay_msb = msb32(delay);
+      delay                = w.win[i].delay;
+      target               = (i == W_FAB) ? cfg_i.fabric_target_ns : cfg_i.host_target_ns;
+      w.win[i].excess_low  = {1'b0, delay[15:0]} - {1'b0, target[15:0]};
+      w.win[i].target_high = target[31:16];
+      w.win[i].delay_msb   = msb32(delay);
     end
     if (w.setup) begin
-      sum = {1'b0, cfg_i.fabric_target_ns} + {1'b0, cfg_i.host_target_ns};
+      rtt_a = cfg_i.fabric_target_ns;
+      rtt_b = cfg_i.host_target_ns;
     end else begin
-      sum = {1'b0, w.win[W_FAB].delay} + {1'b0, w.win[W_HOST].delay};
+      rtt_a = w.win[W_FAB].delay;
+      rtt_b = w.win[W_HOST].delay;
     end
-    w.rtt_evt = sum[32] ? '1 : sum[31:0];
+    w.rtt_low    = {1'b0, rtt_a[15:0]} + {1'b0, rtt_b[15:0]};
+    w.rtt_high_a = rtt_a[31:16];
+    w.rtt_high_b = rtt_b[31:16];
     w.ai_part_lo = 20'(cfg_i.ai_step) * 20'(w.acked[3:0]);
     w.ai_part_mid = 20'(cfg_i.ai_step) * 20'(w.acked[7:4]);
     w.ai_part_hi = 20'(cfg_i.ai_step) * 20'(w.acked[11:8]);
     calc[1] = w;
   end
 
-  // Sample stage 2: normalize the delays, sum the upper AI partials
+  // Sample stage 2: finish the target comparisons and the delay sum,
+  // normalize the delays, sum the upper AI partials
   always_comb begin
     work_t w;
     time_t delay;
     logic [4:0] pos;
     time_t shifted;
+    logic [16:0] excess_high;
+    logic [16:0] rtt_high;
     w = work_q[1];
     shifted = '0;
     for (int i = 0; i < 2; i++) begin
       delay = w.win[i].delay;
+      excess_high = {1'b0, delay[31:16]} - {1'b0, w.win[i].target_high} -
+          17'(w.win[i].excess_low[16]);
+      w.win[i].below = excess_high[16];
+      w.win[i].excess = {excess_high[15:0], w.win[i].excess_low[15:0]};
       pos = w.win[i].delay_msb;
       w.win[i].delay_idx = norm8(delay, pos);
       if (pos >= 5'd15) begin
@@ -328,6 +343,8 @@ module hrm_rue
         w.win[i].ratio_shift = pos[3:0];
       end
     end
+    rtt_high = {1'b0, w.rtt_high_a} + {1'b0, w.rtt_high_b} + 17'(w.rtt_low[16]);
+    w.rtt_evt = rtt_high[16] ? '1 : {rtt_high[15:0], w.rtt_low[15:0]};
     w.ai_upper = 24'(w.ai_part_mid) + {w.ai_part_hi, 4'd0};
     calc[2] = w;
   end
