@@ -132,17 +132,22 @@ module hrm_tx_fmt_out
 
   // Header byte k sits in TDATA[8k+7:8k], MSB of a field first
   function automatic logic [DATA_W-1:0] stamp(logic [DATA_W-1:0] data_in, logic put_ts,
-                                              logic put_hold, time_t arrival, logic [TS_W-1:0] now);
-    logic  [DATA_W-1:0] data;
-    time_t              hold;
+                                              logic [TS_W-1:0] now);
+    logic [DATA_W-1:0] data;
     data = data_in;
-    hold = now[TIME_W-1:0] - arrival;
     if (put_ts) begin
       for (int unsigned j = 0; j < TS_W / 8; j++) begin
         data[8*(TS_BYTE+j)+:8] = now[8*(TS_W/8-1-j)+:8];
       end
     end
-    if (put_hold) begin
+    return data;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] put_hold(logic [DATA_W-1:0] data_in, logic put,
+                                                 time_t hold);
+    logic [DATA_W-1:0] data;
+    data = data_in;
+    if (put) begin
       for (int unsigned j = 0; j < TIME_W / 8; j++) begin
         data[8*(HOLD_BYTE+j)+:8] = hold[8*(TIME_W/8-1-j)+:8];
       end
@@ -400,8 +405,11 @@ module hrm_tx_fmt_out
 
   // The visible register takes t1 and hold_ns as a first beat enters it,
   // from the time of the next cycle, in which the beat is first presented.
+  // The hold time waits beside the register and joins TDATA after it, so
+  // that the subtract from the time input ends at a register.
   logic  ov_valid_q;
   beat_t ov_q;
+  time_t ov_hold_q;
   logic  sk_valid_q;
   beat_t sk_q;
   logic  ov_free;
@@ -416,8 +424,7 @@ module hrm_tx_fmt_out
 
   always_comb begin
     ov_next = ov_src;
-    ov_next.data = stamp(ov_src.data, ov_src.first && ov_src.ts, ov_src.first && ov_src.hold,
-                         ov_src.arrival, ts_next_i);
+    ov_next.data = stamp(ov_src.data, ov_src.first && ov_src.ts, ts_next_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,7 +443,8 @@ module hrm_tx_fmt_out
 
   always_ff @(posedge clk_i) begin
     if (ov_load) begin
-      ov_q <= ov_next;
+      ov_q      <= ov_next;
+      ov_hold_q <= ts_next_i[TIME_W-1:0] - ov_src.arrival;
     end
     if (!ov_free && beat_take) begin
       sk_q <= beat;
@@ -444,7 +452,7 @@ module hrm_tx_fmt_out
   end
 
   assign tx_tvalid_o = ov_valid_q;
-  assign tx_tdata_o  = ov_q.data;
+  assign tx_tdata_o  = put_hold(ov_q.data, ov_q.first && ov_q.hold, ov_hold_q);
   assign tx_tkeep_o  = ov_q.keep;
   assign tx_tlast_o  = ov_q.last;
   assign tx_tuser_o  = ov_q.user;
