@@ -44,7 +44,7 @@ SKIP = re.compile(
     r"default:|end|begin|else\s*$|\)|\.|\w+\s+u_\w+|always|initial|for\s*\(|case|unique|"
     r"\}|.*\bASSERT|.*\$)")
 RESET = re.compile(r"rst_ni|<=\s*('0|'1|\d+'[bdh]\d+|\w+_RESET|[A-Z][A-Z_0-9]*)\s*;")
-ASSIGN = re.compile(r"^\s*[\w\[\]\.:\(\)\s]+?<=\s")
+ASSIGN = re.compile(r"^\s*[\w\[\]\.:\(\)\s{},]+?<=\s")
 CONTROL = re.compile(r"\bif\s*\(|\?|==|!=|&&|\|\||valid|ready|state|_q\s*<=.*_d|\b(grant|lock|busy|done)")
 
 
