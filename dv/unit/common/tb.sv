@@ -101,14 +101,21 @@ module tb;
   // clients on each connection, so every counter ends at its base plus the
   // adds made to it.
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    // Valid is written through one process. A request that follows an
+    // accepted one clears and sets valid in the same step, and Verilator
+    // keeps the first of two nonblocking writes there, not the last.
+    bit want_valid = 1'b0;
+
+    always @(want_valid) req_valid[c] <= want_valid;
+
     task automatic request(ctx_op_e op, int conn, logic [WIDTH-1:0] data);
-      req_valid[c] <= 1'b1;
+      want_valid   = 1'b1;
       req_op[c]    <= op;
       req_conn[c]  <= conn_t'(conn);
       req_wdata[c] <= data;
       @(posedge clk);
       while (!req_ready[c]) @(posedge clk);
-      req_valid[c] <= 1'b0;
+      want_valid = 1'b0;
     endtask
 
     task automatic response(output logic [WIDTH-1:0] data);
