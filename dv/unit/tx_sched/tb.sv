@@ -3,6 +3,11 @@
 // =============================================================================
 
 module tb;
+  // The drive steps of 0.1 and 0.3 need a finer precision than Verilator's
+  // default, which rounds them to zero and so onto the clock edge
+  timeunit 1ns;
+  timeprecision 1ps;
+
   import hrm_pkg::*;
 
   localparam int NC = 64;
