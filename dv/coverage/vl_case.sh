@@ -36,9 +36,20 @@ fi
 key="${kind}_$( [ "$kind" = unit ] && echo "$name" || echo "$defines" | md5sum | cut -c1-8 )"
 obj="$out/obj/$key"
 mkdir -p "$obj" "$out/log" "$out/cov"
+
+# A model is built again when a source it was made from has changed
+stale() {
+  [ -x "$obj/vtb" ] && [ -f "$obj/Vtb__ver.d" ] || return 0
+  local dep
+  for dep in $(sed -e 's/^[^:]*://' -e 's/\\$//' "$obj/Vtb__ver.d"); do
+    [ "$dep" -nt "$obj/vtb" ] && return 0
+  done
+  return 1
+}
+
 (
   flock 9
-  if [ ! -x "$obj/vtb" ]; then
+  if stale; then
     # shellcheck disable=SC2086
     verilator "${flags[@]}" "${flist[@]}" $defines -Mdir "$obj" -o vtb > "$obj/build.log" 2>&1 ||
       { echo "build failed: see $obj/build.log"; exit 1; }
