@@ -824,7 +824,9 @@ held pull payload of admit_refuse.
 =========
 
 The cases that fail against the current design are listed, each with its
-reason, in ``dv/tests/known_failures.txt``.
+reason, in ``dv/tests/known_failures.txt``. Line, branch and cover-bin figures
+from Verilator, and the cases whose result differs between the simulator and
+Verilator, are given in section 12.
 
 11 Formal proofs
 ================
@@ -1050,3 +1052,124 @@ the expected RSN made the order checker fire in the rnr_pull case. A planted
 fault that lets an RMW through a lock held by another client was missed by the
 smoke and rnr_mixed_ordered cases and found by the context store proof at step
 11.
+
+12 Coverage
+===========
+
+12.1 Flow
+---------
+
+``make coverage`` runs every unit test and every top-level case under Verilator
+with line, branch and user coverage, with the seed and plusargs of
+``make test``. ``dv/coverage/vl_case.sh`` builds one model per unit testbench
+and one per set of top-level defines, and builds a model again when one of its
+sources has changed. Unit tests start from zero, because they start from X in
+the simulator. Top-level cases start from a random state, except those listed in
+``dv/tests/four_state.txt``. Each case leaves a log in ``build/vl/log`` and a
+coverage file in ``build/vl/cov``. ``dv/summarize.sh`` then counts passes and
+failures as for ``make test``, and ``dv/coverage/report.py`` merges the coverage
+files into ``build/vl/coverage.txt``. A line or branch point counts as hit when
+any instance of its module hit it, and points listed in
+``dv/coverage/exclusions.txt`` are left out.
+
+Verilator's ``$urandom`` gives another sequence than the simulator's for the
+same seed, and its random start state differs as well. A case therefore runs
+other traffic in the two simulators, and its result can differ with neither
+simulator at fault. A case that fails stops before it writes its coverage file,
+so it adds nothing to the figures.
+
+Testbench code that runs in both simulators must avoid two constructs that
+Verilator treats differently. A process that waits on an event must not make
+two nonblocking assignments to one variable in one time step, because Verilator
+keeps the first of them. Delays must be a whole number of the time precision,
+because Verilator rounds a shorter delay to zero (its default precision is
+1 ps on a unit of 1 ps, so ``#0.1`` lands on the clock edge). The unit tests of
+``common``, ``init_tl`` and ``tx_sched`` had one or the other.
+
+12.2 Results
+------------
+
+The figures below come from one run of ``make -j6 -k BUILD=build coverage``
+with seed 1 on eight cores that other jobs shared. The run had not finished when the figures were taken, 35 minutes after its
+start. By then 57 of the 88 cases had finished. The model of the ``ack_proc``
+unit test was still being compiled after one compiler process ran out of
+memory, and 30 top-level cases (``perf_rue_release`` onwards in name order) had
+not yet run. The figures come from the coverage files of the 41 cases that
+finished and passed, so ``ack_proc`` is measured by the top-level cases alone.
+
+The line and branch figures per unit are listed below. The release target is
+90% line and branch coverage, which ``ack_proc`` does not reach yet.
+
+============  ===================  ===================
+Unit          Lines                Branches
+============  ===================  ===================
+ack_gen       18/18 100.0%         40/40 100.0%
+ack_proc      143/170 84.1%        278/324 85.8%
+common        14/15 93.3%          31/32 96.9%
+ctx_store     72/72 100.0%         64/64 100.0%
+desc_store    19/19 100.0%         28/28 100.0%
+init_tl       49/49 100.0%         159/166 95.8%
+regs          142/146 97.3%        133/134 99.3%
+rue           321/322 99.7%        85/90 94.4%
+rx_parse      104/104 100.0%       188/192 97.9%
+tgt_tl        117/120 97.5%        273/284 96.1%
+timer_mgr     110/113 97.3%        164/164 100.0%
+tx_fmt        77/77 100.0%         136/136 100.0%
+tx_sched      120/122 98.4%        258/258 100.0%
+all           1306/1347 97.0%      1837/1912 96.1%
+============  ===================  ===================
+
+The covergroups of the top-level testbench hit 139 of 182 bins, and the RTL
+cover properties 27 of 32 hit. The files with the most points missed are
+listed below.
+
+==========================================  ==============
+File                                        Points missed
+==========================================  ==============
+``rtl/units/hrm_ack_proc_serial.sv``        46
+``rtl/units/hrm_ack_proc_lists.sv``         23
+``rtl/units/hrm_tgt_tl_redlv.sv``           10
+``rtl/units/hrm_init_tl_order.sv``          5
+``rtl/units/hrm_rue.sv``                    5
+``rtl/units/hrm_regs.sv``                   4
+``rtl/units/hrm_ack_proc_apply.sv``         2
+``rtl/units/hrm_ack_proc_rel.sv``           2
+==========================================  ==============
+
+Most of the run time goes to compiling the models. Each top-level model took
+about five minutes to build, and the run needs 16 of them. ``make coverage``
+took over 35 minutes on eight cores and is therefore not part of CI.
+
+12.3 Differences between the simulators
+---------------------------------------
+
+The cases below give another result under Verilator than in the simulator
+(``make test``, seed 1). Every other case that ran in both gave the same
+result.
+
+=======================  =========  =========  ==================================================
+Case                     Simulator  Verilator  Cause
+=======================  =========  =========  ==================================================
+init_tl (unit)           Pass       Fail       The step rate many connections takes 47 requests
+                                               in 98 cycles (0.480), below one request every two
+                                               cycles. The rate depends on the connection
+                                               sequence. The simulator fails the same way with
+                                               seed 12, and Verilator fails with seed 3 and
+                                               passes with seeds 2, 4, 5 and 6, so the shortfall
+                                               is in the design's intake (architecture, section
+                                               6.1) and is not a race.
+cie_record               Pass       Fail       The assertion a_legal_msg of ``hrm_timer_mgr_ref``
+                                               fires at cycle 7,253, a reference message that
+                                               takes a reference twice or drops one not held.
+                                               The simulator's traffic does not reach it. Listed
+                                               as a known failure for another reason, which
+                                               neither simulator reproduces.
+cwnd_per_window          Fail       Pass       Known failure. Verilator's traffic sends nothing
+                                               past the congestion window.
+nvme_target_ordered      Fail       Pass       Known failure. Verilator's traffic sends no
+                                               refused window again before its delay ends.
+perf_tput256_large       Pass       Fail       The assertion a_stamped_range of ``hrm_tx_fmt``
+                                               fires at cycle 169,907, the count of packets
+                                               stamped and not yet done at its largest value.
+                                               The simulator's traffic does not reach it.
+=======================  =========  =========  ==================================================
