@@ -1144,8 +1144,8 @@ took over 35 minutes on eight cores and is therefore not part of CI.
 ---------------------------------------
 
 The cases below give another result under Verilator than in the simulator
-(``make test``, seed 1). The rows for ``reset_first`` and ``rnr_push`` come
-from cases that finished after the figures above were taken. Every other case
+(``make test``, seed 1). The rows for ``ack_proc``, ``reset_first`` and
+``rnr_push`` come from cases that finished after the figures above were taken. Every other case
 that ran in both gave the same result.
 
 =======================  =========  =========  ==================================================
@@ -1173,6 +1173,10 @@ perf_tput256_large       Pass       Fail       The assertion a_stamped_range of 
                                                fires at cycle 169,907, the count of packets
                                                stamped and not yet done at its largest value.
                                                The simulator's traffic does not reach it.
+ack_proc (unit)          Pass       Fail       The model was never built. Four compiler
+                                               processes for its generated C++ ran out of
+                                               memory on the shared machine, so the test did
+                                               not run.
 reset_first              Pass       Fail       ini_pull_ready of end 0 is never seen high after
                                                reset by the end of the init check, with a pull
                                                offered during init. Not analysed yet. The start
