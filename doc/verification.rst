@@ -1187,3 +1187,36 @@ rnr_push                 Pass       Fail       Known failure. Verilator's traffi
                                                symptom, a refused packet sent again before its
                                                delay ends.
 =======================  =========  =========  ==================================================
+
+13 Mutants
+==========
+
+``dv/mutants/mutants.tsv`` holds one-line faults planted on purpose to test
+the testbenches. They are deliberate test bugs, and each is applied to a copy
+of the tree, never to the design. ``dv/mutants/draw.py`` drew the lines once
+with ``shuf`` from the RTL of the units, half of them in control logic, and
+chose each fault from a fixed list of operators. The table was committed
+before any run. ``make mutants`` applies each row to a copy, checks that the
+copy lints, and runs the unit test named in the row. A row whose copy does not
+build leaves the table, and a test that fails in the copy, by a check or by
+its cycle watchdog, kills the mutant.
+
+The run of ``make mutants`` on the table of 30 rows gave the results below.
+
+=====================  =====  ===============================================================
+Result                 Rows   Rows by name
+=====================  =====  ===============================================================
+Killed                 25     M01 to M05, M07 to M10, M12 to M24, M27, M29, M30
+Did not build          1      M25 (the fault broke an assignment), taken out of the table
+Survived, waived       1      M11, equivalent (reason in ``dv/mutants/waivers.txt``)
+Survived               3      M06, M26, M28
+=====================  =====  ===============================================================
+
+The three survivors show gaps in the unit tests. M06 keeps the old value of
+REG_IRQ_ENABLE out of a write without byte 0, which the register test reaches
+too rarely. M26 leaves a receive side in the RNR block after a full RESYNC,
+and neither the parser test nor ``unsync_resync``, ``mix_ordered`` or
+``reset_mid`` catches it. M28 requeues every connection the ring selects,
+which ``smoke``, ``mix_unordered``, ``sweep_conn`` and ``perf_tput_small`` do
+not catch either. Each needs a new test, so ``make mutants`` fails and is not
+yet part of CI.

@@ -16,7 +16,7 @@ IFS=$'\t' read -r _ path line _ unit old new test <<< "$row"
 copy="$out/$id"
 rm -rf "$copy"
 mkdir -p "$copy"
-cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$copy/"
+cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/syn" "$root/formal" "$root/Makefile" "$copy/"
 
 # Apply on the drawn line only, and only where the old text is still there
 python3 - "$copy/$path" "$line" "$old" "$new" <<'PY' || { echo "$id LINE_GONE"; exit 0; }
@@ -42,6 +42,8 @@ timeout 900 make -C "$copy" -s BUILD=build "build/test/$test.log" > /dev/null 2>
 status=$?
 if [ "$status" -eq 124 ]; then
   echo "$id TIMEOUT"
+elif [ ! -f "$log" ] || ! grep -q '^exit ' "$log"; then
+  echo "$id NO_RUN"
 elif grep -q '^exit 0$' "$log" && grep -q 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
   echo "$id SURVIVED"
 else
