@@ -201,8 +201,8 @@ the current RTL is marked as a known issue. The findings are listed below.
 +-------+-----------------------------+----------+-----------------------------+------------------------+
 | DR-14 | A storage target refuses    | High     | A pull-data window of its   | nvme_target,           |
 |       | pushes with RNR while its   |          | own in each direction, cwnd | nvme_target_ordered,   |
-|       | ULP waits for its own pull. |          | applied to each data window | nvme_target_pool (not  |
-|       | With push and pull data in  |          | alone, and refusals that    | yet run)               |
+|       | ULP waits for its own pull. |          | applied to each data window | nvme_target_pool       |
+|       | With push and pull data in  |          | alone, and refusals that    | (pass)                 |
 |       | one data window, the        |          | are no congestion signal    |                        |
 |       | refused pushes pin the      |          | (sections 6.2, 6.5, 9.1).   |                        |
 |       | sender's base and their     |          |                             |                        |
@@ -224,10 +224,11 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | ACKs and pull data back up  |          |                             | perf_hdr_eack_small,   |
 |       | while zero-length pushes    |          |                             | perf_tput256_large,    |
 |       | alone meet the header rate. |          |                             | perf_tput256_small     |
-|       |                             |          |                             | (not yet run)          |
+|       |                             |          |                             | (BACK, EACK large and  |
+|       |                             |          |                             | PULL_REQ fail, listed) |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
 | DR-16 | A target refuses one push   | High     | After the delay only the    | rnr_storage_window     |
-|       | of a full window of 4 KB    |          | kept packet is sent again.  | (not yet run)          |
+|       | of a full window of 4 KB    |          | kept packet is sent again.  | (passes)               |
 |       | pushes. After each delay    |          | The rest of its window      |                        |
 |       | the sender queues the       |          | follows through the         |                        |
 |       | refused push and every      |          | connection's own picks once |                        |
@@ -240,7 +241,7 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | the refusals never leaves.  |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
 | DR-17 | While pushes are refused,   | Medium   | RACK state per window, a    | refusal_no_congestion  |
-|       | an acknowledged PULL_DATA   |          | refused window exempt from  | (not yet run)          |
+|       | an acknowledged PULL_DATA   |          | refused window exempt from  | (passes)               |
 |       | makes a RACK state shared   |          | RACK, the probe and the RTO |                        |
 |       | by all windows declare them |          | from its kept packet on,    |                        |
 |       | lost every round trip. cwnd |          | and admission NACKs         |                        |
@@ -248,8 +249,8 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | the flow label steps with   |          | (sections 6.4, 7.9).        |                        |
 |       | nothing lost.               |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-18 | Ordered connection with     | High     | PULL_DATA and its fills     | unsync_resync (not yet |
-|       | none of its own requests    |          | take part in no RSN         | run), protocol model   |
+| DR-18 | Ordered connection with     | High     | PULL_DATA and its fills     | unsync_resync (passes) |
+|       | none of its own requests    |          | take part in no RSN         | protocol model         |
 |       | outstanding and two         |          | comparison, and NACK_OOS    |                        |
 |       | PULL_DATA outstanding, the  |          | goes back in the push-data  |                        |
 |       | later one acknowledged.     |          | and request windows only    |                        |
@@ -260,8 +261,8 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | receiver waits for RSNs     |          |                             |                        |
 |       | that are never sent again.  |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-19 | An ACK after a recovered    | Medium   | The event leaves from the   | perf_rue_release (not  |
-|       | loss releases about a       |          | ACK job's first context     | yet run)               |
+| DR-19 | An ACK after a recovered    | Medium   | The event leaves from the   | perf_rue_release       |
+|       | loss releases about a       |          | ACK job's first context     | (passes)               |
 |       | hundred descriptors. With   |          | read, with the acknowledged |                        |
 |       | the rate-update event sent  |          | count taken from the base   |                        |
 |       | after the release walk, the |          | advances (section 6.5).     |                        |
@@ -270,8 +271,8 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | after the ACK.              |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
 | DR-20 | Pulls at one every two      | Medium   | Each kind of target pull    | perf_hdr_pdata_large,  |
-|       | cycles need four target     |          | event (delivery, ULP        | tgt_tl unit test (not  |
-|       | events each. With one       |          | answer, response, release)  | yet run)               |
+|       | cycles need four target     |          | event (delivery, ULP        | tgt_tl unit test       |
+|       | events each. With one       |          | answer, response, release)  | (pass)                 |
 |       | target event every two      |          | sustains one every two      |                        |
 |       | cycles in all, the target   |          | cycles on its own path      |                        |
 |       | finishes one pull in eight  |          | (section 14).               |                        |

@@ -48,22 +48,35 @@ as well.
 The features below are built and run in the top-level tests.
 
 - Push and pull transactions numbered by RSN, on ordered and unordered
-  connections, with separate request and data windows and 24-bit
-  wraparound-safe sequence arithmetic.
+  connections, with three sliding windows per direction (request, push data
+  and pull data) and 24-bit wraparound-safe sequence arithmetic. A PULL_DATA
+  is acknowledged when it is admitted, so refused pushes never hold back the
+  pull data that a storage target waits for.
 - Two-bank context stores with a context cache, read-modify-write forwarding
   and locks, two updates per cycle.
 - Receive parser with window check, admission credits and per-class buffers,
-  so the parser never waits on a ULP.
-- Coalesced BACK and EACK generation, NACK generation with rate limits.
-- Receiver-not-ready for push and pull, completion-in-error NACKs and error
-  PULL_DATA, RESOURCE refusals, host-read errors with filling RESYNC,
-  transaction and target timeouts, retransmission timeout with backoff and
-  the retry limit.
+  so the parser never waits on a ULP. A packet is admitted at its last beat,
+  so a security failure signalled on any beat never marks, acknowledges or
+  delivers it.
+- Coalesced BACK and EACK generation for the three windows, immediate ACKs on
+  duplicates and gaps, NACK generation with per-window rate limits.
+- Receiver-not-ready for push and pull with one refusal slot per window: only
+  the kept packet is sent again after the delay, the rest of its window
+  follows through the connection's own scheduling, and refusals are no
+  congestion signal.
+- Completion-in-error records at the target, error PULL_DATA, RESOURCE
+  refusals, host-read errors with filling RESYNC, the full RESYNC in answer
+  to NACK_UNSYNC, transaction and target timeouts, retransmission timeout
+  with backoff, a tail-loss probe and the retry limit.
+- Pipelined acknowledgment processor: jobs of several connections under
+  their context locks, one release path for the three windows, and the
+  rate-update event sent ahead of the release walk.
 - Transmit scheduler with an eligible ring, weighted round robin, a
-  timing-wheel pacer, a retransmission queue with strict priority and the
-  congestion window.
+  timing-wheel pacer, a retransmission queue with strict priority and a
+  congestion window on each data window.
 - Formatter with an AXI4 read engine (4 KB splits, burst and byte credits),
-  payload realignment for any address and timestamp insertion.
+  payload realignment for any address, exact send-time insertion and the
+  current flow label on every packet.
 - Hierarchical timer wheel, descriptor free list with target reserve and
   reference tracking.
 - Delay-based rate-update engine with fabric and end-host windows, pacing
@@ -75,41 +88,62 @@ The features below are built and run in the top-level tests.
 ## Measured results
 
 Each figure below was printed by the named case of `make perf` (also part of
-`make test`), on the simulator, at seed 1.
+`make test`), on the simulator, at seed 1. The limits are the requirements'
+targets and, for the ACK latency, the specification's.
 
-| Target                                        | Case              | Requirement       | Measured        |
-|-----------------------------------------------|-------------------|-------------------|-----------------|
-| Goodput, 4 KB pushes, 1,024 connections, large | `perf_tput_large` | at least 380 Gb/s | 393.9 Gb/s      |
-| Goodput, 4 KB pushes, 1,024 connections, small | `perf_tput_small` | at least 95 Gb/s  | 98.5 Gb/s       |
-| Receive header rate, random connections, large | `perf_hdr_large`  | 0.5 packet/cycle  | 0.500           |
-| Receive header rate, random connections, small | `perf_hdr_small`  | 0.5 packet/cycle  | 0.500           |
-| Rate-update result after the triggering ACK    | `perf_rue`        | within 100 cycles | 68 cycles worst |
+| Target                                              | Case                      | Requirement         | Measured                         |
+|-----------------------------------------------------|---------------------------|---------------------|----------------------------------|
+| Goodput, 4 KB pushes, 1,024 connections, large      | `perf_tput_large`         | at least 380 Gb/s   | 393.9 Gb/s                       |
+| Goodput, 4 KB pushes, 1,024 connections, small      | `perf_tput_small`         | at least 95 Gb/s    | 98.5 Gb/s                        |
+| Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
+| Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | missed: refusals (known issues)  |
+| Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.406 / 0.420 (missed)           |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.406 (missed) / 0.333           |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 54 cycles worst                  |
+| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 51 cycles worst                  |
+| First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 42.1% unordered, 95.7% ordered   |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 92.2% unordered, 93.5% ordered   |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 33.3% unordered, ordered hangs   |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
-Synthesis of the whole design at the slow ASAP7 corner against 533 MHz
-(`make synth-small-top`, `make synth-large-top`) gives a worst slack of +6 ps
-(484,184 cells, small build) and +5 ps (763,333 cells with 6,227 macro tiles,
-large build), by the synthesis tool's estimate of the layout; see
-`syn/README.rst`. No layout has been run. The loss-recovery target (1% random
-drop on 64 connections) is not measured yet; see the known issues.
+Synthesis of every unit and of the whole design at the slow ASAP7 corner
+against 533 MHz meets timing by the synthesis tool's estimate of the layout,
+with a worst slack of +7 ps for the small build (616,327 cells,
+`make synth-small-top`) and +8 ps for the large build (1,009,091 cells,
+`make SYNTH_MEMORY_LIMIT=9224 synth-large-top`). The table per unit is in
+`syn/README.rst`. No layout has been run.
+
+`make formal` proves 13 properties with SymbiYosys (window and bitmap logic
+across wraparound, the free list, ordered re-delivery, the ACK bound, context
+store ownership and class buffer order), complete or to a stated depth, in
+about three minutes. `make coverage` runs every test under Verilator and
+reported 97.0% of lines and 96.1% of branches of the RTL from the 41 cases
+that passed in a run that had not finished (see `doc/verification.rst`,
+section 12). `make mutants` kills
+25 of the 29 planted faults of its table, with one waived as equivalent.
 
 ## Documents
 
 The specification is in `doc/`: `interface.rst` (ports, wire format,
 semantics, registers), `architecture.rst` (units, pipelines, RAMs, budgets),
-`design_review.rst`, `verification.rst` (test plan) and `protocol_model.rst`
-(the rumur models).
+`design_review.rst`, `verification.rst` (test plan, proofs, coverage, mutants)
+and `protocol_model.rst` (the rumur models). The tools each target calls, and
+their versions, are listed in `tools/README.rst`.
 
 ## Use
 
 The test command is:
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 `make perf` runs the measurement cases alone, `make model` runs the protocol
-models and `make synth` runs synthesis, all outside CI. The tools each target
-calls, and their versions, are listed in `tools/README.rst`.
+models, `make coverage` runs the tests under Verilator with coverage,
+`make mutants` runs the mutant table and `make synth` runs synthesis, all
+outside CI.
 
 ## Known issues
 
@@ -118,16 +152,18 @@ CI reports them without failing.
 
 | Item | Reason |
 |------|--------|
-| `nvme_target` fails | The receive side of DR-01 works: pull data is admitted and delivered while the target request stream is held. The sender side deadlocks: pushes refused with RNR stay outstanding, pin the data-window base and shrink the congestion window, so the PULL_DATA behind them cannot leave, and the pinned base keeps target descriptors from being freed. Closing it needs an architecture decision (PULL_DATA outside the congestion window with its own window, or RNR'd pushes that stop pinning the base). |
-| Delay sample from request-only ACKs | An ACK that acknowledges only PULL_REQs echoes the setup values of the data window, which gives one delay sample of about 1.7 s; the receive context has no echo-window field yet. |
-| `admit_refuse` fails | A pull can be accepted with REG_PULL_CAP pulls already open, because the initiator layer drops a transaction reference when a completion record enters its output queue rather than when the ULP takes it. |
-| `perf_rue` fails | The first ACK beat leaves 18 cycles after its trigger against the specification's limit of 16. The rate-update figure itself is met. |
-| `reg_rules` fails | With a full event queue the next event is kept and the overflow flag is never set. |
-| `send_time_exact` fails | The send time t1 is taken one cycle before the first beat is presented. |
-| `ack_flow_label` fails | BACK, EACK and NACK packets carry flow label 0. |
-| `eack_complete`, `tlp_probe`, `unsync_resync`, `cie_record` fail | EACK selective acknowledgment and retransmission, RACK-TLP loss detection, the full RESYNC in reply to NACK_UNSYNC, the CIE record and the parked-pull list of the ordered RNR rule are specified but not built. Losses are recovered by the retransmission timeout only. |
-| Loss-recovery target not measured | No case runs 1% random drop yet, and without RACK-TLP the target of 99% recovery without a timeout is expected to be missed. |
-| Serial engines | The acknowledgment processor handles one connection at a time, and the target layer's pull events and the initiator's pull-data path handle one request at a time. |
-| Security flag timing | Admission happens at the header, so TUSER.sec_err must be set by the last header beat of a failed packet. |
-| Formal proofs, coverage, mutants, layout | Not run yet: no SymbiYosys proofs, no coverage closure, no mutant table, no `make pnr`. |
-| Timing margin | The synthesis estimate meets 533 MHz by only 5 to 6 ps, and no layout (`make pnr`) or hold check at the fast corner has been run. |
+| `eack_complete`, `eack_wrap` fail | The sender does not yet mark descriptors from EACK bitmaps, so a push completes only when the cumulative base passes it. |
+| `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%). With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
+| `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. The timer manager takes one reference message per cycle and each released push needs two. |
+| `perf_hdr_pullreq_*` fail | PULL_REQs at the header rate are refused with NACK_RESOURCE while the target ULP is ready (about 1 in 3). Not analysed. |
+| `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
+| `stats_count` fails | ST_RUE_EVT counts only ACKs that advance a base, and a packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. |
+| `reg_rules` fails | The overflow bit of REG_EVT_COUNT reads set after a write to REG_CMD without byte 0, with no event dropped. |
+| Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
+| Parked pulls | Refused pulls of an ordered connection are not kept in an RSN-ordered list. The target re-checks the expected RSN at each delay end, which keeps re-delivery in RSN order. |
+| CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
+| Pull-data beat buffer | The initiator's beat buffer (8 x 1,153 bits in the large build) is built from registers, over the 4,096-bit limit of arrays outside a RAM wrapper, so `make synth-large` needs `SYNTH_MEMORY_LIMIT=9224`. |
+| Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
+| Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`), `cie_record` (timer manager assertion `a_legal_msg`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
+| Mutants | M06, M26 and M28 of `dv/mutants/mutants.tsv` survive their tests, so `make mutants` fails and is not in CI. |
+| Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
