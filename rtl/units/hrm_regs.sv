@@ -313,6 +313,14 @@ module hrm_regs
     32'h03FF_3FFF
   };
 
+  // Selected by constant compares, so no read passes the table end
+  function automatic logic [31:0] arg_mask(logic [15:0] addr);
+    arg_mask = '0;
+    for (int unsigned i = 0; i < ARG_NUM; i++) begin
+      if (arg_index(addr) == i) arg_mask = ARG_MASK[i];
+    end
+  endfunction
+
   // ===========================================================================
   // Write decode
   // ===========================================================================
@@ -371,7 +379,7 @@ module hrm_regs
     if (!rst_ni) begin
       arg_q <= '0;
     end else if (wr_fire && (arg_index(wr_addr) < ARG_NUM)) begin
-      arg_q[arg_index(wr_addr)] <= wr_word & ARG_MASK[arg_index(wr_addr)];
+      arg_q[arg_index(wr_addr)] <= wr_word & arg_mask(wr_addr);
     end
   end
 
