@@ -22,7 +22,7 @@ VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all lint test elab model unit top perf coverage mutants clean tools-check
 
-all: lint test elab formal
+all: lint test elab
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -846,6 +846,12 @@ seconds, fails the target.
 11.1 Results
 ------------
 
+The table below is the last run in which every proof passed. Since then the
+context unit of the target layer gained a fourth operation source for the CIE
+records, and the induction of the ordered re-delivery proof no longer closes
+(its base case holds to depth 12), so ``make formal`` fails until the wrapper
+models that source.
+
 The proofs and their results are listed below. A complete proof holds for
 every reachable state, and the depth given is that of the k-induction. A
 bounded proof covers every trace from reset up to its depth. A reachability
