@@ -538,13 +538,21 @@ class hrm_tb_cases extends hrm_tb_perf;
     regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h4);
 
     // a full event queue drops the next event and flags the overflow
-    for (int unsigned k = 0; k < 65; k++) begin
+    for (int unsigned k = 0; k < 64; k++) begin
       regs[0].write(hrm_pkg::REG_CMD_ARG0, 32'(k));
       regs[0].write(hrm_pkg::REG_CMD, 32'd3);
     end
+    regs[0].expect_read(hrm_pkg::REG_EVT_COUNT, 32'h0000_0040);
+    regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h5);
+    regs[0].write(hrm_pkg::REG_CMD_ARG0, 32'd64);
+    regs[0].write(hrm_pkg::REG_CMD, 32'd3);
     regs[0].expect_read(hrm_pkg::REG_EVT_COUNT, 32'h8000_0040);
     regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h7);
     drain_events(0, events);
+    if (events.size() != 64) begin
+      hrm_tb_log::error($sformatf("end 0: %0d events drained from the full queue, expected 64",
+                                  events.size()));
+    end
     foreach (events[k]) begin
       if (events[k][27:14] != k) begin
         hrm_tb_log::error($sformatf("end 0: event %0d of the full queue names conn %0d", k,
@@ -552,6 +560,11 @@ class hrm_tb_cases extends hrm_tb_perf;
         break;
       end
     end
+
+    // the overflow bit outlives the drain and a write without byte 0
+    regs[0].expect_read(hrm_pkg::REG_EVT_COUNT, 32'h8000_0000);
+    regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h6);
+    regs[0].write(hrm_pkg::REG_IRQ_STATUS, 32'h0000_0202, 1'b0, 4'b1110);
     regs[0].expect_read(hrm_pkg::REG_IRQ_STATUS, 32'h6);
     regs[0].write(hrm_pkg::REG_IRQ_STATUS, 32'h2);
     regs[0].expect_read(hrm_pkg::REG_EVT_COUNT, 0);

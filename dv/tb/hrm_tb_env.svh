@@ -569,7 +569,8 @@ class hrm_tb_env;
     end
   endtask
 
-  // Pops every queued event, returns them
+  // Pops every queued event, returns them. The overflow bit stays as it
+  // was read, since only a write of 1 to REG_IRQ_STATUS bit 1 clears it.
   task drain_events(int unsigned e, output bit [31:0] events[$]);
     bit [31:0] count, data;
     events.delete();
@@ -578,7 +579,7 @@ class hrm_tb_env;
       regs[e].read(hrm_pkg::REG_EVT_DATA, data);
       events.push_back(data);
     end
-    regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
+    regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, count & 32'h8000_0000);
   endtask
 
   // Host-read errors are the only events of a healthy run, one per aborted
