@@ -171,7 +171,9 @@ FIFO meanwhile. A rejected packet therefore never updates ``rx_ctx``, is never
 marked or acknowledged and never enters a class buffer. It counts ST_SEC_DROP
 and queues EVT_SEC_ERR. A packet whose byte count differs from the one its
 header announces is dropped at its last beat as malformed, and no beat past the
-announced length enters the hold FIFO.
+announced length enters the hold FIFO. The window field is checked against the
+type in the same stage, and a mismatch (a PULL_DATA flagged WIN_DATA, for
+example) also counts as malformed, so the packet never reaches the window check.
 
 The hold FIFO holds one packet of the largest MTU, two beats for the tail of
 the payload realignment, and 32 beats for the next packet that arrives while
@@ -220,10 +222,8 @@ is free the lookup is not made, and a fill dropped this way counts
 ST_ADMIT_REFUSE and arrives again with the sender's retransmission.
 
 A PULL_DATA is acknowledged when it is admitted because its payload is then in
-the block's own pull-data buffer. One that arrives with the window flag
-WIN_DATA is checked in the push-data window instead and acknowledged by the
-initiator layer when its last beat is taken. Pull data and its fills take part
-in no RSN comparison. A full RESYNC at an unsynchronized receiver sets the three
+the block's own pull-data buffer. Pull data and its fills take part in no RSN
+comparison. A full RESYNC at an unsynchronized receiver sets the three
 bases and the expected RSN and clears every bitmap.
 
 Every admitted data or request packet writes the echo fields (send time, PSN,

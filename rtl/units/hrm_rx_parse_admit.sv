@@ -235,7 +235,7 @@ module hrm_rx_parse_admit
   // Packet and connection facts
   rx_pinfo_t p;
   win_e pwin;
-  logic win_req, win_pd, data_fill, own_pd;
+  logic win_req, win_pd, data_fill;
   logic [DWIN_W-1:0] eff_dwin;
   logic [RWIN_W-1:0] eff_rwin;
   seq_t base, off;
@@ -254,16 +254,14 @@ module hrm_rx_parse_admit
   assign is_full = is_rs && p.flags.full_resync;
   assign is_fill = is_rs && !p.flags.full_resync;
 
-  // A PULL_DATA flagged WIN_DATA comes from a sender that still numbers
-  // pull data in its push-data window. It is checked there and acknowledged
-  // by the initiator layer as before.
+  // The header stage drops a packet whose window field disagrees with its type
   always_comb begin
     if (is_push) begin
       pwin = WIN_DATA;
     end else if (is_preq) begin
       pwin = WIN_REQ;
     end else if (is_pdata) begin
-      pwin = (p.flags.window == WIN_PDATA) ? WIN_PDATA : WIN_DATA;
+      pwin = WIN_PDATA;
     end else begin
       pwin = p.flags.window;
     end
@@ -272,7 +270,6 @@ module hrm_rx_parse_admit
   assign win_req = (pwin == WIN_REQ);
   assign win_pd = (pwin == WIN_PDATA);
   assign data_fill = is_fill && (pwin == WIN_DATA);
-  assign own_pd = is_pdata && win_pd;
 
   assign eff_dwin = ((w.c.data_win == '0) || (w.c.data_win > DWIN_W'(DATA_WIN))) ?
                     DWIN_W'(DATA_WIN) : w.c.data_win;
@@ -540,12 +537,11 @@ module hrm_rx_parse_admit
         nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
         if (w.c.rnr_block && (p.rsn == w.c.rnr_rsn)) nw.c.rnr_block = 1'b0;
       end
-      if (is_push || (is_pdata && !own_pd)) begin
+      if (is_push) begin
         // Acknowledged when the ULP takes it
         nw.rx[idx_d] = 1'b1;
-        disp.dest    = is_push ? DEST_TGT : DEST_PD;
-        take_push    = is_push;
-        take_pdata   = is_pdata;
+        disp.dest    = DEST_TGT;
+        take_push    = 1'b1;
         disp.ack_req = p.flags.ack_req;
         ack_v        = gap;
       end else begin

@@ -212,12 +212,25 @@ module hrm_rx_parse_hdr
 
   logic bad_conn, bad_len, bad_win, bad_hdr, pay_ok;
   assign bad_conn = (hd.base.dst_cid.index >= 24'(NUM_CONN));
-  assign bad_len = has_pay && (hd.base.length > 16'(MTU - HDR_DATA_B));
-  assign bad_win  = (type_byte == PKT_RESYNC) && !hr.flags.full_resync &&
-                    (2'(hr.flags.window) == 2'd3);
+  assign bad_len  = has_pay && (hd.base.length > 16'(MTU - HDR_DATA_B));
+
+  // Window field against the type
+  always_comb begin
+    case (type_byte)
+      PKT_PUSH_DATA: bad_win = (hd.base.flags.window != WIN_DATA);
+      PKT_PULL_REQ:  bad_win = (hd.base.flags.window != WIN_REQ);
+      PKT_PULL_DATA: bad_win = (hd.base.flags.window != WIN_PDATA);
+      PKT_RESYNC: begin
+        bad_win = hr.flags.full_resync ? (2'(hr.flags.window) != 2'd0) :
+            (2'(hr.flags.window) == 2'd3);
+      end
+      default:       bad_win = (2'(hd.base.flags.window) == 2'd3);
+    endcase
+  end
+
   assign bad_hdr = bad_conn || bad_len || bad_win;
   // Payload goes to the hold FIFO only for a packet still good at its header
-  assign pay_ok = is_data && has_pay && !bad_hdr && !sec;
+  assign pay_ok  = is_data && has_pay && !bad_hdr && !sec;
 
   // ===========================================================================
   // Beat routing
@@ -233,7 +246,7 @@ module hrm_rx_parse_hdr
   // more of the hold FIFO than its header allows
   assign in_size   = !over_q && (rem_cur > REM_W'(BYTES));
   assign need_pkt  = beat_last && is_data;
-  assign need_ctrl = beat_last && is_ctrl && !sec && !size_bad && !bad_conn;
+  assign need_ctrl = beat_last && is_ctrl && !sec && !size_bad && !bad_conn && !bad_win;
 
   if (OFF == 0) begin : g_route_aligned
     assign need_hold  = route_q && (in_size || beat_last);

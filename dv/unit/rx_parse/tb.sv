@@ -332,19 +332,30 @@ module tb_rx_parse_run
     return w;
   endfunction
 
-  // Window of a packet: pull data flagged WIN_DATA is the older numbering
+  // Window a data or request packet's type names
   function automatic int win_of(tpkt_t p);
     if (p.ptype == PKT_PUSH_DATA) return WIN_DATA;
     if (p.ptype == PKT_PULL_REQ) return WIN_REQ;
-    if (p.ptype == PKT_PULL_DATA) return (p.win == WIN_PDATA) ? WIN_PDATA : WIN_DATA;
+    if (p.ptype == PKT_PULL_DATA) return WIN_PDATA;
     return p.win;
+  endfunction
+
+  // Window field that is 3 or disagrees with the type, a full RESYNC carrying 0
+  function automatic bit win_bad(int ptype, bit full, int win);
+    case (ptype)
+      PKT_PUSH_DATA: return win != WIN_DATA;
+      PKT_PULL_REQ:  return win != WIN_REQ;
+      PKT_PULL_DATA: return win != WIN_PDATA;
+      PKT_RESYNC:    return full ? (win != 0) : (win == 3);
+      default:       return win == 3;
+    endcase
   endfunction
 
   function automatic bit is_bad(tpkt_t p);
     bit pay;
     pay = (p.ptype == PKT_PUSH_DATA || p.ptype == PKT_PULL_DATA);
     return p.runt || p.longer || p.index >= NUM_CONN || (pay && p.len > PAY_MAX) ||
-        (p.ptype == PKT_RESYNC && !p.f_full && p.win == 3);
+        win_bad(p.ptype, p.f_full, p.win);
   endfunction
 
   function automatic int beats_of(int len);
@@ -713,8 +724,7 @@ module tb_rx_parse_run
       e.id   = p.id;
       e.len  = p.len;
       e.pay  = (beats > 0);
-      e.ack_req = p.f_ackreq && (p.ptype == PKT_PUSH_DATA ||
-                                 (p.ptype == PKT_PULL_DATA && win_of(p) == WIN_DATA));
+      e.ack_req = p.f_ackreq && (p.ptype == PKT_PUSH_DATA);
       e.probe = 0;
       e.maybe = 0;
       if (p.ptype == PKT_PUSH_DATA) begin
@@ -1097,7 +1107,8 @@ module tb_rx_parse_run
           pend_pkt.delete(bt.pidx);
           p.arrival = longint'(ts[31:0]);
           if (p.ptype == PKT_BACK || p.ptype == PKT_EACK || p.ptype == PKT_NACK) begin
-            if (!p.sec && !p.runt && !p.longer && p.index < NUM_CONN) begin
+            if (!p.sec && !p.runt && !p.longer && p.index < NUM_CONN &&
+                !win_bad(p.ptype, 1'b0, int'(p.raw[5][3:2]))) begin
               rx_ctrl_t e;
               e.conn    = conn_t'(p.index);
               e.arrival = time_t'(p.arrival);
@@ -1227,13 +1238,13 @@ module tb_rx_parse_run
       p.len   = ($urandom_range(0, 9) == 0) ? $urandom_range(0, max_len) : $urandom_range(0, 70);
     end else if (r < 56) begin
       p.ptype = PKT_PULL_REQ;
+      p.win   = WIN_REQ;
       p.psn   = pick_req_psn(w);
       p.len   = $urandom_range(1, 4000);
     end else if (r < 70) begin
       p.ptype = PKT_PULL_DATA;
-      // Mostly the pull-data window, sometimes the older numbering
-      p.win   = ($urandom_range(0, 3) == 0) ? WIN_DATA : WIN_PDATA;
-      p.psn   = (p.win == WIN_PDATA) ? pick_pdata_psn(w) : pick_data_psn(w);
+      p.win   = WIN_PDATA;
+      p.psn   = pick_pdata_psn(w);
       p.f_err = ($urandom_range(0, 4) == 0);
       p.kind  = p.f_err ? 2 * $urandom_range(0, 1) : 0;
       p.code  = p.f_err ? $urandom_range(1, 255) : 0;
@@ -1284,7 +1295,7 @@ module tb_rx_parse_run
       p.len   = $urandom_range(0, 40);
       if (mix_bad) begin
         case ($urandom_range(
-            0, 8
+            0, 10
         ))
           0: p.sec = 1;
           1: p.index = NUM_CONN + $urandom_range(0, 100);
@@ -1301,6 +1312,18 @@ module tb_rx_parse_run
             p.ptype = PKT_RESYNC;
             p.bytes_hdr = 32;
             p.win = 3;
+          end
+          8: begin
+            // A data packet flagged with another window than its type's
+            p.ptype = ($urandom_range(0, 1) == 0) ? PKT_PUSH_DATA : PKT_PULL_DATA;
+            p.win = (p.ptype == PKT_PUSH_DATA) ? $urandom_range(1, 3) : $urandom_range(0, 1);
+            p.psn = (p.ptype == PKT_PUSH_DATA) ? pick_pdata_psn(w) : pick_data_psn(w);
+          end
+          9: begin
+            p.ptype = PKT_RESYNC;
+            p.bytes_hdr = 32;
+            p.f_full = 1;
+            p.win = $urandom_range(1, 3);
           end
           default: begin
             p.ptype = 8'h09;
@@ -1647,6 +1670,7 @@ module tb_rx_parse_run
         end
         1: begin
           p.ptype = PKT_PULL_REQ;
+          p.win = WIN_REQ;
           p.len = $urandom_range(1, 4000);
           p.psn = int'(w.c.req_base);
           mdl[p.index].c.req_base = seq_t'(w.c.req_base + 1);
