@@ -1016,7 +1016,31 @@ module tb;
 
     // Random register traffic with backpressure
     bp_pct = 30;
-    random_reg_writes(150);
+    random_reg_writes(1000);
+    check_all_regs();
+
+    // Partial strobes keep the bytes not written
+    wr(REG_IRQ_ENABLE, 32'h7);
+    axi_write(REG_IRQ_ENABLE, 32'h0, 4'b1110, resp);
+    check(resp == 2'b00, $sformatf("partial write of REG_IRQ_ENABLE answered %0d", resp));
+    rd(REG_IRQ_ENABLE, value);
+    check(value == 32'h7, $sformatf("REG_IRQ_ENABLE %h after a write without byte 0", value));
+    axi_write(REG_IRQ_ENABLE, 32'hFFFF_FF02, 4'b0001, resp);
+    rd(REG_IRQ_ENABLE, value);
+    check(value == 32'h2, $sformatf("REG_IRQ_ENABLE %h after a write of byte 0 alone", value));
+    wr(REG_ACK_DELAY, 32'h1234_5678);
+    axi_write(REG_ACK_DELAY, 32'hAABB_CCDD, 4'b1010, resp);
+    rd(REG_ACK_DELAY, value);
+    check(value == 32'hAA34_CC78, $sformatf("REG_ACK_DELAY %h after a write of bytes 1 and 3",
+                                            value));
+    wr(REG_CMD_ARG1, 32'h1122_3344);
+    axi_write(REG_CMD_ARG1, 32'h5566_7788, 4'b0110, resp);
+    rd(REG_CMD_ARG1, value);
+    check(value == 32'h1166_7744, $sformatf("REG_CMD_ARG1 %h after a write of bytes 1 and 2",
+                                            value));
+    shadow[REG_IRQ_ENABLE] = 32'h2;
+    shadow[REG_ACK_DELAY]  = 32'hAA34_CC78;
+    shadow[REG_CMD_ARG1]   = 32'h1166_7744;
     check_all_regs();
 
     // A zero reserve or pull cap reads back as the build value
@@ -1313,6 +1337,7 @@ module tb;
     init_inputs();
     reset_models();
     shadow_reset();
+    for (int c = 0; c < NUM_CONN; c++) is_set[c] = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n    = 1;
@@ -1327,19 +1352,22 @@ module tb;
     release_init();
     args[9] = random_args(9);
     do_setup(args[9]);
+    is_set[9] = 1;
     do_query(9);
     do_setup_refused(random_args(9));
     drain_events(0);
 
-    // Teardowns behind a busy send path
+    // Teardowns behind a busy send path. Connection 9 is still open, so a
+    // pick of it is torn down without a setup.
     for (int k = 0; k < 8; k++) begin
       int conn;
       conn = $urandom_range(0, NUM_CONN - 1);
-      if (k != 0) begin
+      if ((k != 0) && !is_set[conn]) begin
         args[conn] = random_args(conn);
         do_setup(args[conn]);
       end
       do_teardown(conn);
+      is_set[conn] = 0;
     end
     check(fence_seen > 10, $sformatf("only %0d teardown fences", fence_seen));
 
