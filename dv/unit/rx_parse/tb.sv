@@ -1862,6 +1862,51 @@ module tb_rx_parse_run
     check_counts("ordered");
     $display("ordered phase: early %0d, OOS NACKs %0d", outs(O_OOS), oos_sent);
 
+    // ---- A full RESYNC at an unsynchronized receiver clears the RNR block ----
+    begin
+      tpkt_t p;
+      int adopts, early;
+      adopts = outs(O_ADOPT);
+      early  = outs(O_OOS);
+      mdl[14] = new_conn(14, 1);
+      mdl[14].c.ordered   = 1;
+      mdl[14].c.rnr_block = 1;
+      mdl[14].c.rnr_rsn   = seq_t'(mdl[14].c.exp_rsn + 3);
+      u_store.bd_write(14, mdl[14]);
+      p.id        = next_id++;
+      p.index     = 14;
+      p.gen       = int'(mdl[14].c.gen);
+      p.t1        = {$urandom, $urandom};
+      p.ptype     = PKT_RESYNC;
+      p.bytes_hdr = 32;
+      p.f_full    = 1;
+      p.psn       = $urandom & SEQ_MASK;
+      p.req_psn   = $urandom & SEQ_MASK;
+      p.pdata_psn = $urandom & SEQ_MASK;
+      p.rsn       = $urandom & SEQ_MASK;
+      send(p);
+      wait_idle(2000);
+
+      // A push ahead of the adopted RSN now draws NACK_OOS, not NACK_RNR
+      p.id         = next_id++;
+      p.ptype      = PKT_PUSH_DATA;
+      p.bytes_hdr  = 64;
+      p.f_full     = 0;
+      p.f_ord      = 1;
+      p.win        = WIN_DATA;
+      p.psn        = int'(mdl[14].c.data_base);
+      p.rsn        = (int'(mdl[14].c.exp_rsn) + 2) & SEQ_MASK;
+      p.src_handle = $urandom;
+      p.len        = 16;
+      send(p);
+      wait_idle(2000);
+      if (outs(O_ADOPT) != adopts + 1 || outs(O_OOS) != early + 1)
+        fail($sformatf("full RESYNC phase: %0d adoptions and %0d early pushes",
+                       outs(O_ADOPT) - adopts, outs(O_OOS) - early));
+      check_store();
+      check_counts("full RESYNC");
+    end
+
     // ---- Random traffic with backpressure and every packet kind ----
     tb_enable = 1;
     mix_bad   = 1;
