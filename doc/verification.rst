@@ -1218,11 +1218,18 @@ Survived, waived       1      M11, equivalent (reason in ``dv/mutants/waivers.tx
 Survived               3      M06, M26, M28
 =====================  =====  ===============================================================
 
-The three survivors show gaps in the unit tests. M06 keeps the old value of
-REG_IRQ_ENABLE out of a write without byte 0, which the register test reaches
+The three survivors showed gaps in the unit tests. M06 keeps the old value of
+REG_IRQ_ENABLE out of a write without byte 0, which the register test reached
 too rarely. M26 leaves a receive side in the RNR block after a full RESYNC,
 and neither the parser test nor ``unsync_resync``, ``mix_ordered`` or
-``reset_mid`` catches it. M28 requeues every connection the ring selects,
+``reset_mid`` caught it. M28 requeues every connection the ring selects,
 which ``smoke``, ``mix_unordered``, ``sweep_conn`` and ``perf_tput_small`` do
-not catch either. Each needs a new test, so ``make mutants`` fails and is not
-yet part of CI.
+not catch either.
+
+The register test now writes REG_IRQ_ENABLE, a configuration register and an
+argument register with partial strobes, and the parser test has a case in
+which a full RESYNC adopts an ordered connection held in the RNR block and a
+push ahead of the adopted RSN must draw NACK_OOS. Run alone with
+``dv/mutants/run.sh``, M06 and M26 are killed by these cases, and M12, M13,
+M15, M21 and M22 stay killed. M28 still needs a new test, so ``make mutants``
+fails and is not yet part of CI.
