@@ -410,9 +410,10 @@ reg_rules          A zero written to REG_RESERVE and REG_PULL_CAP reads back as 
                    (reasons 2 and 4) leave busy, done and op alone and queue EVT_CMD_ERR with
                    ARG0's connection, a TEARDOWN keeps the arguments captured at its start and
                    stays busy until its CPL_CLOSED record is taken, a SETUP of an open connection
-                   ends with reason 3, a full event queue drops the 65th event and flags the
-                   overflow in REG_IRQ_STATUS and REG_EVT_COUNT, IRQ bit 0 follows the queue and
-                   bits 1 and 2 are cleared by writing one, then traffic.
+                   ends with reason 3, 64 queued events read without the overflow bit, the 65th
+                   event is dropped and flags the overflow in REG_IRQ_STATUS and REG_EVT_COUNT,
+                   the flag outlasts the drain and a write without byte 0, IRQ bit 0 follows the
+                   queue and bits 1 and 2 are cleared by writing one, then traffic.
 reset_first        Both ends, then A alone: register accesses presented from the cycle ``rst_ni``
                    rises are taken within 4 cycles, a command during init (reason 1, EVT_CMD_ERR
                    with ARG0's connection, irq within 2 cycles of its cause and of its enable), a
