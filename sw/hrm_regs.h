@@ -49,7 +49,8 @@
 #define HRM_STATUS_FREE_SHIFT     16
 #define HRM_STATUS_FREE_MASK      0x1FFF0000u
 
-/* IRQ_STATUS is write-one-to-clear; IRQ_ENABLE has the same layout */
+/* IRQ_STATUS: bit 0 follows the event queue, bits 1 and 2 clear on a write
+ * of one with byte 0 strobed. IRQ_ENABLE has the same layout. */
 #define HRM_IRQ_EVT               0x00000001u
 #define HRM_IRQ_OVERFLOW          0x00000002u
 #define HRM_IRQ_CMD               0x00000004u
@@ -149,14 +150,14 @@
 #define HRM_ARG_SEQ_SHIFT         0
 #define HRM_ARG_SEQ_MASK          0x00FFFFFFu
 
-/* CMD: a write starts the command, reads return 0 */
+/* CMD: a write with byte 0 strobed starts the command, reads return 0 */
 #define HRM_CMD_OP_SHIFT          0
 #define HRM_CMD_OP_MASK           0x00000003u
 #define HRM_CMD_SETUP             0u
 #define HRM_CMD_TEARDOWN          1u
 #define HRM_CMD_QUERY             2u
 
-/* CMD_STATUS: busy, done, error and its reason, last accepted command */
+/* CMD_STATUS: busy, done, error and its reason, command last started */
 #define HRM_CMD_STATUS_BUSY       0x00000001u
 #define HRM_CMD_STATUS_DONE       0x00000002u
 #define HRM_CMD_STATUS_ERROR      0x00000004u
