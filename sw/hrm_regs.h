@@ -247,6 +247,10 @@
 #define HRM_EVT_HOST_KIND_SHIFT   12
 #define HRM_EVT_HOST_KIND_MASK    0x00003000u
 
+/* Info of EVT_STALE_GEN: generation the packet carried */
+#define HRM_EVT_GEN_SHIFT         0
+#define HRM_EVT_GEN_MASK          0x000000FFu
+
 /* -----------------------------------------------------------------------------
  * Statistics: 64-bit counters, low word first; reading the low word
  * latches the high word
