@@ -28,7 +28,10 @@ all: lint test elab
 # Lint
 # -----------------------------------------------------------------------------
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-regs $(addprefix lint-,$(BUILDS))
+
+lint-regs:
+	python3 sw/check_regs.py $(BUILD)/lint
 
 lint-%:
 	@mkdir -p $(BUILD)/lint

@@ -327,6 +327,12 @@ defines, and the plusargs go to the binary:
 then ``obj_dir/Vtb $(grep -v '^+define' CASE.args)``. A case with a define needs
 a build of its own, and the cases without one share the default build.
 
+Besides the RTL lint, ``make lint`` runs ``sw/check_regs.py``, which compares
+the register header and the package's register offsets, fields and codes with
+the tables of the interface specification, section 12, and compiles the header
+with the C compiler. A mismatch, an unread table row or a missing compiler fails
+the target.
+
 5 Cases
 =======
 
