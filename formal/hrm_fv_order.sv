@@ -11,6 +11,7 @@ module hrm_fv_order
     parameter  int unsigned REQ_WIN   = 8,
     parameter  int unsigned OUT_DEPTH = 4,
     parameter  int unsigned LAT       = 2,                                // store response latency
+    localparam int unsigned NUM_SRC   = 4,
     localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN),
     localparam int unsigned ROOM_W    = $clog2(OUT_DEPTH + 1)
 ) (
@@ -18,9 +19,9 @@ module hrm_fv_order
     input logic rst_ni,
     input cfg_t cfg_i,
 
-    input logic     [       2:0] op_valid_i,
-    input tctx_op_t [       2:0] op_i,
-    input logic     [ROOM_W-1:0] ack_room_i,
+    input logic     [NUM_SRC-1:0] op_valid_i,
+    input tctx_op_t [NUM_SRC-1:0] op_i,
+    input logic     [ ROOM_W-1:0] ack_room_i,
 
     // Store model: ready, the fields it does not keep, admissions
     input logic                 ctx_ready_i,
@@ -46,7 +47,7 @@ module hrm_fv_order
   // ===========================================================================
 
   // Unit ports used: op_*, ctx_req_*, ctx_rsp_*, ctx_wr_*, res_valid_o, res_go_o
-  logic [2:0] op_ready;
+  logic [NUM_SRC-1:0] op_ready;
   logic ctx_req_valid, ctx_rsp_valid, ctx_wr_valid;
   ctx_op_e ctx_req_op;
   conn_t ctx_req_conn, ctx_wr_conn;
@@ -54,6 +55,8 @@ module hrm_fv_order
   logic unused_ack_valid;
   ack_req_t unused_ack;
   logic res_valid, res_gen_ok, res_go;
+  logic unused_cie_valid, unused_cie_stale;
+  logic [7:0] unused_cie_slot;
 
   hrm_tgt_tl_ctx #(
       .NUM_CONN (NUM_CONN),
@@ -82,7 +85,10 @@ module hrm_fv_order
       .ack_o          (unused_ack),
       .res_valid_o    (res_valid),
       .res_gen_ok_o   (res_gen_ok),
-      .res_go_o       (res_go)
+      .res_go_o       (res_go),
+      .cie_valid_o    (unused_cie_valid),
+      .cie_stale_o    (unused_cie_stale),
+      .cie_slot_o     (unused_cie_slot)
   );
 
   // ===========================================================================
@@ -111,7 +117,12 @@ module hrm_fv_order
   logic rsp_conn;
 
   assign issue = ctx_req_valid && ctx_ready_i;
-  assign op_issued = op_ready[0] ? op_i[0] : (op_ready[1] ? op_i[1] : op_i[2]);
+  always_comb begin
+    op_issued = '0;
+    for (int unsigned p = 0; p < NUM_SRC; p++) begin
+      if (op_ready[p]) op_issued = op_i[p];
+    end
+  end
   assign ctx_rsp_valid = pipe_valid_q[LAT-1];
   assign rsp_op = pipe_op_q[LAT-1];
   assign rsp_conn = rsp_op.conn[0];
@@ -186,8 +197,8 @@ module hrm_fv_order
   // Environment rules
   // ===========================================================================
 
-  logic [2:0] op_wait_q;
-  tctx_op_t [2:0] op_last_q;
+  logic [NUM_SRC-1:0] op_wait_q;
+  tctx_op_t [NUM_SRC-1:0] op_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,9 +212,9 @@ module hrm_fv_order
 
   always_comb begin
     if (init_q) assume (!rst_ni);
-    for (int unsigned p = 0; p < 3; p++) begin
+    for (int unsigned p = 0; p < NUM_SRC; p++) begin
       if (op_wait_q[p]) assume (op_valid_i[p] && (op_i[p] == op_last_q[p]));
-      assume ((32'(op_i[p].conn) < NUM_CONN) && (32'(op_i[p].op) <= 5));
+      assume ((32'(op_i[p].conn) < NUM_CONN) && (op_i[p].op <= TOP_FILL_DUP));
     end
     assume (32'(admit_conn_i) < NUM_CONN);
     if (admit_i) assume (!busy[admit_conn_i[0]] && !ctx_wr_valid);
@@ -424,6 +435,9 @@ module hrm_fv_order
       // Reachability of a restart and of a continued sequence
       cover (delivered && refused_q[conn_q]);
       cover (delivered && have_q[conn_q] && !refused_q[conn_q]);
+
+      // A record lookup issued among the other sources
+      cover (op_ready[3] && (pipe_valid_q != '0));
 
       // The stored state matches the reference between updates
       for (int unsigned k = 0; k < NUM_CONN; k++) begin
