@@ -90,10 +90,12 @@ $(VL_OUT)/log/top_%.log: FORCE
 
 MUTANTS := $(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
 
+# Fails when a row survives without a waiver or ends without a verdict
 mutants:
 	@mkdir -p $(BUILD)/mutants
+	@rm -f $(BUILD)/mutants/results.txt
 	@printf '%s\n' $(MUTANTS) | xargs -P $(or $(MUTANT_JOBS),4) -I{} \
-	  dv/mutants/run.sh {} $(abspath $(BUILD))/mutants > $(BUILD)/mutants/results.txt
+	  dv/mutants/run.sh {} $(abspath $(BUILD))/mutants > $(BUILD)/mutants/results.txt || true
 	@dv/mutants/score.sh $(BUILD)/mutants/results.txt
 
 # -----------------------------------------------------------------------------

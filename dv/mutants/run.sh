@@ -3,49 +3,80 @@
 # run.sh : apply one mutant to a copy and run its test
 # =============================================================================
 # Usage: run.sh ID OUT_DIR   (reads the row of ID from mutants.tsv)
+# Environment: MUTANT_TIMEOUT (wall-clock seconds for the test, default 900)
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 id=$1
 out=$2
+limit=${MUTANT_TIMEOUT:-900}
 table="$root/dv/mutants/mutants.tsv"
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-[ -n "$row" ] || { echo "$id: no such row"; exit 2; }
+[ -n "$row" ] || { echo "$id NO_ROW"; exit 2; }
 IFS=$'\t' read -r _ path line _ unit old new test <<< "$row"
+
+for tool in python3 verilator timeout make; do
+  command -v "$tool" > /dev/null || { echo "$id NO_TOOL $tool"; exit 2; }
+done
 
 copy="$out/$id"
 rm -rf "$copy"
 mkdir -p "$copy"
 cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/syn" "$root/formal" "$root/Makefile" "$copy/"
 
-# Apply on the drawn line only, and only where the old text is still there
-python3 - "$copy/$path" "$line" "$old" "$new" <<'PY' || { echo "$id LINE_GONE"; exit 0; }
+# Find the line by its old text. The drawn line is taken while it still holds
+# the text; once other edits have moved it, the one line of the file that holds
+# the text is taken. A text that is gone or not unique leaves the row to be
+# drawn again, which is neither a kill nor a survivor.
+place=$(python3 - "$copy/$path" "$line" "$old" "$new" <<'PY'
 import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[line - 1]
-if old not in text:
-    sys.exit(1)
-lines[line - 1] = text.replace(old, new, 1)
+
+path, drawn, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+try:
+    lines = open(path).read().split("\n")
+except OSError:
+    print("LINE_GONE file missing")
+    sys.exit(0)
+
+if 0 < drawn <= len(lines) and old in lines[drawn - 1]:
+    at = drawn
+else:
+    hits = [number for number, text in enumerate(lines, 1) if old in text]
+    if len(hits) != 1:
+        print(f"LINE_GONE {len(hits)} lines hold the old text")
+        sys.exit(0)
+    at = hits[0]
+
+lines[at - 1] = lines[at - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
+print(f"line {at}" + ("" if at == drawn else f" (drawn {drawn})"))
 PY
+)
+[ -n "$place" ] || place="LINE_GONE no answer from the line search"
+case "$place" in
+  LINE_GONE*) echo "$id $place"; exit 0;;
+esac
 
 # A mutant that does not build is no kill
 if ! HRM_ROOT="$copy" verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
      -f "$copy/dv/unit/$unit/files.f" --top-module tb > "$copy/build.log" 2>&1; then
-  echo "$id NO_BUILD"
+  echo "$id NO_BUILD $place"
   exit 0
 fi
 
+# Only the testbench's own cycle watchdog kills a hung mutant. The wall-clock
+# limit guards the flow, so a test cut off by it is no kill.
 log="$copy/build/test/$test.log"
-timeout 900 make -C "$copy" -s BUILD=build "build/test/$test.log" > /dev/null 2>&1
+timeout -k 30 "$limit" make -C "$copy" -s BUILD=build "build/test/$test.log" > /dev/null 2>&1
 status=$?
-if [ "$status" -eq 124 ]; then
-  echo "$id TIMEOUT"
+if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+  echo "$id TIMEOUT $place"
 elif [ ! -f "$log" ] || ! grep -q '^exit ' "$log"; then
-  echo "$id NO_RUN"
+  echo "$id NO_RUN $place"
+elif grep -qE '^[^ ]+:[0-9]+: error:' "$log"; then
+  echo "$id NO_BUILD $place"
 elif grep -q '^exit 0$' "$log" && grep -q 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
-  echo "$id SURVIVED"
+  echo "$id SURVIVED $place"
 else
-  echo "$id KILLED"
+  echo "$id KILLED $place"
 fi
