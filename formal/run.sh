@@ -30,6 +30,8 @@ all_jobs=(
   hrm_fv_ctx:reach
   hrm_fv_class:bmc
   hrm_fv_class:reach
+  hrm_fv_lock:prove
+  hrm_fv_lock:reach
 )
 jobs=("${@:-${all_jobs[@]}}")
 
