@@ -5,4 +5,5 @@ ${HRM_ROOT}/dv/props/hrm_order_props.sv
 ${HRM_ROOT}/dv/props/hrm_ack_props.sv
 ${HRM_ROOT}/dv/props/hrm_ctx_props.sv
 ${HRM_ROOT}/dv/props/hrm_class_props.sv
+${HRM_ROOT}/dv/props/hrm_lock_props.sv
 ${HRM_ROOT}/dv/props/hrm_props_bind.sv

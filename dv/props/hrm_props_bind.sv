@@ -127,6 +127,27 @@ bind hrm_ctx_store hrm_ctx_props #(
 );
 
 // ===========================================================================
+// Scheduler locks
+// ===========================================================================
+
+bind hrm_tx_sched_lock hrm_lock_props #(
+    .NUM_CONN(NUM_CONN),
+    .NUM_REQ (NUM_REQ)
+) u_lock_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_i          (req_i),
+    .read_i         (read_i),
+    .conn_i         (conn_i),
+    .take_o         (take_o),
+    .rsp_o          (rsp_o),
+    .wr_grant_o     (wr_grant_o),
+    .ctx_rsp_valid_i(ctx_rsp_valid_i),
+    .ctx_wr_valid_o (ctx_wr_valid_o),
+    .ctx_wr_conn_o  (ctx_wr_conn_o)
+);
+
+// ===========================================================================
 // Class buffers
 // ===========================================================================
 
