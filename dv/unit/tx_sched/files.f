@@ -8,4 +8,5 @@ ${HRM_ROOT}/rtl/units/hrm_tx_sched_rue.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
 ${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
+-f ${HRM_ROOT}/formal/props.f
 ${HRM_ROOT}/dv/unit/tx_sched/tb.sv
