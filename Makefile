@@ -131,8 +131,9 @@ model:
 
 .PHONY: formal
 
+# Each smtbmc proof runs two solvers, so three proofs at a time fill six cores
 formal:
-	FORMAL_BUILD_DIR=$(abspath $(BUILD))/formal formal/run.sh
+	FORMAL_BUILD_DIR=$(abspath $(BUILD))/formal FORMAL_JOBS=$(or $(FORMAL_JOBS),3) formal/run.sh
 
 clean:
 	rm -rf $(BUILD)
