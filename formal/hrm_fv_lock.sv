@@ -8,6 +8,8 @@ module hrm_fv_lock
     parameter  int unsigned NUM_CONN = 4,
     parameter  int unsigned NUM_REQ  = 3,
     parameter  int unsigned READS    = 2,                       // READs in flight of the reader
+    // Ready cycles a request on a free connection waits at most
+    parameter  int unsigned BOUND    = NUM_REQ,
     localparam int unsigned TAGS     = NUM_REQ + READS - 1,
     localparam int unsigned CIW      = $clog2(NUM_CONN),
     localparam int unsigned IDW      = $clog2(NUM_REQ),
@@ -126,6 +128,39 @@ module hrm_fv_lock
     end
   end
 
+  // Cycles a request has waited with the store ready and its connection free
+  logic [NUM_REQ-1:0] blocked;
+  logic [NUM_REQ-1:0][3:0] wait_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_REQ; r++) begin
+      blocked[r] = 1'b0;
+      for (int unsigned o = 0; o < NUM_REQ; o++) begin
+        if ((o != r) && own_q[o] && (own_conn_q[o] == conn_i[r])) blocked[r] = 1'b1;
+      end
+    end
+  end
+
+  logic wait_full;
+
+  always_comb begin
+    wait_full = 1'b0;
+    for (int unsigned r = 0; r < NUM_REQ; r++) begin
+      if (32'(wait_q[r]) == BOUND) wait_full = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_REQ; r++) begin
+        if (req_i[r] && !take[r] && !blocked[r] && ctx_req_ready_i) wait_q[r] <= wait_q[r] + 1'b1;
+        else wait_q[r] <= '0;
+      end
+    end
+  end
+
   // ===========================================================================
   // Environment rules
   // ===========================================================================
@@ -202,12 +237,19 @@ module hrm_fv_lock
       if (take_any) assert (ctx_req_op == (read_i[take_id] ? CTX_READ : CTX_LOCK));
       if (take_any) assert (ctx_req_conn == conn_t'(conn_i[take_id]));
 
+      // A request goes out within BOUND + 1 ready cycles. That is one cycle
+      // more than round robin alone gives, because a request held from a
+      // stalled cycle goes out while the arbiter advances past its own grant.
+      for (int unsigned r = 0; r < NUM_REQ; r++) assert (32'(wait_q[r]) <= BOUND);
+
       // Reachability: every requester holding a lock, the reader's READs all
-      // in flight, and a lock taken again in its write-back cycle
+      // in flight, a lock taken again in its write-back cycle, and a request
+      // that waits the whole bound
       cover (own_q == '1);
       cover ((pend_q[READER] == PEND_W'(READS)) && (pend_total == PEND_W'(TAGS)));
       cover (wr_any && take_any);
       cover ((lock_take & wr_grant) != '0);
+      cover (wait_full);
     end
   end
 
