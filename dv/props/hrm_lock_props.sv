@@ -7,6 +7,8 @@ module hrm_lock_props
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned NUM_REQ  = 9,
+    // Ready cycles a request on a free connection waits at most
+    parameter  int unsigned BOUND    = NUM_REQ,
     localparam int unsigned CIW      = $clog2(NUM_CONN)
 ) (
     input logic                        clk_i,
@@ -17,6 +19,7 @@ module hrm_lock_props
     input logic [NUM_REQ-1:0]          take_o,
     input logic [NUM_REQ-1:0]          rsp_o,
     input logic [NUM_REQ-1:0]          wr_grant_o,
+    input logic                        ctx_req_ready_i,
     input logic                        ctx_rsp_valid_i,
     input logic                        ctx_wr_valid_o,
     input conn_t                       ctx_wr_conn_o
@@ -56,6 +59,20 @@ module hrm_lock_props
       for (int unsigned o = 0; o < NUM_REQ; o++) begin
         if ((o != r) && own_q[o] && (own_conn_q[o] == conn_i[r])) clash[r] = 1'b1;
         if ((o != r) && own_q[o] && own_q[r] && (own_conn_q[o] == own_conn_q[r])) shared = 1'b1;
+      end
+    end
+  end
+
+  // Ready cycles each request has waited with its connection free
+  int unsigned wait_q[NUM_REQ];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned r = 0; r < NUM_REQ; r++) wait_q[r] <= 0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_REQ; r++) begin
+        if (req_i[r] && !take_o[r] && !clash[r] && ctx_req_ready_i) wait_q[r] <= wait_q[r] + 1;
+        else wait_q[r] <= 0;
       end
     end
   end
@@ -103,6 +120,8 @@ module hrm_lock_props
     a_lock_wr_holder :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_grant_o[r] |-> (own_q[r] && (ctx_wr_conn_o == conn_t'(own_conn_q[r]))));
+    a_lock_progress :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[r] <= BOUND);
   end
 
 endmodule

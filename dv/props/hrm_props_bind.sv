@@ -142,6 +142,7 @@ bind hrm_tx_sched_lock hrm_lock_props #(
     .take_o         (take_o),
     .rsp_o          (rsp_o),
     .wr_grant_o     (wr_grant_o),
+    .ctx_req_ready_i(ctx_req_ready_i),
     .ctx_rsp_valid_i(ctx_rsp_valid_i),
     .ctx_wr_valid_o (ctx_wr_valid_o),
     .ctx_wr_conn_o  (ctx_wr_conn_o)
