@@ -112,8 +112,16 @@ module hrm_fv_lock
   // Requesters in take order, a shift register in place of the unit's FIFO
   logic [TAGS-1:0][IDW-1:0] order_q;
   logic [PEND_W-1:0] order_count_q, order_count;
+  logic [IDW-1:0] take_index;
 
   assign order_count = order_count_q - PEND_W'(ctx_rsp_valid_i);
+
+  always_comb begin
+    take_index = '0;
+    for (int unsigned r = 0; r < NUM_REQ; r++) begin
+      if (take[r]) take_index = IDW'(r);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,7 +131,7 @@ module hrm_fv_lock
       if (ctx_rsp_valid_i) begin
         for (int unsigned t = 0; t + 1 < TAGS; t++) order_q[t] <= order_q[t+1];
       end
-      if (take_any) order_q[order_count] <= take_id;
+      if (take_any) order_q[order_count] <= take_index;
       order_count_q <= order_count + PEND_W'(take_any);
     end
   end
@@ -231,7 +239,8 @@ module hrm_fv_lock
       assert ((take & ~req_i) == '0);
       assert ((wr_grant & ~wr_req_i) == '0);
       assert (ctx_wr_valid == (wr_grant != '0));
-      assert (!take_any || (take != '0));
+      assert (take_any == (take != '0));
+      if (take_any) assert (take == (NUM_REQ'(1) << take_id));
       if (ctx_rsp_valid_i) assert (rsp != '0);
       if (take_any) assert (32'(pend_total) < TAGS);
       if (take_any) assert (ctx_req_op == (read_i[take_id] ? CTX_READ : CTX_LOCK));
