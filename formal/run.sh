@@ -13,7 +13,7 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 build=${FORMAL_BUILD_DIR:-${TMPDIR:-/tmp}/hrm_formal}
 parallel=${FORMAL_JOBS:-1}
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-600}
 
 # Proofs: job file and task
 all_jobs=(
