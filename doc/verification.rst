@@ -839,30 +839,28 @@ unit, drives its inputs freely within the rules of its ports and states the
 property as immediate assertions, which the proof front end accepts. The same
 properties are written as concurrent assertions in checker modules under
 ``dv/props/``, which ``dv/props/hrm_props_bind.sv`` binds into the units for
-simulation. ``make formal`` runs every proof one at a time and fails unless
-each one passes. A failed or undecided proof, and a proof that runs past 240
+simulation. ``make formal`` runs the proofs three at a time and fails unless
+each one passes. A failed or undecided proof, and a proof that runs past 600
 seconds, fails the target.
 
 11.1 Results
 ------------
 
-The table below is the last run in which every proof passed. Since then the
-context unit of the target layer gained a fourth operation source for the CIE
-records, and the induction of the ordered re-delivery proof no longer closes
-(its base case holds to depth 12), so ``make formal`` fails until the wrapper
-models that source.
-
 The proofs and their results are listed below. A complete proof holds for
-every reachable state, and the depth given is that of the k-induction. A
-bounded proof covers every trace from reset up to its depth. A reachability
-run shows that the states the properties are about occur, and its depth is the
-bound of the search. Times are those of one ``make formal`` run on two cores,
-2 minutes 57 seconds in all.
+every reachable state, and the depth given is that of the k-induction (PDR
+needs none). A bounded proof covers every trace from reset up to its depth. A
+reachability run shows that the states the properties are about occur, and its
+depth is the bound of the search. Times are those of one
+``make BUILD=build formal`` run, three proofs at a time, on eight cores that
+other jobs shared (load average 31 to 49), 5 minutes 4 seconds in all. A run
+of the 13 tasks that existed before the lock proof, in which the order proof
+still ended undecided after 14 seconds, took 3 minutes 3 seconds at a load
+average of about 15.
 
-====================================  =======================  ===============  ==================  ====
+====================================  =======================  ===============  ==================  =====
 Property                              Unit                     Engine           Result              Time
-====================================  =======================  ===============  ==================  ====
-``seq_lt`` and the in-window test     ``hrm_pkg``,             smtbmc bitwuzla  Complete, depth 4   0 s
+====================================  =======================  ===============  ==================  =====
+``seq_lt`` and the in-window test     ``hrm_pkg``,             smtbmc bitwuzla  Complete, depth 4   5 s
 agree with the distance from the      ``hrm_win_advance``
 base for every base and operand. A    (WIN 8)
 run of set bits is passed exactly:
@@ -870,26 +868,28 @@ the base stops at the first unset
 bit, bits passed are cleared, the
 rest are kept, and no bit outside
 [base, base + window) is ever set
-The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   17 s
+The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  Complete, depth 4   134 s
                                       (WIN 64)
-The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  1 s
+The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  2 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            40 s
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            190 s
 before it is freed, the two offers    (POOL 4)
 never hold one descriptor, and the
 free count equals POOL less the
 descriptors owned and the initiator
 offer held
-A parked pull is re-delivered only    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Complete, depth 6   4 s
+A parked pull is re-delivered only    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Complete, depth 6   38 s
 when its RSN is the expected one,     (NUM_CONN 2, DATA_WIN
-every delivery continues the RSN      8, REQ_WIN 8)
-sequence unless a refusal came in
+every delivery continues the RSN      8, REQ_WIN 8, four
+sequence unless a refusal came in     operation sources)
 between, and the stored expected
 RSN, RNR block and refused RSN match
 a one-at-a-time reference
-A re-delivery after a refusal and     ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps 6  1 s
-one that continues the sequence                                                 and 5 of 14
-A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 8   10 s
+A re-delivery after a refusal, one    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Reached at steps    9 s
+that continues the sequence, and a                                              6, 5 and 3 of 14
+record lookup issued behind another
+operation
+A threshold request on the parser     ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 8   76 s
 port is followed by a BACK or EACK    (NUM_CONN 2, DATA_WIN
 of its connection leaving the         8, REQ_WIN 8, L 2)
 generator within L + 3 = 5 cycles of
@@ -897,28 +897,43 @@ the cycle it is first presented and
 within L + 1 = 3 cycles of the cycle
 it is taken, with the readies held
 high
-The same within 12 and 7 cycles,      ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 16  35 s
+The same within 12 and 7 cycles,      ``hrm_ack_gen``          smtbmc bitwuzla  Complete, depth 16  146 s
 with each ready low for at most one
 cycle in a row
-An ACK that leaves 5 cycles after     ``hrm_ack_gen``          smtbmc bitwuzla  Reached at steps 9  18 s
+An ACK that leaves 5 cycles after     ``hrm_ack_gen``          smtbmc bitwuzla  Reached at steps 9  99 s
 its request, and one that leaves 3                                              and 6 of 16
 cycles after the request is taken
-An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   25 s
+An RMW or LOCK of a connection is     ``hrm_ctx_store``        abc bmc3         Bounded, depth 17   98 s
 never answered while another          (NUM_CONN 8, 2 clients,
 client's RMW awaits its write-back    CACHE_SIZE 4,
 or another client holds the lock,     LOCK_SLOTS 2, WIDTH 2)
 every response carries the last
 value written, and no two clients
 write one connection in one cycle
-A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  1 s
+A lock and an RMW answered in one     ``hrm_ctx_store``        smtbmc bitwuzla  Reached at step 10  7 s
 cycle                                                                           of 17
-Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   24 s
+Beats and packet records leave in     ``hrm_rx_class_buf``     smtbmc bitwuzla  Bounded, depth 12   63 s
 the order written, each once, with    (DATA_W 16, DEPTH 4,
 the data, record, length and last     MDEPTH 2)
 keep written
-Both RAM pointers wrap                ``hrm_rx_class_buf``     smtbmc bitwuzla  Reached at steps    1 s
+Both RAM pointers wrap                ``hrm_rx_class_buf``     smtbmc bitwuzla  Reached at steps    2 s
                                                                                 10 and 7 of 12
-====================================  =======================  ===============  ==================  ====
+No two requesters hold a LOCK of      ``hrm_tx_sched_lock``    abc pdr          Complete            15 s
+one connection, and no LOCK is        (NUM_CONN 4, NUM_REQ 3,
+taken on a connection another         TAGS 4)
+requester holds. Each response goes
+to the requester of the oldest
+request taken, and each write-back
+carries its holder's connection.
+With the store ready, a request on
+a free connection is taken within
+NUM_REQ + 1 = 4 cycles
+Every requester holding a lock, the   ``hrm_tx_sched_lock``    smtbmc bitwuzla  Reached at steps    1 s
+reader's READs all in flight, a                                                 4 to 6 of 12
+lock taken again in its write-back
+cycle, and a request that waits the
+whole bound
+====================================  =======================  ===============  ==================  =====
 
 The free count holds an initiator offer from its fetch, so a free always finds
 room in the recycle queue once the count matches. Since the proof assumes that
@@ -945,8 +960,13 @@ refused RSN of each connection, and answers every read-modify-write two
 cycles after the request. The other fields of the word are free. Admissions by
 the receive parser are an event of the model that takes the expected RSN on an
 open ordered connection with no update in flight, as the parser's ordered RSN
-rule does. The class buffer and the ULP port are outside the proof, and
-simulation checks the order there.
+rule does. The four operation sources of the unit (pull engine, push answers,
+pull data acceptances and CIE record lookups) are free and hold an operation
+until it is taken. Any source may carry any defined operation, because the
+round robin treats the sources alike. Operations other than a re-delivery and
+the two refusals leave the ordering fields as they are, and the reference
+model passes them. The class buffer and the ULP port are outside the proof,
+and simulation checks the order there.
 
 The acknowledgment proof uses a store model that keeps the ACK count and due
 flag of each connection and answers two cycles after each request (L = 2). The
@@ -976,6 +996,30 @@ excluded from the value check, because the clients forward them. The init
 sweep takes four cycles of the depth. abc pdr did not finish this proof in 7
 minutes, so the store is proved to a bound.
 
+The lock proof instantiates the scheduler's ``tx_ctx`` client,
+``hrm_tx_sched_lock``, with three requesters, four connections and four tags.
+Each requester raises a LOCK and holds it until it is taken. The last one
+stands for the rate-update wake, which also issues READs, up to two in flight,
+and locks only when none is in flight, so the tags never run out. A holder
+keeps its connection and requests nothing before the cycle in which its
+write-back is granted, and may lock the connection again in that cycle. It
+asks for the write-back only once its response has arrived and holds the
+request until granted. The store takes requests when it chooses and answers
+them in order, never with nothing owed. The response order is checked against
+a shift register of requester indices that is kept apart from the unit's tag
+FIFO.
+
+The wait bound counts the cycles in which a request is presented, the store is
+ready and no other requester holds its connection, and restarts at any other
+cycle. Round robin alone would take such a request within NUM_REQ cycles. The
+unit takes it within NUM_REQ + 1, because a request held from a cycle in which
+the store was not ready goes out while the arbiter advances past its own
+current grant. That grant can be a requester that arrived during the stall,
+which then waits one more cycle. With NUM_REQ 3 the bound of four cycles is
+proved, and with BOUND set one lower PDR found a trace that exceeds it at step
+6. With NUM_REQ 4 PDR found a wait of four cycles at step 8, the same extra
+cycle, and PDR did not decide the bound of five cycles within 10 minutes.
+
 The class buffer proof follows one beat and one packet, chosen freely by
 index, through the buffer. The writer keeps to the credits, gives each record
 the number of beats written since the last one, and varies only the
@@ -988,16 +1032,21 @@ k-induction cannot otherwise exclude queue entries that have no store response
 behind them. A renamed register in those units must be renamed in the wrapper.
 The acknowledgment wrapper names ``s1_valid_q``, ``s1_wr_q``, ``s1_conn_q``,
 ``s1_word_q``, their stage 2 counterparts, ``held_q``, ``infl_q`` and the
-pointers and counts of ``u_op_q`` and ``u_out_q``.
+pointers and counts of ``u_op_q`` and ``u_out_q``. The order wrapper takes the
+operation issued from the source that the unit's one-hot ready selects, so a
+source added to ``hrm_tgt_tl_ctx`` must be added to the wrapper as well. When
+the fourth source was left undriven, a held choice of that source issued an
+operation the wrapper did not record, and the induction failed on the queue
+invariant.
 
 11.3 Simulation checkers
 ------------------------
 
 The checkers are listed below. The file list ``formal/props.f`` holds the
 checkers and their bind file, and is included by the top-level testbench and by
-the unit testbenches of ``ack_gen``, ``ctx_store``, ``rx_parse``, ``tgt_tl`` and
-``timer_mgr``. A bind to a unit that a testbench does not hold is skipped with a
-warning.
+the unit testbenches of ``ack_gen``, ``ctx_store``, ``rx_parse``, ``tgt_tl``,
+``timer_mgr`` and ``tx_sched``. A bind to a unit that a testbench does not hold
+is skipped with a warning.
 
 ========================  =======================  ==================================================
 Checker                   Bound into               Assertions
@@ -1031,6 +1080,13 @@ Checker                   Bound into               Assertions
                                                    its write-back or another client holds the lock.
 ``hrm_class_props``       ``hrm_rx_class_buf``     Beats and records leave in the order written, each
                                                    once, with the length written.
+``hrm_lock_props``        ``hrm_tx_sched_lock``    No two requesters hold one connection, no LOCK is
+                                                   taken on a held connection, each response goes to
+                                                   the requester of the oldest request taken, each
+                                                   write-back comes from a holder and carries its
+                                                   connection, a holder keeps its connection, and a
+                                                   request on a free connection waits at most NUM_REQ
+                                                   cycles in which the store is ready.
 ========================  =======================  ==================================================
 
 The simulation bounds of the ACK checker are larger than the proved ones
@@ -1060,6 +1116,16 @@ the expected RSN made the order checker fire in the rnr_pull case. A planted
 fault that lets an RMW through a lock held by another client was missed by the
 smoke and rnr_mixed_ordered cases and found by the context store proof at step
 11.
+
+The lock checker was added later. The ``tx_sched`` unit test and the top-level
+cases smoke and mix_unordered passed with it bound, in the simulator and, for
+the unit test, under Verilator, and it did not fire. With the conflict check of
+``hrm_tx_sched_lock`` taken out, a_lock_take_free and a_lock_one_holder fired
+in the ``tx_sched`` unit test, and the lock proof failed at step 4. A grant
+that passes over requester 0 whenever another one requests made
+a_lock_progress fire in the same test. The design has nine requesters
+(NUM_REQ 9), and the simulation bound of nine cycles extends the proved one
+without a proof at that size.
 
 12 Coverage
 ===========
@@ -1197,23 +1263,60 @@ rnr_push                 Pass       Fail       Known failure. Verilator's traffi
 13 Mutants
 ==========
 
+13.1 Flow
+---------
+
 ``dv/mutants/mutants.tsv`` holds one-line faults planted on purpose to test
 the testbenches. They are deliberate test bugs, and each is applied to a copy
 of the tree, never to the design. ``dv/mutants/draw.py`` drew the lines once
 with ``shuf`` from the RTL of the units, half of them in control logic, and
 chose each fault from a fixed list of operators. The table was committed
-before any run. ``make mutants`` applies each row to a copy, checks that the
-copy lints, and runs the unit test named in the row. A row whose copy does not
-build leaves the table, and a test that fails in the copy, by a check or by
-its cycle watchdog, kills the mutant.
+before any run.
 
-The run of ``make mutants`` on the table of 30 rows gave the results below.
+``make mutants`` runs ``dv/mutants/run.sh`` on every row, ``MUTANT_JOBS`` at a
+time (4 unless set). The script copies the tree, finds the row's line, applies
+the fault to the copy, lints the copy with ``verilator --lint-only`` on the
+file list of the unit testbench, and runs the unit test named in the row under
+a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other changes to the
+RTL move lines after a draw, so the line is found by its old text. The drawn
+line is used while it still holds that text, and otherwise the one line of the
+file that holds it. ``dv/mutants/score.sh`` then compares the results with the
+table and the waivers. The target fails unless every row has a verdict and
+every survivor is waived.
+
+The verdicts are listed below.
+
+=========  ==========================================================  =====================================
+Verdict    Meaning                                                     Effect on ``make mutants``
+=========  ==========================================================  =====================================
+KILLED     The test failed by a check, an assertion or its cycle       None
+           watchdog
+SURVIVED   The test passed                                             Fails, unless the row is waived
+LINE_GONE  The old text is on no line of the file or on several        Fails until the row is drawn again
+NO_BUILD   The copy failed lint or the simulator's compile             Fails until the row leaves the table
+TIMEOUT    The test reached the wall-clock limit                       Fails, the flow needs attention
+NO_RUN     The test left no result                                     Fails, the flow needs attention
+=========  ==========================================================  =====================================
+
+A build error and a wall-clock time-out are never a kill. Only the
+testbench's own cycle watchdog kills a mutant that hangs.
+``dv/mutants/waivers.txt`` holds at most two waivers, each with its reason,
+and ``score.sh`` fails on a third waiver or on one without a reason.
+
+13.2 Results
+------------
+
+A first run on the table of 30 rows found that M25 did not build (the fault
+broke an assignment), and that row was taken out of the table. The run of
+``make BUILD=build MUTANT_JOBS=3 mutants`` on the 29 rows left gave the results
+below. It took 2 minutes 3 seconds of wall time on eight cores that other jobs shared
+(load average 31 to 40).
+The line of M06 had moved from 334 to 342 and was found by its text.
 
 =====================  =====  ===============================================================
 Result                 Rows   Rows by name
 =====================  =====  ===============================================================
 Killed                 25     M01 to M05, M07 to M10, M12 to M24, M27, M29, M30
-Did not build          1      M25 (the fault broke an assignment), taken out of the table
 Survived, waived       1      M11, equivalent (reason in ``dv/mutants/waivers.txt``)
 Survived               3      M06, M26, M28
 =====================  =====  ===============================================================
@@ -1224,5 +1327,5 @@ too rarely. M26 leaves a receive side in the RNR block after a full RESYNC,
 and neither the parser test nor ``unsync_resync``, ``mix_ordered`` or
 ``reset_mid`` catches it. M28 requeues every connection the ring selects,
 which ``smoke``, ``mix_unordered``, ``sweep_conn`` and ``perf_tput_small`` do
-not catch either. Each needs a new test, so ``make mutants`` fails and is not
-yet part of CI.
+not catch either. ``make mutants`` fails until each of them has a test that
+kills it.

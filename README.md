@@ -115,12 +115,11 @@ with a worst slack of +7 ps for the small build (616,327 cells,
 `make SYNTH_MEMORY_LIMIT=9224 synth-large-top`). The table per unit is in
 `syn/README.rst`. No layout has been run.
 
-`make formal` runs 13 SymbiYosys proofs (window and bitmap logic across
+`make formal` runs 15 SymbiYosys tasks (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
-ownership and class buffer order). Twelve pass, complete or to a stated
-depth, in about three minutes. The induction of the ordered re-delivery proof
-no longer closes since the CIE records changed the target layer's context
-unit, so the target fails (see the known issues). `make coverage` runs every test under Verilator and
+ownership, class buffer order, and the scheduler's lock ownership and wait
+bound). All pass, complete or to a stated depth, in about five minutes at three
+proofs at a time on a loaded machine. `make coverage` runs every test under Verilator and
 reported 97.0% of lines and 96.1% of branches of the RTL from the 41 cases
 that passed in a run that had not finished (see `doc/verification.rst`,
 section 12). `make mutants` kills
@@ -167,6 +166,5 @@ CI reports them without failing.
 | Pull-data beat buffer | The initiator's beat buffer (8 x 1,153 bits in the large build) is built from registers, over the 4,096-bit limit of arrays outside a RAM wrapper, so `make synth-large` needs `SYNTH_MEMORY_LIMIT=9224`. |
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
 | Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`), `cie_record` (timer manager assertion `a_legal_msg`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
-| `make formal` fails | The ordered re-delivery proof (`hrm_fv_order_prove`) ends undecided: its induction fails on the wrapper's model of the context unit's operation queue, which the fourth operation source of the CIE records changed. The base case holds to depth 12. The target is kept out of CI until the wrapper follows the unit. |
 | Mutants | M06, M26 and M28 of `dv/mutants/mutants.tsv` survive their tests, so `make mutants` fails and is not in CI. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
