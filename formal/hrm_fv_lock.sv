@@ -7,7 +7,7 @@ module hrm_fv_lock
 #(
     parameter  int unsigned NUM_CONN = 4,
     parameter  int unsigned NUM_REQ  = 3,
-    parameter  int unsigned READS    = 2,                       // READs in flight of the reader
+    parameter  int unsigned READS    = 2,                    // READs in flight of the reader
     // Ready cycles a request on a free connection waits at most
     parameter  int unsigned BOUND    = NUM_REQ,
     localparam int unsigned TAGS     = NUM_REQ + READS - 1,

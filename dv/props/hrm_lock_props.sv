@@ -11,18 +11,18 @@ module hrm_lock_props
     parameter  int unsigned BOUND    = NUM_REQ,
     localparam int unsigned CIW      = $clog2(NUM_CONN)
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic [NUM_REQ-1:0]          req_i,
-    input logic [NUM_REQ-1:0]          read_i,
-    input logic [NUM_REQ-1:0][CIW-1:0] conn_i,
-    input logic [NUM_REQ-1:0]          take_o,
-    input logic [NUM_REQ-1:0]          rsp_o,
-    input logic [NUM_REQ-1:0]          wr_grant_o,
-    input logic                        ctx_req_ready_i,
-    input logic                        ctx_rsp_valid_i,
-    input logic                        ctx_wr_valid_o,
-    input conn_t                       ctx_wr_conn_o
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic  [NUM_REQ-1:0]          req_i,
+    input logic  [NUM_REQ-1:0]          read_i,
+    input logic  [NUM_REQ-1:0][CIW-1:0] conn_i,
+    input logic  [NUM_REQ-1:0]          take_o,
+    input logic  [NUM_REQ-1:0]          rsp_o,
+    input logic  [NUM_REQ-1:0]          wr_grant_o,
+    input logic                         ctx_req_ready_i,
+    input logic                         ctx_rsp_valid_i,
+    input logic                         ctx_wr_valid_o,
+    input conn_t                        ctx_wr_conn_o
 );
 
   // ===========================================================================
