@@ -47,7 +47,8 @@ class hrm_tb_cases extends hrm_tb_perf;
       end
     end
     if (hrm_tb_knob::get("EXPECT_EACK_WRAP", 0)) begin
-      hrm_tb_log::info($sformatf("%0d EACK bits set for PSNs past the wrap", mon.eack_wrap_bits));
+      hrm_tb_log::info($sformatf("%0d EACK bits set for PSNs past the wrap, in %0d EACKs", mon.eack_wrap_bits,
+                                 mon.eack_wrap_acks));
       if (mon.eack_wrap_bits == 0) begin
         hrm_tb_log::error("no EACK marked a PSN past the sequence wrap, the case proves nothing");
       end
@@ -59,12 +60,102 @@ class hrm_tb_cases extends hrm_tb_perf;
         hrm_tb_log::error("no push was taken while the pull stream stalled, the case proves nothing");
       end
     end
+    if (hrm_tb_knob::get("EXPECT_DROP_ALL", 0)) check_drop_classes();
+    if (hrm_tb_knob::get("EXPECT_LOST_RNR", 0)) check_lost_rnr();
+    if (hrm_tb_knob::get("EXPECT_UNSYNC", 0)) check_unsync();
     if (hrm_tb_knob::get("EXPECT_TLP", 0)) begin
       longint unsigned probes;
       regs[0].read_stat(hrm_pkg::ST_TLP, probes);
       if (probes == 0) hrm_tb_log::error("end 0: no probe while answers were held past REG_TLP");
     end
     phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Loss of every packet class
+  // ===========================================================================
+
+  // Each class must have lost a packet on both links, or the case has not
+  // shown its recovery in both directions
+  task check_drop_classes();
+    string missing = "";
+    for (int unsigned c = 0; c < hrm_tb_net::NUM_CLASSES; c++) begin
+      hrm_tb_log::info($sformatf("%-14s sent %0d and %0d, dropped %0d and %0d (A to B, B to A)",
+                                 hrm_tb_net::class_name(c), net[0].class_sent[c],
+                                 net[1].class_sent[c], net[0].class_dropped[c],
+                                 net[1].class_dropped[c]));
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (net[e].class_dropped[c] == 0) begin
+          missing = {missing, $sformatf(" %s from %s", hrm_tb_net::class_name(c), e ? "B" : "A")};
+        end
+      end
+    end
+    hrm_tb_log::info($sformatf("link 0 delayed %0d packets, link 1 %0d", net[0].delayed,
+                               net[1].delayed));
+    if (missing != "") hrm_tb_log::error({"no packet dropped of class", missing});
+  endtask
+
+  // Each NACK_RNR that the link dropped names a push that A sent again
+  // before any NACK_RNR for it arrived, while A's retransmission timer fired,
+  // and the target ULP took that push once
+  task check_lost_rnr();
+    longint unsigned rto;
+    regs[0].read_stat(hrm_pkg::ST_RTO, rto);
+    hrm_tb_log::info($sformatf("%0d NACK_RNR dropped, %0d RTO expiries at A", net[1].lost.size(), rto));
+    if (net[1].lost.size() < net[1].drop_first) begin
+      hrm_tb_log::error($sformatf("%0d NACK_RNR dropped of %0d, the case proves nothing",
+                                  net[1].lost.size(), net[1].drop_first));
+    end
+    if (rto == 0) hrm_tb_log::error("end 0: no RTO expiry, the timer never met the lost NACK_RNR");
+    foreach (net[1].lost[k]) begin
+      hrm_tb_pkt nack = net[1].lost[k];
+      hrm_tb_pair p = pairs[model.pair_of[0][nack.dst_index()]];
+      longint unsigned sk = mon.key(0, p, 0, nack.psn());
+      longint unsigned rk = model.rsn_key(0, p, p.epoch, nack.rsn());
+      longint unsigned again = 0;
+      hrm_tb_txn t;
+      foreach (mon.sent[sk][j]) begin
+        if (again == 0 && mon.sent[sk][j].t_first > nack.t_last) again = mon.sent[sk][j].t_first;
+      end
+      if (!model.by_rsn.exists(rk)) begin
+        hrm_tb_log::error($sformatf("dropped NACK_RNR names rsn %06h, which A never issued", nack.rsn()));
+        continue;
+      end
+      t = model.by_rsn[rk];
+      begin
+        longint unsigned next_nack = mon.rnr_after(0, p, nack.psn(), nack.t_last);
+        hrm_tb_log::info($sformatf("%s: NACK_RNR dropped at cycle %0d, psn %06h sent again at cycle %0d, %s, %0d deliveries, %0d RNR answers",
+                                   t.name(), nack.t_last, nack.psn(), again,
+                                   (next_nack == 64'hFFFF_FFFF_FFFF_FFFF) ? "no later NACK_RNR for it" :
+                                   $sformatf("next NACK_RNR for it at cycle %0d", next_nack),
+                                   t.deliveries, t.rnr_count));
+      end
+      if (again == 0) begin
+        hrm_tb_log::error($sformatf("%s: psn %06h never sent again after its NACK_RNR was dropped",
+                                    t.name(), nack.psn()));
+      end else if (mon.rnr_after(0, p, nack.psn(), nack.t_last) < again) begin
+        hrm_tb_log::error($sformatf("%s: sent again only after a later NACK_RNR, the loss was not recovered by A",
+                                    t.name()));
+      end
+      if (t.deliveries < 2 || !t.done || t.status != hrm_pkg::CPL_OK) begin
+        hrm_tb_log::error($sformatf("%s: %0d deliveries, done %0d status %0d after its NACK_RNR was lost",
+                                    t.name(), t.deliveries, t.done, t.status));
+      end
+    end
+  endtask
+
+  // Resynchronization took place: NACK_UNSYNC answered by a full RESYNC
+  // from every end whose peer started unsynchronized
+  task check_unsync();
+    for (int unsigned e = 0; e < 2; e++) begin
+      if (!unsync_end[1 - e]) continue;
+      hrm_tb_log::info($sformatf("end %0d: %0d NACK_UNSYNC received, %0d full RESYNC sent", e,
+                                 mon.unsync_nacks[e], mon.full_resyncs[e]));
+      if (mon.unsync_nacks[e] == 0 || mon.full_resyncs[e] == 0) begin
+        hrm_tb_log::error($sformatf("end %0d: %0d NACK_UNSYNC and %0d full RESYNC, the case proves nothing",
+                                    e, mon.unsync_nacks[e], mon.full_resyncs[e]));
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -427,7 +518,7 @@ class hrm_tb_cases extends hrm_tb_perf;
     longint unsigned held_for = hrm_tb_knob::get64("ACK_HOLD_CYCLES", 20000);
     hrm_tb_pair p;
     longint unsigned retx0, gap_before, gap_after, t_late;
-    int unsigned first;
+    int unsigned first, psn;
     bring_up();
     make_pairs(1);
     setup_all();
@@ -443,8 +534,9 @@ class hrm_tb_cases extends hrm_tb_perf;
       if (gap > gap_before) gap_before = gap;
     end
 
-    // the ACK of one push is held hold_end an RTO has sent the push again
+    // the ACK of one push is held until an RTO has sent the push again
     retx0 = mon.retx[0];
+    psn   = mon.next_psn[0][p.id][0];
     net[1].hold_ack = held_for;
     ini[0].plan_one(p, 1'b0, 64);
     wait_done();
@@ -452,6 +544,27 @@ class hrm_tb_cases extends hrm_tb_perf;
     t_late = net[1].held_out_at;
     if (mon.retx[0] == retx0) begin
       hrm_tb_log::error("the push was not sent again while its ACK was held, the case proves nothing");
+    end
+
+    // the held ACK echoes the first copy and arrives after the second one was sent
+    begin
+      longint unsigned sk = mon.key(0, p, 0, psn);
+      hrm_tb_pkt ack = net[1].held_ack;
+      hrm_tb_pkt again = null;
+      if (mon.sent.exists(sk)) foreach (mon.sent[sk][j]) if (again == null && mon.sent[sk][j].f_retx()) again = mon.sent[sk][j];
+      if (ack == null || !mon.sent.exists(sk)) begin
+        hrm_tb_log::error($sformatf("no ACK held or psn %06h never sent, the case proves nothing", psn));
+      end else if (ack.echo_psn() != psn || ack.f_window() != 0 || ack.field(16, 8) != mon.sent[sk][0].t1() ||
+                   !mon.acked(ack, psn, 0)) begin
+        hrm_tb_log::error($sformatf("the held ACK echoes psn %06h t1 %0d, the push went as psn %06h t1 %0d, the case proves nothing",
+                                    ack.echo_psn(), ack.field(16, 8), psn, mon.sent[sk][0].t1()));
+      end else if (again == null || again.t_first >= t_late) begin
+        hrm_tb_log::error($sformatf("the held ACK arrived at cycle %0d, before the push was sent again, the case proves nothing",
+                                    t_late));
+      end else begin
+        hrm_tb_log::info($sformatf("psn %06h sent at cycle %0d and again at %0d, its first ACK held from %0d and delivered at %0d",
+                                   psn, mon.sent[sk][0].t_first, again.t_first, net[1].held_at, t_late));
+      end
     end
     repeat (200) @(posedge vif[0].clk);
 
@@ -720,6 +833,7 @@ class hrm_tb_cases extends hrm_tb_perf;
     events_seen[e]    = 0;
     sec_seen[e]       = 0;
     stale_gen_seen[e] = 0;
+    maybe_seen[e]     = 0;
     model.cpl_err[e]  = 0;
     repeat (8) @(posedge vif[e].clk);
 
@@ -926,6 +1040,7 @@ class hrm_tb_cases extends hrm_tb_perf;
   endtask
 
   task t_teardown_busy();
+    bit reuse = hrm_tb_knob::get("REUSE_INFLIGHT", 0);
     bring_up();
     make_pairs(conns);
     setup_all();
@@ -942,6 +1057,26 @@ class hrm_tb_cases extends hrm_tb_perf;
       teardown_end(1, pairs.size());
     join
     wait_done();
+
+    // with REUSE_INFLIGHT the connections are set up again at once, while
+    // packets of the old generation are still on the links
+    if (reuse) begin
+      int unsigned in_flight = net[0].in_flight() + net[1].in_flight();
+      hrm_tb_log::info($sformatf("%0d packets on the links when the connections are set up again",
+                                 in_flight));
+      if (in_flight == 0) hrm_tb_log::error("no packet in flight at the new SETUP, the case proves nothing");
+      renew_pairs();
+      traffic(txns);
+      quiesce();
+      hrm_tb_log::info($sformatf("%0d and %0d packets of the old generation reached A and B open again, %0d and %0d of them data or requests",
+                                 mon.old_gen_rx[0], mon.old_gen_rx[1], mon.old_gen_evt[0] + mon.old_gen_maybe[0],
+                                 mon.old_gen_evt[1] + mon.old_gen_maybe[1]));
+      if (mon.old_gen_evt[0] + mon.old_gen_evt[1] == 0) begin
+        hrm_tb_log::error("no data or request packet of the old generation reached a connection open again, the case proves nothing");
+      end
+      phase_checks(1'b1);
+      return;
+    end
     quiesce();
     check_free(0);
     check_free(1);
@@ -989,10 +1124,11 @@ class hrm_tb_cases extends hrm_tb_perf;
     for (int unsigned e = 0; e < 2; e++) begin
       hrm_tb_log::info($sformatf({"end %0d: %0d packets sent, %0d received, %0d completions, ",
                                   "%0d deliveries, read bursts up to %0d and %0d bytes, ",
-                                  "%0d dropped %0d duplicated %0d reordered by the link"},
+                                  "%0d dropped %0d duplicated %0d reordered %0d delayed by the link"},
                                  e, mon.tx_pkts[e], mon.rx_pkts[e], model.cpl_count[e],
                                  model.delivered[e], axi[e].max_bursts, axi[e].max_bytes,
-                                 net[e].dropped, net[e].duplicated, net[e].reordered));
+                                 net[e].dropped, net[e].duplicated, net[e].reordered,
+                                 net[e].delayed));
     end
   endtask
 

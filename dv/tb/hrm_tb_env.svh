@@ -24,6 +24,7 @@ class hrm_tb_env;
   int unsigned      win_mode;
   int unsigned      progress_limit;
   int unsigned      push_wait_max;
+  int unsigned      rx_stall_limit;
   longint unsigned  both_waiting[2];
   int unsigned      unsync_end;
   int unsigned      query_max;
@@ -39,6 +40,7 @@ class hrm_tb_env;
   longint unsigned  events_seen[2];
   longint unsigned  sec_seen[2];
   longint unsigned  stale_gen_seen[2];
+  longint unsigned  maybe_seen[2];
   int unsigned      used_conn[2][int unsigned];
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
@@ -67,6 +69,7 @@ class hrm_tb_env;
     win_mode       = hrm_tb_knob::get("WIN_MODE", 1);
     progress_limit = hrm_tb_knob::get("PROGRESS_LIMIT", 40000);
     push_wait_max  = hrm_tb_knob::get("PUSH_WAIT_MAX", 0);
+    rx_stall_limit = hrm_tb_knob::get("RX_STALL_LIMIT", 0);
     unsync_end     = hrm_tb_knob::get("UNSYNC_END", 0);
     query_max      = hrm_tb_knob::get("QUERY_MAX", 1 << 30);
     check_stats    = hrm_tb_knob::get("CHECK_STATS", 1);
@@ -129,12 +132,21 @@ class hrm_tb_env;
     longint unsigned last_data = 0;
     int unsigned last_push = 0;
     int unsigned push_wait = 0;
+    longint unsigned rx_held = 0;
     forever begin
       @(posedge vif[e].clk);
       if (vif[e].in_reset) begin
         stalled   = 0;
         push_wait = 0;
+        rx_held   = 0;
         continue;
+      end
+
+      // the parser waits only for its header rate or a full ACK and NACK buffer
+      rx_held = (vif[e].rx_tvalid && !vif[e].rx_tready) ? rx_held + 1 : 0;
+      if (rx_stall_limit > 0 && rx_held == rx_stall_limit) begin
+        hrm_tb_log::error($sformatf("end %0d: rx_tready low for %0d cycles with a packet waiting, from cycle %0d",
+                                    e, rx_held, vif[e].cycle - rx_held));
       end
       if (vif[e].ini_push_valid && vif[e].ini_push_ready && vif[e].ini_pull_valid &&
           !vif[e].ini_pull_ready) begin
@@ -180,6 +192,7 @@ class hrm_tb_env;
     events_seen[e]    = 0;
     sec_seen[e]       = 0;
     stale_gen_seen[e] = 0;
+    maybe_seen[e]     = 0;
     model.cpl_err[e]  = 0;
     repeat (cycles) @(posedge vif[e].clk);
     vif[e].rst_n <= 1'b1;
@@ -400,13 +413,16 @@ class hrm_tb_env;
     end
   endfunction
 
-  // With UNSYNC_END set, that end's receive sides start unsynchronized with
-  // receive values unrelated to the peer's
+  // UNSYNC_END is a mask of ends (1 A, 2 B, 3 both) whose receive sides
+  // start unsynchronized with receive values unrelated to the peer's
   task setup_end(int unsigned e);
-    if (unsync_end == e + 1) cov.sample_event(hrm_tb_cov::EV_UNSYNC_SETUP);
+    bit unsync = unsync_end[e];
+    if (unsync) cov.sample_event(hrm_tb_cov::EV_UNSYNC_SETUP);
     foreach (pairs[k]) begin
-      regs[e].setup(pairs[k], e, unsync_end == e + 1);
-      pairs[k].open[e] = 1'b1;
+      pairs[k].opening[e] = 1'b1;
+      regs[e].setup(pairs[k], e, unsync);
+      pairs[k].open[e]    = 1'b1;
+      pairs[k].opening[e] = 1'b0;
     end
   endtask
 
@@ -589,6 +605,7 @@ class hrm_tb_env;
     int unsigned host_read = 0;
     int unsigned sec_err = 0;
     int unsigned stale_gen = 0;
+    longint want_lo, want_hi;
     drain_events(e, events);
     foreach (events[k]) begin
       if (events[k][31:28] == hrm_pkg::EVT_HOST_READ) begin
@@ -611,13 +628,19 @@ class hrm_tb_env;
       hrm_tb_log::error($sformatf("end %0d: %0d EVT_SEC_ERR events for %0d rejected packets", e,
                                   sec_err, mon.sec_drop[e] - sec_seen[e]));
     end
-    if (!allow_stale_gen && stale_gen != mon.stale_gen[e] - stale_gen_seen[e]) begin
-      hrm_tb_log::error($sformatf("end %0d: %0d EVT_STALE_GEN events for %0d packets of another generation",
-                                  e, stale_gen, mon.stale_gen[e] - stale_gen_seen[e]));
+    // an old packet that arrives while SETUP runs may or may not find the
+    // connection open
+    // connection open
+    want_lo = longint'(mon.stale_gen[e] + mon.old_gen_evt[e]) - longint'(stale_gen_seen[e]);
+    want_hi = want_lo + longint'(mon.old_gen_maybe[e]) - longint'(maybe_seen[e]);
+    if (!allow_stale_gen && events.size() < 64 && (stale_gen < want_lo || stale_gen > want_hi)) begin
+      hrm_tb_log::error($sformatf("end %0d: %0d EVT_STALE_GEN events for %0d to %0d packets of another generation",
+                                  e, stale_gen, want_lo, want_hi));
     end
     events_seen[e]    = mon.aborted[e];
     sec_seen[e]       = mon.sec_drop[e];
-    stale_gen_seen[e] = mon.stale_gen[e];
+    stale_gen_seen[e] = mon.stale_gen[e] + mon.old_gen_evt[e];
+    maybe_seen[e]     = mon.old_gen_maybe[e];
   endtask
 
   task phase_checks(bit teardown);

@@ -25,6 +25,7 @@ class hrm_tb_pair;
   int unsigned     epoch;
   bit              open[2];
   bit              closing[2];
+  bit              opening[2];
   longint unsigned closed_at[2];
 
   // sequence numbers each end sends with, set at SETUP

@@ -49,6 +49,7 @@ class hrm_tb_wire_mon;
 
   // every transmission of a PSN, and the handle of each PULL_REQ by RSN
   hrm_tb_pkt       sent[longint unsigned][$];
+  longint unsigned refusal_rx_at[longint unsigned][$];
   int unsigned     preq_handle[longint unsigned];
 
   // pushes waiting for the ACK of their PSN, PULL_DATA waiting for theirs,
@@ -80,6 +81,15 @@ class hrm_tb_wire_mon;
   longint unsigned ack_advancing[2];
   longint unsigned echo_win[2][3];
   longint unsigned eack_wrap_bits;
+  longint unsigned eack_wrap_acks;
+  longint unsigned unsync_nacks[2];
+  longint unsigned full_resyncs[2];
+
+  // packets of an earlier generation that reach a connection open again,
+  // and those of them that must queue EVT_STALE_GEN
+  longint unsigned old_gen_rx[2];
+  longint unsigned old_gen_evt[2];
+  longint unsigned old_gen_maybe[2];
 
   // a packet rejected on its last beat: its PSN stays unacknowledged until a
   // copy without the rejection has arrived
@@ -333,7 +343,10 @@ class hrm_tb_wire_mon;
       end
       sent[key(s, p, w, pk.psn())].push_back(pk);
     end
-    if (pk.ptype() == 8'h04 && pk.f_full()) check_full_resync(s, p, pk, where);
+    if (pk.ptype() == 8'h04 && pk.f_full()) begin
+      full_resyncs[s]++;
+      check_full_resync(s, p, pk, where);
+    end
     case (pk.ptype())
       8'h01: note_push(s, p, pk, where);
       8'h02: preq_handle[key(s, p, 1, pk.rsn())] = pk.handle();
@@ -579,8 +592,18 @@ class hrm_tb_wire_mon;
     end
     if (pk.ptype() != 8'h06) return;
     if (cum[0] + 128 > 24'hFF_FFFF) cov.sample_event(hrm_tb_cov::EV_EACK_WRAP);
-    for (int unsigned i = 0; i < hrm_pkg::EACK_DATA_BM; i++) begin
-      if ((pk.bm(63, i) || pk.bm(87, i)) && i + 1 > 24'hFF_FFFF - cum[0]) eack_wrap_bits++;
+
+    // bits for PSNs past the wrap, each bitmap counted from its own base
+    begin
+      longint unsigned bits_before = eack_wrap_bits;
+      for (int unsigned i = 0; i < hrm_pkg::EACK_DATA_BM; i++) begin
+        if (pk.bm(47, i) && i + 1 > 24'hFF_FFFF - cum[0]) eack_wrap_bits++;
+        if (pk.bm(87, i) && i + 1 > 24'hFF_FFFF - cum[2]) eack_wrap_bits++;
+      end
+      for (int unsigned i = 0; i < hrm_pkg::EACK_REQ_BM; i++) begin
+        if (pk.bm(71, i) && i + 1 > 24'hFF_FFFF - cum[1]) eack_wrap_bits++;
+      end
+      if (eack_wrap_bits != bits_before) eack_wrap_acks++;
     end
     for (int unsigned i = 0; i < hrm_pkg::EACK_DATA_BM; i++) begin
       bit ack_bit   = pk.bm(47, i);
@@ -623,6 +646,9 @@ class hrm_tb_wire_mon;
     win_drop[e]   = 0;
     stale_drop[e] = 0;
     stale_gen[e]  = 0;
+    old_gen_rx[e]    = 0;
+    old_gen_evt[e]   = 0;
+    old_gen_maybe[e] = 0;
     ack_in[e]     = 0;
     ack_advancing[e] = 0;
     tx_pkts[e]  = 0;
@@ -670,7 +696,17 @@ class hrm_tb_wire_mon;
     if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
       hrm_tb_log::info($sformatf("trace: end %0d received %s", d, pk.describe()));
     end
-    if (pk.dst_gen() != p.gen[d]) return;
+    if (pk.dst_gen() != p.gen[d]) begin
+      if ((p.open[d] || p.opening[d]) && p.epoch > 0) begin
+        old_gen_rx[d]++;
+        if (!pk.is_ack() && pk.ptype() != 8'h07) begin
+          if (p.opening[d]) old_gen_maybe[d]++;
+          else old_gen_evt[d]++;
+        end
+      end
+      return;
+    end
+    if (pk.ptype() == 8'h07 && pk.kind() == 5) unsync_nacks[d]++;
     if (pk.ptype() inside {8'h01, 8'h04} && !pk.f_full()) cie_arrival(pk, p, d, now);
     if (pk.win() >= 0 && p.open[d]) begin
       longint unsigned k = key(1 - d, p, pk.win(), pk.psn());
@@ -685,7 +721,10 @@ class hrm_tb_wire_mon;
       end
       echo_win[d][pk.f_window() & 2'b11]++;
     end
-    if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) note_refusal(d, p, pk, now);
+    if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) begin
+      refusal_rx_at[key(d, p, pk.f_window(), pk.psn())].push_back(now);
+      note_refusal(d, p, pk, now);
+    end
     if (!pk.is_ack()) return;
 
     // cwnd is the configured one once a rate-update result has followed an
@@ -709,6 +748,17 @@ class hrm_tb_wire_mon;
     end
 
     acks_in[d][p.id]++;
+  endfunction
+
+  // First arrival after cycle t of a NACK_RNR or NACK_RESOURCE for a PSN that
+  // end e sent, or the largest cycle if none came
+  function longint unsigned rnr_after(int unsigned e, hrm_tb_pair p, int unsigned psn,
+                                      longint unsigned t, int unsigned w = 0);
+    longint unsigned k = key(e, p, w, psn);
+    if (refusal_rx_at.exists(k)) begin
+      foreach (refusal_rx_at[k][j]) if (refusal_rx_at[k][j] > t) return refusal_rx_at[k][j];
+    end
+    return 64'hFFFF_FFFF_FFFF_FFFF;
   endfunction
 
   // A push that arrives for a PSN holding a CIE record draws NACK_CIE from
@@ -782,6 +832,8 @@ endclass
 // =============================================================================
 
 class hrm_tb_net;
+  localparam int unsigned NUM_CLASSES = 12;
+
   virtual hrm_tb_if src;
   virtual hrm_tb_if dst;
   int unsigned      s;
@@ -814,10 +866,15 @@ class hrm_tb_net;
   int unsigned      drop_type;
   int unsigned      drop_kind;
   int unsigned      drop_first;
+  int unsigned      drop_each;
+  int unsigned      late_ppm;
+  int unsigned      late_max;
   longint unsigned  hold_ack;
   longint unsigned  held_at;
   longint unsigned  held_out_at;
   hrm_tb_pkt        held[$];
+  hrm_tb_pkt        held_ack;
+  hrm_tb_pkt        lost[$];
   int unsigned      rate;
   bit               inject_mode;
   bit               sink_only;
@@ -832,6 +889,9 @@ class hrm_tb_net;
   longint unsigned  reordered;
   longint unsigned  sec_marked;
   longint unsigned  type_dropped;
+  longint unsigned  delayed;
+  longint unsigned  class_sent[NUM_CLASSES];
+  longint unsigned  class_dropped[NUM_CLASSES];
   longint unsigned  bytes_sent;
   longint unsigned  pkts_sent;
   longint unsigned  rx_first_beats[$];
@@ -855,9 +915,36 @@ class hrm_tb_net;
     drop_type   = (s == hrm_tb_knob::get("NET_DROP_FROM", 1)) ? hrm_tb_knob::get("NET_DROP_TYPE", 0) : 0;
     drop_kind   = hrm_tb_knob::get("NET_DROP_KIND", 0);
     drop_first  = hrm_tb_knob::get("NET_DROP_FIRST", 1);
+    drop_each   = hrm_tb_knob::get("NET_DROP_EACH", 0);
+    late_ppm    = hrm_tb_knob::get("NET_LATE_PPM", 0);
+    late_max    = hrm_tb_knob::get("NET_LATE_MAX", 4000);
     rate        = hrm_tb_knob::get("NET_RATE_MB", hrm_tb_base_pkg::LINE_MB_PER_CYCLE);
     tx_gen      = new(hrm_tb_knob::get("NET_TX_READY_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
     rx_gen      = new(hrm_tb_knob::get("NET_RX_VALID_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
+  endfunction
+
+  // ===========================================================================
+  // Packet classes for the loss accounting
+  // ===========================================================================
+
+  static function int unsigned pkt_class(hrm_tb_pkt pk);
+    case (pk.ptype())
+      8'h01:   return 0;
+      8'h02:   return 1;
+      8'h03:   return 2;
+      8'h04:   return pk.f_full() ? 11 : 10;
+      8'h05:   return 3;
+      8'h06:   return 4;
+      8'h07:   return (pk.kind() inside {[1 : 5]}) ? 4 + pk.kind() : 5;
+      default: return 0;
+    endcase
+  endfunction
+
+  static function string class_name(int unsigned c);
+    string names[NUM_CLASSES] = '{"PUSH_DATA", "PULL_REQ", "PULL_DATA", "BACK", "EACK", "NACK_RNR",
+                                  "NACK_CIE", "NACK_OOS", "NACK_RESOURCE", "NACK_UNSYNC",
+                                  "filling RESYNC", "full RESYNC"};
+    return names[c];
   endfunction
 
   function int unsigned in_flight();
@@ -906,10 +993,29 @@ class hrm_tb_net;
     end
   endfunction
 
+  // Held packets wait in order of their due cycle while later ones pass them
+  function void hold(hrm_tb_pkt pk);
+    int unsigned k = held.size();
+    while (k > 0 && held[k - 1].due > pk.due) k--;
+    held.insert(k, pk);
+  endfunction
+
   function void enqueue(hrm_tb_pkt pk);
     longint unsigned due;
+    int unsigned c = pkt_class(pk);
+    class_sent[c]++;
     if (chance_ppm(drop_ppm)) begin
       dropped++;
+      class_dropped[c]++;
+      return;
+    end
+
+    // the n-th packet of every class
+    if (drop_each > 0 && class_sent[c] == drop_each) begin
+      dropped++;
+      class_dropped[c]++;
+      hrm_tb_log::info($sformatf("link %0d drops %s: %s", s, class_name(c), pk.describe()));
+      lost.push_back(pk);
       return;
     end
 
@@ -917,7 +1023,9 @@ class hrm_tb_net;
     if (drop_type != 0 && type_dropped < drop_first && pk.ptype() == drop_type &&
         (drop_kind == 0 || pk.kind() == drop_kind)) begin
       type_dropped++;
+      class_dropped[c]++;
       hrm_tb_log::info($sformatf("link %0d drops %s", s, pk.describe()));
+      lost.push_back(pk);
       return;
     end
 
@@ -926,7 +1034,16 @@ class hrm_tb_net;
       pk.due   = src.cycle + hold_ack;
       held_at  = src.cycle;
       hold_ack = 0;
-      held.push_back(pk);
+      held_ack = pk;
+      hold(pk);
+      return;
+    end
+
+    // a late packet, passed by the packets sent after it
+    if (chance_ppm(late_ppm)) begin
+      pk.due = src.cycle + delay + rnd(0, jitter) + rnd(1, late_max);
+      delayed++;
+      hold(pk);
       return;
     end
     due = src.cycle + delay + rnd(0, jitter);

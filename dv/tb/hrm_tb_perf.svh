@@ -523,6 +523,7 @@ class hrm_tb_perf extends hrm_tb_env;
     for (int unsigned ordered = 0; ordered < 2; ordered++) begin
       real clean, lossy, share;
       longint unsigned rto0[2], rto1[2], drops0, drops;
+      longint unsigned sent0[2][hrm_tb_net::NUM_CLASSES], lost0[2][hrm_tb_net::NUM_CLASSES];
       string kind = ordered ? "ordered" : "unordered";
       if (ordered) begin
         fork
@@ -536,9 +537,25 @@ class hrm_tb_perf extends hrm_tb_env;
       loss_run(0, per_conn / 2, clean);
       for (int unsigned e = 0; e < 2; e++) regs[e].read_stat(hrm_pkg::ST_RTO, rto0[e]);
       drops0 = net[0].dropped + net[1].dropped;
+      for (int unsigned c = 0; c < hrm_tb_net::NUM_CLASSES; c++) begin
+        for (int unsigned e = 0; e < 2; e++) begin
+          sent0[e][c] = net[e].class_sent[c];
+          lost0[e][c] = net[e].class_dropped[c];
+        end
+      end
       loss_run(drop_ppm, per_conn, lossy);
       for (int unsigned e = 0; e < 2; e++) regs[e].read_stat(hrm_pkg::ST_RTO, rto1[e]);
       drops = net[0].dropped + net[1].dropped - drops0;
+
+      // losses by class, the evidence that every class sent was subject to the drop
+      for (int unsigned c = 0; c < hrm_tb_net::NUM_CLASSES; c++) begin
+        if (net[0].class_sent[c] == sent0[0][c] && net[1].class_sent[c] == sent0[1][c]) continue;
+        hrm_tb_log::info($sformatf("%s: %-14s sent %0d and %0d, dropped %0d and %0d (A to B, B to A)",
+                                   kind, hrm_tb_net::class_name(c), net[0].class_sent[c] - sent0[0][c],
+                                   net[1].class_sent[c] - sent0[1][c],
+                                   net[0].class_dropped[c] - lost0[0][c],
+                                   net[1].class_dropped[c] - lost0[1][c]));
+      end
       share = (drops > 0) ? 1.0 - real'(rto1[0] + rto1[1] - rto0[0] - rto0[1]) / real'(drops) : 0.0;
       if (share < 0.0) share = 0.0;
       $display("MEASURED %s: %0d losses, %0d RTO expiries, %0.1f%% recovered without an RTO, target 99%%",

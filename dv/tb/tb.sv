@@ -157,7 +157,10 @@ module tb;
 
   hrm_tb_cases env;
 
+  // A case may fix its own seed, so that cases of one flow differ
   initial begin
+    int unsigned seed;
+    if ($value$plusargs("RAND_SEED=%d", seed)) process::self().srandom(seed);
     env = new(ends[0], ends[1]);
     env.run();
     close_test("");
@@ -168,6 +171,17 @@ module tb;
     env.model.dump_open(6, env.mon);
     env.tgt[0].dump(4);
     env.tgt[1].dump(4);
+    for (int e = 0; e < 2; e++) begin
+      $display("%s", $sformatf({"end %0d valid/ready: push %0d%0d pull %0d%0d cpl %0d%0d pdata %0d%0d ",
+                                "tgt_req %0d%0d tgt_rsp %0d%0d rel %0d%0d ar %0d%0d r %0d%0d tx %0d%0d rx %0d%0d"}, e,
+               env.vif[e].ini_push_valid, env.vif[e].ini_push_ready, env.vif[e].ini_pull_valid,
+               env.vif[e].ini_pull_ready, env.vif[e].ini_cpl_valid, env.vif[e].ini_cpl_ready,
+               env.vif[e].ini_pdata_valid, env.vif[e].ini_pdata_ready, env.vif[e].tgt_req_valid,
+               env.vif[e].tgt_req_ready, env.vif[e].tgt_rsp_valid, env.vif[e].tgt_rsp_ready,
+               env.vif[e].tgt_rel_valid, env.vif[e].tgt_rel_ready, env.vif[e].m_axi_arvalid,
+               env.vif[e].m_axi_arready, env.vif[e].m_axi_rvalid, env.vif[e].m_axi_rready,
+               env.vif[e].tx_tvalid, env.vif[e].tx_tready, env.vif[e].rx_tvalid, env.vif[e].rx_tready));
+    end
     for (int e = 0; e < 2; e++) begin
       $display("link %0d: %0d packets in flight, rx_tready %0d at the receiver, last packet delivered at cycle %0d",
                e, env.net[e].in_flight(), (e == 0) ? ends[1].rx_tready : ends[0].rx_tready,
