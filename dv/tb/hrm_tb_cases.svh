@@ -35,8 +35,12 @@ class hrm_tb_cases extends hrm_tb_perf;
           if (mon.max_out[e][pairs[k].id][1] > req_out) req_out = mon.max_out[e][pairs[k].id][1];
         end
       end
-      hrm_tb_log::info($sformatf("cwnd %0d: up to %0d PULL_REQs and %0d and %0d data packets of both data windows outstanding",
-                                 mon.cwnd_cap, req_out, mon.max_data_out[0], mon.max_data_out[1]));
+      hrm_tb_log::info($sformatf("cwnd %0d: up to %0d PULL_REQs and %0d and %0d data packets of both data windows outstanding, %0d and %0d new packets took the last place of cwnd",
+                                 mon.cwnd_cap, req_out, mon.max_data_out[0], mon.max_data_out[1],
+                                 mon.cwnd_full[0], mon.cwnd_full[1]));
+      if (mon.cwnd_full[0] + mon.cwnd_full[1] == 0) begin
+        hrm_tb_log::error($sformatf("no data window filled cwnd %0d, the case proves nothing", mon.cwnd_cap));
+      end
       if (req_out <= mon.cwnd_cap) begin
         hrm_tb_log::error($sformatf("at most %0d PULL_REQs outstanding with cwnd %0d: pull requests are limited by cwnd",
                                     req_out, mon.cwnd_cap));
@@ -109,7 +113,7 @@ class hrm_tb_cases extends hrm_tb_perf;
     if (rto == 0) hrm_tb_log::error("end 0: no RTO expiry, the timer never met the lost NACK_RNR");
     foreach (net[1].lost[k]) begin
       hrm_tb_pkt nack = net[1].lost[k];
-      hrm_tb_pair p = pairs[model.pair_of[0][nack.dst_index()]];
+      hrm_tb_pair p = model.pairs[model.pair_of[0][nack.dst_index()]];
       longint unsigned sk = mon.key(0, p, 0, nack.psn());
       longint unsigned rk = model.rsn_key(0, p, p.epoch, nack.rsn());
       longint unsigned again = 0;

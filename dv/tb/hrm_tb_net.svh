@@ -32,6 +32,7 @@ class hrm_tb_wire_mon;
   int unsigned     label[2][int unsigned];
   int unsigned     acks_in[2][int unsigned];
   longint unsigned cwnd_from[2][int unsigned];
+  longint unsigned cwnd_full[2];
 
   // refusal slot of each window at its sender: the kept PSN, the end of its
   // delay, and the PSNs that were outstanding at the last NACK
@@ -388,6 +389,8 @@ class hrm_tb_wire_mon;
       end else if (seq_diff(psn, base) >= limit) begin
         hrm_tb_log::error($sformatf("%s: psn %06h beyond cwnd %0d of window %0d at base %06h",
                                     where, psn, limit, w, base));
+      end else if (limit < size && seq_diff(psn, base) + 1 == limit) begin
+        cwnd_full[s]++;
       end else if (seq_diff(psn, base) == size - 1 && !pk.f_ack_req()) begin
         hrm_tb_log::error($sformatf("%s: takes the last place of window %0d at base %06h without ack_req",
                                     where, size, base));
@@ -875,6 +878,7 @@ class hrm_tb_net;
   hrm_tb_pkt        held[$];
   hrm_tb_pkt        held_ack;
   hrm_tb_pkt        lost[$];
+  bit               keep_losses;
   int unsigned      rate;
   bit               inject_mode;
   bit               sink_only;
@@ -1007,6 +1011,7 @@ class hrm_tb_net;
     if (chance_ppm(drop_ppm)) begin
       dropped++;
       class_dropped[c]++;
+      if (keep_losses && c inside {0, 1, 2, 10}) lost.push_back(pk);
       return;
     end
 

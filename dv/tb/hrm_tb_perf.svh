@@ -512,6 +512,39 @@ class hrm_tb_perf extends hrm_tb_env;
     quiesce();
   endtask
 
+  // Lost data and request packets whose PSN was first sent again more than
+  // REG_RTO_MIN after the lost copy. With REG_TLP and REG_REORDER well below
+  // REG_RTO_MIN, probes and loss detection act sooner, so these point at the RTO.
+  task early_resends(string kind);
+    longint unsigned rto_cycles = ns_to_cycles(hrm_tb_knob::get("REG_RTO_MIN", 20000));
+    int unsigned total = 0;
+    int unsigned late = 0;
+    int unsigned never = 0;
+    for (int unsigned e = 0; e < 2; e++) begin
+      foreach (net[e].lost[k]) begin
+        hrm_tb_pkt pk = net[e].lost[k];
+        hrm_tb_pair p;
+        longint unsigned sk;
+        if (!model.pair_of[1 - e].exists(pk.dst_index())) continue;
+        p  = model.pairs[model.pair_of[1 - e][pk.dst_index()]];
+        sk = mon.key(e, p, pk.win(), pk.psn());
+        bit again = 1'b0;
+        total++;
+        if (mon.sent.exists(sk)) begin
+          foreach (mon.sent[sk][j]) begin
+            if (!again && mon.sent[sk][j].t_first > pk.t_last) begin
+              again = 1'b1;
+              if (mon.sent[sk][j].t_first - pk.t_first > rto_cycles) late++;
+            end
+          end
+        end
+        if (!again) never++;
+      end
+    end
+    hrm_tb_log::info($sformatf("%s: %0d lost data and request packets, %0d of them first sent again more than REG_RTO_MIN after the lost copy, %0d never sent again",
+                               kind, total, late, never));
+  endtask
+
   // The lossless reference runs half as many pushes
   task t_perf_loss();
     int unsigned drop_ppm = hrm_tb_knob::get("LOSS_PPM", 10000);
@@ -543,8 +576,14 @@ class hrm_tb_perf extends hrm_tb_env;
           lost0[e][c] = net[e].class_dropped[c];
         end
       end
+      for (int unsigned e = 0; e < 2; e++) begin
+        net[e].lost.delete();
+        net[e].keep_losses = 1'b1;
+      end
       loss_run(drop_ppm, per_conn, lossy);
+      for (int unsigned e = 0; e < 2; e++) net[e].keep_losses = 1'b0;
       for (int unsigned e = 0; e < 2; e++) regs[e].read_stat(hrm_pkg::ST_RTO, rto1[e]);
+      early_resends(kind);
       drops = net[0].dropped + net[1].dropped - drops0;
 
       // losses by class, the evidence that every class sent was subject to the drop
