@@ -95,13 +95,13 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | update per cycle of a 1R1W  |          |                             |                        |
 |       | RAM.                        |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-08 | With one NACK_OOS per gap   | High     | NACK_OOS repeats once per   | Not yet covered        |
-|       | on an ordered connection, a |          | interval, so the next early |                        |
-|       | lost NACK or a lost resend  |          | arrival or probe draws it   |                        |
-|       | draws nothing from later    |          | again. The loss target is   |                        |
-|       | early arrivals and costs an |          | measured on ordered and     |                        |
-|       | RTO, about 2% of losses at  |          | unordered connections       |                        |
-|       | 1% drop against at most 1%. |          | (section 9.5).              |                        |
+| DR-08 | With one NACK_OOS per gap   | High     | NACK_OOS repeats once per   | lossy_ordered,         |
+|       | on an ordered connection, a |          | interval, so the next early | lossy_mix_s3 (drops a  |
+|       | lost NACK or a lost resend  |          | arrival or probe draws it   | NACK_OOS each way),    |
+|       | draws nothing from later    |          | again. The loss target is   | perf_loss_large,       |
+|       | early arrivals and costs an |          | measured on ordered and     | perf_loss_small (fail, |
+|       | RTO, about 2% of losses at  |          | unordered connections       | listed as known        |
+|       | 1% drop against at most 1%. |          | (section 9.5).              | issues)                |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
 | DR-09 | 32 outstanding bursts of 4  | Medium   | Up to 64 bursts and a byte  | perf_tput_large,       |
 |       | KB payloads cover about 700 |          | credit of 128 KB (large) or | perf_tput_small        |

@@ -79,10 +79,14 @@ slave                     the throughput cases), in order, with SLVERR on an add
 Network link              Paces each direction at line rate (400, 200 or 100 Gb/s by datapath, as a
                           byte budget per 1.876 ns cycle), delays packets by a fixed time plus
                           jitter, stalls TX ready and RX valid by pattern, and can drop, reorder and
-                          duplicate packets. It can also drop the first packets of one type (and
-                          NACK kind), hold one ACK back while later packets pass it, and mark a
-                          duplicate copy as rejected. Each knob has its own plusarg, and the seed
-                          is fixed.
+                          duplicate packets. It can also hold a share of packets back for up to
+                          NET_LATE_MAX cycles while later packets pass them, drop the first packets
+                          of one type (and NACK kind), drop the n-th packet of every class on each
+                          link, hold one ACK back while later packets pass it, and mark a duplicate
+                          copy as rejected. The classes are the five packet types other than
+                          RESYNC, the five NACK kinds and the filling and full RESYNC. Each knob
+                          has its own plusarg, and the seed is fixed (RAND_SEED where a case sets
+                          its own).
 Security engine           Checks the cleartext connection ID of every packet, discards packets with
                           TUSER abort, and can set ``sec_err`` on every beat of a delivered packet,
                           or on the last beat only of one first transmission of a push of MTU - 64
@@ -295,10 +299,16 @@ No descriptor leak                                 REG_STATUS free equals POOL a
 No unexpected error event                          EVT_HOST_READ, one per aborted packet,
                                                    EVT_SEC_ERR, one per rejected packet, and
                                                    EVT_STALE_GEN, one per packet of another
-                                                   generation written by the testbench
+                                                   generation written by the testbench and one
+                                                   per data, request or RESYNC packet of an
+                                                   earlier generation that reaches a connection
+                                                   set up again
 A hang                                             Cycle watchdog (MAX_CYCLES) in every case, which
-                                                   prints the open transactions and the window
-                                                   state of their connections
+                                                   prints the open transactions, the window
+                                                   state of their connections and the valid and
+                                                   ready of every port. With RX_STALL_LIMIT set,
+                                                   ``rx_tready_o`` held low that many cycles with
+                                                   a packet waiting is an error (section 11)
 =================================================  ==================================================
 
 4 Running
@@ -485,7 +495,8 @@ cie_record      TRSP_CIE on half the pushes, answers after 300 to 600 cycles and
                 CPL_CIE.
 unsync_resync   A's receive sides set up with ``unsync`` and unrelated receive values: B's first
                 packets draw NACK_UNSYNC, the full RESYNC synchronizes A, and all traffic completes
-                with both bases at rest (section 9.8).
+                with both bases at rest (section 9.8). The case fails unless B received a
+                NACK_UNSYNC and sent a full RESYNC.
 tlp_probe       One connection, 30% of push answers held 12,000 cycles, REG_TLP of 4 us and an RTO
                 far away: probes are sent (ST_TLP), each the newest packet of its window with
                 ack_req (section 6.4).
@@ -532,24 +543,55 @@ Case                     Covers
 =======================  ===========================================================================
 lost_rnr_rto             The first two NACK_RNR from B are dropped while A's RTO (4 us) is shorter
                          than the RNR delay (20 us): a push is accepted by the target ULP at most
-                         once, and the refused windows are not sent again during their delay.
+                         once, and the refused windows are not sent again during their delay. The
+                         case fails unless both NACKs were dropped, A counted an RTO expiry, and
+                         each push named by a dropped NACK was sent again before any later
+                         NACK_RNR for it arrived, delivered again and completed with CPL_OK.
 spurious_retx_karn       cwnd held at 1/2 packet, so the pacing gap follows the round-trip
                          estimate. The ACK of one push is held 20,000 cycles, the RTO sends the push
                          again, and the late ACK arrives after the duplicate's: the next pacing gap
                          stays within four times the gap before plus 2,000 cycles, so the late ACK
-                         gave no delay sample.
-teardown_reuse_inflight  teardown_busy with a link delay of 4,000 cycles, so packets of the old
-                         generation are in flight while the connections are set up again.
+                         gave no delay sample. The case fails unless the held ACK acknowledges the
+                         push and echoes its first transmission, and the second copy left before
+                         the held ACK arrived.
+teardown_reuse_inflight  teardown_busy with a link delay of 8,000 cycles, and the connections are
+                         set up again as soon as the teardown has finished, with packets of the old
+                         generation still on the links. Each data, request or RESYNC packet of the
+                         old generation that reaches a connection set up again queues one
+                         EVT_STALE_GEN (section 7.10), and the case fails unless at least one did.
                          REG_RTO_MIN is 60 us and REG_TLP 50 us, above the round trip of about
-                         20 us.
+                         35 us.
 eack_wrap                Sequence numbers within 40 of the wrap and 10% of push answers held 3,000
-                         cycles: at least one EACK marks a PSN past the wrap, and each push
+                         cycles: at least one EACK sets a data_ack, req_rx or pdata_ack bit for a
+                         PSN past the wrap, counted from the base of that bitmap, and each push
                          completes within 2,000 cycles of the ACK that acknowledged it.
 lossy_unordered          Pushes and pulls on unordered connections with 1% drop, 0.5% duplication,
                          1% reordering, jitter, 0.2% rejection by the security engine and stalls
                          on the link, with ULP, completion and host-memory backpressure.
 lossy_ordered            The same on ordered connections.
+lossy_mix_s1             Small build, seed 1101. Pushes and pulls on eight connections, half of
+                         them ordered, with the drop, duplication, reordering, rejection and
+                         stalls of lossy_unordered, 0.5% of packets held back up to 3,000 cycles,
+                         and the second packet of every class dropped on each link. Both receive
+                         sides start unsynchronized, 5% of answers are TRSP_RNR and 3% TRSP_CIE,
+                         2% of push payloads fail their host read, and the target request and
+                         pull payload readies are low 30% of the time in bursts of up to 600
+                         cycles, with read latency of 50 to 400 cycles. The case fails unless a
+                         packet of every class was dropped on both links and both ends sent a full
+                         RESYNC. RX_STALL_LIMIT is 100,000 cycles.
+lossy_mix_s2             The same in the large build, seed 2202, with half of the requests pulls.
+lossy_mix_s3             The same as lossy_mix_s1 in the sweep build, seed 3303.
+lossy_cwnd               Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without
+                         resynchronization or host-read errors, data_win 32 and cwnd held at 8
+                         packets by REG_RUE_CWND_MIN and REG_RUE_CWND_MAX: each data window is
+                         bounded by cwnd on its own under loss (CWND_CAP), and the case fails unless
+                         a new packet took the last place of cwnd.
 =======================  ===========================================================================
+
+In every case of this section the scoreboard checks each outcome against the
+reference model, every transaction completes exactly once, the wire monitor
+checks that no new packet lies beyond its request or data window, and the data
+windows must keep moving while pull requests stall (section 3).
 
 6 Measurements
 ==============
@@ -596,8 +638,9 @@ perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% wit
                           connection), 1% drop of every packet in both   lossless goodput
                           directions, unordered then ordered: losses
                           recovered without an RTO (1 - RTO expiries /
-                          losses) and goodput against the same run
-                          without loss, which has half the pushes.
+                          losses, with ST_RTO read at both ends) and
+                          goodput against the same run without loss,
+                          which has half the pushes.
                           REG_RTO_MAX is 100 us, so that a loss left
                           to the RTO ends within the case
 perf_loss_small   Small   The same with 16 pushes per connection         The same
@@ -605,6 +648,15 @@ perf_loss_small   Small   The same with 16 pushes per connection         The sam
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the
 throughput cases print the figure over what was delivered and fail.
+
+The loss-recovery share counts every dropped packet as a loss, ACKs included,
+and one RTO expiry as one loss not recovered without it. An expiry sends every
+outstanding packet again, so it may recover several losses, and the share is
+then an upper bound. perf_loss therefore also prints the sent and dropped
+packets of each class in the lossy run, and how many lost data and request
+packets were first sent again more than REG_RTO_MIN after the lost copy. With
+REG_TLP at half and REG_REORDER at a tenth of REG_RTO_MIN, the probe and loss
+detection act sooner, so such a resend points at the RTO.
 
 The header-rate classes other than PUSH_DATA reach B as follows. PULL_REQs are
 written to B like the pushes. For PULL_DATA, BACK and EACK, B first issues its
@@ -667,8 +719,9 @@ DR-06  admit_refuse                                Refused pull requests complet
                                                    CPL_TIMEOUT on a lossless network.
 DR-07  perf_hdr_small, perf_hdr_large and the      Header rate with random connections, per packet
        perf_hdr cases of each packet class         class.
-DR-08  lossy_unordered, lossy_ordered,              Recovery with random loss of every packet type.
-       perf_loss_large, perf_loss_small
+DR-08  lossy_unordered, lossy_ordered,              Recovery with random loss of every packet type,
+       lossy_mix_s1, lossy_mix_s2, lossy_mix_s3,   a lost NACK_OOS in each direction
+       perf_loss_large, perf_loss_small            (lossy_mix cases).
 DR-09  perf_tput_large, perf_tput_small            Goodput at 1,000 cycles of read latency, burst
                                                    and byte credit limits.
 DR-10  perf_rue, perf_rue_release                  Rate-update result within 100 cycles of every
