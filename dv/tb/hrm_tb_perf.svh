@@ -525,10 +525,10 @@ class hrm_tb_perf extends hrm_tb_env;
         hrm_tb_pkt pk = net[e].lost[k];
         hrm_tb_pair p;
         longint unsigned sk;
+        bit again = 1'b0;
         if (!model.pair_of[1 - e].exists(pk.dst_index())) continue;
         p  = model.pairs[model.pair_of[1 - e][pk.dst_index()]];
         sk = mon.key(e, p, pk.win(), pk.psn());
-        bit again = 1'b0;
         total++;
         if (mon.sent.exists(sk)) begin
           foreach (mon.sent[sk][j]) begin

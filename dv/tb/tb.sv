@@ -186,6 +186,9 @@ module tb;
       $display("link %0d: %0d packets in flight, rx_tready %0d at the receiver, last packet delivered at cycle %0d",
                e, env.net[e].in_flight(), (e == 0) ? ends[1].rx_tready : ends[0].rx_tready,
                env.net[e].rx_first_beats.size() > 0 ? env.net[e].rx_first_beats[$] : 0);
+      if (env.net[e].out != null) begin
+        $display("link %0d: presenting beat %0d of %s", e, env.net[e].out_beat, env.net[e].out.describe());
+      end
     end
     close_test($sformatf({"watchdog at cycle %0d: %0d transactions open, %0d releases awaited, ",
                           "%0d/%0d completions, %0d/%0d deliveries"}, cycle,
