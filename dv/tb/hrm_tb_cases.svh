@@ -1043,6 +1043,77 @@ class hrm_tb_cases extends hrm_tb_perf;
     phase_checks(1'b1);
   endtask
 
+  // A loses its state in a reset with traffic in flight both ways and comes
+  // back by an unsynchronized SETUP that takes B's receive values from QUERY
+  // (interface section 13.4). B resynchronizes and its transactions complete
+  // normally, its pulls possibly by timeout.
+  task t_reset_unsync();
+    int unsigned open_b;
+    longint unsigned ok0;
+    bit [31:0] events[$];
+    bring_up();
+    make_pairs(conns);
+    setup_all();
+    if (dir != 2) ini[0].plan(txns);
+    if (dir != 1) ini[1].plan(txns);
+    while (model.cpl_count[0] + model.cpl_count[1] < txns / 3) @(posedge vif[0].clk);
+
+    // reset A with traffic in flight, B's plan goes on
+    cov.sample_event(hrm_tb_cov::EV_RESET_TRAFFIC);
+    open_b = model.open_push[1] + model.open_pull[1];
+    reset_end(0);
+    wait_init(0);
+    configure(0);
+
+    // the packets A sent before its reset leave the network
+    while (net[0].in_flight() > 0) @(posedge vif[0].clk);
+    repeat (2000) @(posedge vif[0].clk);
+
+    // SETUP at A from B's receive values, with A's receive sides unsynchronized
+    foreach (pairs[k]) begin
+      hrm_tb_pair p = pairs[k];
+      bit [31:0] q[5];
+      regs[1].query(p.conn[1], q);
+      if (!q[0][5]) begin
+        hrm_tb_log::error($sformatf("end 1 conn %0d: receive side not idle once A's packets have left (query0 %h)",
+                                    p.conn[1], q[0]));
+      end
+      p.tx_rsn[0]       = p.ordered ? q[1][23:0] : p.next_rsn[0];
+      p.tx_req_psn[0]   = q[2][23:0];
+      p.tx_data_psn[0]  = q[3][23:0];
+      p.tx_pdata_psn[0] = q[4][23:0];
+      p.next_rsn[0]     = p.tx_rsn[0];
+      p.open_q[0].delete();
+      p.closed_valid[0] = 1'b0;
+      mon.restart_end(0, p);
+    end
+    model.on_restore(0);
+    foreach (pairs[k]) begin
+      pairs[k].opening[0] = 1'b1;
+      regs[0].setup(pairs[k], 0, 1'b1);
+      pairs[k].open[0]    = 1'b1;
+      pairs[k].opening[0] = 1'b0;
+    end
+    ini[0].active.delete();
+    foreach (pairs[k]) ini[0].active.push_back(pairs[k]);
+    hrm_tb_log::info($sformatf("A set up again with %0d of B's transactions open, %0d of them answered before the reset",
+                               open_b, model.restored));
+    if (open_b == 0) hrm_tb_log::error("no transaction of B open at A's reset, the case proves nothing");
+
+    // B's transactions finish, then traffic both ways on the restored connections
+    ok0 = model.cpl_count[1];
+    wait_done();
+    quiesce();
+    hrm_tb_log::info($sformatf("end 1: %0d NACK_UNSYNC received, %0d full RESYNC sent, %0d completions after the restore",
+                               mon.unsync_nacks[1], mon.full_resyncs[1], model.cpl_count[1] - ok0));
+    if (mon.unsync_nacks[1] == 0 || mon.full_resyncs[1] == 0) begin
+      hrm_tb_log::error("B never resynchronized A, the case proves nothing");
+    end
+    traffic(txns);
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
   task t_teardown_busy();
     bit reuse = hrm_tb_knob::get("REUSE_INFLIGHT", 0);
     bring_up();
@@ -1112,6 +1183,7 @@ class hrm_tb_cases extends hrm_tb_perf;
       "reset_alone":   t_reset_alone();
       "reset_mid":     t_reset_mid();
       "teardown_busy": t_teardown_busy();
+      "reset_unsync":  t_reset_unsync();
       "teardown_rnr_pull": t_teardown_rnr_pull();
       "regs":          t_regs();
       "perf_tput":     t_perf_tput();

@@ -47,6 +47,7 @@ class hrm_tb_pair;
 
   // target side, per initiating end
   bit              tgt_has_last[2];
+  bit              tgt_lost[2];
   int unsigned     tgt_last[2];
   int unsigned     tgt_didx[2];
   block_t          blocks[2][$];
@@ -166,6 +167,7 @@ class hrm_tb_model;
 
   int unsigned     next_id;
   int unsigned     outstanding;
+  int unsigned     restored;
   int unsigned     open_push[2];
   int unsigned     open_pull[2];
   int unsigned     held_pull[2];
@@ -332,6 +334,13 @@ class hrm_tb_model;
     bit          ok;
     from = p.tgt_has_last[ini_end] ? seq_add(p.tgt_last[ini_end], 1) : p.tx_rsn[ini_end];
     ok   = skippable(ini_end, p, from, t.rsn);
+
+    // the first delivery after the target lost its state continues from the
+    // expected RSN of the full RESYNC, which the model does not follow
+    if (p.tgt_lost[ini_end]) begin
+      ok = 1'b1;
+      p.tgt_lost[ini_end] = 1'b0;
+    end
 
     // restart at the lowest RSN refused with RNR and not yet delivered again
     low = -1;
@@ -816,6 +825,35 @@ class hrm_tb_model;
     foreach (pairs[k]) begin
       pairs[k].open[end_id] = 1'b0;
       close_push_bufs(end_id, pairs[k]);
+    end
+  endfunction
+
+  // The reset end comes back by an unsynchronized SETUP (interface section
+  // 13.4). The peer's requests that it had taken but not acknowledged are
+  // delivered again, so an answer given before the reset no longer fixes the
+  // outcome: it only adds its status. The peer's transactions then complete
+  // normally, except its pulls, which may time out.
+  function void on_restore(int unsigned end_id);
+    foreach (all[k]) begin
+      hrm_tb_txn t = all[k];
+      if (t.done || t.lost || t.bad || t.ini_end == end_id) continue;
+      t.extra_ok[hrm_pkg::CPL_RETRY_EXC] = 1'b0;
+      t.extra_ok[hrm_pkg::CPL_CLOSED]    = 1'b0;
+      if (t.final_rsp == hrm_pkg::TRSP_ACCEPT) t.extra_ok[hrm_pkg::CPL_OK] = 1'b1;
+      if (t.final_rsp == hrm_pkg::TRSP_CIE) t.extra_ok[hrm_pkg::CPL_CIE] = 1'b1;
+      if (t.final_rsp >= 0) restored++;
+      t.final_rsp    = -1;
+      t.deliveries   = 0;
+      t.rnr_count    = 0;
+      t.handle_valid = 1'b0;
+      t.tgt_stale    = 1'b0;
+      t.answered     = 1'b0;
+      if (t.pair != null) begin
+        t.pair.tgt_lost[t.ini_end]     = 1'b1;
+        t.pair.tgt_has_last[t.ini_end] = 1'b0;
+        t.pair.tgt_didx[t.ini_end]     = 0;
+        t.pair.blocks[t.ini_end].delete();
+      end
     end
   endfunction
 

@@ -146,6 +146,28 @@ class hrm_tb_wire_mon;
     end
   endfunction
 
+  // One end of a pair sends afresh after its reset: its windows start at the
+  // values of its new SETUP, and PSNs it sent before may be used again
+  function void restart_end(int unsigned e, hrm_tb_pair p);
+    longint unsigned stale[$];
+    next_psn[e][p.id][0] = p.tx_data_psn[e];
+    next_psn[e][p.id][1] = p.tx_req_psn[e];
+    next_psn[e][p.id][2] = p.tx_pdata_psn[e];
+    for (int unsigned w = 0; w < 3; w++) begin
+      una[e][p.id][w]     = next_psn[e][p.id][w];
+      refusal[e][p.id][w] = '{default: 0};
+    end
+    cwnd_from[e][p.id] = 0;
+    push_wait[e][p.id].delete();
+    pd_wait[e][p.id].delete();
+    foreach (sent[k]) begin
+      if ((k >> 63) == e && ((k >> 27) & 23'h7F_FFFF) == p.id && ((k >> 50) & 8'hFF) == (p.epoch & 8'hFF)) begin
+        stale.push_back(k);
+      end
+    end
+    foreach (stale[k]) sent.delete(stale[k]);
+  endfunction
+
   function longint unsigned key(int unsigned s, hrm_tb_pair p, int unsigned w, int unsigned psn);
     return (longint'(s) << 63) | (longint'(p.epoch & 8'hFF) << 50) | (longint'(p.id) << 27) |
            (longint'(w) << 24) | psn;
