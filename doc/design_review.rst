@@ -65,9 +65,9 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | later request as early      |          | 9.9).                       |                        |
 |       | until the retry limit.      |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-05 | A full RESYNC hands over    | High     | The full RESYNC carries the | unsync_resync (fails,  |
-|       | the oldest open RSN. When   |          | RSN of the oldest request   | listed as a known      |
-|       | that is a pull whose        |          | packet not yet              | issue)                 |
+| DR-05 | A full RESYNC hands over    | High     | The full RESYNC carries the | unsync_resync          |
+|       | the oldest open RSN. When   |          | RSN of the oldest request   |                        |
+|       | that is a pull whose        |          | packet not yet              |                        |
 |       | request was already         |          | acknowledged, or the next   |                        |
 |       | acknowledged, nobody sends  |          | RSN (section 9.8).          |                        |
 |       | it again and the ordered    |          |                             |                        |
@@ -159,10 +159,10 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | deliver the pull before the |          |                             |                        |
 |       | push.                       |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-3  | A receiver loses its state  | High     | After NACK_UNSYNC the       | unsync_resync (fails,  |
-|       | and is resynchronized to    |          | sender fills every          | listed as a known      |
-|       | the sender's oldest         |          | acknowledged PSN above the  | issue)                 |
-|       | unacknowledged values. PSNs |          | values with a RESYNC and    |                        |
+| SR-3  | A receiver loses its state  | High     | After NACK_UNSYNC the       | unsync_resync,         |
+|       | and is resynchronized to    |          | sender fills every          | reset_unsync (fails,   |
+|       | the sender's oldest         |          | acknowledged PSN above the  | listed as a known      |
+|       | unacknowledged values. PSNs |          | values with a RESYNC and    | issue)                 |
 |       | above them that the old     |          | clears the received marks   |                        |
 |       | state had acknowledged are  |          | of the rest (section 9.8).  |                        |
 |       | never sent again and leave  |          |                             |                        |

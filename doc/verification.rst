@@ -321,7 +321,7 @@ case prints ``TEST PASSED`` and calls ``$finish``, or prints ``TEST FAILED:``
 with the first error and calls ``$fatal``. Assertion failures of the testbench
 and of the design count as errors. The case's flow is chosen by ``+TEST``
 (``traffic``, ``regs``, ``reg_reset``, ``reset_first``, ``reset_alone``,
-``reset_mid``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
+``reset_mid``, ``reset_unsync``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
 ``perf_rue``, ``perf_loss``). ``+TRACE_CONN=n`` prints every packet of the
 pair whose A index is n (65535 for all), for debugging a hang.
@@ -434,6 +434,14 @@ reset_alone        A is reset alone while B holds open connections, then teardow
 reset_mid          A is reset alone with traffic in flight both ways: A's transactions never
                    complete, B's end by timeout or retry limit with one EVT_RETRY_LIMIT per
                    connection, releases still come once, then recovery as above.
+reset_unsync       A is reset alone with traffic in flight both ways and, once its packets have
+                   left the network, set up again with ``unsync``, its transmit values taken
+                   from B's QUERY of the connection (REG_QUERY1 on ordered connections, A's next
+                   RSN otherwise) and B's receive side reported idle (section 13.4). B's
+                   requests that A had taken are delivered to A's ULP again, and B's
+                   transactions complete normally, its pulls possibly with CPL_TIMEOUT. A's
+                   lost transactions never complete. The case fails unless B had transactions
+                   open at the reset and received NACK_UNSYNC and sent a full RESYNC.
 teardown_busy      Teardown at both ends with traffic in flight and pulls held by the target ULP,
                    no descriptor left behind, reuse while old timer entries expire.
 teardown_rnr_pull  A pull answered TRSP_RNR with a 20 us delay, then teardown at both ends while it
@@ -712,14 +720,14 @@ DR-03  cie, pull_timeout, cie_record, all traffic  Free count equals POOL at res
                                                    in cie_record.
 DR-04  host_read_err                               Ordered delivery skips the filled RSN, later
                                                    requests complete.
-DR-05  unsync_resync                               Full RESYNC after an unsynchronized SETUP. A pull
-                                                   acknowledged before the resynchronization is not
-                                                   reached on a lossless network.
+DR-05  unsync_resync, reset_unsync                 Full RESYNC after an unsynchronized SETUP. In
+                                                   reset_unsync B's pulls that A acknowledged before
+                                                   its reset are open at the resynchronization.
 DR-06  admit_refuse                                Refused pull requests complete with CPL_OK, no
                                                    CPL_TIMEOUT on a lossless network.
 DR-07  perf_hdr_small, perf_hdr_large and the      Header rate with random connections, per packet
        perf_hdr cases of each packet class         class.
-DR-08  lossy_unordered, lossy_ordered,              Recovery with random loss of every packet type,
+DR-08  lossy_unordered, lossy_ordered,             Recovery with random loss of every packet type,
        lossy_mix_s1, lossy_mix_s2, lossy_mix_s3,   a lost NACK_OOS in each direction
        perf_loss_large, perf_loss_small            (lossy_mix cases).
 DR-09  perf_tput_large, perf_tput_small            Goodput at 1,000 cycles of read latency, burst
@@ -753,8 +761,9 @@ DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the h
 SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
                                                    read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
-SR-3   unsync_resync                               Resynchronization with nothing acknowledged
-                                                   before it, so the fills are not reached.
+SR-3   unsync_resync, reset_unsync                 Resynchronization with nothing acknowledged
+                                                   before it (unsync_resync), and after a reset of
+                                                   A in mid-traffic (reset_unsync).
 SR-4   pull_stall, pull_stall_push_flow            Pushes taken at the port and the data window
                                                    moving while pulls stall at the pull cap.
 SR-5   teardown_busy, teardown_rnr_pull            No delivery or packet from an old generation,
