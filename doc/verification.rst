@@ -700,7 +700,9 @@ seconds of wall time and 15 minutes of processor time. The longest cases were
 perf_loss_small (61 seconds, to its watchdog), perf_loss_large (49 seconds),
 perf_tput_small (35 seconds), perf_tput_large (32 seconds), perf_tput256_large
 (24 seconds) and pull_stall (23 seconds). The other cases took 1 to 22
-seconds.
+seconds. A later run of the 80 cases, with the loss cases of section 5.6 and
+reset_unsync added, took 16 minutes of wall time and 24 minutes of processor
+time on the same machine under a heavier load.
 
 7 Design-review coverage
 ========================
