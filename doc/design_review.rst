@@ -65,9 +65,9 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | later request as early      |          | 9.9).                       |                        |
 |       | until the retry limit.      |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-05 | A full RESYNC hands over    | High     | The full RESYNC carries the | unsync_resync (fails,  |
-|       | the oldest open RSN. When   |          | RSN of the oldest request   | listed as a known      |
-|       | that is a pull whose        |          | packet not yet              | issue)                 |
+| DR-05 | A full RESYNC hands over    | High     | The full RESYNC carries the | unsync_resync          |
+|       | the oldest open RSN. When   |          | RSN of the oldest request   |                        |
+|       | that is a pull whose        |          | packet not yet              |                        |
 |       | request was already         |          | acknowledged, or the next   |                        |
 |       | acknowledged, nobody sends  |          | RSN (section 9.8).          |                        |
 |       | it again and the ordered    |          |                             |                        |
@@ -95,13 +95,13 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | update per cycle of a 1R1W  |          |                             |                        |
 |       | RAM.                        |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-08 | With one NACK_OOS per gap   | High     | NACK_OOS repeats once per   | Not yet covered        |
-|       | on an ordered connection, a |          | interval, so the next early |                        |
-|       | lost NACK or a lost resend  |          | arrival or probe draws it   |                        |
-|       | draws nothing from later    |          | again. The loss target is   |                        |
-|       | early arrivals and costs an |          | measured on ordered and     |                        |
-|       | RTO, about 2% of losses at  |          | unordered connections       |                        |
-|       | 1% drop against at most 1%. |          | (section 9.5).              |                        |
+| DR-08 | With one NACK_OOS per gap   | High     | NACK_OOS repeats once per   | lossy_ordered,         |
+|       | on an ordered connection, a |          | interval, so the next early | lossy_mix_s3 (drops a  |
+|       | lost NACK or a lost resend  |          | arrival or probe draws it   | NACK_OOS each way),    |
+|       | draws nothing from later    |          | again. The loss target is   | perf_loss_large,       |
+|       | early arrivals and costs an |          | measured on ordered and     | perf_loss_small (fail, |
+|       | RTO, about 2% of losses at  |          | unordered connections       | listed as known        |
+|       | 1% drop against at most 1%. |          | (section 9.5).              | issues)                |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
 | DR-09 | 32 outstanding bursts of 4  | Medium   | Up to 64 bursts and a byte  | perf_tput_large,       |
 |       | KB payloads cover about 700 |          | credit of 128 KB (large) or | perf_tput_small        |
@@ -159,10 +159,10 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | deliver the pull before the |          |                             |                        |
 |       | push.                       |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-3  | A receiver loses its state  | High     | After NACK_UNSYNC the       | unsync_resync (fails,  |
-|       | and is resynchronized to    |          | sender fills every          | listed as a known      |
-|       | the sender's oldest         |          | acknowledged PSN above the  | issue)                 |
-|       | unacknowledged values. PSNs |          | values with a RESYNC and    |                        |
+| SR-3  | A receiver loses its state  | High     | After NACK_UNSYNC the       | unsync_resync,         |
+|       | and is resynchronized to    |          | sender fills every          | reset_unsync (fails,   |
+|       | the sender's oldest         |          | acknowledged PSN above the  | listed as a known      |
+|       | unacknowledged values. PSNs |          | values with a RESYNC and    | issue)                 |
 |       | above them that the old     |          | clears the received marks   |                        |
 |       | state had acknowledged are  |          | of the rest (section 9.8).  |                        |
 |       | never sent again and leave  |          |                             |                        |

@@ -35,8 +35,12 @@ class hrm_tb_cases extends hrm_tb_perf;
           if (mon.max_out[e][pairs[k].id][1] > req_out) req_out = mon.max_out[e][pairs[k].id][1];
         end
       end
-      hrm_tb_log::info($sformatf("cwnd %0d: up to %0d PULL_REQs and %0d and %0d data packets of both data windows outstanding",
-                                 mon.cwnd_cap, req_out, mon.max_data_out[0], mon.max_data_out[1]));
+      hrm_tb_log::info($sformatf("cwnd %0d: up to %0d PULL_REQs and %0d and %0d data packets of both data windows outstanding, %0d and %0d new packets took the last place of cwnd",
+                                 mon.cwnd_cap, req_out, mon.max_data_out[0], mon.max_data_out[1],
+                                 mon.cwnd_full[0], mon.cwnd_full[1]));
+      if (mon.cwnd_full[0] + mon.cwnd_full[1] == 0) begin
+        hrm_tb_log::error($sformatf("no data window filled cwnd %0d, the case proves nothing", mon.cwnd_cap));
+      end
       if (req_out <= mon.cwnd_cap) begin
         hrm_tb_log::error($sformatf("at most %0d PULL_REQs outstanding with cwnd %0d: pull requests are limited by cwnd",
                                     req_out, mon.cwnd_cap));
@@ -47,7 +51,8 @@ class hrm_tb_cases extends hrm_tb_perf;
       end
     end
     if (hrm_tb_knob::get("EXPECT_EACK_WRAP", 0)) begin
-      hrm_tb_log::info($sformatf("%0d EACK bits set for PSNs past the wrap", mon.eack_wrap_bits));
+      hrm_tb_log::info($sformatf("%0d EACK bits set for PSNs past the wrap, in %0d EACKs", mon.eack_wrap_bits,
+                                 mon.eack_wrap_acks));
       if (mon.eack_wrap_bits == 0) begin
         hrm_tb_log::error("no EACK marked a PSN past the sequence wrap, the case proves nothing");
       end
@@ -59,12 +64,102 @@ class hrm_tb_cases extends hrm_tb_perf;
         hrm_tb_log::error("no push was taken while the pull stream stalled, the case proves nothing");
       end
     end
+    if (hrm_tb_knob::get("EXPECT_DROP_ALL", 0)) check_drop_classes();
+    if (hrm_tb_knob::get("EXPECT_LOST_RNR", 0)) check_lost_rnr();
+    if (hrm_tb_knob::get("EXPECT_UNSYNC", 0)) check_unsync();
     if (hrm_tb_knob::get("EXPECT_TLP", 0)) begin
       longint unsigned probes;
       regs[0].read_stat(hrm_pkg::ST_TLP, probes);
       if (probes == 0) hrm_tb_log::error("end 0: no probe while answers were held past REG_TLP");
     end
     phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Loss of every packet class
+  // ===========================================================================
+
+  // Each class must have lost a packet on both links, or the case has not
+  // shown its recovery in both directions
+  task check_drop_classes();
+    string missing = "";
+    for (int unsigned c = 0; c < hrm_tb_net::NUM_CLASSES; c++) begin
+      hrm_tb_log::info($sformatf("%-14s sent %0d and %0d, dropped %0d and %0d (A to B, B to A)",
+                                 hrm_tb_net::class_name(c), net[0].class_sent[c],
+                                 net[1].class_sent[c], net[0].class_dropped[c],
+                                 net[1].class_dropped[c]));
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (net[e].class_dropped[c] == 0) begin
+          missing = {missing, $sformatf(" %s from %s", hrm_tb_net::class_name(c), e ? "B" : "A")};
+        end
+      end
+    end
+    hrm_tb_log::info($sformatf("link 0 delayed %0d packets, link 1 %0d", net[0].delayed,
+                               net[1].delayed));
+    if (missing != "") hrm_tb_log::error({"no packet dropped of class", missing});
+  endtask
+
+  // Each NACK_RNR that the link dropped names a push that A sent again
+  // before any NACK_RNR for it arrived, while A's retransmission timer fired,
+  // and the target ULP took that push once
+  task check_lost_rnr();
+    longint unsigned rto;
+    regs[0].read_stat(hrm_pkg::ST_RTO, rto);
+    hrm_tb_log::info($sformatf("%0d NACK_RNR dropped, %0d RTO expiries at A", net[1].lost.size(), rto));
+    if (net[1].lost.size() < net[1].drop_first) begin
+      hrm_tb_log::error($sformatf("%0d NACK_RNR dropped of %0d, the case proves nothing",
+                                  net[1].lost.size(), net[1].drop_first));
+    end
+    if (rto == 0) hrm_tb_log::error("end 0: no RTO expiry, the timer never met the lost NACK_RNR");
+    foreach (net[1].lost[k]) begin
+      hrm_tb_pkt nack = net[1].lost[k];
+      hrm_tb_pair p = model.pairs[model.pair_of[0][nack.dst_index()]];
+      longint unsigned sk = mon.key(0, p, 0, nack.psn());
+      longint unsigned rk = model.rsn_key(0, p, p.epoch, nack.rsn());
+      longint unsigned again = 0;
+      hrm_tb_txn t;
+      foreach (mon.sent[sk][j]) begin
+        if (again == 0 && mon.sent[sk][j].t_first > nack.t_last) again = mon.sent[sk][j].t_first;
+      end
+      if (!model.by_rsn.exists(rk)) begin
+        hrm_tb_log::error($sformatf("dropped NACK_RNR names rsn %06h, which A never issued", nack.rsn()));
+        continue;
+      end
+      t = model.by_rsn[rk];
+      begin
+        longint unsigned next_nack = mon.rnr_after(0, p, nack.psn(), nack.t_last);
+        hrm_tb_log::info($sformatf("%s: NACK_RNR dropped at cycle %0d, psn %06h sent again at cycle %0d, %s, %0d deliveries, %0d RNR answers",
+                                   t.name(), nack.t_last, nack.psn(), again,
+                                   (next_nack == 64'hFFFF_FFFF_FFFF_FFFF) ? "no later NACK_RNR for it" :
+                                   $sformatf("next NACK_RNR for it at cycle %0d", next_nack),
+                                   t.deliveries, t.rnr_count));
+      end
+      if (again == 0) begin
+        hrm_tb_log::error($sformatf("%s: psn %06h never sent again after its NACK_RNR was dropped",
+                                    t.name(), nack.psn()));
+      end else if (mon.rnr_after(0, p, nack.psn(), nack.t_last) < again) begin
+        hrm_tb_log::error($sformatf("%s: sent again only after a later NACK_RNR, the loss was not recovered by A",
+                                    t.name()));
+      end
+      if (t.deliveries < 2 || !t.done || t.status != hrm_pkg::CPL_OK) begin
+        hrm_tb_log::error($sformatf("%s: %0d deliveries, done %0d status %0d after its NACK_RNR was lost",
+                                    t.name(), t.deliveries, t.done, t.status));
+      end
+    end
+  endtask
+
+  // Resynchronization took place: NACK_UNSYNC answered by a full RESYNC
+  // from every end whose peer started unsynchronized
+  task check_unsync();
+    for (int unsigned e = 0; e < 2; e++) begin
+      if (!unsync_end[1 - e]) continue;
+      hrm_tb_log::info($sformatf("end %0d: %0d NACK_UNSYNC received, %0d full RESYNC sent", e,
+                                 mon.unsync_nacks[e], mon.full_resyncs[e]));
+      if (mon.unsync_nacks[e] == 0 || mon.full_resyncs[e] == 0) begin
+        hrm_tb_log::error($sformatf("end %0d: %0d NACK_UNSYNC and %0d full RESYNC, the case proves nothing",
+                                    e, mon.unsync_nacks[e], mon.full_resyncs[e]));
+      end
+    end
   endtask
 
   // ===========================================================================
@@ -427,7 +522,7 @@ class hrm_tb_cases extends hrm_tb_perf;
     longint unsigned held_for = hrm_tb_knob::get64("ACK_HOLD_CYCLES", 20000);
     hrm_tb_pair p;
     longint unsigned retx0, gap_before, gap_after, t_late;
-    int unsigned first;
+    int unsigned first, psn;
     bring_up();
     make_pairs(1);
     setup_all();
@@ -443,8 +538,9 @@ class hrm_tb_cases extends hrm_tb_perf;
       if (gap > gap_before) gap_before = gap;
     end
 
-    // the ACK of one push is held hold_end an RTO has sent the push again
+    // the ACK of one push is held until an RTO has sent the push again
     retx0 = mon.retx[0];
+    psn   = mon.next_psn[0][p.id][0];
     net[1].hold_ack = held_for;
     ini[0].plan_one(p, 1'b0, 64);
     wait_done();
@@ -452,6 +548,27 @@ class hrm_tb_cases extends hrm_tb_perf;
     t_late = net[1].held_out_at;
     if (mon.retx[0] == retx0) begin
       hrm_tb_log::error("the push was not sent again while its ACK was held, the case proves nothing");
+    end
+
+    // the held ACK echoes the first copy and arrives after the second one was sent
+    begin
+      longint unsigned sk = mon.key(0, p, 0, psn);
+      hrm_tb_pkt ack = net[1].held_ack;
+      hrm_tb_pkt again = null;
+      if (mon.sent.exists(sk)) foreach (mon.sent[sk][j]) if (again == null && mon.sent[sk][j].f_retx()) again = mon.sent[sk][j];
+      if (ack == null || !mon.sent.exists(sk)) begin
+        hrm_tb_log::error($sformatf("no ACK held or psn %06h never sent, the case proves nothing", psn));
+      end else if (ack.echo_psn() != psn || ack.f_window() != 0 || ack.field(16, 8) != mon.sent[sk][0].t1() ||
+                   !mon.acked(ack, psn, 0)) begin
+        hrm_tb_log::error($sformatf("the held ACK echoes psn %06h t1 %0d, the push went as psn %06h t1 %0d, the case proves nothing",
+                                    ack.echo_psn(), ack.field(16, 8), psn, mon.sent[sk][0].t1()));
+      end else if (again == null || again.t_first >= t_late) begin
+        hrm_tb_log::error($sformatf("the held ACK arrived at cycle %0d, before the push was sent again, the case proves nothing",
+                                    t_late));
+      end else begin
+        hrm_tb_log::info($sformatf("psn %06h sent at cycle %0d and again at %0d, its first ACK held from %0d and delivered at %0d",
+                                   psn, mon.sent[sk][0].t_first, again.t_first, net[1].held_at, t_late));
+      end
     end
     repeat (200) @(posedge vif[0].clk);
 
@@ -733,6 +850,7 @@ class hrm_tb_cases extends hrm_tb_perf;
     events_seen[e]    = 0;
     sec_seen[e]       = 0;
     stale_gen_seen[e] = 0;
+    maybe_seen[e]     = 0;
     model.cpl_err[e]  = 0;
     repeat (8) @(posedge vif[e].clk);
 
@@ -938,7 +1056,79 @@ class hrm_tb_cases extends hrm_tb_perf;
     phase_checks(1'b1);
   endtask
 
+  // A loses its state in a reset with traffic in flight both ways and comes
+  // back by an unsynchronized SETUP that takes B's receive values from QUERY
+  // (interface section 13.4). B resynchronizes and its transactions complete
+  // normally, its pulls possibly by timeout.
+  task t_reset_unsync();
+    int unsigned open_b;
+    longint unsigned ok0;
+    bit [31:0] events[$];
+    bring_up();
+    make_pairs(conns);
+    setup_all();
+    if (dir != 2) ini[0].plan(txns);
+    if (dir != 1) ini[1].plan(txns);
+    while (model.cpl_count[0] + model.cpl_count[1] < txns / 3) @(posedge vif[0].clk);
+
+    // reset A with traffic in flight, B's plan goes on
+    cov.sample_event(hrm_tb_cov::EV_RESET_TRAFFIC);
+    open_b = model.open_push[1] + model.open_pull[1];
+    reset_end(0);
+    wait_init(0);
+    configure(0);
+
+    // the packets A sent before its reset leave the network
+    while (net[0].in_flight() > 0) @(posedge vif[0].clk);
+    repeat (2000) @(posedge vif[0].clk);
+
+    // SETUP at A from B's receive values, with A's receive sides unsynchronized
+    foreach (pairs[k]) begin
+      hrm_tb_pair p = pairs[k];
+      bit [31:0] q[5];
+      regs[1].query(p.conn[1], q);
+      if (!q[0][5]) begin
+        hrm_tb_log::error($sformatf("end 1 conn %0d: receive side not idle once A's packets have left (query0 %h)",
+                                    p.conn[1], q[0]));
+      end
+      p.tx_rsn[0]       = p.ordered ? q[1][23:0] : p.next_rsn[0];
+      p.tx_req_psn[0]   = q[2][23:0];
+      p.tx_data_psn[0]  = q[3][23:0];
+      p.tx_pdata_psn[0] = q[4][23:0];
+      p.next_rsn[0]     = p.tx_rsn[0];
+      p.open_q[0].delete();
+      p.closed_valid[0] = 1'b0;
+      mon.restart_end(0, p);
+    end
+    model.on_restore(0);
+    foreach (pairs[k]) begin
+      pairs[k].opening[0] = 1'b1;
+      regs[0].setup(pairs[k], 0, 1'b1);
+      pairs[k].open[0]    = 1'b1;
+      pairs[k].opening[0] = 1'b0;
+    end
+    ini[0].active.delete();
+    foreach (pairs[k]) ini[0].active.push_back(pairs[k]);
+    hrm_tb_log::info($sformatf("A set up again with %0d of B's transactions open, %0d of them answered before the reset",
+                               open_b, model.restored));
+    if (open_b == 0) hrm_tb_log::error("no transaction of B open at A's reset, the case proves nothing");
+
+    // B's transactions finish, then traffic both ways on the restored connections
+    ok0 = model.cpl_count[1];
+    wait_done();
+    quiesce();
+    hrm_tb_log::info($sformatf("end 1: %0d NACK_UNSYNC received, %0d full RESYNC sent, %0d completions after the restore",
+                               mon.unsync_nacks[1], mon.full_resyncs[1], model.cpl_count[1] - ok0));
+    if (mon.unsync_nacks[1] == 0 || mon.full_resyncs[1] == 0) begin
+      hrm_tb_log::error("B never resynchronized A, the case proves nothing");
+    end
+    traffic(txns);
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
   task t_teardown_busy();
+    bit reuse = hrm_tb_knob::get("REUSE_INFLIGHT", 0);
     bring_up();
     make_pairs(conns);
     setup_all();
@@ -955,6 +1145,26 @@ class hrm_tb_cases extends hrm_tb_perf;
       teardown_end(1, pairs.size());
     join
     wait_done();
+
+    // with REUSE_INFLIGHT the connections are set up again at once, while
+    // packets of the old generation are still on the links
+    if (reuse) begin
+      int unsigned in_flight = net[0].in_flight() + net[1].in_flight();
+      hrm_tb_log::info($sformatf("%0d packets on the links when the connections are set up again",
+                                 in_flight));
+      if (in_flight == 0) hrm_tb_log::error("no packet in flight at the new SETUP, the case proves nothing");
+      renew_pairs();
+      traffic(txns);
+      quiesce();
+      hrm_tb_log::info($sformatf("%0d and %0d packets of the old generation reached A and B open again, %0d and %0d of them data or requests",
+                                 mon.old_gen_rx[0], mon.old_gen_rx[1], mon.old_gen_evt[0] + mon.old_gen_maybe[0],
+                                 mon.old_gen_evt[1] + mon.old_gen_maybe[1]));
+      if (mon.old_gen_evt[0] + mon.old_gen_evt[1] == 0) begin
+        hrm_tb_log::error("no data or request packet of the old generation reached a connection open again, the case proves nothing");
+      end
+      phase_checks(1'b1);
+      return;
+    end
     quiesce();
     check_free(0);
     check_free(1);
@@ -986,6 +1196,7 @@ class hrm_tb_cases extends hrm_tb_perf;
       "reset_alone":   t_reset_alone();
       "reset_mid":     t_reset_mid();
       "teardown_busy": t_teardown_busy();
+      "reset_unsync":  t_reset_unsync();
       "teardown_rnr_pull": t_teardown_rnr_pull();
       "regs":          t_regs();
       "perf_tput":     t_perf_tput();
@@ -1002,10 +1213,11 @@ class hrm_tb_cases extends hrm_tb_perf;
     for (int unsigned e = 0; e < 2; e++) begin
       hrm_tb_log::info($sformatf({"end %0d: %0d packets sent, %0d received, %0d completions, ",
                                   "%0d deliveries, read bursts up to %0d and %0d bytes, ",
-                                  "%0d dropped %0d duplicated %0d reordered by the link"},
+                                  "%0d dropped %0d duplicated %0d reordered %0d delayed by the link"},
                                  e, mon.tx_pkts[e], mon.rx_pkts[e], model.cpl_count[e],
                                  model.delivered[e], axi[e].max_bursts, axi[e].max_bytes,
-                                 net[e].dropped, net[e].duplicated, net[e].reordered));
+                                 net[e].dropped, net[e].duplicated, net[e].reordered,
+                                 net[e].delayed));
     end
   endtask
 
