@@ -103,7 +103,7 @@ module hrm_init_tl_pdata
     hdr_in.meta = rx_meta_i;
   end
 
-  hrm_fifo #(
+  hrm_fifo_ram #(
       .DEPTH(BEAT_DEPTH),
       .WIDTH(BEAT_W)
   ) u_beats (
