@@ -449,6 +449,12 @@ Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue and the statistics counters.
 
+The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
+the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
+entries in ``hrm_ram_1r1w`` and the two oldest in output registers. An entry
+that arrives while the RAM is empty goes straight to the output registers, so
+the buffer passes one beat a cycle with the latency of a register FIFO.
+
 5 Lists, references and freeing
 ===============================
 
@@ -1064,6 +1070,3 @@ each of which is listed with its case among the known issues of the README.
   re-arms for REG_RNR_MIN, which keeps re-delivery in RSN order.
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).
-* The beat buffer of the initiator's pull-data path is built from registers,
-  which exceeds the 4,096-bit limit of arrays outside a RAM wrapper in the
-  large build.
