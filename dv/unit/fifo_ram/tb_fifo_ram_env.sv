@@ -51,8 +51,8 @@ module tb_fifo_ram_env #(
   // Stimulus
   // ===========================================================================
 
-  // Percent chances of in_valid and out_ready in each phase; the fourth
-  // phase runs both at full rate and counts the pops
+  // Percent chances of in_valid and out_ready in each phase. The fourth
+  // phase runs both at full rate and counts the pops.
   int unsigned in_pct[7] = '{90, 10, 50, 100, 100, 0, 70};
   int unsigned out_pct[7] = '{10, 90, 50, 100, 0, 100, 30};
 
