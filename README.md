@@ -108,11 +108,11 @@ targets and, for the ACK latency, the specification's.
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 33.3% unordered, ordered hangs   |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
-Synthesis of every unit and of the whole design at the slow ASAP7 corner
-against 533 MHz meets timing by the synthesis tool's estimate of the layout,
-with a worst slack of +7 ps for the small build (616,327 cells,
-`make synth-small-top`) and +8 ps for the large build (1,009,091 cells,
-`make SYNTH_MEMORY_LIMIT=9224 synth-large-top`). The table per unit is in
+Synthesis of every unit and of the whole large build at the slow ASAP7
+corner against 533 MHz meets timing by the synthesis tool's estimate of the
+layout, with a worst slack of +3 ps for the large build (1,011,156 cells,
+`make synth-large-top`). The whole small build misses by 80 ps (662,613
+cells, `make synth-small-top`, see the known issues). The table per unit is in
 `syn/README.rst`. No layout has been run.
 
 `make formal` runs 13 SymbiYosys proofs (window and bitmap logic across
@@ -164,7 +164,7 @@ CI reports them without failing.
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
 | Parked pulls | Refused pulls of an ordered connection are not kept in an RSN-ordered list. The target re-checks the expected RSN at each delay end, which keeps re-delivery in RSN order. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
-| Pull-data beat buffer | The initiator's beat buffer (8 x 1,153 bits in the large build) is built from registers, over the 4,096-bit limit of arrays outside a RAM wrapper, so `make synth-large` needs `SYNTH_MEMORY_LIMIT=9224`. |
+| Small build timing | `make synth-small-top` misses the 533 MHz clock by 80 ps on paths from the timestamp register `ts_q` into `ack_gen` and the serial engine of `ack_proc` (34 to 35 levels). The two units meet the clock when synthesized alone. |
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
 | Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`), `cie_record` (timer manager assertion `a_legal_msg`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
 | `make formal` fails | The ordered re-delivery proof (`hrm_fv_order_prove`) ends undecided: its induction fails on the wrapper's model of the context unit's operation queue, which the fourth operation source of the CIE records changed. The base case holds to depth 12. The target is kept out of CI until the wrapper follows the unit. |
