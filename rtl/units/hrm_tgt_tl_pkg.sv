@@ -74,6 +74,12 @@ package hrm_tgt_tl_pkg;
     DS_BUSY   = 2'd3   // re-delivery in progress
   } dstate_e;
 
+  // Serial of a delivery in the timeout queue, unique among the entries
+  // the queue can hold
+  localparam int unsigned TSER_W = DESC_W + 1;
+
+  typedef logic [TSER_W-1:0] tser_t;
+
   // Per-descriptor match word, written at delivery
   typedef struct packed {
     dstate_e st;
@@ -81,7 +87,17 @@ package hrm_tgt_tl_pkg;
     conn_t   conn;
     gen_t    gen;
     seq_t    rsn;
+    tser_t   serial;   // delivery in the timeout queue
+    logic    spilled;  // its target timer moved to the wheel
   } dword_t;
+
+  // Head of the timeout queue, checked by the match
+  typedef struct packed {
+    desc_t desc;
+    tser_t serial;
+    logic  spill;  // queue full: arm the wheel for the deadline
+    time_t deadline;
+  } tq_op_t;
 
   // Parked pull whose re-delivery delay has passed
   typedef struct packed {

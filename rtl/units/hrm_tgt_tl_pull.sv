@@ -136,18 +136,23 @@ module hrm_tgt_tl_pull
   assign ready_o = !sweep_q;
 
   // One write a cycle: the sweep, then the match stage, then the
-  // re-delivery engine, then delivery
+  // re-delivery engine, then delivery. A write that puts a pull at the ULP
+  // also pushes it onto the timeout queue and takes its serial.
   logic sr_re, sr_we;
   logic [PW-1:0] sr_raddr, sr_waddr;
   dword_t sr_wdata;
   logic [DW_W-1:0] sr_rdata;
-  logic m_we, x_we, d_we, x_wgrant, d_wgrant;
+  logic m_we, x_we, d_we, x_wgrant, d_wgrant, x_push;
   logic [PW-1:0] m_waddr, x_waddr, d_waddr;
   dword_t m_wdata, x_wdata, d_wdata;
+  logic tq_room, tq_push;
+  tser_t tq_serial;
 
-  assign x_wgrant = !sweep_q && !m_we && x_we;
-  assign d_wgrant = !sweep_q && !m_we && !x_we && d_we;
-  assign sr_we    = sweep_q || m_we || x_we || d_we;
+  assign x_push   = x_we && (x_wdata.st == DS_AT_ULP);
+  assign x_wgrant = !sweep_q && !m_we && x_we && (!x_push || tq_room);
+  assign d_wgrant = !sweep_q && !m_we && !x_we && d_we && tq_room;
+  assign sr_we    = sweep_q || m_we || x_wgrant || d_wgrant;
+  assign tq_push  = (x_wgrant && x_push) || d_wgrant;
 
   always_comb begin
     sr_waddr = d_waddr;
@@ -161,6 +166,10 @@ module hrm_tgt_tl_pull
     end else if (x_we) begin
       sr_waddr = x_waddr;
       sr_wdata = x_wdata;
+    end
+    if (tq_push) begin
+      sr_wdata.serial  = tq_serial;
+      sr_wdata.spilled = 1'b0;
     end
   end
 
@@ -203,13 +212,13 @@ module hrm_tgt_tl_pull
   assign st_rd_desc_o  = st_rd_q_src ? q_st_rd_desc : x_st_rd_desc;
 
   // Timer commands: re-delivery engine, refusals, then response cancels
-  // and deliveries in turn
-  logic x_tmr_valid, q_tmr_valid, d_tmr_valid, n_tmr_valid;
-  tmr_cmd_t x_tmr_cmd, q_tmr_cmd, d_tmr_cmd, n_tmr_cmd;
+  // and spilled target timers in turn
+  logic x_tmr_valid, q_tmr_valid, s_tmr_valid, n_tmr_valid;
+  tmr_cmd_t x_tmr_cmd, q_tmr_cmd, s_tmr_cmd, n_tmr_cmd;
   logic [3:0] tmr_req, tmr_pick, tmr_pick_q;
   logic tmr_hold_q, tmr_turn_q;
 
-  assign tmr_req = {n_tmr_valid, d_tmr_valid, q_tmr_valid, x_tmr_valid};
+  assign tmr_req = {n_tmr_valid, s_tmr_valid, q_tmr_valid, x_tmr_valid};
 
   always_comb begin
     tmr_pick = tmr_hold_q ? tmr_pick_q : 4'b0000;
@@ -228,7 +237,7 @@ module hrm_tgt_tl_pull
       tmr_pick[0]: tmr_cmd_o = x_tmr_cmd;
       tmr_pick[1]: tmr_cmd_o = q_tmr_cmd;
       tmr_pick[3]: tmr_cmd_o = n_tmr_cmd;
-      default:     tmr_cmd_o = d_tmr_cmd;
+      default:     tmr_cmd_o = s_tmr_cmd;
     endcase
   end
 
@@ -329,10 +338,10 @@ module hrm_tgt_tl_pull
   );
 
   // ===========================================================================
-  // Delivery: static image, target timer and match word at once
+  // Delivery: static image, and the match word with its timeout entry
   // ===========================================================================
 
-  logic d_st_done_q, d_tmr_done_q, d_sr_done_q, d_st_ok, d_tmr_ok, d_sr_ok;
+  logic d_st_done_q, d_sr_done_q, d_st_ok, d_sr_ok;
 
   always_comb begin
     d_st_data             = '0;
@@ -348,14 +357,6 @@ module hrm_tgt_tl_pull
 
   assign d_st_desc = dlv_meta_i.desc;
   assign d_st_valid = dlv_valid_i && ready_o && !d_st_done_q;
-  assign d_tmr_valid = dlv_valid_i && ready_o && !d_tmr_done_q;
-  assign d_tmr_cmd = '{
-          op: TMR_ARM,
-          kind: TMR_TGT,
-          index: CONN_W'(dlv_meta_i.desc),
-          gen: dlv_meta_i.gen,
-          expiry: now + cfg_i.tgt_timeout_ns
-      };
   assign d_we = dlv_valid_i && ready_o && !d_sr_done_q;
   assign d_waddr = PW'(dlv_meta_i.desc);
   assign d_wdata = '{
@@ -363,29 +364,53 @@ module hrm_tgt_tl_pull
           ordered: dlv_meta_i.ordered,
           conn: dlv_meta_i.conn,
           gen: dlv_meta_i.gen,
-          rsn: dlv_meta_i.rsn
+          rsn: dlv_meta_i.rsn,
+          serial: '0,
+          spilled: 1'b0
       };
 
   assign d_st_ok = d_st_done_q || (!st_wr_q_src && st_wr_ready_i);
-  assign d_tmr_ok = d_tmr_done_q || (tmr_pick[2] && tmr_ready_i);
   assign d_sr_ok = d_sr_done_q || d_wgrant;
-  assign dlv_ready_o = dlv_valid_i && ready_o && d_st_ok && d_tmr_ok && d_sr_ok;
+  assign dlv_ready_o = dlv_valid_i && ready_o && d_st_ok && d_sr_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_st_done_q  <= 1'b0;
-      d_tmr_done_q <= 1'b0;
-      d_sr_done_q  <= 1'b0;
+      d_st_done_q <= 1'b0;
+      d_sr_done_q <= 1'b0;
     end else if (dlv_ready_o) begin
-      d_st_done_q  <= 1'b0;
-      d_tmr_done_q <= 1'b0;
-      d_sr_done_q  <= 1'b0;
+      d_st_done_q <= 1'b0;
+      d_sr_done_q <= 1'b0;
     end else begin
       if (d_st_valid && d_st_ok) d_st_done_q <= 1'b1;
-      if (d_tmr_valid && d_tmr_ok) d_tmr_done_q <= 1'b1;
       if (d_we && d_wgrant) d_sr_done_q <= 1'b1;
     end
   end
+
+  // ===========================================================================
+  // Target timers: a queue in delivery order, the wheel only for spills
+  // ===========================================================================
+
+  logic tq_valid, tq_ready;
+  tq_op_t tq_op;
+
+  hrm_tgt_tl_tmo #(
+      .POOL(POOL)
+  ) u_tmo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .now_i      (now),
+      .wr_valid_i (sr_we),
+      .wr_addr_i  (sr_waddr),
+      .wr_data_i  (sr_wdata),
+      .room_o     (tq_room),
+      .serial_o   (tq_serial),
+      .push_i     (tq_push),
+      .push_desc_i(sr_waddr),
+      .op_valid_o (tq_valid),
+      .op_ready_i (tq_ready),
+      .op_o       (tq_op)
+  );
 
   // ===========================================================================
   // Match: ULP answers and timer expiries against the descriptor's state
@@ -398,44 +423,77 @@ module hrm_tgt_tl_pull
     logic [15:0] delay_us;
   } njob_t;
 
-  logic m0_take, m0_rsp, m_room, pri_q;
-  logic m1_valid_q, m1_rsp_q;
+  // Spilled target timers
+  typedef struct packed {
+    desc_t desc;
+    gen_t  gen;
+    time_t deadline;
+  } sjob_t;
+
+  logic m0_take, m0_rsp, m0_exp, m0_tq, m_room;
+  logic [2:0] m0_grant;
+  logic m1_valid_q, m1_rsp_q, m1_tq_q;
   tgt_rsp_t m1_ans_q;
   tmr_kind_e m1_kind_q;
+  tq_op_t m1_tq_op_q;
   desc_t m1_desc_q;
-  logic [JOB_CW-1:0] qjob_level, xjob_level, njob_level, srelq_level;
+  logic [JOB_CW-1:0] qjob_level, xjob_level, njob_level, srelq_level, sjob_level;
 
   // Room for whatever the stage in flight and this one may produce
   assign m_room = (32'(qjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
                   (32'(xjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
                   (32'(njob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                  (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH);
+                  (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
+                  (32'(sjob_level) + 32'(m1_valid_q) < JOB_DEPTH);
 
-  // Answers and expiries take turns when both wait
-  assign m0_rsp = rsp_valid_i && (!exp_valid_i || !pri_q);
-  assign m0_take = ready_o && m_room && (rsp_valid_i || exp_valid_i);
+  // Answers, wheel expiries and timeout-queue heads take turns
+  hrm_rr_arb #(
+      .N(3)
+  ) u_m0_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    ({tq_valid, exp_valid_i, rsp_valid_i}),
+      .advance_i(m0_take),
+      .grant_o  (m0_grant)
+  );
+
+  assign m0_rsp = m0_grant[0];
+  assign m0_exp = m0_grant[1];
+  assign m0_tq = m0_grant[2];
+  assign m0_take = ready_o && m_room && (m0_grant != '0);
   assign rsp_ready_o = m0_take && m0_rsp;
-  assign exp_ready_o = m0_take && !m0_rsp;
+  assign exp_ready_o = m0_take && m0_exp;
+  assign tq_ready = m0_take && m0_tq;
   assign sr_re = m0_take;
-  assign sr_raddr = m0_rsp ? PW'(rsp_i.handle.index) : PW'(exp_i.index);
+
+  always_comb begin
+    if (m0_rsp) begin
+      sr_raddr = PW'(rsp_i.handle.index);
+    end else if (m0_exp) begin
+      sr_raddr = PW'(exp_i.index);
+    end else begin
+      sr_raddr = PW'(tq_op.desc);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pri_q      <= 1'b0;
       m1_valid_q <= 1'b0;
       m1_rsp_q   <= 1'b0;
+      m1_tq_q    <= 1'b0;
     end else begin
-      if (m0_take && rsp_valid_i && exp_valid_i) pri_q <= !pri_q;
       m1_valid_q <= m0_take;
       m1_rsp_q   <= m0_rsp;
+      m1_tq_q    <= m0_tq;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (m0_take) begin
-      m1_ans_q  <= rsp_i;
-      m1_kind_q <= exp_i.kind;
-      m1_desc_q <= m0_rsp ? desc_t'(rsp_i.handle.index) : desc_t'(exp_i.index);
+      m1_ans_q   <= rsp_i;
+      m1_kind_q  <= exp_i.kind;
+      m1_tq_op_q <= tq_op;
+      m1_desc_q  <= desc_t'(sr_raddr);
     end
   end
 
@@ -459,15 +517,17 @@ module hrm_tgt_tl_pull
 
   assign word = (fw_q && (fw_addr_q == PW'(m1_desc_q))) ? fw_data_q : dword_t'(sr_rdata);
 
-  logic owner, at_ulp, m_qjob, m_xjob, m_njob, m_srel_in;
+  logic owner, at_ulp, tq_live, m_qjob, m_xjob, m_njob, m_sjob, m_srel_in;
   rjob_t qjob_in;
   xjob_t xjob_in;
   njob_t njob_in;
+  sjob_t sjob_in;
 
   assign owner = (word.conn == m1_ans_q.conn) && (m1_ans_q.handle.index == pull_index(
       m1_desc_q, word.rsn[HTAG_W-1:0]
   ));
   assign at_ulp = (word.st == DS_AT_ULP);
+  assign tq_live = at_ulp && !word.spilled && (word.serial == m1_tq_op_q.serial);
 
   always_comb begin
     m_we           = 1'b0;
@@ -476,6 +536,7 @@ module hrm_tgt_tl_pull
     m_qjob         = 1'b0;
     m_xjob         = 1'b0;
     m_njob         = 1'b0;
+    m_sjob         = 1'b0;
     m_srel_in      = 1'b0;
 
     qjob_in        = '0;
@@ -483,7 +544,7 @@ module hrm_tgt_tl_pull
     qjob_in.conn   = word.conn;
     qjob_in.tag    = word.rsn[HTAG_W-1:0];
     qjob_in.accept = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
-    qjob_in.cancel = m1_rsp_q;
+    qjob_in.cancel = m1_rsp_q && word.spilled;
     qjob_in.cie    = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
     qjob_in.code   = m1_ans_q.code;
     qjob_in.addr   = m1_ans_q.addr;
@@ -491,12 +552,16 @@ module hrm_tgt_tl_pull
 
     xjob_in        = '{desc: m1_desc_q, word: word};
     njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us};
+    sjob_in        = '{desc: m1_desc_q, gen: word.gen, deadline: m1_tq_op_q.deadline};
 
     if (m1_valid_q) begin
       if (m1_rsp_q) begin
-        // An answer must name the pull the descriptor holds now
+        // An answer must name the pull the descriptor holds now. A refusal
+        // arms the re-delivery timer, which takes the place of a spilled
+        // target timer.
         if (at_ulp && owner) begin
-          m_we = 1'b1;
+          m_we            = 1'b1;
+          m_wdata.spilled = 1'b0;
           if (m1_ans_q.status == TRSP_RNR) begin
             m_wdata.st = DS_PARKED;
             m_njob     = 1'b1;
@@ -507,11 +572,23 @@ module hrm_tgt_tl_pull
         end else begin
           m_srel_in = (m1_ans_q.status == TRSP_ACCEPT);
         end
-      end else if ((m1_kind_q == TMR_TGT) && at_ulp) begin
-        // No answer in time: an error response
-        m_we       = 1'b1;
-        m_wdata.st = DS_NONE;
-        m_qjob     = 1'b1;
+      end else if (m1_tq_q) begin
+        if (tq_live && m1_tq_op_q.spill) begin
+          // Queue full: the wheel times this pull from here on
+          m_we            = 1'b1;
+          m_wdata.spilled = 1'b1;
+          m_sjob          = 1'b1;
+        end else if (tq_live) begin
+          // No answer in time: an error response
+          m_we       = 1'b1;
+          m_wdata.st = DS_NONE;
+          m_qjob     = 1'b1;
+        end
+      end else if ((m1_kind_q == TMR_TGT) && at_ulp && word.spilled) begin
+        m_we            = 1'b1;
+        m_wdata.st      = DS_NONE;
+        m_wdata.spilled = 1'b0;
+        m_qjob          = 1'b1;
       end else if ((m1_kind_q == TMR_REDELIVER) && (word.st == DS_PARKED)) begin
         m_we       = 1'b1;
         m_wdata.st = DS_BUSY;
@@ -583,6 +660,35 @@ module hrm_tgt_tl_pull
   );
 
   assign njob = njob_t'(njob_raw);
+
+  logic sjob_valid, sjob_in_ready;
+  logic [$bits(sjob_t)-1:0] sjob_raw;
+  sjob_t sjob;
+
+  hrm_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(sjob_t))
+  ) u_sjob (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_sjob),
+      .in_ready_o (sjob_in_ready),
+      .in_data_i  (sjob_in),
+      .out_valid_o(sjob_valid),
+      .out_ready_i(s_tmr_valid && tmr_pick[2] && tmr_ready_i),
+      .out_data_o (sjob_raw),
+      .count_o    (sjob_level)
+  );
+
+  assign sjob = sjob_t'(sjob_raw);
+  assign s_tmr_valid = sjob_valid;
+  assign s_tmr_cmd = '{
+          op: TMR_ARM,
+          kind: TMR_TGT,
+          index: CONN_W'(sjob.desc),
+          gen: sjob.gen,
+          expiry: sjob.deadline
+      };
 
   logic srelq_in_ready;
   logic [$bits(tgt_rel_t)-1:0] m_srel_raw;
@@ -775,6 +881,8 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT(a_qjob_room, m_qjob |-> qjob_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_xjob_room, m_xjob |-> xjob_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_njob_room, m_njob |-> njob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_sjob_room, m_sjob |-> sjob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_tq_push_write, tq_push |-> (sr_we && (sr_wdata.st == DS_AT_ULP)), clk_i, rst_ni)
   `HRM_ASSERT(a_res_order_room, (op_valid_o && op_ready_i) |-> reso_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_res_expected, res_valid_i |-> reso_valid, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_ready_i, op_o, clk_i, rst_ni)

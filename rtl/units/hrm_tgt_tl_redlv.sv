@@ -86,14 +86,15 @@ module hrm_tgt_tl_redlv
   assign st_rd_valid_o = (x_q == X_RD);
   assign st_rd_desc_o = job_i.desc;
 
-  // Out again now, with the target timer, or wait the minimum
+  // Not yet expected: wait the minimum. A pull that goes out again takes
+  // its target timer with the match-word write.
   assign tmr_valid_o = (x_q == X_TMR);
   assign tmr_cmd_o = '{
           op: TMR_ARM,
-          kind: x_go_q ? TMR_TGT : TMR_REDELIVER,
+          kind: TMR_REDELIVER,
           index: CONN_W'(job_i.desc),
           gen: job_i.word.gen,
-          expiry: now_i + (x_go_q ? cfg_i.tgt_timeout_ns : cfg_i.rnr_min_ns)
+          expiry: now_i + cfg_i.rnr_min_ns
       };
 
   assign op_valid_o = (x_q == X_CTX);
@@ -186,8 +187,10 @@ module hrm_tgt_tl_redlv
             x_q      <= X_STATE;
           end
         end
-        X_STATE:    if (sr_grant_i) x_q <= x_gone_q ? X_REF_LIST : X_TMR;
-        X_TMR:      if (tmr_grant_i) x_q <= x_go_q ? X_OUT : X_IDLE;
+        X_STATE: begin
+          if (sr_grant_i) x_q <= x_gone_q ? X_REF_LIST : (x_go_q ? X_OUT : X_TMR);
+        end
+        X_TMR:      if (tmr_grant_i) x_q <= X_IDLE;
         X_OUT:      if (rq_in_ready) x_q <= X_IDLE;
         X_REF_LIST: if (ref_grant_i) x_q <= X_REF_TXN;
         X_REF_TXN:  if (ref_grant_i) x_q <= X_IDLE;
@@ -202,11 +205,11 @@ module hrm_tgt_tl_redlv
   logic [7:0] x_behind;
 
   assign x_behind = admits_q - taken_i;
-  assign hold_o   = x_go_q && ((x_q == X_STATE) || (x_q == X_TMR) || (x_q == X_OUT)) &&
+  assign hold_o   = x_go_q && ((x_q == X_STATE) || (x_q == X_OUT)) &&
                     ((x_behind == '0) || x_behind[7]);
 
   // The job stays at the head of its queue until the engine is done
-  assign job_done_o = ((x_q == X_TMR) && !x_go_q && tmr_grant_i) ||
+  assign job_done_o = ((x_q == X_TMR) && tmr_grant_i) ||
                       ((x_q == X_OUT) && rq_in_ready) ||
                       ((x_q == X_REF_TXN) && ref_grant_i);
 

@@ -310,6 +310,10 @@ module tb;
     int len, code;
     bit cancel_seen, txn_seen, list_seen, st_seen, appended;
     bit accepted;  // answered TRSP_ACCEPT while at the ULP
+    bit tmo_pushed;  // target timer started for the next delivery
+    bit spilled;  // target timer moved to the wheel
+    bit cancel_owed;  // answered with its timer on the wheel
+    longint tmo_deadline;
     longint rnr_ts;
     int delay_us;
     int redeliveries;
@@ -326,7 +330,7 @@ module tb;
   desc_static_t st_mem        [    POOL];
   desc_t        links         [    POOL];
   int           appended_order[NUM_CONN] [$];
-  int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc;
+  int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
   int      free_descs  [       $];
   bit      acc_on = 0;
   int      wake_owed   [NUM_CONN];
@@ -837,7 +841,8 @@ module tb;
             if (pulls[d].st != P_CLASS)
               fail($sformatf("pull %0d delivered in state %0d", d, pulls[d].st));
           end
-          if (!tmr_armed(TMR_TGT, d)) fail($sformatf("pull %0d delivered without its timer", d));
+          if (!pulls[d].tmo_pushed) fail($sformatf("pull %0d delivered without its timer", d));
+          pulls[d].tmo_pushed = 0;
           pulls[d].st = P_AT_ULP;
           if (fast) ev_dlv.push_back(cycle);
           pulls[d].answer = fast ? ((rnr_first && pulls[d].redeliveries == 0) ? 1 : 0) :
@@ -929,6 +934,8 @@ module tb;
             stale_rel[d]++;
           end
           if (pulls[d].st == P_AT_ULP) begin
+            pulls[d].cancel_owed = pulls[d].spilled && (rsp.status != TRSP_RNR);
+            pulls[d].spilled = 0;
             pulls[d].accepted = (rsp.status == TRSP_ACCEPT);
             pulls[d].st = (rsp.status == TRSP_RNR) ? P_PARKED : P_ANSWERED;
             pulls[d].rnr_ts = longint'(ts);
@@ -991,10 +998,6 @@ module tb;
   int        rel_owed = 0;  // accepted pull answers not yet released
   int        rel_owed_max = 0;
   longint    rel_limit_cycles = 0;  // an accepted pull waits at the limit
-
-  function automatic bit tmr_armed(tmr_kind_e k, int d);
-    return tmrs[k][d].armed;
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1076,13 +1079,22 @@ module tb;
                    pulls[d].rnr_ts
                    ));
           end
-          if (tmr_cmd.kind == TMR_TGT && tmr_cmd.expiry != time_t'(ts) + cfg.tgt_timeout_ns)
-            fail("target timer expiry wrong");
+          // Only a pull whose queue entry spilled has its target timer on
+          // the wheel, and it keeps the deadline it had
+          if (tmr_cmd.kind == TMR_TGT && !(pulls[d].st == P_AT_ULP && pulls[d].spilled &&
+                                           tmr_cmd.expiry == time_t'(pulls[d].tmo_deadline)))
+            fail($sformatf("target timer of %0d armed in state %0d", d, pulls[d].st));
+          // One object per descriptor: an arm replaces the entry of any kind
+          tmrs[TMR_TGT][d].armed = 0;
+          tmrs[TMR_REDELIVER][d].armed = 0;
           tmrs[tmr_cmd.kind][d] = '{1, longint'(tmr_cmd.expiry), int'(tmr_cmd.gen)};
         end else begin
-          tmrs[tmr_cmd.kind][d].armed = 0;
+          tmrs[TMR_TGT][d].armed = 0;
+          tmrs[TMR_REDELIVER][d].armed = 0;
           if (pulls[d].st != P_ANSWERED && pulls[d].st != P_APPENDED && pulls[d].st != P_RELEASED)
             fail($sformatf("timer cancel for %0d in state %0d", d, pulls[d].st));
+          if (!pulls[d].cancel_owed) fail($sformatf("timer cancel for %0d with none on the wheel", d));
+          pulls[d].cancel_owed = 0;
           pulls[d].cancel_seen = 1;
         end
       end
@@ -1207,7 +1219,8 @@ module tb;
       if (exp_valid && exp_ready) begin
         int d;
         d = int'(exp_in.index);
-        if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP) begin
+        if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP && pulls[d].spilled) begin
+          pulls[d].spilled = 0;
           pulls[d].st = P_ANSWERED;
           pulls[d].answer = 3;
           n_timeout++;
@@ -1462,6 +1475,10 @@ module tb;
     p.len          = 0;
     p.code         = 0;
     p.cancel_seen  = 0;
+    p.tmo_pushed   = 0;
+    p.spilled      = 0;
+    p.cancel_owed  = 0;
+    p.tmo_deadline = 0;
     p.accepted     = 0;
     p.txn_seen     = 0;
     p.list_seen    = 0;
@@ -1487,14 +1504,52 @@ module tb;
     return n;
   endfunction
 
-  // Every target descriptor is on a list or has a live timer; sampled
-  // between edges, once the timer model's updates have settled
+  // Target timers kept in delivery order inside the layer. A delivery
+  // starts its timer with the match-word write that puts the pull at the
+  // ULP, and the queue head is decided by the match in the order of its
+  // turn against the answers: at its deadline an error response, or when
+  // the queue is full a move to the wheel with the same deadline.
+  localparam longint TMO_LATE_NS = 4000;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_pull.tq_push) begin
+        int d;
+        d = int'(dut.u_pull.sr_waddr);
+        if (pulls[d].tmo_pushed) fail($sformatf("target timer of %0d started twice", d));
+        pulls[d].tmo_pushed   = 1;
+        pulls[d].spilled      = 0;
+        pulls[d].tmo_deadline = (longint'(ts[31:0]) + longint'(cfg.tgt_timeout_ns)) & 64'hFFFFFFFF;
+      end
+      if (dut.u_pull.tq_valid && dut.u_pull.tq_ready) begin
+        int d;
+        d = int'(dut.u_pull.tq_op.desc);
+        if (pulls[d].st == P_AT_ULP && !pulls[d].spilled &&
+            longint'(dut.u_pull.tq_op.deadline) == pulls[d].tmo_deadline) begin
+          if (dut.u_pull.tq_op.spill) begin
+            pulls[d].spilled = 1;
+            n_spill++;
+          end else begin
+            if (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) != 0)
+              fail($sformatf("pull %0d timed out before its deadline", d));
+            pulls[d].st = P_ANSWERED;
+            pulls[d].answer = 3;
+            n_timeout++;
+          end
+        end
+      end
+    end
+  end
+
+  // A pull left at the ULP times out soon after its deadline; sampled
+  // between edges, once the model's updates have settled
   always @(negedge clk) begin
     if (rst_n && cycle % 64 == 0) begin
       for (int d = 0; d < POOL; d++) begin
-        if (pulls[d].st == P_AT_ULP && !tmrs[TMR_TGT][d].armed &&
-            !(exp_valid && int'(exp_in.index) == d))
-          fail($sformatf("descriptor %0d in state %0d with no timer", d, pulls[d].st));
+        if (pulls[d].st == P_AT_ULP &&
+            (((longint'(ts[31:0]) - pulls[d].tmo_deadline - TMO_LATE_NS) & 64'h80000000) == 0) &&
+            (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) == 0))
+          fail($sformatf("pull %0d still at the ULP past its deadline", d));
       end
     end
   end
@@ -1765,6 +1820,8 @@ module tb;
     check_slots();
 
     if (u_rx_store.errors != 0 || u_tx_store.errors != 0) fail("store protocol errors");
+    $display("target timers moved to the wheel: %0d", n_spill);
+    if (n_spill == 0) fail("no target timer was moved to the wheel");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
