@@ -52,6 +52,10 @@ module hrm_rx_parse_credit
   localparam int unsigned PB_W = $clog2(PD_BEATS + 1);
   localparam int unsigned PP_W = $clog2(PD_PKTS + 1);
   localparam int unsigned SL_W = $clog2(TGT_SLOTS + 1);
+  // Covers the five-cycle refill from the free list while admissions that
+  // waited for a store stall are decided on consecutive cycles
+  localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned DL_W = $clog2(DESC_DEPTH + 1);
 
   logic [TB_W-1:0] tgt_beats_q;
   logic [TP_W-1:0] tgt_pkts_q;
@@ -59,7 +63,7 @@ module hrm_rx_parse_credit
   logic [PP_W-1:0] pd_pkts_q;
   logic [SL_W-1:0] push_cred_q;
   logic            desc_valid;
-  logic [     1:0] desc_level;
+  logic [DL_W-1:0] desc_level;
 
   // Descriptors are taken only once out of reset
   logic running_q, desc_room;
@@ -75,7 +79,7 @@ module hrm_rx_parse_credit
   assign tgt_alloc_spare_o = (DESC_W + 1)'(desc_level);
 
   hrm_fifo #(
-      .DEPTH(2),
+      .DEPTH(DESC_DEPTH),
       .WIDTH(DESC_W)
   ) u_desc (
       .clk_i      (clk_i),
