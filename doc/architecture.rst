@@ -438,11 +438,14 @@ out at reduced sizes.
 | Parked pulls, per     | 16,384 x about 49 | 802,816         | 1,024 x about 45  | 46,080         |
 | connection            |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
+| Target timeout queue  | 4,096 x 58        | 237,568         | 1,024 x 56        | 57,344         |
+| and live table        |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
 | Receive hold FIFO and | 516,096           | 516,096         | 516,096           | 516,096        |
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 44.2 Mbit |                   | about 3.2 Mbit |
+| Total                 |                   | about 44.4 Mbit |                   | about 3.2 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
@@ -543,28 +546,47 @@ while the others run.
 ================  ================================  ===========================================
 Path              Events                            Work
 ================  ================================  ===========================================
-Delivery          Pull at the head of the class     Static fields, target timer and the
-                  buffer                            descriptor's match word, in one cycle when
-                                                    the ports allow.
-Match             ULP answer, target-timer and      Read-modify-write of the match word in two
-                  re-delivery expiries              stages, one event a cycle. A refusal arms
+Delivery          Pull at the head of the class     Static fields and the descriptor's match
+                  buffer                            word, which starts the target timer, in one
+                                                    cycle when the ports allow.
+Match             ULP answer, head of the timeout   Read-modify-write of the match word in two
+                  queue, timer-wheel expiries       stages, one event a cycle. A refusal arms
                                                     the re-delivery timer.
 Response queuing  TRSP_ACCEPT, TRSP_CIE, target     Static read and LOCK, response image, append
                   timeout                           to ``pdata_q``, write-back and wake, then
-                                                    timer cancel, release mark and reference
-                                                    drop.
+                                                    timer cancel when the timer is on the
+                                                    wheel, release mark and reference drop.
 Release           Free of a descriptor that         Release queue of POOL entries.
                   carried an accepted response
 ================  ================================  ===========================================
 
 The match word of a descriptor holds its state (at the ULP, parked, or in the
 re-delivery engine), the connection, generation, RSN and ordered flag of the
-pull. It orders a ULP answer against a target-timer expiry of the same pull. The
-first of the two to reach the match finds the pull at the ULP and decides it, an
-answer as a response and an expiry as an error PULL_DATA. An answer that comes
-second is stale and dropped, and if it is TRSP_ACCEPT its release is presented
-at once. An expiry that comes second is ignored. An answer must also name the
-pull that the descriptor holds now.
+pull, and the serial and place of its target timer. It orders a ULP answer
+against a target-timer expiry of the same pull. The first of the two to reach
+the match finds the pull at the ULP and decides it, an answer as a response and
+an expiry as an error PULL_DATA. An answer that comes second is stale and
+dropped, and if it is TRSP_ACCEPT its release is presented at once. An expiry
+that comes second is ignored. An answer must also name the pull that the
+descriptor holds now.
+
+Every delivery has the same timeout, so target timers expire in delivery order
+and are kept in a queue of POOL entries (descriptor and deadline) instead of
+the timer wheel, which could not take an arm and a cancel for every pull at the
+header rate. The match-word write that puts a pull at the ULP pushes its entry
+and stores the entry's serial, a count of pushes that is unique among the
+entries the queue holds. A live table of POOL entries mirrors every match-word
+write with the serial of a pull at the ULP, so the queue checks its head without
+the match path. A head whose pull has been answered is dropped at once, one a
+cycle. A head whose pull is still at the ULP goes to the match at its deadline
+and becomes an error PULL_DATA if the match finds the same serial. When the
+queue is full, a live head that is not yet due moves to the timer wheel instead:
+the match marks the pull spilled and arms TMR_TGT for the same deadline, and an
+answer to a spilled pull cancels that timer. A refusal arms the re-delivery
+timer on the same wheel object, which replaces a spilled timer. A new value of
+REG_TGT_TIMEOUT applies to deliveries after the write, and after a write that
+shortens it a timer can fire late by up to the difference, while pulls
+delivered before the write wait at the head.
 
 A push answered TRSP_CIE keeps its slot as its CIE record, and the parser's
 push-slot credit stays taken with it. The records (connection, generation, PSN
@@ -596,8 +618,9 @@ run is written back. The release mark is set and the timer cancelled before the
 transaction reference goes, so a free that follows always finds the mark and no
 live timer. A connection torn down since delivery takes no response. Its list
 and transaction references are dropped, and an accepted answer is released at
-once. Delivery and response queuing take turns at the static write port and at
-the timer port, each of which a pull uses twice, so a pull costs two cycles.
+once. Delivery and response queuing take turns at the static write port, which
+a pull uses twice, so a pull costs two cycles. A pull whose timer stays in the
+queue sends no timer command.
 
 A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,
@@ -807,7 +830,8 @@ it. The three windows share the one RNR retry timer. Each window's RNR slot
 keeps its own delay expiry, and the timer is armed for the earliest of them, so
 its expiry ends every delay that has passed and re-arms the timer for the next.
 Each descriptor has one object, used for the pull transaction timeout, the
-target timer or the re-delivery delay. Entries carry the generation. Expiries
+re-delivery delay or the target timer of a pull moved out of the target layer's
+own timeout queue (section 6.2). Entries carry the generation. Expiries
 reach their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer

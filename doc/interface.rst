@@ -1414,7 +1414,9 @@ A target pull that its ULP has not answered within REG_TGT_TIMEOUT is answered
 with an error PULL_DATA of kind 0x00 and code 0x02. The target timer runs from
 the first cycle in which the request is presented on ``tgt_req_*`` (valid high),
 at each delivery. The ULP's later answer is stale. A push has no transaction
-timer at either end.
+timer at either end. A write to REG_TGT_TIMEOUT applies to deliveries after it.
+After a write that shortens the timeout, a target timer may fire late by up to
+the difference while pulls delivered before the write are still at the ULP.
 
 A per-connection timer entry of an old generation is dropped. A descriptor timer
 entry of an old generation that expires releases its descriptor silently, with

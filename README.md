@@ -96,7 +96,7 @@ targets and, for the ACK latency, the specification's.
 | Goodput, 4 KB pushes, 1,024 connections, large      | `perf_tput_large`         | at least 380 Gb/s   | 393.9 Gb/s                       |
 | Goodput, 4 KB pushes, 1,024 connections, small      | `perf_tput_small`         | at least 95 Gb/s    | 98.5 Gb/s                        |
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | missed: refusals (known issues)  |
+| Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.406 / 0.420 (missed)           |
 | Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.406 (missed) / 0.333           |
@@ -157,7 +157,6 @@ CI reports them without failing.
 | `eack_complete`, `eack_wrap` fail | The sender does not yet mark descriptors from EACK bitmaps, so a push completes only when the cumulative base passes it. |
 | `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%). With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. The timer manager takes one reference message per cycle and each released push needs two. |
-| `perf_hdr_pullreq_*` fail | PULL_REQs at the header rate are refused with NACK_RESOURCE while the target ULP is ready (about 1 in 3). Not analysed. |
 | `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
 | `stats_count` fails | ST_RUE_EVT counts only ACKs that advance a base, and a packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. |
 | `reg_rules` fails | The overflow bit of REG_EVT_COUNT reads set after a write to REG_CMD without byte 0, with no event dropped. |
