@@ -297,6 +297,7 @@ module hrm_tgt_tl_ctx
       s1_cie_q    <= 1'b0;
       s1_slot_q   <= '0;
       s1_conn_q   <= '0;
+      s1_word_q   <= '0;
     end else begin
       s1_valid_q  <= ctx_rsp_valid_i;
       s1_wr_q     <= ctx_rsp_valid_i && wr;
@@ -309,12 +310,12 @@ module hrm_tgt_tl_ctx
       s1_cie_q    <= ctx_rsp_valid_i && (op.op == TOP_PUSH_CIE);
       s1_slot_q   <= op.slot;
       s1_conn_q   <= op.conn;
+      s1_word_q   <= nw;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s1_word_q <= nw;
-    s1_ack_q  <= ack;
+    s1_ack_q <= ack;
   end
 
   word_t fin;
