@@ -228,12 +228,36 @@ module hrm_ack_proc
 
   assign exp_useful = (exp_i.kind == TMR_RETX) || (exp_i.kind == TMR_RNR);
 
+  // A NACK at the head of the ACK class holds every ACK behind it, and
+  // without ACKs more retransmission timers expire. It therefore goes
+  // ahead of the expiries after one expiry job has been taken while it
+  // waits.
+  logic nack_wait, nack_held, nack_first, nack_turn_q;
+
+  assign nack_wait = rx_valid_i && rx_is_nack;
+
+  always_comb begin
+    nack_held = 1'b0;
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      if (rel_used[e] && (rel_held_conn[e] == rx_i.conn)) nack_held = 1'b1;
+    end
+  end
+
+  assign nack_first = nack_wait && nack_turn_q && !nack_held;
+
   always_comb begin
     job       = '0;
     job_valid = 1'b1;
     if (td_valid_i) begin
       job.kind = J_TD;
       job.conn = td_conn_i;
+    end else if (nack_first) begin
+      job.kind    = J_NACK;
+      job.conn    = rx_i.conn;
+      job.arrival = rx_i.arrival;
+      job.hdr     = rx_hdr;
+      job.desc    = desc_t'(rx_nack.handle);
+      job.desc_ok = (rx_nack.handle < POOL);
     end else if (exp_valid_i && exp_useful) begin
       job.kind = (exp_i.kind == TMR_RETX) ? J_RTO : J_RNR;
       job.conn = conn_t'(exp_i.index);
@@ -271,8 +295,19 @@ module hrm_ack_proc
   assign job_take = job_valid && !job_held && rel_evt_idle && slow_ready;
 
   assign td_ready_o = job_take && (job.kind == J_TD);
-  assign exp_ready_o = !sweep && exp_valid_i && !td_valid_i && (!exp_useful || job_take);
+  assign exp_ready_o = !sweep && exp_valid_i && !td_valid_i &&
+                       (!exp_useful || (job_take && ((job.kind == J_RTO) || (job.kind == J_RNR))));
   assign done_q_pop = job_take && (job.kind == J_DONE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nack_turn_q <= 1'b0;
+    end else if (job_take && (job.kind == J_NACK)) begin
+      nack_turn_q <= 1'b0;
+    end else if (job_take && nack_wait && ((job.kind == J_RTO) || (job.kind == J_RNR))) begin
+      nack_turn_q <= 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Release path
