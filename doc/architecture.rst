@@ -704,12 +704,15 @@ result, and waiting under the lock could deadlock.
 7.2 Serial engine
 -----------------
 
-The serial engine takes teardowns first, then timer expiries, read-error
-reports and NACKs. An expiry whose generation differs from the context's is
-dropped and counted in ST_TMR_STALE. A NACK is validated by reading the static
-and PSN fields of the descriptor its handle names. It must match the
-connection, generation, window (NACK ``flags.window``), PSN and RSN, and lie
-between ``win[w].una`` and ``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
+The serial engine takes teardowns first, then timer expiries, read-error reports
+and NACKs. A NACK that waits at the head of the ACK class goes ahead of the
+expiries once one expiry job has been taken while it waits, because it holds
+every ACK behind it and ACKs that wait let more timers expire. An expiry whose
+generation differs from the context's is dropped and counted in ST_TMR_STALE. A
+NACK is validated by reading the static and PSN fields of the descriptor its
+handle names. It must match the connection, generation, window (NACK
+``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
+``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
 handled in WIN_PDATA like any other.
 
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
@@ -785,10 +788,10 @@ connection leave in order.
 
 The serial engine holds up ACKs of other connections only when a NACK waits at
 the head of the ACK class, or when two ACKs of the connection it holds arrive
-during its job. The hold-up is then at most the job in progress plus 20 cycles
-for the lock and the application of the waiting ACK. ACKs of connections that
-an entry already holds or that find a free entry go on meanwhile. The longest
-jobs take, with ready outputs, the cycles listed below.
+during its job. The hold-up is then at most the job in progress and one expiry
+job, plus 20 cycles for the lock and the application of the waiting ACK. ACKs of
+connections that an entry already holds or that find a free entry go on
+meanwhile. The longest jobs take, with ready outputs, the cycles listed below.
 
 ==============================================  ==========================================
 Job                                             Cycles at most
