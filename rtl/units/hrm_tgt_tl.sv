@@ -153,8 +153,7 @@ module hrm_tgt_tl
   desc_t rel_set_desc;
   conn_t rel_set_conn;
   htag_t rel_set_tag;
-  logic  eng_ready;
-  logic srel_valid, srel_ready;
+  logic eng_ready, srel_valid, srel_ready;
   tgt_rel_t srel;
   logic [7:0] taken_q;
 
@@ -171,7 +170,8 @@ module hrm_tgt_tl
   end
 
   hrm_tgt_tl_pull #(
-      .POOL(POOL)
+      .NUM_CONN(NUM_CONN),
+      .POOL    (POOL)
   ) u_pull (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

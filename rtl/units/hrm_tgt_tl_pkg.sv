@@ -89,6 +89,8 @@ package hrm_tgt_tl_pkg;
     seq_t    rsn;
     tser_t   serial;   // delivery in the timeout queue
     logic    spilled;  // its target timer moved to the wheel
+    logic    listed;   // on its connection's list of parked pulls
+    logic    due;      // delay passed while not at the list head
   } dword_t;
 
   // Head of the timeout queue, checked by the match
@@ -99,10 +101,12 @@ package hrm_tgt_tl_pkg;
     time_t deadline;
   } tq_op_t;
 
-  // Parked pull whose re-delivery delay has passed
+  // Parked pull whose re-delivery delay has passed, or the head of a list
+  // of parked pulls that has left it
   typedef struct packed {
     desc_t  desc;
     dword_t word;
+    logic   pop;
   } xjob_t;
 
   // Pull response to be queued on pdata_q

@@ -8,7 +8,8 @@ module hrm_tgt_tl_pull
   import hrm_pkg::*;
   import hrm_tgt_tl_pkg::*;
 #(
-    parameter int unsigned POOL = 1024
+    parameter int unsigned NUM_CONN = 1024,
+    parameter int unsigned POOL     = 1024
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -366,7 +367,9 @@ module hrm_tgt_tl_pull
           gen: dlv_meta_i.gen,
           rsn: dlv_meta_i.rsn,
           serial: '0,
-          spilled: 1'b0
+          spilled: 1'b0,
+          listed: 1'b0,
+          due: 1'b0
       };
 
   assign d_st_ok = d_st_done_q || (!st_wr_q_src && st_wr_ready_i);
@@ -430,9 +433,11 @@ module hrm_tgt_tl_pull
     time_t deadline;
   } sjob_t;
 
-  logic m0_take, m0_rsp, m0_exp, m0_tq, m_room;
-  logic [2:0] m0_grant;
-  logic m1_valid_q, m1_rsp_q, m1_tq_q;
+  logic m0_take, m0_rsp, m0_exp, m0_tq, m0_kick, m_room;
+  logic [3:0] m0_grant;
+  logic m1_valid_q, m1_rsp_q, m1_tq_q, m1_kick_q;
+  logic kick_valid, kick_ready;
+  desc_t kick_desc;
   tgt_rsp_t m1_ans_q;
   tmr_kind_e m1_kind_q;
   tq_op_t m1_tq_op_q;
@@ -446,13 +451,14 @@ module hrm_tgt_tl_pull
                   (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
                   (32'(sjob_level) + 32'(m1_valid_q) < JOB_DEPTH);
 
-  // Answers, wheel expiries and timeout-queue heads take turns
+  // Answers, wheel expiries, timeout-queue heads and new list heads take
+  // turns
   hrm_rr_arb #(
-      .N(3)
+      .N(4)
   ) u_m0_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    ({tq_valid, exp_valid_i, rsp_valid_i}),
+      .req_i    ({kick_valid, tq_valid, exp_valid_i, rsp_valid_i}),
       .advance_i(m0_take),
       .grant_o  (m0_grant)
   );
@@ -460,10 +466,12 @@ module hrm_tgt_tl_pull
   assign m0_rsp = m0_grant[0];
   assign m0_exp = m0_grant[1];
   assign m0_tq = m0_grant[2];
+  assign m0_kick = m0_grant[3];
   assign m0_take = ready_o && m_room && (m0_grant != '0);
   assign rsp_ready_o = m0_take && m0_rsp;
   assign exp_ready_o = m0_take && m0_exp;
   assign tq_ready = m0_take && m0_tq;
+  assign kick_ready = m0_take && m0_kick;
   assign sr_re = m0_take;
 
   always_comb begin
@@ -471,8 +479,10 @@ module hrm_tgt_tl_pull
       sr_raddr = PW'(rsp_i.handle.index);
     end else if (m0_exp) begin
       sr_raddr = PW'(exp_i.index);
-    end else begin
+    end else if (m0_tq) begin
       sr_raddr = PW'(tq_op.desc);
+    end else begin
+      sr_raddr = PW'(kick_desc);
     end
   end
 
@@ -481,10 +491,12 @@ module hrm_tgt_tl_pull
       m1_valid_q <= 1'b0;
       m1_rsp_q   <= 1'b0;
       m1_tq_q    <= 1'b0;
+      m1_kick_q  <= 1'b0;
     end else begin
       m1_valid_q <= m0_take;
       m1_rsp_q   <= m0_rsp;
       m1_tq_q    <= m0_tq;
+      m1_kick_q  <= m0_kick;
     end
   end
 
@@ -550,7 +562,7 @@ module hrm_tgt_tl_pull
     qjob_in.addr   = m1_ans_q.addr;
     qjob_in.len    = m1_ans_q.len;
 
-    xjob_in        = '{desc: m1_desc_q, word: word};
+    xjob_in        = '{desc: m1_desc_q, word: word, pop: 1'b0};
     njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us};
     sjob_in        = '{desc: m1_desc_q, gen: word.gen, deadline: m1_tq_op_q.deadline};
 
@@ -559,15 +571,23 @@ module hrm_tgt_tl_pull
         // An answer must name the pull the descriptor holds now. A refusal
         // arms the re-delivery timer, which takes the place of a spilled
         // target timer.
+        // A refused pull of an ordered connection joins the connection's
+        // list of parked pulls, or stays at its head, and leaves it with
+        // any other answer.
         if (at_ulp && owner) begin
           m_we            = 1'b1;
           m_wdata.spilled = 1'b0;
+          m_wdata.due     = 1'b0;
           if (m1_ans_q.status == TRSP_RNR) begin
-            m_wdata.st = DS_PARKED;
-            m_njob     = 1'b1;
+            m_wdata.st     = DS_PARKED;
+            m_wdata.listed = word.ordered;
+            m_njob         = 1'b1;
           end else begin
-            m_wdata.st = DS_NONE;
-            m_qjob     = 1'b1;
+            m_wdata.st     = DS_NONE;
+            m_wdata.listed = 1'b0;
+            m_qjob         = 1'b1;
+            m_xjob         = word.listed;
+            xjob_in.pop    = 1'b1;
           end
         end else begin
           m_srel_in = (m1_ans_q.status == TRSP_ACCEPT);
@@ -580,15 +600,28 @@ module hrm_tgt_tl_pull
           m_sjob          = 1'b1;
         end else if (tq_live) begin
           // No answer in time: an error response
+          m_we           = 1'b1;
+          m_wdata.st     = DS_NONE;
+          m_wdata.listed = 1'b0;
+          m_qjob         = 1'b1;
+          m_xjob         = word.listed;
+          xjob_in.pop    = 1'b1;
+        end
+      end else if (m1_kick_q) begin
+        // New list head whose delay has already passed
+        if ((word.st == DS_PARKED) && word.due) begin
           m_we       = 1'b1;
-          m_wdata.st = DS_NONE;
-          m_qjob     = 1'b1;
+          m_wdata.st = DS_BUSY;
+          m_xjob     = 1'b1;
         end
       end else if ((m1_kind_q == TMR_TGT) && at_ulp && word.spilled) begin
         m_we            = 1'b1;
         m_wdata.st      = DS_NONE;
         m_wdata.spilled = 1'b0;
+        m_wdata.listed  = 1'b0;
         m_qjob          = 1'b1;
+        m_xjob          = word.listed;
+        xjob_in.pop     = 1'b1;
       end else if ((m1_kind_q == TMR_REDELIVER) && (word.st == DS_PARKED)) begin
         m_we       = 1'b1;
         m_wdata.st = DS_BUSY;
@@ -774,10 +807,15 @@ module hrm_tgt_tl_pull
   // The descriptor was parked by the match before its re-delivery timer is
   // armed. Arming it without cancelling the target timer first keeps a live
   // timer on the descriptor throughout; a late target expiry finds it parked
-  // and is ignored. The rewind is issued before the timer is armed, so it
-  // reaches the receive context ahead of any re-delivery check.
-  logic n_tmr_done_q, n_op_done_q, n_tmr_ok, n_op_ok;
+  // and is ignored. The rewind and the append to the connection's list are
+  // made before the timer is armed, so both are in place at its expiry.
+  logic n_tmr_done_q, n_op_done_q, n_tmr_ok, n_op_ok, n_app, n_app_valid, n_app_done;
+  logic n_app_done_q, n_app_ok;
   time_t n_delay_ns;
+
+  assign n_app       = njob.word.ordered && !njob.word.listed;
+  assign n_app_valid = njob_valid && n_app && n_op_done_q && !n_app_done_q;
+  assign n_app_ok    = !n_app || n_app_done_q || n_app_done;
 
   assign n_delay_ns = (us_to_ns(
       njob.delay_us
@@ -785,7 +823,8 @@ module hrm_tgt_tl_pull
       njob.delay_us
   ) : time_t'(cfg_i.rnr_min_ns);
 
-  assign n_tmr_valid = njob_valid && !n_tmr_done_q && (!njob.word.ordered || n_op_done_q);
+  assign n_tmr_valid = njob_valid && !n_tmr_done_q &&
+                       (!njob.word.ordered || (n_op_done_q && (!n_app || n_app_done_q)));
   assign n_tmr_cmd = '{
           op: TMR_ARM,
           kind: TMR_REDELIVER,
@@ -806,20 +845,55 @@ module hrm_tgt_tl_pull
 
   assign n_tmr_ok = n_tmr_done_q || (tmr_pick[3] && tmr_ready_i);
   assign n_op_ok  = !njob.word.ordered || n_op_done_q || (!op_x_src && op_ready_i);
-  assign njob_pop = njob_valid && n_tmr_ok && n_op_ok;
+  assign njob_pop = njob_valid && n_tmr_ok && n_op_ok && n_app_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       n_tmr_done_q <= 1'b0;
       n_op_done_q  <= 1'b0;
+      n_app_done_q <= 1'b0;
     end else if (njob_pop) begin
       n_tmr_done_q <= 1'b0;
       n_op_done_q  <= 1'b0;
+      n_app_done_q <= 1'b0;
     end else begin
       if (n_tmr_valid && n_tmr_ok) n_tmr_done_q <= 1'b1;
       if (n_op_valid && n_op_ok) n_op_done_q <= 1'b1;
+      if (n_app_valid && n_app_done) n_app_done_q <= 1'b1;
     end
   end
+
+  // ===========================================================================
+  // Parked pulls of ordered connections, in RSN order
+  // ===========================================================================
+
+  logic pl_valid, pl_pop, pl_done, pl_head, pl_orphan, pl_next_valid;
+  conn_t pl_conn;
+  gen_t  pl_gen;
+  desc_t pl_desc, pl_next;
+
+  hrm_tgt_tl_plist #(
+      .NUM_CONN(NUM_CONN),
+      .POOL    (POOL)
+  ) u_plist (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .app_valid_i     (n_app_valid),
+      .app_done_o      (n_app_done),
+      .app_conn_i      (njob.word.conn),
+      .app_gen_i       (njob.word.gen),
+      .app_desc_i      (njob.desc),
+      .eng_valid_i     (pl_valid),
+      .eng_pop_i       (pl_pop),
+      .eng_done_o      (pl_done),
+      .eng_conn_i      (pl_conn),
+      .eng_gen_i       (pl_gen),
+      .eng_desc_i      (pl_desc),
+      .eng_head_o      (pl_head),
+      .eng_orphan_o    (pl_orphan),
+      .eng_next_valid_o(pl_next_valid),
+      .eng_next_o      (pl_next)
+  );
 
   // ===========================================================================
   // Re-delivery engine
@@ -856,6 +930,19 @@ module hrm_tgt_tl_pull
       .ref_valid_o   (x_ref_valid),
       .ref_grant_i   (!ref_q_src && ref_ready_i),
       .ref_o         (x_ref),
+      .pl_valid_o    (pl_valid),
+      .pl_pop_o      (pl_pop),
+      .pl_done_i     (pl_done),
+      .pl_conn_o     (pl_conn),
+      .pl_gen_o      (pl_gen),
+      .pl_desc_o     (pl_desc),
+      .pl_head_i     (pl_head),
+      .pl_orphan_i   (pl_orphan),
+      .pl_next_valid_i(pl_next_valid),
+      .pl_next_i     (pl_next),
+      .kick_valid_o  (kick_valid),
+      .kick_ready_i  (kick_ready),
+      .kick_desc_o   (kick_desc),
       .admits_i      (admits_i),
       .taken_i       (taken_i),
       .hold_o        (rdlv_hold_o),

@@ -48,6 +48,23 @@ module hrm_tgt_tl_redlv
     input  logic     ref_grant_i,
     output ref_msg_t ref_o,
 
+    // List of parked pulls: head query, or pop of the head that has left
+    output logic  pl_valid_o,
+    output logic  pl_pop_o,
+    input  logic  pl_done_i,
+    output conn_t pl_conn_o,
+    output gen_t  pl_gen_o,
+    output desc_t pl_desc_o,
+    input  logic  pl_head_i,
+    input  logic  pl_orphan_i,
+    input  logic  pl_next_valid_i,
+    input  desc_t pl_next_i,
+
+    // New list head, checked by the match
+    output logic  kick_valid_o,
+    input  logic  kick_ready_i,
+    output desc_t kick_desc_o,
+
     // A pull goes out again only after every request admitted before its
     // re-delivery was granted
     input logic [7:0] admits_i,
@@ -65,6 +82,7 @@ module hrm_tgt_tl_redlv
 
   typedef enum logic [3:0] {
     X_IDLE,
+    X_QUERY,
     X_RD,
     X_RD_WAIT,
     X_CTX,
@@ -73,12 +91,15 @@ module hrm_tgt_tl_redlv
     X_TMR,
     X_OUT,
     X_REF_LIST,
-    X_REF_TXN
+    X_REF_TXN,
+    X_POP,
+    X_KICK
   } xstate_e;
 
   xstate_e x_q;
   desc_static_t x_st_q;
-  logic x_go_q, x_gone_q, x_res;
+  logic x_go_q, x_gone_q, x_due_q, x_head_q, x_res;
+  desc_t x_next_q;
   logic [7:0] admits_q;
 
   assign x_res = res_valid_i;
@@ -111,10 +132,25 @@ module hrm_tgt_tl_redlv
   assign sr_waddr_o = PW'(job_i.desc);
 
   always_comb begin
-    sr_wdata_o = job_i.word;
-    if (x_gone_q) sr_wdata_o.st = DS_NONE;
-    else sr_wdata_o.st = x_go_q ? DS_AT_ULP : DS_PARKED;
+    sr_wdata_o     = job_i.word;
+    sr_wdata_o.due = x_due_q;
+    if (x_gone_q) begin
+      sr_wdata_o.st     = DS_NONE;
+      sr_wdata_o.listed = 1'b0;
+    end else begin
+      sr_wdata_o.st = x_go_q ? DS_AT_ULP : DS_PARKED;
+    end
   end
+
+  // A parked pull that is not at the head of its list waits there with its
+  // delay passed, and the pop that makes it the head checks it again
+  assign pl_valid_o   = (x_q == X_QUERY) || (x_q == X_POP);
+  assign pl_pop_o     = (x_q == X_POP);
+  assign pl_conn_o    = job_i.word.conn;
+  assign pl_gen_o     = job_i.word.gen;
+  assign pl_desc_o    = job_i.desc;
+  assign kick_valid_o = (x_q == X_KICK);
+  assign kick_desc_o  = x_next_q;
 
   assign ref_valid_o = (x_q == X_REF_LIST) || (x_q == X_REF_TXN);
   assign ref_o = '{desc: job_i.desc, kind: (x_q == X_REF_LIST) ? REF_LIST : REF_TXN, take: 1'b0};
@@ -168,13 +204,33 @@ module hrm_tgt_tl_redlv
       x_q      <= X_IDLE;
       x_go_q   <= 1'b0;
       x_gone_q <= 1'b0;
+      x_due_q  <= 1'b0;
+      x_head_q <= 1'b0;
+      x_next_q <= '0;
       admits_q <= '0;
     end else begin
       unique case (x_q)
         X_IDLE: begin
           x_go_q   <= 1'b0;
           x_gone_q <= 1'b0;
-          if (job_valid_i) x_q <= X_RD;
+          x_due_q  <= 1'b0;
+          x_head_q <= 1'b0;
+          if (job_valid_i) begin
+            if (job_i.pop) x_q <= X_POP;
+            else if (job_i.word.listed) x_q <= X_QUERY;
+            else x_q <= X_RD;
+          end
+        end
+        X_QUERY: begin
+          if (pl_done_i) begin
+            x_head_q <= pl_head_i;
+            if (pl_head_i || pl_orphan_i) begin
+              x_q <= X_RD;
+            end else begin
+              x_due_q <= 1'b1;
+              x_q     <= X_STATE;
+            end
+          end
         end
         X_RD:       if (st_rd_grant_i) x_q <= X_RD_WAIT;
         X_RD_WAIT:  if (st_rsp_valid_i) x_q <= X_CTX;
@@ -188,12 +244,24 @@ module hrm_tgt_tl_redlv
           end
         end
         X_STATE: begin
-          if (sr_grant_i) x_q <= x_gone_q ? X_REF_LIST : (x_go_q ? X_OUT : X_TMR);
+          if (sr_grant_i) begin
+            if (x_due_q) x_q <= X_IDLE;
+            else if (x_gone_q) x_q <= X_REF_LIST;
+            else x_q <= x_go_q ? X_OUT : X_TMR;
+          end
         end
         X_TMR:      if (tmr_grant_i) x_q <= X_IDLE;
         X_OUT:      if (rq_in_ready) x_q <= X_IDLE;
         X_REF_LIST: if (ref_grant_i) x_q <= X_REF_TXN;
-        X_REF_TXN:  if (ref_grant_i) x_q <= X_IDLE;
+        // A head of an old generation leaves its list as it is released
+        X_REF_TXN:  if (ref_grant_i) x_q <= x_head_q ? X_POP : X_IDLE;
+        X_POP: begin
+          if (pl_done_i) begin
+            x_next_q <= pl_next_i;
+            x_q      <= pl_next_valid_i ? X_KICK : X_IDLE;
+          end
+        end
+        X_KICK:     if (kick_ready_i) x_q <= X_IDLE;
         default:    x_q <= X_IDLE;
       endcase
     end
@@ -209,9 +277,12 @@ module hrm_tgt_tl_redlv
                     ((x_behind == '0) || x_behind[7]);
 
   // The job stays at the head of its queue until the engine is done
-  assign job_done_o = ((x_q == X_TMR) && tmr_grant_i) ||
+  assign job_done_o = ((x_q == X_STATE) && x_due_q && sr_grant_i) ||
+                      ((x_q == X_TMR) && tmr_grant_i) ||
                       ((x_q == X_OUT) && rq_in_ready) ||
-                      ((x_q == X_REF_TXN) && ref_grant_i);
+                      ((x_q == X_REF_TXN) && ref_grant_i && !x_head_q) ||
+                      ((x_q == X_POP) && pl_done_i && !pl_next_valid_i) ||
+                      ((x_q == X_KICK) && kick_ready_i);
 
   always_ff @(posedge clk_i) begin
     if ((x_q == X_RD_WAIT) && st_rsp_valid_i) x_st_q <= st_rsp_data_i;

@@ -327,10 +327,15 @@ module tb;
   longint rsp_cyc_q[       $];
   ack_req_t exp_ack[$], got_ack[$];
   pull_t        pulls         [    POOL];
+  // Parked pulls of each ordered connection in RSN order, the head
+  // re-delivered first, and those whose delay passed behind the head
+  int           plist         [NUM_CONN] [$];
+  bit           pdue          [    POOL];
   desc_static_t st_mem        [    POOL];
   desc_t        links         [    POOL];
   int           appended_order[NUM_CONN] [$];
   int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
+  int n_list_due, n_list_kick, n_list_max;
   int      free_descs  [       $];
   bit      acc_on = 0;
   int      wake_owed   [NUM_CONN];
@@ -796,6 +801,37 @@ module tb;
 
   int   stale_rel          [int];  // releases of stale accepts owed
   ans_t ans_q              [$];
+
+  // On an ordered connection the ULP answers in delivery order, and a
+  // request delivered after a refused one and before that one is delivered
+  // again is refused as well (ordered-RNR rule). Answers wait here by
+  // handle, in delivery order, and the RSNs refused are kept until they
+  // come again.
+  logic [31:0] ordq    [NUM_CONN] [$];
+  int          refused [NUM_CONN] [$];
+
+  // Delivery of RSN x on ordered connection c: true when it must be refused
+  function automatic bit ord_delivered(int c, int x, logic [31:0] h);
+    bit force_rnr;
+    force_rnr = 0;
+    for (int i = refused[c].size() - 1; i >= 0; i--) begin
+      if (refused[c][i] == x) refused[c].delete(i);
+    end
+    foreach (refused[c][i]) begin
+      if (((x - refused[c][i]) & SEQ_MASK) inside {[1 : SEQ_MASK / 2]}) force_rnr = 1;
+    end
+    ordq[c].push_back(h);
+    return force_rnr;
+  endfunction
+
+  function automatic void ord_answered(int c, logic [31:0] h);
+    for (int i = 0; i < ordq[c].size(); i++) begin
+      if (ordq[c][i] == h) begin
+        ordq[c].delete(i);
+        break;
+      end
+    end
+  endfunction
   int   slot_of            [int];  // push handle index -> class id
   cls_t held               [int];  // outstanding pushes by slot
   int   no_answer_pct = 10;
@@ -853,6 +889,13 @@ module tb;
           an.r.code = 8'($urandom_range(1, 200));
           an.r.addr = {$urandom, $urandom};
           an.r.len = len_t'($urandom_range(0, 4000));
+          if (ordered_c[req_meta.conn]) begin
+            if (ord_delivered(int'(req_meta.conn), int'(req_meta.rsn), req_meta.handle)) begin
+              pulls[d].answer = 1;
+              an.r.status     = TRSP_RNR;
+            end
+            if (pulls[d].answer == 1) refused[req_meta.conn].push_back(int'(req_meta.rsn));
+          end
           pulls[d].addr = an.r.addr;
           pulls[d].len = int'(an.r.len);
           pulls[d].code = int'(an.r.code);
@@ -877,6 +920,11 @@ module tb;
             held[int'(req_meta.handle.index)] = e;
           end
           an.r.status   = ulp_rnr_all ? TRSP_RNR : cie_all ? TRSP_CIE : nack_pick();
+          if (ordered_c[req_meta.conn]) begin
+            if (ord_delivered(int'(req_meta.conn), int'(req_meta.rsn), req_meta.handle))
+              an.r.status = TRSP_RNR;
+            if (an.r.status == TRSP_RNR) refused[req_meta.conn].push_back(int'(req_meta.rsn));
+          end
           an.r.delay_us = 16'($urandom_range(1, 5));
           an.r.code     = 8'($urandom_range(1, 255));
           ans_q.push_back(an);
@@ -934,6 +982,8 @@ module tb;
             stale_rel[d]++;
           end
           if (pulls[d].st == P_AT_ULP) begin
+            if (rsp.status == TRSP_RNR) list_refused(d);
+            else list_left(d);
             pulls[d].cancel_owed = pulls[d].spilled && (rsp.status != TRSP_RNR);
             pulls[d].spilled = 0;
             pulls[d].accepted = (rsp.status == TRSP_ACCEPT);
@@ -962,9 +1012,13 @@ module tb;
       if (!rsp_valid || rsp_ready) begin
         rsp_valid <= 0;
         for (int i = 0; i < ans_q.size(); i++) begin
+          int c;
+          c = int'(ans_q[i].r.conn);
+          if (ordered_c[c] && (ordq[c].size() == 0 || ordq[c][0] != ans_q[i].r.handle)) continue;
           if (ans_q[i].due <= cycle && !hold_ans && (fast || $urandom_range(0, 2) != 0)) begin
             rsp_valid <= 1;
             rsp       <= ans_q[i].r;
+            if (ordered_c[c]) void'(ordq[c].pop_front());
             ans_q.delete(i);
             break;
           end
@@ -1220,27 +1274,19 @@ module tb;
         int d;
         d = int'(exp_in.index);
         if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP && pulls[d].spilled) begin
+          list_left(d);
           pulls[d].spilled = 0;
           pulls[d].st = P_ANSWERED;
           pulls[d].answer = 3;
           n_timeout++;
         end else if (exp_in.kind == TMR_REDELIVER && pulls[d].st == P_PARKED) begin
-          xop_t o;
-          o = '{
-              Q_REDLV,
-              int'(pulls[d].meta.conn),
-              int'(pulls[d].meta.gen),
-              0,
-              int'(pulls[d].meta.rsn),
-              0,
-              0,
-              0,
-              0,
-              0,
-              0
-          };
-          xpend.push_back(o);
-          pulls[d].redeliveries++;
+          int c;
+          c = int'(pulls[d].meta.conn);
+          if (ordered_c[c] && list_pos(c, d) > 0) begin
+            pdue[d] = 1;
+            n_list_due++;
+          end
+          else expect_redlv(d);
         end
       end
       if (!exp_valid || exp_ready) begin
@@ -1466,6 +1512,75 @@ module tb;
     end
   endtask
 
+  function automatic logic [28:0] pull_index_tb(int d);
+    return {pulls[d].meta.rsn[28-DESC_W:0], desc_t'(d)};
+  endfunction
+
+  // Q_REDLV expected for pull d, whose re-delivery check is made now
+  function automatic void expect_redlv(int d);
+    xop_t o;
+    o = '{
+        Q_REDLV,
+        int'(pulls[d].meta.conn),
+        int'(pulls[d].meta.gen),
+        0,
+        int'(pulls[d].meta.rsn),
+        0,
+        0,
+        0,
+        0,
+        0,
+        0
+    };
+    xpend.push_back(o);
+    pulls[d].redeliveries++;
+  endfunction
+
+  function automatic int list_pos(int c, int d);
+    foreach (plist[c][i]) if (plist[c][i] == d) return i;
+    return -1;
+  endfunction
+
+  // A refusal on an ordered connection: a pull refused at its first
+  // delivery joins the tail, one delivered again stays at the head
+  function automatic void list_refused(int d);
+    int c, k;
+    c = int'(pulls[d].meta.conn);
+    if (!ordered_c[c]) return;
+    k = list_pos(c, d);
+    if (k < 0) begin
+      if (plist[c].size() > 0 &&
+          !(((int'(pulls[d].meta.rsn) - int'(pulls[plist[c][$]].meta.rsn)) & SEQ_MASK) inside {[1:SEQ_MASK/2]}))
+        fail($sformatf("pull %0d refused out of RSN order", d));
+      plist[c].push_back(d);
+      if (plist[c].size() > n_list_max) n_list_max = plist[c].size();
+    end else if (k != 0) begin
+      fail($sformatf("pull %0d refused again behind the head of its list", d));
+    end
+    pdue[d] = 0;
+  endfunction
+
+  // Any other answer or a timeout takes the head off its list, and a new
+  // head whose delay has passed is checked at once
+  function automatic void list_left(int d);
+    int c, k;
+    c = int'(pulls[d].meta.conn);
+    if (ordered_c[c]) begin
+      tgt_handle_t h;
+      h = '{rsvd: '0, kind: TREQ_PULL, index: pull_index_tb(d)};
+      ord_answered(c, h);
+    end
+    k = list_pos(c, d);
+    if (k < 0) return;
+    if (k != 0) fail($sformatf("pull %0d left its list from behind the head", d));
+    void'(plist[c].pop_front());
+    if (plist[c].size() > 0 && pdue[plist[c][0]]) begin
+      n_list_kick++;
+      pdue[plist[c][0]] = 0;
+      expect_redlv(plist[c][0]);
+    end
+  endfunction
+
   function automatic pull_t empty_pull();
     pull_t p;
     p.st           = P_FREE;
@@ -1532,6 +1647,7 @@ module tb;
           end else begin
             if (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) != 0)
               fail($sformatf("pull %0d timed out before its deadline", d));
+            list_left(d);
             pulls[d].st = P_ANSWERED;
             pulls[d].answer = 3;
             n_timeout++;
@@ -1617,6 +1733,12 @@ module tb;
     n_cie_ans   = 0;
     n_rec_freed = 0;
     recs.delete();
+    for (int c = 0; c < NUM_CONN; c++) begin
+      plist[c].delete();
+      ordq[c].delete();
+      refused[c].delete();
+    end
+    for (int d = 0; d < POOL; d++) pdue[d] = 0;
     for (int d = 0; d < POOL; d++) begin
       pulls[d] = empty_pull();
       pulls[d].st = P_FREE;
@@ -1674,11 +1796,15 @@ module tb;
     if (n_pull_acc == 0 || n_timeout == 0 || n_redeliver == 0 || n_rel == 0)
       fail("a case was not reached");
 
-    // Ordered connections: refusals rewind the expected RSN
+    // Ordered connections: refusals rewind the expected RSN, and refused
+    // pulls wait on their connection's list in RSN order
     for (int c = 8; c < 12; c++) setup(c, 1);
     traffic(200, 8, 4, 40);
     wait_idle(40000);
     check_store();
+    $display("ordered: %0d parked pulls due behind the head of their list, %0d checked when they became the head, %0d parked at most",
+             n_list_due, n_list_kick, n_list_max);
+    if (n_list_kick == 0) fail("no parked pull reached the head of its list with its delay passed");
 
     // CIE records: a push sent again is answered from its record, teardown
     // frees the records of its connection, and an answer that comes after
