@@ -435,8 +435,11 @@ out at reduced sizes.
 | Scheduler ring and    | 16,384 x 14       | 229,376         | 1,024 x 10        | 10,240         |
 | pacer links           |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Parked pulls, per     | 16,384 x about 49 | 802,816         | 1,024 x about 45  | 46,080         |
-| connection            |                   |                 |                   |                |
+| Parked-pull lists,    | 16,384 x 33       | 540,672         | 1,024 x 29        | 29,696         |
+| per connection        |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Parked-pull links,    | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
+| per descriptor        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Target timeout queue  | 4,096 x 58        | 237,568         | 1,024 x 56        | 57,344         |
 | and live table        |                   |                 |                   |                |
@@ -445,7 +448,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 44.4 Mbit |                   | about 3.2 Mbit |
+| Total                 |                   | about 44.2 Mbit |                   | about 3.2 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
@@ -550,8 +553,8 @@ Delivery          Pull at the head of the class     Static fields and the descri
                   buffer                            word, which starts the target timer, in one
                                                     cycle when the ports allow.
 Match             ULP answer, head of the timeout   Read-modify-write of the match word in two
-                  queue, timer-wheel expiries       stages, one event a cycle. A refusal arms
-                                                    the re-delivery timer.
+                  queue, timer-wheel expiry, new    stages, one event a cycle. A refusal arms
+                  head of a list of parked pulls    the re-delivery timer.
 Response queuing  TRSP_ACCEPT, TRSP_CIE, target     Static read and LOCK, response image, append
                   timeout                           to ``pdata_q``, write-back and wake, then
                                                     timer cancel when the timer is on the
@@ -628,14 +631,39 @@ REG_RNR_MIN) ns. On an ordered connection the refusal first issues the rewind of
 the expected RSN and the RNR block, and arms the timer after it, so the rewind
 reaches ``rx_ctx`` ahead of any re-delivery check. Re-delivery expiries go
 through one engine, one at a time, because each needs a static read and a
-receive-context check. On an ordered connection the expiry re-delivers the pull
-only when its RSN equals the expected RSN, and otherwise re-arms the timer for
-REG_RNR_MIN. A re-delivered pull waits until every request admitted before its
+receive-context check. On an unordered connection the expiry re-delivers the
+pull. A re-delivered pull waits until every request admitted before its
 re-delivery was granted has been delivered. The check has already advanced the
 expected RSN, so the requests admitted after it are held at the class buffer
 until the pull has gone out. Releases are produced only for accepted pull
 responses, and they leave through a queue of POOL entries in RAM. The count of
 releases owed throttles pull acceptances at POOL, so the queue cannot overflow.
+
+The refused pulls of an ordered connection wait on the connection's list of
+parked pulls. The ULP answers an ordered connection in delivery order, and a
+pull is delivered there only when its RSN is expected, so a pull refused at its
+first delivery has a later RSN than every pull on the list and is appended at
+the tail, before its timer is armed. Only the head is delivered again, and it
+stays at the head until it is answered, so a head refused again keeps its place.
+The list record of each connection (valid, generation, head and tail) and a link
+per descriptor sit in two RAMs of the target layer, and one list operation runs
+at a time as a read-modify-write of the record. The list operations are listed
+below.
+
+================================  ===========================================================
+Event                             List operation
+================================  ===========================================================
+Refusal at the first delivery     Append at the tail, or start a list of the generation.
+Expiry of the head                Re-delivery check. Not yet expected: the timer is re-armed
+                                  for REG_RNR_MIN.
+Expiry of a pull behind the head  The match word is marked due, and nothing is delivered.
+Head answered or timed out        Pop. A new head marked due goes to the match again and
+                                  then to the re-delivery check.
+Head of an old generation         Released at its check, then popped.
+================================  ===========================================================
+
+A pull of a list whose record holds another generation is checked as a head,
+so a pull left over from a torn-down connection is released at its expiry.
 
 7 Acknowledgment and retransmission
 ===================================
@@ -1086,9 +1114,6 @@ each of which is listed with its case among the known issues of the README.
   mark descriptors from them. A push completes when the cumulative base
   passes it, and RACK loss detection is not built, so losses are recovered
   by the probe and the retransmission timeout.
-* The parked pulls of an ordered connection are not kept in an RSN-ordered
-  list. The target checks the expected RSN at the end of each delay and
-  re-arms for REG_RNR_MIN, which keeps re-delivery in RSN order.
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).
 * The beat buffer of the initiator's pull-data path is built from registers,

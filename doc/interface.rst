@@ -1244,11 +1244,12 @@ request with RSN r with TRSP_RNR.
    9.6). A filling RESYNC in the same position is dropped without a NACK.
 #. A request that arrives with the expected RSN is admitted and delivered, and
    the expected RSN advances.
-#. When the delay of a parked pull has passed and its RSN equals the expected
-   RSN, the target delivers the pull again locally and steps the expected RSN
-   past it. A delay that ends while the RSN of the pull is not yet expected
-   delivers nothing and is extended by REG_RNR_MIN, so a pull is never
-   re-delivered out of RSN order.
+#. Parked pulls wait in RSN order. When the delay of the first has passed and
+   its RSN equals the expected RSN, the target delivers it again locally and
+   steps the expected RSN past it. A delay that ends while its RSN is not yet
+   expected delivers nothing and is extended by REG_RNR_MIN. A pull behind it
+   goes out again once the pulls before it have been answered and its own delay
+   has passed, so a pull is never re-delivered out of RSN order.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r

@@ -1041,12 +1041,11 @@ event pending. Under the interface specification, section 6.3, a threshold
 request follows an ack event, and with REG_ACK_THR at 0 or 1 every event is
 acknowledged. A zero count therefore means that no event is left
 unacknowledged, and the generator rightly sends nothing. The unit testbench of
-``tgt_tl`` answers ordered connections at random, so its ULP can accept a
-request while an earlier one stands refused, against the ordered-RNR rule of
-section 5.4 of the interface specification. The order checker leaves such a
-connection alone rather than flag the deliveries that follow. In the ``tgt_tl``
-unit test with seed 1 this left 44 of 214 ordered deliveries checked, while the
-top-level cases mix_ordered and rnr_pull skipped none.
+``tgt_tl`` answers an ordered connection in delivery order and refuses every
+request delivered after a refused one until that one is delivered again, as
+section 5.4 of the interface specification requires, because the list of parked
+pulls relies on both rules. The order checker leaves a connection whose ULP
+breaks the ordered-RNR rule alone rather than flag the deliveries that follow.
 
 The order checker admits a skip ahead, which a push whose payload read fails
 causes, so it catches a delivery that goes back without a refusal.

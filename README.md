@@ -162,7 +162,6 @@ CI reports them without failing.
 | `stats_count` fails | ST_RUE_EVT counts only ACKs that advance a base, and a packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. |
 | `reg_rules` fails | The overflow bit of REG_EVT_COUNT reads set after a write to REG_CMD without byte 0, with no event dropped. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
-| Parked pulls | Refused pulls of an ordered connection are not kept in an RSN-ordered list. The target re-checks the expected RSN at each delay end, which keeps re-delivery in RSN order. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Pull-data beat buffer | The initiator's beat buffer (8 x 1,153 bits in the large build) is built from registers, over the 4,096-bit limit of arrays outside a RAM wrapper, so `make synth-large` needs `SYNTH_MEMORY_LIMIT=9224`. |
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
