@@ -34,7 +34,11 @@ module hrm_timer_mgr_ref
     output logic init_done_o
 );
 
-  localparam int unsigned SEND_W = 2;
+  // Every queued send holds a command slot between the scheduler and the
+  // formatter's done report, fewer than 128 in all. Resends of an RTO, a
+  // NACK and a probe can queue one descriptor more than three times while
+  // the formatter waits on slow host reads.
+  localparam int unsigned SEND_W = 7;
 
   typedef struct packed {
     logic              list;
