@@ -97,7 +97,7 @@ package hrm_tgt_tl_pkg;
   typedef struct packed {
     desc_t desc;
     tser_t serial;
-    logic  spill;  // queue full: arm the wheel for the deadline
+    logic spill;  // queue full: arm the wheel for the deadline
     time_t deadline;
   } tq_op_t;
 

@@ -98,17 +98,17 @@ module hrm_tgt_tl_plist
   gen_t op_gen_q;
   logic [PW-1:0] op_desc_q;
   rec_t rec, rec_q;
-  logic same_gen, is_head, last;
+  logic same_gen, is_head, last, op_orphan_q;
 
   // Appends and engine operations take turns
   assign pick_app  = app_valid_i && (!eng_valid_i || turn_q);
   assign rec_re    = (state_q == L_IDLE) && (app_valid_i || eng_valid_i);
   assign rec_raddr = pick_app ? CW'(app_conn_i) : CW'(eng_conn_i);
 
-  assign rec      = rec_rdata;
-  assign same_gen = rec.valid && (rec.gen == op_gen_q);
-  assign is_head  = same_gen && (rec.head == op_desc_q);
-  assign last     = (rec.head == rec.tail);
+  assign rec       = rec_rdata;
+  assign same_gen  = rec.valid && (rec.gen == op_gen_q);
+  assign is_head   = same_gen && (rec.head == op_desc_q);
+  assign last      = (rec.head == rec.tail);
 
   always_comb begin
     rec_we     = 1'b0;
@@ -138,7 +138,13 @@ module hrm_tgt_tl_plist
       end else begin
         link_re = 1'b1;
       end
-    end else if (state_q == L_LINK) begin
+    end else if ((state_q == L_READ) && op_pop_q && !same_gen) begin
+      // A list taken over by a new generation: the next pull of the old
+      // chain is named by the link, and a stale link of the old tail names
+      // a pull that the match then leaves alone
+      link_re    = 1'b1;
+      link_raddr = op_desc_q;
+    end else if ((state_q == L_LINK) && !op_orphan_q) begin
       rec_we         = 1'b1;
       rec_wdata      = rec_q;
       rec_wdata.head = link_rdata;
@@ -147,7 +153,10 @@ module hrm_tgt_tl_plist
 
   // The record read for a pop is kept while its head's link is read
   always_ff @(posedge clk_i) begin
-    if (state_q == L_READ) rec_q <= rec;
+    if (state_q == L_READ) begin
+      rec_q       <= rec;
+      op_orphan_q <= !same_gen;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,7 +202,7 @@ module hrm_tgt_tl_plist
   assign app_done_o       = (state_q == L_READ) && op_app_q;
   assign eng_done_o       = ((state_q == L_READ) && !op_app_q && !link_re) || (state_q == L_LINK);
   assign eng_head_o       = is_head;
-  assign eng_orphan_o     = !same_gen;
+  assign eng_orphan_o     = (state_q == L_LINK) ? op_orphan_q : !same_gen;
   assign eng_next_valid_o = (state_q == L_LINK);
   assign eng_next_o       = desc_t'(link_rdata);
 

@@ -98,7 +98,7 @@ module hrm_tgt_tl_redlv
 
   xstate_e x_q;
   desc_static_t x_st_q;
-  logic x_go_q, x_gone_q, x_due_q, x_head_q, x_res;
+  logic x_go_q, x_gone_q, x_due_q, x_res;
   desc_t x_next_q;
   logic [7:0] admits_q;
 
@@ -144,13 +144,13 @@ module hrm_tgt_tl_redlv
 
   // A parked pull that is not at the head of its list waits there with its
   // delay passed, and the pop that makes it the head checks it again
-  assign pl_valid_o   = (x_q == X_QUERY) || (x_q == X_POP);
-  assign pl_pop_o     = (x_q == X_POP);
-  assign pl_conn_o    = job_i.word.conn;
-  assign pl_gen_o     = job_i.word.gen;
-  assign pl_desc_o    = job_i.desc;
+  assign pl_valid_o = (x_q == X_QUERY) || (x_q == X_POP);
+  assign pl_pop_o = (x_q == X_POP);
+  assign pl_conn_o = job_i.word.conn;
+  assign pl_gen_o = job_i.word.gen;
+  assign pl_desc_o = job_i.desc;
   assign kick_valid_o = (x_q == X_KICK);
-  assign kick_desc_o  = x_next_q;
+  assign kick_desc_o = x_next_q;
 
   assign ref_valid_o = (x_q == X_REF_LIST) || (x_q == X_REF_TXN);
   assign ref_o = '{desc: job_i.desc, kind: (x_q == X_REF_LIST) ? REF_LIST : REF_TXN, take: 1'b0};
@@ -205,7 +205,6 @@ module hrm_tgt_tl_redlv
       x_go_q   <= 1'b0;
       x_gone_q <= 1'b0;
       x_due_q  <= 1'b0;
-      x_head_q <= 1'b0;
       x_next_q <= '0;
       admits_q <= '0;
     end else begin
@@ -214,7 +213,6 @@ module hrm_tgt_tl_redlv
           x_go_q   <= 1'b0;
           x_gone_q <= 1'b0;
           x_due_q  <= 1'b0;
-          x_head_q <= 1'b0;
           if (job_valid_i) begin
             if (job_i.pop) x_q <= X_POP;
             else if (job_i.word.listed) x_q <= X_QUERY;
@@ -223,7 +221,6 @@ module hrm_tgt_tl_redlv
         end
         X_QUERY: begin
           if (pl_done_i) begin
-            x_head_q <= pl_head_i;
             if (pl_head_i || pl_orphan_i) begin
               x_q <= X_RD;
             end else begin
@@ -253,8 +250,9 @@ module hrm_tgt_tl_redlv
         X_TMR:      if (tmr_grant_i) x_q <= X_IDLE;
         X_OUT:      if (rq_in_ready) x_q <= X_IDLE;
         X_REF_LIST: if (ref_grant_i) x_q <= X_REF_TXN;
-        // A head of an old generation leaves its list as it is released
-        X_REF_TXN:  if (ref_grant_i) x_q <= x_head_q ? X_POP : X_IDLE;
+        // A listed pull of an old generation leaves its list as it is
+        // released
+        X_REF_TXN:  if (ref_grant_i) x_q <= job_i.word.listed ? X_POP : X_IDLE;
         X_POP: begin
           if (pl_done_i) begin
             x_next_q <= pl_next_i;
@@ -280,7 +278,7 @@ module hrm_tgt_tl_redlv
   assign job_done_o = ((x_q == X_STATE) && x_due_q && sr_grant_i) ||
                       ((x_q == X_TMR) && tmr_grant_i) ||
                       ((x_q == X_OUT) && rq_in_ready) ||
-                      ((x_q == X_REF_TXN) && ref_grant_i && !x_head_q) ||
+                      ((x_q == X_REF_TXN) && ref_grant_i && !job_i.word.listed) ||
                       ((x_q == X_POP) && pl_done_i && !pl_next_valid_i) ||
                       ((x_q == X_KICK) && kick_ready_i);
 

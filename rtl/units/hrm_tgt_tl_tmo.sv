@@ -23,16 +23,16 @@ module hrm_tgt_tl_tmo
     input dword_t          wr_data_i,
 
     // A delivery, pushed in the cycle of its match-word write
-    output logic            room_o,
-    output tser_t           serial_o,
-    input  logic            push_i,
-    input  logic   [PW-1:0] push_desc_i,
+    output logic           room_o,
+    output tser_t          serial_o,
+    input  logic           push_i,
+    input  logic  [PW-1:0] push_desc_i,
 
     // Head entry still at the ULP: its deadline has passed, or the queue
     // is full and it moves to the timer wheel
-    output logic    op_valid_o,
-    input  logic    op_ready_i,
-    output tq_op_t  op_o
+    output logic   op_valid_o,
+    input  logic   op_ready_i,
+    output tq_op_t op_o
 );
 
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
@@ -136,24 +136,24 @@ module hrm_tgt_tl_tmo
   // head in the next cycle, so the head always sees the table as written
   // up to the cycle before. An entry is pushed in the cycle of its own
   // table write, so a head never reads a table older than its delivery.
-  logic          head_valid_q;
-  logic [PW-1:0] head_desc_q;
-  time_t         head_deadline_q;
-  tser_t         head_serial_q, load_serial_q;
+  logic           head_valid_q;
+  logic  [PW-1:0] head_desc_q;
+  time_t          head_deadline_q;
+  tser_t head_serial_q, load_serial_q;
   logic head_live, head_due, head_out, load, offer_q, spill_q;
   time_t late;
 
   // An offer stays up until taken, and the match checks it again
   assign head_live = live_rdata[TSER_W] && (live_rdata[TSER_W-1:0] == head_serial_q);
-  assign late      = now_i - head_deadline_q;
-  assign head_due  = !late[TIME_W-1];
+  assign late = now_i - head_deadline_q;
+  assign head_due = !late[TIME_W-1];
   assign head_out  = head_valid_q &&
                      (offer_q || (head_live && (head_due || (count_q == CNT_W'(DEPTH)))));
 
-  assign op_valid_o    = head_out;
-  assign op_o.desc     = desc_t'(head_desc_q);
-  assign op_o.serial   = head_serial_q;
-  assign op_o.spill    = offer_q ? spill_q : !head_due;
+  assign op_valid_o = head_out;
+  assign op_o.desc = desc_t'(head_desc_q);
+  assign op_o.serial = head_serial_q;
+  assign op_o.spill = offer_q ? spill_q : !head_due;
   assign op_o.deadline = head_deadline_q;
 
   assign resolve = head_valid_q && (head_out ? op_ready_i : !head_live);
@@ -200,8 +200,10 @@ module hrm_tgt_tl_tmo
 
   `HRM_ASSERT(a_push_room, push_i |-> room_o, clk_i, rst_ni)
   `HRM_ASSERT(a_prefetch_room, ram_pend_q |-> pf_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_count, 32'(count_q) == 32'(ram_count_q) + 32'(ram_pend_q) + 32'(pf_level) +
-              32'(head_valid_q), clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_count,
+      32'(count_q) == 32'(ram_count_q) + 32'(ram_pend_q) + 32'(pf_level) + 32'(head_valid_q),
+      clk_i, rst_ni)
   `HRM_ASSERT(a_depth_fits_serial, DEPTH < (2 ** TSER_W), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_ready_i, op_o, clk_i, rst_ni)
 
