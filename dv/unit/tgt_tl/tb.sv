@@ -486,6 +486,7 @@ module tb;
     else if (wrote && word_t'(wd) != nw)
       fail($sformatf("op %s on %0d: context differs", o.op.name(), o.conn));
     rmdl[o.conn] = nw;
+    if ((o.op == Q_PUSH_RNR || o.op == Q_PULL_RNR) && ordered_c[o.conn]) rnr_inflight[o.conn]--;
     if (av) exp_ack.push_back(a);
   endtask
 
@@ -635,11 +636,26 @@ module tb;
             p.meta.gen = w.c.gen;
             ad_write = 1;
             if (w.c.ordered) begin
-              // RSN order: an RSN held by a parked pull waits for it
+              // RSN order: an RSN held by a parked pull waits for it, and
+              // one of a refused push is taken only by a push, which stands
+              // for the initiator's resend
               for (int d = 0; d < POOL; d++) begin
                 if (pulls[d].st == P_PARKED && pulls[d].meta.conn == p.meta.conn &&
                     pulls[d].meta.rsn == w.c.exp_rsn)
                   ad_write = 0;
+              end
+              if (rnr_inflight[p.meta.conn] > 0) ad_write = 0;
+              // A resend of an RSN still at the ULP would be a duplicate
+              foreach (ordq_rsn[p.meta.conn][i]) begin
+                if (ordq_rsn[p.meta.conn][i] == int'(w.c.exp_rsn)) ad_write = 0;
+              end
+              if (p.meta.pkt_type == PKT_PULL_REQ) begin
+                foreach (refused[p.meta.conn][i]) begin
+                  if (refused[p.meta.conn][i] == int'(w.c.exp_rsn)) begin
+                    ad_write = 0;
+                    need_push[p.meta.conn] = 1;
+                  end
+                end
               end
               if (ad_write) begin
                 p.meta.rsn = w.c.exp_rsn;
@@ -808,7 +824,12 @@ module tb;
   // handle, in delivery order, and the RSNs refused are kept until they
   // come again.
   logic [31:0] ordq    [NUM_CONN] [$];
+  int          ordq_rsn[NUM_CONN] [$];
   int          refused [NUM_CONN] [$];
+  bit          need_push [NUM_CONN];
+  // A refusal is applied before the initiator could resend its request, so
+  // admission waits while a refusal of the connection is in flight
+  int          rnr_inflight [NUM_CONN];
 
   // Delivery of RSN x on ordered connection c: true when it must be refused
   function automatic bit ord_delivered(int c, int x, logic [31:0] h);
@@ -821,6 +842,7 @@ module tb;
       if (((x - refused[c][i]) & SEQ_MASK) inside {[1 : SEQ_MASK / 2]}) force_rnr = 1;
     end
     ordq[c].push_back(h);
+    ordq_rsn[c].push_back(x);
     return force_rnr;
   endfunction
 
@@ -828,6 +850,7 @@ module tb;
     for (int i = 0; i < ordq[c].size(); i++) begin
       if (ordq[c][i] == h) begin
         ordq[c].delete(i);
+        ordq_rsn[c].delete(i);
         break;
       end
     end
@@ -990,6 +1013,8 @@ module tb;
             pulls[d].st = (rsp.status == TRSP_RNR) ? P_PARKED : P_ANSWERED;
             pulls[d].rnr_ts = longint'(ts);
           end
+          if (rsp.status == TRSP_RNR && ordered_c[rsp.conn] && !(pulls[d].st == P_PARKED))
+            rnr_inflight[rsp.conn]--;
           if (pulls[d].st == P_PARKED && rsp.status == TRSP_RNR && ordered_c[pulls[d].meta.conn]) begin
             xop_t o;
             o = '{
@@ -1018,7 +1043,11 @@ module tb;
           if (ans_q[i].due <= cycle && !hold_ans && (fast || $urandom_range(0, 2) != 0)) begin
             rsp_valid <= 1;
             rsp       <= ans_q[i].r;
-            if (ordered_c[c]) void'(ordq[c].pop_front());
+            if (ordered_c[c]) begin
+              void'(ordq[c].pop_front());
+              void'(ordq_rsn[c].pop_front());
+              if (ans_q[i].r.status == TRSP_RNR) rnr_inflight[c]++;
+            end
             ans_q.delete(i);
             break;
           end
@@ -1437,6 +1466,16 @@ module tb;
     end
   end
 
+  // A pull held at admission for the RSN of a refused push gets that push
+  task automatic send_owed_pushes();
+    for (int c = 0; c < NUM_CONN; c++) begin
+      if (need_push[c] && n_push_sent - n_slot_ret < TGT_SLOTS) begin
+        need_push[c] = 0;
+        send(c, 0);
+      end
+    end
+  endtask
+
   task automatic traffic(int n, int conn_lo, int conn_n, int pull_pct);
     for (int i = 0; i < n; i++) begin
       bit pl;
@@ -1446,6 +1485,7 @@ module tb;
              (!pl && n_push_sent - n_slot_ret >= TGT_SLOTS))
       @(posedge clk);
       send(conn_lo + $urandom_range(0, conn_n - 1), pl);
+      send_owed_pushes();
       repeat ($urandom_range(0, 3)) @(posedge clk);
     end
   endtask
@@ -1467,6 +1507,7 @@ module tb;
             owed_wakes() > 0) && n < max) begin
       // The initiator resends refused requests in RSN order, which lets a
       // parked pull on an ordered connection reach its turn
+      send_owed_pushes();
       if (adm_q.size() == 0 && cls_q.size() == 0 && n_push_sent - n_slot_ret < TGT_SLOTS) begin
         for (int d = 0; d < POOL; d++) begin
           int c;
@@ -1736,7 +1777,10 @@ module tb;
     for (int c = 0; c < NUM_CONN; c++) begin
       plist[c].delete();
       ordq[c].delete();
+      ordq_rsn[c].delete();
+      rnr_inflight[c] = 0;
       refused[c].delete();
+      need_push[c] = 0;
     end
     for (int d = 0; d < POOL; d++) pdue[d] = 0;
     for (int d = 0; d < POOL; d++) begin
