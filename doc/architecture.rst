@@ -659,11 +659,15 @@ Expiry of the head                Re-delivery check. Not yet expected: the timer
 Expiry of a pull behind the head  The match word is marked due, and nothing is delivered.
 Head answered or timed out        Pop. A new head marked due goes to the match again and
                                   then to the re-delivery check.
-Head of an old generation         Released at its check, then popped.
+Pull of an old generation         Released at its check, then popped.
 ================================  ===========================================================
 
-A pull of a list whose record holds another generation is checked as a head,
-so a pull left over from a torn-down connection is released at its expiry.
+A connection set up again starts a new list at its first refusal. A pull of a
+list whose record now holds another generation is checked as a head, released
+at its expiry or answer, and its link names the next pull of the old chain,
+which goes to the match as a new head. A stale link of the old tail names a
+pull that the match leaves alone unless it is parked and due, and such a pull
+is only checked again.
 
 7 Acknowledgment and retransmission
 ===================================
