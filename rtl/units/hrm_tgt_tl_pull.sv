@@ -433,7 +433,7 @@ module hrm_tgt_tl_pull
     time_t deadline;
   } sjob_t;
 
-  logic m0_take, m0_rsp, m0_exp, m0_tq, m0_kick, m_room;
+  logic m0_take, m0_rsp, m0_exp, m0_tq, m0_kick, m_room, m_room_base, kick_room, tq_room_ok;
   logic [3:0] m0_grant;
   logic m1_valid_q, m1_rsp_q, m1_tq_q, m1_kick_q;
   logic kick_valid, kick_ready;
@@ -445,29 +445,39 @@ module hrm_tgt_tl_pull
   logic [JOB_CW-1:0] qjob_level, xjob_level, njob_level, srelq_level, sjob_level;
 
   // Room for whatever the stage in flight and this one may produce
-  assign m_room = (32'(qjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                  (32'(xjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                  (32'(njob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                  (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                  (32'(sjob_level) + 32'(m1_valid_q) < JOB_DEPTH);
+  assign m_room_base = (32'(qjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
+                       (32'(njob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
+                       (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
+                       (32'(sjob_level) + 32'(m1_valid_q) < JOB_DEPTH);
+  assign m_room = m_room_base && (32'(xjob_level) + 32'(m1_valid_q) < JOB_DEPTH);
+
+  // The re-delivery engine's own job leaves its queue as its kick is taken,
+  // so a kick needs no further room there. Without this, a full queue would
+  // wait for the engine, and the engine for the kick.
+  assign kick_room = m_room_base && (32'(xjob_level) + 32'(m1_valid_q) <= JOB_DEPTH);
+
+  // A spill makes no re-delivery job, so it needs no room there either
+  assign tq_room_ok = m_room_base && (tq_op.spill || m_room);
 
   // Answers, wheel expiries, timeout-queue heads and new list heads take
   // turns
   hrm_rr_arb #(
       .N(4)
   ) u_m0_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    ({kick_valid, tq_valid, exp_valid_i, rsp_valid_i}),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i({
+        kick_valid && kick_room, tq_valid && tq_room_ok, {exp_valid_i, rsp_valid_i} & {2{m_room}}
+      }),
       .advance_i(m0_take),
-      .grant_o  (m0_grant)
+      .grant_o(m0_grant)
   );
 
   assign m0_rsp = m0_grant[0];
   assign m0_exp = m0_grant[1];
   assign m0_tq = m0_grant[2];
   assign m0_kick = m0_grant[3];
-  assign m0_take = ready_o && m_room && (m0_grant != '0);
+  assign m0_take = ready_o && (m0_grant != '0);
   assign rsp_ready_o = m0_take && m0_rsp;
   assign exp_ready_o = m0_take && m0_exp;
   assign tq_ready = m0_take && m0_tq;
@@ -969,6 +979,7 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT(a_xjob_room, m_xjob |-> xjob_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_njob_room, m_njob |-> njob_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_sjob_room, m_sjob |-> sjob_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_kick_own_job, kick_valid |-> xjob_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_tq_push_write, tq_push |-> (sr_we && (sr_wdata.st == DS_AT_ULP)), clk_i, rst_ni)
   `HRM_ASSERT(a_res_order_room, (op_valid_o && op_ready_i) |-> reso_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_res_expected, res_valid_i |-> reso_valid, clk_i, rst_ni)

@@ -153,7 +153,9 @@ module hrm_tgt_tl_tmo
   assign op_valid_o = head_out;
   assign op_o.desc = desc_t'(head_desc_q);
   assign op_o.serial = head_serial_q;
-  assign op_o.spill = offer_q ? spill_q : !head_due;
+  // A full queue always moves its head to the wheel, even when it is due,
+  // because a delivery waiting for room may hold the match's job queue
+  assign op_o.spill = offer_q ? spill_q : (!head_due || (count_q == CNT_W'(DEPTH)));
   assign op_o.deadline = head_deadline_q;
 
   assign resolve = head_valid_q && (head_out ? op_ready_i : !head_live);
