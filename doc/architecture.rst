@@ -574,8 +574,8 @@ that comes second is ignored. An answer must also name the pull that the
 descriptor holds now.
 
 Every delivery has the same timeout, so target timers expire in delivery order
-and are kept in a queue of POOL entries (descriptor and deadline) instead of
-the timer wheel, which could not take an arm and a cancel for every pull at the
+and are kept in a queue of POOL entries (descriptor and deadline) instead of the
+timer wheel, which could not take an arm and a cancel for every pull at the
 header rate. The match-word write that puts a pull at the ULP pushes its entry
 and stores the entry's serial, a count of pushes that is unique among the
 entries the queue holds. A live table of POOL entries mirrors every match-word
@@ -583,13 +583,15 @@ write with the serial of a pull at the ULP, so the queue checks its head without
 the match path. A head whose pull has been answered is dropped at once, one a
 cycle. A head whose pull is still at the ULP goes to the match at its deadline
 and becomes an error PULL_DATA if the match finds the same serial. When the
-queue is full, a live head that is not yet due moves to the timer wheel instead:
-the match marks the pull spilled and arms TMR_TGT for the same deadline, and an
-answer to a spilled pull cancels that timer. A refusal arms the re-delivery
-timer on the same wheel object, which replaces a spilled timer. A new value of
-REG_TGT_TIMEOUT applies to deliveries after the write, and after a write that
-shortens it a timer can fire late by up to the difference, while pulls
-delivered before the write wait at the head.
+queue is full, a live head moves to the timer wheel instead, due or not: the
+match marks the pull spilled and arms TMR_TGT for the same deadline, and an
+answer to a spilled pull cancels that timer. A move needs no room in the
+re-delivery engine's job queue, so a re-delivery that waits for room in the full
+queue never blocks it. A refusal arms the re-delivery timer on the same wheel
+object, which replaces a spilled timer. A new value of REG_TGT_TIMEOUT applies
+to deliveries after the write, and after a write that shortens it a timer can
+fire late by up to the difference, while pulls delivered before the write wait
+at the head.
 
 A push answered TRSP_CIE keeps its slot as its CIE record, and the parser's
 push-slot credit stays taken with it. The records (connection, generation, PSN
