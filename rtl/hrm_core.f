@@ -47,6 +47,7 @@ ${HRM_ROOT}/rtl/units/hrm_tgt_tl_rspq.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_redlv.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_tmo.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_plist.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl_refuse.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv

@@ -109,6 +109,13 @@ package hrm_tgt_tl_pkg;
     logic   pop;
   } xjob_t;
 
+  // Pull refused with RNR, parked by the match
+  typedef struct packed {
+    desc_t       desc;
+    dword_t      word;
+    logic [15:0] delay_us;
+  } njob_t;
+
   // Pull response to be queued on pdata_q
   typedef struct packed {
     desc_t       desc;

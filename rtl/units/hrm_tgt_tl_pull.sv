@@ -110,13 +110,6 @@ module hrm_tgt_tl_pull
   time_t now;
   assign now = ts_i[TIME_W-1:0];
 
-  // Nanoseconds of an RNR delay given in microseconds
-  function automatic time_t us_to_ns(logic [15:0] us);
-    time_t v;
-    v = time_t'(us);
-    return (v << 10) - (v << 4) - (v << 3);
-  endfunction
-
   // ===========================================================================
   // Match words, cleared after reset
   // ===========================================================================
@@ -418,13 +411,6 @@ module hrm_tgt_tl_pull
   // ===========================================================================
   // Match: ULP answers and timer expiries against the descriptor's state
   // ===========================================================================
-
-  // Refusals
-  typedef struct packed {
-    desc_t       desc;
-    dword_t      word;
-    logic [15:0] delay_us;
-  } njob_t;
 
   // Spilled target timers
   typedef struct packed {
@@ -811,70 +797,7 @@ module hrm_tgt_tl_pull
   assign tctx_req_conn_o  = q_lock_conn;
 
   // ===========================================================================
-  // Refusals: re-delivery timer, and the RNR rewind on an ordered connection
-  // ===========================================================================
-
-  // The descriptor was parked by the match before its re-delivery timer is
-  // armed. Arming it without cancelling the target timer first keeps a live
-  // timer on the descriptor throughout; a late target expiry finds it parked
-  // and is ignored. The rewind and the append to the connection's list are
-  // made before the timer is armed, so both are in place at its expiry.
-  logic n_tmr_done_q, n_op_done_q, n_tmr_ok, n_op_ok, n_app, n_app_valid, n_app_done;
-  logic n_app_done_q, n_app_ok;
-  time_t n_delay_ns;
-
-  assign n_app = njob.word.ordered && !njob.word.listed;
-  assign n_app_valid = njob_valid && n_app && n_op_done_q && !n_app_done_q;
-  assign n_app_ok = !n_app || n_app_done_q || n_app_done;
-
-  assign n_delay_ns = (us_to_ns(
-      njob.delay_us
-  ) > time_t'(cfg_i.rnr_min_ns)) ? us_to_ns(
-      njob.delay_us
-  ) : time_t'(cfg_i.rnr_min_ns);
-
-  assign n_tmr_valid = njob_valid && !n_tmr_done_q &&
-                       (!njob.word.ordered || (n_op_done_q && (!n_app || n_app_done_q)));
-  assign n_tmr_cmd = '{
-          op: TMR_ARM,
-          kind: TMR_REDELIVER,
-          index: CONN_W'(njob.desc),
-          gen: njob.word.gen,
-          expiry: now + n_delay_ns
-      };
-
-  assign n_op_valid = njob_valid && njob.word.ordered && !n_op_done_q;
-
-  always_comb begin
-    n_op      = '0;
-    n_op.op   = TOP_PULL_RNR;
-    n_op.conn = njob.word.conn;
-    n_op.gen  = njob.word.gen;
-    n_op.rsn  = njob.word.rsn;
-  end
-
-  assign n_tmr_ok = n_tmr_done_q || (tmr_pick[3] && tmr_ready_i);
-  assign n_op_ok  = !njob.word.ordered || n_op_done_q || (!op_x_src && op_ready_i);
-  assign njob_pop = njob_valid && n_tmr_ok && n_op_ok && n_app_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      n_tmr_done_q <= 1'b0;
-      n_op_done_q  <= 1'b0;
-      n_app_done_q <= 1'b0;
-    end else if (njob_pop) begin
-      n_tmr_done_q <= 1'b0;
-      n_op_done_q  <= 1'b0;
-      n_app_done_q <= 1'b0;
-    end else begin
-      if (n_tmr_valid && n_tmr_ok) n_tmr_done_q <= 1'b1;
-      if (n_op_valid && n_op_ok) n_op_done_q <= 1'b1;
-      if (n_app_valid && n_app_done) n_app_done_q <= 1'b1;
-    end
-  end
-
-  // ===========================================================================
-  // Parked pulls of ordered connections, in RSN order
+  // Refusals: re-delivery timer, RNR rewind and the lists of parked pulls
   // ===========================================================================
 
   logic pl_valid, pl_pop, pl_done, pl_head, pl_orphan, pl_next_valid;
@@ -882,17 +805,23 @@ module hrm_tgt_tl_pull
   gen_t  pl_gen;
   desc_t pl_desc, pl_next;
 
-  hrm_tgt_tl_plist #(
+  hrm_tgt_tl_refuse #(
       .NUM_CONN(NUM_CONN),
       .POOL    (POOL)
-  ) u_plist (
+  ) u_refuse (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .app_valid_i     (n_app_valid),
-      .app_done_o      (n_app_done),
-      .app_conn_i      (njob.word.conn),
-      .app_gen_i       (njob.word.gen),
-      .app_desc_i      (njob.desc),
+      .cfg_i           (cfg_i),
+      .now_i           (now),
+      .job_valid_i     (njob_valid),
+      .job_pop_o       (njob_pop),
+      .job_i           (njob),
+      .tmr_valid_o     (n_tmr_valid),
+      .tmr_grant_i     (tmr_pick[3] && tmr_ready_i),
+      .tmr_cmd_o       (n_tmr_cmd),
+      .op_valid_o      (n_op_valid),
+      .op_grant_i      (!op_x_src && op_ready_i),
+      .op_o            (n_op),
       .eng_valid_i     (pl_valid),
       .eng_pop_i       (pl_pop),
       .eng_done_o      (pl_done),

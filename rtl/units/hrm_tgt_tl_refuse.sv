@@ -1,0 +1,150 @@
+// =============================================================================
+// hrm_tgt_tl_refuse.sv : target refusals of pulls, timers and lists
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_tgt_tl_refuse
+  import hrm_pkg::*;
+  import hrm_tgt_tl_pkg::*;
+#(
+    parameter int unsigned NUM_CONN = 1024,
+    parameter int unsigned POOL     = 1024
+) (
+    input logic  clk_i,
+    input logic  rst_ni,
+    input cfg_t  cfg_i,
+    input time_t now_i,
+
+    // Pull refused with RNR, parked by the match
+    input  logic  job_valid_i,
+    output logic  job_pop_o,
+    input  njob_t job_i,
+
+    // Re-delivery timer
+    output logic     tmr_valid_o,
+    input  logic     tmr_grant_i,
+    output tmr_cmd_t tmr_cmd_o,
+
+    // RNR rewind of an ordered connection
+    output logic     op_valid_o,
+    input  logic     op_grant_i,
+    output tctx_op_t op_o,
+
+    // Lists of parked pulls, for the re-delivery engine
+    input  logic  eng_valid_i,
+    input  logic  eng_pop_i,
+    output logic  eng_done_o,
+    input  conn_t eng_conn_i,
+    input  gen_t  eng_gen_i,
+    input  desc_t eng_desc_i,
+    output logic  eng_head_o,
+    output logic  eng_orphan_o,
+    output logic  eng_next_valid_o,
+    output desc_t eng_next_o
+);
+
+  // Nanoseconds of an RNR delay given in microseconds
+  function automatic time_t us_to_ns(logic [15:0] us);
+    time_t v;
+    v = time_t'(us);
+    return (v << 10) - (v << 4) - (v << 3);
+  endfunction
+
+  // ===========================================================================
+  // Rewind, append, then the timer
+  // ===========================================================================
+
+  // The descriptor was parked by the match before its re-delivery timer is
+  // armed. Arming it without cancelling the target timer first keeps a live
+  // timer on the descriptor throughout; a late target expiry finds it parked
+  // and is ignored. The rewind and the append to the connection's list are
+  // made before the timer is armed, so both are in place at its expiry.
+  logic tmr_done_q, op_done_q, app_done_q, tmr_ok, op_ok, app, app_valid, app_done, app_ok;
+  time_t delay_ns;
+
+  assign app = job_i.word.ordered && !job_i.word.listed;
+  assign app_valid = job_valid_i && app && op_done_q && !app_done_q;
+  assign app_ok = !app || app_done_q || app_done;
+
+  assign delay_ns = (us_to_ns(
+      job_i.delay_us
+  ) > time_t'(cfg_i.rnr_min_ns)) ? us_to_ns(
+      job_i.delay_us
+  ) : time_t'(cfg_i.rnr_min_ns);
+
+  assign tmr_valid_o = job_valid_i && !tmr_done_q &&
+                       (!job_i.word.ordered || (op_done_q && (!app || app_done_q)));
+  assign tmr_cmd_o = '{
+          op: TMR_ARM,
+          kind: TMR_REDELIVER,
+          index: CONN_W'(job_i.desc),
+          gen: job_i.word.gen,
+          expiry: now_i + delay_ns
+      };
+
+  assign op_valid_o = job_valid_i && job_i.word.ordered && !op_done_q;
+
+  always_comb begin
+    op_o      = '0;
+    op_o.op   = TOP_PULL_RNR;
+    op_o.conn = job_i.word.conn;
+    op_o.gen  = job_i.word.gen;
+    op_o.rsn  = job_i.word.rsn;
+  end
+
+  assign tmr_ok    = tmr_done_q || tmr_grant_i;
+  assign op_ok     = !job_i.word.ordered || op_done_q || op_grant_i;
+  assign job_pop_o = job_valid_i && tmr_ok && op_ok && app_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmr_done_q <= 1'b0;
+      op_done_q  <= 1'b0;
+      app_done_q <= 1'b0;
+    end else if (job_pop_o) begin
+      tmr_done_q <= 1'b0;
+      op_done_q  <= 1'b0;
+      app_done_q <= 1'b0;
+    end else begin
+      if (tmr_valid_o && tmr_grant_i) tmr_done_q <= 1'b1;
+      if (op_valid_o && op_grant_i) op_done_q <= 1'b1;
+      if (app_valid && app_done) app_done_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Parked pulls of ordered connections, in RSN order
+  // ===========================================================================
+
+  hrm_tgt_tl_plist #(
+      .NUM_CONN(NUM_CONN),
+      .POOL    (POOL)
+  ) u_plist (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .app_valid_i     (app_valid),
+      .app_done_o      (app_done),
+      .app_conn_i      (job_i.word.conn),
+      .app_gen_i       (job_i.word.gen),
+      .app_desc_i      (job_i.desc),
+      .eng_valid_i     (eng_valid_i),
+      .eng_pop_i       (eng_pop_i),
+      .eng_done_o      (eng_done_o),
+      .eng_conn_i      (eng_conn_i),
+      .eng_gen_i       (eng_gen_i),
+      .eng_desc_i      (eng_desc_i),
+      .eng_head_o      (eng_head_o),
+      .eng_orphan_o    (eng_orphan_o),
+      .eng_next_valid_o(eng_next_valid_o),
+      .eng_next_o      (eng_next_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_grant_i, tmr_cmd_o.index, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_grant_i, op_o, clk_i, rst_ni)
+
+endmodule
