@@ -435,8 +435,14 @@ out at reduced sizes.
 | Scheduler ring and    | 16,384 x 14       | 229,376         | 1,024 x 10        | 10,240         |
 | pacer links           |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Parked pulls, per     | 16,384 x about 49 | 802,816         | 1,024 x about 45  | 46,080         |
-| connection            |                   |                 |                   |                |
+| Parked-pull lists,    | 16,384 x 33       | 540,672         | 1,024 x 29        | 29,696         |
+| per connection        |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Parked-pull links,    | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
+| per descriptor        |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Target timeout queue  | 4,096 x 58        | 237,568         | 1,024 x 56        | 57,344         |
+| and live table        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Receive hold FIFO and | 516,096           | 516,096         | 516,096           | 516,096        |
 | three class buffers   |                   |                 |                   |                |
@@ -549,28 +555,49 @@ while the others run.
 ================  ================================  ===========================================
 Path              Events                            Work
 ================  ================================  ===========================================
-Delivery          Pull at the head of the class     Static fields, target timer and the
-                  buffer                            descriptor's match word, in one cycle when
-                                                    the ports allow.
-Match             ULP answer, target-timer and      Read-modify-write of the match word in two
-                  re-delivery expiries              stages, one event a cycle. A refusal arms
-                                                    the re-delivery timer.
+Delivery          Pull at the head of the class     Static fields and the descriptor's match
+                  buffer                            word, which starts the target timer, in one
+                                                    cycle when the ports allow.
+Match             ULP answer, head of the timeout   Read-modify-write of the match word in two
+                  queue, timer-wheel expiry, new    stages, one event a cycle. A refusal arms
+                  head of a list of parked pulls    the re-delivery timer.
 Response queuing  TRSP_ACCEPT, TRSP_CIE, target     Static read and LOCK, response image, append
                   timeout                           to ``pdata_q``, write-back and wake, then
-                                                    timer cancel, release mark and reference
-                                                    drop.
+                                                    timer cancel when the timer is on the
+                                                    wheel, release mark and reference drop.
 Release           Free of a descriptor that         Release queue of POOL entries.
                   carried an accepted response
 ================  ================================  ===========================================
 
 The match word of a descriptor holds its state (at the ULP, parked, or in the
 re-delivery engine), the connection, generation, RSN and ordered flag of the
-pull. It orders a ULP answer against a target-timer expiry of the same pull. The
-first of the two to reach the match finds the pull at the ULP and decides it, an
-answer as a response and an expiry as an error PULL_DATA. An answer that comes
-second is stale and dropped, and if it is TRSP_ACCEPT its release is presented
-at once. An expiry that comes second is ignored. An answer must also name the
-pull that the descriptor holds now.
+pull, and the serial and place of its target timer. It orders a ULP answer
+against a target-timer expiry of the same pull. The first of the two to reach
+the match finds the pull at the ULP and decides it, an answer as a response and
+an expiry as an error PULL_DATA. An answer that comes second is stale and
+dropped, and if it is TRSP_ACCEPT its release is presented at once. An expiry
+that comes second is ignored. An answer must also name the pull that the
+descriptor holds now.
+
+Every delivery has the same timeout, so target timers expire in delivery order
+and are kept in a queue of POOL entries (descriptor and deadline) instead of the
+timer wheel, which could not take an arm and a cancel for every pull at the
+header rate. The match-word write that puts a pull at the ULP pushes its entry
+and stores the entry's serial, a count of pushes that is unique among the
+entries the queue holds. A live table of POOL entries mirrors every match-word
+write with the serial of a pull at the ULP, so the queue checks its head without
+the match path. A head whose pull has been answered is dropped at once, one a
+cycle. A head whose pull is still at the ULP goes to the match at its deadline
+and becomes an error PULL_DATA if the match finds the same serial. When the
+queue is full, a live head moves to the timer wheel instead, due or not: the
+match marks the pull spilled and arms TMR_TGT for the same deadline, and an
+answer to a spilled pull cancels that timer. A move needs no room in the
+re-delivery engine's job queue, so a re-delivery that waits for room in the full
+queue never blocks it. A refusal arms the re-delivery timer on the same wheel
+object, which replaces a spilled timer. A new value of REG_TGT_TIMEOUT applies
+to deliveries after the write, and after a write that shortens it a timer can
+fire late by up to the difference, while pulls delivered before the write wait
+at the head.
 
 A push answered TRSP_CIE keeps its slot as its CIE record, and the parser's
 push-slot credit stays taken with it. The records (connection, generation, PSN
@@ -602,8 +629,9 @@ run is written back. The release mark is set and the timer cancelled before the
 transaction reference goes, so a free that follows always finds the mark and no
 live timer. A connection torn down since delivery takes no response. Its list
 and transaction references are dropped, and an accepted answer is released at
-once. Delivery and response queuing take turns at the static write port and at
-the timer port, each of which a pull uses twice, so a pull costs two cycles.
+once. Delivery and response queuing take turns at the static write port, which
+a pull uses twice, so a pull costs two cycles. A pull whose timer stays in the
+queue sends no timer command.
 
 A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,
@@ -611,14 +639,43 @@ REG_RNR_MIN) ns. On an ordered connection the refusal first issues the rewind of
 the expected RSN and the RNR block, and arms the timer after it, so the rewind
 reaches ``rx_ctx`` ahead of any re-delivery check. Re-delivery expiries go
 through one engine, one at a time, because each needs a static read and a
-receive-context check. On an ordered connection the expiry re-delivers the pull
-only when its RSN equals the expected RSN, and otherwise re-arms the timer for
-REG_RNR_MIN. A re-delivered pull waits until every request admitted before its
+receive-context check. On an unordered connection the expiry re-delivers the
+pull. A re-delivered pull waits until every request admitted before its
 re-delivery was granted has been delivered. The check has already advanced the
 expected RSN, so the requests admitted after it are held at the class buffer
 until the pull has gone out. Releases are produced only for accepted pull
 responses, and they leave through a queue of POOL entries in RAM. The count of
 releases owed throttles pull acceptances at POOL, so the queue cannot overflow.
+
+The refused pulls of an ordered connection wait on the connection's list of
+parked pulls. The ULP answers an ordered connection in delivery order, and a
+pull is delivered there only when its RSN is expected, so a pull refused at its
+first delivery has a later RSN than every pull on the list and is appended at
+the tail, before its timer is armed. Only the head is delivered again, and it
+stays at the head until it is answered, so a head refused again keeps its place.
+The list record of each connection (valid, generation, head and tail) and a link
+per descriptor sit in two RAMs of the target layer, and one list operation runs
+at a time as a read-modify-write of the record. The list operations are listed
+below.
+
+================================  ===========================================================
+Event                             List operation
+================================  ===========================================================
+Refusal at the first delivery     Append at the tail, or start a list of the generation.
+Expiry of the head                Re-delivery check. Not yet expected: the timer is re-armed
+                                  for REG_RNR_MIN.
+Expiry of a pull behind the head  The match word is marked due, and nothing is delivered.
+Head answered or timed out        Pop. A new head marked due goes to the match again and
+                                  then to the re-delivery check.
+Pull of an old generation         Released at its check, then popped.
+================================  ===========================================================
+
+A connection set up again starts a new list at its first refusal. A pull of a
+list whose record now holds another generation is checked as a head, released
+at its expiry or answer, and its link names the next pull of the old chain,
+which goes to the match as a new head. A stale link of the old tail names a
+pull that the match leaves alone unless it is parked and due, and such a pull
+is only checked again.
 
 7 Acknowledgment and retransmission
 ===================================
@@ -687,12 +744,15 @@ result, and waiting under the lock could deadlock.
 7.2 Serial engine
 -----------------
 
-The serial engine takes teardowns first, then timer expiries, read-error
-reports and NACKs. An expiry whose generation differs from the context's is
-dropped and counted in ST_TMR_STALE. A NACK is validated by reading the static
-and PSN fields of the descriptor its handle names. It must match the
-connection, generation, window (NACK ``flags.window``), PSN and RSN, and lie
-between ``win[w].una`` and ``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
+The serial engine takes teardowns first, then timer expiries, read-error reports
+and NACKs. A NACK that waits at the head of the ACK class goes ahead of the
+expiries once one expiry job has been taken while it waits, because it holds
+every ACK behind it and ACKs that wait let more timers expire. An expiry whose
+generation differs from the context's is dropped and counted in ST_TMR_STALE. A
+NACK is validated by reading the static and PSN fields of the descriptor its
+handle names. It must match the connection, generation, window (NACK
+``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
+``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
 handled in WIN_PDATA like any other.
 
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
@@ -768,10 +828,10 @@ connection leave in order.
 
 The serial engine holds up ACKs of other connections only when a NACK waits at
 the head of the ACK class, or when two ACKs of the connection it holds arrive
-during its job. The hold-up is then at most the job in progress plus 20 cycles
-for the lock and the application of the waiting ACK. ACKs of connections that
-an entry already holds or that find a free entry go on meanwhile. The longest
-jobs take, with ready outputs, the cycles listed below.
+during its job. The hold-up is then at most the job in progress and one expiry
+job, plus 20 cycles for the lock and the application of the waiting ACK. ACKs of
+connections that an entry already holds or that find a free entry go on
+meanwhile. The longest jobs take, with ready outputs, the cycles listed below.
 
 ==============================================  ==========================================
 Job                                             Cycles at most
@@ -813,7 +873,8 @@ it. The three windows share the one RNR retry timer. Each window's RNR slot
 keeps its own delay expiry, and the timer is armed for the earliest of them, so
 its expiry ends every delay that has passed and re-arms the timer for the next.
 Each descriptor has one object, used for the pull transaction timeout, the
-target timer or the re-delivery delay. Entries carry the generation. Expiries
+re-delivery delay or the target timer of a pull moved out of the target layer's
+own timeout queue (section 6.2). Entries carry the generation. Expiries
 reach their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer
@@ -1065,8 +1126,5 @@ each of which is listed with its case among the known issues of the README.
   mark descriptors from them. A push completes when the cumulative base
   passes it, and RACK loss detection is not built, so losses are recovered
   by the probe and the retransmission timeout.
-* The parked pulls of an ordered connection are not kept in an RSN-ordered
-  list. The target checks the expected RSN at the end of each delay and
-  re-arms for REG_RNR_MIN, which keeps re-delivery in RSN order.
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).

@@ -1244,11 +1244,12 @@ request with RSN r with TRSP_RNR.
    9.6). A filling RESYNC in the same position is dropped without a NACK.
 #. A request that arrives with the expected RSN is admitted and delivered, and
    the expected RSN advances.
-#. When the delay of a parked pull has passed and its RSN equals the expected
-   RSN, the target delivers the pull again locally and steps the expected RSN
-   past it. A delay that ends while the RSN of the pull is not yet expected
-   delivers nothing and is extended by REG_RNR_MIN, so a pull is never
-   re-delivered out of RSN order.
+#. Parked pulls wait in RSN order. When the delay of the first has passed and
+   its RSN equals the expected RSN, the target delivers it again locally and
+   steps the expected RSN past it. A delay that ends while its RSN is not yet
+   expected delivers nothing and is extended by REG_RNR_MIN. A pull behind it
+   goes out again once the pulls before it have been answered and its own delay
+   has passed, so a pull is never re-delivered out of RSN order.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r
@@ -1414,7 +1415,9 @@ A target pull that its ULP has not answered within REG_TGT_TIMEOUT is answered
 with an error PULL_DATA of kind 0x00 and code 0x02. The target timer runs from
 the first cycle in which the request is presented on ``tgt_req_*`` (valid high),
 at each delivery. The ULP's later answer is stale. A push has no transaction
-timer at either end.
+timer at either end. A write to REG_TGT_TIMEOUT applies to deliveries after it.
+After a write that shortens the timeout, a target timer may fire late by up to
+the difference while pulls delivered before the write are still at the ULP.
 
 A per-connection timer entry of an old generation is dropped. A descriptor timer
 entry of an old generation that expires releases its descriptor silently, with

@@ -74,6 +74,12 @@ package hrm_tgt_tl_pkg;
     DS_BUSY   = 2'd3   // re-delivery in progress
   } dstate_e;
 
+  // Serial of a delivery in the timeout queue, unique among the entries
+  // the queue can hold
+  localparam int unsigned TSER_W = DESC_W + 1;
+
+  typedef logic [TSER_W-1:0] tser_t;
+
   // Per-descriptor match word, written at delivery
   typedef struct packed {
     dstate_e st;
@@ -81,13 +87,34 @@ package hrm_tgt_tl_pkg;
     conn_t   conn;
     gen_t    gen;
     seq_t    rsn;
+    tser_t   serial;   // delivery in the timeout queue
+    logic    spilled;  // its target timer moved to the wheel
+    logic    listed;   // on its connection's list of parked pulls
+    logic    due;      // delay passed while not at the list head
   } dword_t;
 
-  // Parked pull whose re-delivery delay has passed
+  // Head of the timeout queue, checked by the match
+  typedef struct packed {
+    desc_t desc;
+    tser_t serial;
+    logic spill;  // queue full: arm the wheel for the deadline
+    time_t deadline;
+  } tq_op_t;
+
+  // Parked pull whose re-delivery delay has passed, or the head of a list
+  // of parked pulls that has left it
   typedef struct packed {
     desc_t  desc;
     dword_t word;
+    logic   pop;
   } xjob_t;
+
+  // Pull refused with RNR, parked by the match
+  typedef struct packed {
+    desc_t       desc;
+    dword_t      word;
+    logic [15:0] delay_us;
+  } njob_t;
 
   // Pull response to be queued on pdata_q
   typedef struct packed {

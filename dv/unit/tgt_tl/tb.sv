@@ -310,6 +310,10 @@ module tb;
     int len, code;
     bit cancel_seen, txn_seen, list_seen, st_seen, appended;
     bit accepted;  // answered TRSP_ACCEPT while at the ULP
+    bit tmo_pushed;  // target timer started for the next delivery
+    bit spilled;  // target timer moved to the wheel
+    bit cancel_owed;  // answered with its timer on the wheel
+    longint tmo_deadline;
     longint rnr_ts;
     int delay_us;
     int redeliveries;
@@ -323,10 +327,15 @@ module tb;
   longint rsp_cyc_q[       $];
   ack_req_t exp_ack[$], got_ack[$];
   pull_t        pulls         [    POOL];
+  // Parked pulls of each ordered connection in RSN order, the head
+  // re-delivered first, and those whose delay passed behind the head
+  int           plist         [NUM_CONN] [$];
+  bit           pdue          [    POOL];
   desc_static_t st_mem        [    POOL];
   desc_t        links         [    POOL];
   int           appended_order[NUM_CONN] [$];
-  int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc;
+  int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
+  int n_list_due, n_list_kick, n_list_max;
   int      free_descs  [       $];
   bit      acc_on = 0;
   int      wake_owed   [NUM_CONN];
@@ -477,6 +486,7 @@ module tb;
     else if (wrote && word_t'(wd) != nw)
       fail($sformatf("op %s on %0d: context differs", o.op.name(), o.conn));
     rmdl[o.conn] = nw;
+    if ((o.op == Q_PUSH_RNR || o.op == Q_PULL_RNR) && ordered_c[o.conn]) rnr_inflight[o.conn]--;
     if (av) exp_ack.push_back(a);
   endtask
 
@@ -626,11 +636,26 @@ module tb;
             p.meta.gen = w.c.gen;
             ad_write = 1;
             if (w.c.ordered) begin
-              // RSN order: an RSN held by a parked pull waits for it
+              // RSN order: an RSN held by a parked pull waits for it, and
+              // one of a refused push is taken only by a push, which stands
+              // for the initiator's resend
               for (int d = 0; d < POOL; d++) begin
                 if (pulls[d].st == P_PARKED && pulls[d].meta.conn == p.meta.conn &&
                     pulls[d].meta.rsn == w.c.exp_rsn)
                   ad_write = 0;
+              end
+              if (rnr_inflight[p.meta.conn] > 0) ad_write = 0;
+              // A resend of an RSN still at the ULP would be a duplicate
+              foreach (ordq_rsn[p.meta.conn][i]) begin
+                if (ordq_rsn[p.meta.conn][i] == int'(w.c.exp_rsn)) ad_write = 0;
+              end
+              if (p.meta.pkt_type == PKT_PULL_REQ) begin
+                foreach (refused[p.meta.conn][i]) begin
+                  if (refused[p.meta.conn][i] == int'(w.c.exp_rsn)) begin
+                    ad_write = 0;
+                    need_push[p.meta.conn] = 1;
+                  end
+                end
               end
               if (ad_write) begin
                 p.meta.rsn = w.c.exp_rsn;
@@ -792,6 +817,44 @@ module tb;
 
   int   stale_rel          [int];  // releases of stale accepts owed
   ans_t ans_q              [$];
+
+  // On an ordered connection the ULP answers in delivery order, and a
+  // request delivered after a refused one and before that one is delivered
+  // again is refused as well (ordered-RNR rule). Answers wait here by
+  // handle, in delivery order, and the RSNs refused are kept until they
+  // come again.
+  logic [31:0] ordq    [NUM_CONN] [$];
+  int          ordq_rsn[NUM_CONN] [$];
+  int          refused [NUM_CONN] [$];
+  bit          need_push [NUM_CONN];
+  // A refusal is applied before the initiator could resend its request, so
+  // admission waits while a refusal of the connection is in flight
+  int          rnr_inflight [NUM_CONN];
+
+  // Delivery of RSN x on ordered connection c: true when it must be refused
+  function automatic bit ord_delivered(int c, int x, logic [31:0] h);
+    bit force_rnr;
+    force_rnr = 0;
+    for (int i = refused[c].size() - 1; i >= 0; i--) begin
+      if (refused[c][i] == x) refused[c].delete(i);
+    end
+    foreach (refused[c][i]) begin
+      if (((x - refused[c][i]) & SEQ_MASK) inside {[1 : SEQ_MASK / 2]}) force_rnr = 1;
+    end
+    ordq[c].push_back(h);
+    ordq_rsn[c].push_back(x);
+    return force_rnr;
+  endfunction
+
+  function automatic void ord_answered(int c, logic [31:0] h);
+    for (int i = 0; i < ordq[c].size(); i++) begin
+      if (ordq[c][i] == h) begin
+        ordq[c].delete(i);
+        ordq_rsn[c].delete(i);
+        break;
+      end
+    end
+  endfunction
   int   slot_of            [int];  // push handle index -> class id
   cls_t held               [int];  // outstanding pushes by slot
   int   no_answer_pct = 10;
@@ -837,7 +900,8 @@ module tb;
             if (pulls[d].st != P_CLASS)
               fail($sformatf("pull %0d delivered in state %0d", d, pulls[d].st));
           end
-          if (!tmr_armed(TMR_TGT, d)) fail($sformatf("pull %0d delivered without its timer", d));
+          if (!pulls[d].tmo_pushed) fail($sformatf("pull %0d delivered without its timer", d));
+          pulls[d].tmo_pushed = 0;
           pulls[d].st = P_AT_ULP;
           if (fast) ev_dlv.push_back(cycle);
           pulls[d].answer = fast ? ((rnr_first && pulls[d].redeliveries == 0) ? 1 : 0) :
@@ -848,6 +912,13 @@ module tb;
           an.r.code = 8'($urandom_range(1, 200));
           an.r.addr = {$urandom, $urandom};
           an.r.len = len_t'($urandom_range(0, 4000));
+          if (ordered_c[req_meta.conn]) begin
+            if (ord_delivered(int'(req_meta.conn), int'(req_meta.rsn), req_meta.handle)) begin
+              pulls[d].answer = 1;
+              an.r.status     = TRSP_RNR;
+            end
+            if (pulls[d].answer == 1) refused[req_meta.conn].push_back(int'(req_meta.rsn));
+          end
           pulls[d].addr = an.r.addr;
           pulls[d].len = int'(an.r.len);
           pulls[d].code = int'(an.r.code);
@@ -872,6 +943,11 @@ module tb;
             held[int'(req_meta.handle.index)] = e;
           end
           an.r.status   = ulp_rnr_all ? TRSP_RNR : cie_all ? TRSP_CIE : nack_pick();
+          if (ordered_c[req_meta.conn]) begin
+            if (ord_delivered(int'(req_meta.conn), int'(req_meta.rsn), req_meta.handle))
+              an.r.status = TRSP_RNR;
+            if (an.r.status == TRSP_RNR) refused[req_meta.conn].push_back(int'(req_meta.rsn));
+          end
           an.r.delay_us = 16'($urandom_range(1, 5));
           an.r.code     = 8'($urandom_range(1, 255));
           ans_q.push_back(an);
@@ -929,10 +1005,16 @@ module tb;
             stale_rel[d]++;
           end
           if (pulls[d].st == P_AT_ULP) begin
+            if (rsp.status == TRSP_RNR) list_refused(d);
+            else list_left(d);
+            pulls[d].cancel_owed = pulls[d].spilled && (rsp.status != TRSP_RNR);
+            pulls[d].spilled = 0;
             pulls[d].accepted = (rsp.status == TRSP_ACCEPT);
             pulls[d].st = (rsp.status == TRSP_RNR) ? P_PARKED : P_ANSWERED;
             pulls[d].rnr_ts = longint'(ts);
           end
+          if (rsp.status == TRSP_RNR && ordered_c[rsp.conn] && !(pulls[d].st == P_PARKED))
+            rnr_inflight[rsp.conn]--;
           if (pulls[d].st == P_PARKED && rsp.status == TRSP_RNR && ordered_c[pulls[d].meta.conn]) begin
             xop_t o;
             o = '{
@@ -955,9 +1037,17 @@ module tb;
       if (!rsp_valid || rsp_ready) begin
         rsp_valid <= 0;
         for (int i = 0; i < ans_q.size(); i++) begin
+          int c;
+          c = int'(ans_q[i].r.conn);
+          if (ordered_c[c] && (ordq[c].size() == 0 || ordq[c][0] != ans_q[i].r.handle)) continue;
           if (ans_q[i].due <= cycle && !hold_ans && (fast || $urandom_range(0, 2) != 0)) begin
             rsp_valid <= 1;
             rsp       <= ans_q[i].r;
+            if (ordered_c[c]) begin
+              void'(ordq[c].pop_front());
+              void'(ordq_rsn[c].pop_front());
+              if (ans_q[i].r.status == TRSP_RNR) rnr_inflight[c]++;
+            end
             ans_q.delete(i);
             break;
           end
@@ -991,10 +1081,6 @@ module tb;
   int        rel_owed = 0;  // accepted pull answers not yet released
   int        rel_owed_max = 0;
   longint    rel_limit_cycles = 0;  // an accepted pull waits at the limit
-
-  function automatic bit tmr_armed(tmr_kind_e k, int d);
-    return tmrs[k][d].armed;
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1076,13 +1162,22 @@ module tb;
                    pulls[d].rnr_ts
                    ));
           end
-          if (tmr_cmd.kind == TMR_TGT && tmr_cmd.expiry != time_t'(ts) + cfg.tgt_timeout_ns)
-            fail("target timer expiry wrong");
+          // Only a pull whose queue entry spilled has its target timer on
+          // the wheel, and it keeps the deadline it had
+          if (tmr_cmd.kind == TMR_TGT && !(pulls[d].st == P_AT_ULP && pulls[d].spilled &&
+                                           tmr_cmd.expiry == time_t'(pulls[d].tmo_deadline)))
+            fail($sformatf("target timer of %0d armed in state %0d", d, pulls[d].st));
+          // One object per descriptor: an arm replaces the entry of any kind
+          tmrs[TMR_TGT][d].armed = 0;
+          tmrs[TMR_REDELIVER][d].armed = 0;
           tmrs[tmr_cmd.kind][d] = '{1, longint'(tmr_cmd.expiry), int'(tmr_cmd.gen)};
         end else begin
-          tmrs[tmr_cmd.kind][d].armed = 0;
+          tmrs[TMR_TGT][d].armed = 0;
+          tmrs[TMR_REDELIVER][d].armed = 0;
           if (pulls[d].st != P_ANSWERED && pulls[d].st != P_APPENDED && pulls[d].st != P_RELEASED)
             fail($sformatf("timer cancel for %0d in state %0d", d, pulls[d].st));
+          if (!pulls[d].cancel_owed) fail($sformatf("timer cancel for %0d with none on the wheel", d));
+          pulls[d].cancel_owed = 0;
           pulls[d].cancel_seen = 1;
         end
       end
@@ -1207,27 +1302,20 @@ module tb;
       if (exp_valid && exp_ready) begin
         int d;
         d = int'(exp_in.index);
-        if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP) begin
+        if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP && pulls[d].spilled) begin
+          list_left(d);
+          pulls[d].spilled = 0;
           pulls[d].st = P_ANSWERED;
           pulls[d].answer = 3;
           n_timeout++;
         end else if (exp_in.kind == TMR_REDELIVER && pulls[d].st == P_PARKED) begin
-          xop_t o;
-          o = '{
-              Q_REDLV,
-              int'(pulls[d].meta.conn),
-              int'(pulls[d].meta.gen),
-              0,
-              int'(pulls[d].meta.rsn),
-              0,
-              0,
-              0,
-              0,
-              0,
-              0
-          };
-          xpend.push_back(o);
-          pulls[d].redeliveries++;
+          int c;
+          c = int'(pulls[d].meta.conn);
+          if (ordered_c[c] && list_pos(c, d) > 0) begin
+            pdue[d] = 1;
+            n_list_due++;
+          end
+          else expect_redlv(d);
         end
       end
       if (!exp_valid || exp_ready) begin
@@ -1378,6 +1466,16 @@ module tb;
     end
   end
 
+  // A pull held at admission for the RSN of a refused push gets that push
+  task automatic send_owed_pushes();
+    for (int c = 0; c < NUM_CONN; c++) begin
+      if (need_push[c] && n_push_sent - n_slot_ret < TGT_SLOTS) begin
+        need_push[c] = 0;
+        send(c, 0);
+      end
+    end
+  endtask
+
   task automatic traffic(int n, int conn_lo, int conn_n, int pull_pct);
     for (int i = 0; i < n; i++) begin
       bit pl;
@@ -1387,6 +1485,7 @@ module tb;
              (!pl && n_push_sent - n_slot_ret >= TGT_SLOTS))
       @(posedge clk);
       send(conn_lo + $urandom_range(0, conn_n - 1), pl);
+      send_owed_pushes();
       repeat ($urandom_range(0, 3)) @(posedge clk);
     end
   endtask
@@ -1408,6 +1507,7 @@ module tb;
             owed_wakes() > 0) && n < max) begin
       // The initiator resends refused requests in RSN order, which lets a
       // parked pull on an ordered connection reach its turn
+      send_owed_pushes();
       if (adm_q.size() == 0 && cls_q.size() == 0 && n_push_sent - n_slot_ret < TGT_SLOTS) begin
         for (int d = 0; d < POOL; d++) begin
           int c;
@@ -1453,6 +1553,75 @@ module tb;
     end
   endtask
 
+  function automatic logic [28:0] pull_index_tb(int d);
+    return {pulls[d].meta.rsn[28-DESC_W:0], desc_t'(d)};
+  endfunction
+
+  // Q_REDLV expected for pull d, whose re-delivery check is made now
+  function automatic void expect_redlv(int d);
+    xop_t o;
+    o = '{
+        Q_REDLV,
+        int'(pulls[d].meta.conn),
+        int'(pulls[d].meta.gen),
+        0,
+        int'(pulls[d].meta.rsn),
+        0,
+        0,
+        0,
+        0,
+        0,
+        0
+    };
+    xpend.push_back(o);
+    pulls[d].redeliveries++;
+  endfunction
+
+  function automatic int list_pos(int c, int d);
+    foreach (plist[c][i]) if (plist[c][i] == d) return i;
+    return -1;
+  endfunction
+
+  // A refusal on an ordered connection: a pull refused at its first
+  // delivery joins the tail, one delivered again stays at the head
+  function automatic void list_refused(int d);
+    int c, k;
+    c = int'(pulls[d].meta.conn);
+    if (!ordered_c[c]) return;
+    k = list_pos(c, d);
+    if (k < 0) begin
+      if (plist[c].size() > 0 &&
+          !(((int'(pulls[d].meta.rsn) - int'(pulls[plist[c][$]].meta.rsn)) & SEQ_MASK) inside {[1:SEQ_MASK/2]}))
+        fail($sformatf("pull %0d refused out of RSN order", d));
+      plist[c].push_back(d);
+      if (plist[c].size() > n_list_max) n_list_max = plist[c].size();
+    end else if (k != 0) begin
+      fail($sformatf("pull %0d refused again behind the head of its list", d));
+    end
+    pdue[d] = 0;
+  endfunction
+
+  // Any other answer or a timeout takes the head off its list, and a new
+  // head whose delay has passed is checked at once
+  function automatic void list_left(int d);
+    int c, k;
+    c = int'(pulls[d].meta.conn);
+    if (ordered_c[c]) begin
+      tgt_handle_t h;
+      h = '{rsvd: '0, kind: TREQ_PULL, index: pull_index_tb(d)};
+      ord_answered(c, h);
+    end
+    k = list_pos(c, d);
+    if (k < 0) return;
+    if (k != 0) fail($sformatf("pull %0d left its list from behind the head", d));
+    void'(plist[c].pop_front());
+    if (plist[c].size() > 0 && pdue[plist[c][0]]) begin
+      n_list_kick++;
+      pdue[plist[c][0]] = 0;
+      expect_redlv(plist[c][0]);
+    end
+  endfunction
+
   function automatic pull_t empty_pull();
     pull_t p;
     p.st           = P_FREE;
@@ -1462,6 +1631,10 @@ module tb;
     p.len          = 0;
     p.code         = 0;
     p.cancel_seen  = 0;
+    p.tmo_pushed   = 0;
+    p.spilled      = 0;
+    p.cancel_owed  = 0;
+    p.tmo_deadline = 0;
     p.accepted     = 0;
     p.txn_seen     = 0;
     p.list_seen    = 0;
@@ -1487,14 +1660,53 @@ module tb;
     return n;
   endfunction
 
-  // Every target descriptor is on a list or has a live timer; sampled
-  // between edges, once the timer model's updates have settled
+  // Target timers kept in delivery order inside the layer. A delivery
+  // starts its timer with the match-word write that puts the pull at the
+  // ULP, and the queue head is decided by the match in the order of its
+  // turn against the answers: at its deadline an error response, or when
+  // the queue is full a move to the wheel with the same deadline.
+  localparam longint TMO_LATE_NS = 4000;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_pull.tq_push) begin
+        int d;
+        d = int'(dut.u_pull.sr_waddr);
+        if (pulls[d].tmo_pushed) fail($sformatf("target timer of %0d started twice", d));
+        pulls[d].tmo_pushed   = 1;
+        pulls[d].spilled      = 0;
+        pulls[d].tmo_deadline = (longint'(ts[31:0]) + longint'(cfg.tgt_timeout_ns)) & 64'hFFFFFFFF;
+      end
+      if (dut.u_pull.tq_valid && dut.u_pull.tq_ready) begin
+        int d;
+        d = int'(dut.u_pull.tq_op.desc);
+        if (pulls[d].st == P_AT_ULP && !pulls[d].spilled &&
+            longint'(dut.u_pull.tq_op.deadline) == pulls[d].tmo_deadline) begin
+          if (dut.u_pull.tq_op.spill) begin
+            pulls[d].spilled = 1;
+            n_spill++;
+          end else begin
+            if (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) != 0)
+              fail($sformatf("pull %0d timed out before its deadline", d));
+            list_left(d);
+            pulls[d].st = P_ANSWERED;
+            pulls[d].answer = 3;
+            n_timeout++;
+          end
+        end
+      end
+    end
+  end
+
+  // A pull left at the ULP times out soon after its deadline; sampled
+  // between edges, once the model's updates have settled
   always @(negedge clk) begin
     if (rst_n && cycle % 64 == 0) begin
       for (int d = 0; d < POOL; d++) begin
-        if (pulls[d].st == P_AT_ULP && !tmrs[TMR_TGT][d].armed &&
-            !(exp_valid && int'(exp_in.index) == d))
-          fail($sformatf("descriptor %0d in state %0d with no timer", d, pulls[d].st));
+        if (pulls[d].st == P_AT_ULP &&
+            (((longint'(ts[31:0]) - pulls[d].tmo_deadline - TMO_LATE_NS) & 64'h80000000) == 0) &&
+            (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) == 0))
+          fail($sformatf("pull %0d still at the ULP past its deadline", d));
       end
     end
   end
@@ -1562,6 +1774,15 @@ module tb;
     n_cie_ans   = 0;
     n_rec_freed = 0;
     recs.delete();
+    for (int c = 0; c < NUM_CONN; c++) begin
+      plist[c].delete();
+      ordq[c].delete();
+      ordq_rsn[c].delete();
+      rnr_inflight[c] = 0;
+      refused[c].delete();
+      need_push[c] = 0;
+    end
+    for (int d = 0; d < POOL; d++) pdue[d] = 0;
     for (int d = 0; d < POOL; d++) begin
       pulls[d] = empty_pull();
       pulls[d].st = P_FREE;
@@ -1619,11 +1840,15 @@ module tb;
     if (n_pull_acc == 0 || n_timeout == 0 || n_redeliver == 0 || n_rel == 0)
       fail("a case was not reached");
 
-    // Ordered connections: refusals rewind the expected RSN
+    // Ordered connections: refusals rewind the expected RSN, and refused
+    // pulls wait on their connection's list in RSN order
     for (int c = 8; c < 12; c++) setup(c, 1);
     traffic(200, 8, 4, 40);
     wait_idle(40000);
     check_store();
+    $display("ordered: %0d parked pulls due behind the head of their list, %0d checked when they became the head, %0d parked at most",
+             n_list_due, n_list_kick, n_list_max);
+    if (n_list_kick == 0) fail("no parked pull reached the head of its list with its delay passed");
 
     // CIE records: a push sent again is answered from its record, teardown
     // frees the records of its connection, and an answer that comes after
@@ -1765,6 +1990,8 @@ module tb;
     check_slots();
 
     if (u_rx_store.errors != 0 || u_tx_store.errors != 0) fail("store protocol errors");
+    $display("target timers moved to the wheel: %0d", n_spill);
+    if (n_spill == 0) fail("no target timer was moved to the wheel");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -96,7 +96,7 @@ targets and, for the ACK latency, the specification's.
 | Goodput, 4 KB pushes, 1,024 connections, large      | `perf_tput_large`         | at least 380 Gb/s   | 393.9 Gb/s                       |
 | Goodput, 4 KB pushes, 1,024 connections, small      | `perf_tput_small`         | at least 95 Gb/s    | 98.5 Gb/s                        |
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | missed: refusals (known issues)  |
+| Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.406 / 0.420 (missed)           |
 | Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.406 (missed) / 0.333           |
@@ -105,7 +105,8 @@ targets and, for the ACK latency, the specification's.
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
 | Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 42.1% unordered, 95.7% ordered   |
 | Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 92.2% unordered, 93.5% ordered   |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 33.3% unordered, ordered hangs   |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 33.3% unordered, 29.4% ordered   |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.0% unordered, 85.5% ordered   |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
 Synthesis of every unit and of the whole large build at the slow ASAP7
@@ -154,15 +155,13 @@ CI reports them without failing.
 | Item | Reason |
 |------|--------|
 | `eack_complete`, `eack_wrap` fail | The sender does not yet mark descriptors from EACK bitmaps, so a push completes only when the cumulative base passes it. |
-| `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%, and none of the 22 lost PUSH_DATA of the large build's unordered run was sent again before REG_RTO_MIN had passed). With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
+| `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%). In the small build an RTO resends each 4 KB packet behind the formatter's queue, about 10,000 cycles for a window, and the ordered phase keeps 85.5% of the lossless goodput against 90%. |
 | `lossy_mix_s1`, `lossy_mix_s2` fail | In the small and the large build, random loss of every packet class with resynchronization, refusals and ULP backpressure ends in a hang: a receiver holds rx_tready low for good while its block holds a host read response untaken with TX idle (interface section 11). The same traffic passes in the sweep build (`lossy_mix_s3`). Not analysed. |
 | `reset_unsync` fails | After A's reset and its unsynchronized SETUP (interface section 13.4), B sends again the PULL_DATA of pulls that A lost, and A passes their payload on `ini_pdata` and completes them under the lost tags, where a reset must lose every transaction with no record. The timer manager's assertion `a_msg_allocated` fires at the same time. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. The timer manager takes one reference message per cycle and each released push needs two. |
-| `perf_hdr_pullreq_*` fail | PULL_REQs at the header rate are refused with NACK_RESOURCE while the target ULP is ready (about 1 in 3). Not analysed. |
 | `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
 | `stats_count` fails | ST_RUE_EVT counts only ACKs that advance a base. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
-| Parked pulls | Refused pulls of an ordered connection are not kept in an RSN-ordered list. The target re-checks the expected RSN at each delay end, which keeps re-delivery in RSN order. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Small build timing | `make synth-small-top` misses the 533 MHz clock by 80 ps on paths from the timestamp register `ts_q` into `ack_gen` and the serial engine of `ack_proc` (34 to 35 levels). The two units meet the clock when synthesized alone. |
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
