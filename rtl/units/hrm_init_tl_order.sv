@@ -126,12 +126,32 @@ module hrm_init_tl_order
   localparam int unsigned OL_W = $bits(olist_t);
   localparam int unsigned OP_W = $bits(op_t);
 
+  // Record of no open transaction, written by the init sweep
+  localparam rec_t REC_CLOSED = '{
+      completed: 1'b1,
+      ready: 1'b1,
+      ordered: 1'b0,
+      is_pull: 1'b0,
+      conn: '0,
+      tag: '0,
+      len: '0,
+      status: CPL_OK,
+      code: '0
+  };
+
   // ===========================================================================
-  // Init sweep of the open-list RAM
+  // Init sweep of the open lists and the records
   // ===========================================================================
 
+  // Every record is written closed, so that a claim, completion or timeout
+  // for a transaction lost by a reset finds nothing open. RAM contents left
+  // from before the reset would otherwise still name an open pull.
+  localparam int unsigned SWEEP_N = (NUM_CONN > POOL) ? NUM_CONN : POOL;
+  localparam int unsigned SWW = $clog2(SWEEP_N);
+
   logic           sweep_q;
-  logic [CIW-1:0] sweep_addr_q;
+  logic [SWW-1:0] sweep_addr_q;
+  logic sweep_ol, sweep_rec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,10 +159,12 @@ module hrm_init_tl_order
       sweep_addr_q <= '0;
     end else if (sweep_q) begin
       sweep_addr_q <= sweep_addr_q + 1'b1;
-      if (sweep_addr_q == CIW'(NUM_CONN - 1)) sweep_q <= 1'b0;
+      if (sweep_addr_q == SWW'(SWEEP_N - 1)) sweep_q <= 1'b0;
     end
   end
 
+  assign sweep_ol     = sweep_q && (32'(sweep_addr_q) < NUM_CONN);
+  assign sweep_rec    = sweep_q && (32'(sweep_addr_q) < POOL);
   assign sweep_done_o = !sweep_q;
 
   // ===========================================================================
@@ -190,7 +212,7 @@ module hrm_init_tl_order
   logic pipe_empty;
 
   assign pipe_empty = !s1_valid_q && !s2_valid_q && (inj_count == '0) && !inj_out_valid;
-  assign td_start   = td_pend_q && !td_run_q && pipe_empty && credit;
+  assign td_start   = td_pend_q && !td_run_q && !sweep_q && pipe_empty && credit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,9 +316,9 @@ module hrm_init_tl_order
       .re_i   (s1_valid_q),
       .raddr_i(s1_q.desc),
       .rdata_o(rec_raw),
-      .we_i   (rec_we),
-      .waddr_i(rec_waddr),
-      .wdata_i(rec_wdata)
+      .we_i   (rec_we || sweep_rec),
+      .waddr_i(sweep_q ? DIW'(sweep_addr_q) : rec_waddr),
+      .wdata_i(sweep_q ? REC_CLOSED : rec_wdata)
   );
 
   hrm_ram_1r1w #(
@@ -308,8 +330,8 @@ module hrm_init_tl_order
       .re_i   (s1_valid_q),
       .raddr_i(s1_q.conn),
       .rdata_o(ol_raw),
-      .we_i   (ol_we || sweep_q),
-      .waddr_i(sweep_q ? sweep_addr_q : ol_waddr),
+      .we_i   (ol_we || sweep_ol),
+      .waddr_i(sweep_q ? CIW'(sweep_addr_q) : ol_waddr),
       .wdata_i(sweep_q ? '0 : ol_wdata)
   );
 
@@ -694,6 +716,7 @@ module hrm_init_tl_order
   // Assertions
   // ===========================================================================
 
+  `HRM_ASSERT(a_sweep_alone, sweep_q |-> !s2_valid_q, clk_i, rst_ni)
   `HRM_ASSERT(a_inj_room, inj_in_valid |-> inj_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rptq_room, rpt_in_valid |-> rpt_in_ready, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rpt, rpt_valid_o, rpt_ready_i, {rpt_desc_o, rpt_conn_o}, clk_i, rst_ni)

@@ -906,11 +906,12 @@ module tb;
   // ===========================================================================
 
   typedef enum int {
-    A_EVT,   // completion event from the acknowledgment processor
-    A_LIST,  // window-list reference dropped
-    A_EXP,   // transaction timer expiry
-    A_DATA,  // pull data
-    A_BOGUS  // pull data with a handle that matches nothing
+    A_EVT,    // completion event from the acknowledgment processor
+    A_LIST,   // window-list reference dropped
+    A_EXP,    // transaction timer expiry
+    A_DATA,   // pull data
+    A_BOGUS,  // pull data with a handle that matches nothing
+    A_LOST    // pull data for a pull lost by a reset, indexed in the lost list
   } act_e;
 
   typedef struct {
@@ -1115,6 +1116,18 @@ module tb;
   int rx_beats, rx_len;
   int psn_ctr;
 
+  // Pulls open at a reset, with the fields their pull data echoes
+  typedef struct {
+    int conn;
+    int gen;
+    int rsn;
+    int desc;
+    int len;
+  } lost_s;
+
+  lost_s lost[$];
+  int    n_stale_stat;  // stale pull data counted by the layer
+
   function automatic logic [DATA_W-1:0] beat_data(int t, int b);
     logic [DATA_W-1:0] v;
     for (int i = 0; i < DATA_W / 32; i++) v[32*i+:32] = 32'(t * 4096 + b * 16 + i);
@@ -1163,6 +1176,10 @@ module tb;
     pkt_s p;
     int t, d;
     bit win;
+    if (a.kind == A_LOST) begin
+      start_lost(a);
+      return;
+    end
     t = a.tag;
     d = t_desc[t];
     rx_cur = a;
@@ -1207,6 +1224,36 @@ module tb;
     rx_keep  <= (rx_beats == 1) ? keep_last(rx_len) : '1;
     rx_last  <= (rx_beats == 1);
     rx_valid <= 1'b1;
+  endfunction
+
+  // Pull data for a pull lost by a reset: its descriptor's static fields
+  // still match, but no payload, completion or reference may follow
+  function automatic void start_lost(act_s a);
+    rx_pkt_meta_t m;
+    lost_s l;
+    l        = lost[a.tag];
+    rx_cur   = a;
+    rx_busy  = 1'b1;
+    rx_beat  = 0;
+    rx_len   = l.len;
+    rx_beats = (rx_len + BEAT_B - 1) / BEAT_B;
+    if (rx_beats == 0) rx_beats = 1;
+    m          = '0;
+    m.conn     = conn_t'(l.conn);
+    m.pkt_type = PKT_PULL_DATA;
+    m.psn      = seq_t'(psn_ctr);
+    m.rsn      = seq_t'(l.rsn);
+    m.gen      = gen_t'(l.gen);
+    m.handle   = 32'(l.desc);
+    m.len      = len_t'(rx_len);
+    psn_ctr    = (psn_ctr + 1) & 32'hFFFFFF;
+    cov_stale++;
+    rx_meta    <= m;
+    rx_ack_req <= 1'b0;
+    rx_data    <= beat_data(a.tag, 0);
+    rx_keep    <= (rx_beats == 1) ? keep_last(rx_len) : '1;
+    rx_last    <= (rx_beats == 1);
+    rx_valid   <= 1'b1;
   endfunction
 
   int pd_beat;
@@ -1330,13 +1377,17 @@ module tb;
     repeat (n) @(posedge clk);
   endtask
 
-  task automatic configure(int n, int ordered_pct);
+  // With keep set, generations and next RSNs stay, as in a SETUP that
+  // resumes the peer's state
+  task automatic configure(int n, int ordered_pct, bit keep = 1'b0);
     n_conn = n;
     for (int c = 0; c < NC; c++) begin
       c_open[c]    = (c < n);
       c_ordered[c] = ($urandom % 100) < ordered_pct;
-      c_gen[c]     = $urandom % 256;
-      c_rsn[c]     = 32'hFFFFFF - ($urandom % 20);
+      if (!keep) begin
+        c_gen[c] = $urandom % 256;
+        c_rsn[c] = 32'hFFFFFF - ($urandom % 20);
+      end
     end
     setup_go = 1'b1;
     while (setup_go) @(posedge clk);
@@ -1422,6 +1473,56 @@ module tb;
     read_go  = 1'b0;
     #0.3;
     rst_n = 1'b1;
+  endtask
+
+  // Pulls sent or queued and not yet completed, taken before a reset
+  function automatic void keep_lost();
+    lost.delete();
+    for (int t = 0; t < next_tag; t++) begin
+      if (t_pull[t] && !t_first[t] && (t_desc[t] >= 0) &&
+          ((t_state[t] == T_OPEN) || (t_state[t] == T_SENT))) begin
+        lost_s l;
+        l.conn = t_conn[t];
+        l.gen  = t_gen[t];
+        l.rsn  = t_rsn[t];
+        l.desc = t_desc[t];
+        l.len  = t_len[t];
+        lost.push_back(l);
+      end
+    end
+  endfunction
+
+  // Directed: pull data for every lost pull, twice, after the connections
+  // are set up again with their old generations
+  task automatic lost_case();
+    int n0, t0;
+    if (lost.size() == 0) begin
+      fail("reset: no pull open at the reset");
+      return;
+    end
+    n0 = n_stale_stat;
+    for (int r = 0; r < 2; r++) begin
+      foreach (lost[i]) begin
+        act_s a;
+        a.due      = cyc;
+        a.kind     = A_LOST;
+        a.tag      = i;
+        a.status   = CPL_OK;
+        a.code     = 0;
+        a.error    = 1'b0;
+        a.rsn_skew = 0;
+        a.follow   = 0;
+        rx_q.push_back(a);
+      end
+    end
+    t0 = cyc;
+    while (((rx_q.size() > 0) || rx_busy) && (cyc - t0 < 5000)) @(posedge clk);
+    wait_cycles(200);
+    if (n_stale_stat - n0 != 2 * lost.size()) begin
+      fail($sformatf("reset: %0d of %0d lost-pull packets counted stale", n_stale_stat - n0,
+                     2 * lost.size()));
+    end
+    $display("reset: %0d packets for %0d lost pulls discarded", n_stale_stat - n0, lost.size());
   endtask
 
   // Directed: ordered connection, completions given newest first
@@ -1682,6 +1783,29 @@ module tb;
     configure(60, 0);
     pdata_rate_case();
 
+    // 4: a reset with pulls open, then their pull data once the connections
+    // are set up again with the same generations
+    same_conn_pct = 30;
+    bad_pct       = 10;
+    pull_pct      = 50;
+    cpl_pct       = 70;
+    pdata_pct     = 70;
+    alloc_pct     = 70;
+    wake_pct      = 70;
+    configure(16, 50);
+    run_ulp = 1'b1;
+    wait_cycles(3000);
+    run_ulp = 1'b0;
+    $display("reset with pulls open at cycle %0d", cyc);
+    keep_lost();
+    do_reset();
+    while (!dut.init_ok) @(posedge clk);
+    configure(16, 50, 1'b1);
+    lost_case();
+    run_ulp = 1'b1;
+    wait_cycles(5000);
+    drain("after reset");
+
     $display("cover: cap stalls %0d, held out of order %0d, unordered passing %0d, duplicates %0d",
              cov_cap_stall, cov_ooo_held, cov_unordered_pass, cov_dup);
     $display(
@@ -1703,6 +1827,8 @@ module tb;
     end
     $finish;
   end
+
+  always @(posedge clk) if (rst_n && stat_inc[ST_STALE_DROP]) n_stale_stat++;
 
   // Watchdog
   initial begin
