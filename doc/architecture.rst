@@ -520,7 +520,9 @@ Intake   Beats enter an eight-beat buffer, and each packet's header enters the
          match.
 Read     The echoed handle is range-checked and its static fields are read.
 Claim    Connection, generation, RSN and kind are compared. A packet that
-         matches claims its record, which fixes the status of the pull.
+         matches claims its record, which fixes the status of the pull. Only
+         a record that is open (appended and not yet completed) can be
+         claimed.
 Stream   The payload of a claim won goes to the ULP, any other payload is
          dropped, and after the last beat the finish marks the record ready.
 =======  ======================================================================
@@ -528,12 +530,17 @@ Stream   The payload of a claim won goes to the ULP, any other payload is
 Claims and finishes share the one operation a cycle of the completion-order
 pipeline, so one-beat pull data is handled at one packet every two cycles. The
 parser data-acknowledges pull data at admission, so the layer sends no
-acceptance for it, and stale pull data is dropped. A claim can be made while up to eight beats of earlier packets still wait for the
-ULP, so the status of a pull is fixed that much ahead of its first beat. A pull
-record carries length 0 unless its status is CPL_OK. On TEARDOWN the layer walks
-the connection's open transactions in the completion-order RAM and completes
-each one not yet completed with CPL_CLOSED, in RSN order. The walk waits for the
-ULP to take the records, and the command stays busy until it ends.
+acceptance for it, and stale pull data is dropped. The descriptor store keeps
+its contents through a reset, so the static fields of a pull lost by the reset
+still match the pull data that the peer sends for it. The init sweep of the
+completion-order RAM therefore writes every record as completed, and such a
+packet loses its claim. A claim can be made while up to eight beats of earlier
+packets still wait for the ULP, so the status of a pull is fixed that much ahead
+of its first beat. A pull record carries length 0 unless its status is CPL_OK.
+On TEARDOWN the layer walks the connection's open transactions in the
+completion-order RAM and completes each one not yet completed with CPL_CLOSED,
+in RSN order. The walk waits for the ULP to take the records, and the command
+stays busy until it ends.
 
 6.2 Target layer
 ----------------

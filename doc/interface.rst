@@ -1408,7 +1408,9 @@ PULL_DATA with no payload or in error arrives, the pull completes with
 CPL_TIMEOUT. A pull whose first beat has been presented completes with CPL_OK
 after its last beat. If the PULL_REQ of a timed-out pull is not yet
 acknowledged, the PSN is filled with a RESYNC. A PULL_DATA that arrives later
-is stale, and it is acknowledged and discarded.
+is stale, and it is acknowledged and discarded. So is a PULL_DATA for a pull
+that a reset of the initiator has lost (section 13.4), even when the connection
+has been set up again with the same generation.
 
 A target pull that its ULP has not answered within REG_TGT_TIMEOUT is answered
 with an error PULL_DATA of kind 0x00 and code 0x02. The target timer runs from
@@ -1937,8 +1939,8 @@ n   Offset  Counter          Counts
 6   0x430   ST_NACK_RX       NACKs received that passed the receive checks (section 7.10).
 7   0x438   ST_DUP_DROP      Duplicates dropped.
 8   0x440   ST_WIN_DROP      Packets beyond the window or ahead of the expected RSN.
-9   0x448   ST_STALE_DROP    Malformed packets, and packets for a closed or error-state connection
-                             or of another generation.
+9   0x448   ST_STALE_DROP    Malformed packets, packets for a closed or error-state connection or
+                             of another generation, and stale PULL_DATA (section 9.10).
 10  0x450   ST_SEC_DROP      Packets with sec_err.
 11  0x458   ST_ADMIT_REFUSE  Admission refusals and refusals by the RNR block.
 12  0x460   ST_ACK_TX        BACKs and EACKs sent.

@@ -749,7 +749,10 @@ DR-11  tlp_probe                                   Probes ahead of a distant RTO
 DR-12  teardown_busy, teardown_rnr_pull            Free count equals POOL after teardown with pulls
                                                    held by the target ULP or waiting out an RNR
                                                    delay.
-DR-13  reset_alone, reset_mid                      New generations after reset, no stale match.
+DR-13  reset_alone, reset_mid, reset_unsync        New generations after reset, no stale match. In
+                                                   reset_unsync the generation is kept, and B's
+                                                   pull data for pulls that A lost reaches neither
+                                                   ini_pdata nor ini_cpl.
 DR-14  nvme_target, nvme_target_ordered,           PULL_DATA leaves in its own window while the
        nvme_target_pool                            pushes of the same connection are refused, all
                                                    transactions complete.
