@@ -1041,7 +1041,9 @@ by kind, index and generation, and expiries (``tmr_exp_t``) return to the owner.
 
 SETUP locks both context entries. If both sides are closed it writes them from
 the command arguments, keeping the scheduler state of ``tx_ctx``, and then sets
-the scheduler parameters and the rate-update state with cwnd equal to data_win.
+the scheduler parameters and the rate-update state with cwnd equal to data_win,
+clamped to REG_RUE_CWND_MIN and REG_RUE_CWND_MAX as they stand when the command
+is written.
 Otherwise it writes both entries back unchanged and finishes with a refusal.
 TEARDOWN is handed to the acknowledgment processor's list walker, which passes
 it on to the initiator layer's walk. When both walks have ended, the register

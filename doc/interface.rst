@@ -667,11 +667,11 @@ estimate has passed since the time of the last decrease.
 =======================  ===========================================================================
 Event                    Effect
 =======================  ===========================================================================
-SETUP                    Both windows are set to data_win packets, the round-trip estimate to
+SETUP                    Both windows are set to clamp(data_win x 1,024), the round-trip estimate to
                          REG_RUE_FABRIC + REG_RUE_HOST, the count and the time of the last decrease
                          to 0, with no round yet. The flow label is taken from the command. SETUP
-                         produces no result, and the scheduler starts with cwnd equal to data_win
-                         and no pacing gap.
+                         produces no result, and the scheduler starts with cwnd equal to that window
+                         and no pacing gap. The limits in force when SETUP is written apply.
 ACK with a delay sample  For each window, if d < T the window is increased. Otherwise, if a decrease
                          is allowed, it is decreased with factor f = min(floor(REG_RUE_BETA x ratio
                          / 2^16), REG_RUE_MD_MAX). The round-trip estimate becomes the sum of the

@@ -597,6 +597,7 @@ module hrm_regs
   ) u_cmd (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .cfg_i              (cfg_q),
       .init_busy_i        (init_busy),
       .args_i             (arg_q),
       .write_i            (cmd_write),

@@ -16,6 +16,7 @@ module hrm_regs_cmd
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input cfg_t cfg_i,
 
     // Arguments and the write of REG_CMD
     input logic                     init_busy_i,
@@ -163,6 +164,8 @@ module hrm_regs_cmd
   tx_ctx_t                             tx_setup;
   rx_ctx_t                             rx_setup;
   rue_result_t                         param_setup;
+  logic        [           21:0]       setup_win;
+  logic        [           21:0]       setup_cwnd_q;
   rx_ctx_t                             rx_rsp;
   rx_ctx_t                             rx_closed;
   rx_ctx_t                             rx_bumped;
@@ -229,7 +232,7 @@ module hrm_regs_cmd
 
     param_setup                  = '0;
     param_setup.conn             = setup.conn;
-    param_setup.cwnd             = 22'(setup.data_win) << 10;
+    param_setup.cwnd             = setup_cwnd_q;
     param_setup.flow_label       = setup.flow_label;
 
     rx_rsp                       = rx_ctx_t'(rctx_rsp_data_i[RX_CTX_W-1-:$bits(rx_ctx_t)]);
@@ -472,13 +475,26 @@ module hrm_regs_cmd
     end
   end
 
+  // The starting window is data_win clamped to the rate-update limits, and
+  // it is taken at the start so that a later limit write cannot change a
+  // setup that is waiting
+  assign setup_win = 22'(arg_setup.data_win) << 10;
+
   // Arguments are held for the whole command, so software may write the
   // next command's arguments while this one is busy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      setup <= '0;
+      setup        <= '0;
+      setup_cwnd_q <= '0;
     end else if (cmd_start) begin
       setup <= arg_setup;
+      if (setup_win > cfg_i.cwnd_max) begin
+        setup_cwnd_q <= cfg_i.cwnd_max;
+      end else if (setup_win < cfg_i.cwnd_min) begin
+        setup_cwnd_q <= cfg_i.cwnd_min;
+      end else begin
+        setup_cwnd_q <= setup_win;
+      end
     end
   end
 

@@ -708,6 +708,8 @@ module tb;
     exp            = '0;
     exp.conn       = conn_t'(a.conn);
     exp.cwnd       = 22'(a.data_win) << 10;
+    if (exp.cwnd > shadow[REG_RUE_CWND_MAX][21:0]) exp.cwnd = shadow[REG_RUE_CWND_MAX][21:0];
+    else if (exp.cwnd < shadow[REG_RUE_CWND_MIN][21:0]) exp.cwnd = shadow[REG_RUE_CWND_MIN][21:0];
     exp.flow_label = a.label;
     check((sched_seen.size() == 1) && (sched_seen[0] == exp), "scheduler setup");
     check((rue_seen.size() == 1) && (rue_seen[0] == exp), "rate-update setup");

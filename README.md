@@ -158,7 +158,6 @@ CI reports them without failing.
 | `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%). With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. The timer manager takes one reference message per cycle and each released push needs two. |
 | `perf_hdr_pullreq_*` fail | PULL_REQs at the header rate are refused with NACK_RESOURCE while the target ULP is ready (about 1 in 3). Not analysed. |
-| `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
 | `stats_count` fails | ST_RUE_EVT counts only ACKs that advance a base, and a packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. |
 | `reg_rules` fails | The overflow bit of REG_EVT_COUNT reads set after a write to REG_CMD without byte 0, with no event dropped. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
