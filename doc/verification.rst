@@ -1212,17 +1212,20 @@ The run of ``make mutants`` on the table of 30 rows gave the results below.
 =====================  =====  ===============================================================
 Result                 Rows   Rows by name
 =====================  =====  ===============================================================
-Killed                 25     M01 to M05, M07 to M10, M12 to M24, M27, M29, M30
+Killed                 26     M01 to M05, M07 to M10, M12 to M24, M27 to M30
 Did not build          1      M25 (the fault broke an assignment), taken out of the table
 Survived, waived       1      M11, equivalent (reason in ``dv/mutants/waivers.txt``)
-Survived               3      M06, M26, M28
+Survived               2      M06, M26
 =====================  =====  ===============================================================
 
-The three survivors show gaps in the unit tests. M06 keeps the old value of
+M28 treats every operation the ring selects as a requeue, so a woken
+connection joins the current round instead of the next. It survived the first
+run. The scheduler test now checks every pop of the ring against a model of
+the two round lists, and M28, run again alone, is killed by it.
+
+The two survivors show gaps in the unit tests. M06 keeps the old value of
 REG_IRQ_ENABLE out of a write without byte 0, which the register test reaches
 too rarely. M26 leaves a receive side in the RNR block after a full RESYNC,
 and neither the parser test nor ``unsync_resync``, ``mix_ordered`` or
-``reset_mid`` catches it. M28 requeues every connection the ring selects,
-which ``smoke``, ``mix_unordered``, ``sweep_conn`` and ``perf_tput_small`` do
-not catch either. Each needs a new test, so ``make mutants`` fails and is not
-yet part of CI.
+``reset_mid`` catches it. Each needs a new test, so ``make mutants`` fails and
+is not yet part of CI.

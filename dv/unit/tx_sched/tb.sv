@@ -1483,7 +1483,10 @@ module tb;
              n_label);
     $display("resend walks %0d, %0d cut short, %0d with the base moved under the cursor", cov_walks,
              cov_stale_walk, cov_behind_walk);
+    $display("ring order: %0d pops checked, %0d wakes during a round", ring_pops_checked,
+             ring_wakes_mid_round);
     if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm == 0 ||
+        ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 8 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
         n_label == 0) begin
       fail("a scenario was not reached");
@@ -1509,6 +1512,97 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmd_ready <= 1'b0;
     else cmd_ready <= ($urandom % 100) < cmd_pct;
+  end
+
+  // ===========================================================================
+  // Ring order model
+  // ===========================================================================
+
+  // Pops are checked against two round lists kept from the ring's appends.
+  // A wake or a wake by a rate-update result joins the next round, and a
+  // pick's requeue joins the current round only when the rounds moved on
+  // since its pop. A pacer insert ends the check until the next reset.
+  localparam int RQ_PICK_LO = 3;
+  localparam int RQ_PICK_HI = 10;
+
+  int  ring_cur     [$];
+  int  ring_next    [$];
+  int  ring_round;
+  int  ring_pop_round[NC];
+  bit  ring_live;
+  bit  ring_op_pend;
+  int  ring_op_src;
+  int  ring_op_conn;
+  bit  ring_op_pace;
+  int  ring_pops_checked;
+  int  ring_wakes_mid_round;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_cur.delete();
+      ring_next.delete();
+      ring_round   = 0;
+      ring_live    = 1'b1;
+      ring_op_pend = 1'b0;
+    end else if (ring_live) begin
+      bit cur_empty, next_full, to_cur;
+      cur_empty = (ring_cur.size() == 0);
+      next_full = (ring_next.size() != 0);
+      to_cur    = 1'b0;
+
+      // Pop of the ring head
+      if (dut.u_ring.pop) begin
+        int c;
+        c = int'(dut.u_ring.pop_conn_o);
+        if (ring_cur.size() == 0) begin
+          fail($sformatf("ring: conn %0d popped from an empty round", c));
+        end else begin
+          if (ring_cur[0] != c) begin
+            fail($sformatf("ring: conn %0d popped, conn %0d expected", c, ring_cur[0]));
+          end
+          void'(ring_cur.pop_front());
+        end
+        ring_pop_round[c] = ring_round;
+        ring_pops_checked++;
+      end
+
+      // Append of the operation taken in an earlier cycle
+      if (dut.u_ring.op_fire) begin
+        if (!ring_op_pend) fail("ring: an operation applied that was never taken");
+        ring_op_pend = 1'b0;
+        if (ring_op_pace) begin
+          ring_live = 1'b0;
+        end else if ((ring_op_src >= RQ_PICK_LO) && (ring_op_src <= RQ_PICK_HI)) begin
+          to_cur = (ring_pop_round[ring_op_conn] != ring_round);
+        end else if ((ring_cur.size() != 0) && (ring_round != 0)) begin
+          ring_wakes_mid_round++;
+        end
+        if (ring_live) begin
+          if (to_cur) ring_cur.push_back(ring_op_conn);
+          else ring_next.push_back(ring_op_conn);
+        end
+      end
+
+      // Operation taken at the ring's input
+      if (dut.u_ring.op_take) begin
+        if (ring_op_pend && !dut.u_ring.op_fire) fail("ring: two operations taken at once");
+        ring_op_pend = 1'b1;
+        for (int i = 0; i < $bits(dut.u_ring.grant); i++) begin
+          if (dut.u_ring.grant[i]) begin
+            ring_op_src  = i;
+            ring_op_conn = int'(dut.u_ring.op_conn_i[i]);
+            ring_op_pace = dut.u_ring.op_pace_i[i];
+          end
+        end
+      end
+
+      // The next round starts once the current one was empty
+      if (ring_live && cur_empty && next_full && !to_cur) begin
+        ring_cur   = ring_next;
+        ring_next.delete();
+        ring_round = (ring_round + 1) % 16;
+      end
+    end
   end
 
   // Watchdog

@@ -124,7 +124,7 @@ unit, so the target fails (see the known issues). `make coverage` runs every tes
 reported 97.0% of lines and 96.1% of branches of the RTL from the 41 cases
 that passed in a run that had not finished (see `doc/verification.rst`,
 section 12). `make mutants` kills
-25 of the 29 planted faults of its table, with one waived as equivalent.
+26 of the 29 planted faults of its table, with one waived as equivalent.
 
 ## Documents
 
@@ -167,5 +167,5 @@ CI reports them without failing.
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
 | Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`), `cie_record` (timer manager assertion `a_legal_msg`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
 | `make formal` fails | The ordered re-delivery proof (`hrm_fv_order_prove`) ends undecided: its induction fails on the wrapper's model of the context unit's operation queue, which the fourth operation source of the CIE records changed. The base case holds to depth 12. The target is kept out of CI until the wrapper follows the unit. |
-| Mutants | M06, M26 and M28 of `dv/mutants/mutants.tsv` survive their tests, so `make mutants` fails and is not in CI. |
+| Mutants | M06 and M26 of `dv/mutants/mutants.tsv` survive their tests, so `make mutants` fails and is not in CI. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
