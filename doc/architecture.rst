@@ -474,8 +474,13 @@ teardown, or by the target layer for a pull descriptor that never reaches
 ``pdata_q``). The transaction reference is dropped by the initiator layer when
 it emits the completion record, and by the target layer once its ULP has
 answered. The send count falls when the formatter reports the packet done. The
-timer manager serializes all reference messages and frees a descriptor, exactly
-once, when both references are dropped and the send count is zero. A free of a
+timer manager keeps the reference state in two banks, split by the lowest bit
+of the descriptor index. Each bank applies one message per cycle in a
+read-modify-write pipeline, so two messages of different banks are taken in
+one cycle, and a descriptor is freed, exactly once, when both references are
+dropped and the send count is zero. Freed descriptors wait in a four-entry
+queue per bank for the free list, which takes one per cycle. A bank takes a
+drop only while its queue has a place for it and for every drop ahead of it. A free of a
 descriptor that carried a pull response produces the release on the target
 release stream. Reference drops reach the timer manager through a bounded
 queue. A producer stalls while it is full, and the release walk holds its

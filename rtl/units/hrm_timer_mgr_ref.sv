@@ -35,6 +35,17 @@ module hrm_timer_mgr_ref
 );
 
   localparam int unsigned SEND_W = 2;
+  localparam int unsigned CLIENTS = 5;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANK_DEPTH = POOL / BANKS;
+  localparam int unsigned BIDX_W = PIDX_W - 1;
+  localparam int unsigned FREE_DEPTH = 4;
+  localparam int unsigned FCNT_W = $clog2(FREE_DEPTH + 1);
+
+  // Two equal banks
+  if (((POOL % BANKS) != 0) || (POOL < BANKS)) begin : g_bad_size
+    $error("hrm_timer_mgr_ref: POOL must be even");
+  end
 
   typedef struct packed {
     logic              list;
@@ -45,134 +56,198 @@ module hrm_timer_mgr_ref
   // State of every descriptor before its first use and after each release
   localparam refs_t REFS_NEW = '{list: 1'b1, txn: 1'b1, send: '0};
 
-  logic     [       4:0] grant;
-  ref_msg_t              picked;
-  logic                  accept;
-  logic                  init_done_q;
-  logic     [PIDX_W-1:0] sweep_q;
+  logic                           init_done_q;
+  logic [BIDX_W-1:0]              sweep_q;
 
-  logic                  msg_valid_q;
-  ref_msg_t              msg_q;
-  logic                  upd_valid_q;
-  ref_msg_t              upd_q;
-  refs_t                 refs_old;
-  refs_t                 refs_new;
-  logic                  illegal;
-  logic                  release_now;
-
-  logic                  ram_we;
-  logic     [PIDX_W-1:0] ram_waddr;
-  refs_t                 ram_wdata;
+  logic [ BANKS-1:0][CLIENTS-1:0] grant;
+  logic [ BANKS-1:0]              release_now;
+  logic [ BANKS-1:0][ PIDX_W-1:0] release_desc;
+  logic [ BANKS-1:0]              free_valid;
+  logic [ BANKS-1:0]              free_pop;
+  logic [ BANKS-1:0][ PIDX_W-1:0] free_desc;
+  logic [ BANKS-1:0][ FCNT_W-1:0] free_count;
+  logic                           prefer_q;
 
   // ===========================================================================
-  // Arbitration
+  // Banks
   // ===========================================================================
 
-  hrm_rr_arb #(
-      .N(5)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (ref_valid_i & {5{enable_i}}),
-      .advance_i(accept),
-      .grant_o  (grant)
-  );
+  // Descriptors are split over two banks by their lowest bit, and each bank
+  // takes one message per cycle, so two clients with drops of either bank
+  // are both served in most cycles
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic     [CLIENTS-1:0] want;
+    ref_msg_t               picked;
+    logic                   accept;
+    logic                   room;
+    logic     [ FCNT_W-1:0] drops_ahead;
+    logic                   free_room;
 
-  assign accept      = |grant;
-  assign ref_ready_o = grant;
+    logic                   msg_valid_q;
+    ref_msg_t               msg_q;
+    logic                   upd_valid_q;
+    ref_msg_t               upd_q;
+    refs_t                  refs_old;
+    refs_t                  refs_new;
+    logic                   illegal;
 
-  always_comb begin
-    picked = '0;
-    for (int i = 0; i < 5; i++) begin
-      if (grant[i]) begin
-        picked = ref_i[i];
+    logic                   ram_we;
+    logic     [ BIDX_W-1:0] ram_waddr;
+    refs_t                  ram_wdata;
+
+    // Arbitration
+    for (genvar c = 0; c < CLIENTS; c++) begin : g_want
+      assign want[c] = ref_valid_i[c] && (ref_i[c].desc[0] == 1'(b));
+    end
+
+    // A drop may free, so one is taken only while the free queue has a
+    // place for it and for every drop ahead of it in the bank
+    assign drops_ahead = free_count[b] + FCNT_W'(msg_valid_q && !msg_q.take) +
+                         FCNT_W'(upd_valid_q && !upd_q.take);
+    assign room = (drops_ahead < FCNT_W'(FREE_DEPTH));
+
+    hrm_rr_arb #(
+        .N(CLIENTS)
+    ) u_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (want & {CLIENTS{enable_i && room}}),
+        .advance_i(accept),
+        .grant_o  (grant[b])
+    );
+
+    assign accept = |grant[b];
+
+    always_comb begin
+      picked = '0;
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (grant[b][c]) begin
+          picked = ref_i[c];
+        end
       end
     end
+
+    // Read, modify, write
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        msg_valid_q <= 1'b0;
+        upd_valid_q <= 1'b0;
+      end else begin
+        msg_valid_q <= accept;
+        upd_valid_q <= msg_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (accept) begin
+        msg_q <= picked;
+      end
+      if (msg_valid_q) begin
+        upd_q <= msg_q;
+      end
+    end
+
+    hrm_timer_mgr_ram #(
+        .DEPTH (BANK_DEPTH),
+        .WIDTH ($bits(refs_t)),
+        .ADDR_W(BIDX_W)
+    ) u_refs_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (msg_valid_q),
+        .raddr_i(msg_q.desc[PIDX_W-1:1]),
+        .rdata_o(refs_old),
+        .we_i   (ram_we),
+        .waddr_i(ram_waddr),
+        .wdata_i(ram_wdata)
+    );
+
+    // A drop of a reference not held, or a second take of LIST or TXN,
+    // leaves the state as it was.
+    always_comb begin
+      refs_new = refs_old;
+      illegal  = 1'b0;
+      case (upd_q.kind)
+        REF_LIST: begin
+          illegal       = (refs_old.list == upd_q.take);
+          refs_new.list = upd_q.take;
+        end
+        REF_TXN: begin
+          illegal      = (refs_old.txn == upd_q.take);
+          refs_new.txn = upd_q.take;
+        end
+        REF_SEND: begin
+          if (upd_q.take) begin
+            illegal       = (refs_old.send == '1);
+            refs_new.send = refs_old.send + 1'b1;
+          end else begin
+            illegal       = (refs_old.send == '0);
+            refs_new.send = refs_old.send - 1'b1;
+          end
+        end
+        default: illegal = 1'b1;
+      endcase
+      if (illegal) begin
+        refs_new = refs_old;
+      end
+    end
+
+    assign release_now[b] = upd_valid_q && !refs_new.list && !refs_new.txn && (refs_new.send == '0);
+    assign release_desc[b] = upd_q.desc[PIDX_W-1:0];
+
+    always_comb begin
+      ram_we    = upd_valid_q;
+      ram_waddr = upd_q.desc[PIDX_W-1:1];
+      ram_wdata = release_now[b] ? REFS_NEW : refs_new;
+      if (!init_done_q) begin
+        ram_we    = 1'b1;
+        ram_waddr = sweep_q;
+        ram_wdata = REFS_NEW;
+      end
+    end
+
+    // Released descriptors wait here for the free list's one push a cycle
+    hrm_fifo #(
+        .DEPTH(FREE_DEPTH),
+        .WIDTH(PIDX_W)
+    ) u_free_q (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (release_now[b]),
+        .in_ready_o (free_room),
+        .in_data_i  (release_desc[b]),
+        .out_valid_o(free_valid[b]),
+        .out_ready_i(free_pop[b]),
+        .out_data_o (free_desc[b]),
+        .count_o    (free_count[b])
+    );
+
+    `HRM_ASSERT(a_legal_msg, upd_valid_q |-> !illegal, clk_i, rst_ni)
+    `HRM_ASSERT(a_desc_range, accept |-> (32'(picked.desc) < POOL), clk_i, rst_ni)
+    `HRM_ASSERT(a_grant_one, $onehot0(grant[b]), clk_i, rst_ni)
+    `HRM_ASSERT(a_no_sweep_msg, upd_valid_q |-> init_done_q, clk_i, rst_ni)
+    `HRM_ASSERT(a_free_room, release_now[b] |-> free_room, clk_i, rst_ni)
   end
 
+  assign ref_ready_o  = grant[0] | grant[1];
+
   // ===========================================================================
-  // Read, modify, write
+  // Free output
   // ===========================================================================
+
+  // The banks take turns when both hold a released descriptor
+  assign free_pop[0]  = free_valid[0] && (!free_valid[1] || !prefer_q);
+  assign free_pop[1]  = free_valid[1] && (!free_valid[0] || prefer_q);
+  assign free_valid_o = |free_valid;
+  assign free_desc_o  = free_pop[1] ? free_desc[1] : free_desc[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      msg_valid_q <= 1'b0;
-      upd_valid_q <= 1'b0;
-    end else begin
-      msg_valid_q <= accept;
-      upd_valid_q <= msg_valid_q;
+      prefer_q <= 1'b0;
+    end else if (free_valid[0] && free_valid[1]) begin
+      prefer_q <= !prefer_q;
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      msg_q <= picked;
-    end
-    if (msg_valid_q) begin
-      upd_q <= msg_q;
-    end
-  end
-
-  hrm_timer_mgr_ram #(
-      .DEPTH (POOL),
-      .WIDTH ($bits(refs_t)),
-      .ADDR_W(PIDX_W)
-  ) u_refs_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (msg_valid_q),
-      .raddr_i(msg_q.desc[PIDX_W-1:0]),
-      .rdata_o(refs_old),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata)
-  );
-
-  // A drop of a reference not held, or a second take of LIST or TXN,
-  // leaves the state as it was.
-  always_comb begin
-    refs_new = refs_old;
-    illegal  = 1'b0;
-    case (upd_q.kind)
-      REF_LIST: begin
-        illegal       = (refs_old.list == upd_q.take);
-        refs_new.list = upd_q.take;
-      end
-      REF_TXN: begin
-        illegal      = (refs_old.txn == upd_q.take);
-        refs_new.txn = upd_q.take;
-      end
-      REF_SEND: begin
-        if (upd_q.take) begin
-          illegal       = (refs_old.send == '1);
-          refs_new.send = refs_old.send + 1'b1;
-        end else begin
-          illegal       = (refs_old.send == '0);
-          refs_new.send = refs_old.send - 1'b1;
-        end
-      end
-      default: illegal = 1'b1;
-    endcase
-    if (illegal) begin
-      refs_new = refs_old;
-    end
-  end
-
-  assign release_now = upd_valid_q && !refs_new.list && !refs_new.txn && (refs_new.send == '0);
-
-  always_comb begin
-    ram_we    = upd_valid_q;
-    ram_waddr = upd_q.desc[PIDX_W-1:0];
-    ram_wdata = release_now ? REFS_NEW : refs_new;
-    if (!init_done_q) begin
-      ram_we    = 1'b1;
-      ram_waddr = sweep_q;
-      ram_wdata = REFS_NEW;
-    end
-  end
-
-  assign free_valid_o = release_now;
-  assign free_desc_o  = upd_q.desc[PIDX_W-1:0];
 
   // ===========================================================================
   // Initialization sweep
@@ -184,7 +259,7 @@ module hrm_timer_mgr_ref
       sweep_q     <= '0;
     end else if (!init_done_q) begin
       sweep_q     <= sweep_q + 1'b1;
-      init_done_q <= (32'(sweep_q) == POOL - 1);
+      init_done_q <= (32'(sweep_q) == BANK_DEPTH - 1);
     end
   end
 
@@ -194,13 +269,13 @@ module hrm_timer_mgr_ref
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT(a_legal_msg, upd_valid_q |-> !illegal, clk_i, rst_ni)
-  `HRM_ASSERT(a_desc_range, accept |-> (32'(picked.desc) < POOL), clk_i, rst_ni)
-  `HRM_ASSERT(a_grant_one, $onehot0(grant), clk_i, rst_ni)
-  `HRM_ASSERT(a_no_sweep_msg, upd_valid_q |-> init_done_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_bank_apart, (grant[0] & grant[1]) == '0, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_free, $onehot0(free_pop), clk_i, rst_ni)
+  `HRM_ASSERT(a_free_taken, free_valid_o |-> (free_pop != '0), clk_i, rst_ni)
 
 `ifdef HRM_ASSERTIONS
-  // Shadow of the allocated set, for the exclusivity checks
+  // Shadow of the allocated set, for the exclusivity checks. A descriptor
+  // leaves it at its release, ahead of the free queue.
   logic        [POOL-1:0] allocated_q;
   int unsigned            allocated_count;
 
@@ -214,8 +289,10 @@ module hrm_timer_mgr_ref
       if (tgt_take_i) begin
         allocated_q[tgt_desc_i] <= 1'b1;
       end
-      if (release_now) begin
-        allocated_q[free_desc_o] <= 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (release_now[b]) begin
+          allocated_q[release_desc[b]] <= 1'b0;
+        end
       end
     end
   end
@@ -226,10 +303,18 @@ module hrm_timer_mgr_ref
   `HRM_ASSERT(a_tgt_once, tgt_take_i |-> !allocated_q[tgt_desc_i], clk_i, rst_ni)
   `HRM_ASSERT(a_alloc_apart, (ini_take_i && tgt_take_i) |-> (ini_desc_i != tgt_desc_i), clk_i,
               rst_ni)
-  `HRM_ASSERT(a_msg_allocated, upd_valid_q |-> allocated_q[upd_q.desc[PIDX_W-1:0]], clk_i, rst_ni)
-  `HRM_ASSERT(a_release_allocated, release_now |-> allocated_q[free_desc_o], clk_i, rst_ni)
-  `HRM_ASSERT(a_pool_balance, (allocated_count + 32'(free_count_i) + 32'(ini_held_i)) == POOL,
-              clk_i, rst_ni)
+  `HRM_ASSERT(a_msg_allocated0,
+              g_bank[0].upd_valid_q |-> allocated_q[g_bank[0].upd_q.desc[PIDX_W-1:0]], clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_msg_allocated1,
+              g_bank[1].upd_valid_q |-> allocated_q[g_bank[1].upd_q.desc[PIDX_W-1:0]], clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_release_allocated0, release_now[0] |-> allocated_q[release_desc[0]], clk_i, rst_ni)
+  `HRM_ASSERT(a_release_allocated1, release_now[1] |-> allocated_q[release_desc[1]], clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_pool_balance,
+      (allocated_count + 32'(free_count[0]) + 32'(free_count[1]) + 32'(free_count_i) + 32'(ini_held_i)) == POOL,
+      clk_i, rst_ni)
 `endif
 
 endmodule
