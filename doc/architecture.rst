@@ -480,7 +480,10 @@ read-modify-write pipeline, so two messages of different banks are taken in
 one cycle, and a descriptor is freed, exactly once, when both references are
 dropped and the send count is zero. Freed descriptors wait in a four-entry
 queue per bank for the free list, which takes one per cycle. A bank takes a
-drop only while its queue has a place for it and for every drop ahead of it. A free of a
+drop only while its queue has a place for it and for every drop ahead of it. The
+send count holds up to 127, because retransmissions of one descriptor can queue
+behind its earlier sends in the scheduler's queues and the formatter's pipeline,
+which hold about a hundred commands. A free of a
 descriptor that carried a pull response produces the release on the target
 release stream. Reference drops reach the timer manager through a bounded
 queue. A producer stalls while it is full, and the release walk holds its

@@ -34,7 +34,11 @@ module hrm_timer_mgr_ref
     output logic init_done_o
 );
 
-  localparam int unsigned SEND_W = 2;
+  // A descriptor is queued for sending again on every retransmission, while
+  // its earlier sends may still wait in the scheduler's queues and the
+  // formatter's pipeline behind slow host reads. Those hold about a hundred
+  // commands at most, so the count has seven bits.
+  localparam int unsigned SEND_W = 7;
   localparam int unsigned CLIENTS = 5;
   localparam int unsigned BANKS = 2;
   localparam int unsigned BANK_DEPTH = POOL / BANKS;

@@ -10,6 +10,7 @@ module tb;
   localparam int unsigned NOBJ = 3 * NUM_CONN + POOL;
   localparam int unsigned NALT = 128;
   localparam int unsigned NREF = 5;
+  localparam int unsigned SEND_MAX = 127;  // queued sends of one descriptor
   localparam longint unsigned WATCHDOG = 64'd3_000_000;
 
   // ===========================================================================
@@ -517,7 +518,7 @@ module tb;
             return 1'b1;
           end
           default:
-          if (desc[d].send < 3) begin
+          if (desc[d].send < SEND_MAX) begin
             m.kind = REF_SEND;
             m.take = 1'b1;
             return 1'b1;
@@ -857,6 +858,25 @@ module tb;
     while (!dref_done[client]) @(posedge clk);
   endtask
 
+  // A descriptor with every send it can have queued, freed by the last drop
+  task automatic deep_sends();
+    desc_t d;
+    tgt_mode = 2;
+    @(posedge clk);
+    while (!(tgt_valid && tgt_ready)) @(posedge clk);
+    d = tgt_desc;
+    tgt_mode = 0;
+    for (int k = 0; k < SEND_MAX; k++) send_ref(k % NREF, d, REF_SEND, 1'b1);
+    send_ref(0, d, REF_LIST, 1'b0);
+    send_ref(1, d, REF_TXN, 1'b0);
+    for (int k = 0; k < SEND_MAX; k++) begin
+      if (desc[32'(d)].state != D_ALLOC) fail("descriptor freed before its last send drop");
+      send_ref(k % NREF, d, REF_SEND, 1'b0);
+    end
+    wait_cycles(6);
+    if (desc[32'(d)].state != D_FREE) fail("descriptor not freed after its last send drop");
+  endtask
+
   // Exhaustion: the initiator side stops at the reserve, the target side
   // takes the rest, then everything comes back
   task automatic exhaustion();
@@ -940,6 +960,7 @@ module tb;
     owner_stall();
     park_race();
     drop_orders();
+    deep_sends();
     exhaustion();
     random_phase(60_000, 12);
     ref_on   = 1'b0;
