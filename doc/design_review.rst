@@ -43,9 +43,9 @@ the current RTL is marked as a known issue. The findings are listed below.
 |       | its retry limit.            |          |                             |                        |
 +-------+-----------------------------+----------+-----------------------------+------------------------+
 | DR-03 | A descriptor is freed while | High     | A descriptor is freed only  | cie, pull_timeout,     |
-|       | still in use: a pull        |          | when its list, transaction  | cie_record (fails,     |
-|       | completes before the ACK of |          | and send references have    | listed as a known      |
-|       | its request and leaves a    |          | all ended, counted in one   | issue)                 |
+|       | still in use: a pull        |          | when its list, transaction  | cie_record             |
+|       | completes before the ACK of |          | and send references have    |                        |
+|       | its request and leaves a    |          | all ended, counted in one   |                        |
 |       | freed entry on the request  |          | place. The first completion |                        |
 |       | list, a CIE'd push is       |          | wins and later ones report  |                        |
 |       | reused before its RESYNC is |          | nothing (sections 8.4, 10). |                        |

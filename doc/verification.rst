@@ -1167,14 +1167,6 @@ init_tl (unit)           Pass       Fail       The step rate many connections ta
                                                passes with seeds 2, 4, 5 and 6, so the shortfall
                                                is in the design's intake (architecture, section
                                                6.1) and is not a race.
-cie_record               Pass       Fail       The assertion a_legal_msg of ``hrm_timer_mgr_ref``
-                                               fires at cycle 7,253, a reference message that
-                                               takes a reference twice or drops one not held.
-                                               The simulator's traffic does not reach it. Listed
-                                               as a known failure for another reason, which
-                                               neither simulator reproduces.
-cwnd_per_window          Fail       Pass       Known failure. Verilator's traffic sends nothing
-                                               past the congestion window.
 nvme_target_ordered      Fail       Pass       Known failure. Verilator's traffic sends no
                                                refused window again before its delay ends.
 perf_tput256_large       Pass       Fail       The assertion a_stamped_range of ``hrm_tx_fmt``
@@ -1193,6 +1185,15 @@ rnr_push                 Pass       Fail       Known failure. Verilator's traffi
                                                symptom, a refused packet sent again before its
                                                delay ends.
 =======================  =========  =========  ==================================================
+
+Two cases of the first run no longer differ. In ``cie_record`` the assertion
+a_legal_msg of ``hrm_timer_mgr_ref`` fired because a fourth retransmission of
+one descriptor was queued while its earlier sends still waited for slow host
+reads, which overflowed a two-bit send count. The count now has seven bits,
+and the case passes under Verilator at seed 1. ``cwnd_per_window`` failed in
+the simulator only, because a connection sent at data_win until the first ACK
+with a delay sample. It passes there since SETUP clamps the starting window,
+and it was not run again under Verilator.
 
 13 Mutants
 ==========

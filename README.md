@@ -165,7 +165,7 @@ CI reports them without failing.
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Pull-data beat buffer | The initiator's beat buffer (8 x 1,153 bits in the large build) is built from registers, over the 4,096-bit limit of arrays outside a RAM wrapper, so `make synth-large` needs `SYNTH_MEMORY_LIMIT=9224`. |
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
-| Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`), `cie_record` (timer manager assertion `a_legal_msg`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
+| Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
 | `make formal` fails | The ordered re-delivery proof (`hrm_fv_order_prove`) ends undecided: its induction fails on the wrapper's model of the context unit's operation queue, which the fourth operation source of the CIE records changed. The base case holds to depth 12. The target is kept out of CI until the wrapper follows the unit. |
 | Mutants | M06 and M26 of `dv/mutants/mutants.tsv` survive their tests, so `make mutants` fails and is not in CI. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
