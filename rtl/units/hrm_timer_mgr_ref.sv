@@ -76,9 +76,9 @@ module hrm_timer_mgr_ref
   // Banks
   // ===========================================================================
 
-  // Descriptors are split over two banks by their lowest bit, and each bank
-  // takes one message per cycle, so two clients with drops of either bank
-  // are both served in most cycles
+  // Descriptors are split over two banks by their lowest bit. Each bank
+  // takes one message per cycle, so two messages of different banks are
+  // taken together.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic     [CLIENTS-1:0] want;
     ref_msg_t               picked;
@@ -99,13 +99,12 @@ module hrm_timer_mgr_ref
     logic     [ BIDX_W-1:0] ram_waddr;
     refs_t                  ram_wdata;
 
-    // Arbitration
-    for (genvar c = 0; c < CLIENTS; c++) begin : g_want
-      assign want[c] = ref_valid_i[c] && (ref_i[c].desc[0] == 1'(b));
-    end
-
     // A drop may free, so one is taken only while the free queue has a
     // place for it and for every drop ahead of it in the bank
+    for (genvar c = 0; c < CLIENTS; c++) begin : g_want
+      assign want[c] = ref_valid_i[c] && (ref_i[c].desc[0] == 1'(b)) && (room || ref_i[c].take);
+    end
+
     assign drops_ahead = free_count[b] + FCNT_W'(msg_valid_q && !msg_q.take) +
                          FCNT_W'(upd_valid_q && !upd_q.take);
     assign room = (drops_ahead < FCNT_W'(FREE_DEPTH));
@@ -115,7 +114,7 @@ module hrm_timer_mgr_ref
     ) u_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .req_i    (want & {CLIENTS{enable_i && room}}),
+        .req_i    (want & {CLIENTS{enable_i}}),
         .advance_i(accept),
         .grant_o  (grant[b])
     );
