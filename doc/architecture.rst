@@ -486,8 +486,16 @@ teardown, or by the target layer for a pull descriptor that never reaches
 ``pdata_q``). The transaction reference is dropped by the initiator layer when
 it emits the completion record, and by the target layer once its ULP has
 answered. The send count falls when the formatter reports the packet done. The
-timer manager serializes all reference messages and frees a descriptor, exactly
-once, when both references are dropped and the send count is zero. A free of a
+timer manager keeps the reference state in two banks, split by the lowest bit
+of the descriptor index. Each bank applies one message per cycle in a
+read-modify-write pipeline, so two messages of different banks are taken in
+one cycle, and a descriptor is freed, exactly once, when both references are
+dropped and the send count is zero. Freed descriptors wait in a four-entry
+queue per bank for the free list, which takes one per cycle. A bank takes a
+drop only while its queue has a place for it and for every drop ahead of it. The
+send count holds up to 127, because retransmissions of one descriptor can queue
+behind its earlier sends in the scheduler's queues and the formatter's pipeline,
+which hold about a hundred commands. A free of a
 descriptor that carried a pull response produces the release on the target
 release stream. Reference drops reach the timer manager through a bounded
 queue. A producer stalls while it is full, and the release walk holds its
@@ -1115,7 +1123,9 @@ by kind, index and generation, and expiries (``tmr_exp_t``) return to the owner.
 
 SETUP locks both context entries. If both sides are closed it writes them from
 the command arguments, keeping the scheduler state of ``tx_ctx``, and then sets
-the scheduler parameters and the rate-update state with cwnd equal to data_win.
+the scheduler parameters and the rate-update state with cwnd equal to data_win,
+clamped to REG_RUE_CWND_MIN and REG_RUE_CWND_MAX as they stand when the command
+is written.
 Otherwise it writes both entries back unchanged and finishes with a refusal.
 TEARDOWN is handed to the acknowledgment processor's list walker, which passes
 it on to the initiator layer's walk. When both walks have ended, the register

@@ -98,8 +98,8 @@ targets and, for the ACK latency, the specification's.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.406 / 0.420 (missed)           |
-| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.406 (missed) / 0.333           |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.407 / 0.421 (missed)           |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.407 (missed) / 0.333           |
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 54 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 51 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
@@ -124,7 +124,7 @@ proofs at a time on a loaded machine. `make coverage` runs every test under Veri
 reported 97.0% of lines and 96.1% of branches of the RTL from the 41 cases
 that passed in a run that had not finished (see `doc/verification.rst`,
 section 12). `make mutants` kills
-25 of the 29 planted faults of its table, with one waived as equivalent.
+26 of the 29 planted faults of its table, with one waived as equivalent.
 
 ## Documents
 
@@ -157,13 +157,11 @@ CI reports them without failing.
 | `eack_complete`, `eack_wrap` fail | The sender does not yet mark descriptors from EACK bitmaps, so a push completes only when the cumulative base passes it. |
 | `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%). In the small build an RTO resends each 4 KB packet behind the formatter's queue, about 10,000 cycles for a window, and the ordered phase keeps 85.5% of the lossless goodput against 90%. |
 | `lossy_mix_s1`, `lossy_mix_s2` fail | In the small and the large build, random loss of every packet class with resynchronization, refusals and ULP backpressure ends in a hang: a receiver holds rx_tready low for good while its block holds a host read response untaken with TX idle (interface section 11). The same traffic passes in the sweep build (`lossy_mix_s3`). Not analysed. |
-| `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. The timer manager takes one reference message per cycle and each released push needs two. |
-| `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
+| `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. Each job entry of the acknowledgment processor holds a lock of `tx_ctx` for about 15 cycles per ACK, and the store has four lock slots per bank, so lock requests wait. With eight slots per bank the small build reached 0.500 and the large 0.498, where the eight job entries were the next limit. |
 | `stats_count` fails | ST_RUE_EVT counts only ACKs that advance a base. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Small build timing | `make synth-small-top` misses the 533 MHz clock by 80 ps on paths from the timestamp register `ts_q` into `ack_gen` and the serial engine of `ack_proc` (34 to 35 levels). The two units meet the clock when synthesized alone. |
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
-| Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`), `cie_record` (timer manager assertion `a_legal_msg`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
-| Mutants | M28 of `dv/mutants/mutants.tsv` survives its test, so `make mutants` fails and is not in CI. |
+| Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
