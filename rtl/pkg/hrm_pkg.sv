@@ -338,6 +338,10 @@ package hrm_pkg;
     seq_t         retx_hi;       // Karn mark: no sample at or below
     logic         rack_valid;
     time_t        rack_sent;     // send time of newest packet reported received
+    logic [DWIN_W-1:0] mark_cnt; // packets from una whose bitmap bits were applied
+    desc_t        mark_desc;     // last of them
+    logic [DWIN_W-1:0] rack_cnt; // packets from una reported received or lost
+    desc_t        rack_desc;     // last of them
     logic         refused;       // a kept packet waits out its RNR or RESOURCE delay
     logic         resend;        // the pick sends the list again from resend_desc
     desc_t        resend_desc;
