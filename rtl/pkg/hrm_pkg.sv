@@ -340,6 +340,7 @@ package hrm_pkg;
     time_t        rack_sent;     // send time of newest packet reported received
     logic [DWIN_W-1:0] mark_cnt; // packets from una whose bitmap bits were applied
     desc_t        mark_desc;     // last of them
+    logic [DWIN_W-1:0] mark_acked; // of them, those marked data-acknowledged
     logic [DWIN_W-1:0] rack_cnt; // packets from una reported received or lost
     desc_t        rack_desc;     // last of them
     logic         refused;       // a kept packet waits out its RNR or RESOURCE delay
