@@ -375,6 +375,7 @@ package hrm_pkg;
     logic [3:0]   rto_backoff;
     logic [7:0]   retries;
     logic         tlp_armed;
+    logic         rack_armed;   // the timer runs for the reorder window
     seq_t         oldest_unacked_rsn;
   } tx_ctx_t;
 
