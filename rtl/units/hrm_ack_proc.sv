@@ -138,6 +138,7 @@ module hrm_ack_proc
   localparam int unsigned IDX_W = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1;
   // Each entry and the serial engine have at most one lock request open
   localparam int unsigned TAG_DEPTH = JOBS + 1;
+  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
   time_t now;
   assign now = ts_i[TIME_W-1:0];
@@ -191,6 +192,9 @@ module hrm_ack_proc
   assign rx_is_ack  = (rx_base.pkt_type == PKT_BACK) || (rx_base.pkt_type == PKT_EACK);
   assign rx_is_nack = (rx_base.pkt_type == PKT_NACK);
 
+  hdr_eack_t rx_eack_hdr;
+  assign rx_eack_hdr = hdr_eack_t'(rx_hdr);
+
   ack_job_t rx_job;
   always_comb begin
     rx_job = '0;
@@ -204,6 +208,12 @@ module hrm_ack_proc
     rx_job.echo_t1 = rx_ack.echo_t1[TIME_W-1:0];
     rx_job.echo_psn = rx_ack.echo_psn;
     rx_job.hold_ns = rx_ack.hold_ns;
+    if (rx_eack) begin
+      rx_job.bm.data_ack  = rx_eack_hdr.data_ack;
+      rx_job.bm.data_rx   = rx_eack_hdr.data_rx;
+      rx_job.bm.req_rx    = rx_eack_hdr.req_rx;
+      rx_job.bm.pdata_ack = rx_eack_hdr.pdata_ack;
+    end
   end
 
   // ===========================================================================
@@ -222,6 +232,7 @@ module hrm_ack_proc
   logic                 exp_useful;
 
   logic                 rel_evt_idle;
+  logic                 loss_idle;
   logic      [JOBS-1:0] rel_held;
   logic      [JOBS-1:0] rel_used;
   conn_t     [JOBS-1:0] rel_held_conn;
@@ -268,7 +279,7 @@ module hrm_ack_proc
     end
   end
 
-  assign job_take = job_valid && !job_held && rel_evt_idle && slow_ready;
+  assign job_take = job_valid && !job_held && rel_evt_idle && loss_idle && slow_ready;
 
   assign td_ready_o = job_take && (job.kind == J_TD);
   assign exp_ready_o = !sweep && exp_valid_i && !td_valid_i && (!exp_useful || job_take);
@@ -361,6 +372,57 @@ module hrm_ack_proc
   logic s_wake_valid, s_wake_ready, r_wake_valid, r_wake_ready;
   conn_t s_wake, r_wake;
 
+  // Data-acknowledged marks, one per descriptor. A bitmap sets a mark, and
+  // the list reference drop of the descriptor clears it, so a descriptor
+  // is unmarked when it is next sent.
+  logic     [POOL-1:0] acked_q;
+  logic                mark_valid;
+  desc_t               mark_desc;
+  logic                unmark;
+
+  assign unmark = ref_valid_o && ref_ready_i && (ref_o.kind == REF_LIST) && !ref_o.take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acked_q <= '0;
+    end else begin
+      if (mark_valid) acked_q[mark_desc[AW-1:0]] <= 1'b1;
+      if (unmark) acked_q[ref_o.desc[AW-1:0]] <= 1'b0;
+    end
+  end
+
+  // Lost packets found by the release path
+  logic      loss_valid;
+  logic      loss_ready;
+  retx_req_t loss_cmd;
+  logic      loss_evt;
+  logic l_ref_valid, l_ref_ready, l_retx_valid, l_retx_ready, l_rue_valid, l_rue_ready;
+  ref_msg_t  l_ref;
+  retx_req_t l_retx;
+  rue_evt_t  l_rue;
+  logic s_retx_valid, s_retx_ready;
+  retx_req_t s_retx;
+
+  hrm_ack_proc_loss u_loss (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .now_i       (now),
+      .in_valid_i  (loss_valid),
+      .in_ready_o  (loss_ready),
+      .in_cmd_i    (loss_cmd),
+      .in_evt_i    (loss_evt),
+      .idle_o      (loss_idle),
+      .ref_valid_o (l_ref_valid),
+      .ref_ready_i (l_ref_ready),
+      .ref_o       (l_ref),
+      .retx_valid_o(l_retx_valid),
+      .retx_ready_i(l_retx_ready),
+      .retx_o      (l_retx),
+      .rue_valid_o (l_rue_valid),
+      .rue_ready_i (l_rue_ready),
+      .rue_o       (l_rue)
+  );
+
   logic                kept_we;
   logic  [  IDX_W-1:0] kept_waddr;
   kept_t [NUM_WIN-1:0] kept_wdata;
@@ -400,6 +462,18 @@ module hrm_ack_proc
       .kept_we_i       (kept_we),
       .kept_waddr_i    (kept_waddr),
       .kept_wdata_i    (kept_wdata),
+      .acked_i         (acked_q),
+      .mark_valid_o    (mark_valid),
+      .mark_desc_o     (mark_desc),
+      .time_rd_valid_o (time_rd_valid_o),
+      .time_rd_ready_i (time_rd_ready_i),
+      .time_rd_desc_o  (time_rd_desc_o),
+      .time_rsp_valid_i(time_rsp_valid_i),
+      .time_rsp_data_i (time_rsp_data_i),
+      .loss_valid_o    (loss_valid),
+      .loss_ready_i    (loss_ready),
+      .loss_cmd_o      (loss_cmd),
+      .loss_evt_o      (loss_evt),
       .rl_rd_valid_o   (rl_rd_valid_o),
       .rl_rd_desc_o    (rl_rd_desc_o),
       .rl_rd_self_o    (rl_rd_self_o),
@@ -439,7 +513,7 @@ module hrm_ack_proc
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .now_i          (now),
-      .job_valid_i    (job_valid && !job_held && rel_evt_idle),
+      .job_valid_i    (job_valid && !job_held && rel_evt_idle && loss_idle),
       .job_ready_o    (slow_ready),
       .job_i          (job),
       .sweep_o        (sweep),
@@ -473,15 +547,16 @@ module hrm_ack_proc
       .kept_we_o      (kept_we),
       .kept_waddr_o   (kept_waddr),
       .kept_wdata_o   (kept_wdata),
+      .acked_i        (acked_q),
       .cpl_valid_o    (s_cpl_valid),
       .cpl_ready_i    (s_cpl_ready),
       .cpl_o          (s_cpl),
       .ref_valid_o    (s_ref_valid),
       .ref_ready_i    (s_ref_ready),
       .ref_o          (s_ref),
-      .retx_valid_o   (retx_valid_o),
-      .retx_ready_i   (retx_ready_i),
-      .retx_o         (retx_o),
+      .retx_valid_o   (s_retx_valid),
+      .retx_ready_i   (s_retx_ready),
+      .retx_o         (s_retx),
       .wake_valid_o   (s_wake_valid),
       .wake_ready_i   (s_wake_ready),
       .wake_o         (s_wake),
@@ -509,6 +584,26 @@ module hrm_ack_proc
   // Outputs
   // ===========================================================================
 
+  logic rl_ref_valid, rl_ref_ready, rl_ref_sel;
+  ref_msg_t rl_ref;
+
+  hrm_ack_proc_merge #(
+      .WIDTH($bits(ref_msg_t))
+  ) u_ref_merge_rel (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(r_ref_valid),
+      .a_ready_o(r_ref_ready),
+      .a_data_i (r_ref),
+      .b_valid_i(l_ref_valid),
+      .b_ready_o(l_ref_ready),
+      .b_data_i (l_ref),
+      .valid_o  (rl_ref_valid),
+      .ready_i  (rl_ref_ready),
+      .sel_o    (rl_ref_sel),
+      .data_o   (rl_ref)
+  );
+
   hrm_ack_proc_merge #(
       .WIDTH($bits(ref_msg_t))
   ) u_ref_merge (
@@ -517,9 +612,9 @@ module hrm_ack_proc
       .a_valid_i(s_ref_valid),
       .a_ready_o(s_ref_ready),
       .a_data_i (s_ref),
-      .b_valid_i(r_ref_valid),
-      .b_ready_o(r_ref_ready),
-      .b_data_i (r_ref),
+      .b_valid_i(rl_ref_valid),
+      .b_ready_o(rl_ref_ready),
+      .b_data_i (rl_ref),
       .valid_o  (ref_valid_o),
       .ready_i  (ref_ready_i),
       .sel_o    (ref_sel),
@@ -543,6 +638,26 @@ module hrm_ack_proc
       .data_o   (cpl_o)
   );
 
+  logic rl_rue_valid, rl_rue_ready, rl_rue_sel;
+  rue_evt_t rl_rue;
+
+  hrm_ack_proc_merge #(
+      .WIDTH($bits(rue_evt_t))
+  ) u_rue_merge_rel (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(r_rue_valid),
+      .a_ready_o(r_rue_ready),
+      .a_data_i (r_rue),
+      .b_valid_i(l_rue_valid),
+      .b_ready_o(l_rue_ready),
+      .b_data_i (l_rue),
+      .valid_o  (rl_rue_valid),
+      .ready_i  (rl_rue_ready),
+      .sel_o    (rl_rue_sel),
+      .data_o   (rl_rue)
+  );
+
   hrm_ack_proc_merge #(
       .WIDTH($bits(rue_evt_t))
   ) u_rue_merge (
@@ -551,13 +666,32 @@ module hrm_ack_proc
       .a_valid_i(s_rue_valid),
       .a_ready_o(s_rue_ready),
       .a_data_i (s_rue),
-      .b_valid_i(r_rue_valid),
-      .b_ready_o(r_rue_ready),
-      .b_data_i (r_rue),
+      .b_valid_i(rl_rue_valid),
+      .b_ready_o(rl_rue_ready),
+      .b_data_i (rl_rue),
       .valid_o  (rue_valid_o),
       .ready_i  (rue_ready_i),
       .sel_o    (rue_sel),
       .data_o   (rue_o)
+  );
+
+  logic retx_sel;
+
+  hrm_ack_proc_merge #(
+      .WIDTH($bits(retx_req_t))
+  ) u_retx_merge (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(s_retx_valid),
+      .a_ready_o(s_retx_ready),
+      .a_data_i (s_retx),
+      .b_valid_i(l_retx_valid),
+      .b_ready_o(l_retx_ready),
+      .b_data_i (l_retx),
+      .valid_o  (retx_valid_o),
+      .ready_i  (retx_ready_i),
+      .sel_o    (retx_sel),
+      .data_o   (retx_o)
   );
 
   hrm_ack_proc_merge #(
@@ -594,9 +728,8 @@ module hrm_ack_proc
       .data_o   (wake_conn_o)
   );
 
-  // Ports of features not built here
-  assign time_rd_valid_o = 1'b0;
-  assign time_rd_desc_o  = '0;
+  // The marks are kept here, so the store's mark RAM and the shared link
+  // writes are not used
   assign ack_wr_valid_o  = 1'b0;
   assign ack_wr_desc_o   = '0;
   assign ack_wr_data_o   = '0;
@@ -607,7 +740,7 @@ module hrm_ack_proc
   assign lk_wr_next_o    = '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{time_rd_ready_i, time_rsp_valid_i, time_rsp_data_i, ack_rd_ready_i,
+  assign unused_inputs = ^{ack_rd_ready_i, rl_ref_sel, rl_rue_sel, retx_sel,
                            ack_rsp_valid_i, ack_rsp_data_i, lk_wr_ready_i,
                            done_count, slow_idle, rel_idle, tag_valid, tag_count, ref_sel,
                            cpl_sel, rue_sel, tmr_sel, wake_sel};

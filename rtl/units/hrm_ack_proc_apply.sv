@@ -36,6 +36,13 @@ module hrm_ack_proc_apply
     output logic               p_progress_o,
     output logic               p_blocked_o,
     output logic               p_tlp_o,
+    output logic [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt_o,
+    output logic [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_o,
+    output logic [NUM_WIN-1:0][DWIN_W-1:0] p_behind_o,
+    output ack_bm_t            p_bm_o,
+    output logic               p_rack_o,
+    output win_e               p_echo_win_o,
+    output time_t              p_echo_t1_o,
 
     // Third stage: the counts to release
     output logic               q_valid_o,
@@ -47,7 +54,13 @@ module hrm_ack_proc_apply
     output rue_evt_t rue_o,
     output logic     tmr_valid_o,
     input  logic     tmr_ready_i,
-    output tmr_cmd_t tmr_o
+    output tmr_cmd_t tmr_o,
+
+    // Reorder timer of a loss search that stopped, queued behind the
+    // commands of the ACKs applied before it
+    input  logic     rack_arm_valid_i,
+    output logic     rack_arm_ready_o,
+    input  tmr_cmd_t rack_arm_i
 );
 
   localparam int unsigned EVT_DEPTH = 4;
@@ -68,6 +81,12 @@ module hrm_ack_proc_apply
   logic     [NUM_WIN-1:0] p_kept_q;
   logic     [NUM_WIN-1:0] p_moved_q;
   seq_t                   p_echo_off_q;
+  logic     [NUM_WIN-1:0] p_any_q;
+  logic     [NUM_WIN-1:0][BM_IDX_W-1:0] p_hi_q;
+  logic     [NUM_WIN-1:0] p_ack_any_q;
+  logic     [NUM_WIN-1:0][BM_IDX_W-1:0] p_ack_hi_q;
+  logic                   p_rack_new_q;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_cut_q;
   logic                   p_karn_q;
   time_t                  p_rtt_q;
   logic     [        2:0] rue_count;
@@ -82,6 +101,29 @@ module hrm_ack_proc_apply
   // The serial engine starts a job only once these events have left, so
   // rate and timer events of one connection stay in order
   assign evt_idle_o = (rue_count == '0) && (tmr_count == '0);
+
+  // Highest PSN each window's bitmaps report received, and data-acknowledged
+  logic [NUM_WIN-1:0]               a_any;
+  logic [NUM_WIN-1:0][BM_IDX_W-1:0] a_hi;
+  logic [NUM_WIN-1:0]               a_ack_any;
+  logic [NUM_WIN-1:0][BM_IDX_W-1:0] a_ack_hi;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      automatic logic [EACK_DATA_BM-1:0] rx;
+      automatic logic [EACK_DATA_BM-1:0] acked;
+      rx           = bm_bits(ack_i.bm, win_e'(w), 1'b1);
+      acked        = bm_bits(ack_i.bm, win_e'(w), 1'b0);
+      a_any[w]     = (rx != '0);
+      a_ack_any[w] = (acked != '0);
+      a_hi[w]      = '0;
+      a_ack_hi[w]  = '0;
+      for (int unsigned i = 0; i < EACK_DATA_BM; i++) begin
+        if (rx[i]) a_hi[w] = BM_IDX_W'(i);
+        if (acked[i]) a_ack_hi[w] = BM_IDX_W'(i);
+      end
+    end
+  end
 
   // Offsets from the held context
   tx_ctx_t  a_ctx;
@@ -120,8 +162,17 @@ module hrm_ack_proc_apply
         p_lt_una_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
         p_retx_q[w]     <= a_ctx.win[w].retx_valid;
         p_moved_q[w]    <= (a_ack.cum[w] != a_ctx.win[w].una);
+        // Mark cursor once the base has moved
+        p_cut_q[w]      <= (seq_t'(a_ack.cum[w] - a_ctx.win[w].una) >=
+                            seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :
+            a_ctx.win[w].mark_cnt - DWIN_W'(a_ack.cum[w] - a_ctx.win[w].una);
       end
       p_echo_off_q <= a_ack.echo_psn - a_echo.una;
+      p_any_q      <= a_any;
+      p_hi_q       <= a_hi;
+      p_ack_any_q  <= a_ack_any;
+      p_ack_hi_q   <= a_ack_hi;
+      p_rack_new_q <= !a_echo.rack_valid || !time_le(a_ack.echo_t1, a_echo.rack_sent);
       p_karn_q     <= a_echo.retx_valid && seq_le(a_ack.echo_psn, a_echo.retx_hi);
       p_rtt_q      <= a_ack.arrival - a_ack.echo_t1;
     end
@@ -129,6 +180,10 @@ module hrm_ack_proc_apply
 
   // Checks: a base outside the sent range is ignored
   logic  [NUM_WIN-1:0] c_ok;
+  logic  [NUM_WIN-1:0][DWIN_W-1:0] c_mark_tgt;
+  logic  [NUM_WIN-1:0][DWIN_W-1:0] c_loss_tgt;
+  logic                c_rack;
+  logic  [NUM_WIN-1:0][DWIN_W-1:0] c_behind;
   logic  [NUM_WIN-1:0] c_empty;
   logic  [NUM_WIN-1:0] c_lapse;
   logic  [NUM_WIN-1:0] c_kept_hit;
@@ -147,8 +202,32 @@ module hrm_ack_proc_apply
     end
     c_progress = ((c_ok & p_moved_q) != '0);
     c_echo_new = 1'b0;
+    c_rack     = 1'b0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (p_ack_q.echo_win == win_e'(w)) c_echo_new = c_ok[w] && (p_echo_off_q < p_adv_q[w]);
+      if (p_ack_q.echo_win == win_e'(w)) begin
+        c_echo_new = c_ok[w] && (p_echo_off_q < p_adv_q[w]);
+        c_rack     = c_ok[w] && p_rack_new_q;
+      end
+    end
+  end
+
+  // Packets from the new base up to the highest one data-acknowledged, for
+  // the marks, and up to the highest one received, for loss detection. Bit
+  // i stands for the packet i + 1 places after the base.
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      automatic seq_t left;
+      automatic seq_t reach;
+      automatic seq_t ack_reach;
+      left          = p_out_q[w] - p_adv_q[w];
+      reach         = seq_t'(p_hi_q[w]) + seq_t'(2);
+      ack_reach     = seq_t'(p_ack_hi_q[w]) + seq_t'(2);
+      c_loss_tgt[w] = '0;
+      c_mark_tgt[w] = '0;
+      if (c_ok[w] && p_any_q[w]) c_loss_tgt[w] = DWIN_W'((reach < left) ? reach : left);
+      if (c_ok[w] && p_ack_any_q[w]) begin
+        c_mark_tgt[w] = DWIN_W'((ack_reach < left) ? ack_reach : left);
+      end
     end
   end
 
@@ -163,6 +242,7 @@ module hrm_ack_proc_apply
   // Third stage: counts to release and the events
   logic  [  JOB_W-1:0] q_idx_q;
   logic                q_progress_q;
+  logic                q_open_q;
   seq_t  [NUM_WIN-1:0] q_adv_q;
   logic                q_all_empty_q;
   logic                q_sample_q;
@@ -184,6 +264,7 @@ module hrm_ack_proc_apply
     if (p_valid_q) begin
       q_idx_q      <= p_idx_q;
       q_progress_q <= c_progress;
+      q_open_q     <= p_open_q;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
       end
@@ -205,8 +286,14 @@ module hrm_ack_proc_apply
   logic     tmr_push;
   tmr_cmd_t tmr_in;
 
-  assign rue_push = q_valid_q && q_progress_q;
-  assign tmr_push = q_valid_q && q_progress_q;
+  // Every ACK of an open connection is a rate event, with or without a sample
+  assign rue_push = q_valid_q && q_open_q;
+  assign tmr_push = (q_valid_q && q_progress_q) || rack_arm_ready_o;
+
+  // The third stage goes first and keeps room for the ACKs in flight
+  assign rack_arm_ready_o = rack_arm_valid_i && !(q_valid_q && q_progress_q) &&
+                            ({1'b0, tmr_count} + 4'(p_valid_q) + 4'(q_valid_q) + 4'(go_i) <
+                             4'(EVT_DEPTH));
 
   always_comb begin
     rue_in              = '0;
@@ -248,7 +335,7 @@ module hrm_ack_proc_apply
       .rst_ni     (rst_ni),
       .in_valid_i (tmr_push),
       .in_ready_o (tmr_in_ready),
-      .in_data_i  (tmr_in),
+      .in_data_i  ((q_valid_q && q_progress_q) ? tmr_in : rack_arm_i),
       .out_valid_o(tmr_valid_o),
       .out_ready_i(tmr_ready_i),
       .out_data_o (tmr_o),
@@ -266,6 +353,26 @@ module hrm_ack_proc_apply
   assign p_progress_o = c_progress;
   assign p_blocked_o  = p_blocked_q;
   assign p_tlp_o      = tlp_first && (c_empty != '1);
+  // Data-acknowledged packets behind the mark cursor. More of them than are
+  // marked means the cursor passed a packet before its acknowledgment.
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      automatic logic [EACK_DATA_BM-1:0] acked;
+      acked       = bm_bits(p_ack_q.bm, win_e'(w), 1'b0);
+      c_behind[w] = '0;
+      for (int unsigned i = 0; i < EACK_DATA_BM; i++) begin
+        if ((DWIN_W'(i + 1) < p_cut_q[w]) && acked[i]) c_behind[w] = c_behind[w] + 1'b1;
+      end
+    end
+  end
+
+  assign p_mark_tgt_o = c_mark_tgt;
+  assign p_behind_o   = c_behind;
+  assign p_loss_tgt_o = c_loss_tgt;
+  assign p_bm_o       = p_ack_q.bm;
+  assign p_rack_o     = c_rack;
+  assign p_echo_win_o = p_ack_q.echo_win;
+  assign p_echo_t1_o  = p_ack_q.echo_t1;
   assign q_valid_o    = q_valid_q;
   assign q_idx_o      = q_idx_q;
   assign q_adv_o      = q_adv_q;

@@ -6,6 +6,27 @@ package hrm_ack_proc_pkg;
 
   import hrm_pkg::*;
 
+  // EACK bitmaps, bit i for PSN base + 1 + i of its window
+  typedef struct packed {
+    logic [EACK_DATA_BM-1:0] data_ack;
+    logic [EACK_DATA_BM-1:0] data_rx;
+    logic [EACK_REQ_BM-1:0]  req_rx;
+    logic [EACK_DATA_BM-1:0] pdata_ack;
+  } ack_bm_t;
+
+  localparam int unsigned BM_IDX_W = $clog2(EACK_DATA_BM);
+
+  // Bits of window w: those that report a packet received, or only those
+  // that report it data-acknowledged. A request is acknowledged only in RSN
+  // order on an ordered connection, so req_rx reports it received alone.
+  function automatic logic [EACK_DATA_BM-1:0] bm_bits(ack_bm_t b, win_e w, logic rx);
+    case (w)
+      WIN_REQ:   return rx ? EACK_DATA_BM'(b.req_rx) : '0;
+      WIN_PDATA: return b.pdata_ack;
+      default:   return rx ? (b.data_rx | b.data_ack) : b.data_ack;
+    endcase
+  endfunction
+
   // An ACK reduced to the fields the release path uses
   typedef struct packed {
     conn_t              conn;
@@ -15,6 +36,7 @@ package hrm_ack_proc_pkg;
     time_t              echo_t1;
     seq_t               echo_psn;
     time_t              hold_ns;
+    ack_bm_t            bm;        // zero in a BACK
   } ack_job_t;
 
   // Jobs of the serial engine

@@ -53,6 +53,24 @@ module hrm_ack_proc_rel
     input logic  [  IDX_W-1:0] kept_waddr_i,
     input kept_t [NUM_WIN-1:0] kept_wdata_i,
 
+    // Data-acknowledged marks of the descriptors, set here
+    input  logic [POOL-1:0] acked_i,
+    output logic            mark_valid_o,
+    output desc_t           mark_desc_o,
+
+    // Send times of the descriptors
+    output logic       time_rd_valid_o,
+    input  logic       time_rd_ready_i,
+    output desc_t      time_rd_desc_o,
+    input  logic       time_rsp_valid_i,
+    input  desc_time_t time_rsp_data_i,
+
+    // Packets declared lost
+    output logic      loss_valid_o,
+    input  logic      loss_ready_i,
+    output retx_req_t loss_cmd_o,
+    output logic      loss_evt_o,
+
     // Private link port of the descriptor store
     output logic       rl_rd_valid_o,
     output desc_t      rl_rd_desc_o,
@@ -85,6 +103,16 @@ module hrm_ack_proc_rel
 
   localparam int unsigned REM_W = DWIN_W + 1;
   localparam int unsigned WALKS = JOBS * NUM_WIN;
+  localparam int unsigned WALK_W = (WALKS > 1) ? $clog2(WALKS) : 1;
+  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
+
+  // What a walk does with the link port: release the head, apply the
+  // bitmaps (mark) or look for lost packets (loss)
+  typedef enum logic [1:0] {
+    M_REL  = 2'd0,
+    M_MARK = 2'd1,
+    M_LOSS = 2'd2
+  } walk_mode_e;
 
   typedef enum logic [2:0] {
     E_FREE = 3'd0,
@@ -234,34 +262,44 @@ module hrm_ack_proc_rel
   );
 
   // ===========================================================================
+  // ===========================================================================
   // ACK application: offsets, checks and new bases, then counts and events.
   // One ACK every two cycles, so the bases written by the second stage are
   // read by the first stage of the next ACK.
   // ===========================================================================
 
   // Stages of the application
-  logic               p_valid;
-  logic [  JOB_W-1:0] p_idx;
-  seq_t [NUM_WIN-1:0] p_cum;
-  logic [NUM_WIN-1:0] p_ok;
-  logic [NUM_WIN-1:0] p_lapse;
-  logic [NUM_WIN-1:0] p_raise;
-  logic [NUM_WIN-1:0] p_kept_hit;
-  logic               p_progress;
-  logic               p_blocked;
-  logic               p_tlp;
-  logic               q_valid;
-  logic [  JOB_W-1:0] q_idx;
-  seq_t [NUM_WIN-1:0] q_adv;
+  logic                           p_valid;
+  logic [  JOB_W-1:0]             p_idx;
+  seq_t [NUM_WIN-1:0]             p_cum;
+  logic [NUM_WIN-1:0]             p_ok;
+  logic [NUM_WIN-1:0]             p_lapse;
+  logic [NUM_WIN-1:0]             p_raise;
+  logic [NUM_WIN-1:0]             p_kept_hit;
+  logic                           p_progress;
+  logic                           p_blocked;
+  logic                           p_tlp;
+  logic [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt;
+  logic [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt;
+  logic [NUM_WIN-1:0][DWIN_W-1:0] p_behind;
+  ack_bm_t                        p_bm;
+  logic                           p_rack;
+  win_e                           p_echo_win;
+  time_t                          p_echo_t1;
+  logic                           q_valid;
+  logic [  JOB_W-1:0]             q_idx;
+  seq_t [NUM_WIN-1:0]             q_adv;
 
-  logic [   JOBS-1:0] app_req;
-  logic [   JOBS-1:0] app_grant;
-  logic               app_go;
-  logic               app_room;
+  logic [   JOBS-1:0]             app_req;
+  logic [   JOBS-1:0]             app_grant;
+  logic                           app_go;
+  logic                           app_room;
+  logic [   JOBS-1:0]             scan_flight;  // a scan read of the entry is in flight
+  logic [   JOBS-1:0]             app_hold;     // an ACK of the entry is being applied
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
-      app_req[e] = (state_q[e] == E_HELD) && pend_q[e];
+      app_req[e] = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
     end
   end
 
@@ -309,6 +347,13 @@ module hrm_ack_proc_rel
       .p_progress_o(p_progress),
       .p_blocked_o (p_blocked),
       .p_tlp_o     (p_tlp),
+      .p_mark_tgt_o(p_mark_tgt),
+      .p_loss_tgt_o(p_loss_tgt),
+      .p_behind_o  (p_behind),
+      .p_bm_o      (p_bm),
+      .p_rack_o    (p_rack),
+      .p_echo_win_o(p_echo_win),
+      .p_echo_t1_o (p_echo_t1),
       .q_valid_o   (q_valid),
       .q_idx_o     (q_idx),
       .q_adv_o     (q_adv),
@@ -317,16 +362,48 @@ module hrm_ack_proc_rel
       .rue_o       (rue_o),
       .tmr_valid_o (tmr_valid_o),
       .tmr_ready_i (tmr_ready_i),
-      .tmr_o       (tmr_o)
+      .tmr_o       (tmr_o),
+      .rack_arm_valid_i(arm_need != '0),
+      .rack_arm_ready_o(rack_arm_ready),
+      .rack_arm_i      (rack_arm)
   );
 
-  logic       [      1:0] wake_count;
-  logic       [      2:0] ref_count;
-  logic       [      2:0] cpl_count;
+  always_comb begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      app_hold[e] = (app_go && (app_idx == JOB_W'(e))) || (p_valid && (p_idx == JOB_W'(e))) ||
+                    (q_valid && (q_idx == JOB_W'(e)));
+    end
+  end
+
+  logic [1:0] wake_count;
+  logic [2:0] ref_count;
+  logic [2:0] cpl_count;
 
   // ===========================================================================
-  // Release walks: one per entry and window, one step granted per cycle
+  // Walks: one per entry and window, one step granted per cycle. A walk
+  // releases the advance first, then applies the bitmaps from its mark
+  // cursor, then looks for lost packets from its loss cursor.
   // ===========================================================================
+
+  // Bitmaps and reach of the last ACK applied, per entry
+  ack_bm_t                           bm_q       [JOBS];
+  logic    [NUM_WIN-1:0][DWIN_W-1:0] mtgt_q     [JOBS];
+  logic    [NUM_WIN-1:0][DWIN_W-1:0] ltgt_q     [JOBS];
+  logic    [NUM_WIN-1:0]             lstop_q    [JOBS];  // loss search stopped
+  logic    [NUM_WIN-1:0][DWIN_W-1:0] behind_q   [JOBS];
+  logic    [NUM_WIN-1:0]             rewind_ok_q[JOBS];  // compare behind_q once
+  logic                              evt_sent_q [JOBS];  // a lost packet had its event
+
+  // Next descriptor of a scan, read and waiting for its step
+  logic    [NUM_WIN-1:0]             mk_ok_q    [JOBS];
+  desc_t   [NUM_WIN-1:0]             mk_desc_q  [JOBS];
+  desc_kind_e [NUM_WIN-1:0]          mk_kind_q  [JOBS];
+  logic    [NUM_WIN-1:0]             ls_ok_q    [JOBS];
+  desc_t   [NUM_WIN-1:0]             ls_desc_q  [JOBS];
+  desc_kind_e [NUM_WIN-1:0]          ls_kind_q  [JOBS];
+  logic    [NUM_WIN-1:0]             ls_tm_q    [JOBS];  // send time read in flight
+  logic    [NUM_WIN-1:0]             ls_sent_ok_q[JOBS];
+  time_t   [NUM_WIN-1:0]             ls_sent_q  [JOBS];
 
   // Link answers come two cycles after the read
   logic                   rl_v1_q;
@@ -337,6 +414,8 @@ module hrm_ack_proc_rel
   win_e                   rl_w2_q;
   logic                   rl_s1_q;
   logic                   rl_s2_q;
+  walk_mode_e             rl_m1_q;
+  walk_mode_e             rl_m2_q;
 
   logic                   ref_in_ready;
   logic                   cpl_in_ready;
@@ -344,25 +423,196 @@ module hrm_ack_proc_rel
   logic       [WALKS-1:0] walk_req;
   logic       [WALKS-1:0] walk_grant;
   logic                   walk_go;
-  logic       [WALKS-1:0] walk_step;  // releases its head, else reads its kind
+  walk_mode_e             walk_mode   [WALKS];
+  logic       [WALKS-1:0] walk_step;  // releases, marks or passes a descriptor
+  logic       [WALKS-1:0] walk_rd;    // reads a link
+  logic       [WALKS-1:0] walk_self;  // reads the kind of the descriptor itself
+  desc_t                  walk_desc   [WALKS];  // descriptor stepped over or read
+  desc_kind_e             walk_kind   [WALKS];
   logic       [WALKS-1:0] walk_tail;
-  desc_t                  walk_head                                            [WALKS];
-  desc_kind_e             walk_kind                                            [WALKS];
+  logic       [WALKS-1:0] walk_cpl;
+  logic       [WALKS-1:0] walk_lost;
+  logic       [WALKS-1:0] head_pass;  // a scan passes the head, which no bit reports
+  logic       [WALKS-1:0] rewind;     // the mark walk starts again from the head
+  logic       [WALKS-1:0] loss_stop;
+  logic       [WALKS-1:0] stop_want;  // the search stops at a packet not yet lost
+  logic       [WALKS-1:0] tm_req;
+  logic       [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
+  logic       [WALKS-1:0] scan_on_k;
+
+  function automatic logic bit_at(logic [EACK_DATA_BM-1:0] bits, logic [DWIN_W-1:0] count);
+    // Bit of the packet count places after the base, which is bit count - 1
+    automatic logic [DWIN_W-1:0] i;
+    i = count - 1'b1;
+    return (count != '0) && (i < DWIN_W'(EACK_DATA_BM)) && bits[i[BM_IDX_W-1:0]];
+  endfunction
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
-        automatic logic answer;
-        answer = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
-        walk_head[k] = (answer && !rl_s2_q) ? rl_rsp_next_i : ctx_q[e].win[w].out.head;
-        walk_kind[k] = answer ? rl_rsp_kind_i : kind_q[e][w];
-        walk_step[k] = answer || kind_ok_q[e][w];
-        walk_tail[k] = (walk_head[k] == ctx_q[e].win[w].out.tail);
-        walk_req[k]  = (state_q[e] == E_HELD) && (remain_q[e][w] != '0) &&
-                       (answer || !busy_q[e][w]) &&
-                       (!walk_step[k] || (ref_in_ready && cpl_in_ready));
+        automatic tx_win_t win;
+        automatic logic answer, ans_rel, ans_mark, ans_loss;
+        automatic logic held, scan_on, free_port, exempt;
+        automatic logic rel_on, rel_step;
+        automatic desc_t rel_head;
+        automatic logic mark_on, mark_have, mark_cpl_d;
+        automatic desc_t mark_desc;
+        automatic desc_kind_e mark_kind;
+        automatic logic loss_on, loss_have, loss_seen, loss_lost;
+        automatic desc_t loss_desc;
+        automatic desc_kind_e loss_kind;
+        automatic logic [DWIN_W-1:0] mtgt;
+        automatic logic [DWIN_W-1:0] ltgt;
+
+        win       = ctx_q[e].win[w];
+        mtgt      = mtgt_q[e][w];
+        ltgt      = ltgt_q[e][w];
+        answer    = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+        ans_rel   = answer && (rl_m2_q == M_REL);
+        ans_mark  = answer && (rl_m2_q == M_MARK);
+        ans_loss  = answer && (rl_m2_q == M_LOSS);
+        held      = (state_q[e] == E_HELD);
+        free_port = answer || !busy_q[e][w];
+
+        // Release
+        rel_on    = held && (remain_q[e][w] != '0);
+        rel_head  = (ans_rel && !rl_s2_q) ? rl_rsp_next_i : win.out.head;
+        rel_step  = ans_rel || kind_ok_q[e][w];
+
+        // Scans wait for the release and for the application of an ACK
+        scan_on   = held && !rel_on && !app_hold[e];
+        scan_on_k[k] = scan_on;
+        exempt    = win.refused || win.resend || kept_q[e][w].waiting || resend_q[e][w];
+
+        mark_on   = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
+        rewind[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
+                    (behind_q[e][w] > win.mark_acked);
+        mark_have = ans_mark || mk_ok_q[e][w];
+        mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
+        mark_kind = ans_mark ? rl_rsp_kind_i : mk_kind_q[e][w];
+        mark_cpl_d = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt) &&
+                     !acked_i[mark_desc[AW-1:0]];
+
+        loss_on   = scan_on && !mark_on && !rewind_ok_q[e][w] && !exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt);
+        loss_have = ans_loss || ls_ok_q[e][w];
+        loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
+        loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
+        loss_seen = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt) ||
+                    acked_i[loss_desc[AW-1:0]];
+        // The receipt of the push at the push-data base is not reported, and
+        // a target that holds it holds the pushes after it as well, so it is
+        // lost only once a later push is data-acknowledged
+        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid &&
+                    time_le(ls_sent_q[e][w] + cfg_i.reorder_ns, win.rack_sent) &&
+                    ((win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (mtgt != '0));
+
+        walk_mode[k] = M_REL;
+        walk_req[k]  = 1'b0;
+        walk_step[k] = 1'b0;
+        walk_rd[k]   = 1'b0;
+        walk_self[k] = 1'b0;
+        walk_desc[k] = rel_head;
+        walk_kind[k] = ans_rel ? rl_rsp_kind_i : kind_q[e][w];
+        walk_cpl[k]  = 1'b0;
+        walk_lost[k] = 1'b0;
+        head_pass[k] = 1'b0;
+        stop_want[k] = 1'b0;
+        tm_req[k]    = 1'b0;
+        scan_left[k] = (win.mark_cnt < mtgt) || rewind_ok_q[e][w] ||
+                       (!exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt));
+
+        if (rel_on) begin
+          // A step drops the list reference and completes a push not yet
+          // completed by a bitmap; a walk without the head's kind reads it
+          walk_step[k] = rel_step;
+          walk_cpl[k]  = rel_step && (walk_kind[k] == DK_PUSH) && !acked_i[rel_head[AW-1:0]];
+          walk_rd[k]   = !(rel_step && (rel_head == win.out.tail));
+          walk_self[k] = !rel_step;
+          walk_req[k]  = free_port && (!rel_step || (ref_in_ready && cpl_in_ready));
+        end else if (mark_on) begin
+          walk_mode[k] = M_MARK;
+          if (win.mark_cnt == '0) begin
+            head_pass[k] = !busy_q[e][w];
+          end else if (mark_have) begin
+            walk_step[k] = 1'b1;
+            walk_desc[k] = mark_desc;
+            walk_kind[k] = mark_kind;
+            walk_cpl[k]  = mark_cpl_d && (mark_kind == DK_PUSH);
+            walk_rd[k]   = (win.mark_cnt + 1'b1) < mtgt;
+            walk_req[k]  = !walk_cpl[k] || cpl_in_ready;
+          end else begin
+            walk_desc[k] = win.mark_desc;
+            walk_rd[k]   = 1'b1;
+            walk_req[k]  = !busy_q[e][w];
+          end
+        end else if (loss_on) begin
+          walk_mode[k] = M_LOSS;
+          if (loss_have) begin
+            walk_desc[k] = loss_desc;
+            walk_kind[k] = loss_kind;
+            if (loss_seen || loss_lost) begin
+              walk_step[k] = 1'b1;
+              walk_lost[k] = !loss_seen;
+              walk_rd[k]   = (win.rack_cnt + 1'b1) < ltgt;
+              walk_req[k]  = loss_seen || loss_ready_i;
+            end else if (ls_sent_ok_q[e][w]) begin
+              stop_want[k] = 1'b1;
+            end else begin
+              tm_req[k] = !ls_tm_q[e][w];
+            end
+          end else begin
+            walk_desc[k] = (win.rack_cnt == '0) ? win.out.head : win.rack_desc;
+            walk_self[k] = (win.rack_cnt == '0);
+            walk_rd[k]   = 1'b1;
+            walk_req[k]  = !busy_q[e][w];
+          end
+        end
+        walk_tail[k] = (walk_desc[k] == win.out.tail);
       end
+    end
+  end
+
+  // A search that stops arms the reorder timer of its connection, unless it
+  // runs already; the packet is lost if nothing reports it in time
+  logic [WALKS-1:0]  arm_need;
+  logic [WALKS-1:0]  arm_first;
+  logic [JOB_W-1:0]  arm_e;
+  logic              rack_arm_ready;
+  tmr_cmd_t          rack_arm;
+
+  always_comb begin
+    for (int unsigned k = 0; k < WALKS; k++) begin
+      arm_need[k] = stop_want[k] && !ctx_q[k/NUM_WIN].rack_armed;
+    end
+  end
+
+  assign arm_first = arm_need & (~arm_need + 1'b1);
+
+  always_comb begin
+    arm_e = '0;
+    for (int unsigned k = 0; k < WALKS; k++) begin
+      if (arm_first[k]) arm_e = JOB_W'(k / NUM_WIN);
+    end
+    rack_arm        = '0;
+    rack_arm.op     = TMR_ARM;
+    rack_arm.kind   = TMR_RETX;
+    rack_arm.index  = CONN_W'(conn_q[arm_e]);
+    rack_arm.gen    = ctx_q[arm_e].gen;
+    rack_arm.expiry = now_i + cfg_i.reorder_ns;
+    for (int unsigned k = 0; k < WALKS; k++) begin
+      loss_stop[k] = stop_want[k] && (!arm_need[k] || (arm_first[k] && rack_arm_ready));
+    end
+  end
+
+  // Scan reads in flight hold back the next ACK of their entry
+  logic [JOBS-1:0] tm_flight;
+  always_comb begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      tm_flight[e] = (ls_tm_q[e] != '0);
+      scan_flight[e] = tm_flight[e] ||
+                       (rl_v1_q && (rl_e1_q == JOB_W'(e)) && (rl_m1_q != M_REL)) ||
+                       (rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_m2_q != M_REL));
     end
   end
 
@@ -380,27 +630,39 @@ module hrm_ack_proc_rel
 
   logic       [JOB_W-1:0] g_e;
   win_e                   g_w;
-  desc_t                  g_head;
+  walk_mode_e             g_mode;
+  desc_t                  g_desc;
   desc_kind_e             g_kind;
   logic                   g_step;
-  logic                   g_tail;
+  logic                   g_rd;
+  logic                   g_self;
+  logic                   g_cpl;
+  logic                   g_lost;
 
   always_comb begin
     g_e    = '0;
     g_w    = WIN_DATA;
-    g_head = '0;
+    g_mode = M_REL;
+    g_desc = '0;
     g_kind = DK_PUSH;
     g_step = 1'b0;
-    g_tail = 1'b0;
+    g_rd   = 1'b0;
+    g_self = 1'b0;
+    g_cpl  = 1'b0;
+    g_lost = 1'b0;
     for (int unsigned e = 0; e < JOBS; e++) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (walk_grant[e*NUM_WIN+w]) begin
           g_e    = JOB_W'(e);
           g_w    = win_e'(w);
-          g_head = walk_head[e*NUM_WIN+w];
+          g_mode = walk_mode[e*NUM_WIN+w];
+          g_desc = walk_desc[e*NUM_WIN+w];
           g_kind = walk_kind[e*NUM_WIN+w];
           g_step = walk_step[e*NUM_WIN+w];
-          g_tail = walk_tail[e*NUM_WIN+w];
+          g_rd   = walk_rd[e*NUM_WIN+w];
+          g_self = walk_self[e*NUM_WIN+w];
+          g_cpl  = walk_cpl[e*NUM_WIN+w];
+          g_lost = walk_lost[e*NUM_WIN+w];
         end
       end
     end
@@ -413,20 +675,25 @@ module hrm_ack_proc_rel
 
   always_comb begin
     ref_in        = '0;
-    ref_in.desc   = g_head;
+    ref_in.desc   = g_desc;
     ref_in.kind   = REF_LIST;
     ref_in.take   = 1'b0;
     cpl_in        = '0;
-    cpl_in.desc   = g_head;
+    cpl_in.desc   = g_desc;
     cpl_in.conn   = conn_q[g_e];
     cpl_in.status = CPL_OK;
   end
 
-  assign ref_push      = walk_go && g_step;
-  assign cpl_push      = walk_go && g_step && (g_kind == DK_PUSH);
-  assign rl_rd_valid_o = walk_go && !(g_step && g_tail);
-  assign rl_rd_desc_o  = g_head;
-  assign rl_rd_self_o  = !g_step;
+  assign ref_push      = walk_go && g_step && (g_mode == M_REL);
+  assign cpl_push      = walk_go && g_cpl;
+  assign rl_rd_valid_o = walk_go && g_rd;
+  assign rl_rd_desc_o  = g_desc;
+  assign rl_rd_self_o  = g_self;
+
+  // A bitmap marks a descriptor data-acknowledged once
+  assign mark_valid_o  = walk_go && (g_mode == M_MARK) && g_step &&
+                         bit_at(bm_bits(bm_q[g_e], g_w, 1'b0), ctx_q[g_e].win[g_w].mark_cnt);
+  assign mark_desc_o   = g_desc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -442,9 +709,11 @@ module hrm_ack_proc_rel
     rl_e1_q <= g_e;
     rl_w1_q <= g_w;
     rl_s1_q <= rl_rd_self_o;
+    rl_m1_q <= g_mode;
     rl_e2_q <= rl_e1_q;
     rl_w2_q <= rl_w1_q;
     rl_s2_q <= rl_s1_q;
+    rl_m2_q <= rl_m1_q;
   end
 
   hrm_fifo #(
@@ -478,6 +747,78 @@ module hrm_ack_proc_rel
   );
 
   // ===========================================================================
+  // Send times for the loss search, one read a cycle
+  // ===========================================================================
+
+  logic [WALKS-1:0] tm_grant;
+  logic             tm_fire;
+  logic [WALK_W-1:0] tm_idx;
+  logic             tm_v_q;
+  logic [WALK_W-1:0] tm_idx_q;
+
+  hrm_rr_arb #(
+      .N(WALKS)
+  ) u_time_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (tm_req),
+      .advance_i(tm_fire),
+      .grant_o  (tm_grant)
+  );
+
+  always_comb begin
+    tm_idx = '0;
+    for (int unsigned k = 0; k < WALKS; k++) begin
+      if (tm_grant[k]) tm_idx = WALK_W'(k);
+    end
+  end
+
+  assign time_rd_valid_o = (tm_req != '0);
+  assign time_rd_desc_o  = walk_desc[tm_idx];
+  assign tm_fire         = time_rd_valid_o && time_rd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_v_q <= 1'b0;
+    end else begin
+      tm_v_q <= tm_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tm_fire) tm_idx_q <= tm_idx;
+  end
+
+  // ===========================================================================
+  // Lost packets: sent again with retx and ack_req, first one with a rate
+  // event
+  // ===========================================================================
+
+  logic loss_push;
+  assign loss_push    = walk_go && g_lost;
+  assign loss_valid_o = loss_push;
+  assign loss_evt_o   = !evt_sent_q[g_e];
+
+  always_comb begin
+    loss_cmd_o            = '0;
+    loss_cmd_o.desc       = g_desc;
+    loss_cmd_o.conn       = conn_q[g_e];
+    loss_cmd_o.remote_cid = ctx_q[g_e].remote_cid;
+    loss_cmd_o.flow_label = ctx_q[g_e].flow_label;
+    loss_cmd_o.window     = g_w;
+    loss_cmd_o.psn        = ctx_q[g_e].win[g_w].una + seq_t'(ctx_q[g_e].win[g_w].rack_cnt);
+    loss_cmd_o.retx       = 1'b1;
+    loss_cmd_o.ack_req    = 1'b1;
+    loss_cmd_o.ordered    = ctx_q[g_e].ordered;
+    case (g_kind)
+      DK_PULL_REQ:  loss_cmd_o.pkt_type = PKT_PULL_REQ;
+      DK_PULL_DATA: loss_cmd_o.pkt_type = PKT_PULL_DATA;
+      DK_RESYNC:    loss_cmd_o.pkt_type = PKT_RESYNC;
+      default:      loss_cmd_o.pkt_type = PKT_PUSH_DATA;
+    endcase
+  end
+
+  // ===========================================================================
   // Write-back: lists walked, ACKs applied; a kept packet acknowledged
   // starts the resend of the rest of its window
   // ===========================================================================
@@ -486,6 +827,19 @@ module hrm_ack_proc_rel
   logic               wake_in_ready;
   tx_ctx_t [JOBS-1:0] wb_ctx;
   logic    [JOBS-1:0] wb_wake;
+  logic    [JOBS-1:0] walks_done;
+
+  always_comb begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      walks_done[e] = !tm_flight[e];
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        automatic int unsigned k = e * NUM_WIN + w;
+        if ((remain_q[e][w] != '0) || busy_q[e][w] || scan_left[k]) begin
+          walks_done[e] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
@@ -512,8 +866,7 @@ module hrm_ack_proc_rel
       end
       // An ACK that finds the event queues full gives the lock up and waits,
       // because the scheduler locks the connection to take a rate result
-      wb_ready[e] = (state_q[e] == E_HELD) && (!pend_q[e] || !app_room) &&
-                    (remain_q[e] == '0) && (busy_q[e] == '0) &&
+      wb_ready[e] = (state_q[e] == E_HELD) && (!pend_q[e] || !app_room) && walks_done[e] &&
                     !(p_valid && (p_idx == JOB_W'(e))) &&
                     !(q_valid && (q_idx == JOB_W'(e))) && (!wb_wake[e] || wake_in_ready);
     end
@@ -556,15 +909,24 @@ module hrm_ack_proc_rel
     if (!rst_ni) begin
       kept_ld_q <= 1'b0;
       for (int unsigned e = 0; e < JOBS; e++) begin
-        state_q[e]   <= E_FREE;
-        open_q[e]    <= 1'b0;
-        pend_q[e]    <= 1'b0;
-        wake_q[e]    <= 1'b0;
-        remain_q[e]  <= '0;
-        busy_q[e]    <= '0;
-        kind_ok_q[e] <= '0;
-        resend_q[e]  <= '0;
-        cursor_q[e]  <= '0;
+        state_q[e]      <= E_FREE;
+        open_q[e]       <= 1'b0;
+        pend_q[e]       <= 1'b0;
+        wake_q[e]       <= 1'b0;
+        remain_q[e]     <= '0;
+        busy_q[e]       <= '0;
+        kind_ok_q[e]    <= '0;
+        resend_q[e]     <= '0;
+        cursor_q[e]     <= '0;
+        mtgt_q[e]       <= '0;
+        ltgt_q[e]       <= '0;
+        lstop_q[e]      <= '0;
+        rewind_ok_q[e]  <= '0;
+        evt_sent_q[e]   <= 1'b0;
+        mk_ok_q[e]      <= '0;
+        ls_ok_q[e]      <= '0;
+        ls_tm_q[e]      <= '0;
+        ls_sent_ok_q[e] <= '0;
       end
     end else begin
       kept_ld_q <= kept_re;
@@ -587,13 +949,20 @@ module hrm_ack_proc_rel
 
         if (is_req[e] && ctx_req_ready_i) state_q[e] <= E_READ;
         if (ctx_rsp_valid_i && (ctx_rsp_tag_i == JOB_W'(e))) begin
-          state_q[e]   <= E_HELD;
-          remain_q[e]  <= '0;
-          busy_q[e]    <= '0;
-          kind_ok_q[e] <= '0;
-          resend_q[e]  <= '0;
-          cursor_q[e]  <= '0;
-          wake_q[e]    <= 1'b0;
+          state_q[e]      <= E_HELD;
+          remain_q[e]     <= '0;
+          busy_q[e]       <= '0;
+          kind_ok_q[e]    <= '0;
+          resend_q[e]     <= '0;
+          cursor_q[e]     <= '0;
+          wake_q[e]       <= 1'b0;
+          mtgt_q[e]       <= '0;
+          ltgt_q[e]       <= '0;
+          lstop_q[e]      <= '0;
+          rewind_ok_q[e]  <= '0;
+          mk_ok_q[e]      <= '0;
+          ls_ok_q[e]      <= '0;
+          ls_sent_ok_q[e] <= '0;
         end
 
         if (app_go && (app_idx == JOB_W'(e))) pend_q[e] <= 1'b0;
@@ -604,35 +973,72 @@ module hrm_ack_proc_rel
         end
       end
 
-      // Applied ACK
+      // Applied ACK: new reach, and the scans start again from their cursors
       if (p_valid) begin
         for (int unsigned w = 0; w < NUM_WIN; w++) begin
           if (p_kept_hit[w]) resend_q[p_idx][w] <= 1'b1;
+          if (p_ok[w]) begin
+            mtgt_q[p_idx][w]      <= p_mark_tgt[w];
+            ltgt_q[p_idx][w]      <= p_loss_tgt[w];
+            behind_q[p_idx][w]    <= p_behind[w];
+            rewind_ok_q[p_idx][w] <= 1'b1;
+          end
         end
         if (p_progress && p_blocked) wake_q[p_idx] <= 1'b1;
+        lstop_q[p_idx]      <= '0;
+        evt_sent_q[p_idx]   <= 1'b0;
+        mk_ok_q[p_idx]      <= '0;
+        ls_ok_q[p_idx]      <= '0;
+        ls_sent_ok_q[p_idx] <= '0;
       end
+      if (loss_push) evt_sent_q[g_e] <= 1'b1;
 
-      // Link answers and steps
+      // Link answers, steps and send times
       for (int unsigned e = 0; e < JOBS; e++) begin
         for (int unsigned w = 0; w < NUM_WIN; w++) begin
           automatic int unsigned k = e * NUM_WIN + w;
           automatic logic [REM_W-1:0] left;
-          left = remain_q[e][w];
-          if (rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w))) begin
-            busy_q[e][w]    <= 1'b0;
-            kind_ok_q[e][w] <= 1'b1;
+          automatic logic answer;
+          left   = remain_q[e][w];
+          answer = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+          if (answer) begin
+            busy_q[e][w] <= 1'b0;
+            case (rl_m2_q)
+              M_MARK:  mk_ok_q[e][w] <= 1'b1;
+              M_LOSS:  ls_ok_q[e][w] <= 1'b1;
+              default: kind_ok_q[e][w] <= 1'b1;
+            endcase
           end
           if (walk_go && walk_grant[k]) begin
             if (walk_step[k]) begin
-              left = left - 1'b1;
-              if (ctx_q[e].win[w].resend && (walk_head[k] == ctx_q[e].win[w].resend_desc)) begin
-                cursor_q[e][w] <= 1'b1;
-              end
-              kind_ok_q[e][w] <= 1'b0;
-              busy_q[e][w]    <= !g_tail;
-            end else begin
-              busy_q[e][w] <= 1'b1;
+              case (walk_mode[k])
+                M_MARK: mk_ok_q[e][w] <= 1'b0;
+                M_LOSS: begin
+                  ls_ok_q[e][w]      <= 1'b0;
+                  ls_sent_ok_q[e][w] <= 1'b0;
+                end
+                default: begin
+                  left = left - 1'b1;
+                  if (ctx_q[e].win[w].resend &&
+                      (walk_desc[k] == ctx_q[e].win[w].resend_desc)) begin
+                    cursor_q[e][w] <= 1'b1;
+                  end
+                  kind_ok_q[e][w] <= 1'b0;
+                end
+              endcase
             end
+            busy_q[e][w] <= walk_rd[k];
+          end
+          if (scan_on_k[k] && rewind_ok_q[e][w] && !busy_q[e][w]) rewind_ok_q[e][w] <= 1'b0;
+          if (loss_stop[k]) begin
+            lstop_q[e][w]      <= 1'b1;
+            ls_ok_q[e][w]      <= 1'b0;
+            ls_sent_ok_q[e][w] <= 1'b0;
+          end
+          if (tm_fire && (tm_idx == WALK_W'(k))) ls_tm_q[e][w] <= 1'b1;
+          if (tm_v_q && (tm_idx_q == WALK_W'(k))) begin
+            ls_tm_q[e][w]      <= 1'b0;
+            ls_sent_ok_q[e][w] <= 1'b1;
           end
           if (q_valid && (q_idx == JOB_W'(e))) left = left + REM_W'(q_adv[w]);
           remain_q[e][w] <= left;
@@ -641,7 +1047,7 @@ module hrm_ack_proc_rel
     end
   end
 
-  // Held contexts and their kinds, without reset
+  // Held contexts, kinds and scan candidates, without reset
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       if (ack_alloc && free_first[e]) begin
@@ -655,12 +1061,58 @@ module hrm_ack_proc_rel
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
         if (rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w))) begin
-          kind_q[e][w] <= rl_rsp_kind_i;
-          if (!rl_s2_q) ctx_q[e].win[w].out.head <= rl_rsp_next_i;
+          case (rl_m2_q)
+            M_MARK: begin
+              mk_desc_q[e][w] <= rl_rsp_next_i;
+              mk_kind_q[e][w] <= rl_rsp_kind_i;
+            end
+            M_LOSS: begin
+              ls_desc_q[e][w] <= rl_s2_q ? ctx_q[e].win[w].out.head : rl_rsp_next_i;
+              ls_kind_q[e][w] <= rl_rsp_kind_i;
+            end
+            default: begin
+              kind_q[e][w] <= rl_rsp_kind_i;
+              if (!rl_s2_q) ctx_q[e].win[w].out.head <= rl_rsp_next_i;
+            end
+          endcase
         end
+        if (tm_v_q && (tm_idx_q == WALK_W'(k))) ls_sent_q[e][w] <= time_rsp_data_i.sent;
+
+        if (head_pass[k]) begin
+          ctx_q[e].win[w].mark_cnt  <= DWIN_W'(1);
+          ctx_q[e].win[w].mark_desc <= ctx_q[e].win[w].out.head;
+        end
+        if (rewind[k]) ctx_q[e].win[w].mark_cnt <= '0;
+        if (loss_stop[k] && arm_need[k]) ctx_q[e].rack_armed <= 1'b1;
         if (walk_go && walk_grant[k] && walk_step[k]) begin
-          ctx_q[e].win[w].out.head <= walk_head[k];
-          if (g_tail) ctx_q[e].win[w].out.valid <= 1'b0;
+          case (walk_mode[k])
+            M_MARK: begin
+              ctx_q[e].win[w].mark_cnt  <= ctx_q[e].win[w].mark_cnt + 1'b1;
+              ctx_q[e].win[w].mark_desc <= walk_desc[k];
+              if (mark_valid_o && !acked_i[walk_desc[k][AW-1:0]]) begin
+                ctx_q[e].win[w].mark_acked <= ctx_q[e].win[w].mark_acked + 1'b1;
+              end
+            end
+            M_LOSS: begin
+              ctx_q[e].win[w].rack_cnt  <= ctx_q[e].win[w].rack_cnt + 1'b1;
+              ctx_q[e].win[w].rack_desc <= walk_desc[k];
+              // A packet sent again raises the Karn mark of its window
+              if (walk_lost[k]) begin
+                ctx_q[e].win[w].retx_valid <= 1'b1;
+                if (!ctx_q[e].win[w].retx_valid ||
+                    seq_lt(ctx_q[e].win[w].retx_hi, loss_cmd_o.psn)) begin
+                  ctx_q[e].win[w].retx_hi <= loss_cmd_o.psn;
+                end
+              end
+            end
+            default: begin
+              ctx_q[e].win[w].out.head <= walk_desc[k];
+              if (walk_tail[k]) ctx_q[e].win[w].out.valid <= 1'b0;
+              if (acked_i[walk_desc[k][AW-1:0]] && (ctx_q[e].win[w].mark_acked != '0)) begin
+                ctx_q[e].win[w].mark_acked <= ctx_q[e].win[w].mark_acked - 1'b1;
+              end
+            end
+          endcase
         end
       end
     end
@@ -668,7 +1120,17 @@ module hrm_ack_proc_rel
     // Applied ACK
     if (p_valid) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (p_ok[w]) ctx_q[p_idx].win[w].una <= p_cum[w];
+        if (p_ok[w]) begin
+          automatic seq_t adv;
+          adv = p_cum[w] - ctx_q[p_idx].win[w].una;
+          ctx_q[p_idx].win[w].una <= p_cum[w];
+          // The cursors count from the base and restart at the head once
+          // the base passes them
+          ctx_q[p_idx].win[w].mark_cnt <= (adv >= seq_t'(ctx_q[p_idx].win[w].mark_cnt)) ? '0 :
+              ctx_q[p_idx].win[w].mark_cnt - DWIN_W'(adv);
+          ctx_q[p_idx].win[w].rack_cnt <= (adv >= seq_t'(ctx_q[p_idx].win[w].rack_cnt)) ? '0 :
+              ctx_q[p_idx].win[w].rack_cnt - DWIN_W'(adv);
+        end
         if (p_lapse[w]) ctx_q[p_idx].win[w].retx_valid <= 1'b0;
         // A resend to come raises the Karn mark at once, for the later ACKs
         // applied under this lock as for those after it
@@ -676,19 +1138,38 @@ module hrm_ack_proc_rel
           ctx_q[p_idx].win[w].retx_valid <= 1'b1;
           ctx_q[p_idx].win[w].retx_hi    <= ctx_q[p_idx].win[w].next - seq_t'(1);
         end
+        if (p_rack && (p_echo_win == win_e'(w))) begin
+          ctx_q[p_idx].win[w].rack_valid <= 1'b1;
+          ctx_q[p_idx].win[w].rack_sent  <= p_echo_t1;
+        end
       end
       if (p_progress) begin
+        ctx_q[p_idx].rack_armed  <= 1'b0;
         ctx_q[p_idx].rto_backoff <= '0;
         ctx_q[p_idx].tlp_armed   <= p_tlp;
         ctx_q[p_idx].retries     <= '0;
         if (p_blocked) ctx_q[p_idx].sched <= SCH_RING;
       end
     end
+    if (p_valid) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (p_ok[w]) begin
+          if (win_e'(w) == WIN_REQ) begin
+            bm_q[p_idx].req_rx <= p_bm.req_rx;
+          end else if (win_e'(w) == WIN_PDATA) begin
+            bm_q[p_idx].pdata_ack <= p_bm.pdata_ack;
+          end else begin
+            bm_q[p_idx].data_ack <= p_bm.data_ack;
+            bm_q[p_idx].data_rx  <= p_bm.data_rx;
+          end
+        end
+      end
+    end
     if (kept_re) kept_idx_q <= req_idx;
   end
 
   logic unused_counts;
-  assign unused_counts = ^{ref_count, cpl_count, wake_count};
+  assign unused_counts = ^{ref_count, cpl_count, wake_count, walk_kind[0]};
 
   assign idle_o = (is_free == '1) && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
                   !tmr_valid_o && !wake_valid_o;
@@ -702,12 +1183,18 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_one_req, $onehot0(is_req), clk_i, rst_ni)
   `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_time_answer, time_rsp_valid_i == tm_v_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> (state_q[ctx_rsp_tag_i] == E_READ), clk_i, rst_ni)
-  `HRM_ASSERT(a_tail_last, walk_go && g_step && g_tail |-> (remain_q[g_e][g_w] == REM_W'(1)),
-              clk_i, rst_ni)
+  `HRM_ASSERT(a_tail_last,
+              walk_go && g_step && (g_mode == M_REL) && walk_tail[WALK_W'(g_e)*WALK_W'(NUM_WIN)+WALK_W'(g_w)] |->
+              (remain_q[g_e][g_w] == REM_W'(1)), clk_i, rst_ni)
   `HRM_ASSERT(a_step_listed, walk_go && g_step |-> ctx_q[g_e].win[g_w].out.valid, clk_i, rst_ni)
   `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_loss_room, loss_push |-> loss_ready_i, clk_i, rst_ni)
+  `HRM_ASSERT(a_scan_after_release, walk_go && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
+              clk_i, rst_ni)
+  `HRM_ASSERT(a_apply_quiet, app_go |-> !scan_flight[app_idx], clk_i, rst_ni)
 
   for (genvar e = 0; e < JOBS; e++) begin : g_entry_checks
     for (genvar f = 0; f < JOBS; f++) begin : g_pair
@@ -717,6 +1204,12 @@ module hrm_ack_proc_rel
     end
     `HRM_ASSERT(a_no_serial_overlap, active[e] && slow_act_i |-> (conn_q[e] != slow_act_conn_i),
                 clk_i, rst_ni)
+    for (genvar w = 0; w < NUM_WIN; w++) begin : g_win
+      `HRM_ASSERT(a_cursors_in_window,
+                  (state_q[e] == E_HELD) |-> (seq_t'(ctx_q[e].win[w].mark_cnt) <= seq_off(
+                  ctx_q[e].win[w].next, ctx_q[e].win[w].una)) && (seq_t'(ctx_q[e].win[w].rack_cnt)
+                  <= seq_off(ctx_q[e].win[w].next, ctx_q[e].win[w].una)), clk_i, rst_ni)
+    end
   end
 
 endmodule

@@ -61,6 +61,9 @@ module hrm_ack_proc_serial
     output logic  [  IDX_W-1:0] kept_waddr_o,
     output kept_t [NUM_WIN-1:0] kept_wdata_o,
 
+    // Data-acknowledged marks, which the RTO skips
+    input logic [POOL-1:0] acked_i,
+
     // Outputs
     output logic      cpl_valid_o,
     input  logic      cpl_ready_i,
@@ -96,6 +99,7 @@ module hrm_ack_proc_serial
 
   localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
   localparam int unsigned BACKOFF_MAX = 15;
+  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
   typedef enum logic [4:0] {
     S_IDLE      = 5'd0,
@@ -126,7 +130,9 @@ module hrm_ack_proc_serial
     S_US_WAIT   = 5'd26,
     S_US_CHK    = 5'd27,
     S_US_LINK   = 5'd28,
-    S_US_SEND   = 5'd29
+    S_US_SEND   = 5'd29,
+    S_RK_NEXT   = 5'd30,
+    S_RK_LINK   = 5'd31
   } state_e;
 
   // ===========================================================================
@@ -187,6 +193,12 @@ module hrm_ack_proc_serial
   desc_t                      rs_next_q;
   desc_t                      rs_tail_q;
   logic                       rs_walk_q;
+
+  // Reorder expiry: windows whose loss search waits at a packet
+  logic         [NUM_WIN-1:0] rk_set_q;
+  logic                       rk_job_q;
+  logic                       rk_sent_q;
+  win_e                       rk_w_q;
 
   // Windows still to resend, and RTO arithmetic
   logic         [NUM_WIN-1:0] rs_set_q;
@@ -390,6 +402,19 @@ module hrm_ack_proc_serial
     end
   end
 
+  // Windows whose loss search stopped at an outstanding packet. The push at
+  // the push-data base counts only once a later push is data-acknowledged.
+  logic [NUM_WIN-1:0] win_waiting;
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      win_waiting[w] = (seq_t'(ctx_q.win[w].rack_cnt) < seq_off(ctx_q.win[w].next,
+                                                               ctx_q.win[w].una)) &&
+                       !ctx_q.win[w].refused && !ctx_q.win[w].resend &&
+                       ((win_e'(w) != WIN_DATA) || (ctx_q.win[w].rack_cnt != '0) ||
+                        (ctx_q.win[w].mark_acked != '0));
+    end
+  end
+
   // Karn mark after a send
   function automatic tx_ctx_t mark_sent(tx_ctx_t c, win_e window, seq_t psn);
     tx_ctx_t n;
@@ -451,10 +476,16 @@ module hrm_ack_proc_serial
   // The RNR slot served at an expiry, and the next window of a resend
   slot_t   rnr_slot;
   tx_win_t rnr_win;
+  tx_win_t rk_win;
+  win_e    rk_next;
+  tx_win_t rk_nwin;
   win_e    rs_next;
   tx_win_t rs_win;
   assign rnr_slot = slot_of(slot_q, rnr_w_q);
   assign rnr_win  = win_of(ctx_q.win, rnr_w_q);
+  assign rk_win   = win_of(ctx_q.win, rk_w_q);
+  assign rk_next  = first_win(rk_set_q);
+  assign rk_nwin  = win_of(ctx_q.win, rk_next);
   assign rs_next  = first_win(rs_set_q);
   assign rs_win   = win_of(ctx_q.win, rs_next);
 
@@ -496,6 +527,10 @@ module hrm_ack_proc_serial
       send_fill_q    <= 1'b0;
       send_herr_q    <= 1'b0;
       rs_set_q       <= '0;
+      rk_set_q       <= '0;
+      rk_job_q       <= 1'b0;
+      rk_sent_q      <= 1'b0;
+      rk_w_q         <= WIN_DATA;
       rto_count_q    <= 1'b0;
       probe_q        <= 1'b0;
       rs_cur_q       <= '0;
@@ -555,6 +590,8 @@ module hrm_ack_proc_serial
             slot_dirty_q <= 1'b0;
             rs_walk_q    <= 1'b0;
             probe_q      <= 1'b0;
+            rk_job_q     <= 1'b0;
+            rk_sent_q    <= 1'b0;
           end
         end
 
@@ -605,6 +642,13 @@ module hrm_ack_proc_serial
               stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
               if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (win_busy == '0)) begin
                 state_q <= S_WB;
+              end else if (ctx_q.rack_armed) begin
+                // Reorder window over: the packet each waiting search stopped
+                // at is lost
+                ctx_q.rack_armed <= 1'b0;
+                rk_set_q         <= win_waiting;
+                rk_job_q         <= 1'b1;
+                state_q          <= S_RK_NEXT;
               end else if ((win_busy & ~win_refused) == '0) begin
                 // Only refused windows are outstanding: re-arm, no retry
                 ctx_q.tlp_armed <= 1'b0;
@@ -671,9 +715,26 @@ module hrm_ack_proc_serial
           send_psn_q  <= psn_q.psn;
           send_fill_q <= 1'b0;
           state_q     <= S_WB;
-          if (rs_walk_q) begin
+          if (rk_job_q) begin
+            state_q <= S_RK_NEXT;
+            if (desc_valid_d && (psn_q.window == rk_w_q) &&
+                (psn_q.psn == rk_win.una + seq_t'(rk_win.rack_cnt)) &&
+                !acked_i[desc_q[AW-1:0]]) begin
+              for (int unsigned w = 0; w < NUM_WIN; w++) begin
+                if (rk_w_q == win_e'(w)) begin
+                  ctx_q.win[w].rack_cnt  <= ctx_q.win[w].rack_cnt + 1'b1;
+                  ctx_q.win[w].rack_desc <= desc_q;
+                end
+              end
+              rk_sent_q <= 1'b1;
+              ret_q     <= S_RK_NEXT;
+              state_q   <= S_SEND_REF;
+            end
+          end else if (rs_walk_q) begin
             ret_q   <= S_RS_NEXT;
             state_q <= S_SEND_REF;
+            // An RTO sends again what is not data-acknowledged
+            if ((job_q.kind == J_RTO) && !probe_q && acked_i[desc_q[AW-1:0]]) state_q <= S_RS_NEXT;
           end else begin
             case (job_q.kind)
               J_NACK: begin
@@ -784,7 +845,9 @@ module hrm_ack_proc_serial
         // RTO and OOS: every outstanding packet of the chosen windows
         S_RTO_NEXT: begin
           if (rs_set_q != '0) begin
-            rs_set_q[rs_next] <= 1'b0;
+            for (int unsigned w = 0; w < NUM_WIN; w++) begin
+              if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
+            end
             rs_walk_q         <= 1'b1;
             rs_cur_q          <= probe_q ? rs_win.out.tail : rs_win.out.head;
             rs_tail_q         <= rs_win.out.tail;
@@ -824,6 +887,10 @@ module hrm_ack_proc_serial
         S_RTO2: begin
           rto_q   <= ((rto_shift_q[63:32] != '0) || (rto_shift_q[31:0] > cfg_i.rto_max_ns)) ?
               cfg_i.rto_max_ns : rto_shift_q[31:0];
+          // After a reorder expiry the probe keeps its own, shorter time
+          if (rk_job_q && ctx_q.tlp_armed && (cfg_i.tlp_ns < rto_shift_q[31:0])) begin
+            rto_q <= cfg_i.tlp_ns;
+          end
           state_q <= S_RTO3;
         end
 
@@ -1020,6 +1087,49 @@ module hrm_ack_proc_serial
             us_last_q    <= now_i;
             slot_dirty_q <= 1'b1;
             state_q      <= S_RTO_NEXT;
+          end
+        end
+
+        // -------------------------------------------------------------------
+        // Reorder expiry: the stopped-at packet of each waiting window, one
+        // rate event for them, then the timer runs on for the probe or the RTO
+        S_RK_NEXT: begin
+          if (rk_set_q != '0) begin
+            for (int unsigned w = 0; w < NUM_WIN; w++) begin
+              if (rk_next == win_e'(w)) rk_set_q[w] <= 1'b0;
+            end
+            rk_w_q <= rk_next;
+            if (rk_nwin.rack_cnt == '0) begin
+              desc_q  <= rk_nwin.out.head;
+              state_q <= S_DESC_RD;
+            end else begin
+              desc_q    <= rk_nwin.rack_desc;
+              lk_pend_q <= 1'b1;
+              lk_wait_q <= 1'b1;
+              state_q   <= S_RK_LINK;
+            end
+          end else begin
+            if (rk_sent_q) begin
+              rue_valid_q <= 1'b1;
+              rue_q <= '{
+                  conn: job_q.conn,
+                  kind: RUE_RETX,
+                  sample_valid: 1'b0,
+                  fabric_ns: '0,
+                  host_ns: '0,
+                  acked: '0,
+                  now: now_i
+              };
+            end
+            ret_q   <= S_WB;
+            state_q <= S_RTO1;
+          end
+        end
+
+        S_RK_LINK: begin
+          if (lk_rsp_valid_i) begin
+            desc_q  <= lk_rsp_next_i;
+            state_q <= S_DESC_RD;
           end
         end
 
