@@ -53,6 +53,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_merge.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_loss.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv
