@@ -295,6 +295,11 @@ module hrm_ack_proc_rel
   logic                           app_go;
   logic                           app_room;
   logic [   JOBS-1:0]             scan_flight;  // a scan read of the entry is in flight
+  logic [WALKS-1:0]               arm_need;
+  logic [WALKS-1:0]               arm_first;
+  logic [JOB_W-1:0]               arm_e;
+  logic                           rack_arm_ready;
+  tmr_cmd_t                       rack_arm;
   logic [   JOBS-1:0]             app_hold;     // an ACK of the entry is being applied
 
   always_comb begin
@@ -575,11 +580,6 @@ module hrm_ack_proc_rel
 
   // A search that stops arms the reorder timer of its connection, unless it
   // runs already; the packet is lost if nothing reports it in time
-  logic [WALKS-1:0]  arm_need;
-  logic [WALKS-1:0]  arm_first;
-  logic [JOB_W-1:0]  arm_e;
-  logic              rack_arm_ready;
-  tmr_cmd_t          rack_arm;
 
   always_comb begin
     for (int unsigned k = 0; k < WALKS; k++) begin
@@ -981,7 +981,7 @@ module hrm_ack_proc_rel
             mtgt_q[p_idx][w]      <= p_mark_tgt[w];
             ltgt_q[p_idx][w]      <= p_loss_tgt[w];
             behind_q[p_idx][w]    <= p_behind[w];
-            rewind_ok_q[p_idx][w] <= 1'b1;
+            rewind_ok_q[p_idx][w] <= (p_behind[w] != '0);
           end
         end
         if (p_progress && p_blocked) wake_q[p_idx] <= 1'b1;

@@ -887,21 +887,19 @@ module hrm_ack_proc_serial
         S_RTO2: begin
           rto_q   <= ((rto_shift_q[63:32] != '0) || (rto_shift_q[31:0] > cfg_i.rto_max_ns)) ?
               cfg_i.rto_max_ns : rto_shift_q[31:0];
-          // After a reorder expiry the probe keeps its own, shorter time
-          if (rk_job_q && ctx_q.tlp_armed && (cfg_i.tlp_ns < rto_shift_q[31:0])) begin
-            rto_q <= cfg_i.tlp_ns;
-          end
           state_q <= S_RTO3;
         end
 
         S_RTO3: begin
+          // After a reorder expiry a probe still due keeps its own time
           tmr_valid_q <= 1'b1;
           tmr_q <= '{
               op: TMR_ARM,
               kind: TMR_RETX,
               index: CONN_W'(job_q.conn),
               gen: ctx_q.gen,
-              expiry: now_i + rto_q
+              expiry: now_i + ((rk_job_q && ctx_q.tlp_armed && (cfg_i.tlp_ns < rto_q)) ?
+                               cfg_i.tlp_ns : rto_q)
           };
           state_q <= ret_q;
         end

@@ -48,7 +48,8 @@ module tb;
   logic rl_rd_valid, rl_rd_self, rl_rsp_valid;
   desc_t rl_rd_desc, rl_rsp_next;
   desc_kind_e rl_rsp_kind;
-  logic time_rd_valid, ack_wr_valid, ack_rd_valid, lk_wr_valid;
+  logic time_rd_valid, time_rd_ready, time_rsp_valid, ack_wr_valid, ack_rd_valid, lk_wr_valid;
+  logic [$bits(desc_time_t)-1:0] time_rsp_bits;
   desc_t time_rd_desc, ack_wr_desc, ack_rd_desc, lk_wr_desc, lk_wr_next;
   desc_ack_t ack_wr_data;
   logic cpl_valid, cpl_ready;
@@ -115,10 +116,10 @@ module tb;
       .psn_rsp_valid_i (psn_rsp_valid),
       .psn_rsp_data_i  (desc_psn_t'(psn_rsp_bits)),
       .time_rd_valid_o (time_rd_valid),
-      .time_rd_ready_i (1'b1),
+      .time_rd_ready_i (time_rd_ready),
       .time_rd_desc_o  (time_rd_desc),
-      .time_rsp_valid_i(1'b0),
-      .time_rsp_data_i ('0),
+      .time_rsp_valid_i(time_rsp_valid),
+      .time_rsp_data_i (desc_time_t'(time_rsp_bits)),
       .ack_wr_valid_o  (ack_wr_valid),
       .ack_wr_desc_o   (ack_wr_desc),
       .ack_wr_data_o   (ack_wr_data),
@@ -294,6 +295,21 @@ module tb;
       .rsp_data_o (lk_rsp_bits)
   );
 
+  // Send times: the port of the store is always ready and answers in the
+  // next cycle
+  logic [31:0] sent_mem[POOL];
+
+  assign time_rd_ready = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_rsp_valid <= 1'b0;
+    end else begin
+      time_rsp_valid <= time_rd_valid;
+      time_rsp_bits  <= sent_mem[time_rd_desc];
+    end
+  end
+
   // Private link copy: always ready, answer two cycles after the read
   desc_kind_e kind_mem[POOL];
   logic rl_v1, rl_s1;
@@ -353,7 +369,7 @@ module tb;
     if ((u_ctx.errors != 0) || (u_ctx_fast.errors != 0)) fail("context store protocol");
     if (rst_n && ctx_req_valid && (ctx_req_op != CTX_LOCK))
       fail("context request other than CTX_LOCK");
-    if (rst_n && (time_rd_valid || ack_wr_valid || ack_rd_valid || lk_wr_valid)) begin
+    if (rst_n && (ack_wr_valid || ack_rd_valid || lk_wr_valid)) begin
       fail("unexpected request on an unused port");
     end
   end
@@ -372,6 +388,7 @@ module tb;
   err_evt_t  got_err       [int] [$];
   ctrl_pkt_t got_ctrl      [int] [$];
   int        got_td_done;
+  int        retx_evt_got  [int];
   int        send_refs     [int];
 
   // Cycle stamps for the rate checks
@@ -418,8 +435,13 @@ module tb;
       end
       if (wake_valid && wake_ready) got_wake[int'(wake_conn)]++;
       if (rue_valid && rue_ready) begin
-        got_rue[int'(rue.conn)].push_back(rue);
-        rue_cycle[int'(rue.conn)].push_back(cycle);
+        // Retransmission events may pass the ACK events of later ACKs
+        if (rue.kind == RUE_RETX) begin
+          retx_evt_got[int'(rue.conn)]++;
+        end else begin
+          got_rue[int'(rue.conn)].push_back(rue);
+          rue_cycle[int'(rue.conn)].push_back(cycle);
+        end
       end
       if (tmr_valid && tmr_ready) got_tmr[int'(tmr.index)].push_back(tmr);
       if (err_valid) got_err[int'(err.conn)].push_back(err);
@@ -465,6 +487,14 @@ module tb;
   time_t     s_exp       [NUM_CONN] [  NUM_WIN];
   bit        us_seen     [NUM_CONN];
   time_t     us_last     [NUM_CONN];
+
+  // Data-acknowledged marks of the sender, and what the receiver has seen:
+  // its marks only grow until its base passes them
+  bit        flag        [POOL];
+  bit        rcv_rx      [NUM_CONN] [NUM_WIN] [int];
+  bit        rcv_ack     [NUM_CONN] [NUM_WIN] [int];
+  bit        eack_ok;
+  int        retx_evt_exp[int];
 
   cpl_evt_t  exp_cpl     [int]      [        $];
   ref_msg_t  exp_ref     [int]      [        $];
@@ -600,6 +630,8 @@ module tb;
       u_link.mem[prev] = {2'(kind), desc_t'(d)};
     end
     u_link.mem[d] = {2'($urandom()), desc_t'($urandom_range(0, POOL - 1))};
+    sent_mem[d]   = now32() - 32'($urandom_range(0, 3000));
+    flag[d]       = 1'b0;
     lists[c][k].push_back(d);
     sync_lists(c);
   endtask
@@ -631,6 +663,10 @@ module tb;
       default: t.sched = SCH_RING;
     endcase
     mctx[c] = t;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      rcv_rx[c][w].delete();
+      rcv_ack[c][w].delete();
+    end
     sync_lists(c);
     backdoor_store(c);
   endtask
@@ -695,8 +731,10 @@ module tb;
     return in_win(mctx[c].win[w].una, mctx[c].win[w].next, dinfo[d].psn);
   endfunction
 
-  task automatic expect_resend_list(int c, int l);
-    for (int j = 0; j < lists[c][l].size(); j++) expect_send(c, lists[c][l][j], 1'b0);
+  task automatic expect_resend_list(int c, int l, bit skip_marked = 1'b0);
+    for (int j = 0; j < lists[c][l].size(); j++) begin
+      if (!(skip_marked && flag[lists[c][l][j]])) expect_send(c, lists[c][l][j], 1'b0);
+    end
   endtask
 
   // The pick sends the rest of window w again from its head
@@ -737,6 +775,7 @@ module tb;
         int d;
         d = lists[c][order[i]][j];
         exp_ref[d].push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
+        flag[d] = 1'b0;
         // Teardown closes transactions in the initiator layer, not here
         if (((dinfo[d].kind == DK_PUSH) || (dinfo[d].kind == DK_PULL_REQ)) &&
             (status != CPL_CLOSED)) begin
@@ -767,17 +806,32 @@ module tb;
   // ACK processing as the interface specification describes it
   // ---------------------------------------------------------------------------
 
-  task automatic model_ack(int c, hdr_ack_t h, time_t arrival);
+  // Bits of window w in an EACK, bit i for PSN base + 1 + i
+  function automatic bit bm_bit(hdr_eack_t e, int w, int i, bit want_ack);
+    case (w)
+      WIN_REQ:   return (i < int'(EACK_REQ_BM)) && !want_ack && e.req_rx[i];
+      WIN_PDATA: return e.pdata_ack[i];
+      default:   return want_ack ? e.data_ack[i] : (e.data_rx[i] || e.data_ack[i]);
+    endcase
+  endfunction
+
+  task automatic model_ack(int c, hdr_eack_t e, bit is_eack, time_t arrival);
+    hdr_ack_t h;
     seq_t adv       [NUM_WIN];
     seq_t una_old   [NUM_WIN];
+    bit   ok        [NUM_WIN];
     bit   kept_hit  [NUM_WIN];
     bit   cur_rel   [NUM_WIN];
+    int   mcut      [NUM_WIN];
+    int   rcut      [NUM_WIN];
     bit   progress;
     bit   all_empty;
     bit   sample;
+    bit   evt;
     int   ew;
     int   acked;
     time_t rtt, fabric;
+    h = e.ack;
     if (mctx[c].state != CONN_OPEN) return;
     progress = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
@@ -787,7 +841,8 @@ module tb;
       adv[w]      = cum - una_old[w];
       kept_hit[w] = 0;
       cur_rel[w]  = 0;
-      if (adv[w] > (mctx[c].win[w].next - una_old[w])) adv[w] = 0;
+      ok[w]       = (adv[w] <= (mctx[c].win[w].next - una_old[w]));
+      if (!ok[w]) adv[w] = 0;
       if (adv[w] != 0) progress = 1;
     end
     ew = (h.flags.window == WIN_REQ) ? WIN_REQ : ((h.flags.window == WIN_PDATA) ? WIN_PDATA :
@@ -798,7 +853,22 @@ module tb;
     rtt = arrival - h.echo_t1[31:0];
     fabric = (rtt > h.hold_ns) ? rtt - h.hold_ns : 0;
 
-    // Cumulative release
+    // Newest send time reported received, from the echo
+    if (ok[ew] && (!mctx[c].win[ew].rack_valid ||
+                   !t_le(h.echo_t1[31:0], mctx[c].win[ew].rack_sent))) begin
+      mctx[c].win[ew].rack_valid = 1'b1;
+      mctx[c].win[ew].rack_sent  = h.echo_t1[31:0];
+    end
+
+    // Cursors count from the base
+    for (int w = 0; w < NUM_WIN; w++) begin
+      mcut[w] = int'(mctx[c].win[w].mark_cnt);
+      rcut[w] = int'(mctx[c].win[w].rack_cnt);
+      mcut[w] = (int'(adv[w]) >= mcut[w]) ? 0 : mcut[w] - int'(adv[w]);
+      rcut[w] = (int'(adv[w]) >= rcut[w]) ? 0 : rcut[w] - int'(adv[w]);
+    end
+
+    // Cumulative release: a push completes unless a bitmap completed it
     all_empty = 1;
     for (int w = 0; w < NUM_WIN; w++) begin
       int l;
@@ -810,14 +880,20 @@ module tb;
         int d;
         d = lists[c][l].pop_front();
         exp_ref[d].push_back('{desc: desc_t'(d), kind: REF_LIST, take: 1'b0});
-        if (dinfo[d].kind == DK_PUSH) begin
+        if ((dinfo[d].kind == DK_PUSH) && !flag[d]) begin
           exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_OK, code: 8'd0
                                });
         end
+        if (flag[d] && (mctx[c].win[w].mark_acked != 0)) mctx[c].win[w].mark_acked--;
+        flag[d] = 1'b0;
         if (mctx[c].win[w].resend && (mctx[c].win[w].resend_desc == desc_t'(d))) cur_rel[w] = 1;
         free_q.push_back(d);
       end
       mctx[c].win[w].una = una_old[w] + adv[w];
+      if (ok[w]) begin
+        mctx[c].win[w].mark_cnt = DWIN_W'(mcut[w]);
+        mctx[c].win[w].rack_cnt = DWIN_W'(rcut[w]);
+      end
       if (mctx[c].win[w].retx_valid && seq_lt(mctx[c].win[w].retx_hi, mctx[c].win[w].una)) begin
         mctx[c].win[w].retx_valid = 1'b0;
       end
@@ -832,16 +908,18 @@ module tb;
       end
     end
 
+    // Every ACK is a rate event; one that advances a base moves the timer
+    exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_ACK, sample_valid: sample,
+                         fabric_ns: fabric, host_ns: h.hold_ns,
+                         acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
     if (progress) begin
       mctx[c].rto_backoff = '0;
       mctx[c].retries     = '0;
+      mctx[c].rack_armed  = 1'b0;
       if (mctx[c].sched == SCH_BLOCKED) begin
         mctx[c].sched = SCH_RING;
         exp_wake[c]++;
       end
-      exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_ACK, sample_valid: sample,
-                           fabric_ns: fabric, host_ns: h.hold_ns,
-                           acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
       // The probe timer goes first when REG_TLP is shorter than the RTO
       if (all_empty) begin
         mctx[c].tlp_armed = 1'b0;
@@ -852,6 +930,79 @@ module tb;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                              expiry: now32() + (mctx[c].tlp_armed ? cfg.tlp_ns : rto_for(0))});
       end
+    end
+
+    // Bitmaps: every data-acknowledged packet is marked, and a push completes,
+    // once. Then packets are examined in PSN order for loss, each once.
+    evt = 0;
+    for (int w = 0; w < NUM_WIN; w++) begin
+      int l, out, mtgt, ltgt, hi_ack, hi_rx, behind, m, r;
+      bit exempt;
+      if (!ok[w]) continue;
+      l      = list_of(win_e'(w));
+      out    = lists[c][l].size();
+      hi_ack = -1;
+      hi_rx  = -1;
+      behind = 0;
+      for (int i = 0; i < int'(EACK_DATA_BM); i++) begin
+        if (is_eack && bm_bit(e, w, i, 1'b1)) begin
+          hi_ack = i;
+          if (i + 1 < mcut[w]) behind++;
+        end
+        if (is_eack && bm_bit(e, w, i, 1'b0)) hi_rx = i;
+      end
+      mtgt = (hi_ack < 0) ? 0 : ((hi_ack + 2 < out) ? hi_ack + 2 : out);
+      ltgt = (hi_rx < 0) ? 0 : ((hi_rx + 2 < out) ? hi_rx + 2 : out);
+      m = (behind > int'(mctx[c].win[w].mark_acked)) ? 0 : mcut[w];
+      for (int o = m; o < mtgt; o++) begin
+        int d;
+        d = lists[c][l][o];
+        if ((o > 0) && bm_bit(e, w, o - 1, 1'b1) && !flag[d]) begin
+          flag[d] = 1'b1;
+          mctx[c].win[w].mark_acked++;
+          if (dinfo[d].kind == DK_PUSH) begin
+            exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_OK,
+                                 code: 8'd0});
+            op_count["bitmap completion"]++;
+          end
+        end
+      end
+      if (mtgt > m) m = mtgt;
+      mctx[c].win[w].mark_cnt = DWIN_W'(m);
+      if (m > 0) mctx[c].win[w].mark_desc = desc_t'(lists[c][l][m-1]);
+
+      // A refused window waits out its refusal and resend
+      exempt = mctx[c].win[w].refused || mctx[c].win[w].resend ||
+               (s_state[c][w] == K_WAITING) || kept_hit[w];
+      r = rcut[w];
+      if (!exempt) begin
+        while (r < ltgt) begin
+          int d;
+          bit seen, lost;
+          d    = lists[c][l][r];
+          seen = ((r > 0) && bm_bit(e, w, r - 1, 1'b0)) || flag[d];
+          lost = mctx[c].win[w].rack_valid &&
+                 t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent) &&
+                 ((w != WIN_DATA) || (r != 0) || (mtgt != 0));
+          if (!seen && !lost) begin
+            if (!mctx[c].rack_armed) begin
+              mctx[c].rack_armed = 1'b1;
+              exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c),
+                                   gen: mctx[c].gen, expiry: now32() + cfg.reorder_ns});
+            end
+            break;
+          end
+          if (!seen) begin
+            expect_send(c, d, 1'b0);
+            op_count["loss"]++;
+            if (!evt) retx_evt_exp[c]++;
+            evt = 1;
+          end
+          mctx[c].win[w].rack_desc = desc_t'(d);
+          r++;
+        end
+      end
+      mctx[c].win[w].rack_cnt = DWIN_W'(r);
     end
 
     // Kept packet acknowledged: the rest of its window goes again
@@ -970,6 +1121,14 @@ module tb;
       if (got_ref[k] != exp_ref[k])
         fail($sformatf("%s: references of %0d %p expected %p", what, k, got_ref[k], exp_ref[k]));
     for (int c = 0; c < NUM_CONN; c++) begin
+      // Windows search for losses side by side, so sends compare as sets
+      got_retx[c].sort(r) with ({r.window, r.psn, r.desc, r.pkt_type});
+      exp_retx[c].sort(r) with ({r.window, r.psn, r.desc, r.pkt_type});
+      if (!retx_evt_got.exists(c)) retx_evt_got[c] = 0;
+      if (!retx_evt_exp.exists(c)) retx_evt_exp[c] = 0;
+      if (retx_evt_got[c] != retx_evt_exp[c])
+        fail($sformatf("%s: %0d retransmission events of %0d, expected %0d", what,
+                       retx_evt_got[c], c, retx_evt_exp[c]));
       if (got_retx[c] != exp_retx[c])
         fail($sformatf("%s: sends of %0d %p expected %p", what, c, got_retx[c], exp_retx[c]));
       if (got_wake[c] != exp_wake[c])
@@ -992,6 +1151,12 @@ module tb;
         end
         if (!mctx[c].win[w].retx_valid && !stored.win[w].retx_valid) begin
           mctx[c].win[w].retx_hi = stored.win[w].retx_hi;
+        end
+        if ((mctx[c].win[w].mark_cnt == '0) && (stored.win[w].mark_cnt == '0)) begin
+          mctx[c].win[w].mark_desc = stored.win[w].mark_desc;
+        end
+        if ((mctx[c].win[w].rack_cnt == '0) && (stored.win[w].rack_cnt == '0)) begin
+          mctx[c].win[w].rack_desc = stored.win[w].rack_desc;
         end
       end
       if (ctx_get(c) != mctx[c]) begin
@@ -1022,6 +1187,8 @@ module tb;
     got_err.delete();
     got_ctrl.delete();
     exp_ctrl.delete();
+    retx_evt_got.delete();
+    retx_evt_exp.delete();
     exp_cpl.delete();
     exp_ref.delete();
     exp_retx.delete();
@@ -1058,7 +1225,7 @@ module tb;
     int ew;
     h           = '0;
     h.dst_cid   = '{gen: mctx[c].gen, index: 24'(c)};
-    h.pkt_type  = ($urandom_range(0, 3) == 0) ? PKT_EACK : PKT_BACK;
+    h.pkt_type  = (eack_ok && ($urandom_range(0, 2) != 0)) ? PKT_EACK : PKT_BACK;
     h.data_cum  = pick_cum(c, WIN_DATA);
     h.req_cum   = pick_cum(c, WIN_REQ);
     h.pdata_cum = pick_cum(c, WIN_PDATA);
@@ -1072,10 +1239,40 @@ module tb;
     h.echo_psn     = mctx[c].win[ew].una + seq_t'($urandom_range(0, 8)) - 2;
     h.echo_t1      = {32'($urandom()), now32() - 32'($urandom_range(0, 40000))};
     h.hold_ns      = ($urandom_range(0, 3) == 0) ? 32'($urandom()) : 32'($urandom_range(0, 9000));
-    model_ack(c, h, now32());
-    e          = '0;
-    e.ack      = h;
-    e.data_ack = {$urandom(), $urandom(), $urandom(), $urandom()};
+    e     = '0;
+    e.ack = h;
+    if (h.pkt_type == PKT_EACK) begin
+      // The receiver sees more packets, and accepts some of those it saw
+      for (int w = 0; w < NUM_WIN; w++) begin
+        seq_t cum;
+        int l;
+        l   = list_of(win_e'(w));
+        cum = (w == WIN_REQ) ? h.req_cum : ((w == WIN_PDATA) ? h.pdata_cum : h.data_cum);
+        for (int j = 0; j < lists[c][l].size(); j++) begin
+          int p;
+          p = int'(dinfo[lists[c][l][j]].psn);
+          if (!rcv_rx[c][w].exists(p) && ($urandom_range(0, 2) == 0)) rcv_rx[c][w][p] = 1'b1;
+          if ((w != WIN_REQ) && rcv_rx[c][w].exists(p) && !rcv_ack[c][w].exists(p) &&
+              ((w == WIN_PDATA) || ($urandom_range(0, 1) == 0))) begin
+            rcv_ack[c][w][p] = 1'b1;
+          end
+        end
+        for (int i = 0; i < int'(EACK_DATA_BM); i++) begin
+          int p;
+          p = int'(seq_t'(cum + 1 + i));
+          if (!in_win(mctx[c].win[w].una, mctx[c].win[w].next, seq_t'(p))) continue;
+          case (w)
+            WIN_REQ: if ((i < int'(EACK_REQ_BM)) && rcv_rx[c][w].exists(p)) e.req_rx[i] = 1'b1;
+            WIN_PDATA: if (rcv_ack[c][w].exists(p)) e.pdata_ack[i] = 1'b1;
+            default: begin
+              if (rcv_rx[c][w].exists(p)) e.data_rx[i] = 1'b1;
+              if (rcv_ack[c][w].exists(p)) e.data_ack[i] = 1'b1;
+            end
+          endcase
+        end
+      end
+    end
+    model_ack(c, e, (h.pkt_type == PKT_EACK), now32());
     send_rx(c, (h.pkt_type == PKT_EACK) ? HDR_W'(e) : HDR_W'(h));
   endtask
 
@@ -1276,7 +1473,32 @@ module tb;
       if (busy_win(c, w)) any = 1;
       if (busy_win(c, w) && !mctx[c].win[w].refused) live = 1;
     end
-    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
+    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any && mctx[c].rack_armed) begin
+      // Reorder window over: the packet each stopped search waits at is lost
+      bit sent_any;
+      time_t t;
+      sent_any = 0;
+      mctx[c].rack_armed = 1'b0;
+      for (int w = 0; w < NUM_WIN; w++) begin
+        int l, r;
+        l = list_of(win_e'(w));
+        r = int'(mctx[c].win[w].rack_cnt);
+        if ((r < lists[c][l].size()) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
+            ((w != WIN_DATA) || (r != 0) || (mctx[c].win[w].mark_acked != 0)) &&
+            !flag[lists[c][l][r]]) begin
+          expect_send(c, lists[c][l][r], 1'b0);
+          mctx[c].win[w].rack_desc = desc_t'(lists[c][l][r]);
+          mctx[c].win[w].rack_cnt++;
+          sent_any = 1;
+        end
+      end
+      if (sent_any) retx_evt_exp[c]++;
+      t = rto_for(mctx[c].rto_backoff);
+      if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
+      exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                           expiry: now32() + t});
+      op_count["reorder expiry"]++;
+    end else if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
       if (!live) begin
         // Refused windows wait out their delay
         mctx[c].tlp_armed = 1'b0;
@@ -1300,7 +1522,9 @@ module tb;
       end else begin
         mctx[c].retries++;
         for (int w = 0; w < NUM_WIN; w++) begin
-          if (busy_win(c, w) && !mctx[c].win[w].refused) expect_resend_list(c, list_of(win_e'(w)));
+          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+            expect_resend_list(c, list_of(win_e'(w)), 1'b1);
+          end
         end
         if (mctx[c].rto_backoff != 4'd15) mctx[c].rto_backoff++;
         exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_TIMEOUT, sample_valid: 1'b0,
@@ -1324,6 +1548,9 @@ module tb;
   // ACKs and NACKs of several connections, back to back
   task automatic op_burst(int count, int hot);
     int c;
+    // ACKs of one lock apply side by side with the searches of the ones
+    // before, so the bitmaps are checked one ACK at a time
+    eack_ok = 0;
     for (int n = 0; n < count; n++) begin
       c = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
       case ($urandom_range(
@@ -1345,6 +1572,7 @@ module tb;
     end
     wait_quiet();
     compare("burst");
+    eack_ok = 1;
   endtask
 
   // ===========================================================================
@@ -1359,13 +1587,15 @@ module tb;
   endtask
 
   task automatic fast_timing();
-    bp_pct = 0;
+    bp_pct  = 0;
+    eack_ok = 0;
     use_store(1'b1);
     repeat (4) @(posedge clk);
   endtask
 
   task automatic slow_timing();
     use_store(1'b0);
+    eack_ok = 1;
   endtask
 
   task automatic fill_data(int c, int count);
@@ -1620,6 +1850,7 @@ module tb;
     cfg.retry_limit = 8'd3;
     cfg.rto_min_ns  = 32'd20000;
     cfg.rto_max_ns  = 32'd200000;
+    eack_ok         = 1;
     idle_inputs();
     rst_n = 0;
 
@@ -1671,7 +1902,8 @@ module tb;
     $display("%0d operations checked, at most %0d locks held at once", ops, max_locks);
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
-        op_count["burst"] == 0 || op_count["probe"] == 0) begin
+        op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["loss"] == 0 ||
+        op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0) begin
       fail("an operation kind was never exercised");
     end
     if (max_locks < 3) fail("never more than two connections locked at once");
