@@ -343,6 +343,7 @@ package hrm_pkg;
     logic [DWIN_W-1:0] mark_acked; // of them, those marked data-acknowledged
     logic [DWIN_W-1:0] rack_cnt; // packets from una reported received or lost
     desc_t        rack_desc;     // last of them
+    logic         rack_wait;     // the search waits at a packet for the reorder window
     logic         refused;       // a kept packet waits out its RNR or RESOURCE delay
     logic         resend;        // the pick sends the list again from resend_desc
     desc_t        resend_desc;
@@ -375,7 +376,6 @@ package hrm_pkg;
     logic [3:0]   rto_backoff;
     logic [7:0]   retries;
     logic         tlp_armed;
-    logic         rack_armed;   // the timer runs for the reorder window
     seq_t         oldest_unacked_rsn;
   } tx_ctx_t;
 
