@@ -488,7 +488,9 @@ module hrm_ack_proc_rel
         // Scans wait for the release and for the application of an ACK
         scan_on   = held && !rel_on && !app_hold[e];
         scan_on_k[k] = scan_on;
-        exempt    = win.refused || win.resend || kept_q[e][w].waiting || resend_q[e][w];
+        exempt    = win.refused || win.resend || resend_q[e][w] ||
+                    (kept_q[e][w].waiting && seq_le(win.una, kept_q[e][w].psn) &&
+                     seq_lt(kept_q[e][w].psn, win.next));
 
         mark_on   = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
         rewind[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
@@ -583,7 +585,12 @@ module hrm_ack_proc_rel
 
   always_comb begin
     for (int unsigned k = 0; k < WALKS; k++) begin
-      arm_need[k] = stop_want[k] && !ctx_q[k/NUM_WIN].rack_armed;
+      automatic logic waiting;
+      waiting = 1'b0;
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (ctx_q[k/NUM_WIN].win[w].rack_wait) waiting = 1'b1;
+      end
+      arm_need[k] = stop_want[k] && !waiting;
     end
   end
 
@@ -1083,7 +1090,7 @@ module hrm_ack_proc_rel
           ctx_q[e].win[w].mark_desc <= ctx_q[e].win[w].out.head;
         end
         if (rewind[k]) ctx_q[e].win[w].mark_cnt <= '0;
-        if (loss_stop[k] && arm_need[k]) ctx_q[e].rack_armed <= 1'b1;
+        if (loss_stop[k]) ctx_q[e].win[w].rack_wait <= 1'b1;
         if (walk_go && walk_grant[k] && walk_step[k]) begin
           case (walk_mode[k])
             M_MARK: begin
@@ -1096,6 +1103,7 @@ module hrm_ack_proc_rel
             M_LOSS: begin
               ctx_q[e].win[w].rack_cnt  <= ctx_q[e].win[w].rack_cnt + 1'b1;
               ctx_q[e].win[w].rack_desc <= walk_desc[k];
+              ctx_q[e].win[w].rack_wait <= 1'b0;
               // A packet sent again raises the Karn mark of its window
               if (walk_lost[k]) begin
                 ctx_q[e].win[w].retx_valid <= 1'b1;
@@ -1144,7 +1152,7 @@ module hrm_ack_proc_rel
         end
       end
       if (p_progress) begin
-        ctx_q[p_idx].rack_armed  <= 1'b0;
+        for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q[p_idx].win[w].rack_wait <= 1'b0;
         ctx_q[p_idx].rto_backoff <= '0;
         ctx_q[p_idx].tlp_armed   <= p_tlp;
         ctx_q[p_idx].retries     <= '0;

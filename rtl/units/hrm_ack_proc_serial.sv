@@ -120,6 +120,7 @@ module hrm_ack_proc_serial
     S_TD_START  = 5'd15,
     S_RS_RD     = 5'd16,
     S_RS_NEXT   = 5'd17,
+    S_RK_SET    = 5'd18,
     S_RNR_NEXT  = 5'd19,
     S_RNR_ARM1  = 5'd20,
     S_RNR_ARM2  = 5'd21,
@@ -404,12 +405,17 @@ module hrm_ack_proc_serial
 
   // Windows whose loss search stopped at an outstanding packet. The push at
   // the push-data base counts only once a later push is data-acknowledged.
+  logic [NUM_WIN-1:0] win_wait;
   logic [NUM_WIN-1:0] win_waiting;
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      win_waiting[w] = (seq_t'(ctx_q.win[w].rack_cnt) < seq_off(ctx_q.win[w].next,
+      win_wait[w]    = ctx_q.win[w].rack_wait;
+      win_waiting[w] = win_wait[w] &&
+                       (seq_t'(ctx_q.win[w].rack_cnt) < seq_off(ctx_q.win[w].next,
                                                                ctx_q.win[w].una)) &&
                        !ctx_q.win[w].refused && !ctx_q.win[w].resend &&
+                       !((slot_q[w].state != SLOT_EMPTY) &&
+                         in_window(ctx_q.win[w].una, ctx_q.win[w].next, slot_q[w].psn)) &&
                        ((win_e'(w) != WIN_DATA) || (ctx_q.win[w].rack_cnt != '0) ||
                         (ctx_q.win[w].mark_acked != '0));
     end
@@ -642,13 +648,11 @@ module hrm_ack_proc_serial
               stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
               if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (win_busy == '0)) begin
                 state_q <= S_WB;
-              end else if (ctx_q.rack_armed) begin
+              end else if (win_wait != '0) begin
                 // Reorder window over: the packet each waiting search stopped
                 // at is lost
-                ctx_q.rack_armed <= 1'b0;
-                rk_set_q         <= win_waiting;
-                rk_job_q         <= 1'b1;
-                state_q          <= S_RK_NEXT;
+                rk_job_q <= 1'b1;
+                state_q  <= S_SLOT;
               end else if ((win_busy & ~win_refused) == '0) begin
                 // Only refused windows are outstanding: re-arm, no retry
                 ctx_q.tlp_armed <= 1'b0;
@@ -686,7 +690,14 @@ module hrm_ack_proc_serial
           {slot_q, us_seen_q, us_last_q} <= slot_rdata;
           us_elapsed_q <= now_i - slot_rdata[TIME_W-1:0];
           state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT :
-                     ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_NEXT : S_DESC_RD;
+                     ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_NEXT :
+                     rk_job_q ? S_RK_SET : S_DESC_RD;
+        end
+
+        S_RK_SET: begin
+          rk_set_q <= win_waiting;
+          state_q  <= S_RK_NEXT;
+          for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q.win[w].rack_wait <= 1'b0;
         end
 
         // -------------------------------------------------------------------

@@ -548,6 +548,11 @@ module tb;
     return time_t'(value);
   endfunction
 
+  function automatic bit wait_any(int c);
+    for (int w = 0; w < NUM_WIN; w++) if (mctx[c].win[w].rack_wait) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit busy_win(int c, int w);
     return mctx[c].win[w].una != mctx[c].win[w].next;
   endfunction
@@ -915,7 +920,7 @@ module tb;
     if (progress) begin
       mctx[c].rto_backoff = '0;
       mctx[c].retries     = '0;
-      mctx[c].rack_armed  = 1'b0;
+      for (int w = 0; w < NUM_WIN; w++) mctx[c].win[w].rack_wait = 1'b0;
       if (mctx[c].sched == SCH_BLOCKED) begin
         mctx[c].sched = SCH_RING;
         exp_wake[c]++;
@@ -972,8 +977,9 @@ module tb;
       if (m > 0) mctx[c].win[w].mark_desc = desc_t'(lists[c][l][m-1]);
 
       // A refused window waits out its refusal and resend
-      exempt = mctx[c].win[w].refused || mctx[c].win[w].resend ||
-               (s_state[c][w] == K_WAITING) || kept_hit[w];
+      exempt = mctx[c].win[w].refused || mctx[c].win[w].resend || kept_hit[w] ||
+               ((s_state[c][w] == K_WAITING) &&
+                in_win(mctx[c].win[w].una, mctx[c].win[w].next, s_psn[c][w]));
       r = rcut[w];
       if (!exempt) begin
         while (r < ltgt) begin
@@ -985,11 +991,11 @@ module tb;
                  t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent) &&
                  ((w != WIN_DATA) || (r != 0) || (mtgt != 0));
           if (!seen && !lost) begin
-            if (!mctx[c].rack_armed) begin
-              mctx[c].rack_armed = 1'b1;
+            if (!wait_any(c)) begin
               exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c),
                                    gen: mctx[c].gen, expiry: now32() + cfg.reorder_ns});
             end
+            mctx[c].win[w].rack_wait = 1'b1;
             break;
           end
           if (!seen) begin
@@ -999,6 +1005,7 @@ module tb;
             evt = 1;
           end
           mctx[c].win[w].rack_desc = desc_t'(d);
+          mctx[c].win[w].rack_wait = 1'b0;
           r++;
         end
       end
@@ -1473,17 +1480,21 @@ module tb;
       if (busy_win(c, w)) any = 1;
       if (busy_win(c, w) && !mctx[c].win[w].refused) live = 1;
     end
-    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any && mctx[c].rack_armed) begin
+    if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any && wait_any(c)) begin
       // Reorder window over: the packet each stopped search waits at is lost
       bit sent_any;
       time_t t;
       sent_any = 0;
-      mctx[c].rack_armed = 1'b0;
       for (int w = 0; w < NUM_WIN; w++) begin
         int l, r;
-        l = list_of(win_e'(w));
-        r = int'(mctx[c].win[w].rack_cnt);
-        if ((r < lists[c][l].size()) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
+        bit waiting;
+        l       = list_of(win_e'(w));
+        r       = int'(mctx[c].win[w].rack_cnt);
+        waiting = mctx[c].win[w].rack_wait;
+        mctx[c].win[w].rack_wait = 1'b0;
+        if (waiting && (r < lists[c][l].size()) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
+            !((s_state[c][w] != K_EMPTY) &&
+              in_win(mctx[c].win[w].una, mctx[c].win[w].next, s_psn[c][w])) &&
             ((w != WIN_DATA) || (r != 0) || (mctx[c].win[w].mark_acked != 0)) &&
             !flag[lists[c][l][r]]) begin
           expect_send(c, lists[c][l][r], 1'b0);
