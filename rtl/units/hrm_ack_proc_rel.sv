@@ -1096,14 +1096,21 @@ module hrm_ack_proc_rel
             M_MARK: begin
               ctx_q[e].win[w].mark_cnt  <= ctx_q[e].win[w].mark_cnt + 1'b1;
               ctx_q[e].win[w].mark_desc <= walk_desc[k];
+              // A new mark ends the backoff, as a base that moves does
               if (mark_valid_o && !acked_i[walk_desc[k][AW-1:0]]) begin
                 ctx_q[e].win[w].mark_acked <= ctx_q[e].win[w].mark_acked + 1'b1;
+                ctx_q[e].rto_backoff       <= '0;
+                ctx_q[e].retries           <= '0;
               end
             end
             M_LOSS: begin
               ctx_q[e].win[w].rack_cnt  <= ctx_q[e].win[w].rack_cnt + 1'b1;
               ctx_q[e].win[w].rack_desc <= walk_desc[k];
               ctx_q[e].win[w].rack_wait <= 1'b0;
+              if (!walk_lost[k] && !acked_i[walk_desc[k][AW-1:0]]) begin
+                ctx_q[e].rto_backoff <= '0;
+                ctx_q[e].retries     <= '0;
+              end
               // A packet sent again raises the Karn mark of its window
               if (walk_lost[k]) begin
                 ctx_q[e].win[w].retx_valid <= 1'b1;

@@ -965,6 +965,8 @@ module tb;
         if ((o > 0) && bm_bit(e, w, o - 1, 1'b1) && !flag[d]) begin
           flag[d] = 1'b1;
           mctx[c].win[w].mark_acked++;
+          mctx[c].rto_backoff = '0;
+          mctx[c].retries     = '0;
           if (dinfo[d].kind == DK_PUSH) begin
             exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_OK,
                                  code: 8'd0});
@@ -997,6 +999,10 @@ module tb;
             end
             mctx[c].win[w].rack_wait = 1'b1;
             break;
+          end
+          if (seen && !flag[d]) begin
+            mctx[c].rto_backoff = '0;
+            mctx[c].retries     = '0;
           end
           if (!seen) begin
             expect_send(c, d, 1'b0);
