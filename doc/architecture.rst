@@ -355,15 +355,16 @@ connection when it is blocked on cwnd.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 675 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 849 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
 the RTO backoff and retry count, the probe state and the oldest unacknowledged
-RSN. Each of the three windows has its own ``tx_win_t`` of 145 bits in the
+RSN. Each of the three windows has its own ``tx_win_t`` of 203 bits in the
 entry: the next and oldest unacknowledged PSN, the outstanding list, the
-retransmission mark used by Karn's rule, the RACK time, and the refusal state
-(refused, resend and the resend position).
+retransmission mark used by Karn's rule, the RACK time, the cursors of the
+bitmap walk and the loss search (section 7.1), the reorder wait, and the
+refusal state (refused, resend and the resend position).
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (459 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -383,8 +384,8 @@ are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
 window written by the scheduler at a pick (26 bits), the send time written by
-the formatter (32 bits), and the ack and lost marks written by the
-acknowledgment processor (2 bits). The link RAM holds each descriptor's next
+the formatter (32 bits), and a mark RAM of 2 bits that nothing writes (section
+12). The data-acknowledged marks are kept in the acknowledgment processor. The link RAM holds each descriptor's next
 pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
 returns the kind of the next descriptor with every link read, so a list pop
 learns the new head's kind without a second read. A read accepted after a write
@@ -403,7 +404,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 675      | 11,059,200      | 1,024 x 675       | 691,200        |
+| tx_ctx (2 banks)      | 16,384 x 849      | 13,910,016      | 1,024 x 849       | 869,376        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,291    | 21,151,744      | 1,024 x 875       | 896,000        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -442,10 +443,11 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 44.2 Mbit |                   | about 3.2 Mbit |
+| Total                 |                   | about 47.0 Mbit |                   | about 3.3 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
-Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
+Small structures live in flops: the data-acknowledged marks (POOL bits), the
+64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue and the statistics counters.
 
@@ -648,30 +650,62 @@ other.
 An ACK is applied to the held context in three stages, and a new ACK enters
 every two cycles, so the bases set by the second stage are read by the first
 stage of the next ACK. The first stage computes the advance of each window (reported base minus
-``win[w].una``), the outstanding count, the round trip and the Karn test on
-``win[echo window]``, where the echo window is ``flags.window`` of the ACK. The
-second stage ignores an advance beyond the outstanding count, sets the new
-bases, lets a retransmission mark lapse once its base passes it, clears the
-backoff and the retry count when a base moved, and moves a connection blocked
-on its window to the ring. The third stage adds the advances to the release
-walks and, when a base moved, sends the rate-update event and the timer
-command. The event carries the sum of the advances of the
-two data windows as ``acked``, and the retransmission timer is re-armed, or
-cancelled when every window is empty. It is re-armed for REG_TLP with
+``win[w].una``), the outstanding count, the round trip, the Karn test on
+``win[echo window]``, where the echo window is ``flags.window`` of the ACK, and
+the highest PSN of each window that the bitmaps report received and
+data-acknowledged. The second stage ignores an advance beyond the outstanding
+count, sets the new bases, moves the cursors of the bitmap walk and the loss
+search back by the advance, takes the echoed send time as the RACK time of the
+echo window when it is newer, lets a retransmission mark lapse once its base
+passes it, clears the backoff, the retry count and the reorder waits when a
+base moved, and moves a connection blocked on its window to the ring. It also
+counts the data-acknowledged bits behind the bitmap cursor. The third stage adds
+the advances to the release walks, sends the rate-update event of every ACK of
+an open connection and, when a base moved, the timer command. The event carries
+the sum of the advances of the two data windows as ``acked``, and the
+retransmission timer is re-armed, or cancelled when every window is empty. It is re-armed for REG_TLP with
 ``tlp_armed`` set when REG_TLP is not 0 and shorter than REG_RTO_MIN (at most
 REG_RTO_MAX), and for that RTO otherwise. Both leave before any descriptor is
 released.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk step drops the list reference of the window's
-head, sends CPL_OK for a push, and reads the head's link, unless the head is
-the tail, in which case the list becomes empty. Links are read from a private
+head, sends CPL_OK for a push that no bitmap has completed, and reads the head's
+link, unless the head is the tail, in which case the list becomes empty. Links are read from a private
 copy of the link RAM in the descriptor store, which takes every link write and
 answers in two cycles. An answer can start the walk's next step in the same
 cycle, so a walk releases one descriptor every two cycles. The port takes one
 read per cycle, and walks of all entries and windows share it in round robin.
 The first step of a walk reads the kind of the head from the same port. A new
 ACK of a held connection adds its advance to the walk in progress.
+
+Once a window's release has ended, the same walk applies the ACK's bitmaps from
+its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
+``win[w].mark_desc``) up to the highest data-acknowledged PSN. A step reads the
+next link, sets the descriptor's data-acknowledged mark and sends CPL_OK for a
+push whose bit is set and whose mark is clear. The marks are POOL flops in the
+acknowledgment processor, set by these steps and cleared when the list
+reference of the descriptor is dropped. ``win[w].mark_acked`` counts the marked
+packets behind the cursor. When the second stage counted more data-acknowledged
+bits behind the cursor than that, a packet the walk passed while only received
+has since been data-acknowledged, and the walk starts again at the base.
+
+The walk then searches for losses from its loss cursor (``win[w].rack_cnt``
+and ``win[w].rack_desc``) up to the highest PSN reported received, unless the
+window is refused, resending, or waiting for a kept packet that is still
+outstanding. A packet with its received bit or its mark is passed. For any other
+packet the walk reads the send time from the descriptor store and compares it
+with the window's RACK time. A packet sent at least REG_REORDER ns before it is
+lost, unless it is the push at the push-data base and the ACK data-acknowledges
+no later push. A lost packet goes to a four-entry loss queue, which takes the
+send reference, sends the packet through the retransmission queue with
+``retx`` and ``ack_req`` set, and sends one RUE_RETX event per ACK. Its Karn
+mark is raised when it is queued. The walk stops at the first packet that is
+neither, sets ``win[w].rack_wait`` and, when no other window of the connection
+waits, queues a timer command for REG_REORDER ns behind the ACK's own. A scan
+read of an entry holds back the application of its next ACK, and the
+application holds back the scans of its entry, so a scan always sees the
+cursors and bases of the last ACK applied.
 
 The entry writes the context back once its walks have ended and no ACK waits.
 An entry whose ACK finds the event queues full writes back as well and locks
@@ -697,14 +731,19 @@ push-data window and then of the request window again, skipping a refused
 window. An RTO expiry sends
 every outstanding packet of each window that is not refused again, the
 push-data window first, the request window and the pull-data window after it,
-raises the backoff and sends RUE_TIMEOUT. When only refused windows are
-outstanding, it re-arms the timer for the current RTO and counts no retry. An
+raises the backoff and sends RUE_TIMEOUT. Packets marked data-acknowledged are
+skipped. When only refused windows are outstanding, it re-arms the timer for the current RTO and counts no retry. An
 expiry that finds ``tlp_armed`` set is a tail-loss probe instead: the newest
 packet of each window that is not refused goes again, ``tlp_armed`` is cleared,
 ST_TLP counts it, and the timer is re-armed for the current RTO without a retry
-or a rate-update event. RACK loss detection is not built, so a lost packet that
-the probe does not recover waits for the RTO. Teardown and the retry limit walk
-the pending queues and the outstanding lists of the three windows.
+or a rate-update event. An expiry that finds a window with ``rack_wait`` set ends
+the reorder window instead. It reads the RNR slots, clears every wait, sends the
+packet at the loss cursor of each waiting window again unless the window is
+refused, resending or waiting for a kept packet, or the packet is marked, and
+advances that cursor. One RUE_RETX event follows, and the timer is re-armed for
+REG_TLP when the probe is armed and shorter, and for the current RTO otherwise,
+without a retry. Teardown and the retry limit walk the pending queues and the
+outstanding lists of the three windows.
 
 A NACK_UNSYNC is answered with a full RESYNC on the control-packet port. It
 carries ``win[w].una`` of the three windows and the RSN of the oldest request
@@ -774,16 +813,19 @@ RTO, NACK_OOS or NACK_UNSYNC resend             20 + 12 per packet sent again (a
                                                 2 x data_win + req_win packets)
 Teardown or retry-limit walk                    20 + 6 per descriptor walked (at most
                                                 POOL)
-NACK, RNR expiry, probe or read-error report    20 + 12 per packet sent again (at most 3)
+NACK, RNR expiry, probe, reorder expiry or      20 + 12 per packet sent again (at most 3)
+read-error report
 ==============================================  ==========================================
 
 Over its life an outstanding descriptor is visited once by the release walk,
-once by each RTO expiry, NACK_OOS or NACK_UNSYNC resend that sends its window
-again, once by each probe that finds it newest, once by each NACK that names
-it, once by each RNR expiry that finds it kept, and once by a teardown or
-retry-limit walk. EACK bitmaps are not applied, so no descriptor is visited for
-a mark. ACK processing costs one pass through the application stages per ACK
-and one walk step per released descriptor, never a pass over the window.
+at most once by the loss search and once at a reorder expiry, once by the
+bitmap walk and once more for each ACK that restarts that walk, once by each
+RTO expiry, NACK_OOS or NACK_UNSYNC resend that sends its window again, once by
+each probe that finds it newest, once by each NACK that names it, once by each
+RNR expiry that finds it kept, and once by a teardown or retry-limit walk. ACK
+processing costs one pass through the application stages per ACK, one walk
+step per released descriptor and one per descriptor a cursor passes, never a
+pass over the window.
 
 The latency of a rate-update result after an ACK does not depend on the
 descriptors it releases: the ACK waits one cycle for its entry, the lock takes
@@ -1055,10 +1097,9 @@ while another command is busy, or for an argument out of range.
 The units implement the design of this document with the exceptions below,
 each of which is listed with its case among the known issues of the README.
 
-* EACK bitmaps are generated by the receiver, but the sender does not yet
-  mark descriptors from them. A push completes when the cumulative base
-  passes it, and RACK loss detection is not built, so losses are recovered
-  by the probe and the retransmission timeout.
+* The descriptor store keeps a mark RAM of 2 bits per descriptor with its
+  ports, but the acknowledgment processor keeps the data-acknowledged marks in
+  its own flops and never uses them.
 * The parked pulls of an ordered connection are not kept in an RSN-ordered
   list. The target checks the expected RSN at the end of each delay and
   re-arms for REG_RNR_MIN, which keeps re-delivery in RSN order.

@@ -586,13 +586,15 @@ goes first under the rule of section 4.5.
 
 The sender processes an ACK as follows. PSNs below the three reported bases are
 acknowledged. Bitmap bits mark further outstanding PSNs as data-acknowledged
-(``data_ack``, ``pdata_ack``), received (``data_rx``) or received requests
-(``req_rx``). A reported base that precedes the sender's own base of that window
-or passes its next PSN is ignored, and marks are only ever added, so an ACK
-overtaken by a newer one changes nothing. Whether the PSN at data_cum itself has
-been received is not reported. A push completes when its PSN is
-data-acknowledged, by a bitmap bit as well as by the base. The descriptor of a
-packet stays on its window until the cumulative base passes it.
+(``data_ack``, ``pdata_ack``) or received (``data_rx``, ``req_rx``, and
+``pdata_ack``, which reports both). A reported base that precedes the sender's
+own base of that window or passes its next PSN is ignored together with the
+bitmaps of that window, and marks are only ever added, so an ACK overtaken by a
+newer one changes nothing. Whether the PSN at data_cum itself has been received
+is not reported. A push completes with CPL_OK exactly once, when its PSN is
+first data-acknowledged, by a bitmap bit or by the base. The descriptor of a
+packet stays on its window until the cumulative base passes it. Every BACK or
+EACK of an open connection is an event of the rate-update engine (section 6.5).
 
 Each window has its own retransmission mark, the highest PSN of the window ever
 sent with the retx flag, which lapses once the window's base passes it. The
@@ -603,10 +605,39 @@ fabric delay is (t4 - t1) - hold, clamped at 0, and the end-host delay is hold.
 6.4 Loss detection and retransmission
 -------------------------------------
 
-Loss is detected per window in the manner of RACK-TLP. A packet that has not
-been reported received is declared lost when a packet of its window sent at
-least REG_REORDER ns after it has been reported received, or when REG_REORDER
-ns have passed since a packet of its window sent after it was reported received.
+Loss is detected per window in the manner of RACK-TLP. Each window keeps the
+send time of the newest packet reported received, which is the echoed send time
+t1 of every ACK whose base of the echoed window is accepted (section 6.3). A
+packet that has not been reported received is declared lost when a packet of its
+window sent at least REG_REORDER ns after it has been reported received, or when
+REG_REORDER ns have passed since a packet of its window sent after it was
+reported received. The receipt of the push at data_cum is not reported, so it is
+declared lost by the first rule only when the same ACK also data-acknowledges a
+later push, and by the second only when a later push is marked data-acknowledged
+at the expiry. A target ULP that holds the push at the base while it accepts
+later ones therefore receives it again.
+
+The sender examines the outstanding packets of each window in PSN order, up to
+the highest PSN that the ACK reports received. It passes a packet reported
+received or marked data-acknowledged, declares lost and passes a packet that the
+first rule makes lost, and stops at any other packet, where the next ACK
+resumes. When a window stops and no other window of its connection waits, the
+retransmission timer is armed for REG_REORDER ns. At its expiry the packet at
+which each waiting window stopped is declared lost, and the timer is armed again
+for the probe or the RTO. An ACK that advances a base re-arms the timer as
+described below and ends every wait. A packet is declared lost by these rules at
+most once, so a packet whose second transmission is lost is recovered by the
+probe or the RTO. Each ACK or reorder expiry that declares packets lost gives the
+rate-update engine one Retransmission event.
+
+Neither the bitmaps nor the loss search make the sender pass over the whole
+window for an ACK. Over its life an outstanding packet is examined at most once
+by the loss search, once at a reorder expiry and once by the walk that applies
+the data-acknowledged bits. That walk restarts at the base only for an ACK that
+data-acknowledges a packet of its window that the walk has already passed while
+the packet was received or missing, and it then examines each packet up to the
+highest one data-acknowledged once more.
+
 When packets are outstanding and no ACK has arrived for REG_TLP ns, the newest
 outstanding packet is sent again as a probe with the ack-request flag set. A
 lost packet and a probe are sent again through the retransmission queue, which
@@ -617,7 +648,7 @@ RSN order.
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
 base or marks a new PSN. At expiry all outstanding packets that are not
-acknowledged are sent again, including packets reported received but not
+data-acknowledged are sent again, including packets reported received but not
 data-acknowledged. The retry count equals b. The expiry that would make it
 exceed REG_RETRY_LIMIT instead puts the connection into the error state (section
 9.11). Timers fire no earlier than their expiry and at most two timer ticks
