@@ -645,6 +645,8 @@ module hrm_ack_proc_rel
   logic                   g_self;
   logic                   g_cpl;
   logic                   g_lost;
+  logic                   g_ack_bit;  // the step's data-acknowledged bit
+  seq_t                   g_lost_psn;
 
   always_comb begin
     g_e    = '0;
@@ -657,6 +659,8 @@ module hrm_ack_proc_rel
     g_self = 1'b0;
     g_cpl  = 1'b0;
     g_lost = 1'b0;
+    g_ack_bit  = 1'b0;
+    g_lost_psn = '0;
     for (int unsigned e = 0; e < JOBS; e++) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (walk_grant[e*NUM_WIN+w]) begin
@@ -670,6 +674,8 @@ module hrm_ack_proc_rel
           g_self = walk_self[e*NUM_WIN+w];
           g_cpl  = walk_cpl[e*NUM_WIN+w];
           g_lost = walk_lost[e*NUM_WIN+w];
+          g_ack_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), ctx_q[e].win[w].mark_cnt);
+          g_lost_psn = ctx_q[e].win[w].una + seq_t'(ctx_q[e].win[w].rack_cnt);
         end
       end
     end
@@ -698,8 +704,7 @@ module hrm_ack_proc_rel
   assign rl_rd_self_o  = g_self;
 
   // A bitmap marks a descriptor data-acknowledged once
-  assign mark_valid_o  = walk_go && (g_mode == M_MARK) && g_step &&
-                         bit_at(bm_bits(bm_q[g_e], g_w, 1'b0), ctx_q[g_e].win[g_w].mark_cnt);
+  assign mark_valid_o  = walk_go && (g_mode == M_MARK) && g_step && g_ack_bit;
   assign mark_desc_o   = g_desc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -774,14 +779,17 @@ module hrm_ack_proc_rel
   );
 
   always_comb begin
-    tm_idx = '0;
+    tm_idx         = '0;
+    time_rd_desc_o = '0;
     for (int unsigned k = 0; k < WALKS; k++) begin
-      if (tm_grant[k]) tm_idx = WALK_W'(k);
+      if (tm_grant[k]) begin
+        tm_idx         = WALK_W'(k);
+        time_rd_desc_o = walk_desc[k];
+      end
     end
   end
 
   assign time_rd_valid_o = (tm_req != '0);
-  assign time_rd_desc_o  = walk_desc[tm_idx];
   assign tm_fire         = time_rd_valid_o && time_rd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -813,7 +821,7 @@ module hrm_ack_proc_rel
     loss_cmd_o.remote_cid = ctx_q[g_e].remote_cid;
     loss_cmd_o.flow_label = ctx_q[g_e].flow_label;
     loss_cmd_o.window     = g_w;
-    loss_cmd_o.psn        = ctx_q[g_e].win[g_w].una + seq_t'(ctx_q[g_e].win[g_w].rack_cnt);
+    loss_cmd_o.psn        = g_lost_psn;
     loss_cmd_o.retx       = 1'b1;
     loss_cmd_o.ack_req    = 1'b1;
     loss_cmd_o.ordered    = ctx_q[g_e].ordered;
