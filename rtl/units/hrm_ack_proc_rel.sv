@@ -399,6 +399,15 @@ module hrm_ack_proc_rel
   logic    [NUM_WIN-1:0]             rewind_ok_q[JOBS];  // compare behind_q once
   logic                              evt_sent_q [JOBS];  // a lost packet had its event
 
+  // Marks of the head and of the scan candidates, taken with their link
+  // answers. Only the walk of a window marks its descriptors, and never the
+  // head, so a mark taken this way stays current until the step.
+  logic    [NUM_WIN-1:0]             hd_flag_q  [JOBS];
+  logic    [NUM_WIN-1:0]             mk_flag_q  [JOBS];
+  logic    [NUM_WIN-1:0]             ls_flag_q  [JOBS];
+  logic                              ans_flag;
+  logic       [WALKS-1:0]            walk_flag;
+
   // Next descriptor of a scan, read and waiting for its step
   logic    [NUM_WIN-1:0]             mk_ok_q    [JOBS];
   desc_t   [NUM_WIN-1:0]             mk_desc_q  [JOBS];
@@ -421,6 +430,8 @@ module hrm_ack_proc_rel
   logic                   rl_s2_q;
   walk_mode_e             rl_m1_q;
   walk_mode_e             rl_m2_q;
+  desc_t                  rl_d1_q;
+  desc_t                  rl_d2_q;
 
   logic                   ref_in_ready;
   logic                   cpl_in_ready;
@@ -461,10 +472,10 @@ module hrm_ack_proc_rel
         automatic logic held, scan_on, free_port, exempt;
         automatic logic rel_on, rel_step;
         automatic desc_t rel_head;
-        automatic logic mark_on, mark_have, mark_cpl_d;
+        automatic logic mark_on, mark_have, mark_cpl_d, mark_flag;
         automatic desc_t mark_desc;
         automatic desc_kind_e mark_kind;
-        automatic logic loss_on, loss_have, loss_seen, loss_lost;
+        automatic logic loss_on, loss_have, loss_seen, loss_lost, loss_flag;
         automatic desc_t loss_desc;
         automatic desc_kind_e loss_kind;
         automatic logic [DWIN_W-1:0] mtgt;
@@ -498,15 +509,15 @@ module hrm_ack_proc_rel
         mark_have = ans_mark || mk_ok_q[e][w];
         mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
         mark_kind = ans_mark ? rl_rsp_kind_i : mk_kind_q[e][w];
-        mark_cpl_d = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt) &&
-                     !acked_i[mark_desc[AW-1:0]];
+        mark_flag = ans_mark ? ans_flag : mk_flag_q[e][w];
+        mark_cpl_d = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt) && !mark_flag;
 
         loss_on   = scan_on && !mark_on && !rewind_ok_q[e][w] && !exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt);
         loss_have = ans_loss || ls_ok_q[e][w];
         loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
-        loss_seen = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt) ||
-                    acked_i[loss_desc[AW-1:0]];
+        loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
+        loss_seen = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt) || loss_flag;
         // The receipt of the push at the push-data base is not reported, and
         // a target that holds it holds the pushes after it as well, so it is
         // lost only once a later push is data-acknowledged
@@ -523,6 +534,7 @@ module hrm_ack_proc_rel
         walk_kind[k] = ans_rel ? rl_rsp_kind_i : kind_q[e][w];
         walk_cpl[k]  = 1'b0;
         walk_lost[k] = 1'b0;
+        walk_flag[k] = 1'b0;
         head_pass[k] = 1'b0;
         stop_want[k] = 1'b0;
         tm_req[k]    = 1'b0;
@@ -533,7 +545,8 @@ module hrm_ack_proc_rel
           // A step drops the list reference and completes a push not yet
           // completed by a bitmap; a walk without the head's kind reads it
           walk_step[k] = rel_step;
-          walk_cpl[k]  = rel_step && (walk_kind[k] == DK_PUSH) && !acked_i[rel_head[AW-1:0]];
+          walk_flag[k] = ans_rel ? ans_flag : hd_flag_q[e][w];
+          walk_cpl[k]  = rel_step && (walk_kind[k] == DK_PUSH) && !walk_flag[k];
           walk_rd[k]   = !(rel_step && (rel_head == win.out.tail));
           walk_self[k] = !rel_step;
           walk_req[k]  = free_port && (!rel_step || (ref_in_ready && cpl_in_ready));
@@ -543,6 +556,7 @@ module hrm_ack_proc_rel
             head_pass[k] = !busy_q[e][w];
           end else if (mark_have) begin
             walk_step[k] = 1'b1;
+            walk_flag[k] = mark_flag;
             walk_desc[k] = mark_desc;
             walk_kind[k] = mark_kind;
             walk_cpl[k]  = mark_cpl_d && (mark_kind == DK_PUSH);
@@ -556,6 +570,7 @@ module hrm_ack_proc_rel
         end else if (loss_on) begin
           walk_mode[k] = M_LOSS;
           if (loss_have) begin
+            walk_flag[k] = loss_flag;
             walk_desc[k] = loss_desc;
             walk_kind[k] = loss_kind;
             if (loss_seen || loss_lost) begin
@@ -722,6 +737,8 @@ module hrm_ack_proc_rel
     rl_w1_q <= g_w;
     rl_s1_q <= rl_rd_self_o;
     rl_m1_q <= g_mode;
+    rl_d1_q <= g_desc;
+    rl_d2_q <= rl_d1_q;
     rl_e2_q <= rl_e1_q;
     rl_w2_q <= rl_w1_q;
     rl_s2_q <= rl_s1_q;
@@ -757,6 +774,8 @@ module hrm_ack_proc_rel
       .out_data_o (cpl_o),
       .count_o    (cpl_count)
   );
+
+  assign ans_flag = acked_i[(rl_s2_q ? rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
 
   // ===========================================================================
   // Send times for the loss search, one read a cycle
@@ -1080,13 +1099,16 @@ module hrm_ack_proc_rel
             M_MARK: begin
               mk_desc_q[e][w] <= rl_rsp_next_i;
               mk_kind_q[e][w] <= rl_rsp_kind_i;
+              mk_flag_q[e][w] <= ans_flag;
             end
             M_LOSS: begin
               ls_desc_q[e][w] <= rl_s2_q ? ctx_q[e].win[w].out.head : rl_rsp_next_i;
               ls_kind_q[e][w] <= rl_rsp_kind_i;
+              ls_flag_q[e][w] <= ans_flag;
             end
             default: begin
-              kind_q[e][w] <= rl_rsp_kind_i;
+              kind_q[e][w]    <= rl_rsp_kind_i;
+              hd_flag_q[e][w] <= ans_flag;
               if (!rl_s2_q) ctx_q[e].win[w].out.head <= rl_rsp_next_i;
             end
           endcase
@@ -1105,7 +1127,7 @@ module hrm_ack_proc_rel
               ctx_q[e].win[w].mark_cnt  <= ctx_q[e].win[w].mark_cnt + 1'b1;
               ctx_q[e].win[w].mark_desc <= walk_desc[k];
               // A new mark ends the backoff, as a base that moves does
-              if (mark_valid_o && !acked_i[walk_desc[k][AW-1:0]]) begin
+              if (mark_valid_o && !walk_flag[k]) begin
                 ctx_q[e].win[w].mark_acked <= ctx_q[e].win[w].mark_acked + 1'b1;
                 ctx_q[e].rto_backoff       <= '0;
                 ctx_q[e].retries           <= '0;
@@ -1115,7 +1137,7 @@ module hrm_ack_proc_rel
               ctx_q[e].win[w].rack_cnt  <= ctx_q[e].win[w].rack_cnt + 1'b1;
               ctx_q[e].win[w].rack_desc <= walk_desc[k];
               ctx_q[e].win[w].rack_wait <= 1'b0;
-              if (!walk_lost[k] && !acked_i[walk_desc[k][AW-1:0]]) begin
+              if (!walk_lost[k] && !walk_flag[k]) begin
                 ctx_q[e].rto_backoff <= '0;
                 ctx_q[e].retries     <= '0;
               end
@@ -1131,7 +1153,7 @@ module hrm_ack_proc_rel
             default: begin
               ctx_q[e].win[w].out.head <= walk_desc[k];
               if (walk_tail[k]) ctx_q[e].win[w].out.valid <= 1'b0;
-              if (acked_i[walk_desc[k][AW-1:0]] && (ctx_q[e].win[w].mark_acked != '0)) begin
+              if (walk_flag[k] && (ctx_q[e].win[w].mark_acked != '0)) begin
                 ctx_q[e].win[w].mark_acked <= ctx_q[e].win[w].mark_acked - 1'b1;
               end
             end
