@@ -685,7 +685,9 @@ its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
 next link, sets the descriptor's data-acknowledged mark and sends CPL_OK for a
 push whose bit is set and whose mark is clear. The marks are POOL flops in the
 acknowledgment processor, set by these steps and cleared when the list
-reference of the descriptor is dropped. ``win[w].mark_acked`` counts the marked
+reference of the descriptor is dropped. A walk takes the mark of a descriptor
+with the link answer that names it, which is safe because only the walk of its
+own window marks a descriptor, and never while it is the head. ``win[w].mark_acked`` counts the marked
 packets behind the cursor. When the second stage counted more data-acknowledged
 bits behind the cursor than that, a packet the walk passed while only received
 has since been data-acknowledged, and the walk starts again at the base.
