@@ -703,8 +703,9 @@ no later push. A lost packet goes to a four-entry loss queue, which takes the
 send reference, sends the packet through the retransmission queue with
 ``retx`` and ``ack_req`` set, and sends one RUE_RETX event per ACK. Its Karn
 mark is raised when it is queued. The walk stops at the first packet that is
-neither, sets ``win[w].rack_wait`` and, when no other window of the connection
-waits, queues a timer command for REG_REORDER ns behind the ACK's own. A scan
+neither. When that packet was last sent before the RACK time, the walk sets
+``win[w].rack_wait`` and, when no other window of the connection waits, queues a
+timer command for REG_REORDER ns behind the ACK's own. A scan
 read of an entry holds back the application of its next ACK, and the
 application holds back the scans of its entry, so a scan always sees the
 cursors and bases of the last ACK applied.

@@ -621,7 +621,8 @@ The sender examines the outstanding packets of each window in PSN order, up to
 the highest PSN that the ACK reports received. It passes a packet reported
 received or marked data-acknowledged, declares lost and passes a packet that the
 first rule makes lost, and stops at any other packet, where the next ACK
-resumes. When a window stops and no other window of its connection waits, the
+resumes. When a window stops at a packet last sent before the newest packet
+reported received, and no other window of its connection waits, the
 retransmission timer is armed for REG_REORDER ns. At its expiry the packet at
 which each waiting window stopped is declared lost, and the timer is armed again
 for the probe or the RTO. An ACK that advances a base re-arms the timer as

@@ -452,6 +452,7 @@ module hrm_ack_proc_rel
   logic       [WALKS-1:0] rewind;     // the mark walk starts again from the head
   logic       [WALKS-1:0] loss_stop;
   logic       [WALKS-1:0] stop_want;  // the search stops at a packet not yet lost
+  logic       [WALKS-1:0] stop_wait;  // and waits for the reorder window
   logic       [WALKS-1:0] tm_req;
   logic       [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic       [WALKS-1:0] scan_on_k;
@@ -537,6 +538,7 @@ module hrm_ack_proc_rel
         walk_flag[k] = 1'b0;
         head_pass[k] = 1'b0;
         stop_want[k] = 1'b0;
+        stop_wait[k] = 1'b0;
         tm_req[k]    = 1'b0;
         scan_left[k] = (win.mark_cnt < mtgt) || rewind_ok_q[e][w] ||
                        (!exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt));
@@ -580,6 +582,9 @@ module hrm_ack_proc_rel
               walk_req[k]  = loss_seen || loss_ready_i;
             end else if (ls_sent_ok_q[e][w]) begin
               stop_want[k] = 1'b1;
+              // The reorder window runs only once a packet sent after the
+              // last send of this one is reported received
+              stop_wait[k] = win.rack_valid && !time_le(win.rack_sent, ls_sent_q[e][w]);
             end else begin
               tm_req[k] = !ls_tm_q[e][w];
             end
@@ -605,7 +610,7 @@ module hrm_ack_proc_rel
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (ctx_q[k/NUM_WIN].win[w].rack_wait) waiting = 1'b1;
       end
-      arm_need[k] = stop_want[k] && !waiting;
+      arm_need[k] = stop_wait[k] && !waiting;
     end
   end
 
@@ -1120,7 +1125,7 @@ module hrm_ack_proc_rel
           ctx_q[e].win[w].mark_desc <= ctx_q[e].win[w].out.head;
         end
         if (rewind[k]) ctx_q[e].win[w].mark_cnt <= '0;
-        if (loss_stop[k]) ctx_q[e].win[w].rack_wait <= 1'b1;
+        if (loss_stop[k] && stop_wait[k]) ctx_q[e].win[w].rack_wait <= 1'b1;
         if (walk_go && walk_grant[k] && walk_step[k]) begin
           case (walk_mode[k])
             M_MARK: begin

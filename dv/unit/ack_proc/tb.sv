@@ -993,11 +993,14 @@ module tb;
                  t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent) &&
                  ((w != WIN_DATA) || (r != 0) || (mtgt != 0));
           if (!seen && !lost) begin
-            if (!wait_any(c)) begin
-              exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c),
-                                   gen: mctx[c].gen, expiry: now32() + cfg.reorder_ns});
+            // The reorder window runs once a packet sent after it is reported
+            if (mctx[c].win[w].rack_valid && !t_le(mctx[c].win[w].rack_sent, sent_mem[d])) begin
+              if (!wait_any(c)) begin
+                exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c),
+                                     gen: mctx[c].gen, expiry: now32() + cfg.reorder_ns});
+              end
+              mctx[c].win[w].rack_wait = 1'b1;
             end
-            mctx[c].win[w].rack_wait = 1'b1;
             break;
           end
           if (seen && !flag[d]) begin
@@ -1251,6 +1254,14 @@ module tb;
     h.flags.window = win_e'(ew);
     h.echo_psn     = mctx[c].win[ew].una + seq_t'($urandom_range(0, 8)) - 2;
     h.echo_t1      = {32'($urandom()), now32() - 32'($urandom_range(0, 40000))};
+    // At times the echo follows a packet of its window closely, which puts
+    // that packet inside the reorder window
+    if (($urandom_range(0, 1) == 0) && (lists[c][list_of(win_e'(ew))].size() != 0)) begin
+      int l;
+      l = list_of(win_e'(ew));
+      h.echo_t1[31:0] = sent_mem[lists[c][l][$urandom_range(0, lists[c][l].size() - 1)]] +
+                        32'($urandom_range(0, 2500));
+    end
     h.hold_ns      = ($urandom_range(0, 3) == 0) ? 32'($urandom()) : 32'($urandom_range(0, 9000));
     e     = '0;
     e.ack = h;
@@ -1833,7 +1844,11 @@ module tb;
           0, 21
       ))
         0, 1, 2, 3, 4: send_some(c);
-        5, 6, 7, 8:    op_ack(c);
+        5, 6, 7, 8: begin
+          op_ack(c);
+          // A window that waits for the reorder window: let it expire
+          if (wait_any(c) && ($urandom_range(0, 1) == 0)) op_rto(c, 1'b0);
+        end
         9:             op_nack(c, NACK_RNR);
         10:            op_nack(c, NACK_RESOURCE);
         11:            op_nack(c, NACK_CIE);
