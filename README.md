@@ -159,7 +159,7 @@ CI reports them without failing.
 | `perf_hdr_pullreq_*` fail | PULL_REQs at the header rate are refused with NACK_RESOURCE while the target ULP is ready (about 1 in 3). Not analysed. |
 | `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
 | `stats_count` fails | A packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. The case also expects ST_RUE_EVT to equal the ACKs received and ST_TLP to stay 0, but pushes refused without a NACK are found lost by RACK, which adds Retransmission events and a probe. |
-| `cie_record` fails | With REG_RTO_MIN at 1 µs, the RTO resends and the fills of pushes completed in error queue a fourth send of one descriptor while three wait at the formatter, which the two-bit send count of the timer manager does not hold (assertion `a_legal_msg`). The case passed before the sender applied EACK bitmaps, with other timing. |
+| `cie_record` fails | With REG_RTO_MIN at 1 µs, the RTO resends and the fills of pushes completed in error queue a fourth send of one descriptor while three wait at the formatter, which the two-bit send count of the timer manager does not hold (assertion `a_legal_msg`). |
 | `tlp_probe` fails | A push that the target ULP holds at the push-data base while it accepts later pushes is declared lost by RACK, because the receipt of the base packet is not reported (interface section 6.4). The case counts that retransmission as a probe of a packet other than the newest. |
 | `reg_rules` fails | The overflow bit of REG_EVT_COUNT reads set after a write to REG_CMD without byte 0, with no event dropped. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
