@@ -103,9 +103,9 @@ targets and, for the ACK latency, the specification's.
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 54 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 51 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 76.5% unordered, 90.9% ordered   |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 93.6% ordered   |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 33.3% unordered, ordered hangs   |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 76.5% unordered, 86.4% ordered   |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.0% ordered   |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 75.0% unordered, ordered hangs   |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
 Synthesis of every unit and of the whole design at the slow ASAP7 corner
@@ -154,7 +154,7 @@ CI reports them without failing.
 
 | Item | Reason |
 |------|--------|
-| `perf_loss_large`, `perf_loss_small` fail | With RACK, 76% of losses on unordered connections and 91% on ordered ones are recovered without an RTO, against 99%. The remaining RTOs come from connections that send again after being idle: the scheduler arms the timer for REG_RTO_MIN without a probe, so a lost packet with no later one waits for the RTO. With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
+| `perf_loss_large`, `perf_loss_small` fail | With RACK, 76% of losses on unordered connections and 86% on ordered ones in the large build are recovered without an RTO, against 99%. The remaining RTOs come from connections that send again after being idle: the scheduler arms the timer for REG_RTO_MIN without a probe, so a lost packet with no later one waits for the RTO. With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. The timer manager takes one reference message per cycle and each released push needs two. |
 | `perf_hdr_pullreq_*` fail | PULL_REQs at the header rate are refused with NACK_RESOURCE while the target ULP is ready (about 1 in 3). Not analysed. |
 | `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
