@@ -649,66 +649,67 @@ other.
 
 An ACK is applied to the held context in three stages, and a new ACK enters
 every two cycles, so the bases set by the second stage are read by the first
-stage of the next ACK. The first stage computes the advance of each window (reported base minus
-``win[w].una``), the outstanding count, the round trip, the Karn test on
-``win[echo window]``, where the echo window is ``flags.window`` of the ACK, and
-the highest PSN of each window that the bitmaps report received and
+stage of the next ACK. The first stage computes the advance of each window
+(reported base minus ``win[w].una``), the outstanding count, the round trip, the
+Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
+the ACK, and the highest PSN of each window that the bitmaps report received and
 data-acknowledged. The second stage ignores an advance beyond the outstanding
 count, sets the new bases, moves the cursors of the bitmap walk and the loss
 search back by the advance, takes the echoed send time as the RACK time of the
 echo window when it is newer, lets a retransmission mark lapse once its base
-passes it, clears the backoff, the retry count and the reorder waits when a
-base moved, and moves a connection blocked on its window to the ring. It also
-counts the data-acknowledged bits behind the bitmap cursor. The third stage adds
-the advances to the release walks, sends the rate-update event of every ACK of
-an open connection and, when a base moved, the timer command. The event carries
-the sum of the advances of the two data windows as ``acked``, and the
-retransmission timer is re-armed, or cancelled when every window is empty. It is re-armed for REG_TLP with
-``tlp_armed`` set when REG_TLP is not 0 and shorter than REG_RTO_MIN (at most
-REG_RTO_MAX), and for that RTO otherwise. Both leave before any descriptor is
-released.
+passes it, clears the backoff, the retry count and the reorder waits when a base
+moved, and moves a connection blocked on its window to the ring. It also counts
+the data-acknowledged bits behind the bitmap cursor. The third stage adds the
+advances to the release walks, sends the rate-update event of every ACK of an
+open connection and, when a base moved, the timer command. The event carries the
+sum of the advances of the two data windows as ``acked``, and the retransmission
+timer is re-armed, or cancelled when every window is empty. It is re-armed for
+REG_TLP with ``tlp_armed`` set when REG_TLP is not 0 and shorter than
+REG_RTO_MIN (at most REG_RTO_MAX), and for that RTO otherwise. Both leave before
+any descriptor is released.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk step drops the list reference of the window's
 head, sends CPL_OK for a push that no bitmap has completed, and reads the head's
-link, unless the head is the tail, in which case the list becomes empty. Links are read from a private
-copy of the link RAM in the descriptor store, which takes every link write and
-answers in two cycles. An answer can start the walk's next step in the same
-cycle, so a walk releases one descriptor every two cycles. The port takes one
-read per cycle, and walks of all entries and windows share it in round robin.
-The first step of a walk reads the kind of the head from the same port. A new
-ACK of a held connection adds its advance to the walk in progress.
+link, unless the head is the tail, in which case the list becomes empty. Links
+are read from a private copy of the link RAM in the descriptor store, which
+takes every link write and answers in two cycles. An answer can start the walk's
+next step in the same cycle, so a walk releases one descriptor every two cycles.
+The port takes one read per cycle, and walks of all entries and windows share it
+in round robin. The first step of a walk reads the kind of the head from the
+same port. A new ACK of a held connection adds its advance to the walk in
+progress.
 
 Once a window's release has ended, the same walk applies the ACK's bitmaps from
 its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
 ``win[w].mark_desc``) up to the highest data-acknowledged PSN. A step reads the
 next link, sets the descriptor's data-acknowledged mark and sends CPL_OK for a
 push whose bit is set and whose mark is clear. The marks are POOL flops in the
-acknowledgment processor, set by these steps and cleared when the list
-reference of the descriptor is dropped. A walk takes the mark of a descriptor
-with the link answer that names it, which is safe because only the walk of its
-own window marks a descriptor, and never while it is the head. ``win[w].mark_acked`` counts the marked
-packets behind the cursor. When the second stage counted more data-acknowledged
-bits behind the cursor than that, a packet the walk passed while only received
-has since been data-acknowledged, and the walk starts again at the base.
+acknowledgment processor, set by these steps and cleared when the list reference
+of the descriptor is dropped. A walk takes the mark of a descriptor with the
+link answer that names it, which is safe because only the walk of its own window
+marks a descriptor, and never while it is the head. ``win[w].mark_acked`` counts
+the marked packets behind the cursor. When the second stage counted more
+data-acknowledged bits behind the cursor than that, a packet the walk passed
+while only received has since been data-acknowledged, and the walk starts again
+at the base.
 
-The walk then searches for losses from its loss cursor (``win[w].rack_cnt``
-and ``win[w].rack_desc``) up to the highest PSN reported received, unless the
-window is refused, resending, or waiting for a kept packet that is still
-outstanding. A packet with its received bit or its mark is passed. For any other
-packet the walk reads the send time from the descriptor store and compares it
-with the window's RACK time. A packet sent at least REG_REORDER ns before it is
-lost, unless it is the push at the push-data base and the ACK data-acknowledges
-no later push. A lost packet goes to a four-entry loss queue, which takes the
-send reference, sends the packet through the retransmission queue with
-``retx`` and ``ack_req`` set, and sends one RUE_RETX event per ACK. Its Karn
-mark is raised when it is queued. The walk stops at the first packet that is
-neither. When that packet was last sent before the RACK time, the walk sets
-``win[w].rack_wait`` and, when no other window of the connection waits, queues a
-timer command for REG_REORDER ns behind the ACK's own. A scan
-read of an entry holds back the application of its next ACK, and the
-application holds back the scans of its entry, so a scan always sees the
-cursors and bases of the last ACK applied.
+The walk then searches for losses from its loss cursor (``win[w].rack_cnt`` and
+``win[w].rack_desc``) up to the highest PSN reported received, unless the window
+is refused, resending, or waiting for a kept packet that is still outstanding. A
+packet with its received bit or its mark is passed. For any other packet the
+walk reads the send time from the descriptor store and compares it with the
+window's RACK time. A packet sent at least REG_REORDER ns before it is lost,
+unless it is the push at the push-data base and the ACK data-acknowledges no
+later push. A lost packet goes to a four-entry loss queue, which takes the send
+reference, sends the packet through the retransmission queue with ``retx`` and
+``ack_req`` set, and sends one RUE_RETX event per ACK. Its Karn mark is raised
+when it is queued. The walk stops at the first packet that is neither. When that
+packet was last sent before the RACK time, the walk sets ``win[w].rack_wait``
+and, when no other window of the connection waits, queues a timer command for
+REG_REORDER ns behind the ACK's own. A scan read of an entry holds back the
+application of its next ACK, and the application holds back the scans of its
+entry, so a scan always sees the cursors and bases of the last ACK applied.
 
 The entry writes the context back once its walks have ended and no ACK waits.
 An entry whose ACK finds the event queues full writes back as well and locks
