@@ -375,10 +375,10 @@ module hrm_ack_proc
   // Data-acknowledged marks, one per descriptor. A bitmap sets a mark, and
   // the list reference drop of the descriptor clears it, so a descriptor
   // is unmarked when it is next sent.
-  logic     [POOL-1:0] acked_q;
-  logic                mark_valid;
-  desc_t               mark_desc;
-  logic                unmark;
+  logic  [POOL-1:0] acked_q;
+  logic             mark_valid;
+  desc_t            mark_desc;
+  logic             unmark;
 
   assign unmark = ref_valid_o && ref_ready_i && (ref_o.kind == REF_LIST) && !ref_o.take;
 
@@ -730,14 +730,14 @@ module hrm_ack_proc
 
   // The marks are kept here, so the store's mark RAM and the shared link
   // writes are not used
-  assign ack_wr_valid_o  = 1'b0;
-  assign ack_wr_desc_o   = '0;
-  assign ack_wr_data_o   = '0;
-  assign ack_rd_valid_o  = 1'b0;
-  assign ack_rd_desc_o   = '0;
-  assign lk_wr_valid_o   = 1'b0;
-  assign lk_wr_desc_o    = '0;
-  assign lk_wr_next_o    = '0;
+  assign ack_wr_valid_o = 1'b0;
+  assign ack_wr_desc_o  = '0;
+  assign ack_wr_data_o  = '0;
+  assign ack_rd_valid_o = 1'b0;
+  assign ack_rd_desc_o  = '0;
+  assign lk_wr_valid_o  = 1'b0;
+  assign lk_wr_desc_o   = '0;
+  assign lk_wr_next_o   = '0;
 
   logic unused_inputs;
   assign unused_inputs = ^{ack_rd_ready_i, rl_ref_sel, rl_rue_sel, retx_sel,

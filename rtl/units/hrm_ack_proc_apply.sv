@@ -26,23 +26,23 @@ module hrm_ack_proc_apply
     output logic                   evt_idle_o,
 
     // Second stage: the context updates
-    output logic               p_valid_o,
-    output logic [  JOB_W-1:0] p_idx_o,
-    output seq_t [NUM_WIN-1:0] p_cum_o,
-    output logic [NUM_WIN-1:0] p_ok_o,
-    output logic [NUM_WIN-1:0] p_lapse_o,
-    output logic [NUM_WIN-1:0] p_raise_o,
-    output logic [NUM_WIN-1:0] p_kept_hit_o,
-    output logic               p_progress_o,
-    output logic               p_blocked_o,
-    output logic               p_tlp_o,
-    output logic [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt_o,
-    output logic [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_o,
-    output logic [NUM_WIN-1:0][DWIN_W-1:0] p_behind_o,
-    output ack_bm_t            p_bm_o,
-    output logic               p_rack_o,
-    output win_e               p_echo_win_o,
-    output time_t              p_echo_t1_o,
+    output logic                              p_valid_o,
+    output logic    [  JOB_W-1:0]             p_idx_o,
+    output seq_t    [NUM_WIN-1:0]             p_cum_o,
+    output logic    [NUM_WIN-1:0]             p_ok_o,
+    output logic    [NUM_WIN-1:0]             p_lapse_o,
+    output logic    [NUM_WIN-1:0]             p_raise_o,
+    output logic    [NUM_WIN-1:0]             p_kept_hit_o,
+    output logic                              p_progress_o,
+    output logic                              p_blocked_o,
+    output logic                              p_tlp_o,
+    output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt_o,
+    output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_o,
+    output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_behind_o,
+    output ack_bm_t                           p_bm_o,
+    output logic                              p_rack_o,
+    output win_e                              p_echo_win_o,
+    output time_t                             p_echo_t1_o,
 
     // Third stage: the counts to release
     output logic               q_valid_o,
@@ -65,34 +65,34 @@ module hrm_ack_proc_apply
 
   localparam int unsigned EVT_DEPTH = 4;
 
-  logic                   p_valid_q;
-  logic                   q_valid_q;
-  logic     [  JOB_W-1:0] p_idx_q;
-  ack_job_t               p_ack_q;
-  logic                   p_open_q;
-  logic                   p_blocked_q;
-  gen_t                   p_gen_q;
-  seq_t     [NUM_WIN-1:0] p_adv_q;
-  seq_t     [NUM_WIN-1:0] p_out_q;
-  seq_t     [NUM_WIN-1:0] p_kept_off_q;
-  logic     [NUM_WIN-1:0] p_lt_cum_q;
-  logic     [NUM_WIN-1:0] p_lt_una_q;
-  logic     [NUM_WIN-1:0] p_retx_q;
-  logic     [NUM_WIN-1:0] p_kept_q;
-  logic     [NUM_WIN-1:0] p_moved_q;
-  seq_t                   p_echo_off_q;
-  logic     [NUM_WIN-1:0] p_any_q;
+  logic                                 p_valid_q;
+  logic                                 q_valid_q;
+  logic     [  JOB_W-1:0]               p_idx_q;
+  ack_job_t                             p_ack_q;
+  logic                                 p_open_q;
+  logic                                 p_blocked_q;
+  gen_t                                 p_gen_q;
+  seq_t     [NUM_WIN-1:0]               p_adv_q;
+  seq_t     [NUM_WIN-1:0]               p_out_q;
+  seq_t     [NUM_WIN-1:0]               p_kept_off_q;
+  logic     [NUM_WIN-1:0]               p_lt_cum_q;
+  logic     [NUM_WIN-1:0]               p_lt_una_q;
+  logic     [NUM_WIN-1:0]               p_retx_q;
+  logic     [NUM_WIN-1:0]               p_kept_q;
+  logic     [NUM_WIN-1:0]               p_moved_q;
+  seq_t                                 p_echo_off_q;
+  logic     [NUM_WIN-1:0]               p_any_q;
   logic     [NUM_WIN-1:0][BM_IDX_W-1:0] p_hi_q;
-  logic     [NUM_WIN-1:0] p_ack_any_q;
+  logic     [NUM_WIN-1:0]               p_ack_any_q;
   logic     [NUM_WIN-1:0][BM_IDX_W-1:0] p_ack_hi_q;
-  logic                   p_rack_new_q;
-  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_cut_q;
-  logic                   p_karn_q;
-  time_t                  p_rtt_q;
-  logic     [        2:0] rue_count;
-  logic     [        2:0] tmr_count;
-  logic                   rue_in_ready;
-  logic                   tmr_in_ready;
+  logic                                 p_rack_new_q;
+  logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_cut_q;
+  logic                                 p_karn_q;
+  time_t                                p_rtt_q;
+  logic     [        2:0]               rue_count;
+  logic     [        2:0]               tmr_count;
+  logic                                 rue_in_ready;
+  logic                                 tmr_in_ready;
 
   // Room for the events of the ACKs in flight
   assign room_o = ({1'b0, rue_count} + 4'(p_valid_q) + 4'(q_valid_q) < 4'(EVT_DEPTH)) &&
@@ -154,14 +154,14 @@ module hrm_ack_proc_apply
       p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
       p_gen_q     <= a_ctx.gen;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        p_adv_q[w]      <= a_ack.cum[w] - a_ctx.win[w].una;
-        p_out_q[w]      <= a_ctx.win[w].next - a_ctx.win[w].una;
+        p_adv_q[w] <= a_ack.cum[w] - a_ctx.win[w].una;
+        p_out_q[w] <= a_ctx.win[w].next - a_ctx.win[w].una;
         p_kept_off_q[w] <= kept_i[w].psn - a_ctx.win[w].una;
-        p_kept_q[w]     <= kept_i[w].waiting;
-        p_lt_cum_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ack.cum[w]);
-        p_lt_una_q[w]   <= seq_lt(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
-        p_retx_q[w]     <= a_ctx.win[w].retx_valid;
-        p_moved_q[w]    <= (a_ack.cum[w] != a_ctx.win[w].una);
+        p_kept_q[w] <= kept_i[w].waiting;
+        p_lt_cum_q[w] <= seq_lt(a_ctx.win[w].retx_hi, a_ack.cum[w]);
+        p_lt_una_q[w] <= seq_lt(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
+        p_retx_q[w] <= a_ctx.win[w].retx_valid;
+        p_moved_q[w] <= (a_ack.cum[w] != a_ctx.win[w].una);
         // Mark cursor once the base has moved
         p_cut_q[w]      <= (seq_t'(a_ack.cum[w] - a_ctx.win[w].una) >=
                             seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :
@@ -179,19 +179,19 @@ module hrm_ack_proc_apply
   end
 
   // Checks: a base outside the sent range is ignored
-  logic  [NUM_WIN-1:0] c_ok;
+  logic  [NUM_WIN-1:0]             c_ok;
   logic  [NUM_WIN-1:0][DWIN_W-1:0] c_mark_tgt;
   logic  [NUM_WIN-1:0][DWIN_W-1:0] c_loss_tgt;
-  logic                c_rack;
+  logic                            c_rack;
   logic  [NUM_WIN-1:0][DWIN_W-1:0] c_behind;
-  logic  [NUM_WIN-1:0] c_empty;
-  logic  [NUM_WIN-1:0] c_lapse;
-  logic  [NUM_WIN-1:0] c_kept_hit;
-  logic                c_progress;
-  logic                c_echo_new;
-  time_t               rto_first;
-  time_t               retx_first;
-  logic                tlp_first;
+  logic  [NUM_WIN-1:0]             c_empty;
+  logic  [NUM_WIN-1:0]             c_lapse;
+  logic  [NUM_WIN-1:0]             c_kept_hit;
+  logic                            c_progress;
+  logic                            c_echo_new;
+  time_t                           rto_first;
+  time_t                           retx_first;
+  logic                            tlp_first;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin

@@ -32,18 +32,18 @@ module hrm_ack_proc_loss
 );
 
   typedef enum logic [1:0] {
-    L_REF  = 2'd0,
-    L_CMD  = 2'd1,
-    L_EVT  = 2'd2
+    L_REF = 2'd0,
+    L_CMD = 2'd1,
+    L_EVT = 2'd2
   } step_e;
 
-  logic                          head_valid;
-  logic                          head_pop;
-  retx_req_t                     head_cmd;
-  logic                          head_evt;
+  logic                            head_valid;
+  logic                            head_pop;
+  retx_req_t                       head_cmd;
+  logic                            head_evt;
   logic      [$clog2(DEPTH+1)-1:0] count;
-  step_e                         step_q;
-  time_t                         evt_time_q;
+  step_e                           step_q;
+  time_t                           evt_time_q;
 
   hrm_fifo #(
       .DEPTH(DEPTH),

@@ -54,9 +54,9 @@ module hrm_ack_proc_rel
     input kept_t [NUM_WIN-1:0] kept_wdata_i,
 
     // Data-acknowledged marks of the descriptors, set here
-    input  logic [POOL-1:0] acked_i,
-    output logic            mark_valid_o,
-    output desc_t           mark_desc_o,
+    input  logic  [POOL-1:0] acked_i,
+    output logic             mark_valid_o,
+    output desc_t            mark_desc_o,
 
     // Send times of the descriptors
     output logic       time_rd_valid_o,
@@ -269,38 +269,38 @@ module hrm_ack_proc_rel
   // ===========================================================================
 
   // Stages of the application
-  logic                           p_valid;
-  logic [  JOB_W-1:0]             p_idx;
-  seq_t [NUM_WIN-1:0]             p_cum;
-  logic [NUM_WIN-1:0]             p_ok;
-  logic [NUM_WIN-1:0]             p_lapse;
-  logic [NUM_WIN-1:0]             p_raise;
-  logic [NUM_WIN-1:0]             p_kept_hit;
-  logic                           p_progress;
-  logic                           p_blocked;
-  logic                           p_tlp;
-  logic [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt;
-  logic [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt;
-  logic [NUM_WIN-1:0][DWIN_W-1:0] p_behind;
-  ack_bm_t                        p_bm;
-  logic                           p_rack;
-  win_e                           p_echo_win;
-  time_t                          p_echo_t1;
-  logic                           q_valid;
-  logic [  JOB_W-1:0]             q_idx;
-  seq_t [NUM_WIN-1:0]             q_adv;
+  logic                               p_valid;
+  logic     [  JOB_W-1:0]             p_idx;
+  seq_t     [NUM_WIN-1:0]             p_cum;
+  logic     [NUM_WIN-1:0]             p_ok;
+  logic     [NUM_WIN-1:0]             p_lapse;
+  logic     [NUM_WIN-1:0]             p_raise;
+  logic     [NUM_WIN-1:0]             p_kept_hit;
+  logic                               p_progress;
+  logic                               p_blocked;
+  logic                               p_tlp;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_behind;
+  ack_bm_t                            p_bm;
+  logic                               p_rack;
+  win_e                               p_echo_win;
+  time_t                              p_echo_t1;
+  logic                               q_valid;
+  logic     [  JOB_W-1:0]             q_idx;
+  seq_t     [NUM_WIN-1:0]             q_adv;
 
-  logic [   JOBS-1:0]             app_req;
-  logic [   JOBS-1:0]             app_grant;
-  logic                           app_go;
-  logic                           app_room;
-  logic [   JOBS-1:0]             scan_flight;  // a scan read of the entry is in flight
-  logic [WALKS-1:0]               arm_need;
-  logic [WALKS-1:0]               arm_first;
-  logic [JOB_W-1:0]               arm_e;
-  logic                           rack_arm_ready;
-  tmr_cmd_t                       rack_arm;
-  logic [   JOBS-1:0]             app_hold;     // an ACK of the entry is being applied
+  logic     [   JOBS-1:0]             app_req;
+  logic     [   JOBS-1:0]             app_grant;
+  logic                               app_go;
+  logic                               app_room;
+  logic     [   JOBS-1:0]             scan_flight;  // a scan read of the entry is in flight
+  logic     [  WALKS-1:0]             arm_need;
+  logic     [  WALKS-1:0]             arm_first;
+  logic     [  JOB_W-1:0]             arm_e;
+  logic                               rack_arm_ready;
+  tmr_cmd_t                           rack_arm;
+  logic     [   JOBS-1:0]             app_hold;  // an ACK of the entry is being applied
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
@@ -331,43 +331,43 @@ module hrm_ack_proc_rel
   hrm_ack_proc_apply #(
       .JOBS(JOBS)
   ) u_apply (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg_i),
-      .now_i       (now_i),
-      .go_i        (app_go),
-      .idx_i       (app_idx),
-      .ctx_i       (ctx_q[app_idx]),
-      .ack_i       (pack_q[app_idx]),
-      .kept_i      (kept_q[app_idx]),
-      .room_o      (app_room),
-      .evt_idle_o  (evt_idle_o),
-      .p_valid_o   (p_valid),
-      .p_idx_o     (p_idx),
-      .p_cum_o     (p_cum),
-      .p_ok_o      (p_ok),
-      .p_lapse_o   (p_lapse),
-      .p_raise_o   (p_raise),
-      .p_kept_hit_o(p_kept_hit),
-      .p_progress_o(p_progress),
-      .p_blocked_o (p_blocked),
-      .p_tlp_o     (p_tlp),
-      .p_mark_tgt_o(p_mark_tgt),
-      .p_loss_tgt_o(p_loss_tgt),
-      .p_behind_o  (p_behind),
-      .p_bm_o      (p_bm),
-      .p_rack_o    (p_rack),
-      .p_echo_win_o(p_echo_win),
-      .p_echo_t1_o (p_echo_t1),
-      .q_valid_o   (q_valid),
-      .q_idx_o     (q_idx),
-      .q_adv_o     (q_adv),
-      .rue_valid_o (rue_valid_o),
-      .rue_ready_i (rue_ready_i),
-      .rue_o       (rue_o),
-      .tmr_valid_o (tmr_valid_o),
-      .tmr_ready_i (tmr_ready_i),
-      .tmr_o       (tmr_o),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .now_i           (now_i),
+      .go_i            (app_go),
+      .idx_i           (app_idx),
+      .ctx_i           (ctx_q[app_idx]),
+      .ack_i           (pack_q[app_idx]),
+      .kept_i          (kept_q[app_idx]),
+      .room_o          (app_room),
+      .evt_idle_o      (evt_idle_o),
+      .p_valid_o       (p_valid),
+      .p_idx_o         (p_idx),
+      .p_cum_o         (p_cum),
+      .p_ok_o          (p_ok),
+      .p_lapse_o       (p_lapse),
+      .p_raise_o       (p_raise),
+      .p_kept_hit_o    (p_kept_hit),
+      .p_progress_o    (p_progress),
+      .p_blocked_o     (p_blocked),
+      .p_tlp_o         (p_tlp),
+      .p_mark_tgt_o    (p_mark_tgt),
+      .p_loss_tgt_o    (p_loss_tgt),
+      .p_behind_o      (p_behind),
+      .p_bm_o          (p_bm),
+      .p_rack_o        (p_rack),
+      .p_echo_win_o    (p_echo_win),
+      .p_echo_t1_o     (p_echo_t1),
+      .q_valid_o       (q_valid),
+      .q_idx_o         (q_idx),
+      .q_adv_o         (q_adv),
+      .rue_valid_o     (rue_valid_o),
+      .rue_ready_i     (rue_ready_i),
+      .rue_o           (rue_o),
+      .tmr_valid_o     (tmr_valid_o),
+      .tmr_ready_i     (tmr_ready_i),
+      .tmr_o           (tmr_o),
       .rack_arm_valid_i(arm_need != '0),
       .rack_arm_ready_o(rack_arm_ready),
       .rack_arm_i      (rack_arm)
@@ -391,71 +391,71 @@ module hrm_ack_proc_rel
   // ===========================================================================
 
   // Bitmaps and reach of the last ACK applied, per entry
-  ack_bm_t                           bm_q       [JOBS];
-  logic    [NUM_WIN-1:0][DWIN_W-1:0] mtgt_q     [JOBS];
-  logic    [NUM_WIN-1:0][DWIN_W-1:0] ltgt_q     [JOBS];
-  logic    [NUM_WIN-1:0]             lstop_q    [JOBS];  // loss search stopped
-  logic    [NUM_WIN-1:0][DWIN_W-1:0] behind_q   [JOBS];
-  logic    [NUM_WIN-1:0]             rewind_ok_q[JOBS];  // compare behind_q once
-  logic                              evt_sent_q [JOBS];  // a lost packet had its event
+  ack_bm_t bm_q[JOBS];
+  logic [NUM_WIN-1:0][DWIN_W-1:0] mtgt_q[JOBS];
+  logic [NUM_WIN-1:0][DWIN_W-1:0] ltgt_q[JOBS];
+  logic [NUM_WIN-1:0] lstop_q[JOBS];  // loss search stopped
+  logic [NUM_WIN-1:0][DWIN_W-1:0] behind_q[JOBS];
+  logic [NUM_WIN-1:0] rewind_ok_q[JOBS];  // compare behind_q once
+  logic evt_sent_q[JOBS];  // a lost packet had its event
 
   // Marks of the head and of the scan candidates, taken with their link
   // answers. Only the walk of a window marks its descriptors, and never the
   // head, so a mark taken this way stays current until the step.
-  logic    [NUM_WIN-1:0]             hd_flag_q  [JOBS];
-  logic    [NUM_WIN-1:0]             mk_flag_q  [JOBS];
-  logic    [NUM_WIN-1:0]             ls_flag_q  [JOBS];
-  logic                              ans_flag;
-  logic       [WALKS-1:0]            walk_flag;
+  logic [NUM_WIN-1:0] hd_flag_q[JOBS];
+  logic [NUM_WIN-1:0] mk_flag_q[JOBS];
+  logic [NUM_WIN-1:0] ls_flag_q[JOBS];
+  logic ans_flag;
+  logic [WALKS-1:0] walk_flag;
 
   // Next descriptor of a scan, read and waiting for its step
-  logic    [NUM_WIN-1:0]             mk_ok_q    [JOBS];
-  desc_t   [NUM_WIN-1:0]             mk_desc_q  [JOBS];
-  desc_kind_e [NUM_WIN-1:0]          mk_kind_q  [JOBS];
-  logic    [NUM_WIN-1:0]             ls_ok_q    [JOBS];
-  desc_t   [NUM_WIN-1:0]             ls_desc_q  [JOBS];
-  desc_kind_e [NUM_WIN-1:0]          ls_kind_q  [JOBS];
-  logic    [NUM_WIN-1:0]             ls_tm_q    [JOBS];  // send time read in flight
-  logic    [NUM_WIN-1:0]             ls_sent_ok_q[JOBS];
-  time_t   [NUM_WIN-1:0]             ls_sent_q  [JOBS];
+  logic [NUM_WIN-1:0] mk_ok_q[JOBS];
+  desc_t [NUM_WIN-1:0] mk_desc_q[JOBS];
+  desc_kind_e [NUM_WIN-1:0] mk_kind_q[JOBS];
+  logic [NUM_WIN-1:0] ls_ok_q[JOBS];
+  desc_t [NUM_WIN-1:0] ls_desc_q[JOBS];
+  desc_kind_e [NUM_WIN-1:0] ls_kind_q[JOBS];
+  logic [NUM_WIN-1:0] ls_tm_q[JOBS];  // send time read in flight
+  logic [NUM_WIN-1:0] ls_sent_ok_q[JOBS];
+  time_t [NUM_WIN-1:0] ls_sent_q[JOBS];
 
   // Link answers come two cycles after the read
-  logic                   rl_v1_q;
-  logic                   rl_v2_q;
-  logic       [JOB_W-1:0] rl_e1_q;
-  logic       [JOB_W-1:0] rl_e2_q;
-  win_e                   rl_w1_q;
-  win_e                   rl_w2_q;
-  logic                   rl_s1_q;
-  logic                   rl_s2_q;
-  walk_mode_e             rl_m1_q;
-  walk_mode_e             rl_m2_q;
-  desc_t                  rl_d1_q;
-  desc_t                  rl_d2_q;
+  logic rl_v1_q;
+  logic rl_v2_q;
+  logic [JOB_W-1:0] rl_e1_q;
+  logic [JOB_W-1:0] rl_e2_q;
+  win_e rl_w1_q;
+  win_e rl_w2_q;
+  logic rl_s1_q;
+  logic rl_s2_q;
+  walk_mode_e rl_m1_q;
+  walk_mode_e rl_m2_q;
+  desc_t rl_d1_q;
+  desc_t rl_d2_q;
 
-  logic                   ref_in_ready;
-  logic                   cpl_in_ready;
+  logic ref_in_ready;
+  logic cpl_in_ready;
 
-  logic       [WALKS-1:0] walk_req;
-  logic       [WALKS-1:0] walk_grant;
-  logic                   walk_go;
-  walk_mode_e             walk_mode   [WALKS];
-  logic       [WALKS-1:0] walk_step;  // releases, marks or passes a descriptor
-  logic       [WALKS-1:0] walk_rd;    // reads a link
-  logic       [WALKS-1:0] walk_self;  // reads the kind of the descriptor itself
-  desc_t                  walk_desc   [WALKS];  // descriptor stepped over or read
-  desc_kind_e             walk_kind   [WALKS];
-  logic       [WALKS-1:0] walk_tail;
-  logic       [WALKS-1:0] walk_cpl;
-  logic       [WALKS-1:0] walk_lost;
-  logic       [WALKS-1:0] head_pass;  // a scan passes the head, which no bit reports
-  logic       [WALKS-1:0] rewind;     // the mark walk starts again from the head
-  logic       [WALKS-1:0] loss_stop;
-  logic       [WALKS-1:0] stop_want;  // the search stops at a packet not yet lost
-  logic       [WALKS-1:0] stop_wait;  // and waits for the reorder window
-  logic       [WALKS-1:0] tm_req;
-  logic       [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
-  logic       [WALKS-1:0] scan_on_k;
+  logic [WALKS-1:0] walk_req;
+  logic [WALKS-1:0] walk_grant;
+  logic walk_go;
+  walk_mode_e walk_mode[WALKS];
+  logic [WALKS-1:0] walk_step;  // releases, marks or passes a descriptor
+  logic [WALKS-1:0] walk_rd;  // reads a link
+  logic [WALKS-1:0] walk_self;  // reads the kind of the descriptor itself
+  desc_t walk_desc[WALKS];  // descriptor stepped over or read
+  desc_kind_e walk_kind[WALKS];
+  logic [WALKS-1:0] walk_tail;
+  logic [WALKS-1:0] walk_cpl;
+  logic [WALKS-1:0] walk_lost;
+  logic [WALKS-1:0] head_pass;  // a scan passes the head, which no bit reports
+  logic [WALKS-1:0] rewind;  // the mark walk starts again from the head
+  logic [WALKS-1:0] loss_stop;
+  logic [WALKS-1:0] stop_want;  // the search stops at a packet not yet lost
+  logic [WALKS-1:0] stop_wait;  // and waits for the reorder window
+  logic [WALKS-1:0] tm_req;
+  logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
+  logic [WALKS-1:0] scan_on_k;
 
   function automatic logic bit_at(logic [EACK_DATA_BM-1:0] bits, logic [DWIN_W-1:0] count);
     // Bit of the packet count places after the base, which is bit count - 1
@@ -482,29 +482,29 @@ module hrm_ack_proc_rel
         automatic logic [DWIN_W-1:0] mtgt;
         automatic logic [DWIN_W-1:0] ltgt;
 
-        win       = ctx_q[e].win[w];
-        mtgt      = mtgt_q[e][w];
-        ltgt      = ltgt_q[e][w];
-        answer    = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
-        ans_rel   = answer && (rl_m2_q == M_REL);
-        ans_mark  = answer && (rl_m2_q == M_MARK);
-        ans_loss  = answer && (rl_m2_q == M_LOSS);
-        held      = (state_q[e] == E_HELD);
+        win = ctx_q[e].win[w];
+        mtgt = mtgt_q[e][w];
+        ltgt = ltgt_q[e][w];
+        answer = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+        ans_rel = answer && (rl_m2_q == M_REL);
+        ans_mark = answer && (rl_m2_q == M_MARK);
+        ans_loss = answer && (rl_m2_q == M_LOSS);
+        held = (state_q[e] == E_HELD);
         free_port = answer || !busy_q[e][w];
 
         // Release
-        rel_on    = held && (remain_q[e][w] != '0);
-        rel_head  = (ans_rel && !rl_s2_q) ? rl_rsp_next_i : win.out.head;
-        rel_step  = ans_rel || kind_ok_q[e][w];
+        rel_on = held && (remain_q[e][w] != '0);
+        rel_head = (ans_rel && !rl_s2_q) ? rl_rsp_next_i : win.out.head;
+        rel_step = ans_rel || kind_ok_q[e][w];
 
         // Scans wait for the release and for the application of an ACK
-        scan_on   = held && !rel_on && !app_hold[e];
+        scan_on = held && !rel_on && !app_hold[e];
         scan_on_k[k] = scan_on;
-        exempt    = win.refused || win.resend || resend_q[e][w] ||
-                    (kept_q[e][w].waiting && seq_le(win.una, kept_q[e][w].psn) &&
-                     seq_lt(kept_q[e][w].psn, win.next));
+        exempt = win.refused || win.resend || resend_q[e][w] ||
+            (kept_q[e][w].waiting && seq_le(win.una, kept_q[e][w].psn) &&
+             seq_lt(kept_q[e][w].psn, win.next));
 
-        mark_on   = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
+        mark_on = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
         rewind[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
                     (behind_q[e][w] > win.mark_acked);
         mark_have = ans_mark || mk_ok_q[e][w];
@@ -523,23 +523,23 @@ module hrm_ack_proc_rel
         // a target that holds it holds the pushes after it as well, so it is
         // lost only once a later push is data-acknowledged
         loss_lost = ls_sent_ok_q[e][w] && win.rack_valid &&
-                    time_le(ls_sent_q[e][w] + cfg_i.reorder_ns, win.rack_sent) &&
-                    ((win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (mtgt != '0));
+            time_le(ls_sent_q[e][w] + cfg_i.reorder_ns, win.rack_sent) &&
+            ((win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (mtgt != '0));
 
         walk_mode[k] = M_REL;
-        walk_req[k]  = 1'b0;
+        walk_req[k] = 1'b0;
         walk_step[k] = 1'b0;
-        walk_rd[k]   = 1'b0;
+        walk_rd[k] = 1'b0;
         walk_self[k] = 1'b0;
         walk_desc[k] = rel_head;
         walk_kind[k] = ans_rel ? rl_rsp_kind_i : kind_q[e][w];
-        walk_cpl[k]  = 1'b0;
+        walk_cpl[k] = 1'b0;
         walk_lost[k] = 1'b0;
         walk_flag[k] = 1'b0;
         head_pass[k] = 1'b0;
         stop_want[k] = 1'b0;
         stop_wait[k] = 1'b0;
-        tm_req[k]    = 1'b0;
+        tm_req[k] = 1'b0;
         scan_left[k] = (win.mark_cnt < mtgt) || rewind_ok_q[e][w] ||
                        (!exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt));
 
@@ -780,16 +780,16 @@ module hrm_ack_proc_rel
       .count_o    (cpl_count)
   );
 
-  assign ans_flag = acked_i[(rl_s2_q ? rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
+  assign ans_flag = acked_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
 
   // ===========================================================================
   // Send times for the loss search, one read a cycle
   // ===========================================================================
 
-  logic [WALKS-1:0] tm_grant;
-  logic             tm_fire;
+  logic [ WALKS-1:0] tm_grant;
+  logic              tm_fire;
   logic [WALK_W-1:0] tm_idx;
-  logic             tm_v_q;
+  logic              tm_v_q;
   logic [WALK_W-1:0] tm_idx_q;
 
   hrm_rr_arb #(
@@ -1058,8 +1058,7 @@ module hrm_ack_proc_rel
                 end
                 default: begin
                   left = left - 1'b1;
-                  if (ctx_q[e].win[w].resend &&
-                      (walk_desc[k] == ctx_q[e].win[w].resend_desc)) begin
+                  if (ctx_q[e].win[w].resend && (walk_desc[k] == ctx_q[e].win[w].resend_desc)) begin
                     cursor_q[e][w] <= 1'b1;
                   end
                   kind_ok_q[e][w] <= 1'b0;
@@ -1149,8 +1148,9 @@ module hrm_ack_proc_rel
               // A packet sent again raises the Karn mark of its window
               if (walk_lost[k]) begin
                 ctx_q[e].win[w].retx_valid <= 1'b1;
-                if (!ctx_q[e].win[w].retx_valid ||
-                    seq_lt(ctx_q[e].win[w].retx_hi, loss_cmd_o.psn)) begin
+                if (!ctx_q[e].win[w].retx_valid || seq_lt(
+                        ctx_q[e].win[w].retx_hi, loss_cmd_o.psn
+                    )) begin
                   ctx_q[e].win[w].retx_hi <= loss_cmd_o.psn;
                 end
               end
@@ -1235,9 +1235,10 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_time_answer, time_rsp_valid_i == tm_v_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> (state_q[ctx_rsp_tag_i] == E_READ), clk_i, rst_ni)
-  `HRM_ASSERT(a_tail_last,
-              walk_go && g_step && (g_mode == M_REL) && walk_tail[WALK_W'(g_e)*WALK_W'(NUM_WIN)+WALK_W'(g_w)] |->
-              (remain_q[g_e][g_w] == REM_W'(1)), clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_tail_last,
+      walk_go && g_step && (g_mode == M_REL) && walk_tail[WALK_W'(g_e)*WALK_W'(NUM_WIN)+WALK_W'(g_w)] |-> (remain_q[g_e][g_w] == REM_W'(1)),
+      clk_i, rst_ni)
   `HRM_ASSERT(a_step_listed, walk_go && g_step |-> ctx_q[g_e].win[g_w].out.valid, clk_i, rst_ni)
   `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
@@ -1257,8 +1258,11 @@ module hrm_ack_proc_rel
     for (genvar w = 0; w < NUM_WIN; w++) begin : g_win
       `HRM_ASSERT(a_cursors_in_window,
                   (state_q[e] == E_HELD) |-> (seq_t'(ctx_q[e].win[w].mark_cnt) <= seq_off(
-                  ctx_q[e].win[w].next, ctx_q[e].win[w].una)) && (seq_t'(ctx_q[e].win[w].rack_cnt)
-                  <= seq_off(ctx_q[e].win[w].next, ctx_q[e].win[w].una)), clk_i, rst_ni)
+                      ctx_q[e].win[w].next, ctx_q[e].win[w].una
+                  )) && (seq_t'(ctx_q[e].win[w].rack_cnt) <= seq_off(
+                      ctx_q[e].win[w].next, ctx_q[e].win[w].una
+                  )),
+                  clk_i, rst_ni)
     end
   end
 

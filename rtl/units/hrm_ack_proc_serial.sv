@@ -409,15 +409,16 @@ module hrm_ack_proc_serial
   logic [NUM_WIN-1:0] win_waiting;
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      win_wait[w]    = ctx_q.win[w].rack_wait;
-      win_waiting[w] = win_wait[w] &&
-                       (seq_t'(ctx_q.win[w].rack_cnt) < seq_off(ctx_q.win[w].next,
-                                                               ctx_q.win[w].una)) &&
-                       !ctx_q.win[w].refused && !ctx_q.win[w].resend &&
-                       !((slot_q[w].state != SLOT_EMPTY) &&
-                         in_window(ctx_q.win[w].una, ctx_q.win[w].next, slot_q[w].psn)) &&
-                       ((win_e'(w) != WIN_DATA) || (ctx_q.win[w].rack_cnt != '0) ||
-                        (ctx_q.win[w].mark_acked != '0));
+      automatic tx_win_t win;
+      automatic logic    left;
+      automatic logic    kept;
+      automatic logic    base_ok;
+      win = ctx_q.win[w];
+      left = seq_t'(win.rack_cnt) < seq_off(win.next, win.una);
+      kept = (slot_q[w].state != SLOT_EMPTY) && in_window(win.una, win.next, slot_q[w].psn);
+      base_ok = (win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (win.mark_acked != '0);
+      win_wait[w] = win.rack_wait;
+      win_waiting[w] = win_wait[w] && left && !win.refused && !win.resend && !kept && base_ok;
     end
   end
 
@@ -859,10 +860,10 @@ module hrm_ack_proc_serial
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
               if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
             end
-            rs_walk_q         <= 1'b1;
-            rs_cur_q          <= probe_q ? rs_win.out.tail : rs_win.out.head;
-            rs_tail_q         <= rs_win.out.tail;
-            state_q           <= S_RS_RD;
+            rs_walk_q <= 1'b1;
+            rs_cur_q  <= probe_q ? rs_win.out.tail : rs_win.out.head;
+            rs_tail_q <= rs_win.out.tail;
+            state_q   <= S_RS_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else if (probe_q) begin
@@ -909,8 +910,11 @@ module hrm_ack_proc_serial
               kind: TMR_RETX,
               index: CONN_W'(job_q.conn),
               gen: ctx_q.gen,
-              expiry: now_i + ((rk_job_q && ctx_q.tlp_armed && (cfg_i.tlp_ns < rto_q)) ?
-                               cfg_i.tlp_ns : rto_q)
+              expiry:
+              now_i
+              + (
+              (rk_job_q && ctx_q.tlp_armed && (cfg_i.tlp_ns < rto_q)) ? cfg_i.tlp_ns : rto_q
+              )
           };
           state_q <= ret_q;
         end
