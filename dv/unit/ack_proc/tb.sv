@@ -490,9 +490,9 @@ module tb;
 
   // Data-acknowledged marks of the sender, and what the receiver has seen:
   // its marks only grow until its base passes them
-  bit        flag        [POOL];
-  bit        rcv_rx      [NUM_CONN] [NUM_WIN] [int];
-  bit        rcv_ack     [NUM_CONN] [NUM_WIN] [int];
+  bit        flag        [    POOL];
+  bit        rcv_rx      [NUM_CONN] [  NUM_WIN] [int];
+  bit        rcv_ack     [NUM_CONN] [  NUM_WIN] [int];
   bit        eack_ok;
   int        retx_evt_exp[int];
 
@@ -822,19 +822,19 @@ module tb;
 
   task automatic model_ack(int c, hdr_eack_t e, bit is_eack, time_t arrival);
     hdr_ack_t h;
-    seq_t adv       [NUM_WIN];
-    seq_t una_old   [NUM_WIN];
-    bit   ok        [NUM_WIN];
-    bit   kept_hit  [NUM_WIN];
-    bit   cur_rel   [NUM_WIN];
-    int   mcut      [NUM_WIN];
-    int   rcut      [NUM_WIN];
-    bit   progress;
-    bit   all_empty;
-    bit   sample;
-    bit   evt;
-    int   ew;
-    int   acked;
+    seq_t     adv       [NUM_WIN];
+    seq_t     una_old   [NUM_WIN];
+    bit       ok        [NUM_WIN];
+    bit       kept_hit  [NUM_WIN];
+    bit       cur_rel   [NUM_WIN];
+    int       mcut      [NUM_WIN];
+    int       rcut      [NUM_WIN];
+    bit       progress;
+    bit       all_empty;
+    bit       sample;
+    bit       evt;
+    int       ew;
+    int       acked;
     time_t rtt, fabric;
     h = e.ack;
     if (mctx[c].state != CONN_OPEN) return;
@@ -859,8 +859,9 @@ module tb;
     fabric = (rtt > h.hold_ns) ? rtt - h.hold_ns : 0;
 
     // Newest send time reported received, from the echo
-    if (ok[ew] && (!mctx[c].win[ew].rack_valid ||
-                   !t_le(h.echo_t1[31:0], mctx[c].win[ew].rack_sent))) begin
+    if (ok[ew] && (!mctx[c].win[ew].rack_valid || !t_le(
+            h.echo_t1[31:0], mctx[c].win[ew].rack_sent
+        ))) begin
       mctx[c].win[ew].rack_valid = 1'b1;
       mctx[c].win[ew].rack_sent  = h.echo_t1[31:0];
     end
@@ -987,11 +988,11 @@ module tb;
         while (r < ltgt) begin
           int d;
           bit seen, lost;
-          d    = lists[c][l][r];
+          d = lists[c][l][r];
           seen = ((r > 0) && bm_bit(e, w, r - 1, 1'b0)) || flag[d];
           lost = mctx[c].win[w].rack_valid &&
-                 t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent) &&
-                 ((w != WIN_DATA) || (r != 0) || (mtgt != 0));
+              t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent) &&
+              ((w != WIN_DATA) || (r != 0) || (mtgt != 0));
           if (!seen && !lost) begin
             // The reorder window runs once a packet sent after it is reported
             if (mctx[c].win[w].rack_valid && !t_le(mctx[c].win[w].rack_sent, sent_mem[d])) begin
@@ -1143,8 +1144,13 @@ module tb;
       if (!retx_evt_got.exists(c)) retx_evt_got[c] = 0;
       if (!retx_evt_exp.exists(c)) retx_evt_exp[c] = 0;
       if (retx_evt_got[c] != retx_evt_exp[c])
-        fail($sformatf("%s: %0d retransmission events of %0d, expected %0d", what,
-                       retx_evt_got[c], c, retx_evt_exp[c]));
+        fail($sformatf(
+             "%s: %0d retransmission events of %0d, expected %0d",
+             what,
+             retx_evt_got[c],
+             c,
+             retx_evt_exp[c]
+             ));
       if (got_retx[c] != exp_retx[c])
         fail($sformatf("%s: sends of %0d %p expected %p", what, c, got_retx[c], exp_retx[c]));
       if (got_wake[c] != exp_wake[c])
@@ -1259,25 +1265,30 @@ module tb;
     if (($urandom_range(0, 1) == 0) && (lists[c][list_of(win_e'(ew))].size() != 0)) begin
       int l;
       l = list_of(win_e'(ew));
-      h.echo_t1[31:0] = sent_mem[lists[c][l][$urandom_range(0, lists[c][l].size() - 1)]] +
-                        32'($urandom_range(0, 2500));
+      h.echo_t1[31:0] = sent_mem[lists[c][l][$urandom_range(0, lists[c][l].size()-1)]] +
+          32'($urandom_range(0, 2500));
     end
-    h.hold_ns      = ($urandom_range(0, 3) == 0) ? 32'($urandom()) : 32'($urandom_range(0, 9000));
-    e     = '0;
-    e.ack = h;
+    h.hold_ns = ($urandom_range(0, 3) == 0) ? 32'($urandom()) : 32'($urandom_range(0, 9000));
+    e         = '0;
+    e.ack     = h;
     if (h.pkt_type == PKT_EACK) begin
       // The receiver sees more packets, and accepts some of those it saw
       for (int w = 0; w < NUM_WIN; w++) begin
         seq_t cum;
-        int l;
+        int   l;
         l   = list_of(win_e'(w));
         cum = (w == WIN_REQ) ? h.req_cum : ((w == WIN_PDATA) ? h.pdata_cum : h.data_cum);
         for (int j = 0; j < lists[c][l].size(); j++) begin
           int p;
           p = int'(dinfo[lists[c][l][j]].psn);
           if (!rcv_rx[c][w].exists(p) && ($urandom_range(0, 2) == 0)) rcv_rx[c][w][p] = 1'b1;
-          if ((w != WIN_REQ) && rcv_rx[c][w].exists(p) && !rcv_ack[c][w].exists(p) &&
-              ((w == WIN_PDATA) || ($urandom_range(0, 1) == 0))) begin
+          if ((w != WIN_REQ) && rcv_rx[c][w].exists(
+                  p
+              ) && !rcv_ack[c][w].exists(
+                  p
+              ) && ((w == WIN_PDATA) || ($urandom_range(
+                  0, 1
+              ) == 0))) begin
             rcv_ack[c][w][p] = 1'b1;
           end
         end
@@ -1286,7 +1297,7 @@ module tb;
           p = int'(seq_t'(cum + 1 + i));
           if (!in_win(mctx[c].win[w].una, mctx[c].win[w].next, seq_t'(p))) continue;
           case (w)
-            WIN_REQ: if ((i < int'(EACK_REQ_BM)) && rcv_rx[c][w].exists(p)) e.req_rx[i] = 1'b1;
+            WIN_REQ:   if ((i < int'(EACK_REQ_BM)) && rcv_rx[c][w].exists(p)) e.req_rx[i] = 1'b1;
             WIN_PDATA: if (rcv_ack[c][w].exists(p)) e.pdata_ack[i] = 1'b1;
             default: begin
               if (rcv_rx[c][w].exists(p)) e.data_rx[i] = 1'b1;
@@ -1505,15 +1516,16 @@ module tb;
       for (int w = 0; w < NUM_WIN; w++) begin
         int l, r;
         bit waiting;
-        l       = list_of(win_e'(w));
-        r       = int'(mctx[c].win[w].rack_cnt);
-        waiting = mctx[c].win[w].rack_wait;
+        l                        = list_of(win_e'(w));
+        r                        = int'(mctx[c].win[w].rack_cnt);
+        waiting                  = mctx[c].win[w].rack_wait;
         mctx[c].win[w].rack_wait = 1'b0;
         if (waiting && (r < lists[c][l].size()) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
             !((s_state[c][w] != K_EMPTY) &&
-              in_win(mctx[c].win[w].una, mctx[c].win[w].next, s_psn[c][w])) &&
-            ((w != WIN_DATA) || (r != 0) || (mctx[c].win[w].mark_acked != 0)) &&
-            !flag[lists[c][l][r]]) begin
+              in_win(
+                mctx[c].win[w].una, mctx[c].win[w].next, s_psn[c][w]
+            )) && ((w != WIN_DATA) || (r != 0) || (mctx[c].win[w].mark_acked != 0)) &&
+                !flag[lists[c][l][r]]) begin
           expect_send(c, lists[c][l][r], 1'b0);
           mctx[c].win[w].rack_desc = desc_t'(lists[c][l][r]);
           mctx[c].win[w].rack_cnt++;
