@@ -103,10 +103,9 @@ targets and, for the ACK latency, the specification's.
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 54 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 51 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 42.1% unordered, 95.7% ordered   |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 92.2% unordered, 93.5% ordered   |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 33.3% unordered, 29.4% ordered   |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.0% unordered, 85.5% ordered   |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 76.5% unordered, 86.4% ordered   |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.0% ordered   |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 75.0% unordered, ordered hangs   |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
 Synthesis of every unit and of the whole large build at the slow ASAP7
@@ -154,11 +153,11 @@ CI reports them without failing.
 
 | Item | Reason |
 |------|--------|
-| `eack_complete`, `eack_wrap` fail | The sender does not yet mark descriptors from EACK bitmaps, so a push completes only when the cumulative base passes it. |
-| `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%). In the small build an RTO resends each 4 KB packet behind the formatter's queue, about 10,000 cycles for a window, and the ordered phase keeps 85.5% of the lossless goodput against 90%. |
+| `perf_loss_large`, `perf_loss_small` fail | With RACK, 76% of losses on unordered connections and 86% on ordered ones in the large build are recovered without an RTO, against 99%. The remaining RTOs come from connections that send again after being idle: the scheduler arms the timer for REG_RTO_MIN without a probe, so a lost packet with no later one waits for the RTO. With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
 | `lossy_mix_s1`, `lossy_mix_s2` fail | In the small and the large build, random loss of every packet class with resynchronization, refusals and ULP backpressure ends in a hang: a receiver holds rx_tready low for good while its block holds a host read response untaken with TX idle (interface section 11). The same traffic passes in the sweep build (`lossy_mix_s3`). Not analysed. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. Each job entry of the acknowledgment processor holds a lock of `tx_ctx` for about 15 cycles per ACK, and the store has four lock slots per bank, so lock requests wait. With eight slots per bank the small build reached 0.500 and the large 0.498, where the eight job entries were the next limit. |
-| `stats_count` fails | ST_RUE_EVT counts only ACKs that advance a base. |
+| `stats_count` fails | A packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. The case also expects ST_RUE_EVT to equal the ACKs received and ST_TLP to stay 0, but pushes refused without a NACK are found lost by RACK, which adds Retransmission events and a probe. |
+| `tlp_probe` fails | A push that the target ULP holds at the push-data base while it accepts later pushes is declared lost by RACK, because the receipt of the base packet is not reported (interface section 6.4). The case counts that retransmission as a probe of a packet other than the newest. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Small build timing | `make synth-small-top` misses the 533 MHz clock by 80 ps on paths from the timestamp register `ts_q` into `ack_gen` and the serial engine of `ack_proc` (34 to 35 levels). The two units meet the clock when synthesized alone. |
