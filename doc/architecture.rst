@@ -495,7 +495,9 @@ reaches the target reserve, and initiator pulls stop at the pull cap.
 The initiator layer checks each request against ``tx_ctx`` (open state,
 generation, length), answers a failed check at once with CPL_BAD_REQ, and
 otherwise allocates a descriptor, writes its static fields and appends it under
-the lock with the next RSN. It takes at least one request every two cycles. Its
+the lock with the next RSN. It takes at least one request every two cycles.
+Eight free descriptors are prefetched, one for each request between
+acceptance and commit, because that loop takes about eight cycles. Its
 own completion-order RAM keeps each connection's open transactions in RSN order
 (head and tail per connection, a link and a record per descriptor). A completion
 event writes the record, and on an ordered connection records leave from the

@@ -88,7 +88,11 @@ module hrm_init_tl_intake
   localparam int unsigned WAIT_DEPTH = 4;
   localparam int unsigned JOIN_MAX = 8;
   localparam int unsigned MAX_LEN = MTU - HDR_DATA_B;
-  localparam int unsigned PF_DEPTH = 4;
+  // Each prefetched descriptor covers one request from acceptance through
+  // LOCK, commit and refill, about eight cycles. Eight of them keep the
+  // intake above one request every two cycles when same-connection
+  // conflicts add bubbles, where four held it at exactly that rate.
+  localparam int unsigned PF_DEPTH = 8;
 
   typedef struct packed {
     ini_req_t req;
