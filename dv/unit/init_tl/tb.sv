@@ -556,7 +556,8 @@ module tb;
           d_tag[d]   = -1;
           free_list.push_back(d);
         end
-      end else if (($urandom % 50) == 0) begin
+      end else if (dut.init_ok && (($urandom % 50) == 0)) begin
+        // Nothing is freed before the pull marks are swept
         freed_valid <= 1'b1;
         freed_desc  <= desc_t'($urandom % TGT_DESC);
       end
