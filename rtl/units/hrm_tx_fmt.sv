@@ -100,7 +100,9 @@ module hrm_tx_fmt
   localparam int unsigned RCMD_DEPTH = 8;
   localparam int unsigned JOB_DEPTH = READ_BURSTS;  // a payload job holds a burst
   localparam int unsigned DONE_DEPTH = 8;
-  localparam int unsigned STAMP_W = 4;
+  // The stream runs ahead of the read side over jobs without payload, so
+  // up to JOB_DEPTH stamped jobs can wait behind a full done queue
+  localparam int unsigned STAMP_W = $clog2(JOB_DEPTH + DONE_DEPTH + 1);
   localparam int unsigned CTRL_RUN = 4;
   localparam int unsigned INFL_W = $clog2(SRD_DEPTH + 3);
   localparam int unsigned JCNT_W = $clog2(JOB_DEPTH + 2);
@@ -588,7 +590,7 @@ module hrm_tx_fmt
   `HRM_ASSERT(a_rcmd_room, job_valid && job_pay |-> rcmd_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rjob_room, job_valid |-> rjob_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ojob_room, job_valid |-> (ojob_count < JCNT_W'(JOB_DEPTH)), clk_i, rst_ni)
-  `HRM_ASSERT(a_stamped_range, time_wr_valid_o |-> (stamped_q != '1), clk_i, rst_ni)
+  `HRM_ASSERT(a_stamped_range, int'(stamped_q) <= JOB_DEPTH + DONE_DEPTH, clk_i, rst_ni)
   `HRM_ASSERT(a_rid, m_axi_rvalid_i |-> (m_axi_rid_i == 1'b0), clk_i, rst_ni)
   `HRM_ASSERT_KNOWN(a_valid_known, {st_rd_valid_o, m_axi_arvalid_o, tx_tvalid_o, done_valid_o,
                                     ref_valid_o, err_valid_o}, clk_i, rst_ni)
