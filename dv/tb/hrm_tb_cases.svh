@@ -711,10 +711,12 @@ class hrm_tb_cases extends hrm_tb_perf;
     pk.src = 1 - e;
     for (int unsigned k = 0; k < 64; k++) pk.b.push_back(0);
     pk.b[4] = 8'h01;
-    net[1 - e].inject.push_back(pk);
 
+    // The packet is queued only once reset is seen, or the link can take it
+    // in this time step and drop it at the reset edge
     vif[e].rst_n <= 1'b0;
     @(posedge vif[e].clk);
+    net[1 - e].inject.push_back(pk);
     model.on_reset(e);
     mon.clear_counts(e);
     events_seen[e]    = 0;
