@@ -215,6 +215,12 @@ class hrm_tb_env;
     // transfer presented during init
     repeat (4) @(posedge vif[e].clk);
     for (int unsigned k = 0; k < 4; k++) begin
+      while (valid_seen[e][k] != 0 && valid_seen[e][k] <= rise_at[e] + hrm_tb_base_pkg::INIT_BOUND &&
+             ready_rise[e][k] == 0 && vif[e].cycle <= rise_at[e] + hrm_tb_base_pkg::INIT_BOUND + 2) begin
+        @(posedge vif[e].clk);
+      end
+    end
+    for (int unsigned k = 0; k < 4; k++) begin
       string port_name[4] = '{"ini_push_ready", "ini_pull_ready", "tgt_rsp_ready", "rx_tready"};
       if (valid_seen[e][k] == 0 || valid_seen[e][k] > rise_at[e] + hrm_tb_base_pkg::INIT_BOUND) begin
         if (ready_rise[e][k] != 0 && ready_rise[e][k] + 2 <= busy_seen_at[e]) begin
