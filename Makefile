@@ -69,20 +69,31 @@ FORCE:
 # The same tests under Verilator, with line, branch and cover-point coverage
 # -----------------------------------------------------------------------------
 
-VL_OUT := $(BUILD)/vl
+VL_OUT := $(abspath $(BUILD))/vl
 
-coverage: $(addprefix $(VL_OUT)/log/unit_,$(addsuffix .log,$(UNIT_TESTS))) \
-          $(addprefix $(VL_OUT)/log/top_,$(addsuffix .log,$(TOP_CASES)))
-	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL)
-	@dv/coverage/report.py $(VL_OUT)/cov/*.dat | tee $(VL_OUT)/coverage.txt
+# One model per unit testbench and per define set, each built once and run
+# by every case that needs it
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+$(shell rm -rf $(VL_OUT)/log $(VL_OUT)/cov && mkdir -p $(VL_OUT) && date +%s > $(VL_OUT)/start && \
+  dv/coverage/vl_case.sh rules $(VL_OUT) > $(VL_OUT)/rules.mk)
+include $(VL_OUT)/rules.mk
+endif
+
+coverage: $(VL_TOP_LOGS) $(VL_UNIT_LOGS)
+	@start=$$(cat $(VL_OUT)/start); echo "coverage run: $$(( $$(date +%s) - start )) s wall time"
+	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
+	  cat $(VL_OUT)/summary.txt; \
+	  dv/coverage/report.py --logs $(VL_OUT)/log $(VL_OUT)/cov/*.dat | tee $(VL_OUT)/coverage.txt; \
+	  exit $$status
+
+$(VL_OUT)/obj/%/vtb: FORCE
+	@dv/coverage/vl_case.sh build $* $(VL_OUT)
 
 $(VL_OUT)/log/unit_%.log: FORCE
-	@echo "verilator unit $*"
-	@dv/coverage/vl_case.sh unit $* $(abspath $(VL_OUT)) $(SEED)
+	@dv/coverage/vl_case.sh run unit $* $(VL_OUT) $(SEED)
 
 $(VL_OUT)/log/top_%.log: FORCE
-	@echo "verilator top $*"
-	@dv/coverage/vl_case.sh top $* $(abspath $(VL_OUT)) $(SEED)
+	@dv/coverage/vl_case.sh run top $* $(VL_OUT) $(SEED)
 
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each applied to a copy

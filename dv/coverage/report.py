@@ -2,10 +2,11 @@
 # =============================================================================
 # report.py : line, branch and cover-point figures per unit
 # =============================================================================
-"""Merges the simulator's coverage files and prints figures per unit.
+"""Merges Verilator's coverage files and prints figures per unit.
 
-A line or branch point counts as hit when any instance of its module hit it.
-Points listed in exclusions.txt (file:line and a reason) are left out.
+Only the cases whose log shows a pass are counted, and the others are listed
+by name. A line or branch point counts as hit when any instance of its module
+hit it. Points listed in exclusions.txt (file:line and a reason) are left out.
 """
 
 import argparse
@@ -58,14 +59,16 @@ def load_exclusions():
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("files", nargs="+")
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("files", nargs="*")
     args = parser.parse_args()
 
+    counted, left_out = select_files(pathlib.Path(args.logs), args.files)
     excluded = load_exclusions()
     points = collections.defaultdict(int)
     user = collections.defaultdict(int)
     bins = collections.defaultdict(int)
-    for name in args.files:
+    for name in counted.values():
         for line in pathlib.Path(name).read_text(errors="replace").splitlines():
             match = ENTRY.match(line)
             if not match:
@@ -124,7 +127,39 @@ def main():
     for key, count in sorted(user.items()):
         if not count:
             print(f"  not hit: {key[1]} {key[0]}")
+
+    print(f"\ncases counted: {len(counted)} of {len(counted) + len(left_out)}")
+    for name, reason in sorted(left_out.items()):
+        print(f"  not counted: {name} ({reason})")
     return 0
+
+
+def passed(log):
+    text = log.read_text(errors="replace")
+    return ("\nexit 0\n" in "\n" + text and "TEST PASSED" in text
+            and "TEST FAILED" not in text)
+
+
+def select_files(log_dir, files):
+    """Coverage files of the cases that passed, and the reason for the others."""
+    logs = sorted(log_dir.glob("*.log"))
+    if not logs:
+        raise SystemExit(f"no test logs in {log_dir}")
+    by_case = {pathlib.Path(name).stem: name for name in files}
+    counted = {}
+    left_out = {}
+    for log in logs:
+        case = log.stem
+        if not passed(log):
+            left_out[case] = "failed"
+        elif case not in by_case:
+            left_out[case] = "passed without a coverage file"
+        else:
+            counted[case] = by_case[case]
+    for case in by_case:
+        if case not in counted and case not in left_out:
+            left_out[case] = "coverage file without a log"
+    return counted, left_out
 
 
 def pct(hit, total):
