@@ -98,15 +98,15 @@ targets and, for the ACK latency, the specification's.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | missed: refusals (known issues)  |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.406 / 0.420 (missed)           |
-| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.406 (missed) / 0.333           |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 54 cycles worst                  |
-| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 51 cycles worst                  |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.405 / 0.412 (missed)           |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.405 (missed) / 0.333           |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 52 cycles worst                  |
+| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 42.1% unordered, 95.7% ordered   |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 92.2% unordered, 93.5% ordered   |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 34.2% unordered, 91.7% ordered   |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 92.4% unordered, 92.3% ordered   |
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 33.3% unordered, ordered hangs   |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.1 / 64.2 Gb/s                 |
 
 Synthesis of every unit and of the whole design at the slow ASAP7 corner
 against 533 MHz meets timing by the synthesis tool's estimate of the layout,
@@ -155,7 +155,7 @@ CI reports them without failing.
 | Item | Reason |
 |------|--------|
 | `eack_complete`, `eack_wrap` fail | The sender does not yet mark descriptors from EACK bitmaps, so a push completes only when the cumulative base passes it. |
-| `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (42% recovered without an RTO on unordered connections against 99%). With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
+| `perf_loss_large`, `perf_loss_small` fail | RACK loss detection is not built, so most losses wait for the probe or the RTO (34% recovered without an RTO on unordered connections against 99%). With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. The timer manager takes one reference message per cycle and each released push needs two. |
 | `perf_hdr_pullreq_*` fail | PULL_REQs at the header rate are refused with NACK_RESOURCE while the target ULP is ready (about 1 in 3). Not analysed. |
 | `cwnd_per_window` fails | With cwnd held at 4 packets, a push and a PULL_DATA leave with 6 of their window outstanding. |
