@@ -1322,26 +1322,33 @@ module tb;
   endtask
 
   // ACKs and NACKs of several connections, back to back
+  // Each task below is called from one place only. Verilator inlines every
+  // call of a module task, and one call per operation keeps its model small
+  // enough to compile.
   task automatic op_burst(int count, int hot);
-    int c;
+    int c, op;
+    nack_kind_e kind;
     for (int n = 0; n < count; n++) begin
-      c = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
-      case ($urandom_range(
-          0, 11
-      ))
-        0:       queue_nack(c, NACK_RNR);
-        1:       queue_nack(c, NACK_CIE);
-        2: begin
-          case ($urandom_range(
-              0, 2
-          ))
-            0:       queue_nack(c, NACK_RESOURCE);
-            1:       queue_nack(c, NACK_OOS);
-            default: queue_nack(c, NACK_UNSYNC);
-          endcase
-        end
-        default: queue_ack(c);
-      endcase
+      c  = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
+      op = $urandom_range(0, 11);
+      if (op <= 2) begin
+        case (op)
+          0: kind = NACK_RNR;
+          1: kind = NACK_CIE;
+          default: begin
+            case ($urandom_range(
+                0, 2
+            ))
+              0:       kind = NACK_RESOURCE;
+              1:       kind = NACK_OOS;
+              default: kind = NACK_UNSYNC;
+            endcase
+          end
+        endcase
+        queue_nack(c, kind);
+      end else begin
+        queue_ack(c);
+      end
     end
     wait_quiet();
     compare("burst");
@@ -1578,36 +1585,91 @@ module tb;
   endtask
 
   task automatic random_ops(int count, int hot);
-    int c;
+    int c, op, sends;
+    nack_kind_e kind;
     for (int n = 0; n < count; n++) begin
       c  = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
       ts = ts + 64'($urandom_range(0, 5000));
-      case ($urandom_range(
-          0, 21
-      ))
-        0, 1, 2, 3, 4: send_some(c);
-        5, 6, 7, 8:    op_ack(c);
-        9:             op_nack(c, NACK_RNR);
-        10:            op_nack(c, NACK_RESOURCE);
-        11:            op_nack(c, NACK_CIE);
-        12:            op_nack(c, ($urandom_range(0, 1) != 0) ? NACK_OOS : NACK_UNSYNC);
-        13, 14:        op_rnr_expiry(c);
-        15:            op_read_error(c);
-        16, 17:        op_rto(c);
-        18, 19: begin
-          for (int k = 0; k < 6; k++) send_some($urandom_range(0, NUM_CONN - 1));
-          op_burst($urandom_range(2, 24), hot);
+      op = $urandom_range(0, 21);
+
+      // Sends: on c, on six random connections before a burst, or on c
+      // unless c is torn down
+      sends = 0;
+      if (op <= 4) begin
+        sends = 1;
+      end else if ((op == 18) || (op == 19)) begin
+        sends = 6;
+      end else if (op >= 20) begin
+        if ($urandom_range(0, 3) == 0) begin
+          op_teardown(c);
+          setup_conn(c);
+        end else begin
+          sends = 1;
         end
-        default: begin
-          if ($urandom_range(0, 3) == 0) begin
-            op_teardown(c);
-            setup_conn(c);
-          end else begin
-            send_some(c);
-          end
-        end
+      end
+      for (int k = 0; k < sends; k++) begin
+        send_some(((op == 18) || (op == 19)) ? $urandom_range(0, NUM_CONN - 1) : c);
+      end
+
+      // Answers and timer events
+      if ((op >= 9) && (op <= 12)) begin
+        case (op)
+          9:       kind = NACK_RNR;
+          10:      kind = NACK_RESOURCE;
+          11:      kind = NACK_CIE;
+          default: kind = ($urandom_range(0, 1) != 0) ? NACK_OOS : NACK_UNSYNC;
+        endcase
+        op_nack(c, kind);
+      end
+      case (op)
+        5, 6, 7, 8: op_ack(c);
+        13, 14:     op_rnr_expiry(c);
+        15:         op_read_error(c);
+        16, 17:     op_rto(c);
+        18, 19:     op_burst($urandom_range(2, 24), hot);
+        default:    ;
       endcase
     end
+  endtask
+
+  // Random phases: without backpressure, with it on three hot connections,
+  // on two, and after a reset in mid-operation
+  task automatic random_phases();
+    int count[4] = '{1500, 1500, 800, 800};
+    int hot[4] = '{0, 3, 2, 0};
+    int phase = 0;
+    while (phase < 4) begin
+      case (phase)
+        1: begin
+          bp_pct = 40;
+          cfg.rto_max_ns = 32'hFFFF_FFFF;
+        end
+        2: bp_pct = 0;
+        3: reset_in_operation();
+        default: ;
+      endcase
+      random_ops(count[phase], hot[phase]);
+      phase++;
+    end
+  endtask
+
+  // Reset in mid-operation, then traffic right after it
+  task automatic reset_in_operation();
+    for (int i = 0; i < 6; i++) send_some(2);
+    fork
+      drive_td(2);
+    join_none
+    repeat (6) @(posedge clk);
+    #1 rst_n = 0;
+    disable fork;
+    idle_inputs();
+    repeat (3) @(posedge clk);
+    reset_model();
+    @(negedge clk);
+    rst_n = 1;
+    store_all();
+    send_some(2);
+    op_ack(2);
   endtask
 
   initial begin
@@ -1642,31 +1704,7 @@ module tb;
     serial_bounds(5, 6);
     slow_timing();
 
-    // Random, without and with backpressure
-    random_ops(1500, 0);
-    bp_pct = 40;
-    cfg.rto_max_ns = 32'hFFFF_FFFF;
-    random_ops(1500, 3);
-    bp_pct = 0;
-    random_ops(800, 2);
-
-    // Reset in mid-operation, then traffic right after it
-    for (int i = 0; i < 6; i++) send_some(2);
-    fork
-      drive_td(2);
-    join_none
-    repeat (6) @(posedge clk);
-    #1 rst_n = 0;
-    disable fork;
-    idle_inputs();
-    repeat (3) @(posedge clk);
-    reset_model();
-    @(negedge clk);
-    rst_n = 1;
-    store_all();
-    send_some(2);
-    op_ack(2);
-    random_ops(800, 0);
+    random_phases();
 
     $display("%0d operations checked, at most %0d locks held at once", ops, max_locks);
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
