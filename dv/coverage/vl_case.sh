@@ -9,13 +9,16 @@ set -u
 root=${HRM_ROOT:?}
 cases=$root/dv/tests/cases
 
-# C++ is compiled at -O1, which builds a top-level model in about a third of
-# the time of -O2 and runs it nearly as fast. -O0 halves the build again but
-# runs the long cases several times slower.
 flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN
        --coverage-line --coverage-user --x-assign unique --x-initial unique
-       --top-module tb -j "${VL_BUILD_JOBS:-1}"
-       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+       --top-module tb -j "${VL_BUILD_JOBS:-1}")
+
+# The C++ of a top-level model is compiled at -O1, which ran the cases about
+# ten times as fast as -O0 for twice the build time. A unit model is compiled
+# at -O0. Verilator inlines every task call into the main process of a unit
+# testbench, and -O1 took over ten minutes on that one function.
+top_make=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+unit_make=(-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 # Defines of a top-level case, less those that set a build parameter to
 # its default
@@ -71,13 +74,17 @@ case $1 in
     out=$3
     obj=$out/obj/$model
     if [[ $model == unit_* ]]; then
-      sources=(-f "$root/dv/unit/${model#unit_}/files.f")
+      sources=(-f "$root/dv/unit/${model#unit_}/files.f" "${unit_make[@]}")
     else
       mapfile -t defines < "$out/obj/$model.defines"
-      sources=(-f "$root/dv/tb/tb.f" "${defines[@]}")
+      sources=(-f "$root/dv/tb/tb.f" "${defines[@]}" "${top_make[@]}")
     fi
     mkdir -p "$obj"
-    if [ -x "$obj/vtb" ] && [ -f "$obj/Vtb__ver.d" ] && [ "$obj/vtb" -nt "$0" ]; then
+
+    # Built again when the command or a source it read has changed
+    command="${flags[*]} ${sources[*]}"
+    if [ -x "$obj/vtb" ] && [ -f "$obj/Vtb__ver.d" ] &&
+       [ "$(cat "$obj/command" 2>/dev/null)" = "$command" ]; then
       stale=0
       for dep in $(sed -e 's/^[^:]*://' -e 's/\\$//' "$obj/Vtb__ver.d"); do
         [ "$dep" -nt "$obj/vtb" ] && { stale=1; break; }
@@ -93,6 +100,7 @@ case $1 in
       echo "verilator $model: build failed, see $obj/build.log"
       exit 0
     fi
+    echo "$command" > "$obj/command"
     echo "verilator $model: built in $(( $(date +%s) - start )) s"
     ;;
 
