@@ -1069,130 +1069,163 @@ smoke and rnr_mixed_ordered cases and found by the context store proof at step
 
 ``make coverage`` runs every unit test and every top-level case under Verilator
 with line, branch and user coverage, with the seed and plusargs of
-``make test``. ``dv/coverage/vl_case.sh`` builds one model per unit testbench
-and one per set of top-level defines, and builds a model again when one of its
-sources has changed. Unit tests start from zero, because they start from X in
-the simulator. Top-level cases start from a random state, except those listed in
+``make test``. ``dv/coverage/vl_case.sh`` first writes the make rules, with one
+model per unit testbench and one per set of top-level defines. A define that
+sets a build parameter to its default is left out of the set, so
+``sweep_dw256`` runs on the default model. Each model is built once, and again
+only when one of its sources has changed, and every case that needs it then
+runs on it. make runs builds and cases in parallel up to its job limit, and the
+measurement cases are started first because they run longest. The C++ of a
+top-level model is compiled at ``-O1``, which ran the cases about ten times as
+fast as ``-O0`` for about twice the build time. A unit model is compiled at
+``-O0``, because its test is short and its main process is one large function.
+
+Unit tests start from zero, because they start from X in the simulator.
+Top-level cases start from a random state, except those listed in
 ``dv/tests/four_state.txt``. Each case leaves a log in ``build/vl/log`` and a
 coverage file in ``build/vl/cov``. ``dv/summarize.sh`` then counts passes and
-failures as for ``make test``, and ``dv/coverage/report.py`` merges the coverage
-files into ``build/vl/coverage.txt``. A line or branch point counts as hit when
-any instance of its module hit it, and points listed in
-``dv/coverage/exclusions.txt`` are left out.
+failures as for ``make test``, and ``dv/coverage/report.py`` merges the
+coverage files into ``build/vl/coverage.txt``. A line or branch point counts as
+hit when any instance of its module hit it, and points listed in
+``dv/coverage/exclusions.txt`` are left out. Only the cases that passed are
+counted. The report names every other case, and the target fails when a case
+fails that is not a known failure, so that a failing case never drops out of
+the figures unseen.
 
 Verilator's ``$urandom`` gives another sequence than the simulator's for the
 same seed, and its random start state differs as well. A case therefore runs
 other traffic in the two simulators, and its result can differ with neither
-simulator at fault. A case that fails stops before it writes its coverage file,
-so it adds nothing to the figures.
+simulator at fault.
 
 Testbench code that runs in both simulators must avoid two constructs that
 Verilator treats differently. A process that waits on an event must not make
 two nonblocking assignments to one variable in one time step, because Verilator
 keeps the first of them. Delays must be a whole number of the time precision,
 because Verilator rounds a shorter delay to zero (its default precision is
-1 ps on a unit of 1 ps, so ``#0.1`` lands on the clock edge). The unit tests of
-``common``, ``init_tl`` and ``tx_sched`` had one or the other.
+1 ps on a unit of 1 ps, so ``#0.1`` lands on the clock edge). Verilator also
+inlines a module task at every call, into the one function of the calling
+process, so a unit testbench calls each large task from few places. The
+acknowledgment unit test once gave 160 MB of C++, which did not compile in ten
+minutes, and each of its random operations is now called from one place. The
+register unit test leaves out its check of the carry into the high statistics word under
+Verilator, because the check writes a register of the design from the
+testbench.
 
 12.2 Results
 ------------
 
-The figures below come from one run of ``make -j6 -k BUILD=build coverage``
-with seed 1 on eight cores that other jobs shared. The run had not finished when the figures were taken, 35 minutes after its
-start. By then 57 of the 88 cases had finished. The model of the ``ack_proc``
-unit test was still being compiled after one compiler process ran out of
-memory, and 30 top-level cases (``perf_rue_release`` onwards in name order) had
-not yet run. The figures come from the coverage files of the 41 cases that
-finished and passed, so ``ack_proc`` is measured by the top-level cases alone.
+The figures below come from ``make -j3 BUILD=build coverage`` with seed 1 on
+eight cores that other jobs shared. They count the 75 cases that passed, every
+one except the 12 known failures and ``cie_record`` (section 12.3). The first
+run built 26 of the 27 models (14 top-level, 13 unit) and took 2,798 seconds
+of wall time at a load average of about 45. A top-level model then took 12 to
+14 minutes to build, and 2.5 to 3 minutes once the load had fallen to about 8.
+The model of the acknowledgment unit test did not compile in that run and was
+stopped (section 12.1). The run that gave the figures rebuilt the 13 unit
+models at ``-O0``, reused the top-level ones and took 511 seconds.
+``make coverage`` is not part of CI.
 
-The line and branch figures per unit are listed below. The release target is
-90% line and branch coverage, which ``ack_proc`` does not reach yet.
+The line and branch figures per unit are listed below. Every unit is above the
+release target of 90% line and branch coverage.
 
 ============  ===================  ===================
 Unit          Lines                Branches
 ============  ===================  ===================
 ack_gen       18/18 100.0%         40/40 100.0%
-ack_proc      143/170 84.1%        278/324 85.8%
+ack_proc      163/170 95.9%        322/324 99.4%
 common        14/15 93.3%          31/32 96.9%
 ctx_store     72/72 100.0%         64/64 100.0%
 desc_store    19/19 100.0%         28/28 100.0%
-init_tl       49/49 100.0%         159/166 95.8%
-regs          142/146 97.3%        133/134 99.3%
-rue           321/322 99.7%        85/90 94.4%
+init_tl       49/49 100.0%         165/166 99.4%
+regs          144/148 97.3%        135/136 99.3%
+rue           321/322 99.7%        86/90 95.6%
 rx_parse      104/104 100.0%       188/192 97.9%
-tgt_tl        117/120 97.5%        273/284 96.1%
+tgt_tl        119/120 99.2%        278/284 97.9%
 timer_mgr     110/113 97.3%        164/164 100.0%
-tx_fmt        77/77 100.0%         136/136 100.0%
+tx_fmt        78/78 100.0%         136/136 100.0%
 tx_sched      120/122 98.4%        258/258 100.0%
-all           1306/1347 97.0%      1837/1912 96.1%
+all           1331/1350 98.6%      1895/1914 99.0%
 ============  ===================  ===================
 
-The covergroups of the top-level testbench hit 139 of 182 bins, and the RTL
-cover properties 27 of 32 hit. The files with the most points missed are
-listed below.
+The covergroups of the top-level testbench hit 168 of 182 bins, and the RTL
+cover properties 43 of 54. The largest uncovered areas are listed below, with
+the points missed in each file.
 
-==========================================  ==============
-File                                        Points missed
-==========================================  ==============
-``rtl/units/hrm_ack_proc_serial.sv``        46
-``rtl/units/hrm_ack_proc_lists.sv``         23
-``rtl/units/hrm_tgt_tl_redlv.sv``           10
-``rtl/units/hrm_init_tl_order.sv``          5
-``rtl/units/hrm_rue.sv``                    5
-``rtl/units/hrm_regs.sv``                   4
-``rtl/units/hrm_ack_proc_apply.sv``         2
-``rtl/units/hrm_ack_proc_rel.sv``           2
-==========================================  ==============
+==========================================  ======  ================================================
+File                                        Points  Not reached
+==========================================  ======  ================================================
+``rtl/units/hrm_ack_proc_serial.sv``        8       Packet types other than PUSH_DATA in the
+                                                    retransmission type map, the RTO backoff at its
+                                                    largest value, a reference message held while
+                                                    the last one waits, and state defaults
+``rtl/units/hrm_regs.sv``                   4       Decode of the RUE registers in the write-mask
+                                                    function, a command argument outside REG_CMD_ARG
+                                                    and defaults
+``rtl/units/hrm_rue.sv``                    4       Clamps of the rate result at its bounds, a shift
+                                                    of 8 or more, and the saturated count of
+                                                    congested rounds
+``rtl/units/hrm_tgt_tl_redlv.sv``           4       The re-delivery walk waiting for its output
+                                                    queue and for the reference grants
+``rtl/units/hrm_rx_parse_hdr.sv``           2       A packet and its control image taken in
+                                                    different cycles
+``rtl/units/hrm_timer_mgr_update.sv``       2       Operation defaults
+``rtl/units/hrm_tx_sched_pick.sv``          2       A pick with candidates of another window during
+                                                    a resend, and the state default
+==========================================  ======  ================================================
 
-Most of the run time goes to compiling the models. Each top-level model took
-about five minutes to build, and the run needs 16 of them. ``make coverage``
-took over 35 minutes on eight cores and is therefore not part of CI.
+Twelve other files miss one point each, most of them state defaults and
+counters at saturation.
 
 12.3 Differences between the simulators
 ---------------------------------------
 
-The cases below give another result under Verilator than in the simulator
-(``make test``, seed 1). The rows for ``ack_proc``, ``reset_first`` and
-``rnr_push`` come from cases that finished after the figures above were taken. Every other case
-that ran in both gave the same result.
+Every case gave the same result under Verilator as in the simulator
+(``make test``, seed 1), except ``cie_record``, which passes in the simulator
+and fails under Verilator. ``stats_count`` fails in both, in the simulator on
+its statistics check and under Verilator on the assertion ``a_rdlv_room`` of
+``hrm_tgt_tl_redlv`` at cycle 9,937 (end B), which is not analysed yet.
 
-=======================  =========  =========  ==================================================
-Case                     Simulator  Verilator  Cause
-=======================  =========  =========  ==================================================
-init_tl (unit)           Pass       Fail       The step rate many connections takes 47 requests
-                                               in 98 cycles (0.480), below one request every two
-                                               cycles. The rate depends on the connection
-                                               sequence. The simulator fails the same way with
-                                               seed 12, and Verilator fails with seed 3 and
-                                               passes with seeds 2, 4, 5 and 6, so the shortfall
-                                               is in the design's intake (architecture, section
-                                               6.1) and is not a race.
-cie_record               Pass       Fail       The assertion a_legal_msg of ``hrm_timer_mgr_ref``
-                                               fires at cycle 7,253, a reference message that
-                                               takes a reference twice or drops one not held.
-                                               The simulator's traffic does not reach it. Listed
-                                               as a known failure for another reason, which
-                                               neither simulator reproduces.
-cwnd_per_window          Fail       Pass       Known failure. Verilator's traffic sends nothing
-                                               past the congestion window.
-nvme_target_ordered      Fail       Pass       Known failure. Verilator's traffic sends no
-                                               refused window again before its delay ends.
-perf_tput256_large       Pass       Fail       The assertion a_stamped_range of ``hrm_tx_fmt``
-                                               fires at cycle 169,907, the count of packets
-                                               stamped and not yet done at its largest value.
-                                               The simulator's traffic does not reach it.
-ack_proc (unit)          Pass       Fail       The model was never built. Four compiler
-                                               processes for its generated C++ ran out of
-                                               memory on the shared machine, so the test did
-                                               not run.
-reset_first              Pass       Fail       ini_pull_ready of end 0 is never seen high after
-                                               reset by the end of the init check, with a pull
-                                               offered during init. Not analysed yet. The start
-                                               states of the two simulators differ.
-rnr_push                 Pass       Fail       Known failure. Verilator's traffic shows its
-                                               symptom, a refused packet sent again before its
-                                               delay ends.
-=======================  =========  =========  ==================================================
+12.4 Causes traced
+------------------
+
+Four cases failed under Verilator and passed in the simulator before the
+changes below. Each was traced with probe modules bound into a Verilator build,
+and the causes are listed below.
+
+====================  ======================================================  ===============
+Case                  Cause                                                   State
+====================  ======================================================  ===============
+init_tl (unit)        The intake took exactly one request every two cycles    Fixed in the
+                      with no margin. Four prefetched descriptors bounded     design
+                      the requests in flight over a loop of eight cycles
+                      (acceptance, LOCK, commit, refill), so a conflict of
+                      two requests of one connection dropped the step rate
+                      many connections to 0.48. The simulator failed the
+                      same way at seed 12. With eight prefetched descriptors
+                      the step measures 0.57 to 0.67 over seeds 1 to 25.
+perf_tput256_large    The formatter counts in 4 bits the jobs whose first     Fixed in the
+                      beat has left and whose done message has not, and the   design
+                      count overflowed. The stream runs ahead of the read
+                      side over jobs without payload while the done queue is
+                      full, by up to the job queue depth. The simulator
+                      reached 13 at seed 3. The count now holds JOB_DEPTH +
+                      DONE_DEPTH.
+reset_first           Two testbench races at one clock edge. The early        Fixed in the
+                      packet was queued before reset was seen, so the link    testbench
+                      could take it in that time step and drop it at the
+                      reset edge. The ready check ran 4 cycles after init
+                      ended, before the init bound, and reported a pull
+                      ready that rose 6 cycles after init as never high.
+cie_record            End A's acknowledgment processor takes a fourth send    Open
+                      reference of descriptor 10 at cycle 7,244 while its
+                      count of 3 is full, and the assertion a_legal_msg of
+                      ``hrm_timer_mgr_ref`` fires. The descriptor, a CIE'd
+                      push, was queued again for itself and its filling
+                      RESYNC at cycles 5,587, 5,741, 6,251 and 7,244
+                      (REG_RTO_MIN is 1,000 ns). The formatter, whose done
+                      messages trailed its commands by about 1,950 cycles,
+                      had reported none of these sends done.
+====================  ======================================================  ===============
 
 13 Mutants
 ==========

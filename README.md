@@ -121,9 +121,8 @@ ownership and class buffer order). Twelve pass, complete or to a stated
 depth, in about three minutes. The induction of the ordered re-delivery proof
 no longer closes since the CIE records changed the target layer's context
 unit, so the target fails (see the known issues). `make coverage` runs every test under Verilator and
-reported 97.0% of lines and 96.1% of branches of the RTL from the 41 cases
-that passed in a run that had not finished (see `doc/verification.rst`,
-section 12). `make mutants` kills
+reported 98.6% of lines and 99.0% of branches of the RTL from the 75 cases
+that passed (see `doc/verification.rst`, section 12). `make mutants` kills
 25 of the 29 planted faults of its table, with one waived as equivalent.
 
 ## Documents
@@ -165,8 +164,7 @@ CI reports them without failing.
 | Parked pulls | Refused pulls of an ordered connection are not kept in an RSN-ordered list. The target re-checks the expected RSN at each delay end, which keeps re-delivery in RSN order. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Pull-data beat buffer | The initiator's beat buffer (8 x 1,153 bits in the large build) is built from registers, over the 4,096-bit limit of arrays outside a RAM wrapper, so `make synth-large` needs `SYNTH_MEMORY_LIMIT=9224`. |
-| Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
-| Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`), `cie_record` (timer manager assertion `a_legal_msg`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
+| Verilator results | Under Verilator `cie_record` fails while it passes on the simulator: with other random traffic a descriptor is queued for a fourth send while three are still in the formatter, and the timer manager's 2-bit send count is full (assertion `a_legal_msg`). `stats_count` fails there on the assertion `a_rdlv_room` of the target's re-delivery walk, not analysed. `make coverage` took 47 minutes building its models on a loaded machine and 9 minutes with the top-level models built, so it is not in CI. |
 | `make formal` fails | The ordered re-delivery proof (`hrm_fv_order_prove`) ends undecided: its induction fails on the wrapper's model of the context unit's operation queue, which the fourth operation source of the CIE records changed. The base case holds to depth 12. The target is kept out of CI until the wrapper follows the unit. |
 | Mutants | M06, M26 and M28 of `dv/mutants/mutants.tsv` survive their tests, so `make mutants` fails and is not in CI. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
