@@ -120,9 +120,8 @@ wraparound, the free list, ordered re-delivery, the ACK bound, context store
 ownership, class buffer order, and the scheduler's lock ownership and wait
 bound). All pass, complete or to a stated depth, in about five minutes at three
 proofs at a time on a loaded machine. `make coverage` runs every test under Verilator and
-reported 97.0% of lines and 96.1% of branches of the RTL from the 41 cases
-that passed in a run that had not finished (see `doc/verification.rst`,
-section 12). `make mutants` kills
+reported 98.6% of lines and 99.0% of branches of the RTL from the 75 cases
+that passed (see `doc/verification.rst`, section 12). `make mutants` kills
 26 of the 29 planted faults of its table, with one waived as equivalent.
 
 ## Documents
@@ -161,6 +160,4 @@ CI reports them without failing.
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Small build timing | `make synth-small-top` misses the 533 MHz clock by 80 ps on paths from the timestamp register `ts_q` into `ack_gen` and the serial engine of `ack_proc` (34 to 35 levels). The two units meet the clock when synthesized alone. |
-| Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
-| Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
