@@ -646,9 +646,11 @@ run is written back. The release mark is set and the timer cancelled before the
 transaction reference goes, so a free that follows always finds the mark and no
 live timer. A connection torn down since delivery takes no response. Its list
 and transaction references are dropped, and an accepted answer is released at
-once. Delivery and response queuing take turns at the static write port, which
-a pull uses twice, so a pull costs two cycles. A pull whose timer stays in the
-queue sends no timer command.
+once. When a target timer made the response and the connection's generation has
+changed, ST_TMR_STALE counts the release, as it does for a re-delivery check
+that finds another generation. Delivery and response queuing take turns at the
+static write port, which a pull uses twice, so a pull costs two cycles. A pull
+whose timer stays in the queue sends no timer command.
 
 A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,

@@ -1001,7 +1001,6 @@ module hrm_top
   // Descriptors prefetched by the intake and by admission are still free
   assign free_total = free_count + ini_alloc_spare + tgt_alloc_spare;
 
-  // No unit strobes ST_TLP or ST_TMR_STALE, so those two counters read zero
   hrm_regs #(
     .NUM_CONN  (NUM_CONN),
     .POOL      (POOL),

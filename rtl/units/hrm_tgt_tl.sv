@@ -148,7 +148,8 @@ module hrm_tgt_tl
   tgt_req_meta_t rdlv;
   logic eng_op_valid, eng_op_ready;
   tctx_op_t eng_op;
-  logic res_valid, res_gen_ok, res_go;
+  logic res_valid, res_gen_ok, res_stale, res_go;
+  logic [1:0] tmr_stale;
   logic rel_set_valid, rel_set_ready;
   desc_t rel_set_desc;
   conn_t rel_set_conn;
@@ -222,6 +223,7 @@ module hrm_tgt_tl
       .op_o            (eng_op),
       .res_valid_i     (res_valid),
       .res_gen_ok_i    (res_gen_ok),
+      .res_stale_i     (res_stale),
       .res_go_i        (res_go),
       .rdlv_valid_o    (rdlv_valid),
       .rdlv_ready_i    (rdlv_ready),
@@ -237,6 +239,7 @@ module hrm_tgt_tl
       .srel_valid_o    (srel_valid),
       .srel_ready_i    (srel_ready),
       .srel_o          (srel),
+      .stale_o         (tmr_stale),
       .ready_o         (eng_ready)
   );
 
@@ -643,6 +646,7 @@ module hrm_tgt_tl
       .ack_o          (aq_in),
       .res_valid_o    (res_valid),
       .res_gen_ok_o   (res_gen_ok),
+      .res_stale_o    (res_stale),
       .res_go_o       (res_go),
       .cie_valid_o    (cie_res_valid),
       .cie_stale_o    (cie_res_stale),
@@ -824,9 +828,29 @@ module hrm_tgt_tl
   assign err_valid_o = 1'b0;
   assign err_o       = '0;
 
+  // ===========================================================================
+  // Statistics
+  // ===========================================================================
+
+  // The two sources of stale timer entries can meet in one cycle, and the
+  // counter input takes one a cycle, so the second waits here
+  logic [1:0] stale_owed_q;
+  logic       stale_inc;
+
+  assign stale_inc = (stale_owed_q != '0) || (tmr_stale != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_owed_q <= '0;
+    end else begin
+      stale_owed_q <= stale_owed_q + 2'(tmr_stale[0]) + 2'(tmr_stale[1]) - 2'(stale_inc);
+    end
+  end
+
   always_comb begin
     stat_inc_o = '0;
     stat_inc_o[ST_DUP_DROP] = lk_take && lk_fill && !lk_hit;
+    stat_inc_o[ST_TMR_STALE] = stale_inc;
   end
 
   // ===========================================================================
@@ -843,6 +867,7 @@ module hrm_tgt_tl
   `HRM_ASSERT(a_record_check_owed, cie_res_valid |-> rec_wait_q[SW'(cie_res_slot)], clk_i, rst_ni)
   `HRM_ASSERT(a_push_ans_room, (rd_pend_q && slot_live) |-> p1_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_stale_owed_max, stale_owed_q < 2'd3, clk_i, rst_ni)
   `HRM_ASSERT(a_engine_swept, (dlv_ready || eng_rsp_ready) |-> eng_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rel_room, rq_in_valid |-> (32'(rq_count_q) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_rel_out_room, rq_rd_pend_q |-> rq_out_ready, clk_i, rst_ni)

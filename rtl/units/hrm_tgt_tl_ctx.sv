@@ -45,6 +45,7 @@ module hrm_tgt_tl_ctx
     // Result of a pull engine operation
     output logic res_valid_o,
     output logic res_gen_ok_o,
+    output logic res_stale_o,
     output logic res_go_o,
 
     // Generation check of a push answered TRSP_CIE
@@ -280,7 +281,8 @@ module hrm_tgt_tl_ctx
   // Stage 1: finish the advance, hand on results
   // ===========================================================================
 
-  logic s1_wr_q, s1_adv_q, s1_gap1_q, s1_ack_v_q, s1_res_q, s1_gen_ok_q, s1_go_q, s1_cie_q;
+  logic s1_wr_q, s1_adv_q, s1_gap1_q, s1_ack_v_q, s1_res_q, s1_gen_ok_q, s1_stale_q, s1_go_q;
+  logic s1_cie_q;
   logic [7:0] s1_slot_q;
   ack_req_t s1_ack_q;
 
@@ -293,6 +295,7 @@ module hrm_tgt_tl_ctx
       s1_ack_v_q  <= 1'b0;
       s1_res_q    <= 1'b0;
       s1_gen_ok_q <= 1'b0;
+      s1_stale_q  <= 1'b0;
       s1_go_q     <= 1'b0;
       s1_cie_q    <= 1'b0;
       s1_slot_q   <= '0;
@@ -306,6 +309,7 @@ module hrm_tgt_tl_ctx
       s1_ack_v_q  <= ctx_rsp_valid_i && ack_v;
       s1_res_q    <= ctx_rsp_valid_i && ((op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR));
       s1_gen_ok_q <= gen_ok;
+      s1_stale_q  <= (w.c.gen != op.gen);
       s1_go_q     <= res_go;
       s1_cie_q    <= ctx_rsp_valid_i && (op.op == TOP_PUSH_CIE);
       s1_slot_q   <= op.slot;
@@ -339,6 +343,7 @@ module hrm_tgt_tl_ctx
   assign ack_o        = s1_ack_q;
   assign res_valid_o  = s1_res_q;
   assign res_gen_ok_o = s1_gen_ok_q;
+  assign res_stale_o  = s1_stale_q;
   assign res_go_o     = s1_go_q;
   assign cie_valid_o  = s1_cie_q;
   assign cie_stale_o  = !s1_gen_ok_q;

@@ -124,6 +124,7 @@ package hrm_tgt_tl_pkg;
     logic        accept;  // TRSP_ACCEPT, owes a release
     logic        cancel;  // answered, so the target timer goes
     logic        cie;
+    logic        timer;   // target timer expiry
     logic [7:0]  code;
     logic [63:0] addr;
     len_t        len;

@@ -73,6 +73,7 @@ module hrm_tgt_tl_pull
     output tctx_op_t op_o,
     input  logic     res_valid_i,
     input  logic     res_gen_ok_i,
+    input  logic     res_stale_i,
     input  logic     res_go_i,
 
     // Pulls going out again
@@ -98,6 +99,9 @@ module hrm_tgt_tl_pull
     output logic     srel_valid_o,
     input  logic     srel_ready_i,
     output tgt_rel_t srel_o,
+
+    // Timer entries of an old generation that released their pull
+    output logic [1:0] stale_o,
 
     output logic ready_o
 );
@@ -554,6 +558,7 @@ module hrm_tgt_tl_pull
     qjob_in.accept = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
     qjob_in.cancel = m1_rsp_q && word.spilled;
     qjob_in.cie    = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
+    qjob_in.timer  = !m1_rsp_q;
     qjob_in.code   = m1_ans_q.code;
     qjob_in.addr   = m1_ans_q.addr;
     qjob_in.len    = m1_ans_q.len;
@@ -789,7 +794,8 @@ module hrm_tgt_tl_pull
       .srel_o          (q_srel),
       .ref_valid_o     (q_ref_valid),
       .ref_ready_i     (ref_q_src && ref_ready_i),
-      .ref_o           (q_ref)
+      .ref_o           (q_ref),
+      .stale_o         (stale_o[0])
   );
 
   assign tctx_req_valid_o = q_lock_valid;
@@ -858,6 +864,7 @@ module hrm_tgt_tl_pull
       .op_o           (x_op),
       .res_valid_i    (res_valid_i && reso_engine),
       .res_gen_ok_i   (res_gen_ok_i),
+      .res_stale_i    (res_stale_i),
       .res_go_i       (res_go_i),
       .sr_we_o        (x_we),
       .sr_grant_i     (x_wgrant),
@@ -887,7 +894,8 @@ module hrm_tgt_tl_pull
       .hold_o         (rdlv_hold_o),
       .rdlv_valid_o   (rdlv_valid_o),
       .rdlv_ready_i   (rdlv_ready_i),
-      .rdlv_o         (rdlv_o)
+      .rdlv_o         (rdlv_o),
+      .stale_o        (stale_o[1])
   );
 
   assign xjob_pop = x_done;

@@ -33,6 +33,7 @@ module hrm_tgt_tl_redlv
     output tctx_op_t op_o,
     input  logic     res_valid_i,
     input  logic     res_gen_ok_i,
+    input  logic     res_stale_i,
     input  logic     res_go_i,
 
     output logic            sr_we_o,
@@ -75,7 +76,10 @@ module hrm_tgt_tl_redlv
 
     output logic          rdlv_valid_o,
     input  logic          rdlv_ready_i,
-    output tgt_req_meta_t rdlv_o
+    output tgt_req_meta_t rdlv_o,
+
+    // Pull of an old generation released at its check
+    output logic stale_o
 );
 
   localparam int unsigned RDLV_DEPTH = 4;
@@ -103,6 +107,7 @@ module hrm_tgt_tl_redlv
   logic [7:0] admits_q;
 
   assign x_res = res_valid_i;
+  assign stale_o = (x_q == X_RES) && x_res && !res_gen_ok_i && res_stale_i;
 
   assign st_rd_valid_o = (x_q == X_RD);
   assign st_rd_desc_o = job_i.desc;

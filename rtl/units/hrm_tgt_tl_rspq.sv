@@ -62,7 +62,10 @@ module hrm_tgt_tl_rspq
 
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
-    output ref_msg_t ref_o
+    output ref_msg_t ref_o,
+
+    // Target timer of an old generation that released its pull
+    output logic stale_o
 );
 
   localparam int unsigned WAIT_DEPTH = 4;
@@ -254,6 +257,7 @@ module hrm_tgt_tl_rspq
   assign c_fire = c_ready && (c_torn || c_st_done_q || st_wr_ready_i) &&
                   (!c_link || c_lk_done_q || lk_wr_ready_i);
   assign c_lock_pop = c_fire && !c_attach;
+  assign stale_o = c_fire && c_torn && c_job.timer && (c_ctx.gen != st.gen);
 
   assign tctx_wr_valid_o = c_fire && c_wb;
   assign tctx_wr_conn_o = c_job.conn;

@@ -335,6 +335,7 @@ module tb;
   desc_t        links         [    POOL];
   int           appended_order[NUM_CONN] [$];
   int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
+  int n_tmr_stale, n_tmr_stale_stat;
   int n_list_due, n_list_kick, n_list_max;
   int      free_descs  [       $];
   bit      acc_on = 0;
@@ -1195,6 +1196,8 @@ module tb;
         end else begin
           pulls[d].list_seen = 1;
           n_stale++;
+          // Released by its own target timer, whose entry is now stale
+          if (pulls[d].answer == 3) n_tmr_stale++;
           // A torn-down connection's accepted pull is released at once
           if (pulls[d].accepted) begin
             if (!stale_rel.exists(d)) stale_rel[d] = 0;
@@ -1292,6 +1295,7 @@ module tb;
 
       if (push_slot_ret) n_slot_ret++;
       if (stat_inc[ST_DUP_DROP]) n_dup_stat++;
+      if (stat_inc[ST_TMR_STALE]) n_tmr_stale_stat++;
       if (ack_valid && ack_ready) got_ack.push_back(ack);
     end
   end
@@ -1722,6 +1726,8 @@ module tb;
       fail($sformatf("%0d CIE records held, expected %0d", $countones(dut.rec_valid_q), recs.size()));
     if (n_dup_stat != n_fill_dup)
       fail($sformatf("%0d duplicate fills counted, expected %0d", n_dup_stat, n_fill_dup));
+    if (n_tmr_stale_stat != n_tmr_stale)
+      fail($sformatf("%0d stale timer entries counted, expected %0d", n_tmr_stale_stat, n_tmr_stale));
   endtask
 
   // Teardown of a connection in the cycle of its walk's end
@@ -1773,6 +1779,8 @@ module tb;
     n_push_ans  = 0;
     n_cie_ans   = 0;
     n_rec_freed = 0;
+    n_tmr_stale = 0;
+    n_tmr_stale_stat = 0;
     recs.delete();
     for (int c = 0; c < NUM_CONN; c++) begin
       plist[c].delete();
@@ -1920,6 +1928,16 @@ module tb;
       end
       wait_idle(20000);
       if (n_stale == st0) fail("stale pull was not released");
+
+      // Left unanswered, a pull of the torn-down connection goes at its
+      // target timer, which counts once as stale
+      st0 = n_tmr_stale;
+      no_answer_pct = 100;
+      send(12, 1);
+      wait_idle(20000);
+      no_answer_pct = 0;
+      check_slots();
+      if (n_tmr_stale != st0 + 1) fail("stale pull was not released by its target timer");
     end
 
     // The ULP holds the release ready low until every release it can be
