@@ -801,6 +801,10 @@ class hrm_tb_cases extends hrm_tb_perf;
     check_free(1);
     regs[1].read_stat(hrm_pkg::ST_TMR_STALE, stale);
     hrm_tb_log::info($sformatf("end 1: ST_TMR_STALE %0d after the teardown", stale));
+    if (stale < model.tmr_stale_min[1] || stale > model.tmr_stale_max[1]) begin
+      hrm_tb_log::error($sformatf("end 1: ST_TMR_STALE %0d, expected %0d to %0d", stale,
+                                  model.tmr_stale_min[1], model.tmr_stale_max[1]));
+    end
     wait_done();
     quiesce();
     expect_no_events(0, 1'b1);
@@ -852,6 +856,8 @@ class hrm_tb_cases extends hrm_tb_perf;
     stale_gen_seen[e] = 0;
     maybe_seen[e]     = 0;
     model.cpl_err[e]  = 0;
+    model.tmr_stale_min[e] = 0;
+    model.tmr_stale_max[e] = 0;
     repeat (8) @(posedge vif[e].clk);
 
     // register accesses presented from the cycle rst_n rises, held hold_end taken

@@ -194,6 +194,8 @@ class hrm_tb_env;
     stale_gen_seen[e] = 0;
     maybe_seen[e]     = 0;
     model.cpl_err[e]  = 0;
+    model.tmr_stale_min[e] = 0;
+    model.tmr_stale_max[e] = 0;
     repeat (cycles) @(posedge vif[e].clk);
     vif[e].rst_n <= 1'b1;
     rise_at[e] = vif[e].cycle;

@@ -187,6 +187,11 @@ class hrm_tb_model;
   longint unsigned goodput_bytes[2];
   longint unsigned pull_bytes[2];
 
+  // target timer entries that a teardown leaves to expire with the old
+  // generation: certain ones and the most there can be
+  int unsigned     tmr_stale_min[2];
+  int unsigned     tmr_stale_max[2];
+
   function new(hrm_tb_hostmem mem_a, hrm_tb_hostmem mem_b, hrm_tb_cov cov);
     mem[0]         = mem_a;
     mem[1]         = mem_b;
@@ -864,6 +869,17 @@ class hrm_tb_model;
 
   function void on_teardown(int unsigned end_id, hrm_tb_pair p);
     p.closed_valid[end_id] = 1'b0;
+
+    // Pulls held at this end's target. A parked pull's re-delivery timer
+    // expires stale for sure. A pull at the ULP or not yet delivered does
+    // only if its target timer fires before an answer or an RNR parks it.
+    foreach (all[k]) begin
+      hrm_tb_txn t = all[k];
+      if (!t.is_pull || t.ini_end == end_id || t.pair != p || t.epoch != p.epoch) continue;
+      if (t.bad || t.lost || t.tgt_stale || t.final_rsp >= 0) continue;
+      if (t.deliveries > 0 && t.answered && !t.tgt_stale_maybe) tmr_stale_min[end_id]++;
+      tmr_stale_max[end_id]++;
+    end
     foreach (all[k]) begin
       hrm_tb_txn t = all[k];
       if (t.done || t.lost || t.bad || t.pair != p) continue;
