@@ -634,6 +634,11 @@ a fill is applied only while the PSN is received and not data-acknowledged in a
 connection of the record's generation. A record is also freed by the teardown
 of its connection, at the end of the teardown walk, and when the update made
 for its TRSP_CIE answer finds the connection closed or of another generation.
+The register block closes the receive side only after the walk, so an update
+made in between still finds the connection open. After the walk the layer
+therefore reads the receive state of the connection through the same path until
+it is closed or of another generation, and then frees every record of the
+connection that this state rules out.
 Freed records return their slots to the pool one per cycle, behind the slots of
 TRSP_ACCEPT and TRSP_RNR answers. A record whose generation check is still in
 flight keeps its slot, so the check never lands on a slot given out again.

@@ -57,6 +57,9 @@ module hrm_fv_order
   logic res_valid, res_gen_ok, res_go;
   logic unused_cie_valid, unused_cie_stale;
   logic [7:0] unused_cie_slot;
+  logic unused_res_stale, unused_close_valid, unused_close_open;
+  conn_t unused_close_conn;
+  gen_t unused_close_gen;
 
   hrm_tgt_tl_ctx #(
       .NUM_CONN (NUM_CONN),
@@ -85,10 +88,15 @@ module hrm_fv_order
       .ack_o          (unused_ack),
       .res_valid_o    (res_valid),
       .res_gen_ok_o   (res_gen_ok),
+      .res_stale_o    (unused_res_stale),
       .res_go_o       (res_go),
       .cie_valid_o    (unused_cie_valid),
       .cie_stale_o    (unused_cie_stale),
-      .cie_slot_o     (unused_cie_slot)
+      .cie_slot_o     (unused_cie_slot),
+      .close_valid_o  (unused_close_valid),
+      .close_conn_o   (unused_close_conn),
+      .close_open_o   (unused_close_open),
+      .close_gen_o    (unused_close_gen)
   );
 
   // ===========================================================================

@@ -252,7 +252,7 @@ module hrm_tgt_tl
   logic [1:0] unused_oq_level;
   logic in_pkt_q, pull_ok_q;
   logic [SW-1:0] cur_slot_q;
-  logic first, is_pull, probe, lk_ready, rdlv_go, rx_go;
+  logic first, is_pull, probe, lk_ready, rdlv_go, rx_go, close_go;
   logic [SW:0] fresh_q;
   logic fl_valid, fl_in_valid, fl_in_ready;
   logic [SW-1:0] fl_head, fl_in, new_slot;
@@ -270,7 +270,7 @@ module hrm_tgt_tl
 
   assign dlv_valid = running_q && rx_valid_i && first && is_pull && !pull_ok_q;
   assign rdlv_ready = rdlv_go && oq_in_ready;
-  assign rx_ready_o = rx_go && (probe ? lk_ready : oq_in_ready);
+  assign rx_ready_o = rx_go && (probe ? (lk_ready && !close_go) : oq_in_ready);
   assign oq_in_valid = rdlv_go || (rx_go && !probe);
 
   // Free slots: never used ones from a counter, then returned ones
@@ -446,6 +446,58 @@ module hrm_tgt_tl
   end
 
   // ===========================================================================
+  // Close of a torn-down connection
+  // ===========================================================================
+
+  // The register block closes the receive side only after the teardown
+  // walk, so a TRSP_CIE answer in between passes its generation check. The
+  // receive state is read again until it is closed or of another
+  // generation, and the records it rules out are then freed.
+  typedef enum logic {
+    CL_IDLE,
+    CL_POLL
+  } close_e;
+
+  close_e close_q;
+  conn_t close_conn_q, close_conn;
+  gen_t close_gen_q, close_gen;
+  logic close_out_q, close_seen_q, close_valid, close_open, close_res, close_done;
+  tctx_op_t close_op;
+
+  assign close_go   = (close_q == CL_POLL) && !close_out_q && lk_ready;
+  assign close_res  = close_valid && (close_q == CL_POLL) && (close_conn == close_conn_q);
+  assign close_done = close_res && (!close_open || (close_seen_q && (close_gen != close_gen_q)));
+
+  always_comb begin
+    close_op      = '0;
+    close_op.op   = TOP_CLOSE;
+    close_op.conn = close_conn_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q      <= CL_IDLE;
+      close_conn_q <= '0;
+      close_gen_q  <= '0;
+      close_out_q  <= 1'b0;
+      close_seen_q <= 1'b0;
+    end else begin
+      if (close_valid) close_out_q <= 1'b0;
+      if (close_go) close_out_q <= 1'b1;
+      if (td_done_i) begin
+        close_q      <= CL_POLL;
+        close_conn_q <= td_conn_i;
+        close_seen_q <= 1'b0;
+      end else if (close_done) begin
+        close_q <= CL_IDLE;
+      end else if (close_res && !close_seen_q) begin
+        close_seen_q <= 1'b1;
+        close_gen_q  <= close_gen;
+      end
+    end
+  end
+
+  // ===========================================================================
   // CIE records
   // ===========================================================================
 
@@ -454,7 +506,7 @@ module hrm_tgt_tl
   // passes on as a probe without payload, in class order.
   cie_rec_t [TGT_SLOTS-1:0] rec_q, rec_c;
   logic [TGT_SLOTS-1:0] rec_valid_q, rec_valid_c, rec_wait_q, dead_q;
-  logic [TGT_SLOTS-1:0] hit, kill, td_hit, stale_hit, drainable, drain_pick;
+  logic [TGT_SLOTS-1:0] hit, kill, td_hit, stale_hit, close_hit, drainable, drain_pick;
   logic [SW-1:0] ans_slot, drain_slot;
   logic cie_new, ans_ret, drain_any, lk_take, lk_fill, lk_hit;
   logic [7:0] lk_code;
@@ -494,12 +546,14 @@ module hrm_tgt_tl
   // Frees: a fill, a teardown, or an answer whose connection has gone
   always_comb begin
     for (int unsigned i = 0; i < TGT_SLOTS; i++) begin
-      td_hit[i]    = td_done_i && rec_valid_c[i] && (rec_c[i].conn == td_conn_i);
+      td_hit[i] = td_done_i && rec_valid_c[i] && (rec_c[i].conn == td_conn_i);
       stale_hit[i] = cie_res_valid && cie_res_stale && (cie_res_slot == 8'(i)) && rec_valid_c[i];
+      close_hit[i] = close_done && rec_valid_c[i] && (rec_c[i].conn == close_conn_q) &&
+                     !(close_open && (rec_c[i].gen == close_gen));
     end
   end
 
-  assign kill = td_hit | stale_hit | ((lk_take && lk_fill) ? hit : '0);
+  assign kill = td_hit | stale_hit | close_hit | ((lk_take && lk_fill) ? hit : '0);
 
   // A record whose generation check is still out keeps its slot, so the
   // check never lands on a reused slot
@@ -567,9 +621,9 @@ module hrm_tgt_tl
   ) u_lookup (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (lk_in_valid),
+      .in_valid_i (lk_in_valid || close_go),
       .in_ready_o (lk_ready),
-      .in_data_i  (lk_in),
+      .in_data_i  (close_go ? close_op : lk_in),
       .out_valid_o(lk_valid),
       .out_ready_i(op_ready[3]),
       .out_data_o (lk_op),
@@ -650,7 +704,11 @@ module hrm_tgt_tl
       .res_go_o       (res_go),
       .cie_valid_o    (cie_res_valid),
       .cie_stale_o    (cie_res_stale),
-      .cie_slot_o     (cie_res_slot)
+      .cie_slot_o     (cie_res_slot),
+      .close_valid_o  (close_valid),
+      .close_conn_o   (close_conn),
+      .close_open_o   (close_open),
+      .close_gen_o    (close_gen)
   );
 
   hrm_fifo #(
@@ -865,6 +923,8 @@ module hrm_tgt_tl
   `HRM_ASSERT(a_record_slot_held, cie_new |-> !rec_valid_q[ans_slot] && !dead_q[ans_slot], clk_i,
               rst_ni)
   `HRM_ASSERT(a_record_check_owed, cie_res_valid |-> rec_wait_q[SW'(cie_res_slot)], clk_i, rst_ni)
+  `HRM_ASSERT(a_close_one_out, close_valid |-> close_out_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_close_lookup_alone, close_go |-> !lk_in_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_push_ans_room, (rd_pend_q && slot_live) |-> p1_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_stale_owed_max, stale_owed_q < 2'd3, clk_i, rst_ni)

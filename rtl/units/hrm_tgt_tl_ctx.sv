@@ -51,7 +51,13 @@ module hrm_tgt_tl_ctx
     // Generation check of a push answered TRSP_CIE
     output logic       cie_valid_o,
     output logic       cie_stale_o,
-    output logic [7:0] cie_slot_o
+    output logic [7:0] cie_slot_o,
+
+    // Receive state of a torn-down connection
+    output logic  close_valid_o,
+    output conn_t close_conn_o,
+    output logic  close_open_o,
+    output gen_t  close_gen_o
 );
 
   localparam int unsigned DIDX_W = $clog2(DATA_WIN);
@@ -282,8 +288,9 @@ module hrm_tgt_tl_ctx
   // ===========================================================================
 
   logic s1_wr_q, s1_adv_q, s1_gap1_q, s1_ack_v_q, s1_res_q, s1_gen_ok_q, s1_stale_q, s1_go_q;
-  logic s1_cie_q;
+  logic s1_cie_q, s1_close_q, s1_open_q;
   logic [7:0] s1_slot_q;
+  gen_t s1_gen_q;
   ack_req_t s1_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,6 +305,9 @@ module hrm_tgt_tl_ctx
       s1_stale_q  <= 1'b0;
       s1_go_q     <= 1'b0;
       s1_cie_q    <= 1'b0;
+      s1_close_q  <= 1'b0;
+      s1_open_q   <= 1'b0;
+      s1_gen_q    <= '0;
       s1_slot_q   <= '0;
       s1_conn_q   <= '0;
       s1_word_q   <= '0;
@@ -312,6 +322,9 @@ module hrm_tgt_tl_ctx
       s1_stale_q  <= (w.c.gen != op.gen);
       s1_go_q     <= res_go;
       s1_cie_q    <= ctx_rsp_valid_i && (op.op == TOP_PUSH_CIE);
+      s1_close_q  <= ctx_rsp_valid_i && (op.op == TOP_CLOSE);
+      s1_open_q   <= open_ok;
+      s1_gen_q    <= w.c.gen;
       s1_slot_q   <= op.slot;
       s1_conn_q   <= op.conn;
       s1_word_q   <= nw;
@@ -339,15 +352,19 @@ module hrm_tgt_tl_ctx
     fin.rx  = s1_word_q.rx & ~eff_clr;
   end
 
-  assign ack_valid_o  = s1_ack_v_q;
-  assign ack_o        = s1_ack_q;
-  assign res_valid_o  = s1_res_q;
-  assign res_gen_ok_o = s1_gen_ok_q;
-  assign res_stale_o  = s1_stale_q;
-  assign res_go_o     = s1_go_q;
-  assign cie_valid_o  = s1_cie_q;
-  assign cie_stale_o  = !s1_gen_ok_q;
-  assign cie_slot_o   = s1_slot_q;
+  assign ack_valid_o   = s1_ack_v_q;
+  assign ack_o         = s1_ack_q;
+  assign res_valid_o   = s1_res_q;
+  assign res_gen_ok_o  = s1_gen_ok_q;
+  assign res_stale_o   = s1_stale_q;
+  assign res_go_o      = s1_go_q;
+  assign cie_valid_o   = s1_cie_q;
+  assign cie_stale_o   = !s1_gen_ok_q;
+  assign cie_slot_o    = s1_slot_q;
+  assign close_valid_o = s1_close_q;
+  assign close_conn_o  = s1_conn_q;
+  assign close_open_o  = s1_open_q;
+  assign close_gen_o   = s1_gen_q;
 
   // ===========================================================================
   // Stage 2: write-back

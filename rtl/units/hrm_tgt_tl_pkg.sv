@@ -16,7 +16,8 @@ package hrm_tgt_tl_pkg;
     TOP_REDLV     = 4'd5,  // may a parked pull go out again
     TOP_CIE_AGAIN = 4'd6,  // push arrived again for a CIE record
     TOP_FILL      = 4'd7,  // fill of a CIE record
-    TOP_FILL_DUP  = 4'd8   // fill of a push still at the ULP
+    TOP_FILL_DUP  = 4'd8,  // fill of a push still at the ULP
+    TOP_CLOSE     = 4'd9   // has a torn-down connection closed its receive side
   } tctx_op_e;
 
   typedef struct packed {

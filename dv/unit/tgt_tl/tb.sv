@@ -42,7 +42,8 @@ module tb;
     Q_REDLV = 4'd5,
     Q_CIE_AGAIN = 4'd6,
     Q_FILL = 4'd7,
-    Q_FILL_DUP = 4'd8
+    Q_FILL_DUP = 4'd8,
+    Q_CLOSE = 4'd9
   } qop_e;
 
   logic clk = 0;
@@ -498,6 +499,15 @@ module tb;
       bit found;
       d = dut.u_ctx.op_d;
       found = 0;
+      // The receive state of the last connection torn down is read until
+      // it is closed
+      if (d.op == hrm_tgt_tl_pkg::TOP_CLOSE) begin
+        xop_t o;
+        o = '{Q_CLOSE, int'(d.conn), 0, 0, 0, 0, 0, 0, 0, 0, 0};
+        if (int'(d.conn) != int'(td_conn)) fail($sformatf("close read of %0d", d.conn));
+        xcommit.push_back(o);
+        found = 1;
+      end
       if (d.op == hrm_tgt_tl_pkg::TOP_ACC) begin
         xop_t o;
         o = '{Q_ACC, int'(acc.conn), 0, int'(acc.psn), 0, 0, 0, 0, 0, 0, acc_ack_req};
@@ -1730,12 +1740,37 @@ module tb;
       fail($sformatf("%0d stale timer entries counted, expected %0d", n_tmr_stale_stat, n_tmr_stale));
   endtask
 
-  // Teardown of a connection in the cycle of its walk's end
+  // Teardown of a connection: the end of its walk, then the close of its
+  // receive side
   task automatic teardown_pulse(int c);
+    walk_end(c);
+    close_rx(c);
+  endtask
+
+  task automatic walk_end(int c);
     td_conn <= conn_t'(c);
     td_done <= 1;
     @(posedge clk);
     td_done <= 0;
+    for (int i = recs.size() - 1; i >= 0; i--) begin
+      if (recs[i].conn == c) begin
+        recs.delete(i);
+        n_rec_freed++;
+      end
+    end
+  endtask
+
+  // Written under a testbench lock like a generation change. A closed
+  // connection keeps no record.
+  task automatic close_rx(int c);
+    while (!u_rx_store.tb_lock(c)) @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    rmdl[c].c.state = CONN_CLOSED;
+    rmdl[c].c.gen = gen_t'(rmdl[c].c.gen + 1);
+    gens[c] = int'(rmdl[c].c.gen);
+    u_rx_store.bd_write(c, rmdl[c]);
+    u_rx_store.tb_unlock(c);
     for (int i = recs.size() - 1; i >= 0; i--) begin
       if (recs[i].conn == c) begin
         recs.delete(i);
@@ -1899,6 +1934,7 @@ module tb;
       wait_idle(5000);
       check_slots();
       check_store();
+
       cie_all = 0;
       cie_fill_on = 1;
       $display("CIE records: %0d answers, %0d pushes sent again, %0d fills, %0d fills without a record",
@@ -1995,6 +2031,35 @@ module tb;
       $display("answer and timer race: %0d answers first, %0d timers first, %0d timeouts",
                n_ans_first, n_tmr_first, n_timeout - to0);
       if (n_ans_first == 0 || n_tmr_first == 0) fail("the race of answer and timer was not reached");
+    end
+
+    // An answer that lands between the end of the walk and the close
+    // passes its generation check, and the close frees its record
+    begin
+      bit got;
+      int n;
+      cie_all = 1;
+      cie_fill_on = 0;
+      hold_ans = 1;
+      send(13, 0);
+      while (held.size() < 1) @(posedge clk);
+      walk_end(13);
+      hold_ans = 0;
+      got = 0;
+      n = 0;
+      while (!got && n < 5000) begin
+        foreach (recs[i]) if (recs[i].conn == 13) got = 1;
+        @(posedge clk);
+        n++;
+      end
+      if (!got) fail("no record made between the end of the walk and the close");
+      close_rx(13);
+      wait_idle(5000);
+      check_slots();
+      check_store();
+      if (dut.close_q != dut.CL_IDLE) fail("receive state still read after the close");
+      cie_all = 0;
+      cie_fill_on = 1;
     end
 
     // Reset in mid-operation
