@@ -636,6 +636,11 @@ a fill is applied only while the PSN is received and not data-acknowledged in a
 connection of the record's generation. A record is also freed by the teardown
 of its connection, at the end of the teardown walk, and when the update made
 for its TRSP_CIE answer finds the connection closed or of another generation.
+The register block closes the receive side only after the walk, so an update
+made in between still finds the connection open. After the walk the layer
+therefore reads the receive state of the connection through the same path until
+it is closed or of another generation, and then frees every record of the
+connection that this state rules out.
 Freed records return their slots to the pool one per cycle, behind the slots of
 TRSP_ACCEPT and TRSP_RNR answers. A record whose generation check is still in
 flight keeps its slot, so the check never lands on a slot given out again.
@@ -648,9 +653,11 @@ run is written back. The release mark is set and the timer cancelled before the
 transaction reference goes, so a free that follows always finds the mark and no
 live timer. A connection torn down since delivery takes no response. Its list
 and transaction references are dropped, and an accepted answer is released at
-once. Delivery and response queuing take turns at the static write port, which
-a pull uses twice, so a pull costs two cycles. A pull whose timer stays in the
-queue sends no timer command.
+once. When a target timer made the response and the connection's generation has
+changed, ST_TMR_STALE counts the release, as it does for a re-delivery check
+that finds another generation. Delivery and response queuing take turns at the
+static write port, which a pull uses twice, so a pull costs two cycles. A pull
+whose timer stays in the queue sends no timer command.
 
 A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,
