@@ -32,6 +32,7 @@ ${HRM_ROOT}/rtl/units/hrm_tx_fmt_jobq.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_read.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_align.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_out.sv
+${HRM_ROOT}/rtl/units/hrm_tx_fmt_errq.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_win_advance.sv

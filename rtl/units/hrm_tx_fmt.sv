@@ -496,10 +496,16 @@ module hrm_tx_fmt
   done_t                               done_head;
   logic                                done_valid;
   logic                                done_pop;
-  logic                                done_sent_q;
-  logic                                ref_sent_q;
-  logic                                done_take;
-  logic                                ref_take;
+  logic                                head_ok;
+  logic                                err_add;
+  logic                                err_merged;
+  logic                                merged_q;
+  logic                                head_ref_valid;
+  logic                                eq_ref_valid;
+  ref_msg_t                            eq_ref;
+  logic                                ref_eq_sel;
+  logic                                ref_hold_q;
+  logic                                ref_hold_eq_q;
   logic     [$clog2(DONE_DEPTH+1)-1:0] unused_done_count;
   logic     [             STAMP_W-1:0] stamped_q;
   logic                                err_valid_q;
@@ -523,29 +529,57 @@ module hrm_tx_fmt
   );
 
   // The send time is written as the first beat leaves, which may follow
-  // the last host read. Both messages wait for it, so the reference is
-  // dropped after the last access to the descriptor and a freed
-  // descriptor never takes a late time write. Reads and time writes come
-  // in command order, so a count of the writes pairs them.
-  assign done_valid_o = done_valid && !done_sent_q && (stamped_q != '0);
-  assign ref_valid_o  = done_valid && !ref_sent_q && (stamped_q != '0);
-  assign done_take    = done_valid_o && done_ready_i;
-  assign ref_take     = ref_valid_o && ref_ready_i;
-  assign done_pop     = done_valid && (done_sent_q || done_take) && (ref_sent_q || ref_take);
+  // the last host read. The head waits for it, so the reference is dropped
+  // after the last access to the descriptor and a freed descriptor never
+  // takes a late time write. Reads and time writes come in command order,
+  // so a count of the writes pairs them.
+  assign head_ok        = done_valid && (stamped_q != '0);
 
-  assign done_o       = '{desc: done_head.desc, conn: done_head.conn, read_err: done_head.err};
-  assign ref_o        = '{desc: done_head.desc, kind: REF_SEND, take: 1'b0};
+  // A read error moves to the error queue at once, because its report waits
+  // for the acknowledgment processor, whose retransmissions may wait here.
+  // The queue keeps the send reference until the report is taken, unless
+  // the descriptor is already there.
+  assign err_add        = head_ok && done_head.err && !merged_q;
+  assign head_ref_valid = head_ok && (!done_head.err || merged_q);
+
+  hrm_tx_fmt_errq #(
+      .NUM_CONN(NUM_CONN),
+      .POOL    (POOL)
+  ) u_errq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .add_valid_i (err_add),
+      .add_desc_i  (done_head.desc),
+      .add_conn_i  (done_head.conn),
+      .add_merged_o(err_merged),
+      .rpt_valid_o (done_valid_o),
+      .rpt_ready_i (done_ready_i),
+      .rpt_o       (done_o),
+      .ref_valid_o (eq_ref_valid),
+      .ref_ready_i (ref_ready_i && ref_eq_sel),
+      .ref_o       (eq_ref)
+  );
+
+  // Reference drops of the head and of the error queue share the port, and
+  // a drop once presented stays until taken
+  assign ref_eq_sel  = ref_hold_q ? ref_hold_eq_q : !head_ref_valid;
+  assign ref_valid_o = ref_eq_sel ? eq_ref_valid : head_ref_valid;
+  assign ref_o       = ref_eq_sel ? eq_ref : '{desc: done_head.desc, kind: REF_SEND, take: 1'b0};
+  assign done_pop    = (err_add && !err_merged) || (head_ref_valid && !ref_eq_sel && ref_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_sent_q <= 1'b0;
-      ref_sent_q  <= 1'b0;
-    end else if (done_pop) begin
-      done_sent_q <= 1'b0;
-      ref_sent_q  <= 1'b0;
+      merged_q      <= 1'b0;
+      ref_hold_q    <= 1'b0;
+      ref_hold_eq_q <= 1'b0;
     end else begin
-      done_sent_q <= done_sent_q || done_take;
-      ref_sent_q  <= ref_sent_q || ref_take;
+      if (done_pop) begin
+        merged_q <= 1'b0;
+      end else if (err_add) begin
+        merged_q <= 1'b1;
+      end
+      ref_hold_q    <= ref_valid_o && !ref_ready_i;
+      ref_hold_eq_q <= ref_eq_sel;
     end
   end
 
@@ -590,6 +624,7 @@ module hrm_tx_fmt
   `HRM_ASSERT(a_ojob_room, job_valid |-> (ojob_count < JCNT_W'(JOB_DEPTH)), clk_i, rst_ni)
   `HRM_ASSERT(a_stamped_range, time_wr_valid_o |-> (stamped_q != '1), clk_i, rst_ni)
   `HRM_ASSERT(a_rid, m_axi_rvalid_i |-> (m_axi_rid_i == 1'b0), clk_i, rst_ni)
+  `HRM_ASSERT(a_merged_err, merged_q |-> (done_valid && done_head.err), clk_i, rst_ni)
   `HRM_ASSERT_KNOWN(a_valid_known, {st_rd_valid_o, m_axi_arvalid_o, tx_tvalid_o, done_valid_o,
                                     ref_valid_o, err_valid_o}, clk_i, rst_ni)
 

@@ -167,6 +167,7 @@ module tb_fmt_env
     bit     err;
     logic [1:0] kind;  // descriptor kind in the error event
     longint need_r;  // read beats seen before the completion
+    bit     merged;  // error joins the report its descriptor already waits for
   } exp_done_t;
 
   typedef struct {
@@ -235,6 +236,9 @@ module tb_fmt_env
   longint       done_total;
   longint       ref_total;
   int unsigned  next_desc;
+  bit           merge_next;  // the next aborted packet joins a waiting report
+  bit           same_conn;  // the next packet keeps its descriptor's connection
+  int unsigned  reports[desc_t];  // error reports taken, not yet matched by a drop
   int unsigned  bursts_out;
   int unsigned  beats_out;
 
@@ -401,7 +405,7 @@ module tb_fmt_env
     // A fill names the descriptor of the packet it stands for
     s.kind        = (kind == PKT_PULL_REQ) ? DK_PULL_REQ : (kind == PKT_PULL_DATA) ? DK_PULL_DATA :
                     (kind == PKT_RESYNC) ? desc_kind_e'($urandom_range(0, 3)) : DK_PUSH;
-    s.conn = conn_t'($urandom_range(0, LABEL_CONNS - 1));
+    s.conn = same_conn ? st_mem[next_desc].conn : conn_t'($urandom_range(0, LABEL_CONNS - 1));
     s.gen = gen_t'($urandom);
     s.ordered = 1'($urandom);
     s.rsn = seq_t'($urandom);
@@ -620,10 +624,13 @@ module tb_fmt_env
         conn: e.conn,
         err: e.abort,
         kind: (e.kind == PKT_PULL_DATA) ? 2'(DK_PULL_DATA) : 2'(DK_PUSH),
-        need_r: r_need + longint'(e.rbeats)
+        need_r: r_need + longint'(e.rbeats),
+        merged: merge_next && e.abort
     };
     r_need <= d.need_r;
-    exp_done.push_back(d);
+    // Only read errors are reported, and a descriptor waits for one report
+    if (e.abort && !d.merged) exp_done.push_back(d);
+    if (e.abort) merge_next = 1'b0;
     exp_ref.push_back(d);
     if (e.abort) exp_err.push_back(d);
     if (e.rbeats != 0) begin
@@ -1029,19 +1036,39 @@ module tb_fmt_env
           end
           if (r_total < d.need_r) fail("done before the last host read");
           if (tw_total <= done_total) fail("done before the send time write");
+          reports[done.desc]++;
         end
       end
+      // A reported packet keeps its reference until its report is taken, so
+      // drops of one descriptor match a packet that needs no report first
       if (ref_valid && ref_ready) begin
-        if (exp_ref.size() == 0) begin
+        int found;
+        found = -1;
+        foreach (exp_ref[k]) begin
+          if ((found < 0) && (exp_ref[k].desc == ref_msg.desc) &&
+              (!exp_ref[k].err || exp_ref[k].merged)) begin
+            found = k;
+          end
+        end
+        foreach (exp_ref[k]) begin
+          if ((found < 0) && (exp_ref[k].desc == ref_msg.desc)) found = k;
+        end
+        if (found < 0) begin
           fail("unexpected reference drop");
         end else begin
           exp_done_t d;
-          d = exp_ref.pop_front();
-          if ((ref_msg.desc != d.desc) || (ref_msg.kind != REF_SEND) || ref_msg.take) begin
-            fail("reference drop differs");
-          end
+          d = exp_ref[found];
+          exp_ref.delete(found);
+          if ((ref_msg.kind != REF_SEND) || ref_msg.take) fail("reference drop differs");
           if (r_total < d.need_r) fail("reference dropped before the last host read");
           if (tw_total <= ref_total) fail("reference dropped before the send time write");
+          if (d.err && !d.merged) begin
+            if (!reports.exists(d.desc) || (reports[d.desc] == 0)) begin
+              fail("reference of an aborted packet dropped before its report");
+            end else begin
+              reports[d.desc]--;
+            end
+          end
         end
       end
       if (err_valid) begin
@@ -1122,6 +1149,7 @@ module tb_fmt_env
     exp_done.delete();
     exp_ref.delete();
     exp_err.delete();
+    reports.delete();
     exp_ar.delete();
     bursts.delete();
     st_q.delete();
@@ -1260,6 +1288,31 @@ module tb_fmt_env
     wait_idle("read errors");
   endtask
 
+  // A second read error on a descriptor whose report waits joins that report
+  task automatic phase_merge();
+    logic [63:0] bad;
+    int unsigned desc;
+    set_knobs(1'b0);
+    p_done = 0;
+    bad    = (64'h8000_0000_0000 | (rand_base() & 64'h00FF_FFFF_E000)) + 64'h1000;
+    desc   = next_desc;
+    gen_data(PKT_PUSH_DATA, bad, 300, 0, 8'h00, 1'b0);
+    while ((exp_data.size() != 0) || (pend_cmd.size() != 0)) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (exp_done.size() != 1) fail("merge: the first report is not waiting");
+    next_desc  = desc;
+    same_conn  = 1'b1;
+    merge_next = 1'b1;
+    gen_data(PKT_PUSH_DATA, bad, 300, 0, 8'h00, 1'b1);
+    same_conn = 1'b0;
+    while ((exp_data.size() != 0) || (pend_cmd.size() != 0)) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (exp_ref.size() != 1) fail("merge: the joining packet kept its reference");
+    p_done = 100;
+    wait_idle("merged read errors");
+    next_desc = (desc + 1) % POOL;
+  endtask
+
   task automatic phase_random(int unsigned count);
     int unsigned pick;
     int unsigned len;
@@ -1386,6 +1439,8 @@ module tb_fmt_env
     rst_n     = 1'b0;
     in_reset  = 1'b1;
     next_desc = 0;
+    merge_next = 1'b0;
+    same_conn = 1'b0;
     init_labels();
     apply_reset(4);
 
@@ -1394,6 +1449,7 @@ module tb_fmt_env
     phase_offsets();
     phase_lengths();
     phase_errors();
+    phase_merge();
     phase_random(400);
     phase_flood();
     phase_reset();
