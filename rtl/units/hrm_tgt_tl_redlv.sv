@@ -248,6 +248,8 @@ module hrm_tgt_tl_redlv
           end
         end
         X_TMR:      if (tmr_grant_i) x_q <= X_IDLE;
+        // The queue can be full while its head waits for a long class
+        // packet admitted ahead of it to reach a slow ULP
         X_OUT:      if (rq_in_ready) x_q <= X_IDLE;
         X_REF_LIST: if (ref_grant_i) x_q <= X_REF_TXN;
         // A listed pull of an old generation leaves its list as it is
@@ -291,7 +293,6 @@ module hrm_tgt_tl_redlv
   // ===========================================================================
 
   `HRM_ASSERT(a_one_job, (x_q != X_IDLE) |-> job_valid_i, clk_i, rst_ni)
-  `HRM_ASSERT(a_rdlv_room, (x_q == X_OUT) |-> rq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rdlv, rdlv_valid_o, rdlv_ready_i, rdlv_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_grant_i, tmr_cmd_o.index, clk_i, rst_ni)
 
