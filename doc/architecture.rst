@@ -328,10 +328,18 @@ reads it as each packet is chosen. Data and control packets therefore leave
 with their connection's current flow label, and labels never step back on the
 wire.
 
-The formatter reports ``tx_done_t`` and drops the send reference once the
-packet's last host read has returned and its send time has been written, or
-after the descriptor read for a packet without payload. Waiting for the time
-write keeps a freed descriptor from taking a late write.
+The formatter drops the send reference once the packet's last host read has
+returned and its send time has been written, or after the descriptor read for a
+packet without payload. Waiting for the time write keeps a freed descriptor from
+taking a late write.
+
+Only a packet with a read error is reported to the acknowledgment processor, as
+``tx_done_t``. The formatter never waits for that report, because the
+acknowledgment processor's retransmissions wait for the formatter. The report
+moves at once into a queue of POOL entries that holds one report per descriptor
+and keeps the packet's send reference until the report is taken, so the
+descriptor cannot be reused meanwhile. A read error on a descriptor that already
+waits there drops its reference and joins the waiting report.
 
 3.5 Rate-update engine
 ----------------------
@@ -444,16 +452,20 @@ out at reduced sizes.
 | Target timeout queue  | 4,096 x 58        | 237,568         | 1,024 x 56        | 57,344         |
 | and live table        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
+| Formatter read-error  | 4,096 x 26        | 106,496         | 1,024 x 20        | 20,480         |
+| reports               |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
 | Receive hold FIFO and | 516,096           | 516,096         | 516,096           | 516,096        |
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 44.2 Mbit |                   | about 3.2 Mbit |
+| Total                 |                   | about 44.3 Mbit |                   | about 3.2 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
-heads (3 x 256 per level), the 64-entry event queue and the statistics counters.
+heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
+one bit per descriptor that marks a waiting read-error report.
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
 the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
@@ -485,7 +497,7 @@ retransmission. The list reference is dropped by the cumulative release (or by
 teardown, or by the target layer for a pull descriptor that never reaches
 ``pdata_q``). The transaction reference is dropped by the initiator layer when
 it emits the completion record, and by the target layer once its ULP has
-answered. The send count falls when the formatter reports the packet done. The
+answered. The send count falls when the formatter is done with the packet. The
 timer manager keeps the reference state in two banks, split by the lowest bit
 of the descriptor index. Each bank applies one message per cycle in a
 read-modify-write pipeline, so two messages of different banks are taken in
@@ -1100,8 +1112,7 @@ the list tail or at a descriptor that is no longer outstanding. The formatter
 takes ``tx_cmd_t`` for data-path packets and ``ctrl_pkt_t`` header images for
 BACK, EACK, NACK and full RESYNC. The ``host_err`` flag of ``tx_cmd_t`` makes a
 pull response go out as an error PULL_DATA with the host-read code. The
-formatter reports ``tx_done_t`` with a read-error flag when a packet is done
-(section 3.4).
+formatter reports each packet with a read error as ``tx_done_t`` (section 3.4).
 
 The parser sends admitted packets to the target class and the pull data class
 (``rx_pkt_meta_t`` per beat, which carries the header's handle and src_handle
@@ -1145,3 +1156,7 @@ each of which is listed with its case among the known issues of the README.
   by the probe and the retransmission timeout.
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).
+* An RTO, NACK_OOS or NACK_UNSYNC resend holds the serial engine until the
+  retransmission queue has taken every packet of its windows, which under heavy
+  loss takes the wire time of the windows. A NACK that waits behind such a job
+  at the head of the ACK class then holds the receive port.
