@@ -153,7 +153,7 @@ CI reports them without failing.
 | Item | Reason |
 |------|--------|
 | `perf_loss_large`, `perf_loss_small` fail | With RACK, 76% of losses on unordered connections and 86% on ordered ones in the large build are recovered without an RTO, against 99%. The remaining RTOs come from connections that send again after being idle: the scheduler arms the timer for REG_RTO_MIN without a probe, so a lost packet with no later one waits for the RTO. With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
-| `lossy_mix_s1`, `lossy_mix_s2` fail | In the small and the large build, random loss of every packet class with resynchronization, refusals and ULP backpressure ends in a hang: a receiver holds rx_tready low for good while its block holds a host read response untaken with TX idle (interface section 11). The same traffic passes in the sweep build (`lossy_mix_s3`). Not analysed. |
+| `lossy_mix_s1` fails | In the small build, random loss of every packet class with resynchronization, refusals and ULP backpressure makes the RTO and NACK_UNSYNC answers send whole windows again through the retransmission queue, which drains at the wire rate. A job of the serial engine of `ack_proc` then lasts thousands of cycles, and a NACK that waits for it at the head of the ACK class fills that buffer, so rx_tready stays low most of the time at both ends. Only 16 and 65 of the 400 transactions per end complete by cycle 1,000,000. A variant that handed whole-window resends to the scheduler's resend walk was run: the case passed by cycle 200,000, but each resend then waited for the connection's turn on the ring, about 22,000 cycles in `perf_loss_large`, whose ordered phase went from 1 RTO expiry to 10. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. Each job entry of the acknowledgment processor holds a lock of `tx_ctx` for about 15 cycles per ACK, and the store has four lock slots per bank, so lock requests wait. With eight slots per bank the small build reached 0.500 and the large 0.498, where the eight job entries were the next limit. |
 | `stats_count` fails | A packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. The case also expects ST_RUE_EVT to equal the ACKs received and ST_TLP to stay 0, but pushes refused without a NACK are found lost by RACK, which adds Retransmission events and a probe. |
 | `tlp_probe` fails | A push that the target ULP holds at the push-data base while it accepts later pushes is declared lost by RACK, because the receipt of the base packet is not reported (interface section 6.4). The case counts that retransmission as a probe of a packet other than the newest. |
