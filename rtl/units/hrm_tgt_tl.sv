@@ -131,12 +131,9 @@ module hrm_tgt_tl
 
   localparam int unsigned BYTES = DATA_W / 8;
   localparam int unsigned SW = $clog2(TGT_SLOTS);
-  localparam int unsigned PW = $clog2(POOL);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned OUT_W = DATA_W + BYTES + 1 + $bits(tgt_req_meta_t);
-  localparam int unsigned OWED_W = $clog2(POOL + 1);
-  localparam int unsigned REL_W = $bits(tgt_rel_t);
 
   // ===========================================================================
   // Pull engine
@@ -157,6 +154,7 @@ module hrm_tgt_tl
   logic eng_ready, srel_valid, srel_ready;
   tgt_rel_t srel;
   logic [7:0] taken_q;
+  logic rsp_pull, owed_room;
 
   assign tctx_req_wdata_o = '0;
 
@@ -243,6 +241,7 @@ module hrm_tgt_tl
       .ready_o         (eng_ready)
   );
 
+
   // ===========================================================================
   // Delivery to the ULP, in class order, re-deliveries at packet boundaries
   // ===========================================================================
@@ -251,15 +250,9 @@ module hrm_tgt_tl
   logic [OUT_W-1:0] oq_in, oq_out;
   logic [1:0] unused_oq_level;
   logic in_pkt_q, pull_ok_q;
-  logic [SW-1:0] cur_slot_q;
-  logic first, is_pull, probe, lk_ready, rdlv_go, rx_go, close_go;
-  logic [SW:0] fresh_q;
-  logic fl_valid, fl_in_valid, fl_in_ready;
-  logic [SW-1:0] fl_head, fl_in, new_slot;
-  logic          [$clog2(TGT_SLOTS+1)-1:0] unused_fl_level;
-  logic                                    slot_alloc;
-  tgt_req_meta_t                           meta;
-  logic          [          TGT_SLOTS-1:0] live_q;
+  logic [SW-1:0] cur_slot_q, new_slot;
+  logic first, is_pull, probe, probe_ready, rdlv_go, rx_go, slot_alloc;
+  tgt_req_meta_t meta;
 
   assign first = !in_pkt_q;
   assign is_pull = (rx_meta_i.pkt_type == PKT_PULL_REQ);
@@ -270,11 +263,8 @@ module hrm_tgt_tl
 
   assign dlv_valid = running_q && rx_valid_i && first && is_pull && !pull_ok_q;
   assign rdlv_ready = rdlv_go && oq_in_ready;
-  assign rx_ready_o = rx_go && (probe ? (lk_ready && !close_go) : oq_in_ready);
+  assign rx_ready_o = rx_go && (probe ? probe_ready : oq_in_ready);
   assign oq_in_valid = rdlv_go || (rx_go && !probe);
-
-  // Free slots: never used ones from a counter, then returned ones
-  assign new_slot = (fresh_q < (SW + 1)'(TGT_SLOTS)) ? SW'(fresh_q) : fl_head;
   assign slot_alloc = rx_ready_o && first && !is_pull && !probe;
 
   always_comb begin
@@ -309,34 +299,15 @@ module hrm_tgt_tl
       in_pkt_q   <= 1'b0;
       pull_ok_q  <= 1'b0;
       cur_slot_q <= '0;
-      fresh_q    <= '0;
     end else begin
       if (dlv_ready) pull_ok_q <= 1'b1;
       if (rx_ready_o) begin
         in_pkt_q <= !rx_last_i;
         if (rx_last_i) pull_ok_q <= 1'b0;
       end
-      if (slot_alloc) begin
-        cur_slot_q <= new_slot;
-        if (fresh_q < (SW + 1)'(TGT_SLOTS)) fresh_q <= fresh_q + 1'b1;
-      end
+      if (slot_alloc) cur_slot_q <= new_slot;
     end
   end
-
-  hrm_fifo #(
-      .DEPTH(TGT_SLOTS),
-      .WIDTH(SW)
-  ) u_free_slots (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (fl_in_valid),
-      .in_ready_o (fl_in_ready),
-      .in_data_i  (fl_in),
-      .out_valid_o(fl_valid),
-      .out_ready_i(slot_alloc && (fresh_q == (SW + 1)'(TGT_SLOTS))),
-      .out_data_o (fl_head),
-      .count_o    (unused_fl_level)
-  );
 
   hrm_fifo #(
       .DEPTH(2),
@@ -356,300 +327,58 @@ module hrm_tgt_tl
   assign req_valid_o = oq_out_valid;
   assign {req_data_o, req_keep_o, req_last_o, req_meta_o} = oq_out;
 
-  // Pushes held by the ULP
-  slot_t slot_wdata, slot_rdata;
-  logic          slot_re;
-  logic [SW-1:0] slot_raddr;
-
-  always_comb begin
-    slot_wdata         = '0;
-    slot_wdata.conn    = rx_meta_i.conn;
-    slot_wdata.gen     = rx_meta_i.gen;
-    slot_wdata.ordered = rx_meta_i.ordered;
-    slot_wdata.psn     = rx_meta_i.psn;
-    slot_wdata.rsn     = rx_meta_i.rsn;
-    slot_wdata.handle  = rx_meta_i.src_handle;
-    slot_wdata.t1      = rx_meta_i.t1;
-    slot_wdata.arrival = rx_meta_i.arrival;
-    slot_wdata.ack_req = rx_ack_req_i;
-  end
-
-  hrm_ram_1r1w #(
-      .DEPTH(TGT_SLOTS),
-      .WIDTH($bits(slot_t))
-  ) u_slots (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (slot_re),
-      .raddr_i(slot_raddr),
-      .rdata_o(slot_rdata),
-      .we_i   (slot_alloc),
-      .waddr_i(new_slot),
-      .wdata_i(slot_wdata)
-  );
-
   // ===========================================================================
   // ULP answers: pulls to the engine, pushes through the slot table
   // ===========================================================================
 
-  localparam int unsigned P1_DEPTH = 3;
-
-  logic rsp_pull, push_take, rd_pend_q, p1_valid, p1_fire, p1_in_ready;
-  tgt_rsp_t rd_rsp_q, p1_rsp;
-  slot_t p1_slot;
-  logic [$clog2(P1_DEPTH+1)-1:0] p1_count;
+  logic push_ready, push_op_valid, lk_op_valid, dup_drop;
+  tctx_op_t push_op, lk_op;
+  logic cie_res_valid, cie_res_stale;
+  logic [7:0] cie_res_slot;
+  logic close_valid, close_open;
+  conn_t close_conn;
+  gen_t  close_gen;
   logic [3:0] op_valid, op_ready;
   tctx_op_t [3:0] ops;
-  logic           slot_live;
-  logic           owed_room;
 
   // An accepted pull waits while every release the queue can hold is owed
   assign rsp_pull = (rsp_i.handle.kind == TREQ_PULL);
   assign eng_rsp_valid = running_q && rsp_valid_i && rsp_pull &&
                          (owed_room || (rsp_i.status != TRSP_ACCEPT));
-  // One answer a cycle: the queue has room for the slot read in flight
-  assign push_take     = running_q && rsp_valid_i && !rsp_pull &&
-                         ((32'(p1_count) + 32'(rd_pend_q)) < P1_DEPTH);
-  assign rsp_ready_o = rsp_pull ? eng_rsp_ready : push_take;
-  assign slot_re = push_take;
-  assign slot_raddr = SW'(rsp_i.handle.index);
-  assign slot_live = live_q[SW'(rd_rsp_q.handle.index)];
-  assign p1_fire = p1_valid && op_ready[1];
+  assign rsp_ready_o = rsp_pull ? eng_rsp_ready : push_ready;
 
-  // An answer for a slot not held is dropped
-  hrm_fifo #(
-      .DEPTH(P1_DEPTH),
-      .WIDTH($bits(tgt_rsp_t) + $bits(slot_t))
-  ) u_push_ans (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rd_pend_q && slot_live),
-      .in_ready_o (p1_in_ready),
-      .in_data_i  ({rd_rsp_q, slot_rdata}),
-      .out_valid_o(p1_valid),
-      .out_ready_i(p1_fire),
-      .out_data_o ({p1_rsp, p1_slot}),
-      .count_o    (p1_count)
+  hrm_tgt_tl_push #(
+      .TGT_SLOTS(TGT_SLOTS)
+  ) u_push (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rx_meta_i     (rx_meta_i),
+      .rx_ack_req_i  (rx_ack_req_i),
+      .probe_take_i  (rx_valid_i && rx_ready_o && probe),
+      .probe_ready_o (probe_ready),
+      .slot_alloc_i  (slot_alloc),
+      .new_slot_o    (new_slot),
+      .slot_ret_o    (push_slot_ret_o),
+      .ans_valid_i   (running_q && rsp_valid_i && !rsp_pull),
+      .ans_ready_o   (push_ready),
+      .ans_i         (rsp_i),
+      .td_done_i     (td_done_i),
+      .td_conn_i     (td_conn_i),
+      .ans_op_valid_o(push_op_valid),
+      .ans_op_ready_i(op_ready[1]),
+      .ans_op_o      (push_op),
+      .lk_op_valid_o (lk_op_valid),
+      .lk_op_ready_i (op_ready[3]),
+      .lk_op_o       (lk_op),
+      .cie_valid_i   (cie_res_valid),
+      .cie_stale_i   (cie_res_stale),
+      .cie_slot_i    (cie_res_slot),
+      .close_valid_i (close_valid),
+      .close_conn_i  (close_conn),
+      .close_open_i  (close_open),
+      .close_gen_i   (close_gen),
+      .dup_drop_o    (dup_drop)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_pend_q <= 1'b0;
-      rd_rsp_q  <= '0;
-      live_q    <= '0;
-    end else begin
-      rd_pend_q <= push_take;
-      if (push_take) rd_rsp_q <= rsp_i;
-      if (slot_alloc) live_q[new_slot] <= 1'b1;
-      if (rd_pend_q && slot_live) live_q[SW'(rd_rsp_q.handle.index)] <= 1'b0;
-    end
-  end
-
-  // ===========================================================================
-  // Close of a torn-down connection
-  // ===========================================================================
-
-  // The register block closes the receive side only after the teardown
-  // walk, so a TRSP_CIE answer in between passes its generation check. The
-  // receive state is read again until it is closed or of another
-  // generation, and the records it rules out are then freed.
-  typedef enum logic {
-    CL_IDLE,
-    CL_POLL
-  } close_e;
-
-  close_e close_q;
-  conn_t close_conn_q, close_conn;
-  gen_t close_gen_q, close_gen;
-  logic close_out_q, close_seen_q, close_valid, close_open, close_res, close_done;
-  tctx_op_t close_op;
-
-  assign close_go   = (close_q == CL_POLL) && !close_out_q && lk_ready;
-  assign close_res  = close_valid && (close_q == CL_POLL) && (close_conn == close_conn_q);
-  assign close_done = close_res && (!close_open || (close_seen_q && (close_gen != close_gen_q)));
-
-  always_comb begin
-    close_op      = '0;
-    close_op.op   = TOP_CLOSE;
-    close_op.conn = close_conn_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_q      <= CL_IDLE;
-      close_conn_q <= '0;
-      close_gen_q  <= '0;
-      close_out_q  <= 1'b0;
-      close_seen_q <= 1'b0;
-    end else begin
-      if (close_valid) close_out_q <= 1'b0;
-      if (close_go) close_out_q <= 1'b1;
-      if (td_done_i) begin
-        close_q      <= CL_POLL;
-        close_conn_q <= td_conn_i;
-        close_seen_q <= 1'b0;
-      end else if (close_done) begin
-        close_q <= CL_IDLE;
-      end else if (close_res && !close_seen_q) begin
-        close_seen_q <= 1'b1;
-        close_gen_q  <= close_gen;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // CIE records
-  // ===========================================================================
-
-  // A push answered TRSP_CIE keeps its slot as the record. The record is
-  // looked up by a push sent again or a fill, both of which the parser
-  // passes on as a probe without payload, in class order.
-  cie_rec_t [TGT_SLOTS-1:0] rec_q, rec_c;
-  logic [TGT_SLOTS-1:0] rec_valid_q, rec_valid_c, rec_wait_q, dead_q;
-  logic [TGT_SLOTS-1:0] hit, kill, td_hit, stale_hit, close_hit, drainable, drain_pick;
-  logic [SW-1:0] ans_slot, drain_slot;
-  logic cie_new, ans_ret, drain_any, lk_take, lk_fill, lk_hit;
-  logic [7:0] lk_code;
-  logic cie_res_valid, cie_res_stale;
-  logic [7:0] cie_res_slot;
-
-  assign ans_slot = SW'(rd_rsp_q.handle.index);
-  assign cie_new  = rd_pend_q && slot_live && (rd_rsp_q.status == TRSP_CIE);
-  assign ans_ret  = rd_pend_q && slot_live && (rd_rsp_q.status != TRSP_CIE);
-
-  always_comb begin
-    rec_c       = rec_q;
-    rec_valid_c = rec_valid_q;
-    if (cie_new) begin
-      rec_c[ans_slot].conn  = slot_rdata.conn;
-      rec_c[ans_slot].gen   = slot_rdata.gen;
-      rec_c[ans_slot].psn   = slot_rdata.psn;
-      rec_c[ans_slot].code  = rd_rsp_q.code;
-      rec_valid_c[ans_slot] = 1'b1;
-    end
-  end
-
-  // Lookup
-  always_comb begin
-    lk_code = '0;
-    for (int unsigned i = 0; i < TGT_SLOTS; i++) begin
-      hit[i] = rec_valid_q[i] && (rec_q[i].conn == rx_meta_i.conn) &&
-               (rec_q[i].gen == rx_meta_i.gen) && (rec_q[i].psn == rx_meta_i.psn);
-      if (hit[i]) lk_code = lk_code | rec_q[i].code;
-    end
-  end
-
-  assign lk_hit  = (hit != '0);
-  assign lk_take = rx_valid_i && rx_ready_o && probe;
-  assign lk_fill = (rx_meta_i.pkt_type == PKT_RESYNC);
-
-  // Frees: a fill, a teardown, or an answer whose connection has gone
-  always_comb begin
-    for (int unsigned i = 0; i < TGT_SLOTS; i++) begin
-      td_hit[i] = td_done_i && rec_valid_c[i] && (rec_c[i].conn == td_conn_i);
-      stale_hit[i] = cie_res_valid && cie_res_stale && (cie_res_slot == 8'(i)) && rec_valid_c[i];
-      close_hit[i] = close_done && rec_valid_c[i] && (rec_c[i].conn == close_conn_q) &&
-                     !(close_open && (rec_c[i].gen == close_gen));
-    end
-  end
-
-  assign kill = td_hit | stale_hit | close_hit | ((lk_take && lk_fill) ? hit : '0);
-
-  // A record whose generation check is still out keeps its slot, so the
-  // check never lands on a reused slot
-  assign drainable = dead_q & ~rec_wait_q;
-  assign drain_pick = drainable & (~drainable + 1'b1);
-  assign drain_any = !ans_ret && (drainable != '0);
-
-  always_comb begin
-    drain_slot = '0;
-    for (int unsigned i = 0; i < TGT_SLOTS; i++) begin
-      if (drain_pick[i]) drain_slot = SW'(i);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rec_valid_q <= '0;
-      rec_wait_q  <= '0;
-      dead_q      <= '0;
-    end else begin
-      rec_valid_q <= rec_valid_c & ~kill;
-      dead_q      <= (dead_q & ~(drain_any ? drain_pick : '0)) | kill;
-      if (cie_res_valid) rec_wait_q[SW'(cie_res_slot)] <= 1'b0;
-      if (cie_new) rec_wait_q[ans_slot] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rec_q <= rec_c;
-  end
-
-  assign fl_in_valid     = ans_ret || drain_any;
-  assign fl_in           = ans_ret ? ans_slot : drain_slot;
-  assign push_slot_ret_o = fl_in_valid;
-
-  // Lookup results for the receive context
-  logic lk_in_valid, lk_valid;
-  tctx_op_t lk_op, lk_in;
-  logic [1:0] unused_lk_level;
-
-  always_comb begin
-    lk_in         = '0;
-    lk_in.conn    = rx_meta_i.conn;
-    lk_in.gen     = rx_meta_i.gen;
-    lk_in.psn     = rx_meta_i.psn;
-    lk_in.rsn     = rx_meta_i.rsn;
-    lk_in.handle  = rx_meta_i.src_handle;
-    lk_in.t1      = rx_meta_i.t1;
-    lk_in.arrival = rx_meta_i.arrival;
-    lk_in.code    = lk_code;
-    lk_in.ack_req = rx_ack_req_i;
-    if (!lk_fill) begin
-      lk_in.op = TOP_CIE_AGAIN;
-    end else begin
-      lk_in.op = lk_hit ? TOP_FILL : TOP_FILL_DUP;
-    end
-  end
-
-  // A push sent again with no record was counted by the parser
-  assign lk_in_valid = lk_take && (lk_fill || lk_hit);
-
-  hrm_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(tctx_op_t))
-  ) u_lookup (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (lk_in_valid || close_go),
-      .in_ready_o (lk_ready),
-      .in_data_i  (close_go ? close_op : lk_in),
-      .out_valid_o(lk_valid),
-      .out_ready_i(op_ready[3]),
-      .out_data_o (lk_op),
-      .count_o    (unused_lk_level)
-  );
-
-  always_comb begin
-    ops[1] = '0;
-    ops[1].conn = p1_slot.conn;
-    ops[1].gen = p1_slot.gen;
-    ops[1].psn = p1_slot.psn;
-    ops[1].rsn = p1_slot.rsn;
-    ops[1].handle = p1_slot.handle;
-    ops[1].t1 = p1_slot.t1;
-    ops[1].arrival = p1_slot.arrival;
-    ops[1].code = p1_rsp.code;
-    ops[1].ack_req = p1_slot.ack_req;
-    ops[1].slot = 8'(p1_rsp.handle.index[SW-1:0]);
-    ops[1].retry_ns = (time_t'(p1_rsp.delay_us) << 10) - (time_t'(p1_rsp.delay_us) << 4) -
-                      (time_t'(p1_rsp.delay_us) << 3);
-    unique case (p1_rsp.status)
-      TRSP_ACCEPT: ops[1].op = TOP_PUSH_ACC;
-      TRSP_RNR:    ops[1].op = TOP_PUSH_RNR;
-      default:     ops[1].op = TOP_PUSH_CIE;
-    endcase
-  end
 
   always_comb begin
     ops[2]         = '0;
@@ -660,8 +389,9 @@ module hrm_tgt_tl
   end
 
   assign ops[0]       = eng_op;
+  assign ops[1]       = push_op;
   assign ops[3]       = lk_op;
-  assign op_valid     = {lk_valid, acc_valid_i && running_q, p1_valid, eng_op_valid};
+  assign op_valid     = {lk_op_valid, acc_valid_i && running_q, push_op_valid, eng_op_valid};
   assign eng_op_ready = op_ready[0];
   assign acc_ready_o  = op_ready[2];
 
@@ -730,157 +460,26 @@ module hrm_tgt_tl
   // Releases of descriptors that carried a pull response
   // ===========================================================================
 
-  // One entry per descriptor: carried a response, its connection and the
-  // handle tag.
-  // Cleared by a sweep after reset; a release ahead of the sweep is ignored.
-  logic rel_re, rel_we, rel_pend_q, sweep_done_q;
-  logic [PW-1:0] rel_waddr, sweep_q;
-  logic [HTAG_W+CONN_W:0] rel_wdata, rel_rdata;
-  desc_t    rel_desc_q;
-  logic     rq_in_valid;
-  tgt_rel_t rq_in;
-
-  assign rel_re = freed_valid_i && (!sweep_done_q ? (PW'(freed_desc_i) < sweep_q) : 1'b1);
-
-  always_comb begin
-    rel_we        = 1'b0;
-    rel_waddr     = PW'(rel_set_desc);
-    rel_wdata     = {1'b1, rel_set_tag, rel_set_conn};
-    rel_set_ready = 1'b0;
-    if (!sweep_done_q) begin
-      rel_we    = 1'b1;
-      rel_waddr = sweep_q;
-      rel_wdata = '0;
-    end else if (rel_pend_q && rel_rdata[HTAG_W+CONN_W]) begin
-      rel_we    = 1'b1;
-      rel_waddr = PW'(rel_desc_q);
-      rel_wdata = '0;
-    end else if (rel_set_valid) begin
-      rel_we        = 1'b1;
-      rel_set_ready = 1'b1;
-    end
-  end
-
-  hrm_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(HTAG_W + CONN_W + 1)
+  hrm_tgt_tl_rel #(
+      .POOL(POOL)
   ) u_rel (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (rel_re),
-      .raddr_i(PW'(freed_desc_i)),
-      .rdata_o(rel_rdata),
-      .we_i   (rel_we),
-      .waddr_i(rel_waddr),
-      .wdata_i(rel_wdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_pend_q   <= 1'b0;
-      rel_desc_q   <= '0;
-      sweep_q      <= '0;
-      sweep_done_q <= 1'b0;
-    end else begin
-      rel_pend_q <= rel_re;
-      rel_desc_q <= freed_desc_i;
-      if (!sweep_done_q) begin
-        sweep_q <= sweep_q + 1'b1;
-        if (sweep_q == PW'(POOL - 1)) sweep_done_q <= 1'b1;
-      end
-    end
-  end
-
-  // Freed responses first, since a free cannot wait
-  logic rq_freed;
-  assign rq_freed    = rel_pend_q && rel_rdata[HTAG_W+CONN_W];
-  assign srel_ready  = !rq_freed;
-  assign rq_in_valid = rq_freed || srel_valid;
-
-  always_comb begin
-    rq_in = srel;
-    if (rq_freed) begin
-      rq_in.handle.rsvd  = '0;
-      rq_in.handle.kind  = TREQ_PULL;
-      rq_in.handle.index = {rel_rdata[HTAG_W+CONN_W-1:CONN_W], rel_desc_q};
-      rq_in.conn         = conn_t'(rel_rdata[CONN_W-1:0]);
-    end
-  end
-
-  // ===========================================================================
-  // Release queue
-  // ===========================================================================
-
-  // Every TRSP_ACCEPT of a pull owes the ULP one release, from the answer
-  // until the ULP takes it. Accepted answers wait while POOL releases are
-  // owed, so a queue of POOL entries never overflows, however long the
-  // ULP holds its ready low.
-  logic [OWED_W-1:0] owed_q;
-  logic acc_taken, rel_taken;
-
-  assign owed_room = (owed_q < OWED_W'(POOL));
-  assign acc_taken = eng_rsp_valid && eng_rsp_ready && (rsp_i.status == TRSP_ACCEPT);
-  assign rel_taken = rel_valid_o && rel_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      owed_q <= owed_q + OWED_W'(acc_taken) - OWED_W'(rel_taken);
-    end
-  end
-
-  // RAM of POOL entries, then a two-entry output stage filled one cycle
-  // after each read
-  logic [PW-1:0] rq_wr_ptr_q, rq_rd_ptr_q;
-  logic [OWED_W-1:0] rq_count_q;
-  logic rq_re, rq_rd_pend_q, rq_out_ready;
-  logic [REL_W-1:0] rq_rdata;
-  logic [1:0] rq_out_level;
-
-  assign rq_re = (rq_count_q != '0) && ((rq_out_level + {1'b0, rq_rd_pend_q}) < 2'd2);
-
-  hrm_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(REL_W)
-  ) u_rel_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (rq_re),
-      .raddr_i(rq_rd_ptr_q),
-      .rdata_o(rq_rdata),
-      .we_i   (rq_in_valid),
-      .waddr_i(rq_wr_ptr_q),
-      .wdata_i(rq_in)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_wr_ptr_q  <= '0;
-      rq_rd_ptr_q  <= '0;
-      rq_count_q   <= '0;
-      rq_rd_pend_q <= 1'b0;
-    end else begin
-      if (rq_in_valid) rq_wr_ptr_q <= (rq_wr_ptr_q == PW'(POOL - 1)) ? '0 : rq_wr_ptr_q + 1'b1;
-      if (rq_re) rq_rd_ptr_q <= (rq_rd_ptr_q == PW'(POOL - 1)) ? '0 : rq_rd_ptr_q + 1'b1;
-      rq_count_q   <= rq_count_q + OWED_W'(rq_in_valid) - OWED_W'(rq_re);
-      rq_rd_pend_q <= rq_re;
-    end
-  end
-
-  hrm_fifo #(
-      .DEPTH(2),
-      .WIDTH(REL_W)
-  ) u_rel_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (rq_rd_pend_q),
-      .in_ready_o (rq_out_ready),
-      .in_data_i  (rq_rdata),
-      .out_valid_o(rel_valid_o),
-      .out_ready_i(rel_ready_i),
-      .out_data_o (rel_o),
-      .count_o    (rq_out_level)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .set_valid_i  (rel_set_valid),
+      .set_ready_o  (rel_set_ready),
+      .set_desc_i   (rel_set_desc),
+      .set_conn_i   (rel_set_conn),
+      .set_tag_i    (rel_set_tag),
+      .freed_valid_i(freed_valid_i),
+      .freed_desc_i (freed_desc_i),
+      .srel_valid_i (srel_valid),
+      .srel_ready_o (srel_ready),
+      .srel_i       (srel),
+      .acc_taken_i  (eng_rsp_valid && eng_rsp_ready && (rsp_i.status == TRSP_ACCEPT)),
+      .owed_room_o  (owed_room),
+      .rel_valid_o  (rel_valid_o),
+      .rel_ready_i  (rel_ready_i),
+      .rel_o        (rel_o)
   );
 
   assign err_valid_o = 1'b0;
@@ -907,7 +506,7 @@ module hrm_tgt_tl
 
   always_comb begin
     stat_inc_o = '0;
-    stat_inc_o[ST_DUP_DROP] = lk_take && lk_fill && !lk_hit;
+    stat_inc_o[ST_DUP_DROP] = dup_drop;
     stat_inc_o[ST_TMR_STALE] = stale_inc;
   end
 
@@ -915,26 +514,10 @@ module hrm_tgt_tl
   // Checks
   // ===========================================================================
 
-  `HRM_ASSERT(a_slot_free, slot_alloc |-> ((fresh_q < (SW + 1)'(TGT_SLOTS)) || fl_valid), clk_i,
-              rst_ni)
-  `HRM_ASSERT(a_slot_list_room, fl_in_valid |-> fl_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_probe_one_beat, (rx_valid_i && probe) |-> rx_last_i, clk_i, rst_ni)
-  `HRM_ASSERT(a_record_unique, $onehot0(hit), clk_i, rst_ni)
-  `HRM_ASSERT(a_record_slot_held, cie_new |-> !rec_valid_q[ans_slot] && !dead_q[ans_slot], clk_i,
-              rst_ni)
-  `HRM_ASSERT(a_record_check_owed, cie_res_valid |-> rec_wait_q[SW'(cie_res_slot)], clk_i, rst_ni)
-  `HRM_ASSERT(a_close_one_out, close_valid |-> close_out_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_close_lookup_alone, close_go |-> !lk_in_valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_push_ans_room, (rd_pend_q && slot_live) |-> p1_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_stale_owed_max, stale_owed_q < 2'd3, clk_i, rst_ni)
   `HRM_ASSERT(a_engine_swept, (dlv_ready || eng_rsp_ready) |-> eng_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_rel_room, rq_in_valid |-> (32'(rq_count_q) < POOL), clk_i, rst_ni)
-  `HRM_ASSERT(a_rel_out_room, rq_rd_pend_q |-> rq_out_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_rel_owed_max, 32'(owed_q) <= POOL, clk_i, rst_ni)
-  `HRM_ASSERT(a_rel_queued_owed,
-              (32'(rq_count_q) + 32'(rq_rd_pend_q) + 32'(rq_out_level)) <= 32'(owed_q), clk_i,
-              rst_ni)
   `HRM_ASSERT(
       a_pull_desc,
       (rx_valid_i && first && is_pull) |-> ((DESC_W + 1)'(rx_meta_i.desc) < (DESC_W + 1)'(POOL)),
@@ -942,7 +525,6 @@ module hrm_tgt_tl
   `HRM_ASSERT_HANDSHAKE(a_req, req_valid_o, req_ready_i, {req_data_o, req_keep_o, req_last_o,
                                                           req_meta_o}, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ack, ack_valid_o, ack_ready_i, ack_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_rel, rel_valid_o, rel_ready_i, rel_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_wake, wake_valid_o, wake_ready_i, wake_conn_o, clk_i, rst_ni)
 
 endmodule

@@ -1732,8 +1732,8 @@ module tb;
     exp_ret = n_push_ans - n_cie_ans + n_rec_freed;
     if (n_slot_ret != exp_ret)
       fail($sformatf("%0d slot returns, expected %0d", n_slot_ret, exp_ret));
-    if ($countones(dut.rec_valid_q) != recs.size())
-      fail($sformatf("%0d CIE records held, expected %0d", $countones(dut.rec_valid_q), recs.size()));
+    if ($countones(dut.u_push.rec_valid_q) != recs.size())
+      fail($sformatf("%0d CIE records held, expected %0d", $countones(dut.u_push.rec_valid_q), recs.size()));
     if (n_dup_stat != n_fill_dup)
       fail($sformatf("%0d duplicate fills counted, expected %0d", n_dup_stat, n_fill_dup));
     if (n_tmr_stale_stat != n_tmr_stale)
@@ -2057,7 +2057,7 @@ module tb;
       wait_idle(5000);
       check_slots();
       check_store();
-      if (dut.close_q != dut.CL_IDLE) fail("receive state still read after the close");
+      if (dut.u_push.close_q.name() != "CL_IDLE") fail("receive state still read after the close");
       cie_all = 0;
       cie_fill_on = 1;
     end
