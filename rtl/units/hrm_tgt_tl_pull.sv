@@ -107,8 +107,6 @@ module hrm_tgt_tl_pull
 );
 
   localparam int unsigned PW = $clog2(POOL);
-  localparam int unsigned JOB_DEPTH = 4;
-  localparam int unsigned JOB_CW = $clog2(JOB_DEPTH + 1);
   localparam int unsigned DW_W = $bits(dword_t);
 
   time_t now;
@@ -416,333 +414,55 @@ module hrm_tgt_tl_pull
   // Match: ULP answers and timer expiries against the descriptor's state
   // ===========================================================================
 
-  // Spilled target timers
-  typedef struct packed {
-    desc_t desc;
-    gen_t  gen;
-    time_t deadline;
-  } sjob_t;
-
-  logic m0_take, m0_rsp, m0_exp, m0_tq, m0_kick, m_room, m_room_base, kick_room, tq_room_ok;
-  logic [3:0] m0_grant;
-  logic m1_valid_q, m1_rsp_q, m1_tq_q, m1_kick_q;
-  logic kick_valid, kick_ready;
+  logic kick_valid, kick_ready, qjob_valid, qjob_ready, xjob_valid, x_done, njob_valid, njob_pop;
   desc_t kick_desc;
-  tgt_rsp_t m1_ans_q;
-  tmr_kind_e m1_kind_q;
-  tq_op_t m1_tq_op_q;
-  desc_t m1_desc_q;
-  logic [JOB_CW-1:0] qjob_level, xjob_level, njob_level, srelq_level, sjob_level;
-
-  // Room for whatever the stage in flight and this one may produce
-  assign m_room_base = (32'(qjob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                       (32'(njob_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                       (32'(srelq_level) + 32'(m1_valid_q) < JOB_DEPTH) &&
-                       (32'(sjob_level) + 32'(m1_valid_q) < JOB_DEPTH);
-  assign m_room = m_room_base && (32'(xjob_level) + 32'(m1_valid_q) < JOB_DEPTH);
-
-  // The re-delivery engine's own job leaves its queue as its kick is taken,
-  // so a kick needs no further room there. Without this, a full queue would
-  // wait for the engine, and the engine for the kick.
-  assign kick_room = m_room_base && (32'(xjob_level) + 32'(m1_valid_q) <= JOB_DEPTH);
-
-  // A spill makes no re-delivery job, so it needs no room there either
-  assign tq_room_ok = m_room_base && (tq_op.spill || m_room);
-
-  // Answers, wheel expiries, timeout-queue heads and new list heads take
-  // turns
-  hrm_rr_arb #(
-      .N(4)
-  ) u_m0_arb (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .req_i({
-        kick_valid && kick_room, tq_valid && tq_room_ok, {exp_valid_i, rsp_valid_i} & {2{m_room}}
-      }),
-      .advance_i(m0_take),
-      .grant_o(m0_grant)
-  );
-
-  assign m0_rsp = m0_grant[0];
-  assign m0_exp = m0_grant[1];
-  assign m0_tq = m0_grant[2];
-  assign m0_kick = m0_grant[3];
-  assign m0_take = ready_o && (m0_grant != '0);
-  assign rsp_ready_o = m0_take && m0_rsp;
-  assign exp_ready_o = m0_take && m0_exp;
-  assign tq_ready = m0_take && m0_tq;
-  assign kick_ready = m0_take && m0_kick;
-  assign sr_re = m0_take;
-
-  always_comb begin
-    if (m0_rsp) begin
-      sr_raddr = PW'(rsp_i.handle.index);
-    end else if (m0_exp) begin
-      sr_raddr = PW'(exp_i.index);
-    end else if (m0_tq) begin
-      sr_raddr = PW'(tq_op.desc);
-    end else begin
-      sr_raddr = PW'(kick_desc);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      m1_valid_q <= 1'b0;
-      m1_rsp_q   <= 1'b0;
-      m1_tq_q    <= 1'b0;
-      m1_kick_q  <= 1'b0;
-    end else begin
-      m1_valid_q <= m0_take;
-      m1_rsp_q   <= m0_rsp;
-      m1_tq_q    <= m0_tq;
-      m1_kick_q  <= m0_kick;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m0_take) begin
-      m1_ans_q   <= rsp_i;
-      m1_kind_q  <= exp_i.kind;
-      m1_tq_op_q <= tq_op;
-      m1_desc_q  <= desc_t'(sr_raddr);
-    end
-  end
-
-  // The write made in the cycle of the read is forwarded
-  logic fw_q;
-  logic [PW-1:0] fw_addr_q;
-  dword_t fw_data_q, word;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fw_q <= 1'b0;
-    end else begin
-      fw_q <= sr_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fw_addr_q <= sr_waddr;
-    fw_data_q <= sr_wdata;
-  end
-
-  assign word = (fw_q && (fw_addr_q == PW'(m1_desc_q))) ? fw_data_q : dword_t'(sr_rdata);
-
-  logic owner, at_ulp, tq_live, m_qjob, m_xjob, m_njob, m_sjob, m_srel_in;
-  rjob_t qjob_in;
-  xjob_t xjob_in;
-  njob_t njob_in;
-  sjob_t sjob_in;
-
-  assign owner = (word.conn == m1_ans_q.conn) && (m1_ans_q.handle.index == pull_index(
-      m1_desc_q, word.rsn[HTAG_W-1:0]
-  ));
-  assign at_ulp = (word.st == DS_AT_ULP);
-  assign tq_live = at_ulp && !word.spilled && (word.serial == m1_tq_op_q.serial);
-
-  always_comb begin
-    m_we           = 1'b0;
-    m_waddr        = PW'(m1_desc_q);
-    m_wdata        = word;
-    m_qjob         = 1'b0;
-    m_xjob         = 1'b0;
-    m_njob         = 1'b0;
-    m_sjob         = 1'b0;
-    m_srel_in      = 1'b0;
-
-    qjob_in        = '0;
-    qjob_in.desc   = m1_desc_q;
-    qjob_in.conn   = word.conn;
-    qjob_in.tag    = word.rsn[HTAG_W-1:0];
-    qjob_in.accept = m1_rsp_q && (m1_ans_q.status == TRSP_ACCEPT);
-    qjob_in.cancel = m1_rsp_q && word.spilled;
-    qjob_in.cie    = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
-    qjob_in.timer  = !m1_rsp_q;
-    qjob_in.code   = m1_ans_q.code;
-    qjob_in.addr   = m1_ans_q.addr;
-    qjob_in.len    = m1_ans_q.len;
-
-    xjob_in        = '{desc: m1_desc_q, word: word, pop: 1'b0};
-    njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us};
-    sjob_in        = '{desc: m1_desc_q, gen: word.gen, deadline: m1_tq_op_q.deadline};
-
-    if (m1_valid_q) begin
-      if (m1_rsp_q) begin
-        // An answer must name the pull the descriptor holds now. A refusal
-        // arms the re-delivery timer, which takes the place of a spilled
-        // target timer.
-        // A refused pull of an ordered connection joins the connection's
-        // list of parked pulls, or stays at its head, and leaves it with
-        // any other answer.
-        if (at_ulp && owner) begin
-          m_we            = 1'b1;
-          m_wdata.spilled = 1'b0;
-          m_wdata.due     = 1'b0;
-          if (m1_ans_q.status == TRSP_RNR) begin
-            m_wdata.st     = DS_PARKED;
-            m_wdata.listed = word.ordered;
-            m_njob         = 1'b1;
-          end else begin
-            m_wdata.st     = DS_NONE;
-            m_wdata.listed = 1'b0;
-            m_qjob         = 1'b1;
-            m_xjob         = word.listed;
-            xjob_in.pop    = 1'b1;
-          end
-        end else begin
-          m_srel_in = (m1_ans_q.status == TRSP_ACCEPT);
-        end
-      end else if (m1_tq_q) begin
-        if (tq_live && m1_tq_op_q.spill) begin
-          // Queue full: the wheel times this pull from here on
-          m_we            = 1'b1;
-          m_wdata.spilled = 1'b1;
-          m_sjob          = 1'b1;
-        end else if (tq_live) begin
-          // No answer in time: an error response
-          m_we           = 1'b1;
-          m_wdata.st     = DS_NONE;
-          m_wdata.listed = 1'b0;
-          m_qjob         = 1'b1;
-          m_xjob         = word.listed;
-          xjob_in.pop    = 1'b1;
-        end
-      end else if (m1_kick_q) begin
-        // New list head whose delay has already passed
-        if ((word.st == DS_PARKED) && word.due) begin
-          m_we       = 1'b1;
-          m_wdata.st = DS_BUSY;
-          m_xjob     = 1'b1;
-        end
-      end else if ((m1_kind_q == TMR_TGT) && at_ulp && word.spilled) begin
-        m_we            = 1'b1;
-        m_wdata.st      = DS_NONE;
-        m_wdata.spilled = 1'b0;
-        m_wdata.listed  = 1'b0;
-        m_qjob          = 1'b1;
-        m_xjob          = word.listed;
-        xjob_in.pop     = 1'b1;
-      end else if ((m1_kind_q == TMR_REDELIVER) && (word.st == DS_PARKED)) begin
-        m_we       = 1'b1;
-        m_wdata.st = DS_BUSY;
-        m_xjob     = 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Job queues
-  // ===========================================================================
-
-  logic qjob_valid, qjob_ready, qjob_in_ready;
-  logic [$bits(rjob_t)-1:0] qjob_raw;
-
-  hrm_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(rjob_t))
-  ) u_qjob (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_qjob),
-      .in_ready_o (qjob_in_ready),
-      .in_data_i  (qjob_in),
-      .out_valid_o(qjob_valid),
-      .out_ready_i(qjob_ready),
-      .out_data_o (qjob_raw),
-      .count_o    (qjob_level)
-  );
-
-  logic xjob_valid, xjob_pop, xjob_in_ready, x_done;
-  logic [$bits(xjob_t)-1:0] xjob_raw;
+  rjob_t qjob;
   xjob_t xjob;
-
-  hrm_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(xjob_t))
-  ) u_xjob (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_xjob),
-      .in_ready_o (xjob_in_ready),
-      .in_data_i  (xjob_in),
-      .out_valid_o(xjob_valid),
-      .out_ready_i(xjob_pop),
-      .out_data_o (xjob_raw),
-      .count_o    (xjob_level)
-  );
-
-  assign xjob = xjob_t'(xjob_raw);
-
-  logic njob_valid, njob_pop, njob_in_ready;
-  logic [$bits(njob_t)-1:0] njob_raw;
   njob_t njob;
 
-  hrm_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(njob_t))
-  ) u_njob (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_njob),
-      .in_ready_o (njob_in_ready),
-      .in_data_i  (njob_in),
-      .out_valid_o(njob_valid),
-      .out_ready_i(njob_pop),
-      .out_data_o (njob_raw),
-      .count_o    (njob_level)
+  hrm_tgt_tl_match #(
+      .POOL(POOL)
+  ) u_match (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ready_i      (ready_o),
+      .rsp_valid_i  (rsp_valid_i),
+      .rsp_ready_o  (rsp_ready_o),
+      .rsp_i        (rsp_i),
+      .exp_valid_i  (exp_valid_i),
+      .exp_ready_o  (exp_ready_o),
+      .exp_i        (exp_i),
+      .tq_valid_i   (tq_valid),
+      .tq_ready_o   (tq_ready),
+      .tq_op_i      (tq_op),
+      .kick_valid_i (kick_valid),
+      .kick_ready_o (kick_ready),
+      .kick_desc_i  (kick_desc),
+      .re_o         (sr_re),
+      .raddr_o      (sr_raddr),
+      .rdata_i      (sr_rdata),
+      .wr_valid_i   (sr_we),
+      .wr_addr_i    (sr_waddr),
+      .wr_data_i    (sr_wdata),
+      .we_o         (m_we),
+      .waddr_o      (m_waddr),
+      .wdata_o      (m_wdata),
+      .qjob_valid_o (qjob_valid),
+      .qjob_ready_i (qjob_ready),
+      .qjob_o       (qjob),
+      .xjob_valid_o (xjob_valid),
+      .xjob_pop_i   (x_done),
+      .xjob_o       (xjob),
+      .njob_valid_o (njob_valid),
+      .njob_pop_i   (njob_pop),
+      .njob_o       (njob),
+      .spill_valid_o(s_tmr_valid),
+      .spill_ready_i(tmr_pick[2] && tmr_ready_i),
+      .spill_cmd_o  (s_tmr_cmd),
+      .srel_valid_o (m_srel_valid),
+      .srel_ready_i (srel_m_src && srel_ready_i),
+      .srel_o       (m_srel)
   );
-
-  assign njob = njob_t'(njob_raw);
-
-  logic sjob_valid, sjob_in_ready;
-  logic [$bits(sjob_t)-1:0] sjob_raw;
-  sjob_t sjob;
-
-  hrm_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(sjob_t))
-  ) u_sjob (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_sjob),
-      .in_ready_o (sjob_in_ready),
-      .in_data_i  (sjob_in),
-      .out_valid_o(sjob_valid),
-      .out_ready_i(s_tmr_valid && tmr_pick[2] && tmr_ready_i),
-      .out_data_o (sjob_raw),
-      .count_o    (sjob_level)
-  );
-
-  assign sjob = sjob_t'(sjob_raw);
-  assign s_tmr_valid = sjob_valid;
-  assign s_tmr_cmd = '{
-          op: TMR_ARM,
-          kind: TMR_TGT,
-          index: CONN_W'(sjob.desc),
-          gen: sjob.gen,
-          expiry: sjob.deadline
-      };
-
-  logic srelq_in_ready;
-  logic [$bits(tgt_rel_t)-1:0] m_srel_raw;
-
-  hrm_fifo #(
-      .DEPTH(JOB_DEPTH),
-      .WIDTH($bits(tgt_rel_t))
-  ) u_srelq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_srel_in),
-      .in_ready_o (srelq_in_ready),
-      .in_data_i  ({m1_ans_q.handle, m1_ans_q.conn}),
-      .out_valid_o(m_srel_valid),
-      .out_ready_i(srel_m_src && srel_ready_i),
-      .out_data_o (m_srel_raw),
-      .count_o    (srelq_level)
-  );
-
-  assign m_srel = tgt_rel_t'(m_srel_raw);
 
   // ===========================================================================
   // Response queuing
@@ -756,7 +476,7 @@ module hrm_tgt_tl_pull
       .rst_ni          (rst_ni),
       .job_valid_i     (qjob_valid),
       .job_ready_o     (qjob_ready),
-      .job_i           (rjob_t'(qjob_raw)),
+      .job_i           (qjob),
       .st_rd_valid_o   (q_st_rd_valid),
       .st_rd_ready_i   (st_rd_q_src && st_rd_ready_i),
       .st_rd_desc_o    (q_st_rd_desc),
@@ -898,8 +618,6 @@ module hrm_tgt_tl_pull
       .stale_o        (stale_o[1])
   );
 
-  assign xjob_pop = x_done;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -912,15 +630,9 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT_HANDSHAKE(a_srel, srel_valid_o, srel_ready_i, srel_o, clk_i, rst_ni)
   `HRM_ASSERT(a_rdo_room, (st_rd_valid_o && st_rd_ready_i) |-> rdo_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, st_rsp_valid_i |-> rdo_valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_qjob_room, m_qjob |-> qjob_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_xjob_room, m_xjob |-> xjob_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_njob_room, m_njob |-> njob_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_sjob_room, m_sjob |-> sjob_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_kick_own_job, kick_valid |-> xjob_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_tq_push_write, tq_push |-> (sr_we && (sr_wdata.st == DS_AT_ULP)), clk_i, rst_ni)
   `HRM_ASSERT(a_res_order_room, (op_valid_o && op_ready_i) |-> reso_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_res_expected, res_valid_i |-> reso_valid, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_ready_i, op_o, clk_i, rst_ni)
-  `HRM_ASSERT(a_srelq_room, m_srel_in |-> srelq_in_ready, clk_i, rst_ni)
 
 endmodule

@@ -7,6 +7,7 @@ ${HRM_ROOT}/rtl/units/hrm_tgt_tl_redlv.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_tmo.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_plist.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_refuse.sv
+${HRM_ROOT}/rtl/units/hrm_tgt_tl_match.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pull.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_push.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_rel.sv
