@@ -57,10 +57,10 @@ module tb;
   always @(posedge clk) cycle <= cycle + 1;
   assign ts = TS0 + 64'(cycle) * 2;
 
-  task automatic fail(string msg);
+  function automatic void fail(string msg);
     errors++;
     $error("%0d: %s", cycle, msg);
-  endtask
+  endfunction
 
   initial begin
     cfg                = CFG_DEFAULT;
