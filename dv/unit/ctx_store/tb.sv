@@ -6,6 +6,11 @@ module tb;
   import hrm_pkg::*;
 
   parameter int unsigned NUM_CONN = 128;
+`ifdef HRM_CTX_LOCK_SLOTS
+  parameter int unsigned LOCK_SLOTS = `HRM_CTX_LOCK_SLOTS;
+`else
+  parameter int unsigned LOCK_SLOTS = 4;
+`endif
   localparam int unsigned WIDTH = 64;
   localparam int unsigned NCLI = 5;
   localparam int unsigned LAST = NCLI - 1;
@@ -42,7 +47,8 @@ module tb;
       .WIDTH       (WIDTH),
       .NUM_CLIENTS (NCLI),
       .CACHE_SIZE  (64),
-      .CLOSED_VALUE(CLOSED)
+      .CLOSED_VALUE(CLOSED),
+      .LOCK_SLOTS  (LOCK_SLOTS)
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -155,6 +161,7 @@ module tb;
   longint  rsp_total;
   int      max_wait        [    NCLI];
   longint  last_release    [NUM_CONN];
+  longint  lock_grant      [NUM_CONN];
   longint  last_grant      [    NCLI];
   longint  fast_rsp;
   longint  full_waits;
@@ -292,6 +299,9 @@ module tb;
     end
     if (q.op == CTX_RMW) begin
       acc_rmw[c]++;
+    end
+    if (q.op == CTX_LOCK) begin
+      lock_grant[q.conn] = n;
     end
 
     unique case (q.op)
@@ -481,7 +491,7 @@ module tb;
       op = (r < pct_read[c]) ? CTX_READ :
            (r < pct_read[c] + pct_rmw[c]) ? CTX_RMW :
            (r < pct_read[c] + pct_rmw[c] + pct_lock[c]) ? CTX_LOCK : CTX_WRITE;
-      if ((op == CTX_LOCK) && (n_locks[c] >= 2)) begin
+      if ((op == CTX_LOCK) && (n_locks[c] >= int'(LOCK_SLOTS / 2))) begin
         op = CTX_READ;
       end
       for (tries = 0; tries < 8; tries++) begin
@@ -804,6 +814,36 @@ module tb;
       push(1, CTX_RMW, 51, '0, 0);
     end
     drain();
+
+    // -------------------------------------------------------------------------
+    // Lock table: every slot of bank 0 held by one client, a further lock
+    // there waits for a release while bank 1 still takes one
+    // -------------------------------------------------------------------------
+    for (int c = 0; c < NCLI; c++) mode[c] = MODE_DIRECTED;
+    for (int i = 0; i < LOCK_SLOTS; i++) push(0, CTX_LOCK, 2 * i, '0, 60);
+    wait (aq[0].size() == 0 && dq[0].size() == 0);
+    cycles(4);
+    push(1, CTX_LOCK, 2 * LOCK_SLOTS, '0, 0);
+    push(2, CTX_LOCK, 1, '0, 0);
+    drain();
+    begin
+      longint first_release, last_taken;
+      first_release = last_release[0];
+      last_taken    = lock_grant[0];
+      for (int i = 1; i < LOCK_SLOTS; i++) begin
+        if (last_release[2*i] < first_release) first_release = last_release[2*i];
+        if (lock_grant[2*i] > last_taken) last_taken = lock_grant[2*i];
+      end
+      if (last_taken >= first_release) begin
+        fail($sformatf("%0d locks of one bank not held at once", LOCK_SLOTS));
+      end
+      if (lock_grant[2*LOCK_SLOTS] <= first_release) begin
+        fail($sformatf("lock %0d of one bank granted before a release", LOCK_SLOTS + 1));
+      end
+      if (lock_grant[1] >= first_release) begin
+        fail("a lock of bank 1 waited for bank 0 to release");
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Same-connection RMW burst at full rate with client forwarding
