@@ -861,6 +861,12 @@ The ctx_store unit test checks the store rules behind the two pipeline
 counterexamples of section 3.2 of the architecture: the grant order of
 different clients and the forwarding of a client's own write-backs.
 
+It also fills the lock table of bank 0 from one client, and expects a lock of
+another client on that bank to wait for a release while a lock on bank 1 is
+granted. The unit test ``ctx_store_tx_locks`` runs the same testbench with the
+eight lock slots per bank of ``tx_ctx``, and ``ctx_store`` with the default
+four.
+
 9 Functional coverage
 =====================
 
