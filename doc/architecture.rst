@@ -148,6 +148,13 @@ is held in the bank and granted no earlier than the cycle after the write, so
 updates to one connection never overlap. Each bank sustains one update per
 cycle, so a store sustains two.
 
+A lock takes one of the bank's LOCK_SLOTS slots (4 by default and 8 in
+``tx_ctx``), and the slot stays taken after the release until the released
+value has been written to the RAM. A CTX_LOCK waits while every slot of its
+bank is taken. The eight slots of ``tx_ctx`` cover the ACK jobs of the
+acknowledgment processor at the header rate, whose connections can all fall on
+one bank.
+
 The store gives its clients the guarantees below.
 
 * Each client has a two-entry request queue, and its ready is registered.
