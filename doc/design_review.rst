@@ -17,266 +17,271 @@ pull-data window and keep the acknowledgment path at the header rate. Section
 numbers refer to the Hermanus-RDMA interface specification.
 
 The last column names the top-level case of the Hermanus-RDMA verification
-plan, or the unit test, that checks each fix. A case that still fails against
-the current RTL is marked as a known issue. The findings are listed below.
+plan, or the unit test, that checks each fix. A case that fails against the
+current RTL (``make test``, seed 1) is marked as a known issue, and every case
+named without a mark passes. The findings are listed below.
 
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| ID    | Failing case                | Severity | Fix                         | Covered by             |
-+=======+=============================+==========+=============================+========================+
-| DR-01 | A target ULP keeps its      | High     | The parser never waits for  | nvme_target (fails,    |
-|       | request stream stalled      |          | a ULP. Admitted packets go  | listed as a known      |
-|       | until one of its own pulls  |          | to per-class buffers, and a | issue), admit_refuse   |
-|       | completes. The parser waits |          | full buffer makes admission | (fails, listed as a    |
-|       | behind the next push, the   |          | refuse with NACK_RNR or     | known issue)           |
-|       | pull data that would end    |          | NACK_RESOURCE (sections     |                        |
-|       | the stall is queued behind  |          | 9.6, 11).                   |                        |
-|       | it, and ACKs of every       |          |                             |                        |
-|       | connection stop.            |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-02 | A pull times out and its    | High     | Stale pull data is          | pull_timeout           |
-|       | PULL_DATA arrives           |          | acknowledged and discarded  |                        |
-|       | afterwards. The data is     |          | (section 9.10).             |                        |
-|       | dropped without an          |          |                             |                        |
-|       | acknowledgment, so the      |          |                             |                        |
-|       | peer's data window stays    |          |                             |                        |
-|       | pinned at that PSN until    |          |                             |                        |
-|       | its retry limit.            |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-03 | A descriptor is freed while | High     | A descriptor is freed only  | cie, pull_timeout,     |
-|       | still in use: a pull        |          | when its list, transaction  | cie_record             |
-|       | completes before the ACK of |          | and send references have    |                        |
-|       | its request and leaves a    |          | all ended, counted in one   |                        |
-|       | freed entry on the request  |          | place. The first completion |                        |
-|       | list, a CIE'd push is       |          | wins and later ones report  |                        |
-|       | reused before its RESYNC is |          | nothing (sections 8.4, 10). |                        |
-|       | acknowledged, or a late ACK |          |                             |                        |
-|       | frees a descriptor whose    |          |                             |                        |
-|       | spurious retransmission is  |          |                             |                        |
-|       | still queued. Lists         |          |                             |                        |
-|       | corrupt, or another payload |          |                             |                        |
-|       | is sent under the PSN.      |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-04 | A host-read error on an     | High     | A filling RESYNC carries    | host_read_err          |
-|       | ordered connection. The     |          | the RSN it replaces, and    |                        |
-|       | filling RESYNC covers the   |          | the ordered target advances |                        |
-|       | PSN but not the RSN, so the |          | past it. A request is never |                        |
-|       | target keeps waiting for    |          | sent again after its error  |                        |
-|       | that RSN and drops every    |          | completion (sections 9.7,   |                        |
-|       | later request as early      |          | 9.9).                       |                        |
-|       | until the retry limit.      |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-05 | A full RESYNC hands over    | High     | The full RESYNC carries the | unsync_resync          |
-|       | the oldest open RSN. When   |          | RSN of the oldest request   |                        |
-|       | that is a pull whose        |          | packet not yet              |                        |
-|       | request was already         |          | acknowledged, or the next   |                        |
-|       | acknowledged, nobody sends  |          | RSN (section 9.8).          |                        |
-|       | it again and the ordered    |          |                             |                        |
-|       | receiver waits forever.     |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-06 | A pull request is marked    | High     | Admission credits are       | admit_refuse (fails,   |
-|       | received, and possibly      |          | checked in the same rx_ctx  | listed as a known      |
-|       | acknowledged, before the    |          | update that marks the       | issue)                 |
-|       | target finds it has no      |          | packet and advances the     |                        |
-|       | descriptor. A later         |          | expected RSN (section 9.6). |                        |
-|       | NACK_RESOURCE cannot undo   |          |                             |                        |
-|       | the mark, so the pull times |          |                             |                        |
-|       | out on a loss-free network, |          |                             |                        |
-|       | and on an ordered           |          |                             |                        |
-|       | connection the next RSN has |          |                             |                        |
-|       | already been admitted.      |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-07 | At one packet per two       | High     | Two banks per store give    | perf_hdr_small,        |
-|       | cycles with random          |          | two updates per cycle. The  | perf_hdr_large         |
-|       | connections a push needs    |          | rate-update engine and the  |                        |
-|       | 1.5 rx_ctx updates per      |          | completion order keep their |                        |
-|       | cycle and the sending side  |          | own RAMs, and the updates   |                        |
-|       | about 2.5 tx_ctx updates    |          | per packet are budgeted.    |                        |
-|       | per packet, against one     |          |                             |                        |
-|       | update per cycle of a 1R1W  |          |                             |                        |
-|       | RAM.                        |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-08 | With one NACK_OOS per gap   | High     | NACK_OOS repeats once per   | lossy_ordered,         |
-|       | on an ordered connection, a |          | interval, so the next early | lossy_mix_s3 (drops a  |
-|       | lost NACK or a lost resend  |          | arrival or probe draws it   | NACK_OOS each way),    |
-|       | draws nothing from later    |          | again. The loss target is   | perf_loss_large,       |
-|       | early arrivals and costs an |          | measured on ordered and     | perf_loss_small (fail, |
-|       | RTO, about 2% of losses at  |          | unordered connections       | listed as known        |
-|       | 1% drop against at most 1%. |          | (section 9.5).              | issues)                |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-09 | 32 outstanding bursts of 4  | Medium   | Up to 64 bursts and a byte  | perf_tput_large,       |
-|       | KB payloads cover about 700 |          | credit of 128 KB (large) or | perf_tput_small        |
-|       | cycles of read latency,     |          | 32 KB (small) (section      |                        |
-|       | about 200 Gb/s at a latency |          | 4.4).                       |                        |
-|       | of 1,400 cycles.            |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-10 | A second ACK of a           | Medium   | The engine owns its state,  | perf_rue (fails,       |
-|       | connection whose rate       |          | its pipeline is at most 32  | listed as a known      |
-|       | update is in flight waits   |          | cycles, and its result goes | issue)                 |
-|       | for it, and with            |          | straight to the scheduler's |                        |
-|       | arbitration on three tx_ctx |          | parameter RAM and wakes a   |                        |
-|       | passes its result can take  |          | blocked connection.         |                        |
-|       | more than 100 cycles. A     |          |                             |                        |
-|       | connection blocked on its   |          |                             |                        |
-|       | congestion window is never  |          |                             |                        |
-|       | woken when the window       |          |                             |                        |
-|       | grows.                      |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-11 | With one lazily re-armed    | Medium   | Doubly linked slot lists,   | timer_mgr unit test,   |
-|       | entry per timer, a timer    |          | so an entry moved earlier   | tlp_probe (fails,      |
-|       | moved earlier (a probe      |          | is moved at once.           | listed as a known      |
-|       | before the RTO, a backoff   |          |                             | issue)                 |
-|       | reset) fires late or never. |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-12 | A target pull waiting for   | Medium   | Every descriptor is on a    | teardown_busy,         |
-|       | its ULP is on no list, so   |          | connection list or has a    | teardown_rnr_pull      |
-|       | teardown cannot find it and |          | live timer (section 9.12).  |                        |
-|       | the target reserve leaks.   |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-13 | After a reset, generations  | Medium   | SETUP supplies the          | reset_alone, reset_mid |
-|       | and handles start again     |          | generation and the initial  |                        |
-|       | from constants, so a stale  |          | sequence numbers (section   |                        |
-|       | PULL_DATA from the peer can |          | 6.1).                       |                        |
-|       | match a new pull.           |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-1  | The target ULP cannot tell  | High     | A release is presented once | pull_release_after_ack |
-|       | when a pull response buffer |          | per accepted pull response, |                        |
-|       | is free. If it reuses the   |          | after its PULL_DATA is      |                        |
-|       | buffer early, a             |          | data-acknowledged or        |                        |
-|       | retransmission rereads it   |          | abandoned and its last read |                        |
-|       | and sends other data under  |          | has ended (section 5.5).    |                        |
-|       | a valid PSN.                |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-2  | On an ordered connection a  | High     | Refused pulls are parked by | rnr_mixed_ordered      |
-|       | push is refused with RNR    |          | RSN, the expected RSN       |                        |
-|       | and the pull after it is    |          | returns to the refused      |                        |
-|       | refused too. The push is    |          | request, and a parked pull  |                        |
-|       | admitted again, but the     |          | is delivered again only     |                        |
-|       | pull was already            |          | when the expected RSN       |                        |
-|       | acknowledged and is never   |          | reaches it and its delay    |                        |
-|       | sent again, so the expected |          | has passed (section 9.3).   |                        |
-|       | RSN stops at it. A re-      |          |                             |                        |
-|       | delivery timer could also   |          |                             |                        |
-|       | deliver the pull before the |          |                             |                        |
-|       | push.                       |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-3  | A receiver loses its state  | High     | After NACK_UNSYNC the       | unsync_resync,         |
-|       | and is resynchronized to    |          | sender fills every          | reset_unsync (fails,   |
-|       | the sender's oldest         |          | acknowledged PSN above the  | listed as a known      |
-|       | unacknowledged values. PSNs |          | values with a RESYNC and    | issue)                 |
-|       | above them that the old     |          | clears the received marks   |                        |
-|       | state had acknowledged are  |          | of the rest (section 9.8).  |                        |
-|       | never sent again and leave  |          |                             |                        |
-|       | holes, and packets it had   |          |                             |                        |
-|       | reported received are never |          |                             |                        |
-|       | resent.                     |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-4  | Pulls to slow targets hold  | High     | Separate push and pull      | pull_stall,            |
-|       | every descriptor, and a     |          | streams, and a cap on       | pull_stall_push_flow   |
-|       | stalled pull at the head of |          | descriptors held by pulls   |                        |
-|       | a shared request stream     |          | (REG_PULL_CAP, default half |                        |
-|       | also blocks pushes, so the  |          | the pool). Pushes stall     |                        |
-|       | data window stops while     |          | only at the target reserve  |                        |
-|       | pull requests are stalled.  |          | (sections 4.2, 11).         |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-5  | A descriptor's timer entry  | High     | A descriptor entry of an    | teardown_busy,         |
-|       | from before a teardown      |          | old generation releases its | teardown_rnr_pull      |
-|       | expires after the           |          | descriptor silently, and    |                        |
-|       | connection is reused, and   |          | per-connection entries of   |                        |
-|       | re-delivers an old pull or  |          | an old generation are       |                        |
-|       | sends a response under the  |          | dropped (section 9.10).     |                        |
-|       | new generation. A per-      |          |                             |                        |
-|       | connection entry of the old |          |                             |                        |
-|       | generation retransmits on   |          |                             |                        |
-|       | the new connection.         |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| SR-6  | With one CIE slot per       | High     | Each admitted push reserves | cie, cie_record        |
-|       | connection, a second CIE    |          | a push slot that becomes    | (fails, listed as a    |
-|       | while the slot is busy is   |          | its CIE record, from a pool | known issue)           |
-|       | turned into an RNR. The     |          | whose size REG_STATUS       |                        |
-|       | push is retried, the ULP    |          | shows. A push sent again    |                        |
-|       | may accept it, and the      |          | for a CIE'd PSN is answered |                        |
-|       | initiator reports success   |          | from its record (section    |                        |
-|       | for a push the target       |          | 9.4).                       |                        |
-|       | refused.                    |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-14 | A storage target refuses    | High     | A pull-data window of its   | nvme_target,           |
-|       | pushes with RNR while its   |          | own in each direction, cwnd | nvme_target_ordered,   |
-|       | ULP waits for its own pull. |          | applied to each data window | nvme_target_pool       |
-|       | With push and pull data in  |          | alone, and refusals that    | (pass)                 |
-|       | one data window, the        |          | are no congestion signal    |                        |
-|       | refused pushes pin the      |          | (sections 6.2, 6.5, 9.1).   |                        |
-|       | sender's base and their     |          |                             |                        |
-|       | retries shrink its cwnd, so |          |                             |                        |
-|       | the PULL_DATA the ULP waits |          |                             |                        |
-|       | for never leaves, and the   |          |                             |                        |
-|       | pinned base also keeps      |          |                             |                        |
-|       | pull-response descriptors   |          |                             |                        |
-|       | from being freed.           |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-15 | Packets of 256 bytes at 400 | High     | A pipelined acknowledgment  | perf_hdr_pullreq_large |
-|       | Gb/s arrive at about 0.37 a |          | processor, pull-data        | ,                      |
-|       | cycle. An ACK that releases |          | matcher and target          | perf_hdr_pdata_large,  |
-|       | one descriptor takes 9 to   |          | pull-event path, and the    | perf_hdr_back_large,   |
-|       | 11 cycles in a serial       |          | header rate required for    | perf_hdr_eack_large, p |
-|       | acknowledgment processor    |          | every packet class (section | erf_hdr_pullreq_small, |
-|       | and a PULL_DATA about 7 in  |          | 14).                        | perf_hdr_pdata_small,  |
-|       | the pull-data matcher, so   |          |                             | perf_hdr_back_small,   |
-|       | ACKs and pull data back up  |          |                             | perf_hdr_eack_small,   |
-|       | while zero-length pushes    |          |                             | perf_tput256_large,    |
-|       | alone meet the header rate. |          |                             | perf_tput256_small     |
-|       |                             |          |                             | (BACK, EACK large and  |
-|       |                             |          |                             | PULL_REQ fail, listed) |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-16 | A target refuses one push   | High     | After the delay only the    | rnr_storage_window     |
-|       | of a full window of 4 KB    |          | kept packet is sent again.  | (passes)               |
-|       | pushes. After each delay    |          | The rest of its window      |                        |
-|       | the sender queues the       |          | follows through the         |                        |
-|       | refused push and every      |          | connection's own picks once |                        |
-|       | later one at strict         |          | it is acknowledged, and no  |                        |
-|       | priority, and each new      |          | descriptor is queued twice  |                        |
-|       | NACK_RNR queues them again, |          | for a resend (section 9.1). |                        |
-|       | so the retransmission queue |          |                             |                        |
-|       | never drains and the        |          |                             |                        |
-|       | PULL_DATA that would end    |          |                             |                        |
-|       | the refusals never leaves.  |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-17 | While pushes are refused,   | Medium   | RACK state per window, a    | refusal_no_congestion  |
-|       | an acknowledged PULL_DATA   |          | refused window exempt from  | (passes)               |
-|       | makes a RACK state shared   |          | RACK, the probe and the RTO |                        |
-|       | by all windows declare them |          | from its kept packet on,    |                        |
-|       | lost every round trip. cwnd |          | and admission NACKs         |                        |
-|       | falls to its minimum and    |          | rate-limited per window     |                        |
-|       | the flow label steps with   |          | (sections 6.4, 7.9).        |                        |
-|       | nothing lost.               |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-18 | Ordered connection with     | High     | PULL_DATA and its fills     | unsync_resync (passes) |
-|       | none of its own requests    |          | take part in no RSN         | protocol model         |
-|       | outstanding and two         |          | comparison, and NACK_OOS    |                        |
-|       | PULL_DATA outstanding, the  |          | goes back in the push-data  |                        |
-|       | later one acknowledged.     |          | and request windows only    |                        |
-|       | After NACK_UNSYNC the later |          | (sections 8.3, 9.5, 9.8).   |                        |
-|       | one becomes a fill, the     |          |                             |                        |
-|       | full RESYNC takes the       |          |                             |                        |
-|       | pull's RSN, and the         |          |                             |                        |
-|       | receiver waits for RSNs     |          |                             |                        |
-|       | that are never sent again.  |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-19 | An ACK after a recovered    | Medium   | The event leaves from the   | perf_rue_release       |
-|       | loss releases about a       |          | ACK job's first context     | (passes)               |
-|       | hundred descriptors. With   |          | read, with the acknowledged |                        |
-|       | the rate-update event sent  |          | count taken from the base   |                        |
-|       | after the release walk, the |          | advances (section 6.5).     |                        |
-|       | result reaches the          |          |                             |                        |
-|       | scheduler about 240 cycles  |          |                             |                        |
-|       | after the ACK.              |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
-| DR-20 | Pulls at one every two      | Medium   | Each kind of target pull    | perf_hdr_pdata_large,  |
-|       | cycles need four target     |          | event (delivery, ULP        | tgt_tl unit test       |
-|       | events each. With one       |          | answer, response, release)  | (pass)                 |
-|       | target event every two      |          | sustains one every two      |                        |
-|       | cycles in all, the target   |          | cycles on its own path      |                        |
-|       | finishes one pull in eight  |          | (section 14).               |                        |
-|       | cycles and admission        |          |                             |                        |
-|       | refuses three pulls in      |          |                             |                        |
-|       | four.                       |          |                             |                        |
-+-------+-----------------------------+----------+-----------------------------+------------------------+
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| ID    | Failing case                | Severity | Fix                         | Covered by               |
++=======+=============================+==========+=============================+==========================+
+| DR-01 | A target ULP keeps its      | High     | The parser never waits for  | nvme_target,             |
+|       | request stream stalled      |          | a ULP. Admitted packets go  | admit_refuse             |
+|       | until one of its own pulls  |          | to per-class buffers, and a |                          |
+|       | completes. The parser waits |          | full buffer makes admission |                          |
+|       | behind the next push, the   |          | refuse with NACK_RNR or     |                          |
+|       | pull data that would end    |          | NACK_RESOURCE (sections     |                          |
+|       | the stall is queued behind  |          | 9.6, 11).                   |                          |
+|       | it, and ACKs of every       |          |                             |                          |
+|       | connection stop.            |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-02 | A pull times out and its    | High     | Stale pull data is          | pull_timeout             |
+|       | PULL_DATA arrives           |          | acknowledged and discarded  |                          |
+|       | afterwards. The data is     |          | (section 9.10).             |                          |
+|       | dropped without an          |          |                             |                          |
+|       | acknowledgment, so the      |          |                             |                          |
+|       | peer's data window stays    |          |                             |                          |
+|       | pinned at that PSN until    |          |                             |                          |
+|       | its retry limit.            |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-03 | A descriptor is freed while | High     | A descriptor is freed only  | cie, pull_timeout,       |
+|       | still in use: a pull        |          | when its list, transaction  | cie_record               |
+|       | completes before the ACK of |          | and send references have    |                          |
+|       | its request and leaves a    |          | all ended, counted in one   |                          |
+|       | freed entry on the request  |          | place. The first completion |                          |
+|       | list, a CIE'd push is       |          | wins and later ones report  |                          |
+|       | reused before its RESYNC is |          | nothing (sections 8.4, 10). |                          |
+|       | acknowledged, or a late ACK |          |                             |                          |
+|       | frees a descriptor whose    |          |                             |                          |
+|       | spurious retransmission is  |          |                             |                          |
+|       | still queued. Lists         |          |                             |                          |
+|       | corrupt, or another payload |          |                             |                          |
+|       | is sent under the PSN.      |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-04 | A host-read error on an     | High     | A filling RESYNC carries    | host_read_err            |
+|       | ordered connection. The     |          | the RSN it replaces, and    |                          |
+|       | filling RESYNC covers the   |          | the ordered target advances |                          |
+|       | PSN but not the RSN, so the |          | past it. A request is never |                          |
+|       | target keeps waiting for    |          | sent again after its error  |                          |
+|       | that RSN and drops every    |          | completion (sections 9.7,   |                          |
+|       | later request as early      |          | 9.9).                       |                          |
+|       | until the retry limit.      |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-05 | A full RESYNC hands over    | High     | The full RESYNC carries the | unsync_resync            |
+|       | the oldest open RSN. When   |          | RSN of the oldest request   |                          |
+|       | that is a pull whose        |          | packet not yet              |                          |
+|       | request was already         |          | acknowledged, or the next   |                          |
+|       | acknowledged, nobody sends  |          | RSN (section 9.8).          |                          |
+|       | it again and the ordered    |          |                             |                          |
+|       | receiver waits forever.     |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-06 | A pull request is marked    | High     | Admission credits are       | admit_refuse             |
+|       | received, and possibly      |          | checked in the same rx_ctx  |                          |
+|       | acknowledged, before the    |          | update that marks the       |                          |
+|       | target finds it has no      |          | packet and advances the     |                          |
+|       | descriptor. A later         |          | expected RSN (section 9.6). |                          |
+|       | NACK_RESOURCE cannot undo   |          |                             |                          |
+|       | the mark, so the pull times |          |                             |                          |
+|       | out on a loss-free network, |          |                             |                          |
+|       | and on an ordered           |          |                             |                          |
+|       | connection the next RSN has |          |                             |                          |
+|       | already been admitted.      |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-07 | At one packet per two       | High     | Two banks per store give    | perf_hdr_small,          |
+|       | cycles with random          |          | two updates per cycle. The  | perf_hdr_large           |
+|       | connections a push needs    |          | rate-update engine and the  |                          |
+|       | 1.5 rx_ctx updates per      |          | completion order keep their |                          |
+|       | cycle and the sending side  |          | own RAMs, and the updates   |                          |
+|       | about 2.5 tx_ctx updates    |          | per packet are budgeted.    |                          |
+|       | per packet, against one     |          |                             |                          |
+|       | update per cycle of a 1R1W  |          |                             |                          |
+|       | RAM.                        |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-08 | With one NACK_OOS per gap   | High     | NACK_OOS repeats once per   | lossy_ordered,           |
+|       | on an ordered connection, a |          | interval, so the next early | lossy_mix_s3 (drops a    |
+|       | lost NACK or a lost resend  |          | arrival or probe draws it   | NACK_OOS each way),      |
+|       | draws nothing from later    |          | again. The loss target is   | perf_loss_large (fails,  |
+|       | early arrivals and costs an |          | measured on ordered and     | listed as a known        |
+|       | RTO, about 2% of losses at  |          | unordered connections       | issue), perf_loss_small  |
+|       | 1% drop against at most 1%. |          | (section 9.5).              | (fails, listed as a      |
+|       |                             |          |                             | known issue)             |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-09 | 32 outstanding bursts of 4  | Medium   | Up to 64 bursts and a byte  | perf_tput_large,         |
+|       | KB payloads cover about 700 |          | credit of 128 KB (large) or | perf_tput_small          |
+|       | cycles of read latency,     |          | 32 KB (small) (section      |                          |
+|       | about 200 Gb/s at a latency |          | 4.4).                       |                          |
+|       | of 1,400 cycles.            |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-10 | A second ACK of a           | Medium   | The engine owns its state,  | perf_rue                 |
+|       | connection whose rate       |          | its pipeline is at most 32  |                          |
+|       | update is in flight waits   |          | cycles, and its result goes |                          |
+|       | for it, and with            |          | straight to the scheduler's |                          |
+|       | arbitration on three tx_ctx |          | parameter RAM and wakes a   |                          |
+|       | passes its result can take  |          | blocked connection.         |                          |
+|       | more than 100 cycles. A     |          |                             |                          |
+|       | connection blocked on its   |          |                             |                          |
+|       | congestion window is never  |          |                             |                          |
+|       | woken when the window       |          |                             |                          |
+|       | grows.                      |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-11 | With one lazily re-armed    | Medium   | Doubly linked slot lists,   | timer_mgr unit test,     |
+|       | entry per timer, a timer    |          | so an entry moved earlier   | tlp_probe (fails, listed |
+|       | moved earlier (a probe      |          | is moved at once.           | as a known issue)        |
+|       | before the RTO, a backoff   |          |                             |                          |
+|       | reset) fires late or never. |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-12 | A target pull waiting for   | Medium   | Every descriptor is on a    | teardown_busy,           |
+|       | its ULP is on no list, so   |          | connection list or has a    | teardown_rnr_pull        |
+|       | teardown cannot find it and |          | live timer (section 9.12).  |                          |
+|       | the target reserve leaks.   |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-13 | After a reset, generations  | Medium   | SETUP supplies the          | reset_alone, reset_mid   |
+|       | and handles start again     |          | generation and the initial  |                          |
+|       | from constants, so a stale  |          | sequence numbers (section   |                          |
+|       | PULL_DATA from the peer can |          | 6.1).                       |                          |
+|       | match a new pull.           |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| SR-1  | The target ULP cannot tell  | High     | A release is presented once | pull_release_after_ack   |
+|       | when a pull response buffer |          | per accepted pull response, |                          |
+|       | is free. If it reuses the   |          | after its PULL_DATA is      |                          |
+|       | buffer early, a             |          | data-acknowledged or        |                          |
+|       | retransmission rereads it   |          | abandoned and its last read |                          |
+|       | and sends other data under  |          | has ended (section 5.5).    |                          |
+|       | a valid PSN.                |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| SR-2  | On an ordered connection a  | High     | Refused pulls are parked by | rnr_mixed_ordered        |
+|       | push is refused with RNR    |          | RSN, the expected RSN       |                          |
+|       | and the pull after it is    |          | returns to the refused      |                          |
+|       | refused too. The push is    |          | request, and a parked pull  |                          |
+|       | admitted again, but the     |          | is delivered again only     |                          |
+|       | pull was already            |          | when the expected RSN       |                          |
+|       | acknowledged and is never   |          | reaches it and its delay    |                          |
+|       | sent again, so the expected |          | has passed (section 9.3).   |                          |
+|       | RSN stops at it. A re-      |          |                             |                          |
+|       | delivery timer could also   |          |                             |                          |
+|       | deliver the pull before the |          |                             |                          |
+|       | push.                       |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| SR-3  | A receiver loses its state  | High     | After NACK_UNSYNC the       | unsync_resync,           |
+|       | and is resynchronized to    |          | sender fills every          | reset_unsync             |
+|       | the sender's oldest         |          | acknowledged PSN above the  |                          |
+|       | unacknowledged values. PSNs |          | values with a RESYNC and    |                          |
+|       | above them that the old     |          | clears the received marks   |                          |
+|       | state had acknowledged are  |          | of the rest (section 9.8).  |                          |
+|       | never sent again and leave  |          |                             |                          |
+|       | holes, and packets it had   |          |                             |                          |
+|       | reported received are never |          |                             |                          |
+|       | resent.                     |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| SR-4  | Pulls to slow targets hold  | High     | Separate push and pull      | pull_stall,              |
+|       | every descriptor, and a     |          | streams, and a cap on       | pull_stall_push_flow     |
+|       | stalled pull at the head of |          | descriptors held by pulls   |                          |
+|       | a shared request stream     |          | (REG_PULL_CAP, default half |                          |
+|       | also blocks pushes, so the  |          | the pool). Pushes stall     |                          |
+|       | data window stops while     |          | only at the target reserve  |                          |
+|       | pull requests are stalled.  |          | (sections 4.2, 11).         |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| SR-5  | A descriptor's timer entry  | High     | A descriptor entry of an    | teardown_busy,           |
+|       | from before a teardown      |          | old generation releases its | teardown_rnr_pull        |
+|       | expires after the           |          | descriptor silently, and    |                          |
+|       | connection is reused, and   |          | per-connection entries of   |                          |
+|       | re-delivers an old pull or  |          | an old generation are       |                          |
+|       | sends a response under the  |          | dropped (section 9.10).     |                          |
+|       | new generation. A per-      |          |                             |                          |
+|       | connection entry of the old |          |                             |                          |
+|       | generation retransmits on   |          |                             |                          |
+|       | the new connection.         |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| SR-6  | With one CIE slot per       | High     | Each admitted push reserves | cie, cie_record          |
+|       | connection, a second CIE    |          | a push slot that becomes    |                          |
+|       | while the slot is busy is   |          | its CIE record, from a pool |                          |
+|       | turned into an RNR. The     |          | whose size REG_STATUS       |                          |
+|       | push is retried, the ULP    |          | shows. A push sent again    |                          |
+|       | may accept it, and the      |          | for a CIE'd PSN is answered |                          |
+|       | initiator reports success   |          | from its record (section    |                          |
+|       | for a push the target       |          | 9.4).                       |                          |
+|       | refused.                    |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-14 | A storage target refuses    | High     | A pull-data window of its   | nvme_target,             |
+|       | pushes with RNR while its   |          | own in each direction, cwnd | nvme_target_ordered,     |
+|       | ULP waits for its own pull. |          | applied to each data window | nvme_target_pool         |
+|       | With push and pull data in  |          | alone, and refusals that    |                          |
+|       | one data window, the        |          | are no congestion signal    |                          |
+|       | refused pushes pin the      |          | (sections 6.2, 6.5, 9.1).   |                          |
+|       | sender's base and their     |          |                             |                          |
+|       | retries shrink its cwnd, so |          |                             |                          |
+|       | the PULL_DATA the ULP waits |          |                             |                          |
+|       | for never leaves, and the   |          |                             |                          |
+|       | pinned base also keeps      |          |                             |                          |
+|       | pull-response descriptors   |          |                             |                          |
+|       | from being freed.           |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-15 | Packets of 256 bytes at 400 | High     | A pipelined acknowledgment  | perf_hdr_pullreq_large,  |
+|       | Gb/s arrive at about 0.37 a |          | processor, pull-data        | perf_hdr_pullreq_small,  |
+|       | cycle. An ACK that releases |          | matcher and target          | perf_hdr_pdata_large,    |
+|       | one descriptor takes 9 to   |          | pull-event path, and the    | perf_hdr_pdata_small,    |
+|       | 11 cycles in a serial       |          | header rate required for    | perf_hdr_back_large      |
+|       | acknowledgment processor    |          | every packet class (section | (fails, listed as a      |
+|       | and a PULL_DATA about 7 in  |          | 14).                        | known issue),            |
+|       | the pull-data matcher, so   |          |                             | perf_hdr_back_small      |
+|       | ACKs and pull data back up  |          |                             | (fails, listed as a      |
+|       | while zero-length pushes    |          |                             | known issue),            |
+|       | alone meet the header rate. |          |                             | perf_hdr_eack_large      |
+|       |                             |          |                             | (fails, listed as a      |
+|       |                             |          |                             | known issue),            |
+|       |                             |          |                             | perf_hdr_eack_small,     |
+|       |                             |          |                             | perf_tput256_large,      |
+|       |                             |          |                             | perf_tput256_small       |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-16 | A target refuses one push   | High     | After the delay only the    | rnr_storage_window       |
+|       | of a full window of 4 KB    |          | kept packet is sent again.  |                          |
+|       | pushes. After each delay    |          | The rest of its window      |                          |
+|       | the sender queues the       |          | follows through the         |                          |
+|       | refused push and every      |          | connection's own picks once |                          |
+|       | later one at strict         |          | it is acknowledged, and no  |                          |
+|       | priority, and each new      |          | descriptor is queued twice  |                          |
+|       | NACK_RNR queues them again, |          | for a resend (section 9.1). |                          |
+|       | so the retransmission queue |          |                             |                          |
+|       | never drains and the        |          |                             |                          |
+|       | PULL_DATA that would end    |          |                             |                          |
+|       | the refusals never leaves.  |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-17 | While pushes are refused,   | Medium   | RACK state per window, a    | refusal_no_congestion    |
+|       | an acknowledged PULL_DATA   |          | refused window exempt from  |                          |
+|       | makes a RACK state shared   |          | RACK, the probe and the RTO |                          |
+|       | by all windows declare them |          | from its kept packet on,    |                          |
+|       | lost every round trip. cwnd |          | and admission NACKs         |                          |
+|       | falls to its minimum and    |          | rate-limited per window     |                          |
+|       | the flow label steps with   |          | (sections 6.4, 7.9).        |                          |
+|       | nothing lost.               |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-18 | Ordered connection with     | High     | PULL_DATA and its fills     | unsync_resync, protocol  |
+|       | none of its own requests    |          | take part in no RSN         | model                    |
+|       | outstanding and two         |          | comparison, and NACK_OOS    |                          |
+|       | PULL_DATA outstanding, the  |          | goes back in the push-data  |                          |
+|       | later one acknowledged.     |          | and request windows only    |                          |
+|       | After NACK_UNSYNC the later |          | (sections 8.3, 9.5, 9.8).   |                          |
+|       | one becomes a fill, the     |          |                             |                          |
+|       | full RESYNC takes the       |          |                             |                          |
+|       | pull's RSN, and the         |          |                             |                          |
+|       | receiver waits for RSNs     |          |                             |                          |
+|       | that are never sent again.  |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-19 | An ACK after a recovered    | Medium   | The event leaves from the   | perf_rue_release         |
+|       | loss releases about a       |          | ACK job's first context     |                          |
+|       | hundred descriptors. With   |          | read, with the acknowledged |                          |
+|       | the rate-update event sent  |          | count taken from the base   |                          |
+|       | after the release walk, the |          | advances (section 6.5).     |                          |
+|       | result reaches the          |          |                             |                          |
+|       | scheduler about 240 cycles  |          |                             |                          |
+|       | after the ACK.              |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-20 | Pulls at one every two      | Medium   | Each kind of target pull    | perf_hdr_pdata_large,    |
+|       | cycles need four target     |          | event (delivery, ULP        | tgt_tl unit test         |
+|       | events each. With one       |          | answer, response, release)  |                          |
+|       | target event every two      |          | sustains one every two      |                          |
+|       | cycles in all, the target   |          | cycles on its own path      |                          |
+|       | finishes one pull in eight  |          | (section 14).               |                          |
+|       | cycles and admission        |          |                             |                          |
+|       | refuses three pulls in      |          |                             |                          |
+|       | four.                       |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
