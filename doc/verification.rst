@@ -900,7 +900,11 @@ held pull payload of admit_refuse.
 =========
 
 The cases that fail against the current design are listed, each with its
-reason, in ``dv/tests/known_failures.txt``. Line, branch and cover-bin figures
+reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
+(seed 1) failed in eight top-level cases, all of them listed: lossy_mix_s1,
+perf_hdr_back_large, perf_hdr_back_small, perf_hdr_eack_large,
+perf_loss_large, perf_loss_small, stats_count and tlp_probe. Every other
+top-level case and every unit test passed. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.
 
@@ -1255,10 +1259,11 @@ testbench.
 
 The figures below come from ``make -j3 BUILD=build coverage`` with seed 1 on
 eight cores that other jobs shared. They count the 75 cases that passed, every
-one except the 12 known failures and ``cie_record`` (section 12.3). The first
-run built 26 of the 27 models (14 top-level, 13 unit) and took 2,798 seconds
-of wall time at a load average of about 45. A top-level model then took 12 to
-14 minutes to build, and 2.5 to 3 minutes once the load had fallen to about 8.
+one except the 12 cases then listed as known failures and ``cie_record``
+(section 12.3). The first run built 26 of the 27 models (14 top-level, 13 unit)
+and took 2,798 seconds of wall time at a load average of about 45. A top-level
+model then took 12 to 14 minutes to build, and 2.5 to 3 minutes once the load
+had fallen to about 8.
 The model of the acknowledgment unit test did not compile in that run and was
 stopped (section 12.1). The run that gave the figures rebuilt the 13 unit
 models at ``-O0``, reused the top-level ones and took 511 seconds.
@@ -1318,41 +1323,13 @@ counters at saturation.
 12.3 Differences between the simulators
 ---------------------------------------
 
-Every case gave the same result under Verilator as in the simulator
-(``make test``, seed 1), except ``cie_record``, which passes in the simulator
-and fails under Verilator. ``stats_count`` fails in both, in the simulator on
-its statistics check and under Verilator on the assertion ``a_rdlv_room`` of
-``hrm_tgt_tl_redlv`` at cycle 9,937 (end B), which is not analysed yet.
+In the coverage run of section 12.2, every case gave the same result under
+Verilator as in the simulator (``make test``, seed 1), except ``cie_record``,
+which passed in the simulator and failed under Verilator. ``stats_count``
+failed in both, in the simulator on its statistics check and under Verilator on
+the assertion ``a_rdlv_room`` of ``hrm_tgt_tl_redlv`` at cycle 9,937 (end B),
+which is not analysed yet.
 
-Case                     Simulator  Verilator  Cause
-=======================  =========  =========  ==================================================
-init_tl (unit)           Pass       Fail       The step rate many connections takes 47 requests
-                                               in 98 cycles (0.480), below one request every two
-                                               cycles. The rate depends on the connection
-                                               sequence. The simulator fails the same way with
-                                               seed 12, and Verilator fails with seed 3 and
-                                               passes with seeds 2, 4, 5 and 6, so the shortfall
-                                               is in the design's intake (architecture, section
-                                               6.1) and is not a race.
-nvme_target_ordered      Fail       Pass       Known failure. Verilator's traffic sends no
-                                               refused window again before its delay ends.
-perf_tput256_large       Pass       Fail       The assertion a_stamped_range of ``hrm_tx_fmt``
-                                               fires at cycle 169,907, the count of packets
-                                               stamped and not yet done at its largest value.
-                                               The simulator's traffic does not reach it.
-ack_proc (unit)          Pass       Fail       The model was never built. Four compiler
-                                               processes for its generated C++ ran out of
-                                               memory on the shared machine, so the test did
-                                               not run.
-reset_first              Pass       Fail       ini_pull_ready of end 0 is never seen high after
-                                               reset by the end of the init check, with a pull
-                                               offered during init. Not analysed yet. The start
-                                               states of the two simulators differ.
-rnr_push                 Pass       Fail       Known failure. Verilator's traffic shows its
-                                               symptom, a refused packet sent again before its
-                                               delay ends.
-=======================  =========  =========  ==================================================
-=======
 12.4 Causes traced
 ------------------
 
@@ -1384,8 +1361,8 @@ reset_first           Two testbench races at one clock edge. The early        Fi
                       reset edge. The ready check ran 4 cycles after init
                       ended, before the init bound, and reported a pull
                       ready that rose 6 cycles after init as never high.
-cie_record            End A's acknowledgment processor takes a fourth send    Open
-                      reference of descriptor 10 at cycle 7,244 while its
+cie_record            End A's acknowledgment processor takes a fourth send    Fixed in the
+                      reference of descriptor 10 at cycle 7,244 while its     design
                       count of 3 is full, and the assertion a_legal_msg of
                       ``hrm_timer_mgr_ref`` fires. The descriptor, a CIE'd
                       push, was queued again for itself and its filling
@@ -1395,14 +1372,12 @@ cie_record            End A's acknowledgment processor takes a fourth send    Op
                       had reported none of these sends done.
 ====================  ======================================================  ===============
 
-Two cases of the first run no longer differ. In ``cie_record`` the assertion
-a_legal_msg of ``hrm_timer_mgr_ref`` fired because a fourth retransmission of
-one descriptor was queued while its earlier sends still waited for slow host
-reads, which overflowed a two-bit send count. The count now has seven bits,
-and the case passes under Verilator at seed 1. ``cwnd_per_window`` failed in
-the simulator only, because a connection sent at data_win until the first ACK
-with a delay sample. It passes there since SETUP clamps the starting window,
-and it was not run again under Verilator.
+The fourth retransmission of ``cie_record`` was queued while the earlier
+sends still waited for slow host reads, which overflowed a two-bit send count.
+The count now has seven bits, and the case passes under Verilator at seed 1.
+``cwnd_per_window`` once failed in the simulator only, because a connection
+sent at data_win until the first ACK with a delay sample. It passes there since
+SETUP clamps the starting window, and it was not run again under Verilator.
 
 13 Mutants
 ==========
