@@ -929,8 +929,9 @@ early its owner re-arms it for the current expiry, which keeps moves rare on the
 per-ACK path. Objects per connection are the retransmission timer (earliest of
 RTO, probe and reorder), the RNR retry timer and the coalescing timer. The
 scheduler arms the retransmission timer when it sends a packet of a connection
-with nothing outstanding, and the acknowledgment processor re-arms or cancels
-it. The three windows share the one RNR retry timer. Each window's RNR slot
+with nothing outstanding, for the probe under the rule that the acknowledgment
+processor applies after progress, and the acknowledgment processor re-arms or
+cancels it. The three windows share the one RNR retry timer. Each window's RNR slot
 keeps its own delay expiry, and the timer is armed for the earliest of them, so
 its expiry ends every delay that has passed and re-arms the timer for the next.
 Each descriptor has one object, used for the pull transaction timeout, the

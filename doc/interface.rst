@@ -662,10 +662,12 @@ section 9.1 has ended, so the kept packet sent again never makes RACK declare
 the packets after it lost. An exempt packet is neither declared lost, nor sent
 as a probe, nor sent again at an RTO expiry.
 
-The retransmission timer of a connection is armed for REG_RTO_MIN when a packet
-is sent for the first time while nothing of the connection is outstanding. ACK
-processing re-arms it for the current RTO after each expiry and whenever an ACK
-advances a base, and cancels it when nothing remains outstanding.
+When a packet is sent for the first time while nothing of the connection is
+outstanding, the retransmission timer is armed for the probe, REG_TLP ns, if
+REG_TLP is not 0 and shorter than REG_RTO_MIN (at most REG_RTO_MAX), and for
+that RTO otherwise. ACK processing re-arms it by the same
+rule whenever an ACK advances a base, re-arms it for the current RTO after each
+expiry, and cancels it when nothing remains outstanding.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory.

@@ -171,6 +171,8 @@ module hrm_tx_sched
   tx_cmd_t [NUM_PICKS-1:0] pk_cmd;
   logic [NUM_PICKS-1:0] pk_wr_valid, pk_wr_ready, pk_word_wr;
   tx_ctx_t [NUM_PICKS-1:0] pk_wr_data;
+  logic arm_probe_q;
+  time_t arm_rto_q;
   sched_word_t [NUM_PICKS-1:0] pk_word;
   logic [NUM_PICKS-1:0] pk_arm_valid, pk_arm_ready;
   gen_t [NUM_PICKS-1:0] pk_arm_gen;
@@ -233,6 +235,7 @@ module hrm_tx_sched
         .arm_valid_o   (pk_arm_valid[p]),
         .arm_ready_i   (pk_arm_ready[p]),
         .arm_gen_o     (pk_arm_gen[p]),
+        .arm_probe_i   (arm_probe_q),
         .rq_valid_o    (rq_valid[3+p]),
         .rq_ready_i    (rq_ready[3+p]),
         .rq_pace_o     (rq_pace[3+p]),
@@ -289,7 +292,14 @@ module hrm_tx_sched
     tmr_cmd_o.kind   = TMR_RETX;
     tmr_cmd_o.index  = CONN_W'(pk_conn[arm_id]);
     tmr_cmd_o.gen    = pk_arm_gen[arm_id];
-    tmr_cmd_o.expiry = arm_now_q + cfg_i.rto_min_ns;
+    tmr_cmd_o.expiry = arm_now_q + (arm_probe_q ? cfg_i.tlp_ns : arm_rto_q);
+  end
+
+  // The first send from idle arms the probe when REG_TLP is set and shorter
+  // than REG_RTO_MIN (capped), as the acknowledgment processor does
+  always_ff @(posedge clk_i) begin
+    arm_rto_q   <= (cfg_i.rto_min_ns > cfg_i.rto_max_ns) ? cfg_i.rto_max_ns : cfg_i.rto_min_ns;
+    arm_probe_q <= (cfg_i.tlp_ns != '0) && (cfg_i.tlp_ns < arm_rto_q);
   end
 
   // Expiry taken when the command is first presented

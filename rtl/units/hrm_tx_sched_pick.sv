@@ -75,6 +75,7 @@ module hrm_tx_sched_pick
     output logic arm_valid_o,
     input  logic arm_ready_i,
     output gen_t arm_gen_o,
+    input  logic arm_probe_i,
 
     // Requeue on the ring or a pacer slot
     output logic               rq_valid_o,
@@ -334,6 +335,7 @@ module hrm_tx_sched_pick
   always_comb begin
     wr_data_o = ctx_q;
     if (!yield_q) wr_data_o.sched = next_sched;
+    if (arm_need) wr_data_o.tlp_armed = arm_probe_i;
   end
 
   // The pace word keeps the cursor of a walk that stops before its tail

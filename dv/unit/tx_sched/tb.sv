@@ -66,23 +66,47 @@ module tb;
   tx_cmd_t              cmd;
 
   // Retransmission timer arms: an armed connection holds a packet in flight
-  // and the command carries its generation
+  // and the command carries its generation. The time is the probe's when
+  // REG_TLP is set and shorter than REG_RTO_MIN capped at REG_RTO_MAX, and
+  // the write-back that follows carries the same tlp_armed.
   logic     tmr_valid, tmr_ready;
   tmr_cmd_t tmr_cmd;
-  int       n_arm;
+  int       n_arm, n_arm_probe;
+  bit       arm_wait[NC];
+  bit       arm_probe[NC];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tmr_ready <= 1'b0;
+      arm_wait  <= '{default: 1'b0};
     end else begin
       tmr_ready <= ($urandom_range(0, 99) < 70);
       if (tmr_valid && tmr_ready) begin
         tx_ctx_t m;
+        longint rto, dur, left;
+        bit probe;
+        rto   = (cfg.rto_min_ns > cfg.rto_max_ns) ? cfg.rto_max_ns : cfg.rto_min_ns;
+        probe = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto);
+        dur   = probe ? cfg.tlp_ns : rto;
+        left  = longint'(time_t'(tmr_cmd.expiry - ts[31:0]));
         n_arm++;
+        if (probe) n_arm_probe++;
         m = u_ctx.mem[int'(tmr_cmd.index)];
         if ((tmr_cmd.op != TMR_ARM) || (tmr_cmd.kind != TMR_RETX) || (int'(tmr_cmd.index) >= NC) ||
-            (tmr_cmd.gen != m.gen) || (tmr_cmd.expiry - ts[31:0] > cfg.rto_min_ns))
-          fail($sformatf("retransmission timer command %p", tmr_cmd));
+            (tmr_cmd.gen != m.gen) || (left > dur) || (left < dur - 400))
+          fail($sformatf("retransmission timer command %p, %0d ns left, %0d expected", tmr_cmd,
+                         left, dur));
+        if (int'(tmr_cmd.index) < NC) begin
+          arm_wait[int'(tmr_cmd.index)]  <= 1'b1;
+          arm_probe[int'(tmr_cmd.index)] <= probe;
+        end
+      end
+      if (ctx_wr_valid && arm_wait[int'(ctx_wr_conn)]) begin
+        arm_wait[int'(ctx_wr_conn)] <= 1'b0;
+        if (ctx_wr_data.tlp_armed != arm_probe[int'(ctx_wr_conn)]) begin
+          fail($sformatf("conn %0d written back with tlp_armed %0b after its arm", ctx_wr_conn,
+                         ctx_wr_data.tlp_armed));
+        end
       end
     end
   end
@@ -1373,7 +1397,8 @@ module tb;
       rue_burst();
     end
 
-    // 3: fair share by weight
+    // 3: fair share by weight, with no probe
+    cfg.tlp_ns = '0;
     do_reset();
     while (!init_done) @(posedge clk);
     configure(16, 0, 256, 32, 8, 0);
@@ -1423,7 +1448,9 @@ module tb;
     fair_mode = 0;
     drain("fair");
 
-    // 4: pacing accuracy, with unpaced load alongside
+    // 4: pacing accuracy, with unpaced load alongside, and a probe longer
+    //    than the RTO
+    cfg.tlp_ns = cfg.rto_min_ns + 1;
     do_reset();
     while (!init_done) @(posedge clk);
     configure(8, 0, 64, 8, 4, 1);
@@ -1457,6 +1484,7 @@ module tb;
     drain("pace");
 
     // 5: resend walks, paced and not, across picks, and one cut short
+    cfg = CFG_DEFAULT;
     do_reset();
     while (!init_done) @(posedge clk);
     configure(8, 0, 64, 8, 4, 1);
@@ -1478,14 +1506,15 @@ module tb;
 
     $display("retx %0d/%0d blocked %0d pacer %0d ack_req %0d lock waits %0d wakes %0d", retx_seen,
              retx_sent, cov_blocked, cov_pacer, cov_ack_req, cov_lock_wait, wakes_sent);
-    $display("retransmission timer arms %0d", n_arm);
+    $display("retransmission timer arms %0d, %0d of them for the probe", n_arm, n_arm_probe);
     $display("pull data past a full push-data window %0d, label copies %0d", cov_pdata_past_push,
              n_label);
     $display("resend walks %0d, %0d cut short, %0d with the base moved under the cursor", cov_walks,
              cov_stale_walk, cov_behind_walk);
     $display("ring order: %0d pops checked, %0d wakes during a round", ring_pops_checked,
              ring_wakes_mid_round);
-    if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm == 0 ||
+    if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm_probe == 0 ||
+        n_arm == n_arm_probe ||
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 8 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
         n_label == 0) begin
