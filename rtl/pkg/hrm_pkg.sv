@@ -115,7 +115,7 @@ package hrm_pkg;
     logic full_resync;
     win_e window;
     logic error;
-    logic rsvd;
+    logic base_rx;  // BACK, EACK: the push at data_cum is received
   } pkt_flags_t;
 
   // Bytes 0..31 of every packet
