@@ -491,12 +491,14 @@ class hrm_tb_cases extends hrm_tb_perf;
     wait_done();
     quiesce();
 
-    // the window is still whole: a full window of pushes outstanding at once
+    // the window is still whole: a full window of pushes outstanding at once.
+    // The hold stays below REG_TLP, because pushes held without an ACK for
+    // longer are probed (interface section 6.4).
     for (int unsigned w = 0; w < 3; w++) mon.max_out[0][p.id][w] = 0;
     ini[0].issue_gap = 0;
     ini[0].gap_min   = 0;
     tgt[1].hold_from  = vif[0].cycle;
-    tgt[1].hold_until = vif[0].cycle + 6000;
+    tgt[1].hold_until = vif[0].cycle + ns_to_cycles(hrm_tb_knob::get("REG_TLP", 10000)) / 2;
     for (int unsigned k = 0; k < 2 * p.data_win; k++) ini[0].plan_one(p, 1'b0, 64);
     wait_done();
     quiesce();
