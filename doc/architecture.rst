@@ -701,12 +701,14 @@ The acknowledgment generator builds an ACK on a threshold, an immediate request
 or a coalescing-timer expiry. It reads ``rx_ctx`` and, in the cycle of the
 response, resets the count, rotates the circular bitmaps of the three windows
 into the EACK layout starting at base + 1 and queues a header image for the
-formatter, which inserts the hold time as the first beat leaves. The ACK
-carries the three bases, and its window flag names the window of the echoed
-PSN. NACK requests carry their fields and pass the rate limit in the same cycle.
-The limit compares the stamp with interval bounds registered a cycle ahead, so
-it takes one compare. The write-back follows two cycles after the response. A
-packet is offered to the formatter one cycle after the response.
+formatter, which inserts the hold time as the first beat leaves. The ACK carries
+the three bases, and its window flag names the window of the echoed PSN. It sets
+``base_rx`` when the received bit of the push-data base is set and its
+data-acknowledged bit is clear. NACK requests carry their fields and pass the
+rate limit in the same cycle. The limit compares the stamp with interval bounds
+registered a cycle ahead, so it takes one compare. The write-back follows two
+cycles after the response. A packet is offered to the formatter one cycle after
+the response.
 
 The acknowledgment processor has two engines that share its ``tx_ctx`` client
 port and its outputs. The release path handles BACK and EACK in a pipeline. The
@@ -775,19 +777,19 @@ at the base.
 The walk then searches for losses from its loss cursor (``win[w].rack_cnt`` and
 ``win[w].rack_desc``) up to the highest PSN reported received, unless the window
 is refused, resending, or waiting for a kept packet that is still outstanding. A
-packet with its received bit or its mark is passed. For any other packet the
-walk reads the send time from the descriptor store and compares it with the
-window's RACK time. A packet sent at least REG_REORDER ns before it is lost,
-unless it is the push at the push-data base and the ACK data-acknowledges no
-later push. A lost packet goes to a four-entry loss queue, which takes the send
-reference, sends the packet through the retransmission queue with ``retx`` and
-``ack_req`` set, and sends one RUE_RETX event per ACK. Its Karn mark is raised
-when it is queued. The walk stops at the first packet that is neither. When that
-packet was last sent before the RACK time, the walk sets ``win[w].rack_wait``
-and, when no other window of the connection waits, queues a timer command for
-REG_REORDER ns behind the ACK's own. A scan read of an entry holds back the
-application of its next ACK, and the application holds back the scans of its
-entry, so a scan always sees the cursors and bases of the last ACK applied.
+packet with its received bit or its mark is passed, and so is the push at the
+push-data base when the ACK sets ``base_rx``. For any other packet the walk
+reads the send time from the descriptor store and compares it with the window's
+RACK time. A packet sent at least REG_REORDER ns before it is lost. A lost
+packet goes to a four-entry loss queue, which takes the send reference, sends
+the packet through the retransmission queue with ``retx`` and ``ack_req`` set,
+and sends one RUE_RETX event per ACK. Its Karn mark is raised when it is queued.
+The walk stops at the first packet that is neither. When that packet was last
+sent before the RACK time, the walk sets ``win[w].rack_wait`` and, when no other
+window of the connection waits, queues a timer command for REG_REORDER ns behind
+the ACK's own. A scan read of an entry holds back the application of its next
+ACK, and the application holds back the scans of its entry, so a scan always
+sees the cursors and bases of the last ACK applied.
 
 The entry writes the context back once its walks have ended and no ACK waits.
 An entry whose ACK finds the event queues full writes back as well and locks
@@ -813,22 +815,23 @@ RESYNC, or sends a pull response again as an error PULL_DATA
 (``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
 CPL_CIE and fills its PSN. NACK_OOS sends every outstanding packet of the
 push-data window and then of the request window again, skipping a refused
-window. An RTO expiry sends
-every outstanding packet of each window that is not refused again, the
-push-data window first, the request window and the pull-data window after it,
-raises the backoff and sends RUE_TIMEOUT. Packets marked data-acknowledged are
-skipped. When only refused windows are outstanding, it re-arms the timer for the current RTO and counts no retry. An
-expiry that finds ``tlp_armed`` set is a tail-loss probe instead: the newest
-packet of each window that is not refused goes again, ``tlp_armed`` is cleared,
-ST_TLP counts it, and the timer is re-armed for the current RTO without a retry
-or a rate-update event. An expiry that finds a window with ``rack_wait`` set ends
-the reorder window instead. It reads the RNR slots, clears every wait, sends the
-packet at the loss cursor of each waiting window again unless the window is
-refused, resending or waiting for a kept packet, or the packet is marked, and
-advances that cursor. One RUE_RETX event follows, and the timer is re-armed for
-REG_TLP when the probe is armed and shorter, and for the current RTO otherwise,
-without a retry. Teardown and the retry limit walk the pending queues and the
-outstanding lists of the three windows.
+window. An RTO expiry sends every outstanding packet of each window that is not
+refused again, the push-data window first, the request window and the pull-data
+window after it, raises the backoff and sends RUE_TIMEOUT. Packets marked
+data-acknowledged are skipped. When only refused windows are outstanding, it
+re-arms the timer for the current RTO and counts no retry. An expiry that finds
+``tlp_armed`` set is a tail-loss probe instead: the newest packet of each window
+that is not refused goes again, ``tlp_armed`` is cleared, ST_TLP counts it, and
+the timer is re-armed for the current RTO without a retry or a rate-update
+event. An expiry that finds a window with ``rack_wait`` set ends the reorder
+window instead. It reads the RNR slots, clears every wait, sends the packet at
+the loss cursor of each waiting window again unless the window is refused,
+resending or waiting for a kept packet, or the packet is marked, and advances
+that cursor. A push-data window stopped at its base is skipped unless a later
+push is marked data-acknowledged. One RUE_RETX event follows, and the timer is
+re-armed for REG_TLP when the probe is armed and shorter, and for the current
+RTO otherwise, without a retry. Teardown and the retry limit walk the pending
+queues and the outstanding lists of the three windows.
 
 A NACK_UNSYNC is answered with a full RESYNC on the control-packet port. It
 carries ``win[w].una`` of the three windows and the RSN of the oldest request

@@ -590,8 +590,8 @@ acknowledged. Bitmap bits mark further outstanding PSNs as data-acknowledged
 ``pdata_ack``, which reports both). A reported base that precedes the sender's
 own base of that window or passes its next PSN is ignored together with the
 bitmaps of that window, and marks are only ever added, so an ACK overtaken by a
-newer one changes nothing. Whether the PSN at data_cum itself has been received
-is not reported. A push completes with CPL_OK exactly once, when its PSN is
+newer one changes nothing. The ``base_rx`` flag marks the push-data PSN at
+data_cum as received. A push completes with CPL_OK exactly once, when its PSN is
 first data-acknowledged, by a bitmap bit or by the base. The descriptor of a
 packet stays on its window until the cumulative base passes it. Every BACK or
 EACK of an open connection is an event of the rate-update engine (section 6.5).
@@ -611,11 +611,10 @@ t1 of every ACK whose base of the echoed window is accepted (section 6.3). A
 packet that has not been reported received is declared lost when a packet of its
 window sent at least REG_REORDER ns after it has been reported received, or when
 REG_REORDER ns have passed since a packet of its window sent after it was
-reported received. The receipt of the push at data_cum is not reported, so it is
-declared lost by the first rule only when the same ACK also data-acknowledges a
-later push, and by the second only when a later push is marked data-acknowledged
-at the expiry. A target ULP that holds the push at the base while it accepts
-later ones therefore receives it again.
+reported received. The push at data_cum counts as reported received when the
+ACK sets ``base_rx``, so a push that the target ULP holds at the base while it
+accepts later ones is not sent again. At a reorder expiry the push at data_cum
+is declared lost only when a later push is marked data-acknowledged.
 
 The sender examines the outstanding packets of each window in PSN order, up to
 the highest PSN that the ACK reports received. It passes a packet reported
@@ -857,7 +856,8 @@ Bit  Field        Set when
                   WIN_PDATA (2, pull-data). Value 3 is reserved. BACK, EACK: window of the echoed
                   PSN. NACK: window of the packet it answers. Full RESYNC: 0.
 1    error        PULL_DATA: an error response with no payload.
-0    rsvd         Reserved.
+0    base_rx      BACK, EACK: the push-data PSN at data_cum has been received and is not yet
+                  data-acknowledged, because the target ULP holds it. Reserved in other types.
 ===  ===========  ==================================================================================
 
 The window of a PUSH_DATA, PULL_REQ or PULL_DATA is the one its type names
@@ -948,7 +948,8 @@ Bytes  Field      Bits  Description
 =====  =========  ====  ============================================================================
 0-3    dst_cid    32    Receiver's connection ID (the data sender's connection).
 4      pkt_type   8     0x05 (BACK) or 0x06 (EACK).
-5      flags      8     window gives the window of echo_psn. Other flags are 0.
+5      flags      8     window gives the window of echo_psn, and base_rx is set as in section 7.4.
+                        Other flags are 0.
 6-8    pdata_cum  24    Pull-data base: the lowest pull-data PSN not yet received.
 9-11   data_cum   24    Push-data base: the lowest push-data PSN not yet data-acknowledged.
 12     rsvd2      8     Reserved.

@@ -197,7 +197,9 @@ class hrm_tb_wire_mon;
       hrm_tb_log::error($sformatf("%s: %0d bytes, type and length give %0d", where, pk.b.size(),
                                   pk.expected_size()));
     end
-    if (pk.flags() & 8'h01) hrm_tb_log::error($sformatf("%s: reserved flags set", where));
+    if ((pk.flags() & 8'h01) && !pk.is_ack()) begin
+      hrm_tb_log::error($sformatf("%s: reserved flags set", where));
+    end
     case (t)
       8'h01, 8'h02, 8'h03: begin
         reserved(pk, where, '{8, 12, 30, 31, 52, 53, 54, 55, 56, 57, 58, 59, 60, 61, 62, 63});
@@ -242,7 +244,9 @@ class hrm_tb_wire_mon;
         if (t == 8'h06 && !pk.zero(88, 8)) begin
           hrm_tb_log::error($sformatf("%s: reserved byte %0d not zero", where, pk.nonzero(88, 8)));
         end
-        if (pk.flags() & 8'hF3) hrm_tb_log::error($sformatf("%s: ACK flags other than window", where));
+        if (pk.flags() & 8'hF2) begin
+          hrm_tb_log::error($sformatf("%s: ACK flags other than window and base_rx", where));
+        end
         if (pk.f_window() == 3) hrm_tb_log::error($sformatf("%s: echo window 3", where));
       end
       8'h07: begin
@@ -609,6 +613,16 @@ class hrm_tb_wire_mon;
     end else if (echo_t1 != 0 || echo_strict) begin
       hrm_tb_log::error($sformatf("%s: echo_psn %06h in window %0d names no packet of the peer (echo_t1 %0d)",
                                   where, pk.echo_psn(), pk.f_window(), echo_t1));
+    end
+    // base_rx: the push at data_cum has arrived
+    if (pk.flags() & 8'h01) begin
+      longint unsigned bk = key(d, p, 0, cum[0]);
+      bit arrived = 1'b0;
+      if (sent.exists(bk)) foreach (sent[bk][j]) if (sent[bk][j].rx_seen) arrived = 1'b1;
+      if (!arrived) begin
+        hrm_tb_log::error($sformatf("%s: base_rx set for push psn %06h, which has not arrived",
+                                    where, cum[0]));
+      end
     end
     if (sec_last_open && sec_last_again == 0 && p.id == sec_last_pair && s == 1 &&
         acked(pk, sec_last_psn, 0)) begin

@@ -353,6 +353,10 @@ module hrm_ack_gen
   end
   assign gap = ((w.rx & ~base_bit) != '0) || (w.req != '0) || (w.pdata != '0);
 
+  // Push at the base received and held by the target ULP
+  logic base_rx;
+  assign base_rx = ((w.rx & ~w.ack & base_bit) != '0);
+
   hdr_ack_t  hack;
   hdr_eack_t heack;
   hdr_nack_t hnack;
@@ -362,6 +366,7 @@ module hrm_ack_gen
     hack.dst_cid       = w.c.remote_cid;
     hack.pkt_type      = gap ? PKT_EACK : PKT_BACK;
     hack.flags.window  = w.c.echo_win;
+    hack.flags.base_rx = base_rx;
     hack.pdata_cum     = w.c.pdata_base;
     hack.data_cum      = w.c.data_base;
     hack.req_cum       = w.c.req_base;

@@ -40,6 +40,7 @@ module hrm_ack_proc_apply
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_behind_o,
     output ack_bm_t                           p_bm_o,
+    output logic                              p_base_rx_o,
     output logic                              p_rack_o,
     output win_e                              p_echo_win_o,
     output time_t                             p_echo_t1_o,
@@ -370,6 +371,7 @@ module hrm_ack_proc_apply
   assign p_behind_o   = c_behind;
   assign p_loss_tgt_o = c_loss_tgt;
   assign p_bm_o       = p_ack_q.bm;
+  assign p_base_rx_o  = p_ack_q.base_rx;
   assign p_rack_o     = c_rack;
   assign p_echo_win_o = p_ack_q.echo_win;
   assign p_echo_t1_o  = p_ack_q.echo_t1;

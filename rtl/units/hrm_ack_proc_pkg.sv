@@ -37,6 +37,7 @@ package hrm_ack_proc_pkg;
     seq_t               echo_psn;
     time_t              hold_ns;
     ack_bm_t            bm;        // zero in a BACK
+    logic               base_rx;   // push at the push-data base received
   } ack_job_t;
 
   // Jobs of the serial engine

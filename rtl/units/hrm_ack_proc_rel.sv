@@ -283,6 +283,7 @@ module hrm_ack_proc_rel
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_behind;
   ack_bm_t                            p_bm;
+  logic                               p_base_rx;
   logic                               p_rack;
   win_e                               p_echo_win;
   time_t                              p_echo_t1;
@@ -356,6 +357,7 @@ module hrm_ack_proc_rel
       .p_loss_tgt_o    (p_loss_tgt),
       .p_behind_o      (p_behind),
       .p_bm_o          (p_bm),
+      .p_base_rx_o     (p_base_rx),
       .p_rack_o        (p_rack),
       .p_echo_win_o    (p_echo_win),
       .p_echo_t1_o     (p_echo_t1),
@@ -392,6 +394,7 @@ module hrm_ack_proc_rel
 
   // Bitmaps and reach of the last ACK applied, per entry
   ack_bm_t bm_q[JOBS];
+  logic [JOBS-1:0] base_rx_q;
   logic [NUM_WIN-1:0][DWIN_W-1:0] mtgt_q[JOBS];
   logic [NUM_WIN-1:0][DWIN_W-1:0] ltgt_q[JOBS];
   logic [NUM_WIN-1:0] lstop_q[JOBS];  // loss search stopped
@@ -518,13 +521,10 @@ module hrm_ack_proc_rel
         loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
         loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
-        loss_seen = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt) || loss_flag;
-        // The receipt of the push at the push-data base is not reported, and
-        // a target that holds it holds the pushes after it as well, so it is
-        // lost only once a later push is data-acknowledged
+        loss_seen = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt) || loss_flag ||
+            ((win_e'(w) == WIN_DATA) && (win.rack_cnt == '0) && base_rx_q[e]);
         loss_lost = ls_sent_ok_q[e][w] && win.rack_valid &&
-            time_le(ls_sent_q[e][w] + cfg_i.reorder_ns, win.rack_sent) &&
-            ((win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (mtgt != '0));
+            time_le(ls_sent_q[e][w] + cfg_i.reorder_ns, win.rack_sent);
 
         walk_mode[k] = M_REL;
         walk_req[k] = 1'b0;
@@ -1211,6 +1211,7 @@ module hrm_ack_proc_rel
           end else begin
             bm_q[p_idx].data_ack <= p_bm.data_ack;
             bm_q[p_idx].data_rx  <= p_bm.data_rx;
+            base_rx_q[p_idx]     <= p_base_rx;
           end
         end
       end

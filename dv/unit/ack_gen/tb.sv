@@ -201,6 +201,7 @@ module tb;
   exp_pkt_t exp_pkt[       $];
   tmr_cmd_t exp_tmr[       $];
   longint n_ack, n_nack, n_back, n_eack, n_supp, max_lat, n_thr;
+  longint n_base_rx[2];  // BACKs and EACKs with base_rx
   longint got_ack_stat, got_nack_stat;
 
   function automatic ctrl_pkt_t build_ack(word_t w, int conn);
@@ -216,6 +217,8 @@ module tb;
     h.dst_cid      = w.c.remote_cid;
     h.pkt_type     = gap ? PKT_EACK : PKT_BACK;
     h.flags.window = w.c.echo_win;
+    // The push at the base has arrived and is not yet data-acknowledged
+    h.flags.base_rx = w.rx[int'(w.c.data_base)%DATA_WIN] && !w.ack[int'(w.c.data_base)%DATA_WIN];
     h.pdata_cum    = w.c.pdata_base;
     h.data_cum     = w.c.data_base;
     h.req_cum  = w.c.req_base;
@@ -247,6 +250,7 @@ module tb;
     c.arrival  = w.c.echo_arrival;
     if (gap) n_eack++;
     else n_back++;
+    if (h.flags.base_rx) n_base_rx[gap]++;
     return c;
   endfunction
 
@@ -601,7 +605,10 @@ module tb;
     // The formatter counts ACKs and NACKs on the wire, so none here
     if (got_ack_stat != 0 || got_nack_stat != 0)
       fail($sformatf("statistics strobes: ACK %0d NACK %0d", got_ack_stat, got_nack_stat));
-    if (n_back == 0 || n_eack == 0 || n_supp == 0 || n_nack == 0) fail("a case was not reached");
+    if (n_back == 0 || n_eack == 0 || n_supp == 0 || n_nack == 0 || n_base_rx[0] == 0 ||
+        n_base_rx[1] == 0) begin
+      fail("a case was not reached");
+    end
 
     // ACK bound: threshold requests only, formatter always ready
     refresh(0, NUM_CONN);
@@ -618,6 +625,7 @@ module tb;
     $display(
         "BACK %0d, EACK %0d, NACK %0d, suppressed %0d, threshold ACK latency max %0d (bound %0d)",
         n_back, n_eack, n_nack, n_supp, max_lat, ACK_BOUND);
+    $display("base_rx set in %0d BACKs and %0d EACKs", n_base_rx[0], n_base_rx[1]);
     if (max_lat == 0) fail("bound not measured");
 
     // The same at the design store's latency, no stalls

@@ -989,10 +989,14 @@ module tb;
           int d;
           bit seen, lost;
           d = lists[c][l][r];
-          seen = ((r > 0) && bm_bit(e, w, r - 1, 1'b0)) || flag[d];
+          // base_rx reports the push at the push-data base received
+          seen = ((r > 0) && bm_bit(e, w, r - 1, 1'b0)) || flag[d] ||
+              ((w == WIN_DATA) && (r == 0) && h.flags.base_rx);
+          if ((w == WIN_DATA) && (r == 0) && h.flags.base_rx && !flag[d]) begin
+            op_count["base_rx pass"]++;
+          end
           lost = mctx[c].win[w].rack_valid &&
-              t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent) &&
-              ((w != WIN_DATA) || (r != 0) || (mtgt != 0));
+              t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent);
           if (!seen && !lost) begin
             // The reorder window runs once a packet sent after it is reported
             if (mctx[c].win[w].rack_valid && !t_le(mctx[c].win[w].rack_sent, sent_mem[d])) begin
@@ -1269,6 +1273,8 @@ module tb;
           32'($urandom_range(0, 2500));
     end
     h.hold_ns = ($urandom_range(0, 3) == 0) ? 32'($urandom()) : 32'($urandom_range(0, 9000));
+    h.flags.base_rx = rcv_rx[c][WIN_DATA].exists(int'(h.data_cum)) &&
+        !rcv_ack[c][WIN_DATA].exists(int'(h.data_cum));
     e         = '0;
     e.ack     = h;
     if (h.pkt_type == PKT_EACK) begin
@@ -1947,7 +1953,8 @@ module tb;
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
         op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["loss"] == 0 ||
-        op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0) begin
+        op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
+        op_count["base_rx pass"] == 0) begin
       fail("an operation kind was never exercised");
     end
     if (max_locks < 3) fail("never more than two connections locked at once");
