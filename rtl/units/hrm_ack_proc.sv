@@ -208,6 +208,7 @@ module hrm_ack_proc
     rx_job.echo_t1 = rx_ack.echo_t1[TIME_W-1:0];
     rx_job.echo_psn = rx_ack.echo_psn;
     rx_job.hold_ns = rx_ack.hold_ns;
+    rx_job.base_rx = rx_ack.flags.base_rx;
     if (rx_eack) begin
       rx_job.bm.data_ack  = rx_eack_hdr.data_ack;
       rx_job.bm.data_rx   = rx_eack_hdr.data_rx;
