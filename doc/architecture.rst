@@ -283,7 +283,11 @@ flags, keeps its PSN (the PSN RAM is not written), takes its send reference,
 counts against the weight and is paced like new data of its window, but is not
 limited by the window or cwnd. Each resend raises the window's Karn mark to its
 PSN, and the cursor steps by the link read of the descriptor store. The walk
-clears ``resend`` at the tail, so no descriptor is queued twice.
+clears ``resend`` at the tail, so no descriptor is queued twice. At the tail it
+also moves the window's loss cursor (``rack_cnt``, ``rack_desc``) past every
+outstanding packet and clears ``rack_wait``. The resent copies may wait in the
+formatter for several hundred cycles with their earlier send times in the
+descriptor store, and the loss search would otherwise declare them lost.
 
 The PSN of a cursor at its list head is the window's ``una``. A walk that stops
 short of the tail (weight, pacing or a yield) leaves its window, cursor

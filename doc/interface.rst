@@ -658,8 +658,10 @@ A refusal makes the packets of its window from the kept packet on exempt from
 the probe and the RTO until the window's delay has ended. They stay exempt from
 RACK until the kept packet has been acknowledged and the window's resend of
 section 9.1 has ended, so the kept packet sent again never makes RACK declare
-the packets after it lost. An exempt packet is neither declared lost, nor sent
-as a probe, nor sent again at an RTO expiry.
+the packets after it lost. When the resend ends, the loss search of the window
+resumes after its last outstanding packet, so a copy sent by the resend that is
+lost again is recovered by the probe or the RTO. An exempt packet is neither
+declared lost, nor sent as a probe, nor sent again at an RTO expiry.
 
 When a packet is sent for the first time while nothing of the connection is
 outstanding, the retransmission timer is armed for the probe, REG_TLP ns, if

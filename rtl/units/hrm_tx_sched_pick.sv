@@ -659,7 +659,16 @@ module hrm_tx_sched_pick
             if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, rs_psn_q)) begin
               ctx_q.win[w].retx_hi <= rs_psn_q;
             end
-            if (pick_tail) ctx_q.win[w].resend <= 1'b0;
+            // A resend that reaches its tail moves the loss search past
+            // every outstanding packet. The copies may still wait in the
+            // transmit path with their earlier send times, and RACK would
+            // declare them lost.
+            if (pick_tail) begin
+              ctx_q.win[w].resend    <= 1'b0;
+              ctx_q.win[w].rack_cnt  <= DWIN_W'(ctx_q.win[w].next - ctx_q.win[w].una);
+              ctx_q.win[w].rack_desc <= ctx_q.win[w].out.tail;
+              ctx_q.win[w].rack_wait <= 1'b0;
+            end
           end else begin
             ctx_q.win[w].next <= ctx_q.win[w].next + 1'b1;
             room_q[w]         <= room_q[w] - 1'b1;

@@ -1196,6 +1196,8 @@ module tb;
     m.win[w].resend_desc = desc_t'(rs_list[c][0]);
     m.win[w].retx_valid  = 1'b0;
     m.win[w].refused     = (mode == RS_REFUSED);
+    m.win[w].rack_cnt    = '0;
+    m.win[w].rack_wait   = 1'b1;
     m.weight             = 4'(weight);
     c_weight[c]          = weight;
     exp_psn[c][w]        = (base + n) & 32'hFFFFFF;
@@ -1277,6 +1279,12 @@ module tb;
     if ((mode != RS_CUT) && (!m.win[w].retx_valid ||
                    (int'(m.win[w].retx_hi) != ((base + n - 1) & 32'hFFFFFF)))) begin
       fail($sformatf("conn %0d window %0d Karn mark does not cover the resends", c, w));
+    end
+    // A finished resend leaves the loss search after every outstanding packet
+    if ((mode != RS_CUT) && ((int'(m.win[w].rack_cnt) != wout[c][w].size()) ||
+                             (int'(m.win[w].rack_desc) != wout[c][w][$]) || m.win[w].rack_wait)) begin
+      fail($sformatf("conn %0d window %0d loss cursor %0d at %0d after the resend, %0d outstanding",
+                     c, w, m.win[w].rack_cnt, m.win[w].rack_desc, wout[c][w].size()));
     end
     if ((w != WIN_REQ) && (c_gap[c] != 0)) begin
       $display("resend pace: conn %0d gap %0d ns spacing at least %0d over %0d", c, c_gap[c],
