@@ -466,15 +466,15 @@ module hrm_ack_proc_serial
   assign nack_match = (psn_q.psn == nack_hdr.psn) && (psn_q.window == nack_hdr.flags.window) &&
                       (st_q.rsn == nack_hdr.rsn);
 
-  // A refusal keeps the earlier packet still outstanding in its slot
+  // A refusal keeps the earlier packet still outstanding in its slot. A
+  // kept packet acknowledged during its delay stays as well, because the
+  // packets refused since it may lie below the new one, and the expiry then
+  // sends the window again from its base.
   slot_t slot_w;
   logic  slot_keep;
   assign slot_w = slot_of(slot_q, psn_q.window);
-  assign slot_keep = (slot_w.state != SLOT_EMPTY) && seq_le(
-      psn_win.una, slot_w.psn
-  ) && seq_lt(
-      slot_w.psn, psn_q.psn
-  );
+  assign slot_keep = (slot_w.state != SLOT_EMPTY) &&
+      (seq_le(psn_win.una, slot_w.psn) ? seq_lt(slot_w.psn, psn_q.psn) : (slot_w.state == SLOT_REFUSED));
 
   // Window scanned for the full RESYNC
   logic us_busy;
