@@ -861,7 +861,8 @@ event. Each connection has an RNR slot per window in a RAM of the serial
 engine, holding the kept packet (PSN and descriptor), its expiry and its state.
 
 * A refusal keeps the earlier of the slot's packet, while still outstanding, and
-  the refused packet, restarts the window's delay at ``retry_ns``, sets
+  the refused packet. A refused slot whose packet was acknowledged during the
+  delay keeps that packet. The refusal restarts the window's delay at ``retry_ns``, sets
   ``win[w].refused`` and clears ``win[w].resend``, which ends a resend under
   way. The connection's TMR_RNR object is armed for the earliest
   expiry of the refused windows.

@@ -1233,8 +1233,11 @@ The sender handles refusals per window, and each of its three windows has an
 RNR slot with its own delay. The slot keeps the kept packet, the earliest
 outstanding packet of the window named by an accepted NACK_RNR or
 NACK_RESOURCE. Each such NACK restarts the window's delay at its retry_ns and
-marks the window refused. A refusal in one window never changes the slot or the
-delay of another. The sender then recovers the window in two steps.
+marks the window refused. A kept packet that is acknowledged during the delay
+stays in the slot when a later refusal of the window arrives, because packets
+refused before that one may lie below it. A refusal in one window never changes
+the slot or the delay of another. The sender then recovers the window in two
+steps.
 
 #. When the delay has passed, the kept packet alone is sent again through the
    retransmission queue with the ack_req flag, if it is still outstanding, and

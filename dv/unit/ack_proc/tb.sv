@@ -1408,11 +1408,13 @@ module tb;
         NACK_RNR, NACK_RESOURCE: begin
           int w;
           w = dinfo[d].win;
-          if (!((s_state[c][w] != K_EMPTY) && seq_le(
-                  mctx[c].win[w].una, s_psn[c][w]
-              ) && seq_lt(
-                  s_psn[c][w], dinfo[d].psn
-              ))) begin
+          // A kept packet acknowledged during its delay stays kept
+          if ((s_state[c][w] == K_REFUSED) && !seq_le(mctx[c].win[w].una, s_psn[c][w])) begin
+            op_count["refusal after the kept packet's ACK"]++;
+          end
+          if (!((s_state[c][w] != K_EMPTY) && (seq_le(mctx[c].win[w].una, s_psn[c][w]) ?
+                                                seq_lt(s_psn[c][w], dinfo[d].psn) :
+                                                (s_state[c][w] == K_REFUSED)))) begin
             s_psn[c][w]  = dinfo[d].psn;
             s_desc[c][w] = d;
           end
