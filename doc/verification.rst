@@ -543,8 +543,9 @@ refusal_no_congestion  B's target ULP is held for 40,000 cycles (about 50 round 
                        REG_RUE_REPATH 1 make any congestion signal visible: no packet is sent again
                        that the refusal rules do not explain, the flow label never changes on TUSER,
                        each pull of B taken 5,000 cycles before the hold ends has completed by then,
-                       ST_RTO and ST_TLP stay zero, and afterwards a full window of 16 pushes is
-                       outstanding at once, so cwnd was not decreased.
+                       ST_RTO and ST_TLP stay zero, and afterwards, with B's target ULP held for
+                       half of REG_TLP, a full window of 16 pushes is outstanding at once, so cwnd
+                       was not decreased.
 =====================  =============================================================================
 
 5.6 Loss recovery
