@@ -791,7 +791,12 @@ and sends one RUE_RETX event per ACK. Its Karn mark is raised when it is queued.
 The walk stops at the first packet that is neither. When that packet was last
 sent before the RACK time, the walk sets ``win[w].rack_wait`` and, when no other
 window of the connection waits, queues a timer command for REG_REORDER ns behind
-the ACK's own. A scan read of an entry holds back the application of its next
+the ACK's own. A walk that passes the packet at which the last waiting window
+of its connection stopped leaves the reorder timer armed with no wait, and its
+expiry would count as an RTO. The entry therefore queues a timer command for the
+probe or the current RTO once its scans have ended, unless a later stop armed
+the reorder timer again, and holds its next ACK and its write-back until the
+command has left. A scan read of an entry holds back the application of its next
 ACK, and the application holds back the scans of its entry, so a scan always
 sees the cursors and bases of the last ACK applied.
 

@@ -625,10 +625,12 @@ reported received, and no other window of its connection waits, the
 retransmission timer is armed for REG_REORDER ns. At its expiry the packet at
 which each waiting window stopped is declared lost, and the timer is armed again
 for the probe or the RTO. An ACK that advances a base re-arms the timer as
-described below and ends every wait. A packet is declared lost by these rules at
-most once, so a packet whose second transmission is lost is recovered by the
-probe or the RTO. Each ACK or reorder expiry that declares packets lost gives
-the rate-update engine one Retransmission event.
+described below and ends every wait. An ACK whose search passes the packet at
+which the last waiting window stopped ends that wait too, and re-arms the timer
+for the probe, if it is armed and due first, or for the current RTO. A packet is
+declared lost by these rules at most once, so a packet whose second transmission
+is lost is recovered by the probe or the RTO. Each ACK or reorder expiry that
+declares packets lost gives the rate-update engine one Retransmission event.
 
 Neither the bitmaps nor the loss search make the sender pass over the whole
 window for an ACK. Over its life an outstanding packet is examined at most once

@@ -301,6 +301,8 @@ module hrm_ack_proc_rel
   logic     [  JOB_W-1:0]             arm_e;
   logic                               rack_arm_ready;
   tmr_cmd_t                           rack_arm;
+  logic     [   JOBS-1:0]             rearm_q;  // a search ended the reorder wait
+  logic     [   JOBS-1:0]             rearm_want;
   logic     [   JOBS-1:0]             app_hold;  // an ACK of the entry is being applied
 
   always_comb begin
@@ -370,7 +372,7 @@ module hrm_ack_proc_rel
       .tmr_valid_o     (tmr_valid_o),
       .tmr_ready_i     (tmr_ready_i),
       .tmr_o           (tmr_o),
-      .rack_arm_valid_i(arm_need != '0),
+      .rack_arm_valid_i((arm_need != '0) || (rearm_want != '0)),
       .rack_arm_ready_o(rack_arm_ready),
       .rack_arm_i      (rack_arm)
   );
@@ -616,28 +618,105 @@ module hrm_ack_proc_rel
 
   assign arm_first = arm_need & (~arm_need + 1'b1);
 
+  // A search that passes the packet it waited at leaves the reorder timer
+  // armed, and an expiry that finds no wait counts as an RTO. Once its scans
+  // are done, the entry re-arms the timer for the probe or the RTO, unless a
+  // later stop armed the reorder timer again.
+  logic  [JOBS-1:0] tm_flight;
+  logic  [JOBS-1:0] rearm_idle_q;
+  logic  [JOBS-1:0] scans_idle;
+  logic  [JOBS-1:0] rearm_first;
+  logic  [JOBS-1:0] rearm_fire;
+  logic  [JOBS-1:0] wait_end;
+  logic  [JOBS-1:0] stop_armed;
+  time_t [JOBS-1:0] rearm_dur_q;
+  logic  [JOB_W-1:0] rearm_e;
+
   always_comb begin
-    arm_e = '0;
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      scans_idle[e] = !tm_flight[e];
+      wait_end[e]   = 1'b0;
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        automatic int unsigned k = e * NUM_WIN + w;
+        automatic logic others;
+        others = 1'b0;
+        for (int unsigned v = 0; v < NUM_WIN; v++) begin
+          if ((v != w) && ctx_q[e].win[v].rack_wait) others = 1'b1;
+        end
+        if (busy_q[e][w] || scan_left[k]) scans_idle[e] = 1'b0;
+        if (walk_go && walk_grant[k] && walk_step[k] && (walk_mode[k] == M_LOSS) &&
+            ctx_q[e].win[w].rack_wait && !others) begin
+          wait_end[e] = 1'b1;
+        end
+      end
+      rearm_want[e] = rearm_q[e] && rearm_idle_q[e] && scans_idle[e];
+    end
+  end
+
+  assign rearm_first = rearm_want & (~rearm_want + 1'b1);
+
+  always_comb begin
+    arm_e   = '0;
+    rearm_e = '0;
     for (int unsigned k = 0; k < WALKS; k++) begin
       if (arm_first[k]) arm_e = JOB_W'(k / NUM_WIN);
     end
-    rack_arm        = '0;
-    rack_arm.op     = TMR_ARM;
-    rack_arm.kind   = TMR_RETX;
-    rack_arm.index  = CONN_W'(conn_q[arm_e]);
-    rack_arm.gen    = ctx_q[arm_e].gen;
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      if (rearm_first[e]) rearm_e = JOB_W'(e);
+    end
+    rack_arm       = '0;
+    rack_arm.op    = TMR_ARM;
+    rack_arm.kind  = TMR_RETX;
+    rack_arm.index = CONN_W'(conn_q[arm_e]);
+    rack_arm.gen   = ctx_q[arm_e].gen;
     rack_arm.expiry = now_i + cfg_i.reorder_ns;
+    if (arm_need == '0) begin
+      rack_arm.index  = CONN_W'(conn_q[rearm_e]);
+      rack_arm.gen    = ctx_q[rearm_e].gen;
+      rack_arm.expiry = now_i + rearm_dur_q[rearm_e];
+    end
     for (int unsigned k = 0; k < WALKS; k++) begin
       loss_stop[k] = stop_want[k] && (!arm_need[k] || (arm_first[k] && rack_arm_ready));
+    end
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      stop_armed[e] = (arm_need != '0) && rack_arm_ready && (arm_e == JOB_W'(e));
+      rearm_fire[e] = (arm_need == '0) && rearm_first[e] && rack_arm_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rearm_q      <= '0;
+      rearm_idle_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < JOBS; e++) begin
+        rearm_idle_q[e] <= rearm_q[e] && scans_idle[e];
+        if (rearm_fire[e] || stop_armed[e] || (p_valid && p_progress && (p_idx == JOB_W'(e)))) begin
+          rearm_q[e] <= 1'b0;
+        end
+        if (wait_end[e]) rearm_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  // Probe when one is armed and due first, else the RTO of the backoff. The
+  // time is registered, and a re-arm waits a cycle after the last step.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      automatic logic [2*TIME_W-1:0] shifted;
+      automatic time_t rto;
+      shifted = {{TIME_W{1'b0}}, cfg_i.rto_min_ns} << ctx_q[e].rto_backoff;
+      rto = ((shifted[2*TIME_W-1:TIME_W] != '0) || (shifted[TIME_W-1:0] > cfg_i.rto_max_ns)) ?
+          cfg_i.rto_max_ns : shifted[TIME_W-1:0];
+      rearm_dur_q[e] <= (ctx_q[e].tlp_armed && (cfg_i.tlp_ns < rto)) ? cfg_i.tlp_ns : rto;
     end
   end
 
   // Scan reads in flight hold back the next ACK of their entry
-  logic [JOBS-1:0] tm_flight;
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       tm_flight[e] = (ls_tm_q[e] != '0);
-      scan_flight[e] = tm_flight[e] ||
+      scan_flight[e] = tm_flight[e] || rearm_q[e] ||
                        (rl_v1_q && (rl_e1_q == JOB_W'(e)) && (rl_m1_q != M_REL)) ||
                        (rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_m2_q != M_REL));
     end
@@ -870,7 +949,7 @@ module hrm_ack_proc_rel
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
-      walks_done[e] = !tm_flight[e];
+      walks_done[e] = !tm_flight[e] && !rearm_q[e];
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
         if ((remain_q[e][w] != '0) || busy_q[e][w] || scan_left[k]) begin

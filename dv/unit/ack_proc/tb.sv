@@ -548,6 +548,11 @@ module tb;
     return time_t'(value);
   endfunction
 
+  function automatic bit wait_other(int c, int w);
+    for (int v = 0; v < NUM_WIN; v++) if ((v != w) && mctx[c].win[v].rack_wait) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit wait_any(int c);
     for (int w = 0; w < NUM_WIN; w++) if (mctx[c].win[w].rack_wait) return 1'b1;
     return 1'b0;
@@ -833,6 +838,7 @@ module tb;
     bit       all_empty;
     bit       sample;
     bit       evt;
+    bit       wait_ended;
     int       ew;
     int       acked;
     time_t rtt, fabric;
@@ -941,6 +947,7 @@ module tb;
     // Bitmaps: every data-acknowledged packet is marked, and a push completes,
     // once. Then packets are examined in PSN order for loss, each once.
     evt = 0;
+    wait_ended = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
       int l, out, mtgt, ltgt, hi_ack, hi_rx, behind, m, r;
       bit exempt;
@@ -1019,11 +1026,23 @@ module tb;
             evt = 1;
           end
           mctx[c].win[w].rack_desc = desc_t'(d);
+          if (mctx[c].win[w].rack_wait && !wait_other(c, w)) wait_ended = 1;
           mctx[c].win[w].rack_wait = 1'b0;
           r++;
         end
       end
       mctx[c].win[w].rack_cnt = DWIN_W'(r);
+    end
+
+    // A search that passed the packet it waited at puts the timer back to
+    // the probe or the RTO, unless the reorder timer was armed again
+    if (wait_ended && !wait_any(c)) begin
+      time_t t;
+      t = rto_for(mctx[c].rto_backoff);
+      if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
+      exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                           expiry: now32() + t});
+      op_count["reorder wait ended by a search"]++;
     end
 
     // Kept packet acknowledged: the rest of its window goes again
@@ -1821,6 +1840,74 @@ module tb;
     if (!stored.win[WIN_DATA].resend) fail("resend not set");
   endtask
 
+  // A search waits at the base, and a later ACK with a newer echo declares
+  // the packet lost, which puts the timer back to the probe or the RTO
+  task automatic reorder_sequence(int c);
+    hdr_ack_t h;
+    hdr_eack_t e;
+    setup_conn(c);
+    mctx[c].sched = SCH_IDLE;
+    fill_data(c, 4);
+    sent_mem[lists[c][L_DATA][0]] = now32() - 32'd9000;
+    sent_mem[lists[c][L_DATA][1]] = now32() - 32'd8500;
+    sent_mem[lists[c][L_DATA][2]] = now32() - 32'd9000;
+    sent_mem[lists[c][L_DATA][3]] = now32() - 32'd1000;
+    h                = '0;
+    h.dst_cid        = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type       = PKT_EACK;
+    h.data_cum       = mctx[c].win[WIN_DATA].una;
+    h.req_cum        = mctx[c].win[WIN_REQ].una;
+    h.pdata_cum      = mctx[c].win[WIN_PDATA].una;
+    h.flags.window   = WIN_DATA;
+    h.echo_psn       = dinfo[lists[c][L_DATA][1]].psn;
+    h.echo_t1        = {32'd0, sent_mem[lists[c][L_DATA][1]]};
+    e                = '0;
+    e.ack            = h;
+    e.data_rx[0]     = 1'b1;
+    model_ack(c, e, 1'b1, now32());
+    send_rx(c, HDR_W'(e));
+    wait_quiet();
+    compare("reorder wait");
+    if (!mctx[c].win[WIN_DATA].rack_wait) fail("the search did not wait");
+
+    h.echo_psn   = dinfo[lists[c][L_DATA][3]].psn;
+    h.echo_t1    = {32'd0, sent_mem[lists[c][L_DATA][3]]};
+    e.ack        = h;
+    e.data_rx[2] = 1'b1;
+    model_ack(c, e, 1'b1, now32());
+    send_rx(c, HDR_W'(e));
+    wait_quiet();
+    compare("reorder wait ended by a search");
+  endtask
+
+  // A push held at the base is reported by base_rx, and the search passes it
+  task automatic base_rx_sequence(int c);
+    hdr_ack_t h;
+    hdr_eack_t e;
+    setup_conn(c);
+    mctx[c].sched = SCH_IDLE;
+    fill_data(c, 3);
+    sent_mem[lists[c][L_DATA][0]] = now32() - 32'd9000;
+    h                = '0;
+    h.dst_cid        = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type       = PKT_EACK;
+    h.data_cum       = mctx[c].win[WIN_DATA].una;
+    h.req_cum        = mctx[c].win[WIN_REQ].una;
+    h.pdata_cum      = mctx[c].win[WIN_PDATA].una;
+    h.flags.window   = WIN_DATA;
+    h.flags.base_rx  = 1'b1;
+    h.echo_psn       = dinfo[lists[c][L_DATA][2]].psn;
+    h.echo_t1        = {32'd0, now32()};
+    e                = '0;
+    e.ack            = h;
+    e.data_rx[1]     = 1'b1;
+    e.data_ack[1]    = 1'b1;
+    model_ack(c, e, 1'b1, now32());
+    send_rx(c, HDR_W'(e));
+    wait_quiet();
+    compare("base_rx");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1918,6 +2005,8 @@ module tb;
 
     // Directed: refusal and resend, then the rates with a ready environment
     refusal_sequence(3);
+    reorder_sequence(7);
+    base_rx_sequence(8);
     fast_timing();
     rate_other_conns();
     rate_one_conn(1, 24, 2, 110);
@@ -1956,6 +2045,7 @@ module tb;
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
         op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["loss"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
+        op_count["reorder wait ended by a search"] == 0 ||
         op_count["base_rx pass"] == 0) begin
       fail("an operation kind was never exercised");
     end
