@@ -94,18 +94,19 @@ targets and, for the ACK latency, the specification's.
 | Target                                              | Case                      | Requirement         | Measured                         |
 |-----------------------------------------------------|---------------------------|---------------------|----------------------------------|
 | Goodput, 4 KB pushes, 1,024 connections, large      | `perf_tput_large`         | at least 380 Gb/s   | 393.9 Gb/s                       |
-| Goodput, 4 KB pushes, 1,024 connections, small      | `perf_tput_small`         | at least 95 Gb/s    | 98.5 Gb/s                        |
+| Goodput, 4 KB pushes, 1,024 connections, small      | `perf_tput_small`         | at least 95 Gb/s    | 78.8 Gb/s (missed)               |
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.407 / 0.421 (missed)           |
 | Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.407 (missed) / 0.333           |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 54 cycles worst                  |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 47 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 51 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 76.5% unordered, 86.4% ordered   |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.0% ordered   |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 75.0% unordered, ordered hangs   |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 100% unordered, 100% ordered     |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 98.3% unordered, 92.4% ordered   |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 100% unordered, 100% ordered     |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 99.8% unordered, 97.9% ordered   |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
 Synthesis of every unit and of the whole large build at the slow ASAP7
@@ -153,11 +154,10 @@ CI reports them without failing.
 
 | Item | Reason |
 |------|--------|
-| `perf_loss_large`, `perf_loss_small` fail | With RACK, 76% of losses on unordered connections and 86% on ordered ones in the large build are recovered without an RTO, against 99%. The remaining RTOs come from connections that send again after being idle: the scheduler arms the timer for REG_RTO_MIN without a probe, so a lost packet with no later one waits for the RTO. With 1% loss on ordered connections the small build's end A holds rx_tready low for the last 300,000 cycles of the case, a hang not yet analysed. |
+| `perf_tput_small` fails | The probe armed at the first send from idle fires before the ACK returns in the small build under load. The timer starts when the scheduler picks the packet, which leaves 4 to 5 us later behind the transmit queue and the host read, and the ACK comes back about 15 us after the pick, against the REG_TLP default of 10 us. About a quarter of the pushes are sent twice, the goodput falls from 98.5 to 78.8 Gb/s, and the lossless goodput of `perf_loss_small` from 98.4 to 83.7 Gb/s. A probe time counted from the newest packet's own send time would avoid this (interface section 6.4). |
+| Loss figures | Each phase of `perf_loss_*` has 16 to 32 losses, so one RTO moves its figure by 3 to 6 points. A probe that is lost again, or whose ACK is lost, leaves the recovery to the RTO. Under load in the small build round trips reach 15 to 24 us, close to REG_RTO_MIN, so a late ACK can also end in an RTO. |
 | `lossy_mix_s1`, `lossy_mix_s2` fail | In the small and the large build, random loss of every packet class with resynchronization, refusals and ULP backpressure ends in a hang: a receiver holds rx_tready low for good while its block holds a host read response untaken with TX idle (interface section 11). The same traffic passes in the sweep build (`lossy_mix_s3`). Not analysed. |
 | `perf_hdr_back_*`, `perf_hdr_eack_large` fail | 0.41 to 0.42 ACKs per cycle against 0.5. Each job entry of the acknowledgment processor holds a lock of `tx_ctx` for about 15 cycles per ACK, and the store has four lock slots per bank, so lock requests wait. With eight slots per bank the small build reached 0.500 and the large 0.498, where the eight job entries were the next limit. |
-| `stats_count` fails | A packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. The case also expects ST_RUE_EVT to equal the ACKs received and ST_TLP to stay 0, but pushes refused without a NACK are found lost by RACK, which adds Retransmission events and a probe. |
-| `tlp_probe` fails | A push that the target ULP holds at the push-data base while it accepts later pushes is declared lost by RACK, because the receipt of the base packet is not reported (interface section 6.4). The case counts that retransmission as a probe of a packet other than the newest. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
 | Small build timing | `make synth-small-top` misses the 533 MHz clock by 80 ps on paths from the timestamp register `ts_q` into `ack_gen` and the serial engine of `ack_proc` (34 to 35 levels). The two units meet the clock when synthesized alone. |
