@@ -590,8 +590,8 @@ acknowledged. Bitmap bits mark further outstanding PSNs as data-acknowledged
 ``pdata_ack``, which reports both). A reported base that precedes the sender's
 own base of that window or passes its next PSN is ignored together with the
 bitmaps of that window, and marks are only ever added, so an ACK overtaken by a
-newer one changes nothing. Whether the PSN at data_cum itself has been received
-is not reported. A push completes with CPL_OK exactly once, when its PSN is
+newer one changes nothing. The ``base_rx`` flag marks the push-data PSN at
+data_cum as received. A push completes with CPL_OK exactly once, when its PSN is
 first data-acknowledged, by a bitmap bit or by the base. The descriptor of a
 packet stays on its window until the cumulative base passes it. Every BACK or
 EACK of an open connection is an event of the rate-update engine (section 6.5).
@@ -611,11 +611,10 @@ t1 of every ACK whose base of the echoed window is accepted (section 6.3). A
 packet that has not been reported received is declared lost when a packet of its
 window sent at least REG_REORDER ns after it has been reported received, or when
 REG_REORDER ns have passed since a packet of its window sent after it was
-reported received. The receipt of the push at data_cum is not reported, so it is
-declared lost by the first rule only when the same ACK also data-acknowledges a
-later push, and by the second only when a later push is marked data-acknowledged
-at the expiry. A target ULP that holds the push at the base while it accepts
-later ones therefore receives it again.
+reported received. The push at data_cum counts as reported received when the
+ACK sets ``base_rx``, so a push that the target ULP holds at the base while it
+accepts later ones is not sent again. At a reorder expiry the push at data_cum
+is declared lost only when a later push is marked data-acknowledged.
 
 The sender examines the outstanding packets of each window in PSN order, up to
 the highest PSN that the ACK reports received. It passes a packet reported
@@ -626,10 +625,12 @@ reported received, and no other window of its connection waits, the
 retransmission timer is armed for REG_REORDER ns. At its expiry the packet at
 which each waiting window stopped is declared lost, and the timer is armed again
 for the probe or the RTO. An ACK that advances a base re-arms the timer as
-described below and ends every wait. A packet is declared lost by these rules at
-most once, so a packet whose second transmission is lost is recovered by the
-probe or the RTO. Each ACK or reorder expiry that declares packets lost gives
-the rate-update engine one Retransmission event.
+described below and ends every wait. An ACK whose search passes the packet at
+which the last waiting window stopped ends that wait too, and re-arms the timer
+for the probe, if it is armed and due first, or for the current RTO. A packet is
+declared lost by these rules at most once, so a packet whose second transmission
+is lost is recovered by the probe or the RTO. Each ACK or reorder expiry that
+declares packets lost gives the rate-update engine one Retransmission event.
 
 Neither the bitmaps nor the loss search make the sender pass over the whole
 window for an ACK. Over its life an outstanding packet is examined at most once
@@ -659,13 +660,17 @@ A refusal makes the packets of its window from the kept packet on exempt from
 the probe and the RTO until the window's delay has ended. They stay exempt from
 RACK until the kept packet has been acknowledged and the window's resend of
 section 9.1 has ended, so the kept packet sent again never makes RACK declare
-the packets after it lost. An exempt packet is neither declared lost, nor sent
-as a probe, nor sent again at an RTO expiry.
+the packets after it lost. When the resend ends, the loss search of the window
+resumes after its last outstanding packet, so a copy sent by the resend that is
+lost again is recovered by the probe or the RTO. An exempt packet is neither
+declared lost, nor sent as a probe, nor sent again at an RTO expiry.
 
-The retransmission timer of a connection is armed for REG_RTO_MIN when a packet
-is sent for the first time while nothing of the connection is outstanding. ACK
-processing re-arms it for the current RTO after each expiry and whenever an ACK
-advances a base, and cancels it when nothing remains outstanding.
+When a packet is sent for the first time while nothing of the connection is
+outstanding, the retransmission timer is armed for the probe, REG_TLP ns, if
+REG_TLP is not 0 and shorter than REG_RTO_MIN (at most REG_RTO_MAX), and for
+that RTO otherwise. ACK processing re-arms it by the same
+rule whenever an ACK advances a base, re-arms it for the current RTO after each
+expiry, and cancels it when nothing remains outstanding.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory.
@@ -855,7 +860,8 @@ Bit  Field        Set when
                   WIN_PDATA (2, pull-data). Value 3 is reserved. BACK, EACK: window of the echoed
                   PSN. NACK: window of the packet it answers. Full RESYNC: 0.
 1    error        PULL_DATA: an error response with no payload.
-0    rsvd         Reserved.
+0    base_rx      BACK, EACK: the push-data PSN at data_cum has been received and is not yet
+                  data-acknowledged, because the target ULP holds it. Reserved in other types.
 ===  ===========  ==================================================================================
 
 The window of a PUSH_DATA, PULL_REQ or PULL_DATA is the one its type names
@@ -946,7 +952,8 @@ Bytes  Field      Bits  Description
 =====  =========  ====  ============================================================================
 0-3    dst_cid    32    Receiver's connection ID (the data sender's connection).
 4      pkt_type   8     0x05 (BACK) or 0x06 (EACK).
-5      flags      8     window gives the window of echo_psn. Other flags are 0.
+5      flags      8     window gives the window of echo_psn, and base_rx is set as in section 7.4.
+                        Other flags are 0.
 6-8    pdata_cum  24    Pull-data base: the lowest pull-data PSN not yet received.
 9-11   data_cum   24    Push-data base: the lowest push-data PSN not yet data-acknowledged.
 12     rsvd2      8     Reserved.
@@ -1228,8 +1235,11 @@ The sender handles refusals per window, and each of its three windows has an
 RNR slot with its own delay. The slot keeps the kept packet, the earliest
 outstanding packet of the window named by an accepted NACK_RNR or
 NACK_RESOURCE. Each such NACK restarts the window's delay at its retry_ns and
-marks the window refused. A refusal in one window never changes the slot or the
-delay of another. The sender then recovers the window in two steps.
+marks the window refused. A kept packet that is acknowledged during the delay
+stays in the slot when a later refusal of the window arrives, because packets
+refused before that one may lie below it. A refusal in one window never changes
+the slot or the delay of another. The sender then recovers the window in two
+steps.
 
 #. When the delay has passed, the kept packet alone is sent again through the
    retransmission queue with the ack_req flag, if it is still outstanding, and
