@@ -143,6 +143,18 @@ module hrm_ack_proc
   time_t now;
   assign now = ts_i[TIME_W-1:0];
 
+  // Configuration is registered once here, so a register write reaches the
+  // release path and the serial engine one cycle later
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CFG_DEFAULT;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
   // ===========================================================================
   // Formatter reports with a read error
   // ===========================================================================
@@ -469,7 +481,7 @@ module hrm_ack_proc
   ) u_rel (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
+      .cfg_i           (cfg_q),
       .now_i           (now),
       .ack_valid_i     (!sweep && rx_valid_i && rx_is_ack),
       .ack_ready_o     (rel_ack_ready),
@@ -546,7 +558,7 @@ module hrm_ack_proc
   ) u_serial (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .cfg_i          (cfg_i),
+      .cfg_i          (cfg_q),
       .now_i          (now),
       .job_valid_i    (job_valid && !job_held && rel_evt_idle && loss_idle),
       .job_ready_o    (slow_ready),
