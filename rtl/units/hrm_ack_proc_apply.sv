@@ -116,12 +116,8 @@ module hrm_ack_proc_apply
       acked        = bm_bits(ack_i.bm, win_e'(w), 1'b0);
       a_any[w]     = (rx != '0);
       a_ack_any[w] = (acked != '0);
-      a_hi[w]      = '0;
-      a_ack_hi[w]  = '0;
-      for (int unsigned i = 0; i < EACK_DATA_BM; i++) begin
-        if (rx[i]) a_hi[w] = BM_IDX_W'(i);
-        if (acked[i]) a_ack_hi[w] = BM_IDX_W'(i);
-      end
+      a_hi[w]      = bm_top(rx);
+      a_ack_hi[w]  = bm_top(acked);
     end
   end
 

@@ -27,6 +27,20 @@ package hrm_ack_proc_pkg;
     endcase
   endfunction
 
+  // Index of the highest bit set, found by halves to keep the depth low
+  function automatic logic [BM_IDX_W-1:0] bm_top(logic [EACK_DATA_BM-1:0] bits);
+    logic [EACK_DATA_BM-1:0] part;
+    logic [EACK_DATA_BM-1:0] upper;
+    logic [    BM_IDX_W-1:0] idx;
+    part = bits;
+    for (int b = BM_IDX_W - 1; b >= 0; b--) begin
+      upper  = (part >> (1 << b)) & ((EACK_DATA_BM'(1) << (1 << b)) - 1'b1);
+      idx[b] = (upper != '0);
+      if (idx[b]) part = upper;
+    end
+    return idx;
+  endfunction
+
   // An ACK reduced to the fields the release path uses
   typedef struct packed {
     conn_t              conn;
