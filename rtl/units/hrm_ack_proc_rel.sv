@@ -302,29 +302,46 @@ module hrm_ack_proc_rel
   tmr_cmd_t                           rack_arm;
   logic     [   JOBS-1:0]             app_hold;  // an ACK of the entry is being applied
 
+  // The entry to apply is chosen a cycle ahead from the requests expected
+  // then, so the context select comes from a register. An ACK that joins or
+  // a lock that answers counts already, which keeps one ACK every two cycles
+  // for a connection. The choice is checked again when it is taken.
+  logic [JOBS-1:0] app_want;
+  logic [JOBS-1:0] app_pick_q;
+  logic [JOB_W-1:0] app_idx_q;
+  logic [JOB_W-1:0] app_idx;
+
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
-      app_req[e] = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
+      app_req[e]  = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
+      app_want[e] = ((state_q[e] == E_HELD) || (ctx_rsp_valid_i && (ctx_rsp_tag_i == JOB_W'(e)))) &&
+                    ((pend_q[e] && !(app_go && app_pick_q[e])) || (ack_valid_i && join_hit[e])) &&
+                    !scan_flight[e];
     end
   end
 
-  assign app_go = !p_valid && app_room && (app_req != '0);
+  assign app_go  = !p_valid && app_room && ((app_req & app_pick_q) != '0);
+  assign app_idx = app_idx_q;
 
   hrm_rr_arb #(
       .N(JOBS)
   ) u_app_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (app_req),
+      .req_i    (app_want),
       .advance_i(app_go),
       .grant_o  (app_grant)
   );
 
-  logic [JOB_W-1:0] app_idx;
-  always_comb begin
-    app_idx = '0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      if (app_grant[e]) app_idx = JOB_W'(e);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_pick_q <= '0;
+      app_idx_q  <= '0;
+    end else begin
+      app_pick_q <= app_grant;
+      for (int unsigned e = 0; e < JOBS; e++) begin
+        if (app_grant[e]) app_idx_q <= JOB_W'(e);
+      end
     end
   end
 
