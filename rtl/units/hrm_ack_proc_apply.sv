@@ -39,6 +39,8 @@ module hrm_ack_proc_apply
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_behind_o,
+    output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_mark_cnt_o,
+    output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_rack_cnt_o,
     output ack_bm_t                           p_bm_o,
     output logic                              p_rack_o,
     output win_e                              p_echo_win_o,
@@ -87,6 +89,7 @@ module hrm_ack_proc_apply
   logic     [NUM_WIN-1:0][BM_IDX_W-1:0] p_ack_hi_q;
   logic                                 p_rack_new_q;
   logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_cut_q;
+  logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_rcut_q;
   logic                                 p_karn_q;
   time_t                                p_rtt_q;
   logic     [        2:0]               rue_count;
@@ -162,6 +165,9 @@ module hrm_ack_proc_apply
         p_cut_q[w]      <= (seq_t'(a_ack.cum[w] - a_ctx.win[w].una) >=
                             seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :
             a_ctx.win[w].mark_cnt - DWIN_W'(a_ack.cum[w] - a_ctx.win[w].una);
+        p_rcut_q[w]     <= (seq_t'(a_ack.cum[w] - a_ctx.win[w].una) >=
+                            seq_t'(a_ctx.win[w].rack_cnt)) ? '0 :
+            a_ctx.win[w].rack_cnt - DWIN_W'(a_ack.cum[w] - a_ctx.win[w].una);
       end
       p_echo_off_q <= a_ack.echo_psn - a_echo.una;
       p_any_q      <= a_any;
@@ -364,6 +370,8 @@ module hrm_ack_proc_apply
 
   assign p_mark_tgt_o = c_mark_tgt;
   assign p_behind_o   = c_behind;
+  assign p_mark_cnt_o = p_cut_q;
+  assign p_rack_cnt_o = p_rcut_q;
   assign p_loss_tgt_o = c_loss_tgt;
   assign p_bm_o       = p_ack_q.bm;
   assign p_rack_o     = c_rack;

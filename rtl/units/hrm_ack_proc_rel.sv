@@ -282,6 +282,8 @@ module hrm_ack_proc_rel
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_behind;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_mark_cnt;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_rack_cnt;
   ack_bm_t                            p_bm;
   logic                               p_rack;
   win_e                               p_echo_win;
@@ -372,6 +374,8 @@ module hrm_ack_proc_rel
       .p_mark_tgt_o    (p_mark_tgt),
       .p_loss_tgt_o    (p_loss_tgt),
       .p_behind_o      (p_behind),
+      .p_mark_cnt_o    (p_mark_cnt),
+      .p_rack_cnt_o    (p_rack_cnt),
       .p_bm_o          (p_bm),
       .p_rack_o        (p_rack),
       .p_echo_win_o    (p_echo_win),
@@ -1188,15 +1192,11 @@ module hrm_ack_proc_rel
     if (p_valid) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (p_ok[w]) begin
-          automatic seq_t adv;
-          adv = p_cum[w] - ctx_q[p_idx].win[w].una;
-          ctx_q[p_idx].win[w].una <= p_cum[w];
-          // The cursors count from the base and restart at the head once
-          // the base passes them
-          ctx_q[p_idx].win[w].mark_cnt <= (adv >= seq_t'(ctx_q[p_idx].win[w].mark_cnt)) ? '0 :
-              ctx_q[p_idx].win[w].mark_cnt - DWIN_W'(adv);
-          ctx_q[p_idx].win[w].rack_cnt <= (adv >= seq_t'(ctx_q[p_idx].win[w].rack_cnt)) ? '0 :
-              ctx_q[p_idx].win[w].rack_cnt - DWIN_W'(adv);
+          // The cursors, moved back by the advance in the first stage, hold
+          // still until here because the scans of the entry wait
+          ctx_q[p_idx].win[w].una      <= p_cum[w];
+          ctx_q[p_idx].win[w].mark_cnt <= p_mark_cnt[w];
+          ctx_q[p_idx].win[w].rack_cnt <= p_rack_cnt[w];
         end
         if (p_lapse[w]) ctx_q[p_idx].win[w].retx_valid <= 1'b0;
         // A resend to come raises the Karn mark at once, for the later ACKs
@@ -1263,6 +1263,15 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_scan_after_release, walk_go && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
               clk_i, rst_ni)
   `HRM_ASSERT(a_apply_quiet, app_go |-> !scan_flight[app_idx], clk_i, rst_ni)
+
+  for (genvar w = 0; w < NUM_WIN; w++) begin : g_cursor_checks
+    seq_t adv;
+    assign adv = p_cum[w] - ctx_q[p_idx].win[w].una;
+    `HRM_ASSERT(a_mark_cut, p_valid && p_ok[w] |-> (p_mark_cnt[w] == ((adv >= seq_t'(ctx_q[p_idx].win[w].mark_cnt)) ? '0 : ctx_q[p_idx].win[w].mark_cnt - DWIN_W'(adv))),
+                clk_i, rst_ni)
+    `HRM_ASSERT(a_rack_cut, p_valid && p_ok[w] |-> (p_rack_cnt[w] == ((adv >= seq_t'(ctx_q[p_idx].win[w].rack_cnt)) ? '0 : ctx_q[p_idx].win[w].rack_cnt - DWIN_W'(adv))),
+                clk_i, rst_ni)
+  end
 
   for (genvar e = 0; e < JOBS; e++) begin : g_entry_checks
     for (genvar f = 0; f < JOBS; f++) begin : g_pair
