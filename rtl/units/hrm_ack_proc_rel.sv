@@ -494,10 +494,10 @@ module hrm_ack_proc_rel
         automatic logic held, scan_on, free_port, exempt;
         automatic logic rel_on, rel_step;
         automatic desc_t rel_head;
-        automatic logic mark_on, mark_have, mark_cpl_d, mark_flag;
+        automatic logic mark_on, mark_have, mark_bit, mark_cpl_d, mark_flag;
         automatic desc_t mark_desc;
         automatic desc_kind_e mark_kind;
-        automatic logic loss_on, loss_have, loss_seen, loss_lost, loss_flag;
+        automatic logic loss_on, loss_have, loss_bit, loss_seen, loss_lost, loss_flag;
         automatic desc_t loss_desc;
         automatic desc_kind_e loss_kind;
         automatic logic [DWIN_W-1:0] mtgt;
@@ -532,14 +532,19 @@ module hrm_ack_proc_rel
         mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
         mark_kind = ans_mark ? rl_rsp_kind_i : mk_kind_q[e][w];
         mark_flag = ans_mark ? ans_flag : mk_flag_q[e][w];
-        mark_cpl_d = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt) && !mark_flag;
+        mark_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt);
+        mark_cpl_d = mark_bit && !mark_flag;
 
         loss_on   = scan_on && !mark_on && !rewind_ok_q[e][w] && !exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt);
-        loss_have = ans_loss || ls_ok_q[e][w];
+        // A link answer steps on at once only past a packet the bitmaps
+        // report, and otherwise waits a cycle, so that no request depends on
+        // the answer's mark
+        loss_bit  = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt);
+        loss_have = (ans_loss && loss_bit) || ls_ok_q[e][w];
         loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
         loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
-        loss_seen = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt) || loss_flag;
+        loss_seen = loss_bit || loss_flag;
         // The receipt of the push at the push-data base is not reported, and
         // a target that holds it holds the pushes after it as well, so it is
         // lost only once a later push is data-acknowledged
@@ -584,7 +589,9 @@ module hrm_ack_proc_rel
             walk_kind[k] = mark_kind;
             walk_cpl[k]  = mark_cpl_d && (mark_kind == DK_PUSH);
             walk_rd[k]   = (win.mark_cnt + 1'b1) < mtgt;
-            walk_req[k]  = !walk_cpl[k] || cpl_in_ready;
+            // Room for a completion whenever the bit is set, so that the
+            // request does not wait for the answer's mark and kind
+            walk_req[k]  = !mark_bit || cpl_in_ready;
           end else begin
             walk_desc[k] = win.mark_desc;
             walk_rd[k]   = 1'b1;
@@ -829,7 +836,7 @@ module hrm_ack_proc_rel
     for (int unsigned k = 0; k < WALKS; k++) begin
       if (tm_grant[k]) begin
         tm_idx         = WALK_W'(k);
-        time_rd_desc_o = walk_desc[k];
+        time_rd_desc_o = ls_desc_q[k/NUM_WIN][k%NUM_WIN];
       end
     end
   end
@@ -1263,6 +1270,8 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_scan_after_release, walk_go && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
               clk_i, rst_ni)
   `HRM_ASSERT(a_apply_quiet, app_go |-> !scan_flight[app_idx], clk_i, rst_ni)
+  `HRM_ASSERT(a_time_read_held, time_rd_valid_o |-> ls_ok_q[tm_idx/NUM_WIN][tm_idx%NUM_WIN], clk_i,
+              rst_ni)
 
   for (genvar w = 0; w < NUM_WIN; w++) begin : g_cursor_checks
     seq_t adv;
