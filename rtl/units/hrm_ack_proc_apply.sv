@@ -77,6 +77,7 @@ module hrm_ack_proc_apply
   seq_t     [NUM_WIN-1:0]               p_adv_q;
   seq_t     [NUM_WIN-1:0]               p_out_q;
   seq_t     [NUM_WIN-1:0]               p_kept_off_q;
+  logic     [NUM_WIN-1:0]               p_in_q;
   logic     [NUM_WIN-1:0]               p_lt_cum_q;
   logic     [NUM_WIN-1:0]               p_lt_una_q;
   logic     [NUM_WIN-1:0]               p_retx_q;
@@ -91,7 +92,6 @@ module hrm_ack_proc_apply
   logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_cut_q;
   logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_rcut_q;
   logic                                 p_karn_q;
-  time_t                                p_rtt_q;
   logic     [        2:0]               rue_count;
   logic     [        2:0]               tmr_count;
   logic                                 rue_in_ready;
@@ -124,17 +124,32 @@ module hrm_ack_proc_apply
     end
   end
 
-  // Offsets from the held context
-  tx_ctx_t  a_ctx;
-  ack_job_t a_ack;
-  tx_win_t  a_echo;
+  // Offsets from the held context. A base is in range when it lies between
+  // una and next, which holds for windows under half the sequence space.
+  tx_ctx_t                a_ctx;
+  ack_job_t               a_ack;
+  tx_win_t                a_echo;
+  seq_t     [NUM_WIN-1:0] a_adv;
+  seq_t     [NUM_WIN-1:0] a_left;
+  seq_t     [NUM_WIN-1:0] a_mark_cum;  // retx_hi - cum
+  seq_t     [NUM_WIN-1:0] a_mark_una;  // retx_hi - una
+  seq_t                   a_karn;
   assign a_ctx = ctx_i;
   assign a_ack = ack_i;
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      a_adv[w]  = seq_sub(a_ack.cum[w], a_ctx.win[w].una);
+      a_left[w] = seq_sub(a_ctx.win[w].next, a_ack.cum[w]);
+      a_mark_cum[w] = seq_sub(a_ctx.win[w].retx_hi, a_ack.cum[w]);
+      a_mark_una[w] = seq_sub(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
+    end
+  end
   always_comb begin
     a_echo = a_ctx.win[WIN_DATA];
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       if (a_ack.echo_win == win_e'(w)) a_echo = a_ctx.win[w];
     end
+    a_karn = seq_sub(a_ack.echo_psn, a_echo.retx_hi);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -153,30 +168,28 @@ module hrm_ack_proc_apply
       p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
       p_gen_q     <= a_ctx.gen;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        p_adv_q[w] <= a_ack.cum[w] - a_ctx.win[w].una;
-        p_out_q[w] <= a_ctx.win[w].next - a_ctx.win[w].una;
-        p_kept_off_q[w] <= kept_i[w].psn - a_ctx.win[w].una;
+        p_adv_q[w] <= a_adv[w];
+        p_out_q[w] <= seq_sub(a_ctx.win[w].next, a_ctx.win[w].una);
+        p_in_q[w] <= !a_adv[w][SEQ_W-1] && !a_left[w][SEQ_W-1];
+        p_kept_off_q[w] <= seq_sub(kept_i[w].psn, a_ctx.win[w].una);
         p_kept_q[w] <= kept_i[w].waiting;
-        p_lt_cum_q[w] <= seq_lt(a_ctx.win[w].retx_hi, a_ack.cum[w]);
-        p_lt_una_q[w] <= seq_lt(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
+        p_lt_cum_q[w] <= a_mark_cum[w][SEQ_W-1];
+        p_lt_una_q[w] <= a_mark_una[w][SEQ_W-1];
         p_retx_q[w] <= a_ctx.win[w].retx_valid;
         p_moved_q[w] <= (a_ack.cum[w] != a_ctx.win[w].una);
-        // Mark cursor once the base has moved
-        p_cut_q[w]      <= (seq_t'(a_ack.cum[w] - a_ctx.win[w].una) >=
-                            seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :
-            a_ctx.win[w].mark_cnt - DWIN_W'(a_ack.cum[w] - a_ctx.win[w].una);
-        p_rcut_q[w]     <= (seq_t'(a_ack.cum[w] - a_ctx.win[w].una) >=
-                            seq_t'(a_ctx.win[w].rack_cnt)) ? '0 :
-            a_ctx.win[w].rack_cnt - DWIN_W'(a_ack.cum[w] - a_ctx.win[w].una);
+        // Cursors once the base has moved
+        p_cut_q[w] <= (a_adv[w] >= seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :
+            a_ctx.win[w].mark_cnt - DWIN_W'(a_adv[w]);
+        p_rcut_q[w] <= (a_adv[w] >= seq_t'(a_ctx.win[w].rack_cnt)) ? '0 :
+            a_ctx.win[w].rack_cnt - DWIN_W'(a_adv[w]);
       end
-      p_echo_off_q <= a_ack.echo_psn - a_echo.una;
+      p_echo_off_q <= seq_sub(a_ack.echo_psn, a_echo.una);
       p_any_q      <= a_any;
       p_hi_q       <= a_hi;
       p_ack_any_q  <= a_ack_any;
       p_ack_hi_q   <= a_ack_hi;
       p_rack_new_q <= !a_echo.rack_valid || !time_le(a_ack.echo_t1, a_echo.rack_sent);
-      p_karn_q     <= a_echo.retx_valid && seq_le(a_ack.echo_psn, a_echo.retx_hi);
-      p_rtt_q      <= a_ack.arrival - a_ack.echo_t1;
+      p_karn_q     <= a_echo.retx_valid && ((a_ack.echo_psn == a_echo.retx_hi) || a_karn[SEQ_W-1]);
     end
   end
 
@@ -197,7 +210,7 @@ module hrm_ack_proc_apply
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      c_ok[w]       = p_open_q && (p_adv_q[w] <= p_out_q[w]);
+      c_ok[w]       = p_open_q && p_in_q[w];
       c_empty[w]    = c_ok[w] ? (p_adv_q[w] == p_out_q[w]) : (p_out_q[w] == '0);
       c_lapse[w]    = p_retx_q[w] && (c_ok[w] ? p_lt_cum_q[w] : p_lt_una_q[w]);
       c_kept_hit[w] = p_kept_q[w] && c_ok[w] && (p_kept_off_q[w] < p_adv_q[w]);
@@ -254,6 +267,17 @@ module hrm_ack_proc_apply
   conn_t               q_conn_q;
   gen_t                q_gen_q;
 
+  // Fabric delay: the round trip less the hold time, or 0
+  time_t           p_rtt;
+  logic [TIME_W:0] p_fabric_sum;
+  time_t           p_fabric;
+
+  always_comb begin
+    p_rtt        = time_sub(p_ack_q.arrival, p_ack_q.echo_t1);
+    p_fabric_sum = time_sum(p_rtt, ~p_ack_q.hold_ns, 1'b1);
+    p_fabric     = p_fabric_sum[TIME_W] ? p_fabric_sum[TIME_W-1:0] : '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       q_valid_q <= 1'b0;
@@ -272,8 +296,8 @@ module hrm_ack_proc_apply
       end
       q_all_empty_q <= (c_empty == '1);
       q_sample_q    <= c_progress && !p_karn_q && c_echo_new;
-      q_fabric_q    <= (p_rtt_q > p_ack_q.hold_ns) ? (p_rtt_q - p_ack_q.hold_ns) : '0;
-      q_expiry_q    <= now_i + retx_first;
+      q_fabric_q    <= p_fabric;
+      q_expiry_q    <= time_add(now_i, retx_first);
       q_hold_q      <= p_ack_q.hold_ns;
       q_conn_q      <= p_ack_q.conn;
       q_gen_q       <= p_gen_q;
@@ -384,5 +408,8 @@ module hrm_ack_proc_apply
   `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tmr_room, tmr_push |-> tmr_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_two_cycles, p_valid_q |-> !go_i, clk_i, rst_ni)
+  for (genvar w = 0; w < NUM_WIN; w++) begin : g_range_checks
+    `HRM_ASSERT(a_in_range, p_valid_q |-> (p_in_q[w] == (p_adv_q[w] <= p_out_q[w])), clk_i, rst_ni)
+  end
 
 endmodule

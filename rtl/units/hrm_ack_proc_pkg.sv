@@ -95,10 +95,44 @@ package hrm_ack_proc_pkg;
     seq_t psn;
   } kept_t;
 
+  // Sum of two times and a carry in, with its carry out. It is built from
+  // carry-select blocks of eight bits because synthesis makes a plain + one
+  // ripple chain, which is too slow at the slow corner.
+  localparam int unsigned SUM_BLOCK = 8;
+
+  function automatic logic [TIME_W:0] time_sum(time_t a, time_t b, logic carry_in);
+    logic [  TIME_W:0] sum;
+    logic [SUM_BLOCK:0] sum0;
+    logic [SUM_BLOCK:0] sum1;
+    logic               carry;
+    carry = carry_in;
+    for (int unsigned i = 0; i < TIME_W / SUM_BLOCK; i++) begin
+      sum0 = {1'b0, a[i*SUM_BLOCK+:SUM_BLOCK]} + {1'b0, b[i*SUM_BLOCK+:SUM_BLOCK]};
+      sum1 = {1'b0, a[i*SUM_BLOCK+:SUM_BLOCK]} + {1'b0, b[i*SUM_BLOCK+:SUM_BLOCK]} + 1'b1;
+      sum[i*SUM_BLOCK+:SUM_BLOCK] = carry ? sum1[SUM_BLOCK-1:0] : sum0[SUM_BLOCK-1:0];
+      carry = carry ? sum1[SUM_BLOCK] : sum0[SUM_BLOCK];
+    end
+    sum[TIME_W] = carry;
+    return sum;
+  endfunction
+
+  function automatic time_t time_add(time_t a, time_t b);
+    return time_t'(time_sum(a, b, 1'b0));
+  endfunction
+
+  function automatic time_t time_sub(time_t a, time_t b);
+    return time_t'(time_sum(a, ~b, 1'b1));
+  endfunction
+
+  // Sequence difference a - b, on the same adder
+  function automatic seq_t seq_sub(seq_t a, seq_t b);
+    return seq_t'(time_sum(TIME_W'(a), ~TIME_W'(b), 1'b1));
+  endfunction
+
   // Expiry a at or before b, over the wrapping 32-bit time
   function automatic logic time_le(time_t a, time_t b);
     time_t diff;
-    diff = b - a;
+    diff = time_sub(b, a);
     return !diff[TIME_W-1];
   endfunction
 

@@ -544,12 +544,12 @@ module hrm_ack_proc_rel
         loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
         loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
-        loss_seen = loss_bit || loss_flag;
+        loss_seen = loss_bit || (ls_ok_q[e][w] && ls_flag_q[e][w]);
         // The receipt of the push at the push-data base is not reported, and
         // a target that holds it holds the pushes after it as well, so it is
         // lost only once a later push is data-acknowledged
         loss_lost = ls_sent_ok_q[e][w] && win.rack_valid &&
-            time_le(ls_sent_q[e][w] + cfg_i.reorder_ns, win.rack_sent) &&
+            time_le(time_add(ls_sent_q[e][w], cfg_i.reorder_ns), win.rack_sent) &&
             ((win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (mtgt != '0));
 
         walk_mode[k] = M_REL;
@@ -654,7 +654,7 @@ module hrm_ack_proc_rel
     rack_arm.kind   = TMR_RETX;
     rack_arm.index  = CONN_W'(conn_q[arm_e]);
     rack_arm.gen    = ctx_q[arm_e].gen;
-    rack_arm.expiry = now_i + cfg_i.reorder_ns;
+    rack_arm.expiry = time_add(now_i, cfg_i.reorder_ns);
     for (int unsigned k = 0; k < WALKS; k++) begin
       loss_stop[k] = stop_want[k] && (!arm_need[k] || (arm_first[k] && rack_arm_ready));
     end
@@ -1270,7 +1270,7 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_scan_after_release, walk_go && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
               clk_i, rst_ni)
   `HRM_ASSERT(a_apply_quiet, app_go |-> !scan_flight[app_idx], clk_i, rst_ni)
-  `HRM_ASSERT(a_time_read_held, time_rd_valid_o |-> ls_ok_q[tm_idx/NUM_WIN][tm_idx%NUM_WIN], clk_i,
+  `HRM_ASSERT(a_time_read_held, time_rd_valid_o |-> ls_ok_q[32'(tm_idx)/NUM_WIN][32'(tm_idx)%NUM_WIN], clk_i,
               rst_ni)
 
   for (genvar w = 0; w < NUM_WIN; w++) begin : g_cursor_checks
