@@ -939,7 +939,16 @@ module hrm_ack_proc_rel
     end
   end
 
-  assign wr_grant = ctx_wr_ready_i ? (wb_ready & (~wb_ready + 1'b1)) : '0;
+  // The write leaves from a register. An entry is free once its write is
+  // taken, and a new lock of the connection waits in the store until the
+  // write has reached it.
+  logic    wr_take;
+  logic    wr_valid_q;
+  conn_t   wr_conn_q;
+  tx_ctx_t wr_data_q;
+
+  assign wr_take  = !wr_valid_q || ctx_wr_ready_i;
+  assign wr_grant = wr_take ? (wb_ready & (~wb_ready + 1'b1)) : '0;
 
   logic [JOB_W-1:0] wb_idx;
   always_comb begin
@@ -949,9 +958,24 @@ module hrm_ack_proc_rel
     end
   end
 
-  assign ctx_wr_valid_o = (wb_ready != '0);
-  assign ctx_wr_conn_o  = conn_q[wb_idx];
-  assign ctx_wr_data_o  = wb_ctx[wb_idx];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else if (wr_take) begin
+      wr_valid_q <= (wb_ready != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_take && (wb_ready != '0)) begin
+      wr_conn_q <= conn_q[wb_idx];
+      wr_data_q <= wb_ctx[wb_idx];
+    end
+  end
+
+  assign ctx_wr_valid_o = wr_valid_q;
+  assign ctx_wr_conn_o  = wr_conn_q;
+  assign ctx_wr_data_o  = wr_data_q;
 
   hrm_fifo #(
       .DEPTH(2),
@@ -959,7 +983,7 @@ module hrm_ack_proc_rel
   ) u_wake_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ctx_wr_valid_o && ctx_wr_ready_i && wb_wake[wb_idx]),
+      .in_valid_i ((wr_grant != '0) && wb_wake[wb_idx]),
       .in_ready_o (wake_in_ready),
       .in_data_i  (conn_q[wb_idx]),
       .out_valid_o(wake_valid_o),
@@ -1245,7 +1269,7 @@ module hrm_ack_proc_rel
   logic unused_counts;
   assign unused_counts = ^{ref_count, cpl_count, wake_count, walk_kind[0]};
 
-  assign idle_o = (is_free == '1) && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
+  assign idle_o = (is_free == '1) && !wr_valid_q && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
                   !tmr_valid_o && !wake_valid_o;
 
   // ===========================================================================
@@ -1255,6 +1279,8 @@ module hrm_ack_proc_rel
   `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, {ctx_req_conn_o, ctx_req_tag_o
                         }, clk_i, rst_ni)
   `HRM_ASSERT(a_one_req, $onehot0(is_req), clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ctx_wr, ctx_wr_valid_o, ctx_wr_ready_i, {ctx_wr_conn_o, ctx_wr_data_o},
+                        clk_i, rst_ni)
   `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_time_answer, time_rsp_valid_i == tm_v_q, clk_i, rst_ni)
