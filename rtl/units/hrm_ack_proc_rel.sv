@@ -439,6 +439,7 @@ module hrm_ack_proc_rel
   logic [NUM_WIN-1:0] ls_tm_q[JOBS];  // send time read in flight
   logic [NUM_WIN-1:0] ls_sent_ok_q[JOBS];
   time_t [NUM_WIN-1:0] ls_sent_q[JOBS];
+  logic [NUM_WIN-1:0] ls_late_q[JOBS];  // sent REG_REORDER before the RACK time
 
   // Link answers come two cycles after the read
   logic rl_v1_q;
@@ -506,7 +507,9 @@ module hrm_ack_proc_rel
         win = ctx_q[e].win[w];
         mtgt = mtgt_q[e][w];
         ltgt = ltgt_q[e][w];
-        answer = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+        // The store answers exactly two cycles after the read, so the
+        // registered read valid stands for the answer valid
+        answer = rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
         ans_rel = answer && (rl_m2_q == M_REL);
         ans_mark = answer && (rl_m2_q == M_MARK);
         ans_loss = answer && (rl_m2_q == M_LOSS);
@@ -548,8 +551,7 @@ module hrm_ack_proc_rel
         // The receipt of the push at the push-data base is not reported, and
         // a target that holds it holds the pushes after it as well, so it is
         // lost only once a later push is data-acknowledged
-        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid &&
-            time_le(time_add(ls_sent_q[e][w], cfg_i.reorder_ns), win.rack_sent) &&
+        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid && ls_late_q[e][w] &&
             ((win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (mtgt != '0));
 
         walk_mode[k] = M_REL;
@@ -819,6 +821,8 @@ module hrm_ack_proc_rel
   logic [WALK_W-1:0] tm_idx;
   logic              tm_v_q;
   logic [WALK_W-1:0] tm_idx_q;
+  logic              tm_v2_q;
+  logic [WALK_W-1:0] tm_idx2_q;
 
   hrm_rr_arb #(
       .N(WALKS)
@@ -846,14 +850,17 @@ module hrm_ack_proc_rel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tm_v_q <= 1'b0;
+      tm_v_q  <= 1'b0;
+      tm_v2_q <= 1'b0;
     end else begin
-      tm_v_q <= tm_fire;
+      tm_v_q  <= tm_fire;
+      tm_v2_q <= tm_v_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tm_fire) tm_idx_q <= tm_idx;
+    tm_idx2_q <= tm_idx_q;
   end
 
   // ===========================================================================
@@ -1126,7 +1133,7 @@ module hrm_ack_proc_rel
             ls_sent_ok_q[e][w] <= 1'b0;
           end
           if (tm_fire && (tm_idx == WALK_W'(k))) ls_tm_q[e][w] <= 1'b1;
-          if (tm_v_q && (tm_idx_q == WALK_W'(k))) begin
+          if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
             ls_tm_q[e][w]      <= 1'b0;
             ls_sent_ok_q[e][w] <= 1'b1;
           end
@@ -1170,6 +1177,13 @@ module hrm_ack_proc_rel
           endcase
         end
         if (tm_v_q && (tm_idx_q == WALK_W'(k))) ls_sent_q[e][w] <= time_rsp_data_i.sent;
+        // The RACK time holds while the send time is kept, because applying
+        // an ACK clears it, so the loss test is made once, a cycle after the
+        // send time arrives
+        if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
+          ls_late_q[e][w] <= time_le(time_add(ls_sent_q[e][w], cfg_i.reorder_ns),
+                                     ctx_q[e].win[w].rack_sent);
+        end
 
         if (head_pass[k]) begin
           ctx_q[e].win[w].mark_cnt  <= DWIN_W'(1);
@@ -1317,6 +1331,8 @@ module hrm_ack_proc_rel
     `HRM_ASSERT(a_no_serial_overlap, active[e] && slow_act_i |-> (conn_q[e] != slow_act_conn_i),
                 clk_i, rst_ni)
     for (genvar w = 0; w < NUM_WIN; w++) begin : g_win
+      `HRM_ASSERT(a_rack_held, ls_sent_ok_q[e][w] |-> $stable(ctx_q[e].win[w].rack_sent), clk_i,
+                  rst_ni)
       `HRM_ASSERT(a_cursors_in_window,
                   (state_q[e] == E_HELD) |-> (seq_t'(ctx_q[e].win[w].mark_cnt) <= seq_off(
                       ctx_q[e].win[w].next, ctx_q[e].win[w].una
