@@ -304,15 +304,28 @@ module hrm_ack_proc
 
   // A job waits while the release path holds its connection. A NACK also
   // waits for ACKs of its connection that came before it and still wait
-  // for their lock, and those do not yield to it.
+  // for their lock, and those do not yield to it. Each source is compared
+  // apart, ahead of the choice of the job, to keep the NACK's connection
+  // off a long path to the ready outputs.
+  logic td_held;
+  logic exp_held;
+  logic done_held;
+
   always_comb begin
-    job_held = 1'b0;
+    td_held   = 1'b0;
+    exp_held  = 1'b0;
+    done_held = 1'b0;
     for (int unsigned e = 0; e < JOBS; e++) begin
-      if (((job.kind == J_NACK) ? rel_used[e] : rel_held[e]) &&
-          (rel_held_conn[e] == job.conn)) begin
-        job_held = 1'b1;
-      end
+      if (rel_held[e] && (rel_held_conn[e] == td_conn_i)) td_held = 1'b1;
+      if (rel_held[e] && (rel_held_conn[e] == conn_t'(exp_i.index))) exp_held = 1'b1;
+      if (rel_held[e] && (rel_held_conn[e] == done_head.conn)) done_held = 1'b1;
     end
+    case (job.kind)
+      J_TD:         job_held = td_held;
+      J_RTO, J_RNR: job_held = exp_held;
+      J_DONE:       job_held = done_held;
+      default:      job_held = nack_held;
+    endcase
   end
 
   assign job_take = job_valid && !job_held && rel_evt_idle && loss_idle && slow_ready;
