@@ -740,7 +740,9 @@ The acknowledgment processor has two engines that share its ``tx_ctx`` client
 port and its outputs. The release path handles BACK and EACK in a pipeline. The
 serial engine handles NACKs, timer expiries, formatter read-error reports and
 teardown, one job at a time. Both take the connection's ``tx_ctx`` entry with
-CTX_LOCK, and a connection is never held by both at once.
+CTX_LOCK, and a connection is never held by both at once. The configuration
+is registered at the boundary of the acknowledgment processor, so a register
+write takes effect there one cycle later.
 
 7.1 Release path
 ----------------
@@ -755,7 +757,10 @@ other.
 
 An ACK is applied to the held context in three stages, and a new ACK enters
 every two cycles, so the bases set by the second stage are read by the first
-stage of the next ACK. The first stage computes the advance of each window
+stage of the next ACK. The entry whose ACK enters is chosen in the cycle
+before, among the entries with a waiting ACK and those that take an ACK or
+their lock in that cycle, and the choice is checked again as the ACK enters.
+The first stage computes the advance of each window
 (reported base minus ``win[w].una``), the outstanding count, the round trip, the
 Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
 the ACK, and the highest PSN of each window that the bitmaps report received and
@@ -805,7 +810,9 @@ The walk then searches for losses from its loss cursor (``win[w].rack_cnt`` and
 is refused, resending, or waiting for a kept packet that is still outstanding. A
 packet with its received bit or its mark is passed. For any other packet the
 walk reads the send time from the descriptor store and compares it with the
-window's RACK time. A packet sent at least REG_REORDER ns before it is lost,
+window's RACK time in the cycle after the answer. An answer to the loss search
+starts the next step in its own cycle only for a packet that the bitmaps report
+received, and otherwise one cycle later. A packet sent at least REG_REORDER ns before it is lost,
 unless it is the push at the push-data base and the ACK data-acknowledges no
 later push. A lost packet goes to a four-entry loss queue, which takes the send
 reference, sends the packet through the retransmission queue with ``retx`` and
@@ -818,6 +825,8 @@ application of its next ACK, and the application holds back the scans of its
 entry, so a scan always sees the cursors and bases of the last ACK applied.
 
 The entry writes the context back once its walks have ended and no ACK waits.
+The write leaves from a register, and the entry is free as the register takes
+it. A new lock of the connection waits in the store until the write arrives.
 An entry whose ACK finds the event queues full writes back as well and locks
 again later, because the scheduler locks the connection to take a rate-update
 result, and waiting under the lock could deadlock.
