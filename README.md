@@ -100,8 +100,8 @@ targets and, for the ACK latency, the specification's.
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.498 (missed) / 0.500           |
 | Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.498 (missed) / 0.333           |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 47 cycles worst                  |
-| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 51 cycles worst                  |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 53 cycles worst                  |
+| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
 | Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 76.5% unordered, 86.4% ordered   |
 | Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.0% ordered   |
@@ -109,11 +109,9 @@ targets and, for the ACK latency, the specification's.
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
 Synthesis at the slow ASAP7 corner against 533 MHz, by the synthesis tool's
-estimate of the layout, meets timing for the whole small build with +1 ps
-(781,672 cells, `make synth-small-top`) and misses for the whole large build
-by 14 ps (1,198,879 cells, `make synth-large-top`). Every unit alone meets
-timing except the acknowledgment processor (see the known issues). The table
-per unit is in `syn/README.rst`. No layout has been run.
+estimate of the layout, meets timing for the whole small build with +13 ps
+(778,446 cells, `make synth-small-top`) and for the whole large build with +1 ps
+(1,210,519 cells, `make synth-large-top`). Every unit alone meets timing. The table per unit is in `syn/README.rst`. No layout has been run.
 
 `make formal` runs 15 SymbiYosys tasks (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
@@ -158,5 +156,5 @@ CI reports them without failing.
 | `stats_count` fails | A packet whose window field disagrees with its type is counted as a duplicate, not a stale drop. The case also expects ST_RUE_EVT to equal the ACKs received and ST_TLP to stay 0, but pushes refused without a NACK are found lost by RACK, which adds Retransmission events and a probe. |
 | `tlp_probe` fails | A push that the target ULP holds at the push-data base while it accepts later pushes is declared lost by RACK, because the receipt of the base packet is not reported (interface section 6.4). The case counts that retransmission as a probe of a packet other than the newest. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
-| Acknowledgment processor timing | `make synth-large-top` misses the 533 MHz clock by 14 ps on paths of the release path of `ack_proc` into its job contexts (49 levels). The unit alone misses by 299 ps (`make synth-small-ack_proc`) and 674 ps (`make synth-large-ack_proc`), through the application of an ACK into the job contexts and from its input ports. |
+| Acknowledgment processor timing | The unit meets the 533 MHz clock by the synthesis estimate with little margin, +7 ps alone in the small build (`make synth-small-ack_proc`) and +6 ps in the large build (`make synth-large-ack_proc`), on paths from the job contexts to the link and send-time read addresses and from the ACK input into the job entries. No path of `ack_proc` is among the worst of the whole builds (`make synth-small-top`, `make synth-large-top`). |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
