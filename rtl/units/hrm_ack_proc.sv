@@ -143,6 +143,18 @@ module hrm_ack_proc
   time_t now;
   assign now = ts_i[TIME_W-1:0];
 
+  // Configuration is registered once here, so a register write reaches the
+  // release path and the serial engine one cycle later
+  cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= CFG_DEFAULT;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
   // ===========================================================================
   // Formatter reports with a read error
   // ===========================================================================
@@ -293,15 +305,28 @@ module hrm_ack_proc
 
   // A job waits while the release path holds its connection. A NACK also
   // waits for ACKs of its connection that came before it and still wait
-  // for their lock, and those do not yield to it.
+  // for their lock, and those do not yield to it. Each source is compared
+  // apart, ahead of the choice of the job, to keep the NACK's connection
+  // off a long path to the ready outputs.
+  logic td_held;
+  logic exp_held;
+  logic done_held;
+
   always_comb begin
-    job_held = 1'b0;
+    td_held   = 1'b0;
+    exp_held  = 1'b0;
+    done_held = 1'b0;
     for (int unsigned e = 0; e < JOBS; e++) begin
-      if (((job.kind == J_NACK) ? rel_used[e] : rel_held[e]) &&
-          (rel_held_conn[e] == job.conn)) begin
-        job_held = 1'b1;
-      end
+      if (rel_held[e] && (rel_held_conn[e] == td_conn_i)) td_held = 1'b1;
+      if (rel_held[e] && (rel_held_conn[e] == conn_t'(exp_i.index))) exp_held = 1'b1;
+      if (rel_held[e] && (rel_held_conn[e] == done_head.conn)) done_held = 1'b1;
     end
+    case (job.kind)
+      J_TD:         job_held = td_held;
+      J_RTO, J_RNR: job_held = exp_held;
+      J_DONE:       job_held = done_held;
+      default:      job_held = nack_held;
+    endcase
   end
 
   assign job_take = job_valid && !job_held && rel_evt_idle && loss_idle && slow_ready;
@@ -470,7 +495,7 @@ module hrm_ack_proc
   ) u_rel (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
+      .cfg_i           (cfg_q),
       .now_i           (now),
       .ack_valid_i     (!sweep && rx_valid_i && rx_is_ack),
       .ack_ready_o     (rel_ack_ready),
@@ -547,7 +572,7 @@ module hrm_ack_proc
   ) u_serial (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .cfg_i          (cfg_i),
+      .cfg_i          (cfg_q),
       .now_i          (now),
       .job_valid_i    (job_valid && !job_held && rel_evt_idle && loss_idle),
       .job_ready_o    (slow_ready),

@@ -282,6 +282,8 @@ module hrm_ack_proc_rel
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_behind;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_mark_cnt;
+  logic     [NUM_WIN-1:0][DWIN_W-1:0] p_rack_cnt;
   ack_bm_t                            p_bm;
   logic                               p_base_rx;
   logic                               p_rack;
@@ -305,29 +307,46 @@ module hrm_ack_proc_rel
   logic     [   JOBS-1:0]             rearm_want;
   logic     [   JOBS-1:0]             app_hold;  // an ACK of the entry is being applied
 
+  // The entry to apply is chosen a cycle ahead from the requests expected
+  // then, so the context select comes from a register. An ACK that joins or
+  // a lock that answers counts already, which keeps one ACK every two cycles
+  // for a connection. The choice is checked again when it is taken.
+  logic [JOBS-1:0] app_want;
+  logic [JOBS-1:0] app_pick_q;
+  logic [JOB_W-1:0] app_idx_q;
+  logic [JOB_W-1:0] app_idx;
+
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
-      app_req[e] = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
+      app_req[e]  = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
+      app_want[e] = ((state_q[e] == E_HELD) || (ctx_rsp_valid_i && (ctx_rsp_tag_i == JOB_W'(e)))) &&
+                    ((pend_q[e] && !(app_go && app_pick_q[e])) || (ack_valid_i && join_hit[e])) &&
+                    !scan_flight[e];
     end
   end
 
-  assign app_go = !p_valid && app_room && (app_req != '0);
+  assign app_go  = !p_valid && app_room && ((app_req & app_pick_q) != '0);
+  assign app_idx = app_idx_q;
 
   hrm_rr_arb #(
       .N(JOBS)
   ) u_app_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (app_req),
+      .req_i    (app_want),
       .advance_i(app_go),
       .grant_o  (app_grant)
   );
 
-  logic [JOB_W-1:0] app_idx;
-  always_comb begin
-    app_idx = '0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      if (app_grant[e]) app_idx = JOB_W'(e);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_pick_q <= '0;
+      app_idx_q  <= '0;
+    end else begin
+      app_pick_q <= app_grant;
+      for (int unsigned e = 0; e < JOBS; e++) begin
+        if (app_grant[e]) app_idx_q <= JOB_W'(e);
+      end
     end
   end
 
@@ -358,6 +377,8 @@ module hrm_ack_proc_rel
       .p_mark_tgt_o    (p_mark_tgt),
       .p_loss_tgt_o    (p_loss_tgt),
       .p_behind_o      (p_behind),
+      .p_mark_cnt_o    (p_mark_cnt),
+      .p_rack_cnt_o    (p_rack_cnt),
       .p_bm_o          (p_bm),
       .p_base_rx_o     (p_base_rx),
       .p_rack_o        (p_rack),
@@ -423,6 +444,7 @@ module hrm_ack_proc_rel
   logic [NUM_WIN-1:0] ls_tm_q[JOBS];  // send time read in flight
   logic [NUM_WIN-1:0] ls_sent_ok_q[JOBS];
   time_t [NUM_WIN-1:0] ls_sent_q[JOBS];
+  logic [NUM_WIN-1:0] ls_late_q[JOBS];  // sent REG_REORDER before the RACK time
 
   // Link answers come two cycles after the read
   logic rl_v1_q;
@@ -478,10 +500,10 @@ module hrm_ack_proc_rel
         automatic logic held, scan_on, free_port, exempt;
         automatic logic rel_on, rel_step;
         automatic desc_t rel_head;
-        automatic logic mark_on, mark_have, mark_cpl_d, mark_flag;
+        automatic logic mark_on, mark_have, mark_bit, mark_cpl_d, mark_flag;
         automatic desc_t mark_desc;
         automatic desc_kind_e mark_kind;
-        automatic logic loss_on, loss_have, loss_seen, loss_lost, loss_flag;
+        automatic logic loss_on, loss_have, loss_bit, loss_seen, loss_lost, loss_flag;
         automatic desc_t loss_desc;
         automatic desc_kind_e loss_kind;
         automatic logic [DWIN_W-1:0] mtgt;
@@ -490,7 +512,9 @@ module hrm_ack_proc_rel
         win = ctx_q[e].win[w];
         mtgt = mtgt_q[e][w];
         ltgt = ltgt_q[e][w];
-        answer = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+        // The store answers exactly two cycles after the read, so the
+        // registered read valid stands for the answer valid
+        answer = rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
         ans_rel = answer && (rl_m2_q == M_REL);
         ans_mark = answer && (rl_m2_q == M_MARK);
         ans_loss = answer && (rl_m2_q == M_LOSS);
@@ -516,17 +540,21 @@ module hrm_ack_proc_rel
         mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
         mark_kind = ans_mark ? rl_rsp_kind_i : mk_kind_q[e][w];
         mark_flag = ans_mark ? ans_flag : mk_flag_q[e][w];
-        mark_cpl_d = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt) && !mark_flag;
+        mark_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt);
+        mark_cpl_d = mark_bit && !mark_flag;
 
         loss_on   = scan_on && !mark_on && !rewind_ok_q[e][w] && !exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt);
-        loss_have = ans_loss || ls_ok_q[e][w];
+        // A link answer steps on at once only past a packet the bitmaps
+        // report, and otherwise waits a cycle, so that no request depends on
+        // the answer's mark
+        loss_bit  = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt);
+        loss_have = (ans_loss && loss_bit) || ls_ok_q[e][w];
         loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
         loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
-        loss_seen = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt) || loss_flag ||
+        loss_seen = loss_bit || (ls_ok_q[e][w] && ls_flag_q[e][w]) ||
             ((win_e'(w) == WIN_DATA) && (win.rack_cnt == '0) && base_rx_q[e]);
-        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid &&
-            time_le(ls_sent_q[e][w] + cfg_i.reorder_ns, win.rack_sent);
+        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid && ls_late_q[e][w];
 
         walk_mode[k] = M_REL;
         walk_req[k] = 1'b0;
@@ -565,7 +593,9 @@ module hrm_ack_proc_rel
             walk_kind[k] = mark_kind;
             walk_cpl[k]  = mark_cpl_d && (mark_kind == DK_PUSH);
             walk_rd[k]   = (win.mark_cnt + 1'b1) < mtgt;
-            walk_req[k]  = !walk_cpl[k] || cpl_in_ready;
+            // Room for a completion whenever the bit is set, so that the
+            // request does not wait for the answer's mark and kind
+            walk_req[k]  = !mark_bit || cpl_in_ready;
           end else begin
             walk_desc[k] = win.mark_desc;
             walk_rd[k]   = 1'b1;
@@ -669,11 +699,11 @@ module hrm_ack_proc_rel
     rack_arm.kind  = TMR_RETX;
     rack_arm.index = CONN_W'(conn_q[arm_e]);
     rack_arm.gen   = ctx_q[arm_e].gen;
-    rack_arm.expiry = now_i + cfg_i.reorder_ns;
+    rack_arm.expiry = time_add(now_i, cfg_i.reorder_ns);
     if (arm_need == '0) begin
       rack_arm.index  = CONN_W'(conn_q[rearm_e]);
       rack_arm.gen    = ctx_q[rearm_e].gen;
-      rack_arm.expiry = now_i + rearm_dur_q[rearm_e];
+      rack_arm.expiry = time_add(now_i, rearm_dur_q[rearm_e]);
     end
     for (int unsigned k = 0; k < WALKS; k++) begin
       loss_stop[k] = stop_want[k] && (!arm_need[k] || (arm_first[k] && rack_arm_ready));
@@ -870,6 +900,8 @@ module hrm_ack_proc_rel
   logic [WALK_W-1:0] tm_idx;
   logic              tm_v_q;
   logic [WALK_W-1:0] tm_idx_q;
+  logic              tm_v2_q;
+  logic [WALK_W-1:0] tm_idx2_q;
 
   hrm_rr_arb #(
       .N(WALKS)
@@ -887,7 +919,7 @@ module hrm_ack_proc_rel
     for (int unsigned k = 0; k < WALKS; k++) begin
       if (tm_grant[k]) begin
         tm_idx         = WALK_W'(k);
-        time_rd_desc_o = walk_desc[k];
+        time_rd_desc_o = ls_desc_q[k/NUM_WIN][k%NUM_WIN];
       end
     end
   end
@@ -897,14 +929,17 @@ module hrm_ack_proc_rel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tm_v_q <= 1'b0;
+      tm_v_q  <= 1'b0;
+      tm_v2_q <= 1'b0;
     end else begin
-      tm_v_q <= tm_fire;
+      tm_v_q  <= tm_fire;
+      tm_v2_q <= tm_v_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tm_fire) tm_idx_q <= tm_idx;
+    tm_idx2_q <= tm_idx_q;
   end
 
   // ===========================================================================
@@ -990,7 +1025,16 @@ module hrm_ack_proc_rel
     end
   end
 
-  assign wr_grant = ctx_wr_ready_i ? (wb_ready & (~wb_ready + 1'b1)) : '0;
+  // The write leaves from a register. An entry is free once its write is
+  // taken, and a new lock of the connection waits in the store until the
+  // write has reached it.
+  logic    wr_take;
+  logic    wr_valid_q;
+  conn_t   wr_conn_q;
+  tx_ctx_t wr_data_q;
+
+  assign wr_take  = !wr_valid_q || ctx_wr_ready_i;
+  assign wr_grant = wr_take ? (wb_ready & (~wb_ready + 1'b1)) : '0;
 
   logic [JOB_W-1:0] wb_idx;
   always_comb begin
@@ -1000,9 +1044,24 @@ module hrm_ack_proc_rel
     end
   end
 
-  assign ctx_wr_valid_o = (wb_ready != '0);
-  assign ctx_wr_conn_o  = conn_q[wb_idx];
-  assign ctx_wr_data_o  = wb_ctx[wb_idx];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else if (wr_take) begin
+      wr_valid_q <= (wb_ready != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_take && (wb_ready != '0)) begin
+      wr_conn_q <= conn_q[wb_idx];
+      wr_data_q <= wb_ctx[wb_idx];
+    end
+  end
+
+  assign ctx_wr_valid_o = wr_valid_q;
+  assign ctx_wr_conn_o  = wr_conn_q;
+  assign ctx_wr_data_o  = wr_data_q;
 
   hrm_fifo #(
       .DEPTH(2),
@@ -1010,7 +1069,7 @@ module hrm_ack_proc_rel
   ) u_wake_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (ctx_wr_valid_o && ctx_wr_ready_i && wb_wake[wb_idx]),
+      .in_valid_i ((wr_grant != '0) && wb_wake[wb_idx]),
       .in_ready_o (wake_in_ready),
       .in_data_i  (conn_q[wb_idx]),
       .out_valid_o(wake_valid_o),
@@ -1153,7 +1212,7 @@ module hrm_ack_proc_rel
             ls_sent_ok_q[e][w] <= 1'b0;
           end
           if (tm_fire && (tm_idx == WALK_W'(k))) ls_tm_q[e][w] <= 1'b1;
-          if (tm_v_q && (tm_idx_q == WALK_W'(k))) begin
+          if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
             ls_tm_q[e][w]      <= 1'b0;
             ls_sent_ok_q[e][w] <= 1'b1;
           end
@@ -1197,6 +1256,13 @@ module hrm_ack_proc_rel
           endcase
         end
         if (tm_v_q && (tm_idx_q == WALK_W'(k))) ls_sent_q[e][w] <= time_rsp_data_i.sent;
+        // The RACK time holds while the send time is kept, because applying
+        // an ACK clears it, so the loss test is made once, a cycle after the
+        // send time arrives
+        if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
+          ls_late_q[e][w] <= time_le(time_add(ls_sent_q[e][w], cfg_i.reorder_ns),
+                                     ctx_q[e].win[w].rack_sent);
+        end
 
         if (head_pass[k]) begin
           ctx_q[e].win[w].mark_cnt  <= DWIN_W'(1);
@@ -1250,15 +1316,11 @@ module hrm_ack_proc_rel
     if (p_valid) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (p_ok[w]) begin
-          automatic seq_t adv;
-          adv = p_cum[w] - ctx_q[p_idx].win[w].una;
-          ctx_q[p_idx].win[w].una <= p_cum[w];
-          // The cursors count from the base and restart at the head once
-          // the base passes them
-          ctx_q[p_idx].win[w].mark_cnt <= (adv >= seq_t'(ctx_q[p_idx].win[w].mark_cnt)) ? '0 :
-              ctx_q[p_idx].win[w].mark_cnt - DWIN_W'(adv);
-          ctx_q[p_idx].win[w].rack_cnt <= (adv >= seq_t'(ctx_q[p_idx].win[w].rack_cnt)) ? '0 :
-              ctx_q[p_idx].win[w].rack_cnt - DWIN_W'(adv);
+          // The cursors, moved back by the advance in the first stage, hold
+          // still until here because the scans of the entry wait
+          ctx_q[p_idx].win[w].una      <= p_cum[w];
+          ctx_q[p_idx].win[w].mark_cnt <= p_mark_cnt[w];
+          ctx_q[p_idx].win[w].rack_cnt <= p_rack_cnt[w];
         end
         if (p_lapse[w]) ctx_q[p_idx].win[w].retx_valid <= 1'b0;
         // A resend to come raises the Karn mark at once, for the later ACKs
@@ -1301,7 +1363,7 @@ module hrm_ack_proc_rel
   logic unused_counts;
   assign unused_counts = ^{ref_count, cpl_count, wake_count, walk_kind[0]};
 
-  assign idle_o = (is_free == '1) && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
+  assign idle_o = (is_free == '1) && !wr_valid_q && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
                   !tmr_valid_o && !wake_valid_o;
 
   // ===========================================================================
@@ -1311,6 +1373,8 @@ module hrm_ack_proc_rel
   `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, {ctx_req_conn_o, ctx_req_tag_o
                         }, clk_i, rst_ni)
   `HRM_ASSERT(a_one_req, $onehot0(is_req), clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_ctx_wr, ctx_wr_valid_o, ctx_wr_ready_i, {ctx_wr_conn_o, ctx_wr_data_o},
+                        clk_i, rst_ni)
   `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_time_answer, time_rsp_valid_i == tm_v_q, clk_i, rst_ni)
@@ -1326,6 +1390,17 @@ module hrm_ack_proc_rel
   `HRM_ASSERT(a_scan_after_release, walk_go && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
               clk_i, rst_ni)
   `HRM_ASSERT(a_apply_quiet, app_go |-> !scan_flight[app_idx], clk_i, rst_ni)
+  `HRM_ASSERT(a_time_read_held, time_rd_valid_o |-> ls_ok_q[32'(tm_idx)/NUM_WIN][32'(tm_idx)%NUM_WIN], clk_i,
+              rst_ni)
+
+  for (genvar w = 0; w < NUM_WIN; w++) begin : g_cursor_checks
+    seq_t adv;
+    assign adv = p_cum[w] - ctx_q[p_idx].win[w].una;
+    `HRM_ASSERT(a_mark_cut, p_valid && p_ok[w] |-> (p_mark_cnt[w] == ((adv >= seq_t'(ctx_q[p_idx].win[w].mark_cnt)) ? '0 : ctx_q[p_idx].win[w].mark_cnt - DWIN_W'(adv))),
+                clk_i, rst_ni)
+    `HRM_ASSERT(a_rack_cut, p_valid && p_ok[w] |-> (p_rack_cnt[w] == ((adv >= seq_t'(ctx_q[p_idx].win[w].rack_cnt)) ? '0 : ctx_q[p_idx].win[w].rack_cnt - DWIN_W'(adv))),
+                clk_i, rst_ni)
+  end
 
   for (genvar e = 0; e < JOBS; e++) begin : g_entry_checks
     for (genvar f = 0; f < JOBS; f++) begin : g_pair
@@ -1336,6 +1411,8 @@ module hrm_ack_proc_rel
     `HRM_ASSERT(a_no_serial_overlap, active[e] && slow_act_i |-> (conn_q[e] != slow_act_conn_i),
                 clk_i, rst_ni)
     for (genvar w = 0; w < NUM_WIN; w++) begin : g_win
+      `HRM_ASSERT(a_rack_held, ls_sent_ok_q[e][w] |-> $stable(ctx_q[e].win[w].rack_sent), clk_i,
+                  rst_ni)
       `HRM_ASSERT(a_cursors_in_window,
                   (state_q[e] == E_HELD) |-> (seq_t'(ctx_q[e].win[w].mark_cnt) <= seq_off(
                       ctx_q[e].win[w].next, ctx_q[e].win[w].una
