@@ -57,6 +57,11 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_loss.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_slots.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_check.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_arm.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_intake.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_out.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv

@@ -132,8 +132,6 @@ module hrm_ack_proc
   // Constants
   // ===========================================================================
 
-  localparam int unsigned DONE_DEPTH = 4;
-  localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
   localparam int unsigned JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned IDX_W = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1;
   // Each entry and the serial engine have at most one lock request open
@@ -144,80 +142,7 @@ module hrm_ack_proc
   assign now = ts_i[TIME_W-1:0];
 
   // ===========================================================================
-  // Formatter reports with a read error
-  // ===========================================================================
-
-  logic                                done_in_ready;
-  logic                                done_q_valid;
-  logic                                done_q_pop;
-  tx_done_t                            done_head;
-  logic     [$clog2(DONE_DEPTH+1)-1:0] done_count;
-
-  assign done_ready_o = !done_i.read_err || done_in_ready;
-
-  hrm_fifo #(
-      .DEPTH(DONE_DEPTH),
-      .WIDTH($bits(tx_done_t))
-  ) u_done (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (done_valid_i && done_i.read_err),
-      .in_ready_o (done_in_ready),
-      .in_data_i  (done_i),
-      .out_valid_o(done_q_valid),
-      .out_ready_i(done_q_pop),
-      .out_data_o (done_head),
-      .count_o    (done_count)
-  );
-
-  // ===========================================================================
-  // ACK class: ACKs to the release path, NACKs to the serial engine
-  // ===========================================================================
-
-  // A 32-byte image sits in the low bits of the header field and an EACK
-  // fills it; both are kept with byte 0 at the top from here on
-  logic                  rx_eack;
-  logic      [HDR_W-1:0] rx_hdr;
-  hdr_base_t             rx_base;
-  hdr_ack_t              rx_ack;
-  hdr_nack_t             rx_nack;
-  logic                  rx_is_ack;
-  logic                  rx_is_nack;
-
-  assign rx_eack    = (rx_i.hdr[HDR_W-33-:8] == PKT_EACK);
-  assign rx_hdr     = rx_eack ? rx_i.hdr : {rx_i.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
-  assign rx_base    = hdr_base_t'(rx_hdr[HDR_W-1-:SHORT_W]);
-  assign rx_ack     = hdr_ack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
-  assign rx_nack    = hdr_nack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
-  assign rx_is_ack  = (rx_base.pkt_type == PKT_BACK) || (rx_base.pkt_type == PKT_EACK);
-  assign rx_is_nack = (rx_base.pkt_type == PKT_NACK);
-
-  hdr_eack_t rx_eack_hdr;
-  assign rx_eack_hdr = hdr_eack_t'(rx_hdr);
-
-  ack_job_t rx_job;
-  always_comb begin
-    rx_job = '0;
-    rx_job.conn = rx_i.conn;
-    rx_job.arrival = rx_i.arrival;
-    rx_job.cum[WIN_DATA] = rx_ack.data_cum;
-    rx_job.cum[WIN_REQ] = rx_ack.req_cum;
-    rx_job.cum[WIN_PDATA] = rx_ack.pdata_cum;
-    rx_job.echo_win       = (rx_ack.flags.window == WIN_REQ) ? WIN_REQ :
-                            (rx_ack.flags.window == WIN_PDATA) ? WIN_PDATA : WIN_DATA;
-    rx_job.echo_t1 = rx_ack.echo_t1[TIME_W-1:0];
-    rx_job.echo_psn = rx_ack.echo_psn;
-    rx_job.hold_ns = rx_ack.hold_ns;
-    if (rx_eack) begin
-      rx_job.bm.data_ack  = rx_eack_hdr.data_ack;
-      rx_job.bm.data_rx   = rx_eack_hdr.data_rx;
-      rx_job.bm.req_rx    = rx_eack_hdr.req_rx;
-      rx_job.bm.pdata_ack = rx_eack_hdr.pdata_ack;
-    end
-  end
-
-  // ===========================================================================
-  // Serial jobs: teardown, timer expiries, read errors, then NACKs
+  // ACK class decode and serial job choice
   // ===========================================================================
 
   logic                 sweep;
@@ -227,111 +152,56 @@ module hrm_ack_proc
   logic                 slow_idle;
   logic                 job_valid;
   slow_job_t            job;
-  logic                 job_held;
-  logic                 job_take;
-  logic                 exp_useful;
-
+  logic                 want_valid;
+  logic                 nack_taken;
+  logic                 ack_valid;
+  ack_job_t             ack_job;
+  logic                 rel_ack_ready;
+  logic                 rel_idle;
   logic                 rel_evt_idle;
   logic                 loss_idle;
   logic      [JOBS-1:0] rel_held;
   logic      [JOBS-1:0] rel_used;
   conn_t     [JOBS-1:0] rel_held_conn;
 
-  assign exp_useful = (exp_i.kind == TMR_RETX) || (exp_i.kind == TMR_RNR);
-
-  // A NACK at the head of the ACK class holds every ACK behind it, and
-  // without ACKs more retransmission timers expire. It therefore goes
-  // ahead of the expiries after one expiry job has been taken while it
-  // waits.
-  logic nack_wait, nack_held, nack_first, nack_turn_q;
-
-  assign nack_wait = rx_valid_i && rx_is_nack;
-
-  always_comb begin
-    nack_held = 1'b0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      if (rel_used[e] && (rel_held_conn[e] == rx_i.conn)) nack_held = 1'b1;
-    end
-  end
-
-  assign nack_first = nack_wait && nack_turn_q && !nack_held;
-
-  always_comb begin
-    job       = '0;
-    job_valid = 1'b1;
-    if (td_valid_i) begin
-      job.kind = J_TD;
-      job.conn = td_conn_i;
-    end else if (nack_first) begin
-      job.kind    = J_NACK;
-      job.conn    = rx_i.conn;
-      job.arrival = rx_i.arrival;
-      job.hdr     = rx_hdr;
-      job.desc    = desc_t'(rx_nack.handle);
-      job.desc_ok = (rx_nack.handle < POOL);
-    end else if (exp_valid_i && exp_useful) begin
-      job.kind = (exp_i.kind == TMR_RETX) ? J_RTO : J_RNR;
-      job.conn = conn_t'(exp_i.index);
-      job.gen  = exp_i.gen;
-    end else if (!exp_valid_i && done_q_valid) begin
-      job.kind    = J_DONE;
-      job.conn    = done_head.conn;
-      job.desc    = done_head.desc;
-      job.desc_ok = 1'b1;
-    end else if (!exp_valid_i && rx_valid_i && rx_is_nack) begin
-      job.kind    = J_NACK;
-      job.conn    = rx_i.conn;
-      job.arrival = rx_i.arrival;
-      job.hdr     = rx_hdr;
-      job.desc    = desc_t'(rx_nack.handle);
-      job.desc_ok = (rx_nack.handle < POOL);
-    end else begin
-      job_valid = 1'b0;
-    end
-  end
-
-  // A job waits while the release path holds its connection. A NACK also
-  // waits for ACKs of its connection that came before it and still wait
-  // for their lock, and those do not yield to it.
-  always_comb begin
-    job_held = 1'b0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      if (((job.kind == J_NACK) ? rel_used[e] : rel_held[e]) &&
-          (rel_held_conn[e] == job.conn)) begin
-        job_held = 1'b1;
-      end
-    end
-  end
-
-  assign job_take = job_valid && !job_held && rel_evt_idle && loss_idle && slow_ready;
-
-  assign td_ready_o = job_take && (job.kind == J_TD);
-  assign exp_ready_o = !sweep && exp_valid_i && !td_valid_i &&
-                       (!exp_useful || (job_take && ((job.kind == J_RTO) || (job.kind == J_RNR))));
-  assign done_q_pop = job_take && (job.kind == J_DONE);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      nack_turn_q <= 1'b0;
-    end else if (job_take && (job.kind == J_NACK)) begin
-      nack_turn_q <= 1'b0;
-    end else if (job_take && nack_wait && ((job.kind == J_RTO) || (job.kind == J_RNR))) begin
-      nack_turn_q <= 1'b1;
-    end
-  end
+  hrm_ack_proc_intake #(
+      .POOL(POOL),
+      .JOBS(JOBS)
+  ) u_intake (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rx_valid_i     (rx_valid_i),
+      .rx_ready_o     (rx_ready_o),
+      .rx_i           (rx_i),
+      .nack_taken_o   (nack_taken),
+      .done_valid_i   (done_valid_i),
+      .done_ready_o   (done_ready_o),
+      .done_i         (done_i),
+      .td_valid_i     (td_valid_i),
+      .td_ready_o     (td_ready_o),
+      .td_conn_i      (td_conn_i),
+      .exp_valid_i    (exp_valid_i),
+      .exp_ready_o    (exp_ready_o),
+      .exp_i          (exp_i),
+      .ack_valid_o    (ack_valid),
+      .ack_ready_i    (rel_ack_ready),
+      .ack_o          (ack_job),
+      .want_valid_o   (want_valid),
+      .rel_held_i     (rel_held),
+      .rel_used_i     (rel_used),
+      .rel_held_conn_i(rel_held_conn),
+      .rel_evt_idle_i (rel_evt_idle),
+      .loss_idle_i    (loss_idle),
+      .sweep_i        (sweep),
+      .job_valid_o    (job_valid),
+      .job_ready_i    (slow_ready),
+      .job_o          (job)
+  );
 
   // ===========================================================================
-  // Release path
-  // ===========================================================================
-
-  logic rel_ack_ready;
-  logic rel_idle;
-
-  assign rx_ready_o = !sweep && rx_valid_i &&
-                      (rx_is_ack ? rel_ack_ready :
-                       rx_is_nack ? (job_take && (job.kind == J_NACK)) : 1'b1);
-
   // tx_ctx client shared by both engines
+  // ===========================================================================
+
   logic                              s_req_valid;
   logic                              s_req_ready;
   conn_t                             s_req_conn;
@@ -394,8 +264,11 @@ module hrm_ack_proc
   assign ctx_wr_conn_o  = s_wr_valid ? s_wr_conn : r_wr_conn;
   assign ctx_wr_data_o  = s_wr_valid ? s_wr_data : r_wr_data;
 
-  // Output merges
-  logic ref_sel, cpl_sel, rue_sel, tmr_sel, wake_sel;
+  // ===========================================================================
+  // Release path
+  // ===========================================================================
+
+  // Sources of the merged outputs
   logic s_ref_valid, s_ref_ready, r_ref_valid, r_ref_ready;
   ref_msg_t s_ref, r_ref;
   logic s_cpl_valid, s_cpl_ready, r_cpl_valid, r_cpl_ready;
@@ -471,12 +344,12 @@ module hrm_ack_proc
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
       .now_i           (now),
-      .ack_valid_i     (!sweep && rx_valid_i && rx_is_ack),
+      .ack_valid_i     (ack_valid),
       .ack_ready_o     (rel_ack_ready),
-      .ack_i           (rx_job),
+      .ack_i           (ack_job),
       .slow_act_i      (slow_act),
       .slow_act_conn_i (slow_act_conn),
-      .slow_want_i     (job_valid && !sweep && (job.kind != J_NACK)),
+      .slow_want_i     (want_valid),
       .slow_want_conn_i(job.conn),
       .held_o          (rel_held),
       .used_o          (rel_used),
@@ -548,7 +421,7 @@ module hrm_ack_proc
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
       .now_i          (now),
-      .job_valid_i    (job_valid && !job_held && rel_evt_idle && loss_idle),
+      .job_valid_i    (job_valid),
       .job_ready_o    (slow_ready),
       .job_i          (job),
       .sweep_o        (sweep),
@@ -612,155 +485,76 @@ module hrm_ack_proc
 
   always_comb begin
     stat_inc_o             = s_stat;
-    stat_inc_o[ST_NACK_RX] = rx_valid_i && rx_ready_o && rx_is_nack;
+    stat_inc_o[ST_NACK_RX] = nack_taken;
   end
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  logic rl_ref_valid, rl_ref_ready, rl_ref_sel;
-  ref_msg_t rl_ref;
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(ref_msg_t))
-  ) u_ref_merge_rel (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(r_ref_valid),
-      .a_ready_o(r_ref_ready),
-      .a_data_i (r_ref),
-      .b_valid_i(l_ref_valid),
-      .b_ready_o(l_ref_ready),
-      .b_data_i (l_ref),
-      .valid_o  (rl_ref_valid),
-      .ready_i  (rl_ref_ready),
-      .sel_o    (rl_ref_sel),
-      .data_o   (rl_ref)
-  );
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(ref_msg_t))
-  ) u_ref_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(s_ref_valid),
-      .a_ready_o(s_ref_ready),
-      .a_data_i (s_ref),
-      .b_valid_i(rl_ref_valid),
-      .b_ready_o(rl_ref_ready),
-      .b_data_i (rl_ref),
-      .valid_o  (ref_valid_o),
-      .ready_i  (ref_ready_i),
-      .sel_o    (ref_sel),
-      .data_o   (ref_o)
-  );
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(cpl_evt_t))
-  ) u_cpl_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(s_cpl_valid),
-      .a_ready_o(s_cpl_ready),
-      .a_data_i (s_cpl),
-      .b_valid_i(r_cpl_valid),
-      .b_ready_o(r_cpl_ready),
-      .b_data_i (r_cpl),
-      .valid_o  (cpl_valid_o),
-      .ready_i  (cpl_ready_i),
-      .sel_o    (cpl_sel),
-      .data_o   (cpl_o)
-  );
-
-  logic rl_rue_valid, rl_rue_ready, rl_rue_sel;
-  rue_evt_t rl_rue;
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(rue_evt_t))
-  ) u_rue_merge_rel (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(r_rue_valid),
-      .a_ready_o(r_rue_ready),
-      .a_data_i (r_rue),
-      .b_valid_i(l_rue_valid),
-      .b_ready_o(l_rue_ready),
-      .b_data_i (l_rue),
-      .valid_o  (rl_rue_valid),
-      .ready_i  (rl_rue_ready),
-      .sel_o    (rl_rue_sel),
-      .data_o   (rl_rue)
-  );
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(rue_evt_t))
-  ) u_rue_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(s_rue_valid),
-      .a_ready_o(s_rue_ready),
-      .a_data_i (s_rue),
-      .b_valid_i(rl_rue_valid),
-      .b_ready_o(rl_rue_ready),
-      .b_data_i (rl_rue),
-      .valid_o  (rue_valid_o),
-      .ready_i  (rue_ready_i),
-      .sel_o    (rue_sel),
-      .data_o   (rue_o)
-  );
-
-  logic retx_sel;
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(retx_req_t))
-  ) u_retx_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(s_retx_valid),
-      .a_ready_o(s_retx_ready),
-      .a_data_i (s_retx),
-      .b_valid_i(l_retx_valid),
-      .b_ready_o(l_retx_ready),
-      .b_data_i (l_retx),
-      .valid_o  (retx_valid_o),
-      .ready_i  (retx_ready_i),
-      .sel_o    (retx_sel),
-      .data_o   (retx_o)
-  );
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(tmr_cmd_t))
-  ) u_tmr_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(s_tmr_valid),
-      .a_ready_o(s_tmr_ready),
-      .a_data_i (s_tmr),
-      .b_valid_i(r_tmr_valid),
-      .b_ready_o(r_tmr_ready),
-      .b_data_i (r_tmr),
-      .valid_o  (tmr_valid_o),
-      .ready_i  (tmr_ready_i),
-      .sel_o    (tmr_sel),
-      .data_o   (tmr_cmd_o)
-  );
-
-  hrm_ack_proc_merge #(
-      .WIDTH($bits(conn_t))
-  ) u_wake_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(s_wake_valid),
-      .a_ready_o(s_wake_ready),
-      .a_data_i (s_wake),
-      .b_valid_i(r_wake_valid),
-      .b_ready_o(r_wake_ready),
-      .b_data_i (r_wake),
-      .valid_o  (wake_valid_o),
-      .ready_i  (wake_ready_i),
-      .sel_o    (wake_sel),
-      .data_o   (wake_conn_o)
+  hrm_ack_proc_out u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .s_ref_valid_i (s_ref_valid),
+      .s_ref_ready_o (s_ref_ready),
+      .s_ref_i       (s_ref),
+      .s_cpl_valid_i (s_cpl_valid),
+      .s_cpl_ready_o (s_cpl_ready),
+      .s_cpl_i       (s_cpl),
+      .s_rue_valid_i (s_rue_valid),
+      .s_rue_ready_o (s_rue_ready),
+      .s_rue_i       (s_rue),
+      .s_retx_valid_i(s_retx_valid),
+      .s_retx_ready_o(s_retx_ready),
+      .s_retx_i      (s_retx),
+      .s_tmr_valid_i (s_tmr_valid),
+      .s_tmr_ready_o (s_tmr_ready),
+      .s_tmr_i       (s_tmr),
+      .s_wake_valid_i(s_wake_valid),
+      .s_wake_ready_o(s_wake_ready),
+      .s_wake_i      (s_wake),
+      .r_ref_valid_i (r_ref_valid),
+      .r_ref_ready_o (r_ref_ready),
+      .r_ref_i       (r_ref),
+      .r_cpl_valid_i (r_cpl_valid),
+      .r_cpl_ready_o (r_cpl_ready),
+      .r_cpl_i       (r_cpl),
+      .r_rue_valid_i (r_rue_valid),
+      .r_rue_ready_o (r_rue_ready),
+      .r_rue_i       (r_rue),
+      .r_tmr_valid_i (r_tmr_valid),
+      .r_tmr_ready_o (r_tmr_ready),
+      .r_tmr_i       (r_tmr),
+      .r_wake_valid_i(r_wake_valid),
+      .r_wake_ready_o(r_wake_ready),
+      .r_wake_i      (r_wake),
+      .l_ref_valid_i (l_ref_valid),
+      .l_ref_ready_o (l_ref_ready),
+      .l_ref_i       (l_ref),
+      .l_rue_valid_i (l_rue_valid),
+      .l_rue_ready_o (l_rue_ready),
+      .l_rue_i       (l_rue),
+      .l_retx_valid_i(l_retx_valid),
+      .l_retx_ready_o(l_retx_ready),
+      .l_retx_i      (l_retx),
+      .ref_valid_o   (ref_valid_o),
+      .ref_ready_i   (ref_ready_i),
+      .ref_o         (ref_o),
+      .cpl_valid_o   (cpl_valid_o),
+      .cpl_ready_i   (cpl_ready_i),
+      .cpl_o         (cpl_o),
+      .rue_valid_o   (rue_valid_o),
+      .rue_ready_i   (rue_ready_i),
+      .rue_o         (rue_o),
+      .retx_valid_o  (retx_valid_o),
+      .retx_ready_i  (retx_ready_i),
+      .retx_o        (retx_o),
+      .tmr_valid_o   (tmr_valid_o),
+      .tmr_ready_i   (tmr_ready_i),
+      .tmr_o         (tmr_cmd_o),
+      .wake_valid_o  (wake_valid_o),
+      .wake_ready_i  (wake_ready_i),
+      .wake_o        (wake_conn_o)
   );
 
   // The marks are kept here, so the store's mark RAM and the shared link
@@ -775,10 +569,8 @@ module hrm_ack_proc
   assign lk_wr_next_o   = '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ack_rd_ready_i, rl_ref_sel, rl_rue_sel, retx_sel,
-                           ack_rsp_valid_i, ack_rsp_data_i, lk_wr_ready_i,
-                           done_count, slow_idle, rel_idle, tag_valid, tag_count, ref_sel,
-                           cpl_sel, rue_sel, tmr_sel, wake_sel};
+  assign unused_inputs = ^{ack_rd_ready_i, ack_rsp_valid_i, ack_rsp_data_i, lk_wr_ready_i,
+                           slow_idle, rel_idle, tag_valid, tag_count};
 
   // ===========================================================================
   // Assertions
@@ -787,6 +579,5 @@ module hrm_ack_proc
   `HRM_ASSERT(a_rsp_tagged, ctx_rsp_valid_i |-> tag_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_tag_room, ctx_req_valid_o && ctx_req_ready_i |-> tag_room, clk_i, rst_ni)
   `HRM_ASSERT(a_one_write, !(s_wr_valid && r_wr_valid && (s_wr_conn == r_wr_conn)), clk_i, rst_ni)
-  `HRM_ASSERT(a_done_queue, done_count <= ($clog2(DONE_DEPTH + 1))'(DONE_DEPTH), clk_i, rst_ni)
 
 endmodule

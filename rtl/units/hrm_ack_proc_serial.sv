@@ -140,10 +140,6 @@ module hrm_ack_proc_serial
   // Helpers
   // ===========================================================================
 
-  function automatic logic in_window(seq_t una, seq_t next, seq_t psn);
-    return seq_le(una, psn) && seq_lt(psn, next);
-  endfunction
-
   function automatic pkt_type_e pkt_of(desc_kind_e kind);
     case (kind)
       DK_PULL_REQ:  return PKT_PULL_REQ;
@@ -151,14 +147,6 @@ module hrm_ack_proc_serial
       DK_RESYNC:    return PKT_RESYNC;
       default:      return PKT_PUSH_DATA;
     endcase
-  endfunction
-
-  // Lowest window of a set
-  function automatic win_e first_win(logic [NUM_WIN-1:0] set);
-    for (int w = NUM_WIN - 1; w >= 0; w--) begin
-      if (set[w]) first_win = win_e'(w);
-    end
-    if (set == '0) first_win = WIN_DATA;
   endfunction
 
   // ===========================================================================
@@ -174,177 +162,131 @@ module hrm_ack_proc_serial
   assign nack_hdr = hdr_nack_t'(job_q.hdr[HDR_W-1-:SHORT_W]);
 
   // Descriptor under examination
-  desc_t                      desc_q;
-  desc_static_t               st_q;
-  desc_psn_t                  psn_q;
-  logic                       st_pend_q;
-  logic                       psn_pend_q;
-  logic                       st_wait_q;
-  logic                       psn_wait_q;
+  desc_t desc_q;
+  desc_static_t st_q;
+  desc_psn_t psn_q;
+  logic st_pend_q;
+  logic psn_pend_q;
+  logic st_wait_q;
+  logic psn_wait_q;
 
   // One send
-  desc_kind_e                 send_kind_q;
-  win_e                       send_win_q;
-  seq_t                       send_psn_q;
-  logic                       send_fill_q;
-  logic                       send_herr_q;
+  desc_kind_e send_kind_q;
+  win_e send_win_q;
+  seq_t send_psn_q;
+  logic send_fill_q;
+  logic send_herr_q;
 
   // Resend walk over a window list
-  desc_t                      rs_cur_q;
-  desc_t                      rs_next_q;
-  desc_t                      rs_tail_q;
-  logic                       rs_walk_q;
+  desc_t rs_cur_q;
+  desc_t rs_next_q;
+  desc_t rs_tail_q;
+  logic rs_walk_q;
 
   // Reorder expiry: windows whose loss search waits at a packet
-  logic         [NUM_WIN-1:0] rk_set_q;
-  logic                       rk_job_q;
-  logic                       rk_sent_q;
-  win_e                       rk_w_q;
+  logic [NUM_WIN-1:0] rk_set_q;
+  logic rk_job_q;
+  logic rk_sent_q;
+  win_e rk_w_q;
 
   // Windows still to resend, and RTO arithmetic
-  logic         [NUM_WIN-1:0] rs_set_q;
-  logic                       rto_count_q;
-  logic                       probe_q;
-  logic         [       63:0] rto_shift_q;
-  time_t                      rto_q;
+  logic [NUM_WIN-1:0] rs_set_q;
+  logic rto_count_q;
+  logic probe_q;
 
   // RNR slots of the connection and the window being served
-  slot_t        [NUM_WIN-1:0] slot_q;
-  logic                       us_seen_q;  // packets were sent again for an UNSYNC
-  time_t                      us_last_q;
-  time_t                      us_elapsed_q;
-  logic                       us_due_q;
-  logic                       slot_dirty_q;
-  win_e                       rnr_w_q;
-  logic                       rnr_more_q;
-  logic                       arm_valid_q;
-  time_t                      arm_time_q;
+  slot_t [NUM_WIN-1:0] slot_q;
+  logic us_seen_q;  // packets were sent again for an UNSYNC
+  time_t us_last_q;
+  time_t us_elapsed_q;
+  logic us_due_q;
+  logic slot_dirty_q;
+  win_e rnr_w_q;
+  logic rnr_more_q;
 
   // Output registers
-  logic                       cpl_valid_q;
-  logic                       ctrl_valid_q;
-  ctrl_pkt_t                  ctrl_q;
+  logic cpl_valid_q;
+  logic ctrl_valid_q;
+  ctrl_pkt_t ctrl_q;
 
   // Full RESYNC: the request window is scanned first, then the push-data
   // window up to its first request packet
-  win_e                       us_win_q;
-  logic                       us_rsn_valid_q;
-  seq_t                       us_rsn_q;
-  cpl_evt_t                   cpl_q;
-  logic                       ref_valid_q;
-  ref_msg_t                   ref_q;
-  logic                       retx_valid_q;
-  retx_req_t                  retx_q;
-  logic                       wake_valid_q;
-  logic                       rue_valid_q;
-  rue_evt_t                   rue_q;
-  logic                       tmr_valid_q;
-  tmr_cmd_t                   tmr_q;
-  logic                       tmr2_valid_q;
-  tmr_cmd_t                   tmr2_q;
-  logic                       ctx_req_q;
-  logic                       wb_q;
-  logic                       td_done_q;
-  logic                       lk_pend_q;
-  logic                       lk_wait_q;
-  cpl_status_e                walk_status_q;
-  logic                       err_q;
-  err_evt_t                   err_evt_q;
-  logic         [ ST_NUM-1:0] stat_q;
+  win_e us_win_q;
+  logic us_rsn_valid_q;
+  seq_t us_rsn_q;
+  cpl_evt_t cpl_q;
+  logic ref_valid_q;
+  ref_msg_t ref_q;
+  logic retx_valid_q;
+  retx_req_t retx_q;
+  logic wake_valid_q;
+  logic rue_valid_q;
+  rue_evt_t rue_q;
+  logic tmr_valid_q;
+  tmr_cmd_t tmr_q;
+  logic tmr2_valid_q;
+  tmr_cmd_t tmr2_q;
+  logic ctx_req_q;
+  logic wb_q;
+  logic td_done_q;
+  logic lk_pend_q;
+  logic lk_wait_q;
+  cpl_status_e walk_status_q;
+  logic err_q;
+  err_evt_t err_evt_q;
+  logic [ST_NUM-1:0] stat_q;
 
   // ===========================================================================
   // RNR slots, cleared after reset before any job is taken
   // ===========================================================================
 
-  logic                       sweep_q;
-  logic         [  IDX_W-1:0] sweep_addr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sweep_q      <= 1'b1;
-      sweep_addr_q <= '0;
-    end else if (sweep_q) begin
-      sweep_addr_q <= sweep_addr_q + 1'b1;
-      if (sweep_addr_q == IDX_W'(NUM_CONN - 1)) sweep_q <= 1'b0;
-    end
-  end
-
-  logic                                  slot_re;
-  logic                                  slot_we;
+  logic sweep;
   logic [NUM_WIN*$bits(slot_t)+TIME_W:0] slot_rdata;
 
-  assign slot_re = (state_q == S_DISPATCH);
-  assign slot_we = sweep_q || ((state_q == S_WB) && slot_dirty_q);
-
-  hrm_ram_1r1w #(
-      .DEPTH(NUM_CONN),
-      .WIDTH(NUM_WIN * $bits(slot_t) + TIME_W + 1)
-  ) u_slot (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (slot_re),
-      .raddr_i(IDX_W'(job_q.conn)),
-      .rdata_o(slot_rdata),
-      .we_i   (slot_we),
-      .waddr_i(sweep_q ? sweep_addr_q : IDX_W'(job_q.conn)),
-      .wdata_i(sweep_q ? '0 : {slot_q, us_seen_q, us_last_q})
+  hrm_ack_proc_slots #(
+      .NUM_CONN(NUM_CONN)
+  ) u_slots (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .re_i        (state_q == S_DISPATCH),
+      .we_i        ((state_q == S_WB) && slot_dirty_q),
+      .conn_i      (IDX_W'(job_q.conn)),
+      .slots_i     (slot_q),
+      .us_seen_i   (us_seen_q),
+      .us_last_i   (us_last_q),
+      .rdata_o     (slot_rdata),
+      .sweep_o     (sweep),
+      .kept_we_o   (kept_we_o),
+      .kept_waddr_o(kept_waddr_o),
+      .kept_wdata_o(kept_wdata_o)
   );
-
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      kept_wdata_o[w].waiting = !sweep_q && (slot_q[w].state == SLOT_WAITING);
-      kept_wdata_o[w].psn     = sweep_q ? '0 : slot_q[w].psn;
-    end
-  end
-
-  assign kept_we_o    = slot_we;
-  assign kept_waddr_o = sweep_q ? sweep_addr_q : IDX_W'(job_q.conn);
 
   // ===========================================================================
   // Derived values
   // ===========================================================================
 
-  assign job_ready_o  = (state_q == S_IDLE) && !sweep_q;
-  assign sweep_o      = sweep_q;
-  assign act_o        = (state_q != S_IDLE);
-  assign act_conn_o   = job_q.conn;
+  assign job_ready_o = (state_q == S_IDLE) && !sweep;
+  assign sweep_o     = sweep;
+  assign act_o       = (state_q != S_IDLE);
+  assign act_conn_o  = job_q.conn;
+
 
   // ===========================================================================
   // Teardown and retry-limit walk, with the ports while the sequencer waits
   // ===========================================================================
 
-  logic                      td_start;
-  logic                      td_done;
-  logic                      td_busy;
-  logic                      td_st_valid;
-  desc_t                     td_st_desc;
-  logic                      td_lk_valid;
-  desc_t                     td_lk_desc;
-  logic                      td_ref_valid;
-  ref_msg_t                  td_ref;
-  logic                      td_cpl_valid;
-  cpl_evt_t                  td_cpl;
-  list_t       [NUM_WIN-1:0] td_out;
-  ctrl_pkt_t                 us_ctrl;
-  hdr_resync_t               us_hdr;
-
-  // Full RESYNC with the oldest unacknowledged PSN of each window and the
-  // oldest request RSN, or the next values
-  always_comb begin
-    us_hdr                   = '0;
-    us_hdr.dst_cid           = ctx_q.remote_cid;
-    us_hdr.pkt_type          = PKT_RESYNC;
-    us_hdr.flags.full_resync = 1'b1;
-    us_hdr.pdata_psn         = ctx_q.win[WIN_PDATA].una;
-    us_hdr.psn               = ctx_q.win[WIN_DATA].una;
-    us_hdr.rsn               = us_rsn_valid_q ? us_rsn_q : ctx_q.next_rsn;
-    us_hdr.req_psn           = ctx_q.win[WIN_REQ].una;
-    us_ctrl                  = '0;
-    us_ctrl.conn             = job_q.conn;
-    us_ctrl.flow_label       = ctx_q.flow_label;
-    us_ctrl.pkt_type         = PKT_RESYNC;
-    us_ctrl.hdr              = HDR_W'(us_hdr);
-  end
+  logic                   td_start;
+  logic                   td_done;
+  logic                   td_busy;
+  logic                   td_st_valid;
+  desc_t                  td_st_desc;
+  logic                   td_lk_valid;
+  desc_t                  td_lk_desc;
+  logic                   td_ref_valid;
+  ref_msg_t               td_ref;
+  logic                   td_cpl_valid;
+  cpl_evt_t               td_cpl;
+  list_t    [NUM_WIN-1:0] td_out;
 
   assign td_start = (state_q == S_TD_START);
 
@@ -390,37 +332,85 @@ module hrm_ack_proc_serial
                         !td_busy;
   assign idle_o = (state_q == S_IDLE) && outputs_idle;
 
-  logic [63:0] rto_shift_d;
-  assign rto_shift_d = {32'd0, cfg_i.rto_min_ns} << ctx_q.rto_backoff;
+  // ===========================================================================
+  // NACK validation and window tests
+  // ===========================================================================
 
-  // Outstanding windows, and those a refusal exempts from the RTO
-  logic [NUM_WIN-1:0] win_busy;
-  logic [NUM_WIN-1:0] win_refused;
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      win_busy[w]    = (ctx_q.win[w].una != ctx_q.win[w].next);
-      win_refused[w] = ctx_q.win[w].refused;
-    end
-  end
+  logic                    desc_valid_d;
+  logic                    nack_match;
+  logic                    slot_keep;
+  logic      [NUM_WIN-1:0] win_busy;
+  logic      [NUM_WIN-1:0] win_refused;
+  logic      [NUM_WIN-1:0] win_wait;
+  logic      [NUM_WIN-1:0] win_waiting;
+  logic                    us_busy;
+  slot_t                   rnr_slot;
+  tx_win_t                 rnr_win;
+  tx_win_t                 rk_win;
+  win_e                    rk_next;
+  tx_win_t                 rk_nwin;
+  win_e                    rs_next;
+  tx_win_t                 rs_win;
+  ctrl_pkt_t               us_ctrl;
 
-  // Windows whose loss search stopped at an outstanding packet. The push at
-  // the push-data base counts only once a later push is data-acknowledged.
-  logic [NUM_WIN-1:0] win_wait;
-  logic [NUM_WIN-1:0] win_waiting;
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      automatic tx_win_t win;
-      automatic logic    left;
-      automatic logic    kept;
-      automatic logic    base_ok;
-      win = ctx_q.win[w];
-      left = seq_t'(win.rack_cnt) < seq_off(win.next, win.una);
-      kept = (slot_q[w].state != SLOT_EMPTY) && in_window(win.una, win.next, slot_q[w].psn);
-      base_ok = (win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (win.mark_acked != '0);
-      win_wait[w] = win.rack_wait;
-      win_waiting[w] = win_wait[w] && left && !win.refused && !win.resend && !kept && base_ok;
-    end
-  end
+  hrm_ack_proc_check u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_i         (ctx_q),
+      .conn_i        (job_q.conn),
+      .nack_i        (nack_hdr),
+      .st_i          (st_q),
+      .psn_i         (psn_q),
+      .slots_i       (slot_q),
+      .rnr_w_i       (rnr_w_q),
+      .rk_w_i        (rk_w_q),
+      .rk_set_i      (rk_set_q),
+      .rs_set_i      (rs_set_q),
+      .us_win_i      (us_win_q),
+      .us_rsn_valid_i(us_rsn_valid_q),
+      .us_rsn_i      (us_rsn_q),
+      .desc_valid_o  (desc_valid_d),
+      .nack_match_o  (nack_match),
+      .slot_keep_o   (slot_keep),
+      .win_busy_o    (win_busy),
+      .win_refused_o (win_refused),
+      .win_wait_o    (win_wait),
+      .win_waiting_o (win_waiting),
+      .us_busy_o     (us_busy),
+      .rnr_slot_o    (rnr_slot),
+      .rnr_win_o     (rnr_win),
+      .rk_win_o      (rk_win),
+      .rk_next_o     (rk_next),
+      .rk_nwin_o     (rk_nwin),
+      .rs_next_o     (rs_next),
+      .rs_win_o      (rs_win),
+      .us_ctrl_o     (us_ctrl)
+  );
+
+  // ===========================================================================
+  // Timer expiries
+  // ===========================================================================
+
+  time_t rto_expiry;
+  logic  rnr_arm_valid;
+  time_t rnr_arm_expiry;
+
+  hrm_ack_proc_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .now_i       (now_i),
+      .shift_i     (state_q == S_RTO1),
+      .cap_i       (state_q == S_RTO2),
+      .backoff_i   (ctx_q.rto_backoff),
+      .tlp_first_i (rk_job_q && ctx_q.tlp_armed),
+      .rto_expiry_o(rto_expiry),
+      .rnr_first_i (state_q == S_RNR_ARM1),
+      .slots_i     (slot_q),
+      .rnr_valid_o (rnr_arm_valid),
+      .rnr_expiry_o(rnr_arm_expiry)
+  );
+
 
   // Karn mark after a send
   function automatic tx_ctx_t mark_sent(tx_ctx_t c, win_e window, seq_t psn);
@@ -434,67 +424,6 @@ module hrm_ack_proc_serial
     end
     return n;
   endfunction
-
-  // Window state and slot of a window, by a constant-indexed select
-  function automatic tx_win_t win_of(tx_win_t [NUM_WIN-1:0] wins, win_e window);
-    win_of = wins[WIN_DATA];
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (window == win_e'(w)) win_of = wins[w];
-    end
-  endfunction
-
-  function automatic slot_t slot_of(slot_t [NUM_WIN-1:0] slots, win_e window);
-    slot_of = slots[WIN_DATA];
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (window == win_e'(w)) slot_of = slots[w];
-    end
-  endfunction
-
-  // Outstanding test of the examined descriptor
-  logic    psn_win_ok;
-  tx_win_t psn_win;
-  logic    desc_valid_d;
-  assign psn_win_ok   = (psn_q.window == WIN_DATA) || (psn_q.window == WIN_REQ) ||
-                        (psn_q.window == WIN_PDATA);
-  assign psn_win = win_of(ctx_q.win, psn_q.window);
-  assign desc_valid_d = psn_win_ok && (st_q.conn == job_q.conn) && (st_q.gen == ctx_q.gen) &&
-                        in_window(
-      psn_win.una, psn_win.next, psn_q.psn
-  );
-
-  logic nack_match;
-  assign nack_match = (psn_q.psn == nack_hdr.psn) && (psn_q.window == nack_hdr.flags.window) &&
-                      (st_q.rsn == nack_hdr.rsn);
-
-  // A refusal keeps the earlier packet still outstanding in its slot
-  slot_t slot_w;
-  logic  slot_keep;
-  assign slot_w = slot_of(slot_q, psn_q.window);
-  assign slot_keep = (slot_w.state != SLOT_EMPTY) && seq_le(
-      psn_win.una, slot_w.psn
-  ) && seq_lt(
-      slot_w.psn, psn_q.psn
-  );
-
-  // Window scanned for the full RESYNC
-  logic us_busy;
-  assign us_busy = (us_win_q == WIN_REQ) ? win_busy[WIN_REQ] : win_busy[WIN_DATA];
-
-  // The RNR slot served at an expiry, and the next window of a resend
-  slot_t   rnr_slot;
-  tx_win_t rnr_win;
-  tx_win_t rk_win;
-  win_e    rk_next;
-  tx_win_t rk_nwin;
-  win_e    rs_next;
-  tx_win_t rs_win;
-  assign rnr_slot = slot_of(slot_q, rnr_w_q);
-  assign rnr_win  = win_of(ctx_q.win, rnr_w_q);
-  assign rk_win   = win_of(ctx_q.win, rk_w_q);
-  assign rk_next  = first_win(rk_set_q);
-  assign rk_nwin  = win_of(ctx_q.win, rk_next);
-  assign rs_next  = first_win(rs_set_q);
-  assign rs_win   = win_of(ctx_q.win, rs_next);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -551,10 +480,6 @@ module hrm_ack_proc_serial
       slot_dirty_q   <= 1'b0;
       rnr_w_q        <= WIN_DATA;
       rnr_more_q     <= 1'b0;
-      arm_valid_q    <= 1'b0;
-      arm_time_q     <= '0;
-      rto_shift_q    <= '0;
-      rto_q          <= '0;
       cpl_q          <= '0;
       ref_q          <= '0;
       retx_q         <= '0;
@@ -891,30 +816,18 @@ module hrm_ack_proc_serial
         end
 
         // Timer arm: shift, cap, add
-        S_RTO1: begin
-          rto_shift_q <= rto_shift_d;
-          state_q     <= S_RTO2;
-        end
+        S_RTO1: state_q <= S_RTO2;
 
-        S_RTO2: begin
-          rto_q   <= ((rto_shift_q[63:32] != '0) || (rto_shift_q[31:0] > cfg_i.rto_max_ns)) ?
-              cfg_i.rto_max_ns : rto_shift_q[31:0];
-          state_q <= S_RTO3;
-        end
+        S_RTO2: state_q <= S_RTO3;
 
         S_RTO3: begin
-          // After a reorder expiry a probe still due keeps its own time
           tmr_valid_q <= 1'b1;
           tmr_q <= '{
               op: TMR_ARM,
               kind: TMR_RETX,
               index: CONN_W'(job_q.conn),
               gen: ctx_q.gen,
-              expiry:
-              now_i
-              + (
-              (rk_job_q && ctx_q.tlp_armed && (cfg_i.tlp_ns < rto_q)) ? cfg_i.tlp_ns : rto_q
-              )
+              expiry: rto_expiry
           };
           state_q <= ret_q;
         end
@@ -935,37 +848,17 @@ module hrm_ack_proc_serial
         end
 
         // Earliest refused window arms the RNR timer
-        S_RNR_ARM1: begin
-          arm_valid_q <= (slot_q[0].state == SLOT_REFUSED) || (slot_q[1].state == SLOT_REFUSED);
-          if ((slot_q[0].state == SLOT_REFUSED) && ((slot_q[1].state != SLOT_REFUSED) || time_le(
-                  slot_q[0].expiry, slot_q[1].expiry
-              ))) begin
-            arm_time_q <= slot_q[0].expiry;
-          end else begin
-            arm_time_q <= slot_q[1].expiry;
-          end
-          state_q <= S_RNR_ARM2;
-        end
+        S_RNR_ARM1: state_q <= S_RNR_ARM2;
 
         S_RNR_ARM2: begin
-          if ((slot_q[2].state == SLOT_REFUSED) || arm_valid_q) begin
+          if (rnr_arm_valid) begin
             tmr_valid_q <= 1'b1;
             tmr_q <= '{
                 op: TMR_ARM,
                 kind: TMR_RNR,
                 index: CONN_W'(job_q.conn),
                 gen: ctx_q.gen,
-                expiry:
-                (
-                (
-                slot_q[2].state == SLOT_REFUSED
-                ) && (
-                !arm_valid_q || time_le(slot_q[2].expiry, arm_time_q)
-                )
-                ) ?
-                slot_q[2].expiry
-                :
-                arm_time_q
+                expiry: rnr_arm_expiry
             };
           end
           state_q <= S_WB;

@@ -1,0 +1,241 @@
+// =============================================================================
+// hrm_ack_proc_intake.sv : ACK class decode and serial job choice
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_ack_proc_intake
+  import hrm_pkg::*;
+  import hrm_ack_proc_pkg::*;
+#(
+    parameter int unsigned POOL = 1024,
+    parameter int unsigned JOBS = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ACK and NACK class from the parser
+    input  logic     rx_valid_i,
+    output logic     rx_ready_o,
+    input  rx_ctrl_t rx_i,
+    output logic     nack_taken_o,
+
+    // Formatter reports
+    input  logic     done_valid_i,
+    output logic     done_ready_o,
+    input  tx_done_t done_i,
+
+    // Teardown commands and timer expiries
+    input  logic     td_valid_i,
+    output logic     td_ready_o,
+    input  conn_t    td_conn_i,
+    input  logic     exp_valid_i,
+    output logic     exp_ready_o,
+    input  tmr_exp_t exp_i,
+
+    // Release path
+    output logic                ack_valid_o,
+    input  logic                ack_ready_i,
+    output ack_job_t            ack_o,
+    output logic                want_valid_o,
+    input  logic     [JOBS-1:0] rel_held_i,
+    input  logic     [JOBS-1:0] rel_used_i,
+    input  conn_t    [JOBS-1:0] rel_held_conn_i,
+    input  logic                rel_evt_idle_i,
+    input  logic                loss_idle_i,
+
+    // Serial engine
+    input  logic      sweep_i,
+    output logic      job_valid_o,
+    input  logic      job_ready_i,
+    output slow_job_t job_o
+);
+
+  localparam int unsigned DONE_DEPTH = 4;
+  localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
+
+  // ===========================================================================
+  // Formatter reports with a read error
+  // ===========================================================================
+
+  logic                                done_in_ready;
+  logic                                done_q_valid;
+  logic                                done_q_pop;
+  tx_done_t                            done_head;
+  logic     [$clog2(DONE_DEPTH+1)-1:0] done_count;
+
+  assign done_ready_o = !done_i.read_err || done_in_ready;
+
+  hrm_fifo #(
+      .DEPTH(DONE_DEPTH),
+      .WIDTH($bits(tx_done_t))
+  ) u_done (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done_valid_i && done_i.read_err),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (done_i),
+      .out_valid_o(done_q_valid),
+      .out_ready_i(done_q_pop),
+      .out_data_o (done_head),
+      .count_o    (done_count)
+  );
+
+  // ===========================================================================
+  // ACK class: ACKs to the release path, NACKs to the serial engine
+  // ===========================================================================
+
+  // A 32-byte image sits in the low bits of the header field and an EACK
+  // fills it; both are kept with byte 0 at the top from here on
+  logic                  rx_eack;
+  logic      [HDR_W-1:0] rx_hdr;
+  hdr_base_t             rx_base;
+  hdr_ack_t              rx_ack;
+  hdr_nack_t             rx_nack;
+  logic                  rx_is_ack;
+  logic                  rx_is_nack;
+
+  assign rx_eack    = (rx_i.hdr[HDR_W-33-:8] == PKT_EACK);
+  assign rx_hdr     = rx_eack ? rx_i.hdr : {rx_i.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
+  assign rx_base    = hdr_base_t'(rx_hdr[HDR_W-1-:SHORT_W]);
+  assign rx_ack     = hdr_ack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
+  assign rx_nack    = hdr_nack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
+  assign rx_is_ack  = (rx_base.pkt_type == PKT_BACK) || (rx_base.pkt_type == PKT_EACK);
+  assign rx_is_nack = (rx_base.pkt_type == PKT_NACK);
+
+  hdr_eack_t rx_eack_hdr;
+  assign rx_eack_hdr = hdr_eack_t'(rx_hdr);
+
+  always_comb begin
+    ack_o = '0;
+    ack_o.conn = rx_i.conn;
+    ack_o.arrival = rx_i.arrival;
+    ack_o.cum[WIN_DATA] = rx_ack.data_cum;
+    ack_o.cum[WIN_REQ] = rx_ack.req_cum;
+    ack_o.cum[WIN_PDATA] = rx_ack.pdata_cum;
+    ack_o.echo_win       = (rx_ack.flags.window == WIN_REQ) ? WIN_REQ :
+                           (rx_ack.flags.window == WIN_PDATA) ? WIN_PDATA : WIN_DATA;
+    ack_o.echo_t1 = rx_ack.echo_t1[TIME_W-1:0];
+    ack_o.echo_psn = rx_ack.echo_psn;
+    ack_o.hold_ns = rx_ack.hold_ns;
+    if (rx_eack) begin
+      ack_o.bm.data_ack  = rx_eack_hdr.data_ack;
+      ack_o.bm.data_rx   = rx_eack_hdr.data_rx;
+      ack_o.bm.req_rx    = rx_eack_hdr.req_rx;
+      ack_o.bm.pdata_ack = rx_eack_hdr.pdata_ack;
+    end
+  end
+
+  assign ack_valid_o = !sweep_i && rx_valid_i && rx_is_ack;
+
+  // ===========================================================================
+  // Serial jobs: teardown, timer expiries, read errors, then NACKs
+  // ===========================================================================
+
+  logic      job_valid;
+  slow_job_t job;
+  logic      job_held;
+  logic      job_take;
+  logic      exp_useful;
+
+  assign exp_useful = (exp_i.kind == TMR_RETX) || (exp_i.kind == TMR_RNR);
+
+  // A NACK at the head of the ACK class holds every ACK behind it, and
+  // without ACKs more retransmission timers expire. It therefore goes
+  // ahead of the expiries after one expiry job has been taken while it
+  // waits.
+  logic nack_wait, nack_held, nack_first, nack_turn_q;
+
+  assign nack_wait = rx_valid_i && rx_is_nack;
+
+  always_comb begin
+    nack_held = 1'b0;
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      if (rel_used_i[e] && (rel_held_conn_i[e] == rx_i.conn)) nack_held = 1'b1;
+    end
+  end
+
+  assign nack_first = nack_wait && nack_turn_q && !nack_held;
+
+  always_comb begin
+    job       = '0;
+    job_valid = 1'b1;
+    if (td_valid_i) begin
+      job.kind = J_TD;
+      job.conn = td_conn_i;
+    end else if (nack_first) begin
+      job.kind    = J_NACK;
+      job.conn    = rx_i.conn;
+      job.arrival = rx_i.arrival;
+      job.hdr     = rx_hdr;
+      job.desc    = desc_t'(rx_nack.handle);
+      job.desc_ok = (rx_nack.handle < POOL);
+    end else if (exp_valid_i && exp_useful) begin
+      job.kind = (exp_i.kind == TMR_RETX) ? J_RTO : J_RNR;
+      job.conn = conn_t'(exp_i.index);
+      job.gen  = exp_i.gen;
+    end else if (!exp_valid_i && done_q_valid) begin
+      job.kind    = J_DONE;
+      job.conn    = done_head.conn;
+      job.desc    = done_head.desc;
+      job.desc_ok = 1'b1;
+    end else if (!exp_valid_i && rx_valid_i && rx_is_nack) begin
+      job.kind    = J_NACK;
+      job.conn    = rx_i.conn;
+      job.arrival = rx_i.arrival;
+      job.hdr     = rx_hdr;
+      job.desc    = desc_t'(rx_nack.handle);
+      job.desc_ok = (rx_nack.handle < POOL);
+    end else begin
+      job_valid = 1'b0;
+    end
+  end
+
+  // A job waits while the release path holds its connection. A NACK also
+  // waits for ACKs of its connection that came before it and still wait
+  // for their lock, and those do not yield to it.
+  always_comb begin
+    job_held = 1'b0;
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      if (((job.kind == J_NACK) ? rel_used_i[e] : rel_held_i[e]) &&
+          (rel_held_conn_i[e] == job.conn)) begin
+        job_held = 1'b1;
+      end
+    end
+  end
+
+  assign job_valid_o = job_valid && !job_held && rel_evt_idle_i && loss_idle_i;
+  assign job_o = job;
+  assign job_take = job_valid_o && job_ready_i;
+  assign want_valid_o = job_valid && !sweep_i && (job.kind != J_NACK);
+
+  assign td_ready_o = job_take && (job.kind == J_TD);
+  assign exp_ready_o = !sweep_i && exp_valid_i && !td_valid_i &&
+                       (!exp_useful || (job_take && ((job.kind == J_RTO) || (job.kind == J_RNR))));
+  assign done_q_pop = job_take && (job.kind == J_DONE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nack_turn_q <= 1'b0;
+    end else if (job_take && (job.kind == J_NACK)) begin
+      nack_turn_q <= 1'b0;
+    end else if (job_take && nack_wait && ((job.kind == J_RTO) || (job.kind == J_RNR))) begin
+      nack_turn_q <= 1'b1;
+    end
+  end
+
+  assign rx_ready_o = !sweep_i && rx_valid_i &&
+                      (rx_is_ack ? ack_ready_i :
+                       rx_is_nack ? (job_take && (job.kind == J_NACK)) : 1'b1);
+
+  assign nack_taken_o = rx_valid_i && rx_ready_o && rx_is_nack;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT(a_done_queue, done_count <= ($clog2(DONE_DEPTH + 1))'(DONE_DEPTH), clk_i, rst_ni)
+  `HRM_ASSERT(a_one_take, $onehot0({td_ready_o, done_q_pop, exp_ready_o && exp_useful, nack_taken_o
+                                     }), clk_i, rst_ni)
+
+endmodule
