@@ -79,8 +79,17 @@ module hrm_ack_gen
     ack_req_t req;
   } op_t;
 
-  time_t now;
-  assign now = ts_i[TIME_W-1:0];
+  // The time is registered where it enters, so no sum hangs off the wide
+  // fan-out of the timestamp. Timer arms take the time of the cycle before.
+  time_t time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= ts_i[TIME_W-1:0];
+    end
+  end
 
   // Inputs are refused in reset and until the first edge after it
   logic running_q;
@@ -115,7 +124,7 @@ module hrm_ack_gen
     arm_cmd.kind   = TMR_ACK;
     arm_cmd.index  = CONN_W'(is_arm[0] ? req_i[0].conn : req_i[1].conn);
     arm_cmd.gen    = '0;
-    arm_cmd.expiry = now + cfg_i.ack_delay_ns;
+    arm_cmd.expiry = time_q + cfg_i.ack_delay_ns;
   end
 
   hrm_fifo #(
@@ -232,7 +241,7 @@ module hrm_ack_gen
 
   // The packet leaves from the response cycle to keep the ACK bound, so the
   // rate-limit test compares a stamp with registered interval bounds rather
-  // than subtracting and comparing in one stage. The time is one cycle old.
+  // than subtracting and comparing in one stage. The time is two cycles old.
   time_t now_q, oos_lo_q, nack_lo_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,9 +250,9 @@ module hrm_ack_gen
       oos_lo_q  <= '0;
       nack_lo_q <= '0;
     end else begin
-      now_q     <= now;
-      oos_lo_q  <= now - cfg_i.oos_interval_ns;
-      nack_lo_q <= now - cfg_i.nack_interval_ns;
+      now_q     <= time_q;
+      oos_lo_q  <= time_q - cfg_i.oos_interval_ns;
+      nack_lo_q <= time_q - cfg_i.nack_interval_ns;
     end
   end
 

@@ -280,8 +280,8 @@ module tb;
     w    = mdl[conn];
     nw   = w;
     send = 0;
-    // Rate limits use the time of the cycle before the response
-    now  = TS0 + (rsp_cyc - 1) * 2;
+    // Rate limits use the time of two cycles before the response
+    now  = TS0 + (rsp_cyc - 2) * 2;
     if (o.src == 2 || o.r.reason != AR_NACK) begin
       // A threshold request already covered by an earlier ACK sends nothing
       if (w.c.state == CONN_OPEN &&
@@ -392,7 +392,8 @@ module tb;
             t.op     = TMR_ARM;
             t.kind   = TMR_ACK;
             t.index  = CONN_W'(req[p].conn);
-            t.expiry = time_t'(ts) + cfg.ack_delay_ns;
+            // The arm uses the time of the cycle before
+            t.expiry = time_t'(TS0 + 64'(cycle - 1) * 2) + cfg.ack_delay_ns;
             exp_tmr.push_back(t);
           end else begin
             op_q.push_back('{p, req[p], cycle});
