@@ -141,6 +141,18 @@ module hrm_ack_proc
   time_t now;
   assign now = ts_i[TIME_W-1:0];
 
+  // The serial engine takes the time from a register of its own, so its
+  // expiry sums start at a flop. Its timers and slots run a cycle late.
+  time_t serial_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serial_now_q <= '0;
+    end else begin
+      serial_now_q <= now;
+    end
+  end
+
   // ===========================================================================
   // ACK class decode and serial job choice
   // ===========================================================================
@@ -420,7 +432,7 @@ module hrm_ack_proc
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
-      .now_i          (now),
+      .now_i          (serial_now_q),
       .job_valid_i    (job_valid),
       .job_ready_o    (slow_ready),
       .job_i          (job),
