@@ -163,12 +163,11 @@ module hrm_ack_proc_serial
 
   // Descriptor under examination
   desc_t desc_q;
-  desc_static_t st_q;
-  desc_psn_t psn_q;
-  logic st_pend_q;
-  logic psn_pend_q;
-  logic st_wait_q;
-  logic psn_wait_q;
+  desc_static_t st_data;
+  desc_psn_t psn_data;
+  logic st_wait;
+  logic psn_wait;
+  logic lk_wait;
 
   // One send
   desc_kind_e send_kind_q;
@@ -204,33 +203,15 @@ module hrm_ack_proc_serial
   win_e rnr_w_q;
   logic rnr_more_q;
 
-  // Output registers
-  logic cpl_valid_q;
-  logic ctrl_valid_q;
-  ctrl_pkt_t ctrl_q;
 
   // Full RESYNC: the request window is scanned first, then the push-data
   // window up to its first request packet
   win_e us_win_q;
   logic us_rsn_valid_q;
   seq_t us_rsn_q;
-  cpl_evt_t cpl_q;
-  logic ref_valid_q;
-  ref_msg_t ref_q;
-  logic retx_valid_q;
-  retx_req_t retx_q;
-  logic wake_valid_q;
-  logic rue_valid_q;
-  rue_evt_t rue_q;
-  logic tmr_valid_q;
-  tmr_cmd_t tmr_q;
-  logic tmr2_valid_q;
-  tmr_cmd_t tmr2_q;
   logic ctx_req_q;
   logic wb_q;
   logic td_done_q;
-  logic lk_pend_q;
-  logic lk_wait_q;
   cpl_status_e walk_status_q;
   logic err_q;
   err_evt_t err_evt_q;
@@ -326,11 +307,6 @@ module hrm_ack_proc_serial
       .cpl_o         (td_cpl)
   );
 
-  logic outputs_idle;
-  assign outputs_idle = !cpl_valid_q && !ref_valid_q && !retx_valid_q && !wake_valid_q &&
-                        !rue_valid_q && !tmr_valid_q && !tmr2_valid_q && !ctrl_valid_q &&
-                        !td_busy;
-  assign idle_o = (state_q == S_IDLE) && outputs_idle;
 
   // ===========================================================================
   // NACK validation and window tests
@@ -359,8 +335,8 @@ module hrm_ack_proc_serial
       .ctx_i         (ctx_q),
       .conn_i        (job_q.conn),
       .nack_i        (nack_hdr),
-      .st_i          (st_q),
-      .psn_i         (psn_q),
+      .st_i          (st_data),
+      .psn_i         (psn_data),
       .slots_i       (slot_q),
       .rnr_w_i       (rnr_w_q),
       .rk_w_i        (rk_w_q),
@@ -412,6 +388,146 @@ module hrm_ack_proc_serial
   );
 
 
+  // ===========================================================================
+  // Descriptor reads
+  // ===========================================================================
+
+  logic desc_fields;
+  logic desc_static;
+  logic desc_link;
+
+  // Static and PSN fields for a check, the static fields alone for the
+  // RESYNC scan, and links for the walks
+  assign desc_fields = (state_q == S_DESC_RD);
+  assign desc_static = ((state_q == S_US_NEXT) && us_busy) ||
+                       ((state_q == S_US_LINK) && lk_rsp_valid_i);
+  assign desc_link   = ((state_q == S_DESC_RD) && rs_walk_q && (rs_cur_q != rs_tail_q)) ||
+                       ((state_q == S_US_CHK) && (us_win_q != WIN_REQ) &&
+                        (st_data.kind == DK_PULL_DATA) && (rs_cur_q != rs_tail_q)) ||
+                       ((state_q == S_RK_NEXT) && (rk_set_q != '0) && (rk_nwin.rack_cnt != '0));
+
+  hrm_ack_proc_rd #(
+      .POOL(POOL)
+  ) u_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fields_i       (desc_fields),
+      .static_i       (desc_static),
+      .link_i         (desc_link),
+      .desc_i         (desc_q),
+      .st_take_i      ((state_q == S_DESC_WAIT) || (state_q == S_US_WAIT)),
+      .psn_take_i     (state_q == S_DESC_WAIT),
+      .st_o           (st_data),
+      .psn_o          (psn_data),
+      .st_wait_o      (st_wait),
+      .psn_wait_o     (psn_wait),
+      .lk_wait_o      (lk_wait),
+      .td_busy_i      (td_busy),
+      .td_st_valid_i  (td_st_valid),
+      .td_st_desc_i   (td_st_desc),
+      .td_lk_valid_i  (td_lk_valid),
+      .td_lk_desc_i   (td_lk_desc),
+      .st_rd_valid_o  (st_rd_valid_o),
+      .st_rd_ready_i  (st_rd_ready_i),
+      .st_rd_desc_o   (st_rd_desc_o),
+      .st_rsp_valid_i (st_rsp_valid_i),
+      .st_rsp_data_i  (st_rsp_data_i),
+      .psn_rd_valid_o (psn_rd_valid_o),
+      .psn_rd_ready_i (psn_rd_ready_i),
+      .psn_rd_desc_o  (psn_rd_desc_o),
+      .psn_rsp_valid_i(psn_rsp_valid_i),
+      .psn_rsp_data_i (psn_rsp_data_i),
+      .lk_rd_valid_o  (lk_rd_valid_o),
+      .lk_rd_ready_i  (lk_rd_ready_i),
+      .lk_rd_desc_o   (lk_rd_desc_o),
+      .lk_rsp_valid_i (lk_rsp_valid_i)
+  );
+
+  // ===========================================================================
+  // Output registers
+  // ===========================================================================
+
+  logic rnr_kept;
+  logic sched_wake;
+  logic rnr_wake;
+  logic rue_load;
+  logic ref_busy;
+  logic retx_busy;
+  logic emit_idle;
+  logic outputs_idle;
+
+  // The kept packet of an RNR expiry is still outstanding, and a wake is
+  // due when the resend of its window starts instead
+  assign rnr_kept = desc_valid_d && (psn_data.psn == rnr_slot.psn) && (psn_data.window == rnr_w_q);
+  assign sched_wake = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
+  assign rnr_wake   = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q &&
+                      (job_q.kind != J_NACK) && (job_q.kind != J_DONE) && !rnr_kept &&
+                      rnr_win.out.valid && sched_wake;
+
+  // Rate event after an RTO, and after a reorder expiry that sent a packet
+  assign rue_load   = ((state_q == S_RTO_NEXT) && (rs_set_q == '0) && rto_count_q && !probe_q) ||
+                      ((state_q == S_RK_NEXT) && (rk_set_q == '0) && rk_sent_q);
+
+  hrm_ack_proc_emit u_emit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now_i),
+      .conn_i        (job_q.conn),
+      .ctx_i         (ctx_q),
+      .cpl_load_i    ((state_q == S_CIE_CPL) && (st_data.kind == DK_PUSH)),
+      .cpl_desc_i    (job_q.desc),
+      .cpl_status_i  ((job_q.kind == J_NACK) ? CPL_CIE : CPL_HOST_ERR),
+      .cpl_code_i    ((job_q.kind == J_NACK) ? nack_hdr.code : 8'd0),
+      .ref_load_i    ((state_q == S_SEND_REF) && !ref_busy),
+      .retx_load_i   ((state_q == S_SEND_CMD) && !ref_busy && !retx_busy),
+      .desc_i        (desc_q),
+      .pkt_type_i    (send_fill_q ? PKT_RESYNC : pkt_of(send_kind_q)),
+      .window_i      (send_win_q),
+      .psn_i         (send_psn_q),
+      .host_err_i    (send_herr_q),
+      .wake_load_i   (rnr_wake),
+      .rue_load_i    (rue_load),
+      .rue_kind_i    ((state_q == S_RK_NEXT) ? RUE_RETX : RUE_TIMEOUT),
+      .tmr_arm_i     ((state_q == S_RTO3) || ((state_q == S_RNR_ARM2) && rnr_arm_valid)),
+      .tmr_kind_i    ((state_q == S_RTO3) ? TMR_RETX : TMR_RNR),
+      .tmr_expiry_i  ((state_q == S_RTO3) ? rto_expiry : rnr_arm_expiry),
+      .tmr_cancel_i  ((state_q == S_TD_WAIT) && td_done),
+      .ctrl_load_i   (state_q == S_US_SEND),
+      .ctrl_i        (us_ctrl),
+      .td_busy_i     (td_busy),
+      .td_ref_valid_i(td_ref_valid),
+      .td_ref_i      (td_ref),
+      .td_cpl_valid_i(td_cpl_valid),
+      .td_cpl_i      (td_cpl),
+      .ref_busy_o    (ref_busy),
+      .retx_busy_o   (retx_busy),
+      .idle_o        (emit_idle),
+      .cpl_valid_o   (cpl_valid_o),
+      .cpl_ready_i   (cpl_ready_i),
+      .cpl_o         (cpl_o),
+      .ref_valid_o   (ref_valid_o),
+      .ref_ready_i   (ref_ready_i),
+      .ref_o         (ref_o),
+      .retx_valid_o  (retx_valid_o),
+      .retx_ready_i  (retx_ready_i),
+      .retx_o        (retx_o),
+      .wake_valid_o  (wake_valid_o),
+      .wake_ready_i  (wake_ready_i),
+      .wake_o        (wake_o),
+      .rue_valid_o   (rue_valid_o),
+      .rue_ready_i   (rue_ready_i),
+      .rue_o         (rue_o),
+      .tmr_valid_o   (tmr_valid_o),
+      .tmr_ready_i   (tmr_ready_i),
+      .tmr_o         (tmr_o),
+      .ctrl_valid_o  (ctrl_valid_o),
+      .ctrl_ready_i  (ctrl_ready_i),
+      .ctrl_o        (ctrl_o)
+  );
+
+  assign outputs_idle = emit_idle && !td_busy;
+  assign idle_o       = (state_q == S_IDLE) && outputs_idle;
+
   // Karn mark after a send
   function automatic tx_ctx_t mark_sent(tx_ctx_t c, win_e window, seq_t psn);
     tx_ctx_t n;
@@ -438,23 +554,9 @@ module hrm_ack_proc_serial
       td_done_q      <= 1'b0;
       err_q          <= 1'b0;
       stat_q         <= '0;
-      cpl_valid_q    <= 1'b0;
-      ctrl_valid_q   <= 1'b0;
       us_win_q       <= WIN_REQ;
       us_rsn_valid_q <= 1'b0;
       us_rsn_q       <= '0;
-      ref_valid_q    <= 1'b0;
-      retx_valid_q   <= 1'b0;
-      wake_valid_q   <= 1'b0;
-      rue_valid_q    <= 1'b0;
-      tmr_valid_q    <= 1'b0;
-      tmr2_valid_q   <= 1'b0;
-      st_pend_q      <= 1'b0;
-      psn_pend_q     <= 1'b0;
-      st_wait_q      <= 1'b0;
-      psn_wait_q     <= 1'b0;
-      lk_pend_q      <= 1'b0;
-      lk_wait_q      <= 1'b0;
       ctx_q          <= '0;
       desc_q         <= '0;
       send_kind_q    <= DK_PUSH;
@@ -480,12 +582,6 @@ module hrm_ack_proc_serial
       slot_dirty_q   <= 1'b0;
       rnr_w_q        <= WIN_DATA;
       rnr_more_q     <= 1'b0;
-      cpl_q          <= '0;
-      ref_q          <= '0;
-      retx_q         <= '0;
-      rue_q          <= '0;
-      tmr_q          <= '0;
-      tmr2_q         <= '0;
       err_evt_q      <= '0;
     end else begin
       wb_q      <= 1'b0;
@@ -493,25 +589,8 @@ module hrm_ack_proc_serial
       err_q     <= 1'b0;
       stat_q    <= '0;
 
-      // Output handshakes
-      if (cpl_valid_q && cpl_ready_i) cpl_valid_q <= 1'b0;
-      if (ctrl_valid_q && ctrl_ready_i) ctrl_valid_q <= 1'b0;
-      if (ref_valid_q && ref_ready_i) ref_valid_q <= 1'b0;
-      if (retx_valid_o && retx_ready_i) retx_valid_q <= 1'b0;
-      if (wake_valid_o && wake_ready_i) wake_valid_q <= 1'b0;
-      if (rue_valid_o && rue_ready_i) rue_valid_q <= 1'b0;
-      if (tmr_valid_o && tmr_ready_i) begin
-        tmr_valid_q  <= tmr2_valid_q;
-        tmr2_valid_q <= 1'b0;
-        tmr_q        <= tmr2_q;
-      end
+      // Port handshakes
       if (ctx_req_valid_o && ctx_req_ready_i) ctx_req_q <= 1'b0;
-      if (st_pend_q && st_rd_ready_i) st_pend_q <= 1'b0;
-      if (psn_rd_valid_o && psn_rd_ready_i) psn_pend_q <= 1'b0;
-      if (st_rsp_valid_i && !td_busy) st_wait_q <= 1'b0;
-      if (psn_rsp_valid_i) psn_wait_q <= 1'b0;
-      if (lk_pend_q && lk_rd_ready_i) lk_pend_q <= 1'b0;
-      if (lk_rsp_valid_i && !td_busy) lk_wait_q <= 1'b0;
 
       case (state_q)
         // -------------------------------------------------------------------
@@ -628,34 +707,24 @@ module hrm_ack_proc_serial
 
         // -------------------------------------------------------------------
         // A resend walk reads the link together with the fields
-        S_DESC_RD: begin
-          st_pend_q  <= 1'b1;
-          psn_pend_q <= 1'b1;
-          st_wait_q  <= 1'b1;
-          psn_wait_q <= 1'b1;
-          if (rs_walk_q && (rs_cur_q != rs_tail_q)) begin
-            lk_pend_q <= 1'b1;
-            lk_wait_q <= 1'b1;
-          end
-          state_q <= S_DESC_WAIT;
-        end
+        S_DESC_RD: state_q <= S_DESC_WAIT;
 
         S_DESC_WAIT: begin
-          if ((!st_wait_q || st_rsp_valid_i) && (!psn_wait_q || psn_rsp_valid_i)) begin
+          if ((!st_wait || st_rsp_valid_i) && (!psn_wait || psn_rsp_valid_i)) begin
             state_q <= S_DESC_CHK;
           end
         end
 
         S_DESC_CHK: begin
-          send_kind_q <= st_q.kind;
-          send_win_q  <= psn_q.window;
-          send_psn_q  <= psn_q.psn;
+          send_kind_q <= st_data.kind;
+          send_win_q  <= psn_data.window;
+          send_psn_q  <= psn_data.psn;
           send_fill_q <= 1'b0;
           state_q     <= S_WB;
           if (rk_job_q) begin
             state_q <= S_RK_NEXT;
-            if (desc_valid_d && (psn_q.window == rk_w_q) &&
-                (psn_q.psn == rk_win.una + seq_t'(rk_win.rack_cnt)) &&
+            if (desc_valid_d && (psn_data.window == rk_w_q) &&
+                (psn_data.psn == rk_win.una + seq_t'(rk_win.rack_cnt)) &&
                 !acked_i[desc_q[AW-1:0]]) begin
               for (int unsigned w = 0; w < NUM_WIN; w++) begin
                 if (rk_w_q == win_e'(w)) begin
@@ -678,16 +747,16 @@ module hrm_ack_proc_serial
                 if (desc_valid_d && nack_match) begin
                   case (nack_hdr.kind)
                     NACK_RNR, NACK_RESOURCE: begin
-                      slot_dirty_q                    <= 1'b1;
-                      slot_q[psn_q.window].state      <= SLOT_REFUSED;
-                      slot_q[psn_q.window].expiry     <= now_i + nack_hdr.retry_ns;
-                      ctx_q.win[psn_q.window].refused <= 1'b1;
+                      slot_dirty_q                       <= 1'b1;
+                      slot_q[psn_data.window].state      <= SLOT_REFUSED;
+                      slot_q[psn_data.window].expiry     <= now_i + nack_hdr.retry_ns;
+                      ctx_q.win[psn_data.window].refused <= 1'b1;
                       // A resend under way ends, and starts again once the
                       // new kept packet is acknowledged
-                      ctx_q.win[psn_q.window].resend  <= 1'b0;
+                      ctx_q.win[psn_data.window].resend  <= 1'b0;
                       if (!slot_keep) begin
-                        slot_q[psn_q.window].psn  <= psn_q.psn;
-                        slot_q[psn_q.window].desc <= desc_q;
+                        slot_q[psn_data.window].psn  <= psn_data.psn;
+                        slot_q[psn_data.window].desc <= desc_q;
                       end
                       state_q <= S_RNR_ARM1;
                     end
@@ -706,7 +775,7 @@ module hrm_ack_proc_serial
                 ctx_q.win[rnr_w_q].refused <= 1'b0;
                 ret_q                      <= S_RNR_NEXT;
                 state_q                    <= S_RNR_NEXT;
-                if (desc_valid_d && (psn_q.psn == rnr_slot.psn) && (psn_q.window == rnr_w_q)) begin
+                if (rnr_kept) begin
                   slot_q[rnr_w_q].state <= SLOT_WAITING;
                   state_q               <= S_SEND_REF;
                 end else begin
@@ -717,10 +786,7 @@ module hrm_ack_proc_serial
                     ctx_q.win[rnr_w_q].resend_desc <= rnr_win.out.head;
                     ctx_q.win[rnr_w_q].retx_valid  <= 1'b1;
                     ctx_q.win[rnr_w_q].retx_hi     <= rnr_win.next - seq_t'(1);
-                    if ((ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED)) begin
-                      ctx_q.sched  <= SCH_RING;
-                      wake_valid_q <= 1'b1;
-                    end
+                    if (sched_wake) ctx_q.sched <= SCH_RING;
                   end
                 end
               end
@@ -731,17 +797,8 @@ module hrm_ack_proc_serial
         // Error completion, then a filling RESYNC for the PSN. A pull
         // response that failed its read goes again as an error PULL_DATA.
         S_CIE_CPL: begin
-          if (st_q.kind == DK_PUSH) begin
-            cpl_valid_q <= 1'b1;
-            cpl_q <= '{
-                desc: job_q.desc,
-                conn: job_q.conn,
-                status: (job_q.kind == J_NACK) ? CPL_CIE : CPL_HOST_ERR,
-                code: (job_q.kind == J_NACK) ? nack_hdr.code : 8'd0
-            };
-          end
-          send_fill_q <= !((job_q.kind == J_DONE) && (st_q.kind == DK_PULL_DATA));
-          send_herr_q <= (job_q.kind == J_DONE) && (st_q.kind == DK_PULL_DATA);
+          send_fill_q <= !((job_q.kind == J_DONE) && (st_data.kind == DK_PULL_DATA));
+          send_herr_q <= (job_q.kind == J_DONE) && (st_data.kind == DK_PULL_DATA);
           ret_q       <= S_WB;
           state_q     <= S_SEND_REF;
         end
@@ -749,29 +806,11 @@ module hrm_ack_proc_serial
         // -------------------------------------------------------------------
         // One send: the send reference is accepted before the command leaves
         S_SEND_REF: begin
-          if (!ref_valid_q) begin
-            ref_valid_q <= 1'b1;
-            ref_q       <= '{desc: desc_q, kind: REF_SEND, take: 1'b1};
-            state_q     <= S_SEND_CMD;
-          end
+          if (!ref_busy) state_q <= S_SEND_CMD;
         end
 
         S_SEND_CMD: begin
-          if (!ref_valid_q && !retx_valid_q) begin
-            retx_valid_q <= 1'b1;
-            retx_q <= '{
-                desc: desc_q,
-                conn: job_q.conn,
-                remote_cid: ctx_q.remote_cid,
-                flow_label: ctx_q.flow_label,
-                pkt_type: send_fill_q ? PKT_RESYNC : pkt_of(send_kind_q),
-                window: send_win_q,
-                psn: send_psn_q,
-                retx: 1'b1,
-                ack_req: 1'b1,
-                ordered: ctx_q.ordered,
-                host_err: send_herr_q
-            };
+          if (!ref_busy && !retx_busy) begin
             send_herr_q <= 1'b0;
             ctx_q <= mark_sent(ctx_q, send_win_q, send_psn_q);
             state_q <= ret_q;
@@ -800,16 +839,6 @@ module hrm_ack_proc_serial
           end else begin
             ctx_q.rto_backoff <= (ctx_q.rto_backoff == 4'(BACKOFF_MAX)) ?
                 ctx_q.rto_backoff : ctx_q.rto_backoff + 4'd1;
-            rue_valid_q <= 1'b1;
-            rue_q <= '{
-                conn: job_q.conn,
-                kind: RUE_TIMEOUT,
-                sample_valid: 1'b0,
-                fabric_ns: '0,
-                host_ns: '0,
-                acked: '0,
-                now: now_i
-            };
             ret_q <= S_WB;
             state_q <= S_RTO1;
           end
@@ -820,17 +849,7 @@ module hrm_ack_proc_serial
 
         S_RTO2: state_q <= S_RTO3;
 
-        S_RTO3: begin
-          tmr_valid_q <= 1'b1;
-          tmr_q <= '{
-              op: TMR_ARM,
-              kind: TMR_RETX,
-              index: CONN_W'(job_q.conn),
-              gen: ctx_q.gen,
-              expiry: rto_expiry
-          };
-          state_q <= ret_q;
-        end
+        S_RTO3: state_q <= ret_q;
 
         // -------------------------------------------------------------------
         // RNR expiry: each window whose delay has passed
@@ -850,19 +869,7 @@ module hrm_ack_proc_serial
         // Earliest refused window arms the RNR timer
         S_RNR_ARM1: state_q <= S_RNR_ARM2;
 
-        S_RNR_ARM2: begin
-          if (rnr_arm_valid) begin
-            tmr_valid_q <= 1'b1;
-            tmr_q <= '{
-                op: TMR_ARM,
-                kind: TMR_RNR,
-                index: CONN_W'(job_q.conn),
-                gen: ctx_q.gen,
-                expiry: rnr_arm_expiry
-            };
-          end
-          state_q <= S_WB;
-        end
+        S_RNR_ARM2: state_q <= S_WB;
 
         // -------------------------------------------------------------------
         // Teardown and retry limit: walk every list of the connection
@@ -888,22 +895,6 @@ module hrm_ack_proc_serial
               ctx_q.state <= CONN_CLOSED;
               ctx_q.gen   <= ctx_q.gen + 1'b1;
             end
-            tmr_valid_q <= 1'b1;
-            tmr2_valid_q <= 1'b1;
-            tmr_q <= '{
-                op: TMR_CANCEL,
-                kind: TMR_RETX,
-                index: CONN_W'(job_q.conn),
-                gen: ctx_q.gen,
-                expiry: '0
-            };
-            tmr2_q <= '{
-                op: TMR_CANCEL,
-                kind: TMR_RNR,
-                index: CONN_W'(job_q.conn),
-                gen: ctx_q.gen,
-                expiry: '0
-            };
             state_q <= S_WB;
           end
         end
@@ -919,7 +910,7 @@ module hrm_ack_proc_serial
           if (rs_cur_q == rs_tail_q) begin
             rs_walk_q <= 1'b0;
             state_q   <= S_RTO_NEXT;
-          end else if (!lk_wait_q || lk_rsp_valid_i) begin
+          end else if (!lk_wait || lk_rsp_valid_i) begin
             rs_cur_q <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
             desc_q   <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
             state_q  <= S_DESC_RD;
@@ -933,10 +924,8 @@ module hrm_ack_proc_serial
         S_US_NEXT: begin
           us_due_q <= !us_seen_q || (us_elapsed_q >= cfg_i.oos_interval_ns);
           if (us_busy) begin
-            desc_q    <= rs_cur_q;
-            st_pend_q <= 1'b1;
-            st_wait_q <= 1'b1;
-            state_q   <= S_US_WAIT;
+            desc_q  <= rs_cur_q;
+            state_q <= S_US_WAIT;
           end else if (us_win_q == WIN_REQ) begin
             us_win_q  <= WIN_DATA;
             rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
@@ -951,8 +940,8 @@ module hrm_ack_proc_serial
         end
 
         S_US_CHK: begin
-          if (st_q.kind != DK_PULL_DATA) begin
-            if (!us_rsn_valid_q || seq_lt(st_q.rsn, us_rsn_q)) us_rsn_q <= st_q.rsn;
+          if (st_data.kind != DK_PULL_DATA) begin
+            if (!us_rsn_valid_q || seq_lt(st_data.rsn, us_rsn_q)) us_rsn_q <= st_data.rsn;
             us_rsn_valid_q <= 1'b1;
           end
           if (us_win_q == WIN_REQ) begin
@@ -960,22 +949,18 @@ module hrm_ack_proc_serial
             rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
             rs_tail_q <= ctx_q.win[WIN_DATA].out.tail;
             state_q   <= S_US_NEXT;
-          end else if ((st_q.kind != DK_PULL_DATA) || (rs_cur_q == rs_tail_q)) begin
+          end else if ((st_data.kind != DK_PULL_DATA) || (rs_cur_q == rs_tail_q)) begin
             state_q <= S_US_SEND;
           end else begin
-            lk_pend_q <= 1'b1;
-            lk_wait_q <= 1'b1;
-            state_q   <= S_US_LINK;
+            state_q <= S_US_LINK;
           end
         end
 
         S_US_LINK: begin
           if (lk_rsp_valid_i) begin
-            rs_cur_q  <= lk_rsp_next_i;
-            desc_q    <= lk_rsp_next_i;
-            st_pend_q <= 1'b1;
-            st_wait_q <= 1'b1;
-            state_q   <= S_US_WAIT;
+            rs_cur_q <= lk_rsp_next_i;
+            desc_q   <= lk_rsp_next_i;
+            state_q  <= S_US_WAIT;
           end
         end
 
@@ -983,10 +968,8 @@ module hrm_ack_proc_serial
         // NACK_UNSYNC of every packet in flight cannot queue a descriptor
         // more often than its send count holds
         S_US_SEND: begin
-          ctrl_valid_q <= 1'b1;
-          ctrl_q       <= us_ctrl;
-          rto_count_q  <= 1'b0;
-          state_q      <= S_WB;
+          rto_count_q <= 1'b0;
+          state_q     <= S_WB;
           if (us_due_q) begin
             rs_set_q     <= win_busy;
             us_seen_q    <= 1'b1;
@@ -1009,24 +992,10 @@ module hrm_ack_proc_serial
               desc_q  <= rk_nwin.out.head;
               state_q <= S_DESC_RD;
             end else begin
-              desc_q    <= rk_nwin.rack_desc;
-              lk_pend_q <= 1'b1;
-              lk_wait_q <= 1'b1;
-              state_q   <= S_RK_LINK;
+              desc_q  <= rk_nwin.rack_desc;
+              state_q <= S_RK_LINK;
             end
           end else begin
-            if (rk_sent_q) begin
-              rue_valid_q <= 1'b1;
-              rue_q <= '{
-                  conn: job_q.conn,
-                  kind: RUE_RETX,
-                  sample_valid: 1'b0,
-                  fabric_ns: '0,
-                  host_ns: '0,
-                  acked: '0,
-                  now: now_i
-              };
-            end
             ret_q   <= S_WB;
             state_q <= S_RTO1;
           end
@@ -1062,10 +1031,6 @@ module hrm_ack_proc_serial
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
     if (rs_walk_q && lk_rsp_valid_i) rs_next_q <= lk_rsp_next_i;
-    if (((state_q == S_DESC_WAIT) || (state_q == S_US_WAIT)) && st_rsp_valid_i) begin
-      st_q <= st_rsp_data_i;
-    end
-    if ((state_q == S_DESC_WAIT) && psn_rsp_valid_i) psn_q <= psn_rsp_data_i;
   end
 
   // ===========================================================================
@@ -1078,27 +1043,6 @@ module hrm_ack_proc_serial
   assign ctx_wr_conn_o   = job_q.conn;
   assign ctx_wr_data_o   = ctx_q;
 
-  assign st_rd_valid_o   = st_pend_q || td_st_valid;
-  assign st_rd_desc_o    = td_st_valid ? td_st_desc : desc_q;
-  assign psn_rd_valid_o  = psn_pend_q;
-  assign psn_rd_desc_o   = desc_q;
-  assign lk_rd_valid_o   = lk_pend_q || td_lk_valid;
-  assign lk_rd_desc_o    = td_lk_valid ? td_lk_desc : desc_q;
-
-  assign cpl_valid_o     = cpl_valid_q || td_cpl_valid;
-  assign cpl_o           = td_cpl_valid ? td_cpl : cpl_q;
-  assign ref_valid_o     = ref_valid_q || td_ref_valid;
-  assign ref_o           = td_ref_valid ? td_ref : ref_q;
-  assign retx_valid_o    = retx_valid_q;
-  assign retx_o          = retx_q;
-  assign wake_valid_o    = wake_valid_q;
-  assign wake_o          = job_q.conn;
-  assign rue_valid_o     = rue_valid_q;
-  assign rue_o           = rue_q;
-  assign tmr_valid_o     = tmr_valid_q;
-  assign tmr_o           = tmr_q;
-  assign ctrl_valid_o    = ctrl_valid_q;
-  assign ctrl_o          = ctrl_q;
   assign td_done_o       = td_done_q;
   assign err_valid_o     = err_q;
   assign err_o           = err_evt_q;
@@ -1108,28 +1052,9 @@ module hrm_ack_proc_serial
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_retx, retx_valid_o, retx_ready_i, retx_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_wake, wake_valid_o, wake_ready_i, wake_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_rue, rue_valid_o, rue_ready_i, rue_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_ctrl, ctrl_valid_o, ctrl_ready_i, ctrl_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, ctx_req_conn_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_psn_rd, psn_rd_valid_o, psn_rd_ready_i, psn_rd_desc_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_lk_rd, lk_rd_valid_o, lk_rd_ready_i, lk_rd_desc_o, clk_i, rst_ni)
 
   `HRM_ASSERT(a_ctx_rsp_expected, ctx_rsp_valid_i |-> (state_q == S_CTX), clk_i, rst_ni)
-  `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> (st_wait_q && !st_pend_q) || td_busy, clk_i,
-              rst_ni)
-  `HRM_ASSERT(a_psn_rsp_expected, psn_rsp_valid_i |-> psn_wait_q && !psn_pend_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_lk_rsp_expected, lk_rsp_valid_i |-> (lk_wait_q && !lk_pend_q) || td_busy, clk_i,
-              rst_ni)
-  `HRM_ASSERT(a_desc_range, st_pend_q || psn_pend_q || lk_pend_q |-> (32'(desc_q) < POOL), clk_i,
-              rst_ni)
-  `HRM_ASSERT(a_walk_alone, td_busy |-> !st_pend_q && !lk_pend_q && !ref_valid_q && !cpl_valid_q,
-              clk_i, rst_ni)
   `HRM_ASSERT(a_ref_range, ref_valid_o |-> (32'(ref_o.desc) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (32'(ctx_req_conn_o) < NUM_CONN), clk_i, rst_ni)
   `HRM_ASSERT(a_data_window,
@@ -1138,6 +1063,5 @@ module hrm_ack_proc_serial
   `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
                             ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i,
               rst_ni)
-  `HRM_ASSERT(a_send_ref_first, $rose(retx_valid_o) |-> !ref_valid_o, clk_i, rst_ni)
 
 endmodule

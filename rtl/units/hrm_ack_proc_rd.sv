@@ -1,0 +1,137 @@
+// =============================================================================
+// hrm_ack_proc_rd.sv : descriptor reads of the serial engine
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_ack_proc_rd
+  import hrm_pkg::*;
+#(
+    parameter int unsigned POOL = 1024
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests of the sequencer for one descriptor
+    input  logic         fields_i,
+    input  logic         static_i,
+    input  logic         link_i,
+    input  desc_t        desc_i,
+    input  logic         st_take_i,
+    input  logic         psn_take_i,
+    output desc_static_t st_o,
+    output desc_psn_t    psn_o,
+    output logic         st_wait_o,
+    output logic         psn_wait_o,
+    output logic         lk_wait_o,
+
+    // Teardown walk, which reads while the sequencer waits
+    input logic  td_busy_i,
+    input logic  td_st_valid_i,
+    input desc_t td_st_desc_i,
+    input logic  td_lk_valid_i,
+    input desc_t td_lk_desc_i,
+
+    // Descriptor store
+    output logic         st_rd_valid_o,
+    input  logic         st_rd_ready_i,
+    output desc_t        st_rd_desc_o,
+    input  logic         st_rsp_valid_i,
+    input  desc_static_t st_rsp_data_i,
+    output logic         psn_rd_valid_o,
+    input  logic         psn_rd_ready_i,
+    output desc_t        psn_rd_desc_o,
+    input  logic         psn_rsp_valid_i,
+    input  desc_psn_t    psn_rsp_data_i,
+    output logic         lk_rd_valid_o,
+    input  logic         lk_rd_ready_i,
+    output desc_t        lk_rd_desc_o,
+    input  logic         lk_rsp_valid_i
+);
+
+  // ===========================================================================
+  // Requests and answers
+  // ===========================================================================
+
+  logic         st_pend_q;
+  logic         psn_pend_q;
+  logic         lk_pend_q;
+  logic         st_wait_q;
+  logic         psn_wait_q;
+  logic         lk_wait_q;
+  desc_static_t st_q;
+  desc_psn_t    psn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_pend_q  <= 1'b0;
+      psn_pend_q <= 1'b0;
+      lk_pend_q  <= 1'b0;
+      st_wait_q  <= 1'b0;
+      psn_wait_q <= 1'b0;
+      lk_wait_q  <= 1'b0;
+    end else begin
+      if (st_pend_q && st_rd_ready_i) st_pend_q <= 1'b0;
+      if (psn_rd_valid_o && psn_rd_ready_i) psn_pend_q <= 1'b0;
+      if (st_rsp_valid_i && !td_busy_i) st_wait_q <= 1'b0;
+      if (psn_rsp_valid_i) psn_wait_q <= 1'b0;
+      if (lk_pend_q && lk_rd_ready_i) lk_pend_q <= 1'b0;
+      if (lk_rsp_valid_i && !td_busy_i) lk_wait_q <= 1'b0;
+
+      if (fields_i || static_i) begin
+        st_pend_q <= 1'b1;
+        st_wait_q <= 1'b1;
+      end
+      if (fields_i) begin
+        psn_pend_q <= 1'b1;
+        psn_wait_q <= 1'b1;
+      end
+      if (link_i) begin
+        lk_pend_q <= 1'b1;
+        lk_wait_q <= 1'b1;
+      end
+    end
+  end
+
+  // Payload registers without reset
+  always_ff @(posedge clk_i) begin
+    if (st_take_i && st_rsp_valid_i) st_q <= st_rsp_data_i;
+    if (psn_take_i && psn_rsp_valid_i) psn_q <= psn_rsp_data_i;
+  end
+
+  assign st_o           = st_q;
+  assign psn_o          = psn_q;
+  assign st_wait_o      = st_wait_q;
+  assign psn_wait_o     = psn_wait_q;
+  assign lk_wait_o      = lk_wait_q;
+
+  // ===========================================================================
+  // Ports, shared with the teardown walk
+  // ===========================================================================
+
+  assign st_rd_valid_o  = st_pend_q || td_st_valid_i;
+  assign st_rd_desc_o   = td_st_valid_i ? td_st_desc_i : desc_i;
+  assign psn_rd_valid_o = psn_pend_q;
+  assign psn_rd_desc_o  = desc_i;
+  assign lk_rd_valid_o  = lk_pend_q || td_lk_valid_i;
+  assign lk_rd_desc_o   = td_lk_valid_i ? td_lk_desc_i : desc_i;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_psn_rd, psn_rd_valid_o, psn_rd_ready_i, psn_rd_desc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_lk_rd, lk_rd_valid_o, lk_rd_ready_i, lk_rd_desc_o, clk_i, rst_ni)
+
+  `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> (st_wait_q && !st_pend_q) || td_busy_i, clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_psn_rsp_expected, psn_rsp_valid_i |-> psn_wait_q && !psn_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_lk_rsp_expected, lk_rsp_valid_i |-> (lk_wait_q && !lk_pend_q) || td_busy_i, clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_desc_range, st_pend_q || psn_pend_q || lk_pend_q |-> (32'(desc_i) < POOL), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_walk_alone, td_busy_i |-> !st_pend_q && !lk_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_request, !(fields_i && static_i), clk_i, rst_ni)
+
+endmodule
