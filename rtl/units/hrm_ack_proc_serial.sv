@@ -94,147 +94,162 @@ module hrm_ack_proc_serial
 );
 
   // ===========================================================================
-  // Types and constants
+  // Sequencer
   // ===========================================================================
 
-  localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
-  localparam int unsigned BACKOFF_MAX = 15;
-  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
+  slow_job_t                                      job;
+  tx_ctx_t                                        ctx;
+  logic                                           sweep;
+  logic                                           slot_re;
+  logic                                           slot_we;
+  logic          [NUM_WIN*$bits(slot_t)+TIME_W:0] slot_rdata;
+  slot_t         [                   NUM_WIN-1:0] slots;
+  logic                                           us_seen;
+  time_t                                          us_last;
+  logic                                           rto_shift;
+  logic                                           rto_cap;
+  logic                                           tlp_first;
+  logic                                           rnr_first;
+  logic                                           rnr_arm_valid;
+  time_t                                          rnr_arm_expiry;
+  time_t                                          rto_expiry;
+  logic                                           desc_fields;
+  logic                                           desc_static;
+  logic                                           desc_link;
+  logic                                           st_take;
+  logic                                           psn_take;
+  desc_t                                          desc;
+  desc_static_t                                   st_data;
+  desc_psn_t                                      psn_data;
+  logic                                           st_wait;
+  logic                                           psn_wait;
+  logic                                           lk_wait;
+  logic                                           td_start;
+  cpl_status_e                                    walk_status;
+  logic                                           td_done;
+  logic                                           td_busy;
+  logic                                           cpl_load;
+  cpl_status_e                                    cpl_status;
+  logic          [                           7:0] cpl_code;
+  logic                                           ref_load;
+  logic                                           retx_load;
+  pkt_type_e                                      send_type;
+  win_e                                           send_win;
+  seq_t                                           send_psn;
+  logic                                           send_herr;
+  logic                                           wake_load;
+  logic                                           rue_load;
+  rue_evt_kind_e                                  rue_kind;
+  logic                                           tmr_arm;
+  tmr_kind_e                                      tmr_kind;
+  logic                                           tmr_cancel;
+  logic                                           ctrl_load;
+  ctrl_pkt_t                                      us_ctrl;
+  logic                                           ref_busy;
+  logic                                           retx_busy;
+  logic                                           emit_idle;
+  logic                                           out_idle;
 
-  typedef enum logic [4:0] {
-    S_IDLE      = 5'd0,
-    S_LOCK      = 5'd1,
-    S_CTX       = 5'd2,
-    S_DISPATCH  = 5'd3,
-    S_SLOT      = 5'd4,
-    S_DESC_RD   = 5'd5,
-    S_DESC_WAIT = 5'd6,
-    S_DESC_CHK  = 5'd7,
-    S_CIE_CPL   = 5'd8,
-    S_SEND_REF  = 5'd9,
-    S_SEND_CMD  = 5'd10,
-    S_RTO_NEXT  = 5'd11,
-    S_RTO1      = 5'd12,
-    S_RTO2      = 5'd13,
-    S_RTO3      = 5'd14,
-    S_TD_START  = 5'd15,
-    S_RS_RD     = 5'd16,
-    S_RS_NEXT   = 5'd17,
-    S_RK_SET    = 5'd18,
-    S_RNR_NEXT  = 5'd19,
-    S_RNR_ARM1  = 5'd20,
-    S_RNR_ARM2  = 5'd21,
-    S_WB        = 5'd22,
-    S_EMIT      = 5'd23,
-    S_TD_WAIT   = 5'd24,
-    S_US_NEXT   = 5'd25,
-    S_US_WAIT   = 5'd26,
-    S_US_CHK    = 5'd27,
-    S_US_LINK   = 5'd28,
-    S_US_SEND   = 5'd29,
-    S_RK_NEXT   = 5'd30,
-    S_RK_LINK   = 5'd31
-  } state_e;
+  hrm_ack_proc_seq #(
+      .POOL    (POOL),
+      .DATA_WIN(DATA_WIN),
+      .REQ_WIN (REQ_WIN)
+  ) u_seq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .now_i          (now_i),
+      .job_valid_i    (job_valid_i),
+      .job_ready_o    (job_ready_o),
+      .job_i          (job_i),
+      .job_o          (job),
+      .sweep_i        (sweep),
+      .act_o          (act_o),
+      .ctx_req_valid_o(ctx_req_valid_o),
+      .ctx_req_ready_i(ctx_req_ready_i),
+      .ctx_rsp_valid_i(ctx_rsp_valid_i),
+      .ctx_rsp_data_i (ctx_rsp_data_i),
+      .ctx_wr_valid_o (ctx_wr_valid_o),
+      .ctx_o          (ctx),
+      .slot_re_o      (slot_re),
+      .slot_we_o      (slot_we),
+      .slot_rdata_i   (slot_rdata),
+      .slots_o        (slots),
+      .us_seen_o      (us_seen),
+      .us_last_o      (us_last),
+      .rto_shift_o    (rto_shift),
+      .rto_cap_o      (rto_cap),
+      .tlp_first_o    (tlp_first),
+      .rnr_first_o    (rnr_first),
+      .rnr_arm_valid_i(rnr_arm_valid),
+      .desc_fields_o  (desc_fields),
+      .desc_static_o  (desc_static),
+      .desc_link_o    (desc_link),
+      .st_take_o      (st_take),
+      .psn_take_o     (psn_take),
+      .desc_o         (desc),
+      .st_i           (st_data),
+      .psn_i          (psn_data),
+      .st_wait_i      (st_wait),
+      .psn_wait_i     (psn_wait),
+      .lk_wait_i      (lk_wait),
+      .st_rsp_valid_i (st_rsp_valid_i),
+      .psn_rsp_valid_i(psn_rsp_valid_i),
+      .lk_rsp_valid_i (lk_rsp_valid_i),
+      .lk_rsp_next_i  (lk_rsp_next_i),
+      .acked_i        (acked_i),
+      .td_start_o     (td_start),
+      .walk_status_o  (walk_status),
+      .td_done_i      (td_done),
+      .cpl_load_o     (cpl_load),
+      .cpl_status_o   (cpl_status),
+      .cpl_code_o     (cpl_code),
+      .ref_load_o     (ref_load),
+      .retx_load_o    (retx_load),
+      .send_type_o    (send_type),
+      .send_win_o     (send_win),
+      .send_psn_o     (send_psn),
+      .send_herr_o    (send_herr),
+      .wake_load_o    (wake_load),
+      .rue_load_o     (rue_load),
+      .rue_kind_o     (rue_kind),
+      .tmr_arm_o      (tmr_arm),
+      .tmr_kind_o     (tmr_kind),
+      .tmr_cancel_o   (tmr_cancel),
+      .ctrl_load_o    (ctrl_load),
+      .ctrl_o         (us_ctrl),
+      .ref_busy_i     (ref_busy),
+      .retx_busy_i    (retx_busy),
+      .out_idle_i     (out_idle),
+      .td_done_o      (td_done_o),
+      .err_valid_o    (err_valid_o),
+      .err_o          (err_o),
+      .stat_inc_o     (stat_inc_o)
+  );
 
-  // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  function automatic pkt_type_e pkt_of(desc_kind_e kind);
-    case (kind)
-      DK_PULL_REQ:  return PKT_PULL_REQ;
-      DK_PULL_DATA: return PKT_PULL_DATA;
-      DK_RESYNC:    return PKT_RESYNC;
-      default:      return PKT_PUSH_DATA;
-    endcase
-  endfunction
-
-  // ===========================================================================
-  // Registers
-  // ===========================================================================
-
-  state_e    state_q;
-  state_e    ret_q;
-  slow_job_t job_q;
-  tx_ctx_t   ctx_q;
-  hdr_nack_t nack_hdr;
-
-  assign nack_hdr = hdr_nack_t'(job_q.hdr[HDR_W-1-:SHORT_W]);
-
-  // Descriptor under examination
-  desc_t desc_q;
-  desc_static_t st_data;
-  desc_psn_t psn_data;
-  logic st_wait;
-  logic psn_wait;
-  logic lk_wait;
-
-  // One send
-  desc_kind_e send_kind_q;
-  win_e send_win_q;
-  seq_t send_psn_q;
-  logic send_fill_q;
-  logic send_herr_q;
-
-  // Resend walk over a window list
-  desc_t rs_cur_q;
-  desc_t rs_next_q;
-  desc_t rs_tail_q;
-  logic rs_walk_q;
-
-  // Reorder expiry: windows whose loss search waits at a packet
-  logic [NUM_WIN-1:0] rk_set_q;
-  logic rk_job_q;
-  logic rk_sent_q;
-  win_e rk_w_q;
-
-  // Windows still to resend, and RTO arithmetic
-  logic [NUM_WIN-1:0] rs_set_q;
-  logic rto_count_q;
-  logic probe_q;
-
-  // RNR slots of the connection and the window being served
-  slot_t [NUM_WIN-1:0] slot_q;
-  logic us_seen_q;  // packets were sent again for an UNSYNC
-  time_t us_last_q;
-  time_t us_elapsed_q;
-  logic us_due_q;
-  logic slot_dirty_q;
-  win_e rnr_w_q;
-  logic rnr_more_q;
-
-
-  // Full RESYNC: the request window is scanned first, then the push-data
-  // window up to its first request packet
-  win_e us_win_q;
-  logic us_rsn_valid_q;
-  seq_t us_rsn_q;
-  logic ctx_req_q;
-  logic wb_q;
-  logic td_done_q;
-  cpl_status_e walk_status_q;
-  logic err_q;
-  err_evt_t err_evt_q;
-  logic [ST_NUM-1:0] stat_q;
+  assign act_conn_o     = job.conn;
+  assign ctx_req_conn_o = job.conn;
+  assign ctx_wr_conn_o  = job.conn;
+  assign ctx_wr_data_o  = ctx;
+  assign sweep_o        = sweep;
+  assign out_idle       = emit_idle && !td_busy;
+  assign idle_o         = !act_o && out_idle;
 
   // ===========================================================================
   // RNR slots, cleared after reset before any job is taken
   // ===========================================================================
-
-  logic sweep;
-  logic [NUM_WIN*$bits(slot_t)+TIME_W:0] slot_rdata;
 
   hrm_ack_proc_slots #(
       .NUM_CONN(NUM_CONN)
   ) u_slots (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .re_i        (state_q == S_DISPATCH),
-      .we_i        ((state_q == S_WB) && slot_dirty_q),
-      .conn_i      (IDX_W'(job_q.conn)),
-      .slots_i     (slot_q),
-      .us_seen_i   (us_seen_q),
-      .us_last_i   (us_last_q),
+      .re_i        (slot_re),
+      .we_i        (slot_we),
+      .conn_i      (IDX_W'(job.conn)),
+      .slots_i     (slots),
+      .us_seen_i   (us_seen),
+      .us_last_i   (us_last),
       .rdata_o     (slot_rdata),
       .sweep_o     (sweep),
       .kept_we_o   (kept_we_o),
@@ -243,22 +258,29 @@ module hrm_ack_proc_serial
   );
 
   // ===========================================================================
-  // Derived values
+  // Timer expiries
   // ===========================================================================
 
-  assign job_ready_o = (state_q == S_IDLE) && !sweep;
-  assign sweep_o     = sweep;
-  assign act_o       = (state_q != S_IDLE);
-  assign act_conn_o  = job_q.conn;
-
+  hrm_ack_proc_arm u_arm (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .now_i       (now_i),
+      .shift_i     (rto_shift),
+      .cap_i       (rto_cap),
+      .backoff_i   (ctx.rto_backoff),
+      .tlp_first_i (tlp_first),
+      .rto_expiry_o(rto_expiry),
+      .rnr_first_i (rnr_first),
+      .slots_i     (slots),
+      .rnr_valid_o (rnr_arm_valid),
+      .rnr_expiry_o(rnr_arm_expiry)
+  );
 
   // ===========================================================================
   // Teardown and retry-limit walk, with the ports while the sequencer waits
   // ===========================================================================
 
-  logic                   td_start;
-  logic                   td_done;
-  logic                   td_busy;
   logic                   td_st_valid;
   desc_t                  td_st_desc;
   logic                   td_lk_valid;
@@ -269,10 +291,8 @@ module hrm_ack_proc_serial
   cpl_evt_t               td_cpl;
   list_t    [NUM_WIN-1:0] td_out;
 
-  assign td_start = (state_q == S_TD_START);
-
   always_comb begin
-    for (int unsigned w = 0; w < NUM_WIN; w++) td_out[w] = ctx_q.win[w].out;
+    for (int unsigned w = 0; w < NUM_WIN; w++) td_out[w] = ctx.win[w].out;
   end
 
   hrm_ack_proc_lists #(
@@ -281,10 +301,10 @@ module hrm_ack_proc_serial
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (td_start),
-      .status_i      (walk_status_q),
-      .conn_i        (job_q.conn),
-      .queues_i      ({ctx_q.pdata_q, ctx_q.pull_q, ctx_q.push_q}),
-      .head_pull_i   (ctx_q.push_q_head_pull),
+      .status_i      (walk_status),
+      .conn_i        (job.conn),
+      .queues_i      ({ctx.pdata_q, ctx.pull_q, ctx.push_q}),
+      .head_pull_i   (ctx.push_q_head_pull),
       .out_i         (td_out),
       .done_o        (td_done),
       .busy_o        (td_busy),
@@ -307,104 +327,9 @@ module hrm_ack_proc_serial
       .cpl_o         (td_cpl)
   );
 
-
-  // ===========================================================================
-  // NACK validation and window tests
-  // ===========================================================================
-
-  logic                    desc_valid_d;
-  logic                    nack_match;
-  logic                    slot_keep;
-  logic      [NUM_WIN-1:0] win_busy;
-  logic      [NUM_WIN-1:0] win_refused;
-  logic      [NUM_WIN-1:0] win_wait;
-  logic      [NUM_WIN-1:0] win_waiting;
-  logic                    us_busy;
-  slot_t                   rnr_slot;
-  tx_win_t                 rnr_win;
-  tx_win_t                 rk_win;
-  win_e                    rk_next;
-  tx_win_t                 rk_nwin;
-  win_e                    rs_next;
-  tx_win_t                 rs_win;
-  ctrl_pkt_t               us_ctrl;
-
-  hrm_ack_proc_check u_check (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ctx_i         (ctx_q),
-      .conn_i        (job_q.conn),
-      .nack_i        (nack_hdr),
-      .st_i          (st_data),
-      .psn_i         (psn_data),
-      .slots_i       (slot_q),
-      .rnr_w_i       (rnr_w_q),
-      .rk_w_i        (rk_w_q),
-      .rk_set_i      (rk_set_q),
-      .rs_set_i      (rs_set_q),
-      .us_win_i      (us_win_q),
-      .us_rsn_valid_i(us_rsn_valid_q),
-      .us_rsn_i      (us_rsn_q),
-      .desc_valid_o  (desc_valid_d),
-      .nack_match_o  (nack_match),
-      .slot_keep_o   (slot_keep),
-      .win_busy_o    (win_busy),
-      .win_refused_o (win_refused),
-      .win_wait_o    (win_wait),
-      .win_waiting_o (win_waiting),
-      .us_busy_o     (us_busy),
-      .rnr_slot_o    (rnr_slot),
-      .rnr_win_o     (rnr_win),
-      .rk_win_o      (rk_win),
-      .rk_next_o     (rk_next),
-      .rk_nwin_o     (rk_nwin),
-      .rs_next_o     (rs_next),
-      .rs_win_o      (rs_win),
-      .us_ctrl_o     (us_ctrl)
-  );
-
-  // ===========================================================================
-  // Timer expiries
-  // ===========================================================================
-
-  time_t rto_expiry;
-  logic  rnr_arm_valid;
-  time_t rnr_arm_expiry;
-
-  hrm_ack_proc_arm u_arm (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg_i),
-      .now_i       (now_i),
-      .shift_i     (state_q == S_RTO1),
-      .cap_i       (state_q == S_RTO2),
-      .backoff_i   (ctx_q.rto_backoff),
-      .tlp_first_i (rk_job_q && ctx_q.tlp_armed),
-      .rto_expiry_o(rto_expiry),
-      .rnr_first_i (state_q == S_RNR_ARM1),
-      .slots_i     (slot_q),
-      .rnr_valid_o (rnr_arm_valid),
-      .rnr_expiry_o(rnr_arm_expiry)
-  );
-
-
   // ===========================================================================
   // Descriptor reads
   // ===========================================================================
-
-  logic desc_fields;
-  logic desc_static;
-  logic desc_link;
-
-  // Static and PSN fields for a check, the static fields alone for the
-  // RESYNC scan, and links for the walks
-  assign desc_fields = (state_q == S_DESC_RD);
-  assign desc_static = ((state_q == S_US_NEXT) && us_busy) ||
-                       ((state_q == S_US_LINK) && lk_rsp_valid_i);
-  assign desc_link   = ((state_q == S_DESC_RD) && rs_walk_q && (rs_cur_q != rs_tail_q)) ||
-                       ((state_q == S_US_CHK) && (us_win_q != WIN_REQ) &&
-                        (st_data.kind == DK_PULL_DATA) && (rs_cur_q != rs_tail_q)) ||
-                       ((state_q == S_RK_NEXT) && (rk_set_q != '0) && (rk_nwin.rack_cnt != '0));
 
   hrm_ack_proc_rd #(
       .POOL(POOL)
@@ -414,9 +339,9 @@ module hrm_ack_proc_serial
       .fields_i       (desc_fields),
       .static_i       (desc_static),
       .link_i         (desc_link),
-      .desc_i         (desc_q),
-      .st_take_i      ((state_q == S_DESC_WAIT) || (state_q == S_US_WAIT)),
-      .psn_take_i     (state_q == S_DESC_WAIT),
+      .desc_i         (desc),
+      .st_take_i      (st_take),
+      .psn_take_i     (psn_take),
       .st_o           (st_data),
       .psn_o          (psn_data),
       .st_wait_o      (st_wait),
@@ -447,52 +372,31 @@ module hrm_ack_proc_serial
   // Output registers
   // ===========================================================================
 
-  logic rnr_kept;
-  logic sched_wake;
-  logic rnr_wake;
-  logic rue_load;
-  logic ref_busy;
-  logic retx_busy;
-  logic emit_idle;
-  logic outputs_idle;
-
-  // The kept packet of an RNR expiry is still outstanding, and a wake is
-  // due when the resend of its window starts instead
-  assign rnr_kept = desc_valid_d && (psn_data.psn == rnr_slot.psn) && (psn_data.window == rnr_w_q);
-  assign sched_wake = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
-  assign rnr_wake   = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q &&
-                      (job_q.kind != J_NACK) && (job_q.kind != J_DONE) && !rnr_kept &&
-                      rnr_win.out.valid && sched_wake;
-
-  // Rate event after an RTO, and after a reorder expiry that sent a packet
-  assign rue_load   = ((state_q == S_RTO_NEXT) && (rs_set_q == '0) && rto_count_q && !probe_q) ||
-                      ((state_q == S_RK_NEXT) && (rk_set_q == '0) && rk_sent_q);
-
   hrm_ack_proc_emit u_emit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .now_i         (now_i),
-      .conn_i        (job_q.conn),
-      .ctx_i         (ctx_q),
-      .cpl_load_i    ((state_q == S_CIE_CPL) && (st_data.kind == DK_PUSH)),
-      .cpl_desc_i    (job_q.desc),
-      .cpl_status_i  ((job_q.kind == J_NACK) ? CPL_CIE : CPL_HOST_ERR),
-      .cpl_code_i    ((job_q.kind == J_NACK) ? nack_hdr.code : 8'd0),
-      .ref_load_i    ((state_q == S_SEND_REF) && !ref_busy),
-      .retx_load_i   ((state_q == S_SEND_CMD) && !ref_busy && !retx_busy),
-      .desc_i        (desc_q),
-      .pkt_type_i    (send_fill_q ? PKT_RESYNC : pkt_of(send_kind_q)),
-      .window_i      (send_win_q),
-      .psn_i         (send_psn_q),
-      .host_err_i    (send_herr_q),
-      .wake_load_i   (rnr_wake),
+      .conn_i        (job.conn),
+      .ctx_i         (ctx),
+      .cpl_load_i    (cpl_load),
+      .cpl_desc_i    (job.desc),
+      .cpl_status_i  (cpl_status),
+      .cpl_code_i    (cpl_code),
+      .ref_load_i    (ref_load),
+      .retx_load_i   (retx_load),
+      .desc_i        (desc),
+      .pkt_type_i    (send_type),
+      .window_i      (send_win),
+      .psn_i         (send_psn),
+      .host_err_i    (send_herr),
+      .wake_load_i   (wake_load),
       .rue_load_i    (rue_load),
-      .rue_kind_i    ((state_q == S_RK_NEXT) ? RUE_RETX : RUE_TIMEOUT),
-      .tmr_arm_i     ((state_q == S_RTO3) || ((state_q == S_RNR_ARM2) && rnr_arm_valid)),
-      .tmr_kind_i    ((state_q == S_RTO3) ? TMR_RETX : TMR_RNR),
-      .tmr_expiry_i  ((state_q == S_RTO3) ? rto_expiry : rnr_arm_expiry),
-      .tmr_cancel_i  ((state_q == S_TD_WAIT) && td_done),
-      .ctrl_load_i   (state_q == S_US_SEND),
+      .rue_kind_i    (rue_kind),
+      .tmr_arm_i     (tmr_arm),
+      .tmr_kind_i    (tmr_kind),
+      .tmr_expiry_i  ((tmr_kind == TMR_RETX) ? rto_expiry : rnr_arm_expiry),
+      .tmr_cancel_i  (tmr_cancel),
+      .ctrl_load_i   (ctrl_load),
       .ctrl_i        (us_ctrl),
       .td_busy_i     (td_busy),
       .td_ref_valid_i(td_ref_valid),
@@ -525,543 +429,14 @@ module hrm_ack_proc_serial
       .ctrl_o        (ctrl_o)
   );
 
-  assign outputs_idle = emit_idle && !td_busy;
-  assign idle_o       = (state_q == S_IDLE) && outputs_idle;
-
-  // Karn mark after a send
-  function automatic tx_ctx_t mark_sent(tx_ctx_t c, win_e window, seq_t psn);
-    tx_ctx_t n;
-    n = c;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (window == win_e'(w)) begin
-        if (!c.win[w].retx_valid || seq_lt(c.win[w].retx_hi, psn)) n.win[w].retx_hi = psn;
-        n.win[w].retx_valid = 1'b1;
-      end
-    end
-    return n;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Sequencer
-  // ---------------------------------------------------------------------------
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q        <= S_IDLE;
-      ret_q          <= S_IDLE;
-      ctx_req_q      <= 1'b0;
-      wb_q           <= 1'b0;
-      td_done_q      <= 1'b0;
-      err_q          <= 1'b0;
-      stat_q         <= '0;
-      us_win_q       <= WIN_REQ;
-      us_rsn_valid_q <= 1'b0;
-      us_rsn_q       <= '0;
-      ctx_q          <= '0;
-      desc_q         <= '0;
-      send_kind_q    <= DK_PUSH;
-      send_win_q     <= WIN_DATA;
-      send_psn_q     <= '0;
-      send_fill_q    <= 1'b0;
-      send_herr_q    <= 1'b0;
-      rs_set_q       <= '0;
-      rk_set_q       <= '0;
-      rk_job_q       <= 1'b0;
-      rk_sent_q      <= 1'b0;
-      rk_w_q         <= WIN_DATA;
-      rto_count_q    <= 1'b0;
-      probe_q        <= 1'b0;
-      rs_cur_q       <= '0;
-      rs_tail_q      <= '0;
-      rs_walk_q      <= 1'b0;
-      slot_q         <= '0;
-      us_seen_q      <= 1'b0;
-      us_last_q      <= '0;
-      us_elapsed_q   <= '0;
-      us_due_q       <= 1'b0;
-      slot_dirty_q   <= 1'b0;
-      rnr_w_q        <= WIN_DATA;
-      rnr_more_q     <= 1'b0;
-      err_evt_q      <= '0;
-    end else begin
-      wb_q      <= 1'b0;
-      td_done_q <= 1'b0;
-      err_q     <= 1'b0;
-      stat_q    <= '0;
-
-      // Port handshakes
-      if (ctx_req_valid_o && ctx_req_ready_i) ctx_req_q <= 1'b0;
-
-      case (state_q)
-        // -------------------------------------------------------------------
-        S_IDLE: begin
-          if (job_valid_i && job_ready_o) begin
-            state_q      <= S_LOCK;
-            ctx_req_q    <= 1'b1;
-            slot_dirty_q <= 1'b0;
-            rs_walk_q    <= 1'b0;
-            probe_q      <= 1'b0;
-            rk_job_q     <= 1'b0;
-            rk_sent_q    <= 1'b0;
-          end
-        end
-
-        S_LOCK: begin
-          if (ctx_req_valid_o && ctx_req_ready_i) state_q <= S_CTX;
-        end
-
-        S_CTX: begin
-          if (ctx_rsp_valid_i) begin
-            ctx_q   <= ctx_rsp_data_i;
-            state_q <= S_DISPATCH;
-          end
-        end
-
-        // -------------------------------------------------------------------
-        S_DISPATCH: begin
-          state_q <= S_WB;
-          case (job_q.kind)
-            J_NACK, J_DONE: begin
-              desc_q <= job_q.desc;
-              if (ctx_q.state != CONN_OPEN) begin
-                state_q <= S_WB;
-              end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
-                // The push-data and request windows go again, except a
-                // refused one, whose kept packet alone leaves after its delay
-                rs_set_q    <= win_busy & ~win_refused & {1'b0, 1'b1, 1'b1};
-                rto_count_q <= 1'b0;
-                state_q     <= S_RTO_NEXT;
-              end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin
-                us_win_q       <= WIN_REQ;
-                us_rsn_valid_q <= 1'b0;
-                rs_cur_q       <= ctx_q.win[WIN_REQ].out.head;
-                rs_tail_q      <= ctx_q.win[WIN_REQ].out.tail;
-                state_q        <= S_SLOT;
-              end else if (job_q.desc_ok) begin
-                state_q <= S_SLOT;
-              end
-            end
-            J_RNR: begin
-              stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
-              if ((ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)) begin
-                rnr_w_q    <= WIN_DATA;
-                rnr_more_q <= 1'b1;
-                state_q    <= S_SLOT;
-              end
-            end
-            J_RTO: begin
-              stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
-              if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (win_busy == '0)) begin
-                state_q <= S_WB;
-              end else if (win_wait != '0) begin
-                // Reorder window over: the packet each waiting search stopped
-                // at is lost
-                rk_job_q <= 1'b1;
-                state_q  <= S_SLOT;
-              end else if ((win_busy & ~win_refused) == '0) begin
-                // Only refused windows are outstanding: re-arm, no retry
-                ctx_q.tlp_armed <= 1'b0;
-                ret_q           <= S_WB;
-                state_q         <= S_RTO1;
-              end else if (ctx_q.tlp_armed) begin
-                // Tail-loss probe: the newest packet of each window again
-                rs_set_q    <= win_busy & ~win_refused;
-                rto_count_q <= 1'b1;
-                probe_q     <= 1'b1;
-                state_q     <= S_RTO_NEXT;
-              end else if (ctx_q.retries >= cfg_i.retry_limit) begin
-                ctx_q.state   <= CONN_ERROR;
-                err_q         <= 1'b1;
-                err_evt_q     <= '{kind: EVT_RETRY_LIMIT, conn: job_q.conn, info: '0};
-                walk_status_q <= CPL_RETRY_EXC;
-                state_q       <= S_TD_START;
-              end else begin
-                ctx_q.retries  <= ctx_q.retries + 8'd1;
-                rs_set_q       <= win_busy & ~win_refused;
-                rto_count_q    <= 1'b1;
-                stat_q[ST_RTO] <= 1'b1;
-                state_q        <= S_RTO_NEXT;
-              end
-            end
-            default: begin
-              walk_status_q <= CPL_CLOSED;
-              state_q       <= S_TD_START;
-            end
-          endcase
-        end
-
-        // Slots read at dispatch
-        S_SLOT: begin
-          {slot_q, us_seen_q, us_last_q} <= slot_rdata;
-          us_elapsed_q <= now_i - slot_rdata[TIME_W-1:0];
-          state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT :
-                     ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_NEXT :
-                     rk_job_q ? S_RK_SET : S_DESC_RD;
-        end
-
-        S_RK_SET: begin
-          rk_set_q <= win_waiting;
-          state_q  <= S_RK_NEXT;
-          for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q.win[w].rack_wait <= 1'b0;
-        end
-
-        // -------------------------------------------------------------------
-        // A resend walk reads the link together with the fields
-        S_DESC_RD: state_q <= S_DESC_WAIT;
-
-        S_DESC_WAIT: begin
-          if ((!st_wait || st_rsp_valid_i) && (!psn_wait || psn_rsp_valid_i)) begin
-            state_q <= S_DESC_CHK;
-          end
-        end
-
-        S_DESC_CHK: begin
-          send_kind_q <= st_data.kind;
-          send_win_q  <= psn_data.window;
-          send_psn_q  <= psn_data.psn;
-          send_fill_q <= 1'b0;
-          state_q     <= S_WB;
-          if (rk_job_q) begin
-            state_q <= S_RK_NEXT;
-            if (desc_valid_d && (psn_data.window == rk_w_q) &&
-                (psn_data.psn == rk_win.una + seq_t'(rk_win.rack_cnt)) &&
-                !acked_i[desc_q[AW-1:0]]) begin
-              for (int unsigned w = 0; w < NUM_WIN; w++) begin
-                if (rk_w_q == win_e'(w)) begin
-                  ctx_q.win[w].rack_cnt  <= ctx_q.win[w].rack_cnt + 1'b1;
-                  ctx_q.win[w].rack_desc <= desc_q;
-                end
-              end
-              rk_sent_q <= 1'b1;
-              ret_q     <= S_RK_NEXT;
-              state_q   <= S_SEND_REF;
-            end
-          end else if (rs_walk_q) begin
-            ret_q   <= S_RS_NEXT;
-            state_q <= S_SEND_REF;
-            // An RTO sends again what is not data-acknowledged
-            if ((job_q.kind == J_RTO) && !probe_q && acked_i[desc_q[AW-1:0]]) state_q <= S_RS_NEXT;
-          end else begin
-            case (job_q.kind)
-              J_NACK: begin
-                if (desc_valid_d && nack_match) begin
-                  case (nack_hdr.kind)
-                    NACK_RNR, NACK_RESOURCE: begin
-                      slot_dirty_q                       <= 1'b1;
-                      slot_q[psn_data.window].state      <= SLOT_REFUSED;
-                      slot_q[psn_data.window].expiry     <= now_i + nack_hdr.retry_ns;
-                      ctx_q.win[psn_data.window].refused <= 1'b1;
-                      // A resend under way ends, and starts again once the
-                      // new kept packet is acknowledged
-                      ctx_q.win[psn_data.window].resend  <= 1'b0;
-                      if (!slot_keep) begin
-                        slot_q[psn_data.window].psn  <= psn_data.psn;
-                        slot_q[psn_data.window].desc <= desc_q;
-                      end
-                      state_q <= S_RNR_ARM1;
-                    end
-                    NACK_CIE: state_q <= S_CIE_CPL;
-                    default:  ;
-                  endcase
-                end
-              end
-              // A timed-out pull comes here too and fills its PULL_REQ
-              J_DONE: begin
-                if (desc_valid_d) state_q <= S_CIE_CPL;
-              end
-              default: begin
-                // RNR expiry: only the kept packet goes again
-                slot_dirty_q               <= 1'b1;
-                ctx_q.win[rnr_w_q].refused <= 1'b0;
-                ret_q                      <= S_RNR_NEXT;
-                state_q                    <= S_RNR_NEXT;
-                if (rnr_kept) begin
-                  slot_q[rnr_w_q].state <= SLOT_WAITING;
-                  state_q               <= S_SEND_REF;
-                end else begin
-                  // Acknowledged during the delay: the rest of the window follows
-                  slot_q[rnr_w_q].state <= SLOT_EMPTY;
-                  if (rnr_win.out.valid) begin
-                    ctx_q.win[rnr_w_q].resend      <= 1'b1;
-                    ctx_q.win[rnr_w_q].resend_desc <= rnr_win.out.head;
-                    ctx_q.win[rnr_w_q].retx_valid  <= 1'b1;
-                    ctx_q.win[rnr_w_q].retx_hi     <= rnr_win.next - seq_t'(1);
-                    if (sched_wake) ctx_q.sched <= SCH_RING;
-                  end
-                end
-              end
-            endcase
-          end
-        end
-
-        // Error completion, then a filling RESYNC for the PSN. A pull
-        // response that failed its read goes again as an error PULL_DATA.
-        S_CIE_CPL: begin
-          send_fill_q <= !((job_q.kind == J_DONE) && (st_data.kind == DK_PULL_DATA));
-          send_herr_q <= (job_q.kind == J_DONE) && (st_data.kind == DK_PULL_DATA);
-          ret_q       <= S_WB;
-          state_q     <= S_SEND_REF;
-        end
-
-        // -------------------------------------------------------------------
-        // One send: the send reference is accepted before the command leaves
-        S_SEND_REF: begin
-          if (!ref_busy) state_q <= S_SEND_CMD;
-        end
-
-        S_SEND_CMD: begin
-          if (!ref_busy && !retx_busy) begin
-            send_herr_q <= 1'b0;
-            ctx_q <= mark_sent(ctx_q, send_win_q, send_psn_q);
-            state_q <= ret_q;
-          end
-        end
-
-        // -------------------------------------------------------------------
-        // RTO and OOS: every outstanding packet of the chosen windows
-        S_RTO_NEXT: begin
-          if (rs_set_q != '0) begin
-            for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
-            end
-            rs_walk_q <= 1'b1;
-            rs_cur_q  <= probe_q ? rs_win.out.tail : rs_win.out.head;
-            rs_tail_q <= rs_win.out.tail;
-            state_q   <= S_RS_RD;
-          end else if (!rto_count_q) begin
-            state_q <= S_WB;
-          end else if (probe_q) begin
-            // The RTO runs on behind the probe
-            ctx_q.tlp_armed <= 1'b0;
-            stat_q[ST_TLP]  <= 1'b1;
-            ret_q           <= S_WB;
-            state_q         <= S_RTO1;
-          end else begin
-            ctx_q.rto_backoff <= (ctx_q.rto_backoff == 4'(BACKOFF_MAX)) ?
-                ctx_q.rto_backoff : ctx_q.rto_backoff + 4'd1;
-            ret_q <= S_WB;
-            state_q <= S_RTO1;
-          end
-        end
-
-        // Timer arm: shift, cap, add
-        S_RTO1: state_q <= S_RTO2;
-
-        S_RTO2: state_q <= S_RTO3;
-
-        S_RTO3: state_q <= ret_q;
-
-        // -------------------------------------------------------------------
-        // RNR expiry: each window whose delay has passed
-        S_RNR_NEXT: begin
-          if (!rnr_more_q) begin
-            state_q <= S_RNR_ARM1;
-          end else if ((rnr_slot.state == SLOT_REFUSED) && time_le(rnr_slot.expiry, now_i)) begin
-            desc_q  <= rnr_slot.desc;
-            state_q <= S_DESC_RD;
-          end else if (rnr_w_q == WIN_PDATA) begin
-            rnr_more_q <= 1'b0;
-          end else begin
-            rnr_w_q <= (rnr_w_q == WIN_DATA) ? WIN_REQ : WIN_PDATA;
-          end
-        end
-
-        // Earliest refused window arms the RNR timer
-        S_RNR_ARM1: state_q <= S_RNR_ARM2;
-
-        S_RNR_ARM2: state_q <= S_WB;
-
-        // -------------------------------------------------------------------
-        // Teardown and retry limit: walk every list of the connection
-        S_TD_START: begin
-          state_q <= S_TD_WAIT;
-        end
-
-        S_TD_WAIT: begin
-          if (td_done) begin
-            ctx_q.push_q.valid  <= 1'b0;
-            ctx_q.pull_q.valid  <= 1'b0;
-            ctx_q.pdata_q.valid <= 1'b0;
-            for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              ctx_q.win[w].out.valid <= 1'b0;
-              ctx_q.win[w].refused   <= 1'b0;
-              ctx_q.win[w].resend    <= 1'b0;
-              slot_q[w].state        <= SLOT_EMPTY;
-            end
-            slot_dirty_q     <= 1'b1;
-            us_seen_q        <= 1'b0;
-            ctx_q.pulls_held <= '0;
-            if (walk_status_q == CPL_CLOSED) begin
-              ctx_q.state <= CONN_CLOSED;
-              ctx_q.gen   <= ctx_q.gen + 1'b1;
-            end
-            state_q <= S_WB;
-          end
-        end
-
-        // -------------------------------------------------------------------
-        // Resend walk: static and PSN of each packet, the send, then the link
-        S_RS_RD: begin
-          desc_q  <= rs_cur_q;
-          state_q <= S_DESC_RD;
-        end
-
-        S_RS_NEXT: begin
-          if (rs_cur_q == rs_tail_q) begin
-            rs_walk_q <= 1'b0;
-            state_q   <= S_RTO_NEXT;
-          end else if (!lk_wait || lk_rsp_valid_i) begin
-            rs_cur_q <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
-            desc_q   <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
-            state_q  <= S_DESC_RD;
-          end
-        end
-
-        // -------------------------------------------------------------------
-        // NACK_UNSYNC: the oldest request RSN, the full RESYNC, then every
-        // outstanding packet again. Pull responses and their fills take
-        // part in no RSN choice.
-        S_US_NEXT: begin
-          us_due_q <= !us_seen_q || (us_elapsed_q >= cfg_i.oos_interval_ns);
-          if (us_busy) begin
-            desc_q  <= rs_cur_q;
-            state_q <= S_US_WAIT;
-          end else if (us_win_q == WIN_REQ) begin
-            us_win_q  <= WIN_DATA;
-            rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
-            rs_tail_q <= ctx_q.win[WIN_DATA].out.tail;
-          end else begin
-            state_q <= S_US_SEND;
-          end
-        end
-
-        S_US_WAIT: begin
-          if (st_rsp_valid_i) state_q <= S_US_CHK;
-        end
-
-        S_US_CHK: begin
-          if (st_data.kind != DK_PULL_DATA) begin
-            if (!us_rsn_valid_q || seq_lt(st_data.rsn, us_rsn_q)) us_rsn_q <= st_data.rsn;
-            us_rsn_valid_q <= 1'b1;
-          end
-          if (us_win_q == WIN_REQ) begin
-            us_win_q  <= WIN_DATA;
-            rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
-            rs_tail_q <= ctx_q.win[WIN_DATA].out.tail;
-            state_q   <= S_US_NEXT;
-          end else if ((st_data.kind != DK_PULL_DATA) || (rs_cur_q == rs_tail_q)) begin
-            state_q <= S_US_SEND;
-          end else begin
-            state_q <= S_US_LINK;
-          end
-        end
-
-        S_US_LINK: begin
-          if (lk_rsp_valid_i) begin
-            rs_cur_q <= lk_rsp_next_i;
-            desc_q   <= lk_rsp_next_i;
-            state_q  <= S_US_WAIT;
-          end
-        end
-
-        // The packets go again at most once per REG_OOS_IVL, so the
-        // NACK_UNSYNC of every packet in flight cannot queue a descriptor
-        // more often than its send count holds
-        S_US_SEND: begin
-          rto_count_q <= 1'b0;
-          state_q     <= S_WB;
-          if (us_due_q) begin
-            rs_set_q     <= win_busy;
-            us_seen_q    <= 1'b1;
-            us_last_q    <= now_i;
-            slot_dirty_q <= 1'b1;
-            state_q      <= S_RTO_NEXT;
-          end
-        end
-
-        // -------------------------------------------------------------------
-        // Reorder expiry: the stopped-at packet of each waiting window, one
-        // rate event for them, then the timer runs on for the probe or the RTO
-        S_RK_NEXT: begin
-          if (rk_set_q != '0) begin
-            for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (rk_next == win_e'(w)) rk_set_q[w] <= 1'b0;
-            end
-            rk_w_q <= rk_next;
-            if (rk_nwin.rack_cnt == '0) begin
-              desc_q  <= rk_nwin.out.head;
-              state_q <= S_DESC_RD;
-            end else begin
-              desc_q  <= rk_nwin.rack_desc;
-              state_q <= S_RK_LINK;
-            end
-          end else begin
-            ret_q   <= S_WB;
-            state_q <= S_RTO1;
-          end
-        end
-
-        S_RK_LINK: begin
-          if (lk_rsp_valid_i) begin
-            desc_q  <= lk_rsp_next_i;
-            state_q <= S_DESC_RD;
-          end
-        end
-
-        // -------------------------------------------------------------------
-        S_WB: begin
-          wb_q    <= 1'b1;
-          state_q <= S_EMIT;
-        end
-
-        S_EMIT: begin
-          if (outputs_idle) begin
-            td_done_q <= (job_q.kind == J_TD);
-            state_q   <= S_IDLE;
-          end
-        end
-
-        default: state_q <= S_IDLE;
-      endcase
-
-    end
-  end
-
-  // Payload registers without reset
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i && job_ready_o) job_q <= job_i;
-    if (rs_walk_q && lk_rsp_valid_i) rs_next_q <= lk_rsp_next_i;
-  end
-
-  // ===========================================================================
-  // Outputs
-  // ===========================================================================
-
-  assign ctx_req_valid_o = ctx_req_q;
-  assign ctx_req_conn_o  = job_q.conn;
-  assign ctx_wr_valid_o  = wb_q;
-  assign ctx_wr_conn_o   = job_q.conn;
-  assign ctx_wr_data_o   = ctx_q;
-
-  assign td_done_o       = td_done_q;
-  assign err_valid_o     = err_q;
-  assign err_o           = err_evt_q;
-  assign stat_inc_o      = stat_q;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, ctx_req_conn_o, clk_i, rst_ni)
 
-  `HRM_ASSERT(a_ctx_rsp_expected, ctx_rsp_valid_i |-> (state_q == S_CTX), clk_i, rst_ni)
   `HRM_ASSERT(a_ref_range, ref_valid_o |-> (32'(ref_o.desc) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (32'(ctx_req_conn_o) < NUM_CONN), clk_i, rst_ni)
-  `HRM_ASSERT(a_data_window,
-              (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
-              ctx_q.win[WIN_DATA].next, ctx_q.win[WIN_DATA].una)) <= DATA_WIN), clk_i, rst_ni)
-  `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
-                            ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i,
-              rst_ni)
+  `HRM_ASSERT(a_idle_quiet, idle_o |-> !ref_valid_o && !retx_valid_o && !tmr_valid_o, clk_i, rst_ni)
 
 endmodule
