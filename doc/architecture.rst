@@ -706,13 +706,35 @@ carries the three bases, and its window flag names the window of the echoed
 PSN. NACK requests carry their fields and pass the rate limit in the same cycle.
 The limit compares the stamp with interval bounds registered a cycle ahead, so
 it takes one compare. The write-back follows two cycles after the response. A
-packet is offered to the formatter one cycle after the response.
+packet is offered to the formatter one cycle after the response. The time is
+registered where it enters the generator, because the timestamp reaches many
+units. A coalescing-timer arm therefore takes the time of the previous cycle,
+and the stamps and bounds take the time of two cycles before.
 
 The acknowledgment processor has two engines that share its ``tx_ctx`` client
 port and its outputs. The release path handles BACK and EACK in a pipeline. The
 serial engine handles NACKs, timer expiries, formatter read-error reports and
 teardown, one job at a time. Both take the connection's ``tx_ctx`` entry with
 CTX_LOCK, and a connection is never held by both at once.
+
+An intake stage decodes the ACK class and chooses the next serial job, and an
+output stage merges the completions, references, events, timer commands and
+wakes of both engines and the loss queue. The serial engine is built as a job
+sequencer with the submodules listed below. Its time comes from a register of
+its own, so every time it stamps or compares is one cycle old.
+
+================  ============================================================
+Submodule         Contents
+================  ============================================================
+Slot RAM          RNR slots and the last NACK_UNSYNC resend time, the clearing
+                  sweep after reset, and the kept packets for the release path
+Checks            NACK validation, window tests and the full RESYNC header
+Timers            RTO shift and cap, and the earliest RNR expiry
+Walk              Teardown and retry-limit walk of every list
+Reads             Static, PSN and link reads of one descriptor
+Output registers  Completion, reference, retransmission, wake, rate-update,
+                  timer and RESYNC outputs
+================  ============================================================
 
 7.1 Release path
 ----------------
