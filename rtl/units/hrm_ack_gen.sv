@@ -241,18 +241,35 @@ module hrm_ack_gen
 
   // The packet leaves from the response cycle to keep the ACK bound, so the
   // rate-limit test compares a stamp with registered interval bounds rather
-  // than subtracting and comparing in one stage. The time is two cycles old.
-  time_t now_q, oos_lo_q, nack_lo_q;
+  // than subtracting and comparing in one stage. The bounds are subtracted
+  // in two halves over two cycles to cut the carry chain, so the time is
+  // three cycles old.
+  localparam int unsigned HALF = TIME_W / 2;
+
+  time_t now_q, time2_q, oos_lo_q, nack_lo_q;
+  logic [HALF:0] oos_low_q, nack_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      now_q     <= '0;
-      oos_lo_q  <= '0;
-      nack_lo_q <= '0;
+      time2_q    <= '0;
+      oos_low_q  <= '0;
+      nack_low_q <= '0;
+      now_q      <= '0;
+      oos_lo_q   <= '0;
+      nack_lo_q  <= '0;
     end else begin
-      now_q     <= time_q;
-      oos_lo_q  <= time_q - cfg_i.oos_interval_ns;
-      nack_lo_q <= time_q - cfg_i.nack_interval_ns;
+      time2_q <= time_q;
+      oos_low_q <= {1'b0, time_q[HALF-1:0]} - {1'b0, cfg_i.oos_interval_ns[HALF-1:0]};
+      nack_low_q <= {1'b0, time_q[HALF-1:0]} - {1'b0, cfg_i.nack_interval_ns[HALF-1:0]};
+      now_q <= time2_q;
+      oos_lo_q <= {
+        time2_q[TIME_W-1:HALF] - cfg_i.oos_interval_ns[TIME_W-1:HALF] - oos_low_q[HALF],
+        oos_low_q[HALF-1:0]
+      };
+      nack_lo_q <= {
+        time2_q[TIME_W-1:HALF] - cfg_i.nack_interval_ns[TIME_W-1:HALF] - nack_low_q[HALF],
+        nack_low_q[HALF-1:0]
+      };
     end
   end
 

@@ -280,8 +280,8 @@ module tb;
     w    = mdl[conn];
     nw   = w;
     send = 0;
-    // Rate limits use the time of two cycles before the response
-    now  = TS0 + (rsp_cyc - 2) * 2;
+    // Rate limits use the time of three cycles before the response
+    now  = TS0 + (rsp_cyc - 3) * 2;
     if (o.src == 2 || o.r.reason != AR_NACK) begin
       // A threshold request already covered by an earlier ACK sends nothing
       if (w.c.state == CONN_OPEN &&
