@@ -708,8 +708,9 @@ The limit compares the stamp with interval bounds registered a cycle ahead, so
 it takes one compare. The write-back follows two cycles after the response. A
 packet is offered to the formatter one cycle after the response. The time is
 registered where it enters the generator, because the timestamp reaches many
-units. A coalescing-timer arm therefore takes the time of the previous cycle,
-and the stamps and bounds take the time of two cycles before.
+units. A coalescing-timer arm therefore takes the time of the previous cycle.
+The bounds are subtracted in two 16-bit halves over two cycles, so the stamps
+and bounds take the time of three cycles before.
 
 The acknowledgment processor has two engines that share its ``tx_ctx`` client
 port and its outputs. The release path handles BACK and EACK in a pipeline. The
