@@ -138,18 +138,15 @@ module hrm_ack_proc
   localparam int unsigned TAG_DEPTH = JOBS + 1;
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
-  time_t now;
-  assign now = ts_i[TIME_W-1:0];
-
-  // The serial engine takes the time from a register of its own, so its
-  // expiry sums start at a flop. Its timers and slots run a cycle late.
-  time_t serial_now_q;
+  // The time is registered where it enters, so the expiry sums of both
+  // engines start at a flop. Their timers and stamps run a cycle late.
+  time_t now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      serial_now_q <= '0;
+      now_q <= '0;
     end else begin
-      serial_now_q <= now;
+      now_q <= ts_i[TIME_W-1:0];
     end
   end
 
@@ -326,7 +323,7 @@ module hrm_ack_proc
   hrm_ack_proc_loss u_loss (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .now_i       (now),
+      .now_i       (now_q),
       .in_valid_i  (loss_valid),
       .in_ready_o  (loss_ready),
       .in_cmd_i    (loss_cmd),
@@ -355,7 +352,7 @@ module hrm_ack_proc
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
-      .now_i           (now),
+      .now_i           (now_q),
       .ack_valid_i     (ack_valid),
       .ack_ready_o     (rel_ack_ready),
       .ack_i           (ack_job),
@@ -432,7 +429,7 @@ module hrm_ack_proc
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
-      .now_i          (serial_now_q),
+      .now_i          (now_q),
       .job_valid_i    (job_valid),
       .job_ready_o    (slow_ready),
       .job_i          (job),
