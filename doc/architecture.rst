@@ -720,9 +720,10 @@ CTX_LOCK, and a connection is never held by both at once.
 
 An intake stage decodes the ACK class and chooses the next serial job, and an
 output stage merges the completions, references, events, timer commands and
-wakes of both engines and the loss queue. The serial engine is built as a job
-sequencer with the submodules listed below. Its time comes from a register of
-its own, so every time it stamps or compares is one cycle old.
+wakes of both engines and the loss queue. The processor registers the time
+where it enters, so every time that its engines stamp or compare is one cycle
+old. The serial engine is built as a job sequencer with the submodules listed
+below.
 
 ================  ============================================================
 Submodule         Contents
