@@ -108,12 +108,13 @@ targets and, for the ACK latency, the specification's.
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 75.0% unordered, ordered hangs   |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
-Synthesis of every unit and of the whole large build at the slow ASAP7
-corner against 533 MHz meets timing by the synthesis tool's estimate of the
-layout, with a worst slack of +3 ps for the large build (1,011,156 cells,
-`make synth-large-top`). The whole small build misses by 80 ps (662,613
-cells, `make synth-small-top`, see the known issues). The table per unit is in
-`syn/README.rst`. No layout has been run.
+Synthesis at the slow ASAP7 corner against 533 MHz meets timing for the
+whole small build by the synthesis tool's estimate of the layout, with a
+worst slack of +7 ps (732,418 cells, `make synth-small-top`). The whole large
+build misses by 38 ps (1,150,940 cells, `make synth-large-top`), and the
+acknowledgment processor synthesized alone misses in both builds, each time
+in its release path (see the known issues). Every other unit meets the clock
+alone. The table per unit is in `syn/README.rst`. No layout has been run.
 
 `make formal` runs 15 SymbiYosys tasks (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
@@ -160,7 +161,7 @@ CI reports them without failing.
 | `tlp_probe` fails | A push that the target ULP holds at the push-data base while it accepts later pushes is declared lost by RACK, because the receipt of the base packet is not reported (interface section 6.4). The case counts that retransmission as a probe of a packet other than the newest. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
 | CIE record after teardown | A TRSP_CIE answer that lands between the end of the teardown walk and the close write keeps its record and push slot until the connection is torn down again. |
-| Small build timing | `make synth-small-top` misses the 533 MHz clock by 80 ps on paths from the timestamp register `ts_q` into `ack_gen` and the serial engine of `ack_proc` (34 to 35 levels). The two units meet the clock when synthesized alone. |
+| Release path timing | The worst paths of the acknowledgment processor's release path miss the 533 MHz clock: by 38 ps in the whole large build (`make synth-large-top`, from the held ACK of the application stage into the fabric delay of its rate-update event), and by 308 ps and 653 ps when `ack_proc` is synthesized alone in the small and the large build (`make synth-small-ack_proc`, `make synth-large-ack_proc`). The whole small build meets the clock by 7 ps, and its worst path runs from the timestamp register into the release path's RACK expiry. |
 | Initiator intake rate | For some connection sequences the intake measures 0.475 to 0.48 requests per cycle against one every two cycles (seen at seed 12, and under Verilator). |
 | Verilator results | Under Verilator `init_tl` (above), `perf_tput256_large` (formatter assertion `a_stamped_range`) and `reset_first` fail while they pass on the simulator, with other random traffic. `make coverage` takes over 35 minutes, so it is not in CI. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
