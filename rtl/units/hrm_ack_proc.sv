@@ -63,6 +63,10 @@ module hrm_ack_proc
     output desc_t        time_rd_desc_o,
     input  logic         time_rsp_valid_i,
     input  desc_time_t   time_rsp_data_i,
+    input  logic         pick_valid_i,
+    input  desc_t        pick_desc_i,
+    input  logic         sent_valid_i,
+    input  desc_t        sent_desc_i,
     output logic         ack_wr_valid_o,
     output desc_t        ack_wr_desc_o,
     output desc_ack_t    ack_wr_data_o,
@@ -320,6 +324,34 @@ module hrm_ack_proc
     end
   end
 
+  // Packets picked for their first send that have not left yet. The PSN
+  // write of the pick sets the flag, and the send time write clears it.
+  logic [POOL-1:0] unsent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_q <= '0;
+    end else begin
+      if (sent_valid_i) unsent_q[sent_desc_i[AW-1:0]] <= 1'b0;
+      if (pick_valid_i) unsent_q[pick_desc_i[AW-1:0]] <= 1'b1;
+    end
+  end
+
+  // Send time reads: the release path first, the probe gate behind it
+  logic r_time_valid, r_time_ready, s_time_valid, s_time_ready;
+  desc_t r_time_desc, s_time_desc;
+  logic s_time_q;
+
+  assign time_rd_valid_o = r_time_valid || s_time_valid;
+  assign time_rd_desc_o  = r_time_valid ? r_time_desc : s_time_desc;
+  assign r_time_ready    = time_rd_ready_i;
+  assign s_time_ready    = time_rd_ready_i && !r_time_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) s_time_q <= 1'b0;
+    else s_time_q <= s_time_valid && s_time_ready;
+  end
+
   // Lost packets found by the release path
   logic      loss_valid;
   logic      loss_ready;
@@ -394,10 +426,10 @@ module hrm_ack_proc
       .acked_i         (acked_q),
       .mark_valid_o    (mark_valid),
       .mark_desc_o     (mark_desc),
-      .time_rd_valid_o (time_rd_valid_o),
-      .time_rd_ready_i (time_rd_ready_i),
-      .time_rd_desc_o  (time_rd_desc_o),
-      .time_rsp_valid_i(time_rsp_valid_i),
+      .time_rd_valid_o (r_time_valid),
+      .time_rd_ready_i (r_time_ready),
+      .time_rd_desc_o  (r_time_desc),
+      .time_rsp_valid_i(time_rsp_valid_i && !s_time_q),
       .time_rsp_data_i (time_rsp_data_i),
       .loss_valid_o    (loss_valid),
       .loss_ready_i    (loss_ready),
@@ -438,70 +470,76 @@ module hrm_ack_proc
       .DATA_WIN(DATA_WIN),
       .REQ_WIN (REQ_WIN)
   ) u_serial (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg_q),
-      .now_i          (now_q),
-      .job_valid_i    (job_valid),
-      .job_ready_o    (slow_ready),
-      .job_i          (job),
-      .sweep_o        (sweep),
-      .act_o          (slow_act),
-      .act_conn_o     (slow_act_conn),
-      .idle_o         (slow_idle),
-      .ctx_req_valid_o(s_req_valid),
-      .ctx_req_ready_i(s_req_ready),
-      .ctx_req_conn_o (s_req_conn),
-      .ctx_rsp_valid_i(ctx_rsp_valid_i && !tag_head[JOB_W]),
-      .ctx_rsp_data_i (ctx_rsp_data_i),
-      .ctx_wr_valid_o (s_wr_valid),
-      .ctx_wr_conn_o  (s_wr_conn),
-      .ctx_wr_data_o  (s_wr_data),
-      .st_rd_valid_o  (st_rd_valid_o),
-      .st_rd_ready_i  (st_rd_ready_i),
-      .st_rd_desc_o   (st_rd_desc_o),
-      .st_rsp_valid_i (st_rsp_valid_i),
-      .st_rsp_data_i  (st_rsp_data_i),
-      .psn_rd_valid_o (psn_rd_valid_o),
-      .psn_rd_ready_i (psn_rd_ready_i),
-      .psn_rd_desc_o  (psn_rd_desc_o),
-      .psn_rsp_valid_i(psn_rsp_valid_i),
-      .psn_rsp_data_i (psn_rsp_data_i),
-      .lk_rd_valid_o  (lk_rd_valid_o),
-      .lk_rd_ready_i  (lk_rd_ready_i),
-      .lk_rd_desc_o   (lk_rd_desc_o),
-      .lk_rsp_valid_i (lk_rsp_valid_i),
-      .lk_rsp_next_i  (lk_rsp_next_i),
-      .lk_rsp_kind_i  (lk_rsp_kind_i),
-      .kept_we_o      (kept_we),
-      .kept_waddr_o   (kept_waddr),
-      .kept_wdata_o   (kept_wdata),
-      .acked_i        (acked_q),
-      .cpl_valid_o    (s_cpl_valid),
-      .cpl_ready_i    (s_cpl_ready),
-      .cpl_o          (s_cpl),
-      .ref_valid_o    (s_ref_valid),
-      .ref_ready_i    (s_ref_ready),
-      .ref_o          (s_ref),
-      .retx_valid_o   (s_retx_valid),
-      .retx_ready_i   (s_retx_ready),
-      .retx_o         (s_retx),
-      .wake_valid_o   (s_wake_valid),
-      .wake_ready_i   (s_wake_ready),
-      .wake_o         (s_wake),
-      .rue_valid_o    (s_rue_valid),
-      .rue_ready_i    (s_rue_ready),
-      .rue_o          (s_rue),
-      .tmr_valid_o    (s_tmr_valid),
-      .tmr_ready_i    (s_tmr_ready),
-      .tmr_o          (s_tmr),
-      .ctrl_valid_o   (ctrl_valid_o),
-      .ctrl_ready_i   (ctrl_ready_i),
-      .ctrl_o         (ctrl_o),
-      .td_done_o      (td_done_o),
-      .err_valid_o    (err_valid_o),
-      .err_o          (err_o),
-      .stat_inc_o     (s_stat)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_q),
+      .now_i           (now_q),
+      .job_valid_i     (job_valid),
+      .job_ready_o     (slow_ready),
+      .job_i           (job),
+      .sweep_o         (sweep),
+      .act_o           (slow_act),
+      .act_conn_o      (slow_act_conn),
+      .idle_o          (slow_idle),
+      .ctx_req_valid_o (s_req_valid),
+      .ctx_req_ready_i (s_req_ready),
+      .ctx_req_conn_o  (s_req_conn),
+      .ctx_rsp_valid_i (ctx_rsp_valid_i && !tag_head[JOB_W]),
+      .ctx_rsp_data_i  (ctx_rsp_data_i),
+      .ctx_wr_valid_o  (s_wr_valid),
+      .ctx_wr_conn_o   (s_wr_conn),
+      .ctx_wr_data_o   (s_wr_data),
+      .st_rd_valid_o   (st_rd_valid_o),
+      .st_rd_ready_i   (st_rd_ready_i),
+      .st_rd_desc_o    (st_rd_desc_o),
+      .st_rsp_valid_i  (st_rsp_valid_i),
+      .st_rsp_data_i   (st_rsp_data_i),
+      .psn_rd_valid_o  (psn_rd_valid_o),
+      .psn_rd_ready_i  (psn_rd_ready_i),
+      .psn_rd_desc_o   (psn_rd_desc_o),
+      .psn_rsp_valid_i (psn_rsp_valid_i),
+      .psn_rsp_data_i  (psn_rsp_data_i),
+      .lk_rd_valid_o   (lk_rd_valid_o),
+      .lk_rd_ready_i   (lk_rd_ready_i),
+      .lk_rd_desc_o    (lk_rd_desc_o),
+      .lk_rsp_valid_i  (lk_rsp_valid_i),
+      .lk_rsp_next_i   (lk_rsp_next_i),
+      .lk_rsp_kind_i   (lk_rsp_kind_i),
+      .time_rd_valid_o (s_time_valid),
+      .time_rd_ready_i (s_time_ready),
+      .time_rd_desc_o  (s_time_desc),
+      .time_rsp_valid_i(time_rsp_valid_i && s_time_q),
+      .time_rsp_data_i (time_rsp_data_i),
+      .kept_we_o       (kept_we),
+      .kept_waddr_o    (kept_waddr),
+      .kept_wdata_o    (kept_wdata),
+      .acked_i         (acked_q),
+      .unsent_i        (unsent_q),
+      .cpl_valid_o     (s_cpl_valid),
+      .cpl_ready_i     (s_cpl_ready),
+      .cpl_o           (s_cpl),
+      .ref_valid_o     (s_ref_valid),
+      .ref_ready_i     (s_ref_ready),
+      .ref_o           (s_ref),
+      .retx_valid_o    (s_retx_valid),
+      .retx_ready_i    (s_retx_ready),
+      .retx_o          (s_retx),
+      .wake_valid_o    (s_wake_valid),
+      .wake_ready_i    (s_wake_ready),
+      .wake_o          (s_wake),
+      .rue_valid_o     (s_rue_valid),
+      .rue_ready_i     (s_rue_ready),
+      .rue_o           (s_rue),
+      .tmr_valid_o     (s_tmr_valid),
+      .tmr_ready_i     (s_tmr_ready),
+      .tmr_o           (s_tmr),
+      .ctrl_valid_o    (ctrl_valid_o),
+      .ctrl_ready_i    (ctrl_ready_i),
+      .ctrl_o          (ctrl_o),
+      .td_done_o       (td_done_o),
+      .err_valid_o     (err_valid_o),
+      .err_o           (err_o),
+      .stat_inc_o      (s_stat)
   );
 
   always_comb begin

@@ -18,6 +18,8 @@ module hrm_ack_proc_arm
     input  logic        cap_i,
     input  logic  [3:0] backoff_i,
     input  logic        tlp_first_i,
+    input  logic        defer_i,
+    input  time_t       defer_at_i,
     output time_t       rto_expiry_o,
 
     // RNR timer: earliest expiry of the refused windows
@@ -50,8 +52,10 @@ module hrm_ack_proc_arm
     end
   end
 
-  // After a reorder expiry a probe still due keeps its own time
-  assign rto_expiry_o = now_i + ((tlp_first_i && (cfg_i.tlp_ns < rto_q)) ? cfg_i.tlp_ns : rto_q);
+  // After a reorder expiry a probe still due keeps its own time, and a
+  // probe put off by the gate runs to REG_TLP after the newest send
+  assign rto_expiry_o = defer_i ? defer_at_i :
+      now_i + ((tlp_first_i && (cfg_i.tlp_ns < rto_q)) ? cfg_i.tlp_ns : rto_q);
 
   // ===========================================================================
   // RNR timer

@@ -16,6 +16,7 @@ module hrm_ack_proc_rd
     input  logic         fields_i,
     input  logic         static_i,
     input  logic         link_i,
+    input  logic         time_i,
     input  desc_t        desc_i,
     input  logic         st_take_i,
     input  logic         psn_take_i,
@@ -24,6 +25,8 @@ module hrm_ack_proc_rd
     output logic         st_wait_o,
     output logic         psn_wait_o,
     output logic         lk_wait_o,
+    output logic         tm_rsp_valid_o,
+    output time_t        tm_sent_o,
 
     // Teardown walk, which reads while the sequencer waits
     input logic  td_busy_i,
@@ -46,7 +49,12 @@ module hrm_ack_proc_rd
     output logic         lk_rd_valid_o,
     input  logic         lk_rd_ready_i,
     output desc_t        lk_rd_desc_o,
-    input  logic         lk_rsp_valid_i
+    input  logic         lk_rsp_valid_i,
+    output logic         time_rd_valid_o,
+    input  logic         time_rd_ready_i,
+    output desc_t        time_rd_desc_o,
+    input  logic         time_rsp_valid_i,
+    input  desc_time_t   time_rsp_data_i
 );
 
   // ===========================================================================
@@ -56,6 +64,7 @@ module hrm_ack_proc_rd
   logic         st_pend_q;
   logic         psn_pend_q;
   logic         lk_pend_q;
+  logic         tm_pend_q;
   logic         st_wait_q;
   logic         psn_wait_q;
   logic         lk_wait_q;
@@ -67,6 +76,7 @@ module hrm_ack_proc_rd
       st_pend_q  <= 1'b0;
       psn_pend_q <= 1'b0;
       lk_pend_q  <= 1'b0;
+      tm_pend_q  <= 1'b0;
       st_wait_q  <= 1'b0;
       psn_wait_q <= 1'b0;
       lk_wait_q  <= 1'b0;
@@ -77,6 +87,7 @@ module hrm_ack_proc_rd
       if (psn_rsp_valid_i) psn_wait_q <= 1'b0;
       if (lk_pend_q && lk_rd_ready_i) lk_pend_q <= 1'b0;
       if (lk_rsp_valid_i && !td_busy_i) lk_wait_q <= 1'b0;
+      if (tm_pend_q && time_rd_ready_i) tm_pend_q <= 1'b0;
 
       if (fields_i || static_i) begin
         st_pend_q <= 1'b1;
@@ -90,6 +101,7 @@ module hrm_ack_proc_rd
         lk_pend_q <= 1'b1;
         lk_wait_q <= 1'b1;
       end
+      if (time_i) tm_pend_q <= 1'b1;
     end
   end
 
@@ -99,22 +111,26 @@ module hrm_ack_proc_rd
     if (psn_take_i && psn_rsp_valid_i) psn_q <= psn_rsp_data_i;
   end
 
-  assign st_o           = st_q;
-  assign psn_o          = psn_q;
-  assign st_wait_o      = st_wait_q;
-  assign psn_wait_o     = psn_wait_q;
-  assign lk_wait_o      = lk_wait_q;
+  assign st_o            = st_q;
+  assign psn_o           = psn_q;
+  assign st_wait_o       = st_wait_q;
+  assign psn_wait_o      = psn_wait_q;
+  assign lk_wait_o       = lk_wait_q;
+  assign tm_rsp_valid_o  = time_rsp_valid_i;
+  assign tm_sent_o       = time_rsp_data_i.sent;
 
   // ===========================================================================
   // Ports, shared with the teardown walk
   // ===========================================================================
 
-  assign st_rd_valid_o  = st_pend_q || td_st_valid_i;
-  assign st_rd_desc_o   = td_st_valid_i ? td_st_desc_i : desc_i;
-  assign psn_rd_valid_o = psn_pend_q;
-  assign psn_rd_desc_o  = desc_i;
-  assign lk_rd_valid_o  = lk_pend_q || td_lk_valid_i;
-  assign lk_rd_desc_o   = td_lk_valid_i ? td_lk_desc_i : desc_i;
+  assign st_rd_valid_o   = st_pend_q || td_st_valid_i;
+  assign st_rd_desc_o    = td_st_valid_i ? td_st_desc_i : desc_i;
+  assign psn_rd_valid_o  = psn_pend_q;
+  assign psn_rd_desc_o   = desc_i;
+  assign lk_rd_valid_o   = lk_pend_q || td_lk_valid_i;
+  assign lk_rd_desc_o    = td_lk_valid_i ? td_lk_desc_i : desc_i;
+  assign time_rd_valid_o = tm_pend_q;
+  assign time_rd_desc_o  = desc_i;
 
   // ===========================================================================
   // Assertions
@@ -122,6 +138,7 @@ module hrm_ack_proc_rd
 
   `HRM_ASSERT_HANDSHAKE(a_st_rd, st_rd_valid_o, st_rd_ready_i, st_rd_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_psn_rd, psn_rd_valid_o, psn_rd_ready_i, psn_rd_desc_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_time_rd, time_rd_valid_o, time_rd_ready_i, time_rd_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_lk_rd, lk_rd_valid_o, lk_rd_ready_i, lk_rd_desc_o, clk_i, rst_ni)
 
   `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> (st_wait_q && !st_pend_q) || td_busy_i, clk_i,
@@ -129,7 +146,8 @@ module hrm_ack_proc_rd
   `HRM_ASSERT(a_psn_rsp_expected, psn_rsp_valid_i |-> psn_wait_q && !psn_pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_lk_rsp_expected, lk_rsp_valid_i |-> (lk_wait_q && !lk_pend_q) || td_busy_i, clk_i,
               rst_ni)
-  `HRM_ASSERT(a_desc_range, st_pend_q || psn_pend_q || lk_pend_q |-> (32'(desc_i) < POOL), clk_i,
+  `HRM_ASSERT(a_desc_range,
+              st_pend_q || psn_pend_q || lk_pend_q || tm_pend_q |-> (32'(desc_i) < POOL), clk_i,
               rst_ni)
   `HRM_ASSERT(a_walk_alone, td_busy_i |-> !st_pend_q && !lk_pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_one_request, !(fields_i && static_i), clk_i, rst_ni)

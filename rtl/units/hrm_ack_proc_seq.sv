@@ -42,11 +42,13 @@ module hrm_ack_proc_seq
     output time_t                                  us_last_o,
 
     // Timer expiries
-    output logic rto_shift_o,
-    output logic rto_cap_o,
-    output logic tlp_first_o,
-    output logic rnr_first_o,
-    input  logic rnr_arm_valid_i,
+    output logic  rto_shift_o,
+    output logic  rto_cap_o,
+    output logic  tlp_first_o,
+    output logic  defer_o,
+    output time_t defer_at_o,
+    output logic  rnr_first_o,
+    input  logic  rnr_arm_valid_i,
 
     // Descriptor reads
     output logic                    desc_fields_o,
@@ -65,6 +67,10 @@ module hrm_ack_proc_seq
     input  logic                    lk_rsp_valid_i,
     input  desc_t                   lk_rsp_next_i,
     input  logic         [POOL-1:0] acked_i,
+    input  logic         [POOL-1:0] unsent_i,
+    output logic                    desc_time_o,
+    input  logic                    tm_rsp_valid_i,
+    input  time_t                   tm_sent_i,
 
     // Teardown and retry-limit walk
     output logic        td_start_o,
@@ -107,39 +113,42 @@ module hrm_ack_proc_seq
   localparam int unsigned BACKOFF_MAX = 15;
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
-  typedef enum logic [4:0] {
-    S_IDLE      = 5'd0,
-    S_LOCK      = 5'd1,
-    S_CTX       = 5'd2,
-    S_DISPATCH  = 5'd3,
-    S_SLOT      = 5'd4,
-    S_DESC_RD   = 5'd5,
-    S_DESC_WAIT = 5'd6,
-    S_DESC_CHK  = 5'd7,
-    S_CIE_CPL   = 5'd8,
-    S_SEND_REF  = 5'd9,
-    S_SEND_CMD  = 5'd10,
-    S_RTO_NEXT  = 5'd11,
-    S_RTO1      = 5'd12,
-    S_RTO2      = 5'd13,
-    S_RTO3      = 5'd14,
-    S_TD_START  = 5'd15,
-    S_RS_RD     = 5'd16,
-    S_RS_NEXT   = 5'd17,
-    S_RK_SET    = 5'd18,
-    S_RNR_NEXT  = 5'd19,
-    S_RNR_ARM1  = 5'd20,
-    S_RNR_ARM2  = 5'd21,
-    S_WB        = 5'd22,
-    S_EMIT      = 5'd23,
-    S_TD_WAIT   = 5'd24,
-    S_US_NEXT   = 5'd25,
-    S_US_WAIT   = 5'd26,
-    S_US_CHK    = 5'd27,
-    S_US_LINK   = 5'd28,
-    S_US_SEND   = 5'd29,
-    S_RK_NEXT   = 5'd30,
-    S_RK_LINK   = 5'd31
+  typedef enum logic [5:0] {
+    S_IDLE      = 6'd0,
+    S_LOCK      = 6'd1,
+    S_CTX       = 6'd2,
+    S_DISPATCH  = 6'd3,
+    S_SLOT      = 6'd4,
+    S_DESC_RD   = 6'd5,
+    S_DESC_WAIT = 6'd6,
+    S_DESC_CHK  = 6'd7,
+    S_CIE_CPL   = 6'd8,
+    S_SEND_REF  = 6'd9,
+    S_SEND_CMD  = 6'd10,
+    S_RTO_NEXT  = 6'd11,
+    S_RTO1      = 6'd12,
+    S_RTO2      = 6'd13,
+    S_RTO3      = 6'd14,
+    S_TD_START  = 6'd15,
+    S_RS_RD     = 6'd16,
+    S_RS_NEXT   = 6'd17,
+    S_RK_SET    = 6'd18,
+    S_RNR_NEXT  = 6'd19,
+    S_RNR_ARM1  = 6'd20,
+    S_RNR_ARM2  = 6'd21,
+    S_WB        = 6'd22,
+    S_EMIT      = 6'd23,
+    S_TD_WAIT   = 6'd24,
+    S_US_NEXT   = 6'd25,
+    S_US_WAIT   = 6'd26,
+    S_US_CHK    = 6'd27,
+    S_US_LINK   = 6'd28,
+    S_US_SEND   = 6'd29,
+    S_RK_NEXT   = 6'd30,
+    S_RK_LINK   = 6'd31,
+    S_TP_NEXT   = 6'd32,
+    S_TP_RD     = 6'd33,
+    S_TP_WAIT   = 6'd34
   } state_e;
 
   // ===========================================================================
@@ -191,6 +200,13 @@ module hrm_ack_proc_seq
   logic        [NUM_WIN-1:0] rs_set_q;
   logic                      rto_count_q;
   logic                      probe_q;
+
+  // Probe gate: send time of the newest packet the probe would send
+  logic                      tp_any_q;
+  logic                      tp_unsent_q;
+  time_t                     tp_sent_q;
+  logic                      defer_q;
+  time_t                     defer_at_q;
 
   // RNR slots of the connection and the window being served
   slot_t       [NUM_WIN-1:0] slot_q;
@@ -284,6 +300,9 @@ module hrm_ack_proc_seq
   assign tlp_first_o = rk_job_q && ctx_q.tlp_armed;
   assign rnr_first_o = (state_q == S_RNR_ARM1);
   assign td_start_o = (state_q == S_TD_START);
+  assign defer_o = defer_q;
+  assign defer_at_o = defer_at_q;
+  assign desc_time_o = (state_q == S_TP_RD);
 
   // Static and PSN fields for a check, the static fields alone for the
   // RESYNC scan, and links for the walks
@@ -374,6 +393,11 @@ module hrm_ack_proc_seq
       rk_w_q         <= WIN_DATA;
       rto_count_q    <= 1'b0;
       probe_q        <= 1'b0;
+      tp_any_q       <= 1'b0;
+      tp_unsent_q    <= 1'b0;
+      tp_sent_q      <= '0;
+      defer_q        <= 1'b0;
+      defer_at_q     <= '0;
       rs_cur_q       <= '0;
       rs_tail_q      <= '0;
       rs_walk_q      <= 1'b0;
@@ -404,6 +428,7 @@ module hrm_ack_proc_seq
             slot_dirty_q <= 1'b0;
             rs_walk_q    <= 1'b0;
             probe_q      <= 1'b0;
+            defer_q      <= 1'b0;
             rk_job_q     <= 1'b0;
             rk_sent_q    <= 1'b0;
           end
@@ -467,11 +492,11 @@ module hrm_ack_proc_seq
                 ret_q           <= S_WB;
                 state_q         <= S_RTO1;
               end else if (ctx_q.tlp_armed) begin
-                // Tail-loss probe: the newest packet of each window again
+                // Tail-loss probe, once the newest packet has been out for REG_TLP
                 rs_set_q    <= win_busy & ~win_refused;
-                rto_count_q <= 1'b1;
-                probe_q     <= 1'b1;
-                state_q     <= S_RTO_NEXT;
+                tp_any_q    <= 1'b0;
+                tp_unsent_q <= 1'b0;
+                state_q     <= S_TP_NEXT;
               end else if (ctx_q.retries >= cfg_i.retry_limit) begin
                 ctx_q.state   <= CONN_ERROR;
                 err_q         <= 1'b1;
@@ -812,6 +837,41 @@ module hrm_ack_proc_seq
         end
 
         // -------------------------------------------------------------------
+        // Probe gate: the tail of each probed window, then the probe or a
+        // re-arm for the rest of REG_TLP. The scheduler arms the probe at a
+        // pick, and a packet that has not left yet waits a full REG_TLP.
+        S_TP_NEXT: begin
+          if (rs_set_q != '0) begin
+            for (int unsigned w = 0; w < NUM_WIN; w++) begin
+              if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
+            end
+            desc_q  <= rs_win.out.tail;
+            state_q <= S_TP_RD;
+          end else if (tp_unsent_q || (time_t'(now_i - tp_sent_q) < cfg_i.tlp_ns)) begin
+            defer_q    <= 1'b1;
+            defer_at_q <= (tp_unsent_q ? now_i : tp_sent_q) + cfg_i.tlp_ns;
+            ret_q      <= S_WB;
+            state_q    <= S_RTO1;
+          end else begin
+            rs_set_q    <= win_busy & ~win_refused;
+            rto_count_q <= 1'b1;
+            probe_q     <= 1'b1;
+            state_q     <= S_RTO_NEXT;
+          end
+        end
+
+        S_TP_RD: state_q <= S_TP_WAIT;
+
+        S_TP_WAIT: begin
+          if (tm_rsp_valid_i) begin
+            if (!tp_any_q || time_le(tp_sent_q, tm_sent_i)) tp_sent_q <= tm_sent_i;
+            tp_any_q <= 1'b1;
+            if (unsent_i[desc_q[AW-1:0]]) tp_unsent_q <= 1'b1;
+            state_q <= S_TP_NEXT;
+          end
+        end
+
+        // -------------------------------------------------------------------
         S_WB: begin
           wb_q    <= 1'b1;
           state_q <= S_EMIT;
@@ -865,6 +925,8 @@ module hrm_ack_proc_seq
   `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
                             ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i,
               rst_ni)
+  `HRM_ASSERT(a_tm_rsp_expected, tm_rsp_valid_i |-> (state_q == S_TP_WAIT), clk_i, rst_ni)
+  `HRM_ASSERT(a_defer_probe_only, defer_q |-> !probe_q && !rk_job_q, clk_i, rst_ni)
   `HRM_ASSERT(a_one_load, $onehot0({cpl_load_o, ref_load_o, retx_load_o, rue_load_o, tmr_arm_o,
                                     tmr_cancel_o, ctrl_load_o}), clk_i, rst_ni)
 

@@ -55,6 +55,11 @@ module hrm_ack_proc_serial
     input  logic         lk_rsp_valid_i,
     input  desc_t        lk_rsp_next_i,
     input  desc_kind_e   lk_rsp_kind_i,
+    output logic         time_rd_valid_o,
+    input  logic         time_rd_ready_i,
+    output desc_t        time_rd_desc_o,
+    input  logic         time_rsp_valid_i,
+    input  desc_time_t   time_rsp_data_i,
 
     // Kept packets for the release path
     output logic                kept_we_o,
@@ -63,6 +68,9 @@ module hrm_ack_proc_serial
 
     // Data-acknowledged marks, which the RTO skips
     input logic [POOL-1:0] acked_i,
+
+    // Packets picked that have not left, which the probe waits for
+    input logic [POOL-1:0] unsent_i,
 
     // Outputs
     output logic      cpl_valid_o,
@@ -109,6 +117,11 @@ module hrm_ack_proc_serial
   logic                                           rto_shift;
   logic                                           rto_cap;
   logic                                           tlp_first;
+  logic                                           defer;
+  time_t                                          defer_at;
+  logic                                           desc_time;
+  logic                                           tm_rsp_valid;
+  time_t                                          tm_sent;
   logic                                           rnr_first;
   logic                                           rnr_arm_valid;
   time_t                                          rnr_arm_expiry;
@@ -180,6 +193,8 @@ module hrm_ack_proc_serial
       .rto_shift_o    (rto_shift),
       .rto_cap_o      (rto_cap),
       .tlp_first_o    (tlp_first),
+      .defer_o        (defer),
+      .defer_at_o     (defer_at),
       .rnr_first_o    (rnr_first),
       .rnr_arm_valid_i(rnr_arm_valid),
       .desc_fields_o  (desc_fields),
@@ -198,6 +213,10 @@ module hrm_ack_proc_serial
       .lk_rsp_valid_i (lk_rsp_valid_i),
       .lk_rsp_next_i  (lk_rsp_next_i),
       .acked_i        (acked_i),
+      .unsent_i       (unsent_i),
+      .desc_time_o    (desc_time),
+      .tm_rsp_valid_i (tm_rsp_valid),
+      .tm_sent_i      (tm_sent),
       .td_start_o     (td_start),
       .walk_status_o  (walk_status),
       .td_done_i      (td_done),
@@ -270,6 +289,8 @@ module hrm_ack_proc_serial
       .cap_i       (rto_cap),
       .backoff_i   (ctx.rto_backoff),
       .tlp_first_i (tlp_first),
+      .defer_i     (defer),
+      .defer_at_i  (defer_at),
       .rto_expiry_o(rto_expiry),
       .rnr_first_i (rnr_first),
       .slots_i     (slots),
@@ -334,38 +355,46 @@ module hrm_ack_proc_serial
   hrm_ack_proc_rd #(
       .POOL(POOL)
   ) u_rd (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .fields_i       (desc_fields),
-      .static_i       (desc_static),
-      .link_i         (desc_link),
-      .desc_i         (desc),
-      .st_take_i      (st_take),
-      .psn_take_i     (psn_take),
-      .st_o           (st_data),
-      .psn_o          (psn_data),
-      .st_wait_o      (st_wait),
-      .psn_wait_o     (psn_wait),
-      .lk_wait_o      (lk_wait),
-      .td_busy_i      (td_busy),
-      .td_st_valid_i  (td_st_valid),
-      .td_st_desc_i   (td_st_desc),
-      .td_lk_valid_i  (td_lk_valid),
-      .td_lk_desc_i   (td_lk_desc),
-      .st_rd_valid_o  (st_rd_valid_o),
-      .st_rd_ready_i  (st_rd_ready_i),
-      .st_rd_desc_o   (st_rd_desc_o),
-      .st_rsp_valid_i (st_rsp_valid_i),
-      .st_rsp_data_i  (st_rsp_data_i),
-      .psn_rd_valid_o (psn_rd_valid_o),
-      .psn_rd_ready_i (psn_rd_ready_i),
-      .psn_rd_desc_o  (psn_rd_desc_o),
-      .psn_rsp_valid_i(psn_rsp_valid_i),
-      .psn_rsp_data_i (psn_rsp_data_i),
-      .lk_rd_valid_o  (lk_rd_valid_o),
-      .lk_rd_ready_i  (lk_rd_ready_i),
-      .lk_rd_desc_o   (lk_rd_desc_o),
-      .lk_rsp_valid_i (lk_rsp_valid_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fields_i        (desc_fields),
+      .static_i        (desc_static),
+      .link_i          (desc_link),
+      .time_i          (desc_time),
+      .desc_i          (desc),
+      .st_take_i       (st_take),
+      .psn_take_i      (psn_take),
+      .st_o            (st_data),
+      .psn_o           (psn_data),
+      .st_wait_o       (st_wait),
+      .psn_wait_o      (psn_wait),
+      .lk_wait_o       (lk_wait),
+      .tm_rsp_valid_o  (tm_rsp_valid),
+      .tm_sent_o       (tm_sent),
+      .td_busy_i       (td_busy),
+      .td_st_valid_i   (td_st_valid),
+      .td_st_desc_i    (td_st_desc),
+      .td_lk_valid_i   (td_lk_valid),
+      .td_lk_desc_i    (td_lk_desc),
+      .st_rd_valid_o   (st_rd_valid_o),
+      .st_rd_ready_i   (st_rd_ready_i),
+      .st_rd_desc_o    (st_rd_desc_o),
+      .st_rsp_valid_i  (st_rsp_valid_i),
+      .st_rsp_data_i   (st_rsp_data_i),
+      .psn_rd_valid_o  (psn_rd_valid_o),
+      .psn_rd_ready_i  (psn_rd_ready_i),
+      .psn_rd_desc_o   (psn_rd_desc_o),
+      .psn_rsp_valid_i (psn_rsp_valid_i),
+      .psn_rsp_data_i  (psn_rsp_data_i),
+      .lk_rd_valid_o   (lk_rd_valid_o),
+      .lk_rd_ready_i   (lk_rd_ready_i),
+      .lk_rd_desc_o    (lk_rd_desc_o),
+      .lk_rsp_valid_i  (lk_rsp_valid_i),
+      .time_rd_valid_o (time_rd_valid_o),
+      .time_rd_ready_i (time_rd_ready_i),
+      .time_rd_desc_o  (time_rd_desc_o),
+      .time_rsp_valid_i(time_rsp_valid_i),
+      .time_rsp_data_i (time_rsp_data_i)
   );
 
   // ===========================================================================

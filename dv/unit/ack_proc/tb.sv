@@ -51,6 +51,8 @@ module tb;
   logic time_rd_valid, time_rd_ready, time_rsp_valid, ack_wr_valid, ack_rd_valid, lk_wr_valid;
   logic [$bits(desc_time_t)-1:0] time_rsp_bits;
   desc_t time_rd_desc, ack_wr_desc, ack_rd_desc, lk_wr_desc, lk_wr_next;
+  logic pick_valid, sent_valid;
+  desc_t pick_desc, sent_desc;
   desc_ack_t ack_wr_data;
   logic cpl_valid, cpl_ready;
   cpl_evt_t cpl;
@@ -120,6 +122,10 @@ module tb;
       .time_rd_desc_o  (time_rd_desc),
       .time_rsp_valid_i(time_rsp_valid),
       .time_rsp_data_i (desc_time_t'(time_rsp_bits)),
+      .pick_valid_i    (pick_valid),
+      .pick_desc_i     (pick_desc),
+      .sent_valid_i    (sent_valid),
+      .sent_desc_i     (sent_desc),
       .ack_wr_valid_o  (ack_wr_valid),
       .ack_wr_desc_o   (ack_wr_desc),
       .ack_wr_data_o   (ack_wr_data),
@@ -298,6 +304,7 @@ module tb;
   // Send times: the port of the store is always ready and answers in the
   // next cycle
   logic [31:0] sent_mem[POOL];
+  bit          unsent  [POOL];
 
   assign time_rd_ready = 1'b1;
 
@@ -1516,16 +1523,56 @@ module tb;
     compare("read error");
   endtask
 
+  // Pick of a descriptor for its first send, and its departure
+  task automatic drive_pick(int d);
+    pick_valid <= 1'b1;
+    pick_desc  <= desc_t'(d);
+    @(posedge clk);
+    pick_valid <= 1'b0;
+    unsent[d] = 1'b1;
+  endtask
+
+  task automatic drive_sent(int d);
+    sent_valid <= 1'b1;
+    sent_desc  <= desc_t'(d);
+    @(posedge clk);
+    sent_valid <= 1'b0;
+    unsent[d] = 1'b0;
+  endtask
+
   task automatic op_rto(int c, bit stale_ok = 1'b1);
     gen_t gen;
-    gen = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
+    int   held;
+    held = -1;
+    gen  = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
     if (gen != mctx[c].gen) stale_exp++;
+
+    // Now and then the newest data packet has not left yet
+    if ((lists[c][L_DATA].size() != 0) && ($urandom_range(0, 3) == 0)) begin
+      held = lists[c][L_DATA][$];
+      drive_pick(held);
+    end
+
     model_rto(c, gen);
     drive_exp(TMR_RETX, c, gen);
     wait_quiet();
     compare("rto");
     check_stale("rto");
+    if (held >= 0) drive_sent(held);
   endtask
+
+  // The probe waits until every packet it would send has been out for
+  // REG_TLP, which is the same as the newest of them
+  function automatic bit probe_early(int c);
+    for (int w = 0; w < NUM_WIN; w++) begin
+      int d;
+      if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+        d = lists[c][list_of(win_e'(w))][$];
+        if (unsent[d] || (time_t'(now32() - sent_mem[d]) < cfg.tlp_ns)) return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   task automatic model_rto(int c, gen_t gen);
     bit any, live;
@@ -1571,6 +1618,27 @@ module tb;
         mctx[c].tlp_armed = 1'b0;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                              expiry: now32() + rto_for(mctx[c].rto_backoff)});
+      end else if (mctx[c].tlp_armed && probe_early(c)) begin
+        // Probe gate: REG_TLP from the newest send, or from now for a packet
+        // that has not left
+        time_t newest;
+        bit    found;
+        bit    held;
+        newest = '0;
+        found  = 0;
+        held   = 0;
+        for (int w = 0; w < NUM_WIN; w++) begin
+          int d;
+          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+            d = lists[c][list_of(win_e'(w))][$];
+            if (unsent[d]) held = 1;
+            if (!found || t_le(newest, sent_mem[d])) newest = sent_mem[d];
+            found = 1;
+          end
+        end
+        op_count[held ? "probe put off, not left" : "probe put off"]++;
+        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                             expiry: (held ? now32() : newest) + cfg.tlp_ns});
       end else if (mctx[c].tlp_armed) begin
         // Tail-loss probe: the newest packet of each live window, then the RTO
         for (int w = 0; w < NUM_WIN; w++) begin
@@ -1922,6 +1990,10 @@ module tb;
     td_conn    = '0;
     exp_valid  = 0;
     exp_evt    = '0;
+    pick_valid = 0;
+    pick_desc  = '0;
+    sent_valid = 0;
+    sent_desc  = '0;
   endtask
 
   task automatic reset_model();
@@ -2044,6 +2116,7 @@ module tb;
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
         op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["loss"] == 0 ||
+        op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
         op_count["reorder wait ended by a search"] == 0 ||
         op_count["base_rx pass"] == 0) begin
