@@ -890,10 +890,17 @@ refused again, the push-data window first, the request window and the pull-data
 window after it, raises the backoff and sends RUE_TIMEOUT. Packets marked
 data-acknowledged are skipped. When only refused windows are outstanding, it
 re-arms the timer for the current RTO and counts no retry. An expiry that finds
-``tlp_armed`` set is a tail-loss probe instead: the newest packet of each window
-that is not refused goes again, ``tlp_armed`` is cleared, ST_TLP counts it, and
-the timer is re-armed for the current RTO without a retry or a rate-update
-event. An expiry that finds a window with ``rack_wait`` set ends the reorder
+``tlp_armed`` set first reads the send time of the newest packet of each window
+that is not refused. It shares the time port of the descriptor store with the
+release path, which goes first. When the newest of these packets left less than
+REG_TLP ns ago, the timer is re-armed for REG_TLP after that send and
+``tlp_armed`` stays set. A packet picked for its first send that has not left
+yet re-arms it for REG_TLP from now. The acknowledgment processor keeps one
+flop per descriptor for this, set by the PSN write of the pick and cleared by
+the send time write. Otherwise the expiry is a tail-loss probe: the newest
+packet of each window that is not refused goes again, ``tlp_armed`` is cleared,
+ST_TLP counts it, and the timer is re-armed for the current RTO without a retry
+or a rate-update event. An expiry that finds a window with ``rack_wait`` set ends the reorder
 window instead. It reads the RNR slots, clears every wait, sends the packet at
 the loss cursor of each waiting window again unless the window is refused,
 resending or waiting for a kept packet, or the packet is marked, and advances
@@ -972,8 +979,9 @@ RTO, NACK_OOS or NACK_UNSYNC resend             20 + 12 per packet sent again (a
                                                 2 x data_win + req_win packets)
 Teardown or retry-limit walk                    20 + 6 per descriptor walked (at most
                                                 POOL)
-NACK, RNR expiry, probe, reorder expiry or      20 + 12 per packet sent again (at most 3)
+NACK, RNR expiry, reorder expiry or            20 + 12 per packet sent again (at most 3)
 read-error report
+Probe                                           32 + 12 per packet sent again (at most 3)
 ==============================================  ==========================================
 
 Over its life an outstanding descriptor is visited once by the release walk,

@@ -641,7 +641,12 @@ the packet was received or missing, and it then examines each packet up to the
 highest one data-acknowledged once more.
 
 When packets are outstanding and no ACK has arrived for REG_TLP ns, the newest
-outstanding packet is sent again as a probe with the ack-request flag set. A
+outstanding packet is sent again as a probe with the ack-request flag set. The
+probe is timed from the departure of the newest outstanding packet. An expiry
+that comes before that packet has been on the wire for REG_TLP ns sends no probe
+and arms the timer again for REG_TLP ns after its departure, or for REG_TLP ns
+from the expiry while the packet still waits to leave. Such an expiry counts
+neither as a probe nor as a retry. A
 lost packet and a probe are sent again through the retransmission queue, which
 has strict priority over new packets and is not limited by the windows or by
 pacing. On an ordered connection request packets that are sent again leave in
