@@ -94,7 +94,7 @@ targets and, for the ACK latency, the specification's.
 | Target                                              | Case                      | Requirement         | Measured                         |
 |-----------------------------------------------------|---------------------------|---------------------|----------------------------------|
 | Goodput, 4 KB pushes, 1,024 connections, large      | `perf_tput_large`         | at least 380 Gb/s   | 393.9 Gb/s                       |
-| Goodput, 4 KB pushes, 1,024 connections, small      | `perf_tput_small`         | at least 95 Gb/s    | 78.8 Gb/s (missed)               |
+| Goodput, 4 KB pushes, 1,024 connections, small      | `perf_tput_small`         | at least 95 Gb/s    | 98.5 Gb/s                        |
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
@@ -103,10 +103,10 @@ targets and, for the ACK latency, the specification's.
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 53 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 100% unordered, 100% ordered     |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 98.3% unordered, 92.4% ordered   |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 96.9% unordered, 95.8% ordered (missed) |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 98.3% unordered, 93.9% ordered   |
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 100% unordered, 100% ordered     |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 99.8% unordered, 97.9% ordered   |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 97.6% unordered, 92.4% ordered   |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
 
 Synthesis at the slow ASAP7 corner against 533 MHz, by the synthesis tool's
@@ -151,8 +151,7 @@ CI reports them without failing.
 
 | Item | Reason |
 |------|--------|
-| `perf_tput_small` fails | The probe armed at the first send from idle fires before the ACK returns in the small build under load. The timer starts when the scheduler picks the packet, which leaves 4 to 5 us later behind the transmit queue and the host read, and the ACK comes back about 15 us after the pick, against the REG_TLP default of 10 us. About a quarter of the pushes are sent twice, the goodput falls from 98.5 to 78.8 Gb/s, and the lossless goodput of `perf_loss_small` from 98.4 to 83.7 Gb/s. A probe time counted from the newest packet's own send time would avoid this (interface section 6.4). |
-| Loss figures | Each phase of `perf_loss_*` has 16 to 32 losses, so one RTO moves its figure by 3 to 6 points. A probe that is lost again, or whose ACK is lost, leaves the recovery to the RTO. Under load in the small build round trips reach 15 to 24 us, close to REG_RTO_MIN, so a late ACK can also end in an RTO. |
+| Loss figures | Each phase of `perf_loss_*` has 16 to 32 losses, so one RTO moves its figure by 3 to 6 points. A probe that is lost again, or whose ACK is lost, leaves the recovery to the RTO. At seed 1 each phase of `perf_loss_large` has one RTO expiry, and in both the ACK of the newest packet and then the ACK of its probe were dropped. Under load in the small build round trips reach 15 to 24 us, close to REG_RTO_MIN, so a late ACK can also end in an RTO. |
 | `lossy_mix_s1` fails | In the small build, random loss of every packet class with resynchronization, refusals and ULP backpressure makes the RTO and NACK_UNSYNC answers send whole windows again through the retransmission queue, which drains at the wire rate. A job of the serial engine of `ack_proc` then lasts thousands of cycles, and a NACK that waits for it at the head of the ACK class fills that buffer, so rx_tready stays low most of the time at both ends. Only 16 and 65 of the 400 transactions per end complete by cycle 1,000,000. A variant that handed whole-window resends to the scheduler's resend walk was run: the case passed by cycle 200,000, but each resend then waited for the connection's turn on the ring, about 22,000 cycles in `perf_loss_large`, whose ordered phase went from 1 RTO expiry to 10. |
 | `perf_hdr_back_large`, `perf_hdr_eack_large` fail | 0.498 ACKs per cycle against 0.5, and `perf_hdr_back_small` passes at 0.500 but gave 0.499 at seed 2. With eight lock slots per bank of `tx_ctx` the lock table no longer limits (twelve slots gave the same figures). Each of the eight job entries of the acknowledgment processor lives about 16 cycles per ACK (2 to request the lock, 4 to read it, 9 to 10 to apply, release and write back), which allows about 0.5 ACKs per cycle. Ten or twelve entries gave 0.496 to 0.497 in the large build, because the lock requests and the application of ACKs each take at most one ACK every two cycles, so a cycle lost to a late lock or a busy output is never made up. |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
