@@ -258,7 +258,11 @@ delay, from the kept packet on                 names an unacknowledged PSN keeps
                                                acknowledged, outside the same slack.
 Every resend explained by a refusal            With RETX_REFUSAL_ONLY set, a packet with retx    9.1
                                                must lie at or after the kept PSN of a refused
-                                               window
+                                               window and below the next PSN at its last NACK
+                                               or at the kept packet's acknowledgment. A packet
+                                               first sent within REFUSAL_SLACK cycles after
+                                               that acknowledgment may have been picked before
+                                               it was applied and also counts.
 An ACK echoes a real packet                    With ECHO_STRICT set, echo_psn and the window     6.3
                                                flag name a transmission that arrived, with
                                                its t1

@@ -43,6 +43,7 @@ class hrm_tb_wire_mon;
     int unsigned     hi;
     longint unsigned nack_at;
     longint unsigned expiry;
+    longint unsigned acked_at;
   } refusal_t;
   refusal_t        refusal[2][int unsigned][3];
   longint unsigned refusal_nacks[2];
@@ -470,11 +471,17 @@ class hrm_tb_wire_mon;
   // first. A send queued before the NACK was processed may still leave, so
   // nothing is judged within REFUSAL_SLACK cycles of the NACK, a bound on the
   // transmit backlog. The end of the delay may round two cycles early
-  // because ts_i counts whole nanoseconds.
+  // because ts_i counts whole nanoseconds. The resend after the kept packet
+  // runs to the list tail as the ACK is applied, so a packet first sent
+  // within the same slack after that ACK may have been picked before it and
+  // is explained as well.
   function void check_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t r = refusal[s][p.id][w];
     int unsigned psn = pk.psn();
-    bit covered = r.valid && !seq_before(psn, r.kept) && seq_before(psn, r.hi);
+    longint unsigned k = key(s, p, w, psn);
+    bit backlog = r.kept_acked && sent.exists(k) && sent[k].size() > 0 &&
+                  sent[k][0].t_first <= r.acked_at + refusal_slack;
+    bit covered = r.valid && !seq_before(psn, r.kept) && (seq_before(psn, r.hi) || backlog);
     if (covered) refusal_resends[s]++;
     if (r.valid && !r.kept_acked && !seq_before(psn, r.kept)) begin
       if (pk.t_first > r.nack_at + refusal_slack && pk.t_first + 2 < r.expiry) begin
@@ -783,6 +790,7 @@ class hrm_tb_wire_mon;
           acked(pk, refusal[d][p.id][w].kept, w)) begin
         refusal[d][p.id][w].kept_acked = 1'b1;
         refusal[d][p.id][w].hi         = next_psn[d][p.id][w];
+        refusal[d][p.id][w].acked_at   = now;
       end
     end
 
