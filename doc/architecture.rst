@@ -680,7 +680,11 @@ once. When a target timer made the response and the connection's generation has
 changed, ST_TMR_STALE counts the release, as it does for a re-delivery check
 that finds another generation. Delivery and response queuing take turns at the
 static write port, which a pull uses twice, so a pull costs two cycles. A pull
-whose timer stays in the queue sends no timer command.
+whose timer stays in the queue sends no timer command. A delivery that loses a
+port on the first beat of its pull request finishes on a later beat of the same
+request, and ULP answers are not matched until it has finished. The match stage
+skips a read while a first-beat write of the match word could lose to the
+write of that read.
 
 A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,

@@ -139,7 +139,7 @@ module hrm_tgt_tl
   // Pull engine
   // ===========================================================================
 
-  logic dlv_valid, dlv_ready;
+  logic dlv_valid, dlv_first, dlv_ready;
   logic eng_rsp_valid, eng_rsp_ready;
   logic rdlv_valid, rdlv_ready, rdlv_hold;
   tgt_req_meta_t rdlv;
@@ -177,6 +177,7 @@ module hrm_tgt_tl
       .cfg_i           (cfg_i),
       .ts_i            (ts_i),
       .dlv_valid_i     (dlv_valid),
+      .dlv_first_i     (dlv_first),
       .dlv_ready_o     (dlv_ready),
       .dlv_meta_i      (rx_meta_i),
       .rsp_valid_i     (eng_rsp_valid),
@@ -259,9 +260,12 @@ module hrm_tgt_tl
   assign probe = first && rx_probe_i;
   assign rdlv_go = first && rdlv_valid;
   assign rx_go = running_q && rx_valid_i && !rdlv_go && !(first && rdlv_hold) &&
-                 (!first || !is_pull || pull_ok_q || dlv_ready);
+                 (!is_pull || pull_ok_q || dlv_ready || !rx_last_i);
 
-  assign dlv_valid = running_q && rx_valid_i && first && is_pull && !pull_ok_q;
+  // The record stays at the class head until the last beat, so a delivery
+  // may finish after its first beat has passed
+  assign dlv_valid = running_q && is_pull && !pull_ok_q && (rx_valid_i || !first);
+  assign dlv_first = first;
   assign rdlv_ready = rdlv_go && oq_in_ready;
   assign rx_ready_o = rx_go && (probe ? probe_ready : oq_in_ready);
   assign oq_in_valid = rdlv_go || (rx_go && !probe);

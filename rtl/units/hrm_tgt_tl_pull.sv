@@ -16,9 +16,10 @@ module hrm_tgt_tl_pull
     input cfg_t            cfg_i,
     input logic [TS_W-1:0] ts_i,
 
-    // A new pull request at the head of the class stream; ready when its
-    // descriptor, timer and state are set up
+    // A new pull request in the class stream; ready when its descriptor,
+    // timer and state are set up. Its later beats may pass before that.
     input  logic         dlv_valid_i,
+    input  logic         dlv_first_i,
     output logic         dlv_ready_o,
     input  rx_pkt_meta_t dlv_meta_i,
 
@@ -371,6 +372,25 @@ module hrm_tgt_tl_pull
   assign d_sr_ok = d_sr_done_q || d_wgrant;
   assign dlv_ready_o = dlv_valid_i && ready_o && d_st_ok && d_sr_ok;
 
+  // A delivery that loses the ports on its first beat finishes on a later
+  // one, so two-beat pulls keep the class stream at one packet every two
+  // cycles. Answers wait while such a delivery is unfinished, because the ULP
+  // may already hold its request. The match stage skips a read while a
+  // first-beat state write can lose to its write, so that write finds the
+  // next cycle free.
+  logic rsp_hold, m_yield, m_next_q;
+
+  assign rsp_hold = dlv_valid_i && !dlv_first_i;
+  assign m_yield  = dlv_valid_i && dlv_first_i && !d_sr_done_q && m_next_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_next_q <= 1'b0;
+    end else begin
+      m_next_q <= sr_re;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       d_st_done_q <= 1'b0;
@@ -425,8 +445,8 @@ module hrm_tgt_tl_pull
   ) u_match (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .ready_i      (ready_o),
-      .rsp_valid_i  (rsp_valid_i),
+      .ready_i      (ready_o && !m_yield),
+      .rsp_valid_i  (rsp_valid_i && !rsp_hold),
       .rsp_ready_o  (rsp_ready_o),
       .rsp_i        (rsp_i),
       .exp_valid_i  (exp_valid_i),
@@ -629,6 +649,7 @@ module hrm_tgt_tl_pull
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_srel, srel_valid_o, srel_ready_i, srel_o, clk_i, rst_ni)
   `HRM_ASSERT(a_rdo_room, (st_rd_valid_o && st_rd_ready_i) |-> rdo_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_answer_after_delivery, rsp_ready_o |-> !rsp_hold, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, st_rsp_valid_i |-> rdo_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_tq_push_write, tq_push |-> (sr_we && (sr_wdata.st == DS_AT_ULP)), clk_i, rst_ni)
   `HRM_ASSERT(a_res_order_room, (op_valid_o && op_ready_i) |-> reso_in_ready, clk_i, rst_ni)
