@@ -1028,6 +1028,11 @@ per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer
 release the descriptor silently.
 
+Commands and wheel work share one issue slot per cycle. When both wait,
+commands take two slots for each slot of the wheel, because a waiting command
+holds up the ACK generator and then admission, while wheel work only delays an
+expiry.
+
 9 Budgets
 =========
 

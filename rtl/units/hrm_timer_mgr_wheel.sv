@@ -43,6 +43,7 @@ module hrm_timer_mgr_wheel
 );
 
   localparam int unsigned NOBJ = 3 * NUM_CONN + POOL;
+  localparam int unsigned CMD_RUN = 2;
   localparam int unsigned EXP_DEPTH = 2;
   localparam int unsigned EXP_CNT_W = $clog2(EXP_DEPTH + 1);
 
@@ -131,7 +132,7 @@ module hrm_timer_mgr_wheel
   logic                                 hold;
   logic                                 grant_cmd;
   logic                                 grant_wheel;
-  logic                                 turn_q;
+  logic      [      1:0]                cmd_run_q;
   wheel_op_e                            iss_op;
   logic      [OBJ_W-1:0]                iss_obj;
   where_t                               iss_where;
@@ -440,8 +441,10 @@ module hrm_timer_mgr_wheel
   );
   assign park_ok = park_want && !r_exp && !wm_exp && !r_cas && !park_touched;
 
-  // Commands and the wheel take turns when both have work. A command behind
-  // a cascade pop in R would be in W at its re-insert.
+  // Commands take two issue slots for each of the wheel's when both have
+  // work. A waiting command backs up the ACK generator and then admission,
+  // while a late wheel pop only delays an expiry. A command behind a cascade
+  // pop in R would be in W at its re-insert.
   assign wheel_want = park_want || ph_want;
   assign wheel_ok = park_ok || ph_ok;
   assign cmd_ok = cmd_valid_i && !r_cas;
@@ -463,8 +466,8 @@ module hrm_timer_mgr_wheel
 
     if (!hold) begin
       if (cmd_valid_i && wheel_want) begin
-        grant_cmd   = turn_q && cmd_ok;
-        grant_wheel = !turn_q && wheel_ok;
+        grant_cmd   = (cmd_run_q != 2'(CMD_RUN)) && cmd_ok;
+        grant_wheel = (cmd_run_q == 2'(CMD_RUN)) && wheel_ok;
       end else begin
         grant_cmd   = cmd_ok;
         grant_wheel = wheel_ok;
@@ -492,11 +495,11 @@ module hrm_timer_mgr_wheel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q <= 1'b0;
-    end else if (grant_cmd) begin
-      turn_q <= 1'b0;
+      cmd_run_q <= '0;
     end else if (grant_wheel) begin
-      turn_q <= 1'b1;
+      cmd_run_q <= '0;
+    end else if (grant_cmd && (cmd_run_q != 2'(CMD_RUN))) begin
+      cmd_run_q <= cmd_run_q + 1'b1;
     end
   end
 
