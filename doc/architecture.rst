@@ -681,7 +681,11 @@ once. When a target timer made the response and the connection's generation has
 changed, ST_TMR_STALE counts the release, as it does for a re-delivery check
 that finds another generation. Delivery and response queuing take turns at the
 static write port, which a pull uses twice, so a pull costs two cycles. A pull
-whose timer stays in the queue sends no timer command.
+whose timer stays in the queue sends no timer command. A delivery that loses a
+port on the first beat of its pull request finishes on a later beat of the same
+request, and ULP answers are not matched until it has finished. The match stage
+skips a read while a first-beat write of the match word could lose to the
+write of that read.
 
 A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,
@@ -1030,6 +1034,11 @@ reach their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer
 release the descriptor silently.
+
+Commands and wheel work share one issue slot per cycle. When both wait,
+commands take two slots for each slot of the wheel, because a waiting command
+holds up the ACK generator and then admission, while wheel work only delays an
+expiry.
 
 9 Budgets
 =========
