@@ -385,16 +385,15 @@ retransmission mark used by Karn's rule, the RACK time, the cursors of the
 bitmap walk and the loss search (section 7.1), the reorder wait, and the
 refusal state (refused, resend and the resend position).
 
-An ``rx_ctx`` entry holds ``rx_ctx_t`` (472 bits) followed by the request rx
+An ``rx_ctx`` entry holds ``rx_ctx_t`` (459 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
-bitmap (DATA_WIN bits each): 1,304 bits in the large build and 888 in the small
+bitmap (DATA_WIN bits each): 1,291 bits in the large build and 875 in the small
 build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
 advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
 generation, the peer's connection ID, windows, the three bases, the expected
-RSN, the RNR block and its highest refused RSN, the count of ordered pulls not
-yet answered by the target ULP, the count of CIE records held, the coalescing
-count, the echo fields with the echoed window, the NACK_OOS rate-limit time and
-one admission NACK rate-limit time per window. Both widths
+RSN, the RNR block and its highest refused RSN, the count of CIE records held,
+the coalescing count, the echo fields with the echoed window, the NACK_OOS
+rate-limit time and one admission NACK rate-limit time per window. Both widths
 are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
 ``rx_word_bits(REQ_WIN, DATA_WIN)``).
 
@@ -426,7 +425,7 @@ out at reduced sizes.
 +=======================+===================+=================+===================+================+
 | tx_ctx (2 banks)      | 16,384 x 849      | 13,910,016      | 1,024 x 849       | 869,376        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| rx_ctx (2 banks)      | 16,384 x 1,304    | 21,364,736      | 1,024 x 888       | 909,312        |
+| rx_ctx (2 banks)      | 16,384 x 1,291    | 21,151,744      | 1,024 x 875       | 896,000        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -472,7 +471,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 47.4 Mbit |                   | about 3.3 Mbit |
+| Total                 |                   | about 47.1 Mbit |                   | about 3.3 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -691,13 +690,7 @@ A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,
 REG_RNR_MIN) ns. On an ordered connection the refusal first issues the rewind of
 the expected RSN and the RNR block, and arms the timer after it, so the rewind
-reaches ``rx_ctx`` ahead of any re-delivery check. The count of ordered pulls
-not yet answered is raised by the parser at admission and by a re-delivery
-check that lets the pull go, and a refusal lowers it with the rewind. An
-ordered pull that leaves the ULP in any other way (TRSP_ACCEPT, TRSP_CIE or its
-target timeout) sends the refusal path a job that only lowers the count. The
-parser drops an ordered fill while the count is not zero or a push of the
-connection is received and not yet data-acknowledged. Re-delivery expiries go
+reaches ``rx_ctx`` ahead of any re-delivery check. Re-delivery expiries go
 through one engine, one at a time, because each needs a static read and a
 receive-context check. On an unordered connection the expiry re-delivers the
 pull. A re-delivered pull waits until every request admitted before its

@@ -1290,9 +1290,7 @@ request with RSN r with TRSP_RNR.
    is dropped unreceived and draws the NACK of an admission refusal (section
    9.6). A filling RESYNC in the same position is dropped without a NACK.
 #. A request that arrives with the expected RSN is admitted and delivered, and
-   the expected RSN advances. A filling RESYNC with the expected RSN is admitted
-   only under the condition of section 9.7, which keeps a fill from lying
-   between r and the expected RSN when r is refused.
+   the expected RSN advances.
 #. Parked pulls wait in RSN order. When the delay of the first has passed and
    its RSN equals the expected RSN, the target delivers it again locally and
    steps the expected RSN past it. A delay that ends while its RSN is not yet
@@ -1383,13 +1381,10 @@ retransmission queue. The receiver handles it as follows.
   windows) or received (request window), with no delivery. On an ordered
   connection an ordered fill is admitted only at the expected RSN, which it then
   advances like a request, and only while no earlier request of the connection
-  awaits its target ULP answer. Such a request is a push that is received and
-  not yet data-acknowledged (a push that holds a CIE record included) or a pull
-  that is admitted or delivered again and not yet answered or timed out. A
-  parked pull does not count. Otherwise the fill is dropped unreceived without
-  a NACK and arrives again with the sender's retransmission. This keeps a
-  TRSP_RNR for the earlier request from returning the expected RSN below a fill
-  that was already applied and is never sent again.
+  is with the target ULP awaiting its answer. Otherwise it is dropped
+  unreceived without a NACK and arrives again with the sender's retransmission.
+  This keeps a TRSP_RNR for the earlier request from returning the expected RSN
+  below a fill that was already applied and is never sent again.
 * A PSN that holds a CIE record is marked data-acknowledged, and the record is
   freed. The expected RSN is left as it is.
 * A PSN that is received and awaits its target ULP answer is left as it is and
