@@ -243,7 +243,7 @@ module hrm_rx_parse_admit
   logic [DIDX_W-1:0] idx_d;
   logic [RIDX_W-1:0] idx_r;
   logic rx_bit, ack_bit, req_bit, pd_bit, marked;
-  logic stale, gen_err, unsync, ord_chk, echo_ok, ulp_busy;
+  logic stale, gen_err, unsync, ord_chk, echo_ok;
   logic [7:0] nbytes;
 
   assign p = fq_head;
@@ -331,11 +331,6 @@ module hrm_rx_parse_admit
 
   // Pull data and its fills consume no RSN
   assign ord_chk = w.c.ordered && (is_push || is_preq || (is_fill && !win_pd));
-
-  // An ordered fill waits while an earlier request is with the target ULP.
-  // A TRSP_RNR for that request returns the expected RSN below the fill,
-  // and the sender never sends an acknowledged fill again.
-  assign ulp_busy = (w.c.ulp_pulls != '0) || ((w.rx & ~w.ack) != '0);
 
   assign beats = (is_push || is_pdata) ? len_t'((p.len + len_t'(BYTES - 1)) >> BSH) : '0;
   assign nbytes = (beats == '0) ? 8'd0 : ((p.len[BSH-1:0] == '0) ? 8'(BYTES) : 8'(p.len[BSH-1:0]));
@@ -525,8 +520,6 @@ module hrm_rx_parse_admit
         ack.rsn             = w.c.exp_rsn;
         ack.retry_ns        = '0;
       end
-    end else if (ord_chk && is_fill && ulp_busy) begin
-      st[ST_ADMIT_REFUSE] = 1'b1;
     end else if (!credit_ok) begin
       st[ST_ADMIT_REFUSE] = 1'b1;
       ack_v               = nack_due;
@@ -543,7 +536,6 @@ module hrm_rx_parse_admit
       if (ord_chk) begin
         nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
         if (w.c.rnr_block && (p.rsn == w.c.rnr_rsn)) nw.c.rnr_block = 1'b0;
-        if (is_preq) nw.c.ulp_pulls = w.c.ulp_pulls + 1'b1;
       end
       if (is_push) begin
         // Acknowledged when the ULP takes it

@@ -230,10 +230,6 @@ module hrm_tgt_tl_ctx
           if (ordered) begin
             wr = wr || !w.c.rnr_block || seq_lt(op.rsn, w.c.exp_rsn) || seq_lt(op.rsn, w.c.rnr_rsn);
             nw.c.rnr_block = 1'b1;
-            if ((op.op == TOP_PULL_RNR) && (w.c.ulp_pulls != '0)) begin
-              wr             = 1'b1;
-              nw.c.ulp_pulls = w.c.ulp_pulls - 1'b1;
-            end
             if (seq_lt(op.rsn, w.c.exp_rsn)) nw.c.exp_rsn = op.rsn;
             if (!w.c.rnr_block || seq_lt(op.rsn, w.c.rnr_rsn)) nw.c.rnr_rsn = op.rsn;
           end
@@ -252,18 +248,11 @@ module hrm_tgt_tl_ctx
         ack_v      = gen_ok;
         ack.reason = AR_IMMEDIATE;
       end
-      TOP_PULL_DONE: begin
-        if (gen_ok && ordered && (w.c.ulp_pulls != '0)) begin
-          wr             = 1'b1;
-          nw.c.ulp_pulls = w.c.ulp_pulls - 1'b1;
-        end
-      end
       TOP_REDLV: begin
         res_go = gen_ok && (!ordered || (op.rsn == w.c.exp_rsn));
         if (res_go && ordered) begin
-          wr             = 1'b1;
-          nw.c.exp_rsn   = w.c.exp_rsn + 1'b1;
-          nw.c.ulp_pulls = w.c.ulp_pulls + 1'b1;
+          wr           = 1'b1;
+          nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
           if (w.c.rnr_block && (w.c.rnr_rsn == op.rsn)) nw.c.rnr_block = 1'b0;
         end
       end
@@ -304,11 +293,6 @@ module hrm_tgt_tl_ctx
   gen_t s1_gen_q;
   ack_req_t s1_ack_q;
 
-  logic res_op;
-
-  // Operations of the pull engine, each answered with a result
-  assign res_op = (op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR) || (op.op == TOP_PULL_DONE);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q  <= 1'b0;
@@ -333,7 +317,7 @@ module hrm_tgt_tl_ctx
       s1_adv_q    <= ctx_rsp_valid_i && adv;
       s1_gap1_q   <= ctx_rsp_valid_i && gap1;
       s1_ack_v_q  <= ctx_rsp_valid_i && ack_v;
-      s1_res_q    <= ctx_rsp_valid_i && res_op;
+      s1_res_q    <= ctx_rsp_valid_i && ((op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR));
       s1_gen_ok_q <= gen_ok;
       s1_stale_q  <= (w.c.gen != op.gen);
       s1_go_q     <= res_go;

@@ -223,7 +223,7 @@ module hrm_tgt_tl_match
     qjob_in.len    = m1_ans_q.len;
 
     xjob_in        = '{desc: m1_desc_q, word: word, pop: 1'b0};
-    njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us, done: 1'b1};
+    njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us};
     sjob_in        = '{desc: m1_desc_q, gen: word.gen, deadline: m1_tq_op_q.deadline};
 
     if (m1_valid_q) begin
@@ -242,13 +242,11 @@ module hrm_tgt_tl_match
             wdata_o.st     = DS_PARKED;
             wdata_o.listed = word.ordered;
             m_njob         = 1'b1;
-            njob_in.done   = 1'b0;
           end else begin
             wdata_o.st     = DS_NONE;
             wdata_o.listed = 1'b0;
             m_qjob         = 1'b1;
             m_xjob         = word.listed;
-            m_njob         = word.ordered;
             xjob_in.pop    = 1'b1;
           end
         end else begin
@@ -267,7 +265,6 @@ module hrm_tgt_tl_match
           wdata_o.listed = 1'b0;
           m_qjob         = 1'b1;
           m_xjob         = word.listed;
-          m_njob         = word.ordered;
           xjob_in.pop    = 1'b1;
         end
       end else if (m1_kick_q) begin
@@ -284,7 +281,6 @@ module hrm_tgt_tl_match
         wdata_o.listed  = 1'b0;
         m_qjob          = 1'b1;
         m_xjob          = word.listed;
-        m_njob          = word.ordered;
         xjob_in.pop     = 1'b1;
       end else if ((m1_kind_q == TMR_REDELIVER) && (word.st == DS_PARKED)) begin
         we_o       = 1'b1;

@@ -17,8 +17,7 @@ package hrm_tgt_tl_pkg;
     TOP_CIE_AGAIN = 4'd6,  // push arrived again for a CIE record
     TOP_FILL      = 4'd7,  // fill of a CIE record
     TOP_FILL_DUP  = 4'd8,  // fill of a push still at the ULP
-    TOP_CLOSE     = 4'd9,  // has a torn-down connection closed its receive side
-    TOP_PULL_DONE = 4'd10  // ordered pull answered or timed out at the ULP
+    TOP_CLOSE     = 4'd9   // has a torn-down connection closed its receive side
   } tctx_op_e;
 
   typedef struct packed {
@@ -111,13 +110,11 @@ package hrm_tgt_tl_pkg;
     logic   pop;
   } xjob_t;
 
-  // Pull refused with RNR and parked by the match, or an ordered pull that
-  // left the ULP otherwise
+  // Pull refused with RNR, parked by the match
   typedef struct packed {
     desc_t       desc;
     dword_t      word;
     logic [15:0] delay_us;
-    logic        done;
   } njob_t;
 
   // Pull response to be queued on pdata_q

@@ -241,7 +241,6 @@ module tb_rx_parse_run
     O_PAST,
     O_BLOCKED,
     O_OOS,
-    O_FILL_WAIT,
     O_REFUSE,
     O_ADMIT
   } outcome_e;
@@ -478,8 +477,6 @@ module tb_rx_parse_run
         ack_v = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
         return O_OOS;
       end
-      // An ordered fill waits for every earlier request's ULP answer
-      if (ord_chk && is_fill && ((w.c.ulp_pulls != 0) || ((w.rx & ~w.ack) != '0))) return O_FILL_WAIT;
       credit_dep = is_push || is_preq || is_pdata;
       // A PSN of the window between its base and this packet not received
       // draws an immediate ACK
@@ -494,7 +491,6 @@ module tb_rx_parse_run
       if (ord_chk) begin
         if (w.c.rnr_block && p.rsn == int'(w.c.rnr_rsn)) nw.c.rnr_block = 0;
         nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
-        if (is_preq) nw.c.ulp_pulls = w.c.ulp_pulls + 1;
       end
       if (echo_ok) begin
         nw.c.echo_t1 = p.t1;
@@ -684,7 +680,7 @@ module tb_rx_parse_run
       O_BAD, O_STALE: exp_stat[ST_STALE_DROP]++;
       O_FULL_DROP, O_BELOW, O_DUP, O_PAST: exp_stat[ST_DUP_DROP]++;
       O_WIN: exp_stat[ST_WIN_DROP]++;
-      O_BLOCKED, O_OOS, O_FILL_WAIT, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
+      O_BLOCKED, O_OOS, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
       default: ;
     endcase
     if (o == O_SEC) begin
@@ -1789,9 +1785,9 @@ module tb_rx_parse_run
     check_store();
     check_counts("window");
     $display(
-        "window phase: admits %0d dup %0d below %0d win %0d cie-fill %0d oos %0d past %0d fill waits %0d probes %0d gaps %0d",
+        "window phase: admits %0d dup %0d below %0d win %0d cie-fill %0d oos %0d past %0d probes %0d gaps %0d",
         outs(O_ADMIT), outs(O_DUP), outs(O_BELOW), outs(O_WIN), outs(O_CIE_FILL), outs(O_OOS),
-        outs(O_PAST), outs(O_FILL_WAIT), n_probe, n_gap);
+        outs(O_PAST), n_probe, n_gap);
 
     // ---- Admission refusal without credit ----
     tgt_stall = 1;

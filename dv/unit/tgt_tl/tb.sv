@@ -43,8 +43,7 @@ module tb;
     Q_CIE_AGAIN = 4'd6,
     Q_FILL = 4'd7,
     Q_FILL_DUP = 4'd8,
-    Q_CLOSE = 4'd9,
-    Q_PULL_DONE = 4'd10
+    Q_CLOSE = 4'd9
   } qop_e;
 
   logic clk = 0;
@@ -447,7 +446,6 @@ module tb;
             nw.c.rnr_block = 1;
             if (s_lt(o.rsn, int'(w.c.exp_rsn))) nw.c.exp_rsn = seq_t'(o.rsn);
             if (!w.c.rnr_block || s_lt(o.rsn, int'(w.c.rnr_rsn))) nw.c.rnr_rsn = seq_t'(o.rsn);
-            if (o.op == Q_PULL_RNR && w.c.ulp_pulls != 0) nw.c.ulp_pulls = w.c.ulp_pulls - 1;
           end
           if (o.op == Q_PUSH_RNR) begin
             av = 1;
@@ -476,14 +474,10 @@ module tb;
           a.reason = AR_IMMEDIATE;
         end
       end
-      Q_PULL_DONE: begin
-        if (gen_ok && w.c.ordered && w.c.ulp_pulls != 0) nw.c.ulp_pulls = w.c.ulp_pulls - 1;
-      end
       Q_REDLV: begin
         go = gen_ok && (!w.c.ordered || o.rsn == int'(w.c.exp_rsn));
         if (go && w.c.ordered) begin
           nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
-          nw.c.ulp_pulls = w.c.ulp_pulls + 1;
           if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
         end
       end
@@ -678,7 +672,6 @@ module tb;
                 p.meta.rsn = w.c.exp_rsn;
                 if (w.c.rnr_block && w.c.rnr_rsn == w.c.exp_rsn) w.c.rnr_block = 0;
                 w.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
-                if (p.meta.pkt_type == PKT_PULL_REQ) w.c.ulp_pulls = w.c.ulp_pulls + 1;
               end
             end
             if (ad_write && p.meta.pkt_type == PKT_PUSH_DATA) begin
@@ -1025,7 +1018,6 @@ module tb;
           if (pulls[d].st == P_AT_ULP) begin
             if (rsp.status == TRSP_RNR) list_refused(d);
             else list_left(d);
-            if (rsp.status != TRSP_RNR) expect_pull_done(d);
             pulls[d].cancel_owed = pulls[d].spilled && (rsp.status != TRSP_RNR);
             pulls[d].spilled = 0;
             pulls[d].accepted = (rsp.status == TRSP_ACCEPT);
@@ -1326,7 +1318,6 @@ module tb;
         d = int'(exp_in.index);
         if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP && pulls[d].spilled) begin
           list_left(d);
-          expect_pull_done(d);
           pulls[d].spilled = 0;
           pulls[d].st = P_ANSWERED;
           pulls[d].answer = 3;
@@ -1624,16 +1615,6 @@ module tb;
     pdue[d] = 0;
   endfunction
 
-  // An ordered pull that leaves the ULP other than by RNR lowers the count
-  // of pulls not yet answered
-  function automatic void expect_pull_done(int d);
-    xop_t o;
-    if (!ordered_c[pulls[d].meta.conn]) return;
-    o = '{Q_PULL_DONE, int'(pulls[d].meta.conn), int'(pulls[d].meta.gen), 0, int'(pulls[d].meta.rsn), 0, 0,
-          0, 0, 0, 0};
-    xpend.push_back(o);
-  endfunction
-
   // Any other answer or a timeout takes the head off its list, and a new
   // head whose delay has passed is checked at once
   function automatic void list_left(int d);
@@ -1722,7 +1703,6 @@ module tb;
             if (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) != 0)
               fail($sformatf("pull %0d timed out before its deadline", d));
             list_left(d);
-            expect_pull_done(d);
             pulls[d].st = P_ANSWERED;
             pulls[d].answer = 3;
             n_timeout++;
