@@ -399,7 +399,6 @@ package hrm_pkg;
     seq_t         exp_rsn;       // ordered: next RSN to admit
     logic         rnr_block;     // ordered: later RSNs refused
     seq_t         rnr_rsn;
-    logic [DESC_W:0] ulp_pulls;  // ordered: pulls admitted and not answered
     logic [15:0]  cie_used;      // CIE records held by this connection
 
     // acknowledgment state
