@@ -22,7 +22,7 @@ VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all lint test elab model unit top perf coverage mutants clean tools-check
 
-all: lint test elab
+all: lint test elab mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -140,7 +140,7 @@ model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_pipe
 
 # -----------------------------------------------------------------------------
-# Formal proofs, outside CI
+# Formal proofs
 # -----------------------------------------------------------------------------
 
 .PHONY: formal
