@@ -1285,3 +1285,10 @@ each of which is listed with its case among the known issues of the README.
   retransmission queue has taken every packet of its windows, which under heavy
   loss takes the wire time of the windows. A NACK that waits behind such a job
   at the head of the ACK class then holds the receive port.
+* The rule of interface specification section 9.7 that holds an ordered fill
+  while an earlier request awaits its target ULP answer is not built. Built as
+  written, it held ordered pushes behind the fill while pulls stalled, so a
+  fill applied before a TRSP_RNR for an earlier pull can still be lost when the
+  expected RSN returns to the pull.
+* ST_TMR_STALE is not counted for the ACK generator's coalescing timer or the
+  initiator's pull timer.

@@ -102,8 +102,8 @@ named without a mark passes. The findings are listed below.
 |       | draws nothing from later    |          | again. The loss target is   | perf_loss_large (fails,  |
 |       | early arrivals and costs an |          | measured on ordered and     | listed as a known        |
 |       | RTO, about 2% of losses at  |          | unordered connections       | issue), perf_loss_small  |
-|       | 1% drop against at most 1%. |          | (section 9.5).              | (fails, listed as a      |
-|       |                             |          |                             | known issue)             |
+|       | 1% drop against at most 1%. |          | (section 9.5).              |                          |
+|       |                             |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-09 | 32 outstanding bursts of 4  | Medium   | Up to 64 bursts and a byte  | perf_tput_large,         |
 |       | KB payloads cover about 700 |          | credit of 128 KB (large) or | perf_tput_small          |
@@ -124,8 +124,8 @@ named without a mark passes. The findings are listed below.
 |       | grows.                      |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-11 | With one lazily re-armed    | Medium   | Doubly linked slot lists,   | timer_mgr unit test,     |
-|       | entry per timer, a timer    |          | so an entry moved earlier   | tlp_probe (fails, listed |
-|       | moved earlier (a probe      |          | is moved at once.           | as a known issue)        |
+|       | entry per timer, a timer    |          | so an entry moved earlier   | tlp_probe                |
+|       | moved earlier (a probe      |          | is moved at once.           |                          |
 |       | before the RTO, a backoff   |          |                             |                          |
 |       | reset) fires late or never. |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
@@ -222,15 +222,15 @@ named without a mark passes. The findings are listed below.
 |       | 11 cycles in a serial       |          | header rate required for    | perf_hdr_back_large      |
 |       | acknowledgment processor    |          | every packet class (section | (fails, listed as a      |
 |       | and a PULL_DATA about 7 in  |          | 14).                        | known issue),            |
-|       | the pull-data matcher, so   |          |                             | perf_hdr_back_small      |
-|       | ACKs and pull data back up  |          |                             | (fails, listed as a      |
-|       | while zero-length pushes    |          |                             | known issue),            |
-|       | alone meet the header rate. |          |                             | perf_hdr_eack_large      |
-|       |                             |          |                             | (fails, listed as a      |
-|       |                             |          |                             | known issue),            |
+|       | the pull-data matcher, so   |          |                             | perf_hdr_back_small,     |
+|       | ACKs and pull data back up  |          |                             | perf_hdr_eack_large      |
+|       | while zero-length pushes    |          |                             | (fails, listed as a      |
+|       | alone meet the header rate. |          |                             | known issue),            |
 |       |                             |          |                             | perf_hdr_eack_small,     |
 |       |                             |          |                             | perf_tput256_large,      |
 |       |                             |          |                             | perf_tput256_small       |
+|       |                             |          |                             |                          |
+|       |                             |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-16 | A target refuses one push   | High     | After the delay only the    | rnr_storage_window       |
 |       | of a full window of 4 KB    |          | kept packet is sent again.  |                          |

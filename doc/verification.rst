@@ -912,12 +912,13 @@ held pull payload of admit_refuse.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
-(seed 1) failed in eight top-level cases, all of them listed: lossy_mix_s1,
-perf_hdr_back_large, perf_hdr_back_small, perf_hdr_eack_large,
-perf_loss_large, perf_loss_small, stats_count and tlp_probe. Every other
-top-level case and every unit test passed. Line, branch and cover-bin figures
-from Verilator, and the cases whose result differs between the simulator and
-Verilator, are given in section 12.
+(seed 1) failed in five top-level cases, all of them listed: lossy_mix_s1,
+lossy_mix_s2, perf_hdr_back_large, perf_hdr_eack_large and perf_loss_large.
+Every other top-level case and every unit test passed. Line, branch and
+cover-bin figures from Verilator, and the cases whose result differs between
+the simulator and Verilator, are given in section 12. Those figures come from a
+run made before the latest changes to the acknowledgment processor, the timer
+wheel and the target layer, and were not measured again.
 
 11 Formal proofs
 ================
@@ -941,10 +942,9 @@ needs none). A bounded proof covers every trace from reset up to its depth. A
 reachability run shows that the states the properties are about occur, and its
 depth is the bound of the search. Times are those of one
 ``make BUILD=build formal`` run, three proofs at a time, on eight cores that
-other jobs shared (load average 31 to 49), 5 minutes 4 seconds in all. A run
-of the 13 tasks that existed before the lock proof, in which the order proof
-still ended undecided after 14 seconds, took 3 minutes 3 seconds at a load
-average of about 15.
+other jobs shared (load average 31 to 49), 5 minutes 4 seconds in all. A later
+run on the current RTL, also three at a time, passed every task in 1 minute 54
+seconds. ``make formal`` is part of CI.
 
 ====================================  =======================  ===============  ==================  =====
 Property                              Unit                     Engine           Result              Time
@@ -1437,32 +1437,22 @@ and ``score.sh`` fails on a third waiver or on one without a reason.
 ------------
 
 A first run on the table of 30 rows found that M25 did not build (the fault
-broke an assignment), and that row was taken out of the table. The run of
-``make BUILD=build MUTANT_JOBS=3 mutants`` on the 29 rows left gave the results
-below. It took 2 minutes 3 seconds of wall time on eight cores that other jobs shared
-(load average 31 to 40).
-The line of M06 had moved from 334 to 342 and was found by its text.
+broke an assignment), and that row was taken out of the table. Three rows
+survived the first run of the other 29 and each then gained a check that kills
+it. M06 keeps the old value of REG_IRQ_ENABLE out of a write without byte 0,
+which the register test now writes with partial strobes. M26 leaves a receive
+side in the RNR block after a full RESYNC, which a parser-test case now
+catches. M28 requeues every connection the ring selects, which the scheduler
+test now catches by checking every pop of the ring against a model of the two
+round lists. Rows whose lines moved with later changes were pointed at the
+line that holds their old text. The run of ``make BUILD=build MUTANT_JOBS=4
+mutants`` on the current RTL gave the results below in 1 minute 9 seconds of
+wall time on eight cores that other jobs shared. ``make mutants`` is part of
+CI.
 
 =====================  =====  ===============================================================
 Result                 Rows   Rows by name
 =====================  =====  ===============================================================
-Killed                 26     M01 to M05, M07 to M10, M12 to M24, M27 to M30
+Killed                 28     M01 to M10, M12 to M24, M26 to M30
 Survived, waived       1      M11, equivalent (reason in ``dv/mutants/waivers.txt``)
-Survived               2      M06, M26
 =====================  =====  ===============================================================
-
-The three survivors showed gaps in the unit tests. M06 keeps the old value of
-REG_IRQ_ENABLE out of a write without byte 0, which the register test reached
-too rarely. M26 leaves a receive side in the RNR block after a full RESYNC,
-and neither the parser test nor ``unsync_resync``, ``mix_ordered`` or
-``reset_mid`` caught it. M28 requeues every connection the ring selects,
-which ``smoke``, ``mix_unordered``, ``sweep_conn`` and ``perf_tput_small`` do
-not catch either.
-
-The register test now writes REG_IRQ_ENABLE, a configuration register and an
-argument register with partial strobes, and the parser test has a case in
-which a full RESYNC adopts an ordered connection held in the RNR block and a
-push ahead of the adopted RSN must draw NACK_OOS. Run alone with
-``dv/mutants/run.sh``, M06 and M26 are killed by these cases, and M12, M13,
-M15, M21 and M22 stay killed. The scheduler test now checks every pop of the ring against a model of the
-two round lists, and M28, run alone, is killed by it.

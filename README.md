@@ -64,10 +64,15 @@ The features below are built and run in the top-level tests.
   the kept packet is sent again after the delay, the rest of its window
   follows through the connection's own scheduling, and refusals are no
   congestion signal.
+- Selective retransmission: EACK bitmaps mark descriptors and complete
+  pushes, RACK loss detection per window with a reorder timer, a tail-loss
+  probe timed from the departure of the newest packet, and an ACK flag that
+  reports a push held by the target ULP at the base.
 - Completion-in-error records at the target, error PULL_DATA, RESOURCE
   refusals, host-read errors with filling RESYNC, the full RESYNC in answer
   to NACK_UNSYNC, transaction and target timeouts, retransmission timeout
-  with backoff, a tail-loss probe and the retry limit.
+  with backoff and the retry limit. Refused pulls of an ordered connection
+  wait in an RSN-ordered list at the target.
 - Pipelined acknowledgment processor: jobs of several connections under
   their context locks, one release path for the three windows, and the
   rate-update event sent ahead of the release walk.
@@ -100,14 +105,14 @@ targets and, for the ACK latency, the specification's.
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.498 (missed) / 0.500           |
 | Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.498 (missed) / 0.333           |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 53 cycles worst                  |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 51 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
 | Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 96.9% unordered, 95.8% ordered (missed) |
 | Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 98.3% unordered, 93.9% ordered   |
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 100% unordered, 100% ordered     |
 | Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 97.6% unordered, 92.4% ordered   |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 64.5 / 64.0 Gb/s                 |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 65.2 / 64.2 Gb/s                 |
 
 Synthesis at the slow ASAP7 corner against 533 MHz, by the synthesis tool's
 estimate of the layout, meets timing for the whole small build with +13 ps
@@ -117,11 +122,14 @@ estimate of the layout, meets timing for the whole small build with +13 ps
 `make formal` runs 15 SymbiYosys tasks (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
 ownership, class buffer order, and the scheduler's lock ownership and wait
-bound). All pass, complete or to a stated depth, in about five minutes at three
-proofs at a time on a loaded machine. `make coverage` runs every test under Verilator and
-reported 98.6% of lines and 99.0% of branches of the RTL from the 75 cases
-that passed (see `doc/verification.rst`, section 12). `make mutants` kills
-26 of the 29 planted faults of its table, with one waived as equivalent.
+bound). All pass, complete or to a stated depth, in 1 minute 54 seconds at
+three proofs at a time. `make mutants` kills 28 of the 29 planted faults of its
+table, and the last is waived as equivalent, in 1 minute 9 seconds at four at a
+time. `make coverage` runs every test under Verilator. Its last full run
+reported 98.6% of lines and 99.0% of branches of the RTL from the 75 cases that
+passed, before the acknowledgment processor was split and the probe timing,
+the wheel's command slots and the target's delivery changed, so the figure is
+not of the current RTL (see `doc/verification.rst`, section 12).
 
 ## Documents
 
@@ -133,16 +141,17 @@ their versions, are listed in `tools/README.rst`.
 
 ## Use
 
-The test command is:
+The test command, which CI runs, is:
 
 ```
-make lint test elab
+make lint test elab mutants formal
 ```
 
-`make perf` runs the measurement cases alone, `make model` runs the protocol
-models, `make formal` runs the proofs, `make coverage` runs the tests under
-Verilator with coverage, `make mutants` runs the mutant table and `make synth`
-runs synthesis, all outside CI.
+`make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a
+copy of the tree and fails on a survivor that is not waived, and `make formal`
+fails on any proof that does not pass. `make perf` runs the measurement cases
+alone, `make model` runs the protocol models, `make coverage` runs the tests
+under Verilator with coverage and `make synth` runs synthesis, all outside CI.
 
 ## Known issues
 
@@ -151,9 +160,12 @@ CI reports them without failing.
 
 | Item | Reason |
 |------|--------|
-| Loss figures | Each phase of `perf_loss_*` has 16 to 32 losses, so one RTO moves its figure by 3 to 6 points. A probe that is lost again, or whose ACK is lost, leaves the recovery to the RTO. At seed 1 each phase of `perf_loss_large` has one RTO expiry, and in both the ACK of the newest packet and then the ACK of its probe were dropped. Under load in the small build round trips reach 15 to 24 us, close to REG_RTO_MIN, so a late ACK can also end in an RTO. |
-| `lossy_mix_s1` fails | In the small build, random loss of every packet class with resynchronization, refusals and ULP backpressure makes the RTO and NACK_UNSYNC answers send whole windows again through the retransmission queue, which drains at the wire rate. A job of the serial engine of `ack_proc` then lasts thousands of cycles, and a NACK that waits for it at the head of the ACK class fills that buffer, so rx_tready stays low most of the time at both ends. Only 16 and 65 of the 400 transactions per end complete by cycle 1,000,000. A variant that handed whole-window resends to the scheduler's resend walk was run: the case passed by cycle 200,000, but each resend then waited for the connection's turn on the ring, about 22,000 cycles in `perf_loss_large`, whose ordered phase went from 1 RTO expiry to 10. |
-| `perf_hdr_back_large`, `perf_hdr_eack_large` fail | 0.498 ACKs per cycle against 0.5, and `perf_hdr_back_small` passes at 0.500 but gave 0.499 at seed 2. With eight lock slots per bank of `tx_ctx` the lock table no longer limits (twelve slots gave the same figures). Each of the eight job entries of the acknowledgment processor lives about 16 cycles per ACK (2 to request the lock, 4 to read it, 9 to 10 to apply, release and write back), which allows about 0.5 ACKs per cycle. Ten or twelve entries gave 0.496 to 0.497 in the large build, because the lock requests and the application of ACKs each take at most one ACK every two cycles, so a cycle lost to a late lock or a busy output is never made up. |
+| `perf_loss_large` fails | 96.9% of losses on unordered connections and 95.8% on ordered ones are recovered without an RTO, against 99%, after two attempts (RACK with EACK marking, then the probe timed from the departure of the newest packet). Each phase has one RTO expiry of 24 to 32 losses, in both cases after the packet's ACK and then the ACK of its probe were dropped. `perf_loss_small` passes at 100%. |
+| `lossy_mix_s1` fails | In the small build, random loss of every packet class with resynchronization, refusals and ULP backpressure makes the RTO and NACK_UNSYNC answers send whole windows again through the retransmission queue, which drains at the wire rate. A job of the serial engine of `ack_proc` then lasts thousands of cycles, and a NACK that waits for it at the head of the ACK class fills that buffer, so rx_tready stays low most of the time at both ends and 755 of 800 transactions are still open at cycle 1,000,000. A variant that handed whole-window resends to the scheduler's resend walk passed the case but raised the RTO expiries of `perf_loss_large`, and was not kept. |
+| `lossy_mix_s2` fails | On an ordered connection a filling RESYNC admitted after a pull was delivered but before the target ULP answered it with TRSP_RNR is lost when the answer returns the expected RSN to the pull, and the receiver ends one RSN behind. The rule of interface section 9.7 that makes such a fill wait is not built: built as written, it held ordered pushes behind the fill while pulls stalled (`sweep_req_win` failed), so it needs another form, such as the target stepping over fills it consumed after the pull. |
+| `perf_hdr_back_large`, `perf_hdr_eack_large` fail | 0.498 ACKs per cycle against 0.5 after two attempts (reference tracker at two messages a cycle, then eight lock slots per bank of `tx_ctx`). Each of the eight job entries of the acknowledgment processor lives about 16 cycles per ACK, and the lock requests and the application of ACKs each take at most one ACK every two cycles, so a lost cycle is never made up. `perf_hdr_back_small` passes at 0.500 with no margin (0.499 at seed 2). |
 | Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
-| Acknowledgment processor timing | The unit meets the 533 MHz clock by the synthesis estimate with little margin, +7 ps alone in the small build (`make synth-small-ack_proc`) and +6 ps in the large build (`make synth-large-ack_proc`), on paths from the job contexts to the link and send-time read addresses and from the ACK input into the job entries. No path of `ack_proc` is among the worst of the whole builds (`make synth-small-top`, `make synth-large-top`). |
+| Descriptor mark RAM | The descriptor store keeps a mark RAM of 2 bits per descriptor with its ports, but the acknowledgment processor keeps the data-acknowledged marks in its own flops and never uses it. |
+| Stale timer count | ST_TMR_STALE counts stale expiries of the acknowledgment processor and the target layer, but not of the ACK generator's coalescing timer or the initiator's pull timer. |
+| File sizes | `hrm_ack_proc_rel.sv` (1,181 lines that are not blank or comments) and `hrm_ack_proc_seq.sv` (748) are past the 600-line split rule. |
 | Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
