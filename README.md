@@ -115,9 +115,11 @@ targets and, for the ACK latency, the specification's.
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 65.2 / 64.2 Gb/s                 |
 
 Synthesis at the slow ASAP7 corner against 533 MHz, by the synthesis tool's
-estimate of the layout, meets timing for the whole small build with +13 ps
-(778,446 cells, `make synth-small-top`) and for the whole large build with +1 ps
-(1,210,519 cells, `make synth-large-top`). Every unit alone meets timing. The table per unit is in `syn/README.rst`. No layout has been run.
+estimate of the layout, meets timing for the whole small build with +5 ps
+(782,044 cells, `make synth-small-top`) and for the whole large build with
++13 ps (1,243,787 cells, `make synth-large-top`). The table per unit is in
+`syn/README.rst`, where some unit rows predate the last RTL changes. No layout
+has been run.
 
 `make formal` runs 15 SymbiYosys tasks (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
