@@ -847,9 +847,9 @@ module hrm_ack_proc_seq
             end
             desc_q  <= rs_win.out.tail;
             state_q <= S_TP_RD;
-          end else if (tp_unsent_q || (time_t'(now_i - tp_sent_q) < cfg_i.tlp_ns)) begin
+          end else if (tp_unsent_q || (time_sub(now_i, tp_sent_q) < cfg_i.tlp_ns)) begin
             defer_q    <= 1'b1;
-            defer_at_q <= (tp_unsent_q ? now_i : tp_sent_q) + cfg_i.tlp_ns;
+            defer_at_q <= time_add(tp_unsent_q ? now_i : tp_sent_q, cfg_i.tlp_ns);
             ret_q      <= S_WB;
             state_q    <= S_RTO1;
           end else begin
