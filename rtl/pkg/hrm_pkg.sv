@@ -346,7 +346,9 @@ package hrm_pkg;
     logic         rack_wait;     // the search waits at a packet for the reorder window
     logic         refused;       // a kept packet waits out its RNR or RESOURCE delay
     logic         resend;        // the pick sends the list again from resend_desc
-    desc_t        resend_desc;
+    desc_t        resend_desc;   // resend cursor
+    seq_t         resend_psn;    // PSN of resend_desc
+    seq_t         resend_end;    // first PSN past the resend
   } tx_win_t;
 
   // Sender state, one entry per connection in tx_ctx
@@ -371,6 +373,7 @@ package hrm_pkg;
     // packet delivery, one entry per window
     tx_win_t [NUM_WIN-1:0] win;
     sched_state_e sched;
+    logic         rs_ring;      // on the scheduler's resend ring
 
     // loss detection
     logic [3:0]   rto_backoff;
