@@ -402,6 +402,11 @@ package hrm_pkg;
     seq_t         exp_rsn;       // ordered: next RSN to admit
     logic         rnr_block;     // ordered: later RSNs refused
     seq_t         rnr_rsn;
+    logic         ans_v;         // ordered: ans_next is known
+    seq_t         ans_next;      // ordered: RSNs below answered, none by RNR
+    logic         fill_v;        // ordered: fills recorded
+    seq_t         fill_pred;     // ordered: request the recorded fills follow
+    seq_t         fill_end;      // ordered: next RSN after the recorded fills
     logic [15:0]  cie_used;      // CIE records held by this connection
 
     // acknowledgment state
@@ -567,6 +572,7 @@ package hrm_pkg;
     logic [7:0]           code;
     logic [7:0]           slot;      // delivery slot for a push
     desc_t                desc;      // target descriptor for a pull request
+    logic                 report;    // ordered pull: answer updates rx_ctx
     logic [63:0]          t1;        // sender's send time
     time_t                arrival;   // low bits of the timestamp input
   } rx_pkt_meta_t;
