@@ -244,6 +244,8 @@ module hrm_rx_parse_admit
   logic [RIDX_W-1:0] idx_r;
   logic rx_bit, ack_bit, req_bit, pd_bit, marked;
   logic stale, gen_err, unsync, ord_chk, echo_ok;
+  logic fill_safe, fill_step, fill_join, fill_hold;
+  seq_t exp_next, exp_prev;
   logic [7:0] nbytes;
 
   assign p = fq_head;
@@ -331,6 +333,17 @@ module hrm_rx_parse_admit
 
   // Pull data and its fills consume no RSN
   assign ord_chk = w.c.ordered && (is_push || is_preq || (is_fill && !win_pd));
+
+  // A TRSP_RNR for a request still at the ULP moves the expected RSN back
+  // below any later fill, which the sender has already released. A fill at
+  // an unsettled RSN is therefore recorded as a run behind the request before
+  // it, and waits when it cannot join the one run.
+  assign exp_next = w.c.exp_rsn + 1'b1;
+  assign exp_prev = w.c.exp_rsn - 1'b1;
+  assign fill_safe = w.c.ans_v && (w.c.ans_next == w.c.exp_rsn);
+  assign fill_step = w.c.fill_v && (w.c.fill_pred == w.c.exp_rsn);
+  assign fill_join = w.c.fill_v && (w.c.fill_end == w.c.exp_rsn);
+  assign fill_hold = w.c.fill_v && !fill_safe && !fill_step && !fill_join;
 
   assign beats = (is_push || is_pdata) ? len_t'((p.len + len_t'(BYTES - 1)) >> BSH) : '0;
   assign nbytes = (beats == '0) ? 8'd0 : ((p.len[BSH-1:0] == '0) ? 8'(BYTES) : 8'(p.len[BSH-1:0]));
@@ -426,6 +439,7 @@ module hrm_rx_parse_admit
     disp.meta.kind       = is_pdata ? p.kind : '0;
     disp.meta.code       = is_pdata ? p.code : '0;
     disp.meta.desc       = is_preq ? desc_head : '0;
+    disp.meta.report     = is_preq && w.c.ordered && w.c.fill_v;
     disp.meta.t1         = p.t1;
     disp.meta.arrival    = p.arrival;
 
@@ -462,6 +476,8 @@ module hrm_rx_parse_admit
         nw.c.pdata_base = p.pdata_psn;
         nw.c.exp_rsn    = p.rsn;
         nw.c.rnr_block  = 1'b0;
+        nw.c.ans_v      = 1'b0;
+        nw.c.fill_v     = 1'b0;
         nw.c.ack_count  = '0;
         nw.req          = '0;
         nw.ack          = '0;
@@ -520,6 +536,8 @@ module hrm_rx_parse_admit
         ack.rsn             = w.c.exp_rsn;
         ack.retry_ns        = '0;
       end
+    end else if (ord_chk && is_fill && fill_hold) begin
+      st[ST_ADMIT_REFUSE] = 1'b1;
     end else if (!credit_ok) begin
       st[ST_ADMIT_REFUSE] = 1'b1;
       ack_v               = nack_due;
@@ -534,8 +552,24 @@ module hrm_rx_parse_admit
         nw.c.echo_arrival = p.arrival;
       end
       if (ord_chk) begin
-        nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
+        nw.c.exp_rsn = fill_step ? w.c.fill_end : exp_next;
         if (w.c.rnr_block && (p.rsn == w.c.rnr_rsn)) nw.c.rnr_block = 1'b0;
+      end
+
+      // Fill record
+      if (ord_chk && is_fill) begin
+        if (fill_safe) begin
+          nw.c.ans_next = fill_step ? w.c.fill_end : exp_next;
+          if (fill_step) nw.c.fill_v = 1'b0;
+        end else if (!w.c.fill_v) begin
+          nw.c.fill_v    = 1'b1;
+          nw.c.fill_pred = exp_prev;
+          nw.c.fill_end  = exp_next;
+        end else if (fill_step) begin
+          nw.c.fill_pred = exp_prev;
+        end else begin
+          nw.c.fill_end = exp_next;
+        end
       end
       if (is_push) begin
         // Acknowledged when the ULP takes it

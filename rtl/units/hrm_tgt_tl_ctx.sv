@@ -186,6 +186,16 @@ module hrm_tgt_tl_ctx
   logic wr, adv, ack_v, res_go;
   ack_req_t ack;
 
+  // Ordered answers and fill records
+  logic ans_op, ans_raise, ans_free, fill_step;
+  seq_t ans_next;
+
+  assign ans_op    = (op.op == TOP_PUSH_ACC) || (op.op == TOP_PUSH_CIE) || (op.op == TOP_PULL_ANS);
+  assign ans_next  = op.rsn + 1'b1;
+  assign ans_raise = !w.c.ans_v || !seq_lt(op.rsn, w.c.ans_next);
+  assign ans_free  = w.c.fill_v && !seq_lt(op.rsn, w.c.fill_pred);
+  assign fill_step = w.c.fill_v && (w.c.fill_pred == w.c.exp_rsn);
+
   always_comb begin
     nw           = w;
     wr           = 1'b0;
@@ -226,11 +236,17 @@ module hrm_tgt_tl_ctx
             wr         = 1'b1;
             nw.rx[idx] = 1'b0;
           end
-          // Later RSNs are refused until this one is delivered again
+          // Later RSNs are refused until this one is delivered again. Every
+          // RSN below a refusal that moves the expected RSN back was
+          // answered other than by RNR.
           if (ordered) begin
             wr = wr || !w.c.rnr_block || seq_lt(op.rsn, w.c.exp_rsn) || seq_lt(op.rsn, w.c.rnr_rsn);
             nw.c.rnr_block = 1'b1;
-            if (seq_lt(op.rsn, w.c.exp_rsn)) nw.c.exp_rsn = op.rsn;
+            if (seq_lt(op.rsn, w.c.exp_rsn)) begin
+              nw.c.exp_rsn  = op.rsn;
+              nw.c.ans_v    = 1'b1;
+              nw.c.ans_next = op.rsn;
+            end
             if (!w.c.rnr_block || seq_lt(op.rsn, w.c.rnr_rsn)) nw.c.rnr_rsn = op.rsn;
           end
           ack_v         = (op.op == TOP_PUSH_RNR);
@@ -252,12 +268,26 @@ module hrm_tgt_tl_ctx
         res_go = gen_ok && (!ordered || (op.rsn == w.c.exp_rsn));
         if (res_go && ordered) begin
           wr           = 1'b1;
-          nw.c.exp_rsn = w.c.exp_rsn + 1'b1;
+          nw.c.exp_rsn = fill_step ? w.c.fill_end : (w.c.exp_rsn + 1'b1);
           if (w.c.rnr_block && (w.c.rnr_rsn == op.rsn)) nw.c.rnr_block = 1'b0;
         end
       end
       default: ;
     endcase
+
+    // Answers other than RNR settle the RSNs up to their own, and free a
+    // fill record behind a settled request
+    if (ans_op && gen_ok && ordered) begin
+      if (ans_raise) begin
+        wr            = 1'b1;
+        nw.c.ans_v    = 1'b1;
+        nw.c.ans_next = ans_next;
+      end
+      if (ans_free) begin
+        wr          = 1'b1;
+        nw.c.fill_v = 1'b0;
+      end
+    end
   end
 
   // Run length with this update's ack bit assumed set
@@ -292,6 +322,10 @@ module hrm_tgt_tl_ctx
   logic [7:0] s1_slot_q;
   gen_t s1_gen_q;
   ack_req_t s1_ack_q;
+  logic res_op;
+
+  // Operations of the pull engine, each answered with a result
+  assign res_op = (op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR) || (op.op == TOP_PULL_ANS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,7 +351,7 @@ module hrm_tgt_tl_ctx
       s1_adv_q    <= ctx_rsp_valid_i && adv;
       s1_gap1_q   <= ctx_rsp_valid_i && gap1;
       s1_ack_v_q  <= ctx_rsp_valid_i && ack_v;
-      s1_res_q    <= ctx_rsp_valid_i && ((op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR));
+      s1_res_q    <= ctx_rsp_valid_i && res_op;
       s1_gen_ok_q <= gen_ok;
       s1_stale_q  <= (w.c.gen != op.gen);
       s1_go_q     <= res_go;

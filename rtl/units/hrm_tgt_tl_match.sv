@@ -223,7 +223,7 @@ module hrm_tgt_tl_match
     qjob_in.len    = m1_ans_q.len;
 
     xjob_in        = '{desc: m1_desc_q, word: word, pop: 1'b0};
-    njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us};
+    njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us, answered: 1'b0};
     sjob_in        = '{desc: m1_desc_q, gen: word.gen, deadline: m1_tq_op_q.deadline};
 
     if (m1_valid_q) begin
@@ -243,11 +243,13 @@ module hrm_tgt_tl_match
             wdata_o.listed = word.ordered;
             m_njob         = 1'b1;
           end else begin
-            wdata_o.st     = DS_NONE;
-            wdata_o.listed = 1'b0;
-            m_qjob         = 1'b1;
-            m_xjob         = word.listed;
-            xjob_in.pop    = 1'b1;
+            wdata_o.st       = DS_NONE;
+            wdata_o.listed   = 1'b0;
+            m_qjob           = 1'b1;
+            m_xjob           = word.listed;
+            m_njob           = word.ordered && word.report;
+            xjob_in.pop      = 1'b1;
+            njob_in.answered = 1'b1;
           end
         end else begin
           m_srel_in = (m1_ans_q.status == TRSP_ACCEPT);

@@ -17,7 +17,8 @@ package hrm_tgt_tl_pkg;
     TOP_CIE_AGAIN = 4'd6,  // push arrived again for a CIE record
     TOP_FILL      = 4'd7,  // fill of a CIE record
     TOP_FILL_DUP  = 4'd8,  // fill of a push still at the ULP
-    TOP_CLOSE     = 4'd9   // has a torn-down connection closed its receive side
+    TOP_CLOSE     = 4'd9,  // has a torn-down connection closed its receive side
+    TOP_PULL_ANS  = 4'd10  // ULP answered an ordered pull other than by RNR
   } tctx_op_e;
 
   typedef struct packed {
@@ -92,6 +93,7 @@ package hrm_tgt_tl_pkg;
     logic    spilled;  // its target timer moved to the wheel
     logic    listed;   // on its connection's list of parked pulls
     logic    due;      // delay passed while not at the list head
+    logic    report;   // ordered: an answer other than RNR updates rx_ctx
   } dword_t;
 
   // Head of the timeout queue, checked by the match
@@ -110,11 +112,13 @@ package hrm_tgt_tl_pkg;
     logic   pop;
   } xjob_t;
 
-  // Pull refused with RNR, parked by the match
+  // Pull refused with RNR and parked by the match, or an ordered pull
+  // answered otherwise whose answer updates rx_ctx
   typedef struct packed {
     desc_t       desc;
     dword_t      word;
     logic [15:0] delay_us;
+    logic        answered;
   } njob_t;
 
   // Pull response to be queued on pdata_q

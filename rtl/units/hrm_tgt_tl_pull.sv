@@ -365,7 +365,8 @@ module hrm_tgt_tl_pull
           serial: '0,
           spilled: 1'b0,
           listed: 1'b0,
-          due: 1'b0
+          due: 1'b0,
+          report: dlv_meta_i.report
       };
 
   assign d_st_ok = d_st_done_q || (!st_wr_q_src && st_wr_ready_i);

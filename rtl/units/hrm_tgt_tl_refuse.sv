@@ -16,7 +16,8 @@ module hrm_tgt_tl_refuse
     input cfg_t  cfg_i,
     input time_t now_i,
 
-    // Pull refused with RNR, parked by the match
+    // Pull refused with RNR and parked by the match, or an ordered pull
+    // answered otherwise whose answer is reported
     input  logic  job_valid_i,
     output logic  job_pop_o,
     input  njob_t job_i,
@@ -26,7 +27,7 @@ module hrm_tgt_tl_refuse
     input  logic     tmr_grant_i,
     output tmr_cmd_t tmr_cmd_o,
 
-    // RNR rewind of an ordered connection
+    // RNR rewind or reported answer of an ordered connection
     output logic     op_valid_o,
     input  logic     op_grant_i,
     output tctx_op_t op_o,
@@ -63,7 +64,7 @@ module hrm_tgt_tl_refuse
   logic tmr_done_q, op_done_q, app_done_q, tmr_ok, op_ok, app, app_valid, app_done, app_ok;
   time_t delay_ns;
 
-  assign app = job_i.word.ordered && !job_i.word.listed;
+  assign app = job_i.word.ordered && !job_i.word.listed && !job_i.answered;
   assign app_valid = job_valid_i && app && op_done_q && !app_done_q;
   assign app_ok = !app || app_done_q || app_done;
 
@@ -73,7 +74,7 @@ module hrm_tgt_tl_refuse
       job_i.delay_us
   ) : time_t'(cfg_i.rnr_min_ns);
 
-  assign tmr_valid_o = job_valid_i && !tmr_done_q &&
+  assign tmr_valid_o = job_valid_i && !job_i.answered && !tmr_done_q &&
                        (!job_i.word.ordered || (op_done_q && (!app || app_done_q)));
   assign tmr_cmd_o = '{
           op: TMR_ARM,
@@ -87,13 +88,13 @@ module hrm_tgt_tl_refuse
 
   always_comb begin
     op_o      = '0;
-    op_o.op   = TOP_PULL_RNR;
+    op_o.op   = job_i.answered ? TOP_PULL_ANS : TOP_PULL_RNR;
     op_o.conn = job_i.word.conn;
     op_o.gen  = job_i.word.gen;
     op_o.rsn  = job_i.word.rsn;
   end
 
-  assign tmr_ok    = tmr_done_q || tmr_grant_i;
+  assign tmr_ok    = job_i.answered || tmr_done_q || tmr_grant_i;
   assign op_ok     = !job_i.word.ordered || op_done_q || op_grant_i;
   assign job_pop_o = job_valid_i && tmr_ok && op_ok && app_ok;
 

@@ -241,6 +241,7 @@ module tb_rx_parse_run
     O_PAST,
     O_BLOCKED,
     O_OOS,
+    O_FILL_WAIT,
     O_REFUSE,
     O_ADMIT
   } outcome_e;
@@ -380,7 +381,7 @@ module tb_rx_parse_run
     bit win_req, win_pd, own_pd, is_push, is_preq, is_pdata, is_fill, data_fill, echo_ok;
     int pwin;
     int base, off, win, idx;
-    bit marked, stale, ord_chk, gap;
+    bit marked, stale, ord_chk, gap, fill_safe, fill_step;
     int thr, cnt;
     outcome_e o;
 
@@ -422,6 +423,8 @@ module tb_rx_parse_run
         nw.c.pdata_base = seq_t'(p.pdata_psn);
         nw.c.exp_rsn   = seq_t'(p.rsn);
         nw.c.rnr_block = 0;
+        nw.c.ans_v     = 0;
+        nw.c.fill_v    = 0;
         nw.c.ack_count = 0;
         nw.req         = '0;
         nw.ack         = '0;
@@ -477,6 +480,12 @@ module tb_rx_parse_run
         ack_v = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
         return O_OOS;
       end
+      // An ordered fill not known to be safe joins the recorded run behind
+      // the request before it, or waits
+      fill_safe = w.c.ans_v && w.c.ans_next == w.c.exp_rsn;
+      fill_step = w.c.fill_v && w.c.fill_pred == w.c.exp_rsn;
+      if (ord_chk && is_fill && w.c.fill_v && !fill_safe && !fill_step && w.c.fill_end != w.c.exp_rsn)
+        return O_FILL_WAIT;
       credit_dep = is_push || is_preq || is_pdata;
       // A PSN of the window between its base and this packet not received
       // draws an immediate ACK
@@ -490,7 +499,21 @@ module tb_rx_parse_run
       if (gap) n_gap++;
       if (ord_chk) begin
         if (w.c.rnr_block && p.rsn == int'(w.c.rnr_rsn)) nw.c.rnr_block = 0;
-        nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
+        nw.c.exp_rsn = fill_step ? w.c.fill_end : seq_t'(w.c.exp_rsn + 1);
+      end
+      if (ord_chk && is_fill) begin
+        if (fill_safe) begin
+          nw.c.ans_next = nw.c.exp_rsn;
+          if (fill_step) nw.c.fill_v = 0;
+        end else if (!w.c.fill_v) begin
+          nw.c.fill_v    = 1;
+          nw.c.fill_pred = seq_t'(w.c.exp_rsn - 1);
+          nw.c.fill_end  = seq_t'(w.c.exp_rsn + 1);
+        end else if (fill_step) begin
+          nw.c.fill_pred = seq_t'(w.c.exp_rsn - 1);
+        end else begin
+          nw.c.fill_end = seq_t'(w.c.exp_rsn + 1);
+        end
       end
       if (echo_ok) begin
         nw.c.echo_t1 = p.t1;
@@ -556,6 +579,7 @@ module tb_rx_parse_run
     m.error      = (p.ptype == PKT_PULL_DATA) && p.f_err;
     m.kind       = (p.ptype == PKT_PULL_DATA) ? 8'(p.kind) : 8'h00;
     m.code       = (p.ptype == PKT_PULL_DATA) ? 8'(p.code) : 8'h00;
+    m.report     = (p.ptype == PKT_PULL_REQ) && w.c.ordered && w.c.fill_v;
     m.t1         = p.t1;
     m.arrival    = time_t'(p.arrival);
     return m;
@@ -680,7 +704,7 @@ module tb_rx_parse_run
       O_BAD, O_STALE: exp_stat[ST_STALE_DROP]++;
       O_FULL_DROP, O_BELOW, O_DUP, O_PAST: exp_stat[ST_DUP_DROP]++;
       O_WIN: exp_stat[ST_WIN_DROP]++;
-      O_BLOCKED, O_OOS, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
+      O_BLOCKED, O_OOS, O_FILL_WAIT, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
       default: ;
     endcase
     if (o == O_SEC) begin

@@ -43,7 +43,8 @@ module tb;
     Q_CIE_AGAIN = 4'd6,
     Q_FILL = 4'd7,
     Q_FILL_DUP = 4'd8,
-    Q_CLOSE = 4'd9
+    Q_CLOSE = 4'd9,
+    Q_PULL_ANS = 4'd10
   } qop_e;
 
   logic clk = 0;
@@ -444,7 +445,11 @@ module tb;
           if (o.op == Q_PUSH_RNR && in_win && rxb && !ackb) nw.rx[idx] = 0;
           if (w.c.ordered) begin
             nw.c.rnr_block = 1;
-            if (s_lt(o.rsn, int'(w.c.exp_rsn))) nw.c.exp_rsn = seq_t'(o.rsn);
+            if (s_lt(o.rsn, int'(w.c.exp_rsn))) begin
+              nw.c.exp_rsn  = seq_t'(o.rsn);
+              nw.c.ans_v    = 1;
+              nw.c.ans_next = seq_t'(o.rsn);
+            end
             if (!w.c.rnr_block || s_lt(o.rsn, int'(w.c.rnr_rsn))) nw.c.rnr_rsn = seq_t'(o.rsn);
           end
           if (o.op == Q_PUSH_RNR) begin
@@ -477,12 +482,21 @@ module tb;
       Q_REDLV: begin
         go = gen_ok && (!w.c.ordered || o.rsn == int'(w.c.exp_rsn));
         if (go && w.c.ordered) begin
-          nw.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
+          nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
+              seq_t'(w.c.exp_rsn + 1);
           if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
         end
       end
       default: ;
     endcase
+    // Ordered answers other than RNR settle every RSN up to their own
+    if ((o.op == Q_PUSH_ACC || o.op == Q_PUSH_CIE || o.op == Q_PULL_ANS) && gen_ok && w.c.ordered) begin
+      if (!w.c.ans_v || !s_lt(o.rsn, int'(w.c.ans_next))) begin
+        nw.c.ans_v    = 1;
+        nw.c.ans_next = seq_t'(o.rsn + 1);
+      end
+      if (w.c.fill_v && !s_lt(o.rsn, int'(w.c.fill_pred))) nw.c.fill_v = 0;
+    end
     if ((nw != w) != wrote)
       fail($sformatf("op %s on %0d: write %0d expected %0d", o.op.name(), o.conn, wrote, nw != w));
     else if (wrote && word_t'(wd) != nw)
@@ -1018,6 +1032,7 @@ module tb;
           if (pulls[d].st == P_AT_ULP) begin
             if (rsp.status == TRSP_RNR) list_refused(d);
             else list_left(d);
+            if (rsp.status != TRSP_RNR) expect_pull_ans(d);
             pulls[d].cancel_owed = pulls[d].spilled && (rsp.status != TRSP_RNR);
             pulls[d].spilled = 0;
             pulls[d].accepted = (rsp.status == TRSP_ACCEPT);
@@ -1424,6 +1439,7 @@ module tb;
     p.meta.conn       = conn_t'(c);
     p.meta.pkt_type   = pull ? PKT_PULL_REQ : PKT_PUSH_DATA;
     p.meta.ordered    = ordered_c[c];
+    p.meta.report     = pull && ordered_c[c] && ($urandom_range(0, 3) == 0);
     p.meta.rsn        = seq_t'($urandom);
     p.meta.ulp_hdr    = {$urandom, $urandom, $urandom, $urandom};
     p.meta.handle     = $urandom;
@@ -1613,6 +1629,17 @@ module tb;
       fail($sformatf("pull %0d refused again behind the head of its list", d));
     end
     pdue[d] = 0;
+  endfunction
+
+  // An ordered pull delivered with a fill recorded, or delivered again,
+  // reports an answer other than RNR to the receive context
+  function automatic void expect_pull_ans(int d);
+    xop_t o;
+    if (!ordered_c[pulls[d].meta.conn]) return;
+    if (!pulls[d].meta.report && pulls[d].redeliveries == 0) return;
+    o = '{Q_PULL_ANS, int'(pulls[d].meta.conn), int'(pulls[d].meta.gen), 0, int'(pulls[d].meta.rsn), 0, 0,
+          0, 0, 0, 0};
+    xpend.push_back(o);
   endfunction
 
   // Any other answer or a timeout takes the head off its list, and a new
