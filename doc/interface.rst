@@ -1290,13 +1290,15 @@ request with RSN r with TRSP_RNR.
    is dropped unreceived and draws the NACK of an admission refusal (section
    9.6). A filling RESYNC in the same position is dropped without a NACK.
 #. A request that arrives with the expected RSN is admitted and delivered, and
-   the expected RSN advances.
+   the expected RSN advances past it and past the run of fills recorded behind
+   it, if there is one (section 9.7).
 #. Parked pulls wait in RSN order. When the delay of the first has passed and
    its RSN equals the expected RSN, the target delivers it again locally and
-   steps the expected RSN past it. A delay that ends while its RSN is not yet
-   expected delivers nothing and is extended by REG_RNR_MIN. A pull behind it
-   goes out again once the pulls before it have been answered and its own delay
-   has passed, so a pull is never re-delivered out of RSN order.
+   steps the expected RSN past it and past its recorded run of fills. A delay
+   that ends while its RSN is not yet expected delivers nothing and is extended
+   by REG_RNR_MIN. A pull behind it goes out again once the pulls before it
+   have been answered and its own delay has passed, so a pull is never
+   re-delivered out of RSN order.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r
@@ -1380,11 +1382,9 @@ retransmission queue. The receiver handles it as follows.
 * A PSN that is not received is marked received and data-acknowledged (data
   windows) or received (request window), with no delivery. On an ordered
   connection an ordered fill is admitted only at the expected RSN, which it then
-  advances like a request, and only while no earlier request of the connection
-  is with the target ULP awaiting its answer. Otherwise it is dropped
-  unreceived without a NACK and arrives again with the sender's retransmission.
-  This keeps a TRSP_RNR for the earlier request from returning the expected RSN
-  below a fill that was already applied and is never sent again.
+  advances like a request, and only as the rules below allow. Otherwise it is
+  dropped unreceived without a NACK and arrives again with the sender's
+  retransmission.
 * A PSN that holds a CIE record is marked data-acknowledged, and the record is
   freed. The expected RSN is left as it is.
 * A PSN that is received and awaits its target ULP answer is left as it is and
@@ -1393,6 +1393,36 @@ retransmission queue. The receiver handles it as follows.
 
 A NACK_RNR or NACK_CIE that names the PSN of a fill makes the sender send the
 fill again.
+
+A TRSP_RNR for a request that is still with the target ULP returns the expected
+RSN below every fill admitted after that request, and the sender never sends an
+acknowledged fill again. The receiver of an ordered connection therefore keeps
+two more values: the settled RSN, below which the ULP has answered every request
+other than with TRSP_RNR, and one recorded run of fills with the RSN of the
+request that the run follows. An ordered fill that arrives with the expected RSN
+is handled by the first rule that applies.
+
+#. If the expected RSN equals the settled RSN, no earlier request can still be
+   refused. The fill is admitted, and the settled RSN moves with the expected
+   RSN.
+#. If no run is recorded, the fill is admitted and starts a run behind the RSN
+   before it.
+#. If the fill lies just after the run, or carries the RSN that the run follows
+   (a refused push turned into a fill), it is admitted and joins the run.
+#. Otherwise the fill is dropped unreceived without a NACK.
+
+When the request that a run follows is admitted or delivered again with the
+expected RSN, the expected RSN steps past the whole run. Because the ULP answers
+in delivery order (section 5.4), a TRSP_ACCEPT or TRSP_CIE for RSN x settles
+every RSN up to x. It moves the settled RSN to x + 1 if that is later, and frees
+the run when x is not before the RSN the run follows. A TRSP_RNR that returns
+the expected RSN to r sets the settled RSN to r. A full RESYNC clears both
+values. A fill is therefore held back only when a second run would be needed,
+and a pull that waits for its ULP answer holds back neither the fill after it
+nor the requests behind the fill. Push answers always update the receive
+context. A pull answer does so
+only when the pull was admitted while a run was recorded, or was delivered
+again, so the pulls of a connection without fills cost no context update.
 
 9.8 Resynchronization after state loss
 --------------------------------------
