@@ -94,6 +94,9 @@ package hrm_tb_base_pkg;
       prm_cycle[e].push_back(cycle);
       prm_conn[e].push_back(conn);
     endfunction
+
+    // Expected RSN stepped over a recorded run of fills
+    static int unsigned fill_steps[2];
   endclass
 
   // ===========================================================================

@@ -64,6 +64,13 @@ class hrm_tb_cases extends hrm_tb_perf;
         hrm_tb_log::error("no push was taken while the pull stream stalled, the case proves nothing");
       end
     end
+    if (hrm_tb_knob::get("EXPECT_FILL_STEP", 0)) begin
+      hrm_tb_log::info($sformatf("expected RSN stepped over recorded fills %0d and %0d times",
+                                 hrm_tb_probe::fill_steps[0], hrm_tb_probe::fill_steps[1]));
+      if (hrm_tb_probe::fill_steps[0] + hrm_tb_probe::fill_steps[1] == 0) begin
+        hrm_tb_log::error("no refusal moved the expected RSN back below a recorded fill, the case proves nothing");
+      end
+    end
     if (hrm_tb_knob::get("EXPECT_DROP_ALL", 0)) check_drop_classes();
     if (hrm_tb_knob::get("EXPECT_LOST_RNR", 0)) check_lost_rnr();
     if (hrm_tb_knob::get("EXPECT_UNSYNC", 0)) check_unsync();

@@ -131,6 +131,20 @@ module tb;
         hrm_tb_probe::prm_write(e, cycle, int'(u_dut.u_tx_sched.u_prm.waddr_i));
       end
     end
+
+    // Steps over recorded fills, at admission and at a re-delivery check
+    always @(posedge clk) begin
+      if (ends[e].rst_n && u_dut.u_rx_parse.u_admit.s0_valid && u_dut.u_rx_parse.u_admit.wr &&
+          u_dut.u_rx_parse.u_admit.ord_chk && u_dut.u_rx_parse.u_admit.fill_step &&
+          (u_dut.u_rx_parse.u_admit.nw.c.exp_rsn == u_dut.u_rx_parse.u_admit.w.c.fill_end)) begin
+        hrm_tb_probe::fill_steps[e]++;
+      end
+      if (ends[e].rst_n && u_dut.u_tgt_tl.u_ctx.ctx_rsp_valid_i &&
+          (u_dut.u_tgt_tl.u_ctx.op.op == hrm_tgt_tl_pkg::TOP_REDLV) && u_dut.u_tgt_tl.u_ctx.res_go &&
+          u_dut.u_tgt_tl.u_ctx.ordered && u_dut.u_tgt_tl.u_ctx.fill_step) begin
+        hrm_tb_probe::fill_steps[e]++;
+      end
+    end
   end
 
   // ===========================================================================
