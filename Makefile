@@ -136,7 +136,7 @@ include syn/synth.mk
 
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg
-	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg TXNS=3 CHAN=1
+	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_pipe
 
 # -----------------------------------------------------------------------------

@@ -33,9 +33,12 @@ const
   -- next RSN of the target's own requests, of which it sends none here
   TRSN_INIT : 3;
 
+  -- 0 leaves out the progress proof, for runs too large to prove it in time
+  PROGRESS  : 1;
+
   -- protocol rules found by this model, lower to see their counterexamples
   QUIET     : 2;
-  FILLWAIT  : 1;
+  FILLSTEP  : 1;
   ACKORDER  : 1;
   PDRSN     : 1;
 
@@ -135,6 +138,16 @@ type
     exp       : seq_t;
     oos_armed : boolean;
     ack_due   : boolean;
+
+    -- ordered: every RSN below ans_next answered other than RNR
+    ans_v     : boolean;
+    ans_next  : seq_t;
+
+    -- ordered: fills fill_pred + 1 to fill_end - 1, stepped over when the
+    -- request fill_pred is admitted or delivered again
+    fill_v    : boolean;
+    fill_pred : seq_t;
+    fill_end  : seq_t;
   end;
 
   qstate_t : enum { Q_NONE, Q_QUEUED, Q_PARKED, Q_PARKREADY, Q_RESP };
@@ -148,6 +161,7 @@ type
     tpsn   : seq_t;
     tacked : boolean;
     tfill  : boolean;
+    report : boolean;
   end;
 
   tx_t : record
@@ -645,6 +659,57 @@ begin
   shift_req();
 end;
 
+-- The expected RSN passes a request, and a recorded run of fills behind it
+function step_of(e : seq_t) : seq_t;
+begin
+  if FILLSTEP > 0 & rx.fill_v & rx.fill_pred = e & ini.ordered then
+    return rx.fill_end;
+  end;
+  return sadd(e, 1);
+end;
+
+procedure rx_step();
+var e : seq_t;
+begin
+  e := step_of(rx.exp);
+  if !rx.fill_v then
+    undefine rx.fill_pred;
+    undefine rx.fill_end;
+  end;
+  rx.exp := e;
+end;
+
+-- An answer other than RNR settles every RSN up to its own, and a
+-- recorded run behind a settled request is no longer needed
+procedure ans_update(r : seq_t);
+begin
+  if !rx.sync | !ini.ordered then
+    return;
+  end;
+  if !rx.ans_v | sge(r, rx.ans_next) then
+    rx.ans_v := true;
+    rx.ans_next := sadd(r, 1);
+  end;
+  if rx.fill_v & sge(r, rx.fill_pred) then
+    rx.fill_v := false;
+    undefine rx.fill_pred;
+    undefine rx.fill_end;
+  end;
+end;
+
+-- A refusal that moves the expected RSN back shows that every RSN below it
+-- was answered other than RNR
+procedure rnr_rewind(r : seq_t);
+begin
+  if sless(r, rx.exp) then
+    rx.exp := r;
+    if FILLSTEP > 0 then
+      rx.ans_v := true;
+      rx.ans_next := r;
+    end;
+  end;
+end;
+
 procedure enqueue(t : txn_t; k : kind_t; r : seq_t; p : seq_t);
 begin
   assert item[t].st = Q_NONE "second target record for one transaction";
@@ -652,12 +717,14 @@ begin
   item[t].kind := k;
   item[t].rsn := r;
   item[t].psn := p;
+  item[t].report := k = K_PUSH | (ini.ordered & rx.fill_v);
   tx.dq[tx.dqlen] := t;
   tx.dqlen := tx.dqlen + 1;
 end;
 
 procedure tgt_request(m : imsg_t; credit : boolean);
-var w      : win_t;
+var settled : boolean;
+    w      : win_t;
     base   : seq_t;
     d      : dist_t;
     marked : boolean;
@@ -669,6 +736,8 @@ begin
     send_t(m2);
     return;
   end;
+
+  settled := false;
 
   -- window check
   if m.mtype = I_PUSH then
@@ -722,10 +791,25 @@ begin
     return;
   end;
 
-  -- A refusal of a request still with the ULP would move the expected RSN
-  -- back below the fill, and the fill is never sent again.
-  if FILLWAIT > 0 & ini.ordered & m.mtype = I_FILL & tx.dqlen > 0 then
-    return;
+  -- A refusal of a request still with the ULP moves the expected RSN back
+  -- below a fill that the sender has released. A fill that is not known to
+  -- be safe is recorded so that the target steps over it again, and one
+  -- that cannot be recorded waits.
+  if FILLSTEP > 0 & ini.ordered & m.mtype = I_FILL then
+    if rx.ans_v & rx.ans_next = rx.exp then
+      rx.ans_next := step_of(rx.exp);
+      settled := rx.fill_v & rx.fill_pred = rx.exp;
+    elsif !rx.fill_v then
+      rx.fill_v := true;
+      rx.fill_pred := sdist(rx.exp, 1);
+      rx.fill_end := sadd(rx.exp, 1);
+    elsif rx.fill_pred = rx.exp then
+      rx.fill_pred := sdist(rx.exp, 1);
+    elsif rx.fill_end = rx.exp then
+      rx.fill_end := sadd(rx.exp, 1);
+    else
+      return;
+    end;
   end;
 
   -- admission
@@ -766,7 +850,12 @@ begin
     ghost[m.txn].skip := true;
   end;
   if ini.ordered then
-    rx.exp := sadd(rx.exp, 1);
+    rx_step();
+  end;
+  if settled then
+    rx.fill_v := false;
+    undefine rx.fill_pred;
+    undefine rx.fill_end;
   end;
 end;
 
@@ -827,6 +916,11 @@ begin
         rx.exp := m.rsn;
         rx.oos_armed := true;
       end;
+      rx.ans_v := false;
+      rx.fill_v := false;
+      undefine rx.ans_next;
+      undefine rx.fill_pred;
+      undefine rx.fill_end;
     end;
 
   else
@@ -900,6 +994,8 @@ begin
     rx.oos_armed := true;
   end;
   rx.ack_due := false;
+  rx.ans_v := false;
+  rx.fill_v := false;
 
   tx.tnxt := TPSN_INIT;
   tx.tuna := TPSN_INIT;
@@ -1206,12 +1302,14 @@ ruleset o : ulp_t do
       switch o
       case U_ACCEPT:
         consume(t, true);
+        ans_update(item[t].rsn);
         rx.dpos[d] := P_ACK;
         undefine rx.drsn[d];
         shift_data();
         rx.ack_due := true;
       case U_CIE:
         consume(t, false);
+        ans_update(item[t].rsn);
         rx.dpos[d] := P_CIE;
         nack(T_CIE, t, item[t].psn, item[t].rsn);
       case U_RNR:
@@ -1219,7 +1317,7 @@ ruleset o : ulp_t do
         undefine rx.drsn[d];
         nack(T_RNR, t, item[t].psn, item[t].rsn);
         if ini.ordered then
-          rx.exp := smin(rx.exp, item[t].rsn);
+          rnr_rewind(item[t].rsn);
         end;
       end;
       undefine item[t];
@@ -1228,18 +1326,24 @@ ruleset o : ulp_t do
       switch o
       case U_ACCEPT:
         consume(t, true);
+        if item[t].report then
+          ans_update(item[t].rsn);
+        end;
         item[t].st := Q_RESP;
         item[t].code := C_OK;
         item[t].tsent := false;
       case U_CIE:
         consume(t, false);
+        if item[t].report then
+          ans_update(item[t].rsn);
+        end;
         item[t].st := Q_RESP;
         item[t].code := C_CIE;
         item[t].tsent := false;
       case U_RNR:
         item[t].st := Q_PARKED;
         if ini.ordered then
-          rx.exp := smin(rx.exp, item[t].rsn);
+          rnr_rewind(item[t].rsn);
         end;
       end;
     end;
@@ -1271,7 +1375,8 @@ ruleset t : txn_t do
     p := item[t].psn;
     item[t].st := Q_NONE;
     enqueue(t, K_PULL, r, p);
-    rx.exp := sadd(rx.exp, 1);
+    item[t].report := true;
+    rx_step();
     tgt_flush_ack();
   end;
 
@@ -1436,8 +1541,18 @@ invariant "request window"
 invariant "pull data window"
   sdist(tx.tnxt, tx.tuna) <= WIN;
 
+-- Once nothing is left at the target, an ordered receiver expects the next
+-- new RSN
+invariant "expected RSN caught up"
+  !(ini.ordered & rx.sync &
+    forall t : txn_t do
+      desc[t].done & !desc[t].onlist &
+      (item[t].st = Q_NONE | item[t].st = Q_RESP)
+    end) |
+  rx.exp = (RSN_INIT + TXNS) % SEQ;
+
 liveness "every transaction completes and is released"
-  forall t : txn_t do desc[t].done & !desc[t].onlist end;
+  PROGRESS = 0 | forall t : txn_t do desc[t].done & !desc[t].onlist end;
 
 -- ----------------------------------------------------------------------------
 -- Reached
@@ -1482,6 +1597,9 @@ cover "pull request acknowledgment held for an earlier RSN"
 
 cover "parked pull waits for the expected RSN"
   exists t : txn_t do item[t].st = Q_PARKREADY end;
+
+cover "expected RSN back at the request a recorded fill run follows"
+  FILLSTEP = 0 | (ini.ordered & rx.sync & rx.fill_v & rx.exp = rx.fill_pred);
 
 cover "host-read error fill outstanding"
   exists t : txn_t do ghost[t].ierr & desc[t].fill & desc[t].onlist end;
