@@ -1788,6 +1788,14 @@ Offset  Name              Access   Reset       Description
 0x200   REG_EVT_COUNT     RO       0           Bits 6:0 events queued. Bit 31 overflow, a copy of
                                                REG_IRQ_STATUS bit 1.
 0x204   REG_EVT_DATA      RO, pop  0           Oldest event. A read removes it.
+0x300   REG_RES_TIMER     RO       0           Bits 15:0 armed timer objects.
+0x304   REG_RES_RNR       RO       0           Bits 15:0 RNR slots in use.
+0x308   REG_RES_TGT       RO       see 12.8    Bits 7:0 free push slots. Bits 15:8 CIE records.
+                                               Bits 23:16 push-slot credits.
+0x30C   REG_RES_TGT_BUF   RO       see 12.8    Bits 10:0 free target-class beats. Bits 21:16 free
+                                               target-class packets.
+0x310   REG_RES_PD_BUF    RO       see 12.8    Bits 10:0 free pull-data-class beats. Bits 21:16
+                                               free pull-data-class packets.
 0x400   REG_STAT_BASE     RO       0           16 counters of 64 bits (section 12.7).
 ======  ================  =======  ==========  =====================================================
 
@@ -1998,6 +2006,37 @@ n   Offset  Counter          Counts
 14  0x470   ST_RUE_EVT       Events taken by the rate-update engine.
 15  0x478   ST_TMR_STALE     Timer entries of an old generation dropped or released silently.
 ==  ======  ===============  =======================================================================
+
+12.8 Resource levels
+--------------------
+
+The registers at 0x300 to 0x310 report how much of each shared resource is in
+use or free. Once every connection has been torn down, every command has
+finished and the block has been idle for longer than the largest timer delay in
+use, each level is back at its value after reset. The values after reset are
+listed below, and REG_STATUS.free is the level of the descriptors. A read
+returns a level that may lag the event that changed it by up to 4 cycles.
+
+===============  =================================================  ==========  ==========
+Register         Level                                              Large       Small
+===============  =================================================  ==========  ==========
+REG_STATUS       Free descriptors (bits 28:16).                     4,096       1,024
+REG_RES_TIMER    Timer objects linked in the wheel or waiting for   0           0
+                 their owner.
+REG_RES_RNR      RNR slots of the send side that hold a refusal or  0           0
+                 a kept packet.
+REG_RES_TGT      Free push slots (TGT_SLOTS), CIE records (0) and   0x00400040  0x00400040
+                 the parser's push-slot credits (TGT_SLOTS).
+REG_RES_TGT_BUF  Target-class buffer space that admission has not   0x00200100  0x00200400
+                 reserved, in beats and packets (32).
+REG_RES_PD_BUF   Pull-data-class buffer space that admission has    0x00200100  0x00200400
+                 not reserved, in beats and packets (32).
+===============  =================================================  ==========  ==========
+
+Each class buffer holds 2^ceil(log2(2 x (MTU - 64) / (DATA_W / 8))) beats,
+which is 256 in the large build and 1,024 in the small build. A CIE record
+keeps its push slot and its push-slot credit until its fill or teardown, so
+each record held lowers the free push slots and the credits by one.
 
 13 Reset and initialization
 ===========================

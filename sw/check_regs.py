@@ -104,6 +104,13 @@ HEADER_FIELDS = {
     "HRM_EVT_GEN":                ["EVT_STALE_GEN.info[7:0]"],
     "HRM_EVT_CMD_OP":             ["EVT_CMD_ERR.info[1:0]"],
     "HRM_EVT_CMD_CODE":           ["EVT_CMD_ERR.info[5:2]"],
+    "HRM_RES_TIMER_ARMED":        ["REG_RES_TIMER[15:0]"],
+    "HRM_RES_RNR_USED":           ["REG_RES_RNR[15:0]"],
+    "HRM_RES_TGT_SLOTS":          ["REG_RES_TGT[7:0]"],
+    "HRM_RES_TGT_CIE":            ["REG_RES_TGT[15:8]"],
+    "HRM_RES_TGT_CREDITS":        ["REG_RES_TGT[23:16]"],
+    "HRM_RES_BUF_BEATS":          ["REG_RES_TGT_BUF[10:0]", "REG_RES_PD_BUF[10:0]"],
+    "HRM_RES_BUF_PKTS":           ["REG_RES_TGT_BUF[21:16]", "REG_RES_PD_BUF[21:16]"],
 }
 
 # Code lists given inside a field description, with the header prefix of
@@ -127,7 +134,7 @@ PACKAGE_ENUMS = {
 
 # Access types and symbolic reset values of the map
 ACCESS = {"RO", "RW", "WO", "RO, W1C", "RO, pop"}
-RESET_WORDS = {"build", "see 12.3", "POOL/8", "POOL/2", "none"}
+RESET_WORDS = {"build", "see 12.3", "see 12.8", "POOL/8", "POOL/2", "none"}
 
 problems = []
 parse_failures = 0

@@ -252,6 +252,30 @@
 #define HRM_EVT_GEN_MASK          0x000000FFu
 
 /* -----------------------------------------------------------------------------
+ * Resource levels, back at their reset values once the block is idle
+ * ----------------------------------------------------------------------------- */
+
+#define HRM_REG_RES_TIMER         0x0300u
+#define HRM_REG_RES_RNR           0x0304u
+#define HRM_REG_RES_TGT           0x0308u
+#define HRM_REG_RES_TGT_BUF       0x030Cu
+#define HRM_REG_RES_PD_BUF        0x0310u
+
+#define HRM_RES_TIMER_ARMED_MASK  0x0000FFFFu
+#define HRM_RES_RNR_USED_MASK     0x0000FFFFu
+#define HRM_RES_TGT_SLOTS_SHIFT   0
+#define HRM_RES_TGT_SLOTS_MASK    0x000000FFu
+#define HRM_RES_TGT_CIE_SHIFT     8
+#define HRM_RES_TGT_CIE_MASK      0x0000FF00u
+#define HRM_RES_TGT_CREDITS_SHIFT 16
+#define HRM_RES_TGT_CREDITS_MASK  0x00FF0000u
+/* TGT_BUF and PD_BUF: free beats and free packets of the class */
+#define HRM_RES_BUF_BEATS_SHIFT   0
+#define HRM_RES_BUF_BEATS_MASK    0x000007FFu
+#define HRM_RES_BUF_PKTS_SHIFT    16
+#define HRM_RES_BUF_PKTS_MASK     0x003F0000u
+
+/* -----------------------------------------------------------------------------
  * Statistics: 64-bit counters, low word first; reading the low word
  * latches the high word
  * ----------------------------------------------------------------------------- */

@@ -852,7 +852,26 @@ package hrm_pkg;
   localparam logic [15:0] REG_EVT_COUNT    = 16'h0200;
   localparam logic [15:0] REG_EVT_DATA     = 16'h0204;  // read pops
 
+  localparam logic [15:0] REG_RES_TIMER    = 16'h0300;
+  localparam logic [15:0] REG_RES_RNR      = 16'h0304;
+  localparam logic [15:0] REG_RES_TGT      = 16'h0308;
+  localparam logic [15:0] REG_RES_TGT_BUF  = 16'h030C;
+  localparam logic [15:0] REG_RES_PD_BUF   = 16'h0310;
+
   localparam logic [15:0] REG_STAT_BASE    = 16'h0400;  // 64-bit each, low word first
+
+  // Resource levels shown at REG_RES_TIMER to REG_RES_PD_BUF
+  typedef struct packed {
+    logic [15:0] tmr_armed;
+    logic [15:0] rnr_used;
+    logic [7:0]  tgt_slots;
+    logic [7:0]  tgt_cie;
+    logic [7:0]  tgt_credits;
+    logic [10:0] tgt_beats;
+    logic [5:0]  tgt_pkts;
+    logic [10:0] pd_beats;
+    logic [5:0]  pd_pkts;
+  } res_level_t;
 
   localparam logic [31:0] HRM_ID_VALUE     = 32'h4852_4D01;
 
