@@ -48,6 +48,7 @@ module hrm_timer_mgr
     output desc_t freed_desc_o,
 
     output logic [DESC_W:0] free_count_o,
+    output logic [    15:0] armed_count_o,
     output logic            init_done_o
 );
 
@@ -176,7 +177,8 @@ module hrm_timer_mgr
       .exp_valid_o (exp_valid_o),
       .exp_ready_i (exp_ready_i),
       .exp_o       (exp_o),
-      .init_done_o (wheel_init_done)
+      .init_done_o (wheel_init_done),
+      .armed_o     (armed_count_o)
   );
 
   // ===========================================================================

@@ -39,7 +39,10 @@ module hrm_timer_mgr_wheel
     input  logic     [3:0] exp_ready_i,
     output tmr_exp_t [3:0] exp_o,
 
-    output logic init_done_o
+    output logic init_done_o,
+
+    // Objects armed: linked in the wheel or parked for their owner
+    output logic [15:0] armed_o
 );
 
   localparam int unsigned NOBJ = 3 * NUM_CONN + POOL;
@@ -260,6 +263,25 @@ module hrm_timer_mgr_wheel
   end
 
   assign init_done_o   = init_done_q;
+
+  // Armed objects: up at the arm of an idle object, down at its push to the
+  // owner queue or its cancel
+  logic [15:0] armed_q;
+  logic arm_up, arm_down;
+
+  assign arm_up = wm_cmd && !wm_move2_q && (wm_cmd_op_q == TMR_ARM) && !wm_data_q.armed;
+  assign arm_down = push_en ||
+      (wm_cmd && !wm_move2_q && (wm_cmd_op_q != TMR_ARM) && wm_data_q.armed);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= '0;
+    end else if (arm_up != arm_down) begin
+      armed_q <= arm_up ? armed_q + 1'b1 : armed_q - 1'b1;
+    end
+  end
+
+  assign armed_o = armed_q;
 
   // ===========================================================================
   // Slot heads
@@ -671,6 +693,7 @@ module hrm_timer_mgr_wheel
   `HRM_ASSERT(a_issue_one, !(grant_cmd && grant_wheel), clk_i, rst_ni)
   `HRM_ASSERT(a_ready_init, cmd_ready_o |-> init_done_q, clk_i, rst_ni)
   `HRM_ASSERT(a_move_no_issue, move_start |-> (iss_op == OP_NONE), clk_i, rst_ni)
+  `HRM_ASSERT(a_armed_floor, arm_down && !arm_up |-> (armed_q != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_held_move, r_held_q |-> (wm_cmd && wm_move2_q), clk_i, rst_ni)
 
   `HRM_COVER(c_move, move_start, clk_i, rst_ni)
