@@ -124,7 +124,11 @@ module hrm_tgt_tl
 
     output logic                  err_valid_o,
     output err_evt_t              err_o,
-    output logic     [ST_NUM-1:0] stat_inc_o
+    output logic     [ST_NUM-1:0] stat_inc_o,
+
+    // Free push slots and CIE records
+    output logic [7:0] free_slots_o,
+    output logic [7:0] records_o
 );
 
   import hrm_tgt_tl_pkg::*;
@@ -381,7 +385,9 @@ module hrm_tgt_tl
       .close_conn_i  (close_conn),
       .close_open_i  (close_open),
       .close_gen_i   (close_gen),
-      .dup_drop_o    (dup_drop)
+      .dup_drop_o    (dup_drop),
+      .free_slots_o  (free_slots_o),
+      .records_o     (records_o)
   );
 
   always_comb begin

@@ -47,7 +47,11 @@ module hrm_tgt_tl_push
     input  logic           close_open_i,
     input  gen_t           close_gen_i,
 
-    output logic dup_drop_o
+    output logic dup_drop_o,
+
+    // Free slots and slots held as CIE records
+    output logic [7:0] free_slots_o,
+    output logic [7:0] records_o
 );
 
   localparam int unsigned P1_DEPTH = 3;
@@ -372,6 +376,41 @@ module hrm_tgt_tl_push
 
   assign probe_ready_o = lk_ready && !close_go;
   assign dup_drop_o    = probe_take_i && lk_fill && !lk_hit;
+
+  // ===========================================================================
+  // Levels
+  // ===========================================================================
+
+  // Records are counted in two stages of eight-bit groups
+  localparam int unsigned GROUPS = (TGT_SLOTS + 7) / 8;
+
+  logic [TGT_SLOTS-1:0] held_rec;
+  logic [GROUPS*8-1:0] held_pad;
+  logic [GROUPS-1:0][3:0] group_q;
+  logic [7:0] free_q, records_q, records_sum;
+
+  assign held_rec = rec_valid_q | dead_q;
+  assign held_pad = (GROUPS * 8)'(held_rec);
+
+  always_comb begin
+    records_sum = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) records_sum = records_sum + 8'(group_q[g]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q   <= '0;
+      free_q    <= 8'(TGT_SLOTS);
+      records_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < GROUPS; g++) group_q[g] <= 4'($countones(held_pad[g*8+:8]));
+      free_q <= 8'(TGT_SLOTS - 32'(fresh_q)) + 8'(unused_fl_level);
+      records_q <= records_sum;
+    end
+  end
+
+  assign free_slots_o = free_q;
+  assign records_o    = records_q;
 
   // ===========================================================================
   // Checks
