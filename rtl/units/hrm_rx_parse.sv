@@ -82,7 +82,14 @@ module hrm_rx_parse
 
     output logic                  err_valid_o,
     output err_evt_t              err_o,
-    output logic     [ST_NUM-1:0] stat_inc_o
+    output logic     [ST_NUM-1:0] stat_inc_o,
+
+    // Admission credits left
+    output logic [10:0] tgt_beats_o,
+    output logic [ 5:0] tgt_pkts_o,
+    output logic [10:0] pd_beats_o,
+    output logic [ 5:0] pd_pkts_o,
+    output logic [ 7:0] push_cred_o
 );
 
   import hrm_rx_parse_pkg::*;
@@ -259,7 +266,12 @@ module hrm_rx_parse
       .ack_o            (aq_in),
       .err_valid_o      (adm_err_valid),
       .err_o            (adm_err),
-      .stat_inc_o       (adm_stat)
+      .stat_inc_o       (adm_stat),
+      .tgt_beats_o      (tgt_beats_o),
+      .tgt_pkts_o       (tgt_pkts_o),
+      .pd_beats_o       (pd_beats_o),
+      .pd_pkts_o        (pd_pkts_o),
+      .push_cred_o      (push_cred_o)
   );
 
   logic dq_in_ready, aq_in_ready;

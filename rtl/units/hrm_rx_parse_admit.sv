@@ -66,7 +66,14 @@ module hrm_rx_parse_admit
 
     output logic                  err_valid_o,
     output err_evt_t              err_o,
-    output logic     [ST_NUM-1:0] stat_inc_o
+    output logic     [ST_NUM-1:0] stat_inc_o,
+
+    // Admission credits left
+    output logic [10:0] tgt_beats_o,
+    output logic [ 5:0] tgt_pkts_o,
+    output logic [10:0] pd_beats_o,
+    output logic [ 5:0] pd_pkts_o,
+    output logic [ 7:0] push_cred_o
 );
 
   localparam int unsigned BYTES = DATA_W / 8;
@@ -195,7 +202,12 @@ module hrm_rx_parse_admit
       .take_preq_i      (take_preq),
       .take_pdata_i     (take_pdata),
       .probe_ok_o       (probe_ok),
-      .take_probe_i     (take_probe)
+      .take_probe_i     (take_probe),
+      .tgt_beats_o      (tgt_beats_o),
+      .tgt_pkts_o       (tgt_pkts_o),
+      .pd_beats_o       (pd_beats_o),
+      .pd_pkts_o        (pd_pkts_o),
+      .push_cred_o      (push_cred_o)
   );
 
   // ===========================================================================

@@ -44,7 +44,15 @@ module hrm_rx_parse_credit
 
     // Lookup of a CIE record, one target-class entry without payload
     output logic probe_ok_o,
-    input  logic take_probe_i
+    input  logic take_probe_i,
+
+    // Credits left: target beats and packets, pull-data beats and packets,
+    // push slots
+    output logic [10:0] tgt_beats_o,
+    output logic [ 5:0] tgt_pkts_o,
+    output logic [10:0] pd_beats_o,
+    output logic [ 5:0] pd_pkts_o,
+    output logic [ 7:0] push_cred_o
 );
 
   localparam int unsigned TB_W = $clog2(TGT_BEATS + 1);
@@ -124,6 +132,12 @@ module hrm_rx_parse_credit
   end
 
   assign probe_ok_o = (tgt_pkts_q != '0);
+
+  assign tgt_beats_o = 11'(tgt_beats_q);
+  assign tgt_pkts_o  = 6'(tgt_pkts_q);
+  assign pd_beats_o  = 11'(pd_beats_q);
+  assign pd_pkts_o   = 6'(pd_pkts_q);
+  assign push_cred_o = 8'(push_cred_q);
 
   `HRM_ASSERT(a_probe_credit, take_probe_i |-> probe_ok_o, clk_i, rst_ni)
   `HRM_ASSERT(a_one_take, $onehot0({take_push_i, take_preq_i, take_pdata_i, take_probe_i}), clk_i,
