@@ -129,7 +129,10 @@ module hrm_ack_proc
 
     output logic                  err_valid_o,
     output err_evt_t              err_o,
-    output logic     [ST_NUM-1:0] stat_inc_o
+    output logic     [ST_NUM-1:0] stat_inc_o,
+
+    // RNR slots in use
+    output logic [15:0] rnr_used_o
 );
 
   // ===========================================================================
@@ -539,7 +542,8 @@ module hrm_ack_proc
       .td_done_o       (td_done_o),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o),
-      .stat_inc_o      (s_stat)
+      .stat_inc_o      (s_stat),
+      .rnr_used_o      (rnr_used_o)
   );
 
   always_comb begin

@@ -98,7 +98,10 @@ module hrm_ack_proc_serial
     output logic                  td_done_o,
     output logic                  err_valid_o,
     output err_evt_t              err_o,
-    output logic     [ST_NUM-1:0] stat_inc_o
+    output logic     [ST_NUM-1:0] stat_inc_o,
+
+    // RNR slots that are not empty, over all connections
+    output logic [15:0] rnr_used_o
 );
 
   // ===========================================================================
@@ -297,6 +300,37 @@ module hrm_ack_proc_serial
       .rnr_valid_o (rnr_arm_valid),
       .rnr_expiry_o(rnr_arm_expiry)
   );
+
+  // Slots in use: the count read at dispatch is replaced by the count of
+  // the write-back
+  function automatic logic [1:0] slots_used(slot_t [NUM_WIN-1:0] slot);
+    slots_used = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      slots_used = slots_used + 2'(slot[w].state != SLOT_EMPTY);
+    end
+  endfunction
+
+  slot_t [NUM_WIN-1:0] slot_read;
+  logic slot_read_q;
+  logic [1:0] slot_old_q, slot_old;
+  logic [15:0] rnr_used_q;
+
+  assign slot_read = slot_rdata[TIME_W+1+:NUM_WIN*$bits(slot_t)];
+  assign slot_old  = slot_read_q ? slots_used(slot_read) : slot_old_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_read_q <= 1'b0;
+      slot_old_q  <= '0;
+      rnr_used_q  <= '0;
+    end else begin
+      slot_read_q <= slot_re;
+      slot_old_q  <= slot_old;
+      if (slot_we) rnr_used_q <= rnr_used_q - 16'(slot_old) + 16'(slots_used(slots));
+    end
+  end
+
+  assign rnr_used_o = rnr_used_q;
 
   // ===========================================================================
   // Teardown and retry-limit walk, with the ports while the sequencer waits
