@@ -226,6 +226,7 @@ module hrm_top
   logic           freed_valid;
   desc_t          freed_desc;
   logic [DESC_W:0] free_count;
+  res_level_t      res_level;
   logic [DESC_W:0] ini_alloc_spare;
   logic [DESC_W:0] tgt_alloc_spare;
   logic [DESC_W:0] free_total;
@@ -433,6 +434,7 @@ module hrm_top
     .freed_valid_o     (freed_valid),
     .freed_desc_o      (freed_desc),
     .free_count_o      (free_count),
+    .armed_count_o     (res_level.tmr_armed),
     .init_done_o       (tmr_init_done)
   );
 
@@ -726,7 +728,12 @@ module hrm_top
     .ack_o             (ackq[0]),
     .err_valid_o       (err_valid[2]),
     .err_o             (err_evt[2]),
-    .stat_inc_o        (stat_inc[3])
+    .stat_inc_o        (stat_inc[3]),
+    .tgt_beats_o       (res_level.tgt_beats),
+    .tgt_pkts_o        (res_level.tgt_pkts),
+    .pd_beats_o        (res_level.pd_beats),
+    .pd_pkts_o         (res_level.pd_pkts),
+    .push_cred_o       (res_level.tgt_credits)
   );
 
   // ===========================================================================
@@ -825,7 +832,9 @@ module hrm_top
     .ack_o            (ackq[1]),
     .err_valid_o      (err_valid[3]),
     .err_o            (err_evt[3]),
-    .stat_inc_o       (stat_inc[4])
+    .stat_inc_o       (stat_inc[4]),
+    .free_slots_o     (res_level.tgt_slots),
+    .records_o        (res_level.tgt_cie)
   );
 
   // ===========================================================================
@@ -976,7 +985,8 @@ module hrm_top
     .ref_o            (ref_msg[4]),
     .err_valid_o      (err_valid[4]),
     .err_o            (err_evt[4]),
-    .stat_inc_o       (stat_inc[6])
+    .stat_inc_o       (stat_inc[6]),
+    .rnr_used_o       (res_level.rnr_used)
   );
 
   // ===========================================================================
@@ -1080,7 +1090,8 @@ module hrm_top
     .send_sent_i         (cmd_sent),
     .err_valid_i         (err_valid),
     .err_i               (err_evt),
-    .stat_inc_i          (stat_inc)
+    .stat_inc_i          (stat_inc),
+    .res_i               (res_level)
   );
 
 endmodule

@@ -49,6 +49,9 @@ module hrm_regs
     input logic            rue_init_done_i,
     input logic [DESC_W:0] free_count_i,
 
+    // Resource levels of the units
+    input res_level_t res_i,
+
     // tx_ctx client
     output logic    tctx_req_valid_o,
     input  logic    tctx_req_ready_i,
@@ -350,7 +353,8 @@ module hrm_regs
     wr_mapped = cfg_hit || (arg_index(wr_addr) < ARG_NUM);
     case (wr_addr)
       REG_ID, REG_BUILD, REG_STATUS, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CMD, REG_CMD_STATUS,
-      REG_QUERY0, REG_QUERY1, REG_QUERY2, REG_QUERY3, REG_QUERY4, REG_EVT_COUNT, REG_EVT_DATA:
+      REG_QUERY0, REG_QUERY1, REG_QUERY2, REG_QUERY3, REG_QUERY4, REG_EVT_COUNT, REG_EVT_DATA,
+      REG_RES_TIMER, REG_RES_RNR, REG_RES_TGT, REG_RES_TGT_BUF, REG_RES_PD_BUF:
       wr_mapped = 1'b1;
       default: ;
     endcase
@@ -474,6 +478,17 @@ module hrm_regs
   logic        rd_stat;
   logic        rd_stat_low;
 
+  // Levels come from far across the block, so they are registered here
+  res_level_t res_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_q <= '0;
+    end else begin
+      res_q <= res_i;
+    end
+  end
+
   assign s_axil_arready_o = running_q && !r_valid_q;
   assign s_axil_rvalid_o = r_valid_q;
   assign s_axil_rdata_o = r_data_q;
@@ -529,6 +544,21 @@ module hrm_regs
           rd_word[EVT_OVERFLOW_BIT] = irq_sticky_q[IRQ_OVERFLOW];
         end
         REG_EVT_DATA:   rd_word = evt_out_valid ? 32'(evt_out) : '0;
+        REG_RES_TIMER:  rd_word = 32'(res_q.tmr_armed);
+        REG_RES_RNR:    rd_word = 32'(res_q.rnr_used);
+        REG_RES_TGT: begin
+          rd_word[7:0]   = res_q.tgt_slots;
+          rd_word[15:8]  = res_q.tgt_cie;
+          rd_word[23:16] = res_q.tgt_credits;
+        end
+        REG_RES_TGT_BUF: begin
+          rd_word[10:0]  = res_q.tgt_beats;
+          rd_word[21:16] = res_q.tgt_pkts;
+        end
+        REG_RES_PD_BUF: begin
+          rd_word[10:0]  = res_q.pd_beats;
+          rd_word[21:16] = res_q.pd_pkts;
+        end
         default:        rd_mapped = 1'b0;
       endcase
     end

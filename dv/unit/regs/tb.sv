@@ -99,6 +99,7 @@ module tb;
       .tmr_init_done_i    (tmr_init),
       .rue_init_done_i    (rue_init),
       .free_count_i       (free_count),
+      .res_i              ('0),
       .tctx_req_valid_o   (tctx_req_valid),
       .tctx_req_ready_i   (tctx_req_ready),
       .tctx_req_op_o      (tctx_req_op),
