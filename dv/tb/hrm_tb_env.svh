@@ -293,6 +293,7 @@ class hrm_tb_env;
     for (int unsigned k = 0; k < 5; k++) regs[e].expect_read(hrm_pkg::REG_QUERY0 + 16'(4 * k), 0);
     regs[e].expect_read(hrm_pkg::REG_EVT_COUNT, 0);
     regs[e].expect_read(hrm_pkg::REG_EVT_DATA, 0);
+    if (!after_command) check_levels(e);
 
     // unmapped words answer SLVERR and read as zero, the old MTU time word among them
     regs[e].read(16'h0060, data, 1'b1);
@@ -582,6 +583,20 @@ class hrm_tb_env;
                                     want[k]));
       end
     end
+  endtask
+
+  // Resource levels at their values after reset (interface 12.8)
+  task check_levels(int unsigned e);
+    int unsigned beats, bytes;
+    bytes = hrm_tb_base_pkg::DATA_W / 8;
+    beats = 1 << $clog2((2 * (hrm_tb_base_pkg::MTU - 64) + bytes - 1) / bytes);
+    regs[e].expect_read(hrm_pkg::REG_STATUS, (hrm_tb_base_pkg::POOL << 16) | 32'h1E);
+    regs[e].expect_read(hrm_pkg::REG_RES_TIMER, 0);
+    regs[e].expect_read(hrm_pkg::REG_RES_RNR, 0);
+    regs[e].expect_read(hrm_pkg::REG_RES_TGT, (hrm_tb_base_pkg::TGT_SLOTS << 16) |
+                        hrm_tb_base_pkg::TGT_SLOTS);
+    regs[e].expect_read(hrm_pkg::REG_RES_TGT_BUF, (32 << 16) | beats);
+    regs[e].expect_read(hrm_pkg::REG_RES_PD_BUF, (32 << 16) | beats);
   endtask
 
   task check_free(int unsigned e);
