@@ -771,7 +771,8 @@ Slot RAM          RNR slots and the last NACK_UNSYNC resend time, the clearing
                   sweep after reset, and the kept packets for the release path
 Checks            NACK validation, window tests and the full RESYNC header
 Timers            RTO shift and cap, and the earliest RNR expiry
-Walk              Teardown and retry-limit walk of every list
+Release walk      Queue of closed connections and the walk of their lists
+                  (``hrm_ack_proc_drain``)
 Reads             Static, PSN and link reads of one descriptor
 Output registers  Completion, reference, retransmission, wake, rate-update,
                   timer and RESYNC outputs
@@ -911,8 +912,9 @@ resending or waiting for a kept packet, or the packet is marked, and advances
 that cursor. A push-data window stopped at its base is skipped unless a later
 push is marked data-acknowledged. One RUE_RETX event follows, and the timer is
 re-armed for REG_TLP when the probe is armed and shorter, and for the current
-RTO otherwise, without a retry. Teardown and the retry limit walk the pending
-queues and the outstanding lists of the three windows.
+RTO otherwise, without a retry. Teardown and the retry limit hand the pending
+queues and the outstanding lists of the three windows to the release walk
+(section 7.5).
 
 A NACK_UNSYNC is answered with a full RESYNC on the control-packet port. It
 carries ``win[w].una`` of the three windows and the RSN of the oldest request
@@ -981,9 +983,8 @@ Job                                             Cycles at most
 ==============================================  ==========================================
 RTO, NACK_OOS or NACK_UNSYNC resend             20 + 12 per packet sent again (at most
                                                 2 x data_win + req_win packets)
-Teardown or retry-limit walk                    20 + 6 per descriptor walked (at most
-                                                POOL)
-NACK, RNR expiry, reorder expiry or            20 + 12 per packet sent again (at most 3)
+Teardown or retry limit                         20
+NACK, RNR expiry, reorder expiry or             20 + 12 per packet sent again (at most 3)
 read-error report
 Probe                                           32 + 12 per packet sent again (at most 3)
 ==============================================  ==========================================
@@ -1002,6 +1003,46 @@ The latency of a rate-update result after an ACK does not depend on the
 descriptors it releases: the ACK waits one cycle for its entry, the lock takes
 the store latency (about 5 cycles), the application 3 cycles, and the engine
 and the parameter write 21 cycles, about 35 cycles after parsing.
+
+7.5 Release walk
+----------------
+
+A teardown or retry-limit job offers the connection's six lists (the push, pull
+and pull-response queues and the three outstanding lists) to the release walk
+in the cycle after it dispatches, together with the connection and the
+completion status. The walk's queue takes the offer in that cycle. The next
+cycle clears the lists, the refusal and resend flags and the RNR slots in the
+context, closes the connection or sets CONN_ERROR, and cancels the
+retransmission timer. The write-back follows one cycle later. The job never
+waits for the walk, and an assertion in the sequencer checks these two cycles.
+
+The queue holds 8 connections. The register block runs one teardown at a time,
+and a retry limit is taken only while two entries are free, so the teardown
+always finds room. A retry limit that finds fewer than two entries free takes
+the path of an RTO expiry with only refused windows outstanding. It re-arms the
+timer for the current RTO without a retry and is taken again at a later
+expiry.
+
+The walk takes the queue head and visits each list from head to tail. It reads
+the static fields of the head of the push-data and pull-data windows for their
+kind, and every link read returns the kind of the next descriptor. Each step
+drops the list reference and, for a retry limit, completes a push or pull with
+CPL_RETRY_EXC. After a teardown the initiator layer emits the CPL_CLOSED
+records itself, in RSN order. The walk of a teardown signals the initiator
+layer once its last reference drop has been taken, and the register command
+stays busy until then.
+
+The walk shares the static and link read ports of the serial engine. A read of
+the sequencer always goes first, and a walk read that has been presented keeps
+the port until it is taken. A one-bit owner queue per port returns each answer
+to the side that asked, since each side has at most one read in flight. The
+walk's reference drops and completions leave through a priority stage behind
+the output merges, so they take the ports only when no other source of the
+acknowledgment processor has one to send. The walk therefore never delays the
+release path, and delays the serial engine by at most one store access per
+read. Descriptors on a closed list are reached by nothing but the walk,
+because the context no longer names them and their list reference keeps them
+off the free list until the walk drops it.
 
 8 Timers
 ========

@@ -285,3 +285,20 @@ named without a mark passes. The findings are listed below.
 |       | refuses three pulls in      |          |                             |                          |
 |       | four.                       |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-28 | A peer resets while         | Medium   | Teardown and the retry      | teardown_busy,           |
+|       | connection A has about      |          | limit close the connection  | teardown_reuse_inflight, |
+|       | 3,000 pushes pending. A     |          | in one context update and   | ack_proc unit test       |
+|       | reaches the retry limit and |          | hand its lists to a         |                          |
+|       | the serial engine releases  |          | background release walk of  |                          |
+|       | 3,300 descriptors over      |          | up to 8 connections, which  |                          |
+|       | 3,300 to 10,000 cycles      |          | reads and sends only when   |                          |
+|       | while a NACK of another     |          | the acknowledgment          |                          |
+|       | connection waits behind it. |          | processor leaves its ports  |                          |
+|       | The ACK and NACK buffer     |          | idle. Neither job holds the |                          |
+|       | fills in about 100 cycles   |          | ACK and NACK buffer for     |                          |
+|       | and rx_tready_o stays low   |          | more than 20 cycles         |                          |
+|       | for 6 to 19 us on every     |          | (sections 9.11, 9.12, 11).  |                          |
+|       | connection. Teardown of a   |          |                             |                          |
+|       | busy connection does the    |          |                             |                          |
+|       | same.                       |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+

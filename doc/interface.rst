@@ -1479,7 +1479,11 @@ When an RTO expiry would make the retry count exceed REG_RETRY_LIMIT, the
 connection enters CONN_ERROR on its send and receive sides. All open
 transactions complete with CPL_RETRY_EXC, the descriptors of the connection are
 released, pull responses in progress are abandoned and released, and an
-EVT_RETRY_LIMIT event is queued. In the error state nothing is sent, received
+EVT_RETRY_LIMIT event is queued. The completions and releases come from the
+release walk of section 9.12 and may follow the event. While six connections
+or more wait for their release walk, an expiry that would reach the retry limit
+re-arms the timer for the current RTO instead, with no retry counted, and the
+limit is taken at a later expiry. In the error state nothing is sent, received
 packets are dropped, and requests complete with CPL_BAD_REQ. Teardown returns
 the connection to CONN_CLOSED.
 
@@ -1490,7 +1494,20 @@ TEARDOWN increments the generation of the connection, sets both sides to
 CONN_CLOSED, releases all descriptors of the connection and frees its CIE
 records. Every open transaction of the connection that has not completed yet
 completes with CPL_CLOSED, in RSN order. REG_CMD_STATUS busy stays set until the
-ULP has taken these completion records. Pull responses in progress are
+release walk of the connection has ended and the ULP has taken these completion
+records.
+
+A teardown and a retry limit close the connection in one context update and
+hand its pending queues and outstanding lists to a background release walk.
+The walk holds up to 8 connections and walks them one at a time in the order
+they were closed. It drops the list reference of each descriptor and, after a
+retry limit, completes each open push and pull with CPL_RETRY_EXC. It reads the
+descriptor store only when the serial engine of the acknowledgment processor
+has no read waiting, and sends a reference drop or a completion only when no
+other source of the processor has one to send. A walk takes about 3 cycles
+per descriptor while the processor is otherwise idle. Because a teardown
+finishes only after its own walk, and so after every walk queued before it, a
+connection can be set up again only once its old lists have been released. Pull responses in progress are
 abandoned and released. Parked pulls and pulls waiting for their
 ULP are released with no delivery and no response, at the latest when their
 timer entries expire. From the command's completion (REG_CMD_STATUS busy clear)
@@ -1707,6 +1724,13 @@ tx_tvalid_o                                    The MAC holds tx_tready_i low, an
                                                holds m_axi_rready_o low.
 m_axi_arvalid_o                                64 bursts or READ_CREDIT_B bytes are outstanding.
 =============================================  =====================================================
+
+A teardown or a retry limit holds the ACK and NACK buffer for at most 20 cycles
+after its connection's context is locked, plus the time its timer cancel and
+error event wait for their ports, whatever the number of descriptors the
+connection holds. Its lists are released in the background (section 9.12), so
+the ACK and NACK buffer fills only when ACKs and NACKs arrive faster than the
+acknowledgment processor takes them.
 
 12 Register map
 ===============

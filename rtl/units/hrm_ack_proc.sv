@@ -466,6 +466,9 @@ module hrm_ack_proc
   // ===========================================================================
 
   logic [ST_NUM-1:0] s_stat;
+  logic d_ref_valid, d_ref_ready, d_cpl_valid, d_cpl_ready;
+  ref_msg_t d_ref;
+  cpl_evt_t d_cpl;
 
   hrm_ack_proc_serial #(
       .NUM_CONN(NUM_CONN),
@@ -539,6 +542,12 @@ module hrm_ack_proc
       .ctrl_valid_o    (ctrl_valid_o),
       .ctrl_ready_i    (ctrl_ready_i),
       .ctrl_o          (ctrl_o),
+      .td_ref_valid_o  (d_ref_valid),
+      .td_ref_ready_i  (d_ref_ready),
+      .td_ref_o        (d_ref),
+      .td_cpl_valid_o  (d_cpl_valid),
+      .td_cpl_ready_i  (d_cpl_ready),
+      .td_cpl_o        (d_cpl),
       .td_done_o       (td_done_o),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o),
@@ -554,6 +563,10 @@ module hrm_ack_proc
   // ===========================================================================
   // Outputs
   // ===========================================================================
+
+  logic m_ref_valid, m_ref_ready, m_cpl_valid, m_cpl_ready;
+  ref_msg_t m_ref;
+  cpl_evt_t m_cpl;
 
   hrm_ack_proc_out u_out (
       .clk_i         (clk_i),
@@ -600,12 +613,12 @@ module hrm_ack_proc
       .l_retx_valid_i(l_retx_valid),
       .l_retx_ready_o(l_retx_ready),
       .l_retx_i      (l_retx),
-      .ref_valid_o   (ref_valid_o),
-      .ref_ready_i   (ref_ready_i),
-      .ref_o         (ref_o),
-      .cpl_valid_o   (cpl_valid_o),
-      .cpl_ready_i   (cpl_ready_i),
-      .cpl_o         (cpl_o),
+      .ref_valid_o   (m_ref_valid),
+      .ref_ready_i   (m_ref_ready),
+      .ref_o         (m_ref),
+      .cpl_valid_o   (m_cpl_valid),
+      .cpl_ready_i   (m_cpl_ready),
+      .cpl_o         (m_cpl),
       .rue_valid_o   (rue_valid_o),
       .rue_ready_i   (rue_ready_i),
       .rue_o         (rue_o),
@@ -619,6 +632,33 @@ module hrm_ack_proc
       .wake_ready_i  (wake_ready_i),
       .wake_o        (wake_conn_o)
   );
+
+  // The release walk takes the reference and completion ports only when
+  // every other source leaves them idle. A walk output that has been
+  // presented keeps the port until it is taken.
+  logic d_ref_hold_q, d_cpl_hold_q, d_ref_sel, d_cpl_sel;
+
+  assign d_ref_sel   = d_ref_hold_q || (!m_ref_valid && d_ref_valid);
+  assign ref_valid_o = d_ref_sel ? d_ref_valid : m_ref_valid;
+  assign ref_o       = d_ref_sel ? d_ref : m_ref;
+  assign m_ref_ready = ref_ready_i && !d_ref_sel;
+  assign d_ref_ready = ref_ready_i && d_ref_sel;
+
+  assign d_cpl_sel   = d_cpl_hold_q || (!m_cpl_valid && d_cpl_valid);
+  assign cpl_valid_o = d_cpl_sel ? d_cpl_valid : m_cpl_valid;
+  assign cpl_o       = d_cpl_sel ? d_cpl : m_cpl;
+  assign m_cpl_ready = cpl_ready_i && !d_cpl_sel;
+  assign d_cpl_ready = cpl_ready_i && d_cpl_sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_ref_hold_q <= 1'b0;
+      d_cpl_hold_q <= 1'b0;
+    end else begin
+      d_ref_hold_q <= d_ref_sel && d_ref_valid && !ref_ready_i;
+      d_cpl_hold_q <= d_cpl_sel && d_cpl_valid && !cpl_ready_i;
+    end
+  end
 
   // The marks are kept here, so the store's mark RAM and the shared link
   // writes are not used
@@ -641,6 +681,8 @@ module hrm_ack_proc
 
   `HRM_ASSERT(a_rsp_tagged, ctx_rsp_valid_i |-> tag_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_tag_room, ctx_req_valid_o && ctx_req_ready_i |-> tag_room, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_walk_ref, d_ref_valid, d_ref_ready, d_ref, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_walk_cpl, d_cpl_valid, d_cpl_ready, d_cpl, clk_i, rst_ni)
   `HRM_ASSERT(a_one_write, !(s_wr_valid && r_wr_valid && (s_wr_conn == r_wr_conn)), clk_i, rst_ni)
 
 endmodule

@@ -28,12 +28,19 @@ module hrm_ack_proc_rd
     output logic         tm_rsp_valid_o,
     output time_t        tm_sent_o,
 
-    // Teardown walk, which reads while the sequencer waits
-    input logic  td_busy_i,
-    input logic  td_st_valid_i,
-    input desc_t td_st_desc_i,
-    input logic  td_lk_valid_i,
-    input desc_t td_lk_desc_i,
+    // Release walk, which reads when the sequencer has no read waiting
+    input  logic  td_st_valid_i,
+    output logic  td_st_ready_o,
+    input  desc_t td_st_desc_i,
+    output logic  td_st_rsp_o,
+    input  logic  td_lk_valid_i,
+    output logic  td_lk_ready_o,
+    input  desc_t td_lk_desc_i,
+    output logic  td_lk_rsp_o,
+
+    // Answers that belong to the sequencer
+    output logic st_rsp_valid_o,
+    output logic lk_rsp_valid_o,
 
     // Descriptor store
     output logic         st_rd_valid_o,
@@ -71,6 +78,58 @@ module hrm_ack_proc_rd
   desc_static_t st_q;
   desc_psn_t    psn_q;
 
+  // Owners of the reads in flight on the static and link ports, the walk
+  // when set. Each side has at most one read out on a port.
+  logic st_walk, lk_walk, st_walk_q, lk_walk_q;
+  logic st_own_valid, lk_own_valid, st_own, lk_own, st_own_room, lk_own_room;
+  logic s_st_rsp, s_lk_rsp;
+  logic [1:0] unused_st_own_level, unused_lk_own_level;
+
+  assign st_walk  = st_walk_q || (!st_pend_q && td_st_valid_i);
+  assign lk_walk  = lk_walk_q || (!lk_pend_q && td_lk_valid_i);
+  assign s_st_rsp = st_rsp_valid_i && !st_own;
+  assign s_lk_rsp = lk_rsp_valid_i && !lk_own;
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH(1)
+  ) u_st_own (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (st_rd_valid_o && st_rd_ready_i),
+      .in_ready_o (st_own_room),
+      .in_data_i  (st_walk),
+      .out_valid_o(st_own_valid),
+      .out_ready_i(st_rsp_valid_i),
+      .out_data_o (st_own),
+      .count_o    (unused_st_own_level)
+  );
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH(1)
+  ) u_lk_own (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (lk_rd_valid_o && lk_rd_ready_i),
+      .in_ready_o (lk_own_room),
+      .in_data_i  (lk_walk),
+      .out_valid_o(lk_own_valid),
+      .out_ready_i(lk_rsp_valid_i),
+      .out_data_o (lk_own),
+      .count_o    (unused_lk_own_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_walk_q <= 1'b0;
+      lk_walk_q <= 1'b0;
+    end else begin
+      st_walk_q <= st_walk && td_st_valid_i && !st_rd_ready_i;
+      lk_walk_q <= lk_walk && td_lk_valid_i && !lk_rd_ready_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_pend_q  <= 1'b0;
@@ -81,12 +140,12 @@ module hrm_ack_proc_rd
       psn_wait_q <= 1'b0;
       lk_wait_q  <= 1'b0;
     end else begin
-      if (st_pend_q && st_rd_ready_i) st_pend_q <= 1'b0;
+      if (st_pend_q && st_rd_ready_i && !st_walk) st_pend_q <= 1'b0;
       if (psn_rd_valid_o && psn_rd_ready_i) psn_pend_q <= 1'b0;
-      if (st_rsp_valid_i && !td_busy_i) st_wait_q <= 1'b0;
+      if (s_st_rsp) st_wait_q <= 1'b0;
       if (psn_rsp_valid_i) psn_wait_q <= 1'b0;
-      if (lk_pend_q && lk_rd_ready_i) lk_pend_q <= 1'b0;
-      if (lk_rsp_valid_i && !td_busy_i) lk_wait_q <= 1'b0;
+      if (lk_pend_q && lk_rd_ready_i && !lk_walk) lk_pend_q <= 1'b0;
+      if (s_lk_rsp) lk_wait_q <= 1'b0;
       if (tm_pend_q && time_rd_ready_i) tm_pend_q <= 1'b0;
 
       if (fields_i || static_i) begin
@@ -107,7 +166,7 @@ module hrm_ack_proc_rd
 
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
-    if (st_take_i && st_rsp_valid_i) st_q <= st_rsp_data_i;
+    if (st_take_i && s_st_rsp) st_q <= st_rsp_data_i;
     if (psn_take_i && psn_rsp_valid_i) psn_q <= psn_rsp_data_i;
   end
 
@@ -120,15 +179,21 @@ module hrm_ack_proc_rd
   assign tm_sent_o       = time_rsp_data_i.sent;
 
   // ===========================================================================
-  // Ports, shared with the teardown walk
+  // Ports, shared with the release walk
   // ===========================================================================
 
-  assign st_rd_valid_o   = st_pend_q || td_st_valid_i;
-  assign st_rd_desc_o    = td_st_valid_i ? td_st_desc_i : desc_i;
+  assign st_rd_valid_o   = st_walk ? td_st_valid_i : st_pend_q;
+  assign st_rd_desc_o    = st_walk ? td_st_desc_i : desc_i;
+  assign td_st_ready_o   = st_walk && st_rd_ready_i;
+  assign td_st_rsp_o     = st_rsp_valid_i && st_own;
+  assign st_rsp_valid_o  = s_st_rsp;
   assign psn_rd_valid_o  = psn_pend_q;
   assign psn_rd_desc_o   = desc_i;
-  assign lk_rd_valid_o   = lk_pend_q || td_lk_valid_i;
-  assign lk_rd_desc_o    = td_lk_valid_i ? td_lk_desc_i : desc_i;
+  assign lk_rd_valid_o   = lk_walk ? td_lk_valid_i : lk_pend_q;
+  assign lk_rd_desc_o    = lk_walk ? td_lk_desc_i : desc_i;
+  assign td_lk_ready_o   = lk_walk && lk_rd_ready_i;
+  assign td_lk_rsp_o     = lk_rsp_valid_i && lk_own;
+  assign lk_rsp_valid_o  = s_lk_rsp;
   assign time_rd_valid_o = tm_pend_q;
   assign time_rd_desc_o  = desc_i;
 
@@ -141,15 +206,16 @@ module hrm_ack_proc_rd
   `HRM_ASSERT_HANDSHAKE(a_time_rd, time_rd_valid_o, time_rd_ready_i, time_rd_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_lk_rd, lk_rd_valid_o, lk_rd_ready_i, lk_rd_desc_o, clk_i, rst_ni)
 
-  `HRM_ASSERT(a_st_rsp_expected, st_rsp_valid_i |-> (st_wait_q && !st_pend_q) || td_busy_i, clk_i,
-              rst_ni)
+  `HRM_ASSERT(a_st_rsp_expected, s_st_rsp |-> st_wait_q && !st_pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_psn_rsp_expected, psn_rsp_valid_i |-> psn_wait_q && !psn_pend_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_lk_rsp_expected, lk_rsp_valid_i |-> (lk_wait_q && !lk_pend_q) || td_busy_i, clk_i,
-              rst_ni)
+  `HRM_ASSERT(a_lk_rsp_expected, s_lk_rsp |-> lk_wait_q && !lk_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_st_owner_known, st_rsp_valid_i |-> st_own_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_lk_owner_known, lk_rsp_valid_i |-> lk_own_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_st_owner_room, st_rd_valid_o && st_rd_ready_i |-> st_own_room, clk_i, rst_ni)
+  `HRM_ASSERT(a_lk_owner_room, lk_rd_valid_o && lk_rd_ready_i |-> lk_own_room, clk_i, rst_ni)
   `HRM_ASSERT(a_desc_range,
               st_pend_q || psn_pend_q || lk_pend_q || tm_pend_q |-> (32'(desc_i) < POOL), clk_i,
               rst_ni)
-  `HRM_ASSERT(a_walk_alone, td_busy_i |-> !st_pend_q && !lk_pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_one_request, !(fields_i && static_i), clk_i, rst_ni)
 
 endmodule

@@ -72,9 +72,10 @@ module hrm_ack_proc_seq
     input  logic                    tm_rsp_valid_i,
     input  time_t                   tm_sent_i,
 
-    // Teardown and retry-limit walk
+    // Hand-off of the lists to the release walk
     output logic        td_start_o,
     output cpl_status_e walk_status_o,
+    input  logic        td_room_i,
     input  logic        td_done_i,
 
     // Loads of the output registers
@@ -99,7 +100,6 @@ module hrm_ack_proc_seq
     input  logic                retx_busy_i,
     input  logic                out_idle_i,
 
-    output logic                  td_done_o,
     output logic                  err_valid_o,
     output err_evt_t              err_o,
     output logic     [ST_NUM-1:0] stat_inc_o
@@ -227,7 +227,6 @@ module hrm_ack_proc_seq
   // Lock, write-back and events
   logic                      ctx_req_q;
   logic                      wb_q;
-  logic                      td_done_q;
   cpl_status_e               walk_status_q;
   logic                      err_q;
   err_evt_t                  err_evt_q;
@@ -373,7 +372,6 @@ module hrm_ack_proc_seq
       ret_q          <= S_IDLE;
       ctx_req_q      <= 1'b0;
       wb_q           <= 1'b0;
-      td_done_q      <= 1'b0;
       err_q          <= 1'b0;
       stat_q         <= '0;
       us_win_q       <= WIN_REQ;
@@ -412,7 +410,6 @@ module hrm_ack_proc_seq
       err_evt_q      <= '0;
     end else begin
       wb_q      <= 1'b0;
-      td_done_q <= 1'b0;
       err_q     <= 1'b0;
       stat_q    <= '0;
 
@@ -497,6 +494,12 @@ module hrm_ack_proc_seq
                 tp_any_q    <= 1'b0;
                 tp_unsent_q <= 1'b0;
                 state_q     <= S_TP_NEXT;
+              end else if ((ctx_q.retries >= cfg_i.retry_limit) && !td_room_i) begin
+                // The release walk has no entry to spare: try again at the
+                // next expiry
+                ctx_q.tlp_armed <= 1'b0;
+                ret_q           <= S_WB;
+                state_q         <= S_RTO1;
               end else if (ctx_q.retries >= cfg_i.retry_limit) begin
                 ctx_q.state   <= CONN_ERROR;
                 err_q         <= 1'b1;
@@ -878,10 +881,7 @@ module hrm_ack_proc_seq
         end
 
         S_EMIT: begin
-          if (out_idle_i) begin
-            td_done_q <= (job_q.kind == J_TD);
-            state_q   <= S_IDLE;
-          end
+          if (out_idle_i) state_q <= S_IDLE;
         end
 
         default: state_q <= S_IDLE;
@@ -909,7 +909,6 @@ module hrm_ack_proc_seq
   assign us_last_o       = us_last_q;
   assign desc_o          = desc_q;
   assign walk_status_o   = walk_status_q;
-  assign td_done_o       = td_done_q;
   assign err_valid_o     = err_q;
   assign err_o           = err_evt_q;
   assign stat_inc_o      = stat_q;
@@ -925,6 +924,10 @@ module hrm_ack_proc_seq
   `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
                             ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i,
               rst_ni)
+  // A teardown or retry limit leaves the lists to the release walk and
+  // writes its context two cycles after the hand-off
+  `HRM_ASSERT(a_handoff_bound, (state_q == S_TD_START) |=> (state_q == S_TD_WAIT) && td_done_i ##1
+                               (state_q == S_WB), clk_i, rst_ni)
   `HRM_ASSERT(a_tm_rsp_expected, tm_rsp_valid_i |-> (state_q == S_TP_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_defer_probe_only, defer_q |-> !probe_q && !rk_job_q, clk_i, rst_ni)
   `HRM_ASSERT(a_one_load, $onehot0({cpl_load_o, ref_load_o, retx_load_o, rue_load_o, tmr_arm_o,

@@ -95,6 +95,14 @@ module hrm_ack_proc_serial
     input  logic      ctrl_ready_i,
     output ctrl_pkt_t ctrl_o,
 
+    // Release walk of closed connections, behind the other sources
+    output logic     td_ref_valid_o,
+    input  logic     td_ref_ready_i,
+    output ref_msg_t td_ref_o,
+    output logic     td_cpl_valid_o,
+    input  logic     td_cpl_ready_i,
+    output cpl_evt_t td_cpl_o,
+
     output logic                  td_done_o,
     output logic                  err_valid_o,
     output err_evt_t              err_o,
@@ -142,8 +150,11 @@ module hrm_ack_proc_serial
   logic                                           lk_wait;
   logic                                           td_start;
   cpl_status_e                                    walk_status;
-  logic                                           td_done;
+  logic                                           td_taken_q;
+  logic                                           td_room;
   logic                                           td_busy;
+  logic                                           st_rsp_valid;
+  logic                                           lk_rsp_valid;
   logic                                           cpl_load;
   cpl_status_e                                    cpl_status;
   logic          [                           7:0] cpl_code;
@@ -211,9 +222,9 @@ module hrm_ack_proc_serial
       .st_wait_i      (st_wait),
       .psn_wait_i     (psn_wait),
       .lk_wait_i      (lk_wait),
-      .st_rsp_valid_i (st_rsp_valid_i),
+      .st_rsp_valid_i (st_rsp_valid),
       .psn_rsp_valid_i(psn_rsp_valid_i),
-      .lk_rsp_valid_i (lk_rsp_valid_i),
+      .lk_rsp_valid_i (lk_rsp_valid),
       .lk_rsp_next_i  (lk_rsp_next_i),
       .acked_i        (acked_i),
       .unsent_i       (unsent_i),
@@ -222,7 +233,8 @@ module hrm_ack_proc_serial
       .tm_sent_i      (tm_sent),
       .td_start_o     (td_start),
       .walk_status_o  (walk_status),
-      .td_done_i      (td_done),
+      .td_room_i      (td_room),
+      .td_done_i      (td_taken_q),
       .cpl_load_o     (cpl_load),
       .cpl_status_o   (cpl_status),
       .cpl_code_o     (cpl_code),
@@ -243,7 +255,6 @@ module hrm_ack_proc_serial
       .ref_busy_i     (ref_busy),
       .retx_busy_i    (retx_busy),
       .out_idle_i     (out_idle),
-      .td_done_o      (td_done_o),
       .err_valid_o    (err_valid_o),
       .err_o          (err_o),
       .stat_inc_o     (stat_inc_o)
@@ -254,8 +265,8 @@ module hrm_ack_proc_serial
   assign ctx_wr_conn_o  = job.conn;
   assign ctx_wr_data_o  = ctx;
   assign sweep_o        = sweep;
-  assign out_idle       = emit_idle && !td_busy;
-  assign idle_o         = !act_o && out_idle;
+  assign out_idle       = emit_idle;
+  assign idle_o         = !act_o && out_idle && !td_busy;
 
   // ===========================================================================
   // RNR slots, cleared after reset before any job is taken
@@ -333,53 +344,67 @@ module hrm_ack_proc_serial
   assign rnr_used_o = rnr_used_q;
 
   // ===========================================================================
-  // Teardown and retry-limit walk, with the ports while the sequencer waits
+  // Release walk of closed connections
   // ===========================================================================
 
-  logic                   td_st_valid;
-  desc_t                  td_st_desc;
-  logic                   td_lk_valid;
-  desc_t                  td_lk_desc;
-  logic                   td_ref_valid;
-  ref_msg_t               td_ref;
-  logic                   td_cpl_valid;
-  cpl_evt_t               td_cpl;
-  list_t    [NUM_WIN-1:0] td_out;
+  // The sequencer hands the lists over in one cycle and clears them in the
+  // context the next, so no walk holds the serial engine
+  logic         td_st_valid;
+  logic         td_st_ready;
+  desc_t        td_st_desc;
+  logic         td_st_rsp;
+  logic         td_lk_valid;
+  logic         td_lk_ready;
+  desc_t        td_lk_desc;
+  logic         td_lk_rsp;
+  logic [3:0]   unused_td_level;
+  list_t [NUM_WIN-1:0] td_out;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) td_out[w] = ctx.win[w].out;
   end
 
-  hrm_ack_proc_lists #(
-      .POOL(POOL)
-  ) u_lists (
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      td_taken_q <= 1'b0;
+    end else begin
+      td_taken_q <= td_start;
+    end
+  end
+
+  hrm_ack_proc_drain #(
+      .POOL (POOL),
+      .DEPTH(8)
+  ) u_drain (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (td_start),
-      .status_i      (walk_status),
-      .conn_i        (job.conn),
-      .queues_i      ({ctx.pdata_q, ctx.pull_q, ctx.push_q}),
-      .head_pull_i   (ctx.push_q_head_pull),
-      .out_i         (td_out),
-      .done_o        (td_done),
+      .in_valid_i    (td_start),
+      .in_status_i   (walk_status),
+      .in_conn_i     (job.conn),
+      .in_queues_i   ({ctx.pdata_q, ctx.pull_q, ctx.push_q}),
+      .in_head_pull_i(ctx.push_q_head_pull),
+      .in_out_i      (td_out),
+      .room_o        (td_room),
+      .level_o       (unused_td_level),
+      .td_done_o     (td_done_o),
       .busy_o        (td_busy),
       .st_rd_valid_o (td_st_valid),
-      .st_rd_ready_i (st_rd_ready_i),
+      .st_rd_ready_i (td_st_ready),
       .st_rd_desc_o  (td_st_desc),
-      .st_rsp_valid_i(st_rsp_valid_i),
+      .st_rsp_valid_i(td_st_rsp),
       .st_rsp_data_i (st_rsp_data_i),
       .lk_rd_valid_o (td_lk_valid),
-      .lk_rd_ready_i (lk_rd_ready_i),
+      .lk_rd_ready_i (td_lk_ready),
       .lk_rd_desc_o  (td_lk_desc),
-      .lk_rsp_valid_i(lk_rsp_valid_i),
+      .lk_rsp_valid_i(td_lk_rsp),
       .lk_rsp_next_i (lk_rsp_next_i),
       .lk_rsp_kind_i (lk_rsp_kind_i),
-      .ref_valid_o   (td_ref_valid),
-      .ref_ready_i   (ref_ready_i),
-      .ref_o         (td_ref),
-      .cpl_valid_o   (td_cpl_valid),
-      .cpl_ready_i   (cpl_ready_i),
-      .cpl_o         (td_cpl)
+      .ref_valid_o   (td_ref_valid_o),
+      .ref_ready_i   (td_ref_ready_i),
+      .ref_o         (td_ref_o),
+      .cpl_valid_o   (td_cpl_valid_o),
+      .cpl_ready_i   (td_cpl_ready_i),
+      .cpl_o         (td_cpl_o)
   );
 
   // ===========================================================================
@@ -405,11 +430,16 @@ module hrm_ack_proc_serial
       .lk_wait_o       (lk_wait),
       .tm_rsp_valid_o  (tm_rsp_valid),
       .tm_sent_o       (tm_sent),
-      .td_busy_i       (td_busy),
       .td_st_valid_i   (td_st_valid),
+      .td_st_ready_o   (td_st_ready),
       .td_st_desc_i    (td_st_desc),
+      .td_st_rsp_o     (td_st_rsp),
       .td_lk_valid_i   (td_lk_valid),
+      .td_lk_ready_o   (td_lk_ready),
       .td_lk_desc_i    (td_lk_desc),
+      .td_lk_rsp_o     (td_lk_rsp),
+      .st_rsp_valid_o  (st_rsp_valid),
+      .lk_rsp_valid_o  (lk_rsp_valid),
       .st_rd_valid_o   (st_rd_valid_o),
       .st_rd_ready_i   (st_rd_ready_i),
       .st_rd_desc_o    (st_rd_desc_o),
@@ -461,11 +491,11 @@ module hrm_ack_proc_serial
       .tmr_cancel_i  (tmr_cancel),
       .ctrl_load_i   (ctrl_load),
       .ctrl_i        (us_ctrl),
-      .td_busy_i     (td_busy),
-      .td_ref_valid_i(td_ref_valid),
-      .td_ref_i      (td_ref),
-      .td_cpl_valid_i(td_cpl_valid),
-      .td_cpl_i      (td_cpl),
+      .td_busy_i     (1'b0),
+      .td_ref_valid_i(1'b0),
+      .td_ref_i      ('0),
+      .td_cpl_valid_i(1'b0),
+      .td_cpl_i      ('0),
       .ref_busy_o    (ref_busy),
       .retx_busy_o   (retx_busy),
       .idle_o        (emit_idle),

@@ -4,6 +4,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_merge.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_drain.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_loss.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_slots.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_check.sv
