@@ -406,6 +406,7 @@ module tb;
   longint    exp_cycle;
   longint    td_cycle;
   longint    td_done_cycle;
+  longint    serial_free_cycle;
   longint    retx_cycle;
 
   always @(posedge clk) begin
@@ -424,6 +425,7 @@ module tb;
       if (exp_valid && exp_ready) exp_cycle = cycle;
       if (td_valid && td_ready) td_cycle = cycle;
       if (td_done) td_done_cycle = cycle;
+      if (!dut.u_serial.act_o && $past(dut.u_serial.act_o)) serial_free_cycle = cycle;
       if (retx_valid && retx_ready) retx_cycle = cycle;
       if (cpl_valid && cpl_ready) got_cpl[int'(cpl.desc)].push_back(cpl);
       if (ref_valid && ref_ready) begin
@@ -1849,8 +1851,12 @@ module tb;
     wait_quiet();
     compare("serial bound, teardown");
     job = td_done_cycle - td_cycle;
-    $display("MEASURED teardown of %0d descriptors in %0d cycles", walked, job + 1);
+    held = serial_free_cycle - td_cycle;
+    $display("MEASURED teardown of %0d descriptors in %0d cycles, the serial engine held %0d cycles",
+             walked, job + 1, held);
     if (job > 21 + 6 * longint'(walked)) fail("teardown slower than its stated bound");
+    if (walked < 40) fail("teardown bound measured on too few descriptors");
+    if (held > 20) fail("teardown held the serial engine past its bound");
     setup_conn(a);
   endtask
 
