@@ -1495,25 +1495,25 @@ CONN_CLOSED, releases all descriptors of the connection and frees its CIE
 records. Every open transaction of the connection that has not completed yet
 completes with CPL_CLOSED, in RSN order. REG_CMD_STATUS busy stays set until the
 release walk of the connection has ended and the ULP has taken these completion
-records.
+records. Pull responses in progress are abandoned and released. Parked pulls and
+pulls waiting for their ULP are released with no delivery and no response, at
+the latest when their timer entries expire. From the command's completion
+(REG_CMD_STATUS busy clear) on, the connection sends no packet of the old
+generation, and packets and timer entries of the old generation are dropped and
+counted. Target requests already buffered may still be delivered, and their
+responses are stale.
 
-A teardown and a retry limit close the connection in one context update and
-hand its pending queues and outstanding lists to a background release walk.
-The walk holds up to 8 connections and walks them one at a time in the order
-they were closed. It drops the list reference of each descriptor and, after a
-retry limit, completes each open push and pull with CPL_RETRY_EXC. It reads the
-descriptor store only when the serial engine of the acknowledgment processor
-has no read waiting, and sends a reference drop or a completion only when no
-other source of the processor has one to send. A walk takes about 3 cycles
-per descriptor while the processor is otherwise idle. Because a teardown
-finishes only after its own walk, and so after every walk queued before it, a
-connection can be set up again only once its old lists have been released. Pull responses in progress are
-abandoned and released. Parked pulls and pulls waiting for their
-ULP are released with no delivery and no response, at the latest when their
-timer entries expire. From the command's completion (REG_CMD_STATUS busy clear)
-on, the connection sends no packet of the old generation, and packets and timer
-entries of the old generation are dropped and counted. Target requests already
-buffered may still be delivered, and their responses are stale.
+A teardown and a retry limit close the connection in one context update and hand
+its pending queues and outstanding lists to a background release walk. The walk
+holds up to 8 connections and walks them one at a time in the order they were
+closed. It drops the list reference of each descriptor and, after a retry limit,
+completes each open push and pull with CPL_RETRY_EXC. It reads the descriptor
+store only when the serial engine of the acknowledgment processor has no read
+waiting, and sends a reference drop or a completion only when no other source of
+the processor has one to send. While the processor is otherwise idle, a walk
+takes at most 20 cycles plus 6 per descriptor. Because a teardown finishes only
+after its own walk, and so after every walk queued before it, a connection can
+be set up again only once its old lists have been released.
 
 A connection set up again after teardown uses the generation given at SETUP,
 which must differ from every generation the peer may still send, and fresh
