@@ -18,11 +18,11 @@ module hrm_ack_proc_drain
     input  logic                      in_valid_i,
     input  cpl_status_e               in_status_i,
     input  conn_t                     in_conn_i,
-    input  list_t       [        2:0] in_queues_i,    // push, pull, pull-response queues
+    input  list_t       [        2:0] in_queues_i,     // push, pull, pull-response queues
     input  logic                      in_head_pull_i,
     input  list_t       [NUM_WIN-1:0] in_out_i,
     output logic                      room_o,
-    output logic        [CNT_W-1:0]   level_o,
+    output logic        [  CNT_W-1:0] level_o,
 
     // Walk of a teardown ended, every reference dropped
     output logic td_done_o,
@@ -51,11 +51,11 @@ module hrm_ack_proc_drain
 );
 
   typedef struct packed {
-    cpl_status_e               status;
-    conn_t                     conn;
-    logic                      head_pull;
-    list_t       [        2:0] queues;
-    list_t       [NUM_WIN-1:0] out;
+    cpl_status_e         status;
+    conn_t               conn;
+    logic                head_pull;
+    list_t [2:0]         queues;
+    list_t [NUM_WIN-1:0] out;
   } entry_t;
 
   // ===========================================================================
