@@ -486,8 +486,22 @@ module hrm_ack_gen
   assign ctx_wr_conn_o = s2_conn_q;
   assign ctx_wr_data_o = s2_word_q;
 
-  // ACKs and NACKs are counted by the formatter as they leave
-  assign stat_inc_o = '0;
+  // ACKs and NACKs are counted by the formatter as they leave. A coalescing
+  // expiry that finds its connection no longer open is stale.
+  logic stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+    end else begin
+      stale_q <= s0_valid && (op.op == OP_TIMER) && !open_ok;
+    end
+  end
+
+  always_comb begin
+    stat_inc_o               = '0;
+    stat_inc_o[ST_TMR_STALE] = stale_q;
+  end
 
   `HRM_ASSERT(a_out_room, oq_in_valid |-> oq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_op_room, issue |-> opq_ready, clk_i, rst_ni)
