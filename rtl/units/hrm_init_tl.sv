@@ -278,7 +278,7 @@ module hrm_init_tl
   // Pull data
   // ===========================================================================
 
-  logic pd_valid, pd_ready, pd_finish, claim_done, claim_won, stale;
+  logic pd_valid, pd_ready, pd_finish, claim_done, claim_won, stale, stale_tmo;
   logic        [DIW-1:0] pd_desc;
   logic        [CIW-1:0] pd_conn;
   cpl_status_e           pd_status;
@@ -385,7 +385,8 @@ module hrm_init_tl
       .ref_o        (ref_o),
       .td_valid_i   (td_valid_i),
       .td_conn_i    (td_conn_i[CIW-1:0]),
-      .td_done_o    (td_done_o)
+      .td_done_o    (td_done_o),
+      .stale_tmo_o  (stale_tmo)
   );
 
   // ===========================================================================
@@ -414,6 +415,7 @@ module hrm_init_tl
     stat_inc_o                = '0;
     stat_inc_o[ST_CPL_ERR]    = cpl_valid_o && cpl_ready_i && (cpl_o.status != CPL_OK);
     stat_inc_o[ST_STALE_DROP] = stale;
+    stat_inc_o[ST_TMR_STALE]  = stale_tmo;
   end
 
   // ===========================================================================

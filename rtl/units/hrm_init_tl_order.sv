@@ -71,7 +71,10 @@ module hrm_init_tl_order
     // Teardown: every open transaction of the connection completes
     input  logic           td_valid_i,
     input  logic [CIW-1:0] td_conn_i,
-    output logic           td_done_o
+    output logic           td_done_o,
+
+    // A pull timeout that found no open pull
+    output logic stale_tmo_o
 );
 
   localparam int unsigned INJ_DEPTH = 4;
@@ -613,6 +616,18 @@ module hrm_init_tl_order
   logic rpt_in_valid, rpt_in_ready;
 
   assign rpt_in_valid = s2_valid_q && (s2_q.kind == OP_TIMEOUT) && first;
+
+  logic stale_tmo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_tmo_q <= 1'b0;
+    end else begin
+      stale_tmo_q <= s2_valid_q && (s2_q.kind == OP_TIMEOUT) && !first;
+    end
+  end
+
+  assign stale_tmo_o = stale_tmo_q;
 
   hrm_fifo #(
       .DEPTH(RPT_DEPTH),
