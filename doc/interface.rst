@@ -2028,7 +2028,9 @@ n   Offset  Counter          Counts
 12  0x460   ST_ACK_TX        BACKs and EACKs sent.
 13  0x468   ST_CPL_ERR       Completion records with a status other than CPL_OK.
 14  0x470   ST_RUE_EVT       Events taken by the rate-update engine.
-15  0x478   ST_TMR_STALE     Timer entries of an old generation dropped or released silently.
+15  0x478   ST_TMR_STALE     Timer entries of an old generation dropped or released silently,
+                             coalescing-timer expiries of a connection that is not open, and
+                             pull-timer expiries of a pull that has already completed.
 ==  ======  ===============  =======================================================================
 
 12.8 Resource levels
@@ -2045,8 +2047,9 @@ returns a level that may lag the event that changed it by up to 4 cycles.
 Register         Level                                              Large       Small
 ===============  =================================================  ==========  ==========
 REG_STATUS       Free descriptors (bits 28:16).                     4,096       1,024
-REG_RES_TIMER    Timer objects linked in the wheel or waiting for   0           0
-                 their owner.
+REG_RES_TIMER    Armed timer objects, linked in a slot list of the  0           0
+                 wheel or parked while the queue of their owner is
+                 full.
 REG_RES_RNR      RNR slots of the send side that hold a refusal or  0           0
                  a kept packet.
 REG_RES_TGT      Free push slots (TGT_SLOTS), CIE records (0) and   0x00400040  0x00400040

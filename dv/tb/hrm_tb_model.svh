@@ -870,6 +870,10 @@ class hrm_tb_model;
   function void on_teardown(int unsigned end_id, hrm_tb_pair p);
     p.closed_valid[end_id] = 1'b0;
 
+    // The connection's coalescing timer may still be armed, and its expiry
+    // then finds the connection closed (interface 12.7, ST_TMR_STALE)
+    tmr_stale_max[end_id]++;
+
     // Pulls held at this end's target. A parked pull's re-delivery timer
     // expires stale for sure. A pull at the ULP or not yet delivered does
     // only if its target timer fires before an answer or an RNR parks it.
