@@ -495,8 +495,8 @@ module hrm_ack_proc_seq
                 tp_unsent_q <= 1'b0;
                 state_q     <= S_TP_NEXT;
               end else if ((ctx_q.retries >= cfg_i.retry_limit) && !td_room_i) begin
-                // The release walk has no entry to spare: try again at the
-                // next expiry
+                // Re-armed without a retry while the release walk has no
+                // entry to spare
                 ctx_q.tlp_armed <= 1'b0;
                 ret_q           <= S_WB;
                 state_q         <= S_RTO1;
@@ -703,7 +703,7 @@ module hrm_ack_proc_seq
         S_RNR_ARM2: state_q <= S_WB;
 
         // -------------------------------------------------------------------
-        // Teardown and retry limit: walk every list of the connection
+        // Teardown and retry limit, lists handed to the release walk
         S_TD_START: begin
           state_q <= S_TD_WAIT;
         end

@@ -312,8 +312,8 @@ module hrm_ack_proc_serial
       .rnr_expiry_o(rnr_arm_expiry)
   );
 
-  // Slots in use: the count read at dispatch is replaced by the count of
-  // the write-back
+  // The slots a job finds in use at its dispatch read are replaced in the
+  // count by those of its write-back
   function automatic logic [1:0] slots_used(slot_t [NUM_WIN-1:0] slot);
     slots_used = '0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
