@@ -989,6 +989,11 @@ read-error report
 Probe                                           32 + 12 per packet sent again (at most 3)
 ==============================================  ==========================================
 
+The unit test of the acknowledgment processor (``make
+build/test/unit_ack_proc.log``, seed 1) checks the RTO and teardown rows. It
+measured a teardown of 58 descriptors that held the serial engine for 13
+cycles, and whose release walk ended 281 cycles after the command was taken.
+
 Over its life an outstanding descriptor is visited once by the release walk,
 at most once by the loss search and once at a reorder expiry, once by the
 bitmap walk and once more for each ACK that restarts that walk, once by each
