@@ -343,6 +343,7 @@ module tb;
   longint cycle;
   bit     failed;
   int     bp_pct;
+  bit     ref_hold;
   int     ops;
   int     op_count[string];
 
@@ -411,7 +412,7 @@ module tb;
 
   always @(posedge clk) begin
     cpl_ready  <= ($urandom_range(0, 99) >= bp_pct);
-    ref_ready  <= ($urandom_range(0, 99) >= bp_pct);
+    ref_ready  <= !ref_hold && ($urandom_range(0, 99) >= bp_pct);
     retx_ready <= ($urandom_range(0, 99) >= bp_pct);
     wake_ready <= ($urandom_range(0, 99) >= bp_pct);
     rue_ready  <= ($urandom_range(0, 99) >= bp_pct);
@@ -1860,6 +1861,61 @@ module tb;
     setup_conn(a);
   endtask
 
+  // Waits until the serial engine has no job in progress or waiting
+  task automatic wait_serial();
+    int quiet, spins;
+    quiet = 0;
+    spins = 0;
+    while (quiet < 6) begin
+      @(posedge clk);
+      spins++;
+      if (spins > 4000) fail("serial job never finished");
+      quiet = (!dut.u_serial.act_o && !dut.job_valid && !exp_valid) ? quiet + 1 : 0;
+    end
+  endtask
+
+  // Seven retry limits whose walks stall on the reference port leave one
+  // entry of the walk queue free, which is kept for a teardown. An eighth
+  // retry limit then re-arms the timer for the current RTO with no retry,
+  // and keeps its connection open.
+  task automatic walk_queue_full(int first);
+    int c;
+    // A teardown drops the list references first, which clears the marks
+    // of descriptors that earlier cases left on these connections
+    for (int k = 0; k < 8; k++) op_teardown(first + k);
+    ref_hold = 1'b1;
+    for (int k = 0; k < 8; k++) begin
+      c = first + k;
+      setup_conn(c);
+      fill_data(c, 4);
+      mctx[c].retries   = cfg.retry_limit;
+      mctx[c].tlp_armed = 1'b0;
+      backdoor_store(c);
+    end
+    for (int k = 0; k < 8; k++) begin
+      c = first + k;
+      if (k < 7) begin
+        model_rto(c, mctx[c].gen);
+      end else begin
+        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+      end
+      drive_exp(TMR_RETX, c, mctx[c].gen);
+      wait_serial();
+    end
+    if (dut.u_serial.u_drain.level_o != 7) begin
+      fail($sformatf("walk queue holds %0d connections, expected 7",
+                     dut.u_serial.u_drain.level_o));
+    end
+    ref_hold = 1'b0;
+    wait_quiet();
+    compare("walk queue full");
+    if (mctx[first+7].state != CONN_OPEN) fail("deferred retry limit closed its connection");
+    op_count["retry limit deferred"]++;
+    op_teardown(first + 7);
+    for (int k = 0; k < 8; k++) setup_conn(first + k);
+  endtask
+
   // ===========================================================================
   // Directed refusal sequence
   // ===========================================================================
@@ -2062,6 +2118,7 @@ module tb;
     cycle           = 0;
     ops             = 0;
     bp_pct          = 0;
+    ref_hold        = 1'b0;
     ts              = 64'h0000_0001_FFFF_0000;
     cfg             = CFG_DEFAULT;
     cfg.retry_limit = 8'd3;
@@ -2090,6 +2147,7 @@ module tb;
     rate_one_conn(1, 24, 2, 110);
     rate_one_conn(4, 30, 1, 120);
     serial_bounds(5, 6);
+    walk_queue_full(8);
     slow_timing();
 
     // Random, without and with backpressure
