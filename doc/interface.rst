@@ -1480,7 +1480,7 @@ connection enters CONN_ERROR on its send and receive sides. All open
 transactions complete with CPL_RETRY_EXC, the descriptors of the connection are
 released, pull responses in progress are abandoned and released, and an
 EVT_RETRY_LIMIT event is queued. The completions and releases come from the
-release walk of section 9.12 and may follow the event. While six connections
+release walk of section 9.12 and may follow the event. While seven connections
 or more wait for their release walk, an expiry that would reach the retry limit
 re-arms the timer for the current RTO instead, with no retry counted, and the
 limit is taken at a later expiry. In the error state nothing is sent, received
