@@ -157,6 +157,8 @@ module hrm_fv_order
     rsp_word.c.exp_rsn   = exp_q[rsp_conn];
     rsp_word.c.rnr_block = block_q[rsp_conn];
     rsp_word.c.rnr_rsn   = rnr_q[rsp_conn];
+    // No fills here, so the expected RSN never steps over a recorded run
+    rsp_word.c.fill_v    = 1'b0;
   end
 
   assign ctx_rsp_data = rsp_word;
