@@ -41,7 +41,7 @@ The three runs that make up the check are listed below.
    * - Messages, two transactions
      - ``model/run.sh hrm_msg``
    * - Messages, three transactions
-     - ``model/run.sh hrm_msg TXNS=3 CHAN=1``
+     - ``model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0``
    * - Pipeline
      - ``model/run.sh hrm_pipe``
 
@@ -66,10 +66,12 @@ unacknowledged and next PSN of each window, an RNR slot per window, the
 receive side of the pull-data window (synchronized flag, base and one
 position) and a pending full RESYNC. The target keeps the receive context
 (synchronized flag, push-data window positions with their CIE records,
-request window positions, expected RSN, OOS rate limit), one
+request window positions, expected RSN, settled RSN, recorded run of fills,
+OOS rate limit), one
 transaction-layer record per request (with the ULP, parked, parked and ready,
-answered, and for a pull response its PSN, selective acknowledgment and fill
-flags), the ULP delivery FIFO, the send window of its pull data with its RNR
+answered, whether its answer is reported to the receive context, and for a
+pull response its PSN, selective acknowledgment and fill flags), the ULP
+delivery FIFO, the send window of its pull data with its RNR
 slot and a pending full RESYNC.
 
 Each RNR slot holds the kept packet of its window and whether the window is
@@ -97,9 +99,12 @@ makes it due, and a coalesced ACK is covered by the loss of earlier ones. An
 ACK carries the cumulative point of each window and one selective bit per
 window, which is the whole bitmap for a window of two.
 
-The ULP at the target accepts, refuses (RNR) or fails (CIE) each request, and
-it obeys the refusal contract: after a refusal it also refuses every request
-already handed to it whose RSN is not below the expected RSN.
+The ULP at the target answers the requests in delivery order. It accepts,
+refuses (RNR) or fails (CIE) each one, and it obeys the refusal contract: after
+a refusal it also refuses every request already handed to it whose RSN is not
+below the expected RSN. A push answer always updates the receive context, and
+a pull answer does so only when the pull was admitted while a run of fills was
+recorded or was delivered again, as in the RTL.
 
 Rare events are limited to ``RARE`` per run (one by default). They are: a
 duplicated packet, an admission refusal for lack of credit (RESOURCE for a
@@ -153,7 +158,10 @@ Each constant of the message model is listed below with its default.
        ``RXLOSS``, ``RXLOSS_I``
      - 1
      - enable each kind of rare event
-   * - ``QUIET``, ``FILLWAIT``, ``ACKORDER``, ``PDRSN``
+   * - ``PROGRESS``
+     - 1
+     - 0 leaves out the progress proof
+   * - ``QUIET``, ``FILLSTEP``, ``ACKORDER``, ``PDRSN``
      - 2, 1, 1, 1
      - rules 1, 2, 3 and 25 of section 6, lowered only to show their
        counterexamples
@@ -198,13 +206,18 @@ The properties of the message model are listed below.
    * - Progress
      - liveness: from every reachable state a state is reachable in which
        every transaction is completed and its descriptor released
+   * - Expected RSN
+     - invariant: on an ordered connection whose receiver is synchronized,
+       once every transaction is completed and released and the target holds
+       no request, the expected RSN is the next new RSN
    * - No stuck state
      - rumur's stuck-state detection, with the finished state marked legal
    * - Reached
-     - 18 covers, among them an OOS NACK, a RESOURCE NACK, an UNSYNC NACK,
+     - 19 covers, among them an OOS NACK, a RESOURCE NACK, an UNSYNC NACK,
        error pull data, an RNR NACK racing a retransmission that was already
        admitted, a held CIE record, a held pull request acknowledgment, a
-       parked pull waiting for the expected RSN, a host-read error fill, an
+       parked pull waiting for the expected RSN, the expected RSN back at the
+       request that a recorded run of fills follows, a host-read error fill, an
        acknowledged push turned into a fill by a full RESYNC, late pull data
        after a timeout, a resynchronized receiver at either end, the
        push-data and request windows refused at once, a refused pull-data
@@ -220,6 +233,11 @@ The following is left out of the message model or cut to fit the time limit:
   removes reordering and any race between two packets. Three transactions
   with two packets in flight had not finished after 28.7 million states and
   586 s, even without the liveness check.
+* The three-transaction run checks safety only (``PROGRESS=0``). With the
+  settled RSN and the run of fills its search reached 16.9 million states in
+  724 s, and 14 minutes after the start its liveness proof still had 15.9
+  million states to prove at about 7,000 a second. Progress is proved with
+  two transactions.
 * At most one rare event happens in a run, so a host-read error is never
   combined with a state loss, a duplicate or a timeout. With two rare events
   an initiator ACK can outlive two state losses, which the packet lifetime
@@ -249,6 +267,11 @@ The following is left out of the message model or cut to fit the time limit:
 * The congestion window, pacing, delay samples and Karn's rule are not
   modeled, so the rule that refusals give no congestion signal is not
   checked here.
+* Target timeouts of pulls are not modeled, so every pull is answered by the
+  ULP. In the RTL a pull that times out at the target settles nothing. A fill
+  that needs a second run while every request since the first run has timed
+  out at the target therefore waits until the sender reaches its retry limit.
+  That case is not checked.
 * The target sends no requests of its own, so the RSN of its full RESYNC is
   checked only against its next RSN, and the initiator keeps no expected RSN
   for the target's requests.
@@ -423,10 +446,13 @@ The following is left out of the pipeline model:
 5. Results
 ==========
 
-The runs below were measured with the commands of section 2 on an 8-core
-machine, two verifier threads each, one run at a time while other jobs
-shared the machine, timed with ``/usr/bin/time``. The time includes the
-liveness proof.
+The message model runs below were measured with the commands of section 2
+after the settled RSN and the run of fills were added, on an 8-core machine
+with a load average near 50 from other jobs, two verifier threads each. Their
+times are the wall times that ``model/run.sh`` reports, and peak memory was not
+measured. The pipeline model was not changed and was not run again, so its row
+is the earlier measurement, timed with ``/usr/bin/time`` on a machine shared
+with fewer jobs.
 
 .. list-table::
    :header-rows: 1
@@ -434,30 +460,29 @@ liveness proof.
    * - Run
      - States
      - Rules fired
-     - Search time
      - Wall time
      - Peak memory
    * - ``model/run.sh hrm_msg``
-     - 3,094,774
-     - 21,309,384
-     - 59 s
-     - 65 s
-     - 212 MB
-   * - ``model/run.sh hrm_msg TXNS=3 CHAN=1``
-     - 7,640,654
-     - 45,142,421
-     - 131 s
-     - 135 s
-     - 616 MB
+     - 6,055,760
+     - 42,913,308
+     - 491 s and 996 s in two runs
+     - not measured
+   * - ``model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0``
+     - 16,932,424
+     - 102,585,167
+     - 1,377 s
+     - not measured
    * - ``model/run.sh hrm_pipe``
      - 99,379
      - 3,180,128
-     - 23 s
      - 25 s
      - 122 MB
 
-Every run ended with no error, every cover reached and the liveness property
-proved.
+Every run ended with no error and every cover reached, and the liveness
+property was proved where it is checked. On the loaded machine both message
+runs took longer than the limit of 300 s that ``model/run.sh`` sets, so they
+passed only with ``MODEL_TIMEOUT`` raised. They were not timed on an idle
+machine.
 
 6. Decisions for the Specification
 ==================================
@@ -470,10 +495,18 @@ specification must state each of them.
    the packet lifetime, during which it sends nothing on that connection. No
    ACK or NACK of its earlier state and no full RESYNC of an earlier
    resynchronization can then still be in flight.
-2. On an ordered connection, a filling RESYNC whose RSN is the expected RSN
-   is admitted only when no earlier request of the connection is still with
-   the target ULP. Otherwise it is dropped unreceived, and the sender's
-   retransmission brings it again.
+2. On an ordered connection the receiver keeps a settled RSN, below which the
+   ULP has answered every request other than with RNR, and one run of fills
+   recorded behind the request before it. A filling RESYNC with the expected
+   RSN is admitted when the expected RSN is settled, when no run is recorded
+   (it starts one) or when it lies just after the run or carries the RSN the
+   run follows (it joins the run). Otherwise it is dropped unreceived, and the
+   sender's retransmission brings it again. Admitting or re-delivering the
+   request a run follows steps the expected RSN past the run. An answer other
+   than RNR settles its RSN and every earlier one and frees a run behind a
+   settled request. A refusal that moves the expected RSN back to r settles
+   every RSN below r. A pull answer updates the receiver only when the pull was
+   admitted while a run was recorded or was re-delivered.
 3. On an ordered connection, a pull request is acknowledged only when every
    request with an earlier RSN is acknowledged (a push accepted by the ULP,
    or its CIE record filled). Until then it is received but unacknowledged,
@@ -585,14 +618,22 @@ directed top-level test under the name given.
      - rule 1
      - ``model/run.sh hrm_msg RARE=2 QUIET=1``
    * - ``msg_fill_lost_by_rnr_rollback``
-     - Ordered push, push, pull. The first push is with the ULP when the
-       second completes with a host-read error and its filling RESYNC steps
-       the expected RSN past it. The ULP then refuses the first push, the
-       expected RSN returns to it, and the pull is parked. After the push is
-       accepted the target waits for the filled RSN, which is never sent
-       again, and the parked pull is never delivered
+     - Ordered push, push. The first push is with the ULP when the second
+       completes with a host-read error, and its filling RESYNC steps the
+       expected RSN past it. The ULP then refuses the first push, and the
+       expected RSN returns to it. Once the push is accepted again the target
+       waits for the filled RSN, which the sender never sends again, so every
+       later request is dropped as early
      - rule 2
-     - ``model/run.sh hrm_msg TXNS=3 CHAN=1 FILLWAIT=0``
+     - ``model/run.sh hrm_msg FILLSTEP=0``
+   * - ``msg_fill_lost_after_pull_rnr``
+     - The same with a pull in the first place. The fill is admitted while the
+       pull is with the ULP, the ULP refuses the pull, and the pull is parked
+       and delivered again. The target then waits for the filled RSN. The run
+       above reports the push case first, and this one was found with the
+       start states narrowed to a pull followed by a push
+     - rule 2
+     - ``model/run.sh hrm_msg FILLSTEP=0``
    * - ``msg_resync_rsn_hole_after_lost_cie``
      - Ordered push, pull, push. The ULP fails the first push and its NACK
        CIE is lost, while the pull is acknowledged on arrival and completes.
