@@ -401,6 +401,7 @@ module hrm_fv_order
       if (rsp_d1_q) begin
         assert ((s1_word.c.gen == gen_q[conn_d1_q]) && (s1_word.c.ordered == ordered_q[conn_d1_q]));
         assert ((s1_word.c.state == CONN_OPEN) == open_q[conn_d1_q]);
+        assert (!s1_word.c.fill_v);
         assert (s1_word.c.exp_rsn == snap1_exp_q);
         assert (s1_word.c.rnr_block == snap1_block_q);
         assert (!snap1_block_q || (s1_word.c.rnr_rsn == snap1_rnr_q));
@@ -408,6 +409,7 @@ module hrm_fv_order
       if (rsp_d2_q) begin
         assert ((s2_word.c.gen == gen_q[conn_d2_q]) && (s2_word.c.ordered == ordered_q[conn_d2_q]));
         assert ((s2_word.c.state == CONN_OPEN) == open_q[conn_d2_q]);
+        assert (!s2_word.c.fill_v);
         assert (s2_word.c.exp_rsn == snap2_exp_q);
         assert (s2_word.c.rnr_block == snap2_block_q);
         assert (!snap2_block_q || (s2_word.c.rnr_rsn == snap2_rnr_q));
