@@ -402,9 +402,10 @@ are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
 
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
-window written by the scheduler at a pick (26 bits), the send time written by
-the formatter (32 bits), and a mark RAM of 2 bits that nothing writes (section
-12). The data-acknowledged marks are kept in the acknowledgment processor. The link RAM holds each descriptor's next
+window written by the scheduler at a pick (26 bits) and the send time written
+by the formatter (32 bits). The data-acknowledged marks are not in the store,
+because the acknowledgment processor keeps them in a flop vector of POOL bits.
+The link RAM holds each descriptor's next
 pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
 returns the kind of the next descriptor with every link read, so a list pop
 learns the new head's kind without a second read. A read accepted after a write
@@ -429,8 +430,8 @@ out at reduced sizes.
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Descriptor PSN, time, | 4,096 x 62        | 253,952         | 1,024 x 62        | 63,488         |
-| ack, kind             |                   |                 |                   |                |
+| Descriptor PSN, time, | 4,096 x 60        | 245,760         | 1,024 x 60        | 61,440         |
+| kind                  |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor link       | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
 +-----------------------+-------------------+-----------------+-------------------+----------------+

@@ -377,14 +377,6 @@ module hrm_top
     .time_rd_desc_i   (time_rd_desc),
     .time_rsp_valid_o (time_rsp_valid),
     .time_rsp_data_o  (time_rsp_data),
-    .ack_wr_valid_i   (ack_wr_valid),
-    .ack_wr_desc_i    (ack_wr_desc),
-    .ack_wr_data_i    (ack_wr_data),
-    .ack_rd_valid_i   (ack_rd_valid),
-    .ack_rd_ready_o   (ack_rd_ready),
-    .ack_rd_desc_i    (ack_rd_desc),
-    .ack_rsp_valid_o  (ack_rsp_valid),
-    .ack_rsp_data_o   (ack_rsp_data),
     .lk_wr_valid_i    (lk_wr_valid),
     .lk_wr_ready_o    (lk_wr_ready),
     .lk_wr_desc_i     (lk_wr_desc),
@@ -876,6 +868,15 @@ module hrm_top
   assign report        = done_valid ? tx_done : tmo_rpt;
   assign done_ready    = report_ready;
   assign tmo_rpt_ready = !done_valid && report_ready;
+
+  // The descriptor store has no mark RAM, so the processor's mark port
+  // is never answered
+  logic unused_ack_mark;
+
+  assign ack_rd_ready    = 1'b0;
+  assign ack_rsp_valid   = 1'b0;
+  assign ack_rsp_data    = '0;
+  assign unused_ack_mark = ^{ack_wr_valid, ack_wr_desc, ack_wr_data, ack_rd_valid, ack_rd_desc};
 
   hrm_ack_proc #(
     .NUM_CONN (NUM_CONN),

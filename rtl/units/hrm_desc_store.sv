@@ -46,16 +46,6 @@ module hrm_desc_store
     output logic       time_rsp_valid_o,
     output desc_time_t time_rsp_data_o,
 
-    // Per-send fields: acknowledgment marks, owned by ack_proc
-    input  logic      ack_wr_valid_i,
-    input  desc_t     ack_wr_desc_i,
-    input  desc_ack_t ack_wr_data_i,
-    input  logic      ack_rd_valid_i,
-    output logic      ack_rd_ready_o,
-    input  desc_t     ack_rd_desc_i,
-    output logic      ack_rsp_valid_o,
-    output desc_ack_t ack_rsp_data_o,
-
     // List links: writers 0 init_tl, 1 tgt_tl, 2 tx_sched, 3 ack_proc
     input  logic       [3:0] lk_wr_valid_i,
     output logic       [3:0] lk_wr_ready_o,
@@ -83,7 +73,6 @@ module hrm_desc_store
   localparam int unsigned STATIC_W = $bits(desc_static_t);
   localparam int unsigned PSN_W = $bits(desc_psn_t);
   localparam int unsigned SENT_W = $bits(desc_time_t);
-  localparam int unsigned MARK_W = $bits(desc_ack_t);
   localparam int unsigned KIND_W = $bits(desc_kind_e);
 
   // Requests are taken from the first cycle after reset
@@ -163,7 +152,6 @@ module hrm_desc_store
   // Single writers without ready: every write is taken
   logic [ PSN_W-1:0] psn_rdata;
   logic [SENT_W-1:0] time_rdata;
-  logic [MARK_W-1:0] ack_rdata;
 
   hrm_desc_store_array #(
       .DEPTH (POOL),
@@ -208,26 +196,6 @@ module hrm_desc_store
   );
 
   assign time_rsp_data_o = desc_time_t'(time_rdata);
-
-  hrm_desc_store_array #(
-      .DEPTH (POOL),
-      .WIDTH (MARK_W),
-      .NUM_RD(1)
-  ) u_ack (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .active_i   (active_q),
-      .we_i       (ack_wr_valid_i),
-      .waddr_i    (ack_wr_desc_i[AW-1:0]),
-      .wdata_i    (ack_wr_data_i),
-      .rd_valid_i (ack_rd_valid_i),
-      .rd_ready_o (ack_rd_ready_o),
-      .rd_desc_i  (ack_rd_desc_i),
-      .rsp_valid_o(ack_rsp_valid_o),
-      .rsp_data_o (ack_rdata)
-  );
-
-  assign ack_rsp_data_o = desc_ack_t'(ack_rdata);
 
   // ===========================================================================
   // List links
@@ -414,7 +382,6 @@ module hrm_desc_store
   `HRM_ASSERT(a_one_link_write, $onehot0(lk_wr_valid_i & lk_wr_ready_o), clk_i, rst_ni)
   `HRM_ASSERT(a_psn_range, psn_wr_valid_i |-> (32'(psn_wr_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_time_range, time_wr_valid_i |-> (32'(time_wr_desc_i) < POOL), clk_i, rst_ni)
-  `HRM_ASSERT(a_ack_range, ack_wr_valid_i |-> (32'(ack_wr_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_i |-> (32'(rl_rd_desc_i) < POOL), clk_i, rst_ni)
 
   for (genvar i = 0; i < 2; i++) begin : g_static_checks

@@ -10,9 +10,9 @@ module tb;
   localparam int unsigned DW = 512;
 
   // Arrays, reader ports and writer ports of the model
-  localparam int A_ST = 0, A_PSN = 1, A_TIME = 2, A_ACK = 3, A_LK = 4, NUM_A = 5;
-  localparam int NUM_RP = 10;
-  localparam int NUM_WP = 9;
+  localparam int A_ST = 0, A_PSN = 1, A_TIME = 2, A_LK = 3, NUM_A = 4;
+  localparam int NUM_RP = 9;
+  localparam int NUM_WP = 8;
 
   // ===========================================================================
   // DUT
@@ -46,14 +46,6 @@ module tb;
   desc_t              time_rd_desc;
   logic               time_rsp_valid;
   desc_time_t         time_rsp_data;
-  logic               ack_wr_valid;
-  desc_t              ack_wr_desc;
-  desc_ack_t          ack_wr_data;
-  logic               ack_rd_valid;
-  logic               ack_rd_ready;
-  desc_t              ack_rd_desc;
-  logic               ack_rsp_valid;
-  desc_ack_t          ack_rsp_data;
   logic         [3:0] lk_wr_valid;
   logic         [3:0] lk_wr_ready;
   desc_t        [3:0] lk_wr_desc;
@@ -101,14 +93,6 @@ module tb;
       .time_rd_desc_i  (time_rd_desc),
       .time_rsp_valid_o(time_rsp_valid),
       .time_rsp_data_o (time_rsp_data),
-      .ack_wr_valid_i  (ack_wr_valid),
-      .ack_wr_desc_i   (ack_wr_desc),
-      .ack_wr_data_i   (ack_wr_data),
-      .ack_rd_valid_i  (ack_rd_valid),
-      .ack_rd_ready_o  (ack_rd_ready),
-      .ack_rd_desc_i   (ack_rd_desc),
-      .ack_rsp_valid_o (ack_rsp_valid),
-      .ack_rsp_data_o  (ack_rsp_data),
       .lk_wr_valid_i   (lk_wr_valid),
       .lk_wr_ready_o   (lk_wr_ready),
       .lk_wr_desc_i    (lk_wr_desc),
@@ -228,21 +212,19 @@ module tb;
   // Port tables
   // ===========================================================================
 
-  // Reader ports: 0-3 static, 4-5 PSN, 6 time, 7 ack, 8-9 link
+  // Reader ports: 0-3 static, 4-5 PSN, 6 time, 7-8 link
   function automatic int rd_array(int p);
     if (p < 4) return A_ST;
     if (p < 6) return A_PSN;
     if (p == 6) return A_TIME;
-    if (p == 7) return A_ACK;
     return A_LK;
   endfunction
 
-  // Writer ports: 0-1 static, 2 PSN, 3 time, 4 ack, 5-8 link
+  // Writer ports: 0-1 static, 2 PSN, 3 time, 4-7 link
   function automatic int wr_array(int w);
     if (w < 2) return A_ST;
     if (w == 2) return A_PSN;
     if (w == 3) return A_TIME;
-    if (w == 4) return A_ACK;
     return A_LK;
   endfunction
 
@@ -251,7 +233,6 @@ module tb;
       A_ST:    return $bits(desc_static_t);
       A_PSN:   return $bits(desc_psn_t);
       A_TIME:  return $bits(desc_time_t);
-      A_ACK:   return $bits(desc_ack_t);
       default: return $clog2(POOL);
     endcase
   endfunction
@@ -267,75 +248,67 @@ module tb;
     if (p < 4) return st_rd_valid[p];
     if (p < 6) return psn_rd_valid[p-4];
     if (p == 6) return time_rd_valid;
-    if (p == 7) return ack_rd_valid;
-    return lk_rd_valid[p-8];
+    return lk_rd_valid[p-7];
   endfunction
 
   function automatic logic rd_ready_of(int p);
     if (p < 4) return st_rd_ready[p];
     if (p < 6) return psn_rd_ready[p-4];
     if (p == 6) return time_rd_ready;
-    if (p == 7) return ack_rd_ready;
-    return lk_rd_ready[p-8];
+    return lk_rd_ready[p-7];
   endfunction
 
   function automatic int rd_desc_of(int p);
     if (p < 4) return int'(st_rd_desc[p]);
     if (p < 6) return int'(psn_rd_desc[p-4]);
     if (p == 6) return int'(time_rd_desc);
-    if (p == 7) return int'(ack_rd_desc);
-    return int'(lk_rd_desc[p-8]);
+    return int'(lk_rd_desc[p-7]);
   endfunction
 
   function automatic logic rsp_valid_of(int p);
     if (p < 4) return st_rsp_valid[p];
     if (p < 6) return psn_rsp_valid[p-4];
     if (p == 6) return time_rsp_valid;
-    if (p == 7) return ack_rsp_valid;
-    return lk_rsp_valid[p-8];
+    return lk_rsp_valid[p-7];
   endfunction
 
   function automatic logic [DW-1:0] rsp_data_of(int p);
     if (p < 4) return DW'(st_rsp_data[p]);
     if (p < 6) return DW'(psn_rsp_data[p-4]);
     if (p == 6) return DW'(time_rsp_data);
-    if (p == 7) return DW'(ack_rsp_data);
-    return DW'(lk_rsp_next[p-8]);
+    return DW'(lk_rsp_next[p-7]);
   endfunction
 
   function automatic logic wr_valid_of(int w);
     if (w < 2) return st_wr_valid[w];
     if (w == 2) return psn_wr_valid;
     if (w == 3) return time_wr_valid;
-    if (w == 4) return ack_wr_valid;
-    return lk_wr_valid[w-5];
+    return lk_wr_valid[w-4];
   endfunction
 
   // Writers without ready always have their write taken
   function automatic logic wr_ready_of(int w);
     if (w < 2) return st_wr_ready[w];
-    if ((w >= 2) && (w <= 4)) return 1'b1;
-    return lk_wr_ready[w-5];
+    if ((w >= 2) && (w <= 3)) return 1'b1;
+    return lk_wr_ready[w-4];
   endfunction
 
   function automatic int wr_desc_of(int w);
     if (w < 2) return int'(st_wr_desc[w]);
     if (w == 2) return int'(psn_wr_desc);
     if (w == 3) return int'(time_wr_desc);
-    if (w == 4) return int'(ack_wr_desc);
-    return int'(lk_wr_desc[w-5]);
+    return int'(lk_wr_desc[w-4]);
   endfunction
 
   function automatic logic [DW-1:0] wr_data_of(int w);
     if (w < 2) return DW'(st_wr_data[w]);
     if (w == 2) return DW'(psn_wr_data);
     if (w == 3) return DW'(time_wr_data);
-    if (w == 4) return DW'(ack_wr_data);
-    return DW'(lk_wr_next[w-5]);
+    return DW'(lk_wr_next[w-4]);
   endfunction
 
   function automatic bit wr_has_ready(int w);
-    return (w < 2) || (w >= 5);
+    return (w < 2) || (w >= 4);
   endfunction
 
   function automatic int rd_latency(int p);
@@ -417,7 +390,7 @@ module tb;
     v = (int'($urandom_range(99)) < pct_valid);
     // A link never written since power-up holds X, and so would the kind
     // RAM address derived from it
-    if ((p >= 8) && !link_written[x]) begin
+    if ((p >= 7) && !link_written[x]) begin
       v = 1'b0;
     end
     if (p < 4) begin
@@ -429,12 +402,9 @@ module tb;
     end else if (p == 6) begin
       time_rd_valid <= v;
       time_rd_desc  <= desc_t'(x);
-    end else if (p == 7) begin
-      ack_rd_valid <= v;
-      ack_rd_desc  <= desc_t'(x);
     end else begin
-      lk_rd_valid[p-8] <= v;
-      lk_rd_desc[p-8]  <= desc_t'(x);
+      lk_rd_valid[p-7] <= v;
+      lk_rd_desc[p-7]  <= desc_t'(x);
     end
   endtask
 
@@ -455,14 +425,10 @@ module tb;
       time_wr_valid <= v;
       time_wr_desc  <= desc_t'(x);
       time_wr_data  <= desc_time_t'(value[$bits(desc_time_t)-1:0]);
-    end else if (w == 4) begin
-      ack_wr_valid <= v;
-      ack_wr_desc  <= desc_t'(x);
-      ack_wr_data  <= desc_ack_t'(value[$bits(desc_ack_t)-1:0]);
     end else begin
-      lk_wr_valid[w-5] <= v;
-      lk_wr_desc[w-5]  <= desc_t'(x);
-      lk_wr_next[w-5]  <= desc_t'(value[$clog2(POOL)-1:0]);
+      lk_wr_valid[w-4] <= v;
+      lk_wr_desc[w-4]  <= desc_t'(x);
+      lk_wr_next[w-4]  <= desc_t'(value[$clog2(POOL)-1:0]);
     end
   endtask
 
@@ -494,7 +460,7 @@ module tb;
     // Kind of the next descriptor, as of the link read
     if ((rd_array(p) == A_LK) && !$isunknown(got)) begin
       next_desc = int'(got);
-      kind_got  = lk_rsp_kind[p-8];
+      kind_got  = lk_rsp_kind[p-7];
       if (next_desc >= int'(POOL)) begin
         fail($sformatf("link reader %0d: next %0d out of the pool", p, next_desc));
       end else if ((e.kind_alt_desc == next_desc) && (kind_got == e.kind_alt)) begin
@@ -520,7 +486,7 @@ module tb;
 
     if (!rst_n) begin
       if ((st_wr_ready != '0) || (st_rd_ready != '0) || (psn_rd_ready != '0) || time_rd_ready
-          || ack_rd_ready || (lk_wr_ready != '0) || (lk_rd_ready != '0)) begin
+          || (lk_wr_ready != '0) || (lk_rd_ready != '0)) begin
         fail("request accepted during reset");
       end
       model_forget();
@@ -667,8 +633,6 @@ module tb;
     psn_rd_valid  = '0;
     time_wr_valid = 1'b0;
     time_rd_valid = 1'b0;
-    ack_wr_valid  = 1'b0;
-    ack_rd_valid  = 1'b0;
     lk_wr_valid   = '0;
     lk_rd_valid   = '0;
     model_forget();
@@ -686,14 +650,14 @@ module tb;
     cycles(3000);
     for (int w = 0; w < NUM_WP; w++) begin
       int bound;
-      bound = (w < 2) ? 1 : (w < 5) ? 0 : 3;
+      bound = (w < 2) ? 1 : (w < 4) ? 0 : 3;
       if (wr_max_wait[w] > bound) begin
         fail($sformatf("writer %0d waited %0d cycles with every port busy", w, wr_max_wait[w]));
       end
     end
     for (int p = 0; p < NUM_RP; p++) begin
       int bound;
-      bound = (p < 4) ? 3 : (p < 6) ? 1 : (p < 8) ? 0 : 1;
+      bound = (p < 4) ? 3 : (p < 6) ? 1 : (p < 7) ? 0 : 1;
       if (max_wait[p] > bound) begin
         fail($sformatf("reader %0d waited %0d cycles with every port busy", p, max_wait[p]));
       end
@@ -721,9 +685,8 @@ module tb;
     if (alt_seen == 0) fail("no same-cycle read and write of one index");
     if (rl_checked < 1000) fail("release link port hardly read");
     $display("release link answers checked: %0d", rl_checked);
-    $display("responses checked: %0d, read right after write per array: %0d %0d %0d %0d %0d",
-             rsp_total, raw_checks[A_ST], raw_checks[A_PSN], raw_checks[A_TIME], raw_checks[A_ACK],
-             raw_checks[A_LK]);
+    $display("responses checked: %0d, read right after write per array: %0d %0d %0d %0d",
+             rsp_total, raw_checks[A_ST], raw_checks[A_PSN], raw_checks[A_TIME], raw_checks[A_LK]);
     if (!failed) $display("TEST PASSED");
     $finish;
   end
