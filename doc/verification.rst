@@ -961,12 +961,12 @@ The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  
                                       (WIN 64)
 The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  2 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            190 s
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            258 s
 before it is freed, the two offers    (POOL 4)
 never hold one descriptor, and the
 free count equals POOL less the
 descriptors owned and the initiator
-offer held
+offers held
 A parked pull is re-delivered only    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Complete, depth 6   38 s
 when its RSN is the expected one,     (NUM_CONN 2, DATA_WIN
 every delivery continues the RSN      8, REQ_WIN 8, four
@@ -1024,7 +1024,7 @@ cycle, and a request that waits the
 whole bound
 ====================================  =======================  ===============  ==================  =====
 
-The free count holds an initiator offer from its fetch, so a free always finds
+The free count holds the initiator offers from their fetch, so a free always finds
 room in the recycle queue once the count matches. Since the proof assumes that
 only an owned descriptor is freed, a free of a free descriptor cannot occur
 while the ports keep that rule.

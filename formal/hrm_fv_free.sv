@@ -19,7 +19,8 @@ module hrm_fv_free
 );
 
   // Unit ports used: every port of hrm_timer_mgr_free
-  logic ini_valid, tgt_valid, ini_held;
+  logic ini_valid, tgt_valid;
+  logic [1:0] ini_held;
   logic [PIDX_W-1:0] ini_desc, tgt_desc;
   logic [DESC_W:0] free_count;
 

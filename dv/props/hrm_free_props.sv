@@ -19,7 +19,7 @@ module hrm_free_props
     input logic              tgt_ready_i,
     input logic [PIDX_W-1:0] tgt_desc_o,
     input logic [  DESC_W:0] free_count_o,
-    input logic              ini_held_o
+    input logic [       1:0] ini_held_o
 );
 
   logic [POOL-1:0] owned_q;

@@ -84,7 +84,7 @@ module hrm_timer_mgr
   logic      [PIDX_W-1:0] release_desc;
   logic      [PIDX_W-1:0] ini_desc;
   logic      [PIDX_W-1:0] tgt_desc;
-  logic                   ini_held;
+  logic      [       1:0] ini_held;
   logic      [  DESC_W:0] list_count;
 
   function automatic time_t low_mask(logic [5:0] bits);
@@ -228,7 +228,7 @@ module hrm_timer_mgr
   assign tgt_alloc_desc_o = desc_t'(tgt_desc);
   assign freed_valid_o    = release_valid;
 
-  // The initiator's offer is still a free descriptor
+  // The initiator's offers are still free descriptors
   assign free_count_o     = list_count + (DESC_W + 1)'(ini_held);
   assign freed_desc_o     = desc_t'(release_desc);
 

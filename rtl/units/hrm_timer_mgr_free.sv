@@ -28,11 +28,11 @@ module hrm_timer_mgr_free
     output logic [PIDX_W-1:0] tgt_desc_o,
 
     output logic [DESC_W:0] free_count_o,
-    output logic            ini_held_o
+    output logic [     1:0] ini_held_o
 );
 
   localparam int unsigned CNT_W = PIDX_W + 1;
-  localparam int unsigned INI_DEPTH = 1;
+  localparam int unsigned INI_DEPTH = 2;
   localparam int unsigned TGT_DEPTH = 2;
 
   // Never-used indices, then the recycle queue
@@ -61,7 +61,8 @@ module hrm_timer_mgr_free
   // Offers and counts
   logic              ini_push_ready;
   logic              tgt_push_ready;
-  logic [       0:0] ini_count;
+  logic [       1:0] ini_count;
+  logic              got_ini;
   logic [       1:0] tgt_count;
   logic [  DESC_W:0] free_q;
   logic              tgt_take;
@@ -73,10 +74,12 @@ module hrm_timer_mgr_free
   // Fetch
   // ===========================================================================
 
-  // The initiator side holds at most one offer, fetched only above the
-  // reserve, and that offer leaves the free count at once. The reserve is
-  // then exact for the target side.
-  assign ini_room  = (ini_count == '0) && !(got_valid_q && !got_tgt_q);
+  // Initiator offers are fetched only above the reserve and leave the free
+  // count at once, so the reserve stays exact for the target side. A fetch
+  // may replace an offer taken in the same cycle, so the initiator can take
+  // one every cycle.
+  assign got_ini   = got_valid_q && !got_tgt_q;
+  assign ini_room  = ((ini_count + 2'(got_ini)) < 2'(INI_DEPTH)) || (ini_valid_o && ini_ready_i);
   assign tgt_room  = (tgt_count + 2'(got_valid_q && got_tgt_q)) < 2'(TGT_DEPTH);
   assign ini_want  = enable_i && supply && ini_room && (32'(free_q) > 32'(reserve_i));
   assign tgt_want  = enable_i && supply && tgt_room;
@@ -183,7 +186,7 @@ module hrm_timer_mgr_free
   end
 
   assign free_count_o = free_q;
-  assign ini_held_o   = (ini_count != '0) || (got_valid_q && !got_tgt_q);
+  assign ini_held_o   = ini_count + 2'(got_ini);
 
   // ===========================================================================
   // Assertions
@@ -196,7 +199,7 @@ module hrm_timer_mgr_free
   `HRM_ASSERT(a_free_count, 32'(free_q) == 32'(held), clk_i, rst_ni)
   `HRM_ASSERT(a_queue_room, push_valid_i |-> ((32'(free_q) + 32'(ini_held_o)) < POOL), clk_i,
               rst_ni)
-  `HRM_ASSERT(a_ini_room, (got_valid_q && !got_tgt_q) |-> ini_push_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_ini_room, got_ini |-> ini_push_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tgt_room, (got_valid_q && got_tgt_q) |-> tgt_push_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(free_q) > 32'(reserve_i)), clk_i,
               rst_ni)

@@ -29,7 +29,7 @@ module hrm_timer_mgr_ref
     input logic              tgt_take_i,
     input logic [PIDX_W-1:0] tgt_desc_i,
     input logic [  DESC_W:0] free_count_i,
-    input logic              ini_held_i,
+    input logic [       1:0] ini_held_i,
 
     output logic init_done_o
 );
