@@ -317,7 +317,11 @@ walk_psn       24    PSN of the descriptor at the cursor.
 
 The formatter reads the static descriptor fields, issues AXI4 bursts against
 its credit, realigns the read data from its host offset to byte 64 of the
-packet, and merges the header. The window flag is taken from the descriptor's
+packet, and merges the header. Up to READ_BURSTS bursts are outstanding. The
+job queues between the header build and the stream keep command order and hold
+READ_BURSTS + READ_BURSTS / 2 packets, because a packet without payload waits
+there behind the packets whose reads are outstanding. A read is issued only
+with room reserved in every queue. The window flag is taken from the descriptor's
 kind, so a packet sent again and a fill carry the window of the packet they
 stand for. Control packets take the port at packet boundaries ahead of data,
 but a waiting data packet is passed over by at most four control packets in a
@@ -468,11 +472,15 @@ out at reduced sizes.
 | Formatter read-error  | 4,096 x 26        | 106,496         | 1,024 x 20        | 20,480         |
 | reports               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
+| Formatter job queues  | 299 x 459 and     | 152,737         | 74 x 459 and      | 37,616         |
+| (stream order, read   | 298 x 52          |                 | 73 x 50           |                |
+| order)                |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
 | Receive hold FIFO and | 516,096           | 516,096         | 516,096           | 516,096        |
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 47.1 Mbit |                   | about 3.3 Mbit |
+| Total                 |                   | about 47.2 Mbit |                   | about 3.3 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -1106,8 +1114,10 @@ Transmit goodput, large  4 KB payload and a 64-byte header are 33 beats of 128 b
                          Gb/s against 380 Gb/s (95% of 400).
 Transmit goodput, small  130 beats of 32 bytes, at most 134 Gb/s against 95 Gb/s.
 AXI4 read                128 KB outstanding covers 2.6 us (1,398 cycles) of read latency at 400
-                         Gb/s. 32 KB covers the same at 100 Gb/s. 64 bursts cover 4 KB payloads
-                         split at 4 KB boundaries.
+                         Gb/s. 32 KB covers the same at 100 Gb/s. READ_BURSTS covers 1 us of
+                         latency at the line rate with 256-byte payloads, one burst each: 400 Gb/s
+                         for 1 us is 50,000 bytes or 195 payloads (200 bursts), and 100 Gb/s is 49
+                         (50 bursts).
 Rate-update latency      Parse 6, the ACK job's first tx_ctx read about 5 (grant and a response 3
                          cycles later), building the event 1, engine 19 and parameter write 2 make
                          about 33 cycles, and about 37 for an event that waits behind one of its

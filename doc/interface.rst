@@ -118,6 +118,9 @@ DATA_W         256, 512, 1,024   1,024    256     Width of AXI4-Stream, AXI4 rea
 MTU            128 to 9,216      9,216    9,216   Largest packet including its 64-byte header,
                                                   bytes. A multiple of 32.
 READ_CREDIT_B  4,096 to 131,072  131,072  32,768  Bytes of AXI4 read data outstanding.
+READ_BURSTS    4 to 256          200      50      AXI4 read bursts outstanding. The build values
+                                                  cover 1 us of read latency at the line rate with
+                                                  256-byte payloads.
 TGT_SLOTS      16 to 255         64       64      Push slots at the target, which are also the CIE
                                                   records (section 9.4).
 =============  ================  =======  ======  ==================================================
@@ -258,8 +261,9 @@ m_axi_rlast_i    in   1       Last beat of a burst.
 
 A read of n bytes at address a covers the beats from a aligned down to DATA_W/8
 bytes up to the beat that holds byte a + n - 1. It is split into bursts that
-never cross a 4 KB boundary. At most 64 bursts and at most READ_CREDIT_B bytes
-of burst data (128 KB large, 32 KB small) are outstanding, and the byte credit
+never cross a 4 KB boundary. At most READ_BURSTS bursts (200 large, 50 small)
+and at most READ_CREDIT_B bytes of burst data (128 KB large, 32 KB small) are
+outstanding, and the byte credit
 of a beat returns when that R beat is received. Data returns in order because
 all bursts have ID 0. A packet of length 0 reads nothing.
 
@@ -1705,7 +1709,8 @@ rx_tready_o                                    The parser is at its header rate 
                                                cycles) or the ACK and NACK buffer is full.
 tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
                                                holds m_axi_rready_o low.
-m_axi_arvalid_o                                64 bursts or READ_CREDIT_B bytes are outstanding.
+m_axi_arvalid_o                                READ_BURSTS bursts or READ_CREDIT_B bytes are
+                                               outstanding.
 =============================================  =====================================================
 
 12 Register map

@@ -691,8 +691,8 @@ use and the packet rate, and names the first limit that applies: the line rate
 of a link that is 90% busy, the header rate at 0.45 packets per cycle, the
 acknowledgment path when a push completes more than 1,000 cycles after the ACK
 that acknowledged it, the descriptor pool when the open transactions average three quarters of the
-descriptors above the reserve, and the host reads when 64 bursts were
-outstanding. Where none applies, the line says so and gives the open
+descriptors above the reserve, and the host reads when READ_BURSTS bursts
+were outstanding. Where none applies, the line says so and gives the open
 transactions, the read bursts and the time from ACK to completion.
 
 The header-rate packets are written onto B's receive port by the testbench,

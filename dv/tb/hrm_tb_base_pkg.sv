@@ -23,6 +23,9 @@
 `ifndef HRM_READ_CREDIT_B
 `define HRM_READ_CREDIT_B 32768
 `endif
+`ifndef HRM_READ_BURSTS
+`define HRM_READ_BURSTS 64
+`endif
 `ifndef HRM_TGT_SLOTS
 `define HRM_TGT_SLOTS 64
 `endif
@@ -42,6 +45,7 @@ package hrm_tb_base_pkg;
   localparam int unsigned DATA_W        = 1024;
   localparam int unsigned MTU           = 9216;
   localparam int unsigned READ_CREDIT_B = 131072;
+  localparam int unsigned READ_BURSTS   = 200;
   localparam int unsigned TGT_SLOTS     = 64;
 `elsif HRM_BUILD_SMALL
   localparam string       BUILD_NAME    = "small";
@@ -52,6 +56,7 @@ package hrm_tb_base_pkg;
   localparam int unsigned DATA_W        = 256;
   localparam int unsigned MTU           = 9216;
   localparam int unsigned READ_CREDIT_B = 32768;
+  localparam int unsigned READ_BURSTS   = 50;
   localparam int unsigned TGT_SLOTS     = 64;
 `else
   localparam string       BUILD_NAME    = "sweep";
@@ -62,6 +67,7 @@ package hrm_tb_base_pkg;
   localparam int unsigned DATA_W        = `HRM_DATA_W;
   localparam int unsigned MTU           = `HRM_MTU;
   localparam int unsigned READ_CREDIT_B = `HRM_READ_CREDIT_B;
+  localparam int unsigned READ_BURSTS   = `HRM_READ_BURSTS;
   localparam int unsigned TGT_SLOTS     = `HRM_TGT_SLOTS;
 `endif
 

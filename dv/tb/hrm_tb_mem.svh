@@ -177,7 +177,7 @@ class hrm_tb_axi_slave;
     out_bytes += b.beats * hrm_tb_base_pkg::BEAT_B;
     if (out_bursts > max_bursts) max_bursts = out_bursts;
     if (out_bytes > max_bytes) max_bytes = out_bytes;
-    if (out_bursts > 64) begin
+    if (out_bursts > hrm_tb_base_pkg::READ_BURSTS) begin
       hrm_tb_log::error($sformatf("end %0d: %0d read bursts outstanding", end_id, out_bursts));
     end
     if (out_bytes > hrm_tb_base_pkg::READ_CREDIT_B) begin

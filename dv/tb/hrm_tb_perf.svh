@@ -174,9 +174,10 @@ class hrm_tb_perf extends hrm_tb_env;
     end else if (real'(open_sum) >= 0.75 * real'(cycles) * (hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8)) begin
       limit = $sformatf("the descriptor pool, %0.0f transactions open on average of %0d descriptors above the reserve",
                         real'(open_sum) / real'(cycles), hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8);
-    end else if (axi[0].max_bursts >= 64 || axi[1].max_bursts >= 64) begin
-      limit = $sformatf("the host reads, 64 bursts outstanding over a read latency of %0d to %0d cycles",
-                        axi[0].lat_min, axi[0].lat_max);
+    end else if (axi[0].max_bursts >= hrm_tb_base_pkg::READ_BURSTS ||
+                 axi[1].max_bursts >= hrm_tb_base_pkg::READ_BURSTS) begin
+      limit = $sformatf("the host reads, %0d bursts outstanding over a read latency of %0d to %0d cycles",
+                        hrm_tb_base_pkg::READ_BURSTS, axi[0].lat_min, axi[0].lat_max);
     end else begin
       limit = $sformatf({"none seen at the ports (links, header rate, acknowledgment path, pool, host reads), %0.0f ",
                          "transactions open on average, read latency %0d to %0d cycles, %0d read bursts at most, ",

@@ -48,6 +48,7 @@ module tb;
       .DATA_W        (DATA_W),
       .MTU           (MTU),
       .READ_CREDIT_B (READ_CREDIT_B),
+      .READ_BURSTS   (READ_BURSTS),
       .TGT_SLOTS     (TGT_SLOTS)
     ) u_dut (
       .clk_i             (clk),

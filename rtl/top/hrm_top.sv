@@ -14,6 +14,7 @@ module hrm_top
   parameter int unsigned DATA_W        = 256,
   parameter int unsigned MTU           = 9216,
   parameter int unsigned READ_CREDIT_B = 32768,
+  parameter int unsigned READ_BURSTS   = 64,
   parameter int unsigned TGT_SLOTS     = 64
 ) (
   input  logic                   clk_i,
@@ -602,7 +603,8 @@ module hrm_top
     .POOL          (POOL),
     .DATA_W        (DATA_W),
     .MTU           (MTU),
-    .READ_CREDIT_B (READ_CREDIT_B)
+    .READ_CREDIT_B (READ_CREDIT_B),
+    .READ_BURSTS   (READ_BURSTS)
   ) u_tx_fmt (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),

@@ -98,7 +98,9 @@ module hrm_tx_fmt
   localparam int unsigned CMD_DEPTH = 2;
   localparam int unsigned SRD_DEPTH = 4;  // static reads in flight
   localparam int unsigned RCMD_DEPTH = 8;
-  localparam int unsigned JOB_DEPTH = READ_BURSTS;  // a payload job holds a burst
+  // A payload job holds at least one burst, and jobs without payload wait
+  // behind them in command order, so the job queues hold half as many again
+  localparam int unsigned JOB_DEPTH = READ_BURSTS + READ_BURSTS / 2;
   localparam int unsigned DONE_DEPTH = 8;
   // The stream runs ahead of the read side over jobs without payload, so
   // up to JOB_DEPTH stamped jobs can wait behind a full done queue
@@ -106,6 +108,7 @@ module hrm_tx_fmt
   localparam int unsigned CTRL_RUN = 4;
   localparam int unsigned INFL_W = $clog2(SRD_DEPTH + 3);
   localparam int unsigned JCNT_W = $clog2(JOB_DEPTH + 2);
+  localparam int unsigned RJCNT_W = $clog2(JOB_DEPTH + 1);
   localparam int unsigned RCNT_W = $clog2(RCMD_DEPTH + 1);
   localparam int unsigned SUM_W = JCNT_W + 1;
 
@@ -171,7 +174,7 @@ module hrm_tx_fmt
   logic                              reserve_ok;
   logic                              build_push;
   logic    [             JCNT_W-1:0] ojob_count;
-  logic    [             JCNT_W-1:0] rjob_count;
+  logic    [            RJCNT_W-1:0] rjob_count;
   logic    [             RCNT_W-1:0] rcmd_count;
   logic    [$clog2(CMD_DEPTH+1)-1:0] unused_cmd_count;
   logic    [$clog2(SRD_DEPTH+1)-1:0] unused_wait_count;
@@ -333,7 +336,7 @@ module hrm_tx_fmt
       .count_o    (rcmd_count)
   );
 
-  hrm_fifo #(
+  hrm_fifo_ram #(
       .DEPTH(JOB_DEPTH),
       .WIDTH($bits(rjob_t))
   ) u_rjob_fifo (
