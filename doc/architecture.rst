@@ -520,10 +520,10 @@ teardown, or by the target layer for a pull descriptor that never reaches
 ``pdata_q``). The transaction reference is dropped by the initiator layer when
 it emits the completion record, and by the target layer once its ULP has
 answered. The send count falls when the formatter is done with the packet. The
-timer manager keeps the reference state in two banks, split by the lowest bit
-of the descriptor index. Each bank applies one message per cycle in a
-read-modify-write pipeline, so two messages of different banks are taken in
-one cycle, and a descriptor is freed, exactly once, when both references are
+timer manager keeps the reference state in four banks, split by the two lowest
+bits of the descriptor index. Each bank applies one message per cycle in a
+read-modify-write pipeline, so messages of different banks are taken in one
+cycle, and a descriptor is freed, exactly once, when both references are
 dropped and the send count is zero. Freed descriptors wait in a four-entry
 queue per bank for the free list, which takes one per cycle. A bank takes a
 drop only while its queue has a place for it and for every drop ahead of it. The

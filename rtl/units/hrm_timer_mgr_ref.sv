@@ -40,15 +40,16 @@ module hrm_timer_mgr_ref
   // commands at most, so the count has seven bits.
   localparam int unsigned SEND_W = 7;
   localparam int unsigned CLIENTS = 5;
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BSEL_W = $clog2(BANKS);
   localparam int unsigned BANK_DEPTH = POOL / BANKS;
-  localparam int unsigned BIDX_W = PIDX_W - 1;
+  localparam int unsigned BIDX_W = PIDX_W - BSEL_W;
   localparam int unsigned FREE_DEPTH = 4;
   localparam int unsigned FCNT_W = $clog2(FREE_DEPTH + 1);
 
-  // Two equal banks
+  // Equal banks
   if (((POOL % BANKS) != 0) || (POOL < BANKS)) begin : g_bad_size
-    $error("hrm_timer_mgr_ref: POOL must be even");
+    $error("hrm_timer_mgr_ref: POOL must be a multiple of four");
   end
 
   typedef struct packed {
@@ -70,15 +71,16 @@ module hrm_timer_mgr_ref
   logic [ BANKS-1:0]              free_pop;
   logic [ BANKS-1:0][ PIDX_W-1:0] free_desc;
   logic [ BANKS-1:0][ FCNT_W-1:0] free_count;
-  logic                           prefer_q;
+  logic [ BANKS-1:0]              free_grant;
 
   // ===========================================================================
   // Banks
   // ===========================================================================
 
-  // Descriptors are split over two banks by their lowest bit. Each bank
-  // takes one message per cycle, so two messages of different banks are
-  // taken together.
+  // Descriptors are split over four banks by their two lowest bits. Each
+  // bank takes one message per cycle. A packet costs about four messages
+  // (send take and drop, list drop, transaction drop), which two banks
+  // could not take at one packet every two cycles.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic     [CLIENTS-1:0] want;
     ref_msg_t               picked;
@@ -102,7 +104,8 @@ module hrm_timer_mgr_ref
     // A drop may free, so one is taken only while the free queue has a
     // place for it and for every drop ahead of it in the bank
     for (genvar c = 0; c < CLIENTS; c++) begin : g_want
-      assign want[c] = ref_valid_i[c] && (ref_i[c].desc[0] == 1'(b)) && (room || ref_i[c].take);
+      assign want[c] = ref_valid_i[c] && (ref_i[c].desc[BSEL_W-1:0] == BSEL_W'(b)) &&
+                       (room || ref_i[c].take);
     end
 
     assign drops_ahead = free_count[b] + FCNT_W'(msg_valid_q && !msg_q.take) +
@@ -158,7 +161,7 @@ module hrm_timer_mgr_ref
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .re_i   (msg_valid_q),
-        .raddr_i(msg_q.desc[PIDX_W-1:1]),
+        .raddr_i(msg_q.desc[PIDX_W-1:BSEL_W]),
         .rdata_o(refs_old),
         .we_i   (ram_we),
         .waddr_i(ram_waddr),
@@ -200,7 +203,7 @@ module hrm_timer_mgr_ref
 
     always_comb begin
       ram_we    = upd_valid_q;
-      ram_waddr = upd_q.desc[PIDX_W-1:1];
+      ram_waddr = upd_q.desc[PIDX_W-1:BSEL_W];
       ram_wdata = release_now[b] ? REFS_NEW : refs_new;
       if (!init_done_q) begin
         ram_we    = 1'b1;
@@ -230,25 +233,38 @@ module hrm_timer_mgr_ref
     `HRM_ASSERT(a_grant_one, $onehot0(grant[b]), clk_i, rst_ni)
     `HRM_ASSERT(a_no_sweep_msg, upd_valid_q |-> init_done_q, clk_i, rst_ni)
     `HRM_ASSERT(a_free_room, release_now[b] |-> free_room, clk_i, rst_ni)
+    `HRM_ASSERT(a_msg_bank, upd_valid_q |-> (upd_q.desc[BSEL_W-1:0] == BSEL_W'(b)), clk_i, rst_ni)
   end
 
-  assign ref_ready_o  = grant[0] | grant[1];
+  always_comb begin
+    ref_ready_o = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      ref_ready_o = ref_ready_o | grant[b];
+    end
+  end
 
   // ===========================================================================
   // Free output
   // ===========================================================================
 
-  // The banks take turns when both hold a released descriptor
-  assign free_pop[0]  = free_valid[0] && (!free_valid[1] || !prefer_q);
-  assign free_pop[1]  = free_valid[1] && (!free_valid[0] || prefer_q);
-  assign free_valid_o = |free_valid;
-  assign free_desc_o  = free_pop[1] ? free_desc[1] : free_desc[0];
+  // The banks take turns when several hold a released descriptor
+  hrm_rr_arb #(
+      .N(BANKS)
+  ) u_free_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (free_valid),
+      .advance_i(free_valid_o),
+      .grant_o  (free_grant)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_q <= 1'b0;
-    end else if (free_valid[0] && free_valid[1]) begin
-      prefer_q <= !prefer_q;
+  assign free_pop     = free_valid & free_grant;
+  assign free_valid_o = |free_valid;
+
+  always_comb begin
+    free_desc_o = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (free_grant[b]) free_desc_o = free_desc[b];
     end
   end
 
@@ -272,7 +288,20 @@ module hrm_timer_mgr_ref
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT(a_bank_apart, (grant[0] & grant[1]) == '0, clk_i, rst_ni)
+  // No message is taken by two banks
+  logic [CLIENTS-1:0] granted_twice;
+
+  always_comb begin
+    logic [CLIENTS-1:0] seen;
+    seen          = '0;
+    granted_twice = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      granted_twice = granted_twice | (seen & grant[b]);
+      seen          = seen | grant[b];
+    end
+  end
+
+  `HRM_ASSERT(a_bank_apart, granted_twice == '0, clk_i, rst_ni)
   `HRM_ASSERT(a_one_free, $onehot0(free_pop), clk_i, rst_ni)
   `HRM_ASSERT(a_free_taken, free_valid_o |-> (free_pop != '0), clk_i, rst_ni)
 
@@ -306,18 +335,26 @@ module hrm_timer_mgr_ref
   `HRM_ASSERT(a_tgt_once, tgt_take_i |-> !allocated_q[tgt_desc_i], clk_i, rst_ni)
   `HRM_ASSERT(a_alloc_apart, (ini_take_i && tgt_take_i) |-> (ini_desc_i != tgt_desc_i), clk_i,
               rst_ni)
-  `HRM_ASSERT(a_msg_allocated0,
-              g_bank[0].upd_valid_q |-> allocated_q[g_bank[0].upd_q.desc[PIDX_W-1:0]], clk_i,
-              rst_ni)
-  `HRM_ASSERT(a_msg_allocated1,
-              g_bank[1].upd_valid_q |-> allocated_q[g_bank[1].upd_q.desc[PIDX_W-1:0]], clk_i,
-              rst_ni)
-  `HRM_ASSERT(a_release_allocated0, release_now[0] |-> allocated_q[release_desc[0]], clk_i, rst_ni)
-  `HRM_ASSERT(a_release_allocated1, release_now[1] |-> allocated_q[release_desc[1]], clk_i, rst_ni)
-  `HRM_ASSERT(
-      a_pool_balance,
-      (allocated_count + 32'(free_count[0]) + 32'(free_count[1]) + 32'(free_count_i) + 32'(ini_held_i)) == POOL,
-      clk_i, rst_ni)
+  int unsigned queued_count;
+
+  always_comb begin
+    queued_count = 0;
+    for (int b = 0; b < BANKS; b++) begin
+      queued_count = queued_count + 32'(free_count[b]);
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_alloc_checks
+    `HRM_ASSERT(a_msg_allocated,
+                g_bank[b].upd_valid_q |-> allocated_q[g_bank[b].upd_q.desc[PIDX_W-1:0]], clk_i,
+                rst_ni)
+    `HRM_ASSERT(a_release_allocated, release_now[b] |-> allocated_q[release_desc[b]], clk_i,
+                rst_ni)
+  end
+
+  `HRM_ASSERT(a_pool_balance,
+              (allocated_count + queued_count + 32'(free_count_i) + 32'(ini_held_i)) == POOL,
+              clk_i, rst_ni)
 `endif
 
 endmodule

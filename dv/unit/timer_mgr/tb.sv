@@ -427,8 +427,10 @@ module tb;
       end
 
       check_overdue(ts);
+      // Four banks of four released descriptors share the free list's one
+      // push a cycle, behind a read-modify-write of three stages
       for (int d = 0; d < POOL; d++) begin
-        if (desc[d].state == D_RELEASING && cyc > desc[d].since + 8)
+        if (desc[d].state == D_RELEASING && cyc > desc[d].since + 20)
           fail($sformatf("descriptor %0d never freed", d));
       end
 
