@@ -148,12 +148,12 @@ is held in the bank and granted no earlier than the cycle after the write, so
 updates to one connection never overlap. Each bank sustains one update per
 cycle, so a store sustains two.
 
-A lock takes one of the bank's LOCK_SLOTS slots (4 by default and 8 in
+A lock takes one of the bank's LOCK_SLOTS slots (4 by default and 16 in
 ``tx_ctx``), and the slot stays taken after the release until the released
 value has been written to the RAM. A CTX_LOCK waits while every slot of its
-bank is taken. The eight slots of ``tx_ctx`` cover the ACK jobs of the
-acknowledgment processor at the header rate, whose connections can all fall on
-one bank.
+bank is taken. The sixteen slots of ``tx_ctx`` cover the ACK jobs of the
+acknowledgment processor, the scheduler's picks and the intake's locks at the
+header rate, whose connections can all fall on one bank.
 
 The store gives its clients the guarantees below.
 
@@ -550,8 +550,10 @@ The initiator layer checks each request against ``tx_ctx`` (open state,
 generation, length), answers a failed check at once with CPL_BAD_REQ, and
 otherwise allocates a descriptor, writes its static fields and appends it under
 the lock with the next RSN. It takes at least one request every two cycles.
-Eight free descriptors are prefetched, one for each request between
-acceptance and commit, because that loop takes about eight cycles. Its
+Up to eight LOCKs are in flight, because a LOCK waits in ``tx_ctx`` behind the
+scheduler's and the acknowledgment processor's requests of its bank. Sixteen
+free descriptors are prefetched, one for each request between acceptance and
+commit and for the refill loop, and the free list refills them one per cycle. Its
 own completion-order RAM keeps each connection's open transactions in RSN order
 (head and tail per connection, a link and a record per descriptor). A completion
 event writes the record, and on an ordered connection records leave from the

@@ -107,7 +107,7 @@ module hrm_top
   localparam int unsigned TX_CTX_W  = $bits(tx_ctx_t);
   localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam int unsigned TX_CLI    = 5;
-  localparam int unsigned TX_LOCKS  = 8;
+  localparam int unsigned TX_LOCKS  = 16;
   localparam int unsigned RX_CLI    = 4;
   localparam int unsigned STAT_SRCS = 8;
   localparam int unsigned ERR_SRCS  = 5;
@@ -301,8 +301,9 @@ module hrm_top
   // Connection context stores
   // ===========================================================================
 
-  // The ACK jobs of a header-rate stream hold up to eight tx_ctx locks, and
-  // their connections fall on either bank, so each bank has eight slots
+  // The ACK jobs of a header-rate stream hold up to eight tx_ctx locks, the
+  // scheduler's picks up to sixteen and the intake up to eight, and their
+  // connections fall on either bank, so each bank has sixteen slots
   hrm_ctx_store #(
     .NUM_CONN    (NUM_CONN),
     .WIDTH       (TX_CTX_W),

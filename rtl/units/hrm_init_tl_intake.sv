@@ -85,14 +85,16 @@ module hrm_init_tl_intake
     output ini_cpl_t bad_o
 );
 
-  localparam int unsigned WAIT_DEPTH = 4;
+  // A LOCK waits in the store behind the scheduler's and the acknowledgment
+  // processor's requests of its bank, often more than eight cycles, so
+  // eight LOCKs are kept in flight to hold one request every two cycles.
+  localparam int unsigned WAIT_DEPTH = 8;
   localparam int unsigned JOIN_MAX = 8;
   localparam int unsigned MAX_LEN = MTU - HDR_DATA_B;
-  // Each prefetched descriptor covers one request from acceptance through
-  // LOCK, commit and refill, about eight cycles. Eight of them keep the
-  // intake above one request every two cycles when same-connection
-  // conflicts add bubbles, where four held it at exactly that rate.
-  localparam int unsigned PF_DEPTH = 8;
+  // A request is accepted only with a descriptor set aside for it and for
+  // every request ahead of it, so the prefetch covers the wait list, the
+  // issue queue and the refill loop
+  localparam int unsigned PF_DEPTH = 16;
 
   typedef struct packed {
     ini_req_t req;
