@@ -255,13 +255,18 @@ rate.
 3.4 Transmit path
 -----------------
 
+The scheduler runs sixteen picks at once, each on its own connection. A pick
+of a short push on a random connection sends one packet and lasts about 19
+cycles, so eight picks held the transmit path below 0.4 packets per cycle.
 A pick locks the connection in ``tx_ctx``, reads its scheduler parameters and
 its pace word, checks each window, cwnd and the pacing time, assigns PSNs for up
 to its weight in packets, pops the pending queue, appends to the outstanding
 list of the packet's window, takes the send reference and issues one
 ``tx_cmd_t`` per packet. A pick starts only with a slot of the scheduler's
 command queue reserved for its next packet, so it never holds its lock while
-the formatter is busy. After four packets, or when no slot is free, it writes
+the formatter is busy. The queue has eight slots, so at most eight picks wait
+for their first packet at once, and when the formatter is the limit the
+weights still share the port. After four packets, or when no slot is free, it writes
 the context back and locks the connection again with what is left of its
 weight, so that the acknowledgment processor never waits for a whole weight.
 

@@ -89,7 +89,7 @@ module hrm_tx_sched
     output logic [ST_NUM-1:0] stat_inc_o
 );
 
-  localparam int unsigned NUM_PICKS = 8;
+  localparam int unsigned NUM_PICKS = 16;
   localparam int unsigned PACE_SLOTS = 128;
   localparam int unsigned PACE_SHIFT = 6;
   localparam int unsigned CIW = $clog2(NUM_CONN);

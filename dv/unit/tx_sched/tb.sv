@@ -1558,9 +1558,9 @@ module tb;
   // Pops are checked against two round lists kept from the ring's appends.
   // A wake or a wake by a rate-update result joins the next round, and a
   // pick's requeue joins the current round only when the rounds moved on
-  // since its pop. A pacer insert ends the check until the next reset.
+  // since its pop. A pacer insert ends the check until the next reset. The
+  // ring's requesters are the three wakes, the picks and the rate-update path.
   localparam int RQ_PICK_LO = 3;
-  localparam int RQ_PICK_HI = 10;
 
   int  ring_cur     [$];
   int  ring_next    [$];
@@ -1609,7 +1609,7 @@ module tb;
         ring_op_pend = 1'b0;
         if (ring_op_pace) begin
           ring_live = 1'b0;
-        end else if ((ring_op_src >= RQ_PICK_LO) && (ring_op_src <= RQ_PICK_HI)) begin
+        end else if ((ring_op_src >= RQ_PICK_LO) && (ring_op_src < $bits(dut.u_ring.grant) - 1)) begin
           to_cur = (ring_pop_round[ring_op_conn] != ring_round);
         end else if ((ring_cur.size() != 0) && (ring_round != 0)) begin
           ring_wakes_mid_round++;
