@@ -624,8 +624,8 @@ Case              Build   Figure                                         Target
 ================  ======  =============================================  ==================================
 perf_tput_large   Large   Push payload delivered at B between 10% and    380 Gb/s (95% of 400)
                           90% of 4,096 pushes of 4 KB on 1,024
-                          connections, read latency 1,000 to 1,100
-                          cycles, no stalls
+                          connections, read latency 480 to 590
+                          cycles (about 1 us), no stalls
 perf_tput_small   Small   The same with 2,048 pushes                     95 Gb/s (95% of 100)
 perf_hdr_small    Small   Packets accepted per cycle on RX, 4,096        0.5, and every packet
                           zero-length pushes back to back to all 1,024   delivered
@@ -653,7 +653,14 @@ _large, _small                                                           back to
                                                                          completed
 perf_tput256      Both    Goodput of 256-byte pushes and pulls on 1,024  None. The line names the limit.
 _large, _small            connections (4 and 2 per connection), links
-                          busy and packets per cycle
+                          busy and packets per cycle, read latency 480
+                          to 590 cycles
+perf_txrate       Both    Packets per cycle on A's link between the      0.5, or the wire rate for a
+_large, _small            first and the last eighth of 4,096 pushes to   packet over two beats (1/4 for
+                          uniformly random connections of 1,024,         64-byte pushes in the small
+                          offered at one a cycle, once with zero-length  build)
+                          and once with 64-byte payloads, read latency
+                          480 to 590 cycles
 perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% without an RTO, 90% of the
                           connection), 1% drop of every packet in both   lossless goodput
                           directions, unordered then ordered: losses
@@ -744,8 +751,8 @@ DR-07  perf_hdr_small, perf_hdr_large and the      Header rate with random conne
 DR-08  lossy_unordered, lossy_ordered,             Recovery with random loss of every packet type,
        lossy_mix_s1, lossy_mix_s2, lossy_mix_s3,   a lost NACK_OOS in each direction
        perf_loss_large, perf_loss_small            (lossy_mix cases).
-DR-09  perf_tput_large, perf_tput_small            Goodput at 1,000 cycles of read latency, burst
-                                                   and byte credit limits.
+DR-09  perf_tput_large, perf_tput_small            Goodput at 480 to 590 cycles of read latency,
+                                                   burst and byte credit limits.
 DR-10  perf_rue, perf_rue_release                  Rate-update result within 100 cycles of every
                                                    ACK, and of an ACK that releases 100 or more
                                                    descriptors.
@@ -775,6 +782,11 @@ DR-19  perf_rue_release                            Rate-update result within 100
                                                    that releases 100 or more descriptors.
 DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
        perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
+DR-23  perf_txrate_large, perf_txrate_small,       Transmit packet rate of short pushes on random
+       perf_tput256_large, perf_tput256_small,     connections, and goodput with host reads of
+       perf_tput_large, perf_tput_small            about 1 us.
+DR-27  perf_txrate_large, perf_txrate_small,       The shared ports at the transmit rate, and the
+       timer_mgr unit test                         four reference banks against the model.
 SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
                                                    read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.

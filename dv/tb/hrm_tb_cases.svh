@@ -1213,6 +1213,7 @@ class hrm_tb_cases extends hrm_tb_perf;
       "perf_hdr":      t_perf_hdr();
       "perf_rue":      t_perf_rue();
       "perf_tput_mix": t_perf_tput_mix();
+      "perf_txrate":   t_perf_txrate();
       "perf_loss":     t_perf_loss();
       "reg_reset":     t_reg_reset();
       "rnr_storage":   t_rnr_storage();

@@ -197,6 +197,70 @@ class hrm_tb_perf extends hrm_tb_env;
   endtask
 
   // ===========================================================================
+  // Transmit packet rate with short pushes
+  // ===========================================================================
+
+  // Pushes of one length to uniformly random connections, offered faster
+  // than they can leave. The rate counts A's packets between the first and
+  // the last eighth of the phase.
+  task txrate_phase(int unsigned len, int unsigned npkt);
+    longint unsigned base = net[0].pkts_sent;
+    int unsigned     warm = npkt / 8;
+    int unsigned     size = 64 + len;
+    int unsigned     beats = (size + hrm_tb_base_pkg::BEAT_B - 1) / hrm_tb_base_pkg::BEAT_B;
+    longint unsigned t0, t1, n0, n1, last;
+    int unsigned     still;
+    real             rate, target;
+
+    for (int unsigned k = 0; k < npkt; k++) begin
+      ini[0].plan_one(pairs[rnd(0, pairs.size() - 1)], 1'b0, len);
+    end
+
+    still = 0;
+    last  = base;
+    while (net[0].pkts_sent - base < warm && still < 20000) begin
+      @(posedge vif[0].clk);
+      still = (net[0].pkts_sent == last) ? still + 1 : 0;
+      last  = net[0].pkts_sent;
+    end
+    t0 = vif[0].cycle;
+    n0 = net[0].pkts_sent;
+    while (net[0].pkts_sent - base < npkt - warm && still < 20000) begin
+      @(posedge vif[0].clk);
+      still = (net[0].pkts_sent == last) ? still + 1 : 0;
+      last  = net[0].pkts_sent;
+    end
+    t1 = vif[0].cycle;
+    n1 = net[0].pkts_sent;
+    if (n1 - base < npkt - warm) begin
+      hrm_tb_log::error($sformatf("%0d-byte pushes: A sent %0d of %0d packets", len, n1 - base,
+                                  npkt));
+      return;
+    end
+
+    rate   = (t1 > t0) ? real'(n1 - n0) / real'(t1 - t0) : 0.0;
+    target = (beats > 2) ? 1.0 / real'(beats) : 0.5;
+    $display("MEASURED transmit rate %0.3f packets per cycle with %0d-byte pushes (%0d beats) over %0d packets, target %0.3f, read latency %0d to %0d cycles, %0d read bursts at most",
+             rate, len, beats, n1 - n0, target, axi[0].lat_min, axi[0].lat_max, axi[0].max_bursts);
+    if (rate < target - 0.0005) begin
+      hrm_tb_log::error($sformatf("transmit rate %0.3f packets per cycle below %0.3f with %0d-byte pushes",
+                                  rate, target, len));
+    end
+    wait_done();
+  endtask
+
+  task t_perf_txrate();
+    int unsigned npkt = hrm_tb_knob::get("PKTS", 4 * conns);
+    bring_up();
+    make_pairs(conns);
+    setup_all();
+    txrate_phase(0, npkt);
+    txrate_phase(64, npkt);
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
   // Header rate per packet class
   // ===========================================================================
 
