@@ -1109,7 +1109,74 @@ retransmission mark of the echoed window, and the acknowledged count is the sum
 of the advances of the push-data and pull-data bases, so the latency of the
 result does not depend on how many descriptors the ACK releases.
 
-9.3 Other budgets
+9.3 Transmit path
+-----------------
+
+The transmit path sends one data packet every two cycles with short payloads
+on random connections, and a packet longer than two beats at the wire rate.
+Every packet then passes the shared ports below. The counts are per packet of
+a short push whose pick sends it alone and whose ACK acknowledges it alone,
+which is the worst case, at 0.5 packets per cycle on one end.
+
++----------------------------+----------------------------+-------------------------------+---------------+
+| Port                       | Capacity per cycle         | Uses per packet               | Per cycle     |
++============================+============================+===============================+===============+
+| Free list, initiator       | 1 fetch                    | 1                             | 0.5 of 1      |
+| offers                     |                            |                               |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| tx_ctx grants              | 1 per bank, 2 in all       | Intake LOCK 1, pick LOCK 1,   | 1.5 of 2      |
+|                            |                            | ACK job LOCK 1                |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Reference messages         | 1 per bank, 4 in all       | Send take 1, send drop 1,     | 2 of 4        |
+|                            |                            | list drop 1, transaction drop |               |
+|                            |                            | 1                             |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor static RAM,     | 1                          | Formatter 1, completion       | 1 of 1        |
+| reads                      |                            | record 1                      |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor link RAM,       | 1 (both copies take it)    | Pending-queue append 1 when   | At most 1 of  |
+| writes                     |                            | the queue is not empty,       | 1             |
+|                            |                            | outstanding-list append 1     |               |
+|                            |                            | when the list is not empty    |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor link RAM,       | 1                          | Pending-queue pop 1 when the  | At most 1 of  |
+| shared copy, reads         |                            | queue holds more than one,    | 1 with BACKs  |
+|                            |                            | loss search at most 1, bitmap |               |
+|                            |                            | walk 1 per EACK that passes   |               |
+|                            |                            | the descriptor                |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor link RAM,       | 1                          | Outstanding-list pop 1 at     | 0.5 of 1      |
+| release copy, reads        |                            | release                       |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Timer wheel issue slot     | 1 command or wheel step    | Retransmission timer arm at a | 1 of 1, 1.5   |
+|                            |                            | send from idle 1, re-arm or   | when every    |
+|                            |                            | cancel at the ACK 1 (2 for a  | re-arm moves  |
+|                            |                            | move)                         |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Timer slot lists (next and | 1 write each               | Insert: next 1, prev 1.       | As the issue  |
+| prev RAMs)                 |                            | Cancel: next 1, prev 1. Move: | slot          |
+|                            |                            | next 2, prev 2 over two       |               |
+|                            |                            | cycles. Re-arm in the same    |               |
+|                            |                            | slot: none                    |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+
+Two of these were changed to meet the rate. The reference state is kept in four
+banks, because four messages per packet filled the two banks it had. The free
+list keeps two initiator offers and refills one in the cycle it is taken,
+because one offer gave a descriptor every third cycle.
+
+The static RAM, the link RAM and the timer wheel are not split. The static
+RAM's read port is full at the rate, because the formatter and the completion
+path each read every descriptor once. The link RAM's write port and its shared
+read port reach their whole capacity in the worst case, and the
+shared reads pass it when EACKs restart the bitmap walk on every packet. The
+wheel's issue slot is full when every packet is sent from idle and every ACK
+re-arms or cancels, and it is passed when the re-arms move. A re-arm moves only
+when the new expiry lies in another slot of its level. Since every write of a
+move goes to a RAM of its own in its own cycle, no RAM port is passed within a
+command, but wheel work then waits behind commands (section 8).
+
+9.4 Other budgets
 -----------------
 
 The remaining budgets are listed below.

@@ -13,8 +13,10 @@ design checked the port structure and the error handling again. Every fault
 below was shown with a failing case and is fixed in the design. DR-01 to DR-13
 come from the first review and SR rows from the second. DR-14 to DR-20 concern
 the design as it was first integrated. Their fixes give each direction a
-pull-data window and keep the acknowledgment path at the header rate. Section
-numbers refer to the Hermanus-RDMA interface specification.
+pull-data window and keep the acknowledgment path at the header rate. DR-23
+and DR-27 concern the transmit packet rate and the shared ports behind it.
+Section numbers refer to the Hermanus-RDMA interface specification unless a row
+names the architecture description.
 
 The last column names the top-level case of the Hermanus-RDMA verification
 plan, or the unit test, that checks each fix. A case that fails against the
@@ -284,4 +286,31 @@ named without a mark passes. The findings are listed below.
 |       | cycles and admission        |          |                             |                          |
 |       | refuses three pulls in      |          |                             |                          |
 |       | four.                       |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-23 | Pushes and pulls of 256     | Medium   | The free list refills the   | perf_txrate_large and    |
+|       | bytes on 1,024 connections. |          | initiator offers every      | perf_txrate_small (fail, |
+|       | The transmit path sends     |          | cycle, the reference state  | listed as known issues), |
+|       | 0.08 packets per cycle with |          | has four banks, the intake  | perf_tput256_large,      |
+|       | its link 13% busy, where    |          | keeps eight LOCKs in        | perf_tput256_small,      |
+|       | the pool is sized for 0.37. |          | flight, tx_ctx has sixteen  | perf_tput_large,         |
+|       | The host memory answers in  |          | lock slots per bank and the | perf_tput_small          |
+|       | 20 to 60 cycles, so 64      |          | scheduler sixteen picks.    |                          |
+|       | outstanding bursts never    |          | READ_BURSTS (200 large, 50  |                          |
+|       | limit, but at 1 us they cap |          | small) covers 1 us at the   |                          |
+|       | 256-byte traffic near 130   |          | line rate with 256-byte     |                          |
+|       | Gb/s.                       |          | payloads (sections 2, 4.4). |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-27 | BACKs at one every two      | High     | The architecture            | perf_txrate_large and    |
+|       | cycles each re-arm or       |          | description counts the uses | perf_txrate_small (fail, |
+|       | cancel the retransmission   |          | of every shared port per    | listed as known issues), |
+|       | timer, and a move in a      |          | packet at the transmit rate | timer_mgr unit test      |
+|       | doubly linked slot list     |          | (section 9.3). The release  |                          |
+|       | writes four rows. One       |          | walk reads its own copy of  |                          |
+|       | packet every two cycles     |          | the link RAM, and the       |                          |
+|       | also costs a pending-queue  |          | reference state moved to    |                          |
+|       | pop and an outstanding-list |          | four banks. The static RAM, |                          |
+|       | pop, the whole read port of |          | the link RAM and the timer  |                          |
+|       | the link RAM, with nothing  |          | wheel are not split, and    |                          |
+|       | left for the walks.         |          | their worst cases are       |                          |
+|       |                             |          | stated there.               |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
