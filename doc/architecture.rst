@@ -492,7 +492,10 @@ Small structures live in flops: the data-acknowledged marks (POOL bits), the
 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
-one bit per descriptor that marks a waiting read-error report.
+one bit per descriptor that marks a waiting read-error report. On the transmit
+path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
+and the intake's eight LOCK answers hold 56 context words of 849 bits in flops
+(about 48 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
 the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
