@@ -99,9 +99,8 @@ module tb;
   logic [1:0] ds_lk_rd_valid, ds_lk_rd_ready, ds_lk_rsp_valid;
   desc_t [1:0] ds_lk_rd_desc, ds_lk_rsp_next;
   desc_kind_e [1:0] ds_lk_rsp_kind;
-  logic time_rd_ready, time_rsp_valid, ack_rd_ready, ack_rsp_valid;
+  logic time_rd_ready, time_rsp_valid;
   desc_time_t time_rsp_data;
-  desc_ack_t  ack_rsp_data;
 
   assign cs_req_wdata[1] = dut_req_wdata;
   assign cs_wr_data[1]   = dut_wr_data;
@@ -280,14 +279,6 @@ module tb;
       .time_rd_desc_i  ('0),
       .time_rsp_valid_o(time_rsp_valid),
       .time_rsp_data_o (time_rsp_data),
-      .ack_wr_valid_i  (1'b0),
-      .ack_wr_desc_i   ('0),
-      .ack_wr_data_i   ('0),
-      .ack_rd_valid_i  (1'b0),
-      .ack_rd_ready_o  (ack_rd_ready),
-      .ack_rd_desc_i   ('0),
-      .ack_rsp_valid_o (ack_rsp_valid),
-      .ack_rsp_data_o  (ack_rsp_data),
       .lk_wr_valid_i   (ds_lk_wr_valid),
       .lk_wr_ready_o   (ds_lk_wr_ready),
       .lk_wr_desc_i    (ds_lk_wr_desc),
