@@ -1162,7 +1162,8 @@ result does not depend on how many descriptors the ACK releases.
 -----------------
 
 The transmit path sends one data packet every two cycles with short payloads
-on random connections, and a packet longer than two beats at the wire rate.
+on random connections, or packets back to back at the line rate where a packet
+takes longer than two cycles on the wire.
 Every packet then passes the shared ports below. The counts are per packet of
 a short push whose pick sends it alone and whose ACK acknowledges it alone,
 which is the worst case, at 0.5 packets per cycle on one end.

@@ -655,11 +655,11 @@ perf_tput256      Both    Goodput of 256-byte pushes and pulls on 1,024  None. T
 _large, _small            connections (4 and 2 per connection), links
                           busy and packets per cycle, read latency 480
                           to 590 cycles
-perf_txrate       Both    Packets per cycle on A's link between the      0.5, or the wire rate for a
-_large, _small            first and the last eighth of 4,096 pushes to   packet over two beats (1/4 for
-                          uniformly random connections of 1,024,         64-byte pushes in the small
-                          offered at one a cycle, once with zero-length  build)
-                          and once with 64-byte payloads, read latency
+perf_txrate       Both    Packets per cycle on A's link between the      0.5, or the line rate where a
+_large, _small            first and the last eighth of 4,096 pushes to   packet takes longer on the wire
+                          uniformly random connections of 1,024,         (0.366 for zero-length and 0.183
+                          offered at one a cycle, once with zero-length  for 64-byte pushes in the small
+                          and once with 64-byte payloads, read latency   build)
                           480 to 590 cycles
 perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% without an RTO, 90% of the
                           connection), 1% drop of every packet in both   lossless goodput

@@ -210,7 +210,7 @@ class hrm_tb_perf extends hrm_tb_env;
     int unsigned     beats = (size + hrm_tb_base_pkg::BEAT_B - 1) / hrm_tb_base_pkg::BEAT_B;
     longint unsigned t0, t1, n0, n1, last;
     int unsigned     still;
-    real             rate, target;
+    real             rate, target, line_rate;
 
     for (int unsigned k = 0; k < npkt; k++) begin
       ini[0].plan_one(pairs[rnd(0, pairs.size() - 1)], 1'b0, len);
@@ -238,8 +238,11 @@ class hrm_tb_perf extends hrm_tb_env;
       return;
     end
 
-    rate   = (t1 > t0) ? real'(n1 - n0) / real'(t1 - t0) : 0.0;
-    target = (beats > 2) ? 1.0 / real'(beats) : 0.5;
+    // One packet every two cycles, or the line rate where the packet takes
+    // longer on the wire (the small build's 100 Gb/s is 23.45 bytes a cycle)
+    rate      = (t1 > t0) ? real'(n1 - n0) / real'(t1 - t0) : 0.0;
+    line_rate = real'(hrm_tb_base_pkg::LINE_MB_PER_CYCLE) / 1000.0 / real'(size);
+    target    = (line_rate < 0.5) ? line_rate : 0.5;
     $display("MEASURED transmit rate %0.3f packets per cycle with %0d-byte pushes (%0d beats) over %0d packets, target %0.3f, read latency %0d to %0d cycles, %0d read bursts at most",
              rate, len, beats, n1 - n0, target, axi[0].lat_min, axi[0].lat_max, axi[0].max_bursts);
     if (rate < target - 0.0005) begin
