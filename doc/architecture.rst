@@ -148,12 +148,12 @@ is held in the bank and granted no earlier than the cycle after the write, so
 updates to one connection never overlap. Each bank sustains one update per
 cycle, so a store sustains two.
 
-A lock takes one of the bank's LOCK_SLOTS slots (4 by default and 8 in
+A lock takes one of the bank's LOCK_SLOTS slots (4 by default and 16 in
 ``tx_ctx``), and the slot stays taken after the release until the released
 value has been written to the RAM. A CTX_LOCK waits while every slot of its
-bank is taken. The eight slots of ``tx_ctx`` cover the ACK jobs of the
-acknowledgment processor at the header rate, whose connections can all fall on
-one bank.
+bank is taken. The sixteen slots of ``tx_ctx`` cover the ACK jobs of the
+acknowledgment processor, the scheduler's picks and the intake's locks at the
+header rate, whose connections can all fall on one bank.
 
 The store gives its clients the guarantees below.
 
@@ -255,13 +255,18 @@ rate.
 3.4 Transmit path
 -----------------
 
+The scheduler runs sixteen picks at once, each on its own connection. A pick
+of a short push on a random connection sends one packet and lasts about 19
+cycles, so eight picks held the transmit path below 0.4 packets per cycle.
 A pick locks the connection in ``tx_ctx``, reads its scheduler parameters and
 its pace word, checks each window, cwnd and the pacing time, assigns PSNs for up
 to its weight in packets, pops the pending queue, appends to the outstanding
 list of the packet's window, takes the send reference and issues one
 ``tx_cmd_t`` per packet. A pick starts only with a slot of the scheduler's
 command queue reserved for its next packet, so it never holds its lock while
-the formatter is busy. After four packets, or when no slot is free, it writes
+the formatter is busy. The queue has eight slots, so at most eight picks wait
+for their first packet at once, and when the formatter is the limit the
+weights still share the port. After four packets, or when no slot is free, it writes
 the context back and locks the connection again with what is left of its
 weight, so that the acknowledgment processor never waits for a whole weight.
 
@@ -317,7 +322,11 @@ walk_psn       24    PSN of the descriptor at the cursor.
 
 The formatter reads the static descriptor fields, issues AXI4 bursts against
 its credit, realigns the read data from its host offset to byte 64 of the
-packet, and merges the header. The window flag is taken from the descriptor's
+packet, and merges the header. Up to READ_BURSTS bursts are outstanding. The
+job queues between the header build and the stream keep command order and hold
+READ_BURSTS + READ_BURSTS / 2 packets, because a packet without payload waits
+there behind the packets whose reads are outstanding. A read is issued only
+with room reserved in every queue. The window flag is taken from the descriptor's
 kind, so a packet sent again and a fill carry the window of the packet they
 stand for. Control packets take the port at packet boundaries ahead of data,
 but a waiting data packet is passed over by at most four control packets in a
@@ -402,9 +411,10 @@ are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
 
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
-window written by the scheduler at a pick (26 bits), the send time written by
-the formatter (32 bits), and a mark RAM of 2 bits that nothing writes (section
-12). The data-acknowledged marks are kept in the acknowledgment processor. The link RAM holds each descriptor's next
+window written by the scheduler at a pick (26 bits) and the send time written
+by the formatter (32 bits). The data-acknowledged marks are not in the store,
+because the acknowledgment processor keeps them in a flop vector of POOL bits.
+The link RAM holds each descriptor's next
 pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
 returns the kind of the next descriptor with every link read, so a list pop
 learns the new head's kind without a second read. A read accepted after a write
@@ -429,8 +439,8 @@ out at reduced sizes.
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Descriptor PSN, time, | 4,096 x 62        | 253,952         | 1,024 x 62        | 63,488         |
-| ack, kind             |                   |                 |                   |                |
+| Descriptor PSN, time, | 4,096 x 60        | 245,760         | 1,024 x 60        | 61,440         |
+| kind                  |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor link       | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -467,18 +477,25 @@ out at reduced sizes.
 | Formatter read-error  | 4,096 x 26        | 106,496         | 1,024 x 20        | 20,480         |
 | reports               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
+| Formatter job queues  | 299 x 459 and     | 152,737         | 74 x 459 and      | 37,616         |
+| (stream order, read   | 298 x 52          |                 | 73 x 50           |                |
+| order)                |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
 | Receive hold FIFO and | 516,096           | 516,096         | 516,096           | 516,096        |
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 47.1 Mbit |                   | about 3.3 Mbit |
+| Total                 |                   | about 47.2 Mbit |                   | about 3.3 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
-one bit per descriptor that marks a waiting read-error report.
+one bit per descriptor that marks a waiting read-error report. On the transmit
+path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
+and the intake's eight LOCK answers hold 56 context words of 849 bits in flops
+(about 48 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
 the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
@@ -511,10 +528,10 @@ teardown, or by the target layer for a pull descriptor that never reaches
 ``pdata_q``). The transaction reference is dropped by the initiator layer when
 it emits the completion record, and by the target layer once its ULP has
 answered. The send count falls when the formatter is done with the packet. The
-timer manager keeps the reference state in two banks, split by the lowest bit
-of the descriptor index. Each bank applies one message per cycle in a
-read-modify-write pipeline, so two messages of different banks are taken in
-one cycle, and a descriptor is freed, exactly once, when both references are
+timer manager keeps the reference state in four banks, split by the two lowest
+bits of the descriptor index. Each bank applies one message per cycle in a
+read-modify-write pipeline, so messages of different banks are taken in one
+cycle, and a descriptor is freed, exactly once, when both references are
 dropped and the send count is zero. Freed descriptors wait in a four-entry
 queue per bank for the free list, which takes one per cycle. A bank takes a
 drop only while its queue has a place for it and for every drop ahead of it. The
@@ -541,8 +558,10 @@ The initiator layer checks each request against ``tx_ctx`` (open state,
 generation, length), answers a failed check at once with CPL_BAD_REQ, and
 otherwise allocates a descriptor, writes its static fields and appends it under
 the lock with the next RSN. It takes at least one request every two cycles.
-Eight free descriptors are prefetched, one for each request between
-acceptance and commit, because that loop takes about eight cycles. Its
+Up to eight LOCKs are in flight, because a LOCK waits in ``tx_ctx`` behind the
+scheduler's and the acknowledgment processor's requests of its bank. Sixteen
+free descriptors are prefetched, one for each request between acceptance and
+commit and for the refill loop, and the free list refills them one per cycle. Its
 own completion-order RAM keeps each connection's open transactions in RSN order
 (head and tail per connection, a link and a record per descriptor). A completion
 event writes the record, and on an ordered connection records leave from the
@@ -1139,7 +1158,75 @@ retransmission mark of the echoed window, and the acknowledged count is the sum
 of the advances of the push-data and pull-data bases, so the latency of the
 result does not depend on how many descriptors the ACK releases.
 
-9.3 Other budgets
+9.3 Transmit path
+-----------------
+
+The transmit path sends one data packet every two cycles with short payloads
+on random connections, or packets back to back at the line rate where a packet
+takes longer than two cycles on the wire.
+Every packet then passes the shared ports below. The counts are per packet of
+a short push whose pick sends it alone and whose ACK acknowledges it alone,
+which is the worst case, at 0.5 packets per cycle on one end.
+
++----------------------------+----------------------------+-------------------------------+---------------+
+| Port                       | Capacity per cycle         | Uses per packet               | Per cycle     |
++============================+============================+===============================+===============+
+| Free list, initiator       | 1 fetch                    | 1                             | 0.5 of 1      |
+| offers                     |                            |                               |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| tx_ctx grants              | 1 per bank, 2 in all       | Intake LOCK 1, pick LOCK 1,   | 1.5 of 2      |
+|                            |                            | ACK job LOCK 1                |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Reference messages         | 1 per bank, 4 in all       | Send take 1, send drop 1,     | 2 of 4        |
+|                            |                            | list drop 1, transaction drop |               |
+|                            |                            | 1                             |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor static RAM,     | 1                          | Formatter 1, completion       | 1 of 1        |
+| reads                      |                            | record 1                      |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor link RAM,       | 1 (both copies take it)    | Pending-queue append 1 when   | At most 1 of  |
+| writes                     |                            | the queue is not empty,       | 1             |
+|                            |                            | outstanding-list append 1     |               |
+|                            |                            | when the list is not empty    |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor link RAM,       | 1                          | Pending-queue pop 1 when the  | At most 1 of  |
+| shared copy, reads         |                            | queue holds more than one,    | 1 with BACKs  |
+|                            |                            | loss search at most 1, bitmap |               |
+|                            |                            | walk 1 per EACK that passes   |               |
+|                            |                            | the descriptor                |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Descriptor link RAM,       | 1                          | Outstanding-list pop 1 at     | 0.5 of 1      |
+| release copy, reads        |                            | release                       |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Timer wheel issue slot     | 1 command or wheel step    | Retransmission timer arm at a | 1 of 1, 1.5   |
+|                            |                            | send from idle 1, re-arm or   | when every    |
+|                            |                            | cancel at the ACK 1 (2 for a  | re-arm moves  |
+|                            |                            | move)                         |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+| Timer slot lists (next and | 1 write each               | Insert: next 1, prev 1.       | As the issue  |
+| prev RAMs)                 |                            | Cancel: next 1, prev 1. Move: | slot          |
+|                            |                            | next 2, prev 2 over two       |               |
+|                            |                            | cycles. Re-arm in the same    |               |
+|                            |                            | slot: none                    |               |
++----------------------------+----------------------------+-------------------------------+---------------+
+
+Two of these were changed to meet the rate. The reference state is kept in four
+banks, because four messages per packet filled the two banks it had. The free
+list keeps two initiator offers and refills one in the cycle it is taken,
+because one offer gave a descriptor every third cycle.
+
+The static RAM, the link RAM and the timer wheel are not split. The static
+RAM's read port is full at the rate, because the formatter and the completion
+path each read every descriptor once. The link RAM's write port and its shared
+read port reach their whole capacity in the worst case, and the
+shared reads pass it when EACKs restart the bitmap walk on every packet. The
+wheel's issue slot is full when every packet is sent from idle and every ACK
+re-arms or cancels, and it is passed when the re-arms move. A re-arm moves only
+when the new expiry lies in another slot of its level. Since every write of a
+move goes to a RAM of its own in its own cycle, no RAM port is passed within a
+command, but wheel work then waits behind commands (section 8).
+
+9.4 Other budgets
 -----------------
 
 The remaining budgets are listed below.
@@ -1151,8 +1238,10 @@ Transmit goodput, large  4 KB payload and a 64-byte header are 33 beats of 128 b
                          Gb/s against 380 Gb/s (95% of 400).
 Transmit goodput, small  130 beats of 32 bytes, at most 134 Gb/s against 95 Gb/s.
 AXI4 read                128 KB outstanding covers 2.6 us (1,398 cycles) of read latency at 400
-                         Gb/s. 32 KB covers the same at 100 Gb/s. 64 bursts cover 4 KB payloads
-                         split at 4 KB boundaries.
+                         Gb/s. 32 KB covers the same at 100 Gb/s. READ_BURSTS covers 1 us of
+                         latency at the line rate with 256-byte payloads, one burst each: 400 Gb/s
+                         for 1 us is 50,000 bytes or 195 payloads (200 bursts), and 100 Gb/s is 49
+                         (50 bursts).
 Rate-update latency      Parse 6, the ACK job's first tx_ctx read about 5 (grant and a response 3
                          cycles later), building the event 1, engine 19 and parameter write 2 make
                          about 33 cycles, and about 37 for an event that waits behind one of its

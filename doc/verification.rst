@@ -624,8 +624,8 @@ Case              Build   Figure                                         Target
 ================  ======  =============================================  ==================================
 perf_tput_large   Large   Push payload delivered at B between 10% and    380 Gb/s (95% of 400)
                           90% of 4,096 pushes of 4 KB on 1,024
-                          connections, read latency 1,000 to 1,100
-                          cycles, no stalls
+                          connections, read latency 480 to 590
+                          cycles (about 1 us), no stalls
 perf_tput_small   Small   The same with 2,048 pushes                     95 Gb/s (95% of 100)
 perf_hdr_small    Small   Packets accepted per cycle on RX, 4,096        0.5, and every packet
                           zero-length pushes back to back to all 1,024   delivered
@@ -653,7 +653,14 @@ _large, _small                                                           back to
                                                                          completed
 perf_tput256      Both    Goodput of 256-byte pushes and pulls on 1,024  None. The line names the limit.
 _large, _small            connections (4 and 2 per connection), links
-                          busy and packets per cycle
+                          busy and packets per cycle, read latency 480
+                          to 590 cycles
+perf_txrate       Both    Packets per cycle on A's link between the      0.5, or the line rate where a
+_large, _small            first and the last eighth of 4,096 pushes to   packet takes longer on the wire
+                          uniformly random connections of 1,024,         (0.366 for zero-length and 0.183
+                          offered at one a cycle, once with zero-length  for 64-byte pushes in the small
+                          and once with 64-byte payloads, read latency   build)
+                          480 to 590 cycles
 perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% without an RTO, 90% of the
                           connection), 1% drop of every packet in both   lossless goodput
                           directions, unordered then ordered: losses
@@ -691,8 +698,8 @@ use and the packet rate, and names the first limit that applies: the line rate
 of a link that is 90% busy, the header rate at 0.45 packets per cycle, the
 acknowledgment path when a push completes more than 1,000 cycles after the ACK
 that acknowledged it, the descriptor pool when the open transactions average three quarters of the
-descriptors above the reserve, and the host reads when 64 bursts were
-outstanding. Where none applies, the line says so and gives the open
+descriptors above the reserve, and the host reads when READ_BURSTS bursts
+were outstanding. Where none applies, the line says so and gives the open
 transactions, the read bursts and the time from ACK to completion.
 
 The header-rate packets are written onto B's receive port by the testbench,
@@ -744,8 +751,8 @@ DR-07  perf_hdr_small, perf_hdr_large and the      Header rate with random conne
 DR-08  lossy_unordered, lossy_ordered,             Recovery with random loss of every packet type,
        lossy_mix_s1, lossy_mix_s2, lossy_mix_s3,   a lost NACK_OOS in each direction
        perf_loss_large, perf_loss_small            (lossy_mix cases).
-DR-09  perf_tput_large, perf_tput_small            Goodput at 1,000 cycles of read latency, burst
-                                                   and byte credit limits.
+DR-09  perf_tput_large, perf_tput_small            Goodput at 480 to 590 cycles of read latency,
+                                                   burst and byte credit limits.
 DR-10  perf_rue, perf_rue_release                  Rate-update result within 100 cycles of every
                                                    ACK, and of an ACK that releases 100 or more
                                                    descriptors.
@@ -775,6 +782,11 @@ DR-19  perf_rue_release                            Rate-update result within 100
                                                    that releases 100 or more descriptors.
 DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
        perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
+DR-23  perf_txrate_large, perf_txrate_small,       Transmit packet rate of short pushes on random
+       perf_tput256_large, perf_tput256_small,     connections, and goodput with host reads of
+       perf_tput_large, perf_tput_small            about 1 us.
+DR-27  perf_txrate_large, perf_txrate_small,       The shared ports at the transmit rate, and the
+       timer_mgr unit test                         four reference banks against the model.
 SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
                                                    read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
@@ -961,12 +973,12 @@ The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  
                                       (WIN 64)
 The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  2 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            190 s
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            258 s
 before it is freed, the two offers    (POOL 4)
 never hold one descriptor, and the
 free count equals POOL less the
 descriptors owned and the initiator
-offer held
+offers held
 A parked pull is re-delivered only    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Complete, depth 6   38 s
 when its RSN is the expected one,     (NUM_CONN 2, DATA_WIN
 every delivery continues the RSN      8, REQ_WIN 8, four
@@ -1024,7 +1036,7 @@ cycle, and a request that waits the
 whole bound
 ====================================  =======================  ===============  ==================  =====
 
-The free count holds an initiator offer from its fetch, so a free always finds
+The free count holds the initiator offers from their fetch, so a free always finds
 room in the recycle queue once the count matches. Since the proof assumes that
 only an owned descriptor is freed, a free of a free descriptor cannot occur
 while the ports keep that rule.

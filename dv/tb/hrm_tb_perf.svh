@@ -174,9 +174,10 @@ class hrm_tb_perf extends hrm_tb_env;
     end else if (real'(open_sum) >= 0.75 * real'(cycles) * (hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8)) begin
       limit = $sformatf("the descriptor pool, %0.0f transactions open on average of %0d descriptors above the reserve",
                         real'(open_sum) / real'(cycles), hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8);
-    end else if (axi[0].max_bursts >= 64 || axi[1].max_bursts >= 64) begin
-      limit = $sformatf("the host reads, 64 bursts outstanding over a read latency of %0d to %0d cycles",
-                        axi[0].lat_min, axi[0].lat_max);
+    end else if (axi[0].max_bursts >= hrm_tb_base_pkg::READ_BURSTS ||
+                 axi[1].max_bursts >= hrm_tb_base_pkg::READ_BURSTS) begin
+      limit = $sformatf("the host reads, %0d bursts outstanding over a read latency of %0d to %0d cycles",
+                        hrm_tb_base_pkg::READ_BURSTS, axi[0].lat_min, axi[0].lat_max);
     end else begin
       limit = $sformatf({"none seen at the ports (links, header rate, acknowledgment path, pool, host reads), %0.0f ",
                          "transactions open on average, read latency %0d to %0d cycles, %0d read bursts at most, ",
@@ -191,6 +192,73 @@ class hrm_tb_perf extends hrm_tb_env;
              100.0 * occupancy[0], 100.0 * occupancy[1], pkt_rate[0], pkt_rate[1], limit);
     if (model.cpl_count[0] < total * 9 / 10) return;
     wait_done();
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Transmit packet rate with short pushes
+  // ===========================================================================
+
+  // Pushes of one length to uniformly random connections, offered faster
+  // than they can leave. The rate counts A's packets between the first and
+  // the last eighth of the phase.
+  task txrate_phase(int unsigned len, int unsigned npkt);
+    longint unsigned base = net[0].pkts_sent;
+    int unsigned     warm = npkt / 8;
+    int unsigned     size = 64 + len;
+    int unsigned     beats = (size + hrm_tb_base_pkg::BEAT_B - 1) / hrm_tb_base_pkg::BEAT_B;
+    longint unsigned t0, t1, n0, n1, last;
+    int unsigned     still;
+    real             rate, target, line_rate;
+
+    for (int unsigned k = 0; k < npkt; k++) begin
+      ini[0].plan_one(pairs[rnd(0, pairs.size() - 1)], 1'b0, len);
+    end
+
+    still = 0;
+    last  = base;
+    while (net[0].pkts_sent - base < warm && still < 20000) begin
+      @(posedge vif[0].clk);
+      still = (net[0].pkts_sent == last) ? still + 1 : 0;
+      last  = net[0].pkts_sent;
+    end
+    t0 = vif[0].cycle;
+    n0 = net[0].pkts_sent;
+    while (net[0].pkts_sent - base < npkt - warm && still < 20000) begin
+      @(posedge vif[0].clk);
+      still = (net[0].pkts_sent == last) ? still + 1 : 0;
+      last  = net[0].pkts_sent;
+    end
+    t1 = vif[0].cycle;
+    n1 = net[0].pkts_sent;
+    if (n1 - base < npkt - warm) begin
+      hrm_tb_log::error($sformatf("%0d-byte pushes: A sent %0d of %0d packets", len, n1 - base,
+                                  npkt));
+      return;
+    end
+
+    // One packet every two cycles, or the line rate where the packet takes
+    // longer on the wire (the small build's 100 Gb/s is 23.45 bytes a cycle)
+    rate      = (t1 > t0) ? real'(n1 - n0) / real'(t1 - t0) : 0.0;
+    line_rate = real'(hrm_tb_base_pkg::LINE_MB_PER_CYCLE) / 1000.0 / real'(size);
+    target    = (line_rate < 0.5) ? line_rate : 0.5;
+    $display("MEASURED transmit rate %0.3f packets per cycle with %0d-byte pushes (%0d beats) over %0d packets, target %0.3f, read latency %0d to %0d cycles, %0d read bursts at most",
+             rate, len, beats, n1 - n0, target, axi[0].lat_min, axi[0].lat_max, axi[0].max_bursts);
+    if (rate < target - 0.0005) begin
+      hrm_tb_log::error($sformatf("transmit rate %0.3f packets per cycle below %0.3f with %0d-byte pushes",
+                                  rate, target, len));
+    end
+    wait_done();
+  endtask
+
+  task t_perf_txrate();
+    int unsigned npkt = hrm_tb_knob::get("PKTS", 4 * conns);
+    bring_up();
+    make_pairs(conns);
+    setup_all();
+    txrate_phase(0, npkt);
+    txrate_phase(64, npkt);
     quiesce();
     phase_checks(1'b1);
   endtask

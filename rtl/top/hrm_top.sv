@@ -14,6 +14,7 @@ module hrm_top
   parameter int unsigned DATA_W        = 256,
   parameter int unsigned MTU           = 9216,
   parameter int unsigned READ_CREDIT_B = 32768,
+  parameter int unsigned READ_BURSTS   = 64,
   parameter int unsigned TGT_SLOTS     = 64
 ) (
   input  logic                   clk_i,
@@ -106,7 +107,7 @@ module hrm_top
   localparam int unsigned TX_CTX_W  = $bits(tx_ctx_t);
   localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam int unsigned TX_CLI    = 5;
-  localparam int unsigned TX_LOCKS  = 8;
+  localparam int unsigned TX_LOCKS  = 16;
   localparam int unsigned RX_CLI    = 4;
   localparam int unsigned STAT_SRCS = 8;
   localparam int unsigned ERR_SRCS  = 5;
@@ -301,8 +302,9 @@ module hrm_top
   // Connection context stores
   // ===========================================================================
 
-  // The ACK jobs of a header-rate stream hold up to eight tx_ctx locks, and
-  // their connections fall on either bank, so each bank has eight slots
+  // The ACK jobs of a header-rate stream hold up to eight tx_ctx locks, the
+  // scheduler's picks up to sixteen and the intake up to eight, and their
+  // connections fall on either bank, so each bank has sixteen slots
   hrm_ctx_store #(
     .NUM_CONN    (NUM_CONN),
     .WIDTH       (TX_CTX_W),
@@ -378,14 +380,6 @@ module hrm_top
     .time_rd_desc_i   (time_rd_desc),
     .time_rsp_valid_o (time_rsp_valid),
     .time_rsp_data_o  (time_rsp_data),
-    .ack_wr_valid_i   (ack_wr_valid),
-    .ack_wr_desc_i    (ack_wr_desc),
-    .ack_wr_data_i    (ack_wr_data),
-    .ack_rd_valid_i   (ack_rd_valid),
-    .ack_rd_ready_o   (ack_rd_ready),
-    .ack_rd_desc_i    (ack_rd_desc),
-    .ack_rsp_valid_o  (ack_rsp_valid),
-    .ack_rsp_data_o   (ack_rsp_data),
     .lk_wr_valid_i    (lk_wr_valid),
     .lk_wr_ready_o    (lk_wr_ready),
     .lk_wr_desc_i     (lk_wr_desc),
@@ -612,7 +606,8 @@ module hrm_top
     .POOL          (POOL),
     .DATA_W        (DATA_W),
     .MTU           (MTU),
-    .READ_CREDIT_B (READ_CREDIT_B)
+    .READ_CREDIT_B (READ_CREDIT_B),
+    .READ_BURSTS   (READ_BURSTS)
   ) u_tx_fmt (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
@@ -885,6 +880,15 @@ module hrm_top
   assign report        = done_valid ? tx_done : tmo_rpt;
   assign done_ready    = report_ready;
   assign tmo_rpt_ready = !done_valid && report_ready;
+
+  // The descriptor store has no mark RAM, so the processor's mark port
+  // is never answered
+  logic unused_ack_mark;
+
+  assign ack_rd_ready    = 1'b0;
+  assign ack_rsp_valid   = 1'b0;
+  assign ack_rsp_data    = '0;
+  assign unused_ack_mark = ^{ack_wr_valid, ack_wr_desc, ack_wr_data, ack_rd_valid, ack_rd_desc};
 
   hrm_ack_proc #(
     .NUM_CONN (NUM_CONN),
