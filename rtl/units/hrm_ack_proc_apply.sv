@@ -409,7 +409,7 @@ module hrm_ack_proc_apply
 
   `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tmr_room, tmr_push |-> tmr_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_two_cycles, p_valid_q |-> !go_i, clk_i, rst_ni)
+  `HRM_ASSERT(a_entry_two_cycles, p_valid_q && go_i |-> (idx_i != p_idx_q), clk_i, rst_ni)
   for (genvar w = 0; w < NUM_WIN; w++) begin : g_range_checks
     `HRM_ASSERT(a_in_range, p_valid_q |-> (p_in_q[w] == (p_adv_q[w] <= p_out_q[w])), clk_i, rst_ni)
   end

@@ -196,7 +196,7 @@ module hrm_ack_proc_rel
   assign ack_ready_o = ack_join || ack_alloc;
 
   // ===========================================================================
-  // Lock requests, one entry at a time
+  // Lock requests
   // ===========================================================================
 
   // An entry may lock once no other entry and not the serial engine works on
@@ -221,8 +221,24 @@ module hrm_ack_proc_rel
     end
   end
 
-  assign req_any = (is_req != '0);
-  assign promote = req_any ? '0 : (may_lock & (~may_lock + 1'b1));
+  // One entry presents its request. The next one is chosen round robin in
+  // the cycle the store takes it, so a lock can be requested every cycle.
+  logic            req_load;
+  logic [JOBS-1:0] lock_grant;
+
+  assign req_any  = (is_req != '0);
+  assign req_load = !req_any || ctx_req_ready_i;
+  assign promote  = req_load ? lock_grant : '0;
+
+  hrm_rr_arb #(
+      .N(JOBS)
+  ) u_lock_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (may_lock),
+      .advance_i(req_load),
+      .grant_o  (lock_grant)
+  );
 
   logic [JOB_W-1:0] req_idx;
   always_comb begin
@@ -262,10 +278,9 @@ module hrm_ack_proc_rel
   );
 
   // ===========================================================================
-  // ===========================================================================
   // ACK application: offsets, checks and new bases, then counts and events.
-  // One ACK every two cycles, so the bases written by the second stage are
-  // read by the first stage of the next ACK.
+  // One ACK a cycle, but an entry waits a cycle after its own, because the
+  // bases written by the second stage are read by the first stage.
   // ===========================================================================
 
   // Stages of the application
@@ -309,10 +324,13 @@ module hrm_ack_proc_rel
 
   // The entry to apply is chosen a cycle ahead from the requests expected
   // then, so the context select comes from a register. An ACK that joins or
-  // a lock that answers counts already, which keeps one ACK every two cycles
-  // for a connection. The choice is checked again when it is taken.
+  // a lock that answers counts already. The entry applied now is left out,
+  // and the choice is checked again when it is taken. The round-robin mask
+  // moves past the entry that was applied, not past the next choice.
   logic [JOBS-1:0] app_want;
   logic [JOBS-1:0] app_pick_q;
+  logic [JOBS-1:0] app_mask_q;
+  logic [JOBS-1:0] app_above;
   logic [JOB_W-1:0] app_idx_q;
   logic [JOB_W-1:0] app_idx;
 
@@ -320,30 +338,25 @@ module hrm_ack_proc_rel
     for (int unsigned e = 0; e < JOBS; e++) begin
       app_req[e]  = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
       app_want[e] = ((state_q[e] == E_HELD) || (ctx_rsp_valid_i && (ctx_rsp_tag_i == JOB_W'(e)))) &&
-                    ((pend_q[e] && !(app_go && app_pick_q[e])) || (ack_valid_i && join_hit[e])) &&
-                    !scan_flight[e];
+                    (pend_q[e] || (ack_valid_i && join_hit[e])) &&
+                    !(app_go && app_pick_q[e]) && !scan_flight[e];
     end
   end
 
-  assign app_go  = !p_valid && app_room && ((app_req & app_pick_q) != '0);
-  assign app_idx = app_idx_q;
-
-  hrm_rr_arb #(
-      .N(JOBS)
-  ) u_app_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (app_want),
-      .advance_i(app_go),
-      .grant_o  (app_grant)
-  );
+  assign app_go    = app_room && ((app_req & app_pick_q) != '0) && !(p_valid && (p_idx == app_idx_q));
+  assign app_idx   = app_idx_q;
+  assign app_above = app_want & app_mask_q;
+  assign app_grant = (app_above != '0) ? (app_above & (~app_above + 1'b1)) :
+                                         (app_want & (~app_want + 1'b1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       app_pick_q <= '0;
+      app_mask_q <= '1;
       app_idx_q  <= '0;
     end else begin
       app_pick_q <= app_grant;
+      if (app_go) app_mask_q <= ~((app_pick_q << 1) - 1'b1) & ~app_pick_q;
       for (int unsigned e = 0; e < JOBS; e++) begin
         if (app_grant[e]) app_idx_q <= JOB_W'(e);
       end
@@ -1033,14 +1046,26 @@ module hrm_ack_proc_rel
   conn_t   wr_conn_q;
   tx_ctx_t wr_data_q;
 
-  assign wr_take  = !wr_valid_q || ctx_wr_ready_i;
-  assign wr_grant = wr_take ? (wb_ready & (~wb_ready + 1'b1)) : '0;
-
+  logic [JOBS-1:0] wb_grant;
   logic [JOB_W-1:0] wb_idx;
+
+  assign wr_take  = !wr_valid_q || ctx_wr_ready_i;
+  assign wr_grant = wr_take ? wb_grant : '0;
+
+  hrm_rr_arb #(
+      .N(JOBS)
+  ) u_wb_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wb_ready),
+      .advance_i(wr_take),
+      .grant_o  (wb_grant)
+  );
+
   always_comb begin
     wb_idx = '0;
-    for (int e = JOBS - 1; e >= 0; e--) begin
-      if (wb_ready[e]) wb_idx = JOB_W'(e);
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      if (wb_grant[e]) wb_idx = JOB_W'(e);
     end
   end
 
@@ -1114,7 +1139,7 @@ module hrm_ack_proc_rel
           state_q[e] <= E_WAIT;
           open_q[e]  <= 1'b1;
           pend_q[e]  <= 1'b1;
-          if (!slow_on_ack && (same_conn == '0) && !req_any && (may_lock == '0)) begin
+          if (!slow_on_ack && (same_conn == '0) && req_load && (may_lock == '0)) begin
             state_q[e] <= E_REQ;
           end
         end
