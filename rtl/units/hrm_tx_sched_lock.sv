@@ -80,15 +80,20 @@ module hrm_tx_sched_lock
 
   assign elig = req_i & ~conflict;
 
-  hrm_rr_arb #(
-      .N(NUM_REQ)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (elig),
-      .advance_i(fire),
-      .grant_o  (grant)
-  );
+  // Round robin that moves past the request taken. A presented request can
+  // differ from the current choice, so the mask follows the one that went.
+  logic [NUM_REQ-1:0] mask_q, above, taken;
+
+  assign above = elig & mask_q;
+  assign grant = (above != '0) ? (above & (~above + 1'b1)) : (elig & (~elig + 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else if (fire) begin
+      mask_q <= ~((taken << 1) - 1'b1) & ~taken;
+    end
+  end
 
   always_comb begin
     gid = '0;
@@ -107,7 +112,8 @@ module hrm_tx_sched_lock
   assign take_id_o       = id;
 
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_take
-    assign take_o[r] = fire && (id == IDW'(r));
+    assign taken[r]  = (id == IDW'(r));
+    assign take_o[r] = fire && taken[r];
   end
 
   // Response routing, in request order
@@ -199,5 +205,7 @@ module hrm_tx_sched_lock
   `HRM_ASSERT(a_tag_bound, tag_count <= $bits(tag_count)'(TAGS), clk_i, rst_ni)
   `HRM_ASSERT(a_one_lock_per_conn, fire |-> ((take_o & conflict) == '0), clk_i, rst_ni)
   `HRM_ASSERT(a_id_range, ctx_req_valid_o |-> (32'(id) < NUM_REQ), clk_i, rst_ni)
+  `HRM_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)
+  `HRM_ASSERT(a_grant_eligible, (grant & ~elig) == '0, clk_i, rst_ni)
 
 endmodule
