@@ -58,6 +58,8 @@ ${HRM_ROOT}/rtl/units/hrm_ack_gen.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_merge.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_hold.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_walk.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_loss.sv

@@ -54,6 +54,14 @@ package hrm_ack_proc_pkg;
     logic               base_rx;   // push at the push-data base received
   } ack_job_t;
 
+  // What a walk does with the link port: release the head, apply the
+  // bitmaps (mark) or look for lost packets (loss)
+  typedef enum logic [1:0] {
+    M_REL  = 2'd0,
+    M_MARK = 2'd1,
+    M_LOSS = 2'd2
+  } walk_mode_e;
+
   // Jobs of the serial engine
   typedef enum logic [2:0] {
     J_NACK = 3'd1,

@@ -1,0 +1,803 @@
+// =============================================================================
+// hrm_ack_proc_walk.sv : release, mark and loss walks of the job entries
+// =============================================================================
+
+`include "hrm_assert.svh"
+
+module hrm_ack_proc_walk
+  import hrm_pkg::*;
+  import hrm_ack_proc_pkg::*;
+#(
+    parameter  int unsigned POOL   = 1024,
+    parameter  int unsigned JOBS   = 8,
+    localparam int unsigned JOB_W  = (JOBS > 1) ? $clog2(JOBS) : 1,
+    localparam int unsigned WALKS  = JOBS * NUM_WIN,
+    localparam int unsigned REM_W  = DWIN_W + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Job entries and their held contexts
+    input logic                                 [   JOBS-1:0] held_i,
+    input logic                                 [   JOBS-1:0] load_i,
+    input logic                                 [   JOBS-1:0] app_hold_i,
+    input conn_t                                [   JOBS-1:0] conn_i,
+    input tx_ctx_t                              [   JOBS-1:0] ctx_i,
+    input kept_t   [JOBS-1:0][NUM_WIN-1:0]                    kept_i,
+
+    // Applied ACK
+    input logic                              p_valid_i,
+    input logic    [  JOB_W-1:0]             p_idx_i,
+    input logic    [NUM_WIN-1:0]             p_ok_i,
+    input logic    [NUM_WIN-1:0]             p_kept_hit_i,
+    input logic    [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt_i,
+    input logic    [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_i,
+    input logic    [NUM_WIN-1:0][DWIN_W-1:0] p_behind_i,
+    input ack_bm_t                           p_bm_i,
+    input logic                              p_base_rx_i,
+    input logic                              q_valid_i,
+    input logic    [  JOB_W-1:0]             q_idx_i,
+    input seq_t    [NUM_WIN-1:0]             q_adv_i,
+
+    // Reorder timer arms
+    input logic [WALKS-1:0] loss_stop_i,
+    input logic [ JOBS-1:0] rearm_i,
+
+    // Steps granted, for the held contexts
+    output logic                   walk_go_o,
+    output logic       [WALKS-1:0] walk_grant_o,
+    output logic       [WALKS-1:0] walk_step_o,
+    output walk_mode_e [WALKS-1:0] walk_mode_o,
+    output desc_t      [WALKS-1:0] walk_desc_o,
+    output logic       [WALKS-1:0] walk_tail_o,
+    output logic       [WALKS-1:0] walk_flag_o,
+    output logic       [WALKS-1:0] walk_lost_o,
+    output logic       [WALKS-1:0] head_pass_o,
+    output logic       [WALKS-1:0] rewind_o,
+    output logic       [WALKS-1:0] stop_want_o,
+    output logic       [WALKS-1:0] stop_wait_o,
+    output logic       [WALKS-1:0] head_ld_o,
+    output desc_t                  head_next_o,
+    output seq_t                   loss_psn_o,
+
+    // Entry status
+    output logic [JOBS-1:0]               scan_flight_o,
+    output logic [JOBS-1:0]               scans_idle_o,
+    output logic [JOBS-1:0]               walks_done_o,
+    output logic [JOBS-1:0][NUM_WIN-1:0] resend_o,
+    output logic [JOBS-1:0][NUM_WIN-1:0] cursor_o,
+
+    // Data-acknowledged marks of the descriptors
+    input  logic  [POOL-1:0] acked_i,
+    output logic             mark_valid_o,
+    output desc_t            mark_desc_o,
+
+    // Send times of the descriptors
+    output logic       time_rd_valid_o,
+    input  logic       time_rd_ready_i,
+    output desc_t      time_rd_desc_o,
+    input  logic       time_rsp_valid_i,
+    input  desc_time_t time_rsp_data_i,
+
+    // Packets declared lost
+    output logic      loss_valid_o,
+    input  logic      loss_ready_i,
+    output retx_req_t loss_cmd_o,
+    output logic      loss_evt_o,
+
+    // Private link port of the descriptor store
+    output logic       rl_rd_valid_o,
+    output desc_t      rl_rd_desc_o,
+    output logic       rl_rd_self_o,
+    input  logic       rl_rsp_valid_i,
+    input  desc_t      rl_rsp_next_i,
+    input  desc_kind_e rl_rsp_kind_i,
+
+    // List references and completions
+    output logic     ref_valid_o,
+    input  logic     ref_ready_i,
+    output ref_msg_t ref_o,
+    output logic     cpl_valid_o,
+    input  logic     cpl_ready_i,
+    output cpl_evt_t cpl_o
+);
+
+  localparam int unsigned WALK_W = (WALKS > 1) ? $clog2(WALKS) : 1;
+  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
+
+  // ===========================================================================
+  // Walk state
+  // ===========================================================================
+
+  logic [NUM_WIN-1:0][REM_W-1:0] remain_q[JOBS];
+  logic [NUM_WIN-1:0] busy_q[JOBS];
+  logic [NUM_WIN-1:0] kind_ok_q[JOBS];
+  desc_kind_e [NUM_WIN-1:0] kind_q[JOBS];
+  logic [NUM_WIN-1:0] resend_q[JOBS];
+  logic [NUM_WIN-1:0] cursor_q[JOBS];  // walk passed the resend cursor
+  logic [JOBS-1:0] tm_flight;
+  logic [JOBS-1:0] scan_flight;  // a scan read of the entry is in flight
+  logic [2:0] ref_count;
+  logic [2:0] cpl_count;
+
+  // Bitmaps and reach of the last ACK applied, per entry
+  ack_bm_t bm_q[JOBS];
+  logic [JOBS-1:0] base_rx_q;
+  logic [NUM_WIN-1:0][DWIN_W-1:0] mtgt_q[JOBS];
+  logic [NUM_WIN-1:0][DWIN_W-1:0] ltgt_q[JOBS];
+  logic [NUM_WIN-1:0] lstop_q[JOBS];  // loss search stopped
+  logic [NUM_WIN-1:0][DWIN_W-1:0] behind_q[JOBS];
+  logic [NUM_WIN-1:0] rewind_ok_q[JOBS];  // compare behind_q once
+  logic evt_sent_q[JOBS];  // a lost packet had its event
+
+  // Marks of the head and of the scan candidates, taken with their link
+  // answers. Only the walk of a window marks its descriptors, and never the
+  // head, so a mark taken this way stays current until the step.
+  logic [NUM_WIN-1:0] hd_flag_q[JOBS];
+  logic [NUM_WIN-1:0] mk_flag_q[JOBS];
+  logic [NUM_WIN-1:0] ls_flag_q[JOBS];
+  logic ans_flag;
+  logic [WALKS-1:0] walk_flag;
+
+  // Next descriptor of a scan, read and waiting for its step
+  logic [NUM_WIN-1:0] mk_ok_q[JOBS];
+  desc_t [NUM_WIN-1:0] mk_desc_q[JOBS];
+  desc_kind_e [NUM_WIN-1:0] mk_kind_q[JOBS];
+  logic [NUM_WIN-1:0] ls_ok_q[JOBS];
+  desc_t [NUM_WIN-1:0] ls_desc_q[JOBS];
+  desc_kind_e [NUM_WIN-1:0] ls_kind_q[JOBS];
+  logic [NUM_WIN-1:0] ls_tm_q[JOBS];  // send time read in flight
+  logic [NUM_WIN-1:0] ls_sent_ok_q[JOBS];
+  time_t [NUM_WIN-1:0] ls_sent_q[JOBS];
+  logic [NUM_WIN-1:0] ls_late_q[JOBS];  // sent REG_REORDER before the RACK time
+
+  // Link answers come two cycles after the read
+  logic rl_v1_q;
+  logic rl_v2_q;
+  logic [JOB_W-1:0] rl_e1_q;
+  logic [JOB_W-1:0] rl_e2_q;
+  win_e rl_w1_q;
+  win_e rl_w2_q;
+  logic rl_s1_q;
+  logic rl_s2_q;
+  walk_mode_e rl_m1_q;
+  walk_mode_e rl_m2_q;
+  desc_t rl_d1_q;
+  desc_t rl_d2_q;
+
+  logic ref_in_ready;
+  logic cpl_in_ready;
+
+  logic [WALKS-1:0] walk_req;
+  logic [WALKS-1:0] walk_grant;
+  logic walk_go;
+  walk_mode_e walk_mode[WALKS];
+  logic [WALKS-1:0] walk_step;  // releases, marks or passes a descriptor
+  logic [WALKS-1:0] walk_rd;  // reads a link
+  logic [WALKS-1:0] walk_self;  // reads the kind of the descriptor itself
+  desc_t walk_desc[WALKS];  // descriptor stepped over or read
+  desc_kind_e walk_kind[WALKS];
+  logic [WALKS-1:0] walk_tail;
+  logic [WALKS-1:0] walk_cpl;
+  logic [WALKS-1:0] walk_lost;
+  logic [WALKS-1:0] head_pass;  // a scan passes the head, which no bit reports
+  logic [WALKS-1:0] rewind;  // the mark walk starts again from the head
+    logic [WALKS-1:0] stop_want;  // the search stops at a packet not yet lost
+  logic [WALKS-1:0] stop_wait;  // and waits for the reorder window
+  logic [WALKS-1:0] tm_req;
+  logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
+  logic [WALKS-1:0] scan_on_k;
+
+  function automatic logic bit_at(logic [EACK_DATA_BM-1:0] bits, logic [DWIN_W-1:0] count);
+    // Bit of the packet count places after the base, which is bit count - 1
+    automatic logic [DWIN_W-1:0] i;
+    i = count - 1'b1;
+    return (count != '0) && (i < DWIN_W'(EACK_DATA_BM)) && bits[i[BM_IDX_W-1:0]];
+  endfunction
+
+  always_comb begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        automatic int unsigned k = e * NUM_WIN + w;
+        automatic tx_win_t win;
+        automatic logic answer, ans_rel, ans_mark, ans_loss;
+        automatic logic held, scan_on, free_port, exempt;
+        automatic logic rel_on, rel_step;
+        automatic desc_t rel_head;
+        automatic logic mark_on, mark_have, mark_bit, mark_cpl_d, mark_flag;
+        automatic desc_t mark_desc;
+        automatic desc_kind_e mark_kind;
+        automatic logic loss_on, loss_have, loss_bit, loss_seen, loss_lost, loss_flag;
+        automatic desc_t loss_desc;
+        automatic desc_kind_e loss_kind;
+        automatic logic [DWIN_W-1:0] mtgt;
+        automatic logic [DWIN_W-1:0] ltgt;
+
+        win = ctx_i[e].win[w];
+        mtgt = mtgt_q[e][w];
+        ltgt = ltgt_q[e][w];
+        // The store answers exactly two cycles after the read, so the
+        // registered read valid stands for the answer valid
+        answer = rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+        ans_rel = answer && (rl_m2_q == M_REL);
+        ans_mark = answer && (rl_m2_q == M_MARK);
+        ans_loss = answer && (rl_m2_q == M_LOSS);
+        held = held_i[e];
+        free_port = answer || !busy_q[e][w];
+
+        // Release
+        rel_on = held && (remain_q[e][w] != '0);
+        rel_head = (ans_rel && !rl_s2_q) ? rl_rsp_next_i : win.out.head;
+        rel_step = ans_rel || kind_ok_q[e][w];
+
+        // Scans wait for the release and for the application of an ACK
+        scan_on = held && !rel_on && !app_hold_i[e];
+        scan_on_k[k] = scan_on;
+        exempt = win.refused || win.resend || resend_q[e][w] ||
+            (kept_i[e][w].waiting && seq_le(win.una, kept_i[e][w].psn) &&
+             seq_lt(kept_i[e][w].psn, win.next));
+
+        mark_on = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
+        rewind[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
+                    (behind_q[e][w] > win.mark_acked);
+        mark_have = ans_mark || mk_ok_q[e][w];
+        mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
+        mark_kind = ans_mark ? rl_rsp_kind_i : mk_kind_q[e][w];
+        mark_flag = ans_mark ? ans_flag : mk_flag_q[e][w];
+        mark_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt);
+        mark_cpl_d = mark_bit && !mark_flag;
+
+        loss_on   = scan_on && !mark_on && !rewind_ok_q[e][w] && !exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt);
+        // A link answer steps on at once only past a packet the bitmaps
+        // report, and otherwise waits a cycle, so that no request depends on
+        // the answer's mark
+        loss_bit  = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt);
+        loss_have = (ans_loss && loss_bit) || ls_ok_q[e][w];
+        loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
+        loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
+        loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
+        loss_seen = loss_bit || (ls_ok_q[e][w] && ls_flag_q[e][w]) ||
+            ((win_e'(w) == WIN_DATA) && (win.rack_cnt == '0) && base_rx_q[e]);
+        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid && ls_late_q[e][w];
+
+        walk_mode[k] = M_REL;
+        walk_req[k] = 1'b0;
+        walk_step[k] = 1'b0;
+        walk_rd[k] = 1'b0;
+        walk_self[k] = 1'b0;
+        walk_desc[k] = rel_head;
+        walk_kind[k] = ans_rel ? rl_rsp_kind_i : kind_q[e][w];
+        walk_cpl[k] = 1'b0;
+        walk_lost[k] = 1'b0;
+        walk_flag[k] = 1'b0;
+        head_pass[k] = 1'b0;
+        stop_want[k] = 1'b0;
+        stop_wait[k] = 1'b0;
+        tm_req[k] = 1'b0;
+        scan_left[k] = (win.mark_cnt < mtgt) || rewind_ok_q[e][w] ||
+                       (!exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt));
+
+        if (rel_on) begin
+          // A step drops the list reference and completes a push not yet
+          // completed by a bitmap; a walk without the head's kind reads it
+          walk_step[k] = rel_step;
+          walk_flag[k] = ans_rel ? ans_flag : hd_flag_q[e][w];
+          walk_cpl[k]  = rel_step && (walk_kind[k] == DK_PUSH) && !walk_flag[k];
+          walk_rd[k]   = !(rel_step && (rel_head == win.out.tail));
+          walk_self[k] = !rel_step;
+          walk_req[k]  = free_port && (!rel_step || (ref_in_ready && cpl_in_ready));
+        end else if (mark_on) begin
+          walk_mode[k] = M_MARK;
+          if (win.mark_cnt == '0) begin
+            head_pass[k] = !busy_q[e][w];
+          end else if (mark_have) begin
+            walk_step[k] = 1'b1;
+            walk_flag[k] = mark_flag;
+            walk_desc[k] = mark_desc;
+            walk_kind[k] = mark_kind;
+            walk_cpl[k]  = mark_cpl_d && (mark_kind == DK_PUSH);
+            walk_rd[k]   = (win.mark_cnt + 1'b1) < mtgt;
+            // Room for a completion whenever the bit is set, so that the
+            // request does not wait for the answer's mark and kind
+            walk_req[k]  = !mark_bit || cpl_in_ready;
+          end else begin
+            walk_desc[k] = win.mark_desc;
+            walk_rd[k]   = 1'b1;
+            walk_req[k]  = !busy_q[e][w];
+          end
+        end else if (loss_on) begin
+          walk_mode[k] = M_LOSS;
+          if (loss_have) begin
+            walk_flag[k] = loss_flag;
+            walk_desc[k] = loss_desc;
+            walk_kind[k] = loss_kind;
+            if (loss_seen || loss_lost) begin
+              walk_step[k] = 1'b1;
+              walk_lost[k] = !loss_seen;
+              walk_rd[k]   = (win.rack_cnt + 1'b1) < ltgt;
+              walk_req[k]  = loss_seen || loss_ready_i;
+            end else if (ls_sent_ok_q[e][w]) begin
+              stop_want[k] = 1'b1;
+              // The reorder window runs only once a packet sent after the
+              // last send of this one is reported received
+              stop_wait[k] = win.rack_valid && !time_le(win.rack_sent, ls_sent_q[e][w]);
+            end else begin
+              tm_req[k] = !ls_tm_q[e][w];
+            end
+          end else begin
+            walk_desc[k] = (win.rack_cnt == '0) ? win.out.head : win.rack_desc;
+            walk_self[k] = (win.rack_cnt == '0);
+            walk_rd[k]   = 1'b1;
+            walk_req[k]  = !busy_q[e][w];
+          end
+        end
+        walk_tail[k] = (walk_desc[k] == win.out.tail);
+      end
+    end
+  end
+
+  // Scan reads in flight hold back the next ACK of their entry
+  always_comb begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      tm_flight[e] = (ls_tm_q[e] != '0);
+      scan_flight[e] = tm_flight[e] || rearm_i[e] ||
+                       (rl_v1_q && (rl_e1_q == JOB_W'(e)) && (rl_m1_q != M_REL)) ||
+                       (rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_m2_q != M_REL));
+    end
+  end
+
+  assign walk_go = (walk_req != '0);
+
+  hrm_rr_arb #(
+      .N(WALKS)
+  ) u_walk_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (walk_req),
+      .advance_i(walk_go),
+      .grant_o  (walk_grant)
+  );
+
+  logic       [JOB_W-1:0] g_e;
+  win_e                   g_w;
+  walk_mode_e             g_mode;
+  desc_t                  g_desc;
+  desc_kind_e             g_kind;
+  logic                   g_step;
+  logic                   g_rd;
+  logic                   g_self;
+  logic                   g_cpl;
+  logic                   g_lost;
+  logic                   g_ack_bit;  // the step's data-acknowledged bit
+  seq_t                   g_lost_psn;
+
+  always_comb begin
+    g_e    = '0;
+    g_w    = WIN_DATA;
+    g_mode = M_REL;
+    g_desc = '0;
+    g_kind = DK_PUSH;
+    g_step = 1'b0;
+    g_rd   = 1'b0;
+    g_self = 1'b0;
+    g_cpl  = 1'b0;
+    g_lost = 1'b0;
+    g_ack_bit  = 1'b0;
+    g_lost_psn = '0;
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (walk_grant[e*NUM_WIN+w]) begin
+          g_e    = JOB_W'(e);
+          g_w    = win_e'(w);
+          g_mode = walk_mode[e*NUM_WIN+w];
+          g_desc = walk_desc[e*NUM_WIN+w];
+          g_kind = walk_kind[e*NUM_WIN+w];
+          g_step = walk_step[e*NUM_WIN+w];
+          g_rd   = walk_rd[e*NUM_WIN+w];
+          g_self = walk_self[e*NUM_WIN+w];
+          g_cpl  = walk_cpl[e*NUM_WIN+w];
+          g_lost = walk_lost[e*NUM_WIN+w];
+          g_ack_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), ctx_i[e].win[w].mark_cnt);
+          g_lost_psn = ctx_i[e].win[w].una + seq_t'(ctx_i[e].win[w].rack_cnt);
+        end
+      end
+    end
+  end
+
+  logic     ref_push;
+  logic     cpl_push;
+  ref_msg_t ref_in;
+  cpl_evt_t cpl_in;
+
+  always_comb begin
+    ref_in        = '0;
+    ref_in.desc   = g_desc;
+    ref_in.kind   = REF_LIST;
+    ref_in.take   = 1'b0;
+    cpl_in        = '0;
+    cpl_in.desc   = g_desc;
+    cpl_in.conn   = conn_i[g_e];
+    cpl_in.status = CPL_OK;
+  end
+
+  assign ref_push      = walk_go && g_step && (g_mode == M_REL);
+  assign cpl_push      = walk_go && g_cpl;
+  assign rl_rd_valid_o = walk_go && g_rd;
+  assign rl_rd_desc_o  = g_desc;
+  assign rl_rd_self_o  = g_self;
+
+  // A bitmap marks a descriptor data-acknowledged once
+  assign mark_valid_o  = walk_go && (g_mode == M_MARK) && g_step && g_ack_bit;
+  assign mark_desc_o   = g_desc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rl_v1_q <= 1'b0;
+      rl_v2_q <= 1'b0;
+    end else begin
+      rl_v1_q <= rl_rd_valid_o;
+      rl_v2_q <= rl_v1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rl_e1_q <= g_e;
+    rl_w1_q <= g_w;
+    rl_s1_q <= rl_rd_self_o;
+    rl_m1_q <= g_mode;
+    rl_d1_q <= g_desc;
+    rl_d2_q <= rl_d1_q;
+    rl_e2_q <= rl_e1_q;
+    rl_w2_q <= rl_w1_q;
+    rl_s2_q <= rl_s1_q;
+    rl_m2_q <= rl_m1_q;
+  end
+
+  hrm_fifo #(
+      .DEPTH(4),
+      .WIDTH($bits(ref_msg_t))
+  ) u_ref_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ref_push),
+      .in_ready_o (ref_in_ready),
+      .in_data_i  (ref_in),
+      .out_valid_o(ref_valid_o),
+      .out_ready_i(ref_ready_i),
+      .out_data_o (ref_o),
+      .count_o    (ref_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(4),
+      .WIDTH($bits(cpl_evt_t))
+  ) u_cpl_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cpl_push),
+      .in_ready_o (cpl_in_ready),
+      .in_data_i  (cpl_in),
+      .out_valid_o(cpl_valid_o),
+      .out_ready_i(cpl_ready_i),
+      .out_data_o (cpl_o),
+      .count_o    (cpl_count)
+  );
+
+  assign ans_flag = acked_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
+
+  // ===========================================================================
+  // Send times for the loss search, one read a cycle
+  // ===========================================================================
+
+  logic [ WALKS-1:0] tm_grant;
+  logic              tm_fire;
+  logic [WALK_W-1:0] tm_idx;
+  logic              tm_v_q;
+  logic [WALK_W-1:0] tm_idx_q;
+  logic              tm_v2_q;
+  logic [WALK_W-1:0] tm_idx2_q;
+
+  hrm_rr_arb #(
+      .N(WALKS)
+  ) u_time_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (tm_req),
+      .advance_i(tm_fire),
+      .grant_o  (tm_grant)
+  );
+
+  always_comb begin
+    tm_idx         = '0;
+    time_rd_desc_o = '0;
+    for (int unsigned k = 0; k < WALKS; k++) begin
+      if (tm_grant[k]) begin
+        tm_idx         = WALK_W'(k);
+        time_rd_desc_o = ls_desc_q[k/NUM_WIN][k%NUM_WIN];
+      end
+    end
+  end
+
+  assign time_rd_valid_o = (tm_req != '0);
+  assign tm_fire         = time_rd_valid_o && time_rd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tm_v_q  <= 1'b0;
+      tm_v2_q <= 1'b0;
+    end else begin
+      tm_v_q  <= tm_fire;
+      tm_v2_q <= tm_v_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tm_fire) tm_idx_q <= tm_idx;
+    tm_idx2_q <= tm_idx_q;
+  end
+
+  // ===========================================================================
+  // Lost packets: sent again with retx and ack_req, first one with a rate
+  // event
+  // ===========================================================================
+
+  logic loss_push;
+  assign loss_push    = walk_go && g_lost;
+  assign loss_valid_o = loss_push;
+  assign loss_evt_o   = !evt_sent_q[g_e];
+
+  always_comb begin
+    loss_cmd_o            = '0;
+    loss_cmd_o.desc       = g_desc;
+    loss_cmd_o.conn       = conn_i[g_e];
+    loss_cmd_o.remote_cid = ctx_i[g_e].remote_cid;
+    loss_cmd_o.flow_label = ctx_i[g_e].flow_label;
+    loss_cmd_o.window     = g_w;
+    loss_cmd_o.psn        = g_lost_psn;
+    loss_cmd_o.retx       = 1'b1;
+    loss_cmd_o.ack_req    = 1'b1;
+    loss_cmd_o.ordered    = ctx_i[g_e].ordered;
+    case (g_kind)
+      DK_PULL_REQ:  loss_cmd_o.pkt_type = PKT_PULL_REQ;
+      DK_PULL_DATA: loss_cmd_o.pkt_type = PKT_PULL_DATA;
+      DK_RESYNC:    loss_cmd_o.pkt_type = PKT_RESYNC;
+      default:      loss_cmd_o.pkt_type = PKT_PUSH_DATA;
+    endcase
+  end
+
+  // ===========================================================================
+  // Entry status
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      scans_idle_o[e] = !tm_flight[e];
+      walks_done_o[e] = !tm_flight[e] && !rearm_i[e];
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        automatic int unsigned k = e * NUM_WIN + w;
+        if (busy_q[e][w] || scan_left[k]) scans_idle_o[e] = 1'b0;
+        if ((remain_q[e][w] != '0) || busy_q[e][w] || scan_left[k]) walks_done_o[e] = 1'b0;
+      end
+      resend_o[e] = resend_q[e];
+      cursor_o[e] = cursor_q[e];
+    end
+  end
+
+  assign scan_flight_o = scan_flight;
+
+  always_comb begin
+    for (int unsigned k = 0; k < WALKS; k++) begin
+      walk_mode_o[k] = walk_mode[k];
+      walk_desc_o[k] = walk_desc[k];
+      head_ld_o[k]   = rl_rsp_valid_i && (rl_e2_q == JOB_W'(k / NUM_WIN)) &&
+                       (rl_w2_q == win_e'(k % NUM_WIN)) && (rl_m2_q == M_REL) && !rl_s2_q;
+    end
+  end
+
+  assign walk_go_o    = walk_go;
+  assign walk_grant_o = walk_grant;
+  assign walk_step_o  = walk_step;
+  assign walk_tail_o  = walk_tail;
+  assign walk_flag_o  = walk_flag;
+  assign walk_lost_o  = walk_lost;
+  assign head_pass_o  = head_pass;
+  assign rewind_o     = rewind;
+  assign stop_want_o  = stop_want;
+  assign stop_wait_o  = stop_wait;
+  assign head_next_o  = rl_rsp_next_i;
+  assign loss_psn_o   = g_lost_psn;
+
+  // ===========================================================================
+  // Walk registers
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < JOBS; e++) begin
+        remain_q[e]     <= '0;
+        busy_q[e]       <= '0;
+        kind_ok_q[e]    <= '0;
+        resend_q[e]     <= '0;
+        cursor_q[e]     <= '0;
+        mtgt_q[e]       <= '0;
+        ltgt_q[e]       <= '0;
+        lstop_q[e]      <= '0;
+        rewind_ok_q[e]  <= '0;
+        evt_sent_q[e]   <= 1'b0;
+        mk_ok_q[e]      <= '0;
+        ls_ok_q[e]      <= '0;
+        ls_tm_q[e]      <= '0;
+        ls_sent_ok_q[e] <= '0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < JOBS; e++) begin
+        if (load_i[e]) begin
+          remain_q[e]     <= '0;
+          busy_q[e]       <= '0;
+          kind_ok_q[e]    <= '0;
+          resend_q[e]     <= '0;
+          cursor_q[e]     <= '0;
+          mtgt_q[e]       <= '0;
+          ltgt_q[e]       <= '0;
+          lstop_q[e]      <= '0;
+          rewind_ok_q[e]  <= '0;
+          mk_ok_q[e]      <= '0;
+          ls_ok_q[e]      <= '0;
+          ls_sent_ok_q[e] <= '0;
+        end
+      end
+
+      // Applied ACK: new reach, and the scans start again from their cursors
+      if (p_valid_i) begin
+        for (int unsigned w = 0; w < NUM_WIN; w++) begin
+          if (p_kept_hit_i[w]) resend_q[p_idx_i][w] <= 1'b1;
+          if (p_ok_i[w]) begin
+            mtgt_q[p_idx_i][w]      <= p_mark_tgt_i[w];
+            ltgt_q[p_idx_i][w]      <= p_loss_tgt_i[w];
+            rewind_ok_q[p_idx_i][w] <= (p_behind_i[w] != '0);
+          end
+        end
+        lstop_q[p_idx_i]      <= '0;
+        evt_sent_q[p_idx_i]   <= 1'b0;
+        mk_ok_q[p_idx_i]      <= '0;
+        ls_ok_q[p_idx_i]      <= '0;
+        ls_sent_ok_q[p_idx_i] <= '0;
+      end
+      if (loss_push) evt_sent_q[g_e] <= 1'b1;
+
+      // Link answers, steps and send times
+      for (int unsigned e = 0; e < JOBS; e++) begin
+        for (int unsigned w = 0; w < NUM_WIN; w++) begin
+          automatic int unsigned k = e * NUM_WIN + w;
+          automatic logic [REM_W-1:0] left;
+          automatic logic answer;
+          left   = remain_q[e][w];
+          answer = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+          if (answer) begin
+            busy_q[e][w] <= 1'b0;
+            case (rl_m2_q)
+              M_MARK:  mk_ok_q[e][w] <= 1'b1;
+              M_LOSS:  ls_ok_q[e][w] <= 1'b1;
+              default: kind_ok_q[e][w] <= 1'b1;
+            endcase
+          end
+          if (walk_go && walk_grant[k]) begin
+            if (walk_step[k]) begin
+              case (walk_mode[k])
+                M_MARK: mk_ok_q[e][w] <= 1'b0;
+                M_LOSS: begin
+                  ls_ok_q[e][w]      <= 1'b0;
+                  ls_sent_ok_q[e][w] <= 1'b0;
+                end
+                default: begin
+                  left = left - 1'b1;
+                  if (ctx_i[e].win[w].resend && (walk_desc[k] == ctx_i[e].win[w].resend_desc)) begin
+                    cursor_q[e][w] <= 1'b1;
+                  end
+                  kind_ok_q[e][w] <= 1'b0;
+                end
+              endcase
+            end
+            busy_q[e][w] <= walk_rd[k];
+          end
+          if (scan_on_k[k] && rewind_ok_q[e][w] && !busy_q[e][w]) rewind_ok_q[e][w] <= 1'b0;
+          if (loss_stop_i[k]) begin
+            lstop_q[e][w]      <= 1'b1;
+            ls_ok_q[e][w]      <= 1'b0;
+            ls_sent_ok_q[e][w] <= 1'b0;
+          end
+          if (tm_fire && (tm_idx == WALK_W'(k))) ls_tm_q[e][w] <= 1'b1;
+          if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
+            ls_tm_q[e][w]      <= 1'b0;
+            ls_sent_ok_q[e][w] <= 1'b1;
+          end
+          if (q_valid_i && (q_idx_i == JOB_W'(e))) left = left + REM_W'(q_adv_i[w]);
+          remain_q[e][w] <= left;
+        end
+      end
+    end
+  end
+
+  // Scan candidates and bitmaps, without reset
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        automatic int unsigned k = e * NUM_WIN + w;
+        if (rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w))) begin
+          case (rl_m2_q)
+            M_MARK: begin
+              mk_desc_q[e][w] <= rl_rsp_next_i;
+              mk_kind_q[e][w] <= rl_rsp_kind_i;
+              mk_flag_q[e][w] <= ans_flag;
+            end
+            M_LOSS: begin
+              ls_desc_q[e][w] <= rl_s2_q ? ctx_i[e].win[w].out.head : rl_rsp_next_i;
+              ls_kind_q[e][w] <= rl_rsp_kind_i;
+              ls_flag_q[e][w] <= ans_flag;
+            end
+            default: begin
+              kind_q[e][w]    <= rl_rsp_kind_i;
+              hd_flag_q[e][w] <= ans_flag;
+            end
+          endcase
+        end
+        if (tm_v_q && (tm_idx_q == WALK_W'(k))) ls_sent_q[e][w] <= time_rsp_data_i.sent;
+        // The RACK time holds while the send time is kept, because applying
+        // an ACK clears it, so the loss test is made once, a cycle after the
+        // send time arrives
+        if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
+          ls_late_q[e][w] <= time_le(time_add(ls_sent_q[e][w], cfg_i.reorder_ns),
+                                     ctx_i[e].win[w].rack_sent);
+        end
+      end
+    end
+    if (p_valid_i) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (p_ok_i[w]) begin
+          behind_q[p_idx_i][w] <= p_behind_i[w];
+          if (win_e'(w) == WIN_REQ) begin
+            bm_q[p_idx_i].req_rx <= p_bm_i.req_rx;
+          end else if (win_e'(w) == WIN_PDATA) begin
+            bm_q[p_idx_i].pdata_ack <= p_bm_i.pdata_ack;
+          end else begin
+            bm_q[p_idx_i].data_ack <= p_bm_i.data_ack;
+            bm_q[p_idx_i].data_rx  <= p_bm_i.data_rx;
+            base_rx_q[p_idx_i]     <= p_base_rx_i;
+          end
+        end
+      end
+    end
+  end
+
+  logic unused_counts;
+  assign unused_counts = ^{ref_count, cpl_count, walk_kind[0]};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_time_answer, time_rsp_valid_i == tm_v_q, clk_i, rst_ni)
+  `HRM_ASSERT(
+      a_tail_last,
+      walk_go && g_step && (g_mode == M_REL) && walk_tail[WALK_W'(g_e)*WALK_W'(NUM_WIN)+WALK_W'(g_w)] |-> (remain_q[g_e][g_w] == REM_W'(1)),
+      clk_i, rst_ni)
+  `HRM_ASSERT(a_step_listed, walk_go && g_step |-> ctx_i[g_e].win[g_w].out.valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_loss_room, loss_push |-> loss_ready_i, clk_i, rst_ni)
+  `HRM_ASSERT(a_scan_after_release, walk_go && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
+              clk_i, rst_ni)
+  `HRM_ASSERT(a_time_read_held, time_rd_valid_o |-> ls_ok_q[32'(tm_idx)/NUM_WIN][32'(tm_idx)%NUM_WIN], clk_i,
+              rst_ni)
+
+  for (genvar e = 0; e < JOBS; e++) begin : g_entry_checks
+    for (genvar w = 0; w < NUM_WIN; w++) begin : g_win
+      `HRM_ASSERT(a_rack_held, ls_sent_ok_q[e][w] |-> $stable(ctx_i[e].win[w].rack_sent), clk_i,
+                  rst_ni)
+    end
+  end
+
+endmodule
