@@ -45,15 +45,16 @@ module hrm_ack_proc_hold
     input logic       [WALKS-1:0] walk_step_i,
     input walk_mode_e [WALKS-1:0] walk_mode_i,
     input desc_t      [WALKS-1:0] walk_desc_i,
-    input logic       [WALKS-1:0] walk_tail_i,
     input logic       [WALKS-1:0] walk_flag_i,
     input logic       [WALKS-1:0] walk_lost_i,
     input logic       [WALKS-1:0] head_pass_i,
     input logic       [WALKS-1:0] rewind_i,
     input logic       [WALKS-1:0] stop_want_i,
     input logic       [WALKS-1:0] stop_wait_i,
-    input logic       [WALKS-1:0] head_ld_i,
-    input desc_t                  head_next_i,
+    input logic       [WALKS-1:0] rel_step_i,
+    input desc_t                  rel_next_i,
+    input logic                   rel_tail_i,
+    input logic                   rel_flag_i,
     input logic                   mark_valid_i,
     input seq_t                   loss_psn_i,
     input logic       [ JOBS-1:0] scans_idle_i,
@@ -95,7 +96,14 @@ module hrm_ack_proc_hold
 
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
-        if (head_ld_i[k]) ctx_q[e].win[w].out.head <= head_next_i;
+        // Release of the head, at its link answer
+        if (rel_step_i[k]) begin
+          if (rel_tail_i) ctx_q[e].win[w].out.valid <= 1'b0;
+          else ctx_q[e].win[w].out.head <= rel_next_i;
+          if (rel_flag_i && (ctx_q[e].win[w].mark_acked != '0)) begin
+            ctx_q[e].win[w].mark_acked <= ctx_q[e].win[w].mark_acked - 1'b1;
+          end
+        end
         if (head_pass_i[k]) begin
           ctx_q[e].win[w].mark_cnt  <= DWIN_W'(1);
           ctx_q[e].win[w].mark_desc <= ctx_q[e].win[w].out.head;
@@ -130,13 +138,7 @@ module hrm_ack_proc_hold
                 end
               end
             end
-            default: begin
-              ctx_q[e].win[w].out.head <= walk_desc_i[k];
-              if (walk_tail_i[k]) ctx_q[e].win[w].out.valid <= 1'b0;
-              if (walk_flag_i[k] && (ctx_q[e].win[w].mark_acked != '0)) begin
-                ctx_q[e].win[w].mark_acked <= ctx_q[e].win[w].mark_acked - 1'b1;
-              end
-            end
+            default: ;
           endcase
         end
       end

@@ -414,15 +414,16 @@ module hrm_ack_proc_rel
   logic       [WALKS-1:0] walk_step;
   walk_mode_e [WALKS-1:0] walk_mode;
   desc_t      [WALKS-1:0] walk_desc;
-  logic       [WALKS-1:0] walk_tail;
   logic       [WALKS-1:0] walk_flag;
   logic       [WALKS-1:0] walk_lost;
   logic       [WALKS-1:0] head_pass;
   logic       [WALKS-1:0] rewind;
   logic       [WALKS-1:0] stop_want;
   logic       [WALKS-1:0] stop_wait;
-  logic       [WALKS-1:0] head_ld;
-  desc_t                  head_next;
+  logic       [WALKS-1:0] rel_step;
+  desc_t                  rel_next;
+  logic                   rel_tail;
+  logic                   rel_flag;
   seq_t                   loss_psn;
   logic       [WALKS-1:0] loss_stop;
   logic       [ JOBS-1:0] rearm;
@@ -464,15 +465,16 @@ module hrm_ack_proc_rel
       .walk_step_i     (walk_step),
       .walk_mode_i     (walk_mode),
       .walk_desc_i     (walk_desc),
-      .walk_tail_i     (walk_tail),
       .walk_flag_i     (walk_flag),
       .walk_lost_i     (walk_lost),
       .head_pass_i     (head_pass),
       .rewind_i        (rewind),
       .stop_want_i     (stop_want),
       .stop_wait_i     (stop_wait),
-      .head_ld_i       (head_ld),
-      .head_next_i     (head_next),
+      .rel_step_i      (rel_step),
+      .rel_next_i      (rel_next),
+      .rel_tail_i      (rel_tail),
+      .rel_flag_i      (rel_flag),
       .mark_valid_i    (mark_valid_o),
       .loss_psn_i      (loss_psn),
       .scans_idle_i    (scans_idle),
@@ -521,15 +523,16 @@ module hrm_ack_proc_rel
       .walk_step_o     (walk_step),
       .walk_mode_o     (walk_mode),
       .walk_desc_o     (walk_desc),
-      .walk_tail_o     (walk_tail),
       .walk_flag_o     (walk_flag),
       .walk_lost_o     (walk_lost),
       .head_pass_o     (head_pass),
       .rewind_o        (rewind),
       .stop_want_o     (stop_want),
       .stop_wait_o     (stop_wait),
-      .head_ld_o       (head_ld),
-      .head_next_o     (head_next),
+      .rel_step_o      (rel_step),
+      .rel_next_o      (rel_next),
+      .rel_tail_o      (rel_tail),
+      .rel_flag_o      (rel_flag),
       .loss_psn_o      (loss_psn),
       .scan_flight_o   (scan_flight),
       .scans_idle_o    (scans_idle),

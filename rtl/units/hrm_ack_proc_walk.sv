@@ -50,15 +50,16 @@ module hrm_ack_proc_walk
     output logic       [WALKS-1:0] walk_step_o,
     output walk_mode_e [WALKS-1:0] walk_mode_o,
     output desc_t      [WALKS-1:0] walk_desc_o,
-    output logic       [WALKS-1:0] walk_tail_o,
     output logic       [WALKS-1:0] walk_flag_o,
     output logic       [WALKS-1:0] walk_lost_o,
     output logic       [WALKS-1:0] head_pass_o,
     output logic       [WALKS-1:0] rewind_o,
     output logic       [WALKS-1:0] stop_want_o,
     output logic       [WALKS-1:0] stop_wait_o,
-    output logic       [WALKS-1:0] head_ld_o,
-    output desc_t                  head_next_o,
+    output logic       [WALKS-1:0] rel_step_o,
+    output desc_t                  rel_next_o,
+    output logic                   rel_tail_o,
+    output logic                   rel_flag_o,
     output seq_t                   loss_psn_o,
 
     // Entry status
@@ -112,8 +113,6 @@ module hrm_ack_proc_walk
 
   logic [NUM_WIN-1:0][REM_W-1:0] remain_q[JOBS];
   logic [NUM_WIN-1:0] busy_q[JOBS];
-  logic [NUM_WIN-1:0] kind_ok_q[JOBS];
-  desc_kind_e [NUM_WIN-1:0] kind_q[JOBS];
   logic [NUM_WIN-1:0] resend_q[JOBS];
   logic [NUM_WIN-1:0] cursor_q[JOBS];  // walk passed the resend cursor
   logic [JOBS-1:0] tm_flight;
@@ -134,7 +133,6 @@ module hrm_ack_proc_walk
   // Marks of the head and of the scan candidates, taken with their link
   // answers. Only the walk of a window marks its descriptors, and never the
   // head, so a mark taken this way stays current until the step.
-  logic [NUM_WIN-1:0] hd_flag_q[JOBS];
   logic [NUM_WIN-1:0] mk_flag_q[JOBS];
   logic [NUM_WIN-1:0] ls_flag_q[JOBS];
   logic ans_flag;
@@ -178,7 +176,6 @@ module hrm_ack_proc_walk
   logic [WALKS-1:0] walk_self;  // reads the kind of the descriptor itself
   desc_t walk_desc[WALKS];  // descriptor stepped over or read
   desc_kind_e walk_kind[WALKS];
-  logic [WALKS-1:0] walk_tail;
   logic [WALKS-1:0] walk_cpl;
   logic [WALKS-1:0] walk_lost;
   logic [WALKS-1:0] head_pass;  // a scan passes the head, which no bit reports
@@ -188,6 +185,22 @@ module hrm_ack_proc_walk
   logic [WALKS-1:0] tm_req;
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
+
+  // A release answer pushes its reference and completion without a grant,
+  // so a release read is granted only with room kept for both, and a mark
+  // completion waits for a cycle without a release answer
+  localparam int unsigned OUT_DEPTH = 4;
+
+  logic       rel_ans;
+  logic [3:0] rel_flight;
+  logic       rel_room;
+  logic       mark_room;
+
+  assign rel_ans    = rl_v2_q && (rl_m2_q == M_REL);
+  assign rel_flight = 4'(rl_v1_q && (rl_m1_q == M_REL)) + 4'(rel_ans);
+  assign rel_room   = ({1'b0, ref_count} + rel_flight < 4'(OUT_DEPTH)) &&
+                      ({1'b0, cpl_count} + rel_flight < 4'(OUT_DEPTH));
+  assign mark_room  = !rel_ans && ({1'b0, cpl_count} + rel_flight < 4'(OUT_DEPTH));
 
   function automatic logic bit_at(logic [EACK_DATA_BM-1:0] bits, logic [DWIN_W-1:0] count);
     // Bit of the packet count places after the base, which is bit count - 1
@@ -203,7 +216,7 @@ module hrm_ack_proc_walk
         automatic tx_win_t win;
         automatic logic answer, ans_rel, ans_mark, ans_loss;
         automatic logic held, scan_on, free_port, exempt;
-        automatic logic rel_on, rel_step;
+        automatic logic rel_on, rel_more;
         automatic desc_t rel_head;
         automatic logic mark_on, mark_have, mark_bit, mark_cpl_d, mark_flag;
         automatic desc_t mark_desc;
@@ -228,8 +241,9 @@ module hrm_ack_proc_walk
 
         // Release
         rel_on = held && (remain_q[e][w] != '0);
-        rel_head = (ans_rel && !rl_s2_q) ? rl_rsp_next_i : win.out.head;
-        rel_step = ans_rel || kind_ok_q[e][w];
+        rel_head = ans_rel ? rl_rsp_next_i : win.out.head;
+        rel_more = !ans_rel || (remain_q[e][w] != REM_W'(1));
+        rel_step_o[k] = ans_rel;
 
         // Scans wait for the release and for the application of an ACK
         scan_on = held && !rel_on && !app_hold_i[e];
@@ -267,7 +281,7 @@ module hrm_ack_proc_walk
         walk_rd[k] = 1'b0;
         walk_self[k] = 1'b0;
         walk_desc[k] = rel_head;
-        walk_kind[k] = ans_rel ? rl_rsp_kind_i : kind_q[e][w];
+        walk_kind[k] = DK_PUSH;
         walk_cpl[k] = 1'b0;
         walk_lost[k] = 1'b0;
         walk_flag[k] = 1'b0;
@@ -279,14 +293,10 @@ module hrm_ack_proc_walk
                        (!exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt));
 
         if (rel_on) begin
-          // A step drops the list reference and completes a push not yet
-          // completed by a bitmap; a walk without the head's kind reads it
-          walk_step[k] = rel_step;
-          walk_flag[k] = ans_rel ? ans_flag : hd_flag_q[e][w];
-          walk_cpl[k]  = rel_step && (walk_kind[k] == DK_PUSH) && !walk_flag[k];
-          walk_rd[k]   = !(rel_step && (rel_head == win.out.tail));
-          walk_self[k] = !rel_step;
-          walk_req[k]  = free_port && (!rel_step || (ref_in_ready && cpl_in_ready));
+          // The release reads the head itself, and its answer releases it
+          walk_rd[k]   = 1'b1;
+          walk_self[k] = 1'b1;
+          walk_req[k]  = free_port && rel_more && rel_room;
         end else if (mark_on) begin
           walk_mode[k] = M_MARK;
           if (win.mark_cnt == '0) begin
@@ -300,7 +310,7 @@ module hrm_ack_proc_walk
             walk_rd[k]   = (win.mark_cnt + 1'b1) < mtgt;
             // Room for a completion whenever the bit is set, so that the
             // request does not wait for the answer's mark and kind
-            walk_req[k]  = !mark_bit || cpl_in_ready;
+            walk_req[k]  = !mark_bit || mark_room;
           end else begin
             walk_desc[k] = win.mark_desc;
             walk_rd[k]   = 1'b1;
@@ -332,7 +342,6 @@ module hrm_ack_proc_walk
             walk_req[k]  = !busy_q[e][w];
           end
         end
-        walk_tail[k] = (walk_desc[k] == win.out.tail);
       end
     end
   end
@@ -410,19 +419,21 @@ module hrm_ack_proc_walk
   ref_msg_t ref_in;
   cpl_evt_t cpl_in;
 
+  // A release drops the list reference and completes a push that no bitmap
+  // completed
   always_comb begin
     ref_in        = '0;
-    ref_in.desc   = g_desc;
+    ref_in.desc   = rl_d2_q;
     ref_in.kind   = REF_LIST;
     ref_in.take   = 1'b0;
     cpl_in        = '0;
-    cpl_in.desc   = g_desc;
-    cpl_in.conn   = conn_i[g_e];
+    cpl_in.desc   = rel_ans ? rl_d2_q : g_desc;
+    cpl_in.conn   = conn_i[rel_ans ? rl_e2_q : g_e];
     cpl_in.status = CPL_OK;
   end
 
-  assign ref_push      = walk_go && g_step && (g_mode == M_REL);
-  assign cpl_push      = walk_go && g_cpl;
+  assign ref_push      = rel_ans;
+  assign cpl_push      = (rel_ans && (rl_rsp_kind_i == DK_PUSH) && !ans_flag) || (walk_go && g_cpl);
   assign rl_rd_valid_o = walk_go && g_rd;
   assign rl_rd_desc_o  = g_desc;
   assign rl_rd_self_o  = g_self;
@@ -590,22 +601,21 @@ module hrm_ack_proc_walk
     for (int unsigned k = 0; k < WALKS; k++) begin
       walk_mode_o[k] = walk_mode[k];
       walk_desc_o[k] = walk_desc[k];
-      head_ld_o[k]   = rl_rsp_valid_i && (rl_e2_q == JOB_W'(k / NUM_WIN)) &&
-                       (rl_w2_q == win_e'(k % NUM_WIN)) && (rl_m2_q == M_REL) && !rl_s2_q;
     end
   end
 
   assign walk_go_o    = walk_go;
   assign walk_grant_o = walk_grant;
   assign walk_step_o  = walk_step;
-  assign walk_tail_o  = walk_tail;
   assign walk_flag_o  = walk_flag;
   assign walk_lost_o  = walk_lost;
   assign head_pass_o  = head_pass;
   assign rewind_o     = rewind;
   assign stop_want_o  = stop_want;
   assign stop_wait_o  = stop_wait;
-  assign head_next_o  = rl_rsp_next_i;
+  assign rel_next_o   = rl_rsp_next_i;
+  assign rel_tail_o   = (rl_d2_q == ctx_i[rl_e2_q].win[rl_w2_q].out.tail);
+  assign rel_flag_o   = ans_flag;
   assign loss_psn_o   = g_lost_psn;
 
   // ===========================================================================
@@ -617,7 +627,6 @@ module hrm_ack_proc_walk
       for (int unsigned e = 0; e < JOBS; e++) begin
         remain_q[e]     <= '0;
         busy_q[e]       <= '0;
-        kind_ok_q[e]    <= '0;
         resend_q[e]     <= '0;
         cursor_q[e]     <= '0;
         mtgt_q[e]       <= '0;
@@ -635,7 +644,6 @@ module hrm_ack_proc_walk
         if (load_i[e]) begin
           remain_q[e]     <= '0;
           busy_q[e]       <= '0;
-          kind_ok_q[e]    <= '0;
           resend_q[e]     <= '0;
           cursor_q[e]     <= '0;
           mtgt_q[e]       <= '0;
@@ -677,9 +685,14 @@ module hrm_ack_proc_walk
           if (answer) begin
             busy_q[e][w] <= 1'b0;
             case (rl_m2_q)
-              M_MARK:  mk_ok_q[e][w] <= 1'b1;
-              M_LOSS:  ls_ok_q[e][w] <= 1'b1;
-              default: kind_ok_q[e][w] <= 1'b1;
+              M_MARK: mk_ok_q[e][w] <= 1'b1;
+              M_LOSS: ls_ok_q[e][w] <= 1'b1;
+              default: begin
+                left = left - 1'b1;
+                if (ctx_i[e].win[w].resend && (rl_d2_q == ctx_i[e].win[w].resend_desc)) begin
+                  cursor_q[e][w] <= 1'b1;
+                end
+              end
             endcase
           end
           if (walk_go && walk_grant[k]) begin
@@ -690,13 +703,7 @@ module hrm_ack_proc_walk
                   ls_ok_q[e][w]      <= 1'b0;
                   ls_sent_ok_q[e][w] <= 1'b0;
                 end
-                default: begin
-                  left = left - 1'b1;
-                  if (ctx_i[e].win[w].resend && (walk_desc[k] == ctx_i[e].win[w].resend_desc)) begin
-                    cursor_q[e][w] <= 1'b1;
-                  end
-                  kind_ok_q[e][w] <= 1'b0;
-                end
+                default: ;
               endcase
             end
             busy_q[e][w] <= walk_rd[k];
@@ -736,10 +743,7 @@ module hrm_ack_proc_walk
               ls_kind_q[e][w] <= rl_rsp_kind_i;
               ls_flag_q[e][w] <= ans_flag;
             end
-            default: begin
-              kind_q[e][w]    <= rl_rsp_kind_i;
-              hd_flag_q[e][w] <= ans_flag;
-            end
+            default: ;
           endcase
         end
         if (tm_v_q && (tm_idx_q == WALK_W'(k))) ls_sent_q[e][w] <= time_rsp_data_i.sent;
@@ -780,11 +784,13 @@ module hrm_ack_proc_walk
   `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_time_answer, time_rsp_valid_i == tm_v_q, clk_i, rst_ni)
-  `HRM_ASSERT(
-      a_tail_last,
-      walk_go && g_step && (g_mode == M_REL) && walk_tail[WALK_W'(g_e)*WALK_W'(NUM_WIN)+WALK_W'(g_w)] |-> (remain_q[g_e][g_w] == REM_W'(1)),
-      clk_i, rst_ni)
+  `HRM_ASSERT(a_tail_last, rel_ans && rel_tail_o |-> (remain_q[rl_e2_q][rl_w2_q] == REM_W'(1)),
+              clk_i, rst_ni)
+  `HRM_ASSERT(a_release_counted, rel_ans |-> (remain_q[rl_e2_q][rl_w2_q] != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_release_self, rel_ans |-> rl_s2_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_release_listed, rel_ans |-> ctx_i[rl_e2_q].win[rl_w2_q].out.valid, clk_i, rst_ni)
   `HRM_ASSERT(a_step_listed, walk_go && g_step |-> ctx_i[g_e].win[g_w].out.valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_completion, !(rel_ans && walk_go && g_cpl), clk_i, rst_ni)
   `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_loss_room, loss_push |-> loss_ready_i, clk_i, rst_ni)
