@@ -403,6 +403,7 @@ module tb;
   longint    drop_cycle    [int] [$];
   longint    rue_cycle     [int] [$];
   longint    acc_conn_cycle[int] [$];
+  longint    lock_cycle    [$];
   longint    exp_cycle;
   longint    td_cycle;
   longint    td_done_cycle;
@@ -421,6 +422,7 @@ module tb;
         acc_cycle.push_back(cycle);
         acc_conn_cycle[int'(rx.conn)].push_back(cycle);
       end
+      if (ctx_req_valid && ctx_req_ready) lock_cycle.push_back(cycle);
       if (exp_valid && exp_ready) exp_cycle = cycle;
       if (td_valid && td_ready) td_cycle = cycle;
       if (td_done) td_done_cycle = cycle;
@@ -1803,6 +1805,84 @@ module tb;
     if (span > 2 * longint'(drops - 1) + 2) fail("long release slower than one per two cycles");
   endtask
 
+  // A burst of ACKs of different connections, one for each job entry, is
+  // taken at one a cycle, and so are their lock requests
+  task automatic rate_back_to_back();
+    int n;
+    n = 0;
+    for (int c = 0; c < NUM_CONN; c++) fill_data(c, 2);
+    acc_cycle.delete();
+    lock_cycle.delete();
+    for (int c = 0; (c < NUM_CONN) && (n < int'(JOBS)); c++) begin
+      if (mctx[c].state != CONN_OPEN) continue;
+      queue_ack(c, 1);
+      n++;
+    end
+    wait_quiet();
+    compare("rate, back to back");
+    $display("MEASURED %0d ACKs of different connections back to back accepted in %0d cycles, %0d locks requested in %0d cycles",
+             n, acc_cycle[$] - acc_cycle[0] + 1, lock_cycle.size(), lock_cycle[$] - lock_cycle[0] + 1);
+    if (acc_cycle.size() != n) fail("back-to-back ACKs not all taken");
+    if (acc_cycle[$] - acc_cycle[0] != longint'(n - 1)) fail("back-to-back ACKs slower than one a cycle");
+    if (lock_cycle[$] - lock_cycle[0] != longint'(lock_cycle.size() - 1)) begin
+      fail("lock requests of back-to-back ACKs slower than one a cycle");
+    end
+  endtask
+
+  // The store loses one grant cycle in four, as bank conflicts do, and the
+  // ACK rate of one every two cycles still holds over four rounds
+  task automatic rate_bank_conflicts();
+    longint span;
+    int n;
+    n = 0;
+    for (int c = 0; c < NUM_CONN; c++) fill_data(c, 5);
+    acc_cycle.delete();
+    u_ctx_fast.stall_pct = 25;
+    for (int r = 0; r < 4; r++) begin
+      for (int c = 0; c < NUM_CONN; c++) begin
+        if (mctx[c].state != CONN_OPEN) continue;
+        queue_ack(c, 1);
+        n++;
+      end
+    end
+    wait_quiet();
+    u_ctx_fast.stall_pct = 0;
+    compare("rate, bank conflicts");
+    span = acc_cycle[$] - acc_cycle[0];
+    $display("MEASURED %0d ACKs with one store grant in four lost accepted in %0d cycles", n, span + 1);
+    if (span > 2 * longint'(n - 1)) fail("lost store cycles not made up");
+  endtask
+
+  // A long release of one connection while ACKs of the others pass it: the
+  // others are applied and written back before the long walk ends
+  task automatic long_release_passed(int a);
+    int n;
+    setup_conn(a);
+    fill_data(a, 120);
+    for (int c = 0; c < NUM_CONN; c++) if (c != a) fill_data(c, 2);
+    acc_cycle.delete();
+    drop_cycle.delete();
+    rue_cycle.delete();
+    queue_ack(a, 110);
+    n = 0;
+    for (int c = 0; c < NUM_CONN; c++) begin
+      if ((c == a) || (mctx[c].state != CONN_OPEN)) continue;
+      queue_ack(c, 1);
+      n++;
+    end
+    wait_quiet();
+    compare("long release passed");
+    if (drop_cycle[a].size() < 110) fail("long release incomplete");
+    foreach (rue_cycle[c]) begin
+      if (c == a) continue;
+      if (!drop_cycle.exists(c) || (drop_cycle[c][$] >= drop_cycle[a][$])) begin
+        fail($sformatf("ACK of connection %0d held behind a long release", c));
+      end
+    end
+    $display("MEASURED %0d ACKs of other connections released while one ACK released %0d descriptors in %0d cycles",
+             n, drop_cycle[a].size(), drop_cycle[a][$] - drop_cycle[a][0] + 1);
+  endtask
+
   // ===========================================================================
   // Serial engine bounds
   // ===========================================================================
@@ -2081,6 +2161,9 @@ module tb;
     base_rx_sequence(8);
     fast_timing();
     rate_other_conns();
+    rate_back_to_back();
+    rate_bank_conflicts();
+    long_release_passed(9);
     rate_one_conn(1, 24, 2, 110);
     rate_one_conn(4, 30, 1, 120);
     serial_bounds(5, 6);
