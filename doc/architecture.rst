@@ -780,19 +780,25 @@ Output registers  Completion, reference, retransmission, wake, rate-update,
 7.1 Release path
 ----------------
 
-The release path keeps JOBS job entries (8 by default), each holding one
+The release path keeps JOBS job entries (12 by default), each holding one
 connection's context under its lock. An ACK of a connection that an entry
 already holds joins that entry, which buffers one ACK besides the one it
-applies. Any other ACK takes a free entry, which requests the lock at once. The
-release path therefore takes an ACK every two cycles, holds up to JOBS
+applies. Any other ACK takes a free entry. One entry at a time presents its
+lock request, and the next one is chosen round robin in the cycle the store
+takes the request, so a lock is requested every cycle. An entry allocated while
+no other entry waits presents its request in the next cycle. The release path
+therefore takes an ACK every cycle while entries are free, holds up to JOBS
 connections, and takes only one lock while ACKs of one connection follow each
 other.
 
 An ACK is applied to the held context in three stages, and a new ACK enters
-every two cycles, so the bases set by the second stage are read by the first
-stage of the next ACK. The entry whose ACK enters is chosen in the cycle
-before, among the entries with a waiting ACK and those that take an ACK or
-their lock in that cycle, and the choice is checked again as the ACK enters.
+every cycle. The bases set by the second stage are read by the first stage of
+the next ACK of the same entry, so an entry waits a cycle after its own ACK
+enters. The entry whose ACK enters is chosen round robin in the cycle before,
+among the entries with a waiting ACK and those that take an ACK or their lock
+in that cycle, leaving out the entry whose ACK enters now. The choice is
+checked again as the ACK enters, and the round robin moves past the entry whose
+ACK entered.
 The first stage computes the advance of each window
 (reported base minus ``win[w].una``), the outstanding count, the round trip, the
 Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
@@ -813,16 +819,25 @@ REG_RTO_MIN (at most REG_RTO_MAX), and for that RTO otherwise. Both leave before
 any descriptor is released.
 
 The advances are then released by one walk per entry and window, the same logic
-for the three windows. A walk step drops the list reference of the window's
-head, sends CPL_OK for a push that no bitmap has completed, and reads the head's
-link, unless the head is the tail, in which case the list becomes empty. Links
-are read from a private copy of the link RAM in the descriptor store, which
-takes every link write and answers in two cycles. An answer can start the walk's
-next step in the same cycle, so a walk releases one descriptor every two cycles.
-The port takes one read per cycle, and walks of all entries and windows share it
-in round robin. The first step of a walk reads the kind of the head from the
-same port. A new ACK of a held connection adds its advance to the walk in
-progress.
+for the three windows. A walk reads the link and the kind of the window's head
+from a private copy of the link RAM in the descriptor store, which takes every
+link write and answers in two cycles. The answer releases the head: it drops
+the list reference, sends CPL_OK for a push that no bitmap has completed, and
+makes the link the new head, or empties the list when the head was the tail.
+The same cycle can grant the read of the new head, so a walk releases one
+descriptor every two cycles. The port takes one read per cycle, and walks of
+all entries and windows share it in round robin, so an ACK that releases one
+descriptor takes one grant. A release read is granted only while the reference
+and completion queues have room for every release answer in flight, because
+the answer pushes to them without a grant. A completion of the bitmap walk
+waits for a cycle without a release answer. A new ACK of a held connection
+adds its advance to the walk in progress.
+
+A walk that releases the descriptor named by ``win[w].resend_desc`` while
+``win[w].resend`` is set moves the cursor to the new head in the same write-back,
+or clears ``resend`` when the list is empty. A cursor at the head stands for
+PSN ``win[w].una``, so ``resend_psn`` is not written. A resend cursor therefore
+never names a freed descriptor.
 
 Once a window's release has ended, the same walk applies the ACK's bitmaps from
 its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
@@ -864,11 +879,27 @@ application holds back the scans of its entry, so a scan always sees the
 cursors and bases of the last ACK applied.
 
 The entry writes the context back once its walks have ended and no ACK waits.
-The write leaves from a register, and the entry is free as the register takes
+The entries ready to write back are granted round robin, one per cycle. The
+write leaves from a register, and the entry is free as the register takes
 it. A new lock of the connection waits in the store until the write arrives.
 An entry whose ACK finds the event queues full writes back as well and locks
 again later, because the scheduler locks the connection to take a rate-update
 result, and waiting under the lock could deadlock.
+
+The job entries are sized by Little's law for the header rate of one ACK every
+two cycles. An entry that holds one ACK releasing one descriptor lives 15
+cycles from its intake to its write-back when nothing stalls (measured by
+``make build/test/unit_ack_proc.log`` with a store that answers in four
+cycles). At 0.5 ACKs per cycle, 15 cycles keep 7.5 entries busy on average,
+close to the 8 entries of the earlier design. The 12 entries cover a life of 24
+cycles, which leaves 60% margin for store stalls, bank conflicts and walks that
+wait for the link port.
+
+The release path is split into three modules. The entry module holds the intake,
+lock requests, application and write-back. The walk module holds the release,
+bitmap and loss walks, the link and send-time reads and the reference and
+completion queues. The context module holds the entries' contexts, the
+write-back images and the reorder-timer arms.
 
 7.2 Serial engine
 -----------------

@@ -404,6 +404,7 @@ module tb;
   longint    rue_cycle     [int] [$];
   longint    acc_conn_cycle[int] [$];
   longint    lock_cycle    [$];
+  longint    wr_cycle      [int] [$];
   longint    exp_cycle;
   longint    td_cycle;
   longint    td_done_cycle;
@@ -423,6 +424,7 @@ module tb;
         acc_conn_cycle[int'(rx.conn)].push_back(cycle);
       end
       if (ctx_req_valid && ctx_req_ready) lock_cycle.push_back(cycle);
+      if (ctx_wr_valid) wr_cycle[int'(ctx_wr_conn)].push_back(cycle);
       if (exp_valid && exp_ready) exp_cycle = cycle;
       if (td_valid && td_ready) td_cycle = cycle;
       if (td_done) td_done_cycle = cycle;
@@ -1812,7 +1814,9 @@ module tb;
     n = 0;
     for (int c = 0; c < NUM_CONN; c++) fill_data(c, 2);
     acc_cycle.delete();
+    acc_conn_cycle.delete();
     lock_cycle.delete();
+    wr_cycle.delete();
     for (int c = 0; (c < NUM_CONN) && (n < int'(JOBS)); c++) begin
       if (mctx[c].state != CONN_OPEN) continue;
       queue_ack(c, 1);
@@ -1820,6 +1824,21 @@ module tb;
     end
     wait_quiet();
     compare("rate, back to back");
+    begin
+      longint life, most;
+      most = 0;
+      life = 0;
+      foreach (acc_conn_cycle[c]) begin
+        if (!wr_cycle.exists(c)) begin
+          fail($sformatf("no write-back of connection %0d", c));
+          continue;
+        end
+        life += wr_cycle[c][0] - acc_conn_cycle[c][0] + 1;
+        if (wr_cycle[c][0] - acc_conn_cycle[c][0] + 1 > most) most = wr_cycle[c][0] - acc_conn_cycle[c][0] + 1;
+      end
+      $display("MEASURED job entry life from intake to write-back %0.1f cycles on average, %0d at most, over %0d back-to-back ACKs",
+               real'(life) / real'(n), most, n);
+    end
     $display("MEASURED %0d ACKs of different connections back to back accepted in %0d cycles, %0d locks requested in %0d cycles",
              n, acc_cycle[$] - acc_cycle[0] + 1, lock_cycle.size(), lock_cycle[$] - lock_cycle[0] + 1);
     if (acc_cycle.size() != n) fail("back-to-back ACKs not all taken");
