@@ -139,7 +139,7 @@ module hrm_ack_proc_apply
   assign a_ack = ack_i;
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      a_adv[w]  = seq_sub(a_ack.cum[w], a_ctx.win[w].una);
+      a_adv[w] = seq_sub(a_ack.cum[w], a_ctx.win[w].una);
       a_left[w] = seq_sub(a_ctx.win[w].next, a_ack.cum[w]);
       a_mark_cum[w] = seq_sub(a_ctx.win[w].retx_hi, a_ack.cum[w]);
       a_mark_una[w] = seq_sub(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
@@ -269,9 +269,9 @@ module hrm_ack_proc_apply
   gen_t                q_gen_q;
 
   // Fabric delay: the round trip less the hold time, or 0
-  time_t           p_rtt;
-  logic [TIME_W:0] p_fabric_sum;
-  time_t           p_fabric;
+  time_t               p_rtt;
+  logic  [   TIME_W:0] p_fabric_sum;
+  time_t               p_fabric;
 
   always_comb begin
     p_rtt        = time_sub(p_ack_q.arrival, p_ack_q.echo_t1);

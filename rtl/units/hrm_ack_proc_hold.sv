@@ -24,20 +24,20 @@ module hrm_ack_proc_hold
     input conn_t   [JOBS-1:0] conn_i,
 
     // Applied ACK
-    input logic                           p_valid_i,
-    input logic [  JOB_W-1:0]             p_idx_i,
-    input seq_t [NUM_WIN-1:0]             p_cum_i,
-    input logic [NUM_WIN-1:0]             p_ok_i,
-    input logic [NUM_WIN-1:0]             p_lapse_i,
-    input logic [NUM_WIN-1:0]             p_raise_i,
-    input logic                           p_progress_i,
-    input logic                           p_blocked_i,
-    input logic                           p_tlp_i,
-    input logic [NUM_WIN-1:0][DWIN_W-1:0] p_mark_cnt_i,
-    input logic [NUM_WIN-1:0][DWIN_W-1:0] p_rack_cnt_i,
-    input logic                           p_rack_i,
-    input win_e                           p_echo_win_i,
-    input time_t                          p_echo_t1_i,
+    input logic                            p_valid_i,
+    input logic  [  JOB_W-1:0]             p_idx_i,
+    input seq_t  [NUM_WIN-1:0]             p_cum_i,
+    input logic  [NUM_WIN-1:0]             p_ok_i,
+    input logic  [NUM_WIN-1:0]             p_lapse_i,
+    input logic  [NUM_WIN-1:0]             p_raise_i,
+    input logic                            p_progress_i,
+    input logic                            p_blocked_i,
+    input logic                            p_tlp_i,
+    input logic  [NUM_WIN-1:0][DWIN_W-1:0] p_mark_cnt_i,
+    input logic  [NUM_WIN-1:0][DWIN_W-1:0] p_rack_cnt_i,
+    input logic                            p_rack_i,
+    input win_e                            p_echo_win_i,
+    input time_t                           p_echo_t1_i,
 
     // Walk steps
     input logic                   walk_go_i,
@@ -133,7 +133,9 @@ module hrm_ack_proc_hold
               // A packet sent again raises the Karn mark of its window
               if (walk_lost_i[k]) begin
                 ctx_q[e].win[w].retx_valid <= 1'b1;
-                if (!ctx_q[e].win[w].retx_valid || seq_lt(ctx_q[e].win[w].retx_hi, loss_psn_i)) begin
+                if (!ctx_q[e].win[w].retx_valid || seq_lt(
+                        ctx_q[e].win[w].retx_hi, loss_psn_i
+                    )) begin
                   ctx_q[e].win[w].retx_hi <= loss_psn_i;
                 end
               end
@@ -200,12 +202,12 @@ module hrm_ack_proc_hold
   // armed, and an expiry that finds no wait counts as an RTO. Once its scans
   // are done, the entry re-arms the timer for the probe or the RTO, unless a
   // later stop armed the reorder timer again.
-  logic  [JOBS-1:0] rearm_idle_q;
-  logic  [JOBS-1:0] rearm_first;
-  logic  [JOBS-1:0] rearm_fire;
-  logic  [JOBS-1:0] wait_end;
-  logic  [JOBS-1:0] stop_armed;
-  time_t [JOBS-1:0] rearm_dur_q;
+  logic  [ JOBS-1:0] rearm_idle_q;
+  logic  [ JOBS-1:0] rearm_first;
+  logic  [ JOBS-1:0] rearm_fire;
+  logic  [ JOBS-1:0] wait_end;
+  logic  [ JOBS-1:0] stop_armed;
+  time_t [ JOBS-1:0] rearm_dur_q;
   logic  [JOB_W-1:0] rearm_e;
 
   always_comb begin
@@ -238,11 +240,11 @@ module hrm_ack_proc_hold
     for (int unsigned e = 0; e < JOBS; e++) begin
       if (rearm_first[e]) rearm_e = JOB_W'(e);
     end
-    rack_arm_o       = '0;
-    rack_arm_o.op    = TMR_ARM;
-    rack_arm_o.kind  = TMR_RETX;
-    rack_arm_o.index = CONN_W'(conn_i[arm_e]);
-    rack_arm_o.gen   = ctx_q[arm_e].gen;
+    rack_arm_o        = '0;
+    rack_arm_o.op     = TMR_ARM;
+    rack_arm_o.kind   = TMR_RETX;
+    rack_arm_o.index  = CONN_W'(conn_i[arm_e]);
+    rack_arm_o.gen    = ctx_q[arm_e].gen;
     rack_arm_o.expiry = time_add(now_i, cfg_i.reorder_ns);
     if (arm_need == '0) begin
       rack_arm_o.index  = CONN_W'(conn_i[rearm_e]);
@@ -309,7 +311,7 @@ module hrm_ack_proc_hold
           wb_ctx_o[e].win[w].resend = ctx_q[e].win[w].out.valid;
           if (ctx_q[e].win[w].out.valid) begin
             wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
-            end
+          end
         end
       end
       wb_wake_o[e] = wake_i[e];
@@ -327,9 +329,11 @@ module hrm_ack_proc_hold
   for (genvar w = 0; w < NUM_WIN; w++) begin : g_cursor_checks
     seq_t adv;
     assign adv = p_cum_i[w] - ctx_q[p_idx_i].win[w].una;
-    `HRM_ASSERT(a_mark_cut, p_valid_i && p_ok_i[w] |-> (p_mark_cnt_i[w] == ((adv >= seq_t'(ctx_q[p_idx_i].win[w].mark_cnt)) ? '0 : ctx_q[p_idx_i].win[w].mark_cnt - DWIN_W'(adv))),
+    `HRM_ASSERT(a_mark_cut,
+                p_valid_i && p_ok_i[w] |-> (p_mark_cnt_i[w] == ((adv >= seq_t'(ctx_q[p_idx_i].win[w].mark_cnt)) ? '0 : ctx_q[p_idx_i].win[w].mark_cnt - DWIN_W'(adv))),
                 clk_i, rst_ni)
-    `HRM_ASSERT(a_rack_cut, p_valid_i && p_ok_i[w] |-> (p_rack_cnt_i[w] == ((adv >= seq_t'(ctx_q[p_idx_i].win[w].rack_cnt)) ? '0 : ctx_q[p_idx_i].win[w].rack_cnt - DWIN_W'(adv))),
+    `HRM_ASSERT(a_rack_cut,
+                p_valid_i && p_ok_i[w] |-> (p_rack_cnt_i[w] == ((adv >= seq_t'(ctx_q[p_idx_i].win[w].rack_cnt)) ? '0 : ctx_q[p_idx_i].win[w].rack_cnt - DWIN_W'(adv))),
                 clk_i, rst_ni)
   end
 

@@ -312,24 +312,24 @@ module hrm_ack_proc_rel
   // a lock that answers counts already. The entry applied now is left out,
   // and the choice is checked again when it is taken. The round-robin mask
   // moves past the entry that was applied, not past the next choice.
-  logic [JOBS-1:0] app_want;
-  logic [JOBS-1:0] app_pick_q;
-  logic [JOBS-1:0] app_mask_q;
-  logic [JOBS-1:0] app_above;
-  logic [JOB_W-1:0] app_idx_q;
-  logic [JOB_W-1:0] app_idx;
+  logic     [   JOBS-1:0]             app_want;
+  logic     [   JOBS-1:0]             app_pick_q;
+  logic     [   JOBS-1:0]             app_mask_q;
+  logic     [   JOBS-1:0]             app_above;
+  logic     [  JOB_W-1:0]             app_idx_q;
+  logic     [  JOB_W-1:0]             app_idx;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
-      app_req[e]  = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
+      app_req[e] = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
       app_want[e] = ((state_q[e] == E_HELD) || (ctx_rsp_valid_i && (ctx_rsp_tag_i == JOB_W'(e)))) &&
                     (pend_q[e] || (ack_valid_i && join_hit[e])) &&
                     !(app_go && app_pick_q[e]) && !scan_flight[e];
     end
   end
 
-  assign app_go    = app_room && ((app_req & app_pick_q) != '0) && !(p_valid && (p_idx == app_idx_q));
-  assign app_idx   = app_idx_q;
+  assign app_go = app_room && ((app_req & app_pick_q) != '0) && !(p_valid && (p_idx == app_idx_q));
+  assign app_idx = app_idx_q;
   assign app_above = app_want & app_mask_q;
   assign app_grant = (app_above != '0) ? (app_above & (~app_above + 1'b1)) :
                                          (app_want & (~app_want + 1'b1));
@@ -403,37 +403,37 @@ module hrm_ack_proc_rel
     end
   end
 
-  logic [1:0] wake_count;
+  logic       [      1:0]              wake_count;
 
   // ===========================================================================
   // Held contexts and walks
   // ===========================================================================
 
-  logic                   walk_go;
-  logic       [WALKS-1:0] walk_grant;
-  logic       [WALKS-1:0] walk_step;
-  walk_mode_e [WALKS-1:0] walk_mode;
-  desc_t      [WALKS-1:0] walk_desc;
-  logic       [WALKS-1:0] walk_flag;
-  logic       [WALKS-1:0] walk_lost;
-  logic       [WALKS-1:0] head_pass;
-  logic       [WALKS-1:0] rewind;
-  logic       [WALKS-1:0] stop_want;
-  logic       [WALKS-1:0] stop_wait;
-  logic       [WALKS-1:0] rel_step;
-  desc_t                  rel_next;
-  logic                   rel_tail;
-  logic                   rel_flag;
-  seq_t                   loss_psn;
-  logic       [WALKS-1:0] loss_stop;
-  logic       [ JOBS-1:0] rearm;
-  logic       [ JOBS-1:0] scans_idle;
-  logic       [ JOBS-1:0] walks_done;
+  logic                                walk_go;
+  logic       [WALKS-1:0]              walk_grant;
+  logic       [WALKS-1:0]              walk_step;
+  walk_mode_e [WALKS-1:0]              walk_mode;
+  desc_t      [WALKS-1:0]              walk_desc;
+  logic       [WALKS-1:0]              walk_flag;
+  logic       [WALKS-1:0]              walk_lost;
+  logic       [WALKS-1:0]              head_pass;
+  logic       [WALKS-1:0]              rewind;
+  logic       [WALKS-1:0]              stop_want;
+  logic       [WALKS-1:0]              stop_wait;
+  logic       [WALKS-1:0]              rel_step;
+  desc_t                               rel_next;
+  logic                                rel_tail;
+  logic                                rel_flag;
+  seq_t                                loss_psn;
+  logic       [WALKS-1:0]              loss_stop;
+  logic       [ JOBS-1:0]              rearm;
+  logic       [ JOBS-1:0]              scans_idle;
+  logic       [ JOBS-1:0]              walks_done;
 
-  logic    [JOBS-1:0][NUM_WIN-1:0] resend;
-  logic    [JOBS-1:0][NUM_WIN-1:0] cursor;
-  tx_ctx_t [JOBS-1:0]              wb_ctx;
-  logic    [JOBS-1:0]              wb_wake;
+  logic       [ JOBS-1:0][NUM_WIN-1:0] resend;
+  logic       [ JOBS-1:0][NUM_WIN-1:0] cursor;
+  tx_ctx_t    [ JOBS-1:0]              wb_ctx;
+  logic       [ JOBS-1:0]              wb_wake;
 
   hrm_ack_proc_hold #(
       .JOBS(JOBS)
@@ -585,12 +585,12 @@ module hrm_ack_proc_rel
   // The write leaves from a register. An entry is free once its write is
   // taken, and a new lock of the connection waits in the store until the
   // write has reached it.
-  logic             wr_take;
-  logic             wr_valid_q;
-  conn_t            wr_conn_q;
-  tx_ctx_t          wr_data_q;
-  logic [ JOBS-1:0] wb_grant;
-  logic [JOB_W-1:0] wb_idx;
+  logic                wr_take;
+  logic                wr_valid_q;
+  conn_t               wr_conn_q;
+  tx_ctx_t             wr_data_q;
+  logic    [ JOBS-1:0] wb_grant;
+  logic    [JOB_W-1:0] wb_idx;
 
   assign wr_take  = !wr_valid_q || ctx_wr_ready_i;
   assign wr_grant = wr_take ? wb_grant : '0;

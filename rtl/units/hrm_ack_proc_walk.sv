@@ -8,23 +8,23 @@ module hrm_ack_proc_walk
   import hrm_pkg::*;
   import hrm_ack_proc_pkg::*;
 #(
-    parameter  int unsigned POOL   = 1024,
-    parameter  int unsigned JOBS   = 8,
-    localparam int unsigned JOB_W  = (JOBS > 1) ? $clog2(JOBS) : 1,
-    localparam int unsigned WALKS  = JOBS * NUM_WIN,
-    localparam int unsigned REM_W  = DWIN_W + 1
+    parameter  int unsigned POOL  = 1024,
+    parameter  int unsigned JOBS  = 8,
+    localparam int unsigned JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1,
+    localparam int unsigned WALKS = JOBS * NUM_WIN,
+    localparam int unsigned REM_W = DWIN_W + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
 
     // Job entries and their held contexts
-    input logic                                 [   JOBS-1:0] held_i,
-    input logic                                 [   JOBS-1:0] load_i,
-    input logic                                 [   JOBS-1:0] app_hold_i,
-    input conn_t                                [   JOBS-1:0] conn_i,
-    input tx_ctx_t                              [   JOBS-1:0] ctx_i,
-    input kept_t   [JOBS-1:0][NUM_WIN-1:0]                    kept_i,
+    input logic    [JOBS-1:0]              held_i,
+    input logic    [JOBS-1:0]              load_i,
+    input logic    [JOBS-1:0]              app_hold_i,
+    input conn_t   [JOBS-1:0]              conn_i,
+    input tx_ctx_t [JOBS-1:0]              ctx_i,
+    input kept_t   [JOBS-1:0][NUM_WIN-1:0] kept_i,
 
     // Applied ACK
     input logic                              p_valid_i,
@@ -47,15 +47,15 @@ module hrm_ack_proc_walk
     // Steps granted, for the held contexts
     output logic                   walk_go_o,
     output logic       [WALKS-1:0] walk_grant_o,
-    output logic       [WALKS-1:0] walk_step_o,
+    output logic       [WALKS-1:0] walk_step_o,   // marks or passes a descriptor
     output walk_mode_e [WALKS-1:0] walk_mode_o,
     output desc_t      [WALKS-1:0] walk_desc_o,
     output logic       [WALKS-1:0] walk_flag_o,
     output logic       [WALKS-1:0] walk_lost_o,
-    output logic       [WALKS-1:0] head_pass_o,
-    output logic       [WALKS-1:0] rewind_o,
-    output logic       [WALKS-1:0] stop_want_o,
-    output logic       [WALKS-1:0] stop_wait_o,
+    output logic       [WALKS-1:0] head_pass_o,   // a scan passes the head, which no bit reports
+    output logic       [WALKS-1:0] rewind_o,      // the mark walk starts again from the head
+    output logic       [WALKS-1:0] stop_want_o,   // the search stops at a packet not yet lost
+    output logic       [WALKS-1:0] stop_wait_o,   // and waits for the reorder window
     output logic       [WALKS-1:0] rel_step_o,
     output desc_t                  rel_next_o,
     output logic                   rel_tail_o,
@@ -63,9 +63,9 @@ module hrm_ack_proc_walk
     output seq_t                   loss_psn_o,
 
     // Entry status
-    output logic [JOBS-1:0]               scan_flight_o,
-    output logic [JOBS-1:0]               scans_idle_o,
-    output logic [JOBS-1:0]               walks_done_o,
+    output logic [JOBS-1:0]              scan_flight_o,  // a scan read of the entry is in flight
+    output logic [JOBS-1:0]              scans_idle_o,
+    output logic [JOBS-1:0]              walks_done_o,
     output logic [JOBS-1:0][NUM_WIN-1:0] resend_o,
     output logic [JOBS-1:0][NUM_WIN-1:0] cursor_o,
 
@@ -104,7 +104,6 @@ module hrm_ack_proc_walk
     output cpl_evt_t cpl_o
 );
 
-  localparam int unsigned WALK_W = (WALKS > 1) ? $clog2(WALKS) : 1;
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
   // ===========================================================================
@@ -116,9 +115,14 @@ module hrm_ack_proc_walk
   logic [NUM_WIN-1:0] resend_q[JOBS];
   logic [NUM_WIN-1:0] cursor_q[JOBS];  // walk passed the resend cursor
   logic [JOBS-1:0] tm_flight;
-  logic [JOBS-1:0] scan_flight;  // a scan read of the entry is in flight
   logic [2:0] ref_count;
   logic [2:0] cpl_count;
+  logic [WALKS-1:0] tm_take;  // send time read taken
+  logic [WALKS-1:0] tm_done;  // send time and loss test ready
+  time_t [WALKS-1:0] tm_sent;
+  logic [WALKS-1:0] tm_late;
+  desc_t [WALKS-1:0] tm_desc;
+  time_t [WALKS-1:0] tm_rack;
 
   // Bitmaps and reach of the last ACK applied, per entry
   ack_bm_t bm_q[JOBS];
@@ -136,7 +140,6 @@ module hrm_ack_proc_walk
   logic [NUM_WIN-1:0] mk_flag_q[JOBS];
   logic [NUM_WIN-1:0] ls_flag_q[JOBS];
   logic ans_flag;
-  logic [WALKS-1:0] walk_flag;
 
   // Next descriptor of a scan, read and waiting for its step
   logic [NUM_WIN-1:0] mk_ok_q[JOBS];
@@ -147,8 +150,6 @@ module hrm_ack_proc_walk
   desc_kind_e [NUM_WIN-1:0] ls_kind_q[JOBS];
   logic [NUM_WIN-1:0] ls_tm_q[JOBS];  // send time read in flight
   logic [NUM_WIN-1:0] ls_sent_ok_q[JOBS];
-  time_t [NUM_WIN-1:0] ls_sent_q[JOBS];
-  logic [NUM_WIN-1:0] ls_late_q[JOBS];  // sent REG_REORDER before the RACK time
 
   // Link answers come two cycles after the read
   logic rl_v1_q;
@@ -168,20 +169,10 @@ module hrm_ack_proc_walk
   logic cpl_in_ready;
 
   logic [WALKS-1:0] walk_req;
-  logic [WALKS-1:0] walk_grant;
-  logic walk_go;
-  walk_mode_e walk_mode[WALKS];
-  logic [WALKS-1:0] walk_step;  // releases, marks or passes a descriptor
   logic [WALKS-1:0] walk_rd;  // reads a link
   logic [WALKS-1:0] walk_self;  // reads the kind of the descriptor itself
-  desc_t walk_desc[WALKS];  // descriptor stepped over or read
   desc_kind_e walk_kind[WALKS];
   logic [WALKS-1:0] walk_cpl;
-  logic [WALKS-1:0] walk_lost;
-  logic [WALKS-1:0] head_pass;  // a scan passes the head, which no bit reports
-  logic [WALKS-1:0] rewind;  // the mark walk starts again from the head
-    logic [WALKS-1:0] stop_want;  // the search stops at a packet not yet lost
-  logic [WALKS-1:0] stop_wait;  // and waits for the reorder window
   logic [WALKS-1:0] tm_req;
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
@@ -196,11 +187,11 @@ module hrm_ack_proc_walk
   logic       rel_room;
   logic       mark_room;
 
-  assign rel_ans    = rl_v2_q && (rl_m2_q == M_REL);
+  assign rel_ans = rl_v2_q && (rl_m2_q == M_REL);
   assign rel_flight = 4'(rl_v1_q && (rl_m1_q == M_REL)) + 4'(rel_ans);
   assign rel_room   = ({1'b0, ref_count} + rel_flight < 4'(OUT_DEPTH)) &&
                       ({1'b0, cpl_count} + rel_flight < 4'(OUT_DEPTH));
-  assign mark_room  = !rel_ans && ({1'b0, cpl_count} + rel_flight < 4'(OUT_DEPTH));
+  assign mark_room = !rel_ans && ({1'b0, cpl_count} + rel_flight < 4'(OUT_DEPTH));
 
   function automatic logic bit_at(logic [EACK_DATA_BM-1:0] bits, logic [DWIN_W-1:0] count);
     // Bit of the packet count places after the base, which is bit count - 1
@@ -253,7 +244,7 @@ module hrm_ack_proc_walk
              seq_lt(kept_i[e][w].psn, win.next));
 
         mark_on = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
-        rewind[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
+        rewind_o[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
                     (behind_q[e][w] > win.mark_acked);
         mark_have = ans_mark || mk_ok_q[e][w];
         mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
@@ -266,28 +257,28 @@ module hrm_ack_proc_walk
         // A link answer steps on at once only past a packet the bitmaps
         // report, and otherwise waits a cycle, so that no request depends on
         // the answer's mark
-        loss_bit  = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt);
+        loss_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt);
         loss_have = (ans_loss && loss_bit) || ls_ok_q[e][w];
         loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
         loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
         loss_seen = loss_bit || (ls_ok_q[e][w] && ls_flag_q[e][w]) ||
             ((win_e'(w) == WIN_DATA) && (win.rack_cnt == '0) && base_rx_q[e]);
-        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid && ls_late_q[e][w];
+        loss_lost = ls_sent_ok_q[e][w] && win.rack_valid && tm_late[k];
 
-        walk_mode[k] = M_REL;
+        walk_mode_o[k] = M_REL;
         walk_req[k] = 1'b0;
-        walk_step[k] = 1'b0;
+        walk_step_o[k] = 1'b0;
         walk_rd[k] = 1'b0;
         walk_self[k] = 1'b0;
-        walk_desc[k] = rel_head;
+        walk_desc_o[k] = rel_head;
         walk_kind[k] = DK_PUSH;
         walk_cpl[k] = 1'b0;
-        walk_lost[k] = 1'b0;
-        walk_flag[k] = 1'b0;
-        head_pass[k] = 1'b0;
-        stop_want[k] = 1'b0;
-        stop_wait[k] = 1'b0;
+        walk_lost_o[k] = 1'b0;
+        walk_flag_o[k] = 1'b0;
+        head_pass_o[k] = 1'b0;
+        stop_want_o[k] = 1'b0;
+        stop_wait_o[k] = 1'b0;
         tm_req[k] = 1'b0;
         scan_left[k] = (win.mark_cnt < mtgt) || rewind_ok_q[e][w] ||
                        (!exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt));
@@ -298,48 +289,48 @@ module hrm_ack_proc_walk
           walk_self[k] = 1'b1;
           walk_req[k]  = free_port && rel_more && rel_room;
         end else if (mark_on) begin
-          walk_mode[k] = M_MARK;
+          walk_mode_o[k] = M_MARK;
           if (win.mark_cnt == '0) begin
-            head_pass[k] = !busy_q[e][w];
+            head_pass_o[k] = !busy_q[e][w];
           end else if (mark_have) begin
-            walk_step[k] = 1'b1;
-            walk_flag[k] = mark_flag;
-            walk_desc[k] = mark_desc;
+            walk_step_o[k] = 1'b1;
+            walk_flag_o[k] = mark_flag;
+            walk_desc_o[k] = mark_desc;
             walk_kind[k] = mark_kind;
-            walk_cpl[k]  = mark_cpl_d && (mark_kind == DK_PUSH);
-            walk_rd[k]   = (win.mark_cnt + 1'b1) < mtgt;
+            walk_cpl[k] = mark_cpl_d && (mark_kind == DK_PUSH);
+            walk_rd[k] = (win.mark_cnt + 1'b1) < mtgt;
             // Room for a completion whenever the bit is set, so that the
             // request does not wait for the answer's mark and kind
-            walk_req[k]  = !mark_bit || mark_room;
+            walk_req[k] = !mark_bit || mark_room;
           end else begin
-            walk_desc[k] = win.mark_desc;
-            walk_rd[k]   = 1'b1;
-            walk_req[k]  = !busy_q[e][w];
+            walk_desc_o[k] = win.mark_desc;
+            walk_rd[k] = 1'b1;
+            walk_req[k] = !busy_q[e][w];
           end
         end else if (loss_on) begin
-          walk_mode[k] = M_LOSS;
+          walk_mode_o[k] = M_LOSS;
           if (loss_have) begin
-            walk_flag[k] = loss_flag;
-            walk_desc[k] = loss_desc;
-            walk_kind[k] = loss_kind;
+            walk_flag_o[k] = loss_flag;
+            walk_desc_o[k] = loss_desc;
+            walk_kind[k]   = loss_kind;
             if (loss_seen || loss_lost) begin
-              walk_step[k] = 1'b1;
-              walk_lost[k] = !loss_seen;
-              walk_rd[k]   = (win.rack_cnt + 1'b1) < ltgt;
-              walk_req[k]  = loss_seen || loss_ready_i;
+              walk_step_o[k] = 1'b1;
+              walk_lost_o[k] = !loss_seen;
+              walk_rd[k] = (win.rack_cnt + 1'b1) < ltgt;
+              walk_req[k] = loss_seen || loss_ready_i;
             end else if (ls_sent_ok_q[e][w]) begin
-              stop_want[k] = 1'b1;
+              stop_want_o[k] = 1'b1;
               // The reorder window runs only once a packet sent after the
               // last send of this one is reported received
-              stop_wait[k] = win.rack_valid && !time_le(win.rack_sent, ls_sent_q[e][w]);
+              stop_wait_o[k] = win.rack_valid && !time_le(win.rack_sent, tm_sent[k]);
             end else begin
               tm_req[k] = !ls_tm_q[e][w];
             end
           end else begin
-            walk_desc[k] = (win.rack_cnt == '0) ? win.out.head : win.rack_desc;
+            walk_desc_o[k] = (win.rack_cnt == '0) ? win.out.head : win.rack_desc;
             walk_self[k] = (win.rack_cnt == '0);
-            walk_rd[k]   = 1'b1;
-            walk_req[k]  = !busy_q[e][w];
+            walk_rd[k] = 1'b1;
+            walk_req[k] = !busy_q[e][w];
           end
         end
       end
@@ -350,13 +341,13 @@ module hrm_ack_proc_walk
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       tm_flight[e] = (ls_tm_q[e] != '0);
-      scan_flight[e] = tm_flight[e] || rearm_i[e] ||
+      scan_flight_o[e] = tm_flight[e] || rearm_i[e] ||
                        (rl_v1_q && (rl_e1_q == JOB_W'(e)) && (rl_m1_q != M_REL)) ||
                        (rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_m2_q != M_REL));
     end
   end
 
-  assign walk_go = (walk_req != '0);
+  assign walk_go_o = (walk_req != '0);
 
   hrm_rr_arb #(
       .N(WALKS)
@@ -364,8 +355,8 @@ module hrm_ack_proc_walk
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (walk_req),
-      .advance_i(walk_go),
-      .grant_o  (walk_grant)
+      .advance_i(walk_go_o),
+      .grant_o  (walk_grant_o)
   );
 
   logic       [JOB_W-1:0] g_e;
@@ -396,17 +387,17 @@ module hrm_ack_proc_walk
     g_lost_psn = '0;
     for (int unsigned e = 0; e < JOBS; e++) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (walk_grant[e*NUM_WIN+w]) begin
+        if (walk_grant_o[e*NUM_WIN+w]) begin
           g_e    = JOB_W'(e);
           g_w    = win_e'(w);
-          g_mode = walk_mode[e*NUM_WIN+w];
-          g_desc = walk_desc[e*NUM_WIN+w];
+          g_mode = walk_mode_o[e*NUM_WIN+w];
+          g_desc = walk_desc_o[e*NUM_WIN+w];
           g_kind = walk_kind[e*NUM_WIN+w];
-          g_step = walk_step[e*NUM_WIN+w];
+          g_step = walk_step_o[e*NUM_WIN+w];
           g_rd   = walk_rd[e*NUM_WIN+w];
           g_self = walk_self[e*NUM_WIN+w];
           g_cpl  = walk_cpl[e*NUM_WIN+w];
-          g_lost = walk_lost[e*NUM_WIN+w];
+          g_lost = walk_lost_o[e*NUM_WIN+w];
           g_ack_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), ctx_i[e].win[w].mark_cnt);
           g_lost_psn = ctx_i[e].win[w].una + seq_t'(ctx_i[e].win[w].rack_cnt);
         end
@@ -428,19 +419,19 @@ module hrm_ack_proc_walk
     ref_in.take   = 1'b0;
     cpl_in        = '0;
     cpl_in.desc   = rel_ans ? rl_d2_q : g_desc;
-    cpl_in.conn   = conn_i[rel_ans ? rl_e2_q : g_e];
+    cpl_in.conn   = conn_i[rel_ans?rl_e2_q : g_e];
     cpl_in.status = CPL_OK;
   end
 
-  assign ref_push      = rel_ans;
-  assign cpl_push      = (rel_ans && (rl_rsp_kind_i == DK_PUSH) && !ans_flag) || (walk_go && g_cpl);
-  assign rl_rd_valid_o = walk_go && g_rd;
-  assign rl_rd_desc_o  = g_desc;
-  assign rl_rd_self_o  = g_self;
+  assign ref_push = rel_ans;
+  assign cpl_push = (rel_ans && (rl_rsp_kind_i == DK_PUSH) && !ans_flag) || (walk_go_o && g_cpl);
+  assign rl_rd_valid_o = walk_go_o && g_rd;
+  assign rl_rd_desc_o = g_desc;
+  assign rl_rd_self_o = g_self;
 
   // A bitmap marks a descriptor data-acknowledged once
-  assign mark_valid_o  = walk_go && (g_mode == M_MARK) && g_step && g_ack_bit;
-  assign mark_desc_o   = g_desc;
+  assign mark_valid_o = walk_go_o && (g_mode == M_MARK) && g_step && g_ack_bit;
+  assign mark_desc_o = g_desc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -498,55 +489,35 @@ module hrm_ack_proc_walk
   assign ans_flag = acked_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
 
   // ===========================================================================
-  // Send times for the loss search, one read a cycle
+  // Send times for the loss search
   // ===========================================================================
 
-  logic [ WALKS-1:0] tm_grant;
-  logic              tm_fire;
-  logic [WALK_W-1:0] tm_idx;
-  logic              tm_v_q;
-  logic [WALK_W-1:0] tm_idx_q;
-  logic              tm_v2_q;
-  logic [WALK_W-1:0] tm_idx2_q;
-
-  hrm_rr_arb #(
-      .N(WALKS)
-  ) u_time_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (tm_req),
-      .advance_i(tm_fire),
-      .grant_o  (tm_grant)
-  );
-
   always_comb begin
-    tm_idx         = '0;
-    time_rd_desc_o = '0;
     for (int unsigned k = 0; k < WALKS; k++) begin
-      if (tm_grant[k]) begin
-        tm_idx         = WALK_W'(k);
-        time_rd_desc_o = ls_desc_q[k/NUM_WIN][k%NUM_WIN];
-      end
+      tm_desc[k] = ls_desc_q[k/NUM_WIN][k%NUM_WIN];
+      tm_rack[k] = ctx_i[k/NUM_WIN].win[k%NUM_WIN].rack_sent;
     end
   end
 
-  assign time_rd_valid_o = (tm_req != '0);
-  assign tm_fire         = time_rd_valid_o && time_rd_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tm_v_q  <= 1'b0;
-      tm_v2_q <= 1'b0;
-    end else begin
-      tm_v_q  <= tm_fire;
-      tm_v2_q <= tm_v_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tm_fire) tm_idx_q <= tm_idx;
-    tm_idx2_q <= tm_idx_q;
-  end
+  hrm_ack_proc_times #(
+      .WALKS(WALKS)
+  ) u_times (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .req_i      (tm_req),
+      .desc_i     (tm_desc),
+      .rack_sent_i(tm_rack),
+      .take_o     (tm_take),
+      .done_o     (tm_done),
+      .sent_o     (tm_sent),
+      .late_o     (tm_late),
+      .rd_valid_o (time_rd_valid_o),
+      .rd_ready_i (time_rd_ready_i),
+      .rd_desc_o  (time_rd_desc_o),
+      .rsp_valid_i(time_rsp_valid_i),
+      .rsp_data_i (time_rsp_data_i)
+  );
 
   // ===========================================================================
   // Lost packets: sent again with retx and ack_req, first one with a rate
@@ -554,7 +525,7 @@ module hrm_ack_proc_walk
   // ===========================================================================
 
   logic loss_push;
-  assign loss_push    = walk_go && g_lost;
+  assign loss_push    = walk_go_o && g_lost;
   assign loss_valid_o = loss_push;
   assign loss_evt_o   = !evt_sent_q[g_e];
 
@@ -595,28 +566,10 @@ module hrm_ack_proc_walk
     end
   end
 
-  assign scan_flight_o = scan_flight;
-
-  always_comb begin
-    for (int unsigned k = 0; k < WALKS; k++) begin
-      walk_mode_o[k] = walk_mode[k];
-      walk_desc_o[k] = walk_desc[k];
-    end
-  end
-
-  assign walk_go_o    = walk_go;
-  assign walk_grant_o = walk_grant;
-  assign walk_step_o  = walk_step;
-  assign walk_flag_o  = walk_flag;
-  assign walk_lost_o  = walk_lost;
-  assign head_pass_o  = head_pass;
-  assign rewind_o     = rewind;
-  assign stop_want_o  = stop_want;
-  assign stop_wait_o  = stop_wait;
-  assign rel_next_o   = rl_rsp_next_i;
-  assign rel_tail_o   = (rl_d2_q == ctx_i[rl_e2_q].win[rl_w2_q].out.tail);
-  assign rel_flag_o   = ans_flag;
-  assign loss_psn_o   = g_lost_psn;
+  assign rel_next_o = rl_rsp_next_i;
+  assign rel_tail_o = (rl_d2_q == ctx_i[rl_e2_q].win[rl_w2_q].out.tail);
+  assign rel_flag_o = ans_flag;
+  assign loss_psn_o = g_lost_psn;
 
   // ===========================================================================
   // Walk registers
@@ -695,10 +648,10 @@ module hrm_ack_proc_walk
               end
             endcase
           end
-          if (walk_go && walk_grant[k]) begin
-            if (walk_step[k]) begin
-              case (walk_mode[k])
-                M_MARK: mk_ok_q[e][w] <= 1'b0;
+          if (walk_go_o && walk_grant_o[k]) begin
+            if (walk_step_o[k]) begin
+              case (walk_mode_o[k])
+                M_MARK:  mk_ok_q[e][w] <= 1'b0;
                 M_LOSS: begin
                   ls_ok_q[e][w]      <= 1'b0;
                   ls_sent_ok_q[e][w] <= 1'b0;
@@ -714,8 +667,8 @@ module hrm_ack_proc_walk
             ls_ok_q[e][w]      <= 1'b0;
             ls_sent_ok_q[e][w] <= 1'b0;
           end
-          if (tm_fire && (tm_idx == WALK_W'(k))) ls_tm_q[e][w] <= 1'b1;
-          if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
+          if (tm_take[k]) ls_tm_q[e][w] <= 1'b1;
+          if (tm_done[k]) begin
             ls_tm_q[e][w]      <= 1'b0;
             ls_sent_ok_q[e][w] <= 1'b1;
           end
@@ -730,7 +683,6 @@ module hrm_ack_proc_walk
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        automatic int unsigned k = e * NUM_WIN + w;
         if (rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w))) begin
           case (rl_m2_q)
             M_MARK: begin
@@ -745,14 +697,6 @@ module hrm_ack_proc_walk
             end
             default: ;
           endcase
-        end
-        if (tm_v_q && (tm_idx_q == WALK_W'(k))) ls_sent_q[e][w] <= time_rsp_data_i.sent;
-        // The RACK time holds while the send time is kept, because applying
-        // an ACK clears it, so the loss test is made once, a cycle after the
-        // send time arrives
-        if (tm_v2_q && (tm_idx2_q == WALK_W'(k))) begin
-          ls_late_q[e][w] <= time_le(time_add(ls_sent_q[e][w], cfg_i.reorder_ns),
-                                     ctx_i[e].win[w].rack_sent);
         end
       end
     end
@@ -783,24 +727,22 @@ module hrm_ack_proc_walk
 
   `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
-  `HRM_ASSERT(a_time_answer, time_rsp_valid_i == tm_v_q, clk_i, rst_ni)
   `HRM_ASSERT(a_tail_last, rel_ans && rel_tail_o |-> (remain_q[rl_e2_q][rl_w2_q] == REM_W'(1)),
               clk_i, rst_ni)
   `HRM_ASSERT(a_release_counted, rel_ans |-> (remain_q[rl_e2_q][rl_w2_q] != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_release_self, rel_ans |-> rl_s2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_release_listed, rel_ans |-> ctx_i[rl_e2_q].win[rl_w2_q].out.valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_step_listed, walk_go && g_step |-> ctx_i[g_e].win[g_w].out.valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_one_completion, !(rel_ans && walk_go && g_cpl), clk_i, rst_ni)
+  `HRM_ASSERT(a_step_listed, walk_go_o && g_step |-> ctx_i[g_e].win[g_w].out.valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_completion, !(rel_ans && walk_go_o && g_cpl), clk_i, rst_ni)
   `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_loss_room, loss_push |-> loss_ready_i, clk_i, rst_ni)
-  `HRM_ASSERT(a_scan_after_release, walk_go && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
+  `HRM_ASSERT(a_scan_after_release, walk_go_o && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
               clk_i, rst_ni)
-  `HRM_ASSERT(a_time_read_held, time_rd_valid_o |-> ls_ok_q[32'(tm_idx)/NUM_WIN][32'(tm_idx)%NUM_WIN], clk_i,
-              rst_ni)
 
   for (genvar e = 0; e < JOBS; e++) begin : g_entry_checks
     for (genvar w = 0; w < NUM_WIN; w++) begin : g_win
+      `HRM_ASSERT(a_time_read_held, tm_take[e*NUM_WIN+w] |-> ls_ok_q[e][w], clk_i, rst_ni)
       `HRM_ASSERT(a_rack_held, ls_sent_ok_q[e][w] |-> $stable(ctx_i[e].win[w].rack_sent), clk_i,
                   rst_ni)
     end
