@@ -63,6 +63,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_times.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_walk.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_drain.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_loss.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_slots.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_check.sv
