@@ -219,18 +219,13 @@ named without a mark passes. The findings are listed below.
 |       | Gb/s arrive at about 0.37 a |          | processor, pull-data        | perf_hdr_pullreq_small,  |
 |       | cycle. An ACK that releases |          | matcher and target          | perf_hdr_pdata_large,    |
 |       | one descriptor takes 9 to   |          | pull-event path, and the    | perf_hdr_pdata_small,    |
-|       | 11 cycles in a serial       |          | header rate required for    | perf_hdr_back_large      |
-|       | acknowledgment processor    |          | every packet class (section | (fails, listed as a      |
-|       | and a PULL_DATA about 7 in  |          | 14).                        | known issue),            |
-|       | the pull-data matcher, so   |          |                             | perf_hdr_back_small,     |
-|       | ACKs and pull data back up  |          |                             | perf_hdr_eack_large      |
-|       | while zero-length pushes    |          |                             | (fails, listed as a      |
-|       | alone meet the header rate. |          |                             | known issue),            |
-|       |                             |          |                             | perf_hdr_eack_small,     |
-|       |                             |          |                             | perf_tput256_large,      |
-|       |                             |          |                             | perf_tput256_small       |
-|       |                             |          |                             |                          |
-|       |                             |          |                             |                          |
+|       | 11 cycles in a serial       |          | header rate required for    | perf_hdr_back_large,     |
+|       | acknowledgment processor    |          | every packet class (section | perf_hdr_back_small,     |
+|       | and a PULL_DATA about 7 in  |          | 14).                        | perf_hdr_eack_large,     |
+|       | the pull-data matcher, so   |          |                             | perf_hdr_eack_small,     |
+|       | ACKs and pull data back up  |          |                             | perf_tput256_large,      |
+|       | while zero-length pushes    |          |                             | perf_tput256_small       |
+|       | alone meet the header rate. |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-16 | A target refuses one push   | High     | After the delay only the    | rnr_storage_window       |
 |       | of a full window of 4 KB    |          | kept packet is sent again.  |                          |
@@ -284,6 +279,18 @@ named without a mark passes. The findings are listed below.
 |       | cycles and admission        |          |                             |                          |
 |       | refuses three pulls in      |          |                             |                          |
 |       | four.                       |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-22 | BACKs and EACKs at one      | Medium   | Lock requests, ACK          | perf_hdr_back_large,     |
+|       | every two cycles in the     |          | application and write-back  | perf_hdr_eack_large,     |
+|       | large build reach 0.498 a   |          | each take one ACK a cycle,  | perf_hdr_back_small,     |
+|       | cycle. Eight job entries of |          | with round-robin grants. A  | perf_hdr_eack_small,     |
+|       | about 16 cycles each, and   |          | release takes one link      | ack_proc unit test       |
+|       | lock requests and ACK       |          | grant per descriptor.       |                          |
+|       | application at one every    |          | Twelve job entries cover a  |                          |
+|       | two cycles, give exactly    |          | life of 24 cycles at the    |                          |
+|       | 0.5, so a cycle lost to a   |          | header rate (section 14).   |                          |
+|       | bank conflict is never made |          |                             |                          |
+|       | up.                         |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-28 | A peer resets while         | Medium   | Teardown and the retry      | teardown_busy,           |
 |       | connection A has about      |          | limit close the connection  | teardown_reuse_inflight, |

@@ -775,6 +775,11 @@ DR-19  perf_rue_release                            Rate-update result within 100
                                                    that releases 100 or more descriptors.
 DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
        perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
+DR-22  perf_hdr_back_large, _small,                BACKs and EACKs at the header rate at seeds 1, 2
+       perf_hdr_eack_large, _small, ack_proc unit  and 3. The unit test takes one ACK a cycle of
+       test                                        different connections, makes up store grants
+                                                   lost to bank conflicts, and lets other
+                                                   connections' ACKs pass a long release.
 SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
                                                    read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
