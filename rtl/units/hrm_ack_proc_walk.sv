@@ -134,9 +134,9 @@ module hrm_ack_proc_walk
   logic [NUM_WIN-1:0] rewind_ok_q[JOBS];  // compare behind_q once
   logic evt_sent_q[JOBS];  // a lost packet had its event
 
-  // Marks of the head and of the scan candidates, taken with their link
-  // answers. Only the walk of a window marks its descriptors, and never the
-  // head, so a mark taken this way stays current until the step.
+  // Marks of the scan candidates, taken with their link answers. Only the
+  // walk of a window marks its descriptors, and never the head, so a mark
+  // taken this way stays current until the step.
   logic [NUM_WIN-1:0] mk_flag_q[JOBS];
   logic [NUM_WIN-1:0] ls_flag_q[JOBS];
   logic ans_flag;
