@@ -896,11 +896,12 @@ close to the 8 entries of the earlier design. The 12 entries cover a life of 24
 cycles, which leaves 60% margin for store stalls, bank conflicts and walks that
 wait for the link port.
 
-The release path is split into three modules. The entry module holds the intake,
+The release path is split into four modules. The entry module holds the intake,
 lock requests, application and write-back. The walk module holds the release,
-bitmap and loss walks, the link and send-time reads and the reference and
-completion queues. The context module holds the entries' contexts, the
-write-back images and the reorder-timer arms.
+bitmap and loss walks, the link reads and the reference and completion queues.
+The send-time module reads and keeps the send times of the loss search. The
+context module holds the entries' contexts, the write-back images and the
+reorder-timer arms.
 
 7.2 Serial engine
 -----------------
