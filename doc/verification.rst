@@ -1105,14 +1105,11 @@ FIFO.
 
 The wait bound counts the cycles in which a request is presented, the store is
 ready and no other requester holds its connection, and restarts at any other
-cycle. Round robin alone would take such a request within NUM_REQ cycles. The
-unit takes it within NUM_REQ + 1, because a request held from a cycle in which
-the store was not ready goes out while the arbiter advances past its own
-current grant. That grant can be a requester that arrived during the stall,
-which then waits one more cycle. With NUM_REQ 3 the bound of four cycles is
-proved, and with BOUND set one lower PDR found a trace that exceeds it at step
-6. With NUM_REQ 4 PDR found a wait of four cycles at step 8, the same extra
-cycle, and PDR did not decide the bound of five cycles within 10 minutes.
+cycle. The unit takes such a request within NUM_REQ cycles, as round robin
+gives, because the arbiter moves past the request that went out, also when that
+request was held from a cycle in which the store was not ready. With NUM_REQ 3
+the bound of three cycles (BOUND 2) is proved, and the cover of a request that
+waits the whole bound is reached.
 
 The class buffer proof follows one beat and one packet, chosen freely by
 index, through the buffer. The writer keeps to the credits, gives each record

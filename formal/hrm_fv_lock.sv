@@ -9,7 +9,7 @@ module hrm_fv_lock
     parameter  int unsigned NUM_REQ  = 3,
     parameter  int unsigned READS    = 2,                    // READs in flight of the reader
     // Ready cycles a request on a free connection waits at most
-    parameter  int unsigned BOUND    = NUM_REQ,
+    parameter  int unsigned BOUND    = NUM_REQ - 1,
     localparam int unsigned TAGS     = NUM_REQ + READS - 1,
     localparam int unsigned CIW      = $clog2(NUM_CONN),
     localparam int unsigned IDW      = $clog2(NUM_REQ),
@@ -246,9 +246,8 @@ module hrm_fv_lock
       if (take_any) assert (ctx_req_op == (read_i[take_id] ? CTX_READ : CTX_LOCK));
       if (take_any) assert (ctx_req_conn == conn_t'(conn_i[take_id]));
 
-      // A request goes out within BOUND + 1 ready cycles. That is one cycle
-      // more than round robin alone gives, because a request held from a
-      // stalled cycle goes out while the arbiter advances past its own grant.
+      // A request goes out within BOUND + 1 ready cycles, as round robin
+      // gives, because the arbiter moves past the request that went out
       for (int unsigned r = 0; r < NUM_REQ; r++) assert (32'(wait_q[r]) <= BOUND);
 
       // Reachability: every requester holding a lock, the reader's READs all
