@@ -781,7 +781,7 @@ Output registers  Completion, reference, retransmission, wake, rate-update,
 7.1 Release path
 ----------------
 
-The release path keeps JOBS job entries (12 by default), each holding one
+The release path keeps JOBS job entries (16 by default), each holding one
 connection's context under its lock. An ACK of a connection that an entry
 already holds joins that entry, which buffers one ACK besides the one it
 applies. Any other ACK takes a free entry. One entry at a time presents its
@@ -892,9 +892,10 @@ two cycles. An entry that holds one ACK releasing one descriptor lives 15
 cycles from its intake to its write-back when nothing stalls (measured by
 ``make build/test/unit_ack_proc.log`` with a store that answers in four
 cycles). At 0.5 ACKs per cycle, 15 cycles keep 7.5 entries busy on average,
-close to the 8 entries of the earlier design. The 12 entries cover a life of 24
-cycles, which leaves 60% margin for store stalls, bank conflicts and walks that
-wait for the link port.
+close to the 8 entries of the earlier design. The 16 entries cover a life of 32
+cycles, which leaves twice the need for store stalls, bank conflicts and walks
+that wait for the link port. The count is a power of two so that every entry
+index selects an entry without a range check.
 
 The release path is split into four modules. The entry module holds the intake,
 lock requests, application and write-back. The walk module holds the release,

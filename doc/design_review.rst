@@ -286,8 +286,8 @@ named without a mark passes. The findings are listed below.
 |       | cycle. Eight job entries of |          | with round-robin grants. A  | perf_hdr_eack_small,     |
 |       | about 16 cycles each, and   |          | release takes one link      | ack_proc unit test       |
 |       | lock requests and ACK       |          | grant per descriptor.       |                          |
-|       | application at one every    |          | Twelve job entries cover a  |                          |
-|       | two cycles, give exactly    |          | life of 24 cycles at the    |                          |
+|       | application at one every    |          | Sixteen job entries cover a |                          |
+|       | two cycles, give exactly    |          | life of 32 cycles at the    |                          |
 |       | 0.5, so a cycle lost to a   |          | header rate (section 14).   |                          |
 |       | bank conflict is never made |          |                             |                          |
 |       | up.                         |          |                             |                          |

@@ -12,7 +12,7 @@ module hrm_ack_proc
     parameter int unsigned POOL     = 1024,
     parameter int unsigned DATA_WIN = 128,
     parameter int unsigned REQ_WIN  = 32,
-    parameter int unsigned JOBS     = 12
+    parameter int unsigned JOBS     = 16
 ) (
     input logic            clk_i,
     input logic            rst_ni,

@@ -567,7 +567,12 @@ module hrm_ack_proc_walk
   end
 
   assign rel_next_o = rl_rsp_next_i;
-  assign rel_tail_o = (rl_d2_q == ctx_i[rl_e2_q].win[rl_w2_q].out.tail);
+  always_comb begin
+    rel_tail_o = 1'b0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (rl_w2_q == win_e'(w)) rel_tail_o = (rl_d2_q == ctx_i[rl_e2_q].win[w].out.tail);
+    end
+  end
   assign rel_flag_o = ans_flag;
   assign loss_psn_o = g_lost_psn;
 

@@ -9,7 +9,7 @@ module tb;
   localparam int unsigned POOL = 1024;
   localparam int unsigned DATA_WIN = 128;
   localparam int unsigned REQ_WIN = 32;
-  localparam int unsigned JOBS = 12;
+  localparam int unsigned JOBS = 16;
   localparam int unsigned MAX_CYCLES = 3000000;
   localparam int unsigned HDR_W = HDR_EACK_B * 8;
   localparam int unsigned NUM_LISTS = 6;
