@@ -891,11 +891,11 @@ The job entries are sized by Little's law for the header rate of one ACK every
 two cycles. An entry that holds one ACK releasing one descriptor lives 15
 cycles from its intake to its write-back when nothing stalls (measured by
 ``make build/test/unit_ack_proc.log`` with a store that answers in four
-cycles). At 0.5 ACKs per cycle, 15 cycles keep 7.5 entries busy on average,
-close to the 8 entries of the earlier design. The 16 entries cover a life of 32
-cycles, which leaves twice the need for store stalls, bank conflicts and walks
-that wait for the link port. The count is a power of two so that every entry
-index selects an entry without a range check.
+cycles). At 0.5 ACKs per cycle, 15 cycles keep 7.5 entries busy on average.
+The 16 entries cover a life of 32 cycles, twice that need, which leaves margin
+for store stalls, bank conflicts and walks that wait for the link port. The
+count is a power of two so that every entry index selects an entry without a
+range check.
 
 The release path is split into four modules. The entry module holds the intake,
 lock requests, application and write-back. The walk module holds the release,
