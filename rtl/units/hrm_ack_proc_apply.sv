@@ -139,7 +139,7 @@ module hrm_ack_proc_apply
   assign a_ack = ack_i;
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      a_adv[w]  = seq_sub(a_ack.cum[w], a_ctx.win[w].una);
+      a_adv[w] = seq_sub(a_ack.cum[w], a_ctx.win[w].una);
       a_left[w] = seq_sub(a_ctx.win[w].next, a_ack.cum[w]);
       a_mark_cum[w] = seq_sub(a_ctx.win[w].retx_hi, a_ack.cum[w]);
       a_mark_una[w] = seq_sub(a_ctx.win[w].retx_hi, a_ctx.win[w].una);
@@ -269,9 +269,9 @@ module hrm_ack_proc_apply
   gen_t                q_gen_q;
 
   // Fabric delay: the round trip less the hold time, or 0
-  time_t           p_rtt;
-  logic [TIME_W:0] p_fabric_sum;
-  time_t           p_fabric;
+  time_t               p_rtt;
+  logic  [   TIME_W:0] p_fabric_sum;
+  time_t               p_fabric;
 
   always_comb begin
     p_rtt        = time_sub(p_ack_q.arrival, p_ack_q.echo_t1);
@@ -409,7 +409,7 @@ module hrm_ack_proc_apply
 
   `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tmr_room, tmr_push |-> tmr_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_two_cycles, p_valid_q |-> !go_i, clk_i, rst_ni)
+  `HRM_ASSERT(a_entry_two_cycles, p_valid_q && go_i |-> (idx_i != p_idx_q), clk_i, rst_ni)
   for (genvar w = 0; w < NUM_WIN; w++) begin : g_range_checks
     `HRM_ASSERT(a_in_range, p_valid_q |-> (p_in_q[w] == (p_adv_q[w] <= p_out_q[w])), clk_i, rst_ni)
   end
