@@ -345,10 +345,11 @@ package hrm_pkg;
     desc_t        rack_desc;     // last of them
     logic         rack_wait;     // the search waits at a packet for the reorder window
     logic         refused;       // a kept packet waits out its RNR or RESOURCE delay
-    logic         resend;        // the pick sends the list again from resend_desc
-    desc_t        resend_desc;   // resend cursor
-    seq_t         resend_psn;    // PSN of resend_desc
-    seq_t         resend_end;    // first PSN past the resend
+    logic         resend;        // a resend walk is under way from resend_desc
+    desc_t        resend_desc;   // resend cursor, on the outstanding list
+    seq_t         resend_psn;    // PSN of resend_desc, una when it is the head
+    logic         resend_cut;    // the walk ends at resend_end, not at the tail
+    seq_t         resend_end;    // first PSN past the walk
   } tx_win_t;
 
   // Sender state, one entry per connection in tx_ctx
@@ -373,7 +374,7 @@ package hrm_pkg;
     // packet delivery, one entry per window
     tx_win_t [NUM_WIN-1:0] win;
     sched_state_e sched;
-    logic         rs_ring;      // on the scheduler's resend ring
+    logic         rs_ring;      // on the resend ring or in a pick taken from it
 
     // loss detection
     logic [3:0]   rto_backoff;

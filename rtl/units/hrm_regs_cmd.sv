@@ -214,6 +214,7 @@ module hrm_regs_cmd
     tx_setup.win[WIN_PDATA].next = setup.tx_pdata_psn;
     tx_setup.win[WIN_PDATA].una  = setup.tx_pdata_psn;
     tx_setup.sched               = tx_lock_q.sched;
+    tx_setup.rs_ring             = tx_lock_q.rs_ring;
     tx_setup.oldest_unacked_rsn  = setup.tx_rsn;
 
     rx_setup                     = '0;
