@@ -541,6 +541,11 @@ module hrm_top
   // Transmit scheduler
   // ===========================================================================
 
+  logic            rs_wake_valid;
+  logic            rs_wake_ready;
+  conn_t           rs_wake_conn;
+  logic [POOL-1:0] desc_acked;
+
   hrm_tx_sched #(
     .NUM_CONN (NUM_CONN),
     .POOL     (POOL)
@@ -553,6 +558,10 @@ module hrm_top
     .wake_valid_i    (wake_valid),
     .wake_ready_o    (wake_ready),
     .wake_conn_i     (wake_conn),
+    .rs_wake_valid_i (rs_wake_valid),
+    .rs_wake_ready_o (rs_wake_ready),
+    .rs_wake_conn_i  (rs_wake_conn),
+    .acked_i         (desc_acked),
     .retx_valid_i    (retx_valid),
     .retx_ready_o    (retx_ready),
     .retx_i          (retx_req),
@@ -959,6 +968,10 @@ module hrm_top
     .wake_valid_o     (wake_valid[2]),
     .wake_ready_i     (wake_ready[2]),
     .wake_conn_o      (wake_conn[2]),
+    .rs_wake_valid_o  (rs_wake_valid),
+    .rs_wake_ready_i  (rs_wake_ready),
+    .rs_wake_conn_o   (rs_wake_conn),
+    .acked_o          (desc_acked),
     .rue_valid_o      (rue_evt_valid),
     .rue_ready_i      (rue_evt_ready),
     .rue_o            (rue_evt),

@@ -105,6 +105,12 @@ module hrm_ack_proc
     input  logic      wake_ready_i,
     output conn_t     wake_conn_o,
 
+    // Connections for the resend ring, and the marks its walks pass
+    output logic            rs_wake_valid_o,
+    input  logic            rs_wake_ready_i,
+    output conn_t           rs_wake_conn_o,
+    output logic [POOL-1:0] acked_o,
+
     // Rate-update events
     output logic     rue_valid_o,
     input  logic     rue_ready_i,
@@ -324,6 +330,8 @@ module hrm_ack_proc
     end
   end
 
+  assign acked_o = acked_q;
+
   // Packets picked for their first send that have not left yet. The PSN
   // write of the pick sets the flag, and the send time write clears it.
   logic [POOL-1:0] unsent_q;
@@ -527,6 +535,9 @@ module hrm_ack_proc
       .wake_valid_o    (s_wake_valid),
       .wake_ready_i    (s_wake_ready),
       .wake_o          (s_wake),
+      .rs_wake_valid_o (rs_wake_valid_o),
+      .rs_wake_ready_i (rs_wake_ready_i),
+      .rs_wake_o       (rs_wake_conn_o),
       .rue_valid_o     (s_rue_valid),
       .rue_ready_i     (s_rue_ready),
       .rue_o           (s_rue),

@@ -40,6 +40,8 @@ module hrm_ack_proc_check
     output logic [NUM_WIN-1:0] win_refused_o,
     output logic [NUM_WIN-1:0] win_wait_o,
     output logic [NUM_WIN-1:0] win_waiting_o,
+    output logic [NUM_WIN-1:0] win_resend_o,
+    output logic [NUM_WIN-1:0] win_need_o,
     output logic               us_busy_o,
 
     // Slot and windows of the walks
@@ -76,6 +78,14 @@ module hrm_ack_proc_check
     win_of = wins[WIN_DATA];
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       if (window == win_e'(w)) win_of = wins[w];
+    end
+  endfunction
+
+  // One-hot bit of a window, zero for the unused code
+  function automatic logic [NUM_WIN-1:0] win_bit(win_e window);
+    win_bit = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (window == win_e'(w)) win_bit[w] = 1'b1;
     end
   endfunction
 
@@ -116,11 +126,25 @@ module hrm_ack_proc_check
   // Window tests
   // ===========================================================================
 
-  // Outstanding windows, and those a refusal exempts from the RTO
+  // Outstanding windows, those a refusal exempts from the RTO, and those
+  // with a resend walk under way
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       win_busy_o[w]    = (ctx_i.win[w].una != ctx_i.win[w].next);
       win_refused_o[w] = ctx_i.win[w].refused;
+      win_resend_o[w]  = ctx_i.win[w].resend;
+    end
+  end
+
+  // Windows with packets to resend. A refused window has those below its
+  // kept packet, which waits out its delay and leaves on its own.
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      automatic logic below;
+      below = (slots_i[w].state == SLOT_REFUSED) &&
+              seq_lt(ctx_i.win[w].una, slots_i[w].psn) &&
+              seq_lt(slots_i[w].psn, ctx_i.win[w].next);
+      win_need_o[w] = win_busy_o[w] && ctx_i.win[w].out.valid && (!win_refused_o[w] || below);
     end
   end
 
@@ -184,7 +208,9 @@ module hrm_ack_proc_check
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT(a_rk_next_in_set, (rk_set_i != '0) |-> rk_set_i[rk_next_o], clk_i, rst_ni)
-  `HRM_ASSERT(a_rs_next_in_set, (rs_set_i != '0) |-> rs_set_i[rs_next_o], clk_i, rst_ni)
+  `HRM_ASSERT(a_rk_next_in_set, (rk_set_i != '0) |-> ((rk_set_i & win_bit(rk_next_o)) != '0), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_rs_next_in_set, (rs_set_i != '0) |-> ((rs_set_i & win_bit(rs_next_o)) != '0), clk_i,
+              rst_ni)
 
 endmodule

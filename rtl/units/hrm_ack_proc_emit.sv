@@ -33,6 +33,7 @@ module hrm_ack_proc_emit
 
     // Events, timer commands and the full RESYNC
     input logic          wake_load_i,
+    input logic          rs_wake_load_i,
     input logic          rue_load_i,
     input rue_evt_kind_e rue_kind_i,
     input logic          tmr_arm_i,
@@ -66,6 +67,9 @@ module hrm_ack_proc_emit
     output logic      wake_valid_o,
     input  logic      wake_ready_i,
     output conn_t     wake_o,
+    output logic      rs_wake_valid_o,
+    input  logic      rs_wake_ready_i,
+    output conn_t     rs_wake_o,
     output logic      rue_valid_o,
     input  logic      rue_ready_i,
     output rue_evt_t  rue_o,
@@ -88,6 +92,7 @@ module hrm_ack_proc_emit
   logic      retx_valid_q;
   retx_req_t retx_q;
   logic      wake_valid_q;
+  logic      rs_wake_valid_q;
   logic      rue_valid_q;
   rue_evt_t  rue_q;
   logic      tmr_valid_q;
@@ -103,6 +108,7 @@ module hrm_ack_proc_emit
       ref_valid_q  <= 1'b0;
       retx_valid_q <= 1'b0;
       wake_valid_q <= 1'b0;
+      rs_wake_valid_q <= 1'b0;
       rue_valid_q  <= 1'b0;
       tmr_valid_q  <= 1'b0;
       tmr2_valid_q <= 1'b0;
@@ -122,6 +128,7 @@ module hrm_ack_proc_emit
       if (ref_valid_q && ref_ready_i) ref_valid_q <= 1'b0;
       if (retx_valid_o && retx_ready_i) retx_valid_q <= 1'b0;
       if (wake_valid_o && wake_ready_i) wake_valid_q <= 1'b0;
+      if (rs_wake_valid_o && rs_wake_ready_i) rs_wake_valid_q <= 1'b0;
       if (rue_valid_o && rue_ready_i) rue_valid_q <= 1'b0;
       if (tmr_valid_o && tmr_ready_i) begin
         tmr_valid_q  <= tmr2_valid_q;
@@ -155,6 +162,7 @@ module hrm_ack_proc_emit
         };
       end
       if (wake_load_i) wake_valid_q <= 1'b1;
+      if (rs_wake_load_i) rs_wake_valid_q <= 1'b1;
       if (rue_load_i) begin
         rue_valid_q <= 1'b1;
         rue_q <= '{
@@ -209,6 +217,7 @@ module hrm_ack_proc_emit
   assign ref_busy_o = ref_valid_q;
   assign retx_busy_o = retx_valid_q;
   assign idle_o       = !cpl_valid_q && !ref_valid_q && !retx_valid_q && !wake_valid_q &&
+                        !rs_wake_valid_q &&
                         !rue_valid_q && !tmr_valid_q && !tmr2_valid_q && !ctrl_valid_q;
 
   assign cpl_valid_o = cpl_valid_q || td_cpl_valid_i;
@@ -219,6 +228,8 @@ module hrm_ack_proc_emit
   assign retx_o = retx_q;
   assign wake_valid_o = wake_valid_q;
   assign wake_o = conn_i;
+  assign rs_wake_valid_o = rs_wake_valid_q;
+  assign rs_wake_o = conn_i;
   assign rue_valid_o = rue_valid_q;
   assign rue_o = rue_q;
   assign tmr_valid_o = tmr_valid_q;
@@ -234,6 +245,8 @@ module hrm_ack_proc_emit
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_retx, retx_valid_o, retx_ready_i, retx_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_wake, wake_valid_o, wake_ready_i, wake_o, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_rs_wake, rs_wake_valid_o, rs_wake_ready_i, rs_wake_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_rs_wake_free, rs_wake_load_i |-> !rs_wake_valid_q, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rue, rue_valid_o, rue_ready_i, rue_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ctrl, ctrl_valid_o, ctrl_ready_i, ctrl_o, clk_i, rst_ni)

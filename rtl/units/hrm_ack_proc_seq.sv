@@ -88,6 +88,7 @@ module hrm_ack_proc_seq
     output seq_t                send_psn_o,
     output logic                send_herr_o,
     output logic                wake_load_o,
+    output logic                rs_wake_load_o,
     output logic                rue_load_o,
     output rue_evt_kind_e       rue_kind_o,
     output logic                tmr_arm_o,
@@ -148,7 +149,8 @@ module hrm_ack_proc_seq
     S_RK_LINK   = 6'd31,
     S_TP_NEXT   = 6'd32,
     S_TP_RD     = 6'd33,
-    S_TP_WAIT   = 6'd34
+    S_TP_WAIT   = 6'd34,
+    S_CURSOR    = 6'd35
   } state_e;
 
   // ===========================================================================
@@ -196,8 +198,12 @@ module hrm_ack_proc_seq
   logic                      rk_sent_q;
   win_e                      rk_w_q;
 
-  // Windows still to resend
+  // Windows still to probe
   logic        [NUM_WIN-1:0] rs_set_q;
+
+  // Whole-window resend: windows that may take a cursor
+  logic                      cur_job_q;
+  logic        [NUM_WIN-1:0] cur_mask_q;
   logic                      rto_count_q;
   logic                      probe_q;
 
@@ -244,6 +250,8 @@ module hrm_ack_proc_seq
   logic        [NUM_WIN-1:0] win_refused;
   logic        [NUM_WIN-1:0] win_wait;
   logic        [NUM_WIN-1:0] win_waiting;
+  logic        [NUM_WIN-1:0] win_resend;
+  logic        [NUM_WIN-1:0] win_need;
   logic                      us_busy;
   slot_t                     rnr_slot;
   tx_win_t                   rnr_win;
@@ -276,6 +284,8 @@ module hrm_ack_proc_seq
       .win_refused_o (win_refused),
       .win_wait_o    (win_wait),
       .win_waiting_o (win_waiting),
+      .win_resend_o  (win_resend),
+      .win_need_o    (win_need),
       .us_busy_o     (us_busy),
       .rnr_slot_o    (rnr_slot),
       .rnr_win_o     (rnr_win),
@@ -322,6 +332,14 @@ module hrm_ack_proc_seq
 
   logic rnr_kept;
   logic sched_wake;
+  logic [NUM_WIN-1:0] cur_set;
+  logic cur_go;
+
+  // Windows that take a cursor now. One under way keeps its own, so a
+  // later NACK never restarts a walk and no packet goes twice for it.
+  assign cur_set = cur_mask_q & win_need & ~win_resend;
+  assign cur_go  = (cur_set != '0) && (!rto_count_q || (ctx_q.retries < cfg_i.retry_limit));
+  assign rs_wake_load_o = (state_q == S_CURSOR) && cur_go && !ctx_q.rs_ring;
 
   // The kept packet of an RNR expiry is still outstanding, and a wake is
   // due when the resend of its window starts instead
@@ -387,6 +405,8 @@ module hrm_ack_proc_seq
       send_fill_q    <= 1'b0;
       send_herr_q    <= 1'b0;
       rs_set_q       <= '0;
+      cur_job_q      <= 1'b0;
+      cur_mask_q     <= '0;
       rk_set_q       <= '0;
       rk_job_q       <= 1'b0;
       rk_sent_q      <= 1'b0;
@@ -431,6 +451,7 @@ module hrm_ack_proc_seq
             defer_q      <= 1'b0;
             rk_job_q     <= 1'b0;
             rk_sent_q    <= 1'b0;
+            cur_job_q    <= 1'b0;
           end
         end
 
@@ -454,11 +475,11 @@ module hrm_ack_proc_seq
               if (ctx_q.state != CONN_OPEN) begin
                 state_q <= S_WB;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
-                // The push-data and request windows go again, except a
-                // refused one, whose kept packet alone leaves after its delay
-                rs_set_q    <= win_busy & ~win_refused & {1'b0, 1'b1, 1'b1};
+                // Go-back in the push-data and request windows
+                cur_job_q   <= 1'b1;
+                cur_mask_q  <= NUM_WIN'(3'b011);
                 rto_count_q <= 1'b0;
-                state_q     <= S_RTO_NEXT;
+                state_q     <= S_SLOT;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin
                 us_win_q       <= WIN_REQ;
                 us_rsn_valid_q <= 1'b0;
@@ -486,29 +507,22 @@ module hrm_ack_proc_seq
                 // at is lost
                 rk_job_q <= 1'b1;
                 state_q  <= S_SLOT;
-              end else if ((win_busy & ~win_refused) == '0) begin
-                // Only refused windows are outstanding: re-arm, no retry
+              end else if (win_resend != '0) begin
+                // No expiry during a resend walk: re-arm for the current RTO
                 ctx_q.tlp_armed <= 1'b0;
                 ret_q           <= S_WB;
                 state_q         <= S_RTO1;
-              end else if (ctx_q.tlp_armed) begin
+              end else if (ctx_q.tlp_armed && ((win_busy & ~win_refused) != '0)) begin
                 // Tail-loss probe, once the newest packet has been out for REG_TLP
                 rs_set_q    <= win_busy & ~win_refused;
                 tp_any_q    <= 1'b0;
                 tp_unsent_q <= 1'b0;
                 state_q     <= S_TP_NEXT;
-              end else if (ctx_q.retries >= cfg_i.retry_limit) begin
-                ctx_q.state   <= CONN_ERROR;
-                err_q         <= 1'b1;
-                err_evt_q     <= '{kind: EVT_RETRY_LIMIT, conn: job_q.conn, info: '0};
-                walk_status_q <= CPL_RETRY_EXC;
-                state_q       <= S_TD_START;
               end else begin
-                ctx_q.retries  <= ctx_q.retries + 8'd1;
-                rs_set_q       <= win_busy & ~win_refused;
-                rto_count_q    <= 1'b1;
-                stat_q[ST_RTO] <= 1'b1;
-                state_q        <= S_RTO_NEXT;
+                cur_job_q   <= 1'b1;
+                cur_mask_q  <= '1;
+                rto_count_q <= 1'b1;
+                state_q     <= S_SLOT;
               end
             end
             default: begin
@@ -524,7 +538,48 @@ module hrm_ack_proc_seq
           us_elapsed_q <= now_i - slot_rdata_i[TIME_W-1:0];
           state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT :
                      ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_NEXT :
-                     rk_job_q ? S_RK_SET : S_DESC_RD;
+                     cur_job_q ? S_CURSOR : rk_job_q ? S_RK_SET : S_DESC_RD;
+        end
+
+        // -------------------------------------------------------------------
+        // RTO, NACK_OOS and NACK_UNSYNC: a cursor in each window to resend,
+        // and the connection onto the resend ring. A refused window resends
+        // only what lies below its kept packet.
+        S_CURSOR: begin
+          state_q <= S_WB;
+          if (rto_count_q && (cur_set == '0)) begin
+            ctx_q.tlp_armed <= 1'b0;
+            ret_q           <= S_WB;
+            state_q         <= S_RTO1;
+          end else if (rto_count_q && !cur_go) begin
+            ctx_q.state   <= CONN_ERROR;
+            err_q         <= 1'b1;
+            err_evt_q     <= '{kind: EVT_RETRY_LIMIT, conn: job_q.conn, info: '0};
+            walk_status_q <= CPL_RETRY_EXC;
+            state_q       <= S_TD_START;
+          end else begin
+            for (int unsigned w = 0; w < NUM_WIN; w++) begin
+              if (cur_set[w]) begin
+                automatic seq_t last;
+                last = ctx_q.win[w].refused ? slot_q[w].psn : ctx_q.win[w].next;
+                ctx_q.win[w].resend      <= 1'b1;
+                ctx_q.win[w].resend_desc <= ctx_q.win[w].out.head;
+                ctx_q.win[w].resend_psn  <= ctx_q.win[w].una;
+                ctx_q.win[w].resend_cut  <= ctx_q.win[w].refused;
+                ctx_q.win[w].resend_end  <= last;
+                ctx_q.win[w].retx_valid  <= 1'b1;
+                ctx_q.win[w].retx_hi     <= last - seq_t'(1);
+              end
+            end
+            if (cur_go) ctx_q.rs_ring <= 1'b1;
+            if (rto_count_q) begin
+              ctx_q.retries  <= ctx_q.retries + 8'd1;
+              stat_q[ST_RTO] <= 1'b1;
+              rs_set_q       <= '0;
+              probe_q        <= 1'b0;
+              state_q        <= S_RTO_NEXT;
+            end
+          end
         end
 
         S_RK_SET: begin
@@ -567,24 +622,33 @@ module hrm_ack_proc_seq
           end else if (rs_walk_q) begin
             ret_q   <= S_RS_NEXT;
             state_q <= S_SEND_REF;
-            // An RTO sends again what is not data-acknowledged
-            if ((job_q.kind == J_RTO) && !probe_q && acked_i[desc_q[AW-1:0]]) state_q <= S_RS_NEXT;
           end else begin
             case (job_q.kind)
               J_NACK: begin
                 if (desc_valid_d && nack_match) begin
                   case (nack_hdr.kind)
                     NACK_RNR, NACK_RESOURCE: begin
-                      slot_dirty_q                    <= 1'b1;
-                      slot_q[psn_i.window].state      <= SLOT_REFUSED;
-                      slot_q[psn_i.window].expiry     <= now_i + nack_hdr.retry_ns;
-                      ctx_q.win[psn_i.window].refused <= 1'b1;
-                      // A resend under way ends, and starts again once the
-                      // new kept packet is acknowledged
-                      ctx_q.win[psn_i.window].resend  <= 1'b0;
-                      if (!slot_keep) begin
-                        slot_q[psn_i.window].psn  <= psn_i.psn;
-                        slot_q[psn_i.window].desc <= desc_q;
+                      slot_dirty_q <= 1'b1;
+                      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+                        if (psn_i.window == win_e'(w)) begin
+                          automatic seq_t kept;
+                          kept = slot_keep ? slot_q[w].psn : psn_i.psn;
+                          slot_q[w].state      <= SLOT_REFUSED;
+                          slot_q[w].expiry     <= now_i + nack_hdr.retry_ns;
+                          ctx_q.win[w].refused <= 1'b1;
+                          if (!slot_keep) begin
+                            slot_q[w].psn  <= psn_i.psn;
+                            slot_q[w].desc <= desc_q;
+                          end
+                          // A walk under way stops short of the kept packet
+                          if (!ctx_q.win[w].resend) begin
+                            ctx_q.win[w].resend_cut <= 1'b0;
+                          end else if (!ctx_q.win[w].resend_cut ||
+                                       seq_lt(kept, ctx_q.win[w].resend_end)) begin
+                            ctx_q.win[w].resend_cut <= 1'b1;
+                            ctx_q.win[w].resend_end <= kept;
+                          end
+                        end
                       end
                       state_q <= S_RNR_ARM1;
                     end
@@ -599,22 +663,28 @@ module hrm_ack_proc_seq
               end
               default: begin
                 // RNR expiry: only the kept packet goes again
-                slot_dirty_q               <= 1'b1;
-                ctx_q.win[rnr_w_q].refused <= 1'b0;
-                ret_q                      <= S_RNR_NEXT;
-                state_q                    <= S_RNR_NEXT;
-                if (rnr_kept) begin
-                  slot_q[rnr_w_q].state <= SLOT_WAITING;
-                  state_q               <= S_SEND_REF;
-                end else begin
-                  // Acknowledged during the delay: the rest of the window follows
-                  slot_q[rnr_w_q].state <= SLOT_EMPTY;
-                  if (rnr_win.out.valid) begin
-                    ctx_q.win[rnr_w_q].resend      <= 1'b1;
-                    ctx_q.win[rnr_w_q].resend_desc <= rnr_win.out.head;
-                    ctx_q.win[rnr_w_q].retx_valid  <= 1'b1;
-                    ctx_q.win[rnr_w_q].retx_hi     <= rnr_win.next - seq_t'(1);
-                    if (sched_wake) ctx_q.sched <= SCH_RING;
+                slot_dirty_q <= 1'b1;
+                ret_q        <= S_RNR_NEXT;
+                state_q      <= S_RNR_NEXT;
+                if (rnr_kept) state_q <= S_SEND_REF;
+                for (int unsigned w = 0; w < NUM_WIN; w++) begin
+                  if (rnr_w_q == win_e'(w)) begin
+                    ctx_q.win[w].refused <= 1'b0;
+                    if (rnr_kept) begin
+                      slot_q[w].state <= SLOT_WAITING;
+                    end else begin
+                      // Acknowledged during the delay: the rest of the window follows
+                      slot_q[w].state <= SLOT_EMPTY;
+                      if (rnr_win.out.valid) begin
+                        ctx_q.win[w].resend      <= 1'b1;
+                        ctx_q.win[w].resend_desc <= rnr_win.out.head;
+                        ctx_q.win[w].resend_psn  <= rnr_win.una;
+                        ctx_q.win[w].resend_cut  <= 1'b0;
+                        ctx_q.win[w].retx_valid  <= 1'b1;
+                        ctx_q.win[w].retx_hi     <= rnr_win.next - seq_t'(1);
+                        if (sched_wake) ctx_q.sched <= SCH_RING;
+                      end
+                    end
                   end
                 end
               end
@@ -646,14 +716,15 @@ module hrm_ack_proc_seq
         end
 
         // -------------------------------------------------------------------
-        // RTO and OOS: every outstanding packet of the chosen windows
+        // Probe: the tail packet of each probed window, then the timer. An
+        // RTO comes here after its cursors are set, for its backoff.
         S_RTO_NEXT: begin
           if (rs_set_q != '0) begin
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
               if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
             end
             rs_walk_q <= 1'b1;
-            rs_cur_q  <= probe_q ? rs_win.out.tail : rs_win.out.head;
+            rs_cur_q  <= rs_win.out.tail;
             rs_tail_q <= rs_win.out.tail;
             state_q   <= S_RS_RD;
           end else if (!rto_count_q) begin
@@ -714,6 +785,7 @@ module hrm_ack_proc_seq
               ctx_q.win[w].out.valid <= 1'b0;
               ctx_q.win[w].refused   <= 1'b0;
               ctx_q.win[w].resend    <= 1'b0;
+              ctx_q.win[w].resend_cut <= 1'b0;
               slot_q[w].state        <= SLOT_EMPTY;
             end
             slot_dirty_q     <= 1'b1;
@@ -799,11 +871,11 @@ module hrm_ack_proc_seq
           rto_count_q <= 1'b0;
           state_q     <= S_WB;
           if (us_due_q) begin
-            rs_set_q     <= win_busy;
+            cur_mask_q   <= '1;
             us_seen_q    <= 1'b1;
             us_last_q    <= now_i;
             slot_dirty_q <= 1'b1;
-            state_q      <= S_RTO_NEXT;
+            state_q      <= S_CURSOR;
           end
         end
 
@@ -890,6 +962,27 @@ module hrm_ack_proc_seq
     end
   end
 
+  // Cycles of a whole-window resend job from its context answer to its
+  // write-back, not counting descriptor reads and teardown
+  localparam int unsigned RESEND_JOB_CYCLES = 16;
+
+  logic [4:0] job_cycles_q;
+  logic       resend_job;
+
+  assign resend_job = cur_job_q ||
+                      ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_cycles_q <= '0;
+    end else if ((state_q == S_IDLE) || (state_q == S_LOCK) || (state_q == S_CTX)) begin
+      job_cycles_q <= '0;
+    end else if ((state_q != S_US_WAIT) && (state_q != S_US_LINK) && (state_q != S_TD_START) &&
+                 (state_q != S_TD_WAIT) && (state_q != S_EMIT) && (job_cycles_q != '1)) begin
+      job_cycles_q <= job_cycles_q + 1'b1;
+    end
+  end
+
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
@@ -925,6 +1018,8 @@ module hrm_ack_proc_seq
   `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
                             ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i,
               rst_ni)
+  `HRM_ASSERT(a_resend_job_bound, (state_q == S_WB) && resend_job |-> (32'(job_cycles_q) <=
+              RESEND_JOB_CYCLES), clk_i, rst_ni)
   `HRM_ASSERT(a_tm_rsp_expected, tm_rsp_valid_i |-> (state_q == S_TP_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_defer_probe_only, defer_q |-> !probe_q && !rk_job_q, clk_i, rst_ni)
   `HRM_ASSERT(a_one_load, $onehot0({cpl_load_o, ref_load_o, retx_load_o, rue_load_o, tmr_arm_o,

@@ -85,6 +85,9 @@ module hrm_ack_proc_serial
     output logic      wake_valid_o,
     input  logic      wake_ready_i,
     output conn_t     wake_o,
+    output logic      rs_wake_valid_o,
+    input  logic      rs_wake_ready_i,
+    output conn_t     rs_wake_o,
     output logic      rue_valid_o,
     input  logic      rue_ready_i,
     output rue_evt_t  rue_o,
@@ -151,6 +154,7 @@ module hrm_ack_proc_serial
   seq_t                                           send_psn;
   logic                                           send_herr;
   logic                                           wake_load;
+  logic                                           rs_wake_load;
   logic                                           rue_load;
   rue_evt_kind_e                                  rue_kind;
   logic                                           tmr_arm;
@@ -230,6 +234,7 @@ module hrm_ack_proc_serial
       .send_psn_o     (send_psn),
       .send_herr_o    (send_herr),
       .wake_load_o    (wake_load),
+      .rs_wake_load_o (rs_wake_load),
       .rue_load_o     (rue_load),
       .rue_kind_o     (rue_kind),
       .tmr_arm_o      (tmr_arm),
@@ -419,6 +424,7 @@ module hrm_ack_proc_serial
       .psn_i         (send_psn),
       .host_err_i    (send_herr),
       .wake_load_i   (wake_load),
+      .rs_wake_load_i(rs_wake_load),
       .rue_load_i    (rue_load),
       .rue_kind_i    (rue_kind),
       .tmr_arm_i     (tmr_arm),
@@ -447,6 +453,9 @@ module hrm_ack_proc_serial
       .wake_valid_o  (wake_valid_o),
       .wake_ready_i  (wake_ready_i),
       .wake_o        (wake_o),
+      .rs_wake_valid_o(rs_wake_valid_o),
+      .rs_wake_ready_i(rs_wake_ready_i),
+      .rs_wake_o     (rs_wake_o),
       .rue_valid_o   (rue_valid_o),
       .rue_ready_i   (rue_ready_i),
       .rue_o         (rue_o),

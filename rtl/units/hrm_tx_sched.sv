@@ -23,6 +23,15 @@ module hrm_tx_sched
     output logic  [2:0] wake_ready_o,
     input  conn_t [2:0] wake_conn_i,
 
+    // Connections for the resend ring. The acknowledgment processor has
+    // set their cursors and rs_ring in its own tx_ctx update.
+    input  logic  rs_wake_valid_i,
+    output logic  rs_wake_ready_o,
+    input  conn_t rs_wake_conn_i,
+
+    // Data-acknowledged marks, passed by resend walks
+    input logic [POOL-1:0] acked_i,
+
     // Retransmissions and fills, strict priority
     input  logic      retx_valid_i,
     output logic      retx_ready_o,
@@ -99,7 +108,8 @@ module hrm_tx_sched
   localparam int unsigned LKW = $clog2(NUM_LOCK);
   localparam int unsigned PKW = $clog2(NUM_PICKS);
   localparam int unsigned RUE_LOCK = NUM_PICKS;
-  localparam int unsigned NUM_RQ = 3 + NUM_PICKS + 1;
+  localparam int unsigned NUM_RQ = 3 + NUM_PICKS + 2;
+  localparam int unsigned RS_RQ = NUM_RQ - 1;
   localparam int unsigned PRM_W = $bits(rue_result_t);
   localparam int unsigned WORD_W = $bits(sched_word_t);
 
@@ -110,12 +120,12 @@ module hrm_tx_sched
   // Ring and pacer
   // ===========================================================================
 
-  logic [NUM_RQ-1:0] rq_valid, rq_ready, rq_pace;
+  logic [NUM_RQ-1:0] rq_valid, rq_ready, rq_pace, rq_rs;
   logic [NUM_RQ-1:0][    CIW-1:0] rq_conn;
   logic [NUM_RQ-1:0][SLOT_TW-1:0] rq_slot;
   logic [NUM_RQ-1:0]              rq_requeue;
   logic [NUM_RQ-1:0][        3:0] rq_round;
-  logic pop_valid, pop_ready;
+  logic pop_valid, pop_ready, pop_rs;
   logic [CIW-1:0] pop_conn;
   logic [    3:0] round;
 
@@ -132,23 +142,35 @@ module hrm_tx_sched
       .op_ready_o  (rq_ready),
       .op_conn_i   (rq_conn),
       .op_pace_i   (rq_pace),
+      .op_rs_i     (rq_rs),
       .op_slot_i   (rq_slot),
       .op_requeue_i(rq_requeue),
       .op_round_i  (rq_round),
       .pop_valid_o (pop_valid),
       .pop_ready_i (pop_ready),
       .pop_conn_o  (pop_conn),
+      .pop_rs_o    (pop_rs),
       .round_o     (round)
   );
 
   // Only picks requeue by round
-  assign rq_requeue = {1'b0, {NUM_PICKS{1'b1}}, 3'b000};
+  assign rq_requeue = {2'b00, {NUM_PICKS{1'b1}}, 3'b000};
+
+  // Resend ring entries from the acknowledgment processor
+  assign rq_valid[RS_RQ]  = rs_wake_valid_i && init_done_i;
+  assign rq_conn[RS_RQ]   = rs_wake_conn_i[CIW-1:0];
+  assign rq_pace[RS_RQ]   = 1'b0;
+  assign rq_rs[RS_RQ]     = 1'b1;
+  assign rq_slot[RS_RQ]   = '0;
+  assign rq_round[RS_RQ]  = '0;
+  assign rs_wake_ready_o  = rq_ready[RS_RQ];
 
   // Wakes
   for (genvar w = 0; w < 3; w++) begin : g_wake
     assign rq_valid[w]     = wake_valid_i[w] && init_done_i;
     assign rq_conn[w]      = wake_conn_i[w][CIW-1:0];
     assign rq_pace[w]      = 1'b0;
+    assign rq_rs[w]        = 1'b0;
     assign rq_slot[w]      = '0;
     assign rq_round[w]     = '0;
     assign wake_ready_o[w] = rq_ready[w];
@@ -163,6 +185,7 @@ module hrm_tx_sched
   logic [NUM_PICKS-1:0] pk_lock_valid, pk_lock_ready, pk_rsp_valid;
   logic [NUM_PICKS-1:0] pk_prm_valid;
   logic [NUM_PICKS-1:0] pk_job_valid, pk_job_ready, pk_job_psn_wr, pk_job_pop, pk_job_append;
+  logic [NUM_PICKS-1:0] pk_job_ref;
   desc_t [NUM_PICKS-1:0] pk_job_desc, pk_job_tail;
   desc_psn_t [NUM_PICKS-1:0] pk_job_psn;
   logic [NUM_PICKS-1:0] pk_job_done, pk_lk_rsp;
@@ -174,8 +197,10 @@ module hrm_tx_sched
   logic arm_probe_q;
   time_t arm_rto_q;
   sched_word_t [NUM_PICKS-1:0] pk_word;
-  logic [NUM_PICKS-1:0] pk_arm_valid, pk_arm_ready;
+  logic [NUM_PICKS-1:0] pk_arm_valid, pk_arm_ready, pk_arm_walk;
+  logic [NUM_PICKS-1:0][3:0] pk_arm_backoff;
   gen_t [NUM_PICKS-1:0] pk_arm_gen;
+  logic [POOL-1:0] retx_queued;
 
   rue_result_t prm_rdata;
   logic [WORD_W-1:0] word_rdata;
@@ -201,6 +226,7 @@ module hrm_tx_sched
         .start_ready_o (pk_free[p]),
         .start_conn_i  (pop_conn),
         .start_round_i (round),
+        .start_rs_i    (pop_rs),
         .conn_o        (pk_conn[p]),
         .lock_valid_o  (pk_lock_valid[p]),
         .lock_ready_i  (pk_lock_ready[p]),
@@ -212,6 +238,8 @@ module hrm_tx_sched
         .prm_valid_i   (pk_prm_valid[p]),
         .prm_i         (prm_rdata),
         .word_i        (sched_word_t'(word_rdata)),
+        .acked_i       (acked_i),
+        .queued_i      (retx_queued),
         .job_valid_o   (pk_job_valid[p]),
         .job_ready_i   (pk_job_ready[p]),
         .job_desc_o    (pk_job_desc[p]),
@@ -219,6 +247,7 @@ module hrm_tx_sched
         .job_psn_wr_o  (pk_job_psn_wr[p]),
         .job_pop_o     (pk_job_pop[p]),
         .job_append_o  (pk_job_append[p]),
+        .job_ref_o     (pk_job_ref[p]),
         .job_tail_o    (pk_job_tail[p]),
         .job_done_i    (pk_job_done[p]),
         .lk_rsp_valid_i(pk_lk_rsp[p]),
@@ -235,10 +264,13 @@ module hrm_tx_sched
         .arm_valid_o   (pk_arm_valid[p]),
         .arm_ready_i   (pk_arm_ready[p]),
         .arm_gen_o     (pk_arm_gen[p]),
+        .arm_walk_o    (pk_arm_walk[p]),
+        .arm_backoff_o (pk_arm_backoff[p]),
         .arm_probe_i   (arm_probe_q),
         .rq_valid_o    (rq_valid[3+p]),
         .rq_ready_i    (rq_ready[3+p]),
         .rq_pace_o     (rq_pace[3+p]),
+        .rq_rs_o       (rq_rs[3+p]),
         .rq_slot_o     (rq_slot[3+p]),
         .rq_round_o    (rq_round[3+p])
     );
@@ -251,6 +283,7 @@ module hrm_tx_sched
 
   logic [NUM_PICKS-1:0] arm_grant, arm_rr, arm_held_q;
   logic  [PKW-1:0] arm_id;
+  time_t           rto_tab_q [16];
   logic            arm_fire;
   time_t           arm_now_q;
 
@@ -292,7 +325,19 @@ module hrm_tx_sched
     tmr_cmd_o.kind   = TMR_RETX;
     tmr_cmd_o.index  = CONN_W'(pk_conn[arm_id]);
     tmr_cmd_o.gen    = pk_arm_gen[arm_id];
-    tmr_cmd_o.expiry = arm_now_q + (arm_probe_q ? cfg_i.tlp_ns : arm_rto_q);
+    tmr_cmd_o.expiry = arm_now_q + (pk_arm_walk[arm_id] ? rto_tab_q[pk_arm_backoff[arm_id]] :
+                                    arm_probe_q ? cfg_i.tlp_ns : arm_rto_q);
+  end
+
+  // RTO for each backoff, REG_RTO_MIN shifted and capped by REG_RTO_MAX
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < 16; b++) begin
+      automatic logic [TIME_W+15:0] shifted;
+      shifted = {16'd0, cfg_i.rto_min_ns} << b;
+      rto_tab_q[b] <= ((shifted[TIME_W+15:TIME_W] != '0) || (shifted[TIME_W-1:0] > cfg_i.rto_max_ns)) ?
+          cfg_i.rto_max_ns : shifted[TIME_W-1:0];
+    end
   end
 
   // The first send from idle arms the probe when REG_TLP is set and shorter
@@ -341,14 +386,15 @@ module hrm_tx_sched
       .wr_valid_o  (rue_wr_valid),
       .wr_ready_i  (rue_wr_ready),
       .wr_data_o   (rue_wr_data),
-      .rq_valid_o  (rq_valid[NUM_RQ-1]),
-      .rq_ready_i  (rq_ready[NUM_RQ-1])
+      .rq_valid_o  (rq_valid[RS_RQ-1]),
+      .rq_ready_i  (rq_ready[RS_RQ-1])
   );
 
-  assign rq_conn[NUM_RQ-1]  = rue_conn;
-  assign rq_pace[NUM_RQ-1]  = 1'b0;
-  assign rq_slot[NUM_RQ-1]  = '0;
-  assign rq_round[NUM_RQ-1] = '0;
+  assign rq_conn[RS_RQ-1]  = rue_conn;
+  assign rq_pace[RS_RQ-1]  = 1'b0;
+  assign rq_rs[RS_RQ-1]    = 1'b0;
+  assign rq_slot[RS_RQ-1]  = '0;
+  assign rq_round[RS_RQ-1] = '0;
 
   // ===========================================================================
   // tx_ctx requests and write-backs
@@ -506,6 +552,7 @@ module hrm_tx_sched
       .job_psn_wr_i  (pk_job_psn_wr),
       .job_pop_i     (pk_job_pop),
       .job_append_i  (pk_job_append),
+      .job_ref_i     (pk_job_ref),
       .job_tail_i    (pk_job_tail),
       .job_done_o    (pk_job_done),
       .lk_rsp_o      (pk_lk_rsp),
@@ -530,7 +577,8 @@ module hrm_tx_sched
   // ===========================================================================
 
   hrm_tx_sched_out #(
-      .NUM_PICKS(NUM_PICKS)
+      .NUM_PICKS(NUM_PICKS),
+      .POOL     (POOL)
   ) u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -546,6 +594,7 @@ module hrm_tx_sched
       .retx_valid_i  (retx_valid_i),
       .retx_ready_o  (retx_ready_o),
       .retx_i        (retx_i),
+      .queued_o      (retx_queued),
       .cmd_valid_o   (cmd_valid_o),
       .cmd_ready_i   (cmd_ready_i),
       .cmd_o         (cmd_o),

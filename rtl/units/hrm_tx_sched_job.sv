@@ -13,7 +13,8 @@ module hrm_tx_sched_job
     input logic clk_i,
     input logic rst_ni,
 
-    // Jobs of the picks: PSN write, link read, list append, send reference
+    // Jobs of the picks: PSN write, link read, list append, send reference.
+    // A resend walk passing a packet reads the link alone.
     input  logic      [NUM_PICKS-1:0] job_valid_i,
     output logic      [NUM_PICKS-1:0] job_ready_o,
     input  desc_t     [NUM_PICKS-1:0] job_desc_i,
@@ -21,6 +22,7 @@ module hrm_tx_sched_job
     input  logic      [NUM_PICKS-1:0] job_psn_wr_i,
     input  logic      [NUM_PICKS-1:0] job_pop_i,
     input  logic      [NUM_PICKS-1:0] job_append_i,
+    input  logic      [NUM_PICKS-1:0] job_ref_i,
     input  desc_t     [NUM_PICKS-1:0] job_tail_i,
     output logic      [NUM_PICKS-1:0] job_done_o,
     output logic      [NUM_PICKS-1:0] lk_rsp_o,
@@ -50,7 +52,7 @@ module hrm_tx_sched_job
   logic rd_done_q, wr_done_q, ref_done_q;
   desc_t desc_q, tail_q;
   desc_psn_t psn_q;
-  logic psn_wr_q, pop_q, append_q;
+  logic psn_wr_q, pop_q, append_q, sref_q;
   logic rd_ok, wr_ok, ref_ok, finish, take;
 
   hrm_rr_arb #(
@@ -72,7 +74,7 @@ module hrm_tx_sched_job
 
   assign rd_ok       = !pop_q || rd_done_q || lk_rd_ready_i;
   assign wr_ok       = !append_q || wr_done_q || lk_wr_ready_i;
-  assign ref_ok      = ref_done_q || ref_ready_i;
+  assign ref_ok      = !sref_q || ref_done_q || ref_ready_i;
   assign finish      = busy_q && rd_ok && wr_ok && ref_ok;
   assign take        = (job_valid_i != '0) && (!busy_q || finish);
   assign job_ready_o = take ? grant : '0;
@@ -87,7 +89,7 @@ module hrm_tx_sched_job
   assign lk_wr_valid_o  = busy_q && append_q && !wr_done_q;
   assign lk_wr_desc_o   = tail_q;
   assign lk_wr_next_o   = desc_q;
-  assign ref_valid_o    = busy_q && !ref_done_q;
+  assign ref_valid_o    = busy_q && sref_q && !ref_done_q;
   assign ref_o          = '{desc: desc_q, kind: REF_SEND, take: 1'b1};
 
   for (genvar p = 0; p < NUM_PICKS; p++) begin : g_done
@@ -128,6 +130,7 @@ module hrm_tx_sched_job
       psn_wr_q <= job_psn_wr_i[gid];
       pop_q    <= job_pop_i[gid];
       append_q <= job_append_i[gid];
+      sref_q   <= job_ref_i[gid];
     end
   end
 

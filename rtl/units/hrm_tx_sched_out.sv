@@ -8,6 +8,7 @@ module hrm_tx_sched_out
   import hrm_pkg::*;
 #(
     parameter  int unsigned NUM_PICKS   = 8,
+    parameter  int unsigned POOL        = 1024,
     parameter  int unsigned CMDQ_DEPTH  = 8,
     parameter  int unsigned RETXQ_DEPTH = 2,
     localparam int unsigned PKW         = $clog2(NUM_PICKS)
@@ -32,6 +33,9 @@ module hrm_tx_sched_out
     input  logic      retx_valid_i,
     output logic      retx_ready_o,
     input  retx_req_t retx_i,
+
+    // Descriptors waiting in the retransmission queue
+    output logic [POOL-1:0] queued_o,
 
     // Packets to the formatter
     output logic          cmd_valid_o,
@@ -165,6 +169,26 @@ module hrm_tx_sched_out
   end
 
   assign retx_turn = retxq_valid && (retxq_snap == cmd_out_cnt_q);
+
+  // Queued marks, which resend walks pass. An entry that leaves as the same
+  // descriptor enters again stays marked.
+  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
+
+  logic [POOL-1:0] queued_q;
+  tx_cmd_t retxq_head;
+
+  assign retxq_head = tx_cmd_t'(retxq_out);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (retxq_valid && retxq_ready) queued_q[retxq_head.desc[AW-1:0]] <= 1'b0;
+      if (retx_valid_i && retx_ready_o) queued_q[retx_i.desc[AW-1:0]] <= 1'b1;
+    end
+  end
+
+  assign queued_o = queued_q;
 
   // ===========================================================================
   // Output register

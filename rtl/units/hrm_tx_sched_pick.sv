@@ -13,6 +13,8 @@ module hrm_tx_sched_pick
     parameter  int unsigned PACE_SHIFT = 6,
     // Packets sent under one lock before the pick lets others in
     parameter  int unsigned YIELD_PKTS = 4,
+    // Descriptors a resend walk visits in one pick
+    parameter  int unsigned WALK_VISITS = 8,
     localparam int unsigned CIW        = $clog2(NUM_CONN),
     localparam int unsigned SLOT_TW    = TIME_W - PACE_SHIFT
 ) (
@@ -25,6 +27,7 @@ module hrm_tx_sched_pick
     output logic           start_ready_o,
     input  logic [CIW-1:0] start_conn_i,
     input  logic [    3:0] start_round_i,
+    input  logic           start_rs_i,
     output logic [CIW-1:0] conn_o,
 
     // tx_ctx LOCK, response routed to this pick
@@ -38,6 +41,11 @@ module hrm_tx_sched_pick
     input rue_result_t prm_i,
     input sched_word_t word_i,
 
+    // Packets a resend walk passes: data-acknowledged, or in the
+    // retransmission queue
+    input logic [POOL-1:0] acked_i,
+    input logic [POOL-1:0] queued_i,
+
     // Per-packet job: PSN write, pending pop, window append, send reference
     output logic       job_valid_o,
     input  logic       job_ready_i,
@@ -46,6 +54,7 @@ module hrm_tx_sched_pick
     output logic       job_psn_wr_o,
     output logic       job_pop_o,
     output logic       job_append_o,
+    output logic       job_ref_o,
     output desc_t      job_tail_o,
     input  logic       job_done_i,
     input  logic       lk_rsp_valid_i,
@@ -71,16 +80,19 @@ module hrm_tx_sched_pick
     output sched_word_t word_wr_data_o,
 
     // Retransmission timer, armed when a pick starts sending on a
-    // connection with nothing outstanding
-    output logic arm_valid_o,
-    input  logic arm_ready_i,
-    output gen_t arm_gen_o,
-    input  logic arm_probe_i,
+    // connection with nothing outstanding, and when a resend walk ends
+    output logic       arm_valid_o,
+    input  logic       arm_ready_i,
+    output gen_t       arm_gen_o,
+    output logic       arm_walk_o,
+    output logic [3:0] arm_backoff_o,
+    input  logic       arm_probe_i,
 
-    // Requeue on the ring or a pacer slot
+    // Requeue on the ring, a pacer slot or the resend ring
     output logic               rq_valid_o,
     input  logic               rq_ready_i,
     output logic               rq_pace_o,
+    output logic               rq_rs_o,
     output logic [SLOT_TW-1:0] rq_slot_o,
     output logic [        3:0] rq_round_o
 );
@@ -90,6 +102,7 @@ module hrm_tx_sched_pick
     P_LOCK,
     P_RSP,
     P_DEC,
+    P_LOOK,
     P_PKT,
     P_PWAIT,
     P_FIN,
@@ -105,6 +118,8 @@ module hrm_tx_sched_pick
   } pick_src_e;
 
   localparam int unsigned ROOM_W = DWIN_W + 1;
+  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
+  localparam int unsigned VW = $clog2(WALK_VISITS + 1);
 
   pick_state_e           state_q;
   logic        [CIW-1:0] conn_q;
@@ -115,7 +130,6 @@ module hrm_tx_sched_pick
 
   // Decision registers, one entry per window
   logic [NUM_WIN-1:0][ SEQ_W-1:0] infl_q;
-  logic [NUM_WIN-1:0][ SEQ_W-1:0] walk_off_q;
   logic [NUM_WIN-1:0][ROOM_W-1:0] room_q;
   logic [ ROOM_W-1:0] data_lim_q;
   logic [TIME_W-1:0] pace_rem_q, send_next_q;
@@ -123,11 +137,16 @@ module hrm_tx_sched_pick
   logic open_q, paced_q, pace_wait_q, sent_q, sent_data_q;
   logic [SLOT_TW-1:0] slot_send_q, slot_wait_q;
 
-  // Resend walk of this pick: window, cursor PSN, and whether one left
-  logic rs_act_q, rs_sent_q;
+  // Resend walk of this pick: window, cursor PSN, whether the cursor is
+  // passed or is the last, and the windows whose new packets wait
+  logic rs_pick_q, rs_act_q, rs_ended_q;
   win_e rs_win_q;
   seq_t rs_psn_q;
-  logic [NUM_WIN-1:0] rs_wait_q;
+  logic rs_skip_q, rs_last_q;
+  logic [NUM_WIN-1:0] rs_wait_q, rs_live, rs_dead, hold_q;
+  logic [NUM_WIN-1:0][SEQ_W-1:0] rs_cpsn_q, rs_off_q;
+  logic [NUM_WIN-1:0] rs_head_q, rs_before_q;
+  logic [VW-1:0] visits_q;
 
   // Packet in progress and the one held back
   logic job_acc_q, cmd_done_q, unit_done_q;
@@ -152,6 +171,8 @@ module hrm_tx_sched_pick
   win_e pick_win;
   list_t rs_out, pick_out;
   desc_t rs_cursor;
+  logic rs_cut;
+  seq_t rs_end;
   seq_t pick_next;
   logic [ROOM_W-1:0] pick_room;
   logic pick_tail;
@@ -162,6 +183,8 @@ module hrm_tx_sched_pick
   always_comb begin
     rs_out    = '0;
     rs_cursor = '0;
+    rs_cut    = 1'b0;
+    rs_end    = '0;
     pick_out  = '0;
     pick_next = '0;
     pick_room = '0;
@@ -169,6 +192,8 @@ module hrm_tx_sched_pick
       if (rs_win_q == win_e'(w)) begin
         rs_out    = ctx_q.win[w].out;
         rs_cursor = ctx_q.win[w].resend_desc;
+        rs_cut    = ctx_q.win[w].resend_cut;
+        rs_end    = ctx_q.win[w].resend_end;
       end
       if (pick_win == win_e'(w)) begin
         pick_out  = ctx_q.win[w].out;
@@ -194,20 +219,32 @@ module hrm_tx_sched_pick
   assign data_ok  = !pace_wait_q && !(paced_q && sent_data_q);
   assign rs_data  = (rs_win_q != WIN_REQ);
 
-  // Eligible by window, cwnd and state; pacing is applied after
-  assign e_rs     = rs_act_q;
-  assign e_pdata  = ctx_q.pdata_q.valid && (room_q[WIN_PDATA] != '0);
-  assign e_push   = ctx_q.push_q.valid &&
-                    ((head_pull ? room_q[WIN_REQ] : room_q[WIN_DATA]) != '0);
-  assign e_pull   = ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0);
+  // Eligible by window, cwnd and state; pacing is applied after. New
+  // packets of a window wait while it has a resend walk, and a pick taken
+  // from the resend ring sends resends alone.
+  logic new_ok, skip, go_skip;
 
-  assign c_rs     = e_rs && (!rs_data || data_ok);
+  assign new_ok   = !rs_pick_q;
+  assign e_rs     = rs_act_q;
+  assign e_pdata  = new_ok && ctx_q.pdata_q.valid && (room_q[WIN_PDATA] != '0) &&
+                    !hold_q[WIN_PDATA];
+  assign e_push   = new_ok && ctx_q.push_q.valid &&
+                    ((head_pull ? room_q[WIN_REQ] : room_q[WIN_DATA]) != '0) &&
+                    !(head_pull ? hold_q[WIN_REQ] : hold_q[WIN_DATA]);
+  assign e_pull   = new_ok && ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0) && !hold_q[WIN_REQ];
+
+  assign c_rs     = e_rs && (rs_skip_q || !rs_data || data_ok);
   assign c_pdata  = e_pdata && data_ok;
   assign c_push   = e_push && (head_pull || data_ok);
   assign c_pull   = e_pull;
   assign any_cand = c_rs || c_pdata || c_push || c_pull;
-  assign want     = open_q && (budget_q != '0) && any_cand;
-  assign go       = want && slot_q;
+  assign want     = open_q && (budget_q != '0) && (visits_q != VW'(WALK_VISITS)) &&
+                    any_cand;
+
+  // A passed packet needs no command slot and sends nothing
+  assign skip     = c_rs && rs_skip_q;
+  assign go       = want && !skip && slot_q;
+  assign go_skip  = want && skip;
 
   always_comb begin
     if (c_rs) begin
@@ -228,8 +265,7 @@ module hrm_tx_sched_pick
       pick_win  = WIN_REQ;
     end
     pick_desc = (pick_src == Q_RESEND) ? rs_cursor : pick_list.head;
-    pick_tail = (pick_src == Q_RESEND) ? (rs_cursor == rs_out.tail)
-                                       : (pick_list.head == pick_list.tail);
+    pick_tail = (pick_src == Q_RESEND) ? rs_last_q : (pick_list.head == pick_list.tail);
   end
 
   // ===========================================================================
@@ -275,12 +311,13 @@ module hrm_tx_sched_pick
 
   // A resend keeps its PSN and list place, and reads its link only to step
   // the cursor
-  assign job_valid_o = (state_q == P_PKT) && go && !job_acc_q;
+  assign job_valid_o = (state_q == P_PKT) && (go || go_skip) && !job_acc_q;
   assign job_desc_o = pick_desc;
   assign job_psn_o = '{window: pick_win, psn: new_cmd.psn};
   assign job_psn_wr_o = (pick_src != Q_RESEND);
   assign job_pop_o = !pick_tail;
   assign job_append_o = (pick_src != Q_RESEND) && pick_out.valid;
+  assign job_ref_o = !skip;
   assign job_tail_o = pick_out.tail;
 
   // The held packet leaves when the next is chosen, or at the end
@@ -298,17 +335,18 @@ module hrm_tx_sched_pick
   // Outcome of the pick
   // ===========================================================================
 
-  logic more_work, data_held, rs_other;
+  logic more_work, new_work, data_held, rs_other, rs_left;
   sched_state_e next_sched;
   logic requeue, rq_pace;
 
   // A resend waiting behind the walk of another window brings the
   // connection back to the ring
   assign rs_other  = (rs_wait_q != '0);
-  assign more_work = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid ||
-                     rs_act_q || rs_other;
+  assign rs_left   = rs_act_q || rs_other;
+  assign new_work  = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid;
+  assign more_work = new_work || rs_left;
   assign data_held = !data_ok &&
-                     ((e_rs && rs_data) || e_pdata || (e_push && !head_pull));
+                     ((e_rs && rs_data && !rs_skip_q) || e_pdata || (e_push && !head_pull));
 
   // Data held only by pacing waits on a pacer slot; a request still
   // sendable keeps the connection on the ring. Work behind a closed window
@@ -329,26 +367,54 @@ module hrm_tx_sched_pick
     end
   end
 
+  // A resend-ring pick leaves the eligible state alone, except to wake the
+  // new packets its walk held back, or to hand a paced walk to the
+  // connection's own picks
+  logic parked, rs_keep, rs_paced;
+  logic arm_first, arm_walk;
+  sched_state_e rs_sched;
+
+  assign parked   = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
+  assign rs_paced = paced_q && (sent_data_q || data_held);
+  assign rs_keep  = open_q && rs_left && !rs_paced;
+
+  always_comb begin
+    rs_sched = ctx_q.sched;
+    if (parked && open_q && rs_left && rs_paced) begin
+      rs_sched = SCH_PACER;
+    end else if (parked && open_q && !rs_left && new_work) begin
+      rs_sched = SCH_RING;
+    end
+  end
+
   // A pick that yields its lock keeps the connection and its state
-  assign requeue = !yield_q && ((next_sched == SCH_RING) || (next_sched == SCH_PACER));
+  always_comb begin
+    if (yield_q) begin
+      requeue = 1'b0;
+    end else if (rs_pick_q) begin
+      requeue = rs_keep || (rs_sched != ctx_q.sched);
+    end else begin
+      requeue = (next_sched == SCH_RING) || (next_sched == SCH_PACER);
+    end
+  end
 
   always_comb begin
     wr_data_o = ctx_q;
-    if (!yield_q) wr_data_o.sched = next_sched;
-    if (arm_need) wr_data_o.tlp_armed = arm_probe_i;
+    if (!yield_q && rs_pick_q) begin
+      wr_data_o.sched   = rs_sched;
+      wr_data_o.rs_ring = rs_keep;
+    end else if (!yield_q) begin
+      wr_data_o.sched = next_sched;
+    end
+    if (arm_need) wr_data_o.tlp_armed = arm_first && arm_probe_i;
   end
 
-  // The pace word keeps the cursor of a walk that stops before its tail
   logic pace_wr;
 
   assign pace_wr = paced_q && sent_data_q;
 
   always_comb begin
-    word_wr_data_o            = word_q;
-    word_wr_data_o.walk_valid = rs_act_q;
-    word_wr_data_o.walk_win   = rs_win_q;
-    word_wr_data_o.walk_desc  = rs_cursor;
-    word_wr_data_o.walk_psn   = rs_psn_q;
+    word_wr_data_o = word_q;
     if (pace_wr) begin
       word_wr_data_o.pace_valid = 1'b1;
       word_wr_data_o.pace_next  = send_next_q;
@@ -356,16 +422,22 @@ module hrm_tx_sched_pick
   end
 
   // The timer command is accepted before the write-back, so it is ordered
-  // with the acknowledgment processor's own commands for the connection
-  assign arm_need    = sent_q && idle_before_q && open_q;
-  assign arm_valid_o = (state_q == P_WB) && arm_need && !arm_done_q;
-  assign arm_gen_o   = ctx_q.gen;
-  assign wr_valid_o  = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
-  assign word_wr_o   = pace_wr || rs_sent_q;
-  assign rq_valid_o  = (state_q == P_WB) && requeue && !rq_done_q;
-  assign rq_pace_o   = rq_pace;
-  assign rq_slot_o   = pace_wait_q ? slot_wait_q : slot_send_q;
-  assign rq_round_o  = round_q;
+  // with the acknowledgment processor's own commands for the connection.
+  // The end of the connection's last resend walk arms the current RTO.
+  assign arm_first     = sent_q && idle_before_q && open_q;
+  assign arm_walk      = rs_ended_q && !rs_left && open_q && !yield_q;
+  assign arm_need      = arm_first || arm_walk;
+  assign arm_valid_o   = (state_q == P_WB) && arm_need && !arm_done_q;
+  assign arm_gen_o     = ctx_q.gen;
+  assign arm_walk_o    = !arm_first;
+  assign arm_backoff_o = ctx_q.rto_backoff;
+  assign wr_valid_o    = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
+  assign word_wr_o     = pace_wr;
+  assign rq_valid_o    = (state_q == P_WB) && requeue && !rq_done_q;
+  assign rq_pace_o     = rs_pick_q ? (rs_sched == SCH_PACER) && !rs_keep : rq_pace;
+  assign rq_rs_o       = rs_pick_q && rs_keep;
+  assign rq_slot_o     = pace_wait_q ? slot_wait_q : slot_send_q;
+  assign rq_round_o    = round_q;
 
   // ===========================================================================
   // Decision arithmetic
@@ -373,7 +445,8 @@ module hrm_tx_sched_pick
 
   logic [11:0] cwnd_pkts;
   logic [ROOM_W-1:0] cwnd_lim;
-  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d, walk_off_d;
+  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d, cpsn_d, off_d;
+  logic [NUM_WIN-1:0] head_d, before_d;
   logic idle_d;
 
   // A response one cycle after the LOCK meets the parameter word in flight
@@ -387,9 +460,13 @@ module hrm_tx_sched_pick
   always_comb begin
     idle_d = 1'b1;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      infl_d[w]     = rsp_data_i.win[w].next - rsp_data_i.win[w].una;
-      walk_off_d[w] = word.walk_psn - rsp_data_i.win[w].una;
+      infl_d[w] = rsp_data_i.win[w].next - rsp_data_i.win[w].una;
       if (infl_d[w] != '0) idle_d = 1'b0;
+      // A cursor at its list head has PSN una
+      head_d[w]   = rsp_data_i.win[w].resend_desc == rsp_data_i.win[w].out.head;
+      cpsn_d[w]   = head_d[w] ? rsp_data_i.win[w].una : rsp_data_i.win[w].resend_psn;
+      off_d[w]    = rsp_data_i.win[w].resend_psn - rsp_data_i.win[w].una;
+      before_d[w] = seq_lt(cpsn_d[w], rsp_data_i.win[w].resend_end);
     end
   end
 
@@ -413,42 +490,49 @@ module hrm_tx_sched_pick
     end
   end
 
-  // Resend walks: a cursor at its list head has PSN una; one further down
-  // is known only from the pace word of the walk that left it there. Any
-  // other cursor names a packet no longer outstanding, and the resend ends.
-  logic [NUM_WIN-1:0] rs_head, rs_word, rs_live, rs_stale;
-  logic rs_pick;
+  // Resend walks: the lowest live window goes first. A pick serves them
+  // when taken from the resend ring, or when the connection is not on it.
+  logic rs_serve, rs_pick;
   win_e rs_pick_win;
   seq_t rs_pick_psn;
+  logic [NUM_WIN-1:0] rs_hold;
+
+  // A walk is live while its cursor is outstanding and short of its end. A
+  // cursor off the head whose PSN is behind una was released, which ends
+  // the walk. A walk that ends at the tail waits while its window is
+  // refused.
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      rs_dead[w] = ctx_q.win[w].resend && (!ctx_q.win[w].out.valid ||
+                   !(rs_head_q[w] || (rs_off_q[w] < infl_q[w])) ||
+                   (ctx_q.win[w].resend_cut && !rs_before_q[w]));
+      rs_live[w] = ctx_q.win[w].resend && !rs_dead[w] &&
+                   (ctx_q.win[w].resend_cut || !ctx_q.win[w].refused);
+    end
+  end
+
+  assign rs_serve = rs_pick_q || !ctx_q.rs_ring;
 
   always_comb begin
     rs_pick     = 1'b0;
     rs_pick_win = WIN_DATA;
     rs_pick_psn = '0;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      rs_head[w]  = ctx_q.win[w].out.valid && (ctx_q.win[w].resend_desc == ctx_q.win[w].out.head);
-      rs_word[w]  = ctx_q.win[w].out.valid && word_q.walk_valid &&
-                    (word_q.walk_win == win_e'(w)) &&
-                    (word_q.walk_desc == ctx_q.win[w].resend_desc) && (walk_off_q[w] < infl_q[w]);
-      rs_live[w]  = ctx_q.win[w].resend && !ctx_q.win[w].refused && (rs_head[w] || rs_word[w]);
-      rs_stale[w] = ctx_q.win[w].resend && !rs_head[w] && !rs_word[w];
-    end
-    // A walk under way goes first, so one cursor at most is off its head
     for (int unsigned w = NUM_WIN; w > 0; w--) begin
-      if (rs_live[w-1] && !rs_head[w-1]) begin
-        rs_pick     = 1'b1;
+      if (rs_live[w-1]) begin
+        rs_pick     = rs_serve;
         rs_pick_win = win_e'(w - 1);
-        rs_pick_psn = word_q.walk_psn;
+        rs_pick_psn = rs_cpsn_q[w-1];
       end
     end
-    if (!rs_pick) begin
-      for (int unsigned w = NUM_WIN; w > 0; w--) begin
-        if (rs_live[w-1]) begin
-          rs_pick     = 1'b1;
-          rs_pick_win = win_e'(w - 1);
-          rs_pick_psn = ctx_q.win[w-1].una;
-        end
-      end
+  end
+
+  // On an ordered connection the request and push-data walks hold the new
+  // packets of both windows, so these leave in RSN order
+  always_comb begin
+    rs_hold = rs_live;
+    if (ctx_q.ordered && (rs_live[WIN_REQ] || rs_live[WIN_DATA])) begin
+      rs_hold[WIN_REQ]  = 1'b1;
+      rs_hold[WIN_DATA] = 1'b1;
     end
   end
 
@@ -456,13 +540,14 @@ module hrm_tx_sched_pick
   // Sequencer
   // ===========================================================================
 
-  logic pkt_fire, cmd_fire, job_fire, wb_fire, pkt_done;
+  logic pkt_fire, step_fire, cmd_fire, job_fire, wb_fire, pkt_done;
 
   assign job_fire = job_valid_o && job_ready_i;
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
   assign pkt_fire = (state_q == P_PKT) && go &&
                     (job_acc_q || job_fire) &&
                     (!held_valid_q || cmd_done_q || cmd_fire);
+  assign step_fire = (state_q == P_PKT) && go_skip && (job_acc_q || job_fire);
   assign pkt_done = (state_q == P_PWAIT) && (unit_done_q || job_done_i) &&
                     (!lk_wait_q || lk_seen_q || lk_rsp_valid_i);
   assign wb_fire  = (state_q == P_WB) &&
@@ -492,7 +577,9 @@ module hrm_tx_sched_pick
       resume_q     <= 1'b0;
       lock_pkts_q  <= '0;
       rs_act_q     <= 1'b0;
-      rs_sent_q    <= 1'b0;
+      rs_pick_q    <= 1'b0;
+      rs_ended_q   <= 1'b0;
+      visits_q     <= '0;
     end else begin
       if (slot_grant_i) slot_q <= 1'b1;
 
@@ -510,7 +597,9 @@ module hrm_tx_sched_pick
             sent_data_q  <= 1'b0;
             slot_q       <= 1'b1;
             resume_q     <= 1'b0;
-            rs_sent_q    <= 1'b0;
+            rs_pick_q    <= start_rs_i;
+            rs_ended_q   <= 1'b0;
+            visits_q     <= '0;
             state_q      <= P_LOCK;
           end
         end
@@ -526,12 +615,24 @@ module hrm_tx_sched_pick
         end
         P_DEC: begin
           rs_act_q <= rs_pick;
-          state_q  <= P_PKT;
+          state_q  <= rs_pick ? P_LOOK : P_PKT;
         end
+        P_LOOK: state_q <= P_PKT;
         P_PKT: begin
           // Without a command slot the pick lets its lock go and waits
           // for one, keeping what is left of its budget
-          if (!go) begin
+          if (step_fire) begin
+            job_acc_q <= 1'b0;
+            visits_q  <= visits_q + 1'b1;
+            lk_wait_q <= job_pop_o;
+            state_q   <= P_PWAIT;
+            if (rs_last_q) begin
+              rs_act_q   <= 1'b0;
+              rs_ended_q <= 1'b1;
+            end
+          end else if (go_skip) begin
+            if (job_fire) job_acc_q <= 1'b1;
+          end else if (!go) begin
             if (!want) begin
               state_q <= P_FIN;
             end else if (!slot_grant_i) begin
@@ -550,8 +651,11 @@ module hrm_tx_sched_pick
               lock_pkts_q  <= lock_pkts_q + 1'b1;
               if (pick_win != WIN_REQ) sent_data_q <= 1'b1;
               if (pick_src == Q_RESEND) begin
-                rs_sent_q <= 1'b1;
-                if (pick_tail) rs_act_q <= 1'b0;
+                visits_q <= visits_q + 1'b1;
+                if (pick_tail) begin
+                  rs_act_q   <= 1'b0;
+                  rs_ended_q <= 1'b1;
+                end
               end
               lk_wait_q <= job_pop_o;
               state_q   <= P_PWAIT;
@@ -571,7 +675,7 @@ module hrm_tx_sched_pick
               yield_q <= 1'b1;
               state_q <= P_FIN;
             end else begin
-              state_q <= P_PKT;
+              state_q <= rs_act_q ? P_LOOK : P_PKT;
             end
           end
         end
@@ -617,13 +721,19 @@ module hrm_tx_sched_pick
       ctx_q         <= rsp_data_i;
       open_q        <= (rsp_data_i.state == CONN_OPEN);
       infl_q        <= infl_d;
-      walk_off_q    <= walk_off_d;
+      rs_cpsn_q     <= cpsn_d;
+      rs_off_q      <= off_d;
+      rs_head_q     <= head_d;
+      rs_before_q   <= before_d;
       idle_before_q <= idle_d;
       data_lim_q    <= cwnd_lim;
       paced_q       <= (prm.pace_gap_ns != '0);
       pace_rem_q    <= word.pace_next - now_i;
       send_next_q   <= now_i + prm.pace_gap_ns;
-      if (!resume_q) budget_q <= (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
+      if (!resume_q) begin
+        budget_q <= rs_pick_q ? 5'(WALK_VISITS) :
+                    (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
+      end
     end
 
     // Stage 2: room in each window, resend walk, pacing verdict, wheel slots
@@ -634,9 +744,14 @@ module hrm_tx_sched_pick
         end else begin
           room_q[w] <= lim[w] - infl_q[w][ROOM_W-1:0];
         end
-        if (rs_stale[w]) ctx_q.win[w].resend <= 1'b0;
-        rs_wait_q[w] <= rs_live[w] && (!rs_pick || (rs_pick_win != win_e'(w)));
+        // A walk that has reached its end, or lost its list, is over
+        if (rs_dead[w]) begin
+          ctx_q.win[w].resend     <= 1'b0;
+          ctx_q.win[w].resend_cut <= 1'b0;
+        end
+        rs_wait_q[w] <= rs_serve && rs_live[w] && (rs_pick_win != win_e'(w));
       end
+      hold_q      <= rs_hold;
       rs_win_q    <= rs_pick_win;
       rs_psn_q    <= rs_pick_psn;
       pace_wait_q <= paced_q && word_q.pace_valid && (pace_rem_q != '0) &&
@@ -644,6 +759,33 @@ module hrm_tx_sched_pick
       if (paced_q) budget_q <= 5'd1;
       slot_send_q <= send_next_q[TIME_W-1:PACE_SHIFT] + 1'b1;
       slot_wait_q <= word_q.pace_next[TIME_W-1:PACE_SHIFT] + 1'b1;
+    end
+
+    // Walk step: pass the packet if data-acknowledged or queued for
+    // retransmission, and find whether it ends the walk
+    if (state_q == P_LOOK) begin
+      rs_skip_q <= acked_i[rs_cursor[AW-1:0]] || queued_i[rs_cursor[AW-1:0]];
+      rs_last_q <= (rs_cursor == rs_out.tail) || (rs_cut && ((rs_psn_q + 1'b1) == rs_end));
+    end
+
+    // A passed packet steps the cursor as a resend does
+    if (step_fire) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (rs_win_q == win_e'(w)) begin
+          ctx_q.win[w].resend_psn <= rs_psn_q + 1'b1;
+          if (rs_last_q) begin
+            ctx_q.win[w].resend     <= 1'b0;
+            ctx_q.win[w].resend_cut <= 1'b0;
+            hold_q[w]               <= 1'b0;
+          end
+        end
+      end
+      if (rs_last_q && ctx_q.ordered && !rs_wait_q[WIN_REQ] && !rs_wait_q[WIN_DATA]) begin
+        hold_q[WIN_REQ]  <= 1'b0;
+        hold_q[WIN_DATA] <= 1'b0;
+      end
+      rs_psn_q <= rs_psn_q + 1'b1;
+      src_q    <= Q_RESEND;
     end
 
     // Packet accepted. A new packet takes the next PSN of its window and
@@ -659,12 +801,17 @@ module hrm_tx_sched_pick
             if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, rs_psn_q)) begin
               ctx_q.win[w].retx_hi <= rs_psn_q;
             end
+            ctx_q.win[w].resend_psn <= rs_psn_q + 1'b1;
             // A resend that reaches its tail moves the loss search past
             // every outstanding packet. The copies may still wait in the
             // transmit path with their earlier send times, and RACK would
             // declare them lost.
             if (pick_tail) begin
-              ctx_q.win[w].resend    <= 1'b0;
+              ctx_q.win[w].resend     <= 1'b0;
+              ctx_q.win[w].resend_cut <= 1'b0;
+              hold_q[w]               <= 1'b0;
+            end
+            if (pick_tail && (rs_cursor == rs_out.tail)) begin
               ctx_q.win[w].rack_cnt  <= DWIN_W'(ctx_q.win[w].next - ctx_q.win[w].una);
               ctx_q.win[w].rack_desc <= ctx_q.win[w].out.tail;
               ctx_q.win[w].rack_wait <= 1'b0;
@@ -681,6 +828,11 @@ module hrm_tx_sched_pick
         end
       end
       if (pick_src == Q_RESEND) rs_psn_q <= rs_psn_q + 1'b1;
+      if ((pick_src == Q_RESEND) && pick_tail && ctx_q.ordered && !rs_wait_q[WIN_REQ] &&
+          !rs_wait_q[WIN_DATA]) begin
+        hold_q[WIN_REQ]  <= 1'b0;
+        hold_q[WIN_DATA] <= 1'b0;
+      end
       if (pick_tail) begin
         case (pick_src)
           Q_PDATA: ctx_q.pdata_q.valid <= 1'b0;
@@ -737,8 +889,18 @@ module hrm_tx_sched_pick
   // Only the scheduler takes a connection off the ring
   `HRM_ASSERT(
       a_picked_from_ring,
-      ((state_q == P_RSP) && rsp_valid_i) |-> ((rsp_data_i.sched == SCH_RING) || (rsp_data_i.sched == SCH_PACER)),
+      ((state_q == P_RSP) && rsp_valid_i && !rs_pick_q) |-> ((rsp_data_i.sched == SCH_RING) || (rsp_data_i.sched == SCH_PACER)),
       clk_i, rst_ni)
+  `HRM_ASSERT(a_picked_from_rs_ring, ((state_q == P_RSP) && rsp_valid_i && rs_pick_q) |-> rsp_data_i.rs_ring,
+              clk_i, rst_ni)
+  // A resend-ring pick sends resends alone, and a walk visits a bounded
+  // number of descriptors under one pick
+  `HRM_ASSERT(a_rs_pick_resends, job_valid_o && rs_pick_q |-> (pick_src == Q_RESEND), clk_i, rst_ni)
+  `HRM_ASSERT(a_walk_visits, visits_q <= VW'(WALK_VISITS), clk_i, rst_ni)
+  `HRM_ASSERT(a_no_new_while_held,
+              job_valid_o && job_psn_wr_o |-> !((pick_win == WIN_DATA) ? hold_q[WIN_DATA] :
+                                                (pick_win == WIN_REQ) ? hold_q[WIN_REQ] : hold_q[WIN_PDATA]),
+              clk_i, rst_ni)
   `HRM_ASSERT(a_desc_range,
               job_valid_o |-> (int'(job_desc_o) < int'(POOL)) && (int'(job_tail_o) < int'(POOL)),
               clk_i, rst_ni)

@@ -7,15 +7,10 @@ package hrm_tx_sched_pkg;
   import hrm_pkg::*;
 
   // Per-connection word of the scheduler's pace RAM: the earliest next send
-  // of a paced connection, and the cursor of a resend walk that stopped
-  // short of its list tail
+  // of a paced connection
   typedef struct packed {
     logic  pace_valid;
     time_t pace_next;
-    logic  walk_valid;
-    win_e  walk_win;
-    desc_t walk_desc;
-    seq_t  walk_psn;
   } sched_word_t;
 
   // Packet type of a resend, from its window

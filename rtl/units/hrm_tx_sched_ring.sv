@@ -24,15 +24,17 @@ module hrm_tx_sched_ring
     output logic [NUM_REQ-1:0]              op_ready_o,
     input  logic [NUM_REQ-1:0][    CIW-1:0] op_conn_i,
     input  logic [NUM_REQ-1:0]              op_pace_i,
+    input  logic [NUM_REQ-1:0]              op_rs_i,
     input  logic [NUM_REQ-1:0][SLOT_TW-1:0] op_slot_i,
     // A pick's requeue names the round it was popped in
     input  logic [NUM_REQ-1:0]              op_requeue_i,
     input  logic [NUM_REQ-1:0][  RND_W-1:0] op_round_i,
 
-    // Ring head to a free pick
+    // Ring head to a free pick, the resend ring first
     output logic             pop_valid_o,
     input  logic             pop_ready_i,
     output logic [  CIW-1:0] pop_conn_o,
+    output logic             pop_rs_o,
     output logic [RND_W-1:0] round_o
 );
 
@@ -58,6 +60,15 @@ module hrm_tx_sched_ring
   logic lk_re, lk_we;
   logic [CIW-1:0] lk_raddr, lk_waddr, lk_wdata, lk_rdata;
 
+  // Resend ring, with a link RAM of its own
+  logic           rs_valid_q;
+  logic           rs_pend_q;
+  logic [CIW-1:0] rs_head_q;
+  logic [CIW-1:0] rs_tail_q;
+
+  logic rs_re, rs_we;
+  logic [CIW-1:0] rs_rdata, rs_wdata;
+
   // ===========================================================================
   // Link RAM, one next pointer per connection
   // ===========================================================================
@@ -76,18 +87,39 @@ module hrm_tx_sched_ring
       .wdata_i(lk_wdata)
   );
 
+  hrm_ram_1r1w #(
+      .DEPTH(NUM_CONN),
+      .WIDTH(CIW)
+  ) u_rs_link (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (rs_re),
+      .raddr_i(rs_head_q),
+      .rdata_o(rs_rdata),
+      .we_i   (rs_we),
+      .waddr_i(rs_tail_q),
+      .wdata_i(rs_wdata)
+  );
+
   // ===========================================================================
   // Pop
   // ===========================================================================
 
+  // The eligible ring waits while the resend ring has members, including
+  // the cycle its next head is read
   logic pop, pop_last, nxt, swap;
+  logic rs_pop, rs_pop_last;
 
   assign nxt         = !cur_q;
-  assign pop_valid_o = ring_valid_q[cur_q] && !head_pend_q;
-  assign pop_conn_o  = ring_head_q[cur_q];
+  assign pop_rs_o    = rs_valid_q;
+  assign pop_valid_o = rs_valid_q ? !rs_pend_q : (ring_valid_q[cur_q] && !head_pend_q);
+  assign pop_conn_o  = rs_valid_q ? rs_head_q : ring_head_q[cur_q];
   assign round_o     = round_q;
-  assign pop         = pop_valid_o && pop_ready_i;
+  assign rs_pop      = pop_valid_o && pop_ready_i && rs_valid_q;
+  assign rs_pop_last = rs_pop && (rs_head_q == rs_tail_q);
+  assign pop         = pop_valid_o && pop_ready_i && !rs_valid_q;
   assign pop_last    = pop && (ring_head_q[cur_q] == ring_tail_q[cur_q]);
+  assign rs_re       = rs_pop && !rs_pop_last;
 
   // Read the next head; it lands one cycle later
   assign lk_re       = pop && !pop_last;
@@ -115,7 +147,7 @@ module hrm_tx_sched_ring
   logic               splice;
   logic [NUM_REQ-1:0] grant;
   logic op_take, op_fire;
-  logic opq_valid_q, opq_pace_q, opq_requeue_q;
+  logic opq_valid_q, opq_pace_q, opq_requeue_q, opq_rs_q;
   logic [    CIW-1:0] opq_conn_q;
   logic [SLOT_TW-1:0] opq_slot_q;
   logic [  RND_W-1:0] opq_round_q;
@@ -148,13 +180,14 @@ module hrm_tx_sched_ring
 
   // One-hot select of the granted operation
   logic [    CIW-1:0] sel_conn;
-  logic               sel_pace, sel_requeue;
+  logic               sel_pace, sel_requeue, sel_rs;
   logic [SLOT_TW-1:0] sel_slot;
   logic [  RND_W-1:0] sel_round;
 
   always_comb begin
     sel_conn    = '0;
     sel_pace    = 1'b0;
+    sel_rs      = 1'b0;
     sel_slot    = '0;
     sel_requeue = 1'b0;
     sel_round   = '0;
@@ -162,6 +195,7 @@ module hrm_tx_sched_ring
       if (grant[i]) begin
         sel_conn    = sel_conn | op_conn_i[i];
         sel_pace    = sel_pace | op_pace_i[i];
+        sel_rs      = sel_rs | op_rs_i[i];
         sel_slot    = sel_slot | op_slot_i[i];
         sel_requeue = sel_requeue | op_requeue_i[i];
         sel_round   = sel_round | op_round_i[i];
@@ -173,6 +207,7 @@ module hrm_tx_sched_ring
     if (op_take) begin
       opq_conn_q    <= sel_conn;
       opq_pace_q    <= sel_pace;
+      opq_rs_q      <= sel_rs;
       opq_slot_q    <= sel_slot;
       opq_requeue_q <= sel_requeue;
       opq_round_q   <= sel_round;
@@ -200,8 +235,39 @@ module hrm_tx_sched_ring
   logic do_append, do_insert, ins_cur;
   logic tgt;
 
-  assign do_append = op_fire && !opq_pace_q;
-  assign do_insert = op_fire && opq_pace_q;
+  logic rs_append, rs_live;
+
+  assign rs_append = op_fire && opq_rs_q;
+  assign do_append = op_fire && !opq_rs_q && !opq_pace_q;
+  assign do_insert = op_fire && !opq_rs_q && opq_pace_q;
+
+  // Resend ring: an append links behind the tail, unless the ring is
+  // empty or its only member leaves in this cycle
+  assign rs_live   = rs_valid_q && !rs_pop_last;
+  assign rs_we     = rs_append && rs_live;
+  assign rs_wdata  = opq_conn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_valid_q <= 1'b0;
+      rs_pend_q  <= 1'b0;
+    end else begin
+      rs_pend_q <= rs_re;
+      if (rs_append) begin
+        rs_valid_q <= 1'b1;
+      end else if (rs_pop_last) begin
+        rs_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rs_pend_q) rs_head_q <= rs_rdata;
+    if (rs_append) begin
+      rs_tail_q <= opq_conn_q;
+      if (!rs_live) rs_head_q <= opq_conn_q;
+    end
+  end
   assign ins_cur = do_insert && (ins_idx == cur_idx);
 
   // Wakes and due slots join the next round. A requeue joins the round
@@ -317,14 +383,30 @@ module hrm_tx_sched_ring
       if (pop) begin
         member_q[pop_conn_o] <= 1'b0;
       end
-      if (op_fire) begin
+      if (op_fire && !opq_rs_q) begin
         member_q[op_conn] <= 1'b1;
       end
     end
   end
 
-  `HRM_ASSERT(a_no_double_queue, op_fire |-> !member_q[op_conn], clk_i, rst_ni)
+  `HRM_ASSERT(a_no_double_queue, op_fire && !opq_rs_q |-> !member_q[op_conn], clk_i, rst_ni)
   `HRM_ASSERT(a_pop_is_member, pop |-> member_q[pop_conn_o], clk_i, rst_ni)
+
+  // The resend ring holds a connection once at most
+  logic rs_member_q[NUM_CONN];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NUM_CONN; c++) rs_member_q[c] <= 1'b0;
+    end else begin
+      if (rs_pop) rs_member_q[pop_conn_o] <= 1'b0;
+      if (rs_append) rs_member_q[op_conn] <= 1'b1;
+    end
+  end
+
+  `HRM_ASSERT(a_rs_no_double_queue, rs_append |-> !rs_member_q[op_conn], clk_i, rst_ni)
+  `HRM_ASSERT(a_rs_pop_is_member, rs_pop |-> rs_member_q[pop_conn_o], clk_i, rst_ni)
 `endif
+  `HRM_ASSERT(a_rs_pend_member, rs_pend_q |-> rs_valid_q, clk_i, rst_ni)
 
 endmodule

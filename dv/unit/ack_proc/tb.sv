@@ -59,6 +59,8 @@ module tb;
   logic retx_valid, retx_ready;
   retx_req_t retx;
   logic wake_valid, wake_ready;
+  logic rs_wake_valid;
+  conn_t rs_wake_conn;
   conn_t wake_conn;
   logic rue_valid, rue_ready;
   rue_evt_t rue;
@@ -159,6 +161,10 @@ module tb;
       .wake_valid_o    (wake_valid),
       .wake_ready_i    (wake_ready),
       .wake_conn_o     (wake_conn),
+      .rs_wake_valid_o (rs_wake_valid),
+      .rs_wake_ready_i (1'b1),
+      .rs_wake_conn_o  (rs_wake_conn),
+      .acked_o         (),
       .rue_valid_o     (rue_valid),
       .rue_ready_i     (rue_ready),
       .rue_o           (rue),
@@ -390,6 +396,7 @@ module tb;
   ref_msg_t  got_ref       [int] [$];
   retx_req_t got_retx      [int] [$];
   int        got_wake      [int];
+  int        got_rs_wake   [int];
   rue_evt_t  got_rue       [int] [$];
   tmr_cmd_t  got_tmr       [int] [$];
   err_evt_t  got_err       [int] [$];
@@ -407,6 +414,7 @@ module tb;
   longint    td_cycle;
   longint    td_done_cycle;
   longint    retx_cycle;
+  longint    rs_wake_cycle;
 
   always @(posedge clk) begin
     cpl_ready  <= ($urandom_range(0, 99) >= bp_pct);
@@ -441,6 +449,10 @@ module tb;
         end
       end
       if (wake_valid && wake_ready) got_wake[int'(wake_conn)]++;
+      if (rs_wake_valid) begin
+        got_rs_wake[int'(rs_wake_conn)]++;
+        rs_wake_cycle = cycle;
+      end
       if (rue_valid && rue_ready) begin
         // Retransmission events may pass the ACK events of later ACKs
         if (rue.kind == RUE_RETX) begin
@@ -507,6 +519,7 @@ module tb;
   ref_msg_t  exp_ref     [int]      [        $];
   retx_req_t exp_retx    [int]      [        $];
   int        exp_wake    [int];
+  int        exp_rs_wake [int];
   rue_evt_t  exp_rue     [int]      [        $];
   tmr_cmd_t  exp_tmr     [int]      [        $];
   err_evt_t  exp_err     [int]      [        $];
@@ -748,18 +761,63 @@ module tb;
     return in_win(mctx[c].win[w].una, mctx[c].win[w].next, dinfo[d].psn);
   endfunction
 
-  task automatic expect_resend_list(int c, int l, bit skip_marked = 1'b0);
-    for (int j = 0; j < lists[c][l].size(); j++) begin
-      if (!(skip_marked && flag[lists[c][l][j]])) expect_send(c, lists[c][l][j], 1'b0);
-    end
-  endtask
-
-  // The pick sends the rest of window w again from its head
-  task automatic start_resend(int c, int w);
+  // The pick sends the rest of window w again from its head. The serial
+  // engine also writes the cursor PSN and clears the cut.
+  task automatic start_resend(int c, int w, bit serial = 1'b0);
     mctx[c].win[w].resend      = 1'b1;
     mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
     mctx[c].win[w].retx_valid  = 1'b1;
     mctx[c].win[w].retx_hi     = mctx[c].win[w].next - 1;
+    if (serial) begin
+      mctx[c].win[w].resend_psn = mctx[c].win[w].una;
+      mctx[c].win[w].resend_cut = 1'b0;
+    end
+  endtask
+
+  // Windows with packets for a whole-window resend: a refused window has
+  // those below its kept packet
+  function automatic bit resend_need(int c, int w);
+    bit busy, below;
+    busy  = (mctx[c].win[w].una != mctx[c].win[w].next) && (lists[c][list_of(win_e'(w))].size() != 0);
+    below = (s_state[c][w] == K_REFUSED) && seq_lt(mctx[c].win[w].una, s_psn[c][w]) &&
+            seq_lt(s_psn[c][w], mctx[c].win[w].next);
+    return busy && (!mctx[c].win[w].refused || below);
+  endfunction
+
+  function automatic bit resend_any(int c);
+    for (int w = 0; w < NUM_WIN; w++) if (mctx[c].win[w].resend) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Cursors of a whole-window resend, for the windows of mask that need one
+  // and have no walk under way. The first puts the connection on the
+  // resend ring.
+  function automatic bit [NUM_WIN-1:0] cursor_set(int c, bit [NUM_WIN-1:0] mask);
+    for (int w = 0; w < NUM_WIN; w++) begin
+      cursor_set[w] = mask[w] && resend_need(c, w) && !mctx[c].win[w].resend;
+    end
+  endfunction
+
+  task automatic set_cursors(int c, bit [NUM_WIN-1:0] set);
+    for (int w = 0; w < NUM_WIN; w++) begin
+      if (set[w]) begin
+        seq_t last;
+        last = mctx[c].win[w].refused ? s_psn[c][w] : mctx[c].win[w].next;
+        mctx[c].win[w].resend      = 1'b1;
+        mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
+        mctx[c].win[w].resend_psn  = mctx[c].win[w].una;
+        mctx[c].win[w].resend_cut  = mctx[c].win[w].refused;
+        mctx[c].win[w].resend_end  = last;
+        mctx[c].win[w].retx_valid  = 1'b1;
+        mctx[c].win[w].retx_hi     = last - 1;
+        if (mctx[c].win[w].refused) op_count["resend cursor cut at a kept packet"]++;
+      end
+    end
+    if ((set != '0) && !mctx[c].rs_ring) begin
+      mctx[c].rs_ring = 1'b1;
+      exp_rs_wake[c]++;
+    end
+    if (set != '0) op_count["resend cursors"]++;
   endtask
 
   task automatic wake_rule(int c);
@@ -1152,6 +1210,8 @@ module tb;
       if (!exp_retx.exists(c)) exp_retx[c] = {};
       if (!got_wake.exists(c)) got_wake[c] = 0;
       if (!exp_wake.exists(c)) exp_wake[c] = 0;
+      if (!got_rs_wake.exists(c)) got_rs_wake[c] = 0;
+      if (!exp_rs_wake.exists(c)) exp_rs_wake[c] = 0;
       if (!got_rue.exists(c)) got_rue[c] = {};
       if (!exp_rue.exists(c)) exp_rue[c] = {};
       if (!got_tmr.exists(c)) got_tmr[c] = {};
@@ -1185,6 +1245,9 @@ module tb;
         fail($sformatf("%s: sends of %0d %p expected %p", what, c, got_retx[c], exp_retx[c]));
       if (got_wake[c] != exp_wake[c])
         fail($sformatf("%s: %0d wakes of %0d, expected %0d", what, got_wake[c], c, exp_wake[c]));
+      if (got_rs_wake[c] != exp_rs_wake[c])
+        fail($sformatf("%s: %0d resend-ring entries of %0d, expected %0d", what, got_rs_wake[c], c,
+                       exp_rs_wake[c]));
       if (got_rue[c] != exp_rue[c])
         fail($sformatf("%s: rate events of %0d %p expected %p", what, c, got_rue[c], exp_rue[c]));
       if (got_tmr[c] != exp_tmr[c])
@@ -1200,6 +1263,19 @@ module tb;
       for (int w = 0; w < NUM_WIN; w++) begin
         if (!mctx[c].win[w].resend && !stored.win[w].resend) begin
           mctx[c].win[w].resend_desc = stored.win[w].resend_desc;
+          mctx[c].win[w].resend_psn  = stored.win[w].resend_psn;
+          mctx[c].win[w].resend_cut  = stored.win[w].resend_cut;
+          mctx[c].win[w].resend_end  = stored.win[w].resend_end;
+        end
+        // A cursor at the list head has PSN una, whatever the field holds,
+        // and the end means nothing without the cut
+        if (mctx[c].win[w].resend && stored.win[w].resend &&
+            (lists[c][list_of(win_e'(w))].size() != 0) &&
+            (int'(mctx[c].win[w].resend_desc) == lists[c][list_of(win_e'(w))][0])) begin
+          mctx[c].win[w].resend_psn = stored.win[w].resend_psn;
+        end
+        if (!mctx[c].win[w].resend_cut && !stored.win[w].resend_cut) begin
+          mctx[c].win[w].resend_end = stored.win[w].resend_end;
         end
         if (!mctx[c].win[w].retx_valid && !stored.win[w].retx_valid) begin
           mctx[c].win[w].retx_hi = stored.win[w].retx_hi;
@@ -1234,6 +1310,7 @@ module tb;
     got_ref.delete();
     got_retx.delete();
     got_wake.delete();
+    got_rs_wake.delete();
     got_rue.delete();
     got_tmr.delete();
     got_err.delete();
@@ -1245,6 +1322,7 @@ module tb;
     exp_ref.delete();
     exp_retx.delete();
     exp_wake.delete();
+    exp_rs_wake.delete();
     exp_rue.delete();
     exp_tmr.delete();
     exp_err.delete();
@@ -1388,9 +1466,7 @@ module tb;
     if (!us_seen[c] || (time_t'(now32() - us_last[c]) >= cfg.oos_interval_ns)) begin
       us_seen[c] = 1'b1;
       us_last[c] = now32();
-      expect_resend_list(c, L_DATA);
-      expect_resend_list(c, L_REQ);
-      expect_resend_list(c, L_PDW);
+      set_cursors(c, cursor_set(c, '1));
     end
   endtask
 
@@ -1424,9 +1500,8 @@ module tb;
     if (pick == 3) h.rsn = h.rsn ^ seq_t'($urandom_range(1, 255));
     valid = (mctx[c].state == CONN_OPEN) && (pick > 3) && desc_live(c, d);
     if ((kind == NACK_OOS) && (mctx[c].state == CONN_OPEN)) begin
-      // The push-data and request windows go again, unless refused
-      if (!mctx[c].win[WIN_DATA].refused) expect_resend_list(c, L_DATA);
-      if (!mctx[c].win[WIN_REQ].refused) expect_resend_list(c, L_REQ);
+      // The push-data and request windows go again, below a kept packet
+      set_cursors(c, cursor_set(c, 3'b011));
     end
     if ((kind == NACK_UNSYNC) && (mctx[c].state == CONN_OPEN)) expect_unsync(c);
     if (valid) begin
@@ -1447,7 +1522,14 @@ module tb;
           s_state[c][w]          = K_REFUSED;
           s_exp[c][w]            = now32() + h.retry_ns;
           mctx[c].win[w].refused = 1'b1;
-          mctx[c].win[w].resend  = 1'b0;
+          // A walk under way stops short of the kept packet
+          if (!mctx[c].win[w].resend) begin
+            mctx[c].win[w].resend_cut = 1'b0;
+          end else if (!mctx[c].win[w].resend_cut || seq_lt(s_psn[c][w], mctx[c].win[w].resend_end)) begin
+            mctx[c].win[w].resend_cut = 1'b1;
+            mctx[c].win[w].resend_end = s_psn[c][w];
+            op_count["walk cut by a refusal"]++;
+          end
           expect_rnr_arm(c);
         end
         NACK_CIE: begin
@@ -1486,7 +1568,7 @@ module tb;
         end else begin
           s_state[c][w] = K_EMPTY;
           if (lists[c][list_of(win_e'(w))].size() != 0) begin
-            start_resend(c, w);
+            start_resend(c, w, 1'b1);
             wake_rule(c);
           end
         end
@@ -1613,12 +1695,14 @@ module tb;
                            expiry: now32() + t});
       op_count["reorder expiry"]++;
     end else if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
-      if (!live) begin
-        // Refused windows wait out their delay
+      if (resend_any(c) || (!(mctx[c].tlp_armed && live) && (cursor_set(c, '1) == '0))) begin
+        // A walk under way, or only refused windows with nothing below
+        // their kept packets: re-arm, no retry
         mctx[c].tlp_armed = 1'b0;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                              expiry: now32() + rto_for(mctx[c].rto_backoff)});
-      end else if (mctx[c].tlp_armed && probe_early(c)) begin
+        op_count[resend_any(c) ? "RTO during a walk" : "RTO with refused windows"]++;
+      end else if (mctx[c].tlp_armed && live && probe_early(c)) begin
         // Probe gate: REG_TLP from the newest send, or from now for a packet
         // that has not left
         time_t newest;
@@ -1639,7 +1723,7 @@ module tb;
         op_count[held ? "probe put off, not left" : "probe put off"]++;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                              expiry: (held ? now32() : newest) + cfg.tlp_ns});
-      end else if (mctx[c].tlp_armed) begin
+      end else if (mctx[c].tlp_armed && live) begin
         // Tail-loss probe: the newest packet of each live window, then the RTO
         for (int w = 0; w < NUM_WIN; w++) begin
           int l;
@@ -1656,11 +1740,7 @@ module tb;
         expect_walk(c, CPL_RETRY_EXC);
       end else begin
         mctx[c].retries++;
-        for (int w = 0; w < NUM_WIN; w++) begin
-          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
-            expect_resend_list(c, list_of(win_e'(w)), 1'b1);
-          end
-        end
+        set_cursors(c, cursor_set(c, '1));
         if (mctx[c].rto_backoff != 4'd15) mctx[c].rto_backoff++;
         exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_TIMEOUT, sample_valid: 1'b0,
                              fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
@@ -1808,7 +1888,8 @@ module tb;
   // ===========================================================================
 
   // An RTO of connection a with many packets holds up an ACK of connection
-  // b only while two ACKs of a wait in front of it, and by at most the job
+  // b only while two ACKs of a wait in front of it, and by at most the job,
+  // which sets the resend cursors and ends in a bound of its own
   task automatic serial_bounds(int a, int b);
     int     sent;
     int     walked;
@@ -1831,13 +1912,13 @@ module tb;
     queue_ack(b, 1);
     wait_quiet();
     compare("serial bound, rto");
-    job  = retx_cycle - exp_cycle;
+    job  = rs_wake_cycle - exp_cycle;
     held = acc_conn_cycle[b][0] - exp_cycle;
     $display(
         "MEASURED RTO of %0d packets in %0d cycles, an ACK of another connection held %0d cycles",
         sent, job + 1, held);
-    if (job > 21 + 12 * longint'(sent)) fail("RTO slower than its stated bound");
-    if (held > 41 + 12 * longint'(sent)) fail("ACK of another connection held past the bound");
+    if ((job < 0) || (job > 21 + 16)) fail("RTO slower than its stated bound");
+    if (held > 41 + 16) fail("ACK of another connection held past the bound");
 
     walked = 0;
     for (int k = 0; k < NUM_LISTS; k++) walked += lists[a][k].size();

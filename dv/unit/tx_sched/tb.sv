@@ -68,12 +68,16 @@ module tb;
   // Retransmission timer arms: an armed connection holds a packet in flight
   // and the command carries its generation. The time is the probe's when
   // REG_TLP is set and shorter than REG_RTO_MIN capped at REG_RTO_MAX, and
-  // the write-back that follows carries the same tlp_armed.
+  // the write-back that follows carries the same tlp_armed. The end of a
+  // resend walk arms the current RTO, REG_RTO_MIN shifted by the backoff and
+  // capped, and clears tlp_armed.
   logic     tmr_valid, tmr_ready;
   tmr_cmd_t tmr_cmd;
-  int       n_arm, n_arm_probe;
+  int       n_arm, n_arm_probe, n_arm_walk;
   bit       arm_wait[NC];
   bit       arm_probe[NC];
+  bit       walk_armed[NC];
+  bit       rs_on[NC];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -89,9 +93,17 @@ module tb;
         probe = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto);
         dur   = probe ? cfg.tlp_ns : rto;
         left  = longint'(time_t'(tmr_cmd.expiry - ts[31:0]));
+        m = u_ctx.mem[int'(tmr_cmd.index)];
+        if ((int'(tmr_cmd.index) < NC) && rs_on[int'(tmr_cmd.index)]) begin
+          longint shifted;
+          shifted = longint'(cfg.rto_min_ns) << m.rto_backoff;
+          probe = 1'b0;
+          dur   = (shifted > longint'(cfg.rto_max_ns)) ? cfg.rto_max_ns : shifted;
+          walk_armed[int'(tmr_cmd.index)] = 1'b1;
+          n_arm_walk++;
+        end
         n_arm++;
         if (probe) n_arm_probe++;
-        m = u_ctx.mem[int'(tmr_cmd.index)];
         if ((tmr_cmd.op != TMR_ARM) || (tmr_cmd.kind != TMR_RETX) || (int'(tmr_cmd.index) >= NC) ||
             (tmr_cmd.gen != m.gen) || (left > dur) || (left < dur - 400))
           fail($sformatf("retransmission timer command %p, %0d ns left, %0d expected", tmr_cmd,
@@ -127,6 +139,10 @@ module tb;
       .wake_valid_i   (wake_valid),
       .wake_ready_o   (wake_ready),
       .wake_conn_i    (wake_conn),
+      .rs_wake_valid_i(1'b0),
+      .rs_wake_ready_o(),
+      .rs_wake_conn_i ('0),
+      .acked_i        ('0),
       .retx_valid_i   (retx_valid),
       .retx_ready_o   (retx_ready),
       .retx_i         (retx),
@@ -790,7 +806,6 @@ module tb;
   // Resend walks: the model keeps the list a walk started from
   // ===========================================================================
 
-  bit   rs_on  [NC];
   win_e rs_w   [NC];
   int   rs_list[NC] [$];
   int   rs_psn0[NC];
@@ -1203,6 +1218,7 @@ module tb;
     exp_psn[c][w]        = (base + n) & 32'hFFFFFF;
     una_w[c][w]          = base;
     rs_on[c]             = 1'b1;
+    walk_armed[c]        = 1'b0;
     rs_w[c]              = w;
     rs_psn0[c]           = base;
     rs_seen[c]           = 0;
@@ -1292,6 +1308,11 @@ module tb;
       if ((pace_n[c] == 0) || (pace_min[c] < c_gap[c] - 20)) begin
         fail($sformatf("conn %0d resends not paced by gap %0d", c, c_gap[c]));
       end
+    end
+    // A walk that reached its end re-arms the timer for the RTO. One ended
+    // by a release leaves the timer to the ACK that released its cursor.
+    if ((mode != RS_CUT) && !walk_armed[c]) begin
+      fail($sformatf("conn %0d window %0d: no timer arm at the end of the walk", c, w));
     end
     u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
@@ -1514,7 +1535,8 @@ module tb;
 
     $display("retx %0d/%0d blocked %0d pacer %0d ack_req %0d lock waits %0d wakes %0d", retx_seen,
              retx_sent, cov_blocked, cov_pacer, cov_ack_req, cov_lock_wait, wakes_sent);
-    $display("retransmission timer arms %0d, %0d of them for the probe", n_arm, n_arm_probe);
+    $display("retransmission timer arms %0d, %0d of them for the probe, %0d at walk ends", n_arm,
+             n_arm_probe, n_arm_walk);
     $display("pull data past a full push-data window %0d, label copies %0d", cov_pdata_past_push,
              n_label);
     $display("resend walks %0d, %0d cut short, %0d with the base moved under the cursor", cov_walks,
