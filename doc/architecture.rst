@@ -283,36 +283,81 @@ A pick serves, in order, a resend walk, the target responses of ``pdata_q``,
 the head of ``push_q`` and the head of ``pull_q``. A paced connection sends one
 data packet per visit, and PULL_DATA takes part in no RSN ordering.
 
-When ``win[w].resend`` is set and the window is not refused, the pick sends the
-window's outstanding list again from ``resend_desc`` to the list tail in PSN
-order, one descriptor per packet slot. A resend carries the retx and ack_req
-flags, keeps its PSN (the PSN RAM is not written), takes its send reference,
-counts against the weight and is paced like new data of its window, but is not
-limited by the window or cwnd. Each resend raises the window's Karn mark to its
-PSN, and the cursor steps by the link read of the descriptor store. The walk
-clears ``resend`` at the tail, so no descriptor is queued twice. At the tail it
-also moves the window's loss cursor (``rack_cnt``, ``rack_desc``) past every
-outstanding packet and clears ``rack_wait``. The resent copies may wait in the
-formatter for several hundred cycles with their earlier send times in the
-descriptor store, and the loss search would otherwise declare them lost.
+Whole-window resends (an RTO expiry, the answer to NACK_OOS or NACK_UNSYNC, and
+the rest of a window after a refusal) are walks of a window's outstanding list
+from a cursor, kept in ``tx_ctx`` with the fields below. The acknowledgment
+processor sets a cursor and leaves the walk to the scheduler, so its own job
+ends in a bound that does not depend on the window (section 7.2).
 
-The PSN of a cursor at its list head is the window's ``una``. A walk that stops
-short of the tail (weight, pacing or a yield) leaves its window, cursor
-descriptor and PSN in the connection's pace word, and that walk is finished
-before another window's starts. A cursor that is neither the list head nor the
-one in the pace word names a packet that has been released, and the pick then
-clears ``resend``. The pace word of each connection, cleared at SETUP, holds
-the fields below (72 bits).
+=================  ====  ===========================================================
+Field              Bits  Description
+=================  ====  ===========================================================
+win[w].resend      1     A walk of window w is active.
+win[w].resend_desc 12    Cursor, the next descriptor of the walk. It is always on
+                         the window's outstanding list.
+win[w].resend_psn  24    PSN of the cursor. A cursor at the list head has PSN
+                         ``una``, and this field is then not used.
+win[w].resend_cut  1     The walk ends before ``resend_end``. Otherwise it ends
+                         at the list tail.
+win[w].resend_end  24    First PSN past a cut walk.
+rs_ring            1     The connection is on the resend ring or in a pick taken
+                         from it.
+=================  ====  ===========================================================
+
+The scheduler keeps a resend ring with its own head, tail and link RAM of
+NUM_CONN entries, apart from the eligible ring and the pacer slots. The
+acknowledgment processor links a connection on it, through the ring's operation
+port, only in the ``tx_ctx`` update that finds ``rs_ring`` clear and sets it, so
+a second NACK or expiry during a walk never links a connection twice. A free
+pick takes the resend ring's head whenever the ring has members, ahead of the
+eligible ring. Within the resend ring connections are served in turn.
+
+A pick taken from the resend ring sends resends only. It visits at most eight
+descriptors (WALK_VISITS) and then writes the context back and appends the
+connection to the resend ring again if a walk is still live. The pick with the
+last step of the connection's walks clears ``rs_ring``. It moves the connection
+to SCH_RING when it was idle or blocked and has new packets pending, and arms
+the retransmission timer for the current RTO. A pick taken from the eligible
+ring serves walks only while ``rs_ring`` is clear, which is the case for the
+rest of a refused window. On a paced connection the resend-ring pick sends one
+resend, then clears ``rs_ring`` and leaves the rest of the walk to the
+connection's own picks, putting the connection on a pacer slot if it was idle
+or blocked.
+
+The lowest live window is walked first. A walk is live while its cursor is on
+the list and its PSN is below ``resend_end`` for a cut walk. A walk that ends
+at the tail also waits while its window is refused. Each step takes one cycle
+to look up the cursor in two flop vectors of POOL bits, the data-acknowledged
+marks exported by the acknowledgment processor and the scheduler's own marks of
+descriptors in its retransmission queue. A marked packet is passed with a link
+read alone. Any other packet is sent with the retx and ack_req flags, keeps its
+PSN (the PSN RAM is not written), takes its send reference and is paced like
+new data of its window, but is not limited by the window or cwnd. Each resend
+raises the window's Karn mark to its PSN, and each step advances
+``resend_desc`` by the link read and ``resend_psn`` by one. The step onto
+``resend_end`` or the list tail clears ``resend``, so no descriptor is queued
+twice for one walk. At the tail the walk also moves the window's loss cursor
+(``rack_cnt``, ``rack_desc``) past every outstanding packet and clears
+``rack_wait``. The resent copies may wait in the formatter for several hundred
+cycles with their earlier send times in the descriptor store, and the loss
+search would otherwise declare them lost.
+
+While a window has a live walk, no pick sends a new packet of that window. On an
+ordered connection a walk of the request or the push-data window holds the new
+packets of both. The lowest window goes first, so the push-data walk leaves
+before the request walk. A cursor off the list head whose PSN is not between
+``una`` and ``next`` names a released packet, and the pick then ends the walk.
+The ACK job moves a released cursor to the new list head in the same context
+update (section 7.1), so this is a guard.
+
+The pace word of each connection, cleared at SETUP, holds the fields below (33
+bits).
 
 =============  ====  ===========================================
 Field          Bits  Description
 =============  ====  ===========================================
 pace_valid     1     A paced packet has left.
 pace_next      32    Earliest time of the next paced packet.
-walk_valid     1     A resend walk stopped short of its tail.
-walk_win       2     Window of the walk.
-walk_desc      12    Descriptor at the cursor.
-walk_psn       24    PSN of the descriptor at the cursor.
 =============  ====  ===========================================
 
 The formatter reads the static descriptor fields, issues AXI4 bursts against
@@ -887,14 +932,26 @@ handled in WIN_PDATA like any other.
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
 RESYNC, or sends a pull response again as an error PULL_DATA
 (``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
-CPL_CIE and fills its PSN. NACK_OOS sends every outstanding packet of the
-push-data window and then of the request window again, skipping a refused
-window. An RTO expiry sends every outstanding packet of each window that is not
-refused again, the push-data window first, the request window and the pull-data
-window after it, raises the backoff and sends RUE_TIMEOUT. Packets marked
-data-acknowledged are skipped. When only refused windows are outstanding, it
-re-arms the timer for the current RTO and counts no retry. An expiry that finds
-``tlp_armed`` set first reads the send time of the newest packet of each window
+CPL_CIE and fills its PSN. NACK_OOS, an RTO expiry and the answer to
+NACK_UNSYNC send nothing themselves. Each sets a resend cursor (section 3.4) in
+every window it covers that has packets to resend and no walk under way, and
+links the connection on the scheduler's resend ring when ``rs_ring`` is clear.
+The cursor starts at the list head with PSN ``una``. It ends at ``win[w].next``,
+or, in a refused window, at the PSN of the kept packet (``resend_cut`` set), so
+a refused window is covered only when packets lie below its kept packet. The
+Karn mark is raised to the last PSN of the walk. A window whose walk is already
+under way keeps its cursor, so a later NACK never restarts a walk. NACK_OOS
+covers the push-data and request windows, and an RTO expiry and NACK_UNSYNC
+cover all three.
+
+An RTO expiry that finds a walk under way in any window only re-arms the timer
+for the current RTO, with no retry, backoff or rate-update event. Otherwise,
+when no window has packets to resend, it re-arms the timer likewise. Else it
+counts a retry, sets the cursors, raises the backoff, sends RUE_TIMEOUT and
+arms the timer for the new RTO. The scheduler arms the timer again for the
+current RTO when the last walk of the connection ends, so a long walk is never
+cut short by the next expiry. An expiry that finds ``tlp_armed`` set, with a
+window outstanding that is not refused, first reads the send time of the newest packet of each window
 that is not refused. It shares the time port of the descriptor store with the
 release path, which goes first. When the newest of these packets left less than
 REG_TLP ns ago, the timer is re-armed for REG_TLP after that send and
@@ -919,16 +976,22 @@ carries ``win[w].una`` of the three windows and the RSN of the oldest request
 packet outstanding, or ``next_rsn``. The RSN comes from the head of the request
 window and the first packet of the push-data window that is not a pull
 response, because pull responses and their fills take part in no RSN
-comparison. The outstanding packets of the three windows are then sent again,
-but at most once per REG_OOS_IVL for a connection. The receiver answers every
-packet with NACK_UNSYNC until the full RESYNC arrives, and without that limit
-the answers would queue one descriptor more often than its send count holds.
-The time of the last such resend is kept with the RNR slots. No received
-marks are kept, so no fills are made.
+comparison. The cursors of the three windows are then set, but at most once
+per REG_OOS_IVL for a connection, because the receiver answers every packet
+with NACK_UNSYNC until the full RESYNC arrives. The time of the last such
+resend is kept with the RNR slots. No received marks are kept, so no fills are
+made.
 
-Every packet sent again takes its send reference before its command leaves,
-carries ``retx`` and ``ack_req``, goes through the retransmission queue and
-raises the Karn mark of its window.
+Every packet that the serial engine sends again (a probe, a loss at a reorder
+expiry, a kept packet, a fill or an error PULL_DATA) takes its send reference
+before its command leaves, carries ``retx`` and ``ack_req``, goes through the
+retransmission queue and raises the Karn mark of its window. The scheduler
+marks each descriptor in that queue, and a walk passes it.
+
+An RTO, NACK_OOS or NACK_UNSYNC job takes at most 16 cycles from its context
+answer to its write-back (RESEND_JOB_CYCLES), not counting the two static reads
+of NACK_UNSYNC in the descriptor store. The bound does not depend on the window
+size, the wire or host reads, and assertion ``a_resend_job_bound`` checks it.
 
 7.3 Refusals
 ------------
@@ -939,9 +1002,11 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
 
 * A refusal keeps the earlier of the slot's packet, while still outstanding, and
   the refused packet. A refused slot whose packet was acknowledged during the
-  delay keeps that packet. The refusal restarts the window's delay at ``retry_ns``, sets
-  ``win[w].refused`` and clears ``win[w].resend``, which ends a resend under
-  way. The connection's TMR_RNR object is armed for the earliest
+  delay keeps that packet. The refusal restarts the window's delay at
+  ``retry_ns`` and sets ``win[w].refused``. A walk under way is cut at the kept
+  packet (``resend_cut`` set and ``resend_end`` lowered to the kept PSN), so it
+  still resends what lies below it. A refusal with no walk under way clears
+  ``resend_cut``. The connection's TMR_RNR object is armed for the earliest
   expiry of the refused windows.
 * At a TMR_RNR expiry every refused window whose delay has passed sends its
   kept packet alone again, clears ``refused`` and waits for the kept packet's
@@ -953,8 +1018,8 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   raises the Karn mark to ``win[w].next`` - 1, and moves an idle or blocked
   connection to the ring with a wake. A walk that releases the resend cursor
   moves it to the new head, or clears ``resend`` when the list is empty.
-* A refused window is skipped by the RTO, the probe and NACK_OOS until its
-  delay has ended.
+* Until its delay has ended, a refused window is skipped by the probe, and the
+  RTO and NACK_OOS resend only the packets below its kept packet.
 
 The scheduler then sends the rest of the window again from ``resend_desc``.
 
@@ -979,8 +1044,7 @@ meanwhile. The longest jobs take, with ready outputs, the cycles listed below.
 ==============================================  ==========================================
 Job                                             Cycles at most
 ==============================================  ==========================================
-RTO, NACK_OOS or NACK_UNSYNC resend             20 + 12 per packet sent again (at most
-                                                2 x data_win + req_win packets)
+RTO, NACK_OOS or NACK_UNSYNC                    20 + RESEND_JOB_CYCLES
 Teardown or retry-limit walk                    20 + 6 per descriptor walked (at most
                                                 POOL)
 NACK, RNR expiry, reorder expiry or            20 + 12 per packet sent again (at most 3)
@@ -990,8 +1054,8 @@ Probe                                           32 + 12 per packet sent again (a
 
 Over its life an outstanding descriptor is visited once by the release walk,
 at most once by the loss search and once at a reorder expiry, once by the
-bitmap walk and once more for each ACK that restarts that walk, once by each
-RTO expiry, NACK_OOS or NACK_UNSYNC resend that sends its window again, once by
+bitmap walk and once more for each ACK that restarts that walk, once by the
+scheduler's walk of each RTO expiry, NACK_OOS or NACK_UNSYNC resend, once by
 each probe that finds it newest, once by each NACK that names it, once by each
 RNR expiry that finds it kept, and once by a teardown or retry-limit walk. ACK
 processing costs one pass through the application stages per ACK, one walk

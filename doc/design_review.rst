@@ -13,7 +13,9 @@ design checked the port structure and the error handling again. Every fault
 below was shown with a failing case and is fixed in the design. DR-01 to DR-13
 come from the first review and SR rows from the second. DR-14 to DR-20 concern
 the design as it was first integrated. Their fixes give each direction a
-pull-data window and keep the acknowledgment path at the header rate. Section
+pull-data window and keep the acknowledgment path at the header rate. DR-21,
+DR-24 and DR-26 concern whole-window resends, which now leave through the
+scheduler. Section
 numbers refer to the Hermanus-RDMA interface specification.
 
 The last column names the top-level case of the Hermanus-RDMA verification
@@ -284,4 +286,39 @@ named without a mark passes. The findings are listed below.
 |       | cycles and admission        |          |                             |                          |
 |       | refuses three pulls in      |          |                             |                          |
 |       | four.                       |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-21 | Random loss of every class  | High     | An RTO, NACK_OOS or         | lossy_mix_s1, ack_proc   |
+|       | in the small build. An RTO  |          | NACK_UNSYNC sets a resend   | unit test                |
+|       | or a NACK_UNSYNC answer     |          | cursor per window and puts  |                          |
+|       | queues a whole window of 4  |          | the connection on the       |                          |
+|       | KB pushes into the          |          | scheduler's resend ring,    |                          |
+|       | retransmission queue, which |          | and the job ends within 16  |                          |
+|       | drains at the wire rate.    |          | cycles. The RTO does not    |                          |
+|       | The serial engine's job     |          | expire while a walk is      |                          |
+|       | lasts thousands of cycles,  |          | under way (sections 6.4,    |                          |
+|       | a NACK behind it fills the  |          | 9.5, 9.8).                  |                          |
+|       | ACK and NACK class buffer,  |          |                             |                          |
+|       | and rx_tready stays low at  |          |                             |                          |
+|       | both ends with 755 of 800   |          |                             |                          |
+|       | transactions open.          |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-24 | A connection on the         | High     | The resend ring has its own | lossy_mix_s1 (ring       |
+|       | eligible ring is appended   |          | head, tail and link RAM,    | membership assertions),  |
+|       | to a resend ring that       |          | and the tx_ctx bit rs_ring, | ack_proc unit test       |
+|       | shares its link storage.    |          | set only when clear, admits |                          |
+|       | Its link is overwritten and |          | a connection once (section  |                          |
+|       | every later connection      |          | 6.4).                       |                          |
+|       | falls off the eligible      |          |                             |                          |
+|       | ring. A second NACK during  |          |                             |                          |
+|       | the walk appends it twice.  |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-26 | A storage target refuses    | Medium   | A refused window's walk     | ack_proc unit test       |
+|       | pushes 102 to 355, and push |          | ends below its kept packet. |                          |
+|       | 100 is lost twice. A cursor |          | A walk holds back only the  |                          |
+|       | over 100 to 355 at the RTO  |          | new packets of its own      |                          |
+|       | resends 254 exempt pushes,  |          | window, and on an ordered   |                          |
+|       | and new data of every       |          | connection the push-data    |                          |
+|       | window, including the       |          | and request walks hold each |                          |
+|       | PULL_DATA the target waits  |          | other (sections 6.4, 9.1).  |                          |
+|       | for, waits for the walk.    |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+

@@ -654,15 +654,47 @@ RSN order.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
-base or marks a new PSN. At expiry all outstanding packets that are not
-data-acknowledged are sent again, including packets reported received but not
-data-acknowledged. The retry count equals b. The expiry that would make it
-exceed REG_RETRY_LIMIT instead puts the connection into the error state (section
-9.11). Timers fire no earlier than their expiry and at most two timer ticks
-(REG_TIMER) after it.
+base or marks a new PSN. At expiry each window starts a resend walk, described
+below, so all outstanding packets that are not data-acknowledged are sent
+again, including packets reported received but not data-acknowledged. The
+retry count equals b. The expiry that would make it exceed REG_RETRY_LIMIT
+instead puts the connection into the error state (section 9.11). Timers fire no
+earlier than their expiry and at most two timer ticks (REG_TIMER) after it.
+
+A resend walk sends a window's outstanding packets again in PSN order, from
+its base to the window's next PSN. In a refused window it ends below the kept
+packet, whose delay is still running. An RTO expiry starts walks in all three
+windows, NACK_OOS in the push-data and request windows (section 9.5), and
+NACK_UNSYNC in all three (section 9.8). Only windows with packets to resend and
+no walk under way start one, so a later NACK never restarts a walk. The walks
+follow these rules.
+
+* A walk passes packets marked data-acknowledged and packets that wait in the
+  retransmission queue. It sends every other packet once, with the retx and
+  ack_req flags, paced like new data but not limited by the window or cwnd.
+* Walks of every connection go ahead of new packets of any connection.
+  Connections with walks take turns, each turn passing or sending at most 8
+  packets.
+* While a window's walk is under way, no new packet of that window is sent. On
+  an ordered connection a walk of the push-data or the request window holds
+  the new packets of both. The push-data walk goes before the request walk.
+* An ACK that moves the base past a walk's position moves the walk to the new
+  base. A refusal accepted in the window during a walk cuts the walk at the new
+  kept packet.
+* While a walk of the connection is under way the RTO does not expire. An
+  expiry in that time re-arms the timer for the current RTO, with no retry, no
+  change of b and no rate-update event. When the connection's last walk ends,
+  the timer is armed for the current RTO from the moment the walk takes its
+  last step, which precedes the departure of its last packet by the transmit
+  path's latency.
+
+The acknowledgment processor's job for an RTO expiry, NACK_OOS or NACK_UNSYNC
+takes at most 16 cycles, whatever the window size, the wire or host reads
+(architecture section 7.2).
 
 A refusal makes the packets of its window from the kept packet on exempt from
-the probe and the RTO until the window's delay has ended. They stay exempt from
+the probe and the RTO until the window's delay has ended, so an RTO walk of the
+window ends below the kept packet. They stay exempt from
 RACK until the kept packet has been acknowledged and the window's resend of
 section 9.1 has ended, so the kept packet sent again never makes RACK declare
 the packets after it lost. When the resend ends, the loss search of the window
@@ -1259,8 +1291,8 @@ steps.
    ends at the list tail, or earlier when the packet at which it stands is no
    longer outstanding.
 
-A refusal accepted in a window while its resend runs ends that resend, and
-step 2 starts again from the new kept packet. A resend sends each packet once,
+A refusal accepted in a window while its resend runs cuts that resend at the
+new kept packet, and step 2 starts again once that packet is acknowledged. A resend sends each packet once,
 and a refusal never queues the rest of its window, so no descriptor is ever
 queued twice for a resend of this section. A resend after a refusal delay
 yields no delay sample and no rate-update event (sections 6.3 and 6.5).
@@ -1332,9 +1364,10 @@ its completion record, and a later NACK_CIE for it is dropped.
 On an ordered connection outside the RNR block, a request or ordered filling
 RESYNC whose RSN is after the expected RSN is dropped unreceived and draws
 NACK_OOS carrying the expected RSN, at most once per REG_OOS_IVL. The sender
-then sends every outstanding packet of its push-data and request windows again,
-each window in PSN order, and the receiver drops those it already holds. Either
-window may go first. The pull-data window is not sent again, because its
+then sends the outstanding packets of its push-data and request windows again
+by resend walks (section 6.4), the push-data window first, and the receiver
+drops those it already holds. A window whose walk is under way is not walked
+again for the NACK. The pull-data window is not sent again, because its
 packets take part in no RSN comparison. Later early arrivals or probes repeat
 the NACK after the interval, so a lost NACK or a lost resend costs one interval
 rather than an RTO.
@@ -1418,9 +1451,8 @@ it processes the NACK.
    and RSN.
 #. It clears the received marks of the remaining outstanding packets, so that
    they are sent again.
-#. It sends these fills and packets through the retransmission queue, each
-   window in PSN order, and request packets and their fills in RSN order on an
-   ordered connection.
+#. It sends these packets again by resend walks (section 6.4), each window in
+   PSN order, at most once per REG_OOS_IVL for a connection.
 
 An unsynchronized receiver adopts the values of the first full RESYNC: the
 push-data, request and pull-data bases and the expected RSN, with empty bitmaps
@@ -1601,14 +1633,14 @@ Refusals in two windows of one connection                 Each window keeps its 
                                                           order. Neither refusal delays or resends
                                                           a packet of the other window.
 ACK of a kept packet and a new refusal in its window      Order free. ACK first: the resend starts
-                                                          and the refusal ends it. Refusal first:
+                                                          and the refusal cuts it. Refusal first:
                                                           the resend starts when the new delay has
                                                           ended.
-Resend of a window and a retransmission of its packet     The packet may be sent twice (RTO, RACK,
-                                                          probe or NACK_OOS). The receiver drops
+Resend of a window and a retransmission of its packet     A packet waiting in the retransmission
+                                                          queue is passed. One that has left it
+                                                          may be sent twice. The receiver drops
                                                           the second copy as a duplicate.
-Resend of a window and an ACK that passes its position    The resend ends. Packets still outstanding
-                                                          are recovered by loss detection.
+Resend of a window and an ACK that passes its position    The resend goes on from the new base.
 NACK_CIE and a retransmission of the push                 A retransmission already reading its
                                                           payload finishes, and the completion
                                                           record follows it. Later sends of the PSN
