@@ -25,6 +25,7 @@ ${HRM_ROOT}/rtl/units/hrm_tx_sched_lock.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_job.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_out.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_rue.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_walk.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_fmt_hdr.sv
@@ -63,6 +64,9 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_loss.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_slots.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_check.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_unsync.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_upd.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_probe.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_arm.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_emit.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rd.sv

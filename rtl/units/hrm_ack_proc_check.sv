@@ -26,9 +26,6 @@ module hrm_ack_proc_check
     input win_e               rk_w_i,
     input logic [NUM_WIN-1:0] rk_set_i,
     input logic [NUM_WIN-1:0] rs_set_i,
-    input win_e               us_win_i,
-    input logic               us_rsn_valid_i,
-    input seq_t               us_rsn_i,
 
     // Descriptor tests
     output logic desc_valid_o,
@@ -42,7 +39,6 @@ module hrm_ack_proc_check
     output logic [NUM_WIN-1:0] win_waiting_o,
     output logic [NUM_WIN-1:0] win_resend_o,
     output logic [NUM_WIN-1:0] win_need_o,
-    output logic               us_busy_o,
 
     // Slot and windows of the walks
     output slot_t   rnr_slot_o,
@@ -51,10 +47,7 @@ module hrm_ack_proc_check
     output win_e    rk_next_o,
     output tx_win_t rk_nwin_o,
     output win_e    rs_next_o,
-    output tx_win_t rs_win_o,
-
-    // Full RESYNC
-    output ctrl_pkt_t us_ctrl_o
+    output tx_win_t rs_win_o
 );
 
   // ===========================================================================
@@ -165,9 +158,6 @@ module hrm_ack_proc_check
     end
   end
 
-  // Window scanned for the full RESYNC
-  assign us_busy_o  = (us_win_i == WIN_REQ) ? win_busy_o[WIN_REQ] : win_busy_o[WIN_DATA];
-
   // ===========================================================================
   // Walk selects
   // ===========================================================================
@@ -179,30 +169,6 @@ module hrm_ack_proc_check
   assign rk_nwin_o  = win_of(ctx_i.win, rk_next_o);
   assign rs_next_o  = first_win(rs_set_i);
   assign rs_win_o   = win_of(ctx_i.win, rs_next_o);
-
-  // ===========================================================================
-  // Full RESYNC
-  // ===========================================================================
-
-  // Oldest unacknowledged PSN of each window and the oldest request RSN, or
-  // the next values
-  hdr_resync_t us_hdr;
-
-  always_comb begin
-    us_hdr                   = '0;
-    us_hdr.dst_cid           = ctx_i.remote_cid;
-    us_hdr.pkt_type          = PKT_RESYNC;
-    us_hdr.flags.full_resync = 1'b1;
-    us_hdr.pdata_psn         = ctx_i.win[WIN_PDATA].una;
-    us_hdr.psn               = ctx_i.win[WIN_DATA].una;
-    us_hdr.rsn               = us_rsn_valid_i ? us_rsn_i : ctx_i.next_rsn;
-    us_hdr.req_psn           = ctx_i.win[WIN_REQ].una;
-    us_ctrl_o                = '0;
-    us_ctrl_o.conn           = conn_i;
-    us_ctrl_o.flow_label     = ctx_i.flow_label;
-    us_ctrl_o.pkt_type       = PKT_RESYNC;
-    us_ctrl_o.hdr            = HDR_W'(us_hdr);
-  end
 
   // ===========================================================================
   // Assertions

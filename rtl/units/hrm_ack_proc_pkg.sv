@@ -96,6 +96,57 @@ package hrm_ack_proc_pkg;
     seq_t psn;
   } kept_t;
 
+  // Tests of the serial engine's held context and examined descriptor
+  typedef struct packed {
+    logic               desc_valid;
+    logic               nack_match;
+    logic               slot_keep;
+    logic [NUM_WIN-1:0] win_busy;
+    logic [NUM_WIN-1:0] win_refused;
+    logic [NUM_WIN-1:0] win_wait;
+    logic [NUM_WIN-1:0] win_waiting;
+    logic [NUM_WIN-1:0] win_resend;
+    logic [NUM_WIN-1:0] win_need;
+    slot_t              rnr_slot;
+    tx_win_t            rnr_win;
+    tx_win_t            rk_win;
+    win_e               rk_next;
+    tx_win_t            rk_nwin;
+    win_e               rs_next;
+    tx_win_t            rs_win;
+  } chk_t;
+
+  // Loads of the serial engine's output registers
+  typedef struct packed {
+    logic          cpl;
+    cpl_status_e   cpl_status;
+    logic [7:0]    cpl_code;
+    logic          send_ref;
+    logic          send_cmd;
+    pkt_type_e     send_type;
+    win_e          send_win;
+    seq_t          send_psn;
+    logic          send_herr;
+    logic          wake;
+    logic          rs_wake;
+    logic          rue;
+    rue_evt_kind_e rue_kind;
+    logic          tmr_arm;
+    tmr_kind_e     tmr_kind;
+    logic          tmr_cancel;
+    logic          ctrl;
+  } seq_load_t;
+
+  // Window and slot updates of the serial engine's jobs
+  typedef struct packed {
+    tx_win_t [NUM_WIN-1:0] refuse_win;
+    slot_t   [NUM_WIN-1:0] refuse_slots;
+    tx_win_t [NUM_WIN-1:0] expiry_win;
+    slot_t   [NUM_WIN-1:0] expiry_slots;
+    tx_win_t [NUM_WIN-1:0] cursor_win;
+    tx_win_t [NUM_WIN-1:0] sent_win;
+  } upd_t;
+
   // Sum of two times and a carry in, with its carry out. It is built from
   // carry-select blocks of eight bits because synthesis makes a plain + one
   // ripple chain, which is too slow at the slow corner.

@@ -24,7 +24,6 @@ module hrm_ack_proc_rd
     output desc_psn_t    psn_o,
     output logic         st_wait_o,
     output logic         psn_wait_o,
-    output logic         lk_wait_o,
     output logic         tm_rsp_valid_o,
     output time_t        tm_sent_o,
 
@@ -115,7 +114,6 @@ module hrm_ack_proc_rd
   assign psn_o           = psn_q;
   assign st_wait_o       = st_wait_q;
   assign psn_wait_o      = psn_wait_q;
-  assign lk_wait_o       = lk_wait_q;
   assign tm_rsp_valid_o  = time_rsp_valid_i;
   assign tm_sent_o       = time_rsp_data_i.sent;
 

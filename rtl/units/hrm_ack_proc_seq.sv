@@ -41,18 +41,34 @@ module hrm_ack_proc_seq
     output logic                                   us_seen_o,
     output time_t                                  us_last_o,
 
+    // RSN scan of a NACK_UNSYNC
+    output logic                                   us_start_o,
+    input  logic                                   us_done_i,
+
     // Timer expiries
     output logic  rto_shift_o,
     output logic  rto_cap_o,
     output logic  tlp_first_o,
-    output logic  defer_o,
-    output time_t defer_at_o,
     output logic  rnr_first_o,
     input  logic  rnr_arm_valid_i,
 
+    // Probe gate
+    output logic  tp_start_o,
+    input  logic  tp_done_i,
+    input  logic  tp_defer_i,
+
+    // Context tests and updates, and the windows they look at
+    input  chk_t                   chk_i,
+    input  upd_t                   upd_i,
+    output win_e                   rnr_w_o,
+    output win_e                   rk_w_o,
+    output logic     [NUM_WIN-1:0] rk_set_o,
+    output logic     [NUM_WIN-1:0] rs_set_o,
+    output logic                   rnr_kept_o,
+    output logic     [NUM_WIN-1:0] cur_set_o,
+
     // Descriptor reads
     output logic                    desc_fields_o,
-    output logic                    desc_static_o,
     output logic                    desc_link_o,
     output logic                    st_take_o,
     output logic                    psn_take_o,
@@ -61,16 +77,11 @@ module hrm_ack_proc_seq
     input  desc_psn_t               psn_i,
     input  logic                    st_wait_i,
     input  logic                    psn_wait_i,
-    input  logic                    lk_wait_i,
     input  logic                    st_rsp_valid_i,
     input  logic                    psn_rsp_valid_i,
     input  logic                    lk_rsp_valid_i,
     input  desc_t                   lk_rsp_next_i,
     input  logic         [POOL-1:0] acked_i,
-    input  logic         [POOL-1:0] unsent_i,
-    output logic                    desc_time_o,
-    input  logic                    tm_rsp_valid_i,
-    input  time_t                   tm_sent_i,
 
     // Teardown and retry-limit walk
     output logic        td_start_o,
@@ -78,24 +89,7 @@ module hrm_ack_proc_seq
     input  logic        td_done_i,
 
     // Loads of the output registers
-    output logic                cpl_load_o,
-    output cpl_status_e         cpl_status_o,
-    output logic          [7:0] cpl_code_o,
-    output logic                ref_load_o,
-    output logic                retx_load_o,
-    output pkt_type_e           send_type_o,
-    output win_e                send_win_o,
-    output seq_t                send_psn_o,
-    output logic                send_herr_o,
-    output logic                wake_load_o,
-    output logic                rs_wake_load_o,
-    output logic                rue_load_o,
-    output rue_evt_kind_e       rue_kind_o,
-    output logic                tmr_arm_o,
-    output tmr_kind_e           tmr_kind_o,
-    output logic                tmr_cancel_o,
-    output logic                ctrl_load_o,
-    output ctrl_pkt_t           ctrl_o,
+    output seq_load_t           load_o,
     input  logic                ref_busy_i,
     input  logic                retx_busy_i,
     input  logic                out_idle_i,
@@ -131,26 +125,20 @@ module hrm_ack_proc_seq
     S_RTO2      = 6'd13,
     S_RTO3      = 6'd14,
     S_TD_START  = 6'd15,
-    S_RS_RD     = 6'd16,
-    S_RS_NEXT   = 6'd17,
-    S_RK_SET    = 6'd18,
-    S_RNR_NEXT  = 6'd19,
-    S_RNR_ARM1  = 6'd20,
-    S_RNR_ARM2  = 6'd21,
-    S_WB        = 6'd22,
-    S_EMIT      = 6'd23,
-    S_TD_WAIT   = 6'd24,
-    S_US_NEXT   = 6'd25,
-    S_US_WAIT   = 6'd26,
-    S_US_CHK    = 6'd27,
-    S_US_LINK   = 6'd28,
-    S_US_SEND   = 6'd29,
-    S_RK_NEXT   = 6'd30,
-    S_RK_LINK   = 6'd31,
-    S_TP_NEXT   = 6'd32,
-    S_TP_RD     = 6'd33,
-    S_TP_WAIT   = 6'd34,
-    S_CURSOR    = 6'd35
+    S_RK_SET    = 6'd16,
+    S_RNR_NEXT  = 6'd17,
+    S_RNR_ARM1  = 6'd18,
+    S_RNR_ARM2  = 6'd19,
+    S_WB        = 6'd20,
+    S_EMIT      = 6'd21,
+    S_TD_WAIT   = 6'd22,
+    S_US_SCAN   = 6'd23,
+    S_US_SEND   = 6'd24,
+    S_RK_NEXT   = 6'd25,
+    S_RK_LINK   = 6'd26,
+    S_TP_GO     = 6'd27,
+    S_TP        = 6'd28,
+    S_CURSOR    = 6'd29
   } state_e;
 
   // ===========================================================================
@@ -187,9 +175,6 @@ module hrm_ack_proc_seq
   logic                      send_herr_q;
 
   // Resend walk over a window list
-  desc_t                     rs_cur_q;
-  desc_t                     rs_next_q;
-  desc_t                     rs_tail_q;
   logic                      rs_walk_q;
 
   // Reorder expiry: windows whose loss search waits at a packet
@@ -207,12 +192,6 @@ module hrm_ack_proc_seq
   logic                      rto_count_q;
   logic                      probe_q;
 
-  // Probe gate: send time of the newest packet the probe would send
-  logic                      tp_any_q;
-  logic                      tp_unsent_q;
-  time_t                     tp_sent_q;
-  logic                      defer_q;
-  time_t                     defer_at_q;
 
   // RNR slots of the connection and the window being served
   slot_t       [NUM_WIN-1:0] slot_q;
@@ -224,12 +203,6 @@ module hrm_ack_proc_seq
   win_e                      rnr_w_q;
   logic                      rnr_more_q;
 
-  // Full RESYNC: the request window is scanned first, then the push-data
-  // window up to its first request packet
-  win_e                      us_win_q;
-  logic                      us_rsn_valid_q;
-  seq_t                      us_rsn_q;
-
   // Lock, write-back and events
   logic                      ctx_req_q;
   logic                      wb_q;
@@ -238,64 +211,6 @@ module hrm_ack_proc_seq
   logic                      err_q;
   err_evt_t                  err_evt_q;
   logic        [ ST_NUM-1:0] stat_q;
-
-  // ===========================================================================
-  // NACK validation and window tests
-  // ===========================================================================
-
-  logic                      desc_valid_d;
-  logic                      nack_match;
-  logic                      slot_keep;
-  logic        [NUM_WIN-1:0] win_busy;
-  logic        [NUM_WIN-1:0] win_refused;
-  logic        [NUM_WIN-1:0] win_wait;
-  logic        [NUM_WIN-1:0] win_waiting;
-  logic        [NUM_WIN-1:0] win_resend;
-  logic        [NUM_WIN-1:0] win_need;
-  logic                      us_busy;
-  slot_t                     rnr_slot;
-  tx_win_t                   rnr_win;
-  tx_win_t                   rk_win;
-  win_e                      rk_next;
-  tx_win_t                   rk_nwin;
-  win_e                      rs_next;
-  tx_win_t                   rs_win;
-
-  hrm_ack_proc_check u_check (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ctx_i         (ctx_q),
-      .conn_i        (job_q.conn),
-      .nack_i        (nack_hdr),
-      .st_i          (st_i),
-      .psn_i         (psn_i),
-      .slots_i       (slot_q),
-      .rnr_w_i       (rnr_w_q),
-      .rk_w_i        (rk_w_q),
-      .rk_set_i      (rk_set_q),
-      .rs_set_i      (rs_set_q),
-      .us_win_i      (us_win_q),
-      .us_rsn_valid_i(us_rsn_valid_q),
-      .us_rsn_i      (us_rsn_q),
-      .desc_valid_o  (desc_valid_d),
-      .nack_match_o  (nack_match),
-      .slot_keep_o   (slot_keep),
-      .win_busy_o    (win_busy),
-      .win_refused_o (win_refused),
-      .win_wait_o    (win_wait),
-      .win_waiting_o (win_waiting),
-      .win_resend_o  (win_resend),
-      .win_need_o    (win_need),
-      .us_busy_o     (us_busy),
-      .rnr_slot_o    (rnr_slot),
-      .rnr_win_o     (rnr_win),
-      .rk_win_o      (rk_win),
-      .rk_next_o     (rk_next),
-      .rk_nwin_o     (rk_nwin),
-      .rs_next_o     (rs_next),
-      .rs_win_o      (rs_win),
-      .us_ctrl_o     (ctrl_o)
-  );
 
   // ===========================================================================
   // Requests to the submodules
@@ -310,20 +225,12 @@ module hrm_ack_proc_seq
   assign tlp_first_o = rk_job_q && ctx_q.tlp_armed;
   assign rnr_first_o = (state_q == S_RNR_ARM1);
   assign td_start_o = (state_q == S_TD_START);
-  assign defer_o = defer_q;
-  assign defer_at_o = defer_at_q;
-  assign desc_time_o = (state_q == S_TP_RD);
+  assign tp_start_o = (state_q == S_TP_GO);
 
-  // Static and PSN fields for a check, the static fields alone for the
-  // RESYNC scan, and links for the walks
+  // Static and PSN fields for a check, and links for the reorder expiry
   assign desc_fields_o = (state_q == S_DESC_RD);
-  assign desc_static_o = ((state_q == S_US_NEXT) && us_busy) ||
-                         ((state_q == S_US_LINK) && lk_rsp_valid_i);
-  assign desc_link_o   = ((state_q == S_DESC_RD) && rs_walk_q && (rs_cur_q != rs_tail_q)) ||
-                         ((state_q == S_US_CHK) && (us_win_q != WIN_REQ) &&
-                          (st_i.kind == DK_PULL_DATA) && (rs_cur_q != rs_tail_q)) ||
-                         ((state_q == S_RK_NEXT) && (rk_set_q != '0) && (rk_nwin.rack_cnt != '0));
-  assign st_take_o = (state_q == S_DESC_WAIT) || (state_q == S_US_WAIT);
+  assign desc_link_o   = (state_q == S_RK_NEXT) && (rk_set_q != '0) && (chk_i.rk_nwin.rack_cnt != '0);
+  assign st_take_o = (state_q == S_DESC_WAIT);
   assign psn_take_o = (state_q == S_DESC_WAIT);
 
   // ===========================================================================
@@ -337,53 +244,40 @@ module hrm_ack_proc_seq
 
   // Windows that take a cursor now. One under way keeps its own, so a
   // later NACK never restarts a walk and no packet goes twice for it.
-  assign cur_set = cur_mask_q & win_need & ~win_resend;
+  assign cur_set = cur_mask_q & chk_i.win_need & ~chk_i.win_resend;
   assign cur_go  = (cur_set != '0) && (!rto_count_q || (ctx_q.retries < cfg_i.retry_limit));
-  assign rs_wake_load_o = (state_q == S_CURSOR) && cur_go && !ctx_q.rs_ring;
+  assign load_o.rs_wake = (state_q == S_CURSOR) && cur_go && !ctx_q.rs_ring;
 
   // The kept packet of an RNR expiry is still outstanding, and a wake is
   // due when the resend of its window starts instead
-  assign rnr_kept = desc_valid_d && (psn_i.psn == rnr_slot.psn) && (psn_i.window == rnr_w_q);
+  assign rnr_kept = chk_i.desc_valid && (psn_i.psn == chk_i.rnr_slot.psn) && (psn_i.window == rnr_w_q);
   assign sched_wake = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
-  assign wake_load_o = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q &&
+  assign load_o.wake = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q &&
                        (job_q.kind != J_NACK) && (job_q.kind != J_DONE) && !rnr_kept &&
-                       rnr_win.out.valid && sched_wake;
+                       chk_i.rnr_win.out.valid && sched_wake;
 
   // Rate event after an RTO, and after a reorder expiry that sent a packet
-  assign rue_load_o = ((state_q == S_RTO_NEXT) && (rs_set_q == '0) && rto_count_q && !probe_q) ||
+  assign load_o.rue = ((state_q == S_RTO_NEXT) && (rs_set_q == '0) && rto_count_q && !probe_q) ||
                       ((state_q == S_RK_NEXT) && (rk_set_q == '0) && rk_sent_q);
-  assign rue_kind_o = (state_q == S_RK_NEXT) ? RUE_RETX : RUE_TIMEOUT;
+  assign load_o.rue_kind = (state_q == S_RK_NEXT) ? RUE_RETX : RUE_TIMEOUT;
 
-  assign cpl_load_o = (state_q == S_CIE_CPL) && (st_i.kind == DK_PUSH);
-  assign cpl_status_o = (job_q.kind == J_NACK) ? CPL_CIE : CPL_HOST_ERR;
-  assign cpl_code_o = (job_q.kind == J_NACK) ? nack_hdr.code : 8'd0;
-  assign ref_load_o = (state_q == S_SEND_REF) && !ref_busy_i;
-  assign retx_load_o = (state_q == S_SEND_CMD) && !ref_busy_i && !retx_busy_i;
-  assign send_type_o = send_fill_q ? PKT_RESYNC : pkt_of(send_kind_q);
-  assign send_win_o = send_win_q;
-  assign send_psn_o = send_psn_q;
-  assign send_herr_o = send_herr_q;
-  assign tmr_arm_o = (state_q == S_RTO3) || ((state_q == S_RNR_ARM2) && rnr_arm_valid_i);
-  assign tmr_kind_o = (state_q == S_RTO3) ? TMR_RETX : TMR_RNR;
-  assign tmr_cancel_o = (state_q == S_TD_WAIT) && td_done_i;
-  assign ctrl_load_o = (state_q == S_US_SEND);
+  assign load_o.cpl = (state_q == S_CIE_CPL) && (st_i.kind == DK_PUSH);
+  assign load_o.cpl_status = (job_q.kind == J_NACK) ? CPL_CIE : CPL_HOST_ERR;
+  assign load_o.cpl_code = (job_q.kind == J_NACK) ? nack_hdr.code : 8'd0;
+  assign load_o.send_ref = (state_q == S_SEND_REF) && !ref_busy_i;
+  assign load_o.send_cmd = (state_q == S_SEND_CMD) && !ref_busy_i && !retx_busy_i;
+  assign load_o.send_type = send_fill_q ? PKT_RESYNC : pkt_of(send_kind_q);
+  assign load_o.send_win = send_win_q;
+  assign load_o.send_psn = send_psn_q;
+  assign load_o.send_herr = send_herr_q;
+  assign load_o.tmr_arm = (state_q == S_RTO3) || ((state_q == S_RNR_ARM2) && rnr_arm_valid_i);
+  assign load_o.tmr_kind = (state_q == S_RTO3) ? TMR_RETX : TMR_RNR;
+  assign load_o.tmr_cancel = (state_q == S_TD_WAIT) && td_done_i;
+  assign load_o.ctrl = (state_q == S_US_SEND);
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-
-  // Karn mark after a send
-  function automatic tx_ctx_t mark_sent(tx_ctx_t c, win_e window, seq_t psn);
-    tx_ctx_t n;
-    n = c;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (window == win_e'(w)) begin
-        if (!c.win[w].retx_valid || seq_lt(c.win[w].retx_hi, psn)) n.win[w].retx_hi = psn;
-        n.win[w].retx_valid = 1'b1;
-      end
-    end
-    return n;
-  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,9 +288,6 @@ module hrm_ack_proc_seq
       td_done_q      <= 1'b0;
       err_q          <= 1'b0;
       stat_q         <= '0;
-      us_win_q       <= WIN_REQ;
-      us_rsn_valid_q <= 1'b0;
-      us_rsn_q       <= '0;
       ctx_q          <= '0;
       desc_q         <= '0;
       send_kind_q    <= DK_PUSH;
@@ -413,13 +304,6 @@ module hrm_ack_proc_seq
       rk_w_q         <= WIN_DATA;
       rto_count_q    <= 1'b0;
       probe_q        <= 1'b0;
-      tp_any_q       <= 1'b0;
-      tp_unsent_q    <= 1'b0;
-      tp_sent_q      <= '0;
-      defer_q        <= 1'b0;
-      defer_at_q     <= '0;
-      rs_cur_q       <= '0;
-      rs_tail_q      <= '0;
       rs_walk_q      <= 1'b0;
       slot_q         <= '0;
       us_seen_q      <= 1'b0;
@@ -448,7 +332,6 @@ module hrm_ack_proc_seq
             slot_dirty_q <= 1'b0;
             rs_walk_q    <= 1'b0;
             probe_q      <= 1'b0;
-            defer_q      <= 1'b0;
             rk_job_q     <= 1'b0;
             rk_sent_q    <= 1'b0;
             cur_job_q    <= 1'b0;
@@ -481,11 +364,7 @@ module hrm_ack_proc_seq
                 rto_count_q <= 1'b0;
                 state_q     <= S_SLOT;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin
-                us_win_q       <= WIN_REQ;
-                us_rsn_valid_q <= 1'b0;
-                rs_cur_q       <= ctx_q.win[WIN_REQ].out.head;
-                rs_tail_q      <= ctx_q.win[WIN_REQ].out.tail;
-                state_q        <= S_SLOT;
+                state_q <= S_SLOT;
               end else if (job_q.desc_ok) begin
                 state_q <= S_SLOT;
               end
@@ -500,24 +379,21 @@ module hrm_ack_proc_seq
             end
             J_RTO: begin
               stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
-              if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (win_busy == '0)) begin
+              if ((ctx_q.state != CONN_OPEN) || (ctx_q.gen != job_q.gen) || (chk_i.win_busy == '0)) begin
                 state_q <= S_WB;
-              end else if (win_wait != '0) begin
+              end else if (chk_i.win_wait != '0) begin
                 // Reorder window over: the packet each waiting search stopped
                 // at is lost
                 rk_job_q <= 1'b1;
                 state_q  <= S_SLOT;
-              end else if (win_resend != '0) begin
+              end else if (chk_i.win_resend != '0) begin
                 // No expiry during a resend walk: re-arm for the current RTO
                 ctx_q.tlp_armed <= 1'b0;
                 ret_q           <= S_WB;
                 state_q         <= S_RTO1;
-              end else if (ctx_q.tlp_armed && ((win_busy & ~win_refused) != '0)) begin
+              end else if (ctx_q.tlp_armed && ((chk_i.win_busy & ~chk_i.win_refused) != '0)) begin
                 // Tail-loss probe, once the newest packet has been out for REG_TLP
-                rs_set_q    <= win_busy & ~win_refused;
-                tp_any_q    <= 1'b0;
-                tp_unsent_q <= 1'b0;
-                state_q     <= S_TP_NEXT;
+                state_q <= S_TP_GO;
               end else begin
                 cur_job_q   <= 1'b1;
                 cur_mask_q  <= '1;
@@ -537,7 +413,7 @@ module hrm_ack_proc_seq
           {slot_q, us_seen_q, us_last_q} <= slot_rdata_i;
           us_elapsed_q <= now_i - slot_rdata_i[TIME_W-1:0];
           state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT :
-                     ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_NEXT :
+                     ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_SCAN :
                      cur_job_q ? S_CURSOR : rk_job_q ? S_RK_SET : S_DESC_RD;
         end
 
@@ -558,19 +434,7 @@ module hrm_ack_proc_seq
             walk_status_q <= CPL_RETRY_EXC;
             state_q       <= S_TD_START;
           end else begin
-            for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (cur_set[w]) begin
-                automatic seq_t last;
-                last = ctx_q.win[w].refused ? slot_q[w].psn : ctx_q.win[w].next;
-                ctx_q.win[w].resend      <= 1'b1;
-                ctx_q.win[w].resend_desc <= ctx_q.win[w].out.head;
-                ctx_q.win[w].resend_psn  <= ctx_q.win[w].una;
-                ctx_q.win[w].resend_cut  <= ctx_q.win[w].refused;
-                ctx_q.win[w].resend_end  <= last;
-                ctx_q.win[w].retx_valid  <= 1'b1;
-                ctx_q.win[w].retx_hi     <= last - seq_t'(1);
-              end
-            end
+            ctx_q.win <= upd_i.cursor_win;
             if (cur_go) ctx_q.rs_ring <= 1'b1;
             if (rto_count_q) begin
               ctx_q.retries  <= ctx_q.retries + 8'd1;
@@ -583,7 +447,7 @@ module hrm_ack_proc_seq
         end
 
         S_RK_SET: begin
-          rk_set_q <= win_waiting;
+          rk_set_q <= chk_i.win_waiting;
           state_q  <= S_RK_NEXT;
           for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q.win[w].rack_wait <= 1'b0;
         end
@@ -606,8 +470,8 @@ module hrm_ack_proc_seq
           state_q     <= S_WB;
           if (rk_job_q) begin
             state_q <= S_RK_NEXT;
-            if (desc_valid_d && (psn_i.window == rk_w_q) &&
-                (psn_i.psn == rk_win.una + seq_t'(rk_win.rack_cnt)) &&
+            if (chk_i.desc_valid && (psn_i.window == rk_w_q) &&
+                (psn_i.psn == chk_i.rk_win.una + seq_t'(chk_i.rk_win.rack_cnt)) &&
                 !acked_i[desc_q[AW-1:0]]) begin
               for (int unsigned w = 0; w < NUM_WIN; w++) begin
                 if (rk_w_q == win_e'(w)) begin
@@ -620,37 +484,18 @@ module hrm_ack_proc_seq
               state_q   <= S_SEND_REF;
             end
           end else if (rs_walk_q) begin
-            ret_q   <= S_RS_NEXT;
+            ret_q   <= S_RTO_NEXT;
             state_q <= S_SEND_REF;
           end else begin
             case (job_q.kind)
               J_NACK: begin
-                if (desc_valid_d && nack_match) begin
+                if (chk_i.desc_valid && chk_i.nack_match) begin
                   case (nack_hdr.kind)
                     NACK_RNR, NACK_RESOURCE: begin
                       slot_dirty_q <= 1'b1;
-                      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-                        if (psn_i.window == win_e'(w)) begin
-                          automatic seq_t kept;
-                          kept = slot_keep ? slot_q[w].psn : psn_i.psn;
-                          slot_q[w].state      <= SLOT_REFUSED;
-                          slot_q[w].expiry     <= now_i + nack_hdr.retry_ns;
-                          ctx_q.win[w].refused <= 1'b1;
-                          if (!slot_keep) begin
-                            slot_q[w].psn  <= psn_i.psn;
-                            slot_q[w].desc <= desc_q;
-                          end
-                          // A walk under way stops short of the kept packet
-                          if (!ctx_q.win[w].resend) begin
-                            ctx_q.win[w].resend_cut <= 1'b0;
-                          end else if (!ctx_q.win[w].resend_cut ||
-                                       seq_lt(kept, ctx_q.win[w].resend_end)) begin
-                            ctx_q.win[w].resend_cut <= 1'b1;
-                            ctx_q.win[w].resend_end <= kept;
-                          end
-                        end
-                      end
-                      state_q <= S_RNR_ARM1;
+                      slot_q       <= upd_i.refuse_slots;
+                      ctx_q.win    <= upd_i.refuse_win;
+                      state_q      <= S_RNR_ARM1;
                     end
                     NACK_CIE: state_q <= S_CIE_CPL;
                     default:  ;
@@ -659,34 +504,16 @@ module hrm_ack_proc_seq
               end
               // A timed-out pull comes here too and fills its PULL_REQ
               J_DONE: begin
-                if (desc_valid_d) state_q <= S_CIE_CPL;
+                if (chk_i.desc_valid) state_q <= S_CIE_CPL;
               end
               default: begin
                 // RNR expiry: only the kept packet goes again
                 slot_dirty_q <= 1'b1;
+                slot_q       <= upd_i.expiry_slots;
+                ctx_q.win    <= upd_i.expiry_win;
                 ret_q        <= S_RNR_NEXT;
-                state_q      <= S_RNR_NEXT;
-                if (rnr_kept) state_q <= S_SEND_REF;
-                for (int unsigned w = 0; w < NUM_WIN; w++) begin
-                  if (rnr_w_q == win_e'(w)) begin
-                    ctx_q.win[w].refused <= 1'b0;
-                    if (rnr_kept) begin
-                      slot_q[w].state <= SLOT_WAITING;
-                    end else begin
-                      // Acknowledged during the delay: the rest of the window follows
-                      slot_q[w].state <= SLOT_EMPTY;
-                      if (rnr_win.out.valid) begin
-                        ctx_q.win[w].resend      <= 1'b1;
-                        ctx_q.win[w].resend_desc <= rnr_win.out.head;
-                        ctx_q.win[w].resend_psn  <= rnr_win.una;
-                        ctx_q.win[w].resend_cut  <= 1'b0;
-                        ctx_q.win[w].retx_valid  <= 1'b1;
-                        ctx_q.win[w].retx_hi     <= rnr_win.next - seq_t'(1);
-                        if (sched_wake) ctx_q.sched <= SCH_RING;
-                      end
-                    end
-                  end
-                end
+                state_q      <= rnr_kept ? S_SEND_REF : S_RNR_NEXT;
+                if (!rnr_kept && chk_i.rnr_win.out.valid && sched_wake) ctx_q.sched <= SCH_RING;
               end
             endcase
           end
@@ -710,7 +537,7 @@ module hrm_ack_proc_seq
         S_SEND_CMD: begin
           if (!ref_busy_i && !retx_busy_i) begin
             send_herr_q <= 1'b0;
-            ctx_q       <= mark_sent(ctx_q, send_win_q, send_psn_q);
+            ctx_q.win   <= upd_i.sent_win;
             state_q     <= ret_q;
           end
         end
@@ -719,14 +546,14 @@ module hrm_ack_proc_seq
         // Probe: the tail packet of each probed window, then the timer. An
         // RTO comes here after its cursors are set, for its backoff.
         S_RTO_NEXT: begin
+          rs_walk_q <= 1'b0;
           if (rs_set_q != '0) begin
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
+              if (chk_i.rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
             end
             rs_walk_q <= 1'b1;
-            rs_cur_q  <= rs_win.out.tail;
-            rs_tail_q <= rs_win.out.tail;
-            state_q   <= S_RS_RD;
+            desc_q    <= chk_i.rs_win.out.tail;
+            state_q   <= S_DESC_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else if (probe_q) begin
@@ -755,8 +582,8 @@ module hrm_ack_proc_seq
         S_RNR_NEXT: begin
           if (!rnr_more_q) begin
             state_q <= S_RNR_ARM1;
-          end else if ((rnr_slot.state == SLOT_REFUSED) && time_le(rnr_slot.expiry, now_i)) begin
-            desc_q  <= rnr_slot.desc;
+          end else if ((chk_i.rnr_slot.state == SLOT_REFUSED) && time_le(chk_i.rnr_slot.expiry, now_i)) begin
+            desc_q  <= chk_i.rnr_slot.desc;
             state_q <= S_DESC_RD;
           end else if (rnr_w_q == WIN_PDATA) begin
             rnr_more_q <= 1'b0;
@@ -800,68 +627,11 @@ module hrm_ack_proc_seq
         end
 
         // -------------------------------------------------------------------
-        // Resend walk: static and PSN of each packet, the send, then the link
-        S_RS_RD: begin
-          desc_q  <= rs_cur_q;
-          state_q <= S_DESC_RD;
-        end
-
-        S_RS_NEXT: begin
-          if (rs_cur_q == rs_tail_q) begin
-            rs_walk_q <= 1'b0;
-            state_q   <= S_RTO_NEXT;
-          end else if (!lk_wait_i || lk_rsp_valid_i) begin
-            rs_cur_q <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
-            desc_q   <= lk_rsp_valid_i ? lk_rsp_next_i : rs_next_q;
-            state_q  <= S_DESC_RD;
-          end
-        end
-
-        // -------------------------------------------------------------------
-        // NACK_UNSYNC: the oldest request RSN, the full RESYNC, then every
-        // outstanding packet again. Pull responses and their fills take
-        // part in no RSN choice.
-        S_US_NEXT: begin
+        // NACK_UNSYNC: the oldest request RSN, the full RESYNC, then the
+        // cursors of every window
+        S_US_SCAN: begin
           us_due_q <= !us_seen_q || (us_elapsed_q >= cfg_i.oos_interval_ns);
-          if (us_busy) begin
-            desc_q  <= rs_cur_q;
-            state_q <= S_US_WAIT;
-          end else if (us_win_q == WIN_REQ) begin
-            us_win_q  <= WIN_DATA;
-            rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
-            rs_tail_q <= ctx_q.win[WIN_DATA].out.tail;
-          end else begin
-            state_q <= S_US_SEND;
-          end
-        end
-
-        S_US_WAIT: begin
-          if (st_rsp_valid_i) state_q <= S_US_CHK;
-        end
-
-        S_US_CHK: begin
-          if (st_i.kind != DK_PULL_DATA) begin
-            if (!us_rsn_valid_q || seq_lt(st_i.rsn, us_rsn_q)) us_rsn_q <= st_i.rsn;
-            us_rsn_valid_q <= 1'b1;
-          end
-          if (us_win_q == WIN_REQ) begin
-            us_win_q  <= WIN_DATA;
-            rs_cur_q  <= ctx_q.win[WIN_DATA].out.head;
-            rs_tail_q <= ctx_q.win[WIN_DATA].out.tail;
-            state_q   <= S_US_NEXT;
-          end else if ((st_i.kind != DK_PULL_DATA) || (rs_cur_q == rs_tail_q)) begin
-            state_q <= S_US_SEND;
-          end else begin
-            state_q <= S_US_LINK;
-          end
-        end
-
-        S_US_LINK: begin
-          if (lk_rsp_valid_i) begin
-            rs_cur_q <= lk_rsp_next_i;
-            desc_q   <= lk_rsp_next_i;
-            state_q  <= S_US_WAIT;
-          end
+          if (us_done_i) state_q <= S_US_SEND;
         end
 
         // The packets go again at most once per REG_OOS_IVL, so the
@@ -885,14 +655,14 @@ module hrm_ack_proc_seq
         S_RK_NEXT: begin
           if (rk_set_q != '0) begin
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (rk_next == win_e'(w)) rk_set_q[w] <= 1'b0;
+              if (chk_i.rk_next == win_e'(w)) rk_set_q[w] <= 1'b0;
             end
-            rk_w_q <= rk_next;
-            if (rk_nwin.rack_cnt == '0) begin
-              desc_q  <= rk_nwin.out.head;
+            rk_w_q <= chk_i.rk_next;
+            if (chk_i.rk_nwin.rack_cnt == '0) begin
+              desc_q  <= chk_i.rk_nwin.out.head;
               state_q <= S_DESC_RD;
             end else begin
-              desc_q  <= rk_nwin.rack_desc;
+              desc_q  <= chk_i.rk_nwin.rack_desc;
               state_q <= S_RK_LINK;
             end
           end else begin
@@ -912,34 +682,17 @@ module hrm_ack_proc_seq
         // Probe gate: the tail of each probed window, then the probe or a
         // re-arm for the rest of REG_TLP. The scheduler arms the probe at a
         // pick, and a packet that has not left yet waits a full REG_TLP.
-        S_TP_NEXT: begin
-          if (rs_set_q != '0) begin
-            for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
-            end
-            desc_q  <= rs_win.out.tail;
-            state_q <= S_TP_RD;
-          end else if (tp_unsent_q || (time_sub(now_i, tp_sent_q) < cfg_i.tlp_ns)) begin
-            defer_q    <= 1'b1;
-            defer_at_q <= time_add(tp_unsent_q ? now_i : tp_sent_q, cfg_i.tlp_ns);
-            ret_q      <= S_WB;
-            state_q    <= S_RTO1;
-          end else begin
-            rs_set_q    <= win_busy & ~win_refused;
+        S_TP_GO: state_q <= S_TP;
+
+        S_TP: begin
+          if (tp_done_i && tp_defer_i) begin
+            ret_q   <= S_WB;
+            state_q <= S_RTO1;
+          end else if (tp_done_i) begin
+            rs_set_q    <= chk_i.win_busy & ~chk_i.win_refused;
             rto_count_q <= 1'b1;
             probe_q     <= 1'b1;
             state_q     <= S_RTO_NEXT;
-          end
-        end
-
-        S_TP_RD: state_q <= S_TP_WAIT;
-
-        S_TP_WAIT: begin
-          if (tm_rsp_valid_i) begin
-            if (!tp_any_q || time_le(tp_sent_q, tm_sent_i)) tp_sent_q <= tm_sent_i;
-            tp_any_q <= 1'b1;
-            if (unsent_i[desc_q[AW-1:0]]) tp_unsent_q <= 1'b1;
-            state_q <= S_TP_NEXT;
           end
         end
 
@@ -963,7 +716,7 @@ module hrm_ack_proc_seq
   end
 
   // Cycles of a whole-window resend job from its context answer to its
-  // write-back, not counting descriptor reads and teardown
+  // write-back, not counting the RSN scan and teardown
   localparam int unsigned RESEND_JOB_CYCLES = 16;
 
   logic [4:0] job_cycles_q;
@@ -977,8 +730,8 @@ module hrm_ack_proc_seq
       job_cycles_q <= '0;
     end else if ((state_q == S_IDLE) || (state_q == S_LOCK) || (state_q == S_CTX)) begin
       job_cycles_q <= '0;
-    end else if ((state_q != S_US_WAIT) && (state_q != S_US_LINK) && (state_q != S_TD_START) &&
-                 (state_q != S_TD_WAIT) && (state_q != S_EMIT) && (job_cycles_q != '1)) begin
+    end else if ((state_q != S_US_SCAN) && (state_q != S_TD_START) && (state_q != S_TD_WAIT) &&
+                 (state_q != S_EMIT) && (job_cycles_q != '1)) begin
       job_cycles_q <= job_cycles_q + 1'b1;
     end
   end
@@ -986,7 +739,6 @@ module hrm_ack_proc_seq
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
-    if (rs_walk_q && lk_rsp_valid_i) rs_next_q <= lk_rsp_next_i;
   end
 
   // ===========================================================================
@@ -998,9 +750,17 @@ module hrm_ack_proc_seq
   assign ctx_wr_valid_o  = wb_q;
   assign ctx_o           = ctx_q;
   assign slots_o         = slot_q;
+  assign rnr_w_o         = rnr_w_q;
+  assign rk_w_o          = rk_w_q;
+  assign rk_set_o        = rk_set_q;
+  assign rs_set_o        = rs_set_q;
+  assign rnr_kept_o      = rnr_kept;
+  assign cur_set_o       = cur_set;
   assign us_seen_o       = us_seen_q;
   assign us_last_o       = us_last_q;
   assign desc_o          = desc_q;
+  assign us_start_o      = (state_q == S_SLOT) && (job_q.kind == J_NACK) &&
+                           (nack_hdr.kind == NACK_UNSYNC);
   assign walk_status_o   = walk_status_q;
   assign td_done_o       = td_done_q;
   assign err_valid_o     = err_q;
@@ -1020,9 +780,8 @@ module hrm_ack_proc_seq
               rst_ni)
   `HRM_ASSERT(a_resend_job_bound, (state_q == S_WB) && resend_job |-> (32'(job_cycles_q) <=
               RESEND_JOB_CYCLES), clk_i, rst_ni)
-  `HRM_ASSERT(a_tm_rsp_expected, tm_rsp_valid_i |-> (state_q == S_TP_WAIT), clk_i, rst_ni)
-  `HRM_ASSERT(a_defer_probe_only, defer_q |-> !probe_q && !rk_job_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_one_load, $onehot0({cpl_load_o, ref_load_o, retx_load_o, rue_load_o, tmr_arm_o,
-                                    tmr_cancel_o, ctrl_load_o}), clk_i, rst_ni)
+  `HRM_ASSERT(a_defer_probe_only, tp_defer_i |-> !probe_q && !rk_job_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_load, $onehot0({load_o.cpl, load_o.send_ref, load_o.send_cmd, load_o.rue, load_o.tmr_arm,
+                                    load_o.tmr_cancel, load_o.ctrl}), clk_i, rst_ni)
 
 endmodule

@@ -139,33 +139,38 @@ module hrm_ack_proc_serial
   desc_psn_t                                      psn_data;
   logic                                           st_wait;
   logic                                           psn_wait;
-  logic                                           lk_wait;
   logic                                           td_start;
   cpl_status_e                                    walk_status;
   logic                                           td_done;
   logic                                           td_busy;
-  logic                                           cpl_load;
-  cpl_status_e                                    cpl_status;
-  logic          [                           7:0] cpl_code;
-  logic                                           ref_load;
-  logic                                           retx_load;
-  pkt_type_e                                      send_type;
-  win_e                                           send_win;
-  seq_t                                           send_psn;
-  logic                                           send_herr;
-  logic                                           wake_load;
-  logic                                           rs_wake_load;
-  logic                                           rue_load;
-  rue_evt_kind_e                                  rue_kind;
-  logic                                           tmr_arm;
-  tmr_kind_e                                      tmr_kind;
-  logic                                           tmr_cancel;
-  logic                                           ctrl_load;
   ctrl_pkt_t                                      us_ctrl;
   logic                                           ref_busy;
   logic                                           retx_busy;
   logic                                           emit_idle;
   logic                                           out_idle;
+  chk_t                                           chk;
+  upd_t                                           upd;
+  win_e                                           rnr_w;
+  win_e                                           rk_w;
+  logic          [                   NUM_WIN-1:0] rk_set;
+  logic          [                   NUM_WIN-1:0] rs_set;
+  logic                                           rnr_kept;
+  logic          [                   NUM_WIN-1:0] cur_set;
+  hdr_nack_t                                      nack_hdr;
+  seq_load_t                                      load;
+  desc_t                                          seq_desc;
+  logic                                           seq_link;
+  logic                                           seq_take;
+  logic                                           us_start;
+  logic                                           us_done;
+  logic                                           us_active;
+  desc_t                                          us_desc;
+  logic                                           us_link;
+  logic                                           us_take;
+  logic                                           tp_start;
+  logic                                           tp_done;
+  logic                                           tp_active;
+  desc_t                                          tp_desc;
 
   hrm_ack_proc_seq #(
       .POOL    (POOL),
@@ -194,54 +199,42 @@ module hrm_ack_proc_serial
       .slots_o        (slots),
       .us_seen_o      (us_seen),
       .us_last_o      (us_last),
+      .us_start_o     (us_start),
+      .us_done_i      (us_done),
       .rto_shift_o    (rto_shift),
       .rto_cap_o      (rto_cap),
       .tlp_first_o    (tlp_first),
-      .defer_o        (defer),
-      .defer_at_o     (defer_at),
       .rnr_first_o    (rnr_first),
       .rnr_arm_valid_i(rnr_arm_valid),
+      .tp_start_o     (tp_start),
+      .tp_done_i      (tp_done),
+      .tp_defer_i     (defer),
+      .chk_i          (chk),
+      .upd_i          (upd),
+      .rnr_w_o        (rnr_w),
+      .rk_w_o         (rk_w),
+      .rk_set_o       (rk_set),
+      .rs_set_o       (rs_set),
+      .rnr_kept_o     (rnr_kept),
+      .cur_set_o      (cur_set),
       .desc_fields_o  (desc_fields),
-      .desc_static_o  (desc_static),
-      .desc_link_o    (desc_link),
-      .st_take_o      (st_take),
+      .desc_link_o    (seq_link),
+      .st_take_o      (seq_take),
       .psn_take_o     (psn_take),
-      .desc_o         (desc),
+      .desc_o         (seq_desc),
       .st_i           (st_data),
       .psn_i          (psn_data),
       .st_wait_i      (st_wait),
       .psn_wait_i     (psn_wait),
-      .lk_wait_i      (lk_wait),
       .st_rsp_valid_i (st_rsp_valid_i),
       .psn_rsp_valid_i(psn_rsp_valid_i),
       .lk_rsp_valid_i (lk_rsp_valid_i),
       .lk_rsp_next_i  (lk_rsp_next_i),
       .acked_i        (acked_i),
-      .unsent_i       (unsent_i),
-      .desc_time_o    (desc_time),
-      .tm_rsp_valid_i (tm_rsp_valid),
-      .tm_sent_i      (tm_sent),
       .td_start_o     (td_start),
       .walk_status_o  (walk_status),
       .td_done_i      (td_done),
-      .cpl_load_o     (cpl_load),
-      .cpl_status_o   (cpl_status),
-      .cpl_code_o     (cpl_code),
-      .ref_load_o     (ref_load),
-      .retx_load_o    (retx_load),
-      .send_type_o    (send_type),
-      .send_win_o     (send_win),
-      .send_psn_o     (send_psn),
-      .send_herr_o    (send_herr),
-      .wake_load_o    (wake_load),
-      .rs_wake_load_o (rs_wake_load),
-      .rue_load_o     (rue_load),
-      .rue_kind_o     (rue_kind),
-      .tmr_arm_o      (tmr_arm),
-      .tmr_kind_o     (tmr_kind),
-      .tmr_cancel_o   (tmr_cancel),
-      .ctrl_load_o    (ctrl_load),
-      .ctrl_o         (us_ctrl),
+      .load_o         (load),
       .ref_busy_i     (ref_busy),
       .retx_busy_i    (retx_busy),
       .out_idle_i     (out_idle),
@@ -249,6 +242,114 @@ module hrm_ack_proc_serial
       .err_valid_o    (err_valid_o),
       .err_o          (err_o),
       .stat_inc_o     (stat_inc_o)
+  );
+
+  // ===========================================================================
+  // Context tests and updates of the sequencer
+  // ===========================================================================
+
+  assign nack_hdr = hdr_nack_t'(job.hdr[HDR_W-1-:HDR_SHORT_B*8]);
+
+  hrm_ack_proc_check u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctx_i        (ctx),
+      .conn_i       (job.conn),
+      .nack_i       (nack_hdr),
+      .st_i         (st_data),
+      .psn_i        (psn_data),
+      .slots_i      (slots),
+      .rnr_w_i      (rnr_w),
+      .rk_w_i       (rk_w),
+      .rk_set_i     (rk_set),
+      .rs_set_i     (rs_set),
+      .desc_valid_o (chk.desc_valid),
+      .nack_match_o (chk.nack_match),
+      .slot_keep_o  (chk.slot_keep),
+      .win_busy_o   (chk.win_busy),
+      .win_refused_o(chk.win_refused),
+      .win_wait_o   (chk.win_wait),
+      .win_waiting_o(chk.win_waiting),
+      .win_resend_o (chk.win_resend),
+      .win_need_o   (chk.win_need),
+      .rnr_slot_o   (chk.rnr_slot),
+      .rnr_win_o    (chk.rnr_win),
+      .rk_win_o     (chk.rk_win),
+      .rk_next_o    (chk.rk_next),
+      .rk_nwin_o    (chk.rk_nwin),
+      .rs_next_o    (chk.rs_next),
+      .rs_win_o     (chk.rs_win)
+  );
+
+  // Oldest request RSN and the full RESYNC of a NACK_UNSYNC, whose reads
+  // take the descriptor ports while the scan runs
+  hrm_ack_proc_unsync u_unsync (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (us_start),
+      .done_o        (us_done),
+      .active_o      (us_active),
+      .ctx_i         (ctx),
+      .conn_i        (job.conn),
+      .desc_o        (us_desc),
+      .static_rd_o   (desc_static),
+      .link_rd_o     (us_link),
+      .st_take_o     (us_take),
+      .st_rsp_valid_i(st_rsp_valid_i),
+      .st_i          (st_data),
+      .lk_rsp_valid_i(lk_rsp_valid_i),
+      .lk_rsp_next_i (lk_rsp_next_i),
+      .ctrl_o        (us_ctrl)
+  );
+
+  // Send times of the newest packets for the probe gate
+  hrm_ack_proc_probe #(
+      .POOL(POOL)
+  ) u_probe (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .now_i         (now_i),
+      .clear_i       (job_valid_i && job_ready_o),
+      .start_i       (tp_start),
+      .set_i         (chk.win_busy & ~chk.win_refused),
+      .ctx_i         (ctx),
+      .active_o      (tp_active),
+      .done_o        (tp_done),
+      .desc_o        (tp_desc),
+      .time_rd_o     (desc_time),
+      .tm_rsp_valid_i(tm_rsp_valid),
+      .tm_sent_i     (tm_sent),
+      .unsent_i      (unsent_i),
+      .defer_o       (defer),
+      .defer_at_o    (defer_at)
+  );
+
+  assign desc      = us_active ? us_desc : tp_active ? tp_desc : seq_desc;
+  assign desc_link = seq_link || us_link;
+  assign st_take   = seq_take || us_take;
+
+  hrm_ack_proc_upd u_upd (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctx_i         (ctx),
+      .slots_i       (slots),
+      .now_i         (now_i),
+      .psn_i         (psn_data),
+      .desc_i        (seq_desc),
+      .slot_keep_i   (chk.slot_keep),
+      .retry_ns_i    (nack_hdr.retry_ns),
+      .refuse_win_o  (upd.refuse_win),
+      .refuse_slots_o(upd.refuse_slots),
+      .rnr_w_i       (rnr_w),
+      .rnr_kept_i    (rnr_kept),
+      .expiry_win_o  (upd.expiry_win),
+      .expiry_slots_o(upd.expiry_slots),
+      .cur_set_i     (cur_set),
+      .cursor_win_o  (upd.cursor_win),
+      .send_win_i    (load.send_win),
+      .send_psn_i    (load.send_psn),
+      .sent_win_o    (upd.sent_win)
   );
 
   assign act_conn_o     = job.conn;
@@ -373,7 +474,6 @@ module hrm_ack_proc_serial
       .psn_o           (psn_data),
       .st_wait_o       (st_wait),
       .psn_wait_o      (psn_wait),
-      .lk_wait_o       (lk_wait),
       .tm_rsp_valid_o  (tm_rsp_valid),
       .tm_sent_o       (tm_sent),
       .td_busy_i       (td_busy),
@@ -412,26 +512,26 @@ module hrm_ack_proc_serial
       .now_i         (now_i),
       .conn_i        (job.conn),
       .ctx_i         (ctx),
-      .cpl_load_i    (cpl_load),
+      .cpl_load_i    (load.cpl),
       .cpl_desc_i    (job.desc),
-      .cpl_status_i  (cpl_status),
-      .cpl_code_i    (cpl_code),
-      .ref_load_i    (ref_load),
-      .retx_load_i   (retx_load),
+      .cpl_status_i  (load.cpl_status),
+      .cpl_code_i    (load.cpl_code),
+      .ref_load_i    (load.send_ref),
+      .retx_load_i   (load.send_cmd),
       .desc_i        (desc),
-      .pkt_type_i    (send_type),
-      .window_i      (send_win),
-      .psn_i         (send_psn),
-      .host_err_i    (send_herr),
-      .wake_load_i   (wake_load),
-      .rs_wake_load_i(rs_wake_load),
-      .rue_load_i    (rue_load),
-      .rue_kind_i    (rue_kind),
-      .tmr_arm_i     (tmr_arm),
-      .tmr_kind_i    (tmr_kind),
-      .tmr_expiry_i  ((tmr_kind == TMR_RETX) ? rto_expiry : rnr_arm_expiry),
-      .tmr_cancel_i  (tmr_cancel),
-      .ctrl_load_i   (ctrl_load),
+      .pkt_type_i    (load.send_type),
+      .window_i      (load.send_win),
+      .psn_i         (load.send_psn),
+      .host_err_i    (load.send_herr),
+      .wake_load_i   (load.wake),
+      .rs_wake_load_i(load.rs_wake),
+      .rue_load_i    (load.rue),
+      .rue_kind_i    (load.rue_kind),
+      .tmr_arm_i     (load.tmr_arm),
+      .tmr_kind_i    (load.tmr_kind),
+      .tmr_expiry_i  ((load.tmr_kind == TMR_RETX) ? rto_expiry : rnr_arm_expiry),
+      .tmr_cancel_i  (load.tmr_cancel),
+      .ctrl_load_i   (load.ctrl),
       .ctrl_i        (us_ctrl),
       .td_busy_i     (td_busy),
       .td_ref_valid_i(td_ref_valid),

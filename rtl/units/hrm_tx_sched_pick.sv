@@ -118,7 +118,6 @@ module hrm_tx_sched_pick
   } pick_src_e;
 
   localparam int unsigned ROOM_W = DWIN_W + 1;
-  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
   localparam int unsigned VW = $clog2(WALK_VISITS + 1);
 
   pick_state_e           state_q;
@@ -137,16 +136,23 @@ module hrm_tx_sched_pick
   logic open_q, paced_q, pace_wait_q, sent_q, sent_data_q;
   logic [SLOT_TW-1:0] slot_send_q, slot_wait_q;
 
-  // Resend walk of this pick: window, cursor PSN, whether the cursor is
-  // passed or is the last, and the windows whose new packets wait
+  // Resend walks: the pick came from the resend ring, a walk is under way,
+  // a walk ended, and the choice and steps of the walk module
   logic rs_pick_q, rs_act_q, rs_ended_q;
-  win_e rs_win_q;
-  seq_t rs_psn_q;
-  logic rs_skip_q, rs_last_q;
-  logic [NUM_WIN-1:0] rs_wait_q, rs_live, rs_dead, hold_q;
-  logic [NUM_WIN-1:0][SEQ_W-1:0] rs_cpsn_q, rs_off_q;
-  logic [NUM_WIN-1:0] rs_head_q, rs_before_q;
+  logic               walk_pick;
+  logic [NUM_WIN-1:0] walk_dead;
+  win_e               walk_win;
+  seq_t               walk_psn;
+  logic [NUM_WIN-1:0] walk_wait;
+  logic [NUM_WIN-1:0] walk_hold;
+  desc_t              walk_cursor;
+  list_t              walk_out;
+  logic               walk_skip;
+  logic               walk_last;
   logic [VW-1:0] visits_q;
+
+  // Steps of the pick
+  logic pkt_fire, step_fire, cmd_fire, job_fire, wb_fire, pkt_done;
 
   // Packet in progress and the one held back
   logic job_acc_q, cmd_done_q, unit_done_q;
@@ -169,10 +175,7 @@ module hrm_tx_sched_pick
   logic head_pull;
   win_e push_win;
   win_e pick_win;
-  list_t rs_out, pick_out;
-  desc_t rs_cursor;
-  logic rs_cut;
-  seq_t rs_end;
+  list_t pick_out;
   seq_t pick_next;
   logic [ROOM_W-1:0] pick_room;
   logic pick_tail;
@@ -181,20 +184,10 @@ module hrm_tx_sched_pick
   assign push_win  = head_pull ? WIN_REQ : WIN_DATA;
 
   always_comb begin
-    rs_out    = '0;
-    rs_cursor = '0;
-    rs_cut    = 1'b0;
-    rs_end    = '0;
     pick_out  = '0;
     pick_next = '0;
     pick_room = '0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (rs_win_q == win_e'(w)) begin
-        rs_out    = ctx_q.win[w].out;
-        rs_cursor = ctx_q.win[w].resend_desc;
-        rs_cut    = ctx_q.win[w].resend_cut;
-        rs_end    = ctx_q.win[w].resend_end;
-      end
       if (pick_win == win_e'(w)) begin
         pick_out  = ctx_q.win[w].out;
         pick_next = ctx_q.win[w].next;
@@ -217,7 +210,7 @@ module hrm_tx_sched_pick
   desc_t pick_desc;
 
   assign data_ok  = !pace_wait_q && !(paced_q && sent_data_q);
-  assign rs_data  = (rs_win_q != WIN_REQ);
+  assign rs_data  = (walk_win != WIN_REQ);
 
   // Eligible by window, cwnd and state; pacing is applied after. New
   // packets of a window wait while it has a resend walk, and a pick taken
@@ -227,13 +220,13 @@ module hrm_tx_sched_pick
   assign new_ok   = !rs_pick_q;
   assign e_rs     = rs_act_q;
   assign e_pdata  = new_ok && ctx_q.pdata_q.valid && (room_q[WIN_PDATA] != '0) &&
-                    !hold_q[WIN_PDATA];
+                    !walk_hold[WIN_PDATA];
   assign e_push   = new_ok && ctx_q.push_q.valid &&
                     ((head_pull ? room_q[WIN_REQ] : room_q[WIN_DATA]) != '0) &&
-                    !(head_pull ? hold_q[WIN_REQ] : hold_q[WIN_DATA]);
-  assign e_pull   = new_ok && ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0) && !hold_q[WIN_REQ];
+                    !(head_pull ? walk_hold[WIN_REQ] : walk_hold[WIN_DATA]);
+  assign e_pull   = new_ok && ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0) && !walk_hold[WIN_REQ];
 
-  assign c_rs     = e_rs && (rs_skip_q || !rs_data || data_ok);
+  assign c_rs     = e_rs && (walk_skip || !rs_data || data_ok);
   assign c_pdata  = e_pdata && data_ok;
   assign c_push   = e_push && (head_pull || data_ok);
   assign c_pull   = e_pull;
@@ -242,7 +235,7 @@ module hrm_tx_sched_pick
                     any_cand;
 
   // A passed packet needs no command slot and sends nothing
-  assign skip     = c_rs && rs_skip_q;
+  assign skip     = c_rs && walk_skip;
   assign go       = want && !skip && slot_q;
   assign go_skip  = want && skip;
 
@@ -250,7 +243,7 @@ module hrm_tx_sched_pick
     if (c_rs) begin
       pick_src  = Q_RESEND;
       pick_list = '0;
-      pick_win  = rs_win_q;
+      pick_win  = walk_win;
     end else if (c_pdata) begin
       pick_src  = Q_PDATA;
       pick_list = ctx_q.pdata_q;
@@ -264,8 +257,8 @@ module hrm_tx_sched_pick
       pick_list = ctx_q.pull_q;
       pick_win  = WIN_REQ;
     end
-    pick_desc = (pick_src == Q_RESEND) ? rs_cursor : pick_list.head;
-    pick_tail = (pick_src == Q_RESEND) ? rs_last_q : (pick_list.head == pick_list.tail);
+    pick_desc = (pick_src == Q_RESEND) ? walk_cursor : pick_list.head;
+    pick_tail = (pick_src == Q_RESEND) ? walk_last : (pick_list.head == pick_list.tail);
   end
 
   // ===========================================================================
@@ -283,8 +276,8 @@ module hrm_tx_sched_pick
     new_cmd.window     = pick_win;
     new_cmd.ordered    = ctx_q.ordered;
     if (pick_src == Q_RESEND) begin
-      new_cmd.pkt_type = resend_type(rs_win_q);
-      new_cmd.psn      = rs_psn_q;
+      new_cmd.pkt_type = resend_type(walk_win);
+      new_cmd.psn      = walk_psn;
       new_cmd.retx     = 1'b1;
       new_cmd.ack_req  = 1'b1;
     end else begin
@@ -341,12 +334,12 @@ module hrm_tx_sched_pick
 
   // A resend waiting behind the walk of another window brings the
   // connection back to the ring
-  assign rs_other  = (rs_wait_q != '0);
+  assign rs_other  = (walk_wait != '0);
   assign rs_left   = rs_act_q || rs_other;
   assign new_work  = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid;
   assign more_work = new_work || rs_left;
   assign data_held = !data_ok &&
-                     ((e_rs && rs_data && !rs_skip_q) || e_pdata || (e_push && !head_pull));
+                     ((e_rs && rs_data && !walk_skip) || e_pdata || (e_push && !head_pull));
 
   // Data held only by pacing waits on a pacer slot; a request still
   // sendable keeps the connection on the ring. Work behind a closed window
@@ -445,8 +438,7 @@ module hrm_tx_sched_pick
 
   logic [11:0] cwnd_pkts;
   logic [ROOM_W-1:0] cwnd_lim;
-  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d, cpsn_d, off_d;
-  logic [NUM_WIN-1:0] head_d, before_d;
+  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d;
   logic idle_d;
 
   // A response one cycle after the LOCK meets the parameter word in flight
@@ -462,11 +454,6 @@ module hrm_tx_sched_pick
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       infl_d[w] = rsp_data_i.win[w].next - rsp_data_i.win[w].una;
       if (infl_d[w] != '0) idle_d = 1'b0;
-      // A cursor at its list head has PSN una
-      head_d[w]   = rsp_data_i.win[w].resend_desc == rsp_data_i.win[w].out.head;
-      cpsn_d[w]   = head_d[w] ? rsp_data_i.win[w].una : rsp_data_i.win[w].resend_psn;
-      off_d[w]    = rsp_data_i.win[w].resend_psn - rsp_data_i.win[w].una;
-      before_d[w] = seq_lt(cpsn_d[w], rsp_data_i.win[w].resend_end);
     end
   end
 
@@ -490,57 +477,38 @@ module hrm_tx_sched_pick
     end
   end
 
-  // Resend walks: the lowest live window goes first. A pick serves them
-  // when taken from the resend ring, or when the connection is not on it.
-  logic rs_serve, rs_pick;
-  win_e rs_pick_win;
-  seq_t rs_pick_psn;
-  logic [NUM_WIN-1:0] rs_hold;
+  // Resend walks
 
-  // A walk is live while its cursor is outstanding and short of its end. A
-  // cursor off the head whose PSN is behind una was released, which ends
-  // the walk. A walk that ends at the tail waits while its window is
-  // refused.
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      rs_dead[w] = ctx_q.win[w].resend && (!ctx_q.win[w].out.valid ||
-                   !(rs_head_q[w] || (rs_off_q[w] < infl_q[w])) ||
-                   (ctx_q.win[w].resend_cut && !rs_before_q[w]));
-      rs_live[w] = ctx_q.win[w].resend && !rs_dead[w] &&
-                   (ctx_q.win[w].resend_cut || !ctx_q.win[w].refused);
-    end
-  end
-
-  assign rs_serve = rs_pick_q || !ctx_q.rs_ring;
-
-  always_comb begin
-    rs_pick     = 1'b0;
-    rs_pick_win = WIN_DATA;
-    rs_pick_psn = '0;
-    for (int unsigned w = NUM_WIN; w > 0; w--) begin
-      if (rs_live[w-1]) begin
-        rs_pick     = rs_serve;
-        rs_pick_win = win_e'(w - 1);
-        rs_pick_psn = rs_cpsn_q[w-1];
-      end
-    end
-  end
-
-  // On an ordered connection the request and push-data walks hold the new
-  // packets of both windows, so these leave in RSN order
-  always_comb begin
-    rs_hold = rs_live;
-    if (ctx_q.ordered && (rs_live[WIN_REQ] || rs_live[WIN_DATA])) begin
-      rs_hold[WIN_REQ]  = 1'b1;
-      rs_hold[WIN_DATA] = 1'b1;
-    end
-  end
+  hrm_tx_sched_walk #(
+      .POOL(POOL)
+  ) u_walk (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  ((state_q == P_RSP) && rsp_valid_i),
+      .rsp_i   (rsp_data_i),
+      .ctx_i   (ctx_q),
+      .infl_i  (infl_q),
+      .dec_i   (state_q == P_DEC),
+      .serve_i (rs_pick_q || !ctx_q.rs_ring),
+      .pick_o  (walk_pick),
+      .dead_o  (walk_dead),
+      .win_o   (walk_win),
+      .psn_o   (walk_psn),
+      .wait_o  (walk_wait),
+      .hold_o  (walk_hold),
+      .cursor_o(walk_cursor),
+      .out_o   (walk_out),
+      .look_i  (state_q == P_LOOK),
+      .acked_i (acked_i),
+      .queued_i(queued_i),
+      .skip_o  (walk_skip),
+      .last_o  (walk_last),
+      .step_i  (step_fire || (pkt_fire && (pick_src == Q_RESEND)))
+  );
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-
-  logic pkt_fire, step_fire, cmd_fire, job_fire, wb_fire, pkt_done;
 
   assign job_fire = job_valid_o && job_ready_i;
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
@@ -614,8 +582,8 @@ module hrm_tx_sched_pick
           end
         end
         P_DEC: begin
-          rs_act_q <= rs_pick;
-          state_q  <= rs_pick ? P_LOOK : P_PKT;
+          rs_act_q <= walk_pick;
+          state_q  <= walk_pick ? P_LOOK : P_PKT;
         end
         P_LOOK: state_q <= P_PKT;
         P_PKT: begin
@@ -626,7 +594,7 @@ module hrm_tx_sched_pick
             visits_q  <= visits_q + 1'b1;
             lk_wait_q <= job_pop_o;
             state_q   <= P_PWAIT;
-            if (rs_last_q) begin
+            if (walk_last) begin
               rs_act_q   <= 1'b0;
               rs_ended_q <= 1'b1;
             end
@@ -721,10 +689,6 @@ module hrm_tx_sched_pick
       ctx_q         <= rsp_data_i;
       open_q        <= (rsp_data_i.state == CONN_OPEN);
       infl_q        <= infl_d;
-      rs_cpsn_q     <= cpsn_d;
-      rs_off_q      <= off_d;
-      rs_head_q     <= head_d;
-      rs_before_q   <= before_d;
       idle_before_q <= idle_d;
       data_lim_q    <= cwnd_lim;
       paced_q       <= (prm.pace_gap_ns != '0);
@@ -745,15 +709,11 @@ module hrm_tx_sched_pick
           room_q[w] <= lim[w] - infl_q[w][ROOM_W-1:0];
         end
         // A walk that has reached its end, or lost its list, is over
-        if (rs_dead[w]) begin
+        if (walk_dead[w]) begin
           ctx_q.win[w].resend     <= 1'b0;
           ctx_q.win[w].resend_cut <= 1'b0;
         end
-        rs_wait_q[w] <= rs_serve && rs_live[w] && (rs_pick_win != win_e'(w));
       end
-      hold_q      <= rs_hold;
-      rs_win_q    <= rs_pick_win;
-      rs_psn_q    <= rs_pick_psn;
       pace_wait_q <= paced_q && word_q.pace_valid && (pace_rem_q != '0) &&
                      (pace_rem_q <= prm_q.pace_gap_ns);
       if (paced_q) budget_q <= 5'd1;
@@ -763,29 +723,18 @@ module hrm_tx_sched_pick
 
     // Walk step: pass the packet if data-acknowledged or queued for
     // retransmission, and find whether it ends the walk
-    if (state_q == P_LOOK) begin
-      rs_skip_q <= acked_i[rs_cursor[AW-1:0]] || queued_i[rs_cursor[AW-1:0]];
-      rs_last_q <= (rs_cursor == rs_out.tail) || (rs_cut && ((rs_psn_q + 1'b1) == rs_end));
-    end
-
     // A passed packet steps the cursor as a resend does
     if (step_fire) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (rs_win_q == win_e'(w)) begin
-          ctx_q.win[w].resend_psn <= rs_psn_q + 1'b1;
-          if (rs_last_q) begin
+        if (walk_win == win_e'(w)) begin
+          ctx_q.win[w].resend_psn <= walk_psn + 1'b1;
+          if (walk_last) begin
             ctx_q.win[w].resend     <= 1'b0;
             ctx_q.win[w].resend_cut <= 1'b0;
-            hold_q[w]               <= 1'b0;
           end
         end
       end
-      if (rs_last_q && ctx_q.ordered && !rs_wait_q[WIN_REQ] && !rs_wait_q[WIN_DATA]) begin
-        hold_q[WIN_REQ]  <= 1'b0;
-        hold_q[WIN_DATA] <= 1'b0;
-      end
-      rs_psn_q <= rs_psn_q + 1'b1;
-      src_q    <= Q_RESEND;
+      src_q <= Q_RESEND;
     end
 
     // Packet accepted. A new packet takes the next PSN of its window and
@@ -798,10 +747,10 @@ module hrm_tx_sched_pick
         if (pick_win == win_e'(w)) begin
           if (pick_src == Q_RESEND) begin
             ctx_q.win[w].retx_valid <= 1'b1;
-            if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, rs_psn_q)) begin
-              ctx_q.win[w].retx_hi <= rs_psn_q;
+            if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, walk_psn)) begin
+              ctx_q.win[w].retx_hi <= walk_psn;
             end
-            ctx_q.win[w].resend_psn <= rs_psn_q + 1'b1;
+            ctx_q.win[w].resend_psn <= walk_psn + 1'b1;
             // A resend that reaches its tail moves the loss search past
             // every outstanding packet. The copies may still wait in the
             // transmit path with their earlier send times, and RACK would
@@ -809,9 +758,8 @@ module hrm_tx_sched_pick
             if (pick_tail) begin
               ctx_q.win[w].resend     <= 1'b0;
               ctx_q.win[w].resend_cut <= 1'b0;
-              hold_q[w]               <= 1'b0;
             end
-            if (pick_tail && (rs_cursor == rs_out.tail)) begin
+            if (pick_tail && (walk_cursor == walk_out.tail)) begin
               ctx_q.win[w].rack_cnt  <= DWIN_W'(ctx_q.win[w].next - ctx_q.win[w].una);
               ctx_q.win[w].rack_desc <= ctx_q.win[w].out.tail;
               ctx_q.win[w].rack_wait <= 1'b0;
@@ -826,12 +774,6 @@ module hrm_tx_sched_pick
             };
           end
         end
-      end
-      if (pick_src == Q_RESEND) rs_psn_q <= rs_psn_q + 1'b1;
-      if ((pick_src == Q_RESEND) && pick_tail && ctx_q.ordered && !rs_wait_q[WIN_REQ] &&
-          !rs_wait_q[WIN_DATA]) begin
-        hold_q[WIN_REQ]  <= 1'b0;
-        hold_q[WIN_DATA] <= 1'b0;
       end
       if (pick_tail) begin
         case (pick_src)
@@ -853,7 +795,7 @@ module hrm_tx_sched_pick
       case (src_q)
         Q_RESEND: begin
           for (int unsigned w = 0; w < NUM_WIN; w++) begin
-            if (rs_win_q == win_e'(w)) ctx_q.win[w].resend_desc <= lk_next;
+            if (walk_win == win_e'(w)) ctx_q.win[w].resend_desc <= lk_next;
           end
         end
         Q_PDATA: ctx_q.pdata_q.head <= lk_next;
@@ -898,8 +840,8 @@ module hrm_tx_sched_pick
   `HRM_ASSERT(a_rs_pick_resends, job_valid_o && rs_pick_q |-> (pick_src == Q_RESEND), clk_i, rst_ni)
   `HRM_ASSERT(a_walk_visits, visits_q <= VW'(WALK_VISITS), clk_i, rst_ni)
   `HRM_ASSERT(a_no_new_while_held,
-              job_valid_o && job_psn_wr_o |-> !((pick_win == WIN_DATA) ? hold_q[WIN_DATA] :
-                                                (pick_win == WIN_REQ) ? hold_q[WIN_REQ] : hold_q[WIN_PDATA]),
+              job_valid_o && job_psn_wr_o |-> !((pick_win == WIN_DATA) ? walk_hold[WIN_DATA] :
+                                                (pick_win == WIN_REQ) ? walk_hold[WIN_REQ] : walk_hold[WIN_PDATA]),
               clk_i, rst_ni)
   `HRM_ASSERT(a_desc_range,
               job_valid_o |-> (int'(job_desc_o) < int'(POOL)) && (int'(job_tail_o) < int'(POOL)),

@@ -7,6 +7,9 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_loss.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_slots.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_check.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_unsync.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_upd.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_probe.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_arm.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_emit.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rd.sv

@@ -5,6 +5,7 @@ ${HRM_ROOT}/rtl/units/hrm_tx_sched_lock.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_job.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_out.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_rue.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_walk.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
 ${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
