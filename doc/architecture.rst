@@ -814,7 +814,11 @@ Submodule         Contents
 ================  ============================================================
 Slot RAM          RNR slots and the last NACK_UNSYNC resend time, the clearing
                   sweep after reset, and the kept packets for the release path
-Checks            NACK validation, window tests and the full RESYNC header
+Checks            NACK validation and window tests
+Updates           Window and slot updates of a refusal, an RNR expiry, the
+                  resend cursors and the Karn mark after a send
+RSN scan          Oldest request RSN and the full RESYNC of a NACK_UNSYNC
+Probe gate        Send time of the newest packet of each probed window
 Timers            RTO shift and cap, and the earliest RNR expiry
 Walk              Teardown and retry-limit walk of every list
 Reads             Static, PSN and link reads of one descriptor
