@@ -419,16 +419,16 @@ connection when it is blocked on cwnd.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 849 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 997 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
 the RTO backoff and retry count, the probe state and the oldest unacknowledged
-RSN. Each of the three windows has its own ``tx_win_t`` of 203 bits in the
-entry: the next and oldest unacknowledged PSN, the outstanding list, the
+RSN, and whether the connection is on the resend ring. Each of the three
+windows has its own ``tx_win_t`` of 252 bits in the entry: the next and oldest unacknowledged PSN, the outstanding list, the
 retransmission mark used by Karn's rule, the RACK time, the cursors of the
 bitmap walk and the loss search (section 7.1), the reorder wait, and the
-refusal state (refused, resend and the resend position).
+refusal state and the resend cursor of section 3.4.
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (459 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -468,7 +468,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 849      | 13,910,016      | 1,024 x 849       | 869,376        |
+| tx_ctx (2 banks)      | 16,384 x 997      | 16,334,848      | 1,024 x 997       | 1,020,928      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,291    | 21,151,744      | 1,024 x 875       | 896,000        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -500,6 +500,9 @@ out at reduced sizes.
 | Scheduler ring and    | 16,384 x 14       | 229,376         | 1,024 x 10        | 10,240         |
 | pacer links           |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
+| Scheduler resend-ring | 16,384 x 14       | 229,376         | 1,024 x 10        | 10,240         |
+| links                 |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
 | Parked-pull lists,    | 16,384 x 33       | 540,672         | 1,024 x 29        | 29,696         |
 | per connection        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -516,10 +519,11 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 47.1 Mbit |                   | about 3.3 Mbit |
+| Total                 |                   | about 49.8 Mbit |                   | about 3.6 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
+scheduler's marks of descriptors in its retransmission queue (POOL bits), the
 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
