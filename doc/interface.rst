@@ -672,9 +672,10 @@ follow these rules.
 * A walk passes packets marked data-acknowledged and packets that wait in the
   retransmission queue. It sends every other packet once, with the retx and
   ack_req flags, paced like new data but not limited by the window or cwnd.
-* Walks of every connection go ahead of new packets of any connection.
-  Connections with walks take turns, each turn passing or sending at most 8
-  packets.
+* These walks go ahead of new packets of every connection, and connections
+  with walks take turns, each turn passing or sending at most 8 packets. A
+  paced connection continues its walk through its own picks, and so does the
+  rest of a refused window (section 9.1).
 * While a window's walk is under way, no new packet of that window is sent. On
   an ordered connection a walk of the push-data or the request window holds
   the new packets of both. The push-data walk goes before the request walk.
