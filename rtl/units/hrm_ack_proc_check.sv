@@ -60,10 +60,10 @@ module hrm_ack_proc_check
 
   // Lowest window of a set
   function automatic win_e first_win(logic [NUM_WIN-1:0] set);
+    first_win = WIN_DATA;
     for (int w = NUM_WIN - 1; w >= 0; w--) begin
       if (set[w]) first_win = win_e'(w);
     end
-    if (set == '0) first_win = WIN_DATA;
   endfunction
 
   // Window state and slot of a window, by a constant-indexed select
