@@ -174,7 +174,7 @@ module hrm_ack_proc_seq
   logic                      send_fill_q;
   logic                      send_herr_q;
 
-  // Resend walk over a window list
+  // Probe sends of the window tails
   logic                      rs_walk_q;
 
   // Reorder expiry: windows whose loss search waits at a packet
@@ -453,7 +453,7 @@ module hrm_ack_proc_seq
         end
 
         // -------------------------------------------------------------------
-        // A resend walk reads the link together with the fields
+        // Static and PSN fields of one descriptor
         S_DESC_RD: state_q <= S_DESC_WAIT;
 
         S_DESC_WAIT: begin
@@ -634,9 +634,9 @@ module hrm_ack_proc_seq
           if (us_done_i) state_q <= S_US_SEND;
         end
 
-        // The packets go again at most once per REG_OOS_IVL, so the
-        // NACK_UNSYNC of every packet in flight cannot queue a descriptor
-        // more often than its send count holds
+        // The windows are walked again at most once per REG_OOS_IVL, because
+        // every packet in flight draws a NACK_UNSYNC until the full RESYNC
+        // arrives
         S_US_SEND: begin
           rto_count_q <= 1'b0;
           state_q     <= S_WB;
