@@ -15,7 +15,7 @@ come from the first review and SR rows from the second. DR-14 to DR-20 concern
 the design as it was first integrated. Their fixes give each direction a
 pull-data window and keep the acknowledgment path at the header rate. DR-21,
 DR-24 and DR-26 concern whole-window resends, which now leave through the
-scheduler. Section
+scheduler, and DR-28 the release of a closed connection's lists. Section
 numbers refer to the Hermanus-RDMA interface specification.
 
 The last column names the top-level case of the Hermanus-RDMA verification
@@ -321,4 +321,21 @@ named without a mark passes. The findings are listed below.
 |       | window, including the       |          | and request walks hold each |                          |
 |       | PULL_DATA the target waits  |          | other (sections 6.4, 9.1).  |                          |
 |       | for, waits for the walk.    |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-28 | A peer resets while         | Medium   | Teardown and the retry      | teardown_busy,           |
+|       | connection A has about      |          | limit close the connection  | teardown_reuse_inflight, |
+|       | 3,000 pushes pending. A     |          | in one context update and   | ack_proc unit test       |
+|       | reaches the retry limit and |          | hand its lists to a         |                          |
+|       | the serial engine releases  |          | background release walk of  |                          |
+|       | 3,300 descriptors over      |          | up to 8 connections, which  |                          |
+|       | 3,300 to 10,000 cycles      |          | reads and sends only when   |                          |
+|       | while a NACK of another     |          | the acknowledgment          |                          |
+|       | connection waits behind it. |          | processor leaves its ports  |                          |
+|       | The ACK and NACK buffer     |          | idle. Neither job holds the |                          |
+|       | fills in about 100 cycles   |          | ACK and NACK buffer for     |                          |
+|       | and rx_tready_o stays low   |          | more than 20 cycles         |                          |
+|       | for 6 to 19 us on every     |          | (sections 9.11, 9.12, 11).  |                          |
+|       | connection. Teardown of a   |          |                             |                          |
+|       | busy connection does the    |          |                             |                          |
+|       | same.                       |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+

@@ -1512,7 +1512,11 @@ When an RTO expiry would make the retry count exceed REG_RETRY_LIMIT, the
 connection enters CONN_ERROR on its send and receive sides. All open
 transactions complete with CPL_RETRY_EXC, the descriptors of the connection are
 released, pull responses in progress are abandoned and released, and an
-EVT_RETRY_LIMIT event is queued. In the error state nothing is sent, received
+EVT_RETRY_LIMIT event is queued. The completions and releases come from the
+release walk of section 9.12 and may follow the event. While seven connections
+or more wait for their release walk, an expiry that would reach the retry limit
+re-arms the timer for the current RTO instead, with no retry counted, and the
+limit is taken at a later expiry. In the error state nothing is sent, received
 packets are dropped, and requests complete with CPL_BAD_REQ. Teardown returns
 the connection to CONN_CLOSED.
 
@@ -1523,13 +1527,26 @@ TEARDOWN increments the generation of the connection, sets both sides to
 CONN_CLOSED, releases all descriptors of the connection and frees its CIE
 records. Every open transaction of the connection that has not completed yet
 completes with CPL_CLOSED, in RSN order. REG_CMD_STATUS busy stays set until the
-ULP has taken these completion records. Pull responses in progress are
-abandoned and released. Parked pulls and pulls waiting for their
-ULP are released with no delivery and no response, at the latest when their
-timer entries expire. From the command's completion (REG_CMD_STATUS busy clear)
-on, the connection sends no packet of the old generation, and packets and timer
-entries of the old generation are dropped and counted. Target requests already
-buffered may still be delivered, and their responses are stale.
+release walk of the connection has ended and the ULP has taken these completion
+records. Pull responses in progress are abandoned and released. Parked pulls and
+pulls waiting for their ULP are released with no delivery and no response, at
+the latest when their timer entries expire. From the command's completion
+(REG_CMD_STATUS busy clear) on, the connection sends no packet of the old
+generation, and packets and timer entries of the old generation are dropped and
+counted. Target requests already buffered may still be delivered, and their
+responses are stale.
+
+A teardown and a retry limit close the connection in one context update and hand
+its pending queues and outstanding lists to a background release walk. The walk
+holds up to 8 connections and walks them one at a time in the order they were
+closed. It drops the list reference of each descriptor and, after a retry limit,
+completes each open push and pull with CPL_RETRY_EXC. It reads the descriptor
+store only when the serial engine of the acknowledgment processor has no read
+waiting, and sends a reference drop or a completion only when no other source of
+the processor has one to send. While the processor is otherwise idle, a walk
+takes at most 20 cycles plus 6 per descriptor. Because a teardown finishes only
+after its own walk, and so after every walk queued before it, a connection can
+be set up again only once its old lists have been released.
 
 A connection set up again after teardown uses the generation given at SETUP,
 which must differ from every generation the peer may still send, and fresh
@@ -1741,6 +1758,13 @@ tx_tvalid_o                                    The MAC holds tx_tready_i low, an
 m_axi_arvalid_o                                64 bursts or READ_CREDIT_B bytes are outstanding.
 =============================================  =====================================================
 
+A teardown or a retry limit holds the ACK and NACK buffer for at most 20 cycles
+after its connection's context is locked, plus the time its timer cancel and
+error event wait for their ports, whatever the number of descriptors the
+connection holds. Its lists are released in the background (section 9.12), so
+the ACK and NACK buffer fills only when ACKs and NACKs arrive faster than the
+acknowledgment processor takes them.
+
 12 Register map
 ===============
 
@@ -1821,6 +1845,14 @@ Offset  Name              Access   Reset       Description
 0x200   REG_EVT_COUNT     RO       0           Bits 6:0 events queued. Bit 31 overflow, a copy of
                                                REG_IRQ_STATUS bit 1.
 0x204   REG_EVT_DATA      RO, pop  0           Oldest event. A read removes it.
+0x300   REG_RES_TIMER     RO       0           Bits 15:0 armed timer objects.
+0x304   REG_RES_RNR       RO       0           Bits 15:0 RNR slots in use.
+0x308   REG_RES_TGT       RO       see 12.8    Bits 7:0 free push slots. Bits 15:8 CIE records.
+                                               Bits 23:16 push-slot credits.
+0x30C   REG_RES_TGT_BUF   RO       see 12.8    Bits 10:0 free target-class beats. Bits 21:16 free
+                                               target-class packets.
+0x310   REG_RES_PD_BUF    RO       see 12.8    Bits 10:0 free pull-data-class beats. Bits 21:16
+                                               free pull-data-class packets.
 0x400   REG_STAT_BASE     RO       0           16 counters of 64 bits (section 12.7).
 ======  ================  =======  ==========  =====================================================
 
@@ -2029,8 +2061,42 @@ n   Offset  Counter          Counts
 12  0x460   ST_ACK_TX        BACKs and EACKs sent.
 13  0x468   ST_CPL_ERR       Completion records with a status other than CPL_OK.
 14  0x470   ST_RUE_EVT       Events taken by the rate-update engine.
-15  0x478   ST_TMR_STALE     Timer entries of an old generation dropped or released silently.
+15  0x478   ST_TMR_STALE     Timer entries of an old generation dropped or released silently,
+                             coalescing-timer expiries of a connection that is not open, and
+                             pull-timer expiries of a pull that has already completed.
 ==  ======  ===============  =======================================================================
+
+12.8 Resource levels
+--------------------
+
+The registers at 0x300 to 0x310 report how much of each shared resource is in
+use or free. Once every connection has been torn down, every command has
+finished and the block has been idle for longer than the largest timer delay in
+use, each level is back at its value after reset. The values after reset are
+listed below, and REG_STATUS.free is the level of the descriptors. A read
+returns a level that may lag the event that changed it by up to 4 cycles.
+
+===============  =================================================  ==========  ==========
+Register         Level                                              Large       Small
+===============  =================================================  ==========  ==========
+REG_STATUS       Free descriptors (bits 28:16).                     4,096       1,024
+REG_RES_TIMER    Armed timer objects, linked in a slot list of the  0           0
+                 wheel or parked while the queue of their owner is
+                 full.
+REG_RES_RNR      RNR slots of the send side that hold a refusal or  0           0
+                 a kept packet.
+REG_RES_TGT      Free push slots (TGT_SLOTS), CIE records (0) and   0x00400040  0x00400040
+                 the parser's push-slot credits (TGT_SLOTS).
+REG_RES_TGT_BUF  Target-class buffer space that admission has not   0x00200100  0x00200400
+                 reserved, in beats and packets (32).
+REG_RES_PD_BUF   Pull-data-class buffer space that admission has    0x00200100  0x00200400
+                 not reserved, in beats and packets (32).
+===============  =================================================  ==========  ==========
+
+Each class buffer holds 2^ceil(log2(2 x (MTU - 64) / (DATA_W / 8))) beats,
+which is 256 in the large build and 1,024 in the small build. A CIE record
+keeps its push slot and its push-slot credit until its fill or teardown, so
+each record held lowers the free push slots and the credits by one.
 
 13 Reset and initialization
 ===========================

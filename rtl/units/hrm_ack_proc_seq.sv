@@ -83,9 +83,10 @@ module hrm_ack_proc_seq
     input  desc_t                   lk_rsp_next_i,
     input  logic         [POOL-1:0] acked_i,
 
-    // Teardown and retry-limit walk
+    // Hand-off of the lists to the release walk
     output logic        td_start_o,
     output cpl_status_e walk_status_o,
+    input  logic        td_room_i,
     input  logic        td_done_i,
 
     // Loads of the output registers
@@ -94,7 +95,6 @@ module hrm_ack_proc_seq
     input  logic                retx_busy_i,
     input  logic                out_idle_i,
 
-    output logic                  td_done_o,
     output logic                  err_valid_o,
     output err_evt_t              err_o,
     output logic     [ST_NUM-1:0] stat_inc_o
@@ -206,7 +206,6 @@ module hrm_ack_proc_seq
   // Lock, write-back and events
   logic                      ctx_req_q;
   logic                      wb_q;
-  logic                      td_done_q;
   cpl_status_e               walk_status_q;
   logic                      err_q;
   err_evt_t                  err_evt_q;
@@ -285,7 +284,6 @@ module hrm_ack_proc_seq
       ret_q          <= S_IDLE;
       ctx_req_q      <= 1'b0;
       wb_q           <= 1'b0;
-      td_done_q      <= 1'b0;
       err_q          <= 1'b0;
       stat_q         <= '0;
       ctx_q          <= '0;
@@ -316,7 +314,6 @@ module hrm_ack_proc_seq
       err_evt_q      <= '0;
     end else begin
       wb_q      <= 1'b0;
-      td_done_q <= 1'b0;
       err_q     <= 1'b0;
       stat_q    <= '0;
 
@@ -423,7 +420,9 @@ module hrm_ack_proc_seq
         // only what lies below its kept packet.
         S_CURSOR: begin
           state_q <= S_WB;
-          if (rto_count_q && (cur_set == '0)) begin
+          if (rto_count_q && ((cur_set == '0) || (!cur_go && !td_room_i))) begin
+            // Nothing to resend, or a retry limit while the release walk has
+            // no entry to spare: re-armed without a retry
             ctx_q.tlp_armed <= 1'b0;
             ret_q           <= S_WB;
             state_q         <= S_RTO1;
@@ -598,7 +597,7 @@ module hrm_ack_proc_seq
         S_RNR_ARM2: state_q <= S_WB;
 
         // -------------------------------------------------------------------
-        // Teardown and retry limit: walk every list of the connection
+        // Teardown and retry limit, lists handed to the release walk
         S_TD_START: begin
           state_q <= S_TD_WAIT;
         end
@@ -703,10 +702,7 @@ module hrm_ack_proc_seq
         end
 
         S_EMIT: begin
-          if (out_idle_i) begin
-            td_done_q <= (job_q.kind == J_TD);
-            state_q   <= S_IDLE;
-          end
+          if (out_idle_i) state_q <= S_IDLE;
         end
 
         default: state_q <= S_IDLE;
@@ -762,7 +758,6 @@ module hrm_ack_proc_seq
   assign us_start_o      = (state_q == S_SLOT) && (job_q.kind == J_NACK) &&
                            (nack_hdr.kind == NACK_UNSYNC);
   assign walk_status_o   = walk_status_q;
-  assign td_done_o       = td_done_q;
   assign err_valid_o     = err_q;
   assign err_o           = err_evt_q;
   assign stat_inc_o      = stat_q;
@@ -780,6 +775,10 @@ module hrm_ack_proc_seq
               rst_ni)
   `HRM_ASSERT(a_resend_job_bound, (state_q == S_WB) && resend_job |-> (32'(job_cycles_q) <=
               RESEND_JOB_CYCLES), clk_i, rst_ni)
+  // A teardown or retry limit leaves the lists to the release walk and
+  // writes its context two cycles after the hand-off
+  `HRM_ASSERT(a_handoff_bound, (state_q == S_TD_START) |=> (state_q == S_TD_WAIT) && td_done_i ##1
+                               (state_q == S_WB), clk_i, rst_ni)
   `HRM_ASSERT(a_defer_probe_only, tp_defer_i |-> !probe_q && !rk_job_q, clk_i, rst_ni)
   `HRM_ASSERT(a_one_load, $onehot0({load_o.cpl, load_o.send_ref, load_o.send_cmd, load_o.rue, load_o.tmr_arm,
                                     load_o.tmr_cancel, load_o.ctrl}), clk_i, rst_ni)
