@@ -13,10 +13,12 @@ design checked the port structure and the error handling again. Every fault
 below was shown with a failing case and is fixed in the design. DR-01 to DR-13
 come from the first review and SR rows from the second. DR-14 to DR-20 concern
 the design as it was first integrated. Their fixes give each direction a
-pull-data window and keep the acknowledgment path at the header rate. DR-23
-and DR-27 concern the transmit packet rate and the shared ports behind it.
-Section numbers refer to the Hermanus-RDMA interface specification unless a row
-names the architecture description.
+pull-data window and keep the acknowledgment path at the header rate. DR-21,
+DR-24 and DR-26 concern whole-window resends, which now leave through the
+scheduler, DR-22 the headroom of the acknowledgment path, DR-23 and DR-27 the
+transmit packet rate and the shared ports behind it, and DR-28 the release of a
+closed connection's lists. Section numbers refer to the Hermanus-RDMA interface
+specification unless a row names the architecture description.
 
 The last column names the top-level case of the Hermanus-RDMA verification
 plan, or the unit test, that checks each fix. A case that fails against the
@@ -282,6 +284,21 @@ named without a mark passes. The findings are listed below.
 |       | refuses three pulls in      |          |                             |                          |
 |       | four.                       |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-21 | Random loss of every class  | High     | An RTO, NACK_OOS or         | lossy_mix_s1, ack_proc   |
+|       | in the small build. An RTO  |          | NACK_UNSYNC sets a resend   | unit test                |
+|       | or a NACK_UNSYNC answer     |          | cursor per window and puts  |                          |
+|       | queues a whole window of 4  |          | the connection on the       |                          |
+|       | KB pushes into the          |          | scheduler's resend ring,    |                          |
+|       | retransmission queue, which |          | and the job ends within 16  |                          |
+|       | drains at the wire rate.    |          | cycles. The RTO does not    |                          |
+|       | The serial engine's job     |          | expire while a walk is      |                          |
+|       | lasts thousands of cycles,  |          | under way (sections 6.4,    |                          |
+|       | a NACK behind it fills the  |          | 9.5, 9.8).                  |                          |
+|       | ACK and NACK class buffer,  |          |                             |                          |
+|       | and rx_tready stays low at  |          |                             |                          |
+|       | both ends with 755 of 800   |          |                             |                          |
+|       | transactions open.          |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-22 | BACKs and EACKs at one      | Medium   | Lock requests, ACK          | perf_hdr_back_large,     |
 |       | every two cycles in the     |          | application and write-back  | perf_hdr_eack_large,     |
 |       | large build reach 0.498 a   |          | each take one ACK a cycle,  | perf_hdr_back_small,     |
@@ -306,6 +323,26 @@ named without a mark passes. The findings are listed below.
 |       | limit, but at 1 us they cap |          | small) covers 1 us at the   |                          |
 |       | 256-byte traffic near 130   |          | line rate with 256-byte     |                          |
 |       | Gb/s.                       |          | payloads (sections 2, 4.4). |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-24 | A connection on the         | High     | The resend ring has its own | lossy_mix_s1 (ring       |
+|       | eligible ring is appended   |          | head, tail and link RAM,    | membership assertions),  |
+|       | to a resend ring that       |          | and the tx_ctx bit rs_ring, | ack_proc unit test       |
+|       | shares its link storage.    |          | set only when clear, admits |                          |
+|       | Its link is overwritten and |          | a connection once (section  |                          |
+|       | every later connection      |          | 6.4).                       |                          |
+|       | falls off the eligible      |          |                             |                          |
+|       | ring. A second NACK during  |          |                             |                          |
+|       | the walk appends it twice.  |          |                             |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-26 | A storage target refuses    | Medium   | A refused window's walk     | ack_proc unit test       |
+|       | pushes 102 to 355, and push |          | ends below its kept packet. |                          |
+|       | 100 is lost twice. A cursor |          | A walk holds back only the  |                          |
+|       | over 100 to 355 at the RTO  |          | new packets of its own      |                          |
+|       | resends 254 exempt pushes,  |          | window, and on an ordered   |                          |
+|       | and new data of every       |          | connection the push-data    |                          |
+|       | window, including the       |          | and request walks hold each |                          |
+|       | PULL_DATA the target waits  |          | other (sections 6.4, 9.1).  |                          |
+|       | for, waits for the walk.    |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-27 | BACKs at one every two      | High     | The architecture            | perf_txrate_large and    |
 |       | cycles each re-arm or       |          | description counts the uses | perf_txrate_small (fail, |

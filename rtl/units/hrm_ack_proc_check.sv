@@ -26,9 +26,6 @@ module hrm_ack_proc_check
     input win_e               rk_w_i,
     input logic [NUM_WIN-1:0] rk_set_i,
     input logic [NUM_WIN-1:0] rs_set_i,
-    input win_e               us_win_i,
-    input logic               us_rsn_valid_i,
-    input seq_t               us_rsn_i,
 
     // Descriptor tests
     output logic desc_valid_o,
@@ -40,7 +37,8 @@ module hrm_ack_proc_check
     output logic [NUM_WIN-1:0] win_refused_o,
     output logic [NUM_WIN-1:0] win_wait_o,
     output logic [NUM_WIN-1:0] win_waiting_o,
-    output logic               us_busy_o,
+    output logic [NUM_WIN-1:0] win_resend_o,
+    output logic [NUM_WIN-1:0] win_need_o,
 
     // Slot and windows of the walks
     output slot_t   rnr_slot_o,
@@ -49,10 +47,7 @@ module hrm_ack_proc_check
     output win_e    rk_next_o,
     output tx_win_t rk_nwin_o,
     output win_e    rs_next_o,
-    output tx_win_t rs_win_o,
-
-    // Full RESYNC
-    output ctrl_pkt_t us_ctrl_o
+    output tx_win_t rs_win_o
 );
 
   // ===========================================================================
@@ -65,10 +60,10 @@ module hrm_ack_proc_check
 
   // Lowest window of a set
   function automatic win_e first_win(logic [NUM_WIN-1:0] set);
+    first_win = WIN_DATA;
     for (int w = NUM_WIN - 1; w >= 0; w--) begin
       if (set[w]) first_win = win_e'(w);
     end
-    if (set == '0) first_win = WIN_DATA;
   endfunction
 
   // Window state and slot of a window, by a constant-indexed select
@@ -76,6 +71,14 @@ module hrm_ack_proc_check
     win_of = wins[WIN_DATA];
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       if (window == win_e'(w)) win_of = wins[w];
+    end
+  endfunction
+
+  // One-hot bit of a window, zero for the unused code
+  function automatic logic [NUM_WIN-1:0] win_bit(win_e window);
+    win_bit = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (window == win_e'(w)) win_bit[w] = 1'b1;
     end
   endfunction
 
@@ -116,11 +119,25 @@ module hrm_ack_proc_check
   // Window tests
   // ===========================================================================
 
-  // Outstanding windows, and those a refusal exempts from the RTO
+  // Outstanding windows, those a refusal exempts from the RTO, and those
+  // with a resend walk under way
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       win_busy_o[w]    = (ctx_i.win[w].una != ctx_i.win[w].next);
       win_refused_o[w] = ctx_i.win[w].refused;
+      win_resend_o[w]  = ctx_i.win[w].resend;
+    end
+  end
+
+  // Windows with packets to resend. A refused window has those below its
+  // kept packet, which waits out its delay and leaves on its own.
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      automatic logic below;
+      below = (slots_i[w].state == SLOT_REFUSED) &&
+              seq_lt(ctx_i.win[w].una, slots_i[w].psn) &&
+              seq_lt(slots_i[w].psn, ctx_i.win[w].next);
+      win_need_o[w] = win_busy_o[w] && ctx_i.win[w].out.valid && (!win_refused_o[w] || below);
     end
   end
 
@@ -141,9 +158,6 @@ module hrm_ack_proc_check
     end
   end
 
-  // Window scanned for the full RESYNC
-  assign us_busy_o  = (us_win_i == WIN_REQ) ? win_busy_o[WIN_REQ] : win_busy_o[WIN_DATA];
-
   // ===========================================================================
   // Walk selects
   // ===========================================================================
@@ -157,34 +171,12 @@ module hrm_ack_proc_check
   assign rs_win_o   = win_of(ctx_i.win, rs_next_o);
 
   // ===========================================================================
-  // Full RESYNC
-  // ===========================================================================
-
-  // Oldest unacknowledged PSN of each window and the oldest request RSN, or
-  // the next values
-  hdr_resync_t us_hdr;
-
-  always_comb begin
-    us_hdr                   = '0;
-    us_hdr.dst_cid           = ctx_i.remote_cid;
-    us_hdr.pkt_type          = PKT_RESYNC;
-    us_hdr.flags.full_resync = 1'b1;
-    us_hdr.pdata_psn         = ctx_i.win[WIN_PDATA].una;
-    us_hdr.psn               = ctx_i.win[WIN_DATA].una;
-    us_hdr.rsn               = us_rsn_valid_i ? us_rsn_i : ctx_i.next_rsn;
-    us_hdr.req_psn           = ctx_i.win[WIN_REQ].una;
-    us_ctrl_o                = '0;
-    us_ctrl_o.conn           = conn_i;
-    us_ctrl_o.flow_label     = ctx_i.flow_label;
-    us_ctrl_o.pkt_type       = PKT_RESYNC;
-    us_ctrl_o.hdr            = HDR_W'(us_hdr);
-  end
-
-  // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT(a_rk_next_in_set, (rk_set_i != '0) |-> rk_set_i[rk_next_o], clk_i, rst_ni)
-  `HRM_ASSERT(a_rs_next_in_set, (rs_set_i != '0) |-> rs_set_i[rs_next_o], clk_i, rst_ni)
+  `HRM_ASSERT(a_rk_next_in_set, (rk_set_i != '0) |-> ((rk_set_i & win_bit(rk_next_o)) != '0), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_rs_next_in_set, (rs_set_i != '0) |-> ((rs_set_i & win_bit(rs_next_o)) != '0), clk_i,
+              rst_ni)
 
 endmodule

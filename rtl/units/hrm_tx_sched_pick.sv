@@ -13,6 +13,8 @@ module hrm_tx_sched_pick
     parameter  int unsigned PACE_SHIFT = 6,
     // Packets sent under one lock before the pick lets others in
     parameter  int unsigned YIELD_PKTS = 4,
+    // Descriptors a resend walk visits in one pick
+    parameter  int unsigned WALK_VISITS = 8,
     localparam int unsigned CIW        = $clog2(NUM_CONN),
     localparam int unsigned SLOT_TW    = TIME_W - PACE_SHIFT
 ) (
@@ -25,6 +27,7 @@ module hrm_tx_sched_pick
     output logic           start_ready_o,
     input  logic [CIW-1:0] start_conn_i,
     input  logic [    3:0] start_round_i,
+    input  logic           start_rs_i,
     output logic [CIW-1:0] conn_o,
 
     // tx_ctx LOCK, response routed to this pick
@@ -38,6 +41,11 @@ module hrm_tx_sched_pick
     input rue_result_t prm_i,
     input sched_word_t word_i,
 
+    // Packets a resend walk passes: data-acknowledged, or in the
+    // retransmission queue
+    input logic [POOL-1:0] acked_i,
+    input logic [POOL-1:0] queued_i,
+
     // Per-packet job: PSN write, pending pop, window append, send reference
     output logic       job_valid_o,
     input  logic       job_ready_i,
@@ -46,6 +54,7 @@ module hrm_tx_sched_pick
     output logic       job_psn_wr_o,
     output logic       job_pop_o,
     output logic       job_append_o,
+    output logic       job_ref_o,
     output desc_t      job_tail_o,
     input  logic       job_done_i,
     input  logic       lk_rsp_valid_i,
@@ -71,16 +80,19 @@ module hrm_tx_sched_pick
     output sched_word_t word_wr_data_o,
 
     // Retransmission timer, armed when a pick starts sending on a
-    // connection with nothing outstanding
-    output logic arm_valid_o,
-    input  logic arm_ready_i,
-    output gen_t arm_gen_o,
-    input  logic arm_probe_i,
+    // connection with nothing outstanding, and when a resend walk ends
+    output logic       arm_valid_o,
+    input  logic       arm_ready_i,
+    output gen_t       arm_gen_o,
+    output logic       arm_walk_o,
+    output logic [3:0] arm_backoff_o,
+    input  logic       arm_probe_i,
 
-    // Requeue on the ring or a pacer slot
+    // Requeue on the ring, a pacer slot or the resend ring
     output logic               rq_valid_o,
     input  logic               rq_ready_i,
     output logic               rq_pace_o,
+    output logic               rq_rs_o,
     output logic [SLOT_TW-1:0] rq_slot_o,
     output logic [        3:0] rq_round_o
 );
@@ -90,6 +102,7 @@ module hrm_tx_sched_pick
     P_LOCK,
     P_RSP,
     P_DEC,
+    P_LOOK,
     P_PKT,
     P_PWAIT,
     P_FIN,
@@ -105,6 +118,7 @@ module hrm_tx_sched_pick
   } pick_src_e;
 
   localparam int unsigned ROOM_W = DWIN_W + 1;
+  localparam int unsigned VW = $clog2(WALK_VISITS + 1);
 
   pick_state_e           state_q;
   logic        [CIW-1:0] conn_q;
@@ -115,7 +129,6 @@ module hrm_tx_sched_pick
 
   // Decision registers, one entry per window
   logic [NUM_WIN-1:0][ SEQ_W-1:0] infl_q;
-  logic [NUM_WIN-1:0][ SEQ_W-1:0] walk_off_q;
   logic [NUM_WIN-1:0][ROOM_W-1:0] room_q;
   logic [ ROOM_W-1:0] data_lim_q;
   logic [TIME_W-1:0] pace_rem_q, send_next_q;
@@ -123,11 +136,23 @@ module hrm_tx_sched_pick
   logic open_q, paced_q, pace_wait_q, sent_q, sent_data_q;
   logic [SLOT_TW-1:0] slot_send_q, slot_wait_q;
 
-  // Resend walk of this pick: window, cursor PSN, and whether one left
-  logic rs_act_q, rs_sent_q;
-  win_e rs_win_q;
-  seq_t rs_psn_q;
-  logic [NUM_WIN-1:0] rs_wait_q;
+  // Resend walks: the pick came from the resend ring, a walk is under way,
+  // a walk ended, and the choice and steps of the walk module
+  logic rs_pick_q, rs_act_q, rs_ended_q;
+  logic               walk_pick;
+  logic [NUM_WIN-1:0] walk_dead;
+  win_e               walk_win;
+  seq_t               walk_psn;
+  logic [NUM_WIN-1:0] walk_wait;
+  logic [NUM_WIN-1:0] walk_hold;
+  desc_t              walk_cursor;
+  list_t              walk_out;
+  logic               walk_skip;
+  logic               walk_last;
+  logic [VW-1:0] visits_q;
+
+  // Steps of the pick
+  logic pkt_fire, step_fire, cmd_fire, job_fire, wb_fire, pkt_done;
 
   // Packet in progress and the one held back
   logic job_acc_q, cmd_done_q, unit_done_q;
@@ -150,8 +175,7 @@ module hrm_tx_sched_pick
   logic head_pull;
   win_e push_win;
   win_e pick_win;
-  list_t rs_out, pick_out;
-  desc_t rs_cursor;
+  list_t pick_out;
   seq_t pick_next;
   logic [ROOM_W-1:0] pick_room;
   logic pick_tail;
@@ -160,16 +184,10 @@ module hrm_tx_sched_pick
   assign push_win  = head_pull ? WIN_REQ : WIN_DATA;
 
   always_comb begin
-    rs_out    = '0;
-    rs_cursor = '0;
     pick_out  = '0;
     pick_next = '0;
     pick_room = '0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (rs_win_q == win_e'(w)) begin
-        rs_out    = ctx_q.win[w].out;
-        rs_cursor = ctx_q.win[w].resend_desc;
-      end
       if (pick_win == win_e'(w)) begin
         pick_out  = ctx_q.win[w].out;
         pick_next = ctx_q.win[w].next;
@@ -192,28 +210,40 @@ module hrm_tx_sched_pick
   desc_t pick_desc;
 
   assign data_ok  = !pace_wait_q && !(paced_q && sent_data_q);
-  assign rs_data  = (rs_win_q != WIN_REQ);
+  assign rs_data  = (walk_win != WIN_REQ);
 
-  // Eligible by window, cwnd and state; pacing is applied after
+  // Eligible by window, cwnd and state; pacing is applied after. New
+  // packets of a window wait while it has a resend walk, and a pick taken
+  // from the resend ring sends resends alone.
+  logic new_ok, skip, go_skip;
+
+  assign new_ok   = !rs_pick_q;
   assign e_rs     = rs_act_q;
-  assign e_pdata  = ctx_q.pdata_q.valid && (room_q[WIN_PDATA] != '0);
-  assign e_push   = ctx_q.push_q.valid &&
-                    ((head_pull ? room_q[WIN_REQ] : room_q[WIN_DATA]) != '0);
-  assign e_pull   = ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0);
+  assign e_pdata  = new_ok && ctx_q.pdata_q.valid && (room_q[WIN_PDATA] != '0) &&
+                    !walk_hold[WIN_PDATA];
+  assign e_push   = new_ok && ctx_q.push_q.valid &&
+                    ((head_pull ? room_q[WIN_REQ] : room_q[WIN_DATA]) != '0) &&
+                    !(head_pull ? walk_hold[WIN_REQ] : walk_hold[WIN_DATA]);
+  assign e_pull   = new_ok && ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0) && !walk_hold[WIN_REQ];
 
-  assign c_rs     = e_rs && (!rs_data || data_ok);
+  assign c_rs     = e_rs && (walk_skip || !rs_data || data_ok);
   assign c_pdata  = e_pdata && data_ok;
   assign c_push   = e_push && (head_pull || data_ok);
   assign c_pull   = e_pull;
   assign any_cand = c_rs || c_pdata || c_push || c_pull;
-  assign want     = open_q && (budget_q != '0) && any_cand;
-  assign go       = want && slot_q;
+  assign want     = open_q && (budget_q != '0) && (visits_q != VW'(WALK_VISITS)) &&
+                    any_cand;
+
+  // A passed packet needs no command slot and sends nothing
+  assign skip     = c_rs && walk_skip;
+  assign go       = want && !skip && slot_q;
+  assign go_skip  = want && skip;
 
   always_comb begin
     if (c_rs) begin
       pick_src  = Q_RESEND;
       pick_list = '0;
-      pick_win  = rs_win_q;
+      pick_win  = walk_win;
     end else if (c_pdata) begin
       pick_src  = Q_PDATA;
       pick_list = ctx_q.pdata_q;
@@ -227,9 +257,8 @@ module hrm_tx_sched_pick
       pick_list = ctx_q.pull_q;
       pick_win  = WIN_REQ;
     end
-    pick_desc = (pick_src == Q_RESEND) ? rs_cursor : pick_list.head;
-    pick_tail = (pick_src == Q_RESEND) ? (rs_cursor == rs_out.tail)
-                                       : (pick_list.head == pick_list.tail);
+    pick_desc = (pick_src == Q_RESEND) ? walk_cursor : pick_list.head;
+    pick_tail = (pick_src == Q_RESEND) ? walk_last : (pick_list.head == pick_list.tail);
   end
 
   // ===========================================================================
@@ -247,8 +276,8 @@ module hrm_tx_sched_pick
     new_cmd.window     = pick_win;
     new_cmd.ordered    = ctx_q.ordered;
     if (pick_src == Q_RESEND) begin
-      new_cmd.pkt_type = resend_type(rs_win_q);
-      new_cmd.psn      = rs_psn_q;
+      new_cmd.pkt_type = resend_type(walk_win);
+      new_cmd.psn      = walk_psn;
       new_cmd.retx     = 1'b1;
       new_cmd.ack_req  = 1'b1;
     end else begin
@@ -275,12 +304,13 @@ module hrm_tx_sched_pick
 
   // A resend keeps its PSN and list place, and reads its link only to step
   // the cursor
-  assign job_valid_o = (state_q == P_PKT) && go && !job_acc_q;
+  assign job_valid_o = (state_q == P_PKT) && (go || go_skip) && !job_acc_q;
   assign job_desc_o = pick_desc;
   assign job_psn_o = '{window: pick_win, psn: new_cmd.psn};
   assign job_psn_wr_o = (pick_src != Q_RESEND);
   assign job_pop_o = !pick_tail;
   assign job_append_o = (pick_src != Q_RESEND) && pick_out.valid;
+  assign job_ref_o = !skip;
   assign job_tail_o = pick_out.tail;
 
   // The held packet leaves when the next is chosen, or at the end
@@ -298,17 +328,18 @@ module hrm_tx_sched_pick
   // Outcome of the pick
   // ===========================================================================
 
-  logic more_work, data_held, rs_other;
+  logic more_work, new_work, data_held, rs_other, rs_left;
   sched_state_e next_sched;
   logic requeue, rq_pace;
 
   // A resend waiting behind the walk of another window brings the
   // connection back to the ring
-  assign rs_other  = (rs_wait_q != '0);
-  assign more_work = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid ||
-                     rs_act_q || rs_other;
+  assign rs_other  = (walk_wait != '0);
+  assign rs_left   = rs_act_q || rs_other;
+  assign new_work  = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid;
+  assign more_work = new_work || rs_left;
   assign data_held = !data_ok &&
-                     ((e_rs && rs_data) || e_pdata || (e_push && !head_pull));
+                     ((e_rs && rs_data && !walk_skip) || e_pdata || (e_push && !head_pull));
 
   // Data held only by pacing waits on a pacer slot; a request still
   // sendable keeps the connection on the ring. Work behind a closed window
@@ -329,26 +360,54 @@ module hrm_tx_sched_pick
     end
   end
 
+  // A resend-ring pick leaves the eligible state alone, except to wake the
+  // new packets its walk held back, or to hand a paced walk to the
+  // connection's own picks
+  logic parked, rs_keep, rs_paced;
+  logic arm_first, arm_walk;
+  sched_state_e rs_sched;
+
+  assign parked   = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
+  assign rs_paced = paced_q && (sent_data_q || data_held);
+  assign rs_keep  = open_q && rs_left && !rs_paced;
+
+  always_comb begin
+    rs_sched = ctx_q.sched;
+    if (parked && open_q && rs_left && rs_paced) begin
+      rs_sched = SCH_PACER;
+    end else if (parked && open_q && !rs_left && new_work) begin
+      rs_sched = SCH_RING;
+    end
+  end
+
   // A pick that yields its lock keeps the connection and its state
-  assign requeue = !yield_q && ((next_sched == SCH_RING) || (next_sched == SCH_PACER));
+  always_comb begin
+    if (yield_q) begin
+      requeue = 1'b0;
+    end else if (rs_pick_q) begin
+      requeue = rs_keep || (rs_sched != ctx_q.sched);
+    end else begin
+      requeue = (next_sched == SCH_RING) || (next_sched == SCH_PACER);
+    end
+  end
 
   always_comb begin
     wr_data_o = ctx_q;
-    if (!yield_q) wr_data_o.sched = next_sched;
-    if (arm_need) wr_data_o.tlp_armed = arm_probe_i;
+    if (!yield_q && rs_pick_q) begin
+      wr_data_o.sched   = rs_sched;
+      wr_data_o.rs_ring = rs_keep;
+    end else if (!yield_q) begin
+      wr_data_o.sched = next_sched;
+    end
+    if (arm_need) wr_data_o.tlp_armed = arm_first && arm_probe_i;
   end
 
-  // The pace word keeps the cursor of a walk that stops before its tail
   logic pace_wr;
 
   assign pace_wr = paced_q && sent_data_q;
 
   always_comb begin
-    word_wr_data_o            = word_q;
-    word_wr_data_o.walk_valid = rs_act_q;
-    word_wr_data_o.walk_win   = rs_win_q;
-    word_wr_data_o.walk_desc  = rs_cursor;
-    word_wr_data_o.walk_psn   = rs_psn_q;
+    word_wr_data_o = word_q;
     if (pace_wr) begin
       word_wr_data_o.pace_valid = 1'b1;
       word_wr_data_o.pace_next  = send_next_q;
@@ -356,16 +415,22 @@ module hrm_tx_sched_pick
   end
 
   // The timer command is accepted before the write-back, so it is ordered
-  // with the acknowledgment processor's own commands for the connection
-  assign arm_need    = sent_q && idle_before_q && open_q;
-  assign arm_valid_o = (state_q == P_WB) && arm_need && !arm_done_q;
-  assign arm_gen_o   = ctx_q.gen;
-  assign wr_valid_o  = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
-  assign word_wr_o   = pace_wr || rs_sent_q;
-  assign rq_valid_o  = (state_q == P_WB) && requeue && !rq_done_q;
-  assign rq_pace_o   = rq_pace;
-  assign rq_slot_o   = pace_wait_q ? slot_wait_q : slot_send_q;
-  assign rq_round_o  = round_q;
+  // with the acknowledgment processor's own commands for the connection.
+  // The end of the connection's last resend walk arms the current RTO.
+  assign arm_first     = sent_q && idle_before_q && open_q;
+  assign arm_walk      = rs_ended_q && !rs_left && open_q && !yield_q;
+  assign arm_need      = arm_first || arm_walk;
+  assign arm_valid_o   = (state_q == P_WB) && arm_need && !arm_done_q;
+  assign arm_gen_o     = ctx_q.gen;
+  assign arm_walk_o    = !arm_first;
+  assign arm_backoff_o = ctx_q.rto_backoff;
+  assign wr_valid_o    = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
+  assign word_wr_o     = pace_wr;
+  assign rq_valid_o    = (state_q == P_WB) && requeue && !rq_done_q;
+  assign rq_pace_o     = rs_pick_q ? (rs_sched == SCH_PACER) && !rs_keep : rq_pace;
+  assign rq_rs_o       = rs_pick_q && rs_keep;
+  assign rq_slot_o     = pace_wait_q ? slot_wait_q : slot_send_q;
+  assign rq_round_o    = round_q;
 
   // ===========================================================================
   // Decision arithmetic
@@ -373,7 +438,7 @@ module hrm_tx_sched_pick
 
   logic [11:0] cwnd_pkts;
   logic [ROOM_W-1:0] cwnd_lim;
-  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d, walk_off_d;
+  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d;
   logic idle_d;
 
   // A response one cycle after the LOCK meets the parameter word in flight
@@ -387,8 +452,7 @@ module hrm_tx_sched_pick
   always_comb begin
     idle_d = 1'b1;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      infl_d[w]     = rsp_data_i.win[w].next - rsp_data_i.win[w].una;
-      walk_off_d[w] = word.walk_psn - rsp_data_i.win[w].una;
+      infl_d[w] = rsp_data_i.win[w].next - rsp_data_i.win[w].una;
       if (infl_d[w] != '0) idle_d = 1'b0;
     end
   end
@@ -413,56 +477,45 @@ module hrm_tx_sched_pick
     end
   end
 
-  // Resend walks: a cursor at its list head has PSN una; one further down
-  // is known only from the pace word of the walk that left it there. Any
-  // other cursor names a packet no longer outstanding, and the resend ends.
-  logic [NUM_WIN-1:0] rs_head, rs_word, rs_live, rs_stale;
-  logic rs_pick;
-  win_e rs_pick_win;
-  seq_t rs_pick_psn;
+  // Resend walks
 
-  always_comb begin
-    rs_pick     = 1'b0;
-    rs_pick_win = WIN_DATA;
-    rs_pick_psn = '0;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      rs_head[w]  = ctx_q.win[w].out.valid && (ctx_q.win[w].resend_desc == ctx_q.win[w].out.head);
-      rs_word[w]  = ctx_q.win[w].out.valid && word_q.walk_valid &&
-                    (word_q.walk_win == win_e'(w)) &&
-                    (word_q.walk_desc == ctx_q.win[w].resend_desc) && (walk_off_q[w] < infl_q[w]);
-      rs_live[w]  = ctx_q.win[w].resend && !ctx_q.win[w].refused && (rs_head[w] || rs_word[w]);
-      rs_stale[w] = ctx_q.win[w].resend && !rs_head[w] && !rs_word[w];
-    end
-    // A walk under way goes first, so one cursor at most is off its head
-    for (int unsigned w = NUM_WIN; w > 0; w--) begin
-      if (rs_live[w-1] && !rs_head[w-1]) begin
-        rs_pick     = 1'b1;
-        rs_pick_win = win_e'(w - 1);
-        rs_pick_psn = word_q.walk_psn;
-      end
-    end
-    if (!rs_pick) begin
-      for (int unsigned w = NUM_WIN; w > 0; w--) begin
-        if (rs_live[w-1]) begin
-          rs_pick     = 1'b1;
-          rs_pick_win = win_e'(w - 1);
-          rs_pick_psn = ctx_q.win[w-1].una;
-        end
-      end
-    end
-  end
+  hrm_tx_sched_walk #(
+      .POOL(POOL)
+  ) u_walk (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .load_i  ((state_q == P_RSP) && rsp_valid_i),
+      .rsp_i   (rsp_data_i),
+      .ctx_i   (ctx_q),
+      .infl_i  (infl_q),
+      .dec_i   (state_q == P_DEC),
+      .serve_i (rs_pick_q || !ctx_q.rs_ring),
+      .pick_o  (walk_pick),
+      .dead_o  (walk_dead),
+      .win_o   (walk_win),
+      .psn_o   (walk_psn),
+      .wait_o  (walk_wait),
+      .hold_o  (walk_hold),
+      .cursor_o(walk_cursor),
+      .out_o   (walk_out),
+      .look_i  (state_q == P_LOOK),
+      .acked_i (acked_i),
+      .queued_i(queued_i),
+      .skip_o  (walk_skip),
+      .last_o  (walk_last),
+      .step_i  (step_fire || (pkt_fire && (pick_src == Q_RESEND)))
+  );
 
   // ===========================================================================
   // Sequencer
   // ===========================================================================
-
-  logic pkt_fire, cmd_fire, job_fire, wb_fire, pkt_done;
 
   assign job_fire = job_valid_o && job_ready_i;
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
   assign pkt_fire = (state_q == P_PKT) && go &&
                     (job_acc_q || job_fire) &&
                     (!held_valid_q || cmd_done_q || cmd_fire);
+  assign step_fire = (state_q == P_PKT) && go_skip && (job_acc_q || job_fire);
   assign pkt_done = (state_q == P_PWAIT) && (unit_done_q || job_done_i) &&
                     (!lk_wait_q || lk_seen_q || lk_rsp_valid_i);
   assign wb_fire  = (state_q == P_WB) &&
@@ -492,7 +545,9 @@ module hrm_tx_sched_pick
       resume_q     <= 1'b0;
       lock_pkts_q  <= '0;
       rs_act_q     <= 1'b0;
-      rs_sent_q    <= 1'b0;
+      rs_pick_q    <= 1'b0;
+      rs_ended_q   <= 1'b0;
+      visits_q     <= '0;
     end else begin
       if (slot_grant_i) slot_q <= 1'b1;
 
@@ -510,7 +565,9 @@ module hrm_tx_sched_pick
             sent_data_q  <= 1'b0;
             slot_q       <= 1'b1;
             resume_q     <= 1'b0;
-            rs_sent_q    <= 1'b0;
+            rs_pick_q    <= start_rs_i;
+            rs_ended_q   <= 1'b0;
+            visits_q     <= '0;
             state_q      <= P_LOCK;
           end
         end
@@ -525,13 +582,25 @@ module hrm_tx_sched_pick
           end
         end
         P_DEC: begin
-          rs_act_q <= rs_pick;
-          state_q  <= P_PKT;
+          rs_act_q <= walk_pick;
+          state_q  <= walk_pick ? P_LOOK : P_PKT;
         end
+        P_LOOK: state_q <= P_PKT;
         P_PKT: begin
           // Without a command slot the pick lets its lock go and waits
           // for one, keeping what is left of its budget
-          if (!go) begin
+          if (step_fire) begin
+            job_acc_q <= 1'b0;
+            visits_q  <= visits_q + 1'b1;
+            lk_wait_q <= job_pop_o;
+            state_q   <= P_PWAIT;
+            if (walk_last) begin
+              rs_act_q   <= 1'b0;
+              rs_ended_q <= 1'b1;
+            end
+          end else if (go_skip) begin
+            if (job_fire) job_acc_q <= 1'b1;
+          end else if (!go) begin
             if (!want) begin
               state_q <= P_FIN;
             end else if (!slot_grant_i) begin
@@ -550,8 +619,11 @@ module hrm_tx_sched_pick
               lock_pkts_q  <= lock_pkts_q + 1'b1;
               if (pick_win != WIN_REQ) sent_data_q <= 1'b1;
               if (pick_src == Q_RESEND) begin
-                rs_sent_q <= 1'b1;
-                if (pick_tail) rs_act_q <= 1'b0;
+                visits_q <= visits_q + 1'b1;
+                if (pick_tail) begin
+                  rs_act_q   <= 1'b0;
+                  rs_ended_q <= 1'b1;
+                end
               end
               lk_wait_q <= job_pop_o;
               state_q   <= P_PWAIT;
@@ -571,7 +643,7 @@ module hrm_tx_sched_pick
               yield_q <= 1'b1;
               state_q <= P_FIN;
             end else begin
-              state_q <= P_PKT;
+              state_q <= rs_act_q ? P_LOOK : P_PKT;
             end
           end
         end
@@ -617,13 +689,15 @@ module hrm_tx_sched_pick
       ctx_q         <= rsp_data_i;
       open_q        <= (rsp_data_i.state == CONN_OPEN);
       infl_q        <= infl_d;
-      walk_off_q    <= walk_off_d;
       idle_before_q <= idle_d;
       data_lim_q    <= cwnd_lim;
       paced_q       <= (prm.pace_gap_ns != '0);
       pace_rem_q    <= word.pace_next - now_i;
       send_next_q   <= now_i + prm.pace_gap_ns;
-      if (!resume_q) budget_q <= (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
+      if (!resume_q) begin
+        budget_q <= rs_pick_q ? 5'(WALK_VISITS) :
+                    (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
+      end
     end
 
     // Stage 2: room in each window, resend walk, pacing verdict, wheel slots
@@ -634,16 +708,33 @@ module hrm_tx_sched_pick
         end else begin
           room_q[w] <= lim[w] - infl_q[w][ROOM_W-1:0];
         end
-        if (rs_stale[w]) ctx_q.win[w].resend <= 1'b0;
-        rs_wait_q[w] <= rs_live[w] && (!rs_pick || (rs_pick_win != win_e'(w)));
+        // A walk that has reached its end, or lost its list, is over
+        if (walk_dead[w]) begin
+          ctx_q.win[w].resend     <= 1'b0;
+          ctx_q.win[w].resend_cut <= 1'b0;
+        end
       end
-      rs_win_q    <= rs_pick_win;
-      rs_psn_q    <= rs_pick_psn;
       pace_wait_q <= paced_q && word_q.pace_valid && (pace_rem_q != '0) &&
                      (pace_rem_q <= prm_q.pace_gap_ns);
       if (paced_q) budget_q <= 5'd1;
       slot_send_q <= send_next_q[TIME_W-1:PACE_SHIFT] + 1'b1;
       slot_wait_q <= word_q.pace_next[TIME_W-1:PACE_SHIFT] + 1'b1;
+    end
+
+    // Walk step: pass the packet if data-acknowledged or queued for
+    // retransmission, and find whether it ends the walk
+    // A passed packet steps the cursor as a resend does
+    if (step_fire) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (walk_win == win_e'(w)) begin
+          ctx_q.win[w].resend_psn <= walk_psn + 1'b1;
+          if (walk_last) begin
+            ctx_q.win[w].resend     <= 1'b0;
+            ctx_q.win[w].resend_cut <= 1'b0;
+          end
+        end
+      end
+      src_q <= Q_RESEND;
     end
 
     // Packet accepted. A new packet takes the next PSN of its window and
@@ -656,15 +747,19 @@ module hrm_tx_sched_pick
         if (pick_win == win_e'(w)) begin
           if (pick_src == Q_RESEND) begin
             ctx_q.win[w].retx_valid <= 1'b1;
-            if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, rs_psn_q)) begin
-              ctx_q.win[w].retx_hi <= rs_psn_q;
+            if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, walk_psn)) begin
+              ctx_q.win[w].retx_hi <= walk_psn;
             end
+            ctx_q.win[w].resend_psn <= walk_psn + 1'b1;
             // A resend that reaches its tail moves the loss search past
             // every outstanding packet. The copies may still wait in the
             // transmit path with their earlier send times, and RACK would
             // declare them lost.
             if (pick_tail) begin
-              ctx_q.win[w].resend    <= 1'b0;
+              ctx_q.win[w].resend     <= 1'b0;
+              ctx_q.win[w].resend_cut <= 1'b0;
+            end
+            if (pick_tail && (walk_cursor == walk_out.tail)) begin
               ctx_q.win[w].rack_cnt  <= DWIN_W'(ctx_q.win[w].next - ctx_q.win[w].una);
               ctx_q.win[w].rack_desc <= ctx_q.win[w].out.tail;
               ctx_q.win[w].rack_wait <= 1'b0;
@@ -680,7 +775,6 @@ module hrm_tx_sched_pick
           end
         end
       end
-      if (pick_src == Q_RESEND) rs_psn_q <= rs_psn_q + 1'b1;
       if (pick_tail) begin
         case (pick_src)
           Q_PDATA: ctx_q.pdata_q.valid <= 1'b0;
@@ -701,7 +795,7 @@ module hrm_tx_sched_pick
       case (src_q)
         Q_RESEND: begin
           for (int unsigned w = 0; w < NUM_WIN; w++) begin
-            if (rs_win_q == win_e'(w)) ctx_q.win[w].resend_desc <= lk_next;
+            if (walk_win == win_e'(w)) ctx_q.win[w].resend_desc <= lk_next;
           end
         end
         Q_PDATA: ctx_q.pdata_q.head <= lk_next;
@@ -737,8 +831,18 @@ module hrm_tx_sched_pick
   // Only the scheduler takes a connection off the ring
   `HRM_ASSERT(
       a_picked_from_ring,
-      ((state_q == P_RSP) && rsp_valid_i) |-> ((rsp_data_i.sched == SCH_RING) || (rsp_data_i.sched == SCH_PACER)),
+      ((state_q == P_RSP) && rsp_valid_i && !rs_pick_q) |-> ((rsp_data_i.sched == SCH_RING) || (rsp_data_i.sched == SCH_PACER)),
       clk_i, rst_ni)
+  `HRM_ASSERT(a_picked_from_rs_ring, ((state_q == P_RSP) && rsp_valid_i && rs_pick_q) |-> rsp_data_i.rs_ring,
+              clk_i, rst_ni)
+  // A resend-ring pick sends resends alone, and a walk visits a bounded
+  // number of descriptors under one pick
+  `HRM_ASSERT(a_rs_pick_resends, job_valid_o && rs_pick_q |-> (pick_src == Q_RESEND), clk_i, rst_ni)
+  `HRM_ASSERT(a_walk_visits, visits_q <= VW'(WALK_VISITS), clk_i, rst_ni)
+  `HRM_ASSERT(a_no_new_while_held,
+              job_valid_o && job_psn_wr_o |-> !((pick_win == WIN_DATA) ? walk_hold[WIN_DATA] :
+                                                (pick_win == WIN_REQ) ? walk_hold[WIN_REQ] : walk_hold[WIN_PDATA]),
+              clk_i, rst_ni)
   `HRM_ASSERT(a_desc_range,
               job_valid_o |-> (int'(job_desc_o) < int'(POOL)) && (int'(job_tail_o) < int'(POOL)),
               clk_i, rst_ni)
