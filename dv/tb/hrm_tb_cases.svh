@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_perf;
+class hrm_tb_cases extends hrm_tb_recovery;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -97,6 +97,24 @@ class hrm_tb_cases extends hrm_tb_perf;
     hrm_tb_log::info($sformatf("link 0 delayed %0d packets, link 1 %0d", net[0].delayed,
                                net[1].delayed));
     if (missing != "") hrm_tb_log::error({"no packet dropped of class", missing});
+    if (hrm_tb_knob::get("EXPECT_DISTURB_ALL", 0)) check_disturb_classes();
+  endtask
+
+  // Each class must also have been duplicated, reordered and delayed on one
+  // of the two links
+  task check_disturb_classes();
+    string missing = "";
+    for (int unsigned c = 0; c < hrm_tb_net::NUM_CLASSES; c++) begin
+      longint unsigned dup  = net[0].class_dup[c] + net[1].class_dup[c];
+      longint unsigned re   = net[0].class_reordered[c] + net[1].class_reordered[c];
+      longint unsigned late = net[0].class_delayed[c] + net[1].class_delayed[c];
+      hrm_tb_log::info($sformatf("%-14s duplicated %0d, reordered %0d, delayed %0d", hrm_tb_net::class_name(c),
+                                 dup, re, late));
+      if (dup == 0) missing = {missing, $sformatf(" %s not duplicated", hrm_tb_net::class_name(c))};
+      if (re == 0) missing = {missing, $sformatf(" %s not reordered", hrm_tb_net::class_name(c))};
+      if (late == 0) missing = {missing, $sformatf(" %s not delayed", hrm_tb_net::class_name(c))};
+    end
+    if (missing != "") hrm_tb_log::error({"the case proves nothing for a class:", missing});
   endtask
 
   // Each NACK_RNR that the link dropped names a push that A sent again
@@ -1145,6 +1163,7 @@ class hrm_tb_cases extends hrm_tb_perf;
     if (dir != 2) ini[0].plan(txns);
     if (dir != 1) ini[1].plan(txns);
     while (model.cpl_count[0] + model.cpl_count[1] < txns / 2) @(posedge vif[0].clk);
+    if (hrm_tb_knob::get("TEARDOWN_IN_FLIGHT", 0)) wait_in_flight(200000);
 
     // tear every connection down at both ends with traffic in flight
     cov.sample_event(hrm_tb_cov::EV_TEARDOWN_OPEN);
@@ -1180,6 +1199,12 @@ class hrm_tb_cases extends hrm_tb_perf;
     check_free(1);
     expect_no_events(0, 1'b1);
     expect_no_events(1, 1'b1);
+    if (hrm_tb_knob::get("RECLAIM_BEFORE_REUSE", 0)) begin
+      fork
+        check_reclaim(0);
+        check_reclaim(1);
+      join
+    end
 
     // reuse, while timer entries of the old generation still expire
     renew_pairs();
@@ -1218,6 +1243,11 @@ class hrm_tb_cases extends hrm_tb_perf;
       "rnr_storage":   t_rnr_storage();
       "refusal":       t_refusal();
       "karn":          t_karn();
+      "cut_link":      t_cut_link();
+      "walk_nacks":    t_walk_nacks();
+      "late_acks":     t_late_acks();
+      "refused_rto":   t_refused_rto();
+      "drain":         t_drain();
       default:         hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

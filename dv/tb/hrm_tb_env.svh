@@ -593,6 +593,82 @@ class hrm_tb_env;
     end
   endtask
 
+  // ===========================================================================
+  // Reclamation
+  // ===========================================================================
+
+  // Longest timer delay in use, the time within which stale timer entries
+  // have expired, bounded by the watchdog
+  function longint unsigned reclaim_wait();
+    longint unsigned ns = hrm_tb_knob::get64("RECLAIM_WAIT_NS", 0);
+    longint unsigned cycles;
+    if (ns == 0) begin
+      string names[$];
+      longint unsigned dflt[$];
+      names = '{"REG_TGT_TIMEOUT", "REG_TXN_TIMEOUT", "REG_RTO_MAX", "REG_TLP", "REG_ACK_DELAY",
+                "REG_RNR_MIN", "REG_OOS_IVL", "REG_NACK_IVL"};
+      dflt  = '{1000000, 1000000, 1000000, 10000, 2000, 1000, 8000, 2000};
+      foreach (names[k]) begin
+        longint unsigned v = hrm_tb_knob::get64(names[k], dflt[k]);
+        if (v > ns) ns = v;
+      end
+      if (1000 * longint'(tgt[0].rnr_us) > ns) ns = 1000 * longint'(tgt[0].rnr_us);
+    end
+    cycles = ns_to_cycles(ns) + model.timer_slack() + 1000;
+    return cycles;
+  endfunction
+
+  // Every shared resource back at its level after reset once the block is
+  // idle with its connections torn down. Stale timer entries drain as they
+  // expire, so the levels are polled until the longest timer delay in use
+  // has passed.
+  task check_reclaim(int unsigned e);
+`ifdef HRM_TB_RECLAIM
+    localparam int unsigned CLASS_BEATS = 1 << $clog2((2 * hrm_tb_base_pkg::MAX_PAYLOAD +
+                                                       hrm_tb_base_pkg::BEAT_B - 1) / hrm_tb_base_pkg::BEAT_B);
+    localparam int unsigned CLASS_PKTS  = 32;
+    string     names[$];
+    bit [15:0] addrs[$];
+    bit [31:0] masks[$];
+    bit [31:0] wants[$];
+    bit [31:0] value;
+    string     wrong;
+    longint unsigned start = vif[e].cycle;
+    longint unsigned deadline = start + reclaim_wait();
+    longint unsigned watchdog = hrm_tb_knob::get64("MAX_CYCLES", 400000);
+    if (watchdog > 2000 && deadline > watchdog - 2000) deadline = watchdog - 2000;
+    names = '{"free descriptors", "timer objects", "RNR slots", "push slots, CIE records and credits",
+              "target-class buffer", "pull-data-class buffer"};
+    addrs = '{hrm_pkg::REG_STATUS, hrm_pkg::REG_RES_TIMER, hrm_pkg::REG_RES_RNR, hrm_pkg::REG_RES_TGT,
+              hrm_pkg::REG_RES_TGT_BUF, hrm_pkg::REG_RES_PD_BUF};
+    masks = '{32'h1FFF_0000, 32'h0000_FFFF, 32'h0000_FFFF, 32'h00FF_FFFF, 32'h003F_07FF, 32'h003F_07FF};
+    wants = '{hrm_tb_base_pkg::POOL << 16, 0, 0,
+              (hrm_tb_base_pkg::TGT_SLOTS << 16) | hrm_tb_base_pkg::TGT_SLOTS,
+              (CLASS_PKTS << 16) | CLASS_BEATS, (CLASS_PKTS << 16) | CLASS_BEATS};
+    forever begin
+      wrong = "";
+      foreach (addrs[k]) begin
+        regs[e].read(addrs[k], value);
+        if ((value & masks[k]) != wants[k]) begin
+          wrong = {wrong, $sformatf(", %s %h (reset %h)", names[k], value & masks[k], wants[k])};
+        end
+      end
+      if (wrong == "" || vif[e].cycle >= deadline) break;
+      repeat (1000) @(posedge vif[e].clk);
+    end
+    if (wrong != "") begin
+      hrm_tb_log::error($sformatf("end %0d: resources not back at their reset levels %0d cycles after the connections were torn down%s",
+                                  e, vif[e].cycle - start, wrong));
+    end else begin
+      hrm_tb_log::info($sformatf("end %0d: every resource back at its reset level after %0d cycles", e,
+                                 vif[e].cycle - start));
+    end
+`else
+    hrm_tb_log::info($sformatf("end %0d: resource levels not read, the testbench is built without HRM_TB_RECLAIM",
+                               e));
+`endif
+  endtask
+
   // Pops every queued event, returns them. The overflow bit stays as it
   // was read, since only a write of 1 to REG_IRQ_STATUS bit 1 clears it.
   task drain_events(int unsigned e, output bit [31:0] events[$]);
@@ -685,6 +761,12 @@ class hrm_tb_env;
         end
       end
       check_free(e);
+    end
+    if (query_max >= pairs.size()) begin
+      fork
+        check_reclaim(0);
+        check_reclaim(1);
+      join
     end
   endtask
 

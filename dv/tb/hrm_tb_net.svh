@@ -103,6 +103,28 @@ class hrm_tb_wire_mon;
   longint unsigned sec_last_again;
   longint unsigned last_activity;
 
+  // Resends while the link is cut, when no ACK can reach the sender: each
+  // window leaves in PSN order and an ordered connection's requests in RSN
+  // order, and a walk starts again only where the first walk started
+  bit              walk_check;
+  int unsigned     walk_first[longint unsigned];
+  int unsigned     walk_last[longint unsigned];
+  int unsigned     walk_starts[longint unsigned];
+  longint unsigned walk_resends;
+
+  // last resend of each window, NACKs that reach a sender within WALK_GAP
+  // cycles of its last resend, and ACKs that pass the last resent PSN then
+  int unsigned     walk_gap;
+  int unsigned     last_retx_psn[longint unsigned];
+  longint unsigned last_retx_at[longint unsigned];
+  longint unsigned nack_in_walk[2][8];
+  longint unsigned ack_past_walk[2];
+
+  // with BASE_RESEND_SLACK set, no PSN below a base leaves again later than
+  // that many cycles after the ACK that moved the base past it
+  int unsigned     base_slack;
+  longint unsigned una_at[2][int unsigned][3];
+
   // rate-update and ACK timing
   bit              watch_on[2];
   int unsigned     watch_label[2];
@@ -127,6 +149,8 @@ class hrm_tb_wire_mon;
     this.refusal_slack = hrm_tb_knob::get("REFUSAL_SLACK", 1500);
     this.cwnd_cap   = hrm_tb_knob::get("CWND_CAP", 0);
     this.trace_conn = int'(hrm_tb_knob::get("TRACE_CONN", 32'hFFFF_FFFF));
+    this.walk_gap   = hrm_tb_knob::get("WALK_GAP", 500);
+    this.base_slack = hrm_tb_knob::get("BASE_RESEND_SLACK", 0);
   endfunction
 
   function void start_pair(hrm_tb_pair p);
@@ -367,7 +391,12 @@ class hrm_tb_wire_mon;
       check_resend(s, p, pk, w, where);
       if (pk.f_retx()) begin
         check_refusal(s, p, pk, w, where);
+        check_below_base(s, p, pk, w, where);
+        if (walk_check) check_walk(s, p, pk, w, where);
         retx_pair[s][p.id] = retx_pair[s].exists(p.id) ? retx_pair[s][p.id] + 1 : 1;
+        last_retx_psn[key(s, p, w, 0)] = pk.psn();
+        last_retx_at[key(s, p, w, 0)]  = pk.t_first;
+        last_retx_at[key(s, p, 3, 0)]  = pk.t_first;
       end
       sent[key(s, p, w, pk.psn())].push_back(pk);
     end
@@ -496,6 +525,56 @@ class hrm_tb_wire_mon;
     end
     if (retx_refusal_only && !covered && !(pk.ptype() == 8'h03 && pk.f_error())) begin
       hrm_tb_log::error($sformatf("%s: retransmission that no refusal explains", where));
+    end
+  endfunction
+
+  // One step of a walk: the value rises, or the walk starts again at the
+  // value where the first one started
+  function void walk_step(longint unsigned k, int unsigned value, string what, string where);
+    if (!walk_first.exists(k)) begin
+      walk_first[k]  = value;
+      walk_last[k]   = value;
+      walk_starts[k] = 1;
+    end else if (seq_before(walk_last[k], value)) begin
+      walk_last[k] = value;
+    end else if (value == walk_first[k]) begin
+      walk_last[k] = value;
+      walk_starts[k]++;
+    end else begin
+      hrm_tb_log::error($sformatf("%s: resent %s %06h after %06h, neither later nor the %06h where every walk starts",
+                                  where, what, value, walk_last[k], walk_first[k]));
+      walk_last[k] = value;
+    end
+  endfunction
+
+  // The newest packet of a window may leave as a probe at any time, so it
+  // moves no walk
+  function void check_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    if (pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return;
+    walk_resends++;
+    walk_step(key(s, p, w, 0), pk.psn(), "psn", where);
+    if (p.ordered && w != 2) walk_step(key(s, p, 3, 0), pk.rsn(), "rsn", where);
+  endfunction
+
+  function int unsigned walk_most();
+    int unsigned most = 0;
+    foreach (walk_starts[k]) if (walk_starts[k] > most) most = walk_starts[k];
+    return most;
+  endfunction
+
+  function void walk_clear();
+    walk_first.delete();
+    walk_last.delete();
+    walk_starts.delete();
+    walk_resends = 0;
+  endfunction
+
+  function void check_below_base(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    if (base_slack == 0 || !seq_before(pk.psn(), una[s][p.id][w])) return;
+    if (pk.t_first > una_at[s][p.id][w] + base_slack) begin
+      hrm_tb_log::error($sformatf("%s: resent %0d cycles after an ACK moved the base to %06h at cycle %0d",
+                                  where, pk.t_first - una_at[s][p.id][w], una[s][p.id][w],
+                                  una_at[s][p.id][w]));
     end
   endfunction
 
@@ -767,6 +846,22 @@ class hrm_tb_wire_mon;
       end
       echo_win[d][pk.f_window() & 2'b11]++;
     end
+    if (pk.ptype() == 8'h07 && p.open[d]) begin
+      longint unsigned wk = key(d, p, 3, 0);
+      if (last_retx_at.exists(wk) && last_retx_at[wk] + walk_gap >= now) nack_in_walk[d][pk.kind() & 7]++;
+    end
+    if (pk.is_ack() && p.open[d]) begin
+      int unsigned cum[3];
+      cum = '{pk.data_cum(), pk.req_cum(), pk.pdata_cum()};
+      for (int unsigned w = 0; w < 3; w++) begin
+        longint unsigned wk = key(d, p, w, 0);
+        if (last_retx_at.exists(wk) && last_retx_at[wk] + walk_gap >= now &&
+            seq_before(seq_add(last_retx_psn[wk], 1), cum[w]) &&
+            !seq_before(next_psn[d][p.id][w], cum[w])) begin
+          ack_past_walk[d]++;
+        end
+      end
+    end
     if (pk.ptype() == 8'h07 && pk.kind() inside {1, 4}) begin
       refusal_rx_at[key(d, p, pk.f_window(), pk.psn())].push_back(now);
       note_refusal(d, p, pk, now);
@@ -870,7 +965,10 @@ class hrm_tb_wire_mon;
   function void advance(int unsigned e, hrm_tb_pair p, int unsigned w, int unsigned cum);
     int unsigned base = una[e][p.id][w];
     int unsigned next = next_psn[e][p.id][w];
-    if (seq_before(base, cum) && !seq_before(next, cum)) una[e][p.id][w] = cum;
+    if (seq_before(base, cum) && !seq_before(next, cum)) begin
+      una[e][p.id][w]    = cum;
+      una_at[e][p.id][w] = last_activity;
+    end
   endfunction
 endclass
 
@@ -931,6 +1029,17 @@ class hrm_tb_net;
   hrm_tb_ready_gen  tx_gen;
   hrm_tb_ready_gen  rx_gen;
 
+  // the n-th packet of every class duplicated, reordered or delayed
+  int unsigned      dup_each;
+  int unsigned      reorder_each;
+  int unsigned      late_each;
+
+  // cut link, per-PSN drops and a hold of every ACK, set by a case
+  bit               cut;
+  bit               cut_conn[int unsigned];
+  int unsigned      drop_psn[longint unsigned];
+  longint unsigned  ack_hold_until;
+
   // counts
   longint unsigned  dropped;
   longint unsigned  duplicated;
@@ -940,6 +1049,11 @@ class hrm_tb_net;
   longint unsigned  delayed;
   longint unsigned  class_sent[NUM_CLASSES];
   longint unsigned  class_dropped[NUM_CLASSES];
+  longint unsigned  class_dup[NUM_CLASSES];
+  longint unsigned  class_reordered[NUM_CLASSES];
+  longint unsigned  class_delayed[NUM_CLASSES];
+  longint unsigned  cut_lost;
+  longint unsigned  acks_held;
   longint unsigned  bytes_sent;
   longint unsigned  pkts_sent;
   longint unsigned  rx_first_beats[$];
@@ -966,6 +1080,9 @@ class hrm_tb_net;
     drop_each   = hrm_tb_knob::get("NET_DROP_EACH", 0);
     late_ppm    = hrm_tb_knob::get("NET_LATE_PPM", 0);
     late_max    = hrm_tb_knob::get("NET_LATE_MAX", 4000);
+    dup_each     = hrm_tb_knob::get("NET_DUP_EACH", 0);
+    reorder_each = hrm_tb_knob::get("NET_REORDER_EACH", 0);
+    late_each    = hrm_tb_knob::get("NET_LATE_EACH", 0);
     rate        = hrm_tb_knob::get("NET_RATE_MB", hrm_tb_base_pkg::LINE_MB_PER_CYCLE);
     tx_gen      = new(hrm_tb_knob::get("NET_TX_READY_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
     rx_gen      = new(hrm_tb_knob::get("NET_RX_VALID_PCT", 95), hrm_tb_knob::get("NET_STALL_BURST", 6));
@@ -1052,6 +1169,27 @@ class hrm_tb_net;
     longint unsigned due;
     int unsigned c = pkt_class(pk);
     class_sent[c]++;
+
+    // a cut link loses everything, or the packets of the cut connections
+    if (cut || cut_conn.exists(pk.dst_index())) begin
+      cut_lost++;
+      return;
+    end
+
+    // the next transmissions of one PSN
+    if (drop_psn.size() > 0 && pk.win() >= 0 && mon.model.pair_of[d].exists(pk.dst_index())) begin
+      hrm_tb_pair      p = mon.model.pairs[mon.model.pair_of[d][pk.dst_index()]];
+      longint unsigned k = mon.key(s, p, pk.win(), pk.psn());
+      if (drop_psn.exists(k) && drop_psn[k] > 0) begin
+        drop_psn[k]--;
+        dropped++;
+        class_dropped[c]++;
+        hrm_tb_log::info($sformatf("link %0d drops %s", s, pk.describe()));
+        lost.push_back(pk);
+        return;
+      end
+    end
+
     if (chance_ppm(drop_ppm)) begin
       dropped++;
       class_dropped[c]++;
@@ -1078,6 +1216,14 @@ class hrm_tb_net;
       return;
     end
 
+    // every ACK held until a set cycle, in order, while other packets pass
+    if (ack_hold_until > src.cycle && pk.is_ack()) begin
+      pk.due = ack_hold_until;
+      acks_held++;
+      hold(pk);
+      return;
+    end
+
     // one ACK held back while later packets pass it
     if (hold_ack > 0 && pk.is_ack()) begin
       pk.due   = src.cycle + hold_ack;
@@ -1089,9 +1235,10 @@ class hrm_tb_net;
     end
 
     // a late packet, passed by the packets sent after it
-    if (chance_ppm(late_ppm)) begin
+    if (chance_ppm(late_ppm) || (late_each > 0 && class_sent[c] >= late_each && class_delayed[c] == 0)) begin
       pk.due = src.cycle + delay + rnd(0, jitter) + rnd(1, late_max);
       delayed++;
+      class_delayed[c]++;
       hold(pk);
       return;
     end
@@ -1113,13 +1260,16 @@ class hrm_tb_net;
       sec_marked++;
       hrm_tb_log::info($sformatf("link %0d rejects on the last beat %s", s, pk.describe()));
     end
-    if (flight.size() > 0 && chance_ppm(reorder_ppm)) begin
+    if (flight.size() > 0 && (chance_ppm(reorder_ppm) ||
+        (reorder_each > 0 && class_sent[c] >= reorder_each && class_reordered[c] == 0))) begin
       flight.insert(flight.size() - 1, pk);
       reordered++;
+      class_reordered[c]++;
     end else begin
       flight.push_back(pk);
     end
-    if (chance_ppm(dup_ppm)) begin
+    if (chance_ppm(dup_ppm) || (dup_each > 0 && class_sent[c] >= dup_each && class_dup[c] == 0)) begin
+      class_dup[c]++;
       hrm_tb_pkt copy = new();
       copy.b       = pk.b;
       copy.src     = pk.src;
@@ -1129,6 +1279,12 @@ class hrm_tb_net;
       flight.push_back(copy);
       duplicated++;
     end
+  endfunction
+
+  // Held ACKs become due now, in the order they were sent
+  function void release_acks();
+    ack_hold_until = 0;
+    foreach (held[k]) if (held[k].is_ack() && held[k].due > dst.cycle) held[k].due = dst.cycle;
   endfunction
 
   // ===========================================================================

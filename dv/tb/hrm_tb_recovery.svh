@@ -1,0 +1,530 @@
+// =============================================================================
+// hrm_tb_recovery.svh : cut links, resend walks and background release
+// =============================================================================
+
+class hrm_tb_recovery extends hrm_tb_perf;
+
+  function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
+    super.new(a, b);
+  endfunction
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  // Cycles after which no packet sent before now can still arrive
+  function longint unsigned link_settle();
+    longint unsigned late = (net[0].late_ppm > 0 || net[0].late_each > 0) ? net[0].late_max : 0;
+    return net[0].delay + net[0].jitter + late + 2000;
+  endfunction
+
+  task cut_links(bit on);
+    hrm_tb_log::info($sformatf("links %s", on ? "cut in both directions" : "restored"));
+    net[0].cut = on;
+    net[1].cut = on;
+  endtask
+
+  task teardown_pair(int unsigned e, hrm_tb_pair p);
+    model.on_teardown(e, p);
+    p.closing[e] = 1'b1;
+    regs[e].teardown(p.conn[e]);
+    model.close_push_bufs(e, p);
+    p.closing[e]   = 1'b0;
+    p.open[e]      = 1'b0;
+    p.closed_at[e] = vif[e].cycle;
+  endtask
+
+  // Open transactions of an end whose connections are going to reach their
+  // retry limit: that status becomes the only one left to them
+  function void expect_retry_limit(int unsigned e, ref hrm_tb_txn open[$], input hrm_tb_pair only = null);
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      if (t.ini_end != e || t.done || t.lost || t.bad || t.no_cpl) continue;
+      if (only != null && t.pair != only) continue;
+      t.relaxed = 1'b1;
+      t.extra_ok[hrm_pkg::CPL_RETRY_EXC] = 1'b1;
+      open.push_back(t);
+    end
+  endfunction
+
+  // Each transaction left open by the link cut ends with CPL_RETRY_EXC, and
+  // each of its connections queued one EVT_RETRY_LIMIT and nothing else
+  task check_retry_limit(int unsigned e, hrm_tb_txn open[$]);
+    bit [31:0] events[$];
+    int unsigned want[int unsigned];
+    int unsigned bad = 0;
+    foreach (open[k]) begin
+      hrm_tb_txn t = open[k];
+      want[t.conn] = 1;
+      if (t.done && t.status == hrm_pkg::CPL_RETRY_EXC) continue;
+      if (bad++ < 4) begin
+        hrm_tb_log::error($sformatf("%s: %s with status %0d, expected CPL_RETRY_EXC once its connection reached the retry limit",
+                                    t.name(), t.done ? "completed" : "never completed", t.status));
+      end
+    end
+    if (bad > 4) hrm_tb_log::error($sformatf("%0d transactions did not end with CPL_RETRY_EXC", bad));
+    drain_events(e, events);
+    foreach (events[k]) begin
+      int unsigned conn = events[k][27:14];
+      if (events[k][31:28] != hrm_pkg::EVT_RETRY_LIMIT || events[k][13:0] != 0 ||
+          !want.exists(conn) || want[conn] != 1) begin
+        hrm_tb_log::error($sformatf("end %0d: event %h, expected one EVT_RETRY_LIMIT for each connection with open transactions",
+                                    e, events[k]));
+        continue;
+      end
+      want[conn] = 2;
+    end
+    foreach (want[conn]) begin
+      if (want[conn] != 2) hrm_tb_log::error($sformatf("end %0d conn %0d: no EVT_RETRY_LIMIT", e, conn));
+    end
+    hrm_tb_log::info($sformatf("end %0d: %0d transactions ended with CPL_RETRY_EXC on %0d connections, %0d events",
+                               e, open.size() - bad, want.num(), events.size()));
+    events_seen[e] = mon.aborted[e];
+  endtask
+
+  // Waits for a moment at which a packet was just sent again, a TRSP_CIE
+  // answer has not yet completed its push, and a pull waits at a target ULP
+  task wait_in_flight(int unsigned limit);
+    longint unsigned retx_seen = 0;
+    longint unsigned retx_last = 0;
+    longint unsigned t0 = vif[0].cycle;
+    bit cie, pull;
+    forever begin
+      repeat (20) @(posedge vif[0].clk);
+      if (mon.retx[0] + mon.retx[1] != retx_seen) begin
+        retx_seen = mon.retx[0] + mon.retx[1];
+        retx_last = vif[0].cycle;
+      end
+      cie  = 1'b0;
+      pull = 1'b0;
+      foreach (model.all[k]) begin
+        hrm_tb_txn t = model.all[k];
+        if (!t.is_pull && !t.done && t.final_rsp == hrm_pkg::TRSP_CIE) cie = 1'b1;
+      end
+      for (int unsigned e = 0; e < 2; e++) begin
+        foreach (tgt[e].items[k]) if (tgt[e].items[k].txn.is_pull) pull = 1'b1;
+      end
+      if (cie && pull && retx_last + 200 >= vif[0].cycle) break;
+      if (vif[0].cycle > t0 + limit) begin
+        hrm_tb_log::error($sformatf("no moment with a resend, an open CIE and a held pull in %0d cycles, the case proves nothing",
+                                    limit));
+        return;
+      end
+    end
+    hrm_tb_log::info($sformatf("teardown with a resend %0d cycles ago, a TRSP_CIE push open and a pull at a target ULP",
+                               vif[0].cycle - retx_last));
+  endtask
+
+  // ===========================================================================
+  // Cut link
+  // ===========================================================================
+
+  // A pushes CUT_WINDOWS windows of 4 KB on every pair. Once a third of them
+  // are delivered, both links lose every packet until A has counted
+  // CUT_RTOS expiries per connection, or with CUT_PAST_LIMIT until every
+  // transaction of A has completed.
+  task t_cut_link();
+    bit          past_limit = hrm_tb_knob::get("CUT_PAST_LIMIT", 0);
+    int unsigned windows    = hrm_tb_knob::get("CUT_WINDOWS", 3);
+    int unsigned rtos       = hrm_tb_knob::get("CUT_RTOS", 3);
+    int unsigned len        = hrm_tb_knob::get("LEN", 4096);
+    int unsigned total      = 0;
+    int unsigned full       = 0;
+    longint unsigned rto0, rto, t_cut;
+    hrm_tb_txn   open[$];
+    bring_up();
+    make_pairs(conns);
+    setup_all();
+
+    foreach (pairs[k]) begin
+      for (int unsigned n = 0; n < windows * pairs[k].data_win; n++) ini[0].plan_one(pairs[k], 1'b0, len);
+      total += windows * pairs[k].data_win;
+    end
+    while (ini[0].pending() > 0 || model.delivered[1] < total / 3) @(posedge vif[0].clk);
+    regs[0].read_stat(hrm_pkg::ST_RTO, rto0);
+
+    // cut, and watch the resends once the packets already on the links are in
+    cut_links(1'b1);
+    t_cut = vif[0].cycle;
+    repeat (link_settle()) @(posedge vif[0].clk);
+    mon.walk_check = 1'b1;
+    if (past_limit) expect_retry_limit(0, open);
+
+    if (past_limit) begin
+      wait_done();
+      rto = 0;
+    end else begin
+      do begin
+        repeat (2000) @(posedge vif[0].clk);
+        regs[0].read_stat(hrm_pkg::ST_RTO, rto);
+      end while (rto - rto0 < rtos * pairs.size());
+    end
+    mon.walk_check = 1'b0;
+    foreach (pairs[k]) begin
+      if (seq_diff(mon.next_psn[0][pairs[k].id][0], mon.una[0][pairs[k].id][0]) == pairs[k].data_win) full++;
+    end
+    hrm_tb_log::info($sformatf("cut for %0d cycles: %0d of %0d windows full, %0d RTO expiries at A, %0d resends checked, up to %0d walks on one window",
+                               vif[0].cycle - t_cut, full, pairs.size(), rto - rto0, mon.walk_resends,
+                               mon.walk_most()));
+    if (full < pairs.size() / 2) begin
+      hrm_tb_log::error($sformatf("only %0d of %0d windows full during the cut, the case proves nothing",
+                                  full, pairs.size()));
+    end
+    if (mon.walk_most() < 2) begin
+      hrm_tb_log::error("no window was sent again twice during the cut, the case proves nothing");
+    end
+    cut_links(1'b0);
+
+    if (past_limit) begin
+      check_retry_limit(0, open);
+      expect_no_events(1);
+      fork
+        teardown_end(0, pairs.size());
+        teardown_end(1, pairs.size());
+      join
+      quiesce();
+      for (int unsigned e = 0; e < 2; e++) begin
+        check_free(e);
+        check_reclaim(e);
+      end
+      renew_pairs();
+      traffic(txns);
+    end else begin
+      wait_done();
+    end
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // NACKs during a walk
+  // ===========================================================================
+
+  // Ordered connections. A drops the first two copies of one push of the
+  // first pair, so the pushes after it draw NACK_OOS and the go-back walk
+  // draws another. Then B's receive sides start unsynchronized, and the
+  // pushes already on the link draw NACK_UNSYNC while A answers the first.
+  task t_walk_nacks();
+    int unsigned len = hrm_tb_knob::get("LEN", 4096);
+    hrm_tb_pair  p;
+    bring_up();
+    make_pairs(conns);
+    foreach (pairs[k]) pairs[k].ordered = 1'b1;
+    setup_all();
+
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      p = pairs[0];
+      if (phase == 0) net[0].drop_psn[mon.key(0, p, 0, seq_add(p.tx_data_psn[0], 1))] = 2;
+      foreach (pairs[k]) begin
+        for (int unsigned n = 0; n < pairs[k].data_win; n++) ini[0].plan_one(pairs[k], 1'b0, len);
+      end
+      wait_done();
+      quiesce();
+      if (phase == 1) break;
+      hrm_tb_log::info($sformatf("NACK_OOS: %0d received by A, %0d of them within %0d cycles of a resend",
+                                 net[1].class_sent[7], mon.nack_in_walk[0][3], mon.walk_gap));
+      if (mon.nack_in_walk[0][3] == 0) begin
+        hrm_tb_log::error("no NACK_OOS reached A during a resend, the case proves nothing");
+      end
+      fork
+        teardown_end(0, pairs.size());
+        teardown_end(1, pairs.size());
+      join
+      quiesce();
+      unsync_end = 2;
+      renew_pairs();
+      unsync_end = 0;
+    end
+    hrm_tb_log::info($sformatf("NACK_UNSYNC: %0d received by A, %0d of them within %0d cycles of a resend",
+                               mon.unsync_nacks[0], mon.nack_in_walk[0][5], mon.walk_gap));
+    if (mon.nack_in_walk[0][5] == 0) begin
+      hrm_tb_log::error("no NACK_UNSYNC reached A during a resend, the case proves nothing");
+    end
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Late ACKs during a walk
+  // ===========================================================================
+
+  // Every ACK from B is held while A pushes windows of 4 KB on every pair,
+  // until A's RTO has started sending the first pair's window again. The
+  // held ACKs then arrive together and move the bases past the resends
+  // while the walks go on, and the pushes that follow reuse the freed
+  // descriptors.
+  task t_late_acks();
+    int unsigned len  = hrm_tb_knob::get("LEN", 4096);
+    int unsigned more = hrm_tb_knob::get("MORE_WINDOWS", 2);
+    longint unsigned walk_ran = hrm_tb_knob::get64("WALK_RAN", 1500);
+    longint unsigned t_retx;
+    hrm_tb_pair  p;
+    bring_up();
+    make_pairs(conns);
+    setup_all();
+    p = pairs[0];
+
+    net[1].ack_hold_until = 64'hFFFF_FFFF_FFFF_FFFF;
+    foreach (pairs[k]) begin
+      for (int unsigned n = 0; n < pairs[k].data_win; n++) ini[0].plan_one(pairs[k], 1'b0, len);
+    end
+    while (!mon.retx_pair[0].exists(p.id)) @(posedge vif[0].clk);
+    t_retx = vif[0].cycle;
+    repeat (walk_ran) @(posedge vif[0].clk);
+    hrm_tb_log::info($sformatf("A first sent again at cycle %0d, %0d ACKs held, released at %0d",
+                               t_retx, net[1].held.size(), vif[0].cycle));
+    net[1].release_acks();
+
+    // pushes that take the freed descriptors while the walks go on
+    for (int unsigned r = 0; r < more; r++) begin
+      foreach (pairs[k]) begin
+        for (int unsigned n = 0; n < pairs[k].data_win; n++) ini[0].plan_one(pairs[k], 1'b0, len);
+      end
+    end
+    wait_done();
+    quiesce();
+    hrm_tb_log::info($sformatf("%0d ACKs reached A within %0d cycles of a resend and moved a base past it",
+                               mon.ack_past_walk[0], mon.walk_gap));
+    if (mon.ack_past_walk[0] == 0) begin
+      hrm_tb_log::error("no ACK moved a base past a resend under way, the case proves nothing");
+    end
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // RTO on a refused window
+  // ===========================================================================
+
+  // B's ULP refuses every push of the first pair for HOLD_CYCLES while A
+  // fills its window with 4 KB pushes and B pulls from A on the same pair.
+  // The first push is dropped twice, so it can only come back through the
+  // RTO, which must resend it alone and never the exempt packets from the
+  // kept one on (checked by the wire monitor). B's pulls still complete.
+  task t_refused_rto();
+    longint unsigned hold = hrm_tb_knob::get64("HOLD_CYCLES", 60000);
+    int unsigned pulls = hrm_tb_knob::get("STORAGE_PULLS", 16);
+    int unsigned len   = hrm_tb_knob::get("LEN", 4096);
+    longint unsigned hold_end, first_psn, sk, rto;
+    int unsigned copies;
+    hrm_tb_pair p;
+    bring_up();
+    make_pairs(1);
+    setup_all();
+    p = pairs[0];
+
+    first_psn = p.tx_data_psn[0];
+    net[0].drop_psn[mon.key(0, p, 0, first_psn)] = 2;
+    tgt[1].rnr_only_conn = p.conn[1];
+    tgt[1].rnr_until     = vif[0].cycle + hold;
+    hold_end             = tgt[1].rnr_until;
+    for (int unsigned k = 0; k < p.data_win; k++) ini[0].plan_one(p, 1'b0, len);
+    while (mon.refusal_nacks[0] == 0 && vif[0].cycle < hold_end) @(posedge vif[0].clk);
+    for (int unsigned k = 0; k < pulls; k++) ini[1].plan_one(p, 1'b1, len);
+    while (vif[0].cycle < hold_end) @(posedge vif[0].clk);
+
+    regs[0].read_stat(hrm_pkg::ST_RTO, rto);
+    sk = mon.key(0, p, 0, first_psn);
+    copies = mon.sent.exists(sk) ? mon.sent[sk].size() : 0;
+    hrm_tb_log::info($sformatf("during the refusals: %0d RTO expiries at A, psn %06h sent %0d times, %0d NACKs refused the window, %0d of B's pulls open",
+                               rto, first_psn, copies, mon.refusal_nacks[0], model.open_pull[1]));
+    if (rto == 0 || copies < 3) begin
+      hrm_tb_log::error("the dropped push was not sent again by an RTO during the refusals, the case proves nothing");
+    end
+    if (model.open_pull[1] != 0) begin
+      hrm_tb_log::error($sformatf("%0d of B's pulls still open when the refusals ended", model.open_pull[1]));
+    end
+    wait_done();
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Background release under ACKs at header rate
+  // ===========================================================================
+
+  // B holds BUSY_PUSHES pushes on its first connection, a window of them
+  // sent to a silent A and the rest queued. The injector plays A and answers
+  // B's pushes on the other connections with BACKs at header rate. During
+  // that stream the busy connection is torn down (DRAIN_BY teardown) or
+  // reaches its retry limit (DRAIN_BY retry), and rx_tready_o of B may stay
+  // low for at most RX_LOW_MAX cycles at a time.
+  task t_drain();
+    string       how      = hrm_tb_knob::get_str("DRAIN_BY", "teardown");
+    int unsigned busy_n   = hrm_tb_knob::get("BUSY_PUSHES", 3000);
+    int unsigned npkt     = hrm_tb_knob::get("PKTS", 1000);
+    longint unsigned low_max = hrm_tb_knob::get64("RX_LOW_MAX", 64);
+    longint unsigned rto  = ns_to_cycles(hrm_tb_knob::get("REG_RTO_MIN", 20000));
+    hrm_tb_pair  busy;
+    hrm_tb_pkt   todo[int unsigned][$];
+    hrm_tb_txn   open[$];
+    int unsigned ids[$];
+    int unsigned count[int unsigned];
+    int unsigned sent_before;
+    longint unsigned t_start, t_end, t_drain, low_run, low_most, low_total, last_retx, first_close;
+    bit          retry = (how == "retry");
+
+    bring_up();
+    make_pairs(conns + 1);
+    setup_end(1);
+    mon.enabled        = 1'b0;
+    net[0].inject_mode = 1'b1;
+    net[1].sink_only   = 1'b1;
+    net[1].keep        = 1'b1;
+    busy = pairs[0];
+    ini[1].active.delete();
+    foreach (pairs[k]) ini[1].active.push_back(pairs[k]);
+
+    // the busy connection's pushes, all taken by B
+    for (int unsigned k = 0; k < busy_n; k++) ini[1].plan_one(busy, 1'b0, 0);
+    while (ini[1].pending() > 0) @(posedge vif[0].clk);
+    repeat (2000) @(posedge vif[0].clk);
+
+    // with the retry limit, wait for the end of the first walk of the busy
+    // connection, after which its next expiry is its last
+    if (retry) begin
+      last_retx = 0;
+      while (last_retx == 0 || vif[0].cycle < last_retx + 500) begin
+        @(posedge vif[0].clk);
+        if (net[1].kept.size() > 0 && net[1].kept[$].f_retx() &&
+            net[1].kept[$].dst_index() == busy.conn[0]) begin
+          last_retx = net[1].kept[$].t_last;
+        end
+      end
+    end
+
+    // pushes on the other connections, each left for a BACK
+    sent_before = net[1].kept.size();
+    for (int unsigned k = 0; k < npkt; k++) begin
+      hrm_tb_pair p;
+      do p = pairs[rnd(1, pairs.size() - 1)];
+      while (count.exists(p.id) && count[p.id] + 1 >= p.data_win);
+      count[p.id] = count.exists(p.id) ? count[p.id] + 1 : 1;
+      ini[1].plan_one(p, 1'b0, 0);
+    end
+    begin
+      int unsigned still = 0;
+      int unsigned got = 0;
+      while (got < npkt && still < 20000) begin
+        int unsigned now_got = 0;
+        @(posedge vif[0].clk);
+        for (int unsigned k = sent_before; k < net[1].kept.size(); k++) begin
+          if (!net[1].kept[k].f_retx() && net[1].kept[k].dst_index() != busy.conn[0]) now_got++;
+        end
+        still = (now_got == got) ? still + 1 : 0;
+        got   = now_got;
+      end
+      if (got != npkt) begin
+        hrm_tb_log::error($sformatf("B sent %0d of %0d pushes to be answered", got, npkt));
+        return;
+      end
+    end
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      if (t.ini_end != 1 || t.bad || t.pair == busy) continue;
+      t.final_rsp = hrm_pkg::TRSP_ACCEPT;
+      t.answered  = 1'b1;
+    end
+    for (int unsigned k = sent_before; k < net[1].kept.size(); k++) begin
+      hrm_tb_pkt  sent = net[1].kept[k];
+      hrm_tb_pair p;
+      hrm_tb_pkt  pk;
+      if (!sent.is_data_pkt() || sent.f_retx() || sent.dst_index() == busy.conn[0]) continue;
+      p  = model.pairs[model.pair_of[0][sent.dst_index()]];
+      pk = blank(0, 32);
+      put_cid(pk, p, 1);
+      pk.b[4] = 8'h05;
+      put(pk, 6, 3, p.tx_pdata_psn[1]);
+      put(pk, 9, 3, seq_add(sent.psn(), 1));
+      put(pk, 13, 3, p.tx_req_psn[1]);
+      put(pk, 16, 8, sent.t1());
+      put(pk, 25, 3, sent.psn());
+      if (!todo.exists(p.id)) ids.push_back(p.id);
+      todo[p.id].push_back(pk);
+    end
+
+    // the stream starts shortly before the busy connection goes
+    if (retry) begin
+      longint unsigned due = last_retx + 2 * rto + model.timer_slack();
+      expect_retry_limit(1, open, busy);
+      while (vif[0].cycle + 400 < due) @(posedge vif[0].clk);
+    end else begin
+      foreach (model.all[k]) if (model.all[k].pair == busy && !model.all[k].done) open.push_back(model.all[k]);
+    end
+    while (ids.size() > 0) begin
+      int unsigned j = rnd(0, ids.size() - 1);
+      net[0].inject.push_back(todo[ids[j]].pop_front());
+      if (todo[ids[j]].size() == 0) ids.delete(j);
+    end
+    t_start   = vif[0].cycle;
+    t_drain   = 0;
+    low_run   = 0;
+    low_most  = 0;
+    low_total = 0;
+    fork
+      begin
+        if (!retry) begin
+          repeat (400) @(posedge vif[0].clk);
+          t_drain = vif[0].cycle;
+          teardown_pair(1, busy);
+        end
+      end
+      begin
+        while (net[0].rx_first_beats.size() < npkt && vif[0].cycle < t_start + 40 * npkt) begin
+          @(posedge vif[1].clk);
+          if (vif[1].rx_tvalid && !vif[1].rx_tready) begin
+            low_run++;
+            low_total++;
+            if (low_run > low_most) low_most = low_run;
+          end else begin
+            low_run = 0;
+          end
+        end
+        t_end = vif[0].cycle;
+      end
+    join
+    if (retry) t_drain = t_start + 400;
+
+    first_close = 64'hFFFF_FFFF_FFFF_FFFF;
+    foreach (open[k]) begin
+      if (open[k].cpl_presented && open[k].t_cpl_shown < first_close) first_close = open[k].t_cpl_shown;
+    end
+    $display("MEASURED %0d BACKs at B in %0d cycles during the %s of a connection with %0d pushes (first closed at cycle %0d, stream %0d to %0d), rx_tready low with a beat waiting for %0d cycles at most (bound %0d) and %0d in all",
+             net[0].rx_first_beats.size(), t_end - t_start, retry ? "retry limit" : "teardown",
+             busy_n, first_close, t_start, t_end, low_most, low_max, low_total);
+    if (net[0].rx_first_beats.size() < npkt) begin
+      hrm_tb_log::error($sformatf("%0d of %0d BACKs taken by B", net[0].rx_first_beats.size(), npkt));
+    end
+    if (first_close >= t_end) begin
+      hrm_tb_log::error("no transaction of the busy connection ended during the stream, the case proves nothing");
+    end
+    if (low_most > low_max) begin
+      hrm_tb_log::error($sformatf("rx_tready low for %0d cycles with a BACK waiting, bound %0d", low_most,
+                                  low_max));
+    end
+
+    // everything of the busy connection ends, the others with CPL_OK
+    wait_done();
+    if (retry) begin
+      check_retry_limit(1, open);
+    end else begin
+      foreach (open[k]) begin
+        if (open[k].status != hrm_pkg::CPL_CLOSED && !(open[k].status == hrm_pkg::CPL_OK && open[k].final_rsp >= 0)) begin
+          hrm_tb_log::error($sformatf("%s ended with status %0d at the teardown", open[k].name(),
+                                      open[k].status));
+          break;
+        end
+      end
+    end
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      if (t.ini_end == 1 && t.pair != busy && t.done && t.status != hrm_pkg::CPL_OK) begin
+        hrm_tb_log::error($sformatf("%s completed with status %0d", t.name(), t.status));
+        break;
+      end
+    end
+    model.final_check();
+    repeat (4000) @(posedge vif[0].clk);
+    check_free(1);
+    check_reclaim(1);
+  endtask
+
+endclass
