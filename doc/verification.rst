@@ -269,6 +269,16 @@ An ACK echoes a real packet                    With ECHO_STRICT set, echo_psn an
 Flow label constant within a packet, and the   Network link and wire monitor (control packets    4.5, 6.5
 connection's label or its repath steps         in ack_flow_label only). With LABEL_FIXED set,
                                                the label of SETUP only.
+Resends in PSN order, and in RSN order on an   Wire monitor, while a case has cut both links and 6.4, 9.5
+ordered connection                             no ACK can reach the sender: within a window each
+                                               resent PSN, and on an ordered connection each
+                                               resent request or push RSN, is above the one
+                                               resent before, or equal to the first one resent
+                                               during the cut, where every walk starts. The
+                                               newest packet of a window (a probe) is exempt.
+No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
+                                               later than that many cycles after the ACK that
+                                               moved its window's base past it.
 =============================================  ================================================  =========
 
 3.2 Transactions
@@ -300,6 +310,18 @@ A push arriving at a CIE record draws NACK_CIE     With CIE_RECORD set, one NACK
                                                    per arrival of the PSN before its fill
 No descriptor leak                                 REG_STATUS free equals POOL at rest and after
                                                    teardown
+Every resource back at its reset level             Once every connection is torn down at the end
+                                                   of a case, REG_STATUS.free and the resource
+                                                   levels of section 12.8 (timer objects, RNR
+                                                   slots, push slots, CIE records, push-slot
+                                                   credits, target-class and pull-data-class
+                                                   buffer space) are polled every 1,000 cycles
+                                                   until they read their reset values, for at most
+                                                   the longest timer delay in use plus two ticks
+                                                   (RECLAIM_WAIT_NS overrides it). The check is
+                                                   compiled only with the define HRM_TB_RECLAIM.
+                                                   Without it every end prints that the levels
+                                                   were not read.
 No unexpected error event                          EVT_HOST_READ, one per aborted packet,
                                                    EVT_SEC_ERR, one per rejected packet, and
                                                    EVT_STALE_GEN, one per packet of another
@@ -327,7 +349,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 (``traffic``, ``regs``, ``reg_reset``, ``reset_first``, ``reset_alone``,
 ``reset_mid``, ``reset_unsync``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
-``perf_rue``, ``perf_loss``). ``+TRACE_CONN=n`` prints every packet of the
+``perf_rue``, ``perf_loss``, ``cut_link``, ``walk_nacks``, ``late_acks``,
+``refused_rto``, ``drain``). ``+TRACE_CONN=n`` prints every packet of the
 pair whose A index is n (65535 for all), for debugging a hang.
 
 Cases whose subject is not congestion control set REG_RUE_CWND_MIN to one
@@ -601,6 +624,13 @@ lossy_mix_s1             Small build, seed 1101. Pushes and pulls on eight conne
                          RESYNC. RX_STALL_LIMIT is 100,000 cycles.
 lossy_mix_s2             The same in the large build, seed 2202, with half of the requests pulls.
 lossy_mix_s3             The same as lossy_mix_s1 in the sweep build, seed 3303.
+lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the third packet of every
+                         class duplicated and reordered and the fourth held back, or the next
+                         one that can be. The case also fails unless every class was
+                         duplicated, reordered and delayed on one of the links.
+lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252.
+lossy_mix_s6             lossy_mix_s4 at seed 6363.
+lossy_mix_s7             lossy_mix_s5 at seed 7474.
 lossy_cwnd               Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without
                          resynchronization or host-read errors, data_win 32 and cwnd held at 8
                          packets by REG_RUE_CWND_MIN and REG_RUE_CWND_MAX: each data window is
@@ -612,6 +642,69 @@ In every case of this section the scoreboard checks each outcome against the
 reference model, every transaction completes exactly once, the wire monitor
 checks that no new packet lies beyond its request or data window, and the data
 windows must keep moving while pull requests stall (section 3).
+
+5.7 Resend walks, teardown and release
+--------------------------------------
+
+The cases below load the whole-window resends, the retry limit and teardown of
+busy connections. Each ends with the reclamation check of section 3.2, which
+the drain cases make at B alone because A is never set up there. They are
+listed below.
+
+==================  ================================================================================
+Case                Covers
+==================  ================================================================================
+cut_link            Sweep build with POOL 4,096, DATA_W 1,024 and MTU 4,224, 64 connections, half
+                    of them ordered, data_win 8, A pushes three windows of 4 KB on each. Once a third are delivered both links lose every
+                    packet until A has counted three RTO expiries per connection (REG_RTO_MIN 10
+                    us, below the retry limit of 8), then the links are restored. Every
+                    transaction completes once with CPL_OK, and the resends during the cut keep
+                    PSN and RSN order (section 3.1). The case fails unless half of the windows were
+                    full during the cut and one window was sent again at least twice.
+cut_link_retry      cut_link with REG_RETRY_LIMIT 2 and the links cut until every transaction of A
+                    has completed. Each one open at the cut completes with CPL_RETRY_EXC and each
+                    connection queues exactly one EVT_RETRY_LIMIT. Teardown at both ends, the
+                    reclamation check, SETUP again and traffic follow.
+walk_nacks          Small build, four ordered connections, data_win 32, 4 KB pushes from A. The
+                    second push of the first connection is dropped twice, so the go-back walk
+                    after NACK_OOS draws another NACK_OOS (REG_OOS_IVL 1 us). After teardown, B's
+                    receive sides are set up unsynchronized and the pushes on the link draw
+                    NACK_UNSYNC while A answers the first. The case fails unless a NACK_OOS and a
+                    NACK_UNSYNC each reached A within 500 cycles of one of its resends.
+late_acks           Small build, two connections, data_win 32, 4 KB pushes from A while the link
+                    holds every ACK from B. 1,500 cycles after A's RTO has started sending the
+                    first window again, the held ACKs are let through and move the bases past the
+                    resends, and two more windows per connection take the freed descriptors. No
+                    PSN is sent again later than 1,500 cycles after the ACK that moved the base
+                    past it. The case fails unless an ACK moved a base past a resend that left
+                    within 500 cycles before it.
+refused_rto         Small build, one connection, data_win 32. B's ULP refuses every push for
+                    60,000 cycles with a delay of 40 us, while A sends a window of 4 KB pushes and
+                    B pulls 16 times 4 KB on the same connection. The first push is dropped twice,
+                    so only the RTO (10 us) can send it again. No packet from the kept one on
+                    leaves again before the refusal delay ends (section 3.1), and B's pulls
+                    complete during the refusals. The case fails unless A counted an RTO expiry
+                    and the first push left at least three times during the refusals.
+drain_teardown      Sweep build with NUM_CONN 128, POOL 4,096 and DATA_W 1,024, which keeps the
+                    init sweep short. B holds 3,000 zero-length pushes on one connection, a window of
+                    them sent to a silent A and the rest queued, and the injector plays A and
+                    answers 1,000 pushes of B on 64 other connections with BACKs back to back.
+                    400 cycles into that stream the busy connection is torn down at B. With a
+                    BACK waiting, ``rx_tready_o`` of B is low for at most 64 cycles at a time.
+                    The busy connection's transactions complete with CPL_CLOSED, the others with
+                    CPL_OK. The case fails unless the busy connection's records were presented
+                    in part while the stream ran.
+drain_retry         drain_teardown with the busy connection reaching its retry limit (REG_RETRY_LIMIT
+                    1, REG_RTO_MIN 20 us) instead: the stream starts 400 cycles before its second
+                    expiry is due, its transactions complete with CPL_RETRY_EXC and it queues one
+                    EVT_RETRY_LIMIT.
+teardown_in_flight  teardown_busy with 2% drop on both links, REG_RTO_MIN of 5 us, ordered and
+                    unordered connections, 20% of answers TRSP_CIE and answers held up to 3,000
+                    cycles. The teardown waits for a cycle in which a packet was sent again within
+                    the last 200 cycles, a push answered with TRSP_CIE has not completed, and a
+                    pull waits at a target ULP. The reclamation check runs before the connections
+                    are set up again and at the end.
+==================  ================================================================================
 
 6 Measurements
 ==============
@@ -775,6 +868,18 @@ DR-19  perf_rue_release                            Rate-update result within 100
                                                    that releases 100 or more descriptors.
 DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
        perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
+DR-21  cut_link, cut_link_retry, lossy_mix_s1 to    Whole windows sent again after RTO expiries and
+       lossy_mix_s7                                NACK_UNSYNC with every transaction complete, no
+                                                   hang.
+DR-24  walk_nacks                                  A second NACK_OOS and a NACK_UNSYNC during a walk,
+                                                   every connection served to the end.
+DR-25  late_acks                                   ACKs that move the base past a walk under way, no
+                                                   resend below the base, freed descriptors reused.
+DR-26  refused_rto, cut_link                       No exempt packet sent again by an RTO, PULL_DATA
+                                                   leaves during a walk, RSN order of ordered
+                                                   resends.
+DR-28  drain_teardown, drain_retry,                ``rx_tready_o`` low at most 64 cycles while a busy
+       teardown_in_flight                          connection is released, resources reclaimed.
 SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
                                                    read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.

@@ -152,7 +152,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
 
     if (past_limit) begin
       wait_done();
-      rto = 0;
+      regs[0].read_stat(hrm_pkg::ST_RTO, rto);
     end else begin
       do begin
         repeat (2000) @(posedge vif[0].clk);
@@ -359,7 +359,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
     int unsigned ids[$];
     int unsigned count[int unsigned];
     int unsigned sent_before;
-    longint unsigned t_start, t_end, t_drain, low_run, low_most, low_total, last_retx, first_close;
+    longint unsigned t_start, t_end, low_run, low_most, low_total, last_retx, first_close, last_close;
     bit          retry = (how == "retry");
 
     bring_up();
@@ -455,7 +455,6 @@ class hrm_tb_recovery extends hrm_tb_perf;
       if (todo[ids[j]].size() == 0) ids.delete(j);
     end
     t_start   = vif[0].cycle;
-    t_drain   = 0;
     low_run   = 0;
     low_most  = 0;
     low_total = 0;
@@ -463,7 +462,6 @@ class hrm_tb_recovery extends hrm_tb_perf;
       begin
         if (!retry) begin
           repeat (400) @(posedge vif[0].clk);
-          t_drain = vif[0].cycle;
           teardown_pair(1, busy);
         end
       end
@@ -481,20 +479,22 @@ class hrm_tb_recovery extends hrm_tb_perf;
         t_end = vif[0].cycle;
       end
     join
-    if (retry) t_drain = t_start + 400;
 
     first_close = 64'hFFFF_FFFF_FFFF_FFFF;
+    last_close  = 0;
     foreach (open[k]) begin
-      if (open[k].cpl_presented && open[k].t_cpl_shown < first_close) first_close = open[k].t_cpl_shown;
+      if (!open[k].cpl_presented) continue;
+      if (open[k].t_cpl_shown < first_close) first_close = open[k].t_cpl_shown;
+      if (open[k].t_cpl_shown > last_close) last_close = open[k].t_cpl_shown;
     end
-    $display("MEASURED %0d BACKs at B in %0d cycles during the %s of a connection with %0d pushes (first closed at cycle %0d, stream %0d to %0d), rx_tready low with a beat waiting for %0d cycles at most (bound %0d) and %0d in all",
+    $display("MEASURED %0d BACKs at B in %0d cycles during the %s of a connection with %0d pushes (records presented from cycle %0d to %0d, stream %0d to %0d), rx_tready low with a BACK waiting for %0d cycles at most (bound %0d) and %0d in all",
              net[0].rx_first_beats.size(), t_end - t_start, retry ? "retry limit" : "teardown",
-             busy_n, first_close, t_start, t_end, low_most, low_max, low_total);
+             busy_n, first_close, last_close, t_start, t_end, low_most, low_max, low_total);
     if (net[0].rx_first_beats.size() < npkt) begin
       hrm_tb_log::error($sformatf("%0d of %0d BACKs taken by B", net[0].rx_first_beats.size(), npkt));
     end
-    if (first_close >= t_end) begin
-      hrm_tb_log::error("no transaction of the busy connection ended during the stream, the case proves nothing");
+    if (first_close >= t_end || last_close <= t_start) begin
+      hrm_tb_log::error("the busy connection's records were not presented during the stream, the case proves nothing");
     end
     if (low_most > low_max) begin
       hrm_tb_log::error($sformatf("rx_tready low for %0d cycles with a BACK waiting, bound %0d", low_most,
