@@ -82,8 +82,11 @@ Network link              Paces each direction at line rate (400, 200 or 100 Gb/
                           duplicate packets. It can also hold a share of packets back for up to
                           NET_LATE_MAX cycles while later packets pass them, drop the first packets
                           of one type (and NACK kind), drop the n-th packet of every class on each
-                          link, hold one ACK back while later packets pass it, and mark a duplicate
-                          copy as rejected. The classes are the five packet types other than
+                          link, and duplicate, reorder and hold back the first packet of every class
+                          from the n-th on that it can. It can hold one ACK back while later
+                          packets pass it, hold every ACK until a case lets them through, drop the
+                          next copies of one PSN, lose every packet while a case has cut the link,
+                          and mark a duplicate copy as rejected. The classes are the five packet types other than
                           RESYNC, the five NACK kinds and the filling and full RESYNC. Each knob
                           has its own plusarg, and the seed is fixed (RAND_SEED where a case sets
                           its own).
@@ -628,7 +631,8 @@ lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the third p
                          class duplicated and reordered and the fourth held back, or the next
                          one that can be. The case also fails unless every class was
                          duplicated, reordered and delayed on one of the links.
-lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252.
+lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252, with 200 transactions per
+                         end and a watchdog of 600,000 cycles.
 lossy_mix_s6             lossy_mix_s4 at seed 6363.
 lossy_mix_s7             lossy_mix_s5 at seed 7474.
 lossy_cwnd               Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without

@@ -326,8 +326,11 @@ class hrm_tb_recovery extends hrm_tb_perf;
     copies = mon.sent.exists(sk) ? mon.sent[sk].size() : 0;
     hrm_tb_log::info($sformatf("during the refusals: %0d RTO expiries at A, psn %06h sent %0d times, %0d NACKs refused the window, %0d of B's pulls open",
                                rto, first_psn, copies, mon.refusal_nacks[0], model.open_pull[1]));
-    if (rto == 0 || copies < 3) begin
-      hrm_tb_log::error("the dropped push was not sent again by an RTO during the refusals, the case proves nothing");
+    // Nothing advances a base, so expiries come at REG_RTO_MIN and then twice
+    // that, and each sends the push below the kept packet again
+    if (rto < 2 || copies < 3) begin
+      hrm_tb_log::error($sformatf("psn %06h, outstanding below the kept packet, sent %0d times in %0d cycles of refusals with %0d RTO expiries, expected a copy at each of the first two",
+                                  first_psn, copies, hold, rto));
     end
     if (model.open_pull[1] != 0) begin
       hrm_tb_log::error($sformatf("%0d of B's pulls still open when the refusals ended", model.open_pull[1]));
