@@ -692,16 +692,17 @@ refused_rto         Small build, one connection, data_win 32. B's ULP refuses ev
 drain_teardown      Sweep build with NUM_CONN 128, POOL 4,096 and DATA_W 1,024, which keeps the
                     init sweep short. B holds 3,000 zero-length pushes on one connection, a window of
                     them sent to a silent A and the rest queued, and the injector plays A and
-                    answers 1,000 pushes of B on 64 other connections with BACKs back to back.
-                    400 cycles into that stream the busy connection is torn down at B. With a
+                    answers 1,000 pushes of B on 64 other connections with BACKs back to back,
+                    followed by seven copies of them, which change nothing but keep the stream
+                    going. 400 cycles into that stream the busy connection is torn down at B. With a
                     BACK waiting, ``rx_tready_o`` of B is low for at most 64 cycles at a time.
                     The busy connection's transactions complete with CPL_CLOSED, the others with
-                    CPL_OK. The case fails unless the busy connection's records were presented
-                    in part while the stream ran.
+                    CPL_OK. The case fails unless the first of the busy connection's records was
+                    presented while the stream ran.
 drain_retry         drain_teardown with the busy connection reaching its retry limit (REG_RETRY_LIMIT
-                    1, REG_RTO_MIN 20 us) instead: the stream starts 400 cycles before its second
-                    expiry is due, its transactions complete with CPL_RETRY_EXC and it queues one
-                    EVT_RETRY_LIMIT.
+                    1, REG_RTO_MIN 20 us) instead: the stream starts 1,000 cycles before its
+                    second expiry is due, its transactions complete with CPL_RETRY_EXC and it
+                    queues one EVT_RETRY_LIMIT.
 teardown_in_flight  teardown_busy with 2% drop on both links, REG_RTO_MIN of 5 us, ordered and
                     unordered connections, 20% of answers TRSP_CIE and answers held up to 3,000
                     cycles. The teardown waits for a cycle in which a packet was sent again within

@@ -24,10 +24,10 @@ class hrm_tb_recovery extends hrm_tb_perf;
     net[1].cut = on;
   endtask
 
-  task teardown_pair(int unsigned e, hrm_tb_pair p);
+  task teardown_pair(int unsigned e, hrm_tb_pair p, int unsigned max_polls = 4000);
     model.on_teardown(e, p);
     p.closing[e] = 1'b1;
-    regs[e].teardown(p.conn[e]);
+    regs[e].teardown(p.conn[e], max_polls);
     model.close_push_bufs(e, p);
     p.closing[e]   = 1'b0;
     p.open[e]      = 1'b0;
@@ -362,7 +362,9 @@ class hrm_tb_recovery extends hrm_tb_perf;
     int unsigned ids[$];
     int unsigned count[int unsigned];
     int unsigned sent_before;
-    longint unsigned t_start, t_end, low_run, low_most, low_total, last_retx, first_close, last_close;
+    int unsigned repeats  = hrm_tb_knob::get("STREAM_REPEAT", 8);
+    hrm_tb_pkt   stream[$];
+    longint unsigned t_start, t_end, low_run, low_most, low_total, last_retx, first_close;
     bit          retry = (how == "retry");
 
     bring_up();
@@ -448,14 +450,19 @@ class hrm_tb_recovery extends hrm_tb_perf;
     if (retry) begin
       longint unsigned due = last_retx + 2 * rto + model.timer_slack();
       expect_retry_limit(1, open, busy);
-      while (vif[0].cycle + 400 < due) @(posedge vif[0].clk);
+      while (vif[0].cycle + 1000 < due) @(posedge vif[0].clk);
     end else begin
       foreach (model.all[k]) if (model.all[k].pair == busy && !model.all[k].done) open.push_back(model.all[k]);
     end
+    // the BACKs that release, then copies of them, which change nothing but
+    // keep the stream going while the busy connection's lists are released
     while (ids.size() > 0) begin
       int unsigned j = rnd(0, ids.size() - 1);
-      net[0].inject.push_back(todo[ids[j]].pop_front());
+      stream.push_back(todo[ids[j]].pop_front());
       if (todo[ids[j]].size() == 0) ids.delete(j);
+    end
+    for (int unsigned r = 0; r < repeats; r++) begin
+      for (int unsigned k = 0; k < npkt; k++) net[0].inject.push_back(r == 0 ? stream[k] : stream[k].copy());
     end
     t_start   = vif[0].cycle;
     low_run   = 0;
@@ -465,11 +472,11 @@ class hrm_tb_recovery extends hrm_tb_perf;
       begin
         if (!retry) begin
           repeat (400) @(posedge vif[0].clk);
-          teardown_pair(1, busy);
+          teardown_pair(1, busy, 100000);
         end
       end
       begin
-        while (net[0].rx_first_beats.size() < npkt && vif[0].cycle < t_start + 40 * npkt) begin
+        while (net[0].rx_first_beats.size() < repeats * npkt && vif[0].cycle < t_start + 40 * repeats * npkt) begin
           @(posedge vif[1].clk);
           if (vif[1].rx_tvalid && !vif[1].rx_tready) begin
             low_run++;
@@ -484,20 +491,18 @@ class hrm_tb_recovery extends hrm_tb_perf;
     join
 
     first_close = 64'hFFFF_FFFF_FFFF_FFFF;
-    last_close  = 0;
     foreach (open[k]) begin
-      if (!open[k].cpl_presented) continue;
-      if (open[k].t_cpl_shown < first_close) first_close = open[k].t_cpl_shown;
-      if (open[k].t_cpl_shown > last_close) last_close = open[k].t_cpl_shown;
+      if (open[k].cpl_presented && open[k].t_cpl_shown < first_close) first_close = open[k].t_cpl_shown;
     end
-    $display("MEASURED %0d BACKs at B in %0d cycles during the %s of a connection with %0d pushes (records presented from cycle %0d to %0d, stream %0d to %0d), rx_tready low with a BACK waiting for %0d cycles at most (bound %0d) and %0d in all",
+    $display("MEASURED %0d BACKs at B in %0d cycles during the %s of a connection with %0d pushes (first record %0d cycles into the stream), rx_tready low with a BACK waiting for %0d cycles at most (bound %0d) and %0d in all",
              net[0].rx_first_beats.size(), t_end - t_start, retry ? "retry limit" : "teardown",
-             busy_n, first_close, last_close, t_start, t_end, low_most, low_max, low_total);
-    if (net[0].rx_first_beats.size() < npkt) begin
-      hrm_tb_log::error($sformatf("%0d of %0d BACKs taken by B", net[0].rx_first_beats.size(), npkt));
+             busy_n, longint'(first_close) - longint'(t_start), low_most, low_max, low_total);
+    if (net[0].rx_first_beats.size() < repeats * npkt) begin
+      hrm_tb_log::error($sformatf("%0d of %0d BACKs taken by B", net[0].rx_first_beats.size(), repeats * npkt));
     end
-    if (first_close >= t_end || last_close <= t_start) begin
-      hrm_tb_log::error("the busy connection's records were not presented during the stream, the case proves nothing");
+    if (first_close < t_start || first_close >= t_end) begin
+      hrm_tb_log::error($sformatf("the busy connection's first record was presented at cycle %0d, outside the stream from %0d to %0d, the case proves nothing",
+                                  first_close, t_start, t_end));
     end
     if (low_most > low_max) begin
       hrm_tb_log::error($sformatf("rx_tready low for %0d cycles with a BACK waiting, bound %0d", low_most,

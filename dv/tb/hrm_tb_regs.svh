@@ -172,10 +172,10 @@ class hrm_tb_regs;
     end
   endtask
 
-  task teardown(int unsigned conn);
+  task teardown(int unsigned conn, int unsigned max_polls = 4000);
     bit [31:0] status;
     write(hrm_pkg::REG_CMD_ARG0, {18'b0, 14'(conn)});
-    command(hrm_pkg::CMD_TEARDOWN, status);
+    command(hrm_pkg::CMD_TEARDOWN, status, max_polls);
     if (status[CS_ERROR]) begin
       hrm_tb_log::error($sformatf("end %0d: TEARDOWN of conn %0d rejected (status %h)", end_id,
                                   conn, status));
