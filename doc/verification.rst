@@ -321,10 +321,15 @@ Every resource back at its reset level             Once every connection is torn
                                                    buffer space) are polled every 1,000 cycles
                                                    until they read their reset values, for at most
                                                    the longest timer delay in use plus two ticks
-                                                   (RECLAIM_WAIT_NS overrides it). The check is
-                                                   compiled only with the define HRM_TB_RECLAIM.
-                                                   Without it every end prints that the levels
-                                                   were not read.
+                                                   (RECLAIM_WAIT_NS overrides it). Where that delay
+                                                   is beyond RECLAIM_BUDGET (5,000 cycles unless a
+                                                   case sets it), the other levels are polled for
+                                                   that budget, and timer objects still armed are
+                                                   printed and not waited for, because stale
+                                                   entries leave the wheel only at their expiry.
+                                                   The cases of section 5.7 set their timer delays
+                                                   and budget so that the timer objects are waited
+                                                   for.
 No unexpected error event                          EVT_HOST_READ, one per aborted packet,
                                                    EVT_SEC_ERR, one per rejected packet, and
                                                    EVT_STALE_GEN, one per packet of another

@@ -636,21 +636,26 @@ class hrm_tb_env;
   // Every shared resource back at its level after reset once the block is
   // idle with its connections torn down. Stale timer entries drain as they
   // expire, so the levels are polled until the longest timer delay in use
-  // has passed.
+  // has passed. Where that is beyond RECLAIM_BUDGET cycles, armed timer
+  // objects are reported and not waited for.
   task check_reclaim(int unsigned e);
-`ifdef HRM_TB_RECLAIM
     localparam int unsigned CLASS_BEATS = 1 << $clog2((2 * hrm_tb_base_pkg::MAX_PAYLOAD +
                                                        hrm_tb_base_pkg::BEAT_B - 1) / hrm_tb_base_pkg::BEAT_B);
     localparam int unsigned CLASS_PKTS  = 32;
+    localparam int unsigned TIMER_LEVEL = 1;
     string     names[$];
     bit [15:0] addrs[$];
     bit [31:0] masks[$];
     bit [31:0] wants[$];
     bit [31:0] value;
+    bit [31:0] armed;
     string     wrong;
-    longint unsigned start = vif[e].cycle;
-    longint unsigned deadline = start + reclaim_wait();
+    longint unsigned start    = vif[e].cycle;
+    longint unsigned longest  = reclaim_wait();
+    longint unsigned budget   = hrm_tb_knob::get64("RECLAIM_BUDGET", 5000);
     longint unsigned watchdog = hrm_tb_knob::get64("MAX_CYCLES", 400000);
+    bit              timers   = longest <= budget;
+    longint unsigned deadline = start + (timers ? longest : budget);
     if (watchdog > 2000 && deadline > watchdog - 2000) deadline = watchdog - 2000;
     names = '{"free descriptors", "timer objects", "RNR slots", "push slots, CIE records and credits",
               "target-class buffer", "pull-data-class buffer"};
@@ -662,26 +667,29 @@ class hrm_tb_env;
               (CLASS_PKTS << 16) | CLASS_BEATS, (CLASS_PKTS << 16) | CLASS_BEATS};
     forever begin
       wrong = "";
+      armed = 0;
       foreach (addrs[k]) begin
         regs[e].read(addrs[k], value);
-        if ((value & masks[k]) != wants[k]) begin
-          wrong = {wrong, $sformatf(", %s %h (reset %h)", names[k], value & masks[k], wants[k])};
+        value &= masks[k];
+        if (k == TIMER_LEVEL && !timers) begin
+          armed = value;
+        end else if (value != wants[k]) begin
+          wrong = {wrong, $sformatf(", %s %h (reset %h)", names[k], value, wants[k])};
         end
       end
-      if (wrong == "" || vif[e].cycle >= deadline) break;
+      if ((wrong == "" && armed == 0) || vif[e].cycle >= deadline) break;
       repeat (1000) @(posedge vif[e].clk);
     end
     if (wrong != "") begin
       hrm_tb_log::error($sformatf("end %0d: resources not back at their reset levels %0d cycles after the connections were torn down%s",
                                   e, vif[e].cycle - start, wrong));
+    end else if (armed != 0) begin
+      hrm_tb_log::info($sformatf("end %0d: every level but the timer objects back at reset, %0d timer objects still armed after %0d cycles and not waited for, because timer delays up to %0d cycles are in use",
+                                 e, armed, vif[e].cycle - start, longest));
     end else begin
       hrm_tb_log::info($sformatf("end %0d: every resource back at its reset level after %0d cycles", e,
                                  vif[e].cycle - start));
     end
-`else
-    hrm_tb_log::info($sformatf("end %0d: resource levels not read, the testbench is built without HRM_TB_RECLAIM",
-                               e));
-`endif
   endtask
 
   // Pops every queued event, returns them. The overflow bit stays as it
