@@ -639,7 +639,6 @@ lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the third p
 lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252, with 200 transactions per
                          end and a watchdog of 600,000 cycles.
 lossy_mix_s6             lossy_mix_s4 at seed 6363.
-lossy_mix_s7             lossy_mix_s5 at seed 7474.
 lossy_cwnd               Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without
                          resynchronization or host-read errors, data_win 32 and cwnd held at 8
                          packets by REG_RUE_CWND_MIN and REG_RUE_CWND_MAX: each data window is
@@ -879,7 +878,7 @@ DR-19  perf_rue_release                            Rate-update result within 100
 DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
        perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
 DR-21  cut_link, cut_link_retry, lossy_mix_s1 to    Whole windows sent again after RTO expiries and
-       lossy_mix_s7                                NACK_UNSYNC with every transaction complete, no
+       lossy_mix_s6                                NACK_UNSYNC with every transaction complete, no
                                                    hang.
 DR-24  walk_nacks                                  A second NACK_OOS and a NACK_UNSYNC during a walk,
                                                    every connection served to the end.
@@ -1030,7 +1029,7 @@ reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
 (seed 1) failed in five top-level cases, all of them listed: lossy_mix_s1,
 lossy_mix_s2, perf_hdr_back_large, perf_hdr_eack_large and perf_loss_large.
 Every other top-level case and every unit test passed. The cases of section 5.7
-and lossy_mix_s4 to lossy_mix_s7 were added after that run and have been run
+and lossy_mix_s4 to lossy_mix_s6 were added after that run and have been run
 one at a time. Those that fail are listed in the same file. Line, branch and
 cover-bin figures from Verilator, and the cases whose result differs between
 the simulator and Verilator, are given in section 12. Those figures come from a
