@@ -848,7 +848,8 @@ class hrm_tb_wire_mon;
     end
     if (pk.ptype() == 8'h07 && p.open[d]) begin
       longint unsigned wk = key(d, p, 3, 0);
-      if (last_retx_at.exists(wk) && last_retx_at[wk] + walk_gap >= now) nack_in_walk[d][pk.kind() & 7]++;
+      int unsigned     kind = pk.kind() & 7;
+      if (last_retx_at.exists(wk) && last_retx_at[wk] + walk_gap >= now) nack_in_walk[d][kind]++;
     end
     if (pk.is_ack() && p.open[d]) begin
       int unsigned cum[3];
@@ -1269,8 +1270,8 @@ class hrm_tb_net;
       flight.push_back(pk);
     end
     if (chance_ppm(dup_ppm) || (dup_each > 0 && class_sent[c] >= dup_each && class_dup[c] == 0)) begin
-      class_dup[c]++;
       hrm_tb_pkt copy = new();
+      class_dup[c]++;
       copy.b       = pk.b;
       copy.src     = pk.src;
       copy.due     = due;
