@@ -272,13 +272,14 @@ An ACK echoes a real packet                    With ECHO_STRICT set, echo_psn an
 Flow label constant within a packet, and the   Network link and wire monitor (control packets    4.5, 6.5
 connection's label or its repath steps         in ack_flow_label only). With LABEL_FIXED set,
                                                the label of SETUP only.
-Resends in PSN order, and in RSN order on an   Wire monitor, while a case has cut both links and 6.4, 9.5
-ordered connection                             no ACK can reach the sender: within a window each
-                                               resent PSN, and on an ordered connection each
-                                               resent request or push RSN, is above the one
-                                               resent before, or equal to the first one resent
-                                               during the cut, where every walk starts. The
-                                               newest packet of a window (a probe) is exempt.
+Resends in PSN order, and in RSN order on an   Wire monitor, while a case has cut both links     6.4, 9.5
+ordered connection                             and no ACK can reach the sender: within a
+                                               window each resent PSN, and on an ordered
+                                               connection each resent request or push RSN, is
+                                               above the one resent before, or equal to the
+                                               first one resent during the cut, where every
+                                               walk starts. The newest packet of a window (a
+                                               probe) is exempt.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.
@@ -877,8 +878,8 @@ DR-19  perf_rue_release                            Rate-update result within 100
                                                    that releases 100 or more descriptors.
 DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
        perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
-DR-21  cut_link, cut_link_retry, lossy_mix_s1 to    Whole windows sent again after RTO expiries and
-       lossy_mix_s6                                NACK_UNSYNC with every transaction complete, no
+DR-21  cut_link, cut_link_retry, lossy_mix_s1     Whole windows sent again after RTO expiries and
+       to lossy_mix_s6                             NACK_UNSYNC with every transaction complete, no
                                                    hang.
 DR-24  walk_nacks                                  A second NACK_OOS and a NACK_UNSYNC during a walk,
                                                    every connection served to the end.
