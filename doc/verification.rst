@@ -878,18 +878,20 @@ DR-19  perf_rue_release                            Rate-update result within 100
                                                    that releases 100 or more descriptors.
 DR-20  perf_hdr_pullreq_large, _small,             Pulls and their data at the header rate, every
        perf_hdr_pdata_large, _small                PULL_REQ delivered and every pull completed.
-DR-21  cut_link, cut_link_retry, lossy_mix_s1     Whole windows sent again after RTO expiries and
+DR-21  cut_link, cut_link_retry, lossy_mix_s1      Whole windows sent again after RTO expiries and
        to lossy_mix_s6                             NACK_UNSYNC with every transaction complete, no
                                                    hang.
-DR-24  walk_nacks                                  A second NACK_OOS and a NACK_UNSYNC during a walk,
-                                                   every connection served to the end.
-DR-25  late_acks                                   ACKs that move the base past a walk under way, no
-                                                   resend below the base, freed descriptors reused.
+DR-24  walk_nacks                                  A second NACK_OOS and a NACK_UNSYNC during a
+                                                   walk, every connection served to the end.
+DR-25  late_acks                                   ACKs that move the base past a walk under way,
+                                                   no resend below the base, freed descriptors
+                                                   reused.
 DR-26  refused_rto, cut_link                       No exempt packet sent again by an RTO, PULL_DATA
                                                    leaves during a walk, RSN order of ordered
                                                    resends.
-DR-28  drain_teardown, drain_retry,                ``rx_tready_o`` low at most 64 cycles while a busy
-       teardown_in_flight                          connection is released, resources reclaimed.
+DR-28  drain_teardown, drain_retry,                ``rx_tready_o`` low at most 64 cycles while a
+       teardown_in_flight                          busy connection is released, resources
+                                                   reclaimed.
 SR-1   pull_release_after_ack, all pull cases      Release once, after the ACK of its PULL_DATA, no
                                                    read after release, buffer reuse changes data.
 SR-2   rnr_mixed_ordered                           Ordered-RNR restart with parked pulls.
