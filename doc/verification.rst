@@ -637,8 +637,9 @@ lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the third p
                          class duplicated and reordered and the fourth held back, or the next
                          one that can be. The case also fails unless every class was
                          duplicated, reordered and delayed on one of the links.
-lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252, with 200 transactions per
-                         end and a watchdog of 600,000 cycles.
+lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252, with the target request
+                         ready low half of the time in bursts of up to 1,500 cycles, so that
+                         NACK_RESOURCE is sent often enough in both directions.
 lossy_mix_s6             lossy_mix_s4 at seed 6363.
 lossy_cwnd               Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without
                          resynchronization or host-read errors, data_win 32 and cwnd held at 8
