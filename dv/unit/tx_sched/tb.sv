@@ -1631,7 +1631,7 @@ module tb;
         ring_op_pend = 1'b0;
         if (ring_op_pace) begin
           ring_live = 1'b0;
-        end else if ((ring_op_src >= RQ_PICK_LO) && (ring_op_src < $bits(dut.u_ring.grant) - 1)) begin
+        end else if ((ring_op_src >= RQ_PICK_LO) && (ring_op_src < $bits(dut.u_ring.grant) - 2)) begin
           to_cur = (ring_pop_round[ring_op_conn] != ring_round);
         end else if ((ring_cur.size() != 0) && (ring_round != 0)) begin
           ring_wakes_mid_round++;
