@@ -303,14 +303,24 @@ module hrm_ack_proc_hold
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (resend_i[e][w] && ctx_q[e].win[w].out.valid) begin
           wb_ctx_o[e].win[w].resend      = 1'b1;
+          wb_ctx_o[e].win[w].resend_cut  = 1'b0;
           wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
           wb_ctx_o[e].win[w].retx_valid  = 1'b1;
           wb_ctx_o[e].win[w].retx_hi     = ctx_q[e].win[w].next - seq_t'(1);
           resend_any                     = 1'b1;
-        end else if (cursor_i[e][w]) begin
-          wb_ctx_o[e].win[w].resend = ctx_q[e].win[w].out.valid;
-          if (ctx_q[e].win[w].out.valid) begin
-            wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
+        end else begin
+          if (cursor_i[e][w]) begin
+            wb_ctx_o[e].win[w].resend = ctx_q[e].win[w].out.valid;
+            if (ctx_q[e].win[w].out.valid) begin
+              wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
+            end
+          end
+          // A cut walk ends once the base reaches its end
+          if (ctx_q[e].win[w].resend_cut && !seq_lt(
+                  ctx_q[e].win[w].una, ctx_q[e].win[w].resend_end
+              )) begin
+            wb_ctx_o[e].win[w].resend     = 1'b0;
+            wb_ctx_o[e].win[w].resend_cut = 1'b0;
           end
         end
       end

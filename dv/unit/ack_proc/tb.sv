@@ -1123,10 +1123,18 @@ module tb;
       l = list_of(win_e'(w));
       if (kept_hit[w] && (lists[c][l].size() != 0)) begin
         start_resend(c, w);
+        mctx[c].win[w].resend_cut = 1'b0;
         wake_rule(c);
-      end else if (cur_rel[w]) begin
-        if (lists[c][l].size() != 0) mctx[c].win[w].resend_desc = desc_t'(lists[c][l][0]);
-        else mctx[c].win[w].resend = 1'b0;
+      end else begin
+        if (cur_rel[w]) begin
+          if (lists[c][l].size() != 0) mctx[c].win[w].resend_desc = desc_t'(lists[c][l][0]);
+          else mctx[c].win[w].resend = 1'b0;
+        end
+        // A cut walk whose end the base has reached is over
+        if (mctx[c].win[w].resend_cut && !seq_lt(mctx[c].win[w].una, mctx[c].win[w].resend_end)) begin
+          mctx[c].win[w].resend     = 1'b0;
+          mctx[c].win[w].resend_cut = 1'b0;
+        end
       end
     end
   endtask
