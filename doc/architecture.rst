@@ -910,7 +910,9 @@ A walk that releases the descriptor named by ``win[w].resend_desc`` while
 ``win[w].resend`` is set moves the cursor to the new head in the same write-back,
 or clears ``resend`` when the list is empty. A cursor at the head stands for
 PSN ``win[w].una``, so ``resend_psn`` is not written. A resend cursor therefore
-never names a freed descriptor.
+never names a freed descriptor. A cut walk (``resend_cut``) whose end
+``resend_end`` the base has reached is cleared in the write-back, and the
+resend that an acknowledged kept packet starts clears ``resend_cut``.
 
 Once a window's release has ended, the same walk applies the ACK's bitmaps from
 its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
