@@ -334,6 +334,18 @@ named without a mark passes. The findings are listed below.
 |       | ring. A second NACK during  |          |                             |                          |
 |       | the walk appends it twice.  |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
+| DR-25 | An RTO sets the cursor at   | High     | The cursor keeps its        | late_acks (known         |
+|       | PSN 100, and a pick leaves  |          | descriptor and PSN in       | failure), ack_proc unit  |
+|       | it at descriptor 104. Late  |          | tx_ctx. The ACK job that    | test                     |
+|       | ACKs move the base to 200,  |          | releases the cursor moves   |                          |
+|       | descriptor 104 is freed and |          | it to the new head in the   |                          |
+|       | reused by connection B, and |          | same context update, or     |                          |
+|       | A's next pick follows its   |          | ends the walk when the list |                          |
+|       | link into B's list. A pick  |          | empties. A pick passes at   |                          |
+|       | that passes 199 packets     |          | most eight descriptors and  |                          |
+|       | holds A's lock for about    |          | then requeues the           |                          |
+|       | 200 cycles.                 |          | connection (section 6.4).   |                          |
++-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-26 | A storage target refuses    | Medium   | A refused window's walk     | ack_proc unit test       |
 |       | pushes 102 to 355, and push |          | ends below its kept packet. |                          |
 |       | 100 is lost twice. A cursor |          | A walk holds back only the  |                          |
