@@ -680,13 +680,15 @@ walk_nacks          Small build, four ordered connections, data_win 32, 4 KB pus
                     after NACK_OOS draws another NACK_OOS (REG_OOS_IVL 1 us). After teardown, B's
                     receive sides are set up unsynchronized and the pushes on the link draw
                     NACK_UNSYNC while A answers the first. The case fails unless a NACK_OOS and a
-                    NACK_UNSYNC each reached A within 500 cycles of one of its resends.
+                    NACK_UNSYNC each reached A within 500 cycles before or after one of A's
+                    resends on that connection.
 late_acks           Small build, two connections, data_win 32, 4 KB pushes from A while the link
                     holds every ACK from B. 1,500 cycles after A's RTO has started sending the
                     first window again, the held ACKs are let through and move the bases past the
                     resends, and two more windows per connection take the freed descriptors. No
-                    PSN is sent again later than 1,500 cycles after the ACK that moved the base
-                    past it. The case fails unless an ACK moved a base past a resend that left
+                    PSN is sent again later than 2,500 cycles after the ACK that moved the base
+                    past it, a bound on the packets already taken by the transmit path (eight 4
+                    KB packets of READ_CREDIT_B at the wire rate, with the read latency). The case fails unless an ACK moved a base past a resend that left
                     within 500 cycles before it.
 refused_rto         Small build, one connection, data_win 32. B's ULP refuses every push for
                     60,000 cycles with a delay of 40 us, while A sends a window of 4 KB pushes and

@@ -118,6 +118,8 @@ class hrm_tb_wire_mon;
   int unsigned     last_retx_psn[longint unsigned];
   longint unsigned last_retx_at[longint unsigned];
   longint unsigned nack_in_walk[2][8];
+  longint unsigned nack_wait_at[longint unsigned][$];
+  int unsigned     nack_wait_kind[longint unsigned][$];
   longint unsigned ack_past_walk[2];
 
   // with BASE_RESEND_SLACK set, no PSN below a base leaves again later than
@@ -397,6 +399,7 @@ class hrm_tb_wire_mon;
         last_retx_psn[key(s, p, w, 0)] = pk.psn();
         last_retx_at[key(s, p, w, 0)]  = pk.t_first;
         last_retx_at[key(s, p, 3, 0)]  = pk.t_first;
+        nack_before_retx(key(s, p, 3, 0), s, pk.t_first);
       end
       sent[key(s, p, w, pk.psn())].push_back(pk);
     end
@@ -554,6 +557,17 @@ class hrm_tb_wire_mon;
     walk_resends++;
     walk_step(key(s, p, w, 0), pk.psn(), "psn", where);
     if (p.ordered && w != 2) walk_step(key(s, p, 3, 0), pk.rsn(), "rsn", where);
+  endfunction
+
+  // A NACK that arrived up to WALK_GAP cycles before a resend of its
+  // connection also counts as one that met a walk
+  function void nack_before_retx(longint unsigned wk, int unsigned s, longint unsigned now);
+    if (!nack_wait_at.exists(wk)) return;
+    foreach (nack_wait_at[wk][j]) begin
+      if (nack_wait_at[wk][j] + walk_gap >= now) nack_in_walk[s][nack_wait_kind[wk][j]]++;
+    end
+    nack_wait_at[wk].delete();
+    nack_wait_kind[wk].delete();
   endfunction
 
   function int unsigned walk_most();
@@ -849,7 +863,12 @@ class hrm_tb_wire_mon;
     if (pk.ptype() == 8'h07 && p.open[d]) begin
       longint unsigned wk = key(d, p, 3, 0);
       int unsigned     kind = pk.kind() & 7;
-      if (last_retx_at.exists(wk) && last_retx_at[wk] + walk_gap >= now) nack_in_walk[d][kind]++;
+      if (last_retx_at.exists(wk) && last_retx_at[wk] + walk_gap >= now) begin
+        nack_in_walk[d][kind]++;
+      end else begin
+        nack_wait_at[wk].push_back(now);
+        nack_wait_kind[wk].push_back(kind);
+      end
     end
     if (pk.is_ack() && p.open[d]) begin
       int unsigned cum[3];

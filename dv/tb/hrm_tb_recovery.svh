@@ -221,7 +221,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
       wait_done();
       quiesce();
       if (phase == 1) break;
-      hrm_tb_log::info($sformatf("NACK_OOS: %0d sent by B, %0d reached A within %0d cycles of a resend",
+      hrm_tb_log::info($sformatf("NACK_OOS: %0d sent by B, %0d reached A within %0d cycles of one of its resends",
                                  net[1].class_sent[7], mon.nack_in_walk[0][3], mon.walk_gap));
       if (mon.nack_in_walk[0][3] == 0) begin
         hrm_tb_log::error("no NACK_OOS reached A during a resend, the case proves nothing");
@@ -235,7 +235,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
       renew_pairs();
       unsync_end = 0;
     end
-    hrm_tb_log::info($sformatf("NACK_UNSYNC: %0d received by A, %0d of them within %0d cycles of a resend",
+    hrm_tb_log::info($sformatf("NACK_UNSYNC: %0d received by A, %0d of them within %0d cycles of one of its resends",
                                mon.unsync_nacks[0], mon.nack_in_walk[0][5], mon.walk_gap));
     if (mon.nack_in_walk[0][5] == 0) begin
       hrm_tb_log::error("no NACK_UNSYNC reached A during a resend, the case proves nothing");
