@@ -8,8 +8,9 @@
 # SYNTH_EFFORT (low, medium, high, max) sets the effort.
 SYNTH_MEMORY_LIMIT ?=
 SYNTH_EFFORT       ?= high
+SYNTH_STAGES       ?=
 SYNTH_BLOCK         = SYNTH=$(SYNTH) SYNTH_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
-                      SYNTH_EFFORT=$(SYNTH_EFFORT) $(HRM_ROOT)/tools/synth.sh
+                      SYNTH_EFFORT=$(SYNTH_EFFORT) SYNTH_STAGES=$(SYNTH_STAGES) $(HRM_ROOT)/tools/synth.sh
 
 # Columns of the summary lines that the runs write
 SYNTH_HEADER = block            top                  cells registers macros       area   time  slack (ps), worst path by the estimate

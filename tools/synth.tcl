@@ -138,7 +138,20 @@ if {[info exists env(SYNTH_EFFORT)] && $env(SYNTH_EFFORT) ne ""} {
 }
 
 read_sdc $sdc_file
-synthesize -effort $effort
+
+# A setup margin, given in picoseconds, holds every path that much short of
+# the clock, so the slack reported is what remains beyond the margin
+if {[info exists env(SYNTH_SETUP_MARGIN)] && $env(SYNTH_SETUP_MARGIN) ne ""} {
+  set_clock_uncertainty -setup $env(SYNTH_SETUP_MARGIN) [all_clocks]
+}
+
+# The inner stages guide the equivalence check of the netlist and of its
+# layout, and leave the netlist as it is
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -effort $effort -stages $env(SYNTH_STAGES)
+} else {
+  synthesize -effort $effort
+}
 
 # -----------------------------------------------------------------------------
 # Results
