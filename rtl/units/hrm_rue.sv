@@ -187,6 +187,7 @@ module hrm_rue
   // Pipeline registers
   // ===========================================================================
 
+  cfg_t                     cfg_q;
   logic        [NSTAGE-1:0] valid_q;
   work_t                    work_q      [NSTAGE];
   work_t                    calc        [NSTAGE];
@@ -216,6 +217,20 @@ module hrm_rue
   rue_result_t              out_data;
   logic                     out_pop;
   logic        [PEND_W-1:0] out_count;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  // Registered here so that no stage starts its arithmetic late by the port
+  // budget. A change reaches the engine one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
 
   // ===========================================================================
   // Admission
@@ -294,14 +309,14 @@ module hrm_rue
     w = work_q[0];
     for (int i = 0; i < 2; i++) begin
       delay                = w.win[i].delay;
-      target               = (i == W_FAB) ? cfg_i.fabric_target_ns : cfg_i.host_target_ns;
+      target               = (i == W_FAB) ? cfg_q.fabric_target_ns : cfg_q.host_target_ns;
       w.win[i].excess_low  = {1'b0, delay[15:0]} - {1'b0, target[15:0]};
       w.win[i].target_high = target[31:16];
       w.win[i].delay_msb   = msb32(delay);
     end
     if (w.setup) begin
-      rtt_a = cfg_i.fabric_target_ns;
-      rtt_b = cfg_i.host_target_ns;
+      rtt_a = cfg_q.fabric_target_ns;
+      rtt_b = cfg_q.host_target_ns;
     end else begin
       rtt_a = w.win[W_FAB].delay;
       rtt_b = w.win[W_HOST].delay;
@@ -309,9 +324,9 @@ module hrm_rue
     w.rtt_low    = {1'b0, rtt_a[15:0]} + {1'b0, rtt_b[15:0]};
     w.rtt_high_a = rtt_a[31:16];
     w.rtt_high_b = rtt_b[31:16];
-    w.ai_part_lo = 20'(cfg_i.ai_step) * 20'(w.acked[3:0]);
-    w.ai_part_mid = 20'(cfg_i.ai_step) * 20'(w.acked[7:4]);
-    w.ai_part_hi = 20'(cfg_i.ai_step) * 20'(w.acked[11:8]);
+    w.ai_part_lo = 20'(cfg_q.ai_step) * 20'(w.acked[3:0]);
+    w.ai_part_mid = 20'(cfg_q.ai_step) * 20'(w.acked[7:4]);
+    w.ai_part_hi = 20'(cfg_q.ai_step) * 20'(w.acked[11:8]);
     calc[1] = w;
   end
 
@@ -394,7 +409,7 @@ module hrm_rue
     work_t w;
     w = work_q[5];
     for (int i = 0; i < 2; i++) begin
-      w.win[i].factor_prod = 32'(cfg_i.md_beta) * 32'(w.win[i].ratio);
+      w.win[i].factor_prod = 32'(cfg_q.md_beta) * 32'(w.win[i].ratio);
       w.win[i].cwnd_idx    = norm8(32'(w.win[i].cwnd_norm), w.win[i].cwnd_msb);
     end
     w.can_dec = !w.st.dec_valid || (w.since_dec >= w.rtt_use);
@@ -419,10 +434,10 @@ module hrm_rue
     for (int i = 0; i < 2; i++) begin
       w.win[i].cwnd_recip = cwnd_recip[i];
       if (ack_sample) begin
-        w.win[i].factor = (w.win[i].factor_prod[31:16] > cfg_i.md_max) ?
-            cfg_i.md_max : w.win[i].factor_prod[31:16];
+        w.win[i].factor = (w.win[i].factor_prod[31:16] > cfg_q.md_max) ?
+            cfg_q.md_max : w.win[i].factor_prod[31:16];
       end else begin
-        w.win[i].factor = cfg_i.md_max;
+        w.win[i].factor = cfg_q.md_max;
       end
       if (w.setup) begin
         w.win[i].mode = MODE_SET;
@@ -459,7 +474,7 @@ module hrm_rue
     end else if (w.round_end) begin
       w.nst.round_start = w.now;
       w.nst.round_cong  = congested;
-      if ((cfg_i.repath_rounds != '0) && (rounds >= cfg_i.repath_rounds)) begin
+      if ((cfg_q.repath_rounds != '0) && (rounds >= cfg_q.repath_rounds)) begin
         w.nst.flow_label  = next_label(w.st.flow_label);
         w.nst.cong_rounds = '0;
         w.repath          = 1'b1;
@@ -529,7 +544,7 @@ module hrm_rue
     work_t w;
     w = work_q[10];
     for (int i = 0; i < 2; i++) begin
-      w.win[i].md_clamped = clamp({1'b0, w.win[i].md_cwnd}, cfg_i.cwnd_min, cfg_i.cwnd_max);
+      w.win[i].md_clamped = clamp({1'b0, w.win[i].md_cwnd}, cfg_q.cwnd_min, cfg_q.cwnd_max);
       w.win[i].ai_sum     = {1'b0, w.win[i].cwnd} + {1'b0, w.win[i].ai_inc};
     end
     calc[11] = w;
@@ -542,7 +557,7 @@ module hrm_rue
     w = work_q[11];
     for (int i = 0; i < 2; i++) begin
       case (w.win[i].mode)
-        MODE_AI:  next = clamp(w.win[i].ai_sum, cfg_i.cwnd_min, cfg_i.cwnd_max);
+        MODE_AI:  next = clamp(w.win[i].ai_sum, cfg_q.cwnd_min, cfg_q.cwnd_max);
         MODE_MD:  next = w.win[i].md_clamped;
         MODE_SET: next = w.init_cwnd;
         default:  next = w.win[i].cwnd;
