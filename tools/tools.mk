@@ -14,3 +14,9 @@ SYNTH        ?= gatesyn
 SYNTH_ELAB    = $(SYNTH) lint --rules chip --no-latches --portable
 
 TOOL_CHECK    = command -v $(SIM) >/dev/null && command -v $(SYNTH) >/dev/null
+
+# Gate-level runs: cell timing off, since the netlist runs from X at zero delay
+SIM_GATE      = -nospecify
+
+# Equivalence of a netlist with its RTL, by gatesyn's reference and eqcheck
+EQUIV_BLOCK   = $(HRM_ROOT)/tools/equiv.sh
