@@ -86,7 +86,8 @@ coverage: $(VL_TOP_LOGS) $(VL_UNIT_LOGS)
 	@start=$$(cat $(VL_OUT)/start); echo "coverage run: $$(( $$(date +%s) - start )) s wall time"
 	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
 	  cat $(VL_OUT)/summary.txt; \
-	  dv/coverage/report.py --logs $(VL_OUT)/log $(VL_OUT)/cov/*.dat | tee $(VL_OUT)/coverage.txt; \
+	  dv/coverage/report.py --logs $(VL_OUT)/log $(VL_OUT)/cov/*.dat > $(VL_OUT)/coverage.txt || status=1; \
+	  cat $(VL_OUT)/coverage.txt; \
 	  exit $$status
 
 $(VL_OUT)/obj/%/vtb: FORCE
@@ -129,6 +130,12 @@ elab-%:
 # -----------------------------------------------------------------------------
 
 include syn/synth.mk
+
+# -----------------------------------------------------------------------------
+# Layout at reduced sizes, outside CI
+# -----------------------------------------------------------------------------
+
+include pnr/pnr.mk
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
