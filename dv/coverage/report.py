@@ -7,6 +7,9 @@
 Only the cases whose log shows a pass are counted, and the others are listed
 by name. A line or branch point counts as hit when any instance of its module
 hit it. Points listed in exclusions.txt (file:line and a reason) are left out.
+Exits 1 when the lines or the branches of the whole RTL fall below --min
+percent, or when a bin of the test plan's covergroups is neither hit nor
+listed in unhit_bins.txt with its reason.
 """
 
 import argparse
@@ -42,29 +45,32 @@ def unit_of(path):
     return "common"
 
 
-def load_exclusions():
-    excluded = set()
-    table = ROOT / "dv" / "coverage" / "exclusions.txt"
+def load_reasons(name):
+    """Entries of a table of one key and its reason a line."""
+    entries = {}
+    table = ROOT / "dv" / "coverage" / name
     if table.exists():
         for line in table.read_text().splitlines():
             line = line.split("#")[0].strip()
             if not line:
                 continue
-            location, reason = line.split(None, 1)
-            if not reason:
-                raise SystemExit(f"exclusion without a reason: {line}")
-            excluded.add(location)
-    return excluded
+            parts = line.split(None, 1)
+            if len(parts) < 2:
+                raise SystemExit(f"{name}: entry without a reason: {line}")
+            entries[parts[0]] = parts[1]
+    return entries
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--logs", required=True)
+    parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("files", nargs="*")
     args = parser.parse_args()
 
     counted, left_out = select_files(pathlib.Path(args.logs), args.files)
-    excluded = load_exclusions()
+    excluded = load_reasons("exclusions.txt")
+    unhit_reasons = load_reasons("unhit_bins.txt")
     points = collections.defaultdict(int)
     user = collections.defaultdict(int)
     bins = collections.defaultdict(int)
@@ -118,9 +124,17 @@ def main():
 
     hit = sum(1 for count in bins.values() if count)
     print(f"\ntest plan cover bins: {hit} of {len(bins)} hit")
+    unexplained = []
     for name, count in sorted(bins.items()):
-        if not count:
-            print(f"  not hit: {name}")
+        if count:
+            continue
+        if name in unhit_reasons:
+            print(f"  not hit: {name} ({unhit_reasons[name]})")
+        else:
+            print(f"  not hit: {name} (NO REASON)")
+            unexplained.append(name)
+    for name in sorted(set(unhit_reasons) - {n for n, c in bins.items() if not c}):
+        print(f"  listed in unhit_bins.txt but {'hit' if name in bins else 'not sampled'}: {name}")
 
     hit = sum(1 for count in user.values() if count)
     print(f"\nRTL cover properties: {hit} of {len(user)} hit")
@@ -131,6 +145,23 @@ def main():
     print(f"\ncases counted: {len(counted)} of {len(counted) + len(left_out)}")
     for name, reason in sorted(left_out.items()):
         print(f"  not counted: {name} ({reason})")
+
+    failures = []
+    for slot, kind in ((0, "lines"), (2, "branches")):
+        if not total[slot + 1]:
+            failures.append(f"no {kind} counted")
+        elif 100.0 * total[slot] / total[slot + 1] < args.min:
+            failures.append(f"{kind} below {args.min:.0f}%")
+    if not bins:
+        failures.append("no covergroup bins sampled")
+    if unexplained:
+        failures.append(f"{len(unexplained)} cover bins not hit and not listed")
+    print()
+    if failures:
+        print("COVERAGE FAILED: " + ", ".join(failures))
+        return 1
+    print(f"COVERAGE PASSED: lines and branches at or above {args.min:.0f}%, "
+          "every cover bin hit or listed")
     return 0
 
 
