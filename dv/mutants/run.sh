@@ -22,36 +22,12 @@ done
 copy="$out/$id"
 rm -rf "$copy"
 mkdir -p "$copy"
-cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/syn" "$root/formal" "$root/Makefile" "$copy/"
+cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/syn" "$root/pnr" "$root/formal" "$root/Makefile" "$copy/"
 
-# Find the line by its old text. The drawn line is taken while it still holds
-# the text; once other edits have moved it, the one line of the file that holds
-# the text is taken. A text that is gone or not unique leaves the row to be
-# drawn again, which is neither a kill nor a survivor.
-place=$(python3 - "$copy/$path" "$line" "$old" "$new" <<'PY'
-import sys
-
-path, drawn, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-try:
-    lines = open(path).read().split("\n")
-except OSError:
-    print("LINE_GONE file missing")
-    sys.exit(0)
-
-if 0 < drawn <= len(lines) and old in lines[drawn - 1]:
-    at = drawn
-else:
-    hits = [number for number, text in enumerate(lines, 1) if old in text]
-    if len(hits) != 1:
-        print(f"LINE_GONE {len(hits)} lines hold the old text")
-        sys.exit(0)
-    at = hits[0]
-
-lines[at - 1] = lines[at - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-print(f"line {at}" + ("" if at == drawn else f" (drawn {drawn})"))
-PY
-)
+# The line is found by its old text (apply.py). A text that is gone or not
+# unique leaves the row to be drawn again, which is neither a kill nor a survivor.
+place=$(python3 "$root/dv/mutants/apply.py" "$id" "$copy" "$copy/$path.mutant")
+[ -f "$copy/$path.mutant" ] && mv "$copy/$path.mutant" "$copy/$path"
 [ -n "$place" ] || place="LINE_GONE no answer from the line search"
 case "$place" in
   LINE_GONE*) echo "$id $place"; exit 0;;
