@@ -40,6 +40,11 @@ module tb;
 
     always_ff @(posedge clk) ends[e].ts <= ts_offset[e] + cycle * CLK_PS / 1000;
 
+    // A synthesized netlist has its parameters built in and no unit
+    // hierarchy, so HRM_GATE leaves out the overrides and the probes
+`ifdef HRM_GATE
+    hrm_top u_dut (
+`else
     hrm_top #(
       .NUM_CONN      (NUM_CONN),
       .POOL          (POOL),
@@ -50,6 +55,7 @@ module tb;
       .READ_CREDIT_B (READ_CREDIT_B),
       .TGT_SLOTS     (TGT_SLOTS)
     ) u_dut (
+`endif
       .clk_i             (clk),
       .rst_ni            (ends[e].rst_n),
       .ts_i              (ends[e].ts),
@@ -125,12 +131,14 @@ module tb;
       .irq_o             (ends[e].irq)
     );
 
+`ifndef HRM_GATE
     // Parameter-RAM writes of the scheduler, which perf_rue times
     always @(posedge clk) begin
       if (ends[e].rst_n && u_dut.u_tx_sched.u_prm.we_i) begin
         hrm_tb_probe::prm_write(e, cycle, int'(u_dut.u_tx_sched.u_prm.waddr_i));
       end
     end
+`endif
   end
 
   // ===========================================================================
