@@ -24,7 +24,9 @@ RAM_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
 
 export ADDITIONAL_LEFS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO    = 2 2
+# A halo of 2 um left the router with spacing faults at the pins of the
+# register-file macros, so they get 4 um
+export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*
 
 # -----------------------------------------------------------------------------
@@ -40,7 +42,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION   ?= 45
+# The units have thousands of ports, so pins take every track and the core
+# is kept sparse to give the die a longer edge
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION   ?= 30
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY      ?= 0.60
