@@ -9,9 +9,12 @@ set -u
 root=${HRM_ROOT:?}
 cases=$root/dv/tests/cases
 
+# Verilator joins its .cpp files into as many units as there are build jobs,
+# and the acknowledgment unit test made one unit of 263 MB, whose compiler
+# ran out of memory. --output-groups 0 keeps each file a unit of its own.
 flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN
        --coverage-line --coverage-user --x-assign unique --x-initial unique
-       --top-module tb -j "${VL_BUILD_JOBS:-1}")
+       --output-groups 0 --top-module tb -j "${VL_BUILD_JOBS:-1}")
 
 # The C++ of a top-level model is compiled at -O1, which ran the cases about
 # ten times as fast as -O0 for twice the build time. A unit model is compiled
