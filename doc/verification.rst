@@ -1241,10 +1241,27 @@ coverage file in ``build/vl/cov``. ``dv/summarize.sh`` then counts passes and
 failures as for ``make test``, and ``dv/coverage/report.py`` merges the
 coverage files into ``build/vl/coverage.txt``. A line or branch point counts as
 hit when any instance of its module hit it, and points listed in
-``dv/coverage/exclusions.txt`` are left out. Only the cases that passed are
-counted. The report names every other case, and the target fails when a case
-fails that is not a known failure, so that a failing case never drops out of
-the figures unseen.
+``dv/coverage/exclusions.txt`` are left out, each with its reason. Only the
+cases that passed are counted. The report names every other case, and the
+target fails when a case fails that is not a known failure, so that a failing
+case never drops out of the figures unseen.
+
+``make coverage`` is part of CI. Besides a failing case, it fails when the
+lines or the branches of the whole RTL fall below 90%, and when a bin of the
+covergroups of section 9 is neither hit nor listed with its reason in
+``dv/coverage/unhit_bins.txt``. The report gives the line and branch figures
+of each unit, every bin not hit with its reason, and the RTL cover properties
+not hit. The bins that no case can reach are listed below.
+
+=====================================  ==============================================
+Bin                                    Reason
+=====================================  ==============================================
+``cg_cpl.kind_status``, push timeout   A push never completes with CPL_TIMEOUT
+``cg_cpl.kind_status``, push remote    A push never completes with CPL_REMOTE_ERR
+error
+``cg_cpl.kind_status``, pull host      A pull never completes with CPL_HOST_ERR
+error
+=====================================  ==============================================
 
 Verilator's ``$urandom`` gives another sequence than the simulator's for the
 same seed, and its random start state differs as well. A case therefore runs
@@ -1260,7 +1277,12 @@ because Verilator rounds a shorter delay to zero (its default precision is
 inlines a module task at every call, into the one function of the calling
 process, so a unit testbench calls each large task from few places. The
 acknowledgment unit test once gave 160 MB of C++, which did not compile in ten
-minutes, and each of its random operations is now called from one place. The
+minutes, and each of its random operations is now called from one place. It
+has since grown to 263 MB in 47 files of up to 48 MB. Verilator joins its files
+into as many compile units as there are build jobs, so with one job the
+compiler met all 263 MB at once and was killed for want of memory.
+``vl_case.sh`` therefore gives ``--output-groups 0``, which compiles each file
+on its own. The
 register unit test leaves out its check of the carry into the high statistics word under
 Verilator, because the check writes a register of the design from the
 testbench.
@@ -1278,7 +1300,15 @@ had fallen to about 8.
 The model of the acknowledgment unit test did not compile in that run and was
 stopped (section 12.1). The run that gave the figures rebuilt the 13 unit
 models at ``-O0``, reused the top-level ones and took 511 seconds.
-``make coverage`` is not part of CI.
+
+A later run of ``make -j2 coverage`` on the current RTL, at a load average of
+45 to 54, built the models of the small and the large build in 2,616 and
+2,853 seconds and was stopped while it built the next two, before any case had
+run. The figures below were therefore not measured on the current RTL. The
+bins that no case hits, other than the three of section 12.1, are not yet
+listed, so ``make coverage`` fails until a full run has named them with their
+reasons. The wall time of CI with coverage on an unloaded eight-core machine
+was not measured either.
 
 The line and branch figures per unit are listed below. Every unit is above the
 release target of 90% line and branch coverage.
@@ -1454,5 +1484,39 @@ CI.
 Result                 Rows   Rows by name
 =====================  =====  ===============================================================
 Killed                 28     M01 to M10, M12 to M24, M26 to M30
-Survived, waived       1      M11, equivalent (reason in ``dv/mutants/waivers.txt``)
+Survived, waived       1      M11, equivalent by reasoning (``dv/mutants/waivers.txt``)
 =====================  =====  ===============================================================
+
+M11 loads stage 0 of the rate-update engine whenever it may load, where the
+design loads it only on an accepted event. Every reader of stage 0 is gated by
+its valid bit, which a load without an accepted event clears, so the word
+loaded is never read and no test can kill the mutant. Two attempts to prove
+this ended undecided, and the waiver stays one of reasoning. An induction
+proof in SymbiYosys, of the original and the mutant side by side from any
+shared state, with every register equal but stage 0 while it is empty, ran
+past 10 minutes with Yices and with bitwuzla. Neither solver proved even two
+copies of a 32 by 32 bit multiplier equal from equal registers within 5
+minutes, because they meet the two copies of the datapath as unrelated logic.
+The equivalence checker, given the original RTL and the synthesized mutant at
+two connections, found no difference and no proof within its budget, once in
+1,107 seconds without a named reset and once in 900 seconds with ``rst_ni``
+named.
+
+14 Netlist checks
+=================
+
+Two checks run on netlists rather than on the RTL, both outside CI and
+described with their targets in ``syn/README.rst``. ``make equiv`` proves each
+routed netlist of ``make pnr`` equal to its RTL with the equivalence checker.
+``make gate`` runs ``smoke_4state`` on the synthesized netlist of the whole
+block at the reduced sizes, from X and with zero delay, where the assertion
+``a_known_ctrl`` of ``hrm_tb_if`` requires every valid, ready and interrupt
+output to be known once reset is released. The testbench is built with
+``HRM_GATE`` for it, and ``dv/gate`` holds the models of the memory macros,
+which hold their read data until the next read, as the RAM wrappers expect.
+
+The routed netlist of ``desc_store`` was proved equal to its RTL. No other
+routed netlist was free of router faults, so no other proof was run, and the
+gate-level run was not made because the synthesis of the whole block at the
+reduced sizes did not finish. ``syn/README.rst`` (sections 5 and 6) gives the
+figures.
