@@ -23,8 +23,9 @@ pnr: $(addprefix $(PNR_DIR)/,$(addsuffix /check.txt,$(PNR_BLOCKS)))
 	@cat $^ > $(PNR_DIR)/summary.txt; cat $(PNR_DIR)/summary.txt
 	@! grep -q MISSED $(PNR_DIR)/summary.txt
 
-# Synthesis at the reduced sizes, the stock flow to a routed layout, then
-# the goals. A block that fails in the flow is listed as missed.
+# Synthesis at the block's sizes, the stock flow to a routed layout, then
+# the goals. A block that fails in the flow is listed as missed. The stock
+# flow runs its stages one at a time, since it breaks under make's jobs.
 $(PNR_DIR)/%/check.txt: FORCE
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
@@ -32,7 +33,7 @@ $(PNR_DIR)/%/check.txt: FORCE
 	@$(MAKE) --no-print-directory synth-$(call pnr_build,$*)-$* \
 	  SYNTH_STAGES=$(abspath $(SYN_DIR)/$(call pnr_build,$*)/$*/stages) \
 	  > $(PNR_DIR)/$*/synth.txt 2>&1 || true
-	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	@$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(HRM_ROOT)/pnr/config.mk WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	  PNR_TOP=$(call pnr_top,$*) PNR_BLOCK=$* PNR_NETLIST=$(abspath $(SYN_DIR)/$(call pnr_build,$*)/$*/netlist.v) \
 	  POST_FINAL_REPORT_TCL=$(HRM_ROOT)/pnr/signoff.tcl NUM_CORES=$(PNR_CORES) $(LAYOUT_ARGS) \
