@@ -1515,8 +1515,8 @@ output to be known once reset is released. The testbench is built with
 ``HRM_GATE`` for it, and ``dv/gate`` holds the models of the memory macros,
 which hold their read data until the next read, as the RAM wrappers expect.
 
-The routed netlists of ``desc_store``, ``ack_gen`` and ``regs`` were proved
-equal to their RTL. No other routed netlist was free of router faults, so no
+The routed netlists of ``desc_store``, ``ack_gen``, ``regs`` and ``init_tl``
+were proved equal to their RTL. No other routed netlist was free of router faults, so no
 other proof was run, and the
 gate-level run was not made because the synthesis of the whole block at the
 reduced sizes did not finish. ``syn/README.rst`` (sections 5 and 6) gives the
