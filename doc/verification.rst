@@ -1282,7 +1282,8 @@ has since grown to 263 MB in 47 files of up to 48 MB. Verilator joins its files
 into as many compile units as there are build jobs, so with one job the
 compiler met all 263 MB at once and was killed for want of memory.
 ``vl_case.sh`` therefore gives ``--output-groups 0``, which compiles each file
-on its own. The
+on its own. A build with it compiled 38 of the model's files one at a time and
+was stopped before it finished, so the model has not yet been built whole. The
 register unit test leaves out its check of the carry into the high statistics word under
 Verilator, because the check writes a register of the design from the
 testbench.
