@@ -40,6 +40,11 @@ module tb;
 
     always_ff @(posedge clk) ends[e].ts <= ts_offset[e] + cycle * CLK_PS / 1000;
 
+    // A synthesized netlist has its parameters built in and no unit
+    // hierarchy, so HRM_GATE leaves out the overrides and the probes
+`ifdef HRM_GATE
+    hrm_top u_dut (
+`else
     hrm_top #(
       .NUM_CONN      (NUM_CONN),
       .POOL          (POOL),
@@ -51,6 +56,7 @@ module tb;
       .READ_BURSTS   (READ_BURSTS),
       .TGT_SLOTS     (TGT_SLOTS)
     ) u_dut (
+`endif
       .clk_i             (clk),
       .rst_ni            (ends[e].rst_n),
       .ts_i              (ends[e].ts),
@@ -126,6 +132,7 @@ module tb;
       .irq_o             (ends[e].irq)
     );
 
+`ifndef HRM_GATE
     // Parameter-RAM writes of the scheduler, which perf_rue times
     always @(posedge clk) begin
       if (ends[e].rst_n && u_dut.u_tx_sched.u_prm.we_i) begin
@@ -146,6 +153,7 @@ module tb;
         hrm_tb_probe::fill_steps[e]++;
       end
     end
+`endif
   end
 
   // ===========================================================================
