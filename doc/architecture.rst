@@ -901,10 +901,17 @@ REG_TLP ns ago, the timer is re-armed for REG_TLP after that send and
 ``tlp_armed`` stays set. A packet picked for its first send that has not left
 yet re-arms it for REG_TLP from now. The acknowledgment processor keeps one
 flop per descriptor for this, set by the PSN write of the pick and cleared by
-the send time write. Otherwise the expiry is a tail-loss probe: the newest
-packet of each window that is not refused goes again, ``tlp_armed`` is cleared,
-ST_TLP counts it, and the timer is re-armed for the current RTO without a retry
-or a rate-update event. An expiry that finds a window with ``rack_wait`` set ends the reorder
+the send time write. Otherwise the expiry is a tail-loss probe. The newest
+packet of each window that is not refused goes again and ST_TLP counts it, with
+no retry and no rate-update event. While it reads the send times, the gate also
+compares the Karn mark of each such window with its newest PSN
+(``win[w].retx_hi`` against ``win[w].next`` - 1, the decrement and the compare
+in separate states). When the mark of every window stands at its newest packet,
+that packet has already been sent again and the probe is the second. A first
+probe leaves ``tlp_armed`` set and re-arms the timer for REG_TLP, so a probe
+whose ACK is lost as well is followed by another. A second probe clears
+``tlp_armed`` and re-arms the timer for the current RTO. An expiry that finds a
+window with ``rack_wait`` set ends the reorder
 window instead. It reads the RNR slots, clears every wait, sends the packet at
 the loss cursor of each waiting window again unless the window is refused,
 resending or waiting for a kept packet, or the packet is marked, and advances

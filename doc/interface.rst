@@ -646,7 +646,13 @@ probe is timed from the departure of the newest outstanding packet. An expiry
 that comes before that packet has been on the wire for REG_TLP ns sends no probe
 and arms the timer again for REG_TLP ns after its departure, or for REG_TLP ns
 from the expiry while the packet still waits to leave. Such an expiry counts
-neither as a probe nor as a retry. A
+neither as a probe nor as a retry. After the first probe the timer is armed for
+REG_TLP ns again, under the same timing rule, and its expiry sends a second
+probe of the newest outstanding packet. The timer is then armed for the current
+RTO. An expiry is taken as the second probe when the newest outstanding packet
+of every window it would probe has already been sent again. Both probes count
+in ST_TLP. The second probe recovers a packet whose ACK and the ACK of its first
+probe were both lost without an RTO. A
 lost packet and a probe are sent again through the retransmission queue, which
 has strict priority over new packets and is not limited by the windows or by
 pacing. On an ordered connection request packets that are sent again leave in
@@ -674,8 +680,9 @@ When a packet is sent for the first time while nothing of the connection is
 outstanding, the retransmission timer is armed for the probe, REG_TLP ns, if
 REG_TLP is not 0 and shorter than REG_RTO_MIN (at most REG_RTO_MAX), and for
 that RTO otherwise. ACK processing re-arms it by the same
-rule whenever an ACK advances a base, re-arms it for the current RTO after each
-expiry, and cancels it when nothing remains outstanding.
+rule whenever an ACK advances a base, re-arms it for the current RTO after the
+second probe and after each RTO expiry, and cancels it when nothing remains
+outstanding.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory.

@@ -52,8 +52,9 @@ module hrm_ack_proc_arm
     end
   end
 
-  // After a reorder expiry a probe still due keeps its own time, and a
-  // probe put off by the gate runs to REG_TLP after the newest send
+  // After a reorder expiry or a first probe, a probe still due keeps its
+  // own time, and a probe put off by the gate runs to REG_TLP after the
+  // newest send
   assign rto_expiry_o = defer_i ? defer_at_i :
       now_i + ((tlp_first_i && (cfg_i.tlp_ns < rto_q)) ? cfg_i.tlp_ns : rto_q);
 

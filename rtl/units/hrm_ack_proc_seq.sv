@@ -201,10 +201,16 @@ module hrm_ack_proc_seq
   logic                      rto_count_q;
   logic                      probe_q;
 
-  // Probe gate: send time of the newest packet the probe would send
+  // Probe gate: send time of the newest packet the probe would send, and
+  // whether every such packet has been sent again already
   logic                      tp_any_q;
   logic                      tp_unsent_q;
   time_t                     tp_sent_q;
+  logic                      tp_marked_q;
+  logic                      tp_again_q;
+  logic                      tp_last_q;
+  seq_t                      tp_newest_q;
+  seq_t                      tp_mark_q;
   logic                      defer_q;
   time_t                     defer_at_q;
 
@@ -297,7 +303,7 @@ module hrm_ack_proc_seq
   assign slot_we_o = (state_q == S_WB) && slot_dirty_q;
   assign rto_shift_o = (state_q == S_RTO1);
   assign rto_cap_o = (state_q == S_RTO2);
-  assign tlp_first_o = rk_job_q && ctx_q.tlp_armed;
+  assign tlp_first_o = (rk_job_q || probe_q) && ctx_q.tlp_armed;
   assign rnr_first_o = (state_q == S_RNR_ARM1);
   assign td_start_o = (state_q == S_TD_START);
   assign defer_o = defer_q;
@@ -396,6 +402,11 @@ module hrm_ack_proc_seq
       tp_any_q       <= 1'b0;
       tp_unsent_q    <= 1'b0;
       tp_sent_q      <= '0;
+      tp_marked_q    <= 1'b0;
+      tp_again_q     <= 1'b0;
+      tp_last_q      <= 1'b0;
+      tp_newest_q    <= '0;
+      tp_mark_q      <= '0;
       defer_q        <= 1'b0;
       defer_at_q     <= '0;
       rs_cur_q       <= '0;
@@ -496,6 +507,7 @@ module hrm_ack_proc_seq
                 rs_set_q    <= win_busy & ~win_refused;
                 tp_any_q    <= 1'b0;
                 tp_unsent_q <= 1'b0;
+                tp_again_q  <= 1'b1;
                 state_q     <= S_TP_NEXT;
               end else if (ctx_q.retries >= cfg_i.retry_limit) begin
                 ctx_q.state   <= CONN_ERROR;
@@ -659,8 +671,9 @@ module hrm_ack_proc_seq
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else if (probe_q) begin
-            // The RTO runs on behind the probe
-            ctx_q.tlp_armed <= 1'b0;
+            // A second probe follows the first after REG_TLP, and the RTO
+            // runs on behind the second
+            ctx_q.tlp_armed <= !tp_last_q;
             stat_q[ST_TLP]  <= 1'b1;
             ret_q           <= S_WB;
             state_q         <= S_RTO1;
@@ -845,8 +858,11 @@ module hrm_ack_proc_seq
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
               if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
             end
-            desc_q  <= rs_win.out.tail;
-            state_q <= S_TP_RD;
+            desc_q      <= rs_win.out.tail;
+            tp_marked_q <= rs_win.retx_valid;
+            tp_mark_q   <= rs_win.retx_hi;
+            tp_newest_q <= rs_win.next - seq_t'(1);
+            state_q     <= S_TP_RD;
           end else if (tp_unsent_q || (time_sub(now_i, tp_sent_q) < cfg_i.tlp_ns)) begin
             defer_q    <= 1'b1;
             defer_at_q <= time_add(tp_unsent_q ? now_i : tp_sent_q, cfg_i.tlp_ns);
@@ -856,11 +872,16 @@ module hrm_ack_proc_seq
             rs_set_q    <= win_busy & ~win_refused;
             rto_count_q <= 1'b1;
             probe_q     <= 1'b1;
+            tp_last_q   <= tp_again_q;
             state_q     <= S_RTO_NEXT;
           end
         end
 
-        S_TP_RD: state_q <= S_TP_WAIT;
+        // The newest packet was sent again when the Karn mark stands at it
+        S_TP_RD: begin
+          if (!tp_marked_q || (tp_mark_q != tp_newest_q)) tp_again_q <= 1'b0;
+          state_q <= S_TP_WAIT;
+        end
 
         S_TP_WAIT: begin
           if (tm_rsp_valid_i) begin

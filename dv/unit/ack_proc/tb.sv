@@ -1640,16 +1640,29 @@ module tb;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                              expiry: (held ? now32() : newest) + cfg.tlp_ns});
       end else if (mctx[c].tlp_armed) begin
-        // Tail-loss probe: the newest packet of each live window, then the RTO
+        // Tail-loss probe: the newest packet of each live window, then a
+        // second probe, unless each of them had been sent again, then the RTO
+        bit again;
+        time_t t;
+        again = 1;
+        for (int w = 0; w < NUM_WIN; w++) begin
+          int d;
+          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+            d = lists[c][list_of(win_e'(w))][$];
+            if (!mctx[c].win[w].retx_valid || (mctx[c].win[w].retx_hi != dinfo[d].psn)) again = 0;
+          end
+        end
         for (int w = 0; w < NUM_WIN; w++) begin
           int l;
           l = list_of(win_e'(w));
           if (busy_win(c, w) && !mctx[c].win[w].refused) expect_send(c, lists[c][l][$], 1'b0);
         end
-        mctx[c].tlp_armed = 1'b0;
-        op_count["probe"]++;
+        mctx[c].tlp_armed = !again;
+        op_count[again ? "second probe" : "probe"]++;
+        t = rto_for(mctx[c].rto_backoff);
+        if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+                             expiry: now32() + t});
       end else if (mctx[c].retries >= cfg.retry_limit) begin
         exp_err[c].push_back('{kind: EVT_RETRY_LIMIT, conn: conn_t'(c), info: '0});
         mctx[c].state = CONN_ERROR;
@@ -2115,7 +2128,8 @@ module tb;
     $display("%0d operations checked, at most %0d locks held at once", ops, max_locks);
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
-        op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["loss"] == 0 ||
+        op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["second probe"] == 0 ||
+        op_count["loss"] == 0 ||
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
         op_count["reorder wait ended by a search"] == 0 ||
