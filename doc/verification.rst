@@ -654,29 +654,43 @@ _large, _small                                                           back to
 perf_tput256      Both    Goodput of 256-byte pushes and pulls on 1,024  None. The line names the limit.
 _large, _small            connections (4 and 2 per connection), links
                           busy and packets per cycle
-perf_loss_large   Large   64 connections, 4 KB pushes (32 per            99% without an RTO, 90% of the
-                          connection), 1% drop of every packet in both   lossless goodput
-                          directions, unordered then ordered: losses
-                          recovered without an RTO (1 - RTO expiries /
-                          losses, with ST_RTO read at both ends) and
-                          goodput against the same run without loss,
-                          which has half the pushes.
-                          REG_RTO_MAX is 100 us, so that a loss left
-                          to the RTO ends within the case
-perf_loss_small   Small   The same with 16 pushes per connection         The same
+perf_loss_large   Large   64 connections, 768-byte pushes from both      99% without an RTO, 90% of the
+                          ends, 1% drop of every packet in both          lossless goodput, at least 1,000
+                          directions, host reads of 480 to 590 cycles,   losses in each mode
+                          unordered then ordered: losses recovered
+                          without an RTO (1 - RTO expiries / losses)
+                          and goodput per direction against a run
+                          without loss. The lossy run is fed until the
+                          links have dropped 1,000 packets, and the
+                          lossless one delivers 16 pushes per
+                          connection and end. Both are measured after
+                          8 pushes per connection and end. REG_RTO_MAX
+                          is 100 us, so that a loss left to the RTO
+                          ends within the case
+perf_loss_small   Small   The same with 128-byte pushes                  The same
 ================  ======  =============================================  ==================================
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the
 throughput cases print the figure over what was delivered and fail.
 
 The loss-recovery share counts every dropped packet as a loss, ACKs included,
-and one RTO expiry as one loss not recovered without it. An expiry sends every
+and one RTO expiry as one loss not recovered without it. The expiries are
+counted on the links. A copy of a data or request packet was sent by an RTO
+when it left more than (REG_TLP + REG_RTO_MIN) / 2 after the copy before it and
+more than REG_RTO_MIN / 2 after the last ACK or NACK of its connection reached
+the sender. Such copies of one connection less than REG_TLP apart belong to one
+expiry. A probe leaves REG_TLP after the newest send, and loss detection and
+the resend after a NACK_OOS follow the ACK or NACK that caused them within a
+round trip and REG_REORDER. With REG_TLP at half and REG_REORDER at a tenth of
+REG_RTO_MIN, neither meets both conditions. The case fails if ST_RTO, read at
+both ends, counts more expiries than the links show. An expiry sends every
 outstanding packet again, so it may recover several losses, and the share is
 then an upper bound. perf_loss therefore also prints the sent and dropped
 packets of each class in the lossy run, and how many lost data and request
-packets were first sent again more than REG_RTO_MIN after the lost copy. With
-REG_TLP at half and REG_REORDER at a tenth of REG_RTO_MIN, the probe and loss
-detection act sooner, so such a resend points at the RTO.
+packets were first sent again more than REG_RTO_MIN after the lost copy.
+
+The push sizes keep the packet rate near the limit of the host reads, 64 bursts
+over about 1 us, so that 1,000 losses take few enough cycles.
 
 The header-rate classes other than PUSH_DATA reach B as follows. PULL_REQs are
 written to B like the pushes. For PULL_DATA, BACK and EACK, B first issues its

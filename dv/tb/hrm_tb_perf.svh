@@ -481,31 +481,63 @@ class hrm_tb_perf extends hrm_tb_env;
   // Loss recovery
   // ===========================================================================
 
-  // 4 KB pushes from A on every pair with independent random drop in both
-  // directions. Returns the goodput between 10% and 90% of the deliveries.
-  task loss_run(int unsigned drop_ppm, int unsigned per_conn, output real rate);
-    int unsigned base = model.delivered[1];
-    int unsigned total;
-    longint unsigned t0, t1, b0, b1;
+  function longint unsigned delivered_both();
+    return longint'(model.delivered[0]) + longint'(model.delivered[1]);
+  endfunction
+
+  function longint unsigned losses();
+    return net[0].dropped + net[1].dropped;
+  endfunction
+
+  // Pushes of LEN bytes from both ends on every pair, with independent random
+  // drop in both directions. The plans are topped up every cycle, so that no
+  // connection runs dry. The feed stops once the links have dropped
+  // min_losses packets, or without a minimum once count pushes have been
+  // delivered after the warm-up. Goodput is the average of both directions
+  // from the end of the warm-up to the end of the feed.
+  task loss_run(int unsigned drop_ppm, int unsigned min_losses, int unsigned count, output real rate);
+    int unsigned len = hrm_tb_knob::get("LEN", 1024);
+    longint unsigned warm = hrm_tb_knob::get("WARM_PUSHES", 8) * 2 * pairs.size();
+    longint unsigned base = delivered_both();
+    longint unsigned drops0 = losses();
+    longint unsigned t0 = 0;
+    longint unsigned b0 = 0;
+    longint unsigned last = base;
+    longint unsigned still = 0;
+    bit measuring = 1'b0;
+    bit done = 1'b0;
     net[0].drop_ppm = drop_ppm;
     net[1].drop_ppm = drop_ppm;
-    for (int unsigned r = 0; r < per_conn; r++) begin
-      foreach (pairs[k]) ini[0].plan_one(pairs[k], 1'b0, hrm_tb_knob::get("LEN", 4096));
+    rate = 0.0;
+
+    // feed
+    while (!done) begin
+      @(posedge vif[0].clk);
+      for (int unsigned e = 0; e < 2; e++) begin
+        if (ini[e].push_plan.size() < pairs.size()) begin
+          foreach (pairs[k]) ini[e].plan_one(pairs[k], 1'b0, len);
+        end
+      end
+      if (!measuring && delivered_both() >= base + warm) begin
+        measuring = 1'b1;
+        t0        = vif[0].cycle;
+        b0        = model.goodput_bytes[0] + model.goodput_bytes[1];
+      end
+      if (measuring) begin
+        done = (min_losses > 0) ? (losses() - drops0 >= min_losses) :
+                                  (delivered_both() >= base + warm + count);
+      end
+      still = (delivered_both() == last) ? still + 1 : 0;
+      last  = delivered_both();
+      if (still >= 50000) begin
+        hrm_tb_log::error($sformatf("deliveries stalled after %0d pushes with %0d ppm drop",
+                                    delivered_both() - base, drop_ppm));
+        return;
+      end
     end
-    total = per_conn * pairs.size();
-    wait_delivered(base + total / 10);
-    t0 = vif[0].cycle;
-    b0 = model.goodput_bytes[1];
-    wait_delivered(base + total * 9 / 10);
-    t1 = vif[0].cycle;
-    b1 = model.goodput_bytes[1];
-    rate = gbps(b1 - b0, t1 - t0);
-    if (model.delivered[1] < base + total * 9 / 10) begin
-      hrm_tb_log::error($sformatf("deliveries stalled at %0d of %0d pushes with %0d ppm drop",
-                                  model.delivered[1] - base, total, drop_ppm));
-      rate = 0.0;
-      return;
-    end
+    rate = gbps(model.goodput_bytes[0] + model.goodput_bytes[1] - b0, vif[0].cycle - t0) / 2.0;
+
+    // drain, still with drop
     wait_done();
     net[0].drop_ppm = 0;
     net[1].drop_ppm = 0;
@@ -545,18 +577,96 @@ class hrm_tb_perf extends hrm_tb_env;
                                kind, total, late, never));
   endtask
 
-  // The lossless reference runs half as many pushes
+  // Arrival cycles of the ACKs and NACKs at each end, per connection of
+  // that end, taken from the first beat on the receive port
+  longint unsigned ctrl_at[2][int unsigned][$];
+
+  task watch_ctrl(int unsigned e);
+    bit first = 1'b1;
+    forever begin
+      @(posedge vif[e].clk);
+      if (vif[e].rx_tvalid && vif[e].rx_tready) begin
+        if (first && vif[e].rx_tdata[39:32] inside {8'h05, 8'h06, 8'h07}) begin
+          ctrl_at[e][{vif[e].rx_tdata[15:8], vif[e].rx_tdata[23:16], vif[e].rx_tdata[31:24]}].push_back(
+              vif[e].cycle);
+        end
+        first = vif[e].rx_tlast;
+      end
+    end
+  endtask
+
+  // Latest arrival in a list in time order at or before cycle t, or 0
+  function longint unsigned ctrl_before(longint unsigned at[$], longint unsigned t);
+    int lo = 0;
+    int hi = at.size() - 1;
+    longint unsigned found = 0;
+    while (lo <= hi) begin
+      int mid = (lo + hi) / 2;
+      if (at[mid] <= t) begin
+        found = at[mid];
+        lo    = mid + 1;
+      end else begin
+        hi = mid - 1;
+      end
+    end
+    return found;
+  endfunction
+
+  // RTO expiries as the links saw them. A copy of a data or request packet
+  // was sent by an RTO when it left more than (REG_TLP + REG_RTO_MIN) / 2
+  // after the copy before it and more than REG_RTO_MIN / 2 after the last
+  // ACK or NACK of its connection reached the sender. A probe follows the
+  // newest send by REG_TLP, and loss detection and a NACK_OOS resend follow
+  // the ACK or NACK that caused them within a round trip and REG_REORDER.
+  // Such copies of one connection less than REG_TLP apart are one expiry.
+  function int unsigned timeouts_seen(longint unsigned from);
+    longint unsigned gap = ns_to_cycles((hrm_tb_knob::get("REG_TLP", 10000) +
+                                         hrm_tb_knob::get("REG_RTO_MIN", 20000)) / 2);
+    longint unsigned quiet = ns_to_cycles(hrm_tb_knob::get("REG_RTO_MIN", 20000) / 2);
+    longint unsigned apart = ns_to_cycles(hrm_tb_knob::get("REG_TLP", 10000));
+    longint unsigned at[longint unsigned][$];
+    int unsigned count = 0;
+    foreach (mon.sent[k]) begin
+      for (int j = 1; j < mon.sent[k].size(); j++) begin
+        longint unsigned t = mon.sent[k][j].t_first;
+        int unsigned s = k >> 63;
+        hrm_tb_pair p;
+        int unsigned conn;
+        if (t < from || t - mon.sent[k][j - 1].t_first <= gap) continue;
+        p    = model.pairs[(k >> 27) & 23'h7F_FFFF];
+        conn = p.conn[s];
+        if (ctrl_at[s].exists(conn) && t - ctrl_before(ctrl_at[s][conn], t) <= quiet) continue;
+        at[k >> 27].push_back(t);
+      end
+    end
+    foreach (at[c]) begin
+      at[c].sort();
+      foreach (at[c][j]) begin
+        if (j == 0 || at[c][j] - at[c][j - 1] >= apart) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // The lossless reference runs CLEAN_PUSHES per pair and end after the
+  // warm-up, the lossy run until LOSS_COUNT packets were dropped
   task t_perf_loss();
     int unsigned drop_ppm = hrm_tb_knob::get("LOSS_PPM", 10000);
-    int unsigned per_conn = hrm_tb_knob::get("TXNS_PER_CONN", 16);
+    int unsigned min_losses = hrm_tb_knob::get("LOSS_COUNT", 1000);
+    int unsigned clean_count = hrm_tb_knob::get("CLEAN_PUSHES", 16) * 2 * conns;
     bring_up();
     make_pairs(conns);
     foreach (pairs[k]) pairs[k].ordered = 1'b0;
     setup_all();
+    fork
+      watch_ctrl(0);
+      watch_ctrl(1);
+    join_none
     for (int unsigned ordered = 0; ordered < 2; ordered++) begin
       real clean, lossy, share;
-      longint unsigned rto0[2], rto1[2], drops0, drops;
+      longint unsigned rto0[2], rto1[2], drops0, drops, from;
       longint unsigned sent0[2][hrm_tb_net::NUM_CLASSES], lost0[2][hrm_tb_net::NUM_CLASSES];
+      int unsigned seen, counted;
       string kind = ordered ? "ordered" : "unordered";
       if (ordered) begin
         fork
@@ -567,9 +677,10 @@ class hrm_tb_perf extends hrm_tb_env;
         foreach (pairs[k]) pairs[k].ordered = 1'b1;
         renew_pairs();
       end
-      loss_run(0, per_conn / 2, clean);
+      loss_run(0, 0, clean_count, clean);
       for (int unsigned e = 0; e < 2; e++) regs[e].read_stat(hrm_pkg::ST_RTO, rto0[e]);
-      drops0 = net[0].dropped + net[1].dropped;
+      drops0 = losses();
+      from   = vif[0].cycle;
       for (int unsigned c = 0; c < hrm_tb_net::NUM_CLASSES; c++) begin
         for (int unsigned e = 0; e < 2; e++) begin
           sent0[e][c] = net[e].class_sent[c];
@@ -580,11 +691,13 @@ class hrm_tb_perf extends hrm_tb_env;
         net[e].lost.delete();
         net[e].keep_losses = 1'b1;
       end
-      loss_run(drop_ppm, per_conn, lossy);
+      loss_run(drop_ppm, min_losses, 0, lossy);
       for (int unsigned e = 0; e < 2; e++) net[e].keep_losses = 1'b0;
       for (int unsigned e = 0; e < 2; e++) regs[e].read_stat(hrm_pkg::ST_RTO, rto1[e]);
       early_resends(kind);
-      drops = net[0].dropped + net[1].dropped - drops0;
+      drops   = losses() - drops0;
+      seen    = timeouts_seen(from);
+      counted = rto1[0] + rto1[1] - rto0[0] - rto0[1];
 
       // losses by class, the evidence that every class sent was subject to the drop
       for (int unsigned c = 0; c < hrm_tb_net::NUM_CLASSES; c++) begin
@@ -595,13 +708,20 @@ class hrm_tb_perf extends hrm_tb_env;
                                    net[0].class_dropped[c] - lost0[0][c],
                                    net[1].class_dropped[c] - lost0[1][c]));
       end
-      share = (drops > 0) ? 1.0 - real'(rto1[0] + rto1[1] - rto0[0] - rto0[1]) / real'(drops) : 0.0;
+      share = (drops > 0) ? 1.0 - real'(seen) / real'(drops) : 0.0;
       if (share < 0.0) share = 0.0;
-      $display("MEASURED %s: %0d losses, %0d RTO expiries, %0.1f%% recovered without an RTO, target 99%%",
-               kind, drops, rto1[0] + rto1[1] - rto0[0] - rto0[1], 100.0 * share);
-      $display("MEASURED %s: goodput %0.1f Gb/s with %0d ppm drop, %0.1f Gb/s without, %0.1f%%, target 90%%",
+      $display("MEASURED %s: %0d losses, %0d RTO expiries seen on the links (ST_RTO %0d), %0.1f%% recovered without an RTO, target 99%%",
+               kind, drops, seen, counted, 100.0 * share);
+      $display("MEASURED %s: goodput %0.1f Gb/s per direction with %0d ppm drop, %0.1f Gb/s without, %0.1f%%, target 90%%",
                kind, lossy, drop_ppm, clean, clean > 0.0 ? 100.0 * lossy / clean : 0.0);
-      if (drops == 0) hrm_tb_log::error($sformatf("%s: no packet was dropped", kind));
+      if (drops < min_losses) begin
+        hrm_tb_log::error($sformatf("%s: %0d losses, fewer than the %0d the figure needs", kind,
+                                    drops, min_losses));
+      end
+      if (counted > seen) begin
+        hrm_tb_log::error($sformatf("%s: the links show %0d RTO expiries and ST_RTO counted %0d",
+                                    kind, seen, counted));
+      end
       if (share < 0.99) begin
         hrm_tb_log::error($sformatf("%s: %0.1f%% of losses recovered without an RTO, target 99%%",
                                     kind, 100.0 * share));
