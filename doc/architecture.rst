@@ -910,7 +910,14 @@ in separate states). When the mark of every window stands at its newest packet,
 that packet has already been sent again and the probe is the second. A first
 probe leaves ``tlp_armed`` set and re-arms the timer for REG_TLP, so a probe
 whose ACK is lost as well is followed by another. A second probe clears
-``tlp_armed`` and re-arms the timer for the current RTO. An expiry that finds a
+``tlp_armed`` and re-arms the timer for the current RTO. When a window's Karn
+mark stands at its base (``win[w].retx_hi`` equal to ``win[w].una``), its head
+has been sent again and no later packet has. The gate then also reads the send
+time of the head and applies the RACK rule to it against ``win[w].rack_sent``,
+with the sum and the compare in separate states. After the newest packets the
+probe sends every head so found lost, each as a walk of one packet. The loss
+search never returns to a packet it has declared lost, so a head whose second
+copy was lost would otherwise wait for the RTO. An expiry that finds a
 window with ``rack_wait`` set ends the reorder
 window instead. It reads the RNR slots, clears every wait, sends the packet at
 the loss cursor of each waiting window again unless the window is refused,
@@ -992,7 +999,7 @@ Teardown or retry-limit walk                    20 + 6 per descriptor walked (at
                                                 POOL)
 NACK, RNR expiry, reorder expiry or            20 + 12 per packet sent again (at most 3)
 read-error report
-Probe                                           32 + 12 per packet sent again (at most 3)
+Probe                                           44 + 12 per packet sent again (at most 6)
 ==============================================  ==========================================
 
 Over its life an outstanding descriptor is visited once by the release walk,

@@ -148,7 +148,8 @@ module hrm_ack_proc_seq
     S_RK_LINK   = 6'd31,
     S_TP_NEXT   = 6'd32,
     S_TP_RD     = 6'd33,
-    S_TP_WAIT   = 6'd34
+    S_TP_WAIT   = 6'd34,
+    S_TP_LOST   = 6'd35
   } state_e;
 
   // ===========================================================================
@@ -211,6 +212,17 @@ module hrm_ack_proc_seq
   logic                      tp_last_q;
   seq_t                      tp_newest_q;
   seq_t                      tp_mark_q;
+
+  // Probe gate: heads sent again before, which the RACK rule finds lost
+  // with the send time of their last copy
+  win_e                      tp_w_q;
+  desc_t                     tp_head_q;
+  logic                      tp_check_q;
+  logic                      tp_head_rd_q;
+  time_t                     tp_rack_q;
+  time_t                     tp_lost_at_q;
+  logic        [NUM_WIN-1:0] tp_lost_q;
+  win_e                      tp_lost_w;
   logic                      defer_q;
   time_t                     defer_at_q;
 
@@ -322,6 +334,13 @@ module hrm_ack_proc_seq
   assign st_take_o = (state_q == S_DESC_WAIT) || (state_q == S_US_WAIT);
   assign psn_take_o = (state_q == S_DESC_WAIT);
 
+  always_comb begin
+    tp_lost_w = WIN_DATA;
+    for (int w = NUM_WIN - 1; w >= 0; w--) begin
+      if (tp_lost_q[w]) tp_lost_w = win_e'(w);
+    end
+  end
+
   // ===========================================================================
   // Loads of the output registers
   // ===========================================================================
@@ -407,6 +426,13 @@ module hrm_ack_proc_seq
       tp_last_q      <= 1'b0;
       tp_newest_q    <= '0;
       tp_mark_q      <= '0;
+      tp_w_q         <= WIN_DATA;
+      tp_head_q      <= '0;
+      tp_check_q     <= 1'b0;
+      tp_head_rd_q   <= 1'b0;
+      tp_rack_q      <= '0;
+      tp_lost_at_q   <= '0;
+      tp_lost_q      <= '0;
       defer_q        <= 1'b0;
       defer_at_q     <= '0;
       rs_cur_q       <= '0;
@@ -508,6 +534,7 @@ module hrm_ack_proc_seq
                 tp_any_q    <= 1'b0;
                 tp_unsent_q <= 1'b0;
                 tp_again_q  <= 1'b1;
+                tp_lost_q   <= '0;
                 state_q     <= S_TP_NEXT;
               end else if (ctx_q.retries >= cfg_i.retry_limit) begin
                 ctx_q.state   <= CONN_ERROR;
@@ -668,6 +695,13 @@ module hrm_ack_proc_seq
             rs_cur_q  <= probe_q ? rs_win.out.tail : rs_win.out.head;
             rs_tail_q <= rs_win.out.tail;
             state_q   <= S_RS_RD;
+          end else if (probe_q && (tp_lost_q != '0)) begin
+            // Then the lost heads, each a walk of one packet
+            tp_lost_q[tp_lost_w] <= 1'b0;
+            rs_walk_q            <= 1'b1;
+            rs_cur_q             <= ctx_q.win[tp_lost_w].out.head;
+            rs_tail_q            <= ctx_q.win[tp_lost_w].out.head;
+            state_q              <= S_RS_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else if (probe_q) begin
@@ -858,11 +892,18 @@ module hrm_ack_proc_seq
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
               if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
             end
-            desc_q      <= rs_win.out.tail;
-            tp_marked_q <= rs_win.retx_valid;
-            tp_mark_q   <= rs_win.retx_hi;
-            tp_newest_q <= rs_win.next - seq_t'(1);
-            state_q     <= S_TP_RD;
+            desc_q       <= rs_win.out.tail;
+            tp_marked_q  <= rs_win.retx_valid;
+            tp_mark_q    <= rs_win.retx_hi;
+            tp_newest_q  <= rs_win.next - seq_t'(1);
+            tp_w_q       <= rs_next;
+            tp_head_q    <= rs_win.out.head;
+            tp_check_q   <= rs_win.rack_valid && rs_win.retx_valid &&
+                            (rs_win.retx_hi == rs_win.una) &&
+                            (rs_win.out.head != rs_win.out.tail);
+            tp_rack_q    <= rs_win.rack_sent;
+            tp_head_rd_q <= 1'b0;
+            state_q      <= S_TP_RD;
           end else if (tp_unsent_q || (time_sub(now_i, tp_sent_q) < cfg_i.tlp_ns)) begin
             defer_q    <= 1'b1;
             defer_at_q <= time_add(tp_unsent_q ? now_i : tp_sent_q, cfg_i.tlp_ns);
@@ -884,12 +925,28 @@ module hrm_ack_proc_seq
         end
 
         S_TP_WAIT: begin
-          if (tm_rsp_valid_i) begin
+          if (tm_rsp_valid_i && tp_head_rd_q) begin
+            tp_check_q   <= !unsent_i[desc_q[AW-1:0]];
+            tp_lost_at_q <= time_add(tm_sent_i, cfg_i.reorder_ns);
+            state_q      <= S_TP_LOST;
+          end else if (tm_rsp_valid_i) begin
             if (!tp_any_q || time_le(tp_sent_q, tm_sent_i)) tp_sent_q <= tm_sent_i;
             tp_any_q <= 1'b1;
             if (unsent_i[desc_q[AW-1:0]]) tp_unsent_q <= 1'b1;
             state_q <= S_TP_NEXT;
+            if (tp_check_q) begin
+              desc_q       <= tp_head_q;
+              tp_head_rd_q <= 1'b1;
+              state_q      <= S_TP_RD;
+            end
           end
+        end
+
+        // The loss search never returns to a packet it declared lost, so a
+        // head whose copy was lost again would wait for the RTO
+        S_TP_LOST: begin
+          if (tp_check_q && time_le(tp_lost_at_q, tp_rack_q)) tp_lost_q[tp_w_q] <= 1'b1;
+          state_q <= S_TP_NEXT;
         end
 
         // -------------------------------------------------------------------
@@ -948,6 +1005,7 @@ module hrm_ack_proc_seq
               rst_ni)
   `HRM_ASSERT(a_tm_rsp_expected, tm_rsp_valid_i |-> (state_q == S_TP_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_defer_probe_only, defer_q |-> !probe_q && !rk_job_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_lost_after_head_read, (state_q == S_TP_LOST) |-> tp_head_rd_q, clk_i, rst_ni)
   `HRM_ASSERT(a_one_load, $onehot0({cpl_load_o, ref_load_o, retx_load_o, rue_load_o, tmr_arm_o,
                                     tmr_cancel_o, ctrl_load_o}), clk_i, rst_ni)
 

@@ -1643,6 +1643,7 @@ module tb;
         // Tail-loss probe: the newest packet of each live window, then a
         // second probe, unless each of them had been sent again, then the RTO
         bit again;
+        bit head_lost[NUM_WIN];
         time_t t;
         again = 1;
         for (int w = 0; w < NUM_WIN; w++) begin
@@ -1652,10 +1653,29 @@ module tb;
             if (!mctx[c].win[w].retx_valid || (mctx[c].win[w].retx_hi != dinfo[d].psn)) again = 0;
           end
         end
+        // a head sent again before, and lost by RACK with its latest send time
+        for (int w = 0; w < NUM_WIN; w++) begin
+          int l, d;
+          l = list_of(win_e'(w));
+          head_lost[w] = 0;
+          if (busy_win(c, w) && !mctx[c].win[w].refused && mctx[c].win[w].rack_valid &&
+              (lists[c][l].size() > 1)) begin
+            d = lists[c][l][0];
+            head_lost[w] = mctx[c].win[w].retx_valid && (mctx[c].win[w].retx_hi == dinfo[d].psn) &&
+                           !unsent[d] &&
+                           t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent);
+          end
+        end
         for (int w = 0; w < NUM_WIN; w++) begin
           int l;
           l = list_of(win_e'(w));
           if (busy_win(c, w) && !mctx[c].win[w].refused) expect_send(c, lists[c][l][$], 1'b0);
+        end
+        for (int w = 0; w < NUM_WIN; w++) begin
+          if (head_lost[w]) begin
+            expect_send(c, lists[c][list_of(win_e'(w))][0], 1'b0);
+            op_count["probe with a lost head"]++;
+          end
         end
         mctx[c].tlp_armed = !again;
         op_count[again ? "second probe" : "probe"]++;
@@ -2129,6 +2149,7 @@ module tb;
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
         op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["second probe"] == 0 ||
+        op_count["probe with a lost head"] == 0 ||
         op_count["loss"] == 0 ||
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
