@@ -682,12 +682,14 @@ the sender. Such copies of one connection less than REG_TLP apart belong to one
 expiry. A probe leaves REG_TLP after the newest send, and loss detection and
 the resend after a NACK_OOS follow the ACK or NACK that caused them within a
 round trip and REG_REORDER. With REG_TLP at half and REG_REORDER at a tenth of
-REG_RTO_MIN, neither meets both conditions. The case fails if ST_RTO, read at
-both ends, counts more expiries than the links show. An expiry sends every
-outstanding packet again, so it may recover several losses, and the share is
-then an upper bound. perf_loss therefore also prints the sent and dropped
-packets of each class in the lossy run, and how many lost data and request
-packets were first sent again more than REG_RTO_MIN after the lost copy.
+REG_RTO_MIN, neither meets both conditions, but a head that a probe sends again
+after a long wait can meet them and is then counted as an expiry. The case
+fails if ST_RTO, read at both ends, counts more expiries than the links show.
+An expiry sends every outstanding packet again and may recover several losses,
+which the share counts as one. perf_loss therefore also prints the sent and
+dropped packets of each class in the lossy run, and how many lost data and
+request packets were first sent again more than REG_RTO_MIN after the lost
+copy.
 
 The push sizes keep the packet rate near the limit of the host reads, 64 bursts
 over about 1 us, so that 1,000 losses take few enough cycles.
