@@ -99,9 +99,9 @@ named without a mark passes. The findings are listed below.
 | DR-08 | With one NACK_OOS per gap   | High     | NACK_OOS repeats once per   | lossy_ordered,           |
 |       | on an ordered connection, a |          | interval, so the next early | lossy_mix_s3 (drops a    |
 |       | lost NACK or a lost resend  |          | arrival or probe draws it   | NACK_OOS each way),      |
-|       | draws nothing from later    |          | again. The loss target is   | perf_loss_large (fails,  |
-|       | early arrivals and costs an |          | measured on ordered and     | listed as a known        |
-|       | RTO, about 2% of losses at  |          | unordered connections       | issue), perf_loss_small  |
+|       | draws nothing from later    |          | again. The loss target is   | perf_loss_large,         |
+|       | early arrivals and costs an |          | measured on ordered and     | perf_loss_small          |
+|       | RTO, about 2% of losses at  |          | unordered connections       |                          |
 |       | 1% drop against at most 1%. |          | (section 9.5).              |                          |
 |       |                             |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+

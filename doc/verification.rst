@@ -730,7 +730,11 @@ perf_tput_small (35 seconds), perf_tput_large (32 seconds), perf_tput256_large
 (24 seconds) and pull_stall (23 seconds). The other cases took 1 to 22
 seconds. A later run of the 80 cases, with the loss cases of section 5.6 and
 reset_unsync added, took 16 minutes of wall time and 24 minutes of processor
-time on the same machine under a heavier load.
+time on the same machine under a heavier load. Both runs came before the loss
+cases were made to run until 1,000 losses in each mode. perf_loss_large now
+simulates about 1,120,000 cycles and perf_loss_small about 780,000. With the
+simulator at two threads on a machine with a load average of about 46 on 8
+cores, they took 19 and 17 minutes of wall time.
 
 7 Design-review coverage
 ========================
