@@ -583,12 +583,13 @@ class hrm_tb_perf extends hrm_tb_env;
 
   task watch_ctrl(int unsigned e);
     bit first = 1'b1;
+    int unsigned conn;
     forever begin
       @(posedge vif[e].clk);
       if (vif[e].rx_tvalid && vif[e].rx_tready) begin
+        conn = {vif[e].rx_tdata[15:8], vif[e].rx_tdata[23:16], vif[e].rx_tdata[31:24]};
         if (first && vif[e].rx_tdata[39:32] inside {8'h05, 8'h06, 8'h07}) begin
-          ctrl_at[e][{vif[e].rx_tdata[15:8], vif[e].rx_tdata[23:16], vif[e].rx_tdata[31:24]}].push_back(
-              vif[e].cycle);
+          ctrl_at[e][conn].push_back(vif[e].cycle);
         end
         first = vif[e].rx_tlast;
       end

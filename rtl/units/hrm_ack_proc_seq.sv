@@ -223,6 +223,7 @@ module hrm_ack_proc_seq
   time_t                     tp_lost_at_q;
   logic        [NUM_WIN-1:0] tp_lost_q;
   win_e                      tp_lost_w;
+
   logic                      defer_q;
   time_t                     defer_at_q;
 
@@ -334,6 +335,7 @@ module hrm_ack_proc_seq
   assign st_take_o = (state_q == S_DESC_WAIT) || (state_q == S_US_WAIT);
   assign psn_take_o = (state_q == S_DESC_WAIT);
 
+  // First window with a lost head
   always_comb begin
     tp_lost_w = WIN_DATA;
     for (int w = NUM_WIN - 1; w >= 0; w--) begin
@@ -892,18 +894,18 @@ module hrm_ack_proc_seq
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
               if (rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
             end
-            desc_q       <= rs_win.out.tail;
-            tp_marked_q  <= rs_win.retx_valid;
-            tp_mark_q    <= rs_win.retx_hi;
-            tp_newest_q  <= rs_win.next - seq_t'(1);
-            tp_w_q       <= rs_next;
-            tp_head_q    <= rs_win.out.head;
+            desc_q <= rs_win.out.tail;
+            tp_marked_q <= rs_win.retx_valid;
+            tp_mark_q <= rs_win.retx_hi;
+            tp_newest_q <= rs_win.next - seq_t'(1);
+            tp_w_q <= rs_next;
+            tp_head_q <= rs_win.out.head;
             tp_check_q   <= rs_win.rack_valid && rs_win.retx_valid &&
                             (rs_win.retx_hi == rs_win.una) &&
                             (rs_win.out.head != rs_win.out.tail);
-            tp_rack_q    <= rs_win.rack_sent;
+            tp_rack_q <= rs_win.rack_sent;
             tp_head_rd_q <= 1'b0;
-            state_q      <= S_TP_RD;
+            state_q <= S_TP_RD;
           end else if (tp_unsent_q || (time_sub(now_i, tp_sent_q) < cfg_i.tlp_ns)) begin
             defer_q    <= 1'b1;
             defer_at_q <= time_add(tp_unsent_q ? now_i : tp_sent_q, cfg_i.tlp_ns);
