@@ -911,9 +911,10 @@ in separate states). When the mark of every window stands at its newest packet,
 that packet has already been sent again and the probe is the second. A first
 probe leaves ``tlp_armed`` set and re-arms the timer for REG_TLP, so a probe
 whose ACK is lost as well is followed by another. A second probe clears
-``tlp_armed`` and re-arms the timer for the current RTO. When a window's Karn
-mark stands at its base (``win[w].retx_hi`` equal to ``win[w].una``), its head
-has been sent again and no later packet has. The gate then also reads the send
+``tlp_armed`` and re-arms the timer for the current RTO. When a window holds
+more than one packet and its Karn mark stands at its base (``win[w].retx_hi``
+equal to ``win[w].una``), its head has been sent again and no later packet has.
+The gate then also reads the send
 time of the head and applies the RACK rule to it against ``win[w].rack_sent``,
 with the sum and the compare in separate states. After the newest packets the
 probe sends every head so found lost, each as a walk of one packet. The loss
