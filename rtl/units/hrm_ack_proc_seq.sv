@@ -223,6 +223,7 @@ module hrm_ack_proc_seq
   time_t                     tp_lost_at_q;
   logic        [NUM_WIN-1:0] tp_lost_q;
   win_e                      tp_lost_w;
+  desc_t                     tp_lost_head;
 
   logic                      defer_q;
   time_t                     defer_at_q;
@@ -336,9 +337,13 @@ module hrm_ack_proc_seq
 
   // First window with a lost head
   always_comb begin
-    tp_lost_w = WIN_DATA;
+    tp_lost_w    = WIN_DATA;
+    tp_lost_head = ctx_q.win[WIN_DATA].out.head;
     for (int w = NUM_WIN - 1; w >= 0; w--) begin
-      if (tp_lost_q[w]) tp_lost_w = win_e'(w);
+      if (tp_lost_q[w]) begin
+        tp_lost_w    = win_e'(w);
+        tp_lost_head = ctx_q.win[w].out.head;
+      end
     end
   end
 
@@ -702,11 +707,13 @@ module hrm_ack_proc_seq
             state_q   <= S_RS_RD;
           end else if (probe_q && (tp_lost_q != '0)) begin
             // Then the lost heads, each a walk of one packet
-            tp_lost_q[tp_lost_w] <= 1'b0;
-            rs_walk_q            <= 1'b1;
-            rs_cur_q             <= ctx_q.win[tp_lost_w].out.head;
-            rs_tail_q            <= ctx_q.win[tp_lost_w].out.head;
-            state_q              <= S_RS_RD;
+            for (int unsigned w = 0; w < NUM_WIN; w++) begin
+              if (tp_lost_w == win_e'(w)) tp_lost_q[w] <= 1'b0;
+            end
+            rs_walk_q <= 1'b1;
+            rs_cur_q  <= tp_lost_head;
+            rs_tail_q <= tp_lost_head;
+            state_q   <= S_RS_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else if (probe_q) begin
@@ -950,7 +957,11 @@ module hrm_ack_proc_seq
         // The loss search never returns to a packet it declared lost, so a
         // head whose copy was lost again would wait for the RTO
         S_TP_LOST: begin
-          if (tp_check_q && time_le(tp_lost_at_q, tp_rack_q)) tp_lost_q[tp_w_q] <= 1'b1;
+          for (int unsigned w = 0; w < NUM_WIN; w++) begin
+            if (tp_check_q && time_le(tp_lost_at_q, tp_rack_q) && (tp_w_q == win_e'(w))) begin
+              tp_lost_q[w] <= 1'b1;
+            end
+          end
           state_q <= S_TP_NEXT;
         end
 
