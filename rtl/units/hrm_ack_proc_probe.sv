@@ -16,56 +16,91 @@ module hrm_ack_proc_probe
     input time_t now_i,
 
     // A new job clears the verdict, a start reads the windows given
-    input  logic                clear_i,
-    input  logic                start_i,
-    input  logic  [NUM_WIN-1:0] set_i,
-    input  tx_ctx_t             ctx_i,
-    output logic                active_o,
-    output logic                done_o,
+    input  logic                  clear_i,
+    input  logic                  start_i,
+    input  logic    [NUM_WIN-1:0] set_i,
+    input  tx_ctx_t               ctx_i,
+    output logic                  active_o,
+    output logic                  done_o,
 
-    // Send time of each window's newest packet
-    output desc_t           desc_o,
-    output logic            time_rd_o,
-    input  logic            tm_rsp_valid_i,
-    input  time_t           tm_sent_i,
-    input  logic [POOL-1:0] unsent_i,
+    // Send times of each window's newest packet and of a head sent again
+    output desc_t            desc_o,
+    output logic             time_rd_o,
+    input  logic             tm_rsp_valid_i,
+    input  time_t            tm_sent_i,
+    input  logic  [POOL-1:0] unsent_i,
 
     // Put off: the timer is armed again for REG_TLP after the newest send
     output logic  defer_o,
-    output time_t defer_at_o
+    output time_t defer_at_o,
+
+    // Every newest packet was sent again already, so this probe is the last
+    output logic again_o,
+
+    // Heads found lost again, taken one at a time by the probe
+    output logic  [NUM_WIN-1:0] lost_o,
+    output desc_t               lost_head_o,
+    input  logic                lost_take_i
 );
 
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     G_IDLE,
     G_NEXT,
     G_RD,
-    G_WAIT
+    G_WAIT,
+    G_LOST
   } gate_state_e;
 
-  gate_state_e        state_q;
-  logic [NUM_WIN-1:0] set_q;
-  logic               any_q;
-  logic               unsent_q;
-  time_t              sent_q;
-  logic               done_q;
-  logic               defer_q;
-  time_t              defer_at_q;
-  desc_t              desc_q;
+  gate_state_e               state_q;
+  logic        [NUM_WIN-1:0] set_q;
+  logic                      any_q;
+  logic                      unsent_q;
+  time_t                     sent_q;
+  logic                      done_q;
+  logic                      defer_q;
+  time_t                     defer_at_q;
+  desc_t                     desc_q;
 
-  // Lowest window left, and its list tail
-  logic [NUM_WIN-1:0] first;
-  desc_t              tail;
+  // Karn mark of the window read, against its newest PSN
+  logic                      again_q;
+  logic                      marked_q;
+  seq_t                      mark_q;
+  seq_t                      newest_q;
 
-  assign first = set_q & (~set_q + 1'b1);
+  // Head of the window read, and whether it may be lost again
+  logic        [NUM_WIN-1:0] win_q;
+  desc_t                     head_q;
+  logic                      check_q;
+  logic                      head_rd_q;
+  time_t                     rack_q;
+  time_t                     lost_at_q;
+  logic        [NUM_WIN-1:0] lost_q;
+
+  // ===========================================================================
+  // Lowest window left, and lowest lost head
+  // ===========================================================================
+
+  logic        [NUM_WIN-1:0] first;
+  tx_win_t                   win;
+  logic        [NUM_WIN-1:0] lost_first;
+
+  assign first      = set_q & (~set_q + 1'b1);
+  assign lost_first = lost_q & (~lost_q + 1'b1);
 
   always_comb begin
-    tail = '0;
+    win         = '0;
+    lost_head_o = '0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (first[w]) tail = ctx_i.win[w].out.tail;
+      if (first[w]) win = ctx_i.win[w];
+      if (lost_first[w]) lost_head_o = ctx_i.win[w].out.head;
     end
   end
+
+  // ===========================================================================
+  // Gate
+  // ===========================================================================
 
   // A packet picked for its first send that has not left waits a full
   // REG_TLP from now
@@ -79,22 +114,44 @@ module hrm_ack_proc_probe
       done_q     <= 1'b0;
       defer_q    <= 1'b0;
       defer_at_q <= '0;
+      again_q    <= 1'b0;
+      marked_q   <= 1'b0;
+      mark_q     <= '0;
+      newest_q   <= '0;
+      win_q      <= '0;
+      check_q    <= 1'b0;
+      head_rd_q  <= 1'b0;
+      rack_q     <= '0;
+      lost_at_q  <= '0;
+      lost_q     <= '0;
     end else begin
       done_q <= 1'b0;
       if (clear_i) defer_q <= 1'b0;
+      if (lost_take_i) lost_q <= lost_q & ~lost_first;
+
       case (state_q)
         G_IDLE: begin
           if (start_i) begin
             set_q    <= set_i;
             any_q    <= 1'b0;
             unsent_q <= 1'b0;
+            again_q  <= 1'b1;
+            lost_q   <= '0;
             state_q  <= G_NEXT;
           end
         end
 
         G_NEXT: begin
           if (set_q != '0) begin
-            set_q   <= set_q & ~first;
+            set_q <= set_q & ~first;
+            marked_q <= win.retx_valid;
+            mark_q <= win.retx_hi;
+            newest_q <= win.next - seq_t'(1);
+            win_q <= first;
+            check_q   <= win.rack_valid && win.retx_valid && (win.retx_hi == win.una) &&
+                         (win.out.head != win.out.tail);
+            rack_q <= win.rack_sent;
+            head_rd_q <= 1'b0;
             state_q <= G_RD;
           end else begin
             defer_q    <= unsent_q || (time_sub(now_i, sent_q) < cfg_i.tlp_ns);
@@ -104,15 +161,31 @@ module hrm_ack_proc_probe
           end
         end
 
-        G_RD: state_q <= G_WAIT;
+        // The newest packet was sent again when the Karn mark stands at it
+        G_RD: begin
+          if (!head_rd_q && (!marked_q || (mark_q != newest_q))) again_q <= 1'b0;
+          state_q <= G_WAIT;
+        end
 
         G_WAIT: begin
-          if (tm_rsp_valid_i) begin
+          if (tm_rsp_valid_i && head_rd_q) begin
+            check_q   <= check_q && !unsent_i[desc_q[AW-1:0]];
+            lost_at_q <= time_add(tm_sent_i, cfg_i.reorder_ns);
+            state_q   <= G_LOST;
+          end else if (tm_rsp_valid_i) begin
             if (!any_q || time_le(sent_q, tm_sent_i)) sent_q <= tm_sent_i;
             any_q <= 1'b1;
             if (unsent_i[desc_q[AW-1:0]]) unsent_q <= 1'b1;
-            state_q <= G_NEXT;
+            head_rd_q <= check_q;
+            state_q   <= check_q ? G_RD : G_NEXT;
           end
+        end
+
+        // The loss search never returns to a packet it declared lost, so a
+        // head whose copy was lost again would wait for the RTO
+        G_LOST: begin
+          if (check_q && time_le(lost_at_q, rack_q)) lost_q <= lost_q | win_q;
+          state_q <= G_NEXT;
         end
 
         default: state_q <= G_IDLE;
@@ -120,8 +193,14 @@ module hrm_ack_proc_probe
     end
   end
 
+  // Payload registers without reset
   always_ff @(posedge clk_i) begin
-    if ((state_q == G_NEXT) && (set_q != '0)) desc_q <= tail;
+    if ((state_q == G_NEXT) && (set_q != '0)) begin
+      desc_q <= win.out.tail;
+      head_q <= win.out.head;
+    end else if ((state_q == G_WAIT) && tm_rsp_valid_i && !head_rd_q && check_q) begin
+      desc_q <= head_q;
+    end
   end
 
   assign active_o   = (state_q != G_IDLE);
@@ -130,6 +209,8 @@ module hrm_ack_proc_probe
   assign time_rd_o  = (state_q == G_RD);
   assign defer_o    = defer_q;
   assign defer_at_o = defer_at_q;
+  assign again_o    = again_q;
+  assign lost_o     = lost_q;
 
   // ===========================================================================
   // Assertions
@@ -138,5 +219,8 @@ module hrm_ack_proc_probe
   `HRM_ASSERT(a_start_idle, start_i |-> (state_q == G_IDLE), clk_i, rst_ni)
   `HRM_ASSERT(a_tm_rsp_expected, tm_rsp_valid_i |-> (state_q == G_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_some_window, start_i |-> (set_i != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_lost_after_head_read, (state_q == G_LOST) |-> head_rd_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_take_lost, lost_take_i |-> (lost_q != '0) && !active_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_lost_one_window, $onehot0(win_q), clk_i, rst_ni)
 
 endmodule

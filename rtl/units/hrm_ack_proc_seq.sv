@@ -53,9 +53,13 @@ module hrm_ack_proc_seq
     input  logic  rnr_arm_valid_i,
 
     // Probe gate
-    output logic  tp_start_o,
-    input  logic  tp_done_i,
-    input  logic  tp_defer_i,
+    output logic                tp_start_o,
+    input  logic                tp_done_i,
+    input  logic                tp_defer_i,
+    input  logic                tp_again_i,
+    input  logic  [NUM_WIN-1:0] tp_lost_i,
+    input  desc_t               tp_lost_head_i,
+    output logic                tp_lost_take_o,
 
     // Context tests and updates, and the windows they look at
     input  chk_t                   chk_i,
@@ -221,10 +225,11 @@ module hrm_ack_proc_seq
   assign slot_we_o = (state_q == S_WB) && slot_dirty_q;
   assign rto_shift_o = (state_q == S_RTO1);
   assign rto_cap_o = (state_q == S_RTO2);
-  assign tlp_first_o = rk_job_q && ctx_q.tlp_armed;
+  assign tlp_first_o = (rk_job_q || probe_q) && ctx_q.tlp_armed;
   assign rnr_first_o = (state_q == S_RNR_ARM1);
   assign td_start_o = (state_q == S_TD_START);
   assign tp_start_o = (state_q == S_TP_GO);
+  assign tp_lost_take_o = (state_q == S_RTO_NEXT) && (rs_set_q == '0) && probe_q && (tp_lost_i != '0);
 
   // Static and PSN fields for a check, and links for the reorder expiry
   assign desc_fields_o = (state_q == S_DESC_RD);
@@ -542,8 +547,9 @@ module hrm_ack_proc_seq
         end
 
         // -------------------------------------------------------------------
-        // Probe: the tail packet of each probed window, then the timer. An
-        // RTO comes here after its cursors are set, for its backoff.
+        // Probe: the tail packet of each probed window, the heads lost
+        // again, then the timer. An RTO comes here after its cursors are
+        // set, for its backoff.
         S_RTO_NEXT: begin
           rs_walk_q <= 1'b0;
           if (rs_set_q != '0) begin
@@ -553,11 +559,17 @@ module hrm_ack_proc_seq
             rs_walk_q <= 1'b1;
             desc_q    <= chk_i.rs_win.out.tail;
             state_q   <= S_DESC_RD;
+          end else if (tp_lost_take_o) begin
+            // Then the heads lost again, each a walk of one packet
+            rs_walk_q <= 1'b1;
+            desc_q    <= tp_lost_head_i;
+            state_q   <= S_DESC_RD;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else if (probe_q) begin
-            // The RTO runs on behind the probe
-            ctx_q.tlp_armed <= 1'b0;
+            // A second probe follows the first after REG_TLP, and the RTO
+            // runs on behind the second
+            ctx_q.tlp_armed <= !tp_again_i;
             stat_q[ST_TLP]  <= 1'b1;
             ret_q           <= S_WB;
             state_q         <= S_RTO1;

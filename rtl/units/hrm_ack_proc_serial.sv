@@ -185,6 +185,10 @@ module hrm_ack_proc_serial
   logic                                           tp_done;
   logic                                           tp_active;
   desc_t                                          tp_desc;
+  logic                                           tp_again;
+  logic          [                   NUM_WIN-1:0] tp_lost;
+  desc_t                                          tp_lost_head;
+  logic                                           tp_lost_take;
 
   hrm_ack_proc_seq #(
       .POOL    (POOL),
@@ -223,6 +227,10 @@ module hrm_ack_proc_serial
       .tp_start_o     (tp_start),
       .tp_done_i      (tp_done),
       .tp_defer_i     (defer),
+      .tp_again_i     (tp_again),
+      .tp_lost_i      (tp_lost),
+      .tp_lost_head_i (tp_lost_head),
+      .tp_lost_take_o (tp_lost_take),
       .chk_i          (chk),
       .upd_i          (upd),
       .rnr_w_o        (rnr_w),
@@ -336,7 +344,11 @@ module hrm_ack_proc_serial
       .tm_sent_i     (tm_sent),
       .unsent_i      (unsent_i),
       .defer_o       (defer),
-      .defer_at_o    (defer_at)
+      .defer_at_o    (defer_at),
+      .again_o       (tp_again),
+      .lost_o        (tp_lost),
+      .lost_head_o   (tp_lost_head),
+      .lost_take_i   (tp_lost_take)
   );
 
   assign desc      = us_active ? us_desc : tp_active ? tp_desc : seq_desc;
