@@ -841,7 +841,8 @@ Checks            NACK validation and window tests
 Updates           Window and slot updates of a refusal, an RNR expiry, the
                   resend cursors and the Karn mark after a send
 RSN scan          Oldest request RSN and the full RESYNC of a NACK_UNSYNC
-Probe gate        Send time of the newest packet of each probed window
+Probe gate        Send time of the newest packet of each probed window, the
+                  Karn mark test of a second probe and the heads lost again
 Timers            RTO shift and cap, and the earliest RNR expiry
 Release walk      Queue of closed connections and the walk of their lists
                   (``hrm_ack_proc_drain``)
@@ -1014,8 +1015,8 @@ counts a retry, sets the cursors, raises the backoff, sends RUE_TIMEOUT and
 arms the timer for the new RTO. The scheduler arms the timer again for the
 current RTO when the last walk of the connection ends, so a long walk is never
 cut short by the next expiry. An expiry that finds ``tlp_armed`` set, with a
-window outstanding that is not refused, first reads the send time of the newest packet of each window
-that is not refused. It shares the time port of the descriptor store with the
+window outstanding that is not refused, first reads the send time of the newest
+packet of each window that is not refused. It shares the time port of the descriptor store with the
 release path, which goes first. When the newest of these packets left less than
 REG_TLP ns ago, the timer is re-armed for REG_TLP after that send and
 ``tlp_armed`` stays set. A packet picked for its first send that has not left
@@ -1033,14 +1034,16 @@ whose ACK is lost as well is followed by another. A second probe clears
 ``tlp_armed`` and re-arms the timer for the current RTO. When a window holds
 more than one packet and its Karn mark stands at its base (``win[w].retx_hi``
 equal to ``win[w].una``), its head has been sent again and no later packet has.
-The gate then also reads the send
-time of the head and applies the RACK rule to it against ``win[w].rack_sent``,
-with the sum and the compare in separate states. After the newest packets the
-probe sends every head so found lost, each as a walk of one packet. The loss
-search never returns to a packet it has declared lost, so a head whose second
-copy was lost would otherwise wait for the RTO. An expiry that finds a
-window with ``rack_wait`` set ends the reorder
-window instead. It reads the RNR slots, clears every wait, sends the packet at
+The gate then also reads the send time of the head and applies the RACK rule to
+it against ``win[w].rack_sent``, with the sum and the compare in separate
+states. A head so found lost sets a flag of its window in the gate. After the
+newest packets the sequencer takes these flags lowest window first and sends
+each head as a walk of one packet. The loss search never returns to a packet it
+has declared lost, so a head whose second copy was lost would otherwise wait
+for the RTO.
+
+An expiry that finds a window with ``rack_wait`` set ends the reorder window
+instead. It reads the RNR slots, clears every wait, sends the packet at
 the loss cursor of each waiting window again unless the window is refused,
 resending or waiting for a kept packet, or the packet is marked, and advances
 that cursor. A push-data window stopped at its base is skipped unless a later
