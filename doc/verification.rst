@@ -843,9 +843,9 @@ seconds. A later run of the 80 cases, with the loss cases of section 5.6 and
 reset_unsync added, took 16 minutes of wall time and 24 minutes of processor
 time on the same machine under a heavier load. Both runs came before the loss
 cases were made to run until 1,000 losses in each mode. perf_loss_large now
-simulates about 1,130,000 cycles and perf_loss_small about 790,000. With the
-simulator at two threads on a machine with a load average of about 50 on 8
-cores, they took 20 and 15 minutes of wall time.
+simulates about 980,000 cycles and perf_loss_small about 965,000. With the
+simulator at two threads on a machine with a load average of about 40 on 8
+cores, they took 10 and 5 minutes of wall time.
 
 7 Design-review coverage
 ========================
