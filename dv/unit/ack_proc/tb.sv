@@ -2231,6 +2231,31 @@ module tb;
     compare("reorder wait ended by a search");
   endtask
 
+  // A head sent again once, and lost again by the RACK rule with the send
+  // time of that copy, goes out behind the probe of the tail
+  task automatic lost_head_sequence(int c);
+    int head;
+    setup_conn(c);
+    mctx[c].sched     = SCH_IDLE;
+    mctx[c].tlp_armed = 1'b1;
+    fill_data(c, 3);
+    head = lists[c][L_DATA][0];
+    for (int i = 1; i < 3; i++) sent_mem[lists[c][L_DATA][i]] = now32() - cfg.tlp_ns - 32'd4000;
+    sent_mem[head]                   = now32() - cfg.tlp_ns - cfg.reorder_ns - 32'd6000;
+    mctx[c].win[WIN_DATA].retx_valid = 1'b1;
+    mctx[c].win[WIN_DATA].retx_hi    = dinfo[head].psn;
+    mctx[c].win[WIN_DATA].rack_valid = 1'b1;
+    mctx[c].win[WIN_DATA].rack_sent  = sent_mem[head] + cfg.reorder_ns + 32'd1000;
+    mctx[c].win[WIN_DATA].rack_cnt   = 1;
+    mctx[c].win[WIN_DATA].rack_desc  = desc_t'(head);
+    backdoor_store(c);
+    model_rto(c, mctx[c].gen);
+    drive_exp(TMR_RETX, c, mctx[c].gen);
+    wait_quiet();
+    compare("probe with a lost head");
+    if (!op_count.exists("probe with a lost head")) fail("the model saw no lost head");
+  endtask
+
   // A push held at the base is reported by base_rx, and the search passes it
   task automatic base_rx_sequence(int c);
     hdr_ack_t h;
@@ -2363,6 +2388,7 @@ module tb;
     refusal_sequence(3);
     reorder_sequence(7);
     base_rx_sequence(8);
+    lost_head_sequence(10);
     fast_timing();
     rate_other_conns();
     rate_back_to_back();
