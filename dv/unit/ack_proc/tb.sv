@@ -1739,16 +1739,49 @@ module tb;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
                              expiry: (held ? now32() : newest) + cfg.tlp_ns});
       end else if (mctx[c].tlp_armed && live) begin
-        // Tail-loss probe: the newest packet of each live window, then the RTO
+        // Tail-loss probe: the newest packet of each live window, then a
+        // second probe, unless each of them had been sent again, then the RTO
+        bit again;
+        bit head_lost[NUM_WIN];
+        time_t t;
+        again = 1;
+        for (int w = 0; w < NUM_WIN; w++) begin
+          int d;
+          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+            d = lists[c][list_of(win_e'(w))][$];
+            if (!mctx[c].win[w].retx_valid || (mctx[c].win[w].retx_hi != dinfo[d].psn)) again = 0;
+          end
+        end
+        // a head sent again before, and lost by RACK with its latest send time
+        for (int w = 0; w < NUM_WIN; w++) begin
+          int l, d;
+          l = list_of(win_e'(w));
+          head_lost[w] = 0;
+          if (busy_win(c, w) && !mctx[c].win[w].refused && mctx[c].win[w].rack_valid &&
+              (lists[c][l].size() > 1)) begin
+            d = lists[c][l][0];
+            head_lost[w] = mctx[c].win[w].retx_valid && (mctx[c].win[w].retx_hi == dinfo[d].psn) &&
+                           !unsent[d] &&
+                           t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent);
+          end
+        end
         for (int w = 0; w < NUM_WIN; w++) begin
           int l;
           l = list_of(win_e'(w));
           if (busy_win(c, w) && !mctx[c].win[w].refused) expect_send(c, lists[c][l][$], 1'b0);
         end
-        mctx[c].tlp_armed = 1'b0;
-        op_count["probe"]++;
+        for (int w = 0; w < NUM_WIN; w++) begin
+          if (head_lost[w]) begin
+            expect_send(c, lists[c][list_of(win_e'(w))][0], 1'b0);
+            op_count["probe with a lost head"]++;
+          end
+        end
+        mctx[c].tlp_armed = !again;
+        op_count[again ? "second probe" : "probe"]++;
+        t = rto_for(mctx[c].rto_backoff);
+        if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
         exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+                             expiry: now32() + t});
       end else if (mctx[c].retries >= cfg.retry_limit) begin
         exp_err[c].push_back('{kind: EVT_RETRY_LIMIT, conn: conn_t'(c), info: '0});
         mctx[c].state = CONN_ERROR;
@@ -2198,6 +2231,31 @@ module tb;
     compare("reorder wait ended by a search");
   endtask
 
+  // A head sent again once, and lost again by the RACK rule with the send
+  // time of that copy, goes out behind the probe of the tail
+  task automatic lost_head_sequence(int c);
+    int head;
+    setup_conn(c);
+    mctx[c].sched     = SCH_IDLE;
+    mctx[c].tlp_armed = 1'b1;
+    fill_data(c, 3);
+    head = lists[c][L_DATA][0];
+    for (int i = 1; i < 3; i++) sent_mem[lists[c][L_DATA][i]] = now32() - cfg.tlp_ns - 32'd4000;
+    sent_mem[head]                   = now32() - cfg.tlp_ns - cfg.reorder_ns - 32'd6000;
+    mctx[c].win[WIN_DATA].retx_valid = 1'b1;
+    mctx[c].win[WIN_DATA].retx_hi    = dinfo[head].psn;
+    mctx[c].win[WIN_DATA].rack_valid = 1'b1;
+    mctx[c].win[WIN_DATA].rack_sent  = sent_mem[head] + cfg.reorder_ns + 32'd1000;
+    mctx[c].win[WIN_DATA].rack_cnt   = 1;
+    mctx[c].win[WIN_DATA].rack_desc  = desc_t'(head);
+    backdoor_store(c);
+    model_rto(c, mctx[c].gen);
+    drive_exp(TMR_RETX, c, mctx[c].gen);
+    wait_quiet();
+    compare("probe with a lost head");
+    if (!op_count.exists("probe with a lost head")) fail("the model saw no lost head");
+  endtask
+
   // A push held at the base is reported by base_rx, and the search passes it
   task automatic base_rx_sequence(int c);
     hdr_ack_t h;
@@ -2330,6 +2388,7 @@ module tb;
     refusal_sequence(3);
     reorder_sequence(7);
     base_rx_sequence(8);
+    lost_head_sequence(10);
     fast_timing();
     rate_other_conns();
     rate_back_to_back();
@@ -2370,7 +2429,9 @@ module tb;
     $display("%0d operations checked, at most %0d locks held at once", ops, max_locks);
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
-        op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["loss"] == 0 ||
+        op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["second probe"] == 0 ||
+        op_count["probe with a lost head"] == 0 ||
+        op_count["loss"] == 0 ||
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
         op_count["reorder wait ended by a search"] == 0 ||
