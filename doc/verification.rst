@@ -676,11 +676,15 @@ cut_link_retry      cut_link with REG_RETRY_LIMIT 2 and the links cut until ever
                     connection queues exactly one EVT_RETRY_LIMIT. Teardown at both ends, the
                     reclamation check, SETUP again and traffic follow.
 walk_nacks          Small build, four ordered connections, data_win 32, 4 KB pushes from A. The
-                    second push of the first connection is dropped twice, so the go-back walk
-                    after NACK_OOS draws another NACK_OOS (REG_OOS_IVL 1 us). After teardown, B's
-                    receive sides are set up unsynchronized and the pushes on the link draw
-                    NACK_UNSYNC while A answers the first. The case fails unless a NACK_OOS and a
-                    NACK_UNSYNC each reached A within 500 cycles before or after one of A's
+                    second push of the first connection is dropped twice, so the go-back walk after
+                    NACK_OOS draws another NACK_OOS (REG_OOS_IVL 1 us). After teardown, B's receive
+                    sides are set up unsynchronized and A pushes a window of pushes without payload
+                    (UNSYNC_LEN 0) on each connection. All of them are on the link when the first
+                    NACK_UNSYNC reaches A, so the later ones draw NACK_UNSYNC while A answers the
+                    first. With 4 KB pushes the packets already taken by the transmit path keep A's
+                    first resend about 5,000 cycles behind that NACK, while the full RESYNC ends the
+                    NACK_UNSYNC about one round trip after it. The case fails unless a NACK_OOS and
+                    a NACK_UNSYNC each reached A within 500 cycles before or after one of A's
                     resends on that connection.
 late_acks           Small build, two connections, data_win 32, 4 KB pushes from A while the link
                     holds every ACK from B. 1,500 cycles after A's RTO has started sending the

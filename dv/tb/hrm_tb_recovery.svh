@@ -204,8 +204,16 @@ class hrm_tb_recovery extends hrm_tb_perf;
   // first pair, so the pushes after it draw NACK_OOS and the go-back walk
   // draws another. Then B's receive sides start unsynchronized, and the
   // pushes already on the link draw NACK_UNSYNC while A answers the first.
+  //
+  // The second phase pushes UNSYNC_LEN bytes each. A walk cannot pass the
+  // packets already taken by the transmit path, which with 4 KB payloads
+  // keep the first resend off the wire for about 5,000 cycles, while the
+  // full RESYNC overtakes them and ends the NACK_UNSYNC about one round trip
+  // after the first. Short pushes are all on the link before that NACK
+  // arrives, so the walk starts at once.
   task t_walk_nacks();
-    int unsigned len = hrm_tb_knob::get("LEN", 4096);
+    int unsigned len        = hrm_tb_knob::get("LEN", 4096);
+    int unsigned unsync_len = hrm_tb_knob::get("UNSYNC_LEN", len);
     hrm_tb_pair  p;
     bring_up();
     make_pairs(conns);
@@ -216,7 +224,9 @@ class hrm_tb_recovery extends hrm_tb_perf;
       p = pairs[0];
       if (phase == 0) net[0].drop_psn[mon.key(0, p, 0, seq_add(p.tx_data_psn[0], 1))] = 2;
       foreach (pairs[k]) begin
-        for (int unsigned n = 0; n < pairs[k].data_win; n++) ini[0].plan_one(pairs[k], 1'b0, len);
+        for (int unsigned n = 0; n < pairs[k].data_win; n++) begin
+          ini[0].plan_one(pairs[k], 1'b0, (phase == 0) ? len : unsync_len);
+        end
       end
       wait_done();
       quiesce();
