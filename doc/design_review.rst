@@ -334,9 +334,9 @@ named without a mark passes. The findings are listed below.
 |       | ring. A second NACK during  |          |                             |                          |
 |       | the walk appends it twice.  |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
-| DR-25 | An RTO sets the cursor at   | High     | The cursor keeps its        | late_acks (known         |
-|       | PSN 100, and a pick leaves  |          | descriptor and PSN in       | failure), ack_proc unit  |
-|       | it at descriptor 104. Late  |          | tx_ctx. The ACK job that    | test                     |
+| DR-25 | An RTO sets the cursor at   | High     | The cursor keeps its        | late_acks, ack_proc unit |
+|       | PSN 100, and a pick leaves  |          | descriptor and PSN in       | test                     |
+|       | it at descriptor 104. Late  |          | tx_ctx. The ACK job that    |                          |
 |       | ACKs move the base to 200,  |          | releases the cursor moves   |                          |
 |       | descriptor 104 is freed and |          | it to the new head in the   |                          |
 |       | reused by connection B, and |          | same context update, or     |                          |

@@ -1693,6 +1693,9 @@ Resend of a window and a retransmission of its packet     A packet waiting in th
                                                           may be sent twice. The receiver drops
                                                           the second copy as a duplicate.
 Resend of a window and an ACK that passes its position    The resend goes on from the new base.
+                                                          Packets it handed to the transmit path
+                                                          before the ACK still leave, within the
+                                                          bound given below.
 NACK_CIE and a retransmission of the push                 A retransmission already reading its
                                                           payload finishes, and the completion
                                                           record follows it. Later sends of the PSN
@@ -1756,6 +1759,27 @@ Pull re-delivery timer and teardown                       The entry has an old g
                                                           releases the descriptor silently (section
                                                           9.10).
 ========================================================  ==========================================
+
+The resend cursor moves in the same context update as the ACK, but packets that
+the scheduler has already taken for sending are not recalled. At that moment at
+most N packets of all connections are queued between the scheduler and TX, and
+they are counted as follows:
+
+* 8 in the command queue of the scheduler and 2 in its retransmission queue,
+* 10 in the formatter ahead of their payload reads,
+* min(READ_BURSTS, ceil(READ_CREDIT_B / P)) whose payload reads are
+  outstanding, where P is the payload size in bytes,
+* one on the wire.
+
+N is therefore 21 + min(READ_BURSTS, ceil(READ_CREDIT_B / P)). The last of them
+starts on TX at most 100 + 2 x L + N x S / R cycles after the last beat of the
+ACK, where 100 cycles cover the processing of the ACK (section 6.5), L is the
+host-read latency in cycles, S the packet size on the wire in bytes and R the
+line rate in bytes per cycle (23.45 small, 93.8 large). The bound holds while TX
+takes data at the line rate. Retransmissions and control packets queued after
+the ACK add their own wire time. With 4 KB payloads in the small build (S =
+4,160 and N = 29) it is 5,365 cycles for host reads of up to 60 cycles and
+6,311 cycles for host reads of 1 us.
 
 11 Flow control
 ===============

@@ -687,13 +687,13 @@ walk_nacks          Small build, four ordered connections, data_win 32, 4 KB pus
                     a NACK_UNSYNC each reached A within 500 cycles before or after one of A's
                     resends on that connection.
 late_acks           Small build, two connections, data_win 32, 4 KB pushes from A while the link
-                    holds every ACK from B. 1,500 cycles after A's RTO has started sending the
-                    first window again, the held ACKs are let through and move the bases past the
-                    resends, and two more windows per connection take the freed descriptors. No
-                    PSN is sent again later than 2,500 cycles after the ACK that moved the base
-                    past it, a bound on the packets already taken by the transmit path (eight 4
-                    KB packets of READ_CREDIT_B at the wire rate, with the read latency). The case fails unless an ACK moved a base past a resend that left
-                    within 500 cycles before it.
+                    holds every ACK from B. 1,500 cycles after A's RTO has started sending the first
+                    window again, the held ACKs are let through and move the bases past the resends,
+                    and two more windows per connection take the freed descriptors. No PSN is sent
+                    again later than BASE_RESEND_SLACK cycles after the ACK that moved the base past
+                    it. That knob holds the bound of the interface specification (section 10) for 4
+                    KB payloads and host reads of up to 60 cycles. The case fails unless an ACK
+                    moved a base past a resend that left within 500 cycles before it.
 refused_rto         Small build, one connection, data_win 32. B's ULP refuses every push for
                     60,000 cycles with a delay of 40 us, while A sends a window of 4 KB pushes and
                     B pulls 16 times 4 KB on the same connection. The first push is dropped twice,

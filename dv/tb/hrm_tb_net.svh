@@ -126,6 +126,7 @@ class hrm_tb_wire_mon;
   // that many cycles after the ACK that moved the base past it
   int unsigned     base_slack;
   longint unsigned una_at[2][int unsigned][3];
+  longint unsigned below_base_most;
 
   // rate-update and ACK timing
   bit              watch_on[2];
@@ -585,6 +586,9 @@ class hrm_tb_wire_mon;
 
   function void check_below_base(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     if (base_slack == 0 || !seq_before(pk.psn(), una[s][p.id][w])) return;
+    if (pk.t_first > una_at[s][p.id][w] && pk.t_first - una_at[s][p.id][w] > below_base_most) begin
+      below_base_most = pk.t_first - una_at[s][p.id][w];
+    end
     if (pk.t_first > una_at[s][p.id][w] + base_slack) begin
       hrm_tb_log::error($sformatf("%s: resent %0d cycles after an ACK moved the base to %06h at cycle %0d",
                                   where, pk.t_first - una_at[s][p.id][w], una[s][p.id][w],

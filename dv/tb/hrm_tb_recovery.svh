@@ -292,8 +292,8 @@ class hrm_tb_recovery extends hrm_tb_perf;
     end
     wait_done();
     quiesce();
-    hrm_tb_log::info($sformatf("%0d ACKs reached A within %0d cycles of a resend and moved a base past it",
-                               mon.ack_past_walk[0], mon.walk_gap));
+    hrm_tb_log::info($sformatf("%0d ACKs reached A within %0d cycles of a resend and moved a base past it, a PSN below the base left again up to %0d cycles after its ACK (bound %0d)",
+                               mon.ack_past_walk[0], mon.walk_gap, mon.below_base_most, mon.base_slack));
     if (mon.ack_past_walk[0] == 0) begin
       hrm_tb_log::error("no ACK moved a base past a resend under way, the case proves nothing");
     end
