@@ -1768,7 +1768,7 @@ they are counted as follows:
 * 8 in the command queue of the scheduler and 2 in its retransmission queue,
 * 10 in the formatter ahead of their payload reads,
 * min(READ_BURSTS, ceil(READ_CREDIT_B / P)) whose payload reads are
-  outstanding, where P is the payload size in bytes,
+  outstanding, for packets that all carry P bytes of payload,
 * one on the wire.
 
 N is therefore 21 + min(READ_BURSTS, ceil(READ_CREDIT_B / P)). The last of them
