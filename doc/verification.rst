@@ -1406,7 +1406,10 @@ cases that passed are counted. The report names every other case, and the
 target fails when a case fails that is not a known failure, so that a failing
 case never drops out of the figures unseen.
 
-``make coverage`` is part of CI. Besides a failing case, it fails when the
+``make coverage`` is not yet part of CI. Its top-level models took about 45
+minutes each to build on the 8-core development machine under load, so a full
+run does not fit the CI budget, and no full run has been completed on the
+current RTL. Besides a failing case, the target fails when the
 lines or the branches of the whole RTL fall below 90%, and when a bin of the
 covergroups of section 9 is neither hit nor listed with its reason in
 ``dv/coverage/unhit_bins.txt``. The report gives the line and branch figures
