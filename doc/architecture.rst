@@ -439,9 +439,9 @@ retransmission mark used by Karn's rule, the RACK time, the cursors of the
 bitmap walk and the loss search (section 7.1), the reorder wait, and the
 refusal state and the resend cursor of section 3.4.
 
-An ``rx_ctx`` entry holds ``rx_ctx_t`` (459 bits) followed by the request rx
+An ``rx_ctx`` entry holds ``rx_ctx_t`` (533 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
-bitmap (DATA_WIN bits each): 1,291 bits in the large build and 875 in the small
+bitmap (DATA_WIN bits each): 1,365 bits in the large build and 949 in the small
 build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
 advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
 generation, the peer's connection ID, windows, the three bases, the expected
@@ -480,7 +480,7 @@ out at reduced sizes.
 +=======================+===================+=================+===================+================+
 | tx_ctx (2 banks)      | 16,384 x 997      | 16,334,848      | 1,024 x 997       | 1,020,928      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| rx_ctx (2 banks)      | 16,384 x 1,291    | 21,151,744      | 1,024 x 875       | 896,000        |
+| rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -533,7 +533,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 49.9 Mbit |                   | about 3.6 Mbit |
+| Total                 |                   | about 51.1 Mbit |                   | about 3.7 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -543,8 +543,8 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 849 bits in flops
-(about 48 kbit).
+and the intake's eight LOCK answers hold 56 context words of 997 bits in flops
+(about 56 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
 the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
