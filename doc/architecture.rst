@@ -445,7 +445,8 @@ bitmap (DATA_WIN bits each): 1,365 bits in the large build and 949 in the small
 build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
 advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
 generation, the peer's connection ID, windows, the three bases, the expected
-RSN, the RNR block and its highest refused RSN, the count of CIE records held,
+RSN, the RNR block and its highest refused RSN, the settled RSN and the
+recorded run of ordered fills, the count of CIE records held,
 the coalescing count, the echo fields with the echoed window, the NACK_OOS
 rate-limit time and one admission NACK rate-limit time per window. Both widths
 are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
