@@ -66,16 +66,27 @@ The features below are built and run in the top-level tests.
   congestion signal.
 - Selective retransmission: EACK bitmaps mark descriptors and complete
   pushes, RACK loss detection per window with a reorder timer, a tail-loss
-  probe timed from the departure of the newest packet, and an ACK flag that
-  reports a push held by the target ULP at the base.
+  probe timed from the departure of the newest packet and a second probe
+  before the RTO, a probe of a resent head that was lost again, and an ACK
+  flag that reports a push held by the target ULP at the base.
+- Whole-window resends (RTO expiry, NACK_OOS go-back, the answer to
+  NACK_UNSYNC) set a resend cursor per window and leave through a resend ring
+  of the scheduler ahead of new data, eight descriptors per pick, passing
+  packets already acknowledged or queued. The serial engine's job ends within
+  16 cycles, and the RTO does not expire while a walk is under way.
 - Completion-in-error records at the target, error PULL_DATA, RESOURCE
   refusals, host-read errors with filling RESYNC, the full RESYNC in answer
   to NACK_UNSYNC, transaction and target timeouts, retransmission timeout
   with backoff and the retry limit. Refused pulls of an ordered connection
-  wait in an RSN-ordered list at the target.
-- Pipelined acknowledgment processor: jobs of several connections under
-  their context locks, one release path for the three windows, and the
-  rate-update event sent ahead of the release walk.
+  wait in an RSN-ordered list at the target, and an ordered fill admitted
+  while an earlier request may still be refused is recorded and stepped over.
+- Teardown and the retry limit close a connection in one context update and
+  hand its lists to a background release walk that yields to ACK processing,
+  so rx_tready_o stays high.
+- Pipelined acknowledgment processor: sixteen jobs of different connections
+  under their context locks, lock requests, ACK application and write-back at
+  one ACK per cycle with round-robin grants, one release path for the three
+  windows, and the rate-update event sent ahead of the release walk.
 - Transmit scheduler with an eligible ring, weighted round robin, a
   timing-wheel pacer, a retransmission queue with strict priority and a
   congestion window on each data window.
@@ -87,14 +98,16 @@ The features below are built and run in the top-level tests.
 - Delay-based rate-update engine with fabric and end-host windows, pacing
   below one packet and repathing.
 - Register block with connection setup, teardown and query, error-event queue
-  with interrupt and 64-bit statistics. The software header is
-  `sw/hrm_regs.h`.
+  with interrupt, 64-bit statistics and read-only levels of every reclaimed
+  resource. The software header is `sw/hrm_regs.h`.
 
 ## Measured results
 
 Each figure below was printed by the named case of `make perf` (also part of
-`make test`), on the simulator, at seed 1. The limits are the requirements'
-targets and, for the ACK latency, the specification's.
+`make test`), on the simulator, at seed 1, in the CI run of this tree. The
+limits are the requirements' targets and, for the ACK latency, the
+specification's. Host reads take 480 to 590 cycles (about 1 us) in the
+throughput, transmit-rate and loss cases.
 
 | Target                                              | Case                      | Requirement         | Measured                         |
 |-----------------------------------------------------|---------------------------|---------------------|----------------------------------|
@@ -103,35 +116,48 @@ targets and, for the ACK latency, the specification's.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.498 (missed) / 0.500           |
-| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.498 (missed) / 0.333           |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 51 cycles worst                  |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.531 / 0.569                    |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.531 / 0.333                    |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 83 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 96.9% unordered, 95.8% ordered (missed) |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 98.3% unordered, 93.9% ordered   |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 100% unordered, 100% ordered     |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 97.6% unordered, 92.4% ordered   |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 65.2 / 64.2 Gb/s                 |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.2% unordered (1,114 losses), 100% ordered (1,118) |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.3% ordered  |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.9% unordered (1,028 losses), 100% ordered (1,030) |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 98.8% unordered, 95.4% ordered  |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.368 / 0.340 (missed)           |
+| Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.086 (missed)           |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 286.5 / 123.1 Gb/s               |
 
-Synthesis at the slow ASAP7 corner against 533 MHz, by the synthesis tool's
-estimate of the layout, meets timing for the whole small build with +5 ps
-(782,044 cells, `make synth-small-top`) and for the whole large build with
-+13 ps (1,243,787 cells, `make synth-large-top`). The table per unit is in
-`syn/README.rst`, where some unit rows predate the last RTL changes. No layout
-has been run.
+The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
+pushes from both ends until the links have dropped at least 1,000 packets in
+each ordering mode, and print the number of losses with the figures.
 
-`make formal` runs 15 SymbiYosys tasks (window and bitmap logic across
+Synthesis at the slow ASAP7 corner against 533 MHz with the 188 ps margin
+(10% of the period) that layout at reduced sizes needs, by the synthesis
+tool's estimate of the layout, meets timing in the small build for rue,
+ack_gen, init_tl, regs, tx_fmt, tx_sched, timer_mgr, rx_parse and both context
+stores (`make synth-small-BLOCK`), and for rue in the large build. tgt_tl
+misses the margin by 62 ps and ack_proc by 19 ps. These runs were made on the
+RTL before the last merges, and neither whole build has been synthesized on
+the present RTL. `syn/README.rst` has the table and says which RTL each row
+was measured on.
+
+`make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
+the WC and BC corners. desc_store, ack_gen, regs and init_tl meet every goal
+(every net routed, no router DRC violation, no negative setup or hold slack),
+and `make equiv` proves their routed netlists equal to the RTL. rue and tx_fmt
+miss on router DRC violations beside the register-file macros after two
+attempts. The other units and the whole block have not been laid out, and no
+gate-level simulation has been run.
+
+`make formal` runs the SymbiYosys proofs (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
 ownership, class buffer order, and the scheduler's lock ownership and wait
-bound). All pass, complete or to a stated depth, in 1 minute 54 seconds at
-three proofs at a time. `make mutants` kills 28 of the 29 planted faults of its
-table, and the last is waived as equivalent, in 1 minute 9 seconds at four at a
-time. `make coverage` runs every test under Verilator. Its last full run
-reported 98.6% of lines and 99.0% of branches of the RTL from the 75 cases that
-passed, before the acknowledgment processor was split and the probe timing,
-the wheel's command slots and the target's delivery changed, so the figure is
-not of the current RTL (see `doc/verification.rst`, section 12).
+bound), complete or to a stated depth. `make mutants` applies the deliberate
+faults of its table and kills every one but M11, which is waived by reasoning.
+The CI run of this tree passed 107 cases and unit tests with three known
+failures (`make test`).
 
 ## Documents
 
@@ -153,21 +179,31 @@ make lint test elab mutants formal
 copy of the tree and fails on a survivor that is not waived, and `make formal`
 fails on any proof that does not pass. `make perf` runs the measurement cases
 alone, `make model` runs the protocol models, `make coverage` runs the tests
-under Verilator with coverage and `make synth` runs synthesis, all outside CI.
+under Verilator with coverage, `make synth` runs synthesis, `make pnr` the
+layout and `make equiv` the equivalence checks, all outside CI.
 
 ## Known issues
 
 The cases listed in `dv/tests/known_failures.txt` stay in the suite and fail;
-CI reports them without failing.
+CI reports them without failing. This tree is not a release: the sign-off
+items below are open.
 
 | Item | Reason |
 |------|--------|
-| `perf_loss_large` fails | 96.9% of losses on unordered connections and 95.8% on ordered ones are recovered without an RTO, against 99%, after two attempts (RACK with EACK marking, then the probe timed from the departure of the newest packet). Each phase has one RTO expiry of 24 to 32 losses, in both cases after the packet's ACK and then the ACK of its probe were dropped. `perf_loss_small` passes at 100%. |
-| `lossy_mix_s1` fails | In the small build, random loss of every packet class with resynchronization, refusals and ULP backpressure makes the RTO and NACK_UNSYNC answers send whole windows again through the retransmission queue, which drains at the wire rate. A job of the serial engine of `ack_proc` then lasts thousands of cycles, and a NACK that waits for it at the head of the ACK class fills that buffer, so rx_tready stays low most of the time at both ends and 755 of 800 transactions are still open at cycle 1,000,000. A variant that handed whole-window resends to the scheduler's resend walk passed the case but raised the RTO expiries of `perf_loss_large`, and was not kept. |
-| `lossy_mix_s2` fails | On an ordered connection a filling RESYNC admitted after a pull was delivered but before the target ULP answered it with TRSP_RNR is lost when the answer returns the expected RSN to the pull, and the receiver ends one RSN behind. The rule of interface section 9.7 that makes such a fill wait is not built: built as written, it held ordered pushes behind the fill while pulls stalled (`sweep_req_win` failed), so it needs another form, such as the target stepping over fills it consumed after the pull. |
-| `perf_hdr_back_large`, `perf_hdr_eack_large` fail | 0.498 ACKs per cycle against 0.5 after two attempts (reference tracker at two messages a cycle, then eight lock slots per bank of `tx_ctx`). Each of the eight job entries of the acknowledgment processor lives about 16 cycles per ACK, and the lock requests and the application of ACKs each take at most one ACK every two cycles, so a lost cycle is never made up. `perf_hdr_back_small` passes at 0.500 with no margin (0.499 at seed 2). |
-| Refused sends already queued | A send of a refused window that was queued at the formatter before the NACK still leaves during the delay, up to about 850 cycles after the NACK when host reads are slow (interface section 10). The testbench allows 1,500 cycles. |
-| Descriptor mark RAM | The descriptor store keeps a mark RAM of 2 bits per descriptor with its ports, but the acknowledgment processor keeps the data-acknowledged marks in its own flops and never uses it. |
-| Stale timer count | ST_TMR_STALE counts stale expiries of the acknowledgment processor and the target layer, but not of the ACK generator's coalescing timer or the initiator's pull timer. |
-| File sizes | `hrm_ack_proc_rel.sv` (1,181 lines that are not blank or comments) and `hrm_ack_proc_seq.sv` (748) are past the 600-line split rule. |
-| Not run | No layout (`make pnr`), no equivalence check and no gate-level test have been run. |
+| `perf_txrate_large` fails | 0.368 packets per cycle with zero-length pushes and 0.340 with 64-byte pushes, against 0.5, after two attempts (two free-list offers, four reference banks, eight intake locks, sixteen lock slots per `tx_ctx` bank and sixteen picks). The zero-length figure was 0.478 before the resend walks and the sixteen ACK jobs were merged, and the cause of the drop has not been found. With 64-byte pushes, 200 read bursts over 1 us of host-read latency allow about 0.36. |
+| `perf_txrate_small` fails | 0.086 packets per cycle with 64-byte pushes against the wire rate of 0.183, because 50 read bursts over 1 us allow about 0.09. READ_BURSTS is sized for 256-byte packets at the line rate (about 270 would be needed at 0.5 packets per cycle in the large build, 100 in the small). Zero-length pushes meet the wire rate. |
+| 256-byte goodput limit not found | `perf_tput256_large` reaches 286.5 Gb/s with its links 53% to 57% busy and names no limit, so the transmit path may still be the limit in the large build. |
+| `stats_count` fails | ST_RUE_EVT reads two more rate-update events than the ACKs received at each end since the resend walks were merged. No RTO or probe is counted in the case, and the extra events have not been traced. |
+| Ordered resends not merged by RSN | On an ordered connection the request and push-data walks hold each other's new packets, but the push-data walk is sent first rather than merged with the request walk by RSN, because the scheduler does not read the RSN of a descriptor. The target then answers the request resends that arrive out of RSN order with NACK_OOS. Interface section 6.4 states what is built. |
+| RTO re-armed before departure | When a connection's last resend walk ends, its RTO is armed from the pick of the last packet, not from its departure, which can be thousands of cycles later behind the transmit backlog. |
+| Transmit backlog | Up to about 27 packets of 4 KB are committed to the formatter (command slots, read credit and bursts), so a resend walk or a refused window waits up to about 5,000 cycles behind them. Interface section 10 gives the bound. |
+| Shared ports at capacity | The descriptor link RAM, the static RAM's read port and the timer wheel keep one port each. At the transmit target the static read port is full and the link RAM is at capacity in the worst case (architecture section 9.3). |
+| Unused mark ports | `hrm_ack_proc` keeps the descriptor-mark ports of the removed mark RAM, tied off at the top. |
+| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
+| File sizes | `hrm_tx_sched_pick.sv` (679 lines that are not blank or comments), `hrm_ack_proc_walk.sv` (624) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
+| Coverage not in CI | The Verilator models of the top-level cases took about 45 minutes each to build under load, so `make coverage` is not in CI and has not been run in full on this RTL. The last full figures (98.6% of lines, 99.0% of branches) are from an older RTL. |
+| Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps and ack_proc by 19 ps, both on paths from an input to an output. Neither whole build has been synthesized on the present RTL. |
+| Layout incomplete | rue and tx_fmt miss on router DRC violations after two attempts, and the other units and the whole block have not been laid out. No gate-level simulation or reset check from X has been run. |
+| M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
+| Message model run time | The message model of `make model` took 491 s and 996 s under load against its 300 s limit, and was not timed on an idle machine. |
+| Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
