@@ -1073,15 +1073,12 @@ held pull payload of admit_refuse.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
-(seed 1) failed in five top-level cases, all of them listed: lossy_mix_s1,
-lossy_mix_s2, perf_hdr_back_large, perf_hdr_eack_large and perf_loss_large.
-Every other top-level case and every unit test passed. The cases of section 5.7
-and lossy_mix_s4 to lossy_mix_s6 were added after that run and have been run
-one at a time. Those that fail are listed in the same file. Line, branch and
-cover-bin figures from Verilator, and the cases whose result differs between
-the simulator and Verilator, are given in section 12. Those figures come from a
-run made before the latest changes to the acknowledgment processor, the timer
-wheel and the target layer, and were not measured again.
+(seed 1, the CI run of this tree) failed in three top-level cases, all of them
+listed: perf_txrate_large, perf_txrate_small and stats_count. Every other
+top-level case and every unit test passed. Line, branch and cover-bin figures
+from Verilator, and the cases whose result differs between the simulator and
+Verilator, are given in section 12. Those figures come from an older RTL and
+were not measured again.
 
 11 Formal proofs
 ================
