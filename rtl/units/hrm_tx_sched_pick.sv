@@ -109,14 +109,6 @@ module hrm_tx_sched_pick
     P_WB
   } pick_state_e;
 
-  // Sources of a packet, in priority order
-  typedef enum logic [1:0] {
-    Q_RESEND,
-    Q_PDATA,
-    Q_PUSH,
-    Q_PULL
-  } pick_src_e;
-
   localparam int unsigned ROOM_W = DWIN_W + 1;
   localparam int unsigned VW = $clog2(WALK_VISITS + 1);
 
@@ -163,135 +155,67 @@ module hrm_tx_sched_pick
   tx_cmd_t held_q;
   logic    held_valid_q;
   logic wr_done_q, rq_done_q;
-  logic idle_before_q, arm_done_q, arm_need;
+  logic idle_before_q, arm_done_q;
   logic slot_q;
   logic yield_q, resume_q;
   logic [$clog2(YIELD_PKTS+1)-1:0] lock_pkts_q;
 
   // ===========================================================================
-  // Window fields of the candidates
+  // Next packet
   // ===========================================================================
 
-  logic head_pull;
-  win_e push_win;
-  win_e pick_win;
-  list_t pick_out;
-  seq_t pick_next;
-  logic [ROOM_W-1:0] pick_room;
-  logic pick_tail;
-
-  assign head_pull = ctx_q.push_q_head_pull;
-  assign push_win  = head_pull ? WIN_REQ : WIN_DATA;
-
-  always_comb begin
-    pick_out  = '0;
-    pick_next = '0;
-    pick_room = '0;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (pick_win == win_e'(w)) begin
-        pick_out  = ctx_q.win[w].out;
-        pick_next = ctx_q.win[w].next;
-        pick_room = room_q[w];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Candidate choice: resends, target responses, pushes, then pulls
-  // ===========================================================================
-
-  // Pacing spaces every data packet; pull requests are never held by it
-  logic data_ok, rs_data;
-  logic e_rs, e_pdata, e_push, e_pull;
-  logic c_rs, c_pdata, c_push, c_pull;
-  logic any_cand, want, go;
+  logic any_cand, want, skip, go, go_skip, data_held;
   pick_src_e pick_src;
-  list_t pick_list;
+  win_e pick_win;
+  list_t pick_list, pick_out;
+  logic [ROOM_W-1:0] pick_room;
   desc_t pick_desc;
+  logic pick_tail;
+  tx_cmd_t new_cmd;
 
-  assign data_ok  = !pace_wait_q && !(paced_q && sent_data_q);
-  assign rs_data  = (walk_win != WIN_REQ);
-
-  // Eligible by window, cwnd and state; pacing is applied after. New
-  // packets of a window wait while it has a resend walk, and a pick taken
-  // from the resend ring sends resends alone.
-  logic new_ok, skip, go_skip;
-
-  assign new_ok   = !rs_pick_q;
-  assign e_rs     = rs_act_q;
-  assign e_pdata  = new_ok && ctx_q.pdata_q.valid && (room_q[WIN_PDATA] != '0) &&
-                    !walk_hold[WIN_PDATA];
-  assign e_push   = new_ok && ctx_q.push_q.valid &&
-                    ((head_pull ? room_q[WIN_REQ] : room_q[WIN_DATA]) != '0) &&
-                    !(head_pull ? walk_hold[WIN_REQ] : walk_hold[WIN_DATA]);
-  assign e_pull   = new_ok && ctx_q.pull_q.valid && (room_q[WIN_REQ] != '0) && !walk_hold[WIN_REQ];
-
-  assign c_rs     = e_rs && (walk_skip || !rs_data || data_ok);
-  assign c_pdata  = e_pdata && data_ok;
-  assign c_push   = e_push && (head_pull || data_ok);
-  assign c_pull   = e_pull;
-  assign any_cand = c_rs || c_pdata || c_push || c_pull;
-  assign want     = open_q && (budget_q != '0) && (visits_q != VW'(WALK_VISITS)) &&
-                    any_cand;
-
-  // A passed packet needs no command slot and sends nothing
-  assign skip     = c_rs && walk_skip;
-  assign go       = want && !skip && slot_q;
-  assign go_skip  = want && skip;
-
-  always_comb begin
-    if (c_rs) begin
-      pick_src  = Q_RESEND;
-      pick_list = '0;
-      pick_win  = walk_win;
-    end else if (c_pdata) begin
-      pick_src  = Q_PDATA;
-      pick_list = ctx_q.pdata_q;
-      pick_win  = WIN_PDATA;
-    end else if (c_push) begin
-      pick_src  = Q_PUSH;
-      pick_list = ctx_q.push_q;
-      pick_win  = push_win;
-    end else begin
-      pick_src  = Q_PULL;
-      pick_list = ctx_q.pull_q;
-      pick_win  = WIN_REQ;
-    end
-    pick_desc = (pick_src == Q_RESEND) ? walk_cursor : pick_list.head;
-    pick_tail = (pick_src == Q_RESEND) ? walk_last : (pick_list.head == pick_list.tail);
-  end
+  hrm_tx_sched_pick_cand #(
+      .NUM_CONN(NUM_CONN)
+  ) u_cand (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .conn_i       (conn_q),
+      .ctx_i        (ctx_q),
+      .flow_label_i (prm_q.flow_label),
+      .room_i       (room_q),
+      .open_i       (open_q),
+      .budget_i     (budget_q != '0),
+      .slot_i       (slot_q),
+      .pace_wait_i  (pace_wait_q),
+      .paced_i      (paced_q),
+      .sent_data_i  (sent_data_q),
+      .rs_pick_i    (rs_pick_q),
+      .rs_act_i     (rs_act_q),
+      .walk_room_i  (visits_q != VW'(WALK_VISITS)),
+      .walk_win_i   (walk_win),
+      .walk_psn_i   (walk_psn),
+      .walk_hold_i  (walk_hold),
+      .walk_cursor_i(walk_cursor),
+      .walk_skip_i  (walk_skip),
+      .walk_last_i  (walk_last),
+      .any_cand_o   (any_cand),
+      .want_o       (want),
+      .skip_o       (skip),
+      .go_o         (go),
+      .go_skip_o    (go_skip),
+      .data_held_o  (data_held),
+      .src_o        (pick_src),
+      .win_o        (pick_win),
+      .list_o       (pick_list),
+      .out_o        (pick_out),
+      .room_o       (pick_room),
+      .desc_o       (pick_desc),
+      .tail_o       (pick_tail),
+      .cmd_o        (new_cmd)
+  );
 
   // ===========================================================================
   // Ports
   // ===========================================================================
-
-  tx_cmd_t new_cmd;
-
-  always_comb begin
-    new_cmd            = '0;
-    new_cmd.desc       = pick_desc;
-    new_cmd.conn       = conn_t'(conn_q);
-    new_cmd.remote_cid = ctx_q.remote_cid;
-    new_cmd.flow_label = prm_q.flow_label;
-    new_cmd.window     = pick_win;
-    new_cmd.ordered    = ctx_q.ordered;
-    if (pick_src == Q_RESEND) begin
-      new_cmd.pkt_type = resend_type(walk_win);
-      new_cmd.psn      = walk_psn;
-      new_cmd.retx     = 1'b1;
-      new_cmd.ack_req  = 1'b1;
-    end else begin
-      case (pick_win)
-        WIN_DATA:  new_cmd.pkt_type = PKT_PUSH_DATA;
-        WIN_REQ:   new_cmd.pkt_type = PKT_PULL_REQ;
-        default:   new_cmd.pkt_type = PKT_PULL_DATA;
-      endcase
-      new_cmd.psn     = pick_next;
-      // The packet that takes the last place of its window asks for an
-      // immediate acknowledgment, since nothing more leaves until one comes
-      new_cmd.ack_req = (pick_room == ROOM_W'(1));
-    end
-  end
 
   assign start_ready_o = (state_q == P_FREE);
 
@@ -328,109 +252,53 @@ module hrm_tx_sched_pick
   // Outcome of the pick
   // ===========================================================================
 
-  logic more_work, new_work, data_held, rs_other, rs_left;
-  sched_state_e next_sched;
-  logic requeue, rq_pace;
+  logic requeue, arm_need;
 
-  // A resend waiting behind the walk of another window brings the
-  // connection back to the ring
-  assign rs_other  = (walk_wait != '0);
-  assign rs_left   = rs_act_q || rs_other;
-  assign new_work  = ctx_q.pdata_q.valid || ctx_q.push_q.valid || ctx_q.pull_q.valid;
-  assign more_work = new_work || rs_left;
-  assign data_held = !data_ok &&
-                     ((e_rs && rs_data && !walk_skip) || e_pdata || (e_push && !head_pull));
-
-  // Data held only by pacing waits on a pacer slot; a request still
-  // sendable keeps the connection on the ring. Work behind a closed window
-  // parks the connection only when no window has any.
-  always_comb begin
-    rq_pace = 1'b0;
-    if (!open_q || !more_work) begin
-      next_sched = SCH_IDLE;
-    end else if ((any_cand || rs_other) && !(paced_q && sent_data_q)) begin
-      next_sched = SCH_RING;
-    end else if (data_held) begin
-      next_sched = SCH_PACER;
-      rq_pace    = 1'b1;
-    end else if (any_cand || rs_other) begin
-      next_sched = SCH_RING;
-    end else begin
-      next_sched = SCH_BLOCKED;
-    end
-  end
-
-  // A resend-ring pick leaves the eligible state alone, except to wake the
-  // new packets its walk held back, or to hand a paced walk to the
-  // connection's own picks
-  logic parked, rs_keep, rs_paced;
-  logic arm_first, arm_walk;
-  sched_state_e rs_sched;
-
-  assign parked   = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
-  assign rs_paced = paced_q && (sent_data_q || data_held);
-  assign rs_keep  = open_q && rs_left && !rs_paced;
-
-  always_comb begin
-    rs_sched = ctx_q.sched;
-    if (parked && open_q && rs_left && rs_paced) begin
-      rs_sched = SCH_PACER;
-    end else if (parked && open_q && !rs_left && new_work) begin
-      rs_sched = SCH_RING;
-    end
-  end
-
-  // A pick that yields its lock keeps the connection and its state
-  always_comb begin
-    if (yield_q) begin
-      requeue = 1'b0;
-    end else if (rs_pick_q) begin
-      requeue = rs_keep || (rs_sched != ctx_q.sched);
-    end else begin
-      requeue = (next_sched == SCH_RING) || (next_sched == SCH_PACER);
-    end
-  end
-
-  always_comb begin
-    wr_data_o = ctx_q;
-    if (!yield_q && rs_pick_q) begin
-      wr_data_o.sched   = rs_sched;
-      wr_data_o.rs_ring = rs_keep;
-    end else if (!yield_q) begin
-      wr_data_o.sched = next_sched;
-    end
-    if (arm_need) wr_data_o.tlp_armed = arm_first && arm_probe_i;
-  end
-
-  logic pace_wr;
-
-  assign pace_wr = paced_q && sent_data_q;
-
-  always_comb begin
-    word_wr_data_o = word_q;
-    if (pace_wr) begin
-      word_wr_data_o.pace_valid = 1'b1;
-      word_wr_data_o.pace_next  = send_next_q;
-    end
-  end
-
-  // The timer command is accepted before the write-back, so it is ordered
-  // with the acknowledgment processor's own commands for the connection.
-  // The end of the connection's last resend walk arms the current RTO.
-  assign arm_first     = sent_q && idle_before_q && open_q;
-  assign arm_walk      = rs_ended_q && !rs_left && open_q && !yield_q;
-  assign arm_need      = arm_first || arm_walk;
-  assign arm_valid_o   = (state_q == P_WB) && arm_need && !arm_done_q;
-  assign arm_gen_o     = ctx_q.gen;
-  assign arm_walk_o    = !arm_first;
-  assign arm_backoff_o = ctx_q.rto_backoff;
-  assign wr_valid_o    = (state_q == P_WB) && !wr_done_q && (!arm_need || arm_done_q);
-  assign word_wr_o     = pace_wr;
-  assign rq_valid_o    = (state_q == P_WB) && requeue && !rq_done_q;
-  assign rq_pace_o     = rs_pick_q ? (rs_sched == SCH_PACER) && !rs_keep : rq_pace;
-  assign rq_rs_o       = rs_pick_q && rs_keep;
-  assign rq_slot_o     = pace_wait_q ? slot_wait_q : slot_send_q;
-  assign rq_round_o    = round_q;
+  hrm_tx_sched_pick_end #(
+      .PACE_SHIFT(PACE_SHIFT)
+  ) u_end (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wb_i          (state_q == P_WB),
+      .ctx_i         (ctx_q),
+      .word_i        (word_q),
+      .round_i       (round_q),
+      .open_i        (open_q),
+      .paced_i       (paced_q),
+      .sent_i        (sent_q),
+      .sent_data_i   (sent_data_q),
+      .idle_before_i (idle_before_q),
+      .yield_i       (yield_q),
+      .rs_pick_i     (rs_pick_q),
+      .rs_act_i      (rs_act_q),
+      .rs_ended_i    (rs_ended_q),
+      .walk_wait_i   (walk_wait),
+      .any_cand_i    (any_cand),
+      .data_held_i   (data_held),
+      .send_next_i   (send_next_q),
+      .pace_wait_i   (pace_wait_q),
+      .slot_send_i   (slot_send_q),
+      .slot_wait_i   (slot_wait_q),
+      .wr_done_i     (wr_done_q),
+      .rq_done_i     (rq_done_q),
+      .arm_done_i    (arm_done_q),
+      .requeue_o     (requeue),
+      .arm_need_o    (arm_need),
+      .wr_valid_o    (wr_valid_o),
+      .wr_data_o     (wr_data_o),
+      .word_wr_o     (word_wr_o),
+      .word_wr_data_o(word_wr_data_o),
+      .arm_valid_o   (arm_valid_o),
+      .arm_gen_o     (arm_gen_o),
+      .arm_walk_o    (arm_walk_o),
+      .arm_backoff_o (arm_backoff_o),
+      .arm_probe_i   (arm_probe_i),
+      .rq_valid_o    (rq_valid_o),
+      .rq_pace_o     (rq_pace_o),
+      .rq_rs_o       (rq_rs_o),
+      .rq_slot_o     (rq_slot_o),
+      .rq_round_o    (rq_round_o)
+  );
 
   // ===========================================================================
   // Decision arithmetic

@@ -13,6 +13,14 @@ package hrm_tx_sched_pkg;
     time_t pace_next;
   } sched_word_t;
 
+  // Sources of a packet in a pick, in priority order
+  typedef enum logic [1:0] {
+    Q_RESEND,
+    Q_PDATA,
+    Q_PUSH,
+    Q_PULL
+  } pick_src_e;
+
   // Packet type of a resend, from its window
   function automatic pkt_type_e resend_type(win_e window);
     case (window)
