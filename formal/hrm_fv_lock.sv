@@ -7,20 +7,17 @@ module hrm_fv_lock
 #(
     parameter  int unsigned NUM_CONN = 4,
     parameter  int unsigned NUM_REQ  = 3,
-    parameter  int unsigned READS    = 2,                    // READs in flight of the reader
     // Ready cycles a request on a free connection waits at most
     parameter  int unsigned BOUND    = NUM_REQ - 1,
-    localparam int unsigned TAGS     = NUM_REQ + READS - 1,
+    localparam int unsigned TAGS     = NUM_REQ,
     localparam int unsigned CIW      = $clog2(NUM_CONN),
     localparam int unsigned IDW      = $clog2(NUM_REQ),
-    localparam int unsigned PEND_W   = $clog2(TAGS + 1),
-    localparam int unsigned READER   = NUM_REQ - 1
+    localparam int unsigned PEND_W   = $clog2(TAGS + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic    [NUM_REQ-1:0]          req_i,
-    input logic    [NUM_REQ-1:0]          read_i,
     input logic    [NUM_REQ-1:0][CIW-1:0] conn_i,
     input logic    [NUM_REQ-1:0]          wr_req_i,
     input tx_ctx_t [NUM_REQ-1:0]          wr_data_i,
@@ -44,13 +41,11 @@ module hrm_fv_lock
 
   hrm_tx_sched_lock #(
       .NUM_CONN(NUM_CONN),
-      .NUM_REQ (NUM_REQ),
-      .TAGS    (TAGS)
+      .NUM_REQ (NUM_REQ)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .req_i          (req_i),
-      .read_i         (read_i),
       .conn_i         (conn_i),
       .take_o         (take),
       .rsp_o          (rsp),
@@ -82,9 +77,6 @@ module hrm_fv_lock
   logic [NUM_REQ-1:0][CIW-1:0] own_conn_q;
   logic [NUM_REQ-1:0][PEND_W-1:0] pend_q;
   logic [PEND_W-1:0] pend_total;
-  logic [NUM_REQ-1:0] lock_take;
-
-  assign lock_take = take & ~read_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,7 +85,7 @@ module hrm_fv_lock
       pend_q     <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_REQ; r++) begin
-        if (lock_take[r]) begin
+        if (take[r]) begin
           own_q[r]      <= 1'b1;
           own_conn_q[r] <= conn_i[r];
         end else if (wr_grant[r]) begin
@@ -174,7 +166,7 @@ module hrm_fv_lock
   // ===========================================================================
 
   // Requests hold until taken, write requests until granted
-  logic [NUM_REQ-1:0] req_wait_q, wr_wait_q, read_last_q;
+  logic [NUM_REQ-1:0] req_wait_q, wr_wait_q;
   logic [NUM_REQ-1:0][CIW-1:0] conn_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,27 +180,24 @@ module hrm_fv_lock
   end
 
   always_ff @(posedge clk_i) begin
-    read_last_q <= read_i;
     conn_last_q <= conn_i;
   end
 
   // A holder keeps its connection and requests nothing before the cycle its
-  // write-back is granted, in which it may lock the connection again. Only the reader issues READs, several at a time, and locks
-  // only with none in flight, as the rate-update wake does.
+  // write-back is granted, in which it may lock the connection again. A
+  // requester has at most one LOCK in flight.
   always_comb begin
     if (init_q) assume (!rst_ni);
     for (int unsigned r = 0; r < NUM_REQ; r++) begin
       assume (32'(conn_i[r]) < NUM_CONN);
       if (req_wait_q[r]) begin
-        assume (req_i[r] && (read_i[r] == read_last_q[r]) && (conn_i[r] == conn_last_q[r]));
+        assume (req_i[r] && (conn_i[r] == conn_last_q[r]));
       end
       if (wr_wait_q[r]) assume (wr_req_i[r]);
       if (own_q[r]) assume (conn_i[r] == own_conn_q[r]);
       if (own_q[r] && !wr_grant[r]) assume (!req_i[r]);
       if (wr_req_i[r]) assume (own_q[r] && (pend_q[r] == '0));
-      if (r != READER) assume (!read_i[r]);
-      if (req_i[r] && !read_i[r]) assume (pend_q[r] == '0);
-      if (req_i[r] && read_i[r]) assume (32'(pend_q[r]) < READS);
+      if (req_i[r]) assume (pend_q[r] == '0);
     end
     if (ctx_rsp_valid_i) assume (pend_total != '0);
   end
@@ -223,7 +212,7 @@ module hrm_fv_lock
         // Never two holders of one connection
         for (int unsigned o = 0; o < NUM_REQ; o++) begin
           if ((o != r) && own_q[r] && own_q[o]) assert (own_conn_q[r] != own_conn_q[o]);
-          if ((o != r) && lock_take[r] && own_q[o]) assert (conn_i[r] != own_conn_q[o]);
+          if ((o != r) && take[r] && own_q[o]) assert (conn_i[r] != own_conn_q[o]);
         end
 
         // Each response goes to the oldest request taken
@@ -243,20 +232,20 @@ module hrm_fv_lock
       if (take_any) assert (take == (NUM_REQ'(1) << take_id));
       if (ctx_rsp_valid_i) assert (rsp != '0);
       if (take_any) assert (32'(pend_total) < TAGS);
-      if (take_any) assert (ctx_req_op == (read_i[take_id] ? CTX_READ : CTX_LOCK));
+      if (take_any) assert (ctx_req_op == CTX_LOCK);
       if (take_any) assert (ctx_req_conn == conn_t'(conn_i[take_id]));
 
       // A request goes out within BOUND + 1 ready cycles, as round robin
       // gives, because the arbiter moves past the request that went out
       for (int unsigned r = 0; r < NUM_REQ; r++) assert (32'(wait_q[r]) <= BOUND);
 
-      // Reachability: every requester holding a lock, the reader's READs all
-      // in flight, a lock taken again in its write-back cycle, and a request
-      // that waits the whole bound
+      // Reachability: every requester holding a lock, every tag in flight, a
+      // lock taken again in its write-back cycle, and a request that waits
+      // the whole bound
       cover (own_q == '1);
-      cover ((pend_q[READER] == PEND_W'(READS)) && (pend_total == PEND_W'(TAGS)));
+      cover (pend_total == PEND_W'(TAGS));
       cover (wr_any && take_any);
-      cover ((lock_take & wr_grant) != '0);
+      cover ((take & wr_grant) != '0);
       cover (wait_full);
     end
   end

@@ -14,7 +14,6 @@ module hrm_lock_props
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic  [NUM_REQ-1:0]          req_i,
-    input logic  [NUM_REQ-1:0]          read_i,
     input logic  [NUM_REQ-1:0][CIW-1:0] conn_i,
     input logic  [NUM_REQ-1:0]          take_o,
     input logic  [NUM_REQ-1:0]          rsp_o,
@@ -29,11 +28,9 @@ module hrm_lock_props
   // Holders
   // ===========================================================================
 
-  logic [NUM_REQ-1:0] own_q, lock_take, clash;
+  logic [NUM_REQ-1:0] own_q, clash;
   logic [NUM_REQ-1:0][CIW-1:0] own_conn_q;
   logic shared;
-
-  assign lock_take = take_o & ~read_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,7 +38,7 @@ module hrm_lock_props
       own_conn_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_REQ; r++) begin
-        if (lock_take[r]) begin
+        if (take_o[r]) begin
           own_q[r]      <= 1'b1;
           own_conn_q[r] <= conn_i[r];
         end else if (wr_grant_o[r]) begin
@@ -105,7 +102,7 @@ module hrm_lock_props
   a_lock_one_holder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !shared);
   a_lock_take_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lock_take & clash) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_o & clash) == '0);
   a_lock_rsp_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctx_rsp_valid_i |-> (front_valid && (rsp_o == (NUM_REQ'(1) << front_id))));

@@ -137,7 +137,6 @@ bind hrm_tx_sched_lock hrm_lock_props #(
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .req_i          (req_i),
-    .read_i         (read_i),
     .conn_i         (conn_i),
     .take_o         (take_o),
     .rsp_o          (rsp_o),

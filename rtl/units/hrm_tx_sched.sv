@@ -104,7 +104,6 @@ module hrm_tx_sched
   localparam int unsigned CIW = $clog2(NUM_CONN);
   localparam int unsigned SLOT_TW = TIME_W - PACE_SHIFT;
   localparam int unsigned NUM_LOCK = NUM_PICKS + 1;  // picks, then the rue path
-  localparam int unsigned RUE_READS = 4;  // READs of the rue path in flight
   localparam int unsigned LKW = $clog2(NUM_LOCK);
   localparam int unsigned PKW = $clog2(NUM_PICKS);
   localparam int unsigned RUE_LOCK = NUM_PICKS;
@@ -192,7 +191,7 @@ module hrm_tx_sched
   logic [NUM_PICKS-1:0] pk_cmd_valid, pk_cmd_ready;
   logic [NUM_PICKS-1:0] pk_slot_req, pk_slot_grant, pk_slot_ret;
   tx_cmd_t [NUM_PICKS-1:0] pk_cmd;
-  logic [NUM_PICKS-1:0] pk_wr_valid, pk_wr_ready, pk_word_wr;
+  logic [NUM_PICKS-1:0] pk_wr_valid, pk_wr_ready, pk_word_wr, pk_wr_blocked, pk_rate_new;
   tx_ctx_t [NUM_PICKS-1:0] pk_wr_data;
   logic arm_probe_q;
   time_t arm_rto_q;
@@ -236,6 +235,7 @@ module hrm_tx_sched
         .slot_grant_i  (pk_slot_grant[p]),
         .slot_ret_o    (pk_slot_ret[p]),
         .prm_valid_i   (pk_prm_valid[p]),
+        .rate_new_i    (pk_rate_new[p]),
         .prm_i         (prm_rdata),
         .word_i        (sched_word_t'(word_rdata)),
         .acked_i       (acked_i),
@@ -259,6 +259,7 @@ module hrm_tx_sched
         .wr_valid_o    (pk_wr_valid[p]),
         .wr_ready_i    (pk_wr_ready[p]),
         .wr_data_o     (pk_wr_data[p]),
+        .wr_blocked_o  (pk_wr_blocked[p]),
         .word_wr_o     (pk_word_wr[p]),
         .word_wr_data_o(pk_word[p]),
         .arm_valid_o   (pk_arm_valid[p]),
@@ -356,29 +357,39 @@ module hrm_tx_sched
   // Rate-update wake path
   // ===========================================================================
 
-  logic rue_fire, setup_fire, word_wr_engine;
-  logic rue_in_ready, rue_lock_valid, rue_lock_read, rue_lock_ready, rue_rsp_valid;
+  logic rue_fire, setup_fire, word_wr_engine, mark_wr_engine;
+  logic rue_in_ready, rue_lock_valid, rue_lock_ready, rue_rsp_valid;
   logic rue_wr_valid, rue_wr_ready;
   logic [CIW-1:0] rue_conn;
   tx_ctx_t rue_wr_data;
 
-  // Setup owns both RAM write ports in its cycle
-  assign setup_ready_o = init_done_i && !word_wr_engine;
+  // Setup owns the RAM write ports in its cycle
+  assign setup_ready_o = init_done_i && !word_wr_engine && !mark_wr_engine;
   assign setup_fire    = setup_valid_i && setup_ready_o;
   assign rue_ready_o   = init_done_i && !setup_valid_i && rue_in_ready;
   assign rue_fire      = rue_valid_i && rue_ready_o;
 
+  // A pick that holds the connection of a result may have read the old
+  // parameters, so it requeues the connection instead of blocking it
+  for (genvar p = 0; p < NUM_PICKS; p++) begin : g_rate_new
+    assign pk_rate_new[p] = rue_fire && !pk_free[p] && (pk_conn[p] == rue_i.conn[CIW-1:0]);
+  end
+
+  logic mark_we, mark_set;
+  logic [CIW-1:0] mark_conn;
+
   hrm_tx_sched_rue #(
-      .NUM_CONN(NUM_CONN),
-      .READS   (RUE_READS)
+      .NUM_CONN(NUM_CONN)
   ) u_rue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .in_valid_i  (rue_fire),
       .in_ready_o  (rue_in_ready),
       .in_conn_i   (rue_i.conn[CIW-1:0]),
+      .mark_we_i   (mark_we),
+      .mark_conn_i (mark_conn),
+      .mark_set_i  (mark_set),
       .lock_valid_o(rue_lock_valid),
-      .lock_read_o (rue_lock_read),
       .conn_o      (rue_conn),
       .lock_take_i (rue_lock_ready),
       .rsp_valid_i (rue_rsp_valid),
@@ -400,27 +411,24 @@ module hrm_tx_sched
   // tx_ctx requests and write-backs
   // ===========================================================================
 
-  logic [NUM_LOCK-1:0] lk_req, lk_read, lk_take, lk_rsp, lk_wr_req, lk_wr_grant;
+  logic [NUM_LOCK-1:0] lk_req, lk_take, lk_rsp, lk_wr_req, lk_wr_grant;
   logic [NUM_LOCK-1:0][CIW-1:0] lk_conn;
   tx_ctx_t [NUM_LOCK-1:0] lk_wr_data;
   logic lk_fire, wr_any;
   logic [LKW-1:0] lk_id;
 
   assign lk_req     = {rue_lock_valid, pk_lock_valid};
-  assign lk_read    = {rue_lock_read, {NUM_PICKS{1'b0}}};
   assign lk_conn    = {rue_conn, pk_conn};
   assign lk_wr_req  = {rue_wr_valid, pk_wr_valid};
   assign lk_wr_data = {rue_wr_data, pk_wr_data};
 
   hrm_tx_sched_lock #(
       .NUM_CONN(NUM_CONN),
-      .NUM_REQ (NUM_LOCK),
-      .TAGS    (NUM_LOCK + RUE_READS - 1)
+      .NUM_REQ (NUM_LOCK)
   ) u_lock (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .req_i          (lk_req),
-      .read_i         (lk_read),
       .conn_i         (lk_conn),
       .take_o         (lk_take),
       .rsp_o          (lk_rsp),
@@ -461,17 +469,19 @@ module hrm_tx_sched
   logic [PKW-1:0] prm_id_q;
   logic prm_pend_q;
   logic [PRM_W-1:0] prm_raw;
-  logic pk_word_wr_sel;
+  logic pk_word_wr_sel, pk_blocked_sel;
 
   always_comb begin
     prm_raddr      = '0;
     pk_word_sel    = '0;
     pk_word_wr_sel = 1'b0;
+    pk_blocked_sel = 1'b0;
     for (int unsigned p = 0; p < NUM_PICKS; p++) begin
       if (lk_take[p]) prm_raddr = pk_conn[p];
       if (lk_wr_grant[p]) begin
         pk_word_sel    = pk_word[p];
         pk_word_wr_sel = pk_word_wr[p];
+        pk_blocked_sel = pk_wr_blocked[p];
       end
     end
   end
@@ -504,6 +514,12 @@ module hrm_tx_sched
 
   // Pace word, cleared at setup
   assign word_wr_engine   = wr_any && !lk_wr_grant[RUE_LOCK] && pk_word_wr_sel;
+  // Blocked marks follow the write-backs that park a connection and those
+  // of the wake path, and setup clears them
+  assign mark_wr_engine   = lk_wr_grant[RUE_LOCK] || pk_blocked_sel;
+  assign mark_we          = setup_fire || mark_wr_engine;
+  assign mark_conn        = setup_fire ? setup_i.conn[CIW-1:0] : ctx_wr_conn_o[CIW-1:0];
+  assign mark_set         = !setup_fire && (!lk_wr_grant[RUE_LOCK] || (rue_wr_data.sched == SCH_BLOCKED));
   assign word_we          = setup_fire || word_wr_engine;
   assign word_waddr       = setup_fire ? setup_i.conn[CIW-1:0] : ctx_wr_conn_o[CIW-1:0];
   assign word_wdata       = setup_fire ? '0 : pk_word_sel;

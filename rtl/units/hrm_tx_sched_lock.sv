@@ -9,17 +9,14 @@ module hrm_tx_sched_lock
 #(
     parameter  int unsigned NUM_CONN = 1024,
     parameter  int unsigned NUM_REQ  = 9,
-    // Requests in flight: one per requester, more for one that only READs
-    parameter  int unsigned TAGS     = NUM_REQ,
     localparam int unsigned CIW      = $clog2(NUM_CONN),
     localparam int unsigned IDW      = $clog2(NUM_REQ)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Requesters: a LOCK, or a plain READ where read_i is set
+    // Requesters, each with at most one LOCK in flight
     input  logic    [NUM_REQ-1:0]          req_i,
-    input  logic    [NUM_REQ-1:0]          read_i,
     input  logic    [NUM_REQ-1:0][CIW-1:0] conn_i,
     output logic    [NUM_REQ-1:0]          take_o,
     output logic    [NUM_REQ-1:0]          rsp_o,
@@ -47,14 +44,11 @@ module hrm_tx_sched_lock
   localparam int unsigned PAD = 2 ** IDW;
 
   logic [PAD-1:0][CIW-1:0] conn_pad;
-  logic [PAD-1:0] read_pad;
 
   always_comb begin
     conn_pad = '0;
-    read_pad = '0;
     for (int unsigned r = 0; r < NUM_REQ; r++) begin
       conn_pad[r] = conn_i[r];
-      read_pad[r] = read_i[r];
     end
   end
 
@@ -105,7 +99,7 @@ module hrm_tx_sched_lock
   // The presented request stays until the store takes it
   assign id              = pres_valid_q ? pres_id_q : gid;
   assign ctx_req_valid_o = pres_valid_q || (elig != '0);
-  assign ctx_req_op_o    = read_pad[id] ? CTX_READ : CTX_LOCK;
+  assign ctx_req_op_o    = CTX_LOCK;
   assign ctx_req_conn_o  = conn_t'(conn_pad[id]);
   assign fire            = ctx_req_valid_o && ctx_req_ready_i;
   assign take_any_o      = fire;
@@ -119,10 +113,10 @@ module hrm_tx_sched_lock
   // Response routing, in request order
   logic tag_out_valid, tag_in_ready;
   logic [IDW-1:0] tag_out_id;
-  logic [$clog2(TAGS+1)-1:0] tag_count;
+  logic [$clog2(NUM_REQ+1)-1:0] tag_count;
 
   hrm_fifo #(
-      .DEPTH(TAGS),
+      .DEPTH(NUM_REQ),
       .WIDTH(IDW)
   ) u_tag (
       .clk_i      (clk_i),
@@ -185,7 +179,7 @@ module hrm_tx_sched_lock
         pres_valid_q <= 1'b0;
       end
       for (int unsigned r = 0; r < NUM_REQ; r++) begin
-        if (fire && (id == IDW'(r)) && !read_pad[id]) begin
+        if (fire && (id == IDW'(r))) begin
           held_q[r] <= 1'b1;
         end else if (wr_grant_o[r]) begin
           held_q[r] <= 1'b0;
@@ -202,7 +196,7 @@ module hrm_tx_sched_lock
                         }, clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_tagged, ctx_rsp_valid_i |-> tag_out_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_tag_room, fire |-> tag_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_tag_bound, tag_count <= $bits(tag_count)'(TAGS), clk_i, rst_ni)
+  `HRM_ASSERT(a_tag_bound, tag_count <= $bits(tag_count)'(NUM_REQ), clk_i, rst_ni)
   `HRM_ASSERT(a_one_lock_per_conn, fire |-> ((take_o & conflict) == '0), clk_i, rst_ni)
   `HRM_ASSERT(a_id_range, ctx_req_valid_o |-> (32'(id) < NUM_REQ), clk_i, rst_ni)
   `HRM_ASSERT(a_grant_onehot, $onehot0(grant), clk_i, rst_ni)

@@ -41,6 +41,9 @@ module hrm_tx_sched_pick
     input rue_result_t prm_i,
     input sched_word_t word_i,
 
+    // A rate-update result for the connection, written after it was read
+    input logic rate_new_i,
+
     // Packets a resend walk passes: data-acknowledged, or in the
     // retransmission queue
     input logic [POOL-1:0] acked_i,
@@ -76,6 +79,7 @@ module hrm_tx_sched_pick
     output logic        wr_valid_o,
     input  logic        wr_ready_i,
     output tx_ctx_t     wr_data_o,
+    output logic        wr_blocked_o,
     output logic        word_wr_o,
     output sched_word_t word_wr_data_o,
 
@@ -96,18 +100,6 @@ module hrm_tx_sched_pick
     output logic [SLOT_TW-1:0] rq_slot_o,
     output logic [        3:0] rq_round_o
 );
-
-  typedef enum logic [3:0] {
-    P_FREE,
-    P_LOCK,
-    P_RSP,
-    P_DEC,
-    P_LOOK,
-    P_PKT,
-    P_PWAIT,
-    P_FIN,
-    P_WB
-  } pick_state_e;
 
   localparam int unsigned ROOM_W = DWIN_W + 1;
   localparam int unsigned VW = $clog2(WALK_VISITS + 1);
@@ -157,6 +149,7 @@ module hrm_tx_sched_pick
   logic wr_done_q, rq_done_q;
   logic idle_before_q, arm_done_q;
   logic slot_q;
+  logic rate_new_q;
   logic yield_q, resume_q;
   logic [$clog2(YIELD_PKTS+1)-1:0] lock_pkts_q;
 
@@ -267,6 +260,7 @@ module hrm_tx_sched_pick
       .paced_i       (paced_q),
       .sent_i        (sent_q),
       .sent_data_i   (sent_data_q),
+      .rate_new_i    (rate_new_q),
       .idle_before_i (idle_before_q),
       .yield_i       (yield_q),
       .rs_pick_i     (rs_pick_q),
@@ -286,6 +280,7 @@ module hrm_tx_sched_pick
       .arm_need_o    (arm_need),
       .wr_valid_o    (wr_valid_o),
       .wr_data_o     (wr_data_o),
+      .wr_blocked_o  (wr_blocked_o),
       .word_wr_o     (word_wr_o),
       .word_wr_data_o(word_wr_data_o),
       .arm_valid_o   (arm_valid_o),
@@ -409,6 +404,7 @@ module hrm_tx_sched_pick
       sent_q       <= 1'b0;
       sent_data_q  <= 1'b0;
       slot_q       <= 1'b0;
+      rate_new_q   <= 1'b0;
       yield_q      <= 1'b0;
       resume_q     <= 1'b0;
       lock_pkts_q  <= '0;
@@ -418,6 +414,7 @@ module hrm_tx_sched_pick
       visits_q     <= '0;
     end else begin
       if (slot_grant_i) slot_q <= 1'b1;
+      if (rate_new_i) rate_new_q <= 1'b1;
 
       // The job may finish, and its link read return, before P_PWAIT
       if (job_done_i) unit_done_q <= 1'b1;
@@ -432,6 +429,7 @@ module hrm_tx_sched_pick
             sent_q       <= 1'b0;
             sent_data_q  <= 1'b0;
             slot_q       <= 1'b1;
+            rate_new_q   <= 1'b0;
             resume_q     <= 1'b0;
             rs_pick_q    <= start_rs_i;
             rs_ended_q   <= 1'b0;

@@ -23,6 +23,7 @@ module hrm_tx_sched_pick_end
     input logic                      paced_i,
     input logic                      sent_i,
     input logic                      sent_data_i,
+    input logic                      rate_new_i,
     input logic                      idle_before_i,
     input logic                      yield_i,
     input logic                      rs_pick_i,
@@ -46,6 +47,7 @@ module hrm_tx_sched_pick_end
     // Write-back, with the pace word when a paced packet or a resend left
     output logic        wr_valid_o,
     output tx_ctx_t     wr_data_o,
+    output logic        wr_blocked_o,
     output logic        word_wr_o,
     output sched_word_t word_wr_data_o,
 
@@ -81,7 +83,9 @@ module hrm_tx_sched_pick_end
 
   // Data held only by pacing waits on a pacer slot; a request still
   // sendable keeps the connection on the ring. Work behind a closed window
-  // parks the connection only when no window has any.
+  // parks the connection only when no window has any, and not when a rate
+  // result came during the pick, because the wake path skips a connection
+  // that is not yet marked blocked.
   always_comb begin
     rq_pace = 1'b0;
     if (!open_i || !more_work) begin
@@ -91,7 +95,7 @@ module hrm_tx_sched_pick_end
     end else if (data_held_i) begin
       next_sched = SCH_PACER;
       rq_pace    = 1'b1;
-    end else if (any_cand_i || rs_other) begin
+    end else if (any_cand_i || rs_other || rate_new_i) begin
       next_sched = SCH_RING;
     end else begin
       next_sched = SCH_BLOCKED;
@@ -144,6 +148,8 @@ module hrm_tx_sched_pick_end
     end
     if (arm_need_o) wr_data_o.tlp_armed = arm_first && arm_probe_i;
   end
+
+  assign wr_blocked_o = (wr_data_o.sched == SCH_BLOCKED);
 
   logic pace_wr;
 

@@ -13,6 +13,19 @@ package hrm_tx_sched_pkg;
     time_t pace_next;
   } sched_word_t;
 
+  // States of a pick
+  typedef enum logic [3:0] {
+    P_FREE,
+    P_LOCK,
+    P_RSP,
+    P_DEC,
+    P_LOOK,
+    P_PKT,
+    P_PWAIT,
+    P_FIN,
+    P_WB
+  } pick_state_e;
+
   // Sources of a packet in a pick, in priority order
   typedef enum logic [1:0] {
     Q_RESEND,

@@ -940,18 +940,18 @@ module tb;
   endtask
 
   // Rate-update results offered back to back to idle connections are taken
-  // within about two cycles each, which needs several tx_ctx READs of the
-  // wake path in flight
+  // one a cycle, because a connection that is not marked blocked costs no
+  // tx_ctx request
   int burst_offered;
   int burst_taken;
-  int burst_reads_max;
+  int burst_locks;
   bit burst_on;
 
   always @(posedge clk) begin
     if (burst_on) begin
       if (rue_valid) burst_offered++;
       if (rue_valid && rue_ready) burst_taken++;
-      if (int'(dut.u_rue.rd_count) > burst_reads_max) burst_reads_max = int'(dut.u_rue.rd_count);
+      if (dut.u_rue.lock_valid_o && dut.u_rue.lock_take_i) burst_locks++;
     end
   end
 
@@ -960,7 +960,7 @@ module tb;
     keep_pct        = rue_pct;
     burst_offered   = 0;
     burst_taken     = 0;
-    burst_reads_max = 0;
+    burst_locks     = 0;
     rue_pct         = 1000;
     run_rue         = 1'b1;
     burst_on        = 1'b1;
@@ -969,11 +969,12 @@ module tb;
     run_rue  = 1'b0;
     rue_pct  = keep_pct;
     wait_cycles(50);
-    $display("MEASURED %0d rate-update results taken in %0d offered cycles, %0d READs in flight",
-             burst_taken, burst_offered, burst_reads_max);
+    $display("MEASURED %0d rate-update results taken in %0d offered cycles, %0d wake LOCKs",
+             burst_taken, burst_offered, burst_locks);
     if (burst_taken < 200) fail("rate-update burst too short to measure");
-    if (burst_offered > 2 * burst_taken + 20) fail("rate-update results taken slower than offered");
-    if (burst_reads_max < 2) fail("rate-update wake path never had two READs in flight");
+    if (burst_offered > burst_taken + burst_taken / 8 + 20) begin
+      fail("rate-update results taken slower than offered");
+    end
   endtask
 
   // Stop producing, let every connection drain, then check the end state
