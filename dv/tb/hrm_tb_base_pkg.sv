@@ -92,6 +92,132 @@ package hrm_tb_base_pkg;
   // White-box probe: writes of the scheduler's parameter RAM, for timing only
   // ===========================================================================
 
+  // Wait cycles of the transmit path, counted by hrm_tb_tx_probe
+  typedef enum int unsigned {
+    TXW_PK_FREE,
+    TXW_PK_LOCK_SLOT,
+    TXW_PK_LOCK_CONFLICT,
+    TXW_PK_LOCK_STORE,
+    TXW_PK_LOCK_TAKEN,
+    TXW_PK_LOCK_OTHER,
+    TXW_PK_RSP,
+    TXW_PK_DEC,
+    TXW_PK_PKT_SLOT,
+    TXW_PK_PKT_JOB,
+    TXW_PK_PKT_CMD,
+    TXW_PK_PKT,
+    TXW_PK_PWAIT_JOB,
+    TXW_PK_PWAIT_LINK,
+    TXW_PK_FIN,
+    TXW_PK_WB_ARM,
+    TXW_PK_WB_WR,
+    TXW_PK_WB_RQ,
+    TXW_PK_WB,
+    TXW_PK_SENT,
+    TXW_PK_START,
+    TXW_RING_NO_PICK,
+    TXW_RING_NO_SLOT,
+    TXW_RING_OTHER,
+    TXW_RING_EMPTY,
+    TXW_SLOTS_FULL,
+    TXW_SLOTS_QUEUED,
+    TXW_SLOTS_RESERVED,
+    TXW_FMT_WAIT,
+    TXW_SCH_TMR,
+    TXW_SCH_REF,
+    TXW_SCH_STORE_FULL,
+    TXW_ST_GRANT_ACK,
+    TXW_ST_GRANT_SCHED,
+    TXW_ST_GRANT_TGT,
+    TXW_ST_GRANT_INI,
+    TXW_ST_GRANT_REGS,
+    TXW_ST_HELD_ACK,
+    TXW_ST_HELD_SCHED,
+    TXW_ST_HELD_TGT,
+    TXW_ST_HELD_INI,
+    TXW_ST_HELD_REGS,
+    TXW_ST_FULL_ACK,
+    TXW_ST_FULL_SCHED,
+    TXW_ST_FULL_TGT,
+    TXW_ST_FULL_INI,
+    TXW_ST_FULL_REGS,
+    TXW_ST_PEND_ACK,
+    TXW_ST_PEND_SCHED,
+    TXW_ST_PEND_TGT,
+    TXW_ST_PEND_INI,
+    TXW_ST_PEND_REGS,
+    TXW_ST_AGED_ACK,
+    TXW_ST_AGED_SCHED,
+    TXW_ST_AGED_TGT,
+    TXW_ST_AGED_INI,
+    TXW_ST_AGED_REGS,
+    TXW_ST_ARB_ACK,
+    TXW_ST_ARB_SCHED,
+    TXW_ST_ARB_TGT,
+    TXW_ST_ARB_INI,
+    TXW_ST_ARB_REGS,
+    TXW_ST_OTHER_ACK,
+    TXW_ST_OTHER_SCHED,
+    TXW_ST_OTHER_TGT,
+    TXW_ST_OTHER_INI,
+    TXW_ST_OTHER_REGS,
+    TXW_LOCKS_B0,
+    TXW_LOCKS_B1,
+    TXW_PEND_B0,
+    TXW_PEND_B1,
+    TXW_IN_ACC_DESC,
+    TXW_IN_ACC_FULL,
+    TXW_IN_ACC_OTHER,
+    TXW_IN_CONFLICT,
+    TXW_IN_NO_DESC,
+    TXW_IN_WAIT_FULL,
+    TXW_IN_STORE_FULL,
+    TXW_IN_OTHER,
+    TXW_IN_RSP_WAIT,
+    TXW_IN_WAITING,
+    TXW_IN_E2_STATIC,
+    TXW_IN_E2_LINK,
+    TXW_IN_E2_OTHER,
+    TXW_IN_LOCKS,
+    TXW_IN_COMMITS,
+    TXW_FL_EMPTY,
+    TXW_FL_TAKEN,
+    TXW_FL_NO_OFFER,
+    TXW_DS_LK_RD_SCHED_WAIT,
+    TXW_DS_LK_RD_ACK_WAIT,
+    TXW_DS_ST_WR_INI_WAIT,
+    TXW_DS_ST_WR_TGT_WAIT,
+    TXW_DS_LK_WR_INI_WAIT,
+    TXW_DS_LK_WR_TGT_WAIT,
+    TXW_DS_LK_WR_SCHED_WAIT,
+    TXW_DS_LK_WR_ACK_WAIT,
+    TXW_DS_ST_RD_FMT_WAIT,
+    TXW_DS_ST_RD_INI_WAIT,
+    TXW_DS_ST_RD_TGT_WAIT,
+    TXW_DS_ST_RD_ACK_WAIT,
+    TXW_DS_LK_RD_SCHED,
+    TXW_DS_LK_RD_ACK,
+    TXW_ACK_RX,
+    TXW_ACK_LOCK,
+    TXW_SCH_LOCK_PICK,
+    TXW_SCH_LOCK_RUE,
+    TXW_RUE_RES_WAIT,
+    TXW_RUE_EVT_WAIT,
+    TXW_NUM
+  } txw_e;
+
+  localparam txw_e TXW_ST_GRANT = TXW_ST_GRANT_ACK;
+  localparam txw_e TXW_ST_HELD  = TXW_ST_HELD_ACK;
+  localparam txw_e TXW_ST_FULL  = TXW_ST_FULL_ACK;
+  localparam txw_e TXW_ST_PEND  = TXW_ST_PEND_ACK;
+  localparam txw_e TXW_ST_AGED  = TXW_ST_AGED_ACK;
+  localparam txw_e TXW_ST_ARB   = TXW_ST_ARB_ACK;
+  localparam txw_e TXW_ST_OTHER = TXW_ST_OTHER_ACK;
+  localparam txw_e TXW_DS_LK_RD = TXW_DS_LK_RD_SCHED_WAIT;
+  localparam txw_e TXW_DS_ST_WR = TXW_DS_ST_WR_INI_WAIT;
+  localparam txw_e TXW_DS_LK_WR = TXW_DS_LK_WR_INI_WAIT;
+  localparam txw_e TXW_DS_ST_RD = TXW_DS_ST_RD_FMT_WAIT;
+
   class hrm_tb_probe;
     static longint unsigned prm_cycle[2][$];
     static int unsigned     prm_conn[2][$];
@@ -103,6 +229,34 @@ package hrm_tb_base_pkg;
 
     // Expected RSN stepped over a recorded run of fills
     static int unsigned fill_steps[2];
+
+    // Transmit path wait counts, and whether a probe is placed
+    static longint unsigned tx_wait[2][TXW_NUM];
+    static bit              tx_placed[2];
+
+    static function void count(int unsigned e, txw_e k);
+      tx_wait[e][k]++;
+    endfunction
+
+    static function void add(int unsigned e, txw_e k, longint unsigned n);
+      tx_wait[e][k] += n;
+    endfunction
+
+    // Counts since a snapshot, per packet and per cycle, one line each
+    static function void tx_report(int unsigned e, longint unsigned from[TXW_NUM], longint unsigned pkts,
+                                   longint unsigned cycles);
+      if (!tx_placed[e]) begin
+        $display("PROBE no transmit probe in this run");
+        return;
+      end
+      for (int unsigned k = 0; k < TXW_NUM; k++) begin
+        longint unsigned n = tx_wait[e][k] - from[k];
+        txw_e kind = txw_e'(k);
+        if (n == 0) continue;
+        $display("PROBE %-22s %10d  %8.3f per packet  %6.3f per cycle", kind.name(), n,
+                 (pkts > 0) ? real'(n) / real'(pkts) : 0.0, (cycles > 0) ? real'(n) / real'(cycles) : 0.0);
+      end
+    endfunction
   endclass
 
   // ===========================================================================

@@ -209,6 +209,7 @@ class hrm_tb_perf extends hrm_tb_env;
     int unsigned     size = 64 + len;
     int unsigned     beats = (size + hrm_tb_base_pkg::BEAT_B - 1) / hrm_tb_base_pkg::BEAT_B;
     longint unsigned t0, t1, n0, n1, last;
+    longint unsigned probe0[TXW_NUM];
     int unsigned     still;
     real             rate, target, line_rate;
 
@@ -225,6 +226,7 @@ class hrm_tb_perf extends hrm_tb_env;
     end
     t0 = vif[0].cycle;
     n0 = net[0].pkts_sent;
+    probe0 = hrm_tb_probe::tx_wait[0];
     while (net[0].pkts_sent - base < npkt - warm && still < 20000) begin
       @(posedge vif[0].clk);
       still = (net[0].pkts_sent == last) ? still + 1 : 0;
@@ -245,6 +247,7 @@ class hrm_tb_perf extends hrm_tb_env;
     target    = (line_rate < 0.5) ? line_rate : 0.5;
     $display("MEASURED transmit rate %0.3f packets per cycle with %0d-byte pushes (%0d beats) over %0d packets, target %0.3f, read latency %0d to %0d cycles, %0d read bursts at most",
              rate, len, beats, n1 - n0, target, axi[0].lat_min, axi[0].lat_max, axi[0].max_bursts);
+    hrm_tb_probe::tx_report(0, probe0, n1 - n0, t1 - t0);
     if (rate < target - 0.0005) begin
       hrm_tb_log::error($sformatf("transmit rate %0.3f packets per cycle below %0.3f with %0d-byte pushes",
                                   rate, target, len));

@@ -3,5 +3,6 @@
 ${HRM_ROOT}/dv/tb/hrm_tb_base_pkg.sv
 ${HRM_ROOT}/dv/tb/hrm_tb_if.sv
 ${HRM_ROOT}/dv/tb/hrm_tb_pkg.sv
+${HRM_ROOT}/dv/tb/hrm_tb_tx_probe.sv
 ${HRM_ROOT}/dv/tb/tb.sv
 -f ${HRM_ROOT}/formal/props.f

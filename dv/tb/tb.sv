@@ -140,6 +140,14 @@ module tb;
       end
     end
 
+    // Wait cycles of the transmit path, which the perf cases report
+    hrm_tb_tx_probe #(
+      .END (e)
+    ) u_tx_probe (
+      .clk_i  (clk),
+      .rst_ni (ends[e].rst_n)
+    );
+
     // Steps over recorded fills, at admission and at a re-delivery check
     always @(posedge clk) begin
       if (ends[e].rst_n && u_dut.u_rx_parse.u_admit.s0_valid && u_dut.u_rx_parse.u_admit.wr &&
