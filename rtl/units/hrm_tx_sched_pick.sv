@@ -139,13 +139,14 @@ module hrm_tx_sched_pick
   logic pkt_fire, step_fire, cmd_fire, job_fire, wb_fire, pkt_done;
 
   // Packet in progress and the one held back
-  logic job_acc_q, cmd_done_q, unit_done_q;
+  logic job_acc_q, unit_done_q;
   logic lk_wait_q, lk_seen_q;
   desc_t lk_next_q, lk_next;
   desc_kind_e lk_kind_q, lk_kind;
   pick_src_e src_q;
   tx_cmd_t held_q;
   logic    held_valid_q;
+  logic    held_ok_q;
   logic wr_done_q, rq_done_q;
   logic idle_before_q, arm_done_q;
   logic slot_q;
@@ -230,13 +231,10 @@ module hrm_tx_sched_pick
   assign job_ref_o = !skip;
   assign job_tail_o = pick_out.tail;
 
-  // The held packet leaves when the next is chosen, or at the end
-  logic cmd_last;
-
-  assign cmd_last    = (state_q == P_FIN);
-  assign cmd_valid_o = held_valid_q && !cmd_done_q &&
-                       (((state_q == P_PKT) && go) || cmd_last);
-  assign cmd_o = held_q;
+  // A packet leaves once its job is done, so the formatter never sees it
+  // before its send reference is taken and its PSN written
+  assign cmd_valid_o = held_valid_q && held_ok_q;
+  assign cmd_o       = held_q;
 
   assign lk_next = lk_seen_q ? lk_next_q : lk_rsp_next_i;
   assign lk_kind = lk_seen_q ? lk_kind_q : lk_rsp_kind_i;
@@ -377,7 +375,7 @@ module hrm_tx_sched_pick
   assign cmd_fire = cmd_valid_o && cmd_ready_i;
   assign pkt_fire = (state_q == P_PKT) && go &&
                     (job_acc_q || job_fire) &&
-                    (!held_valid_q || cmd_done_q || cmd_fire);
+                    (!held_valid_q || cmd_fire);
   assign step_fire = (state_q == P_PKT) && go_skip && (job_acc_q || job_fire);
   assign pkt_done = (state_q == P_PWAIT) && (unit_done_q || job_done_i) &&
                     (!lk_wait_q || lk_seen_q || lk_rsp_valid_i);
@@ -385,7 +383,11 @@ module hrm_tx_sched_pick
                     (wr_done_q || (wr_valid_o && wr_ready_i)) &&
                     (!arm_need || arm_done_q) &&
                     (!requeue || rq_done_q || (rq_valid_o && rq_ready_i));
-  assign slot_ret_o = wb_fire && slot_q && !yield_q;
+  // A slot taken for a next packet that does not come goes back at once
+  logic slot_spare;
+
+  assign slot_spare = (state_q == P_PKT) && !want && slot_q;
+  assign slot_ret_o = slot_spare || (wb_fire && slot_q && !yield_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -393,8 +395,8 @@ module hrm_tx_sched_pick
       conn_q       <= '0;
       round_q      <= '0;
       held_valid_q <= 1'b0;
+      held_ok_q    <= 1'b0;
       job_acc_q    <= 1'b0;
-      cmd_done_q   <= 1'b0;
       unit_done_q  <= 1'b0;
       lk_wait_q    <= 1'b0;
       lk_seen_q    <= 1'b0;
@@ -416,8 +418,11 @@ module hrm_tx_sched_pick
       if (slot_grant_i) slot_q <= 1'b1;
       if (rate_new_i) rate_new_q <= 1'b1;
 
-      // The job may finish, and its link read return, before P_PWAIT
+      // The job may finish, and its link read return, before P_PWAIT. The
+      // held packet's job is the oldest, so any job done completes it.
       if (job_done_i) unit_done_q <= 1'b1;
+      if (job_done_i) held_ok_q <= 1'b1;
+      if (cmd_fire) held_valid_q <= 1'b0;
       if (lk_rsp_valid_i) lk_seen_q <= 1'b1;
 
       case (state_q)
@@ -468,6 +473,7 @@ module hrm_tx_sched_pick
             if (job_fire) job_acc_q <= 1'b1;
           end else if (!go) begin
             if (!want) begin
+              slot_q  <= 1'b0;
               state_q <= P_FIN;
             end else if (!slot_grant_i) begin
               yield_q <= 1'b1;
@@ -475,11 +481,10 @@ module hrm_tx_sched_pick
             end
           end else begin
             if (job_fire) job_acc_q <= 1'b1;
-            if (cmd_fire) cmd_done_q <= 1'b1;
             if (pkt_fire) begin
               job_acc_q    <= 1'b0;
-              cmd_done_q   <= 1'b0;
               held_valid_q <= 1'b1;
+              held_ok_q    <= unit_done_q || job_done_i;
               sent_q       <= 1'b1;
               slot_q       <= 1'b0;
               lock_pkts_q  <= lock_pkts_q + 1'b1;
@@ -514,10 +519,7 @@ module hrm_tx_sched_pick
           end
         end
         P_FIN: begin
-          if (!held_valid_q || cmd_fire) begin
-            held_valid_q <= 1'b0;
-            state_q      <= P_WB;
-          end
+          if (!held_valid_q || cmd_fire) state_q <= P_WB;
         end
         P_WB: begin
           if (wr_valid_o && wr_ready_i) wr_done_q <= 1'b1;
