@@ -206,8 +206,6 @@ module hrm_desc_store
   logic          lk_we;
   logic [AW-1:0] lk_waddr;
   logic [AW-1:0] lk_wnext;
-  logic [   1:0] lk_next_valid;
-  logic [AW-1:0] lk_next;
 
   hrm_rr_arb #(
       .N(4)
@@ -234,73 +232,73 @@ module hrm_desc_store
     end
   end
 
-  hrm_desc_store_array #(
-      .DEPTH (POOL),
-      .WIDTH (AW),
-      .NUM_RD(2)
-  ) u_link (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .active_i   (active_q),
-      .we_i       (lk_we),
-      .waddr_i    (lk_waddr),
-      .wdata_i    (lk_wnext),
-      .rd_valid_i (lk_rd_valid_i),
-      .rd_ready_o (lk_rd_ready_o),
-      .rd_desc_i  (lk_rd_desc_i),
-      .rsp_valid_o(lk_next_valid),
-      .rsp_data_o (lk_next)
-  );
+  // Each reader has a copy of its own, written with every link write, so the
+  // scheduler's pops and resend walks never wait for the acknowledgment
+  // processor's walks. A kind RAM addressed by the link read returns the kind
+  // of the next descriptor a cycle later.
+  logic [1:0][AW-1:0] lk_next;
+  logic [1:0][KIND_W-1:0] kind_rdata;
+  logic [1:0] lk_next_valid;
+  logic [1:0] lk_rsp_valid_q;
+  logic [1:0][AW-1:0] lk_next_q;
 
-  // Kind of the next descriptor: a second RAM read, addressed by the link
-  // RAM output and written with every static write
-  logic [KIND_W-1:0] kind_rdata;
-  logic [       1:0] lk_rsp_valid_q;
-  logic [    AW-1:0] lk_next_q;
+  for (genvar i = 0; i < 2; i++) begin : g_link
+    hrm_desc_store_array #(
+        .DEPTH (POOL),
+        .WIDTH (AW),
+        .NUM_RD(1)
+    ) u_link (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .active_i   (active_q),
+        .we_i       (lk_we),
+        .waddr_i    (lk_waddr),
+        .wdata_i    (lk_wnext),
+        .rd_valid_i (lk_rd_valid_i[i]),
+        .rd_ready_o (lk_rd_ready_o[i]),
+        .rd_desc_i  (lk_rd_desc_i[i]),
+        .rsp_valid_o(lk_next_valid[i]),
+        .rsp_data_o (lk_next[i])
+    );
 
-  hrm_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(KIND_W)
-  ) u_kind (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (lk_next_valid != '0),
-      .raddr_i(lk_next),
-      .rdata_o(kind_rdata),
-      .we_i   (st_we),
-      .waddr_i(st_waddr),
-      .wdata_i(st_wdata.kind)
-  );
+    hrm_ram_1r1w #(
+        .DEPTH(POOL),
+        .WIDTH(KIND_W)
+    ) u_kind (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (lk_next_valid[i]),
+        .raddr_i(lk_next[i]),
+        .rdata_o(kind_rdata[i]),
+        .we_i   (st_we),
+        .waddr_i(st_waddr),
+        .wdata_i(st_wdata.kind)
+    );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lk_rsp_valid_q <= '0;
-    end else begin
-      lk_rsp_valid_q <= lk_next_valid;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lk_rsp_valid_q[i] <= 1'b0;
+      end else begin
+        lk_rsp_valid_q[i] <= lk_next_valid[i];
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (lk_next_valid != '0) begin
-      lk_next_q <= lk_next;
+    always_ff @(posedge clk_i) begin
+      if (lk_next_valid[i]) begin
+        lk_next_q[i] <= lk_next[i];
+      end
     end
-  end
 
-  assign lk_rsp_valid_o = lk_rsp_valid_q;
-
-  always_comb begin
-    for (int unsigned i = 0; i < 2; i++) begin
-      lk_rsp_next_o[i] = desc_t'(lk_next_q);
-      lk_rsp_kind_o[i] = desc_kind_e'(kind_rdata);
-    end
+    assign lk_rsp_valid_o[i] = lk_rsp_valid_q[i];
+    assign lk_rsp_next_o[i]  = desc_t'(lk_next_q[i]);
+    assign lk_rsp_kind_o[i]  = desc_kind_e'(kind_rdata[i]);
   end
 
   // ===========================================================================
   // Release-walk copy of the links
   // ===========================================================================
 
-  // Same writes as the shared copy, so the release walk never waits for the
-  // scheduler's pops
+  // Same writes as the readers' copies, so the release walk never waits
   logic [    AW-1:0] rl_next;
   logic [KIND_W-1:0] rl_kind;
   logic              rl_valid_q;
@@ -376,7 +374,6 @@ module hrm_desc_store
     end
   end
 
-  `HRM_ASSERT(a_lk_rsp_onehot, $onehot0(lk_rsp_valid_o), clk_i, rst_ni)
   `HRM_ASSERT(a_lk_rsp_matches_read, lk_rsp_valid_o == lk_due_q[1], clk_i, rst_ni)
   `HRM_ASSERT(a_one_static_write, $onehot0(st_wr_valid_i & st_wr_ready_o), clk_i, rst_ni)
   `HRM_ASSERT(a_one_link_write, $onehot0(lk_wr_valid_i & lk_wr_ready_o), clk_i, rst_ni)
