@@ -359,8 +359,9 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``reset_mid``, ``reset_unsync``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
 ``perf_rue``, ``perf_loss``, ``cut_link``, ``walk_nacks``, ``late_acks``,
-``refused_rto``, ``drain``). ``+TRACE_CONN=n`` prints every packet of the
-pair whose A index is n (65535 for all), for debugging a hang.
+``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``).
+``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
+all), for debugging a hang.
 
 Cases whose subject is not congestion control set REG_RUE_CWND_MIN to one
 packet. Long ULP stalls and retransmissions otherwise shrink the congestion

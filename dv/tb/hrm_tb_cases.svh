@@ -74,6 +74,13 @@ class hrm_tb_cases extends hrm_tb_recovery;
     if (hrm_tb_knob::get("EXPECT_DROP_ALL", 0)) check_drop_classes();
     if (hrm_tb_knob::get("EXPECT_LOST_RNR", 0)) check_lost_rnr();
     if (hrm_tb_knob::get("EXPECT_UNSYNC", 0)) check_unsync();
+    if (mon.rsn_walk) begin
+      hrm_tb_log::info($sformatf("%0d walks after NACK_OOS or NACK_UNSYNC on ordered connections, %0d resends judged, %0d of them after a resend of the other window",
+                                 mon.rsn_seg_count, mon.rsn_seg_resends, mon.rsn_seg_mixed));
+      if (mon.rsn_seg_mixed == 0) begin
+        hrm_tb_log::error("no walk resent both the request and push-data windows of an ordered connection, the RSN order check proves nothing");
+      end
+    end
     if (hrm_tb_knob::get("EXPECT_TLP", 0)) begin
       longint unsigned probes;
       regs[0].read_stat(hrm_pkg::ST_TLP, probes);
@@ -1256,6 +1263,8 @@ class hrm_tb_cases extends hrm_tb_recovery;
       "late_acks":     t_late_acks();
       "refused_rto":   t_refused_rto();
       "drain":         t_drain();
+      "unsync_repeat": t_unsync_repeat();
+      "resend_wait":   t_resend_wait();
       default:         hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

@@ -112,6 +112,34 @@ class hrm_tb_wire_mon;
   int unsigned     walk_starts[longint unsigned];
   longint unsigned walk_resends;
 
+  // With walk_whole set, every push-data or pull-data walk that starts again
+  // must have sent each outstanding packet of its window that no ACK marked
+  // acknowledged
+  bit              walk_whole;
+  int unsigned     walk_sent[longint unsigned];
+  int unsigned     walk_next[longint unsigned];
+  bit              walk_acked[longint unsigned];
+  longint unsigned walk_whole_checked;
+  bit              walk_mixed[int unsigned];
+
+  // With RSN_WALK set, the resends of an ordered connection's push-data and
+  // request windows after a NACK_OOS or NACK_UNSYNC leave in RSN order
+  // across the two windows, until WALK_GAP cycles pass without one
+  localparam longint unsigned RSN_SEG_WAIT = 20000;
+  bit              rsn_walk;
+  bit              rsn_seg_open[longint unsigned];
+  longint unsigned rsn_seg_at[longint unsigned];
+  longint unsigned rsn_seg_last_at[longint unsigned];
+  int              rsn_seg_high[longint unsigned][2];
+  bit              rsn_seg_seen[longint unsigned];
+  longint unsigned rsn_seg_count;
+  longint unsigned rsn_seg_mixed;
+  longint unsigned rsn_seg_resends;
+
+  // every NACK_UNSYNC and NACK_OOS that reached an end, per pair
+  longint unsigned nack_arrival[2][int unsigned][$];
+  int unsigned     nack_arrival_kind[2][int unsigned][$];
+
   // last resend of each window, NACKs that reach a sender within WALK_GAP
   // cycles of its last resend, and ACKs that pass the last resent PSN then
   int unsigned     walk_gap;
@@ -154,6 +182,7 @@ class hrm_tb_wire_mon;
     this.trace_conn = int'(hrm_tb_knob::get("TRACE_CONN", 32'hFFFF_FFFF));
     this.walk_gap   = hrm_tb_knob::get("WALK_GAP", 500);
     this.base_slack = hrm_tb_knob::get("BASE_RESEND_SLACK", 0);
+    this.rsn_walk   = hrm_tb_knob::get("RSN_WALK", 0);
   endfunction
 
   function void start_pair(hrm_tb_pair p);
@@ -396,6 +425,7 @@ class hrm_tb_wire_mon;
         check_refusal(s, p, pk, w, where);
         check_below_base(s, p, pk, w, where);
         if (walk_check) check_walk(s, p, pk, w, where);
+        if (rsn_walk && p.ordered && w != 2) check_rsn_walk(s, p, pk, w, where);
         retx_pair[s][p.id] = retx_pair[s].exists(p.id) ? retx_pair[s][p.id] + 1 : 1;
         last_retx_psn[key(s, p, w, 0)] = pk.psn();
         last_retx_at[key(s, p, w, 0)]  = pk.t_first;
@@ -554,10 +584,103 @@ class hrm_tb_wire_mon;
   // The newest packet of a window may leave as a probe at any time, so it
   // moves no walk
   function void check_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    longint unsigned k = key(s, p, w, 0);
     if (pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return;
     walk_resends++;
-    walk_step(key(s, p, w, 0), pk.psn(), "psn", where);
-    if (p.ordered && w != 2) walk_step(key(s, p, 3, 0), pk.rsn(), "rsn", where);
+    if (walk_whole && w != 1 && walk_first.exists(k) && pk.psn() == walk_first[k]) begin
+      check_walk_whole(s, p, w, where);
+    end
+    if (!walk_first.exists(k) || pk.psn() == walk_first[k]) begin
+      walk_sent[k] = 1;
+      walk_next[k] = next_psn[s][p.id][w];
+    end else begin
+      walk_sent[k]++;
+    end
+    walk_step(k, pk.psn(), "psn", where);
+    if (p.ordered && w != 2) begin
+      walk_step(key(s, p, 3, 0), pk.rsn(), "rsn", where);
+      if (w == 1 && walk_first.exists(key(s, p, 0, 0))) walk_mixed[p.id] = 1'b1;
+      if (w == 0 && walk_first.exists(key(s, p, 1, 0))) walk_mixed[p.id] = 1'b1;
+    end
+  endfunction
+
+  // A walk that starts again has sent every packet from the base to the one
+  // below the newest at its start, except those acknowledged, since no ACK
+  // can arrive while the link is cut
+  function void check_walk_whole(int unsigned s, hrm_tb_pair p, int w, string where);
+    longint unsigned k = key(s, p, w, 0);
+    int unsigned base = una[s][p.id][w];
+    int unsigned last = seq_add(walk_next[k], 24'hFF_FFFF);
+    int unsigned want = 0;
+    for (int unsigned q = base; q != last; q = seq_add(q, 1)) begin
+      if (!walk_acked.exists(key(s, p, w, q))) want++;
+    end
+    walk_whole_checked++;
+    if (walk_sent[k] != want) begin
+      hrm_tb_log::error($sformatf("%s: a walk of window %0d starts again after sending %0d packets, %0d outstanding from %06h below %06h are not acknowledged",
+                                  where, w, walk_sent[k], want, base, last));
+    end
+  endfunction
+
+  // PSNs that an ACK marks acknowledged above the base, for walk_whole
+  function void note_walk_acked(int unsigned d, hrm_tb_pair p, hrm_tb_pkt pk);
+    for (int unsigned w = 0; w < 3; w++) begin
+      for (int unsigned q = una[d][p.id][w]; q != next_psn[d][p.id][w]; q = seq_add(q, 1)) begin
+        if (acked(pk, q, w)) walk_acked[key(d, p, w, q)] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Resends of the push-data and request windows of an ordered connection
+  // after a NACK that starts walks. A second copy of a PSN within the
+  // segment and the newest packet of a window (a probe) are not judged. A
+  // segment with no resend RSN_SEG_WAIT cycles after its NACK is dropped,
+  // which is longer than the transmit backlog of section 10 delays a walk.
+  function void check_rsn_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    longint unsigned k = key(s, p, 3, 0);
+    longint unsigned pk_key = key(s, p, w, pk.psn());
+    int              other = 1 - w;
+    if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) return;
+    if ((rsn_seg_last_at[k] != 0 && pk.t_first > rsn_seg_last_at[k] + walk_gap) ||
+        (rsn_seg_last_at[k] == 0 && pk.t_first > rsn_seg_at[k] + RSN_SEG_WAIT)) begin
+      rsn_seg_close(k);
+      return;
+    end
+    if (pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return;
+    if (rsn_seg_seen.exists(pk_key)) return;
+    rsn_seg_seen[pk_key] = 1'b1;
+    rsn_seg_last_at[k]   = pk.t_first;
+    rsn_seg_resends++;
+    if (rsn_seg_high[k][other] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][other])) begin
+      hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the %s window in one walk, not in RSN order",
+                                  where, pk.rsn(), w == 0 ? "push-data" : "request",
+                                  rsn_seg_high[k][other], w == 0 ? "request" : "push-data"));
+    end
+    if (rsn_seg_high[k][other] >= 0) rsn_seg_mixed++;
+    if (rsn_seg_high[k][w] < 0 || seq_before(rsn_seg_high[k][w], pk.rsn())) rsn_seg_high[k][w] = pk.rsn();
+  endfunction
+
+  // A NACK during a segment that is still live joins it
+  function void rsn_seg_start(longint unsigned k, longint unsigned now);
+    if (rsn_seg_open.exists(k) && rsn_seg_open[k]) begin
+      if (rsn_seg_last_at[k] == 0 ? now <= rsn_seg_at[k] + RSN_SEG_WAIT :
+          now <= rsn_seg_last_at[k] + walk_gap) begin
+        return;
+      end
+      rsn_seg_close(k);
+    end
+    rsn_seg_open[k]    = 1'b1;
+    rsn_seg_at[k]      = now;
+    rsn_seg_last_at[k] = 0;
+    rsn_seg_high[k]    = '{-1, -1};
+    rsn_seg_count++;
+  endfunction
+
+  function void rsn_seg_close(longint unsigned k);
+    longint unsigned gone[$];
+    rsn_seg_open[k] = 1'b0;
+    foreach (rsn_seg_seen[q]) if ((q & ~64'h7FF_FFFF) == (k & ~64'h7FF_FFFF)) gone.push_back(q);
+    foreach (gone[j]) rsn_seg_seen.delete(gone[j]);
   endfunction
 
   // A NACK that arrived up to WALK_GAP cycles before a resend of its
@@ -581,6 +704,8 @@ class hrm_tb_wire_mon;
     walk_first.delete();
     walk_last.delete();
     walk_starts.delete();
+    walk_sent.delete();
+    walk_next.delete();
     walk_resends = 0;
   endfunction
 
@@ -850,6 +975,11 @@ class hrm_tb_wire_mon;
       return;
     end
     if (pk.ptype() == 8'h07 && pk.kind() == 5) unsync_nacks[d]++;
+    if (pk.ptype() == 8'h07 && pk.kind() inside {3, 5} && p.open[d]) begin
+      nack_arrival[d][p.id].push_back(now);
+      nack_arrival_kind[d][p.id].push_back(pk.kind());
+      if (rsn_walk && p.ordered) rsn_seg_start(key(d, p, 3, 0), now);
+    end
     if (pk.ptype() inside {8'h01, 8'h04} && !pk.f_full()) cie_arrival(pk, p, d, now);
     if (pk.win() >= 0 && p.open[d]) begin
       longint unsigned k = key(1 - d, p, pk.win(), pk.psn());
@@ -899,6 +1029,7 @@ class hrm_tb_wire_mon;
          seq_before(una[d][p.id][2], pk.pdata_cum()))) begin
       cwnd_from[d][p.id] = now + 200;
     end
+    if (walk_whole) note_walk_acked(d, p, pk);
     advance(d, p, 0, pk.data_cum());
     advance(d, p, 1, pk.req_cum());
     advance(d, p, 2, pk.pdata_cum());
@@ -1063,6 +1194,7 @@ class hrm_tb_net;
   bit               cut_conn[int unsigned];
   int unsigned      drop_psn[longint unsigned];
   longint unsigned  ack_hold_until;
+  bit               drop_full_resync;
 
   // counts
   longint unsigned  dropped;
@@ -1197,6 +1329,13 @@ class hrm_tb_net;
     // a cut link loses everything, or the packets of the cut connections
     if (cut || cut_conn.exists(pk.dst_index())) begin
       cut_lost++;
+      return;
+    end
+
+    // every full RESYNC while a case asks for it
+    if (drop_full_resync && pk.ptype() == 8'h04 && pk.f_full()) begin
+      dropped++;
+      class_dropped[c]++;
       return;
     end
 

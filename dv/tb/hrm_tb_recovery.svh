@@ -119,26 +119,31 @@ class hrm_tb_recovery extends hrm_tb_perf;
   // Cut link
   // ===========================================================================
 
-  // A pushes CUT_WINDOWS windows of 4 KB on every pair. Once a third of them
-  // are delivered, both links lose every packet until A has counted
-  // CUT_RTOS expiries per connection, or with CUT_PAST_LIMIT until every
-  // transaction of A has completed.
+  // A pushes CUT_WINDOWS windows of 4 KB on every pair, and with CUT_PULLS
+  // also pulls that many times on each. Once a third of them are delivered,
+  // both links lose every packet until A has counted CUT_RTOS expiries per
+  // connection, or with CUT_PAST_LIMIT until every transaction of A has
+  // completed.
   task t_cut_link();
     bit          past_limit = hrm_tb_knob::get("CUT_PAST_LIMIT", 0);
     int unsigned windows    = hrm_tb_knob::get("CUT_WINDOWS", 3);
     int unsigned rtos       = hrm_tb_knob::get("CUT_RTOS", 3);
     int unsigned len        = hrm_tb_knob::get("LEN", 4096);
+    int unsigned pulls      = hrm_tb_knob::get("CUT_PULLS", 0);
     int unsigned total      = 0;
     int unsigned full       = 0;
+    int unsigned fewest     = 0;
     longint unsigned rto0, rto, t_cut;
     hrm_tb_txn   open[$];
     bring_up();
     make_pairs(conns);
     setup_all();
+    mon.walk_whole = !past_limit;
 
     foreach (pairs[k]) begin
       for (int unsigned n = 0; n < windows * pairs[k].data_win; n++) ini[0].plan_one(pairs[k], 1'b0, len);
-      total += windows * pairs[k].data_win;
+      for (int unsigned n = 0; n < pulls; n++) ini[0].plan_one(pairs[k], 1'b1, len);
+      total += windows * pairs[k].data_win + pulls;
     end
     while (ini[0].pending() > 0 || model.delivered[1] < total / 3) @(posedge vif[0].clk);
     regs[0].read_stat(hrm_pkg::ST_RTO, rto0);
@@ -160,18 +165,28 @@ class hrm_tb_recovery extends hrm_tb_perf;
       end while (rto - rto0 < rtos * pairs.size());
     end
     mon.walk_check = 1'b0;
+    mon.walk_whole = 1'b0;
+    fewest = 32'hFFFF_FFFF;
     foreach (pairs[k]) begin
+      longint unsigned wk = mon.key(0, pairs[k], 0, 0);
+      int unsigned walks = mon.walk_starts.exists(wk) ? mon.walk_starts[wk] : 0;
       if (seq_diff(mon.next_psn[0][pairs[k].id][0], mon.una[0][pairs[k].id][0]) == pairs[k].data_win) full++;
+      if (seq_diff(mon.next_psn[0][pairs[k].id][0], mon.una[0][pairs[k].id][0]) >= 2 && walks < fewest) begin
+        fewest = walks;
+      end
     end
-    hrm_tb_log::info($sformatf("cut for %0d cycles: %0d of %0d windows full, %0d RTO expiries at A, %0d resends checked, up to %0d walks on one window",
+    hrm_tb_log::info($sformatf("cut for %0d cycles: %0d of %0d windows full, %0d RTO expiries at A, %0d resends checked, %0d to %0d walks on each window with two or more packets outstanding, %0d walks checked whole, %0d ordered pairs resent both windows",
                                vif[0].cycle - t_cut, full, pairs.size(), rto - rto0, mon.walk_resends,
-                               mon.walk_most()));
+                               fewest, mon.walk_most(), mon.walk_whole_checked, mon.walk_mixed.num()));
     if (full < pairs.size() / 2) begin
       hrm_tb_log::error($sformatf("only %0d of %0d windows full during the cut, the case proves nothing",
                                   full, pairs.size()));
     end
     if (mon.walk_most() < 2) begin
       hrm_tb_log::error("no window was sent again twice during the cut, the case proves nothing");
+    end
+    if (pulls > 0 && mon.walk_mixed.num() == 0) begin
+      hrm_tb_log::error("no ordered pair resent both its request and push-data windows during the cut, the case proves nothing");
     end
     cut_links(1'b0);
 
@@ -543,6 +558,237 @@ class hrm_tb_recovery extends hrm_tb_perf;
     repeat (4000) @(posedge vif[0].clk);
     check_free(1);
     check_reclaim(1);
+  endtask
+
+  // ===========================================================================
+  // Repeated NACK_UNSYNC
+  // ===========================================================================
+
+  // B's receive sides start unsynchronized and the link loses every full
+  // RESYNC from A, so B answers the first pushes and then the resends of the
+  // first walk with NACK_UNSYNC. The second round of NACKs reaches A within
+  // REG_OOS_IVL of the first and must start no walk. After the interval one
+  // more push per pair draws a NACK that starts a new walk, and its full
+  // RESYNC is let through.
+  task t_unsync_repeat();
+    int unsigned     len   = hrm_tb_knob::get("LEN", 512);
+    int unsigned     count = hrm_tb_knob::get("FIRST_PUSHES", 12);
+    longint unsigned ivl   = ns_to_cycles(hrm_tb_knob::get("REG_OOS_IVL", 8000));
+    longint unsigned t_first_nack = 0;
+    longint unsigned t_more, rto;
+    int unsigned     base[int unsigned];
+    int unsigned     in_ivl = 0;
+    bring_up();
+    make_pairs(conns);
+    foreach (pairs[k]) pairs[k].ordered = k[0];
+    net[0].drop_full_resync = 1'b1;
+    setup_all();
+
+    foreach (pairs[k]) begin
+      base[pairs[k].id] = pairs[k].tx_data_psn[0];
+      for (int unsigned n = 0; n < count; n++) ini[0].plan_one(pairs[k], 1'b0, len);
+    end
+    foreach (pairs[k]) begin
+      int unsigned id = pairs[k].id;
+      while (!mon.nack_arrival[0].exists(id) || mon.nack_arrival[0][id].size() == 0) @(posedge vif[0].clk);
+      if (mon.nack_arrival[0][id][0] > t_first_nack) t_first_nack = mon.nack_arrival[0][id][0];
+    end
+    while (vif[0].cycle < t_first_nack + ivl + 500) @(posedge vif[0].clk);
+
+    // one more push per pair, whose NACK comes after the interval
+    net[0].drop_full_resync = 1'b0;
+    t_more = vif[0].cycle;
+    foreach (pairs[k]) ini[0].plan_one(pairs[k], 1'b0, len);
+    wait_done();
+    quiesce();
+
+    regs[0].read_stat(hrm_pkg::ST_RTO, rto);
+    if (rto != 0) begin
+      hrm_tb_log::error($sformatf("end 0: %0d RTO expiries, so walks cannot be told from those of the NACKs", rto));
+    end
+    if (net[0].class_dropped[11] == 0) hrm_tb_log::error("no full RESYNC was lost, the case proves nothing");
+    foreach (pairs[k]) in_ivl += check_unsync_walks(pairs[k], base[pairs[k].id], count, t_more, ivl);
+    hrm_tb_log::info($sformatf("%0d NACK_UNSYNC reached A within REG_OOS_IVL (%0d cycles) of a walk and after its last resend, %0d full RESYNC lost",
+                               in_ivl, ivl, net[0].class_dropped[11]));
+    if (in_ivl == 0) begin
+      hrm_tb_log::error("no NACK_UNSYNC reached A after a walk had ended and within the interval, the case proves nothing");
+    end
+    phase_checks(1'b1);
+  endtask
+
+  // The NACK_UNSYNC that reach A before the extra push start one walk, which
+  // sends each of the first pushes again exactly once and in PSN order. The
+  // first NACK after the extra push starts a second walk, which sends each
+  // push again, the extra one included. Returns the NACKs that arrived
+  // within the interval after the first walk had ended.
+  function int unsigned check_unsync_walks(hrm_tb_pair p, int unsigned base, int unsigned count,
+                                           longint unsigned t_more, longint unsigned ivl);
+    longint unsigned t0 = 0;
+    longint unsigned t2 = 0;
+    longint unsigned walk_end = 0;
+    longint unsigned prev_t = 0;
+    int unsigned     in_ivl = 0;
+    string           name = $sformatf("pair %0d (conn %0d, %s)", p.id, p.conn[0], p.ordered ? "ordered" : "unordered");
+    foreach (mon.nack_arrival[0][p.id][j]) begin
+      longint unsigned at = mon.nack_arrival[0][p.id][j];
+      if (mon.nack_arrival_kind[0][p.id][j] != 5) continue;
+      if (t0 == 0) t0 = at;
+      if (t2 == 0 && at > t_more) t2 = at;
+    end
+    if (t0 == 0 || t2 == 0) begin
+      hrm_tb_log::error($sformatf("%s: NACK_UNSYNC at A first at cycle %0d and after the extra push at %0d, expected both",
+                                  name, t0, t2));
+      return 0;
+    end
+    for (int unsigned n = 0; n <= count; n++) begin
+      int unsigned psn = seq_add(base, n);
+      longint unsigned sk = mon.key(0, p, 0, psn);
+      int unsigned first_walk = 0;
+      int unsigned second_walk = 0;
+      longint unsigned first_t = 0;
+      if (!mon.sent.exists(sk)) begin
+        hrm_tb_log::error($sformatf("%s: psn %06h never sent", name, psn));
+        continue;
+      end
+      foreach (mon.sent[sk][j]) begin
+        hrm_tb_pkt pk = mon.sent[sk][j];
+        if (!pk.f_retx()) continue;
+        if (pk.t_first < t2) begin
+          first_walk++;
+          first_t = pk.t_first;
+          if (pk.t_first > walk_end) walk_end = pk.t_first;
+        end else if (pk.t_first < t2 + ivl) begin
+          second_walk++;
+        end
+      end
+      if (n < count && first_walk != 1) begin
+        hrm_tb_log::error($sformatf("%s: psn %06h resent %0d times between the first NACK_UNSYNC at cycle %0d and the one after the interval at %0d, expected one walk (REG_OOS_IVL %0d cycles)",
+                                    name, psn, first_walk, t0, t2, ivl));
+      end
+      if (n < count && first_walk == 1) begin
+        if (first_t < prev_t) begin
+          hrm_tb_log::error($sformatf("%s: psn %06h resent at cycle %0d, before the psn below it at %0d, not in PSN order",
+                                      name, psn, first_t, prev_t));
+        end
+        prev_t = first_t;
+      end
+      if (second_walk == 0) begin
+        hrm_tb_log::error($sformatf("%s: psn %06h not resent within REG_OOS_IVL after the NACK_UNSYNC at cycle %0d, %0d cycles after the first, expected a new walk",
+                                    name, psn, t2, t2 - t0));
+      end
+    end
+    foreach (mon.nack_arrival[0][p.id][j]) begin
+      longint unsigned at = mon.nack_arrival[0][p.id][j];
+      if (mon.nack_arrival_kind[0][p.id][j] == 5 && at > walk_end && at < t0 + ivl) in_ivl++;
+    end
+    hrm_tb_log::info($sformatf("%s: first NACK_UNSYNC at cycle %0d, first walk ended at %0d, %0d NACKs after it within the interval, next NACK at %0d",
+                               name, t0, walk_end, in_ivl, t2));
+    return in_ivl;
+  endfunction
+
+  // ===========================================================================
+  // Wait of a resend behind new data
+  // ===========================================================================
+
+  // Bound of interface section 10 on the start of the last packet committed
+  // ahead of a resend, counted from the last beat of the packet that caused
+  // it, for pushes of len bytes and host reads of lat cycles. The resend
+  // follows that packet, so one more packet time is added to the N of the
+  // section.
+  function longint unsigned resend_wait_bound(int unsigned len, longint unsigned lat);
+    longint unsigned size  = len + 64;
+    longint unsigned bursts = (hrm_tb_base_pkg::READ_CREDIT_B + len - 1) / len;
+    longint unsigned count;
+    if (bursts > hrm_tb_base_pkg::READ_BURSTS) bursts = hrm_tb_base_pkg::READ_BURSTS;
+    count = 21 + bursts + 1;
+    return 100 + 2 * lat + (count * size * 1000 + hrm_tb_base_pkg::LINE_MB_PER_CYCLE - 1) /
+           hrm_tb_base_pkg::LINE_MB_PER_CYCLE;
+  endfunction
+
+  // A pushes LEN bytes on every pair without pause, so the transmit path
+  // holds all the data it may commit. Once WARM_PUSHES have left, one push of
+  // each of the first PROBES pairs, which are ordered, is dropped, and the
+  // next push draws NACK_OOS, whose walk resends from the base. The wait
+  // from the last beat of that NACK at A to the first beat of the first
+  // resend is compared with the bound.
+  task t_resend_wait();
+    int unsigned     len    = hrm_tb_knob::get("LEN", 4096);
+    int unsigned     each   = hrm_tb_knob::get("PUSHES", 40);
+    int unsigned     probes = hrm_tb_knob::get("PROBES", 4);
+    int unsigned     warm   = hrm_tb_knob::get("WARM_PUSHES", 150);
+    longint unsigned lat    = hrm_tb_knob::get("MEM_LAT_MAX", 60);
+    longint unsigned bound  = resend_wait_bound(len, lat);
+    longint unsigned span   = 2000;
+    longint unsigned most   = 0;
+    longint unsigned t_drop;
+    int unsigned     measured = 0;
+    int unsigned     dropped[int unsigned];
+    bring_up();
+    make_pairs(conns);
+    foreach (pairs[k]) pairs[k].ordered = (k < probes);
+    setup_all();
+
+    for (int unsigned n = 0; n < each; n++) begin
+      foreach (pairs[k]) ini[0].plan_one(pairs[k], 1'b0, len);
+    end
+    while (mon.new_data[0] < warm) @(posedge vif[0].clk);
+    t_drop = vif[0].cycle;
+    for (int unsigned k = 0; k < probes && k < pairs.size(); k++) begin
+      dropped[pairs[k].id] = mon.next_psn[0][pairs[k].id][0];
+      net[0].drop_psn[mon.key(0, pairs[k], 0, dropped[pairs[k].id])] = 1;
+    end
+    wait_done();
+    quiesce();
+
+    for (int unsigned k = 0; k < probes && k < pairs.size(); k++) begin
+      hrm_tb_pair      p = pairs[k];
+      longint unsigned t_nack = 0;
+      longint unsigned t_retx = 0;
+      longint unsigned bytes = 0;
+      longint unsigned wait_cycles;
+      if (mon.nack_arrival[0].exists(p.id)) begin
+        foreach (mon.nack_arrival[0][p.id][j]) begin
+          if (t_nack == 0 && mon.nack_arrival_kind[0][p.id][j] == 3 && mon.nack_arrival[0][p.id][j] > t_drop) begin
+            t_nack = mon.nack_arrival[0][p.id][j];
+          end
+        end
+      end
+      if (t_nack == 0) begin
+        hrm_tb_log::error($sformatf("pair %0d: no NACK_OOS reached A after psn %06h was dropped, the case proves nothing",
+                                    p.id, dropped[p.id]));
+        continue;
+      end
+      foreach (mon.sent[sk]) begin
+        if ((sk & ~64'h7FF_FFFF) != (mon.key(0, p, 0, 0) & ~64'h7FF_FFFF)) continue;
+        foreach (mon.sent[sk][j]) begin
+          longint unsigned at = mon.sent[sk][j].t_first;
+          if (mon.sent[sk][j].f_retx() && at > t_nack && (t_retx == 0 || at < t_retx)) t_retx = at;
+        end
+      end
+      foreach (mon.new_push_at[0][j]) begin
+        if (mon.new_push_at[0][j] + span >= t_nack && mon.new_push_at[0][j] < t_nack) bytes += len + 64;
+      end
+      if (t_retx == 0) begin
+        hrm_tb_log::error($sformatf("pair %0d: nothing resent after the NACK_OOS at cycle %0d", p.id, t_nack));
+        continue;
+      end
+      wait_cycles = t_retx - t_nack;
+      measured++;
+      if (wait_cycles > most) most = wait_cycles;
+      hrm_tb_log::info($sformatf("pair %0d: NACK_OOS at A at cycle %0d, first resend at %0d, %0d cycles, new data at %0d bytes per 1000 cycles in the %0d cycles before",
+                                 p.id, t_nack, t_retx, wait_cycles, bytes * 1000 / span, span));
+      if (bytes * 1000 * 10 < span * hrm_tb_base_pkg::LINE_MB_PER_CYCLE * 9) begin
+        hrm_tb_log::error($sformatf("pair %0d: new data left A at below 90%% of the line rate before the NACK, the transmit path was not full and the case proves nothing",
+                                    p.id));
+      end
+      if (wait_cycles > bound) begin
+        hrm_tb_log::error($sformatf("pair %0d: resend started %0d cycles after the NACK_OOS, bound %0d for %0d-byte pushes and host reads of %0d cycles",
+                                    p.id, wait_cycles, bound, len, lat));
+      end
+    end
+    $display("MEASURED resend wait behind new data %0d cycles at most over %0d NACK_OOS, %0d-byte pushes, host reads of %0d cycles, bound %0d",
+             most, measured, len, lat, bound);
+    phase_checks(1'b1);
   endtask
 
 endclass
