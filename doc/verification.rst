@@ -687,6 +687,18 @@ walk_nacks          Small build, four ordered connections, data_win 32, 4 KB pus
                     NACK_UNSYNC about one round trip after it. The case fails unless a NACK_OOS and
                     a NACK_UNSYNC each reached A within 500 cycles before or after one of A's
                     resends on that connection.
+unsync_repeat       Two connections, one ordered, 12 pushes of 512 bytes from A on each. B's
+                    receive sides start unsynchronized and the link loses every full RESYNC from
+                    A, so B answers the pushes and then the resends of A's first walk with
+                    NACK_UNSYNC. REG_OOS_IVL is 20 us, REG_TLP 0 and REG_RTO_MIN 100 us, so only
+                    the NACKs start walks. From the first NACK_UNSYNC until the first one after
+                    the interval, every push is sent again exactly once and in PSN order. 500
+                    cycles after the interval one more push per pair draws a NACK_UNSYNC, whose
+                    full RESYNC is let through, and each push, the new one included, must be
+                    sent again within the interval after it. Every transaction completes once
+                    with CPL_OK. The case fails unless A counted no RTO expiry, a full RESYNC
+                    was lost, and a NACK_UNSYNC reached A after the first walk had ended and
+                    within the interval.
 late_acks           Small build, two connections, data_win 32, 4 KB pushes from A while the link
                     holds every ACK from B. 1,500 cycles after A's RTO has started sending the first
                     window again, the held ACKs are let through and move the bases past the resends,
@@ -1598,8 +1610,8 @@ before any run.
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row, ``MUTANT_JOBS`` at a
 time (4 unless set). The script copies the tree, finds the row's line, applies
 the fault to the copy, lints the copy with ``verilator --lint-only`` on the
-file list of the unit testbench, and runs the unit test named in the row under
-a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other changes to the
+file list of the unit testbench, and runs the unit test or top-level case named
+in the row under a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other changes to the
 RTL move lines after a draw, so the line is found by its old text. The drawn
 line is used while it still holds that text, and otherwise the one line of the
 file that holds it. ``dv/mutants/score.sh`` then compares the results with the
@@ -1648,6 +1660,12 @@ Result                 Rows   Rows by name
 Killed                 28     M01 to M10, M12 to M24, M26 to M30
 Survived, waived       1      M11, equivalent by reasoning (``dv/mutants/waivers.txt``)
 =====================  =====  ===============================================================
+
+M24 lets a repeated NACK_UNSYNC start the resend walks again within
+REG_OOS_IVL. It survived every unit test and case once the resend walks
+replaced the per-packet resend of NACK_UNSYNC, and its row now names
+unsync_repeat, which kills it. Only ``run.sh M24`` was run after that change,
+not the whole table.
 
 M11 loads stage 0 of the rate-update engine whenever it may load, where the
 design loads it only on an accepted event. Every reader of stage 0 is gated by

@@ -155,8 +155,7 @@ gate-level simulation has been run.
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
 ownership, class buffer order, and the scheduler's lock ownership and wait
 bound), complete or to a stated depth. `make mutants` applies the deliberate
-faults of its table and kills every one but M11 and M24, which are waived with
-their reasons in `dv/mutants/waivers.txt`.
+faults of its table and kills every one but M11, which is waived by reasoning.
 The CI run of this tree passed 107 cases and unit tests with three known
 failures (`make test`).
 
@@ -206,6 +205,5 @@ items below are open.
 | Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps and ack_proc by 19 ps, both on paths from an input to an output. Neither whole build has been synthesized on the present RTL. |
 | Layout incomplete | rue and tx_fmt miss on router DRC violations after two attempts, and the other units and the whole block have not been laid out. No gate-level simulation or reset check from X has been run. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
-| M24 waived | The mutant of the elapsed time since the last NACK_UNSYNC answer survives every case since the resend walks replaced the per-packet UNSYNC resend. It only lets repeated NACK_UNSYNC restart the walks more often than once per REG_OOS_IVL, and no case checks that rate yet. |
 | Message model run time | The message model of `make model` took 491 s and 996 s under load against its 300 s limit, and was not timed on an idle machine. |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
