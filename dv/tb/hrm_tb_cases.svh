@@ -1265,6 +1265,7 @@ class hrm_tb_cases extends hrm_tb_recovery;
       "drain":         t_drain();
       "unsync_repeat": t_unsync_repeat();
       "resend_wait":   t_resend_wait();
+      "dup_push":      t_dup_push();
       default:         hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

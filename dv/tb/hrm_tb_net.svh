@@ -128,6 +128,7 @@ class hrm_tb_wire_mon;
   localparam longint unsigned RSN_SEG_WAIT = 20000;
   bit              rsn_walk;
   bit              rsn_seg_open[longint unsigned];
+  bit              rsn_seg_started[longint unsigned];
   longint unsigned rsn_seg_at[longint unsigned];
   longint unsigned rsn_seg_last_at[longint unsigned];
   int              rsn_seg_high[longint unsigned][2];
@@ -632,8 +633,12 @@ class hrm_tb_wire_mon;
   endfunction
 
   // Resends of the push-data and request windows of an ordered connection
-  // after a NACK that starts walks. A second copy of a PSN within the
-  // segment and the newest packet of a window (a probe) are not judged. A
+  // after a NACK that starts walks. Only a segment whose first resend is a
+  // window's base is judged, so one that begins in the middle of a walk is
+  // dropped. A second resend of a base starts a new walk, judged afresh. A
+  // second copy of a PSN within one walk, a resend below the base (handed
+  // to the transmit path before an ACK) and the newest packet of a window
+  // (a probe) are not judged. A
   // segment with no resend RSN_SEG_WAIT cycles after its NACK is dropped,
   // which is longer than the transmit backlog of section 10 delays a walk.
   function void check_rsn_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
@@ -647,6 +652,20 @@ class hrm_tb_wire_mon;
       return;
     end
     if (pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return;
+    if (seq_before(pk.psn(), una[s][p.id][w])) begin
+      rsn_seg_last_at[k] = pk.t_first;
+      return;
+    end
+    if (!rsn_seg_started[k]) begin
+      if (pk.psn() != una[s][p.id][w]) begin
+        rsn_seg_close(k);
+        return;
+      end
+      rsn_seg_started[k] = 1'b1;
+    end else if (pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
+      rsn_seg_clear(k);
+      rsn_seg_high[k] = '{-1, -1};
+    end
     if (rsn_seg_seen.exists(pk_key)) return;
     rsn_seg_seen[pk_key] = 1'b1;
     rsn_seg_last_at[k]   = pk.t_first;
@@ -670,6 +689,7 @@ class hrm_tb_wire_mon;
       rsn_seg_close(k);
     end
     rsn_seg_open[k]    = 1'b1;
+    rsn_seg_started[k] = 1'b0;
     rsn_seg_at[k]      = now;
     rsn_seg_last_at[k] = 0;
     rsn_seg_high[k]    = '{-1, -1};
@@ -677,8 +697,12 @@ class hrm_tb_wire_mon;
   endfunction
 
   function void rsn_seg_close(longint unsigned k);
-    longint unsigned gone[$];
     rsn_seg_open[k] = 1'b0;
+    rsn_seg_clear(k);
+  endfunction
+
+  function void rsn_seg_clear(longint unsigned k);
+    longint unsigned gone[$];
     foreach (rsn_seg_seen[q]) if ((q & ~64'h7FF_FFFF) == (k & ~64'h7FF_FFFF)) gone.push_back(q);
     foreach (gone[j]) rsn_seg_seen.delete(gone[j]);
   endfunction
