@@ -279,7 +279,24 @@ ordered connection                             and no ACK can reach the sender: 
                                                above the one resent before, or equal to the
                                                first one resent during the cut, where every
                                                walk starts. The newest packet of a window (a
-                                               probe) is exempt.
+                                               probe) is exempt. A push-data or pull-data
+                                               walk that starts again has sent every packet
+                                               from the base to the one below the newest at
+                                               its start, except those an ACK marked
+                                               data-acknowledged before the cut.
+RSN order of the walks after NACK_OOS and      With RSN_WALK set, after a NACK_OOS or            6.4, 9.5
+NACK_UNSYNC on an ordered connection           NACK_UNSYNC reaches the sender, a walk starts
+                                               with the resend of a window's base, and no
+                                               later first resend of a PSN of the request or
+                                               push-data window in that walk has an RSN below
+                                               one resent before from the other of the two
+                                               windows. A second resend of a base starts a new
+                                               walk. The check ends when WALK_GAP cycles (500)
+                                               pass without a resend, or 20,000 cycles pass
+                                               after the NACK without one, and is dropped when
+                                               the first resend is not a base. Resends below
+                                               the base, a second copy of a PSN and the newest
+                                               packet of a window are not judged.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.
@@ -653,6 +670,10 @@ In every case of this section the scoreboard checks each outcome against the
 reference model, every transaction completes exactly once, the wire monitor
 checks that no new packet lies beyond its request or data window, and the data
 windows must keep moving while pull requests stall (section 3).
+lossy_ordered and lossy_mix_s1 to lossy_mix_s6 also check the RSN order of the
+walks after NACK_OOS and NACK_UNSYNC (RSN_WALK, section 3.1). Each of them
+fails unless one such walk resent packets of both the request and the
+push-data window of an ordered connection.
 
 5.7 Resend walks, teardown and release
 --------------------------------------
@@ -670,8 +691,15 @@ cut_link            Sweep build with POOL 4,096, DATA_W 1,024 and MTU 4,224, 64 
                     packet until A has counted three RTO expiries per connection (REG_RTO_MIN 10
                     us, below the retry limit of 8), then the links are restored. Every
                     transaction completes once with CPL_OK, and the resends during the cut keep
-                    PSN and RSN order (section 3.1). The case fails unless half of the windows were
-                    full during the cut and one window was sent again at least twice.
+                    PSN and RSN order (section 3.1). Each walk that starts again must have sent
+                    every packet of its window that was outstanding and not data-acknowledged.
+                    The case fails unless half of the windows were full during the cut and one
+                    window was sent again at least twice.
+cut_link_mixed      cut_link with eight pulls of 4 KB from A on each pair besides the pushes, so
+                    the walks of an ordered connection resend its request and push-data windows
+                    together, and their resends must leave in RSN order across the two windows
+                    (section 3.1). The case fails unless an ordered pair resent both windows
+                    during the cut.
 cut_link_retry      cut_link with REG_RETRY_LIMIT 2 and the links cut until every transaction of A
                     has completed. Each one open at the cut completes with CPL_RETRY_EXC and each
                     connection queues exactly one EVT_RETRY_LIMIT. Teardown at both ends, the
@@ -936,14 +964,17 @@ DR-22  perf_hdr_back_large, _small,                BACKs and EACKs at the header
 DR-23  perf_txrate_large, perf_txrate_small,       Transmit packet rate of short pushes on random
        perf_tput256_large, perf_tput256_small,     connections, and goodput with host reads of
        perf_tput_large, perf_tput_small            about 1 us.
-DR-24  walk_nacks                                  A second NACK_OOS and a NACK_UNSYNC during a
+DR-24  walk_nacks, unsync_repeat                   A second NACK_OOS and a NACK_UNSYNC during a
                                                    walk, every connection served to the end.
+                                                   Repeated NACK_UNSYNC walk the windows at most
+                                                   once per REG_OOS_IVL (unsync_repeat).
 DR-25  late_acks                                   ACKs that move the base past a walk under way,
                                                    no resend below the base, freed descriptors
                                                    reused.
-DR-26  refused_rto, cut_link                       No exempt packet sent again by an RTO, PULL_DATA
-                                                   leaves during a walk, RSN order of ordered
-                                                   resends.
+DR-26  refused_rto, cut_link, cut_link_mixed,      No exempt packet sent again by an RTO, PULL_DATA
+       lossy_ordered, lossy_mix_s1 to              leaves during a walk, RSN order of ordered
+       lossy_mix_s6                                resends across the request and push-data
+                                                   windows.
 DR-27  perf_txrate_large, perf_txrate_small,       The shared ports at the transmit rate, and the
        timer_mgr unit test                         four reference banks against the model.
 DR-28  drain_teardown, drain_retry,                ``rx_tready_o`` low at most 64 cycles while a
