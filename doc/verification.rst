@@ -826,10 +826,28 @@ perf_loss_large   Large   64 connections, 768-byte pushes from both      99% wit
                           is 100 us, so that a loss left to the RTO
                           ends within the case
 perf_loss_small   Small   The same with 128-byte pushes                  The same
+resend_wait_4k    Small   Cycles from the last beat of a NACK_OOS on     The bound of interface section 10
+                          A's RX to the first beat of the first resend   for S = 4,160 and L = 533, plus
+                          of its connection, on six ordered              one packet time for the resend
+                          connections of 16 that push 4 KB at line       itself
+                          rate, with host reads of 500 to 533 cycles.
+                          A drops one push of each, and the next one
+                          draws the NACK
+resend_wait_256   Small   The same with 256-byte pushes                  The same for S = 320
 ================  ======  =============================================  ==================================
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the
 throughput cases print the figure over what was delivered and fail.
+
+The resend_wait cases compute the bound from READ_CREDIT_B and READ_BURSTS of
+the build, and fail unless half of the dropped pushes drew a NACK_OOS and A's
+link carried 90% of the line rate in the 2,000 cycles before each NACK. A pair
+whose next push leaves only after a probe has sent the dropped one again draws
+no NACK_OOS. On the present formatter, with READ_CREDIT_B of 32 KB and 50 read
+bursts in the small build, the longest wait was 5,944 cycles against a bound of
+5,069 with 4 KB pushes (``make build/test/top_resend_wait_4k.log``), a known
+failure, and 1,201 cycles against 2,395 with 256-byte pushes
+(``make build/test/top_resend_wait_256.log``).
 
 The loss-recovery share counts every dropped packet as a loss, ACKs included,
 and one RTO expiry as one loss not recovered without it. The expiries are
