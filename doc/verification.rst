@@ -376,7 +376,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``reset_mid``, ``reset_unsync``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
 ``perf_rue``, ``perf_loss``, ``cut_link``, ``walk_nacks``, ``late_acks``,
-``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``).
+``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``).
 ``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
 all), for debugging a hang.
 
@@ -569,6 +569,15 @@ unsync_resync   A's receive sides set up with ``unsync`` and unrelated receive v
 tlp_probe       One connection, 30% of push answers held 12,000 cycles, REG_TLP of 4 us and an RTO
                 far away: probes are sent (ST_TLP), each the newest packet of its window with
                 ack_req (section 6.4).
+dup_push        One connection, two pushes that B's target ULP answers after 6,000 cycles, REG_TLP
+                0, REG_ACK_THR 255 and REG_ACK_DELAY 100 us, so B acknowledges only at once
+                (section 6.3). The testbench writes a copy of the first push onto B's receive
+                port while its answer is pending, and a copy of the second 500 cycles after its
+                acceptance, which must draw an ACK within 100 cycles (section 10). Neither copy
+                is delivered again, and ST_DUP_DROP at B reads 2. Section 10 says the first copy
+                is dropped without a reply, while section 7.10 answers every packet already
+                received with an immediate ACK, so the case prints whether the first copy drew
+                an ACK and does not judge it.
 ==============  ====================================================================================
 
 5.5 Refusals
