@@ -1669,12 +1669,12 @@ before any run.
 time (4 unless set). The script copies the tree, finds the row's line, applies
 the fault to the copy, lints the copy with ``verilator --lint-only`` on the
 file list of the unit testbench, and runs the unit test or top-level case named
-in the row under a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other changes to the
-RTL move lines after a draw, so the line is found by its old text. The drawn
-line is used while it still holds that text, and otherwise the one line of the
-file that holds it. ``dv/mutants/score.sh`` then compares the results with the
-table and the waivers. The target fails unless every row has a verdict and
-every survivor is waived.
+in the row under a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other
+changes to the RTL move lines after a draw, so the line is found by its old
+text. The drawn line is used while it still holds that text, and otherwise the
+one line of the file that holds it. ``dv/mutants/score.sh`` then compares the
+results with the table and the waivers. The target fails unless every row has a
+verdict and every survivor is waived.
 
 The verdicts are listed below.
 
