@@ -843,6 +843,14 @@ resend_wait_4k    Small   Cycles from the last beat of a NACK_OOS on     The bou
                           A drops one push of each, and the next one
                           draws the NACK
 resend_wait_256   Small   The same with 256-byte pushes                  The same for S = 320
+resend_wait_kept  Small   Cycles from the end of the refusal delay of a  The bound of resend_wait_4k plus
+_4k                       kept packet to its first beat on A's TX, as    two timer ticks
+                          resend_wait_4k, where B's target ULP refuses
+                          the pushes of one unordered connection for
+                          20,000 cycles instead of a drop
+resend_wait       Large   resend_wait_4k and resend_wait_256 in the      As resend_wait_4k and
+_large_4k,                large build, the 256-byte case with 400        resend_wait_256
+_large_256                pushes per connection offered back to back
 ================  ======  =============================================  ==================================
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the
@@ -856,7 +864,12 @@ no NACK_OOS. On the present formatter, with READ_CREDIT_B of 32 KB and 50 read
 bursts in the small build, the longest wait was 5,944 cycles against a bound of
 5,069 with 4 KB pushes (``make build/test/top_resend_wait_4k.log``), a known
 failure, and 1,201 cycles against 2,395 with 256-byte pushes
-(``make build/test/top_resend_wait_256.log``).
+(``make build/test/top_resend_wait_256.log``). A kept packet left 1,507 cycles
+after its delay, against 5,139 (``make build/test/top_resend_wait_kept_4k.log``).
+In the large build, with READ_CREDIT_B of 128 KB and 200 read bursts, a resend
+waited 2,465 cycles against 3,207 with 4 KB pushes
+(``make build/test/top_resend_wait_large_4k.log``) and 749 cycles against 2,241
+with 256-byte pushes (``make build/test/top_resend_wait_large_256.log``).
 
 The loss-recovery share counts every dropped packet as a loss, ACKs included,
 and one RTO expiry as one loss not recovered without it. The expiries are

@@ -713,12 +713,19 @@ class hrm_tb_recovery extends hrm_tb_perf;
   // from the last beat of that NACK at A to the first beat of the first
   // resend is compared with the bound. A pair whose next push leaves only
   // after a probe has sent the dropped one again draws no NACK_OOS, so half
-  // of the pairs are enough.
+  // of the pairs are enough. With KEPT set, B's ULP instead refuses the
+  // pushes of the unordered pair with the most pushes still to send for
+  // KEPT_REFUSE cycles, and
+  // the wait of the kept packet is taken from the end of its delay, with
+  // two timer ticks more in the bound.
   task t_resend_wait();
     int unsigned     len    = hrm_tb_knob::get("LEN", 4096);
     int unsigned     each   = hrm_tb_knob::get("PUSHES", 40);
     int unsigned     probes = hrm_tb_knob::get("PROBES", 4);
     int unsigned     warm   = hrm_tb_knob::get("WARM_PUSHES", 150);
+    bit              kept   = hrm_tb_knob::get("KEPT", 0);
+    longint unsigned refuse = hrm_tb_knob::get64("KEPT_REFUSE", 300);
+    hrm_tb_pair      kept_pair;
     longint unsigned lat    = hrm_tb_knob::get("MEM_LAT_MAX", 60);
     longint unsigned bound  = resend_wait_bound(len, lat);
     longint unsigned span   = 2000;
@@ -746,6 +753,18 @@ class hrm_tb_recovery extends hrm_tb_perf;
     join_none
     while (mon.new_data[0] < warm) @(posedge vif[0].clk);
     t_drop = vif[0].cycle;
+    if (kept) begin
+      int unsigned most_left = 0;
+      foreach (pairs[k]) begin
+        int unsigned left = each - seq_diff(mon.next_psn[0][pairs[k].id][0], pairs[k].tx_data_psn[0]);
+        if (k >= probes && left > most_left) begin
+          most_left = left;
+          kept_pair = pairs[k];
+        end
+      end
+      tgt[1].rnr_only_conn = kept_pair.conn[1];
+      tgt[1].rnr_until     = vif[0].cycle + refuse;
+    end
     for (int unsigned k = 0; k < probes && k < pairs.size(); k++) begin
       dropped[pairs[k].id] = mon.next_psn[0][pairs[k].id][0];
       net[0].drop_psn[mon.key(0, pairs[k], 0, dropped[pairs[k].id])] = 1;
@@ -796,6 +815,43 @@ class hrm_tb_recovery extends hrm_tb_perf;
         hrm_tb_log::error($sformatf("pair %0d: resend started %0d cycles after the NACK_OOS, bound %0d for %0d-byte pushes and host reads of %0d cycles",
                                     p.id, wait_cycles, bound, len, lat));
       end
+    end
+    if (kept) begin
+      hrm_tb_pair      p = kept_pair;
+      hrm_tb_wire_mon::refusal_t r = mon.refusal[0][p.id][0];
+      longint unsigned ticks = 2 * ns_to_cycles(64'd1 << hrm_tb_knob::get("REG_TIMER", 6));
+      longint unsigned t_retx = 0;
+      longint unsigned sk = mon.key(0, p, 0, r.kept);
+      longint unsigned bytes;
+      if (!r.valid || !mon.sent.exists(sk)) begin
+        hrm_tb_log::error($sformatf("pair %0d: no push refused, the case proves nothing", p.id));
+      end else begin
+        foreach (mon.sent[sk][j]) begin
+          if (t_retx == 0 && mon.sent[sk][j].f_retx() && mon.sent[sk][j].t_first > r.nack_at) t_retx = mon.sent[sk][j].t_first;
+        end
+        bytes = link_bytes[(r.expiry - t_sample) / 100] - link_bytes[(r.expiry - span - t_sample) / 100];
+        hrm_tb_log::info($sformatf("pair %0d: psn %06h kept, last NACK at cycle %0d, delay ends at %0d, sent again at %0d, A's link at %0d bytes per 1000 cycles in the %0d cycles before",
+                                   p.id, r.kept, r.nack_at, r.expiry, t_retx, bytes * 1000 / span, span));
+        if (bytes * 1000 * 10 < span * hrm_tb_base_pkg::LINE_MB_PER_CYCLE * 9) begin
+          hrm_tb_log::error($sformatf("pair %0d: A's link was below 90%% of the line rate before the delay ended, the case proves nothing",
+                                      p.id));
+        end
+        if (t_retx == 0) begin
+          hrm_tb_log::error($sformatf("pair %0d: kept psn %06h never sent again", p.id, r.kept));
+        end else begin
+          most  = (t_retx > r.expiry) ? t_retx - r.expiry : 0;
+          bound = bound + ticks;
+          measured++;
+          if (most > bound) begin
+            hrm_tb_log::error($sformatf("pair %0d: kept packet sent again %0d cycles after its delay ended, bound %0d for %0d-byte pushes and host reads of %0d cycles",
+                                        p.id, most, bound, len, lat));
+          end
+        end
+      end
+      $display("MEASURED kept packet wait behind new data %0d cycles after its delay, %0d-byte pushes, host reads of %0d cycles, bound %0d",
+               most, len, lat, bound);
+      phase_checks(1'b1);
+      return;
     end
     if (measured * 2 < probes) begin
       hrm_tb_log::error($sformatf("%0d of %0d dropped pushes drew a NACK_OOS and a resend, the case proves too little",
