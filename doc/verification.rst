@@ -376,7 +376,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``reset_mid``, ``reset_unsync``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
 ``perf_rue``, ``perf_loss``, ``cut_link``, ``walk_nacks``, ``late_acks``,
-``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``).
+``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``,
+``release_retx``).
 ``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
 all), for debugging a hang.
 
@@ -736,6 +737,14 @@ unsync_repeat       Two connections, one ordered, 12 pushes of 512 bytes from A 
                     with CPL_OK. The case fails unless A counted no RTO expiry, a full RESYNC
                     was lost, and a NACK_UNSYNC reached A after the first walk had ended and
                     within the interval.
+release_retx        Eight connections, one at a time: B pulls 1,536 bytes from A while the link
+                    holds every ACK from B, so A's probe (REG_TLP 2 us) sends the PULL_DATA again
+                    and rereads it with host reads of 500 to 533 cycles. The held ACKs are let
+                    through from 200 cycles before the probe is due, 100 cycles later on each
+                    connection, so that some reach A while the resend reads. The release must
+                    wait for that read (section 10), which the host memory checks, because a read
+                    of a response buffer after its release was taken is an error. The case fails
+                    unless a PULL_DATA was sent again after the ACK covering it reached A.
 late_acks           Small build, two connections, data_win 32, 4 KB pushes from A while the link
                     holds every ACK from B. 1,500 cycles after A's RTO has started sending the first
                     window again, the held ACKs are let through and move the bases past the resends,

@@ -1266,6 +1266,7 @@ class hrm_tb_cases extends hrm_tb_recovery;
       "unsync_repeat": t_unsync_repeat();
       "resend_wait":   t_resend_wait();
       "dup_push":      t_dup_push();
+      "release_retx":  t_release_retx();
       default:         hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

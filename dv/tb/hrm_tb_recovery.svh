@@ -952,4 +952,63 @@ class hrm_tb_recovery extends hrm_tb_perf;
     at = vif[0].cycle;
   endtask
 
+  // ===========================================================================
+  // Release of a pull response during a resend of its PULL_DATA
+  // ===========================================================================
+
+  // B pulls 4 KB from A on one pair at a time while the link holds every ACK
+  // from B, so A's probe sends the PULL_DATA again and rereads its payload.
+  // The held ACKs are let through REG_TLP plus an offset after the first
+  // copy left, the offset stepping by OFFSET_STEP from OFFSET_FIRST, so that
+  // some arrive while the resend reads. The release must then wait for that
+  // read (interface section 10), which the host memory checks, since a read
+  // of a response buffer after its release was taken is an error.
+  task t_release_retx();
+    int unsigned     len   = hrm_tb_knob::get("LEN", 4096);
+    longint unsigned tlp   = ns_to_cycles(hrm_tb_knob::get("REG_TLP", 10000));
+    int              first = int'(hrm_tb_knob::get("OFFSET_FIRST", 0)) - int'(hrm_tb_knob::get("OFFSET_BACK", 0));
+    int unsigned     step  = hrm_tb_knob::get("OFFSET_STEP", 50);
+    int unsigned     met   = 0;
+    bring_up();
+    make_pairs(conns);
+    setup_all();
+
+    foreach (pairs[k]) begin
+      hrm_tb_pair      p = pairs[k];
+      longint unsigned pdata_before = mon.new_pdata[0];
+      longint unsigned t0, at;
+      net[1].ack_hold_until = 64'hFFFF_FFFF_FFFF_FFFF;
+      ini[1].plan_one(p, 1'b1, len);
+      while (mon.new_pdata[0] == pdata_before) @(posedge vif[0].clk);
+      t0 = vif[0].cycle;
+      at = longint'(t0 + tlp) + longint'(first) + longint'(k) * longint'(step);
+      while (vif[0].cycle < at) @(posedge vif[0].clk);
+      net[1].release_acks();
+      wait_done();
+    end
+    quiesce();
+
+    // a resend that left after the ACK covering its PSN reached A was read
+    // while the release waited
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      longint unsigned sk;
+      if (t.ini_end != 1 || !t.is_pull || !t.pd_sent) continue;
+      sk = mon.key(0, t.pair, 2, t.pd_psn);
+      foreach (mon.sent[sk][j]) begin
+        if (mon.sent[sk][j].f_retx() && t.pd_acked_at != 0 && mon.sent[sk][j].t_first > t.pd_acked_at) begin
+          met++;
+          hrm_tb_log::info($sformatf("%s: PULL_DATA psn %06h acknowledged at A at cycle %0d, its resend left at %0d",
+                                     t.name(), t.pd_psn, t.pd_acked_at, mon.sent[sk][j].t_first));
+          break;
+        end
+      end
+    end
+    hrm_tb_log::info($sformatf("%0d of %0d PULL_DATA were sent again after their ACK reached A", met, pairs.size()));
+    if (met == 0) begin
+      hrm_tb_log::error("no PULL_DATA resend left after its ACK reached A, the case proves nothing");
+    end
+    phase_checks(1'b1);
+  endtask
+
 endclass
