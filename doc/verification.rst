@@ -279,7 +279,24 @@ ordered connection                             and no ACK can reach the sender: 
                                                above the one resent before, or equal to the
                                                first one resent during the cut, where every
                                                walk starts. The newest packet of a window (a
-                                               probe) is exempt.
+                                               probe) is exempt. A push-data or pull-data
+                                               walk that starts again has sent every packet
+                                               from the base to the one below the newest at
+                                               its start, except those an ACK marked
+                                               data-acknowledged before the cut.
+RSN order of the walks after NACK_OOS and      With RSN_WALK set, after a NACK_OOS or            6.4, 9.5
+NACK_UNSYNC on an ordered connection           NACK_UNSYNC reaches the sender, a walk starts
+                                               with the resend of a window's base, and no
+                                               later first resend of a PSN of the request or
+                                               push-data window in that walk has an RSN below
+                                               one resent before from the other of the two
+                                               windows. A second resend of a base starts a new
+                                               walk. The check ends when WALK_GAP cycles (500)
+                                               pass without a resend, or 20,000 cycles pass
+                                               after the NACK without one, and is dropped when
+                                               the first resend is not a base. Resends below
+                                               the base, a second copy of a PSN and the newest
+                                               packet of a window are not judged.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.
@@ -359,8 +376,10 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``reset_mid``, ``reset_unsync``, ``teardown_busy``, ``teardown_rnr_pull``, ``rnr_storage``,
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
 ``perf_rue``, ``perf_loss``, ``cut_link``, ``walk_nacks``, ``late_acks``,
-``refused_rto``, ``drain``). ``+TRACE_CONN=n`` prints every packet of the
-pair whose A index is n (65535 for all), for debugging a hang.
+``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``,
+``release_retx``).
+``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
+all), for debugging a hang.
 
 Cases whose subject is not congestion control set REG_RUE_CWND_MIN to one
 packet. Long ULP stalls and retransmissions otherwise shrink the congestion
@@ -551,6 +570,15 @@ unsync_resync   A's receive sides set up with ``unsync`` and unrelated receive v
 tlp_probe       One connection, 30% of push answers held 12,000 cycles, REG_TLP of 4 us and an RTO
                 far away: probes are sent (ST_TLP), each the newest packet of its window with
                 ack_req (section 6.4).
+dup_push        One connection, two pushes that B's target ULP answers after 6,000 cycles, REG_TLP
+                0, REG_ACK_THR 255 and REG_ACK_DELAY 100 us, so B acknowledges only at once
+                (section 6.3). The testbench writes a copy of the first push onto B's receive
+                port while its answer is pending, and a copy of the second 500 cycles after its
+                acceptance, which must draw an ACK within 100 cycles (section 10). Neither copy
+                is delivered again, and ST_DUP_DROP at B reads 2. Section 10 says the first copy
+                is dropped without a reply, while section 7.10 answers every packet already
+                received with an immediate ACK, so the case prints whether the first copy drew
+                an ACK and does not judge it.
 ==============  ====================================================================================
 
 5.5 Refusals
@@ -652,6 +680,10 @@ In every case of this section the scoreboard checks each outcome against the
 reference model, every transaction completes exactly once, the wire monitor
 checks that no new packet lies beyond its request or data window, and the data
 windows must keep moving while pull requests stall (section 3).
+lossy_ordered and lossy_mix_s1 to lossy_mix_s6 also check the RSN order of the
+walks after NACK_OOS and NACK_UNSYNC (RSN_WALK, section 3.1). Each of them
+fails unless one such walk resent packets of both the request and the
+push-data window of an ordered connection.
 
 5.7 Resend walks, teardown and release
 --------------------------------------
@@ -669,8 +701,15 @@ cut_link            Sweep build with POOL 4,096, DATA_W 1,024 and MTU 4,224, 64 
                     packet until A has counted three RTO expiries per connection (REG_RTO_MIN 10
                     us, below the retry limit of 8), then the links are restored. Every
                     transaction completes once with CPL_OK, and the resends during the cut keep
-                    PSN and RSN order (section 3.1). The case fails unless half of the windows were
-                    full during the cut and one window was sent again at least twice.
+                    PSN and RSN order (section 3.1). Each walk that starts again must have sent
+                    every packet of its window that was outstanding and not data-acknowledged.
+                    The case fails unless half of the windows were full during the cut and one
+                    window was sent again at least twice.
+cut_link_mixed      cut_link with eight pulls of 4 KB from A on each pair besides the pushes, so
+                    the walks of an ordered connection resend its request and push-data windows
+                    together, and their resends must leave in RSN order across the two windows
+                    (section 3.1). The case fails unless an ordered pair resent both windows
+                    during the cut.
 cut_link_retry      cut_link with REG_RETRY_LIMIT 2 and the links cut until every transaction of A
                     has completed. Each one open at the cut completes with CPL_RETRY_EXC and each
                     connection queues exactly one EVT_RETRY_LIMIT. Teardown at both ends, the
@@ -686,6 +725,26 @@ walk_nacks          Small build, four ordered connections, data_win 32, 4 KB pus
                     NACK_UNSYNC about one round trip after it. The case fails unless a NACK_OOS and
                     a NACK_UNSYNC each reached A within 500 cycles before or after one of A's
                     resends on that connection.
+unsync_repeat       Two connections, one ordered, 12 pushes of 512 bytes from A on each. B's
+                    receive sides start unsynchronized and the link loses every full RESYNC from
+                    A, so B answers the pushes and then the resends of A's first walk with
+                    NACK_UNSYNC. REG_OOS_IVL is 20 us, REG_TLP 0 and REG_RTO_MIN 100 us, so only
+                    the NACKs start walks. From the first NACK_UNSYNC until the first one after
+                    the interval, every push is sent again exactly once and in PSN order. 500
+                    cycles after the interval one more push per pair draws a NACK_UNSYNC, whose
+                    full RESYNC is let through, and each push, the new one included, must be
+                    sent again within the interval after it. Every transaction completes once
+                    with CPL_OK. The case fails unless A counted no RTO expiry, a full RESYNC
+                    was lost, and a NACK_UNSYNC reached A after the first walk had ended and
+                    within the interval.
+release_retx        Eight connections, one at a time: B pulls 1,536 bytes from A while the link
+                    holds every ACK from B, so A's probe (REG_TLP 2 us) sends the PULL_DATA again
+                    and rereads it with host reads of 500 to 533 cycles. The held ACKs are let
+                    through from 200 cycles before the probe is due, 100 cycles later on each
+                    connection, so that some reach A while the resend reads. The release must
+                    wait for that read (section 10), which the host memory checks, because a read
+                    of a response buffer after its release was taken is an error. The case fails
+                    unless a PULL_DATA was sent again after the ACK covering it reached A.
 late_acks           Small build, two connections, data_win 32, 4 KB pushes from A while the link
                     holds every ACK from B. 1,500 cycles after A's RTO has started sending the first
                     window again, the held ACKs are let through and move the bases past the resends,
@@ -785,10 +844,41 @@ perf_loss_large   Large   64 connections, 768-byte pushes from both      99% wit
                           is 100 us, so that a loss left to the RTO
                           ends within the case
 perf_loss_small   Small   The same with 128-byte pushes                  The same
+resend_wait_4k    Small   Cycles from the last beat of a NACK_OOS on     The bound of interface section 10
+                          A's RX to the first beat of the first resend   for S = 4,160 and L = 533, plus
+                          of its connection, on six ordered              one packet time for the resend
+                          connections of 16 that push 4 KB at line       itself
+                          rate, with host reads of 500 to 533 cycles.
+                          A drops one push of each, and the next one
+                          draws the NACK
+resend_wait_256   Small   The same with 256-byte pushes                  The same for S = 320
+resend_wait_kept  Small   Cycles from the end of the refusal delay of a  The bound of resend_wait_4k plus
+_4k                       kept packet to its first beat on A's TX, as    two timer ticks
+                          resend_wait_4k, where B's target ULP refuses
+                          the pushes of one unordered connection for
+                          20,000 cycles instead of a drop
+resend_wait       Large   resend_wait_4k and resend_wait_256 in the      As resend_wait_4k and
+_large_4k,                large build, the 256-byte case with 400        resend_wait_256
+_large_256                pushes per connection offered back to back
 ================  ======  =============================================  ==================================
 
 When deliveries stop for 50,000 cycles before 90% of the pushes, the
 throughput cases print the figure over what was delivered and fail.
+
+The resend_wait cases compute the bound from READ_CREDIT_B and READ_BURSTS of
+the build, and fail unless half of the dropped pushes drew a NACK_OOS and A's
+link carried 90% of the line rate in the 2,000 cycles before each NACK. A pair
+whose next push leaves only after a probe has sent the dropped one again draws
+no NACK_OOS. On the present formatter, with READ_CREDIT_B of 32 KB and 50 read
+bursts in the small build, the longest wait was 5,944 cycles against a bound of
+5,069 with 4 KB pushes (``make build/test/top_resend_wait_4k.log``), a known
+failure, and 1,201 cycles against 2,395 with 256-byte pushes
+(``make build/test/top_resend_wait_256.log``). A kept packet left 1,507 cycles
+after its delay, against 5,139 (``make build/test/top_resend_wait_kept_4k.log``).
+In the large build, with READ_CREDIT_B of 128 KB and 200 read bursts, a resend
+waited 2,465 cycles against 3,207 with 4 KB pushes
+(``make build/test/top_resend_wait_large_4k.log``) and 749 cycles against 2,241
+with 256-byte pushes (``make build/test/top_resend_wait_large_256.log``).
 
 The loss-recovery share counts every dropped packet as a loss, ACKs included,
 and one RTO expiry as one loss not recovered without it. The expiries are
@@ -923,14 +1013,17 @@ DR-22  perf_hdr_back_large, _small,                BACKs and EACKs at the header
 DR-23  perf_txrate_large, perf_txrate_small,       Transmit packet rate of short pushes on random
        perf_tput256_large, perf_tput256_small,     connections, and goodput with host reads of
        perf_tput_large, perf_tput_small            about 1 us.
-DR-24  walk_nacks                                  A second NACK_OOS and a NACK_UNSYNC during a
+DR-24  walk_nacks, unsync_repeat                   A second NACK_OOS and a NACK_UNSYNC during a
                                                    walk, every connection served to the end.
+                                                   Repeated NACK_UNSYNC walk the windows at most
+                                                   once per REG_OOS_IVL (unsync_repeat).
 DR-25  late_acks                                   ACKs that move the base past a walk under way,
                                                    no resend below the base, freed descriptors
                                                    reused.
-DR-26  refused_rto, cut_link                       No exempt packet sent again by an RTO, PULL_DATA
-                                                   leaves during a walk, RSN order of ordered
-                                                   resends.
+DR-26  refused_rto, cut_link, cut_link_mixed,      No exempt packet sent again by an RTO, PULL_DATA
+       lossy_ordered, lossy_mix_s1 to              leaves during a walk, RSN order of ordered
+       lossy_mix_s6                                resends across the request and push-data
+                                                   windows.
 DR-27  perf_txrate_large, perf_txrate_small,       The shared ports at the transmit rate, and the
        timer_mgr unit test                         four reference banks against the model.
 DR-28  drain_teardown, drain_retry,                ``rx_tready_o`` low at most 64 cycles while a
@@ -1597,13 +1690,13 @@ before any run.
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row, ``MUTANT_JOBS`` at a
 time (4 unless set). The script copies the tree, finds the row's line, applies
 the fault to the copy, lints the copy with ``verilator --lint-only`` on the
-file list of the unit testbench, and runs the unit test named in the row under
-a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other changes to the
-RTL move lines after a draw, so the line is found by its old text. The drawn
-line is used while it still holds that text, and otherwise the one line of the
-file that holds it. ``dv/mutants/score.sh`` then compares the results with the
-table and the waivers. The target fails unless every row has a verdict and
-every survivor is waived.
+file list of the unit testbench, and runs the unit test or top-level case named
+in the row under a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other
+changes to the RTL move lines after a draw, so the line is found by its old
+text. The drawn line is used while it still holds that text, and otherwise the
+one line of the file that holds it. ``dv/mutants/score.sh`` then compares the
+results with the table and the waivers. The target fails unless every row has a
+verdict and every survivor is waived.
 
 The verdicts are listed below.
 
@@ -1647,6 +1740,12 @@ Result                 Rows   Rows by name
 Killed                 28     M01 to M10, M12 to M24, M26 to M30
 Survived, waived       1      M11, equivalent by reasoning (``dv/mutants/waivers.txt``)
 =====================  =====  ===============================================================
+
+M24 lets a repeated NACK_UNSYNC start the resend walks again within
+REG_OOS_IVL. It survived every unit test and case once the resend walks
+replaced the per-packet resend of NACK_UNSYNC, and its row now names
+unsync_repeat, which kills it. Only ``run.sh M24`` was run after that change,
+not the whole table.
 
 M11 loads stage 0 of the rate-update engine whenever it may load, where the
 design loads it only on an accepted event. Every reader of stage 0 is gated by
