@@ -341,11 +341,15 @@ new data of its window, but is not limited by the window or cwnd. Each resend
 raises the window's Karn mark to its PSN, and each step advances
 ``resend_desc`` by the link read and ``resend_psn`` by one. The step onto
 ``resend_end`` or the list tail clears ``resend``, so no descriptor is queued
-twice for one walk. At the tail the walk also moves the window's loss cursor
-(``rack_cnt``, ``rack_desc``) past every outstanding packet and clears
-``rack_wait``. The resent copies may wait in the formatter for several hundred
+twice for one walk. A walk that runs to the tail starts with the window's loss
+cursor (``rack_cnt``, ``rack_desc``) past every outstanding packet and
+``rack_wait`` clear, written by the acknowledgment processor in the context
+update that sets the cursor (section 7.1). The pick that sends the tail repeats
+the move. The resent copies may wait in the formatter for several hundred
 cycles with their earlier send times in the descriptor store, and the loss
-search would otherwise declare them lost.
+search would otherwise declare them lost. The move is made at the start because
+a walk can also end by passing a data-acknowledged tail, which leaves no pick to
+make it.
 
 While a window has a live walk, no pick sends a new packet of that window. On an
 ordered connection a walk of the request or the push-data window holds the new
@@ -1004,7 +1008,9 @@ links the connection on the scheduler's resend ring when ``rs_ring`` is clear.
 The cursor starts at the list head with PSN ``una``. It ends at ``win[w].next``,
 or, in a refused window, at the PSN of the kept packet (``resend_cut`` set), so
 a refused window is covered only when packets lie below its kept packet. The
-Karn mark is raised to the last PSN of the walk. A window whose walk is already
+Karn mark is raised to the last PSN of the walk, and a cursor that ends at
+``win[w].next`` also moves the window's loss cursor past every outstanding
+packet (section 3.4). A window whose walk is already
 under way keeps its cursor, so a later NACK never restarts a walk. NACK_OOS
 covers the push-data and request windows, and an RTO expiry and NACK_UNSYNC
 cover all three.
@@ -1098,8 +1104,10 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
 * The release path reads the slots of a connection when it takes the lock. When
   an ACK passes a waiting kept packet and packets remain outstanding after it,
   the write-back sets ``win[w].resend`` with ``resend_desc`` at the new head,
-  raises the Karn mark to ``win[w].next`` - 1, and moves an idle or blocked
-  connection to the ring with a wake. A walk that releases the resend cursor
+  raises the Karn mark to ``win[w].next`` - 1, moves the loss cursor past every
+  outstanding packet, and moves an idle or blocked connection to the ring with
+  a wake. A kept packet acknowledged during the delay starts the resend in the
+  same way at the TMR_RNR expiry. A walk that releases the resend cursor
   moves it to the new head, or clears ``resend`` when the list is empty.
 * Until its delay has ended, a refused window is skipped by the probe, and the
   RTO and NACK_OOS resend only the packets below its kept packet.

@@ -295,6 +295,10 @@ module hrm_ack_proc_hold
   // A kept packet acknowledged starts the resend of the rest of its window.
   // A resend cursor that the walk released moves to the new head. A cursor
   // at the head stands for PSN una, so resend_psn is left alone.
+  // The loss search moves past the outstanding packets as the resend
+  // starts. A walk that ends by passing an acknowledged tail would
+  // otherwise leave the search in front of copies still in the transmit
+  // path, and RACK would declare them lost.
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       automatic logic resend_any;
@@ -307,6 +311,9 @@ module hrm_ack_proc_hold
           wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
           wb_ctx_o[e].win[w].retx_valid  = 1'b1;
           wb_ctx_o[e].win[w].retx_hi     = ctx_q[e].win[w].next - seq_t'(1);
+          wb_ctx_o[e].win[w].rack_cnt    = DWIN_W'(ctx_q[e].win[w].next - ctx_q[e].win[w].una);
+          wb_ctx_o[e].win[w].rack_desc   = ctx_q[e].win[w].out.tail;
+          wb_ctx_o[e].win[w].rack_wait   = 1'b0;
           resend_any                     = 1'b1;
         end else begin
           if (cursor_i[e][w]) begin

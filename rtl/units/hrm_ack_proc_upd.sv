@@ -91,6 +91,9 @@ module hrm_ack_proc_upd
             expiry_win_o[w].resend_cut  = 1'b0;
             expiry_win_o[w].retx_valid  = 1'b1;
             expiry_win_o[w].retx_hi     = ctx_i.win[w].next - seq_t'(1);
+            expiry_win_o[w].rack_cnt    = DWIN_W'(ctx_i.win[w].next - ctx_i.win[w].una);
+            expiry_win_o[w].rack_desc   = ctx_i.win[w].out.tail;
+            expiry_win_o[w].rack_wait   = 1'b0;
           end
         end
       end
@@ -102,7 +105,9 @@ module hrm_ack_proc_upd
   // ===========================================================================
 
   // A cursor starts at the list head. A refused window's walk ends below
-  // its kept packet, which waits out its delay.
+  // its kept packet, which waits out its delay. A walk to the tail moves
+  // the loss search past every outstanding packet as it starts, as the
+  // resend after a refusal does.
   always_comb begin
     cursor_win_o = ctx_i.win;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
@@ -116,6 +121,11 @@ module hrm_ack_proc_upd
         cursor_win_o[w].resend_end  = last;
         cursor_win_o[w].retx_valid  = 1'b1;
         cursor_win_o[w].retx_hi     = last - seq_t'(1);
+        if (!ctx_i.win[w].refused) begin
+          cursor_win_o[w].rack_cnt  = DWIN_W'(ctx_i.win[w].next - ctx_i.win[w].una);
+          cursor_win_o[w].rack_desc = ctx_i.win[w].out.tail;
+          cursor_win_o[w].rack_wait = 1'b0;
+        end
       end
     end
   end

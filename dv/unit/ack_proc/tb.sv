@@ -768,6 +768,16 @@ module tb;
     return in_win(mctx[c].win[w].una, mctx[c].win[w].next, dinfo[d].psn);
   endfunction
 
+  // The loss search resumes after the last outstanding packet once a walk
+  // to the tail ends, and passes nothing while the walk runs
+  task automatic skip_loss_search(int c, int w);
+    int l;
+    l = list_of(win_e'(w));
+    mctx[c].win[w].rack_cnt  = DWIN_W'(mctx[c].win[w].next - mctx[c].win[w].una);
+    mctx[c].win[w].rack_desc = desc_t'(lists[c][l][lists[c][l].size()-1]);
+    mctx[c].win[w].rack_wait = 1'b0;
+  endtask
+
   // The pick sends the rest of window w again from its head. The serial
   // engine also writes the cursor PSN and clears the cut.
   task automatic start_resend(int c, int w, bit serial = 1'b0);
@@ -775,6 +785,7 @@ module tb;
     mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
     mctx[c].win[w].retx_valid  = 1'b1;
     mctx[c].win[w].retx_hi     = mctx[c].win[w].next - 1;
+    skip_loss_search(c, w);
     if (serial) begin
       mctx[c].win[w].resend_psn = mctx[c].win[w].una;
       mctx[c].win[w].resend_cut = 1'b0;
@@ -818,6 +829,7 @@ module tb;
         mctx[c].win[w].retx_valid  = 1'b1;
         mctx[c].win[w].retx_hi     = last - 1;
         if (mctx[c].win[w].refused) op_count["resend cursor cut at a kept packet"]++;
+        else skip_loss_search(c, w);
       end
     end
     if ((set != '0) && !mctx[c].rs_ring) begin

@@ -194,7 +194,6 @@ items below are open.
 | `perf_txrate_large` fails | 0.368 packets per cycle with zero-length pushes and 0.340 with 64-byte pushes, against 0.5, after two attempts (two free-list offers, four reference banks, eight intake locks, sixteen lock slots per `tx_ctx` bank and sixteen picks). The zero-length figure was 0.478 before the resend walks and the sixteen ACK jobs were merged, and the cause of the drop has not been found. With 64-byte pushes, 200 read bursts over 1 us of host-read latency allow about 0.36. |
 | `perf_txrate_small` fails | 0.086 packets per cycle with 64-byte pushes against the wire rate of 0.183, because 50 read bursts over 1 us allow about 0.09. READ_BURSTS is sized for 256-byte packets at the line rate (about 270 would be needed at 0.5 packets per cycle in the large build, 100 in the small). Zero-length pushes meet the wire rate. |
 | 256-byte goodput limit not found | `perf_tput256_large` reaches 286.5 Gb/s with its links 53% to 57% busy and names no limit, so the transmit path may still be the limit in the large build. |
-| `stats_count` fails | ST_RUE_EVT reads two more rate-update events than the ACKs received at each end since the resend walks were merged. No RTO or probe is counted in the case, and the extra events have not been traced. |
 | Ordered resends not merged by RSN | On an ordered connection the request and push-data walks hold each other's new packets, but the push-data walk is sent first rather than merged with the request walk by RSN, because the scheduler does not read the RSN of a descriptor. The target then answers the request resends that arrive out of RSN order with NACK_OOS. Interface section 6.4 states what is built. |
 | RTO re-armed before departure | When a connection's last resend walk ends, its RTO is armed from the pick of the last packet, not from its departure, which can be thousands of cycles later behind the transmit backlog. |
 | Transmit backlog | Up to about 27 packets of 4 KB are committed to the formatter (command slots, read credit and bursts), so a resend walk or a refused window waits up to about 5,000 cycles behind them. Interface section 10 gives the bound. |
