@@ -1077,10 +1077,15 @@ before its command leaves, carries ``retx`` and ``ack_req``, goes through the
 retransmission queue and raises the Karn mark of its window. The scheduler
 marks each descriptor in that queue, and a walk passes it.
 
-An RTO, NACK_OOS or NACK_UNSYNC job takes at most 16 cycles from its context
-answer to its write-back (RESEND_JOB_CYCLES), not counting the two static reads
-of NACK_UNSYNC in the descriptor store. The bound does not depend on the window
-size, the wire or host reads, and assertion ``a_resend_job_bound`` checks it.
+An RTO, NACK_OOS, NACK_UNSYNC, teardown or retry-limit job takes at most 16
+cycles from its context answer to its write-back, not counting the cycles of the
+RSN scan of NACK_UNSYNC, whose reads wait for the descriptor store. An expiry
+that ends a reorder window or sends a probe is not such a job. The bound does
+not depend on the window size, the wire or host reads. Assertion
+``a_job_bound`` of the serial engine counts the cycles of every such job
+against it, and ``a_resend_job_bound`` of the sequencer checks the resend jobs
+from their dispatch (RESEND_JOB_CYCLES). The unit test of the acknowledgment
+processor measures the RTO and the teardown against the same bound.
 
 7.3 Refusals
 ------------
@@ -1550,10 +1555,6 @@ each of which is listed with its case among the known issues of the README.
   its own flops and never uses them.
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).
-* An RTO, NACK_OOS or NACK_UNSYNC resend holds the serial engine until the
-  retransmission queue has taken every packet of its windows, which under heavy
-  loss takes the wire time of the windows. A NACK that waits behind such a job
-  at the head of the ACK class then holds the receive port.
 * The rule of interface specification section 9.7 that holds an ordered fill
   while an earlier request awaits its target ULP answer is not built. Built as
   written, it held ordered pushes behind the fill while pulls stalled, so a

@@ -702,8 +702,9 @@ follow these rules.
   path's latency.
 
 The acknowledgment processor's job for an RTO expiry, NACK_OOS or NACK_UNSYNC
-takes at most 16 cycles, whatever the window size, the wire or host reads
-(architecture section 7.2).
+takes at most 16 cycles, whatever the window size, the wire or host reads, and
+so does its job for a teardown or a retry limit, which leaves the connection's
+lists to a background walk (section 9.12, architecture section 7.2).
 
 A refusal makes the packets of its window from the kept packet on exempt from
 the probe and the RTO until the window's delay has ended, so an RTO walk of the

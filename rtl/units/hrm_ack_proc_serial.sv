@@ -653,4 +653,74 @@ module hrm_ack_proc_serial
   `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (32'(ctx_req_conn_o) < NUM_CONN), clk_i, rst_ni)
   `HRM_ASSERT(a_idle_quiet, idle_o |-> !ref_valid_o && !retx_valid_o && !tmr_valid_o, clk_i, rst_ni)
 
+`ifdef HRM_ASSERTIONS
+  // Job bound: an RTO expiry, NACK_OOS, NACK_UNSYNC, teardown or retry limit
+  // takes at most JOB_BOUND cycles from its context answer to its write-back,
+  // and the count loaded at dispatch covers the answer and dispatch cycles.
+  // The cycles in which the RSN scan of a NACK_UNSYNC runs are not counted,
+  // because its reads wait for the descriptor store. An expiry that ends a
+  // reorder window or sends a probe is a job of another kind.
+  localparam int unsigned JOB_BOUND = 16;
+
+  logic       dispatch_q;
+  logic       bounded;
+  logic       bound_q;
+  logic [5:0] job_cycles_q;
+  logic       expiry_other;
+  logic       kind_rto_q;
+  logic       kind_oos_q;
+  logic       kind_unsync_q;
+  logic       kind_td_q;
+  logic       handoff_q;
+
+  assign expiry_other = (ctx.state == CONN_OPEN) && (ctx.gen == job.gen) && (chk.win_busy != '0) &&
+                        ((chk.win_wait != '0) || ((chk.win_resend == '0) && ctx.tlp_armed &&
+                         ((chk.win_busy & ~chk.win_refused) != '0)));
+
+  assign bounded = ((job.kind == J_RTO) && !expiry_other) || (job.kind == J_TD) ||
+                   ((job.kind == J_NACK) && ((nack_hdr.kind == NACK_OOS) ||
+                                             (nack_hdr.kind == NACK_UNSYNC)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dispatch_q    <= 1'b0;
+      bound_q       <= 1'b0;
+      job_cycles_q  <= '0;
+      kind_rto_q    <= 1'b0;
+      kind_oos_q    <= 1'b0;
+      kind_unsync_q <= 1'b0;
+      kind_td_q     <= 1'b0;
+      handoff_q     <= 1'b0;
+    end else begin
+      dispatch_q <= ctx_rsp_valid_i;
+
+      if (dispatch_q) begin
+        bound_q       <= bounded;
+        job_cycles_q  <= 6'd2;
+        kind_rto_q    <= bounded && (job.kind == J_RTO);
+        kind_oos_q    <= bounded && (job.kind == J_NACK) && (nack_hdr.kind == NACK_OOS);
+        kind_unsync_q <= bounded && (job.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC);
+        kind_td_q     <= bounded && (job.kind == J_TD);
+        handoff_q     <= 1'b0;
+      end else if (ctx_wr_valid_o) begin
+        bound_q <= 1'b0;
+      end else if (bound_q && !us_active && (job_cycles_q != '1)) begin
+        job_cycles_q <= job_cycles_q + 1'b1;
+      end
+
+      if (td_start) handoff_q <= 1'b1;
+    end
+  end
+
+  `HRM_ASSERT(a_job_bound, ctx_wr_valid_o && bound_q |-> (32'(job_cycles_q) <= JOB_BOUND), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_job_dispatch, dispatch_q |-> act_o && !ctx_wr_valid_o, clk_i, rst_ni)
+
+  `HRM_COVER(c_job_rto, ctx_wr_valid_o && kind_rto_q && !handoff_q, clk_i, rst_ni)
+  `HRM_COVER(c_job_retry_limit, ctx_wr_valid_o && kind_rto_q && handoff_q, clk_i, rst_ni)
+  `HRM_COVER(c_job_oos, ctx_wr_valid_o && kind_oos_q, clk_i, rst_ni)
+  `HRM_COVER(c_job_unsync, ctx_wr_valid_o && kind_unsync_q, clk_i, rst_ni)
+  `HRM_COVER(c_job_teardown, ctx_wr_valid_o && kind_td_q, clk_i, rst_ni)
+`endif
+
 endmodule

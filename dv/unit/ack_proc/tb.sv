@@ -417,6 +417,8 @@ module tb;
   longint    td_cycle;
   longint    td_done_cycle;
   longint    serial_free_cycle;
+  longint    serial_ans_cycle;
+  longint    serial_wb_cycle;
   longint    retx_cycle;
   longint    rs_wake_cycle;
 
@@ -439,6 +441,8 @@ module tb;
       if (td_valid && td_ready) td_cycle = cycle;
       if (td_done) td_done_cycle = cycle;
       if (!dut.u_serial.act_o && $past(dut.u_serial.act_o)) serial_free_cycle = cycle;
+      if (dut.u_serial.ctx_rsp_valid_i) serial_ans_cycle = cycle;
+      if (dut.u_serial.ctx_wr_valid_o) serial_wb_cycle = cycle;
       if (retx_valid && retx_ready) retx_cycle = cycle;
       if (cpl_valid && cpl_ready) got_cpl[int'(cpl.desc)].push_back(cpl);
       if (ref_valid && ref_ready) begin
@@ -2044,12 +2048,17 @@ module tb;
 
   // An RTO of connection a with many packets holds up an ACK of connection
   // b only while two ACKs of a wait in front of it, and by at most the job,
-  // which sets the resend cursors and ends in a bound of its own
+  // which sets the resend cursors and ends in a bound of its own. The RTO
+  // and the teardown each take at most JOB_BOUND cycles from the serial
+  // engine's context answer to its write-back (interface section 6.4).
+  localparam int JOB_BOUND = 16;
+
   task automatic serial_bounds(int a, int b);
     int     sent;
     int     walked;
     longint job;
     longint held;
+    longint span;
     setup_conn(a);
     fill_data(a, 48);
     for (int i = 0; i < 12; i++) append(a, L_REQ, DK_PULL_REQ);
@@ -2069,11 +2078,12 @@ module tb;
     compare("serial bound, rto");
     job  = rs_wake_cycle - exp_cycle;
     held = acc_conn_cycle[b][0] - exp_cycle;
-    $display(
-        "MEASURED RTO of %0d packets in %0d cycles, an ACK of another connection held %0d cycles",
-        sent, job + 1, held);
-    if ((job < 0) || (job > 21 + 16)) fail("RTO slower than its stated bound");
-    if (held > 41 + 16) fail("ACK of another connection held past the bound");
+    span = serial_wb_cycle - serial_ans_cycle;
+    $display("MEASURED RTO of %0d packets in %0d cycles (job %0d), another ACK held %0d cycles",
+             sent, job + 1, span, held);
+    if ((job < 0) || (job > 21 + JOB_BOUND)) fail("RTO slower than its stated bound");
+    if ((span <= 0) || (span > JOB_BOUND)) fail("RTO job past its bound");
+    if (held > 41 + JOB_BOUND) fail("ACK of another connection held past the bound");
 
     walked = 0;
     for (int k = 0; k < NUM_LISTS; k++) walked += lists[a][k].size();
@@ -2086,11 +2096,13 @@ module tb;
     compare("serial bound, teardown");
     job = td_done_cycle - td_cycle;
     held = serial_free_cycle - td_cycle;
-    $display("MEASURED teardown of %0d descriptors in %0d cycles, the serial engine held %0d cycles",
-             walked, job + 1, held);
+    span = serial_wb_cycle - serial_ans_cycle;
+    $display("MEASURED teardown of %0d descriptors in %0d cycles (job %0d), serial engine held %0d",
+             walked, job + 1, span, held);
     if (job > 21 + 6 * longint'(walked)) fail("teardown slower than its stated bound");
     if (walked < 40) fail("teardown bound measured on too few descriptors");
-    if (held > 20) fail("teardown held the serial engine past its bound");
+    if ((span <= 0) || (span > JOB_BOUND)) fail("teardown job past its bound");
+    if (held > 20) fail("teardown held the ACK class past its bound");
     setup_conn(a);
   endtask
 
