@@ -1550,9 +1550,6 @@ while another command is busy, or for an argument out of range.
 The units implement the design of this document with the exceptions below,
 each of which is listed with its case among the known issues of the README.
 
-* The descriptor store keeps a mark RAM of 2 bits per descriptor with its
-  ports, but the acknowledgment processor keeps the data-acknowledged marks in
-  its own flops and never uses them.
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).
 * The rule of interface specification section 9.7 that holds an ordered fill

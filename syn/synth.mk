@@ -19,7 +19,7 @@ SYN_UNITS := ctx_tx:NUM_CONN ctx_rx:NUM_CONN desc_store:POOL timer_mgr:NUM_CONN,
   ack_proc:NUM_CONN,POOL,DATA_WIN,REQ_WIN rue:NUM_CONN regs:NUM_CONN,POOL,DATA_WIN,REQ_WIN,DATA_W,MTU
 SYN_MORE_ctx_tx = 'WIDTH=$$bits(hrm_pkg::tx_ctx_t)' NUM_CLIENTS=5 LOCK_SLOTS=8
 SYN_MORE_ctx_rx = 'WIDTH=hrm_pkg::rx_word_bits($(call syn_value,REQ_WIN),$(call syn_value,DATA_WIN))' NUM_CLIENTS=4
-SYN_MORE_regs   = STAT_SRCS=8 ERR_SRCS=5
+SYN_MORE_regs   = STAT_SRCS=7 ERR_SRCS=3
 SYN_BLOCKS := $(foreach u,$(SYN_UNITS),$(firstword $(subst :, ,$(u)))) top
 syn_build = $(word 1,$(subst -, ,$*))
 syn_block = $(word 2,$(subst -, ,$*))

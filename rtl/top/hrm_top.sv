@@ -109,8 +109,8 @@ module hrm_top
   localparam int unsigned TX_CLI    = 5;
   localparam int unsigned TX_LOCKS  = 16;
   localparam int unsigned RX_CLI    = 4;
-  localparam int unsigned STAT_SRCS = 8;
-  localparam int unsigned ERR_SRCS  = 5;
+  localparam int unsigned STAT_SRCS = 7;
+  localparam int unsigned ERR_SRCS  = 3;
 
   // Client numbering of the shared resources
   localparam int unsigned TC_ACK   = 0;
@@ -201,11 +201,8 @@ module hrm_top
   logic               time_wr_valid, time_rd_valid, time_rd_ready, time_rsp_valid;
   desc_t              time_wr_desc, time_rd_desc;
   desc_time_t         time_wr_data, time_rsp_data;
-  logic               ack_wr_valid, ack_rd_valid, ack_rd_ready, ack_rsp_valid;
-  desc_t              ack_wr_desc, ack_rd_desc;
-  desc_ack_t          ack_wr_data, ack_rsp_data;
-  logic         [3:0] lk_wr_valid, lk_wr_ready;
-  desc_t        [3:0] lk_wr_desc, lk_wr_next;
+  logic         [2:0] lk_wr_valid, lk_wr_ready;
+  desc_t        [2:0] lk_wr_desc, lk_wr_next;
   logic         [1:0] lk_rd_valid, lk_rd_ready, lk_rsp_valid;
   desc_t        [1:0] lk_rd_desc, lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
@@ -528,8 +525,6 @@ module hrm_top
     .td_valid_i      (td_walked),
     .td_conn_i       (td_conn),
     .td_done_o       (td_done),
-    .err_valid_o     (err_valid[0]),
-    .err_o           (err_evt[0]),
     .stat_inc_o      (stat_inc[0])
   );
 
@@ -602,8 +597,7 @@ module hrm_top
     .cmd_queued_o    (cmd_queued),
     .label_wr_valid_o(label_wr_valid),
     .label_wr_conn_o (label_wr_conn),
-    .label_wr_data_o (label_wr_data),
-    .stat_inc_o      (stat_inc[1])
+    .label_wr_data_o (label_wr_data)
   );
 
   // ===========================================================================
@@ -665,9 +659,9 @@ module hrm_top
     .ref_valid_o     (ref_valid[3]),
     .ref_ready_i     (ref_ready[3]),
     .ref_o           (ref_msg[3]),
-    .err_valid_o     (err_valid[1]),
-    .err_o           (err_evt[1]),
-    .stat_inc_o      (stat_inc[2])
+    .err_valid_o     (err_valid[0]),
+    .err_o           (err_evt[0]),
+    .stat_inc_o      (stat_inc[1])
   );
 
   // ===========================================================================
@@ -730,9 +724,9 @@ module hrm_top
     .ack_valid_o       (ackq_valid[0]),
     .ack_ready_i       (ackq_ready[0]),
     .ack_o             (ackq[0]),
-    .err_valid_o       (err_valid[2]),
-    .err_o             (err_evt[2]),
-    .stat_inc_o        (stat_inc[3]),
+    .err_valid_o       (err_valid[1]),
+    .err_o             (err_evt[1]),
+    .stat_inc_o        (stat_inc[2]),
     .tgt_beats_o       (res_level.tgt_beats),
     .tgt_pkts_o        (res_level.tgt_pkts),
     .pd_beats_o        (res_level.pd_beats),
@@ -834,9 +828,7 @@ module hrm_top
     .ack_valid_o      (ackq_valid[1]),
     .ack_ready_i      (ackq_ready[1]),
     .ack_o            (ackq[1]),
-    .err_valid_o      (err_valid[3]),
-    .err_o            (err_evt[3]),
-    .stat_inc_o       (stat_inc[4]),
+    .stat_inc_o       (stat_inc[3]),
     .free_slots_o     (res_level.tgt_slots),
     .records_o        (res_level.tgt_cie)
   );
@@ -876,7 +868,7 @@ module hrm_top
     .pkt_valid_o     (ctrl_valid[0]),
     .pkt_ready_i     (ctrl_ready[0]),
     .pkt_o           (ctrl_pkt[0]),
-    .stat_inc_o      (stat_inc[5])
+    .stat_inc_o      (stat_inc[4])
   );
 
   // ===========================================================================
@@ -889,15 +881,6 @@ module hrm_top
   assign report        = done_valid ? tx_done : tmo_rpt;
   assign done_ready    = report_ready;
   assign tmo_rpt_ready = !done_valid && report_ready;
-
-  // The descriptor store has no mark RAM, so the processor's mark port
-  // is never answered
-  logic unused_ack_mark;
-
-  assign ack_rd_ready    = 1'b0;
-  assign ack_rsp_valid   = 1'b0;
-  assign ack_rsp_data    = '0;
-  assign unused_ack_mark = ^{ack_wr_valid, ack_wr_desc, ack_wr_data, ack_rd_valid, ack_rd_desc};
 
   hrm_ack_proc #(
     .NUM_CONN (NUM_CONN),
@@ -948,14 +931,6 @@ module hrm_top
     .pick_desc_i      (psn_wr_desc),
     .sent_valid_i     (time_wr_valid),
     .sent_desc_i      (time_wr_desc),
-    .ack_wr_valid_o   (ack_wr_valid),
-    .ack_wr_desc_o    (ack_wr_desc),
-    .ack_wr_data_o    (ack_wr_data),
-    .ack_rd_valid_o   (ack_rd_valid),
-    .ack_rd_ready_i   (ack_rd_ready),
-    .ack_rd_desc_o    (ack_rd_desc),
-    .ack_rsp_valid_i  (ack_rsp_valid),
-    .ack_rsp_data_i   (ack_rsp_data),
     .lk_rd_valid_o    (lk_rd_valid[1]),
     .lk_rd_ready_i    (lk_rd_ready[1]),
     .lk_rd_desc_o     (lk_rd_desc[1]),
@@ -968,10 +943,6 @@ module hrm_top
     .rl_rsp_valid_i   (rl_rsp_valid),
     .rl_rsp_next_i    (rl_rsp_next),
     .rl_rsp_kind_i    (rl_rsp_kind),
-    .lk_wr_valid_o    (lk_wr_valid[3]),
-    .lk_wr_ready_i    (lk_wr_ready[3]),
-    .lk_wr_desc_o     (lk_wr_desc[3]),
-    .lk_wr_next_o     (lk_wr_next[3]),
     .cpl_valid_o      (cpl_evt_valid),
     .cpl_ready_i      (cpl_evt_ready),
     .cpl_o            (cpl_evt),
@@ -1000,9 +971,9 @@ module hrm_top
     .ref_valid_o      (ref_valid[4]),
     .ref_ready_i      (ref_ready[4]),
     .ref_o            (ref_msg[4]),
-    .err_valid_o      (err_valid[4]),
-    .err_o            (err_evt[4]),
-    .stat_inc_o       (stat_inc[6]),
+    .err_valid_o      (err_valid[2]),
+    .err_o            (err_evt[2]),
+    .stat_inc_o       (stat_inc[5]),
     .rnr_used_o       (res_level.rnr_used)
   );
 
@@ -1026,7 +997,7 @@ module hrm_top
     .res_ready_i   (rue_res_ready),
     .res_o         (rue_res),
     .init_done_o   (rue_init_done),
-    .stat_inc_o    (stat_inc[7])
+    .stat_inc_o    (stat_inc[6])
   );
 
   // ===========================================================================

@@ -67,14 +67,6 @@ module hrm_ack_proc
     input  desc_t        pick_desc_i,
     input  logic         sent_valid_i,
     input  desc_t        sent_desc_i,
-    output logic         ack_wr_valid_o,
-    output desc_t        ack_wr_desc_o,
-    output desc_ack_t    ack_wr_data_o,
-    output logic         ack_rd_valid_o,
-    input  logic         ack_rd_ready_i,
-    output desc_t        ack_rd_desc_o,
-    input  logic         ack_rsp_valid_i,
-    input  desc_ack_t    ack_rsp_data_i,
     output logic         lk_rd_valid_o,
     input  logic         lk_rd_ready_i,
     output desc_t        lk_rd_desc_o,
@@ -87,10 +79,6 @@ module hrm_ack_proc
     input  logic         rl_rsp_valid_i,
     input  desc_t        rl_rsp_next_i,
     input  desc_kind_e   rl_rsp_kind_i,
-    output logic         lk_wr_valid_o,
-    input  logic         lk_wr_ready_i,
-    output desc_t        lk_wr_desc_o,
-    output desc_t        lk_wr_next_o,
 
     // Completions for the initiator layer
     output logic     cpl_valid_o,
@@ -671,20 +659,8 @@ module hrm_ack_proc
     end
   end
 
-  // The marks are kept here, so the store's mark RAM and the shared link
-  // writes are not used
-  assign ack_wr_valid_o = 1'b0;
-  assign ack_wr_desc_o  = '0;
-  assign ack_wr_data_o  = '0;
-  assign ack_rd_valid_o = 1'b0;
-  assign ack_rd_desc_o  = '0;
-  assign lk_wr_valid_o  = 1'b0;
-  assign lk_wr_desc_o   = '0;
-  assign lk_wr_next_o   = '0;
-
   logic unused_inputs;
-  assign unused_inputs = ^{ack_rd_ready_i, ack_rsp_valid_i, ack_rsp_data_i, lk_wr_ready_i,
-                           slow_idle, rel_idle, tag_valid, tag_count};
+  assign unused_inputs = ^{slow_idle, rel_idle, tag_valid, tag_count};
 
   // ===========================================================================
   // Assertions

@@ -46,11 +46,11 @@ module hrm_desc_store
     output logic       time_rsp_valid_o,
     output desc_time_t time_rsp_data_o,
 
-    // List links: writers 0 init_tl, 1 tgt_tl, 2 tx_sched, 3 ack_proc
-    input  logic       [3:0] lk_wr_valid_i,
-    output logic       [3:0] lk_wr_ready_o,
-    input  desc_t      [3:0] lk_wr_desc_i,
-    input  desc_t      [3:0] lk_wr_next_i,
+    // List links: writers 0 init_tl, 1 tgt_tl, 2 tx_sched
+    input  logic       [2:0] lk_wr_valid_i,
+    output logic       [2:0] lk_wr_ready_o,
+    input  desc_t      [2:0] lk_wr_desc_i,
+    input  desc_t      [2:0] lk_wr_next_i,
     // readers 0 tx_sched, 1 ack_proc
     input  logic       [1:0] lk_rd_valid_i,
     output logic       [1:0] lk_rd_ready_o,
@@ -202,7 +202,7 @@ module hrm_desc_store
   // ===========================================================================
 
   // The link RAM keeps only the pool index bits of the next pointer
-  logic [   3:0] lk_wr_grant;
+  logic [   2:0] lk_wr_grant;
   logic          lk_we;
   logic [AW-1:0] lk_waddr;
   logic [AW-1:0] lk_wnext;
@@ -210,7 +210,7 @@ module hrm_desc_store
   logic [AW-1:0] lk_next;
 
   hrm_rr_arb #(
-      .N(4)
+      .N(3)
   ) u_lk_wr_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -225,7 +225,7 @@ module hrm_desc_store
     lk_we    = 1'b0;
     lk_waddr = '0;
     lk_wnext = '0;
-    for (int unsigned i = 0; i < 4; i++) begin
+    for (int unsigned i = 0; i < 3; i++) begin
       if (lk_wr_valid_i[i] && lk_wr_ready_o[i]) begin
         lk_we    = 1'b1;
         lk_waddr = lk_wr_desc_i[i][AW-1:0];
@@ -390,7 +390,7 @@ module hrm_desc_store
     `HRM_ASSERT(a_st_range, st_wr_valid_i[i] |-> (32'(st_wr_desc_i[i]) < POOL), clk_i, rst_ni)
   end
 
-  for (genvar i = 0; i < 4; i++) begin : g_link_checks
+  for (genvar i = 0; i < 3; i++) begin : g_link_checks
     `HRM_ASSERT_HANDSHAKE(a_lk_wr, lk_wr_valid_i[i], lk_wr_ready_o[i], {
                           lk_wr_desc_i[i], lk_wr_next_i[i]}, clk_i, rst_ni)
     `HRM_ASSERT(a_lk_range, lk_wr_valid_i[i] |-> (32'(lk_wr_desc_i[i]) < POOL), clk_i, rst_ni)

@@ -128,9 +128,7 @@ module hrm_init_tl
     input  conn_t td_conn_i,
     output logic  td_done_o,
 
-    output logic                  err_valid_o,
-    output err_evt_t              err_o,
-    output logic     [ST_NUM-1:0] stat_inc_o
+    output logic [ST_NUM-1:0] stat_inc_o
 );
 
   localparam int unsigned CIW = $clog2(NUM_CONN);
@@ -408,8 +406,6 @@ module hrm_init_tl
   logic unused_psn;
   assign unused_psn  = ^{psn_rd_ready_i, psn_rsp_data_i, acc_ready_i, rx_ack_req_i};
   // verilator lint_on UNUSEDSIGNAL
-  assign err_valid_o = 1'b0;
-  assign err_o       = '0;
 
   always_comb begin
     stat_inc_o                = '0;

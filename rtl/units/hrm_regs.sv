@@ -13,8 +13,8 @@ module hrm_regs
     parameter  int unsigned REQ_WIN   = 32,
     parameter  int unsigned DATA_W    = 256,
     parameter  int unsigned MTU       = 9216,
-    parameter  int unsigned STAT_SRCS = 8,
-    parameter  int unsigned ERR_SRCS  = 5,
+    parameter  int unsigned STAT_SRCS = 7,
+    parameter  int unsigned ERR_SRCS  = 3,
     localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic clk_i,

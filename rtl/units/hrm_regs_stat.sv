@@ -73,8 +73,12 @@ module hrm_regs_stat
   assign low_o  = lo_q[index_i];
   assign high_o = latch_q;
 
-  for (genvar i = 0; i < ST_NUM; i++) begin : g_check
-    `HRM_ASSERT(a_add_bound, add_q[i] <= INC_W'(SRCS), clk_i, rst_ni)
+  // A count as wide as SRCS needs can pass SRCS only when SRCS does not
+  // fill its width
+  if (((1 << INC_W) - 1) > SRCS) begin : g_bound
+    for (genvar i = 0; i < ST_NUM; i++) begin : g_check
+      `HRM_ASSERT(a_add_bound, add_q[i] <= INC_W'(SRCS), clk_i, rst_ni)
+    end
   end
 
 endmodule

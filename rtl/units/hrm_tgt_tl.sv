@@ -122,9 +122,7 @@ module hrm_tgt_tl
     input  logic     ack_ready_i,
     output ack_req_t ack_o,
 
-    output logic                  err_valid_o,
-    output err_evt_t              err_o,
-    output logic     [ST_NUM-1:0] stat_inc_o,
+    output logic [ST_NUM-1:0] stat_inc_o,
 
     // Free push slots and CIE records
     output logic [7:0] free_slots_o,
@@ -491,9 +489,6 @@ module hrm_tgt_tl
       .rel_ready_i  (rel_ready_i),
       .rel_o        (rel_o)
   );
-
-  assign err_valid_o = 1'b0;
-  assign err_o       = '0;
 
   // ===========================================================================
   // Statistics

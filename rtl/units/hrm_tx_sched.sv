@@ -93,9 +93,7 @@ module hrm_tx_sched
     // Flow labels of the parameter RAM, copied into the formatter
     output logic        label_wr_valid_o,
     output conn_t       label_wr_conn_o,
-    output flow_label_t label_wr_data_o,
-
-    output logic [ST_NUM-1:0] stat_inc_o
+    output flow_label_t label_wr_data_o
 );
 
   localparam int unsigned NUM_PICKS = 16;
@@ -600,8 +598,6 @@ module hrm_tx_sched
       .cmd_o         (cmd_o),
       .cmd_queued_o  (cmd_queued_o)
   );
-
-  assign stat_inc_o = '0;
 
   // ===========================================================================
   // Assertions

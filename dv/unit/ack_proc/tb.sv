@@ -48,12 +48,11 @@ module tb;
   logic rl_rd_valid, rl_rd_self, rl_rsp_valid;
   desc_t rl_rd_desc, rl_rsp_next;
   desc_kind_e rl_rsp_kind;
-  logic time_rd_valid, time_rd_ready, time_rsp_valid, ack_wr_valid, ack_rd_valid, lk_wr_valid;
+  logic time_rd_valid, time_rd_ready, time_rsp_valid;
   logic [$bits(desc_time_t)-1:0] time_rsp_bits;
-  desc_t time_rd_desc, ack_wr_desc, ack_rd_desc, lk_wr_desc, lk_wr_next;
+  desc_t time_rd_desc;
   logic pick_valid, sent_valid;
   desc_t pick_desc, sent_desc;
-  desc_ack_t ack_wr_data;
   logic cpl_valid, cpl_ready;
   cpl_evt_t cpl;
   logic retx_valid, retx_ready;
@@ -128,14 +127,6 @@ module tb;
       .pick_desc_i     (pick_desc),
       .sent_valid_i    (sent_valid),
       .sent_desc_i     (sent_desc),
-      .ack_wr_valid_o  (ack_wr_valid),
-      .ack_wr_desc_o   (ack_wr_desc),
-      .ack_wr_data_o   (ack_wr_data),
-      .ack_rd_valid_o  (ack_rd_valid),
-      .ack_rd_ready_i  (1'b1),
-      .ack_rd_desc_o   (ack_rd_desc),
-      .ack_rsp_valid_i (1'b0),
-      .ack_rsp_data_i  ('0),
       .lk_rd_valid_o   (lk_rd_valid),
       .lk_rd_ready_i   (lk_rd_ready),
       .lk_rd_desc_o    (lk_rd_desc),
@@ -148,10 +139,6 @@ module tb;
       .rl_rsp_valid_i  (rl_rsp_valid),
       .rl_rsp_next_i   (rl_rsp_next),
       .rl_rsp_kind_i   (rl_rsp_kind),
-      .lk_wr_valid_o   (lk_wr_valid),
-      .lk_wr_ready_i   (1'b1),
-      .lk_wr_desc_o    (lk_wr_desc),
-      .lk_wr_next_o    (lk_wr_next),
       .cpl_valid_o     (cpl_valid),
       .cpl_ready_i     (cpl_ready),
       .cpl_o           (cpl),
@@ -383,9 +370,6 @@ module tb;
     if ((u_ctx.errors != 0) || (u_ctx_fast.errors != 0)) fail("context store protocol");
     if (rst_n && ctx_req_valid && (ctx_req_op != CTX_LOCK))
       fail("context request other than CTX_LOCK");
-    if (rst_n && (ack_wr_valid || ack_rd_valid || lk_wr_valid)) begin
-      fail("unexpected request on an unused port");
-    end
   end
 
   // ===========================================================================

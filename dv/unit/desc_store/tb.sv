@@ -12,7 +12,7 @@ module tb;
   // Arrays, reader ports and writer ports of the model
   localparam int A_ST = 0, A_PSN = 1, A_TIME = 2, A_LK = 3, NUM_A = 4;
   localparam int NUM_RP = 9;
-  localparam int NUM_WP = 8;
+  localparam int NUM_WP = 7;
 
   // ===========================================================================
   // DUT
@@ -46,10 +46,10 @@ module tb;
   desc_t              time_rd_desc;
   logic               time_rsp_valid;
   desc_time_t         time_rsp_data;
-  logic         [3:0] lk_wr_valid;
-  logic         [3:0] lk_wr_ready;
-  desc_t        [3:0] lk_wr_desc;
-  desc_t        [3:0] lk_wr_next;
+  logic         [2:0] lk_wr_valid;
+  logic         [2:0] lk_wr_ready;
+  desc_t        [2:0] lk_wr_desc;
+  desc_t        [2:0] lk_wr_next;
   logic         [1:0] lk_rd_valid;
   logic         [1:0] lk_rd_ready;
   desc_t        [1:0] lk_rd_desc;
@@ -181,7 +181,7 @@ module tb;
       end
 
       // Writes taken this cycle
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < 3; i++) begin
         if (lk_wr_valid[i] && lk_wr_ready[i]) begin
           rl_link[lk_wr_desc[i]]       = lk_wr_next[i];
           rl_link_known[lk_wr_desc[i]] = 1'b1;
@@ -199,7 +199,7 @@ module tb;
       // kind of the descriptor itself.
       begin
         int d;
-        d = ($urandom_range(0, 1) != 0) ? int'(lk_wr_desc[$urandom_range(0, 3)]) :
+        d = ($urandom_range(0, 1) != 0) ? int'(lk_wr_desc[$urandom_range(0, 2)]) :
             $urandom_range(0, POOL - 1);
         rl_rd_valid <= ($urandom_range(0, 99) < 60);
         rl_rd_desc  <= desc_t'(d);
@@ -650,7 +650,7 @@ module tb;
     cycles(3000);
     for (int w = 0; w < NUM_WP; w++) begin
       int bound;
-      bound = (w < 2) ? 1 : (w < 4) ? 0 : 3;
+      bound = (w < 2) ? 1 : (w < 4) ? 0 : 2;
       if (wr_max_wait[w] > bound) begin
         fail($sformatf("writer %0d waited %0d cycles with every port busy", w, wr_max_wait[w]));
       end

@@ -73,8 +73,6 @@ module tb;
   ref_msg_t ref_msg;
   logic wake_valid, wake_ready;
   conn_t                 wake_conn;
-  logic                  err_valid;
-  err_evt_t              err_msg;
   logic     [ST_NUM-1:0] stat_inc;
 
   // Context store, client 0 the testbench, client 1 the DUT
@@ -211,8 +209,6 @@ module tb;
       .td_valid_i     (td_valid),
       .td_conn_i      (td_conn),
       .td_done_o      (td_done),
-      .err_valid_o    (err_valid),
-      .err_o          (err_msg),
       .stat_inc_o     (stat_inc)
   );
 

@@ -111,8 +111,6 @@ module tb;
   desc_t    freed_desc = '0;
   logic ack_valid, ack_ready = 0;
   ack_req_t              ack;
-  logic                  err_valid;
-  err_evt_t              err;
   logic     [ST_NUM-1:0] stat_inc;
 
   logic [1:0] rc_req_valid, rc_req_ready, rc_rsp_valid, rc_wr_valid;
@@ -223,8 +221,6 @@ module tb;
       .ack_valid_o     (ack_valid),
       .ack_ready_i     (ack_ready),
       .ack_o           (ack),
-      .err_valid_o     (err_valid),
-      .err_o           (err),
       .stat_inc_o      (stat_inc)
   );
 

@@ -122,7 +122,6 @@ module tb;
       end
     end
   end
-  logic    [ST_NUM-1:0] stat_inc;
   logic                 label_wr_valid;
   conn_t                label_wr_conn;
   flow_label_t          label_wr_data;
@@ -187,8 +186,7 @@ module tb;
       .cmd_queued_o    (),
       .label_wr_valid_o(label_wr_valid),
       .label_wr_conn_o (label_wr_conn),
-      .label_wr_data_o (label_wr_data),
-      .stat_inc_o      (stat_inc)
+      .label_wr_data_o (label_wr_data)
   );
 
   // Response data is unknown outside a response, so a read of it shows up
