@@ -977,12 +977,13 @@ for store stalls, bank conflicts and walks that wait for the link port. The
 count is a power of two so that every entry index selects an entry without a
 range check.
 
-The release path is split into four modules. The entry module holds the intake,
-lock requests, application and write-back. The walk module holds the release,
-bitmap and loss walks, the link reads and the reference and completion queues.
-The send-time module reads and keeps the send times of the loss search. The
-context module holds the entries' contexts, the write-back images and the
-reorder-timer arms.
+The release path is split into five modules. The entry module holds the intake,
+lock requests, application and write-back. The walk module holds the state and
+the step requests of the release, bitmap and loss walks. The link module grants
+the steps in round robin, issues the link reads, carries their answers back to
+the walks and holds the reference, completion and loss outputs. The send-time
+module reads and keeps the send times of the loss search. The context module
+holds the entries' contexts, the write-back images and the reorder-timer arms.
 
 7.2 Serial engine
 -----------------

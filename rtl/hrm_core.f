@@ -61,6 +61,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_merge.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_apply.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_times.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_link.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_walk.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv

@@ -104,8 +104,6 @@ module hrm_ack_proc_walk
     output cpl_evt_t cpl_o
 );
 
-  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
-
   // ===========================================================================
   // Walk state
   // ===========================================================================
@@ -132,7 +130,7 @@ module hrm_ack_proc_walk
   logic [NUM_WIN-1:0] lstop_q[JOBS];  // loss search stopped
   logic [NUM_WIN-1:0][DWIN_W-1:0] behind_q[JOBS];
   logic [NUM_WIN-1:0] rewind_ok_q[JOBS];  // compare behind_q once
-  logic evt_sent_q[JOBS];  // a lost packet had its event
+  logic [JOBS-1:0] evt_sent_q;  // a lost packet had its event
 
   // Marks of the scan candidates, taken with their link answers. Only the
   // walk of a window marks its descriptors, and never the head, so a mark
@@ -151,28 +149,28 @@ module hrm_ack_proc_walk
   logic [NUM_WIN-1:0] ls_tm_q[JOBS];  // send time read in flight
   logic [NUM_WIN-1:0] ls_sent_ok_q[JOBS];
 
-  // Link answers come two cycles after the read
-  logic rl_v1_q;
-  logic rl_v2_q;
-  logic [JOB_W-1:0] rl_e1_q;
-  logic [JOB_W-1:0] rl_e2_q;
-  win_e rl_w1_q;
-  win_e rl_w2_q;
-  logic rl_s1_q;
-  logic rl_s2_q;
-  walk_mode_e rl_m1_q;
-  walk_mode_e rl_m2_q;
-  desc_t rl_d1_q;
-  desc_t rl_d2_q;
+  // Link reads in flight and their answers, two cycles after the read
+  logic rd1_valid;
+  logic [JOB_W-1:0] rd1_entry;
+  walk_mode_e rd1_mode;
+  logic ans_valid;
+  logic [JOB_W-1:0] ans_entry;
+  win_e ans_win;
+  walk_mode_e ans_mode;
+  logic ans_self;
+  desc_t ans_desc;
 
-  logic ref_in_ready;
-  logic cpl_in_ready;
+  // Grant
+  logic [JOB_W-1:0] g_e;
+  win_e g_w;
+  walk_mode_e g_mode;
 
   logic [WALKS-1:0] walk_req;
   logic [WALKS-1:0] walk_rd;  // reads a link
   logic [WALKS-1:0] walk_self;  // reads the kind of the descriptor itself
-  desc_kind_e walk_kind[WALKS];
+  desc_kind_e [WALKS-1:0] walk_kind;
   logic [WALKS-1:0] walk_cpl;
+  logic [WALKS-1:0] walk_bit;  // data-acknowledged bit of the mark step
   logic [WALKS-1:0] tm_req;
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
@@ -187,8 +185,8 @@ module hrm_ack_proc_walk
   logic       rel_room;
   logic       mark_room;
 
-  assign rel_ans = rl_v2_q && (rl_m2_q == M_REL);
-  assign rel_flight = 4'(rl_v1_q && (rl_m1_q == M_REL)) + 4'(rel_ans);
+  assign rel_ans = ans_valid && (ans_mode == M_REL);
+  assign rel_flight = 4'(rd1_valid && (rd1_mode == M_REL)) + 4'(rel_ans);
   assign rel_room   = ({1'b0, ref_count} + rel_flight < 4'(OUT_DEPTH)) &&
                       ({1'b0, cpl_count} + rel_flight < 4'(OUT_DEPTH));
   assign mark_room = !rel_ans && ({1'b0, cpl_count} + rel_flight < 4'(OUT_DEPTH));
@@ -223,10 +221,10 @@ module hrm_ack_proc_walk
         ltgt = ltgt_q[e][w];
         // The store answers exactly two cycles after the read, so the
         // registered read valid stands for the answer valid
-        answer = rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
-        ans_rel = answer && (rl_m2_q == M_REL);
-        ans_mark = answer && (rl_m2_q == M_MARK);
-        ans_loss = answer && (rl_m2_q == M_LOSS);
+        answer = ans_valid && (ans_entry == JOB_W'(e)) && (ans_win == win_e'(w));
+        ans_rel = answer && (ans_mode == M_REL);
+        ans_mark = answer && (ans_mode == M_MARK);
+        ans_loss = answer && (ans_mode == M_LOSS);
         held = held_i[e];
         free_port = answer || !busy_q[e][w];
 
@@ -259,7 +257,7 @@ module hrm_ack_proc_walk
         // the answer's mark
         loss_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b1), win.rack_cnt);
         loss_have = (ans_loss && loss_bit) || ls_ok_q[e][w];
-        loss_desc = ans_loss ? (rl_s2_q ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
+        loss_desc = ans_loss ? (ans_self ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
         loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
         loss_seen = loss_bit || (ls_ok_q[e][w] && ls_flag_q[e][w]) ||
@@ -274,6 +272,7 @@ module hrm_ack_proc_walk
         walk_desc_o[k] = rel_head;
         walk_kind[k] = DK_PUSH;
         walk_cpl[k] = 1'b0;
+        walk_bit[k] = mark_bit;
         walk_lost_o[k] = 1'b0;
         walk_flag_o[k] = 1'b0;
         head_pass_o[k] = 1'b0;
@@ -342,151 +341,69 @@ module hrm_ack_proc_walk
     for (int unsigned e = 0; e < JOBS; e++) begin
       tm_flight[e] = (ls_tm_q[e] != '0);
       scan_flight_o[e] = tm_flight[e] || rearm_i[e] ||
-                       (rl_v1_q && (rl_e1_q == JOB_W'(e)) && (rl_m1_q != M_REL)) ||
-                       (rl_v2_q && (rl_e2_q == JOB_W'(e)) && (rl_m2_q != M_REL));
+                       (rd1_valid && (rd1_entry == JOB_W'(e)) && (rd1_mode != M_REL)) ||
+                       (ans_valid && (ans_entry == JOB_W'(e)) && (ans_mode != M_REL));
     end
   end
 
-  assign walk_go_o = (walk_req != '0);
-
-  hrm_rr_arb #(
-      .N(WALKS)
-  ) u_walk_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (walk_req),
-      .advance_i(walk_go_o),
-      .grant_o  (walk_grant_o)
+  hrm_ack_proc_link #(
+      .POOL(POOL),
+      .JOBS(JOBS)
+  ) u_link (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .conn_i        (conn_i),
+      .ctx_i         (ctx_i),
+      .evt_sent_i    (evt_sent_q),
+      .walk_req_i    (walk_req),
+      .walk_mode_i   (walk_mode_o),
+      .walk_desc_i   (walk_desc_o),
+      .walk_kind_i   (walk_kind),
+      .walk_step_i   (walk_step_o),
+      .walk_rd_i     (walk_rd),
+      .walk_self_i   (walk_self),
+      .walk_cpl_i    (walk_cpl),
+      .walk_lost_i   (walk_lost_o),
+      .walk_bit_i    (walk_bit),
+      .walk_go_o     (walk_go_o),
+      .walk_grant_o  (walk_grant_o),
+      .grant_entry_o (g_e),
+      .grant_win_o   (g_w),
+      .grant_mode_o  (g_mode),
+      .rd1_valid_o   (rd1_valid),
+      .rd1_entry_o   (rd1_entry),
+      .rd1_mode_o    (rd1_mode),
+      .ans_valid_o   (ans_valid),
+      .ans_entry_o   (ans_entry),
+      .ans_win_o     (ans_win),
+      .ans_mode_o    (ans_mode),
+      .ans_self_o    (ans_self),
+      .ans_desc_o    (ans_desc),
+      .ans_flag_o    (ans_flag),
+      .rl_rd_valid_o (rl_rd_valid_o),
+      .rl_rd_desc_o  (rl_rd_desc_o),
+      .rl_rd_self_o  (rl_rd_self_o),
+      .rl_rsp_valid_i(rl_rsp_valid_i),
+      .rl_rsp_next_i (rl_rsp_next_i),
+      .rl_rsp_kind_i (rl_rsp_kind_i),
+      .acked_i       (acked_i),
+      .mark_valid_o  (mark_valid_o),
+      .mark_desc_o   (mark_desc_o),
+      .rel_tail_o    (rel_tail_o),
+      .loss_valid_o  (loss_valid_o),
+      .loss_ready_i  (loss_ready_i),
+      .loss_cmd_o    (loss_cmd_o),
+      .loss_evt_o    (loss_evt_o),
+      .loss_psn_o    (loss_psn_o),
+      .ref_count_o   (ref_count),
+      .cpl_count_o   (cpl_count),
+      .ref_valid_o   (ref_valid_o),
+      .ref_ready_i   (ref_ready_i),
+      .ref_o         (ref_o),
+      .cpl_valid_o   (cpl_valid_o),
+      .cpl_ready_i   (cpl_ready_i),
+      .cpl_o         (cpl_o)
   );
-
-  logic       [JOB_W-1:0] g_e;
-  win_e                   g_w;
-  walk_mode_e             g_mode;
-  desc_t                  g_desc;
-  desc_kind_e             g_kind;
-  logic                   g_step;
-  logic                   g_rd;
-  logic                   g_self;
-  logic                   g_cpl;
-  logic                   g_lost;
-  logic                   g_ack_bit;  // the step's data-acknowledged bit
-  seq_t                   g_lost_psn;
-
-  always_comb begin
-    g_e    = '0;
-    g_w    = WIN_DATA;
-    g_mode = M_REL;
-    g_desc = '0;
-    g_kind = DK_PUSH;
-    g_step = 1'b0;
-    g_rd   = 1'b0;
-    g_self = 1'b0;
-    g_cpl  = 1'b0;
-    g_lost = 1'b0;
-    g_ack_bit  = 1'b0;
-    g_lost_psn = '0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (walk_grant_o[e*NUM_WIN+w]) begin
-          g_e    = JOB_W'(e);
-          g_w    = win_e'(w);
-          g_mode = walk_mode_o[e*NUM_WIN+w];
-          g_desc = walk_desc_o[e*NUM_WIN+w];
-          g_kind = walk_kind[e*NUM_WIN+w];
-          g_step = walk_step_o[e*NUM_WIN+w];
-          g_rd   = walk_rd[e*NUM_WIN+w];
-          g_self = walk_self[e*NUM_WIN+w];
-          g_cpl  = walk_cpl[e*NUM_WIN+w];
-          g_lost = walk_lost_o[e*NUM_WIN+w];
-          g_ack_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), ctx_i[e].win[w].mark_cnt);
-          g_lost_psn = ctx_i[e].win[w].una + seq_t'(ctx_i[e].win[w].rack_cnt);
-        end
-      end
-    end
-  end
-
-  logic     ref_push;
-  logic     cpl_push;
-  ref_msg_t ref_in;
-  cpl_evt_t cpl_in;
-
-  // A release drops the list reference and completes a push that no bitmap
-  // completed
-  always_comb begin
-    ref_in        = '0;
-    ref_in.desc   = rl_d2_q;
-    ref_in.kind   = REF_LIST;
-    ref_in.take   = 1'b0;
-    cpl_in        = '0;
-    cpl_in.desc   = rel_ans ? rl_d2_q : g_desc;
-    cpl_in.conn   = conn_i[rel_ans?rl_e2_q : g_e];
-    cpl_in.status = CPL_OK;
-  end
-
-  assign ref_push = rel_ans;
-  assign cpl_push = (rel_ans && (rl_rsp_kind_i == DK_PUSH) && !ans_flag) || (walk_go_o && g_cpl);
-  assign rl_rd_valid_o = walk_go_o && g_rd;
-  assign rl_rd_desc_o = g_desc;
-  assign rl_rd_self_o = g_self;
-
-  // A bitmap marks a descriptor data-acknowledged once
-  assign mark_valid_o = walk_go_o && (g_mode == M_MARK) && g_step && g_ack_bit;
-  assign mark_desc_o = g_desc;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rl_v1_q <= 1'b0;
-      rl_v2_q <= 1'b0;
-    end else begin
-      rl_v1_q <= rl_rd_valid_o;
-      rl_v2_q <= rl_v1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rl_e1_q <= g_e;
-    rl_w1_q <= g_w;
-    rl_s1_q <= rl_rd_self_o;
-    rl_m1_q <= g_mode;
-    rl_d1_q <= g_desc;
-    rl_d2_q <= rl_d1_q;
-    rl_e2_q <= rl_e1_q;
-    rl_w2_q <= rl_w1_q;
-    rl_s2_q <= rl_s1_q;
-    rl_m2_q <= rl_m1_q;
-  end
-
-  hrm_fifo #(
-      .DEPTH(4),
-      .WIDTH($bits(ref_msg_t))
-  ) u_ref_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ref_push),
-      .in_ready_o (ref_in_ready),
-      .in_data_i  (ref_in),
-      .out_valid_o(ref_valid_o),
-      .out_ready_i(ref_ready_i),
-      .out_data_o (ref_o),
-      .count_o    (ref_count)
-  );
-
-  hrm_fifo #(
-      .DEPTH(4),
-      .WIDTH($bits(cpl_evt_t))
-  ) u_cpl_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cpl_push),
-      .in_ready_o (cpl_in_ready),
-      .in_data_i  (cpl_in),
-      .out_valid_o(cpl_valid_o),
-      .out_ready_i(cpl_ready_i),
-      .out_data_o (cpl_o),
-      .count_o    (cpl_count)
-  );
-
-  assign ans_flag = acked_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
 
   // ===========================================================================
   // Send times for the loss search
@@ -520,35 +437,6 @@ module hrm_ack_proc_walk
   );
 
   // ===========================================================================
-  // Lost packets: sent again with retx and ack_req, first one with a rate
-  // event
-  // ===========================================================================
-
-  logic loss_push;
-  assign loss_push    = walk_go_o && g_lost;
-  assign loss_valid_o = loss_push;
-  assign loss_evt_o   = !evt_sent_q[g_e];
-
-  always_comb begin
-    loss_cmd_o            = '0;
-    loss_cmd_o.desc       = g_desc;
-    loss_cmd_o.conn       = conn_i[g_e];
-    loss_cmd_o.remote_cid = ctx_i[g_e].remote_cid;
-    loss_cmd_o.flow_label = ctx_i[g_e].flow_label;
-    loss_cmd_o.window     = g_w;
-    loss_cmd_o.psn        = g_lost_psn;
-    loss_cmd_o.retx       = 1'b1;
-    loss_cmd_o.ack_req    = 1'b1;
-    loss_cmd_o.ordered    = ctx_i[g_e].ordered;
-    case (g_kind)
-      DK_PULL_REQ:  loss_cmd_o.pkt_type = PKT_PULL_REQ;
-      DK_PULL_DATA: loss_cmd_o.pkt_type = PKT_PULL_DATA;
-      DK_RESYNC:    loss_cmd_o.pkt_type = PKT_RESYNC;
-      default:      loss_cmd_o.pkt_type = PKT_PUSH_DATA;
-    endcase
-  end
-
-  // ===========================================================================
   // Entry status
   // ===========================================================================
 
@@ -567,14 +455,7 @@ module hrm_ack_proc_walk
   end
 
   assign rel_next_o = rl_rsp_next_i;
-  always_comb begin
-    rel_tail_o = 1'b0;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (rl_w2_q == win_e'(w)) rel_tail_o = (rl_d2_q == ctx_i[rl_e2_q].win[w].out.tail);
-    end
-  end
   assign rel_flag_o = ans_flag;
-  assign loss_psn_o = g_lost_psn;
 
   // ===========================================================================
   // Walk registers
@@ -630,7 +511,7 @@ module hrm_ack_proc_walk
         ls_ok_q[p_idx_i]      <= '0;
         ls_sent_ok_q[p_idx_i] <= '0;
       end
-      if (loss_push) evt_sent_q[g_e] <= 1'b1;
+      if (loss_valid_o) evt_sent_q[g_e] <= 1'b1;
 
       // Link answers, steps and send times
       for (int unsigned e = 0; e < JOBS; e++) begin
@@ -639,15 +520,15 @@ module hrm_ack_proc_walk
           automatic logic [REM_W-1:0] left;
           automatic logic answer;
           left   = remain_q[e][w];
-          answer = rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w));
+          answer = rl_rsp_valid_i && (ans_entry == JOB_W'(e)) && (ans_win == win_e'(w));
           if (answer) begin
             busy_q[e][w] <= 1'b0;
-            case (rl_m2_q)
+            case (ans_mode)
               M_MARK: mk_ok_q[e][w] <= 1'b1;
               M_LOSS: ls_ok_q[e][w] <= 1'b1;
               default: begin
                 left = left - 1'b1;
-                if (ctx_i[e].win[w].resend && (rl_d2_q == ctx_i[e].win[w].resend_desc)) begin
+                if (ctx_i[e].win[w].resend && (ans_desc == ctx_i[e].win[w].resend_desc)) begin
                   cursor_q[e][w] <= 1'b1;
                 end
               end
@@ -688,15 +569,15 @@ module hrm_ack_proc_walk
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (rl_rsp_valid_i && (rl_e2_q == JOB_W'(e)) && (rl_w2_q == win_e'(w))) begin
-          case (rl_m2_q)
+        if (rl_rsp_valid_i && (ans_entry == JOB_W'(e)) && (ans_win == win_e'(w))) begin
+          case (ans_mode)
             M_MARK: begin
               mk_desc_q[e][w] <= rl_rsp_next_i;
               mk_kind_q[e][w] <= rl_rsp_kind_i;
               mk_flag_q[e][w] <= ans_flag;
             end
             M_LOSS: begin
-              ls_desc_q[e][w] <= rl_s2_q ? ctx_i[e].win[w].out.head : rl_rsp_next_i;
+              ls_desc_q[e][w] <= ans_self ? ctx_i[e].win[w].out.head : rl_rsp_next_i;
               ls_kind_q[e][w] <= rl_rsp_kind_i;
               ls_flag_q[e][w] <= ans_flag;
             end
@@ -723,25 +604,13 @@ module hrm_ack_proc_walk
     end
   end
 
-  logic unused_counts;
-  assign unused_counts = ^{ref_count, cpl_count, walk_kind[0]};
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
-  `HRM_ASSERT(a_tail_last, rel_ans && rel_tail_o |-> (remain_q[rl_e2_q][rl_w2_q] == REM_W'(1)),
+  `HRM_ASSERT(a_tail_last, rel_ans && rel_tail_o |-> (remain_q[ans_entry][ans_win] == REM_W'(1)),
               clk_i, rst_ni)
-  `HRM_ASSERT(a_release_counted, rel_ans |-> (remain_q[rl_e2_q][rl_w2_q] != '0), clk_i, rst_ni)
-  `HRM_ASSERT(a_release_self, rel_ans |-> rl_s2_q, clk_i, rst_ni)
-  `HRM_ASSERT(a_release_listed, rel_ans |-> ctx_i[rl_e2_q].win[rl_w2_q].out.valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_step_listed, walk_go_o && g_step |-> ctx_i[g_e].win[g_w].out.valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_one_completion, !(rel_ans && walk_go_o && g_cpl), clk_i, rst_ni)
-  `HRM_ASSERT(a_ref_room, ref_push |-> ref_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_cpl_room, cpl_push |-> cpl_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_loss_room, loss_push |-> loss_ready_i, clk_i, rst_ni)
+  `HRM_ASSERT(a_release_counted, rel_ans |-> (remain_q[ans_entry][ans_win] != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_scan_after_release, walk_go_o && (g_mode != M_REL) |-> (remain_q[g_e][g_w] == '0),
               clk_i, rst_ni)
 

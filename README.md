@@ -200,7 +200,7 @@ items below are open.
 | Shared ports at capacity | The descriptor link RAM, the static RAM's read port and the timer wheel keep one port each. At the transmit target the static read port is full and the link RAM is at capacity in the worst case (architecture section 9.3). |
 | Dead ports left | Every client of the two context stores drives the write data of its request port (`req_wdata_i`) to zero, because CTX_WRITE is never requested. `hrm_init_tl` never reads a PSN (its port on the descriptor store's second PSN reader is idle), drives its acceptance port to `hrm_tgt_tl` to zero and leaves its `rx_ack_req_i` unread. Removing these changes the logic of the context store, the descriptor store's PSN readers and the target layer, not only port lists. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
-| File sizes | `hrm_tx_sched_pick.sv` (679 lines that are not blank or comments), `hrm_ack_proc_walk.sv` (624) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
+| File sizes | `hrm_tx_sched_pick.sv` (679 lines that are not blank or comments) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
 | Coverage not in CI | The Verilator models of the top-level cases took about 45 minutes each to build under load, so `make coverage` is not in CI and has not been run in full on this RTL. The last full figures (98.6% of lines, 99.0% of branches) are from an older RTL. |
 | Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps and ack_proc by 19 ps, both on paths from an input to an output. Neither whole build has been synthesized on the present RTL. |
 | Layout incomplete | rue and tx_fmt miss on router DRC violations after two attempts, and the other units and the whole block have not been laid out. No gate-level simulation or reset check from X has been run. |
