@@ -123,7 +123,7 @@ module hrm_ack_proc_walk
   time_t [WALKS-1:0] tm_rack;
 
   // Bitmaps and reach of the last ACK applied, per entry
-  ack_bm_t bm_q[JOBS];
+  ack_bm_t [JOBS-1:0] bm_q;
   logic [JOBS-1:0] base_rx_q;
   logic [NUM_WIN-1:0][DWIN_W-1:0] mtgt_q[JOBS];
   logic [NUM_WIN-1:0][DWIN_W-1:0] ltgt_q[JOBS];
