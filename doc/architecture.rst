@@ -904,7 +904,9 @@ link write and answers in two cycles. The answer releases the head: it drops
 the list reference, sends CPL_OK for a push that no bitmap has completed, and
 makes the link the new head, or empties the list when the head was the tail.
 The same cycle can grant the read of the new head, so a walk releases one
-descriptor every two cycles. The port takes one read per cycle, and walks of
+descriptor every two cycles. The link of the answer reaches the read address
+only through the last multiplexer, after the grant, so the answer port drives
+the read port over one level. The port takes one read per cycle, and walks of
 all entries and windows share it in round robin, so an ACK that releases one
 descriptor takes one grant. A release read is granted only while the reference
 and completion queues have room for every release answer in flight, because

@@ -24,7 +24,8 @@ module hrm_ack_proc_link
     // Step requests of the walks
     input logic       [WALKS-1:0] walk_req_i,
     input walk_mode_e [WALKS-1:0] walk_mode_i,
-    input desc_t      [WALKS-1:0] walk_desc_i,
+    input desc_t      [WALKS-1:0] walk_held_i,
+    input logic       [WALKS-1:0] walk_ans_i,
     input desc_kind_e [WALKS-1:0] walk_kind_i,
     input logic       [WALKS-1:0] walk_step_i,
     input logic       [WALKS-1:0] walk_rd_i,
@@ -105,7 +106,10 @@ module hrm_ack_proc_link
       .grant_o  (walk_grant_o)
   );
 
+  // The link answer reaches the read address through the last mux only
   logic       [JOB_W-1:0] g_e;
+  desc_t                  g_held;
+  logic                   g_ans;
   win_e                   g_w;
   walk_mode_e             g_mode;
   desc_t                  g_desc;
@@ -122,7 +126,8 @@ module hrm_ack_proc_link
     g_e        = '0;
     g_w        = WIN_DATA;
     g_mode     = M_REL;
-    g_desc     = '0;
+    g_held     = '0;
+    g_ans      = 1'b0;
     g_kind     = DK_PUSH;
     g_step     = 1'b0;
     g_rd       = 1'b0;
@@ -137,7 +142,8 @@ module hrm_ack_proc_link
           g_e        = JOB_W'(e);
           g_w        = win_e'(w);
           g_mode     = walk_mode_i[e*NUM_WIN+w];
-          g_desc     = walk_desc_i[e*NUM_WIN+w];
+          g_held     = walk_held_i[e*NUM_WIN+w];
+          g_ans      = walk_ans_i[e*NUM_WIN+w];
           g_kind     = walk_kind_i[e*NUM_WIN+w];
           g_step     = walk_step_i[e*NUM_WIN+w];
           g_rd       = walk_rd_i[e*NUM_WIN+w];
@@ -150,6 +156,8 @@ module hrm_ack_proc_link
       end
     end
   end
+
+  assign g_desc = g_ans ? rl_rsp_next_i : g_held;
 
   assign grant_entry_o = g_e;
   assign grant_win_o   = g_w;

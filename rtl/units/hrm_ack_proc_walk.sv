@@ -171,6 +171,8 @@ module hrm_ack_proc_walk
   desc_kind_e [WALKS-1:0] walk_kind;
   logic [WALKS-1:0] walk_cpl;
   logic [WALKS-1:0] walk_bit;  // data-acknowledged bit of the mark step
+  desc_t [WALKS-1:0] walk_held;  // the step's descriptor unless it is the link answer
+  logic [WALKS-1:0] walk_ans;  // the step's descriptor is the link answer
   logic [WALKS-1:0] tm_req;
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
@@ -273,6 +275,8 @@ module hrm_ack_proc_walk
         walk_kind[k] = DK_PUSH;
         walk_cpl[k] = 1'b0;
         walk_bit[k] = mark_bit;
+        walk_held[k] = win.out.head;
+        walk_ans[k] = ans_rel;
         walk_lost_o[k] = 1'b0;
         walk_flag_o[k] = 1'b0;
         head_pass_o[k] = 1'b0;
@@ -295,6 +299,8 @@ module hrm_ack_proc_walk
             walk_step_o[k] = 1'b1;
             walk_flag_o[k] = mark_flag;
             walk_desc_o[k] = mark_desc;
+            walk_held[k] = mk_desc_q[e][w];
+            walk_ans[k] = ans_mark;
             walk_kind[k] = mark_kind;
             walk_cpl[k] = mark_cpl_d && (mark_kind == DK_PUSH);
             walk_rd[k] = (win.mark_cnt + 1'b1) < mtgt;
@@ -303,6 +309,8 @@ module hrm_ack_proc_walk
             walk_req[k] = !mark_bit || mark_room;
           end else begin
             walk_desc_o[k] = win.mark_desc;
+            walk_held[k] = win.mark_desc;
+            walk_ans[k] = 1'b0;
             walk_rd[k] = 1'b1;
             walk_req[k] = !busy_q[e][w];
           end
@@ -311,6 +319,8 @@ module hrm_ack_proc_walk
           if (loss_have) begin
             walk_flag_o[k] = loss_flag;
             walk_desc_o[k] = loss_desc;
+            walk_held[k] = ans_loss ? win.out.head : ls_desc_q[e][w];
+            walk_ans[k] = ans_loss && !ans_self;
             walk_kind[k]   = loss_kind;
             if (loss_seen || loss_lost) begin
               walk_step_o[k] = 1'b1;
@@ -327,6 +337,8 @@ module hrm_ack_proc_walk
             end
           end else begin
             walk_desc_o[k] = (win.rack_cnt == '0) ? win.out.head : win.rack_desc;
+            walk_held[k] = walk_desc_o[k];
+            walk_ans[k] = 1'b0;
             walk_self[k] = (win.rack_cnt == '0);
             walk_rd[k] = 1'b1;
             walk_req[k] = !busy_q[e][w];
@@ -357,7 +369,8 @@ module hrm_ack_proc_walk
       .evt_sent_i    (evt_sent_q),
       .walk_req_i    (walk_req),
       .walk_mode_i   (walk_mode_o),
-      .walk_desc_i   (walk_desc_o),
+      .walk_held_i   (walk_held),
+      .walk_ans_i    (walk_ans),
       .walk_kind_i   (walk_kind),
       .walk_step_i   (walk_step_o),
       .walk_rd_i     (walk_rd),
