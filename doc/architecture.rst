@@ -991,9 +991,11 @@ holds the entries' contexts, the write-back images and the reorder-timer arms.
 -----------------
 
 The serial engine takes teardowns first, then timer expiries, read-error reports
-and NACKs. A NACK that waits at the head of the ACK class goes ahead of the
-expiries once one expiry job has been taken while it waits, because it holds
-every ACK behind it and ACKs that wait let more timers expire. An expiry whose
+and NACKs. A NACK leaves the ACK class for a register of its own, and the class
+waits behind it until its job is taken, so the job choice reads no input port
+and the ACKs after the NACK keep their order. A NACK in that register goes ahead
+of the expiries once one expiry job has been taken while it waits, because it
+holds every ACK behind it and ACKs that wait let more timers expire. An expiry whose
 generation differs from the context's is dropped and counted in ST_TMR_STALE. A
 NACK is validated by reading the static and PSN fields of the descriptor its
 handle names. It must match the connection, generation, window (NACK
@@ -1133,8 +1135,8 @@ waits for at most the ACKs already taken. A serial job starts only after the
 release path's rate-update and timer queues are empty, so events of one
 connection leave in order.
 
-The serial engine holds up ACKs of other connections only when a NACK waits at
-the head of the ACK class, or when two ACKs of the connection it holds arrive
+The serial engine holds up ACKs of other connections only when a NACK waits in
+its register, or when two ACKs of the connection it holds arrive
 during its job. The hold-up is then at most the job in progress and one expiry
 job, plus 20 cycles for the lock and the application of the waiting ACK. ACKs of
 connections that an entry already holds or that find a free entry go on

@@ -94,6 +94,8 @@ module hrm_ack_proc_intake
   hdr_nack_t             rx_nack;
   logic                  rx_is_ack;
   logic                  rx_is_nack;
+  logic                  nk_valid_q;
+  slow_job_t             nk_job_q;
 
   assign rx_eack    = (rx_i.hdr[HDR_W-33-:8] == PKT_EACK);
   assign rx_hdr     = rx_eack ? rx_i.hdr : {rx_i.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
@@ -127,7 +129,30 @@ module hrm_ack_proc_intake
     end
   end
 
-  assign ack_valid_o = !sweep_i && rx_valid_i && rx_is_ack;
+  assign ack_valid_o = !sweep_i && rx_valid_i && rx_is_ack && !nk_valid_q;
+
+  // NACK register. A NACK leaves the ACK class for this register, and the
+  // class waits behind it until its job is taken, so the ACKs of its
+  // connection keep their order and the job choice does not depend on the
+  // receive port.
+  logic      nk_load;
+  slow_job_t nk_job;
+
+  assign nk_load = !sweep_i && rx_valid_i && rx_is_nack && !nk_valid_q;
+
+  always_comb begin
+    nk_job         = '0;
+    nk_job.kind    = J_NACK;
+    nk_job.conn    = rx_i.conn;
+    nk_job.arrival = rx_i.arrival;
+    nk_job.hdr     = rx_hdr;
+    nk_job.desc    = desc_t'(rx_nack.handle);
+    nk_job.desc_ok = (rx_nack.handle < POOL);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (nk_load) nk_job_q <= nk_job;
+  end
 
   // ===========================================================================
   // Serial jobs: teardown, timer expiries, read errors, then NACKs
@@ -147,12 +172,12 @@ module hrm_ack_proc_intake
   // waits.
   logic nack_wait, nack_held, nack_first, nack_turn_q;
 
-  assign nack_wait = rx_valid_i && rx_is_nack;
+  assign nack_wait = nk_valid_q;
 
   always_comb begin
     nack_held = 1'b0;
     for (int unsigned e = 0; e < JOBS; e++) begin
-      if (rel_used_i[e] && (rel_held_conn_i[e] == rx_i.conn)) nack_held = 1'b1;
+      if (rel_used_i[e] && (rel_held_conn_i[e] == nk_job_q.conn)) nack_held = 1'b1;
     end
   end
 
@@ -165,12 +190,7 @@ module hrm_ack_proc_intake
       job.kind = J_TD;
       job.conn = td_conn_i;
     end else if (nack_first) begin
-      job.kind    = J_NACK;
-      job.conn    = rx_i.conn;
-      job.arrival = rx_i.arrival;
-      job.hdr     = rx_hdr;
-      job.desc    = desc_t'(rx_nack.handle);
-      job.desc_ok = (rx_nack.handle < POOL);
+      job = nk_job_q;
     end else if (exp_valid_i && exp_useful) begin
       job.kind = (exp_i.kind == TMR_RETX) ? J_RTO : J_RNR;
       job.conn = conn_t'(exp_i.index);
@@ -180,13 +200,8 @@ module hrm_ack_proc_intake
       job.conn    = done_head.conn;
       job.desc    = done_head.desc;
       job.desc_ok = 1'b1;
-    end else if (!exp_valid_i && rx_valid_i && rx_is_nack) begin
-      job.kind    = J_NACK;
-      job.conn    = rx_i.conn;
-      job.arrival = rx_i.arrival;
-      job.hdr     = rx_hdr;
-      job.desc    = desc_t'(rx_nack.handle);
-      job.desc_ok = (rx_nack.handle < POOL);
+    end else if (!exp_valid_i && nk_valid_q) begin
+      job = nk_job_q;
     end else begin
       job_valid = 1'b0;
     end
@@ -230,6 +245,16 @@ module hrm_ack_proc_intake
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      nk_valid_q <= 1'b0;
+    end else if (nk_load) begin
+      nk_valid_q <= 1'b1;
+    end else if (job_take && (job.kind == J_NACK)) begin
+      nk_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       nack_turn_q <= 1'b0;
     end else if (job_take && (job.kind == J_NACK)) begin
       nack_turn_q <= 1'b0;
@@ -238,18 +263,17 @@ module hrm_ack_proc_intake
     end
   end
 
-  assign rx_ready_o = !sweep_i && rx_valid_i &&
-                      (rx_is_ack ? ack_ready_i :
-                       rx_is_nack ? (job_take && (job.kind == J_NACK)) : 1'b1);
+  assign rx_ready_o = !sweep_i && rx_valid_i && !nk_valid_q && (!rx_is_ack || ack_ready_i);
 
-  assign nack_taken_o = rx_valid_i && rx_ready_o && rx_is_nack;
+  assign nack_taken_o = nk_load;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `HRM_ASSERT(a_done_queue, done_count <= ($clog2(DONE_DEPTH + 1))'(DONE_DEPTH), clk_i, rst_ni)
-  `HRM_ASSERT(a_one_take, $onehot0({td_ready_o, done_q_pop, exp_ready_o && exp_useful, nack_taken_o
-                                     }), clk_i, rst_ni)
+  `HRM_ASSERT(a_one_take, $onehot0({td_ready_o, done_q_pop, exp_ready_o && exp_useful,
+                                    job_take && (job.kind == J_NACK)}), clk_i, rst_ni)
+  `HRM_ASSERT(a_nack_held_class, nk_valid_q |-> !rx_ready_o && !ack_valid_o, clk_i, rst_ni)
 
 endmodule
