@@ -138,9 +138,11 @@ Synthesis at the slow ASAP7 corner against 533 MHz with the 188 ps margin
 tool's estimate of the layout, meets timing in the small build for rue,
 ack_gen, init_tl, regs, tx_fmt, tx_sched, timer_mgr, rx_parse and both context
 stores (`make synth-small-BLOCK`), and for rue in the large build. tgt_tl
-misses the margin by 62 ps and ack_proc by 19 ps. These runs were made on the
-RTL before the last merges, and neither whole build has been synthesized on
-the present RTL. `syn/README.rst` has the table and says which RTL each row
+misses the margin by 62 ps. ack_proc, measured on the present RTL with its
+sixteen ACK job entries, misses it by 295 ps in the small build and 467 ps in
+the large build (`make synth-small-ack_proc`, `make synth-large-ack_proc`).
+The other runs were made on the RTL before the last merges, and neither whole
+build has been synthesized on the present RTL. `syn/README.rst` has the table and says which RTL each row
 was measured on.
 
 `make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
@@ -202,7 +204,7 @@ items below are open.
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
 | File sizes | `hrm_tx_sched_pick.sv` (679 lines that are not blank or comments) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
 | Coverage not in CI | The Verilator models of the top-level cases took about 45 minutes each to build under load, so `make coverage` is not in CI and has not been run in full on this RTL. The last full figures (98.6% of lines, 99.0% of branches) are from an older RTL. |
-| Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps and ack_proc by 19 ps, both on paths from an input to an output. Neither whole build has been synthesized on the present RTL. |
+| Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps on a path from an input to an output. ack_proc misses it by 295 ps (small) and 467 ps (large), mostly from its held contexts through the round-robin grant of the release walks to the link read port, and from its inputs to `rx_ready_o`, `exp_ready_o` and `td_ready_o`. Neither whole build has been synthesized on the present RTL. |
 | Layout incomplete | rue and tx_fmt miss on router DRC violations after two attempts, and the other units and the whole block have not been laid out. No gate-level simulation or reset check from X has been run. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | M24 waived | The mutant of the elapsed time since the last NACK_UNSYNC answer survives every case since the resend walks replaced the per-packet UNSYNC resend. It only lets repeated NACK_UNSYNC restart the walks more often than once per REG_OOS_IVL, and no case checks that rate yet. |
