@@ -614,7 +614,6 @@ module hrm_top
   ) u_tx_fmt (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
-    .cfg_i           (cfg),
     .ts_next_i       (ts_i),
     .label_wr_valid_i(label_wr_valid),
     .label_wr_conn_i (label_wr_conn),

@@ -16,7 +16,6 @@ module hrm_tx_fmt
 ) (
     input logic            clk_i,
     input logic            rst_ni,
-    input cfg_t            cfg_i,
     // Time of the next cycle: send times are those of the cycle in which
     // a first beat is first presented
     input logic [TS_W-1:0] ts_next_i,
@@ -155,9 +154,6 @@ module hrm_tx_fmt
       active_q <= 1'b1;
     end
   end
-
-  logic unused_cfg;
-  assign unused_cfg = ^cfg_i;
 
   // ===========================================================================
   // Command intake and static descriptor read

@@ -33,7 +33,6 @@ module tb_fmt_env
   // ===========================================================================
 
   logic                      rst_n;
-  cfg_t                      cfg;
   logic         [  TS_W-1:0] ts;
   logic         [  TS_W-1:0] ts_nx;  // the value ts takes at the next edge
   logic                      label_we;
@@ -81,8 +80,6 @@ module tb_fmt_env
   err_evt_t                  err_evt;
   logic         [ST_NUM-1:0] stat_inc;
 
-  assign cfg = CFG_DEFAULT;
-
   hrm_tx_fmt #(
       .NUM_CONN     (NCONN),
       .POOL         (POOL),
@@ -93,7 +90,6 @@ module tb_fmt_env
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
-      .cfg_i          (cfg),
       .ts_next_i       (ts_nx),
       .label_wr_valid_i(label_we),
       .label_wr_conn_i (label_conn),
