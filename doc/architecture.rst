@@ -341,11 +341,15 @@ new data of its window, but is not limited by the window or cwnd. Each resend
 raises the window's Karn mark to its PSN, and each step advances
 ``resend_desc`` by the link read and ``resend_psn`` by one. The step onto
 ``resend_end`` or the list tail clears ``resend``, so no descriptor is queued
-twice for one walk. At the tail the walk also moves the window's loss cursor
-(``rack_cnt``, ``rack_desc``) past every outstanding packet and clears
-``rack_wait``. The resent copies may wait in the formatter for several hundred
+twice for one walk. A walk that runs to the tail starts with the window's loss
+cursor (``rack_cnt``, ``rack_desc``) past every outstanding packet and
+``rack_wait`` clear, written by the acknowledgment processor in the context
+update that sets the cursor (section 7.1). The pick that sends the tail repeats
+the move. The resent copies may wait in the formatter for several hundred
 cycles with their earlier send times in the descriptor store, and the loss
-search would otherwise declare them lost.
+search would otherwise declare them lost. The move is made at the start because
+a walk can also end by passing a data-acknowledged tail, which leaves no pick to
+make it.
 
 While a window has a live walk, no pick sends a new packet of that window. On an
 ordered connection a walk of the request or the push-data window holds the new
@@ -900,7 +904,9 @@ link write and answers in two cycles. The answer releases the head: it drops
 the list reference, sends CPL_OK for a push that no bitmap has completed, and
 makes the link the new head, or empties the list when the head was the tail.
 The same cycle can grant the read of the new head, so a walk releases one
-descriptor every two cycles. The port takes one read per cycle, and walks of
+descriptor every two cycles. The link of the answer reaches the read address
+only through the last multiplexer, after the grant, so the answer port drives
+the read port over one level. The port takes one read per cycle, and walks of
 all entries and windows share it in round robin, so an ACK that releases one
 descriptor takes one grant. A release read is granted only while the reference
 and completion queues have room for every release answer in flight, because
@@ -973,20 +979,23 @@ for store stalls, bank conflicts and walks that wait for the link port. The
 count is a power of two so that every entry index selects an entry without a
 range check.
 
-The release path is split into four modules. The entry module holds the intake,
-lock requests, application and write-back. The walk module holds the release,
-bitmap and loss walks, the link reads and the reference and completion queues.
-The send-time module reads and keeps the send times of the loss search. The
-context module holds the entries' contexts, the write-back images and the
-reorder-timer arms.
+The release path is split into five modules. The entry module holds the intake,
+lock requests, application and write-back. The walk module holds the state and
+the step requests of the release, bitmap and loss walks. The link module grants
+the steps in round robin, issues the link reads, carries their answers back to
+the walks and holds the reference, completion and loss outputs. The send-time
+module reads and keeps the send times of the loss search. The context module
+holds the entries' contexts, the write-back images and the reorder-timer arms.
 
 7.2 Serial engine
 -----------------
 
 The serial engine takes teardowns first, then timer expiries, read-error reports
-and NACKs. A NACK that waits at the head of the ACK class goes ahead of the
-expiries once one expiry job has been taken while it waits, because it holds
-every ACK behind it and ACKs that wait let more timers expire. An expiry whose
+and NACKs. A NACK leaves the ACK class for a register of its own, and the class
+waits behind it until its job is taken, so the job choice reads no input port
+and the ACKs after the NACK keep their order. A NACK in that register goes ahead
+of the expiries once one expiry job has been taken while it waits, because it
+holds every ACK behind it and ACKs that wait let more timers expire. An expiry whose
 generation differs from the context's is dropped and counted in ST_TMR_STALE. A
 NACK is validated by reading the static and PSN fields of the descriptor its
 handle names. It must match the connection, generation, window (NACK
@@ -1004,7 +1013,9 @@ links the connection on the scheduler's resend ring when ``rs_ring`` is clear.
 The cursor starts at the list head with PSN ``una``. It ends at ``win[w].next``,
 or, in a refused window, at the PSN of the kept packet (``resend_cut`` set), so
 a refused window is covered only when packets lie below its kept packet. The
-Karn mark is raised to the last PSN of the walk. A window whose walk is already
+Karn mark is raised to the last PSN of the walk, and a cursor that ends at
+``win[w].next`` also moves the window's loss cursor past every outstanding
+packet (section 3.4). A window whose walk is already
 under way keeps its cursor, so a later NACK never restarts a walk. NACK_OOS
 covers the push-data and request windows, and an RTO expiry and NACK_UNSYNC
 cover all three.
@@ -1071,10 +1082,15 @@ before its command leaves, carries ``retx`` and ``ack_req``, goes through the
 retransmission queue and raises the Karn mark of its window. The scheduler
 marks each descriptor in that queue, and a walk passes it.
 
-An RTO, NACK_OOS or NACK_UNSYNC job takes at most 16 cycles from its context
-answer to its write-back (RESEND_JOB_CYCLES), not counting the two static reads
-of NACK_UNSYNC in the descriptor store. The bound does not depend on the window
-size, the wire or host reads, and assertion ``a_resend_job_bound`` checks it.
+An RTO, NACK_OOS, NACK_UNSYNC, teardown or retry-limit job takes at most 16
+cycles from its context answer to its write-back, not counting the cycles of the
+RSN scan of NACK_UNSYNC, whose reads wait for the descriptor store. An expiry
+that ends a reorder window or sends a probe is not such a job. The bound does
+not depend on the window size, the wire or host reads. Assertion
+``a_job_bound`` of the serial engine counts the cycles of every such job
+against it, and ``a_resend_job_bound`` of the sequencer checks the resend jobs
+from their dispatch (RESEND_JOB_CYCLES). The unit test of the acknowledgment
+processor measures the RTO and the teardown against the same bound.
 
 7.3 Refusals
 ------------
@@ -1098,8 +1114,10 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
 * The release path reads the slots of a connection when it takes the lock. When
   an ACK passes a waiting kept packet and packets remain outstanding after it,
   the write-back sets ``win[w].resend`` with ``resend_desc`` at the new head,
-  raises the Karn mark to ``win[w].next`` - 1, and moves an idle or blocked
-  connection to the ring with a wake. A walk that releases the resend cursor
+  raises the Karn mark to ``win[w].next`` - 1, moves the loss cursor past every
+  outstanding packet, and moves an idle or blocked connection to the ring with
+  a wake. A kept packet acknowledged during the delay starts the resend in the
+  same way at the TMR_RNR expiry. A walk that releases the resend cursor
   moves it to the new head, or clears ``resend`` when the list is empty.
 * Until its delay has ended, a refused window is skipped by the probe, and the
   RTO and NACK_OOS resend only the packets below its kept packet.
@@ -1117,8 +1135,8 @@ waits for at most the ACKs already taken. A serial job starts only after the
 release path's rate-update and timer queues are empty, so events of one
 connection leave in order.
 
-The serial engine holds up ACKs of other connections only when a NACK waits at
-the head of the ACK class, or when two ACKs of the connection it holds arrive
+The serial engine holds up ACKs of other connections only when a NACK waits in
+its register, or when two ACKs of the connection it holds arrive
 during its job. The hold-up is then at most the job in progress and one expiry
 job, plus 20 cycles for the lock and the application of the waiting ACK. ACKs of
 connections that an entry already holds or that find a free entry go on
@@ -1537,15 +1555,8 @@ while another command is busy, or for an argument out of range.
 The units implement the design of this document with the exceptions below,
 each of which is listed with its case among the known issues of the README.
 
-* The descriptor store keeps a mark RAM of 2 bits per descriptor with its
-  ports, but the acknowledgment processor keeps the data-acknowledged marks in
-  its own flops and never uses them.
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).
-* An RTO, NACK_OOS or NACK_UNSYNC resend holds the serial engine until the
-  retransmission queue has taken every packet of its windows, which under heavy
-  loss takes the wire time of the windows. A NACK that waits behind such a job
-  at the head of the ACK class then holds the receive port.
 * The rule of interface specification section 9.7 that holds an ordered fill
   while an earlier request awaits its target ULP answer is not built. Built as
   written, it held ordered pushes behind the fill while pulls stalled, so a

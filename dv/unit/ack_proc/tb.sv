@@ -48,12 +48,11 @@ module tb;
   logic rl_rd_valid, rl_rd_self, rl_rsp_valid;
   desc_t rl_rd_desc, rl_rsp_next;
   desc_kind_e rl_rsp_kind;
-  logic time_rd_valid, time_rd_ready, time_rsp_valid, ack_wr_valid, ack_rd_valid, lk_wr_valid;
+  logic time_rd_valid, time_rd_ready, time_rsp_valid;
   logic [$bits(desc_time_t)-1:0] time_rsp_bits;
-  desc_t time_rd_desc, ack_wr_desc, ack_rd_desc, lk_wr_desc, lk_wr_next;
+  desc_t time_rd_desc;
   logic pick_valid, sent_valid;
   desc_t pick_desc, sent_desc;
-  desc_ack_t ack_wr_data;
   logic cpl_valid, cpl_ready;
   cpl_evt_t cpl;
   logic retx_valid, retx_ready;
@@ -128,14 +127,6 @@ module tb;
       .pick_desc_i     (pick_desc),
       .sent_valid_i    (sent_valid),
       .sent_desc_i     (sent_desc),
-      .ack_wr_valid_o  (ack_wr_valid),
-      .ack_wr_desc_o   (ack_wr_desc),
-      .ack_wr_data_o   (ack_wr_data),
-      .ack_rd_valid_o  (ack_rd_valid),
-      .ack_rd_ready_i  (1'b1),
-      .ack_rd_desc_o   (ack_rd_desc),
-      .ack_rsp_valid_i (1'b0),
-      .ack_rsp_data_i  ('0),
       .lk_rd_valid_o   (lk_rd_valid),
       .lk_rd_ready_i   (lk_rd_ready),
       .lk_rd_desc_o    (lk_rd_desc),
@@ -148,10 +139,6 @@ module tb;
       .rl_rsp_valid_i  (rl_rsp_valid),
       .rl_rsp_next_i   (rl_rsp_next),
       .rl_rsp_kind_i   (rl_rsp_kind),
-      .lk_wr_valid_o   (lk_wr_valid),
-      .lk_wr_ready_i   (1'b1),
-      .lk_wr_desc_o    (lk_wr_desc),
-      .lk_wr_next_o    (lk_wr_next),
       .cpl_valid_o     (cpl_valid),
       .cpl_ready_i     (cpl_ready),
       .cpl_o           (cpl),
@@ -383,9 +370,6 @@ module tb;
     if ((u_ctx.errors != 0) || (u_ctx_fast.errors != 0)) fail("context store protocol");
     if (rst_n && ctx_req_valid && (ctx_req_op != CTX_LOCK))
       fail("context request other than CTX_LOCK");
-    if (rst_n && (ack_wr_valid || ack_rd_valid || lk_wr_valid)) begin
-      fail("unexpected request on an unused port");
-    end
   end
 
   // ===========================================================================
@@ -417,6 +401,8 @@ module tb;
   longint    td_cycle;
   longint    td_done_cycle;
   longint    serial_free_cycle;
+  longint    serial_ans_cycle;
+  longint    serial_wb_cycle;
   longint    retx_cycle;
   longint    rs_wake_cycle;
 
@@ -439,6 +425,8 @@ module tb;
       if (td_valid && td_ready) td_cycle = cycle;
       if (td_done) td_done_cycle = cycle;
       if (!dut.u_serial.act_o && $past(dut.u_serial.act_o)) serial_free_cycle = cycle;
+      if (dut.u_serial.ctx_rsp_valid_i) serial_ans_cycle = cycle;
+      if (dut.u_serial.ctx_wr_valid_o) serial_wb_cycle = cycle;
       if (retx_valid && retx_ready) retx_cycle = cycle;
       if (cpl_valid && cpl_ready) got_cpl[int'(cpl.desc)].push_back(cpl);
       if (ref_valid && ref_ready) begin
@@ -768,6 +756,16 @@ module tb;
     return in_win(mctx[c].win[w].una, mctx[c].win[w].next, dinfo[d].psn);
   endfunction
 
+  // The loss search resumes after the last outstanding packet once a walk
+  // to the tail ends, and passes nothing while the walk runs
+  task automatic skip_loss_search(int c, int w);
+    int l;
+    l = list_of(win_e'(w));
+    mctx[c].win[w].rack_cnt  = DWIN_W'(mctx[c].win[w].next - mctx[c].win[w].una);
+    mctx[c].win[w].rack_desc = desc_t'(lists[c][l][lists[c][l].size()-1]);
+    mctx[c].win[w].rack_wait = 1'b0;
+  endtask
+
   // The pick sends the rest of window w again from its head. The serial
   // engine also writes the cursor PSN and clears the cut.
   task automatic start_resend(int c, int w, bit serial = 1'b0);
@@ -775,6 +773,7 @@ module tb;
     mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
     mctx[c].win[w].retx_valid  = 1'b1;
     mctx[c].win[w].retx_hi     = mctx[c].win[w].next - 1;
+    skip_loss_search(c, w);
     if (serial) begin
       mctx[c].win[w].resend_psn = mctx[c].win[w].una;
       mctx[c].win[w].resend_cut = 1'b0;
@@ -818,6 +817,7 @@ module tb;
         mctx[c].win[w].retx_valid  = 1'b1;
         mctx[c].win[w].retx_hi     = last - 1;
         if (mctx[c].win[w].refused) op_count["resend cursor cut at a kept packet"]++;
+        else skip_loss_search(c, w);
       end
     end
     if ((set != '0) && !mctx[c].rs_ring) begin
@@ -2032,12 +2032,17 @@ module tb;
 
   // An RTO of connection a with many packets holds up an ACK of connection
   // b only while two ACKs of a wait in front of it, and by at most the job,
-  // which sets the resend cursors and ends in a bound of its own
+  // which sets the resend cursors and ends in a bound of its own. The RTO
+  // and the teardown each take at most JOB_BOUND cycles from the serial
+  // engine's context answer to its write-back (interface section 6.4).
+  localparam int JOB_BOUND = 16;
+
   task automatic serial_bounds(int a, int b);
     int     sent;
     int     walked;
     longint job;
     longint held;
+    longint span;
     setup_conn(a);
     fill_data(a, 48);
     for (int i = 0; i < 12; i++) append(a, L_REQ, DK_PULL_REQ);
@@ -2057,11 +2062,12 @@ module tb;
     compare("serial bound, rto");
     job  = rs_wake_cycle - exp_cycle;
     held = acc_conn_cycle[b][0] - exp_cycle;
-    $display(
-        "MEASURED RTO of %0d packets in %0d cycles, an ACK of another connection held %0d cycles",
-        sent, job + 1, held);
-    if ((job < 0) || (job > 21 + 16)) fail("RTO slower than its stated bound");
-    if (held > 41 + 16) fail("ACK of another connection held past the bound");
+    span = serial_wb_cycle - serial_ans_cycle;
+    $display("MEASURED RTO of %0d packets in %0d cycles (job %0d), another ACK held %0d cycles",
+             sent, job + 1, span, held);
+    if ((job < 0) || (job > 21 + JOB_BOUND)) fail("RTO slower than its stated bound");
+    if ((span <= 0) || (span > JOB_BOUND)) fail("RTO job past its bound");
+    if (held > 41 + JOB_BOUND) fail("ACK of another connection held past the bound");
 
     walked = 0;
     for (int k = 0; k < NUM_LISTS; k++) walked += lists[a][k].size();
@@ -2074,11 +2080,13 @@ module tb;
     compare("serial bound, teardown");
     job = td_done_cycle - td_cycle;
     held = serial_free_cycle - td_cycle;
-    $display("MEASURED teardown of %0d descriptors in %0d cycles, the serial engine held %0d cycles",
-             walked, job + 1, held);
+    span = serial_wb_cycle - serial_ans_cycle;
+    $display("MEASURED teardown of %0d descriptors in %0d cycles (job %0d), serial engine held %0d",
+             walked, job + 1, span, held);
     if (job > 21 + 6 * longint'(walked)) fail("teardown slower than its stated bound");
     if (walked < 40) fail("teardown bound measured on too few descriptors");
-    if (held > 20) fail("teardown held the serial engine past its bound");
+    if ((span <= 0) || (span > JOB_BOUND)) fail("teardown job past its bound");
+    if (held > 20) fail("teardown held the ACK class past its bound");
     setup_conn(a);
   endtask
 
