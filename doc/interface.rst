@@ -117,10 +117,12 @@ DATA_W         256, 512, 1,024   1,024    256     Width of AXI4-Stream, AXI4 rea
                                                   payload, bits.
 MTU            128 to 9,216      9,216    9,216   Largest packet including its 64-byte header,
                                                   bytes. A multiple of 32.
-READ_CREDIT_B  4,096 to 131,072  131,072  32,768  Bytes of AXI4 read data outstanding.
-READ_BURSTS    4 to 256          200      50      AXI4 read bursts outstanding. The build values
-                                                  cover 1 us of read latency at the line rate with
-                                                  256-byte payloads.
+READ_CREDIT_B  4,096 to 131,072  98,304   24,576  Bytes of packets committed to the formatter
+                                                  ahead of the wire (section 10), and bytes of
+                                                  AXI4 read data outstanding.
+READ_BURSTS    4 to 512          320      128     AXI4 read bursts outstanding. The build values
+                                                  cover 590 cycles of read latency at the wire
+                                                  rate of 64-byte pushes.
 TGT_SLOTS      16 to 255         64       64      Push slots at the target, which are also the CIE
                                                   records (section 9.4).
 =============  ================  =======  ======  ==================================================
@@ -261,11 +263,12 @@ m_axi_rlast_i    in   1       Last beat of a burst.
 
 A read of n bytes at address a covers the beats from a aligned down to DATA_W/8
 bytes up to the beat that holds byte a + n - 1. It is split into bursts that
-never cross a 4 KB boundary. At most READ_BURSTS bursts (200 large, 50 small)
-and at most READ_CREDIT_B bytes of burst data (128 KB large, 32 KB small) are
-outstanding, and the byte credit
-of a beat returns when that R beat is received. Data returns in order because
-all bursts have ID 0. A packet of length 0 reads nothing.
+never cross a 4 KB boundary. At most READ_BURSTS bursts (320 large, 128 small)
+and at most READ_CREDIT_B bytes of burst data (96 KB large, 24 KB small) are
+outstanding, and the byte credit of a beat returns when that R beat is
+received. Reads are further limited by the commitment of section 10. Data
+returns in order because all bursts have ID 0. A packet of length 0 reads
+nothing.
 
 4.5 Network ports
 -----------------
@@ -1769,26 +1772,44 @@ Pull re-delivery timer and teardown                       The entry has an old g
                                                           9.10).
 ========================================================  ==========================================
 
+The formatter commits a packet when it issues the read of the packet's static
+descriptor fields, and the packet stays committed until the formatter starts it
+on the TX port. A packet counts its bytes on the wire (header and payload), and
+a descriptor read still in flight counts MTU bytes. A descriptor read is issued
+only while the committed bytes are below READ_CREDIT_B, so at most
+READ_CREDIT_B + MTU - 1 bytes are committed. For packets that all carry S bytes
+on the wire, at most ceil(READ_CREDIT_B / S) packets are committed, which is
+1,065 cycles of line-rate data with 4 KB payloads and 1,051 cycles with
+256-byte payloads in either build.
+
 The resend cursor moves in the same context update as the ACK, but packets that
 the scheduler has already taken for sending are not recalled. At that moment at
 most N packets of all connections are queued between the scheduler and TX, and
 they are counted as follows:
 
 * 8 in the command queue of the scheduler and 2 in its retransmission queue,
-* 10 in the formatter ahead of their payload reads,
-* min(READ_BURSTS, ceil(READ_CREDIT_B / P)) whose payload reads are
-  outstanding, for packets that all carry P bytes of payload,
+* 2 in the formatter's command queue, ahead of their descriptor reads,
+* min(ceil(READ_CREDIT_B / S), J) committed to the formatter, where J =
+  READ_BURSTS + READ_BURSTS / 2 is the depth of its job queues,
 * one on the wire.
 
-N is therefore 21 + min(READ_BURSTS, ceil(READ_CREDIT_B / P)). The last of them
-starts on TX at most 100 + 2 x L + N x S / R cycles after the last beat of the
-ACK, where 100 cycles cover the processing of the ACK (section 6.5), L is the
-host-read latency in cycles, S the packet size on the wire in bytes and R the
-line rate in bytes per cycle (23.45 small, 93.8 large). The bound holds while TX
-takes data at the line rate. Retransmissions and control packets queued after
-the ACK add their own wire time. With 4 KB payloads in the small build (S =
-4,160 and N = 29) it is 5,365 cycles for host reads of up to 60 cycles and
-6,311 cycles for host reads of 1 us.
+N is therefore 13 + min(ceil(READ_CREDIT_B / S), J). The last of them starts on
+TX at most 100 + 2 x L + N x S / R cycles after the last beat of the ACK, where
+100 cycles cover the processing of the ACK (section 6.5), L is the host-read
+latency in cycles, S the packet size on the wire in bytes and R the line rate in
+bytes per cycle (23.45 small, 93.8 large). The bound holds while TX takes data
+at the line rate. Retransmissions and control packets queued after the ACK add
+their own wire time. The table below gives the bound for host reads of up to 60
+cycles and of 1 us (533 cycles).
+
+=====  =========  =====  ===  ================  ================
+Build  Payload    S      N    Bound, L = 60     Bound, L = 533
+=====  =========  =====  ===  ================  ================
+Large  4 KB       4,160  37   1,861 cycles      2,807 cycles
+Large  256 bytes  320    321  1,316 cycles      2,262 cycles
+Small  4 KB       4,160  19   3,591 cycles      4,537 cycles
+Small  256 bytes  320    90   1,449 cycles      2,395 cycles
+=====  =========  =====  ===  ================  ================
 
 11 Flow control
 ===============
@@ -1823,7 +1844,9 @@ rx_tready_o                                    The parser is at its header rate 
 tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
                                                holds m_axi_rready_o low.
 m_axi_arvalid_o                                READ_BURSTS bursts or READ_CREDIT_B bytes are
-                                               outstanding.
+                                               outstanding. Packets wait for their descriptor
+                                               reads while READ_CREDIT_B bytes are committed to
+                                               the formatter (section 10).
 =============================================  =====================================================
 
 A teardown or a retry limit holds the ACK and NACK buffer for at most 20 cycles
