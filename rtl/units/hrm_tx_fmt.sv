@@ -111,6 +111,8 @@ module hrm_tx_fmt
   localparam int unsigned RJCNT_W = $clog2(JOB_DEPTH + 1);
   localparam int unsigned RCNT_W = $clog2(RCMD_DEPTH + 1);
   localparam int unsigned SUM_W = JCNT_W + 1;
+  localparam int unsigned PKT_W = BEAT_W + LB + 1;
+  localparam int unsigned COMMIT_W = $clog2(READ_CREDIT_B + MTU + 1);
 
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
@@ -178,6 +180,7 @@ module hrm_tx_fmt
   logic    [             RCNT_W-1:0] rcmd_count;
   logic    [$clog2(CMD_DEPTH+1)-1:0] unused_cmd_count;
   logic    [$clog2(SRD_DEPTH+1)-1:0] unused_wait_count;
+  logic                              commit_open_q;
 
   hrm_fifo #(
       .DEPTH(CMD_DEPTH),
@@ -202,7 +205,7 @@ module hrm_tx_fmt
                    && (SUM_W'(infl_q) + SUM_W'(rjob_count) < SUM_W'(JOB_DEPTH))
                    && (SUM_W'(infl_q) + SUM_W'(rcmd_count) < SUM_W'(RCMD_DEPTH));
 
-  assign st_rd_valid_o = cmd_valid && wait_in_ready && reserve_ok;
+  assign st_rd_valid_o = cmd_valid && wait_in_ready && reserve_ok && commit_open_q;
   assign st_rd_desc_o = cmd_head.desc;
   assign st_rd_take = st_rd_valid_o && st_rd_ready_i;
 
@@ -277,6 +280,35 @@ module hrm_tx_fmt
   );
 
   assign build_push = job_valid;
+
+  // ===========================================================================
+  // Commitment ahead of the wire
+  // ===========================================================================
+
+  logic [   PKT_W-1:0] build_bytes;
+  logic [   PKT_W-1:0] sent_bytes;
+  logic [COMMIT_W-1:0] commit_q;
+  logic [COMMIT_W-1:0] commit_d;
+  logic [COMMIT_W-1:0] credit_q;
+
+  // A descriptor read holds MTU bytes until its packet is built, and the
+  // packet holds its wire bytes until its first beat is presented. Credits
+  // return one cycle late, which only delays the next read.
+  assign build_bytes = (PKT_W'(job_lastk) << LB) + PKT_W'(job_last_bytes);
+  assign commit_d = commit_q + (st_rd_take ? COMMIT_W'(MTU) : '0) - credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q      <= '0;
+      commit_q      <= '0;
+      commit_open_q <= 1'b1;
+    end else begin
+      credit_q      <= (time_wr_valid_o ? COMMIT_W'(sent_bytes) : '0)
+                     + (build_push ? COMMIT_W'(MTU) - COMMIT_W'(build_bytes) : '0);
+      commit_q      <= commit_d;
+      commit_open_q <= commit_d < COMMIT_W'(READ_CREDIT_B);
+    end
+  end
 
   // ===========================================================================
   // Job queues: host reads, read data order, stream order
@@ -490,6 +522,7 @@ module hrm_tx_fmt
       .time_wr_valid_o (time_wr_valid_o),
       .time_wr_desc_o  (time_wr_desc_o),
       .time_wr_data_o  (time_wr_data_o),
+      .sent_bytes_o    (sent_bytes),
       .stat_inc_o      (stat_inc_o)
   );
 
@@ -627,6 +660,9 @@ module hrm_tx_fmt
   `HRM_ASSERT(a_rcmd_room, job_valid && job_pay |-> rcmd_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rjob_room, job_valid |-> rjob_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_ojob_room, job_valid |-> (ojob_count < JCNT_W'(JOB_DEPTH)), clk_i, rst_ni)
+  `HRM_ASSERT(a_build_bytes, job_valid |-> (build_bytes <= PKT_W'(MTU)), clk_i, rst_ni)
+  `HRM_ASSERT(a_commit_bound, int'(commit_q) < READ_CREDIT_B + MTU, clk_i, rst_ni)
+  `HRM_ASSERT(a_commit_credit, credit_q <= commit_q, clk_i, rst_ni)
   `HRM_ASSERT(a_stamped_range, int'(stamped_q) <= JOB_DEPTH + DONE_DEPTH, clk_i, rst_ni)
   `HRM_ASSERT(a_rid, m_axi_rvalid_i |-> (m_axi_rid_i == 1'b0), clk_i, rst_ni)
   `HRM_ASSERT(a_merged_err, merged_q |-> (done_valid && done_head.err), clk_i, rst_ni)

@@ -15,7 +15,8 @@ module hrm_tx_fmt_out
     localparam int unsigned LB        = $clog2(BYTES),
     localparam int unsigned BEAT_W    = $clog2(((MTU > 4096) ? MTU : 4096) / BYTES + 3),
     localparam int unsigned JOB_HDR_W = 416,
-    localparam int unsigned CIW       = $clog2(NUM_CONN)
+    localparam int unsigned CIW       = $clog2(NUM_CONN),
+    localparam int unsigned PKT_W     = BEAT_W + LB + 1
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -68,6 +69,8 @@ module hrm_tx_fmt_out
     output logic       time_wr_valid_o,
     output desc_t      time_wr_desc_o,
     output desc_time_t time_wr_data_o,
+    // Wire bytes of the packet whose send time is written
+    output logic [PKT_W-1:0] sent_bytes_o,
 
     output logic [int'(ST_NUM)-1:0] stat_inc_o
 );
@@ -113,6 +116,7 @@ module hrm_tx_fmt_out
     logic              hold;     // insert hold_ns
     time_t             arrival;
     desc_t             desc;
+    logic [PKT_W-1:0]  bytes;
     logic [3:0]        stat;
   } beat_t;
 
@@ -282,6 +286,7 @@ module hrm_tx_fmt_out
   logic                            cur_hold_q;
   time_t                           cur_arrival_q;
   desc_t                           cur_desc_q;
+  logic        [        PKT_W-1:0] cur_bytes_q;
   logic        [              3:0] cur_stat_q;
   cbuf_t                           cbuf_sel;
   logic        [              3:0] job_stat;
@@ -337,11 +342,13 @@ module hrm_tx_fmt_out
       cur_image_q[JOB_HDR_W-1:0] <= job_hdr_i;
       cur_arrival_q              <= '0;
       cur_desc_q                 <= job_desc_i;
+      cur_bytes_q                <= (PKT_W'(job_lastk_i) << LB) + PKT_W'(job_last_bytes_i);
     end else if (pick_ctrl != '0) begin
       cur_image_q            <= '0;
       cur_image_q[HDR_W-1:0] <= cbuf_sel.image;
       cur_arrival_q          <= cbuf_sel.arrival;
       cur_desc_q             <= '0;
+      cur_bytes_q            <= '0;
     end
   end
 
@@ -404,6 +411,7 @@ module hrm_tx_fmt_out
     beat.hold            = cur_hold_q;
     beat.arrival         = cur_arrival_q;
     beat.desc            = cur_desc_q;
+    beat.bytes           = cur_bytes_q;
     beat.stat            = cur_stat_q;
   end
 
@@ -471,6 +479,7 @@ module hrm_tx_fmt_out
 
   logic                          tw_valid_q;
   desc_t                         tw_desc_q;
+  logic  [            PKT_W-1:0] tw_bytes_q;
   time_t                         tw_sent_q;
   logic  [$bits(stat_inc_o)-1:0] stat_q;
   logic                          tx_end;
@@ -484,13 +493,15 @@ module hrm_tx_fmt_out
     if (!rst_ni) begin
       tw_valid_q <= 1'b0;
       tw_desc_q  <= '0;
+      tw_bytes_q <= '0;
       tw_sent_q  <= '0;
       stat_q     <= '0;
     end else begin
       tw_valid_q <= ov_load && ov_src.first && ov_src.ts;
       if (ov_load && ov_src.first && ov_src.ts) begin
-        tw_desc_q <= ov_src.desc;
-        tw_sent_q <= ts_next_i[TIME_W-1:0];
+        tw_desc_q  <= ov_src.desc;
+        tw_bytes_q <= ov_src.bytes;
+        tw_sent_q  <= ts_next_i[TIME_W-1:0];
       end
       stat_q             <= '0;
       stat_q[ST_TX_PKTS] <= tx_end && ov_q.stat[SK_PKT];
@@ -502,6 +513,7 @@ module hrm_tx_fmt_out
 
   assign time_wr_valid_o     = tw_valid_q;
   assign time_wr_desc_o      = tw_desc_q;
+  assign sent_bytes_o        = tw_bytes_q;
   assign time_wr_data_o.sent = tw_sent_q;
   assign stat_inc_o          = stat_q;
 
