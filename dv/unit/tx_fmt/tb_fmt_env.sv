@@ -260,6 +260,10 @@ module tb_fmt_env
   int unsigned  n_4k_split;
   int unsigned  max_bursts_out;
   int unsigned  max_beats_out;
+  int unsigned  acc_bytes[$];  // wire bytes of accepted packets, not yet read
+  int unsigned  commit_bytes[$];  // read, first beat not yet presented
+  longint       commit_sum;
+  longint       max_commit;
 
   // Throughput record
   bit           meas_on;
@@ -619,6 +623,7 @@ module tb_fmt_env
     void'(pend_cmd.pop_front());
     e.t_acc = cyc;
     exp_data.push_back(e);
+    acc_bytes.push_back(e.bytes.size());
     d = '{
         desc: e.desc,
         conn: e.conn,
@@ -689,6 +694,39 @@ module tb_fmt_env
         st_rsp_valid <= 1'b1;
         st_rsp_data  <= st_q[0].data;
         void'(st_q.pop_front());
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Commitment: a packet counts its wire bytes from its descriptor read to
+  // its first beat, which is presented in the cycle of its send time write
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      acc_bytes.delete();
+      commit_bytes.delete();
+      commit_sum = 0;
+    end else begin
+      if (time_wr_valid) begin
+        if (commit_bytes.size() == 0) begin
+          fail("send time written for a packet never read");
+        end else begin
+          commit_sum -= longint'(commit_bytes.pop_front());
+        end
+      end
+      if (st_rd_valid && st_rd_ready) begin
+        if (commit_sum >= longint'(READ_CREDIT_B)) begin
+          fail($sformatf("descriptor read issued with %0d bytes committed", commit_sum));
+        end
+        if (acc_bytes.size() == 0) begin
+          fail("descriptor read without a command");
+        end else begin
+          commit_bytes.push_back(acc_bytes[0]);
+          commit_sum += longint'(acc_bytes.pop_front());
+        end
+        if (commit_sum > max_commit) max_commit = commit_sum;
       end
     end
   end
@@ -1398,6 +1436,25 @@ module tb_fmt_env
              last_ctrl_lat);
   endtask
 
+  // TX stalled behind 4 KB packets: descriptor reads stop once
+  // READ_CREDIT_B bytes are committed, and not before
+  task automatic phase_commit();
+    int unsigned pkts;
+    set_knobs(1'b0);
+    p_tready = 0;
+    pkts = (READ_CREDIT_B + HDR_DATA_B + 4095) / (HDR_DATA_B + 4096) + 8;
+    for (int unsigned i = 0; i < pkts; i++) begin
+      gen_data(PKT_PUSH_DATA, rand_base() & ~64'hFFF, 4096, 0, 8'h00, 1'b0);
+    end
+    repeat (3000) @(posedge clk);
+    $display("[w%0d] TX stalled: %0d bytes in %0d packets committed, limit %0d", DATA_W,
+             commit_sum, commit_bytes.size(), READ_CREDIT_B);
+    if (commit_sum < longint'(READ_CREDIT_B)) fail("descriptor reads stopped below the limit");
+    if (commit_sum >= longint'(READ_CREDIT_B + MTU)) fail("commitment past the limit");
+    p_tready = 100;
+    wait_idle("commitment");
+  endtask
+
   // Back-to-back 4 KB packets against a 1,000-cycle read latency
   task automatic phase_throughput(bit aligned);
     real         util;
@@ -1453,6 +1510,7 @@ module tb_fmt_env
     phase_random(400);
     phase_flood();
     phase_reset();
+    phase_commit();
     phase_throughput(1'b1);
     phase_throughput(1'b0);
 
@@ -1477,6 +1535,7 @@ module tb_fmt_env
     $display(
         "[w%0d] %0d packets (%0d data, %0d aborted), %0d 4 KB splits, %0d bursts and %0d beats outstanding at most",
         DATA_W, n_pkts, n_data, n_abort, n_4k_split, max_bursts_out, max_beats_out);
+    $display("[w%0d] %0d bytes committed at most, limit %0d", DATA_W, max_commit, READ_CREDIT_B);
     finished = 1'b1;
   end
 
