@@ -44,8 +44,8 @@ package hrm_tb_base_pkg;
   localparam int unsigned REQ_WIN       = 64;
   localparam int unsigned DATA_W        = 1024;
   localparam int unsigned MTU           = 9216;
-  localparam int unsigned READ_CREDIT_B = 131072;
-  localparam int unsigned READ_BURSTS   = 200;
+  localparam int unsigned READ_CREDIT_B = 98304;
+  localparam int unsigned READ_BURSTS   = 320;
   localparam int unsigned TGT_SLOTS     = 64;
 `elsif HRM_BUILD_SMALL
   localparam string       BUILD_NAME    = "small";
@@ -55,8 +55,8 @@ package hrm_tb_base_pkg;
   localparam int unsigned REQ_WIN       = 32;
   localparam int unsigned DATA_W        = 256;
   localparam int unsigned MTU           = 9216;
-  localparam int unsigned READ_CREDIT_B = 32768;
-  localparam int unsigned READ_BURSTS   = 50;
+  localparam int unsigned READ_CREDIT_B = 24576;
+  localparam int unsigned READ_BURSTS   = 128;
   localparam int unsigned TGT_SLOTS     = 64;
 `else
   localparam string       BUILD_NAME    = "sweep";

@@ -89,8 +89,8 @@ module hrm_top_large
     .REQ_WIN       (64),
     .DATA_W        (DATA_W),
     .MTU           (9216),
-    .READ_CREDIT_B (131072),
-    .READ_BURSTS   (200)
+    .READ_CREDIT_B (98304),
+    .READ_BURSTS   (320)
   ) u_top (.*);
 
 endmodule

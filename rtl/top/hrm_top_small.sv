@@ -89,8 +89,8 @@ module hrm_top_small
     .REQ_WIN       (32),
     .DATA_W        (DATA_W),
     .MTU           (9216),
-    .READ_CREDIT_B (32768),
-    .READ_BURSTS   (50)
+    .READ_CREDIT_B (24576),
+    .READ_BURSTS   (128)
   ) u_top (.*);
 
 endmodule
