@@ -368,10 +368,22 @@ pace_next      32    Earliest time of the next paced packet.
 The formatter reads the static descriptor fields, issues AXI4 bursts against
 its credit, realigns the read data from its host offset to byte 64 of the
 packet, and merges the header. Up to READ_BURSTS bursts are outstanding. The
-job queues between the header build and the stream keep command order and hold
-READ_BURSTS + READ_BURSTS / 2 packets, because a packet without payload waits
-there behind the packets whose reads are outstanding. A read is issued only
-with room reserved in every queue. The window flag is taken from the descriptor's
+read engine keeps no state per burst, because bursts return in order and two
+counters (bursts and beats) carry the credit. The job queues between the header
+build and the stream keep command order and hold READ_BURSTS + READ_BURSTS / 2
+packets, because a packet without payload waits there behind the packets whose
+reads are outstanding. A descriptor read is issued only with room reserved in
+every queue and while the commitment count is below READ_CREDIT_B.
+
+The commitment count bounds the data queued in the formatter ahead of the wire
+(interface section 10). A descriptor read adds MTU bytes. When the packet is
+built, the count drops to its wire bytes, and it drops by those as the first
+beat enters the output register, which is the cycle of the send time write.
+The wire bytes travel with the packet's beats to that register, so no separate
+queue of sizes is kept. Both returns reach the count one cycle late through a
+register, and the read gate is registered too. A return can therefore hold
+back the next read by two cycles, and the count is never below the bytes it
+stands for. The window flag is taken from the descriptor's
 kind, so a packet sent again and a fill carry the window of the packet they
 stand for. Control packets take the port at packet boundaries ahead of data,
 but a waiting data packet is passed over by at most four control packets in a
@@ -526,15 +538,15 @@ out at reduced sizes.
 | Formatter read-error  | 4,096 x 26        | 106,496         | 1,024 x 20        | 20,480         |
 | reports               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Formatter job queues  | 299 x 459 and     | 152,737         | 74 x 459 and      | 37,616         |
-| (stream order, read   | 298 x 52          |                 | 73 x 50           |                |
+| Formatter job queues  | 479 x 459 and     | 244,717         | 191 x 459 and     | 97,169         |
+| (stream order, read   | 478 x 52          |                 | 190 x 50          |                |
 | order)                |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Receive hold FIFO and | 516,096           | 516,096         | 516,096           | 516,096        |
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 51.1 Mbit |                   | about 3.7 Mbit |
+| Total                 |                   | about 51.3 Mbit |                   | about 3.7 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -1363,11 +1375,12 @@ Item                     Figure
 Transmit goodput, large  4 KB payload and a 64-byte header are 33 beats of 128 bytes, at most 529
                          Gb/s against 380 Gb/s (95% of 400).
 Transmit goodput, small  130 beats of 32 bytes, at most 134 Gb/s against 95 Gb/s.
-AXI4 read                128 KB outstanding covers 2.6 us (1,398 cycles) of read latency at 400
-                         Gb/s. 32 KB covers the same at 100 Gb/s. READ_BURSTS covers 1 us of
-                         latency at the line rate with 256-byte payloads, one burst each: 400 Gb/s
-                         for 1 us is 50,000 bytes or 195 payloads (200 bursts), and 100 Gb/s is 49
-                         (50 bursts).
+AXI4 read                READ_CREDIT_B (96 KB large, 24 KB small) is 1,048 cycles of line-rate
+                         data. The data committed to the formatter then covers a host read of
+                         590 cycles, the descriptor read and the MTU bytes held for a descriptor
+                         read in flight. READ_BURSTS covers 590 cycles at the wire rate of
+                         64-byte pushes, one burst each: 0.5 x 590 is 295 (320 bursts) in the
+                         large build and 0.183 x 590 is 108 (128 bursts) in the small build.
 Rate-update latency      Parse 6, the ACK job's first tx_ctx read about 5 (grant and a response 3
                          cycles later), building the event 1, engine 19 and parameter write 2 make
                          about 33 cycles, and about 37 for an event that waits behind one of its

@@ -311,18 +311,18 @@ named without a mark passes. The findings are listed below.
 |       | bank conflict is never made |          |                             |                          |
 |       | up.                         |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
-| DR-23 | Pushes and pulls of 256     | Medium   | The free list refills the   | perf_txrate_large and    |
-|       | bytes on 1,024 connections. |          | initiator offers every      | perf_txrate_small (fail, |
-|       | The transmit path sends     |          | cycle, the reference state  | listed as known issues), |
-|       | 0.08 packets per cycle with |          | has four banks, the intake  | perf_tput256_large,      |
-|       | its link 13% busy, where    |          | keeps eight LOCKs in        | perf_tput256_small,      |
-|       | the pool is sized for 0.37. |          | flight, tx_ctx has sixteen  | perf_tput_large,         |
-|       | The host memory answers in  |          | lock slots per bank and the | perf_tput_small          |
-|       | 20 to 60 cycles, so 64      |          | scheduler sixteen picks.    |                          |
-|       | outstanding bursts never    |          | READ_BURSTS (200 large, 50  |                          |
-|       | limit, but at 1 us they cap |          | small) covers 1 us at the   |                          |
-|       | 256-byte traffic near 130   |          | line rate with 256-byte     |                          |
-|       | Gb/s.                       |          | payloads (sections 2, 4.4). |                          |
+| DR-23 | Pushes and pulls of 256     | Medium   | The free list refills the   | perf_txrate_large        |
+|       | bytes on 1,024 connections. |          | initiator offers every      | (fails, listed as a      |
+|       | The transmit path sends     |          | cycle, the reference state  | known issue),            |
+|       | 0.08 packets per cycle with |          | has four banks, the intake  | perf_txrate_small,       |
+|       | its link 13% busy, where    |          | keeps eight LOCKs in        | perf_tput256_large,      |
+|       | the pool is sized for 0.37. |          | flight, tx_ctx has sixteen  | perf_tput256_small,      |
+|       | The host memory answers in  |          | lock slots per bank and the | perf_tput_large,         |
+|       | 20 to 60 cycles, so 64      |          | scheduler sixteen picks.    | perf_tput_small          |
+|       | outstanding bursts never    |          | READ_BURSTS (320 large, 128 |                          |
+|       | limit, but at 1 us they cap |          | small) covers 590 cycles at |                          |
+|       | 256-byte traffic near 130   |          | the wire rate of 64-byte    |                          |
+|       | Gb/s.                       |          | pushes (sections 2, 4.4).   |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-24 | A connection on the         | High     | The resend ring has its own | lossy_mix_s1 (ring       |
 |       | eligible ring is appended   |          | head, tail and link RAM,    | membership assertions),  |

@@ -285,6 +285,12 @@ No resend below the base                       With BASE_RESEND_SLACK set, no PS
                                                moved its window's base past it.
 =============================================  ================================================  =========
 
+The formatter's unit testbench counts the wire bytes of every data packet from
+its descriptor read to the cycle in which its first beat is presented. A
+descriptor read issued while READ_CREDIT_B bytes or more are counted fails the
+test. With TX stalled behind 4 KB packets, the count must also reach
+READ_CREDIT_B and stay below READ_CREDIT_B + MTU (interface section 10).
+
 3.2 Transactions
 ----------------
 
