@@ -356,11 +356,11 @@ named without a mark passes. The findings are listed below.
 |       | PULL_DATA the target waits  |          | other (sections 6.4, 9.1).  |                          |
 |       | for, waits for the walk.    |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
-| DR-27 | BACKs at one every two      | High     | The architecture            | perf_txrate_large and    |
-|       | cycles each re-arm or       |          | description counts the uses | perf_txrate_small (fail, |
-|       | cancel the retransmission   |          | of every shared port per    | listed as known issues), |
-|       | timer, and a move in a      |          | packet at the transmit rate | timer_mgr unit test      |
-|       | doubly linked slot list     |          | (section 9.3). The release  |                          |
+| DR-27 | BACKs at one every two      | High     | The architecture            | perf_txrate_large        |
+|       | cycles each re-arm or       |          | description counts the uses | (fails, listed as a      |
+|       | cancel the retransmission   |          | of every shared port per    | known issue),            |
+|       | timer, and a move in a      |          | packet at the transmit rate | perf_txrate_small,       |
+|       | doubly linked slot list     |          | (section 9.3). The release  | timer_mgr unit test      |
 |       | writes four rows. One       |          | walk reads its own copy of  |                          |
 |       | packet every two cycles     |          | the link RAM, and the       |                          |
 |       | also costs a pending-queue  |          | reference state moved to    |                          |

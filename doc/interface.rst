@@ -1773,13 +1773,13 @@ Pull re-delivery timer and teardown                       The entry has an old g
 ========================================================  ==========================================
 
 The formatter commits a packet when it issues the read of the packet's static
-descriptor fields, and the packet stays committed until the formatter starts it
-on the TX port. A packet counts its bytes on the wire (header and payload), and
-a descriptor read still in flight counts MTU bytes. A descriptor read is issued
-only while the committed bytes are below READ_CREDIT_B, so at most
-READ_CREDIT_B + MTU - 1 bytes are committed. For packets that all carry S bytes
-on the wire, at most ceil(READ_CREDIT_B / S) packets are committed, which is
-1,065 cycles of line-rate data with 4 KB payloads and 1,051 cycles with
+descriptor fields, and the packet stays committed until its first beat is
+presented on the TX port. A packet counts its bytes on the wire (header and
+payload), and a descriptor read still in flight counts MTU bytes. A descriptor
+read is issued only while the committed bytes are below READ_CREDIT_B, so at
+most READ_CREDIT_B + MTU - 1 bytes are committed. For packets that all carry S
+bytes on the wire, at most ceil(READ_CREDIT_B / S) packets are committed, which
+is 1,065 cycles of line-rate data with 4 KB payloads and 1,051 cycles with
 256-byte payloads in either build.
 
 The resend cursor moves in the same context update as the ACK, but packets that
@@ -1789,18 +1789,18 @@ they are counted as follows:
 
 * 8 in the command queue of the scheduler and 2 in its retransmission queue,
 * 2 in the formatter's command queue, ahead of their descriptor reads,
-* min(ceil(READ_CREDIT_B / S), J) committed to the formatter, where J =
+* min(ceil(READ_CREDIT_B / S), J + 1) committed to the formatter, where J =
   READ_BURSTS + READ_BURSTS / 2 is the depth of its job queues,
 * one on the wire.
 
-N is therefore 13 + min(ceil(READ_CREDIT_B / S), J). The last of them starts on
-TX at most 100 + 2 x L + N x S / R cycles after the last beat of the ACK, where
-100 cycles cover the processing of the ACK (section 6.5), L is the host-read
-latency in cycles, S the packet size on the wire in bytes and R the line rate in
-bytes per cycle (23.45 small, 93.8 large). The bound holds while TX takes data
-at the line rate. Retransmissions and control packets queued after the ACK add
-their own wire time. The table below gives the bound for host reads of up to 60
-cycles and of 1 us (533 cycles).
+N is therefore 13 + min(ceil(READ_CREDIT_B / S), J + 1). The last of them starts
+on TX at most 100 + 2 x L + N x S / R cycles after the last beat of the ACK,
+where 100 cycles cover the processing of the ACK (section 6.5), L is the
+host-read latency in cycles, S the packet size on the wire in bytes and R the
+line rate in bytes per cycle (23.45 small, 93.8 large). The bound holds while TX
+takes data at the line rate. Retransmissions and control packets queued after
+the ACK add their own wire time. The table below gives the bound for host reads
+of up to 60 cycles and of 1 us (533 cycles).
 
 =====  =========  =====  ===  ================  ================
 Build  Payload    S      N    Bound, L = 60     Bound, L = 533
