@@ -90,9 +90,10 @@ The features below are built and run in the top-level tests.
 - Transmit scheduler with an eligible ring, weighted round robin, a
   timing-wheel pacer, a retransmission queue with strict priority and a
   congestion window on each data window.
-- Formatter with an AXI4 read engine (4 KB splits, burst and byte credits),
-  payload realignment for any address, exact send-time insertion and the
-  current flow label on every packet.
+- Formatter with an AXI4 read engine (4 KB splits, burst and byte credits), a
+  limit on the bytes committed ahead of the wire, payload realignment for any
+  address, exact send-time insertion and the current flow label on every
+  packet.
 - Hierarchical timer wheel, descriptor free list with target reserve and
   reference tracking.
 - Delay-based rate-update engine with fabric and end-host windows, pacing
@@ -125,9 +126,9 @@ throughput, transmit-rate and loss cases.
 | Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.3% ordered  |
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.9% unordered (1,028 losses), 100% ordered (1,030) |
 | Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 98.8% unordered, 95.4% ordered  |
-| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.368 / 0.340 (missed)           |
-| Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.086 (missed)           |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 286.5 / 123.1 Gb/s               |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.368 / 0.417 (missed)           |
+| Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 286.5 / 123.9 Gb/s               |
 
 The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
 pushes from both ends until the links have dropped at least 1,000 packets in
@@ -191,13 +192,12 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| `perf_txrate_large` fails | 0.368 packets per cycle with zero-length pushes and 0.340 with 64-byte pushes, against 0.5, after two attempts (two free-list offers, four reference banks, eight intake locks, sixteen lock slots per `tx_ctx` bank and sixteen picks). The zero-length figure was 0.478 before the resend walks and the sixteen ACK jobs were merged, and the cause of the drop has not been found. With 64-byte pushes, 200 read bursts over 1 us of host-read latency allow about 0.36. |
-| `perf_txrate_small` fails | 0.086 packets per cycle with 64-byte pushes against the wire rate of 0.183, because 50 read bursts over 1 us allow about 0.09. READ_BURSTS is sized for 256-byte packets at the line rate (about 270 would be needed at 0.5 packets per cycle in the large build, 100 in the small). Zero-length pushes meet the wire rate. |
+| `perf_txrate_large` fails | 0.368 packets per cycle with zero-length pushes and 0.417 with 64-byte pushes, against 0.5, after two attempts (two free-list offers, four reference banks, eight intake locks, sixteen lock slots per `tx_ctx` bank and sixteen picks). The zero-length figure was 0.478 before the resend walks and the sixteen ACK jobs were merged, and the cause of the drop has not been found. With 64-byte pushes all 320 read bursts are outstanding at the peak. A run with 480 bursts gave 0.431 with at most 326 outstanding, so the bursts cost about 3% at this rate and the rest of the shortfall lies ahead of the formatter. |
 | 256-byte goodput limit not found | `perf_tput256_large` reaches 286.5 Gb/s with its links 53% to 57% busy and names no limit, so the transmit path may still be the limit in the large build. |
 | `stats_count` fails | ST_RUE_EVT reads two more rate-update events than the ACKs received at each end since the resend walks were merged. No RTO or probe is counted in the case, and the extra events have not been traced. |
 | Ordered resends not merged by RSN | On an ordered connection the request and push-data walks hold each other's new packets, but the push-data walk is sent first rather than merged with the request walk by RSN, because the scheduler does not read the RSN of a descriptor. The target then answers the request resends that arrive out of RSN order with NACK_OOS. Interface section 6.4 states what is built. |
 | RTO re-armed before departure | When a connection's last resend walk ends, its RTO is armed from the pick of the last packet, not from its departure, which can be thousands of cycles later behind the transmit backlog. |
-| Transmit backlog | Up to about 27 packets of 4 KB are committed to the formatter (command slots, read credit and bursts), so a resend walk or a refused window waits up to about 5,000 cycles behind them. Interface section 10 gives the bound. |
+| Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire, and two more commands in its intake queue. The scheduler's ten queued packets come on top, so with 4 KB payloads and 1 us host reads a resend walk or a refused window waits up to 2,807 cycles (large) or 4,537 cycles (small) behind new data. Interface section 10 gives the bound. |
 | Shared ports at capacity | The descriptor link RAM, the static RAM's read port and the timer wheel keep one port each. At the transmit target the static read port is full and the link RAM is at capacity in the worst case (architecture section 9.3). |
 | Unused mark ports | `hrm_ack_proc` keeps the descriptor-mark ports of the removed mark RAM, tied off at the top. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
