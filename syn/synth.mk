@@ -6,15 +6,15 @@ include tools/synth.mk
 
 comma := ,
 SYN_DIR = $(BUILD)/synth
-SYN_PARAMS_small := NUM_CONN=1024 POOL=1024 DATA_WIN=128 REQ_WIN=32 DATA_W=256 MTU=9216 READ_CREDIT_B=32768 TGT_SLOTS=64
-SYN_PARAMS_large := NUM_CONN=16384 POOL=4096 DATA_WIN=256 REQ_WIN=64 DATA_W=1024 MTU=9216 READ_CREDIT_B=131072 TGT_SLOTS=64
+SYN_PARAMS_small := NUM_CONN=1024 POOL=1024 DATA_WIN=128 REQ_WIN=32 DATA_W=256 MTU=9216 READ_CREDIT_B=24576 READ_BURSTS=128 TGT_SLOTS=64
+SYN_PARAMS_large := NUM_CONN=16384 POOL=4096 DATA_WIN=256 REQ_WIN=64 DATA_W=1024 MTU=9216 READ_CREDIT_B=98304 READ_BURSTS=320 TGT_SLOTS=64
 # Setup margin in picoseconds: a tenth of the period is kept for layout
 SYN_MARGIN ?= 188
 # Reduced sizes for layout, used by synth-pnr-BLOCK and make pnr
-SYN_PARAMS_pnr   := NUM_CONN=64 POOL=64 DATA_WIN=64 REQ_WIN=32 DATA_W=256 MTU=2048 READ_CREDIT_B=32768 TGT_SLOTS=64
+SYN_PARAMS_pnr   := NUM_CONN=64 POOL=64 DATA_WIN=64 REQ_WIN=32 DATA_W=256 MTU=2048 READ_CREDIT_B=32768 READ_BURSTS=64 TGT_SLOTS=64
 # Units with the top-level parameters each takes, then those the top level derives
 SYN_UNITS := ctx_tx:NUM_CONN ctx_rx:NUM_CONN desc_store:POOL timer_mgr:NUM_CONN,POOL init_tl:NUM_CONN,POOL,DATA_W,MTU \
-  tx_sched:NUM_CONN,POOL tx_fmt:POOL,DATA_W,MTU,READ_CREDIT_B rx_parse:NUM_CONN,DATA_WIN,REQ_WIN,DATA_W,MTU,TGT_SLOTS \
+  tx_sched:NUM_CONN,POOL tx_fmt:POOL,DATA_W,MTU,READ_CREDIT_B,READ_BURSTS rx_parse:NUM_CONN,DATA_WIN,REQ_WIN,DATA_W,MTU,TGT_SLOTS \
   tgt_tl:NUM_CONN,POOL,DATA_WIN,REQ_WIN,DATA_W,TGT_SLOTS ack_gen:NUM_CONN,DATA_WIN,REQ_WIN \
   ack_proc:NUM_CONN,POOL,DATA_WIN,REQ_WIN rue:NUM_CONN regs:NUM_CONN,POOL,DATA_WIN,REQ_WIN,DATA_W,MTU
 SYN_MORE_ctx_tx = 'WIDTH=$$bits(hrm_pkg::tx_ctx_t)' NUM_CLIENTS=5 LOCK_SLOTS=8
@@ -24,7 +24,7 @@ SYN_BLOCKS := $(foreach u,$(SYN_UNITS),$(firstword $(subst :, ,$(u)))) top
 syn_build = $(word 1,$(subst -, ,$*))
 syn_block = $(word 2,$(subst -, ,$*))
 syn_value = $(patsubst $(1)=%,%,$(filter $(1)=%,$(SYN_PARAMS_$(syn_build))))
-syn_all   = NUM_CONN POOL DATA_WIN REQ_WIN DATA_W MTU READ_CREDIT_B TGT_SLOTS
+syn_all   = NUM_CONN POOL DATA_WIN REQ_WIN DATA_W MTU READ_CREDIT_B READ_BURSTS TGT_SLOTS
 syn_uses  = $(if $(filter pnr-top,$(syn_build)-$(syn_block)),$(syn_all),$(subst $(comma), ,$(patsubst $(syn_block):%,%,$(filter $(syn_block):%,$(SYN_UNITS)))))
 # The shipped builds have their own tops; the reduced one sets hrm_top's parameters
 syn_top   = $(if $(filter top,$(syn_block)),$(if $(filter pnr,$(syn_build)),hrm_top,hrm_top_$(syn_build)),$(if $(filter ctx_%,$(syn_block)),hrm_ctx_store,hrm_$(syn_block)))
