@@ -66,11 +66,11 @@ module hrm_tx_fmt_out
     output logic cmd_sent_o,
 
     // Send time of a data packet
-    output logic       time_wr_valid_o,
-    output desc_t      time_wr_desc_o,
-    output desc_time_t time_wr_data_o,
+    output logic                   time_wr_valid_o,
+    output desc_t                  time_wr_desc_o,
+    output desc_time_t             time_wr_data_o,
     // Wire bytes of the packet whose send time is written
-    output logic [PKT_W-1:0] sent_bytes_o,
+    output logic       [PKT_W-1:0] sent_bytes_o,
 
     output logic [int'(ST_NUM)-1:0] stat_inc_o
 );
