@@ -122,17 +122,21 @@ throughput, transmit-rate and loss cases.
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 83 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.2% unordered (1,114 losses), 100% ordered (1,118) |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.3% ordered  |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.9% unordered (1,028 losses), 100% ordered (1,030) |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 98.8% unordered, 95.4% ordered  |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.2% unordered (1,113 losses), 100% ordered (1,124) |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.7% unordered, 92.4% ordered  |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.8% unordered (1,024 losses), 99.8% ordered (1,032) |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.9% unordered, 90.8% ordered  |
 | Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.368 / 0.417 (missed)           |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
 | Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 286.5 / 123.9 Gb/s               |
 
 The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
 pushes from both ends until the links have dropped at least 1,000 packets in
-each ordering mode, and print the number of losses with the figures.
+each ordering mode, and print the number of losses with the figures. In the
+small build the lossless run reaches 64.4 Gb/s per direction, close to the
+wire limit of 128-byte pushes, and the run with drops 60.5 Gb/s (unordered).
+With 50 read bursts the two runs reached 45.9 and 45.3 Gb/s, so the ratio
+fell while both figures rose.
 
 Synthesis at the slow ASAP7 corner against 533 MHz with the 188 ps margin
 (10% of the period) that layout at reduced sizes needs, by the synthesis
