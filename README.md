@@ -197,6 +197,7 @@ items below are open.
 | Item | Reason |
 |------|--------|
 | `perf_txrate_large` fails | 0.368 packets per cycle with zero-length pushes and 0.417 with 64-byte pushes, against 0.5, after two attempts (two free-list offers, four reference banks, eight intake locks, sixteen lock slots per `tx_ctx` bank and sixteen picks). The zero-length figure was 0.478 before the resend walks and the sixteen ACK jobs were merged, and the cause of the drop has not been found. With 64-byte pushes all 320 read bursts are outstanding at the peak. A run with 480 bursts gave 0.431 with at most 326 outstanding, so the bursts cost about 3% at this rate and the rest of the shortfall lies ahead of the formatter. |
+| `lossy_mix_s1` fails | The case drops the second packet of every class on each link and requires a drop of each. Since the formatter bounds its commitment, B sends fewer packets and A sends one NACK_RESOURCE instead of nine, so no NACK_RESOURCE from A is dropped. Every check of the traffic passes. The stimulus has not been changed. |
 | 256-byte goodput limit not found | `perf_tput256_large` reaches 286.5 Gb/s with its links 53% to 57% busy and names no limit, so the transmit path may still be the limit in the large build. |
 | `stats_count` fails | ST_RUE_EVT reads two more rate-update events than the ACKs received at each end since the resend walks were merged. No RTO or probe is counted in the case, and the extra events have not been traced. |
 | Ordered resends not merged by RSN | On an ordered connection the request and push-data walks hold each other's new packets, but the push-data walk is sent first rather than merged with the request walk by RSN, because the scheduler does not read the RSN of a descriptor. The target then answers the request resends that arrive out of RSN order with NACK_OOS. Interface section 6.4 states what is built. |
