@@ -377,23 +377,25 @@ every queue and while the commitment count is below READ_CREDIT_B.
 
 The commitment count bounds the data queued in the formatter ahead of the wire
 (interface section 10). A descriptor read adds MTU bytes. When the packet is
-built, the count drops to its wire bytes, and it drops by those as the first
-beat enters the output register, which is the cycle of the send time write.
-The wire bytes travel with the packet's beats to that register, so no separate
-queue of sizes is kept. Both returns reach the count one cycle late through a
-register, and the read gate is registered too. A return can therefore hold
-back the next read by two cycles, and the count is never below the bytes it
-stands for. The window flag is taken from the descriptor's
-kind, so a packet sent again and a fill carry the window of the packet they
-stand for. Control packets take the port at packet boundaries ahead of data,
-but a waiting data packet is passed over by at most four control packets in a
-row. A control packet that finds its buffer empty at an idle boundary is chosen
-straight from its port, so its first beat is presented two cycles after the
-cycle in which its valid is first high. A data packet with payload competes only
-once its first host beat has entered the realigner. It therefore never holds
-the port while its read is outstanding. A read error replaces the payload from
-the failing beat on with zeros, sets ``pkt_abort`` on the last beat and queues
-one EVT_HOST_READ event with the descriptor and its kind.
+built, the count drops to its wire bytes, and it drops by those in the cycle of
+the send time write, the first cycle in which the packet's first beat is
+presented. The wire bytes travel with the packet's beats to that register, so no
+separate queue of sizes is kept. Both returns reach the count one cycle late
+through a register, and the read gate is registered too. A return can therefore
+hold back the next read by two cycles, and the count is never below the bytes it
+stands for.
+
+The window flag is taken from the descriptor's kind, so a packet sent again and
+a fill carry the window of the packet they stand for. Control packets take the
+port at packet boundaries ahead of data, but a waiting data packet is passed
+over by at most four control packets in a row. A control packet that finds its
+buffer empty at an idle boundary is chosen straight from its port, so its first
+beat is presented two cycles after the cycle in which its valid is first high. A
+data packet with payload competes only once its first host beat has entered the
+realigner. It therefore never holds the port while its read is outstanding. A
+read error replaces the payload from the failing beat on with zeros, sets
+``pkt_abort`` on the last beat and queues one EVT_HOST_READ event with the
+descriptor and its kind.
 
 The send time t1 and the hold time are inserted as a first beat enters the
 output register, from the time the block's input register will hold in the next
