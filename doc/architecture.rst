@@ -379,11 +379,11 @@ The commitment count bounds the data queued in the formatter ahead of the wire
 (interface section 10). A descriptor read adds MTU bytes. When the packet is
 built, the count drops to its wire bytes, and it drops by those in the cycle of
 the send time write, the first cycle in which the packet's first beat is
-presented. The wire bytes travel with the packet's beats to that register, so no
-separate queue of sizes is kept. Both returns reach the count one cycle late
-through a register, and the read gate is registered too. A return can therefore
-hold back the next read by two cycles, and the count is never below the bytes it
-stands for.
+presented. The wire bytes travel with the packet's beats to the output register,
+so no separate queue of sizes is kept. Both returns reach the count one cycle
+late through a register, and the read gate is registered too. A return can
+therefore hold back the next read by two cycles, and the count is never below
+the bytes it stands for.
 
 The window flag is taken from the descriptor's kind, so a packet sent again and
 a fill carry the window of the packet they stand for. Control packets take the
