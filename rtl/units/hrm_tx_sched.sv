@@ -514,12 +514,6 @@ module hrm_tx_sched
 
   // Pace word, cleared at setup
   assign word_wr_engine   = wr_any && !lk_wr_grant[RUE_LOCK] && pk_word_wr_sel;
-  // Blocked marks follow the write-backs that park a connection and those
-  // of the wake path, and setup clears them
-  assign mark_wr_engine   = lk_wr_grant[RUE_LOCK] || pk_blocked_sel;
-  assign mark_we          = setup_fire || mark_wr_engine;
-  assign mark_conn        = setup_fire ? setup_i.conn[CIW-1:0] : ctx_wr_conn_o[CIW-1:0];
-  assign mark_set         = !setup_fire && (!lk_wr_grant[RUE_LOCK] || (rue_wr_data.sched == SCH_BLOCKED));
   assign word_we          = setup_fire || word_wr_engine;
   assign word_waddr       = setup_fire ? setup_i.conn[CIW-1:0] : ctx_wr_conn_o[CIW-1:0];
   assign word_wdata       = setup_fire ? '0 : pk_word_sel;
@@ -537,6 +531,14 @@ module hrm_tx_sched
       .waddr_i(word_waddr),
       .wdata_i(word_wdata)
   );
+
+  // Blocked marks follow the write-backs that park a connection and those
+  // of the wake path, and setup clears them
+  assign mark_wr_engine = lk_wr_grant[RUE_LOCK] || pk_blocked_sel;
+  assign mark_we        = setup_fire || mark_wr_engine;
+  assign mark_conn      = setup_fire ? setup_i.conn[CIW-1:0] : ctx_wr_conn_o[CIW-1:0];
+  assign mark_set       = !setup_fire &&
+                          (!lk_wr_grant[RUE_LOCK] || (rue_wr_data.sched == SCH_BLOCKED));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -98,7 +98,7 @@ module hrm_tx_sched_rue
   // ===========================================================================
 
   logic blk_valid, blk_in_ready, blk_pop;
-  logic [CIW-1:0] blk_conn;
+  logic [  CIW-1:0] blk_conn;
   logic [CNT_W-1:0] blk_count;
 
   hrm_fifo #(
