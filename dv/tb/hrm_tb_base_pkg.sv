@@ -203,6 +203,17 @@ package hrm_tb_base_pkg;
     TXW_SCH_LOCK_RUE,
     TXW_RUE_RES_WAIT,
     TXW_RUE_EVT_WAIT,
+    TXW_TMR_CMD,
+    TXW_TMR_MOVE,
+    TXW_TMR_ISSUE,
+    TXW_TMR_WHEEL,
+    TXW_TMR_CMD_WAIT,
+    TXW_TMR_NEXT_WR,
+    TXW_TMR_PREV_WR,
+    TXW_LINK_WR,
+    TXW_LINK_RD_RELEASE,
+    TXW_REF_MSG,
+    TXW_STATIC_RD,
     TXW_NUM
   } txw_e;
 

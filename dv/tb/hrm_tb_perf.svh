@@ -108,7 +108,8 @@ class hrm_tb_perf extends hrm_tb_env;
     int unsigned len      = hrm_tb_knob::get("LEN", 256);
     int unsigned total;
     longint unsigned t0, t1, push_start, pull_start, wire0[2], pkts0[2], cycles, open_sum;
-    real push_rate, pull_rate, occupancy[2], pkt_rate[2], line_b, ack_to_cpl;
+    longint unsigned probe0[2][TXW_NUM];
+    real push_rate, pull_rate, occupancy[2], pkt_rate[2], line_b, ack_to_cpl, ring_wait[2], tmr_wait[2];
     int unsigned acked_pushes;
     string limit;
     bring_up();
@@ -123,8 +124,9 @@ class hrm_tb_perf extends hrm_tb_env;
     push_start = model.goodput_bytes[1];
     pull_start = model.pull_bytes[0];
     for (int unsigned e = 0; e < 2; e++) begin
-      wire0[e] = net[e].bytes_sent;
-      pkts0[e] = net[e].pkts_sent;
+      wire0[e]  = net[e].bytes_sent;
+      pkts0[e]  = net[e].pkts_sent;
+      probe0[e] = hrm_tb_probe::tx_wait[e];
     end
 
     // open transactions summed over the interval, for the average in flight
@@ -161,6 +163,18 @@ class hrm_tb_perf extends hrm_tb_env;
       acked_pushes++;
     end
     if (acked_pushes > 0) ack_to_cpl = ack_to_cpl / real'(acked_pushes);
+    // Connections waiting on the scheduler's ring, and timer commands waiting
+    // for the wheel's issue slot, as the transmit probe counts them
+    for (int unsigned e = 0; e < 2; e++) begin
+      ring_wait[e] = 0.0;
+      tmr_wait[e]  = 0.0;
+      if (cycles == 0) continue;
+      ring_wait[e] = real'(hrm_tb_probe::tx_wait[e][TXW_RING_NO_PICK] - probe0[e][TXW_RING_NO_PICK] +
+                           hrm_tb_probe::tx_wait[e][TXW_RING_NO_SLOT] - probe0[e][TXW_RING_NO_SLOT]) /
+                     real'(cycles);
+      tmr_wait[e]  = real'(hrm_tb_probe::tx_wait[e][TXW_TMR_CMD_WAIT] - probe0[e][TXW_TMR_CMD_WAIT]) /
+                     real'(cycles);
+    end
     push_rate = gbps(model.goodput_bytes[1] - push_start, cycles);
     pull_rate = gbps(model.pull_bytes[0] - pull_start, cycles);
     if (occupancy[0] >= 0.9 || occupancy[1] >= 0.9) begin
@@ -174,12 +188,18 @@ class hrm_tb_perf extends hrm_tb_env;
     end else if (real'(open_sum) >= 0.75 * real'(cycles) * (hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8)) begin
       limit = $sformatf("the descriptor pool, %0.0f transactions open on average of %0d descriptors above the reserve",
                         real'(open_sum) / real'(cycles), hrm_tb_base_pkg::POOL - hrm_tb_base_pkg::POOL / 8);
+    end else if (ring_wait[0] >= 0.25 || ring_wait[1] >= 0.25) begin
+      limit = $sformatf("the transmit scheduler, whose ring waits for a pick or a command slot in %0.0f%% of the cycles at A and %0.0f%% at B",
+                        100.0 * ring_wait[0], 100.0 * ring_wait[1]);
+    end else if (tmr_wait[0] >= 0.25 || tmr_wait[1] >= 0.25) begin
+      limit = $sformatf("the timer manager, whose command port waits in %0.0f%% of the cycles at A and %0.0f%% at B",
+                        100.0 * tmr_wait[0], 100.0 * tmr_wait[1]);
     end else if (axi[0].max_bursts >= hrm_tb_base_pkg::READ_BURSTS ||
                  axi[1].max_bursts >= hrm_tb_base_pkg::READ_BURSTS) begin
       limit = $sformatf("the host reads, %0d bursts outstanding over a read latency of %0d to %0d cycles",
                         hrm_tb_base_pkg::READ_BURSTS, axi[0].lat_min, axi[0].lat_max);
     end else begin
-      limit = $sformatf({"none seen at the ports (links, header rate, acknowledgment path, pool, host reads), %0.0f ",
+      limit = $sformatf({"none seen at the ports (links, header rate, acknowledgment path, pool, transmit scheduler, timer manager, host reads), %0.0f ",
                          "transactions open on average, read latency %0d to %0d cycles, %0d read bursts at most, ",
                          "completion %0.0f cycles after the ACK"},
                         cycles > 0 ? real'(open_sum) / real'(cycles) : 0.0, axi[0].lat_min, axi[0].lat_max,
@@ -190,6 +210,10 @@ class hrm_tb_perf extends hrm_tb_env;
              total);
     $display("MEASURED links A to B %0.1f%% and B to A %0.1f%% busy, %0.3f and %0.3f packets per cycle, limit: %s",
              100.0 * occupancy[0], 100.0 * occupancy[1], pkt_rate[0], pkt_rate[1], limit);
+    for (int unsigned e = 0; e < 2; e++) begin
+      $display("PROBE end %s", e == 0 ? "A" : "B");
+      hrm_tb_probe::tx_report(e, probe0[e], net[e].pkts_sent - pkts0[e], cycles);
+    end
     if (model.cpl_count[0] < total * 9 / 10) return;
     wait_done();
     quiesce();

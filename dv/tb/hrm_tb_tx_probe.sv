@@ -261,6 +261,28 @@ module hrm_tb_tx_probe
       if (u_dut.u_desc_store.lk_rd_valid_i[1] && u_dut.u_desc_store.lk_rd_ready_o[1]) begin
         probe_t::count(END, TXW_DS_LK_RD_ACK);
       end
+      if (u_dut.u_desc_store.lk_we) probe_t::count(END, TXW_LINK_WR);
+      if (u_dut.u_desc_store.rl_rd_valid_i) probe_t::count(END, TXW_LINK_RD_RELEASE);
+      probe_t::add(END, TXW_STATIC_RD, $countones(u_dut.u_desc_store.st_rd_valid_i & u_dut.u_desc_store.st_rd_ready_o));
+    end
+  end
+
+  // ===========================================================================
+  // Timer commands and slot-list writes
+  // ===========================================================================
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      probe_t::add(END, TXW_TMR_CMD, $countones(u_dut.u_timer_mgr.tmr_valid_i & u_dut.u_timer_mgr.tmr_ready_o));
+      probe_t::add(END, TXW_REF_MSG, $countones(u_dut.u_timer_mgr.ref_valid_i & u_dut.u_timer_mgr.ref_ready_o));
+      if (u_dut.u_timer_mgr.u_wheel.move_start) probe_t::count(END, TXW_TMR_MOVE);
+      if (u_dut.u_timer_mgr.u_wheel.iss_op != hrm_timer_mgr_pkg::OP_NONE) probe_t::count(END, TXW_TMR_ISSUE);
+      if (!(u_dut.u_timer_mgr.u_wheel.iss_op inside {hrm_timer_mgr_pkg::OP_NONE, hrm_timer_mgr_pkg::OP_CMD})) begin
+        probe_t::count(END, TXW_TMR_WHEEL);
+      end
+      if ((u_dut.u_timer_mgr.tmr_valid_i & ~u_dut.u_timer_mgr.tmr_ready_o) != '0) probe_t::count(END, TXW_TMR_CMD_WAIT);
+      if (u_dut.u_timer_mgr.u_wheel.u_links.next_we_i) probe_t::count(END, TXW_TMR_NEXT_WR);
+      if (u_dut.u_timer_mgr.u_wheel.u_links.prev_we_i) probe_t::count(END, TXW_TMR_PREV_WR);
     end
   end
 
