@@ -289,6 +289,7 @@ module tb;
   // Coverage of interesting events
   int cov_blocked, cov_pacer, cov_req_closed_data, cov_ack_req, cov_lock_wait;
   int cov_pdata_past_push, cov_walks, cov_stale_walk, cov_behind_walk;
+  int cov_rate_requeue, cov_rate_wake;
 
   function automatic int cwnd_lim(int c, int cw);
     int pk;
@@ -848,6 +849,33 @@ module tb;
     rs_seen[c]++;
     if (rs_w[c] != WIN_REQ) pace_note(c);
   endtask
+
+  // ===========================================================================
+  // Rate-update results met during a pick, and wakes of marked connections
+  // ===========================================================================
+
+  // A pick that would park its connection requeues it when a result came
+  // during the pick, and the wake path moves a blocked connection to the ring
+  for (genvar p = 0; p < 16; p++) begin : g_rate_cov
+    always @(posedge clk) begin
+      if (rst_n && dut.g_pick[p].u_pick.wr_valid_o && dut.g_pick[p].u_pick.wr_ready_i &&
+          dut.g_pick[p].u_pick.rate_new_q && !dut.g_pick[p].u_pick.yield_q &&
+          !dut.g_pick[p].u_pick.rs_pick_q && !dut.g_pick[p].u_pick.any_cand &&
+          !dut.g_pick[p].u_pick.u_end.rs_other && dut.g_pick[p].u_pick.open_q &&
+          !(dut.g_pick[p].u_pick.paced_q && dut.g_pick[p].u_pick.sent_data_q) &&
+          !dut.g_pick[p].u_pick.data_held && dut.g_pick[p].u_pick.u_end.more_work) begin
+        cov_rate_requeue++;
+        if (ctx_wr_data.sched != SCH_RING) begin
+          fail($sformatf("pick %0d parked its connection in %s after a rate result", p,
+                         ctx_wr_data.sched.name()));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_rue.wr_valid_o && dut.u_rue.wr_ready_i && dut.u_rue.wake) cov_rate_wake++;
+  end
 
   // ===========================================================================
   // Scheduler state checks on the store's LOCK hook
@@ -1544,11 +1572,13 @@ module tb;
              cov_stale_walk, cov_behind_walk);
     $display("ring order: %0d pops checked, %0d wakes during a round", ring_pops_checked,
              ring_wakes_mid_round);
+    $display("rate results during a pick that would park %0d, blocked connections woken %0d",
+             cov_rate_requeue, cov_rate_wake);
     if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm_probe == 0 ||
         n_arm == n_arm_probe ||
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 8 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
-        n_label == 0) begin
+        n_label == 0 || cov_rate_requeue == 0 || cov_rate_wake == 0) begin
       fail("a scenario was not reached");
     end
     if (u_ctx.errors != 0) fail("context model reported errors");
