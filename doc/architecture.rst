@@ -262,13 +262,18 @@ A pick locks the connection in ``tx_ctx``, reads its scheduler parameters and
 its pace word, checks each window, cwnd and the pacing time, assigns PSNs for up
 to its weight in packets, pops the pending queue, appends to the outstanding
 list of the packet's window, takes the send reference and issues one
-``tx_cmd_t`` per packet. A pick starts only with a slot of the scheduler's
-command queue reserved for its next packet, so it never holds its lock while
-the formatter is busy. The queue has eight slots, so at most eight picks wait
-for their first packet at once, and when the formatter is the limit the
-weights still share the port. After four packets, or when no slot is free, it writes
-the context back and locks the connection again with what is left of its
-weight, so that the acknowledgment processor never waits for a whole weight.
+``tx_cmd_t`` per packet. The PSN write, the pending-queue pop, the list append
+and the reference are one job of a shared job unit, and the command goes to the
+command queue as soon as its job is done, so the formatter never sees a packet
+whose send reference is not yet taken. A pick starts only with a slot of the
+scheduler's command queue reserved for its next packet, so it never holds its
+lock while the formatter is busy. The queue has eight slots, so at most eight
+picks wait for their first packet at once, and when the formatter is the limit
+the weights still share the port. A slot taken for a next packet that does not
+come goes back as soon as the pick has no candidate left. After four packets,
+or when no slot is free, it writes the context back and locks the connection
+again with what is left of its weight, so that the acknowledgment processor
+never waits for a whole weight.
 
 Each window is checked on its own, so a closed window holds back only its own
 packets. A connection is parked in SCH_BLOCKED only when no pending queue has a
@@ -422,6 +427,18 @@ one of its own connection. SETUP writes the state but gives no result. The
 result goes to the scheduler's parameter RAM in two cycles and wakes the
 connection when it is blocked on cwnd.
 
+The scheduler takes one result per cycle. It keeps one mark per connection in
+a RAM of NUM_CONN bits, which every scheduler write-back that parks the
+connection in SCH_BLOCKED sets, and which the wake path's own write-back and
+SETUP clear. The mark is looked up with the parameter write, and a result for
+an unmarked connection costs no ``tx_ctx`` access. A marked connection is
+locked and moved to the ring if it is still blocked and open. A pick that holds
+the connection when its result arrives may have read the old parameters, so it
+requeues the connection on the ring instead of parking it. Units other than the
+scheduler only move a connection out of SCH_BLOCKED, which leaves a stale mark
+and costs one LOCK at the next result. Before SETUP a parked connection has no
+pending packets, so the cleared mark loses no wake.
+
 4 State and RAMs
 ================
 
@@ -463,7 +480,9 @@ because the acknowledgment processor keeps them in a flop vector of POOL bits.
 The link RAM holds each descriptor's next
 pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
 returns the kind of the next descriptor with every link read, so a list pop
-learns the new head's kind without a second read. A read accepted after a write
+learns the new head's kind without a second read. The link and kind RAMs are
+kept in three copies, written together, so that the scheduler, the
+acknowledgment processor and its release walk each read one of their own. A read accepted after a write
 to the same index returns the written value.
 
 4.3 RAM sizes
@@ -485,10 +504,11 @@ out at reduced sizes.
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Descriptor PSN, time, | 4,096 x 60        | 245,760         | 1,024 x 60        | 61,440         |
-| kind                  |                   |                 |                   |                |
+| Descriptor PSN, time, | 4,096 x 64        | 262,144         | 1,024 x 64        | 65,536         |
+| kind (3 copies)       |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Descriptor link       | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
+| Descriptor link (3    | 4,096 x 36        | 147,456         | 1,024 x 30        | 30,720         |
+| copies)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Completion order, per | 16,384 x 25       | 409,600         | 1,024 x 21        | 21,504         |
 | connection            |                   |                 |                   |                |
@@ -507,6 +527,9 @@ out at reduced sizes.
 |                       | 104               |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Scheduler flow labels | 16,384 x 20       | 327,680         | 1,024 x 20        | 20,480         |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Scheduler blocked     | 16,384 x 1        | 16,384          | 1,024 x 1         | 1,024          |
+| marks                 |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Scheduler ring and    | 16,384 x 14       | 229,376         | 1,024 x 10        | 10,240         |
 | pacer links           |                   |                 |                   |                |
@@ -534,7 +557,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 51.1 Mbit |                   | about 3.7 Mbit |
+| Total                 |                   | about 51.3 Mbit |                   | about 3.7 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -1289,68 +1312,104 @@ result does not depend on how many descriptors the ACK releases.
 
 The transmit path sends one data packet every two cycles with short payloads
 on random connections, or packets back to back at the line rate where a packet
-takes longer than two cycles on the wire.
-Every packet then passes the shared ports below. The counts are per packet of
-a short push whose pick sends it alone and whose ACK acknowledges it alone,
-which is the worst case, at 0.5 packets per cycle on one end.
+takes longer than two cycles on the wire. Every packet then passes the shared
+ports below. The counts are per packet of a short push whose pick sends it
+alone and whose ACK acknowledges it alone, which is the worst case, at 0.5
+packets per cycle on one end. The last column gives the uses per packet at A
+that the transmit probe of the testbench counted in ``perf_txrate_large`` with
+zero-length pushes at 0.509 packets per cycle
+(``make build/test/top_perf_txrate_large.log``). There a pick sent about 1.5
+packets and an ACK acknowledged about two.
 
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Port                       | Capacity per cycle         | Uses per packet               | Per cycle     |
-+============================+============================+===============================+===============+
-| Free list, initiator       | 1 fetch                    | 1                             | 0.5 of 1      |
-| offers                     |                            |                               |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| tx_ctx grants              | 1 per bank, 2 in all       | Intake LOCK 1, pick LOCK 1,   | 1.5 of 2      |
-|                            |                            | ACK job LOCK 1                |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Reference messages         | 1 per bank, 4 in all       | Send take 1, send drop 1,     | 2 of 4        |
-|                            |                            | list drop 1, transaction drop |               |
-|                            |                            | 1                             |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Descriptor static RAM,     | 1                          | Formatter 1, completion       | 1 of 1        |
-| reads                      |                            | record 1                      |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Descriptor link RAM,       | 1 (both copies take it)    | Pending-queue append 1 when   | At most 1 of  |
-| writes                     |                            | the queue is not empty,       | 1             |
-|                            |                            | outstanding-list append 1     |               |
-|                            |                            | when the list is not empty    |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Descriptor link RAM,       | 1                          | Pending-queue pop 1 when the  | At most 1 of  |
-| shared copy, reads         |                            | queue holds more than one,    | 1 with BACKs  |
-|                            |                            | loss search at most 1, bitmap |               |
-|                            |                            | walk 1 per EACK that passes   |               |
-|                            |                            | the descriptor                |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Descriptor link RAM,       | 1                          | Outstanding-list pop 1 at     | 0.5 of 1      |
-| release copy, reads        |                            | release                       |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Timer wheel issue slot     | 1 command or wheel step    | Retransmission timer arm at a | 1 of 1, 1.5   |
-|                            |                            | send from idle 1, re-arm or   | when every    |
-|                            |                            | cancel at the ACK 1 (2 for a  | re-arm moves  |
-|                            |                            | move)                         |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
-| Timer slot lists (next and | 1 write each               | Insert: next 1, prev 1.       | As the issue  |
-| prev RAMs)                 |                            | Cancel: next 1, prev 1. Move: | slot          |
-|                            |                            | next 2, prev 2 over two       |               |
-|                            |                            | cycles. Re-arm in the same    |               |
-|                            |                            | slot: none                    |               |
-+----------------------------+----------------------------+-------------------------------+---------------+
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Port                 | Capacity per   | Uses per packet                | Per cycle   | Measured per     |
+|                      | cycle          |                                |             | packet           |
++======================+================+================================+=============+==================+
+| Free list, initiator | 1 fetch        | 1                              | 0.5 of 1    | 1.05             |
+| offers               |                |                                |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| tx_ctx grants        | 1 per bank, 2  | Intake LOCK 1, pick LOCK at    | 1.5 of 2    | 2.32 (intake     |
+|                      | in all         | most 1, ACK job LOCK 1, wake   |             | 1.05, picks      |
+|                      |                | LOCK only for a marked         |             | 0.69, ACK jobs   |
+|                      |                | connection                     |             | 0.58)            |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Scheduler tx_ctx     | 1 request      | Pick LOCK at most 1, wake LOCK | 0.5 of 1    | 0.69             |
+| client               |                | only for a marked connection   |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Rate-update results  | 1              | 1 per ACK                      | 0.5 of 1    | 0.54             |
+| into the scheduler   |                |                                |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Reference messages   | 1 per bank, 4  | Send take 1, send drop 1, list | 2 of 4      | 3.60             |
+|                      | in all         | drop 1, transaction drop 1     |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Descriptor static    | 1              | Formatter 1, completion record | 1 of 1      | 1.00             |
+| RAM, reads           |                | 1                              |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Descriptor link RAM, | 1 (every copy  | Pending-queue append 1 when    | At most 1   | 0.99             |
+| writes               | takes it)      | the queue is not empty,        | of 1        |                  |
+|                      |                | outstanding-list append 1 when |             |                  |
+|                      |                | the list is not empty          |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Descriptor link RAM, | 1              | Pending-queue pop 1 when the   | 0.5 of 1    | 0.38             |
+| scheduler copy,      |                | queue holds more than one,     |             |                  |
+| reads                |                | resend-walk step 1 per         |             |                  |
+|                      |                | descriptor resent or passed    |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Descriptor link RAM, | 1              | Loss search at most 1, bitmap  | 0.5 of 1    | 0                |
+| acknowledgment copy, |                | walk 1 per EACK that passes    | with BACKs  |                  |
+| reads                |                | the descriptor                 |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Descriptor link RAM, | 1              | Outstanding-list pop 1 at      | 0.5 of 1    | 0.80             |
+| release copy, reads  |                | release                        |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Timer wheel issue    | 1 command or   | Retransmission timer arm at a  | 1 of 1      | 1.16 (0.94       |
+| slot                 | wheel step     | send from idle 1, cancel at    |             | commands and     |
+|                      |                | the ACK 1, a re-arm that moves |             | wheel steps,     |
+|                      |                | 2                              |             | 0.22 second      |
+|                      |                |                                |             | cycles of moves) |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Timer slot lists,    | 1              | Insert 1, unlink behind the    | 1 of 1      | 1.02             |
+| next RAM, writes     |                | head 1, move 2 over two cycles |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
+| Timer slot lists,    | 1              | Insert into a list that is not | 1 of 1      | 0.85             |
+| prev RAM, writes     |                | empty 1, unlink of an entry    |             |                  |
+|                      |                | with a successor 1, move 2     |             |                  |
+|                      |                | over two cycles                |             |                  |
++----------------------+----------------+--------------------------------+-------------+------------------+
 
-Two of these were changed to meet the rate. The reference state is kept in four
-banks, because four messages per packet filled the two banks it had. The free
-list keeps two initiator offers and refills one in the cycle it is taken,
-because one offer gave a descriptor every third cycle.
+The rate was held at 0.368 packets per cycle by the scheduler's wake of
+connections blocked on cwnd. It read ``tx_ctx`` for every rate-update result to
+find whether the connection was blocked, through the scheduler's one client
+port, which the sixteen picks share. The results waited at the scheduler in 68%
+of the cycles, and the rate-update engine refused events in 66%. The ACK jobs
+then found no room for their events and gave their locks up to lock again
+later, 3.7 LOCKs per ACK, so ``tx_ctx`` took 4.1 grants per packet, more than
+the store can give at 0.5 packets per cycle. The mark RAM of section 3.5
+removed the READs, and the rate rose to 0.487. The rest came from the command
+slots, which a picked packet kept until its pick chose the next packet or
+ended. A packet now leaves when its job is done, and a slot taken for a packet
+that does not come goes back at once, which gives 0.509.
 
-The static RAM, the link RAM and the timer wheel are not split. The static
-RAM's read port is full at the rate, because the formatter and the completion
-path each read every descriptor once. The link RAM's write port and its shared
-read port reach their whole capacity in the worst case, and the
-shared reads pass it when EACKs restart the bitmap walk on every packet. The
-wheel's issue slot is full when every packet is sent from idle and every ACK
-re-arms or cancels, and it is passed when the re-arms move. A re-arm moves only
-when the new expiry lies in another slot of its level. Since every write of a
-move goes to a RAM of its own in its own cycle, no RAM port is passed within a
-command, but wheel work then waits behind commands (section 8).
+Four of the ports were changed to meet the rate. The reference state is kept
+in four banks, because four messages per packet filled the two banks it had.
+The free list keeps two initiator offers and refills one in the cycle it is
+taken, because one offer gave a descriptor every third cycle. The rate-update
+wake reads a mark RAM of its own in place of ``tx_ctx``. The link RAM has a copy
+for each reader, so the scheduler's pops and resend walks never share a read
+port with the acknowledgment processor's walks.
+
+The static RAM and the timer wheel are not split. The static RAM's read port is
+full at the rate, because the formatter and the completion path each read
+every descriptor once. The link RAM's write port is full in the worst case,
+and the acknowledgment processor's copy is passed when EACKs restart the bitmap
+walk on every packet, which then slows only that processor's walks. Each issue
+slot of the timer wheel writes at most one row of the next RAM and one of the
+prev RAM, and a move takes two issue slots, so the slot lists never pass their
+ports. The issue slot itself is full at two commands per packet, and wheel
+work then waits behind commands (section 8). In ``perf_tput256_large`` the
+slot was busy in about 83% of the cycles at A, timer commands waited in 41% of
+them, and the ACK jobs, finding the timer queue full, took 1.7 LOCKs per ACK.
+That case names the timer manager as its limit.
 
 9.4 Other budgets
 -----------------
@@ -1479,8 +1538,8 @@ writer, which is never stalled. The time RAM is written by the formatter and
 read by the acknowledgment processor, and the ack RAM is private to the
 acknowledgment processor. The link RAM has four writers (both transaction
 layers, scheduler, acknowledgment processor) and two readers (scheduler and
-acknowledgment processor), and each link read also returns the kind of the
-descriptor it points to.
+acknowledgment processor) that never wait, each on a copy of its own, and each
+link read also returns the kind of the descriptor it points to.
 
 11.4 Scheduler, formatter and acknowledgment loop
 -------------------------------------------------

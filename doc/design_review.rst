@@ -312,13 +312,13 @@ named without a mark passes. The findings are listed below.
 |       | up.                         |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-23 | Pushes and pulls of 256     | Medium   | The free list refills the   | perf_txrate_large and    |
-|       | bytes on 1,024 connections. |          | initiator offers every      | perf_txrate_small (fail, |
-|       | The transmit path sends     |          | cycle, the reference state  | listed as known issues), |
-|       | 0.08 packets per cycle with |          | has four banks, the intake  | perf_tput256_large,      |
-|       | its link 13% busy, where    |          | keeps eight LOCKs in        | perf_tput256_small,      |
-|       | the pool is sized for 0.37. |          | flight, tx_ctx has sixteen  | perf_tput_large,         |
-|       | The host memory answers in  |          | lock slots per bank and the | perf_tput_small          |
-|       | 20 to 60 cycles, so 64      |          | scheduler sixteen picks.    |                          |
+|       | bytes on 1,024 connections. |          | initiator offers every      | perf_txrate_small (fail  |
+|       | The transmit path sends     |          | cycle, the reference state  | with 64-byte pushes,     |
+|       | 0.08 packets per cycle with |          | has four banks, the intake  | listed as known issues), |
+|       | its link 13% busy, where    |          | keeps eight LOCKs in        | perf_tput256_large,      |
+|       | the pool is sized for 0.37. |          | flight, tx_ctx has sixteen  | perf_tput256_small,      |
+|       | The host memory answers in  |          | lock slots per bank and the | perf_tput_large,         |
+|       | 20 to 60 cycles, so 64      |          | scheduler sixteen picks.    | perf_tput_small          |
 |       | outstanding bursts never    |          | READ_BURSTS (200 large, 50  |                          |
 |       | limit, but at 1 us they cap |          | small) covers 1 us at the   |                          |
 |       | 256-byte traffic near 130   |          | line rate with 256-byte     |                          |
@@ -357,17 +357,25 @@ named without a mark passes. The findings are listed below.
 |       | for, waits for the walk.    |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-27 | BACKs at one every two      | High     | The architecture            | perf_txrate_large and    |
-|       | cycles each re-arm or       |          | description counts the uses | perf_txrate_small (fail, |
-|       | cancel the retransmission   |          | of every shared port per    | listed as known issues), |
-|       | timer, and a move in a      |          | packet at the transmit rate | timer_mgr unit test      |
-|       | doubly linked slot list     |          | (section 9.3). The release  |                          |
-|       | writes four rows. One       |          | walk reads its own copy of  |                          |
-|       | packet every two cycles     |          | the link RAM, and the       |                          |
-|       | also costs a pending-queue  |          | reference state moved to    |                          |
-|       | pop and an outstanding-list |          | four banks. The static RAM, |                          |
-|       | pop, the whole read port of |          | the link RAM and the timer  |                          |
-|       | the link RAM, with nothing  |          | wheel are not split, and    |                          |
-|       | left for the walks.         |          | their worst cases are       |                          |
+|       | cycles each re-arm or       |          | description counts the uses | perf_txrate_small (fail  |
+|       | cancel the retransmission   |          | of every shared port per    | with 64-byte pushes,     |
+|       | timer, and a move in a      |          | packet at the transmit      | listed as known issues), |
+|       | doubly linked slot list     |          | rate, with the counts       | perf_tput256_large,      |
+|       | writes four rows. One       |          | measured by the transmit    | timer_mgr unit test      |
+|       | packet every two cycles     |          | probe (section 9.3). The    |                          |
+|       | also costs a pending-queue  |          | scheduler, the              |                          |
+|       | pop and an outstanding-list |          | acknowledgment processor    |                          |
+|       | pop, the whole read port of |          | and its release walk each   |                          |
+|       | the link RAM, with nothing  |          | read a copy of the link RAM |                          |
+|       | left for the walks.         |          | of their own, and the       |                          |
+|       |                             |          | reference state moved to    |                          |
+|       |                             |          | four banks. A slot-list     |                          |
+|       |                             |          | write takes an issue slot   |                          |
+|       |                             |          | of the timer wheel, so the  |                          |
+|       |                             |          | lists never pass their      |                          |
+|       |                             |          | ports. The static RAM and   |                          |
+|       |                             |          | the wheel are not split,    |                          |
+|       |                             |          | and their worst cases are   |                          |
 |       |                             |          | stated there.               |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-28 | A peer resets while         | Medium   | Teardown and the retry      | teardown_busy,           |

@@ -823,10 +823,14 @@ perf_tput256 has no target. It prints the goodput, the share of each link in
 use and the packet rate, and names the first limit that applies: the line rate
 of a link that is 90% busy, the header rate at 0.45 packets per cycle, the
 acknowledgment path when a push completes more than 1,000 cycles after the ACK
-that acknowledged it, the descriptor pool when the open transactions average three quarters of the
-descriptors above the reserve, and the host reads when READ_BURSTS bursts
-were outstanding. Where none applies, the line says so and gives the open
-transactions, the read bursts and the time from ACK to completion.
+that acknowledged it, the descriptor pool when the open transactions average
+three quarters of the descriptors above the reserve, the transmit scheduler
+when connections wait on its ring for a pick or a command slot in a quarter of
+the cycles at either end, the timer manager when its command port waits in a
+quarter of the cycles at either end, and the host reads when READ_BURSTS
+bursts were outstanding. Where none applies, the line says so and gives the
+open transactions, the read bursts and the time from ACK to completion. The
+case also prints the transmit probe's counts of both ends.
 
 The header-rate packets are written onto B's receive port by the testbench,
 which never resends, so an admission refusal shows as a packet never
@@ -835,7 +839,18 @@ delivered. Since the target ULP holds its ready high, no refusal is allowed
 
 perf_rue observes the parameter-RAM write through one white-box probe, the
 write port of ``u_dut.u_tx_sched.u_prm`` (``we_i`` and ``waddr_i``), sampled in
-``tb.sv``. The probe gives the time only. REG_RUE_REPATH is 1 and both delay
+``tb.sv``. The probe gives the time only.
+
+The transmit probe (``hrm_tb_tx_probe``, placed beside each instance in
+``tb.sv``) reads the scheduler, the ``tx_ctx`` banks, the initiator's intake,
+the descriptor store and the timer manager by hierarchical names. Each cycle it
+counts, per pick and for the intake, the cycles spent waiting for a ``tx_ctx``
+bank grant (by reason: a lock held by another client, full lock slots, a
+release still draining, aged requests, or the arbitration), a command slot, a
+free-list offer and each descriptor-store port, and the uses of every shared
+port of architecture section 9.3. perf_txrate prints the counts of A per packet
+and per cycle after each figure, and perf_tput256 uses them to name its limit.
+The counts check nothing, and a netlist run leaves the probe out. REG_RUE_REPATH is 1 and both delay
 targets are 0, so every round is congested, and the case also checks that the
 flow label of A's data packets steps as the LFSR of section 6.5.
 
@@ -931,8 +946,9 @@ DR-25  late_acks                                   ACKs that move the base past 
 DR-26  refused_rto, cut_link                       No exempt packet sent again by an RTO, PULL_DATA
                                                    leaves during a walk, RSN order of ordered
                                                    resends.
-DR-27  perf_txrate_large, perf_txrate_small,       The shared ports at the transmit rate, and the
-       timer_mgr unit test                         four reference banks against the model.
+DR-27  perf_txrate_large, perf_txrate_small,       The shared ports at the transmit rate, as the
+       perf_tput256_large, timer_mgr unit test     transmit probe counts them, and the four
+                                                   reference banks against the model.
 DR-28  drain_teardown, drain_retry,                ``rx_tready_o`` low at most 64 cycles while a
        teardown_in_flight                          busy connection is released, resources
                                                    reclaimed.
