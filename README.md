@@ -116,18 +116,18 @@ throughput, transmit-rate and loss cases.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.531 / 0.569                    |
-| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.531 / 0.333                    |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 83 cycles worst                  |
-| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.756 / 0.569                    |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.756 / 0.333                    |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 51 cycles worst                  |
+| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 49 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
 | Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.2% unordered (1,114 losses), 100% ordered (1,118) |
 | Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.4% unordered, 92.3% ordered  |
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.9% unordered (1,028 losses), 100% ordered (1,030) |
 | Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 98.8% unordered, 95.4% ordered  |
-| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.368 / 0.340 (missed)           |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.509 / 0.341 (64-byte missed)   |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.086 (missed)           |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 286.5 / 123.1 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 242.4 / 123.6 Gb/s               |
 
 The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
 pushes from both ends until the links have dropped at least 1,000 packets in
@@ -191,14 +191,15 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| `perf_txrate_large` fails | 0.368 packets per cycle with zero-length pushes and 0.340 with 64-byte pushes, against 0.5, after two attempts (two free-list offers, four reference banks, eight intake locks, sixteen lock slots per `tx_ctx` bank and sixteen picks). The zero-length figure was 0.478 before the resend walks and the sixteen ACK jobs were merged, and the cause of the drop has not been found. With 64-byte pushes, 200 read bursts over 1 us of host-read latency allow about 0.36. |
+| `perf_txrate_large` fails | 0.341 packets per cycle with 64-byte pushes against 0.5, because 200 read bursts over 1 us of host-read latency allow about 0.36. Zero-length pushes meet the target at 0.509, with 0.009 of margin. |
 | `perf_txrate_small` fails | 0.086 packets per cycle with 64-byte pushes against the wire rate of 0.183, because 50 read bursts over 1 us allow about 0.09. READ_BURSTS is sized for 256-byte packets at the line rate (about 270 would be needed at 0.5 packets per cycle in the large build, 100 in the small). Zero-length pushes meet the wire rate. |
-| 256-byte goodput limit not found | `perf_tput256_large` reaches 286.5 Gb/s with its links 53% to 57% busy and names no limit, so the transmit path may still be the limit in the large build. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 242.4 Gb/s with its links 50% busy, and names the timer manager as its limit: timer commands wait in 41% of the cycles at A, and ACK jobs that find the timer queue full give their locks up, 1.7 LOCKs per ACK. The transmit path is idle most of the time there. The figure was 286.5 Gb/s before the transmit path met its rate, and 297.1 Gb/s with the rate-update wake fix alone. The requirement that the wire or the pool limit this case is not met in the large build. |
+| `lossy_mix_s1` fails | The link drops the second packet of each class, and since a picked packet leaves at the end of its job, B sends only one NACK_RESOURCE in this case (five before), so that class is never dropped from B. No other check of the case fails. At the commit before the command release the case passes, with the transmit rate at 0.487. |
 | `stats_count` fails | ST_RUE_EVT reads two more rate-update events than the ACKs received at each end since the resend walks were merged. No RTO or probe is counted in the case, and the extra events have not been traced. |
 | Ordered resends not merged by RSN | On an ordered connection the request and push-data walks hold each other's new packets, but the push-data walk is sent first rather than merged with the request walk by RSN, because the scheduler does not read the RSN of a descriptor. The target then answers the request resends that arrive out of RSN order with NACK_OOS. Interface section 6.4 states what is built. |
 | RTO re-armed before departure | When a connection's last resend walk ends, its RTO is armed from the pick of the last packet, not from its departure, which can be thousands of cycles later behind the transmit backlog. |
 | Transmit backlog | Up to about 27 packets of 4 KB are committed to the formatter (command slots, read credit and bursts), so a resend walk or a refused window waits up to about 5,000 cycles behind them. Interface section 10 gives the bound. |
-| Shared ports at capacity | The descriptor link RAM, the static RAM's read port and the timer wheel keep one port each. At the transmit target the static read port is full and the link RAM is at capacity in the worst case (architecture section 9.3). |
+| Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Unused mark ports | `hrm_ack_proc` keeps the descriptor-mark ports of the removed mark RAM, tied off at the top. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
 | File sizes | `hrm_ack_proc_walk.sv` (624 lines that are not blank or comments) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
