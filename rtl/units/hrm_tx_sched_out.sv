@@ -52,7 +52,8 @@ module hrm_tx_sched_out
 
   // A pick runs only with a slot of the command queue reserved for its next
   // packet, so it never holds its tx_ctx lock while the formatter is busy.
-  // Slots go to running picks first, then to a new pick.
+  // Slots go to running picks first, and a new pick starts in the same cycle
+  // when a second slot is free.
   logic [NUM_PICKS-1:0] slot_rr;
   logic [CQ_W-1:0] resv_q, cmdq_count, slot_rets;
   logic [CQ_W:0] slot_used;
@@ -72,7 +73,7 @@ module hrm_tx_sched_out
   assign slot_avail   = (slot_used < (CQ_W + 1)'(CMDQ_DEPTH));
   assign slot_give    = slot_avail && (slot_req_i != '0);
   assign slot_grant_o = slot_give ? slot_rr : '0;
-  assign start_ok_o   = slot_avail && (slot_req_i == '0);
+  assign start_ok_o   = (slot_used + (CQ_W + 1)'(slot_give)) < (CQ_W + 1)'(CMDQ_DEPTH);
 
   always_comb begin
     slot_rets = '0;
