@@ -269,8 +269,10 @@ whose send reference is not yet taken. A pick starts only with a slot of the
 scheduler's command queue reserved for its next packet, so it never holds its
 lock while the formatter is busy. The queue has eight slots, so at most eight
 picks wait for their first packet at once, and when the formatter is the limit
-the weights still share the port. A slot taken for a next packet that does not
-come goes back as soon as the pick has no candidate left. After four packets,
+the weights still share the port. Running picks are given slots first, and a
+new pick starts in the same cycle when a second slot is free. A slot taken for
+a next packet that does not come goes back as soon as the pick has no candidate
+left. After four packets,
 or when no slot is free, it writes the context back and locks the connection
 again with what is left of its weight, so that the acknowledgment processor
 never waits for a whole weight.
@@ -1317,40 +1319,40 @@ ports below. The counts are per packet of a short push whose pick sends it
 alone and whose ACK acknowledges it alone, which is the worst case, at 0.5
 packets per cycle on one end. The last column gives the uses per packet at A
 that the transmit probe of the testbench counted in ``perf_txrate_large`` with
-zero-length pushes at 0.509 packets per cycle
-(``make build/test/top_perf_txrate_large.log``). There a pick sent about 1.5
+zero-length pushes at 0.512 packets per cycle
+(``make build/test/top_perf_txrate_large.log``). There a pick sent about 1.3
 packets and an ACK acknowledged about two.
 
 +----------------------+----------------+--------------------------------+-------------+------------------+
 | Port                 | Capacity per   | Uses per packet                | Per cycle   | Measured per     |
 |                      | cycle          |                                |             | packet           |
 +======================+================+================================+=============+==================+
-| Free list, initiator | 1 fetch        | 1                              | 0.5 of 1    | 1.05             |
+| Free list, initiator | 1 fetch        | 1                              | 0.5 of 1    | 1.00             |
 | offers               |                |                                |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| tx_ctx grants        | 1 per bank, 2  | Intake LOCK 1, pick LOCK at    | 1.5 of 2    | 2.32 (intake     |
-|                      | in all         | most 1, ACK job LOCK 1, wake   |             | 1.05, picks      |
-|                      |                | LOCK only for a marked         |             | 0.69, ACK jobs   |
-|                      |                | connection                     |             | 0.58)            |
+| tx_ctx grants        | 1 per bank, 2  | Intake LOCK 1, pick LOCK at    | 1.5 of 2    | 2.35 (intake     |
+|                      | in all         | most 1, ACK job LOCK 1, wake   |             | 1.00, picks      |
+|                      |                | LOCK only for a marked         |             | 0.79, ACK jobs   |
+|                      |                | connection                     |             | 0.57)            |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Scheduler tx_ctx     | 1 request      | Pick LOCK at most 1, wake LOCK | 0.5 of 1    | 0.69             |
+| Scheduler tx_ctx     | 1 request      | Pick LOCK at most 1, wake LOCK | 0.5 of 1    | 0.79             |
 | client               |                | only for a marked connection   |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Rate-update results  | 1              | 1 per ACK                      | 0.5 of 1    | 0.54             |
+| Rate-update results  | 1              | 1 per ACK                      | 0.5 of 1    | 0.53             |
 | into the scheduler   |                |                                |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Reference messages   | 1 per bank, 4  | Send take 1, send drop 1, list | 2 of 4      | 3.60             |
+| Reference messages   | 1 per bank, 4  | Send take 1, send drop 1, list | 2 of 4      | 3.62             |
 |                      | in all         | drop 1, transaction drop 1     |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
 | Descriptor static    | 1              | Formatter 1, completion record | 1 of 1      | 1.00             |
 | RAM, reads           |                | 1                              |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Descriptor link RAM, | 1 (every copy  | Pending-queue append 1 when    | At most 1   | 0.99             |
+| Descriptor link RAM, | 1 (every copy  | Pending-queue append 1 when    | At most 1   | 0.85             |
 | writes               | takes it)      | the queue is not empty,        | of 1        |                  |
 |                      |                | outstanding-list append 1 when |             |                  |
 |                      |                | the list is not empty          |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Descriptor link RAM, | 1              | Pending-queue pop 1 when the   | 0.5 of 1    | 0.38             |
+| Descriptor link RAM, | 1              | Pending-queue pop 1 when the   | 0.5 of 1    | 0.25             |
 | scheduler copy,      |                | queue holds more than one,     |             |                  |
 | reads                |                | resend-walk step 1 per         |             |                  |
 |                      |                | descriptor resent or passed    |             |                  |
@@ -1359,19 +1361,19 @@ packets and an ACK acknowledged about two.
 | acknowledgment copy, |                | walk 1 per EACK that passes    | with BACKs  |                  |
 | reads                |                | the descriptor                 |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Descriptor link RAM, | 1              | Outstanding-list pop 1 at      | 0.5 of 1    | 0.80             |
+| Descriptor link RAM, | 1              | Outstanding-list pop 1 at      | 0.5 of 1    | 0.81             |
 | release copy, reads  |                | release                        |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer wheel issue    | 1 command or   | Retransmission timer arm at a  | 1 of 1      | 1.16 (0.94       |
+| Timer wheel issue    | 1 command or   | Retransmission timer arm at a  | 1 of 1      | 1.14 (0.92       |
 | slot                 | wheel step     | send from idle 1, cancel at    |             | commands and     |
 |                      |                | the ACK 1, a re-arm that moves |             | wheel steps,     |
 |                      |                | 2                              |             | 0.22 second      |
 |                      |                |                                |             | cycles of moves) |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer slot lists,    | 1              | Insert 1, unlink behind the    | 1 of 1      | 1.02             |
+| Timer slot lists,    | 1              | Insert 1, unlink behind the    | 1 of 1      | 0.98             |
 | next RAM, writes     |                | head 1, move 2 over two cycles |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer slot lists,    | 1              | Insert into a list that is not | 1 of 1      | 0.85             |
+| Timer slot lists,    | 1              | Insert into a list that is not | 1 of 1      | 0.82             |
 | prev RAM, writes     |                | empty 1, unlink of an entry    |             |                  |
 |                      |                | with a successor 1, move 2     |             |                  |
 |                      |                | over two cycles                |             |                  |
@@ -1388,7 +1390,10 @@ the store can give at 0.5 packets per cycle. The mark RAM of section 3.5
 removed the READs, and the rate rose to 0.487. The rest came from the command
 slots, which a picked packet kept until its pick chose the next packet or
 ended. A packet now leaves when its job is done, and a slot taken for a packet
-that does not come goes back at once, which gives 0.509.
+that does not come goes back at once, which gave 0.509. A new pick may also
+start in the cycle a running pick is given a slot, which gives 0.512. The
+intake, at one LOCK per push on the lowest-priority client of ``tx_ctx``, then
+supplies connections no faster than they leave, and is the next limit.
 
 Four of the ports were changed to meet the rate. The reference state is kept
 in four banks, because four messages per packet filled the two banks it had.
