@@ -1412,8 +1412,8 @@ slot of the timer wheel writes at most one row of the next RAM and one of the
 prev RAM, and a move takes two issue slots, so the slot lists never pass their
 ports. The issue slot itself is full at two commands per packet, and wheel
 work then waits behind commands (section 8). In ``perf_tput256_large`` the
-slot was busy in about 83% of the cycles at A, timer commands waited in 41% of
-them, and the ACK jobs, finding the timer queue full, took 1.7 LOCKs per ACK.
+slot was busy in about 89% of the cycles at A, timer commands waited in 45% of
+them, and the ACK jobs, finding the timer queue full, took 1.9 LOCKs per ACK.
 That case names the timer manager as its limit.
 
 9.4 Other budgets

@@ -127,7 +127,7 @@ throughput, transmit-rate and loss cases.
 | Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 98.8% unordered, 95.4% ordered  |
 | Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.512 / 0.341 (64-byte missed)   |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.086 (missed)           |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 242.4 / 123.6 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 268.8 / 123.6 Gb/s               |
 
 The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
 pushes from both ends until the links have dropped at least 1,000 packets in
@@ -193,7 +193,7 @@ items below are open.
 |------|--------|
 | `perf_txrate_large` fails | 0.341 packets per cycle with 64-byte pushes against 0.5, because 200 read bursts over 1 us of host-read latency allow about 0.36. Zero-length pushes meet the target at 0.512 at seed 1 and 0.514 at seed 2. |
 | `perf_txrate_small` fails | 0.086 packets per cycle with 64-byte pushes against the wire rate of 0.183, because 50 read bursts over 1 us allow about 0.09. READ_BURSTS is sized for 256-byte packets at the line rate (about 270 would be needed at 0.5 packets per cycle in the large build, 100 in the small). Zero-length pushes meet the wire rate. |
-| 256-byte goodput held by the timer | `perf_tput256_large` reaches 242.4 Gb/s with its links 50% busy, and names the timer manager as its limit: timer commands wait in 41% of the cycles at A, and ACK jobs that find the timer queue full give their locks up, 1.7 LOCKs per ACK. The transmit path is idle most of the time there. The figure was 286.5 Gb/s before the transmit path met its rate, and 297.1 Gb/s with the rate-update wake fix alone. The requirement that the wire or the pool limit this case is not met in the large build. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 268.8 Gb/s with its links 53% to 56% busy, and names the timer manager as its limit: timer commands wait in 45% of the cycles at A, and ACK jobs that find the timer queue full give their locks up, 1.9 LOCKs per ACK. The transmit path is idle most of the time there. The figure was 286.5 Gb/s before the transmit path met its rate, and 297.1 Gb/s with the rate-update wake fix alone. The requirement that the wire or the pool limit this case is not met in the large build. |
 | `stats_count` fails | ST_RUE_EVT reads two more rate-update events than the ACKs received at each end since the resend walks were merged. No RTO or probe is counted in the case, and the extra events have not been traced. |
 | Ordered resends not merged by RSN | On an ordered connection the request and push-data walks hold each other's new packets, but the push-data walk is sent first rather than merged with the request walk by RSN, because the scheduler does not read the RSN of a descriptor. The target then answers the request resends that arrive out of RSN order with NACK_OOS. Interface section 6.4 states what is built. |
 | RTO re-armed before departure | When a connection's last resend walk ends, its RTO is armed from the pick of the last packet, not from its departure, which can be thousands of cycles later behind the transmit backlog. |
