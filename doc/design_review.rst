@@ -311,14 +311,14 @@ named without a mark passes. The findings are listed below.
 |       | bank conflict is never made |          |                             |                          |
 |       | up.                         |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
-| DR-23 | Pushes and pulls of 256     | Medium   | The free list refills the   | perf_txrate_large        |
-|       | bytes on 1,024 connections. |          | initiator offers every      | (fails, listed as a      |
-|       | The transmit path sends     |          | cycle, the reference state  | known issue),            |
-|       | 0.08 packets per cycle with |          | has four banks, the intake  | perf_txrate_small,       |
-|       | its link 13% busy, where    |          | keeps eight LOCKs in        | perf_tput256_large,      |
-|       | the pool is sized for 0.37. |          | flight, tx_ctx has sixteen  | perf_tput256_small,      |
-|       | The host memory answers in  |          | lock slots per bank and the | perf_tput_large,         |
-|       | 20 to 60 cycles, so 64      |          | scheduler sixteen picks.    | perf_tput_small          |
+| DR-23 | Pushes and pulls of 256     | Medium   | The free list refills the   | perf_txrate_large,       |
+|       | bytes on 1,024 connections. |          | initiator offers every      | perf_txrate_small,       |
+|       | The transmit path sends     |          | cycle, the reference state  | perf_tput256_large,      |
+|       | 0.08 packets per cycle with |          | has four banks, the intake  | perf_tput256_small,      |
+|       | its link 13% busy, where    |          | keeps eight LOCKs in        | perf_tput_large,         |
+|       | the pool is sized for 0.37. |          | flight, tx_ctx has sixteen  | perf_tput_small          |
+|       | The host memory answers in  |          | lock slots per bank and the |                          |
+|       | 20 to 60 cycles, so 64      |          | scheduler sixteen picks.    |                          |
 |       | outstanding bursts never    |          | READ_BURSTS (320 large, 128 |                          |
 |       | limit, but at 1 us they cap |          | small) covers 590 cycles at |                          |
 |       | 256-byte traffic near 130   |          | the wire rate of 64-byte    |                          |
@@ -356,18 +356,26 @@ named without a mark passes. The findings are listed below.
 |       | PULL_DATA the target waits  |          | other (sections 6.4, 9.1).  |                          |
 |       | for, waits for the walk.    |          |                             |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
-| DR-27 | BACKs at one every two      | High     | The architecture            | perf_txrate_large        |
-|       | cycles each re-arm or       |          | description counts the uses | (fails, listed as a      |
-|       | cancel the retransmission   |          | of every shared port per    | known issue),            |
-|       | timer, and a move in a      |          | packet at the transmit rate | perf_txrate_small,       |
-|       | doubly linked slot list     |          | (section 9.3). The release  | timer_mgr unit test      |
-|       | writes four rows. One       |          | walk reads its own copy of  |                          |
-|       | packet every two cycles     |          | the link RAM, and the       |                          |
-|       | also costs a pending-queue  |          | reference state moved to    |                          |
-|       | pop and an outstanding-list |          | four banks. The static RAM, |                          |
-|       | pop, the whole read port of |          | the link RAM and the timer  |                          |
-|       | the link RAM, with nothing  |          | wheel are not split, and    |                          |
-|       | left for the walks.         |          | their worst cases are       |                          |
+| DR-27 | BACKs at one every two      | High     | The architecture            | perf_txrate_large and    |
+|       | cycles each re-arm or       |          | description counts the uses | perf_txrate_small (fail  |
+|       | cancel the retransmission   |          | of every shared port per    | with 64-byte pushes,     |
+|       | timer, and a move in a      |          | packet at the transmit      | listed as known issues), |
+|       | doubly linked slot list     |          | rate, with the counts       | perf_tput256_large,      |
+|       | writes four rows. One       |          | measured by the transmit    | timer_mgr unit test      |
+|       | packet every two cycles     |          | probe (section 9.3). The    |                          |
+|       | also costs a pending-queue  |          | scheduler, the              |                          |
+|       | pop and an outstanding-list |          | acknowledgment processor    |                          |
+|       | pop, the whole read port of |          | and its release walk each   |                          |
+|       | the link RAM, with nothing  |          | read a copy of the link RAM |                          |
+|       | left for the walks.         |          | of their own, and the       |                          |
+|       |                             |          | reference state moved to    |                          |
+|       |                             |          | four banks. A slot-list     |                          |
+|       |                             |          | write takes an issue slot   |                          |
+|       |                             |          | of the timer wheel, so the  |                          |
+|       |                             |          | lists never pass their      |                          |
+|       |                             |          | ports. The static RAM and   |                          |
+|       |                             |          | the wheel are not split,    |                          |
+|       |                             |          | and their worst cases are   |                          |
 |       |                             |          | stated there.               |                          |
 +-------+-----------------------------+----------+-----------------------------+--------------------------+
 | DR-28 | A peer resets while         | Medium   | Teardown and the retry      | teardown_busy,           |
