@@ -350,6 +350,8 @@ package hrm_pkg;
     seq_t         resend_psn;    // PSN of resend_desc, una when it is the head
     logic         resend_cut;    // the walk ends at resend_end, not at the tail
     seq_t         resend_end;    // first PSN past the walk
+    seq_t         resend_rsn;    // RSN of resend_desc
+    logic         resend_rsn_ok; // resend_rsn was read for resend_desc
   } tx_win_t;
 
   // Sender state, one entry per connection in tx_ctx

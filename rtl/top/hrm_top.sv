@@ -206,12 +206,16 @@ module hrm_top
   desc_ack_t          ack_wr_data, ack_rsp_data;
   logic         [3:0] lk_wr_valid, lk_wr_ready;
   desc_t        [3:0] lk_wr_desc, lk_wr_next;
-  logic         [1:0] lk_rd_valid, lk_rd_ready, lk_rsp_valid;
+  logic         [1:0] lk_rd_valid, lk_rd_ready, lk_rd_self, lk_rsp_valid;
   desc_t        [1:0] lk_rd_desc, lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
+  seq_t         [1:0] lk_rsp_rsn;
   logic               rl_rd_valid, rl_rd_self, rl_rsp_valid;
   desc_t              rl_rd_desc, rl_rsp_next;
   desc_kind_e         rl_rsp_kind;
+
+  // The acknowledgment processor reads only links
+  assign lk_rd_self[1] = 1'b0;
 
   // Timers, free list and references
   logic     [4:0] tmr_valid, tmr_ready;
@@ -387,9 +391,11 @@ module hrm_top
     .lk_rd_valid_i    (lk_rd_valid),
     .lk_rd_ready_o    (lk_rd_ready),
     .lk_rd_desc_i     (lk_rd_desc),
+    .lk_rd_self_i     (lk_rd_self),
     .lk_rsp_valid_o   (lk_rsp_valid),
     .lk_rsp_next_o    (lk_rsp_next),
     .lk_rsp_kind_o    (lk_rsp_kind),
+    .lk_rsp_rsn_o     (lk_rsp_rsn),
     .rl_rd_valid_i    (rl_rd_valid),
     .rl_rd_desc_i     (rl_rd_desc),
     .rl_rd_self_i     (rl_rd_self),
@@ -580,9 +586,11 @@ module hrm_top
     .lk_rd_valid_o   (lk_rd_valid[0]),
     .lk_rd_ready_i   (lk_rd_ready[0]),
     .lk_rd_desc_o    (lk_rd_desc[0]),
+    .lk_rd_self_o    (lk_rd_self[0]),
     .lk_rsp_valid_i  (lk_rsp_valid[0]),
     .lk_rsp_next_i   (lk_rsp_next[0]),
     .lk_rsp_kind_i   (lk_rsp_kind[0]),
+    .lk_rsp_rsn_i    (lk_rsp_rsn[0]),
     .lk_wr_valid_o   (lk_wr_valid[2]),
     .lk_wr_ready_i   (lk_wr_ready[2]),
     .lk_wr_desc_o    (lk_wr_desc[2]),

@@ -305,6 +305,7 @@ module hrm_ack_proc_hold
           wb_ctx_o[e].win[w].resend      = 1'b1;
           wb_ctx_o[e].win[w].resend_cut  = 1'b0;
           wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
+          wb_ctx_o[e].win[w].resend_rsn_ok = 1'b0;
           wb_ctx_o[e].win[w].retx_valid  = 1'b1;
           wb_ctx_o[e].win[w].retx_hi     = ctx_q[e].win[w].next - seq_t'(1);
           resend_any                     = 1'b1;
@@ -312,7 +313,8 @@ module hrm_ack_proc_hold
           if (cursor_i[e][w]) begin
             wb_ctx_o[e].win[w].resend = ctx_q[e].win[w].out.valid;
             if (ctx_q[e].win[w].out.valid) begin
-              wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
+              wb_ctx_o[e].win[w].resend_desc   = ctx_q[e].win[w].out.head;
+              wb_ctx_o[e].win[w].resend_rsn_ok = 1'b0;
             end
           end
           // A cut walk ends once the base reaches its end

@@ -87,6 +87,7 @@ module hrm_ack_proc_upd
           if (ctx_i.win[w].out.valid) begin
             expiry_win_o[w].resend      = 1'b1;
             expiry_win_o[w].resend_desc = ctx_i.win[w].out.head;
+            expiry_win_o[w].resend_rsn_ok = 1'b0;
             expiry_win_o[w].resend_psn  = ctx_i.win[w].una;
             expiry_win_o[w].resend_cut  = 1'b0;
             expiry_win_o[w].retx_valid  = 1'b1;
@@ -111,6 +112,7 @@ module hrm_ack_proc_upd
         last = ctx_i.win[w].refused ? slots_i[w].psn : ctx_i.win[w].next;
         cursor_win_o[w].resend      = 1'b1;
         cursor_win_o[w].resend_desc = ctx_i.win[w].out.head;
+        cursor_win_o[w].resend_rsn_ok = 1'b0;
         cursor_win_o[w].resend_psn  = ctx_i.win[w].una;
         cursor_win_o[w].resend_cut  = ctx_i.win[w].refused;
         cursor_win_o[w].resend_end  = last;

@@ -51,13 +51,16 @@ module hrm_desc_store
     output logic       [3:0] lk_wr_ready_o,
     input  desc_t      [3:0] lk_wr_desc_i,
     input  desc_t      [3:0] lk_wr_next_i,
-    // readers 0 tx_sched, 1 ack_proc
+    // readers 0 tx_sched, 1 ack_proc. With self set the kind and RSN are
+    // those of the descriptor read.
     input  logic       [1:0] lk_rd_valid_i,
     output logic       [1:0] lk_rd_ready_o,
     input  desc_t      [1:0] lk_rd_desc_i,
+    input  logic       [1:0] lk_rd_self_i,
     output logic       [1:0] lk_rsp_valid_o,
     output desc_t      [1:0] lk_rsp_next_o,
     output desc_kind_e [1:0] lk_rsp_kind_o,   // kind of the next descriptor
+    output seq_t       [1:0] lk_rsp_rsn_o,    // RSN of the next descriptor
 
     // Release walk of ack_proc: a private copy of the links, always ready.
     // With self set the answer is the kind of the descriptor read.
@@ -252,24 +255,41 @@ module hrm_desc_store
       .rsp_data_o (lk_next)
   );
 
-  // Kind of the next descriptor: a second RAM read, addressed by the link
-  // RAM output and written with every static write
+  // Kind and RSN of the next descriptor: a second RAM read, addressed by the
+  // link RAM output and written with every static write
   logic [KIND_W-1:0] kind_rdata;
+  seq_t              rsn_rdata;
   logic [       1:0] lk_rsp_valid_q;
   logic [    AW-1:0] lk_next_q;
+  logic              lk_self_q;
+  logic [    AW-1:0] lk_self_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_self_q <= 1'b0;
+    end else begin
+      lk_self_q <= ((lk_rd_valid_i & lk_rd_ready_o & lk_rd_self_i) != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (lk_rd_valid_i[i] && lk_rd_ready_o[i]) lk_self_desc_q <= lk_rd_desc_i[i][AW-1:0];
+    end
+  end
 
   hrm_ram_1r1w #(
       .DEPTH(POOL),
-      .WIDTH(KIND_W)
+      .WIDTH(KIND_W + SEQ_W)
   ) u_kind (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (lk_next_valid != '0),
-      .raddr_i(lk_next),
-      .rdata_o(kind_rdata),
+      .raddr_i(lk_self_q ? lk_self_desc_q : lk_next),
+      .rdata_o({kind_rdata, rsn_rdata}),
       .we_i   (st_we),
       .waddr_i(st_waddr),
-      .wdata_i(st_wdata.kind)
+      .wdata_i({st_wdata.kind, st_wdata.rsn})
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,6 +312,7 @@ module hrm_desc_store
     for (int unsigned i = 0; i < 2; i++) begin
       lk_rsp_next_o[i] = desc_t'(lk_next_q);
       lk_rsp_kind_o[i] = desc_kind_e'(kind_rdata);
+      lk_rsp_rsn_o[i]  = rsn_rdata;
     end
   end
 

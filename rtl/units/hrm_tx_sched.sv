@@ -63,9 +63,11 @@ module hrm_tx_sched
     output logic       lk_rd_valid_o,
     input  logic       lk_rd_ready_i,
     output desc_t      lk_rd_desc_o,
+    output logic       lk_rd_self_o,
     input  logic       lk_rsp_valid_i,
     input  desc_t      lk_rsp_next_i,
     input  desc_kind_e lk_rsp_kind_i,
+    input  seq_t       lk_rsp_rsn_i,
     output logic       lk_wr_valid_o,
     input  logic       lk_wr_ready_i,
     output desc_t      lk_wr_desc_o,
@@ -185,7 +187,7 @@ module hrm_tx_sched
   logic [NUM_PICKS-1:0] pk_lock_valid, pk_lock_ready, pk_rsp_valid;
   logic [NUM_PICKS-1:0] pk_prm_valid;
   logic [NUM_PICKS-1:0] pk_job_valid, pk_job_ready, pk_job_psn_wr, pk_job_pop, pk_job_append;
-  logic [NUM_PICKS-1:0] pk_job_ref;
+  logic [NUM_PICKS-1:0] pk_job_ref, pk_job_self;
   desc_t [NUM_PICKS-1:0] pk_job_desc, pk_job_tail;
   desc_psn_t [NUM_PICKS-1:0] pk_job_psn;
   logic [NUM_PICKS-1:0] pk_job_done, pk_lk_rsp;
@@ -248,11 +250,13 @@ module hrm_tx_sched
         .job_pop_o     (pk_job_pop[p]),
         .job_append_o  (pk_job_append[p]),
         .job_ref_o     (pk_job_ref[p]),
+        .job_self_o    (pk_job_self[p]),
         .job_tail_o    (pk_job_tail[p]),
         .job_done_i    (pk_job_done[p]),
         .lk_rsp_valid_i(pk_lk_rsp[p]),
         .lk_rsp_next_i (lk_rsp_next_i),
         .lk_rsp_kind_i (lk_rsp_kind_i),
+        .lk_rsp_rsn_i  (lk_rsp_rsn_i),
         .cmd_valid_o   (pk_cmd_valid[p]),
         .cmd_ready_i   (pk_cmd_ready[p]),
         .cmd_o         (pk_cmd[p]),
@@ -553,12 +557,14 @@ module hrm_tx_sched
       .job_pop_i     (pk_job_pop),
       .job_append_i  (pk_job_append),
       .job_ref_i     (pk_job_ref),
+      .job_self_i    (pk_job_self),
       .job_tail_i    (pk_job_tail),
       .job_done_o    (pk_job_done),
       .lk_rsp_o      (pk_lk_rsp),
       .lk_rd_valid_o (lk_rd_valid_o),
       .lk_rd_ready_i (lk_rd_ready_i),
       .lk_rd_desc_o  (lk_rd_desc_o),
+      .lk_rd_self_o  (lk_rd_self_o),
       .lk_rsp_valid_i(lk_rsp_valid_i),
       .lk_wr_valid_o (lk_wr_valid_o),
       .lk_wr_ready_i (lk_wr_ready_i),

@@ -14,7 +14,8 @@ module hrm_tx_sched_job
     input logic rst_ni,
 
     // Jobs of the picks: PSN write, link read, list append, send reference.
-    // A resend walk passing a packet reads the link alone.
+    // A resend walk passing a packet reads the link alone, and a self read
+    // asks for the RSN of a walk's cursor.
     input  logic      [NUM_PICKS-1:0] job_valid_i,
     output logic      [NUM_PICKS-1:0] job_ready_o,
     input  desc_t     [NUM_PICKS-1:0] job_desc_i,
@@ -23,6 +24,7 @@ module hrm_tx_sched_job
     input  logic      [NUM_PICKS-1:0] job_pop_i,
     input  logic      [NUM_PICKS-1:0] job_append_i,
     input  logic      [NUM_PICKS-1:0] job_ref_i,
+    input  logic      [NUM_PICKS-1:0] job_self_i,
     input  desc_t     [NUM_PICKS-1:0] job_tail_i,
     output logic      [NUM_PICKS-1:0] job_done_o,
     output logic      [NUM_PICKS-1:0] lk_rsp_o,
@@ -31,6 +33,7 @@ module hrm_tx_sched_job
     output logic      lk_rd_valid_o,
     input  logic      lk_rd_ready_i,
     output desc_t     lk_rd_desc_o,
+    output logic      lk_rd_self_o,
     input  logic      lk_rsp_valid_i,
     output logic      lk_wr_valid_o,
     input  logic      lk_wr_ready_i,
@@ -52,7 +55,7 @@ module hrm_tx_sched_job
   logic rd_done_q, wr_done_q, ref_done_q;
   desc_t desc_q, tail_q;
   desc_psn_t psn_q;
-  logic psn_wr_q, pop_q, append_q, sref_q;
+  logic psn_wr_q, pop_q, append_q, sref_q, self_q;
   logic rd_ok, wr_ok, ref_ok, finish, take;
 
   hrm_rr_arb #(
@@ -86,6 +89,7 @@ module hrm_tx_sched_job
 
   assign lk_rd_valid_o  = busy_q && pop_q && !rd_done_q;
   assign lk_rd_desc_o   = desc_q;
+  assign lk_rd_self_o   = self_q;
   assign lk_wr_valid_o  = busy_q && append_q && !wr_done_q;
   assign lk_wr_desc_o   = tail_q;
   assign lk_wr_next_o   = desc_q;
@@ -131,6 +135,7 @@ module hrm_tx_sched_job
       pop_q    <= job_pop_i[gid];
       append_q <= job_append_i[gid];
       sref_q   <= job_ref_i[gid];
+      self_q   <= job_self_i[gid];
     end
   end
 
@@ -169,5 +174,7 @@ module hrm_tx_sched_job
   `HRM_ASSERT(a_lk_tag_room, (lk_rd_valid_o && lk_rd_ready_i) |-> tag_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_lk_tag_bound, tag_count <= 3'd1 + 3'(lk_rsp_valid_i), clk_i, rst_ni)
   `HRM_ASSERT(a_lk_rsp_tagged, lk_rsp_valid_i |-> tag_out_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_self_read_only, busy_q && self_q |-> pop_q && !psn_wr_q && !append_q && !sref_q,
+              clk_i, rst_ni)
 
 endmodule

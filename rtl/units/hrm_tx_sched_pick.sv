@@ -55,11 +55,13 @@ module hrm_tx_sched_pick
     output logic       job_pop_o,
     output logic       job_append_o,
     output logic       job_ref_o,
+    output logic       job_self_o,
     output desc_t      job_tail_o,
     input  logic       job_done_i,
     input  logic       lk_rsp_valid_i,
     input  desc_t      lk_rsp_next_i,
     input  desc_kind_e lk_rsp_kind_i,
+    input  seq_t       lk_rsp_rsn_i,
 
     // Command queue slot for the next packet. The start brings one; a
     // slot not used by the end of the pick goes back.
@@ -102,6 +104,8 @@ module hrm_tx_sched_pick
     P_LOCK,
     P_RSP,
     P_DEC,
+    P_TURN,
+    P_RSN,
     P_LOOK,
     P_PKT,
     P_PWAIT,
@@ -141,6 +145,11 @@ module hrm_tx_sched_pick
   list_t              walk_out;
   logic               walk_skip;
   logic               walk_last;
+  logic               walk_more;
+  logic               walk_turn;
+  logic               walk_need;
+  win_e               walk_need_win;
+  desc_t              walk_need_desc;
   logic [VW-1:0] visits_q;
 
   // Steps of the pick
@@ -151,6 +160,8 @@ module hrm_tx_sched_pick
   logic lk_wait_q, lk_seen_q;
   desc_t lk_next_q, lk_next;
   desc_kind_e lk_kind_q, lk_kind;
+  seq_t lk_rsn_q, lk_rsn;
+  logic self_q;
   pick_src_e src_q;
   tx_cmd_t held_q;
   logic    held_valid_q;
@@ -227,14 +238,18 @@ module hrm_tx_sched_pick
   assign lock_valid_o = (state_q == P_LOCK) && slot_q;
 
   // A resend keeps its PSN and list place, and reads its link only to step
-  // the cursor
-  assign job_valid_o = (state_q == P_PKT) && (go || go_skip) && !job_acc_q;
-  assign job_desc_o = pick_desc;
+  // the cursor. A self read brings the RSN of a merged walk's cursor.
+  logic rsn_rd;
+
+  assign rsn_rd = (state_q == P_RSN);
+  assign job_valid_o = ((state_q == P_PKT) && (go || go_skip) && !job_acc_q) || rsn_rd;
+  assign job_desc_o = rsn_rd ? walk_need_desc : pick_desc;
   assign job_psn_o = '{window: pick_win, psn: new_cmd.psn};
-  assign job_psn_wr_o = (pick_src != Q_RESEND);
-  assign job_pop_o = !pick_tail;
-  assign job_append_o = (pick_src != Q_RESEND) && pick_out.valid;
-  assign job_ref_o = !skip;
+  assign job_psn_wr_o = !rsn_rd && (pick_src != Q_RESEND);
+  assign job_pop_o = rsn_rd || !pick_tail;
+  assign job_append_o = !rsn_rd && (pick_src != Q_RESEND) && pick_out.valid;
+  assign job_ref_o = !rsn_rd && !skip;
+  assign job_self_o = rsn_rd;
   assign job_tail_o = pick_out.tail;
 
   // The held packet leaves when the next is chosen, or at the end
@@ -247,6 +262,7 @@ module hrm_tx_sched_pick
 
   assign lk_next = lk_seen_q ? lk_next_q : lk_rsp_next_i;
   assign lk_kind = lk_seen_q ? lk_kind_q : lk_rsp_kind_i;
+  assign lk_rsn  = lk_seen_q ? lk_rsn_q : lk_rsp_rsn_i;
 
   // ===========================================================================
   // Outcome of the pick
@@ -365,13 +381,20 @@ module hrm_tx_sched_pick
       .wait_o  (walk_wait),
       .hold_o  (walk_hold),
       .cursor_o(walk_cursor),
-      .out_o   (walk_out),
-      .look_i  (state_q == P_LOOK),
-      .acked_i (acked_i),
-      .queued_i(queued_i),
-      .skip_o  (walk_skip),
-      .last_o  (walk_last),
-      .step_i  (step_fire || (pkt_fire && (pick_src == Q_RESEND)))
+      .out_o      (walk_out),
+      .turn_o     (walk_turn),
+      .turn_i     (state_q == P_TURN),
+      .need_o     (walk_need),
+      .need_win_o (walk_need_win),
+      .need_desc_o(walk_need_desc),
+      .rsn_load_i (pkt_done && self_q),
+      .look_i     (state_q == P_LOOK),
+      .acked_i    (acked_i),
+      .queued_i   (queued_i),
+      .skip_o     (walk_skip),
+      .last_o     (walk_last),
+      .more_o     (walk_more),
+      .step_i     (step_fire || (pkt_fire && (pick_src == Q_RESEND)))
   );
 
   // ===========================================================================
@@ -416,6 +439,7 @@ module hrm_tx_sched_pick
       rs_pick_q    <= 1'b0;
       rs_ended_q   <= 1'b0;
       visits_q     <= '0;
+      self_q       <= 1'b0;
     end else begin
       if (slot_grant_i) slot_q <= 1'b1;
 
@@ -451,7 +475,15 @@ module hrm_tx_sched_pick
         end
         P_DEC: begin
           rs_act_q <= walk_pick;
-          state_q  <= walk_pick ? P_LOOK : P_PKT;
+          state_q  <= !walk_pick ? P_PKT : walk_turn ? P_TURN : P_LOOK;
+        end
+        P_TURN: state_q <= walk_need ? P_RSN : P_LOOK;
+        P_RSN: begin
+          if (job_fire) begin
+            lk_wait_q <= 1'b1;
+            self_q    <= 1'b1;
+            state_q   <= P_PWAIT;
+          end
         end
         P_LOOK: state_q <= P_PKT;
         P_PKT: begin
@@ -463,7 +495,7 @@ module hrm_tx_sched_pick
             lk_wait_q <= job_pop_o;
             state_q   <= P_PWAIT;
             if (walk_last) begin
-              rs_act_q   <= 1'b0;
+              rs_act_q   <= walk_more;
               rs_ended_q <= 1'b1;
             end
           end else if (go_skip) begin
@@ -489,7 +521,7 @@ module hrm_tx_sched_pick
               if (pick_src == Q_RESEND) begin
                 visits_q <= visits_q + 1'b1;
                 if (pick_tail) begin
-                  rs_act_q   <= 1'b0;
+                  rs_act_q   <= walk_more;
                   rs_ended_q <= 1'b1;
                 end
               end
@@ -503,7 +535,10 @@ module hrm_tx_sched_pick
             unit_done_q <= 1'b0;
             lk_seen_q   <= 1'b0;
             lk_wait_q   <= 1'b0;
-            if (budget_q == '0) begin
+            self_q      <= 1'b0;
+            if (self_q) begin
+              state_q <= P_TURN;
+            end else if (budget_q == '0) begin
               state_q <= P_FIN;
             end else if (32'(lock_pkts_q) == YIELD_PKTS) begin
               // Write back and lock again, so a long pick never keeps the
@@ -511,7 +546,7 @@ module hrm_tx_sched_pick
               yield_q <= 1'b1;
               state_q <= P_FIN;
             end else begin
-              state_q <= rs_act_q ? P_LOOK : P_PKT;
+              state_q <= !rs_act_q ? P_PKT : walk_turn ? P_TURN : P_LOOK;
             end
           end
         end
@@ -658,12 +693,24 @@ module hrm_tx_sched_pick
     if (lk_rsp_valid_i) begin
       lk_next_q <= lk_rsp_next_i;
       lk_kind_q <= lk_rsp_kind_i;
+      lk_rsn_q  <= lk_rsp_rsn_i;
     end
-    if (pkt_done && lk_wait_q) begin
+    if (pkt_done && self_q) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (walk_need_win == win_e'(w)) begin
+          ctx_q.win[w].resend_rsn    <= lk_rsn;
+          ctx_q.win[w].resend_rsn_ok <= 1'b1;
+        end
+      end
+    end else if (pkt_done && lk_wait_q) begin
       case (src_q)
         Q_RESEND: begin
           for (int unsigned w = 0; w < NUM_WIN; w++) begin
-            if (walk_win == win_e'(w)) ctx_q.win[w].resend_desc <= lk_next;
+            if (walk_win == win_e'(w)) begin
+              ctx_q.win[w].resend_desc   <= lk_next;
+              ctx_q.win[w].resend_rsn    <= lk_rsn;
+              ctx_q.win[w].resend_rsn_ok <= 1'b1;
+            end
           end
         end
         Q_PDATA: ctx_q.pdata_q.head <= lk_next;
@@ -681,7 +728,8 @@ module hrm_tx_sched_pick
   // ===========================================================================
 
   `HRM_ASSERT_HANDSHAKE(a_job, job_valid_o, job_ready_i, {job_desc_o, job_psn_o, job_psn_wr_o,
-                                                          job_pop_o, job_append_o, job_tail_o},
+                                                          job_pop_o, job_append_o, job_tail_o,
+                                                          job_self_o},
                         clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_cmd, cmd_valid_o, cmd_ready_i, cmd_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rq, rq_valid_o, rq_ready_i, {rq_pace_o, rq_slot_o}, clk_i, rst_ni)
@@ -705,7 +753,8 @@ module hrm_tx_sched_pick
               clk_i, rst_ni)
   // A resend-ring pick sends resends alone, and a walk visits a bounded
   // number of descriptors under one pick
-  `HRM_ASSERT(a_rs_pick_resends, job_valid_o && rs_pick_q |-> (pick_src == Q_RESEND), clk_i, rst_ni)
+  `HRM_ASSERT(a_rs_pick_resends, job_valid_o && rs_pick_q && !job_self_o |-> (pick_src == Q_RESEND),
+              clk_i, rst_ni)
   `HRM_ASSERT(a_walk_visits, visits_q <= VW'(WALK_VISITS), clk_i, rst_ni)
   `HRM_ASSERT(a_no_new_while_held,
               job_valid_o && job_psn_wr_o |-> !((pick_win == WIN_DATA) ? walk_hold[WIN_DATA] :
@@ -715,8 +764,10 @@ module hrm_tx_sched_pick
               job_valid_o |-> (int'(job_desc_o) < int'(POOL)) && (int'(job_tail_o) < int'(POOL)),
               clk_i, rst_ni)
   // A resend never leaves outside its window
-  `HRM_ASSERT(a_resend_in_window, job_valid_o && !job_psn_wr_o |-> (pick_out.valid && rs_act_q),
-              clk_i, rst_ni)
+  `HRM_ASSERT(a_resend_in_window,
+              job_valid_o && !job_psn_wr_o && !job_self_o |-> (pick_out.valid && rs_act_q), clk_i,
+              rst_ni)
+  `HRM_ASSERT(a_self_read_turn, job_valid_o && job_self_o |-> rs_act_q && walk_turn, clk_i, rst_ni)
   `HRM_ASSERT(a_new_in_window, job_valid_o && job_psn_wr_o |-> (pick_room != '0), clk_i, rst_ni)
 
 endmodule

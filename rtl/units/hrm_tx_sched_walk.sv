@@ -31,12 +31,22 @@ module hrm_tx_sched_walk
     output desc_t              cursor_o,
     output list_t              out_o,
 
+    // Merged walks of an ordered connection: the next step is chosen by
+    // RSN, after a self read of a cursor whose RSN is not known
+    output logic  turn_o,
+    input  logic  turn_i,
+    output logic  need_o,
+    output win_e  need_win_o,
+    output desc_t need_desc_o,
+    input  logic  rsn_load_i,
+
     // Steps: look up the cursor, then resend or pass it
     input  logic            look_i,
     input  logic [POOL-1:0] acked_i,
     input  logic [POOL-1:0] queued_i,
     output logic            skip_o,
     output logic            last_o,
+    output logic            more_o,
     input  logic            step_i
 );
 
@@ -47,25 +57,13 @@ module hrm_tx_sched_walk
   // ===========================================================================
 
   // A cursor at its list head has PSN una. A cursor off the head whose PSN
-  // is behind una was released, which ends the walk.
+  // is behind una was released, which ends the walk. A cursor whose RSN is
+  // not known has it read before a merged step.
   logic [NUM_WIN-1:0][SEQ_W-1:0] cpsn_q;
   logic [NUM_WIN-1:0][SEQ_W-1:0] off_q;
   logic [NUM_WIN-1:0]            head_q;
   logic [NUM_WIN-1:0]            before_q;
-
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        automatic logic head;
-        head        = (rsp_i.win[w].resend_desc == rsp_i.win[w].out.head);
-        head_q[w]   <= head;
-        cpsn_q[w]   <= head ? rsp_i.win[w].una : rsp_i.win[w].resend_psn;
-        off_q[w]    <= rsp_i.win[w].resend_psn - rsp_i.win[w].una;
-        before_q[w] <= seq_lt(head ? rsp_i.win[w].una : rsp_i.win[w].resend_psn,
-                              rsp_i.win[w].resend_end);
-      end
-    end
-  end
+  logic [NUM_WIN-1:0]            rsn_ok_q;
 
   // ===========================================================================
   // Choice
@@ -75,8 +73,9 @@ module hrm_tx_sched_walk
   // walk that ends at the tail waits while its window is refused.
   logic [NUM_WIN-1:0] live;
   logic [NUM_WIN-1:0] hold;
+  logic [NUM_WIN-1:0] served;
+  logic               merge_dec;
   win_e               pick_win;
-  seq_t               pick_psn;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
@@ -88,17 +87,23 @@ module hrm_tx_sched_walk
     end
   end
 
-  // The lowest live window goes first
+  // The lowest live window goes first. On an ordered connection the
+  // request and push-data walks are served together and merged by RSN.
+  assign merge_dec = serve_i && ctx_i.ordered && live[WIN_DATA] && live[WIN_REQ];
+
   always_comb begin
     pick_o   = 1'b0;
     pick_win = WIN_DATA;
-    pick_psn = '0;
     for (int unsigned w = NUM_WIN; w > 0; w--) begin
       if (live[w-1]) begin
         pick_o   = serve_i;
         pick_win = win_e'(w - 1);
-        pick_psn = cpsn_q[w-1];
       end
+    end
+    served = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      served[w] = pick_o && live[w] && ((pick_win == win_e'(w)) ||
+                  (merge_dec && (win_e'(w) != WIN_PDATA)));
     end
   end
 
@@ -113,56 +118,127 @@ module hrm_tx_sched_walk
   end
 
   // ===========================================================================
+  // Turn of the merged walks
+  // ===========================================================================
+
+  logic [NUM_WIN-1:0] served_q;
+  logic               merge_q;
+  win_e               rsn_win;
+
+  assign merge_q = ctx_i.ordered && served_q[WIN_DATA] && served_q[WIN_REQ];
+  assign turn_o  = dec_i ? merge_dec : merge_q;
+
+  // A cursor at its head has its RSN read first, the push-data one first
+  assign need_o     = merge_q && !(rsn_ok_q[WIN_DATA] && rsn_ok_q[WIN_REQ]);
+  assign need_win_o = rsn_ok_q[WIN_DATA] ? WIN_REQ : WIN_DATA;
+  assign need_desc_o = rsn_ok_q[WIN_DATA] ? ctx_i.win[WIN_REQ].resend_desc :
+                                            ctx_i.win[WIN_DATA].resend_desc;
+
+  // The lower RSN goes; no two packets of these windows share one
+  assign rsn_win = seq_lt(ctx_i.win[WIN_REQ].resend_rsn, ctx_i.win[WIN_DATA].resend_rsn) ?
+                   WIN_REQ : WIN_DATA;
+
+  // ===========================================================================
   // Walk of the pick
   // ===========================================================================
 
   win_e               win_q;
-  seq_t               psn_q;
   logic [NUM_WIN-1:0] wait_q;
   logic [NUM_WIN-1:0] hold_q;
   logic               skip_q;
   logic               last_q;
   logic               cut;
+  seq_t               psn;
   seq_t               end_psn;
+  logic [NUM_WIN-1:0] win_bit;
+  logic [NUM_WIN-1:0] served_next;
+  logic               order_busy;
 
   always_comb begin
     cursor_o = '0;
     out_o    = '0;
     cut      = 1'b0;
+    psn      = '0;
     end_psn  = '0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       if (win_q == win_e'(w)) begin
         cursor_o = ctx_i.win[w].resend_desc;
         out_o    = ctx_i.win[w].out;
         cut      = ctx_i.win[w].resend_cut;
+        psn      = cpsn_q[w];
         end_psn  = ctx_i.win[w].resend_end;
       end
     end
   end
 
-  // The step onto the end of the walk frees the new packets it held
+  assign win_bit     = NUM_WIN'(1) << win_q;
+  assign served_next = served_q & ~win_bit;
+  assign more_o      = (served_next != '0);
+  assign order_busy  = served_next[WIN_DATA] || served_next[WIN_REQ] || wait_q[WIN_DATA] ||
+                       wait_q[WIN_REQ];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      served_q <= '0;
+      rsn_ok_q <= '0;
+    end else begin
+      if (load_i) begin
+        for (int unsigned w = 0; w < NUM_WIN; w++) begin
+          rsn_ok_q[w] <= rsp_i.win[w].resend_rsn_ok;
+        end
+      end
+      if (dec_i) served_q <= served;
+      if (rsn_load_i) rsn_ok_q <= rsn_ok_q | (NUM_WIN'(1) << need_win_o);
+
+      // A step leaves the cursor off the head, with the RSN its link read
+      // brings
+      if (step_i) begin
+        rsn_ok_q <= rsn_ok_q | win_bit;
+        if (last_q) served_q <= served_next;
+      end
+    end
+  end
+
+  // The step onto the end of the walk frees the new packets it held. On an
+  // ordered connection that waits for both the request and push-data walks.
   always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        automatic logic head;
+        head        = (rsp_i.win[w].resend_desc == rsp_i.win[w].out.head);
+        head_q[w]   <= head;
+        cpsn_q[w]   <= head ? rsp_i.win[w].una : rsp_i.win[w].resend_psn;
+        off_q[w]    <= rsp_i.win[w].resend_psn - rsp_i.win[w].una;
+        before_q[w] <= seq_lt(head ? rsp_i.win[w].una : rsp_i.win[w].resend_psn,
+                              rsp_i.win[w].resend_end);
+      end
+    end
+
     if (dec_i) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        wait_q[w] <= serve_i && live[w] && (pick_win != win_e'(w));
+        wait_q[w] <= serve_i && live[w] && !served[w];
       end
       hold_q <= hold;
       win_q  <= pick_win;
-      psn_q  <= pick_psn;
     end
+
+    if (turn_i && !need_o) win_q <= rsn_win;
 
     if (look_i) begin
       skip_q <= acked_i[cursor_o[AW-1:0]] || queued_i[cursor_o[AW-1:0]];
-      last_q <= (cursor_o == out_o.tail) || (cut && ((psn_q + 1'b1) == end_psn));
+      last_q <= (cursor_o == out_o.tail) || (cut && ((psn + 1'b1) == end_psn));
     end
 
+    // A walk that ends hands the pick to the other one it serves
     if (step_i) begin
-      psn_q <= psn_q + 1'b1;
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        if (win_q == win_e'(w)) cpsn_q[w] <= cpsn_q[w] + 1'b1;
+      end
+      if (last_q && more_o) win_q <= served_next[WIN_DATA] ? WIN_DATA : WIN_REQ;
       if (last_q) begin
-        for (int unsigned w = 0; w < NUM_WIN; w++) begin
-          if (win_q == win_e'(w)) hold_q[w] <= 1'b0;
-        end
-        if (ctx_i.ordered && !wait_q[WIN_REQ] && !wait_q[WIN_DATA]) begin
+        if (!ctx_i.ordered || (win_q == WIN_PDATA)) begin
+          hold_q <= hold_q & ~win_bit;
+        end else if (!order_busy) begin
           hold_q[WIN_REQ]  <= 1'b0;
           hold_q[WIN_DATA] <= 1'b0;
         end
@@ -171,7 +247,7 @@ module hrm_tx_sched_walk
   end
 
   assign win_o  = win_q;
-  assign psn_o  = psn_q;
+  assign psn_o  = psn;
   assign wait_o = wait_q;
   assign hold_o = hold_q;
   assign skip_o = skip_q;
@@ -181,7 +257,30 @@ module hrm_tx_sched_walk
   // Assertions
   // ===========================================================================
 
+  // RSN of the last merged step, for the order check
+  logic last_rsn_valid_q;
+  seq_t last_rsn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_rsn_valid_q <= 1'b0;
+      last_rsn_q       <= '0;
+    end else if (dec_i) begin
+      last_rsn_valid_q <= 1'b0;
+    end else if (step_i && merge_q) begin
+      last_rsn_valid_q <= 1'b1;
+      last_rsn_q       <= ctx_i.win[win_q].resend_rsn;
+    end
+  end
+
   `HRM_ASSERT(a_pick_live, dec_i && pick_o |-> ((live & (NUM_WIN'(1) << pick_win)) != '0), clk_i,
               rst_ni)
+  `HRM_ASSERT(a_step_served, step_i |-> ((served_q & win_bit) != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_turn_merged, turn_i |-> merge_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_more_merged, step_i && last_q && more_o |-> merge_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_merged_step_known, step_i && merge_q |-> ((rsn_ok_q & win_bit) != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_merged_rsn_order,
+              step_i && merge_q && last_rsn_valid_q |-> seq_lt(last_rsn_q, ctx_i.win[win_q].resend_rsn),
+              clk_i, rst_ni)
 
 endmodule

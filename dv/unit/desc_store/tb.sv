@@ -56,6 +56,7 @@ module tb;
   logic         [1:0] lk_rsp_valid;
   desc_t        [1:0] lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
+  seq_t         [1:0] lk_rsp_rsn;
   logic               rl_rd_valid;
   desc_t              rl_rd_desc;
   logic               rl_rd_self;
@@ -100,9 +101,11 @@ module tb;
       .lk_rd_valid_i   (lk_rd_valid),
       .lk_rd_ready_o   (lk_rd_ready),
       .lk_rd_desc_i    (lk_rd_desc),
+      .lk_rd_self_i    (2'b00),
       .lk_rsp_valid_o  (lk_rsp_valid),
       .lk_rsp_next_o   (lk_rsp_next),
       .lk_rsp_kind_o   (lk_rsp_kind),
+      .lk_rsp_rsn_o    (lk_rsp_rsn),
       .rl_rd_valid_i   (rl_rd_valid),
       .rl_rd_desc_i    (rl_rd_desc),
       .rl_rd_self_i    (rl_rd_self),

@@ -52,9 +52,10 @@ module tb;
   ctx_op_e ctx_req_op;
   conn_t ctx_req_conn, ctx_wr_conn;
   tx_ctx_t ctx_req_wdata, ctx_rsp_data, ctx_wr_data;
-  logic lk_rd_valid, lk_rd_ready, lk_rsp_valid;
+  logic lk_rd_valid, lk_rd_ready, lk_rd_self, lk_rsp_valid;
   desc_t lk_rd_desc, lk_rsp_next;
   desc_kind_e lk_rsp_kind;
+  seq_t lk_rsp_rsn;
   logic lk_wr_valid, lk_wr_ready;
   desc_t lk_wr_desc, lk_wr_next;
   logic      psn_wr_valid;
@@ -165,9 +166,11 @@ module tb;
       .lk_rd_valid_o  (lk_rd_valid),
       .lk_rd_ready_i  (lk_rd_ready),
       .lk_rd_desc_o   (lk_rd_desc),
+      .lk_rd_self_o   (lk_rd_self),
       .lk_rsp_valid_i (lk_rsp_valid),
       .lk_rsp_next_i  (lk_rsp_next),
       .lk_rsp_kind_i  (lk_rsp_kind),
+      .lk_rsp_rsn_i   (lk_rsp_rsn),
       .lk_wr_valid_o  (lk_wr_valid),
       .lk_wr_ready_i  (lk_wr_ready),
       .lk_wr_desc_o   (lk_wr_desc),
@@ -265,6 +268,9 @@ module tb;
   desc_psn_t  psn_m    [POOL];
   bit         psn_set  [POOL];
   int         send_refs[POOL];
+  int         rsn_m    [POOL];
+  int         next_rsn_m[NC];
+  int         n_self_rd;
 
   // Agent controls
   bit run_produce, run_ack, run_rue, run_retx, ack_all, fair_mode;
@@ -288,7 +294,7 @@ module tb;
 
   // Coverage of interesting events
   int cov_blocked, cov_pacer, cov_req_closed_data, cov_ack_req, cov_lock_wait;
-  int cov_pdata_past_push, cov_walks, cov_stale_walk, cov_behind_walk;
+  int cov_pdata_past_push, cov_walks, cov_stale_walk, cov_behind_walk, cov_merged;
 
   function automatic int cwnd_lim(int c, int cw);
     int pk;
@@ -341,6 +347,7 @@ module tb;
     int         t;
     int         next;
     desc_kind_e kind;
+    int         rsn;
   } lk_rsp_s;
 
   lk_rsp_s lk_rsps[$];
@@ -354,6 +361,7 @@ module tb;
       lk_rsp_valid <= 1'b0;
       lk_rsp_next  <= '0;
       lk_rsp_kind  <= DK_PUSH;
+      lk_rsp_rsn   <= '0;
     end else begin
       if (lk_rd_valid && lk_rd_ready) begin
         lk_rsp_s r;
@@ -361,7 +369,9 @@ module tb;
         d      = int'(lk_rd_desc);
         r.t    = cyc + ($urandom % 2);
         r.next = link_m[d];
-        r.kind = kind_m[link_m[d]];
+        r.kind = lk_rd_self ? kind_m[d] : kind_m[link_m[d]];
+        r.rsn  = lk_rd_self ? rsn_m[d] : rsn_m[link_m[d]];
+        if (lk_rd_self) n_self_rd++;
         if ((lk_rsps.size() > 0) && (r.t <= lk_rsps[$].t)) r.t = lk_rsps[$].t + 1;
         lk_rsps.push_back(r);
       end
@@ -384,6 +394,7 @@ module tb;
         lk_rsp_valid <= 1'b1;
         lk_rsp_next  <= desc_t'(r.next);
         lk_rsp_kind  <= r.kind;
+        lk_rsp_rsn   <= seq_t'(r.rsn);
       end else begin
         lk_rsp_valid <= 1'b0;
       end
@@ -446,12 +457,16 @@ module tb;
         port = 1;
       end else if ((k == 0) || c_ordered[c]) begin
         kind_m[d] = (k == 0) ? DK_PUSH : DK_PULL_REQ;
+        rsn_m[d] = next_rsn_m[c];
+        next_rsn_m[c] = (next_rsn_m[c] + 1) & 32'hFFFFFF;
         if (!m.push_q.valid) m.push_q_head_pull = (k == 1);
         m.push_q = append(m.push_q, d);
         pushq[c].push_back(d);
         pushk[c].push_back(k == 1);
       end else begin
         kind_m[d] = DK_PULL_REQ;
+        rsn_m[d] = next_rsn_m[c];
+        next_rsn_m[c] = (next_rsn_m[c] + 1) & 32'hFFFFFF;
         m.pull_q = append(m.pull_q, d);
         pullq[c].push_back(d);
       end
@@ -808,6 +823,8 @@ module tb;
 
   win_e rs_w   [NC];
   int   rs_list[NC] [$];
+  win_e rs_wl  [NC] [$];  // window and PSN of each entry, in sending order
+  int   rs_pl  [NC] [$];
   int   rs_psn0[NC];
   int   rs_seen[NC];
   int   rs_cut [NC];  // entries before a cursor the testbench released, or -1
@@ -828,13 +845,13 @@ module tb;
     if ((rs_cut[c] >= 0) && (i >= rs_cut[c])) begin
       fail($sformatf("conn %0d resend of entry %0d after its cursor was released", c, i));
     end
-    if ((d != rs_list[c][i]) || (int'(cmd.psn) != ((rs_psn0[c] + i) & 32'hFFFFFF)) ||
-        (cmd.window != rs_w[c]) || !cmd.ack_req) begin
+    if ((d != rs_list[c][i]) || (int'(cmd.psn) != rs_pl[c][i]) || (cmd.window != rs_wl[c][i]) ||
+        !cmd.ack_req) begin
       fail($sformatf("conn %0d resend %0d: desc %0d PSN %0h window %0d ack_req %0b, expected %0d %0h %0d 1",
-                     c, i, d, cmd.psn, cmd.window, cmd.ack_req, rs_list[c][i],
-                     (rs_psn0[c] + i) & 32'hFFFFFF, rs_w[c]));
+                     c, i, d, cmd.psn, cmd.window, cmd.ack_req, rs_list[c][i], rs_pl[c][i],
+                     rs_wl[c][i]));
     end
-    case (rs_w[c])
+    case (rs_wl[c][i])
       WIN_DATA: if (cmd.pkt_type != PKT_PUSH_DATA) fail("push resent with wrong type");
       WIN_REQ:  if (cmd.pkt_type != PKT_PULL_REQ) fail("pull resent with wrong type");
       default:  if (cmd.pkt_type != PKT_PULL_DATA) fail("pull data resent with wrong type");
@@ -845,8 +862,8 @@ module tb;
     if (send_refs[d] == 0) fail($sformatf("descriptor %0d resent without its send reference", d));
     else send_refs[d]--;
     if (cmd.remote_cid != c_rcid[c]) fail("wrong remote connection ID on a resend");
+    if (rs_wl[c][i] != WIN_REQ) pace_note(c);
     rs_seen[c]++;
-    if (rs_w[c] != WIN_REQ) pace_note(c);
   endtask
 
   // ===========================================================================
@@ -1196,9 +1213,14 @@ module tb;
     if (wout[c][w].size() != 0) fail("resend case needs an empty list");
     base = int'(m.win[w].next);
     rs_list[c].delete();
+    rs_wl[c].delete();
+    rs_pl[c].delete();
     for (int i = 0; i < n; i++) begin
       d = free_pool.pop_front();
       kind_m[d] = k;
+      rsn_m[d] = i;
+      rs_wl[c].push_back(w);
+      rs_pl[c].push_back((base + i) & 32'hFFFFFF);
       psn_m[d] = '{window: w, psn: seq_t'(base + i)};
       psn_set[d] = 1'b1;
       m.win[w].out = append(m.win[w].out, d);
@@ -1318,6 +1340,127 @@ module tb;
     hold_until[c] = cyc;
     rs_on[c] = 1'b0;
     cov_walks++;
+  endtask
+
+  // Directed: merged walks of the push-data and request windows of an
+  // ordered connection. The lists are built with RSNs dealt at random to
+  // the two windows, starting near the top of the RSN space, and the
+  // expected sending order is the testbench's own merge of the two lists by
+  // serial RSN comparison.
+  task automatic merged_case(int c, int nd, int nr, int weight);
+    int d, t0, rsn, cd, cr, n;
+    int dl[$], rl[$], dp[$], rp[$];
+    int base[NUM_WIN];
+    tx_ctx_t m;
+    bit was_ordered;
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
+    if ((wout[c][WIN_DATA].size() != 0) || (wout[c][WIN_REQ].size() != 0)) begin
+      fail("merged case needs empty lists");
+    end
+    was_ordered  = c_ordered[c];
+    c_ordered[c] = 1'b1;
+    m.ordered    = 1'b1;
+    base[WIN_DATA] = int'(m.win[WIN_DATA].next);
+    base[WIN_REQ]  = int'(m.win[WIN_REQ].next);
+    rsn = 24'hFFFFFF - ($urandom % 8);
+    cd = 0;
+    cr = 0;
+    while ((cd < nd) || (cr < nr)) begin
+      bit to_req;
+      to_req = (cd == nd) || ((cr < nr) && (($urandom % 2) == 1));
+      d = free_pool.pop_front();
+      rsn_m[d] = rsn;
+      rsn = (rsn + 1 + ($urandom % 2)) & 32'hFFFFFF;
+      if (to_req) begin
+        kind_m[d] = DK_PULL_REQ;
+        psn_m[d]  = '{window: WIN_REQ, psn: seq_t'(base[WIN_REQ] + cr)};
+        m.win[WIN_REQ].out = append(m.win[WIN_REQ].out, d);
+        wout[c][WIN_REQ].push_back(d);
+        rl.push_back(d);
+        rp.push_back((base[WIN_REQ] + cr) & 32'hFFFFFF);
+        cr++;
+      end else begin
+        kind_m[d] = DK_PUSH;
+        psn_m[d]  = '{window: WIN_DATA, psn: seq_t'(base[WIN_DATA] + cd)};
+        m.win[WIN_DATA].out = append(m.win[WIN_DATA].out, d);
+        wout[c][WIN_DATA].push_back(d);
+        dl.push_back(d);
+        dp.push_back((base[WIN_DATA] + cd) & 32'hFFFFFF);
+        cd++;
+      end
+      psn_set[d] = 1'b1;
+    end
+
+    // Expected order: the lower serial RSN of the two list heads goes first
+    rs_list[c].delete();
+    rs_wl[c].delete();
+    rs_pl[c].delete();
+    while ((dl.size() > 0) || (rl.size() > 0)) begin
+      if ((dl.size() == 0) || ((rl.size() > 0) && (seqdiff(rsn_m[rl[0]], rsn_m[dl[0]]) >= 32'h800000))) begin
+        rs_list[c].push_back(rl.pop_front());
+        rs_wl[c].push_back(WIN_REQ);
+        rs_pl[c].push_back(rp.pop_front());
+      end else begin
+        rs_list[c].push_back(dl.pop_front());
+        rs_wl[c].push_back(WIN_DATA);
+        rs_pl[c].push_back(dp.pop_front());
+      end
+    end
+
+    foreach (base[w]) begin
+      if (win_e'(w) == WIN_PDATA) continue;
+      n = (win_e'(w) == WIN_REQ) ? nr : nd;
+      m.win[w].una         = seq_t'(base[w]);
+      m.win[w].next        = seq_t'(base[w] + n);
+      m.win[w].resend      = 1'b1;
+      m.win[w].resend_desc = m.win[w].out.head;
+      m.win[w].resend_rsn  = '0;
+      m.win[w].resend_rsn_ok = 1'b0;
+      m.win[w].resend_cut  = 1'b0;
+      m.win[w].retx_valid  = 1'b0;
+      m.win[w].refused     = 1'b0;
+      m.win[w].rack_cnt    = '0;
+      m.win[w].rack_wait   = 1'b0;
+      exp_psn[c][w]        = (base[w] + n) & 32'hFFFFFF;
+      una_w[c][w]          = base[w];
+    end
+    m.weight        = 4'(weight);
+    c_weight[c]     = weight;
+    rs_on[c]        = 1'b1;
+    walk_armed[c]   = 1'b0;
+    rs_seen[c]      = 0;
+    rs_cut[c]       = -1;
+    last_send_ts[c] = -1;
+    pace_min[c]     = 1 << 30;
+    pace_n[c]       = 0;
+    u_ctx.bd_write(c, m);
+    hold_until[c] = cyc;
+    wake_if_idle(c, 2);
+
+    t0 = cyc;
+    while ((rs_seen[c] < nd + nr) && (cyc - t0 < 200000)) wait_cycles(1);
+    wait_cycles(300);
+    if (rs_seen[c] != nd + nr) begin
+      fail($sformatf("conn %0d merged walks: %0d resends, expected %0d", c, rs_seen[c], nd + nr));
+    end
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
+    foreach (base[w]) begin
+      if (win_e'(w) == WIN_PDATA) continue;
+      n = (win_e'(w) == WIN_REQ) ? nr : nd;
+      if (m.win[w].resend) fail($sformatf("conn %0d window %0d merged walk not cleared", c, w));
+      if (!m.win[w].retx_valid || (int'(m.win[w].retx_hi) != ((base[w] + n - 1) & 32'hFFFFFF))) begin
+        fail($sformatf("conn %0d window %0d Karn mark does not cover the merged resends", c, w));
+      end
+    end
+    if (!walk_armed[c]) fail($sformatf("conn %0d: no timer arm at the end of the merged walks", c));
+    m.ordered    = was_ordered;
+    c_ordered[c] = was_ordered;
+    u_ctx.bd_write(c, m);
+    hold_until[c] = cyc;
+    rs_on[c] = 1'b0;
+    cov_merged++;
   endtask
 
   // ===========================================================================
@@ -1530,6 +1673,8 @@ module tb;
     resend_case(7, WIN_PDATA, 20, 3, RS_CUT);
     resend_case(0, WIN_DATA, 10, 1, RS_BEHIND);
     resend_case(5, WIN_REQ, c_rwin[5], 2, RS_BEHIND);
+    merged_case(7, 10, c_rwin[7], 1);
+    merged_case(2, 6, c_rwin[2], 3);
     run_ack = 1;
     drain("resend");
 
@@ -1541,12 +1686,14 @@ module tb;
              n_label);
     $display("resend walks %0d, %0d cut short, %0d with the base moved under the cursor", cov_walks,
              cov_stale_walk, cov_behind_walk);
+    $display("merged walks %0d, %0d RSN reads", cov_merged, n_self_rd);
     $display("ring order: %0d pops checked, %0d wakes during a round", ring_pops_checked,
              ring_wakes_mid_round);
     if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm_probe == 0 ||
         n_arm == n_arm_probe ||
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 8 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
+        cov_merged != 2 || n_self_rd == 0 ||
         n_label == 0) begin
       fail("a scenario was not reached");
     end
