@@ -383,6 +383,12 @@ package hrm_pkg;
     logic [7:0]   retries;
     logic         tlp_armed;
     seq_t         oldest_unacked_rsn;
+
+    // last packet sent by a resend walk, the start of the RTO after it
+    logic         rs_last_valid;
+    desc_t        rs_last_desc;
+    win_e         rs_last_win;
+    seq_t         rs_last_psn;
   } tx_ctx_t;
 
   // Receiver state, one entry per connection in rx_ctx. The bitmaps

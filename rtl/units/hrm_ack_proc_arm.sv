@@ -20,6 +20,7 @@ module hrm_ack_proc_arm
     input  logic        tlp_first_i,
     input  logic        defer_i,
     input  time_t       defer_at_i,
+    output time_t       rto_o,
     output time_t       rto_expiry_o,
 
     // RNR timer: earliest expiry of the refused windows
@@ -51,6 +52,8 @@ module hrm_ack_proc_arm
       end
     end
   end
+
+  assign rto_o = rto_q;
 
   // After a reorder expiry or a first probe, a probe still due keeps its
   // own time, and a probe put off by the gate runs to REG_TLP after the

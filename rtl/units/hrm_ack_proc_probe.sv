@@ -15,10 +15,14 @@ module hrm_ack_proc_probe
     input cfg_t  cfg_i,
     input time_t now_i,
 
-    // A new job clears the verdict, a start reads the windows given
+    // A new job clears the verdict, a start reads the windows given. With
+    // last set it reads the last packet of the resend walks instead, and
+    // times it against the current RTO.
     input  logic                  clear_i,
     input  logic                  start_i,
     input  logic    [NUM_WIN-1:0] set_i,
+    input  logic                  last_i,
+    input  time_t                 rto_i,
     input  tx_ctx_t               ctx_i,
     output logic                  active_o,
     output logic                  done_o,
@@ -30,7 +34,8 @@ module hrm_ack_proc_probe
     input  time_t            tm_sent_i,
     input  logic  [POOL-1:0] unsent_i,
 
-    // Put off: the timer is armed again for REG_TLP after the newest send
+    // Put off: the timer is armed again for REG_TLP after the newest send,
+    // or for the RTO after the last resend
     output logic  defer_o,
     output time_t defer_at_o,
 
@@ -50,7 +55,8 @@ module hrm_ack_proc_probe
     G_NEXT,
     G_RD,
     G_WAIT,
-    G_LOST
+    G_LOST,
+    G_LAST
   } gate_state_e;
 
   gate_state_e               state_q;
@@ -78,6 +84,12 @@ module hrm_ack_proc_probe
   time_t                     lost_at_q;
   logic        [NUM_WIN-1:0] lost_q;
 
+  // Last resend of the walks, still outstanding
+  logic                      last_q;
+  tx_win_t                   last_win;
+  seq_t                      last_off;
+  seq_t                      last_infl;
+
   // ===========================================================================
   // Lowest window left, and lowest lost head
   // ===========================================================================
@@ -97,6 +109,20 @@ module hrm_ack_proc_probe
       if (lost_first[w]) lost_head_o = ctx_i.win[w].out.head;
     end
   end
+
+  always_comb begin
+    last_win = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (ctx_i.rs_last_win == win_e'(w)) last_win = ctx_i.win[w];
+    end
+  end
+
+  assign last_off  = ctx_i.rs_last_psn - last_win.una;
+  assign last_infl = last_win.next - last_win.una;
+
+  time_t span;
+
+  assign span = last_q ? rto_i : cfg_i.tlp_ns;
 
   // ===========================================================================
   // Gate
@@ -124,6 +150,7 @@ module hrm_ack_proc_probe
       rack_q     <= '0;
       lost_at_q  <= '0;
       lost_q     <= '0;
+      last_q     <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (clear_i) defer_q <= 1'b0;
@@ -132,13 +159,21 @@ module hrm_ack_proc_probe
       case (state_q)
         G_IDLE: begin
           if (start_i) begin
-            set_q    <= set_i;
+            set_q    <= last_i ? '0 : set_i;
             any_q    <= 1'b0;
             unsent_q <= 1'b0;
             again_q  <= 1'b1;
             lost_q   <= '0;
-            state_q  <= G_NEXT;
+            last_q   <= last_i;
+            check_q  <= 1'b0;
+            head_rd_q <= 1'b0;
+            state_q  <= last_i ? G_LAST : G_NEXT;
           end
+        end
+
+        // A last resend already acknowledged gives no reason to wait
+        G_LAST: begin
+          state_q <= (last_off < last_infl) ? G_RD : G_NEXT;
         end
 
         G_NEXT: begin
@@ -154,8 +189,8 @@ module hrm_ack_proc_probe
             head_rd_q <= 1'b0;
             state_q <= G_RD;
           end else begin
-            defer_q    <= unsent_q || (time_sub(now_i, sent_q) < cfg_i.tlp_ns);
-            defer_at_q <= time_add(unsent_q ? now_i : sent_q, cfg_i.tlp_ns);
+            defer_q    <= any_q && (unsent_q || (time_sub(now_i, sent_q) < span));
+            defer_at_q <= time_add(unsent_q ? now_i : sent_q, span);
             done_q     <= 1'b1;
             state_q    <= G_IDLE;
           end
@@ -195,7 +230,9 @@ module hrm_ack_proc_probe
 
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
-    if ((state_q == G_NEXT) && (set_q != '0)) begin
+    if ((state_q == G_IDLE) && start_i && last_i) begin
+      desc_q <= ctx_i.rs_last_desc;
+    end else if ((state_q == G_NEXT) && (set_q != '0)) begin
       desc_q <= win.out.tail;
       head_q <= win.out.head;
     end else if ((state_q == G_WAIT) && tm_rsp_valid_i && !head_rd_q && check_q) begin
@@ -218,9 +255,11 @@ module hrm_ack_proc_probe
 
   `HRM_ASSERT(a_start_idle, start_i |-> (state_q == G_IDLE), clk_i, rst_ni)
   `HRM_ASSERT(a_tm_rsp_expected, tm_rsp_valid_i |-> (state_q == G_WAIT), clk_i, rst_ni)
-  `HRM_ASSERT(a_some_window, start_i |-> (set_i != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_some_window, start_i && !last_i |-> (set_i != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_lost_after_head_read, (state_q == G_LOST) |-> head_rd_q, clk_i, rst_ni)
   `HRM_ASSERT(a_take_lost, lost_take_i |-> (lost_q != '0) && !active_o, clk_i, rst_ni)
   `HRM_ASSERT(a_lost_one_window, $onehot0(win_q), clk_i, rst_ni)
+  `HRM_ASSERT(a_last_known, start_i && last_i |-> ctx_i.rs_last_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_last_no_lost, last_q |-> (lost_q == '0), clk_i, rst_ni)
 
 endmodule

@@ -54,6 +54,7 @@ module hrm_ack_proc_seq
 
     // Probe gate
     output logic                tp_start_o,
+    output logic                tp_last_o,
     input  logic                tp_done_i,
     input  logic                tp_defer_i,
     input  logic                tp_again_i,
@@ -110,7 +111,6 @@ module hrm_ack_proc_seq
 
   localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
   localparam int unsigned BACKOFF_MAX = 15;
-  localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
   typedef enum logic [5:0] {
     S_IDLE      = 6'd0,
@@ -142,7 +142,9 @@ module hrm_ack_proc_seq
     S_RK_LINK   = 6'd26,
     S_TP_GO     = 6'd27,
     S_TP        = 6'd28,
-    S_CURSOR    = 6'd29
+    S_CURSOR    = 6'd29,
+    S_LAST1     = 6'd30,
+    S_LAST2     = 6'd31
   } state_e;
 
   // ===========================================================================
@@ -182,30 +184,16 @@ module hrm_ack_proc_seq
   logic                      rs_walk_q;
 
   // Reorder expiry: windows whose loss search waits at a packet
-  logic        [NUM_WIN-1:0] rk_set_q;
   logic                      rk_job_q;
-  logic                      rk_sent_q;
-  win_e                      rk_w_q;
 
   // Windows still to probe
-  logic        [NUM_WIN-1:0] rs_set_q;
 
   // Whole-window resend: windows that may take a cursor
   logic                      cur_job_q;
   logic        [NUM_WIN-1:0] cur_mask_q;
   logic                      rto_count_q;
   logic                      probe_q;
-
-
-  // RNR slots of the connection and the window being served
-  slot_t       [NUM_WIN-1:0] slot_q;
-  logic                      us_seen_q;  // packets were sent again for an UNSYNC
-  time_t                     us_last_q;
-  time_t                     us_elapsed_q;
-  logic                      us_due_q;
-  logic                      slot_dirty_q;
-  win_e                      rnr_w_q;
-  logic                      rnr_more_q;
+  logic                      last_q;
 
   // Lock, write-back and events
   logic                      ctx_req_q;
@@ -215,27 +203,101 @@ module hrm_ack_proc_seq
   err_evt_t                  err_evt_q;
   logic        [ ST_NUM-1:0] stat_q;
 
+  // Job windows
+  logic slot_dirty, us_due, rnr_more, rnr_due, refuse_go, expiry_go, rk_send, rk_sent, timed;
+
   // ===========================================================================
   // Requests to the submodules
   // ===========================================================================
 
   assign job_ready_o = (state_q == S_IDLE) && !sweep_i;
   assign act_o = (state_q != S_IDLE);
-  assign slot_re_o = (state_q == S_DISPATCH);
-  assign slot_we_o = (state_q == S_WB) && slot_dirty_q;
-  assign rto_shift_o = (state_q == S_RTO1);
-  assign rto_cap_o = (state_q == S_RTO2);
+  assign slot_re_o = (state_q == S_DISPATCH) ||
+                     ((state_q == S_TP) && tp_done_i && !tp_defer_i && last_q);
+  assign slot_we_o = (state_q == S_WB) && slot_dirty;
+  assign rto_shift_o = (state_q == S_RTO1) || (state_q == S_LAST1);
+  assign rto_cap_o = (state_q == S_RTO2) || (state_q == S_LAST2);
   assign tlp_first_o = (rk_job_q || probe_q) && ctx_q.tlp_armed;
   assign rnr_first_o = (state_q == S_RNR_ARM1);
   assign td_start_o = (state_q == S_TD_START);
   assign tp_start_o = (state_q == S_TP_GO);
-  assign tp_lost_take_o = (state_q == S_RTO_NEXT) && (rs_set_q == '0) && probe_q && (tp_lost_i != '0);
+  assign tp_last_o = last_q;
+  assign tp_lost_take_o = (state_q == S_RTO_NEXT) && (rs_set_o == '0) && probe_q && (tp_lost_i != '0);
 
   // Static and PSN fields for a check, and links for the reorder expiry
   assign desc_fields_o = (state_q == S_DESC_RD);
-  assign desc_link_o   = (state_q == S_RK_NEXT) && (rk_set_q != '0) && (chk_i.rk_nwin.rack_cnt != '0);
+  assign desc_link_o   = (state_q == S_RK_NEXT) && (rk_set_o != '0) && (chk_i.rk_nwin.rack_cnt != '0);
   assign st_take_o = (state_q == S_DESC_WAIT);
   assign psn_take_o = (state_q == S_DESC_WAIT);
+
+  // ===========================================================================
+  // Windows of the job: RNR slots, UNSYNC time, windows left to serve
+  // ===========================================================================
+
+
+  // A checked descriptor of a NACK refusal or an RNR expiry updates the slots
+  assign refuse_go = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q && (job_q.kind == J_NACK) &&
+                     chk_i.desc_valid && chk_i.nack_match &&
+                     ((nack_hdr.kind == NACK_RNR) || (nack_hdr.kind == NACK_RESOURCE));
+  assign expiry_go = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q &&
+                     (job_q.kind != J_NACK) && (job_q.kind != J_DONE);
+
+  // The job bound leaves out the RSN scan, the send-time read of the last
+  // resend and teardown
+  assign timed = !(state_q inside {S_US_SCAN, S_TD_START, S_TD_WAIT, S_EMIT, S_LAST1, S_LAST2,
+                                   S_TP_GO, S_TP});
+
+  hrm_ack_proc_job_wins #(
+      .POOL(POOL)
+  ) u_wins (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .now_i         (now_i),
+      .chk_i         (chk_i),
+      .psn_i         (psn_i),
+      .desc_i        (desc_q),
+      .acked_i       (acked_i),
+      .start_i       (job_valid_i && job_ready_o),
+      .load_i        (state_q == S_SLOT),
+      .rdata_i       (slot_rdata_i),
+      .refuse_i      (refuse_go),
+      .refuse_slots_i(upd_i.refuse_slots),
+      .expiry_i      (expiry_go),
+      .expiry_slots_i(upd_i.expiry_slots),
+      .clear_i       ((state_q == S_TD_WAIT) && td_done_i),
+      .us_check_i    (state_q == S_US_SCAN),
+      .us_send_i     ((state_q == S_US_SEND) && us_due),
+      .us_due_o      (us_due),
+      .rnr_start_i   ((state_q == S_DISPATCH) && (job_q.kind == J_RNR) &&
+                      (ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)),
+      .rnr_step_i    ((state_q == S_RNR_NEXT) && rnr_more && !rnr_due),
+      .rnr_w_o       (rnr_w_o),
+      .rnr_more_o    (rnr_more),
+      .rnr_due_o     (rnr_due),
+      .rk_load_i     (state_q == S_RK_SET),
+      .rk_waiting_i  (chk_i.win_waiting),
+      .rk_take_i     ((state_q == S_RK_NEXT) && (rk_set_o != '0)),
+      .rk_next_i     (chk_i.rk_next),
+      .rk_check_i    ((state_q == S_DESC_CHK) && rk_job_q),
+      .rk_send_o     (rk_send),
+      .rk_set_o      (rk_set_o),
+      .rk_w_o        (rk_w_o),
+      .rk_sent_o     (rk_sent),
+      .rs_load_i     ((state_q == S_TP) && tp_done_i && !tp_defer_i && !last_q),
+      .rs_busy_i     (chk_i.win_busy & ~chk_i.win_refused),
+      .rs_take_i     ((state_q == S_RTO_NEXT) && (rs_set_o != '0)),
+      .rs_next_i     (chk_i.rs_next),
+      .rs_set_o      (rs_set_o),
+      .len_clear_i   ((state_q == S_IDLE) || (state_q == S_LOCK) || (state_q == S_CTX)),
+      .len_count_i   (timed),
+      .len_check_i   ((state_q == S_WB) && (cur_job_q || ((job_q.kind == J_NACK) &&
+                                                          (nack_hdr.kind == NACK_UNSYNC)))),
+      .slots_o       (slots_o),
+      .us_seen_o     (us_seen_o),
+      .us_last_o     (us_last_o),
+      .dirty_o       (slot_dirty)
+  );
 
   // ===========================================================================
   // Loads of the output registers
@@ -254,15 +316,13 @@ module hrm_ack_proc_seq
 
   // The kept packet of an RNR expiry is still outstanding, and a wake is
   // due when the resend of its window starts instead
-  assign rnr_kept = chk_i.desc_valid && (psn_i.psn == chk_i.rnr_slot.psn) && (psn_i.window == rnr_w_q);
+  assign rnr_kept = chk_i.desc_valid && (psn_i.psn == chk_i.rnr_slot.psn) && (psn_i.window == rnr_w_o);
   assign sched_wake = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
-  assign load_o.wake = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q &&
-                       (job_q.kind != J_NACK) && (job_q.kind != J_DONE) && !rnr_kept &&
-                       chk_i.rnr_win.out.valid && sched_wake;
+  assign load_o.wake = expiry_go && !rnr_kept && chk_i.rnr_win.out.valid && sched_wake;
 
   // Rate event after an RTO, and after a reorder expiry that sent a packet
-  assign load_o.rue = ((state_q == S_RTO_NEXT) && (rs_set_q == '0) && rto_count_q && !probe_q) ||
-                      ((state_q == S_RK_NEXT) && (rk_set_q == '0) && rk_sent_q);
+  assign load_o.rue = ((state_q == S_RTO_NEXT) && (rs_set_o == '0) && rto_count_q && !probe_q) ||
+                      ((state_q == S_RK_NEXT) && (rk_set_o == '0) && rk_sent);
   assign load_o.rue_kind = (state_q == S_RK_NEXT) ? RUE_RETX : RUE_TIMEOUT;
 
   assign load_o.cpl = (state_q == S_CIE_CPL) && (st_i.kind == DK_PUSH);
@@ -298,24 +358,13 @@ module hrm_ack_proc_seq
       send_psn_q     <= '0;
       send_fill_q    <= 1'b0;
       send_herr_q    <= 1'b0;
-      rs_set_q       <= '0;
       cur_job_q      <= 1'b0;
       cur_mask_q     <= '0;
-      rk_set_q       <= '0;
       rk_job_q       <= 1'b0;
-      rk_sent_q      <= 1'b0;
-      rk_w_q         <= WIN_DATA;
       rto_count_q    <= 1'b0;
       probe_q        <= 1'b0;
+      last_q         <= 1'b0;
       rs_walk_q      <= 1'b0;
-      slot_q         <= '0;
-      us_seen_q      <= 1'b0;
-      us_last_q      <= '0;
-      us_elapsed_q   <= '0;
-      us_due_q       <= 1'b0;
-      slot_dirty_q   <= 1'b0;
-      rnr_w_q        <= WIN_DATA;
-      rnr_more_q     <= 1'b0;
       err_evt_q      <= '0;
     end else begin
       wb_q      <= 1'b0;
@@ -331,11 +380,10 @@ module hrm_ack_proc_seq
           if (job_valid_i && job_ready_o) begin
             state_q      <= S_LOCK;
             ctx_req_q    <= 1'b1;
-            slot_dirty_q <= 1'b0;
             rs_walk_q    <= 1'b0;
             probe_q      <= 1'b0;
+            last_q       <= 1'b0;
             rk_job_q     <= 1'b0;
-            rk_sent_q    <= 1'b0;
             cur_job_q    <= 1'b0;
           end
         end
@@ -365,18 +413,15 @@ module hrm_ack_proc_seq
                 cur_mask_q  <= NUM_WIN'(3'b011);
                 rto_count_q <= 1'b0;
                 state_q     <= S_SLOT;
-              end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) begin
-                state_q <= S_SLOT;
-              end else if (job_q.desc_ok) begin
+              end else if (((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ||
+                           job_q.desc_ok) begin
                 state_q <= S_SLOT;
               end
             end
             J_RNR: begin
               stat_q[ST_TMR_STALE] <= (ctx_q.gen != job_q.gen);
               if ((ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)) begin
-                rnr_w_q    <= WIN_DATA;
-                rnr_more_q <= 1'b1;
-                state_q    <= S_SLOT;
+                state_q <= S_SLOT;
               end
             end
             J_RTO: begin
@@ -396,6 +441,11 @@ module hrm_ack_proc_seq
               end else if (ctx_q.tlp_armed && ((chk_i.win_busy & ~chk_i.win_refused) != '0)) begin
                 // Tail-loss probe, once the newest packet has been out for REG_TLP
                 state_q <= S_TP_GO;
+              end else if (ctx_q.rs_last_valid) begin
+                // The RTO after resend walks runs from the departure of their
+                // last packet, which the scheduler did not see
+                last_q  <= 1'b1;
+                state_q <= S_LAST1;
               end else begin
                 cur_job_q   <= 1'b1;
                 cur_mask_q  <= '1;
@@ -412,8 +462,6 @@ module hrm_ack_proc_seq
 
         // Slots read at dispatch
         S_SLOT: begin
-          {slot_q, us_seen_q, us_last_q} <= slot_rdata_i;
-          us_elapsed_q <= now_i - slot_rdata_i[TIME_W-1:0];
           state_q <= (job_q.kind == J_RNR) ? S_RNR_NEXT :
                      ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC)) ? S_US_SCAN :
                      cur_job_q ? S_CURSOR : rk_job_q ? S_RK_SET : S_DESC_RD;
@@ -443,7 +491,6 @@ module hrm_ack_proc_seq
             if (rto_count_q) begin
               ctx_q.retries  <= ctx_q.retries + 8'd1;
               stat_q[ST_RTO] <= 1'b1;
-              rs_set_q       <= '0;
               probe_q        <= 1'b0;
               state_q        <= S_RTO_NEXT;
             end
@@ -451,7 +498,6 @@ module hrm_ack_proc_seq
         end
 
         S_RK_SET: begin
-          rk_set_q <= chk_i.win_waiting;
           state_q  <= S_RK_NEXT;
           for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q.win[w].rack_wait <= 1'b0;
         end
@@ -474,16 +520,13 @@ module hrm_ack_proc_seq
           state_q     <= S_WB;
           if (rk_job_q) begin
             state_q <= S_RK_NEXT;
-            if (chk_i.desc_valid && (psn_i.window == rk_w_q) &&
-                (psn_i.psn == chk_i.rk_win.una + seq_t'(chk_i.rk_win.rack_cnt)) &&
-                !acked_i[desc_q[AW-1:0]]) begin
+            if (rk_send) begin
               for (int unsigned w = 0; w < NUM_WIN; w++) begin
-                if (rk_w_q == win_e'(w)) begin
+                if (rk_w_o == win_e'(w)) begin
                   ctx_q.win[w].rack_cnt  <= ctx_q.win[w].rack_cnt + 1'b1;
                   ctx_q.win[w].rack_desc <= desc_q;
                 end
               end
-              rk_sent_q <= 1'b1;
               ret_q     <= S_RK_NEXT;
               state_q   <= S_SEND_REF;
             end
@@ -496,10 +539,8 @@ module hrm_ack_proc_seq
                 if (chk_i.desc_valid && chk_i.nack_match) begin
                   case (nack_hdr.kind)
                     NACK_RNR, NACK_RESOURCE: begin
-                      slot_dirty_q <= 1'b1;
-                      slot_q       <= upd_i.refuse_slots;
-                      ctx_q.win    <= upd_i.refuse_win;
-                      state_q      <= S_RNR_ARM1;
+                      ctx_q.win <= upd_i.refuse_win;
+                      state_q   <= S_RNR_ARM1;
                     end
                     NACK_CIE: state_q <= S_CIE_CPL;
                     default:  ;
@@ -512,8 +553,6 @@ module hrm_ack_proc_seq
               end
               default: begin
                 // RNR expiry: only the kept packet goes again
-                slot_dirty_q <= 1'b1;
-                slot_q       <= upd_i.expiry_slots;
                 ctx_q.win    <= upd_i.expiry_win;
                 ret_q        <= S_RNR_NEXT;
                 state_q      <= rnr_kept ? S_SEND_REF : S_RNR_NEXT;
@@ -552,10 +591,7 @@ module hrm_ack_proc_seq
         // set, for its backoff.
         S_RTO_NEXT: begin
           rs_walk_q <= 1'b0;
-          if (rs_set_q != '0) begin
-            for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (chk_i.rs_next == win_e'(w)) rs_set_q[w] <= 1'b0;
-            end
+          if (rs_set_o != '0) begin
             rs_walk_q <= 1'b1;
             desc_q    <= chk_i.rs_win.out.tail;
             state_q   <= S_DESC_RD;
@@ -581,6 +617,11 @@ module hrm_ack_proc_seq
           end
         end
 
+        // Current RTO for the gate, then the last resend's send time
+        S_LAST1: state_q <= S_LAST2;
+
+        S_LAST2: state_q <= S_TP_GO;
+
         // Timer arm: shift, cap, add
         S_RTO1: state_q <= S_RTO2;
 
@@ -591,15 +632,11 @@ module hrm_ack_proc_seq
         // -------------------------------------------------------------------
         // RNR expiry: each window whose delay has passed
         S_RNR_NEXT: begin
-          if (!rnr_more_q) begin
+          if (!rnr_more) begin
             state_q <= S_RNR_ARM1;
-          end else if ((chk_i.rnr_slot.state == SLOT_REFUSED) && time_le(chk_i.rnr_slot.expiry, now_i)) begin
+          end else if (rnr_due) begin
             desc_q  <= chk_i.rnr_slot.desc;
             state_q <= S_DESC_RD;
-          end else if (rnr_w_q == WIN_PDATA) begin
-            rnr_more_q <= 1'b0;
-          end else begin
-            rnr_w_q <= (rnr_w_q == WIN_DATA) ? WIN_REQ : WIN_PDATA;
           end
         end
 
@@ -610,9 +647,7 @@ module hrm_ack_proc_seq
 
         // -------------------------------------------------------------------
         // Teardown and retry limit, lists handed to the release walk
-        S_TD_START: begin
-          state_q <= S_TD_WAIT;
-        end
+        S_TD_START: state_q <= S_TD_WAIT;
 
         S_TD_WAIT: begin
           if (td_done_i) begin
@@ -624,10 +659,7 @@ module hrm_ack_proc_seq
               ctx_q.win[w].refused   <= 1'b0;
               ctx_q.win[w].resend    <= 1'b0;
               ctx_q.win[w].resend_cut <= 1'b0;
-              slot_q[w].state        <= SLOT_EMPTY;
             end
-            slot_dirty_q     <= 1'b1;
-            us_seen_q        <= 1'b0;
             ctx_q.pulls_held <= '0;
             if (walk_status_q == CPL_CLOSED) begin
               ctx_q.state <= CONN_CLOSED;
@@ -641,7 +673,6 @@ module hrm_ack_proc_seq
         // NACK_UNSYNC: the oldest request RSN, the full RESYNC, then the
         // cursors of every window
         S_US_SCAN: begin
-          us_due_q <= !us_seen_q || (us_elapsed_q >= cfg_i.oos_interval_ns);
           if (us_done_i) state_q <= S_US_SEND;
         end
 
@@ -651,12 +682,9 @@ module hrm_ack_proc_seq
         S_US_SEND: begin
           rto_count_q <= 1'b0;
           state_q     <= S_WB;
-          if (us_due_q) begin
-            cur_mask_q   <= '1;
-            us_seen_q    <= 1'b1;
-            us_last_q    <= now_i;
-            slot_dirty_q <= 1'b1;
-            state_q      <= S_CURSOR;
+          if (us_due) begin
+            cur_mask_q <= '1;
+            state_q    <= S_CURSOR;
           end
         end
 
@@ -664,11 +692,7 @@ module hrm_ack_proc_seq
         // Reorder expiry: the stopped-at packet of each waiting window, one
         // rate event for them, then the timer runs on for the probe or the RTO
         S_RK_NEXT: begin
-          if (rk_set_q != '0) begin
-            for (int unsigned w = 0; w < NUM_WIN; w++) begin
-              if (chk_i.rk_next == win_e'(w)) rk_set_q[w] <= 1'b0;
-            end
-            rk_w_q <= chk_i.rk_next;
+          if (rk_set_o != '0) begin
             if (chk_i.rk_nwin.rack_cnt == '0) begin
               desc_q  <= chk_i.rk_nwin.out.head;
               state_q <= S_DESC_RD;
@@ -699,8 +723,14 @@ module hrm_ack_proc_seq
           if (tp_done_i && tp_defer_i) begin
             ret_q   <= S_WB;
             state_q <= S_RTO1;
+          end else if (tp_done_i && last_q) begin
+            last_q              <= 1'b0;
+            ctx_q.rs_last_valid <= 1'b0;
+            cur_job_q           <= 1'b1;
+            cur_mask_q          <= '1;
+            rto_count_q         <= 1'b1;
+            state_q             <= S_SLOT;
           end else if (tp_done_i) begin
-            rs_set_q    <= chk_i.win_busy & ~chk_i.win_refused;
             rto_count_q <= 1'b1;
             probe_q     <= 1'b1;
             state_q     <= S_RTO_NEXT;
@@ -723,27 +753,6 @@ module hrm_ack_proc_seq
     end
   end
 
-  // Cycles of a whole-window resend job from its context answer to its
-  // write-back, not counting the RSN scan and teardown
-  localparam int unsigned RESEND_JOB_CYCLES = 16;
-
-  logic [4:0] job_cycles_q;
-  logic       resend_job;
-
-  assign resend_job = cur_job_q ||
-                      ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_cycles_q <= '0;
-    end else if ((state_q == S_IDLE) || (state_q == S_LOCK) || (state_q == S_CTX)) begin
-      job_cycles_q <= '0;
-    end else if ((state_q != S_US_SCAN) && (state_q != S_TD_START) && (state_q != S_TD_WAIT) &&
-                 (state_q != S_EMIT) && (job_cycles_q != '1)) begin
-      job_cycles_q <= job_cycles_q + 1'b1;
-    end
-  end
-
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
@@ -757,15 +766,8 @@ module hrm_ack_proc_seq
   assign ctx_req_valid_o = ctx_req_q;
   assign ctx_wr_valid_o  = wb_q;
   assign ctx_o           = ctx_q;
-  assign slots_o         = slot_q;
-  assign rnr_w_o         = rnr_w_q;
-  assign rk_w_o          = rk_w_q;
-  assign rk_set_o        = rk_set_q;
-  assign rs_set_o        = rs_set_q;
   assign rnr_kept_o      = rnr_kept;
   assign cur_set_o       = cur_set;
-  assign us_seen_o       = us_seen_q;
-  assign us_last_o       = us_last_q;
   assign desc_o          = desc_q;
   assign us_start_o      = (state_q == S_SLOT) && (job_q.kind == J_NACK) &&
                            (nack_hdr.kind == NACK_UNSYNC);
@@ -785,8 +787,6 @@ module hrm_ack_proc_seq
   `HRM_ASSERT(a_req_window, (state_q == S_DISPATCH) && (ctx_q.state == CONN_OPEN) |-> (32'(seq_off(
                             ctx_q.win[WIN_REQ].next, ctx_q.win[WIN_REQ].una)) <= REQ_WIN), clk_i,
               rst_ni)
-  `HRM_ASSERT(a_resend_job_bound, (state_q == S_WB) && resend_job |-> (32'(job_cycles_q) <=
-              RESEND_JOB_CYCLES), clk_i, rst_ni)
   // A teardown or retry limit leaves the lists to the release walk and
   // writes its context two cycles after the hand-off
   `HRM_ASSERT(a_handoff_bound, (state_q == S_TD_START) |=> (state_q == S_TD_WAIT) && td_done_i ##1

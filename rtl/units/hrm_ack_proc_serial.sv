@@ -140,6 +140,7 @@ module hrm_ack_proc_serial
   logic                                           rnr_arm_valid;
   time_t                                          rnr_arm_expiry;
   time_t                                          rto_expiry;
+  time_t                                          rto_now;
   logic                                           desc_fields;
   logic                                           desc_static;
   logic                                           desc_link;
@@ -182,6 +183,7 @@ module hrm_ack_proc_serial
   logic                                           us_link;
   logic                                           us_take;
   logic                                           tp_start;
+  logic                                           tp_last;
   logic                                           tp_done;
   logic                                           tp_active;
   desc_t                                          tp_desc;
@@ -225,6 +227,7 @@ module hrm_ack_proc_serial
       .rnr_first_o    (rnr_first),
       .rnr_arm_valid_i(rnr_arm_valid),
       .tp_start_o     (tp_start),
+      .tp_last_o      (tp_last),
       .tp_done_i      (tp_done),
       .tp_defer_i     (defer),
       .tp_again_i     (tp_again),
@@ -335,6 +338,8 @@ module hrm_ack_proc_serial
       .clear_i       (job_valid_i && job_ready_o),
       .start_i       (tp_start),
       .set_i         (chk.win_busy & ~chk.win_refused),
+      .last_i        (tp_last),
+      .rto_i         (rto_now),
       .ctx_i         (ctx),
       .active_o      (tp_active),
       .done_o        (tp_done),
@@ -423,6 +428,7 @@ module hrm_ack_proc_serial
       .tlp_first_i (tlp_first),
       .defer_i     (defer),
       .defer_at_i  (defer_at),
+      .rto_o       (rto_now),
       .rto_expiry_o(rto_expiry),
       .rnr_first_i (rnr_first),
       .slots_i     (slots),

@@ -654,6 +654,10 @@ module hrm_tx_sched_pick
               ctx_q.win[w].retx_hi <= walk_psn;
             end
             ctx_q.win[w].resend_psn <= walk_psn + 1'b1;
+            ctx_q.rs_last_valid     <= 1'b1;
+            ctx_q.rs_last_desc      <= walk_cursor;
+            ctx_q.rs_last_win       <= walk_win;
+            ctx_q.rs_last_psn       <= walk_psn;
             // A resend that reaches its tail moves the loss search past
             // every outstanding packet. The copies may still wait in the
             // transmit path with their earlier send times, and RACK would

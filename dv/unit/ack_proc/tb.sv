@@ -1637,9 +1637,14 @@ module tb;
     unsent[d] = 1'b0;
   endtask
 
-  task automatic op_rto(int c, bit stale_ok = 1'b1);
+  int last_held;
+
+  // Mode of the last resend of ended walks: chosen at random, or forced to
+  // 0 just left, 1 left long ago, 2 not left or 3 acknowledged
+  task automatic op_rto(int c, bit stale_ok = 1'b1, int last_mode = -1);
     gen_t gen;
     int   held;
+    int   mode;
     held = -1;
     gen  = (stale_ok && ($urandom_range(0, 9) == 0)) ? mctx[c].gen - 1 : mctx[c].gen;
     if (gen != mctx[c].gen) stale_exp++;
@@ -1650,12 +1655,39 @@ module tb;
       drive_pick(held);
     end
 
+    // Now and then resend walks have ended, and their last packet left just
+    // now, long ago or not yet, or has been acknowledged since
+    last_held = -1;
+    if (!resend_any(c) && ((last_mode >= 0) || ($urandom_range(0, 1) == 0))) begin
+      int w, l, d;
+      w = (last_mode >= 0) ? WIN_DATA : $urandom_range(0, NUM_WIN - 1);
+      l = list_of(win_e'(w));
+      mode = (last_mode >= 0) ? last_mode : ($urandom_range(0, 3) == 0) ? 3 : $urandom_range(0, 2);
+      if (lists[c][l].size() != 0) begin
+        d = lists[c][l][$urandom_range(0, lists[c][l].size() - 1)];
+        mctx[c].rs_last_valid = 1'b1;
+        mctx[c].rs_last_desc  = desc_t'(d);
+        mctx[c].rs_last_win   = win_e'(w);
+        mctx[c].rs_last_psn   = (mode == 3) ? mctx[c].win[w].una - seq_t'(1) : dinfo[d].psn;
+        case (mode)
+          0: sent_mem[d] = now32() - 32'($urandom_range(0, 2000));
+          1, 3: sent_mem[d] = now32() - rto_for(mctx[c].rto_backoff) - 32'd5000;
+          default: begin
+            last_held = d;
+            drive_pick(d);
+          end
+        endcase
+        backdoor_store(c);
+      end
+    end
+
     model_rto(c, gen);
     drive_exp(TMR_RETX, c, gen);
     wait_quiet();
     compare("rto");
     check_stale("rto");
     if (held >= 0) drive_sent(held);
+    if ((last_held >= 0) && (last_held != held)) drive_sent(last_held);
   endtask
 
   // The probe waits until every packet it would send has been out for
@@ -1710,7 +1742,30 @@ module tb;
                            expiry: now32() + t});
       op_count["reorder expiry"]++;
     end else if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
-      if (resend_any(c) || (!(mctx[c].tlp_armed && live) && (cursor_set(c, '1) == '0))) begin
+      // After resend walks the RTO runs from the departure of their last
+      // packet while that packet is outstanding
+      bit last_put_off;
+      last_put_off = 0;
+      if (!resend_any(c) && !(mctx[c].tlp_armed && live) && mctx[c].rs_last_valid) begin
+        int   d;
+        win_e lw;
+        time_t rto;
+        d   = int'(mctx[c].rs_last_desc);
+        lw  = mctx[c].rs_last_win;
+        rto = rto_for(mctx[c].rto_backoff);
+        if (in_win(mctx[c].win[lw].una, mctx[c].win[lw].next, mctx[c].rs_last_psn) &&
+            (unsent[d] || (time_t'(now32() - sent_mem[d]) < rto))) begin
+          last_put_off = 1;
+          op_count[unsent[d] ? "RTO put off, last resend not left" : "RTO put off after a walk"]++;
+          exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                               expiry: (unsent[d] ? now32() : sent_mem[d]) + rto});
+        end else begin
+          mctx[c].rs_last_valid = 1'b0;
+          op_count["RTO after a walk"]++;
+        end
+      end
+      if (last_put_off) begin
+      end else if (resend_any(c) || (!(mctx[c].tlp_armed && live) && (cursor_set(c, '1) == '0))) begin
         // A walk under way, or only refused windows with nothing below
         // their kept packets: re-arm, no retry
         mctx[c].tlp_armed = 1'b0;
@@ -2233,6 +2288,23 @@ module tb;
 
   // A head sent again once, and lost again by the RACK rule with the send
   // time of that copy, goes out behind the probe of the tail
+  // After resend walks the RTO waits for their last packet to have been out
+  // for the RTO, and is taken at once when it was acknowledged
+  task automatic last_resend_sequence(int c);
+    setup_conn(c);
+    mctx[c].sched = SCH_IDLE;
+    fill_data(c, 4);
+    backdoor_store(c);
+    for (int mode = 0; mode < 4; mode++) begin
+      op_rto(c, 1'b0, mode);
+      if (mctx[c].win[WIN_DATA].resend) begin
+        for (int w = 0; w < NUM_WIN; w++) mctx[c].win[w].resend = 1'b0;
+        mctx[c].rs_ring = 1'b0;
+        backdoor_store(c);
+      end
+    end
+  endtask
+
   task automatic lost_head_sequence(int c);
     int head;
     setup_conn(c);
@@ -2389,6 +2461,7 @@ module tb;
     reorder_sequence(7);
     base_rx_sequence(8);
     lost_head_sequence(10);
+    last_resend_sequence(11);
     fast_timing();
     rate_other_conns();
     rate_back_to_back();
@@ -2433,6 +2506,8 @@ module tb;
         op_count["probe with a lost head"] == 0 ||
         op_count["loss"] == 0 ||
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
+        op_count["RTO put off after a walk"] == 0 || op_count["RTO after a walk"] == 0 ||
+        op_count["RTO put off, last resend not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
         op_count["reorder wait ended by a search"] == 0 ||
         op_count["base_rx pass"] == 0) begin
