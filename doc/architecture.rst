@@ -294,20 +294,27 @@ from a cursor, kept in ``tx_ctx`` with the fields below. The acknowledgment
 processor sets a cursor and leaves the walk to the scheduler, so its own job
 ends in a bound that does not depend on the window (section 7.2).
 
-=================  ====  ===========================================================
-Field              Bits  Description
-=================  ====  ===========================================================
-win[w].resend      1     A walk of window w is active.
-win[w].resend_desc 12    Cursor, the next descriptor of the walk. It is always on
-                         the window's outstanding list.
-win[w].resend_psn  24    PSN of the cursor. A cursor at the list head has PSN
-                         ``una``, and this field is then not used.
-win[w].resend_cut  1     The walk ends before ``resend_end``. Otherwise it ends
-                         at the list tail.
-win[w].resend_end  24    First PSN past a cut walk.
-rs_ring            1     The connection is on the resend ring or in a pick taken
-                         from it.
-=================  ====  ===========================================================
+=====================  ====  ===========================================================
+Field                  Bits  Description
+=====================  ====  ===========================================================
+win[w].resend          1     A walk of window w is active.
+win[w].resend_desc     12    Cursor, the next descriptor of the walk. It is always on
+                             the window's outstanding list.
+win[w].resend_psn      24    PSN of the cursor. A cursor at the list head has PSN
+                             ``una``, and this field is then not used.
+win[w].resend_rsn      24    RSN of the cursor, valid while ``resend_rsn_ok`` is set.
+win[w].resend_rsn_ok   1     The scheduler has read ``resend_rsn`` for this cursor.
+                             Every unit that moves a cursor to a list head clears it.
+win[w].resend_cut      1     The walk ends before ``resend_end``. Otherwise it ends
+                             at the list tail.
+win[w].resend_end      24    First PSN past a cut walk.
+rs_ring                1     The connection is on the resend ring or in a pick taken
+                             from it.
+rs_last_valid          1     A walk has sent a packet since the last RTO expiry taken.
+rs_last_desc           12    Descriptor of the last packet a walk sent.
+rs_last_win            2     Window of that packet.
+rs_last_psn            24    PSN of that packet.
+=====================  ====  ===========================================================
 
 The scheduler keeps a resend ring with its own head, tail and link RAM of
 NUM_CONN entries, apart from the eligible ring and the pacer slots. The
@@ -322,14 +329,20 @@ descriptors (WALK_VISITS) and then writes the context back and appends the
 connection to the resend ring again if a walk is still live. The pick with the
 last step of the connection's walks clears ``rs_ring``. It moves the connection
 to SCH_RING when it was idle or blocked and has new packets pending, and arms
-the retransmission timer for the current RTO. A pick taken from the eligible
-ring serves walks only while ``rs_ring`` is clear, which is the case for the
-rest of a refused window. On a paced connection the resend-ring pick sends one
-resend, then clears ``rs_ring`` and leaves the rest of the walk to the
-connection's own picks, putting the connection on a pacer slot if it was idle
-or blocked.
+the retransmission timer for the current RTO. The resent copies can wait behind
+the transmit backlog for thousands of cycles, so this arm only stands in for the
+RTO after the last resend's departure, which the acknowledgment processor checks
+at the expiry (section 7.2). Each resend records its descriptor, window and PSN
+in ``rs_last_desc``, ``rs_last_win`` and ``rs_last_psn`` and sets
+``rs_last_valid``. A pick taken from the eligible ring serves walks only while
+``rs_ring`` is clear, which is the case for the rest of a refused window. On a
+paced connection the resend-ring pick sends one resend, then clears ``rs_ring``
+and leaves the rest of the walk to the connection's own picks, putting the
+connection on a pacer slot if it was idle or blocked.
 
-The lowest live window is walked first. A walk is live while its cursor is on
+The lowest live window is walked first. On an ordered connection with live walks
+in both the push-data and the request window, the pick serves both and merges
+them by RSN (see below). A walk is live while its cursor is on
 the list and its PSN is below ``resend_end`` for a cut walk. A walk that ends
 at the tail also waits while its window is refused. Each step takes one cycle
 to look up the cursor in two flop vectors of POOL bits, the data-acknowledged
@@ -349,11 +362,26 @@ search would otherwise declare them lost.
 
 While a window has a live walk, no pick sends a new packet of that window. On an
 ordered connection a walk of the request or the push-data window holds the new
-packets of both. The lowest window goes first, so the push-data walk leaves
-before the request walk. A cursor off the list head whose PSN is not between
-``una`` and ``next`` names a released packet, and the pick then ends the walk.
-The ACK job moves a released cursor to the new list head in the same context
-update (section 7.1), so this is a guard.
+packets of both until both walks have ended. A cursor off the list head whose
+PSN is not between ``una`` and ``next`` names a released packet, and the pick
+then ends the walk. The ACK job moves a released cursor to the new list head in
+the same context update (section 7.1), so this is a guard.
+
+First transmissions of an ordered connection leave in RSN order, so each of the
+two lists is in RSN order and a merge of them by RSN gives the order of the
+whole window. Before each step of a merged pick, a turn state compares the two
+cursors' ``resend_rsn`` by serial comparison and the lower one is looked up
+next, which adds one cycle per step. The link read of a step returns the RSN of
+the next descriptor with the link (section 4.2), and the step writes it to
+``resend_rsn`` with ``resend_rsn_ok``. A cursor whose ``resend_rsn_ok`` is clear
+has its own RSN read first, by a self read on the scheduler's link port that
+returns the kind and RSN of the descriptor read rather than of its successor.
+This happens once per cursor placed at a list head by the acknowledgment
+processor, at most twice per walk start. When one of the merged walks ends, the
+pick goes on with the other. PULL_DATA takes part in no RSN comparison, and the
+pull-data walk waits until the other two have ended. A merged pick still visits
+at most WALK_VISITS descriptors, and each window's own walk still sends each
+packet once.
 
 The pace word of each connection, cleared at SETUP, holds the fields below (33
 bits).
@@ -428,16 +456,17 @@ connection when it is blocked on cwnd.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 997 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,111 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
 the RTO backoff and retry count, the probe state and the oldest unacknowledged
-RSN, and whether the connection is on the resend ring. Each of the three
-windows has its own ``tx_win_t`` of 252 bits in the entry: the next and oldest unacknowledged PSN, the outstanding list, the
+RSN, whether the connection is on the resend ring and the last packet sent by a
+resend walk. Each of the three windows has its own ``tx_win_t`` of 277 bits in
+the entry: the next and oldest unacknowledged PSN, the outstanding list, the
 retransmission mark used by Karn's rule, the RACK time, the cursors of the
-bitmap walk and the loss search (section 7.1), the reorder wait, and the
-refusal state and the resend cursor of section 3.4.
+bitmap walk and the loss search (section 7.1), the reorder wait, and the refusal
+state and the resend cursor of section 3.4.
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (533 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -457,14 +486,16 @@ are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
 
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
-window written by the scheduler at a pick (26 bits) and the send time written
-by the formatter (32 bits). The data-acknowledged marks are not in the store,
+window written by the scheduler at a pick (26 bits) and the send time written by
+the formatter (32 bits). The data-acknowledged marks are not in the store,
 because the acknowledgment processor keeps them in a flop vector of POOL bits.
-The link RAM holds each descriptor's next
-pointer for whichever list it is on, and a kind RAM of 2 bits per descriptor
-returns the kind of the next descriptor with every link read, so a list pop
-learns the new head's kind without a second read. A read accepted after a write
-to the same index returns the written value.
+The link RAM holds each descriptor's next pointer for whichever list it is on,
+and a kind RAM of 26 bits per descriptor, written with the static fields,
+returns the kind and RSN of the next descriptor with every link read, so a list
+pop learns the new head's kind and a resend step the RSN of its next cursor
+without a second read. A self read of the scheduler's link port addresses the
+kind RAM with the descriptor read instead. A read accepted after a write to the
+same index returns the written value.
 
 4.3 RAM sizes
 -------------
@@ -479,14 +510,14 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 997      | 16,334,848      | 1,024 x 997       | 1,020,928      |
+| tx_ctx (2 banks)      | 16,384 x 1,111    | 18,202,624      | 1,024 x 1,111     | 1,137,664      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Descriptor PSN, time, | 4,096 x 60        | 245,760         | 1,024 x 60        | 61,440         |
-| kind                  |                   |                 |                   |                |
+| Descriptor PSN, time, | 4,096 x 84        | 344,064         | 1,024 x 84        | 86,016         |
+| kind and RSN          |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor link       | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -534,7 +565,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 51.1 Mbit |                   | about 3.7 Mbit |
+| Total                 |                   | about 53.1 Mbit |                   | about 3.8 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -544,8 +575,8 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 997 bits in flops
-(about 56 kbit).
+and the intake's eight LOCK answers hold 56 context words of 1,111 bits in flops
+(about 62 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
 the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
@@ -838,12 +869,16 @@ Submodule         Contents
 ================  ============================================================
 Slot RAM          RNR slots and the last NACK_UNSYNC resend time, the clearing
                   sweep after reset, and the kept packets for the release path
+Job windows       The slot word held for the job, the windows an RNR expiry,
+                  a reorder expiry and a probe still have to serve, and the
+                  count of the job bound (``hrm_ack_proc_job_wins``)
 Checks            NACK validation and window tests
 Updates           Window and slot updates of a refusal, an RNR expiry, the
                   resend cursors and the Karn mark after a send
 RSN scan          Oldest request RSN and the full RESYNC of a NACK_UNSYNC
 Probe gate        Send time of the newest packet of each probed window, the
-                  Karn mark test of a second probe and the heads lost again
+                  Karn mark test of a second probe and the heads lost again,
+                  and the send time of the last resend of the walks
 Timers            RTO shift and cap, and the earliest RNR expiry
 Release walk      Queue of closed connections and the walk of their lists
                   (``hrm_ack_proc_drain``)
@@ -909,12 +944,13 @@ waits for a cycle without a release answer. A new ACK of a held connection
 adds its advance to the walk in progress.
 
 A walk that releases the descriptor named by ``win[w].resend_desc`` while
-``win[w].resend`` is set moves the cursor to the new head in the same write-back,
-or clears ``resend`` when the list is empty. A cursor at the head stands for
-PSN ``win[w].una``, so ``resend_psn`` is not written. A resend cursor therefore
-never names a freed descriptor. A cut walk (``resend_cut``) whose end
-``resend_end`` the base has reached is cleared in the write-back, and the
-resend that an acknowledged kept packet starts clears ``resend_cut``.
+``win[w].resend`` is set moves the cursor to the new head in the same write-back
+and clears ``resend_rsn_ok``, or clears ``resend`` when the list is empty. A
+cursor at the head stands for PSN ``win[w].una``, so ``resend_psn`` is not
+written. A resend cursor therefore never names a freed descriptor. A cut walk
+(``resend_cut``) whose end ``resend_end`` the base has reached is cleared in the
+write-back, and the resend that an acknowledged kept packet starts clears
+``resend_cut``.
 
 Once a window's release has ended, the same walk applies the ACK's bitmaps from
 its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
@@ -1012,36 +1048,46 @@ cover all three.
 An RTO expiry that finds a walk under way in any window only re-arms the timer
 for the current RTO, with no retry, backoff or rate-update event. Otherwise,
 when no window has packets to resend, it re-arms the timer likewise. Else it
-counts a retry, sets the cursors, raises the backoff, sends RUE_TIMEOUT and
-arms the timer for the new RTO. The scheduler arms the timer again for the
-current RTO when the last walk of the connection ends, so a long walk is never
-cut short by the next expiry. An expiry that finds ``tlp_armed`` set, with a
-window outstanding that is not refused, first reads the send time of the newest
-packet of each window that is not refused. It shares the time port of the descriptor store with the
-release path, which goes first. When the newest of these packets left less than
-REG_TLP ns ago, the timer is re-armed for REG_TLP after that send and
-``tlp_armed`` stays set. A packet picked for its first send that has not left
-yet re-arms it for REG_TLP from now. The acknowledgment processor keeps one
-flop per descriptor for this, set by the PSN write of the pick and cleared by
-the send time write. Otherwise the expiry is a tail-loss probe. The newest
-packet of each window that is not refused goes again and ST_TLP counts it, with
-no retry and no rate-update event. While it reads the send times, the gate also
-compares the Karn mark of each such window with its newest PSN
-(``win[w].retx_hi`` against ``win[w].next`` - 1, the decrement and the compare
-in separate states). When the mark of every window stands at its newest packet,
-that packet has already been sent again and the probe is the second. A first
-probe leaves ``tlp_armed`` set and re-arms the timer for REG_TLP, so a probe
-whose ACK is lost as well is followed by another. A second probe clears
-``tlp_armed`` and re-arms the timer for the current RTO. When a window holds
-more than one packet and its Karn mark stands at its base (``win[w].retx_hi``
-equal to ``win[w].una``), its head has been sent again and no later packet has.
-The gate then also reads the send time of the head and applies the RACK rule to
-it against ``win[w].rack_sent``, with the sum and the compare in separate
-states. A head so found lost sets a flag of its window in the gate. After the
-newest packets the sequencer takes these flags lowest window first and sends
-each head as a walk of one packet. The loss search never returns to a packet it
-has declared lost, so a head whose second copy was lost would otherwise wait
-for the RTO.
+counts a retry, sets the cursors, raises the backoff, sends RUE_TIMEOUT and arms
+the timer for the new RTO. The scheduler arms the timer again for the current
+RTO when the last walk of the connection ends, so a long walk is never cut short
+by the next expiry. That arm is taken as the pick ends, before the resent copies
+leave, so the expiry checks the last of them. An expiry that finds
+``rs_last_valid`` set, with no walk under way and no probe due, shifts and caps
+the current RTO and has the probe gate read the send time of ``rs_last_desc``.
+When that packet is still outstanding (``rs_last_psn`` between ``una`` and
+``next`` of ``rs_last_win``) and left less than the current RTO ago, the timer
+is re-armed for the current RTO after that send, and a packet that has not left
+yet re-arms it for the current RTO from now. Such an expiry counts no retry,
+leaves the backoff alone and sends no rate-update event. Any other expiry clears
+``rs_last_valid`` and goes on as described above, with a second read of the RNR
+slots because the first answer is no longer held. An expiry that finds
+``tlp_armed`` set, with a window outstanding that is not refused, first reads
+the send time of the newest packet of each window that is not refused. It shares
+the time port of the descriptor store with the release path, which goes first.
+When the newest of these packets left less than REG_TLP ns ago, the timer is
+re-armed for REG_TLP after that send and ``tlp_armed`` stays set. A packet
+picked for its first send that has not left yet re-arms it for REG_TLP from now.
+The acknowledgment processor keeps one flop per descriptor for this, set by the
+scheduler's pick of every send, a resend included, and cleared by the send time
+write. Otherwise the expiry is a tail-loss probe. The newest packet of each
+window that is not refused goes again and ST_TLP counts it, with no retry and no
+rate-update event. While it reads the send times, the gate also compares the
+Karn mark of each such window with its newest PSN (``win[w].retx_hi`` against
+``win[w].next`` - 1, the decrement and the compare in separate states). When the
+mark of every window stands at its newest packet, that packet has already been
+sent again and the probe is the second. A first probe leaves ``tlp_armed`` set
+and re-arms the timer for REG_TLP, so a probe whose ACK is lost as well is
+followed by another. A second probe clears ``tlp_armed`` and re-arms the timer
+for the current RTO. When a window holds more than one packet and its Karn mark
+stands at its base (``win[w].retx_hi`` equal to ``win[w].una``), its head has
+been sent again and no later packet has. The gate then also reads the send time
+of the head and applies the RACK rule to it against ``win[w].rack_sent``, with
+the sum and the compare in separate states. A head so found lost sets a flag of
+its window in the gate. After the newest packets the sequencer takes these flags
+lowest window first and sends each head as a walk of one packet. The loss search
+never returns to a packet it has declared lost, so a head whose second copy was
+lost would otherwise wait for the RTO.
 
 An expiry that finds a window with ``rack_wait`` set ends the reorder window
 instead. It reads the RNR slots, clears every wait, sends the packet at
@@ -1073,8 +1119,10 @@ marks each descriptor in that queue, and a walk passes it.
 
 An RTO, NACK_OOS or NACK_UNSYNC job takes at most 16 cycles from its context
 answer to its write-back (RESEND_JOB_CYCLES), not counting the two static reads
-of NACK_UNSYNC in the descriptor store. The bound does not depend on the window
-size, the wire or host reads, and assertion ``a_resend_job_bound`` checks it.
+of NACK_UNSYNC in the descriptor store or the check of the last resend's send
+time, which waits for the time port behind the release path. The bound does
+not depend on the window size, the wire or host reads, and assertion
+``a_resend_job_bound`` checks it.
 
 7.3 Refusals
 ------------
@@ -1319,7 +1367,11 @@ which is the worst case, at 0.5 packets per cycle on one end.
 | shared copy, reads         |                            | queue holds more than one,    | 1 with BACKs  |
 |                            |                            | loss search at most 1, bitmap |               |
 |                            |                            | walk 1 per EACK that passes   |               |
-|                            |                            | the descriptor                |               |
+|                            |                            | the descriptor, resend step 1 |               |
+|                            |                            | with the RSN of the next      |               |
+|                            |                            | descriptor in the answer,     |               |
+|                            |                            | self read 1 per merged-walk   |               |
+|                            |                            | cursor placed at a list head  |               |
 +----------------------------+----------------------------+-------------------------------+---------------+
 | Descriptor link RAM,       | 1                          | Outstanding-list pop 1 at     | 0.5 of 1      |
 | release copy, reads        |                            | release                       |               |
@@ -1340,6 +1392,12 @@ Two of these were changed to meet the rate. The reference state is kept in four
 banks, because four messages per packet filled the two banks it had. The free
 list keeps two initiator offers and refills one in the cycle it is taken,
 because one offer gave a descriptor every third cycle.
+
+A resend step takes the place of a new packet on the transmit path and reads
+the link port once, as a pending pop does. The RSN that orders merged walks
+comes with that answer from the kind RAM, so it uses no read of the static RAM,
+whose port is full. The self reads of a merged walk come at most twice per walk
+start and once more for each cursor the release path moves to a list head.
 
 The static RAM, the link RAM and the timer wheel are not split. The static
 RAM's read port is full at the rate, because the formatter and the completion

@@ -690,16 +690,22 @@ follow these rules.
   rest of a refused window (section 9.1).
 * While a window's walk is under way, no new packet of that window is sent. On
   an ordered connection a walk of the push-data or the request window holds
-  the new packets of both. The push-data walk goes before the request walk.
+  the new packets of both, and the two walks are merged by RSN. Each step
+  sends the packet with the lower RSN of the two positions, so resends of
+  both windows leave in RSN order. The pull-data walk takes part in no RSN
+  comparison and follows the other two.
 * An ACK that moves the base past a walk's position moves the walk to the new
   base. A refusal accepted in the window during a walk cuts the walk at the new
   kept packet.
 * While a walk of the connection is under way the RTO does not expire. An
   expiry in that time re-arms the timer for the current RTO, with no retry, no
   change of b and no rate-update event. When the connection's last walk ends,
-  the timer is armed for the current RTO from the moment the walk takes its
-  last step, which precedes the departure of its last packet by the transmit
-  path's latency.
+  the RTO runs from the departure of the last packet the walks sent. An expiry
+  that comes before that packet has been on the wire for the current RTO
+  re-arms the timer for the current RTO after its departure, or for the
+  current RTO from the expiry while the packet still waits to leave, again
+  with no retry, no change of b and no rate-update event. Once that packet has
+  been acknowledged it no longer delays the RTO.
 
 The acknowledgment processor's job for an RTO expiry, NACK_OOS or NACK_UNSYNC
 takes at most 16 cycles, whatever the window size, the wire or host reads
