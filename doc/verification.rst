@@ -631,7 +631,9 @@ lossy_mix_s1             Small build, seed 1101. Pushes and pulls on eight conne
                          cycles, with read latency of 50 to 400 cycles. The case fails unless a
                          packet of every class was dropped on both links and both ends sent a full
                          RESYNC. RX_STALL_LIMIT is 100,000 cycles.
-lossy_mix_s2             The same in the large build, seed 2202, with half of the requests pulls.
+lossy_mix_s2             The same in the large build, seed 2202, with half of the requests pulls
+                         and the first packet of every class dropped on each link, because B
+                         can send a single NACK_CIE.
 lossy_mix_s3             The same as lossy_mix_s1 in the sweep build, seed 3303.
 lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the third packet of every
                          class duplicated and reordered and the fourth held back, or the next
@@ -639,7 +641,9 @@ lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the third p
                          duplicated, reordered and delayed on one of the links.
 lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252, with the target request
                          ready low half of the time in bursts of up to 1,500 cycles, so that
-                         NACK_RESOURCE is sent often enough in both directions.
+                         NACK_RESOURCE is sent often enough in both directions, and the second
+                         packet of every class held back, because a link can carry as few as
+                         three NACK_RESOURCE.
 lossy_mix_s6             lossy_mix_s4 at seed 6363.
 lossy_cwnd               Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without
                          resynchronization or host-read errors, data_win 32 and cwnd held at 8
