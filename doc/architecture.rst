@@ -310,10 +310,12 @@ win[w].resend_cut      1     The walk ends before ``resend_end``. Otherwise it e
 win[w].resend_end      24    First PSN past a cut walk.
 rs_ring                1     The connection is on the resend ring or in a pick taken
                              from it.
-rs_last_valid          1     A walk has sent a packet since the last RTO expiry taken.
+rs_last_valid          1     A walk has sent a packet since the last RTO expiry taken
+                             or the last ACK that advanced a base.
 rs_last_desc           12    Descriptor of the last packet a walk sent.
 rs_last_win            2     Window of that packet.
 rs_last_psn            24    PSN of that packet.
+rs_last_at             32    Time of the pick that sent that packet.
 =====================  ====  ===========================================================
 
 The scheduler keeps a resend ring with its own head, tail and link RAM of
@@ -332,13 +334,15 @@ to SCH_RING when it was idle or blocked and has new packets pending, and arms
 the retransmission timer for the current RTO. The resent copies can wait behind
 the transmit backlog for thousands of cycles, so this arm only stands in for the
 RTO after the last resend's departure, which the acknowledgment processor checks
-at the expiry (section 7.2). Each resend records its descriptor, window and PSN
-in ``rs_last_desc``, ``rs_last_win`` and ``rs_last_psn`` and sets
-``rs_last_valid``. A pick taken from the eligible ring serves walks only while
-``rs_ring`` is clear, which is the case for the rest of a refused window. On a
-paced connection the resend-ring pick sends one resend, then clears ``rs_ring``
-and leaves the rest of the walk to the connection's own picks, putting the
-connection on a pacer slot if it was idle or blocked.
+at the expiry (section 7.2). Each resend records its descriptor, window, PSN and
+pick time in ``rs_last_desc``, ``rs_last_win``, ``rs_last_psn`` and
+``rs_last_at`` and sets ``rs_last_valid``. An ACK that advances a base clears
+``rs_last_valid``, because it arms the timer again itself. A pick taken from the
+eligible ring serves walks only while ``rs_ring`` is clear, which is the case
+for the rest of a refused window. On a paced connection the resend-ring pick
+sends one resend, then clears ``rs_ring`` and leaves the rest of the walk to the
+connection's own picks, putting the connection on a pacer slot if it was idle or
+blocked.
 
 The lowest live window is walked first. On an ordered connection with live walks
 in both the push-data and the request window, the pick serves both and merges
@@ -456,7 +460,7 @@ connection when it is blocked on cwnd.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 1,111 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,143 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
@@ -510,7 +514,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 1,111    | 18,202,624      | 1,024 x 1,111     | 1,137,664      |
+| tx_ctx (2 banks)      | 16,384 x 1,143    | 18,726,912      | 1,024 x 1,143     | 1,170,432      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -565,7 +569,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 53.1 Mbit |                   | about 3.8 Mbit |
+| Total                 |                   | about 53.7 Mbit |                   | about 3.9 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -575,8 +579,8 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 1,111 bits in flops
-(about 62 kbit).
+and the intake's eight LOCK answers hold 56 context words of 1,143 bits in flops
+(about 64 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
 the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
@@ -1058,8 +1062,10 @@ the current RTO and has the probe gate read the send time of ``rs_last_desc``.
 When that packet is still outstanding (``rs_last_psn`` between ``una`` and
 ``next`` of ``rs_last_win``) and left less than the current RTO ago, the timer
 is re-armed for the current RTO after that send, and a packet that has not left
-yet re-arms it for the current RTO from now. Such an expiry counts no retry,
-leaves the backoff alone and sends no rate-update event. Any other expiry clears
+yet re-arms it for the current RTO from now. The resend has not left while the
+send time in the store is older than ``rs_last_at``, because the store still
+holds the send time of an earlier copy. Such an expiry counts no retry, leaves
+the backoff alone and sends no rate-update event. Any other expiry clears
 ``rs_last_valid`` and goes on as described above, with a second read of the RNR
 slots because the first answer is no longer held. An expiry that finds
 ``tlp_armed`` set, with a window outstanding that is not refused, first reads
@@ -1069,25 +1075,25 @@ When the newest of these packets left less than REG_TLP ns ago, the timer is
 re-armed for REG_TLP after that send and ``tlp_armed`` stays set. A packet
 picked for its first send that has not left yet re-arms it for REG_TLP from now.
 The acknowledgment processor keeps one flop per descriptor for this, set by the
-scheduler's pick of every send, a resend included, and cleared by the send time
-write. Otherwise the expiry is a tail-loss probe. The newest packet of each
-window that is not refused goes again and ST_TLP counts it, with no retry and no
-rate-update event. While it reads the send times, the gate also compares the
-Karn mark of each such window with its newest PSN (``win[w].retx_hi`` against
-``win[w].next`` - 1, the decrement and the compare in separate states). When the
-mark of every window stands at its newest packet, that packet has already been
-sent again and the probe is the second. A first probe leaves ``tlp_armed`` set
-and re-arms the timer for REG_TLP, so a probe whose ACK is lost as well is
-followed by another. A second probe clears ``tlp_armed`` and re-arms the timer
-for the current RTO. When a window holds more than one packet and its Karn mark
-stands at its base (``win[w].retx_hi`` equal to ``win[w].una``), its head has
-been sent again and no later packet has. The gate then also reads the send time
-of the head and applies the RACK rule to it against ``win[w].rack_sent``, with
-the sum and the compare in separate states. A head so found lost sets a flag of
-its window in the gate. After the newest packets the sequencer takes these flags
-lowest window first and sends each head as a walk of one packet. The loss search
-never returns to a packet it has declared lost, so a head whose second copy was
-lost would otherwise wait for the RTO.
+PSN write of the pick and cleared by the send time write. Otherwise the expiry
+is a tail-loss probe. The newest packet of each window that is not refused goes
+again and ST_TLP counts it, with no retry and no rate-update event. While it
+reads the send times, the gate also compares the Karn mark of each such window
+with its newest PSN (``win[w].retx_hi`` against ``win[w].next`` - 1, the
+decrement and the compare in separate states). When the mark of every window
+stands at its newest packet, that packet has already been sent again and the
+probe is the second. A first probe leaves ``tlp_armed`` set and re-arms the
+timer for REG_TLP, so a probe whose ACK is lost as well is followed by another.
+A second probe clears ``tlp_armed`` and re-arms the timer for the current RTO.
+When a window holds more than one packet and its Karn mark stands at its base
+(``win[w].retx_hi`` equal to ``win[w].una``), its head has been sent again and
+no later packet has. The gate then also reads the send time of the head and
+applies the RACK rule to it against ``win[w].rack_sent``, with the sum and the
+compare in separate states. A head so found lost sets a flag of its window in
+the gate. After the newest packets the sequencer takes these flags lowest window
+first and sends each head as a walk of one packet. The loss search never returns
+to a packet it has declared lost, so a head whose second copy was lost would
+otherwise wait for the RTO.
 
 An expiry that finds a window with ``rack_wait`` set ends the reorder window
 instead. It reads the RNR slots, clears every wait, sends the packet at

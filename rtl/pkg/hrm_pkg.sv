@@ -389,6 +389,7 @@ package hrm_pkg;
     desc_t        rs_last_desc;
     win_e         rs_last_win;
     seq_t         rs_last_psn;
+    time_t        rs_last_at;   // pick of that packet
   } tx_ctx_t;
 
   // Receiver state, one entry per connection in rx_ctx. The bitmaps

@@ -210,8 +210,6 @@ module hrm_top
   desc_t        [1:0] lk_rd_desc, lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
   seq_t         [1:0] lk_rsp_rsn;
-  logic               sent_pick_valid;
-  desc_t              sent_pick_desc;
   logic               rl_rd_valid, rl_rd_self, rl_rsp_valid;
   desc_t              rl_rd_desc, rl_rsp_next;
   desc_kind_e         rl_rsp_kind;
@@ -600,8 +598,6 @@ module hrm_top
     .psn_wr_valid_o  (psn_wr_valid),
     .psn_wr_desc_o   (psn_wr_desc),
     .psn_wr_data_o   (psn_wr_data),
-    .sent_pick_valid_o(sent_pick_valid),
-    .sent_pick_desc_o (sent_pick_desc),
     .tmr_valid_o     (tmr_valid[4]),
     .tmr_ready_i     (tmr_ready[4]),
     .tmr_cmd_o       (tmr_cmd[4]),
@@ -956,8 +952,8 @@ module hrm_top
     .time_rd_desc_o   (time_rd_desc),
     .time_rsp_valid_i (time_rsp_valid),
     .time_rsp_data_i  (time_rsp_data),
-    .pick_valid_i     (sent_pick_valid),
-    .pick_desc_i      (sent_pick_desc),
+    .pick_valid_i     (psn_wr_valid),
+    .pick_desc_i      (psn_wr_desc),
     .sent_valid_i     (time_wr_valid),
     .sent_desc_i      (time_wr_desc),
     .ack_wr_valid_o   (ack_wr_valid),

@@ -172,6 +172,8 @@ module hrm_ack_proc_hold
         for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q[p_idx_i].win[w].rack_wait <= 1'b0;
         ctx_q[p_idx_i].rto_backoff <= '0;
         ctx_q[p_idx_i].tlp_armed   <= p_tlp_i;
+        // The timer is armed again from this ACK, not from the last resend
+        ctx_q[p_idx_i].rs_last_valid <= 1'b0;
         ctx_q[p_idx_i].retries     <= '0;
         if (p_blocked_i) ctx_q[p_idx_i].sched <= SCH_RING;
       end

@@ -124,6 +124,12 @@ module hrm_ack_proc_probe
 
   assign span = last_q ? rto_i : cfg_i.tlp_ns;
 
+  // A first send waits to leave while its flop is set. A resend still
+  // waits while the send time in the store is older than its pick.
+  logic waiting;
+
+  assign waiting = last_q ? !time_le(ctx_i.rs_last_at, tm_sent_i) : unsent_i[desc_q[AW-1:0]];
+
   // ===========================================================================
   // Gate
   // ===========================================================================
@@ -210,7 +216,7 @@ module hrm_ack_proc_probe
           end else if (tm_rsp_valid_i) begin
             if (!any_q || time_le(sent_q, tm_sent_i)) sent_q <= tm_sent_i;
             any_q <= 1'b1;
-            if (unsent_i[desc_q[AW-1:0]]) unsent_q <= 1'b1;
+            if (waiting) unsent_q <= 1'b1;
             head_rd_q <= check_q;
             state_q   <= check_q ? G_RD : G_NEXT;
           end

@@ -76,10 +76,6 @@ module hrm_tx_sched
     output desc_t      psn_wr_desc_o,
     output desc_psn_t  psn_wr_data_o,
 
-    // Every send picked, new or again, until its send time is written
-    output logic       sent_pick_valid_o,
-    output desc_t      sent_pick_desc_o,
-
     // Retransmission timer at the first send of an idle connection
     output logic     tmr_valid_o,
     input  logic     tmr_ready_i,
@@ -577,8 +573,6 @@ module hrm_tx_sched
       .psn_wr_valid_o(psn_wr_valid_o),
       .psn_wr_desc_o (psn_wr_desc_o),
       .psn_wr_data_o (psn_wr_data_o),
-      .sent_pick_valid_o(sent_pick_valid_o),
-      .sent_pick_desc_o (sent_pick_desc_o),
       .ref_valid_o   (ref_valid_o),
       .ref_ready_i   (ref_ready_i),
       .ref_o         (ref_o)

@@ -43,10 +43,6 @@ module hrm_tx_sched_job
     output desc_t     psn_wr_desc_o,
     output desc_psn_t psn_wr_data_o,
 
-    // Every send, new or again, as its job starts
-    output logic      sent_pick_valid_o,
-    output desc_t     sent_pick_desc_o,
-
     // Send references
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
@@ -99,9 +95,6 @@ module hrm_tx_sched_job
   assign lk_wr_next_o   = desc_q;
   assign ref_valid_o    = busy_q && sref_q && !ref_done_q;
   assign ref_o          = '{desc: desc_q, kind: REF_SEND, take: 1'b1};
-
-  assign sent_pick_valid_o = busy_q && first_q && sref_q;
-  assign sent_pick_desc_o  = desc_q;
 
   for (genvar p = 0; p < NUM_PICKS; p++) begin : g_done
     assign job_done_o[p] = finish && (id_q == PKW'(p));

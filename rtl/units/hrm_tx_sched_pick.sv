@@ -658,6 +658,7 @@ module hrm_tx_sched_pick
             ctx_q.rs_last_desc      <= walk_cursor;
             ctx_q.rs_last_win       <= walk_win;
             ctx_q.rs_last_psn       <= walk_psn;
+            ctx_q.rs_last_at        <= now_i;
             // A resend that reaches its tail moves the loss search past
             // every outstanding packet. The copies may still wait in the
             // transmit path with their earlier send times, and RACK would

@@ -997,8 +997,9 @@ module tb;
                          fabric_ns: fabric, host_ns: h.hold_ns,
                          acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
     if (progress) begin
-      mctx[c].rto_backoff = '0;
-      mctx[c].retries     = '0;
+      mctx[c].rto_backoff   = '0;
+      mctx[c].retries       = '0;
+      mctx[c].rs_last_valid = 1'b0;
       for (int w = 0; w < NUM_WIN; w++) mctx[c].win[w].rack_wait = 1'b0;
       if (mctx[c].sched == SCH_BLOCKED) begin
         mctx[c].sched = SCH_RING;
@@ -1637,8 +1638,6 @@ module tb;
     unsent[d] = 1'b0;
   endtask
 
-  int last_held;
-
   // Mode of the last resend of ended walks: chosen at random, or forced to
   // 0 just left, 1 left long ago, 2 not left or 3 acknowledged
   task automatic op_rto(int c, bit stale_ok = 1'b1, int last_mode = -1);
@@ -1657,7 +1656,6 @@ module tb;
 
     // Now and then resend walks have ended, and their last packet left just
     // now, long ago or not yet, or has been acknowledged since
-    last_held = -1;
     if (!resend_any(c) && ((last_mode >= 0) || ($urandom_range(0, 1) == 0))) begin
       int w, l, d;
       w = (last_mode >= 0) ? WIN_DATA : $urandom_range(0, NUM_WIN - 1);
@@ -1669,14 +1667,14 @@ module tb;
         mctx[c].rs_last_desc  = desc_t'(d);
         mctx[c].rs_last_win   = win_e'(w);
         mctx[c].rs_last_psn   = (mode == 3) ? mctx[c].win[w].una - seq_t'(1) : dinfo[d].psn;
+        // The store holds the send time of the last copy that left, and a
+        // resend that waits leaves an older one there
         case (mode)
           0: sent_mem[d] = now32() - 32'($urandom_range(0, 2000));
           1, 3: sent_mem[d] = now32() - rto_for(mctx[c].rto_backoff) - 32'd5000;
-          default: begin
-            last_held = d;
-            drive_pick(d);
-          end
+          default: sent_mem[d] = now32() - 32'($urandom_range(0, 40000)) - 32'd3000;
         endcase
+        mctx[c].rs_last_at = (mode == 2) ? sent_mem[d] + 32'd2000 : sent_mem[d] - 32'd1000;
         backdoor_store(c);
       end
     end
@@ -1687,7 +1685,6 @@ module tb;
     compare("rto");
     check_stale("rto");
     if (held >= 0) drive_sent(held);
-    if ((last_held >= 0) && (last_held != held)) drive_sent(last_held);
   endtask
 
   // The probe waits until every packet it would send has been out for
@@ -1750,15 +1747,17 @@ module tb;
         int   d;
         win_e lw;
         time_t rto;
+        bit   waiting;
         d   = int'(mctx[c].rs_last_desc);
         lw  = mctx[c].rs_last_win;
         rto = rto_for(mctx[c].rto_backoff);
+        waiting = !t_le(mctx[c].rs_last_at, sent_mem[d]);
         if (in_win(mctx[c].win[lw].una, mctx[c].win[lw].next, mctx[c].rs_last_psn) &&
-            (unsent[d] || (time_t'(now32() - sent_mem[d]) < rto))) begin
+            (waiting || (time_t'(now32() - sent_mem[d]) < rto))) begin
           last_put_off = 1;
-          op_count[unsent[d] ? "RTO put off, last resend not left" : "RTO put off after a walk"]++;
+          op_count[waiting ? "RTO put off, last resend not left" : "RTO put off after a walk"]++;
           exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                               expiry: (unsent[d] ? now32() : sent_mem[d]) + rto});
+                               expiry: (waiting ? now32() : sent_mem[d]) + rto});
         end else begin
           mctx[c].rs_last_valid = 1'b0;
           op_count["RTO after a walk"]++;

@@ -56,8 +56,6 @@ module tb;
   desc_t lk_rd_desc, lk_rsp_next;
   desc_kind_e lk_rsp_kind;
   seq_t lk_rsp_rsn;
-  logic sent_pick_valid;
-  desc_t sent_pick_desc;
   logic lk_wr_valid, lk_wr_ready;
   desc_t lk_wr_desc, lk_wr_next;
   logic      psn_wr_valid;
@@ -180,8 +178,6 @@ module tb;
       .psn_wr_valid_o (psn_wr_valid),
       .psn_wr_desc_o  (psn_wr_desc),
       .psn_wr_data_o  (psn_wr_data),
-      .sent_pick_valid_o(sent_pick_valid),
-      .sent_pick_desc_o (sent_pick_desc),
       .tmr_valid_o    (tmr_valid),
       .tmr_ready_i    (tmr_ready),
       .tmr_cmd_o      (tmr_cmd),
@@ -273,7 +269,6 @@ module tb;
   bit         psn_set  [POOL];
   int         send_refs[POOL];
   int         rsn_m    [POOL];
-  int         picked_m [POOL];  // sends picked and not yet seen
   int         next_rsn_m[NC];
   int         n_self_rd;
 
@@ -338,7 +333,6 @@ module tb;
       free_pool.push_back(d);
       psn_set[d]   = 1'b0;
       send_refs[d] = 0;
-      picked_m[d]  = 0;
     end
     for (int i = 0; i < 3; i++) wq[i].delete();
     retx_exp.delete();
@@ -384,7 +378,6 @@ module tb;
       if (lk_wr_valid && lk_wr_ready) begin
         link_m[int'(lk_wr_desc)] = int'(lk_wr_next);
       end
-      if (sent_pick_valid) picked_m[int'(sent_pick_desc)]++;
       if (psn_wr_valid) begin
         psn_m[int'(psn_wr_desc)]   = psn_wr_data;
         psn_set[int'(psn_wr_desc)] = 1'b1;
@@ -777,8 +770,6 @@ module tb;
     end else begin
       send_refs[d]--;
     end
-    if (picked_m[d] == 0) fail($sformatf("descriptor %0d sent without its pick report", d));
-    else picked_m[d]--;
 
     // Windows are never exceeded, and cwnd bounds each data window alone
     if (is_req) begin
@@ -870,8 +861,6 @@ module tb;
     end
     if (send_refs[d] == 0) fail($sformatf("descriptor %0d resent without its send reference", d));
     else send_refs[d]--;
-    if (picked_m[d] == 0) fail($sformatf("descriptor %0d resent without its pick report", d));
-    else picked_m[d]--;
     if (cmd.remote_cid != c_rcid[c]) fail("wrong remote connection ID on a resend");
     if (rs_wl[c][i] != WIN_REQ) pace_note(c);
     rs_seen[c]++;
