@@ -704,8 +704,9 @@ follow these rules.
   that comes before that packet has been on the wire for the current RTO
   re-arms the timer for the current RTO after its departure, or for the
   current RTO from the expiry while the packet still waits to leave, again
-  with no retry, no change of b and no rate-update event. Once that packet has
-  been acknowledged it no longer delays the RTO.
+  with no retry, no change of b and no rate-update event. An ACK that advances
+  a base re-arms the timer as described below, and from then on the last
+  resent packet no longer delays the RTO.
 
 The acknowledgment processor's job for an RTO expiry, NACK_OOS or NACK_UNSYNC
 takes at most 16 cycles, whatever the window size, the wire or host reads
