@@ -257,9 +257,14 @@ module hrm_tx_sched_walk
   // Assertions
   // ===========================================================================
 
-  // RSN of the last merged step, for the order check
+  // RSN of the last merged step, for the order check. Merged steps are of
+  // the push-data or the request window.
   logic last_rsn_valid_q;
   seq_t last_rsn_q;
+  seq_t step_rsn;
+
+  assign step_rsn = (win_q == WIN_REQ) ? ctx_i.win[WIN_REQ].resend_rsn :
+                                         ctx_i.win[WIN_DATA].resend_rsn;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,7 +274,7 @@ module hrm_tx_sched_walk
       last_rsn_valid_q <= 1'b0;
     end else if (step_i && merge_q) begin
       last_rsn_valid_q <= 1'b1;
-      last_rsn_q       <= ctx_i.win[win_q].resend_rsn;
+      last_rsn_q       <= step_rsn;
     end
   end
 
@@ -280,7 +285,7 @@ module hrm_tx_sched_walk
   `HRM_ASSERT(a_more_merged, step_i && last_q && more_o |-> merge_q, clk_i, rst_ni)
   `HRM_ASSERT(a_merged_step_known, step_i && merge_q |-> ((rsn_ok_q & win_bit) != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_merged_rsn_order,
-              step_i && merge_q && last_rsn_valid_q |-> seq_lt(last_rsn_q, ctx_i.win[win_q].resend_rsn),
+              step_i && merge_q && last_rsn_valid_q |-> seq_lt(last_rsn_q, step_rsn),
               clk_i, rst_ni)
 
 endmodule
