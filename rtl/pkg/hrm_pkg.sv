@@ -350,6 +350,8 @@ package hrm_pkg;
     seq_t         resend_psn;    // PSN of resend_desc, una when it is the head
     logic         resend_cut;    // the walk ends at resend_end, not at the tail
     seq_t         resend_end;    // first PSN past the walk
+    seq_t         resend_rsn;    // RSN of resend_desc
+    logic         resend_rsn_ok; // resend_rsn was read for resend_desc
   } tx_win_t;
 
   // Sender state, one entry per connection in tx_ctx
@@ -381,6 +383,13 @@ package hrm_pkg;
     logic [7:0]   retries;
     logic         tlp_armed;
     seq_t         oldest_unacked_rsn;
+
+    // last packet sent by a resend walk, the start of the RTO after it
+    logic         rs_last_valid;
+    desc_t        rs_last_desc;
+    win_e         rs_last_win;
+    seq_t         rs_last_psn;
+    time_t        rs_last_at;   // pick of that packet
   } tx_ctx_t;
 
   // Receiver state, one entry per connection in rx_ctx. The bitmaps

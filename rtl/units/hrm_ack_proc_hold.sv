@@ -172,6 +172,8 @@ module hrm_ack_proc_hold
         for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q[p_idx_i].win[w].rack_wait <= 1'b0;
         ctx_q[p_idx_i].rto_backoff <= '0;
         ctx_q[p_idx_i].tlp_armed   <= p_tlp_i;
+        // The timer is armed again from this ACK, not from the last resend
+        ctx_q[p_idx_i].rs_last_valid <= 1'b0;
         ctx_q[p_idx_i].retries     <= '0;
         if (p_blocked_i) ctx_q[p_idx_i].sched <= SCH_RING;
       end
@@ -309,6 +311,7 @@ module hrm_ack_proc_hold
           wb_ctx_o[e].win[w].resend      = 1'b1;
           wb_ctx_o[e].win[w].resend_cut  = 1'b0;
           wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
+          wb_ctx_o[e].win[w].resend_rsn_ok = 1'b0;
           wb_ctx_o[e].win[w].retx_valid  = 1'b1;
           wb_ctx_o[e].win[w].retx_hi     = ctx_q[e].win[w].next - seq_t'(1);
           wb_ctx_o[e].win[w].rack_cnt    = DWIN_W'(ctx_q[e].win[w].next - ctx_q[e].win[w].una);
@@ -319,7 +322,8 @@ module hrm_ack_proc_hold
           if (cursor_i[e][w]) begin
             wb_ctx_o[e].win[w].resend = ctx_q[e].win[w].out.valid;
             if (ctx_q[e].win[w].out.valid) begin
-              wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
+              wb_ctx_o[e].win[w].resend_desc   = ctx_q[e].win[w].out.head;
+              wb_ctx_o[e].win[w].resend_rsn_ok = 1'b0;
             end
           end
           // A cut walk ends once the base reaches its end

@@ -58,6 +58,10 @@ module hrm_desc_store
     output logic       [1:0] lk_rsp_valid_o,
     output desc_t      [1:0] lk_rsp_next_o,
     output desc_kind_e [1:0] lk_rsp_kind_o,   // kind of the next descriptor
+    // With self set, the scheduler's answer carries the kind and RSN of the
+    // descriptor read rather than of the next one
+    input  logic             lk_rd_self_i,
+    output seq_t             lk_rsp_rsn_o,
 
     // Release walk of ack_proc: a private copy of the links, always ready.
     // With self set the answer is the kind of the descriptor read.
@@ -241,6 +245,23 @@ module hrm_desc_store
   logic [1:0] lk_next_valid;
   logic [1:0] lk_rsp_valid_q;
   logic [1:0][AW-1:0] lk_next_q;
+  seq_t               rsn_rdata;
+  logic               lk_self_q;
+  logic [AW-1:0]      lk_self_desc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lk_self_q <= 1'b0;
+    end else begin
+      lk_self_q <= lk_rd_valid_i[0] && lk_rd_ready_o[0] && lk_rd_self_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lk_rd_valid_i[0] && lk_rd_ready_o[0]) begin
+      lk_self_desc_q <= lk_rd_desc_i[0][AW-1:0];
+    end
+  end
 
   for (genvar i = 0; i < 2; i++) begin : g_link
     hrm_desc_store_array #(
@@ -261,19 +282,36 @@ module hrm_desc_store
         .rsp_data_o (lk_next[i])
     );
 
-    hrm_ram_1r1w #(
-        .DEPTH(POOL),
-        .WIDTH(KIND_W)
-    ) u_kind (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (lk_next_valid[i]),
-        .raddr_i(lk_next[i]),
-        .rdata_o(kind_rdata[i]),
-        .we_i   (st_we),
-        .waddr_i(st_waddr),
-        .wdata_i(st_wdata.kind)
-    );
+    // The scheduler's copy also returns the RSN, for the merged walks
+    if (i == 0) begin : g_rsn
+      hrm_ram_1r1w #(
+          .DEPTH(POOL),
+          .WIDTH(KIND_W + SEQ_W)
+      ) u_kind (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .re_i   (lk_next_valid[i]),
+          .raddr_i(lk_self_q ? lk_self_desc_q : lk_next[i]),
+          .rdata_o({kind_rdata[i], rsn_rdata}),
+          .we_i   (st_we),
+          .waddr_i(st_waddr),
+          .wdata_i({st_wdata.kind, st_wdata.rsn})
+      );
+    end else begin : g_kind
+      hrm_ram_1r1w #(
+          .DEPTH(POOL),
+          .WIDTH(KIND_W)
+      ) u_kind (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .re_i   (lk_next_valid[i]),
+          .raddr_i(lk_next[i]),
+          .rdata_o(kind_rdata[i]),
+          .we_i   (st_we),
+          .waddr_i(st_waddr),
+          .wdata_i(st_wdata.kind)
+      );
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -293,6 +331,8 @@ module hrm_desc_store
     assign lk_rsp_next_o[i]  = desc_t'(lk_next_q[i]);
     assign lk_rsp_kind_o[i]  = desc_kind_e'(kind_rdata[i]);
   end
+
+  assign lk_rsp_rsn_o = rsn_rdata;
 
   // ===========================================================================
   // Release-walk copy of the links

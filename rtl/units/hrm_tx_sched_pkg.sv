@@ -19,6 +19,8 @@ package hrm_tx_sched_pkg;
     P_LOCK,
     P_RSP,
     P_DEC,
+    P_TURN,
+    P_RSN,
     P_LOOK,
     P_PKT,
     P_PWAIT,
