@@ -663,8 +663,9 @@ module hrm_ack_proc_serial
   // Job bound: an RTO expiry, NACK_OOS, NACK_UNSYNC, teardown or retry limit
   // takes at most JOB_BOUND cycles from its context answer to its write-back,
   // and the count loaded at dispatch covers the answer and dispatch cycles.
-  // The cycles in which the RSN scan of a NACK_UNSYNC runs are not counted,
-  // because its reads wait for the descriptor store. An expiry that ends a
+  // The cycles of the RSN scan of a NACK_UNSYNC and of the check of the last
+  // resend's send time are not counted, because their reads wait for the
+  // descriptor store. An expiry that ends a
   // reorder window or sends a probe is a job of another kind.
   localparam int unsigned JOB_BOUND = 16;
 
@@ -710,7 +711,7 @@ module hrm_ack_proc_serial
         handoff_q     <= 1'b0;
       end else if (ctx_wr_valid_o) begin
         bound_q <= 1'b0;
-      end else if (bound_q && !us_active && (job_cycles_q != '1)) begin
+      end else if (bound_q && !us_active && !tp_active && (job_cycles_q != '1)) begin
         job_cycles_q <= job_cycles_q + 1'b1;
       end
 

@@ -56,7 +56,7 @@ module tb;
   logic         [1:0] lk_rsp_valid;
   desc_t        [1:0] lk_rsp_next;
   desc_kind_e   [1:0] lk_rsp_kind;
-  seq_t         [1:0] lk_rsp_rsn;
+  seq_t               lk_rsp_rsn;
   logic               rl_rd_valid;
   desc_t              rl_rd_desc;
   logic               rl_rd_self;
@@ -101,7 +101,7 @@ module tb;
       .lk_rd_valid_i   (lk_rd_valid),
       .lk_rd_ready_o   (lk_rd_ready),
       .lk_rd_desc_i    (lk_rd_desc),
-      .lk_rd_self_i    (2'b00),
+      .lk_rd_self_i    (1'b0),
       .lk_rsp_valid_o  (lk_rsp_valid),
       .lk_rsp_next_o   (lk_rsp_next),
       .lk_rsp_kind_o   (lk_rsp_kind),

@@ -97,7 +97,7 @@ module tb;
   logic [1:0] ds_lk_rd_valid, ds_lk_rd_ready, ds_lk_rsp_valid;
   desc_t [1:0] ds_lk_rd_desc, ds_lk_rsp_next;
   desc_kind_e [1:0] ds_lk_rsp_kind;
-  seq_t [1:0] ds_lk_rsp_rsn;
+  seq_t ds_lk_rsp_rsn;
   logic time_rd_ready, time_rsp_valid;
   desc_time_t time_rsp_data;
 
@@ -283,7 +283,7 @@ module tb;
       .lk_rd_valid_i   (ds_lk_rd_valid),
       .lk_rd_ready_o   (ds_lk_rd_ready),
       .lk_rd_desc_i    (ds_lk_rd_desc),
-      .lk_rd_self_i    (2'b00),
+      .lk_rd_self_i    (1'b0),
       .lk_rsp_valid_o  (ds_lk_rsp_valid),
       .lk_rsp_next_o   (ds_lk_rsp_next),
       .lk_rsp_kind_o   (ds_lk_rsp_kind),
