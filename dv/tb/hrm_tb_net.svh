@@ -645,7 +645,11 @@ class hrm_tb_wire_mon;
     longint unsigned k = key(s, p, 3, 0);
     longint unsigned pk_key = key(s, p, w, pk.psn());
     int              other = 1 - w;
+    refusal_t        r = refusal[s][p.id][w];
     if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) return;
+    // The kept packet of a refused window and the packets after it are not
+    // part of a walk (interface section 6.4): they leave after the delay
+    if (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept)) return;
     if ((rsn_seg_last_at[k] != 0 && pk.t_first > rsn_seg_last_at[k] + walk_gap) ||
         (rsn_seg_last_at[k] == 0 && pk.t_first > rsn_seg_at[k] + RSN_SEG_WAIT)) begin
       rsn_seg_close(k);
