@@ -75,8 +75,19 @@ def main():
         if violations > 0:
             problems.append(f"{violations} router DRC violations")
 
+    # Synthesized cells from the summary line of the synthesis step
+    synth_log = run_dir / "synth.txt"
+    if synth_log.is_file():
+        for line in synth_log.read_text(errors="replace").splitlines():
+            fields = line.split()
+            if len(fields) > 2 and fields[0].endswith(f"-{block}") and fields[2].isdigit():
+                figures.insert(0, f"{int(fields[2]):,} cells")
+
     status = "met" if not problems else "MISSED"
     print(f"{block:<12} {status:<7} {', '.join(figures)}")
+    commit = run_dir / "commit.txt"
+    if commit.is_file():
+        print(f"{'':<12} RTL of {' '.join(commit.read_text().split())}")
     for problem in problems:
         print(f"{'':<12} {problem}")
     return 0 if not problems else 1

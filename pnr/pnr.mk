@@ -30,6 +30,8 @@ $(PNR_DIR)/%/check.txt: FORCE
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "layout $*"
+	@{ git rev-parse --short=12 HEAD; git status --porcelain --untracked-files=no rtl | grep -q . && echo "with RTL changes"; } \
+	  > $(PNR_DIR)/$*/commit.txt 2>&1 || true
 	@$(MAKE) --no-print-directory synth-$(call pnr_build,$*)-$* \
 	  SYNTH_STAGES=$(abspath $(SYN_DIR)/$(call pnr_build,$*)/$*/stages) \
 	  > $(PNR_DIR)/$*/synth.txt 2>&1 || true
@@ -67,16 +69,41 @@ equiv-%: FORCE
 
 ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
                     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_CASE ?= smoke_4state
+GATE_CASE    ?= smoke_4state
+GATE_NETLIST  = $(SYN_DIR)/pnr/top/netlist.v
+GATE_LOG      = $(BUILD)/gate/$(GATE_CASE).log
 
+# The netlist is synthesized again when any RTL file is newer. The run is
+# four-state with no random start, so every register starts at X, and it
+# passes on the case's closing line and one reset check line from each end.
 .PHONY: gate
 gate:
 	@mkdir -p $(BUILD)/gate
-	@[ -f $(SYN_DIR)/pnr/top/netlist.v ] || $(MAKE) --no-print-directory synth-pnr-top
+	@if [ ! -f $(GATE_NETLIST) ] || [ -n "$$(find rtl -newer $(GATE_NETLIST) -name '*.sv*' | head -n 1)" ]; then \
+	  $(MAKE) --no-print-directory synth-pnr-top || exit 1; fi
 	@echo "gate $(GATE_CASE)"
-	@$(SIM_RUN) -f dv/gate/gate.f $(abspath $(SYN_DIR)/pnr/top/netlist.v) $(ASAP7_CELL_MODELS) \
+	@$(SIM_RUN) -f dv/gate/gate.f $(abspath $(GATE_NETLIST)) $(ASAP7_CELL_MODELS) \
 	  -f dv/tests/cases/$(GATE_CASE).args $(SIM_GATE) $(SIM_TOP) tb $(SIM_SEED) $(SEED) \
-	  > $(BUILD)/gate/$(GATE_CASE).log 2>&1; echo "exit $$?" >> $(BUILD)/gate/$(GATE_CASE).log
-	@grep -q '^exit 0$$' $(BUILD)/gate/$(GATE_CASE).log && grep -q 'TEST PASSED' $(BUILD)/gate/$(GATE_CASE).log && \
-	  ! grep -q 'TEST FAILED' $(BUILD)/gate/$(GATE_CASE).log && echo "gate $(GATE_CASE): passed" || \
-	  { echo "gate $(GATE_CASE): failed, see $(BUILD)/gate/$(GATE_CASE).log"; exit 1; }
+	  > $(GATE_LOG) 2>&1; echo "exit $$?" >> $(GATE_LOG)
+	@grep -q '^exit 0$$' $(GATE_LOG) && grep -q '^TEST PASSED' $(GATE_LOG) && \
+	  ! grep -q 'TEST FAILED' $(GATE_LOG) && [ "$$(grep -c '^reset check: end [01], .* known' $(GATE_LOG))" -eq 2 ] && \
+	  { grep '^reset check' $(GATE_LOG); echo "gate $(GATE_CASE): passed"; } || \
+	  { echo "gate $(GATE_CASE): failed, see $(GATE_LOG)"; exit 1; }
+
+# The same run on a copy of the netlist whose s_axil_bvalid_o register has
+# its reset tied off. It passes when the reset check fails on that copy.
+GATE_FAULT_FLOP ?= u_regs.b_valid_q
+GATE_FAULT_DIR   = $(BUILD)/gate/fault
+
+.PHONY: gate-fault
+gate-fault:
+	@[ -f $(GATE_NETLIST) ] || { echo "gate-fault: no netlist, run make gate first"; exit 1; }
+	@mkdir -p $(GATE_FAULT_DIR)
+	@awk -v flop='$(GATE_FAULT_FLOP)' -f dv/gate/drop_reset.awk $(GATE_NETLIST) > $(GATE_FAULT_DIR)/netlist.v
+	@! $(MAKE) --no-print-directory gate GATE_NETLIST=$(GATE_FAULT_DIR)/netlist.v \
+	  GATE_LOG=$(GATE_FAULT_DIR)/$(GATE_CASE).log > $(GATE_FAULT_DIR)/make.log 2>&1 || \
+	  { echo "gate-fault: the run on the faulty copy passed"; exit 1; }
+	@grep -q 'ERROR: reset check: end 0 control outputs unknown' $(GATE_FAULT_DIR)/$(GATE_CASE).log || \
+	  { echo "gate-fault: the reset check did not fire, see $(GATE_FAULT_DIR)/$(GATE_CASE).log"; exit 1; }
+	@grep -m 2 'ERROR: reset check' $(GATE_FAULT_DIR)/$(GATE_CASE).log
+	@echo "gate-fault: reset of $(GATE_FAULT_FLOP) tied off, caught"

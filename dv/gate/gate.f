@@ -18,5 +18,6 @@ ${HRM_ROOT}/dv/gate/fakeregfile_32x46.v
 +incdir+${HRM_ROOT}/dv/tb
 ${HRM_ROOT}/dv/tb/hrm_tb_base_pkg.sv
 ${HRM_ROOT}/dv/tb/hrm_tb_if.sv
+${HRM_ROOT}/dv/gate/hrm_gate_reset_check.sv
 ${HRM_ROOT}/dv/tb/hrm_tb_pkg.sv
 ${HRM_ROOT}/dv/tb/tb.sv
