@@ -24,17 +24,24 @@ pnr: $(addprefix $(PNR_DIR)/,$(addsuffix /check.txt,$(PNR_BLOCKS)))
 	@! grep -q MISSED $(PNR_DIR)/summary.txt
 
 # Synthesis at the block's sizes, the stock flow to a routed layout, then
-# the goals. A block that fails in the flow is listed as missed. The stock
-# flow runs its stages one at a time, since it breaks under make's jobs.
+# the goals. A netlist with its stages that is newer than every RTL file is
+# laid out again as it is. A block that fails in the flow is listed as
+# missed. The stock flow runs its stages one at a time, since it breaks
+# under make's jobs.
 $(PNR_DIR)/%/check.txt: FORCE
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "layout $*"
 	@{ git rev-parse --short=12 HEAD; git status --porcelain --untracked-files=no rtl | grep -q . && echo "with RTL changes"; } \
 	  > $(PNR_DIR)/$*/commit.txt 2>&1 || true
-	@$(MAKE) --no-print-directory synth-$(call pnr_build,$*)-$* \
-	  SYNTH_STAGES=$(abspath $(SYN_DIR)/$(call pnr_build,$*)/$*/stages) \
-	  > $(PNR_DIR)/$*/synth.txt 2>&1 || true
+	@syn=$(SYN_DIR)/$(call pnr_build,$*)/$*; \
+	if [ -f $$syn/netlist.v ] && [ -d $$syn/stages ] && [ -f $$syn/summary.txt ] && \
+	   [ -z "$$(find rtl -newer $$syn/netlist.v -name '*.sv*' | head -n 1)" ]; then \
+	  cp $$syn/summary.txt $(PNR_DIR)/$*/synth.txt; \
+	else \
+	  $(MAKE) --no-print-directory synth-$(call pnr_build,$*)-$* SYNTH_STAGES=$(abspath $(SYN_DIR)/$(call pnr_build,$*)/$*/stages) \
+	    > $(PNR_DIR)/$*/synth.txt 2>&1 || true; \
+	fi
 	@$(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(HRM_ROOT)/pnr/config.mk WORK_HOME=$(abspath $(PNR_DIR)/$*) \
 	  PNR_TOP=$(call pnr_top,$*) PNR_BLOCK=$* PNR_NETLIST=$(abspath $(SYN_DIR)/$(call pnr_build,$*)/$*/netlist.v) \
