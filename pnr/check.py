@@ -23,6 +23,57 @@ def find_one(root, name):
     return hits[0] if hits else None
 
 
+PORT_DECL = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\b.*\[get_ports (?:\{([^}]*)\}|([^\s\]]+))\]")
+
+
+def port_bits(netlist):
+    """Input and output bits of the first module of a netlist."""
+    bits = {"input": set(), "output": set()}
+    for line in netlist.read_text(errors="replace").splitlines():
+        if line.startswith("endmodule"):
+            break
+        match = PORT_DECL.match(line)
+        if not match:
+            continue
+        kind, high, low, names = match.groups()
+        for name in (n.strip() for n in names.split(",")):
+            if high is None:
+                bits[kind].add(name)
+            else:
+                step = 1 if int(high) >= int(low) else -1
+                for index in range(int(low), int(high) + step, step):
+                    bits[kind].add(f"{name}[{index}]")
+    return bits
+
+
+def port_delay_problems(run_dir, clock_port="clk_i"):
+    """Ports without both a minimum and a maximum delay in the final SDC."""
+    netlist = find_one(run_dir / "results", "6_final.v")
+    sdc = find_one(run_dir / "results", "6_final.sdc")
+    if netlist is None or sdc is None:
+        return None, ["no final netlist or SDC for the port delays"]
+    bits = port_bits(netlist)
+    bits["input"].discard(clock_port)
+    given = {"input": {}, "output": {}}
+    for line in sdc.read_text(errors="replace").splitlines():
+        match = PORT_DELAY.match(line)
+        if match:
+            kind, bound, braced, bare = match.groups()
+            for name in (braced if braced is not None else bare).split():
+                given[kind].setdefault(name, set()).add(bound)
+    problems = []
+    for kind in ("input", "output"):
+        if not bits[kind]:
+            problems.append(f"no {kind} ports read from the final netlist")
+        missing = sorted(b for b in bits[kind] if given[kind].get(b) != {"min", "max"})
+        if missing:
+            problems.append(f"{len(missing)} {kind}s without a minimum and a maximum delay,"
+                            f" such as {missing[0]}")
+    counts = f"{len(bits['input'])} inputs and {len(bits['output'])} outputs"
+    return counts, problems
+
+
 def main():
     run_dir, block = pathlib.Path(sys.argv[1]), sys.argv[2]
     problems = []
@@ -74,6 +125,11 @@ def main():
         figures.append(f"DRC {violations}")
         if violations > 0:
             problems.append(f"{violations} router DRC violations")
+
+    ports, port_problems = port_delay_problems(run_dir)
+    problems.extend(port_problems)
+    if ports is not None and not port_problems:
+        figures.append(f"min and max delay on {ports}")
 
     # Synthesized cells from the summary line of the synthesis step
     synth_log = run_dir / "synth.txt"

@@ -32,7 +32,7 @@ $(PNR_DIR)/%/check.txt: FORCE
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*
 	@echo "layout $*"
-	@{ git rev-parse --short=12 HEAD; git status --porcelain --untracked-files=no rtl | grep -q . && echo "with RTL changes"; } \
+	@{ git log -1 --format=%h --abbrev=12 -- rtl; git status --porcelain --untracked-files=no rtl | grep -q . && echo "with RTL changes"; } \
 	  > $(PNR_DIR)/$*/commit.txt 2>&1 || true
 	@syn=$(SYN_DIR)/$(call pnr_build,$*)/$*; \
 	if [ -f $$syn/netlist.v ] && [ -d $$syn/stages ] && [ -f $$syn/summary.txt ] && \
