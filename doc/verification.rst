@@ -1670,15 +1670,19 @@ Two checks run on netlists rather than on the RTL, both outside CI and
 described with their targets in ``syn/README.rst``. ``make equiv`` proves each
 routed netlist of ``make pnr`` equal to its RTL with the equivalence checker.
 ``make gate`` runs ``smoke_4state`` on the synthesized netlist of the whole
-block at the reduced sizes, from X and with zero delay, where the assertion
-``a_known_ctrl`` of ``hrm_tb_if`` requires every valid, ready and interrupt
-output to be known once reset is released. The testbench is built with
-``HRM_GATE`` for it, and ``dv/gate`` holds the models of the memory macros,
-which hold their read data until the next read, as the RAM wrappers expect.
+block at the reduced sizes, from X and with zero delay. The testbench is built
+with ``HRM_GATE`` for it, and ``dv/gate`` holds the models of the memory
+macros, which hold their read data until the next read, as the RAM wrappers
+expect. The checker ``hrm_gate_reset_check`` of ``dv/gate`` is bound into the
+testbench for this run and requires every valid, ready and interrupt output
+of each end to be known at the first cycle out of reset, as does the
+assertion ``a_known_ctrl`` of ``hrm_tb_if`` at every later cycle.
+``make gate-fault`` runs the same case on a copy of the netlist with the reset
+of one output register tied off, and passes only when the reset check fails.
 
-The routed netlists of ``desc_store``, ``ack_gen``, ``regs`` and ``init_tl``
-were proved equal to their RTL. No other routed netlist was free of router faults, so no
-other proof was run, and the
-gate-level run was not made because the synthesis of the whole block at the
-reduced sizes did not finish. ``syn/README.rst`` (sections 5 and 6) gives the
-figures.
+The netlist of the whole block passed ``smoke_4state`` and the reset check,
+and the planted reset fault was caught. The synthesis of the whole block
+needs the array limit raised to 8,192 bits, because the LOCK response queue
+of the initiator intake holds 7,976 bits in registers. The routed netlists of
+the units that met their layout goals were proved equal to their RTL.
+``syn/README.rst`` (sections 5 and 6) gives the figures and the blocks.
