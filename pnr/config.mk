@@ -28,6 +28,8 @@ export ADDITIONAL_LIBS     = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # register-file macros, so they get 4 um
 export MACRO_PLACE_HALO    = 4 4
 export GDS_ALLOW_EMPTY     = fake.*
+# A block with a file in pnr/macros places its macros there
+export MACRO_PLACEMENT_TCL = $(wildcard $(HRM_ROOT)/pnr/macros/$(PNR_BLOCK).tcl)
 
 # -----------------------------------------------------------------------------
 # Corners
