@@ -144,12 +144,17 @@ the present RTL. `syn/README.rst` has the table and says which RTL each row
 was measured on.
 
 `make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
-the WC and BC corners. desc_store, ack_gen, regs and init_tl meet every goal
-(every net routed, no router DRC violation, no negative setup or hold slack),
-and `make equiv` proves their routed netlists equal to the RTL. rue and tx_fmt
-miss on router DRC violations beside the register-file macros after two
-attempts. The other units and the whole block have not been laid out, and no
-gate-level simulation has been run.
+the WC and BC corners. On the present RTL, tx_sched, tgt_tl, ctx_rx and ctx_tx
+meet every goal (every net routed, no router DRC violation, no negative setup
+or hold slack, a minimum and a maximum delay on every port), and
+`make equiv` proves their routed netlists equal to the RTL. desc_store,
+ack_gen, regs and init_tl met every goal on earlier RTL. ack_proc routes
+cleanly but misses setup at WC by 424 ps. timer_mgr and rx_parse, like rue
+and tx_fmt before them, miss on router DRC violations at the pins of the
+`fakeregfile_128x64` register-file tiles. The whole block has not been laid
+out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
+block from X, which passes, with every valid, ready and interrupt output known
+on leaving reset. `syn/README.rst` (sections 5 and 6) has the figures.
 
 `make formal` runs the SymbiYosys proofs (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
@@ -181,7 +186,8 @@ copy of the tree and fails on a survivor that is not waived, and `make formal`
 fails on any proof that does not pass. `make perf` runs the measurement cases
 alone, `make model` runs the protocol models, `make coverage` runs the tests
 under Verilator with coverage, `make synth` runs synthesis, `make pnr` the
-layout and `make equiv` the equivalence checks, all outside CI.
+layout, `make equiv` the equivalence checks and `make gate` the gate-level
+run with its reset check, all outside CI.
 
 ## Known issues
 
@@ -204,7 +210,8 @@ items below are open.
 | File sizes | `hrm_tx_sched_pick.sv` (679 lines that are not blank or comments), `hrm_ack_proc_walk.sv` (624) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
 | Coverage not in CI | The Verilator models of the top-level cases took about 45 minutes each to build under load, so `make coverage` is not in CI and has not been run in full on this RTL. The last full figures (98.6% of lines, 99.0% of branches) are from an older RTL. |
 | Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps and ack_proc by 19 ps, both on paths from an input to an output. Neither whole build has been synthesized on the present RTL. |
-| Layout incomplete | rue and tx_fmt miss on router DRC violations after two attempts, and the other units and the whole block have not been laid out. No gate-level simulation or reset check from X has been run. |
+| Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles, which no setting tried has cleared. ack_proc misses setup at WC by 424 ps, from the release hold's context register (`u_rel.u_hold.ctx_q`) to the output `rl_rd_self_o` and to the loss queue. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| Arrays over the limit | The LOCK response queue of the initiator intake (`u_init_tl.u_intake.u_rspq`, 7,976 bits) and the walk bitmap of ack_proc (`u_rel.u_walk.bm_q`, 7,168 bits) are held in registers outside the RAM wrappers, over the 4,096-bit limit, so the whole block and ack_proc synthesize only with `SYNTH_MEMORY_LIMIT=8192`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | M24 waived | The mutant of the elapsed time since the last NACK_UNSYNC answer survives every case since the resend walks replaced the per-packet UNSYNC resend. It only lets repeated NACK_UNSYNC restart the walks more often than once per REG_OOS_IVL, and no case checks that rate yet. |
 | Message model run time | The message model of `make model` took 491 s and 996 s under load against its 300 s limit, and was not timed on an idle machine. |
