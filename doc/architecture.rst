@@ -708,7 +708,9 @@ queue never blocks it. A refusal arms the re-delivery timer on the same wheel
 object, which replaces a spilled timer. A new value of REG_TGT_TIMEOUT applies
 to deliveries after the write, and after a write that shortens it a timer can
 fire late by up to the difference, while pulls delivered before the write wait
-at the head.
+at the head. The deadline of an entry is computed in the cycle of its push and
+written to the queue a cycle later, and the head is compared with the time of
+the cycle before, so a target timeout can come one cycle after its deadline.
 
 A push answered TRSP_CIE keeps its slot as its CIE record, and the parser's
 push-slot credit stays taken with it. The records (connection, generation, PSN
@@ -757,7 +759,10 @@ write of that read.
 
 A pull refused with RNR keeps its descriptor. The match parks it, and the
 refusal path then arms its re-delivery timer for max(1,000 x delay_us,
-REG_RNR_MIN) ns. On an ordered connection the refusal first issues the rewind of
+REG_RNR_MIN) ns, counted from the cycle in which the timer manager takes the
+command. Timer commands leave the layer through a queue of two registers, and
+a re-delivery timer carries its delay through it, to which the time is added
+at the output. On an ordered connection the refusal first issues the rewind of
 the expected RSN and the RNR block, and arms the timer after it, so the rewind
 reaches ``rx_ctx`` ahead of any re-delivery check. Re-delivery expiries go
 through one engine, one at a time, because each needs a static read and a

@@ -375,25 +375,28 @@ module hrm_fv_order
   end
 
   logic [3:0] queued;
-  logic [2:0] head_ptr, next_ptr;
+  logic [2:0] body_ptr, body_next;
   word_t s1_word, s2_word;
   logic s1_hit, s2_hit;
 
-  assign queued   = 4'(pipe_valid_q[0]) + 4'(pipe_valid_q[1]);
-  assign head_ptr = u_dut.u_op_q.rd_ptr_q;
-  assign next_ptr = head_ptr + 1'b1;
-  assign s1_word  = u_dut.s1_word_q;
-  assign s2_word  = u_dut.s2_word_q;
+  // The oldest operation sits in the head register, the next in the body
+  assign queued    = 4'(pipe_valid_q[0]) + 4'(pipe_valid_q[1]);
+  assign body_ptr  = u_dut.u_op_q.rd_ptr_q;
+  assign body_next = (body_ptr == 3'd6) ? 3'd0 : body_ptr + 1'b1;
+  assign s1_word   = u_dut.s1_word_q;
+  assign s2_word   = u_dut.s2_word_q;
 
   always @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
       assert ((u_dut.held_q & (u_dut.held_q - 1'b1)) == '0);
-      assert (u_dut.u_op_q.count_q == queued);
-      assert (u_dut.u_op_q.wr_ptr_q == head_ptr + 3'(queued));
-      if (pipe_valid_q[1]) assert (u_dut.u_op_q.mem_q[head_ptr] == pipe_op_q[1]);
-      if (pipe_valid_q[0] && !pipe_valid_q[1])
-        assert (u_dut.u_op_q.mem_q[head_ptr] == pipe_op_q[0]);
-      if (pipe_valid_q[0] && pipe_valid_q[1]) assert (u_dut.u_op_q.mem_q[next_ptr] == pipe_op_q[0]);
+      assert (u_dut.head_v_q == (queued != '0));
+      assert (4'(u_dut.u_op_q.count_q) == ((queued == 4'd2) ? 4'd1 : 4'd0));
+      assert (body_ptr < 3'd7);
+      if (queued == 4'd2) assert (u_dut.u_op_q.wr_ptr_q == body_next);
+      else assert (u_dut.u_op_q.wr_ptr_q == body_ptr);
+      if (pipe_valid_q[1]) assert (u_dut.op_q == pipe_op_q[1]);
+      if (pipe_valid_q[0] && !pipe_valid_q[1]) assert (u_dut.op_q == pipe_op_q[0]);
+      if (pipe_valid_q[0] && pipe_valid_q[1]) assert (u_dut.u_op_q.mem_q[body_ptr] == pipe_op_q[0]);
       assert (u_dut.s1_valid_q == rsp_d1_q);
       assert (u_dut.s2_valid_q == rsp_d2_q);
       if (rsp_d1_q) assert (u_dut.s1_conn_q == conn_t'(conn_d1_q));

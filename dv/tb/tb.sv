@@ -148,7 +148,7 @@ module tb;
         hrm_tb_probe::fill_steps[e]++;
       end
       if (ends[e].rst_n && u_dut.u_tgt_tl.u_ctx.ctx_rsp_valid_i &&
-          (u_dut.u_tgt_tl.u_ctx.op.op == hrm_tgt_tl_pkg::TOP_REDLV) && u_dut.u_tgt_tl.u_ctx.res_go &&
+          (u_dut.u_tgt_tl.u_ctx.op_q.op == hrm_tgt_tl_pkg::TOP_REDLV) && u_dut.u_tgt_tl.u_ctx.res_go &&
           u_dut.u_tgt_tl.u_ctx.ordered && u_dut.u_tgt_tl.u_ctx.fill_step) begin
         hrm_tb_probe::fill_steps[e]++;
       end

@@ -159,6 +159,8 @@ module hrm_tgt_tl
   tgt_rel_t srel;
   logic [7:0] taken_q;
   logic rsp_pull, owed_room;
+  logic eng_tmr_valid, eng_tmr_ready, eng_tmr_rel;
+  tmr_cmd_t eng_tmr_cmd;
 
   assign tctx_req_wdata_o = '0;
 
@@ -215,9 +217,10 @@ module hrm_tgt_tl
       .wake_valid_o    (wake_valid_o),
       .wake_ready_i    (wake_ready_i),
       .wake_conn_o     (wake_conn_o),
-      .tmr_valid_o     (tmr_valid_o),
-      .tmr_ready_i     (tmr_ready_i),
-      .tmr_cmd_o       (tmr_cmd_o),
+      .tmr_valid_o     (eng_tmr_valid),
+      .tmr_ready_i     (eng_tmr_ready),
+      .tmr_cmd_o       (eng_tmr_cmd),
+      .tmr_rel_o       (eng_tmr_rel),
       .ref_valid_o     (ref_valid_o),
       .ref_ready_i     (ref_ready_i),
       .ref_o           (ref_o),
@@ -246,6 +249,33 @@ module hrm_tgt_tl
       .ready_o         (eng_ready)
   );
 
+
+  // Timer commands leave from a register. A re-delivery delay gets the time
+  // of the cycle in which the timer manager takes it, as it would without
+  // the register.
+  logic tq_rel;
+  tmr_cmd_t tq_cmd;
+  logic [1:0] unused_tq_level;
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH(1 + $bits(tmr_cmd_t))
+  ) u_tmr_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (eng_tmr_valid),
+      .in_ready_o (eng_tmr_ready),
+      .in_data_i  ({eng_tmr_rel, eng_tmr_cmd}),
+      .out_valid_o(tmr_valid_o),
+      .out_ready_i(tmr_ready_i),
+      .out_data_o ({tq_rel, tq_cmd}),
+      .count_o    (unused_tq_level)
+  );
+
+  always_comb begin
+    tmr_cmd_o = tq_cmd;
+    if (tq_rel) tmr_cmd_o.expiry = tq_cmd.expiry + ts_i[TIME_W-1:0];
+  end
 
   // ===========================================================================
   // Delivery to the ULP, in class order, re-deliveries at packet boundaries
@@ -514,11 +544,24 @@ module hrm_tgt_tl
     end
   end
 
+  // Registered, so the duplicate check of an arriving packet ends in a flop
+  logic [ST_NUM-1:0] stat_inc_d, stat_inc_q;
+
   always_comb begin
-    stat_inc_o = '0;
-    stat_inc_o[ST_DUP_DROP] = dup_drop;
-    stat_inc_o[ST_TMR_STALE] = stale_inc;
+    stat_inc_d = '0;
+    stat_inc_d[ST_DUP_DROP] = dup_drop;
+    stat_inc_d[ST_TMR_STALE] = stale_inc;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_inc_q <= '0;
+    end else begin
+      stat_inc_q <= stat_inc_d;
+    end
+  end
+
+  assign stat_inc_o = stat_inc_q;
 
   // ===========================================================================
   // Checks

@@ -121,24 +121,48 @@ module hrm_tgt_tl_ctx
     end
   end
 
-  logic oq_valid, oq_ready;
-  tctx_op_t op;
-  logic [$clog2(INFL+1)-1:0] unused_oq_level;
+  // The oldest operation is held in a register and the rest wait behind
+  // it, so the decision on a response starts from a flop and not from the
+  // queue's read mux
+  logic head_v_q, head_free, head_take_in, oq_ready, body_ready, body_valid, body_pop;
+  tctx_op_t op_q, body_op;
+  logic [$clog2(INFL)-1:0] unused_oq_level;
+
+  assign head_free    = !head_v_q || ctx_rsp_valid_i;
+  assign body_pop     = head_free && body_valid;
+  assign head_take_in = issue && head_free && !body_valid;
+  assign oq_ready     = !head_v_q || body_ready;
 
   hrm_fifo #(
-      .DEPTH(INFL),
+      .DEPTH(INFL - 1),
       .WIDTH($bits(tctx_op_t))
   ) u_op_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (issue),
-      .in_ready_o (oq_ready),
+      .in_valid_i (issue && !head_take_in),
+      .in_ready_o (body_ready),
       .in_data_i  (op_d),
-      .out_valid_o(oq_valid),
-      .out_ready_i(ctx_rsp_valid_i),
-      .out_data_o (op),
+      .out_valid_o(body_valid),
+      .out_ready_i(body_pop),
+      .out_data_o (body_op),
       .count_o    (unused_oq_level)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_v_q <= 1'b0;
+    end else if (head_free) begin
+      head_v_q <= body_valid || issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (body_pop) begin
+      op_q <= body_op;
+    end else if (head_take_in) begin
+      op_q <= op_d;
+    end
+  end
 
   // ===========================================================================
   // Stage 0: decide on the response
@@ -153,10 +177,10 @@ module hrm_tgt_tl_ctx
   // write-backs still in stages 1 and 2 are forwarded
   always_comb begin
     gap1 = 1'b0;
-    if (s1_valid_q && (s1_conn_q == op.conn)) begin
+    if (s1_valid_q && (s1_conn_q == op_q.conn)) begin
       w    = s1_word_q;
       gap1 = 1'b1;
-    end else if (s2_valid_q && (s2_conn_q == op.conn)) begin
+    end else if (s2_valid_q && (s2_conn_q == op_q.conn)) begin
       w = s2_word_q;
     end else begin
       w = word_t'(ctx_rsp_data_i);
@@ -172,13 +196,13 @@ module hrm_tgt_tl_ctx
 
   assign eff_dwin = ((w.c.data_win == '0) || (w.c.data_win > DWIN_W'(DATA_WIN))) ?
                     DWIN_W'(DATA_WIN) : w.c.data_win;
-  assign off = op.psn - w.c.data_base;
+  assign off = op_q.psn - w.c.data_base;
   assign in_win = !off[SEQ_W-1] && (off < SEQ_W'(eff_dwin));
-  assign idx = op.psn[DIDX_W-1:0];
+  assign idx = op_q.psn[DIDX_W-1:0];
   assign rx_bit = w.rx[idx];
   assign ack_bit = w.ack[idx];
   assign open_ok = (w.c.state == CONN_OPEN);
-  assign gen_ok = open_ok && (w.c.gen == op.gen);
+  assign gen_ok = open_ok && (w.c.gen == op_q.gen);
   assign ordered = w.c.ordered;
   assign cnt_next = (w.c.ack_count == 8'hFF) ? 8'hFF : (w.c.ack_count + 8'd1);
   assign thr_hit = (cnt_next >= ((cfg_i.ack_count_thr == '0) ? 8'd1 : cfg_i.ack_count_thr));
@@ -190,10 +214,10 @@ module hrm_tgt_tl_ctx
   logic ans_op, ans_raise, ans_free, fill_step;
   seq_t ans_next;
 
-  assign ans_op    = (op.op == TOP_PUSH_ACC) || (op.op == TOP_PUSH_CIE) || (op.op == TOP_PULL_ANS);
-  assign ans_next  = op.rsn + 1'b1;
-  assign ans_raise = !w.c.ans_v || !seq_lt(op.rsn, w.c.ans_next);
-  assign ans_free  = w.c.fill_v && !seq_lt(op.rsn, w.c.fill_pred);
+  assign ans_op    = (op_q.op == TOP_PUSH_ACC) || (op_q.op == TOP_PUSH_CIE) || (op_q.op == TOP_PULL_ANS);
+  assign ans_next = op_q.rsn + 1'b1;
+  assign ans_raise = !w.c.ans_v || !seq_lt(op_q.rsn, w.c.ans_next);
+  assign ans_free = w.c.fill_v && !seq_lt(op_q.rsn, w.c.fill_pred);
   assign fill_step = w.c.fill_v && (w.c.fill_pred == w.c.exp_rsn);
 
   always_comb begin
@@ -204,35 +228,35 @@ module hrm_tgt_tl_ctx
     res_go       = 1'b0;
 
     ack          = '0;
-    ack.conn     = op.conn;
+    ack.conn     = op_q.conn;
     ack.reason   = AR_ARM;
     ack.window   = WIN_DATA;
-    ack.psn      = op.psn;
-    ack.rsn      = op.rsn;
-    ack.handle   = op.handle;
-    ack.code     = op.code;
-    ack.retry_ns = op.retry_ns;
+    ack.psn      = op_q.psn;
+    ack.rsn      = op_q.rsn;
+    ack.handle   = op_q.handle;
+    ack.code     = op_q.code;
+    ack.retry_ns = op_q.retry_ns;
 
-    unique case (op.op)
+    unique case (op_q.op)
       TOP_PUSH_ACC, TOP_ACC, TOP_FILL: begin
-        if (((op.op == TOP_ACC) ? open_ok : gen_ok) && in_win && rx_bit && !ack_bit) begin
+        if (((op_q.op == TOP_ACC) ? open_ok : gen_ok) && in_win && rx_bit && !ack_bit) begin
           wr             = 1'b1;
           adv            = 1'b1;
           nw.ack[idx]    = 1'b1;
           nw.c.ack_count = cnt_next;
-          ack_v          = op.ack_req || thr_hit || (w.c.ack_count == '0);
-          ack.reason     = op.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
-          if (op.op != TOP_ACC) begin
-            nw.c.echo_t1      = op.t1;
-            nw.c.echo_psn     = op.psn;
-            nw.c.echo_arrival = op.arrival;
+          ack_v          = op_q.ack_req || thr_hit || (w.c.ack_count == '0);
+          ack.reason     = op_q.ack_req ? AR_IMMEDIATE : (thr_hit ? AR_THRESHOLD : AR_ARM);
+          if (op_q.op != TOP_ACC) begin
+            nw.c.echo_t1      = op_q.t1;
+            nw.c.echo_psn     = op_q.psn;
+            nw.c.echo_arrival = op_q.arrival;
           end
-          if (op.op == TOP_FILL) nw.c.echo_win = WIN_DATA;
+          if (op_q.op == TOP_FILL) nw.c.echo_win = WIN_DATA;
         end
       end
       TOP_PUSH_RNR, TOP_PULL_RNR: begin
         if (gen_ok) begin
-          if ((op.op == TOP_PUSH_RNR) && in_win && rx_bit && !ack_bit) begin
+          if ((op_q.op == TOP_PUSH_RNR) && in_win && rx_bit && !ack_bit) begin
             wr         = 1'b1;
             nw.rx[idx] = 1'b0;
           end
@@ -240,16 +264,17 @@ module hrm_tgt_tl_ctx
           // RSN below a refusal that moves the expected RSN back was
           // answered other than by RNR.
           if (ordered) begin
-            wr = wr || !w.c.rnr_block || seq_lt(op.rsn, w.c.exp_rsn) || seq_lt(op.rsn, w.c.rnr_rsn);
+            wr = wr || !w.c.rnr_block || seq_lt(op_q.rsn, w.c.exp_rsn) ||
+                seq_lt(op_q.rsn, w.c.rnr_rsn);
             nw.c.rnr_block = 1'b1;
-            if (seq_lt(op.rsn, w.c.exp_rsn)) begin
-              nw.c.exp_rsn  = op.rsn;
+            if (seq_lt(op_q.rsn, w.c.exp_rsn)) begin
+              nw.c.exp_rsn  = op_q.rsn;
               nw.c.ans_v    = 1'b1;
-              nw.c.ans_next = op.rsn;
+              nw.c.ans_next = op_q.rsn;
             end
-            if (!w.c.rnr_block || seq_lt(op.rsn, w.c.rnr_rsn)) nw.c.rnr_rsn = op.rsn;
+            if (!w.c.rnr_block || seq_lt(op_q.rsn, w.c.rnr_rsn)) nw.c.rnr_rsn = op_q.rsn;
           end
-          ack_v         = (op.op == TOP_PUSH_RNR);
+          ack_v         = (op_q.op == TOP_PUSH_RNR);
           ack.reason    = AR_NACK;
           ack.nack_kind = NACK_RNR;
         end
@@ -265,11 +290,11 @@ module hrm_tgt_tl_ctx
         ack.reason = AR_IMMEDIATE;
       end
       TOP_REDLV: begin
-        res_go = gen_ok && (!ordered || (op.rsn == w.c.exp_rsn));
+        res_go = gen_ok && (!ordered || (op_q.rsn == w.c.exp_rsn));
         if (res_go && ordered) begin
           wr           = 1'b1;
           nw.c.exp_rsn = fill_step ? w.c.fill_end : (w.c.exp_rsn + 1'b1);
-          if (w.c.rnr_block && (w.c.rnr_rsn == op.rsn)) nw.c.rnr_block = 1'b0;
+          if (w.c.rnr_block && (w.c.rnr_rsn == op_q.rsn)) nw.c.rnr_block = 1'b0;
         end
       end
       default: ;
@@ -325,7 +350,7 @@ module hrm_tgt_tl_ctx
   logic res_op;
 
   // Operations of the pull engine, each answered with a result
-  assign res_op = (op.op == TOP_REDLV) || (op.op == TOP_PULL_RNR) || (op.op == TOP_PULL_ANS);
+  assign res_op = (op_q.op == TOP_REDLV) || (op_q.op == TOP_PULL_RNR) || (op_q.op == TOP_PULL_ANS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,14 +378,14 @@ module hrm_tgt_tl_ctx
       s1_ack_v_q  <= ctx_rsp_valid_i && ack_v;
       s1_res_q    <= ctx_rsp_valid_i && res_op;
       s1_gen_ok_q <= gen_ok;
-      s1_stale_q  <= (w.c.gen != op.gen);
+      s1_stale_q  <= (w.c.gen != op_q.gen);
       s1_go_q     <= res_go;
-      s1_cie_q    <= ctx_rsp_valid_i && (op.op == TOP_PUSH_CIE);
-      s1_close_q  <= ctx_rsp_valid_i && (op.op == TOP_CLOSE);
+      s1_cie_q    <= ctx_rsp_valid_i && (op_q.op == TOP_PUSH_CIE);
+      s1_close_q  <= ctx_rsp_valid_i && (op_q.op == TOP_CLOSE);
       s1_open_q   <= open_ok;
       s1_gen_q    <= w.c.gen;
-      s1_slot_q   <= op.slot;
-      s1_conn_q   <= op.conn;
+      s1_slot_q   <= op_q.slot;
+      s1_conn_q   <= op_q.conn;
       s1_word_q   <= nw;
     end
   end
@@ -428,7 +453,8 @@ module hrm_tgt_tl_ctx
   assign ctx_wr_data_o  = s2_word_q;
 
   `HRM_ASSERT(a_op_room, issue |-> oq_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> oq_valid, clk_i, rst_ni)
+  `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> head_v_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_head_first, body_valid |-> head_v_q, clk_i, rst_ni)
   `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, issue |-> ((CONN_W + 1)'(ctx_req_conn_o) < (CONN_W + 1)'(NUM_CONN)),
               clk_i, rst_ni)

@@ -63,6 +63,7 @@ module hrm_tgt_tl_pull
     output logic     tmr_valid_o,
     input  logic     tmr_ready_i,
     output tmr_cmd_t tmr_cmd_o,
+    output logic     tmr_rel_o,
 
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
@@ -228,6 +229,9 @@ module hrm_tgt_tl_pull
   end
 
   assign tmr_valid_o = |(tmr_pick & tmr_req);
+
+  // Re-delivery timers carry a delay, and the time is added as they leave
+  assign tmr_rel_o   = tmr_pick[0] || tmr_pick[3];
 
   always_comb begin
     unique case (1'b1)
@@ -559,7 +563,6 @@ module hrm_tgt_tl_pull
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
-      .now_i           (now),
       .job_valid_i     (njob_valid),
       .job_pop_o       (njob_pop),
       .job_i           (njob),
@@ -591,7 +594,6 @@ module hrm_tgt_tl_pull
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
-      .now_i          (now),
       .job_valid_i    (xjob_valid),
       .job_done_o     (x_done),
       .job_i          (xjob),

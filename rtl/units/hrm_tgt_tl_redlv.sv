@@ -11,10 +11,9 @@ module hrm_tgt_tl_redlv
     parameter  int unsigned POOL = 1024,
     localparam int unsigned PW   = $clog2(POOL)
 ) (
-    input logic  clk_i,
-    input logic  rst_ni,
-    input cfg_t  cfg_i,
-    input time_t now_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
 
     // A parked pull whose delay has passed, held until done
     input  logic  job_valid_i,
@@ -115,12 +114,13 @@ module hrm_tgt_tl_redlv
   // Not yet expected: wait the minimum. A pull that goes out again takes
   // its target timer with the match-word write.
   assign tmr_valid_o = (x_q == X_TMR);
+  // The expiry is a delay, timed from when the command leaves the layer
   assign tmr_cmd_o = '{
           op: TMR_ARM,
           kind: TMR_REDELIVER,
           index: CONN_W'(job_i.desc),
           gen: job_i.word.gen,
-          expiry: now_i + cfg_i.rnr_min_ns
+          expiry: cfg_i.rnr_min_ns
       };
 
   assign op_valid_o = (x_q == X_CTX);

@@ -11,10 +11,9 @@ module hrm_tgt_tl_refuse
     parameter int unsigned NUM_CONN = 1024,
     parameter int unsigned POOL     = 1024
 ) (
-    input logic  clk_i,
-    input logic  rst_ni,
-    input cfg_t  cfg_i,
-    input time_t now_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
 
     // Pull refused with RNR and parked by the match, or an ordered pull
     // answered otherwise whose answer is reported
@@ -76,12 +75,13 @@ module hrm_tgt_tl_refuse
 
   assign tmr_valid_o = job_valid_i && !job_i.answered && !tmr_done_q &&
                        (!job_i.word.ordered || (op_done_q && (!app || app_done_q)));
+  // The expiry is a delay, timed from when the command leaves the layer
   assign tmr_cmd_o = '{
           op: TMR_ARM,
           kind: TMR_REDELIVER,
           index: CONN_W'(job_i.desc),
           gen: job_i.word.gen,
-          expiry: now_i + delay_ns
+          expiry: delay_ns
       };
 
   assign op_valid_o = job_valid_i && job_i.word.ordered && !op_done_q;

@@ -70,14 +70,34 @@ module hrm_tgt_tl_tmo
   logic [CNT_W-1:0] count_q, ram_count_q;
   tser_t push_serial_q;
   logic ram_re, ram_pend_q, pf_ready, pf_valid, pf_pop;
-  logic [ENT_W-1:0] ram_wdata, ram_rdata, pf_data;
-  logic [1:0] pf_level;
-  logic resolve;
+  logic [ENT_W-1:0] ram_rdata, pf_data;
+  logic  [   1:0] pf_level;
+  logic           resolve;
 
-  assign room_o    = (count_q < CNT_W'(DEPTH));
-  assign serial_o  = push_serial_q;
-  assign ram_wdata = {push_desc_i, now_i + cfg_i.tgt_timeout_ns};
-  assign ram_re    = (ram_count_q != '0) && ((pf_level + {1'b0, ram_pend_q}) < 2'd2);
+  // The deadline is computed in the push cycle and written a cycle later,
+  // so the adder on the time input does not share a cycle with the macro
+  logic           push_q;
+  logic  [PW-1:0] push_desc_q;
+  time_t          push_deadline_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= push_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      push_desc_q     <= push_desc_i;
+      push_deadline_q <= now_i + cfg_i.tgt_timeout_ns;
+    end
+  end
+
+  assign room_o   = (count_q < CNT_W'(DEPTH));
+  assign serial_o = push_serial_q;
+  assign ram_re   = (ram_count_q != '0) && ((pf_level + {1'b0, ram_pend_q}) < 2'd2);
 
   hrm_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -88,9 +108,9 @@ module hrm_tgt_tl_tmo
       .re_i   (ram_re),
       .raddr_i(rd_ptr_q),
       .rdata_o(ram_rdata),
-      .we_i   (push_i),
+      .we_i   (push_q),
       .waddr_i(wr_ptr_q),
-      .wdata_i(ram_wdata)
+      .wdata_i({push_desc_q, push_deadline_q})
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,13 +122,11 @@ module hrm_tgt_tl_tmo
       ram_pend_q    <= 1'b0;
       push_serial_q <= '0;
     end else begin
-      if (push_i) begin
-        wr_ptr_q      <= wr_ptr_q + 1'b1;
-        push_serial_q <= push_serial_q + 1'b1;
-      end
+      if (push_i) push_serial_q <= push_serial_q + 1'b1;
+      if (push_q) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (ram_re) rd_ptr_q <= rd_ptr_q + 1'b1;
       count_q     <= count_q + CNT_W'(push_i) - CNT_W'(resolve);
-      ram_count_q <= ram_count_q + CNT_W'(push_i) - CNT_W'(ram_re);
+      ram_count_q <= ram_count_q + CNT_W'(push_q) - CNT_W'(ram_re);
       ram_pend_q  <= ram_re;
     end
   end
@@ -140,22 +158,34 @@ module hrm_tgt_tl_tmo
   logic  [PW-1:0] head_desc_q;
   time_t          head_deadline_q;
   tser_t head_serial_q, load_serial_q;
-  logic head_live, head_due, head_out, load, offer_q, spill_q;
-  time_t late;
+  logic head_live, head_due_q, head_out, load, offer_q, spill_q;
+  time_t late, due_deadline;
 
   // An offer stays up until taken, and the match checks it again
   assign head_live = live_rdata[TSER_W] && (live_rdata[TSER_W-1:0] == head_serial_q);
-  assign late = now_i - head_deadline_q;
-  assign head_due = !late[TIME_W-1];
+
+  // The deadline is compared with the time of the cycle before, so the
+  // time input ends in a flop and a timeout may come one cycle late
+  assign due_deadline = load ? pf_data[TIME_W-1:0] : head_deadline_q;
+  assign late = now_i - due_deadline;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_due_q <= 1'b0;
+    end else begin
+      head_due_q <= !late[TIME_W-1];
+    end
+  end
+
   assign head_out  = head_valid_q &&
-                     (offer_q || (head_live && (head_due || (count_q == CNT_W'(DEPTH)))));
+                     (offer_q || (head_live && (head_due_q || (count_q == CNT_W'(DEPTH)))));
 
   assign op_valid_o = head_out;
   assign op_o.desc = desc_t'(head_desc_q);
   assign op_o.serial = head_serial_q;
   // A full queue always moves its head to the wheel, even when it is due,
   // because a delivery waiting for room may hold the match's job queue
-  assign op_o.spill = offer_q ? spill_q : (!head_due || (count_q == CNT_W'(DEPTH)));
+  assign op_o.spill = offer_q ? spill_q : (!head_due_q || (count_q == CNT_W'(DEPTH)));
   assign op_o.deadline = head_deadline_q;
 
   assign resolve = head_valid_q && (head_out ? op_ready_i : !head_live);
@@ -204,7 +234,7 @@ module hrm_tgt_tl_tmo
   `HRM_ASSERT(a_prefetch_room, ram_pend_q |-> pf_ready, clk_i, rst_ni)
   `HRM_ASSERT(
       a_count,
-      32'(count_q) == 32'(ram_count_q) + 32'(ram_pend_q) + 32'(pf_level) + 32'(head_valid_q),
+      32'(count_q) == 32'(ram_count_q) + 32'(push_q) + 32'(ram_pend_q) + 32'(pf_level) + 32'(head_valid_q),
       clk_i, rst_ni)
   `HRM_ASSERT(a_depth_fits_serial, DEPTH < (2 ** TSER_W), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_ready_i, op_o, clk_i, rst_ni)
