@@ -143,7 +143,7 @@ include pnr/pnr.mk
 
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg
-	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0
+	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0 ORD_LO=1
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model model/run.sh hrm_pipe
 
 # -----------------------------------------------------------------------------

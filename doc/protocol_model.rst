@@ -24,7 +24,7 @@ counterexample behind that rule can be seen again (section 7).
 2. Running
 ==========
 
-``model/run.sh`` generates the C verifier with rumur (two threads, stuck-state
+``model/run.sh`` generates the C verifier with rumur (one thread, stuck-state
 detection), compiles it with ``cc -O2 -mcx16``, runs it under a limit of 300 s
 and exits non-zero on a missing tool, an error, a counterexample, a cover
 that was not reached, a liveness failure or the time limit. Constants can be
@@ -40,8 +40,8 @@ The three runs that make up the check are listed below.
      - Command
    * - Messages, two transactions
      - ``model/run.sh hrm_msg``
-   * - Messages, three transactions
-     - ``model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0``
+   * - Messages, three transactions on an ordered connection
+     - ``model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0 ORD_LO=1``
    * - Pipeline
      - ``model/run.sh hrm_pipe``
 
@@ -158,6 +158,10 @@ Each constant of the message model is listed below with its default.
        ``RXLOSS``, ``RXLOSS_I``
      - 1
      - enable each kind of rare event
+   * - ``ORD_LO``, ``ORD_HI``
+     - 0, 1
+     - connections checked, from ``ORD_LO`` to ``ORD_HI`` (0 unordered, 1
+       ordered)
    * - ``PROGRESS``
      - 1
      - 0 leaves out the progress proof
@@ -166,8 +170,14 @@ Each constant of the message model is listed below with its default.
      - rules 1, 2, 3 and 25 of section 6, lowered only to show their
        counterexamples
 
-The start states cover every mix of pushes and pulls on an ordered and an
-unordered connection (8 start states for two transactions, 16 for three).
+The start states cover every mix of pushes and pulls on each connection
+that ``ORD_LO`` and ``ORD_HI`` select (8 start states for two transactions on
+both kinds of connection, and 8 for three transactions on an ordered one).
+
+A field that no rule reads in a state is undefined there, so that states
+which differ only in such a field are counted once. The request PSN and the
+report flag of a target record are undefined once its pull is answered, and
+an OOS NACK carries only its RSN. Undefining them removes no behaviour.
 
 3.3 Checks
 ----------
@@ -233,6 +243,12 @@ The following is left out of the message model or cut to fit the time limit:
   removes reordering and any race between two packets. Three transactions
   with two packets in flight had not finished after 28.7 million states and
   586 s, even without the liveness check.
+* Three transactions are checked only on an ordered connection
+  (``ORD_LO=1``). With both kinds of connection the run took 1,377 s for
+  16.9 million states, beyond the limit of 300 s. On an unordered connection
+  the target delivers each request on arrival and keeps no expected RSN, so
+  the third transaction adds no rule of RSN order there. An unordered
+  connection is checked with two transactions.
 * The three-transaction run checks safety only (``PROGRESS=0``). With the
   settled RSN and the run of fills its search reached 16.9 million states in
   724 s, and 14 minutes after the start its liveness proof still had 15.9
@@ -447,12 +463,15 @@ The following is left out of the pipeline model:
 ==========
 
 The message model runs below were measured with the commands of section 2
-after the settled RSN and the run of fills were added, on an 8-core machine
-with a load average near 50 from other jobs, two verifier threads each. Their
-times are the wall times that ``model/run.sh`` reports, and peak memory was not
-measured. The pipeline model was not changed and was not run again, so its row
-is the earlier measurement, timed with ``/usr/bin/time`` on a machine shared
-with fewer jobs.
+after the idle fields were undefined and the three-transaction run was limited
+to an ordered connection, with one verifier thread, on an 8-core machine that
+other jobs kept at a load average of 12 to 18. The user time and the wall time
+are those that ``time`` gave for the whole of ``model/run.sh``, generation and
+compilation (about 14 s) included, and the check time is what the verifier
+reports. The machine was not idle, so the user time is the better guide to a
+run on one free core. Peak memory was not measured. The pipeline model was not
+changed, and its row is the earlier measurement with two threads, timed with
+``/usr/bin/time`` on a machine shared with fewer jobs.
 
 .. list-table::
    :header-rows: 1
@@ -460,29 +479,34 @@ with fewer jobs.
    * - Run
      - States
      - Rules fired
+     - Check
+     - User time
      - Wall time
-     - Peak memory
    * - ``model/run.sh hrm_msg``
-     - 6,055,760
-     - 42,913,308
-     - 491 s and 996 s in two runs
-     - not measured
-   * - ``model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0``
-     - 16,932,424
-     - 102,585,167
-     - 1,377 s
-     - not measured
+     - 5,047,245
+     - 35,520,074
+     - 246 s
+     - 249 s
+     - 261 s
+   * - ``model/run.sh hrm_msg TXNS=3 CHAN=1 PROGRESS=0 ORD_LO=1``
+     - 7,219,583
+     - 44,072,969
+     - 158 s
+     - 163 s
+     - 168 s
    * - ``model/run.sh hrm_pipe``
      - 99,379
      - 3,180,128
      - 25 s
-     - 122 MB
+     - not measured
+     - 25 s (122 MB)
 
 Every run ended with no error and every cover reached, and the liveness
-property was proved where it is checked. On the loaded machine both message
-runs took longer than the limit of 300 s that ``model/run.sh`` sets, so they
-passed only with ``MODEL_TIMEOUT`` raised. They were not timed on an idle
-machine.
+property was proved where it is checked. Each message run ends within the
+limit of 300 s that ``model/run.sh`` sets. Before the cut, with two verifier
+threads and a load average near 50, the two-transaction run had taken 491 s
+and 996 s for 6,055,760 states, and the three-transaction run on both kinds
+of connection 1,377 s for 16,932,424 states.
 
 6. Decisions for the Specification
 ==================================

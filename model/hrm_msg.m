@@ -30,6 +30,10 @@ const
   RXLOSS    : 1;
   RXLOSS_I  : 1;
 
+  -- connections checked: 0 unordered, 1 ordered, from ORD_LO to ORD_HI
+  ORD_LO    : 0;
+  ORD_HI    : 1;
+
   -- next RSN of the target's own requests, of which it sends none here
   TRSN_INIT : 3;
 
@@ -785,7 +789,10 @@ begin
   if ini.ordered & m.rsn != rx.exp then
     assert sge(m.rsn, rx.exp) "new PSN with an RSN already passed";
     if rx.oos_armed then
-      nack(T_OOS, m.txn, m.psn, rx.exp);
+      undefine m2;
+      m2.mtype := T_OOS;
+      m2.rsn := rx.exp;
+      send_t(m2);
       rx.oos_armed := false;
     end;
     return;
@@ -847,7 +854,9 @@ begin
       shift_req();
     end;
     rx.ack_due := true;
-    ghost[m.txn].skip := true;
+    if ini.ordered then
+      ghost[m.txn].skip := true;
+    end;
   end;
   if ini.ordered then
     rx_step();
@@ -932,10 +941,12 @@ end;
 -- Start
 -- ----------------------------------------------------------------------------
 
-ruleset ord : boolean; mix : 0..KINDS-1 do
+ruleset ordv : ORD_LO..ORD_HI; mix : 0..KINDS-1 do
 startstate "open"
 var bits : 0..KINDS-1;
+    ord  : boolean;
 begin
+  ord := ordv = 1;
   undefine ini;
   undefine desc;
   undefine rx;
@@ -1332,6 +1343,8 @@ ruleset o : ulp_t do
         item[t].st := Q_RESP;
         item[t].code := C_OK;
         item[t].tsent := false;
+        undefine item[t].psn;
+        undefine item[t].report;
       case U_CIE:
         consume(t, false);
         if item[t].report then
@@ -1340,6 +1353,8 @@ ruleset o : ulp_t do
         item[t].st := Q_RESP;
         item[t].code := C_CIE;
         item[t].tsent := false;
+        undefine item[t].psn;
+        undefine item[t].report;
       case U_RNR:
         item[t].st := Q_PARKED;
         if ini.ordered then
@@ -1568,8 +1583,9 @@ begin
   return exists s : slot_t do ch[s].dir = D_TGT & ch[s].i.mtype = mt end;
 end;
 
+-- the covers of RSN order need an ordered connection in the run
 cover "OOS NACK in flight"
-  in_flight_t(T_OOS);
+  ORD_HI = 0 | in_flight_t(T_OOS);
 
 cover "RESOURCE NACK in flight"
   in_flight_t(T_RES);
@@ -1593,13 +1609,13 @@ cover "CIE record held for a push"
   rx.sync & exists i : wpos_t do rx.dpos[i] = P_CIE end;
 
 cover "pull request acknowledgment held for an earlier RSN"
-  ACKORDER = 0 | (rx.sync & exists i : wpos_t do rx.rpos[i] = R_RX end);
+  ACKORDER = 0 | ORD_HI = 0 | (rx.sync & exists i : wpos_t do rx.rpos[i] = R_RX end);
 
 cover "parked pull waits for the expected RSN"
-  exists t : txn_t do item[t].st = Q_PARKREADY end;
+  ORD_HI = 0 | exists t : txn_t do item[t].st = Q_PARKREADY end;
 
 cover "expected RSN back at the request a recorded fill run follows"
-  FILLSTEP = 0 | (ini.ordered & rx.sync & rx.fill_v & rx.exp = rx.fill_pred);
+  FILLSTEP = 0 | ORD_HI = 0 | (ini.ordered & rx.sync & rx.fill_v & rx.exp = rx.fill_pred);
 
 cover "host-read error fill outstanding"
   exists t : txn_t do ghost[t].ierr & desc[t].fill & desc[t].onlist end;

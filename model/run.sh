@@ -36,7 +36,7 @@ done
 [ "$tag" = "$name" ] || mv "$build/$name.m" "$build/$tag.m"
 
 # Generate and compile
-rumur --threads 2 --deadlock-detection stuck --output "$build/$tag.c" "$build/$tag.m"
+rumur --threads 1 --deadlock-detection stuck --output "$build/$tag.c" "$build/$tag.m"
 cc -O2 -mcx16 -o "$build/$tag" "$build/$tag.c" -lpthread
 
 # Check
