@@ -1278,7 +1278,9 @@ k-induction cannot otherwise exclude queue entries that have no store response
 behind them. A renamed register in those units must be renamed in the wrapper.
 The acknowledgment wrapper names ``s1_valid_q``, ``s1_wr_q``, ``s1_conn_q``,
 ``s1_word_q``, their stage 2 counterparts, ``held_q``, ``infl_q`` and the
-pointers and counts of ``u_op_q`` and ``u_out_q``. The order wrapper takes the
+pointers and counts of ``u_op_q`` and ``u_out_q``. The order wrapper names the
+register that holds the oldest operation (``op_q`` and ``head_v_q``) and the
+pointers, count and head entry of ``u_op_q`` behind it. It takes the
 operation issued from the source that the unit's one-hot ready selects, so a
 source added to ``hrm_tgt_tl_ctx`` must be added to the wrapper as well. When
 the fourth source was left undriven, a held choice of that source issued an
