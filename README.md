@@ -135,13 +135,16 @@ each ordering mode, and print the number of losses with the figures.
 
 Synthesis at the slow ASAP7 corner against 533 MHz with the 188 ps margin
 (10% of the period) that layout at reduced sizes needs, by the synthesis
-tool's estimate of the layout, meets timing in the small build for rue,
-ack_gen, init_tl, regs, tx_fmt, tx_sched, timer_mgr, rx_parse and both context
-stores (`make synth-small-BLOCK`), and for rue in the large build. tgt_tl
-misses the margin by 62 ps and ack_proc by 19 ps. These runs were made on the
-RTL before the last merges, and neither whole build has been synthesized on
-the present RTL. `syn/README.rst` has the table and says which RTL each row
-was measured on.
+tool's estimate of the layout, meets timing in both builds for tgt_tl,
+ack_gen, regs, rue, tx_fmt, timer_mgr, desc_store and both context stores
+(`make synth-BUILD-BLOCK`), and for rx_parse in the small build. tx_sched
+misses the margin by 80 ps (small) and 41 ps (large) and rx_parse by 24 ps
+(large). init_tl and both whole builds stop at the array rule, because the
+initiator's LOCK response queue holds 7,976 bits in flops. With that array
+allowed (`SYNTH_MEMORY_LIMIT=8192`), the small whole build misses by 42 ps in
+ack_proc's release path. The large whole build has not been synthesized on
+this RTL.
+`syn/README.rst` has the table and names the commit each row was measured on.
 
 `make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
 the WC and BC corners. desc_store, ack_gen, regs and init_tl meet every goal
@@ -203,7 +206,8 @@ items below are open.
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
 | File sizes | `hrm_tx_sched_pick.sv` (679 lines that are not blank or comments), `hrm_ack_proc_walk.sv` (624) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
 | Coverage not in CI | The Verilator models of the top-level cases took about 45 minutes each to build under load, so `make coverage` is not in CI and has not been run in full on this RTL. The last full figures (98.6% of lines, 99.0% of branches) are from an older RTL. |
-| Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps and ack_proc by 19 ps, both on paths from an input to an output. Neither whole build has been synthesized on the present RTL. |
+| Timing margin | tx_sched misses the 188 ps synthesis margin by 80 ps (small) and 41 ps (large) on paths from a pick's state to the timer command output, and rx_parse by 24 ps (large) on its stage-0 context decision. The small whole build misses by 42 ps in ack_proc's release path (`u_rel.u_walk` to `u_rel.u_hold`). |
+| Array rule | The initiator's LOCK response queue (`u_intake.u_rspq`, eight `tx_ctx` entries, 7,976 bits) is an array outside the RAM wrappers over the 4,096-bit limit, so `init_tl` and both whole builds fail synthesis at the default limit. |
 | Layout incomplete | rue and tx_fmt miss on router DRC violations after two attempts, and the other units and the whole block have not been laid out. No gate-level simulation or reset check from X has been run. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | M24 waived | The mutant of the elapsed time since the last NACK_UNSYNC answer survives every case since the resend walks replaced the per-packet UNSYNC resend. It only lets repeated NACK_UNSYNC restart the walks more often than once per REG_OOS_IVL, and no case checks that rate yet. |
