@@ -245,10 +245,11 @@ The following is left out of the message model or cut to fit the time limit:
   586 s, even without the liveness check.
 * Three transactions are checked only on an ordered connection
   (``ORD_LO=1``). With both kinds of connection the run took 1,377 s for
-  16.9 million states, beyond the limit of 300 s. On an unordered connection
-  the target delivers each request on arrival and keeps no expected RSN, so
-  the third transaction adds no rule of RSN order there. An unordered
-  connection is checked with two transactions.
+  16.9 million states, beyond the limit of 300 s. An unordered connection
+  with a third transaction that waits for window space behind the first two
+  is therefore not checked. There the target delivers each request on
+  arrival and keeps no expected RSN, so no rule of RSN order is left out
+  with it. An unordered connection is checked with two transactions.
 * The three-transaction run checks safety only (``PROGRESS=0``). With the
   settled RSN and the run of fills its search reached 16.9 million states in
   724 s, and 14 minutes after the start its liveness proof still had 15.9
