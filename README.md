@@ -142,8 +142,8 @@ misses the margin by 80 ps (small) and 41 ps (large) and rx_parse by 24 ps
 (large). init_tl and both whole builds stop at the array rule, because the
 initiator's LOCK response queue holds 7,976 bits in flops. With that array
 allowed (`SYNTH_MEMORY_LIMIT=8192`), the small whole build misses by 42 ps in
-ack_proc's release path. The large whole build has not been synthesized on
-this RTL.
+ack_proc's release path, and the large whole build by 5 ps in the timer
+wheel.
 `syn/README.rst` has the table and names the commit each row was measured on.
 
 `make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
@@ -206,7 +206,7 @@ items below are open.
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
 | File sizes | `hrm_tx_sched_pick.sv` (679 lines that are not blank or comments), `hrm_ack_proc_walk.sv` (624) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
 | Coverage not in CI | The Verilator models of the top-level cases took about 45 minutes each to build under load, so `make coverage` is not in CI and has not been run in full on this RTL. The last full figures (98.6% of lines, 99.0% of branches) are from an older RTL. |
-| Timing margin | tx_sched misses the 188 ps synthesis margin by 80 ps (small) and 41 ps (large) on paths from a pick's state to the timer command output, and rx_parse by 24 ps (large) on its stage-0 context decision. The small whole build misses by 42 ps in ack_proc's release path (`u_rel.u_walk` to `u_rel.u_hold`). |
+| Timing margin | tx_sched misses the 188 ps synthesis margin by 80 ps (small) and 41 ps (large) on paths from a pick's state to the timer command output, and rx_parse by 24 ps (large) on its stage-0 context decision. The small whole build misses by 42 ps in ack_proc's release path (`u_rel.u_walk` to `u_rel.u_hold`) and the large by 5 ps in the timer wheel (`u_wheel.wm_data_q` to `u_wheel.wm_prev_q`). |
 | Array rule | The initiator's LOCK response queue (`u_intake.u_rspq`, eight `tx_ctx` entries, 7,976 bits) is an array outside the RAM wrappers over the 4,096-bit limit, so `init_tl` and both whole builds fail synthesis at the default limit. |
 | Layout incomplete | rue and tx_fmt miss on router DRC violations after two attempts, and the other units and the whole block have not been laid out. No gate-level simulation or reset check from X has been run. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
