@@ -471,8 +471,8 @@ are those that ``time`` gave for the whole of ``model/run.sh``, generation and
 compilation (about 14 s) included, and the check time is what the verifier
 reports. The machine was not idle, so the user time is the better guide to a
 run on one free core. Peak memory was not measured. The pipeline model was not
-changed, and its row is the earlier measurement with two threads, timed with
-``/usr/bin/time`` on a machine shared with fewer jobs.
+changed. Its row is the check time of one thread in ``make model``, with the
+peak memory of an earlier run with two threads.
 
 .. list-table::
    :header-rows: 1
@@ -498,13 +498,18 @@ changed, and its row is the earlier measurement with two threads, timed with
    * - ``model/run.sh hrm_pipe``
      - 99,379
      - 3,180,128
-     - 25 s
+     - 48 s
      - not measured
-     - 25 s (122 MB)
+     - not measured (122 MB)
 
 Every run ended with no error and every cover reached, and the liveness
 property was proved where it is checked. Each message run ends within the
-limit of 300 s that ``model/run.sh`` sets. Before the cut, with two verifier
+limit of 300 s that ``model/run.sh`` sets. ``make model`` on the same files
+checked the two message runs in 225 s and 160 s with the same counts, and took
+465 s of wall time and 460 s of user time for all three runs.
+``model/run.sh hrm_msg FILLSTEP=0`` still ends with the counterexample of
+``msg_fill_lost_by_rnr_rollback`` (the invariant of the expected RSN fails
+after 82,682 states). Before the cut, with two verifier
 threads and a load average near 50, the two-transaction run had taken 491 s
 and 996 s for 6,055,760 states, and the three-transaction run on both kinds
 of connection 1,377 s for 16,932,424 states.
