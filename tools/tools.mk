@@ -2,16 +2,18 @@
 # tools.mk : commands of the team's simulator and synthesis tool
 # =============================================================================
 
-# Simulator: compiles and runs at once, exits 1 on $error or a failed assertion
+# Simulator: compiles and runs at once, exits 1 on $error or a failed assertion.
+# It takes several threads by default, and every make job is held to one.
 SIM          ?= poppy
-SIM_RUN       = $(SIM) sim
+SIM_THREADS  ?= --threads 1 --build-threads 1
+SIM_RUN       = $(SIM) sim $(SIM_THREADS)
 SIM_SEED      = --seed
 SIM_TOP       = --top
 SIM_RAND_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # Synthesis tool: structural checks of the whole design
 SYNTH        ?= gatesyn
-SYNTH_ELAB    = $(SYNTH) lint --rules chip --no-latches --portable
+SYNTH_ELAB    = $(SYNTH) lint --rules chip --no-latches --portable --threads 1
 
 TOOL_CHECK    = command -v $(SIM) >/dev/null && command -v $(SYNTH) >/dev/null
 
