@@ -22,7 +22,7 @@ VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
 .PHONY: all lint test elab model unit top perf coverage mutants clean tools-check
 
-all: lint test elab mutants formal
+all: lint test elab coverage mutants formal
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -35,19 +35,24 @@ lint-regs:
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f rtl/hrm_$*.f --top-module hrm_top_$*
-	slang --quiet -Werror -f rtl/hrm_$*.f --top hrm_top_$*
+	verilator --lint-only -Wall --verilate-jobs 1 $(VERILATOR_WAIVERS) -f rtl/hrm_$*.f --top-module hrm_top_$*
+	slang --quiet -Werror --threads 1 -f rtl/hrm_$*.f --top hrm_top_$*
 
 # -----------------------------------------------------------------------------
 # Tests: unit testbenches, then top-level cases
 # -----------------------------------------------------------------------------
 
-test: unit top
+test: top unit
 	@dv/summarize.sh $(BUILD)/test $(KNOWN_FAIL)
 
 unit: $(addprefix $(BUILD)/test/unit_,$(addsuffix .log,$(UNIT_TESTS)))
 
-top: $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(TOP_CASES)))
+# Longest first, taking the cycle limit of a case (MAX_CYCLES) for its length
+TOP_ORDER := $(shell for f in dv/tests/cases/*.args; do \
+               echo "$$(sed -n 's/^+MAX_CYCLES=//p' $$f | tail -n 1) $$(basename $$f .args)"; \
+             done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
+
+top: $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(TOP_ORDER)))
 
 # Measurement cases alone, each printing its figure against its target
 perf: $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(filter perf_%,$(TOP_CASES))))
@@ -74,22 +79,28 @@ FORCE:
 
 VL_OUT := $(abspath $(BUILD))/vl
 
-# One model per unit testbench and per define set, each built once and run
-# by every case that needs it
+# Cases that fail under Verilator alone, each with its reason
+VL_KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/coverage/known_failures.txt 2>/dev/null)
+
+# One model per build and per unit testbench, each built once and run by
+# every case that needs it
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 $(shell rm -rf $(VL_OUT)/log $(VL_OUT)/cov && mkdir -p $(VL_OUT) && date +%s > $(VL_OUT)/start && \
-  dv/coverage/vl_case.sh rules $(VL_OUT) > $(VL_OUT)/rules.mk)
+  dv/coverage/vl_case.sh rules $(VL_OUT) $(TOP_ORDER) > $(VL_OUT)/rules.mk)
 include $(VL_OUT)/rules.mk
 endif
 
 coverage: $(VL_TOP_LOGS) $(VL_UNIT_LOGS)
 	@start=$$(cat $(VL_OUT)/start); echo "coverage run: $$(( $$(date +%s) - start )) s wall time"
-	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
+	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) $(VL_KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
 	  cat $(VL_OUT)/summary.txt; \
-	  dv/coverage/report.py --logs $(VL_OUT)/log $(VL_OUT)/cov/*.dat > $(VL_OUT)/coverage.txt || status=1; \
+	  dv/coverage/report.py --logs $(VL_OUT)/log --expected $(VL_OUT)/expected.txt \
+	    --models $(VL_OUT)/obj --sweep "$(VL_SWEEP_CASES)" --own-set "$(VL_OWN_SET_CASES)" $(VL_OUT)/cov/*.dat \
+	    > $(VL_OUT)/coverage.txt || status=1; \
 	  cat $(VL_OUT)/coverage.txt; \
 	  exit $$status
 
+# The C++ compile of a model takes its jobs from the job server of this make
 $(VL_OUT)/obj/%/vtb: FORCE
 	@dv/coverage/vl_case.sh build $* $(VL_OUT)
 
@@ -105,13 +116,18 @@ $(VL_OUT)/log/top_%.log: FORCE
 
 MUTANTS := $(shell awk -F'\t' '/^M/ {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
 
-# Fails when a row survives without a waiver or ends without a verdict
-mutants:
-	@mkdir -p $(BUILD)/mutants
-	@rm -f $(BUILD)/mutants/results.txt
-	@printf '%s\n' $(MUTANTS) | xargs -P $(or $(MUTANT_JOBS),4) -I{} \
-	  dv/mutants/run.sh {} $(abspath $(BUILD))/mutants > $(BUILD)/mutants/results.txt || true
-	@dv/mutants/score.sh $(BUILD)/mutants/results.txt
+# One make job per row. Fails when a row survives without a waiver or ends
+# without a verdict.
+MUTANT_OUT := $(abspath $(BUILD))/mutants
+
+mutants: $(addprefix $(MUTANT_OUT)/,$(addsuffix .verdict,$(MUTANTS)))
+	@cat $^ > $(MUTANT_OUT)/results.txt
+	@dv/mutants/score.sh $(MUTANT_OUT)/results.txt
+
+$(MUTANT_OUT)/%.verdict: FORCE
+	@mkdir -p $(MUTANT_OUT)
+	@rm -f $@
+	@dv/mutants/run.sh $* $(MUTANT_OUT) > $@.new || true; mv $@.new $@
 
 # -----------------------------------------------------------------------------
 # Elaboration by the synthesis tool
@@ -152,9 +168,34 @@ model:
 
 .PHONY: formal
 
-# Each smtbmc proof runs two solvers, so three proofs at a time fill six cores
-formal:
-	FORMAL_BUILD_DIR=$(abspath $(BUILD))/formal FORMAL_JOBS=$(or $(FORMAL_JOBS),3) formal/run.sh
+# One make job per proof. An smtbmc proof runs its base case and induction
+# side by side, and the second solver takes a job from make's job server.
+FORMAL_OUT    := $(abspath $(BUILD))/formal
+FORMAL_PROOFS := $(subst :,+,$(shell formal/run.sh --list))
+
+formal: $(addprefix $(FORMAL_OUT)/,$(addsuffix .proof,$(FORMAL_PROOFS)))
+	@FORMAL_BUILD_DIR=$(FORMAL_OUT) formal/run.sh --summary
+
+$(FORMAL_OUT)/%.proof: FORCE
+	@mkdir -p $(FORMAL_OUT)
+	@FORMAL_BUILD_DIR=$(FORMAL_OUT) formal/run.sh $(subst +,:,$*) > $@ 2>&1 || true
+
+# -----------------------------------------------------------------------------
+# Order of jobs when the goals run together
+# -----------------------------------------------------------------------------
+
+# make starts every job of one goal before the jobs of the next, which would
+# start the longest chains last. With lint among the goals, they start right
+# after its own jobs: the first coverage runs with the models they wait for,
+# then the longest simulator cases.
+ifneq ($(filter lint,$(MAKECMDGOALS)),)
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+lint: | $(wordlist 1,2,$(VL_TOP_LOGS)) $(VL_OUT)/obj/top_default/vtb
+endif
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+lint: | $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(wordlist 1,4,$(TOP_ORDER))))
+endif
+endif
 
 clean:
 	rm -rf $(BUILD)

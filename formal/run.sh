@@ -4,8 +4,11 @@
 # ============================================================================
 #
 # Usage: formal/run.sh [JOB ...]
-# Environment: FORMAL_BUILD_DIR (build folder), FORMAL_JOBS (proofs at a time,
-# each smtbmc proof runs its base case and induction side by side),
+#        formal/run.sh --list       (every job, one a line)
+#        formal/run.sh --summary    (results of the last runs, without running)
+# Environment: FORMAL_BUILD_DIR (build folder), FORMAL_JOBS (proofs at a time
+# when several are given, each smtbmc proof runs its base case and induction
+# side by side; make formal runs one proof a job instead),
 # FORMAL_TIMEOUT (seconds per proof)
 
 set -uo pipefail
@@ -33,6 +36,11 @@ all_jobs=(
   hrm_fv_lock:prove
   hrm_fv_lock:reach
 )
+mode=run
+case ${1:-} in
+  --list) printf '%s\n' "${all_jobs[@]}"; exit 0;;
+  --summary) mode=summary; shift;;
+esac
 jobs=("${@:-${all_jobs[@]}}")
 
 for tool in sby yosys timeout; do
@@ -57,13 +65,14 @@ export -f run_one
 export here build limit
 
 # Results of an earlier run never stand in for this one
-for job in "${jobs[@]}"; do
-  file=${job%%:*}
-  task=${job#*:}
-  rm -f "$build/$file${task:+_$task}.result"
-done
-
-printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -I{} bash -c 'run_one {}'
+if [ "$mode" = run ]; then
+  for job in "${jobs[@]}"; do
+    file=${job%%:*}
+    task=${job#*:}
+    rm -f "$build/$file${task:+_$task}.result"
+  done
+  printf '%s\n' "${jobs[@]}" | xargs -P "$parallel" -I{} bash -c 'run_one {}'
+fi
 
 # Summary; anything but PASS fails the run
 fail=0

@@ -8,8 +8,9 @@ Only the cases whose log shows a pass are counted, and the others are listed
 by name. A line or branch point counts as hit when any instance of its module
 hit it. Points listed in exclusions.txt (file:line and a reason) are left out.
 Exits 1 when the lines or the branches of the whole RTL fall below --min
-percent, or when a bin of the test plan's covergroups is neither hit nor
-listed in unhit_bins.txt with its reason.
+percent, when a bin of the test plan's covergroups is neither hit nor listed
+in unhit_bins.txt with its reason, when an expected case left no log, or when
+a case that passed left no coverage file.
 """
 
 import argparse
@@ -65,10 +66,21 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--logs", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--expected", help="file of the case names that must leave a log")
+    parser.add_argument("--models", help="folder of the models, for their build times")
+    parser.add_argument("--sweep", default="", help="sweep cases, run by make test only")
+    parser.add_argument("--own-set", default="",
+                        help="cases with build parameters of their own, run by make test only")
     parser.add_argument("files", nargs="*")
     args = parser.parse_args()
 
     counted, left_out = select_files(pathlib.Path(args.logs), args.files)
+    missing = []
+    if args.expected:
+        expected = pathlib.Path(args.expected).read_text().split()
+        if not expected:
+            raise SystemExit(f"{args.expected}: no cases")
+        missing = sorted(set(expected) - set(counted) - set(left_out))
     excluded = load_reasons("exclusions.txt")
     unhit_reasons = load_reasons("unhit_bins.txt")
     points = collections.defaultdict(int)
@@ -142,9 +154,21 @@ def main():
         if not count:
             print(f"  not hit: {key[1]} {key[0]}")
 
-    print(f"\ncases counted: {len(counted)} of {len(counted) + len(left_out)}")
+    print(f"\ncases counted: {len(counted)} of {len(counted) + len(left_out) + len(missing)}")
     for name, reason in sorted(left_out.items()):
         print(f"  not counted: {name} ({reason})")
+    for name in missing:
+        print(f"  not counted: {name} (no log)")
+    for name in args.sweep.split():
+        print(f"  not run: top_{name} (parameter sweep, run by make test only)")
+    for name in args.own_set.split():
+        print(f"  not run: top_{name} (build parameters of its own, run by make test only)")
+
+    if args.models:
+        print("\nmodel builds (verilation and C++ compile, seconds)")
+        for path in sorted(pathlib.Path(args.models).glob("*/build_time")):
+            model, verilate, compile_time = path.read_text().split()
+            print(f"  {model:<40} {int(verilate):>6} {int(compile_time):>6}")
 
     failures = []
     for slot, kind in ((0, "lines"), (2, "branches")):
@@ -156,6 +180,11 @@ def main():
         failures.append("no covergroup bins sampled")
     if unexplained:
         failures.append(f"{len(unexplained)} cover bins not hit and not listed")
+    if missing:
+        failures.append(f"{len(missing)} cases without a log")
+    no_file = [name for name, reason in left_out.items() if reason != "failed"]
+    if no_file:
+        failures.append(f"{len(no_file)} cases without their coverage file or log")
     print()
     if failures:
         print("COVERAGE FAILED: " + ", ".join(failures))

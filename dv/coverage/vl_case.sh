@@ -2,26 +2,31 @@
 # =============================================================================
 # vl_case.sh : Verilator models and runs for the coverage target
 # =============================================================================
-# Usage: vl_case.sh rules OUT_DIR
+# Usage: vl_case.sh rules OUT_DIR CASE...
 #        vl_case.sh build MODEL OUT_DIR
 #        vl_case.sh run unit|top NAME OUT_DIR SEED
 set -u
 root=${HRM_ROOT:?}
 cases=$root/dv/tests/cases
+short=$root/dv/coverage/short.txt
 
-# Verilator joins its .cpp files into as many units as there are build jobs,
-# and the acknowledgment unit test made one unit of 263 MB, whose compiler
-# ran out of memory. --output-groups 0 keeps each file a unit of its own.
-flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN
+# Verilation runs on one thread. The C++ is compiled by a make of its own,
+# which takes its jobs from the calling make's job server.
+flags=(--main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN
        --coverage-line --coverage-user --x-assign unique --x-initial unique
-       --output-groups 0 --top-module tb -j "${VL_BUILD_JOBS:-1}")
+       --verilate-jobs 1 --output-groups 0 --top-module tb)
 
-# The C++ of a top-level model is compiled at -O1, which ran the cases about
-# ten times as fast as -O0 for twice the build time. A unit model is compiled
-# at -O0. Verilator inlines every task call into the main process of a unit
-# testbench, and -O1 took over ten minutes on that one function.
-top_make=(-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
-unit_make=(-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
+# Each C++ file is compiled on its own (VM_PARALLEL_BUILDS). The acknowledgment
+# unit test once joined its files into one unit of 263 MB, which ran the
+# compiler out of memory.
+common_make=(VM_PARALLEL_BUILDS=1)
+
+# A top-level model is compiled at -O1, which ran the cases about ten times as
+# fast as -O0 for twice the compile time. A unit model is compiled at -O0,
+# because Verilator inlines every task call into the one function of a unit
+# testbench's main process, and -O1 took over ten minutes on it.
+top_make=(OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
+unit_make=(OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1)
 
 # Defines of a top-level case, less those that set a build parameter to
 # its default
@@ -31,30 +36,54 @@ defines_of() {
                      "$root/dv/tb/hrm_tb_base_pkg.sv")
 }
 
-# Model of a top-level case, named after its defines ("top" without any)
+# Model of a top-level case: one per build, and one per other set of defines
 model_of() {
   local name
-  name=$(defines_of "$1" | sed -e 's/^+define+HRM_//' | tr 'A-Z=\n' 'a-z- ' | sed -e 's/ *$//')
-  echo "top${name:+_${name// /_}}"
+  name=$(defines_of "$1" | sed -e 's/^+define+HRM_//' -e 's/^build_//I' |
+         tr 'A-Z=\n' 'a-z- ' | sed -e 's/ *$//')
+  echo "top_${name:-default}" | tr ' ' '_'
+}
+
+# Plusargs of a top-level case, with the shorter traffic of short.txt in
+# place of the same plusargs of the case
+plusargs_of() {
+  local -a over=()
+  local arg
+  read -r -a over < <(awk -v c="$1" '$1 == c { $1 = ""; print }' "$short" 2>/dev/null)
+  grep -v '^+define' "$cases/$1.args" | grep -v '^\s*$' | while read -r arg; do
+    for o in "${over[@]}"; do
+      [ "${arg%%=*}" = "${o%%=*}" ] && continue 2
+    done
+    echo "$arg"
+  done
+  printf '%s\n' "${over[@]}"
 }
 
 case $1 in
 
   # ---------------------------------------------------------------------------
-  # Make rules: one model per unit testbench and per define set
+  # Make rules
   # ---------------------------------------------------------------------------
   rules)
     out=$2
     mkdir -p "$out/obj"
-    for dir in "$root"/dv/unit/*/; do
-      name=$(basename "$dir")
-      echo "$out/log/unit_$name.log: $out/obj/unit_$name/vtb"
-    done
+    : > "$out/expected.txt"
 
-    # Measurement cases first, since they run longest
-    for args in $(ls "$cases"/perf_*.args; ls "$cases"/*.args | grep -v '/perf_'); do
-      name=$(basename "$args" .args)
+    shift 2
+
+    # Top-level cases in the order given, longest first. The sweep cases and
+    # the cases with build parameters of their own stay in make test, since
+    # each of their parameter sets would need a model.
+    for name in "$@"; do
       model=$(model_of "$name")
+      if [[ $name == sweep_* ]]; then
+        echo "VL_SWEEP_CASES += $name"
+        continue
+      fi
+      case $model in
+        top_large|top_small|top_default) ;;
+        *) echo "VL_OWN_SET_CASES += $name"; continue;;
+      esac
       defines_of "$name" > "$out/obj/$model.defines.new"
       if ! cmp -s "$out/obj/$model.defines.new" "$out/obj/$model.defines" 2>/dev/null; then
         mv "$out/obj/$model.defines.new" "$out/obj/$model.defines"
@@ -63,9 +92,13 @@ case $1 in
       fi
       echo "$out/log/top_$name.log: $out/obj/$model/vtb"
       echo "VL_TOP_LOGS += $out/log/top_$name.log"
+      echo "top_$name" >> "$out/expected.txt"
     done
     for dir in "$root"/dv/unit/*/; do
-      echo "VL_UNIT_LOGS += $out/log/unit_$(basename "$dir").log"
+      name=$(basename "$dir")
+      echo "$out/log/unit_$name.log: $out/obj/unit_$name/vtb"
+      echo "VL_UNIT_LOGS += $out/log/unit_$name.log"
+      echo "unit_$name" >> "$out/expected.txt"
     done
     ;;
 
@@ -77,15 +110,17 @@ case $1 in
     out=$3
     obj=$out/obj/$model
     if [[ $model == unit_* ]]; then
-      sources=(-f "$root/dv/unit/${model#unit_}/files.f" "${unit_make[@]}")
+      sources=(-f "$root/dv/unit/${model#unit_}/files.f")
+      opt=("${unit_make[@]}")
     else
       mapfile -t defines < "$out/obj/$model.defines"
-      sources=(-f "$root/dv/tb/tb.f" "${defines[@]}" "${top_make[@]}")
+      sources=(-f "$root/dv/tb/tb.f" "${defines[@]}")
+      opt=("${top_make[@]}")
     fi
     mkdir -p "$obj"
 
     # Built again when the command or a source it read has changed
-    command="${flags[*]} ${sources[*]}"
+    command="${flags[*]} ${sources[*]} ${opt[*]}"
     if [ -x "$obj/vtb" ] && [ -f "$obj/Vtb__ver.d" ] &&
        [ "$(cat "$obj/command" 2>/dev/null)" = "$command" ]; then
       stale=0
@@ -95,16 +130,24 @@ case $1 in
       [ "$stale" -eq 0 ] && exit 0
     fi
     echo "verilator $model"
-    rm -f "$obj/vtb"
+    rm -f "$obj/vtb" "$obj/command"
     start=$(date +%s)
+
     # A failed build leaves no model, and every case of it fails its run
     if ! verilator "${flags[@]}" "${sources[@]}" -Mdir "$obj" -o vtb > "$obj/build.log" 2>&1; then
+      echo "verilator $model: verilation failed, see $obj/build.log"
+      exit 0
+    fi
+    verilated=$(date +%s)
+    if ! make -C "$obj" -f Vtb.mk "${common_make[@]}" "${opt[@]}" vtb >> "$obj/build.log" 2>&1; then
       rm -f "$obj/vtb"
-      echo "verilator $model: build failed, see $obj/build.log"
+      echo "verilator $model: C++ compile failed, see $obj/build.log"
       exit 0
     fi
     echo "$command" > "$obj/command"
-    echo "verilator $model: built in $(( $(date +%s) - start )) s"
+    end=$(date +%s)
+    echo "$model $((verilated - start)) $((end - verilated))" > "$obj/build_time"
+    echo "verilator $model: verilated in $((verilated - start)) s, compiled in $((end - verilated)) s"
     ;;
 
   # ---------------------------------------------------------------------------
@@ -126,7 +169,7 @@ case $1 in
       init=0
     else
       model=$(model_of "$name")
-      mapfile -t plusargs < <(grep -v '^+define' "$cases/$name.args" | grep -v '^\s*$')
+      mapfile -t plusargs < <(plusargs_of "$name")
       # Top-level cases start from a random state, as in the simulator,
       # except those that run from X there
       init=2
@@ -139,9 +182,15 @@ case $1 in
       exit 0
     fi
     start=$(date +%s)
+    { echo "model $model"; echo "plusargs ${plusargs[*]}"; } > "$log"
     "$out/obj/$model/vtb" "${plusargs[@]}" +verilator+seed+"$seed" +verilator+rand+reset+"$init" \
-      +verilator+coverage+file+"$cov" > "$log" 2>&1
+      +verilator+coverage+file+"$cov" >> "$log" 2>&1
     status=$?
+    # A case that passed without writing its coverage fails
+    if [ "$status" -eq 0 ] && [ ! -s "$cov" ]; then
+      echo "TEST FAILED: no coverage file written"
+      status=1
+    fi >> "$log"
     echo "run time $(( $(date +%s) - start )) s" >> "$log"
     echo "exit $status" >> "$log"
     echo "verilator $kind $name: exit $status after $(( $(date +%s) - start )) s"
