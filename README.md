@@ -173,15 +173,18 @@ their versions, are listed in `tools/README.rst`.
 The test command, which CI runs, is:
 
 ```
-make lint test elab mutants formal
+make lint test elab coverage mutants formal
 ```
 
-`make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a
-copy of the tree and fails on a survivor that is not waived, and `make formal`
-fails on any proof that does not pass. `make perf` runs the measurement cases
-alone, `make model` runs the protocol models, `make coverage` runs the tests
-under Verilator with coverage, `make synth` runs synthesis, `make pnr` the
-layout and `make equiv` the equivalence checks, all outside CI.
+CI runs it as one make with as many jobs as the machine has cores
+(`make -k -j"$(nproc)"`), and every job takes one thread, so the jobs never
+outnumber the cores. `make coverage` runs the tests under Verilator with line,
+branch and cover-point coverage, `make mutants` applies each deliberate fault
+of `dv/mutants/mutants.tsv` to a copy of the tree and fails on a survivor that
+is not waived, and `make formal` fails on any proof that does not pass.
+`make perf` runs the measurement cases alone, `make model` runs the protocol
+models, `make synth` runs synthesis, `make pnr` the layout and `make equiv`
+the equivalence checks, all outside CI.
 
 ## Known issues
 
