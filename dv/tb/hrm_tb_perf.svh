@@ -701,8 +701,14 @@ class hrm_tb_perf extends hrm_tb_env;
         int unsigned s = k >> 63;
         hrm_tb_pair p;
         int unsigned conn;
+        int unsigned id;
         if (t < from || t - mon.sent[k][j - 1].t_first <= gap) continue;
-        p    = model.pairs[(k >> 27) & 23'h7F_FFFF];
+
+        // A queue indexed by the masked key itself reads null in Verilator
+        // 5.052 once the epoch bits of the key are set, so the index is taken
+        // into a variable first
+        id   = (k >> 27) & 23'h7F_FFFF;
+        p    = model.pairs[id];
         conn = p.conn[s];
         if (ctrl_at[s].exists(conn) && t - ctrl_before(ctrl_at[s][conn], t) <= quiet) continue;
         at[k >> 27].push_back(t);
