@@ -20,7 +20,7 @@ FOUR_STATE_CASES := $(shell sed -e 's/\#.*//' dv/tests/four_state.txt 2>/dev/nul
 
 VERILATOR_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint test elab model unit top perf coverage mutants clean tools-check
+.PHONY: all lint test elab model unit top perf coverage vl-runs mutants clean tools-check
 
 all: lint test elab coverage mutants formal
 
@@ -87,10 +87,18 @@ VL_KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/coverage/known_failures.txt 2>/dev
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 $(shell rm -rf $(VL_OUT)/log $(VL_OUT)/cov && mkdir -p $(VL_OUT) && date +%s > $(VL_OUT)/start && \
   dv/coverage/vl_case.sh rules $(VL_OUT) $(TOP_ORDER) > $(VL_OUT)/rules.mk)
+endif
+ifneq ($(filter coverage vl-runs,$(MAKECMDGOALS)),)
 include $(VL_OUT)/rules.mk
 endif
 
-coverage: $(VL_TOP_LOGS) $(VL_UNIT_LOGS)
+VL_TOP_MODELS := $(addprefix $(VL_OUT)/obj/,$(addsuffix /vtb,top_large top_small top_default))
+
+# The cases run in a make of their own once the top-level models exist. make
+# walks the prerequisites of a target once per pass, so a case passed over
+# while its model was built would otherwise start last, however long it runs.
+coverage: $(VL_TOP_MODELS)
+	@$(MAKE) --no-print-directory vl-runs
 	@start=$$(cat $(VL_OUT)/start); echo "coverage run: $$(( $$(date +%s) - start )) s wall time"
 	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) $(VL_KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
 	  cat $(VL_OUT)/summary.txt; \
@@ -99,6 +107,8 @@ coverage: $(VL_TOP_LOGS) $(VL_UNIT_LOGS)
 	    > $(VL_OUT)/coverage.txt || status=1; \
 	  cat $(VL_OUT)/coverage.txt; \
 	  exit $$status
+
+vl-runs: $(VL_TOP_LOGS) $(VL_UNIT_LOGS)
 
 # The C++ compile of a model takes its jobs from the job server of this make
 $(VL_OUT)/obj/%/vtb: FORCE
@@ -186,11 +196,11 @@ $(FORMAL_OUT)/%.proof: FORCE
 
 # make starts every job of one goal before the jobs of the next, which would
 # start the longest chains last. With lint among the goals, they start right
-# after its own jobs: the first coverage runs with the models they wait for,
-# then the longest simulator cases.
+# after its own jobs: the top-level coverage models, then the longest
+# simulator cases.
 ifneq ($(filter lint,$(MAKECMDGOALS)),)
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
-lint: | $(wordlist 1,2,$(VL_TOP_LOGS)) $(VL_OUT)/obj/top_default/vtb
+lint: | $(VL_TOP_MODELS)
 endif
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 lint: | $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(wordlist 1,4,$(TOP_ORDER))))
