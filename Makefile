@@ -103,7 +103,7 @@ coverage: $(VL_TOP_MODELS)
 	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) $(VL_KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
 	  cat $(VL_OUT)/summary.txt; \
 	  dv/coverage/report.py --logs $(VL_OUT)/log --expected $(VL_OUT)/expected.txt \
-	    --models $(VL_OUT)/obj --sweep "$(VL_SWEEP_CASES)" --own-set "$(VL_OWN_SET_CASES)" $(VL_OUT)/cov/*.dat \
+	    --models $(VL_OUT)/obj --missed $(VL_OUT)/missed.txt --sweep "$(VL_SWEEP_CASES)" --own-set "$(VL_OWN_SET_CASES)" $(VL_OUT)/cov/*.dat \
 	    > $(VL_OUT)/coverage.txt || status=1; \
 	  cat $(VL_OUT)/coverage.txt; \
 	  exit $$status

@@ -68,6 +68,7 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--expected", help="file of the case names that must leave a log")
     parser.add_argument("--models", help="folder of the models, for their build times")
+    parser.add_argument("--missed", help="file to list every point not hit, as file:line kind")
     parser.add_argument("--sweep", default="", help="sweep cases, run by make test only")
     parser.add_argument("--own-set", default="",
                         help="cases with build parameters of their own, run by make test only")
@@ -120,7 +121,7 @@ def main():
         if count:
             row[slot] += 1
         else:
-            missed[rel].append(int(line))
+            missed[rel].append((int(line), kind))
 
     print(f"{'unit':<12} {'lines':>14} {'branches':>14}")
     total = [0, 0, 0, 0]
@@ -129,6 +130,12 @@ def main():
         total = [a + b for a, b in zip(total, row)]
         print(f"{unit:<12} {pct(row[0], row[1]):>14} {pct(row[2], row[3]):>14}")
     print(f"{'all':<12} {pct(total[0], total[1]):>14} {pct(total[2], total[3]):>14}")
+
+    if args.missed:
+        with open(args.missed, "w") as out:
+            for rel in sorted(missed):
+                for line, kind in sorted(missed[rel]):
+                    out.write(f"{rel}:{line} {kind[2:]}\n")
 
     print("\nlargest uncovered areas (file: points missed)")
     for rel, lines in sorted(missed.items(), key=lambda item: -len(item[1]))[:12]:
