@@ -367,11 +367,11 @@ packet. Long ULP stalls and retransmissions otherwise shrink the congestion
 window to 1/64 packet, and the pacing gap of 64 round trips that follows is
 correct but outlasts the watchdog.
 
-The Verilator build for coverage uses the same file list with the case's
-defines, and the plusargs go to the binary:
-``verilator --binary --timing --assert --coverage-user -f dv/tb/tb.f $(grep '^+define' CASE.args) --top-module tb``,
-then ``obj_dir/Vtb $(grep -v '^+define' CASE.args)``. A case with a define needs
-a build of its own, and the cases without one share the default build.
+Under Verilator (section 12) the same file list is built once per build, with
+the build's define, and each case passes its plusargs to the model of its
+build: ``verilator --binary --timing --assert --coverage-user -f dv/tb/tb.f
++define+HRM_BUILD_LARGE --top-module tb``, then ``obj_dir/Vtb $(grep -v
+'^+define' CASE.args)``.
 
 Besides the RTL lint, ``make lint`` runs ``sw/check_regs.py``, which compares
 the register header and the package's register offsets, fields and codes with
@@ -1077,8 +1077,7 @@ reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
 listed: perf_txrate_large, perf_txrate_small and stats_count. Every other
 top-level case and every unit test passed. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
-Verilator, are given in section 12. Those figures come from an older RTL and
-were not measured again.
+Verilator, are given in section 12.
 
 11 Formal proofs
 ================
@@ -1378,50 +1377,121 @@ without a proof at that size.
 12.1 Flow
 ---------
 
-``make coverage`` runs every unit test and every top-level case under Verilator
-with line, branch and user coverage, with the seed and plusargs of
-``make test``. ``dv/coverage/vl_case.sh`` first writes the make rules, with one
-model per unit testbench and one per set of top-level defines. A define that
-sets a build parameter to its default is left out of the set, so
-``sweep_dw256`` runs on the default model. Each model is built once, and again
-only when one of its sources has changed, and every case that needs it then
-runs on it. make runs builds and cases in parallel up to its job limit, and the
-measurement cases are started first because they run longest. The C++ of a
-top-level model is compiled at ``-O1``, which ran the cases about ten times as
-fast as ``-O0`` for about twice the build time. A unit model is compiled at
-``-O0``, because its test is short and its main process is one large function.
+``make coverage`` runs the unit tests and the top-level cases under Verilator
+with line, branch and user coverage (the covergroups of section 9 and the
+cover properties of the RTL), with the seed and plusargs of ``make test``.
+``dv/coverage/vl_case.sh`` first writes the make rules. One model is built for
+each unit testbench and one for each build of the top-level testbench, listed
+below. Every case of a build runs on the model of that build, and its plusargs
+select its traffic when the model starts. A define that sets a build
+parameter to its default is ignored.
+
+===============  ===================================  ============================
+Model            Defines                              Cases
+===============  ===================================  ============================
+``top_large``    ``HRM_BUILD_LARGE``                  The cases of the large build
+``top_small``    ``HRM_BUILD_SMALL``                  The cases of the small build
+``top_default``  None (section 1.3)                   The cases without a define
+``unit_NAME``    Those of ``dv/unit/NAME/files.f``    The unit test NAME
+===============  ===================================  ============================
+
+Cases with other defines set build parameters that no model holds, and they
+run in ``make test`` only. They are listed below.
+
+==========================  ==================================================================
+Cases                       Reason
+==========================  ==================================================================
+``sweep_*``                 A parameter sweep (section 5.3). Code reached only by its
+                            parameters is listed among the exclusions.
+``cut_link``,               A parameter set of its own (POOL, DATA_W and MTU, or NUM_CONN,
+``cut_link_retry``,         POOL and DATA_W, or DATA_WIN and POOL). Each set would need a
+``drain_retry``,            model of its own, which costs as much to build as the model of a
+``drain_teardown``,         build (section 12.2).
+``perf_rue_release``,
+``refusal_no_congestion``,
+``rnr_storage_window``,
+``stats_count``
+==========================  ==================================================================
+
+A model is built again only when its command or one of its sources has
+changed. Verilation runs on one thread. The C++ is then compiled by a make of
+its own, which takes its jobs from the job server of the calling make, so a
+model build uses the cores that the other jobs leave free and never more than
+the job limit. Each C++ file is compiled as a unit of its own
+(``VM_PARALLEL_BUILDS=1`` and ``--output-groups 0``), because the
+acknowledgment unit test once joined its files into one unit of 263 MB, which
+ran the compiler out of memory. The C++ of a top-level model is compiled at
+``-O1``, which ran the cases about ten times as fast as ``-O0`` for twice the
+compile time. A unit model is compiled at ``-O0``, because Verilator inlines
+every task call into the one function of a unit testbench's main process.
+
+The longest cases run shorter traffic under coverage, because their figures
+are measured by ``make test``. ``dv/coverage/short.txt`` gives, for each of
+them, the plusargs that replace the case's own. Only the amount of traffic
+changes, and the case makes every check it makes in ``make test``. The cases
+and their traffic are listed below.
+
+======================  ==========================================  ==============================
+Case                    In ``make test``                            Under coverage
+======================  ==========================================  ==============================
+perf_loss_large, small  1,000 losses, 16 clean pushes per pair       250 losses, 4 clean pushes
+perf_tput_large         4 pushes per connection                     2
+perf_tput_small         2 pushes per connection                     1
+perf_tput256_large      4 transactions per connection               2
+perf_tput256_small      2 transactions per connection               1
+======================  ==========================================  ==============================
 
 Unit tests start from zero, because they start from X in the simulator.
 Top-level cases start from a random state, except those listed in
 ``dv/tests/four_state.txt``. Each case leaves a log in ``build/vl/log`` and a
 coverage file in ``build/vl/cov``. ``dv/summarize.sh`` then counts passes and
-failures as for ``make test``, and ``dv/coverage/report.py`` merges the
-coverage files into ``build/vl/coverage.txt``. A line or branch point counts as
-hit when any instance of its module hit it, and points listed in
-``dv/coverage/exclusions.txt`` are left out, each with its reason. Only the
-cases that passed are counted. The report names every other case, and the
-target fails when a case fails that is not a known failure, so that a failing
-case never drops out of the figures unseen.
+failures as for ``make test``, with the known failures of
+``dv/tests/known_failures.txt`` and of ``dv/coverage/known_failures.txt``,
+which lists the cases that fail under Verilator alone, each with its reason.
+``dv/coverage/report.py`` merges the coverage files of the cases that passed
+into ``build/vl/coverage.txt``. A line or branch point counts as hit when any
+instance of its module hit it, and the points listed in
+``dv/coverage/exclusions.txt`` are left out, each with its reason. The report
+gives the line and branch figures of each unit and of the whole RTL, every
+bin of section 9 that was not hit with its reason, the RTL cover properties
+not hit, every case not counted and why, and the build time of each model.
 
-``make coverage`` is not yet part of CI. Its top-level models took about 45
-minutes each to build on the 8-core development machine under load, so a full
-run does not fit the CI budget, and no full run has been completed on the
-current RTL. Besides a failing case, the target fails when the
-lines or the branches of the whole RTL fall below 90%, and when a bin of the
-covergroups of section 9 is neither hit nor listed with its reason in
-``dv/coverage/unhit_bins.txt``. The report gives the line and branch figures
-of each unit, every bin not hit with its reason, and the RTL cover properties
-not hit. The bins that no case can reach are listed below.
+The target fails in each of the cases below.
 
-=====================================  ==============================================
-Bin                                    Reason
-=====================================  ==============================================
-``cg_cpl.kind_status``, push timeout   A push never completes with CPL_TIMEOUT
-``cg_cpl.kind_status``, push remote    A push never completes with CPL_REMOTE_ERR
-error
-``cg_cpl.kind_status``, pull host      A pull never completes with CPL_HOST_ERR
-error
-=====================================  ==============================================
+==========================================================  ==================================
+Condition                                                   Seen as
+==========================================================  ==================================
+A case fails that is not a known failure                    ``FAIL`` in the summary
+A model fails to build                                      Each of its cases fails
+A case passes without writing its coverage file             The case fails
+An expected case leaves no log                              ``no log`` in the report
+Lines or branches of the whole RTL below 90%                ``COVERAGE FAILED``
+A bin of section 9 neither hit nor listed with its reason   ``NO REASON`` in the report
+An exclusion or a listed bin without a reason               The report stops
+An unparsed line in a coverage file                         The report stops
+==========================================================  ==================================
+
+The bins that the coverage run does not hit are listed with their reasons in
+``dv/coverage/unhit_bins.txt`` and below.
+
+===========================================  ======================================================
+Bin                                          Reason
+===========================================  ======================================================
+``cg_cpl.kind_status``, push timeout         A push never completes with CPL_TIMEOUT
+``cg_cpl.kind_status``, push remote error    A push never completes with CPL_REMOTE_ERR
+``cg_cpl.kind_status``, pull host error      A pull never completes with CPL_HOST_ERR
+``cg_build.cp_data_w``, 512                  Only ``sweep_dw512`` builds DATA_W 512
+``cg_build.cp_mtu``, smallest                Only ``sweep_mtu_min`` builds MTU 128
+``cg_packet.type_retx``, BACK, EACK and      These are sent once and never carry the retx flag
+NACK with retx                               (interface section 7.4)
+``cg_packet.type_win``, PUSH_DATA, PULL_REQ  Each belongs to its own window (interface section 7.4)
+or PULL_DATA in another window (six bins)
+``cg_cpl.kind_status``, pull retry limit     No passing case of the coverage run exceeds the retry
+                                             limit of a pull
+``cg_packet.type_win``, RESYNC in the        A pull-data PSN is filled only after an UNSYNC
+pull-data window                             (interface section 9.7), and no passing case of the
+                                             coverage run fills one
+===========================================  ======================================================
 
 Verilator's ``$urandom`` gives another sequence than the simulator's for the
 same seed, and its random start state differs as well. A case therefore runs
@@ -1436,103 +1506,178 @@ because Verilator rounds a shorter delay to zero (its default precision is
 1 ps on a unit of 1 ps, so ``#0.1`` lands on the clock edge). Verilator also
 inlines a module task at every call, into the one function of the calling
 process, so a unit testbench calls each large task from few places. The
-acknowledgment unit test once gave 160 MB of C++, which did not compile in ten
-minutes, and each of its random operations is now called from one place. It
-has since grown to 263 MB in 47 files of up to 48 MB. Verilator joins its files
-into as many compile units as there are build jobs, so with one job the
-compiler met all 263 MB at once and was killed for want of memory.
-``vl_case.sh`` therefore gives ``--output-groups 0``, which compiles each file
-on its own. A build with it compiled 38 of the model's files one at a time and
-was stopped before it finished, so the model has not yet been built whole. The
-register unit test leaves out its check of the carry into the high statistics word under
-Verilator, because the check writes a register of the design from the
-testbench.
+register unit test leaves out its check of the carry into the high statistics
+word under Verilator, because the check writes a register of the design from
+the testbench.
 
-12.2 Results
+12.2 Model build time
+---------------------
+
+The build time of a model is set by the size of the C++ that Verilator writes
+for the design, by the optimization level and by the load on the machine. The
+builds below were measured on the eight-core development machine with
+``make -j N`` on the model's target. The first ran on an idle machine, and the
+others while other jobs held the load average at 13 to 15.
+
+=================  ==========  ================  =======  ====  =========================
+Model              Verilation  C++               Compile  Jobs  Load average
+=================  ==========  ================  =======  ====  =========================
+``top_large``      35 s        98 MB, 202 files  185 s    3     Idle (501 CPU seconds)
+``top_large``      39 s        98 MB, 202 files  392 s    2     13 to 15
+``top_default``    38 s        93 MB, 199 files  367 s    2     13 to 15
+``top_small``      36 s        92 MB, 199 files  566 s    1     13 to 15
+``unit_ack_proc``  161 s       97 MB, 59 files   242 s    1     13 to 15, at ``-O0``
+Other unit models  0 to 9 s    Up to 42 MB       24 to    1     13 to 15, at ``-O0``
+                                                 107 s
+=================  ==========  ================  =======  ====  =========================
+
+The factors that were examined are listed below.
+
+==========================  ======================================================================
+Factor                      Finding
+==========================  ======================================================================
+Design and testbench        Of the 98 MB of ``top_large``, the design is 84 MB (one class serves
+                            both instances of ``hrm_top``) and the testbench classes are 3 MB.
+                            The size of the testbench classes does not drive the build time.
+Datapath width              The models of 256 bits are 92 and 93 MB, about as large as the
+                            model of 1,024 bits.
+Line and branch coverage    9% of the C++ (84.5 MB without it for ``top_default``).
+``--x-assign``              ``fast`` in place of ``unique`` saves 0.3% of the C++.
+Module inlining             ``-fno-inline`` writes 79 MB in 852 files, 15% less. It was not
+                            taken, because its compile time was not measured.
+``-O0`` and ``-O1``         ``-O0`` compiles a file of 3.5 MB in 6.3 s, ``-O1`` in 13.5 s. The
+                            cases run about ten times as fast at ``-O1`` (section 12.1).
+One unit per file           Each file is compiled on its own (``VM_PARALLEL_BUILDS=1``), so a
+                            build spreads over every job the job server gives it. It was so in
+                            the earlier flow as well.
+Number of models and load   The earlier flow built 14 top-level models, one per set of defines,
+                            while make ran several simulator jobs of several threads each. The
+                            load average reached 45 to 54 on eight cores, and a model took 45
+                            minutes to build. A top-level model needs about 500 CPU seconds, so
+                            the build time was set by the share of a core it was given.
+==========================  ======================================================================
+
+The flow now builds three top-level models in place of 14, about 1,500 CPU
+seconds of compile and 2 minutes of verilation in all, and CI holds every job
+to one thread (section 12.3), so that the load stays at the number of cores.
+
+12.3 Jobs and threads in CI
+---------------------------
+
+CI runs ``make -k -j N lint test elab coverage mutants formal`` with N the
+number of cores (``.ci/run``), as one make, so that the job limit bounds the
+threads of the whole run. Every job is held to one thread, as listed below.
+
+==========================  ==========================================================
+Job                         Threads
+==========================  ==========================================================
+Simulator case              One, by the thread options of the simulator in the make
+                            include of the tools
+Lint and elaboration        One (``--verilate-jobs 1``, ``--threads 1``)
+Verilator model build       One while verilating, then one per C++ file being compiled,
+                            each taken from the job server
+Verilator case              One
+Mutant                      One, its lint and then its simulator case
+Formal proof                One per solver, the second taken from the job server
+==========================  ==========================================================
+
+make starts every job of one goal before those of the next, which would start
+the longest chains last. With ``lint`` among the goals, the three top-level
+models of the coverage run and the four longest simulator cases start right
+after the lint jobs. The cases of ``make test`` and of ``make coverage`` start
+in the order of their cycle limit (``MAX_CYCLES``), longest first. The
+coverage cases run in a make of their own once the top-level models exist,
+because make walks the prerequisites of a target once per pass, and a case
+passed over while its model was built would start only after every other case.
+In the run of section 12.4 this left ``perf_loss_large`` for the end.
+
+12.4 Results
 ------------
 
-The figures below come from ``make -j3 BUILD=build coverage`` with seed 1 on
-eight cores that other jobs shared. They count the 75 cases that passed, every
-one except the 12 cases then listed as known failures and ``cie_record``
-(section 12.3). The first run built 26 of the 27 models (14 top-level, 13 unit)
-and took 2,798 seconds of wall time at a load average of about 45. A top-level
-model then took 12 to 14 minutes to build, and 2.5 to 3 minutes once the load
-had fallen to about 8.
-The model of the acknowledgment unit test did not compile in that run and was
-stopped (section 12.1). The run that gave the figures rebuilt the 13 unit
-models at ``-O0``, reused the top-level ones and took 511 seconds.
+The figures below come from one run of ``make -j3 coverage`` with seed 1 on
+the eight-core development machine, while other jobs held the load average at
+15 to 25. The run rebuilt the three top-level models at once, in 67 to 71 s of
+verilation and 1,154 to 1,199 s of compile each, reused the unit models built
+before it, and took 4,179 s (70 minutes) of wall time in all. Every case left
+its log and coverage file. The top-level cases ran for 2 to 521 s each and 8,067 s in all, the unit tests
+for 145 s in all. The longest were ``perf_loss_small`` (521 s, with the
+shorter traffic of section 12.1), ``lossy_mix_s6`` (514 s) and
+``perf_tput_large`` (509 s), all three of them started while the models of
+the other builds were compiled.
 
-A later run of ``make -j2 coverage`` on the current RTL, at a load average of
-45 to 54, built the models of the small and the large build in 2,616 and
-2,853 seconds and was stopped while it built the next two, before any case had
-run. The figures below were therefore not measured on the current RTL. The
-bins that no case hits, other than the three of section 12.1, are not yet
-listed, so ``make coverage`` fails until a full run has named them with their
-reasons. The wall time of CI with coverage on an unloaded eight-core machine
-was not measured either.
+Of the 93 cases of the run (78 top-level cases and 15 unit tests), 88 passed
+and were counted. ``perf_txrate_large`` and ``perf_txrate_small`` failed as in
+``make test`` (``dv/tests/known_failures.txt``), and ``reset_unsync``,
+``lossy_mix_s4`` and the unit test ``tgt_tl`` failed under Verilator alone
+(section 12.5).
 
-The line and branch figures per unit are listed below. Every unit is above the
-release target of 90% line and branch coverage.
+The line and branch figures of each unit of the RTL are listed below. The
+whole RTL is above the target of 90% of lines and of branches.
 
 ============  ===================  ===================
 Unit          Lines                Branches
 ============  ===================  ===================
-ack_gen       18/18 100.0%         40/40 100.0%
-ack_proc      163/170 95.9%        322/324 99.4%
-common        14/15 93.3%          31/32 96.9%
+ack_gen       21/21 100.0%         44/44 100.0%
+ack_proc      328/341 96.2%        640/646 99.1%
+common        18/19 94.7%          49/50 98.0%
 ctx_store     72/72 100.0%         64/64 100.0%
 desc_store    19/19 100.0%         28/28 100.0%
-init_tl       49/49 100.0%         165/166 99.4%
-regs          144/148 97.3%        135/136 99.3%
-rue           321/322 99.7%        86/90 95.6%
-rx_parse      104/104 100.0%       188/192 97.9%
-tgt_tl        119/120 99.2%        278/284 97.9%
-timer_mgr     110/113 97.3%        164/164 100.0%
-tx_fmt        78/78 100.0%         136/136 100.0%
-tx_sched      120/122 98.4%        258/258 100.0%
-all           1331/1350 98.6%      1895/1914 99.0%
+init_tl       50/50 100.0%         166/168 98.8%
+regs          153/157 97.5%        137/138 99.3%
+rue           322/323 99.7%        88/92 95.7%
+rx_parse      114/115 99.1%        192/198 97.0%
+tgt_tl        163/167 97.6%        355/368 96.5%
+timer_mgr     122/124 98.4%        170/170 100.0%
+tx_fmt        80/80 100.0%         154/154 100.0%
+tx_sched      153/154 99.4%        325/326 99.7%
+All           1,615/1,642 98.4%    2,412/2,446 98.6%
 ============  ===================  ===================
 
-The covergroups of the top-level testbench hit 168 of 182 bins, and the RTL
-cover properties 43 of 54. The largest uncovered areas are listed below, with
-the points missed in each file.
+The covergroups of section 9 hit 166 of 182 bins. The 16 bins not hit are
+those of the table in section 12.1, each with its reason. The RTL cover
+properties hit 28 of 32, and the four not hit are ``c_cascade_l2`` and
+``c_pop_bubble`` of ``hrm_timer_mgr_wheel`` in some of its parameterizations.
 
-==========================================  ======  ================================================
-File                                        Points  Not reached
-==========================================  ======  ================================================
-``rtl/units/hrm_ack_proc_serial.sv``        8       Packet types other than PUSH_DATA in the
-                                                    retransmission type map, the RTO backoff at its
-                                                    largest value, a reference message held while
-                                                    the last one waits, and state defaults
-``rtl/units/hrm_regs.sv``                   4       Decode of the RUE registers in the write-mask
-                                                    function, a command argument outside REG_CMD_ARG
-                                                    and defaults
-``rtl/units/hrm_rue.sv``                    4       Clamps of the rate result at its bounds, a shift
-                                                    of 8 or more, and the saturated count of
-                                                    congested rounds
-``rtl/units/hrm_tgt_tl_redlv.sv``           4       The re-delivery walk waiting for its output
-                                                    queue and for the reference grants
-``rtl/units/hrm_rx_parse_hdr.sv``           2       A packet and its control image taken in
-                                                    different cycles
-``rtl/units/hrm_timer_mgr_update.sv``       2       Operation defaults
-``rtl/units/hrm_tx_sched_pick.sv``          2       A pick with candidates of another window during
-                                                    a resend, and the state default
-==========================================  ======  ================================================
+The 61 points missed are listed in ``build/vl/missed.txt`` and were read line
+by line. Most are state defaults, counters at saturation and waits for a grant
+that the runs never saw refused. None was found in code that only the
+parameters of a sweep case reach, so no point is excluded. Code that only a
+sweep's parameters elaborate has no coverage point in the three models.
 
-Twelve other files miss one point each, most of them state defaults and
-counters at saturation.
+The wall time of CI with coverage on an unloaded eight-core machine was not
+measured.
 
-12.3 Differences between the simulators
+12.5 Differences between the simulators
 ---------------------------------------
 
-In the coverage run of section 12.2, every case gave the same result under
-Verilator as in the simulator (``make test``, seed 1), except ``cie_record``,
-which passed in the simulator and failed under Verilator. ``stats_count``
-failed in both, in the simulator on its statistics check and under Verilator on
-the assertion ``a_rdlv_room`` of ``hrm_tgt_tl_redlv`` at cycle 9,937 (end B),
-which is not analysed yet.
+The cases below failed under Verilator in the run of section 12.4 and pass in
+the simulator (``make test``, seed 1). Each is listed, with its reason, in
+``dv/coverage/known_failures.txt`` until it is traced.
 
-12.4 Causes traced
+====================  ==========================================================================
+Case                  Seen under Verilator
+====================  ==========================================================================
+``reset_unsync``      End 0 delivers a pull of connection 42 (RSN 0x15b42e) to its target ULP
+                      again after its final answer, at cycle 10,990, with handle 0x3b42e001
+                      where the first delivery had 0x3b42e01d. Not traced.
+``lossy_mix_s4``      The random traffic of Verilator drops no NACK_RESOURCE from end A, which
+                      the case requires of every packet class (``EXPECT_DROP_ALL``).
+``tgt_tl`` (unit)     The test stops on its watchdog at cycle 150,000 in its ordered phase, after
+                      the unordered phase passed its checks. Not traced.
+====================  ==========================================================================
+
+Before that run, ``perf_loss_large`` stopped under Verilator on a null handle
+in the testbench's count of RTO expiries. Verilator 5.052 reads null from a
+queue indexed by the expression ``(k >> 27) & 23'h7F_FFFF`` when bit 40 or bit
+50 of ``k`` is set (the two bits tried in a small test), as the epoch bits of a
+sent-packet key are in the second round of the case. The simulator reads the
+right element. The testbench
+now takes the index into a variable first. A run of the full case under
+Verilator also measured 98.6% of losses recovered without an RTO in its first
+round, below the target of 99%, where the simulator measures 99.2% with its
+own random traffic, so the figure has little margin.
+
+12.6 Causes traced
 ------------------
 
 Four cases failed under Verilator and passed in the simulator before the
@@ -1594,8 +1739,8 @@ with ``shuf`` from the RTL of the units, half of them in control logic, and
 chose each fault from a fixed list of operators. The table was committed
 before any run.
 
-``make mutants`` runs ``dv/mutants/run.sh`` on every row, ``MUTANT_JOBS`` at a
-time (4 unless set). The script copies the tree, finds the row's line, applies
+``make mutants`` runs ``dv/mutants/run.sh`` on every row, each row as a make
+job (section 12.3). The script copies the tree, finds the row's line, applies
 the fault to the copy, lints the copy with ``verilator --lint-only`` on the
 file list of the unit testbench, and runs the unit test named in the row under
 a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other changes to the
