@@ -669,10 +669,11 @@ lossy_mix_s2             The same in the large build, seed 2202, with half of th
                          and the first packet of every class dropped on each link, because B
                          can send a single NACK_CIE.
 lossy_mix_s3             The same as lossy_mix_s1 in the sweep build, seed 3303.
-lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the third packet of every
-                         class duplicated and reordered and the fourth held back, or the next
-                         one that can be. The case also fails unless every class was
-                         duplicated, reordered and delayed on one of the links.
+lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the first packet of every
+                         class dropped, because B can send a single NACK_RESOURCE, the third
+                         duplicated and reordered and the fourth held back, or the next one
+                         that can be. The case also fails unless every class was duplicated,
+                         reordered and delayed on one of the links.
 lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252, with the target request
                          ready low half of the time in bursts of up to 1,500 cycles, so that
                          NACK_RESOURCE is sent often enough in both directions, and the second
