@@ -109,18 +109,21 @@ module hrm_tx_sched_pick
   pick_state_e           state_q;
   logic        [CIW-1:0] conn_q;
   logic        [    3:0] round_q;
-  tx_ctx_t               ctx_q;
-  rue_result_t           prm_q;
-  sched_word_t           word_q;
 
-  // Decision registers, one entry per window
-  logic [NUM_WIN-1:0][ SEQ_W-1:0] infl_q;
-  logic [NUM_WIN-1:0][ROOM_W-1:0] room_q;
-  logic [ ROOM_W-1:0] data_lim_q;
-  logic [TIME_W-1:0] pace_rem_q, send_next_q;
-  logic [4:0] budget_q;
-  logic open_q, paced_q, pace_wait_q, sent_q, sent_data_q;
-  logic [SLOT_TW-1:0] slot_send_q, slot_wait_q;
+  // Context copy and window decision
+  tx_ctx_t                               ctx;
+  flow_label_t                           flow_label;
+  sched_word_t                           word;
+  logic        [NUM_WIN-1:0][ SEQ_W-1:0] infl;
+  logic        [NUM_WIN-1:0][ROOM_W-1:0] room;
+  logic        [        4:0]             budget;
+  logic                                  conn_open;
+  logic                                  paced;
+  logic                                  pace_wait;
+  logic                                  idle_before;
+  logic        [ TIME_W-1:0]             send_next;
+  logic        [SLOT_TW-1:0]             slot_send;
+  logic        [SLOT_TW-1:0]             slot_wait;
 
   // Resend walks: the pick came from the resend ring, a walk is under way,
   // a walk ended, and the choice and steps of the walk module
@@ -147,17 +150,17 @@ module hrm_tx_sched_pick
 
   // Packet in progress and the one held back
   logic job_acc_q, unit_done_q;
+  logic sent_q, sent_data_q;
   logic lk_wait_q, lk_seen_q;
   desc_t lk_next_q, lk_next;
   desc_kind_e lk_kind_q, lk_kind;
   seq_t lk_rsn_q, lk_rsn;
   logic self_q;
-  pick_src_e src_q;
   tx_cmd_t held_q;
   logic    held_valid_q;
   logic    held_ok_q;
   logic wr_done_q, rq_done_q;
-  logic idle_before_q, arm_done_q;
+  logic arm_done_q;
   logic slot_q;
   logic rate_new_q;
   logic yield_q, resume_q;
@@ -182,14 +185,14 @@ module hrm_tx_sched_pick
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .conn_i       (conn_q),
-      .ctx_i        (ctx_q),
-      .flow_label_i (prm_q.flow_label),
-      .room_i       (room_q),
-      .open_i       (open_q),
-      .budget_i     (budget_q != '0),
+      .ctx_i        (ctx),
+      .flow_label_i (flow_label),
+      .room_i       (room),
+      .open_i       (conn_open),
+      .budget_i     (budget != '0),
       .slot_i       (slot_q),
-      .pace_wait_i  (pace_wait_q),
-      .paced_i      (paced_q),
+      .pace_wait_i  (pace_wait),
+      .paced_i      (paced),
       .sent_data_i  (sent_data_q),
       .rs_pick_i    (rs_pick_q),
       .rs_act_i     (rs_act_q),
@@ -224,7 +227,7 @@ module hrm_tx_sched_pick
 
   // A slot is asked for while a packet is in progress, so that the next one
   // rarely waits, in P_PKT when none is held, and before locking again
-  assign slot_req_o    = !slot_q && (((state_q == P_PWAIT) && (budget_q != '0)) ||
+  assign slot_req_o    = !slot_q && (((state_q == P_PWAIT) && (budget != '0)) ||
                                      ((state_q == P_PKT) && want) || (state_q == P_LOCK));
   assign conn_o = conn_q;
   assign lock_valid_o = (state_q == P_LOCK) && slot_q;
@@ -265,15 +268,15 @@ module hrm_tx_sched_pick
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .wb_i          (state_q == P_WB),
-      .ctx_i         (ctx_q),
-      .word_i        (word_q),
+      .ctx_i         (ctx),
+      .word_i        (word),
       .round_i       (round_q),
-      .open_i        (open_q),
-      .paced_i       (paced_q),
+      .open_i        (conn_open),
+      .paced_i       (paced),
       .sent_i        (sent_q),
       .sent_data_i   (sent_data_q),
       .rate_new_i    (rate_new_q),
-      .idle_before_i (idle_before_q),
+      .idle_before_i (idle_before),
       .yield_i       (yield_q),
       .rs_pick_i     (rs_pick_q),
       .rs_act_i      (rs_act_q),
@@ -281,10 +284,10 @@ module hrm_tx_sched_pick
       .walk_wait_i   (walk_wait),
       .any_cand_i    (any_cand),
       .data_held_i   (data_held),
-      .send_next_i   (send_next_q),
-      .pace_wait_i   (pace_wait_q),
-      .slot_send_i   (slot_send_q),
-      .slot_wait_i   (slot_wait_q),
+      .send_next_i   (send_next),
+      .pace_wait_i   (pace_wait),
+      .slot_send_i   (slot_send),
+      .slot_wait_i   (slot_wait),
       .wr_done_i     (wr_done_q),
       .rq_done_i     (rq_done_q),
       .arm_done_i    (arm_done_q),
@@ -307,51 +310,6 @@ module hrm_tx_sched_pick
       .rq_round_o    (rq_round_o)
   );
 
-  // ===========================================================================
-  // Decision arithmetic
-  // ===========================================================================
-
-  logic [11:0] cwnd_pkts;
-  logic [ROOM_W-1:0] cwnd_lim;
-  logic [NUM_WIN-1:0][SEQ_W-1:0] infl_d;
-  logic idle_d;
-
-  // A response one cycle after the LOCK meets the parameter word in flight
-  rue_result_t prm;
-  sched_word_t word;
-
-  assign prm       = prm_valid_i ? prm_i : prm_q;
-  assign word      = prm_valid_i ? word_i : word_q;
-  assign cwnd_pkts = prm.cwnd[21:10];
-
-  always_comb begin
-    idle_d = 1'b1;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      infl_d[w] = rsp_data_i.win[w].next - rsp_data_i.win[w].una;
-      if (infl_d[w] != '0) idle_d = 1'b0;
-    end
-  end
-
-  // A window below one packet still lets one packet out; pacing spaces them
-  always_comb begin
-    if (cwnd_pkts == '0) begin
-      cwnd_lim = ROOM_W'(1);
-    end else if (cwnd_pkts > 12'(rsp_data_i.data_win)) begin
-      cwnd_lim = ROOM_W'(rsp_data_i.data_win);
-    end else begin
-      cwnd_lim = ROOM_W'(cwnd_pkts);
-    end
-  end
-
-  // Window limits: cwnd bounds each data window on its own
-  logic [NUM_WIN-1:0][ROOM_W-1:0] lim;
-
-  always_comb begin
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      lim[w] = (win_e'(w) == WIN_REQ) ? ROOM_W'(ctx_q.req_win) : data_lim_q;
-    end
-  end
-
   // Resend walks
 
   hrm_tx_sched_walk #(
@@ -361,10 +319,10 @@ module hrm_tx_sched_pick
       .rst_ni  (rst_ni),
       .load_i  ((state_q == P_RSP) && rsp_valid_i),
       .rsp_i   (rsp_data_i),
-      .ctx_i   (ctx_q),
-      .infl_i  (infl_q),
+      .ctx_i   (ctx),
+      .infl_i  (infl),
       .dec_i   (state_q == P_DEC),
-      .serve_i (rs_pick_q || !ctx_q.rs_ring),
+      .serve_i (rs_pick_q || !ctx.rs_ring),
       .pick_o  (walk_pick),
       .dead_o  (walk_dead),
       .win_o   (walk_win),
@@ -539,7 +497,7 @@ module hrm_tx_sched_pick
             self_q      <= 1'b0;
             if (self_q) begin
               state_q <= P_TURN;
-            end else if (budget_q == '0) begin
+            end else if (budget == '0) begin
               state_q <= P_FIN;
             end else if (32'(lock_pkts_q) == YIELD_PKTS) begin
               // Write back and lock again, so a long pick never keeps the
@@ -578,153 +536,68 @@ module hrm_tx_sched_pick
     end
   end
 
-  // Datapath registers, meaningful only in the states that load them
+  // ===========================================================================
+  // Context and decision
+  // ===========================================================================
+
+  hrm_tx_sched_pick_ctx #(
+      .PACE_SHIFT (PACE_SHIFT),
+      .WALK_VISITS(WALK_VISITS)
+  ) u_ctx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .now_i          (now_i),
+      .prm_valid_i    (prm_valid_i),
+      .prm_i          (prm_i),
+      .word_i         (word_i),
+      .load_i         ((state_q == P_RSP) && rsp_valid_i),
+      .rsp_data_i     (rsp_data_i),
+      .resume_i       (resume_q),
+      .rs_pick_i      (rs_pick_q),
+      .dec_i          (state_q == P_DEC),
+      .walk_dead_i    (walk_dead),
+      .walk_win_i     (walk_win),
+      .walk_psn_i     (walk_psn),
+      .walk_last_i    (walk_last),
+      .walk_cursor_i  (walk_cursor),
+      .walk_out_i     (walk_out),
+      .walk_need_win_i(walk_need_win),
+      .step_i         (step_fire),
+      .pkt_i          (pkt_fire),
+      .src_i          (pick_src),
+      .win_i          (pick_win),
+      .list_i         (pick_list),
+      .tail_i         (pick_tail),
+      .link_done_i    (pkt_done && lk_wait_q),
+      .self_done_i    (pkt_done && self_q),
+      .lk_next_i      (lk_next),
+      .lk_kind_i      (lk_kind),
+      .lk_rsn_i       (lk_rsn),
+      .ctx_o          (ctx),
+      .flow_label_o   (flow_label),
+      .word_o         (word),
+      .infl_o         (infl),
+      .idle_before_o  (idle_before),
+      .open_o         (conn_open),
+      .room_o         (room),
+      .budget_o       (budget),
+      .paced_o        (paced),
+      .pace_wait_o    (pace_wait),
+      .send_next_o    (send_next),
+      .slot_send_o    (slot_send),
+      .slot_wait_o    (slot_wait)
+  );
+
+  // Packet held for the command queue, and the link read that came early
   always_ff @(posedge clk_i) begin
-    if (prm_valid_i) begin
-      prm_q  <= prm_i;
-      word_q <= word_i;
-    end
-
-    // Stage 1 on the response: in-flight counts, pace remainder, next send
-    if ((state_q == P_RSP) && rsp_valid_i) begin
-      ctx_q         <= rsp_data_i;
-      open_q        <= (rsp_data_i.state == CONN_OPEN);
-      infl_q        <= infl_d;
-      idle_before_q <= idle_d;
-      data_lim_q    <= cwnd_lim;
-      paced_q       <= (prm.pace_gap_ns != '0);
-      pace_rem_q    <= word.pace_next - now_i;
-      send_next_q   <= now_i + prm.pace_gap_ns;
-      if (!resume_q) begin
-        budget_q <= rs_pick_q ? 5'(WALK_VISITS) :
-                    (rsp_data_i.weight == '0) ? 5'd1 : {1'b0, rsp_data_i.weight};
-      end
-    end
-
-    // Stage 2: room in each window, resend walk, pacing verdict, wheel slots
-    if (state_q == P_DEC) begin
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if ((infl_q[w][SEQ_W-1:ROOM_W] != '0) || (infl_q[w][ROOM_W-1:0] >= lim[w])) begin
-          room_q[w] <= '0;
-        end else begin
-          room_q[w] <= lim[w] - infl_q[w][ROOM_W-1:0];
-        end
-        // A walk that has reached its end, or lost its list, is over
-        if (walk_dead[w]) begin
-          ctx_q.win[w].resend     <= 1'b0;
-          ctx_q.win[w].resend_cut <= 1'b0;
-        end
-      end
-      pace_wait_q <= paced_q && word_q.pace_valid && (pace_rem_q != '0) &&
-                     (pace_rem_q <= prm_q.pace_gap_ns);
-      if (paced_q) budget_q <= 5'd1;
-      slot_send_q <= send_next_q[TIME_W-1:PACE_SHIFT] + 1'b1;
-      slot_wait_q <= word_q.pace_next[TIME_W-1:PACE_SHIFT] + 1'b1;
-    end
-
-    // Walk step: pass the packet if data-acknowledged or queued for
-    // retransmission, and find whether it ends the walk
-    // A passed packet steps the cursor as a resend does
-    if (step_fire) begin
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (walk_win == win_e'(w)) begin
-          ctx_q.win[w].resend_psn <= walk_psn + 1'b1;
-          if (walk_last) begin
-            ctx_q.win[w].resend     <= 1'b0;
-            ctx_q.win[w].resend_cut <= 1'b0;
-          end
-        end
-      end
-      src_q <= Q_RESEND;
-    end
-
-    // Packet accepted. A new packet takes the next PSN of its window and
-    // joins the list tail; a resend raises the window's Karn mark over it
-    // and steps the cursor, ending the walk at the tail.
-    if (pkt_fire) begin
-      held_q   <= new_cmd;
-      budget_q <= budget_q - 1'b1;
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (pick_win == win_e'(w)) begin
-          if (pick_src == Q_RESEND) begin
-            ctx_q.win[w].retx_valid <= 1'b1;
-            if (!ctx_q.win[w].retx_valid || seq_lt(ctx_q.win[w].retx_hi, walk_psn)) begin
-              ctx_q.win[w].retx_hi <= walk_psn;
-            end
-            ctx_q.win[w].resend_psn <= walk_psn + 1'b1;
-            ctx_q.rs_last_valid     <= 1'b1;
-            ctx_q.rs_last_desc      <= walk_cursor;
-            ctx_q.rs_last_win       <= walk_win;
-            ctx_q.rs_last_psn       <= walk_psn;
-            ctx_q.rs_last_at        <= now_i;
-            // A resend that reaches its tail moves the loss search past
-            // every outstanding packet. The copies may still wait in the
-            // transmit path with their earlier send times, and RACK would
-            // declare them lost.
-            if (pick_tail) begin
-              ctx_q.win[w].resend     <= 1'b0;
-              ctx_q.win[w].resend_cut <= 1'b0;
-            end
-            if (pick_tail && (walk_cursor == walk_out.tail)) begin
-              ctx_q.win[w].rack_cnt  <= DWIN_W'(ctx_q.win[w].next - ctx_q.win[w].una);
-              ctx_q.win[w].rack_desc <= ctx_q.win[w].out.tail;
-              ctx_q.win[w].rack_wait <= 1'b0;
-            end
-          end else begin
-            ctx_q.win[w].next <= ctx_q.win[w].next + 1'b1;
-            room_q[w]         <= room_q[w] - 1'b1;
-            ctx_q.win[w].out  <= '{
-                valid: 1'b1,
-                head: ctx_q.win[w].out.valid ? ctx_q.win[w].out.head : pick_list.head,
-                tail: pick_list.head
-            };
-          end
-        end
-      end
-      if (pick_tail) begin
-        case (pick_src)
-          Q_PDATA: ctx_q.pdata_q.valid <= 1'b0;
-          Q_PUSH:  ctx_q.push_q.valid <= 1'b0;
-          Q_PULL:  ctx_q.pull_q.valid <= 1'b0;
-          default: ;
-        endcase
-      end
-      src_q <= pick_src;
-    end
-
-    // New pending head or resend cursor from the link read
+    if (pkt_fire) held_q <= new_cmd;
     if (lk_rsp_valid_i) begin
       lk_next_q <= lk_rsp_next_i;
       lk_kind_q <= lk_rsp_kind_i;
       lk_rsn_q  <= lk_rsp_rsn_i;
     end
-    if (pkt_done && self_q) begin
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (walk_need_win == win_e'(w)) begin
-          ctx_q.win[w].resend_rsn    <= lk_rsn;
-          ctx_q.win[w].resend_rsn_ok <= 1'b1;
-        end
-      end
-    end else if (pkt_done && lk_wait_q) begin
-      case (src_q)
-        Q_RESEND: begin
-          for (int unsigned w = 0; w < NUM_WIN; w++) begin
-            if (walk_win == win_e'(w)) begin
-              ctx_q.win[w].resend_desc   <= lk_next;
-              ctx_q.win[w].resend_rsn    <= lk_rsn;
-              ctx_q.win[w].resend_rsn_ok <= 1'b1;
-            end
-          end
-        end
-        Q_PDATA: ctx_q.pdata_q.head <= lk_next;
-        Q_PUSH: begin
-          ctx_q.push_q.head      <= lk_next;
-          ctx_q.push_q_head_pull <= (lk_kind == DK_PULL_REQ);
-        end
-        default: ctx_q.pull_q.head <= lk_next;
-      endcase
-    end
   end
+
 
   // ===========================================================================
   // Assertions

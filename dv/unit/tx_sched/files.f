@@ -8,6 +8,7 @@ ${HRM_ROOT}/rtl/units/hrm_tx_sched_rue.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_walk.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick_cand.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick_end.sv
+${HRM_ROOT}/rtl/units/hrm_tx_sched_pick_ctx.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched_pick.sv
 ${HRM_ROOT}/rtl/units/hrm_tx_sched.sv
 ${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv

@@ -876,8 +876,8 @@ module tb;
       if (rst_n && dut.g_pick[p].u_pick.wr_valid_o && dut.g_pick[p].u_pick.wr_ready_i &&
           dut.g_pick[p].u_pick.rate_new_q && !dut.g_pick[p].u_pick.yield_q &&
           !dut.g_pick[p].u_pick.rs_pick_q && !dut.g_pick[p].u_pick.any_cand &&
-          !dut.g_pick[p].u_pick.u_end.rs_other && dut.g_pick[p].u_pick.open_q &&
-          !(dut.g_pick[p].u_pick.paced_q && dut.g_pick[p].u_pick.sent_data_q) &&
+          !dut.g_pick[p].u_pick.u_end.rs_other && dut.g_pick[p].u_pick.u_ctx.open_q &&
+          !(dut.g_pick[p].u_pick.u_ctx.paced_q && dut.g_pick[p].u_pick.sent_data_q) &&
           !dut.g_pick[p].u_pick.data_held && dut.g_pick[p].u_pick.u_end.more_work) begin
         cov_rate_requeue++;
         if (ctx_wr_data.sched != SCH_RING) begin
