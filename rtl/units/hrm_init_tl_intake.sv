@@ -557,12 +557,13 @@ module hrm_init_tl_intake
     end
   end
 
-  // LOCK responses, in request order, taken by the LOCK entries in order
+  // LOCK responses, in request order, taken by the LOCK entries in order.
+  // Eight contexts pass the array limit, so they sit behind the RAM wrapper.
   logic [     $bits(tx_ctx_t)-1:0] rspq_raw;
   logic                            rspq_in_ready;
   logic [$clog2(WAIT_DEPTH+1)-1:0] rspq_count;
 
-  hrm_fifo #(
+  hrm_fifo_ram #(
       .DEPTH(WAIT_DEPTH),
       .WIDTH($bits(tx_ctx_t))
   ) u_rspq (
