@@ -650,6 +650,9 @@ class hrm_tb_wire_mon;
     // The kept packet of a refused window and the packets after it are not
     // part of a walk (interface section 6.4): they leave after the delay
     if (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept)) return;
+    // A filling RESYNC can leave from the retransmission queue ahead of the
+    // walk, so it neither is judged nor raises the window's mark
+    if (pk.ptype() == 8'h04) return;
     if ((rsn_seg_last_at[k] != 0 && pk.t_first > rsn_seg_last_at[k] + walk_gap) ||
         (rsn_seg_last_at[k] == 0 && pk.t_first > rsn_seg_at[k] + RSN_SEG_WAIT)) begin
       rsn_seg_close(k);
