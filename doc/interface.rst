@@ -1720,9 +1720,10 @@ NACK_CIE and a retransmission of the push                 A retransmission alrea
                                                           payload finishes, and the completion
                                                           record follows it. Later sends of the PSN
                                                           are the fill.
-Push acceptance and a duplicate of that push              Duplicate first: dropped without a reply.
-                                                          Acceptance first: the duplicate draws an
-                                                          immediate ACK.
+A push and a duplicate of that push                       The copy processed first is admitted. The
+                                                          other is a duplicate (section 7.10) and
+                                                          draws an immediate ACK, also while the
+                                                          target ULP has not yet accepted the push.
 Filling RESYNC and a pending ULP answer for its PSN       The fill is a duplicate. The answer
                                                           decides the PSN (section 9.7).
 PULL_DATA before the ACK of its PULL_REQ                  The pull completes from the data. The
