@@ -580,11 +580,8 @@ dup_push        One connection, two pushes that B's target ULP answers after 6,0
                 0, REG_ACK_THR 255 and REG_ACK_DELAY 100 us, so B acknowledges only at once
                 (section 6.3). The testbench writes a copy of the first push onto B's receive
                 port while its answer is pending, and a copy of the second 500 cycles after its
-                acceptance, which must draw an ACK within 100 cycles (section 10). Neither copy
-                is delivered again, and ST_DUP_DROP at B reads 2. Section 10 says the first copy
-                is dropped without a reply, while section 7.10 answers every packet already
-                received with an immediate ACK, so the case prints whether the first copy drew
-                an ACK and does not judge it.
+                acceptance. Each copy must draw an ACK within 100 cycles (sections 7.10 and
+                10). Neither copy is delivered again, and ST_DUP_DROP at B reads 2.
 ==============  ====================================================================================
 
 5.5 Refusals

@@ -916,6 +916,10 @@ class hrm_tb_recovery extends hrm_tb_perf;
     hrm_tb_log::info($sformatf("copy of %s while its answer was pending arrived at cycle %0d, %s",
                                t[0].name(), at, reply == 0 ? "no ACK from end 1 before the answer" :
                                $sformatf("ACK from end 1 at cycle %0d", reply)));
+    if (reply == 0 || reply > at + bound) begin
+      hrm_tb_log::error($sformatf("no ACK from end 1 within %0d cycles of a copy of %s that arrived before its acceptance",
+                                  bound, t[0].name()));
+    end
 
     // a copy once the second push has been accepted
     while (!t[1].answered) @(posedge vif[0].clk);
