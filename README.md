@@ -72,8 +72,10 @@ The features below are built and run in the top-level tests.
 - Whole-window resends (RTO expiry, NACK_OOS go-back, the answer to
   NACK_UNSYNC) set a resend cursor per window and leave through a resend ring
   of the scheduler ahead of new data, eight descriptors per pick, passing
-  packets already acknowledged or queued. The serial engine's job ends within
-  16 cycles, and the RTO does not expire while a walk is under way.
+  packets already acknowledged or queued. On an ordered connection the
+  request and push-data walks are merged by RSN. The serial engine's job ends
+  within 16 cycles, the RTO does not expire while a walk is under way, and
+  after the walks it runs from the departure of the last packet resent.
 - Completion-in-error records at the target, error PULL_DATA, RESOURCE
   refusals, host-read errors with filling RESYNC, the full RESYNC in answer
   to NACK_UNSYNC, transaction and target timeouts, retransmission timeout
@@ -88,8 +90,9 @@ The features below are built and run in the top-level tests.
   one ACK per cycle with round-robin grants, one release path for the three
   windows, and the rate-update event sent ahead of the release walk.
 - Transmit scheduler with an eligible ring, weighted round robin, a
-  timing-wheel pacer, a retransmission queue with strict priority and a
-  congestion window on each data window.
+  timing-wheel pacer, a retransmission queue with strict priority, a
+  congestion window on each data window and a mark RAM that wakes a
+  connection blocked on cwnd when its rate-update result arrives.
 - Formatter with an AXI4 read engine (4 KB splits, burst and byte credits), a
   limit on the bytes committed ahead of the wire, payload realignment for any
   address, exact send-time insertion and the current flow label on every
@@ -140,34 +143,40 @@ fell while both figures rose.
 
 Synthesis at the slow ASAP7 corner against 533 MHz with the 188 ps margin
 (10% of the period) that layout at reduced sizes needs, by the synthesis
-tool's estimate of the layout, meets timing in the small build for rue,
-ack_gen, init_tl, regs, tx_fmt, tx_sched, timer_mgr, rx_parse and both context
-stores (`make synth-small-BLOCK`), and for rue in the large build. tgt_tl
-misses the margin by 62 ps and ack_proc by 19 ps. These runs were made on the
-RTL before the last merges, and neither whole build has been synthesized on
-the present RTL. `syn/README.rst` has the table and says which RTL each row
-was measured on.
+tool's estimate of the layout, was run on every unit and both whole builds
+(`make synth-BUILD-BLOCK`). On the RTL before the last merges, ctx_tx, ctx_rx,
+desc_store, timer_mgr, tx_fmt, tgt_tl, ack_gen, rue and regs meet the margin
+in both builds and rx_parse in the small build. rx_parse misses it by 24 ps in
+the large build, tx_sched by 80 ps (small) and 41 ps (large), ack_proc by
+295 ps and 467 ps, and the whole builds by 42 ps and 5 ps. The rows were
+measured before the transmit-rate, resend-walk and formatter changes of this
+tree were merged, so none of them describes the present RTL exactly.
+`syn/README.rst` has the table, with the commit that each row was measured
+on.
 
 `make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
-the WC and BC corners. On the present RTL, tx_sched, tgt_tl, ctx_rx and ctx_tx
-meet every goal (every net routed, no router DRC violation, no negative setup
-or hold slack, a minimum and a maximum delay on every port), and
-`make equiv` proves their routed netlists equal to the RTL. desc_store,
+the WC and BC corners. On the RTL before the last merges, tx_sched, tgt_tl,
+ctx_rx and ctx_tx meet every goal (every net routed, no router DRC violation,
+no negative setup or hold slack, a minimum and a maximum delay on every port),
+and `make equiv` proves their routed netlists equal to the RTL. desc_store,
 ack_gen, regs and init_tl met every goal on earlier RTL. ack_proc routes
 cleanly but misses setup at WC by 424 ps. timer_mgr and rx_parse, like rue
 and tx_fmt before them, miss on router DRC violations at the pins of the
 `fakeregfile_128x64` register-file tiles. The whole block has not been laid
 out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
-block from X, which passes, with every valid, ready and interrupt output known
-on leaving reset. `syn/README.rst` (sections 5 and 6) has the figures.
+block at the reduced sizes, started from X, which passes with every valid,
+ready and interrupt output known on leaving reset, and `make gate-fault`
+shows that the reset check fails on a netlist with a register's reset
+removed. `syn/README.rst` (sections 5 and 6) has the figures.
 
 `make formal` runs the SymbiYosys proofs (window and bitmap logic across
 wraparound, the free list, ordered re-delivery, the ACK bound, context store
 ownership, class buffer order, and the scheduler's lock ownership and wait
 bound), complete or to a stated depth. `make mutants` applies the deliberate
 faults of its table and kills every one but M11, which is waived by reasoning.
-The CI run of this tree passed 107 cases and unit tests with three known
-failures (`make test`).
+`make coverage` runs the top-level cases and the unit testbenches under
+Verilator and fails below 90% of the RTL's lines or branches.
+CI_STATUS_PLACEHOLDER
 
 ## Documents
 
@@ -201,21 +210,18 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| `perf_txrate_large` fails | 0.368 packets per cycle with zero-length pushes and 0.417 with 64-byte pushes, against 0.5, after two attempts (two free-list offers, four reference banks, eight intake locks, sixteen lock slots per `tx_ctx` bank and sixteen picks). The zero-length figure was 0.478 before the resend walks and the sixteen ACK jobs were merged, and the cause of the drop has not been found. With 64-byte pushes all 320 read bursts are outstanding at the peak. A run with 480 bursts gave 0.431 with at most 326 outstanding, so the bursts cost about 3% at this rate and the rest of the shortfall lies ahead of the formatter. |
-| `lossy_mix_s1` fails | The case drops the second packet of every class on each link and requires a drop of each. Since the formatter bounds its commitment, B sends fewer packets and A sends one NACK_RESOURCE instead of nine, so no NACK_RESOURCE from A is dropped. Every check of the traffic passes. The stimulus has not been changed. |
-| 256-byte goodput limit not found | `perf_tput256_large` reaches 286.5 Gb/s with its links 53% to 57% busy and names no limit, so the transmit path may still be the limit in the large build. |
-| `stats_count` fails | ST_RUE_EVT reads two more rate-update events than the ACKs received at each end since the resend walks were merged. No RTO or probe is counted in the case, and the extra events have not been traced. |
-| Ordered resends not merged by RSN | On an ordered connection the request and push-data walks hold each other's new packets, but the push-data walk is sent first rather than merged with the request walk by RSN, because the scheduler does not read the RSN of a descriptor. The target then answers the request resends that arrive out of RSN order with NACK_OOS. Interface section 6.4 states what is built. |
-| RTO re-armed before departure | When a connection's last resend walk ends, its RTO is armed from the pick of the last packet, not from its departure, which can be thousands of cycles later behind the transmit backlog. |
-| Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire, and two more commands in its intake queue. The scheduler's ten queued packets come on top, so with 4 KB payloads and 1 us host reads a resend walk or a refused window waits up to 2,807 cycles (large) or 4,537 cycles (small) behind new data. Interface section 10 gives the bound. |
-| Shared ports at capacity | The descriptor link RAM, the static RAM's read port and the timer wheel keep one port each. At the transmit target the static read port is full and the link RAM is at capacity in the worst case (architecture section 9.3). |
-| Unused mark ports | `hrm_ack_proc` keeps the descriptor-mark ports of the removed mark RAM, tied off at the top. |
-| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 997-bit context in flops. Their area has not been measured. |
-| File sizes | `hrm_ack_proc_walk.sv` (624 lines that are not blank or comments) and `hrm_ack_proc_seq.sv` (610) are past the 600-line split rule. |
-| Coverage not in CI | The Verilator models of the top-level cases took about 45 minutes each to build under load, so `make coverage` is not in CI and has not been run in full on this RTL. The last full figures (98.6% of lines, 99.0% of branches) are from an older RTL. |
-| Timing margin | tgt_tl misses the 188 ps synthesis margin by 62 ps and ack_proc by 19 ps, both on paths from an input to an output. Neither whole build has been synthesized on the present RTL. |
-| Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles, which no setting tried has cleared. ack_proc misses setup at WC by 424 ps, from the release hold's context register (`u_rel.u_hold.ctx_q`) to the output `rl_rd_self_o` and to the loss queue. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
-| Arrays over the limit | The LOCK response queue of the initiator intake (`u_init_tl.u_intake.u_rspq`, 7,976 bits) and the walk bitmap of ack_proc (`u_rel.u_walk.bm_q`, 7,168 bits) are held in registers outside the RAM wrappers, over the 4,096-bit limit, so the whole block and ack_proc synthesize only with `SYNTH_MEMORY_LIMIT=8192`. |
+HANG_PLACEHOLDER
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 274.4 Gb/s with its links 54% and 56% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
+| Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
+| Ordered resends beside a refusal | On an ordered connection the request and push-data walks are merged by RSN, but a refused window's kept packet waits for its delay and a filling RESYNC can leave from the retransmission queue, so packets of the other window with later RSNs may leave first and be refused or dropped again at the target. The RSN order check of the cases leaves these two kinds of packet out. |
+| Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
+| Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
+| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,143-bit context in flops. Their area has not been measured. |
+| File sizes | `hrm_rx_parse_admit.sv` (687 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (629), `hrm_rue.sv` (616), `hrm_init_tl_order.sv` (608), `hrm_ack_proc_rel.sv` (602) and `hrm_ack_proc_seq.sv` (601) are past the 600-line split rule. |
+COVERAGE_PLACEHOLDER
+| Timing margin | By the synthesis estimate ack_proc misses the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, on paths from the held contexts through the grant of the release walks to the link read port. rx_parse misses it by 24 ps in the large build after two attempts, tx_sched by 80 ps and 41 ps on paths from a pick's state to the timer command output (not yet attempted), and the whole builds by 42 ps and 5 ps. None of these rows was measured on the present RTL. |
+| Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles. ack_proc misses setup at WC by 424 ps. The whole block (1.1 million cells at the reduced sizes) has not been laid out, and the units were laid out on RTL from before the last merges. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
-| Message model run time | The message model of `make model` took 491 s and 996 s under load against its 300 s limit, and was not timed on an idle machine. |
+| Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
+| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.8% against 90%), the large transmit rate with zero-length pushes (0.512 against 0.5) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
