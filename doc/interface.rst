@@ -1496,8 +1496,9 @@ The sender answers every NACK_UNSYNC as follows, using its state at the moment
 it processes the NACK.
 
 #. It sends a full RESYNC with the oldest unacknowledged PSN of each of its
-   three windows and the RSN of its oldest request packet not yet acknowledged
-   (or its next values where nothing is outstanding). A filling RESYNC that
+   three windows and the RSN of its oldest request not yet acknowledged, sent
+   or still queued (or its next values where nothing is outstanding or
+   queued). A filling RESYNC that
    replaces a PUSH_DATA or a PULL_REQ, including one made in step 2, counts as a
    request packet for this choice. PULL_DATA and the fills that replace it
    never supply the RSN.

@@ -37,8 +37,9 @@ module hrm_ack_proc_unsync
   // ===========================================================================
 
   // The request window's head first, then the push-data window up to its
-  // first packet that is not a pull response. Pull responses and their
-  // fills take part in no RSN choice.
+  // first packet that is not a pull response, then the heads of the two
+  // pending queues. Pull responses and their fills take part in no RSN
+  // choice.
   typedef enum logic [2:0] {
     U_IDLE,
     U_NEXT,
@@ -47,8 +48,16 @@ module hrm_ack_proc_unsync
     U_LINK
   } scan_state_e;
 
+  // Lists in scan order
+  typedef enum logic [1:0] {
+    P_REQ,
+    P_DATA,
+    P_PUSH,
+    P_PULL
+  } scan_part_e;
+
   scan_state_e state_q;
-  win_e        win_q;
+  scan_part_e  part_q;
   desc_t       cur_q;
   desc_t       tail_q;
   desc_t       desc_q;
@@ -57,13 +66,46 @@ module hrm_ack_proc_unsync
   logic        done_q;
   logic        busy;
   logic        pull;
+  logic        walk_on;
+  scan_part_e  next_part;
+  desc_t       next_head;
+  desc_t       next_tail;
 
-  assign busy = (win_q == WIN_REQ) ? (ctx_i.win[WIN_REQ].una != ctx_i.win[WIN_REQ].next) :
-                                     (ctx_i.win[WIN_DATA].una != ctx_i.win[WIN_DATA].next);
-  assign pull = (st_i.kind == DK_PULL_DATA);
+  always_comb begin
+    unique case (part_q)
+      P_REQ:   busy = (ctx_i.win[WIN_REQ].una != ctx_i.win[WIN_REQ].next);
+      P_DATA:  busy = (ctx_i.win[WIN_DATA].una != ctx_i.win[WIN_DATA].next);
+      P_PUSH:  busy = ctx_i.push_q.valid;
+      default: busy = ctx_i.pull_q.valid;
+    endcase
+  end
+
+  // The list after the current one
+  always_comb begin
+    unique case (part_q)
+      P_REQ: begin
+        next_part = P_DATA;
+        next_head = ctx_i.win[WIN_DATA].out.head;
+        next_tail = ctx_i.win[WIN_DATA].out.tail;
+      end
+      P_DATA: begin
+        next_part = P_PUSH;
+        next_head = ctx_i.push_q.head;
+        next_tail = ctx_i.push_q.tail;
+      end
+      default: begin
+        next_part = P_PULL;
+        next_head = ctx_i.pull_q.head;
+        next_tail = ctx_i.pull_q.tail;
+      end
+    endcase
+  end
+
+  assign pull    = (st_i.kind == DK_PULL_DATA);
+  assign walk_on = (part_q == P_DATA) && pull && (cur_q != tail_q);
 
   assign static_rd_o = ((state_q == U_NEXT) && busy) || ((state_q == U_LINK) && lk_rsp_valid_i);
-  assign link_rd_o   = (state_q == U_CHK) && (win_q != WIN_REQ) && pull && (cur_q != tail_q);
+  assign link_rd_o   = (state_q == U_CHK) && walk_on;
   assign st_take_o   = (state_q == U_WAIT);
   assign desc_o      = desc_q;
   assign done_o      = done_q;
@@ -72,7 +114,7 @@ module hrm_ack_proc_unsync
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= U_IDLE;
-      win_q       <= WIN_REQ;
+      part_q      <= P_REQ;
       rsn_valid_q <= 1'b0;
       rsn_q       <= '0;
       done_q      <= 1'b0;
@@ -81,7 +123,7 @@ module hrm_ack_proc_unsync
       case (state_q)
         U_IDLE: begin
           if (start_i) begin
-            win_q       <= WIN_REQ;
+            part_q      <= P_REQ;
             rsn_valid_q <= 1'b0;
             state_q     <= U_NEXT;
           end
@@ -90,8 +132,8 @@ module hrm_ack_proc_unsync
         U_NEXT: begin
           if (busy) begin
             state_q <= U_WAIT;
-          end else if (win_q == WIN_REQ) begin
-            win_q <= WIN_DATA;
+          end else if (part_q != P_PULL) begin
+            part_q <= next_part;
           end else begin
             done_q  <= 1'b1;
             state_q <= U_IDLE;
@@ -107,14 +149,14 @@ module hrm_ack_proc_unsync
             if (!rsn_valid_q || seq_lt(st_i.rsn, rsn_q)) rsn_q <= st_i.rsn;
             rsn_valid_q <= 1'b1;
           end
-          if (win_q == WIN_REQ) begin
-            win_q   <= WIN_DATA;
+          if (walk_on) begin
+            state_q <= U_LINK;
+          end else if (part_q != P_PULL) begin
+            part_q  <= next_part;
             state_q <= U_NEXT;
-          end else if (!pull || (cur_q == tail_q)) begin
+          end else begin
             done_q  <= 1'b1;
             state_q <= U_IDLE;
-          end else begin
-            state_q <= U_LINK;
           end
         end
 
@@ -132,11 +174,9 @@ module hrm_ack_proc_unsync
     if ((state_q == U_IDLE) && start_i) begin
       cur_q  <= ctx_i.win[WIN_REQ].out.head;
       tail_q <= ctx_i.win[WIN_REQ].out.tail;
-    end else if (((state_q == U_NEXT) && !busy) || (state_q == U_CHK)) begin
-      if (win_q == WIN_REQ) begin
-        cur_q  <= ctx_i.win[WIN_DATA].out.head;
-        tail_q <= ctx_i.win[WIN_DATA].out.tail;
-      end
+    end else if (((state_q == U_NEXT) && !busy) || ((state_q == U_CHK) && !walk_on)) begin
+      cur_q  <= next_head;
+      tail_q <= next_tail;
     end else if ((state_q == U_LINK) && lk_rsp_valid_i) begin
       cur_q <= lk_rsp_next_i;
     end
@@ -149,8 +189,8 @@ module hrm_ack_proc_unsync
   // Full RESYNC
   // ===========================================================================
 
-  // Oldest unacknowledged PSN of each window and the oldest request RSN, or
-  // the next values
+  // Oldest unacknowledged PSN of each window and the oldest request RSN, sent
+  // or queued, or the next values
   hdr_resync_t hdr;
 
   always_comb begin
@@ -176,5 +216,10 @@ module hrm_ack_proc_unsync
   `HRM_ASSERT(a_start_idle, start_i |-> (state_q == U_IDLE), clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, st_rsp_valid_i && (state_q != U_IDLE) |-> (state_q == U_WAIT), clk_i,
               rst_ni)
+
+  // The intake numbers requests as they are queued, so the next RSN is named
+  // only when no request is outstanding or queued
+  `HRM_ASSERT(a_queued_rsn, done_o && (ctx_i.push_q.valid || ctx_i.pull_q.valid) |-> rsn_valid_q,
+              clk_i, rst_ni)
 
 endmodule

@@ -1443,13 +1443,14 @@ module tb;
     compare("ack");
   endtask
 
-  // Full RESYNC from the oldest request packet, then every outstanding
-  // packet again
+  // Full RESYNC from the oldest request, outstanding or queued, then every
+  // outstanding packet again
   task automatic expect_unsync(int c);
     hdr_resync_t r;
     ctrl_pkt_t   k;
     bit          have;
     seq_t        rsn;
+    int          pend_lists[2] = '{L_PUSH, L_PULL};
     have = 0;
     rsn  = mctx[c].next_rsn;
     if (lists[c][L_REQ].size() != 0) begin
@@ -1461,7 +1462,16 @@ module tb;
       d = lists[c][L_DATA][j];
       if (dinfo[d].kind != DK_PULL_DATA) begin
         if (!have || seq_lt(dinfo[d].rsn, rsn)) rsn = dinfo[d].rsn;
+        have = 1;
         break;
+      end
+    end
+    foreach (pend_lists[i]) begin
+      int d;
+      if (lists[c][pend_lists[i]].size() != 0) begin
+        d = lists[c][pend_lists[i]][0];
+        if (!have || seq_lt(dinfo[d].rsn, rsn)) rsn = dinfo[d].rsn;
+        have = 1;
       end
     end
     r                   = '0;
