@@ -146,6 +146,9 @@ class hrm_tb_wire_mon;
   int unsigned     walk_gap;
   int unsigned     last_retx_psn[longint unsigned];
   longint unsigned last_retx_at[longint unsigned];
+
+  // requests seen on the wire, by model.rsn_key
+  bit              req_on_wire[longint unsigned];
   longint unsigned nack_in_walk[2][8];
   longint unsigned nack_wait_at[longint unsigned][$];
   int unsigned     nack_wait_kind[longint unsigned][$];
@@ -435,9 +438,13 @@ class hrm_tb_wire_mon;
       end
       sent[key(s, p, w, pk.psn())].push_back(pk);
     end
+    if (pk.ptype() == 8'h01 || pk.ptype() == 8'h02 || (pk.ptype() == 8'h04 && !pk.f_full())) begin
+      req_on_wire[model.rsn_key(s, p, p.epoch, pk.rsn())] = 1'b1;
+    end
     if (pk.ptype() == 8'h04 && pk.f_full()) begin
       full_resyncs[s]++;
       check_full_resync(s, p, pk, where);
+      check_resync_rsn(s, p, pk, where);
     end
     case (pk.ptype())
       8'h01: note_push(s, p, pk, where);
@@ -759,6 +766,21 @@ class hrm_tb_wire_mon;
       if (seq_before(next, value[w]) || seq_diff(next, value[w]) > size) begin
         hrm_tb_log::error($sformatf("%s: full RESYNC names %06h for window %0d, next is %06h",
                                     where, value[w], w, next));
+      end
+    end
+  endfunction
+
+  // A request that has not been sent yet cannot be acknowledged, so the full
+  // RESYNC names no RSN past it. The receiver would drop it as a duplicate.
+  function void check_resync_rsn(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    foreach (model.by_rsn[k]) begin
+      hrm_tb_txn t = model.by_rsn[k];
+      if (t.ini_end != s || t.pair != p || t.epoch != p.epoch || t.bad || t.done) continue;
+      if (req_on_wire.exists(k)) continue;
+      if (seq_before(t.rsn, pk.rsn())) begin
+        hrm_tb_log::error($sformatf("%s: full RESYNC names rsn %06h past rsn %06h, which is queued and not sent yet",
+                                    where, pk.rsn(), t.rsn));
+        return;
       end
     end
   endfunction
