@@ -1164,19 +1164,21 @@ queues and the outstanding lists of the three windows to the release walk
 
 A NACK_UNSYNC is answered with a full RESYNC on the control-packet port. It
 carries ``win[w].una`` of the three windows and the RSN of the oldest request
-outstanding or queued, or ``next_rsn`` when there is none. The RSN comes from
-the head of the request window, the first packet of the push-data window that
-is not a pull response, and the heads of ``push_q`` and ``pull_q``. Pull
-responses and their fills take part in no RSN comparison. The queue heads are
-needed because the intake numbers a request when it is queued, so
-``next_rsn`` already lies past every queued request. A RESYNC that named it
-would make the receiver drop the queued requests as duplicates when they are
-sent. The cursors of the three windows are then set, but at most once
-per REG_OOS_IVL for a connection, because the receiver answers every packet
-with NACK_UNSYNC until the full RESYNC arrives. The time of the last such
-resend is kept with the RNR slots. No received marks are kept, so no fills are
-made. Assertion ``a_queued_rsn`` of the scan fails when ``next_rsn`` is named
-while a request is outstanding or queued.
+packet outstanding. The RSN comes from the head of the request window and the
+first packet of the push-data window that is not a pull response, because pull
+responses and their fills take part in no RSN comparison. When neither gives
+an RSN, the heads of ``push_q`` and ``pull_q`` are read, and ``next_rsn`` is
+taken only when both queues are empty. The intake numbers a request when it is
+queued, so ``next_rsn`` lies past every queued request, and a RESYNC that named
+it would make the receiver drop the queued requests as duplicates. An ordered
+connection sends its requests in RSN order, so a queued request is never older
+than an outstanding one. A scan that finds both queues empty takes no more
+cycles than one of the windows alone. The cursors of the three windows are
+then set, but at most once per REG_OOS_IVL for a connection, because the
+receiver answers every packet with NACK_UNSYNC until the full RESYNC arrives.
+The time of the last such resend is kept with the RNR slots. No received marks
+are kept, so no fills are made. Assertion ``a_queued_rsn`` of the scan fails
+when ``next_rsn`` is named while a request is queued.
 
 Every packet that the serial engine sends again (a probe, a loss at a reorder
 expiry, a kept packet, a fill or an error PULL_DATA) takes its send reference

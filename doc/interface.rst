@@ -1496,11 +1496,12 @@ The sender answers every NACK_UNSYNC as follows, using its state at the moment
 it processes the NACK.
 
 #. It sends a full RESYNC with the oldest unacknowledged PSN of each of its
-   three windows and the RSN of its oldest request not yet acknowledged, sent
-   or still queued (or its next values where nothing is outstanding or
-   queued). A filling RESYNC that
-   replaces a PUSH_DATA or a PULL_REQ, including one made in step 2, counts as a
-   request packet for this choice. PULL_DATA and the fills that replace it
+   three windows and the RSN of its oldest request packet not yet
+   acknowledged. Where no request packet is outstanding, the RSN is that of
+   its oldest request still queued, because RSNs are given as requests are
+   queued (and its next values where nothing is outstanding or queued). A
+   filling RESYNC that replaces a PUSH_DATA or a PULL_REQ, including one made
+   in step 2, counts as a request packet for this choice. PULL_DATA and the fills that replace it
    never supply the RSN.
 #. It turns each outstanding packet that is already acknowledged, with a PSN
    above the value sent for its window, into a filling RESYNC for the same PSN

@@ -771,8 +771,10 @@ class hrm_tb_wire_mon;
   endfunction
 
   // A request that has not been sent yet cannot be acknowledged, so the full
-  // RESYNC names no RSN past it. The receiver would drop it as a duplicate.
+  // RESYNC of an ordered connection names no RSN past it. The receiver would
+  // drop it as a duplicate.
   function void check_resync_rsn(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
+    if (!p.ordered) return;
     foreach (model.by_rsn[k]) begin
       hrm_tb_txn t = model.by_rsn[k];
       if (t.ini_end != s || t.pair != p || t.epoch != p.epoch || t.bad || t.done) continue;

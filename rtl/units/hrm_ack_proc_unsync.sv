@@ -37,9 +37,10 @@ module hrm_ack_proc_unsync
   // ===========================================================================
 
   // The request window's head first, then the push-data window up to its
-  // first packet that is not a pull response, then the heads of the two
-  // pending queues. Pull responses and their fills take part in no RSN
-  // choice.
+  // first packet that is not a pull response. Pull responses and their
+  // fills take part in no RSN choice. The heads of the two pending queues
+  // are read only when no request is outstanding, because an ordered
+  // connection sends its requests in RSN order.
   typedef enum logic [2:0] {
     U_IDLE,
     U_NEXT,
@@ -67,6 +68,9 @@ module hrm_ack_proc_unsync
   logic        busy;
   logic        pull;
   logic        walk_on;
+  logic        found;
+  logic        queued;
+  logic        last_part;
   scan_part_e  next_part;
   desc_t       next_head;
   desc_t       next_tail;
@@ -89,9 +93,9 @@ module hrm_ack_proc_unsync
         next_tail = ctx_i.win[WIN_DATA].out.tail;
       end
       P_DATA: begin
-        next_part = P_PUSH;
-        next_head = ctx_i.push_q.head;
-        next_tail = ctx_i.push_q.tail;
+        next_part = ctx_i.push_q.valid ? P_PUSH : P_PULL;
+        next_head = ctx_i.push_q.valid ? ctx_i.push_q.head : ctx_i.pull_q.head;
+        next_tail = ctx_i.push_q.valid ? ctx_i.push_q.tail : ctx_i.pull_q.tail;
       end
       default: begin
         next_part = P_PULL;
@@ -103,6 +107,13 @@ module hrm_ack_proc_unsync
 
   assign pull    = (st_i.kind == DK_PULL_DATA);
   assign walk_on = (part_q == P_DATA) && pull && (cur_q != tail_q);
+
+  // Empty queues are passed over, so a scan without them takes the same
+  // cycles as one of the windows alone
+  assign found     = rsn_valid_q || ((state_q == U_CHK) && !pull);
+  assign queued    = ctx_i.push_q.valid || ctx_i.pull_q.valid;
+  assign last_part = (part_q == P_PULL) || ((part_q == P_PUSH) && !ctx_i.pull_q.valid) ||
+                     ((part_q == P_DATA) && (found || !queued));
 
   assign static_rd_o = ((state_q == U_NEXT) && busy) || ((state_q == U_LINK) && lk_rsp_valid_i);
   assign link_rd_o   = (state_q == U_CHK) && walk_on;
@@ -132,7 +143,7 @@ module hrm_ack_proc_unsync
         U_NEXT: begin
           if (busy) begin
             state_q <= U_WAIT;
-          end else if (part_q != P_PULL) begin
+          end else if (!last_part) begin
             part_q <= next_part;
           end else begin
             done_q  <= 1'b1;
@@ -151,7 +162,7 @@ module hrm_ack_proc_unsync
           end
           if (walk_on) begin
             state_q <= U_LINK;
-          end else if (part_q != P_PULL) begin
+          end else if (!last_part) begin
             part_q  <= next_part;
             state_q <= U_NEXT;
           end else begin
@@ -190,7 +201,7 @@ module hrm_ack_proc_unsync
   // ===========================================================================
 
   // Oldest unacknowledged PSN of each window and the oldest request RSN, sent
-  // or queued, or the next values
+  // or else queued, or the next values
   hdr_resync_t hdr;
 
   always_comb begin
@@ -219,7 +230,6 @@ module hrm_ack_proc_unsync
 
   // The intake numbers requests as they are queued, so the next RSN is named
   // only when no request is outstanding or queued
-  `HRM_ASSERT(a_queued_rsn, done_o && (ctx_i.push_q.valid || ctx_i.pull_q.valid) |-> rsn_valid_q,
-              clk_i, rst_ni)
+  `HRM_ASSERT(a_queued_rsn, done_o && queued |-> rsn_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -1443,12 +1443,13 @@ module tb;
     compare("ack");
   endtask
 
-  // Full RESYNC from the oldest request, outstanding or queued, then every
-  // outstanding packet again
+  // Full RESYNC from the oldest outstanding request, else the oldest queued
+  // one, then every outstanding packet again
   task automatic expect_unsync(int c);
     hdr_resync_t r;
     ctrl_pkt_t   k;
     bit          have;
+    bit          found;
     seq_t        rsn;
     int          pend_lists[2] = '{L_PUSH, L_PULL};
     have = 0;
@@ -1466,9 +1467,10 @@ module tb;
         break;
       end
     end
+    found = have;
     foreach (pend_lists[i]) begin
       int d;
-      if (lists[c][pend_lists[i]].size() != 0) begin
+      if (!found && (lists[c][pend_lists[i]].size() != 0)) begin
         d = lists[c][pend_lists[i]][0];
         if (!have || seq_lt(dinfo[d].rsn, rsn)) rsn = dinfo[d].rsn;
         have = 1;
