@@ -120,24 +120,29 @@ throughput, transmit-rate and loss cases.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.531 / 0.569                    |
-| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.531 / 0.333                    |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 83 cycles worst                  |
-| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 47 cycles worst                  |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.762 / 0.837                    |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.762 / 0.333                    |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 51 cycles worst                  |
+| The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 49 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.2% unordered (1,113 losses), 100% ordered (1,124) |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.7% unordered, 92.4% ordered  |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.8% unordered (1,024 losses), 99.8% ordered (1,032) |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.9% unordered, 90.8% ordered  |
-| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.368 / 0.417 (missed)           |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.2% unordered (1,121 losses), 100% ordered (1,105) |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.5% unordered, 92.4% ordered  |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.4% unordered (1,025 losses), 99.9% ordered (1,028) |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.6% unordered, 90.6% ordered  |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.516 / 0.521                    |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 286.5 / 123.9 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 279.4 / 124.1 Gb/s               |
+
+The header-rate cases also pass at seeds 2 and 3 (BACK 0.771 and 0.758
+large, 0.853 and 0.862 small), run outside CI with `make perf SEED=N`.
+`perf_tput256_small` is limited by the wire (its links 99% and 94% busy) and
+`perf_tput256_large` by the timer manager (see the known issues).
 
 The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
 pushes from both ends until the links have dropped at least 1,000 packets in
 each ordering mode, and print the number of losses with the figures. In the
-small build the lossless run reaches 64.4 Gb/s per direction, close to the
-wire limit of 128-byte pushes, and the run with drops 60.5 Gb/s (unordered).
+small build the lossless run reaches 64.3 Gb/s per direction, close to the
+wire limit of 128-byte pushes, and the run with drops 60.2 Gb/s (unordered).
 With 50 read bursts the two runs reached 45.9 and 45.3 Gb/s, so the ratio
 fell while both figures rose.
 
@@ -223,5 +228,5 @@ COVERAGE_PLACEHOLDER
 | Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles. ack_proc misses setup at WC by 424 ps. The whole block (1.1 million cells at the reduced sizes) has not been laid out, and the units were laid out on RTL from before the last merges. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
-| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.8% against 90%), the large transmit rate with zero-length pushes (0.512 against 0.5) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). |
+| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.6% against 90%), the large transmit rate with zero-length pushes (0.516 against 0.5) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
