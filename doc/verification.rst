@@ -1192,9 +1192,9 @@ held pull payload of admit_refuse.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
-(seed 1, the CI run of this tree) failed in three top-level cases, all of them
-listed: perf_txrate_large, perf_txrate_small and stats_count. Every other
-top-level case and every unit test passed. Line, branch and cover-bin figures
+(seed 1, the CI run of this tree) failed in one top-level case, which is
+listed: lossy_mix_s1, on the RSN order check of ordered walks. The other 103
+top-level cases and the 15 unit tests passed. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.
 
@@ -1715,22 +1715,17 @@ In the run of section 12.4 this left ``perf_loss_large`` for the end.
 12.4 Results
 ------------
 
-The figures below come from one run of ``make -j3 coverage`` with seed 1 on
-the eight-core development machine, while other jobs held the load average at
-15 to 25. The run rebuilt the three top-level models at once, in 67 to 71 s of
-verilation and 1,154 to 1,199 s of compile each, reused the unit models built
-before it, and took 4,179 s (70 minutes) of wall time in all. Every case left
-its log and coverage file. The top-level cases ran for 2 to 521 s each and 8,067 s in all, the unit tests
-for 145 s in all. The longest were ``perf_loss_small`` (521 s, with the
-shorter traffic of section 12.1), ``lossy_mix_s6`` (514 s) and
-``perf_tput_large`` (509 s), all three of them started while the models of
-the other builds were compiled.
+The figures below come from the coverage step of one CI run of this tree
+(``.ci/run`` from a fresh clone, seed 1, eight cores, 27 minutes for the whole
+run). The three top-level models were built side by side with the simulator
+cases, in 48 to 51 s of verilation and 705 to 710 s of compile each, and the
+unit models in 26 to 106 s of compile each.
 
-Of the 93 cases of the run (78 top-level cases and 15 unit tests), 88 passed
-and were counted. ``perf_txrate_large`` and ``perf_txrate_small`` failed as in
-``make test`` (``dv/tests/known_failures.txt``), and ``reset_unsync``,
-``lossy_mix_s4`` and the unit test ``tgt_tl`` failed under Verilator alone
-(section 12.5).
+Of the 101 cases of the run (86 top-level cases and 15 unit tests), 96 passed
+and were counted. ``reset_unsync``, ``lossy_mix_s5``, ``perf_loss_large``,
+``perf_loss_small`` and the unit test ``tgt_tl`` failed under Verilator
+(section 12.5, ``dv/coverage/known_failures.txt``). ``lossy_mix_s1``, a known
+failure of ``make test``, passed under Verilator.
 
 The line and branch figures of each unit of the RTL are listed below. The
 whole RTL is above the target of 90% of lines and of branches.
@@ -1739,34 +1734,32 @@ whole RTL is above the target of 90% of lines and of branches.
 Unit          Lines                Branches
 ============  ===================  ===================
 ack_gen       21/21 100.0%         44/44 100.0%
-ack_proc      328/341 96.2%        640/646 99.1%
+ack_proc      350/363 96.4%        697/704 99.0%
 common        18/19 94.7%          49/50 98.0%
 ctx_store     72/72 100.0%         64/64 100.0%
-desc_store    19/19 100.0%         28/28 100.0%
+desc_store    19/19 100.0%         32/32 100.0%
 init_tl       50/50 100.0%         166/168 98.8%
 regs          153/157 97.5%        137/138 99.3%
 rue           322/323 99.7%        88/92 95.7%
 rx_parse      114/115 99.1%        192/198 97.0%
-tgt_tl        163/167 97.6%        355/368 96.5%
+tgt_tl        172/176 97.7%        373/386 96.6%
 timer_mgr     122/124 98.4%        170/170 100.0%
-tx_fmt        80/80 100.0%         154/154 100.0%
-tx_sched      153/154 99.4%        325/326 99.7%
-All           1,615/1,642 98.4%    2,412/2,446 98.6%
+tx_fmt        81/81 100.0%         156/156 100.0%
+tx_sched      166/168 98.8%        374/376 99.5%
+All           1,660/1,688 98.3%    2,542/2,578 98.6%
 ============  ===================  ===================
 
 The covergroups of section 9 hit 166 of 182 bins. The 16 bins not hit are
 those of the table in section 12.1, each with its reason. The RTL cover
-properties hit 28 of 32, and the four not hit are ``c_cascade_l2`` and
-``c_pop_bubble`` of ``hrm_timer_mgr_wheel`` in some of its parameterizations.
+properties hit 47 of 52. The five not hit are ``c_job_retry_limit`` of
+``hrm_ack_proc_serial`` in both top-level parameterizations (the retry-limit
+cases have build parameters of their own and are not in the coverage run)
+and ``c_cascade_l2`` of ``hrm_timer_mgr_wheel`` in three parameterizations.
 
-The 61 points missed are listed in ``build/vl/missed.txt`` and were read line
-by line. Most are state defaults, counters at saturation and waits for a grant
-that the runs never saw refused. None was found in code that only the
-parameters of a sweep case reach, so no point is excluded. Code that only a
-sweep's parameters elaborate has no coverage point in the three models.
-
-The wall time of CI with coverage on an unloaded eight-core machine was not
-measured.
+The points missed are listed in ``build/vl/missed.txt``. The 61 points missed
+in an earlier run were read line by line, and none was in code that only the
+parameters of a sweep case reach, so no point is excluded. The points of this
+run were not read again.
 
 12.5 Differences between the simulators
 ---------------------------------------
@@ -1778,13 +1771,19 @@ the simulator (``make test``, seed 1). Each is listed, with its reason, in
 ====================  ==========================================================================
 Case                  Seen under Verilator
 ====================  ==========================================================================
-``reset_unsync``      End 0 delivers a pull of connection 42 (RSN 0x15b42e) to its target ULP
-                      again after its final answer, at cycle 10,990, with handle 0x3b42e001
-                      where the first delivery had 0x3b42e01d. Not traced.
-``lossy_mix_s4``      The random traffic of Verilator drops no NACK_RESOURCE from end A, which
-                      the case requires of every packet class (``EXPECT_DROP_ALL``).
-``tgt_tl`` (unit)     The test stops on its watchdog at cycle 150,000 in its ordered phase, after
-                      the unordered phase passed its checks. Not traced.
+``reset_unsync``      End 1 reports the receive side of connection 21 not idle once A's packets
+                      have left (cycle 8,553), and an EACK of end 1 marks request bit 0 beyond
+                      the window or never sent (cycle 15,679). Not traced. An earlier run
+                      saw a pull of end 0 delivered again after its final answer.
+``lossy_mix_s5``      The RSN order check of ordered walks sees request RSN 7947de of end 0
+                      sent again after push-data RSN 79480a of the same walk, the finding that
+                      fails ``lossy_mix_s1`` in the simulator. Not traced.
+``perf_loss_large``   With the shorter traffic of section 12.1, 6 RTO expiries over 345
+                      unordered losses leave 98.3% recovered without an RTO, against 99%.
+``perf_loss_small``   The same, 4 expiries over 266 losses, 98.5%.
+``tgt_tl`` (unit)     The test counts 162 duplicate fills where its model expects 163 (cycle
+                      29,666). Not traced. An earlier run stopped on its watchdog in the
+                      ordered phase.
 ====================  ==========================================================================
 
 Before that run, ``perf_loss_large`` stopped under Verilator on a null handle

@@ -181,7 +181,12 @@ bound), complete or to a stated depth. `make mutants` applies the deliberate
 faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
-CI_STATUS_PLACEHOLDER
+The CI run of this tree (`.ci/run` from a fresh clone with an empty HOME, 8
+cores) took 27 minutes. `make test` passed 118 cases and unit tests with one
+known failure, `make mutants` killed 28 of 29 mutants with M11 waived, every
+proof of `make formal` passed, and `make coverage` measured 98.3% of the RTL's
+lines and 98.6% of its branches, every unit at 94.7% or more, with 166 of 182
+cover bins of the test plan hit and the rest listed with their reasons.
 
 ## Documents
 
@@ -196,16 +201,20 @@ their versions, are listed in `tools/README.rst`.
 The test command, which CI runs, is:
 
 ```
-make lint test elab mutants formal
+make lint test elab coverage mutants formal
 ```
 
-`make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a
-copy of the tree and fails on a survivor that is not waived, and `make formal`
-fails on any proof that does not pass. `make perf` runs the measurement cases
-alone, `make model` runs the protocol models, `make coverage` runs the tests
-under Verilator with coverage, `make synth` runs synthesis, `make pnr` the
-layout, `make equiv` the equivalence checks and `make gate` the gate-level
-run with its reset check, all outside CI.
+`.ci/run` runs it as one make with `-k` and a job limit of the number of
+cores, so every goal runs and no more simulator, compiler or solver threads
+run than there are cores. `make coverage` builds one Verilator model per
+build and per unit testbench and fails below 90% of the RTL's lines or
+branches. `make mutants` applies each deliberate fault of
+`dv/mutants/mutants.tsv` to a copy of the tree and fails on a survivor that is
+not waived, and `make formal` fails on any proof that does not pass.
+`make perf` runs the measurement cases alone, `make model` runs the protocol
+models, `make synth` runs synthesis, `make pnr` the layout, `make equiv` the
+equivalence checks and `make gate` the gate-level run with its reset check,
+all outside CI. The tools each target calls are listed in `tools/README.rst`.
 
 ## Known issues
 
@@ -223,10 +232,10 @@ items below are open.
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,143-bit context in flops. Their area has not been measured. |
 | File sizes | `hrm_rx_parse_admit.sv` (687 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (629), `hrm_rue.sv` (616), `hrm_init_tl_order.sv` (608), `hrm_ack_proc_rel.sv` (602) and `hrm_ack_proc_seq.sv` (601) are past the 600-line split rule. |
-COVERAGE_PLACEHOLDER
+| Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `reset_unsync`, `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic) and the `tgt_tl` unit test fail, each listed with its reason in `dv/coverage/known_failures.txt`. The `reset_unsync` failure (a receive side not idle after the traffic, and an EACK bit of a request never sent) and the `tgt_tl` count have not been traced. |
 | Timing margin | By the synthesis estimate ack_proc misses the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, on paths from the held contexts through the grant of the release walks to the link read port. rx_parse misses it by 24 ps in the large build after two attempts, tx_sched by 80 ps and 41 ps on paths from a pick's state to the timer command output (not yet attempted), and the whole builds by 42 ps and 5 ps. None of these rows was measured on the present RTL. |
 | Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles. ack_proc misses setup at WC by 424 ps. The whole block (1.1 million cells at the reduced sizes) has not been laid out, and the units were laid out on RTL from before the last merges. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
-| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.6% against 90%), the large transmit rate with zero-length pushes (0.516 against 0.5) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). |
+| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.6% against 90%), the large transmit rate with zero-length pushes (0.516 against 0.5) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). Over the first 345 and 266 losses of the coverage run the loss cases recovered 98.3% (large) and 98.5% (small) of the unordered losses without an RTO, below the 99% that the full runs of `make test` meet. |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
