@@ -149,18 +149,18 @@ fell while both figures rose.
 Synthesis at the slow ASAP7 corner against 533 MHz with the 188 ps margin
 (10% of the period) that layout at reduced sizes needs, by the synthesis
 tool's estimate of the layout, was run on every unit and both whole builds
-(`make synth-BUILD-BLOCK`). On the RTL before the last merges, ctx_tx, ctx_rx,
+(`make synth-BUILD-BLOCK`). On the RTL of commit eb020bc, ctx_tx, ctx_rx,
 desc_store, timer_mgr, tx_fmt, tgt_tl, ack_gen, rue and regs meet the margin
 in both builds and rx_parse in the small build. rx_parse misses it by 24 ps in
 the large build, tx_sched by 80 ps (small) and 41 ps (large), ack_proc by
-295 ps and 467 ps, and the whole builds by 42 ps and 5 ps. The rows were
-measured before the transmit-rate, resend-walk and formatter changes of this
-tree were merged, so none of them describes the present RTL exactly.
+295 ps and 467 ps (commit 1be9cad), and the whole builds by 42 ps and 5 ps.
+The rows were measured before the transmit-rate, resend-walk and formatter
+changes, so none of them describes the present RTL exactly.
 `syn/README.rst` has the table, with the commit that each row was measured
 on.
 
 `make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
-the WC and BC corners. On the RTL before the last merges, tx_sched, tgt_tl,
+the WC and BC corners. On the RTL of commit bf2446b, tx_sched, tgt_tl,
 ctx_rx and ctx_tx meet every goal (every net routed, no router DRC violation,
 no negative setup or hold slack, a minimum and a maximum delay on every port),
 and `make equiv` proves their routed netlists equal to the RTL. desc_store,
@@ -234,7 +234,7 @@ items below are open.
 | File sizes | `hrm_rx_parse_admit.sv` (687 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (629), `hrm_rue.sv` (616), `hrm_init_tl_order.sv` (608), `hrm_ack_proc_rel.sv` (602) and `hrm_ack_proc_seq.sv` (601) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `reset_unsync`, `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic) and the `tgt_tl` unit test fail, each listed with its reason in `dv/coverage/known_failures.txt`. The `reset_unsync` failure (a receive side not idle after the traffic, and an EACK bit of a request never sent) and the `tgt_tl` count have not been traced. |
 | Timing margin | By the synthesis estimate ack_proc misses the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, on paths from the held contexts through the grant of the release walks to the link read port. rx_parse misses it by 24 ps in the large build after two attempts, tx_sched by 80 ps and 41 ps on paths from a pick's state to the timer command output (not yet attempted), and the whole builds by 42 ps and 5 ps. None of these rows was measured on the present RTL. |
-| Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles. ack_proc misses setup at WC by 424 ps. The whole block (1.1 million cells at the reduced sizes) has not been laid out, and the units were laid out on RTL from before the last merges. |
+| Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles. ack_proc misses setup at WC by 424 ps. The whole block (1.1 million cells at the reduced sizes) has not been laid out, and the units were laid out on the RTL of commit bf2446b, before the transmit-rate, resend-walk and formatter changes. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
 | Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.6% against 90%), the large transmit rate with zero-length pushes (0.516 against 0.5) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). Over the first 345 and 266 losses of the coverage run the loss cases recovered 98.3% (large) and 98.5% (small) of the unordered losses without an RTO, below the 99% that the full runs of `make test` meet. |
