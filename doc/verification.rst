@@ -1715,10 +1715,11 @@ In the run of section 12.4 this left ``perf_loss_large`` for the end.
 12.4 Results
 ------------
 
-The figures below come from the coverage step of one CI run of this tree
-(``.ci/run`` from a fresh clone, seed 1, eight cores, 27 minutes for the whole
-run). The three top-level models were built side by side with the simulator
-cases, in 48 to 51 s of verilation and 705 to 710 s of compile each, and the
+The figures below come from the coverage step of the CI run of this tree
+(``.ci/run`` from a fresh clone, seed 1, eight cores, 28 minutes for the whole
+run), which gave the same figures as the run before it. The three top-level
+models were built side by side with the simulator cases, in 48 to 51 s of
+verilation and 705 to 710 s of compile each in that earlier run, and the
 unit models in 26 to 106 s of compile each.
 
 Of the 101 cases of the run (86 top-level cases and 15 unit tests), 96 passed

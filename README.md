@@ -182,7 +182,7 @@ faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
 The CI run of this tree (`.ci/run` from a fresh clone with an empty HOME, 8
-cores) took 27 minutes. `make test` passed 118 cases and unit tests with one
+cores) took 28 minutes. `make test` passed 118 cases and unit tests with one
 known failure, `make mutants` killed 28 of 29 mutants with M11 waived, every
 proof of `make formal` passed, and `make coverage` measured 98.3% of the RTL's
 lines and 98.6% of its branches, every unit at 94.7% or more, with 166 of 182
