@@ -1708,15 +1708,7 @@ while another command is busy, or for an argument out of range.
 12 Implementation status
 ========================
 
-The units implement the design of this document with the exceptions below,
-each of which is listed with its case among the known issues of the README.
+The units implement the design of this document with the exception below.
 
 * A send of a refused window that was queued at the formatter before the
   NACK still leaves (interface specification, section 10).
-* The rule of interface specification section 9.7 that holds an ordered fill
-  while an earlier request awaits its target ULP answer is not built. Built as
-  written, it held ordered pushes behind the fill while pulls stalled, so a
-  fill applied before a TRSP_RNR for an earlier pull can still be lost when the
-  expected RSN returns to the pull.
-* ST_TMR_STALE is not counted for the ACK generator's coalescing timer or the
-  initiator's pull timer.

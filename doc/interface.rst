@@ -387,8 +387,9 @@ handle   32    ``tgt_handle_t``, to be returned in the response.
 =======  ====  ===================================================
 
 A target handle (``tgt_handle_t``, 32 bits) holds 2 reserved bits, ``kind`` (1
-bit, equal to the request kind) and ``index`` (29 bits, a push slot for a push
-and a descriptor for a pull). The ULP treats it as opaque.
+bit, equal to the request kind) and ``index`` (29 bits). For a push the index
+is a push slot. For a pull it holds the descriptor in its low 12 bits and the
+low 17 bits of the RSN above them. The ULP treats the handle as opaque.
 
 A target response (``tgt_rsp_t``, 150 bits) has the following fields.
 
@@ -465,8 +466,12 @@ one has been accepted.
 On an ordered connection the target ULP answers requests in the order they were
 delivered. Once it answers the request with RSN r with TRSP_RNR, it also answers
 with TRSP_RNR every request of that connection with an RSN after r that is
-delivered before r is delivered again (ordered-RNR rule). On an unordered
-connection responses may come in any order.
+delivered before r is delivered again (ordered-RNR rule). The rule ends when r
+is delivered again. For a pull r it also ends once REG_TGT_TIMEOUT plus two
+timer ticks (REG_TIMER) have passed since r was last presented, because the
+block has then answered r itself (section 9.10). A TRSP_RNR for r given after
+that time is stale and binds nothing. On an unordered connection responses may
+come in any order.
 
 A push must be answered promptly. A push left unanswered for longer than the
 peer's retry budget (section 6.4) makes the peer's connection reach its retry
@@ -484,9 +489,11 @@ of such a read, because its PSN is already acknowledged.
 
 The target ULP keeps the data of a pull response readable until the release for
 its handle has been taken. A release is presented exactly once for every
-TRSP_ACCEPT of a pull, when its PULL_DATA has been data-acknowledged or
-abandoned (teardown, connection error, retry limit, stale response) and no read
-of its data is in progress or queued. No release is presented for TRSP_RNR or
+TRSP_ACCEPT of a pull, once the pull-data base of the connection has passed its
+PULL_DATA or the pull has been abandoned (teardown, connection error, retry
+limit, stale response), and no read of its data is in progress or queued. A
+bitmap bit that data-acknowledges the PULL_DATA above the base does not present
+the release. No release is presented for TRSP_RNR or
 TRSP_CIE. The descriptor is freed before its release is taken. Releases wait
 in a queue of POOL entries. While POOL releases are owed (accepted pull answers
 whose release the ULP has not taken), the block holds ``tgt_rsp_ready_o`` low
@@ -581,15 +588,17 @@ several ack events, at the first of the following:
 
 The ACK is an EACK when any PSN above a base is marked in the receiver's
 bitmaps, and a BACK otherwise. It reports all three windows. Its echo fields
-name the data packet admitted last before the ACK is built, giving its send time
-t1, its PSN and window, and its hold time (the send time of the ACK minus the
-arrival of the packet). Every admitted data packet updates the echo fields, so
-an ACK that acknowledges only pull requests echoes one of them in the request
-window. The first beat of the ACK is presented on TX within 16 cycles after the
-event that triggers it, not counting the cycles in which the transmit port is
-busy ahead of it: cycles with ``tx_tready_i`` low, the remaining beats of a
-packet already started, control packets queued before it and a data packet that
-goes first under the rule of section 4.5.
+name one data packet, giving its send time t1, its PSN and window, and its hold
+time (the send time of the ACK minus the arrival of the packet). The echo fields
+are written at every admitted data packet, at every push accepted by the target
+ULP and at every fill that frees a CIE record. While a received push awaits its
+ULP answer, packets of the request and pull-data windows leave them unchanged,
+so the ACK echoes the held push and its hold time is the end-host delay. The
+first beat of the ACK is presented on TX within 16 cycles after the event that
+triggers it, not counting the cycles in which the transmit port is busy ahead of
+it: cycles with ``tx_tready_i`` low, the remaining beats of a packet already
+started, control packets queued before it and a data packet that goes first
+under the rule of section 4.5.
 
 The sender processes an ACK as follows. PSNs below the three reported bases are
 acknowledged. Bitmap bits mark further outstanding PSNs as data-acknowledged
@@ -649,7 +658,8 @@ highest one data-acknowledged once more.
 
 When packets are outstanding and no ACK has arrived for REG_TLP ns, the newest
 outstanding packet is sent again as a probe with the ack-request flag set. The
-probe is timed from the departure of the newest outstanding packet. An expiry
+probe is timed from the departure of the newest outstanding packet, its send
+time t1 (section 7.3). An expiry
 that comes before that packet has been on the wire for REG_TLP ns sends no probe
 and arms the timer again for REG_TLP ns after its departure, or for REG_TLP ns
 from the expiry while the packet still waits to leave. Such an expiry counts
@@ -827,9 +837,11 @@ in packets. A connection that sends pushes and pull data at once can therefore
 have up to twice cwnd in flight. Pacing applies to every data packet of the
 push-data and pull-data windows that the scheduler picks, new packets and the
 resends of section 9.1 alike. A connection with a pacing gap sends one packet
-per visit, and its paced packets are spaced by at least the gap. Pull requests
-are neither limited by cwnd nor paced. A paced connection waits in a
-wheel of 128 slots of 64 ns, and a gap longer than the wheel laps it.
+per visit, and its paced packets are spaced by at least the gap. When the gap
+changes, the next packet keeps the slot booked at the previous departure, and
+the new gap spaces the packets after it. Pull requests are neither limited by
+cwnd nor paced. A paced connection waits in a wheel of 128 slots of 64 ns, and a
+gap longer than the wheel laps it.
 
 Connections are served in rounds. In each round every connection on the ring is
 visited once and sends up to its weight (REG_CMD_ARG2, 0 counts as 1) in
@@ -923,7 +935,8 @@ Bit  Field        Set when
                   PSN. NACK: window of the packet it answers. Full RESYNC: 0.
 1    error        PULL_DATA: an error response with no payload.
 0    base_rx      BACK, EACK: the push-data PSN at data_cum has been received and is not yet
-                  data-acknowledged, because the target ULP holds it. Reserved in other types.
+                  data-acknowledged, because the target ULP holds it or because it was answered
+                  TRSP_CIE and its fill has not arrived. Reserved in other types.
 ===  ===========  ==================================================================================
 
 The window of a PUSH_DATA, PULL_REQ or PULL_DATA is the one its type names
@@ -1440,9 +1453,10 @@ retransmission queue. The receiver handles it as follows.
 * A PSN that is not received is marked received and data-acknowledged (data
   windows) or received (request window), with no delivery. On an ordered
   connection an ordered fill is admitted only at the expected RSN, which it then
-  advances like a request, and only as the rules below allow. Otherwise it is
-  dropped unreceived without a NACK and arrives again with the sender's
-  retransmission.
+  advances like a request, and only as the rules below allow. A fill ahead of
+  the expected RSN is handled as a request ahead of it (sections 7.10 and 9.5).
+  A fill at the expected RSN that the rules below refuse is dropped unreceived
+  without a NACK and arrives again with the sender's retransmission.
 * A PSN that holds a CIE record is marked data-acknowledged, and the record is
   freed. The expected RSN is left as it is.
 * A PSN that is received and awaits its target ULP answer is left as it is and
@@ -1509,7 +1523,9 @@ it processes the NACK.
 #. It clears the received marks of the remaining outstanding packets, so that
    they are sent again.
 #. It sends these packets again by resend walks (section 6.4), each window in
-   PSN order, at most once per REG_OOS_IVL for a connection.
+   PSN order, at most once per REG_OOS_IVL for a connection. The interval
+   starts again at every NACK_UNSYNC that arrives after it has run out, whether
+   or not the walks find a packet to send.
 
 An unsynchronized receiver adopts the values of the first full RESYNC: the
 push-data, request and pull-data bases and the expected RSN, with empty bitmaps
@@ -1583,8 +1599,10 @@ TEARDOWN increments the generation of the connection, sets both sides to
 CONN_CLOSED, releases all descriptors of the connection and frees its CIE
 records. Every open transaction of the connection that has not completed yet
 completes with CPL_CLOSED, in RSN order. REG_CMD_STATUS busy stays set until the
-release walk of the connection has ended and the ULP has taken these completion
-records. Pull responses in progress are abandoned and released. Parked pulls and
+release walk of the connection has ended, the ULP has taken these completion
+records and the packets of the connection already taken for sending have left
+the TX port. A MAC that holds ``tx_tready_i`` low therefore holds the command.
+Pull responses in progress are abandoned and released. Parked pulls and
 pulls waiting for their ULP are released with no delivery and no response, at
 the latest when their timer entries expire. From the command's completion
 (REG_CMD_STATUS busy clear) on, the connection sends no packet of the old
@@ -1853,7 +1871,9 @@ tgt_rel_ready_i (held low)                     Releases collect in the release q
 rx_tready_o                                    The parser is at its header rate (one packet per two
                                                cycles) or the ACK and NACK buffer is full.
 tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
-                                               holds m_axi_rready_o low.
+                                               holds m_axi_rready_o low. A teardown of a
+                                               connection with packets taken for sending stays
+                                               busy (section 9.12).
 m_axi_arvalid_o                                READ_BURSTS bursts or READ_CREDIT_B bytes are
                                                outstanding. Packets wait for their descriptor
                                                reads while READ_CREDIT_B bytes are committed to
@@ -2156,8 +2176,10 @@ n   Offset  Counter          Counts
 6   0x430   ST_NACK_RX       NACKs received that passed the receive checks (section 7.10).
 7   0x438   ST_DUP_DROP      Duplicates dropped.
 8   0x440   ST_WIN_DROP      Packets beyond the window or ahead of the expected RSN.
-9   0x448   ST_STALE_DROP    Malformed packets, packets for a closed or error-state connection or
-                             of another generation, and stale PULL_DATA (section 9.10).
+9   0x448   ST_STALE_DROP    Malformed packets, data packets and RESYNCs for a closed or
+                             error-state connection, packets of another generation, and stale
+                             PULL_DATA (section 9.10). A BACK, EACK or NACK of a closed or
+                             error-state connection is not counted (section 7.10).
 10  0x450   ST_SEC_DROP      Packets with sec_err.
 11  0x458   ST_ADMIT_REFUSE  Admission refusals and refusals by the RNR block.
 12  0x460   ST_ACK_TX        BACKs and EACKs sent.
@@ -2226,8 +2248,10 @@ counter before any freed one is reused, so the free list needs no sweep.
 
 A transfer may be presented on any port from the first cycle after ``rst_ni``
 rises and held until it is taken. The AXI4-Lite readies rise within 4 cycles of
-``rst_ni`` rising, and the ULP and network readies when the init sweep ends.
-The transfer is then handled like any later one. Registers read their reset
+``rst_ni`` rising. The ULP and network ports take transfers from the end of
+the init sweep. Most of their readies rise then, but ``ini_push_ready_o`` and
+``ini_pull_ready_o`` rise only with their valid. The transfer is then handled
+like any later one. Registers read their reset
 values, writes take effect, and a connection command during init is refused
 with reason 1. A request completes with CPL_BAD_REQ, since all connections are
 closed, and each received packet is dropped as closed until software sets its
@@ -2266,7 +2290,8 @@ Software restores the connection in one of two ways.
 14 Performance
 ==============
 
-The block meets the targets below in both builds. Line rate is 400 Gb/s in the
+The block meets the targets below in both builds, except where a row says
+otherwise. Line rate is 400 Gb/s in the
 large build and 100 Gb/s in the small build.
 
 =============  =====================================================================================
@@ -2280,7 +2305,12 @@ Header rate    One received packet every two cycles with uniformly random connec
                (the EACK of the small build) is received back to back at the wire rate.
 Small packets  Packets of 256 bytes at line rate (about 0.37 packets per cycle in the large
                build), on which the descriptor pool is sized, are received, acknowledged and
-               released at that rate.
+               released at that rate. The load is 1,024 connections with all their
+               transactions posted at once by one end, 4 per connection in the large build and
+               2 in the small build, half of them pushes and half pulls. The large build
+               misses this row (279.4 Gb/s of goodput in ``perf_tput256_large`` of
+               ``make perf``), because every ACK that makes progress re-arms the
+               retransmission timer and the timer manager's command port is then busy.
 Loss recovery  With 1% independent random drop on 64 connections, at least 99% of losses recovered
                without an RTO, and goodput at least 90% of the lossless run.
 Release rate   An ACK that advances a base releases at least one descriptor every two cycles,
