@@ -388,6 +388,7 @@ module hrm_tgt_tl
   ) u_push (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
       .rx_meta_i     (rx_meta_i),
       .rx_ack_req_i  (rx_ack_req_i),
       .probe_take_i  (rx_valid_i && rx_ready_o && probe),

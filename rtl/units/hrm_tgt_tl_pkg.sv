@@ -121,6 +121,13 @@ package hrm_tgt_tl_pkg;
     logic        answered;
   } njob_t;
 
+  // Retry delay of an RNR answer, floored at REG_RNR_MIN
+  function automatic time_t rnr_retry_ns(logic [15:0] delay_us, time_t min_ns);
+    time_t ns;
+    ns = (time_t'(delay_us) << 10) - (time_t'(delay_us) << 4) - (time_t'(delay_us) << 3);
+    return (ns > min_ns) ? ns : min_ns;
+  endfunction
+
   // Pull response to be queued on pdata_q
   typedef struct packed {
     desc_t       desc;

@@ -13,6 +13,7 @@ module hrm_tgt_tl_push
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input cfg_t cfg_i,
 
     // Head of the class stream
     input  rx_pkt_meta_t          rx_meta_i,
@@ -177,8 +178,7 @@ module hrm_tgt_tl_push
     ans_op_o.code = p1_rsp.code;
     ans_op_o.ack_req = p1_slot.ack_req;
     ans_op_o.slot = 8'(p1_rsp.handle.index[SW-1:0]);
-    ans_op_o.retry_ns = (time_t'(p1_rsp.delay_us) << 10) - (time_t'(p1_rsp.delay_us) << 4) -
-                        (time_t'(p1_rsp.delay_us) << 3);
+    ans_op_o.retry_ns = rnr_retry_ns(p1_rsp.delay_us, cfg_i.rnr_min_ns);
     unique case (p1_rsp.status)
       TRSP_ACCEPT: ans_op_o.op = TOP_PUSH_ACC;
       TRSP_RNR:    ans_op_o.op = TOP_PUSH_RNR;

@@ -44,13 +44,6 @@ module hrm_tgt_tl_refuse
     output desc_t eng_next_o
 );
 
-  // Nanoseconds of an RNR delay given in microseconds
-  function automatic time_t us_to_ns(logic [15:0] us);
-    time_t v;
-    v = time_t'(us);
-    return (v << 10) - (v << 4) - (v << 3);
-  endfunction
-
   // ===========================================================================
   // Rewind, append, then the timer
   // ===========================================================================
@@ -67,11 +60,7 @@ module hrm_tgt_tl_refuse
   assign app_valid = job_valid_i && app && op_done_q && !app_done_q;
   assign app_ok = !app || app_done_q || app_done;
 
-  assign delay_ns = (us_to_ns(
-      job_i.delay_us
-  ) > time_t'(cfg_i.rnr_min_ns)) ? us_to_ns(
-      job_i.delay_us
-  ) : time_t'(cfg_i.rnr_min_ns);
+  assign delay_ns = rnr_retry_ns(job_i.delay_us, cfg_i.rnr_min_ns);
 
   assign tmr_valid_o = job_valid_i && !job_i.answered && !tmr_done_q &&
                        (!job_i.word.ordered || (op_done_q && (!app || app_done_q)));

@@ -969,7 +969,7 @@ module tb;
               an.r.status = TRSP_RNR;
             if (an.r.status == TRSP_RNR) refused[req_meta.conn].push_back(int'(req_meta.rsn));
           end
-          an.r.delay_us = 16'($urandom_range(1, 5));
+          an.r.delay_us = 16'($urandom_range(0, 5));
           an.r.code     = 8'($urandom_range(1, 255));
           ans_q.push_back(an);
         end
@@ -1009,7 +1009,9 @@ module tb;
           o.t1 = e.meta.t1;
           o.arrival = int'(e.meta.arrival);
           o.code = int'(rsp.code);
+          // NACK_RNR retry: 1,000 x delay_us, at least REG_RNR_MIN
           o.retry = 32'(rsp.delay_us) * 1000;
+          if (o.retry < cfg.rnr_min_ns) o.retry = cfg.rnr_min_ns;
           o.ack_req = e.ack_req;
           xpend.push_back(o);
         end else begin
