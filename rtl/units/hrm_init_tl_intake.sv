@@ -135,7 +135,7 @@ module hrm_init_tl_intake
   logic push_pre_bad, pull_pre_bad;
   logic i1_in_ready, bad_room, e2_bad_push;
   logic [1:0] acc_req, acc_grant;
-  logic acc_fire, acc_good, acc_pull, acc_bad;
+  logic acc_open, acc_fire, acc_good, acc_pull, acc_bad;
   ini_req_t acc_r;
 
   assign cap = (cfg_i.pull_cap == '0) ? (DESC_W + 1)'(POOL / 2) : cfg_i.pull_cap;
@@ -165,9 +165,10 @@ module hrm_init_tl_intake
       .grant_o  (acc_grant)
   );
 
-  assign acc_fire     = init_ok_i && (acc_req != '0);
-  assign push_ready_o = init_ok_i && acc_grant[0];
-  assign pull_ready_o = init_ok_i && acc_grant[1];
+  assign acc_open     = init_ok_i && cfg_i.enable;
+  assign acc_fire     = acc_open && (acc_req != '0);
+  assign push_ready_o = acc_open && acc_grant[0];
+  assign pull_ready_o = acc_open && acc_grant[1];
   assign acc_pull     = acc_grant[1];
   assign acc_r        = acc_pull ? pull_i : push_i;
   assign acc_bad      = acc_fire && (acc_pull ? pull_pre_bad : push_pre_bad);
@@ -594,6 +595,7 @@ module hrm_init_tl_intake
   `HRM_ASSERT(a_i1_bound, i1_count <= 2'd2, clk_i, rst_ni)
   `HRM_ASSERT(a_no_ready_before_init,
               (push_ready_o || pull_ready_o || alloc_ready_o) |-> init_ok_i, clk_i, rst_ni)
+  `HRM_ASSERT(a_no_ready_disabled, (push_ready_o || pull_ready_o) |-> cfg_i.enable, clk_i, rst_ni)
   `HRM_ASSERT(a_wb_after_link, wb |-> !(e2_valid_q && !e2_done), clk_i, rst_ni)
   `HRM_ASSERT(a_badq_bound, badq_count <= 2'd2, clk_i, rst_ni)
   `HRM_ASSERT(a_wakeq_bound, wakeq_count <= 2'd2, clk_i, rst_ni)

@@ -1601,6 +1601,22 @@ module tb;
     bad_pct       = 10;
   endtask
 
+  // REG_CTRL.enable at 0 holds both request streams' ready low
+  task automatic enable_case();
+    int t0, shown;
+    cfg.enable = 1'b0;
+    run_ulp    = 1'b1;
+    shown      = 0;
+    t0         = cyc;
+    while (cyc - t0 < 300) begin
+      @(posedge clk);
+      if (push_valid && pull_valid) shown++;
+      if (push_ready || pull_ready) fail("a request was taken with REG_CTRL.enable 0");
+    end
+    if (shown == 0) fail("enable: no push and pull presented while disabled");
+    cfg.enable = 1'b1;
+  endtask
+
   // Intake rate with every port ready and descriptors free
   task automatic rate_case(int same, string name);
     int n0, t0, n;
@@ -1749,6 +1765,10 @@ module tb;
     configure(8, 0);
     teardown_case();
     drain("teardown unordered");
+
+    configure(8, 0);
+    enable_case();
+    drain("enable");
 
     // 2: random traffic with a small pull cap, a reset in the middle
     configure(16, 50);
