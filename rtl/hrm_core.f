@@ -16,6 +16,7 @@ ${HRM_ROOT}/rtl/units/hrm_timer_mgr_free.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr_ref.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_intake.sv
+${HRM_ROOT}/rtl/units/hrm_init_tl_cpl.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_order.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_pdata.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl.sv

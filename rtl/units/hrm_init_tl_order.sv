@@ -180,7 +180,7 @@ module hrm_init_tl_order
   op_t                            inj_in;
   logic [               OP_W-1:0] inj_out;
   logic [$clog2(INJ_DEPTH+1)-1:0] inj_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] cplq_count, refq_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] cplq_count;
   logic [$clog2(RPT_DEPTH+1)-1:0] rptq_count;
   logic rpt_room;
   logic [3:0] ext_req, ext_grant;
@@ -645,16 +645,10 @@ module hrm_init_tl_order
   );
 
   // ===========================================================================
-  // Released records and reference drops
+  // Completion output
   // ===========================================================================
 
   ini_cpl_t emit_cpl;
-  logic cplq_in_ready, cplq_valid, cplq_ready, cplq_avail, cpl_taken;
-  logic [$bits(ini_cpl_t)+DIW-1:0] cplq_data;
-  ini_cpl_t cplq_cpl;
-  logic [DIW-1:0] cplq_desc;
-  logic refq_in_ready, refq_valid;
-  logic [DIW-1:0] refq_desc;
 
   assign emit_cpl = '{
           conn: conn_t'(out_rec.conn),
@@ -665,67 +659,26 @@ module hrm_init_tl_order
           len: (out_rec.is_pull && (out_rec.status != CPL_OK)) ? '0 : out_rec.len
       };
 
-  hrm_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH($bits(ini_cpl_t) + DIW)
-  ) u_cplq (
+  hrm_init_tl_cpl #(
+      .POOL     (POOL),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_cpl (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (emit),
-      .in_ready_o (cplq_in_ready),
-      .in_data_i  ({emit_cpl, s2_q.desc}),
-      .out_valid_o(cplq_valid),
-      .out_ready_i(cplq_ready),
-      .out_data_o (cplq_data),
-      .count_o    (cplq_count)
+      .emit_i     (emit),
+      .emit_cpl_i (emit_cpl),
+      .emit_desc_i(s2_q.desc),
+      .count_o    (cplq_count),
+      .bad_valid_i(bad_valid_i),
+      .bad_ready_o(bad_ready_o),
+      .bad_i      (bad_i),
+      .cpl_valid_o(cpl_valid_o),
+      .cpl_ready_i(cpl_ready_i),
+      .cpl_o      (cpl_o),
+      .ref_valid_o(ref_valid_o),
+      .ref_ready_i(ref_ready_i),
+      .ref_o      (ref_o)
   );
-
-  assign {cplq_cpl, cplq_desc} = cplq_data;
-
-  // The transaction reference goes when the ULP takes the record, not when
-  // the record is queued, so a pull stays under the pull cap until then.
-  // A record is offered only with room for its drop.
-  assign cplq_avail = cplq_valid && refq_in_ready;
-  assign cpl_taken = cplq_avail && cplq_ready;
-
-  hrm_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(DIW)
-  ) u_refq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cpl_taken),
-      .in_ready_o (refq_in_ready),
-      .in_data_i  (cplq_desc),
-      .out_valid_o(refq_valid),
-      .out_ready_i(ref_ready_i),
-      .out_data_o (refq_desc),
-      .count_o    (refq_count)
-  );
-
-  assign ref_valid_o = refq_valid;
-  assign ref_o       = '{desc: desc_t'(refq_desc), kind: REF_TXN, take: 1'b0};
-
-  // Completion output: released records and refusals, the choice held
-  // while the ULP stalls
-  logic sel_bad_q, sel_bad, hold_q;
-
-  assign sel_bad = hold_q ? sel_bad_q : (!cplq_avail || (bad_valid_i && !sel_bad_q));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_bad_q <= 1'b0;
-      hold_q    <= 1'b0;
-    end else begin
-      hold_q <= cpl_valid_o && !cpl_ready_i;
-      if (cpl_valid_o) sel_bad_q <= sel_bad;
-    end
-  end
-
-  assign cpl_valid_o = sel_bad ? bad_valid_i : cplq_avail;
-  assign cpl_o       = sel_bad ? bad_i : cplq_cpl;
-  assign cplq_ready  = !sel_bad && cpl_ready_i && refq_in_ready;
-  assign bad_ready_o = sel_bad && cpl_ready_i;
 
   // ===========================================================================
   // Assertions
@@ -735,9 +688,6 @@ module hrm_init_tl_order
   `HRM_ASSERT(a_inj_room, inj_in_valid |-> inj_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_rptq_room, rpt_in_valid |-> rpt_in_ready, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_rpt, rpt_valid_o, rpt_ready_i, {rpt_desc_o, rpt_conn_o}, clk_i, rst_ni)
-  `HRM_ASSERT(a_cplq_room, emit |-> cplq_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_refq_room, cpl_taken |-> refq_in_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_refq_bound, 32'(refq_count) <= OUT_DEPTH, clk_i, rst_ni)
   `HRM_ASSERT(
       a_finish_claimed,
       (s2_valid_q && (s2_q.kind == OP_FINISH)) |-> (rec.completed && !rec.ready && rec.is_pull),
@@ -747,8 +697,6 @@ module hrm_init_tl_order
       (s2_valid_q && (s2_q.kind == OP_APPEND) && s2_q.ordered && ol.valid) |-> (ol.tail != s2_q.desc),
       clk_i, rst_ni)
   `HRM_ASSERT(a_emit_ready, emit |-> out_rec.completed && out_rec.ready, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
   `HRM_ASSERT(
       a_evt_range,
       evt_valid_i |-> ((int'(evt_i.desc) < int'(POOL)) && (int'(evt_i.conn) < int'(NUM_CONN))),
