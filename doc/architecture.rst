@@ -728,8 +728,11 @@ packets still wait for the ULP, so the status of a pull is fixed that much ahead
 of its first beat. A pull record carries length 0 unless its status is CPL_OK.
 On TEARDOWN the layer walks the connection's open transactions in the
 completion-order RAM and completes each one not yet completed with CPL_CLOSED,
-in RSN order. The walk waits for the ULP to take the records, and the command
-stays busy until it ends.
+in RSN order. Other inputs resume when the walk ends. The walk's records are
+then the newest in the four-entry output queue, so the layer counts the entries
+queued at that point and signals the end of the teardown once the ULP has taken
+that many. Records of an ordered connection held behind a pull whose payload is
+still passing leave at that pull's finish and are not counted.
 
 6.2 Target layer
 ----------------
@@ -1304,7 +1307,8 @@ drops the list reference and, for a retry limit, completes a push or pull with
 CPL_RETRY_EXC. After a teardown the initiator layer emits the CPL_CLOSED
 records itself, in RSN order. The walk of a teardown signals the initiator
 layer once its last reference drop has been taken, and the register command
-stays busy until then.
+stays busy until the initiator layer has then ended its own walk and the ULP
+has taken the records of it (section 6.1).
 
 The walk shares the static and link read ports of the serial engine. A read of
 the sequencer always goes first, and a walk read that has been presented keeps

@@ -33,7 +33,11 @@ module hrm_init_tl_cpl
     // REF_TXN drops as the ULP takes records
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
-    output ref_msg_t ref_o
+    output ref_msg_t ref_o,
+
+    // Teardown walk ended; done once the ULP has taken its records
+    input  logic td_end_i,
+    output logic td_done_o
 );
 
   // ===========================================================================
@@ -114,12 +118,38 @@ module hrm_init_tl_cpl
   assign bad_ready_o = sel_bad && cpl_ready_i;
 
   // ===========================================================================
+  // Teardown end
+  // ===========================================================================
+
+  // The walk's records are the newest in the queue when it ends, so the
+  // teardown is done once every record queued up to then has been taken
+  logic             td_wait_q;
+  logic [CNT_W-1:0] td_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      td_wait_q <= 1'b0;
+      td_owed_q <= '0;
+    end else if (td_end_i) begin
+      td_wait_q <= 1'b1;
+      td_owed_q <= count_o + CNT_W'(emit_i) - CNT_W'(cpl_taken);
+    end else if (td_wait_q) begin
+      if (td_owed_q == '0) td_wait_q <= 1'b0;
+      else if (cpl_taken) td_owed_q <= td_owed_q - 1'b1;
+    end
+  end
+
+  assign td_done_o = td_wait_q && (td_owed_q == '0);
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `HRM_ASSERT(a_cplq_room, emit_i |-> cplq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_refq_room, cpl_taken |-> refq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_refq_bound, 32'(refq_count) <= OUT_DEPTH, clk_i, rst_ni)
+  `HRM_ASSERT(a_td_owed_bound, td_wait_q |-> (td_owed_q <= count_o), clk_i, rst_ni)
+  `HRM_ASSERT(a_td_one, td_end_i |-> !td_wait_q, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
 

@@ -235,8 +235,6 @@ module hrm_init_tl_order
     end
   end
 
-  assign td_done_o = td_end;
-
   assign inj_take = inj_out_valid && credit;
   assign ext_take = !sweep_q && !td_pend_q && room_ext && credit && (ext_req != '0);
 
@@ -677,7 +675,9 @@ module hrm_init_tl_order
       .cpl_o      (cpl_o),
       .ref_valid_o(ref_valid_o),
       .ref_ready_i(ref_ready_i),
-      .ref_o      (ref_o)
+      .ref_o      (ref_o),
+      .td_end_i   (td_end),
+      .td_done_o  (td_done_o)
   );
 
   // ===========================================================================

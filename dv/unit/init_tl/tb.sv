@@ -1545,10 +1545,38 @@ module tb;
   // queued and some sent with their fates far off; every one of them
   // completes with CPL_CLOSED and the later fates are stale
   int td_done_cnt;
-  always @(posedge clk) if (td_done) td_done_cnt++;
+  int td_closed[$];
+  int td_chk_conn = -1;
+
+  // A teardown ends only once the ULP has taken the CPL_CLOSED records of
+  // its walk. On an ordered connection a record behind a pull whose payload
+  // is still passing leaves after that pull, and is not waited for.
+  always @(posedge clk) begin
+    if (td_done) begin
+      td_done_cnt++;
+      if (td_chk_conn >= 0) begin
+        foreach (td_closed[i]) begin
+          int  t;
+          bit  held;
+          t    = td_closed[i];
+          held = 1'b0;
+          if (t_state[t] == T_DONE) continue;
+          if (c_ordered[td_chk_conn]) begin
+            for (int u = 0; u < next_tag; u++) begin
+              if ((t_conn[u] == td_chk_conn) && t_first[u] && (t_state[u] != T_DONE) &&
+                  !(u inside {td_closed}) && (t_rsn[u] < t_rsn[t]))
+                held = 1'b1;
+            end
+          end
+          if (!held) fail($sformatf("teardown ended before the CPL_CLOSED record of tag %0d was taken", t));
+        end
+        td_chk_conn = -1;
+      end
+    end
+  end
 
   task automatic teardown_case();
-    int t0, n0, n_closed, c, best, cnt;
+    int t0, n0, n_closed, c, best, cnt, cpl_pct0;
     same_conn_pct = 70;
     bad_pct       = 0;
     pull_pct      = 50;
@@ -1572,6 +1600,7 @@ module tb;
       end
     end
     n_closed = 0;
+    td_closed.delete();
     for (int t = 0; t < next_tag; t++) begin
       if ((t_conn[t] == c) && ((t_state[t] == T_OPEN) || (t_state[t] == T_SENT)) && !t_first[t])
       begin
@@ -1579,19 +1608,26 @@ module tb;
         t_st[t]    = CPL_CLOSED;
         t_code[t]  = 0;
         t_clen[t]  = t_pull[t] ? 0 : t_len[t];
+        td_closed.push_back(t);
         n_closed++;
       end
     end
     if (n_closed == 0) begin
       fail("teardown: nothing open");
     end
-    n0 = td_done_cnt;
+    // The ULP takes no record for a while after the command
+    n0          = td_done_cnt;
+    cpl_pct0    = cpl_pct;
+    cpl_pct     = 0;
+    td_chk_conn = c;
     @(negedge clk);
     td_conn  = conn_t'(c);
     td_valid = 1'b1;
     @(negedge clk);
     td_valid = 1'b0;
     t0 = cyc;
+    while ((td_done_cnt == n0) && (cyc - t0 < 400)) @(posedge clk);
+    cpl_pct = cpl_pct0;
     while ((td_done_cnt == n0) && (cyc - t0 < 3000)) @(posedge clk);
     if (td_done_cnt != n0 + 1) fail("teardown: walk never finished");
     cov_td_closed += n_closed;
