@@ -599,7 +599,7 @@ out at reduced sizes.
 | Parked-pull links,    | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
 | per descriptor        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Target timeout queue  | 4,096 x 58        | 237,568         | 1,024 x 56        | 57,344         |
+| Target timeout queue  | 4,096 x 71        | 290,816         | 1,024 x 69        | 70,656         |
 | and live table        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Formatter read-error  | 4,096 x 26        | 106,496         | 1,024 x 20        | 20,480         |
@@ -613,7 +613,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 53.8 Mbit |                   | about 3.9 Mbit |
+| Total                 |                   | about 53.9 Mbit |                   | about 4.0 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -749,7 +749,7 @@ while the others run.
 Path              Events                            Work
 ================  ================================  ===========================================
 Delivery          Pull at the head of the class     Static fields and the descriptor's match
-                  buffer                            word, which starts the target timer, in one
+                  buffer                            word, which reserves the target timer, in one
                                                     cycle when the ports allow.
 Match             ULP answer, head of the timeout   Read-modify-write of the match word in two
                   queue, timer-wheel expiry, new    stages, one event a cycle. A refusal arms
@@ -772,27 +772,34 @@ dropped, and if it is TRSP_ACCEPT its release is presented at once. An expiry
 that comes second is ignored. An answer must also name the pull that the
 descriptor holds now.
 
-Every delivery has the same timeout, so target timers expire in delivery order
-and are kept in a queue of POOL entries (descriptor and deadline) instead of the
-timer wheel, which could not take an arm and a cancel for every pull at the
-header rate. The match-word write that puts a pull at the ULP pushes its entry
-and stores the entry's serial, a count of pushes that is unique among the
-entries the queue holds. A live table of POOL entries mirrors every match-word
-write with the serial of a pull at the ULP, so the queue checks its head without
-the match path. A head whose pull has been answered is dropped at once, one a
-cycle. A head whose pull is still at the ULP goes to the match at its deadline
-and becomes an error PULL_DATA if the match finds the same serial. When the
-queue is full, a live head moves to the timer wheel instead, due or not: the
-match marks the pull spilled and arms TMR_TGT for the same deadline, and an
-answer to a spilled pull cancels that timer. A move needs no room in the
-re-delivery engine's job queue, so a re-delivery that waits for room in the full
-queue never blocks it. A refusal arms the re-delivery timer on the same wheel
-object, which replaces a spilled timer. A new value of REG_TGT_TIMEOUT applies
-to deliveries after the write, and after a write that shortens it a timer can
-fire late by up to the difference, while pulls delivered before the write wait
-at the head. The deadline of an entry is computed in the cycle of its push and
-written to the queue a cycle later, and the head is compared with the time of
-the cycle before, so a target timeout can come one cycle after its deadline.
+Every delivery has the same timeout, so target timers expire in the order they
+start and are kept in a queue of POOL entries (descriptor, serial and deadline)
+instead of the timer wheel, which could not take an arm and a cancel for every
+pull at the header rate. The match-word write that puts a pull at the ULP
+reserves its entry and stores the entry's serial, a count of reservations that
+is unique among the entries the queue holds or has reserved. The layer's output
+queue marks the first beat of each pull, and the entry is pushed in the first
+cycle that beat is presented on ``tgt_req_*``. A re-delivered pull can pass
+first deliveries reserved before it, so the reservations of first deliveries and
+of re-deliveries wait apart (four and eight entries), each kind in the order it
+is presented. The first beat of a two-beat pull request can be presented before
+its delivery writes the match word, and its start time is then kept until the
+reservation comes. A live table of POOL entries mirrors every match-word write
+with the serial of a pull at the ULP, so the queue checks its head without the
+match path. A head whose pull has been answered is dropped at once, one a cycle.
+A head whose pull is still at the ULP goes to the match at its deadline and
+becomes an error PULL_DATA if the match finds the same serial. When the queue is
+full, a live head moves to the timer wheel instead, due or not: the match marks
+the pull spilled and arms TMR_TGT for the same deadline, and an answer to a
+spilled pull cancels that timer. A move needs no room in the re-delivery
+engine's job queue, so a re-delivery that waits for room in the full queue never
+blocks it. A refusal arms the re-delivery timer on the same wheel object, which
+replaces a spilled timer. A new value of REG_TGT_TIMEOUT applies to deliveries
+after the write, and after a write that shortens it a timer can fire late by up
+to the difference, while pulls delivered before the write wait at the head. The
+deadline of an entry is computed in the cycle of its presentation and written to
+the queue a cycle after its push, and the head is compared with the time of the
+cycle before, so a target timeout can come one cycle after its deadline.
 
 A push answered TRSP_CIE keeps its slot as its CIE record, and the parser's
 push-slot credit stays taken with it. The records (connection, generation, PSN

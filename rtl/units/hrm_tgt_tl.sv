@@ -135,7 +135,7 @@ module hrm_tgt_tl
   localparam int unsigned SW = $clog2(TGT_SLOTS);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned OUT_W = DATA_W + BYTES + 1 + $bits(tgt_req_meta_t);
+  localparam int unsigned OUT_W = 2 + DATA_W + BYTES + 1 + $bits(tgt_req_meta_t);
 
   // ===========================================================================
   // Pull engine
@@ -143,7 +143,7 @@ module hrm_tgt_tl
 
   logic dlv_valid, dlv_first, dlv_ready;
   logic eng_rsp_valid, eng_rsp_ready;
-  logic rdlv_valid, rdlv_ready, rdlv_hold;
+  logic rdlv_valid, rdlv_ready, rdlv_hold, show, show_redlv;
   tgt_req_meta_t rdlv;
   logic eng_op_valid, eng_op_ready;
   tctx_op_t eng_op;
@@ -184,6 +184,8 @@ module hrm_tgt_tl
       .dlv_first_i     (dlv_first),
       .dlv_ready_o     (dlv_ready),
       .dlv_meta_i      (rx_meta_i),
+      .show_i          (show),
+      .show_redlv_i    (show_redlv),
       .rsp_valid_i     (eng_rsp_valid),
       .rsp_ready_o     (eng_rsp_ready),
       .rsp_i           (rsp_i),
@@ -317,8 +319,10 @@ module hrm_tgt_tl
     if (rdlv_go) meta = rdlv;
   end
 
-  assign oq_in = rdlv_go ? {{DATA_W{1'b0}}, {BYTES{1'b0}}, 1'b1, rdlv}
-                         : {rx_data_i, rx_keep_i, rx_last_i, meta};
+  // Each entry carries whether it starts a pull and whether that pull is a
+  // re-delivery
+  assign oq_in = rdlv_go ? {2'b11, {DATA_W{1'b0}}, {BYTES{1'b0}}, 1'b1, rdlv}
+                         : {is_pull && first, 1'b0, rx_data_i, rx_keep_i, rx_last_i, meta};
 
   // Class packets taken, against which a re-delivery waits for every
   // request admitted ahead of it
@@ -360,8 +364,22 @@ module hrm_tgt_tl
       .count_o    (unused_oq_level)
   );
 
+  logic oq_pull, oq_redlv, shown_q;
+
   assign req_valid_o = oq_out_valid;
-  assign {req_data_o, req_keep_o, req_last_o, req_meta_o} = oq_out;
+  assign {oq_pull, oq_redlv, req_data_o, req_keep_o, req_last_o, req_meta_o} = oq_out;
+
+  // Target timer start: the first cycle a pull's first beat is at the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_q <= 1'b0;
+    end else begin
+      shown_q <= req_valid_o && oq_pull && !req_ready_i;
+    end
+  end
+
+  assign show       = req_valid_o && oq_pull && !shown_q;
+  assign show_redlv = oq_redlv;
 
   // ===========================================================================
   // ULP answers: pulls to the engine, pushes through the slot table

@@ -77,7 +77,7 @@ package hrm_tgt_tl_pkg;
   } dstate_e;
 
   // Serial of a delivery in the timeout queue, unique among the entries
-  // the queue can hold
+  // the queue can hold and the re-deliveries not yet presented
   localparam int unsigned TSER_W = DESC_W + 1;
 
   typedef logic [TSER_W-1:0] tser_t;

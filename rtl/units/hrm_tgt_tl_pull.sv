@@ -23,6 +23,10 @@ module hrm_tgt_tl_pull
     output logic         dlv_ready_o,
     input  rx_pkt_meta_t dlv_meta_i,
 
+    // First cycle of a pull at the ULP port, and whether it is a re-delivery
+    input logic show_i,
+    input logic show_redlv_i,
+
     // ULP answers to pulls
     input  logic     rsp_valid_i,
     output logic     rsp_ready_o,
@@ -135,7 +139,8 @@ module hrm_tgt_tl_pull
 
   // One write a cycle: the sweep, then the match stage, then the
   // re-delivery engine, then delivery. A write that puts a pull at the ULP
-  // also pushes it onto the timeout queue and takes its serial.
+  // also reserves its timeout entry and takes its serial, and the entry is
+  // timed from the first cycle the pull is presented.
   logic sr_re, sr_we;
   logic [PW-1:0] sr_raddr, sr_waddr;
   dword_t sr_wdata;
@@ -143,12 +148,12 @@ module hrm_tgt_tl_pull
   logic m_we, x_we, d_we, x_wgrant, d_wgrant, x_push;
   logic [PW-1:0] m_waddr, x_waddr, d_waddr;
   dword_t m_wdata, x_wdata, d_wdata;
-  logic tq_room, tq_push;
+  logic tq_room, tq_first_room, tq_redlv_room, tq_push;
   tser_t tq_serial;
 
   assign x_push   = x_we && (x_wdata.st == DS_AT_ULP);
-  assign x_wgrant = !sweep_q && !m_we && x_we && (!x_push || tq_room);
-  assign d_wgrant = !sweep_q && !m_we && !x_we && d_we && tq_room;
+  assign x_wgrant = !sweep_q && !m_we && x_we && (!x_push || (tq_room && tq_redlv_room));
+  assign d_wgrant = !sweep_q && !m_we && !x_we && d_we && tq_room && tq_first_room;
   assign sr_we    = sweep_q || m_we || x_wgrant || d_wgrant;
   assign tq_push  = (x_wgrant && x_push) || d_wgrant;
 
@@ -419,20 +424,25 @@ module hrm_tgt_tl_pull
   hrm_tgt_tl_tmo #(
       .POOL(POOL)
   ) u_tmo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg_i),
-      .now_i      (now),
-      .wr_valid_i (sr_we),
-      .wr_addr_i  (sr_waddr),
-      .wr_data_i  (sr_wdata),
-      .room_o     (tq_room),
-      .serial_o   (tq_serial),
-      .push_i     (tq_push),
-      .push_desc_i(sr_waddr),
-      .op_valid_o (tq_valid),
-      .op_ready_i (tq_ready),
-      .op_o       (tq_op)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .now_i       (now),
+      .wr_valid_i  (sr_we),
+      .wr_addr_i   (sr_waddr),
+      .wr_data_i   (sr_wdata),
+      .room_o      (tq_room),
+      .first_room_o(tq_first_room),
+      .redlv_room_o(tq_redlv_room),
+      .serial_o    (tq_serial),
+      .push_i      (tq_push),
+      .redlv_i     (x_wgrant && x_push),
+      .push_desc_i (sr_waddr),
+      .show_i      (show_i),
+      .show_redlv_i(show_redlv_i),
+      .op_valid_o  (tq_valid),
+      .op_ready_i  (tq_ready),
+      .op_o        (tq_op)
   );
 
   // ===========================================================================

@@ -112,7 +112,8 @@ module hrm_tgt_tl_redlv
   assign st_rd_desc_o = job_i.desc;
 
   // Not yet expected: wait the minimum. A pull that goes out again takes
-  // its target timer with the match-word write.
+  // its timeout entry with the match-word write, and the entry is timed
+  // from the first cycle the pull is presented.
   assign tmr_valid_o = (x_q == X_TMR);
   // The expiry is a delay, timed from when the command leaves the layer
   assign tmr_cmd_o = '{

@@ -309,6 +309,7 @@ module tb;
     bit cancel_seen, txn_seen, list_seen, st_seen, appended;
     bit accepted;  // answered TRSP_ACCEPT while at the ULP
     bit tmo_pushed;  // target timer started for the next delivery
+    bit shown;  // first beat of this delivery presented on req_*
     bit spilled;  // target timer moved to the wheel
     bit cancel_owed;  // answered with its timer on the wheel
     longint tmo_deadline;
@@ -1649,6 +1650,19 @@ module tb;
       tgt_handle_t h;
       h = '{rsvd: '0, kind: TREQ_PULL, index: pull_index_tb(d)};
       ord_answered(c, h);
+      // The ULP answers an ordered connection in delivery order, so an
+      // answer still owed to a pull its timer has taken is never given, and
+      // a refusal it would have made no longer holds back later requests
+      for (int i = ans_q.size() - 1; i >= 0; i--) begin
+        if (ans_q[i].r.handle == h) begin
+          if (ans_q[i].r.status == TRSP_RNR) begin
+            for (int k = refused[c].size() - 1; k >= 0; k--) begin
+              if (refused[c][k] == int'(pulls[d].meta.rsn)) refused[c].delete(k);
+            end
+          end
+          ans_q.delete(i);
+        end
+      end
     end
     k = list_pos(c, d);
     if (k < 0) return;
@@ -1671,6 +1685,7 @@ module tb;
     p.code         = 0;
     p.cancel_seen  = 0;
     p.tmo_pushed   = 0;
+    p.shown        = 0;
     p.spilled      = 0;
     p.cancel_owed  = 0;
     p.tmo_deadline = 0;
@@ -1699,23 +1714,37 @@ module tb;
     return n;
   endfunction
 
-  // Target timers kept in delivery order inside the layer. A delivery
-  // starts its timer with the match-word write that puts the pull at the
-  // ULP, and the queue head is decided by the match in the order of its
+  // Target timers kept in presentation order inside the layer. The
+  // match-word write that puts the pull at the ULP takes the timer, which
+  // runs from the first cycle the pull is presented on req_*, at each
+  // delivery. The queue head is decided by the match in the order of its
   // turn against the answers: at its deadline an error response, or when
   // the queue is full a move to the wheel with the same deadline.
   localparam longint TMO_LATE_NS = 4000;
+  bit req_mid = 0;
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      req_mid = 0;
+    end else begin
       if (dut.u_pull.tq_push) begin
         int d;
         d = int'(dut.u_pull.sr_waddr);
         if (pulls[d].tmo_pushed) fail($sformatf("target timer of %0d started twice", d));
         pulls[d].tmo_pushed   = 1;
         pulls[d].spilled      = 0;
+        // A re-delivery is presented after this write, while the first
+        // beat of a two-beat pull request may be presented before it
+        if (pulls[d].st == P_PARKED) pulls[d].shown = 0;
+      end
+      if (req_valid && !req_mid && req_meta.kind == TREQ_PULL &&
+          !pulls[int'(req_meta.handle.index[DESC_W-1:0])].shown) begin
+        int d;
+        d = int'(req_meta.handle.index[DESC_W-1:0]);
+        pulls[d].shown        = 1;
         pulls[d].tmo_deadline = (longint'(ts[31:0]) + longint'(cfg.tgt_timeout_ns)) & 64'hFFFFFFFF;
       end
+      if (req_valid && req_ready) req_mid = !req_last;
       if (dut.u_pull.tq_valid && dut.u_pull.tq_ready) begin
         int d;
         d = int'(dut.u_pull.tq_op.desc);
