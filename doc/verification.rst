@@ -1434,7 +1434,9 @@ Checker                   Bound into               Assertions
                                                    since. A new generation restarts the record. A
                                                    connection whose ULP accepts a later request
                                                    while an earlier one stands refused is not checked
-                                                   until its next generation.
+                                                   until its next generation. An answer to a request
+                                                   already answered, by the ULP or by its target
+                                                   timer, is stale and changes nothing.
 ``hrm_ack_props``         ``hrm_ack_gen``          A threshold request is followed by an ACK of its
                                                    connection within 64 cycles, and within 16 cycles
                                                    of being taken, not counting cycles in which the

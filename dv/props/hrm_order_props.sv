@@ -17,7 +17,11 @@ module hrm_order_props
     input tgt_req_meta_t req_meta_o,
     input logic          rsp_valid_i,
     input logic          rsp_ready_o,
-    input tgt_rsp_t      rsp_i
+    input tgt_rsp_t      rsp_i,
+
+    // Pull answered by its target timer
+    input logic        tmo_valid_i,
+    input tgt_handle_t tmo_handle_i
 );
 
   // Delivery record per connection, indexed by the full connection field
@@ -38,9 +42,12 @@ module hrm_order_props
   assign intake  = rx_valid_i && rx_ready_o && !in_rx_q;
   assign new_gen = intake && (!seen_q[rx_conn] || (gen_q[rx_conn] != rx_meta_i.gen));
 
-  // RSN and order flag of each handle out at the ULP
+  // RSN and order flag of each handle out at the ULP, and whether it is
+  // still unanswered. An answer to a handle answered before, by the ULP or
+  // by its target timer, is stale and changes nothing.
   seq_t handle_rsn[logic [31:0]];
   logic handle_ordered[logic [31:0]];
+  logic handle_open[logic [31:0]];
   logic ans_known, ans_ordered;
   seq_t ans_rsn;
 
@@ -101,10 +108,15 @@ module hrm_order_props
     end
   end
 
+  // The timer takes a pull in the match stage, after any answer taken in
+  // an earlier cycle, so in a shared cycle the timer answers first
   always @(posedge clk_i) begin
+    if (rsp_valid_i && rsp_ready_o) handle_open[32'(rsp_i.handle)] = 1'b0;
+    if (tmo_valid_i) handle_open[32'(tmo_handle_i)] = 1'b0;
     if (deliver) begin
       handle_rsn[32'(req_meta_o.handle)]     = rsn;
       handle_ordered[32'(req_meta_o.handle)] = req_meta_o.ordered;
+      handle_open[32'(req_meta_o.handle)]    = 1'b1;
     end
   end
 
@@ -112,7 +124,8 @@ module hrm_order_props
     ans_known   = 1'b0;
     ans_ordered = 1'b0;
     ans_rsn     = '0;
-    if (handle_rsn.exists(32'(rsp_i.handle))) begin
+    if (handle_open.exists(32'(rsp_i.handle)) && handle_open[32'(rsp_i.handle)] &&
+        !(tmo_valid_i && (tmo_handle_i == rsp_i.handle))) begin
       ans_known   = 1'b1;
       ans_ordered = handle_ordered[32'(rsp_i.handle)];
       ans_rsn     = handle_rsn[32'(rsp_i.handle)];

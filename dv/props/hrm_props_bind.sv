@@ -65,19 +65,21 @@ bind hrm_timer_mgr_free hrm_free_props #(
 // ===========================================================================
 
 bind hrm_tgt_tl hrm_order_props u_order_props (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .rx_valid_i (rx_valid_i),
-    .rx_ready_o (rx_ready_o),
-    .rx_last_i  (rx_last_i),
-    .rx_meta_i  (rx_meta_i),
-    .req_valid_o(req_valid_o),
-    .req_ready_i(req_ready_i),
-    .req_last_o (req_last_o),
-    .req_meta_o (req_meta_o),
-    .rsp_valid_i(rsp_valid_i),
-    .rsp_ready_o(rsp_ready_o),
-    .rsp_i      (rsp_i)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rx_valid_i  (rx_valid_i),
+    .rx_ready_o  (rx_ready_o),
+    .rx_last_i   (rx_last_i),
+    .rx_meta_i   (rx_meta_i),
+    .req_valid_o (req_valid_o),
+    .req_ready_i (req_ready_i),
+    .req_last_o  (req_last_o),
+    .req_meta_o  (req_meta_o),
+    .rsp_valid_i (rsp_valid_i),
+    .rsp_ready_o (rsp_ready_o),
+    .rsp_i       (rsp_i),
+    .tmo_valid_i (u_pull.u_match.m_qjob && u_pull.u_match.qjob_in.timer),
+    .tmo_handle_i({2'b00, TREQ_PULL, u_pull.u_match.qjob_in.tag, u_pull.u_match.qjob_in.desc})
 );
 
 // ===========================================================================
