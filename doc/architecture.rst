@@ -686,7 +686,8 @@ reaches the target reserve, and initiator pulls stop at the pull cap.
 The initiator layer checks each request against ``tx_ctx`` (open state,
 generation, length), answers a failed check at once with CPL_BAD_REQ, and
 otherwise allocates a descriptor, writes its static fields and appends it under
-the lock with the next RSN. It takes at least one request every two cycles.
+the lock with the next RSN. It takes at least one request every two cycles,
+and none while REG_CTRL.enable is 0.
 Up to eight LOCKs are in flight, because a LOCK waits in ``tx_ctx`` behind the
 scheduler's and the acknowledgment processor's requests of its bank. Sixteen
 free descriptors are prefetched, one for each request between acceptance and
@@ -741,7 +742,9 @@ The target layer delivers the target class buffer in order. A push is given a
 push slot (its handle) from TGT_SLOTS, which the parser has already reserved as
 an admission credit. The slot holds the connection, generation, PSN and echo
 fields of the push and returns to the pool with a TRSP_ACCEPT or TRSP_RNR
-answer. A pull is given a descriptor at admission. Pull events take the
+answer. The NACK_RNR of a push and the re-delivery timer of a refused pull take
+their delay from one function, max(1,000 x delay_us, REG_RNR_MIN) ns. A pull is
+given a descriptor at admission. Pull events take the
 separate paths listed below, and each path sustains one event every two cycles
 while the others run.
 
