@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_recovery;
+class hrm_tb_cases extends hrm_tb_defects;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -1267,6 +1267,17 @@ class hrm_tb_cases extends hrm_tb_recovery;
       "resend_wait":   t_resend_wait();
       "dup_push":      t_dup_push();
       "release_retx":  t_release_retx();
+      "rnr_push_floor":        t_rnr_push_floor();
+      "tgt_timer_redelivery":  t_tgt_timer_redelivery();
+      "order_stale_rnr":       t_order_stale_rnr();
+      "retry_limit_rx":        t_retry_limit_rx();
+      "oos_win_drop":          t_oos_win_drop();
+      "admit_refuse_stall":    t_admit_refuse_stall();
+      "enable_holds_requests": t_enable_holds_requests();
+      "reserve_stall":         t_reserve_stall();
+      "delay_sample_echo":     t_delay_sample_echo();
+      "teardown_busy_cpl":     t_teardown_busy_cpl();
+      "ordered_pullreq_ack":   t_ordered_pullreq_ack();
       default:         hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

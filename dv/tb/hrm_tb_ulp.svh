@@ -316,6 +316,9 @@ class hrm_tb_tgt_ulp;
   longint unsigned   hold_from;
   longint unsigned   hold_until;
 
+  // delays in microseconds of the next answers, each of them an RNR
+  int unsigned       rnr_next[$];
+
   localparam longint unsigned BUF_BASE = 64'h0000_2000_0000_0000;
 
   function new(virtual hrm_tb_if vif, int unsigned end_id, hrm_tb_model model,
@@ -441,6 +444,11 @@ class hrm_tb_tgt_ulp;
     rsp.handle   = it.meta.handle;
     rsp.conn     = it.meta.conn;
     rsp.delay_us = 16'(rnr_us);
+    if (rnr_next.size() > 0) begin
+      rsp.status   = hrm_pkg::TRSP_RNR;
+      rsp.delay_us = 16'(rnr_next.pop_front());
+      return 1'b1;
+    end
     if (!t.is_pull && int'(it.meta.conn) == rnr_only_conn && vif.cycle < rnr_until) begin
       rsp.status = hrm_pkg::TRSP_RNR;
       return 1'b1;
