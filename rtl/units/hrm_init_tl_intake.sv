@@ -147,7 +147,6 @@ module hrm_init_tl_intake
   assign push_pre_bad = pre_bad(push_i.conn, push_i.len);
   assign pull_pre_bad = pre_bad(pull_i.conn, pull_i.len);
 
-
   // A request is taken only with a descriptor set aside for it (desc_room)
   logic desc_room;
 
