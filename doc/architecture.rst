@@ -599,7 +599,7 @@ out at reduced sizes.
 | Parked-pull links,    | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
 | per descriptor        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Target timeout queue  | 4,096 x 58        | 237,568         | 1,024 x 56        | 57,344         |
+| Target timeout queue  | 4,096 x 71        | 290,816         | 1,024 x 69        | 70,656         |
 | and live table        |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Formatter read-error  | 4,096 x 26        | 106,496         | 1,024 x 20        | 20,480         |
@@ -613,7 +613,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 53.8 Mbit |                   | about 3.9 Mbit |
+| Total                 |                   | about 53.9 Mbit |                   | about 4.0 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -686,7 +686,8 @@ reaches the target reserve, and initiator pulls stop at the pull cap.
 The initiator layer checks each request against ``tx_ctx`` (open state,
 generation, length), answers a failed check at once with CPL_BAD_REQ, and
 otherwise allocates a descriptor, writes its static fields and appends it under
-the lock with the next RSN. It takes at least one request every two cycles.
+the lock with the next RSN. It takes at least one request every two cycles,
+and none while REG_CTRL.enable is 0.
 Up to eight LOCKs are in flight, because a LOCK waits in ``tx_ctx`` behind the
 scheduler's and the acknowledgment processor's requests of its bank. Sixteen
 free descriptors are prefetched, one for each request between acceptance and
@@ -728,8 +729,11 @@ packets still wait for the ULP, so the status of a pull is fixed that much ahead
 of its first beat. A pull record carries length 0 unless its status is CPL_OK.
 On TEARDOWN the layer walks the connection's open transactions in the
 completion-order RAM and completes each one not yet completed with CPL_CLOSED,
-in RSN order. The walk waits for the ULP to take the records, and the command
-stays busy until it ends.
+in RSN order. Other inputs resume when the walk ends. The walk's records are
+then the newest in the four-entry output queue, so the layer counts the entries
+queued at that point and signals the end of the teardown once the ULP has taken
+that many. Records of an ordered connection held behind a pull whose payload is
+still passing leave at that pull's finish and are not counted.
 
 6.2 Target layer
 ----------------
@@ -738,7 +742,9 @@ The target layer delivers the target class buffer in order. A push is given a
 push slot (its handle) from TGT_SLOTS, which the parser has already reserved as
 an admission credit. The slot holds the connection, generation, PSN and echo
 fields of the push and returns to the pool with a TRSP_ACCEPT or TRSP_RNR
-answer. A pull is given a descriptor at admission. Pull events take the
+answer. The NACK_RNR of a push and the re-delivery timer of a refused pull take
+their delay from one function, max(1,000 x delay_us, REG_RNR_MIN) ns. A pull is
+given a descriptor at admission. Pull events take the
 separate paths listed below, and each path sustains one event every two cycles
 while the others run.
 
@@ -746,7 +752,7 @@ while the others run.
 Path              Events                            Work
 ================  ================================  ===========================================
 Delivery          Pull at the head of the class     Static fields and the descriptor's match
-                  buffer                            word, which starts the target timer, in one
+                  buffer                            word, which reserves the target timer, in one
                                                     cycle when the ports allow.
 Match             ULP answer, head of the timeout   Read-modify-write of the match word in two
                   queue, timer-wheel expiry, new    stages, one event a cycle. A refusal arms
@@ -769,27 +775,34 @@ dropped, and if it is TRSP_ACCEPT its release is presented at once. An expiry
 that comes second is ignored. An answer must also name the pull that the
 descriptor holds now.
 
-Every delivery has the same timeout, so target timers expire in delivery order
-and are kept in a queue of POOL entries (descriptor and deadline) instead of the
-timer wheel, which could not take an arm and a cancel for every pull at the
-header rate. The match-word write that puts a pull at the ULP pushes its entry
-and stores the entry's serial, a count of pushes that is unique among the
-entries the queue holds. A live table of POOL entries mirrors every match-word
-write with the serial of a pull at the ULP, so the queue checks its head without
-the match path. A head whose pull has been answered is dropped at once, one a
-cycle. A head whose pull is still at the ULP goes to the match at its deadline
-and becomes an error PULL_DATA if the match finds the same serial. When the
-queue is full, a live head moves to the timer wheel instead, due or not: the
-match marks the pull spilled and arms TMR_TGT for the same deadline, and an
-answer to a spilled pull cancels that timer. A move needs no room in the
-re-delivery engine's job queue, so a re-delivery that waits for room in the full
-queue never blocks it. A refusal arms the re-delivery timer on the same wheel
-object, which replaces a spilled timer. A new value of REG_TGT_TIMEOUT applies
-to deliveries after the write, and after a write that shortens it a timer can
-fire late by up to the difference, while pulls delivered before the write wait
-at the head. The deadline of an entry is computed in the cycle of its push and
-written to the queue a cycle later, and the head is compared with the time of
-the cycle before, so a target timeout can come one cycle after its deadline.
+Every delivery has the same timeout, so target timers expire in the order they
+start and are kept in a queue of POOL entries (descriptor, serial and deadline)
+instead of the timer wheel, which could not take an arm and a cancel for every
+pull at the header rate. The match-word write that puts a pull at the ULP
+reserves its entry and stores the entry's serial, a count of reservations that
+is unique among the entries the queue holds or has reserved. The layer's output
+queue marks the first beat of each pull, and the entry is pushed in the first
+cycle that beat is presented on ``tgt_req_*``. A re-delivered pull can pass
+first deliveries reserved before it, so the reservations of first deliveries and
+of re-deliveries wait apart (four and eight entries), each kind in the order it
+is presented. The first beat of a two-beat pull request can be presented before
+its delivery writes the match word, and its start time is then kept until the
+reservation comes. A live table of POOL entries mirrors every match-word write
+with the serial of a pull at the ULP, so the queue checks its head without the
+match path. A head whose pull has been answered is dropped at once, one a cycle.
+A head whose pull is still at the ULP goes to the match at its deadline and
+becomes an error PULL_DATA if the match finds the same serial. When the queue is
+full, a live head moves to the timer wheel instead, due or not: the match marks
+the pull spilled and arms TMR_TGT for the same deadline, and an answer to a
+spilled pull cancels that timer. A move needs no room in the re-delivery
+engine's job queue, so a re-delivery that waits for room in the full queue never
+blocks it. A refusal arms the re-delivery timer on the same wheel object, which
+replaces a spilled timer. A new value of REG_TGT_TIMEOUT applies to deliveries
+after the write, and after a write that shortens it a timer can fire late by up
+to the difference, while pulls delivered before the write wait at the head. The
+deadline of an entry is computed in the cycle of its presentation and written to
+the queue a cycle after its push, and the head is compared with the time of the
+cycle before, so a target timeout can come one cycle after its deadline.
 
 A push answered TRSP_CIE keeps its slot as its CIE record, and the parser's
 push-slot credit stays taken with it. The records (connection, generation, PSN
@@ -1304,7 +1317,8 @@ drops the list reference and, for a retry limit, completes a push or pull with
 CPL_RETRY_EXC. After a teardown the initiator layer emits the CPL_CLOSED
 records itself, in RSN order. The walk of a teardown signals the initiator
 layer once its last reference drop has been taken, and the register command
-stays busy until then.
+stays busy until the initiator layer has then ended its own walk and the ULP
+has taken the records of it (section 6.1).
 
 The walk shares the static and link read ports of the serial engine. A read of
 the sequencer always goes first, and a walk read that has been presented keeps
