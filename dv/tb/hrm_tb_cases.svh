@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_recovery;
+class hrm_tb_cases extends hrm_tb_rules;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -1267,6 +1267,11 @@ class hrm_tb_cases extends hrm_tb_recovery;
       "resend_wait":   t_resend_wait();
       "dup_push":      t_dup_push();
       "release_retx":  t_release_retx();
+      "fill":          t_fill();
+      "unsync_fill":   t_unsync_fill();
+      "ack_other_gen": t_ack_other_gen();
+      "refusal_resend_lost": t_refusal_resend_lost();
+      "wrr_shares":    t_wrr_shares();
       default:         hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

@@ -21,6 +21,7 @@ package hrm_tb_pkg;
   `include "hrm_tb_env.svh"
   `include "hrm_tb_perf.svh"
   `include "hrm_tb_recovery.svh"
+  `include "hrm_tb_rules.svh"
   `include "hrm_tb_cases.svh"
 
 endpackage
