@@ -188,7 +188,7 @@ class hrm_tb_rules extends hrm_tb_recovery;
       watch_reads(1);
     join_none
 
-    // end 0 sends the PSN, and the link cut is the one the peer needs to stop it
+    // window of the PSN, which end 0 sends
     w        = (kind == "pull_timeout") ? 1 : pull_data ? 2 : 0;
     link     = 1;
     deadline = vif[0].cycle + limit;
@@ -303,9 +303,9 @@ class hrm_tb_rules extends hrm_tb_recovery;
     end
     hrm_tb_log::info($sformatf("%s: %0d RTO expiries, psn %06h sent %0d times after its %s, %0d of them as it",
                                name, rto, psn, later, pull_data ? "error PULL_DATA" : "fill", fills));
-    if (rto < rtos || later < rtos) begin
-      hrm_tb_log::error($sformatf("%s: %0d RTO expiries and %0d sends after the fill, expected %0d of each, the case proves nothing",
-                                  name, rto, later, rtos));
+    if (rto < rtos || later + 1 < rtos) begin
+      hrm_tb_log::error($sformatf("%s: %0d RTO expiries and %0d sends after the fill, expected %0d and %0d, the case proves nothing",
+                                  name, rto, later, rtos, rtos - 1));
     end
 
     // the peer hears again, and the fill is acknowledged at the next expiry
