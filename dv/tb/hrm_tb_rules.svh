@@ -329,6 +329,8 @@ class hrm_tb_rules extends hrm_tb_recovery;
   // values becomes a fill, and the rest are sent again. On an unordered
   // connection r1 is acknowledged by being received. On an ordered one it is
   // not, because p0 and p1, ahead of it in RSN order, are not acknowledged.
+  // An ordered receiver admits p2 only after p1, so there the EACK also
+  // reports p1 received.
   task t_unsync_fill();
     bit              ordered = hrm_tb_knob::get("ORDERED", 0);
     longint unsigned watch   = hrm_tb_knob::get64("WATCH_CYCLES", 3000);
@@ -379,7 +381,7 @@ class hrm_tb_rules extends hrm_tb_recovery;
     put(pk, 16, 8, push[2].t1());
     put(pk, 25, 3, push[2].psn());
     pk.b[47] = 8'h02;
-    pk.b[63] = 8'h06;
+    pk.b[63] = ordered ? 8'h07 : 8'h06;
     pk.b[71] = 8'h01;
     net[0].inject.push_back(pk);
     // an ordered connection presents p2's record only after those of p0 and p1
