@@ -452,8 +452,9 @@ class hrm_tb_rules extends hrm_tb_recovery;
   // ===========================================================================
 
   // End 1 has three pushes outstanding on an open connection. The peer sends
-  // a NACK_CIE naming the first, a BACK whose base passes all three and a
-  // NACK_UNSYNC, each with another generation. All three are dropped,
+  // a NACK_CIE naming the first, an EACK marking the other two
+  // data-acknowledged, a BACK whose base passes all three and a NACK_UNSYNC,
+  // each with another generation. All four are dropped,
   // counted in ST_STALE_DROP and reported by EVT_STALE_GEN (interface
   // sections 6.1, 7.9, 7.10 and 9.12): no completion and no packet follows.
   // The same BACK with the connection's own generation then completes the
@@ -493,13 +494,21 @@ class hrm_tb_rules extends hrm_tb_recovery;
     regs[1].read_stat(hrm_pkg::ST_RX_PKTS, rx0);
     ini[1].cpl_hold = 1'b1;
     net[0].inject.push_back(nack(p, gen, push[0], 2, 8'h5C));
+    begin
+      hrm_tb_pkt eack = back(p, gen, push[0].psn(), p.tx_req_psn[1], p.tx_pdata_psn[1], push[2]);
+      eack.b[4] = 8'h06;
+      for (int unsigned b = 32; b < 96; b++) eack.b.push_back(0);
+      eack.b[47] = 8'h03;
+      eack.b[63] = 8'h03;
+      net[0].inject.push_back(eack);
+    end
     net[0].inject.push_back(back(p, gen, seq_add(push[2].psn(), 1), p.tx_req_psn[1], p.tx_pdata_psn[1],
                                  push[2]));
     net[0].inject.push_back(nack(p, gen, push[0], 5));
     while (net[0].inject.size() > 0) @(posedge vif[1].clk);
     repeat (watch) @(posedge vif[1].clk);
 
-    // nothing completed, nothing sent, three drops counted and reported
+    // nothing completed, nothing sent, four drops counted and reported
     shown = 0;
     foreach (txn[k]) begin
       if (txn[k].cpl_presented) begin
@@ -519,11 +528,11 @@ class hrm_tb_rules extends hrm_tb_recovery;
     end
     regs[1].read_stat(hrm_pkg::ST_STALE_DROP, stale);
     regs[1].read_stat(hrm_pkg::ST_RX_PKTS, rx);
-    if (rx - rx0 != 3) begin
-      hrm_tb_log::error($sformatf("%s: ST_RX_PKTS rose by %0d for 3 packets, the case proves nothing", conn, rx - rx0));
+    if (rx - rx0 != 4) begin
+      hrm_tb_log::error($sformatf("%s: ST_RX_PKTS rose by %0d for 4 packets, the case proves nothing", conn, rx - rx0));
     end
-    if (stale - stale0 != 3) begin
-      hrm_tb_log::error($sformatf("%s: ST_STALE_DROP rose by %0d for 3 packets of generation %0d", conn,
+    if (stale - stale0 != 4) begin
+      hrm_tb_log::error($sformatf("%s: ST_STALE_DROP rose by %0d for 4 packets of generation %0d", conn,
                                   stale - stale0, gen));
     end
     drain_events(1, events);
@@ -536,8 +545,8 @@ class hrm_tb_rules extends hrm_tb_recovery;
         hrm_tb_log::error($sformatf("%s: unexpected event %h", conn, events[k]));
       end
     end
-    if (stale_gen != 3) begin
-      hrm_tb_log::error($sformatf("%s: %0d EVT_STALE_GEN events for 3 packets of generation %0d", conn,
+    if (stale_gen != 4) begin
+      hrm_tb_log::error($sformatf("%s: %0d EVT_STALE_GEN events for 4 packets of generation %0d", conn,
                                   stale_gen, gen));
     end
     hrm_tb_log::info($sformatf("%s: generation %0d: %0d completions, %0d packets sent, ST_STALE_DROP +%0d, %0d EVT_STALE_GEN",
