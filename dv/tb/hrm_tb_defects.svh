@@ -2,7 +2,7 @@
 // hrm_tb_defects.svh : directed cases of single protocol rules
 // =============================================================================
 
-class hrm_tb_defects extends hrm_tb_recovery;
+class hrm_tb_defects extends hrm_tb_rules;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
