@@ -640,10 +640,10 @@ class hrm_tb_wire_mon;
   endfunction
 
   // Resends of the push-data and request windows of an ordered connection
-  // after a NACK that starts walks. Only a segment whose first resend is a
-  // window's base is judged, so one that begins in the middle of a walk is
-  // dropped. A second resend of a base starts a new walk, judged afresh. A
-  // second copy of a PSN within one walk, a resend below the base (handed
+  // after a NACK that starts walks. Only a segment whose first walk resend
+  // is a window's base is judged, so one that begins in the middle of a walk
+  // is dropped. A second resend of a base starts a new walk, judged afresh.
+  // A second copy of a PSN within one walk, a resend below the base (handed
   // to the transmit path before an ACK) and the newest packet of a window
   // (a probe) are not judged. A
   // segment with no resend RSN_SEG_WAIT cycles after its NACK is dropped,
@@ -653,13 +653,14 @@ class hrm_tb_wire_mon;
     longint unsigned pk_key = key(s, p, w, pk.psn());
     int              other = 1 - w;
     refusal_t        r = refusal[s][p.id][w];
+    bit              aside;
     if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) return;
-    // The kept packet of a refused window and the packets after it are not
-    // part of a walk (interface section 6.4): they leave after the delay
-    if (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept)) return;
-    // A filling RESYNC can leave from the retransmission queue ahead of the
-    // walk, so it neither is judged nor raises the window's mark
-    if (pk.ptype() == 8'h04) return;
+
+    // The kept packet of a refused window leaves after its delay and a
+    // filling RESYNC from the retransmission queue. Both are judged and
+    // raise their window's mark, but neither starts nor restarts a walk, and
+    // before the walk starts neither shortens its wait.
+    aside = (pk.ptype() == 8'h04) || (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept));
     if ((rsn_seg_last_at[k] != 0 && pk.t_first > rsn_seg_last_at[k] + walk_gap) ||
         (rsn_seg_last_at[k] == 0 && pk.t_first > rsn_seg_at[k] + RSN_SEG_WAIT)) begin
       rsn_seg_close(k);
@@ -670,19 +671,19 @@ class hrm_tb_wire_mon;
       rsn_seg_last_at[k] = pk.t_first;
       return;
     end
-    if (!rsn_seg_started[k]) begin
+    if (!aside && !rsn_seg_started[k]) begin
       if (pk.psn() != una[s][p.id][w]) begin
         rsn_seg_close(k);
         return;
       end
       rsn_seg_started[k] = 1'b1;
-    end else if (pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
+    end else if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
       rsn_seg_clear(k);
       rsn_seg_high[k] = '{-1, -1};
     end
     if (rsn_seg_seen.exists(pk_key)) return;
     rsn_seg_seen[pk_key] = 1'b1;
-    rsn_seg_last_at[k]   = pk.t_first;
+    if (!aside || rsn_seg_started[k]) rsn_seg_last_at[k] = pk.t_first;
     rsn_seg_resends++;
     if (rsn_seg_high[k][other] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][other])) begin
       hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the %s window in one walk, not in RSN order",
