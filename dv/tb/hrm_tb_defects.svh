@@ -393,9 +393,11 @@ class hrm_tb_defects extends hrm_tb_recovery;
   // ===========================================================================
 
   // The testbench plays A and writes PKTS packets back to back onto B's
-  // receive port, PUSH_DATA (a third of them up to MTU - 64 bytes, the rest
-  // under 64) or PULL_REQ, while B's tgt_req_ready and ini_pdata_ready stay
-  // low, so admission refuses. No ACK or NACK reaches B, so rx_tready may
+  // receive port, a PUSH_DATA followed by seven PULL_REQs in turn (a third
+  // of the pushes up to MTU - 64 bytes, the rest under 64), while B's
+  // tgt_req_ready and ini_pdata_ready stay low, so admission refuses. A run
+  // of PULL_REQs arrives at the header rate itself, so any further wait of
+  // the parser shows on rx_tready. No ACK or NACK reaches B, so rx_tready may
   // fall only to keep first beats two cycles apart (interface section 11).
   task t_admit_refuse_stall();
     int unsigned     npkt = hrm_tb_knob::get("PKTS", 300);
@@ -422,9 +424,9 @@ class hrm_tb_defects extends hrm_tb_recovery;
 
     regs[1].read_stat(hrm_pkg::ST_ADMIT_REFUSE, refuse0);
     for (int unsigned k = 0; k < npkt; k++) begin
-      bit pull = chance(50);
+      bit pull = (k % 8 != 0);
       int unsigned len = 256;
-      if (!pull) len = (pushes % 3 == 0) ? rnd(64, hrm_tb_base_pkg::MAX_PAYLOAD) : rnd(0, 63);
+      if (!pull) len = (pushes % 3 == 0) ? hrm_tb_base_pkg::MAX_PAYLOAD - (k * 97) % 1024 : (k * 7) % 64;
       net[0].inject.push_back(request_pkt(p, 0, pull,
                                           pull ? seq_add(p.tx_req_psn[0], pulls % p.req_win) :
                                                  seq_add(p.tx_data_psn[0], pushes % p.data_win),
