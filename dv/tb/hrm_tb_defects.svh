@@ -16,7 +16,8 @@ class hrm_tb_defects extends hrm_tb_recovery;
   task automatic accepted_txn(int unsigned e, int unsigned n, output hrm_tb_txn t);
     t = null;
     forever begin
-      int unsigned seen = 0;
+      int unsigned seen;
+      seen = 0;
       foreach (model.all[k]) begin
         if (model.all[k].ini_end != e || model.all[k].no_cpl) continue;
         if (seen == n && t == null) t = model.all[k];
