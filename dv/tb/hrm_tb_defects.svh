@@ -580,18 +580,19 @@ class hrm_tb_defects extends hrm_tb_recovery;
   // push-data base by one and echoing the newest push sent with its send
   // time and HOLD_NS. The first arrives FABRIC_NS + HOLD_NS after that send
   // time. Nothing was sent again, so it yields a delay sample (interface
-  // section 6.3), and its fabric delay above REG_RUE_FABRIC decreases the
-  // fabric window below the packets still outstanding (section 6.5). A must
-  // then send no new push until the next ACK.
+  // section 6.3), and its fabric delay above REG_RUE_FABRIC halves the
+  // fabric window (section 6.5), leaving cwnd below the packets outstanding.
+  // The new cwnd may reach the scheduler up to 100 cycles after the ACK, so
+  // one push may still leave in that time (UPDATE_CYCLES, with the transmit
+  // latency). Later, and after every further ACK, no new push may leave.
   task t_delay_sample_echo();
     int unsigned     acks      = hrm_tb_knob::get("ACKS", 4);
     longint unsigned gap       = ns_to_cycles(hrm_tb_knob::get("ACK_GAP_NS", 16000));
     longint unsigned fabric_ns = hrm_tb_knob::get("FABRIC_NS", 5900);
     longint unsigned hold_ns   = hrm_tb_knob::get("HOLD_NS", 100);
+    longint unsigned update    = hrm_tb_knob::get64("UPDATE_CYCLES", 200);
     int unsigned     win;
     int unsigned     base;
-    int unsigned     sent_at[$];
-    int unsigned     outstanding[$];
     hrm_tb_pair      p;
     bring_up();
     make_pairs(1);
@@ -604,10 +605,10 @@ class hrm_tb_defects extends hrm_tb_recovery;
     net[0].keep      = 1'b1;
 
     for (int unsigned k = 0; k < win + 2 * acks; k++) ini[0].plan_one(p, 1'b0, 256);
-    while (new_pushes(0) < win) @(posedge vif[0].clk);
+    while (new_pushes(0, 0) < win) @(posedge vif[0].clk);
     repeat (1000) @(posedge vif[0].clk);
-    if (new_pushes(0) != win) begin
-      hrm_tb_log::error($sformatf("A sent %0d pushes on a window of %0d before any ACK", new_pushes(0), win));
+    if (new_pushes(0, 0) != win) begin
+      hrm_tb_log::error($sformatf("A sent %0d pushes on a window of %0d before any ACK", new_pushes(0, 0), win));
     end
 
     // the testbench plays B's ULP, which accepts every push
@@ -621,8 +622,8 @@ class hrm_tb_defects extends hrm_tb_recovery;
     for (int unsigned a = 0; a < acks; a++) begin
       hrm_tb_pkt       newest = newest_push();
       hrm_tb_pkt       pk     = blank(1, 32);
-      longint unsigned t_ack;
-      int unsigned     pushed;
+      longint unsigned t_ack, settle;
+      int unsigned     early, late;
       if (a == 0) begin
         while (vif[0].ts + 1 < newest.t1() + fabric_ns + hold_ns) @(posedge vif[0].clk);
       end
@@ -637,24 +638,29 @@ class hrm_tb_defects extends hrm_tb_recovery;
       net[1].inject.push_back(pk);
       while (net[1].inject.size() > 0 || net[1].out != null) @(posedge vif[0].clk);
       t_ack  = vif[0].cycle;
-      pushed = new_pushes(0);
+      settle = (a == 0) ? t_ack + update : t_ack;
       repeat (gap) @(posedge vif[0].clk);
-      sent_at.push_back(new_pushes(0) - pushed);
-      outstanding.push_back(new_pushes(0) - (a + 1));
+      early = new_pushes(0, t_ack) - new_pushes(0, settle);
+      late  = new_pushes(0, settle);
       hrm_tb_log::info($sformatf("ACK %0d at cycle %0d: data_cum %06h, echoes psn %06h sent %0d ns before its arrival with hold %0d ns; %0d new pushes after it, %0d outstanding",
                                  a, t_ack, seq_add(base, a + 1), newest.psn(), pk.rx_ts_lo - newest.t1(),
-                                 hold_ns, sent_at[a], outstanding[a]));
-    end
-    if (sent_at[0] != 0) begin
-      hrm_tb_log::error($sformatf("A sent %0d new pushes after the first ACK, whose delay sample exceeds REG_RUE_FABRIC, with %0d of %0d still outstanding; the decrease leaves cwnd below that",
-                                  sent_at[0], win - 1, win));
+                                 hold_ns, early + late, new_pushes(0, 0) - (a + 1)));
+      if (late > 0 || early > 1) begin
+        hrm_tb_log::error($sformatf("A sent %0d new pushes after ACK %0d at cycle %0d, %0d of them more than %0d cycles after it, with %0d outstanding; the delay sample of the first ACK, above REG_RUE_FABRIC, halves the fabric window to %0d packets",
+                                    early + late, a, t_ack, late, settle - t_ack,
+                                    new_pushes(0, 0) - (a + 1) - (early + late), win / 2));
+      end
     end
   endtask
 
-  // First transmissions of pushes that end e has sent, from its kept packets
-  function int unsigned new_pushes(int unsigned e);
+  // First transmissions of pushes that end e has sent after a cycle, from
+  // its kept packets
+  function int unsigned new_pushes(int unsigned e, longint unsigned after);
     int unsigned n = 0;
-    foreach (net[e].kept[k]) if (net[e].kept[k].ptype() == 8'h01 && !net[e].kept[k].f_retx()) n++;
+    foreach (net[e].kept[k]) begin
+      hrm_tb_pkt pk = net[e].kept[k];
+      if (pk.ptype() == 8'h01 && !pk.f_retx() && pk.t_first > after) n++;
+    end
     return n;
   endfunction
 
