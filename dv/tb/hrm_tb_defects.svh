@@ -28,7 +28,7 @@ class hrm_tb_defects extends hrm_tb_recovery;
     end
   endtask
 
-  // Reserved fields stay zero, and the send time is that of the injection
+  // PUSH_DATA or PULL_REQ from end src, stamped with its send time now
   function hrm_tb_pkt request_pkt(hrm_tb_pair p, int unsigned src, bit pull, int unsigned psn,
                                   int unsigned rsn, int unsigned handle, int unsigned len);
     hrm_tb_pkt pk = blank(src, 64 + (pull ? 0 : len));
@@ -55,7 +55,7 @@ class hrm_tb_defects extends hrm_tb_recovery;
   // RNR floor on the push path
   // ===========================================================================
 
-  // B's ULP answers one push TRSP_RNR with each delay of RNR_DELAYS in turn,
+  // B's ULP answers one push TRSP_RNR with delay_us 0, 1 and 2 in turn,
   // then accepts it. Every NACK_RNR carries the larger of 1,000 x delay_us
   // and REG_RNR_MIN (interface section 9.1).
   task t_rnr_push_floor();
