@@ -16,7 +16,8 @@ class hrm_tb_defects extends hrm_tb_rules;
   task automatic accepted_txn(int unsigned e, int unsigned n, output hrm_tb_txn t);
     t = null;
     forever begin
-      int unsigned seen = 0;
+      int unsigned seen;
+      seen = 0;
       foreach (model.all[k]) begin
         if (model.all[k].ini_end != e || model.all[k].no_cpl) continue;
         if (seen == n && t == null) t = model.all[k];
@@ -27,7 +28,7 @@ class hrm_tb_defects extends hrm_tb_rules;
     end
   endtask
 
-  // Reserved fields stay zero, and the send time is that of the injection
+  // PUSH_DATA or PULL_REQ from end src, stamped with its send time now
   function hrm_tb_pkt request_pkt(hrm_tb_pair p, int unsigned src, bit pull, int unsigned psn,
                                   int unsigned rsn, int unsigned handle, int unsigned len);
     hrm_tb_pkt pk = blank(src, 64 + (pull ? 0 : len));
@@ -54,7 +55,7 @@ class hrm_tb_defects extends hrm_tb_rules;
   // RNR floor on the push path
   // ===========================================================================
 
-  // B's ULP answers one push TRSP_RNR with each delay of RNR_DELAYS in turn,
+  // B's ULP answers one push TRSP_RNR with delay_us 0, 1 and 2 in turn,
   // then accepts it. Every NACK_RNR carries the larger of 1,000 x delay_us
   // and REG_RNR_MIN (interface section 9.1).
   task t_rnr_push_floor();
@@ -393,9 +394,11 @@ class hrm_tb_defects extends hrm_tb_rules;
   // ===========================================================================
 
   // The testbench plays A and writes PKTS packets back to back onto B's
-  // receive port, PUSH_DATA (a third of them up to MTU - 64 bytes, the rest
-  // under 64) or PULL_REQ, while B's tgt_req_ready and ini_pdata_ready stay
-  // low, so admission refuses. No ACK or NACK reaches B, so rx_tready may
+  // receive port, a PUSH_DATA followed by seven PULL_REQs in turn (a third
+  // of the pushes up to MTU - 64 bytes, the rest under 64), while B's
+  // tgt_req_ready and ini_pdata_ready stay low, so admission refuses. A run
+  // of PULL_REQs arrives at the header rate itself, so any further wait of
+  // the parser shows on rx_tready. No ACK or NACK reaches B, so rx_tready may
   // fall only to keep first beats two cycles apart (interface section 11).
   task t_admit_refuse_stall();
     int unsigned     npkt = hrm_tb_knob::get("PKTS", 300);
@@ -422,9 +425,9 @@ class hrm_tb_defects extends hrm_tb_rules;
 
     regs[1].read_stat(hrm_pkg::ST_ADMIT_REFUSE, refuse0);
     for (int unsigned k = 0; k < npkt; k++) begin
-      bit pull = chance(50);
+      bit pull = (k % 8 != 0);
       int unsigned len = 256;
-      if (!pull) len = (pushes % 3 == 0) ? rnd(64, hrm_tb_base_pkg::MAX_PAYLOAD) : rnd(0, 63);
+      if (!pull) len = (pushes % 3 == 0) ? hrm_tb_base_pkg::MAX_PAYLOAD - (k * 97) % 1024 : (k * 7) % 64;
       net[0].inject.push_back(request_pkt(p, 0, pull,
                                           pull ? seq_add(p.tx_req_psn[0], pulls % p.req_win) :
                                                  seq_add(p.tx_data_psn[0], pushes % p.data_win),
@@ -577,18 +580,19 @@ class hrm_tb_defects extends hrm_tb_rules;
   // push-data base by one and echoing the newest push sent with its send
   // time and HOLD_NS. The first arrives FABRIC_NS + HOLD_NS after that send
   // time. Nothing was sent again, so it yields a delay sample (interface
-  // section 6.3), and its fabric delay above REG_RUE_FABRIC decreases the
-  // fabric window below the packets still outstanding (section 6.5). A must
-  // then send no new push until the next ACK.
+  // section 6.3), and its fabric delay above REG_RUE_FABRIC halves the
+  // fabric window (section 6.5), leaving cwnd below the packets outstanding.
+  // The new cwnd may reach the scheduler up to 100 cycles after the ACK, so
+  // one push may still leave in that time (UPDATE_CYCLES, with the transmit
+  // latency). Later, and after every further ACK, no new push may leave.
   task t_delay_sample_echo();
     int unsigned     acks      = hrm_tb_knob::get("ACKS", 4);
     longint unsigned gap       = ns_to_cycles(hrm_tb_knob::get("ACK_GAP_NS", 16000));
     longint unsigned fabric_ns = hrm_tb_knob::get("FABRIC_NS", 5900);
     longint unsigned hold_ns   = hrm_tb_knob::get("HOLD_NS", 100);
+    longint unsigned update    = hrm_tb_knob::get64("UPDATE_CYCLES", 200);
     int unsigned     win;
     int unsigned     base;
-    int unsigned     sent_at[$];
-    int unsigned     outstanding[$];
     hrm_tb_pair      p;
     bring_up();
     make_pairs(1);
@@ -601,10 +605,10 @@ class hrm_tb_defects extends hrm_tb_rules;
     net[0].keep      = 1'b1;
 
     for (int unsigned k = 0; k < win + 2 * acks; k++) ini[0].plan_one(p, 1'b0, 256);
-    while (new_pushes(0) < win) @(posedge vif[0].clk);
+    while (new_pushes(0, 0) < win) @(posedge vif[0].clk);
     repeat (1000) @(posedge vif[0].clk);
-    if (new_pushes(0) != win) begin
-      hrm_tb_log::error($sformatf("A sent %0d pushes on a window of %0d before any ACK", new_pushes(0), win));
+    if (new_pushes(0, 0) != win) begin
+      hrm_tb_log::error($sformatf("A sent %0d pushes on a window of %0d before any ACK", new_pushes(0, 0), win));
     end
 
     // the testbench plays B's ULP, which accepts every push
@@ -618,8 +622,8 @@ class hrm_tb_defects extends hrm_tb_rules;
     for (int unsigned a = 0; a < acks; a++) begin
       hrm_tb_pkt       newest = newest_push();
       hrm_tb_pkt       pk     = blank(1, 32);
-      longint unsigned t_ack;
-      int unsigned     pushed;
+      longint unsigned t_ack, settle;
+      int unsigned     early, late;
       if (a == 0) begin
         while (vif[0].ts + 1 < newest.t1() + fabric_ns + hold_ns) @(posedge vif[0].clk);
       end
@@ -634,24 +638,29 @@ class hrm_tb_defects extends hrm_tb_rules;
       net[1].inject.push_back(pk);
       while (net[1].inject.size() > 0 || net[1].out != null) @(posedge vif[0].clk);
       t_ack  = vif[0].cycle;
-      pushed = new_pushes(0);
+      settle = (a == 0) ? t_ack + update : t_ack;
       repeat (gap) @(posedge vif[0].clk);
-      sent_at.push_back(new_pushes(0) - pushed);
-      outstanding.push_back(new_pushes(0) - (a + 1));
+      early = new_pushes(0, t_ack) - new_pushes(0, settle);
+      late  = new_pushes(0, settle);
       hrm_tb_log::info($sformatf("ACK %0d at cycle %0d: data_cum %06h, echoes psn %06h sent %0d ns before its arrival with hold %0d ns; %0d new pushes after it, %0d outstanding",
                                  a, t_ack, seq_add(base, a + 1), newest.psn(), pk.rx_ts_lo - newest.t1(),
-                                 hold_ns, sent_at[a], outstanding[a]));
-    end
-    if (sent_at[0] != 0) begin
-      hrm_tb_log::error($sformatf("A sent %0d new pushes after the first ACK, whose delay sample exceeds REG_RUE_FABRIC, with %0d of %0d still outstanding; the decrease leaves cwnd below that",
-                                  sent_at[0], win - 1, win));
+                                 hold_ns, early + late, new_pushes(0, 0) - (a + 1)));
+      if (late > 0 || early > 1) begin
+        hrm_tb_log::error($sformatf("A sent %0d new pushes after ACK %0d at cycle %0d, %0d of them more than %0d cycles after it, with %0d outstanding; the delay sample of the first ACK, above REG_RUE_FABRIC, halves the fabric window to %0d packets",
+                                    early + late, a, t_ack, late, settle - t_ack,
+                                    new_pushes(0, 0) - (a + 1) - (early + late), win / 2));
+      end
     end
   endtask
 
-  // First transmissions of pushes that end e has sent, from its kept packets
-  function int unsigned new_pushes(int unsigned e);
+  // First transmissions of pushes that end e has sent after a cycle, from
+  // its kept packets
+  function int unsigned new_pushes(int unsigned e, longint unsigned after);
     int unsigned n = 0;
-    foreach (net[e].kept[k]) if (net[e].kept[k].ptype() == 8'h01 && !net[e].kept[k].f_retx()) n++;
+    foreach (net[e].kept[k]) begin
+      hrm_tb_pkt pk = net[e].kept[k];
+      if (pk.ptype() == 8'h01 && !pk.f_retx() && pk.t_first > after) n++;
+    end
     return n;
   endfunction
 
