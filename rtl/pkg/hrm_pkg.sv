@@ -352,6 +352,7 @@ package hrm_pkg;
     seq_t         resend_end;    // first PSN past the walk
     seq_t         resend_rsn;    // RSN of resend_desc
     logic         resend_rsn_ok; // resend_rsn was read for resend_desc
+    logic         resend_fill;   // the walk sends acknowledged packets as fills
   } tx_win_t;
 
   // Sender state, one entry per connection in tx_ctx
@@ -497,6 +498,13 @@ package hrm_pkg;
     logic acked;      // selectively acknowledged by an EACK
     logic lost;       // marked for retransmission
   } desc_ack_t;
+
+  // What every later send of the PSN is built as, set by the unit that
+  // turns the packet into it and cleared at allocation
+  typedef struct packed {
+    logic fill;       // filling RESYNC
+    logic host_err;   // error PULL_DATA of a failed host read
+  } desc_conv_t;
 
   typedef enum logic [1:0] {
     REF_LIST = 2'd0,   // on a window or pending list

@@ -192,6 +192,10 @@ module hrm_top
   logic         [3:0] st_rd_valid, st_rd_ready, st_rsp_valid;
   desc_t        [3:0] st_rd_desc;
   desc_static_t [3:0] st_rsp_data;
+  desc_conv_t         st_rsp_conv;
+  logic         [1:0] cv_set_valid;
+  desc_t        [1:0] cv_set_desc;
+  desc_conv_t   [1:0] cv_set_data;
   logic               psn_wr_valid;
   desc_t              psn_wr_desc;
   desc_psn_t          psn_wr_data;
@@ -363,6 +367,10 @@ module hrm_top
     .st_rd_desc_i     (st_rd_desc),
     .st_rsp_valid_o   (st_rsp_valid),
     .st_rsp_data_o    (st_rsp_data),
+    .st_rsp_conv_o    (st_rsp_conv),
+    .cv_set_valid_i   (cv_set_valid),
+    .cv_set_desc_i    (cv_set_desc),
+    .cv_set_data_i    (cv_set_data),
     .psn_wr_valid_i   (psn_wr_valid),
     .psn_wr_desc_i    (psn_wr_desc),
     .psn_wr_data_i    (psn_wr_data),
@@ -591,6 +599,9 @@ module hrm_top
     .psn_wr_valid_o  (psn_wr_valid),
     .psn_wr_desc_o   (psn_wr_desc),
     .psn_wr_data_o   (psn_wr_data),
+    .conv_valid_o    (cv_set_valid[1]),
+    .conv_desc_o     (cv_set_desc[1]),
+    .conv_o          (cv_set_data[1]),
     .tmr_valid_o     (tmr_valid[4]),
     .tmr_ready_i     (tmr_ready[4]),
     .tmr_cmd_o       (tmr_cmd[4]),
@@ -635,6 +646,7 @@ module hrm_top
     .st_rd_desc_o    (st_rd_desc[0]),
     .st_rsp_valid_i  (st_rsp_valid[0]),
     .st_rsp_data_i   (st_rsp_data[0]),
+    .st_rsp_conv_i   (st_rsp_conv),
     .time_wr_valid_o (time_wr_valid),
     .time_wr_desc_o  (time_wr_desc),
     .time_wr_data_o  (time_wr_data),
@@ -922,6 +934,9 @@ module hrm_top
     .st_rd_desc_o     (st_rd_desc[3]),
     .st_rsp_valid_i   (st_rsp_valid[3]),
     .st_rsp_data_i    (st_rsp_data[3]),
+    .conv_valid_o     (cv_set_valid[0]),
+    .conv_desc_o      (cv_set_desc[0]),
+    .conv_o           (cv_set_data[0]),
     .psn_rd_valid_o   (psn_rd_valid[0]),
     .psn_rd_ready_i   (psn_rd_ready[0]),
     .psn_rd_desc_o    (psn_rd_desc[0]),

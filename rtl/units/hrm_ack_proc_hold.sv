@@ -309,6 +309,7 @@ module hrm_ack_proc_hold
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (resend_i[e][w] && ctx_q[e].win[w].out.valid) begin
           wb_ctx_o[e].win[w].resend      = 1'b1;
+          wb_ctx_o[e].win[w].resend_fill = 1'b0;
           wb_ctx_o[e].win[w].resend_cut  = 1'b0;
           wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;
           wb_ctx_o[e].win[w].resend_rsn_ok = 1'b0;

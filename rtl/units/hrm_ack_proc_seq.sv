@@ -88,6 +88,10 @@ module hrm_ack_proc_seq
     input  desc_t                   lk_rsp_next_i,
     input  logic         [POOL-1:0] acked_i,
 
+    // Conversion of the descriptor read into a fill or an error PULL_DATA
+    output logic                    conv_valid_o,
+    output desc_conv_t              conv_o,
+
     // Hand-off of the lists to the release walk
     output logic        td_start_o,
     output cpl_status_e walk_status_o,
@@ -305,6 +309,7 @@ module hrm_ack_proc_seq
 
   logic rnr_kept;
   logic sched_wake;
+  logic us_job;
   logic [NUM_WIN-1:0] cur_set;
   logic cur_go;
 
@@ -312,6 +317,7 @@ module hrm_ack_proc_seq
   // later NACK never restarts a walk and no packet goes twice for it.
   assign cur_set = cur_mask_q & chk_i.win_need & ~chk_i.win_resend;
   assign cur_go  = (cur_set != '0) && (!rto_count_q || (ctx_q.retries < cfg_i.retry_limit));
+  assign us_job  = (job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC);
   assign load_o.rs_wake = (state_q == S_CURSOR) && cur_go && !ctx_q.rs_ring;
 
   // The kept packet of an RNR expiry is still outstanding, and a wake is
@@ -487,6 +493,15 @@ module hrm_ack_proc_seq
             state_q       <= S_TD_START;
           end else begin
             ctx_q.win <= upd_i.cursor_win;
+            // After NACK_UNSYNC the walks send acknowledged packets as
+            // fills, and a walk already under way does so from its cursor on
+            for (int unsigned w = 0; w < NUM_WIN; w++) begin
+              if (cur_set[w]) begin
+                ctx_q.win[w].resend_fill <= us_job;
+              end else if (us_job && ctx_q.win[w].resend) begin
+                ctx_q.win[w].resend_fill <= 1'b1;
+              end
+            end
             if (cur_go) ctx_q.rs_ring <= 1'b1;
             if (rto_count_q) begin
               ctx_q.retries  <= ctx_q.retries + 8'd1;
@@ -564,9 +579,10 @@ module hrm_ack_proc_seq
 
         // Error completion, then a filling RESYNC for the PSN. A pull
         // response that failed its read goes again as an error PULL_DATA.
+        // The descriptor keeps the change for every later send.
         S_CIE_CPL: begin
-          send_fill_q <= !((job_q.kind == J_DONE) && (st_i.kind == DK_PULL_DATA));
-          send_herr_q <= (job_q.kind == J_DONE) && (st_i.kind == DK_PULL_DATA);
+          send_fill_q <= conv_o.fill;
+          send_herr_q <= conv_o.host_err;
           ret_q       <= S_WB;
           state_q     <= S_SEND_REF;
         end
@@ -769,6 +785,9 @@ module hrm_ack_proc_seq
   assign rnr_kept_o      = rnr_kept;
   assign cur_set_o       = cur_set;
   assign desc_o          = desc_q;
+  assign conv_valid_o    = (state_q == S_CIE_CPL);
+  assign conv_o.host_err = (job_q.kind == J_DONE) && (st_i.kind == DK_PULL_DATA);
+  assign conv_o.fill     = !conv_o.host_err;
   assign us_start_o      = (state_q == S_SLOT) && (job_q.kind == J_NACK) &&
                            (nack_hdr.kind == NACK_UNSYNC);
   assign walk_status_o   = walk_status_q;

@@ -72,6 +72,11 @@ module hrm_ack_proc_serial
     // Packets picked that have not left, which the probe waits for
     input logic [POOL-1:0] unsent_i,
 
+    // Descriptors turned into a fill or an error PULL_DATA
+    output logic       conv_valid_o,
+    output desc_t      conv_desc_o,
+    output desc_conv_t conv_o,
+
     // Outputs
     output logic      cpl_valid_o,
     input  logic      cpl_ready_i,
@@ -192,6 +197,8 @@ module hrm_ack_proc_serial
   desc_t                                          tp_lost_head;
   logic                                           tp_lost_take;
 
+  assign conv_desc_o = seq_desc;
+
   hrm_ack_proc_seq #(
       .POOL    (POOL),
       .DATA_WIN(DATA_WIN),
@@ -256,6 +263,8 @@ module hrm_ack_proc_serial
       .lk_rsp_valid_i (lk_rsp_valid),
       .lk_rsp_next_i  (lk_rsp_next_i),
       .acked_i        (acked_i),
+      .conv_valid_o   (conv_valid_o),
+      .conv_o         (conv_o),
       .td_start_o     (td_start),
       .walk_status_o  (walk_status),
       .td_room_i      (td_room),

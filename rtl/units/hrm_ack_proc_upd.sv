@@ -86,6 +86,7 @@ module hrm_ack_proc_upd
           expiry_slots_o[w].state = SLOT_EMPTY;
           if (ctx_i.win[w].out.valid) begin
             expiry_win_o[w].resend      = 1'b1;
+            expiry_win_o[w].resend_fill = 1'b0;
             expiry_win_o[w].resend_desc = ctx_i.win[w].out.head;
             expiry_win_o[w].resend_rsn_ok = 1'b0;
             expiry_win_o[w].resend_psn  = ctx_i.win[w].una;

@@ -24,6 +24,12 @@ module hrm_desc_store
     input  desc_t        [3:0] st_rd_desc_i,
     output logic         [3:0] st_rsp_valid_o,
     output desc_static_t [3:0] st_rsp_data_o,
+    output desc_conv_t         st_rsp_conv_o,
+
+    // Conversions: setters 0 ack_proc, 1 tx_sched
+    input logic       [1:0] cv_set_valid_i,
+    input desc_t      [1:0] cv_set_desc_i,
+    input desc_conv_t [1:0] cv_set_data_i,
 
     // Per-send fields: PSN from the scheduler
     input  logic            psn_wr_valid_i,
@@ -148,6 +154,44 @@ module hrm_desc_store
       st_rsp_data_o[i] = desc_static_t'(st_rdata);
     end
   end
+
+  // ===========================================================================
+  // Conversions
+  // ===========================================================================
+
+  // Flops rather than a RAM, so that both setters and the clear at
+  // allocation are taken in the same cycle. The answer joins the static
+  // answer of the same read.
+  desc_conv_t [POOL-1:0] conv_q;
+  logic       [  AW-1:0] conv_raddr_q;
+  logic       [  AW-1:0] cv_addr       [2];
+  logic                  cv_same;
+
+  assign cv_addr[0] = cv_set_desc_i[0][AW-1:0];
+  assign cv_addr[1] = cv_set_desc_i[1][AW-1:0];
+  assign cv_same    = (cv_set_valid_i == 2'b11) && (cv_addr[0] == cv_addr[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conv_q       <= '0;
+      conv_raddr_q <= '0;
+    end else begin
+      if (st_we) conv_q[st_waddr] <= '0;
+      if (cv_set_valid_i[0]) begin
+        conv_q[cv_addr[0]] <= conv_q[cv_addr[0]] | cv_set_data_i[0] |
+                              (cv_same ? cv_set_data_i[1] : '0);
+      end
+      if (cv_set_valid_i[1]) begin
+        conv_q[cv_addr[1]] <= conv_q[cv_addr[1]] | cv_set_data_i[1] |
+                              (cv_same ? cv_set_data_i[0] : '0);
+      end
+      for (int unsigned i = 0; i < 4; i++) begin
+        if (st_rd_valid_i[i] && st_rd_ready_o[i]) conv_raddr_q <= st_rd_desc_i[i][AW-1:0];
+      end
+    end
+  end
+
+  assign st_rsp_conv_o = conv_q[conv_raddr_q];
 
   // ===========================================================================
   // Per-send fields
@@ -420,6 +464,13 @@ module hrm_desc_store
   `HRM_ASSERT(a_psn_range, psn_wr_valid_i |-> (32'(psn_wr_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_time_range, time_wr_valid_i |-> (32'(time_wr_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_i |-> (32'(rl_rd_desc_i) < POOL), clk_i, rst_ni)
+  `HRM_ASSERT(a_conv_set_live, st_we |-> !((cv_set_valid_i[0] && (cv_set_desc_i[0][AW-1:0] == st_waddr)) ||
+                                           (cv_set_valid_i[1] && (cv_set_desc_i[1][AW-1:0] == st_waddr))),
+              clk_i, rst_ni)
+
+  for (genvar i = 0; i < 2; i++) begin : g_conv_checks
+    `HRM_ASSERT(a_cv_range, cv_set_valid_i[i] |-> (32'(cv_set_desc_i[i]) < POOL), clk_i, rst_ni)
+  end
 
   for (genvar i = 0; i < 2; i++) begin : g_static_checks
     `HRM_ASSERT_HANDSHAKE(a_st_wr, st_wr_valid_i[i], st_wr_ready_o[i], {

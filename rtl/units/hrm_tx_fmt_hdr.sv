@@ -22,6 +22,7 @@ module hrm_tx_fmt_hdr
     input logic         in_valid_i,
     input tx_cmd_t      cmd_i,
     input desc_static_t st_i,
+    input desc_conv_t   conv_i,
 
     // Packet job, two cycles later
     output logic                        job_valid_o,
@@ -54,6 +55,7 @@ module hrm_tx_fmt_hdr
   logic         s1_valid_q;
   tx_cmd_t      s1_cmd_q;
   desc_static_t s1_st_q;
+  desc_conv_t   s1_conv_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,6 +69,7 @@ module hrm_tx_fmt_hdr
     if (in_valid_i) begin
       s1_cmd_q <= cmd_i;
       s1_st_q  <= st_i;
+      s1_conv_q <= conv_i;
     end
   end
 
@@ -74,6 +77,7 @@ module hrm_tx_fmt_hdr
   // Stage 2: header image and sizes
   // ===========================================================================
 
+  pkt_type_e               pkt_type;
   logic                    is_resync;
   logic                    is_pull_req;
   logic                    is_pull_data;
@@ -90,12 +94,15 @@ module hrm_tx_fmt_hdr
   logic        [HDR_W-1:0] image_resync;
   win_e                    window;
 
-  assign is_resync = (s1_cmd_q.pkt_type == PKT_RESYNC);
-  assign is_pull_req = (s1_cmd_q.pkt_type == PKT_PULL_REQ);
-  assign is_pull_data = (s1_cmd_q.pkt_type == PKT_PULL_DATA);
-  assign rd_err_resp = is_pull_data && s1_cmd_q.host_err;
-  assign pay_error = is_pull_data && (s1_st_q.error || s1_cmd_q.host_err);
-  assign pay = ((s1_cmd_q.pkt_type == PKT_PUSH_DATA) || is_pull_data) && !pay_error &&
+  // A converted descriptor goes as its fill or error response whatever
+  // sent it, so no send after the conversion reads host memory
+  assign is_resync = s1_conv_q.fill || (s1_cmd_q.pkt_type == PKT_RESYNC);
+  assign pkt_type = is_resync ? PKT_RESYNC : s1_cmd_q.pkt_type;
+  assign is_pull_req = (pkt_type == PKT_PULL_REQ);
+  assign is_pull_data = (pkt_type == PKT_PULL_DATA);
+  assign rd_err_resp = is_pull_data && (s1_cmd_q.host_err || s1_conv_q.host_err);
+  assign pay_error = is_pull_data && (s1_st_q.error || rd_err_resp);
+  assign pay = ((pkt_type == PKT_PUSH_DATA) || is_pull_data) && !pay_error &&
                (s1_st_q.len != '0);
   assign pay_len = pay ? s1_st_q.len : '0;
   assign offset = s1_st_q.addr[LB-1:0];
@@ -119,10 +126,10 @@ module hrm_tx_fmt_hdr
   always_comb begin
     hdr_data = '0;
     hdr_data.base.dst_cid = s1_cmd_q.remote_cid;
-    hdr_data.base.pkt_type = s1_cmd_q.pkt_type;
+    hdr_data.base.pkt_type = pkt_type;
     hdr_data.base.flags.ordered = s1_cmd_q.ordered;
     hdr_data.base.flags.ack_req = s1_cmd_q.ack_req;
-    hdr_data.base.flags.retx = s1_cmd_q.retx;
+    hdr_data.base.flags.retx = s1_cmd_q.retx || rd_err_resp;
     hdr_data.base.flags.window = window;
     hdr_data.base.flags.error = pay_error;
     hdr_data.base.kind = (pay_error && !rd_err_resp && s1_st_q.cie) ? PD_KIND_CIE : PD_KIND_REMOTE;
@@ -137,9 +144,10 @@ module hrm_tx_fmt_hdr
     hdr_resync = '0;
     hdr_resync.dst_cid = s1_cmd_q.remote_cid;
     hdr_resync.pkt_type = PKT_RESYNC;
-    hdr_resync.flags.ordered = s1_cmd_q.ordered;
+    // Only the fill of a request carries an RSN that counts
+    hdr_resync.flags.ordered = s1_cmd_q.ordered && (s1_st_q.kind != DK_PULL_DATA);
     hdr_resync.flags.ack_req = s1_cmd_q.ack_req;
-    hdr_resync.flags.retx = s1_cmd_q.retx;
+    hdr_resync.flags.retx = 1'b1;
     hdr_resync.flags.window = window;
     hdr_resync.psn = s1_cmd_q.psn;
     hdr_resync.rsn = s1_st_q.rsn;

@@ -76,6 +76,11 @@ module hrm_tx_sched
     output desc_t      psn_wr_desc_o,
     output desc_psn_t  psn_wr_data_o,
 
+    // Acknowledged packets that a walk after NACK_UNSYNC sends as fills
+    output logic       conv_valid_o,
+    output desc_t      conv_desc_o,
+    output desc_conv_t conv_o,
+
     // Retransmission timer at the first send of an idle connection
     output logic     tmr_valid_o,
     input  logic     tmr_ready_i,
@@ -184,7 +189,7 @@ module hrm_tx_sched
   logic [NUM_PICKS-1:0] pk_lock_valid, pk_lock_ready, pk_rsp_valid;
   logic [NUM_PICKS-1:0] pk_prm_valid;
   logic [NUM_PICKS-1:0] pk_job_valid, pk_job_ready, pk_job_psn_wr, pk_job_pop, pk_job_append;
-  logic [NUM_PICKS-1:0] pk_job_ref, pk_job_self;
+  logic [NUM_PICKS-1:0] pk_job_ref, pk_job_self, pk_job_fill;
   desc_t [NUM_PICKS-1:0] pk_job_desc, pk_job_tail;
   desc_psn_t [NUM_PICKS-1:0] pk_job_psn;
   logic [NUM_PICKS-1:0] pk_job_done, pk_lk_rsp;
@@ -250,6 +255,7 @@ module hrm_tx_sched
         .job_ref_o     (pk_job_ref[p]),
         .job_self_o    (pk_job_self[p]),
         .job_tail_o    (pk_job_tail[p]),
+        .job_fill_o    (pk_job_fill[p]),
         .job_done_i    (pk_job_done[p]),
         .lk_rsp_valid_i(pk_lk_rsp[p]),
         .lk_rsp_next_i (lk_rsp_next_i),
@@ -593,6 +599,21 @@ module hrm_tx_sched
       .ref_ready_i   (ref_ready_i),
       .ref_o         (ref_o)
   );
+
+  // The descriptor is marked as its job is taken, so the formatter reads the
+  // mark with the descriptor of the send and of every later one
+  always_comb begin
+    conv_valid_o = 1'b0;
+    conv_desc_o  = '0;
+    for (int unsigned p = 0; p < NUM_PICKS; p++) begin
+      if (pk_job_valid[p] && pk_job_ready[p] && pk_job_fill[p]) begin
+        conv_valid_o = 1'b1;
+        conv_desc_o  = pk_job_desc[p];
+      end
+    end
+  end
+
+  assign conv_o = '{fill: 1'b1, host_err: 1'b0};
 
   // ===========================================================================
   // Command slots, queues and output

@@ -60,6 +60,7 @@ module hrm_tx_sched_pick
     output logic       job_ref_o,
     output logic       job_self_o,
     output desc_t      job_tail_o,
+    output logic       job_fill_o,
     input  logic       job_done_i,
     input  logic       lk_rsp_valid_i,
     input  desc_t      lk_rsp_next_i,
@@ -137,6 +138,7 @@ module hrm_tx_sched_pick
   desc_t              walk_cursor;
   list_t              walk_out;
   logic               walk_skip;
+  logic               walk_fill;
   logic               walk_last;
   logic               walk_more;
   logic               walk_turn;
@@ -246,6 +248,7 @@ module hrm_tx_sched_pick
   assign job_ref_o = !rsn_rd && !skip;
   assign job_self_o = rsn_rd;
   assign job_tail_o = pick_out.tail;
+  assign job_fill_o = !rsn_rd && (pick_src == Q_RESEND) && walk_fill;
 
   // A packet leaves once its job is done, so the formatter never sees it
   // before its send reference is taken and its PSN written
@@ -343,7 +346,8 @@ module hrm_tx_sched_pick
       .skip_o     (walk_skip),
       .last_o     (walk_last),
       .more_o     (walk_more),
-      .step_i     (step_fire || (pkt_fire && (pick_src == Q_RESEND)))
+      .step_i     (step_fire || (pkt_fire && (pick_src == Q_RESEND))),
+      .fill_o     (walk_fill)
   );
 
   // ===========================================================================

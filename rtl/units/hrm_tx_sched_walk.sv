@@ -47,7 +47,11 @@ module hrm_tx_sched_walk
     output logic            skip_o,
     output logic            last_o,
     output logic            more_o,
-    input  logic            step_i
+    input  logic            step_i,
+
+    // The cursor is acknowledged, and a walk after NACK_UNSYNC sends it as
+    // a fill
+    output logic            fill_o
 );
 
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
@@ -146,8 +150,10 @@ module hrm_tx_sched_walk
   logic [NUM_WIN-1:0] wait_q;
   logic [NUM_WIN-1:0] hold_q;
   logic               skip_q;
+  logic               fill_q;
   logic               last_q;
   logic               cut;
+  logic               fill_walk;
   seq_t               psn;
   seq_t               end_psn;
   logic [NUM_WIN-1:0] win_bit;
@@ -155,17 +161,19 @@ module hrm_tx_sched_walk
   logic               order_busy;
 
   always_comb begin
-    cursor_o = '0;
-    out_o    = '0;
-    cut      = 1'b0;
-    psn      = '0;
-    end_psn  = '0;
+    cursor_o  = '0;
+    out_o     = '0;
+    cut       = 1'b0;
+    fill_walk = 1'b0;
+    psn       = '0;
+    end_psn   = '0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       if (win_q == win_e'(w)) begin
-        cursor_o = ctx_i.win[w].resend_desc;
-        out_o    = ctx_i.win[w].out;
-        cut      = ctx_i.win[w].resend_cut;
-        psn      = cpsn_q[w];
+        cursor_o  = ctx_i.win[w].resend_desc;
+        out_o     = ctx_i.win[w].out;
+        cut       = ctx_i.win[w].resend_cut;
+        fill_walk = ctx_i.win[w].resend_fill;
+        psn       = cpsn_q[w];
         end_psn  = ctx_i.win[w].resend_end;
       end
     end
@@ -225,7 +233,8 @@ module hrm_tx_sched_walk
     if (turn_i && !need_o) win_q <= rsn_win;
 
     if (look_i) begin
-      skip_q <= acked_i[cursor_o[AW-1:0]] || queued_i[cursor_o[AW-1:0]];
+      skip_q <= (acked_i[cursor_o[AW-1:0]] && !fill_walk) || queued_i[cursor_o[AW-1:0]];
+      fill_q <= acked_i[cursor_o[AW-1:0]] && fill_walk;
       last_q <= (cursor_o == out_o.tail) || (cut && ((psn + 1'b1) == end_psn));
     end
 
@@ -251,6 +260,7 @@ module hrm_tx_sched_walk
   assign wait_o = wait_q;
   assign hold_o = hold_q;
   assign skip_o = skip_q;
+  assign fill_o = fill_q;
   assign last_o = last_q;
 
   // ===========================================================================

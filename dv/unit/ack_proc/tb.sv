@@ -57,6 +57,9 @@ module tb;
   cpl_evt_t cpl;
   logic retx_valid, retx_ready;
   retx_req_t retx;
+  logic conv_valid;
+  desc_t conv_desc;
+  desc_conv_t conv;
   logic wake_valid, wake_ready;
   logic rs_wake_valid;
   conn_t rs_wake_conn;
@@ -113,6 +116,9 @@ module tb;
       .st_rd_desc_o    (st_rd_desc),
       .st_rsp_valid_i  (st_rsp_valid),
       .st_rsp_data_i   (desc_static_t'(st_rsp_bits)),
+      .conv_valid_o    (conv_valid),
+      .conv_desc_o     (conv_desc),
+      .conv_o          (conv),
       .psn_rd_valid_o  (psn_rd_valid),
       .psn_rd_ready_i  (psn_rd_ready),
       .psn_rd_desc_o   (psn_rd_desc),
@@ -378,6 +384,7 @@ module tb;
   // ===========================================================================
 
   cpl_evt_t  got_cpl       [int] [$];
+  desc_conv_t got_conv     [int] [$];
   ref_msg_t  got_ref       [int] [$];
   retx_req_t got_retx      [int] [$];
   int        got_wake      [int];
@@ -429,6 +436,7 @@ module tb;
       if (dut.u_serial.ctx_wr_valid_o) serial_wb_cycle = cycle;
       if (retx_valid && retx_ready) retx_cycle = cycle;
       if (cpl_valid && cpl_ready) got_cpl[int'(cpl.desc)].push_back(cpl);
+      if (conv_valid) got_conv[int'(conv_desc)].push_back(conv);
       if (ref_valid && ref_ready) begin
         got_ref[int'(ref_msg.desc)].push_back(ref_msg);
         if ((ref_msg.kind == REF_SEND) && ref_msg.take) send_refs[int'(ref_msg.desc)]++;
@@ -511,6 +519,7 @@ module tb;
   int        retx_evt_exp[int];
 
   cpl_evt_t  exp_cpl     [int]      [        $];
+  desc_conv_t exp_conv   [int]      [        $];
   ref_msg_t  exp_ref     [int]      [        $];
   retx_req_t exp_retx    [int]      [        $];
   int        exp_wake    [int];
@@ -770,6 +779,7 @@ module tb;
   // engine also writes the cursor PSN and clears the cut.
   task automatic start_resend(int c, int w, bit serial = 1'b0);
     mctx[c].win[w].resend      = 1'b1;
+    mctx[c].win[w].resend_fill = 1'b0;
     mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
     mctx[c].win[w].retx_valid  = 1'b1;
     mctx[c].win[w].retx_hi     = mctx[c].win[w].next - 1;
@@ -804,8 +814,12 @@ module tb;
     end
   endfunction
 
-  task automatic set_cursors(int c, bit [NUM_WIN-1:0] set);
+  // After NACK_UNSYNC (fill set) the walks send acknowledged packets as
+  // fills, a walk already under way included
+  task automatic set_cursors(int c, bit [NUM_WIN-1:0] set, bit fill = 1'b0);
     for (int w = 0; w < NUM_WIN; w++) begin
+      if (set[w]) mctx[c].win[w].resend_fill = fill;
+      else if (fill && mctx[c].win[w].resend) mctx[c].win[w].resend_fill = 1'b1;
       if (set[w]) begin
         seq_t last;
         last = mctx[c].win[w].refused ? s_psn[c][w] : mctx[c].win[w].next;
@@ -1219,6 +1233,11 @@ module tb;
     // Missing keys read as empty queues
     foreach (exp_cpl[k]) if (!got_cpl.exists(k)) got_cpl[k] = {};
     foreach (got_cpl[k]) if (!exp_cpl.exists(k)) exp_cpl[k] = {};
+    foreach (exp_conv[k]) if (!got_conv.exists(k)) got_conv[k] = {};
+    foreach (got_conv[k]) if (!exp_conv.exists(k)) exp_conv[k] = {};
+    foreach (exp_conv[k])
+      if (got_conv[k] != exp_conv[k])
+        fail($sformatf("%s: conversions of %0d %p expected %p", what, k, got_conv[k], exp_conv[k]));
     foreach (exp_ref[k]) if (!got_ref.exists(k)) got_ref[k] = {};
     foreach (got_ref[k]) if (!exp_ref.exists(k)) exp_ref[k] = {};
     for (int c = 0; c < NUM_CONN; c++) begin
@@ -1282,6 +1301,7 @@ module tb;
           mctx[c].win[w].resend_psn  = stored.win[w].resend_psn;
           mctx[c].win[w].resend_cut  = stored.win[w].resend_cut;
           mctx[c].win[w].resend_end  = stored.win[w].resend_end;
+          mctx[c].win[w].resend_fill = stored.win[w].resend_fill;
         end
         // A cursor at the list head has PSN una, whatever the field holds,
         // and the end means nothing without the cut
@@ -1323,6 +1343,7 @@ module tb;
 
   task automatic clear_outputs();
     got_cpl.delete();
+    got_conv.delete();
     got_ref.delete();
     got_retx.delete();
     got_wake.delete();
@@ -1335,6 +1356,7 @@ module tb;
     retx_evt_got.delete();
     retx_evt_exp.delete();
     exp_cpl.delete();
+    exp_conv.delete();
     exp_ref.delete();
     exp_retx.delete();
     exp_wake.delete();
@@ -1494,7 +1516,7 @@ module tb;
     if (!us_seen[c] || (time_t'(now32() - us_last[c]) >= cfg.oos_interval_ns)) begin
       us_seen[c] = 1'b1;
       us_last[c] = now32();
-      set_cursors(c, cursor_set(c, '1));
+      set_cursors(c, cursor_set(c, '1), 1'b1);
     end
   endtask
 
@@ -1565,6 +1587,8 @@ module tb;
             exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_CIE,
                                  code: h.code});
           end
+          exp_conv[d].push_back('{fill: 1'b1, host_err: 1'b0});
+          op_count["descriptor turned into a fill"]++;
           expect_send(c, d, 1'b1);
         end
         default: ;
@@ -1625,8 +1649,14 @@ module tb;
         exp_cpl[d].push_back('{desc: desc_t'(d), conn: conn_t'(c), status: CPL_HOST_ERR,
                              code: '0});
       end
-      if (dinfo[d].kind == DK_PULL_DATA) expect_send(c, d, 1'b0, 1'b1);
-      else expect_send(c, d, 1'b1);
+      exp_conv[d].push_back('{fill: dinfo[d].kind != DK_PULL_DATA,
+                              host_err: dinfo[d].kind == DK_PULL_DATA});
+      if (dinfo[d].kind == DK_PULL_DATA) begin
+        op_count["pull response turned into an error response"]++;
+        expect_send(c, d, 1'b0, 1'b1);
+      end else begin
+        expect_send(c, d, 1'b1);
+      end
     end
     drive_done(c, d, 1'b1);
     wait_quiet();
@@ -2529,7 +2559,9 @@ module tb;
         op_count["RTO put off, last resend not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
         op_count["reorder wait ended by a search"] == 0 ||
-        op_count["base_rx pass"] == 0) begin
+        op_count["base_rx pass"] == 0 ||
+        op_count["descriptor turned into a fill"] == 0 ||
+        op_count["pull response turned into an error response"] == 0) begin
       fail("an operation kind was never exercised");
     end
     if (max_locks < 3) fail("never more than two connections locked at once");

@@ -63,6 +63,10 @@ module tb;
   logic               rl_rsp_valid;
   desc_t              rl_rsp_next;
   desc_kind_e         rl_rsp_kind;
+  desc_conv_t         st_rsp_conv;
+  logic         [1:0] cv_set_valid;
+  desc_t        [1:0] cv_set_desc;
+  desc_conv_t   [1:0] cv_set_data;
 
   hrm_desc_store #(
       .POOL(POOL)
@@ -78,6 +82,10 @@ module tb;
       .st_rd_desc_i    (st_rd_desc),
       .st_rsp_valid_o  (st_rsp_valid),
       .st_rsp_data_o   (st_rsp_data),
+      .st_rsp_conv_o   (st_rsp_conv),
+      .cv_set_valid_i  (cv_set_valid),
+      .cv_set_desc_i   (cv_set_desc),
+      .cv_set_data_i   (cv_set_data),
       .psn_wr_valid_i  (psn_wr_valid),
       .psn_wr_desc_i   (psn_wr_desc),
       .psn_wr_data_i   (psn_wr_data),
@@ -116,6 +124,81 @@ module tb;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Conversions: sets, clears at allocation, answers with the static reads
+  // ===========================================================================
+
+  // A read finds every set and clear taken up to and including its own
+  // cycle. A set never names a descriptor allocated in the same cycle.
+  desc_conv_t conv_sh    [POOL];
+  desc_conv_t conv_exp   [4];
+  bit         conv_due   [4];
+  int         conv_sets;
+  int         conv_hits;
+  int         conv_same;
+
+  always @(negedge clk) begin
+    logic       [1:0] valid;
+    desc_t      [1:0] desc;
+    desc_conv_t [1:0] data;
+    valid = '0;
+    desc  = '0;
+    data  = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (rst_n && ($urandom_range(99) < 8)) begin
+        int x;
+        x = pick_desc();
+        if (i == 1 && valid[0] && $urandom_range(3) == 0) x = int'(desc[0]);
+        for (int w = 0; w < 2; w++) begin
+          if (st_wr_valid[w] && (int'(st_wr_desc[w]) == x)) x = -1;
+        end
+        if (x >= 0) begin
+          valid[i] = 1'b1;
+          desc[i]  = desc_t'(x);
+          data[i]  = desc_conv_t'(2'($urandom_range(1, 3)));
+        end
+      end
+    end
+    cv_set_valid <= valid;
+    cv_set_desc  <= desc;
+    cv_set_data  <= data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (conv_sh[x]) conv_sh[x] = '0;
+      foreach (conv_due[p]) conv_due[p] = 1'b0;
+    end else begin
+      for (int p = 0; p < 4; p++) begin
+        if (conv_due[p] && st_rsp_valid[p]) begin
+          if (st_rsp_conv !== conv_exp[p]) begin
+            fail($sformatf("reader %0d: conversion %b, expected %b", p, st_rsp_conv, conv_exp[p]));
+          end
+          if (conv_exp[p] != '0) conv_hits++;
+        end else if (conv_due[p] != st_rsp_valid[p]) begin
+          fail($sformatf("reader %0d: static answer %b, read taken %b", p, st_rsp_valid[p], conv_due[p]));
+        end
+        conv_due[p] = 1'b0;
+      end
+      for (int w = 0; w < 2; w++) begin
+        if (st_wr_valid[w] && st_wr_ready[w]) conv_sh[st_wr_desc[w]] = '0;
+      end
+      if (cv_set_valid == 2'b11 && cv_set_desc[0] == cv_set_desc[1]) conv_same++;
+      for (int i = 0; i < 2; i++) begin
+        if (cv_set_valid[i]) begin
+          conv_sh[cv_set_desc[i]] = conv_sh[cv_set_desc[i]] | cv_set_data[i];
+          conv_sets++;
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (st_rd_valid[p] && st_rd_ready[p]) begin
+          conv_due[p] = 1'b1;
+          conv_exp[p] = conv_sh[st_rd_desc[p]];
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Release-walk link copy: its own shadow of links and kinds
@@ -613,6 +696,9 @@ module tb;
 
   initial begin
     failed      = 1'b0;
+    conv_sets   = 0;
+    conv_hits   = 0;
+    conv_same   = 0;
     cyc         = 0;
     rst_n       = 1'b0;
     pct_valid   = 60;
@@ -687,6 +773,9 @@ module tb;
     end
     if (alt_seen == 0) fail("no same-cycle read and write of one index");
     if (rl_checked < 1000) fail("release link port hardly read");
+    if (conv_hits < 100) fail($sformatf("only %0d static answers carried a conversion", conv_hits));
+    if (conv_same == 0) fail("no cycle in which both setters named one descriptor");
+    $display("conversions set: %0d, answers with a conversion: %0d", conv_sets, conv_hits);
     $display("release link answers checked: %0d", rl_checked);
     $display("responses checked: %0d, read right after write per array: %0d %0d %0d %0d",
              rsp_total, raw_checks[A_ST], raw_checks[A_PSN], raw_checks[A_TIME], raw_checks[A_LK]);

@@ -49,6 +49,7 @@ module tb_fmt_env
   desc_t                     st_rd_desc;
   logic                      st_rsp_valid;
   desc_static_t              st_rsp_data;
+  desc_conv_t                st_rsp_conv;
   logic                      time_wr_valid;
   desc_t                     time_wr_desc;
   desc_time_t                time_wr_data;
@@ -105,6 +106,7 @@ module tb_fmt_env
       .st_rd_desc_o   (st_rd_desc),
       .st_rsp_valid_i (st_rsp_valid),
       .st_rsp_data_i  (st_rsp_data),
+      .st_rsp_conv_i  (st_rsp_conv),
       .time_wr_valid_o(time_wr_valid),
       .time_wr_desc_o (time_wr_desc),
       .time_wr_data_o (time_wr_data),
@@ -179,6 +181,7 @@ module tb_fmt_env
 
   typedef struct {
     desc_static_t data;
+    desc_conv_t   conv;
     longint       ready_at;
   } st_rsp_t;
 
@@ -206,6 +209,7 @@ module tb_fmt_env
   st_rsp_t      st_q                                           [        $];
   tw_t          tw_q                                           [        $];
   desc_static_t st_mem                                         [     POOL];
+  desc_conv_t   conv_mem                                       [     POOL];
 
   // ===========================================================================
   // Knobs and counters
@@ -222,6 +226,7 @@ module tb_fmt_env
   int unsigned  lat_min = 2;
   int unsigned  lat_max = 20;
   int unsigned  st_lat = 3;
+  int unsigned  p_conv = 0;  // descriptors turned into a fill or an error response
 
   bit           in_reset;
   longint       cyc = 0;
@@ -399,6 +404,9 @@ module tb_fmt_env
     bit                  pay;
     bit                  err;
     bit                  bad;
+    bit                  herr;
+    desc_conv_t          v;
+    pkt_type_e           sent;
     logic         [63:0] a;
 
     throttle();
@@ -430,7 +438,18 @@ module tb_fmt_env
     c.ack_req = 1'($urandom);
     c.ordered = 1'($urandom);
     c.host_err = (kind == PKT_PULL_DATA) && ($urandom_range(0, 9) == 0);
+
+    // A converted descriptor is sent as its fill, or a pull response as
+    // the host-read error response, whatever the command names
+    v = '0;
+    if (chance(p_conv)) begin
+      v = desc_conv_t'(2'($urandom_range(1, 3)));
+      if (kind != PKT_PULL_DATA) v.fill = 1'b1;
+    end
+    sent = (v.fill || (kind == PKT_RESYNC)) ? PKT_RESYNC : kind;
+    herr = (sent == PKT_PULL_DATA) && (c.host_err || v.host_err);
     st_mem[next_desc] = s;
+    conv_mem[next_desc] = v;
     next_desc = (next_desc + 1) % POOL;
 
     e = new();
@@ -438,17 +457,17 @@ module tb_fmt_env
     e.desc = c.desc;
     e.conn = c.conn;
     e.retx = retx;
-    e.kind = kind;
+    e.kind = sent;
     // An error response, from the descriptor or the command, has no payload
-    err = (kind == PKT_PULL_DATA) && (s.error || c.host_err);
-    pay = ((kind == PKT_PUSH_DATA) || (kind == PKT_PULL_DATA)) && !err && (len != 0);
-    if (kind == PKT_RESYNC) begin
+    err = (sent == PKT_PULL_DATA) && (s.error || herr);
+    pay = ((sent == PKT_PUSH_DATA) || (sent == PKT_PULL_DATA)) && !err && (len != 0);
+    if (sent == PKT_RESYNC) begin
       r               = '0;
       r.dst_cid       = c.remote_cid;
       r.pkt_type      = PKT_RESYNC;
-      r.flags.ordered = c.ordered;
+      r.flags.ordered = c.ordered && (s.kind != DK_PULL_DATA);
       r.flags.ack_req = c.ack_req;
-      r.flags.retx    = c.retx;
+      r.flags.retx    = 1'b1;
       r.flags.window  = kind_window(s.kind, c.window);
       r.psn           = c.psn;
       r.rsn           = s.rsn;
@@ -456,18 +475,18 @@ module tb_fmt_env
     end else begin
       h                    = '0;
       h.base.dst_cid       = c.remote_cid;
-      h.base.pkt_type      = kind;
+      h.base.pkt_type      = sent;
       h.base.flags.ordered = c.ordered;
       h.base.flags.ack_req = c.ack_req;
-      h.base.flags.retx    = c.retx;
+      h.base.flags.retx    = c.retx || herr;
       h.base.flags.window  = kind_window(s.kind, c.window);
       h.base.flags.error   = err;
-      h.base.kind          = (err && !c.host_err && s.cie) ? 8'h02 : 8'h00;
-      h.base.code          = !err ? 8'h00 : c.host_err ? 8'h01 : code;
+      h.base.kind          = (err && !herr && s.cie) ? 8'h02 : 8'h00;
+      h.base.code          = !err ? 8'h00 : herr ? 8'h01 : code;
       h.base.psn           = c.psn;
       h.base.rsn           = s.rsn;
-      h.base.handle        = (kind == PKT_PULL_DATA) ? s.peer_handle : 32'(c.desc);
-      h.base.length        = (kind == PKT_PULL_REQ) ? 16'(pull_len) : pay ? 16'(len) : 16'h0;
+      h.base.handle        = (sent == PKT_PULL_DATA) ? s.peer_handle : 32'(c.desc);
+      h.base.length        = (sent == PKT_PULL_REQ) ? 16'(pull_len) : pay ? 16'(len) : 16'h0;
       h.ulp_hdr            = s.ulp_hdr;
       h.src_handle         = 32'(c.desc);
       put_struct(e, (HDR_EACK_B * 8)'(h), HDR_DATA_B);
@@ -679,6 +698,7 @@ module tb_fmt_env
       if (st_rd_valid && st_rd_ready) begin
         if (32'(st_rd_desc) >= POOL) fail("static read beyond the pool");
         st_q.push_back('{data: st_mem[st_rd_desc[7:0]],
+                       conv: conv_mem[st_rd_desc[7:0]],
                        ready_at: cyc + 1 + longint'($urandom_range(0, st_lat))});
         if ((st_q.size() > 1) && (st_q[$].ready_at < st_q[$-1].ready_at)) begin
           st_q[$].ready_at = st_q[$-1].ready_at;
@@ -689,6 +709,7 @@ module tb_fmt_env
       if ((st_q.size() > 0) && (st_q[0].ready_at <= cyc)) begin
         st_rsp_valid <= 1'b1;
         st_rsp_data  <= st_q[0].data;
+        st_rsp_conv  <= st_q[0].conv;
         void'(st_q.pop_front());
       end
     end
@@ -1347,6 +1368,28 @@ module tb_fmt_env
     next_desc = (desc + 1) % POOL;
   endtask
 
+  // Converted descriptors among plain ones, some at failing addresses,
+  // which a fill or an error response never reads
+  task automatic phase_conversions();
+    logic [63:0] addr;
+    int unsigned pick;
+    set_knobs(1'b1);
+    p_conv = 50;
+    for (int unsigned i = 0; i < 120; i++) begin
+      addr = rand_base() + 64'($urandom_range(0, 4095));
+      if (chance(20)) addr = addr | 64'h8000_0000_0000;
+      pick = $urandom_range(0, 99);
+      if (pick < 40) gen_data(PKT_PUSH_DATA, addr, $urandom_range(0, 3000), 0, 8'h00, 1'(chance(50)));
+      else if (pick < 60)
+        gen_data(PKT_PULL_REQ, addr, 0, $urandom_range(1, MAX_PAY), 8'h00, 1'(chance(50)));
+      else gen_data(PKT_PULL_DATA, addr, $urandom_range(0, 3000), 0, chance(10) ? 8'h2B : 8'h00,
+                    1'(chance(50)));
+      if (chance(20)) gen_ctrl_any(0);
+    end
+    wait_idle("conversions");
+    p_conv = 0;
+  endtask
+
   task automatic phase_random(int unsigned count);
     int unsigned pick;
     int unsigned len;
@@ -1503,6 +1546,7 @@ module tb_fmt_env
     phase_lengths();
     phase_errors();
     phase_merge();
+    phase_conversions();
     phase_random(400);
     phase_flood();
     phase_reset();
