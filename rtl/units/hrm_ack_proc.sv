@@ -305,7 +305,8 @@ module hrm_ack_proc
   logic s_wake_valid, s_wake_ready, r_wake_valid, r_wake_ready;
   conn_t s_wake, r_wake;
 
-  // Data-acknowledged marks, one per descriptor. A bitmap sets a mark, and
+  // Acknowledged marks, one per descriptor: data-acknowledged packets, and
+  // requests of unordered connections reported received. A bitmap sets a mark, and
   // the list reference drop of the descriptor clears it, so a descriptor
   // is unmarked when it is next sent.
   logic  [POOL-1:0] acked_q;

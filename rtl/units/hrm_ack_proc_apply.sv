@@ -106,6 +106,14 @@ module hrm_ack_proc_apply
   // rate and timer events of one connection stay in order
   assign evt_idle_o = (rue_count == '0) && (tmr_count == '0);
 
+  // Requests of an unordered connection are acknowledged once received
+  ack_bm_t a_bm;
+
+  always_comb begin
+    a_bm         = ack_i.bm;
+    a_bm.req_ack = ctx_i.ordered ? '0 : ack_i.bm.req_rx;
+  end
+
   // Highest PSN each window's bitmaps report received, and data-acknowledged
   logic [NUM_WIN-1:0]               a_any;
   logic [NUM_WIN-1:0][BM_IDX_W-1:0] a_hi;
@@ -116,8 +124,8 @@ module hrm_ack_proc_apply
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       automatic logic [EACK_DATA_BM-1:0] rx;
       automatic logic [EACK_DATA_BM-1:0] acked;
-      rx           = bm_bits(ack_i.bm, win_e'(w), 1'b1);
-      acked        = bm_bits(ack_i.bm, win_e'(w), 1'b0);
+      rx           = bm_bits(a_bm, win_e'(w), 1'b1);
+      acked        = bm_bits(a_bm, win_e'(w), 1'b0);
       a_any[w]     = (rx != '0);
       a_ack_any[w] = (acked != '0);
       a_hi[w]      = bm_top(rx);
@@ -136,7 +144,10 @@ module hrm_ack_proc_apply
   seq_t     [NUM_WIN-1:0] a_mark_una;  // retx_hi - una
   seq_t                   a_karn;
   assign a_ctx = ctx_i;
-  assign a_ack = ack_i;
+  always_comb begin
+    a_ack    = ack_i;
+    a_ack.bm = a_bm;
+  end
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       a_adv[w] = seq_sub(a_ack.cum[w], a_ctx.win[w].una);

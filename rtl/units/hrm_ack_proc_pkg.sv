@@ -11,17 +11,19 @@ package hrm_ack_proc_pkg;
     logic [EACK_DATA_BM-1:0] data_ack;
     logic [EACK_DATA_BM-1:0] data_rx;
     logic [EACK_REQ_BM-1:0]  req_rx;
+    logic [EACK_REQ_BM-1:0]  req_ack;   // req_rx of an unordered connection
     logic [EACK_DATA_BM-1:0] pdata_ack;
   } ack_bm_t;
 
   localparam int unsigned BM_IDX_W = $clog2(EACK_DATA_BM);
 
   // Bits of window w: those that report a packet received, or only those
-  // that report it data-acknowledged. A request is acknowledged only in RSN
-  // order on an ordered connection, so req_rx reports it received alone.
+  // that report it acknowledged. A request is acknowledged only in RSN
+  // order on an ordered connection, so there req_rx reports it received
+  // alone.
   function automatic logic [EACK_DATA_BM-1:0] bm_bits(ack_bm_t b, win_e w, logic rx);
     case (w)
-      WIN_REQ:   return rx ? EACK_DATA_BM'(b.req_rx) : '0;
+      WIN_REQ:   return EACK_DATA_BM'(rx ? b.req_rx : b.req_ack);
       WIN_PDATA: return b.pdata_ack;
       default:   return rx ? (b.data_rx | b.data_ack) : b.data_ack;
     endcase

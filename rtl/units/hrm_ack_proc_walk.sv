@@ -604,7 +604,8 @@ module hrm_ack_proc_walk
         if (p_ok_i[w]) begin
           behind_q[p_idx_i][w] <= p_behind_i[w];
           if (win_e'(w) == WIN_REQ) begin
-            bm_q[p_idx_i].req_rx <= p_bm_i.req_rx;
+            bm_q[p_idx_i].req_rx  <= p_bm_i.req_rx;
+            bm_q[p_idx_i].req_ack <= p_bm_i.req_ack;
           end else if (win_e'(w) == WIN_PDATA) begin
             bm_q[p_idx_i].pdata_ack <= p_bm_i.pdata_ack;
           end else begin

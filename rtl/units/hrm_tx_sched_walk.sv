@@ -233,7 +233,10 @@ module hrm_tx_sched_walk
     if (turn_i && !need_o) win_q <= rsn_win;
 
     if (look_i) begin
-      skip_q <= (acked_i[cursor_o[AW-1:0]] && !fill_walk) || queued_i[cursor_o[AW-1:0]];
+      // A request of an unordered connection is marked once received. It is
+      // still sent again, except as a fill after NACK_UNSYNC.
+      skip_q <= (acked_i[cursor_o[AW-1:0]] && !fill_walk && (win_q != WIN_REQ)) ||
+                queued_i[cursor_o[AW-1:0]];
       fill_q <= acked_i[cursor_o[AW-1:0]] && fill_walk;
       last_q <= (cursor_o == out_o.tail) || (cut && ((psn + 1'b1) == end_psn));
     end

@@ -902,10 +902,11 @@ module tb;
   // ACK processing as the interface specification describes it
   // ---------------------------------------------------------------------------
 
-  // Bits of window w in an EACK, bit i for PSN base + 1 + i
-  function automatic bit bm_bit(hdr_eack_t e, int w, int i, bit want_ack);
+  // Bits of window w in an EACK, bit i for PSN base + 1 + i. A request of
+  // an unordered connection is acknowledged once received.
+  function automatic bit bm_bit(hdr_eack_t e, int w, int i, bit want_ack, bit ordered);
     case (w)
-      WIN_REQ:   return (i < int'(EACK_REQ_BM)) && !want_ack && e.req_rx[i];
+      WIN_REQ:   return (i < int'(EACK_REQ_BM)) && (!want_ack || !ordered) && e.req_rx[i];
       WIN_PDATA: return e.pdata_ack[i];
       default:   return want_ack ? e.data_ack[i] : (e.data_rx[i] || e.data_ack[i]);
     endcase
@@ -1045,11 +1046,11 @@ module tb;
       hi_rx  = -1;
       behind = 0;
       for (int i = 0; i < int'(EACK_DATA_BM); i++) begin
-        if (is_eack && bm_bit(e, w, i, 1'b1)) begin
+        if (is_eack && bm_bit(e, w, i, 1'b1, mctx[c].ordered)) begin
           hi_ack = i;
           if (i + 1 < mcut[w]) behind++;
         end
-        if (is_eack && bm_bit(e, w, i, 1'b0)) hi_rx = i;
+        if (is_eack && bm_bit(e, w, i, 1'b0, mctx[c].ordered)) hi_rx = i;
       end
       mtgt = (hi_ack < 0) ? 0 : ((hi_ack + 2 < out) ? hi_ack + 2 : out);
       ltgt = (hi_rx < 0) ? 0 : ((hi_rx + 2 < out) ? hi_rx + 2 : out);
@@ -1057,7 +1058,7 @@ module tb;
       for (int o = m; o < mtgt; o++) begin
         int d;
         d = lists[c][l][o];
-        if ((o > 0) && bm_bit(e, w, o - 1, 1'b1) && !flag[d]) begin
+        if ((o > 0) && bm_bit(e, w, o - 1, 1'b1, mctx[c].ordered) && !flag[d]) begin
           flag[d] = 1'b1;
           mctx[c].win[w].mark_acked++;
           mctx[c].rto_backoff = '0;
@@ -1084,7 +1085,7 @@ module tb;
           bit seen, lost;
           d = lists[c][l][r];
           // base_rx reports the push at the push-data base received
-          seen = ((r > 0) && bm_bit(e, w, r - 1, 1'b0)) || flag[d] ||
+          seen = ((r > 0) && bm_bit(e, w, r - 1, 1'b0, mctx[c].ordered)) || flag[d] ||
               ((w == WIN_DATA) && (r == 0) && h.flags.base_rx);
           if ((w == WIN_DATA) && (r == 0) && h.flags.base_rx && !flag[d]) begin
             op_count["base_rx pass"]++;
