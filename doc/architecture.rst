@@ -429,7 +429,15 @@ therefore hold back the next read by two cycles, and the count is never below
 the bytes it stands for.
 
 The window flag is taken from the descriptor's kind, so a packet sent again and
-a fill carry the window of the packet they stand for. Control packets take the
+a fill carry the window of the packet they stand for. The packet type follows
+the conversion record that comes with the static fields, whatever the command
+names. A descriptor marked ``fill`` is sent as a filling RESYNC, and a pull
+response marked ``host_err`` as an error PULL_DATA of kind 0x00 and code 0x01.
+Neither reads host memory, and both carry ``retx``. The ordered flag of a fill
+is that of the command unless the fill stands for a PULL_DATA. Every send of a
+PSN whose static read follows the conversion is therefore the fill or the error
+response, whether it comes from a walk, a probe, a loss, a refusal resend or
+the serial engine. Control packets take the
 port at packet boundaries ahead of data, but a waiting data packet is passed
 over by at most four control packets in a row. A control packet that finds its
 buffer empty at an idle boundary is chosen straight from its port, so its first
@@ -528,7 +536,7 @@ are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
 window written by the scheduler at a pick (26 bits) and the send time written by
-the formatter (32 bits). The data-acknowledged marks are not in the store,
+the formatter (32 bits). The acknowledged marks are not in the store,
 because the acknowledgment processor keeps them in a flop vector of POOL bits.
 The link RAM holds each descriptor's next pointer for whichever list it is on,
 and a kind RAM returns the kind of the next descriptor with every link read, so
@@ -540,6 +548,15 @@ descriptor, so a resend step learns the RSN of its next cursor. A self read of
 the scheduler's link port addresses that kind RAM with the descriptor read
 instead. A read accepted after a write to the same index returns the written
 value.
+
+The kind of a descriptor never changes. When a packet is turned into a filling
+RESYNC or a pull response into an error PULL_DATA, the unit that decides it
+sets a conversion record (``desc_conv_t``: ``fill`` and ``host_err``), which is
+cleared when the descriptor is allocated again. The records are two flops per
+descriptor, so that the acknowledgment processor and the scheduler can set them
+in the same cycle as an allocation. Every answer of the static port carries the
+record of the descriptor read, taking account of sets and clears up to the
+cycle of the read.
 
 4.3 RAM sizes
 -------------
@@ -616,7 +633,8 @@ out at reduced sizes.
 | Total                 |                   | about 53.8 Mbit |                   | about 3.9 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
-Small structures live in flops: the data-acknowledged marks (POOL bits), the
+Small structures live in flops: the acknowledged marks (POOL bits), the
+descriptors' conversion records (2 x POOL bits), the
 scheduler's marks of descriptors in its retransmission queue (POOL bits), the
 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
@@ -1009,11 +1027,13 @@ write-back, and the resend that an acknowledged kept packet starts clears
 
 Once a window's release has ended, the same walk applies the ACK's bitmaps from
 its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
-``win[w].mark_desc``) up to the highest data-acknowledged PSN. A step reads the
-next link, sets the descriptor's data-acknowledged mark and sends CPL_OK for a
-push whose bit is set and whose mark is clear. The marks are POOL flops in the
-acknowledgment processor, set by these steps and cleared when the list reference
-of the descriptor is dropped. A walk takes the mark of a descriptor with the
+``win[w].mark_desc``) up to the highest acknowledged PSN. The bits that
+acknowledge are ``data_ack``, ``pdata_ack`` and, on an unordered connection
+only, ``req_rx``, because there a request is acknowledged once received. A step
+reads the next link, sets the descriptor's acknowledged mark and sends CPL_OK
+for a push whose bit is set and whose mark is clear. The marks are POOL flops
+in the acknowledgment processor, set by these steps and cleared when the list
+reference of the descriptor is dropped. A walk takes the mark of a descriptor with the
 link answer that names it, which is safe because only the walk of its own window
 marks a descriptor, and never while it is the head. ``win[w].mark_acked`` counts
 the marked packets behind the cursor. When the second stage counted more
@@ -1091,10 +1111,14 @@ handled in WIN_PDATA like any other.
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
 RESYNC, or sends a pull response again as an error PULL_DATA
 (``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
-CPL_CIE and fills its PSN. NACK_OOS, an RTO expiry and the answer to
-NACK_UNSYNC send nothing themselves. Each sets a resend cursor (section 3.4) in
-every window it covers that has packets to resend and no walk under way, and
-links the connection on the scheduler's resend ring when ``rs_ring`` is clear.
+CPL_CIE and fills its PSN, and so does the report of a pull that timed out
+while its PULL_REQ is outstanding. In the cycle in which it decides, the engine
+sets the descriptor's conversion record (section 4.2), so every later send of
+the PSN is built as the fill or the error PULL_DATA. NACK_OOS, an RTO expiry
+and the answer to NACK_UNSYNC send nothing themselves. Each sets a resend
+cursor (section 3.4) in every window it covers that has packets to resend and no
+walk under way, and links the connection on the scheduler's resend ring when
+``rs_ring`` is clear.
 The cursor starts at the list head with PSN ``una``. It ends at ``win[w].next``,
 or, in a refused window, at the PSN of the kept packet (``resend_cut`` set), so
 a refused window is covered only when packets lie below its kept packet. The
@@ -1176,9 +1200,23 @@ than an outstanding one. A scan that finds both queues empty takes no more
 cycles than one of the windows alone. The cursors of the three windows are
 then set, but at most once per REG_OOS_IVL for a connection, because the
 receiver answers every packet with NACK_UNSYNC until the full RESYNC arrives.
-The time of the last such resend is kept with the RNR slots. No received marks
-are kept, so no fills are made. Assertion ``a_queued_rsn`` of the scan fails
-when ``next_rsn`` is named while a request is queued.
+The time of the last such resend is kept with the RNR slots. Assertion
+``a_queued_rsn`` of the scan fails when ``next_rsn`` is named while a request
+is queued.
+
+The cursors of a NACK_UNSYNC also set ``win[w].resend_fill``, and so does a
+NACK_UNSYNC that finds a walk of the window under way. Every packet above the
+full RESYNC's value of its window that carries an acknowledged mark is turned
+into a fill by that walk rather than in the job, which keeps the job within its
+bound. The walk sends such a packet instead of passing it, and the scheduler
+sets the descriptor's ``fill`` record as the packet's job is taken. The formatter then builds the fill, and every later send of the PSN is
+the fill too. The acknowledged marks are left set. A later walk of another
+kind therefore passes a filled push-data or pull-data packet, and sends a
+filled request again as its fill, because these walks pass only
+data-acknowledged packets and send a request that is marked as received. A
+request of an ordered connection carries no mark above the request base, so on
+such a connection only push-data and pull-data packets are filled. The walks of
+an RTO expiry, NACK_OOS, a refusal and an RNR expiry clear ``resend_fill``.
 
 Every packet that the serial engine sends again (a probe, a loss at a reorder
 expiry, a kept packet, a fill or an error PULL_DATA) takes its send reference

@@ -686,7 +686,9 @@ follow these rules.
 
 * A walk passes packets marked data-acknowledged and packets that wait in the
   retransmission queue. It sends every other packet once, with the retx and
-  ack_req flags, paced like new data but not limited by the window or cwnd.
+  ack_req flags, paced like new data but not limited by the window or cwnd. A
+  walk started by NACK_UNSYNC sends the acknowledged packets as fills instead
+  (section 9.8).
 * These walks go ahead of new packets of every connection, and connections
   with walks take turns, each turn passing or sending at most 8 packets. A
   paced connection continues its walk through its own picks, and so does the
@@ -1434,8 +1436,10 @@ The initiator fills a PSN with a RESYNC after a push completes with CPL_CIE or
 CPL_HOST_ERR and after a pull whose PULL_REQ is not yet acknowledged completes
 with CPL_TIMEOUT. Either end fills PSNs after an UNSYNC (section 9.8), which is
 the only case in which a pull-data PSN is filled. The fill keeps the PSN, the
-RSN and the window of the packet it replaces and is sent through the
-retransmission queue. The receiver handles it as follows.
+RSN and the window of the packet it replaces. It is sent through the
+retransmission queue, and the fills made after an UNSYNC leave with the resend
+walks. Every later send of a filled PSN is the fill and reads no host memory.
+The receiver handles a fill as follows.
 
 * A PSN that is not received is marked received and data-acknowledged (data
   windows) or received (request window), with no delivery. On an ordered
@@ -1508,8 +1512,9 @@ it processes the NACK.
    and RSN.
 #. It clears the received marks of the remaining outstanding packets, so that
    they are sent again.
-#. It sends these packets again by resend walks (section 6.4), each window in
-   PSN order, at most once per REG_OOS_IVL for a connection.
+#. It sends these packets again, and the fills of step 2, by resend walks
+   (section 6.4), each window in PSN order, at most once per REG_OOS_IVL for a
+   connection.
 
 An unsynchronized receiver adopts the values of the first full RESYNC: the
 push-data, request and pull-data bases and the expected RSN, with empty bitmaps
@@ -1532,7 +1537,7 @@ beat. One EVT_HOST_READ event is queued for each packet with an error. For a
 push, the transaction completes with CPL_HOST_ERR and its PSN is filled with a
 RESYNC. For a pull response, the target then sends an error PULL_DATA of kind
 0x00 and code 0x01 at the same PSN, and the initiator completes the pull with
-CPL_REMOTE_ERR. An error on a retransmission has the same effect. In that case
+CPL_REMOTE_ERR. Every later send of that PSN is the error PULL_DATA. An error on a retransmission has the same effect. In that case
 the target may already have received and accepted the push, so a CPL_HOST_ERR
 push may or may not have been delivered.
 
