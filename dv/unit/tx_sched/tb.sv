@@ -59,6 +59,10 @@ module tb;
   logic lk_wr_valid, lk_wr_ready;
   desc_t lk_wr_desc, lk_wr_next;
   logic      psn_wr_valid;
+  logic      conv_valid;
+  desc_t     conv_desc;
+  desc_conv_t conv;
+  logic [1023:0] acked_tb;
   desc_t     psn_wr_desc;
   desc_psn_t psn_wr_data;
   logic ref_valid, ref_ready;
@@ -142,7 +146,7 @@ module tb;
       .rs_wake_valid_i(1'b0),
       .rs_wake_ready_o(),
       .rs_wake_conn_i ('0),
-      .acked_i        ('0),
+      .acked_i        (acked_tb),
       .retx_valid_i   (retx_valid),
       .retx_ready_o   (retx_ready),
       .retx_i         (retx),
@@ -177,6 +181,9 @@ module tb;
       .psn_wr_valid_o (psn_wr_valid),
       .psn_wr_desc_o  (psn_wr_desc),
       .psn_wr_data_o  (psn_wr_data),
+      .conv_valid_o   (conv_valid),
+      .conv_desc_o    (conv_desc),
+      .conv_o         (conv),
       .tmr_valid_o    (tmr_valid),
       .tmr_ready_i    (tmr_ready),
       .tmr_cmd_o      (tmr_cmd),
@@ -828,10 +835,31 @@ module tb;
   int   rs_seen[NC];
   int   rs_cut [NC];  // entries before a cursor the testbench released, or -1
 
+  // Descriptors a walk after NACK_UNSYNC must mark as fills, and the marks
+  // seen. A mark comes before the command of its send.
+  bit fill_exp [int];
+  int fill_seen[int];
+  int cov_fills;
+
+  always @(posedge clk) begin
+    if (rst_n && conv_valid) begin
+      if (!fill_exp.exists(int'(conv_desc))) begin
+        fail($sformatf("descriptor %0d marked as a fill", conv_desc));
+      end else begin
+        fill_seen[int'(conv_desc)]++;
+        cov_fills++;
+      end
+      if (conv != '{fill: 1'b1, host_err: 1'b0}) fail($sformatf("conversion %p from a walk", conv));
+    end
+  end
+
   task automatic check_resend();
     int c, d, i;
     c = int'(cmd.conn);
     d = int'(cmd.desc);
+    if (fill_exp.exists(d) && (fill_seen[d] == 0)) begin
+      fail($sformatf("descriptor %0d sent before its fill mark", d));
+    end
     if ((c >= NC) || !rs_on[c]) begin
       fail($sformatf("resend on conn %0d with no walk", c));
       return;
@@ -1229,6 +1257,12 @@ module tb;
   localparam int RS_CUT = 1;
   localparam int RS_BEHIND = 2;
   localparam int RS_REFUSED = 3;
+  // Mode RS_FILL is a walk after NACK_UNSYNC over a window in which every
+  // other packet is acknowledged: all are sent, the acknowledged ones marked
+  // as fills. Mode RS_MARKED is a plain walk of a request window whose
+  // packets are marked as received: all are sent, none marked.
+  localparam int RS_FILL = 4;
+  localparam int RS_MARKED = 5;
 
   task automatic resend_case(int c, win_e w, int n, int weight, int mode);
     int d, base, ci, expect_n, t0;
@@ -1257,9 +1291,19 @@ module tb;
     m.win[w].una         = seq_t'(base);
     m.win[w].next        = seq_t'(base + n);
     m.win[w].resend      = 1'b1;
+    m.win[w].resend_fill = (mode == RS_FILL);
     m.win[w].resend_desc = desc_t'(rs_list[c][0]);
     m.win[w].retx_valid  = 1'b0;
     m.win[w].refused     = (mode == RS_REFUSED);
+    for (int i = 0; i < n; i++) begin
+      if ((mode == RS_MARKED) || ((mode == RS_FILL) && (i % 2 == 1))) begin
+        acked_tb[rs_list[c][i]] = 1'b1;
+        if (mode == RS_FILL) begin
+          fill_exp[rs_list[c][i]]  = 1'b1;
+          fill_seen[rs_list[c][i]] = 0;
+        end
+      end
+    end
     m.win[w].rack_cnt    = '0;
     m.win[w].rack_wait   = 1'b1;
     m.weight             = 4'(weight);
@@ -1363,6 +1407,12 @@ module tb;
     if ((mode != RS_CUT) && !walk_armed[c]) begin
       fail($sformatf("conn %0d window %0d: no timer arm at the end of the walk", c, w));
     end
+    foreach (fill_exp[x]) begin
+      if (fill_seen[x] != 1) fail($sformatf("descriptor %0d marked %0d times as a fill", x, fill_seen[x]));
+    end
+    fill_exp.delete();
+    fill_seen.delete();
+    foreach (rs_list[c][i]) acked_tb[rs_list[c][i]] = 1'b0;
     u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     rs_on[c] = 1'b0;
@@ -1498,6 +1548,8 @@ module tb;
     int total, wsum;
     cfg         = CFG_DEFAULT;
     errors      = 0;
+    acked_tb    = '0;
+    cov_fills   = 0;
     cyc         = 0;
     ts          = 64'h0000_0000_FFFF_0000;
     rst_n       = 1'b0;
@@ -1700,6 +1752,11 @@ module tb;
     resend_case(7, WIN_PDATA, 20, 3, RS_CUT);
     resend_case(0, WIN_DATA, 10, 1, RS_BEHIND);
     resend_case(5, WIN_REQ, c_rwin[5], 2, RS_BEHIND);
+    resend_case(4, WIN_DATA, 9, 1, RS_FILL);
+    resend_case(0, WIN_REQ, c_rwin[0], 2, RS_FILL);
+    resend_case(6, WIN_PDATA, 7, 1, RS_FILL);
+    resend_case(1, WIN_REQ, c_rwin[1], 1, RS_MARKED);
+    if (cov_fills == 0) fail("no walk marked a fill");
     merged_case(7, 10, c_rwin[7], 1);
     merged_case(2, 6, c_rwin[2], 3);
     run_ack = 1;
@@ -1713,7 +1770,8 @@ module tb;
              n_label);
     $display("resend walks %0d, %0d cut short, %0d with the base moved under the cursor", cov_walks,
              cov_stale_walk, cov_behind_walk);
-    $display("merged walks %0d, %0d RSN reads", cov_merged, n_self_rd);
+    $display("merged walks %0d, %0d RSN reads, %0d fills marked by walks", cov_merged, n_self_rd,
+             cov_fills);
     $display("ring order: %0d pops checked, %0d wakes during a round", ring_pops_checked,
              ring_wakes_mid_round);
     $display("rate results during a pick that would park %0d, blocked connections woken %0d",
@@ -1721,7 +1779,7 @@ module tb;
     if (cov_blocked == 0 || cov_pacer == 0 || retx_seen == 0 || cov_ack_req == 0 || n_arm_probe == 0 ||
         n_arm == n_arm_probe ||
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
-        cov_pdata_past_push == 0 || cov_walks != 8 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
+        cov_pdata_past_push == 0 || cov_walks != 12 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
         cov_merged != 2 || n_self_rd == 0 ||
         n_label == 0 || cov_rate_requeue == 0 || cov_rate_wake == 0) begin
       fail("a scenario was not reached");
