@@ -505,17 +505,18 @@ pending packets, so the cleared mark loses no wake.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 1,143 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,146 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
 the RTO backoff and retry count, the probe state and the oldest unacknowledged
 RSN, whether the connection is on the resend ring and the last packet sent by a
-resend walk. Each of the three windows has its own ``tx_win_t`` of 277 bits in
+resend walk. Each of the three windows has its own ``tx_win_t`` of 278 bits in
 the entry: the next and oldest unacknowledged PSN, the outstanding list, the
 retransmission mark used by Karn's rule, the RACK time, the cursors of the
 bitmap walk and the loss search (section 7.1), the reorder wait, and the refusal
-state and the resend cursor of section 3.4.
+state, the resend cursor of section 3.4 and whether that walk fills
+acknowledged packets.
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (533 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -571,7 +572,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 1,143    | 18,726,912      | 1,024 x 1,143     | 1,170,432      |
+| tx_ctx (2 banks)      | 16,384 x 1,146    | 18,776,064      | 1,024 x 1,146     | 1,173,504      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -630,7 +631,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 53.8 Mbit |                   | about 3.9 Mbit |
+| Total                 |                   | about 53.9 Mbit |                   | about 3.9 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the acknowledged marks (POOL bits), the
@@ -641,7 +642,7 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 1,143 bits in flops
+and the intake's eight LOCK answers hold 56 context words of 1,146 bits in flops
 (about 64 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
