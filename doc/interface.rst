@@ -737,7 +737,8 @@ second probe and after each RTO expiry, and cancels it when nothing remains
 outstanding.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
-handle and rereads its payload from host memory.
+handle and rereads its payload from host memory, unless it has been turned
+into a fill or an error PULL_DATA (sections 9.7 and 9.9).
 
 6.5 Congestion control and pacing
 ---------------------------------
