@@ -429,7 +429,15 @@ therefore hold back the next read by two cycles, and the count is never below
 the bytes it stands for.
 
 The window flag is taken from the descriptor's kind, so a packet sent again and
-a fill carry the window of the packet they stand for. Control packets take the
+a fill carry the window of the packet they stand for. The packet type follows
+the conversion record that comes with the static fields, whatever the command
+names. A descriptor marked ``fill`` is sent as a filling RESYNC, and a pull
+response marked ``host_err`` as an error PULL_DATA of kind 0x00 and code 0x01.
+Neither reads host memory, and both carry ``retx``. The ordered flag of a fill
+is that of the command unless the fill stands for a PULL_DATA. Every send of a
+PSN whose static read follows the conversion is therefore the fill or the error
+response, whether it comes from a walk, a probe, a loss, a refusal resend or
+the serial engine. Control packets take the
 port at packet boundaries ahead of data, but a waiting data packet is passed
 over by at most four control packets in a row. A control packet that finds its
 buffer empty at an idle boundary is chosen straight from its port, so its first
@@ -497,17 +505,18 @@ pending packets, so the cleared mark loses no wake.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 1,143 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,146 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
 the RTO backoff and retry count, the probe state and the oldest unacknowledged
 RSN, whether the connection is on the resend ring and the last packet sent by a
-resend walk. Each of the three windows has its own ``tx_win_t`` of 277 bits in
+resend walk. Each of the three windows has its own ``tx_win_t`` of 278 bits in
 the entry: the next and oldest unacknowledged PSN, the outstanding list, the
 retransmission mark used by Karn's rule, the RACK time, the cursors of the
 bitmap walk and the loss search (section 7.1), the reorder wait, and the refusal
-state and the resend cursor of section 3.4.
+state, the resend cursor of section 3.4 and whether that walk fills
+acknowledged packets.
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (533 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -528,7 +537,7 @@ are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
 A descriptor's fields are split by writer, so each RAM has one write port:
 static fields written at allocation (``desc_static_t``, 343 bits), PSN and
 window written by the scheduler at a pick (26 bits) and the send time written by
-the formatter (32 bits). The data-acknowledged marks are not in the store,
+the formatter (32 bits). The acknowledged marks are not in the store,
 because the acknowledgment processor keeps them in a flop vector of POOL bits.
 The link RAM holds each descriptor's next pointer for whichever list it is on,
 and a kind RAM returns the kind of the next descriptor with every link read, so
@@ -540,6 +549,15 @@ descriptor, so a resend step learns the RSN of its next cursor. A self read of
 the scheduler's link port addresses that kind RAM with the descriptor read
 instead. A read accepted after a write to the same index returns the written
 value.
+
+The kind of a descriptor never changes. When a packet is turned into a filling
+RESYNC or a pull response into an error PULL_DATA, the unit that decides it
+sets a conversion record (``desc_conv_t``: ``fill`` and ``host_err``), which is
+cleared when the descriptor is allocated again. The records are two flops per
+descriptor, so that the acknowledgment processor and the scheduler can set them
+in the same cycle as an allocation. Every answer of the static port carries the
+record of the descriptor read, taking account of sets and clears up to the
+cycle of the read.
 
 4.3 RAM sizes
 -------------
@@ -554,7 +572,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 1,143    | 18,726,912      | 1,024 x 1,143     | 1,170,432      |
+| tx_ctx (2 banks)      | 16,384 x 1,146    | 18,776,064      | 1,024 x 1,146     | 1,173,504      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -613,17 +631,18 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 53.9 Mbit |                   | about 4.0 Mbit |
+| Total                 |                   | about 54.0 Mbit |                   | about 4.0 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
-Small structures live in flops: the data-acknowledged marks (POOL bits), the
+Small structures live in flops: the acknowledged marks (POOL bits), the
+descriptors' conversion records (2 x POOL bits), the
 scheduler's marks of descriptors in its retransmission queue (POOL bits), the
 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 1,143 bits in flops
+and the intake's eight LOCK answers hold 56 context words of 1,146 bits in flops
 (about 64 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
@@ -1022,11 +1041,13 @@ write-back, and the resend that an acknowledged kept packet starts clears
 
 Once a window's release has ended, the same walk applies the ACK's bitmaps from
 its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
-``win[w].mark_desc``) up to the highest data-acknowledged PSN. A step reads the
-next link, sets the descriptor's data-acknowledged mark and sends CPL_OK for a
-push whose bit is set and whose mark is clear. The marks are POOL flops in the
-acknowledgment processor, set by these steps and cleared when the list reference
-of the descriptor is dropped. A walk takes the mark of a descriptor with the
+``win[w].mark_desc``) up to the highest acknowledged PSN. The bits that
+acknowledge are ``data_ack``, ``pdata_ack`` and, on an unordered connection
+only, ``req_rx``, because there a request is acknowledged once received. A step
+reads the next link, sets the descriptor's acknowledged mark and sends CPL_OK
+for a push whose bit is set and whose mark is clear. The marks are POOL flops
+in the acknowledgment processor, set by these steps and cleared when the list
+reference of the descriptor is dropped. A walk takes the mark of a descriptor with the
 link answer that names it, which is safe because only the walk of its own window
 marks a descriptor, and never while it is the head. ``win[w].mark_acked`` counts
 the marked packets behind the cursor. When the second stage counted more
@@ -1104,10 +1125,14 @@ handled in WIN_PDATA like any other.
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
 RESYNC, or sends a pull response again as an error PULL_DATA
 (``tx_cmd_t.host_err``) in its own window. NACK_CIE completes a push with
-CPL_CIE and fills its PSN. NACK_OOS, an RTO expiry and the answer to
-NACK_UNSYNC send nothing themselves. Each sets a resend cursor (section 3.4) in
-every window it covers that has packets to resend and no walk under way, and
-links the connection on the scheduler's resend ring when ``rs_ring`` is clear.
+CPL_CIE and fills its PSN, and so does the report of a pull that timed out
+while its PULL_REQ is outstanding. In the cycle in which it decides, the engine
+sets the descriptor's conversion record (section 4.2), so every later send of
+the PSN is built as the fill or the error PULL_DATA. NACK_OOS, an RTO expiry
+and the answer to NACK_UNSYNC send nothing themselves. Each sets a resend
+cursor (section 3.4) in every window it covers that has packets to resend and no
+walk under way, and links the connection on the scheduler's resend ring when
+``rs_ring`` is clear.
 The cursor starts at the list head with PSN ``una``. It ends at ``win[w].next``,
 or, in a refused window, at the PSN of the kept packet (``resend_cut`` set), so
 a refused window is covered only when packets lie below its kept packet. The
@@ -1189,9 +1214,23 @@ than an outstanding one. A scan that finds both queues empty takes no more
 cycles than one of the windows alone. The cursors of the three windows are
 then set, but at most once per REG_OOS_IVL for a connection, because the
 receiver answers every packet with NACK_UNSYNC until the full RESYNC arrives.
-The time of the last such resend is kept with the RNR slots. No received marks
-are kept, so no fills are made. Assertion ``a_queued_rsn`` of the scan fails
-when ``next_rsn`` is named while a request is queued.
+The time of the last such resend is kept with the RNR slots. Assertion
+``a_queued_rsn`` of the scan fails when ``next_rsn`` is named while a request
+is queued.
+
+The cursors of a NACK_UNSYNC also set ``win[w].resend_fill``, and so does a
+NACK_UNSYNC that finds a walk of the window under way. Every packet above the
+full RESYNC's value of its window that carries an acknowledged mark is turned
+into a fill by that walk rather than in the job, which keeps the job within its
+bound. The walk sends such a packet instead of passing it, and the scheduler
+sets the descriptor's ``fill`` record as the packet's job is taken. The formatter then builds the fill, and every later send of the PSN is
+the fill too. The acknowledged marks are left set. A later walk of another
+kind therefore passes a filled push-data or pull-data packet, and sends a
+filled request again as its fill, because these walks pass only
+data-acknowledged packets and send a request that is marked as received. A
+request of an ordered connection carries no mark above the request base, so on
+such a connection only push-data and pull-data packets are filled. The walks of
+an RTO expiry, NACK_OOS, a refusal and an RNR expiry clear ``resend_fill``.
 
 Every packet that the serial engine sends again (a probe, a loss at a reorder
 expiry, a kept packet, a fill or an error PULL_DATA) takes its send reference

@@ -53,6 +53,9 @@ module hrm_ack_proc
     output desc_t        st_rd_desc_o,
     input  logic         st_rsp_valid_i,
     input  desc_static_t st_rsp_data_i,
+    output logic         conv_valid_o,
+    output desc_t        conv_desc_o,
+    output desc_conv_t   conv_o,
     output logic         psn_rd_valid_o,
     input  logic         psn_rd_ready_i,
     output desc_t        psn_rd_desc_o,
@@ -302,7 +305,8 @@ module hrm_ack_proc
   logic s_wake_valid, s_wake_ready, r_wake_valid, r_wake_ready;
   conn_t s_wake, r_wake;
 
-  // Data-acknowledged marks, one per descriptor. A bitmap sets a mark, and
+  // Acknowledged marks, one per descriptor: data-acknowledged packets, and
+  // requests of unordered connections reported received. A bitmap sets a mark, and
   // the list reference drop of the descriptor clears it, so a descriptor
   // is unmarked when it is next sent.
   logic  [POOL-1:0] acked_q;
@@ -517,6 +521,9 @@ module hrm_ack_proc
       .kept_wdata_o    (kept_wdata),
       .acked_i         (acked_q),
       .unsent_i        (unsent_q),
+      .conv_valid_o    (conv_valid_o),
+      .conv_desc_o     (conv_desc_o),
+      .conv_o          (conv_o),
       .cpl_valid_o     (s_cpl_valid),
       .cpl_ready_i     (s_cpl_ready),
       .cpl_o           (s_cpl),
