@@ -127,6 +127,7 @@ module hrm_tx_sched
   logic pop_valid, pop_ready, pop_rs;
   logic [CIW-1:0] pop_conn;
   logic [    3:0] round;
+  logic           round_hold;
 
   hrm_tx_sched_ring #(
       .NUM_CONN  (NUM_CONN),
@@ -145,6 +146,7 @@ module hrm_tx_sched
       .op_slot_i   (rq_slot),
       .op_requeue_i(rq_requeue),
       .op_round_i  (rq_round),
+      .hold_i      (round_hold),
       .pop_valid_o (pop_valid),
       .pop_ready_i (pop_ready),
       .pop_conn_o  (pop_conn),
@@ -207,6 +209,15 @@ module hrm_tx_sched
 
   // A popped connection goes to the lowest free pick
   logic [NUM_PICKS-1:0] free_first;
+  logic [NUM_PICKS-1:0][3:0] pk_round;
+  logic [NUM_PICKS-1:0] pk_rs, pk_behind;
+
+  // A round starts only once every pick of the round before has ended
+  for (genvar p = 0; p < NUM_PICKS; p++) begin : g_behind
+    assign pk_behind[p] = !pk_free[p] && !pk_rs[p] && (pk_round[p] != round);
+  end
+
+  assign round_hold = (pk_behind != '0);
 
   assign free_first = pk_free & (~pk_free + 1'b1);
   assign pop_ready  = init_done_i && cfg_i.enable && (pk_free != '0) && pop_slot_ok;
@@ -227,6 +238,8 @@ module hrm_tx_sched
         .start_round_i (round),
         .start_rs_i    (pop_rs),
         .conn_o        (pk_conn[p]),
+        .round_o       (pk_round[p]),
+        .rs_o          (pk_rs[p]),
         .lock_valid_o  (pk_lock_valid[p]),
         .lock_ready_i  (pk_lock_ready[p]),
         .rsp_valid_i   (pk_rsp_valid[p]),

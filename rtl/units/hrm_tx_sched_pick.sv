@@ -29,6 +29,8 @@ module hrm_tx_sched_pick
     input  logic [    3:0] start_round_i,
     input  logic           start_rs_i,
     output logic [CIW-1:0] conn_o,
+    output logic [    3:0] round_o,
+    output logic           rs_o,
 
     // tx_ctx LOCK, response routed to this pick
     output logic    lock_valid_o,
@@ -230,6 +232,8 @@ module hrm_tx_sched_pick
   assign slot_req_o    = !slot_q && (((state_q == P_PWAIT) && (budget != '0)) ||
                                      ((state_q == P_PKT) && want) || (state_q == P_LOCK));
   assign conn_o = conn_q;
+  assign round_o = round_q;
+  assign rs_o = rs_pick_q;
   assign lock_valid_o = (state_q == P_LOCK) && slot_q;
 
   // A resend keeps its PSN and list place, and reads its link only to step

@@ -29,6 +29,8 @@ module hrm_tx_sched_ring
     // A pick's requeue names the round it was popped in
     input  logic [NUM_REQ-1:0]              op_requeue_i,
     input  logic [NUM_REQ-1:0][  RND_W-1:0] op_round_i,
+    // A pick of an earlier round is still running
+    input  logic                            hold_i,
 
     // Ring head to a free pick, the resend ring first
     output logic             pop_valid_o,
@@ -275,8 +277,17 @@ module hrm_tx_sched_ring
   // on, so a long pick never skips a round.
   assign tgt = (do_append && opq_requeue_q && (opq_round_q != round_q)) ? cur_q : nxt;
 
-  // The next round starts once the current one is empty
-  assign swap = !ring_valid_q[cur_q] && ring_valid_q[nxt] && !(do_append && (tgt == cur_q));
+  // The next round starts once the current one is empty and the picks of
+  // the round before have ended, with their requeues applied. Picks of two
+  // rounds share the command slots in turn, so a round started earlier
+  // would let a light connection take a second turn while a heavy one still
+  // sends, and the slots, not the weights, would set the shares.
+  logic late_requeue;
+
+  assign late_requeue = opq_valid_q && opq_requeue_q && !opq_pace_q && !opq_rs_q &&
+                        (opq_round_q != round_q);
+  assign swap = !ring_valid_q[cur_q] && ring_valid_q[nxt] && !(do_append && (tgt == cur_q)) &&
+                !hold_i && !late_requeue;
 
   // ===========================================================================
   // Link writes and list updates

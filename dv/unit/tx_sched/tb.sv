@@ -1072,6 +1072,75 @@ module tb;
     $display("%s: drained at cycle %0d", name, cyc);
   endtask
 
+  // Two connections filled behind a held port, then served: the first
+  // packets after the port opens must follow the weights
+  int share_cases;
+
+  task automatic share_case(int weight_a, int weight_b, int port_pct);
+    int weights[2], fill[2], total;
+    real share, want;
+    cfg.tlp_ns = '0;
+    do_reset();
+    while (!init_done) @(posedge clk);
+    configure(2, 0, 64, 8, 1, 0);
+    weights[0] = weight_a;
+    weights[1] = weight_b;
+    for (int c = 0; c < 2; c++) begin
+      tx_ctx_t m;
+      c_weight[c] = weights[c];
+      m = u_ctx.mem[c];
+      m.weight = 4'(weights[c]);
+      u_ctx.bd_write(c, m);
+      fill[c] = 45 + ($urandom % 16);
+    end
+    prod_kinds = 1;
+    hold_max   = 0;
+    ack_pct    = 100;
+    ack_delay  = 0;
+    lk_pct     = 100;
+    ref_pct    = 100;
+    fair_mode  = 1;
+    ack_all    = 1;
+    run_ack    = 1;
+    cmd_pct    = 0;
+
+    // Queue pushes alternately while the port is held
+    for (int i = 0; (pending(0) < fill[0]) || (pending(1) < fill[1]); i++) begin
+      int c;
+      c = i % 2;
+      if (pending(c) < fill[c]) begin
+        while (!u_ctx.tb_lock(c)) wait_cycles(1);
+        produce_one(c);
+        hold_until[c] = cyc;
+        wait_cycles(1);
+      end
+    end
+    wait_cycles(300);
+
+    // Count the first 40 packets once the port opens
+    pkt_cnt[0] = 0;
+    pkt_cnt[1] = 0;
+    measure    = 1;
+    cmd_pct    = port_pct;
+    while (pkt_cnt[0] + pkt_cnt[1] < 40) wait_cycles(1);
+    measure = 0;
+    total   = pkt_cnt[0] + pkt_cnt[1];
+    share   = real'(pkt_cnt[0]) / real'(total);
+    // A weight of 0 counts as 1
+    want    = real'(weights[0] == 0 ? 1 : weights[0]) /
+              real'((weights[0] == 0 ? 1 : weights[0]) + (weights[1] == 0 ? 1 : weights[1]));
+    $display("share: weights %0d and %0d, port %0d%%, %0d of the first %0d packets, target %0.3f",
+             weight_a, weight_b, port_pct, pkt_cnt[0], total, want);
+    if ((share > want + 0.1) || (share < want - 0.1)) begin
+      fail($sformatf("share: %0.3f of the port for weight %0d against %0d", share, weight_a,
+                     weight_b));
+    end
+    share_cases++;
+    cmd_pct   = 100;
+    fair_mode = 0;
+    drain("share");
+  endtask
+
   // Directed: all three queues filled before one wake
   task automatic priority_case();
     int c;
@@ -1647,7 +1716,13 @@ module tb;
     fair_mode = 0;
     drain("fair");
 
-    // 4: pacing accuracy, with unpaced load alongside, and a probe longer
+    // 4: shares of two backlogged connections with the port as the limit
+    share_case(9, 1, 30);
+    share_case(9, 1, 100);
+    share_case(1, 12, 30);
+    share_case(0, 6, 100);
+
+    // 5: pacing accuracy, with unpaced load alongside, and a probe longer
     //    than the RTO
     cfg.tlp_ns = cfg.rto_min_ns + 1;
     do_reset();
@@ -1682,7 +1757,7 @@ module tb;
     fair_mode = 0;
     drain("pace");
 
-    // 5: resend walks, paced and not, across picks, and one cut short
+    // 6: resend walks, paced and not, across picks, and one cut short
     cfg = CFG_DEFAULT;
     do_reset();
     while (!init_done) @(posedge clk);
@@ -1722,7 +1797,7 @@ module tb;
         n_arm == n_arm_probe ||
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 8 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
-        cov_merged != 2 || n_self_rd == 0 ||
+        cov_merged != 2 || n_self_rd == 0 || share_cases != 4 ||
         n_label == 0 || cov_rate_requeue == 0 || cov_rate_wake == 0) begin
       fail("a scenario was not reached");
     end
@@ -1756,7 +1831,8 @@ module tb;
   // Pops are checked against two round lists kept from the ring's appends.
   // A wake or a wake by a rate-update result joins the next round, and a
   // pick's requeue joins the current round only when the rounds moved on
-  // since its pop. A pacer insert ends the check until the next reset. The
+  // since its pop. A round starts only when no pick of an earlier round is
+  // still running. A pacer insert ends the check until the next reset. The
   // ring's requesters are the three wakes, the picks and the rate-update path.
   localparam int RQ_PICK_LO = 3;
 
@@ -1780,7 +1856,7 @@ module tb;
       ring_live    = 1'b1;
       ring_op_pend = 1'b0;
     end else if (ring_live) begin
-      bit cur_empty, next_full, to_cur;
+      bit cur_empty, next_full, to_cur, round_hold;
       cur_empty = (ring_cur.size() == 0);
       next_full = (ring_next.size() != 0);
       to_cur    = 1'b0;
@@ -1818,6 +1894,17 @@ module tb;
         end
       end
 
+      // A pick of an earlier round, or its requeue not yet applied, holds
+      // the next round back
+      round_hold = ring_op_pend && !ring_op_pace && (ring_op_src >= RQ_PICK_LO) &&
+                   (ring_op_src < $bits(dut.u_ring.grant) - 2) &&
+                   (ring_pop_round[ring_op_conn] != ring_round);
+      for (int p = 0; p < $bits(dut.pk_free); p++) begin
+        if (!dut.pk_free[p] && !dut.pk_rs[p] && (int'(dut.pk_round[p]) != ring_round)) begin
+          round_hold = 1'b1;
+        end
+      end
+
       // Operation taken at the ring's input
       if (dut.u_ring.op_take) begin
         if (ring_op_pend && !dut.u_ring.op_fire) fail("ring: two operations taken at once");
@@ -1832,7 +1919,7 @@ module tb;
       end
 
       // The next round starts once the current one was empty
-      if (ring_live && cur_empty && next_full && !to_cur) begin
+      if (ring_live && cur_empty && next_full && !to_cur && !round_hold) begin
         ring_cur   = ring_next;
         ring_next.delete();
         ring_round = (ring_round + 1) % 16;
