@@ -619,6 +619,7 @@ module hrm_tx_sched
       .rst_ni        (rst_ni),
       .init_done_i   (init_done_i),
       .slot_req_i    (pk_slot_req),
+      .slot_first_i  (pk_behind),
       .slot_grant_o  (pk_slot_grant),
       .slot_ret_i    (pk_slot_ret),
       .start_i       (pop_valid && pop_ready),

@@ -19,6 +19,7 @@ module hrm_tx_sched_out
 
     // Slots of the command queue: running picks ask, a new pick brings one
     input  logic [NUM_PICKS-1:0] slot_req_i,
+    input  logic [NUM_PICKS-1:0] slot_first_i,
     output logic [NUM_PICKS-1:0] slot_grant_o,
     input  logic [NUM_PICKS-1:0] slot_ret_i,
     input  logic                 start_i,
@@ -53,8 +54,9 @@ module hrm_tx_sched_out
   // A pick runs only with a slot of the command queue reserved for its next
   // packet, so it never holds its tx_ctx lock while the formatter is busy.
   // Slots go to running picks first, and a new pick starts in the same cycle
-  // when a second slot is free.
-  logic [NUM_PICKS-1:0] slot_rr;
+  // when a second slot is free. Picks of the earlier round are served
+  // first, because the ring waits for them before it starts a new round.
+  logic [NUM_PICKS-1:0] slot_rr, slot_ask, slot_early;
   logic [CQ_W-1:0] resv_q, cmdq_count, slot_rets;
   logic [CQ_W:0] slot_used;
   logic slot_avail, slot_give, cmd_take;
@@ -64,10 +66,13 @@ module hrm_tx_sched_out
   ) u_slot_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (slot_req_i),
+      .req_i    (slot_ask),
       .advance_i(slot_give),
       .grant_o  (slot_rr)
   );
+
+  assign slot_early   = slot_req_i & slot_first_i;
+  assign slot_ask     = (slot_early != '0) ? slot_early : slot_req_i;
 
   assign slot_used    = (CQ_W + 1)'(cmdq_count) + (CQ_W + 1)'(resv_q);
   assign slot_avail   = (slot_used < (CQ_W + 1)'(CMDQ_DEPTH));
