@@ -268,14 +268,23 @@ command queue as soon as its job is done, so the formatter never sees a packet
 whose send reference is not yet taken. A pick starts only with a slot of the
 scheduler's command queue reserved for its next packet, so it never holds its
 lock while the formatter is busy. The queue has eight slots, so at most eight
-picks wait for their first packet at once, and when the formatter is the limit
-the weights still share the port. Running picks are given slots first, and a
-new pick starts in the same cycle when a second slot is free. A slot taken for
-a next packet that does not come goes back as soon as the pick has no candidate
-left. After four packets,
-or when no slot is free, it writes the context back and locks the connection
-again with what is left of its weight, so that the acknowledgment processor
-never waits for a whole weight.
+picks wait for their first packet at once. Running picks are given slots first,
+in turn, and a new pick starts in the same cycle when a second slot is free. A
+slot taken for a next packet that does not come goes back as soon as the pick
+has no candidate left. After four packets, or when no slot is free, it writes
+the context back and locks the connection again with what is left of its
+weight, so that the acknowledgment processor never waits for a whole weight.
+
+The eligible ring keeps two rounds. Picks pop the current round, wakes and
+pacer slots append to the next one, and a pick's requeue joins the round after
+its own. The ring moves to the next round when the current one is empty and no
+pick taken from the eligible ring in an earlier round is still running or has
+a requeue not yet applied. Picks of at most two rounds therefore run at once,
+and the picks of the earlier round are given command slots first.
+Because the picks share the command slots in turn, a light connection could
+otherwise start its next round while a heavy one still sends its weight, and
+the slots rather than the weights would set the shares of a busy port. Picks
+taken from the resend ring are not counted.
 
 Each window is checked on its own, so a closed window holds back only its own
 packets. A connection is parked in SCH_BLOCKED only when no pending queue has a
