@@ -652,4 +652,10 @@ module hrm_tx_sched
   `HRM_ASSERT(a_rue_range, rue_valid_i |-> (int'(rue_i.conn) < int'(NUM_CONN)), clk_i, rst_ni)
   `HRM_ASSERT(a_setup_range, setup_valid_i |-> (int'(setup_i.conn) < int'(NUM_CONN)), clk_i, rst_ni)
 
+  // Picks of the eligible ring run in the current round or the one before
+  for (genvar p = 0; p < NUM_PICKS; p++) begin : g_round_checks
+    `HRM_ASSERT(a_pick_round, !pk_free[p] && !pk_rs[p] |-> (4'(round - pk_round[p]) <= 4'd1),
+                clk_i, rst_ni)
+  end
+
 endmodule
