@@ -1228,7 +1228,8 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   of its window at once.
 * The release path reads the slots of a connection when it takes the lock. When
   an ACK passes a waiting kept packet and packets remain outstanding after it,
-  the write-back sets ``win[w].resend`` with ``resend_desc`` at the new head,
+  and no walk of the window to its list tail is under way, the write-back sets
+  ``win[w].resend`` with ``resend_desc`` at the new head,
   raises the Karn mark to ``win[w].next`` - 1, moves the loss cursor past every
   outstanding packet, and moves an idle or blocked connection to the ring with
   a wake. A kept packet acknowledged during the delay starts the resend in the

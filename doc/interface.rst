@@ -1314,7 +1314,9 @@ steps.
    one packet place of the weight and is paced like new data, but the window
    and cwnd do not limit it, because its PSN is already inside both. The resend
    ends at the list tail, or earlier when the packet at which it stands is no
-   longer outstanding.
+   longer outstanding. When a walk of the window to its list tail (section
+   6.4) is already under way, that walk sends these packets and no second
+   resend starts.
 
 A refusal accepted in a window while its resend runs cuts that resend at the
 new kept packet, and step 2 starts again once that packet is acknowledged. A resend sends each packet once,

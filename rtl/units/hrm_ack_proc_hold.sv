@@ -301,13 +301,20 @@ module hrm_ack_proc_hold
   // starts. A walk that ends by passing an acknowledged tail would
   // otherwise leave the search in front of copies still in the transmit
   // path, and RACK would declare them lost.
+  // A walk to the tail that is already under way sends the rest itself.
+  // Starting again at the head would send its packets twice, and on an
+  // ordered connection a merged walk would then repeat lower RSNs after
+  // higher ones.
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       automatic logic resend_any;
+      automatic logic rest;
       wb_ctx_o[e] = ctx_q[e];
       resend_any  = 1'b0;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (resend_i[e][w] && ctx_q[e].win[w].out.valid) begin
+        rest = resend_i[e][w] && ctx_q[e].win[w].out.valid &&
+               !(ctx_q[e].win[w].resend && !ctx_q[e].win[w].resend_cut);
+        if (rest) begin
           wb_ctx_o[e].win[w].resend      = 1'b1;
           wb_ctx_o[e].win[w].resend_cut  = 1'b0;
           wb_ctx_o[e].win[w].resend_desc = ctx_q[e].win[w].out.head;

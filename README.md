@@ -227,7 +227,7 @@ items below are open.
 | `lossy_mix_s1` fails | The RSN order check of ordered walks sees push-data PSN ee0cf6 (RSN 4d5efe) of one connection sent again after request RSN 4d5eff, where both had left in RSN order some 1,000 cycles earlier. It has not been traced whether a second walk began there or one walk sent the packet twice. Every transaction of the case completes. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 279.4 Gb/s with its links 55% and 57% busy, and names the timer manager as its limit: its command port waits in 46% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
-| Ordered resends beside a refusal | On an ordered connection the request and push-data walks are merged by RSN, but a refused window's kept packet waits for its delay and a filling RESYNC can leave from the retransmission queue, so packets of the other window with later RSNs may leave first and be refused or dropped again at the target. The RSN order check of the cases leaves these two kinds of packet out. |
+| Ordered resends beside a refusal | On an ordered connection the request and push-data walks are merged by RSN, but a refused window's kept packet waits for its delay, the rest of each refused window is sent again only once its own kept packet is acknowledged, and a filling RESYNC can leave from the retransmission queue, so packets of the other window with later RSNs may leave first and be refused or dropped again at the target. The RSN order check of the cases leaves out the filling RESYNCs and a refused window's packets from its kept packet on until that packet is acknowledged. |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,143-bit context in flops. Their area has not been measured. |
