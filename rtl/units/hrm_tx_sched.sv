@@ -132,6 +132,7 @@ module hrm_tx_sched
   logic pop_valid, pop_ready, pop_rs;
   logic [CIW-1:0] pop_conn;
   logic [    3:0] round;
+  logic           round_hold;
 
   hrm_tx_sched_ring #(
       .NUM_CONN  (NUM_CONN),
@@ -150,6 +151,7 @@ module hrm_tx_sched
       .op_slot_i   (rq_slot),
       .op_requeue_i(rq_requeue),
       .op_round_i  (rq_round),
+      .hold_i      (round_hold),
       .pop_valid_o (pop_valid),
       .pop_ready_i (pop_ready),
       .pop_conn_o  (pop_conn),
@@ -212,6 +214,15 @@ module hrm_tx_sched
 
   // A popped connection goes to the lowest free pick
   logic [NUM_PICKS-1:0] free_first;
+  logic [NUM_PICKS-1:0][3:0] pk_round;
+  logic [NUM_PICKS-1:0] pk_rs, pk_behind;
+
+  // A round starts only once every pick of the round before has ended
+  for (genvar p = 0; p < NUM_PICKS; p++) begin : g_behind
+    assign pk_behind[p] = !pk_free[p] && !pk_rs[p] && (pk_round[p] != round);
+  end
+
+  assign round_hold = (pk_behind != '0);
 
   assign free_first = pk_free & (~pk_free + 1'b1);
   assign pop_ready  = init_done_i && cfg_i.enable && (pk_free != '0) && pop_slot_ok;
@@ -232,6 +243,8 @@ module hrm_tx_sched
         .start_round_i (round),
         .start_rs_i    (pop_rs),
         .conn_o        (pk_conn[p]),
+        .round_o       (pk_round[p]),
+        .rs_o          (pk_rs[p]),
         .lock_valid_o  (pk_lock_valid[p]),
         .lock_ready_i  (pk_lock_ready[p]),
         .rsp_valid_i   (pk_rsp_valid[p]),
@@ -627,6 +640,7 @@ module hrm_tx_sched
       .rst_ni        (rst_ni),
       .init_done_i   (init_done_i),
       .slot_req_i    (pk_slot_req),
+      .slot_first_i  (pk_behind),
       .slot_grant_o  (pk_slot_grant),
       .slot_ret_i    (pk_slot_ret),
       .start_i       (pop_valid && pop_ready),
@@ -658,5 +672,11 @@ module hrm_tx_sched
               rst_ni)
   `HRM_ASSERT(a_rue_range, rue_valid_i |-> (int'(rue_i.conn) < int'(NUM_CONN)), clk_i, rst_ni)
   `HRM_ASSERT(a_setup_range, setup_valid_i |-> (int'(setup_i.conn) < int'(NUM_CONN)), clk_i, rst_ni)
+
+  // Picks of the eligible ring run in the current round or the one before
+  for (genvar p = 0; p < NUM_PICKS; p++) begin : g_round_checks
+    `HRM_ASSERT(a_pick_round, !pk_free[p] && !pk_rs[p] |-> (4'(round - pk_round[p]) <= 4'd1),
+                clk_i, rst_ni)
+  end
 
 endmodule
