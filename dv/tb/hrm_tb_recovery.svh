@@ -229,15 +229,19 @@ class hrm_tb_recovery extends hrm_tb_perf;
   task t_walk_nacks();
     int unsigned len        = hrm_tb_knob::get("LEN", 4096);
     int unsigned unsync_len = hrm_tb_knob::get("UNSYNC_LEN", len);
-    hrm_tb_pair  p;
+    int unsigned oos_pairs  = hrm_tb_knob::get("OOS_PAIRS", 1);
     bring_up();
     make_pairs(conns);
     foreach (pairs[k]) pairs[k].ordered = 1'b1;
     setup_all();
 
     for (int unsigned phase = 0; phase < 2; phase++) begin
-      p = pairs[0];
-      if (phase == 0) net[0].drop_psn[mon.key(0, p, 0, seq_add(p.tx_data_psn[0], 1))] = 2;
+      // one push-data PSN of each of the first pairs lost twice
+      if (phase == 0) begin
+        for (int unsigned k = 0; k < oos_pairs && k < pairs.size(); k++) begin
+          net[0].drop_psn[mon.key(0, pairs[k], 0, seq_add(pairs[k].tx_data_psn[0], 1))] = 2;
+        end
+      end
       foreach (pairs[k]) begin
         for (int unsigned n = 0; n < pairs[k].data_win; n++) begin
           ini[0].plan_one(pairs[k], 1'b0, (phase == 0) ? len : unsync_len);
