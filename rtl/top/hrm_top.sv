@@ -423,6 +423,7 @@ module hrm_top
     .tgt_alloc_valid_o (tgt_alloc_valid),
     .tgt_alloc_ready_i (tgt_alloc_ready),
     .tgt_alloc_desc_o  (tgt_alloc_desc),
+    .tgt_alloc_spare_i (tgt_alloc_spare),
     .ref_valid_i       (ref_valid),
     .ref_ready_o       (ref_ready),
     .ref_i             (ref_msg),

@@ -36,6 +36,7 @@ module hrm_timer_mgr
     output logic  tgt_alloc_valid_o,
     input  logic  tgt_alloc_ready_i,
     output desc_t tgt_alloc_desc_o,
+    input  logic [DESC_W:0] tgt_alloc_spare_i,
 
     // Reference takes and drops: 0 init_tl, 1 tgt_tl, 2 tx_sched,
     // 3 tx_fmt, 4 ack_proc. An allocated descriptor holds LIST and TXN.
@@ -193,6 +194,7 @@ module hrm_timer_mgr
       .rst_ni      (rst_ni),
       .enable_i    (init_done),
       .reserve_i   (reserve_q),
+      .tgt_spare_i (tgt_alloc_spare_i),
       .push_valid_i(release_valid),
       .push_desc_i (release_desc),
       .ini_valid_o (ini_alloc_valid_o),

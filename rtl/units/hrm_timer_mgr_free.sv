@@ -15,6 +15,9 @@ module hrm_timer_mgr_free
     input logic            enable_i,
     input logic [DESC_W:0] reserve_i,
 
+    // Descriptors held by admission for pull requests, still free
+    input logic [DESC_W:0] tgt_spare_i,
+
     // Freed descriptors, at most one per cycle
     input logic              push_valid_i,
     input logic [PIDX_W-1:0] push_desc_i,
@@ -75,14 +78,25 @@ module hrm_timer_mgr_free
   // ===========================================================================
 
   // Initiator offers are fetched only above the reserve and leave the free
-  // count at once, so the reserve stays exact for the target side. A fetch
-  // may replace an offer taken in the same cycle, so the initiator can take
-  // one every cycle.
+  // count at once, so the reserve stays exact for the target side. The
+  // descriptors that admission holds count as free, as they do in
+  // REG_STATUS. A fetch may replace an offer taken in the same cycle, so the
+  // initiator can take one every cycle.
+  //
+  // Target offers and admission's descriptors are kept within the reserve.
+  // More would stay out of the initiator's reach once the free list runs
+  // dry, and the initiator would stall above the reserve.
+  logic [DESC_W+1:0] tgt_free;
+  logic [DESC_W+1:0] tgt_held;
+
+  assign tgt_free  = (DESC_W + 2)'(free_q) + (DESC_W + 2)'(tgt_spare_i);
+  assign tgt_held  = (DESC_W + 2)'(tgt_count) + (DESC_W + 2)'(got_valid_q && got_tgt_q) +
+                     (DESC_W + 2)'(tgt_spare_i);
   assign got_ini   = got_valid_q && !got_tgt_q;
   assign ini_room  = ((ini_count + 2'(got_ini)) < 2'(INI_DEPTH)) || (ini_valid_o && ini_ready_i);
   assign tgt_room  = (tgt_count + 2'(got_valid_q && got_tgt_q)) < 2'(TGT_DEPTH);
-  assign ini_want  = enable_i && supply && ini_room && (32'(free_q) > 32'(reserve_i));
-  assign tgt_want  = enable_i && supply && tgt_room;
+  assign ini_want  = enable_i && supply && ini_room && (32'(tgt_free) > 32'(reserve_i));
+  assign tgt_want  = enable_i && supply && tgt_room && (32'(tgt_held) < 32'(reserve_i));
   assign fetch_tgt = tgt_want && (!ini_want || turn_q);
   assign fetch     = ini_want || tgt_want;
 
@@ -201,9 +215,10 @@ module hrm_timer_mgr_free
               rst_ni)
   `HRM_ASSERT(a_ini_room, got_ini |-> ini_push_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tgt_room, (got_valid_q && got_tgt_q) |-> tgt_push_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(free_q) > 32'(reserve_i)), clk_i,
+  `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(tgt_free) > 32'(reserve_i)), clk_i,
               rst_ni)
   `HRM_ASSERT(a_fetch_supply, fetch |-> supply, clk_i, rst_ni)
+  `HRM_ASSERT(a_tgt_reserve, fetch_tgt |-> (32'(tgt_held) < 32'(reserve_i)), clk_i, rst_ni)
   `HRM_ASSERT(a_push_range, push_valid_i |-> (32'(push_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ini, ini_valid_o, ini_ready_i, ini_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tgt, tgt_valid_o, tgt_ready_i, tgt_desc_o, clk_i, rst_ni)

@@ -45,6 +45,8 @@ module tb;
   logic                freed_valid;
   desc_t               freed_desc;
   logic     [DESC_W:0] free_count;
+  logic     [DESC_W:0] tgt_spare = '0;
+  bit                  spare_on = 1'b0;
   logic                init_done;
 
   hrm_timer_mgr #(
@@ -67,6 +69,7 @@ module tb;
       .tgt_alloc_valid_o(tgt_valid),
       .tgt_alloc_ready_i(tgt_ready),
       .tgt_alloc_desc_o (tgt_desc),
+      .tgt_alloc_spare_i(tgt_spare),
       .ref_valid_i      (ref_valid),
       .ref_ready_o      (ref_ready),
       .ref_i            (ref_msg),
@@ -418,6 +421,7 @@ module tb;
       if (freed_valid) check_freed(freed_desc);
       if (ini_valid && ini_ready) take_alloc(ini_desc);
       if (tgt_valid && tgt_ready) take_alloc(tgt_desc);
+      if (tgt_valid && tgt_ready && spare_on) tgt_spare <= tgt_spare + 1'b1;
       for (int i = 0; i < NREF; i++) begin
         if (ref_valid[i] && ref_ready[i]) begin
           apply_ref(ref_msg[i]);
@@ -879,21 +883,33 @@ module tb;
     if (desc[32'(d)].state != D_FREE) fail("descriptor not freed after its last send drop");
   endtask
 
-  // Exhaustion: the initiator side stops at the reserve, the target side
-  // takes the rest, then everything comes back
+  // Exhaustion: the initiator side stops at the reserve, counting the
+  // descriptors that admission holds as free, the target side takes the
+  // rest, then everything comes back
   task automatic exhaustion();
     int unsigned idle;
+    int unsigned held;
     ref_on = 1'b0;
+    held = (reserve < 3) ? reserve : 3;
+    spare_on = 1'b1;
+    for (int unsigned k = 0; k < held; k++) begin
+      tgt_mode = 2;
+      @(posedge clk);
+      while (!(tgt_valid && tgt_ready)) @(posedge clk);
+      tgt_mode = 0;
+    end
     ini_mode = 2;
-    tgt_mode = 0;
     idle = 0;
     while (idle < 40) begin
       @(posedge clk);
       idle = (ini_valid && ini_ready) ? 0 : idle + 1;
     end
-    if (free_model() != reserve)
-      fail($sformatf("initiator stopped at %0d free, reserve %0d", free_model(), reserve));
-    if (32'(free_count) != reserve) fail("free count at the reserve");
+    if (free_model() + held != reserve)
+      fail($sformatf("initiator stopped at %0d free and %0d held, reserve %0d", free_model(),
+                     held, reserve));
+    if (32'(free_count) + held != reserve) fail("free count at the reserve");
+    spare_on  = 1'b0;
+    tgt_spare = '0;
     ini_mode = 0;
     tgt_mode = 2;
     idle = 0;
