@@ -99,12 +99,12 @@ module hrm_rx_parse_admit
   rx_pinfo_t            fq_head;
   logic      [IF_W-1:0] fq_count;
   logic      [IF_W-1:0] noreq_q;
-  logic                 s1_valid_q;
+  logic                 s1_valid;
   logic is_req, room_ok, can_issue, issue_fire;
   logic [IF_W:0] pending;
 
   // Everything issued and not yet pushed out must fit the output queues
-  assign pending = (IF_W + 1)'(fq_count) + (IF_W + 1)'(s1_valid_q);
+  assign pending = (IF_W + 1)'(fq_count) + (IF_W + 1)'(s1_valid);
   assign room_ok = (pending < (IF_W + 1)'(disp_room_i)) && (pending < (IF_W + 1)'(ack_room_i));
 
   // Header rate: context updates are paced at one per two cycles, with a
@@ -171,7 +171,6 @@ module hrm_rx_parse_admit
   logic take_push, take_preq, take_pdata, take_probe, credit_ok, probe_ok;
   logic is_push, is_preq, is_pdata, is_rs, is_full, is_fill;
   desc_t desc_head;
-  logic unused_adv_r, unused_adv_d;
   len_t beats;
 
   hrm_rx_parse_credit #(
@@ -215,9 +214,9 @@ module hrm_rx_parse_admit
   // ===========================================================================
 
   // Later stages, declared ahead of the forwarding mux
-  logic s1_ctx_q, s2_valid_q, s2_ctx_q;
-  conn_t s1_conn_q, s2_conn_q;
-  word_t s1_word_q, s2_word_q;
+  logic s1_ctx, s2_valid, s2_ctx;
+  conn_t s1_conn, s2_conn;
+  word_t s1_fwd, s2_fwd;
 
   logic s0_valid, s0_ctx;
   conn_t s0_conn;
@@ -234,11 +233,11 @@ module hrm_rx_parse_admit
   // advanced, and stage 1 of this packet finishes that advance.
   always_comb begin
     gap1 = 1'b0;
-    if (s1_valid_q && s1_ctx_q && (s1_conn_q == s0_conn)) begin
-      w    = s1_word_q;
+    if (s1_valid && s1_ctx && (s1_conn == s0_conn)) begin
+      w    = s1_fwd;
       gap1 = 1'b1;
-    end else if (s2_valid_q && s2_ctx_q && (s2_conn_q == s0_conn)) begin
-      w = s2_word_q;
+    end else if (s2_valid && s2_ctx && (s2_conn == s0_conn)) begin
+      w = s2_fwd;
     end else begin
       w = word_t'(ctx_rsp_data_i);
     end
@@ -629,14 +628,9 @@ module hrm_rx_parse_admit
     end
   end
 
-  // Run lengths with this packet's bit assumed set
+  // Bitmaps with this packet's bit assumed set
   logic [REQ_WIN-1:0] hyp_req;
   logic [DATA_WIN-1:0] hyp_ack, hyp_pd;
-  logic [RIDX_W-1:0] pos_r;
-  logic [DIDX_W-1:0] pos_d, pos_p;
-  logic carry_r, carry_d, carry_p, unused_adv_p;
-  logic [REQ_WIN-1:0] clr_r;
-  logic [DATA_WIN-1:0] clr_d, clr_p;
 
   always_comb begin
     hyp_req = w.req;
@@ -647,175 +641,62 @@ module hrm_rx_parse_admit
     if (win_pd) hyp_pd[idx_d] = 1'b1;
   end
 
-  hrm_win_advance #(
-      .WIN(REQ_WIN)
-  ) u_adv_req (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bits_i (hyp_req),
-      .start_i(w.c.req_base[RIDX_W-1:0]),
-      .pos_o  (pos_r),
-      .carry_o(carry_r),
-      .adv_o  (unused_adv_r),
-      .clear_o(clr_r)
+  // ===========================================================================
+  // Stages 1 and 2
+  // ===========================================================================
+
+  logic [RX_CTX_W-1:0] s1_word, s2_word;
+
+  assign s1_fwd = word_t'(s1_word);
+  assign s2_fwd = word_t'(s2_word);
+
+  hrm_rx_parse_commit #(
+      .DATA_WIN(DATA_WIN),
+      .REQ_WIN (REQ_WIN)
+  ) u_commit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .s0_valid_i    (s0_valid),
+      .s0_ctx_i      (s0_ctx),
+      .s0_conn_i     (s0_conn),
+      .gap1_i        (gap1),
+      .wr_i          (wr),
+      .adv_r_i       (adv_r),
+      .adv_d_i       (adv_d),
+      .adv_p_i       (adv_p),
+      .adopt_i       (adopt),
+      .word_i        (nw),
+      .disp_i        (disp),
+      .ack_valid_i   (ack_v),
+      .ack_i         (ack),
+      .err_valid_i   (err_v),
+      .err_i         (err),
+      .stat_i        (st),
+      .hyp_req_i     (hyp_req),
+      .hyp_ack_i     (hyp_ack),
+      .hyp_pdata_i   (hyp_pd),
+      .req_start_i   (w.c.req_base[RIDX_W-1:0]),
+      .data_start_i  (w.c.data_base[DIDX_W-1:0]),
+      .pdata_start_i (w.c.pdata_base[DIDX_W-1:0]),
+      .s1_valid_o    (s1_valid),
+      .s1_ctx_o      (s1_ctx),
+      .s1_conn_o     (s1_conn),
+      .s1_word_o     (s1_word),
+      .s2_valid_o    (s2_valid),
+      .s2_ctx_o      (s2_ctx),
+      .s2_conn_o     (s2_conn),
+      .s2_word_o     (s2_word),
+      .disp_valid_o  (disp_valid_o),
+      .disp_o        (disp_o),
+      .ack_valid_o   (ack_valid_o),
+      .ack_o         (ack_o),
+      .err_valid_o   (err_valid_o),
+      .err_o         (err_o),
+      .stat_inc_o    (stat_inc_o),
+      .ctx_wr_valid_o(ctx_wr_valid_o),
+      .ctx_wr_conn_o (ctx_wr_conn_o),
+      .ctx_wr_data_o (ctx_wr_data_o)
   );
-
-  hrm_win_advance #(
-      .WIN(DATA_WIN)
-  ) u_adv_data (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bits_i (hyp_ack),
-      .start_i(w.c.data_base[DIDX_W-1:0]),
-      .pos_o  (pos_d),
-      .carry_o(carry_d),
-      .adv_o  (unused_adv_d),
-      .clear_o(clr_d)
-  );
-
-  hrm_win_advance #(
-      .WIN(DATA_WIN)
-  ) u_adv_pdata (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bits_i (hyp_pd),
-      .start_i(w.c.pdata_base[DIDX_W-1:0]),
-      .pos_o  (pos_p),
-      .carry_o(carry_p),
-      .adv_o  (unused_adv_p),
-      .clear_o(clr_p)
-  );
-
-  // ===========================================================================
-  // Stage 1: finish the base advance, hand on results
-  // ===========================================================================
-
-  logic s1_wr_q, s1_gap1_q, s1_adv_r_q, s1_adv_d_q, s1_adv_p_q, s1_adopt_q;
-  rx_disp_t s1_disp_q;
-  logic s1_ack_v_q, s1_err_q;
-  ack_req_t              s1_ack_q;
-  err_evt_t              s1_err_evt_q;
-  logic     [ST_NUM-1:0] s1_st_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_ctx_q   <= 1'b0;
-      s1_wr_q    <= 1'b0;
-      s1_gap1_q  <= 1'b0;
-      s1_adv_r_q <= 1'b0;
-      s1_adv_d_q <= 1'b0;
-      s1_adv_p_q <= 1'b0;
-      s1_adopt_q <= 1'b0;
-      s1_ack_v_q <= 1'b0;
-      s1_err_q   <= 1'b0;
-      s1_st_q    <= '0;
-      s1_conn_q  <= '0;
-    end else begin
-      s1_valid_q <= s0_valid;
-      s1_ctx_q   <= s0_valid && s0_ctx;
-      s1_wr_q    <= s0_valid && s0_ctx && wr;
-      s1_gap1_q  <= s0_valid && s0_ctx && gap1;
-      s1_adv_r_q <= s0_valid && adv_r;
-      s1_adv_d_q <= s0_valid && adv_d;
-      s1_adv_p_q <= s0_valid && adv_p;
-      s1_adopt_q <= s0_valid && adopt;
-      s1_ack_v_q <= s0_valid && ack_v;
-      s1_err_q   <= s0_valid && err_v;
-      s1_st_q    <= s0_valid ? st : '0;
-      s1_conn_q  <= s0_conn;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s1_word_q    <= nw;
-    s1_disp_q    <= disp;
-    s1_ack_q     <= ack;
-    s1_err_evt_q <= err;
-  end
-
-  word_t               fin;
-  logic  [REQ_WIN-1:0] eff_clr_r;
-  logic [DATA_WIN-1:0] eff_clr_d, eff_clr_p;
-  logic [REQ_WIN-1:0] s2_clr_r_q;
-  logic [DATA_WIN-1:0] s2_clr_d_q, s2_clr_p_q;
-  logic carry_en;
-
-  assign carry_en = s1_gap1_q && !s1_adopt_q;
-
-  always_comb begin
-    fin       = s1_word_q;
-    eff_clr_r = '0;
-    eff_clr_d = '0;
-    eff_clr_p = '0;
-    if (s1_adv_r_q) begin
-      fin.c.req_base = {s1_word_q.c.req_base[SEQ_W-1:RIDX_W] + (SEQ_W - RIDX_W)'(carry_r), pos_r};
-      eff_clr_r      = clr_r;
-    end else if (carry_en) begin
-      fin.c.req_base = s2_word_q.c.req_base;
-      eff_clr_r      = s2_clr_r_q;
-    end
-    if (s1_adv_d_q) begin
-      fin.c.data_base = {s1_word_q.c.data_base[SEQ_W-1:DIDX_W] + (SEQ_W - DIDX_W)'(carry_d), pos_d};
-      eff_clr_d = clr_d;
-    end else if (carry_en) begin
-      fin.c.data_base = s2_word_q.c.data_base;
-      eff_clr_d       = s2_clr_d_q;
-    end
-    if (s1_adv_p_q) begin
-      fin.c.pdata_base = {
-        s1_word_q.c.pdata_base[SEQ_W-1:DIDX_W] + (SEQ_W - DIDX_W)'(carry_p), pos_p
-      };
-      eff_clr_p = clr_p;
-    end else if (carry_en) begin
-      fin.c.pdata_base = s2_word_q.c.pdata_base;
-      eff_clr_p        = s2_clr_p_q;
-    end
-    fin.req   = s1_word_q.req & ~eff_clr_r;
-    fin.ack   = s1_word_q.ack & ~eff_clr_d;
-    fin.rx    = s1_word_q.rx & ~eff_clr_d;
-    fin.pdata = s1_word_q.pdata & ~eff_clr_p;
-  end
-
-  assign disp_valid_o = s1_valid_q && (s1_disp_q.dest != DEST_NONE || s1_disp_q.hold);
-  assign disp_o       = s1_disp_q;
-  assign ack_valid_o  = s1_ack_v_q;
-  assign ack_o        = s1_ack_q;
-  assign stat_inc_o   = s1_st_q;
-  assign err_valid_o  = s1_err_q;
-
-  assign err_o        = s1_err_evt_q;
-
-  // ===========================================================================
-  // Stage 2: write-back, two cycles after the response
-  // ===========================================================================
-
-  logic s2_wr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_ctx_q   <= 1'b0;
-      s2_wr_q    <= 1'b0;
-      s2_conn_q  <= '0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_ctx_q   <= s1_ctx_q;
-      s2_wr_q    <= s1_wr_q;
-      s2_conn_q  <= s1_conn_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s2_word_q  <= fin;
-    s2_clr_r_q <= eff_clr_r;
-    s2_clr_d_q <= eff_clr_d;
-    s2_clr_p_q <= eff_clr_p;
-  end
-
-  assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
-  assign ctx_wr_conn_o  = s2_conn_q;
-  assign ctx_wr_data_o  = s2_word_q;
 
   // ===========================================================================
   // Checks
@@ -823,7 +704,6 @@ module hrm_rx_parse_admit
 
   `HRM_ASSERT(a_rsp_at_req_head, ctx_rsp_valid_i |-> (fq_valid && (fq_head.noreq == NOREQ_NONE)),
               clk_i, rst_ni)
-  `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
   `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (pkt_i.index < 24'(NUM_CONN)), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, {ctx_req_op_o, ctx_req_conn_o
                         }, clk_i, rst_ni)
