@@ -540,8 +540,8 @@ module hrm_rx_parse_admit
         ack.reason          = AR_NACK;
         ack.nack_kind       = is_preq ? NACK_RESOURCE : NACK_RNR;
       end else begin
-        st[ST_ADMIT_REFUSE] = 1'b1;
-        ack_v               = oos_due;
+        st[ST_WIN_DROP] = 1'b1;
+        ack_v           = oos_due;
         ack.reason          = AR_NACK;
         ack.nack_kind       = NACK_OOS;
         ack.rsn             = w.c.exp_rsn;

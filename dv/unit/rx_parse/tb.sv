@@ -703,8 +703,8 @@ module tb_rx_parse_run
       O_SEC: exp_stat[ST_SEC_DROP]++;
       O_BAD, O_STALE: exp_stat[ST_STALE_DROP]++;
       O_FULL_DROP, O_BELOW, O_DUP, O_PAST: exp_stat[ST_DUP_DROP]++;
-      O_WIN: exp_stat[ST_WIN_DROP]++;
-      O_BLOCKED, O_OOS, O_FILL_WAIT, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
+      O_WIN, O_OOS: exp_stat[ST_WIN_DROP]++;
+      O_BLOCKED, O_FILL_WAIT, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
       default: ;
     endcase
     if (o == O_SEC) begin
