@@ -289,19 +289,60 @@ module hrm_rx_parse
 
   assign tgt_admits_o = tgt_admits_q;
 
+  // Refused packets take no entry of the dispatch queue, so a refused long
+  // packet still draining its held beats cannot stall admission. Each entry
+  // carries the number of refused packets ahead of it, whose beats the drain
+  // discards first, and the refusals after the last entry are counted apart.
+  localparam int unsigned SKIP_MAX = HOLD_DEPTH + 32;
+  localparam int unsigned SKIP_W = $clog2(SKIP_MAX + 1);
+
+  logic refuse_in, queue_in, skip_ready, skip_valid;
+  logic [SKIP_W-1:0] tail_q, tail_left, dq_skip;
+  logic [ROOM_W-1:0] unused_skip_level;
+  logic tail_dec;
+
+  assign refuse_in = dq_in_valid && (dq_in.dest == DEST_NONE);
+  assign queue_in  = dq_in_valid && (dq_in.dest != DEST_NONE);
+  assign tail_left = tail_q - SKIP_W'(tail_dec);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (queue_in) begin
+      tail_q <= '0;
+    end else begin
+      tail_q <= tail_left + SKIP_W'(refuse_in);
+    end
+  end
+
   hrm_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(rx_disp_t))
   ) u_disp_q (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (dq_in_valid),
+      .in_valid_i (queue_in),
       .in_ready_o (dq_in_ready),
       .in_data_i  (dq_in),
       .out_valid_o(dq_valid),
       .out_ready_i(dq_pop),
       .out_data_o (dq),
       .count_o    (dq_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(SKIP_W)
+  ) u_skip_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_in),
+      .in_ready_o (skip_ready),
+      .in_data_i  (tail_left),
+      .out_valid_o(skip_valid),
+      .out_ready_i(dq_pop),
+      .out_data_o (dq_skip),
+      .count_o    (unused_skip_level)
   );
 
   hrm_fifo #(
@@ -330,26 +371,39 @@ module hrm_rx_parse
   logic cur_seen, need_w, take_hold, write, done;
   len_t written_next;
 
+  // Beats of refused packets ahead of the head entry, or after the last one
+  logic [SKIP_W-1:0] skipped_q;
+  logic skipping, discard, discard_end, head_run;
+
+  assign skipping    = dq_valid ? (skipped_q != dq_skip) : (tail_q != '0);
+  assign discard     = skipping && hq_valid;
+  assign discard_end = discard && hq_last;
+  assign tail_dec    = discard_end && !dq_valid;
+  assign head_run    = dq_valid && !skipping;
+
   assign cur_seen = seen_q || !dq.hold;
   assign need_w = (dq.dest != DEST_NONE) && (written_q < dq.beats);
-  assign take_hold = dq_valid && !cur_seen && hq_valid;
-  assign write = dq_valid && need_w && (cur_seen || hq_valid);
+  assign take_hold = head_run && !cur_seen && hq_valid;
+  assign write = head_run && need_w && (cur_seen || hq_valid);
   assign written_next = written_q + len_t'(write);
-  assign done         = dq_valid && ((dq.dest == DEST_NONE) || (written_next == dq.beats)) &&
+  assign done         = head_run && ((dq.dest == DEST_NONE) || (written_next == dq.beats)) &&
                         (cur_seen || (take_hold && hq_last));
-  assign hq_ready = take_hold;
+  assign hq_ready = take_hold || discard;
   assign dq_pop = done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       written_q <= '0;
       seen_q    <= 1'b0;
+      skipped_q <= '0;
     end else if (done) begin
       written_q <= '0;
       seen_q    <= 1'b0;
+      skipped_q <= '0;
     end else begin
       written_q <= written_next;
       if (take_hold && hq_last) seen_q <= 1'b1;
+      if (discard_end && dq_valid) skipped_q <= skipped_q + 1'b1;
     end
   end
 
@@ -488,7 +542,10 @@ module hrm_rx_parse
   // Checks
   // ===========================================================================
 
-  `HRM_ASSERT(a_disp_room, dq_in_valid |-> dq_in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_disp_room, queue_in |-> (dq_in_ready && skip_ready), clk_i, rst_ni)
+  `HRM_ASSERT(a_refused_held, refuse_in |-> dq_in.hold, clk_i, rst_ni)
+  `HRM_ASSERT(a_skip_bound, refuse_in |-> (32'(tail_left) < SKIP_MAX), clk_i, rst_ni)
+  `HRM_ASSERT(a_skip_present, dq_valid |-> skip_valid, clk_i, rst_ni)
   `HRM_ASSERT(a_ack_room, aq_in_valid |-> aq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ack, ack_valid_o, ack_ready_i, ack_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ctrl, ctrl_valid_o, ctrl_ready_i, ctrl_o, clk_i, rst_ni)

@@ -1762,6 +1762,97 @@ module tb_rx_parse_run
     check_counts(name);
   endtask
 
+  // Requests back to back on one unordered connection while the target
+  // class buffer is held full, so admission refuses them. rx_tready may then
+  // fall only at the header rate (interface section 11), so the burst takes
+  // no longer than its beats with each packet given at least two cycles.
+  task automatic refusal_rate_phase(int n_pkts);
+    int saved_gap, saved_ready, firsts, conn, bound, nbeats, pushes, pulls;
+    longint t0, t1;
+    word_t w;
+    saved_gap   = gap_pct;
+    saved_ready = ready_pct;
+    gap_pct     = 0;
+    ready_pct   = 100;
+    tgt_stall   = 1;
+    pd_stall    = 1;
+    tb_enable   = 0;
+    conn        = 12;
+    mdl[conn]   = new_conn(conn, 0);
+    mdl[conn].c.ordered  = 0;
+    mdl[conn].c.data_win = DWIN_W'(DATA_WIN);
+    mdl[conn].c.req_win  = RWIN_W'(REQ_WIN);
+    u_store.bd_write(conn, mdl[conn]);
+    wait_idle(2000);
+    refusals = 0;
+    bound    = 0;
+    pushes   = 0;
+    pulls    = 0;
+    w = mdl[conn];
+    for (int i = 0; i < n_pkts + CLS_PKTS; i++) begin
+      tpkt_t p;
+      p.id         = next_id++;
+      p.index      = conn;
+      p.gen        = int'(w.c.gen);
+      p.f_ord      = 0;
+      p.t1         = {$urandom, $urandom};
+      p.handle     = $urandom;
+      p.src_handle = $urandom;
+      p.ulp        = {$urandom, $urandom, $urandom, $urandom};
+      p.bytes_hdr  = 64;
+      // Short pushes first, until the class buffer has no packet left. A
+      // refused packet is not marked, so the burst takes its PSNs again
+      // within the windows.
+      if (i < CLS_PKTS || $urandom_range(0, 1) == 0) begin
+        p.ptype = PKT_PUSH_DATA;
+        p.psn   = (int'(w.c.data_base) + ((i < CLS_PKTS) ? i :
+            CLS_PKTS + (pushes % (DATA_WIN - CLS_PKTS)))) & SEQ_MASK;
+        p.len   = (i >= CLS_PKTS && $urandom_range(0, 2) == 0) ? $urandom_range(64, PAY_MAX) :
+            $urandom_range(0, 63);
+        if (i >= CLS_PKTS) pushes++;
+      end else begin
+        p.ptype = PKT_PULL_REQ;
+        p.win   = WIN_REQ;
+        p.len   = $urandom_range(1, 4000);
+        p.psn   = (int'(w.c.req_base) + (pulls % REQ_WIN)) & SEQ_MASK;
+        pulls++;
+      end
+      send(p);
+      if (i >= CLS_PKTS) begin
+        nbeats = (64 + ((p.ptype == PKT_PUSH_DATA) ? p.len : 0) + BYTES - 1) / BYTES;
+        bound += (nbeats < 2) ? 2 : nbeats;
+      end
+      if (i == CLS_PKTS - 1) begin
+        while (beat_q.size() > 0) @(posedge clk);
+        repeat (200) @(posedge clk);
+      end
+    end
+    firsts = 0;
+    t0 = -1;
+    t1 = -1;
+    while (beat_q.size() > 0) begin
+      @(posedge clk);
+      if (rx_tvalid && rx_tready) begin
+        if (t0 < 0) t0 = cycle;
+        t1 = cycle;
+        if (beat_q[0].first) firsts++;
+      end
+    end
+    repeat (3000) @(posedge clk);
+    tgt_stall = 0;
+    pd_stall  = 0;
+    wait_idle(40000);
+    check_store();
+    check_counts("refusal rate");
+    $display("%0d-bit refusal rate phase: %0d packets, %0d refusals, %0d cycles, bound %0d",
+             DATA_W, firsts, refusals, t1 - t0 + 1, bound);
+    if (refusals < n_pkts / 2) fail($sformatf("refusal rate phase: %0d refusals", refusals));
+    if (t1 - t0 + 1 > bound + 4)
+      fail($sformatf("refusal rate phase: %0d cycles beyond the header rate", t1 - t0 + 1 - bound));
+    gap_pct   = saved_gap;
+    ready_pct = saved_ready;
+  endtask
+
   // Watchdog
   initial begin
     #(CYCLES * 2);
@@ -1834,6 +1925,9 @@ module tb_rx_parse_run
     check_store();
     check_counts("refusal");
     $display("refusal phase: %0d refusals", refusals);
+
+    // ---- Refusals at the header rate ----
+    refusal_rate_phase(300);
 
     // ---- Pull data refused while its class buffer is held full ----
     pd_stall = 1;
