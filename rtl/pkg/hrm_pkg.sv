@@ -417,6 +417,11 @@ package hrm_pkg;
     logic         fill_v;        // ordered: fills recorded
     seq_t         fill_pred;     // ordered: request the recorded fills follow
     seq_t         fill_end;      // ordered: next RSN after the recorded fills
+    logic         preq_wait;     // ordered: a pull request waits for a push ahead
+    logic         preq_ack;      // ordered: a waiting pull request has ack_req
+    seq_t         preq_psn;      // ordered: first waiting pull request
+    seq_t         preq_data;     // ordered: push-data base that releases it
+    seq_t         data_next;     // ordered: PSN after the last push admitted
     logic [15:0]  cie_used;      // CIE records held by this connection
 
     // acknowledgment state

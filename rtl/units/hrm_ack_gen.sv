@@ -353,12 +353,14 @@ module hrm_ack_gen
   assign ext_pd  = {DREP{w.pdata}};
   assign ext_req = {RREP{w.req}};
 
-  // Bits past the window are cleared
+  // Bits past the window are cleared. While an ordered pull request waits
+  // for the pushes ahead of it, req_cum stays at it and no request above it
+  // is reported, so the sender sees no hole to resend.
   always_comb begin
     bm_ack = DBM'(ext_ack >> dsh);
     bm_rx  = DBM'(ext_rx >> dsh);
     bm_pd  = DBM'(ext_pd >> psh);
-    bm_req = RBM'(ext_req >> rsh);
+    bm_req = w.c.preq_wait ? '0 : RBM'(ext_req >> rsh);
     for (int unsigned i = 0; i < DBM; i++) begin
       if (i + 1 >= DATA_WIN) begin
         bm_ack[i] = 1'b0;
@@ -395,7 +397,7 @@ module hrm_ack_gen
     hack.flags.base_rx = base_rx;
     hack.pdata_cum     = w.c.pdata_base;
     hack.data_cum      = w.c.data_base;
-    hack.req_cum       = w.c.req_base;
+    hack.req_cum       = w.c.preq_wait ? w.c.preq_psn : w.c.req_base;
     hack.echo_t1       = w.c.echo_t1;
     hack.echo_psn      = w.c.echo_psn;
     hack.hold_ns       = '0;

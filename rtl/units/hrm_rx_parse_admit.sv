@@ -254,7 +254,7 @@ module hrm_rx_parse_admit
   logic [DIDX_W-1:0] idx_d;
   logic [RIDX_W-1:0] idx_r;
   logic rx_bit, ack_bit, req_bit, pd_bit, marked;
-  logic stale, gen_err, unsync, ord_chk, echo_ok;
+  logic stale, gen_err, unsync, ord_chk, echo_ok, push_open, preq_hold;
   logic fill_safe, fill_step, fill_join, fill_hold;
   seq_t exp_next, exp_prev;
   logic [7:0] nbytes;
@@ -315,7 +315,14 @@ module hrm_rx_parse_admit
   // The target layer writes the echo of a push again when the push is
   // accepted, and leaves echo_win alone, so a packet of another window
   // keeps off the echo while a push awaits its answer
-  assign echo_ok = (pwin == WIN_DATA) || ((w.rx & ~w.ack) == '0);
+  assign push_open = ((w.rx & ~w.ack) != '0);
+  assign echo_ok = (pwin == WIN_DATA) || !push_open;
+
+  // An ordered pull request behind a push not yet accepted is received but
+  // not acknowledged. The ACK generator reports the request base at the
+  // first such pull until the push-data base reaches the PSN after the last
+  // push admitted before the latest of them.
+  assign preq_hold = is_preq && w.c.ordered && (push_open || w.c.preq_wait);
 
   // Gap below the packet: a PSN from the base up to this one not received.
   // The span is built from two thermometer codes rather than a compare per
@@ -410,9 +417,11 @@ module hrm_rx_parse_admit
   err_evt_t              err;
   logic     [       7:0] cnt_next;
   logic                  thr_hit;
+  logic                  ask;
 
   assign cnt_next = (w.c.ack_count == 8'hFF) ? 8'hFF : (w.c.ack_count + 8'd1);
   assign thr_hit  = (cnt_next >= ((cfg_i.ack_count_thr == '0) ? 8'd1 : cfg_i.ack_count_thr));
+  assign ask      = p.flags.ack_req && !preq_hold;
 
   always_comb begin
     nw                   = w;
@@ -489,6 +498,7 @@ module hrm_rx_parse_admit
         nw.c.rnr_block  = 1'b0;
         nw.c.ans_v      = 1'b0;
         nw.c.fill_v     = 1'b0;
+        nw.c.preq_wait  = 1'b0;
         nw.c.ack_count  = '0;
         nw.req          = '0;
         nw.ack          = '0;
@@ -584,16 +594,17 @@ module hrm_rx_parse_admit
       end
       if (is_push) begin
         // Acknowledged when the ULP takes it
-        nw.rx[idx_d] = 1'b1;
-        disp.dest    = DEST_TGT;
+        nw.rx[idx_d]   = 1'b1;
+        nw.c.data_next = p.psn + 1'b1;
+        disp.dest      = DEST_TGT;
         take_push    = 1'b1;
         disp.ack_req = p.flags.ack_req;
         ack_v        = gap;
       end else begin
         // Pull requests, pull data and fills are acknowledged on admission
         nw.c.ack_count = cnt_next;
-        ack_v          = p.flags.ack_req || gap || thr_hit || (w.c.ack_count == '0);
-        if (p.flags.ack_req || gap) begin
+        ack_v          = ask || gap || thr_hit || (w.c.ack_count == '0);
+        if (ask || gap) begin
           ack.reason = AR_IMMEDIATE;
         end else begin
           ack.reason = thr_hit ? AR_THRESHOLD : AR_ARM;
@@ -612,6 +623,12 @@ module hrm_rx_parse_admit
         if (is_preq) begin
           disp.dest = DEST_TGT;
           take_preq = 1'b1;
+        end
+        if (preq_hold) begin
+          nw.c.preq_wait = 1'b1;
+          nw.c.preq_data = w.c.data_next;
+          nw.c.preq_ack  = p.flags.ack_req || (w.c.preq_wait && w.c.preq_ack);
+          if (!w.c.preq_wait) nw.c.preq_psn = p.psn;
         end
         if (is_pdata) begin
           disp.dest  = DEST_PD;
@@ -665,6 +682,7 @@ module hrm_rx_parse_admit
       .adv_d_i       (adv_d),
       .adv_p_i       (adv_p),
       .adopt_i       (adopt),
+      .preq_hold_i   (preq_hold && wr),
       .word_i        (nw),
       .disp_i        (disp),
       .ack_valid_i   (ack_v),

@@ -27,6 +27,7 @@ module hrm_rx_parse_commit
     input logic                     adv_d_i,
     input logic                     adv_p_i,
     input logic                     adopt_i,
+    input logic                     preq_hold_i,
     input logic      [RX_CTX_W-1:0] word_i,
     input rx_disp_t                 disp_i,
     input logic                     ack_valid_i,
@@ -129,7 +130,7 @@ module hrm_rx_parse_commit
   // ===========================================================================
 
   logic s1_valid_q, s1_ctx_q, s1_wr_q, s1_gap1_q;
-  logic s1_adv_r_q, s1_adv_d_q, s1_adv_p_q, s1_adopt_q;
+  logic s1_adv_r_q, s1_adv_d_q, s1_adv_p_q, s1_adopt_q, s1_hold_q;
   logic s1_ack_v_q, s1_err_q;
   conn_t                 s1_conn_q;
   word_t                 s1_word_q;
@@ -148,6 +149,7 @@ module hrm_rx_parse_commit
       s1_adv_d_q <= 1'b0;
       s1_adv_p_q <= 1'b0;
       s1_adopt_q <= 1'b0;
+      s1_hold_q  <= 1'b0;
       s1_ack_v_q <= 1'b0;
       s1_err_q   <= 1'b0;
       s1_st_q    <= '0;
@@ -161,6 +163,7 @@ module hrm_rx_parse_commit
       s1_adv_d_q <= s0_valid_i && adv_d_i;
       s1_adv_p_q <= s0_valid_i && adv_p_i;
       s1_adopt_q <= s0_valid_i && adopt_i;
+      s1_hold_q  <= s0_valid_i && preq_hold_i;
       s1_ack_v_q <= s0_valid_i && ack_valid_i;
       s1_err_q   <= s0_valid_i && err_valid_i;
       s1_st_q    <= s0_valid_i ? stat_i : '0;
@@ -179,7 +182,7 @@ module hrm_rx_parse_commit
   word_t s2_word_q;
   logic [REQ_WIN-1:0] eff_clr_r, s2_clr_r_q;
   logic [DATA_WIN-1:0] eff_clr_d, eff_clr_p, s2_clr_d_q, s2_clr_p_q;
-  logic carry_en;
+  logic carry_en, release_wait, release_ack;
 
   assign carry_en = s1_gap1_q && !s1_adopt_q;
 
@@ -215,12 +218,31 @@ module hrm_rx_parse_commit
     fin.ack   = s1_word_q.ack & ~eff_clr_d;
     fin.rx    = s1_word_q.rx & ~eff_clr_d;
     fin.pdata = s1_word_q.pdata & ~eff_clr_p;
+
+    // A fill that passes the push-data base over every push ahead of a
+    // waiting pull request acknowledges it
+    fin.c.preq_wait = s1_word_q.c.preq_wait && !release_wait;
+  end
+
+  // An update forwarded from stage 1 still holds a wait that the update
+  // ahead of it released, which has sent the ACK. A pull request that finds
+  // its wait already over is acknowledged here.
+  seq_t base_before;
+
+  assign base_before  = s1_gap1_q ? s2_word_q.c.data_base : s1_word_q.c.data_base;
+  assign release_wait = s1_word_q.c.preq_wait &&
+                        !seq_lt(fin.c.data_base, s1_word_q.c.preq_data);
+  assign release_ack  = release_wait && s1_wr_q && s1_word_q.c.preq_ack &&
+                        (s1_hold_q || seq_lt(base_before, s1_word_q.c.preq_data));
+
+  always_comb begin
+    ack_o = s1_ack_q;
+    if (release_ack) ack_o.reason = AR_IMMEDIATE;
   end
 
   assign disp_valid_o = s1_valid_q && (s1_disp_q.dest != DEST_NONE || s1_disp_q.hold);
   assign disp_o       = s1_disp_q;
-  assign ack_valid_o  = s1_ack_v_q;
-  assign ack_o        = s1_ack_q;
+  assign ack_valid_o  = s1_ack_v_q || release_ack;
   assign stat_inc_o   = s1_st_q;
   assign err_valid_o  = s1_err_q;
   assign err_o        = s1_err_evt_q;
@@ -272,5 +294,7 @@ module hrm_rx_parse_commit
   // ===========================================================================
 
   `HRM_ASSERT(a_carry_source, s1_gap1_q |-> (s2_valid_q && (s2_conn_q == s1_conn_q)), clk_i, rst_ni)
+  `HRM_ASSERT(a_release_is_ack, release_ack |-> (!s1_ack_v_q || (s1_ack_q.reason != AR_NACK)),
+              clk_i, rst_ni)
 
 endmodule

@@ -396,6 +396,7 @@ module hrm_tgt_tl_ctx
 
   word_t fin;
   logic [DATA_WIN-1:0] eff_clr, s2_clr_q;
+  logic release_wait, release_ack;
 
   always_comb begin
     fin     = s1_word_q;
@@ -409,10 +410,25 @@ module hrm_tgt_tl_ctx
     end
     fin.ack = s1_word_q.ack & ~eff_clr;
     fin.rx  = s1_word_q.rx & ~eff_clr;
+    fin.c.preq_wait = s1_word_q.c.preq_wait && !release_wait;
   end
 
-  assign ack_valid_o   = s1_ack_v_q;
-  assign ack_o         = s1_ack_q;
+  // Pull requests waiting for the pushes ahead of them. An update forwarded
+  // from stage 1 still holds a wait that the update ahead of it released.
+  seq_t base_before;
+
+  assign base_before  = s1_gap1_q ? s2_word_q.c.data_base : s1_word_q.c.data_base;
+  assign release_wait = s1_word_q.c.preq_wait &&
+                        !seq_lt(fin.c.data_base, s1_word_q.c.preq_data);
+  assign release_ack  = release_wait && s1_adv_q && s1_word_q.c.preq_ack &&
+                        seq_lt(base_before, s1_word_q.c.preq_data);
+
+  always_comb begin
+    ack_o = s1_ack_q;
+    if (release_ack) ack_o.reason = AR_IMMEDIATE;
+  end
+
+  assign ack_valid_o   = s1_ack_v_q || release_ack;
   assign res_valid_o   = s1_res_q;
   assign res_gen_ok_o  = s1_gen_ok_q;
   assign res_stale_o   = s1_stale_q;

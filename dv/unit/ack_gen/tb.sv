@@ -221,7 +221,9 @@ module tb;
     h.flags.base_rx = w.rx[int'(w.c.data_base)%DATA_WIN] && !w.ack[int'(w.c.data_base)%DATA_WIN];
     h.pdata_cum    = w.c.pdata_base;
     h.data_cum     = w.c.data_base;
-    h.req_cum  = w.c.req_base;
+    // An ordered pull request that waits for the pushes ahead of it holds
+    // req_cum, and no request above it is reported (interface section 6.3)
+    h.req_cum  = w.c.preq_wait ? w.c.preq_psn : w.c.req_base;
     h.echo_t1  = w.c.echo_t1;
     h.echo_psn = w.c.echo_psn;
     e          = '0;
@@ -240,7 +242,8 @@ module tb;
     for (int i = 0; i < EACK_REQ_BM; i++) begin
       int psn;
       psn = (int'(w.c.req_base) + 1 + i) & SEQ_MASK;
-      if (((psn - int'(w.c.req_base)) & SEQ_MASK) < REQ_WIN) e.req_rx[i] = w.req[psn%REQ_WIN];
+      if (((psn - int'(w.c.req_base)) & SEQ_MASK) < REQ_WIN && !w.c.preq_wait)
+        e.req_rx[i] = w.req[psn%REQ_WIN];
     end
     c          = '0;
     c.conn     = conn_t'(conn);
@@ -488,6 +491,11 @@ module tb;
     w.c.echo_arrival = $urandom;
     w.c.last_oos = time_t'(TS0 - 1000);
     for (int k = 0; k < NUM_WIN; k++) w.c.last_nack[k] = time_t'(TS0 - 1000 + 60 * k);
+    if (i % 5 == 2) begin
+      w.c.ordered   = 1;
+      w.c.preq_wait = 1;
+      w.c.preq_psn  = seq_t'(w.c.req_base - $urandom_range(1, 20));
+    end
     w.req = '0;
     w.ack = '0;
     w.rx = '0;

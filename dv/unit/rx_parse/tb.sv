@@ -381,12 +381,13 @@ module tb_rx_parse_run
     bit win_req, win_pd, own_pd, is_push, is_preq, is_pdata, is_fill, data_fill, echo_ok;
     int pwin;
     int base, off, win, idx;
-    bit marked, stale, ord_chk, gap, fill_safe, fill_step;
+    bit marked, stale, ord_chk, gap, fill_safe, fill_step, preq_hold, release_ack;
     int thr, cnt;
     outcome_e o;
 
     nw         = w;
     ack_v      = 0;
+    preq_hold  = 0;
     credit_dep = 0;
     gen_evt    = 0;
     a          = '0;
@@ -425,6 +426,7 @@ module tb_rx_parse_run
         nw.c.rnr_block = 0;
         nw.c.ans_v     = 0;
         nw.c.fill_v    = 0;
+        nw.c.preq_wait = 0;
         nw.c.ack_count = 0;
         nw.req         = '0;
         nw.ack         = '0;
@@ -524,8 +526,22 @@ module tb_rx_parse_run
       if (is_push || (is_pdata && !own_pd)) begin
         // Acknowledged at acceptance, so the ACK request travels with it
         nw.rx[idx] = 1;
+        if (is_push) nw.c.data_next = seq_t'(p.psn + 1);
         ack_v = gap;
+        if (release_wait(nw, w, 0)) begin
+          ack_v    = 1;
+          a.reason = AR_IMMEDIATE;
+        end
         return O_ADMIT;
+      end
+      // An ordered pull request behind a push not yet accepted waits for it
+      // to be acknowledged (interface section 6.3)
+      preq_hold = is_preq && w.c.ordered && (((w.rx & ~w.ack) != '0) || w.c.preq_wait);
+      if (preq_hold) begin
+        nw.c.preq_wait = 1;
+        nw.c.preq_data = w.c.data_next;
+        nw.c.preq_ack  = p.f_ackreq || (w.c.preq_wait && w.c.preq_ack);
+        if (!w.c.preq_wait) nw.c.preq_psn = seq_t'(p.psn);
       end
       if (win_req) begin
         nw.req[idx] = 1;
@@ -539,6 +555,7 @@ module tb_rx_parse_run
         nw = adv_data(nw);
       end
       o = O_ADMIT;
+      release_ack = release_wait(nw, w, preq_hold);
     end
     // Acknowledged on arrival: fills, pull requests and pull data
     cnt = int'(w.c.ack_count) + 1;
@@ -550,7 +567,7 @@ module tb_rx_parse_run
       nw.c.echo_win = win_e'(pwin);
       nw.c.echo_arrival = time_t'(p.arrival);
     end
-    if (p.f_ackreq || gap) begin
+    if ((p.f_ackreq && !preq_hold) || gap) begin
       ack_v = 1;
       a.reason = AR_IMMEDIATE;
     end else if (cnt >= thr) begin
@@ -560,7 +577,21 @@ module tb_rx_parse_run
       ack_v = 1;
       a.reason = AR_ARM;
     end
+    if (release_ack) begin
+      ack_v = 1;
+      a.reason = AR_IMMEDIATE;
+    end
     return o;
+  endfunction
+
+  // A push-data base that reaches the PSN a waiting pull request needs
+  // acknowledges it, at once if it asked for an ACK. The ACK goes with the
+  // update that moves the base there, or with a pull request that finds the
+  // wait already over.
+  function automatic bit release_wait(ref word_t nw, input word_t w, input bit hold);
+    if (!nw.c.preq_wait || s_lt(int'(nw.c.data_base), int'(nw.c.preq_data))) return 0;
+    nw.c.preq_wait = 0;
+    return nw.c.preq_ack && (hold || s_lt(int'(w.c.data_base), int'(nw.c.preq_data)));
   endfunction
 
   function automatic rx_pkt_meta_t exp_meta(tpkt_t p, word_t w);

@@ -434,6 +434,15 @@ module tb;
             av = 1;
             a.reason = AR_ARM;
           end
+          // A waiting ordered pull request is acknowledged once the base
+          // passes the pushes ahead of it (interface section 6.3)
+          if (nw.c.preq_wait && !s_lt(int'(nw.c.data_base), int'(nw.c.preq_data))) begin
+            nw.c.preq_wait = 0;
+            if (nw.c.preq_ack) begin
+              av = 1;
+              a.reason = AR_IMMEDIATE;
+            end
+          end
         end
       end
       Q_PUSH_RNR, Q_PULL_RNR: begin
@@ -1414,6 +1423,12 @@ module tb;
     w.c.req_win   = RWIN_W'(REQ_WIN);
     w.c.data_base = (c % 2 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 30)) : seq_t'($urandom);
     w.c.exp_rsn   = (c % 3 == 0) ? seq_t'(24'hFFFFFE) : seq_t'($urandom);
+    if (ord && (c % 2 == 1)) begin
+      w.c.preq_wait = 1;
+      w.c.preq_ack  = ($urandom_range(0, 1) == 1);
+      w.c.preq_psn  = seq_t'($urandom);
+      w.c.preq_data = seq_t'(w.c.data_base + $urandom_range(1, 4));
+    end
     rmdl[c]       = w;
     gens[c]       = int'(w.c.gen);
     ordered_c[c]  = ord;
