@@ -32,10 +32,11 @@ module hrm_timer_mgr
     input  logic  ini_alloc_ready_i,
     output desc_t ini_alloc_desc_o,
 
-    // Free descriptors for target pulls, reserve included
-    output logic  tgt_alloc_valid_o,
-    input  logic  tgt_alloc_ready_i,
-    output desc_t tgt_alloc_desc_o,
+    // Free descriptors for target pulls, reserve included, and those that
+    // admission holds
+    output logic            tgt_alloc_valid_o,
+    input  logic            tgt_alloc_ready_i,
+    output desc_t           tgt_alloc_desc_o,
     input  logic [DESC_W:0] tgt_alloc_spare_i,
 
     // Reference takes and drops: 0 init_tl, 1 tgt_tl, 2 tx_sched,

@@ -86,16 +86,17 @@ module hrm_timer_mgr_free
   // Target offers and admission's descriptors are kept within the reserve.
   // More would stay out of the initiator's reach once the free list runs
   // dry, and the initiator would stall above the reserve.
-  logic [DESC_W+1:0] tgt_free;
+  logic [DESC_W+1:0] free_total;
   logic [DESC_W+1:0] tgt_held;
 
-  assign tgt_free  = (DESC_W + 2)'(free_q) + (DESC_W + 2)'(tgt_spare_i);
-  assign tgt_held  = (DESC_W + 2)'(tgt_count) + (DESC_W + 2)'(got_valid_q && got_tgt_q) +
-                     (DESC_W + 2)'(tgt_spare_i);
+  assign free_total = (DESC_W + 2)'(free_q) + (DESC_W + 2)'(tgt_spare_i);
+  assign tgt_held   = (DESC_W + 2)'(tgt_count) + (DESC_W + 2)'(got_valid_q && got_tgt_q) +
+                      (DESC_W + 2)'(tgt_spare_i);
+
   assign got_ini   = got_valid_q && !got_tgt_q;
   assign ini_room  = ((ini_count + 2'(got_ini)) < 2'(INI_DEPTH)) || (ini_valid_o && ini_ready_i);
   assign tgt_room  = (tgt_count + 2'(got_valid_q && got_tgt_q)) < 2'(TGT_DEPTH);
-  assign ini_want  = enable_i && supply && ini_room && (32'(tgt_free) > 32'(reserve_i));
+  assign ini_want  = enable_i && supply && ini_room && (32'(free_total) > 32'(reserve_i));
   assign tgt_want  = enable_i && supply && tgt_room && (32'(tgt_held) < 32'(reserve_i));
   assign fetch_tgt = tgt_want && (!ini_want || turn_q);
   assign fetch     = ini_want || tgt_want;
@@ -215,7 +216,7 @@ module hrm_timer_mgr_free
               rst_ni)
   `HRM_ASSERT(a_ini_room, got_ini |-> ini_push_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tgt_room, (got_valid_q && got_tgt_q) |-> tgt_push_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(tgt_free) > 32'(reserve_i)), clk_i,
+  `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(free_total) > 32'(reserve_i)), clk_i,
               rst_ni)
   `HRM_ASSERT(a_fetch_supply, fetch |-> supply, clk_i, rst_ni)
   `HRM_ASSERT(a_tgt_reserve, fetch_tgt |-> (32'(tgt_held) < 32'(reserve_i)), clk_i, rst_ni)
