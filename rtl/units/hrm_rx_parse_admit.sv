@@ -318,10 +318,9 @@ module hrm_rx_parse_admit
   assign push_open = ((w.rx & ~w.ack) != '0);
   assign echo_ok = (pwin == WIN_DATA) || !push_open;
 
-  // An ordered pull request behind a push not yet accepted is received but
-  // not acknowledged. The ACK generator reports the request base at the
-  // first such pull until the push-data base reaches the PSN after the last
-  // push admitted before the latest of them.
+  // An ordered pull request behind a push not yet accepted waits, and a
+  // later one joins the wait. It ends when the push-data base passes the
+  // last push admitted ahead of them.
   assign preq_hold = is_preq && w.c.ordered && (push_open || w.c.preq_wait);
 
   // Gap below the packet: a PSN from the base up to this one not received.

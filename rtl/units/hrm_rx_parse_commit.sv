@@ -218,22 +218,17 @@ module hrm_rx_parse_commit
     fin.ack   = s1_word_q.ack & ~eff_clr_d;
     fin.rx    = s1_word_q.rx & ~eff_clr_d;
     fin.pdata = s1_word_q.pdata & ~eff_clr_p;
-
-    // A fill that passes the push-data base over every push ahead of a
-    // waiting pull request acknowledges it
-    fin.c.preq_wait = s1_word_q.c.preq_wait && !release_wait;
   end
 
-  // An update forwarded from stage 1 still holds a wait that the update
-  // ahead of it released, which has sent the ACK. A pull request that finds
-  // its wait already over is acknowledged here.
+  // Wait of ordered pull requests. An update forwarded from stage 1 still
+  // holds a wait that the update ahead of it ended and acknowledged. A pull
+  // request that finds its wait already over is acknowledged here.
   seq_t base_before;
 
   assign base_before  = s1_gap1_q ? s2_word_q.c.data_base : s1_word_q.c.data_base;
-  assign release_wait = s1_word_q.c.preq_wait &&
-                        !seq_lt(fin.c.data_base, s1_word_q.c.preq_data);
-  assign release_ack  = release_wait && s1_wr_q && s1_word_q.c.preq_ack &&
-                        (s1_hold_q || seq_lt(base_before, s1_word_q.c.preq_data));
+  assign release_wait = fin.c.preq_wait && !seq_lt(fin.c.data_base, fin.c.preq_data);
+  assign release_ack  = release_wait && s1_wr_q && fin.c.preq_ack &&
+                        (s1_hold_q || seq_lt(base_before, fin.c.preq_data));
 
   always_comb begin
     ack_o = s1_ack_q;
@@ -274,10 +269,11 @@ module hrm_rx_parse_commit
   end
 
   always_ff @(posedge clk_i) begin
-    s2_word_q  <= fin;
-    s2_clr_r_q <= eff_clr_r;
-    s2_clr_d_q <= eff_clr_d;
-    s2_clr_p_q <= eff_clr_p;
+    s2_word_q             <= fin;
+    s2_word_q.c.preq_wait <= fin.c.preq_wait && !release_wait;
+    s2_clr_r_q            <= eff_clr_r;
+    s2_clr_d_q            <= eff_clr_d;
+    s2_clr_p_q            <= eff_clr_p;
   end
 
   assign s2_valid_o     = s2_valid_q;

@@ -410,7 +410,6 @@ module hrm_tgt_tl_ctx
     end
     fin.ack = s1_word_q.ack & ~eff_clr;
     fin.rx  = s1_word_q.rx & ~eff_clr;
-    fin.c.preq_wait = s1_word_q.c.preq_wait && !release_wait;
   end
 
   // Pull requests waiting for the pushes ahead of them. An update forwarded
@@ -418,10 +417,9 @@ module hrm_tgt_tl_ctx
   seq_t base_before;
 
   assign base_before  = s1_gap1_q ? s2_word_q.c.data_base : s1_word_q.c.data_base;
-  assign release_wait = s1_word_q.c.preq_wait &&
-                        !seq_lt(fin.c.data_base, s1_word_q.c.preq_data);
-  assign release_ack  = release_wait && s1_adv_q && s1_word_q.c.preq_ack &&
-                        seq_lt(base_before, s1_word_q.c.preq_data);
+  assign release_wait = fin.c.preq_wait && !seq_lt(fin.c.data_base, fin.c.preq_data);
+  assign release_ack  = release_wait && s1_adv_q && fin.c.preq_ack &&
+                        seq_lt(base_before, fin.c.preq_data);
 
   always_comb begin
     ack_o = s1_ack_q;
@@ -460,8 +458,9 @@ module hrm_tgt_tl_ctx
   end
 
   always_ff @(posedge clk_i) begin
-    s2_word_q <= fin;
-    s2_clr_q  <= eff_clr;
+    s2_word_q             <= fin;
+    s2_word_q.c.preq_wait <= fin.c.preq_wait && !release_wait;
+    s2_clr_q              <= eff_clr;
   end
 
   assign ctx_wr_valid_o = s2_valid_q && s2_wr_q;
