@@ -208,9 +208,21 @@ stages by ``hrm_win_advance``, and clears the marks it passes.
 Window     Packets                    Base        Bitmaps            Acknowledged
 =========  =========================  ==========  =================  =================
 Push data  PUSH_DATA and its fills    data_base   data_rx, data_ack  At ULP acceptance
-Request    PULL_REQ and its fills     req_base    req_rx             At admission
+Request    PULL_REQ and its fills     req_base    req_rx             At admission (1)
 Pull data  PULL_DATA and its fills    pdata_base  pdata_ack          At admission
 =========  =========================  ==========  =================  =================
+
+(1) On an ordered connection a PULL_REQ that finds a push received and not yet
+accepted is received but not acknowledged. ``rx_ctx`` then holds a wait record:
+the PSN of the first waiting PULL_REQ, the push-data base that ends the wait and
+whether a waiting PULL_REQ asked for an ACK. The base is taken from
+``data_next``, the PSN after the last push admitted, so a PULL_REQ that arrives
+while one waits moves the end of the wait to the pushes ahead of it. Every
+update that advances the push-data base (a ULP acceptance or CIE fill in the
+target layer, a fill at admission) clears the record when the base reaches
+that PSN, and queues an immediate ACK when one was asked for. The ACK generator
+reports req_cum at the waiting PULL_REQ and no request bits while the record is
+set, and req_base itself advances at admission as for any connection.
 
 An admitted packet draws an immediate ACK when a PSN of its window between the
 base and its own PSN has not been received (for the push-data window, whose
@@ -246,7 +258,12 @@ final decision.
 A packet that arrives one cycle after an update of its connection is checked
 against the base that update read, which matters only for a PSN the sender
 could not have sent. An admitted data or request packet then streams from the
-hold FIFO into its class buffer. An ACK or NACK goes to the ACK class at its
+hold FIFO into its class buffer, through an 8-entry dispatch queue that the
+drain serves one beat per cycle. A refused packet takes no entry, because its
+held beats drain as long again as they took to arrive and the packets behind it
+would fill the queue. Each entry instead carries the number of refused packets
+ahead of it, whose beats the drain discards first, and a counter holds the
+refusals after the last entry. An ACK or NACK goes to the ACK class at its
 last beat without touching ``rx_ctx``, and the acknowledgment processor
 validates it. A new packet can start every two cycles for every class, and a
 packet longer than two beats (an EACK in the small build) is taken at wire
@@ -509,14 +526,15 @@ retransmission mark used by Karn's rule, the RACK time, the cursors of the
 bitmap walk and the loss search (section 7.1), the reorder wait, and the refusal
 state and the resend cursor of section 3.4.
 
-An ``rx_ctx`` entry holds ``rx_ctx_t`` (533 bits) followed by the request rx
+An ``rx_ctx`` entry holds ``rx_ctx_t`` (607 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
-bitmap (DATA_WIN bits each): 1,365 bits in the large build and 949 in the small
-build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
+bitmap (DATA_WIN bits each): 1,439 bits in the large build and 1,023 in the
+small build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
 advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
 generation, the peer's connection ID, windows, the three bases, the expected
 RSN, the RNR block and its highest refused RSN, the settled RSN and the
-recorded run of ordered fills, the count of CIE records held,
+recorded run of ordered fills, the wait record of ordered pull requests with
+the PSN after the last push admitted, the count of CIE records held,
 the coalescing count, the echo fields with the echoed window, the NACK_OOS
 rate-limit time and one admission NACK rate-limit time per window. Both widths
 are taken from the package by elaboration (``$bits(tx_ctx_t)`` and
@@ -556,7 +574,7 @@ out at reduced sizes.
 +=======================+===================+=================+===================+================+
 | tx_ctx (2 banks)      | 16,384 x 1,143    | 18,726,912      | 1,024 x 1,143     | 1,170,432      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
+| rx_ctx (2 banks)      | 16,384 x 1,439    | 23,576,576      | 1,024 x 1,023     | 1,047,552      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | Descriptor static     | 4,096 x 343       | 1,404,928       | 1,024 x 343       | 351,232        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -613,7 +631,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 53.8 Mbit |                   | about 3.9 Mbit |
+| Total                 |                   | about 55.1 Mbit |                   | about 4.0 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -675,7 +693,12 @@ be allocated from the next, and its link is set to null at allocation.
 
 The free list hands out never-used indices from a counter before recycled ones,
 so it needs no sweep after reset. Initiator allocations stop when the free count
-reaches the target reserve, and initiator pulls stop at the pull cap.
+reaches the target reserve, and initiator pulls stop at the pull cap. The free
+count is the one REG_STATUS reports, in which the descriptors that the
+initiator layer and admission hold prefetched count as free. The free list's
+target offers and admission's descriptors are kept below the reserve, because
+more would be out of the initiator's reach once the list runs dry and the
+initiator would stall above the reserve.
 
 6 Transaction layers
 ====================
@@ -891,7 +914,9 @@ or a coalescing-timer expiry. It reads ``rx_ctx`` and, in the cycle of the
 response, resets the count, rotates the circular bitmaps of the three windows
 into the EACK layout starting at base + 1 and queues a header image for the
 formatter, which inserts the hold time as the first beat leaves. The ACK carries
-the three bases, and its window flag names the window of the echoed PSN. It sets
+the three bases, and its window flag names the window of the echoed PSN. While
+an ordered PULL_REQ waits (section 3.3), req_cum is the waiting PULL_REQ and the
+request bitmap is empty, so the sender sees no hole to resend. The ACK sets
 ``base_rx`` when the received bit of the push-data base is set and its
 data-acknowledged bit is clear. NACK requests carry their fields and pass the
 rate limit in the same cycle. The limit compares the stamp with interval bounds

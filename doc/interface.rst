@@ -569,8 +569,13 @@ request-window packet is acknowledged when it is received. On an ordered
 connection a PULL_REQ is acknowledged only once every request with an earlier
 RSN is acknowledged, so it waits for each earlier push to be accepted or filled.
 Until then it is received but not acknowledged, and a copy that arrives again is
-a duplicate. Each acknowledgment is an ack event. The receiver sends one ACK for
-several ack events, at the first of the following:
+a duplicate. A PULL_REQ that arrives while another waits also waits, and it
+extends the wait of both to the last push received before it. The waiting
+PULL_REQs are therefore acknowledged together. Meanwhile every ACK reports
+req_cum at the first waiting PULL_REQ and no req_rx bits. A waiting PULL_REQ
+counts as an ack event when it arrives, and its ack-request flag takes effect
+when it becomes acknowledged. Each acknowledgment is an ack event. The receiver
+sends one ACK for several ack events, at the first of the following:
 
 * The count of ack events since the last ACK reaches REG_ACK_THR. A value of 0
   or 1 acknowledges every event.
@@ -1832,8 +1837,9 @@ least two MTU-sized packets. Backpressure reaches the ports as listed below.
 =============================================  =====================================================
 Port                                           Stalls when
 =============================================  =====================================================
-ini_push_ready_o                               Free descriptors are at or below REG_RESERVE,
-                                               REG_CTRL.enable is 0, or in reset and init.
+ini_push_ready_o                               Free descriptors (REG_STATUS.free) are at or below
+                                               REG_RESERVE, REG_CTRL.enable is 0, or in reset and
+                                               init.
 ini_pull_ready_o                               As for pushes, or descriptors held by initiator pulls
                                                are at or above REG_PULL_CAP.
 tgt_rsp_ready_o                                The target's internal queue is full. It never waits
@@ -1985,7 +1991,8 @@ Bits   Field          Description
 3      tmr_init_done  The timer manager has ended its sweep.
 4      rue_init_done  The rate-update engine has ended its sweep.
 15:5   rsvd           Reserved, read as zero.
-28:16  free           Free descriptors.
+28:16  free           Free descriptors, held by no request, pull or response. Those
+                      prefetched by the initiator and by admission count as free.
 31:29  rsvd           Reserved, read as zero.
 =====  =============  ====================================================================
 
