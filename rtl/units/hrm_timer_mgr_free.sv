@@ -85,9 +85,13 @@ module hrm_timer_mgr_free
   //
   // Target offers and admission's descriptors are kept within the reserve.
   // More would stay out of the initiator's reach once the free list runs
-  // dry, and the initiator would stall above the reserve.
+  // dry, and the initiator would stall above the reserve. Offers fetched
+  // under a larger reserve are taken back for the initiator in that case.
   logic [DESC_W+1:0] free_total;
   logic [DESC_W+1:0] tgt_held;
+  logic              ini_need;
+  logic              take_back;
+  logic              tgt_head_valid;
 
   assign free_total = (DESC_W + 2)'(free_q) + (DESC_W + 2)'(tgt_spare_i);
   assign tgt_held   = (DESC_W + 2)'(tgt_count) + (DESC_W + 2)'(got_valid_q && got_tgt_q) +
@@ -96,8 +100,11 @@ module hrm_timer_mgr_free
   assign got_ini   = got_valid_q && !got_tgt_q;
   assign ini_room  = ((ini_count + 2'(got_ini)) < 2'(INI_DEPTH)) || (ini_valid_o && ini_ready_i);
   assign tgt_room  = (tgt_count + 2'(got_valid_q && got_tgt_q)) < 2'(TGT_DEPTH);
-  assign ini_want  = enable_i && supply && ini_room && (32'(free_total) > 32'(reserve_i));
+  assign ini_need  = enable_i && ini_room && (32'(free_total) > 32'(reserve_i));
+  assign ini_want  = ini_need && supply;
   assign tgt_want  = enable_i && supply && tgt_room && (32'(tgt_held) < 32'(reserve_i));
+  assign take_back = ini_need && !supply && !got_ini && tgt_head_valid && !tgt_ready_i &&
+                     (32'(tgt_held) > 32'(reserve_i));
   assign fetch_tgt = tgt_want && (!ini_want || turn_q);
   assign fetch     = ini_want || tgt_want;
 
@@ -164,9 +171,9 @@ module hrm_timer_mgr_free
   ) u_ini_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (got_valid_q && !got_tgt_q),
+      .in_valid_i (got_ini || take_back),
       .in_ready_o (ini_push_ready),
-      .in_data_i  (got_desc),
+      .in_data_i  (take_back ? tgt_desc_o : got_desc),
       .out_valid_o(ini_valid_o),
       .out_ready_i(ini_ready_i),
       .out_data_o (ini_desc_o),
@@ -182,21 +189,25 @@ module hrm_timer_mgr_free
       .in_valid_i (got_valid_q && got_tgt_q),
       .in_ready_o (tgt_push_ready),
       .in_data_i  (got_desc),
-      .out_valid_o(tgt_valid_o),
-      .out_ready_i(tgt_ready_i),
+      .out_valid_o(tgt_head_valid),
+      .out_ready_i(tgt_ready_i || take_back),
       .out_data_o (tgt_desc_o),
       .count_o    (tgt_count)
   );
 
-  assign tgt_take = tgt_valid_o && tgt_ready_i;
+  // A target offer is shown only while admission can take it, so an offer
+  // taken back has never been presented
+  assign tgt_valid_o = tgt_head_valid && tgt_ready_i;
+  assign tgt_take    = tgt_valid_o;
 
-  // Free count: down at an initiator fetch or a target take, up at a free
+  // Free count: down at an initiator fetch, a take-back or a target take,
+  // up at a free
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= (DESC_W + 1)'(POOL);
     end else begin
       free_q <= free_q + (DESC_W + 1)'(push_valid_i) - (DESC_W + 1)'(fetch && !fetch_tgt) -
-                (DESC_W + 1)'(tgt_take);
+                (DESC_W + 1)'(take_back) - (DESC_W + 1)'(tgt_take);
     end
   end
 
@@ -220,6 +231,8 @@ module hrm_timer_mgr_free
               rst_ni)
   `HRM_ASSERT(a_fetch_supply, fetch |-> supply, clk_i, rst_ni)
   `HRM_ASSERT(a_tgt_reserve, fetch_tgt |-> (32'(tgt_held) < 32'(reserve_i)), clk_i, rst_ni)
+  `HRM_ASSERT(a_take_back_room, take_back |-> ini_push_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_take_back_alone, take_back |-> !(fetch || got_ini || tgt_take), clk_i, rst_ni)
   `HRM_ASSERT(a_push_range, push_valid_i |-> (32'(push_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ini, ini_valid_o, ini_ready_i, ini_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tgt, tgt_valid_o, tgt_ready_i, tgt_desc_o, clk_i, rst_ni)

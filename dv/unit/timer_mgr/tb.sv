@@ -885,10 +885,13 @@ module tb;
 
   // Exhaustion: the initiator side stops at the reserve, counting the
   // descriptors that admission holds as free, the target side takes the
-  // rest, then everything comes back
-  task automatic exhaustion();
+  // rest, then everything comes back. With lower set the reserve falls to
+  // the held count after the target offers were fetched, so the initiator
+  // must take those offers back.
+  task automatic exhaustion(bit lower);
     int unsigned idle;
     int unsigned held;
+    int unsigned saved_reserve;
     ref_on = 1'b0;
     held = (reserve < 3) ? reserve : 3;
     spare_on = 1'b1;
@@ -897,6 +900,12 @@ module tb;
       @(posedge clk);
       while (!(tgt_valid && tgt_ready)) @(posedge clk);
       tgt_mode = 0;
+    end
+    saved_reserve = reserve;
+    if (lower) begin
+      wait_cycles(10);
+      reserve         = held;
+      cfg.tgt_reserve = (DESC_W + 1)'(held);
     end
     ini_mode = 2;
     idle = 0;
@@ -910,6 +919,8 @@ module tb;
     if (32'(free_count) + held != reserve) fail("free count at the reserve");
     spare_on  = 1'b0;
     tgt_spare = '0;
+    reserve   = saved_reserve;
+    cfg.tgt_reserve = (DESC_W + 1)'(saved_reserve);
     ini_mode = 0;
     tgt_mode = 2;
     idle = 0;
@@ -979,7 +990,7 @@ module tb;
     park_race();
     drop_orders();
     deep_sends();
-    exhaustion();
+    exhaustion(1'b0);
     random_phase(60_000, 12);
     ref_on   = 1'b0;
     ini_mode = 0;
@@ -999,7 +1010,8 @@ module tb;
     reset_phase(8, 128, 5, 64'h0000_0007_FFF0_0000);
     far_pct = 0;
     directed_timers();
-    exhaustion();
+    exhaustion(1'b0);
+    exhaustion(1'b1);
     random_phase(40_000, 12);
     ref_on   = 1'b0;
     ini_mode = 0;
