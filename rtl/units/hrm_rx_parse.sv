@@ -106,6 +106,12 @@ module hrm_rx_parse
   localparam int unsigned HOLD_DEPTH = 2 ** $clog2(HOLD_PKT + HOLD_SLACK);
   localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned ROOM_W = $clog2(OUT_DEPTH + 1);
+  // A packet drains from its last beat on, for as many cycles as it took to
+  // arrive, and the packets behind it wait in the dispatch queue. Every
+  // admitted packet holds a class record until it has drained, so a queue
+  // with an entry per record never fills.
+  localparam int unsigned DISP_DEPTH = 2 * CLS_PKTS;
+  localparam int unsigned DQ_W = $clog2(DISP_DEPTH + 1);
   localparam int unsigned CB_W = $clog2(CLS_BEATS + 1);
   localparam int unsigned NB_W = $clog2(BYTES + 1);
 
@@ -211,7 +217,8 @@ module hrm_rx_parse
 
   logic dq_in_valid, dq_valid, dq_pop;
   rx_disp_t dq_in, dq;
-  logic [ROOM_W-1:0] dq_count, aq_count;
+  logic [ROOM_W-1:0] aq_count, disp_room;
+  logic [  DQ_W-1:0] dq_count;
   logic     aq_in_valid;
   ack_req_t aq_in;
   logic tgt_beat_free, tgt_pkt_free, pd_beat_free, pd_pkt_free;
@@ -258,7 +265,7 @@ module hrm_rx_parse
       .tgt_pkt_free_i   (tgt_pkt_free),
       .pd_beat_free_i   (pd_beat_free),
       .pd_pkt_free_i    (pd_pkt_free),
-      .disp_room_i      (ROOM_W'(OUT_DEPTH) - dq_count),
+      .disp_room_i      (disp_room),
       .ack_room_i       (ROOM_W'(OUT_DEPTH) - aq_count),
       .disp_valid_o     (dq_in_valid),
       .disp_o           (dq_in),
@@ -289,16 +296,16 @@ module hrm_rx_parse
 
   assign tgt_admits_o = tgt_admits_q;
 
-  // Refused packets take no entry of the dispatch queue, so a refused long
-  // packet still draining its held beats cannot stall admission. Each entry
-  // carries the number of refused packets ahead of it, whose beats the drain
-  // discards first, and the refusals after the last entry are counted apart.
+  // Refused packets hold no class record and take no entry of the dispatch
+  // queue. Each entry carries the number of refused packets ahead of it,
+  // whose beats the drain discards first, and the refusals after the last
+  // entry are counted apart.
   localparam int unsigned SKIP_MAX = HOLD_DEPTH + 32;
   localparam int unsigned SKIP_W = $clog2(SKIP_MAX + 1);
 
   logic refuse_in, queue_in, skip_ready, skip_valid;
   logic [SKIP_W-1:0] tail_q, tail_left, dq_skip;
-  logic [ROOM_W-1:0] unused_skip_level;
+  logic [DQ_W-1:0] unused_skip_level;
   logic tail_dec;
 
   assign refuse_in = dq_in_valid && (dq_in.dest == DEST_NONE);
@@ -315,8 +322,11 @@ module hrm_rx_parse
     end
   end
 
-  hrm_fifo #(
-      .DEPTH(OUT_DEPTH),
+  assign disp_room = (32'(DISP_DEPTH) - 32'(dq_count) > OUT_DEPTH) ? ROOM_W'(OUT_DEPTH) :
+                     ROOM_W'(DISP_DEPTH - 32'(dq_count));
+
+  hrm_fifo_ram #(
+      .DEPTH(DISP_DEPTH),
       .WIDTH($bits(rx_disp_t))
   ) u_disp_q (
       .clk_i      (clk_i),
@@ -331,7 +341,7 @@ module hrm_rx_parse
   );
 
   hrm_fifo #(
-      .DEPTH(OUT_DEPTH),
+      .DEPTH(DISP_DEPTH),
       .WIDTH(SKIP_W)
   ) u_skip_q (
       .clk_i      (clk_i),

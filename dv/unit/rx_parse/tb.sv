@@ -1793,10 +1793,11 @@ module tb_rx_parse_run
     check_counts(name);
   endtask
 
-  // Requests back to back on one unordered connection while the target
-  // class buffer is held full, so admission refuses them. rx_tready may then
-  // fall only at the header rate (interface section 11), so the burst takes
-  // no longer than its beats with each packet given at least two cycles.
+  // Requests back to back on one unordered connection while the target ULP
+  // holds its ready low, so admission takes them until the class buffer is
+  // full and refuses them after. rx_tready may fall only at the header rate
+  // (interface section 11), so the burst takes no longer than its beats with
+  // each packet given at least two cycles.
   task automatic refusal_rate_phase(int n_pkts);
     int saved_gap, saved_ready, firsts, conn, bound, nbeats, pushes, pulls;
     longint t0, t1;
@@ -1820,7 +1821,7 @@ module tb_rx_parse_run
     pushes   = 0;
     pulls    = 0;
     w = mdl[conn];
-    for (int i = 0; i < n_pkts + CLS_PKTS; i++) begin
+    for (int i = 0; i < n_pkts; i++) begin
       tpkt_t p;
       p.id         = next_id++;
       p.index      = conn;
@@ -1831,16 +1832,14 @@ module tb_rx_parse_run
       p.src_handle = $urandom;
       p.ulp        = {$urandom, $urandom, $urandom, $urandom};
       p.bytes_hdr  = 64;
-      // Short pushes first, until the class buffer has no packet left. A
+      // A third of the pushes up to the largest payload, the rest short. A
       // refused packet is not marked, so the burst takes its PSNs again
       // within the windows.
-      if (i < CLS_PKTS || $urandom_range(0, 1) == 0) begin
+      if ($urandom_range(0, 1) == 0) begin
         p.ptype = PKT_PUSH_DATA;
-        p.psn   = (int'(w.c.data_base) + ((i < CLS_PKTS) ? i :
-            CLS_PKTS + (pushes % (DATA_WIN - CLS_PKTS)))) & SEQ_MASK;
-        p.len   = (i >= CLS_PKTS && $urandom_range(0, 2) == 0) ? $urandom_range(64, PAY_MAX) :
-            $urandom_range(0, 63);
-        if (i >= CLS_PKTS) pushes++;
+        p.psn   = (int'(w.c.data_base) + (pushes % DATA_WIN)) & SEQ_MASK;
+        p.len   = (pushes % 3 == 0) ? $urandom_range(64, PAY_MAX) : $urandom_range(0, 63);
+        pushes++;
       end else begin
         p.ptype = PKT_PULL_REQ;
         p.win   = WIN_REQ;
@@ -1849,14 +1848,8 @@ module tb_rx_parse_run
         pulls++;
       end
       send(p);
-      if (i >= CLS_PKTS) begin
-        nbeats = (64 + ((p.ptype == PKT_PUSH_DATA) ? p.len : 0) + BYTES - 1) / BYTES;
-        bound += (nbeats < 2) ? 2 : nbeats;
-      end
-      if (i == CLS_PKTS - 1) begin
-        while (beat_q.size() > 0) @(posedge clk);
-        repeat (200) @(posedge clk);
-      end
+      nbeats = (64 + ((p.ptype == PKT_PUSH_DATA) ? p.len : 0) + BYTES - 1) / BYTES;
+      bound += (nbeats < 2) ? 2 : nbeats;
     end
     firsts = 0;
     t0 = -1;
