@@ -258,12 +258,15 @@ final decision.
 A packet that arrives one cycle after an update of its connection is checked
 against the base that update read, which matters only for a PSN the sender
 could not have sent. An admitted data or request packet then streams from the
-hold FIFO into its class buffer, through an 8-entry dispatch queue that the
-drain serves one beat per cycle. A refused packet takes no entry, because its
-held beats drain as long again as they took to arrive and the packets behind it
-would fill the queue. Each entry instead carries the number of refused packets
-ahead of it, whose beats the drain discards first, and a counter holds the
-refusals after the last entry. An ACK or NACK goes to the ACK class at its
+hold FIFO into its class buffer, through a dispatch queue that the drain serves
+one beat per cycle. A packet drains from its last beat on, for as many cycles
+as it took to arrive, and the packets that arrive meanwhile wait in the queue.
+The queue has an entry for each class record (2 x 32), because an admitted
+packet holds its record until it has drained, so it never fills. A refused
+packet holds no record and takes no entry. Each entry instead carries the
+number of refused packets ahead of it, whose beats the drain discards first,
+and a counter holds the refusals after the last entry. An ACK or NACK goes to
+the ACK class at its
 last beat without touching ``rx_ctx``, and the acknowledgment processor
 validates it. A new packet can start every two cycles for every class, and a
 packet longer than two beats (an EACK in the small build) is taken at wire
@@ -631,7 +634,10 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 55.1 Mbit |                   | about 4.0 Mbit |
+| Receive dispatch      | 62 x 446          | 27,652          | 62 x 446          | 27,652         |
+| queue                 |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
+| Total                 |                   | about 55.1 Mbit |                   | about 4.1 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -644,11 +650,12 @@ path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
 and the intake's eight LOCK answers hold 56 context words of 1,143 bits in flops
 (about 64 kbit).
 
-The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
-the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
-entries in ``hrm_ram_1r1w`` and the two oldest in output registers. An entry
-that arrives while the RAM is empty goes straight to the output registers, so
-the buffer passes one beat a cycle with the latency of a register FIFO.
+The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) and
+the receive dispatch queue (64 x 446 bits) are the two FIFOs over 4,096 bits.
+They are built as ``hrm_fifo_ram``, which keeps the two oldest entries in
+output registers and the rest in ``hrm_ram_1r1w``. An entry that arrives while
+the RAM is empty goes straight to the output registers, so the FIFO passes one
+entry a cycle with the latency of a register FIFO.
 
 5 Lists, references and freeing
 ===============================
@@ -698,7 +705,12 @@ count is the one REG_STATUS reports, in which the descriptors that the
 initiator layer and admission hold prefetched count as free. The free list's
 target offers and admission's descriptors are kept below the reserve, because
 more would be out of the initiator's reach once the list runs dry and the
-initiator would stall above the reserve.
+initiator would stall above the reserve. Offers fetched under a larger reserve
+are taken back for the initiator when the list is dry. A target offer is shown
+only while admission can take it, so an offer taken back was never presented.
+Descriptors already in admission (up to four) cannot be taken back, so a
+reserve lowered below them stalls the request streams above it until admission
+uses them.
 
 6 Transaction layers
 ====================
