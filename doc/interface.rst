@@ -1873,6 +1873,11 @@ connection holds. Its lists are released in the background (section 9.12), so
 the ACK and NACK buffer fills only when ACKs and NACKs arrive faster than the
 acknowledgment processor takes them.
 
+Admission keeps up to four free descriptors at hand for PULL_REQs, never more
+than REG_RESERVE. If REG_RESERVE is then written below the number it holds,
+the request streams stall above REG_RESERVE until admission has used the
+excess.
+
 12 Register map
 ===============
 
