@@ -103,8 +103,10 @@ module hrm_timer_mgr_free
   assign ini_need  = enable_i && ini_room && (32'(free_total) > 32'(reserve_i));
   assign ini_want  = ini_need && supply;
   assign tgt_want  = enable_i && supply && tgt_room && (32'(tgt_held) < 32'(reserve_i));
-  assign take_back = ini_need && !supply && !got_ini && tgt_head_valid && !tgt_ready_i &&
-                     (32'(tgt_held) > 32'(reserve_i));
+  // The offer goes straight into the initiator FIFO, so it needs a free
+  // entry there rather than one freed by a take in the same cycle
+  assign take_back = ini_need && ini_push_ready && !supply && !got_ini && tgt_head_valid &&
+                     !tgt_ready_i && (32'(tgt_held) > 32'(reserve_i));
   assign fetch_tgt = tgt_want && (!ini_want || turn_q);
   assign fetch     = ini_want || tgt_want;
 
