@@ -532,8 +532,8 @@ state and the resend cursor of section 3.4.
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (607 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
 bitmap (DATA_WIN bits each): 1,439 bits in the large build and 1,023 in the
-small build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit that
-advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
+small build. The bitmaps are circular, PSN p being bit p mod WIN, and the unit
+that advances a base clears the bits it passes. ``rx_ctx_t`` holds the state and
 generation, the peer's connection ID, windows, the three bases, the expected
 RSN, the RNR block and its highest refused RSN, the settled RSN and the
 recorded run of ordered fills, the wait record of ordered pull requests with

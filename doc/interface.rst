@@ -570,12 +570,12 @@ connection a PULL_REQ is acknowledged only once every request with an earlier
 RSN is acknowledged, so it waits for each earlier push to be accepted or filled.
 Until then it is received but not acknowledged, and a copy that arrives again is
 a duplicate. A PULL_REQ that arrives while another waits also waits, and it
-extends the wait of both to the last push received before it. The waiting
-PULL_REQs are therefore acknowledged together. Meanwhile every ACK reports
-req_cum at the first waiting PULL_REQ and no req_rx bits. A waiting PULL_REQ
-counts as an ack event when it arrives, and its ack-request flag takes effect
-when it becomes acknowledged. Each acknowledgment is an ack event. The receiver
-sends one ACK for several ack events, at the first of the following:
+extends the wait of both to the last push received before it, so the waiting
+PULL_REQs are acknowledged together. Meanwhile every ACK reports req_cum at the
+first waiting PULL_REQ and no req_rx bits. Each acknowledgment is an ack event,
+except that a waiting PULL_REQ counts as one when it arrives. Its ack-request
+flag takes effect when it becomes acknowledged. The receiver sends one ACK for
+several ack events, at the first of the following:
 
 * The count of ack events since the last ACK reaches REG_ACK_THR. A value of 0
   or 1 acknowledges every event.
