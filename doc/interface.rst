@@ -576,7 +576,12 @@ request-window packet is acknowledged when it is received. On an ordered
 connection a PULL_REQ is acknowledged only once every request with an earlier
 RSN is acknowledged, so it waits for each earlier push to be accepted or filled.
 Until then it is received but not acknowledged, and a copy that arrives again is
-a duplicate. Each acknowledgment is an ack event. The receiver sends one ACK for
+a duplicate. A PULL_REQ that arrives while another waits also waits, and it
+extends the wait of both to the last push received before it, so the waiting
+PULL_REQs are acknowledged together. Meanwhile every ACK reports req_cum at the
+first waiting PULL_REQ and no req_rx bits. Each acknowledgment is an ack event,
+except that a waiting PULL_REQ counts as one when it arrives. Its ack-request
+flag takes effect when it becomes acknowledged. The receiver sends one ACK for
 several ack events, at the first of the following:
 
 * The count of ack events since the last ACK reaches REG_ACK_THR. A value of 0
@@ -1857,8 +1862,9 @@ least two MTU-sized packets. Backpressure reaches the ports as listed below.
 =============================================  =====================================================
 Port                                           Stalls when
 =============================================  =====================================================
-ini_push_ready_o                               Free descriptors are at or below REG_RESERVE,
-                                               REG_CTRL.enable is 0, or in reset and init.
+ini_push_ready_o                               Free descriptors (REG_STATUS.free) are at or below
+                                               REG_RESERVE, REG_CTRL.enable is 0, or in reset and
+                                               init.
 ini_pull_ready_o                               As for pushes, or descriptors held by initiator pulls
                                                are at or above REG_PULL_CAP.
 tgt_rsp_ready_o                                The target's internal queue is full. It never waits
@@ -1893,6 +1899,11 @@ error event wait for their ports, whatever the number of descriptors the
 connection holds. Its lists are released in the background (section 9.12), so
 the ACK and NACK buffer fills only when ACKs and NACKs arrive faster than the
 acknowledgment processor takes them.
+
+Admission keeps up to four free descriptors at hand for PULL_REQs, never more
+than REG_RESERVE. If REG_RESERVE is then written below the number it holds,
+the request streams stall above REG_RESERVE until admission has used the
+excess.
 
 12 Register map
 ===============
@@ -2012,7 +2023,8 @@ Bits   Field          Description
 3      tmr_init_done  The timer manager has ended its sweep.
 4      rue_init_done  The rate-update engine has ended its sweep.
 15:5   rsvd           Reserved, read as zero.
-28:16  free           Free descriptors.
+28:16  free           Free descriptors, held by no request, pull or response. Those
+                      prefetched by the initiator and by admission count as free.
 31:29  rsvd           Reserved, read as zero.
 =====  =============  ====================================================================
 

@@ -15,6 +15,9 @@ module hrm_timer_mgr_free
     input logic            enable_i,
     input logic [DESC_W:0] reserve_i,
 
+    // Descriptors held by admission for pull requests, still free
+    input logic [DESC_W:0] tgt_spare_i,
+
     // Freed descriptors, at most one per cycle
     input logic              push_valid_i,
     input logic [PIDX_W-1:0] push_desc_i,
@@ -75,14 +78,35 @@ module hrm_timer_mgr_free
   // ===========================================================================
 
   // Initiator offers are fetched only above the reserve and leave the free
-  // count at once, so the reserve stays exact for the target side. A fetch
-  // may replace an offer taken in the same cycle, so the initiator can take
-  // one every cycle.
+  // count at once, so the reserve stays exact for the target side. The
+  // descriptors that admission holds count as free, as they do in
+  // REG_STATUS. A fetch may replace an offer taken in the same cycle, so the
+  // initiator can take one every cycle.
+  //
+  // Target offers and admission's descriptors are kept within the reserve.
+  // More would stay out of the initiator's reach once the free list runs
+  // dry, and the initiator would stall above the reserve. Offers fetched
+  // under a larger reserve are taken back for the initiator in that case.
+  logic [DESC_W+1:0] free_total;
+  logic [DESC_W+1:0] tgt_held;
+  logic              ini_need;
+  logic              take_back;
+  logic              tgt_head_valid;
+
+  assign free_total = (DESC_W + 2)'(free_q) + (DESC_W + 2)'(tgt_spare_i);
+  assign tgt_held   = (DESC_W + 2)'(tgt_count) + (DESC_W + 2)'(got_valid_q && got_tgt_q) +
+                      (DESC_W + 2)'(tgt_spare_i);
+
   assign got_ini   = got_valid_q && !got_tgt_q;
   assign ini_room  = ((ini_count + 2'(got_ini)) < 2'(INI_DEPTH)) || (ini_valid_o && ini_ready_i);
   assign tgt_room  = (tgt_count + 2'(got_valid_q && got_tgt_q)) < 2'(TGT_DEPTH);
-  assign ini_want  = enable_i && supply && ini_room && (32'(free_q) > 32'(reserve_i));
-  assign tgt_want  = enable_i && supply && tgt_room;
+  assign ini_need  = enable_i && ini_room && (32'(free_total) > 32'(reserve_i));
+  assign ini_want  = ini_need && supply;
+  assign tgt_want  = enable_i && supply && tgt_room && (32'(tgt_held) < 32'(reserve_i));
+  // The offer goes straight into the initiator FIFO, so it needs a free
+  // entry there rather than one freed by a take in the same cycle
+  assign take_back = ini_need && ini_push_ready && !supply && !got_ini && tgt_head_valid &&
+                     !tgt_ready_i && (32'(tgt_held) > 32'(reserve_i));
   assign fetch_tgt = tgt_want && (!ini_want || turn_q);
   assign fetch     = ini_want || tgt_want;
 
@@ -149,9 +173,9 @@ module hrm_timer_mgr_free
   ) u_ini_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (got_valid_q && !got_tgt_q),
+      .in_valid_i (got_ini || take_back),
       .in_ready_o (ini_push_ready),
-      .in_data_i  (got_desc),
+      .in_data_i  (take_back ? tgt_desc_o : got_desc),
       .out_valid_o(ini_valid_o),
       .out_ready_i(ini_ready_i),
       .out_data_o (ini_desc_o),
@@ -167,21 +191,25 @@ module hrm_timer_mgr_free
       .in_valid_i (got_valid_q && got_tgt_q),
       .in_ready_o (tgt_push_ready),
       .in_data_i  (got_desc),
-      .out_valid_o(tgt_valid_o),
-      .out_ready_i(tgt_ready_i),
+      .out_valid_o(tgt_head_valid),
+      .out_ready_i(tgt_ready_i || take_back),
       .out_data_o (tgt_desc_o),
       .count_o    (tgt_count)
   );
 
-  assign tgt_take = tgt_valid_o && tgt_ready_i;
+  // A target offer is shown only while admission can take it, so an offer
+  // taken back has never been presented
+  assign tgt_valid_o = tgt_head_valid && tgt_ready_i;
+  assign tgt_take    = tgt_valid_o;
 
-  // Free count: down at an initiator fetch or a target take, up at a free
+  // Free count: down at an initiator fetch, a take-back or a target take,
+  // up at a free
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= (DESC_W + 1)'(POOL);
     end else begin
       free_q <= free_q + (DESC_W + 1)'(push_valid_i) - (DESC_W + 1)'(fetch && !fetch_tgt) -
-                (DESC_W + 1)'(tgt_take);
+                (DESC_W + 1)'(take_back) - (DESC_W + 1)'(tgt_take);
     end
   end
 
@@ -201,9 +229,12 @@ module hrm_timer_mgr_free
               rst_ni)
   `HRM_ASSERT(a_ini_room, got_ini |-> ini_push_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tgt_room, (got_valid_q && got_tgt_q) |-> tgt_push_ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(free_q) > 32'(reserve_i)), clk_i,
+  `HRM_ASSERT(a_ini_reserve, (fetch && !fetch_tgt) |-> (32'(free_total) > 32'(reserve_i)), clk_i,
               rst_ni)
   `HRM_ASSERT(a_fetch_supply, fetch |-> supply, clk_i, rst_ni)
+  `HRM_ASSERT(a_tgt_reserve, fetch_tgt |-> (32'(tgt_held) < 32'(reserve_i)), clk_i, rst_ni)
+  `HRM_ASSERT(a_take_back_room, take_back |-> ini_push_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_take_back_alone, take_back |-> !(fetch || got_ini || tgt_take), clk_i, rst_ni)
   `HRM_ASSERT(a_push_range, push_valid_i |-> (32'(push_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ini, ini_valid_o, ini_ready_i, ini_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tgt, tgt_valid_o, tgt_ready_i, tgt_desc_o, clk_i, rst_ni)

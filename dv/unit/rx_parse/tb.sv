@@ -381,12 +381,13 @@ module tb_rx_parse_run
     bit win_req, win_pd, own_pd, is_push, is_preq, is_pdata, is_fill, data_fill, echo_ok;
     int pwin;
     int base, off, win, idx;
-    bit marked, stale, ord_chk, gap, fill_safe, fill_step;
+    bit marked, stale, ord_chk, gap, fill_safe, fill_step, preq_hold, release_ack;
     int thr, cnt;
     outcome_e o;
 
     nw         = w;
     ack_v      = 0;
+    preq_hold  = 0;
     credit_dep = 0;
     gen_evt    = 0;
     a          = '0;
@@ -425,6 +426,7 @@ module tb_rx_parse_run
         nw.c.rnr_block = 0;
         nw.c.ans_v     = 0;
         nw.c.fill_v    = 0;
+        nw.c.preq_wait = 0;
         nw.c.ack_count = 0;
         nw.req         = '0;
         nw.ack         = '0;
@@ -524,8 +526,22 @@ module tb_rx_parse_run
       if (is_push || (is_pdata && !own_pd)) begin
         // Acknowledged at acceptance, so the ACK request travels with it
         nw.rx[idx] = 1;
+        if (is_push) nw.c.data_next = seq_t'(p.psn + 1);
         ack_v = gap;
+        if (release_wait(nw, w, 0)) begin
+          ack_v    = 1;
+          a.reason = AR_IMMEDIATE;
+        end
         return O_ADMIT;
+      end
+      // An ordered pull request behind a push not yet accepted waits for it
+      // to be acknowledged (interface section 6.3)
+      preq_hold = is_preq && w.c.ordered && (((w.rx & ~w.ack) != '0) || w.c.preq_wait);
+      if (preq_hold) begin
+        nw.c.preq_wait = 1;
+        nw.c.preq_data = w.c.data_next;
+        nw.c.preq_ack  = p.f_ackreq || (w.c.preq_wait && w.c.preq_ack);
+        if (!w.c.preq_wait) nw.c.preq_psn = seq_t'(p.psn);
       end
       if (win_req) begin
         nw.req[idx] = 1;
@@ -539,6 +555,7 @@ module tb_rx_parse_run
         nw = adv_data(nw);
       end
       o = O_ADMIT;
+      release_ack = release_wait(nw, w, preq_hold);
     end
     // Acknowledged on arrival: fills, pull requests and pull data
     cnt = int'(w.c.ack_count) + 1;
@@ -550,7 +567,7 @@ module tb_rx_parse_run
       nw.c.echo_win = win_e'(pwin);
       nw.c.echo_arrival = time_t'(p.arrival);
     end
-    if (p.f_ackreq || gap) begin
+    if ((p.f_ackreq && !preq_hold) || gap) begin
       ack_v = 1;
       a.reason = AR_IMMEDIATE;
     end else if (cnt >= thr) begin
@@ -560,7 +577,21 @@ module tb_rx_parse_run
       ack_v = 1;
       a.reason = AR_ARM;
     end
+    if (release_ack) begin
+      ack_v = 1;
+      a.reason = AR_IMMEDIATE;
+    end
     return o;
+  endfunction
+
+  // A push-data base that reaches the PSN a waiting pull request needs
+  // acknowledges it, at once if it asked for an ACK. The ACK goes with the
+  // update that moves the base there, or with a pull request that finds the
+  // wait already over.
+  function automatic bit release_wait(ref word_t nw, input word_t w, input bit hold);
+    if (!nw.c.preq_wait || s_lt(int'(nw.c.data_base), int'(nw.c.preq_data))) return 0;
+    nw.c.preq_wait = 0;
+    return nw.c.preq_ack && (hold || s_lt(int'(w.c.data_base), int'(nw.c.preq_data)));
   endfunction
 
   function automatic rx_pkt_meta_t exp_meta(tpkt_t p, word_t w);
@@ -703,8 +734,8 @@ module tb_rx_parse_run
       O_SEC: exp_stat[ST_SEC_DROP]++;
       O_BAD, O_STALE: exp_stat[ST_STALE_DROP]++;
       O_FULL_DROP, O_BELOW, O_DUP, O_PAST: exp_stat[ST_DUP_DROP]++;
-      O_WIN: exp_stat[ST_WIN_DROP]++;
-      O_BLOCKED, O_OOS, O_FILL_WAIT, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
+      O_WIN, O_OOS: exp_stat[ST_WIN_DROP]++;
+      O_BLOCKED, O_FILL_WAIT, O_REFUSE: exp_stat[ST_ADMIT_REFUSE]++;
       default: ;
     endcase
     if (o == O_SEC) begin
@@ -1762,6 +1793,90 @@ module tb_rx_parse_run
     check_counts(name);
   endtask
 
+  // Requests back to back on one unordered connection while the target ULP
+  // holds its ready low, so admission takes them until the class buffer is
+  // full and refuses them after. rx_tready may fall only at the header rate
+  // (interface section 11), so the burst takes no longer than its beats with
+  // each packet given at least two cycles.
+  task automatic refusal_rate_phase(int n_pkts);
+    int saved_gap, saved_ready, firsts, conn, bound, nbeats, pushes, pulls;
+    longint t0, t1;
+    word_t w;
+    saved_gap   = gap_pct;
+    saved_ready = ready_pct;
+    gap_pct     = 0;
+    ready_pct   = 100;
+    tgt_stall   = 1;
+    pd_stall    = 1;
+    tb_enable   = 0;
+    conn        = 12;
+    mdl[conn]   = new_conn(conn, 0);
+    mdl[conn].c.ordered  = 0;
+    mdl[conn].c.data_win = DWIN_W'(DATA_WIN);
+    mdl[conn].c.req_win  = RWIN_W'(REQ_WIN);
+    u_store.bd_write(conn, mdl[conn]);
+    wait_idle(2000);
+    refusals = 0;
+    bound    = 0;
+    pushes   = 0;
+    pulls    = 0;
+    w = mdl[conn];
+    for (int i = 0; i < n_pkts; i++) begin
+      tpkt_t p;
+      p.id         = next_id++;
+      p.index      = conn;
+      p.gen        = int'(w.c.gen);
+      p.f_ord      = 0;
+      p.t1         = {$urandom, $urandom};
+      p.handle     = $urandom;
+      p.src_handle = $urandom;
+      p.ulp        = {$urandom, $urandom, $urandom, $urandom};
+      p.bytes_hdr  = 64;
+      // A third of the pushes up to the largest payload, the rest short. A
+      // refused packet is not marked, so the burst takes its PSNs again
+      // within the windows.
+      if ($urandom_range(0, 1) == 0) begin
+        p.ptype = PKT_PUSH_DATA;
+        p.psn   = (int'(w.c.data_base) + (pushes % DATA_WIN)) & SEQ_MASK;
+        p.len   = (pushes % 3 == 0) ? $urandom_range(64, PAY_MAX) : $urandom_range(0, 63);
+        pushes++;
+      end else begin
+        p.ptype = PKT_PULL_REQ;
+        p.win   = WIN_REQ;
+        p.len   = $urandom_range(1, 4000);
+        p.psn   = (int'(w.c.req_base) + (pulls % REQ_WIN)) & SEQ_MASK;
+        pulls++;
+      end
+      send(p);
+      nbeats = (64 + ((p.ptype == PKT_PUSH_DATA) ? p.len : 0) + BYTES - 1) / BYTES;
+      bound += (nbeats < 2) ? 2 : nbeats;
+    end
+    firsts = 0;
+    t0 = -1;
+    t1 = -1;
+    while (beat_q.size() > 0) begin
+      @(posedge clk);
+      if (rx_tvalid && rx_tready) begin
+        if (t0 < 0) t0 = cycle;
+        t1 = cycle;
+        if (beat_q[0].first) firsts++;
+      end
+    end
+    repeat (3000) @(posedge clk);
+    tgt_stall = 0;
+    pd_stall  = 0;
+    wait_idle(40000);
+    check_store();
+    check_counts("refusal rate");
+    $display("%0d-bit refusal rate phase: %0d packets, %0d refusals, %0d cycles, bound %0d",
+             DATA_W, firsts, refusals, t1 - t0 + 1, bound);
+    if (refusals < n_pkts / 2) fail($sformatf("refusal rate phase: %0d refusals", refusals));
+    if (t1 - t0 + 1 > bound + 4)
+      fail($sformatf("refusal rate phase: %0d cycles beyond the header rate", t1 - t0 + 1 - bound));
+    gap_pct   = saved_gap;
+    ready_pct = saved_ready;
+  endtask
+
   // Watchdog
   initial begin
     #(CYCLES * 2);
@@ -1834,6 +1949,9 @@ module tb_rx_parse_run
     check_store();
     check_counts("refusal");
     $display("refusal phase: %0d refusals", refusals);
+
+    // ---- Refusals at the header rate ----
+    refusal_rate_phase(300);
 
     // ---- Pull data refused while its class buffer is held full ----
     pd_stall = 1;
