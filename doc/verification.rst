@@ -68,7 +68,8 @@ Target ULP                Takes each request with a ready pattern, answers after
                           answers for a set time, and in the storage pattern it holds its request
                           ready low until its own pull completes. It can also hold its request
                           ready low for a set time, and answer every push of one connection with
-                          TRSP_RNR until a set time.
+                          TRSP_RNR until a set time. A list of delays makes it answer its next
+                          requests TRSP_RNR, one delay each.
 Host memory and AXI4      Returns read data after a configurable latency (1,000 cycles or more in
 slave                     the throughput cases), in order, with SLVERR on an address range. Each
                           buffer sits in its own 16 KB slot. A push buffer stays readable until its
@@ -288,17 +289,27 @@ ordered connection                             and no ACK can reach the sender: 
                                                data-acknowledged before the cut.
 RSN order of the walks after NACK_OOS and      With RSN_WALK set, after a NACK_OOS or            6.4, 9.5
 NACK_UNSYNC on an ordered connection           NACK_UNSYNC reaches the sender, a walk starts
-                                               with the resend of a window's base, and no
-                                               later first resend of a PSN of the request or
+                                               with the resend of a window's base, and no later
+                                               first resend of a PSN of the request or
                                                push-data window in that walk has an RSN below
                                                one resent before from the other of the two
                                                windows. A second resend of a base starts a new
-                                               walk. The check ends when WALK_GAP cycles (500)
-                                               pass without a resend, or 20,000 cycles pass
-                                               after the NACK without one, and is dropped when
-                                               the first resend is not a base. Resends below
-                                               the base, a second copy of a PSN and the newest
-                                               packet of a window are not judged.
+                                               walk. Resends are judged only in a walk that
+                                               follows such a NACK. A packet at or after the
+                                               kept PSN of a refused window, until that PSN is
+                                               acknowledged, leaves after the refusal delay,
+                                               and a filling RESYNC leaves from the
+                                               retransmission queue. Both are judged and raise
+                                               their window's mark, but neither starts nor
+                                               restarts a walk, and before the walk has started
+                                               neither replaces the wait of 20,000 cycles for
+                                               its first resend by WALK_GAP. The check ends
+                                               when WALK_GAP cycles (500) pass without a
+                                               resend, or 20,000 cycles pass after the NACK
+                                               without one, and is dropped when the first
+                                               resend is not a base. Resends below the base, a
+                                               second copy of a PSN and the newest packet of a
+                                               window are not judged.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.
@@ -385,7 +396,13 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``refusal``, ``karn``, ``perf_tput``, ``perf_tput_mix``, ``perf_hdr``,
 ``perf_rue``, ``perf_loss``, ``cut_link``, ``walk_nacks``, ``late_acks``,
 ``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``,
-``release_retx``).
+``release_retx``, ``rnr_push_floor``, ``tgt_timer_redelivery``,
+``order_stale_rnr``, ``retry_limit_rx``, ``oos_win_drop``,
+``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
+``delay_sample_echo``, ``teardown_busy_cpl``, ``ordered_pullreq_ack``,
+``fill``, ``unsync_fill``, ``ack_other_gen``, ``refusal_resend_lost``,
+``wrr_shares``). The ``fill`` flow takes its input from ``+FILL_KIND``
+(``push_host_err``, ``pull_timeout``, ``push_cie`` or ``pdata_host_err``).
 ``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
 all), for debugging a hang.
 
@@ -481,59 +498,73 @@ backpressure            Ready low about half the time on every port, including A
 
 The register, reset and teardown cases are listed below.
 
-=================  =================================================================================
-Case               Covers
-=================  =================================================================================
-reg_rules          A zero written to REG_RESERVE and REG_PULL_CAP reads back as POOL/8 and POOL/2,
-                   a REG_CMD write without byte 0 starts nothing, command refusals at the write
-                   (reasons 2 and 4) leave busy, done and op alone and queue EVT_CMD_ERR with
-                   ARG0's connection, a TEARDOWN keeps the arguments captured at its start and
-                   stays busy until its CPL_CLOSED record is taken, a SETUP of an open connection
-                   ends with reason 3, 64 queued events read without the overflow bit, the 65th
-                   event is dropped and flags the overflow in REG_IRQ_STATUS and REG_EVT_COUNT,
-                   the flag outlasts the drain and a write without byte 0, IRQ bit 0 follows the
-                   queue and bits 1 and 2 are cleared by writing one, then traffic.
-reset_first        Both ends, then A alone: register accesses presented from the cycle ``rst_ni``
-                   rises are taken within 4 cycles, a command during init (reason 1, EVT_CMD_ERR
-                   with ARG0's connection, irq within 2 cycles of its cause and of its enable), a
-                   push, a pull and a packet presented from that cycle (CPL_BAD_REQ, dropped as
-                   closed), readies low through init and high by the init bound, traffic
-                   afterwards.
-reset_alone        A is reset alone while B holds open connections, then teardown at B, SETUP at
-                   both with new generations, traffic again.
-reset_mid          A is reset alone with traffic in flight both ways: A's transactions never
-                   complete, B's end by timeout or retry limit with one EVT_RETRY_LIMIT per
-                   connection, releases still come once, then recovery as above.
-reset_unsync       A is reset alone with traffic in flight both ways and, once its packets have
-                   left the network, set up again with ``unsync``, its transmit values taken
-                   from B's QUERY of the connection (REG_QUERY1 on ordered connections, A's next
-                   RSN otherwise) and B's receive side reported idle (section 13.4). B's
-                   requests that A had taken are delivered to A's ULP again, and B's
-                   transactions complete normally, its pulls possibly with CPL_TIMEOUT. A's
-                   lost transactions never complete. The case fails unless B had transactions
-                   open at the reset and received NACK_UNSYNC and sent a full RESYNC.
-teardown_busy      Teardown at both ends with traffic in flight and pulls held by the target ULP,
-                   no descriptor left behind, reuse while old timer entries expire.
-teardown_rnr_pull  A pull answered TRSP_RNR with a 20 us delay, then teardown at both ends while it
-                   waits: B's free count returns to POOL by the end of the delay plus two ticks,
-                   the pull is never delivered again, and the reused connection carries traffic.
-reg_reset_values   Every register of the map at both ends: reset value, then its access type (a
-                   read-write word takes ones only in its fields and reads back zero and its reset
-                   value, a read-only word ignores a write, REG_IRQ_STATUS clears by writing one,
-                   REG_CMD reads zero and starts nothing without byte 0, REG_RESERVE and
-                   REG_PULL_CAP read the value in effect), the statistics read zero and ignore
-                   writes, unlisted words (0x054 among them) answer SLVERR on both channels, and
-                   after a reset of A alone A reads its reset values while B keeps its own.
-stats_count        Pushes and pulls on unordered connections with TRSP_RNR on 10% of answers, 3%
-                   of packets duplicated by the link and 30% of the copies rejected, and eight
-                   stray packets written to B (another generation, an unknown type, a wrong
-                   length, an index out of range, a closed index, a window field that disagrees
-                   with the type, a PSN beyond the push-data and the request window). Every
-                   counter of section 12.7 matches the model at rest: duplicates from the
-                   receiver's marks (cleared by TRSP_RNR on a push), window and stale drops from
-                   the strays, one ST_RUE_EVT per ACK received, and zero RTO expiries, probes,
-                   admission refusals and stale timer entries.
-=================  =================================================================================
+===========================  =================================================================================
+Case                         Covers
+===========================  =================================================================================
+reg_rules                    A zero written to REG_RESERVE and REG_PULL_CAP reads back as POOL/8 and POOL/2,
+                             a REG_CMD write without byte 0 starts nothing, command refusals at the write
+                             (reasons 2 and 4) leave busy, done and op alone and queue EVT_CMD_ERR with
+                             ARG0's connection, a TEARDOWN keeps the arguments captured at its start and
+                             stays busy until its CPL_CLOSED record is taken, a SETUP of an open connection
+                             ends with reason 3, 64 queued events read without the overflow bit, the 65th
+                             event is dropped and flags the overflow in REG_IRQ_STATUS and REG_EVT_COUNT,
+                             the flag outlasts the drain and a write without byte 0, IRQ bit 0 follows the
+                             queue and bits 1 and 2 are cleared by writing one, then traffic.
+reset_first                  Both ends, then A alone: register accesses presented from the cycle ``rst_ni``
+                             rises are taken within 4 cycles, a command during init (reason 1, EVT_CMD_ERR
+                             with ARG0's connection, irq within 2 cycles of its cause and of its enable), a
+                             push, a pull and a packet presented from that cycle (CPL_BAD_REQ, dropped as
+                             closed), readies low through init and high by the init bound, traffic
+                             afterwards.
+reset_alone                  A is reset alone while B holds open connections, then teardown at B, SETUP at
+                             both with new generations, traffic again.
+reset_mid                    A is reset alone with traffic in flight both ways: A's transactions never
+                             complete, B's end by timeout or retry limit with one EVT_RETRY_LIMIT per
+                             connection, releases still come once, then recovery as above.
+reset_unsync                 A is reset alone with traffic in flight both ways and, once its packets have
+                             left the network, set up again with ``unsync``, its transmit values taken
+                             from B's QUERY of the connection (REG_QUERY1 on ordered connections, A's next
+                             RSN otherwise) and B's receive side reported idle (section 13.4). B's
+                             requests that A had taken are delivered to A's ULP again, and B's
+                             transactions complete normally, its pulls possibly with CPL_TIMEOUT. A's
+                             lost transactions never complete. The case fails unless B had transactions
+                             open at the reset and received NACK_UNSYNC and sent a full RESYNC.
+teardown_busy                Teardown at both ends with traffic in flight and pulls held by the target ULP,
+                             no descriptor left behind, reuse while old timer entries expire.
+teardown_rnr_pull            A pull answered TRSP_RNR with a 20 us delay, then teardown at both ends while it
+                             waits: B's free count returns to POOL by the end of the delay plus two ticks,
+                             the pull is never delivered again, and the reused connection carries traffic.
+reg_reset_values             Every register of the map at both ends: reset value, then its access type (a
+                             read-write word takes ones only in its fields and reads back zero and its reset
+                             value, a read-only word ignores a write, REG_IRQ_STATUS clears by writing one,
+                             REG_CMD reads zero and starts nothing without byte 0, REG_RESERVE and
+                             REG_PULL_CAP read the value in effect), the statistics read zero and ignore
+                             writes, unlisted words (0x054 among them) answer SLVERR on both channels, and
+                             after a reset of A alone A reads its reset values while B keeps its own.
+stats_count                  Pushes and pulls on unordered connections with TRSP_RNR on 10% of answers, 3%
+                             of packets duplicated by the link and 30% of the copies rejected, and eight
+                             stray packets written to B (another generation, an unknown type, a wrong
+                             length, an index out of range, a closed index, a window field that disagrees
+                             with the type, a PSN beyond the push-data and the request window). Every
+                             counter of section 12.7 matches the model at rest: duplicates from the
+                             receiver's marks (cleared by TRSP_RNR on a push), window and stale drops from
+                             the strays, one ST_RUE_EVT per ACK received, and zero RTO expiries, probes,
+                             admission refusals and stale timer entries.
+enable_holds_requests        With REG_CTRL.enable at 0 for 2,000 cycles, a waiting push and pull see
+                             ini_push_ready_o and ini_pull_ready_o low throughout, and both complete with
+                             CPL_OK once enable is 1 again (sections 11 and 12.3).
+enable_holds_requests_small  The same in the small build.
+reserve_stall                A's link to B is cut, REG_RESERVE is 5 and REG_PULL_CAP 10. The pull stream
+                             stalls after exactly REG_PULL_CAP pulls, and the push stream after
+                             POOL - REG_RESERVE - REG_PULL_CAP pushes with REG_STATUS.free at REG_RESERVE
+                             (section 11).
+reserve_stall_small          The same in the small build.
+teardown_busy_cpl            TEARDOWN at A with three requests open toward a silent B and ini_cpl_ready low.
+                             REG_CMD_STATUS.busy stays set for 3,000 cycles while a CPL_CLOSED record waits,
+                             and clears with done and without error only after the ULP has taken every record
+                             (sections 9.12 and 11).
+teardown_busy_cpl_small      The same in the small build.
+===========================  =================================================================================
 
 5.3 Parameter sweep
 -------------------
@@ -558,138 +589,231 @@ sweep_mtu_min       MTU 128             Payloads up to 64 bytes, edge lengths.
 5.4 Features on a lossless network
 ----------------------------------
 
-The cases below reach loss recovery, EACK processing, resynchronization and
-CIE records without dropping a packet. They are listed below.
+The cases below reach loss recovery, EACK processing, resynchronization, CIE
+records, the receive checks and acknowledgment, pacing and scheduling rules
+without dropping a packet. In several of them the testbench plays one end and
+writes that end's packets itself. They are listed below.
 
-==============  ====================================================================================
-Case            Covers
-==============  ====================================================================================
-eack_complete   Unordered pushes, 5% of answers held 8,000 cycles: the pushes after a held one are
-                marked in EACK bitmaps and must complete within 2,000 cycles of that ACK (section
-                6.3), not when the base passes.
-cie_record      TRSP_CIE on half the pushes, answers after 300 to 600 cycles and REG_RTO_MIN of 1
-                us, below the round trip: spurious RTO resends reach the target after its CIE
-                answer and must each draw NACK_CIE from the record (section 9.4), completions stay
-                CPL_CIE.
-unsync_resync   A's receive sides set up with ``unsync`` and unrelated receive values: B's first
-                packets draw NACK_UNSYNC, the full RESYNC synchronizes A, and all traffic completes
-                with both bases at rest (section 9.8). The case fails unless B received a
-                NACK_UNSYNC and sent a full RESYNC.
-tlp_probe       One connection, 30% of push answers held 12,000 cycles, REG_TLP of 4 us and an RTO
-                far away: probes are sent (ST_TLP), each the newest packet of its window with
-                ack_req (section 6.4).
-dup_push        One connection, two pushes that B's target ULP answers after 6,000 cycles, REG_TLP
-                0, REG_ACK_THR 255 and REG_ACK_DELAY 100 us, so B acknowledges only at once
-                (section 6.3). The testbench writes a copy of the first push onto B's receive
-                port while its answer is pending, and a copy of the second 500 cycles after its
-                acceptance. Each copy must draw an ACK within 100 cycles (sections 7.10 and
-                10). Neither copy is delivered again, and ST_DUP_DROP at B reads 2.
-==============  ====================================================================================
+=========================  ====================================================================================
+Case                       Covers
+=========================  ====================================================================================
+eack_complete              Unordered pushes, 5% of answers held 8,000 cycles: the pushes after a held one are
+                           marked in EACK bitmaps and must complete within 2,000 cycles of that ACK (section
+                           6.3), not when the base passes.
+cie_record                 TRSP_CIE on half the pushes, answers after 300 to 600 cycles and REG_RTO_MIN of 1
+                           us, below the round trip: spurious RTO resends reach the target after its CIE
+                           answer and must each draw NACK_CIE from the record (section 9.4), completions stay
+                           CPL_CIE.
+unsync_resync              A's receive sides set up with ``unsync`` and unrelated receive values: B's first
+                           packets draw NACK_UNSYNC, the full RESYNC synchronizes A, and all traffic completes
+                           with both bases at rest (section 9.8). The case fails unless B received a
+                           NACK_UNSYNC and sent a full RESYNC.
+tlp_probe                  One connection, 30% of push answers held 12,000 cycles, REG_TLP of 4 us and an RTO
+                           far away: probes are sent (ST_TLP), each the newest packet of its window with
+                           ack_req (section 6.4).
+dup_push                   One connection, two pushes that B's target ULP answers after 6,000 cycles, REG_TLP
+                           0, REG_ACK_THR 255 and REG_ACK_DELAY 100 us, so B acknowledges only at once
+                           (section 6.3). The testbench writes a copy of the first push onto B's receive
+                           port while its answer is pending, and a copy of the second 500 cycles after its
+                           acceptance. Each copy must draw an ACK within 100 cycles (sections 7.10 and
+                           10). Neither copy is delivered again, and ST_DUP_DROP at B reads 2.
+unsync_fill                The testbench plays A. B sends pushes p0 to p3 and pulls r0 and r1 on one unordered
+                           connection, and an EACK with both bases at p0 and r0 marks p2 data-acknowledged and
+                           p3 and r1 received. After a NACK_UNSYNC naming p0, the full RESYNC names p0, r0 and
+                           the RSN of p0, p2 and r1 leave only as fills, and the others are sent again and
+                           never filled (section 9.8).
+unsync_fill_ordered        The same on an ordered connection, where r1 is not acknowledged by its receipt
+                           because p0 and p1 precede it in RSN order, so it is sent again.
+unsync_fill_small          The same in the small build.
+ack_other_gen              The testbench plays A. A NACK_CIE, an EACK, a BACK past B's three open pushes and a
+                           NACK_UNSYNC, each of another generation, are dropped, each counted in ST_STALE_DROP
+                           with one EVT_STALE_GEN, and draw no completion and no packet. The same BACK of the
+                           connection's generation then completes the pushes
+                           (sections 6.1, 7.9, 7.10 and 9.12).
+ack_other_gen_small        The same in the small build.
+delay_sample_echo          A fills a window of 8 pushes toward a silent B. Four BACKs 16 us apart each move the
+                           base by one and echo the newest push, the first with a fabric delay above
+                           REG_RUE_FABRIC. Its delay sample halves the fabric window, so at most one new push
+                           leaves within 200 cycles of the first BACK and none later (sections 6.3 and 6.5).
+ordered_pullreq_ack        Ordered connection with req_win 1, and REG_ACK_THR 255 and REG_ACK_DELAY 1 ms at B.
+                           While B's ULP holds push p0, every ACK of B reports req_cum at the PULL_REQ r1
+                           behind it, and a copy of r1 draws an ACK within 100 cycles. The acceptance of p0
+                           draws within 100 cycles an ACK that acknowledges p0 and r1 (section 6.3).
+ordered_pullreq_ack_small  The same in the small build.
+oos_win_drop               The testbench plays A on an ordered connection and writes five pushes whose RSNs lie
+                           after B's expected RSN, with no RNR block. Each counts in ST_WIN_DROP and none in
+                           ST_ADMIT_REFUSE, and exactly one NACK_OOS names the expected RSN
+                           (sections 7.10 and 9.5).
+oos_win_drop_small         The same in the small build.
+admit_refuse_stall         The testbench writes 300 packets back to back onto B's receive port, one PUSH_DATA
+                           to seven PULL_REQs, while B's target request and pull payload readies stay low, so
+                           admission refuses. With no ACK or NACK arriving, rx_tready_o falls only to keep
+                           first beats two cycles apart (sections 9.6 and 11).
+admit_refuse_stall_small   The same in the small build.
+wrr_shares                 The testbench plays A. B queues 28 pushes of 1,984 bytes on each of two unordered
+                           connections of weights 9 and 1 with TX held, then TX takes data 30% of the time.
+                           While both are backlogged, any n picks hold from w x (floor(n / R) - 1) to
+                           w x (ceil(n / R) + 1) packets of a connection of weight w, with R the sum of the
+                           weights. The packets that can have been queued ahead of TX when it opened are left
+                           out, and the shares are printed on a MEASURED line (section 6.5).
+wrr_shares_small           The same in the small build with 128 pushes of 0 bytes on each connection.
+=========================  ====================================================================================
 
 5.5 Refusals
 ------------
 
-The cases below check the refusal rules of section 9.1 on a lossless network.
-They are listed below.
+The cases below check the refusal rules of sections 9.1 to 9.3, and the target
+timer and stale answers around a refusal, on a lossless network. They are
+listed below.
 
-=====================  =============================================================================
-Case                   Covers
-=====================  =============================================================================
-rnr_storage_window     Sweep build with DATA_WIN 256, DATA_W 1,024 and MTU 4,224. B's ULP answers
-                       every push of one connection with TRSP_RNR (2 us) for 60,000 cycles while A
-                       fills that connection's window of 256 pushes of 4 KB and B pulls 32 times 4
-                       KB from A on it. The refused window is sent again at most data_win + the
-                       refusal time over the delay times, B's pulls complete during the refusals,
-                       and 4 KB pushes on three other connections keep at least 90% of the goodput
-                       they reach alone. Each figure is printed on a MEASURED line. REG_RTO_MIN is
-                       200 us, beyond the refusals, because an RTO that expires between the end of a
-                       delay and the next NACK may send the window again.
-refusal_no_congestion  B's target ULP is held for 40,000 cycles (about 50 round trips) while A
-                       pushes 48 times 1 KB and B pulls 80 times 1 KB from A on the same
-                       connection, one request every 500 to 600 cycles, so that pull data and its
-                       ACKs flow throughout. REG_NACK_IVL is below REG_RNR_MIN, so every refused
-                       resend draws a NACK. Delay targets far above the delays, REG_RUE_AI 0 and
-                       REG_RUE_REPATH 1 make any congestion signal visible: no packet is sent again
-                       that the refusal rules do not explain, the flow label never changes on TUSER,
-                       each pull of B taken 5,000 cycles before the hold ends has completed by then,
-                       ST_RTO and ST_TLP stay zero, and afterwards, with B's target ULP held for
-                       half of REG_TLP, a full window of 16 pushes is outstanding at once, so cwnd
-                       was not decreased.
-=====================  =============================================================================
+==========================  =============================================================================
+Case                        Covers
+==========================  =============================================================================
+rnr_storage_window          Sweep build with DATA_WIN 256, DATA_W 1,024 and MTU 4,224. B's ULP answers
+                            every push of one connection with TRSP_RNR (2 us) for 60,000 cycles while A
+                            fills that connection's window of 256 pushes of 4 KB and B pulls 32 times 4
+                            KB from A on it. The refused window is sent again at most data_win + the
+                            refusal time over the delay times, B's pulls complete during the refusals,
+                            and 4 KB pushes on three other connections keep at least 90% of the goodput
+                            they reach alone. Each figure is printed on a MEASURED line. REG_RTO_MIN is
+                            200 us, beyond the refusals, because an RTO that expires between the end of a
+                            delay and the next NACK may send the window again.
+refusal_no_congestion       B's target ULP is held for 40,000 cycles (about 50 round trips) while A
+                            pushes 48 times 1 KB and B pulls 80 times 1 KB from A on the same
+                            connection, one request every 500 to 600 cycles, so that pull data and its
+                            ACKs flow throughout. REG_NACK_IVL is below REG_RNR_MIN, so every refused
+                            resend draws a NACK. Delay targets far above the delays, REG_RUE_AI 0 and
+                            REG_RUE_REPATH 1 make any congestion signal visible: no packet is sent again
+                            that the refusal rules do not explain, the flow label never changes on TUSER,
+                            each pull of B taken 5,000 cycles before the hold ends has completed by then,
+                            ST_RTO and ST_TLP stay zero, and afterwards, with B's target ULP held for
+                            half of REG_TLP, a full window of 16 pushes is outstanding at once, so cwnd
+                            was not decreased.
+rnr_push_floor              B's ULP answers one push TRSP_RNR with delay_us 0, 1 and 2, then accepts it.
+                            Each NACK_RNR carries max(1,000 x delay_us, REG_RNR_MIN) ns with
+                            REG_RNR_MIN 2.5 us, and the push is delivered four times and completes with
+                            CPL_OK (section 9.1).
+rnr_push_floor_small        The same in the small build.
+tgt_timer_redelivery        B's ULP answers a pull TRSP_RNR (2 us), and B's target request ready is then
+                            held low for 12,000 cycles while three pushes queue ahead of the pull
+                            delivered again, which the ULP holds. The target timer (REG_TGT_TIMEOUT 5 us)
+                            runs from that second presentation, so its one error PULL_DATA leaves no
+                            earlier than the timeout after it, and the pull completes with CPL_REMOTE_ERR
+                            (section 9.10).
+tgt_timer_redelivery_small  The same in the small build.
+order_stale_rnr             Ordered pull r and push r + 1 from A. B's ULP holds r past REG_TGT_TIMEOUT
+                            and then answers r and r + 1 with TRSP_RNR. The answer to r is stale and
+                            dropped, so r is delivered once and completes with CPL_REMOTE_ERR, while
+                            r + 1 draws a NACK_RNR, is delivered again and completes with CPL_OK
+                            (sections 5.1 and 9.3).
+order_stale_rnr_small       The same in the small build.
+==========================  =============================================================================
 
 5.6 Loss recovery
 -----------------
 
-The cases below need packet loss or a late packet. They were written ahead of
-the loss-recovery features and are listed below.
+The cases below need packet loss, a late packet or a cut link. Those up to
+lossy_cwnd were written ahead of the loss-recovery features. They are listed
+below.
 
-=======================  ===========================================================================
-Case                     Covers
-=======================  ===========================================================================
-lost_rnr_rto             The first two NACK_RNR from B are dropped while A's RTO (4 us) is shorter
-                         than the RNR delay (20 us): a push is accepted by the target ULP at most
-                         once, and the refused windows are not sent again during their delay. The
-                         case fails unless both NACKs were dropped, A counted an RTO expiry, and
-                         each push named by a dropped NACK was sent again before any later
-                         NACK_RNR for it arrived, delivered again and completed with CPL_OK.
-spurious_retx_karn       cwnd held at 1/2 packet, so the pacing gap follows the round-trip
-                         estimate. The ACK of one push is held 20,000 cycles, the RTO sends the push
-                         again, and the late ACK arrives after the duplicate's: the next pacing gap
-                         stays within four times the gap before plus 2,000 cycles, so the late ACK
-                         gave no delay sample. The case fails unless the held ACK acknowledges the
-                         push and echoes its first transmission, and the second copy left before
-                         the held ACK arrived.
-teardown_reuse_inflight  teardown_busy with a link delay of 8,000 cycles, and the connections are
-                         set up again as soon as the teardown has finished, with packets of the old
-                         generation still on the links. Each data, request or RESYNC packet of the
-                         old generation that reaches a connection set up again queues one
-                         EVT_STALE_GEN (section 7.10), and the case fails unless at least one did.
-                         REG_RTO_MIN is 60 us and REG_TLP 50 us, above the round trip of about
-                         35 us.
-eack_wrap                Sequence numbers within 40 of the wrap and 10% of push answers held 3,000
-                         cycles: at least one EACK sets a data_ack, req_rx or pdata_ack bit for a
-                         PSN past the wrap, counted from the base of that bitmap, and each push
-                         completes within 2,000 cycles of the ACK that acknowledged it.
-lossy_unordered          Pushes and pulls on unordered connections with 1% drop, 0.5% duplication,
-                         1% reordering, jitter, 0.2% rejection by the security engine and stalls
-                         on the link, with ULP, completion and host-memory backpressure.
-lossy_ordered            The same on ordered connections.
-lossy_mix_s1             Small build, seed 1101. Pushes and pulls on eight connections, half of
-                         them ordered, with the drop, duplication, reordering, rejection and
-                         stalls of lossy_unordered, 0.5% of packets held back up to 3,000 cycles,
-                         and the second packet of every class dropped on each link. Both receive
-                         sides start unsynchronized, 5% of answers are TRSP_RNR and 3% TRSP_CIE,
-                         2% of push payloads fail their host read, and the target request and
-                         pull payload readies are low 30% of the time in bursts of up to 600
-                         cycles, with read latency of 50 to 400 cycles. The case fails unless a
-                         packet of every class was dropped on both links and both ends sent a full
-                         RESYNC. RX_STALL_LIMIT is 100,000 cycles.
-lossy_mix_s2             The same in the large build, seed 2202, with half of the requests pulls
-                         and the first packet of every class dropped on each link, because B
-                         can send a single NACK_CIE.
-lossy_mix_s3             The same as lossy_mix_s1 in the sweep build, seed 3303.
-lossy_mix_s4             The same as lossy_mix_s1 at seed 4141, with the first packet of every
-                         class dropped, because B can send a single NACK_RESOURCE, the third
-                         duplicated and reordered and the fourth held back, or the next one
-                         that can be. The case also fails unless every class was duplicated,
-                         reordered and delayed on one of the links.
-lossy_mix_s5             lossy_mix_s4 in the large build, seed 5252, with the target request
-                         ready low half of the time in bursts of up to 1,500 cycles, so that
-                         NACK_RESOURCE is sent often enough in both directions, and the second
-                         packet of every class held back, because a link can carry as few as
-                         three NACK_RESOURCE.
-lossy_mix_s6             lossy_mix_s4 at seed 6363.
-lossy_cwnd               Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without
-                         resynchronization or host-read errors, data_win 32 and cwnd held at 8
-                         packets by REG_RUE_CWND_MIN and REG_RUE_CWND_MAX: each data window is
-                         bounded by cwnd on its own under loss (CWND_CAP), and the case fails unless
-                         a new packet took the last place of cwnd.
-=======================  ===========================================================================
+=========================  ===========================================================================
+Case                       Covers
+=========================  ===========================================================================
+lost_rnr_rto               The first two NACK_RNR from B are dropped while A's RTO (4 us) is shorter
+                           than the RNR delay (20 us): a push is accepted by the target ULP at most
+                           once, and the refused windows are not sent again during their delay. The
+                           case fails unless both NACKs were dropped, A counted an RTO expiry, and
+                           each push named by a dropped NACK was sent again before any later
+                           NACK_RNR for it arrived, delivered again and completed with CPL_OK.
+spurious_retx_karn         cwnd held at 1/2 packet, so the pacing gap follows the round-trip
+                           estimate. The ACK of one push is held 20,000 cycles, the RTO sends the push
+                           again, and the late ACK arrives after the duplicate's: the next pacing gap
+                           stays within four times the gap before plus 2,000 cycles, so the late ACK
+                           gave no delay sample. The case fails unless the held ACK acknowledges the
+                           push and echoes its first transmission, and the second copy left before
+                           the held ACK arrived.
+teardown_reuse_inflight    teardown_busy with a link delay of 8,000 cycles, and the connections are
+                           set up again as soon as the teardown has finished, with packets of the old
+                           generation still on the links. Each data, request or RESYNC packet of the
+                           old generation that reaches a connection set up again queues one
+                           EVT_STALE_GEN (section 7.10), and the case fails unless at least one did.
+                           REG_RTO_MIN is 60 us and REG_TLP 50 us, above the round trip of about
+                           35 us.
+eack_wrap                  Sequence numbers within 40 of the wrap and 10% of push answers held 3,000
+                           cycles: at least one EACK sets a data_ack, req_rx or pdata_ack bit for a
+                           PSN past the wrap, counted from the base of that bitmap, and each push
+                           completes within 2,000 cycles of the ACK that acknowledged it.
+lossy_unordered            Pushes and pulls on unordered connections with 1% drop, 0.5% duplication,
+                           1% reordering, jitter, 0.2% rejection by the security engine and stalls
+                           on the link, with ULP, completion and host-memory backpressure.
+lossy_ordered              The same on ordered connections.
+lossy_mix_s1               Small build, seed 1101. Pushes and pulls on eight connections, half of
+                           them ordered, with the drop, duplication, reordering, rejection and
+                           stalls of lossy_unordered, 0.5% of packets held back up to 3,000 cycles,
+                           and the second packet of every class dropped on each link. Both receive
+                           sides start unsynchronized, 5% of answers are TRSP_RNR and 3% TRSP_CIE,
+                           2% of push payloads fail their host read, and the target request and
+                           pull payload readies are low 30% of the time in bursts of up to 600
+                           cycles, with read latency of 50 to 400 cycles. The case fails unless a
+                           packet of every class was dropped on both links and both ends sent a full
+                           RESYNC. RX_STALL_LIMIT is 100,000 cycles.
+lossy_mix_s2               The same in the large build, seed 2202, with half of the requests pulls
+                           and the first packet of every class dropped on each link, because B
+                           can send a single NACK_CIE.
+lossy_mix_s3               The same as lossy_mix_s1 in the sweep build, seed 3303.
+lossy_mix_s4               The same as lossy_mix_s1 at seed 4141, with the first packet of every
+                           class dropped, because B can send a single NACK_RESOURCE, the third
+                           duplicated and reordered and the fourth held back, or the next one
+                           that can be. The case also fails unless every class was duplicated,
+                           reordered and delayed on one of the links.
+lossy_mix_s5               lossy_mix_s4 in the large build, seed 5252, with the target request
+                           ready low half of the time in bursts of up to 1,500 cycles, so that
+                           NACK_RESOURCE is sent often enough in both directions, and the second
+                           packet of every class held back, because a link can carry as few as
+                           three NACK_RESOURCE.
+lossy_mix_s6               lossy_mix_s4 at seed 6363.
+lossy_cwnd                 Sweep build, seed 4404, the traffic and network of lossy_mix_s3 without
+                           resynchronization or host-read errors, data_win 32 and cwnd held at 8
+                           packets by REG_RUE_CWND_MIN and REG_RUE_CWND_MAX: each data window is
+                           bounded by cwnd on its own under loss (CWND_CAP), and the case fails unless
+                           a new packet took the last place of cwnd.
+fill_push_host_err         One unordered connection, the link from B cut, and A's push fails its host
+                           read, so its PSN leaves as a filling RESYNC. Through five RTO expiries
+                           (REG_RTO_MIN 3 us, REG_TLP 2 us) every later send of the PSN is the fill
+                           with the push's RSN and reads no host memory, and the fill is acknowledged
+                           once the link is restored (sections 9.7, 9.9 and 10).
+fill_push_host_err_small   The same in the small build.
+fill_pull_timeout          The same for a PULL_REQ whose REG_TXN_TIMEOUT (2 us) fires while the link
+                           to B is cut. The request PSN leaves only as its fill, and the pull is never
+                           delivered after its CPL_TIMEOUT (sections 9.7 and 9.10).
+fill_pull_timeout_small    The same in the small build.
+fill_push_cie              The same for a push answered TRSP_CIE, with the link to B cut once the push
+                           has been delivered (sections 9.4 and 9.7).
+fill_push_cie_small        The same in the small build.
+fill_pdata_host_err        The same for a pull from B whose response fails its host read at A, with
+                           the link from B cut once the pull has been delivered at A. The pull-data
+                           PSN leaves only as the error PULL_DATA (kind 0, code 1, no payload), and
+                           the response buffer is not read again (section 9.9).
+fill_pdata_host_err_small  The same in the small build.
+refusal_resend_lost        The testbench plays A and pulls twice from B. It refuses B's first
+                           PULL_DATA with NACK_RNR and acknowledges it once sent again, and loses the
+                           copy of the second PULL_DATA that this sends. While A acknowledges B's
+                           pushes every 700 ns with the pull-data base held below that copy, it must
+                           leave again within REG_RTO_MAX + REG_TLP + 4 us, which is printed on a
+                           MEASURED line (section 9.1).
+refusal_resend_lost_small  The same in the small build.
+retry_limit_rx             A's push and pull are never acknowledged (link to B cut,
+                           REG_RETRY_LIMIT 2). At the retry limit both sides of A's connection read
+                           CONN_ERROR, and a PUSH_DATA written to A then counts once in ST_STALE_DROP,
+                           is not delivered and draws no packet (sections 7.10 and 9.11).
+retry_limit_rx_small       The same in the small build.
+=========================  ===========================================================================
 
-In every case of this section the scoreboard checks each outcome against the
-reference model, every transaction completes exactly once, the wire monitor
-checks that no new packet lies beyond its request or data window, and the data
-windows must keep moving while pull requests stall (section 3).
+In every case of this section up to lossy_cwnd the scoreboard checks each
+outcome against the reference model, every transaction completes exactly once,
+the wire monitor checks that no new packet lies beyond its request or data
+window, and the data windows must keep moving while pull requests stall
+(section 3).
 lossy_ordered and lossy_mix_s1 to lossy_mix_s6 also check the RSN order of the
 walks after NACK_OOS and NACK_UNSYNC (RSN_WALK, section 3.1). Each of them
 fails unless one such walk resent packets of both the request and the
