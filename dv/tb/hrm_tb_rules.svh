@@ -178,6 +178,11 @@ class hrm_tb_rules extends hrm_tb_recovery;
     bit              pull_data = (kind == "pdata_host_err");
     string           name;
 
+    // Names held as strings. A conditional of two string literals is a
+    // packed value, and Verilator prints the shorter one padded with spaces.
+    string           fill_name   = pull_data ? "error PULL_DATA" : "fill";
+    string           buffer_name = pull_data ? "response" : "push";
+
     bring_up();
     make_pairs(1);
     pairs[0].ordered = 1'b0;
@@ -260,12 +265,12 @@ class hrm_tb_rules extends hrm_tb_recovery;
     end
     if (t_fill == 0) begin
       hrm_tb_log::error($sformatf("%s: psn %06h never sent as its %s, the case proves nothing", name, psn,
-                                  pull_data ? "error PULL_DATA" : "fill"));
+                                  fill_name));
       return;
     end
     buffer = pull_data ? t.rsp_addr : t.addr;
     hrm_tb_log::info($sformatf("%s: psn %06h in window %0d sent as its %s at cycle %0d",
-                               name, psn, w, pull_data ? "error PULL_DATA" : "fill", t_fill));
+                               name, psn, w, fill_name, t_fill));
 
     // RTO expiries with the peer silent
     wait_rtos(0, rto0, rtos, limit, rto);
@@ -277,6 +282,7 @@ class hrm_tb_rules extends hrm_tb_recovery;
     foreach (sends[k]) begin
       hrm_tb_pkt pk = sends[k];
       bit fill;
+      string aborted;
       if (pk.t_first <= t_fill) continue;
       later++;
       fill = pull_data ? (pk.ptype() == 8'h03 && pk.f_error() && pk.kind() == 0 && pk.code() == 1 &&
@@ -285,18 +291,17 @@ class hrm_tb_rules extends hrm_tb_recovery;
       if (fill) begin
         fills++;
       end else begin
+        aborted = pk.abort ? " (aborted)" : "";
         hrm_tb_log::error($sformatf("%s: psn %06h sent as %s%s at cycle %0d, after its %s at cycle %0d",
-                                    name, psn, kind_of(pk), pk.abort ? " (aborted)" : "", pk.t_first,
-                                    pull_data ? "error PULL_DATA" : "fill", t_fill));
+                                    name, psn, kind_of(pk), aborted, pk.t_first, fill_name, t_fill));
       end
     end
     if (kind != "pull_timeout" && reads_after(0, buffer, t_fill) > 0) begin
       hrm_tb_log::error($sformatf("%s: %0d host reads of its %s buffer after psn %06h was sent as its %s at cycle %0d",
-                                  name, reads_after(0, buffer, t_fill), pull_data ? "response" : "push",
-                                  psn, pull_data ? "error PULL_DATA" : "fill", t_fill));
+                                  name, reads_after(0, buffer, t_fill), buffer_name, psn, fill_name, t_fill));
     end
     hrm_tb_log::info($sformatf("%s: %0d RTO expiries, psn %06h sent %0d times after its %s, %0d of them as it",
-                               name, rto, psn, later, pull_data ? "error PULL_DATA" : "fill", fills));
+                               name, rto, psn, later, fill_name, fills));
     if (rto < rtos || later + 1 < rtos) begin
       hrm_tb_log::error($sformatf("%s: %0d RTO expiries and %0d sends after the fill, expected %0d and %0d, the case proves nothing",
                                   name, rto, later, rtos, rtos - 1));
@@ -347,7 +352,7 @@ class hrm_tb_rules extends hrm_tb_recovery;
     p.data_win = 16;
     p.req_win  = 8;
     peer_setup();
-    conn = $sformatf("end 1 conn %0d (%s)", p.conn[1], ordered ? "ordered" : "unordered");
+    conn = $sformatf("end 1 conn %0d (%s)", p.conn[1], ordered ? string'("ordered") : string'("unordered"));
 
     // four pushes, then two pulls, all on the wire
     for (int unsigned k = 0; k < 4; k++) ini[1].plan_one(p, 1'b0, 32);
