@@ -962,6 +962,10 @@ among the entries with a waiting ACK and those that take an ACK or their lock
 in that cycle, leaving out the entry whose ACK enters now. The choice is
 checked again as the ACK enters, and the round robin moves past the entry whose
 ACK entered.
+The first stage also compares the ACK's ``dst_cid.gen`` with the context's
+generation. An ACK of another generation is treated as one of a connection
+that is not open, so it changes nothing, and the third stage reports it for
+ST_STALE_DROP and, on an open connection, EVT_STALE_GEN.
 The first stage computes the advance of each window
 (reported base minus ``win[w].una``), the outstanding count, the round trip, the
 Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
@@ -1085,7 +1089,9 @@ generation differs from the context's is dropped and counted in ST_TMR_STALE. A
 NACK is validated by reading the static and PSN fields of the descriptor its
 handle names. It must match the connection, generation, window (NACK
 ``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
-``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
+``win[w].next``. A NACK whose ``dst_cid.gen`` differs from the context's
+generation is dropped at dispatch and counted in ST_STALE_DROP, and only the
+NACKs that pass this test count in ST_NACK_RX. A NACK of a PULL_DATA names the target's own descriptor and is
 handled in WIN_PDATA like any other.
 
 A read-error report completes a push with CPL_HOST_ERR and sends a filling

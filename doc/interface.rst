@@ -1170,11 +1170,14 @@ that fails it is never marked, acknowledged or delivered, in whole or in part,
 and a BACK, EACK or NACK that fails it has no effect at the sender. Each
 dropped packet counts once and queues one event.
 
-A BACK, EACK or NACK is subject to the first two checks only. It is then
-validated by the acknowledgment processing of the sender, which ignores it
-without a counter when its connection is not open (sections 6.3 and 7.9). A full
-RESYNC is subject to the first three checks and is then handled as in section
-9.8.
+The parser applies the first two checks to a BACK, EACK or NACK. The third
+check meets it in the acknowledgment processing of the sender, which compares
+dst_cid.gen with the generation of the connection's send context once it holds
+that context. A BACK, EACK or NACK of another generation is dropped there,
+counts in ST_STALE_DROP and queues EVT_STALE_GEN when the connection is open.
+One of the connection's own generation is ignored without a counter when the
+connection is not open (sections 6.3 and 7.9). A full RESYNC is subject to the
+first three checks and is then handled as in section 9.8.
 
 8 Transactions
 ==============

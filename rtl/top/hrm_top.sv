@@ -109,8 +109,8 @@ module hrm_top
   localparam int unsigned TX_CLI    = 5;
   localparam int unsigned TX_LOCKS  = 16;
   localparam int unsigned RX_CLI    = 4;
-  localparam int unsigned STAT_SRCS = 7;
-  localparam int unsigned ERR_SRCS  = 3;
+  localparam int unsigned STAT_SRCS = 8;
+  localparam int unsigned ERR_SRCS  = 4;
 
   // Client numbering of the shared resources
   localparam int unsigned TC_ACK   = 0;
@@ -979,6 +979,9 @@ module hrm_top
     .err_valid_o      (err_valid[2]),
     .err_o            (err_evt[2]),
     .stat_inc_o       (stat_inc[5]),
+    .ack_err_valid_o  (err_valid[3]),
+    .ack_err_o        (err_evt[3]),
+    .ack_stat_inc_o   (stat_inc[7]),
     .rnr_used_o       (res_level.rnr_used)
   );
 

@@ -125,6 +125,11 @@ module hrm_ack_proc
     output err_evt_t              err_o,
     output logic     [ST_NUM-1:0] stat_inc_o,
 
+    // ACKs of another generation
+    output logic                  ack_err_valid_o,
+    output err_evt_t              ack_err_o,
+    output logic     [ST_NUM-1:0] ack_stat_inc_o,
+
     // RNR slots in use
     output logic [15:0] rnr_used_o
 );
@@ -175,7 +180,6 @@ module hrm_ack_proc
   logic                 job_valid;
   slow_job_t            job;
   logic                 want_valid;
-  logic                 nack_taken;
   logic                 ack_valid;
   ack_job_t             ack_job;
   logic                 rel_ack_ready;
@@ -195,7 +199,6 @@ module hrm_ack_proc
       .rx_valid_i     (rx_valid_i),
       .rx_ready_o     (rx_ready_o),
       .rx_i           (rx_i),
-      .nack_taken_o   (nack_taken),
       .done_valid_i   (done_valid_i),
       .done_ready_o   (done_ready_o),
       .done_i         (done_i),
@@ -356,6 +359,9 @@ module hrm_ack_proc
   logic      loss_ready;
   retx_req_t loss_cmd;
   logic      loss_evt;
+  logic r_stale, r_stale_open;
+  conn_t r_stale_conn;
+  gen_t r_stale_gen;
   logic l_ref_valid, l_ref_ready, l_retx_valid, l_retx_ready, l_rue_valid, l_rue_ready;
   ref_msg_t  l_ref;
   retx_req_t l_retx;
@@ -454,14 +460,17 @@ module hrm_ack_proc
       .tmr_o           (r_tmr),
       .wake_valid_o    (r_wake_valid),
       .wake_ready_i    (r_wake_ready),
-      .wake_o          (r_wake)
+      .wake_o          (r_wake),
+      .stale_o         (r_stale),
+      .stale_open_o    (r_stale_open),
+      .stale_conn_o    (r_stale_conn),
+      .stale_gen_o     (r_stale_gen)
   );
 
   // ===========================================================================
   // Serial engine
   // ===========================================================================
 
-  logic [ST_NUM-1:0] s_stat;
   logic d_ref_valid, d_ref_ready, d_cpl_valid, d_cpl_ready;
   ref_msg_t d_ref;
   cpl_evt_t d_cpl;
@@ -550,13 +559,38 @@ module hrm_ack_proc
       .td_done_o       (td_done_o),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o),
-      .stat_inc_o      (s_stat),
+      .stat_inc_o      (stat_inc_o),
       .rnr_used_o      (rnr_used_o)
   );
 
+  // Drops of the release path count apart from those of the serial engine
+  logic  stale_q;
+  logic  stale_open_q;
+  conn_t stale_conn_q;
+  gen_t  stale_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q      <= 1'b0;
+      stale_open_q <= 1'b0;
+    end else begin
+      stale_q      <= r_stale;
+      stale_open_q <= r_stale && r_stale_open;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_stale) begin
+      stale_conn_q <= r_stale_conn;
+      stale_gen_q  <= r_stale_gen;
+    end
+  end
+
   always_comb begin
-    stat_inc_o             = s_stat;
-    stat_inc_o[ST_NACK_RX] = nack_taken;
+    ack_stat_inc_o                = '0;
+    ack_stat_inc_o[ST_STALE_DROP] = stale_q;
+    ack_err_valid_o               = stale_open_q;
+    ack_err_o                     = '{kind: EVT_STALE_GEN, conn: stale_conn_q, info: 14'(stale_gen_q)};
   end
 
   // ===========================================================================

@@ -52,6 +52,12 @@ module hrm_ack_proc_apply
     output logic [  JOB_W-1:0] q_idx_o,
     output seq_t [NUM_WIN-1:0] q_adv_o,
 
+    // ACK of another generation, dropped
+    output logic  stale_o,
+    output logic  stale_open_o,
+    output conn_t stale_conn_o,
+    output gen_t  stale_gen_o,
+
     output logic     rue_valid_o,
     input  logic     rue_ready_i,
     output rue_evt_t rue_o,
@@ -73,6 +79,8 @@ module hrm_ack_proc_apply
   logic     [  JOB_W-1:0]               p_idx_q;
   ack_job_t                             p_ack_q;
   logic                                 p_open_q;
+  logic                                 p_stale_q;
+  logic                                 p_live_q;
   logic                                 p_blocked_q;
   gen_t                                 p_gen_q;
   seq_t     [NUM_WIN-1:0]               p_adv_q;
@@ -165,7 +173,9 @@ module hrm_ack_proc_apply
     if (go_i) begin
       p_idx_q     <= idx_i;
       p_ack_q     <= a_ack;
-      p_open_q    <= (a_ctx.state == CONN_OPEN);
+      p_open_q    <= (a_ctx.state == CONN_OPEN) && (a_ack.gen == a_ctx.gen);
+      p_stale_q   <= (a_ack.gen != a_ctx.gen);
+      p_live_q    <= (a_ctx.state == CONN_OPEN);
       p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
       p_gen_q     <= a_ctx.gen;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
@@ -259,6 +269,8 @@ module hrm_ack_proc_apply
   logic  [  JOB_W-1:0] q_idx_q;
   logic                q_progress_q;
   logic                q_open_q;
+  logic                q_stale_q;
+  logic                q_live_q;
   seq_t  [NUM_WIN-1:0] q_adv_q;
   logic                q_all_empty_q;
   logic                q_sample_q;
@@ -267,6 +279,7 @@ module hrm_ack_proc_apply
   time_t               q_hold_q;
   conn_t               q_conn_q;
   gen_t                q_gen_q;
+  gen_t                q_pkt_gen_q;
 
   // Fabric delay: the round trip less the hold time, or 0
   time_t               p_rtt;
@@ -292,6 +305,8 @@ module hrm_ack_proc_apply
       q_idx_q      <= p_idx_q;
       q_progress_q <= c_progress;
       q_open_q     <= p_open_q;
+      q_stale_q    <= p_stale_q;
+      q_live_q     <= p_live_q;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
       end
@@ -302,6 +317,7 @@ module hrm_ack_proc_apply
       q_hold_q      <= p_ack_q.hold_ns;
       q_conn_q      <= p_ack_q.conn;
       q_gen_q       <= p_gen_q;
+      q_pkt_gen_q   <= p_ack_q.gen;
     end
   end
 
@@ -406,6 +422,10 @@ module hrm_ack_proc_apply
   assign q_valid_o    = q_valid_q;
   assign q_idx_o      = q_idx_q;
   assign q_adv_o      = q_adv_q;
+  assign stale_o      = q_valid_q && q_stale_q;
+  assign stale_open_o = q_live_q;
+  assign stale_conn_o = q_conn_q;
+  assign stale_gen_o  = q_pkt_gen_q;
 
   `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tmr_room, tmr_push |-> tmr_in_ready, clk_i, rst_ni)

@@ -103,8 +103,8 @@ module hrm_ack_proc_check
       psn_win.una, psn_win.next, psn_i.psn
   );
 
-  assign nack_match_o = (psn_i.psn == nack_i.psn) && (psn_i.window == nack_i.flags.window) &&
-                        (st_i.rsn == nack_i.rsn);
+  assign nack_match_o = (nack_i.dst_cid.gen == ctx_i.gen) && (psn_i.psn == nack_i.psn) &&
+                        (psn_i.window == nack_i.flags.window) && (st_i.rsn == nack_i.rsn);
 
   // A refusal keeps the earlier packet still outstanding in its slot. A
   // kept packet acknowledged during its delay stays as well, because the

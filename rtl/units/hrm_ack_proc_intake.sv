@@ -18,7 +18,6 @@ module hrm_ack_proc_intake
     input  logic     rx_valid_i,
     output logic     rx_ready_o,
     input  rx_ctrl_t rx_i,
-    output logic     nack_taken_o,
 
     // Formatter reports
     input  logic     done_valid_i,
@@ -111,6 +110,7 @@ module hrm_ack_proc_intake
   always_comb begin
     ack_o = '0;
     ack_o.conn = rx_i.conn;
+    ack_o.gen = rx_ack.dst_cid.gen;
     ack_o.arrival = rx_i.arrival;
     ack_o.cum[WIN_DATA] = rx_ack.data_cum;
     ack_o.cum[WIN_REQ] = rx_ack.req_cum;
@@ -144,6 +144,7 @@ module hrm_ack_proc_intake
     nk_job         = '0;
     nk_job.kind    = J_NACK;
     nk_job.conn    = rx_i.conn;
+    nk_job.gen     = rx_nack.dst_cid.gen;
     nk_job.arrival = rx_i.arrival;
     nk_job.hdr     = rx_hdr;
     nk_job.desc    = desc_t'(rx_nack.handle);
@@ -264,8 +265,6 @@ module hrm_ack_proc_intake
   end
 
   assign rx_ready_o = !sweep_i && rx_valid_i && !nk_valid_q && (!rx_is_ack || ack_ready_i);
-
-  assign nack_taken_o = nk_load;
 
   // ===========================================================================
   // Assertions

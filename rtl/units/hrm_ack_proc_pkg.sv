@@ -44,6 +44,7 @@ package hrm_ack_proc_pkg;
   // An ACK reduced to the fields the release path uses
   typedef struct packed {
     conn_t              conn;
+    gen_t               gen;       // dst_cid.gen of the packet
     time_t              arrival;
     seq_t [NUM_WIN-1:0] cum;       // reported base of each window
     win_e               echo_win;

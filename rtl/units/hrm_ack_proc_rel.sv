@@ -94,7 +94,13 @@ module hrm_ack_proc_rel
     output tmr_cmd_t tmr_o,
     output logic     wake_valid_o,
     input  logic     wake_ready_i,
-    output conn_t    wake_o
+    output conn_t    wake_o,
+
+    // ACK of another generation, dropped
+    output logic  stale_o,
+    output logic  stale_open_o,
+    output conn_t stale_conn_o,
+    output gen_t  stale_gen_o
 );
 
   // ===========================================================================
@@ -385,6 +391,10 @@ module hrm_ack_proc_rel
       .q_valid_o       (q_valid),
       .q_idx_o         (q_idx),
       .q_adv_o         (q_adv),
+      .stale_o         (stale_o),
+      .stale_open_o    (stale_open_o),
+      .stale_conn_o    (stale_conn_o),
+      .stale_gen_o     (stale_gen_o),
       .rue_valid_o     (rue_valid_o),
       .rue_ready_i     (rue_ready_i),
       .rue_o           (rue_o),

@@ -203,6 +203,11 @@ module hrm_ack_proc_seq
   err_evt_t                  err_evt_q;
   logic        [ ST_NUM-1:0] stat_q;
 
+  // A NACK of another generation is dropped and counted
+  logic nack_stale;
+
+  assign nack_stale = (job_q.kind == J_NACK) && (job_q.gen != ctx_q.gen);
+
   // Job windows
   logic slot_dirty, us_due, rnr_more, rnr_due, refuse_go, expiry_go, rk_send, rk_sent, timed;
 
@@ -405,7 +410,11 @@ module hrm_ack_proc_seq
           case (job_q.kind)
             J_NACK, J_DONE: begin
               desc_q <= job_q.desc;
-              if (ctx_q.state != CONN_OPEN) begin
+              stat_q[ST_STALE_DROP] <= nack_stale;
+              stat_q[ST_NACK_RX] <= (job_q.kind == J_NACK) && !nack_stale;
+              err_q <= nack_stale && (ctx_q.state == CONN_OPEN);
+              if (nack_stale) err_evt_q <= '{kind: EVT_STALE_GEN, conn: job_q.conn, info: 14'(job_q.gen)};
+              if ((ctx_q.state != CONN_OPEN) || nack_stale) begin
                 state_q <= S_WB;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
                 // Go-back in the push-data and request windows
