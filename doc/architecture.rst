@@ -969,7 +969,8 @@ ST_STALE_DROP and, on an open connection, EVT_STALE_GEN.
 The first stage computes the advance of each window
 (reported base minus ``win[w].una``), the outstanding count, the round trip, the
 Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
-the ACK, and the highest PSN of each window that the bitmaps report received and
+the ACK, the offset of the echoed PSN from the echo window's base, and the
+highest PSN of each window that the bitmaps report received and
 data-acknowledged. The second stage ignores an advance beyond the outstanding
 count, sets the new bases, moves the cursors of the bitmap walk and the loss
 search back by the advance, takes the echoed send time as the RACK time of the
@@ -1409,8 +1410,9 @@ path. The small build's EACK is three beats long, so EACKs there arrive at the
 wire rate, one every three cycles.
 
 The rate-update event of an ACK leaves from the job's first ``tx_ctx`` read,
-ahead of the release walk. The delay sample needs only the echo fields and the
-retransmission mark of the echoed window, and the acknowledged count is the sum
+ahead of the release walk. The delay sample needs only the echo fields, the
+retransmission mark of the echoed window and its base and next PSN, which tell
+whether the echoed packet is still outstanding, and the acknowledged count is the sum
 of the advances of the push-data and pull-data bases, so the latency of the
 result does not depend on how many descriptors the ACK releases.
 

@@ -606,7 +606,10 @@ EACK of an open connection is an event of the rate-update engine (section 6.5).
 Each window has its own retransmission mark, the highest PSN of the window ever
 sent with the retx flag, which lapses once the window's base passes it. The
 sender takes a delay sample from the ACK unless the echoed PSN is at or below
-the mark of the echoed window (Karn's rule). With t4 the ACK's arrival time, the
+the mark of the echoed window (Karn's rule), or the echoed packet is no longer
+outstanding when the ACK arrives (its PSN below the window's base or not below
+its next PSN). An echo below the base can be that of a copy sent before a
+resend whose mark has lapsed since. With t4 the ACK's arrival time, the
 fabric delay is (t4 - t1) - hold, clamped at 0, and the end-host delay is hold.
 
 6.4 Loss detection and retransmission

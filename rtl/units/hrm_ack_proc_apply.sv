@@ -214,7 +214,7 @@ module hrm_ack_proc_apply
   logic  [NUM_WIN-1:0]             c_lapse;
   logic  [NUM_WIN-1:0]             c_kept_hit;
   logic                            c_progress;
-  logic                            c_echo_new;
+  logic                            c_echo_out;
   time_t                           rto_first;
   time_t                           retx_first;
   logic                            tlp_first;
@@ -227,11 +227,11 @@ module hrm_ack_proc_apply
       c_kept_hit[w] = p_kept_q[w] && c_ok[w] && (p_kept_off_q[w] < p_adv_q[w]);
     end
     c_progress = ((c_ok & p_moved_q) != '0);
-    c_echo_new = 1'b0;
+    c_echo_out = 1'b0;
     c_rack     = 1'b0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       if (p_ack_q.echo_win == win_e'(w)) begin
-        c_echo_new = c_ok[w] && (p_echo_off_q < p_adv_q[w]);
+        c_echo_out = p_open_q && (p_echo_off_q < p_out_q[w]);
         c_rack     = c_ok[w] && p_rack_new_q;
       end
     end
@@ -311,7 +311,7 @@ module hrm_ack_proc_apply
         q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
       end
       q_all_empty_q <= (c_empty == '1);
-      q_sample_q    <= c_progress && !p_karn_q && c_echo_new;
+      q_sample_q    <= c_echo_out && !p_karn_q;
       q_fabric_q    <= p_fabric;
       q_expiry_q    <= time_add(now_i, retx_first);
       q_hold_q      <= p_ack_q.hold_ns;

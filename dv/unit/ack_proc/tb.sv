@@ -930,7 +930,7 @@ module tb;
     end
     ew = (h.flags.window == WIN_REQ) ? WIN_REQ : ((h.flags.window == WIN_PDATA) ? WIN_PDATA :
                                                                                   WIN_DATA);
-    sample = progress && (seq_t'(h.echo_psn - una_old[ew]) < adv[ew]) &&
+    sample = (seq_t'(h.echo_psn - una_old[ew]) < seq_t'(mctx[c].win[ew].next - una_old[ew])) &&
              !(mctx[c].win[ew].retx_valid && seq_le(h.echo_psn, mctx[c].win[ew].retx_hi));
     acked = int'(adv[WIN_DATA]) + int'(adv[WIN_PDATA]);
     rtt = arrival - h.echo_t1[31:0];
