@@ -1297,6 +1297,17 @@ context, closes the connection or sets CONN_ERROR, and cancels the
 retransmission timer. The write-back follows one cycle later. The job never
 waits for the walk, and an assertion in the sequencer checks these two cycles.
 
+The receive side of a retry limit is closed apart from the job. The
+write-back of the job queues the connection and its generation in an 8-entry
+queue, and a small sequencer locks each queued connection in ``rx_ctx`` on the
+lowest-priority client, sets CONN_ERROR and writes the context back in the
+cycle after the answer. It leaves the context unchanged when the receive side
+is closed already or carries another generation, which happens only when a
+teardown has overtaken the queue. The parser, the target layer and the
+acknowledgment generator then treat the connection as they treat a closed
+one, so received packets are dropped and counted in ST_STALE_DROP and no ACK
+is sent.
+
 The queue holds 8 connections. The register block runs one teardown at a time,
 and a retry limit is taken only while two entries are free, so the teardown
 always finds room. A retry limit that finds fewer than two entries free takes
@@ -1648,8 +1659,9 @@ without a response. Responses come back in request order per client with no
 backpressure, and the client forwards its own writes as in section 3.2. Clients
 of ``tx_ctx`` are, in priority order, the acknowledgment processor, the
 scheduler, the target layer, the initiator layer and the register block. Clients
-of ``rx_ctx`` are the parser, the target layer, the acknowledgment generator and
-the register block.
+of ``rx_ctx`` are the parser, the target layer, the acknowledgment generator,
+the register block and the acknowledgment processor, which uses its client
+only for the receive side of a retry limit.
 
 11.3 Descriptor store
 ---------------------

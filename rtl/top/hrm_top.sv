@@ -108,7 +108,7 @@ module hrm_top
   localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam int unsigned TX_CLI    = 5;
   localparam int unsigned TX_LOCKS  = 16;
-  localparam int unsigned RX_CLI    = 4;
+  localparam int unsigned RX_CLI    = 5;
   localparam int unsigned STAT_SRCS = 8;
   localparam int unsigned ERR_SRCS  = 4;
 
@@ -122,6 +122,7 @@ module hrm_top
   localparam int unsigned RC_TGT   = 1;
   localparam int unsigned RC_ACK   = 2;
   localparam int unsigned RC_REGS  = 3;
+  localparam int unsigned RC_RETRY = 4;
 
   // ===========================================================================
   // Reset and configuration
@@ -979,6 +980,16 @@ module hrm_top
     .err_valid_o      (err_valid[2]),
     .err_o            (err_evt[2]),
     .stat_inc_o       (stat_inc[5]),
+    .rctx_req_valid_o (rctx_req_valid[RC_RETRY]),
+    .rctx_req_ready_i (rctx_req_ready[RC_RETRY]),
+    .rctx_req_op_o    (rctx_req_op[RC_RETRY]),
+    .rctx_req_conn_o  (rctx_req_conn[RC_RETRY]),
+    .rctx_req_wdata_o (rctx_req_wdata[RC_RETRY]),
+    .rctx_rsp_valid_i (rctx_rsp_valid[RC_RETRY]),
+    .rctx_rsp_data_i  (rctx_rsp_data[RC_RETRY]),
+    .rctx_wr_valid_o  (rctx_wr_valid[RC_RETRY]),
+    .rctx_wr_conn_o   (rctx_wr_conn[RC_RETRY]),
+    .rctx_wr_data_o   (rctx_wr_data[RC_RETRY]),
     .ack_err_valid_o  (err_valid[3]),
     .ack_err_o        (err_evt[3]),
     .ack_stat_inc_o   (stat_inc[7]),

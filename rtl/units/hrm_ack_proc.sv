@@ -11,8 +11,9 @@ module hrm_ack_proc
     parameter int unsigned NUM_CONN = 1024,
     parameter int unsigned POOL     = 1024,
     parameter int unsigned DATA_WIN = 128,
-    parameter int unsigned REQ_WIN  = 32,
-    parameter int unsigned JOBS     = 16
+    parameter  int unsigned REQ_WIN  = 32,
+    parameter  int unsigned JOBS     = 16,
+    localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -46,6 +47,18 @@ module hrm_ack_proc
     output logic    ctx_wr_valid_o,
     output conn_t   ctx_wr_conn_o,
     output tx_ctx_t ctx_wr_data_o,
+
+    // rx_ctx client, for the receive side of a retry limit
+    output logic                rctx_req_valid_o,
+    input  logic                rctx_req_ready_i,
+    output ctx_op_e             rctx_req_op_o,
+    output conn_t               rctx_req_conn_o,
+    output logic [RX_CTX_W-1:0] rctx_req_wdata_o,
+    input  logic                rctx_rsp_valid_i,
+    input  logic [RX_CTX_W-1:0] rctx_rsp_data_i,
+    output logic                rctx_wr_valid_o,
+    output conn_t               rctx_wr_conn_o,
+    output logic [RX_CTX_W-1:0] rctx_wr_data_o,
 
     // Descriptor store
     output logic         st_rd_valid_o,
@@ -561,6 +574,44 @@ module hrm_ack_proc
       .err_o           (err_o),
       .stat_inc_o      (stat_inc_o),
       .rnr_used_o      (rnr_used_o)
+  );
+
+  // ===========================================================================
+  // Receive side of a retry limit
+  // ===========================================================================
+
+  // The event leaves ahead of the job's write-back, which gives the
+  // generation the receive side must still have
+  logic retry_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pend_q <= 1'b0;
+    end else if (err_valid_o && (err_o.kind == EVT_RETRY_LIMIT)) begin
+      retry_pend_q <= 1'b1;
+    end else if (s_wr_valid) begin
+      retry_pend_q <= 1'b0;
+    end
+  end
+
+  hrm_ack_proc_rx_error #(
+      .RX_CTX_W(RX_CTX_W)
+  ) u_rx_error (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_valid_i     (retry_pend_q && s_wr_valid),
+      .in_conn_i      (s_wr_conn),
+      .in_gen_i       (s_wr_data.gen),
+      .ctx_req_valid_o(rctx_req_valid_o),
+      .ctx_req_ready_i(rctx_req_ready_i),
+      .ctx_req_op_o   (rctx_req_op_o),
+      .ctx_req_conn_o (rctx_req_conn_o),
+      .ctx_req_wdata_o(rctx_req_wdata_o),
+      .ctx_rsp_valid_i(rctx_rsp_valid_i),
+      .ctx_rsp_data_i (rctx_rsp_data_i),
+      .ctx_wr_valid_o (rctx_wr_valid_o),
+      .ctx_wr_conn_o  (rctx_wr_conn_o),
+      .ctx_wr_data_o  (rctx_wr_data_o)
   );
 
   // Drops of the release path count apart from those of the serial engine

@@ -74,6 +74,22 @@ module tb;
   logic                  err_valid;
   err_evt_t              err;
   logic     [ST_NUM-1:0] stat_inc;
+  logic                  ack_err_valid;
+  err_evt_t              ack_err;
+  logic     [ST_NUM-1:0] ack_stat_inc;
+
+  // rx_ctx of a retry limit: every lock answers with an open receive side
+  // of the model's generation, and the write must close it in error
+  localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
+  logic                rctx_req_valid;
+  ctx_op_e             rctx_req_op;
+  conn_t               rctx_req_conn;
+  logic [RX_CTX_W-1:0] rctx_req_wdata;
+  logic                rctx_rsp_valid;
+  logic [RX_CTX_W-1:0] rctx_rsp_data;
+  logic                rctx_wr_valid;
+  conn_t               rctx_wr_conn;
+  logic [RX_CTX_W-1:0] rctx_wr_data;
 
   assign ctx_rsp_data = tx_ctx_t'(ctx_rsp_bits);
 
@@ -108,6 +124,16 @@ module tb;
       .ctx_wr_valid_o  (ctx_wr_valid),
       .ctx_wr_conn_o   (ctx_wr_conn),
       .ctx_wr_data_o   (ctx_wr_data),
+      .rctx_req_valid_o(rctx_req_valid),
+      .rctx_req_ready_i(1'b1),
+      .rctx_req_op_o   (rctx_req_op),
+      .rctx_req_conn_o (rctx_req_conn),
+      .rctx_req_wdata_o(rctx_req_wdata),
+      .rctx_rsp_valid_i(rctx_rsp_valid),
+      .rctx_rsp_data_i (rctx_rsp_data),
+      .rctx_wr_valid_o (rctx_wr_valid),
+      .rctx_wr_conn_o  (rctx_wr_conn),
+      .rctx_wr_data_o  (rctx_wr_data),
       .st_rd_valid_o   (st_rd_valid),
       .st_rd_ready_i   (st_rd_ready),
       .st_rd_desc_o    (st_rd_desc),
@@ -169,7 +195,10 @@ module tb;
       .ref_o           (ref_msg),
       .err_valid_o     (err_valid),
       .err_o           (err),
-      .stat_inc_o      (stat_inc)
+      .stat_inc_o      (stat_inc),
+      .ack_err_valid_o (ack_err_valid),
+      .ack_err_o       (ack_err),
+      .ack_stat_inc_o  (ack_stat_inc)
   );
 
   // Two stores, one per timing: the DUT works on the one selected, and a
@@ -385,6 +414,8 @@ module tb;
   rue_evt_t  got_rue       [int] [$];
   tmr_cmd_t  got_tmr       [int] [$];
   err_evt_t  got_err       [int] [$];
+  int        got_rx_error  [int];
+  int        exp_rx_error  [int];
   ctrl_pkt_t got_ctrl      [int] [$];
   int        got_td_done;
   int        retx_evt_got  [int];
@@ -459,6 +490,13 @@ module tb;
       end
       if (tmr_valid && tmr_ready) got_tmr[int'(tmr.index)].push_back(tmr);
       if (err_valid) got_err[int'(err.conn)].push_back(err);
+      if (ack_err_valid) got_err[int'(ack_err.conn)].push_back(ack_err);
+      if (rctx_wr_valid) begin
+        rx_ctx_t written;
+        written = rx_ctx_t'(rctx_wr_data[RX_CTX_W-1-:$bits(rx_ctx_t)]);
+        if (written.state == CONN_ERROR) got_rx_error[int'(rctx_wr_conn)]++;
+        else fail($sformatf("receive side of %0d written in state %0d", rctx_wr_conn, written.state));
+      end
       if (ctrl_valid && ctrl_ready) got_ctrl[int'(ctrl.conn)].push_back(ctrl);
       if (td_done) got_td_done++;
     end
@@ -494,6 +532,20 @@ module tb;
   dinfo_t    dinfo       [    POOL];
   int        free_q      [       $];
   tx_ctx_t   mctx        [NUM_CONN];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rctx_rsp_valid <= 1'b0;
+      rctx_rsp_data  <= '0;
+    end else begin
+      rx_ctx_t answer;
+      answer         = '0;
+      answer.state   = CONN_OPEN;
+      answer.gen     = mctx[int'(rctx_req_conn)].gen;
+      rctx_rsp_valid <= rctx_req_valid;
+      rctx_rsp_data  <= {answer, {(RX_CTX_W - $bits(rx_ctx_t)) {1'b0}}};
+    end
+  end
   int        lists       [NUM_CONN] [NUM_LISTS] [$];
   kept_e     s_state     [NUM_CONN] [  NUM_WIN];
   seq_t      s_psn       [NUM_CONN] [  NUM_WIN];
@@ -1236,6 +1288,8 @@ module tb;
       if (!got_ctrl.exists(c)) got_ctrl[c] = {};
       if (!exp_ctrl.exists(c)) exp_ctrl[c] = {};
       if (!exp_err.exists(c)) exp_err[c] = {};
+      if (!got_rx_error.exists(c)) got_rx_error[c] = 0;
+      if (!exp_rx_error.exists(c)) exp_rx_error[c] = 0;
     end
     foreach (exp_cpl[k])
       if (got_cpl[k] != exp_cpl[k])
@@ -1273,6 +1327,9 @@ module tb;
              "%s: control packets of %0d %p expected %p", what, c, got_ctrl[c], exp_ctrl[c]));
       if (got_err[c] != exp_err[c])
         fail($sformatf("%s: error events of %0d %p expected %p", what, c, got_err[c], exp_err[c]));
+      if (got_rx_error[c] != exp_rx_error[c])
+        fail($sformatf("%s: receive side of %0d closed in error %0d times, expected %0d", what, c,
+                       got_rx_error[c], exp_rx_error[c]));
       if (ctx_locked(c)) fail($sformatf("%s: connection %0d still locked", what, c));
       // The resend cursor and the mark mean nothing while they are not set
       stored = ctx_get(c);
@@ -1330,6 +1387,8 @@ module tb;
     got_rue.delete();
     got_tmr.delete();
     got_err.delete();
+    got_rx_error.delete();
+    exp_rx_error.delete();
     got_ctrl.delete();
     exp_ctrl.delete();
     retx_evt_got.delete();
@@ -1850,6 +1909,8 @@ module tb;
                              expiry: now32() + t});
       end else if (mctx[c].retries >= cfg.retry_limit) begin
         exp_err[c].push_back('{kind: EVT_RETRY_LIMIT, conn: conn_t'(c), info: '0});
+        exp_rx_error[c]++;
+        op_count["retry limit"]++;
         mctx[c].state = CONN_ERROR;
         expect_walk(c, CPL_RETRY_EXC);
       end else begin
