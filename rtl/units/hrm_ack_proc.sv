@@ -580,28 +580,15 @@ module hrm_ack_proc
   // Receive side of a retry limit
   // ===========================================================================
 
-  // The event leaves ahead of the job's write-back, which gives the
-  // generation the receive side must still have
-  logic retry_pend_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_pend_q <= 1'b0;
-    end else if (err_valid_o && (err_o.kind == EVT_RETRY_LIMIT)) begin
-      retry_pend_q <= 1'b1;
-    end else if (s_wr_valid) begin
-      retry_pend_q <= 1'b0;
-    end
-  end
-
   hrm_ack_proc_rx_error #(
       .RX_CTX_W(RX_CTX_W)
   ) u_rx_error (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .in_valid_i     (retry_pend_q && s_wr_valid),
-      .in_conn_i      (s_wr_conn),
-      .in_gen_i       (s_wr_data.gen),
+      .evt_i          (err_valid_o && (err_o.kind == EVT_RETRY_LIMIT)),
+      .wr_valid_i     (s_wr_valid),
+      .wr_conn_i      (s_wr_conn),
+      .wr_gen_i       (s_wr_data.gen),
       .ctx_req_valid_o(rctx_req_valid_o),
       .ctx_req_ready_i(rctx_req_ready_i),
       .ctx_req_op_o   (rctx_req_op_o),
@@ -615,33 +602,11 @@ module hrm_ack_proc
   );
 
   // Drops of the release path count apart from those of the serial engine
-  logic  stale_q;
-  logic  stale_open_q;
-  conn_t stale_conn_q;
-  gen_t  stale_gen_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_q      <= 1'b0;
-      stale_open_q <= 1'b0;
-    end else begin
-      stale_q      <= r_stale;
-      stale_open_q <= r_stale && r_stale_open;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_stale) begin
-      stale_conn_q <= r_stale_conn;
-      stale_gen_q  <= r_stale_gen;
-    end
-  end
-
   always_comb begin
     ack_stat_inc_o                = '0;
-    ack_stat_inc_o[ST_STALE_DROP] = stale_q;
-    ack_err_valid_o               = stale_open_q;
-    ack_err_o                     = '{kind: EVT_STALE_GEN, conn: stale_conn_q, info: 14'(stale_gen_q)};
+    ack_stat_inc_o[ST_STALE_DROP] = r_stale;
+    ack_err_valid_o               = r_stale && r_stale_open;
+    ack_err_o                     = '{kind: EVT_STALE_GEN, conn: r_stale_conn, info: 14'(r_stale_gen)};
   end
 
   // ===========================================================================

@@ -14,10 +14,11 @@ module hrm_ack_proc_rx_error
     input logic clk_i,
     input logic rst_ni,
 
-    // Connection and generation that reached the retry limit
-    input logic  in_valid_i,
-    input conn_t in_conn_i,
-    input gen_t  in_gen_i,
+    // Retry-limit event of the serial engine, then the job's write-back
+    input logic  evt_i,
+    input logic  wr_valid_i,
+    input conn_t wr_conn_i,
+    input gen_t  wr_gen_i,
 
     // rx_ctx lock
     output logic                ctx_req_valid_o,
@@ -50,6 +51,23 @@ module hrm_ack_proc_rx_error
   // Connections to close
   // ===========================================================================
 
+  // The event leaves ahead of the write-back, which gives the generation
+  // the receive side must still have
+  logic pend_q;
+  logic in_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= 1'b0;
+    end else if (evt_i) begin
+      pend_q <= 1'b1;
+    end else if (wr_valid_i) begin
+      pend_q <= 1'b0;
+    end
+  end
+
+  assign in_valid = pend_q && wr_valid_i;
+
   entry_t             head;
   logic               head_valid;
   logic               in_ready;
@@ -62,9 +80,9 @@ module hrm_ack_proc_rx_error
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
+      .in_valid_i (in_valid),
       .in_ready_o (in_ready),
-      .in_data_i  ({in_conn_i, in_gen_i}),
+      .in_data_i  ({wr_conn_i, wr_gen_i}),
       .out_valid_o(head_valid),
       .out_ready_i(pop),
       .out_data_o (head),
@@ -118,7 +136,8 @@ module hrm_ack_proc_rx_error
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT(a_queue_room, in_valid_i |-> in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_queue_room, in_valid |-> in_ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_event_then_write, evt_i |-> !pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_queue_level, count <= CNT_W'(DEPTH), clk_i, rst_ni)
   `HRM_ASSERT(a_rsp_expected, ctx_rsp_valid_i |-> (state_q == R_RSP), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_lock_req, ctx_req_valid_o, ctx_req_ready_i, ctx_req_conn_o, clk_i, rst_ni)
