@@ -360,8 +360,8 @@ No unexpected error event                          EVT_HOST_READ, one per aborte
                                                    EVT_SEC_ERR, one per rejected packet, and
                                                    EVT_STALE_GEN, one per packet of another
                                                    generation written by the testbench and one
-                                                   per data, request or RESYNC packet of an
-                                                   earlier generation that reaches a connection
+                                                   per packet of an earlier generation, control
+                                                   packets included, that reaches a connection
                                                    set up again
 A hang                                             Cycle watchdog (MAX_CYCLES) in every case, which
                                                    prints the open transactions, the window
@@ -641,8 +641,8 @@ spurious_retx_karn       cwnd held at 1/2 packet, so the pacing gap follows the 
                          the held ACK arrived.
 teardown_reuse_inflight  teardown_busy with a link delay of 8,000 cycles, and the connections are
                          set up again as soon as the teardown has finished, with packets of the old
-                         generation still on the links. Each data, request or RESYNC packet of the
-                         old generation that reaches a connection set up again queues one
+                         generation still on the links. Each packet of the old generation, BACK,
+                         EACK and NACK included, that reaches a connection set up again queues one
                          EVT_STALE_GEN (section 7.10), and the case fails unless at least one did.
                          REG_RTO_MIN is 60 us and REG_TLP 50 us, above the round trip of about
                          35 us.

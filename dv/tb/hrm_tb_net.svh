@@ -1022,10 +1022,8 @@ class hrm_tb_wire_mon;
     if (pk.dst_gen() != p.gen[d]) begin
       if ((p.open[d] || p.opening[d]) && p.epoch > 0) begin
         old_gen_rx[d]++;
-        if (!pk.is_ack() && pk.ptype() != 8'h07) begin
-          if (p.opening[d]) old_gen_maybe[d]++;
-          else old_gen_evt[d]++;
-        end
+        if (p.opening[d]) old_gen_maybe[d]++;
+        else old_gen_evt[d]++;
       end
       return;
     end
