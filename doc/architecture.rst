@@ -966,6 +966,21 @@ The first stage also compares the ACK's ``dst_cid.gen`` with the context's
 generation. An ACK of another generation is treated as one of a connection
 that is not open, so it changes nothing, and the third stage reports it for
 ST_STALE_DROP and, on an open connection, EVT_STALE_GEN.
+The second stage also keeps the stalled windows (``win[w].stalled``) and
+the expiry they wait for (``retx_at``). When a base moved and no stalled window
+is left whose base stands still, the timer is re-armed as below, ``retx_at``
+takes the new expiry and every window outstanding that is neither refused nor
+resending becomes stalled, except the push-data window of an ACK that sets
+``base_rx``. Otherwise the expiry is the earlier of the new one
+and ``retx_at``, ``tlp_armed`` keeps its value when ``retx_at`` is the earlier,
+and only the windows still standing stay stalled. The compare takes
+``retx_at`` as an offset from the current time against the timer period, so it
+runs beside the sum for the timer command rather than behind it. The re-arm that ends a reorder wait and the re-arm of
+the serial engine after a reorder expiry take the same earlier expiry, and
+every other arm of the serial engine writes its expiry to ``retx_at``, so the
+ACKs of one window never put off the probe or the RTO that a stalled window
+needs. This costs no timer command, since each of these re-arms sends one
+command as before.
 The first stage computes the advance of each window
 (reported base minus ``win[w].una``), the outstanding count, the round trip, the
 Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
@@ -1132,8 +1147,11 @@ the backoff alone and sends no rate-update event. Any other expiry clears
 ``rs_last_valid`` and goes on as described above, with a second read of the RNR
 slots because the first answer is no longer held. An expiry that finds
 ``tlp_armed`` set, with a window outstanding that is not refused, first reads
-the send time of the newest packet of each window that is not refused. It shares
+the send time of the newest packet of each window that is not refused, or of
+each stalled window among them when there is one (``win[w].stalled``). It shares
 the time port of the descriptor store with the release path, which goes first.
+A window that is still acknowledged can have a fresh newest packet at every
+expiry, so it is left out of the timing while another window is stalled.
 When the newest of these packets left less than REG_TLP ns ago, the timer is
 re-armed for REG_TLP after that send and ``tlp_armed`` stays set. A packet
 picked for its first send that has not left yet re-arms it for REG_TLP from now.

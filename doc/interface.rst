@@ -650,9 +650,10 @@ data-acknowledges a packet of its window that the walk has already passed while
 the packet was received or missing, and it then examines each packet up to the
 highest one data-acknowledged once more.
 
-When packets are outstanding and no ACK has arrived for REG_TLP ns, the newest
-outstanding packet is sent again as a probe with the ack-request flag set. The
-probe is timed from the departure of the newest outstanding packet. An expiry
+When packets are outstanding and the timer expires while it is armed for the
+probe, the newest outstanding packet of each window is sent again as a probe
+with the ack-request flag set. The probe is
+timed from the departure of the newest outstanding packet. An expiry
 that comes before that packet has been on the wire for REG_TLP ns sends no probe
 and arms the timer again for REG_TLP ns after its departure, or for REG_TLP ns
 from the expiry while the packet still waits to leave. Such an expiry counts
@@ -726,8 +727,9 @@ RACK until the kept packet has been acknowledged and the window's resend of
 section 9.1 has ended, so the kept packet sent again never makes RACK declare
 the packets after it lost. When the resend ends, the loss search of the window
 resumes after its last outstanding packet, so a copy sent by the resend that is
-lost again is recovered by the probe or the RTO. An exempt packet is neither
-declared lost, nor sent as a probe, nor sent again at an RTO expiry.
+lost again is recovered by the probe or the RTO, within the bound given below
+for a stalled window. An exempt packet is neither declared lost, nor sent as a
+probe, nor sent again at an RTO expiry.
 
 When a packet is sent for the first time while nothing of the connection is
 outstanding, the retransmission timer is armed for the probe, REG_TLP ns, if
@@ -736,6 +738,24 @@ that RTO otherwise. ACK processing re-arms it by the same
 rule whenever an ACK advances a base, re-arms it for the current RTO after the
 second probe and after each RTO expiry, and cancels it when nothing remains
 outstanding.
+
+A window is stalled when an ACK re-armed the timer while the window had packets
+outstanding and was neither refused nor resending, and no ACK has advanced its
+base since. The push-data window does not stall on an ACK that sets
+``base_rx``, because the target ULP holds the push at its base. The expiry set by that re-arm, or by a later probe or RTO of the
+connection, is the expiry of the stalled window. While a window of the
+connection is stalled, a re-arm by an ACK, by the end of a reorder wait or after
+a reorder expiry sets the earlier of its own expiry and that of the stalled
+window, and keeps the kind (probe or RTO) of the one it sets. While any window
+with packets to probe is stalled, the timing rule of the probe looks at the
+newest outstanding packets of the stalled windows only, and the probe still
+sends the newest packet of every window. The ACKs of one window therefore
+never put off the probe or the RTO that another window waits for. A window
+whose packets no rule of the loss search can declare lost is served by the
+probe, or by the RTO when no probe is armed, no later than one timer period
+(REG_TLP, or the current RTO) after the first ACK that re-arms the timer while
+its base stands still, plus REG_REORDER when another window of the connection
+arms the reorder timer in that time.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory.

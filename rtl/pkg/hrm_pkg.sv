@@ -352,6 +352,7 @@ package hrm_pkg;
     seq_t         resend_end;    // first PSN past the walk
     seq_t         resend_rsn;    // RSN of resend_desc
     logic         resend_rsn_ok; // resend_rsn was read for resend_desc
+    logic         stalled;       // outstanding at the last ACK re-arm, base still
   } tx_win_t;
 
   // Sender state, one entry per connection in tx_ctx
@@ -382,6 +383,7 @@ package hrm_pkg;
     logic [3:0]   rto_backoff;
     logic [7:0]   retries;
     logic         tlp_armed;
+    time_t        retx_at;      // expiry of the probe or RTO last armed
     seq_t         oldest_unacked_rsn;
 
     // last packet sent by a resend walk, the start of the RTO after it

@@ -36,6 +36,8 @@ module hrm_ack_proc_apply
     output logic                              p_progress_o,
     output logic                              p_blocked_o,
     output logic                              p_tlp_o,
+    output time_t                             p_retx_at_o,
+    output logic    [NUM_WIN-1:0]             p_stall_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_behind_o,
@@ -101,6 +103,10 @@ module hrm_ack_proc_apply
   logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_cut_q;
   logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_rcut_q;
   logic                                 p_karn_q;
+  logic     [NUM_WIN-1:0]               p_stalled_q;
+  logic     [NUM_WIN-1:0]               p_exempt_q;
+  logic                                 p_tlp_armed_q;
+  time_t                                p_retx_at_q;
   logic     [        2:0]               rue_count;
   logic     [        2:0]               tmr_count;
   logic                                 rue_in_ready;
@@ -178,6 +184,8 @@ module hrm_ack_proc_apply
       p_live_q    <= (a_ctx.state == CONN_OPEN);
       p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
       p_gen_q     <= a_ctx.gen;
+      p_tlp_armed_q <= a_ctx.tlp_armed;
+      p_retx_at_q <= a_ctx.retx_at;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         p_adv_q[w] <= a_adv[w];
         p_out_q[w] <= seq_sub(a_ctx.win[w].next, a_ctx.win[w].una);
@@ -187,6 +195,8 @@ module hrm_ack_proc_apply
         p_lt_cum_q[w] <= a_mark_cum[w][SEQ_W-1];
         p_lt_una_q[w] <= a_mark_una[w][SEQ_W-1];
         p_retx_q[w] <= a_ctx.win[w].retx_valid;
+        p_stalled_q[w] <= a_ctx.win[w].stalled;
+        p_exempt_q[w] <= a_ctx.win[w].refused || a_ctx.win[w].resend;
         p_moved_q[w] <= (a_ack.cum[w] != a_ctx.win[w].una);
         // Cursors once the base has moved
         p_cut_q[w] <= (a_adv[w] >= seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :
@@ -257,6 +267,31 @@ module hrm_ack_proc_apply
     end
   end
 
+  // Stalled windows: outstanding when an ACK last re-armed the timer, and
+  // no base advance since. While one is left, a re-arm may bring the
+  // expiry forward but never move it past retx_at, so ACKs of the other
+  // windows cannot put off the probe or the RTO that the stalled one needs.
+  // A push held by the target ULP at the base (base_rx) is not lost, and
+  // its window does not stall.
+  logic  [NUM_WIN-1:0] c_left;
+  logic  [NUM_WIN-1:0] c_stuck;
+  logic                c_capped;
+  time_t               c_expiry;
+  time_t               c_ahead;
+  time_t               c_retx_at;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      c_left[w]  = !c_empty[w] && !p_exempt_q[w] &&
+                   !((win_e'(w) == WIN_DATA) && c_ok[w] && p_ack_q.base_rx);
+      c_stuck[w] = p_stalled_q[w] && c_left[w] && !(c_ok[w] && p_moved_q[w]);
+    end
+    c_expiry  = time_add(now_i, retx_first);
+    c_ahead   = time_sub(p_retx_at_q, now_i);
+    c_capped  = (c_stuck != '0) && (c_ahead[TIME_W-1] || (c_ahead <= retx_first));
+    c_retx_at = c_capped ? p_retx_at_q : c_expiry;
+  end
+
   // After progress the timer runs for REG_TLP when that is set and shorter
   // than REG_RTO_MIN (capped), and for REG_RTO_MIN otherwise
   always_ff @(posedge clk_i) begin
@@ -313,7 +348,7 @@ module hrm_ack_proc_apply
       q_all_empty_q <= (c_empty == '1);
       q_sample_q    <= c_echo_out && !p_karn_q;
       q_fabric_q    <= p_fabric;
-      q_expiry_q    <= time_add(now_i, retx_first);
+      q_expiry_q    <= c_retx_at;
       q_hold_q      <= p_ack_q.hold_ns;
       q_conn_q      <= p_ack_q.conn;
       q_gen_q       <= p_gen_q;
@@ -395,7 +430,9 @@ module hrm_ack_proc_apply
   assign p_kept_hit_o = c_kept_hit;
   assign p_progress_o = c_progress;
   assign p_blocked_o  = p_blocked_q;
-  assign p_tlp_o      = tlp_first && (c_empty != '1);
+  assign p_tlp_o      = c_capped ? p_tlp_armed_q : tlp_first && (c_empty != '1);
+  assign p_retx_at_o  = c_retx_at;
+  assign p_stall_o    = !p_open_q ? p_stalled_q : (c_progress && !c_capped) ? c_left : c_stuck;
   // Data-acknowledged packets behind the mark cursor. More of them than are
   // marked means the cursor passed a packet before its acknowledgment.
   always_comb begin

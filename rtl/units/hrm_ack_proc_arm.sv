@@ -14,14 +14,20 @@ module hrm_ack_proc_arm
     input time_t now_i,
 
     // Retransmission timer: shift, cap, then the expiry
-    input  logic        shift_i,
-    input  logic        cap_i,
-    input  logic  [3:0] backoff_i,
-    input  logic        tlp_first_i,
-    input  logic        defer_i,
-    input  time_t       defer_at_i,
-    output time_t       rto_o,
-    output time_t       rto_expiry_o,
+    input  tx_ctx_t ctx_i,
+    input  logic    shift_i,
+    input  logic    cap_i,
+    input  logic    tlp_first_i,
+    input  logic    reorder_i,
+    input  logic    defer_i,
+    input  time_t   defer_at_i,
+    output time_t   rto_o,
+    output time_t   rto_expiry_o,
+
+    // Write-back, with the expiry armed by the job as retx_at
+    input  logic    start_i,
+    input  logic    arm_i,
+    output tx_ctx_t wb_ctx_o,
 
     // RNR timer: earliest expiry of the refused windows
     input  logic                rnr_first_i,
@@ -38,7 +44,7 @@ module hrm_ack_proc_arm
   logic  [63:0] rto_shift_q;
   time_t        rto_q;
 
-  assign rto_shift_d = {32'd0, cfg_i.rto_min_ns} << backoff_i;
+  assign rto_shift_d = {32'd0, cfg_i.rto_min_ns} << ctx_i.rto_backoff;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,9 +63,46 @@ module hrm_ack_proc_arm
 
   // After a reorder expiry or a first probe, a probe still due keeps its
   // own time, and a probe put off by the gate runs to REG_TLP after the
-  // newest send
+  // newest send. A reorder expiry moves the timer no later than the
+  // expiry a stalled window was given. That expiry is compared as an
+  // offset from now, beside the sum rather than behind it.
+  time_t span;
+  time_t rto_next;
+  time_t ahead;
+  logic  stalled;
+
+  always_comb begin
+    stalled = 1'b0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (ctx_i.win[w].stalled) stalled = 1'b1;
+    end
+  end
+
+  assign span = (tlp_first_i && (cfg_i.tlp_ns < rto_q)) ? cfg_i.tlp_ns : rto_q;
+  assign rto_next = now_i + span;
+  assign ahead = time_sub(ctx_i.retx_at, now_i);
   assign rto_expiry_o = defer_i ? defer_at_i :
-      now_i + ((tlp_first_i && (cfg_i.tlp_ns < rto_q)) ? cfg_i.tlp_ns : rto_q);
+      (reorder_i && stalled && (ahead[TIME_W-1] || (ahead <= span))) ? ctx_i.retx_at : rto_next;
+
+  logic  armed_q;
+  time_t armed_at_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q    <= 1'b0;
+      armed_at_q <= '0;
+    end else if (start_i) begin
+      armed_q <= 1'b0;
+    end else if (arm_i) begin
+      armed_q    <= 1'b1;
+      armed_at_q <= rto_expiry_o;
+    end
+  end
+
+  always_comb begin
+    wb_ctx_o = ctx_i;
+    if (armed_q) wb_ctx_o.retx_at = armed_at_q;
+  end
 
   // ===========================================================================
   // RNR timer

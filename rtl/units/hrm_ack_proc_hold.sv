@@ -33,6 +33,8 @@ module hrm_ack_proc_hold
     input logic                            p_progress_i,
     input logic                            p_blocked_i,
     input logic                            p_tlp_i,
+    input time_t                           p_retx_at_i,
+    input logic  [NUM_WIN-1:0]             p_stall_i,
     input logic  [NUM_WIN-1:0][DWIN_W-1:0] p_mark_cnt_i,
     input logic  [NUM_WIN-1:0][DWIN_W-1:0] p_rack_cnt_i,
     input logic                            p_rack_i,
@@ -81,6 +83,8 @@ module hrm_ack_proc_hold
   logic [JOB_W-1:0] arm_e;
   logic [JOBS-1:0] rearm_q;
   logic [JOBS-1:0] rearm_want;
+  logic [JOBS-1:0] rearm_fire;
+  time_t           rearm_at;
 
   assign ctx_o            = ctx_q;
   assign rearm_o          = rearm_q;
@@ -93,6 +97,7 @@ module hrm_ack_proc_hold
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       if (load_i[e]) ctx_q[e] <= load_data_i;
+      if (rearm_fire[e]) ctx_q[e].retx_at <= rearm_at;
 
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
@@ -163,6 +168,7 @@ module hrm_ack_proc_hold
           ctx_q[p_idx_i].win[w].retx_valid <= 1'b1;
           ctx_q[p_idx_i].win[w].retx_hi    <= ctx_q[p_idx_i].win[w].next - seq_t'(1);
         end
+        ctx_q[p_idx_i].win[w].stalled <= p_stall_i[w];
         if (p_rack_i && (p_echo_win_i == win_e'(w))) begin
           ctx_q[p_idx_i].win[w].rack_valid <= 1'b1;
           ctx_q[p_idx_i].win[w].rack_sent  <= p_echo_t1_i;
@@ -172,6 +178,7 @@ module hrm_ack_proc_hold
         for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q[p_idx_i].win[w].rack_wait <= 1'b0;
         ctx_q[p_idx_i].rto_backoff <= '0;
         ctx_q[p_idx_i].tlp_armed   <= p_tlp_i;
+        ctx_q[p_idx_i].retx_at     <= p_retx_at_i;
         // The timer is armed again from this ACK, not from the last resend
         ctx_q[p_idx_i].rs_last_valid <= 1'b0;
         ctx_q[p_idx_i].retries     <= '0;
@@ -206,11 +213,12 @@ module hrm_ack_proc_hold
   // later stop armed the reorder timer again.
   logic  [ JOBS-1:0] rearm_idle_q;
   logic  [ JOBS-1:0] rearm_first;
-  logic  [ JOBS-1:0] rearm_fire;
   logic  [ JOBS-1:0] wait_end;
   logic  [ JOBS-1:0] stop_armed;
   time_t [ JOBS-1:0] rearm_dur_q;
   logic  [JOB_W-1:0] rearm_e;
+  logic              rearm_capped;
+  time_t             rearm_ahead;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
@@ -248,10 +256,20 @@ module hrm_ack_proc_hold
     rack_arm_o.index  = CONN_W'(conn_i[arm_e]);
     rack_arm_o.gen    = ctx_q[arm_e].gen;
     rack_arm_o.expiry = time_add(now_i, cfg_i.reorder_ns);
+    // A stalled window keeps the expiry it was given, as for an ACK
+    rearm_capped = 1'b0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (ctx_q[rearm_e].win[w].stalled) rearm_capped = 1'b1;
+    end
+    rearm_ahead = time_sub(ctx_q[rearm_e].retx_at, now_i);
+    rearm_at    = time_add(now_i, rearm_dur_q[rearm_e]);
+    if (rearm_capped && (rearm_ahead[TIME_W-1] || (rearm_ahead <= rearm_dur_q[rearm_e]))) begin
+      rearm_at = ctx_q[rearm_e].retx_at;
+    end
     if (arm_need == '0) begin
       rack_arm_o.index  = CONN_W'(conn_i[rearm_e]);
       rack_arm_o.gen    = ctx_q[rearm_e].gen;
-      rack_arm_o.expiry = time_add(now_i, rearm_dur_q[rearm_e]);
+      rack_arm_o.expiry = rearm_at;
     end
     for (int unsigned k = 0; k < WALKS; k++) begin
       loss_stop_o[k] = stop_want_i[k] && (!arm_need[k] || (arm_first[k] && rack_arm_ready_i));

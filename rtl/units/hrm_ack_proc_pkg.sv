@@ -74,6 +74,16 @@ package hrm_ack_proc_pkg;
 
   localparam int unsigned HDR_W = HDR_EACK_B * 8;
 
+  // Packet type a descriptor is sent as
+  function automatic pkt_type_e pkt_of(desc_kind_e kind);
+    case (kind)
+      DK_PULL_REQ:  return PKT_PULL_REQ;
+      DK_PULL_DATA: return PKT_PULL_DATA;
+      DK_RESYNC:    return PKT_RESYNC;
+      default:      return PKT_PUSH_DATA;
+    endcase
+  endfunction
+
   typedef struct packed {
     job_e             kind;
     conn_t            conn;

@@ -134,6 +134,17 @@ module hrm_ack_proc_probe
   // Gate
   // ===========================================================================
 
+  // While windows are stalled the gate times their newest packets alone,
+  // because the newest packet of a window that is still acknowledged can
+  // be fresh at every expiry and would put the probe off for good
+  logic [NUM_WIN-1:0] stalled;
+  logic [NUM_WIN-1:0] gate_set;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) stalled[w] = ctx_i.win[w].stalled;
+    gate_set = ((set_i & stalled) != '0) ? (set_i & stalled) : set_i;
+  end
+
   // A packet picked for its first send that has not left waits a full
   // REG_TLP from now
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,7 +176,7 @@ module hrm_ack_proc_probe
       case (state_q)
         G_IDLE: begin
           if (start_i) begin
-            set_q    <= last_i ? '0 : set_i;
+            set_q    <= last_i ? '0 : gate_set;
             any_q    <= 1'b0;
             unsent_q <= 1'b0;
             again_q  <= 1'b1;

@@ -289,6 +289,8 @@ module hrm_ack_proc_rel
   logic                               p_progress;
   logic                               p_blocked;
   logic                               p_tlp;
+  time_t                              p_retx_at;
+  logic     [NUM_WIN-1:0]             p_stall;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt;
   logic     [NUM_WIN-1:0][DWIN_W-1:0] p_behind;
@@ -378,6 +380,8 @@ module hrm_ack_proc_rel
       .p_progress_o    (p_progress),
       .p_blocked_o     (p_blocked),
       .p_tlp_o         (p_tlp),
+      .p_retx_at_o     (p_retx_at),
+      .p_stall_o       (p_stall),
       .p_mark_tgt_o    (p_mark_tgt),
       .p_loss_tgt_o    (p_loss_tgt),
       .p_behind_o      (p_behind),
@@ -465,6 +469,8 @@ module hrm_ack_proc_rel
       .p_progress_i    (p_progress),
       .p_blocked_i     (p_blocked),
       .p_tlp_i         (p_tlp),
+      .p_retx_at_i     (p_retx_at),
+      .p_stall_i       (p_stall),
       .p_mark_cnt_i    (p_mark_cnt),
       .p_rack_cnt_i    (p_rack_cnt),
       .p_rack_i        (p_rack),

@@ -49,6 +49,7 @@ module hrm_ack_proc_seq
     output logic  rto_shift_o,
     output logic  rto_cap_o,
     output logic  tlp_first_o,
+    output logic  rk_job_o,
     output logic  rnr_first_o,
     input  logic  rnr_arm_valid_i,
 
@@ -148,19 +149,6 @@ module hrm_ack_proc_seq
   } state_e;
 
   // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  function automatic pkt_type_e pkt_of(desc_kind_e kind);
-    case (kind)
-      DK_PULL_REQ:  return PKT_PULL_REQ;
-      DK_PULL_DATA: return PKT_PULL_DATA;
-      DK_RESYNC:    return PKT_RESYNC;
-      default:      return PKT_PUSH_DATA;
-    endcase
-  endfunction
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -223,6 +211,7 @@ module hrm_ack_proc_seq
   assign rto_shift_o = (state_q == S_RTO1) || (state_q == S_LAST1);
   assign rto_cap_o = (state_q == S_RTO2) || (state_q == S_LAST2);
   assign tlp_first_o = (rk_job_q || probe_q) && ctx_q.tlp_armed;
+  assign rk_job_o = rk_job_q;
   assign rnr_first_o = (state_q == S_RNR_ARM1);
   assign td_start_o = (state_q == S_TD_START);
   assign tp_start_o = (state_q == S_TP_GO);

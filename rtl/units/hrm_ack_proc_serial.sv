@@ -131,6 +131,7 @@ module hrm_ack_proc_serial
   logic                                           rto_shift;
   logic                                           rto_cap;
   logic                                           tlp_first;
+  logic                                           rk_job;
   logic                                           defer;
   time_t                                          defer_at;
   logic                                           desc_time;
@@ -224,6 +225,7 @@ module hrm_ack_proc_serial
       .rto_shift_o    (rto_shift),
       .rto_cap_o      (rto_cap),
       .tlp_first_o    (tlp_first),
+      .rk_job_o       (rk_job),
       .rnr_first_o    (rnr_first),
       .rnr_arm_valid_i(rnr_arm_valid),
       .tp_start_o     (tp_start),
@@ -386,7 +388,7 @@ module hrm_ack_proc_serial
   assign act_conn_o     = job.conn;
   assign ctx_req_conn_o = job.conn;
   assign ctx_wr_conn_o  = job.conn;
-  assign ctx_wr_data_o  = ctx;
+
   assign sweep_o        = sweep;
   assign out_idle       = emit_idle;
   assign idle_o         = !act_o && out_idle && !td_busy;
@@ -422,14 +424,18 @@ module hrm_ack_proc_serial
       .rst_ni      (rst_ni),
       .cfg_i       (cfg_i),
       .now_i       (now_i),
+      .ctx_i       (ctx),
       .shift_i     (rto_shift),
       .cap_i       (rto_cap),
-      .backoff_i   (ctx.rto_backoff),
       .tlp_first_i (tlp_first),
+      .reorder_i   (rk_job),
       .defer_i     (defer),
       .defer_at_i  (defer_at),
       .rto_o       (rto_now),
       .rto_expiry_o(rto_expiry),
+      .start_i     (job_valid_i && job_ready_o),
+      .arm_i       (load.tmr_arm && (load.tmr_kind == TMR_RETX)),
+      .wb_ctx_o    (ctx_wr_data_o),
       .rnr_first_i (rnr_first),
       .slots_i     (slots),
       .rnr_valid_o (rnr_arm_valid),

@@ -629,6 +629,34 @@ module tb;
     return mctx[c].win[w].una != mctx[c].win[w].next;
   endfunction
 
+  function automatic bit stalled_any(int c);
+    for (int w = 0; w < NUM_WIN; w++) if (mctx[c].win[w].stalled) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Windows the probe gate times: the stalled ones among the live windows,
+  // or every live window when none of them is stalled
+  function automatic bit gate_win(int c, int w);
+    bit some;
+    some = 0;
+    for (int v = 0; v < NUM_WIN; v++) begin
+      if (busy_win(c, v) && !mctx[c].win[v].refused && mctx[c].win[v].stalled) some = 1;
+    end
+    return busy_win(c, w) && !mctx[c].win[w].refused && (!some || mctx[c].win[w].stalled);
+  endfunction
+
+  // A timer arm that a stalled window holds no later than its expiry
+  function automatic time_t stall_cap(int c, time_t at);
+    if (stalled_any(c) && t_le(mctx[c].retx_at, at)) return mctx[c].retx_at;
+    return at;
+  endfunction
+
+  task automatic arm_retx(int c, time_t at);
+    mctx[c].retx_at = at;
+    exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                         expiry: at});
+  endtask
+
   // Mirror list queues into the model context
   task automatic sync_lists(int c);
     list_t l;
@@ -959,6 +987,7 @@ module tb;
     int       mcut      [NUM_WIN];
     int       rcut      [NUM_WIN];
     bit       progress;
+    bit       capped;
     bit       all_empty;
     bit       sample;
     bit       evt;
@@ -1048,24 +1077,46 @@ module tb;
     exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_ACK, sample_valid: sample,
                          fabric_ns: fabric, host_ns: h.hold_ns,
                          acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
-    if (progress) begin
-      mctx[c].rto_backoff   = '0;
-      mctx[c].retries       = '0;
-      mctx[c].rs_last_valid = 1'b0;
-      for (int w = 0; w < NUM_WIN; w++) mctx[c].win[w].rack_wait = 1'b0;
-      if (mctx[c].sched == SCH_BLOCKED) begin
-        mctx[c].sched = SCH_RING;
-        exp_wake[c]++;
+    // A window outstanding at the last re-arm by an ACK whose base has not
+    // moved since is stalled, and holds the timer at its expiry
+    begin
+      bit    left [NUM_WIN];
+      bit    stuck[NUM_WIN];
+      bit    stuck_any;
+      bit    tlp;
+      time_t at;
+      stuck_any = 0;
+      for (int w = 0; w < NUM_WIN; w++) begin
+        left[w]  = busy_win(c, w) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
+                   !((w == WIN_DATA) && ok[w] && h.flags.base_rx);
+        stuck[w] = mctx[c].win[w].stalled && left[w] && (adv[w] == 0);
+        if (stuck[w]) stuck_any = 1;
       end
-      // The probe timer goes first when REG_TLP is shorter than the RTO
-      if (all_empty) begin
-        mctx[c].tlp_armed = 1'b0;
-        exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
-                             gen: mctx[c].gen, expiry: '0});
-      end else begin
-        mctx[c].tlp_armed = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + (mctx[c].tlp_armed ? cfg.tlp_ns : rto_for(0))});
+      tlp = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
+      at  = now32() + (tlp ? cfg.tlp_ns : rto_for(0));
+      capped = stuck_any && t_le(mctx[c].retx_at, at);
+      for (int w = 0; w < NUM_WIN; w++) begin
+        mctx[c].win[w].stalled = (progress && !capped) ? left[w] : stuck[w];
+      end
+      if (progress) begin
+        mctx[c].rto_backoff   = '0;
+        mctx[c].retries       = '0;
+        mctx[c].rs_last_valid = 1'b0;
+        for (int w = 0; w < NUM_WIN; w++) mctx[c].win[w].rack_wait = 1'b0;
+        if (mctx[c].sched == SCH_BLOCKED) begin
+          mctx[c].sched = SCH_RING;
+          exp_wake[c]++;
+        end
+        // The probe timer goes first when REG_TLP is shorter than the RTO
+        if (capped) at = mctx[c].retx_at;
+        else mctx[c].tlp_armed = tlp && !all_empty;
+        mctx[c].retx_at = at;
+        if (all_empty) begin
+          exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
+                               gen: mctx[c].gen, expiry: '0});
+        end else begin
+          arm_retx(c, at);
+        end
       end
     end
 
@@ -1165,8 +1216,7 @@ module tb;
       time_t t;
       t = rto_for(mctx[c].rto_backoff);
       if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-      exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                           expiry: now32() + t});
+      arm_retx(c, stall_cap(c, now32() + t));
       op_count["reorder wait ended by a search"]++;
     end
 
@@ -1763,7 +1813,7 @@ module tb;
   function automatic bit probe_early(int c);
     for (int w = 0; w < NUM_WIN; w++) begin
       int d;
-      if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+      if (gate_win(c, w)) begin
         d = lists[c][list_of(win_e'(w))][$];
         if (unsent[d] || (time_t'(now32() - sent_mem[d]) < cfg.tlp_ns)) return 1;
       end
@@ -1806,8 +1856,7 @@ module tb;
       if (sent_any) retx_evt_exp[c]++;
       t = rto_for(mctx[c].rto_backoff);
       if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-      exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                           expiry: now32() + t});
+      arm_retx(c, stall_cap(c, now32() + t));
       op_count["reorder expiry"]++;
     end else if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
       // After resend walks the RTO runs from the departure of their last
@@ -1827,8 +1876,7 @@ module tb;
             (waiting || (time_t'(now32() - sent_mem[d]) < rto))) begin
           last_put_off = 1;
           op_count[waiting ? "RTO put off, last resend not left" : "RTO put off after a walk"]++;
-          exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                               expiry: (waiting ? now32() : sent_mem[d]) + rto});
+          arm_retx(c, (waiting ? now32() : sent_mem[d]) + rto);
         end else begin
           mctx[c].rs_last_valid = 1'b0;
           op_count["RTO after a walk"]++;
@@ -1839,8 +1887,7 @@ module tb;
         // A walk under way, or only refused windows with nothing below
         // their kept packets: re-arm, no retry
         mctx[c].tlp_armed = 1'b0;
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+        arm_retx(c, now32() + rto_for(mctx[c].rto_backoff));
         op_count[resend_any(c) ? "RTO during a walk" : "RTO with refused windows"]++;
       end else if (mctx[c].tlp_armed && live && probe_early(c)) begin
         // Probe gate: REG_TLP from the newest send, or from now for a packet
@@ -1853,7 +1900,7 @@ module tb;
         held   = 0;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
-          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+          if (gate_win(c, w)) begin
             d = lists[c][list_of(win_e'(w))][$];
             if (unsent[d]) held = 1;
             if (!found || t_le(newest, sent_mem[d])) newest = sent_mem[d];
@@ -1861,8 +1908,7 @@ module tb;
           end
         end
         op_count[held ? "probe put off, not left" : "probe put off"]++;
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: (held ? now32() : newest) + cfg.tlp_ns});
+        arm_retx(c, (held ? now32() : newest) + cfg.tlp_ns);
       end else if (mctx[c].tlp_armed && live) begin
         // Tail-loss probe: the newest packet of each live window, then a
         // second probe, unless each of them had been sent again, then the RTO
@@ -1872,7 +1918,7 @@ module tb;
         again = 1;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
-          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+          if (gate_win(c, w)) begin
             d = lists[c][list_of(win_e'(w))][$];
             if (!mctx[c].win[w].retx_valid || (mctx[c].win[w].retx_hi != dinfo[d].psn)) again = 0;
           end
@@ -1882,8 +1928,7 @@ module tb;
           int l, d;
           l = list_of(win_e'(w));
           head_lost[w] = 0;
-          if (busy_win(c, w) && !mctx[c].win[w].refused && mctx[c].win[w].rack_valid &&
-              (lists[c][l].size() > 1)) begin
+          if (gate_win(c, w) && mctx[c].win[w].rack_valid && (lists[c][l].size() > 1)) begin
             d = lists[c][l][0];
             head_lost[w] = mctx[c].win[w].retx_valid && (mctx[c].win[w].retx_hi == dinfo[d].psn) &&
                            !unsent[d] &&
@@ -1905,8 +1950,7 @@ module tb;
         op_count[again ? "second probe" : "probe"]++;
         t = rto_for(mctx[c].rto_backoff);
         if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + t});
+        arm_retx(c, now32() + t);
       end else if (mctx[c].retries >= cfg.retry_limit) begin
         exp_err[c].push_back('{kind: EVT_RETRY_LIMIT, conn: conn_t'(c), info: '0});
         exp_rx_error[c]++;
@@ -1919,8 +1963,7 @@ module tb;
         if (mctx[c].rto_backoff != 4'd15) mctx[c].rto_backoff++;
         exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_TIMEOUT, sample_valid: 1'b0,
                              fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+        arm_retx(c, now32() + rto_for(mctx[c].rto_backoff));
       end
     end
   endtask
@@ -2253,8 +2296,7 @@ module tb;
       if (k < 7) begin
         model_rto(c, mctx[c].gen);
       end else begin
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+        arm_retx(c, now32() + rto_for(mctx[c].rto_backoff));
       end
       drive_exp(TMR_RETX, c, mctx[c].gen);
       wait_serial();
