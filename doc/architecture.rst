@@ -497,17 +497,18 @@ pending packets, so the cleared mark loses no wake.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 1,143 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,178 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
-the RTO backoff and retry count, the probe state and the oldest unacknowledged
-RSN, whether the connection is on the resend ring and the last packet sent by a
-resend walk. Each of the three windows has its own ``tx_win_t`` of 277 bits in
-the entry: the next and oldest unacknowledged PSN, the outstanding list, the
-retransmission mark used by Karn's rule, the RACK time, the cursors of the
-bitmap walk and the loss search (section 7.1), the reorder wait, and the refusal
-state and the resend cursor of section 3.4.
+the RTO backoff and retry count, the probe state, the expiry that stalled
+windows wait for (``retx_at``) and the oldest unacknowledged RSN, whether the
+connection is on the resend ring and the last packet sent by a resend walk. Each
+of the three windows has its own ``tx_win_t`` of 278 bits in the entry: the next
+and oldest unacknowledged PSN, the outstanding list, the retransmission mark
+used by Karn's rule, the RACK time, the cursors of the bitmap walk and the loss
+search (section 7.1), the reorder wait, the stalled flag, and the refusal state
+and the resend cursor of section 3.4.
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (533 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -554,7 +555,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 1,143    | 18,726,912      | 1,024 x 1,143     | 1,170,432      |
+| tx_ctx (2 banks)      | 16,384 x 1,178    | 19,300,352      | 1,024 x 1,178     | 1,206,272      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -613,7 +614,7 @@ out at reduced sizes.
 | three class buffers   |                   |                 |                   |                |
 | (7 MTU)               |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 53.8 Mbit |                   | about 3.9 Mbit |
+| Total                 |                   | about 54.4 Mbit |                   | about 3.9 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the data-acknowledged marks (POOL bits), the
@@ -623,8 +624,8 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 1,143 bits in flops
-(about 64 kbit).
+and the intake's eight LOCK answers hold 56 context words of 1,178 bits in flops
+(about 66 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
 the one FIFO over 4,096 bits. It is built as ``hrm_fifo_ram``, which keeps six
@@ -962,25 +963,6 @@ among the entries with a waiting ACK and those that take an ACK or their lock
 in that cycle, leaving out the entry whose ACK enters now. The choice is
 checked again as the ACK enters, and the round robin moves past the entry whose
 ACK entered.
-The first stage also compares the ACK's ``dst_cid.gen`` with the context's
-generation. An ACK of another generation is treated as one of a connection
-that is not open, so it changes nothing, and the third stage reports it for
-ST_STALE_DROP and, on an open connection, EVT_STALE_GEN.
-The second stage also keeps the stalled windows (``win[w].stalled``) and
-the expiry they wait for (``retx_at``). When a base moved and no stalled window
-is left whose base stands still, the timer is re-armed as below, ``retx_at``
-takes the new expiry and every window outstanding that is neither refused nor
-resending becomes stalled, except the push-data window of an ACK that sets
-``base_rx``. Otherwise the expiry is the earlier of the new one
-and ``retx_at``, ``tlp_armed`` keeps its value when ``retx_at`` is the earlier,
-and only the windows still standing stay stalled. The compare takes
-``retx_at`` as an offset from the current time against the timer period, so it
-runs beside the sum for the timer command rather than behind it. The re-arm that ends a reorder wait and the re-arm of
-the serial engine after a reorder expiry take the same earlier expiry, and
-every other arm of the serial engine writes its expiry to ``retx_at``, so the
-ACKs of one window never put off the probe or the RTO that a stalled window
-needs. This costs no timer command, since each of these re-arms sends one
-command as before.
 The first stage computes the advance of each window
 (reported base minus ``win[w].una``), the outstanding count, the round trip, the
 Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
@@ -1000,6 +982,27 @@ timer is re-armed, or cancelled when every window is empty. It is re-armed for
 REG_TLP with ``tlp_armed`` set when REG_TLP is not 0 and shorter than
 REG_RTO_MIN (at most REG_RTO_MAX), and for that RTO otherwise. Both leave before
 any descriptor is released.
+
+The first stage also compares the ACK's ``dst_cid.gen`` with the context's
+generation. An ACK of another generation is treated as one of a connection that
+is not open, so it changes nothing, and the third stage reports it for
+ST_STALE_DROP and, on an open connection, EVT_STALE_GEN.
+
+The second stage also keeps the stalled windows (``win[w].stalled``) and the
+expiry they wait for (``retx_at``). When a base moved and no stalled window is
+left whose base stands still, the timer is re-armed as above, ``retx_at`` takes
+the new expiry and every window outstanding that is neither refused nor
+resending becomes stalled, except the push-data window of an ACK that sets
+``base_rx``. Otherwise the expiry is the earlier of the new one and ``retx_at``,
+``tlp_armed`` keeps its value when ``retx_at`` is the earlier, and only the
+windows still standing stay stalled. The compare takes ``retx_at`` as an offset
+from the current time against the timer period, so it runs beside the sum for
+the timer command rather than behind it. The re-arm that ends a reorder wait and
+the re-arm of the serial engine after a reorder expiry take the same earlier
+expiry, and every other arm of the serial engine writes its expiry to
+``retx_at``, so the ACKs of one window never put off the probe or the RTO that a
+stalled window needs. This costs no timer command, since each of these re-arms
+sends one command as before.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk reads the link and the kind of the window's head
@@ -1100,15 +1103,15 @@ and NACKs. A NACK leaves the ACK class for a register of its own, and the class
 waits behind it until its job is taken, so the job choice reads no input port
 and the ACKs after the NACK keep their order. A NACK in that register goes ahead
 of the expiries once one expiry job has been taken while it waits, because it
-holds every ACK behind it and ACKs that wait let more timers expire. An expiry whose
-generation differs from the context's is dropped and counted in ST_TMR_STALE. A
-NACK is validated by reading the static and PSN fields of the descriptor its
-handle names. It must match the connection, generation, window (NACK
-``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
+holds every ACK behind it and ACKs that wait let more timers expire. An expiry
+whose generation differs from the context's is dropped and counted in
+ST_TMR_STALE. A NACK is validated by reading the static and PSN fields of the
+descriptor its handle names. It must match the connection, generation, window
+(NACK ``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
 ``win[w].next``. A NACK whose ``dst_cid.gen`` differs from the context's
 generation is dropped at dispatch and counted in ST_STALE_DROP, and only the
-NACKs that pass this test count in ST_NACK_RX. A NACK of a PULL_DATA names the target's own descriptor and is
-handled in WIN_PDATA like any other.
+NACKs that pass this test count in ST_NACK_RX. A NACK of a PULL_DATA names the
+target's own descriptor and is handled in WIN_PDATA like any other.
 
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
 RESYNC, or sends a pull response again as an error PULL_DATA
@@ -1441,9 +1444,9 @@ wire rate, one every three cycles.
 The rate-update event of an ACK leaves from the job's first ``tx_ctx`` read,
 ahead of the release walk. The delay sample needs only the echo fields, the
 retransmission mark of the echoed window and its base and next PSN, which tell
-whether the echoed packet is still outstanding, and the acknowledged count is the sum
-of the advances of the push-data and pull-data bases, so the latency of the
-result does not depend on how many descriptors the ACK releases.
+whether the echoed packet is still outstanding, and the acknowledged count is
+the sum of the advances of the push-data and pull-data bases, so the latency of
+the result does not depend on how many descriptors the ACK releases.
 
 9.3 Transmit path
 -----------------

@@ -608,9 +608,9 @@ sent with the retx flag, which lapses once the window's base passes it. The
 sender takes a delay sample from the ACK unless the echoed PSN is at or below
 the mark of the echoed window (Karn's rule), or the echoed packet is no longer
 outstanding when the ACK arrives (its PSN below the window's base or not below
-its next PSN). An echo below the base can be that of a copy sent before a
-resend whose mark has lapsed since. With t4 the ACK's arrival time, the
-fabric delay is (t4 - t1) - hold, clamped at 0, and the end-host delay is hold.
+its next PSN). An echo below the base can be that of a copy sent before a resend
+whose mark has lapsed since. With t4 the ACK's arrival time, the fabric delay is
+(t4 - t1) - hold, clamped at 0, and the end-host delay is hold.
 
 6.4 Loss detection and retransmission
 -------------------------------------
@@ -652,24 +652,23 @@ highest one data-acknowledged once more.
 
 When packets are outstanding and the timer expires while it is armed for the
 probe, the newest outstanding packet of each window is sent again as a probe
-with the ack-request flag set. The probe is
-timed from the departure of the newest outstanding packet. An expiry
-that comes before that packet has been on the wire for REG_TLP ns sends no probe
-and arms the timer again for REG_TLP ns after its departure, or for REG_TLP ns
-from the expiry while the packet still waits to leave. Such an expiry counts
-neither as a probe nor as a retry. After the first probe the timer is armed for
-REG_TLP ns again, under the same timing rule, and its expiry sends a second
-probe of the newest outstanding packet. The timer is then armed for the current
-RTO. An expiry is taken as the second probe when the newest outstanding packet
-of every window it would probe has already been sent again. Both probes count
-in ST_TLP. The second probe recovers a packet whose ACK and the ACK of its first
-probe were both lost without an RTO. A probe also sends the oldest outstanding
-packet of a window again when that packet has been sent again before, no later
-packet of the window has, and the first rule above makes it lost with the send
-time of its latest copy. A lost packet and a probe are sent again through the
-retransmission queue, which has strict priority over new packets and is not
-limited by the windows or by pacing. On an ordered connection request packets
-that are sent again leave in RSN order.
+with the ack-request flag set. The probe is timed from the departure of the
+newest outstanding packet. An expiry that comes before that packet has been on
+the wire for REG_TLP ns sends no probe and arms the timer again for REG_TLP ns
+after its departure, or for REG_TLP ns from the expiry while the packet still
+waits to leave. Such an expiry counts neither as a probe nor as a retry. After
+the first probe the timer is armed for REG_TLP ns again, under the same timing
+rule, and its expiry sends a second probe of the newest outstanding packet. The
+timer is then armed for the current RTO. An expiry is taken as the second probe
+when the newest outstanding packet of every window it would probe has already
+been sent again. Both probes count in ST_TLP. The second probe recovers a packet
+whose ACK and the ACK of its first probe were both lost without an RTO. A probe
+also sends the oldest outstanding packet of a window again when that packet has
+been sent again before, no later packet of the window has, and the first rule
+above makes it lost with the send time of its latest copy. A lost packet and a
+probe are sent again through the retransmission queue, which has strict priority
+over new packets and is not limited by the windows or by pacing. On an ordered
+connection request packets that are sent again leave in RSN order.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
@@ -741,21 +740,21 @@ outstanding.
 
 A window is stalled when an ACK re-armed the timer while the window had packets
 outstanding and was neither refused nor resending, and no ACK has advanced its
-base since. The push-data window does not stall on an ACK that sets
-``base_rx``, because the target ULP holds the push at its base. The expiry set by that re-arm, or by a later probe or RTO of the
-connection, is the expiry of the stalled window. While a window of the
-connection is stalled, a re-arm by an ACK, by the end of a reorder wait or after
-a reorder expiry sets the earlier of its own expiry and that of the stalled
-window, and keeps the kind (probe or RTO) of the one it sets. While any window
-with packets to probe is stalled, the timing rule of the probe looks at the
-newest outstanding packets of the stalled windows only, and the probe still
-sends the newest packet of every window. The ACKs of one window therefore
-never put off the probe or the RTO that another window waits for. A window
-whose packets no rule of the loss search can declare lost is served by the
-probe, or by the RTO when no probe is armed, no later than one timer period
-(REG_TLP, or the current RTO) after the first ACK that re-arms the timer while
-its base stands still, plus REG_REORDER when another window of the connection
-arms the reorder timer in that time.
+base since. The push-data window does not stall on an ACK that sets ``base_rx``,
+because the target ULP holds the push at its base. The expiry set by that
+re-arm, or by a later probe or RTO of the connection, is the expiry of the
+stalled window. While a window of the connection is stalled, a re-arm by an ACK,
+by the end of a reorder wait or after a reorder expiry sets the earlier of its
+own expiry and that of the stalled window, and keeps the kind (probe or RTO) of
+the one it sets. While any window with packets to probe is stalled, the timing
+rule of the probe looks at the newest outstanding packets of the stalled windows
+only, and the probe still sends the newest packet of every window. The ACKs of
+one window therefore never put off the probe or the RTO that another window
+waits for. A window whose packets no rule of the loss search can declare lost is
+served by the probe, or by the RTO when no probe is armed, no later than one
+timer period (REG_TLP, or the current RTO) after the first ACK that re-arms the
+timer while its base stands still, plus REG_REORDER when another window of the
+connection arms the reorder timer in that time.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory.

@@ -230,7 +230,7 @@ items below are open.
 | Ordered resends beside a refusal | On an ordered connection the request and push-data walks are merged by RSN, but a refused window's kept packet waits for its delay and a filling RESYNC can leave from the retransmission queue, so packets of the other window with later RSNs may leave first and be refused or dropped again at the target. The RSN order check of the cases leaves these two kinds of packet out. |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
-| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,143-bit context in flops. Their area has not been measured. |
+| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,178-bit context in flops. Their area has not been measured. |
 | File sizes | `hrm_rx_parse_admit.sv` (687 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (629), `hrm_rue.sv` (616), `hrm_init_tl_order.sv` (608), `hrm_ack_proc_rel.sv` (602) and `hrm_ack_proc_seq.sv` (601) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `reset_unsync`, `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic) and the `tgt_tl` unit test fail, each listed with its reason in `dv/coverage/known_failures.txt`. The `reset_unsync` failure (a receive side not idle after the traffic, and an EACK bit of a request never sent) and the `tgt_tl` count have not been traced. |
 | Timing margin | By the synthesis estimate ack_proc misses the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, on paths from the held contexts through the grant of the release walks to the link read port. rx_parse misses it by 24 ps in the large build after two attempts, tx_sched by 80 ps and 41 ps on paths from a pick's state to the timer command output (not yet attempted), and the whole builds by 42 ps and 5 ps. None of these rows was measured on the present RTL. |
