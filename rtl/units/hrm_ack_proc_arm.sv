@@ -64,17 +64,27 @@ module hrm_ack_proc_arm
   // After a reorder expiry or a first probe, a probe still due keeps its
   // own time, and a probe put off by the gate runs to REG_TLP after the
   // newest send. A reorder expiry moves the timer no later than the
-  // expiry a stalled window was given. That expiry is compared as an
-  // offset from now, beside the sum rather than behind it.
+  // expiry of a stalled window that did not wait for it. The windows are
+  // taken as the job starts, before it clears the waits, and the expiry
+  // is compared as an offset from now, beside the sum.
   time_t span;
   time_t rto_next;
   time_t ahead;
-  logic  stalled;
+  logic  reorder_q;
+  logic  others_q;
 
-  always_comb begin
-    stalled = 1'b0;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (ctx_i.win[w].stalled) stalled = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reorder_q <= 1'b0;
+      others_q  <= 1'b0;
+    end else begin
+      reorder_q <= reorder_i;
+      if (reorder_i && !reorder_q) begin
+        others_q <= 1'b0;
+        for (int unsigned w = 0; w < NUM_WIN; w++) begin
+          if (ctx_i.win[w].stalled && !ctx_i.win[w].rack_wait) others_q <= 1'b1;
+        end
+      end
     end
   end
 
@@ -82,7 +92,7 @@ module hrm_ack_proc_arm
   assign rto_next = now_i + span;
   assign ahead = time_sub(ctx_i.retx_at, now_i);
   assign rto_expiry_o = defer_i ? defer_at_i :
-      (reorder_i && stalled && (ahead[TIME_W-1] || (ahead <= span))) ? ctx_i.retx_at : rto_next;
+      (reorder_i && others_q && (ahead[TIME_W-1] || (ahead <= span))) ? ctx_i.retx_at : rto_next;
 
   logic  armed_q;
   time_t armed_at_q;

@@ -220,9 +220,15 @@ module hrm_ack_proc_hold
   logic              rearm_capped;
   time_t             rearm_ahead;
 
+  // Window whose wait ended. Its own search moved on, so only the other
+  // stalled windows hold the re-arm back.
+  logic  [ JOBS-1:0][NUM_WIN-1:0] wait_win;
+  logic  [ JOBS-1:0][NUM_WIN-1:0] rearm_win_q;
+
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       wait_end[e] = 1'b0;
+      wait_win[e] = '0;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
         automatic logic others;
@@ -232,7 +238,8 @@ module hrm_ack_proc_hold
         end
         if (walk_go_i && walk_grant_i[k] && walk_step_i[k] && (walk_mode_i[k] == M_LOSS) &&
             ctx_q[e].win[w].rack_wait && !others) begin
-          wait_end[e] = 1'b1;
+          wait_end[e]    = 1'b1;
+          wait_win[e][w] = 1'b1;
         end
       end
       rearm_want[e] = rearm_q[e] && rearm_idle_q[e] && scans_idle_i[e];
@@ -259,7 +266,7 @@ module hrm_ack_proc_hold
     // A stalled window keeps the expiry it was given, as for an ACK
     rearm_capped = 1'b0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      if (ctx_q[rearm_e].win[w].stalled) rearm_capped = 1'b1;
+      if (ctx_q[rearm_e].win[w].stalled && !rearm_win_q[rearm_e][w]) rearm_capped = 1'b1;
     end
     rearm_ahead = time_sub(ctx_q[rearm_e].retx_at, now_i);
     rearm_at    = time_add(now_i, rearm_dur_q[rearm_e]);
@@ -283,6 +290,7 @@ module hrm_ack_proc_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rearm_q      <= '0;
+      rearm_win_q  <= '0;
       rearm_idle_q <= '0;
     end else begin
       for (int unsigned e = 0; e < JOBS; e++) begin
@@ -290,7 +298,10 @@ module hrm_ack_proc_hold
         if (rearm_fire[e] || stop_armed[e] || (p_valid_i && p_progress_i && (p_idx_i == JOB_W'(e)))) begin
           rearm_q[e] <= 1'b0;
         end
-        if (wait_end[e]) rearm_q[e] <= 1'b1;
+        if (wait_end[e]) begin
+          rearm_q[e]     <= 1'b1;
+          rearm_win_q[e] <= wait_win[e];
+        end
       end
     end
   end

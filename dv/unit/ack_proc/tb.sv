@@ -645,9 +645,13 @@ module tb;
     return busy_win(c, w) && !mctx[c].win[w].refused && (!some || mctx[c].win[w].stalled);
   endfunction
 
-  // A timer arm that a stalled window holds no later than its expiry
-  function automatic time_t stall_cap(int c, time_t at);
-    if (stalled_any(c) && t_le(mctx[c].retx_at, at)) return mctx[c].retx_at;
+  // A timer arm that a stalled window outside served holds no later than
+  // its expiry
+  function automatic time_t stall_cap(int c, time_t at, bit [NUM_WIN-1:0] served);
+    bit others;
+    others = 0;
+    for (int w = 0; w < NUM_WIN; w++) if (mctx[c].win[w].stalled && !served[w]) others = 1;
+    if (others && t_le(mctx[c].retx_at, at)) return mctx[c].retx_at;
     return at;
   endfunction
 
@@ -992,6 +996,7 @@ module tb;
     bit       sample;
     bit       evt;
     bit       wait_ended;
+    bit [NUM_WIN-1:0] ended_win;
     int       ew;
     int       acked;
     time_t rtt, fabric;
@@ -1124,6 +1129,7 @@ module tb;
     // once. Then packets are examined in PSN order for loss, each once.
     evt = 0;
     wait_ended = 0;
+    ended_win  = '0;
     for (int w = 0; w < NUM_WIN; w++) begin
       int l, out, mtgt, ltgt, hi_ack, hi_rx, behind, m, r;
       bit exempt;
@@ -1202,7 +1208,11 @@ module tb;
             evt = 1;
           end
           mctx[c].win[w].rack_desc = desc_t'(d);
-          if (mctx[c].win[w].rack_wait && !wait_other(c, w)) wait_ended = 1;
+          if (mctx[c].win[w].rack_wait && !wait_other(c, w)) begin
+            wait_ended = 1;
+            ended_win  = '0;
+            ended_win[w] = 1'b1;
+          end
           mctx[c].win[w].rack_wait = 1'b0;
           r++;
         end
@@ -1216,7 +1226,7 @@ module tb;
       time_t t;
       t = rto_for(mctx[c].rto_backoff);
       if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-      arm_retx(c, stall_cap(c, now32() + t));
+      arm_retx(c, stall_cap(c, now32() + t, ended_win));
       op_count["reorder wait ended by a search"]++;
     end
 
@@ -1832,8 +1842,10 @@ module tb;
     if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any && wait_any(c)) begin
       // Reorder window over: the packet each stopped search waits at is lost
       bit sent_any;
+      bit [NUM_WIN-1:0] waited;
       time_t t;
       sent_any = 0;
+      for (int w = 0; w < NUM_WIN; w++) waited[w] = mctx[c].win[w].rack_wait;
       for (int w = 0; w < NUM_WIN; w++) begin
         int l, r;
         bit waiting;
@@ -1856,7 +1868,7 @@ module tb;
       if (sent_any) retx_evt_exp[c]++;
       t = rto_for(mctx[c].rto_backoff);
       if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-      arm_retx(c, stall_cap(c, now32() + t));
+      arm_retx(c, stall_cap(c, now32() + t, waited));
       op_count["reorder expiry"]++;
     end else if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
       // After resend walks the RTO runs from the departure of their last
