@@ -534,18 +534,18 @@ pending packets, so the cleared mark loses no wake.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 1,146 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,181 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
-the RTO backoff and retry count, the probe state and the oldest unacknowledged
-RSN, whether the connection is on the resend ring and the last packet sent by a
-resend walk. Each of the three windows has its own ``tx_win_t`` of 278 bits in
-the entry: the next and oldest unacknowledged PSN, the outstanding list, the
-retransmission mark used by Karn's rule, the RACK time, the cursors of the
-bitmap walk and the loss search (section 7.1), the reorder wait, and the refusal
-state, the resend cursor of section 3.4 and whether that walk fills
-acknowledged packets.
+the RTO backoff and retry count, the probe state, the expiry that stalled
+windows wait for (``retx_at``) and the oldest unacknowledged RSN, whether the
+connection is on the resend ring and the last packet sent by a resend walk. Each
+of the three windows has its own ``tx_win_t`` of 279 bits in the entry: the next
+and oldest unacknowledged PSN, the outstanding list, the retransmission mark
+used by Karn's rule, the RACK time, the cursors of the bitmap walk and the loss
+search (section 7.1), the reorder wait, the stalled flag, the refusal state, the
+resend cursor of section 3.4 and whether that walk fills acknowledged packets.
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (607 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -602,7 +602,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 1,146    | 18,776,064      | 1,024 x 1,146     | 1,173,504      |
+| tx_ctx (2 banks)      | 16,384 x 1,181    | 19,349,504      | 1,024 x 1,181     | 1,209,344      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,439    | 23,576,576      | 1,024 x 1,023     | 1,047,552      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -664,7 +664,7 @@ out at reduced sizes.
 | Receive dispatch      | 62 x 446          | 27,652          | 62 x 446          | 27,652         |
 | queue                 |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 55.2 Mbit |                   | about 4.1 Mbit |
+| Total                 |                   | about 55.8 Mbit |                   | about 4.1 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the acknowledged marks (POOL bits), the
@@ -675,8 +675,8 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 1,146 bits in flops
-(about 64 kbit).
+and the intake's eight LOCK answers hold 56 context words of 1,181 bits in flops
+(about 66 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) and
 the receive dispatch queue (64 x 446 bits) are the two FIFOs over 4,096 bits.
@@ -1043,7 +1043,8 @@ ACK entered.
 The first stage computes the advance of each window
 (reported base minus ``win[w].una``), the outstanding count, the round trip, the
 Karn test on ``win[echo window]``, where the echo window is ``flags.window`` of
-the ACK, and the highest PSN of each window that the bitmaps report received and
+the ACK, the offset of the echoed PSN from the echo window's base, and the
+highest PSN of each window that the bitmaps report received and
 data-acknowledged. The second stage ignores an advance beyond the outstanding
 count, sets the new bases, moves the cursors of the bitmap walk and the loss
 search back by the advance, takes the echoed send time as the RACK time of the
@@ -1058,6 +1059,27 @@ timer is re-armed, or cancelled when every window is empty. It is re-armed for
 REG_TLP with ``tlp_armed`` set when REG_TLP is not 0 and shorter than
 REG_RTO_MIN (at most REG_RTO_MAX), and for that RTO otherwise. Both leave before
 any descriptor is released.
+
+The first stage also compares the ACK's ``dst_cid.gen`` with the context's
+generation. An ACK of another generation is treated as one of a connection that
+is not open, so it changes nothing, and the third stage reports it for
+ST_STALE_DROP and, on an open connection, EVT_STALE_GEN.
+
+The second stage also keeps the stalled windows (``win[w].stalled``) and the
+expiry they wait for (``retx_at``). When a base moved and no stalled window is
+left whose base stands still, the timer is re-armed as above, ``retx_at`` takes
+the new expiry and every window outstanding that is neither refused nor
+resending becomes stalled, except the push-data window of an ACK that sets
+``base_rx``. Otherwise the expiry is the earlier of the new one and ``retx_at``,
+``tlp_armed`` keeps its value when ``retx_at`` is the earlier, and only the
+windows still standing stay stalled. The compare takes ``retx_at`` as an offset
+from the current time against the timer period, so it runs beside the sum for
+the timer command rather than behind it. The re-arm that ends a reorder wait and
+the re-arm of the serial engine after a reorder expiry take the same earlier
+expiry when a stalled window is left other than those that waited, and every
+other arm of the serial engine writes its expiry to ``retx_at``, so the ACKs of
+one window never put off the probe or the RTO that a stalled window needs. This
+costs no timer command, since each of these re-arms sends one command as before.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk reads the link and the kind of the window's head
@@ -1160,13 +1182,15 @@ and NACKs. A NACK leaves the ACK class for a register of its own, and the class
 waits behind it until its job is taken, so the job choice reads no input port
 and the ACKs after the NACK keep their order. A NACK in that register goes ahead
 of the expiries once one expiry job has been taken while it waits, because it
-holds every ACK behind it and ACKs that wait let more timers expire. An expiry whose
-generation differs from the context's is dropped and counted in ST_TMR_STALE. A
-NACK is validated by reading the static and PSN fields of the descriptor its
-handle names. It must match the connection, generation, window (NACK
-``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
-``win[w].next``. A NACK of a PULL_DATA names the target's own descriptor and is
-handled in WIN_PDATA like any other.
+holds every ACK behind it and ACKs that wait let more timers expire. An expiry
+whose generation differs from the context's is dropped and counted in
+ST_TMR_STALE. A NACK is validated by reading the static and PSN fields of the
+descriptor its handle names. It must match the connection, generation, window
+(NACK ``flags.window``), PSN and RSN, and lie between ``win[w].una`` and
+``win[w].next``. A NACK whose ``dst_cid.gen`` differs from the context's
+generation is dropped at dispatch and counted in ST_STALE_DROP, and only the
+NACKs that pass this test count in ST_NACK_RX. A NACK of a PULL_DATA names the
+target's own descriptor and is handled in WIN_PDATA like any other.
 
 A read-error report completes a push with CPL_HOST_ERR and sends a filling
 RESYNC, or sends a pull response again as an error PULL_DATA
@@ -1209,8 +1233,11 @@ the backoff alone and sends no rate-update event. Any other expiry clears
 ``rs_last_valid`` and goes on as described above, with a second read of the RNR
 slots because the first answer is no longer held. An expiry that finds
 ``tlp_armed`` set, with a window outstanding that is not refused, first reads
-the send time of the newest packet of each window that is not refused. It shares
+the send time of the newest packet of each window that is not refused, or of
+each stalled window among them when there is one (``win[w].stalled``). It shares
 the time port of the descriptor store with the release path, which goes first.
+A window that is still acknowledged can have a fresh newest packet at every
+expiry, so it is left out of the timing while another window is stalled.
 When the newest of these packets left less than REG_TLP ns ago, the timer is
 re-armed for REG_TLP after that send and ``tlp_armed`` stays set. A packet
 picked for its first send that has not left yet re-arms it for REG_TLP from now.
@@ -1389,6 +1416,17 @@ context, closes the connection or sets CONN_ERROR, and cancels the
 retransmission timer. The write-back follows one cycle later. The job never
 waits for the walk, and an assertion in the sequencer checks these two cycles.
 
+The receive side of a retry limit is closed apart from the job. The
+write-back of the job queues the connection and its generation in an 8-entry
+queue, and a small sequencer locks each queued connection in ``rx_ctx`` on the
+lowest-priority client, sets CONN_ERROR and writes the context back in the
+cycle after the answer. It leaves the context unchanged when the receive side
+is closed already or carries another generation, which happens only when a
+teardown has overtaken the queue. The parser, the target layer and the
+acknowledgment generator then treat the connection as they treat a closed
+one, so received packets are dropped and counted in ST_STALE_DROP and no ACK
+is sent.
+
 The queue holds 8 connections. The register block runs one teardown at a time,
 and a retry limit is taken only while two entries are free, so the teardown
 always finds room. A retry limit that finds fewer than two entries free takes
@@ -1503,10 +1541,11 @@ path. The small build's EACK is three beats long, so EACKs there arrive at the
 wire rate, one every three cycles.
 
 The rate-update event of an ACK leaves from the job's first ``tx_ctx`` read,
-ahead of the release walk. The delay sample needs only the echo fields and the
-retransmission mark of the echoed window, and the acknowledged count is the sum
-of the advances of the push-data and pull-data bases, so the latency of the
-result does not depend on how many descriptors the ACK releases.
+ahead of the release walk. The delay sample needs only the echo fields, the
+retransmission mark of the echoed window and its base and next PSN, which tell
+whether the echoed packet is still outstanding, and the acknowledged count is
+the sum of the advances of the push-data and pull-data bases, so the latency of
+the result does not depend on how many descriptors the ACK releases.
 
 9.3 Transmit path
 -----------------
@@ -1740,8 +1779,9 @@ without a response. Responses come back in request order per client with no
 backpressure, and the client forwards its own writes as in section 3.2. Clients
 of ``tx_ctx`` are, in priority order, the acknowledgment processor, the
 scheduler, the target layer, the initiator layer and the register block. Clients
-of ``rx_ctx`` are the parser, the target layer, the acknowledgment generator and
-the register block.
+of ``rx_ctx`` are the parser, the target layer, the acknowledgment generator,
+the register block and the acknowledgment processor, which uses its client
+only for the receive side of a retry limit.
 
 11.3 Descriptor store
 ---------------------

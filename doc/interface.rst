@@ -620,8 +620,11 @@ EACK of an open connection is an event of the rate-update engine (section 6.5).
 Each window has its own retransmission mark, the highest PSN of the window ever
 sent with the retx flag, which lapses once the window's base passes it. The
 sender takes a delay sample from the ACK unless the echoed PSN is at or below
-the mark of the echoed window (Karn's rule). With t4 the ACK's arrival time, the
-fabric delay is (t4 - t1) - hold, clamped at 0, and the end-host delay is hold.
+the mark of the echoed window (Karn's rule), or the echoed packet is no longer
+outstanding when the ACK arrives (its PSN below the window's base or not below
+its next PSN). An echo below the base can be that of a copy sent before a resend
+whose mark has lapsed since. With t4 the ACK's arrival time, the fabric delay is
+(t4 - t1) - hold, clamped at 0, and the end-host delay is hold.
 
 6.4 Loss detection and retransmission
 -------------------------------------
@@ -661,26 +664,25 @@ data-acknowledges a packet of its window that the walk has already passed while
 the packet was received or missing, and it then examines each packet up to the
 highest one data-acknowledged once more.
 
-When packets are outstanding and no ACK has arrived for REG_TLP ns, the newest
-outstanding packet is sent again as a probe with the ack-request flag set. The
-probe is timed from the departure of the newest outstanding packet, its send
-time t1 (section 7.3). An expiry
-that comes before that packet has been on the wire for REG_TLP ns sends no probe
-and arms the timer again for REG_TLP ns after its departure, or for REG_TLP ns
-from the expiry while the packet still waits to leave. Such an expiry counts
-neither as a probe nor as a retry. After the first probe the timer is armed for
-REG_TLP ns again, under the same timing rule, and its expiry sends a second
-probe of the newest outstanding packet. The timer is then armed for the current
-RTO. An expiry is taken as the second probe when the newest outstanding packet
-of every window it would probe has already been sent again. Both probes count
-in ST_TLP. The second probe recovers a packet whose ACK and the ACK of its first
-probe were both lost without an RTO. A probe also sends the oldest outstanding
-packet of a window again when that packet has been sent again before, no later
-packet of the window has, and the first rule above makes it lost with the send
-time of its latest copy. A lost packet and a probe are sent again through the
-retransmission queue, which has strict priority over new packets and is not
-limited by the windows or by pacing. On an ordered connection request packets
-that are sent again leave in RSN order.
+When packets are outstanding and the timer expires while it is armed for the
+probe, the newest outstanding packet of each window is sent again as a probe
+with the ack-request flag set. The probe is timed from the departure of the
+newest outstanding packet, its send time t1 (section 7.3). An expiry that
+comes before that packet has been on the wire for REG_TLP ns sends no probe and arms the timer again for REG_TLP ns
+after its departure, or for REG_TLP ns from the expiry while the packet still
+waits to leave. Such an expiry counts neither as a probe nor as a retry. After
+the first probe the timer is armed for REG_TLP ns again, under the same timing
+rule, and its expiry sends a second probe of the newest outstanding packet. The
+timer is then armed for the current RTO. An expiry is taken as the second probe
+when the newest outstanding packet of every window it would probe has already
+been sent again. Both probes count in ST_TLP. The second probe recovers a packet
+whose ACK and the ACK of its first probe were both lost without an RTO. A probe
+also sends the oldest outstanding packet of a window again when that packet has
+been sent again before, no later packet of the window has, and the first rule
+above makes it lost with the send time of its latest copy. A lost packet and a
+probe are sent again through the retransmission queue, which has strict priority
+over new packets and is not limited by the windows or by pacing. On an ordered
+connection request packets that are sent again leave in RSN order.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
@@ -740,8 +742,9 @@ RACK until the kept packet has been acknowledged and the window's resend of
 section 9.1 has ended, so the kept packet sent again never makes RACK declare
 the packets after it lost. When the resend ends, the loss search of the window
 resumes after its last outstanding packet, so a copy sent by the resend that is
-lost again is recovered by the probe or the RTO. An exempt packet is neither
-declared lost, nor sent as a probe, nor sent again at an RTO expiry.
+lost again is recovered by the probe or the RTO, within the bound given below
+for a stalled window. An exempt packet is neither declared lost, nor sent as a
+probe, nor sent again at an RTO expiry.
 
 When a packet is sent for the first time while nothing of the connection is
 outstanding, the retransmission timer is armed for the probe, REG_TLP ns, if
@@ -750,6 +753,25 @@ that RTO otherwise. ACK processing re-arms it by the same
 rule whenever an ACK advances a base, re-arms it for the current RTO after the
 second probe and after each RTO expiry, and cancels it when nothing remains
 outstanding.
+
+A window is stalled when an ACK re-armed the timer while the window had packets
+outstanding and was neither refused nor resending, and no ACK has advanced its
+base since. The push-data window does not stall on an ACK that sets ``base_rx``,
+because the target ULP holds the push at its base. The expiry set by that
+re-arm, or by a later probe or RTO of the connection, is the expiry of the
+stalled window. While a window of the connection is stalled, a re-arm by an ACK,
+and a re-arm at the end of a reorder wait or after a reorder expiry of another
+window, sets the earlier of its own expiry and that of the stalled window, and
+keeps the kind (probe or RTO) of the one it sets. While any window with packets
+to probe is stalled, the timing rule of the probe looks at the newest
+outstanding packets of the stalled windows only, and the probe still sends the
+newest packet of every window. The ACKs of one window therefore never put off
+the probe or the RTO that another window waits for. A window whose packets no
+rule of the loss search can declare lost is served by the probe, or by the RTO
+when no probe is armed, no later than one timer period (REG_TLP, or the current
+RTO) after the first ACK that re-arms the timer while its base stands still,
+plus REG_REORDER when another window of the connection arms the reorder timer in
+that time.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory, unless it has been turned
@@ -1191,11 +1213,14 @@ that fails it is never marked, acknowledged or delivered, in whole or in part,
 and a BACK, EACK or NACK that fails it has no effect at the sender. Each
 dropped packet counts once and queues one event.
 
-A BACK, EACK or NACK is subject to the first two checks only. It is then
-validated by the acknowledgment processing of the sender, which ignores it
-without a counter when its connection is not open (sections 6.3 and 7.9). A full
-RESYNC is subject to the first three checks and is then handled as in section
-9.8.
+The parser applies the first two checks to a BACK, EACK or NACK. The third
+check meets it in the acknowledgment processing of the sender, which compares
+dst_cid.gen with the generation of the connection's send context once it holds
+that context. A BACK, EACK or NACK of another generation is dropped there,
+counts in ST_STALE_DROP and queues EVT_STALE_GEN when the connection is open.
+One of the connection's own generation is ignored without a counter when the
+connection is not open (sections 6.3 and 7.9). A full RESYNC is subject to the
+first three checks and is then handled as in section 9.8.
 
 8 Transactions
 ==============

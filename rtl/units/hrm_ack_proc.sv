@@ -11,8 +11,9 @@ module hrm_ack_proc
     parameter int unsigned NUM_CONN = 1024,
     parameter int unsigned POOL     = 1024,
     parameter int unsigned DATA_WIN = 128,
-    parameter int unsigned REQ_WIN  = 32,
-    parameter int unsigned JOBS     = 16
+    parameter  int unsigned REQ_WIN  = 32,
+    parameter  int unsigned JOBS     = 16,
+    localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -46,6 +47,18 @@ module hrm_ack_proc
     output logic    ctx_wr_valid_o,
     output conn_t   ctx_wr_conn_o,
     output tx_ctx_t ctx_wr_data_o,
+
+    // rx_ctx client, for the receive side of a retry limit
+    output logic                rctx_req_valid_o,
+    input  logic                rctx_req_ready_i,
+    output ctx_op_e             rctx_req_op_o,
+    output conn_t               rctx_req_conn_o,
+    output logic [RX_CTX_W-1:0] rctx_req_wdata_o,
+    input  logic                rctx_rsp_valid_i,
+    input  logic [RX_CTX_W-1:0] rctx_rsp_data_i,
+    output logic                rctx_wr_valid_o,
+    output conn_t               rctx_wr_conn_o,
+    output logic [RX_CTX_W-1:0] rctx_wr_data_o,
 
     // Descriptor store
     output logic         st_rd_valid_o,
@@ -128,6 +141,11 @@ module hrm_ack_proc
     output err_evt_t              err_o,
     output logic     [ST_NUM-1:0] stat_inc_o,
 
+    // ACKs of another generation
+    output logic                  ack_err_valid_o,
+    output err_evt_t              ack_err_o,
+    output logic     [ST_NUM-1:0] ack_stat_inc_o,
+
     // RNR slots in use
     output logic [15:0] rnr_used_o
 );
@@ -178,7 +196,6 @@ module hrm_ack_proc
   logic                 job_valid;
   slow_job_t            job;
   logic                 want_valid;
-  logic                 nack_taken;
   logic                 ack_valid;
   ack_job_t             ack_job;
   logic                 rel_ack_ready;
@@ -198,7 +215,6 @@ module hrm_ack_proc
       .rx_valid_i     (rx_valid_i),
       .rx_ready_o     (rx_ready_o),
       .rx_i           (rx_i),
-      .nack_taken_o   (nack_taken),
       .done_valid_i   (done_valid_i),
       .done_ready_o   (done_ready_o),
       .done_i         (done_i),
@@ -360,6 +376,9 @@ module hrm_ack_proc
   logic      loss_ready;
   retx_req_t loss_cmd;
   logic      loss_evt;
+  logic r_stale, r_stale_open;
+  conn_t r_stale_conn;
+  gen_t r_stale_gen;
   logic l_ref_valid, l_ref_ready, l_retx_valid, l_retx_ready, l_rue_valid, l_rue_ready;
   ref_msg_t  l_ref;
   retx_req_t l_retx;
@@ -458,14 +477,17 @@ module hrm_ack_proc
       .tmr_o           (r_tmr),
       .wake_valid_o    (r_wake_valid),
       .wake_ready_i    (r_wake_ready),
-      .wake_o          (r_wake)
+      .wake_o          (r_wake),
+      .stale_o         (r_stale),
+      .stale_open_o    (r_stale_open),
+      .stale_conn_o    (r_stale_conn),
+      .stale_gen_o     (r_stale_gen)
   );
 
   // ===========================================================================
   // Serial engine
   // ===========================================================================
 
-  logic [ST_NUM-1:0] s_stat;
   logic d_ref_valid, d_ref_ready, d_cpl_valid, d_cpl_ready;
   ref_msg_t d_ref;
   cpl_evt_t d_cpl;
@@ -557,13 +579,41 @@ module hrm_ack_proc
       .td_done_o       (td_done_o),
       .err_valid_o     (err_valid_o),
       .err_o           (err_o),
-      .stat_inc_o      (s_stat),
+      .stat_inc_o      (stat_inc_o),
       .rnr_used_o      (rnr_used_o)
   );
 
+  // ===========================================================================
+  // Receive side of a retry limit
+  // ===========================================================================
+
+  hrm_ack_proc_rx_error #(
+      .RX_CTX_W(RX_CTX_W)
+  ) u_rx_error (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .evt_i          (err_valid_o && (err_o.kind == EVT_RETRY_LIMIT)),
+      .wr_valid_i     (s_wr_valid),
+      .wr_conn_i      (s_wr_conn),
+      .wr_gen_i       (s_wr_data.gen),
+      .ctx_req_valid_o(rctx_req_valid_o),
+      .ctx_req_ready_i(rctx_req_ready_i),
+      .ctx_req_op_o   (rctx_req_op_o),
+      .ctx_req_conn_o (rctx_req_conn_o),
+      .ctx_req_wdata_o(rctx_req_wdata_o),
+      .ctx_rsp_valid_i(rctx_rsp_valid_i),
+      .ctx_rsp_data_i (rctx_rsp_data_i),
+      .ctx_wr_valid_o (rctx_wr_valid_o),
+      .ctx_wr_conn_o  (rctx_wr_conn_o),
+      .ctx_wr_data_o  (rctx_wr_data_o)
+  );
+
+  // Drops of the release path count apart from those of the serial engine
   always_comb begin
-    stat_inc_o             = s_stat;
-    stat_inc_o[ST_NACK_RX] = nack_taken;
+    ack_stat_inc_o                = '0;
+    ack_stat_inc_o[ST_STALE_DROP] = r_stale;
+    ack_err_valid_o               = r_stale && r_stale_open;
+    ack_err_o                     = '{kind: EVT_STALE_GEN, conn: r_stale_conn, info: 14'(r_stale_gen)};
   end
 
   // ===========================================================================

@@ -36,6 +36,8 @@ module hrm_ack_proc_apply
     output logic                              p_progress_o,
     output logic                              p_blocked_o,
     output logic                              p_tlp_o,
+    output time_t                             p_retx_at_o,
+    output logic    [NUM_WIN-1:0]             p_stall_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_mark_tgt_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_loss_tgt_o,
     output logic    [NUM_WIN-1:0][DWIN_W-1:0] p_behind_o,
@@ -51,6 +53,12 @@ module hrm_ack_proc_apply
     output logic               q_valid_o,
     output logic [  JOB_W-1:0] q_idx_o,
     output seq_t [NUM_WIN-1:0] q_adv_o,
+
+    // ACK of another generation, dropped
+    output logic  stale_o,
+    output logic  stale_open_o,
+    output conn_t stale_conn_o,
+    output gen_t  stale_gen_o,
 
     output logic     rue_valid_o,
     input  logic     rue_ready_i,
@@ -73,6 +81,8 @@ module hrm_ack_proc_apply
   logic     [  JOB_W-1:0]               p_idx_q;
   ack_job_t                             p_ack_q;
   logic                                 p_open_q;
+  logic                                 p_stale_q;
+  logic                                 p_live_q;
   logic                                 p_blocked_q;
   gen_t                                 p_gen_q;
   seq_t     [NUM_WIN-1:0]               p_adv_q;
@@ -93,6 +103,10 @@ module hrm_ack_proc_apply
   logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_cut_q;
   logic     [NUM_WIN-1:0][  DWIN_W-1:0] p_rcut_q;
   logic                                 p_karn_q;
+  logic     [NUM_WIN-1:0]               p_stalled_q;
+  logic     [NUM_WIN-1:0]               p_exempt_q;
+  logic                                 p_tlp_armed_q;
+  time_t                                p_retx_at_q;
   logic     [        2:0]               rue_count;
   logic     [        2:0]               tmr_count;
   logic                                 rue_in_ready;
@@ -176,9 +190,13 @@ module hrm_ack_proc_apply
     if (go_i) begin
       p_idx_q     <= idx_i;
       p_ack_q     <= a_ack;
-      p_open_q    <= (a_ctx.state == CONN_OPEN);
+      p_open_q    <= (a_ctx.state == CONN_OPEN) && (a_ack.gen == a_ctx.gen);
+      p_stale_q   <= (a_ack.gen != a_ctx.gen);
+      p_live_q    <= (a_ctx.state == CONN_OPEN);
       p_blocked_q <= (a_ctx.sched == SCH_BLOCKED);
       p_gen_q     <= a_ctx.gen;
+      p_tlp_armed_q <= a_ctx.tlp_armed;
+      p_retx_at_q <= a_ctx.retx_at;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         p_adv_q[w] <= a_adv[w];
         p_out_q[w] <= seq_sub(a_ctx.win[w].next, a_ctx.win[w].una);
@@ -188,6 +206,8 @@ module hrm_ack_proc_apply
         p_lt_cum_q[w] <= a_mark_cum[w][SEQ_W-1];
         p_lt_una_q[w] <= a_mark_una[w][SEQ_W-1];
         p_retx_q[w] <= a_ctx.win[w].retx_valid;
+        p_stalled_q[w] <= a_ctx.win[w].stalled;
+        p_exempt_q[w] <= a_ctx.win[w].refused || a_ctx.win[w].resend;
         p_moved_q[w] <= (a_ack.cum[w] != a_ctx.win[w].una);
         // Cursors once the base has moved
         p_cut_q[w] <= (a_adv[w] >= seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :
@@ -215,7 +235,7 @@ module hrm_ack_proc_apply
   logic  [NUM_WIN-1:0]             c_lapse;
   logic  [NUM_WIN-1:0]             c_kept_hit;
   logic                            c_progress;
-  logic                            c_echo_new;
+  logic                            c_echo_out;
   time_t                           rto_first;
   time_t                           retx_first;
   logic                            tlp_first;
@@ -228,11 +248,11 @@ module hrm_ack_proc_apply
       c_kept_hit[w] = p_kept_q[w] && c_ok[w] && (p_kept_off_q[w] < p_adv_q[w]);
     end
     c_progress = ((c_ok & p_moved_q) != '0);
-    c_echo_new = 1'b0;
+    c_echo_out = 1'b0;
     c_rack     = 1'b0;
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
       if (p_ack_q.echo_win == win_e'(w)) begin
-        c_echo_new = c_ok[w] && (p_echo_off_q < p_adv_q[w]);
+        c_echo_out = p_open_q && (p_echo_off_q < p_out_q[w]);
         c_rack     = c_ok[w] && p_rack_new_q;
       end
     end
@@ -258,6 +278,31 @@ module hrm_ack_proc_apply
     end
   end
 
+  // Stalled windows: outstanding when an ACK last re-armed the timer, and
+  // no base advance since. While one is left, a re-arm may bring the
+  // expiry forward but never move it past retx_at, so ACKs of the other
+  // windows cannot put off the probe or the RTO that the stalled one needs.
+  // A push held by the target ULP at the base (base_rx) is not lost, and
+  // its window does not stall.
+  logic  [NUM_WIN-1:0] c_left;
+  logic  [NUM_WIN-1:0] c_stuck;
+  logic                c_capped;
+  time_t               c_expiry;
+  time_t               c_ahead;
+  time_t               c_retx_at;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      c_left[w]  = !c_empty[w] && !p_exempt_q[w] &&
+                   !((win_e'(w) == WIN_DATA) && c_ok[w] && p_ack_q.base_rx);
+      c_stuck[w] = p_stalled_q[w] && c_left[w] && !(c_ok[w] && p_moved_q[w]);
+    end
+    c_expiry  = time_add(now_i, retx_first);
+    c_ahead   = time_sub(p_retx_at_q, now_i);
+    c_capped  = (c_stuck != '0) && (c_ahead[TIME_W-1] || (c_ahead <= retx_first));
+    c_retx_at = c_capped ? p_retx_at_q : c_expiry;
+  end
+
   // After progress the timer runs for REG_TLP when that is set and shorter
   // than REG_RTO_MIN (capped), and for REG_RTO_MIN otherwise
   always_ff @(posedge clk_i) begin
@@ -270,6 +315,8 @@ module hrm_ack_proc_apply
   logic  [  JOB_W-1:0] q_idx_q;
   logic                q_progress_q;
   logic                q_open_q;
+  logic                q_stale_q;
+  logic                q_live_q;
   seq_t  [NUM_WIN-1:0] q_adv_q;
   logic                q_all_empty_q;
   logic                q_sample_q;
@@ -278,6 +325,7 @@ module hrm_ack_proc_apply
   time_t               q_hold_q;
   conn_t               q_conn_q;
   gen_t                q_gen_q;
+  gen_t                q_pkt_gen_q;
 
   // Fabric delay: the round trip less the hold time, or 0
   time_t               p_rtt;
@@ -303,16 +351,19 @@ module hrm_ack_proc_apply
       q_idx_q      <= p_idx_q;
       q_progress_q <= c_progress;
       q_open_q     <= p_open_q;
+      q_stale_q    <= p_stale_q;
+      q_live_q     <= p_live_q;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         q_adv_q[w] <= c_ok[w] ? p_adv_q[w] : '0;
       end
       q_all_empty_q <= (c_empty == '1);
-      q_sample_q    <= c_progress && !p_karn_q && c_echo_new;
+      q_sample_q    <= c_echo_out && !p_karn_q;
       q_fabric_q    <= p_fabric;
-      q_expiry_q    <= time_add(now_i, retx_first);
+      q_expiry_q    <= c_retx_at;
       q_hold_q      <= p_ack_q.hold_ns;
       q_conn_q      <= p_ack_q.conn;
       q_gen_q       <= p_gen_q;
+      q_pkt_gen_q   <= p_ack_q.gen;
     end
   end
 
@@ -390,7 +441,9 @@ module hrm_ack_proc_apply
   assign p_kept_hit_o = c_kept_hit;
   assign p_progress_o = c_progress;
   assign p_blocked_o  = p_blocked_q;
-  assign p_tlp_o      = tlp_first && (c_empty != '1);
+  assign p_tlp_o      = c_capped ? p_tlp_armed_q : tlp_first && (c_empty != '1);
+  assign p_retx_at_o  = c_retx_at;
+  assign p_stall_o    = !p_open_q ? p_stalled_q : (c_progress && !c_capped) ? c_left : c_stuck;
   // Data-acknowledged packets behind the mark cursor. More of them than are
   // marked means the cursor passed a packet before its acknowledgment.
   always_comb begin
@@ -417,6 +470,10 @@ module hrm_ack_proc_apply
   assign q_valid_o    = q_valid_q;
   assign q_idx_o      = q_idx_q;
   assign q_adv_o      = q_adv_q;
+  assign stale_o      = q_valid_q && q_stale_q;
+  assign stale_open_o = q_live_q;
+  assign stale_conn_o = q_conn_q;
+  assign stale_gen_o  = q_pkt_gen_q;
 
   `HRM_ASSERT(a_rue_room, rue_push |-> rue_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_tmr_room, tmr_push |-> tmr_in_ready, clk_i, rst_ni)

@@ -33,6 +33,8 @@ module hrm_ack_proc_hold
     input logic                            p_progress_i,
     input logic                            p_blocked_i,
     input logic                            p_tlp_i,
+    input time_t                           p_retx_at_i,
+    input logic  [NUM_WIN-1:0]             p_stall_i,
     input logic  [NUM_WIN-1:0][DWIN_W-1:0] p_mark_cnt_i,
     input logic  [NUM_WIN-1:0][DWIN_W-1:0] p_rack_cnt_i,
     input logic                            p_rack_i,
@@ -81,6 +83,8 @@ module hrm_ack_proc_hold
   logic [JOB_W-1:0] arm_e;
   logic [JOBS-1:0] rearm_q;
   logic [JOBS-1:0] rearm_want;
+  logic [JOBS-1:0] rearm_fire;
+  time_t           rearm_at;
 
   assign ctx_o            = ctx_q;
   assign rearm_o          = rearm_q;
@@ -93,6 +97,7 @@ module hrm_ack_proc_hold
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       if (load_i[e]) ctx_q[e] <= load_data_i;
+      if (rearm_fire[e]) ctx_q[e].retx_at <= rearm_at;
 
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
@@ -163,6 +168,7 @@ module hrm_ack_proc_hold
           ctx_q[p_idx_i].win[w].retx_valid <= 1'b1;
           ctx_q[p_idx_i].win[w].retx_hi    <= ctx_q[p_idx_i].win[w].next - seq_t'(1);
         end
+        ctx_q[p_idx_i].win[w].stalled <= p_stall_i[w];
         if (p_rack_i && (p_echo_win_i == win_e'(w))) begin
           ctx_q[p_idx_i].win[w].rack_valid <= 1'b1;
           ctx_q[p_idx_i].win[w].rack_sent  <= p_echo_t1_i;
@@ -172,6 +178,7 @@ module hrm_ack_proc_hold
         for (int unsigned w = 0; w < NUM_WIN; w++) ctx_q[p_idx_i].win[w].rack_wait <= 1'b0;
         ctx_q[p_idx_i].rto_backoff <= '0;
         ctx_q[p_idx_i].tlp_armed   <= p_tlp_i;
+        ctx_q[p_idx_i].retx_at     <= p_retx_at_i;
         // The timer is armed again from this ACK, not from the last resend
         ctx_q[p_idx_i].rs_last_valid <= 1'b0;
         ctx_q[p_idx_i].retries     <= '0;
@@ -206,15 +213,22 @@ module hrm_ack_proc_hold
   // later stop armed the reorder timer again.
   logic  [ JOBS-1:0] rearm_idle_q;
   logic  [ JOBS-1:0] rearm_first;
-  logic  [ JOBS-1:0] rearm_fire;
   logic  [ JOBS-1:0] wait_end;
   logic  [ JOBS-1:0] stop_armed;
   time_t [ JOBS-1:0] rearm_dur_q;
   logic  [JOB_W-1:0] rearm_e;
+  logic              rearm_capped;
+  time_t             rearm_ahead;
+
+  // Window whose wait ended. Its own search moved on, so only the other
+  // stalled windows hold the re-arm back.
+  logic  [ JOBS-1:0][NUM_WIN-1:0] wait_win;
+  logic  [ JOBS-1:0][NUM_WIN-1:0] rearm_win_q;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       wait_end[e] = 1'b0;
+      wait_win[e] = '0;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic int unsigned k = e * NUM_WIN + w;
         automatic logic others;
@@ -224,7 +238,8 @@ module hrm_ack_proc_hold
         end
         if (walk_go_i && walk_grant_i[k] && walk_step_i[k] && (walk_mode_i[k] == M_LOSS) &&
             ctx_q[e].win[w].rack_wait && !others) begin
-          wait_end[e] = 1'b1;
+          wait_end[e]    = 1'b1;
+          wait_win[e][w] = 1'b1;
         end
       end
       rearm_want[e] = rearm_q[e] && rearm_idle_q[e] && scans_idle_i[e];
@@ -248,10 +263,20 @@ module hrm_ack_proc_hold
     rack_arm_o.index  = CONN_W'(conn_i[arm_e]);
     rack_arm_o.gen    = ctx_q[arm_e].gen;
     rack_arm_o.expiry = time_add(now_i, cfg_i.reorder_ns);
+    // A stalled window keeps the expiry it was given, as for an ACK
+    rearm_capped = 1'b0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (ctx_q[rearm_e].win[w].stalled && !rearm_win_q[rearm_e][w]) rearm_capped = 1'b1;
+    end
+    rearm_ahead = time_sub(ctx_q[rearm_e].retx_at, now_i);
+    rearm_at    = time_add(now_i, rearm_dur_q[rearm_e]);
+    if (rearm_capped && (rearm_ahead[TIME_W-1] || (rearm_ahead <= rearm_dur_q[rearm_e]))) begin
+      rearm_at = ctx_q[rearm_e].retx_at;
+    end
     if (arm_need == '0) begin
       rack_arm_o.index  = CONN_W'(conn_i[rearm_e]);
       rack_arm_o.gen    = ctx_q[rearm_e].gen;
-      rack_arm_o.expiry = time_add(now_i, rearm_dur_q[rearm_e]);
+      rack_arm_o.expiry = rearm_at;
     end
     for (int unsigned k = 0; k < WALKS; k++) begin
       loss_stop_o[k] = stop_want_i[k] && (!arm_need[k] || (arm_first[k] && rack_arm_ready_i));
@@ -265,6 +290,7 @@ module hrm_ack_proc_hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rearm_q      <= '0;
+      rearm_win_q  <= '0;
       rearm_idle_q <= '0;
     end else begin
       for (int unsigned e = 0; e < JOBS; e++) begin
@@ -272,7 +298,10 @@ module hrm_ack_proc_hold
         if (rearm_fire[e] || stop_armed[e] || (p_valid_i && p_progress_i && (p_idx_i == JOB_W'(e)))) begin
           rearm_q[e] <= 1'b0;
         end
-        if (wait_end[e]) rearm_q[e] <= 1'b1;
+        if (wait_end[e]) begin
+          rearm_q[e]     <= 1'b1;
+          rearm_win_q[e] <= wait_win[e];
+        end
       end
     end
   end

@@ -46,6 +46,7 @@ package hrm_ack_proc_pkg;
   // An ACK reduced to the fields the release path uses
   typedef struct packed {
     conn_t              conn;
+    gen_t               gen;       // dst_cid.gen of the packet
     time_t              arrival;
     seq_t [NUM_WIN-1:0] cum;       // reported base of each window
     win_e               echo_win;
@@ -74,6 +75,16 @@ package hrm_ack_proc_pkg;
   } job_e;
 
   localparam int unsigned HDR_W = HDR_EACK_B * 8;
+
+  // Packet type a descriptor is sent as
+  function automatic pkt_type_e pkt_of(desc_kind_e kind);
+    case (kind)
+      DK_PULL_REQ:  return PKT_PULL_REQ;
+      DK_PULL_DATA: return PKT_PULL_DATA;
+      DK_RESYNC:    return PKT_RESYNC;
+      default:      return PKT_PUSH_DATA;
+    endcase
+  endfunction
 
   typedef struct packed {
     job_e             kind;

@@ -49,6 +49,7 @@ module hrm_ack_proc_seq
     output logic  rto_shift_o,
     output logic  rto_cap_o,
     output logic  tlp_first_o,
+    output logic  rk_job_o,
     output logic  rnr_first_o,
     input  logic  rnr_arm_valid_i,
 
@@ -152,19 +153,6 @@ module hrm_ack_proc_seq
   } state_e;
 
   // ===========================================================================
-  // Helpers
-  // ===========================================================================
-
-  function automatic pkt_type_e pkt_of(desc_kind_e kind);
-    case (kind)
-      DK_PULL_REQ:  return PKT_PULL_REQ;
-      DK_PULL_DATA: return PKT_PULL_DATA;
-      DK_RESYNC:    return PKT_RESYNC;
-      default:      return PKT_PUSH_DATA;
-    endcase
-  endfunction
-
-  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -207,6 +195,11 @@ module hrm_ack_proc_seq
   err_evt_t                  err_evt_q;
   logic        [ ST_NUM-1:0] stat_q;
 
+  // A NACK of another generation is dropped and counted
+  logic nack_stale;
+
+  assign nack_stale = (job_q.kind == J_NACK) && (job_q.gen != ctx_q.gen);
+
   // Job windows
   logic slot_dirty, us_due, rnr_more, rnr_due, refuse_go, expiry_go, rk_send, rk_sent, timed;
 
@@ -222,6 +215,7 @@ module hrm_ack_proc_seq
   assign rto_shift_o = (state_q == S_RTO1) || (state_q == S_LAST1);
   assign rto_cap_o = (state_q == S_RTO2) || (state_q == S_LAST2);
   assign tlp_first_o = (rk_job_q || probe_q) && ctx_q.tlp_armed;
+  assign rk_job_o = rk_job_q;
   assign rnr_first_o = (state_q == S_RNR_ARM1);
   assign td_start_o = (state_q == S_TD_START);
   assign tp_start_o = (state_q == S_TP_GO);
@@ -411,7 +405,11 @@ module hrm_ack_proc_seq
           case (job_q.kind)
             J_NACK, J_DONE: begin
               desc_q <= job_q.desc;
-              if (ctx_q.state != CONN_OPEN) begin
+              stat_q[ST_STALE_DROP] <= nack_stale;
+              stat_q[ST_NACK_RX] <= (job_q.kind == J_NACK) && !nack_stale;
+              err_q <= nack_stale && (ctx_q.state == CONN_OPEN);
+              if (nack_stale) err_evt_q <= '{kind: EVT_STALE_GEN, conn: job_q.conn, info: 14'(job_q.gen)};
+              if ((ctx_q.state != CONN_OPEN) || nack_stale) begin
                 state_q <= S_WB;
               end else if ((job_q.kind == J_NACK) && (nack_hdr.kind == NACK_OOS)) begin
                 // Go-back in the push-data and request windows

@@ -77,6 +77,22 @@ module tb;
   logic                  err_valid;
   err_evt_t              err;
   logic     [ST_NUM-1:0] stat_inc;
+  logic                  ack_err_valid;
+  err_evt_t              ack_err;
+  logic     [ST_NUM-1:0] ack_stat_inc;
+
+  // rx_ctx of a retry limit: every lock answers with an open receive side
+  // of the model's generation, and the write must close it in error
+  localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
+  logic                rctx_req_valid;
+  ctx_op_e             rctx_req_op;
+  conn_t               rctx_req_conn;
+  logic [RX_CTX_W-1:0] rctx_req_wdata;
+  logic                rctx_rsp_valid;
+  logic [RX_CTX_W-1:0] rctx_rsp_data;
+  logic                rctx_wr_valid;
+  conn_t               rctx_wr_conn;
+  logic [RX_CTX_W-1:0] rctx_wr_data;
 
   assign ctx_rsp_data = tx_ctx_t'(ctx_rsp_bits);
 
@@ -111,6 +127,16 @@ module tb;
       .ctx_wr_valid_o  (ctx_wr_valid),
       .ctx_wr_conn_o   (ctx_wr_conn),
       .ctx_wr_data_o   (ctx_wr_data),
+      .rctx_req_valid_o(rctx_req_valid),
+      .rctx_req_ready_i(1'b1),
+      .rctx_req_op_o   (rctx_req_op),
+      .rctx_req_conn_o (rctx_req_conn),
+      .rctx_req_wdata_o(rctx_req_wdata),
+      .rctx_rsp_valid_i(rctx_rsp_valid),
+      .rctx_rsp_data_i (rctx_rsp_data),
+      .rctx_wr_valid_o (rctx_wr_valid),
+      .rctx_wr_conn_o  (rctx_wr_conn),
+      .rctx_wr_data_o  (rctx_wr_data),
       .st_rd_valid_o   (st_rd_valid),
       .st_rd_ready_i   (st_rd_ready),
       .st_rd_desc_o    (st_rd_desc),
@@ -175,7 +201,10 @@ module tb;
       .ref_o           (ref_msg),
       .err_valid_o     (err_valid),
       .err_o           (err),
-      .stat_inc_o      (stat_inc)
+      .stat_inc_o      (stat_inc),
+      .ack_err_valid_o (ack_err_valid),
+      .ack_err_o       (ack_err),
+      .ack_stat_inc_o  (ack_stat_inc)
   );
 
   // Two stores, one per timing: the DUT works on the one selected, and a
@@ -392,6 +421,8 @@ module tb;
   rue_evt_t  got_rue       [int] [$];
   tmr_cmd_t  got_tmr       [int] [$];
   err_evt_t  got_err       [int] [$];
+  int        got_rx_error  [int];
+  int        exp_rx_error  [int];
   ctrl_pkt_t got_ctrl      [int] [$];
   int        got_td_done;
   int        retx_evt_got  [int];
@@ -467,6 +498,13 @@ module tb;
       end
       if (tmr_valid && tmr_ready) got_tmr[int'(tmr.index)].push_back(tmr);
       if (err_valid) got_err[int'(err.conn)].push_back(err);
+      if (ack_err_valid) got_err[int'(ack_err.conn)].push_back(ack_err);
+      if (rctx_wr_valid) begin
+        rx_ctx_t written;
+        written = rx_ctx_t'(rctx_wr_data[RX_CTX_W-1-:$bits(rx_ctx_t)]);
+        if (written.state == CONN_ERROR) got_rx_error[int'(rctx_wr_conn)]++;
+        else fail($sformatf("receive side of %0d written in state %0d", rctx_wr_conn, written.state));
+      end
       if (ctrl_valid && ctrl_ready) got_ctrl[int'(ctrl.conn)].push_back(ctrl);
       if (td_done) got_td_done++;
     end
@@ -502,6 +540,20 @@ module tb;
   dinfo_t    dinfo       [    POOL];
   int        free_q      [       $];
   tx_ctx_t   mctx        [NUM_CONN];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rctx_rsp_valid <= 1'b0;
+      rctx_rsp_data  <= '0;
+    end else begin
+      rx_ctx_t answer;
+      answer         = '0;
+      answer.state   = CONN_OPEN;
+      answer.gen     = mctx[int'(rctx_req_conn)].gen;
+      rctx_rsp_valid <= rctx_req_valid;
+      rctx_rsp_data  <= {answer, {(RX_CTX_W - $bits(rx_ctx_t)) {1'b0}}};
+    end
+  end
   int        lists       [NUM_CONN] [NUM_LISTS] [$];
   kept_e     s_state     [NUM_CONN] [  NUM_WIN];
   seq_t      s_psn       [NUM_CONN] [  NUM_WIN];
@@ -585,6 +637,38 @@ module tb;
   function automatic bit busy_win(int c, int w);
     return mctx[c].win[w].una != mctx[c].win[w].next;
   endfunction
+
+  function automatic bit stalled_any(int c);
+    for (int w = 0; w < NUM_WIN; w++) if (mctx[c].win[w].stalled) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Windows the probe gate times: the stalled ones among the live windows,
+  // or every live window when none of them is stalled
+  function automatic bit gate_win(int c, int w);
+    bit some;
+    some = 0;
+    for (int v = 0; v < NUM_WIN; v++) begin
+      if (busy_win(c, v) && !mctx[c].win[v].refused && mctx[c].win[v].stalled) some = 1;
+    end
+    return busy_win(c, w) && !mctx[c].win[w].refused && (!some || mctx[c].win[w].stalled);
+  endfunction
+
+  // A timer arm that a stalled window outside served holds no later than
+  // its expiry
+  function automatic time_t stall_cap(int c, time_t at, bit [NUM_WIN-1:0] served);
+    bit others;
+    others = 0;
+    for (int w = 0; w < NUM_WIN; w++) if (mctx[c].win[w].stalled && !served[w]) others = 1;
+    if (others && t_le(mctx[c].retx_at, at)) return mctx[c].retx_at;
+    return at;
+  endfunction
+
+  task automatic arm_retx(int c, time_t at);
+    mctx[c].retx_at = at;
+    exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
+                         expiry: at});
+  endtask
 
   // Mirror list queues into the model context
   task automatic sync_lists(int c);
@@ -922,10 +1006,12 @@ module tb;
     int       mcut      [NUM_WIN];
     int       rcut      [NUM_WIN];
     bit       progress;
+    bit       capped;
     bit       all_empty;
     bit       sample;
     bit       evt;
     bit       wait_ended;
+    bit [NUM_WIN-1:0] ended_win;
     int       ew;
     int       acked;
     time_t rtt, fabric;
@@ -945,7 +1031,7 @@ module tb;
     end
     ew = (h.flags.window == WIN_REQ) ? WIN_REQ : ((h.flags.window == WIN_PDATA) ? WIN_PDATA :
                                                                                   WIN_DATA);
-    sample = progress && (seq_t'(h.echo_psn - una_old[ew]) < adv[ew]) &&
+    sample = (seq_t'(h.echo_psn - una_old[ew]) < seq_t'(mctx[c].win[ew].next - una_old[ew])) &&
              !(mctx[c].win[ew].retx_valid && seq_le(h.echo_psn, mctx[c].win[ew].retx_hi));
     acked = int'(adv[WIN_DATA]) + int'(adv[WIN_PDATA]);
     rtt = arrival - h.echo_t1[31:0];
@@ -1011,24 +1097,46 @@ module tb;
     exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_ACK, sample_valid: sample,
                          fabric_ns: fabric, host_ns: h.hold_ns,
                          acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
-    if (progress) begin
-      mctx[c].rto_backoff   = '0;
-      mctx[c].retries       = '0;
-      mctx[c].rs_last_valid = 1'b0;
-      for (int w = 0; w < NUM_WIN; w++) mctx[c].win[w].rack_wait = 1'b0;
-      if (mctx[c].sched == SCH_BLOCKED) begin
-        mctx[c].sched = SCH_RING;
-        exp_wake[c]++;
+    // A window outstanding at the last re-arm by an ACK whose base has not
+    // moved since is stalled, and holds the timer at its expiry
+    begin
+      bit    left [NUM_WIN];
+      bit    stuck[NUM_WIN];
+      bit    stuck_any;
+      bit    tlp;
+      time_t at;
+      stuck_any = 0;
+      for (int w = 0; w < NUM_WIN; w++) begin
+        left[w]  = busy_win(c, w) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
+                   !((w == WIN_DATA) && ok[w] && h.flags.base_rx);
+        stuck[w] = mctx[c].win[w].stalled && left[w] && (adv[w] == 0);
+        if (stuck[w]) stuck_any = 1;
       end
-      // The probe timer goes first when REG_TLP is shorter than the RTO
-      if (all_empty) begin
-        mctx[c].tlp_armed = 1'b0;
-        exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
-                             gen: mctx[c].gen, expiry: '0});
-      end else begin
-        mctx[c].tlp_armed = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + (mctx[c].tlp_armed ? cfg.tlp_ns : rto_for(0))});
+      tlp = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
+      at  = now32() + (tlp ? cfg.tlp_ns : rto_for(0));
+      capped = stuck_any && t_le(mctx[c].retx_at, at);
+      for (int w = 0; w < NUM_WIN; w++) begin
+        mctx[c].win[w].stalled = (progress && !capped) ? left[w] : stuck[w];
+      end
+      if (progress) begin
+        mctx[c].rto_backoff   = '0;
+        mctx[c].retries       = '0;
+        mctx[c].rs_last_valid = 1'b0;
+        for (int w = 0; w < NUM_WIN; w++) mctx[c].win[w].rack_wait = 1'b0;
+        if (mctx[c].sched == SCH_BLOCKED) begin
+          mctx[c].sched = SCH_RING;
+          exp_wake[c]++;
+        end
+        // The probe timer goes first when REG_TLP is shorter than the RTO
+        if (capped) at = mctx[c].retx_at;
+        else mctx[c].tlp_armed = tlp && !all_empty;
+        mctx[c].retx_at = at;
+        if (all_empty) begin
+          exp_tmr[c].push_back('{op: TMR_CANCEL, kind: TMR_RETX, index: CONN_W'(c),
+                               gen: mctx[c].gen, expiry: '0});
+        end else begin
+          arm_retx(c, at);
+        end
       end
     end
 
@@ -1036,6 +1144,7 @@ module tb;
     // once. Then packets are examined in PSN order for loss, each once.
     evt = 0;
     wait_ended = 0;
+    ended_win  = '0;
     for (int w = 0; w < NUM_WIN; w++) begin
       int l, out, mtgt, ltgt, hi_ack, hi_rx, behind, m, r;
       bit exempt;
@@ -1114,7 +1223,11 @@ module tb;
             evt = 1;
           end
           mctx[c].win[w].rack_desc = desc_t'(d);
-          if (mctx[c].win[w].rack_wait && !wait_other(c, w)) wait_ended = 1;
+          if (mctx[c].win[w].rack_wait && !wait_other(c, w)) begin
+            wait_ended = 1;
+            ended_win  = '0;
+            ended_win[w] = 1'b1;
+          end
           mctx[c].win[w].rack_wait = 1'b0;
           r++;
         end
@@ -1128,8 +1241,7 @@ module tb;
       time_t t;
       t = rto_for(mctx[c].rto_backoff);
       if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-      exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                           expiry: now32() + t});
+      arm_retx(c, stall_cap(c, now32() + t, ended_win));
       op_count["reorder wait ended by a search"]++;
     end
 
@@ -1256,6 +1368,8 @@ module tb;
       if (!got_ctrl.exists(c)) got_ctrl[c] = {};
       if (!exp_ctrl.exists(c)) exp_ctrl[c] = {};
       if (!exp_err.exists(c)) exp_err[c] = {};
+      if (!got_rx_error.exists(c)) got_rx_error[c] = 0;
+      if (!exp_rx_error.exists(c)) exp_rx_error[c] = 0;
     end
     foreach (exp_cpl[k])
       if (got_cpl[k] != exp_cpl[k])
@@ -1293,6 +1407,9 @@ module tb;
              "%s: control packets of %0d %p expected %p", what, c, got_ctrl[c], exp_ctrl[c]));
       if (got_err[c] != exp_err[c])
         fail($sformatf("%s: error events of %0d %p expected %p", what, c, got_err[c], exp_err[c]));
+      if (got_rx_error[c] != exp_rx_error[c])
+        fail($sformatf("%s: receive side of %0d closed in error %0d times, expected %0d", what, c,
+                       got_rx_error[c], exp_rx_error[c]));
       if (ctx_locked(c)) fail($sformatf("%s: connection %0d still locked", what, c));
       // The resend cursor and the mark mean nothing while they are not set
       stored = ctx_get(c);
@@ -1352,6 +1469,8 @@ module tb;
     got_rue.delete();
     got_tmr.delete();
     got_err.delete();
+    got_rx_error.delete();
+    exp_rx_error.delete();
     got_ctrl.delete();
     exp_ctrl.delete();
     retx_evt_got.delete();
@@ -1735,7 +1854,7 @@ module tb;
   function automatic bit probe_early(int c);
     for (int w = 0; w < NUM_WIN; w++) begin
       int d;
-      if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+      if (gate_win(c, w)) begin
         d = lists[c][list_of(win_e'(w))][$];
         if (unsent[d] || (time_t'(now32() - sent_mem[d]) < cfg.tlp_ns)) return 1;
       end
@@ -1754,8 +1873,10 @@ module tb;
     if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any && wait_any(c)) begin
       // Reorder window over: the packet each stopped search waits at is lost
       bit sent_any;
+      bit [NUM_WIN-1:0] waited;
       time_t t;
       sent_any = 0;
+      for (int w = 0; w < NUM_WIN; w++) waited[w] = mctx[c].win[w].rack_wait;
       for (int w = 0; w < NUM_WIN; w++) begin
         int l, r;
         bit waiting;
@@ -1778,8 +1899,7 @@ module tb;
       if (sent_any) retx_evt_exp[c]++;
       t = rto_for(mctx[c].rto_backoff);
       if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-      exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                           expiry: now32() + t});
+      arm_retx(c, stall_cap(c, now32() + t, waited));
       op_count["reorder expiry"]++;
     end else if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen) && any) begin
       // After resend walks the RTO runs from the departure of their last
@@ -1799,8 +1919,7 @@ module tb;
             (waiting || (time_t'(now32() - sent_mem[d]) < rto))) begin
           last_put_off = 1;
           op_count[waiting ? "RTO put off, last resend not left" : "RTO put off after a walk"]++;
-          exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                               expiry: (waiting ? now32() : sent_mem[d]) + rto});
+          arm_retx(c, (waiting ? now32() : sent_mem[d]) + rto);
         end else begin
           mctx[c].rs_last_valid = 1'b0;
           op_count["RTO after a walk"]++;
@@ -1811,8 +1930,7 @@ module tb;
         // A walk under way, or only refused windows with nothing below
         // their kept packets: re-arm, no retry
         mctx[c].tlp_armed = 1'b0;
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+        arm_retx(c, now32() + rto_for(mctx[c].rto_backoff));
         op_count[resend_any(c) ? "RTO during a walk" : "RTO with refused windows"]++;
       end else if (mctx[c].tlp_armed && live && probe_early(c)) begin
         // Probe gate: REG_TLP from the newest send, or from now for a packet
@@ -1825,7 +1943,7 @@ module tb;
         held   = 0;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
-          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+          if (gate_win(c, w)) begin
             d = lists[c][list_of(win_e'(w))][$];
             if (unsent[d]) held = 1;
             if (!found || t_le(newest, sent_mem[d])) newest = sent_mem[d];
@@ -1833,8 +1951,7 @@ module tb;
           end
         end
         op_count[held ? "probe put off, not left" : "probe put off"]++;
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: (held ? now32() : newest) + cfg.tlp_ns});
+        arm_retx(c, (held ? now32() : newest) + cfg.tlp_ns);
       end else if (mctx[c].tlp_armed && live) begin
         // Tail-loss probe: the newest packet of each live window, then a
         // second probe, unless each of them had been sent again, then the RTO
@@ -1844,7 +1961,7 @@ module tb;
         again = 1;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
-          if (busy_win(c, w) && !mctx[c].win[w].refused) begin
+          if (gate_win(c, w)) begin
             d = lists[c][list_of(win_e'(w))][$];
             if (!mctx[c].win[w].retx_valid || (mctx[c].win[w].retx_hi != dinfo[d].psn)) again = 0;
           end
@@ -1854,8 +1971,7 @@ module tb;
           int l, d;
           l = list_of(win_e'(w));
           head_lost[w] = 0;
-          if (busy_win(c, w) && !mctx[c].win[w].refused && mctx[c].win[w].rack_valid &&
-              (lists[c][l].size() > 1)) begin
+          if (gate_win(c, w) && mctx[c].win[w].rack_valid && (lists[c][l].size() > 1)) begin
             d = lists[c][l][0];
             head_lost[w] = mctx[c].win[w].retx_valid && (mctx[c].win[w].retx_hi == dinfo[d].psn) &&
                            !unsent[d] &&
@@ -1877,10 +1993,11 @@ module tb;
         op_count[again ? "second probe" : "probe"]++;
         t = rto_for(mctx[c].rto_backoff);
         if (mctx[c].tlp_armed && (cfg.tlp_ns < t)) t = cfg.tlp_ns;
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + t});
+        arm_retx(c, now32() + t);
       end else if (mctx[c].retries >= cfg.retry_limit) begin
         exp_err[c].push_back('{kind: EVT_RETRY_LIMIT, conn: conn_t'(c), info: '0});
+        exp_rx_error[c]++;
+        op_count["retry limit"]++;
         mctx[c].state = CONN_ERROR;
         expect_walk(c, CPL_RETRY_EXC);
       end else begin
@@ -1889,8 +2006,7 @@ module tb;
         if (mctx[c].rto_backoff != 4'd15) mctx[c].rto_backoff++;
         exp_rue[c].push_back('{conn: conn_t'(c), kind: RUE_TIMEOUT, sample_valid: 1'b0,
                              fabric_ns: '0, host_ns: '0, acked: '0, now: now32()});
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+        arm_retx(c, now32() + rto_for(mctx[c].rto_backoff));
       end
     end
   endtask
@@ -2223,8 +2339,7 @@ module tb;
       if (k < 7) begin
         model_rto(c, mctx[c].gen);
       end else begin
-        exp_tmr[c].push_back('{op: TMR_ARM, kind: TMR_RETX, index: CONN_W'(c), gen: mctx[c].gen,
-                             expiry: now32() + rto_for(mctx[c].rto_backoff)});
+        arm_retx(c, now32() + rto_for(mctx[c].rto_backoff));
       end
       drive_exp(TMR_RETX, c, mctx[c].gen);
       wait_serial();
