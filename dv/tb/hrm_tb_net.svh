@@ -687,8 +687,8 @@ class hrm_tb_wire_mon;
     rsn_seg_resends++;
     if (rsn_seg_high[k][other] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][other])) begin
       hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the %s window in one walk, not in RSN order",
-                                  where, pk.rsn(), w == 0 ? "push-data" : "request",
-                                  rsn_seg_high[k][other], w == 0 ? "request" : "push-data"));
+                                  where, pk.rsn(), w == 0 ? string'("push-data") : string'("request"),
+                                  rsn_seg_high[k][other], w == 0 ? string'("request") : string'("push-data")));
     end
     if (rsn_seg_high[k][other] >= 0) rsn_seg_mixed++;
     if (rsn_seg_high[k][w] < 0 || seq_before(rsn_seg_high[k][w], pk.rsn())) rsn_seg_high[k][w] = pk.rsn();
