@@ -137,13 +137,9 @@ if {[info exists env(SYNTH_EFFORT)] && $env(SYNTH_EFFORT) ne ""} {
   set effort medium
 }
 
+# The constraints add SYNTH_SETUP_MARGIN of the environment to their own
+# setup uncertainty. A set_clock_uncertainty here would replace theirs.
 read_sdc $sdc_file
-
-# A setup margin, given in picoseconds, holds every path that much short of
-# the clock, so the slack reported is what remains beyond the margin
-if {[info exists env(SYNTH_SETUP_MARGIN)] && $env(SYNTH_SETUP_MARGIN) ne ""} {
-  set_clock_uncertainty -setup $env(SYNTH_SETUP_MARGIN) [all_clocks]
-}
 
 # The inner stages guide the equivalence check of the netlist and of its
 # layout, and leave the netlist as it is
