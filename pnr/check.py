@@ -4,9 +4,10 @@
 # =============================================================================
 """Usage: check.py RUN_DIR BLOCK
 
-Reads the router's log and signoff.txt of a finished layout and prints one
-line for the block. Fails on a goal missed, a report or line missing, or a
-line that cannot be read.
+Reads the router's log, signoff.txt and the final SDC of a finished layout
+and prints one line for the block. Fails on a goal missed, a report or line
+missing, or a line that cannot be read. Slacks include the clock uncertainty
+of the SDC, and a final SDC without setup and hold uncertainty fails.
 """
 
 import pathlib
@@ -74,6 +75,27 @@ def port_delay_problems(run_dir, clock_port="clk_i"):
     return counts, problems
 
 
+UNCERTAINTY = re.compile(r"^set_clock_uncertainty\b.*-(setup|hold)\s+([-\d.eE+]+)")
+
+
+def uncertainty_problems(run_dir):
+    """Setup and hold uncertainty of the final SDC, which the slacks include."""
+    sdc = find_one(run_dir / "results", "6_final.sdc")
+    if sdc is None:
+        return None, ["no final SDC for the clock uncertainty"]
+    found = {}
+    for line in sdc.read_text(errors="replace").splitlines():
+        match = UNCERTAINTY.match(line)
+        if match:
+            kind, value = match.group(1), float(match.group(2))
+            found[kind] = min(found.get(kind, value), value)
+    problems = [f"no {kind} clock uncertainty in the final SDC"
+                for kind in ("setup", "hold") if found.get(kind, 0.0) <= 0.0]
+    if problems:
+        return None, problems
+    return f"uncertainty setup {found['setup']:.1f} ps and hold {found['hold']:.1f} ps", []
+
+
 def main():
     run_dir, block = pathlib.Path(sys.argv[1]), sys.argv[2]
     problems = []
@@ -108,7 +130,7 @@ def main():
 
     figures = []
     for corner in CORNERS:
-        for kind in ("setup", "hold"):
+        for kind in ("setup", "hold", "recovery", "removal"):
             key = f"{kind}_{corner}"
             if key not in values:
                 problems.append(f"no {kind} slack at {corner}")
@@ -125,6 +147,11 @@ def main():
         figures.append(f"DRC {violations}")
         if violations > 0:
             problems.append(f"{violations} router DRC violations")
+
+    uncertainty, uncertainty_issues = uncertainty_problems(run_dir)
+    problems.extend(uncertainty_issues)
+    if uncertainty is not None:
+        figures.append(uncertainty)
 
     ports, port_problems = port_delay_problems(run_dir)
     problems.extend(port_problems)

@@ -19,6 +19,21 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Worst recovery and removal slack at each corner
+# -----------------------------------------------------------------------------
+
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    set paths [find_timing_paths -scenes $corner -path_group asynchronous -path_delay $delay \
+                 -group_path_count 1 -sort_by_slack]
+    if {[llength $paths] > 0} {
+      set slack [[lindex $paths 0] slack]
+      puts $out [format "signoff %s_%s %.1f" $check $corner [sta::time_sta_ui $slack]]
+    }
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Signal nets with two or more pins and no wire
 # -----------------------------------------------------------------------------
 
