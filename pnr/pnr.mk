@@ -62,10 +62,10 @@ equiv: $(foreach b,$(PNR_BLOCKS),equiv-$(call pnr_build,$(b))-$(b))
 
 # One block as equiv-BUILD-BLOCK; the stages of its synthesis guide the proof
 equiv-%: FORCE
-	@mkdir -p $(PNR_DIR)/$(syn_block)/equiv
+	@$(syn_known)mkdir -p $(PNR_DIR)/$(syn_block)/equiv
 	@$(EQUIV_BLOCK) $(PNR_DIR)/$(syn_block)/equiv $(call pnr_top,$(syn_block)) $(syn_files) \
 	  $(PNR_DIR)/$(syn_block)/results/asap7/$(syn_block)/base/6_final.v $(SYN_DIR)/$(syn_build)/$(syn_block)/stages \
-	  $(filter $(addsuffix =%,$(syn_uses)),$(SYN_PARAMS_$(syn_build))) $(SYN_MORE_$(syn_block)) \
+	  $(syn_params) \
 	  > /dev/null 2>&1; \
 	  echo "$(syn_block) $$(cat $(PNR_DIR)/$(syn_block)/equiv/verdict.txt 2>/dev/null || echo 'not run')" \
 	  > $(PNR_DIR)/$(syn_block)/equiv/verdict.line; cat $(PNR_DIR)/$(syn_block)/equiv/verdict.line
