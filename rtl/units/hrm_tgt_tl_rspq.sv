@@ -175,7 +175,9 @@ module hrm_tgt_tl_rspq
       .count_o    (unused_stq_level)
   );
 
-  hrm_fifo #(
+  // Four contexts pass the register-array limit, so the queue keeps two of
+  // them behind the RAM wrapper
+  hrm_fifo_ram #(
       .DEPTH(WAIT_DEPTH),
       .WIDTH($bits(tx_ctx_t))
   ) u_rspq (
