@@ -1002,8 +1002,11 @@ class hrm_tb_wire_mon;
       ack_rx_adv[d].push_back(adv);
     end
     if (pk.sec_err || pk.sec_last) sec_drop[d]++;
+    // A NACK of another generation than the connection's is a stale drop
     if (pk.ptype() == 8'h07 && !pk.sec_err && !pk.sec_last && pk.b.size() == 32 &&
-        pk.dst_index() < hrm_tb_base_pkg::NUM_CONN) begin
+        pk.dst_index() < hrm_tb_base_pkg::NUM_CONN &&
+        (!hrm_tb_regs::ctx_gen[d].exists(pk.dst_index()) ||
+         hrm_tb_regs::ctx_gen[d][pk.dst_index()] == pk.dst_gen())) begin
       nack_rx[d]++;
     end
     if (pk.sec_last) begin

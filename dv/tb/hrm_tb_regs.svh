@@ -10,6 +10,9 @@ class hrm_tb_regs;
   bit               busy;
   hrm_tb_ready_gen  resp_gen;
 
+  // Generation each end's connection holds since its last SETUP or TEARDOWN
+  static bit [7:0]  ctx_gen[2][int unsigned];
+
   function new(virtual hrm_tb_if vif, int unsigned end_id);
     this.vif    = vif;
     this.end_id = end_id;
@@ -165,6 +168,7 @@ class hrm_tb_regs;
     write(hrm_pkg::REG_CMD_ARG9, {8'b0, 24'(p.tx_data_psn[peer] ^ (unsync ? $urandom : 0))});
     write(hrm_pkg::REG_CMD_ARG10, {8'b0, 24'(p.tx_pdata_psn[e])});
     write(hrm_pkg::REG_CMD_ARG11, {8'b0, 24'(p.tx_pdata_psn[peer] ^ (unsync ? $urandom : 0))});
+    if (!expect_reject) ctx_gen[end_id][p.conn[e]] = 8'(p.gen[e]);
     command(hrm_pkg::CMD_SETUP, status);
     if (status[CS_ERROR] != expect_reject) begin
       hrm_tb_log::error($sformatf("end %0d: SETUP of conn %0d %s (status %h)", end_id, p.conn[e],
@@ -175,6 +179,7 @@ class hrm_tb_regs;
   task teardown(int unsigned conn, int unsigned max_polls = 4000);
     bit [31:0] status;
     write(hrm_pkg::REG_CMD_ARG0, {18'b0, 14'(conn)});
+    if (ctx_gen[end_id].exists(conn)) ctx_gen[end_id][conn] = ctx_gen[end_id][conn] + 8'd1;
     command(hrm_pkg::CMD_TEARDOWN, status, max_polls);
     if (status[CS_ERROR]) begin
       hrm_tb_log::error($sformatf("end %0d: TEARDOWN of conn %0d rejected (status %h)", end_id,
