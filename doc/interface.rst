@@ -2217,13 +2217,15 @@ n   Offset  Counter          Counts
 3   0x418   ST_RTO           RTO expiries.
 4   0x420   ST_TLP           Probes.
 5   0x428   ST_NACK_TX       NACKs sent.
-6   0x430   ST_NACK_RX       NACKs received that passed the receive checks (section 7.10).
+6   0x430   ST_NACK_RX       NACKs that passed the first two receive checks and carry the generation
+                             of their connection, whatever its state (section 7.10).
 7   0x438   ST_DUP_DROP      Duplicates dropped.
 8   0x440   ST_WIN_DROP      Packets beyond the window or ahead of the expected RSN.
 9   0x448   ST_STALE_DROP    Malformed packets, data packets and RESYNCs for a closed or
                              error-state connection, packets of another generation, and stale
-                             PULL_DATA (section 9.10). A BACK, EACK or NACK of a closed or
-                             error-state connection is not counted (section 7.10).
+                             PULL_DATA (section 9.10). A BACK, EACK or NACK of the
+                             connection's own generation is not counted here when the connection
+                             is closed or in the error state (section 7.10).
 10  0x450   ST_SEC_DROP      Packets with sec_err.
 11  0x458   ST_ADMIT_REFUSE  Admission refusals and refusals by the RNR block.
 12  0x460   ST_ACK_TX        BACKs and EACKs sent.
