@@ -1067,8 +1067,9 @@ at the base.
 The walk then searches for losses from its loss cursor (``win[w].rack_cnt`` and
 ``win[w].rack_desc``) up to the highest PSN reported received, unless the window
 is refused, resending, or waiting for a kept packet that is still outstanding. A
-packet with its received bit or its mark is passed, and so is the push at the
-push-data base when the ACK sets ``base_rx``. For any other packet the walk
+packet with its received bit or its mark is passed, unless the mark belongs to
+a descriptor with a ``fill`` record, and so is the push at the push-data base
+when the ACK sets ``base_rx``. For any other packet the walk
 reads the send time from the descriptor store and compares it with the window's
 RACK time in the cycle after the answer. An answer to the loss search starts
 the next step in its own cycle only for a packet that the bitmaps report
@@ -1233,11 +1234,12 @@ full RESYNC's value of its window that carries an acknowledged mark is turned
 into a fill by that walk rather than in the job, which keeps the job within its
 bound. The walk sends such a packet instead of passing it, and the scheduler
 sets the descriptor's ``fill`` record as the packet's job is taken. The formatter then builds the fill, and every later send of the PSN is
-the fill too. The acknowledged marks are left set. A later walk of another
-kind therefore passes a filled push-data or pull-data packet, and sends a
-filled request again as its fill, because these walks pass only
-data-acknowledged packets and send a request that is marked as received. A
-request of an ordered connection carries no mark above the request base, so on
+the fill too. The acknowledged marks stay set for the completion rule, but the
+marks that the walks and the loss search pass leave out descriptors with a
+``fill`` record. The fill may be lost, and the receiver has applied nothing
+of it, so it stays outstanding for them until the base passes it. Every later
+walk sends it again as the fill, and the probe and the RACK rule treat it like
+any packet not yet reported received. A request of an ordered connection carries no mark above the request base, so on
 such a connection only push-data and pull-data packets are filled. The walks of
 an RTO expiry, NACK_OOS, a refusal and an RNR expiry clear ``resend_fill``.
 

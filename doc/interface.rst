@@ -698,7 +698,10 @@ follow these rules.
   retransmission queue. It sends every other packet once, with the retx and
   ack_req flags, paced like new data but not limited by the window or cwnd. A
   walk started by NACK_UNSYNC sends the acknowledged packets as fills instead
-  (section 9.8).
+  (section 9.8). A packet once sent as such a fill is no longer passed as
+  data-acknowledged. Until its window's base passes it, every later walk, the
+  probe and the loss rules above treat it as not acknowledged, and it is sent
+  again as the fill.
 * These walks go ahead of new packets of every connection, and connections
   with walks take turns, each turn passing or sending at most 8 packets. A
   paced connection continues its walk through its own picks, and so does the
@@ -1531,7 +1534,8 @@ it processes the NACK.
    they are sent again.
 #. It sends these packets again, and the fills of step 2, by resend walks
    (section 6.4), each window in PSN order, at most once per REG_OOS_IVL for a
-   connection. The interval starts again at every NACK_UNSYNC that arrives
+   connection. A fill of step 2 that is lost is sent again as the fill by a
+   later walk or probe, as for any packet not yet acknowledged. The interval starts again at every NACK_UNSYNC that arrives
    after it has run out, whether or not the walks find a packet to send.
 
 An unsynchronized receiver adopts the values of the first full RESYNC: the

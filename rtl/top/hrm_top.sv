@@ -193,6 +193,7 @@ module hrm_top
   desc_t        [3:0] st_rd_desc;
   desc_static_t [3:0] st_rsp_data;
   desc_conv_t         st_rsp_conv;
+  logic    [POOL-1:0] desc_filled;
   logic         [1:0] cv_set_valid;
   desc_t        [1:0] cv_set_desc;
   desc_conv_t   [1:0] cv_set_data;
@@ -368,6 +369,7 @@ module hrm_top
     .st_rsp_valid_o   (st_rsp_valid),
     .st_rsp_data_o    (st_rsp_data),
     .st_rsp_conv_o    (st_rsp_conv),
+    .filled_o         (desc_filled),
     .cv_set_valid_i   (cv_set_valid),
     .cv_set_desc_i    (cv_set_desc),
     .cv_set_data_i    (cv_set_data),
@@ -975,6 +977,7 @@ module hrm_top
     .rs_wake_valid_o  (rs_wake_valid),
     .rs_wake_ready_i  (rs_wake_ready),
     .rs_wake_conn_o   (rs_wake_conn),
+    .filled_i         (desc_filled),
     .acked_o          (desc_acked),
     .rue_valid_o      (rue_evt_valid),
     .rue_ready_i      (rue_evt_ready),

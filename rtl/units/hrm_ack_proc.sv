@@ -100,6 +100,7 @@ module hrm_ack_proc
     output logic            rs_wake_valid_o,
     input  logic            rs_wake_ready_i,
     output conn_t           rs_wake_conn_o,
+    input  logic [POOL-1:0] filled_i,
     output logic [POOL-1:0] acked_o,
 
     // Rate-update events
@@ -325,7 +326,13 @@ module hrm_ack_proc
     end
   end
 
-  assign acked_o = acked_q;
+  // A fill keeps its mark for the completion rule but is sent again by
+  // walks and the loss search until the base passes it, because the
+  // receiver has applied nothing while the fill itself may be lost
+  logic [POOL-1:0] passed;
+
+  assign passed  = acked_q & ~filled_i;
+  assign acked_o = passed;
 
   // Packets picked for their first send that have not left yet. The PSN
   // write of the pick sets the flag, and the send time write clears it.
@@ -427,6 +434,7 @@ module hrm_ack_proc
       .kept_waddr_i    (kept_waddr),
       .kept_wdata_i    (kept_wdata),
       .acked_i         (acked_q),
+      .passed_i        (passed),
       .mark_valid_o    (mark_valid),
       .mark_desc_o     (mark_desc),
       .time_rd_valid_o (r_time_valid),

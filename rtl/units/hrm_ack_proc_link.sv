@@ -52,6 +52,7 @@ module hrm_ack_proc_link
     output logic                   ans_self_o,
     output desc_t                  ans_desc_o,
     output logic                   ans_flag_o,
+    output logic                   ans_pass_o,
 
     // Private link port of the descriptor store
     output logic       rl_rd_valid_o,
@@ -63,6 +64,7 @@ module hrm_ack_proc_link
 
     // Data-acknowledged marks of the descriptors
     input  logic  [POOL-1:0] acked_i,
+    input  logic  [POOL-1:0] passed_i,
     output logic             mark_valid_o,
     output desc_t            mark_desc_o,
 
@@ -181,6 +183,7 @@ module hrm_ack_proc_link
   desc_t                  rl_d1_q;
   desc_t                  rl_d2_q;
   logic                   ans_flag;
+  logic                   ans_pass;
   logic                   rel_ans;
 
   assign rl_rd_valid_o = walk_go_o && g_rd;
@@ -211,6 +214,7 @@ module hrm_ack_proc_link
   end
 
   assign ans_flag = acked_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
+  assign ans_pass = passed_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
   assign rel_ans = rl_v2_q && (rl_m2_q == M_REL);
 
   assign rd1_valid_o = rl_v1_q;
@@ -223,6 +227,7 @@ module hrm_ack_proc_link
   assign ans_self_o = rl_s2_q;
   assign ans_desc_o = rl_d2_q;
   assign ans_flag_o = ans_flag;
+  assign ans_pass_o = ans_pass;
 
   always_comb begin
     rel_tail_o = 1'b0;

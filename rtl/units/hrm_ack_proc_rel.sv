@@ -55,6 +55,7 @@ module hrm_ack_proc_rel
 
     // Data-acknowledged marks of the descriptors, set here
     input  logic  [POOL-1:0] acked_i,
+    input  logic  [POOL-1:0] passed_i,
     output logic             mark_valid_o,
     output desc_t            mark_desc_o,
 
@@ -540,6 +541,7 @@ module hrm_ack_proc_rel
       .resend_o        (resend),
       .cursor_o        (cursor),
       .acked_i         (acked_i),
+      .passed_i        (passed_i),
       .mark_valid_o    (mark_valid_o),
       .mark_desc_o     (mark_desc_o),
       .time_rd_valid_o (time_rd_valid_o),

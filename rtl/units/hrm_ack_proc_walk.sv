@@ -71,6 +71,7 @@ module hrm_ack_proc_walk
 
     // Data-acknowledged marks of the descriptors
     input  logic  [POOL-1:0] acked_i,
+    input  logic  [POOL-1:0] passed_i,
     output logic             mark_valid_o,
     output desc_t            mark_desc_o,
 
@@ -138,6 +139,7 @@ module hrm_ack_proc_walk
   logic [NUM_WIN-1:0] mk_flag_q[JOBS];
   logic [NUM_WIN-1:0] ls_flag_q[JOBS];
   logic ans_flag;
+  logic ans_pass;
 
   // Next descriptor of a scan, read and waiting for its step
   logic [NUM_WIN-1:0] mk_ok_q[JOBS];
@@ -261,7 +263,7 @@ module hrm_ack_proc_walk
         loss_have = (ans_loss && loss_bit) || ls_ok_q[e][w];
         loss_desc = ans_loss ? (ans_self ? win.out.head : rl_rsp_next_i) : ls_desc_q[e][w];
         loss_kind = ans_loss ? rl_rsp_kind_i : ls_kind_q[e][w];
-        loss_flag = ans_loss ? ans_flag : ls_flag_q[e][w];
+        loss_flag = ans_loss ? ans_pass : ls_flag_q[e][w];
         loss_seen = loss_bit || (ls_ok_q[e][w] && ls_flag_q[e][w]) ||
             ((win_e'(w) == WIN_DATA) && (win.rack_cnt == '0) && base_rx_q[e]);
         loss_lost = ls_sent_ok_q[e][w] && win.rack_valid && tm_late[k];
@@ -393,6 +395,7 @@ module hrm_ack_proc_walk
       .ans_self_o    (ans_self),
       .ans_desc_o    (ans_desc),
       .ans_flag_o    (ans_flag),
+      .ans_pass_o    (ans_pass),
       .rl_rd_valid_o (rl_rd_valid_o),
       .rl_rd_desc_o  (rl_rd_desc_o),
       .rl_rd_self_o  (rl_rd_self_o),
@@ -400,6 +403,7 @@ module hrm_ack_proc_walk
       .rl_rsp_next_i (rl_rsp_next_i),
       .rl_rsp_kind_i (rl_rsp_kind_i),
       .acked_i       (acked_i),
+      .passed_i      (passed_i),
       .mark_valid_o  (mark_valid_o),
       .mark_desc_o   (mark_desc_o),
       .rel_tail_o    (rel_tail_o),
@@ -592,7 +596,7 @@ module hrm_ack_proc_walk
             M_LOSS: begin
               ls_desc_q[e][w] <= ans_self ? ctx_i[e].win[w].out.head : rl_rsp_next_i;
               ls_kind_q[e][w] <= rl_rsp_kind_i;
-              ls_flag_q[e][w] <= ans_flag;
+              ls_flag_q[e][w] <= ans_pass;
             end
             default: ;
           endcase

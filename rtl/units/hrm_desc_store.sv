@@ -25,6 +25,7 @@ module hrm_desc_store
     output logic         [3:0] st_rsp_valid_o,
     output desc_static_t [3:0] st_rsp_data_o,
     output desc_conv_t         st_rsp_conv_o,
+    output logic    [POOL-1:0] filled_o,
 
     // Conversions: setters 0 ack_proc, 1 tx_sched
     input logic       [1:0] cv_set_valid_i,
@@ -192,6 +193,12 @@ module hrm_desc_store
   end
 
   assign st_rsp_conv_o = conv_q[conv_raddr_q];
+
+  always_comb begin
+    for (int unsigned i = 0; i < POOL; i++) begin
+      filled_o[i] = conv_q[i].fill;
+    end
+  end
 
   // ===========================================================================
   // Per-send fields

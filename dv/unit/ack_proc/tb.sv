@@ -157,6 +157,7 @@ module tb;
       .rs_wake_valid_o (rs_wake_valid),
       .rs_wake_ready_i (1'b1),
       .rs_wake_conn_o  (rs_wake_conn),
+      .filled_i        ('0),
       .acked_o         (),
       .rue_valid_o     (rue_valid),
       .rue_ready_i     (rue_ready),

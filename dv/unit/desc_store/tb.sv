@@ -83,6 +83,7 @@ module tb;
       .st_rsp_valid_o  (st_rsp_valid),
       .st_rsp_data_o   (st_rsp_data),
       .st_rsp_conv_o   (st_rsp_conv),
+      .filled_o        (),
       .cv_set_valid_i  (cv_set_valid),
       .cv_set_desc_i   (cv_set_desc),
       .cv_set_data_i   (cv_set_data),
