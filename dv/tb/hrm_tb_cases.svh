@@ -1280,6 +1280,7 @@ class hrm_tb_cases extends hrm_tb_defects;
       "ordered_pullreq_ack":  t_ordered_pullreq_ack();
       "fill":                 t_fill();
       "unsync_fill":          t_unsync_fill();
+      "unsync_fill_lost":     t_unsync_fill(1'b1);
       "ack_other_gen":        t_ack_other_gen();
       "refusal_resend_lost":  t_refusal_resend_lost();
       "wrr_shares":           t_wrr_shares();

@@ -330,8 +330,11 @@ class hrm_tb_rules extends hrm_tb_recovery;
   // connection r1 is acknowledged by being received. On an ordered one it is
   // not, because p0 and p1, ahead of it in RSN order, are not acknowledged.
   // An ordered receiver admits p2 only after p1, so there the EACK also
-  // reports p1 received.
-  task t_unsync_fill();
+  // reports p1 received. With lost set the peer stays silent after the
+  // NACK_UNSYNC, so the fills are lost. The RTO expiry must then send each
+  // fill again as the fill (section 6.4, a fill is outstanding until the base
+  // passes it), and a BACK past every packet lets a new push leave.
+  task t_unsync_fill(bit lost = 1'b0);
     bit              ordered = hrm_tb_knob::get("ORDERED", 0);
     longint unsigned watch   = hrm_tb_knob::get64("WATCH_CYCLES", 3000);
     hrm_tb_pair      p;
@@ -445,6 +448,70 @@ class hrm_tb_rules extends hrm_tb_recovery;
     end
     hrm_tb_log::info($sformatf("%s: NACK_UNSYNC at cycle %0d, %0d packets sent in the %0d cycles after it",
                                conn, t_nack, net[1].kept.size() - first_new, watch));
+    if (lost) unsync_fill_lost(p, push, pull, t_nack + watch, conn);
+  endtask
+
+  // Fills of t_unsync_fill lost: each sent again as the fill by the RTO
+  // walk, which starts within the current RTO of the last packet the walks
+  // after the NACK_UNSYNC sent
+  task unsync_fill_lost(hrm_tb_pair p, hrm_tb_pkt push[4], hrm_tb_pkt pull[2], longint unsigned walks_end,
+                        string conn);
+    bit              ordered  = hrm_tb_knob::get("ORDERED", 0);
+    longint unsigned rto_ns   = hrm_tb_knob::get64("REG_RTO_MIN", 20000);
+    longint unsigned deadline = walks_end + ns_to_cycles(rto_ns) + model.timer_slack();
+    int unsigned     first_rto = net[1].kept.size();
+    hrm_tb_pkt       pk;
+
+    // the fills again, and nothing of theirs as itself
+    while (vif[1].cycle < deadline) @(posedge vif[1].clk);
+    repeat (2000) @(posedge vif[1].clk);
+    for (int unsigned k = 0; k < 6; k++) begin
+      hrm_tb_pkt   orig = (k < 4) ? push[k] : pull[k - 4];
+      bit          fill = (k == 2) || (k == 5 && !ordered);
+      string       what = (k < 4) ? $sformatf("p%0d", k) : $sformatf("r%0d", k - 4);
+      int unsigned as_fill = 0;
+      int unsigned as_self = 0;
+      longint unsigned t_fill = 0;
+      if (!fill) continue;
+      for (int unsigned j = first_rto; j < net[1].kept.size(); j++) begin
+        hrm_tb_pkt s = net[1].kept[j];
+        if (s.dst_index() != p.conn[0] || s.win() != orig.win() || s.psn() != orig.psn()) continue;
+        if (s.ptype() == 8'h04 && s.rsn() == orig.rsn()) begin
+          as_fill++;
+          if (t_fill == 0) t_fill = s.t_first;
+        end else if (s.ptype() == orig.ptype()) begin
+          as_self++;
+        end
+      end
+      hrm_tb_log::info($sformatf("%s: %s fill lost, sent %0d times again as the fill (first at cycle %0d, bound %0d)",
+                                 conn, what, as_fill, t_fill, deadline));
+      if (as_fill == 0 || t_fill > deadline) begin
+        hrm_tb_log::error($sformatf("%s: %s, its fill lost, not filled again by cycle %0d", conn, what, deadline));
+      end
+      if (as_self > 0) begin
+        hrm_tb_log::error($sformatf("%s: %s, filled, sent again as %s", conn, what, kind_of(orig)));
+      end
+    end
+
+    // the connection goes on once the peer acknowledges every packet, which
+    // accepts the pushes
+    foreach (model.all[k]) begin
+      foreach (push[j]) begin
+        if (model.all[k].ini_end == 1 && !model.all[k].is_pull && model.all[k].rsn == push[j].rsn()) begin
+          model.all[k].final_rsp = hrm_pkg::TRSP_ACCEPT;
+          model.all[k].answered  = 1'b1;
+        end
+      end
+    end
+    net[0].inject.push_back(back(p, p.gen[1], seq_add(push[3].psn(), 1), seq_add(pull[1].psn(), 1),
+                                 p.tx_pdata_psn[1], null));
+    while (net[0].inject.size() > 0) @(posedge vif[1].clk);
+    repeat (200) @(posedge vif[1].clk);
+    ini[1].plan_one(p, 1'b0, 32);
+    wait_kept(p, 8'h01, seq_add(push[3].psn(), 1), 1'b0, 5000, first_rto, pk);
+    if (pk == null) begin
+      hrm_tb_log::error($sformatf("%s: no new push sent within 5000 cycles of the BACK past every packet", conn));
+    end
   endtask
 
   // ===========================================================================
