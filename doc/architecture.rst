@@ -324,6 +324,8 @@ win[w].resend_rsn_ok   1     The scheduler has read ``resend_rsn`` for this curs
 win[w].resend_cut      1     The walk ends before ``resend_end``. Otherwise it ends
                              at the list tail.
 win[w].resend_end      24    First PSN past a cut walk.
+kept_rsn[w]            24    RSN of the kept packet of the push-data (0) or request (1)
+                             window, written with the refusal that sets the slot.
 rs_ring                1     The connection is on the resend ring or in a pick taken
                              from it.
 rs_last_valid          1     A walk has sent a packet since the last RTO expiry taken
@@ -406,6 +408,14 @@ pick goes on with the other. PULL_DATA takes part in no RSN comparison, and the
 pull-data walk waits until the other two have ended. A merged pick still visits
 at most WALK_VISITS descriptors, and each window's own walk still sends each
 packet once.
+
+On an ordered connection a push-data or request walk also takes a turn while
+the other window is refused, reading its own RSN first where it is not known.
+When the cursor's RSN is at or after ``kept_rsn`` of the refused window, the
+pick stops serving the walk and leaves ``resend`` set, and the decision stage
+skips such a walk until the refusal ends. The walk still holds the new packets
+of both windows. The RNR expiry that sends the kept packet moves an idle or
+blocked connection back to the ring so that the walk goes on.
 
 The pace word of each connection, cleared at SETUP, holds the fields below (33
 bits).
@@ -514,12 +524,13 @@ pending packets, so the cleared mark loses no wake.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 1,146 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,194 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
 the RTO backoff and retry count, the probe state and the oldest unacknowledged
-RSN, whether the connection is on the resend ring and the last packet sent by a
+RSN, the RSNs of the kept packets of the push-data and request windows,
+whether the connection is on the resend ring and the last packet sent by a
 resend walk. Each of the three windows has its own ``tx_win_t`` of 278 bits in
 the entry: the next and oldest unacknowledged PSN, the outstanding list, the
 retransmission mark used by Karn's rule, the RACK time, the cursors of the
@@ -581,7 +592,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 1,146    | 18,776,064      | 1,024 x 1,146     | 1,173,504      |
+| tx_ctx (2 banks)      | 16,384 x 1,194    | 19,562,496      | 1,024 x 1,194     | 1,222,656      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,365    | 22,364,160      | 1,024 x 949       | 971,776        |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -651,7 +662,7 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 1,146 bits in flops
+and the intake's eight LOCK answers hold 56 context words of 1,194 bits in flops
 (about 64 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) is
@@ -1291,6 +1302,11 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   moves it to the new head, or clears ``resend`` when the list is empty.
 * Until its delay has ended, a refused window is skipped by the probe, and the
   RTO and NACK_OOS resend only the packets below its kept packet.
+* On an ordered connection a refusal that sets a slot's packet writes the RSN
+  of that packet to ``kept_rsn``. While both the push-data and the request
+  slots are refused, the one whose kept packet has the later RSN is not due at
+  its expiry and is left out of the TMR_RNR arm. Its kept packet leaves in the
+  expiry job that sends the other one, or in the next.
 
 The scheduler then sends the rest of the window again from ``resend_desc``.
 

@@ -1343,6 +1343,15 @@ and a refusal never queues the rest of its window, so no descriptor is ever
 queued twice for a resend of this section. A resend after a refusal delay
 yields no delay sample and no rate-update event (sections 6.3 and 6.5).
 
+On an ordered connection the push-data and request windows keep RSN order
+between them. While one of the two is refused, a resend walk of the other
+(section 6.4) stops before its first packet with an RSN after the refused
+window's kept packet, and goes on once the kept packet has been sent again.
+Such a walk counts as under way, so the RTO is put off until then at most.
+When both windows are refused, the kept packet with the later RSN is not sent
+again before the other kept packet has been, even when its own delay has
+passed.
+
 9.2 RNR on a pull
 -----------------
 

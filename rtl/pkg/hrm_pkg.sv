@@ -376,6 +376,7 @@ package hrm_pkg;
 
     // packet delivery, one entry per window
     tx_win_t [NUM_WIN-1:0] win;
+    seq_t    [1:0]         kept_rsn;  // RSN of the kept packet, push-data and request windows
     sched_state_e sched;
     logic         rs_ring;      // on the resend ring or in a pick taken from it
 

@@ -25,6 +25,7 @@ module hrm_ack_proc_arm
 
     // RNR timer: earliest expiry of the refused windows
     input  logic                rnr_first_i,
+    input  logic  [        1:0] rnr_defer_i,
     input  slot_t [NUM_WIN-1:0] slots_i,
     output logic                rnr_valid_o,
     output time_t               rnr_expiry_o
@@ -68,16 +69,20 @@ module hrm_ack_proc_arm
   logic  arm_valid_q;
   time_t arm_time_q;
 
-  // Earlier of the first two windows, then the third against it
+  // Earlier of the first two windows, then the third against it. A window
+  // whose kept packet waits for the other one is left out.
+  logic [1:0] due;
+
+  assign due[0] = (slots_i[0].state == SLOT_REFUSED) && !rnr_defer_i[0];
+  assign due[1] = (slots_i[1].state == SLOT_REFUSED) && !rnr_defer_i[1];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arm_valid_q <= 1'b0;
       arm_time_q  <= '0;
     end else if (rnr_first_i) begin
-      arm_valid_q <= (slots_i[0].state == SLOT_REFUSED) || (slots_i[1].state == SLOT_REFUSED);
-      if ((slots_i[0].state == SLOT_REFUSED) && ((slots_i[1].state != SLOT_REFUSED) || time_le(
-              slots_i[0].expiry, slots_i[1].expiry
-          ))) begin
+      arm_valid_q <= due[0] || due[1];
+      if (due[0] && (!due[1] || time_le(slots_i[0].expiry, slots_i[1].expiry))) begin
         arm_time_q <= slots_i[0].expiry;
       end else begin
         arm_time_q <= slots_i[1].expiry;

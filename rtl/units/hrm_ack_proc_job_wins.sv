@@ -40,8 +40,9 @@ module hrm_ack_proc_job_wins
 
     // Windows taken in turn by an RNR expiry, each served once its delay
     // has passed
-    input  logic rnr_start_i,
-    input  logic rnr_step_i,
+    input  logic       rnr_start_i,
+    input  logic       rnr_step_i,
+    input  logic [1:0] rnr_defer_i,
     output win_e rnr_w_o,
     output logic rnr_more_o,
     output logic rnr_due_o,
@@ -91,7 +92,8 @@ module hrm_ack_proc_job_wins
 
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
-  assign rnr_due_o = (chk_i.rnr_slot.state == SLOT_REFUSED) && time_le(chk_i.rnr_slot.expiry, now_i);
+  assign rnr_due_o = (chk_i.rnr_slot.state == SLOT_REFUSED) && time_le(chk_i.rnr_slot.expiry, now_i) &&
+                     !((rnr_w_q != WIN_PDATA) && rnr_defer_i[rnr_w_q[0]]);
   assign rk_send_o = rk_check_i && chk_i.desc_valid && (psn_i.window == rk_w_q) &&
                      (psn_i.psn == chk_i.rk_win.una + seq_t'(chk_i.rk_win.rack_cnt)) &&
                      !acked_i[desc_i[AW-1:0]];

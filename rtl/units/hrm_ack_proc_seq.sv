@@ -66,6 +66,7 @@ module hrm_ack_proc_seq
     input  chk_t                   chk_i,
     input  upd_t                   upd_i,
     output win_e                   rnr_w_o,
+    output logic             [1:0] rnr_defer_o,
     output win_e                   rk_w_o,
     output logic     [NUM_WIN-1:0] rk_set_o,
     output logic     [NUM_WIN-1:0] rs_set_o,
@@ -276,6 +277,7 @@ module hrm_ack_proc_seq
       .rnr_start_i   ((state_q == S_DISPATCH) && (job_q.kind == J_RNR) &&
                       (ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)),
       .rnr_step_i    ((state_q == S_RNR_NEXT) && rnr_more && !rnr_due),
+      .rnr_defer_i   (rnr_defer_o),
       .rnr_w_o       (rnr_w_o),
       .rnr_more_o    (rnr_more),
       .rnr_due_o     (rnr_due),
@@ -309,6 +311,20 @@ module hrm_ack_proc_seq
 
   logic rnr_kept;
   logic sched_wake;
+
+  // On an ordered connection the kept packet with the later RSN of the
+  // push-data and request windows waits while the other window is refused,
+  // so the two leave in RSN order
+  always_comb begin
+    for (int unsigned w = 0; w < 2; w++) begin
+      rnr_defer_o[w] = ctx_q.ordered && (slots_o[w].state == SLOT_REFUSED) &&
+                       (slots_o[1-w].state == SLOT_REFUSED) &&
+                       seq_lt(ctx_q.kept_rsn[1-w], ctx_q.kept_rsn[w]);
+    end
+  end
+
+  logic expiry_wake;
+  logic other_walk;
   logic us_job;
   logic [NUM_WIN-1:0] cur_set;
   logic cur_go;
@@ -324,7 +340,13 @@ module hrm_ack_proc_seq
   // due when the resend of its window starts instead
   assign rnr_kept = chk_i.desc_valid && (psn_i.psn == chk_i.rnr_slot.psn) && (psn_i.window == rnr_w_o);
   assign sched_wake = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
-  assign load_o.wake = expiry_go && !rnr_kept && chk_i.rnr_win.out.valid && sched_wake;
+
+  // On an ordered connection a walk of the other window may wait for this
+  // kept packet, and is woken as the packet leaves
+  assign other_walk  = ctx_q.ordered && (rnr_w_o != WIN_PDATA) &&
+                       ctx_q.win[(rnr_w_o == WIN_DATA) ? WIN_REQ : WIN_DATA].resend;
+  assign expiry_wake = (!rnr_kept && chk_i.rnr_win.out.valid) || other_walk;
+  assign load_o.wake = expiry_go && expiry_wake && sched_wake;
 
   // Rate event after an RTO, and after a reorder expiry that sent a packet
   assign load_o.rue = ((state_q == S_RTO_NEXT) && (rs_set_o == '0) && rto_count_q && !probe_q) ||
@@ -555,7 +577,10 @@ module hrm_ack_proc_seq
                   case (nack_hdr.kind)
                     NACK_RNR, NACK_RESOURCE: begin
                       ctx_q.win <= upd_i.refuse_win;
-                      state_q   <= S_RNR_ARM1;
+                      if (!chk_i.slot_keep && (psn_i.window != WIN_PDATA)) begin
+                        ctx_q.kept_rsn[psn_i.window[0]] <= st_i.rsn;
+                      end
+                      state_q <= S_RNR_ARM1;
                     end
                     NACK_CIE: state_q <= S_CIE_CPL;
                     default:  ;
@@ -571,7 +596,7 @@ module hrm_ack_proc_seq
                 ctx_q.win    <= upd_i.expiry_win;
                 ret_q        <= S_RNR_NEXT;
                 state_q      <= rnr_kept ? S_SEND_REF : S_RNR_NEXT;
-                if (!rnr_kept && chk_i.rnr_win.out.valid && sched_wake) ctx_q.sched <= SCH_RING;
+                if (expiry_wake && sched_wake) ctx_q.sched <= SCH_RING;
               end
             endcase
           end

@@ -142,6 +142,7 @@ module hrm_ack_proc_serial
   logic                                           tm_rsp_valid;
   time_t                                          tm_sent;
   logic                                           rnr_first;
+  logic          [                           1:0] rnr_defer;
   logic                                           rnr_arm_valid;
   time_t                                          rnr_arm_expiry;
   time_t                                          rto_expiry;
@@ -231,6 +232,7 @@ module hrm_ack_proc_serial
       .rto_shift_o    (rto_shift),
       .rto_cap_o      (rto_cap),
       .tlp_first_o    (tlp_first),
+      .rnr_defer_o    (rnr_defer),
       .rnr_first_o    (rnr_first),
       .rnr_arm_valid_i(rnr_arm_valid),
       .tp_start_o     (tp_start),
@@ -440,6 +442,7 @@ module hrm_ack_proc_serial
       .rto_o       (rto_now),
       .rto_expiry_o(rto_expiry),
       .rnr_first_i (rnr_first),
+      .rnr_defer_i (rnr_defer),
       .slots_i     (slots),
       .rnr_valid_o (rnr_arm_valid),
       .rnr_expiry_o(rnr_arm_expiry)

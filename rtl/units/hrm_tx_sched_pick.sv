@@ -145,6 +145,7 @@ module hrm_tx_sched_pick
   logic               walk_more;
   logic               walk_turn;
   logic               walk_need;
+  logic               walk_stop;
   win_e               walk_need_win;
   desc_t              walk_need_desc;
   logic [VW-1:0] visits_q;
@@ -344,6 +345,7 @@ module hrm_tx_sched_pick
       .need_win_o (walk_need_win),
       .need_desc_o(walk_need_desc),
       .rsn_load_i (pkt_done && self_q),
+      .stop_o     (walk_stop),
       .look_i     (state_q == P_LOOK),
       .acked_i    (acked_i),
       .queued_i   (queued_i),
@@ -444,7 +446,18 @@ module hrm_tx_sched_pick
           rs_act_q <= walk_pick;
           state_q  <= !walk_pick ? P_PKT : walk_turn ? P_TURN : P_LOOK;
         end
-        P_TURN: state_q <= walk_need ? P_RSN : P_LOOK;
+        // A walk that waits for the kept packet of the other window ends
+        // its part of the pick and stays under way
+        P_TURN: begin
+          if (walk_need) begin
+            state_q <= P_RSN;
+          end else if (walk_stop) begin
+            rs_act_q <= 1'b0;
+            state_q  <= P_PKT;
+          end else begin
+            state_q <= P_LOOK;
+          end
+        end
         P_RSN: begin
           if (job_fire) begin
             lk_wait_q <= 1'b1;

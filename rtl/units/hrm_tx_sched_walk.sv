@@ -39,6 +39,7 @@ module hrm_tx_sched_walk
     output win_e  need_win_o,
     output desc_t need_desc_o,
     input  logic  rsn_load_i,
+    output logic  stop_o,
 
     // Steps: look up the cursor, then resend or pass it
     input  logic            look_i,
@@ -73,21 +74,40 @@ module hrm_tx_sched_walk
   // Choice
   // ===========================================================================
 
+  // On an ordered connection a push-data or request walk waits at a packet
+  // after the kept packet of the other window while that window is refused,
+  // so the kept packet leaves first. The RSN of a cursor at the head is read
+  // before the test.
+  logic [NUM_WIN-1:0] gate;
+  logic [NUM_WIN-1:0] after_kept;
+  logic [NUM_WIN-1:0] blocked;
+
+  always_comb begin
+    gate       = '0;
+    after_kept = '0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      gate[w]       = ctx_i.ordered && ctx_i.win[1-w].refused;
+      after_kept[w] = !seq_lt(ctx_i.win[w].resend_rsn, ctx_i.kept_rsn[1-w]);
+    end
+  end
+
   // A walk is live while its cursor is outstanding and short of its end. A
   // walk that ends at the tail waits while its window is refused.
   logic [NUM_WIN-1:0] live;
   logic [NUM_WIN-1:0] hold;
   logic [NUM_WIN-1:0] served;
   logic               merge_dec;
+  logic               gate_dec;
   win_e               pick_win;
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      dead_o[w] = ctx_i.win[w].resend && (!ctx_i.win[w].out.valid ||
-                  !(head_q[w] || (off_q[w] < infl_i[w])) ||
-                  (ctx_i.win[w].resend_cut && !before_q[w]));
-      live[w]   = ctx_i.win[w].resend && !dead_o[w] &&
-                  (ctx_i.win[w].resend_cut || !ctx_i.win[w].refused);
+      dead_o[w]  = ctx_i.win[w].resend && (!ctx_i.win[w].out.valid ||
+                   !(head_q[w] || (off_q[w] < infl_i[w])) ||
+                   (ctx_i.win[w].resend_cut && !before_q[w]));
+      blocked[w] = ctx_i.win[w].resend && !dead_o[w] && gate[w] && rsn_ok_q[w] && after_kept[w];
+      live[w]    = ctx_i.win[w].resend && !dead_o[w] && !blocked[w] &&
+                   (ctx_i.win[w].resend_cut || !ctx_i.win[w].refused);
     end
   end
 
@@ -114,8 +134,8 @@ module hrm_tx_sched_walk
   // On an ordered connection the request and push-data walks hold the new
   // packets of both windows, so these leave in RSN order
   always_comb begin
-    hold = live;
-    if (ctx_i.ordered && (live[WIN_REQ] || live[WIN_DATA])) begin
+    hold = live | blocked;
+    if (ctx_i.ordered && (hold[WIN_REQ] || hold[WIN_DATA])) begin
       hold[WIN_REQ]  = 1'b1;
       hold[WIN_DATA] = 1'b1;
     end
@@ -125,28 +145,43 @@ module hrm_tx_sched_walk
   // Turn of the merged walks
   // ===========================================================================
 
+  win_e               win_q;
   logic [NUM_WIN-1:0] served_q;
   logic               merge_q;
+  logic               gate_q;
   win_e               rsn_win;
+  win_e               turn_win;
 
-  assign merge_q = ctx_i.ordered && served_q[WIN_DATA] && served_q[WIN_REQ];
-  assign turn_o  = dec_i ? merge_dec : merge_q;
+  // A walk served alone takes turns too while the other window is refused
+  assign gate_dec = pick_o && !merge_dec && (pick_win != WIN_PDATA) && gate[pick_win] &&
+                    !rsn_ok_q[pick_win];
+  assign merge_q  = ctx_i.ordered && served_q[WIN_DATA] && served_q[WIN_REQ];
+  assign gate_q   = (win_q != WIN_PDATA) && gate[win_q];
+  assign turn_o   = dec_i ? (merge_dec || gate_dec) : (merge_q || gate_q);
 
   // A cursor at its head has its RSN read first, the push-data one first
-  assign need_o     = merge_q && !(rsn_ok_q[WIN_DATA] && rsn_ok_q[WIN_REQ]);
-  assign need_win_o = rsn_ok_q[WIN_DATA] ? WIN_REQ : WIN_DATA;
-  assign need_desc_o = rsn_ok_q[WIN_DATA] ? ctx_i.win[WIN_REQ].resend_desc :
+  always_comb begin
+    if (merge_q) begin
+      need_o      = !(rsn_ok_q[WIN_DATA] && rsn_ok_q[WIN_REQ]);
+      need_win_o  = rsn_ok_q[WIN_DATA] ? WIN_REQ : WIN_DATA;
+    end else begin
+      need_o      = gate_q && !rsn_ok_q[win_q];
+      need_win_o  = win_q;
+    end
+    need_desc_o = (need_win_o == WIN_REQ) ? ctx_i.win[WIN_REQ].resend_desc :
                                             ctx_i.win[WIN_DATA].resend_desc;
+  end
 
   // The lower RSN goes; no two packets of these windows share one
-  assign rsn_win = seq_lt(ctx_i.win[WIN_REQ].resend_rsn, ctx_i.win[WIN_DATA].resend_rsn) ?
-                   WIN_REQ : WIN_DATA;
+  assign rsn_win  = seq_lt(ctx_i.win[WIN_REQ].resend_rsn, ctx_i.win[WIN_DATA].resend_rsn) ?
+                    WIN_REQ : WIN_DATA;
+  assign turn_win = merge_q ? rsn_win : win_q;
+  assign stop_o   = !need_o && (turn_win != WIN_PDATA) && gate[turn_win] && after_kept[turn_win];
 
   // ===========================================================================
   // Walk of the pick
   // ===========================================================================
 
-  win_e               win_q;
   logic [NUM_WIN-1:0] wait_q;
   logic [NUM_WIN-1:0] hold_q;
   logic               skip_q;
@@ -230,7 +265,7 @@ module hrm_tx_sched_walk
       win_q  <= pick_win;
     end
 
-    if (turn_i && !need_o) win_q <= rsn_win;
+    if (turn_i && !need_o) win_q <= turn_win;
 
     if (look_i) begin
       // A request of an unordered connection is marked once received. It is
@@ -294,7 +329,7 @@ module hrm_tx_sched_walk
   `HRM_ASSERT(a_pick_live, dec_i && pick_o |-> ((live & (NUM_WIN'(1) << pick_win)) != '0), clk_i,
               rst_ni)
   `HRM_ASSERT(a_step_served, step_i |-> ((served_q & win_bit) != '0), clk_i, rst_ni)
-  `HRM_ASSERT(a_turn_merged, turn_i |-> merge_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_turn_merged, turn_i |-> merge_q || gate_q, clk_i, rst_ni)
   `HRM_ASSERT(a_more_merged, step_i && last_q && more_o |-> merge_q, clk_i, rst_ni)
   `HRM_ASSERT(a_merged_step_known, step_i && merge_q |-> ((rsn_ok_q & win_bit) != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_merged_rsn_order,

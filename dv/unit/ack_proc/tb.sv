@@ -849,12 +849,19 @@ module tb;
     end
   endtask
 
+  // On an ordered connection the kept packet with the later RSN of the
+  // push-data and request windows waits while the other window is refused
+  function automatic bit rnr_deferred(int c, int w);
+    return mctx[c].ordered && (w != WIN_PDATA) && (s_state[c][w] == K_REFUSED) &&
+           (s_state[c][1-w] == K_REFUSED) && seq_lt(mctx[c].kept_rsn[1-w], mctx[c].kept_rsn[w]);
+  endfunction
+
   task automatic expect_rnr_arm(int c);
     bit any;
     time_t t;
     any = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
-      if (s_state[c][w] == K_REFUSED) begin
+      if ((s_state[c][w] == K_REFUSED) && !rnr_deferred(c, w)) begin
         if (!any || !t_le(t, s_exp[c][w])) t = s_exp[c][w];
         any = 1;
       end
@@ -1570,6 +1577,7 @@ module tb;
                                                 (s_state[c][w] == K_REFUSED)))) begin
             s_psn[c][w]  = dinfo[d].psn;
             s_desc[c][w] = d;
+            if (w != WIN_PDATA) mctx[c].kept_rsn[w] = dinfo[d].rsn;
           end
           s_state[c][w]          = K_REFUSED;
           s_exp[c][w]            = now32() + h.retry_ns;
@@ -1612,7 +1620,7 @@ module tb;
     if ((mctx[c].state == CONN_OPEN) && (gen == mctx[c].gen)) begin
       for (int w = 0; w < NUM_WIN; w++) begin
         int d;
-        if ((s_state[c][w] != K_REFUSED) || !t_le(s_exp[c][w], now32())) continue;
+        if ((s_state[c][w] != K_REFUSED) || !t_le(s_exp[c][w], now32()) || rnr_deferred(c, w)) continue;
         d = s_desc[c][w];
         mctx[c].win[w].refused = 1'b0;
         if (desc_live(c, d) && (dinfo[d].psn == s_psn[c][w]) && (dinfo[d].win == win_e'(w))) begin
@@ -1626,6 +1634,8 @@ module tb;
             wake_rule(c);
           end
         end
+        // A walk of the other window may wait for the kept packet
+        if (mctx[c].ordered && (w != WIN_PDATA) && mctx[c].win[1-w].resend) wake_rule(c);
       end
       expect_rnr_arm(c);
     end
@@ -2272,6 +2282,7 @@ module tb;
     s_psn[c][WIN_DATA]            = dinfo[d].psn;
     s_desc[c][WIN_DATA]           = d;
     s_exp[c][WIN_DATA]            = now32() + 32'd3000;
+    mctx[c].kept_rsn[WIN_DATA]    = dinfo[d].rsn;
     mctx[c].win[WIN_DATA].refused = 1'b1;
     expect_rnr_arm(c);
     send_rx(c, HDR_W'(h));
@@ -2335,6 +2346,37 @@ module tb;
     send_rx(c, HDR_W'(e));
     wait_quiet();
     compare("reorder wait ended by a search");
+  endtask
+
+  // A search waits at the base, and the reorder expiry declares the packet
+  // lost
+  task automatic reorder_expiry_sequence(int c);
+    hdr_ack_t h;
+    hdr_eack_t e;
+    setup_conn(c);
+    mctx[c].sched = SCH_IDLE;
+    fill_data(c, 3);
+    sent_mem[lists[c][L_DATA][0]] = now32() - 32'd9000;
+    sent_mem[lists[c][L_DATA][1]] = now32() - 32'd8500;
+    sent_mem[lists[c][L_DATA][2]] = now32() - 32'd1000;
+    h                = '0;
+    h.dst_cid        = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type       = PKT_EACK;
+    h.data_cum       = mctx[c].win[WIN_DATA].una;
+    h.req_cum        = mctx[c].win[WIN_REQ].una;
+    h.pdata_cum      = mctx[c].win[WIN_PDATA].una;
+    h.flags.window   = WIN_DATA;
+    h.echo_psn       = dinfo[lists[c][L_DATA][1]].psn;
+    h.echo_t1        = {32'd0, sent_mem[lists[c][L_DATA][1]]};
+    e                = '0;
+    e.ack            = h;
+    e.data_rx[0]     = 1'b1;
+    model_ack(c, e, 1'b1, now32());
+    send_rx(c, HDR_W'(e));
+    wait_quiet();
+    compare("reorder wait");
+    if (!mctx[c].win[WIN_DATA].rack_wait) fail("the search did not wait");
+    op_rto(c, 1'b0);
   endtask
 
   // A head sent again once, and lost again by the RACK rule with the send
@@ -2510,6 +2552,7 @@ module tb;
     // Directed: refusal and resend, then the rates with a ready environment
     refusal_sequence(3);
     reorder_sequence(7);
+    reorder_expiry_sequence(12);
     base_rx_sequence(8);
     lost_head_sequence(10);
     last_resend_sequence(11);

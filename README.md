@@ -227,10 +227,10 @@ items below are open.
 | `lossy_mix_s1` fails | The RSN order check of ordered walks sees push-data PSN ee0cf6 (RSN 4d5efe) of one connection sent again after request RSN 4d5eff, where both had left in RSN order some 1,000 cycles earlier. It has not been traced whether a second walk began there or one walk sent the packet twice. Every transaction of the case completes. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 279.4 Gb/s with its links 55% and 57% busy, and names the timer manager as its limit: its command port waits in 46% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
-| Ordered resends beside a refusal | On an ordered connection the request and push-data walks are merged by RSN, but a refused window's kept packet waits for its delay, the rest of each refused window is sent again only once its own kept packet is acknowledged, and a filling RESYNC can leave from the retransmission queue, so packets of the other window with later RSNs may leave first and be refused or dropped again at the target. The RSN order check of the cases leaves out the filling RESYNCs and a refused window's packets from its kept packet on until that packet is acknowledged. |
+| Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of the other window, and a filling RESYNC can leave from the retransmission queue ahead of a walk. Packets may then leave out of RSN order and be refused or dropped again at the target, and lossy_mix_s1, s2, s4, s5 and s6 fail the RSN order check of ordered walks. |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
-| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,146-bit context in flops. Their area has not been measured. |
+| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,194-bit context in flops. Their area has not been measured. |
 | File sizes | `hrm_rx_parse_admit.sv` (687 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (629), `hrm_rue.sv` (616), `hrm_ack_proc_rel.sv` (602) and `hrm_ack_proc_seq.sv` (601) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `reset_unsync`, `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic) and the `tgt_tl` unit test fail, each listed with its reason in `dv/coverage/known_failures.txt`. The `reset_unsync` failure (a receive side not idle after the traffic, and an EACK bit of a request never sent) and the `tgt_tl` count have not been traced. |
 | Timing margin | By the synthesis estimate ack_proc misses the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, on paths from the held contexts through the grant of the release walks to the link read port. rx_parse misses it by 24 ps in the large build after two attempts, tx_sched by 80 ps and 41 ps on paths from a pick's state to the timer command output (not yet attempted), and the whole builds by 42 ps and 5 ps. None of these rows was measured on the present RTL. |
