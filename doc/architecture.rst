@@ -344,6 +344,8 @@ win[w].resend_rsn_ok   1     The scheduler has read ``resend_rsn`` for this curs
 win[w].resend_cut      1     The walk ends before ``resend_end``. Otherwise it ends
                              at the list tail.
 win[w].resend_end      24    First PSN past a cut walk.
+kept_rsn[w]            24    RSN of the kept packet of the push-data (0) or request (1)
+                             window, written with the refusal that sets the slot.
 rs_ring                1     The connection is on the resend ring or in a pick taken
                              from it.
 rs_last_valid          1     A walk has sent a packet since the last RTO expiry taken
@@ -426,6 +428,14 @@ pick goes on with the other. PULL_DATA takes part in no RSN comparison, and the
 pull-data walk waits until the other two have ended. A merged pick still visits
 at most WALK_VISITS descriptors, and each window's own walk still sends each
 packet once.
+
+On an ordered connection a push-data or request walk also takes a turn while
+the other window is refused, reading its own RSN first where it is not known.
+When the cursor's RSN is at or after ``kept_rsn`` of the refused window, the
+pick stops serving the walk and leaves ``resend`` set, and the decision stage
+skips such a walk until the refusal ends. The walk still holds the new packets
+of both windows. The RNR expiry that sends the kept packet moves an idle or
+blocked connection back to the ring so that the walk goes on.
 
 The pace word of each connection, cleared at SETUP, holds the fields below (33
 bits).
@@ -534,18 +544,20 @@ pending packets, so the cleared mark loses no wake.
 4.1 Context words
 -----------------
 
-A ``tx_ctx`` entry (``tx_ctx_t``) is 1,181 bits in both builds. It holds the
+A ``tx_ctx`` entry (``tx_ctx_t``) is 1,229 bits in both builds. It holds the
 connection state and generation, the peer's connection ID, flow label, weight
 and windows, the next RSN, the heads and tails of the three pending queues
 (pushes, unordered pulls, pull responses), the pull count, the scheduler state,
 the RTO backoff and retry count, the probe state, the expiry that stalled
-windows wait for (``retx_at``) and the oldest unacknowledged RSN, whether the
-connection is on the resend ring and the last packet sent by a resend walk. Each
-of the three windows has its own ``tx_win_t`` of 279 bits in the entry: the next
-and oldest unacknowledged PSN, the outstanding list, the retransmission mark
-used by Karn's rule, the RACK time, the cursors of the bitmap walk and the loss
-search (section 7.1), the reorder wait, the stalled flag, the refusal state, the
-resend cursor of section 3.4 and whether that walk fills acknowledged packets.
+windows wait for (``retx_at``) and the oldest unacknowledged RSN, the RSNs of
+the kept packets of the push-data and request windows, whether the connection
+is on the resend ring and the last packet sent by a resend walk. Each of the
+three windows has its own ``tx_win_t`` of 279 bits in the entry: the next and
+oldest unacknowledged PSN, the outstanding list, the retransmission mark used
+by Karn's rule, the RACK time, the cursors of the bitmap walk and the loss
+search (section 7.1), the reorder wait, the stalled flag, the refusal state,
+the resend cursor of section 3.4 and whether that walk fills acknowledged
+packets.
 
 An ``rx_ctx`` entry holds ``rx_ctx_t`` (607 bits) followed by the request rx
 bitmap (REQ_WIN bits), the push-data ack and rx bitmaps and the pull-data ack
@@ -602,7 +614,7 @@ out at reduced sizes.
 | RAM                   | Entries x bits,   | Bits, large     | Entries x bits,   | Bits, small    |
 |                       | large             |                 | small             |                |
 +=======================+===================+=================+===================+================+
-| tx_ctx (2 banks)      | 16,384 x 1,181    | 19,349,504      | 1,024 x 1,181     | 1,209,344      |
+| tx_ctx (2 banks)      | 16,384 x 1,229    | 20,135,936      | 1,024 x 1,229     | 1,258,496      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 | rx_ctx (2 banks)      | 16,384 x 1,439    | 23,576,576      | 1,024 x 1,023     | 1,047,552      |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -664,7 +676,7 @@ out at reduced sizes.
 | Receive dispatch      | 62 x 446          | 27,652          | 62 x 446          | 27,652         |
 | queue                 |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Total                 |                   | about 55.8 Mbit |                   | about 4.1 Mbit |
+| Total                 |                   | about 56.6 Mbit |                   | about 4.2 Mbit |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the acknowledged marks (POOL bits), the
@@ -675,8 +687,8 @@ with their CIE records (connection, generation, PSN, code), the timer wheel
 heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
-and the intake's eight LOCK answers hold 56 context words of 1,181 bits in flops
-(about 66 kbit).
+and the intake's eight LOCK answers hold 56 context words of 1,229 bits in flops
+(about 69 kbit).
 
 The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) and
 the receive dispatch queue (64 x 446 bits) are the two FIFOs over 4,096 bits.
@@ -1126,8 +1138,9 @@ at the base.
 The walk then searches for losses from its loss cursor (``win[w].rack_cnt`` and
 ``win[w].rack_desc``) up to the highest PSN reported received, unless the window
 is refused, resending, or waiting for a kept packet that is still outstanding. A
-packet with its received bit or its mark is passed, and so is the push at the
-push-data base when the ACK sets ``base_rx``. For any other packet the walk
+packet with its received bit or its mark is passed, unless the mark belongs to
+a descriptor with a ``fill`` record, and so is the push at the push-data base
+when the ACK sets ``base_rx``. For any other packet the walk
 reads the send time from the descriptor store and compares it with the window's
 RACK time in the cycle after the answer. An answer to the loss search starts
 the next step in its own cycle only for a packet that the bitmaps report
@@ -1297,11 +1310,12 @@ full RESYNC's value of its window that carries an acknowledged mark is turned
 into a fill by that walk rather than in the job, which keeps the job within its
 bound. The walk sends such a packet instead of passing it, and the scheduler
 sets the descriptor's ``fill`` record as the packet's job is taken. The formatter then builds the fill, and every later send of the PSN is
-the fill too. The acknowledged marks are left set. A later walk of another
-kind therefore passes a filled push-data or pull-data packet, and sends a
-filled request again as its fill, because these walks pass only
-data-acknowledged packets and send a request that is marked as received. A
-request of an ordered connection carries no mark above the request base, so on
+the fill too. The acknowledged marks stay set for the completion rule, but the
+marks that the walks and the loss search pass leave out descriptors with a
+``fill`` record. The fill may be lost, and the receiver has applied nothing
+of it, so it stays outstanding for them until the base passes it. Every later
+walk sends it again as the fill, and the probe and the RACK rule treat it like
+any packet not yet reported received. A request of an ordered connection carries no mark above the request base, so on
 such a connection only push-data and pull-data packets are filled. The walks of
 an RTO expiry, NACK_OOS, a refusal and an RNR expiry clear ``resend_fill``.
 
@@ -1353,6 +1367,11 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   moves it to the new head, or clears ``resend`` when the list is empty.
 * Until its delay has ended, a refused window is skipped by the probe, and the
   RTO and NACK_OOS resend only the packets below its kept packet.
+* On an ordered connection a refusal that sets a slot's packet writes the RSN
+  of that packet to ``kept_rsn``. While both the push-data and the request
+  slots are refused, the one whose kept packet has the later RSN is not due at
+  its expiry and is left out of the TMR_RNR arm. Its kept packet leaves in the
+  expiry job that sends the other one, or in the next.
 
 The scheduler then sends the rest of the window again from ``resend_desc``.
 

@@ -705,7 +705,10 @@ follow these rules.
   retransmission queue. It sends every other packet once, with the retx and
   ack_req flags, paced like new data but not limited by the window or cwnd. A
   walk started by NACK_UNSYNC sends the acknowledged packets as fills instead
-  (section 9.8).
+  (section 9.8). A packet once sent as such a fill is no longer passed as
+  data-acknowledged. Until its window's base passes it, every later walk, the
+  probe and the loss rules above treat it as not acknowledged, and it is sent
+  again as the fill.
 * These walks go ahead of new packets of every connection, and connections
   with walks take turns, each turn passing or sending at most 8 packets. A
   paced connection continues its walk through its own picks, and so does the
@@ -1370,6 +1373,15 @@ and a refusal never queues the rest of its window, so no descriptor is ever
 queued twice for a resend of this section. A resend after a refusal delay
 yields no delay sample and no rate-update event (sections 6.3 and 6.5).
 
+On an ordered connection the push-data and request windows keep RSN order
+between them. While one of the two is refused, a resend walk of the other
+(section 6.4) stops before its first packet with an RSN after the refused
+window's kept packet, and goes on once the kept packet has been sent again.
+Such a walk counts as under way, so the RTO is put off until then at most.
+When both windows are refused, the kept packet with the later RSN is not sent
+again before the other kept packet has been, even when its own delay has
+passed.
+
 9.2 RNR on a pull
 -----------------
 
@@ -1561,7 +1573,8 @@ it processes the NACK.
    they are sent again.
 #. It sends these packets again, and the fills of step 2, by resend walks
    (section 6.4), each window in PSN order, at most once per REG_OOS_IVL for a
-   connection. The interval starts again at every NACK_UNSYNC that arrives
+   connection. A fill of step 2 that is lost is sent again as the fill by a
+   later walk or probe, as for any packet not yet acknowledged. The interval starts again at every NACK_UNSYNC that arrives
    after it has run out, whether or not the walks find a packet to send.
 
 An unsynchronized receiver adopts the values of the first full RESYNC: the

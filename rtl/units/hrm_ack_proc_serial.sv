@@ -143,6 +143,7 @@ module hrm_ack_proc_serial
   logic                                           tm_rsp_valid;
   time_t                                          tm_sent;
   logic                                           rnr_first;
+  logic          [                           1:0] rnr_defer;
   logic                                           rnr_arm_valid;
   time_t                                          rnr_arm_expiry;
   time_t                                          rto_expiry;
@@ -233,6 +234,7 @@ module hrm_ack_proc_serial
       .rto_cap_o      (rto_cap),
       .tlp_first_o    (tlp_first),
       .rk_job_o       (rk_job),
+      .rnr_defer_o    (rnr_defer),
       .rnr_first_o    (rnr_first),
       .rnr_arm_valid_i(rnr_arm_valid),
       .tp_start_o     (tp_start),
@@ -446,6 +448,7 @@ module hrm_ack_proc_serial
       .arm_i       (load.tmr_arm && (load.tmr_kind == TMR_RETX)),
       .wb_ctx_o    (ctx_wr_data_o),
       .rnr_first_i (rnr_first),
+      .rnr_defer_i (rnr_defer),
       .slots_i     (slots),
       .rnr_valid_o (rnr_arm_valid),
       .rnr_expiry_o(rnr_arm_expiry)
