@@ -319,6 +319,12 @@ class hrm_tb_model;
   // Target delivery
   // ===========================================================================
 
+  // A pull that completed CPL_TIMEOUT before its first delivery has its PSN
+  // filled when its PULL_REQ was not yet acknowledged, so it may never arrive
+  function bit timed_out_pull(hrm_tb_txn t);
+    return t.is_pull && t.done && t.status == hrm_pkg::CPL_TIMEOUT && t.deliveries == 0;
+  endfunction
+
   // A run of RSNs that will be filled rather than delivered may be skipped
   function bit skippable(int unsigned ini_end, hrm_tb_pair p, int unsigned from,
                          int unsigned upto);
@@ -326,7 +332,7 @@ class hrm_tb_model;
     for (int unsigned k = 0; k < 256 && rsn != upto; k++) begin
       longint unsigned key = rsn_key(ini_end, p, p.epoch, rsn);
       if (!by_rsn.exists(key)) return 1'b0;
-      if (!by_rsn[key].host_err && !by_rsn[key].lost) return 1'b0;
+      if (!by_rsn[key].host_err && !by_rsn[key].lost && !timed_out_pull(by_rsn[key])) return 1'b0;
       rsn = seq_add(rsn, 1);
     end
     return rsn == upto;
