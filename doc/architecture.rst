@@ -690,8 +690,9 @@ path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
 and the intake's eight LOCK answers hold 56 context words of 1,229 bits in flops
 (about 69 kbit).
 
-The initiator's pull-data beat buffer (8 x 1,153 bits in the large build) and
-the receive dispatch queue (64 x 446 bits) are the two FIFOs over 4,096 bits.
+The initiator's pull-data beat buffer (8 x 1,153 bits in the large build), the
+receive dispatch queue (64 x 446 bits) and the target layer's queue of send
+contexts (4 x 1,229 bits) are the three FIFOs over 4,096 bits.
 They are built as ``hrm_fifo_ram``, which keeps the two oldest entries in
 output registers and the rest in ``hrm_ram_1r1w``. An entry that arrives while
 the RAM is empty goes straight to the output registers, so the FIFO passes one

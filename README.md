@@ -64,24 +64,31 @@ The features below are built and run in the top-level tests.
   the kept packet is sent again after the delay, the rest of its window
   follows through the connection's own scheduling, and refusals are no
   congestion signal.
-- Selective retransmission: EACK bitmaps mark descriptors and complete
-  pushes, RACK loss detection per window with a reorder timer, a tail-loss
-  probe timed from the departure of the newest packet and a second probe
-  before the RTO, a probe of a resent head that was lost again, and an ACK
-  flag that reports a push held by the target ULP at the base.
+- Selective retransmission: EACK bitmaps mark descriptors and complete pushes,
+  RACK loss detection per window with a reorder timer, a tail-loss probe timed
+  from the departure of the newest packet and a second probe before the RTO, a
+  probe of a resent head that was lost again, and an ACK flag that reports a
+  push held by the target ULP at the base. A window whose base stands still
+  keeps its own probe and RTO deadline while ACKs of the other windows arrive.
 - Whole-window resends (RTO expiry, NACK_OOS go-back, the answer to
   NACK_UNSYNC) set a resend cursor per window and leave through a resend ring
   of the scheduler ahead of new data, eight descriptors per pick, passing
-  packets already acknowledged or queued. On an ordered connection the
-  request and push-data walks are merged by RSN. The serial engine's job ends
+  packets already acknowledged or queued. On an ordered connection the request
+  and push-data walks are merged by RSN and stop before the other window's
+  kept packet while it waits out a refusal. The serial engine's job ends
   within 16 cycles, the RTO does not expire while a walk is under way, and
   after the walks it runs from the departure of the last packet resent.
 - Completion-in-error records at the target, error PULL_DATA, RESOURCE
-  refusals, host-read errors with filling RESYNC, the full RESYNC in answer
-  to NACK_UNSYNC, transaction and target timeouts, retransmission timeout
-  with backoff and the retry limit. Refused pulls of an ordered connection
-  wait in an RSN-ordered list at the target, and an ordered fill admitted
-  while an earlier request may still be refused is recorded and stepped over.
+  refusals, host-read errors with filling RESYNC, the full RESYNC in answer to
+  NACK_UNSYNC, transaction and target timeouts, retransmission timeout with
+  backoff and the retry limit. A descriptor turned into a filling RESYNC or an
+  error PULL_DATA is sent in that form, with no host read, by every later
+  send, and the answer to NACK_UNSYNC fills the packets already acknowledged
+  above the values it names. Refused pulls of an ordered connection wait in an
+  RSN-ordered list at the target, and an ordered fill admitted while an
+  earlier request may still be refused is recorded and stepped over.
+- BACK, EACK and NACK of another generation are dropped and counted like data
+  packets of another generation.
 - Teardown and the retry limit close a connection in one context update and
   hand its lists to a background release walk that yields to ACK processing,
   so rx_tready_o stays high.
@@ -89,10 +96,12 @@ The features below are built and run in the top-level tests.
   under their context locks, lock requests, ACK application and write-back at
   one ACK per cycle with round-robin grants, one release path for the three
   windows, and the rate-update event sent ahead of the release walk.
-- Transmit scheduler with an eligible ring, weighted round robin, a
-  timing-wheel pacer, a retransmission queue with strict priority, a
-  congestion window on each data window and a mark RAM that wakes a
-  connection blocked on cwnd when its rate-update result arrives.
+- Transmit scheduler with an eligible ring, weighted round robin in rounds
+  whose command slots go to the picks of the earlier round first, so
+  backlogged connections share the port by weight, a timing-wheel pacer, a
+  retransmission queue with strict priority, a congestion window on each data
+  window and a mark RAM that wakes a connection blocked on cwnd when its
+  rate-update result arrives.
 - Formatter with an AXI4 read engine (4 KB splits, burst and byte credits), a
   limit on the bytes committed ahead of the wire, payload realignment for any
   address, exact send-time insertion and the current flow label on every
@@ -120,8 +129,8 @@ throughput, transmit-rate and loss cases.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.762 / 0.837                    |
-| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.762 / 0.333                    |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.761 / 0.831                    |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.761 / 0.333                    |
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 51 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 49 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
@@ -129,13 +138,11 @@ throughput, transmit-rate and loss cases.
 | Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.5% unordered, 92.4% ordered  |
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.4% unordered (1,025 losses), 99.9% ordered (1,028) |
 | Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.6% unordered, 90.6% ordered  |
-| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.516 / 0.521                    |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.513 / 0.517                    |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 279.4 / 124.1 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 297.7 / 123.3 Gb/s               |
 
-The header-rate cases also pass at seeds 2 and 3 (BACK 0.771 and 0.758
-large, 0.853 and 0.862 small), run outside CI with `make perf SEED=N`.
-`perf_tput256_small` is limited by the wire (its links 99% and 94% busy) and
+`perf_tput256_small` is limited by the wire (its links 98% and 92% busy) and
 `perf_tput256_large` by the timer manager (see the known issues).
 
 The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
@@ -146,29 +153,41 @@ wire limit of 128-byte pushes, and the run with drops 60.2 Gb/s (unordered).
 With 50 read bursts the two runs reached 45.9 and 45.3 Gb/s, so the ratio
 fell while both figures rose.
 
-Synthesis at the slow ASAP7 corner against 533 MHz with the 188 ps margin
-(10% of the period) that layout at reduced sizes needs, by the synthesis
-tool's estimate of the layout, was run on every unit and both whole builds
-(`make synth-BUILD-BLOCK`). On the RTL of commit eb020bc, ctx_tx, ctx_rx,
-desc_store, timer_mgr, tx_fmt, tgt_tl, ack_gen, rue and regs meet the margin
-in both builds and rx_parse in the small build. rx_parse misses it by 24 ps in
-the large build, tx_sched by 80 ps (small) and 41 ps (large), ack_proc by
-295 ps and 467 ps (commit 1be9cad), and the whole builds by 42 ps and 5 ps.
-The rows were measured before the transmit-rate, resend-walk and formatter
-changes, so none of them describes the present RTL exactly.
-`syn/README.rst` has the table, with the commit that each row was measured
-on.
+Synthesis runs at the slow ASAP7 corner against 533 MHz. Every path must
+leave the setup uncertainty of `syn/constraints.sdc` (60 ps, of which 30 ps is
+assumed clock jitter and 30 ps margin) and a further 188 ps (10% of the
+period) that layout at reduced sizes needs. The figures are the synthesis
+tool's estimate of the layout (`make synth-BUILD-BLOCK`), and every unit is
+built with the parameters that `hrm_top` gives its instance, read from
+`rtl/top`. On the RTL of commit ddbecd5, ctx_tx (16 lock slots per bank) and
+tx_fmt meet in both builds: ctx_tx has 324,933 cells and +11 ps (small) and
+424,531 cells and +12 ps (large), and tx_fmt 32,730 cells and +6 ps (small)
+and 79,295 cells with 196 macros and +12 ps (large). The other rows were
+measured on commit eb020bc without clock uncertainty and have not been run
+again. Of those, rx_parse misses by 24 ps in the large build, tx_sched by
+80 ps (small) and 41 ps (large), ack_proc by 295 ps and 467 ps (commit
+1be9cad), and the whole builds by 42 ps and 5 ps. No synthesis row was
+measured on the present RTL. `syn/README.rst` has the table, with the commit
+and target of each row.
 
-`make pnr` lays out the units at reduced sizes with the stock OpenROAD flow at
-the WC and BC corners. On the RTL of commit bf2446b, tx_sched, tgt_tl,
-ctx_rx and ctx_tx meet every goal (every net routed, no router DRC violation,
-no negative setup or hold slack, a minimum and a maximum delay on every port),
-and `make equiv` proves their routed netlists equal to the RTL. desc_store,
-ack_gen, regs and init_tl met every goal on earlier RTL. ack_proc routes
-cleanly but misses setup at WC by 424 ps. timer_mgr and rx_parse, like rue
-and tx_fmt before them, miss on router DRC violations at the pins of the
-`fakeregfile_128x64` register-file tiles. The whole block has not been laid
-out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
+`make pnr` lays out the units with the stock OpenROAD flow at the WC and BC
+corners. A block meets its goals when every net is routed, the router ends
+with no DRC violation, no setup, hold, recovery or removal slack is negative
+with the clock uncertainty applied (60 ps setup, 20 ps hold), and every port
+has a minimum and a maximum delay. On the RTL of commit ddbecd5, ctx_tx
+(reduced sizes, 316,308 cells, +0.6 ps of setup slack at WC), ctx_rx, tgt_tl
+(reduced sizes) and ack_gen (small sizes) meet every goal, and `make equiv`
+proves the routed netlist of ctx_tx equal to the RTL. The proofs of ctx_rx,
+tgt_tl and ack_gen were not run on these layouts. tx_sched routes cleanly but
+misses setup at WC by 168.6 ps, on the path from a pick's resend state to
+`tmr_cmd_o`. desc_store, laid out at the small build's sizes with 96
+`fakeregfile_128x64` tiles, ends with 8,239 router DRC violations. regs and
+init_tl met every goal on earlier RTL, without clock uncertainty and with the
+reset port of every unit untimed, and have not been laid out again. ack_proc
+missed setup at WC by 424 ps, and timer_mgr, rx_parse, rue and tx_fmt missed
+on router DRC violations at the pins of the `fakeregfile_128x64` tiles, on
+earlier RTL and under the earlier constraints. The whole block has not been
+laid out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
 block at the reduced sizes, started from X, which passes with every valid,
 ready and interrupt output known on leaving reset, and `make gate-fault`
 shows that the reset check fails on a netlist with a register's reset
@@ -224,18 +243,26 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| `lossy_mix_s1` fails | The RSN order check of ordered walks sees push-data PSN ee0cf6 (RSN 4d5efe) of one connection sent again after request RSN 4d5eff, where both had left in RSN order some 1,000 cycles earlier. It has not been traced whether a second walk began there or one walk sent the packet twice. Every transaction of the case completes. |
-| 256-byte goodput held by the timer | `perf_tput256_large` reaches 279.4 Gb/s with its links 55% and 57% busy, and names the timer manager as its limit: its command port waits in 46% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
+| Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of the other window, and a filling RESYNC can leave from the retransmission queue ahead of a walk. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered walks. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
+| RSN order check scope | The testbench judges the RSN order of resends only in walks that follow a NACK_OOS or NACK_UNSYNC. RTO walks and the resends after a refusal elsewhere are not judged. |
+| `ack_proc` unit test fails | After about 3,000 operations the model expects the loss search of a pull-data window to have passed its one outstanding packet during a resend walk, and the RTL has not. It appears only with the stalled-window and kept-RSN rules together and has not been traced to the model or the RTL. The kills of mutants M09 and M23, whose test it is, therefore prove nothing in this tree. |
+| Walk under way at NACK_UNSYNC | When a walk of a window is already under way as NACK_UNSYNC arrives, only the acknowledged packets from its cursor on are filled. An acknowledged packet behind the cursor and above the value sent in the full RESYNC is neither filled nor sent again, so the resynchronized receiver can wait for it until the retry limit. |
+| Teardown beside a pull in progress | CPL_CLOSED records of an ordered connection held behind a pull whose payload is still arriving leave when that pull finishes, and a TEARDOWN does not wait for them. |
+| Reserve below admission's descriptors | When REG_RESERVE is written below the up to 4 descriptors that the parser holds for PULL_REQ admission, the request streams stall above the reserve until those are used (interface section 11). |
+| Lost resends ending in an RTO | Two ways in which a resent head that is lost again waits for the RTO were found in `perf_loss_small`. A window paced at a small cwnd sends a packet within REG_TLP of every expiry, so every probe is put off, and the put-off expiry re-arms the timer without sending the head that it found lost again. And when the packets after the resent copy left less than REG_REORDER after it and nothing more can be sent, no later send time passes the copy, and the probes resend the tail. Both leave the case above its target. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 297.7 Gb/s with its links 58% and 59% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
-| Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of the other window, and a filling RESYNC can leave from the retransmission queue ahead of a walk. Packets may then leave out of RSN order and be refused or dropped again at the target, and lossy_mix_s1, s2, s4, s5 and s6 fail the RSN order check of ordered walks. |
+| Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
-| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops. Their area has not been measured. |
-| File sizes | `hrm_ack_proc_serial.sv` (629 lines that are not blank or comments), `hrm_rue.sv` (616), `hrm_ack_proc_rel.sv` (602) and `hrm_ack_proc_seq.sv` (601) are past the 600-line split rule. |
+| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, and the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read. Their area and timing have not been measured. |
+| File sizes | `hrm_ack_proc_serial.sv` (643 lines that are not blank or comments), `hrm_ack_proc_seq.sv` (632), `hrm_ack_proc_rel.sv` (618), `hrm_rue.sv` (616) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `reset_unsync`, `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic) and the `tgt_tl` unit test fail, each listed with its reason in `dv/coverage/known_failures.txt`. The `reset_unsync` failure (a receive side not idle after the traffic, and an EACK bit of a request never sent) and the `tgt_tl` count have not been traced. |
-| Timing margin | By the synthesis estimate ack_proc misses the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, on paths from the held contexts through the grant of the release walks to the link read port. rx_parse misses it by 24 ps in the large build after two attempts, tx_sched by 80 ps and 41 ps on paths from a pick's state to the timer command output (not yet attempted), and the whole builds by 42 ps and 5 ps. None of these rows was measured on the present RTL. |
-| Layout incomplete | rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations, all at the pin edges of the `fakeregfile_128x64` tiles. ack_proc misses setup at WC by 424 ps. The whole block (1.1 million cells at the reduced sizes) has not been laid out, and the units were laid out on the RTL of commit bf2446b, before the transmit-rate, resend-walk and formatter changes. |
+| Timing margin | No synthesis row describes the present RTL. By the synthesis estimate ack_proc missed the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, rx_parse by 24 ps in the large build, tx_sched by 80 ps and 41 ps, and the whole builds by 42 ps and 5 ps. These rows were measured without clock uncertainty, which now asks 60 ps more of every path, so a row that met by less may miss when it is run again. The compares that the stalled-window rule adds to the ACK path are unmeasured. |
+| Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps on earlier RTL. Only ctx_tx, ctx_rx, tgt_tl, tx_sched, ack_gen and desc_store have been laid out under the present constraints, all on the RTL of commit ddbecd5, and tgt_tl with its queue of four send contexts still in registers (it is now behind the RAM wrapper). The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
+| Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
-| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.6% against 90%), the large transmit rate with zero-length pushes (0.516 against 0.5) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). Over the first 345 and 266 losses of the coverage run the loss cases recovered 98.3% (large) and 98.5% (small) of the unordered losses without an RTO, below the 99% that the full runs of `make test` meet. |
+| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.5% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). The unordered recovery of `perf_loss_small` without an RTO sits within a percent of its 99% target and moves by tenths of a percent with changes elsewhere in the block, and over the first 345 and 266 losses of the coverage run the loss cases recovered 98.3% (large) and 98.5% (small) of the unordered losses without an RTO. |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
