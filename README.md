@@ -117,7 +117,7 @@ The features below are built and run in the top-level tests.
 ## Measured results
 
 Each figure below was printed by the named case of `make perf` (also part of
-`make test`), on the simulator, at seed 1, in the CI run of this tree. The
+`make test`), on the simulator, at seed 1, in the last CI run (below). The
 limits are the requirements' targets and, for the ACK latency, the
 specification's. Host reads take 480 to 590 cycles (about 1 us) in the
 throughput, transmit-rate and loss cases.
@@ -200,12 +200,22 @@ bound), complete or to a stated depth. `make mutants` applies the deliberate
 faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
-The CI run of this tree (`.ci/run` from a fresh clone with an empty HOME, 8
-cores) took 28 minutes. `make test` passed 118 cases and unit tests with one
-known failure, `make mutants` killed 28 of 29 mutants with M11 waived, every
-proof of `make formal` passed, and `make coverage` measured 98.3% of the RTL's
-lines and 98.6% of its branches, every unit at 94.7% or more, with 166 of 182
-cover bins of the test plan hit and the rest listed with their reasons.
+The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores,
+under the load of other runs) was made on commit c71264a, whose RTL is that of
+this tree. `make test` passed 149 cases and unit tests with 5 known failures and
+failed 4: `cut_link_mixed` (a reference-model rule for pulls filled after
+their timeout) and the `init_tl` unit test (descriptor-store ports left open
+in its testbench) were mended in the testbench afterwards and pass, and
+`lossy_mix_s3` and the `ack_proc` unit test are now listed as known failures.
+`make mutants` killed 28 of 29 mutants with M11 waived, but M09, M14 and M23
+were run against unit tests that failed without the mutant, so their kills
+prove nothing in that run. Every proof of `make formal` passed.
+`make coverage` (71 minutes of that run's wall time) measured 98.3% of the
+RTL's lines and 97.9% of its branches, every unit at 94.3% or more, with 167 of
+182 cover bins of the test plan hit and the rest listed with their reasons.
+Under Verilator alone `pull_timeout` and the `rx_parse` unit test failed, and
+`reset_unsync` failed on a new reason, each now listed in
+`dv/coverage/known_failures.txt` and not traced.
 
 ## Documents
 
@@ -257,7 +267,7 @@ items below are open.
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, and the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read. Their area and timing have not been measured. |
 | File sizes | `hrm_ack_proc_serial.sv` (643 lines that are not blank or comments), `hrm_ack_proc_seq.sv` (632), `hrm_ack_proc_rel.sv` (618), `hrm_rue.sv` (616) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
-| Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `reset_unsync`, `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic) and the `tgt_tl` unit test fail, each listed with its reason in `dv/coverage/known_failures.txt`. The `reset_unsync` failure (a receive side not idle after the traffic, and an EACK bit of a request never sent) and the `tgt_tl` count have not been traced. |
+| Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `reset_unsync`, `pull_timeout`, `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic) and the `rx_parse` and `tgt_tl` unit tests fail or have failed, each listed with its reason in `dv/coverage/known_failures.txt`. The `reset_unsync`, `pull_timeout`, `rx_parse` and `tgt_tl` differences have not been traced. |
 | Timing margin | No synthesis row describes the present RTL. By the synthesis estimate ack_proc missed the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, rx_parse by 24 ps in the large build, tx_sched by 80 ps and 41 ps, and the whole builds by 42 ps and 5 ps. These rows were measured without clock uncertainty, which now asks 60 ps more of every path, so a row that met by less may miss when it is run again. The compares that the stalled-window rule adds to the ACK path are unmeasured. |
 | Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps on earlier RTL. Only ctx_tx, ctx_rx, tgt_tl, tx_sched, ack_gen and desc_store have been laid out under the present constraints, all on the RTL of commit ddbecd5, and tgt_tl with its queue of four send contexts still in registers (it is now behind the RAM wrapper). The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
