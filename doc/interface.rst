@@ -1652,6 +1652,9 @@ completes with CPL_CLOSED, in RSN order. REG_CMD_STATUS busy stays set until the
 release walk of the connection has ended, the ULP has taken these completion
 records and the packets of the connection already taken for sending have left
 the TX port. A MAC that holds ``tx_tready_i`` low therefore holds the command.
+On an ordered connection these records follow the record of a pull whose
+payload is being presented, so a ULP that holds ``ini_pdata_ready_i`` low also
+holds the command.
 Pull responses in progress are abandoned and released. Parked pulls and
 pulls waiting for their ULP are released with no delivery and no response, at
 the latest when their timer entries expire. From the command's completion
@@ -1910,7 +1913,9 @@ tgt_rsp_ready_o                                The target's internal queue is fu
 ini_pdata_ready_i, tgt_req_ready_i (held low)  The buffer behind the port fills, and admission then
                                                refuses (section 9.6). The refusals hold back only
                                                the refused packets' own windows at the sender
-                                               (section 9.1).
+                                               (section 9.1). A teardown of an ordered connection
+                                               whose pull payload waits at ini_pdata stays busy
+                                               (section 9.12).
 ini_cpl_ready_i (held low)                     Untaken records keep their descriptors, so the free
                                                count falls and the request streams stall at
                                                REG_RESERVE. Pull requests from the peer are then

@@ -399,7 +399,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``release_retx``, ``rnr_push_floor``, ``tgt_timer_redelivery``,
 ``order_stale_rnr``, ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
-``delay_sample_echo``, ``teardown_busy_cpl``, ``ordered_pullreq_ack``,
+``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
 ``fill``, ``unsync_fill``, ``ack_other_gen``, ``refusal_resend_lost``,
 ``wrr_shares``). The ``fill`` flow takes its input from ``+FILL_KIND``
 (``push_host_err``, ``pull_timeout``, ``push_cie`` or ``pdata_host_err``).
@@ -564,6 +564,12 @@ teardown_busy_cpl            TEARDOWN at A with three requests open toward a sil
                              and clears with done and without error only after the ULP has taken every record
                              (sections 9.12 and 11).
 teardown_busy_cpl_small      The same in the small build.
+teardown_pull_cpl            TEARDOWN at A on an ordered connection while ini_pdata_ready is held low under the
+                             payload of a pull and three pushes after it are open toward a silent B.
+                             REG_CMD_STATUS.busy stays set for 3,000 cycles, and once the payload is taken it
+                             clears with done and without error only after the ULP has taken the pull's CPL_OK
+                             record and every CPL_CLOSED record (section 9.12).
+teardown_pull_cpl_small      The same in the small build.
 ===========================  =================================================================================
 
 5.3 Parameter sweep

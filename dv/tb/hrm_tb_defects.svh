@@ -860,4 +860,93 @@ class hrm_tb_defects extends hrm_tb_rules;
     phase_checks(1'b0);
   endtask
 
+  // ===========================================================================
+  // TEARDOWN busy while records wait behind a pull payload
+  // ===========================================================================
+
+  // Ordered connection. A's ULP holds ini_pdata_ready low while the payload
+  // of its pull is offered, then REQS pushes go out on a cut link and A tears
+  // the connection down. Their CPL_CLOSED records follow the pull's record in
+  // RSN order, so REG_CMD_STATUS busy stays set for HOLD_CYCLES while the
+  // payload waits, and clears only after the ULP has taken the payload and
+  // every record (interface section 9.12).
+  task t_teardown_pull_cpl();
+    int unsigned     reqs = hrm_tb_knob::get("REQS", 3);
+    longint unsigned hold = hrm_tb_knob::get64("HOLD_CYCLES", 3000);
+    longint unsigned t_cmd, t_clear;
+    int unsigned     open_at_clear;
+    bit [31:0]       status;
+    hrm_tb_pair      p;
+    hrm_tb_txn       pull, last;
+    bring_up();
+    make_pairs(1);
+    pairs[0].ordered = 1'b1;
+    setup_all();
+    p = pairs[0];
+
+    // the pull's payload reaches A and waits at the port
+    ini[0].pdata_hold = 1'b1;
+    ini[0].plan_one(p, 1'b1, 256);
+    accepted_txn(0, 0, pull);
+    while (!pull.pdata_seen) @(posedge vif[0].clk);
+    net[0].cut = 1'b1;
+    for (int unsigned k = 0; k < reqs; k++) ini[0].plan_one(p, 1'b0, 256);
+    accepted_txn(0, reqs, last);
+    repeat (500) @(posedge vif[0].clk);
+
+    model.on_teardown(0, p);
+    p.closing[0] = 1'b1;
+    regs[0].write(hrm_pkg::REG_CMD_ARG0, {18'b0, 14'(p.conn[0])});
+    regs[0].write(hrm_pkg::REG_CMD, {30'b0, hrm_pkg::CMD_TEARDOWN});
+    t_cmd   = vif[0].cycle;
+    t_clear = 0;
+    while (t_clear == 0 && vif[0].cycle < t_cmd + hold) begin
+      regs[0].read(hrm_pkg::REG_CMD_STATUS, status);
+      if (!status[0]) t_clear = vif[0].cycle;
+    end
+    if (t_clear != 0) begin
+      open_at_clear = 0;
+      foreach (model.all[k]) if (!model.all[k].done) open_at_clear++;
+      hrm_tb_log::error($sformatf("end 0: TEARDOWN busy cleared %0d cycles after the command while the payload of %s waited, %0d of %0d records not taken",
+                                  t_clear - t_cmd, pull.name(), open_at_clear, reqs + 1));
+    end else if (pull.done) begin
+      hrm_tb_log::error($sformatf("%s completed while its payload was held, the case proves nothing", pull.name()));
+    end
+
+    // the ULP takes the payload, then the records, then busy clears
+    ini[0].pdata_hold = 1'b0;
+    while (t_clear == 0 && vif[0].cycle < t_cmd + hold + 20000) begin
+      regs[0].read(hrm_pkg::REG_CMD_STATUS, status);
+      if (!status[0]) begin
+        t_clear = vif[0].cycle;
+        open_at_clear = 0;
+        foreach (model.all[k]) if (!model.all[k].done) open_at_clear++;
+      end
+    end
+    hrm_tb_log::info($sformatf("TEARDOWN at cycle %0d with a pull payload held and %0d pushes open, busy clear at %0d with %0d records not taken (status %h)",
+                               t_cmd, reqs, t_clear, open_at_clear, status));
+    if (t_clear == 0) begin
+      hrm_tb_log::error("end 0: TEARDOWN still busy after the ULP took the payload");
+    end else if (open_at_clear != 0) begin
+      hrm_tb_log::error($sformatf("end 0: TEARDOWN busy cleared with %0d records not taken", open_at_clear));
+    end else if (!status[1] || status[2] || status[9:8] != hrm_pkg::CMD_TEARDOWN) begin
+      hrm_tb_log::error($sformatf("end 0: TEARDOWN ended with status %h", status));
+    end
+    model.close_push_bufs(0, p);
+    p.closing[0]   = 1'b0;
+    p.open[0]      = 1'b0;
+    p.closed_at[0] = vif[0].cycle;
+    teardown_pair(1, p);
+    wait_done();
+    foreach (model.all[k]) begin
+      hrm_pkg::cpl_status_e want;
+      want = model.all[k].is_pull ? hrm_pkg::CPL_OK : hrm_pkg::CPL_CLOSED;
+      if (model.all[k].status != want) begin
+        hrm_tb_log::error($sformatf("%s: status %0d at the teardown, expected %0d",
+                                    model.all[k].name(), model.all[k].status, want));
+      end
+    end
+    check_free(0);
+  endtask
+
 endclass

@@ -38,6 +38,7 @@ class hrm_tb_ini_ulp;
   int unsigned      addr_mode;
   int unsigned      max_open_push;
   bit               cpl_hold;
+  bit               pdata_hold;
 
   hrm_tb_ready_gen  cpl_gen;
   hrm_tb_ready_gen  pdata_gen;
@@ -217,7 +218,7 @@ class hrm_tb_ini_ulp;
       end
       if (vif.ini_pdata_valid && !vif.ini_pdata_ready) cov.sample_bp(hrm_tb_cov::BP_PDATA);
       vif.ini_cpl_ready   <= cpl_gen.next() && !cpl_hold;
-      vif.ini_pdata_ready <= pdata_gen.next();
+      vif.ini_pdata_ready <= pdata_gen.next() && !pdata_hold;
 
       // push stream
       if (push_on && vif.ini_push_ready) begin

@@ -592,6 +592,31 @@ module hrm_init_tl_order
 
   assign inj_in_valid = inject;
 
+  // ===========================================================================
+  // Teardown end
+  // ===========================================================================
+
+  // Records of an ordered list that wait behind a pull whose payload is
+  // passing stay in the list after the walk. The teardown then ends only
+  // when the list empties, after the pull's finish has released them.
+  logic td_rest_q, list_left, td_rest_set, list_emptied, td_records_end;
+
+  assign list_left    = ol_we ? ol_wdata.valid : ol.valid;
+  assign td_rest_set  = td_end && list_left && rec.ordered;
+  assign list_emptied = ol_we && !ol_wdata.valid && (ol_waddr == td_conn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      td_rest_q <= 1'b0;
+    end else if (td_rest_set) begin
+      td_rest_q <= 1'b1;
+    end else if (list_emptied) begin
+      td_rest_q <= 1'b0;
+    end
+  end
+
+  assign td_records_end = (td_end && !td_rest_set) || (td_rest_q && list_emptied);
+
   hrm_fifo #(
       .DEPTH(INJ_DEPTH),
       .WIDTH(OP_W)
@@ -676,7 +701,7 @@ module hrm_init_tl_order
       .ref_valid_o(ref_valid_o),
       .ref_ready_i(ref_ready_i),
       .ref_o      (ref_o),
-      .td_end_i   (td_end),
+      .td_end_i   (td_records_end),
       .td_done_o  (td_done_o)
   );
 
@@ -696,6 +721,7 @@ module hrm_init_tl_order
       a_append_fresh,
       (s2_valid_q && (s2_q.kind == OP_APPEND) && s2_q.ordered && ol.valid) |-> (ol.tail != s2_q.desc),
       clk_i, rst_ni)
+  `HRM_ASSERT(a_td_rest_alone, td_rest_q |-> !td_valid_i && !td_pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_emit_ready, emit |-> out_rec.completed && out_rec.ready, clk_i, rst_ni)
   `HRM_ASSERT(
       a_evt_range,
