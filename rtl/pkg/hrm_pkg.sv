@@ -468,8 +468,7 @@ package hrm_pkg;
   typedef enum logic [1:0] {
     DK_PUSH      = 2'd0,   // initiator push
     DK_PULL_REQ  = 2'd1,   // initiator pull
-    DK_PULL_DATA = 2'd2,   // target pull response
-    DK_RESYNC    = 2'd3    // PSN fill after an error
+    DK_PULL_DATA = 2'd2    // target pull response
   } desc_kind_e;
 
   // Fields written once at allocation

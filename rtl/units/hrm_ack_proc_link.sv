@@ -320,7 +320,6 @@ module hrm_ack_proc_link
     case (g_kind)
       DK_PULL_REQ:  loss_cmd_o.pkt_type = PKT_PULL_REQ;
       DK_PULL_DATA: loss_cmd_o.pkt_type = PKT_PULL_DATA;
-      DK_RESYNC:    loss_cmd_o.pkt_type = PKT_RESYNC;
       default:      loss_cmd_o.pkt_type = PKT_PUSH_DATA;
     endcase
   end

@@ -81,7 +81,6 @@ package hrm_ack_proc_pkg;
     case (kind)
       DK_PULL_REQ:  return PKT_PULL_REQ;
       DK_PULL_DATA: return PKT_PULL_DATA;
-      DK_RESYNC:    return PKT_RESYNC;
       default:      return PKT_PUSH_DATA;
     endcase
   endfunction

@@ -613,7 +613,6 @@ module tb;
     case (kind)
       DK_PULL_REQ:  return PKT_PULL_REQ;
       DK_PULL_DATA: return PKT_PULL_DATA;
-      DK_RESYNC:    return PKT_RESYNC;
       default:      return PKT_PUSH_DATA;
     endcase
   endfunction

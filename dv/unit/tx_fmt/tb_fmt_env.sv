@@ -412,7 +412,7 @@ module tb_fmt_env
     throttle();
     // A fill names the descriptor of the packet it stands for
     s.kind        = (kind == PKT_PULL_REQ) ? DK_PULL_REQ : (kind == PKT_PULL_DATA) ? DK_PULL_DATA :
-                    (kind == PKT_RESYNC) ? desc_kind_e'($urandom_range(0, 3)) : DK_PUSH;
+                    (kind == PKT_RESYNC) ? desc_kind_e'($urandom_range(0, 2)) : DK_PUSH;
     s.conn = same_conn ? st_mem[next_desc].conn : conn_t'($urandom_range(0, LABEL_CONNS - 1));
     s.gen = gen_t'($urandom);
     s.ordered = 1'($urandom);
