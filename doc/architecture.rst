@@ -749,9 +749,11 @@ more would be out of the initiator's reach once the list runs dry and the
 initiator would stall above the reserve. Offers fetched under a larger reserve
 are taken back for the initiator when the list is dry. A target offer is shown
 only while admission can take it, so an offer taken back was never presented.
-Descriptors already in admission (up to four) cannot be taken back, so a
-reserve lowered below them stalls the request streams above it until admission
-uses them.
+When the list is dry and admission holds more descriptors than the reserve
+(after the reserve was lowered), the free list asks admission for one, and the
+parser hands its oldest back in the next cycle unless a PULL_REQ takes it. The
+descriptor goes straight to the initiator's offers, and no other offer can
+enter them in that cycle.
 
 6 Transaction layers
 ====================

@@ -1945,8 +1945,7 @@ acknowledgment processor takes them.
 
 Admission keeps up to four free descriptors at hand for PULL_REQs, never more
 than REG_RESERVE. If REG_RESERVE is then written below the number it holds,
-the request streams stall above REG_RESERVE until admission has used the
-excess.
+admission gives the excess back to the request streams as they need it.
 
 12 Register map
 ===============

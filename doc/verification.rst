@@ -559,6 +559,10 @@ reserve_stall                A's link to B is cut, REG_RESERVE is 5 and REG_PULL
                              POOL - REG_RESERVE - REG_PULL_CAP pushes with REG_STATUS.free at REG_RESERVE
                              (section 11).
 reserve_stall_small          The same in the small build.
+reserve_lowered              As reserve_stall with REG_RESERVE first 8, so admission holds its descriptors for
+                             PULL_REQs, then written to 1. The push stream stalls after POOL - 1 - REG_PULL_CAP
+                             pushes with REG_STATUS.free at 1 (section 11).
+reserve_lowered_small        The same in the small build.
 teardown_busy_cpl            TEARDOWN at A with three requests open toward a silent B and ini_cpl_ready low.
                              REG_CMD_STATUS.busy stays set for 3,000 cycles while a CPL_CLOSED record waits,
                              and clears with done and without error only after the ULP has taken every record
@@ -1352,7 +1356,9 @@ depth is the bound of the search. Times are those of one
 ``make BUILD=build formal`` run, three proofs at a time, on eight cores that
 other jobs shared (load average 31 to 49), 5 minutes 4 seconds in all. A later
 run on the current RTL, also three at a time, passed every task in 1 minute 54
-seconds. ``make formal`` is part of CI.
+seconds. The free-list proof was run again alone, under a shared load, once
+admission could give descriptors back, and its time is from that run. ``make
+formal`` is part of CI.
 
 ====================================  =======================  ===============  ==================  =====
 Property                              Unit                     Engine           Result              Time
@@ -1369,12 +1375,12 @@ The same at WIN 64, with two groups   ``hrm_win_advance``      smtbmc bitwuzla  
                                       (WIN 64)
 The base wraps past 0xFFFFFF, also    ``hrm_win_advance``      smtbmc bitwuzla  Reached at steps 3  2 s
 after a run of three bits             (WIN 8)                                   and 7 of 12
-No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            258 s
-before it is freed, the two offers    (POOL 4)
-never hold one descriptor, and the
-free count equals POOL less the
-descriptors owned and the initiator
-offers held
+No descriptor is handed out again     ``hrm_timer_mgr_free``   abc pdr          Complete            101 s
+before it is freed or given back,     (POOL 4)
+the two offers never hold one
+descriptor, and the free count
+equals POOL less the descriptors
+owned and the initiator offers held
 A parked pull is re-delivered only    ``hrm_tgt_tl_ctx``       smtbmc bitwuzla  Complete, depth 6   38 s
 when its RSN is the expected one,     (NUM_CONN 2, DATA_WIN
 every delivery continues the RSN      8, REQ_WIN 8, four
@@ -1435,7 +1441,8 @@ whole bound
 The free count holds the initiator offers from their fetch, so a free always finds
 room in the recycle queue once the count matches. Since the proof assumes that
 only an owned descriptor is freed, a free of a free descriptor cannot occur
-while the ports keep that rule.
+while the ports keep that rule. A descriptor given back by admission is assumed
+owned and to arrive only in the cycle after the free list asked for it.
 
 11.2 Models around the units
 ----------------------------
@@ -1555,9 +1562,9 @@ Checker                   Bound into               Assertions
 ``hrm_ctx_window_props``  ``hrm_rx_parse_admit``,  A written context of an open connection has no bit
                           ``hrm_tgt_tl_ctx``       set outside either window and a clear bit at each
                                                    base.
-``hrm_free_props``        ``hrm_timer_mgr_free``   Only owned descriptors are freed, no descriptor is
-                                                   handed out while owned, the offers differ, and the
-                                                   free count matches.
+``hrm_free_props``        ``hrm_timer_mgr_free``   Only owned descriptors are freed or given back, no
+                                                   descriptor is handed out while owned, the offers
+                                                   differ, and the free count matches.
 ``hrm_order_props``       ``hrm_tgt_tl``           On an ordered connection each delivery to the ULP
                                                    continues the RSN sequence, skips ahead, or
                                                    restarts at the lowest RSN refused with TRSP_RNR

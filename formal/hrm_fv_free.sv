@@ -15,12 +15,14 @@ module hrm_fv_free
     input logic [  DESC_W:0] tgt_spare_i,
     input logic              push_valid_i,
     input logic [PIDX_W-1:0] push_desc_i,
+    input logic              ret_valid_i,
+    input logic [PIDX_W-1:0] ret_desc_i,
     input logic              ini_ready_i,
     input logic              tgt_ready_i
 );
 
   // Unit ports used: every port of hrm_timer_mgr_free
-  logic ini_valid, tgt_valid;
+  logic ini_valid, tgt_valid, ret_req;
   logic [1:0] ini_held;
   logic [PIDX_W-1:0] ini_desc, tgt_desc;
   logic [DESC_W:0] free_count;
@@ -34,6 +36,9 @@ module hrm_fv_free
       .enable_i    (enable_i),
       .reserve_i   (reserve_i),
       .tgt_spare_i (tgt_spare_i),
+      .ret_req_o   (ret_req),
+      .ret_valid_i (ret_valid_i),
+      .ret_desc_i  (ret_desc_i),
       .push_valid_i(push_valid_i),
       .push_desc_i (push_desc_i),
       .ini_valid_o (ini_valid),
@@ -69,6 +74,7 @@ module hrm_fv_free
       owned_q <= '0;
     end else begin
       if (push_valid_i) owned_q[push_desc_i] <= 1'b0;
+      if (ret_valid_i) owned_q[ret_desc_i] <= 1'b0;
       if (ini_take) owned_q[ini_desc] <= 1'b1;
       if (tgt_take) owned_q[tgt_desc] <= 1'b1;
     end
@@ -87,10 +93,24 @@ module hrm_fv_free
   // Input rules
   // ===========================================================================
 
-  // Only an owned descriptor is freed, at most one per cycle
+  // Only an owned descriptor is freed, at most one per cycle. One is given
+  // back only in the cycle after a request, and is neither freed then nor
+  // given back twice.
+  logic ret_asked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_asked_q <= 1'b0;
+    end else begin
+      ret_asked_q <= ret_req;
+    end
+  end
+
   always_comb begin
     if (init_q) assume (!rst_ni);
     if (push_valid_i) assume (owned_q[push_desc_i]);
+    if (ret_valid_i) assume (ret_asked_q && owned_q[ret_desc_i]);
+    if (ret_valid_i && push_valid_i) assume (ret_desc_i != push_desc_i);
   end
 
   // ===========================================================================

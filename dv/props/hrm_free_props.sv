@@ -12,6 +12,8 @@ module hrm_free_props
     input logic              rst_ni,
     input logic              push_valid_i,
     input logic [PIDX_W-1:0] push_desc_i,
+    input logic              ret_valid_i,
+    input logic [PIDX_W-1:0] ret_desc_i,
     input logic              ini_valid_o,
     input logic              ini_ready_i,
     input logic [PIDX_W-1:0] ini_desc_o,
@@ -35,16 +37,20 @@ module hrm_free_props
       owned_count_q <= '0;
     end else begin
       if (push_valid_i) owned_q[push_desc_i] <= 1'b0;
+      if (ret_valid_i) owned_q[ret_desc_i] <= 1'b0;
       if (ini_take) owned_q[ini_desc_o] <= 1'b1;
       if (tgt_take) owned_q[tgt_desc_o] <= 1'b1;
       owned_count_q <= owned_count_q + (DESC_W + 1)'(ini_take) + (DESC_W + 1)'(tgt_take) -
-                       (DESC_W + 1)'(push_valid_i);
+                       (DESC_W + 1)'(push_valid_i) - (DESC_W + 1)'(ret_valid_i);
     end
   end
 
-  // Input rule: only an owned descriptor is freed
+  // Input rules: only an owned descriptor is freed or given back
   a_free_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> owned_q[push_desc_i]);
+  a_free_ret_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ret_valid_i |-> owned_q[ret_desc_i] && !(push_valid_i && (push_desc_i == ret_desc_i)));
 
   a_free_ini_new :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ini_take |-> !owned_q[ini_desc_o]);

@@ -50,6 +50,8 @@ bind hrm_timer_mgr_free hrm_free_props #(
     .rst_ni      (rst_ni),
     .push_valid_i(push_valid_i),
     .push_desc_i (push_desc_i),
+    .ret_valid_i (ret_valid_i),
+    .ret_desc_i  (ret_desc_i),
     .ini_valid_o (ini_valid_o),
     .ini_ready_i (ini_ready_i),
     .ini_desc_o  (ini_desc_o),

@@ -517,12 +517,15 @@ class hrm_tb_defects extends hrm_tb_rules;
   // A's peer is silent. Pulls are presented until the pull stream stalls at
   // REG_PULL_CAP, then pushes until the push stream stalls. Free descriptors
   // are then at REG_RESERVE, so POOL - REG_RESERVE - REG_PULL_CAP pushes are
-  // accepted (interface section 11).
+  // accepted (interface section 11). With RESERVE_LOW, REG_RESERVE is
+  // lowered to that value once admission holds its descriptors for
+  // PULL_REQs, which still count as free.
   task t_reserve_stall();
     int unsigned     reserve = hrm_tb_knob::get("REG_RESERVE", hrm_tb_base_pkg::POOL / 8);
+    int unsigned     low     = hrm_tb_knob::get("RESERVE_LOW", 0);
     int unsigned     cap     = hrm_tb_knob::get("REG_PULL_CAP", hrm_tb_base_pkg::POOL / 2);
     longint unsigned quiet   = hrm_tb_knob::get64("STALL_CYCLES", 1000);
-    int unsigned     want    = hrm_tb_base_pkg::POOL - reserve - cap;
+    int unsigned     want;
     int unsigned     pulls, pushes;
     bit [31:0]       status;
     hrm_tb_pair      p;
@@ -531,6 +534,14 @@ class hrm_tb_defects extends hrm_tb_rules;
     setup_all();
     p = pairs[0];
     net[0].cut = 1'b1;
+
+    if (low != 0) begin
+      repeat (200) @(posedge vif[0].clk);
+      reserve = low;
+      regs[0].write(hrm_pkg::REG_RESERVE, reserve);
+      regs[0].expect_read(hrm_pkg::REG_RESERVE, reserve);
+    end
+    want = hrm_tb_base_pkg::POOL - reserve - cap;
 
     for (int unsigned k = 0; k < cap + 4; k++) ini[0].plan_one(p, 1'b1, 256);
     count_until_stall(1'b1, quiet, pulls);

@@ -227,6 +227,8 @@ module hrm_top
   desc_t          ini_alloc_desc;
   logic           tgt_alloc_valid, tgt_alloc_ready;
   desc_t          tgt_alloc_desc;
+  logic           tgt_ret_req, tgt_ret_valid;
+  desc_t          tgt_ret_desc;
   logic     [4:0] ref_valid, ref_ready;
   ref_msg_t [4:0] ref_msg;
   logic           freed_valid;
@@ -435,6 +437,9 @@ module hrm_top
     .tgt_alloc_ready_i (tgt_alloc_ready),
     .tgt_alloc_desc_o  (tgt_alloc_desc),
     .tgt_alloc_spare_i (tgt_alloc_spare),
+    .tgt_ret_req_o     (tgt_ret_req),
+    .tgt_ret_valid_i   (tgt_ret_valid),
+    .tgt_ret_desc_i    (tgt_ret_desc),
     .ref_valid_i       (ref_valid),
     .ref_ready_o       (ref_ready),
     .ref_i             (ref_msg),
@@ -722,6 +727,9 @@ module hrm_top
     .tgt_alloc_ready_o (tgt_alloc_ready),
     .tgt_alloc_desc_i  (tgt_alloc_desc),
     .tgt_alloc_spare_o (tgt_alloc_spare),
+    .tgt_ret_req_i     (tgt_ret_req),
+    .tgt_ret_valid_o   (tgt_ret_valid),
+    .tgt_ret_desc_o    (tgt_ret_desc),
     .push_slot_ret_i   (push_slot_ret),
     .tgt_admits_o      (tgt_admits),
     .tgt_valid_o       (tcls_valid),

@@ -46,6 +46,9 @@ module hrm_rx_parse
     output logic             tgt_alloc_ready_o,
     input  desc_t            tgt_alloc_desc_i,
     output logic  [DESC_W:0] tgt_alloc_spare_o,
+    input  logic             tgt_ret_req_i,
+    output logic             tgt_ret_valid_o,
+    output desc_t            tgt_ret_desc_o,
     input  logic             push_slot_ret_i,
 
     // Target requests class
@@ -260,6 +263,9 @@ module hrm_rx_parse
       .tgt_alloc_ready_o(tgt_alloc_ready_o),
       .tgt_alloc_desc_i (tgt_alloc_desc_i),
       .tgt_alloc_spare_o(tgt_alloc_spare_o),
+      .tgt_ret_req_i    (tgt_ret_req_i),
+      .tgt_ret_valid_o  (tgt_ret_valid_o),
+      .tgt_ret_desc_o   (tgt_ret_desc_o),
       .push_slot_ret_i  (push_slot_ret_i),
       .tgt_beat_free_i  (tgt_beat_free),
       .tgt_pkt_free_i   (tgt_pkt_free),

@@ -23,6 +23,11 @@ module hrm_rx_parse_credit
     output logic  [DESC_W:0] tgt_alloc_spare_o,
     input  logic             push_slot_ret_i,
 
+    // Descriptors given back to the free list on request
+    input  logic  tgt_ret_req_i,
+    output logic  tgt_ret_valid_o,
+    output desc_t tgt_ret_desc_o,
+
     // Class buffer space given back
     input logic tgt_beat_free_i,
     input logic tgt_pkt_free_i,
@@ -86,6 +91,13 @@ module hrm_rx_parse_credit
   assign tgt_alloc_ready_o = running_q && desc_room;
   assign tgt_alloc_spare_o = (DESC_W + 1)'(desc_level);
 
+  // The head goes back on request unless admission takes it in the same cycle
+  logic  give;
+  logic  ret_valid_q;
+  desc_t ret_desc_q;
+
+  assign give = tgt_ret_req_i && desc_valid && !take_preq_i;
+
   hrm_fifo #(
       .DEPTH(DESC_DEPTH),
       .WIDTH(DESC_W)
@@ -96,10 +108,25 @@ module hrm_rx_parse_credit
       .in_ready_o (desc_room),
       .in_data_i  (tgt_alloc_desc_i),
       .out_valid_o(desc_valid),
-      .out_ready_i(take_preq_i),
+      .out_ready_i(take_preq_i || give),
       .out_data_o (desc_o),
       .count_o    (desc_level)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_valid_q <= 1'b0;
+    end else begin
+      ret_valid_q <= give;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (give) ret_desc_q <= desc_o;
+  end
+
+  assign tgt_ret_valid_o = ret_valid_q;
+  assign tgt_ret_desc_o  = ret_desc_q;
 
   logic tgt_pkt_take;
   assign tgt_pkt_take = take_push_i || take_preq_i || take_probe_i;

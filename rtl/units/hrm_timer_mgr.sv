@@ -39,6 +39,11 @@ module hrm_timer_mgr
     output desc_t           tgt_alloc_desc_o,
     input  logic [DESC_W:0] tgt_alloc_spare_i,
 
+    // Admission's descriptors given back above a lowered reserve
+    output logic  tgt_ret_req_o,
+    input  logic  tgt_ret_valid_i,
+    input  desc_t tgt_ret_desc_i,
+
     // Reference takes and drops: 0 init_tl, 1 tgt_tl, 2 tx_sched,
     // 3 tx_fmt, 4 ack_proc. An allocated descriptor holds LIST and TXN.
     input  logic     [4:0] ref_valid_i,
@@ -196,6 +201,9 @@ module hrm_timer_mgr
       .enable_i    (init_done),
       .reserve_i   (reserve_q),
       .tgt_spare_i (tgt_alloc_spare_i),
+      .ret_req_o   (tgt_ret_req_o),
+      .ret_valid_i (tgt_ret_valid_i),
+      .ret_desc_i  (tgt_ret_desc_i[PIDX_W-1:0]),
       .push_valid_i(release_valid),
       .push_desc_i (release_desc),
       .ini_valid_o (ini_alloc_valid_o),
@@ -224,6 +232,8 @@ module hrm_timer_mgr
       .ini_desc_i  (ini_desc),
       .tgt_take_i  (tgt_alloc_valid_o && tgt_alloc_ready_i),
       .tgt_desc_i  (tgt_desc),
+      .back_i      (tgt_ret_valid_i),
+      .back_desc_i (tgt_ret_desc_i[PIDX_W-1:0]),
       .free_count_i(list_count),
       .ini_held_i  (ini_held),
       .init_done_o (ref_init_done)

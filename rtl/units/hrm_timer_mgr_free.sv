@@ -18,6 +18,11 @@ module hrm_timer_mgr_free
     // Descriptors held by admission for pull requests, still free
     input logic [DESC_W:0] tgt_spare_i,
 
+    // Admission's descriptors given back on request
+    output logic              ret_req_o,
+    input  logic              ret_valid_i,
+    input  logic [PIDX_W-1:0] ret_desc_i,
+
     // Freed descriptors, at most one per cycle
     input logic              push_valid_i,
     input logic [PIDX_W-1:0] push_desc_i,
@@ -86,19 +91,24 @@ module hrm_timer_mgr_free
   // Target offers and admission's descriptors are kept within the reserve.
   // More would stay out of the initiator's reach once the free list runs
   // dry, and the initiator would stall above the reserve. Offers fetched
-  // under a larger reserve are taken back for the initiator in that case.
+  // under a larger reserve are taken back for the initiator in that case,
+  // and then admission's descriptors above the reserve, one request at a
+  // time. An answer comes in the next cycle, when nothing else can enter the
+  // initiator FIFO.
   logic [DESC_W+1:0] free_total;
   logic [DESC_W+1:0] tgt_held;
   logic              ini_need;
   logic              take_back;
   logic              tgt_head_valid;
+  logic              ret_pend_q;
 
   assign free_total = (DESC_W + 2)'(free_q) + (DESC_W + 2)'(tgt_spare_i);
   assign tgt_held   = (DESC_W + 2)'(tgt_count) + (DESC_W + 2)'(got_valid_q && got_tgt_q) +
                       (DESC_W + 2)'(tgt_spare_i);
 
   assign got_ini   = got_valid_q && !got_tgt_q;
-  assign ini_room  = ((ini_count + 2'(got_ini)) < 2'(INI_DEPTH)) || (ini_valid_o && ini_ready_i);
+  assign ini_room  = ((3'(ini_count) + 3'(got_ini) + 3'(ret_valid_i)) < 3'(INI_DEPTH)) ||
+                     (ini_valid_o && ini_ready_i);
   assign tgt_room  = (tgt_count + 2'(got_valid_q && got_tgt_q)) < 2'(TGT_DEPTH);
   assign ini_need  = enable_i && ini_room && (32'(free_total) > 32'(reserve_i));
   assign ini_want  = ini_need && supply;
@@ -107,6 +117,8 @@ module hrm_timer_mgr_free
   // entry there rather than one freed by a take in the same cycle
   assign take_back = ini_need && ini_push_ready && !supply && !got_ini && tgt_head_valid &&
                      !tgt_ready_i && (32'(tgt_held) > 32'(reserve_i));
+  assign ret_req_o = ini_need && ini_push_ready && !supply && !got_valid_q && !tgt_head_valid &&
+                        !ret_pend_q && (32'(tgt_spare_i) > 32'(reserve_i));
   assign fetch_tgt = tgt_want && (!ini_want || turn_q);
   assign fetch     = ini_want || tgt_want;
 
@@ -120,7 +132,9 @@ module hrm_timer_mgr_free
       got_valid_q <= 1'b0;
       got_tgt_q   <= 1'b0;
       got_ram_q   <= 1'b0;
+      ret_pend_q  <= 1'b0;
     end else begin
+      ret_pend_q  <= ret_req_o;
       got_valid_q <= fetch;
       got_tgt_q   <= fetch_tgt;
       got_ram_q   <= !new_left;
@@ -173,9 +187,9 @@ module hrm_timer_mgr_free
   ) u_ini_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (got_ini || take_back),
+      .in_valid_i (got_ini || take_back || ret_valid_i),
       .in_ready_o (ini_push_ready),
-      .in_data_i  (take_back ? tgt_desc_o : got_desc),
+      .in_data_i  (take_back ? tgt_desc_o : ret_valid_i ? ret_desc_i : got_desc),
       .out_valid_o(ini_valid_o),
       .out_ready_i(ini_ready_i),
       .out_data_o (ini_desc_o),
@@ -235,6 +249,9 @@ module hrm_timer_mgr_free
   `HRM_ASSERT(a_tgt_reserve, fetch_tgt |-> (32'(tgt_held) < 32'(reserve_i)), clk_i, rst_ni)
   `HRM_ASSERT(a_take_back_room, take_back |-> ini_push_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_take_back_alone, take_back |-> !(fetch || got_ini || tgt_take), clk_i, rst_ni)
+  `HRM_ASSERT(a_return_asked, ret_valid_i |-> ret_pend_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_return_alone, ret_valid_i |-> ini_push_ready && !got_ini && !take_back, clk_i,
+              rst_ni)
   `HRM_ASSERT(a_push_range, push_valid_i |-> (32'(push_desc_i) < POOL), clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ini, ini_valid_o, ini_ready_i, ini_desc_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_tgt, tgt_valid_o, tgt_ready_i, tgt_desc_o, clk_i, rst_ni)

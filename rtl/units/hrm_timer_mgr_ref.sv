@@ -28,6 +28,8 @@ module hrm_timer_mgr_ref
     input logic [PIDX_W-1:0] ini_desc_i,
     input logic              tgt_take_i,
     input logic [PIDX_W-1:0] tgt_desc_i,
+    input logic              back_i,
+    input logic [PIDX_W-1:0] back_desc_i,
     input logic [  DESC_W:0] free_count_i,
     input logic [       1:0] ini_held_i,
 
@@ -321,6 +323,9 @@ module hrm_timer_mgr_ref
       if (tgt_take_i) begin
         allocated_q[tgt_desc_i] <= 1'b1;
       end
+      if (back_i) begin
+        allocated_q[back_desc_i] <= 1'b0;
+      end
       for (int b = 0; b < BANKS; b++) begin
         if (release_now[b]) begin
           allocated_q[release_desc[b]] <= 1'b0;
@@ -333,6 +338,7 @@ module hrm_timer_mgr_ref
 
   `HRM_ASSERT(a_ini_once, ini_take_i |-> !allocated_q[ini_desc_i], clk_i, rst_ni)
   `HRM_ASSERT(a_tgt_once, tgt_take_i |-> !allocated_q[tgt_desc_i], clk_i, rst_ni)
+  `HRM_ASSERT(a_back_held, back_i |-> allocated_q[back_desc_i], clk_i, rst_ni)
   `HRM_ASSERT(a_alloc_apart, (ini_take_i && tgt_take_i) |-> (ini_desc_i != tgt_desc_i), clk_i,
               rst_ni)
   int unsigned queued_count;
