@@ -811,7 +811,9 @@ in RSN order. Other inputs resume when the walk ends. The walk's records are
 then the newest in the four-entry output queue, so the layer counts the entries
 queued at that point and signals the end of the teardown once the ULP has taken
 that many. Records of an ordered connection held behind a pull whose payload is
-still passing leave at that pull's finish and are not counted.
+still passing stay in the connection's list and leave at that pull's finish.
+The layer then waits until the list is empty before it counts the queue, so
+these records are counted too.
 
 6.2 Target layer
 ----------------
