@@ -47,6 +47,10 @@ module tb;
   logic     [DESC_W:0] free_count;
   logic     [DESC_W:0] tgt_spare = '0;
   bit                  spare_on = 1'b0;
+  desc_t               spare_q[$];
+  logic                tgt_ret_req;
+  logic                tgt_ret_valid = 1'b0;
+  desc_t               tgt_ret_desc = '0;
   logic                init_done;
 
   hrm_timer_mgr #(
@@ -70,9 +74,9 @@ module tb;
       .tgt_alloc_ready_i(tgt_ready),
       .tgt_alloc_desc_o (tgt_desc),
       .tgt_alloc_spare_i(tgt_spare),
-      .tgt_ret_req_o    (),
-      .tgt_ret_valid_i  (1'b0),
-      .tgt_ret_desc_i   ('0),
+      .tgt_ret_req_o    (tgt_ret_req),
+      .tgt_ret_valid_i  (tgt_ret_valid),
+      .tgt_ret_desc_i   (tgt_ret_desc),
       .ref_valid_i      (ref_valid),
       .ref_ready_o      (ref_ready),
       .ref_i            (ref_msg),
@@ -128,6 +132,7 @@ module tb;
   int unsigned n_alt;
   int unsigned n_alloc;
   int unsigned n_free;
+  int unsigned n_returned;
   int unsigned n_ref;
   int unsigned n_strict;
 
@@ -361,6 +366,15 @@ module tb;
     end
   endfunction
 
+  // A descriptor that admission gives back is free again
+  function automatic void give_back(desc_t dsc);
+    int unsigned d;
+    d = 32'(dsc);
+    if (desc[d].state != D_ALLOC) fail($sformatf("descriptor %0d given back while not held", d));
+    desc[d].state = D_FREE;
+    n_returned++;
+  endfunction
+
   function automatic void check_freed(desc_t dsc);
     int unsigned d;
     d = 32'(dsc);
@@ -424,7 +438,17 @@ module tb;
       if (freed_valid) check_freed(freed_desc);
       if (ini_valid && ini_ready) take_alloc(ini_desc);
       if (tgt_valid && tgt_ready) take_alloc(tgt_desc);
-      if (tgt_valid && tgt_ready && spare_on) tgt_spare <= tgt_spare + 1'b1;
+
+      // Admission holds the target offers while spare_on and gives the
+      // oldest back in the cycle after a request
+      if (tgt_valid && tgt_ready && spare_on) spare_q.push_back(tgt_desc);
+      tgt_ret_valid <= 1'b0;
+      if (tgt_ret_req && (spare_q.size() != 0)) begin
+        tgt_ret_valid <= 1'b1;
+        tgt_ret_desc  <= spare_q[0];
+        give_back(spare_q.pop_front());
+      end
+      tgt_spare <= (DESC_W + 1)'(spare_q.size());
       for (int i = 0; i < NREF; i++) begin
         if (ref_valid[i] && ref_ready[i]) begin
           apply_ref(ref_msg[i]);
@@ -889,12 +913,14 @@ module tb;
   // Exhaustion: the initiator side stops at the reserve, counting the
   // descriptors that admission holds as free, the target side takes the
   // rest, then everything comes back. With lower set the reserve falls to
-  // the held count after the target offers were fetched, so the initiator
-  // must take those offers back.
-  task automatic exhaustion(bit lower);
+  // the held count less under after the target offers were fetched, so the
+  // initiator must take those offers back, and under descriptors that
+  // admission holds come back to it.
+  task automatic exhaustion(bit lower, int unsigned under = 0);
     int unsigned idle;
     int unsigned held;
     int unsigned saved_reserve;
+    int unsigned returned_before;
     ref_on = 1'b0;
     held = (reserve < 3) ? reserve : 3;
     spare_on = 1'b1;
@@ -904,11 +930,12 @@ module tb;
       while (!(tgt_valid && tgt_ready)) @(posedge clk);
       tgt_mode = 0;
     end
-    saved_reserve = reserve;
+    saved_reserve   = reserve;
+    returned_before = n_returned;
     if (lower) begin
       wait_cycles(10);
-      reserve         = held;
-      cfg.tgt_reserve = (DESC_W + 1)'(held);
+      reserve         = held - under;
+      cfg.tgt_reserve = (DESC_W + 1)'(reserve);
     end
     ini_mode = 2;
     idle = 0;
@@ -916,13 +943,16 @@ module tb;
       @(posedge clk);
       idle = (ini_valid && ini_ready) ? 0 : idle + 1;
     end
-    if (free_model() + held != reserve)
+    if (free_model() + spare_q.size() != reserve)
       fail($sformatf("initiator stopped at %0d free and %0d held, reserve %0d", free_model(),
-                     held, reserve));
-    if (32'(free_count) + held != reserve) fail("free count at the reserve");
-    spare_on  = 1'b0;
-    tgt_spare = '0;
-    reserve   = saved_reserve;
+                     spare_q.size(), reserve));
+    if (32'(free_count) + spare_q.size() != reserve) fail("free count at the reserve");
+    if (n_returned - returned_before != under)
+      fail($sformatf("admission gave %0d descriptors back, expected %0d",
+                     n_returned - returned_before, under));
+    spare_on = 1'b0;
+    spare_q.delete();
+    reserve = saved_reserve;
     cfg.tgt_reserve = (DESC_W + 1)'(saved_reserve);
     ini_mode = 0;
     tgt_mode = 2;
@@ -1015,6 +1045,7 @@ module tb;
     directed_timers();
     exhaustion(1'b0);
     exhaustion(1'b1);
+    exhaustion(1'b1, 2);
     random_phase(40_000, 12);
     ref_on   = 1'b0;
     ini_mode = 0;
@@ -1120,8 +1151,8 @@ module tb;
            ));
     end
     $display(
-        "cycles %0d, commands %0d, expiries %0d (strict %0d, races %0d), allocations %0d, frees %0d, messages %0d",
-        cyc, n_cmd, n_exp, n_strict, n_alt, n_alloc, n_free, n_ref);
+        "cycles %0d, commands %0d, expiries %0d (strict %0d, races %0d), allocations %0d, frees %0d, messages %0d, given back %0d",
+        cyc, n_cmd, n_exp, n_strict, n_alt, n_alloc, n_free, n_ref, n_returned);
     $display("TEST PASSED");
     $finish;
   end
