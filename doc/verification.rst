@@ -400,8 +400,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``order_stale_rnr``, ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``ordered_pullreq_ack``,
-``fill``, ``unsync_fill``, ``ack_other_gen``, ``refusal_resend_lost``,
-``wrr_shares``). The ``fill`` flow takes its input from ``+FILL_KIND``
+``fill``, ``unsync_fill``, ``unsync_walk_under_way``, ``ack_other_gen``,
+``refusal_resend_lost``, ``wrr_shares``). The ``fill`` flow takes its input from ``+FILL_KIND``
 (``push_host_err``, ``pull_timeout``, ``push_cie`` or ``pdata_host_err``).
 ``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
 all), for debugging a hang.
@@ -625,6 +625,15 @@ unsync_fill                The testbench plays A. B sends pushes p0 to p3 and pu
 unsync_fill_ordered        The same on an ordered connection, where r1 is not acknowledged by its receipt
                            because p0 and p1 precede it in RSN order, so it is sent again.
 unsync_fill_small          The same in the small build.
+unsync_walk_under_way      The testbench plays A. B sends 48 pushes of 1,984 bytes on one unordered connection,
+                           and an EACK with the base at p0 marks p2 data-acknowledged. With B's TX held, an
+                           RTO walk passes p2 and stops in the transmit path, and a NACK_UNSYNC naming p0
+                           arrives while it is under way. Once TX opens, the full RESYNC names p0, p2 leaves
+                           only as a fill and the others are never filled. A then acknowledges in PSN order
+                           what arrives after the full RESYNC, and every push must be covered within 40,000
+                           cycles and complete CPL_OK (sections 6.4 and 9.8). A probe of the sequencer
+                           confirms that the NACK met a walk past the base of its window.
+                           ``unsync_walk_under_way_small`` runs the same in the small build.
 ack_other_gen              The testbench plays A. A NACK_CIE, an EACK, a BACK past B's three open pushes and a
                            NACK_UNSYNC, each of another generation, are dropped, each counted in ST_STALE_DROP
                            with one EVT_STALE_GEN, and draw no completion and no packet. The same BACK of the
@@ -1162,10 +1171,13 @@ DR-22  perf_hdr_back_large, _small,                BACKs and EACKs at the header
 DR-23  perf_txrate_large, perf_txrate_small,       Transmit packet rate of short pushes on random
        perf_tput256_large, perf_tput256_small,     connections, and goodput with host reads of
        perf_tput_large, perf_tput_small            about 1 us.
-DR-24  walk_nacks, unsync_repeat                   A second NACK_OOS and a NACK_UNSYNC during a
-                                                   walk, every connection served to the end.
+DR-24  walk_nacks, unsync_repeat,                  A second NACK_OOS and a NACK_UNSYNC during a
+       unsync_walk_under_way                       walk, every connection served to the end.
                                                    Repeated NACK_UNSYNC walk the windows at most
-                                                   once per REG_OOS_IVL (unsync_repeat).
+                                                   once per REG_OOS_IVL (unsync_repeat). A
+                                                   NACK_UNSYNC restarts a walk under way, so the
+                                                   packets it passed are filled or sent again
+                                                   (unsync_walk_under_way).
 DR-25  late_acks                                   ACKs that move the base past a walk under way,
                                                    no resend below the base, freed descriptors
                                                    reused.

@@ -241,6 +241,9 @@ package hrm_tb_base_pkg;
     // Expected RSN stepped over a recorded run of fills
     static int unsigned fill_steps[2];
 
+    // NACK_UNSYNC resends that met a walk past the base of its window
+    static int unsigned unsync_walks[2];
+
     // Transmit path wait counts, and whether a probe is placed
     static longint unsigned tx_wait[2][TXW_NUM];
     static bit              tx_placed[2];

@@ -1281,6 +1281,7 @@ class hrm_tb_cases extends hrm_tb_defects;
       "fill":                 t_fill();
       "unsync_fill":          t_unsync_fill();
       "unsync_fill_lost":     t_unsync_fill(1'b1);
+      "unsync_walk_under_way":t_unsync_walk_under_way();
       "ack_other_gen":        t_ack_other_gen();
       "refusal_resend_lost":  t_refusal_resend_lost();
       "wrr_shares":           t_wrr_shares();

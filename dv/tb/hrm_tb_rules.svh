@@ -520,6 +520,193 @@ class hrm_tb_rules extends hrm_tb_recovery;
   endtask
 
   // ===========================================================================
+  // NACK_UNSYNC during a walk
+  // ===========================================================================
+
+  // The testbench plays A on one unordered connection. B sends PUSHES pushes
+  // of LEN bytes, and an EACK with the base at p0 marks p2 data-acknowledged.
+  // With B's TX held, the RTO starts a walk of the push-data window, which
+  // passes p2 and stops when the transmit path is full, and a NACK_UNSYNC
+  // naming p0 arrives while that walk is under way. TX then opens. By
+  // interface section 9.8 the full RESYNC names p0 and its RSN, p2 leaves
+  // only as a fill and every other push is sent again. The testbench then
+  // plays the resynchronized receiver: it takes what B sends after the full
+  // RESYNC, acknowledges it in PSN order, and every push must be covered
+  // within WATCH_CYCLES of TX opening and complete CPL_OK.
+  task t_unsync_walk_under_way();
+    int unsigned     count = hrm_tb_knob::get("PUSHES", 48);
+    int unsigned     len   = hrm_tb_knob::get("LEN", 1984);
+    longint unsigned watch = hrm_tb_knob::get64("WATCH_CYCLES", 40000);
+    int unsigned     ready = net[1].tx_gen.pct;
+    hrm_tb_pair      p;
+    hrm_tb_pkt       push[$], pk, full;
+    hrm_tb_txn       txn[$];
+    bit              got[$];
+    longint unsigned rto0, rtos, t_open, t_end;
+    int unsigned     first_new, scan, cum, open;
+    string           conn;
+
+    if (len > hrm_tb_base_pkg::MAX_PAYLOAD) len = hrm_tb_base_pkg::MAX_PAYLOAD;
+    play_peer(1);
+    p = pairs[0];
+    p.data_win = hrm_tb_base_pkg::DATA_WIN;
+    peer_setup();
+    conn = $sformatf("end 1 conn %0d", p.conn[1]);
+
+    // the pushes, all on the wire
+    for (int unsigned k = 0; k < count; k++) ini[1].plan_one(p, 1'b0, len);
+    for (int unsigned k = 0; k < count; k++) begin
+      wait_kept(p, 8'h01, seq_add(p.tx_data_psn[1], k), 1'b0, 20000, 0, pk);
+      if (pk == null) begin
+        hrm_tb_log::error($sformatf("%s: push %0d of %0d never sent", conn, k, count));
+        return;
+      end
+      push.push_back(pk);
+    end
+    foreach (push[k]) begin
+      hrm_tb_txn t = null;
+      foreach (model.all[j]) begin
+        if (model.all[j].ini_end == 1 && !model.all[j].is_pull && model.all[j].rsn == push[k].rsn()) t = model.all[j];
+      end
+      if (t == null) begin
+        hrm_tb_log::error($sformatf("%s: no transaction for rsn %06h", conn, push[k].rsn()));
+        return;
+      end
+      txn.push_back(t);
+    end
+
+    // EACK: p2 data-acknowledged
+    txn[2].final_rsp = hrm_pkg::TRSP_ACCEPT;
+    txn[2].answered  = 1'b1;
+    pk = ctrl(p, 96, 8'h06, p.gen[1]);
+    put(pk, 6, 3, p.tx_pdata_psn[1]);
+    put(pk, 9, 3, push[0].psn());
+    put(pk, 13, 3, p.tx_req_psn[1]);
+    put(pk, 16, 8, push[2].t1());
+    put(pk, 25, 3, push[2].psn());
+    pk.b[47] = 8'h02;
+    pk.b[63] = 8'h02;
+    net[0].inject.push_back(pk);
+    while (net[0].inject.size() > 0) @(posedge vif[1].clk);
+    repeat (200) @(posedge vif[1].clk);
+    if (!txn[2].done || txn[2].status != hrm_pkg::CPL_OK) begin
+      hrm_tb_log::error($sformatf("%s: p2 not completed CPL_OK by the EACK (done %0d status %0d), the case proves nothing",
+                                  conn, txn[2].done, txn[2].status));
+      return;
+    end
+
+    // TX held, the RTO walk, then the NACK_UNSYNC
+    first_new          = net[1].kept.size();
+    net[1].tx_gen.pct  = 0;
+    net[1].tx_gen.left = 0;
+    regs[1].read_stat(hrm_pkg::ST_RTO, rto0);
+    wait_rtos(1, rto0, 1, 100000, rtos);
+    if (rtos == 0) begin
+      hrm_tb_log::error($sformatf("%s: no RTO within 100,000 cycles of the EACK, the case proves nothing", conn));
+      net[1].tx_gen.pct = ready;
+      return;
+    end
+    repeat (1000) @(posedge vif[1].clk);
+    net[0].inject.push_back(nack(p, p.gen[1], push[0], 5));
+    while (net[0].inject.size() > 0) @(posedge vif[1].clk);
+    repeat (500) @(posedge vif[1].clk);
+    net[1].tx_gen.pct  = ready;
+    net[1].tx_gen.left = 0;
+    t_open = vif[1].cycle;
+    hrm_tb_log::info($sformatf("%s: RTO walk with TX held, NACK_UNSYNC before cycle %0d, TX open", conn, t_open));
+
+    // the resynchronized receiver: what follows the full RESYNC, in PSN order
+    full = null;
+    scan = first_new;
+    cum  = 0;
+    got  = {};
+    foreach (push[k]) got.push_back(1'b0);
+    t_end = t_open + watch;
+    while (vif[1].cycle < t_end && cum < count) begin
+      int unsigned next;
+      repeat (100) @(posedge vif[1].clk);
+      for (; scan < net[1].kept.size(); scan++) begin
+        hrm_tb_pkt   s = net[1].kept[scan];
+        int unsigned off;
+        if (s.dst_index() != p.conn[0]) continue;
+        if (full == null) begin
+          if (s.ptype() == 8'h04 && s.f_full()) full = s;
+          continue;
+        end
+        off = seq_diff(s.psn(), push[0].psn());
+        if (s.win() == 0 && off < count) got[off] = 1'b1;
+      end
+      next = cum;
+      while (next < count && got[next]) next++;
+      if (next == cum) continue;
+      cum = next;
+      for (int unsigned k = 0; k < cum; k++) begin
+        txn[k].final_rsp = hrm_pkg::TRSP_ACCEPT;
+        txn[k].answered  = 1'b1;
+      end
+      net[0].inject.push_back(back(p, p.gen[1], seq_add(push[0].psn(), cum), p.tx_req_psn[1],
+                                   p.tx_pdata_psn[1], null));
+    end
+
+    // the walk had passed the base when the NACK_UNSYNC was taken
+    if (hrm_tb_probe::unsync_walks[1] == 0) begin
+      hrm_tb_log::error($sformatf("%s: the NACK_UNSYNC met no walk past the base of its window, the case proves nothing", conn));
+    end
+
+    // the full RESYNC
+    if (full == null) begin
+      hrm_tb_log::error($sformatf("%s: no full RESYNC within %0d cycles of TX opening", conn, watch));
+      return;
+    end
+    if (full.psn() != push[0].psn() || full.field(25, 3) != p.tx_req_psn[1] ||
+        full.field(6, 3) != p.tx_pdata_psn[1] || full.rsn() != push[0].rsn()) begin
+      hrm_tb_log::error($sformatf("%s: full RESYNC names push-data %06h request %06h pull-data %06h rsn %06h, expected %06h %06h %06h %06h",
+                                  conn, full.psn(), full.field(25, 3), full.field(6, 3), full.rsn(),
+                                  push[0].psn(), p.tx_req_psn[1], p.tx_pdata_psn[1], push[0].rsn()));
+    end
+
+    // p2 only as a fill, the others only as themselves
+    foreach (push[k]) begin
+      int unsigned as_fill = 0;
+      int unsigned as_self = 0;
+      for (int unsigned j = first_new; j < net[1].kept.size(); j++) begin
+        hrm_tb_pkt s = net[1].kept[j];
+        if (s.dst_index() != p.conn[0] || s.win() != 0 || s.psn() != push[k].psn()) continue;
+        if (s.ptype() == 8'h04 && s.rsn() == push[k].rsn()) as_fill++;
+        else if (s.ptype() == 8'h01 && s.f_retx()) as_self++;
+      end
+      if (k == 2 && as_self > 0) begin
+        hrm_tb_log::error($sformatf("%s: p2, acknowledged, sent again as PUSH_DATA %0d times after the EACK", conn, as_self));
+      end
+      if (k != 2 && as_fill > 0) begin
+        hrm_tb_log::error($sformatf("%s: p%0d, not acknowledged, filled", conn, k));
+      end
+    end
+
+    // every push covered after the full RESYNC and completed
+    if (cum < count) begin
+      hrm_tb_log::error($sformatf("%s: p%0d (psn %06h) neither sent again nor filled after the full RESYNC within %0d cycles of TX opening, so the resynchronized receiver waits for it",
+                                  conn, cum, push[cum].psn(), watch));
+      return;
+    end
+    t_end = vif[1].cycle + 5000;
+    do begin
+      @(posedge vif[1].clk);
+      open = 0;
+      foreach (txn[k]) if (!txn[k].done) open++;
+    end while (open > 0 && vif[1].cycle < t_end);
+    foreach (txn[k]) begin
+      if (!txn[k].done || txn[k].status != hrm_pkg::CPL_OK) begin
+        hrm_tb_log::error($sformatf("%s: p%0d (rsn %06h) done %0d status %0d within 5,000 cycles of the last BACK, expected CPL_OK",
+                                    conn, k, txn[k].rsn, txn[k].done, txn[k].status));
+      end
+    end
+
+    hrm_tb_log::info($sformatf("%s: every push covered after the full RESYNC by cycle %0d, %0d packets sent since the EACK",
+                               conn, vif[1].cycle, net[1].kept.size() - first_new));
+  endtask
+
+  // ===========================================================================
   // ACKs and NACKs of another generation
   // ===========================================================================
 

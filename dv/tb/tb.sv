@@ -161,6 +161,21 @@ module tb;
         hrm_tb_probe::fill_steps[e]++;
       end
     end
+
+    // NACK_UNSYNC resends that meet a walk past the base of its window
+    always @(posedge clk) begin
+      if (ends[e].rst_n && u_dut.u_ack_proc.u_serial.u_seq.us_job &&
+          (u_dut.u_ack_proc.u_serial.u_seq.state_q.name() == "S_CURSOR")) begin
+        for (int unsigned w = 0; w < 3; w++) begin
+          if (u_dut.u_ack_proc.u_serial.u_seq.chk_i.win_resend[w] &&
+              u_dut.u_ack_proc.u_serial.u_seq.chk_i.win_need[w] &&
+              (u_dut.u_ack_proc.u_serial.u_seq.ctx_q.win[w].resend_psn !=
+               u_dut.u_ack_proc.u_serial.u_seq.ctx_q.win[w].una)) begin
+            hrm_tb_probe::unsync_walks[e]++;
+          end
+        end
+      end
+    end
 `endif
   end
 
