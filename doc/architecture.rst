@@ -1214,8 +1214,9 @@ while its PULL_REQ is outstanding. In the cycle in which it decides, the engine
 sets the descriptor's conversion record (section 4.2), so every later send of
 the PSN is built as the fill or the error PULL_DATA. NACK_OOS, an RTO expiry
 and the answer to NACK_UNSYNC send nothing themselves. Each sets a resend
-cursor (section 3.4) in every window it covers that has packets to resend and no
-walk under way, and links the connection on the scheduler's resend ring when
+cursor (section 3.4) in every window it covers that has packets to resend and,
+except for NACK_UNSYNC, no walk under way, and links the connection on the
+scheduler's resend ring when
 ``rs_ring`` is clear.
 The cursor starts at the list head with PSN ``una``. It ends at ``win[w].next``,
 or, in a refused window, at the PSN of the kept packet (``resend_cut`` set), so
@@ -1223,9 +1224,10 @@ a refused window is covered only when packets lie below its kept packet. The
 Karn mark is raised to the last PSN of the walk, and a cursor that ends at
 ``win[w].next`` also moves the window's loss cursor past every outstanding
 packet (section 3.4). A window whose walk is already
-under way keeps its cursor, so a later NACK never restarts a walk. NACK_OOS
-covers the push-data and request windows, and an RTO expiry and NACK_UNSYNC
-cover all three.
+under way keeps its cursor for an RTO expiry or NACK_OOS, so these never
+restart a walk. NACK_UNSYNC sets the cursor of such a window again at the list
+head. NACK_OOS covers the push-data and request windows, and an RTO expiry and
+NACK_UNSYNC cover all three.
 
 An RTO expiry that finds a walk under way in any window only re-arms the timer
 for the current RTO, with no retry, backoff or rate-update event. Otherwise,
@@ -1305,8 +1307,9 @@ The time of the last such resend is kept with the RNR slots. Assertion
 ``a_queued_rsn`` of the scan fails when ``next_rsn`` is named while a request
 is queued.
 
-The cursors of a NACK_UNSYNC also set ``win[w].resend_fill``, and so does a
-NACK_UNSYNC that finds a walk of the window under way. Every packet above the
+The cursors of a NACK_UNSYNC also set ``win[w].resend_fill``. A walk under
+way whose window takes no new cursor (nothing left below its kept packet)
+keeps going with the flag set. Every packet above the
 full RESYNC's value of its window that carries an acknowledged mark is turned
 into a fill by that walk rather than in the job, which keeps the job within its
 bound. The walk sends such a packet instead of passing it, and the scheduler

@@ -698,8 +698,10 @@ its base to the window's next PSN. In a refused window it ends below the kept
 packet, whose delay is still running. An RTO expiry starts walks in all three
 windows, NACK_OOS in the push-data and request windows (section 9.5), and
 NACK_UNSYNC in all three (section 9.8). Only windows with packets to resend and
-no walk under way start one, so a later NACK never restarts a walk. The walks
-follow these rules.
+no walk under way start one, so an RTO or NACK_OOS never restarts a walk.
+NACK_UNSYNC is the exception. In every window with packets to resend it starts
+the walk again at the base, so the packets that a walk under way has already
+passed are sent again or filled. The walks follow these rules.
 
 * A walk passes packets marked data-acknowledged and packets that wait in the
   retransmission queue. It sends every other packet once, with the retx and

@@ -323,11 +323,13 @@ module hrm_ack_proc_seq
   logic [NUM_WIN-1:0] cur_set;
   logic cur_go;
 
-  // Windows that take a cursor now. One under way keeps its own, so a
-  // later NACK never restarts a walk and no packet goes twice for it.
-  assign cur_set = cur_mask_q & chk_i.win_need & ~chk_i.win_resend;
-  assign cur_go  = (cur_set != '0) && (!rto_count_q || (ctx_q.retries < cfg_i.retry_limit));
+  // Windows that take a cursor now. A walk under way keeps its own cursor,
+  // so an RTO or NACK_OOS never sends a packet twice for it. NACK_UNSYNC
+  // restarts such a walk at the base instead, because the packets it has
+  // already passed may be acknowledged ones that must now go as fills.
   assign us_job  = (job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC);
+  assign cur_set = cur_mask_q & chk_i.win_need & (~chk_i.win_resend | {NUM_WIN{us_job}});
+  assign cur_go  = (cur_set != '0) && (!rto_count_q || (ctx_q.retries < cfg_i.retry_limit));
   assign load_o.rs_wake = (state_q == S_CURSOR) && cur_go && !ctx_q.rs_ring;
 
   // The kept packet of an RNR expiry is still outstanding, and a wake is
@@ -514,7 +516,7 @@ module hrm_ack_proc_seq
           end else begin
             ctx_q.win <= upd_i.cursor_win;
             // After NACK_UNSYNC the walks send acknowledged packets as
-            // fills, and a walk already under way does so from its cursor on
+            // fills, and so does a walk under way that takes no new cursor
             for (int unsigned w = 0; w < NUM_WIN; w++) begin
               if (cur_set[w]) begin
                 ctx_q.win[w].resend_fill <= us_job;

@@ -891,16 +891,17 @@ module tb;
   endfunction
 
   // Cursors of a whole-window resend, for the windows of mask that need one
-  // and have no walk under way. The first puts the connection on the
-  // resend ring.
-  function automatic bit [NUM_WIN-1:0] cursor_set(int c, bit [NUM_WIN-1:0] mask);
+  // and have no walk under way, or with restart (NACK_UNSYNC) a walk under
+  // way too, which starts again at the base. The first puts the connection
+  // on the resend ring.
+  function automatic bit [NUM_WIN-1:0] cursor_set(int c, bit [NUM_WIN-1:0] mask, bit restart = 1'b0);
     for (int w = 0; w < NUM_WIN; w++) begin
-      cursor_set[w] = mask[w] && resend_need(c, w) && !mctx[c].win[w].resend;
+      cursor_set[w] = mask[w] && resend_need(c, w) && (restart || !mctx[c].win[w].resend);
     end
   endfunction
 
   // After NACK_UNSYNC (fill set) the walks send acknowledged packets as
-  // fills, a walk already under way included
+  // fills, a walk under way without a new cursor included
   task automatic set_cursors(int c, bit [NUM_WIN-1:0] set, bit fill = 1'b0);
     for (int w = 0; w < NUM_WIN; w++) begin
       if (set[w]) mctx[c].win[w].resend_fill = fill;
@@ -1644,7 +1645,7 @@ module tb;
     if (!us_seen[c] || (time_t'(now32() - us_last[c]) >= cfg.oos_interval_ns)) begin
       us_seen[c] = 1'b1;
       us_last[c] = now32();
-      set_cursors(c, cursor_set(c, '1), 1'b1);
+      set_cursors(c, cursor_set(c, '1, 1'b1), 1'b1);
     end
   endtask
 
