@@ -22,6 +22,7 @@ module hrm_ack_proc_apply
     input  tx_ctx_t                ctx_i,
     input  ack_job_t               ack_i,
     input  kept_t    [NUM_WIN-1:0] kept_i,
+    input  logic     [NUM_WIN-1:0] resend_i,
     output logic                   room_o,
     output logic                   evt_idle_o,
 
@@ -207,7 +208,9 @@ module hrm_ack_proc_apply
         p_lt_una_q[w] <= a_mark_una[w][SEQ_W-1];
         p_retx_q[w] <= a_ctx.win[w].retx_valid;
         p_stalled_q[w] <= a_ctx.win[w].stalled;
-        p_exempt_q[w] <= a_ctx.win[w].refused || a_ctx.win[w].resend;
+        // A resend that an earlier ACK under this lock started counts,
+        // though the held context gets it only at the write-back
+        p_exempt_q[w] <= a_ctx.win[w].refused || a_ctx.win[w].resend || resend_i[w];
         p_moved_q[w] <= (a_ack.cum[w] != a_ctx.win[w].una);
         // Cursors once the base has moved
         p_cut_q[w] <= (a_adv[w] >= seq_t'(a_ctx.win[w].mark_cnt)) ? '0 :

@@ -357,6 +357,9 @@ module hrm_ack_proc_rel
     end
   end
 
+  // Resends started by an ACK under the lock, ahead of the write-back
+  logic [JOBS-1:0][NUM_WIN-1:0] resend;
+
   hrm_ack_proc_apply #(
       .JOBS(JOBS)
   ) u_apply (
@@ -369,6 +372,7 @@ module hrm_ack_proc_rel
       .ctx_i           (ctx[app_idx]),
       .ack_i           (pack_q[app_idx]),
       .kept_i          (kept_q[app_idx]),
+      .resend_i        (resend[app_idx]),
       .room_o          (app_room),
       .evt_idle_o      (evt_idle_o),
       .p_valid_o       (p_valid),
@@ -445,7 +449,6 @@ module hrm_ack_proc_rel
   logic       [ JOBS-1:0]              scans_idle;
   logic       [ JOBS-1:0]              walks_done;
 
-  logic       [ JOBS-1:0][NUM_WIN-1:0] resend;
   logic       [ JOBS-1:0][NUM_WIN-1:0] cursor;
   tx_ctx_t    [ JOBS-1:0]              wb_ctx;
   logic       [ JOBS-1:0]              wb_wake;
