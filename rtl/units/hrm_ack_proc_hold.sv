@@ -163,8 +163,10 @@ module hrm_ack_proc_hold
         end
         if (p_lapse_i[w]) ctx_q[p_idx_i].win[w].retx_valid <= 1'b0;
         // A resend to come raises the Karn mark at once, for the later ACKs
-        // applied under this lock as for those after it
-        if (p_raise_i[w]) begin
+        // applied under this lock as for those after it. A walk to the tail
+        // under way starts no resend and keeps the mark it set.
+        if (p_raise_i[w] &&
+            !(ctx_q[p_idx_i].win[w].resend && !ctx_q[p_idx_i].win[w].resend_cut)) begin
           ctx_q[p_idx_i].win[w].retx_valid <= 1'b1;
           ctx_q[p_idx_i].win[w].retx_hi    <= ctx_q[p_idx_i].win[w].next - seq_t'(1);
         end
