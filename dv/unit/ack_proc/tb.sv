@@ -1253,11 +1253,15 @@ module tb;
       op_count["reorder wait ended by a search"]++;
     end
 
-    // Kept packet acknowledged: the rest of its window goes again
+    // Kept packet acknowledged: the rest of its window goes again, unless a
+    // walk to the list tail is under way and sends it
     for (int w = 0; w < NUM_WIN; w++) begin
       int l;
+      bit tail_walk;
       l = list_of(win_e'(w));
-      if (kept_hit[w] && (lists[c][l].size() != 0)) begin
+      tail_walk = mctx[c].win[w].resend && !mctx[c].win[w].resend_cut;
+      if (kept_hit[w] && tail_walk) op_count["kept packet acknowledged during a walk"]++;
+      if (kept_hit[w] && (lists[c][l].size() != 0) && !tail_walk) begin
         start_resend(c, w);
         mctx[c].win[w].resend_cut = 1'b0;
         wake_rule(c);
@@ -2719,6 +2723,7 @@ module tb;
         op_count["RTO put off, last resend not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
         op_count["reorder wait ended by a search"] == 0 ||
+        op_count["kept packet acknowledged during a walk"] == 0 ||
         op_count["base_rx pass"] == 0 ||
         op_count["descriptor turned into a fill"] == 0 ||
         op_count["pull response turned into an error response"] == 0) begin

@@ -205,8 +205,10 @@ under the load of other runs) was made on commit c71264a, whose RTL is that of
 this tree. `make test` passed 149 cases and unit tests with 5 known failures and
 failed 4: `cut_link_mixed` (a reference-model rule for pulls filled after
 their timeout) and the `init_tl` unit test (descriptor-store ports left open
-in its testbench) were mended in the testbench afterwards and pass, and
-`lossy_mix_s3` and the `ack_proc` unit test are now listed as known failures.
+in its testbench) were mended in the testbench afterwards and pass,
+`lossy_mix_s3` is now listed as a known failure, and the `ack_proc` unit test
+has since been mended in its model and in the acknowledgment processor and
+passes.
 `make mutants` killed 28 of 29 mutants with M11 waived, but M09, M14 and M23
 were run against unit tests that failed without the mutant, so their kills
 prove nothing in that run. Every proof of `make formal` passed.
@@ -255,7 +257,6 @@ items below are open.
 |------|--------|
 | Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of the other window, and a filling RESYNC can leave from the retransmission queue ahead of a walk. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered walks. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
 | RSN order check scope | The testbench judges the RSN order of resends only in walks that follow a NACK_OOS or NACK_UNSYNC. RTO walks and the resends after a refusal elsewhere are not judged. |
-| `ack_proc` unit test fails | After about 3,000 operations the model expects the loss search of a pull-data window to have passed its one outstanding packet during a resend walk, and the RTL has not. It appears only with the stalled-window and kept-RSN rules together and has not been traced to the model or the RTL. The kills of mutants M09 and M23, whose test it is, therefore prove nothing in this tree. |
 | Walk under way at NACK_UNSYNC | When a walk of a window is already under way as NACK_UNSYNC arrives, only the acknowledged packets from its cursor on are filled. An acknowledged packet behind the cursor and above the value sent in the full RESYNC is neither filled nor sent again, so the resynchronized receiver can wait for it until the retry limit. |
 | Teardown beside a pull in progress | CPL_CLOSED records of an ordered connection held behind a pull whose payload is still arriving leave when that pull finishes, and a TEARDOWN does not wait for them. |
 | Reserve below admission's descriptors | When REG_RESERVE is written below the up to 4 descriptors that the parser holds for PULL_REQ admission, the request streams stall above the reserve until those are used (interface section 11). |
