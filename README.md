@@ -205,8 +205,10 @@ under the load of other runs) was made on commit c71264a, whose RTL is that of
 this tree. `make test` passed 149 cases and unit tests with 5 known failures and
 failed 4: `cut_link_mixed` (a reference-model rule for pulls filled after
 their timeout) and the `init_tl` unit test (descriptor-store ports left open
-in its testbench) were mended in the testbench afterwards and pass, and
-`lossy_mix_s3` and the `ack_proc` unit test are now listed as known failures.
+in its testbench) were mended in the testbench afterwards and pass,
+`lossy_mix_s3` is now listed as a known failure, and the `ack_proc` unit test
+has since been mended in its model and in the acknowledgment processor and
+passes.
 `make mutants` killed 28 of 29 mutants with M11 waived, but M09, M14 and M23
 were run against unit tests that failed without the mutant, so their kills
 prove nothing in that run. Every proof of `make formal` passed.
@@ -255,7 +257,6 @@ items below are open.
 |------|--------|
 | Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of the other window, and a filling RESYNC can leave from the retransmission queue ahead of a walk. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered walks. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
 | RSN order check scope | The testbench judges the RSN order of resends only in walks that follow a NACK_OOS or NACK_UNSYNC. RTO walks and the resends after a refusal elsewhere are not judged. |
-| `ack_proc` unit test fails | After about 3,000 operations the model expects the loss search of a pull-data window to have passed its one outstanding packet during a resend walk, and the RTL has not. It appears only with the stalled-window and kept-RSN rules together and has not been traced to the model or the RTL. The kills of mutants M09 and M23, whose test it is, therefore prove nothing in this tree. |
 | Lost resends ending in an RTO | Two ways in which a resent head that is lost again waits for the RTO were found in `perf_loss_small`. A window paced at a small cwnd sends a packet within REG_TLP of every expiry, so every probe is put off, and the put-off expiry re-arms the timer without sending the head that it found lost again. And when the packets after the resent copy left less than REG_REORDER after it and nothing more can be sent, no later send time passes the copy, and the probes resend the tail. Both leave the case above its target. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 297.7 Gb/s with its links 58% and 59% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
