@@ -87,7 +87,11 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_out.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rx_error.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
+${HRM_ROOT}/rtl/units/hrm_rue_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv
+${HRM_ROOT}/rtl/units/hrm_rue_sample.sv
+${HRM_ROOT}/rtl/units/hrm_rue_window.sv
+${HRM_ROOT}/rtl/units/hrm_rue_pace.sv
 ${HRM_ROOT}/rtl/units/hrm_rue.sv
 ${HRM_ROOT}/rtl/units/hrm_regs_evt.sv
 ${HRM_ROOT}/rtl/units/hrm_regs_stat.sv

@@ -6,6 +6,7 @@
 
 module hrm_rue
   import hrm_pkg::*;
+  import hrm_rue_pkg::*;
 #(
     parameter int unsigned NUM_CONN = 1024
 ) (
@@ -37,12 +38,8 @@ module hrm_rue
   // ===========================================================================
 
   localparam int unsigned IDX_W = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1;
-  localparam int unsigned CWND_W = 22;
   localparam int unsigned OUT_DEPTH = 16;
   localparam int unsigned PEND_W = $clog2(OUT_DEPTH + 1);
-
-  localparam logic [CWND_W-1:0] CWND_ONE = CWND_W'(1024);
-  localparam logic [CWND_W-1:0] CWND_SAT = '1;
 
   // Stage numbers: three sample stages, the issue stage, then the loop
   localparam int S_ISSUE = 3;
@@ -51,65 +48,6 @@ module hrm_rue
   localparam int S_FWD = 13;  // forwarded to S_READ
   localparam int S_LAST = 17;  // result into the output queue
   localparam int NSTAGE = S_LAST + 1;
-
-  localparam int W_FAB = 0;
-  localparam int W_HOST = 1;
-
-  typedef enum logic [1:0] {
-    MODE_KEEP = 2'd0,
-    MODE_AI   = 2'd1,
-    MODE_MD   = 2'd2,
-    MODE_SET  = 2'd3
-  } mode_e;
-
-  // Per-connection state
-  typedef struct packed {
-    logic [CWND_W-1:0] fabric;
-    logic [CWND_W-1:0] host;
-    time_t             rtt;
-    time_t             last_dec;
-    logic              dec_valid;
-    time_t             round_start;
-    logic              round_valid;
-    logic              round_cong;
-    logic [7:0]        cong_rounds;
-    flow_label_t       flow_label;
-  } state_t;
-
-  // Working values of one window
-  typedef struct packed {
-    time_t             delay;
-    logic              below;
-    time_t             excess;
-    logic [16:0]       excess_low;
-    logic [15:0]       target_high;
-    logic [4:0]        delay_msb;
-    logic [7:0]        delay_idx;
-    logic [15:0]       excess16;
-    logic [3:0]        ratio_shift;
-    logic [15:0]       delay_recip;
-    logic [31:0]       ratio_prod;
-    logic [15:0]       ratio;
-    logic [CWND_W-1:0] cwnd;
-    logic [CWND_W-1:0] cwnd_norm;
-    logic [4:0]        cwnd_msb;
-    logic [31:0]       factor_prod;
-    logic [7:0]        cwnd_idx;
-    logic [15:0]       factor;
-    logic [15:0]       cwnd_recip;
-    mode_e             mode;
-    logic [21:0]       md_hi;
-    logic [31:0]       md_lo;
-    logic [27:0]       ai_hi;
-    logic [31:0]       ai_lo;
-    logic [22:0]       md_dec;
-    logic [44:0]       ai_prod;
-    logic [CWND_W-1:0] md_cwnd;
-    logic [CWND_W-1:0] ai_inc;
-    logic [CWND_W-1:0] md_clamped;
-    logic [CWND_W:0]   ai_sum;
-    logic [3:0]        small_msb;
-  } win_work_t;
 
   // Everything one event carries down the pipeline
   typedef struct packed {
@@ -149,39 +87,6 @@ module hrm_rue
     logic [31:0]       gap_lo;
     logic [47:0]       gap_prod;
   } work_t;
-
-  // ===========================================================================
-  // Arithmetic helpers
-  // ===========================================================================
-
-  function automatic logic [4:0] msb32(logic [31:0] value);
-    logic [4:0] pos;
-    pos = '0;
-    for (int i = 0; i < 32; i++) begin
-      if (value[i]) pos = 5'(i);
-    end
-    return pos;
-  endfunction
-
-  // Eight bits below the leading one
-  function automatic logic [7:0] norm8(logic [31:0] value, logic [4:0] pos);
-    if (pos >= 5'd8) return 8'(value >> (pos - 5'd8));
-    return 8'(value << (5'd8 - pos));
-  endfunction
-
-  function automatic logic [CWND_W-1:0] clamp(logic [CWND_W:0] value, logic [CWND_W-1:0] lo,
-                                              logic [CWND_W-1:0] hi);
-    if (value > {1'b0, hi}) return hi;
-    if (value < {1'b0, lo}) return lo;
-    return value[CWND_W-1:0];
-  endfunction
-
-  // Fibonacci LFSR, taps 20 and 17; zero restarts at one
-  function automatic flow_label_t next_label(flow_label_t label);
-    flow_label_t stepped;
-    stepped = {label[18:0], label[19] ^ label[16]};
-    return (stepped == '0) ? flow_label_t'(1) : stepped;
-  endfunction
 
   // ===========================================================================
   // Pipeline registers
@@ -277,111 +182,19 @@ module hrm_rue
   // Stage arithmetic
   // ===========================================================================
 
-  logic [15:0] delay_recip[2];
-  logic [15:0] cwnd_recip [2];
-  logic [15:0] eff_recip;
-
-  for (genvar w = 0; w < 2; w++) begin : g_recip
-    hrm_rue_recip u_delay_recip (
-        .index_i(work_q[2].win[w].delay_idx),
-        .value_o(delay_recip[w])
-    );
-    hrm_rue_recip u_cwnd_recip (
-        .index_i(work_q[6].win[w].cwnd_idx),
-        .value_o(cwnd_recip[w])
-    );
-  end
-
-  hrm_rue_recip u_eff_recip (
-      .index_i(work_q[14].eff_idx),
-      .value_o(eff_recip)
+  hrm_rue_sample #(
+      .work_t(work_t)
+  ) u_sample (
+      .cfg_i    (cfg_q),
+      .sample1_i(work_q[0]),
+      .sample1_o(calc[1]),
+      .sample2_i(work_q[1]),
+      .sample2_o(calc[2]),
+      .sample3_i(work_q[2]),
+      .sample3_o(calc[3]),
+      .loop1_i  (work_q[3]),
+      .loop1_o  (calc[4])
   );
-
-  // Sample stage 1: lower halves of the target comparisons and of the delay
-  // sum, AI gain partial products. The comparisons and the delay sum end in
-  // stage 2 and the 16 by 12 AI gain product in stage 3, because none of
-  // them fits one cycle whole. The sum is read first in stage 5 and the gain
-  // in stage 8.
-  always_comb begin
-    work_t w;
-    time_t delay, target;
-    time_t rtt_a, rtt_b;
-    w = work_q[0];
-    for (int i = 0; i < 2; i++) begin
-      delay                = w.win[i].delay;
-      target               = (i == W_FAB) ? cfg_q.fabric_target_ns : cfg_q.host_target_ns;
-      w.win[i].excess_low  = {1'b0, delay[15:0]} - {1'b0, target[15:0]};
-      w.win[i].target_high = target[31:16];
-      w.win[i].delay_msb   = msb32(delay);
-    end
-    if (w.setup) begin
-      rtt_a = cfg_q.fabric_target_ns;
-      rtt_b = cfg_q.host_target_ns;
-    end else begin
-      rtt_a = w.win[W_FAB].delay;
-      rtt_b = w.win[W_HOST].delay;
-    end
-    w.rtt_low    = {1'b0, rtt_a[15:0]} + {1'b0, rtt_b[15:0]};
-    w.rtt_high_a = rtt_a[31:16];
-    w.rtt_high_b = rtt_b[31:16];
-    w.ai_part_lo = 20'(cfg_q.ai_step) * 20'(w.acked[3:0]);
-    w.ai_part_mid = 20'(cfg_q.ai_step) * 20'(w.acked[7:4]);
-    w.ai_part_hi = 20'(cfg_q.ai_step) * 20'(w.acked[11:8]);
-    calc[1] = w;
-  end
-
-  // Sample stage 2: finish the target comparisons and the delay sum,
-  // normalize the delays, sum the upper AI partials
-  always_comb begin
-    work_t w;
-    time_t delay;
-    logic [4:0] pos;
-    time_t shifted;
-    logic [16:0] excess_high;
-    logic [16:0] rtt_high;
-    w = work_q[1];
-    shifted = '0;
-    for (int i = 0; i < 2; i++) begin
-      delay = w.win[i].delay;
-      excess_high = {1'b0, delay[31:16]} - {1'b0, w.win[i].target_high} -
-          17'(w.win[i].excess_low[16]);
-      w.win[i].below = excess_high[16];
-      w.win[i].excess = {excess_high[15:0], w.win[i].excess_low[15:0]};
-      pos = w.win[i].delay_msb;
-      w.win[i].delay_idx = norm8(delay, pos);
-      if (pos >= 5'd15) begin
-        shifted = w.win[i].excess >> (pos - 5'd15);
-        w.win[i].excess16    = shifted[15:0];
-        w.win[i].ratio_shift = 4'd15;
-      end else begin
-        w.win[i].excess16    = w.win[i].excess[15:0];
-        w.win[i].ratio_shift = pos[3:0];
-      end
-    end
-    rtt_high = {1'b0, w.rtt_high_a} + {1'b0, w.rtt_high_b} + 17'(w.rtt_low[16]);
-    w.rtt_evt = rtt_high[16] ? '1 : {rtt_high[15:0], w.rtt_low[15:0]};
-    w.ai_upper = 24'(w.ai_part_mid) + {w.ai_part_hi, 4'd0};
-    calc[2] = w;
-  end
-
-  // Sample stage 3: delay reciprocals, AI gain
-  always_comb begin
-    work_t w;
-    w = work_q[2];
-    for (int i = 0; i < 2; i++) w.win[i].delay_recip = delay_recip[i];
-    w.ai_acked = 28'(w.ai_part_lo) + {w.ai_upper, 4'd0};
-    calc[3] = w;
-  end
-
-  // L1: excess over delay
-  always_comb begin
-    work_t w;
-    w = work_q[3];
-    for (int i = 0; i < 2; i++) begin
-      w.win[i].ratio_prod = 32'(w.win[i].excess16) * 32'(w.win[i].delay_recip);
-    end
-    calc[4] = w;
-  end
 
   // L2: state arrives, forwarded from the write stage when it is younger
   always_comb begin
@@ -404,239 +217,42 @@ module hrm_rue
     calc[5]       = w;
   end
 
-  // L3: decrease factor product, round and decrease gates
-  always_comb begin
-    work_t w;
-    w = work_q[5];
-    for (int i = 0; i < 2; i++) begin
-      w.win[i].factor_prod = 32'(cfg_q.md_beta) * 32'(w.win[i].ratio);
-      w.win[i].cwnd_idx    = norm8(32'(w.win[i].cwnd_norm), w.win[i].cwnd_msb);
-    end
-    w.can_dec = !w.st.dec_valid || (w.since_dec >= w.rtt_use);
-    w.round_end = (w.since_round >= w.rtt_use);
-    calc[6] = w;
-  end
+  hrm_rue_window #(
+      .work_t(work_t)
+  ) u_window (
+      .cfg_i  (cfg_q),
+      .loop3_i(work_q[5]),
+      .loop3_o(calc[6]),
+      .loop4_i(work_q[6]),
+      .loop4_o(calc[7]),
+      .loop5_i(work_q[7]),
+      .loop5_o(calc[8]),
+      .loop6_i(work_q[8]),
+      .loop6_o(calc[9]),
+      .loop7_i(work_q[9]),
+      .loop7_o(calc[10]),
+      .loop8_i(work_q[10]),
+      .loop8_o(calc[11]),
+      .loop9_i(work_q[11]),
+      .loop9_o(calc[12])
+  );
 
-  // L4: modes, factors and round accounting
-  always_comb begin
-    work_t w;
-    logic  ack_sample;
-    logic loss_fab, loss_host, timeout;
-    logic decrease;
-    logic congested;
-    logic [7:0] rounds;
-    w = work_q[6];
-    ack_sample = (w.kind == RUE_ACK) && w.sample;
-    loss_fab   = (w.kind == RUE_RETX);
-    loss_host  = (w.kind == RUE_NACK);
-    timeout    = (w.kind == RUE_TIMEOUT);
-
-    for (int i = 0; i < 2; i++) begin
-      w.win[i].cwnd_recip = cwnd_recip[i];
-      if (ack_sample) begin
-        w.win[i].factor = (w.win[i].factor_prod[31:16] > cfg_q.md_max) ?
-            cfg_q.md_max : w.win[i].factor_prod[31:16];
-      end else begin
-        w.win[i].factor = cfg_q.md_max;
-      end
-      if (w.setup) begin
-        w.win[i].mode = MODE_SET;
-      end else if (ack_sample) begin
-        if (w.win[i].below) w.win[i].mode = MODE_AI;
-        else w.win[i].mode = w.can_dec ? MODE_MD : MODE_KEEP;
-      end else if (timeout) begin
-        w.win[i].mode = MODE_MD;
-      end else if ((i == W_FAB) ? loss_fab : loss_host) begin
-        w.win[i].mode = w.can_dec ? MODE_MD : MODE_KEEP;
-      end else begin
-        w.win[i].mode = MODE_KEEP;
-      end
-    end
-
-    // Decrease time
-    decrease = (w.win[W_FAB].mode == MODE_MD) || (w.win[W_HOST].mode == MODE_MD);
-    w.nst = w.st;
-    if (decrease) begin
-      w.nst.last_dec  = w.now;
-      w.nst.dec_valid = 1'b1;
-    end
-    if (ack_sample) w.nst.rtt = w.rtt_evt;
-
-    // Congested rounds and repathing
-    congested = (ack_sample && !w.win[W_FAB].below) || loss_fab || timeout;
-    rounds    = w.st.round_cong ?
-        ((w.st.cong_rounds == 8'hFF) ? 8'hFF : w.st.cong_rounds + 8'd1) : 8'd0;
-    w.repath = 1'b0;
-    if (!w.st.round_valid) begin
-      w.nst.round_valid = 1'b1;
-      w.nst.round_start = w.now;
-      w.nst.round_cong  = congested;
-    end else if (w.round_end) begin
-      w.nst.round_start = w.now;
-      w.nst.round_cong  = congested;
-      if ((cfg_q.repath_rounds != '0) && (rounds >= cfg_q.repath_rounds)) begin
-        w.nst.flow_label  = next_label(w.st.flow_label);
-        w.nst.cong_rounds = '0;
-        w.repath          = 1'b1;
-      end else begin
-        w.nst.cong_rounds = rounds;
-      end
-    end else begin
-      w.nst.round_cong = w.st.round_cong || congested;
-    end
-
-    // Setup
-    if (w.setup) begin
-      w.nst.rtt         = w.rtt_evt;
-      w.nst.last_dec    = '0;
-      w.nst.dec_valid   = 1'b0;
-      w.nst.round_start = '0;
-      w.nst.round_valid = 1'b0;
-      w.nst.round_cong  = 1'b0;
-      w.nst.cong_rounds = '0;
-      w.nst.flow_label  = w.init_label;
-      w.repath          = 1'b0;
-    end
-    calc[7] = w;
-  end
-
-  // L5: decrease and increase partial products
-  always_comb begin
-    work_t w;
-    w = work_q[7];
-    for (int i = 0; i < 2; i++) begin
-      w.win[i].md_hi = 22'(w.win[i].cwnd[21:16]) * 22'(w.win[i].factor);
-      w.win[i].md_lo = 32'(w.win[i].cwnd[15:0]) * 32'(w.win[i].factor);
-      w.win[i].ai_hi = 28'(w.ai_acked[27:16]) * 28'(w.win[i].cwnd_recip);
-      w.win[i].ai_lo = 32'(w.ai_acked[15:0]) * 32'(w.win[i].cwnd_recip);
-    end
-    calc[8] = w;
-  end
-
-  // L6: sum the partial products
-  always_comb begin
-    work_t w;
-    logic [28:0] ai_upper;
-    w = work_q[8];
-    for (int i = 0; i < 2; i++) begin
-      w.win[i].md_dec = 23'(w.win[i].md_hi) + 23'(w.win[i].md_lo[31:16]);
-      ai_upper = 29'(w.win[i].ai_hi) + 29'(w.win[i].ai_lo[31:16]);
-      w.win[i].ai_prod = {ai_upper, w.win[i].ai_lo[15:0]};
-    end
-    calc[9] = w;
-  end
-
-  // L7: decreased window and increment
-  always_comb begin
-    work_t w;
-    logic [44:0] inc;
-    w = work_q[9];
-    for (int i = 0; i < 2; i++) begin
-      w.win[i].md_cwnd = w.win[i].cwnd - w.win[i].md_dec[CWND_W-1:0];
-      inc = w.win[i].ai_prod >> (5'd4 + w.win[i].cwnd_msb);
-      w.win[i].ai_inc = (inc[44:CWND_W] != '0) ? CWND_SAT : inc[CWND_W-1:0];
-    end
-    calc[10] = w;
-  end
-
-  // L8: clamp the decrease, add the increase
-  always_comb begin
-    work_t w;
-    w = work_q[10];
-    for (int i = 0; i < 2; i++) begin
-      w.win[i].md_clamped = clamp({1'b0, w.win[i].md_cwnd}, cfg_q.cwnd_min, cfg_q.cwnd_max);
-      w.win[i].ai_sum     = {1'b0, w.win[i].cwnd} + {1'b0, w.win[i].ai_inc};
-    end
-    calc[11] = w;
-  end
-
-  // L9: select the new windows
-  always_comb begin
-    work_t w;
-    logic [CWND_W-1:0] next;
-    w = work_q[11];
-    for (int i = 0; i < 2; i++) begin
-      case (w.win[i].mode)
-        MODE_AI:  next = clamp(w.win[i].ai_sum, cfg_q.cwnd_min, cfg_q.cwnd_max);
-        MODE_MD:  next = w.win[i].md_clamped;
-        MODE_SET: next = w.init_cwnd;
-        default:  next = w.win[i].cwnd;
-      endcase
-      if (i == W_FAB) w.nst.fabric = next;
-      else w.nst.host = next;
-    end
-    calc[12] = w;
-  end
-
-  // L10: compare windows, find leading ones below one packet
-  always_comb begin
-    work_t w;
-    logic [4:0] pos_fab, pos_host;
-    w = work_q[12];
-    pos_fab = msb32(32'(w.nst.fabric[9:0]));
-    pos_host = msb32(32'(w.nst.host[9:0]));
-    w.eff_fabric = (w.nst.fabric <= w.nst.host);
-    w.win[W_FAB].small_msb = pos_fab[3:0];
-    w.win[W_HOST].small_msb = pos_host[3:0];
-    calc[13] = w;
-  end
-
-  // L11: effective window and its normalized mantissa
-  always_comb begin
-    work_t w;
-    logic [CWND_W-1:0] floor_one;
-    w           = work_q[13];
-    w.eff       = w.eff_fabric ? w.nst.fabric : w.nst.host;
-    w.eff_msb   = w.eff_fabric ? w.win[W_FAB].small_msb : w.win[W_HOST].small_msb;
-    w.below_one = (w.eff < CWND_ONE);
-    floor_one   = (w.eff == '0) ? CWND_W'(1) : w.eff;
-    w.eff_idx   = norm8(32'(floor_one), {1'b0, w.eff_msb});
-    calc[14]    = w;
-  end
-
-  // L12: reciprocal of the effective window
-  always_comb begin
-    work_t w;
-    w = work_q[14];
-    w.eff_recip = eff_recip;
-    calc[15] = w;
-  end
-
-  // L13: pacing partial products
-  always_comb begin
-    work_t w;
-    w = work_q[15];
-    w.gap_hi = 32'(w.nst.rtt[31:16]) * 32'(w.eff_recip);
-    w.gap_lo = 32'(w.nst.rtt[15:0]) * 32'(w.eff_recip);
-    calc[16] = w;
-  end
-
-  // L14: pacing product
-  always_comb begin
-    work_t w;
-    logic [32:0] upper;
-    w = work_q[16];
-    upper = 33'(w.gap_hi) + 33'(w.gap_lo[31:16]);
-    w.gap_prod = {upper[31:0], w.gap_lo[15:0]};
-    calc[17] = w;
-  end
-
-  // Result
-  always_comb begin
-    logic [47:0] gap;
-    gap                 = work_q[S_LAST].gap_prod >> (6 + work_q[S_LAST].eff_msb);
-    out_data            = '0;
-    out_data.conn       = conn_t'(work_q[S_LAST].conn);
-    out_data.flow_label = work_q[S_LAST].nst.flow_label;
-    out_data.repath     = work_q[S_LAST].repath;
-    if (work_q[S_LAST].below_one) begin
-      out_data.cwnd        = CWND_ONE;
-      out_data.pace_gap_ns = (gap[47:32] != '0) ? '1 : gap[31:0];
-    end else begin
-      out_data.cwnd        = work_q[S_LAST].eff;
-      out_data.pace_gap_ns = '0;
-    end
-  end
+  hrm_rue_pace #(
+      .work_t(work_t)
+  ) u_pace (
+      .loop10_i(work_q[12]),
+      .loop10_o(calc[13]),
+      .loop11_i(work_q[13]),
+      .loop11_o(calc[14]),
+      .loop12_i(work_q[14]),
+      .loop12_o(calc[15]),
+      .loop13_i(work_q[15]),
+      .loop13_o(calc[16]),
+      .loop14_i(work_q[16]),
+      .loop14_o(calc[17]),
+      .last_i  (work_q[S_LAST]),
+      .result_o(out_data)
+  );
 
   // Input image of an accepted event
   always_comb begin
