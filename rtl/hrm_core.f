@@ -46,6 +46,8 @@ ${HRM_ROOT}/rtl/units/hrm_rx_parse_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_hdr.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_credit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_commit.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse_issue.sv
+${HRM_ROOT}/rtl/units/hrm_rx_parse_limit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse_admit.sv
 ${HRM_ROOT}/rtl/units/hrm_rx_parse.sv
 ${HRM_ROOT}/rtl/units/hrm_tgt_tl_pkg.sv

@@ -84,7 +84,6 @@ module hrm_rx_parse_admit
   localparam int unsigned DIDX_W = $clog2(DATA_WIN);
   localparam int unsigned RIDX_W = $clog2(REQ_WIN);
   localparam int unsigned CONN_IW = $clog2(NUM_CONN);
-  localparam int unsigned IF_W = $clog2(INFL + 1);
 
   typedef struct packed {
     rx_ctx_t             c;
@@ -98,74 +97,35 @@ module hrm_rx_parse_admit
   // Issue: one context update per packet, in packet order
   // ===========================================================================
 
-  logic fq_valid, fq_ready, fq_push, fq_pop;
-  rx_pinfo_t            fq_head;
-  logic      [IF_W-1:0] fq_count;
-  logic      [IF_W-1:0] noreq_q;
-  logic                 s1_valid;
-  logic is_req, room_ok, can_issue, issue_fire;
-  logic [IF_W:0] pending;
+  logic      fq_pop;
+  rx_pinfo_t fq_head;
+  logic      s1_valid;
 
-  // Everything issued and not yet pushed out must fit the output queues
-  assign pending = (IF_W + 1)'(fq_count) + (IF_W + 1)'(s1_valid);
-  assign room_ok = (pending < (IF_W + 1)'(disp_room_i)) && (pending < (IF_W + 1)'(ack_room_i));
-
-  // Header rate: context updates are paced at one per two cycles, with a
-  // short burst after idle time. Faster admission of one-beat packets would
-  // outrun the target layer's answers, which share the store, and push
-  // slots would run out with the ULP ready.
-  localparam int unsigned RATE_MAX = 2 * HDR_BURST;
-  localparam int unsigned RATE_W = $clog2(RATE_MAX + 1);
-
-  logic [RATE_W-1:0] rate_q;
-  logic              rate_ok;
-
-  assign rate_ok = (rate_q >= RATE_W'(2));
-
-  assign is_req = (pkt_i.noreq == NOREQ_NONE);
-  assign can_issue = pkt_valid_i && fq_ready && room_ok &&
-                     (!is_req || ((noreq_q == '0) && rate_ok));
-
-  assign ctx_req_valid_o = can_issue && is_req;
-  assign ctx_req_op_o = CTX_RMW;
-  assign ctx_req_conn_o = conn_t'(pkt_i.index[CONN_IW-1:0]);
-  assign ctx_req_wdata_o = '0;
-
-  assign issue_fire = can_issue && (!is_req || ctx_req_ready_i);
-  assign pkt_ready_o = issue_fire;
-  assign fq_push = issue_fire;
-
-  hrm_fifo #(
-      .DEPTH(INFL),
-      .WIDTH($bits(rx_pinfo_t))
-  ) u_inflight (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (fq_push),
-      .in_ready_o (fq_ready),
-      .in_data_i  (pkt_i),
-      .out_valid_o(fq_valid),
-      .out_ready_i(fq_pop),
-      .out_data_o (fq_head),
-      .count_o    (fq_count)
+  hrm_rx_parse_issue #(
+      .NUM_CONN (NUM_CONN),
+      .DATA_WIN (DATA_WIN),
+      .REQ_WIN  (REQ_WIN),
+      .INFL     (INFL),
+      .HDR_BURST(HDR_BURST),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pkt_valid_i    (pkt_valid_i),
+      .pkt_ready_o    (pkt_ready_o),
+      .pkt_i          (pkt_i),
+      .ctx_req_valid_o(ctx_req_valid_o),
+      .ctx_req_ready_i(ctx_req_ready_i),
+      .ctx_req_op_o   (ctx_req_op_o),
+      .ctx_req_conn_o (ctx_req_conn_o),
+      .ctx_req_wdata_o(ctx_req_wdata_o),
+      .ctx_rsp_valid_i(ctx_rsp_valid_i),
+      .disp_room_i    (disp_room_i),
+      .ack_room_i     (ack_room_i),
+      .s1_valid_i     (s1_valid),
+      .pop_o          (fq_pop),
+      .head_o         (fq_head)
   );
-
-  // A packet retired without access waits for every earlier response, and
-  // later requests wait for it, so it never meets a response at stage 0.
-  logic noreq_head;
-  assign noreq_head = fq_valid && (fq_head.noreq != NOREQ_NONE);
-  assign fq_pop     = ctx_rsp_valid_i || noreq_head;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      noreq_q <= '0;
-      rate_q  <= RATE_W'(RATE_MAX);
-    end else begin
-      noreq_q <= noreq_q + IF_W'(issue_fire && !is_req) - IF_W'(noreq_head);
-      rate_q  <= rate_q + RATE_W'(rate_q != RATE_W'(RATE_MAX)) -
-                 ((issue_fire && is_req) ? RATE_W'(2) : '0);
-    end
-  end
 
   // ===========================================================================
   // Credits
@@ -371,45 +331,20 @@ module hrm_rx_parse_admit
   assign beats = (is_push || is_pdata) ? len_t'((p.len + len_t'(BYTES - 1)) >> BSH) : '0;
   assign nbytes = (beats == '0) ? 8'd0 : ((p.len[BSH-1:0] == '0) ? 8'(BYTES) : 8'(p.len[BSH-1:0]));
 
-  // Rate-limit prefilters; the generator keeps the authoritative stamps.
-  // Each bound is subtracted in two cycles, the lower half with its borrow
-  // first, because a 32-bit subtract after the ports does not fit one
-  // cycle. The time is therefore two cycles old.
-  localparam int unsigned HALF_W = TIME_W / 2;
-
-  time_t now_q, oos_lo_q, nack_lo_q;
-  time_t now_half_q;
-  logic [HALF_W-1:0] oos_ivl_high_q, nack_ivl_high_q, oos_high, nack_high;
-  logic [HALF_W:0] oos_low_q, nack_low_q;
+  // Rate-limit prefilters
   logic oos_due, nack_due;
 
-  assign oos_high  = now_half_q[TIME_W-1:HALF_W] - oos_ivl_high_q - HALF_W'(oos_low_q[HALF_W]);
-  assign nack_high = now_half_q[TIME_W-1:HALF_W] - nack_ivl_high_q - HALF_W'(nack_low_q[HALF_W]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      now_half_q      <= '0;
-      oos_ivl_high_q  <= '0;
-      nack_ivl_high_q <= '0;
-      oos_low_q       <= '0;
-      nack_low_q      <= '0;
-      now_q           <= '0;
-      oos_lo_q        <= '0;
-      nack_lo_q       <= '0;
-    end else begin
-      now_half_q      <= ts_i[TIME_W-1:0];
-      oos_ivl_high_q  <= cfg_i.oos_interval_ns[TIME_W-1:HALF_W];
-      nack_ivl_high_q <= cfg_i.nack_interval_ns[TIME_W-1:HALF_W];
-      oos_low_q       <= {1'b0, ts_i[HALF_W-1:0]} - {1'b0, cfg_i.oos_interval_ns[HALF_W-1:0]};
-      nack_low_q      <= {1'b0, ts_i[HALF_W-1:0]} - {1'b0, cfg_i.nack_interval_ns[HALF_W-1:0]};
-      now_q           <= now_half_q;
-      oos_lo_q        <= {oos_high, oos_low_q[HALF_W-1:0]};
-      nack_lo_q       <= {nack_high, nack_low_q[HALF_W-1:0]};
-    end
-  end
-
-  assign oos_due  = !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
-  assign nack_due = !stamp_recent(nack_stamp(w.c.last_nack, pwin), nack_lo_q, now_q);
+  hrm_rx_parse_limit u_limit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .ts_i       (ts_i),
+      .last_oos_i (w.c.last_oos),
+      .last_nack_i(w.c.last_nack),
+      .win_i      (pwin),
+      .oos_due_o  (oos_due),
+      .nack_due_o (nack_due)
+  );
 
   // Decision
   word_t nw;
@@ -720,15 +655,5 @@ module hrm_rx_parse_admit
       .ctx_wr_conn_o (ctx_wr_conn_o),
       .ctx_wr_data_o (ctx_wr_data_o)
   );
-
-  // ===========================================================================
-  // Checks
-  // ===========================================================================
-
-  `HRM_ASSERT(a_rsp_at_req_head, ctx_rsp_valid_i |-> (fq_valid && (fq_head.noreq == NOREQ_NONE)),
-              clk_i, rst_ni)
-  `HRM_ASSERT(a_conn_range, ctx_req_valid_o |-> (pkt_i.index < 24'(NUM_CONN)), clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_ctx_req, ctx_req_valid_o, ctx_req_ready_i, {ctx_req_op_o, ctx_req_conn_o
-                        }, clk_i, rst_ni)
 
 endmodule
