@@ -656,4 +656,10 @@ module hrm_rx_parse_admit
       .ctx_wr_data_o (ctx_wr_data_o)
   );
 
+  // Outputs known out of reset
+  `HRM_ASSERT_KNOWN(a_valid_known,
+                    {pkt_ready_o, ctx_req_valid_o, ctx_wr_valid_o, disp_valid_o, ack_valid_o,
+                     err_valid_o},
+                    clk_i, rst_ni)
+
 endmodule
