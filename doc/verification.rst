@@ -143,9 +143,11 @@ Delivery to the target      Connection, kind, ordered flag, RSN, ULP header and 
                             address. A request is delivered again only after a TRSP_RNR, and a pull
                             delivered again carries its first handle.
 Delivery order              On an ordered connection each delivery continues the RSN sequence, skips
-                            only RSNs that will be filled (a push whose payload read fails), or
-                            restarts at the lowest RSN refused with TRSP_RNR and not yet delivered
-                            again (section 9.3). Unordered connections may deliver in any order.
+                            only RSNs that may be filled (a push whose payload read fails, or a pull
+                            not yet delivered whose transaction timer has fired, also while its
+                            completion record waits), or restarts at the lowest RSN refused with
+                            TRSP_RNR and not yet delivered again (section 9.3). Unordered
+                            connections may deliver in any order.
 Completion status           From the target's final answer: TRSP_ACCEPT gives CPL_OK, TRSP_CIE gives
                             CPL_CIE with the code, a failed host read gives CPL_HOST_ERR (push) or
                             CPL_REMOTE_ERR 0x01 (pull response), and a pull unanswered

@@ -319,20 +319,24 @@ class hrm_tb_model;
   // Target delivery
   // ===========================================================================
 
-  // A pull that completed CPL_TIMEOUT before its first delivery has its PSN
-  // filled when its PULL_REQ was not yet acknowledged, so it may never arrive
-  function bit timed_out_pull(hrm_tb_txn t);
-    return t.is_pull && t.done && t.status == hrm_pkg::CPL_TIMEOUT && t.deliveries == 0;
+  // A pull whose transaction timer fired before its first delivery and its
+  // payload has its PSN filled when its PULL_REQ was not yet acknowledged,
+  // so it may never arrive. Its completion record can still wait behind
+  // earlier records of an ordered connection.
+  function bit timed_out_pull(hrm_tb_txn t, longint unsigned now);
+    if (!t.is_pull || t.deliveries != 0) return 1'b0;
+    if (t.done) return t.status == hrm_pkg::CPL_TIMEOUT;
+    return !t.pdata_seen && now - t.t_accept >= ns_to_cycles(txn_timeout_ns);
   endfunction
 
   // A run of RSNs that will be filled rather than delivered may be skipped
   function bit skippable(int unsigned ini_end, hrm_tb_pair p, int unsigned from,
-                         int unsigned upto);
+                         int unsigned upto, longint unsigned now);
     int unsigned rsn = from;
     for (int unsigned k = 0; k < 256 && rsn != upto; k++) begin
       longint unsigned key = rsn_key(ini_end, p, p.epoch, rsn);
       if (!by_rsn.exists(key)) return 1'b0;
-      if (!by_rsn[key].host_err && !by_rsn[key].lost && !timed_out_pull(by_rsn[key])) return 1'b0;
+      if (!by_rsn[key].host_err && !by_rsn[key].lost && !timed_out_pull(by_rsn[key], now)) return 1'b0;
       rsn = seq_add(rsn, 1);
     end
     return rsn == upto;
@@ -344,7 +348,7 @@ class hrm_tb_model;
     int          low;
     bit          ok;
     from = p.tgt_has_last[ini_end] ? seq_add(p.tgt_last[ini_end], 1) : p.tx_rsn[ini_end];
-    ok   = skippable(ini_end, p, from, t.rsn);
+    ok   = skippable(ini_end, p, from, t.rsn, t.t_deliver);
 
     // the first delivery after the target lost its state continues from the
     // expected RSN of the full RESYNC, which the model does not follow
