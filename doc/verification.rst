@@ -289,29 +289,44 @@ ordered connection                             and no ACK can reach the sender: 
                                                from the base to the one below the newest at
                                                its start, except those an ACK marked
                                                data-acknowledged before the cut.
-RSN order of the walks after NACK_OOS and      With RSN_WALK set, after a NACK_OOS or            6.4, 9.5
-NACK_UNSYNC on an ordered connection           NACK_UNSYNC reaches the sender, a walk starts
-                                               with the resend of a window's base, and no later
-                                               first resend of a PSN of the request or
-                                               push-data window in that walk has an RSN below
-                                               one resent before from the other of the two
-                                               windows. A second resend of a base starts a new
-                                               walk. Resends are judged only in a walk that
-                                               follows such a NACK. A packet at or after the
-                                               kept PSN of a refused window, until that PSN is
-                                               acknowledged, leaves after the refusal delay,
-                                               and a filling RESYNC leaves from the
-                                               retransmission queue. Both are judged and raise
-                                               their window's mark, but neither starts nor
-                                               restarts a walk, and before the walk has started
-                                               neither replaces the wait of 20,000 cycles for
-                                               its first resend by WALK_GAP. The check ends
-                                               when WALK_GAP cycles (500) pass without a
-                                               resend, or 20,000 cycles pass after the NACK
-                                               without one, and is dropped when the first
-                                               resend is not a base. Resends below the base, a
-                                               second copy of a PSN and the newest packet of a
-                                               window are not judged.
+RSN order of resends on an ordered             With RSN_WALK set, the resends of the push-data   6.4, 9.1, 9.5
+connection                                     and request windows are judged in walks and
+                                               beside refusals. A walk opens when a NACK_OOS or
+                                               NACK_UNSYNC reaches the sender, or at a resend
+                                               of a window's base while none is open (an RTO
+                                               walk), and starts with the resend of a base. No
+                                               later first resend of a PSN in the walk has an
+                                               RSN below one resent before from either window.
+                                               A second resend of a base starts a new walk, and
+                                               so does the first resend of the rest of a
+                                               refused window once its kept packet is
+                                               acknowledged. A NACK that arrives while a walk
+                                               is open joins it, and a walk that it starts in a
+                                               window with no resend since is judged against
+                                               the resends after the NACK alone. A packet at or
+                                               after the kept PSN of a refused window, until
+                                               that PSN is acknowledged, and a filling RESYNC
+                                               are judged and raise their window's mark, but
+                                               neither starts nor restarts a walk, and before
+                                               the walk has started neither replaces the wait
+                                               of 20,000 cycles for its first resend by
+                                               WALK_GAP. One that leaves while no walk is open
+                                               is judged against a walk that starts within
+                                               WALK_GAP cycles. A walk ends when WALK_GAP
+                                               cycles (500) pass without a resend, or 20,000
+                                               cycles pass after the NACK without one, and is
+                                               dropped when its first resend is not a base.
+                                               Resends below the base, a second copy of a PSN
+                                               and the newest packet of a window are not
+                                               judged. A window is refused from its NACK_RNR or
+                                               NACK_RESOURCE until its kept packet has left
+                                               again, or until its delay ends if that packet
+                                               was acknowledged. Meanwhile no resend of the
+                                               other window with an RSN after the kept packet
+                                               leaves, and of two kept packets the one with the
+                                               later RSN leaves second. Sends within
+                                               REFUSAL_SLACK cycles of the NACK and probes
+                                               other than a kept packet are not judged.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.
@@ -817,9 +832,9 @@ the wire monitor checks that no new packet lies beyond its request or data
 window, and the data windows must keep moving while pull requests stall
 (section 3).
 lossy_ordered and lossy_mix_s1 to lossy_mix_s6 also check the RSN order of the
-walks after NACK_OOS and NACK_UNSYNC (RSN_WALK, section 3.1). Each of them
-fails unless one such walk resent packets of both the request and the
-push-data window of an ordered connection.
+resends of ordered connections (RSN_WALK, section 3.1). Each of them fails
+unless one walk resent packets of both the request and the push-data window of
+an ordered connection.
 
 5.7 Resend walks, teardown and release
 --------------------------------------

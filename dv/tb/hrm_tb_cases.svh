@@ -75,8 +75,9 @@ class hrm_tb_cases extends hrm_tb_defects;
     if (hrm_tb_knob::get("EXPECT_LOST_RNR", 0)) check_lost_rnr();
     if (hrm_tb_knob::get("EXPECT_UNSYNC", 0)) check_unsync();
     if (mon.rsn_walk) begin
-      hrm_tb_log::info($sformatf("%0d walks after NACK_OOS or NACK_UNSYNC on ordered connections, %0d resends judged, %0d of them after a resend of the other window",
-                                 mon.rsn_seg_count, mon.rsn_seg_resends, mon.rsn_seg_mixed));
+      hrm_tb_log::info($sformatf("%0d walks on ordered connections (%0d opened by a resend of a base, %0d rests of refused windows), %0d resends judged, %0d of them after a resend of the other window, %0d resends while the other window was refused",
+                                 mon.rsn_seg_count, mon.rsn_seg_base_opened, mon.rsn_seg_rests,
+                                 mon.rsn_seg_resends, mon.rsn_seg_mixed, mon.rsn_ref_judged));
       if (mon.rsn_seg_mixed == 0) begin
         hrm_tb_log::error("no walk resent both the request and push-data windows of an ordered connection, the RSN order check proves nothing");
       end

@@ -34,12 +34,17 @@ class hrm_tb_wire_mon;
   longint unsigned cwnd_from[2][int unsigned];
   longint unsigned cwnd_full[2];
 
-  // refusal slot of each window at its sender: the kept PSN, the end of its
-  // delay, and the PSNs that were outstanding at the last NACK
+  // refusal slot of each window at its sender: the kept PSN and its RSN,
+  // the end of its delay, the PSNs that were outstanding at the last NACK,
+  // and whether the kept packet and the rest of the window have left again
   typedef struct {
     bit              valid;
     bit              kept_acked;
+    bit              kept_sent;
+    bit              rsn_known;
+    bit              rest_started;
     int unsigned     kept;
+    int unsigned     kept_rsn;
     int unsigned     hi;
     longint unsigned nack_at;
     longint unsigned expiry;
@@ -123,15 +128,30 @@ class hrm_tb_wire_mon;
   bit              walk_mixed[int unsigned];
 
   // With RSN_WALK set, the resends of an ordered connection's push-data and
-  // request windows after a NACK_OOS or NACK_UNSYNC leave in RSN order
-  // across the two windows, until WALK_GAP cycles pass without one
+  // request windows leave in RSN order across the two windows, in walks
+  // after a NACK_OOS, a NACK_UNSYNC or a resend of a base, until WALK_GAP
+  // cycles pass without one, and beside a refusal of the other window
   localparam longint unsigned RSN_SEG_WAIT = 20000;
   bit              rsn_walk;
+  longint unsigned rsn_seg_base_opened;
+  longint unsigned rsn_seg_rests;
+  longint unsigned rsn_ref_judged;
+  longint unsigned rsn_ref_below;
+  longint unsigned rsn_ref_kept_pairs;
   bit              rsn_seg_open[longint unsigned];
   bit              rsn_seg_started[longint unsigned];
   longint unsigned rsn_seg_at[longint unsigned];
   longint unsigned rsn_seg_last_at[longint unsigned];
   int              rsn_seg_high[longint unsigned][2];
+  longint unsigned rsn_seg_nack_at[longint unsigned];
+  longint unsigned rsn_seg_win_at[longint unsigned][2];
+  typedef struct {
+    longint unsigned at;
+    longint unsigned pkey;
+    int              w;
+    int unsigned     rsn;
+  } rsn_sent_t;
+  rsn_sent_t       rsn_seg_log[longint unsigned][$];
   bit              rsn_seg_seen[longint unsigned];
   longint unsigned rsn_seg_count;
   longint unsigned rsn_seg_mixed;
@@ -429,7 +449,10 @@ class hrm_tb_wire_mon;
         check_refusal(s, p, pk, w, where);
         check_below_base(s, p, pk, w, where);
         if (walk_check) check_walk(s, p, pk, w, where);
-        if (rsn_walk && p.ordered && w != 2) check_rsn_walk(s, p, pk, w, where);
+        if (rsn_walk && p.ordered && w != 2) begin
+          bit kept = check_rsn_refusal(s, p, pk, w, where);
+          check_rsn_walk(s, p, pk, w, kept, where);
+        end
         retx_pair[s][p.id] = retx_pair[s].exists(p.id) ? retx_pair[s][p.id] + 1 : 1;
         last_retx_psn[key(s, p, w, 0)] = pk.psn();
         last_retx_at[key(s, p, w, 0)]  = pk.t_first;
@@ -640,36 +663,75 @@ class hrm_tb_wire_mon;
   endfunction
 
   // Resends of the push-data and request windows of an ordered connection
-  // after a NACK that starts walks. Only a segment whose first walk resend
-  // is a window's base is judged, so one that begins in the middle of a walk
-  // is dropped. A second resend of a base starts a new walk, judged afresh.
-  // A second copy of a PSN within one walk, a resend below the base (handed
-  // to the transmit path before an ACK) and the newest packet of a window
-  // (a probe) are not judged. A
-  // segment with no resend RSN_SEG_WAIT cycles after its NACK is dropped,
-  // which is longer than the transmit backlog of section 10 delays a walk.
-  function void check_rsn_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+  // in one walk, within each window and across the two. A walk is opened by
+  // a NACK that starts walks, or by a resend of a window's base when none is
+  // open, as at an RTO expiry. Only a segment whose first walk resend is a
+  // window's base is judged, so one that begins in the middle of a walk is
+  // dropped. A second resend of a base starts a new walk, judged afresh. The
+  // first resend of the rest of a refused window after its kept packet was
+  // acknowledged also starts afresh, because the other window's walk may go
+  // on past that rest once the kept packet has left. A second copy of a PSN
+  // within one walk, a resend below the base (handed to the transmit path
+  // before an ACK) and the newest packet of a window (a probe) are not
+  // judged. A segment with no resend RSN_SEG_WAIT cycles after its NACK is
+  // dropped, which is longer than the transmit backlog of section 10 delays
+  // a walk.
+  function void check_rsn_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, bit kept,
+                               string where);
     longint unsigned k = key(s, p, 3, 0);
     longint unsigned pk_key = key(s, p, w, pk.psn());
     int              other = 1 - w;
     refusal_t        r = refusal[s][p.id][w];
-    bit              aside;
-    if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) return;
+    bit              aside, newest, below;
 
     // The kept packet of a refused window leaves after its delay and a
     // filling RESYNC from the retransmission queue. Both are judged and
     // raise their window's mark, but neither starts nor restarts a walk, and
-    // before the walk starts neither shortens its wait.
-    aside = (pk.ptype() == 8'h04) || (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept));
-    if ((rsn_seg_last_at[k] != 0 && pk.t_first > rsn_seg_last_at[k] + walk_gap) ||
-        (rsn_seg_last_at[k] == 0 && pk.t_first > rsn_seg_at[k] + RSN_SEG_WAIT)) begin
-      rsn_seg_close(k);
-      return;
+    // before the walk starts neither shortens its wait. So do sends of the
+    // packets from the kept one on until the kept packet is acknowledged.
+    aside  = (pk.ptype() == 8'h04) || kept ||
+             (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept));
+    newest = pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF);
+    below  = seq_before(pk.psn(), una[s][p.id][w]);
+
+    // rest of a refused window
+    if (r.valid && r.kept_acked && !r.rest_started && seq_before(r.kept, pk.psn()) &&
+        pk.t_first > r.acked_at && !below) begin
+      refusal[s][p.id][w].rest_started = 1'b1;
+      if (!newest) begin
+        if (rsn_seg_open.exists(k) && rsn_seg_open[k]) rsn_seg_close(k);
+        rsn_seg_start(k, pk.t_first);
+        rsn_seg_started[k] = 1'b1;
+        rsn_seg_rests++;
+      end
     end
-    if (pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return;
-    if (seq_before(pk.psn(), una[s][p.id][w])) begin
+
+    // end of a walk
+    if (rsn_seg_open.exists(k) && rsn_seg_open[k] &&
+        ((rsn_seg_last_at[k] != 0 && pk.t_first > rsn_seg_last_at[k] + walk_gap) ||
+         (rsn_seg_last_at[k] == 0 && pk.t_first > rsn_seg_at[k] + RSN_SEG_WAIT))) begin
+      rsn_seg_close(k);
+    end
+
+    // A walk with no NACK before it starts at a base. A kept packet or a
+    // fill that leaves when no walk is open is judged against a walk that
+    // starts within WALK_GAP cycles of it.
+    if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) begin
+      if (newest || below || (!aside && pk.psn() != una[s][p.id][w])) return;
+      rsn_seg_start(k, pk.t_first);
+      if (aside) rsn_seg_last_at[k] = pk.t_first;
+      else rsn_seg_base_opened++;
+    end
+
+    if (newest) return;
+    if (below) begin
       rsn_seg_last_at[k] = pk.t_first;
       return;
+    end
+    if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_nack_at[k] != 0 &&
+        rsn_seg_win_at[k][w] < rsn_seg_nack_at[k]) begin
+      rsn_seg_since_nack(k);
+      rsn_seg_started[k] = 1'b1;
     end
     if (!aside && !rsn_seg_started[k]) begin
       if (pk.psn() != una[s][p.id][w]) begin
@@ -679,10 +741,13 @@ class hrm_tb_wire_mon;
       rsn_seg_started[k] = 1'b1;
     end else if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
       rsn_seg_clear(k);
-      rsn_seg_high[k] = '{-1, -1};
+      rsn_seg_high[k]    = '{-1, -1};
+      rsn_seg_nack_at[k] = 0;
     end
+    rsn_seg_win_at[k][w] = pk.t_first;
     if (rsn_seg_seen.exists(pk_key)) return;
     rsn_seg_seen[pk_key] = 1'b1;
+    rsn_seg_log[k].push_back('{at: pk.t_first, pkey: pk_key, w: w, rsn: pk.rsn()});
     if (!aside || rsn_seg_started[k]) rsn_seg_last_at[k] = pk.t_first;
     rsn_seg_resends++;
     if (rsn_seg_high[k][other] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][other])) begin
@@ -690,15 +755,66 @@ class hrm_tb_wire_mon;
                                   where, pk.rsn(), w == 0 ? string'("push-data") : string'("request"),
                                   rsn_seg_high[k][other], w == 0 ? string'("request") : string'("push-data")));
     end
+    if (rsn_seg_high[k][w] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][w])) begin
+      hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the same window in one walk, not in RSN order",
+                                  where, pk.rsn(), w == 0 ? string'("push-data") : string'("request"),
+                                  rsn_seg_high[k][w]));
+    end
     if (rsn_seg_high[k][other] >= 0) rsn_seg_mixed++;
     if (rsn_seg_high[k][w] < 0 || seq_before(rsn_seg_high[k][w], pk.rsn())) rsn_seg_high[k][w] = pk.rsn();
   endfunction
 
-  // A NACK during a segment that is still live joins it
+  // A window is refused from an accepted NACK_RNR or NACK_RESOURCE until its
+  // kept packet has left again, or until the delay ends when the kept packet
+  // was acknowledged during it
+  function bit refused(refusal_t r, longint unsigned now);
+    return r.valid && r.rsn_known && !r.kept_sent && (!r.kept_acked || now + 2 < r.expiry);
+  endfunction
+
+  // Resends beside a refusal of the other window of an ordered connection.
+  // While that window is refused nothing with an RSN after its kept packet
+  // leaves again, and of two kept packets the one with the later RSN leaves
+  // second. A send queued before the NACK was processed may still leave
+  // within REFUSAL_SLACK cycles of it. A probe that is not a kept packet
+  // and a resend below the base are not judged.
+  function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    refusal_t own   = refusal[s][p.id][w];
+    refusal_t other = refusal[s][p.id][1 - w];
+    bit       kept;
+    string    names[2] = '{"push-data", "request"};
+    kept = own.valid && !own.kept_sent && !own.kept_acked && pk.psn() == own.kept &&
+           pk.t_first + 2 >= own.expiry;
+    if (kept) refusal[s][p.id][w].kept_sent = 1'b1;
+    if (!kept && pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return kept;
+    if (seq_before(pk.psn(), una[s][p.id][w])) return kept;
+    if (!refused(other, pk.t_first) || pk.t_first <= other.nack_at + refusal_slack) return kept;
+    rsn_ref_judged++;
+    if (kept) rsn_ref_kept_pairs++;
+    if (!seq_before(other.kept_rsn, pk.rsn())) begin
+      rsn_ref_below++;
+      return kept;
+    end
+    if (kept) begin
+      hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d)",
+                                  where, pk.rsn(), other.kept, other.kept_rsn, names[1 - w],
+                                  other.nack_at));
+    end else begin
+      hrm_tb_log::error($sformatf("%s: resent rsn %06h while the %s window is refused and its kept packet %06h with the earlier rsn %06h has not left again (NACK at cycle %0d)",
+                                  where, pk.rsn(), names[1 - w], other.kept, other.kept_rsn,
+                                  other.nack_at));
+    end
+    return kept;
+  endfunction
+
+  // A NACK during a segment that is still live joins it. A walk that it
+  // starts in a window with no resend since the NACK begins at the base and
+  // is judged against the resends after the NACK alone, because those
+  // before it could not wait for it.
   function void rsn_seg_start(longint unsigned k, longint unsigned now);
     if (rsn_seg_open.exists(k) && rsn_seg_open[k]) begin
       if (rsn_seg_last_at[k] == 0 ? now <= rsn_seg_at[k] + RSN_SEG_WAIT :
           now <= rsn_seg_last_at[k] + walk_gap) begin
+        rsn_seg_nack_at[k] = now;
         return;
       end
       rsn_seg_close(k);
@@ -708,6 +824,8 @@ class hrm_tb_wire_mon;
     rsn_seg_at[k]      = now;
     rsn_seg_last_at[k] = 0;
     rsn_seg_high[k]    = '{-1, -1};
+    rsn_seg_nack_at[k] = 0;
+    rsn_seg_win_at[k]  = '{0, 0};
     rsn_seg_count++;
   endfunction
 
@@ -720,6 +838,28 @@ class hrm_tb_wire_mon;
     longint unsigned gone[$];
     foreach (rsn_seg_seen[q]) if ((q & ~64'h7FF_FFFF) == (k & ~64'h7FF_FFFF)) gone.push_back(q);
     foreach (gone[j]) rsn_seg_seen.delete(gone[j]);
+    rsn_seg_log.delete(k);
+  endfunction
+
+  // The walk keeps only the resends that left after the NACK that joined it
+  function void rsn_seg_since_nack(longint unsigned k);
+    rsn_sent_t kept[$];
+    if (rsn_seg_log.exists(k)) begin
+      foreach (rsn_seg_log[k][j]) begin
+        if (rsn_seg_log[k][j].at > rsn_seg_nack_at[k]) kept.push_back(rsn_seg_log[k][j]);
+      end
+    end
+    rsn_seg_clear(k);
+    rsn_seg_high[k]    = '{-1, -1};
+    rsn_seg_nack_at[k] = 0;
+    foreach (kept[j]) begin
+      int w = kept[j].w;
+      rsn_seg_seen[kept[j].pkey] = 1'b1;
+      rsn_seg_log[k].push_back(kept[j]);
+      if (rsn_seg_high[k][w] < 0 || seq_before(rsn_seg_high[k][w], kept[j].rsn)) begin
+        rsn_seg_high[k][w] = kept[j].rsn;
+      end
+    end
   endfunction
 
   // A NACK that arrived up to WALK_GAP cycles before a resend of its
@@ -803,10 +943,17 @@ class hrm_tb_wire_mon;
       refusal[d][p.id][w].kept       = q;
       refusal[d][p.id][w].kept_acked = 1'b0;
     end
-    refusal[d][p.id][w].valid   = 1'b1;
-    refusal[d][p.id][w].nack_at = now;
-    refusal[d][p.id][w].expiry  = now + ns_to_cycles(pk.field(16, 4));
-    refusal[d][p.id][w].hi      = next_psn[d][p.id][w];
+    refusal[d][p.id][w].valid        = 1'b1;
+    refusal[d][p.id][w].kept_sent    = 1'b0;
+    refusal[d][p.id][w].rest_started = 1'b0;
+    refusal[d][p.id][w].nack_at      = now;
+    refusal[d][p.id][w].expiry       = now + ns_to_cycles(pk.field(16, 4));
+    refusal[d][p.id][w].hi           = next_psn[d][p.id][w];
+    begin
+      longint unsigned k = key(d, p, w, refusal[d][p.id][w].kept);
+      refusal[d][p.id][w].rsn_known = sent.exists(k) && sent[k].size() > 0;
+      if (refusal[d][p.id][w].rsn_known) refusal[d][p.id][w].kept_rsn = sent[k][0].rsn();
+    end
   endfunction
 
   function void note_push(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
