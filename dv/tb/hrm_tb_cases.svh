@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_defects;
+class hrm_tb_cases extends hrm_tb_order;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -1285,6 +1285,7 @@ class hrm_tb_cases extends hrm_tb_defects;
       "ack_other_gen":        t_ack_other_gen();
       "refusal_resend_lost":  t_refusal_resend_lost();
       "wrr_shares":           t_wrr_shares();
+      "rsn_order":            t_rsn_order();
       default:                hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

@@ -253,7 +253,7 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of the other window, and a filling RESYNC can leave from the retransmission queue ahead of a walk. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered walks. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
+| Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of either window (`rsn_order_refused_walk`), and a filling RESYNC can leave from the retransmission queue ahead of a walk (`rsn_order_fill_walk`, `rsn_order_fill_host_small`). When the kept packet is acknowledged while a walk of its window is under way, the rest of the window is sent again once more after that walk has reached the list tail (`rsn_order_refused_walk_small`, `rsn_order_kept_lost_small`), against interface section 9.1. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered resends. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. |
 | `ack_proc` unit test fails | After about 3,000 operations the model expects the loss search of a pull-data window to have passed its one outstanding packet during a resend walk, and the RTL has not. It appears only with the stalled-window and kept-RSN rules together and has not been traced to the model or the RTL. The kills of mutants M09 and M23, whose test it is, therefore prove nothing in this tree. |
 | Walk under way at NACK_UNSYNC | When a walk of a window is already under way as NACK_UNSYNC arrives, only the acknowledged packets from its cursor on are filled. An acknowledged packet behind the cursor and above the value sent in the full RESYNC is neither filled nor sent again, so the resynchronized receiver can wait for it until the retry limit. |
