@@ -143,9 +143,11 @@ Delivery to the target      Connection, kind, ordered flag, RSN, ULP header and 
                             address. A request is delivered again only after a TRSP_RNR, and a pull
                             delivered again carries its first handle.
 Delivery order              On an ordered connection each delivery continues the RSN sequence, skips
-                            only RSNs that will be filled (a push whose payload read fails), or
-                            restarts at the lowest RSN refused with TRSP_RNR and not yet delivered
-                            again (section 9.3). Unordered connections may deliver in any order.
+                            only RSNs that may be filled (a push whose payload read fails, or a pull
+                            not yet delivered whose transaction timer has fired, also while its
+                            completion record waits), or restarts at the lowest RSN refused with
+                            TRSP_RNR and not yet delivered again (section 9.3). Unordered
+                            connections may deliver in any order.
 Completion status           From the target's final answer: TRSP_ACCEPT gives CPL_OK, TRSP_CIE gives
                             CPL_CIE with the code, a failed host read gives CPL_HOST_ERR (push) or
                             CPL_REMOTE_ERR 0x01 (pull response), and a pull unanswered
@@ -287,29 +289,44 @@ ordered connection                             and no ACK can reach the sender: 
                                                from the base to the one below the newest at
                                                its start, except those an ACK marked
                                                data-acknowledged before the cut.
-RSN order of the walks after NACK_OOS and      With RSN_WALK set, after a NACK_OOS or            6.4, 9.5
-NACK_UNSYNC on an ordered connection           NACK_UNSYNC reaches the sender, a walk starts
-                                               with the resend of a window's base, and no later
-                                               first resend of a PSN of the request or
-                                               push-data window in that walk has an RSN below
-                                               one resent before from the other of the two
-                                               windows. A second resend of a base starts a new
-                                               walk. Resends are judged only in a walk that
-                                               follows such a NACK. A packet at or after the
-                                               kept PSN of a refused window, until that PSN is
-                                               acknowledged, leaves after the refusal delay,
-                                               and a filling RESYNC leaves from the
-                                               retransmission queue. Both are judged and raise
-                                               their window's mark, but neither starts nor
-                                               restarts a walk, and before the walk has started
-                                               neither replaces the wait of 20,000 cycles for
-                                               its first resend by WALK_GAP. The check ends
-                                               when WALK_GAP cycles (500) pass without a
-                                               resend, or 20,000 cycles pass after the NACK
-                                               without one, and is dropped when the first
-                                               resend is not a base. Resends below the base, a
-                                               second copy of a PSN and the newest packet of a
-                                               window are not judged.
+RSN order of resends on an ordered             With RSN_WALK set, the resends of the push-data   6.4, 9.1, 9.5
+connection                                     and request windows are judged in walks and
+                                               beside refusals. A walk opens when a NACK_OOS or
+                                               NACK_UNSYNC reaches the sender, or at a resend
+                                               of a window's base while none is open (an RTO
+                                               walk), and starts with the resend of a base. No
+                                               later first resend of a PSN in the walk has an
+                                               RSN below one resent before from either window.
+                                               A second resend of a base starts a new walk, and
+                                               so does the first resend of the rest of a
+                                               refused window once its kept packet is
+                                               acknowledged. A NACK that arrives while a walk
+                                               is open joins it, and a walk that it starts in a
+                                               window with no resend since is judged against
+                                               the resends after the NACK alone. A packet at or
+                                               after the kept PSN of a refused window, until
+                                               that PSN is acknowledged, and a filling RESYNC
+                                               are judged and raise their window's mark, but
+                                               neither starts nor restarts a walk, and before
+                                               the walk has started neither replaces the wait
+                                               of 20,000 cycles for its first resend by
+                                               WALK_GAP. One that leaves while no walk is open
+                                               is judged against a walk that starts within
+                                               WALK_GAP cycles. A walk ends when WALK_GAP
+                                               cycles (500) pass without a resend, or 20,000
+                                               cycles pass after the NACK without one, and is
+                                               dropped when its first resend is not a base.
+                                               Resends below the base, a second copy of a PSN
+                                               and the newest packet of a window are not
+                                               judged. A window is refused from its NACK_RNR or
+                                               NACK_RESOURCE until its kept packet has left
+                                               again, or until its delay ends if that packet
+                                               was acknowledged. Meanwhile no resend of the
+                                               other window with an RSN after the kept packet
+                                               leaves, and of two kept packets the one with the
+                                               later RSN leaves second. Sends within
+                                               REFUSAL_SLACK cycles of the NACK and probes
+                                               other than a kept packet are not judged.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.
@@ -834,9 +851,9 @@ the wire monitor checks that no new packet lies beyond its request or data
 window, and the data windows must keep moving while pull requests stall
 (section 3).
 lossy_ordered and lossy_mix_s1 to lossy_mix_s6 also check the RSN order of the
-walks after NACK_OOS and NACK_UNSYNC (RSN_WALK, section 3.1). Each of them
-fails unless one such walk resent packets of both the request and the
-push-data window of an ordered connection.
+resends of ordered connections (RSN_WALK, section 3.1). Each of them fails
+unless one walk resent packets of both the request and the push-data window of
+an ordered connection.
 
 5.7 Resend walks, teardown and release
 --------------------------------------
@@ -934,6 +951,61 @@ teardown_in_flight  teardown_busy with 2% drop on both links, REG_RTO_MIN of 5 u
                     pull waits at a target ULP. The reclamation check runs before the connections
                     are set up again and at the end.
 ==================  ================================================================================
+
+5.8 RSN order of resends
+------------------------
+
+The cases below provoke one situation each on a single ordered connection, on
+which A pushes and pulls 4 KB in turn, each request accepted before the next is
+presented. RSN_WALK is set, so the wire monitor judges the RSN order of every
+resend of the push-data and request windows (section 3.1), and every transaction
+must complete once as the reference model predicts. Each case fails unless its
+situation was provoked. A case name ending in _small runs the same in the small
+build, in which the walks take four times as long on the wire. The cases are
+listed below.
+
+============================  ======================================================================
+Case                          Covers
+============================  ======================================================================
+rsn_order_refused_walk        24 requests, a push first. The first PULL_REQ is lost once, so the
+                              push after it draws NACK_OOS and both windows are walked. B's ULP
+                              answers the pushes delivered in the next 4,000 cycles with TRSP_RNR
+                              (10 us), which refuses the push-data window while the request walk
+                              runs (sections 9.1 and 9.5). The case fails unless a NACK_OOS and a
+                              push-data refusal reached A and a request resend was judged while the
+                              push-data window was refused.
+rsn_order_refused_walk_small  The same in the small build.
+rsn_order_rto_kept            A push and 11 pulls, the first copy of every PULL_REQ lost. B's ULP
+                              answers the push with TRSP_RNR (20 us), and the RTO (REG_RTO_MIN 4 us,
+                              REG_TLP 0) expires while the kept push waits out its delay, so the
+                              request walk must wait for it (section 9.1). The case fails unless an
+                              RTO expiry came before the kept push left again.
+rsn_order_rto_kept_small      The same in the small build.
+rsn_order_both_refused        A push, and 11 pulls issued once B's ULP has answered the push with
+                              TRSP_RNR (20 us). The pulls arrive in the RNR block and draw
+                              NACK_RESOURCE with REG_RNR_MIN 1 us, so the kept PULL_REQ must not
+                              leave before the kept push (section 9.1). The case fails unless a kept
+                              packet left while the other window was refused.
+rsn_order_both_refused_small  The same in the small build.
+rsn_order_fill_walk           24 requests. The first PULL_REQ is lost until its pull times out
+                              (REG_TXN_TIMEOUT 30 us), so its filling RESYNC leaves while the walks
+                              after NACK_OOS (REG_OOS_IVL 1 us) repeat (sections 9.5 and 9.10). The
+                              case fails unless a fill of the request window left and a walk resent
+                              both windows.
+rsn_order_fill_walk_small     The same in the small build.
+rsn_order_fill_host           24 requests. The first PULL_REQ is lost once, and the seventh request,
+                              a push, reads its payload with a host-read error, so its filling
+                              RESYNC meets the walks after NACK_OOS (section 9.9). The case fails
+                              unless a fill of the push-data window left and a walk resent both
+                              windows.
+rsn_order_fill_host_small     The same in the small build.
+rsn_order_kept_lost           12 requests. The first push is answered with TRSP_RNR (4 us) and the
+                              link loses its kept copy, while the requests after it are refused in
+                              the RNR block. The lost copy is recovered by the probe or the RTO
+                              (section 6.4). The case fails unless the kept copy was lost while the
+                              request window was refused.
+rsn_order_kept_lost_small     The same in the small build.
+============================  ======================================================================
 
 6 Measurements
 ==============

@@ -255,8 +255,8 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of the other window, and a filling RESYNC can leave from the retransmission queue ahead of a walk. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered walks. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
-| RSN order check scope | The testbench judges the RSN order of resends only in walks that follow a NACK_OOS or NACK_UNSYNC. RTO walks and the resends after a refusal elsewhere are not judged. |
+| Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of either window (`rsn_order_refused_walk`), and a filling RESYNC can leave from the retransmission queue ahead of a walk (`rsn_order_fill_walk`, `rsn_order_fill_host_small`). When the kept packet is acknowledged while a walk of its window is under way, the rest of the window is sent again once more after that walk has reached the list tail (`rsn_order_refused_walk_small`, `rsn_order_kept_lost_small`), against interface section 9.1. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered resends. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
+| RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. |
 | Lost resends ending in an RTO | Two ways in which a resent head that is lost again waits for the RTO were found in `perf_loss_small`. A window paced at a small cwnd sends a packet within REG_TLP of every expiry, so every probe is put off, and the put-off expiry re-arms the timer without sending the head that it found lost again. And when the packets after the resent copy left less than REG_REORDER after it and nothing more can be sent, no later send time passes the copy, and the probes resend the tail. Both leave the case above its target. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 297.7 Gb/s with its links 58% and 59% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
