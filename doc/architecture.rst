@@ -1269,12 +1269,15 @@ A second probe clears ``tlp_armed`` and re-arms the timer for the current RTO.
 When a window holds more than one packet and its Karn mark stands at its base
 (``win[w].retx_hi`` equal to ``win[w].una``), its head has been sent again and
 no later packet has. The gate then also reads the send time of the head and
-applies the RACK rule to it against ``win[w].rack_sent``, with the sum and the
-compare in separate states. A head so found lost sets a flag of its window in
-the gate. After the newest packets the sequencer takes these flags lowest window
-first and sends each head as a walk of one packet. The loss search never returns
-to a packet it has declared lost, so a head whose second copy was lost would
-otherwise wait for the RTO.
+compares it with ``win[w].rack_sent``. A head that left before the newest packet
+reported received is lost, and sets a flag of its window in the gate. The
+context keeps no arrival time of that report, so REG_REORDER is not run from
+it. After the newest packets the sequencer takes these flags lowest window
+first and sends each head as a walk of one packet. An expiry that the gate puts
+off sends the flagged heads as well and then re-arms the timer, because a window
+that sends a packet within REG_TLP of every expiry puts off every probe. The
+loss search never returns to a packet it has declared lost, so a head whose
+second copy was lost would otherwise wait for the RTO.
 
 An expiry that finds a window with ``rack_wait`` set ends the reorder window
 instead. It reads the RNR slots, clears every wait, sends the packet at

@@ -676,13 +676,17 @@ rule, and its expiry sends a second probe of the newest outstanding packet. The
 timer is then armed for the current RTO. An expiry is taken as the second probe
 when the newest outstanding packet of every window it would probe has already
 been sent again. Both probes count in ST_TLP. The second probe recovers a packet
-whose ACK and the ACK of its first probe were both lost without an RTO. A probe
-also sends the oldest outstanding packet of a window again when that packet has
-been sent again before, no later packet of the window has, and the first rule
-above makes it lost with the send time of its latest copy. A lost packet and a
-probe are sent again through the retransmission queue, which has strict priority
-over new packets and is not limited by the windows or by pacing. On an ordered
-connection request packets that are sent again leave in RSN order.
+whose ACK and the ACK of its first probe were both lost without an RTO.
+
+Every expiry of the timer armed for the probe, whether or not the timing rule
+lets it send a probe, also sends the oldest outstanding packet of a window again
+when that packet has been sent again before, no later packet of the window has,
+and a packet of the window that left after its latest copy has been reported
+received. This holds from the arrival of that report, with no REG_REORDER wait.
+A lost packet and a probe are sent again through the retransmission queue,
+which has strict priority over new packets and is not limited by the windows or
+by pacing. On an ordered connection request packets that are sent again leave in
+RSN order.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any

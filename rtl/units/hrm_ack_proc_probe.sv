@@ -81,7 +81,7 @@ module hrm_ack_proc_probe
   logic                      check_q;
   logic                      head_rd_q;
   time_t                     rack_q;
-  time_t                     lost_at_q;
+  time_t                     head_at_q;
   logic        [NUM_WIN-1:0] lost_q;
 
   // Last resend of the walks, still outstanding
@@ -165,7 +165,7 @@ module hrm_ack_proc_probe
       check_q    <= 1'b0;
       head_rd_q  <= 1'b0;
       rack_q     <= '0;
-      lost_at_q  <= '0;
+      head_at_q  <= '0;
       lost_q     <= '0;
       last_q     <= 1'b0;
     end else begin
@@ -222,7 +222,7 @@ module hrm_ack_proc_probe
         G_WAIT: begin
           if (tm_rsp_valid_i && head_rd_q) begin
             check_q   <= check_q && !unsent_i[desc_q[AW-1:0]];
-            lost_at_q <= time_add(tm_sent_i, cfg_i.reorder_ns);
+            head_at_q <= tm_sent_i;
             state_q   <= G_LOST;
           end else if (tm_rsp_valid_i) begin
             if (!any_q || time_le(sent_q, tm_sent_i)) sent_q <= tm_sent_i;
@@ -234,9 +234,11 @@ module hrm_ack_proc_probe
         end
 
         // The loss search never returns to a packet it declared lost, so a
-        // head whose copy was lost again would wait for the RTO
+        // head whose copy was lost again would wait for the RTO. Any packet
+        // reported received that left after the copy makes it lost, because
+        // the context keeps no time of that report to run REG_REORDER from.
         G_LOST: begin
-          if (check_q && time_le(lost_at_q, rack_q)) lost_q <= lost_q | win_q;
+          if (check_q && !time_le(rack_q, head_at_q)) lost_q <= lost_q | win_q;
           state_q <= G_NEXT;
         end
 

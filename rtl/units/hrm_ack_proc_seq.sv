@@ -221,7 +221,8 @@ module hrm_ack_proc_seq
   assign td_start_o = (state_q == S_TD_START);
   assign tp_start_o = (state_q == S_TP_GO);
   assign tp_last_o = last_q;
-  assign tp_lost_take_o = (state_q == S_RTO_NEXT) && (rs_set_o == '0) && probe_q && (tp_lost_i != '0);
+  assign tp_lost_take_o = (state_q == S_RTO_NEXT) && (rs_set_o == '0) && (probe_q || tp_defer_i) &&
+                          (tp_lost_i != '0);
 
   // Static and PSN fields for a check, and links for the reorder expiry
   assign desc_fields_o = (state_q == S_DESC_RD);
@@ -627,7 +628,8 @@ module hrm_ack_proc_seq
         // -------------------------------------------------------------------
         // Probe: the tail packet of each probed window, the heads lost
         // again, then the timer. An RTO comes here after its cursors are
-        // set, for its backoff.
+        // set, for its backoff, and an expiry put off by the gate for the
+        // heads alone.
         S_RTO_NEXT: begin
           rs_walk_q <= 1'b0;
           if (rs_set_o != '0) begin
@@ -639,6 +641,9 @@ module hrm_ack_proc_seq
             rs_walk_q <= 1'b1;
             desc_q    <= tp_lost_head_i;
             state_q   <= S_DESC_RD;
+          end else if (tp_defer_i) begin
+            ret_q   <= S_WB;
+            state_q <= S_RTO1;
           end else if (!rto_count_q) begin
             state_q <= S_WB;
           end else if (probe_q) begin
@@ -758,10 +763,12 @@ module hrm_ack_proc_seq
         // pick, and a packet that has not left yet waits a full REG_TLP.
         S_TP_GO: state_q <= S_TP;
 
+        // A put-off expiry still sends the heads found lost again, since
+        // a window that keeps sending within REG_TLP puts off every probe
         S_TP: begin
           if (tp_done_i && tp_defer_i) begin
-            ret_q   <= S_WB;
-            state_q <= S_RTO1;
+            rto_count_q <= 1'b0;
+            state_q     <= S_RTO_NEXT;
           end else if (tp_done_i && last_q) begin
             last_q              <= 1'b0;
             ctx_q.rs_last_valid <= 1'b0;

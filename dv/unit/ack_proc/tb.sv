@@ -1873,8 +1873,30 @@ module tb;
     return 0;
   endfunction
 
+  // A head sent again before, with no later packet of its window sent
+  // again, and a packet sent after its latest copy reported received
+  function automatic bit head_lost(int c, int w);
+    int l, d;
+    l = list_of(win_e'(w));
+    if (!gate_win(c, w) || !mctx[c].win[w].rack_valid || (lists[c][l].size() < 2)) return 0;
+    d = lists[c][l][0];
+    return mctx[c].win[w].retx_valid && (mctx[c].win[w].retx_hi == dinfo[d].psn) && !unsent[d] &&
+           !t_le(mctx[c].win[w].rack_sent, sent_mem[d]);
+  endfunction
+
+  // Every expiry armed for the probe sends the heads lost again, put off or not
+  task automatic send_lost_heads(int c, bit [NUM_WIN-1:0] lost, string kind);
+    for (int w = 0; w < NUM_WIN; w++) begin
+      if (lost[w]) begin
+        expect_send(c, lists[c][list_of(win_e'(w))][0], 1'b0);
+        op_count[kind]++;
+      end
+    end
+  endtask
+
   task automatic model_rto(int c, gen_t gen);
     bit any, live;
+    bit [NUM_WIN-1:0] lost;
     any  = 0;
     live = 0;
     for (int w = 0; w < NUM_WIN; w++) begin
@@ -1961,13 +1983,14 @@ module tb;
             found = 1;
           end
         end
+        for (int w = 0; w < NUM_WIN; w++) lost[w] = head_lost(c, w);
+        send_lost_heads(c, lost, "put-off expiry with a lost head");
         op_count[held ? "probe put off, not left" : "probe put off"]++;
         arm_retx(c, (held ? now32() : newest) + cfg.tlp_ns);
       end else if (mctx[c].tlp_armed && live) begin
         // Tail-loss probe: the newest packet of each live window, then a
         // second probe, unless each of them had been sent again, then the RTO
         bit again;
-        bit head_lost[NUM_WIN];
         time_t t;
         again = 1;
         for (int w = 0; w < NUM_WIN; w++) begin
@@ -1977,29 +2000,13 @@ module tb;
             if (!mctx[c].win[w].retx_valid || (mctx[c].win[w].retx_hi != dinfo[d].psn)) again = 0;
           end
         end
-        // a head sent again before, and lost by RACK with its latest send time
-        for (int w = 0; w < NUM_WIN; w++) begin
-          int l, d;
-          l = list_of(win_e'(w));
-          head_lost[w] = 0;
-          if (gate_win(c, w) && mctx[c].win[w].rack_valid && (lists[c][l].size() > 1)) begin
-            d = lists[c][l][0];
-            head_lost[w] = mctx[c].win[w].retx_valid && (mctx[c].win[w].retx_hi == dinfo[d].psn) &&
-                           !unsent[d] &&
-                           t_le(sent_mem[d] + cfg.reorder_ns, mctx[c].win[w].rack_sent);
-          end
-        end
+        for (int w = 0; w < NUM_WIN; w++) lost[w] = head_lost(c, w);
         for (int w = 0; w < NUM_WIN; w++) begin
           int l;
           l = list_of(win_e'(w));
           if (busy_win(c, w) && !mctx[c].win[w].refused) expect_send(c, lists[c][l][$], 1'b0);
         end
-        for (int w = 0; w < NUM_WIN; w++) begin
-          if (head_lost[w]) begin
-            expect_send(c, lists[c][list_of(win_e'(w))][0], 1'b0);
-            op_count["probe with a lost head"]++;
-          end
-        end
+        send_lost_heads(c, lost, "probe with a lost head");
         mctx[c].tlp_armed = !again;
         op_count[again ? "second probe" : "probe"]++;
         t = rto_for(mctx[c].rto_backoff);
@@ -2494,8 +2501,6 @@ module tb;
     op_rto(c, 1'b0);
   endtask
 
-  // A head sent again once, and lost again by the RACK rule with the send
-  // time of that copy, goes out behind the probe of the tail
   // After resend walks the RTO waits for their last packet to have been out
   // for the RTO, and is taken at once when it was acknowledged
   task automatic last_resend_sequence(int c);
@@ -2513,27 +2518,42 @@ module tb;
     end
   endtask
 
+  // A head sent again once and lost again goes out behind the probe of the
+  // tail, and at an expiry that the gate puts off. Modes: a packet sent
+  // REG_REORDER after the copy reported, one sent just after it, and the
+  // first again with a tail that left less than REG_TLP ago.
   task automatic lost_head_sequence(int c);
-    int head;
-    setup_conn(c);
-    mctx[c].sched     = SCH_IDLE;
-    mctx[c].tlp_armed = 1'b1;
-    fill_data(c, 3);
-    head = lists[c][L_DATA][0];
-    for (int i = 1; i < 3; i++) sent_mem[lists[c][L_DATA][i]] = now32() - cfg.tlp_ns - 32'd4000;
-    sent_mem[head]                   = now32() - cfg.tlp_ns - cfg.reorder_ns - 32'd6000;
-    mctx[c].win[WIN_DATA].retx_valid = 1'b1;
-    mctx[c].win[WIN_DATA].retx_hi    = dinfo[head].psn;
-    mctx[c].win[WIN_DATA].rack_valid = 1'b1;
-    mctx[c].win[WIN_DATA].rack_sent  = sent_mem[head] + cfg.reorder_ns + 32'd1000;
-    mctx[c].win[WIN_DATA].rack_cnt   = 1;
-    mctx[c].win[WIN_DATA].rack_desc  = desc_t'(head);
-    backdoor_store(c);
-    model_rto(c, mctx[c].gen);
-    drive_exp(TMR_RETX, c, mctx[c].gen);
-    wait_quiet();
-    compare("probe with a lost head");
-    if (!op_count.exists("probe with a lost head")) fail("the model saw no lost head");
+    string kinds[3] = '{"probe with a lost head", "probe with a lost head",
+                        "put-off expiry with a lost head"};
+    for (int mode = 0; mode < 3; mode++) begin
+      int    head;
+      int    seen;
+      time_t later;
+      later = (mode == 1) ? 32'd1 : cfg.reorder_ns + 32'd1000;
+      setup_conn(c);
+      mctx[c].sched     = SCH_IDLE;
+      mctx[c].tlp_armed = 1'b1;
+      fill_data(c, 3);
+      head = lists[c][L_DATA][0];
+      for (int i = 1; i < 3; i++) sent_mem[lists[c][L_DATA][i]] = now32() - cfg.tlp_ns - 32'd4000;
+      if (mode == 2) sent_mem[lists[c][L_DATA][2]] = now32() - cfg.tlp_ns / 2;
+      sent_mem[head]                   = now32() - cfg.tlp_ns - cfg.reorder_ns - 32'd6000;
+      mctx[c].win[WIN_DATA].retx_valid = 1'b1;
+      mctx[c].win[WIN_DATA].retx_hi    = dinfo[head].psn;
+      mctx[c].win[WIN_DATA].rack_valid = 1'b1;
+      mctx[c].win[WIN_DATA].rack_sent  = sent_mem[head] + later;
+      mctx[c].win[WIN_DATA].rack_cnt   = 1;
+      mctx[c].win[WIN_DATA].rack_desc  = desc_t'(head);
+      backdoor_store(c);
+      seen = op_count.exists(kinds[mode]) ? op_count[kinds[mode]] : 0;
+      model_rto(c, mctx[c].gen);
+      drive_exp(TMR_RETX, c, mctx[c].gen);
+      wait_quiet();
+      compare(kinds[mode]);
+      if (!op_count.exists(kinds[mode]) || (op_count[kinds[mode]] == seen)) begin
+        fail($sformatf("mode %0d: the model saw no lost head", mode));
+      end
+    end
   endtask
 
   // A push held at the base is reported by base_rx, and the search passes it
@@ -2712,7 +2732,7 @@ module tb;
     foreach (op_count[k]) $display("  %s: %0d", k, op_count[k]);
     if (op_count["rnr expiry"] == 0 || op_count["teardown"] == 0 || op_count["rto"] == 0 ||
         op_count["burst"] == 0 || op_count["probe"] == 0 || op_count["second probe"] == 0 ||
-        op_count["probe with a lost head"] == 0 ||
+        op_count["probe with a lost head"] == 0 || op_count["put-off expiry with a lost head"] == 0 ||
         op_count["loss"] == 0 ||
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
         op_count["RTO put off after a walk"] == 0 || op_count["RTO after a walk"] == 0 ||
