@@ -259,7 +259,6 @@ items below are open.
 | Walk under way at NACK_UNSYNC | When a walk of a window is already under way as NACK_UNSYNC arrives, only the acknowledged packets from its cursor on are filled. An acknowledged packet behind the cursor and above the value sent in the full RESYNC is neither filled nor sent again, so the resynchronized receiver can wait for it until the retry limit. |
 | Teardown beside a pull in progress | CPL_CLOSED records of an ordered connection held behind a pull whose payload is still arriving leave when that pull finishes, and a TEARDOWN does not wait for them. |
 | Reserve below admission's descriptors | When REG_RESERVE is written below the up to 4 descriptors that the parser holds for PULL_REQ admission, the request streams stall above the reserve until those are used (interface section 11). |
-| Lost resends ending in an RTO | Two ways in which a resent head that is lost again waits for the RTO were found in `perf_loss_small`. A window paced at a small cwnd sends a packet within REG_TLP of every expiry, so every probe is put off, and the put-off expiry re-arms the timer without sending the head that it found lost again. And when the packets after the resent copy left less than REG_REORDER after it and nothing more can be sent, no later send time passes the copy, and the probes resend the tail. Both leave the case above its target. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 297.7 Gb/s with its links 58% and 59% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
 | Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). |
