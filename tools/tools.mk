@@ -3,9 +3,12 @@
 # =============================================================================
 
 # Simulator: compiles and runs at once, exits 1 on $error or a failed assertion.
-# It takes several threads by default, and every make job is held to one.
+# It takes several threads by default, and every make job is held to one. At
+# --build-threads 1 a second thread still runs beside the simulation, busy for
+# most of the run, so the cap is 0: the logs are the same and the CPU time
+# drops by about a fifth.
 SIM          ?= poppy
-SIM_THREADS  ?= --threads 1 --build-threads 1
+SIM_THREADS  ?= --threads 1 --build-threads 0
 SIM_RUN       = $(SIM) sim $(SIM_THREADS)
 SIM_SEED      = --seed
 SIM_TOP       = --top
