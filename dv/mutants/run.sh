@@ -33,9 +33,13 @@ case "$place" in
   LINE_GONE*) echo "$id $place"; exit 0;;
 esac
 
-# A mutant that does not build is no kill
+# A mutant that does not build is no kill. The lint reads the unit's RTL
+# alone, without its testbench: the fault lies in the RTL, and the testbench
+# of the acknowledgment unit took two minutes to lint where the unit takes
+# seconds. The simulator's compile of the test is checked below as well.
+grep -v '/dv/' "$copy/dv/unit/$unit/files.f" > "$copy/lint.f"
 if ! HRM_ROOT="$copy" verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
-     -f "$copy/dv/unit/$unit/files.f" --top-module tb > "$copy/build.log" 2>&1; then
+     -f "$copy/lint.f" --top-module "hrm_$unit" > "$copy/build.log" 2>&1; then
   echo "$id NO_BUILD $place"
   exit 0
 fi
