@@ -1988,9 +1988,10 @@ before any run.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row, each row as a make
 job (section 12.3). The script copies the tree, finds the row's line, applies
-the fault to the copy, lints the copy with ``verilator --lint-only`` on the
-file list of the unit testbench, and runs the unit test or top-level case named
-in the row under a wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other
+the fault to the copy, lints the unit's RTL in the copy with ``verilator
+--lint-only`` (the file list of the unit testbench without its testbench
+files), and runs the unit test or top-level case named in the row under a
+wall-clock limit of 900 seconds (``MUTANT_TIMEOUT``). Other
 changes to the RTL move lines after a draw, so the line is found by its old
 text. The drawn line is used while it still holds that text, and otherwise the
 one line of the file that holds it. ``dv/mutants/score.sh`` then compares the
@@ -2045,6 +2046,13 @@ REG_OOS_IVL. It survived every unit test and case once the resend walks
 replaced the per-packet resend of NACK_UNSYNC, and its row now names
 unsync_repeat, which kills it. Only ``run.sh M24`` was run after that change,
 not the whole table.
+
+M09 and M23 are run against top-level cases, because the acknowledgment unit
+test is a known failure without any mutant, so its failure proves no kill.
+smoke kills M09 on the descriptor store's release-list range assertion, and
+unsync_fill kills M23, whose windows are not sent again after NACK_UNSYNC.
+Both cases pass without the mutant. refusal_resend_lost and oos_win_drop let
+M23 survive.
 
 M11 loads stage 0 of the rate-update engine whenever it may load, where the
 design loads it only on an accepted event. Every reader of stage 0 is gated by
