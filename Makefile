@@ -47,10 +47,15 @@ test: top unit
 
 unit: $(addprefix $(BUILD)/test/unit_,$(addsuffix .log,$(UNIT_TESTS)))
 
-# Longest first, taking the cycle limit of a case (MAX_CYCLES) for its length
-TOP_ORDER := $(shell for f in dv/tests/cases/*.args; do \
-               echo "$$(sed -n 's/^+MAX_CYCLES=//p' $$f | tail -n 1) $$(basename $$f .args)"; \
-             done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
+# Longest first: the cases below by the CPU time of their last measured run
+# (30 s and more), then the others by their cycle limit (MAX_CYCLES)
+TOP_LONGEST  := perf_loss_large perf_loss_small perf_tput_small perf_tput_large perf_txrate_small \
+                perf_tput256_small teardown_in_flight resend_wait_4k admit_refuse perf_hdr_eack_large \
+                lossy_mix_s3 sweep_req_win refused_rto drain_retry
+TOP_BY_LIMIT := $(shell for f in dv/tests/cases/*.args; do \
+                  echo "$$(sed -n 's/^+MAX_CYCLES=//p' $$f | tail -n 1) $$(basename $$f .args)"; \
+                done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
+TOP_ORDER    := $(filter $(TOP_CASES),$(TOP_LONGEST)) $(filter-out $(TOP_LONGEST),$(TOP_BY_LIMIT))
 
 top: $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(TOP_ORDER)))
 
@@ -82,22 +87,34 @@ VL_OUT := $(abspath $(BUILD))/vl
 # Cases that fail under Verilator alone, each with its reason
 VL_KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/coverage/known_failures.txt 2>/dev/null)
 
+# Longest first: the cases below by their CPU time under Verilator, measured
+# or scaled from the simulator's, then the others in the order of make test.
+# A case runs about 3.7 times as long under Verilator as in the simulator.
+VL_LONGEST := perf_loss_large perf_txrate_small perf_tput_small perf_loss_small perf_tput_large \
+              teardown_in_flight admit_refuse resend_wait_4k perf_hdr_eack_large refused_rto
+VL_ORDER   := $(filter $(TOP_CASES),$(VL_LONGEST)) $(filter-out $(VL_LONGEST),$(TOP_ORDER))
+
 # One model per build and per unit testbench, each built once and run by
 # every case that needs it
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
 $(shell rm -rf $(VL_OUT)/log $(VL_OUT)/cov && mkdir -p $(VL_OUT) && date +%s > $(VL_OUT)/start && \
-  dv/coverage/vl_case.sh rules $(VL_OUT) $(TOP_ORDER) > $(VL_OUT)/rules.mk)
+  dv/coverage/vl_case.sh rules $(VL_OUT) $(VL_ORDER) > $(VL_OUT)/rules.mk)
 endif
 ifneq ($(filter coverage vl-runs,$(MAKECMDGOALS)),)
 include $(VL_OUT)/rules.mk
 endif
 
-VL_TOP_MODELS := $(addprefix $(VL_OUT)/obj/,$(addsuffix /vtb,top_large top_small top_default))
+# Unit models with the longest builds first
+VL_UNIT_LONGEST := ack_proc
+VL_UNIT_ORDER   := $(filter $(UNIT_TESTS),$(VL_UNIT_LONGEST)) $(filter-out $(VL_UNIT_LONGEST),$(UNIT_TESTS))
 
-# The cases run in a make of their own once the top-level models exist. make
-# walks the prerequisites of a target once per pass, so a case passed over
-# while its model was built would otherwise start last, however long it runs.
-coverage: $(VL_TOP_MODELS)
+VL_TOP_MODELS  := $(addprefix $(VL_OUT)/obj/,$(addsuffix /vtb,top_large top_small top_default))
+VL_UNIT_MODELS := $(addprefix $(VL_OUT)/obj/unit_,$(addsuffix /vtb,$(VL_UNIT_ORDER)))
+
+# The cases run in a make of their own once every model exists. make walks
+# the prerequisites of a target once per pass, so a case passed over while
+# its model was built would otherwise start last, however long it runs.
+coverage: $(VL_TOP_MODELS) $(VL_UNIT_MODELS)
 	@$(MAKE) --no-print-directory vl-runs
 	@start=$$(cat $(VL_OUT)/start); echo "coverage run: $$(( $$(date +%s) - start )) s wall time"
 	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) $(VL_KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
@@ -183,6 +200,9 @@ model:
 FORMAL_OUT    := $(abspath $(BUILD))/formal
 FORMAL_PROOFS := $(subst :,+,$(shell formal/run.sh --list))
 
+# The proofs that run longest, which formal/run.sh lists first
+FORMAL_LONGEST := $(wordlist 1,6,$(FORMAL_PROOFS))
+
 formal: $(addprefix $(FORMAL_OUT)/,$(addsuffix .proof,$(FORMAL_PROOFS)))
 	@FORMAL_BUILD_DIR=$(FORMAL_OUT) formal/run.sh --summary
 
@@ -194,17 +214,31 @@ $(FORMAL_OUT)/%.proof: FORCE
 # Order of jobs when the goals run together
 # -----------------------------------------------------------------------------
 
-# make starts every job of one goal before the jobs of the next, which would
-# start the longest chains last. With lint among the goals, they start right
-# after its own jobs: the top-level coverage models, then the longest
-# simulator cases.
-ifneq ($(filter lint,$(MAKECMDGOALS)),)
+# make starts the jobs of a goal in the order of its prerequisites, and every
+# job of one goal before the jobs of the next, which would start the longest
+# chains last. With lint among the goals, the jobs below start first, in this
+# order: the top-level coverage models, the two longest simulator cases, the
+# unit coverage models, the longest proofs and the next longest simulator
+# cases. The coverage cases follow in a make of their own once every model is
+# built, taking turns for the job slots with the rest of the run.
+CI_FIRST :=
 ifneq ($(filter coverage,$(MAKECMDGOALS)),)
-lint: | $(VL_TOP_MODELS)
+CI_FIRST += $(VL_TOP_MODELS)
 endif
 ifneq ($(filter test,$(MAKECMDGOALS)),)
-lint: | $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(wordlist 1,4,$(TOP_ORDER))))
+CI_FIRST += $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(wordlist 1,2,$(TOP_ORDER))))
 endif
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+CI_FIRST += $(VL_UNIT_MODELS)
+endif
+ifneq ($(filter formal,$(MAKECMDGOALS)),)
+CI_FIRST += $(addprefix $(FORMAL_OUT)/,$(addsuffix .proof,$(FORMAL_LONGEST)))
+endif
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+CI_FIRST += $(addprefix $(BUILD)/test/top_,$(addsuffix .log,$(wordlist 3,12,$(TOP_ORDER))))
+endif
+ifneq ($(filter lint,$(MAKECMDGOALS)),)
+lint: | $(CI_FIRST)
 endif
 
 clean:

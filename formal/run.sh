@@ -18,22 +18,22 @@ build=${FORMAL_BUILD_DIR:-${TMPDIR:-/tmp}/hrm_formal}
 parallel=${FORMAL_JOBS:-1}
 limit=${FORMAL_TIMEOUT:-600}
 
-# Proofs: job file and task
+# Proofs: job file and task, longest first by their run times
 all_jobs=(
-  hrm_fv_window:win8
-  hrm_fv_window:win64
-  hrm_fv_window:reach8
   hrm_fv_free:
-  hrm_fv_order:prove
-  hrm_fv_order:reach
-  hrm_fv_ack:prove
   hrm_fv_ack:fair
+  hrm_fv_window:win64
   hrm_fv_ack:reach
   hrm_fv_ctx:bmc
-  hrm_fv_ctx:reach
+  hrm_fv_ack:prove
   hrm_fv_class:bmc
-  hrm_fv_class:reach
+  hrm_fv_order:prove
   hrm_fv_lock:prove
+  hrm_fv_order:reach
+  hrm_fv_ctx:reach
+  hrm_fv_window:win8
+  hrm_fv_window:reach8
+  hrm_fv_class:reach
   hrm_fv_lock:reach
 )
 mode=run
