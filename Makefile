@@ -84,7 +84,8 @@ FORCE:
 
 VL_OUT := $(abspath $(BUILD))/vl
 
-# Cases that fail under Verilator alone, each with its reason
+# Cases that fail under Verilator alone, each with its reason. Only cases
+# that pass are counted, so these are not run under coverage.
 VL_KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/coverage/known_failures.txt 2>/dev/null)
 
 # Longest first: the cases below by their CPU time under Verilator, measured
@@ -106,7 +107,8 @@ endif
 
 # Unit models with the longest builds first
 VL_UNIT_LONGEST := ack_proc
-VL_UNIT_ORDER   := $(filter $(UNIT_TESTS),$(VL_UNIT_LONGEST)) $(filter-out $(VL_UNIT_LONGEST),$(UNIT_TESTS))
+VL_UNIT_ORDER   := $(filter-out $(VL_KNOWN_FAIL),$(filter $(UNIT_TESTS),$(VL_UNIT_LONGEST)) \
+                     $(filter-out $(VL_UNIT_LONGEST),$(UNIT_TESTS)))
 
 VL_TOP_MODELS  := $(addprefix $(VL_OUT)/obj/,$(addsuffix /vtb,top_large top_small top_default))
 VL_UNIT_MODELS := $(addprefix $(VL_OUT)/obj/unit_,$(addsuffix /vtb,$(VL_UNIT_ORDER)))
@@ -120,7 +122,8 @@ coverage: $(VL_TOP_MODELS) $(VL_UNIT_MODELS)
 	@dv/summarize.sh $(VL_OUT)/log $(KNOWN_FAIL) $(VL_KNOWN_FAIL) > $(VL_OUT)/summary.txt; status=$$?; \
 	  cat $(VL_OUT)/summary.txt; \
 	  dv/coverage/report.py --logs $(VL_OUT)/log --expected $(VL_OUT)/expected.txt \
-	    --models $(VL_OUT)/obj --missed $(VL_OUT)/missed.txt --sweep "$(VL_SWEEP_CASES)" --own-set "$(VL_OWN_SET_CASES)" $(VL_OUT)/cov/*.dat \
+	    --models $(VL_OUT)/obj --missed $(VL_OUT)/missed.txt --sweep "$(VL_SWEEP_CASES)" --own-set "$(VL_OWN_SET_CASES)" \
+	    --known-fail "$(VL_KNOWN_CASES)" $(VL_OUT)/cov/*.dat \
 	    > $(VL_OUT)/coverage.txt || status=1; \
 	  cat $(VL_OUT)/coverage.txt; \
 	  exit $$status

@@ -9,6 +9,7 @@ set -u
 root=${HRM_ROOT:?}
 cases=$root/dv/tests/cases
 short=$root/dv/coverage/short.txt
+known=$root/dv/coverage/known_failures.txt
 
 # Verilation runs on one thread. The C++ is compiled by a make of its own,
 # which takes its jobs from the calling make's job server.
@@ -71,10 +72,23 @@ case $1 in
 
     shift 2
 
+    # Cases that fail under Verilator alone leave no coverage, because only
+    # cases that pass are counted, so they run in make test only
+    mapfile -t known_fail < <(sed -e 's/#.*//' "$known" 2>/dev/null | awk 'NF { print $1 }')
+    is_known() {
+      local k
+      for k in "${known_fail[@]}"; do [ "$k" = "$1" ] && return 0; done
+      return 1
+    }
+
     # Top-level cases in the order given, longest first. The sweep cases and
     # the cases with build parameters of their own stay in make test, since
     # each of their parameter sets would need a model.
     for name in "$@"; do
+      if is_known "$name"; then
+        echo "VL_KNOWN_CASES += top_$name"
+        continue
+      fi
       model=$(model_of "$name")
       if [[ $name == sweep_* ]]; then
         echo "VL_SWEEP_CASES += $name"
@@ -96,6 +110,10 @@ case $1 in
     done
     for dir in "$root"/dv/unit/*/; do
       name=$(basename "$dir")
+      if is_known "$name"; then
+        echo "VL_KNOWN_CASES += unit_$name"
+        continue
+      fi
       echo "$out/log/unit_$name.log: $out/obj/unit_$name/vtb"
       echo "VL_UNIT_LOGS += $out/log/unit_$name.log"
       echo "unit_$name" >> "$out/expected.txt"
