@@ -90,9 +90,11 @@ VL_KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/coverage/known_failures.txt 2>/dev
 
 # Longest first: the cases below by their CPU time under Verilator, measured
 # or scaled from the simulator's, then the others in the order of make test.
-# A case runs about 3.7 times as long under Verilator as in the simulator.
-VL_LONGEST := perf_loss_large perf_txrate_small perf_tput_small perf_loss_small perf_tput_large \
-              teardown_in_flight admit_refuse resend_wait_4k perf_hdr_eack_large refused_rto
+# A case took 0.7 to 3.5 times its simulator time under Verilator, about
+# twice on the whole.
+VL_LONGEST := perf_loss_large perf_loss_small admit_refuse perf_txrate_small perf_tput_small \
+              perf_tput_large teardown_in_flight resend_wait_4k lossy_mix_s3 perf_hdr_eack_large \
+              refused_rto
 VL_ORDER   := $(filter $(TOP_CASES),$(VL_LONGEST)) $(filter-out $(VL_LONGEST),$(TOP_ORDER))
 
 # One model per build and per unit testbench, each built once and run by
