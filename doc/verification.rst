@@ -1643,7 +1643,8 @@ Model            Defines                              Cases
 ===============  ===================================  ============================
 
 Cases with other defines set build parameters that no model holds, and they
-run in ``make test`` only. They are listed below.
+run in ``make test`` only, as do the cases that fail under Verilator alone.
+They are listed below.
 
 ==========================  ==================================================================
 Cases                       Reason
@@ -1658,6 +1659,10 @@ Cases                       Reason
 ``refusal_no_congestion``,
 ``rnr_storage_window``,
 ``stats_count``
+Those of                    They fail under Verilator alone, each for the reason given in the
+``dv/coverage/``            file, and only cases that pass are counted, so their runs would
+``known_failures.txt``      add no coverage. Their models are not built when they are unit
+                            tests.
 ==========================  ==================================================================
 
 A model is built again only when its command or one of its sources has
@@ -1693,8 +1698,7 @@ Top-level cases start from a random state, except those listed in
 ``dv/tests/four_state.txt``. Each case leaves a log in ``build/vl/log`` and a
 coverage file in ``build/vl/cov``. ``dv/summarize.sh`` then counts passes and
 failures as for ``make test``, with the known failures of
-``dv/tests/known_failures.txt`` and of ``dv/coverage/known_failures.txt``,
-which lists the cases that fail under Verilator alone, each with its reason.
+``dv/tests/known_failures.txt``.
 ``dv/coverage/report.py`` merges the coverage files of the cases that passed
 into ``build/vl/coverage.txt``. A line or branch point counts as hit when any
 instance of its module hit it, and the points listed in
@@ -1819,7 +1823,8 @@ threads of the whole run. Every job is held to one thread, as listed below.
 Job                         Threads
 ==========================  ==========================================================
 Simulator case              One, by the thread options of the simulator in the make
-                            include of the tools
+                            include of the tools, which also keep its build and
+                            output work on the simulation thread
 Lint and elaboration        One (``--verilate-jobs 1``, ``--threads 1``)
 Verilator model build       One while verilating, then one per C++ file being compiled,
                             each taken from the job server
@@ -1828,15 +1833,68 @@ Mutant                      One, its lint and then its simulator case
 Formal proof                One per solver, the second taken from the job server
 ==========================  ==========================================================
 
-make starts every job of one goal before those of the next, which would start
-the longest chains last. With ``lint`` among the goals, the three top-level
-models of the coverage run and the four longest simulator cases start right
-after the lint jobs. The cases of ``make test`` and of ``make coverage`` start
-in the order of their cycle limit (``MAX_CYCLES``), longest first. The
-coverage cases run in a make of their own once the top-level models exist,
-because make walks the prerequisites of a target once per pass, and a case
-passed over while its model was built would start only after every other case.
-In the run of section 12.4 this left ``perf_loss_large`` for the end.
+make starts the jobs of a goal in the order of its prerequisites, and every
+job of one goal before those of the next, which would start the longest
+chains last. With ``lint`` among the goals, the jobs below start first, in
+the order given.
+
+=====  =======================================  =================================================
+Order  Jobs                                     Reason
+=====  =======================================  =================================================
+1      The three top-level models of the        Every coverage case waits for them
+       coverage run
+2      perf_loss_large and perf_loss_small in   The longest jobs of the run
+       the simulator
+3      The unit models of the coverage run,     The coverage cases start once every model is
+       ack_proc first                           built, and ack_proc verilates the longest
+4      The six longest proofs                   ``formal/run.sh`` lists the proofs longest first
+5      The next ten simulator cases             Longest first
+=====  =======================================  =================================================
+
+The cases of ``make test`` start longest first, those of ``TOP_LONGEST`` in
+the Makefile by their measured CPU time and then the others by their cycle
+limit (``MAX_CYCLES``), which orders them only roughly. The coverage cases run in a
+make of their own once every model exists, because make walks the
+prerequisites of a target once per pass, and a case passed over while its
+model was built would start only after every other case. Its jobs take turns
+for the job slots with the rest of the run, and start in the order of
+``VL_LONGEST`` and then that of ``make test``.
+
+The CPU time of each kind of job is listed below. The jobs were measured one
+or two at a time on the eight-core machine while other runs held its load at
+11 to 16, which adds to the figures, and the simulator ran at one thread. Each
+figure is the sum of user and system time, and the sums over a kind of job are
+estimates from the jobs measured.
+
+==========================  =====  =============================================================
+Job                         Count  CPU time
+==========================  =====  =============================================================
+Simulator, top-level case   143    4,900 s in all. perf_loss_large took 741 s, perf_loss_small
+                                   569 s, perf_tput_small 128 s and perf_tput_large 108 s, and a
+                                   sample of 28 other cases 24 s on average (4 to 67 s).
+Simulator, unit test        15     75 s in all, 1 to 15 s each
+Verilator model, top level  3      620 s (top_default) and 665 s (top_large), of which 63 s
+                                   and 49 s of verilation
+Verilator model, unit       13     1,600 s in all. tx_sched took 125 s and ack_proc 586 s,
+                                   of which 234 s of verilation.
+Verilator case, top level   120    5,000 s in all. Seven cases took 0.7 to 3.5 times their
+                                   simulator time, twice on the whole (admit_refuse 152 s,
+                                   teardown_in_flight 90 s, perf_hdr_eack_large 71 s).
+Verilator case, unit        13     250 s in all. tx_sched took 33 s, 4.5 times its simulator
+                                   time, since unit models are compiled at ``-O0``.
+Mutant                      29     320 s in all (one at a time in 304 s), with a lint of a
+                                   few seconds each
+Formal proof                15     550 s in all. hrm_fv_free took 149 s, the longest.
+Lint and elaboration        5      60 s in all (15 s to lint one build, 2 s to elaborate one)
+==========================  =====  =============================================================
+
+At one thread per job the run needs about 14,700 CPU seconds, 31 minutes on
+eight cores with every core busy. The longest chain is shorter. perf_loss_large
+takes 12 minutes in the simulator, and the coverage cases start once the
+models are built, about 3,500 CPU seconds of work that the first jobs share
+with the longest simulator cases and proofs, after which the longest coverage
+case takes under 3 minutes. The coverage run takes about three fifths of the
+CPU time and the simulator cases a third.
 
 12.4 Results
 ------------
@@ -2032,7 +2090,9 @@ round lists. Rows whose lines moved with later changes were pointed at the
 line that holds their old text. The run of ``make BUILD=build MUTANT_JOBS=4
 mutants`` on the current RTL gave the results below in 1 minute 9 seconds of
 wall time on eight cores that other jobs shared. ``make mutants`` is part of
-CI.
+CI. A later run of ``make -j1 mutants``, with M09 and M23 against top-level
+cases and each lint on the unit's RTL alone, gave the same results in 304
+seconds.
 
 =====================  =====  ===============================================================
 Result                 Rows   Rows by name
