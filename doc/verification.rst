@@ -1884,11 +1884,12 @@ Verilator case, unit        13     250 s in all. tx_sched took 33 s, 4.5 times i
                                    time, since unit models are compiled at ``-O0``.
 Mutant                      29     320 s in all (one at a time in 304 s), with a lint of a
                                    few seconds each
-Formal proof                15     550 s in all. hrm_fv_free took 149 s, the longest.
+Formal proof                15     510 s in all, one at a time in 417 s. hrm_fv_free took 98
+                                   to 149 s, the longest.
 Lint and elaboration        5      60 s in all (15 s to lint one build, 2 s to elaborate one)
 ==========================  =====  =============================================================
 
-At one thread per job the run needs about 14,700 CPU seconds, 31 minutes on
+At one thread per job the run needs about 14,600 CPU seconds, 30 minutes on
 eight cores with every core busy. The longest chain is shorter. perf_loss_large
 takes 12 minutes in the simulator, and the coverage cases start once the
 models are built, about 3,500 CPU seconds of work that the first jobs share

@@ -22,18 +22,18 @@ limit=${FORMAL_TIMEOUT:-600}
 all_jobs=(
   hrm_fv_free:
   hrm_fv_ack:fair
-  hrm_fv_window:win64
-  hrm_fv_ack:reach
-  hrm_fv_ctx:bmc
-  hrm_fv_ack:prove
   hrm_fv_class:bmc
+  hrm_fv_ctx:bmc
+  hrm_fv_ack:reach
+  hrm_fv_window:win64
+  hrm_fv_ack:prove
   hrm_fv_order:prove
   hrm_fv_lock:prove
-  hrm_fv_order:reach
   hrm_fv_ctx:reach
+  hrm_fv_order:reach
+  hrm_fv_class:reach
   hrm_fv_window:win8
   hrm_fv_window:reach8
-  hrm_fv_class:reach
   hrm_fv_lock:reach
 )
 mode=run
