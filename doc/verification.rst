@@ -1331,8 +1331,8 @@ unit, drives its inputs freely within the rules of its ports and states the
 property as immediate assertions, which the proof front end accepts. The same
 properties are written as concurrent assertions in checker modules under
 ``dv/props/``, which ``dv/props/hrm_props_bind.sv`` binds into the units for
-simulation. ``make formal`` runs the proofs three at a time and fails unless
-each one passes. A failed or undecided proof, and a proof that runs past 600
+simulation. ``make formal`` runs each proof as a make job of its own, the
+longest first, and fails unless each one passes. A failed or undecided proof, and a proof that runs past 600
 seconds, fails the target.
 
 11.1 Results
@@ -1346,7 +1346,9 @@ depth is the bound of the search. Times are those of one
 ``make BUILD=build formal`` run, three proofs at a time, on eight cores that
 other jobs shared (load average 31 to 49), 5 minutes 4 seconds in all. A later
 run on the current RTL, also three at a time, passed every task in 1 minute 54
-seconds. ``make formal`` is part of CI.
+seconds, and a run of ``formal/run.sh`` one proof at a time passed every task in
+417 seconds on the shared machine (section 12.3). ``make formal`` is part of
+CI.
 
 ====================================  =======================  ===============  ==================  =====
 Property                              Unit                     Engine           Result              Time
