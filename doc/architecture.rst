@@ -1499,7 +1499,12 @@ own timeout queue (section 6.2). Entries carry the generation. Expiries
 reach their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer
-release the descriptor silently.
+release the descriptor silently. A pull transaction timer carries a mark in
+place of the generation. The initiator layer flips a descriptor's mark at every
+arm and drops an expiry with the other mark, because the expiry of a completed
+pull can still be queued when the next pull on the same descriptor arms the
+timer, since the manager takes a command a few cycles after its port. An
+expiry waits while an arm of its descriptor is pending.
 
 Commands and wheel work share one issue slot per cycle. When both wait,
 commands take two slots for each slot of the wheel, because a waiting command

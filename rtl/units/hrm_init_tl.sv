@@ -210,6 +210,7 @@ module hrm_init_tl
   len_t           app_len;
   logic bad_valid, bad_ready;
   ini_cpl_t bad_cpl;
+  tmr_cmd_t tmr_cmd;
 
   hrm_init_tl_intake #(
       .NUM_CONN(NUM_CONN),
@@ -255,7 +256,7 @@ module hrm_init_tl
       .wake_conn_o    (wake_conn_o),
       .tmr_valid_o    (tmr_valid_o),
       .tmr_ready_i    (tmr_ready_i),
-      .tmr_cmd_o      (tmr_cmd_o),
+      .tmr_cmd_o      (tmr_cmd),
       .app_valid_o    (app_valid),
       .app_ready_i    (app_ready),
       .app_desc_o     (app_desc),
@@ -271,6 +272,43 @@ module hrm_init_tl
       .bad_ready_i    (bad_ready),
       .bad_o          (bad_cpl)
   );
+
+  // ===========================================================================
+  // Transaction timer marks
+  // ===========================================================================
+
+  // The timer manager takes a command some cycles after its port, so an
+  // expiry of the previous pull on a descriptor can arrive after the next
+  // pull has armed the same timer object. Each arm flips a mark of its
+  // descriptor and sends it as the generation, and an expiry with the other
+  // mark is dropped as stale. An expiry waits while an arm of its descriptor
+  // is pending, because the record of that pull may already be appended.
+  logic [POOL-1:0] tmr_mark_q;
+  logic [ DIW-1:0] tmr_desc;
+  logic [ DIW-1:0] exp_desc;
+  logic            tmr_mark_new;
+  logic            exp_hold;
+  logic            exp_live;
+
+  assign tmr_desc     = tmr_cmd.index[DIW-1:0];
+  assign tmr_mark_new = !tmr_mark_q[tmr_desc];
+
+  always_comb begin
+    tmr_cmd_o     = tmr_cmd;
+    tmr_cmd_o.gen = gen_t'(tmr_mark_new);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmr_mark_q <= '0;
+    end else if (tmr_valid_o && tmr_ready_i) begin
+      tmr_mark_q[tmr_desc] <= tmr_mark_new;
+    end
+  end
+
+  assign exp_desc = exp_i.index[DIW-1:0];
+  assign exp_hold = tmr_valid_o && (tmr_desc == exp_desc);
+  assign exp_live = (exp_i.gen[0] == tmr_mark_q[exp_desc]);
 
   // ===========================================================================
   // Pull data
@@ -325,12 +363,15 @@ module hrm_init_tl
   // Completion records
   // ===========================================================================
 
-  logic evt_valid, evt_ready, tmo_valid, tmo_ready;
+  logic evt_valid, evt_ready, tmo_valid, tmo_ready, tmo_drop;
 
   assign evt_valid   = evt_valid_i && init_ok;
   assign evt_ready_o = evt_ready && init_ok;
-  assign tmo_valid   = exp_valid_i && init_ok;
-  assign exp_ready_o = tmo_ready && init_ok;
+  assign tmo_valid   = exp_valid_i && init_ok && !exp_hold && exp_live;
+  assign exp_ready_o = (tmo_ready || tmo_drop) && init_ok;
+
+  // A drop waits a cycle when the order stage counts a stale expiry
+  assign tmo_drop = exp_valid_i && init_ok && !exp_hold && !exp_live && !stale_tmo;
 
   logic [DIW-1:0] rpt_desc;
   logic [CIW-1:0] rpt_conn;
@@ -411,7 +452,7 @@ module hrm_init_tl
     stat_inc_o                = '0;
     stat_inc_o[ST_CPL_ERR]    = cpl_valid_o && cpl_ready_i && (cpl_o.status != CPL_OK);
     stat_inc_o[ST_STALE_DROP] = stale;
-    stat_inc_o[ST_TMR_STALE]  = stale_tmo;
+    stat_inc_o[ST_TMR_STALE]  = stale_tmo || tmo_drop;
   end
 
   // ===========================================================================

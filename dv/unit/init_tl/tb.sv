@@ -337,6 +337,7 @@ module tb;
   // Descriptors as the free list and reference manager see them
   bit d_alloc[POOL], d_list[POOL], d_txn[POOL], d_tgt[POOL], d_pull[POOL];
   int d_tag[POOL];
+  gen_t d_arm_gen[POOL];  // generation of the last arm, which its expiry carries
   int free_list[$];
   int free_q[$];
   int pulls_held;
@@ -563,6 +564,7 @@ module tb;
         d = int'(tmr_cmd.index);
         t = (d < POOL) ? d_tag[d] : -1;
         if ((tmr_cmd.op != TMR_ARM) || (tmr_cmd.kind != TMR_TXN)) fail("unexpected timer command");
+        if (d < POOL) d_arm_gen[d] = tmr_cmd.gen;
         if (!d_alloc[d]) fail($sformatf("timer for descriptor %0d not allocated", d));
         if (t >= 0) begin
           if (!t_pull[t]) fail("transaction timer for a push");
@@ -1084,7 +1086,7 @@ module tb;
         exp_valid     <= 1'b1;
         exp_msg.kind  <= TMR_TXN;
         exp_msg.index <= CONN_W'(t_desc[a.tag]);
-        exp_msg.gen   <= gen_t'(c_gen[t_conn[a.tag]]);
+        exp_msg.gen   <= d_arm_gen[t_desc[a.tag]];
       end
     end
   end
