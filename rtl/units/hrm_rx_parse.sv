@@ -385,7 +385,9 @@ module hrm_rx_parse
   logic [SKIP_W-1:0] skipped_q;
   logic skipping, discard, discard_end, head_run;
 
-  assign skipping    = dq_valid ? (skipped_q != dq_skip) : (tail_q != '0);
+  // An entry on its way through the dispatch queue's RAM is not yet valid at
+  // its output, so the tail count applies only to an empty queue
+  assign skipping    = dq_valid ? (skipped_q != dq_skip) : ((dq_count == '0) && (tail_q != '0));
   assign discard     = skipping && hq_valid;
   assign discard_end = discard && hq_last;
   assign tail_dec    = discard_end && !dq_valid;
