@@ -1502,6 +1502,12 @@ module tb_rx_parse_run
                   end else begin
                     nw.ack[b] = 1;
                     nw = adv_data(nw);
+
+                    // The target layer ends a pull-request wait whose push-data
+                    // base it has moved to the end of the wait
+                    if (nw.c.preq_wait && !s_lt(int'(nw.c.data_base), int'(nw.c.preq_data))) begin
+                      nw.c.preq_wait = 0;
+                    end
                   end
                   break;
                 end
