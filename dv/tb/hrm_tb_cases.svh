@@ -887,6 +887,7 @@ class hrm_tb_cases extends hrm_tb_defects;
     net[1 - e].inject.push_back(pk);
     model.on_reset(e);
     mon.clear_counts(e);
+    hrm_tb_regs::on_reset(e);
     events_seen[e]    = 0;
     sec_seen[e]       = 0;
     stale_gen_seen[e] = 0;

@@ -189,6 +189,7 @@ class hrm_tb_env;
     model.on_reset(e);
     ini[e].drop_plans();
     mon.clear_counts(e);
+    hrm_tb_regs::on_reset(e);
     events_seen[e]    = 0;
     sec_seen[e]       = 0;
     stale_gen_seen[e] = 0;
@@ -553,11 +554,13 @@ class hrm_tb_env;
     int unsigned     ids[$];
     longint unsigned want[$];
     string           names[$];
+    longint unsigned slack[$];
     ids   = '{0, 1, 2, 5, 6, 10, 12, 13};
     names = '{"ST_TX_PKTS", "ST_RX_PKTS", "ST_RETX", "ST_NACK_TX", "ST_NACK_RX", "ST_SEC_DROP",
               "ST_ACK_TX", "ST_CPL_ERR"};
     want  = '{mon.tx_pkts[e], mon.rx_pkts[e], mon.retx[e], mon.nack_tx[e], mon.nack_rx[e],
               mon.sec_drop[e], mon.ack_tx[e], model.cpl_err[e]};
+    slack = '{0, 0, 0, 0, mon.nack_rx_maybe[e], 0, 0, 0};
     if (hrm_tb_knob::get("STATS_ALL", 0)) begin
       int unsigned     more_ids[8];
       longint unsigned more_want[8];
@@ -573,14 +576,18 @@ class hrm_tb_env;
         ids.push_back(more_ids[k]);
         names.push_back(more_names[k]);
         want.push_back(more_want[k]);
+        slack.push_back(0);
       end
     end
     foreach (ids[k]) begin
       longint unsigned value;
       regs[e].read_stat(ids[k], value);
-      if (value != want[k]) begin
+      if (slack[k] == 0 && value != want[k]) begin
         hrm_tb_log::error($sformatf("end %0d: %s is %0d, the ports show %0d", e, names[k], value,
                                     want[k]));
+      end else if (value < want[k] || value > want[k] + slack[k]) begin
+        hrm_tb_log::error($sformatf("end %0d: %s is %0d, the ports show %0d to %0d", e, names[k],
+                                    value, want[k], want[k] + slack[k]));
       end
     end
   endtask

@@ -65,6 +65,7 @@ class hrm_tb_wire_mon;
   longint unsigned retx[2];
   longint unsigned nack_tx[2];
   longint unsigned nack_rx[2];
+  longint unsigned nack_rx_maybe[2];  // for a connection of unknown generation
   longint unsigned ack_tx[2];
   longint unsigned sec_drop[2];
   longint unsigned aborted[2];
@@ -980,6 +981,7 @@ class hrm_tb_wire_mon;
     retx[e]     = 0;
     nack_tx[e]  = 0;
     nack_rx[e]  = 0;
+    nack_rx_maybe[e] = 0;
     ack_tx[e]   = 0;
     sec_drop[e] = 0;
     aborted[e]  = 0;
@@ -1002,12 +1004,17 @@ class hrm_tb_wire_mon;
       ack_rx_adv[d].push_back(adv);
     end
     if (pk.sec_err || pk.sec_last) sec_drop[d]++;
-    // A NACK of another generation than the connection's is a stale drop
+    // A NACK of another generation than the connection's is a stale drop.
+    // The specification gives no generation to a connection that a reset
+    // has closed, so a NACK for one may count or not.
     if (pk.ptype() == 8'h07 && !pk.sec_err && !pk.sec_last && pk.b.size() == 32 &&
-        pk.dst_index() < hrm_tb_base_pkg::NUM_CONN &&
-        (!hrm_tb_regs::ctx_gen[d].exists(pk.dst_index()) ||
-         hrm_tb_regs::ctx_gen[d][pk.dst_index()] == pk.dst_gen())) begin
-      nack_rx[d]++;
+        pk.dst_index() < hrm_tb_base_pkg::NUM_CONN) begin
+      if (hrm_tb_regs::gen_unknown[d].exists(pk.dst_index())) begin
+        nack_rx_maybe[d]++;
+      end else if (!hrm_tb_regs::ctx_gen[d].exists(pk.dst_index()) ||
+                   hrm_tb_regs::ctx_gen[d][pk.dst_index()] == pk.dst_gen()) begin
+        nack_rx[d]++;
+      end
     end
     if (pk.sec_last) begin
       sec_last_open = 1'b1;

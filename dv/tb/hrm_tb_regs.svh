@@ -10,13 +10,21 @@ class hrm_tb_regs;
   bit               busy;
   hrm_tb_ready_gen  resp_gen;
 
-  // Generation each end's connection holds since its last SETUP or TEARDOWN
+  // Generation each end's connection holds since its last SETUP or TEARDOWN,
+  // and the connections whose generation a reset has made unknown until
+  // their next SETUP ends
   static bit [7:0]  ctx_gen[2][int unsigned];
+  static bit        gen_unknown[2][int unsigned];
 
   function new(virtual hrm_tb_if vif, int unsigned end_id);
     this.vif    = vif;
     this.end_id = end_id;
     resp_gen    = new(hrm_tb_knob::get("AXIL_READY_PCT", 100), 4);
+  endfunction
+
+  static function void on_reset(int unsigned e);
+    bit [7:0] gens[int unsigned] = ctx_gen[e];
+    foreach (gens[conn]) gen_unknown[e][conn] = 1'b1;
   endfunction
 
   function void idle_signals();
@@ -170,6 +178,7 @@ class hrm_tb_regs;
     write(hrm_pkg::REG_CMD_ARG11, {8'b0, 24'(p.tx_pdata_psn[peer] ^ (unsync ? $urandom : 0))});
     if (!expect_reject) ctx_gen[end_id][p.conn[e]] = 8'(p.gen[e]);
     command(hrm_pkg::CMD_SETUP, status);
+    if (!expect_reject) gen_unknown[end_id].delete(p.conn[e]);
     if (status[CS_ERROR] != expect_reject) begin
       hrm_tb_log::error($sformatf("end %0d: SETUP of conn %0d %s (status %h)", end_id, p.conn[e],
                                   status[1] ? "rejected" : "accepted", status));
