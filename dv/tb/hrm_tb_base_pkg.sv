@@ -289,7 +289,7 @@ package hrm_tb_base_pkg;
       for (int k = 0; k <= msg.len(); k++) begin
         byte c = (k < msg.len()) ? msg[k] : " ";
         if (c == " ") begin
-          out = {out, digit ? "#" : token, (k < msg.len()) ? " " : ""};
+          out = {out, digit ? "#" : token, (k < msg.len()) ? string'(" ") : ""};
           token = "";
           digit = 1'b0;
         end else begin

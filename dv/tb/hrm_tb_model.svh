@@ -671,7 +671,7 @@ class hrm_tb_model;
       end
       if (t.pdata_bytes != t.rsp_len || t.pdata_bad) begin
         hrm_tb_log::error($sformatf("%s: payload %0d bytes%s, expected %0d", where,
-                                    t.pdata_bytes, t.pdata_bad ? " with wrong data" : "",
+                                    t.pdata_bytes, t.pdata_bad ? string'(" with wrong data") : "",
                                     t.rsp_len));
       end
     end else if (t.is_pull && t.pdata_bytes != 0) begin
@@ -932,7 +932,7 @@ class hrm_tb_model;
       end
       $display("open: %s accepted %0d, %0d deliveries, %0d RNR, final %0d, answered %0d, payload %0d/%0d%s",
                t.name(), t.t_accept, t.deliveries, t.rnr_count, t.final_rsp, t.answered,
-               t.pdata_bytes, t.rsp_len, t.cpl_presented ? ", record waiting" : "");
+               t.pdata_bytes, t.rsp_len, t.cpl_presented ? string'(", record waiting") : "");
     end
     foreach (by_handle[key]) begin
       if (shown++ >= 2 * limit) break;
@@ -948,7 +948,7 @@ class hrm_tb_model;
       if (t.done || t.lost || t.no_cpl) continue;
       if (shown++ < 5) begin
         hrm_tb_log::error($sformatf("%s never completed (deliveries %0d, answers %s)", t.name(),
-                                    t.deliveries, t.answered ? "given" : "pending"));
+                                    t.deliveries, t.answered ? string'("given") : "pending"));
       end
     end
     if (shown > 5) hrm_tb_log::error($sformatf("%0d transactions never completed", shown));

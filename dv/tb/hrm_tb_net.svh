@@ -407,7 +407,7 @@ class hrm_tb_wire_mon;
     p = model.pairs[model.pair_of[d][pk.dst_index()]];
     if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
       hrm_tb_log::info($sformatf("trace: end %0d sent %s kind %0d%s", s, pk.describe(), pk.kind(),
-                                 pk.abort ? " aborted" : ""));
+                                 pk.abort ? string'(" aborted") : ""));
     end
     if (!p.open[s]) begin
       hrm_tb_log::error($sformatf("%s: sent on a connection that is not open", where));

@@ -19,7 +19,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
   endfunction
 
   task cut_links(bit on);
-    hrm_tb_log::info($sformatf("links %s", on ? "cut in both directions" : "restored"));
+    hrm_tb_log::info($sformatf("links %s", on ? string'("cut in both directions") : "restored"));
     net[0].cut = on;
     net[1].cut = on;
   endtask
@@ -59,7 +59,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
       if (t.done && t.status == hrm_pkg::CPL_RETRY_EXC) continue;
       if (bad++ < 4) begin
         hrm_tb_log::error($sformatf("%s: %s with status %0d, expected CPL_RETRY_EXC once its connection reached the retry limit",
-                                    t.name(), t.done ? "completed" : "never completed", t.status));
+                                    t.name(), t.done ? string'("completed") : "never completed", t.status));
       end
     end
     if (bad > 4) hrm_tb_log::error($sformatf("%0d transactions did not end with CPL_RETRY_EXC", bad));
@@ -524,7 +524,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
       if (open[k].cpl_presented && open[k].t_cpl_shown < first_close) first_close = open[k].t_cpl_shown;
     end
     $display("MEASURED %0d BACKs at B in %0d cycles during the %s of a connection with %0d pushes (first record %0d cycles into the stream), rx_tready low with a BACK waiting for %0d cycles at most (bound %0d) and %0d in all",
-             net[0].rx_first_beats.size(), t_end - t_start, retry ? "retry limit" : "teardown",
+             net[0].rx_first_beats.size(), t_end - t_start, retry ? string'("retry limit") : "teardown",
              busy_n, longint'(first_close) - longint'(t_start), low_most, low_max, low_total);
     if (net[0].rx_first_beats.size() < repeats * npkt) begin
       hrm_tb_log::error($sformatf("%0d of %0d BACKs taken by B", net[0].rx_first_beats.size(), repeats * npkt));
@@ -632,7 +632,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
     longint unsigned walk_end = 0;
     longint unsigned prev_t = 0;
     int unsigned     in_ivl = 0;
-    string           name = $sformatf("pair %0d (conn %0d, %s)", p.id, p.conn[0], p.ordered ? "ordered" : "unordered");
+    string           name = $sformatf("pair %0d (conn %0d, %s)", p.id, p.conn[0], p.ordered ? string'("ordered") : "unordered");
     foreach (mon.nack_arrival[0][p.id][j]) begin
       longint unsigned at = mon.nack_arrival[0][p.id][j];
       if (mon.nack_arrival_kind[0][p.id][j] != 5) continue;

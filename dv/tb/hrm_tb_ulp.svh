@@ -379,7 +379,7 @@ class hrm_tb_tgt_ulp;
     foreach (items[k]) begin
       if (k >= limit) break;
       $display("target %0d holds %s: due %0d%s, conn %0d handle %h", end_id, items[k].txn.name(),
-               items[k].due, items[k].waiting ? ", waiting for its own pull" : "",
+               items[k].due, items[k].waiting ? string'(", waiting for its own pull") : "",
                items[k].meta.conn, items[k].meta.handle);
     end
   endfunction

@@ -1519,7 +1519,7 @@ module tb_fmt_env
     util    = real'(beats) / real'(cycles);
     $display(
         "[w%0d] TX utilization, 4 KB packets, %s, read latency 1000: %0.2f%% (%0d beats in %0d cycles)",
-        DATA_W, aligned ? "page aligned" : "random offsets", util * 100.0, beats, cycles);
+        DATA_W, aligned ? string'("page aligned") : "random offsets", util * 100.0, beats, cycles);
     if (aligned && (util < UTIL_MIN)) begin
       fail($sformatf("TX utilization below %0.1f%%", UTIL_MIN * 100.0));
     end
