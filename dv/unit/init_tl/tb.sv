@@ -337,7 +337,14 @@ module tb;
   // Descriptors as the free list and reference manager see them
   bit d_alloc[POOL], d_list[POOL], d_txn[POOL], d_tgt[POOL], d_pull[POOL];
   int d_tag[POOL];
-  gen_t d_arm_gen[POOL];  // generation of the last arm, which its expiry carries
+
+  // Arms of each descriptor, and the generation and arm number of each
+  // tag's arm, which its expiry carries
+  int d_arms[POOL];
+  gen_t d_arm_gen[POOL];
+  gen_t t_arm_gen[MAXT];
+  int t_arm_no[MAXT];
+  bit exp_old;
   int free_list[$];
   int free_q[$];
   int pulls_held;
@@ -354,6 +361,7 @@ module tb;
   int cov_cap_stall, cov_ooo_held, cov_unordered_pass, cov_dup, cov_stale, cov_timeout;
   int cov_bad[4];
   int cov_blocked_wake, cov_ring_nowake, cov_cie_data, cov_stale_exp, cov_td_closed;
+  int cov_old_exp;
 
   // ===========================================================================
   // Resets of the models
@@ -381,6 +389,7 @@ module tb;
       d_txn[d]   = 1'b0;
       d_pull[d]  = 1'b0;
       d_tag[d]   = -1;
+      d_arms[d]  = 0;
       d_tgt[d]   = (d < TGT_DESC);
       if (d >= TGT_DESC) free_list.push_back(d);
     end
@@ -564,12 +573,17 @@ module tb;
         d = int'(tmr_cmd.index);
         t = (d < POOL) ? d_tag[d] : -1;
         if ((tmr_cmd.op != TMR_ARM) || (tmr_cmd.kind != TMR_TXN)) fail("unexpected timer command");
-        if (d < POOL) d_arm_gen[d] = tmr_cmd.gen;
+        if (d < POOL) begin
+          d_arms[d]++;
+          d_arm_gen[d] = tmr_cmd.gen;
+        end
         if (!d_alloc[d]) fail($sformatf("timer for descriptor %0d not allocated", d));
         if (t >= 0) begin
           if (!t_pull[t]) fail("transaction timer for a push");
           if (t_armed[t]) fail("transaction timer armed twice");
-          t_armed[t] = 1'b1;
+          t_armed[t]   = 1'b1;
+          t_arm_gen[t] = tmr_cmd.gen;
+          t_arm_no[t]  = d_arms[d];
         end else begin
           // The static write may still be on its way
           pending_arm.push_back(d);
@@ -620,7 +634,9 @@ module tb;
           fail("push fields wrong");
         foreach (pending_arm[i]) begin
           if (pending_arm[i] == d) begin
-            t_armed[t] = 1'b1;
+            t_armed[t]   = 1'b1;
+            t_arm_gen[t] = d_arm_gen[d];
+            t_arm_no[t]  = d_arms[d];
             pending_arm.delete(i);
             break;
           end
@@ -1000,7 +1016,14 @@ module tb;
         else add_act(1, A_LIST, t, CPL_OK, 0, 0, 0);
       end
       3: begin
-        add_act(30 + ($urandom % 40), A_EXP, t, CPL_TIMEOUT, 0, 0, 5);
+        // Half the descriptors are freed ahead of their stale expiry, so a
+        // later pull may arm one while the expiry is still queued
+        if (($urandom % 2) == 0) begin
+          add_act(30 + ($urandom % 40), A_EXP, t, CPL_TIMEOUT, 0, 0, 5);
+        end else begin
+          add_act(30 + ($urandom % 40), A_EXP, t, CPL_TIMEOUT, 0, 0, 0);
+          add_act(1, A_LIST, t, CPL_OK, 0, 0, 0);
+        end
         cov_stale_exp++;
       end
       4: add_act(30 + ($urandom % 40), A_DATA, t, CPL_OK, 0, 0, 5);
@@ -1045,6 +1068,7 @@ module tb;
     if (!rst_n) begin
       evt_valid <= 1'b0;
       exp_valid <= 1'b0;
+      exp_old   <= 1'b0;
     end else begin
       if (evt_valid && evt_ready) begin
         act_left(evt_q.pop_front());
@@ -1073,12 +1097,26 @@ module tb;
         end
       end
       if (exp_valid && exp_ready) begin
-        act_left(exp_q.pop_front());
+        if (!exp_old) act_left(exp_q.pop_front());
         exp_valid <= 1'b0;
+        exp_old   <= 1'b0;
       end else if (!exp_valid && (exp_q.size() > 0) && t_first[exp_q[0].tag] &&
                    (d_tag[t_desc[exp_q[0].tag]] != exp_q[0].tag)) begin
-        // The timer entry would have moved with the descriptor's reuse
-        act_left(exp_q.pop_front());
+        // An expiry can still be queued when a later pull on the descriptor
+        // arms it again, and the block must drop it by its mark. After a
+        // second arm the mark may match again, but the timer manager would
+        // have moved the entry long before.
+        act_s a;
+        a = exp_q.pop_front();
+        act_left(a);
+        if (t_armed[a.tag] && (d_arms[t_desc[a.tag]] <= t_arm_no[a.tag] + 1)) begin
+          exp_valid     <= 1'b1;
+          exp_old       <= 1'b1;
+          exp_msg.kind  <= TMR_TXN;
+          exp_msg.index <= CONN_W'(t_desc[a.tag]);
+          exp_msg.gen   <= t_arm_gen[a.tag];
+          cov_old_exp++;
+        end
       end else if (!exp_valid && (exp_q.size() > 0)) begin
         act_s a;
         a = exp_q[0];
@@ -1086,7 +1124,7 @@ module tb;
         exp_valid     <= 1'b1;
         exp_msg.kind  <= TMR_TXN;
         exp_msg.index <= CONN_W'(t_desc[a.tag]);
-        exp_msg.gen   <= d_arm_gen[t_desc[a.tag]];
+        exp_msg.gen   <= t_arm_gen[a.tag];
       end
     end
   end
@@ -1868,10 +1906,11 @@ module tb;
         cov_bad[3]);
     $display("cover: blocked then woken %0d, left on ring %0d, closed by teardown %0d, timeout reports %0d",
              cov_blocked_wake, cov_ring_nowake, cov_td_closed, n_rpt);
+    $display("cover: expiries presented after their descriptor's reuse %0d", cov_old_exp);
     if ((cov_cap_stall == 0) || (cov_ooo_held == 0) || (cov_unordered_pass == 0) || (cov_dup == 0) ||
         (cov_stale == 0) || (cov_timeout == 0) || (cov_cie_data == 0) || (cov_bad[0] == 0) ||
         (cov_bad[1] == 0) || (cov_bad[2] == 0) || (cov_bad[3] == 0) || (cov_td_closed == 0) ||
-        (n_rpt == 0)) begin
+        (n_rpt == 0) || (cov_old_exp == 0)) begin
       fail("a scenario was not reached");
     end
     if (errors == 0) $display("TEST PASSED");
