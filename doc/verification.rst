@@ -310,9 +310,10 @@ connection                                     and request windows are judged in
                                                neither starts nor restarts a walk, and before
                                                the walk has started neither replaces the wait
                                                of 20,000 cycles for its first resend by
-                                               WALK_GAP. One that leaves while no walk is open
-                                               is judged against a walk that starts within
-                                               WALK_GAP cycles. A walk ends when WALK_GAP
+                                               WALK_GAP. A kept packet or a fill that leaves
+                                               while no walk is open is judged against a walk
+                                               that starts within WALK_GAP cycles of it and
+                                               before a NACK arrives. A walk ends when WALK_GAP
                                                cycles (500) pass without a resend, or 20,000
                                                cycles pass after the NACK without one, and is
                                                dropped when its first resend is not a base.

@@ -683,6 +683,7 @@ class hrm_tb_wire_mon;
     int              other = 1 - w;
     refusal_t        r = refusal[s][p.id][w];
     bit              aside, newest, below;
+    rsn_sent_t       entry;
 
     // The kept packet of a refused window leaves after its delay and a
     // filling RESYNC from the retransmission queue. Both are judged and
@@ -715,9 +716,11 @@ class hrm_tb_wire_mon;
 
     // A walk with no NACK before it starts at a base. A kept packet or a
     // fill that leaves when no walk is open is judged against a walk that
-    // starts within WALK_GAP cycles of it.
+    // starts within WALK_GAP cycles of it. Other packets of a refused window
+    // leave then only when queued before its NACK, so they open nothing.
     if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) begin
       if (newest || below || (!aside && pk.psn() != una[s][p.id][w])) return;
+      if (aside && !kept && pk.ptype() != 8'h04) return;
       rsn_seg_start(k, pk.t_first);
       if (aside) rsn_seg_last_at[k] = pk.t_first;
       else rsn_seg_base_opened++;
@@ -730,7 +733,7 @@ class hrm_tb_wire_mon;
     end
     if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_nack_at[k] != 0 &&
         rsn_seg_win_at[k][w] < rsn_seg_nack_at[k]) begin
-      rsn_seg_since_nack(k);
+      rsn_seg_keep_after(k, rsn_seg_nack_at[k]);
       rsn_seg_started[k] = 1'b1;
     end
     if (!aside && !rsn_seg_started[k]) begin
@@ -747,7 +750,11 @@ class hrm_tb_wire_mon;
     rsn_seg_win_at[k][w] = pk.t_first;
     if (rsn_seg_seen.exists(pk_key)) return;
     rsn_seg_seen[pk_key] = 1'b1;
-    rsn_seg_log[k].push_back('{at: pk.t_first, pkey: pk_key, w: w, rsn: pk.rsn()});
+    entry.at   = pk.t_first;
+    entry.pkey = pk_key;
+    entry.w    = w;
+    entry.rsn  = pk.rsn();
+    rsn_seg_log[k].push_back(entry);
     if (!aside || rsn_seg_started[k]) rsn_seg_last_at[k] = pk.t_first;
     rsn_seg_resends++;
     if (rsn_seg_high[k][other] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][other])) begin
@@ -809,11 +816,13 @@ class hrm_tb_wire_mon;
   // A NACK during a segment that is still live joins it. A walk that it
   // starts in a window with no resend since the NACK begins at the base and
   // is judged against the resends after the NACK alone, because those
-  // before it could not wait for it.
+  // before it could not wait for it. For the same reason a NACK replaces a
+  // segment that holds only kept packets and fills.
   function void rsn_seg_start(longint unsigned k, longint unsigned now);
     if (rsn_seg_open.exists(k) && rsn_seg_open[k]) begin
-      if (rsn_seg_last_at[k] == 0 ? now <= rsn_seg_at[k] + RSN_SEG_WAIT :
-          now <= rsn_seg_last_at[k] + walk_gap) begin
+      if ((rsn_seg_started[k] || rsn_seg_last_at[k] == 0) &&
+          (rsn_seg_last_at[k] == 0 ? now <= rsn_seg_at[k] + RSN_SEG_WAIT :
+           now <= rsn_seg_last_at[k] + walk_gap)) begin
         rsn_seg_nack_at[k] = now;
         return;
       end
@@ -841,12 +850,12 @@ class hrm_tb_wire_mon;
     rsn_seg_log.delete(k);
   endfunction
 
-  // The walk keeps only the resends that left after the NACK that joined it
-  function void rsn_seg_since_nack(longint unsigned k);
+  // The walk keeps only the resends that left after a cycle
+  function void rsn_seg_keep_after(longint unsigned k, longint unsigned after);
     rsn_sent_t kept[$];
     if (rsn_seg_log.exists(k)) begin
       foreach (rsn_seg_log[k][j]) begin
-        if (rsn_seg_log[k][j].at > rsn_seg_nack_at[k]) kept.push_back(rsn_seg_log[k][j]);
+        if (rsn_seg_log[k][j].at > after) kept.push_back(rsn_seg_log[k][j]);
       end
     end
     rsn_seg_clear(k);
