@@ -114,12 +114,14 @@ class hrm_tb_txn;
   longint unsigned t_pdata_last;
 
   // wire view: PULL_DATA of a target answer and the ACK that covers it,
-  // the first PSN of a push and the ACK that data-acknowledges it
+  // the first PSN of a push or PULL_REQ and the ACK that data-acknowledges it
   bit              pd_sent;
   int unsigned     pd_psn;
   longint unsigned pd_acked_at;
   bit              psn_valid;
   int unsigned     psn;
+  bit              req_psn_valid;
+  int unsigned     req_psn;
   longint unsigned t_acked;
   longint unsigned t_cpl_shown;
 
@@ -851,12 +853,23 @@ class hrm_tb_model;
   function void on_restore(int unsigned end_id);
     foreach (all[k]) begin
       hrm_tb_txn t = all[k];
-      if (t.done || t.lost || t.bad || t.ini_end == end_id) continue;
-      t.extra_ok[hrm_pkg::CPL_RETRY_EXC] = 1'b0;
-      t.extra_ok[hrm_pkg::CPL_CLOSED]    = 1'b0;
-      if (t.final_rsp == hrm_pkg::TRSP_ACCEPT) t.extra_ok[hrm_pkg::CPL_OK] = 1'b1;
-      if (t.final_rsp == hrm_pkg::TRSP_CIE) t.extra_ok[hrm_pkg::CPL_CIE] = 1'b1;
-      if (t.final_rsp >= 0) restored++;
+      if (t.lost || t.bad || t.ini_end == end_id) continue;
+
+      // A pull completes by its PULL_DATA, so its PULL_REQ may still be
+      // unacknowledged at the peer. The restored end then receives it again
+      // and delivers it once more (interface 9.8).
+      if (t.done && (!t.is_pull || t.status == hrm_pkg::CPL_TIMEOUT || !t.req_psn_valid ||
+                     t.pair == null || mon == null ||
+                     seq_before(t.req_psn, mon.una[t.ini_end][t.pair.id][1]))) begin
+        continue;
+      end
+      if (!t.done) begin
+        t.extra_ok[hrm_pkg::CPL_RETRY_EXC] = 1'b0;
+        t.extra_ok[hrm_pkg::CPL_CLOSED]    = 1'b0;
+        if (t.final_rsp == hrm_pkg::TRSP_ACCEPT) t.extra_ok[hrm_pkg::CPL_OK] = 1'b1;
+        if (t.final_rsp == hrm_pkg::TRSP_CIE) t.extra_ok[hrm_pkg::CPL_CIE] = 1'b1;
+        if (t.final_rsp >= 0) restored++;
+      end
       t.final_rsp    = -1;
       t.deliveries   = 0;
       t.rnr_count    = 0;

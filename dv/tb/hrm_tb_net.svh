@@ -472,7 +472,10 @@ class hrm_tb_wire_mon;
     end
     case (pk.ptype())
       8'h01: note_push(s, p, pk, where);
-      8'h02: preq_handle[key(s, p, 1, pk.rsn())] = pk.handle();
+      8'h02: begin
+        preq_handle[key(s, p, 1, pk.rsn())] = pk.handle();
+        note_pull_req(s, p, pk);
+      end
       8'h03: note_pull_data(s, p, pk, where);
       8'h07: check_nack(s, p, pk, where);
       default: ;
@@ -969,6 +972,16 @@ class hrm_tb_wire_mon;
     t.psn_valid = 1'b1;
     t.psn       = pk.psn();
     push_wait[s][p.id].push_back(t);
+  endfunction
+
+  function void note_pull_req(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk);
+    longint unsigned rk = model.rsn_key(s, p, p.epoch, pk.rsn());
+    hrm_tb_txn t;
+    if (!model.by_rsn.exists(rk)) return;
+    t = model.by_rsn[rk];
+    if (t.req_psn_valid) return;
+    t.req_psn_valid = 1'b1;
+    t.req_psn       = pk.psn();
   endfunction
 
   // PULL_DATA: handle of the PULL_REQ it answers, then wait for its ACK
