@@ -356,6 +356,7 @@ module tb;
 
   rec_t recs[$];
   int   n_rec_freed, n_cie_ans, n_fill, n_fill_dup, n_again, n_dup_stat;
+  longint dup_cycle = -1;  // cycle of the last fill taken without a record
   bit   cie_fill_on = 1;
   bit   cie_all = 0;  // the ULP answers every push TRSP_CIE
   bit   hold_ans = 0;  // the ULP holds its answers back
@@ -745,6 +746,7 @@ module tb;
       end else begin
         o.op = Q_FILL_DUP;
         n_fill_dup++;
+        dup_cycle = cycle;
       end
       xpend.push_back(o);
     end else if (k >= 0) begin
@@ -1798,13 +1800,19 @@ module tb;
   // record returns one later
   task automatic check_slots();
     int exp_ret;
+    int exp_dup;
+
+    // Probes keep arriving in the background, and the duplicate count is
+    // registered, so a fill taken at the last edge is not counted yet
+    @(negedge clk);
+    exp_dup = n_fill_dup - ((dup_cycle == cycle - 1) ? 1 : 0);
     exp_ret = n_push_ans - n_cie_ans + n_rec_freed;
     if (n_slot_ret != exp_ret)
       fail($sformatf("%0d slot returns, expected %0d", n_slot_ret, exp_ret));
     if ($countones(dut.u_push.rec_valid_q) != recs.size())
       fail($sformatf("%0d CIE records held, expected %0d", $countones(dut.u_push.rec_valid_q), recs.size()));
-    if (n_dup_stat != n_fill_dup)
-      fail($sformatf("%0d duplicate fills counted, expected %0d", n_dup_stat, n_fill_dup));
+    if (n_dup_stat != exp_dup)
+      fail($sformatf("%0d duplicate fills counted, expected %0d", n_dup_stat, exp_dup));
     if (n_tmr_stale_stat != n_tmr_stale)
       fail($sformatf("%0d stale timer entries counted, expected %0d", n_tmr_stale_stat, n_tmr_stale));
   endtask
