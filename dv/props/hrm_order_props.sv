@@ -69,6 +69,14 @@ module hrm_order_props
   assign in_order = !have_q[conn] || fresh_q[conn] || broken_q[conn] || (rsn == next) ||
                     seq_lt(next, rsn) || (pending_q[conn] && (rsn == refused_q[conn]));
 
+  // The refused RSN delivered again, which ends its refusal. An RNR taken
+  // in the same cycle starts a new refusal rather than adding to the old one.
+  logic settle, settle_rsp;
+
+  assign settle = deliver && req_meta_o.ordered && !(fresh_q[conn] && (rsn != first_q[conn])) &&
+                  pending_q[conn] && (rsn == refused_q[conn]);
+  assign settle_rsp = settle && (conn == rsp_i.conn);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_pkt_q  <= 1'b0;
@@ -85,7 +93,7 @@ module hrm_order_props
         have_q[conn]  <= 1'b1;
         fresh_q[conn] <= 1'b0;
         last_q[conn]  <= rsn;
-        if (pending_q[conn] && (rsn == refused_q[conn])) pending_q[conn] <= 1'b0;
+        if (settle) pending_q[conn] <= 1'b0;
       end
       if (new_gen) begin
         seen_q[rx_conn]    <= 1'b1;
@@ -96,7 +104,7 @@ module hrm_order_props
         broken_q[rx_conn]  <= 1'b0;
       end
       if (answer_rnr && ans_known && ans_ordered) begin
-        if (!pending_q[rsp_i.conn] || seq_lt(ans_rsn, refused_q[rsp_i.conn])) begin
+        if (!pending_q[rsp_i.conn] || settle_rsp || seq_lt(ans_rsn, refused_q[rsp_i.conn])) begin
           refused_q[rsp_i.conn] <= ans_rsn;
         end
         pending_q[rsp_i.conn] <= 1'b1;
