@@ -1526,10 +1526,14 @@ module tb;
     for (int i = 0; i < n; i++) begin
       bit pl;
       pl = ($urandom_range(0, 99) < pull_pct);
-      // The parser's slot credit: pushes admitted and not yet returned
+      // The parser's slot credit: pushes admitted and not yet returned. A
+      // refused push is sent again meanwhile, since the pulls that wait for
+      // its RSN can fill the admission queue.
       while (adm_q.size() + cls_q.size() > 4 || free_descs.size() < 2 ||
-             (!pl && n_push_sent - n_slot_ret >= TGT_SLOTS))
-      @(posedge clk);
+             (!pl && n_push_sent - n_slot_ret >= TGT_SLOTS)) begin
+        send_owed_pushes();
+        @(posedge clk);
+      end
       send(conn_lo + $urandom_range(0, conn_n - 1), pl);
       send_owed_pushes();
       repeat ($urandom_range(0, 3)) @(posedge clk);
