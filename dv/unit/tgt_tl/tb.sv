@@ -1897,6 +1897,9 @@ module tb;
     n_rec_freed = 0;
     n_tmr_stale = 0;
     n_tmr_stale_stat = 0;
+    n_fill_dup = 0;
+    n_dup_stat = 0;
+    dup_cycle = -1;
     recs.delete();
     for (int c = 0; c < NUM_CONN; c++) begin
       plist[c].delete();
