@@ -282,14 +282,6 @@ module hrm_tgt_tl_pull
   assign ref_valid_o = ref_q_src ? q_ref_valid : x_ref_valid;
   assign ref_o       = ref_q_src ? q_ref : x_ref;
 
-  // Stale releases: answers that matched nothing, then torn-down responses
-  logic m_srel_valid, q_srel_valid, srel_pick_q, srel_hold_q, srel_m_src;
-  tgt_rel_t m_srel, q_srel;
-
-  assign srel_m_src   = srel_hold_q ? srel_pick_q : m_srel_valid;
-  assign srel_valid_o = srel_m_src ? m_srel_valid : q_srel_valid;
-  assign srel_o       = srel_m_src ? m_srel : q_srel;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       st_wr_hold_q <= 1'b0;
@@ -304,8 +296,6 @@ module hrm_tgt_tl_pull
       op_pick_q    <= 1'b0;
       ref_hold_q   <= 1'b0;
       ref_pick_q   <= 1'b0;
-      srel_hold_q  <= 1'b0;
-      srel_pick_q  <= 1'b0;
     end else begin
       st_wr_hold_q <= st_wr_valid_o && !st_wr_ready_i;
       st_wr_pick_q <= st_wr_q_src;
@@ -319,8 +309,6 @@ module hrm_tgt_tl_pull
       op_pick_q    <= op_x_src;
       ref_hold_q   <= ref_valid_o && !ref_ready_i;
       ref_pick_q   <= ref_q_src;
-      srel_hold_q  <= srel_valid_o && !srel_ready_i;
-      srel_pick_q  <= srel_m_src;
     end
   end
 
@@ -494,9 +482,9 @@ module hrm_tgt_tl_pull
       .spill_valid_o(s_tmr_valid),
       .spill_ready_i(tmr_pick[2] && tmr_ready_i),
       .spill_cmd_o  (s_tmr_cmd),
-      .srel_valid_o (m_srel_valid),
-      .srel_ready_i (srel_m_src && srel_ready_i),
-      .srel_o       (m_srel)
+      .srel_valid_o (srel_valid_o),
+      .srel_ready_i (srel_ready_i),
+      .srel_o       (srel_o)
   );
 
   // ===========================================================================
@@ -544,9 +532,6 @@ module hrm_tgt_tl_pull
       .rel_set_desc_o  (rel_set_desc_o),
       .rel_set_conn_o  (rel_set_conn_o),
       .rel_set_tag_o   (rel_set_tag_o),
-      .srel_valid_o    (q_srel_valid),
-      .srel_ready_i    (!srel_m_src && srel_ready_i),
-      .srel_o          (q_srel),
       .ref_valid_o     (q_ref_valid),
       .ref_ready_i     (ref_q_src && ref_ready_i),
       .ref_o           (q_ref),

@@ -55,11 +55,6 @@ module hrm_tgt_tl_rspq
     output conn_t rel_set_conn_o,
     output htag_t rel_set_tag_o,
 
-    // Release of an accepted response whose connection has gone
-    output logic     srel_valid_o,
-    input  logic     srel_ready_i,
-    output tgt_rel_t srel_o,
-
     output logic     ref_valid_o,
     input  logic     ref_ready_i,
     output ref_msg_t ref_o,
@@ -362,8 +357,8 @@ module hrm_tgt_tl_rspq
   // The release mark is set and the timer cancelled before the transaction
   // reference goes, so a free that follows always finds the mark and no
   // live timer
-  logic p_tmr_done_q, p_rel_done_q, p_srel_done_q, p_ref_done_q;
-  logic p_tmr_ok, p_rel_ok, p_srel_ok, p_ref_ok, p_list_ref;
+  logic p_tmr_done_q, p_rel_done_q, p_ref_done_q;
+  logic p_tmr_ok, p_rel_ok, p_ref_ok, p_list_ref;
   logic txnq_in_ready, txnq_valid;
   desc_t txnq_desc;
   logic [1:0] unused_txnq_level;
@@ -375,39 +370,31 @@ module hrm_tgt_tl_rspq
   assign tmr_cmd_o.gen = post.gen;
   assign tmr_cmd_o.expiry = '0;
 
-  assign rel_set_valid_o = post_run && post.accept && !post.torn && !p_rel_done_q;
+  // An accepted response whose connection has gone is marked as well, so
+  // its release follows the free of its descriptor
+  assign rel_set_valid_o = post_run && post.accept && !p_rel_done_q;
   assign rel_set_desc_o = post.desc;
   assign rel_set_conn_o = post.conn;
   assign rel_set_tag_o = post.tag;
 
-  assign srel_valid_o = post_run && post.accept && post.torn && !p_srel_done_q;
-  assign srel_o = '{
-          handle: '{rsvd: '0, kind: TREQ_PULL, index: pull_index(post.desc, post.tag)},
-          conn: post.conn
-      };
-
   assign p_list_ref = post_run && post.torn && !p_ref_done_q && !txnq_valid;
   assign p_tmr_ok = !post.cancel || p_tmr_done_q || tmr_ready_i;
-  assign p_rel_ok = !(post.accept && !post.torn) || p_rel_done_q || rel_set_ready_i;
-  assign p_srel_ok = !(post.accept && post.torn) || p_srel_done_q || srel_ready_i;
+  assign p_rel_ok = !post.accept || p_rel_done_q || rel_set_ready_i;
   assign p_ref_ok = !post.torn || p_ref_done_q || (p_list_ref && ref_ready_i);
-  assign post_pop = post_run && p_tmr_ok && p_rel_ok && p_srel_ok && p_ref_ok && txnq_in_ready;
+  assign post_pop = post_run && p_tmr_ok && p_rel_ok && p_ref_ok && txnq_in_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p_tmr_done_q  <= 1'b0;
-      p_rel_done_q  <= 1'b0;
-      p_srel_done_q <= 1'b0;
-      p_ref_done_q  <= 1'b0;
+      p_tmr_done_q <= 1'b0;
+      p_rel_done_q <= 1'b0;
+      p_ref_done_q <= 1'b0;
     end else if (post_pop) begin
-      p_tmr_done_q  <= 1'b0;
-      p_rel_done_q  <= 1'b0;
-      p_srel_done_q <= 1'b0;
-      p_ref_done_q  <= 1'b0;
+      p_tmr_done_q <= 1'b0;
+      p_rel_done_q <= 1'b0;
+      p_ref_done_q <= 1'b0;
     end else begin
       if (tmr_valid_o && tmr_ready_i) p_tmr_done_q <= 1'b1;
       if (rel_set_valid_o && rel_set_ready_i) p_rel_done_q <= 1'b1;
-      if (srel_valid_o && srel_ready_i) p_srel_done_q <= 1'b1;
       if (p_list_ref && ref_ready_i) p_ref_done_q <= 1'b1;
     end
   end
