@@ -75,9 +75,11 @@ The features below are built and run in the top-level tests.
   of the scheduler ahead of new data, eight descriptors per pick, passing
   packets already acknowledged or queued. On an ordered connection the request
   and push-data walks are merged by RSN and stop before the other window's
-  kept packet while it waits out a refusal. The serial engine's job ends
-  within 16 cycles, the RTO does not expire while a walk is under way, and
-  after the walks it runs from the departure of the last packet resent.
+  kept packet while it waits out a refusal. A NACK_UNSYNC restarts a walk
+  under way at the base, so it fills every acknowledged packet. The serial
+  engine's job ends within 16 cycles, the RTO does not expire while a walk
+  is under way, and after the walks it runs from the departure of the last
+  packet resent.
 - Completion-in-error records at the target, error PULL_DATA, RESOURCE
   refusals, host-read errors with filling RESYNC, the full RESYNC in answer to
   NACK_UNSYNC, transaction and target timeouts, retransmission timeout with
@@ -263,10 +265,10 @@ items below are open.
 | Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
-| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, and the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read. Their area and timing have not been measured. |
+| Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
 | File sizes | `hrm_ack_proc_serial.sv` (643 lines that are not blank or comments), `hrm_ack_proc_seq.sv` (632), `hrm_ack_proc_rel.sv` (618) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5` and both `perf_loss` cases (with the coverage run's shorter traffic) fail, each listed with its reason in `dv/coverage/known_failures.txt`. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. At seeds other than the coverage run's, the `tgt_tl` unit test fails under Verilator (seed 3 on its watchdog, seed 4 on the RSN order property), and some top-level cases stop at time 0 on a `unique case` check in `hrm_tgt_tl_pull` that sees the random start state before reset is applied. Neither has been traced. |
-| Timing margin | No synthesis row describes the present RTL. By the synthesis estimate ack_proc missed the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, rx_parse by 24 ps in the large build, tx_sched by 80 ps and 41 ps, and the whole builds by 42 ps and 5 ps. These rows were measured without clock uncertainty, which now asks 60 ps more of every path, so a row that met by less may miss when it is run again. The compares that the stalled-window rule adds to the ACK path are unmeasured. |
+| Timing margin | No synthesis row describes the present RTL. By the synthesis estimate ack_proc missed the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, rx_parse by 24 ps in the large build, tx_sched by 80 ps and 41 ps, and the whole builds by 42 ps and 5 ps. These rows were measured without clock uncertainty, which now asks 60 ps more of every path, so a row that met by less may miss when it is run again. The compares that the stalled-window rule adds to the ACK path, and the path from the free list through the top to the parser's descriptor queue that gives admission's descriptors back, are unmeasured. |
 | Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps on earlier RTL. Only ctx_tx, ctx_rx, tgt_tl, tx_sched, ack_gen and desc_store have been laid out under the present constraints, all on the RTL of commit ddbecd5, and tgt_tl with its queue of four send contexts still in registers (it is now behind the RAM wrapper). The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
