@@ -1836,8 +1836,6 @@ Bin                                          Reason
 NACK with retx                               (interface section 7.4)
 ``cg_packet.type_win``, PUSH_DATA, PULL_REQ  Each belongs to its own window (interface section 7.4)
 or PULL_DATA in another window (six bins)
-``cg_cpl.kind_status``, pull retry limit     No passing case of the coverage run exceeds the retry
-                                             limit of a pull
 ``cg_packet.type_win``, RESYNC in the        A pull-data PSN is filled only after an UNSYNC
 pull-data window                             (interface section 9.7), and no passing case of the
                                              coverage run fills one
@@ -2000,17 +1998,14 @@ CPU time and the simulator cases a third.
 ------------
 
 The figures below come from the coverage step of the CI run of this tree
-(``.ci/run`` from a fresh clone, seed 1, eight cores, 28 minutes for the whole
-run), which gave the same figures as the run before it. The three top-level
-models were built side by side with the simulator cases, in 48 to 51 s of
-verilation and 705 to 710 s of compile each in that earlier run, and the
-unit models in 26 to 106 s of compile each.
+(``.ci/run`` from a fresh clone, seed 1, eight cores, 2,010 s for the whole
+run, 2,002 s of it in ``make coverage``).
 
-Of the 101 cases of the run (86 top-level cases and 15 unit tests), 96 passed
-and were counted. ``reset_unsync``, ``lossy_mix_s5``, ``perf_loss_large``,
-``perf_loss_small`` and the unit test ``tgt_tl`` failed under Verilator
-(section 12.5, ``dv/coverage/known_failures.txt``). ``lossy_mix_s1``, a known
-failure of ``make test``, passed under Verilator.
+Of the 155 cases of the run, 145 passed and were counted. The other ten are
+the cases of ``make test``'s own known failures and of
+``dv/coverage/known_failures.txt``, which the run leaves out (section 12.1).
+The sweeps and the cases with build parameters of their own run in ``make
+test`` only.
 
 The line and branch figures of each unit of the RTL are listed below. The
 whole RTL is above the target of 90% of lines and of branches.
@@ -2018,28 +2013,30 @@ whole RTL is above the target of 90% of lines and of branches.
 ============  ===================  ===================
 Unit          Lines                Branches
 ============  ===================  ===================
-ack_gen       21/21 100.0%         44/44 100.0%
-ack_proc      350/363 96.4%        697/704 99.0%
+ack_gen       21/21 100.0%         48/48 100.0%
+ack_proc      375/384 97.7%        745/756 98.5%
 common        18/19 94.7%          49/50 98.0%
 ctx_store     72/72 100.0%         64/64 100.0%
-desc_store    19/19 100.0%         32/32 100.0%
-init_tl       50/50 100.0%         166/168 98.8%
+desc_store    23/23 100.0%         42/42 100.0%
+init_tl       60/60 100.0%         177/178 99.4%
 regs          153/157 97.5%        137/138 99.3%
-rue           322/323 99.7%        88/92 95.7%
-rx_parse      114/115 99.1%        192/198 97.0%
-tgt_tl        172/176 97.7%        373/386 96.6%
-timer_mgr     122/124 98.4%        170/170 100.0%
-tx_fmt        81/81 100.0%         156/156 100.0%
-tx_sched      166/168 98.8%        374/376 99.5%
-All           1,660/1,688 98.3%    2,542/2,578 98.6%
+rue           317/318 99.7%        81/82 98.8%
+rx_parse      121/122 99.2%        209/216 96.8%
+tgt_tl        177/181 97.8%        379/396 95.7%
+timer_mgr     122/124 98.4%        172/172 100.0%
+tx_fmt        81/81 100.0%         158/158 100.0%
+tx_sched      175/176 99.4%        380/382 99.5%
+All           1,715/1,738 98.7%    2,641/2,682 98.5%
 ============  ===================  ===================
 
-The covergroups of section 9 hit 166 of 182 bins. The 16 bins not hit are
+The covergroups of section 9 hit 167 of 182 bins. The 15 bins not hit are
 those of the table in section 12.1, each with its reason. The RTL cover
-properties hit 47 of 52. The five not hit are ``c_job_retry_limit`` of
-``hrm_ack_proc_serial`` in both top-level parameterizations (the retry-limit
-cases have build parameters of their own and are not in the coverage run)
-and ``c_cascade_l2`` of ``hrm_timer_mgr_wheel`` in three parameterizations.
+properties hit 46 of 52. The six not hit are ``c_job_retry_limit`` and
+``c_job_unsync`` of ``hrm_ack_proc_serial`` in the large parameterization,
+``c_pop_bubble`` of ``hrm_timer_mgr_wheel`` in one parameterization and
+``c_cascade_l2`` of ``hrm_timer_mgr_wheel`` in three. The retry-limit cases
+have build parameters of their own and are not in the coverage run. The other
+three were not looked into.
 
 The points missed are listed in ``build/vl/missed.txt``. The 61 points missed
 in an earlier run were read line by line, and none was in code that only the
@@ -2049,29 +2046,27 @@ run were not read again.
 12.5 Differences between the simulators
 ---------------------------------------
 
-The cases below failed under Verilator in the run of section 12.4 and pass in
-the simulator (``make test``, seed 1). Each is listed, with its reason, in
-``dv/coverage/known_failures.txt`` until it is traced.
+The cases below failed under Verilator and pass in the simulator (``make
+test``, seed 1). Each is listed, with its reason, in
+``dv/coverage/known_failures.txt`` and is not run by ``make coverage``, so the
+coverage run does not show whether it still fails there.
 
 ====================  ==========================================================================
 Case                  Seen under Verilator
 ====================  ==========================================================================
-``reset_unsync``      End 1 reports the receive side of connection 21 not idle once A's packets
-                      have left (cycle 8,553), and an EACK of end 1 marks request bit 0 beyond
-                      the window or never sent (cycle 15,679). Not traced. An earlier run
-                      saw a pull of end 0 delivered again after its final answer.
-``lossy_mix_s5``      The RSN order check of ordered walks sees request RSN 7947de of end 0
-                      sent again after push-data RSN 79480a of the same walk, the finding that
-                      fails ``lossy_mix_s1`` in the simulator. Not traced.
+``lossy_mix_s5``      The RSN order check sees a request resent after a later push-data RSN of
+                      the same walk, the finding that fails ``lossy_mix_s1`` in the simulator.
 ``perf_loss_large``   With the shorter traffic of section 12.1, 6 RTO expiries over 345
-                      unordered losses leave 98.3% recovered without an RTO, against 99%.
-``perf_loss_small``   The same, 4 expiries over 266 losses, 98.5%.
-``tgt_tl`` (unit)     The test counts 162 duplicate fills where its model expects 163 (cycle
-                      29,666). Not traced. An earlier run stopped on its watchdog in the
-                      ordered phase.
+                      unordered losses left 98.3% recovered without an RTO, against 99%, on
+                      earlier RTL.
+``perf_loss_small``   The same, 4 expiries over 266 losses, 98.5%, on earlier RTL.
 ====================  ==========================================================================
 
-Before that run, ``perf_loss_large`` stopped under Verilator on a null handle
+At seeds other than the coverage run's, some top-level cases stop at time 0
+under Verilator on a ``unique case`` check in ``hrm_tgt_tl_pull`` that sees the
+random start state before reset is applied. This has not been traced.
+
+Before an earlier run, ``perf_loss_large`` stopped under Verilator on a null handle
 in the testbench's count of RTO expiries. Verilator 5.052 reads null from a
 queue indexed by the expression ``(k >> 27) & 23'h7F_FFFF`` when bit 40 or bit
 50 of ``k`` is set (the two bits tried in a small test), as the epoch bits of a

@@ -136,13 +136,13 @@ throughput, transmit-rate and loss cases.
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 51 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 49 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.2% unordered (1,121 losses), 100% ordered (1,105) |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.5% unordered, 92.4% ordered  |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.4% unordered (1,025 losses), 99.9% ordered (1,028) |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.6% unordered, 90.6% ordered  |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 100% unordered (1,113 losses), 100% ordered (1,111) |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.6% unordered, 92.4% ordered  |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.9% unordered (1,030 losses), 99.8% ordered (1,032) |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.9% unordered, 90.4% ordered  |
 | Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.513 / 0.517                    |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 297.7 / 123.3 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 300.0 / 123.3 Gb/s               |
 
 `perf_tput256_small` is limited by the wire (its links 98% and 92% busy) and
 `perf_tput256_large` by the timer manager (see the known issues).
@@ -150,8 +150,8 @@ throughput, transmit-rate and loss cases.
 The loss cases run 64 connections with 768-byte (large) or 128-byte (small)
 pushes from both ends until the links have dropped at least 1,000 packets in
 each ordering mode, and print the number of losses with the figures. In the
-small build the lossless run reaches 64.3 Gb/s per direction, close to the
-wire limit of 128-byte pushes, and the run with drops 60.2 Gb/s (unordered).
+small build the lossless run reaches 64.4 Gb/s per direction, close to the
+wire limit of 128-byte pushes, and the run with drops 60.5 Gb/s (unordered).
 With 50 read bursts the two runs reached 45.9 and 45.3 Gb/s, so the ratio
 fell while both figures rose.
 
@@ -202,24 +202,17 @@ bound), complete or to a stated depth. `make mutants` applies the deliberate
 faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
-The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores,
-under the load of other runs) was made on commit c71264a, whose RTL is that of
-this tree. `make test` passed 149 cases and unit tests with 5 known failures and
-failed 4: `cut_link_mixed` (a reference-model rule for pulls filled after
-their timeout) and the `init_tl` unit test (descriptor-store ports left open
-in its testbench) were mended in the testbench afterwards and pass,
-`lossy_mix_s3` is now listed as a known failure, and the `ack_proc` unit test
-has since been mended in its model and in the acknowledgment processor and
-passes.
-`make mutants` killed 28 of 29 mutants with M11 waived, but M09, M14 and M23
-were run against unit tests that failed without the mutant, so their kills
-prove nothing in that run. Every proof of `make formal` passed.
-`make coverage` (71 minutes of that run's wall time) measured 98.3% of the
-RTL's lines and 97.9% of its branches, every unit at 94.3% or more, with 167 of
-182 cover bins of the test plan hit and the rest listed with their reasons.
-Under Verilator alone `pull_timeout` and the `rx_parse` unit test failed, and
-`reset_unsync` failed on a new reason, each now listed in
-`dv/coverage/known_failures.txt` and not traced.
+The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores)
+was made on commit 9336636, whose RTL and testbench are those of this tree,
+and passed in 2,010 s of wall time. `make test` passed 165 cases and unit
+tests with the 11 known failures of `dv/tests/known_failures.txt`. `make
+mutants` killed 28 of 29 mutants, with M11 waived. Every proof of `make
+formal` passed. `make coverage` (2,002 s) measured 98.7% of the RTL's lines
+and 98.5% of its branches, every unit at 94.7% or more, with 167 of 182 cover
+bins of the test plan hit and the rest listed with their reasons. It ran 145
+cases and unit tests and left out, each with its reason, the sweeps, the cases
+with build parameters of their own and the cases of
+`dv/coverage/known_failures.txt`.
 
 ## Documents
 
@@ -259,8 +252,11 @@ items below are open.
 |------|--------|
 | Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of either window (`rsn_order_refused_walk`), and a filling RESYNC can leave from the retransmission queue ahead of a walk (`rsn_order_fill_walk`, `rsn_order_fill_host_small`). When the kept packet is acknowledged while a walk of its window is under way, the rest of the window is sent again once more after that walk has reached the list tail (`rsn_order_refused_walk_small`, `rsn_order_kept_lost_small`), against interface section 9.1. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered resends. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. |
+| Control packets after a teardown | The teardown fence counts only the packets the scheduler commands. A BACK, EACK or NACK built while the receive side still read open can wait in the acknowledgment generator's output queue and the formatter and leave after TEARDOWN busy has cleared, against interface section 9.12. Seen in `teardown_busy` only with other resend timing (one packet 13 cycles and one 16 cycles after the command ended); the case passes on this tree. |
+| Fills of timed-out pulls in timeout order | When the pulls of an ordered connection time out out of PSN order, their filling RESYNCs leave in the order of the timeouts. `cut_link_mixed` at seed 2 sees a fill leave ahead of a fill with a lower PSN. Not traced further, and not decided whether the design or the check is at fault. |
+| `reset_unsync` assumes idle pairs | The case restores every pair with the unsynchronized SETUP, which interface section 13.4 allows only for a pair that QUERY reports idle. A pair left with a request refused during the reset never becomes idle, and the case then reports errors that the design is not at fault for. It passes at seeds 1 to 5 because no refusal is outstanding at the reset. |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
-| 256-byte goodput held by the timer | `perf_tput256_large` reaches 297.7 Gb/s with its links 58% and 59% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 300.0 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
 | Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
@@ -274,5 +270,5 @@ items below are open.
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
-| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.5% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). The unordered recovery of `perf_loss_small` without an RTO sits within a percent of its 99% target and moves by tenths of a percent with changes elsewhere in the block, and over the first 345 and 266 losses of the coverage run the loss cases recovered 98.3% (large) and 98.5% (small) of the unordered losses without an RTO. |
+| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.4% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). The ordered figure of `perf_loss_small` counts two resends as RTO expiries by the testbench's timing rule while ST_RTO stays 0, so it reads 99.8% where no RTO expired. Under the coverage run's shorter traffic the loss cases missed 99% without an RTO on earlier RTL and are not run there. |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
