@@ -467,11 +467,13 @@ On an ordered connection the target ULP answers requests in the order they were
 delivered. Once it answers the request with RSN r with TRSP_RNR, it also answers
 with TRSP_RNR every request of that connection with an RSN after r that is
 delivered before r is delivered again (ordered-RNR rule). The rule ends when r
-is delivered again. For a pull r it also ends once REG_TGT_TIMEOUT plus two
-timer ticks (REG_TIMER) have passed since r was last presented, because the
-block has then answered r itself (section 9.10). A TRSP_RNR for r given after
-that time is stale and binds nothing. On an unordered connection responses may
-come in any order.
+is delivered again. A TRSP_RNR for a pull given later than REG_TGT_TIMEOUT plus
+two timer ticks (REG_TIMER) after the pull was last presented is stale and binds
+nothing, because the block has then answered the pull itself (section 9.10).
+The ULP must not answer a pull with TRSP_RNR between REG_TGT_TIMEOUT and
+REG_TGT_TIMEOUT plus two timer ticks after its presentation, because it cannot
+tell whether the answer or the target timer was taken first (section 10). On an
+unordered connection responses may come in any order.
 
 A push must be answered promptly. A push left unanswered for longer than the
 peer's retry budget (section 6.4) makes the peer's connection reach its retry
@@ -695,7 +697,11 @@ below, so all outstanding packets that are not data-acknowledged are sent
 again, including packets reported received but not data-acknowledged. The
 retry count equals b. The expiry that would make it exceed REG_RETRY_LIMIT
 instead puts the connection into the error state (section 9.11). Timers fire no
-earlier than their expiry and at most two timer ticks (REG_TIMER) after it.
+earlier than their expiry and at most two timer ticks (REG_TIMER) after it, also
+when commands take two of every three issue slots of the timer wheel at full
+load. The bound holds for tick_shift 1 (a 2 ns tick) and above, and smaller
+values are not supported. The wheel passes at most one tick per cycle (1.876
+ns), so with a 1 ns tick it lags time more with every cycle.
 
 A resend walk sends a window's outstanding packets again in PSN order, from
 its base to the window's next PSN. In a refused window it ends below the kept
@@ -1624,10 +1630,11 @@ has been set up again with the same generation.
 A target pull that its ULP has not answered within REG_TGT_TIMEOUT is answered
 with an error PULL_DATA of kind 0x00 and code 0x02. The target timer runs from
 the first cycle in which the request is presented on ``tgt_req_*`` (valid high),
-at each delivery. The ULP's later answer is stale. A push has no transaction
-timer at either end. A write to REG_TGT_TIMEOUT applies to deliveries after it.
-After a write that shortens the timeout, a target timer may fire late by up to
-the difference while pulls delivered before the write are still at the ULP.
+at each delivery. An answer taken after the timer has fired is stale. A push
+has no transaction timer at either end. A write to REG_TGT_TIMEOUT applies to
+deliveries after it. After a write that shortens the timeout, a target timer may
+fire late by up to the difference while pulls delivered before the write are
+still at the ULP.
 
 A per-connection timer entry of an old generation is dropped. A descriptor timer
 entry of an old generation that expires releases its descriptor silently, with
@@ -1931,7 +1938,9 @@ tgt_rel_ready_i (held low)                     Releases collect in the release q
                                                releases, pull acceptances on tgt_rsp wait (section
                                                5.5).
 rx_tready_o                                    The parser is at its header rate (one packet per two
-                                               cycles) or the ACK and NACK buffer is full.
+                                               cycles), the ACK and NACK buffer is full, or packets
+                                               of one connection arrive while the target layer
+                                               updates that connection's context (a few cycles).
 tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
                                                holds m_axi_rready_o low. A teardown of a
                                                connection with packets taken for sending stays
@@ -1982,7 +1991,8 @@ Offset  Name              Access   Reset       Description
 0x00C   REG_STATUS        RO       see 12.3    Init state and free descriptors.
 0x010   REG_IRQ_STATUS    RO, W1C  0           Interrupt causes (section 12.6).
 0x014   REG_IRQ_ENABLE    RW       0           Enables for REG_IRQ_STATUS bits 2:0.
-0x018   REG_TIMER         RW       6           Bits 4:0 tick_shift. Timer tick is 2^tick_shift ns.
+0x018   REG_TIMER         RW       6           Bits 4:0 tick_shift, at least 1 (section 6.4). Timer
+                                               tick is 2^tick_shift ns.
 0x01C   REG_ACK_THR       RW       8           Bits 7:0 ack events per ACK.
 0x020   REG_ACK_DELAY     RW       2,000       Coalescing delay.
 0x024   REG_OOS_IVL       RW       8,000       NACK_OOS interval.
@@ -2377,8 +2387,7 @@ Small packets  Packets of 256 bytes at line rate (about 0.37 packets per cycle i
                released at that rate. The load is 1,024 connections with all their
                transactions posted at once by one end, 4 per connection in the large build and
                2 in the small build, half of them pushes and half pulls. The large build
-               misses this row (279.4 Gb/s of goodput in ``perf_tput256_large`` of
-               ``make perf``), because every ACK that makes progress re-arms the
+               misses this row, because every ACK that makes progress re-arms the
                retransmission timer and the timer manager's command port is then busy.
 Loss recovery  With 1% independent random drop on 64 connections, at least 99% of losses recovered
                without an RTO, and goodput at least 90% of the lossless run.
