@@ -256,7 +256,7 @@ items below are open.
 | Fills of timed-out pulls in timeout order | When pulls time out out of PSN order, their filling RESYNCs leave in the order of the timeouts. `cut_link_mixed` at seed 2 sees a fill leave ahead of a fill with a lower PSN. Not traced further, and not decided whether the design or the check is at fault. |
 | `reset_unsync` assumes idle pairs | The case restores every pair with the unsynchronized SETUP, which interface section 13.4 allows only for a pair that QUERY reports idle. A pair left with a request refused during the reset never becomes idle, and the case then reports errors that the design is not at fault for. It passes at seeds 1 to 5 because no refusal is outstanding at the reset. |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
-| 256-byte goodput held by the timer | `perf_tput256_large` reaches 300.0 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The plan's aim that the wire or the pool limit this case is met in the small build only. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 300.0 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
 | Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
