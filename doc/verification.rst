@@ -415,7 +415,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``perf_rue``, ``perf_loss``, ``cut_link``, ``walk_nacks``, ``late_acks``,
 ``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``,
 ``release_retx``, ``rnr_push_floor``, ``tgt_timer_redelivery``,
-``order_stale_rnr``, ``retry_limit_rx``, ``oos_win_drop``,
+``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
+``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
 ``fill``, ``unsync_fill``, ``unsync_walk_under_way``, ``ack_other_gen``, ``refusal_resend_lost``,
@@ -744,6 +745,18 @@ order_stale_rnr             Ordered pull r and push r + 1 from A. B's ULP holds 
                             r + 1 draws a NACK_RNR, is delivered again and completes with CPL_OK
                             (sections 5.1 and 9.3).
 order_stale_rnr_small       The same in the small build.
+tgt_timer_refused           Large build. Ordered push r, pull r + 1 and push r + 2 from A, all three
+                            presented at B. B's ULP answers r TRSP_RNR (1 us), holds r + 1 past
+                            REG_TGT_TIMEOUT (4 us) until its error PULL_DATA has reached A, then answers
+                            r + 1 TRSP_ACCEPT (stale) and r + 2 TRSP_RNR. The link drops A's copies of r
+                            until that answer. Once r is accepted again the expected RSN must pass r + 1,
+                            which the block answered itself, and r + 2 sent again must be delivered:
+                            QUERY1 at B reads r + 3 within 20,000 cycles of the second delivery of r, and
+                            r and r + 2 complete with CPL_OK and r + 1 with CPL_REMOTE_ERR (sections 5.4,
+                            9.3 and 9.10). REG_RTO_MIN and REG_TLP are 100 us.
+tgt_timer_refused_small     The same in the small build.
+tgt_timer_refused_rnr       tgt_timer_refused with r + 1 answered TRSP_RNR late. Its variant
+                            tgt_timer_refused_rnr_small runs in the small build.
 ==========================  =============================================================================
 
 5.6 Loss recovery

@@ -1272,6 +1272,8 @@ class hrm_tb_cases extends hrm_tb_order;
       "rnr_push_floor":       t_rnr_push_floor();
       "tgt_timer_redelivery": t_tgt_timer_redelivery();
       "order_stale_rnr":      t_order_stale_rnr();
+      "tgt_timer_refused":    t_tgt_timer_refused(1'b0);
+      "tgt_timer_refused_rnr":t_tgt_timer_refused(1'b1);
       "retry_limit_rx":       t_retry_limit_rx();
       "oos_win_drop":         t_oos_win_drop();
       "admit_refuse_stall":   t_admit_refuse_stall();

@@ -252,6 +252,165 @@ class hrm_tb_defects extends hrm_tb_rules;
   endtask
 
   // ===========================================================================
+  // Target timer beside a refusal on an ordered connection
+  // ===========================================================================
+
+  // A sends push r, pull r + 1 and push r + 2 on an ordered pair, and all
+  // three are presented at B. B's ULP answers r TRSP_RNR (1 us) and holds
+  // r + 1 until the target timer has answered it and A has taken the error
+  // PULL_DATA.
+  // The ULP then answers r + 1 late (TRSP_ACCEPT, or TRSP_RNR with
+  // late_rnr) and r + 2 TRSP_RNR by the ordered-RNR rule. The link drops
+  // A's copies of r until that last answer, so r arrives again only after
+  // it. Because the block answered r + 1 itself, the expected RSN passes it
+  // once r is accepted, and r + 2 sent again is delivered (interface
+  // sections 5.4, 9.3 and 9.10). The expected RSN must pass r + 2 within
+  // REFUSED_BOUND cycles of the second delivery of r.
+  task t_tgt_timer_refused(bit late_rnr);
+    int unsigned     len   = hrm_tb_knob::get("LEN", 256);
+    longint unsigned bound = hrm_tb_knob::get64("REFUSED_BOUND", 20000);
+    longint unsigned limit = hrm_tb_knob::get64("REFUSED_WAIT", 60000);
+    longint unsigned deadline, t_error, t_late, t_r2_rnr, t_again, t_r2_again;
+    longint unsigned push_key;
+    int unsigned     oos_rsn[$];
+    int unsigned     nack_rnr_r, nack_rnr_r2;
+    bit [31:0]       q[5];
+    bit              kinds[$];
+    hrm_tb_pair      p;
+    hrm_tb_txn       push_r, pull, push_r2;
+    hrm_tb_tgt_item  it;
+    bring_up();
+    make_pairs(1);
+    pairs[0].ordered = 1'b1;
+    setup_all();
+    p = pairs[0];
+    net[0].keep = 1'b1;
+    net[1].keep = 1'b1;
+    push_key = mon.key(0, p, 0, p.tx_data_psn[0]);
+    deadline = vif[0].cycle + limit;
+
+    // r, r + 1 and r + 2 in RSN order
+    tgt[1].rnr_next.push_back(1);
+    kinds = '{1'b0, 1'b1, 1'b0};
+    foreach (kinds[k]) begin
+      int unsigned taken = ini[0].accepted;
+      ini[0].plan_one(p, kinds[k], len);
+      while (ini[0].accepted == taken) @(posedge vif[0].clk);
+    end
+    accepted_txn(0, 0, push_r);
+    accepted_txn(0, 1, pull);
+    accepted_txn(0, 2, push_r2);
+
+    // hold r until r + 2 is presented, and r + 1 until the timer answers it
+    while (push_r.deliveries == 0 && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    it = held_item(1, push_r);
+    if (it != null) it.due = 64'hFFFF_FFFF_FFFF_FFFF;
+    net[0].drop_psn[push_key] = 1 << 20;
+    while (pull.deliveries == 0 && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    it = held_item(1, pull);
+    if (it != null) it.due = 64'hFFFF_FFFF_FFFF_FFFF;
+    while (push_r2.deliveries == 0 && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    it = held_item(1, push_r);
+    if (it != null) it.due = vif[1].cycle;
+    if (push_r.deliveries != 1 || pull.deliveries != 1 || push_r2.deliveries != 1 || push_r.answered) begin
+      hrm_tb_log::error($sformatf("r, r + 1 and r + 2 were not all presented at B before r was answered (%0d %0d %0d deliveries)",
+                                  push_r.deliveries, pull.deliveries, push_r2.deliveries));
+      return;
+    end
+
+    // error PULL_DATA of r + 1, acknowledged, then the late answers
+    t_error = 0;
+    while (t_error == 0 && vif[0].cycle < deadline) begin
+      @(posedge vif[0].clk);
+      foreach (net[1].kept[k]) begin
+        hrm_tb_pkt pk = net[1].kept[k];
+        if (pk.ptype() == 8'h03 && pk.f_error() && pk.rsn() == pull.rsn) begin
+          t_error = pk.t_first;
+          if (pk.kind() != 0 || pk.code() != 2) begin
+            hrm_tb_log::error($sformatf("error PULL_DATA of %s carries kind %0d code %0d, expected kind 0 code 2",
+                                        pull.name(), pk.kind(), pk.code()));
+          end
+        end
+      end
+    end
+    while (vif[0].cycle < t_error + 4 * net[0].delay + 1000) @(posedge vif[0].clk);
+    if (!late_rnr) tgt[1].accept_next = 1;
+    it = held_item(1, pull);
+    if (it != null) it.due = vif[1].cycle;
+    while (!pull.answered && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    t_late = pull.t_answer;
+    while (!push_r2.answered && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    t_r2_rnr = push_r2.t_answer;
+    net[0].drop_psn[push_key] = 0;
+    if (t_error == 0 || !pull.answered || !push_r2.answered) begin
+      hrm_tb_log::error($sformatf("%s: error PULL_DATA at cycle %0d, answered %0d; %s answered %0d, the case proves nothing",
+                                  pull.name(), t_error, pull.answered, push_r2.name(), push_r2.answered));
+      return;
+    end
+
+    // r sent again and accepted, then r + 2 delivered again within the bound
+    while (push_r.deliveries < 2 && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    t_again = push_r.t_deliver;
+    t_r2_again = 0;
+    while (push_r.deliveries >= 2 && vif[0].cycle < t_again + bound) begin
+      @(posedge vif[0].clk);
+      if (t_r2_again == 0 && push_r2.deliveries >= 2) t_r2_again = push_r2.t_deliver;
+      if (push_r.done && pull.done && push_r2.done) break;
+    end
+    regs[1].query(p.conn[1], q);
+    nack_rnr_r  = 0;
+    nack_rnr_r2 = 0;
+    foreach (net[1].kept[k]) begin
+      hrm_tb_pkt pk = net[1].kept[k];
+      if (pk.ptype() != 8'h07 || pk.dst_index() != p.conn[0]) continue;
+      if (pk.kind() == 1 && pk.rsn() == push_r.rsn) nack_rnr_r++;
+      if (pk.kind() == 1 && pk.rsn() == push_r2.rsn) nack_rnr_r2++;
+      if (pk.kind() == 3 && pk.t_first > t_again) oos_rsn.push_back(pk.rsn());
+    end
+    hrm_tb_log::info($sformatf({"%s: error PULL_DATA at cycle %0d, late %s at %0d; %s TRSP_RNR at %0d; ",
+                                "%s delivered again at %0d, %s delivered again at %0d; ",
+                                "%0d NACK_RNR for r, %0d for r + 2, %0d NACK_OOS since; QUERY1 %06h"},
+                               pull.name(), t_error, late_rnr ? "TRSP_RNR" : "TRSP_ACCEPT", t_late,
+                               push_r2.name(), t_r2_rnr, push_r.name(), t_again, push_r2.name(), t_r2_again,
+                               nack_rnr_r, nack_rnr_r2, oos_rsn.size(), q[1][23:0]));
+    if (nack_rnr_r == 0 || nack_rnr_r2 == 0 || t_late <= t_error || t_r2_rnr <= t_error) begin
+      hrm_tb_log::error("the refusals of r and r + 2 or the late answer of r + 1 did not happen as planned, the case proves nothing");
+    end
+    if (push_r.deliveries < 2) begin
+      hrm_tb_log::error($sformatf("%s not delivered again within %0d cycles of the answer to r + 2",
+                                  push_r.name(), limit));
+      return;
+    end
+    if (t_again <= t_r2_rnr) begin
+      hrm_tb_log::error($sformatf("%s delivered again at cycle %0d, before the answer to r + 2 at %0d, the case proves nothing",
+                                  push_r.name(), t_again, t_r2_rnr));
+    end
+    if (q[1][23:0] != seq_add(push_r2.rsn, 1) || t_r2_again == 0) begin
+      hrm_tb_log::error($sformatf({"end 1 conn %0d: expected RSN %06h %0d cycles after %s was accepted again, ",
+                                   "%s %sdelivered again, %0d NACK_OOS since (first names %06h), expected RSN %06h"},
+                                  p.conn[1], q[1][23:0], bound, push_r.name(), push_r2.name(),
+                                  t_r2_again == 0 ? "not " : "", oos_rsn.size(),
+                                  oos_rsn.size() > 0 ? oos_rsn[0] : 0, seq_add(push_r2.rsn, 1)));
+      return;
+    end
+    wait_done();
+    quiesce();
+    if (push_r.status != hrm_pkg::CPL_OK || push_r.deliveries != 2) begin
+      hrm_tb_log::error($sformatf("%s: %0d deliveries, status %0d, expected two deliveries and CPL_OK",
+                                  push_r.name(), push_r.deliveries, push_r.status));
+    end
+    if (pull.status != hrm_pkg::CPL_REMOTE_ERR || pull.deliveries != 1) begin
+      hrm_tb_log::error($sformatf("%s: %0d deliveries, status %0d, expected one delivery and CPL_REMOTE_ERR",
+                                  pull.name(), pull.deliveries, pull.status));
+    end
+    if (push_r2.status != hrm_pkg::CPL_OK || push_r2.deliveries != 2) begin
+      hrm_tb_log::error($sformatf("%s: %0d deliveries, status %0d, expected two deliveries and CPL_OK",
+                                  push_r2.name(), push_r2.deliveries, push_r2.status));
+    end
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
   // Receive side at the retry limit
   // ===========================================================================
 

@@ -317,8 +317,10 @@ class hrm_tb_tgt_ulp;
   longint unsigned   hold_from;
   longint unsigned   hold_until;
 
-  // delays in microseconds of the next answers, each of them an RNR
+  // delays in microseconds of the next answers, each of them an RNR, and
+  // a count of answers after them given TRSP_ACCEPT whatever the rules say
   int unsigned       rnr_next[$];
+  int unsigned       accept_next;
 
   localparam longint unsigned BUF_BASE = 64'h0000_2000_0000_0000;
 
@@ -450,20 +452,19 @@ class hrm_tb_tgt_ulp;
       rsp.delay_us = 16'(rnr_next.pop_front());
       return 1'b1;
     end
-    if (!t.is_pull && int'(it.meta.conn) == rnr_only_conn && vif.cycle < rnr_until) begin
+    if (accept_next > 0) begin
+      accept_next--;
+    end else if (!t.is_pull && int'(it.meta.conn) == rnr_only_conn && vif.cycle < rnr_until) begin
       rsp.status = hrm_pkg::TRSP_RNR;
       return 1'b1;
-    end
-    if (model.must_rnr(t, it.didx)) begin
+    end else if (model.must_rnr(t, it.didx)) begin
       rsp.status = hrm_pkg::TRSP_RNR;
       cov.sample_forced(t);
       return 1'b1;
-    end
-    if (t.rnr_count < rnr_max && chance(rnr_pct)) begin
+    end else if (t.rnr_count < rnr_max && chance(rnr_pct)) begin
       rsp.status = hrm_pkg::TRSP_RNR;
       return 1'b1;
-    end
-    if (chance(cie_pct)) begin
+    end else if (chance(cie_pct)) begin
       rsp.status = hrm_pkg::TRSP_CIE;
       rsp.code   = 8'(rnd(1, 255));
       return 1'b1;
