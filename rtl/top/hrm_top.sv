@@ -255,6 +255,8 @@ module hrm_top
   tx_cmd_t        tx_cmd;
   logic     [7:0] cmd_queued;
   logic           cmd_sent;
+  logic     [1:0] ctrl_sent;
+  logic           ack_built;
   logic           label_wr_valid;
   conn_t          label_wr_conn;
   flow_label_t    label_wr_data;
@@ -679,6 +681,7 @@ module hrm_top
     .tx_tlast_o      (tx_tlast_o),
     .tx_tuser_o      (tx_tuser_o),
     .cmd_sent_o      (cmd_sent),
+    .ctrl_sent_o     (ctrl_sent),
     .done_valid_o    (done_valid),
     .done_ready_i    (done_ready),
     .done_o          (tx_done),
@@ -897,6 +900,7 @@ module hrm_top
     .pkt_valid_o     (ctrl_valid[0]),
     .pkt_ready_i     (ctrl_ready[0]),
     .pkt_o           (ctrl_pkt[0]),
+    .pkt_built_o     (ack_built),
     .stat_inc_o      (stat_inc[4])
   );
 
@@ -1122,6 +1126,9 @@ module hrm_top
     .send_queued_i       (cmd_queued),
     .send_take_i         (cmd_valid && cmd_ready),
     .send_sent_i         (cmd_sent),
+    .ctrl_built_i        ({ctrl_valid[1] && ctrl_ready[1], ack_built}),
+    .ctrl_waiting_i      ({ctrl_valid[1] && !ctrl_ready[1], 1'b0}),
+    .ctrl_sent_i         (ctrl_sent),
     .err_valid_i         (err_valid),
     .err_i               (err_evt),
     .stat_inc_i          (stat_inc),

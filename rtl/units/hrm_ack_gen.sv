@@ -48,6 +48,8 @@ module hrm_ack_gen
     output logic      pkt_valid_o,
     input  logic      pkt_ready_i,
     output ctrl_pkt_t pkt_o,
+    // A packet entering the output queue, for the teardown fence
+    output logic      pkt_built_o,
 
     output logic [ST_NUM-1:0] stat_inc_o
 );
@@ -436,6 +438,7 @@ module hrm_ack_gen
   end
 
   assign oq_in_valid = s0_valid && (send_ack || send_nack);
+  assign pkt_built_o = oq_in_valid;
 
   logic [OC_W-1:0] oq_level;
   hrm_fifo #(

@@ -95,6 +95,11 @@ module hrm_regs
     input logic       send_take_i,
     input logic       send_sent_i,
 
+    // Control packets on their way to the wire, per formatter port
+    input logic [1:0] ctrl_built_i,
+    input logic [1:0] ctrl_waiting_i,
+    input logic [1:0] ctrl_sent_i,
+
     // Error events and statistics
     input logic     [ ERR_SRCS-1:0]             err_valid_i,
     input err_evt_t [ ERR_SRCS-1:0]             err_i,
@@ -675,7 +680,10 @@ module hrm_regs
       .td_done_i          (td_done_i),
       .send_queued_i      (send_queued_i),
       .send_take_i        (send_take_i),
-      .send_sent_i        (send_sent_i)
+      .send_sent_i        (send_sent_i),
+      .ctrl_built_i       (ctrl_built_i),
+      .ctrl_waiting_i     (ctrl_waiting_i),
+      .ctrl_sent_i        (ctrl_sent_i)
   );
 
   // ===========================================================================

@@ -80,7 +80,12 @@ module hrm_regs_cmd
     // Commands on their way to the wire, for the teardown fence
     input logic [7:0] send_queued_i,
     input logic       send_take_i,
-    input logic       send_sent_i
+    input logic       send_sent_i,
+
+    // Control packets on their way to the wire, per formatter port
+    input logic [1:0] ctrl_built_i,
+    input logic [1:0] ctrl_waiting_i,
+    input logic [1:0] ctrl_sent_i
 );
 
   // ===========================================================================
@@ -89,6 +94,7 @@ module hrm_regs_cmd
 
   localparam int unsigned RX_BITMAP_W = REQ_WIN + 3 * DATA_WIN;
   localparam int unsigned FENCE_W = 12;
+  localparam int unsigned CTRL_W = 5;
 
   // Query word layout
   localparam int unsigned Q0_TX_STATE_LSB = 0;
@@ -157,6 +163,9 @@ module hrm_regs_cmd
   logic                                td_pend_q;
   logic        [    FENCE_W-1:0]       fmt_pend_q;
   logic        [    FENCE_W-1:0]       fence_q;
+  logic        [            1:0][CTRL_W-1:0] ctrl_pend_q;
+  logic        [            1:0][CTRL_W-1:0] ctrl_fence_q;
+  logic                                fence_clear;
   tx_ctx_t                             tx_lock_q;
   rx_ctx_t                             rx_lock_q;
   logic        [RX_BITMAP_W-1:0]       rx_bitmap_q;
@@ -418,7 +427,7 @@ module hrm_regs_cmd
         end
 
         CS_TD_FENCE: begin
-          if (fence_q == '0) begin
+          if (fence_clear) begin
             cmd_state_q <= CS_IDLE;
             cmd_done_q  <= 1'b1;
           end
@@ -476,6 +485,30 @@ module hrm_regs_cmd
     end
   end
 
+  // Control packet fence. A BACK, EACK or NACK built while the receive side
+  // still read open, or a full RESYNC built before the send side closed,
+  // can still wait in its source's queue or in the formatter. Each port
+  // sends in the order it takes, so the count taken when the receive side
+  // is written closed is the number of that port's next packets to wait for.
+  for (genvar i = 0; i < 2; i++) begin : g_ctrl_fence
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_pend_q[i]  <= '0;
+        ctrl_fence_q[i] <= '0;
+      end else begin
+        ctrl_pend_q[i] <= ctrl_pend_q[i] + CTRL_W'(ctrl_built_i[i]) - CTRL_W'(ctrl_sent_i[i]);
+        if (cmd_state_q == CS_TD_WRITE) begin
+          ctrl_fence_q[i] <= ctrl_pend_q[i] + CTRL_W'(ctrl_built_i[i] || ctrl_waiting_i[i])
+                           - CTRL_W'(ctrl_sent_i[i]);
+        end else if (ctrl_sent_i[i] && (ctrl_fence_q[i] != '0)) begin
+          ctrl_fence_q[i] <= ctrl_fence_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign fence_clear = (fence_q == '0) && (ctrl_fence_q == '0);
+
   // The starting window is data_win clamped to the rate-update limits, and
   // it is taken at the start so that a later limit write cannot change a
   // setup that is waiting
@@ -514,7 +547,7 @@ module hrm_regs_cmd
   assign cmd_finish = ((cmd_state_q == CS_SETUP_WRITE) && !setup_ok) ||
                       ((cmd_state_q == CS_TD_DECIDE) && td_closed) ||
                       ((cmd_state_q == CS_SETUP_PARAM) && param_done) ||
-                      ((cmd_state_q == CS_TD_FENCE) && (fence_q == '0)) ||
+                      ((cmd_state_q == CS_TD_FENCE) && fence_clear) ||
                       ((cmd_state_q == CS_QUERY) && !rsp_wait);
 
   // Store requests
@@ -613,6 +646,8 @@ module hrm_regs_cmd
               clk_i, rst_ni)
   `HRM_ASSERT(a_td_done_expected, td_done_i |-> (cmd_state_q == CS_TD_WAIT), clk_i, rst_ni)
   `HRM_ASSERT(a_fence_sent, send_sent_i |-> (fmt_pend_q != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_ctrl_sent0, ctrl_sent_i[0] |-> (ctrl_pend_q[0] != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_ctrl_sent1, ctrl_sent_i[1] |-> (ctrl_pend_q[1] != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_fence_bound,
               (cmd_state_q == CS_TD_FENCE) |-> (fence_q <= fmt_pend_q + FENCE_W'(send_queued_i)),
               clk_i, rst_ni)

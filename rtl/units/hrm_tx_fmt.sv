@@ -69,8 +69,9 @@ module hrm_tx_fmt
     output logic                     tx_tlast_o,
     output tx_tuser_t                tx_tuser_o,
 
-    // Last beat of a packet built from a command
-    output logic cmd_sent_o,
+    // Last beat of a packet built from a command, and of a control packet
+    output logic       cmd_sent_o,
+    output logic [1:0] ctrl_sent_o,
 
     // After a packet's last host read
     output logic     done_valid_o,
@@ -517,6 +518,7 @@ module hrm_tx_fmt
       .tx_tlast_o      (tx_tlast_o),
       .tx_tuser_o      (tx_tuser_o),
       .cmd_sent_o      (cmd_sent_o),
+      .ctrl_sent_o     (ctrl_sent_o),
       .time_wr_valid_o (time_wr_valid_o),
       .time_wr_desc_o  (time_wr_desc_o),
       .time_wr_data_o  (time_wr_data_o),

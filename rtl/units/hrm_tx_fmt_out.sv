@@ -62,8 +62,9 @@ module hrm_tx_fmt_out
     output logic                     tx_tlast_o,
     output tx_tuser_t                tx_tuser_o,
 
-    // Last beat of a packet built from a command
-    output logic cmd_sent_o,
+    // Last beat of a packet built from a command, and of a control packet
+    output logic       cmd_sent_o,
+    output logic [1:0] ctrl_sent_o,
 
     // Send time of a data packet
     output logic                   time_wr_valid_o,
@@ -118,6 +119,7 @@ module hrm_tx_fmt_out
     desc_t             desc;
     logic [PKT_W-1:0]  bytes;
     logic [3:0]        stat;
+    logic [1:0]        port;     // control port of the packet, one-hot
   } beat_t;
 
   function automatic logic [BYTES-1:0] keep_mask(logic [LB:0] count);
@@ -288,6 +290,7 @@ module hrm_tx_fmt_out
   desc_t                           cur_desc_q;
   logic        [        PKT_W-1:0] cur_bytes_q;
   logic        [              3:0] cur_stat_q;
+  logic        [              1:0] cur_port_q;
   cbuf_t                           cbuf_sel;
   logic        [              3:0] job_stat;
 
@@ -310,6 +313,7 @@ module hrm_tx_fmt_out
       cur_t1_q    <= 1'b0;
       cur_hold_q  <= 1'b0;
       cur_stat_q  <= '0;
+      cur_port_q  <= '0;
     end else if (load_en) begin
       cur_valid_q <= pick_data || (pick_ctrl != '0);
       cur_k_q     <= '0;
@@ -321,6 +325,7 @@ module hrm_tx_fmt_out
         cur_t1_q    <= 1'b0;
         cur_hold_q  <= 1'b0;
         cur_stat_q  <= job_stat;
+        cur_port_q  <= '0;
       end else if (pick_ctrl != '0) begin
         cur_lastk_q <= BEAT_W'(cbuf_sel.lastk);
         cur_keep_q  <= keep_mask(cbuf_sel.last_bytes);
@@ -329,6 +334,7 @@ module hrm_tx_fmt_out
         cur_t1_q    <= cbuf_sel.t1;
         cur_hold_q  <= cbuf_sel.hold;
         cur_stat_q  <= cbuf_sel.stat;
+        cur_port_q  <= pick_ctrl;
       end
     end else if (beat_take) begin
       cur_k_q <= cur_k_q + 1'b1;
@@ -413,6 +419,7 @@ module hrm_tx_fmt_out
     beat.desc            = cur_desc_q;
     beat.bytes           = cur_bytes_q;
     beat.stat            = cur_stat_q;
+    beat.port            = cur_port_q;
   end
 
   // ===========================================================================
@@ -487,7 +494,8 @@ module hrm_tx_fmt_out
   assign tx_end = tx_tvalid_o && tx_tready_i && tx_tlast_o;
 
   // Only packets built from a command carry t1
-  assign cmd_sent_o = tx_end && ov_q.ts;
+  assign cmd_sent_o  = tx_end && ov_q.ts;
+  assign ctrl_sent_o = tx_end ? ov_q.port : 2'b00;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
