@@ -1280,6 +1280,7 @@ class hrm_tb_cases extends hrm_tb_order;
       "delay_sample_echo":    t_delay_sample_echo();
       "teardown_busy_cpl":    t_teardown_busy_cpl();
       "teardown_pull_cpl":    t_teardown_pull_cpl();
+      "teardown_ctrl_fence":  t_teardown_ctrl_fence();
       "ordered_pullreq_ack":  t_ordered_pullreq_ack();
       "fill":                 t_fill();
       "unsync_fill":          t_unsync_fill();

@@ -960,4 +960,90 @@ class hrm_tb_defects extends hrm_tb_rules;
     check_free(0);
   endtask
 
+  // ===========================================================================
+  // TEARDOWN while acknowledgments wait for the wire
+  // ===========================================================================
+
+  // B pushes REQS messages to A, which acknowledges every one (REG_ACK_THR
+  // 1) while its tx_tready is held low, so A's ACKs wait in the block. A
+  // tears the connection down during the hold, which lasts HOLD_CYCLES. No
+  // packet of the connection may leave A after REG_CMD_STATUS busy has
+  // cleared (interface section 9.12).
+  task t_teardown_ctrl_fence();
+    int unsigned     reqs = hrm_tb_knob::get("REQS", 8);
+    longint unsigned hold = hrm_tb_knob::get64("HOLD_CYCLES", 3000);
+    longint unsigned t_cmd, t_clear, t_release;
+    int unsigned     held, late;
+    bit [31:0]       status;
+    hrm_tb_pair      p;
+    hrm_tb_txn       last;
+    bring_up();
+    make_pairs(1);
+    setup_all();
+    p = pairs[0];
+    regs[0].write(hrm_pkg::REG_ACK_THR, 1);
+    net[0].keep    = 1'b1;
+    net[0].tx_stop = 1'b1;
+
+    // B's pushes reach A, whose acknowledgments cannot leave
+    for (int unsigned k = 0; k < reqs; k++) ini[1].plan_one(p, 1'b0, 256);
+    accepted_txn(1, reqs - 1, last);
+    while (mon.rx_pkts[0] < reqs) @(posedge vif[0].clk);
+    repeat (500) @(posedge vif[0].clk);
+
+    model.on_teardown(0, p);
+    p.closing[0] = 1'b1;
+    regs[0].write(hrm_pkg::REG_CMD_ARG0, {18'b0, 14'(p.conn[0])});
+    regs[0].write(hrm_pkg::REG_CMD, {30'b0, hrm_pkg::CMD_TEARDOWN});
+    t_cmd   = vif[0].cycle;
+    t_clear = 0;
+    while (t_clear == 0 && vif[0].cycle < t_cmd + hold) begin
+      regs[0].read(hrm_pkg::REG_CMD_STATUS, status);
+      if (!status[0]) t_clear = vif[0].cycle;
+    end
+
+    // the MAC takes packets again
+    net[0].tx_stop = 1'b0;
+    t_release = vif[0].cycle;
+    while (t_clear == 0 && vif[0].cycle < t_release + 20000) begin
+      regs[0].read(hrm_pkg::REG_CMD_STATUS, status);
+      if (!status[0]) t_clear = vif[0].cycle;
+    end
+    if (t_clear == 0) begin
+      hrm_tb_log::error("end 0: TEARDOWN still busy after tx_tready was released");
+      t_clear = vif[0].cycle;
+    end else if (!status[1] || status[2] || status[9:8] != hrm_pkg::CMD_TEARDOWN) begin
+      hrm_tb_log::error($sformatf("end 0: TEARDOWN ended with status %h", status));
+    end
+    model.close_push_bufs(0, p);
+    p.closing[0]   = 1'b0;
+    p.open[0]      = 1'b0;
+    p.closed_at[0] = vif[0].cycle;
+    repeat (2000) @(posedge vif[0].clk);
+
+    held = 0;
+    late = 0;
+    foreach (net[0].kept[k]) begin
+      hrm_tb_pkt pk = net[0].kept[k];
+      if (pk.dst_index() != p.conn[1] || pk.t_last <= t_cmd) continue;
+      held++;
+      if (pk.t_last >= t_clear) begin
+        late++;
+        hrm_tb_log::error($sformatf("end 0 sent %s at cycle %0d, after TEARDOWN busy cleared at cycle %0d",
+                                    pk.describe(), pk.t_last, t_clear));
+      end
+    end
+    hrm_tb_log::info($sformatf("TEARDOWN at cycle %0d with tx_tready low until %0d, busy clear at %0d, %0d packets of the connection left after the command, %0d after busy cleared",
+                               t_cmd, t_release, t_clear, held, late));
+    if (held == 0) begin
+      hrm_tb_log::error("no packet of the connection waited at the TEARDOWN, the case proves nothing");
+    end
+
+    teardown_pair(1, p);
+    wait_done();
+    quiesce();
+    check_free(0);
+    check_free(1);
+  endtask
+
 endclass

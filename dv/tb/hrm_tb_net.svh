@@ -1428,6 +1428,7 @@ class hrm_tb_net;
   int unsigned      drop_psn[longint unsigned];
   longint unsigned  ack_hold_until;
   bit               drop_full_resync;
+  bit               tx_stop;
 
   // counts
   longint unsigned  dropped;
@@ -1766,7 +1767,7 @@ class hrm_tb_net;
       end else begin
         capture();
         if (credit < longint'(hrm_tb_base_pkg::BEAT_B) * 1000) credit += rate;
-        src.tx_tready <= tx_gen.next() && credit > 0;
+        src.tx_tready <= !tx_stop && tx_gen.next() && credit > 0;
       end
 
       if (!dst.drv_ok) begin
