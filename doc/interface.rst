@@ -1657,7 +1657,8 @@ records. Every open transaction of the connection that has not completed yet
 completes with CPL_CLOSED, in RSN order. REG_CMD_STATUS busy stays set until the
 release walk of the connection has ended, the ULP has taken these completion
 records and the packets of the connection already taken for sending have left
-the TX port. A MAC that holds ``tx_tready_i`` low therefore holds the command.
+the TX port. These include every BACK, EACK and NACK built before the receive
+side closed. A MAC that holds ``tx_tready_i`` low therefore holds the command.
 On an ordered connection these records follow the record of a pull whose
 payload is being presented, so a ULP that holds ``ini_pdata_ready_i`` low also
 holds the command.
