@@ -133,6 +133,9 @@ module tb;
       .send_queued_i      (send_queued),
       .send_take_i        (send_take),
       .send_sent_i        (send_sent),
+      .ctrl_built_i       (2'b00),
+      .ctrl_waiting_i     (2'b00),
+      .ctrl_sent_i        (2'b00),
       .err_valid_i        (err_valid),
       .err_i              (err_evt),
       .stat_inc_i         (stat_inc)
