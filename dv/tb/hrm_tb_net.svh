@@ -111,12 +111,17 @@ class hrm_tb_wire_mon;
 
   // Resends while the link is cut, when no ACK can reach the sender: each
   // window leaves in PSN order and an ordered connection's requests in RSN
-  // order, and a walk starts again only where the first walk started
+  // order, and a walk starts again only where the first walk started. The
+  // first send of a fill is no walk step, and on an ordered connection the
+  // fills first sent between two walk starts leave in RSN order.
   bit              walk_check;
   int unsigned     walk_first[longint unsigned];
   int unsigned     walk_last[longint unsigned];
   int unsigned     walk_starts[longint unsigned];
   longint unsigned walk_resends;
+  int unsigned     fill_rsn[longint unsigned];
+  int unsigned     fill_walks[longint unsigned];
+  longint unsigned fill_firsts;
 
   // With walk_whole set, every push-data or pull-data walk that starts again
   // must have sent each outstanding packet of its window that no ACK marked
@@ -621,6 +626,10 @@ class hrm_tb_wire_mon;
   function void check_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     longint unsigned k = key(s, p, w, 0);
     if (pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return;
+    if (pk.ptype() == 8'h04 && !filled_before(s, p, w, pk.psn())) begin
+      check_fill_order(s, p, pk, w, where);
+      return;
+    end
     walk_resends++;
     if (walk_whole && w != 1 && walk_first.exists(k) && pk.psn() == walk_first[k]) begin
       check_walk_whole(s, p, w, where);
@@ -637,6 +646,31 @@ class hrm_tb_wire_mon;
       if (w == 1 && walk_first.exists(key(s, p, 0, 0))) walk_mixed[p.id] = 1'b1;
       if (w == 0 && walk_first.exists(key(s, p, 1, 0))) walk_mixed[p.id] = 1'b1;
     end
+  endfunction
+
+  function bit filled_before(int unsigned s, hrm_tb_pair p, int w, int unsigned psn);
+    longint unsigned k = key(s, p, w, psn);
+    if (!sent.exists(k)) return 1'b0;
+    foreach (sent[k][j]) if (sent[k][j].ptype() == 8'h04) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A fill is first sent through the retransmission queue when it is made
+  // (interface section 9.7), apart from any walk. Nothing orders that queue
+  // on an unordered connection. On an ordered connection the fills of the
+  // push-data and request windows are request packets sent again, which
+  // leave in RSN order (section 6.4).
+  function void check_fill_order(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    longint unsigned k = key(s, p, 3, 0);
+    int unsigned walks = walk_starts.exists(k) ? walk_starts[k] : 0;
+    fill_firsts++;
+    if (!p.ordered || w == 2) return;
+    if (fill_rsn.exists(k) && fill_walks[k] == walks && !seq_before(fill_rsn[k], pk.rsn())) begin
+      hrm_tb_log::error($sformatf("%s: first fill of rsn %06h after the first fill of rsn %06h since the last walk started, not in RSN order",
+                                  where, pk.rsn(), fill_rsn[k]));
+    end
+    fill_rsn[k]   = pk.rsn();
+    fill_walks[k] = walks;
   endfunction
 
   // A walk that starts again has sent every packet from the base to the one
@@ -899,6 +933,9 @@ class hrm_tb_wire_mon;
     walk_sent.delete();
     walk_next.delete();
     walk_resends = 0;
+    fill_rsn.delete();
+    fill_walks.delete();
+    fill_firsts = 0;
   endfunction
 
   function void check_below_base(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);

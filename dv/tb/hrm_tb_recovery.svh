@@ -175,8 +175,8 @@ class hrm_tb_recovery extends hrm_tb_perf;
         fewest = walks;
       end
     end
-    hrm_tb_log::info($sformatf("cut for %0d cycles: %0d of %0d windows full, %0d RTO expiries at A, %0d resends checked, %0d to %0d walks on each window with two or more packets outstanding, %0d walks checked whole, %0d ordered pairs resent both windows",
-                               vif[0].cycle - t_cut, full, pairs.size(), rto - rto0, mon.walk_resends,
+    hrm_tb_log::info($sformatf("cut for %0d cycles: %0d of %0d windows full, %0d RTO expiries at A, %0d resends and %0d first fills checked, %0d to %0d walks on each window with two or more packets outstanding, %0d walks checked whole, %0d ordered pairs resent both windows",
+                               vif[0].cycle - t_cut, full, pairs.size(), rto - rto0, mon.walk_resends, mon.fill_firsts,
                                fewest, mon.walk_most(), mon.walk_whole_checked, mon.walk_mixed.num()));
     if (full < pairs.size() / 2) begin
       hrm_tb_log::error($sformatf("only %0d of %0d windows full during the cut, the case proves nothing",
