@@ -1422,6 +1422,15 @@ request with RSN r with TRSP_RNR.
    by REG_RNR_MIN. A pull behind it goes out again once the pulls before it
    have been answered and its own delay has passed, so a pull is never
    re-delivered out of RSN order.
+#. A pull that the target timer has answered (section 9.10) is neither sent
+   nor delivered again, so the expected RSN passes its RSN without it. If the
+   expected RSN equals that RSN when the timer answers, it steps past it and
+   past the run of fills recorded behind it. If the settled RSN (section 9.7)
+   equals that RSN, the settled RSN moves past it. Otherwise the RSN is
+   recorded in the run of fills as a fill would be, and the expected RSN steps
+   past it as soon as the request before it is admitted or delivered again.
+   When the RSN can neither start the run nor join it, it is not recorded, and
+   an expected RSN moved back below it by a later refusal stops at it.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r

@@ -220,6 +220,13 @@ module hrm_tgt_tl_ctx
   assign ans_free = w.c.fill_v && !seq_lt(op_q.rsn, w.c.fill_pred);
   assign fill_step = w.c.fill_v && (w.c.fill_pred == w.c.exp_rsn);
 
+  // Pull answered by the target timer
+  logic tmo_settled;
+  seq_t tmo_pred;
+
+  assign tmo_settled = w.c.ans_v && (w.c.ans_next == op_q.rsn);
+  assign tmo_pred    = op_q.rsn - 1'b1;
+
   always_comb begin
     nw           = w;
     wr           = 1'b0;
@@ -297,6 +304,34 @@ module hrm_tgt_tl_ctx
           if (w.c.rnr_block && (w.c.rnr_rsn == op_q.rsn)) nw.c.rnr_block = 1'b0;
         end
       end
+      // The block answered this pull itself and nobody sends its RSN again.
+      // An expected RSN resting on it steps past it, and one that a refusal
+      // below may still move back finds it recorded as a fill.
+      TOP_PULL_TMO: begin
+        if (gen_ok && ordered) begin
+          if (tmo_settled) begin
+            wr            = 1'b1;
+            nw.c.ans_next = ans_next;
+          end
+          if (op_q.rsn == w.c.exp_rsn) begin
+            wr           = 1'b1;
+            nw.c.exp_rsn = fill_step ? w.c.fill_end : ans_next;
+          end else if (!tmo_settled) begin
+            if (!w.c.fill_v) begin
+              wr             = 1'b1;
+              nw.c.fill_v    = 1'b1;
+              nw.c.fill_pred = tmo_pred;
+              nw.c.fill_end  = ans_next;
+            end else if (w.c.fill_end == op_q.rsn) begin
+              wr            = 1'b1;
+              nw.c.fill_end = ans_next;
+            end else if (w.c.fill_pred == op_q.rsn) begin
+              wr             = 1'b1;
+              nw.c.fill_pred = tmo_pred;
+            end
+          end
+        end
+      end
       default: ;
     endcase
 
@@ -350,7 +385,8 @@ module hrm_tgt_tl_ctx
   logic res_op;
 
   // Operations of the pull engine, each answered with a result
-  assign res_op = (op_q.op == TOP_REDLV) || (op_q.op == TOP_PULL_RNR) || (op_q.op == TOP_PULL_ANS);
+  assign res_op = (op_q.op == TOP_REDLV) || (op_q.op == TOP_PULL_RNR) ||
+                  (op_q.op == TOP_PULL_ANS) || (op_q.op == TOP_PULL_TMO);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

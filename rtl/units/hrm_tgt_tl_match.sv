@@ -223,7 +223,13 @@ module hrm_tgt_tl_match
     qjob_in.len    = m1_ans_q.len;
 
     xjob_in        = '{desc: m1_desc_q, word: word, pop: 1'b0};
-    njob_in        = '{desc: m1_desc_q, word: word, delay_us: m1_ans_q.delay_us, answered: 1'b0};
+    njob_in        = '{
+        desc: m1_desc_q,
+        word: word,
+        delay_us: m1_ans_q.delay_us,
+        answered: 1'b0,
+        timer: !m1_rsp_q
+    };
     sjob_in        = '{desc: m1_desc_q, gen: word.gen, deadline: m1_tq_op_q.deadline};
 
     if (m1_valid_q) begin
@@ -261,13 +267,17 @@ module hrm_tgt_tl_match
           wdata_o.spilled = 1'b1;
           m_sjob          = 1'b1;
         end else if (tq_live) begin
-          // No answer in time: an error response
-          we_o           = 1'b1;
-          wdata_o.st     = DS_NONE;
-          wdata_o.listed = 1'b0;
-          m_qjob         = 1'b1;
-          m_xjob         = word.listed;
-          xjob_in.pop    = 1'b1;
+          // No answer in time: an error response. An ordered pull answered
+          // here is reported, so that the expected RSN can pass it after a
+          // refusal below it.
+          we_o             = 1'b1;
+          wdata_o.st       = DS_NONE;
+          wdata_o.listed   = 1'b0;
+          m_qjob           = 1'b1;
+          m_xjob           = word.listed;
+          m_njob           = word.ordered;
+          xjob_in.pop      = 1'b1;
+          njob_in.answered = 1'b1;
         end
       end else if (m1_kick_q) begin
         // New list head whose delay has already passed
@@ -281,9 +291,11 @@ module hrm_tgt_tl_match
         wdata_o.st      = DS_NONE;
         wdata_o.spilled = 1'b0;
         wdata_o.listed  = 1'b0;
-        m_qjob          = 1'b1;
-        m_xjob          = word.listed;
-        xjob_in.pop     = 1'b1;
+        m_qjob           = 1'b1;
+        m_xjob           = word.listed;
+        m_njob           = word.ordered;
+        xjob_in.pop      = 1'b1;
+        njob_in.answered = 1'b1;
       end else if ((m1_kind_q == TMR_REDELIVER) && (word.st == DS_PARKED)) begin
         we_o       = 1'b1;
         wdata_o.st = DS_BUSY;

@@ -18,7 +18,8 @@ package hrm_tgt_tl_pkg;
     TOP_FILL      = 4'd7,  // fill of a CIE record
     TOP_FILL_DUP  = 4'd8,  // fill of a push still at the ULP
     TOP_CLOSE     = 4'd9,  // has a torn-down connection closed its receive side
-    TOP_PULL_ANS  = 4'd10  // ULP answered an ordered pull other than by RNR
+    TOP_PULL_ANS  = 4'd10, // ULP answered an ordered pull other than by RNR
+    TOP_PULL_TMO  = 4'd11  // target timer answered an ordered pull
   } tctx_op_e;
 
   typedef struct packed {
@@ -119,6 +120,7 @@ package hrm_tgt_tl_pkg;
     dword_t      word;
     logic [15:0] delay_us;
     logic        answered;
+    logic        timer;     // answered by the target timer
   } njob_t;
 
   // Retry delay of an RNR answer, floored at REG_RNR_MIN

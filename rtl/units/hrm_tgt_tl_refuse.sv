@@ -77,7 +77,7 @@ module hrm_tgt_tl_refuse
 
   always_comb begin
     op_o      = '0;
-    op_o.op   = job_i.answered ? TOP_PULL_ANS : TOP_PULL_RNR;
+    op_o.op   = !job_i.answered ? TOP_PULL_RNR : (job_i.timer ? TOP_PULL_TMO : TOP_PULL_ANS);
     op_o.conn = job_i.word.conn;
     op_o.gen  = job_i.word.gen;
     op_o.rsn  = job_i.word.rsn;

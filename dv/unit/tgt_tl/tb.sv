@@ -44,7 +44,8 @@ module tb;
     Q_FILL = 4'd7,
     Q_FILL_DUP = 4'd8,
     Q_CLOSE = 4'd9,
-    Q_PULL_ANS = 4'd10
+    Q_PULL_ANS = 4'd10,
+    Q_PULL_TMO = 4'd11
   } qop_e;
 
   logic clk = 0;
@@ -333,6 +334,7 @@ module tb;
   desc_static_t st_mem        [    POOL];
   desc_t        links         [    POOL];
   int           appended_order[NUM_CONN] [$];
+  int n_ord_timeout;
   int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
   int n_tmr_stale, n_tmr_stale_stat;
   int n_list_due, n_list_kick, n_list_max;
@@ -492,6 +494,29 @@ module tb;
           nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
               seq_t'(w.c.exp_rsn + 1);
           if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
+        end
+      end
+      // The expected RSN passes a pull its timer answered (interface
+      // section 9.3)
+      Q_PULL_TMO: begin
+        if (gen_ok && w.c.ordered) begin
+          bit settled;
+          settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
+          if (settled) nw.c.ans_next = seq_t'(o.rsn + 1);
+          if (int'(w.c.exp_rsn) == o.rsn) begin
+            nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
+                seq_t'(o.rsn + 1);
+          end else if (!settled) begin
+            if (!w.c.fill_v) begin
+              nw.c.fill_v    = 1;
+              nw.c.fill_pred = seq_t'(o.rsn - 1);
+              nw.c.fill_end  = seq_t'(o.rsn + 1);
+            end else if (int'(w.c.fill_end) == o.rsn) begin
+              nw.c.fill_end = seq_t'(o.rsn + 1);
+            end else if (int'(w.c.fill_pred) == o.rsn) begin
+              nw.c.fill_pred = seq_t'(o.rsn - 1);
+            end
+          end
         end
       end
       default: ;
@@ -1343,6 +1368,7 @@ module tb;
         d = int'(exp_in.index);
         if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP && pulls[d].spilled) begin
           list_left(d);
+          expect_pull_tmo(d);
           pulls[d].spilled = 0;
           pulls[d].st = P_ANSWERED;
           pulls[d].answer = 3;
@@ -1662,6 +1688,16 @@ module tb;
     xpend.push_back(o);
   endfunction
 
+  // A timeout of an ordered pull is reported to the receive context
+  function automatic void expect_pull_tmo(int d);
+    xop_t o;
+    if (!ordered_c[pulls[d].meta.conn]) return;
+    n_ord_timeout++;
+    o = '{Q_PULL_TMO, int'(pulls[d].meta.conn), int'(pulls[d].meta.gen), 0, int'(pulls[d].meta.rsn), 0, 0,
+          0, 0, 0, 0};
+    xpend.push_back(o);
+  endfunction
+
   // Any other answer or a timeout takes the head off its list, and a new
   // head whose delay has passed is checked at once
   function automatic void list_left(int d);
@@ -1778,6 +1814,7 @@ module tb;
             if (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) != 0)
               fail($sformatf("pull %0d timed out before its deadline", d));
             list_left(d);
+            expect_pull_tmo(d);
             pulls[d].st = P_ANSWERED;
             pulls[d].answer = 3;
             n_timeout++;
@@ -1893,6 +1930,7 @@ module tb;
     n_push_sent = 1;
     n_slot_ret  = 0;
     n_push_ans  = 0;
+    n_ord_timeout = 0;
     n_cie_ans   = 0;
     n_rec_freed = 0;
     n_tmr_stale = 0;
@@ -2112,8 +2150,8 @@ module tb;
       check_store();
       late = 0;
       cfg.tgt_timeout_ns = 32'd6000;
-      $display("answer and timer race: %0d answers first, %0d timers first, %0d timeouts",
-               n_ans_first, n_tmr_first, n_timeout - to0);
+      $display("answer and timer race: %0d answers first, %0d timers first, %0d timeouts, %0d ordered",
+               n_ans_first, n_tmr_first, n_timeout - to0, n_ord_timeout);
       if (n_ans_first == 0 || n_tmr_first == 0) fail("the race of answer and timer was not reached");
     end
 
