@@ -128,7 +128,11 @@ if {[info exists env(SYNTH_MEMORY_LIMIT)] && $env(SYNTH_MEMORY_LIMIT) ne ""} {
   set_memory_limit 4096
 }
 set_reset_inputs rst_ni
-set_thread_count 2
+if {[info exists env(SYNTH_THREADS)] && $env(SYNTH_THREADS) ne ""} {
+  set_thread_count $env(SYNTH_THREADS)
+} else {
+  set_thread_count 2
+}
 
 # Effort 2 (medium) unless SYNTH_EFFORT names another, up to 4
 if {[info exists env(SYNTH_EFFORT)] && $env(SYNTH_EFFORT) ne ""} {
