@@ -161,15 +161,14 @@ assumed clock jitter and 30 ps margin) and a further 188 ps (10% of the
 period) that layout at reduced sizes needs. The figures are the synthesis
 tool's estimate of the layout (`make synth-BUILD-BLOCK`), and every unit is
 built with the parameters that `hrm_top` gives its instance, read from
-`rtl/top`. On the RTL of commit ddbecd5, ctx_tx (16 lock slots per bank) and
-tx_fmt meet in both builds: ctx_tx has 324,933 cells and +11 ps (small) and
-424,531 cells and +12 ps (large), and tx_fmt 32,730 cells and +6 ps (small)
-and 79,295 cells with 196 macros and +12 ps (large). The other rows were
-measured on commit eb020bc without clock uncertainty and have not been run
-again. Of those, rx_parse misses by 24 ps in the large build, tx_sched by
-80 ps (small) and 41 ps (large), ack_proc by 295 ps and 467 ps (commit
-1be9cad), and the whole builds by 42 ps and 5 ps. No synthesis row was
-measured on the present RTL. `syn/README.rst` has the table, with the commit
+`rtl/top`. On commit 8ca25ef every unit of both builds and the whole small
+build were measured, all at the default array limit of 4,096 bits. ctx_tx,
+ctx_rx, desc_store, timer_mgr, tx_fmt, tgt_tl, ack_gen, rue and regs meet in
+both builds, and rx_parse meets in the small build only (+46 ps). init_tl
+misses by 112 ps (small) and 335 ps (large), tx_sched by 4 ps and 33 ps,
+rx_parse by 113 ps in the large build, ack_proc by 423 ps and 577 ps, and
+the whole small build (1,320,124 cells) by 409 ps. The whole large build was
+not run. `syn/README.rst` has the table, with the commit
 and target of each row.
 
 `make pnr` lays out the units with the stock OpenROAD flow at the WC and BC
@@ -177,10 +176,13 @@ corners. A block meets its goals when every net is routed, the router ends
 with no DRC violation, no setup, hold, recovery or removal slack is negative
 with the clock uncertainty applied (60 ps setup, 20 ps hold), and every port
 has a minimum and a maximum delay. On the RTL of commit ddbecd5, ctx_tx
-(reduced sizes, 316,308 cells, +0.6 ps of setup slack at WC), ctx_rx, tgt_tl
+(reduced sizes, 316,308 cells, +0.6 ps of setup slack at WC), ctx_rx
 (reduced sizes) and ack_gen (small sizes) meet every goal, and `make equiv`
-proves the routed netlist of ctx_tx equal to the RTL. The proofs of ctx_rx,
-tgt_tl and ack_gen were not run on these layouts. tx_sched routes cleanly but
+proves the routed netlist of ctx_tx equal to the RTL. On commit 8ca25ef
+tgt_tl (reduced sizes, 132,011 cells, +19.4 ps at WC) meets every goal at
+the default array limit, and `make equiv` proves its routed netlist equal
+to the RTL. The proofs of ctx_rx and ack_gen were not run on their
+layouts. tx_sched routes cleanly but
 misses setup at WC by 168.6 ps, on the path from a pick's resend state to
 `tmr_cmd_o`. desc_store, laid out at the small build's sizes with 96
 `fakeregfile_128x64` tiles, ends with 8,239 router DRC violations. regs and
@@ -264,8 +266,8 @@ items below are open.
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
 | File sizes | `hrm_ack_proc_serial.sv` (643 lines that are not blank or comments), `hrm_ack_proc_seq.sv` (632), `hrm_ack_proc_rel.sv` (618) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5` and both `perf_loss` cases (with the coverage run's shorter traffic) fail, each listed with its reason in `dv/coverage/known_failures.txt`. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. At seeds other than the coverage run's, the `tgt_tl` unit test fails under Verilator (seed 3 on its watchdog, seed 4 on the RSN order property), and some top-level cases stop at time 0 on a `unique case` check in `hrm_tgt_tl_pull` that sees the random start state before reset is applied. Neither has been traced. |
-| Timing margin | No synthesis row describes the present RTL. By the synthesis estimate ack_proc missed the 188 ps margin by 295 ps (small) and 467 ps (large) after two attempts, rx_parse by 24 ps in the large build, tx_sched by 80 ps and 41 ps, and the whole builds by 42 ps and 5 ps. These rows were measured without clock uncertainty, which now asks 60 ps more of every path, so a row that met by less may miss when it is run again. The compares that the stalled-window rule adds to the ACK path, and the path from the free list through the top to the parser's descriptor queue that gives admission's descriptors back, are unmeasured. |
-| Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps on earlier RTL. Only ctx_tx, ctx_rx, tgt_tl, tx_sched, ack_gen and desc_store have been laid out under the present constraints, all on the RTL of commit ddbecd5, and tgt_tl with its queue of four send contexts still in registers (it is now behind the RAM wrapper). The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| Timing margin | By the synthesis estimate on commit 8ca25ef, with the clock uncertainty, init_tl misses the 188 ps margin by 112 ps (small) and 335 ps (large), mostly on paths from `exp_i`, tx_sched by 4 ps and 33 ps, rx_parse by 113 ps in the large build, ack_proc by 423 ps and 577 ps, and the whole small build by 409 ps. The whole large build has not been synthesized on this RTL. |
+| Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps on earlier RTL. Only ctx_tx, ctx_rx, tgt_tl, tx_sched, ack_gen and desc_store have been laid out under the present constraints, tgt_tl on commit 8ca25ef and the others on the RTL of commit ddbecd5. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
