@@ -249,7 +249,7 @@ Each data window bounded by cwnd on its own    With CWND_CAP and cwnd held there
 BACK and EACK bases never beyond what was      Wire monitor: data_cum, req_cum and pdata_cum     7.7
 sent, a full RESYNC names bases within a       against the sender's next PSN of each window      7.6
 window of the sender's next PSNs
-A full RESYNC of an ordered connection names  Wire monitor: the model's open requests of the    9.8
+A full RESYNC of an ordered connection names   Wire monitor: the model's open requests of the    9.8
 no RSN past a request not sent yet             pair against the RSNs seen on the wire
 EACK bits only for sent PSNs inside the        Wire monitor                                      7.8
 window, data_ack implies data_rx, pdata_ack
