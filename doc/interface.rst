@@ -1435,8 +1435,12 @@ request with RSN r with TRSP_RNR.
    equals that RSN, the settled RSN moves past it. Otherwise the RSN is
    recorded in the run of fills as a fill would be, and the expected RSN steps
    past it as soon as the request before it is admitted or delivered again.
-   When the RSN can neither start the run nor join it, it is not recorded, and
-   an expected RSN moved back below it by a later refusal stops at it.
+   When the RSN can neither start the run nor join it, it is not recorded.
+   That happens when a refused request lies between it and the run, for example
+   with pulls r + 1 and r + 3 answered by the timer while r and r + 2 are
+   refused. The expected RSN then stops at the unrecorded RSN once it reaches
+   it, and every later request of the connection draws NACK_OOS naming that
+   RSN and is never delivered.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r

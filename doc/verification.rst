@@ -416,6 +416,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``,
 ``release_retx``, ``rnr_push_floor``, ``tgt_timer_redelivery``,
 ``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
+``tgt_timer_two_runs``,
 ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
@@ -757,6 +758,16 @@ tgt_timer_refused           Large build. Ordered push r, pull r + 1 and push r +
 tgt_timer_refused_small     The same in the small build.
 tgt_timer_refused_rnr       tgt_timer_refused with r + 1 answered TRSP_RNR late. Its variant
                             tgt_timer_refused_rnr_small runs in the small build.
+tgt_timer_two_runs          Large build. Ordered push r, pull r + 1, push r + 2, pull r + 3 and push
+                            r + 4 from A, all five presented at B. B's ULP answers r TRSP_RNR (1 us)
+                            and holds both pulls past REG_TGT_TIMEOUT (4 us) until both error PULL_DATA
+                            have reached A. It then answers each pull TRSP_ACCEPT (stale), and r + 2 and
+                            r + 4 TRSP_RNR. The link drops A's copies of r until those answers. The two
+                            timed-out RSNs are separated by a refused push and cannot form one run of
+                            fills. QUERY1 at B must read r + 5 within 20,000 cycles of the second
+                            delivery of r, r + 2 and r + 4 must be delivered again, the pushes must
+                            complete with CPL_OK and the pulls with CPL_REMOTE_ERR (sections 9.3 and
+                            9.10). Its variant tgt_timer_two_runs_small runs in the small build.
 ==========================  =============================================================================
 
 5.6 Loss recovery

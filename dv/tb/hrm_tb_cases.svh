@@ -1274,6 +1274,7 @@ class hrm_tb_cases extends hrm_tb_order;
       "order_stale_rnr":      t_order_stale_rnr();
       "tgt_timer_refused":    t_tgt_timer_refused(1'b0);
       "tgt_timer_refused_rnr":t_tgt_timer_refused(1'b1);
+      "tgt_timer_two_runs":   t_tgt_timer_two_runs();
       "retry_limit_rx":       t_retry_limit_rx();
       "oos_win_drop":         t_oos_win_drop();
       "admit_refuse_stall":   t_admit_refuse_stall();

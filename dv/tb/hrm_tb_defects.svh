@@ -410,6 +410,154 @@ class hrm_tb_defects extends hrm_tb_rules;
     phase_checks(1'b1);
   endtask
 
+  // A sends push r, pull r + 1, push r + 2, pull r + 3 and push r + 4 on an
+  // ordered pair, and all five are presented at B. B's ULP answers r
+  // TRSP_RNR (1 us) and holds both pulls until the target timer has answered
+  // them and A has taken both error PULL_DATA. The pulls are then accepted
+  // late, and r + 2 and r + 4 are answered TRSP_RNR by the ordered-RNR rule.
+  // The two timed-out pulls are separated by a refused push, so their RSNs
+  // cannot form one run of fills. Once r is accepted again the expected RSN
+  // must pass r + 1 and r + 3, and r + 2 and r + 4 sent again are delivered
+  // (interface sections 9.3 and 9.10).
+  task t_tgt_timer_two_runs();
+    int unsigned     len   = hrm_tb_knob::get("LEN", 256);
+    longint unsigned bound = hrm_tb_knob::get64("REFUSED_BOUND", 20000);
+    longint unsigned limit = hrm_tb_knob::get64("REFUSED_WAIT", 60000);
+    longint unsigned deadline, t_error[2], t_again, t_end_again;
+    longint unsigned push_key;
+    int unsigned     oos_rsn[$];
+    bit [31:0]       q[5];
+    bit              kinds[$];
+    hrm_tb_pair      p;
+    hrm_tb_txn       txn[5];
+    hrm_tb_tgt_item  it;
+    bring_up();
+    make_pairs(1);
+    pairs[0].ordered = 1'b1;
+    setup_all();
+    p = pairs[0];
+    net[0].keep = 1'b1;
+    net[1].keep = 1'b1;
+    push_key = mon.key(0, p, 0, p.tx_data_psn[0]);
+    deadline = vif[0].cycle + limit;
+
+    // r to r + 4 in RSN order
+    tgt[1].rnr_next.push_back(1);
+    kinds = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    foreach (kinds[k]) begin
+      int unsigned taken = ini[0].accepted;
+      ini[0].plan_one(p, kinds[k], len);
+      while (ini[0].accepted == taken) @(posedge vif[0].clk);
+    end
+    foreach (txn[k]) accepted_txn(0, k, txn[k]);
+
+    // hold r until r + 4 is presented, and both pulls until the timer
+    while (txn[0].deliveries == 0 && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    it = held_item(1, txn[0]);
+    if (it != null) it.due = 64'hFFFF_FFFF_FFFF_FFFF;
+    net[0].drop_psn[push_key] = 1 << 20;
+    for (int unsigned k = 1; k < 5; k++) begin
+      while (txn[k].deliveries == 0 && vif[0].cycle < deadline) @(posedge vif[0].clk);
+      if (txn[k].is_pull) begin
+        it = held_item(1, txn[k]);
+        if (it != null) it.due = 64'hFFFF_FFFF_FFFF_FFFF;
+      end
+    end
+    it = held_item(1, txn[0]);
+    if (it != null) it.due = vif[1].cycle;
+    foreach (txn[k]) begin
+      if (txn[k].deliveries != 1 || txn[k].answered) begin
+        hrm_tb_log::error($sformatf("%s: %0d deliveries, answered %0d before r was answered, expected one delivery",
+                                    txn[k].name(), txn[k].deliveries, txn[k].answered));
+        return;
+      end
+    end
+
+    // both error PULL_DATA, acknowledged
+    t_error = '{0, 0};
+    while ((t_error[0] == 0 || t_error[1] == 0) && vif[0].cycle < deadline) begin
+      @(posedge vif[0].clk);
+      foreach (net[1].kept[k]) begin
+        hrm_tb_pkt pk = net[1].kept[k];
+        if (pk.ptype() != 8'h03 || !pk.f_error()) continue;
+        for (int unsigned j = 0; j < 2; j++) begin
+          if (pk.rsn() != txn[2 * j + 1].rsn || t_error[j] != 0) continue;
+          t_error[j] = pk.t_first;
+          if (pk.kind() != 0 || pk.code() != 2) begin
+            hrm_tb_log::error($sformatf("error PULL_DATA of %s carries kind %0d code %0d, expected kind 0 code 2",
+                                        txn[2 * j + 1].name(), pk.kind(), pk.code()));
+          end
+        end
+      end
+    end
+    if (t_error[0] == 0 || t_error[1] == 0) begin
+      hrm_tb_log::error($sformatf("error PULL_DATA at cycles %0d and %0d, the case proves nothing",
+                                  t_error[0], t_error[1]));
+      return;
+    end
+    while (vif[0].cycle < t_error[1] + 4 * net[0].delay + 1000) @(posedge vif[0].clk);
+
+    // late answers in delivery order
+    for (int unsigned j = 1; j < 5; j += 2) begin
+      tgt[1].accept_next = 1;
+      it = held_item(1, txn[j]);
+      if (it != null) it.due = vif[1].cycle;
+      while (!txn[j + 1].answered && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    end
+    net[0].drop_psn[push_key] = 0;
+    for (int unsigned k = 1; k < 5; k++) begin
+      if (!txn[k].answered || txn[k].t_answer <= t_error[1]) begin
+        hrm_tb_log::error($sformatf("%s answered %0d at cycle %0d, expected after the error PULL_DATA at %0d, the case proves nothing",
+                                    txn[k].name(), txn[k].answered, txn[k].t_answer, t_error[1]));
+        return;
+      end
+    end
+
+    // r accepted again, then r + 2 and r + 4 delivered again within the bound
+    while (txn[0].deliveries < 2 && vif[0].cycle < deadline) @(posedge vif[0].clk);
+    if (txn[0].deliveries < 2) begin
+      hrm_tb_log::error($sformatf("%s not delivered again within %0d cycles", txn[0].name(), limit));
+      return;
+    end
+    t_again = txn[0].t_deliver;
+    t_end_again = 0;
+    while (vif[0].cycle < t_again + bound) begin
+      @(posedge vif[0].clk);
+      if (t_end_again == 0 && txn[4].deliveries >= 2) t_end_again = txn[4].t_deliver;
+      if (txn[0].done && txn[2].done && txn[4].done) break;
+    end
+    regs[1].query(p.conn[1], q);
+    foreach (net[1].kept[k]) begin
+      hrm_tb_pkt pk = net[1].kept[k];
+      if (pk.ptype() == 8'h07 && pk.dst_index() == p.conn[0] && pk.kind() == 3 && pk.t_first > t_again)
+        oos_rsn.push_back(pk.rsn());
+    end
+    hrm_tb_log::info($sformatf({"error PULL_DATA at cycles %0d and %0d; %s delivered again at %0d, ",
+                                "%s and %s delivered %0d and %0d times; %0d NACK_OOS since; QUERY1 %06h"},
+                               t_error[0], t_error[1], txn[0].name(), t_again, txn[2].name(),
+                               txn[4].name(), txn[2].deliveries, txn[4].deliveries, oos_rsn.size(),
+                               q[1][23:0]));
+    if (q[1][23:0] != seq_add(txn[4].rsn, 1) || t_end_again == 0) begin
+      hrm_tb_log::error($sformatf({"end 1 conn %0d: expected RSN %06h %0d cycles after %s was accepted again, ",
+                                   "%s %sdelivered again, %0d NACK_OOS since (first names %06h), expected RSN %06h"},
+                                  p.conn[1], q[1][23:0], bound, txn[0].name(), txn[4].name(),
+                                  t_end_again == 0 ? "not " : "", oos_rsn.size(),
+                                  oos_rsn.size() > 0 ? oos_rsn[0] : 0, seq_add(txn[4].rsn, 1)));
+      return;
+    end
+    wait_done();
+    quiesce();
+    foreach (txn[k]) begin
+      int unsigned want = txn[k].is_pull ? hrm_pkg::CPL_REMOTE_ERR : hrm_pkg::CPL_OK;
+      int unsigned times = txn[k].is_pull ? 1 : 2;
+      if (txn[k].status != want || txn[k].deliveries != times) begin
+        hrm_tb_log::error($sformatf("%s: %0d deliveries, status %0d, expected %0d and status %0d",
+                                    txn[k].name(), txn[k].deliveries, txn[k].status, times, want));
+      end
+    end
+    phase_checks(1'b1);
+  endtask
+
   // ===========================================================================
   // Receive side at the retry limit
   // ===========================================================================
