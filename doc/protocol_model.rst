@@ -285,10 +285,8 @@ The following is left out of the message model or cut to fit the time limit:
   modeled, so the rule that refusals give no congestion signal is not
   checked here.
 * Target timeouts of pulls are not modeled, so every pull is answered by the
-  ULP. In the RTL a pull that times out at the target settles nothing. A fill
-  that needs a second run while every request since the first run has timed
-  out at the target therefore waits until the sender reaches its retry limit.
-  That case is not checked.
+  ULP. Interface section 9.3 lets the expected RSN pass a pull that the
+  target timer answered, and the model does not check that rule.
 * The target sends no requests of its own, so the RSN of its full RESYNC is
   checked only against its next RSN, and the initiator keeps no expected RSN
   for the target's requests.
