@@ -170,8 +170,9 @@ both builds, and rx_parse meets in the small build only (+46 ps). init_tl
 misses by 112 ps (small) and 335 ps (large), tx_sched by 4 ps and 33 ps,
 rx_parse by 113 ps in the large build, ack_proc by 423 ps and 577 ps, and
 the whole small build (1,320,124 cells) by 409 ps. The whole large build was
-not run. `syn/README.rst` has the table, with the commit
-and target of each row.
+not run. The RTL of tgt_tl, regs, ack_gen and tx_fmt has changed since that
+commit, so their rows and those of the whole builds describe the earlier RTL.
+`syn/README.rst` has the table, with the commit and target of each row.
 
 `make pnr` lays out the units with the stock OpenROAD flow at the WC and BC
 corners. A block meets its goals when every net is routed, the router ends
@@ -180,8 +181,8 @@ with the clock uncertainty applied (60 ps setup, 20 ps hold), and every port
 has a minimum and a maximum delay. On the RTL of commit ddbecd5, ctx_tx
 (reduced sizes, 316,308 cells, +0.6 ps of setup slack at WC), ctx_rx
 (reduced sizes) and ack_gen (small sizes) meet every goal, and `make equiv`
-proves the routed netlist of ctx_tx equal to the RTL. On commit 8ca25ef
-tgt_tl (reduced sizes, 132,011 cells, +19.4 ps at WC) meets every goal at
+proves the routed netlist of ctx_tx equal to the RTL. On commit 0418eda
+tgt_tl (reduced sizes, 133,783 cells, +7.3 ps at WC) meets every goal at
 the default array limit, and `make equiv` proves its routed netlist equal
 to the RTL. The proofs of ctx_rx and ack_gen were not run on their
 layouts. tx_sched routes cleanly but
@@ -206,16 +207,16 @@ bound), complete or to a stated depth. `make mutants` applies the deliberate
 faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
-The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores)
-was made on commit 9336636, whose RTL and testbench are those of this tree,
-and passed in 2,010 s of wall time. `make test` passed 165 cases and unit
-tests with the 11 known failures of `dv/tests/known_failures.txt`. `make
-mutants` killed 28 of 29 mutants, with M11 waived. Every proof of `make
-formal` passed. `make coverage` (2,002 s) measured 98.7% of the RTL's lines
-and 98.5% of its branches, every unit at 94.7% or more, with 167 of 182 cover
-bins of the test plan hit and the rest listed with their reasons. It ran 145
-cases and unit tests and left out, each with its reason, the sweeps, the cases
-with build parameters of their own and the cases of
+The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores
+shared with other simulations) was made on commit 902cfd6 and passed in
+3,282 s of wall time. `make test` passed 170 cases and unit tests with the 12
+known failures then listed. The later commits of this tree add the
+`tgt_timer_two_runs` cases, which are listed as failing, and change documents
+only. `make mutants` killed 28 of 29 mutants, with M11 waived. Every proof of
+`make formal` passed. `make coverage` passed its 90% line and branch floor,
+with 167 of 182 cover bins of the test plan hit and the rest listed with
+their reasons. It left out, each with its reason, the sweeps, the cases with
+build parameters of their own and the cases of
 `dv/coverage/known_failures.txt`.
 
 ## Documents
