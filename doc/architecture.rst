@@ -805,6 +805,13 @@ completion-order RAM therefore writes every record as completed, and such a
 packet loses its claim. A claim can be made while up to eight beats of earlier
 packets still wait for the ULP, so the status of a pull is fixed that much ahead
 of its first beat. A pull record carries length 0 unless its status is CPL_OK.
+
+Expiries enter a two-entry queue, and the mark check and the completion-order
+pipeline take them from its head. An expiry is therefore handled one cycle
+after its handshake at the earliest, and the ready of the expiry port follows
+the queue's count alone. The mark that an arm carries is read when the commit
+stage loads the arm, so the timer command leaves from registers.
+
 On TEARDOWN the layer walks the connection's open transactions in the
 completion-order RAM and completes each one not yet completed with CPL_CLOSED,
 in RSN order. Other inputs resume when the walk ends. The walk's records are

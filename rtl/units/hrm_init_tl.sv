@@ -211,6 +211,8 @@ module hrm_init_tl
   logic bad_valid, bad_ready;
   ini_cpl_t bad_cpl;
   tmr_cmd_t tmr_cmd;
+  logic tmr_load;
+  logic [DIW-1:0] tmr_load_desc;
 
   hrm_init_tl_intake #(
       .NUM_CONN(NUM_CONN),
@@ -257,6 +259,8 @@ module hrm_init_tl
       .tmr_valid_o    (tmr_valid_o),
       .tmr_ready_i    (tmr_ready_i),
       .tmr_cmd_o      (tmr_cmd),
+      .tmr_load_o     (tmr_load),
+      .tmr_load_desc_o(tmr_load_desc),
       .app_valid_o    (app_valid),
       .app_ready_i    (app_ready),
       .app_desc_o     (app_desc),
@@ -285,30 +289,64 @@ module hrm_init_tl
   // is pending, because the record of that pull may already be appended.
   logic [POOL-1:0] tmr_mark_q;
   logic [ DIW-1:0] tmr_desc;
-  logic [ DIW-1:0] exp_desc;
-  logic            tmr_mark_new;
-  logic            exp_hold;
-  logic            exp_live;
+  logic            tmr_gen_q;
+  logic            tmr_take;
 
-  assign tmr_desc     = tmr_cmd.index[DIW-1:0];
-  assign tmr_mark_new = !tmr_mark_q[tmr_desc];
+  assign tmr_desc = tmr_cmd.index[DIW-1:0];
+  assign tmr_take = tmr_valid_o && tmr_ready_i;
+
+  // The mark of an arm is read as the intake loads the command, which keeps
+  // the wide mark select off the path to the timer port. The command in
+  // flight can flip a mark in that cycle, so its flip is forwarded.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmr_gen_q <= 1'b0;
+    end else if (tmr_load) begin
+      tmr_gen_q <= !(tmr_mark_q[tmr_load_desc] ^ (tmr_take && (tmr_desc == tmr_load_desc)));
+    end
+  end
 
   always_comb begin
     tmr_cmd_o     = tmr_cmd;
-    tmr_cmd_o.gen = gen_t'(tmr_mark_new);
+    tmr_cmd_o.gen = gen_t'(tmr_gen_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tmr_mark_q <= '0;
-    end else if (tmr_valid_o && tmr_ready_i) begin
-      tmr_mark_q[tmr_desc] <= tmr_mark_new;
+    end else if (tmr_take) begin
+      tmr_mark_q[tmr_desc] <= tmr_gen_q;
     end
   end
 
-  assign exp_desc = exp_i.index[DIW-1:0];
+  // Expiries enter a two-entry queue, so that no path runs from the expiry
+  // port to a ready output or into the completion pipeline
+  logic     expq_valid, expq_ready, expq_in_ready;
+  tmr_exp_t expq;
+  logic [1:0] unused_expq_level;
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(tmr_exp_t))
+  ) u_expq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (exp_valid_i && init_ok),
+      .in_ready_o (expq_in_ready),
+      .in_data_i  (exp_i),
+      .out_valid_o(expq_valid),
+      .out_ready_i(expq_ready),
+      .out_data_o (expq),
+      .count_o    (unused_expq_level)
+  );
+
+  logic [DIW-1:0] exp_desc;
+  logic           exp_hold;
+  logic           exp_live;
+
+  assign exp_desc = expq.index[DIW-1:0];
   assign exp_hold = tmr_valid_o && (tmr_desc == exp_desc);
-  assign exp_live = (exp_i.gen[0] == tmr_mark_q[exp_desc]);
+  assign exp_live = (expq.gen[0] == tmr_mark_q[exp_desc]);
 
   // ===========================================================================
   // Pull data
@@ -367,11 +405,12 @@ module hrm_init_tl
 
   assign evt_valid   = evt_valid_i && init_ok;
   assign evt_ready_o = evt_ready && init_ok;
-  assign tmo_valid   = exp_valid_i && init_ok && !exp_hold && exp_live;
-  assign exp_ready_o = (tmo_ready || tmo_drop) && init_ok;
+  assign tmo_valid   = expq_valid && !exp_hold && exp_live;
+  assign expq_ready  = tmo_ready || tmo_drop;
+  assign exp_ready_o = expq_in_ready && init_ok;
 
   // A drop waits a cycle when the order stage counts a stale expiry
-  assign tmo_drop = exp_valid_i && init_ok && !exp_hold && !exp_live && !stale_tmo;
+  assign tmo_drop = expq_valid && !exp_hold && !exp_live && !stale_tmo;
 
   logic [DIW-1:0] rpt_desc;
   logic [CIW-1:0] rpt_conn;
@@ -398,7 +437,7 @@ module hrm_init_tl
       .evt_i        (evt_i),
       .tmo_valid_i  (tmo_valid),
       .tmo_ready_o  (tmo_ready),
-      .tmo_desc_i   (exp_i.index[DIW-1:0]),
+      .tmo_desc_i   (exp_desc),
       .rpt_valid_o  (tmo_rpt_valid_o),
       .rpt_ready_i  (tmo_rpt_ready_i),
       .rpt_desc_o   (rpt_desc),

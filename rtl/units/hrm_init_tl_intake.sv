@@ -60,9 +60,12 @@ module hrm_init_tl_intake
     input  logic  wake_ready_i,
     output conn_t wake_conn_o,
 
-    output logic     tmr_valid_o,
-    input  logic     tmr_ready_i,
-    output tmr_cmd_t tmr_cmd_o,
+    // Transaction timer arms; the load names the descriptor of the next
+    output logic           tmr_valid_o,
+    input  logic           tmr_ready_i,
+    output tmr_cmd_t       tmr_cmd_o,
+    output logic           tmr_load_o,
+    output logic [DIW-1:0] tmr_load_desc_o,
 
     // New transaction for completion ordering
     output logic           app_valid_o,
@@ -443,6 +446,10 @@ module hrm_init_tl_intake
   assign app_len_o     = e2_pull_q ? e2_static_q.pull_len : e2_static_q.len;
   assign pb_valid_o    = e2_valid_q && e2_good_q && e2_pull_q && !pb_done_q;
   assign pb_desc_o     = e2_desc_q;
+
+  // Descriptor of the arm that stage 2 loads, for its timer mark
+  assign tmr_load_o      = c_take;
+  assign tmr_load_desc_o = pf_desc;
 
   // ===========================================================================
   // Write-back and wake
