@@ -195,6 +195,12 @@ Datapath   MTU       Depth        Bits
 1,024 bit  9,216 B   128 beats    131,200
 =========  ========  ===========  =========
 
+Beats enter through a two-entry input register, and the beat being decoded is
+always its front entry. The packets whose ``rx_ctx`` updates are in flight wait
+in an eight-entry queue with its head in a register of its own. The decode and
+the modify stage therefore start from flops and not from a read select, and
+neither adds a cycle.
+
 At the last beat the parser issues the ``rx_ctx`` read-modify-write. The modify
 stage applies the generation check, the window and duplicate checks in the
 packet's window, the ordered RSN rule, the RNR block and the admission
