@@ -2191,8 +2191,9 @@ Bits   Field      Description
 1:0    tx_state   State of the send side (``conn_state_e``).
 3:2    rx_state   State of the receive side.
 4      ordered    Ordered connection.
-5      rx_idle    No bit is set in the four bitmaps of the receive side: requests received, push
-                  data acknowledged, push data received and pull data acknowledged.
+5      rx_idle    No bit is set in the four bitmaps of the receive side (requests received, push
+                  data acknowledged, push data received and pull data acknowledged), and the
+                  connection is not in the RNR block of section 9.3.
 6      tx_idle    The six lists of the send side are empty: the push, pull and pull-response queues
                   and the outstanding lists of the three windows.
 7      rsvd       Reserved, read as zero.
@@ -2376,6 +2377,16 @@ Software restores the connection in one of two ways.
   acknowledged, which complete with CPL_TIMEOUT. This is correct only if the
   QUERY reports the peer's receive side idle (REG_QUERY0 bit 5) after packets
   sent before the reset have left the network.
+
+On an ordered connection, a request of the reset end that the peer's ULP
+refused holds the peer's receive side in the RNR block, and a parked pull keeps
+the block on until the peer delivers it again (section 9.3). The QUERY reports
+such a receive side not idle, because the unsynchronized SETUP would give the
+reset end the expected RSN as its next RSN, and its new requests would then
+take the RSNs of the refused ones. The connection is restored by teardown at
+the peer instead. The peer's open transactions complete with CPL_CLOSED at the
+teardown, unless a timeout or the retry limit has completed them before, and
+its parked pulls are released with no delivery (section 9.12).
 
 14 Performance
 ==============

@@ -258,7 +258,7 @@ module hrm_regs_cmd
                          tctx_rsp_data_i.pdata_q.valid || tctx_rsp_data_i.win[WIN_REQ].out.valid ||
                          tctx_rsp_data_i.win[WIN_DATA].out.valid ||
                          tctx_rsp_data_i.win[WIN_PDATA].out.valid);
-  assign rx_rsp_idle = (rctx_rsp_data_i[RX_BITMAP_W-1:0] == '0);
+  assign rx_rsp_idle = (rctx_rsp_data_i[RX_BITMAP_W-1:0] == '0) && !rx_rsp.rnr_block;
 
   // Acceptance checks, the windows for a setup only
   assign cmd_opcode = opcode_i;

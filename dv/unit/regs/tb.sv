@@ -673,6 +673,7 @@ module tb;
   // Lists and bitmaps of a connection in use, as a query finds them
   task automatic scramble_busy(int conn);
     tx_ctx_t t;
+    rx_ctx_t r;
     t                          = tx_ctx_t'(u_tctx.mem[conn]);
     t.push_q.valid             = ($urandom_range(0, 7) == 0);
     t.pull_q.valid             = ($urandom_range(0, 7) == 0);
@@ -687,6 +688,9 @@ module tb;
     end else begin
       u_rctx.mem[conn][$urandom_range(0, BITMAP_W-1)] = 1'b1;
     end
+    r                                             = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+    r.rnr_block                                   = r.ordered && ($urandom_range(0, 3) == 0);
+    u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)] = r;
   endtask
 
   task automatic do_setup(conn_args_t a);
@@ -762,6 +766,7 @@ module tb;
         !t.win[WIN_DATA].out.valid && !t.win[WIN_PDATA].out.valid;
     rx_idle = 1;
     for (int b = 0; b < BITMAP_W; b++) if (u_rctx.mem[conn][b]) rx_idle = 0;
+    if (r.rnr_block) rx_idle = 0;
     want0 = '0;
     want0[1:0] = t.state;
     want0[3:2] = r.state;
