@@ -267,19 +267,19 @@ module hrm_tgt_tl_ctx
             wr         = 1'b1;
             nw.rx[idx] = 1'b0;
           end
-          // Later RSNs are refused until this one is delivered again. Every
-          // RSN below a refusal that moves the expected RSN back was
-          // answered other than by RNR.
+          // The block lasts until the highest refused RSN is delivered
+          // again, so it covers every parked pull. Every RSN below a refusal
+          // that moves the expected RSN back was answered other than by RNR.
           if (ordered) begin
             wr = wr || !w.c.rnr_block || seq_lt(op_q.rsn, w.c.exp_rsn) ||
-                seq_lt(op_q.rsn, w.c.rnr_rsn);
+                seq_lt(w.c.rnr_rsn, op_q.rsn);
             nw.c.rnr_block = 1'b1;
             if (seq_lt(op_q.rsn, w.c.exp_rsn)) begin
               nw.c.exp_rsn  = op_q.rsn;
               nw.c.ans_v    = 1'b1;
               nw.c.ans_next = op_q.rsn;
             end
-            if (!w.c.rnr_block || seq_lt(op_q.rsn, w.c.rnr_rsn)) nw.c.rnr_rsn = op_q.rsn;
+            if (!w.c.rnr_block || seq_lt(w.c.rnr_rsn, op_q.rsn)) nw.c.rnr_rsn = op_q.rsn;
           end
           ack_v         = (op_q.op == TOP_PUSH_RNR);
           ack.reason    = AR_NACK;

@@ -459,7 +459,7 @@ module tb;
               nw.c.ans_v    = 1;
               nw.c.ans_next = seq_t'(o.rsn);
             end
-            if (!w.c.rnr_block || s_lt(o.rsn, int'(w.c.rnr_rsn))) nw.c.rnr_rsn = seq_t'(o.rsn);
+            if (!w.c.rnr_block || s_lt(int'(w.c.rnr_rsn), o.rsn)) nw.c.rnr_rsn = seq_t'(o.rsn);
           end
           if (o.op == Q_PUSH_RNR) begin
             av = 1;
