@@ -541,14 +541,32 @@ reset_alone                  A is reset alone while B holds open connections, th
 reset_mid                    A is reset alone with traffic in flight both ways: A's transactions never
                              complete, B's end by timeout or retry limit with one EVT_RETRY_LIMIT per
                              connection, releases still come once, then recovery as above.
-reset_unsync                 A is reset alone with traffic in flight both ways and, once its packets have
-                             left the network, set up again with ``unsync``, its transmit values taken
-                             from B's QUERY of the connection (REG_QUERY1 on ordered connections, A's next
-                             RSN otherwise) and B's receive side reported idle (section 13.4). B's
-                             requests that A had taken are delivered to A's ULP again, and B's
-                             transactions complete normally, its pulls possibly with CPL_TIMEOUT. A's
-                             lost transactions never complete. The case fails unless B had transactions
-                             open at the reset and received NACK_UNSYNC and sent a full RESYNC.
+reset_unsync                 A is reset alone with traffic in flight both ways. Once its packets have left
+                             the network, each connection is queried at B. A connection whose receive side
+                             B reports idle is set up again at A with ``unsync``, its transmit values taken
+                             from the QUERY (REG_QUERY1 on ordered connections, A's next RSN otherwise).
+                             B's requests that A had taken are delivered to A's ULP again, and B's
+                             transactions complete normally, its pulls possibly with CPL_TIMEOUT. Every
+                             other connection is torn down at B and set up afresh at both ends, and B's
+                             transactions on it complete with CPL_CLOSED, CPL_TIMEOUT or CPL_RETRY_EXC
+                             (section 13.4). A's lost transactions never complete. Until B's transactions
+                             of the reset have finished, the push progress limit is raised by the pull
+                             timeout, because B's ordered completions wait behind the pulls A lost and
+                             their descriptors can bring the pool down to REG_RESERVE. The case fails
+                             unless B had transactions open at the reset, at least one connection took
+                             the unsynchronized path, and B received NACK_UNSYNC and sent a full RESYNC.
+reset_unsync_refused         As reset_unsync in the large build, with B's ULP refusing every request of A
+                             (TRSP_RNR, 300 us) in the cycles before the reset, so refused pushes and
+                             parked pulls of ordered connections are outstanding at it. B must report
+                             every ordered connection with a parked pull not idle, and at least one
+                             connection must take the teardown path. The phase checks wait until the
+                             re-delivery timers of the released parked pulls have expired. ``_small``
+                             runs it in the small build.
+reset_unsync_parked_small    As reset_unsync_refused in the small build, on one ordered connection: B's
+                             ULP refuses a pull of A for 2 us and the push and pull behind it for 300 us,
+                             and accepts the first pull when it is delivered again. At the reset the
+                             lowest refused RSN has been delivered again while the pull behind the
+                             refused push is still parked, and B must report the connection not idle.
 teardown_busy                Teardown at both ends with traffic in flight and pulls held by the target ULP,
                              no descriptor left behind, reuse while old timer entries expire.
 teardown_rnr_pull            A pull answered TRSP_RNR with a 20 us delay, then teardown at both ends while it

@@ -1100,14 +1100,19 @@ class hrm_tb_cases extends hrm_tb_order;
     phase_checks(1'b1);
   endtask
 
-  // A loses its state in a reset with traffic in flight both ways and comes
-  // back by an unsynchronized SETUP that takes B's receive values from QUERY
-  // (interface section 13.4). B resynchronizes and its transactions complete
-  // normally, its pulls possibly by timeout.
+  // A loses its state in a reset with traffic in flight both ways. Each pair
+  // whose receive side at B QUERY reports idle comes back by an unsynchronized
+  // SETUP at A from B's receive values, and B resynchronizes A. Every other
+  // pair is torn down at B and set up afresh at both ends (interface section
+  // 13.4). With RESET_REFUSALS, B's ULP refuses A's requests with a long delay
+  // just before the reset, so refusals and parked pulls are outstanding at it.
   task t_reset_unsync();
-    int unsigned open_b;
-    longint unsigned ok0;
-    bit [31:0] events[$];
+    int unsigned refusals = hrm_tb_knob::get("RESET_REFUSALS", 0);
+    int unsigned open_b, refused_pulls, refused_pushes;
+    int unsigned synced, renewed, parked_idle, limit;
+    longint unsigned ok0, deadline, refused_at;
+    hrm_tb_pair unsync_pairs[$];
+    hrm_tb_pair fresh_pairs[$];
     bring_up();
     make_pairs(conns);
     setup_all();
@@ -1115,47 +1120,106 @@ class hrm_tb_cases extends hrm_tb_order;
     if (dir != 1) ini[1].plan(txns);
     while (model.cpl_count[0] + model.cpl_count[1] < txns / 3) @(posedge vif[0].clk);
 
+    // refusals at B of A's requests, outstanding at the reset
+    if (refusals == 2) begin
+      refuse_after_redelivery();
+    end else if (refusals) begin
+      tgt[1].rnr_pct = 100;
+      deadline = vif[0].cycle + hrm_tb_knob::get64("REFUSAL_WINDOW", 20000);
+      do begin
+        @(posedge vif[0].clk);
+        count_refused(refused_pulls, refused_pushes);
+      end while ((refused_pulls == 0 || refused_pushes == 0) && vif[0].cycle < deadline);
+      repeat (hrm_tb_knob::get("REFUSAL_TAIL", 2000)) @(posedge vif[0].clk);
+    end
+
+    // B's completions on an ordered connection wait in RSN order behind the
+    // pulls that A lost, which end only by CPL_TIMEOUT. Their descriptors can
+    // bring the pool down to REG_RESERVE, and the push port then stalls until
+    // those pulls time out.
+    limit = progress_limit;
+    progress_limit += ns_to_cycles(model.txn_timeout_ns) + model.timer_slack();
+
     // reset A with traffic in flight, B's plan goes on
     cov.sample_event(hrm_tb_cov::EV_RESET_TRAFFIC);
+    count_refused(refused_pulls, refused_pushes);
+    refused_at = vif[1].cycle;
     open_b = model.open_push[1] + model.open_pull[1];
     reset_end(0);
+    tgt[1].rnr_pct = 0;
     wait_init(0);
     configure(0);
+    hrm_tb_log::info($sformatf("at A's reset B's ULP had refused %0d pulls of ordered connections and %0d pushes of A, not yet answered again",
+                               refused_pulls, refused_pushes));
+    if (refusals > 0 && (refused_pulls == 0 || refused_pushes == 0)) begin
+      hrm_tb_log::error("no refused pull or no refused push outstanding at A's reset, the case proves nothing");
+    end
 
     // the packets A sent before its reset leave the network
     while (net[0].in_flight() > 0) @(posedge vif[0].clk);
     repeat (2000) @(posedge vif[0].clk);
 
-    // SETUP at A from B's receive values, with A's receive sides unsynchronized
+    // choose each pair's path from B's QUERY
+    parked_idle = 0;
     foreach (pairs[k]) begin
       hrm_tb_pair p = pairs[k];
       bit [31:0] q[5];
       regs[1].query(p.conn[1], q);
       if (!q[0][5]) begin
-        hrm_tb_log::error($sformatf("end 1 conn %0d: receive side not idle once A's packets have left (query0 %h)",
-                                    p.conn[1], q[0]));
+        fresh_pairs.push_back(p);
+        continue;
       end
+      if (parked_at_b(p)) parked_idle++;
       p.tx_rsn[0]       = p.ordered ? q[1][23:0] : p.next_rsn[0];
       p.tx_req_psn[0]   = q[2][23:0];
       p.tx_data_psn[0]  = q[3][23:0];
       p.tx_pdata_psn[0] = q[4][23:0];
+      unsync_pairs.push_back(p);
+    end
+    if (parked_idle > 0) begin
+      hrm_tb_log::error($sformatf("end 1: receive side reported idle on %0d ordered connections with a refused pull of A parked",
+                                  parked_idle));
+    end
+
+    // SETUP at A from B's receive values, with A's receive sides unsynchronized
+    foreach (unsync_pairs[k]) begin
+      hrm_tb_pair p = unsync_pairs[k];
       p.next_rsn[0]     = p.tx_rsn[0];
       p.open_q[0].delete();
+      p.blocks[0].delete();
       p.closed_valid[0] = 1'b0;
       mon.restart_end(0, p);
+      model.on_restore(0, p);
+      p.opening[0] = 1'b1;
+      regs[0].setup(p, 0, 1'b1);
+      p.open[0]    = 1'b1;
+      p.opening[0] = 1'b0;
     end
-    model.on_restore(0);
-    foreach (pairs[k]) begin
-      pairs[k].opening[0] = 1'b1;
-      regs[0].setup(pairs[k], 0, 1'b1);
-      pairs[k].open[0]    = 1'b1;
-      pairs[k].opening[0] = 1'b0;
+    synced = unsync_pairs.size();
+
+    // teardown at B, then SETUP at both ends with a new generation
+    foreach (fresh_pairs[k]) begin
+      hrm_tb_pair p = fresh_pairs[k];
+      teardown_pair(1, p);
+      p.epoch++;
+      fresh_numbers(p);
+      for (int unsigned e = 0; e < 2; e++) begin
+        p.opening[e] = 1'b1;
+        regs[e].setup(p, e);
+        p.open[e]    = 1'b1;
+        p.opening[e] = 1'b0;
+      end
     end
+    renewed = fresh_pairs.size();
     ini[0].active.delete();
     foreach (pairs[k]) ini[0].active.push_back(pairs[k]);
-    hrm_tb_log::info($sformatf("A set up again with %0d of B's transactions open, %0d of them answered before the reset",
-                               open_b, model.restored));
+    hrm_tb_log::info($sformatf("A set up again with %0d of B's transactions open: %0d pairs unsynchronized, %0d answers before the reset, and %0d pairs torn down and set up afresh",
+                               open_b, synced, model.restored, renewed));
     if (open_b == 0) hrm_tb_log::error("no transaction of B open at A's reset, the case proves nothing");
+    if (synced == 0) hrm_tb_log::error("no pair restored by the unsynchronized SETUP, the case proves nothing");
+    if (refusals > 0 && renewed == 0) begin
+      hrm_tb_log::error("no pair reported busy after the refusals, the case proves nothing");
+    end
 
     // B's transactions finish, then traffic both ways on the restored connections
     ok0 = model.cpl_count[1];
@@ -1166,9 +1230,112 @@ class hrm_tb_cases extends hrm_tb_order;
     if (mon.unsync_nacks[1] == 0 || mon.full_resyncs[1] == 0) begin
       hrm_tb_log::error("B never resynchronized A, the case proves nothing");
     end
+    progress_limit = limit;
     traffic(txns);
     quiesce();
+
+    // a parked pull of a torn-down connection keeps its descriptor until its
+    // re-delivery timer expires (interface section 9.12)
+    if (refusals > 0) begin
+      deadline = refused_at + ns_to_cycles(longint'(tgt[1].rnr_us) * 1000) + model.timer_slack() + 200;
+      while (vif[1].cycle < deadline) @(posedge vif[1].clk);
+    end
     phase_checks(1'b1);
+  endtask
+
+  // On one ordered pair B's ULP refuses a pull of A with a short delay, then a
+  // push and a pull behind it with a long one. The first pull is delivered
+  // again and accepted before the reset, so the push waits for A to send it
+  // again and the second pull stays parked behind it.
+  task refuse_after_redelivery();
+    hrm_tb_pair p = null;
+    hrm_tb_txn  issued[$];
+    int unsigned lat_min = tgt[1].lat_min;
+    int unsigned lat_max = tgt[1].lat_max;
+    longint unsigned deadline;
+    foreach (pairs[k]) if (p == null && pairs[k].ordered) p = pairs[k];
+    if (p == null) begin
+      hrm_tb_log::error("no ordered pair to refuse on, the case proves nothing");
+      return;
+    end
+
+    // A quiet, then three requests answered late enough to be delivered together
+    ini[0].drop_plans();
+    while (model.open_push[0] + model.open_pull[0] > 0 || tgt[1].pending() > 0) @(posedge vif[0].clk);
+    tgt[1].lat_min = 2000;
+    tgt[1].lat_max = 2000;
+    tgt[1].rnr_next = '{2, tgt[1].rnr_us, tgt[1].rnr_us};
+    for (int unsigned k = 0; k < 3; k++) begin
+      int unsigned idle_cycles = 0;
+      ini[0].plan_one(p, k != 1, 64);
+      while (idle_cycles < 2) begin
+        @(posedge vif[0].clk);
+        idle_cycles = (ini[0].pending() == 0) ? idle_cycles + 1 : 0;
+      end
+      for (int j = model.all.size() - 1; j >= 0; j--) begin
+        if (model.all[j].ini_end == 0) begin
+          issued.push_back(model.all[j]);
+          break;
+        end
+      end
+    end
+
+    // the first pull answered after its re-delivery, the others refused
+    deadline = vif[0].cycle + 40000;
+    while ((issued[0].final_rsp < 0 || issued[1].rnr_count == 0 || issued[2].rnr_count == 0) &&
+           vif[0].cycle < deadline) begin
+      @(posedge vif[0].clk);
+    end
+    tgt[1].lat_min = lat_min;
+    tgt[1].lat_max = lat_max;
+    foreach (issued[k]) hrm_tb_log::info($sformatf("%s: %0d deliveries, %0d RNR, final %0d", issued[k].name(),
+                                                   issued[k].deliveries, issued[k].rnr_count,
+                                                   issued[k].final_rsp));
+    if (issued[0].final_rsp < 0 || issued[0].rnr_count != 1 || issued[1].rnr_count != 1 ||
+        issued[2].rnr_count != 1 || issued[2].deliveries != 1) begin
+      hrm_tb_log::error("the refusals did not come as planned, the case proves nothing");
+    end
+
+    // B has traffic in flight at the reset
+    if (dir != 1) begin
+      longint unsigned done_before = model.cpl_count[1];
+      ini[1].plan(txns / 3);
+      while (model.cpl_count[1] < done_before + txns / 6) @(posedge vif[0].clk);
+    end
+  endtask
+
+  // A's requests that B's ULP refused and has not answered again
+  function void count_refused(output int unsigned pulls, output int unsigned pushes);
+    pulls  = 0;
+    pushes = 0;
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      if (t.ini_end != 0 || t.done || t.lost || t.bad || t.rnr_count == 0 || t.final_rsp >= 0) continue;
+      if (t.deliveries > t.rnr_count) continue;
+      if (t.is_pull && t.ordered) pulls++;
+      if (!t.is_pull) pushes++;
+    end
+  endfunction
+
+  // A refused pull of A lost in its reset, still parked at B's target
+  function bit parked_at_b(hrm_tb_pair p);
+    foreach (model.all[k]) begin
+      hrm_tb_txn t = model.all[k];
+      if (t.ini_end != 0 || t.pair != p || t.epoch != p.epoch || !t.is_pull || !t.ordered) continue;
+      if (t.bad || t.rnr_count == 0 || t.final_rsp >= 0 || t.tgt_stale) continue;
+      if (t.deliveries == t.rnr_count) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task teardown_pair(int unsigned e, hrm_tb_pair p);
+    model.on_teardown(e, p);
+    p.closing[e] = 1'b1;
+    regs[e].teardown(p.conn[e]);
+    model.close_push_bufs(e, p);
+    p.closing[e]   = 1'b0;
+    p.open[e]      = 1'b0;
+    p.closed_at[e] = vif[e].cycle;
   endtask
 
   task t_teardown_busy();

@@ -850,10 +850,10 @@ class hrm_tb_model;
   // delivered again, so an answer given before the reset no longer fixes the
   // outcome: it only adds its status. The peer's transactions then complete
   // normally, except its pulls, which may time out.
-  function void on_restore(int unsigned end_id);
+  function void on_restore(int unsigned end_id, hrm_tb_pair p);
     foreach (all[k]) begin
       hrm_tb_txn t = all[k];
-      if (t.lost || t.bad || t.ini_end == end_id) continue;
+      if (t.lost || t.bad || t.ini_end == end_id || t.pair != p) continue;
 
       // A pull completes by its PULL_DATA, so its PULL_REQ may still be
       // unacknowledged at the peer. The restored end then receives it again

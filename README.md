@@ -259,7 +259,6 @@ items below are open.
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. |
 | Timed-out pulls beside refusals | On an ordered connection the target records the RSN of a pull answered by its timer in the connection's one run of fills. When a refused request lies between two such pulls, the second cannot join the run and is not recorded, so the expected RSN stops at it and every later request draws NACK_OOS, against interface section 9.3. `tgt_timer_two_runs` (and `_small`) shows it and is listed as failing. A pull that timed out alone, or next to the run, is passed as the section states (`tgt_timer_refused` and its variants). |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` sees it at seeds 2 to 6, and at seed 1 it sees an ordered walk resend a lower RSN after a higher one. The case is listed as failing. On unordered connections nothing orders these fills, and the check no longer judges them. |
-| `reset_unsync` assumes idle pairs | The case restores every pair with the unsynchronized SETUP, which interface section 13.4 allows only for a pair that QUERY reports idle. A pair left with a request refused during the reset never becomes idle, and the case then reports errors that the design is not at fault for. It passes at seeds 1 to 5 because no refusal is outstanding at the reset. |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 300.0 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
