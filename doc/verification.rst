@@ -559,9 +559,9 @@ reset_unsync_refused         As reset_unsync in the large build, with B's ULP re
                              (TRSP_RNR, 300 us) in the cycles before the reset, so refused pushes and
                              parked pulls of ordered connections are outstanding at it. B must report
                              every ordered connection with a parked pull not idle, and at least one
-                             connection must take the teardown path. The phase checks wait until the
-                             re-delivery timers of the released parked pulls have expired. ``_small``
-                             runs it in the small build.
+                             connection must take the teardown path. The traffic after the restore
+                             starts once the refusal delays are over, so that the refused pulls have been
+                             delivered again or released. ``_small`` runs it in the small build.
 reset_unsync_parked_small    As reset_unsync_refused in the small build, on one ordered connection: B's
                              ULP refuses a pull of A for 2 us and the push and pull behind it for 300 us,
                              and accepts the first pull when it is delivered again. At the reset the

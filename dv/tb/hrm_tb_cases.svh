@@ -1231,15 +1231,16 @@ class hrm_tb_cases extends hrm_tb_order;
       hrm_tb_log::error("B never resynchronized A, the case proves nothing");
     end
     progress_limit = limit;
-    traffic(txns);
-    quiesce();
 
-    // a parked pull of a torn-down connection keeps its descriptor until its
-    // re-delivery timer expires (interface section 9.12)
+    // A refused pull is delivered again, or released if its connection was
+    // torn down, only when its delay has passed (interface sections 9.2 and
+    // 9.12), so the traffic after the restore starts once the delays are over
     if (refusals > 0) begin
       deadline = refused_at + ns_to_cycles(longint'(tgt[1].rnr_us) * 1000) + model.timer_slack() + 200;
       while (vif[1].cycle < deadline) @(posedge vif[1].clk);
     end
+    traffic(txns);
+    quiesce();
     phase_checks(1'b1);
   endtask
 
