@@ -33,6 +33,10 @@ module hrm_ack_proc_job_wins
     input slot_t         [NUM_WIN-1:0] expiry_slots_i,
     input logic                         clear_i,
 
+    // Walks to the list tail set in windows that wait for their kept packet
+    input logic                         tail_walk_i,
+    input logic          [NUM_WIN-1:0] tail_wins_i,
+
     // NACK_UNSYNC: at most one resend per REG_OOS_IVL
     input  logic us_check_i,
     input  logic us_send_i,
@@ -134,6 +138,17 @@ module hrm_ack_proc_job_wins
         dirty_q <= 1'b1;
       end
 
+      // Such a walk sends the rest of the window, so no resend follows
+      // the kept packet's acknowledgment
+      if (tail_walk_i) begin
+        for (int unsigned w = 0; w < NUM_WIN; w++) begin
+          if (tail_wins_i[w] && (slot_q[w].state == SLOT_WAITING)) begin
+            slot_q[w].state <= SLOT_EMPTY;
+            dirty_q         <= 1'b1;
+          end
+        end
+      end
+
       if (clear_i) begin
         for (int unsigned w = 0; w < NUM_WIN; w++) slot_q[w].state <= SLOT_EMPTY;
         us_seen_q <= 1'b0;
@@ -211,7 +226,7 @@ module hrm_ack_proc_job_wins
   `HRM_ASSERT(a_resend_job_bound, len_check_i |-> (32'(job_cycles_q) <= RESEND_JOB_CYCLES), clk_i,
               rst_ni)
 
-  `HRM_ASSERT(a_one_slot_update, $onehot0({load_i, refuse_i, expiry_i, clear_i}), clk_i, rst_ni)
+  `HRM_ASSERT(a_one_slot_update, $onehot0({load_i, refuse_i, expiry_i, clear_i, tail_walk_i}), clk_i, rst_ni)
   `HRM_ASSERT(a_step_in_scan, rnr_step_i |-> rnr_more_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rk_take_set, rk_take_i |-> ((rk_set_q & (NUM_WIN'(1) << rk_next_i)) != '0), clk_i,
               rst_ni)

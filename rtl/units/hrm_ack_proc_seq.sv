@@ -204,6 +204,12 @@ module hrm_ack_proc_seq
   // Job windows
   logic slot_dirty, us_due, rnr_more, rnr_due, refuse_go, expiry_go, rk_send, rk_sent, timed;
 
+  // Windows that take a resend cursor in this job
+  logic               us_job;
+  logic [NUM_WIN-1:0] cur_set;
+  logic               cur_go;
+  logic               tail_walk;
+
   // ===========================================================================
   // Requests to the submodules
   // ===========================================================================
@@ -266,6 +272,8 @@ module hrm_ack_proc_seq
       .expiry_i      (expiry_go),
       .expiry_slots_i(upd_i.expiry_slots),
       .clear_i       ((state_q == S_TD_WAIT) && td_done_i),
+      .tail_walk_i   (tail_walk),
+      .tail_wins_i   (cur_set & ~chk_i.win_refused),
       .us_check_i    (state_q == S_US_SCAN),
       .us_send_i     ((state_q == S_US_SEND) && us_due),
       .us_due_o      (us_due),
@@ -320,9 +328,6 @@ module hrm_ack_proc_seq
 
   logic expiry_wake;
   logic other_walk;
-  logic us_job;
-  logic [NUM_WIN-1:0] cur_set;
-  logic cur_go;
 
   // Windows that take a cursor now. A walk under way keeps its own cursor,
   // so an RTO or NACK_OOS never sends a packet twice for it. NACK_UNSYNC
@@ -331,7 +336,7 @@ module hrm_ack_proc_seq
   assign us_job  = (job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC);
   assign cur_set = cur_mask_q & chk_i.win_need & (~chk_i.win_resend | {NUM_WIN{us_job}});
   assign cur_go  = (cur_set != '0) && (!rto_count_q || (ctx_q.retries < cfg_i.retry_limit));
-  assign load_o.rs_wake = (state_q == S_CURSOR) && cur_go && !ctx_q.rs_ring;
+  assign tail_walk = (state_q == S_CURSOR) && cur_go;
 
   // The kept packet of an RNR expiry is still outstanding, and a wake is
   // due when the resend of its window starts instead
@@ -343,6 +348,74 @@ module hrm_ack_proc_seq
   assign other_walk  = ctx_q.ordered && (rnr_w_o != WIN_PDATA) &&
                        ctx_q.win[(rnr_w_o == WIN_DATA) ? WIN_REQ : WIN_DATA].resend;
   assign expiry_wake = (!rnr_kept && chk_i.rnr_win.out.valid) || other_walk;
+
+  // On an ordered connection a kept packet or a fill of the push-data or
+  // request window is sent by the walks while one is under way or the other
+  // window is refused, so it leaves in RSN order. Pull responses take part
+  // in no RSN comparison. The walk of its window
+  // sends it when its cursor has not passed it, extended past it when cut
+  // below it, and otherwise it takes a walk of one packet. A fill never
+  // goes with a walk of a window that is still refused.
+  tx_win_t hand_own;
+  tx_win_t hand_other;
+  seq_t    hand_cursor;
+  logic    hand_ahead;
+  logic    hand_covered;
+  logic    hand_refused;
+  logic    hand_keep;
+  logic    hand_extend;
+  logic    hand_new;
+  logic    hand_go;
+
+  always_comb begin
+    hand_own     = ctx_q.win[WIN_DATA];
+    hand_other   = ctx_q.win[WIN_REQ];
+    if (psn_i.window == WIN_REQ) begin
+      hand_own   = ctx_q.win[WIN_REQ];
+      hand_other = ctx_q.win[WIN_DATA];
+    end
+    hand_cursor  = (hand_own.resend_desc == hand_own.out.head) ? hand_own.una : hand_own.resend_psn;
+    hand_ahead   = !seq_lt(psn_i.psn, hand_cursor);
+    hand_covered = !hand_own.resend_cut || seq_lt(psn_i.psn, hand_own.resend_end);
+    hand_refused = (state_q == S_CIE_CPL) && hand_own.refused;
+    hand_keep    = hand_own.resend && hand_ahead && hand_covered;
+    hand_extend  = hand_own.resend && hand_ahead && !hand_covered && !hand_refused;
+    hand_new     = !hand_own.resend && (hand_other.resend || hand_other.refused) && !hand_refused;
+    hand_go      = ctx_q.ordered && (psn_i.window != WIN_PDATA) && (st_i.kind != DK_PULL_DATA) &&
+                   (hand_keep || hand_extend || hand_new) &&
+                   (((state_q == S_CIE_CPL) && conv_o.fill) ||
+                    ((state_q == S_DESC_CHK) && expiry_go && rnr_kept));
+  end
+
+  assign load_o.rs_wake = (tail_walk || (hand_go && !hand_keep)) && !ctx_q.rs_ring;
+
+  // Windows with the packet handed to a walk, on top of the RNR expiry's
+  // update for a kept packet. The Karn mark is raised at once.
+  tx_win_t [NUM_WIN-1:0] hand_wins;
+
+  always_comb begin
+    hand_wins = (state_q == S_CIE_CPL) ? ctx_q.win : upd_i.expiry_win;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (psn_i.window == win_e'(w)) begin
+        if (hand_new) begin
+          hand_wins[w].resend        = 1'b1;
+          hand_wins[w].resend_fill   = 1'b0;
+          hand_wins[w].resend_desc   = desc_q;
+          hand_wins[w].resend_psn    = psn_i.psn;
+          hand_wins[w].resend_rsn    = st_i.rsn;
+          hand_wins[w].resend_rsn_ok = 1'b1;
+          hand_wins[w].resend_cut    = 1'b1;
+          hand_wins[w].resend_end    = psn_i.psn + seq_t'(1);
+        end else if (hand_extend) begin
+          hand_wins[w].resend_end    = psn_i.psn + seq_t'(1);
+        end
+        if (!hand_wins[w].retx_valid || seq_lt(hand_wins[w].retx_hi, psn_i.psn)) begin
+          hand_wins[w].retx_hi = psn_i.psn;
+        end
+        hand_wins[w].retx_valid = 1'b1;
+      end
+    end
+  end
   assign load_o.wake = expiry_go && expiry_wake && sched_wake;
 
   // Rate event after an RTO, and after a reorder expiry that sent a packet
@@ -581,6 +654,9 @@ module hrm_ack_proc_seq
                       if (!chk_i.slot_keep && (psn_i.window != WIN_PDATA)) begin
                         ctx_q.kept_rsn[psn_i.window[0]] <= st_i.rsn;
                       end
+                      // A refused packet goes again after its delay, and
+                      // its sends must not keep putting off the RTO
+                      if (ctx_q.rs_last_desc == desc_q) ctx_q.rs_last_valid <= 1'b0;
                       state_q <= S_RNR_ARM1;
                     end
                     NACK_CIE: state_q <= S_CIE_CPL;
@@ -596,8 +672,12 @@ module hrm_ack_proc_seq
                 // RNR expiry: only the kept packet goes again
                 ctx_q.win    <= upd_i.expiry_win;
                 ret_q        <= S_RNR_NEXT;
-                state_q      <= rnr_kept ? S_SEND_REF : S_RNR_NEXT;
+                state_q      <= (rnr_kept && !hand_go) ? S_SEND_REF : S_RNR_NEXT;
                 if (expiry_wake && sched_wake) ctx_q.sched <= SCH_RING;
+                if (hand_go) begin
+                  ctx_q.win <= hand_wins;
+                  if (!hand_keep) ctx_q.rs_ring <= 1'b1;
+                end
               end
             endcase
           end
@@ -610,7 +690,11 @@ module hrm_ack_proc_seq
           send_fill_q <= conv_o.fill;
           send_herr_q <= conv_o.host_err;
           ret_q       <= S_WB;
-          state_q     <= S_SEND_REF;
+          state_q     <= hand_go ? S_WB : S_SEND_REF;
+          if (hand_go) begin
+            ctx_q.win <= hand_wins;
+            if (!hand_keep) ctx_q.rs_ring <= 1'b1;
+          end
         end
 
         // -------------------------------------------------------------------

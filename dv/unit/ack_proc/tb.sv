@@ -841,6 +841,57 @@ module tb;
     mctx[c].win[w].retx_valid = 1'b1;
   endtask
 
+  // On an ordered connection a kept packet or a fill of a push or pull
+  // request in the push-data or request window goes with the walks while
+  // one is under way or the other window is refused. The walk of its window
+  // sends it unless its cursor has passed it, a walk cut below it is
+  // extended past it, and otherwise it takes a walk of one packet. A fill
+  // never goes with a walk of a window that is still refused. Returns 1
+  // when the packet was handed to a walk.
+  function automatic bit hand_to_walk(int c, int d, bit fill);
+    win_e w;
+    seq_t psn, cursor;
+    bit   ahead, covered, refused, keep, extend, fresh;
+    w = dinfo[d].win;
+    if (!mctx[c].ordered || (w == WIN_PDATA) || (dinfo[d].kind == DK_PULL_DATA)) return 0;
+    psn     = dinfo[d].psn;
+    cursor  = (mctx[c].win[w].resend_desc == mctx[c].win[w].out.head) ? mctx[c].win[w].una :
+                                                                       mctx[c].win[w].resend_psn;
+    ahead   = !seq_lt(psn, cursor);
+    covered = !mctx[c].win[w].resend_cut || seq_lt(psn, mctx[c].win[w].resend_end);
+    refused = fill && mctx[c].win[w].refused;
+    keep    = mctx[c].win[w].resend && ahead && covered;
+    extend  = mctx[c].win[w].resend && ahead && !covered && !refused;
+    fresh   = !mctx[c].win[w].resend && (mctx[c].win[1-w].resend || mctx[c].win[1-w].refused) &&
+              !refused;
+    if (!(keep || extend || fresh)) return 0;
+    if (fresh) begin
+      mctx[c].win[w].resend        = 1'b1;
+      mctx[c].win[w].resend_fill   = 1'b0;
+      mctx[c].win[w].resend_desc   = desc_t'(d);
+      mctx[c].win[w].resend_psn    = psn;
+      mctx[c].win[w].resend_rsn    = dinfo[d].rsn;
+      mctx[c].win[w].resend_rsn_ok = 1'b1;
+      mctx[c].win[w].resend_cut    = 1'b1;
+      mctx[c].win[w].resend_end    = psn + seq_t'(1);
+      op_count["packet handed to a walk of its own"]++;
+    end else if (extend) begin
+      mctx[c].win[w].resend_end = psn + seq_t'(1);
+      op_count["packet handed to a walk extended past it"]++;
+    end else begin
+      op_count["packet handed to the walk of its window"]++;
+    end
+    if (!mctx[c].win[w].retx_valid || seq_lt(mctx[c].win[w].retx_hi, psn)) begin
+      mctx[c].win[w].retx_hi = psn;
+    end
+    mctx[c].win[w].retx_valid = 1'b1;
+    if (!keep && !mctx[c].rs_ring) begin
+      mctx[c].rs_ring = 1'b1;
+      exp_rs_wake[c]++;
+    end
+    return 1;
+  endfunction
+
   function automatic bit desc_live(int c, int d);
     win_e w;
     if ((d < 0) || (d >= int'(POOL))) return 0;
@@ -865,6 +916,7 @@ module tb;
     mctx[c].win[w].resend      = 1'b1;
     mctx[c].win[w].resend_fill = 1'b0;
     mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
+    mctx[c].win[w].resend_rsn_ok = 1'b0;
     mctx[c].win[w].retx_valid  = 1'b1;
     mctx[c].win[w].retx_hi     = mctx[c].win[w].next - 1;
     skip_loss_search(c, w);
@@ -910,13 +962,22 @@ module tb;
         last = mctx[c].win[w].refused ? s_psn[c][w] : mctx[c].win[w].next;
         mctx[c].win[w].resend      = 1'b1;
         mctx[c].win[w].resend_desc = desc_t'(lists[c][list_of(win_e'(w))][0]);
+        mctx[c].win[w].resend_rsn_ok = 1'b0;
         mctx[c].win[w].resend_psn  = mctx[c].win[w].una;
         mctx[c].win[w].resend_cut  = mctx[c].win[w].refused;
         mctx[c].win[w].resend_end  = last;
         mctx[c].win[w].retx_valid  = 1'b1;
         mctx[c].win[w].retx_hi     = last - 1;
-        if (mctx[c].win[w].refused) op_count["resend cursor cut at a kept packet"]++;
-        else skip_loss_search(c, w);
+        if (mctx[c].win[w].refused) begin
+          op_count["resend cursor cut at a kept packet"]++;
+        end else begin
+          skip_loss_search(c, w);
+          // A walk to the tail sends the rest after a kept packet that waits
+          if (s_state[c][w] == K_WAITING) begin
+            s_state[c][w] = K_EMPTY;
+            op_count["walk to the tail ends the wait for a kept packet"]++;
+          end
+        end
       end
     end
     if ((set != '0) && !mctx[c].rs_ring) begin
@@ -1267,8 +1328,12 @@ module tb;
         wake_rule(c);
       end else begin
         if (cur_rel[w]) begin
-          if (lists[c][l].size() != 0) mctx[c].win[w].resend_desc = desc_t'(lists[c][l][0]);
-          else mctx[c].win[w].resend = 1'b0;
+          if (lists[c][l].size() != 0) begin
+            mctx[c].win[w].resend_desc   = desc_t'(lists[c][l][0]);
+            mctx[c].win[w].resend_rsn_ok = 1'b0;
+          end else begin
+            mctx[c].win[w].resend = 1'b0;
+          end
         end
         // A cut walk whose end the base has reached is over
         if (mctx[c].win[w].resend_cut && !seq_lt(mctx[c].win[w].una, mctx[c].win[w].resend_end)) begin
@@ -1704,6 +1769,8 @@ module tb;
           end
           s_state[c][w]          = K_REFUSED;
           s_exp[c][w]            = now32() + h.retry_ns;
+          // Sends of a refused packet no longer put off the RTO
+          if (mctx[c].rs_last_desc == desc_t'(d)) mctx[c].rs_last_valid = 1'b0;
           mctx[c].win[w].refused = 1'b1;
           // A walk under way stops short of the kept packet
           if (!mctx[c].win[w].resend) begin
@@ -1722,7 +1789,7 @@ module tb;
           end
           exp_conv[d].push_back('{fill: 1'b1, host_err: 1'b0});
           op_count["descriptor turned into a fill"]++;
-          expect_send(c, d, 1'b1);
+          if (!hand_to_walk(c, d, 1'b1)) expect_send(c, d, 1'b1);
         end
         default: ;
       endcase
@@ -1748,7 +1815,7 @@ module tb;
         mctx[c].win[w].refused = 1'b0;
         if (desc_live(c, d) && (dinfo[d].psn == s_psn[c][w]) && (dinfo[d].win == win_e'(w))) begin
           // Only the kept packet goes again
-          expect_send(c, d, 1'b0);
+          if (!hand_to_walk(c, d, 1'b0)) expect_send(c, d, 1'b0);
           s_state[c][w] = K_WAITING;
         end else begin
           s_state[c][w] = K_EMPTY;
@@ -1789,7 +1856,7 @@ module tb;
       if (dinfo[d].kind == DK_PULL_DATA) begin
         op_count["pull response turned into an error response"]++;
         expect_send(c, d, 1'b0, 1'b1);
-      end else begin
+      end else if (!hand_to_walk(c, d, 1'b1)) begin
         expect_send(c, d, 1'b1);
       end
     end
@@ -2743,7 +2810,10 @@ module tb;
         op_count["RTO put off, last resend not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
         op_count["reorder wait ended by a search"] == 0 ||
-        op_count["kept packet acknowledged during a walk"] == 0 ||
+        op_count["walk to the tail ends the wait for a kept packet"] == 0 ||
+        op_count["packet handed to the walk of its window"] == 0 ||
+        op_count["packet handed to a walk extended past it"] == 0 ||
+        op_count["packet handed to a walk of its own"] == 0 ||
         op_count["base_rx pass"] == 0 ||
         op_count["descriptor turned into a fill"] == 0 ||
         op_count["pull response turned into an error response"] == 0) begin
