@@ -160,6 +160,13 @@ module hrm_ack_proc_hold
           ctx_q[p_idx_i].win[w].una      <= p_cum_i[w];
           ctx_q[p_idx_i].win[w].mark_cnt <= p_mark_cnt_i[w];
           ctx_q[p_idx_i].win[w].rack_cnt <= p_rack_cnt_i[w];
+          // A cut walk whose end the base reaches is over for the later
+          // ACKs under this lock. The cut stays, so the write-back still
+          // ends a walk that a released cursor would move to the head.
+          if (ctx_q[p_idx_i].win[w].resend_cut &&
+              !seq_lt(p_cum_i[w], ctx_q[p_idx_i].win[w].resend_end)) begin
+            ctx_q[p_idx_i].win[w].resend <= 1'b0;
+          end
         end
         if (p_lapse_i[w]) ctx_q[p_idx_i].win[w].retx_valid <= 1'b0;
         // A resend to come raises the Karn mark at once, for the later ACKs

@@ -1497,6 +1497,8 @@ module tb;
           mctx[c].win[w].resend_cut  = stored.win[w].resend_cut;
           mctx[c].win[w].resend_end  = stored.win[w].resend_end;
           mctx[c].win[w].resend_fill = stored.win[w].resend_fill;
+          mctx[c].win[w].resend_rsn    = stored.win[w].resend_rsn;
+          mctx[c].win[w].resend_rsn_ok = stored.win[w].resend_rsn_ok;
         end
         // A cursor at the list head has PSN una, whatever the field holds,
         // and the end means nothing without the cut
