@@ -339,8 +339,10 @@ win[w].resend_desc     12    Cursor, the next descriptor of the walk. It is alwa
 win[w].resend_psn      24    PSN of the cursor. A cursor at the list head has PSN
                              ``una``, and this field is then not used.
 win[w].resend_rsn      24    RSN of the cursor, valid while ``resend_rsn_ok`` is set.
-win[w].resend_rsn_ok   1     The scheduler has read ``resend_rsn`` for this cursor.
-                             Every unit that moves a cursor to a list head clears it.
+win[w].resend_rsn_ok   1     ``resend_rsn`` holds the RSN of this cursor, read by the
+                             scheduler or written with a walk of one packet (section
+                             7.3). Every unit that moves a cursor to a list head
+                             clears it.
 win[w].resend_cut      1     The walk ends before ``resend_end``. Otherwise it ends
                              at the list tail.
 win[w].resend_end      24    First PSN past a cut walk.
@@ -375,7 +377,10 @@ RTO after the last resend's departure, which the acknowledgment processor checks
 at the expiry (section 7.2). Each resend records its descriptor, window, PSN and
 pick time in ``rs_last_desc``, ``rs_last_win``, ``rs_last_psn`` and
 ``rs_last_at`` and sets ``rs_last_valid``. An ACK that advances a base clears
-``rs_last_valid``, because it arms the timer again itself. A pick taken from the
+``rs_last_valid``, because it arms the timer again itself. So does a refusal of
+``rs_last_desc``, because the kept packet is sent again after every delay and its
+send times would otherwise put the RTO off for as long as the refusals go on. A
+pick taken from the
 eligible ring serves walks only while ``rs_ring`` is clear, which is the case
 for the rest of a refused window. On a paced connection the resend-ring pick
 sends one resend, then clears ``rs_ring`` and leaves the rest of the walk to the
@@ -423,7 +428,9 @@ the next descriptor with the link (section 4.2), and the step writes it to
 has its own RSN read first, by a self read on the scheduler's link port that
 returns the kind and RSN of the descriptor read rather than of its successor.
 This happens once per cursor placed at a list head by the acknowledgment
-processor, at most twice per walk start. When one of the merged walks ends, the
+processor, at most twice per walk start. A walk of one packet that the
+acknowledgment processor sets for a kept packet or a fill (section 7.3) comes
+with its RSN and needs no self read. When one of the merged walks ends, the
 pick goes on with the other. PULL_DATA takes part in no RSN comparison, and the
 pull-data walk waits until the other two have ended. A merged pick still visits
 at most WALK_VISITS descriptors, and each window's own walk still sends each
@@ -1122,7 +1129,9 @@ cursor at the head stands for PSN ``win[w].una``, so ``resend_psn`` is not
 written. A resend cursor therefore never names a freed descriptor. A cut walk
 (``resend_cut``) whose end ``resend_end`` the base has reached is cleared in the
 write-back, and the resend that an acknowledged kept packet starts clears
-``resend_cut``.
+``resend_cut``. The held context drops ``resend`` of such a walk as soon as the
+ACK is applied and keeps the cut, so the later ACKs under the same lock find the
+window no longer resending when they decide whether it is stalled.
 
 Once a window's release has ended, the same walk applies the ACK's bitmaps from
 its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
@@ -1216,7 +1225,9 @@ RESYNC, or sends a pull response again as an error PULL_DATA
 CPL_CIE and fills its PSN, and so does the report of a pull that timed out
 while its PULL_REQ is outstanding. In the cycle in which it decides, the engine
 sets the descriptor's conversion record (section 4.2), so every later send of
-the PSN is built as the fill or the error PULL_DATA. NACK_OOS, an RTO expiry
+the PSN is built as the fill or the error PULL_DATA. On an ordered connection
+a fill may be given to the walks instead of the retransmission queue (section
+7.3). NACK_OOS, an RTO expiry
 and the answer to NACK_UNSYNC send nothing themselves. Each sets a resend
 cursor (section 3.4) in every window it covers that has packets to resend and,
 except for NACK_UNSYNC, no walk under way, and links the connection on the
@@ -1366,7 +1377,9 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
 * At a TMR_RNR expiry every refused window whose delay has passed sends its
   kept packet alone again, clears ``refused`` and waits for the kept packet's
   acknowledgment. A kept packet that is no longer outstanding starts the resend
-  of its window at once.
+  of its window at once. On an ordered connection the kept packet of the
+  push-data or request window is given to the walks instead when one of them
+  is under way or the other window is refused (see below).
 * The release path reads the slots of a connection when it takes the lock. When
   an ACK passes a waiting kept packet and packets remain outstanding after it,
   and no walk of the window to its list tail is under way, the write-back sets
@@ -1374,7 +1387,9 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   raises the Karn mark to ``win[w].next`` - 1, moves the loss cursor past every
   outstanding packet, and moves an idle or blocked connection to the ring with
   a wake. A kept packet acknowledged during the delay starts the resend in the
-  same way at the TMR_RNR expiry. A walk that releases the resend cursor
+  same way at the TMR_RNR expiry. An RTO, NACK_OOS or NACK_UNSYNC job that
+  sets a cursor to the list tail in a window whose slot waits empties the
+  slot, because that walk sends the rest of the window. A walk that releases the resend cursor
   moves it to the new head, or clears ``resend`` when the list is empty.
 * Until its delay has ended, a refused window is skipped by the probe, and the
   RTO and NACK_OOS resend only the packets below its kept packet.
@@ -1383,6 +1398,22 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   slots are refused, the one whose kept packet has the later RSN is not due at
   its expiry and is left out of the TMR_RNR arm. Its kept packet leaves in the
   expiry job that sends the other one, or in the next.
+* On an ordered connection the sequencer gives a kept packet at its expiry,
+  and a fill of a push or a pull request (section 7.2), to the walks when a
+  push-data or request walk is under way or the other window is refused. It
+  compares the packet's PSN with the cursor of its own window (``una`` for a
+  cursor at the list head). A walk under way that has not passed the packet
+  sends it, with ``resend_end`` raised to the PSN after it when the walk is
+  cut below it. A window with no walk takes a walk of one packet, with the
+  cursor on the packet's descriptor, ``resend_rsn`` and ``resend_rsn_ok`` set
+  from the static read and ``resend_cut`` set one PSN past it. The merge of
+  section 3.4 then orders it by RSN. A fill in a window that is still refused
+  extends no walk and takes no walk of its own, and such a fill, like a
+  packet that the walk of its window has passed, goes through the
+  retransmission queue. Pull responses are never given to a walk. The job raises the Karn mark
+  to the packet's PSN, sets ``rs_ring`` and links the connection on the
+  resend ring when the bit was clear. No send reference is taken, because
+  the pick takes it.
 
 The scheduler then sends the rest of the window again from ``resend_desc``.
 

@@ -687,8 +687,9 @@ and a packet of the window that left after its latest copy has been reported
 received. This holds from the arrival of that report, with no REG_REORDER wait.
 A lost packet and a probe are sent again through the retransmission queue,
 which has strict priority over new packets and is not limited by the windows or
-by pacing. On an ordered connection request packets that are sent again leave in
-RSN order.
+by pacing. On an ordered connection the request packets that the resend walks
+send again, with the kept packets and fills given to them (section 9.1), leave
+in RSN order.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
@@ -729,15 +730,17 @@ passed are sent again or filled. The walks follow these rules.
   an ordered connection a walk of the push-data or the request window holds
   the new packets of both, and the two walks are merged by RSN. Each step
   sends the packet with the lower RSN of the two positions, so resends of
-  both windows leave in RSN order. The pull-data walk takes part in no RSN
-  comparison and follows the other two.
+  both windows leave in RSN order. Kept packets and fills given to the walks
+  (section 9.1) are steps of the same merge. The pull-data walk takes part in
+  no RSN comparison and follows the other two.
 * An ACK that moves the base past a walk's position moves the walk to the new
   base. A refusal accepted in the window during a walk cuts the walk at the new
   kept packet.
 * While a walk of the connection is under way the RTO does not expire. An
   expiry in that time re-arms the timer for the current RTO, with no retry, no
   change of b and no rate-update event. When the connection's last walk ends,
-  the RTO runs from the departure of the last packet the walks sent. An expiry
+  the RTO runs from the departure of the last packet the walks sent, unless
+  a refusal has named that packet since. An expiry
   that comes before that packet has been on the wire for the current RTO
   re-arms the timer for the current RTO after its departure, or for the
   current RTO from the expiry while the packet still waits to leave, again
@@ -1366,7 +1369,8 @@ steps.
 
 #. When the delay has passed, the kept packet alone is sent again through the
    retransmission queue with the ack_req flag, if it is still outstanding, and
-   the window is no longer refused.
+   the window is no longer refused. On an ordered connection the resend walks
+   may send it instead, as described at the end of this section.
 #. Once the kept packet is acknowledged (the window's base passes it) and the
    window is not refused, the packets that remain outstanding after it are sent
    again by the scheduler, in PSN order from the first of them to the list
@@ -1375,9 +1379,10 @@ steps.
    one packet place of the weight and is paced like new data, but the window
    and cwnd do not limit it, because its PSN is already inside both. The resend
    ends at the list tail, or earlier when the packet at which it stands is no
-   longer outstanding. When a walk of the window to its list tail (section
-   6.4) is already under way, that walk sends these packets and no second
-   resend starts.
+   longer outstanding. A walk of the window to its list tail (section 6.4)
+   that starts after the kept packet has been sent again, or is under way
+   when the kept packet is acknowledged, sends these packets itself, and no
+   resend of this step follows.
 
 A refusal accepted in a window while its resend runs cuts that resend at the
 new kept packet, and step 2 starts again once that packet is acknowledged. A resend sends each packet once,
@@ -1393,6 +1398,27 @@ Such a walk counts as under way, so the RTO is put off until then at most.
 When both windows are refused, the kept packet with the later RSN is not sent
 again before the other kept packet has been, even when its own delay has
 passed.
+
+On an ordered connection the kept packet of the push-data or request window,
+and a fill of a push or a pull request in either window (section 9.7), are
+handled by the rules below, in order, when a walk of either window is under
+way or the other window is refused at the moment the sender would queue them.
+
+#. When the walk of the packet's own window has not yet passed it, that walk
+   sends it at its turn. A walk cut below the packet is extended to end just
+   past it, except for a fill in a window that is still refused.
+#. When its own window has no walk under way and is not refused, the packet
+   takes a walk of one packet in its window. The merge sends it after every
+   resend of the other window with an earlier RSN, and not while the other
+   window is refused and its kept packet has an earlier RSN.
+#. In every other case, as when the walk of its own window has already passed
+   it, it is sent through the retransmission queue.
+
+A kept packet given to a walk counts as sent again for step 1, so the window is
+no longer refused and waits for the kept packet's acknowledgment. When no walk
+is under way and the other window is not refused, the packet leaves through the
+retransmission queue at once, and a walk that starts later may still resend
+packets with earlier RSNs after it.
 
 9.2 RNR on a pull
 -----------------
@@ -1518,7 +1544,8 @@ with CPL_TIMEOUT. Either end fills PSNs after an UNSYNC (section 9.8), which is
 the only case in which a pull-data PSN is filled. The fill keeps the PSN, the
 RSN and the window of the packet it replaces. It is sent through the
 retransmission queue, and the fills made after an UNSYNC leave with the resend
-walks. Every later send of a filled PSN is the fill and reads no host memory.
+walks. On an ordered connection a fill of a push or a pull request can also
+leave with the walks, by the rules at the end of section 9.1. Every later send of a filled PSN is the fill and reads no host memory.
 The receiver handles a fill as follows.
 
 * A PSN that is not received is marked received and data-acknowledged (data
