@@ -226,7 +226,8 @@ module hrm_ack_proc_job_wins
   `HRM_ASSERT(a_resend_job_bound, len_check_i |-> (32'(job_cycles_q) <= RESEND_JOB_CYCLES), clk_i,
               rst_ni)
 
-  `HRM_ASSERT(a_one_slot_update, $onehot0({load_i, refuse_i, expiry_i, clear_i, tail_walk_i}), clk_i, rst_ni)
+  `HRM_ASSERT(a_one_slot_update, $onehot0({load_i, refuse_i, expiry_i, clear_i, tail_walk_i}), clk_i,
+              rst_ni)
   `HRM_ASSERT(a_step_in_scan, rnr_step_i |-> rnr_more_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rk_take_set, rk_take_i |-> ((rk_set_q & (NUM_WIN'(1) << rk_next_i)) != '0), clk_i,
               rst_ni)

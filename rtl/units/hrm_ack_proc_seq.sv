@@ -351,11 +351,11 @@ module hrm_ack_proc_seq
 
   // On an ordered connection a kept packet or a fill of the push-data or
   // request window is sent by the walks while one is under way or the other
-  // window is refused, so it leaves in RSN order. Pull responses take part
-  // in no RSN comparison. The walk of its window
+  // window is refused, so it leaves in RSN order. The walk of its window
   // sends it when its cursor has not passed it, extended past it when cut
-  // below it, and otherwise it takes a walk of one packet. A fill never
-  // goes with a walk of a window that is still refused.
+  // below it, and otherwise it takes a walk of one packet. A fill in a
+  // window that is still refused extends no walk and takes none of its own.
+  // Pull responses take part in no RSN comparison.
   tx_win_t hand_own;
   tx_win_t hand_other;
   seq_t    hand_cursor;
@@ -416,6 +416,7 @@ module hrm_ack_proc_seq
       end
     end
   end
+
   assign load_o.wake = expiry_go && expiry_wake && sched_wake;
 
   // Rate event after an RTO, and after a reorder expiry that sent a packet
