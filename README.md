@@ -255,7 +255,7 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| Ordered resends beside a refusal | On an ordered connection the kept packet of a refused push-data or request window and the fills of pushes and pull requests are steps of the merged resend walk whenever a walk is under way or the other window is refused (interface section 9.1). A kept packet or fill queued while no walk is under way still leaves at once through the retransmission queue, and the copies queued ahead of it wait in the formatter for up to a few thousand cycles. A walk started by a NACK that arrives meanwhile is queued behind it and can resend earlier RSNs after it, and a fill made after a walk has been queued leaves after that walk's copies. The order check judges such packets in the same walk, so `rsn_order_fill_host_small` and `rsn_order_fill_walk` fail. `lossy_mix_s1`, `s2`, `s4`, `s5` and `s6` fail the RSN order check of ordered resends or of resends beside a refusal. In `lossy_mix_s1` a walk's copy, and in `lossy_mix_s6` the kept request RSN 296b7a, are queued before a refusal of the push-data window and leave more than REFUSAL_SLACK cycles after its NACK (the kept request waits 3,590 cycles behind the transmit backlog). In `lossy_mix_s4` the fill of push-data RSN 6e3b8c, queued at cycle 46,405 while no walk is under way, leaves at 50,609, after the NACK of 48,553 whose request walk then resends RSN 6e3b86 on. In `lossy_mix_s2` the kept request RSN 00be4f is queued at its expiry at cycle 74,630 while no walk is under way, and the walks set at 76,030 resend push-data RSN 00be4a on after it. The other failures of these cases are not traced. Every transaction of them completes. |
+| Ordered resends beside a refusal | On an ordered connection the kept packet of a refused push-data or request window and the fills of pushes and pull requests are steps of the merged resend walk whenever a walk is under way or the other window is refused (interface section 9.1). A kept packet or fill queued while no walk is under way still leaves at once through the retransmission queue, and the copies queued ahead of it wait in the formatter for up to a few thousand cycles. A walk started by a NACK that arrives meanwhile is queued behind it and can resend earlier RSNs after it, and a fill made after a walk has been queued leaves after that walk's copies. The order check judges such packets in the same walk, so `rsn_order_fill_host_small` and `rsn_order_fill_walk` fail. `lossy_mix_s1`, `s2`, `s4`, `s5` and `s6` fail the RSN order check of ordered resends or of resends beside a refusal. In `lossy_mix_s1` a walk's copy, and in `lossy_mix_s6` the kept request RSN 296b7a, are queued before a refusal of the push-data window and leave more than REFUSAL_SLACK cycles after its NACK (the kept request waits 3,590 cycles behind the transmit backlog). In `lossy_mix_s4` the fill of push-data RSN 6e3b8c, queued at cycle 46,405 while no walk is under way, leaves at 50,609, after the NACK of 48,553 whose request walk then resends RSN 6e3b86 on. In `lossy_mix_s2` the kept request RSN 00be4f is queued at its expiry at cycle 74,630 while no walk is under way, and the walks set at 76,030 resend push-data RSN 00be4a on after it. The other failures of these cases are not traced. `rsn_order_kept_lost` fails the same way at seed 2, where the walk that recovers the lost kept push starts 232 cycles after the kept request RSN 1ac4b5 left again through the retransmission queue. It passes at seed 1. The tree before this rule passes it at seed 2, and its timing there was not traced. Every transaction of them completes. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. |
 | Timed-out pulls beside refusals | On an ordered connection the target records the RSN of a pull answered by its timer in the connection's one run of fills. When a refused request lies between two such pulls, the second cannot join the run and is not recorded, so the expected RSN stops at it and every later request draws NACK_OOS, against interface section 9.3. `tgt_timer_two_runs` (and `_small`) shows it and is listed as failing. A pull that timed out alone, or next to the run, is passed as the section states (`tgt_timer_refused` and its variants). |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together, while no walk is under way, leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` passes at seed 1 and sees it at seeds 2 to 6, so the case stays listed as failing. On unordered connections nothing orders these fills, and the check no longer judges them. |
