@@ -332,6 +332,25 @@ module hrm_tgt_tl_ctx
           end
         end
       end
+      // A timed-out pull kept on its list: the expected RSN steps past it
+      // whenever it rests there, and the entry leaves once the settled RSN
+      // has passed it, because no refusal can then move the expected RSN
+      // back below it
+      TOP_PULL_PASS: begin
+        if (gen_ok && ordered) begin
+          if (tmo_settled) begin
+            wr            = 1'b1;
+            nw.c.ans_next = ans_next;
+          end
+          if (op_q.rsn == w.c.exp_rsn) begin
+            wr           = 1'b1;
+            nw.c.exp_rsn = fill_step ? w.c.fill_end : ans_next;
+            if (w.c.rnr_block && (w.c.rnr_rsn == op_q.rsn)) nw.c.rnr_block = 1'b0;
+          end
+        end
+        res_go = gen_ok && (!ordered || !w.c.ans_v || tmo_settled ||
+                            seq_lt(op_q.rsn, w.c.ans_next));
+      end
       default: ;
     endcase
 
@@ -386,7 +405,8 @@ module hrm_tgt_tl_ctx
 
   // Operations of the pull engine, each answered with a result
   assign res_op = (op_q.op == TOP_REDLV) || (op_q.op == TOP_PULL_RNR) ||
-                  (op_q.op == TOP_PULL_ANS) || (op_q.op == TOP_PULL_TMO);
+                  (op_q.op == TOP_PULL_ANS) || (op_q.op == TOP_PULL_TMO) ||
+                  (op_q.op == TOP_PULL_PASS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -188,7 +188,7 @@ module hrm_tgt_tl_match
 
   assign word = (fw_q && (fw_addr_q == PW'(m1_desc_q))) ? fw_data_q : dword_t'(rdata_i);
 
-  logic owner, at_ulp, tq_live, m_qjob, m_xjob, m_njob, m_sjob, m_srel_in;
+  logic owner, at_ulp, tq_live, tmr_answer, m_qjob, m_xjob, m_njob, m_sjob, m_srel_in;
   rjob_t qjob_in;
   xjob_t xjob_in;
   njob_t njob_in;
@@ -199,6 +199,11 @@ module hrm_tgt_tl_match
   ));
   assign at_ulp = (word.st == DS_AT_ULP);
   assign tq_live = at_ulp && !word.spilled && (word.serial == m1_tq_op_q.serial);
+
+  // Target timeout from the queue head, or from the wheel after a spill
+  assign tmr_answer = m1_valid_q && !m1_rsp_q && !m1_kick_q &&
+                      (m1_tq_q ? (tq_live && !m1_tq_op_q.spill) :
+                                 ((m1_kind_q == TMR_TGT) && at_ulp && word.spilled));
 
   always_comb begin
     we_o           = 1'b0;
@@ -218,6 +223,7 @@ module hrm_tgt_tl_match
     qjob_in.cancel = m1_rsp_q && word.spilled;
     qjob_in.cie    = m1_rsp_q && (m1_ans_q.status != TRSP_ACCEPT);
     qjob_in.timer  = !m1_rsp_q;
+    qjob_in.keep   = !m1_rsp_q && word.ordered;
     qjob_in.code   = m1_ans_q.code;
     qjob_in.addr   = m1_ans_q.addr;
     qjob_in.len    = m1_ans_q.len;
@@ -226,7 +232,7 @@ module hrm_tgt_tl_match
     njob_in        = '{
         desc: m1_desc_q,
         word: word,
-        delay_us: m1_ans_q.delay_us,
+        delay_us: m1_rsp_q ? m1_ans_q.delay_us : '0,
         answered: 1'b0,
         timer: !m1_rsp_q
     };
@@ -266,18 +272,6 @@ module hrm_tgt_tl_match
           we_o            = 1'b1;
           wdata_o.spilled = 1'b1;
           m_sjob          = 1'b1;
-        end else if (tq_live) begin
-          // No answer in time: an error response. An ordered pull answered
-          // here is reported, so that the expected RSN can pass it after a
-          // refusal below it.
-          we_o             = 1'b1;
-          wdata_o.st       = DS_NONE;
-          wdata_o.listed   = 1'b0;
-          m_qjob           = 1'b1;
-          m_xjob           = word.listed;
-          m_njob           = word.ordered;
-          xjob_in.pop      = 1'b1;
-          njob_in.answered = 1'b1;
         end
       end else if (m1_kick_q) begin
         // New list head whose delay has already passed
@@ -286,21 +280,26 @@ module hrm_tgt_tl_match
           wdata_o.st = DS_BUSY;
           m_xjob     = 1'b1;
         end
-      end else if ((m1_kind_q == TMR_TGT) && at_ulp && word.spilled) begin
-        we_o            = 1'b1;
-        wdata_o.st      = DS_NONE;
-        wdata_o.spilled = 1'b0;
-        wdata_o.listed  = 1'b0;
-        m_qjob           = 1'b1;
-        m_xjob           = word.listed;
-        m_njob           = word.ordered;
-        xjob_in.pop      = 1'b1;
-        njob_in.answered = 1'b1;
       end else if ((m1_kind_q == TMR_REDELIVER) && (word.st == DS_PARKED)) begin
         we_o       = 1'b1;
         wdata_o.st = DS_BUSY;
         m_xjob     = 1'b1;
       end
+    end
+
+    // No answer in time: an error response. An ordered pull stays parked
+    // as an answered entry of its list, or joins the list, and holds its
+    // descriptor until the expected RSN has passed it for good.
+    if (tmr_answer) begin
+      we_o             = 1'b1;
+      wdata_o.st       = word.ordered ? DS_PARKED : DS_NONE;
+      wdata_o.listed   = word.ordered;
+      wdata_o.spilled  = 1'b0;
+      wdata_o.due      = 1'b0;
+      wdata_o.answered = word.ordered;
+      m_qjob           = 1'b1;
+      m_njob           = word.ordered;
+      njob_in.answered = 1'b1;
     end
   end
 

@@ -19,7 +19,8 @@ package hrm_tgt_tl_pkg;
     TOP_FILL_DUP  = 4'd8,  // fill of a push still at the ULP
     TOP_CLOSE     = 4'd9,  // has a torn-down connection closed its receive side
     TOP_PULL_ANS  = 4'd10, // ULP answered an ordered pull other than by RNR
-    TOP_PULL_TMO  = 4'd11  // target timer answered an ordered pull
+    TOP_PULL_TMO  = 4'd11, // target timer answered an ordered pull
+    TOP_PULL_PASS = 4'd12  // may the expected RSN pass a timed-out pull
   } tctx_op_e;
 
   typedef struct packed {
@@ -73,7 +74,7 @@ package hrm_tgt_tl_pkg;
   typedef enum logic [1:0] {
     DS_NONE   = 2'd0,
     DS_AT_ULP = 2'd1,  // delivered, waiting for the answer
-    DS_PARKED = 2'd2,  // refused, waiting to go out again
+    DS_PARKED = 2'd2,  // refused, or timed out and kept on its list
     DS_BUSY   = 2'd3   // re-delivery in progress
   } dstate_e;
 
@@ -95,6 +96,7 @@ package hrm_tgt_tl_pkg;
     logic    listed;   // on its connection's list of parked pulls
     logic    due;      // delay passed while not at the list head
     logic    report;   // ordered: an answer other than RNR updates rx_ctx
+    logic    answered; // parked after a target timeout, never delivered again
   } dword_t;
 
   // Head of the timeout queue, checked by the match
@@ -139,6 +141,7 @@ package hrm_tgt_tl_pkg;
     logic        cancel;  // answered, so the target timer goes
     logic        cie;
     logic        timer;   // target timer expiry
+    logic        keep;    // the list entry drops the transaction reference
     logic [7:0]  code;
     logic [63:0] addr;
     len_t        len;

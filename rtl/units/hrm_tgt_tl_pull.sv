@@ -363,7 +363,8 @@ module hrm_tgt_tl_pull
           spilled: 1'b0,
           listed: 1'b0,
           due: 1'b0,
-          report: dlv_meta_i.report
+          report: dlv_meta_i.report,
+          answered: 1'b0
       };
 
   assign d_st_ok = d_st_done_q || (!st_wr_q_src && st_wr_ready_i);

@@ -101,7 +101,7 @@ module hrm_tgt_tl_redlv
 
   xstate_e x_q;
   desc_static_t x_st_q;
-  logic x_go_q, x_gone_q, x_due_q, x_res;
+  logic x_go_q, x_gone_q, x_due_q, x_pass_q, x_res;
   desc_t x_next_q;
   logic [7:0] admits_q;
 
@@ -128,7 +128,7 @@ module hrm_tgt_tl_redlv
 
   always_comb begin
     op_o      = '0;
-    op_o.op   = TOP_REDLV;
+    op_o.op   = job_i.word.answered ? TOP_PULL_PASS : TOP_REDLV;
     op_o.conn = job_i.word.conn;
     op_o.gen  = job_i.word.gen;
     op_o.rsn  = job_i.word.rsn;
@@ -140,9 +140,10 @@ module hrm_tgt_tl_redlv
   always_comb begin
     sr_wdata_o     = job_i.word;
     sr_wdata_o.due = x_due_q;
-    if (x_gone_q) begin
-      sr_wdata_o.st     = DS_NONE;
-      sr_wdata_o.listed = 1'b0;
+    if (x_gone_q || x_pass_q) begin
+      sr_wdata_o.st       = DS_NONE;
+      sr_wdata_o.listed   = 1'b0;
+      sr_wdata_o.answered = 1'b0;
     end else begin
       sr_wdata_o.st = x_go_q ? DS_AT_ULP : DS_PARKED;
       // A pull that goes out again may sit below a recorded fill, so its
@@ -214,6 +215,7 @@ module hrm_tgt_tl_redlv
       x_go_q   <= 1'b0;
       x_gone_q <= 1'b0;
       x_due_q  <= 1'b0;
+      x_pass_q <= 1'b0;
       x_next_q <= '0;
       admits_q <= '0;
     end else begin
@@ -222,6 +224,7 @@ module hrm_tgt_tl_redlv
           x_go_q   <= 1'b0;
           x_gone_q <= 1'b0;
           x_due_q  <= 1'b0;
+          x_pass_q <= 1'b0;
           if (job_valid_i) begin
             if (job_i.pop) x_q <= X_POP;
             else if (job_i.word.listed) x_q <= X_QUERY;
@@ -244,15 +247,19 @@ module hrm_tgt_tl_redlv
         X_RES: begin
           if (x_res) begin
             x_gone_q <= !res_gen_ok_i;
-            x_go_q   <= res_gen_ok_i && res_go_i;
+            x_go_q   <= res_gen_ok_i && res_go_i && !job_i.word.answered;
+            x_pass_q <= res_gen_ok_i && res_go_i && job_i.word.answered;
             admits_q <= admits_i;
             x_q      <= X_STATE;
           end
         end
         X_STATE: begin
           if (sr_grant_i) begin
+            // A timed-out pull drops only its transaction reference here,
+            // because its list reference is held by its error response
             if (x_due_q) x_q <= X_IDLE;
-            else if (x_gone_q) x_q <= X_REF_LIST;
+            else if (x_pass_q) x_q <= X_REF_TXN;
+            else if (x_gone_q) x_q <= job_i.word.answered ? X_REF_TXN : X_REF_LIST;
             else x_q <= x_go_q ? X_OUT : X_TMR;
           end
         end

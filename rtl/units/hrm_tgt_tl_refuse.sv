@@ -54,15 +54,20 @@ module hrm_tgt_tl_refuse
   // and is ignored. The rewind and the append to the connection's list are
   // made before the timer is armed, so both are in place at its expiry.
   logic tmr_done_q, op_done_q, app_done_q, tmr_ok, op_ok, app, app_valid, app_done, app_ok;
+  logic parks;
   time_t delay_ns;
 
-  assign app = job_i.word.ordered && !job_i.word.listed && !job_i.answered;
+  // A timed-out ordered pull is parked as well. Its timer is armed with no
+  // delay, so a pull that the settled RSN has already passed leaves its
+  // list and frees its descriptor at once.
+  assign parks = !job_i.answered || (job_i.timer && job_i.word.ordered);
+  assign app = job_i.word.ordered && !job_i.word.listed && parks;
   assign app_valid = job_valid_i && app && op_done_q && !app_done_q;
   assign app_ok = !app || app_done_q || app_done;
 
-  assign delay_ns = rnr_retry_ns(job_i.delay_us, cfg_i.rnr_min_ns);
+  assign delay_ns = job_i.answered ? '0 : rnr_retry_ns(job_i.delay_us, cfg_i.rnr_min_ns);
 
-  assign tmr_valid_o = job_valid_i && !job_i.answered && !tmr_done_q &&
+  assign tmr_valid_o = job_valid_i && parks && !tmr_done_q &&
                        (!job_i.word.ordered || (op_done_q && (!app || app_done_q)));
   // The expiry is a delay, timed from when the command leaves the layer
   assign tmr_cmd_o = '{
@@ -83,7 +88,7 @@ module hrm_tgt_tl_refuse
     op_o.rsn  = job_i.word.rsn;
   end
 
-  assign tmr_ok    = job_i.answered || tmr_done_q || tmr_grant_i;
+  assign tmr_ok    = !parks || tmr_done_q || tmr_grant_i;
   assign op_ok     = !job_i.word.ordered || op_done_q || op_grant_i;
   assign job_pop_o = job_valid_i && tmr_ok && op_ok && app_ok;
 

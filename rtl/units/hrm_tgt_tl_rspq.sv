@@ -311,6 +311,7 @@ module hrm_tgt_tl_rspq
     htag_t tag;
     logic  accept;
     logic  cancel;
+    logic  keep;
     logic  torn;
   } post_t;
 
@@ -329,6 +330,7 @@ module hrm_tgt_tl_rspq
     post_in.tag    = c_job.tag;
     post_in.accept = c_job.accept;
     post_in.cancel = c_job.cancel;
+    post_in.keep   = c_job.keep;
     post_in.torn   = c_torn;
   end
 
@@ -399,13 +401,15 @@ module hrm_tgt_tl_rspq
     end
   end
 
+  // A timed-out pull of an ordered connection leaves its transaction
+  // reference to its entry on the list of parked pulls
   hrm_fifo #(
       .DEPTH(2),
       .WIDTH($bits(desc_t))
   ) u_txnq (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (post_pop),
+      .in_valid_i (post_pop && !post.keep),
       .in_ready_o (txnq_in_ready),
       .in_data_i  (post.desc),
       .out_valid_o(txnq_valid),
