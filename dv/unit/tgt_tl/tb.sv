@@ -45,7 +45,8 @@ module tb;
     Q_FILL_DUP = 4'd8,
     Q_CLOSE = 4'd9,
     Q_PULL_ANS = 4'd10,
-    Q_PULL_TMO = 4'd11
+    Q_PULL_TMO = 4'd11,
+    Q_PULL_PASS = 4'd12
   } qop_e;
 
   logic clk = 0;
@@ -312,6 +313,7 @@ module tb;
     bit tmo_pushed;  // target timer started for the next delivery
     bit shown;  // first beat of this delivery presented on req_*
     bit spilled;  // target timer moved to the wheel
+    bit kept;  // timed out on an ordered connection, still on its list
     bit cancel_owed;  // answered with its timer on the wheel
     longint tmo_deadline;
     longint rnr_ts;
@@ -338,6 +340,7 @@ module tb;
   int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
   int n_tmr_stale, n_tmr_stale_stat;
   int n_list_due, n_list_kick, n_list_max;
+  int n_pass, n_pass_step, n_pass_left;
   int      free_descs  [       $];
   bit      acc_on = 0;
   int      wake_owed   [NUM_CONN];
@@ -518,6 +521,28 @@ module tb;
             end
           end
         end
+      end
+      // A timed-out pull on its list: the expected RSN steps past it while
+      // resting on it, and the pull leaves once nothing below it can be
+      // refused any more (interface section 9.3)
+      Q_PULL_PASS: begin
+        bit settled;
+        settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
+        if (gen_ok && w.c.ordered) begin
+          if (settled) nw.c.ans_next = seq_t'(o.rsn + 1);
+          if (int'(w.c.exp_rsn) == o.rsn) begin
+            nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
+                seq_t'(o.rsn + 1);
+            if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
+          end
+        end
+        go = gen_ok && (!w.c.ordered || !w.c.ans_v || settled || s_lt(o.rsn, int'(w.c.ans_next)));
+        n_pass++;
+        if (gen_ok && w.c.ordered && int'(w.c.exp_rsn) == o.rsn) n_pass_step++;
+        if (go) n_pass_left++;
+        if (go || !gen_ok) kept_left(o.conn, o.rsn);
+        // Released by a timer entry of an old generation
+        if (!gen_ok && int'(w.c.gen) != o.gen) n_tmr_stale++;
       end
       default: ;
     endcase
@@ -1223,6 +1248,12 @@ module tb;
                    pulls[d].rnr_ts
                    ));
           end
+          // A timed-out pull kept on its list is checked at once, and again
+          // after every REG_RNR_MIN while it stays there
+          if (tmr_cmd.kind == TMR_REDELIVER && pulls[d].st != P_PARKED &&
+              !(pulls[d].kept && (tmr_cmd.expiry == time_t'(ts) ||
+                                  tmr_cmd.expiry == time_t'(ts) + cfg.rnr_min_ns)))
+            fail($sformatf("re-delivery timer of %0d armed in state %0d", d, pulls[d].st));
           // Only a pull whose queue entry spilled has its target timer on
           // the wheel, and it keeps the deadline it had
           if (tmr_cmd.kind == TMR_TGT && !(pulls[d].st == P_AT_ULP && pulls[d].spilled &&
@@ -1249,6 +1280,7 @@ module tb;
         d = int'(ref_msg.desc);
         if (ref_msg.take) fail("reference taken");
         if (ref_msg.kind == REF_TXN) begin
+          if (pulls[d].kept) fail($sformatf("transaction reference of %0d dropped on its list", d));
           pulls[d].txn_seen = 1;
           if (pulls[d].list_seen) pulls[d].st = P_RELEASED;
           else if (pulls[d].appended) pulls[d].st = P_APPENDED;
@@ -1367,20 +1399,20 @@ module tb;
         int d;
         d = int'(exp_in.index);
         if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP && pulls[d].spilled) begin
-          list_left(d);
+          tmo_left(d);
           expect_pull_tmo(d);
           pulls[d].spilled = 0;
           pulls[d].st = P_ANSWERED;
           pulls[d].answer = 3;
           n_timeout++;
-        end else if (exp_in.kind == TMR_REDELIVER && pulls[d].st == P_PARKED) begin
+        end else if (exp_in.kind == TMR_REDELIVER && (pulls[d].st == P_PARKED || pulls[d].kept)) begin
           int c;
           c = int'(pulls[d].meta.conn);
           if (ordered_c[c] && list_pos(c, d) > 0) begin
             pdue[d] = 1;
             n_list_due++;
           end
-          else expect_redlv(d);
+          else expect_check(d);
         end
       end
       if (!exp_valid || exp_ready) begin
@@ -1698,10 +1730,72 @@ module tb;
     xpend.push_back(o);
   endfunction
 
-  // Any other answer or a timeout takes the head off its list, and a new
-  // head whose delay has passed is checked at once
+  // An answer other than RNR takes the head off its list
   function automatic void list_left(int d);
     int c, k;
+    c = int'(pulls[d].meta.conn);
+    drop_owed_answer(d);
+    k = list_pos(c, d);
+    if (k < 0) return;
+    if (k != 0) fail($sformatf("pull %0d left its list from behind the head", d));
+    list_pop(c);
+  endfunction
+
+  // The head leaves, and a new head whose delay has passed is checked
+  function automatic void list_pop(int c);
+    void'(plist[c].pop_front());
+    if (plist[c].size() > 0 && pdue[plist[c][0]]) begin
+      n_list_kick++;
+      pdue[plist[c][0]] = 0;
+      expect_check(plist[c][0]);
+    end
+  endfunction
+
+  // A timeout on an ordered connection keeps the pull on its list, at the
+  // tail or at the head it already holds
+  function automatic void tmo_left(int d);
+    int c;
+    c = int'(pulls[d].meta.conn);
+    if (!ordered_c[c]) begin
+      list_left(d);
+      return;
+    end
+    drop_owed_answer(d);
+    list_refused(d);
+    pulls[d].kept = 1;
+  endfunction
+
+  // Check of a timed-out pull at the head of its list: leaves on its result
+  function automatic void kept_left(int c, int rsn);
+    int d;
+    if (plist[c].size() == 0) begin
+      fail($sformatf("pass check on %0d with an empty list", c));
+      return;
+    end
+    d = plist[c][0];
+    if (!pulls[d].kept || int'(pulls[d].meta.rsn) != (rsn & SEQ_MASK)) begin
+      fail($sformatf("pass check on %0d rsn %h, head %0d", c, rsn, d));
+      return;
+    end
+    pulls[d].kept = 0;
+    list_pop(c);
+  endfunction
+
+  function automatic void expect_check(int d);
+    if (pulls[d].kept) expect_pass(d);
+    else expect_redlv(d);
+  endfunction
+
+  function automatic void expect_pass(int d);
+    xop_t o;
+    o = '{Q_PULL_PASS, int'(pulls[d].meta.conn), int'(pulls[d].meta.gen), 0, int'(pulls[d].meta.rsn), 0,
+          0, 0, 0, 0, 0};
+    xpend.push_back(o);
+  endfunction
+
+  // The ULP's answer owed to a pull that leaves the ULP without it
+  function automatic void drop_owed_answer(int d);
+    int c;
     c = int'(pulls[d].meta.conn);
     if (ordered_c[c]) begin
       tgt_handle_t h;
@@ -1721,15 +1815,6 @@ module tb;
         end
       end
     end
-    k = list_pos(c, d);
-    if (k < 0) return;
-    if (k != 0) fail($sformatf("pull %0d left its list from behind the head", d));
-    void'(plist[c].pop_front());
-    if (plist[c].size() > 0 && pdue[plist[c][0]]) begin
-      n_list_kick++;
-      pdue[plist[c][0]] = 0;
-      expect_redlv(plist[c][0]);
-    end
   endfunction
 
   function automatic pull_t empty_pull();
@@ -1744,6 +1829,7 @@ module tb;
     p.tmo_pushed   = 0;
     p.shown        = 0;
     p.spilled      = 0;
+    p.kept         = 0;
     p.cancel_owed  = 0;
     p.tmo_deadline = 0;
     p.accepted     = 0;
@@ -1813,7 +1899,7 @@ module tb;
           end else begin
             if (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) != 0)
               fail($sformatf("pull %0d timed out before its deadline", d));
-            list_left(d);
+            tmo_left(d);
             expect_pull_tmo(d);
             pulls[d].st = P_ANSWERED;
             pulls[d].answer = 3;
@@ -2014,6 +2100,9 @@ module tb;
     $display("ordered: %0d parked pulls due behind the head of their list, %0d checked when they became the head, %0d parked at most",
              n_list_due, n_list_kick, n_list_max);
     if (n_list_kick == 0) fail("no parked pull reached the head of its list with its delay passed");
+    $display("timed-out ordered pulls: %0d checks on their lists, %0d passed by the expected RSN there, %0d left",
+             n_pass, n_pass_step, n_pass_left);
+    if (n_pass_left == 0) fail("no timed-out ordered pull left its list");
 
     // CIE records: a push sent again is answered from its record, teardown
     // frees the records of its connection, and an answer that comes after
