@@ -722,9 +722,11 @@ retransmission. The list reference is dropped by the cumulative release (or by
 teardown, or by the target layer for a pull descriptor that never reaches
 ``pdata_q``). The transaction reference is dropped by the initiator layer when
 it emits the completion record, and by the target layer once its ULP has
-answered. The send count falls when the formatter is done with the packet. The
-timer manager keeps the reference state in four banks, split by the two lowest
-bits of the descriptor index. Each bank applies one message per cycle in a
+answered, or for a timed-out pull of an ordered connection once the pull has
+left its list of parked pulls (section 6.2). The send count falls when the
+formatter is done with the packet. The timer manager keeps the reference state
+in four banks, split by the two lowest bits of the descriptor index. Each bank
+applies one message per cycle in a
 read-modify-write pipeline, so messages of different banks are taken in one
 cycle, and a descriptor is freed, exactly once, when both references are
 dropped and the send count is zero. Freed descriptors wait in a four-entry
@@ -847,8 +849,9 @@ Release           Free of a descriptor that         Release queue of POOL entrie
 
 The match word of a descriptor holds its state (at the ULP, parked, or in the
 re-delivery engine), the connection, generation, RSN and ordered flag of the
-pull, and the serial and place of its target timer. It orders a ULP answer
-against a target-timer expiry of the same pull. The first of the two to reach
+pull, the serial and place of its target timer, and an answered flag for a
+timed-out pull that is kept on its list. It orders a ULP answer against a
+target-timer expiry of the same pull. The first of the two to reach
 the match finds the pull at the ULP and decides it, an answer as a response and
 an expiry as an error PULL_DATA. An answer that comes second is stale and
 dropped, and if it is TRSP_ACCEPT its release is presented at once. An expiry
@@ -961,13 +964,41 @@ below.
 Event                             List operation
 ================================  ===========================================================
 Refusal at the first delivery     Append at the tail, or start a list of the generation.
+Target timeout, ordered pull      Append at the tail as an answered entry, unless the pull
+                                  heads the list after a re-delivery.
 Expiry of the head                Re-delivery check. Not yet expected: the timer is re-armed
                                   for REG_RNR_MIN.
+Expiry of an answered head        Pass check. Settled RSN past the pull: pop. Otherwise the
+                                  timer is re-armed for REG_RNR_MIN.
 Expiry of a pull behind the head  The match word is marked due, and nothing is delivered.
-Head answered or timed out        Pop. A new head marked due goes to the match again and
-                                  then to the re-delivery check.
+Head answered other than by RNR   Pop. A new head marked due goes to the match again and
+                                  then to the re-delivery or pass check.
 Pull of an old generation         Released at its check, then popped.
 ================================  ===========================================================
+
+A pull of an ordered connection that its target timer answers is kept on the
+list as an answered entry, so that the expected RSN passes it whatever lies
+between it and other timed-out pulls. The match parks it with the answered flag
+set and queues its error response, and the refusal path reports the timeout to
+``rx_ctx`` (TOP_PULL_TMO), appends the pull unless it already heads the list,
+and arms its re-delivery timer with no delay. The append keeps RSN order for the
+reason a refusal does, because the timer fires before the ULP has answered the
+pull and so before any later pull can be refused. The response leaves the
+descriptor's transaction reference to the entry, so the descriptor stays
+allocated while it is listed. At the head, every expiry of an answered entry
+makes a pass check (TOP_PULL_PASS) instead of a re-delivery. The check steps the
+expected RSN past the pull and past the run of fills recorded behind it when the
+expected RSN equals its RSN, and moves a settled RSN that equals its RSN past
+it. Nothing is delivered or sent. The entry stays until the check finds the
+settled RSN past it, because a refusal below it can move the expected RSN back
+below it until then, and it is re-armed for REG_RNR_MIN between checks. The
+timer armed with no delay lets the entry of a pull that the settled RSN has
+already passed, which is the usual case without refusals, leave at once. An
+entry that leaves, or whose generation has gone, drops only the transaction
+reference and is popped. Its list reference is held by the error response on
+``pdata_q`` and goes with the cumulative release or the teardown walk. A ULP
+answer that comes for an answered entry is stale, and a target-timer expiry
+finds no pull at the ULP.
 
 A connection set up again starts a new list at its first refusal. A pull of a
 list whose record now holds another generation is checked as a head, released

@@ -1433,11 +1433,20 @@ request with RSN r with TRSP_RNR.
    expected RSN equals that RSN when the timer answers, it steps past it and
    past the run of fills recorded behind it. If the settled RSN (section 9.7)
    equals that RSN, the settled RSN moves past it. Otherwise the RSN is
-   recorded in the run of fills as a fill would be, and the expected RSN steps
-   past it as soon as the request before it is admitted or delivered again.
-   This holds for every pull the timer answers, also when refused requests
-   lie between two such pulls (pulls r + 1 and r + 3 answered by the timer
-   while r and r + 2 are refused).
+   recorded in the run of fills where a fill with that RSN would start or
+   join the run, and the expected RSN then steps past it as soon as the
+   request before it is admitted or delivered again.
+#. Such a pull also waits among the parked pulls, in RSN order, until the
+   settled RSN has passed it, because until then a refusal below it can
+   return the expected RSN below it again. While it is first, it is checked
+   when it becomes first and every REG_RNR_MIN after. If its RSN equals the
+   expected RSN, the expected RSN steps past it and past the run of fills
+   recorded behind it, and if it equals the settled RSN, the settled RSN
+   moves past it. Nothing is delivered or sent for it. The expected RSN
+   therefore passes every pull the timer answers within REG_RNR_MIN of
+   reaching it, also when refused requests lie between two such pulls (pulls
+   r + 1 and r + 3 answered by the timer while r and r + 2 are refused). The
+   parked pulls behind it go out again only after it has left.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r
