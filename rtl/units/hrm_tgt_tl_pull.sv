@@ -218,14 +218,19 @@ module hrm_tgt_tl_pull
   // and spilled target timers in turn
   logic x_tmr_valid, q_tmr_valid, s_tmr_valid, n_tmr_valid;
   tmr_cmd_t x_tmr_cmd, q_tmr_cmd, s_tmr_cmd, n_tmr_cmd;
-  logic [3:0] tmr_req, tmr_pick, tmr_pick_q;
+  logic [3:0] tmr_req, tmr_pick;
+  logic [1:0] tmr_src_q;
   logic tmr_hold_q, tmr_turn_q;
 
   assign tmr_req = {n_tmr_valid, s_tmr_valid, q_tmr_valid, x_tmr_valid};
 
+  // The held choice is kept as an index, so the start state before reset
+  // also picks at most one source for the unique case below
   always_comb begin
-    tmr_pick = tmr_hold_q ? tmr_pick_q : 4'b0000;
-    if (!tmr_hold_q) begin
+    tmr_pick = '0;
+    if (tmr_hold_q) begin
+      tmr_pick[tmr_src_q] = 1'b1;
+    end else begin
       if (tmr_req[0]) tmr_pick = 4'b0001;
       else if (tmr_req[3]) tmr_pick = 4'b1000;
       else if (tmr_req[1] && (!tmr_req[2] || tmr_turn_q)) tmr_pick = 4'b0010;
@@ -291,7 +296,7 @@ module hrm_tgt_tl_pull
       st_rd_hold_q <= 1'b0;
       st_rd_pick_q <= 1'b0;
       tmr_hold_q   <= 1'b0;
-      tmr_pick_q   <= '0;
+      tmr_src_q    <= '0;
       op_hold_q    <= 1'b0;
       op_pick_q    <= 1'b0;
       ref_hold_q   <= 1'b0;
@@ -304,7 +309,7 @@ module hrm_tgt_tl_pull
       st_rd_hold_q <= st_rd_valid_o && !st_rd_ready_i;
       st_rd_pick_q <= st_rd_q_src;
       tmr_hold_q   <= tmr_valid_o && !tmr_ready_i;
-      tmr_pick_q   <= tmr_pick;
+      tmr_src_q    <= {tmr_pick[3] || tmr_pick[2], tmr_pick[3] || tmr_pick[1]};
       op_hold_q    <= op_valid_o && !op_ready_i;
       op_pick_q    <= op_x_src;
       ref_hold_q   <= ref_valid_o && !ref_ready_i;
