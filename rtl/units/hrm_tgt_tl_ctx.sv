@@ -306,8 +306,11 @@ module hrm_tgt_tl_ctx
       end
       // The block answered this pull itself and nobody sends its RSN again.
       // An expected RSN resting on it steps past it, and one that a refusal
-      // below may still move back finds it recorded as a fill.
-      TOP_PULL_TMO: begin
+      // below may still move back finds it recorded as a fill where the run
+      // allows. The pull then stays on its list, and each check there does
+      // the same, so a run freed meanwhile is taken up again. It leaves the
+      // list once the settled RSN is known to have passed it.
+      TOP_PULL_TMO, TOP_PULL_PASS: begin
         if (gen_ok && ordered) begin
           if (tmo_settled) begin
             wr            = 1'b1;
@@ -316,6 +319,8 @@ module hrm_tgt_tl_ctx
           if (op_q.rsn == w.c.exp_rsn) begin
             wr           = 1'b1;
             nw.c.exp_rsn = fill_step ? w.c.fill_end : ans_next;
+            if ((op_q.op == TOP_PULL_PASS) && w.c.rnr_block && (w.c.rnr_rsn == op_q.rsn))
+              nw.c.rnr_block = 1'b0;
           end else if (!tmo_settled) begin
             if (!w.c.fill_v) begin
               wr             = 1'b1;
@@ -331,25 +336,8 @@ module hrm_tgt_tl_ctx
             end
           end
         end
-      end
-      // A timed-out pull kept on its list: the expected RSN steps past it
-      // whenever it rests there, and the entry leaves once the settled RSN
-      // has passed it, because no refusal can then move the expected RSN
-      // back below it
-      TOP_PULL_PASS: begin
-        if (gen_ok && ordered) begin
-          if (tmo_settled) begin
-            wr            = 1'b1;
-            nw.c.ans_next = ans_next;
-          end
-          if (op_q.rsn == w.c.exp_rsn) begin
-            wr           = 1'b1;
-            nw.c.exp_rsn = fill_step ? w.c.fill_end : ans_next;
-            if (w.c.rnr_block && (w.c.rnr_rsn == op_q.rsn)) nw.c.rnr_block = 1'b0;
-          end
-        end
-        res_go = gen_ok && (!ordered || !w.c.ans_v || tmo_settled ||
-                            seq_lt(op_q.rsn, w.c.ans_next));
+        res_go = gen_ok && (!ordered || (w.c.ans_v && (tmo_settled ||
+                                                       seq_lt(op_q.rsn, w.c.ans_next))));
       end
       default: ;
     endcase

@@ -259,7 +259,7 @@ module hrm_tgt_tl_match
             wdata_o.listed   = 1'b0;
             m_qjob           = 1'b1;
             m_xjob           = word.listed;
-            m_njob           = word.ordered && word.report;
+            m_njob           = word.ordered;
             xjob_in.pop      = 1'b1;
             njob_in.answered = 1'b1;
           end

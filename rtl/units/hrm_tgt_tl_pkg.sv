@@ -95,7 +95,6 @@ package hrm_tgt_tl_pkg;
     logic    spilled;  // its target timer moved to the wheel
     logic    listed;   // on its connection's list of parked pulls
     logic    due;      // delay passed while not at the list head
-    logic    report;   // ordered: an answer other than RNR updates rx_ctx
     logic    answered; // parked after a target timeout, never delivered again
   } dword_t;
 

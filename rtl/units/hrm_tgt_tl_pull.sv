@@ -368,7 +368,6 @@ module hrm_tgt_tl_pull
           spilled: 1'b0,
           listed: 1'b0,
           due: 1'b0,
-          report: dlv_meta_i.report,
           answered: 1'b0
       };
 

@@ -146,9 +146,6 @@ module hrm_tgt_tl_redlv
       sr_wdata_o.answered = 1'b0;
     end else begin
       sr_wdata_o.st = x_go_q ? DS_AT_ULP : DS_PARKED;
-      // A pull that goes out again may sit below a recorded fill, so its
-      // answer is always reported
-      if (x_go_q) sr_wdata_o.report = job_i.word.ordered;
     end
   end
 

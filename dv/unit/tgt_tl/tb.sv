@@ -499,16 +499,19 @@ module tb;
           if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
         end
       end
-      // The expected RSN passes a pull its timer answered (interface
+      // The expected RSN passes a pull its timer answered, which stays on
+      // its list until the settled RSN is known to be past it, and each
+      // check there records it as a fill where the run allows (interface
       // section 9.3)
-      Q_PULL_TMO: begin
+      Q_PULL_TMO, Q_PULL_PASS: begin
+        bit settled;
+        settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
         if (gen_ok && w.c.ordered) begin
-          bit settled;
-          settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
           if (settled) nw.c.ans_next = seq_t'(o.rsn + 1);
           if (int'(w.c.exp_rsn) == o.rsn) begin
             nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
                 seq_t'(o.rsn + 1);
+            if (o.op == Q_PULL_PASS && w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
           end else if (!settled) begin
             if (!w.c.fill_v) begin
               nw.c.fill_v    = 1;
@@ -521,28 +524,15 @@ module tb;
             end
           end
         end
-      end
-      // A timed-out pull on its list: the expected RSN steps past it while
-      // resting on it, and the pull leaves once nothing below it can be
-      // refused any more (interface section 9.3)
-      Q_PULL_PASS: begin
-        bit settled;
-        settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
-        if (gen_ok && w.c.ordered) begin
-          if (settled) nw.c.ans_next = seq_t'(o.rsn + 1);
-          if (int'(w.c.exp_rsn) == o.rsn) begin
-            nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
-                seq_t'(o.rsn + 1);
-            if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
-          end
+        if (o.op == Q_PULL_PASS) begin
+          go = gen_ok && (!w.c.ordered || (w.c.ans_v && (settled || s_lt(o.rsn, int'(w.c.ans_next)))));
+          n_pass++;
+          if (gen_ok && w.c.ordered && int'(w.c.exp_rsn) == o.rsn) n_pass_step++;
+          if (go) n_pass_left++;
+          if (go || !gen_ok) kept_left(o.conn, o.rsn);
+          // Released by a timer entry of an old generation
+          if (!gen_ok && int'(w.c.gen) != o.gen) n_tmr_stale++;
         end
-        go = gen_ok && (!w.c.ordered || !w.c.ans_v || settled || s_lt(o.rsn, int'(w.c.ans_next)));
-        n_pass++;
-        if (gen_ok && w.c.ordered && int'(w.c.exp_rsn) == o.rsn) n_pass_step++;
-        if (go) n_pass_left++;
-        if (go || !gen_ok) kept_left(o.conn, o.rsn);
-        // Released by a timer entry of an old generation
-        if (!gen_ok && int'(w.c.gen) != o.gen) n_tmr_stale++;
       end
       default: ;
     endcase
@@ -1709,12 +1699,11 @@ module tb;
     pdue[d] = 0;
   endfunction
 
-  // An ordered pull delivered with a fill recorded, or delivered again,
-  // reports an answer other than RNR to the receive context
+  // An ordered pull reports an answer other than RNR to the receive
+  // context
   function automatic void expect_pull_ans(int d);
     xop_t o;
     if (!ordered_c[pulls[d].meta.conn]) return;
-    if (!pulls[d].meta.report && pulls[d].redeliveries == 0) return;
     o = '{Q_PULL_ANS, int'(pulls[d].meta.conn), int'(pulls[d].meta.gen), 0, int'(pulls[d].meta.rsn), 0, 0,
           0, 0, 0, 0};
     xpend.push_back(o);
