@@ -101,12 +101,12 @@ module hrm_tgt_tl_redlv
 
   xstate_e x_q;
   desc_static_t x_st_q;
-  logic x_go_q, x_gone_q, x_due_q, x_pass_q, x_res;
+  logic x_go_q, x_gone_q, x_due_q, x_pass_q, x_behind_q, x_res;
   desc_t x_next_q;
   logic [7:0] admits_q;
 
   assign x_res = res_valid_i;
-  assign stale_o = (x_q == X_RES) && x_res && !res_gen_ok_i && res_stale_i;
+  assign stale_o = (x_q == X_RES) && x_res && !res_gen_ok_i && res_stale_i && !x_behind_q;
 
   assign st_rd_valid_o = (x_q == X_RD);
   assign st_rd_desc_o = job_i.desc;
@@ -213,6 +213,7 @@ module hrm_tgt_tl_redlv
       x_gone_q <= 1'b0;
       x_due_q  <= 1'b0;
       x_pass_q <= 1'b0;
+      x_behind_q <= 1'b0;
       x_next_q <= '0;
       admits_q <= '0;
     end else begin
@@ -222,6 +223,7 @@ module hrm_tgt_tl_redlv
           x_gone_q <= 1'b0;
           x_due_q  <= 1'b0;
           x_pass_q <= 1'b0;
+          x_behind_q <= 1'b0;
           if (job_valid_i) begin
             if (job_i.pop) x_q <= X_POP;
             else if (job_i.word.listed) x_q <= X_QUERY;
@@ -230,8 +232,13 @@ module hrm_tgt_tl_redlv
         end
         X_QUERY: begin
           if (pl_done_i) begin
+            // A timed-out pull delivers nothing, so it is checked behind
+            // the head as well and only leaves from the head
             if (pl_head_i || pl_orphan_i) begin
               x_q <= X_RD;
+            end else if (job_i.word.answered) begin
+              x_behind_q <= 1'b1;
+              x_q        <= X_RD;
             end else begin
               x_due_q <= 1'b1;
               x_q     <= X_STATE;
@@ -243,9 +250,10 @@ module hrm_tgt_tl_redlv
         X_CTX:      if (op_grant_i) x_q <= X_RES;
         X_RES: begin
           if (x_res) begin
-            x_gone_q <= !res_gen_ok_i;
+            x_gone_q <= !res_gen_ok_i && !x_behind_q;
+            x_due_q  <= !res_gen_ok_i && x_behind_q;
             x_go_q   <= res_gen_ok_i && res_go_i && !job_i.word.answered;
-            x_pass_q <= res_gen_ok_i && res_go_i && job_i.word.answered;
+            x_pass_q <= res_gen_ok_i && res_go_i && job_i.word.answered && !x_behind_q;
             admits_q <= admits_i;
             x_q      <= X_STATE;
           end

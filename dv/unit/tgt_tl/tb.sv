@@ -340,7 +340,7 @@ module tb;
   int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
   int n_tmr_stale, n_tmr_stale_stat;
   int n_list_due, n_list_kick, n_list_max;
-  int n_pass, n_pass_step, n_pass_left;
+  int n_pass, n_pass_step, n_pass_left, n_pass_behind;
   int      free_descs  [       $];
   bit      acc_on = 0;
   int      wake_owed   [NUM_CONN];
@@ -524,14 +524,29 @@ module tb;
             end
           end
         end
+        // A check behind the head leaves nothing, and one of an old
+        // generation waits there until the pull heads its list
         if (o.op == Q_PULL_PASS) begin
+          int d, k;
           go = gen_ok && (!w.c.ordered || (w.c.ans_v && (settled || s_lt(o.rsn, int'(w.c.ans_next)))));
           n_pass++;
           if (gen_ok && w.c.ordered && int'(w.c.exp_rsn) == o.rsn) n_pass_step++;
-          if (go) n_pass_left++;
-          if (go || !gen_ok) kept_left(o.conn, o.rsn);
-          // Released by a timer entry of an old generation
-          if (!gen_ok && int'(w.c.gen) != o.gen) n_tmr_stale++;
+          d = kept_pull(o.conn, o.rsn);
+          k = (d < 0) ? -1 : list_pos(o.conn, d);
+          if (k < 0) begin
+            fail($sformatf("pass check on %0d rsn %h with no such pull listed", o.conn, o.rsn));
+          end else if (k == 0) begin
+            if (go) n_pass_left++;
+            if (go || !gen_ok) begin
+              pulls[d].kept = 0;
+              list_pop(o.conn);
+            end
+            // Released by a timer entry of an old generation
+            if (!gen_ok && int'(w.c.gen) != o.gen) n_tmr_stale++;
+          end else begin
+            n_pass_behind++;
+            if (!gen_ok) pdue[d] = 1;
+          end
         end
       end
       default: ;
@@ -1398,7 +1413,7 @@ module tb;
         end else if (exp_in.kind == TMR_REDELIVER && (pulls[d].st == P_PARKED || pulls[d].kept)) begin
           int c;
           c = int'(pulls[d].meta.conn);
-          if (ordered_c[c] && list_pos(c, d) > 0) begin
+          if (ordered_c[c] && list_pos(c, d) > 0 && !pulls[d].kept) begin
             pdue[d] = 1;
             n_list_due++;
           end
@@ -1754,20 +1769,13 @@ module tb;
     pulls[d].kept = 1;
   endfunction
 
-  // Check of a timed-out pull at the head of its list: leaves on its result
-  function automatic void kept_left(int c, int rsn);
-    int d;
-    if (plist[c].size() == 0) begin
-      fail($sformatf("pass check on %0d with an empty list", c));
-      return;
+  // Timed-out pull of connection c with RSN rsn on its list
+  function automatic int kept_pull(int c, int rsn);
+    foreach (plist[c][i]) begin
+      if (pulls[plist[c][i]].kept && int'(pulls[plist[c][i]].meta.rsn) == (rsn & SEQ_MASK))
+        return plist[c][i];
     end
-    d = plist[c][0];
-    if (!pulls[d].kept || int'(pulls[d].meta.rsn) != (rsn & SEQ_MASK)) begin
-      fail($sformatf("pass check on %0d rsn %h, head %0d", c, rsn, d));
-      return;
-    end
-    pulls[d].kept = 0;
-    list_pop(c);
+    return -1;
   endfunction
 
   function automatic void expect_check(int d);
@@ -2089,8 +2097,8 @@ module tb;
     $display("ordered: %0d parked pulls due behind the head of their list, %0d checked when they became the head, %0d parked at most",
              n_list_due, n_list_kick, n_list_max);
     if (n_list_kick == 0) fail("no parked pull reached the head of its list with its delay passed");
-    $display("timed-out ordered pulls: %0d checks on their lists, %0d passed by the expected RSN there, %0d left",
-             n_pass, n_pass_step, n_pass_left);
+    $display("timed-out ordered pulls: %0d checks on their lists, %0d behind the head, %0d passed by the expected RSN there, %0d left",
+             n_pass, n_pass_behind, n_pass_step, n_pass_left);
     if (n_pass_left == 0) fail("no timed-out ordered pull left its list");
 
     // CIE records: a push sent again is answered from its record, teardown
