@@ -968,9 +968,10 @@ Target timeout, ordered pull      Append at the tail as an answered entry, unles
                                   heads the list after a re-delivery.
 Expiry of the head                Re-delivery check. Not yet expected: the timer is re-armed
                                   for REG_RNR_MIN.
-Expiry of an answered head        Pass check. Settled RSN past the pull: pop. Otherwise the
-                                  timer is re-armed for REG_RNR_MIN.
-Expiry of a pull behind the head  The match word is marked due, and nothing is delivered.
+Expiry of an answered pull        Pass check. Pop at the head when the settled RSN is past
+                                  the pull. Otherwise the timer is re-armed for REG_RNR_MIN.
+Expiry of a pull behind the head  The match word is marked due, and nothing is delivered. An
+                                  answered pull of an old generation is marked due as well.
 Head answered other than by RNR   Pop. A new head marked due goes to the match again and
                                   then to the re-delivery or pass check.
 Pull of an old generation         Released at its check, then popped.
@@ -985,20 +986,24 @@ and arms its re-delivery timer with no delay. The append keeps RSN order for the
 reason a refusal does, because the timer fires before the ULP has answered the
 pull and so before any later pull can be refused. The response leaves the
 descriptor's transaction reference to the entry, so the descriptor stays
-allocated while it is listed. At the head, every expiry of an answered entry
-makes a pass check (TOP_PULL_PASS) instead of a re-delivery. The check steps the
-expected RSN past the pull and past the run of fills recorded behind it when the
-expected RSN equals its RSN, and moves a settled RSN that equals its RSN past
-it. Nothing is delivered or sent. The entry stays until the check finds the
-settled RSN past it, because a refusal below it can move the expected RSN back
-below it until then, and it is re-armed for REG_RNR_MIN between checks. The
-timer armed with no delay lets the entry of a pull that the settled RSN has
-already passed, which is the usual case without refusals, leave at once. An
-entry that leaves, or whose generation has gone, drops only the transaction
-reference and is popped. Its list reference is held by the error response on
-``pdata_q`` and goes with the cumulative release or the teardown walk. A ULP
-answer that comes for an answered entry is stale, and a target-timer expiry
-finds no pull at the ULP.
+allocated while it is listed. Every expiry of an answered entry makes a pass
+check (TOP_PULL_PASS) instead of a re-delivery, at the head or behind it,
+because the check delivers nothing. The check applies the rules of the timeout
+again. It steps the expected RSN past the pull and past the run of fills
+recorded behind it when the expected RSN equals its RSN, records the pull in
+the run where the run allows otherwise, and moves a settled RSN that equals its
+RSN past it. An entry leaves only from the head and only once the check finds
+the settled RSN known and past it, because a refusal below it can move the
+expected RSN back below it until then. Between checks its timer is re-armed for
+REG_RNR_MIN. The timer armed with no delay lets the entry of a pull that the
+settled RSN has already passed, which is the usual case without refusals,
+leave at once. Every ULP answer of an ordered pull other than TRSP_RNR is
+reported to ``rx_ctx`` (TOP_PULL_ANS), so the settled RSN keeps moving on a
+connection that carries only pulls. An entry that leaves, or whose generation
+has gone, drops only the transaction reference and is popped. Its list
+reference is held by the error response on ``pdata_q`` and goes with the
+cumulative release or the teardown walk. A ULP answer that comes for an
+answered entry is stale, and a target-timer expiry finds no pull at the ULP.
 
 A connection set up again starts a new list at its first refusal. A pull of a
 list whose record now holds another generation is checked as a head, released

@@ -1437,16 +1437,15 @@ request with RSN r with TRSP_RNR.
    join the run, and the expected RSN then steps past it as soon as the
    request before it is admitted or delivered again.
 #. Such a pull also waits among the parked pulls, in RSN order, until the
-   settled RSN has passed it, because until then a refusal below it can
-   return the expected RSN below it again. While it is first, it is checked
-   when it becomes first and every REG_RNR_MIN after. If its RSN equals the
-   expected RSN, the expected RSN steps past it and past the run of fills
-   recorded behind it, and if it equals the settled RSN, the settled RSN
-   moves past it. Nothing is delivered or sent for it. The expected RSN
-   therefore passes every pull the timer answers within REG_RNR_MIN of
-   reaching it, also when refused requests lie between two such pulls (pulls
-   r + 1 and r + 3 answered by the timer while r and r + 2 are refused). The
-   parked pulls behind it go out again only after it has left.
+   settled RSN is known to have passed it, because until then a refusal below
+   it can return the expected RSN below it again. It is checked at once and
+   every REG_RNR_MIN after, wherever it stands among them, and each check
+   applies the rule above again. Nothing is delivered or sent for it. The
+   expected RSN therefore passes every pull the timer answers, also when
+   refused requests lie between two such pulls (pulls r + 1 and r + 3
+   answered by the timer while r and r + 2 are refused), at the latest
+   REG_RNR_MIN after reaching it. The parked pulls behind it go out again
+   only after it has left.
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r
@@ -1571,10 +1570,8 @@ the run when x is not before the RSN the run follows. A TRSP_RNR that returns
 the expected RSN to r sets the settled RSN to r. A full RESYNC clears both
 values. A fill is therefore held back only when a second run would be needed,
 and a pull that waits for its ULP answer holds back neither the fill after it
-nor the requests behind the fill. Push answers always update the receive
-context. A pull answer does so
-only when the pull was admitted while a run was recorded, or was delivered
-again, so the pulls of a connection without fills cost no context update.
+nor the requests behind the fill. Every answer other than TRSP_RNR updates the
+receive context, a pull answer as well as a push answer.
 
 9.8 Resynchronization after state loss
 --------------------------------------
