@@ -45,7 +45,8 @@ module tb;
     Q_FILL_DUP = 4'd8,
     Q_CLOSE = 4'd9,
     Q_PULL_ANS = 4'd10,
-    Q_PULL_TMO = 4'd11
+    Q_PULL_TMO = 4'd11,
+    Q_PULL_PASS = 4'd12
   } qop_e;
 
   logic clk = 0;
@@ -312,6 +313,7 @@ module tb;
     bit tmo_pushed;  // target timer started for the next delivery
     bit shown;  // first beat of this delivery presented on req_*
     bit spilled;  // target timer moved to the wheel
+    bit kept;  // timed out on an ordered connection, still on its list
     bit cancel_owed;  // answered with its timer on the wheel
     longint tmo_deadline;
     longint rnr_ts;
@@ -338,6 +340,7 @@ module tb;
   int n_push_ans, n_slot_ret, n_rel, n_redeliver, n_timeout, n_stale, n_pull_acc, n_spill;
   int n_tmr_stale, n_tmr_stale_stat;
   int n_list_due, n_list_kick, n_list_max;
+  int n_pass, n_pass_step, n_pass_left, n_pass_behind;
   int      free_descs  [       $];
   bit      acc_on = 0;
   int      wake_owed   [NUM_CONN];
@@ -496,16 +499,19 @@ module tb;
           if (w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
         end
       end
-      // The expected RSN passes a pull its timer answered (interface
+      // The expected RSN passes a pull its timer answered, which stays on
+      // its list until the settled RSN is known to be past it, and each
+      // check there records it as a fill where the run allows (interface
       // section 9.3)
-      Q_PULL_TMO: begin
+      Q_PULL_TMO, Q_PULL_PASS: begin
+        bit settled;
+        settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
         if (gen_ok && w.c.ordered) begin
-          bit settled;
-          settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
           if (settled) nw.c.ans_next = seq_t'(o.rsn + 1);
           if (int'(w.c.exp_rsn) == o.rsn) begin
             nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
                 seq_t'(o.rsn + 1);
+            if (o.op == Q_PULL_PASS && w.c.rnr_block && int'(w.c.rnr_rsn) == o.rsn) nw.c.rnr_block = 0;
           end else if (!settled) begin
             if (!w.c.fill_v) begin
               nw.c.fill_v    = 1;
@@ -516,6 +522,30 @@ module tb;
             end else if (int'(w.c.fill_pred) == o.rsn) begin
               nw.c.fill_pred = seq_t'(o.rsn - 1);
             end
+          end
+        end
+        // A check behind the head leaves nothing, and one of an old
+        // generation waits there until the pull heads its list
+        if (o.op == Q_PULL_PASS) begin
+          int d, k;
+          go = gen_ok && (!w.c.ordered || (w.c.ans_v && (settled || s_lt(o.rsn, int'(w.c.ans_next)))));
+          n_pass++;
+          if (gen_ok && w.c.ordered && int'(w.c.exp_rsn) == o.rsn) n_pass_step++;
+          d = kept_pull(o.conn, o.rsn);
+          k = (d < 0) ? -1 : list_pos(o.conn, d);
+          if (k < 0) begin
+            fail($sformatf("pass check on %0d rsn %h with no such pull listed", o.conn, o.rsn));
+          end else if (k == 0) begin
+            if (go) n_pass_left++;
+            if (go || !gen_ok) begin
+              pulls[d].kept = 0;
+              list_pop(o.conn);
+            end
+            // Released by a timer entry of an old generation
+            if (!gen_ok && int'(w.c.gen) != o.gen) n_tmr_stale++;
+          end else begin
+            n_pass_behind++;
+            if (!gen_ok) pdue[d] = 1;
           end
         end
       end
@@ -1223,6 +1253,12 @@ module tb;
                    pulls[d].rnr_ts
                    ));
           end
+          // A timed-out pull kept on its list is checked at once, and again
+          // after every REG_RNR_MIN while it stays there
+          if (tmr_cmd.kind == TMR_REDELIVER && pulls[d].st != P_PARKED &&
+              !(pulls[d].kept && (tmr_cmd.expiry == time_t'(ts) ||
+                                  tmr_cmd.expiry == time_t'(ts) + cfg.rnr_min_ns)))
+            fail($sformatf("re-delivery timer of %0d armed in state %0d", d, pulls[d].st));
           // Only a pull whose queue entry spilled has its target timer on
           // the wheel, and it keeps the deadline it had
           if (tmr_cmd.kind == TMR_TGT && !(pulls[d].st == P_AT_ULP && pulls[d].spilled &&
@@ -1249,6 +1285,7 @@ module tb;
         d = int'(ref_msg.desc);
         if (ref_msg.take) fail("reference taken");
         if (ref_msg.kind == REF_TXN) begin
+          if (pulls[d].kept) fail($sformatf("transaction reference of %0d dropped on its list", d));
           pulls[d].txn_seen = 1;
           if (pulls[d].list_seen) pulls[d].st = P_RELEASED;
           else if (pulls[d].appended) pulls[d].st = P_APPENDED;
@@ -1367,20 +1404,20 @@ module tb;
         int d;
         d = int'(exp_in.index);
         if (exp_in.kind == TMR_TGT && pulls[d].st == P_AT_ULP && pulls[d].spilled) begin
-          list_left(d);
+          tmo_left(d);
           expect_pull_tmo(d);
           pulls[d].spilled = 0;
           pulls[d].st = P_ANSWERED;
           pulls[d].answer = 3;
           n_timeout++;
-        end else if (exp_in.kind == TMR_REDELIVER && pulls[d].st == P_PARKED) begin
+        end else if (exp_in.kind == TMR_REDELIVER && (pulls[d].st == P_PARKED || pulls[d].kept)) begin
           int c;
           c = int'(pulls[d].meta.conn);
-          if (ordered_c[c] && list_pos(c, d) > 0) begin
+          if (ordered_c[c] && list_pos(c, d) > 0 && !pulls[d].kept) begin
             pdue[d] = 1;
             n_list_due++;
           end
-          else expect_redlv(d);
+          else expect_check(d);
         end
       end
       if (!exp_valid || exp_ready) begin
@@ -1677,12 +1714,11 @@ module tb;
     pdue[d] = 0;
   endfunction
 
-  // An ordered pull delivered with a fill recorded, or delivered again,
-  // reports an answer other than RNR to the receive context
+  // An ordered pull reports an answer other than RNR to the receive
+  // context
   function automatic void expect_pull_ans(int d);
     xop_t o;
     if (!ordered_c[pulls[d].meta.conn]) return;
-    if (!pulls[d].meta.report && pulls[d].redeliveries == 0) return;
     o = '{Q_PULL_ANS, int'(pulls[d].meta.conn), int'(pulls[d].meta.gen), 0, int'(pulls[d].meta.rsn), 0, 0,
           0, 0, 0, 0};
     xpend.push_back(o);
@@ -1698,10 +1734,65 @@ module tb;
     xpend.push_back(o);
   endfunction
 
-  // Any other answer or a timeout takes the head off its list, and a new
-  // head whose delay has passed is checked at once
+  // An answer other than RNR takes the head off its list
   function automatic void list_left(int d);
     int c, k;
+    c = int'(pulls[d].meta.conn);
+    drop_owed_answer(d);
+    k = list_pos(c, d);
+    if (k < 0) return;
+    if (k != 0) fail($sformatf("pull %0d left its list from behind the head", d));
+    list_pop(c);
+  endfunction
+
+  // The head leaves, and a new head whose delay has passed is checked
+  function automatic void list_pop(int c);
+    void'(plist[c].pop_front());
+    if (plist[c].size() > 0 && pdue[plist[c][0]]) begin
+      n_list_kick++;
+      pdue[plist[c][0]] = 0;
+      expect_check(plist[c][0]);
+    end
+  endfunction
+
+  // A timeout on an ordered connection keeps the pull on its list, at the
+  // tail or at the head it already holds
+  function automatic void tmo_left(int d);
+    int c;
+    c = int'(pulls[d].meta.conn);
+    if (!ordered_c[c]) begin
+      list_left(d);
+      return;
+    end
+    drop_owed_answer(d);
+    list_refused(d);
+    pulls[d].kept = 1;
+  endfunction
+
+  // Timed-out pull of connection c with RSN rsn on its list
+  function automatic int kept_pull(int c, int rsn);
+    foreach (plist[c][i]) begin
+      if (pulls[plist[c][i]].kept && int'(pulls[plist[c][i]].meta.rsn) == (rsn & SEQ_MASK))
+        return plist[c][i];
+    end
+    return -1;
+  endfunction
+
+  function automatic void expect_check(int d);
+    if (pulls[d].kept) expect_pass(d);
+    else expect_redlv(d);
+  endfunction
+
+  function automatic void expect_pass(int d);
+    xop_t o;
+    o = '{Q_PULL_PASS, int'(pulls[d].meta.conn), int'(pulls[d].meta.gen), 0, int'(pulls[d].meta.rsn), 0,
+          0, 0, 0, 0, 0};
+    xpend.push_back(o);
+  endfunction
+
+  // The ULP's answer owed to a pull that leaves the ULP without it
+  function automatic void drop_owed_answer(int d);
+    int c;
     c = int'(pulls[d].meta.conn);
     if (ordered_c[c]) begin
       tgt_handle_t h;
@@ -1721,15 +1812,6 @@ module tb;
         end
       end
     end
-    k = list_pos(c, d);
-    if (k < 0) return;
-    if (k != 0) fail($sformatf("pull %0d left its list from behind the head", d));
-    void'(plist[c].pop_front());
-    if (plist[c].size() > 0 && pdue[plist[c][0]]) begin
-      n_list_kick++;
-      pdue[plist[c][0]] = 0;
-      expect_redlv(plist[c][0]);
-    end
   endfunction
 
   function automatic pull_t empty_pull();
@@ -1744,6 +1826,7 @@ module tb;
     p.tmo_pushed   = 0;
     p.shown        = 0;
     p.spilled      = 0;
+    p.kept         = 0;
     p.cancel_owed  = 0;
     p.tmo_deadline = 0;
     p.accepted     = 0;
@@ -1813,7 +1896,7 @@ module tb;
           end else begin
             if (((longint'(ts[31:0]) - pulls[d].tmo_deadline) & 64'h80000000) != 0)
               fail($sformatf("pull %0d timed out before its deadline", d));
-            list_left(d);
+            tmo_left(d);
             expect_pull_tmo(d);
             pulls[d].st = P_ANSWERED;
             pulls[d].answer = 3;
@@ -2014,6 +2097,9 @@ module tb;
     $display("ordered: %0d parked pulls due behind the head of their list, %0d checked when they became the head, %0d parked at most",
              n_list_due, n_list_kick, n_list_max);
     if (n_list_kick == 0) fail("no parked pull reached the head of its list with its delay passed");
+    $display("timed-out ordered pulls: %0d checks on their lists, %0d behind the head, %0d passed by the expected RSN there, %0d left",
+             n_pass, n_pass_behind, n_pass_step, n_pass_left);
+    if (n_pass_left == 0) fail("no timed-out ordered pull left its list");
 
     // CIE records: a push sent again is answered from its record, teardown
     // frees the records of its connection, and an answer that comes after
