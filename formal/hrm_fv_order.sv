@@ -264,7 +264,7 @@ module hrm_fv_order
       end else if ((rsp_op.op == TOP_PUSH_RNR) || (rsp_op.op == TOP_PULL_RNR)) begin
         block_next = 1'b1;
         if (seq_lt(rsp_op.rsn, exp_now)) exp_next = rsp_op.rsn;
-        if (!block_now || seq_lt(rsp_op.rsn, rnr_now)) rnr_next = rsp_op.rsn;
+        if (!block_now || seq_lt(rnr_now, rsp_op.rsn)) rnr_next = rsp_op.rsn;
       end
     end
   end
