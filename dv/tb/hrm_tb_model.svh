@@ -99,6 +99,7 @@ class hrm_tb_txn;
   longint unsigned t_deliver_valid;
   bit              tgt_stale;
   bit              tgt_stale_maybe;
+  bit              rnr_bound;
   bit              rsp_host_err;
   int unsigned     rsp_len;
   longint unsigned rsp_addr;
@@ -331,14 +332,17 @@ class hrm_tb_model;
     return !t.pdata_seen && now - t.t_accept >= ns_to_cycles(txn_timeout_ns);
   endfunction
 
-  // A run of RSNs that will be filled rather than delivered may be skipped
+  // A run of RSNs that will be filled rather than delivered may be
+  // skipped, and so may a pull that the target timer has answered, which
+  // the expected RSN passes without a delivery (interface section 9.3)
   function bit skippable(int unsigned ini_end, hrm_tb_pair p, int unsigned from,
                          int unsigned upto, longint unsigned now);
     int unsigned rsn = from;
     for (int unsigned k = 0; k < 256 && rsn != upto; k++) begin
       longint unsigned key = rsn_key(ini_end, p, p.epoch, rsn);
       if (!by_rsn.exists(key)) return 1'b0;
-      if (!by_rsn[key].host_err && !by_rsn[key].lost && !timed_out_pull(by_rsn[key], now)) return 1'b0;
+      if (!by_rsn[key].host_err && !by_rsn[key].lost && !timed_out_pull(by_rsn[key], now) &&
+          !tgt_timed_out(by_rsn[key], now)) return 1'b0;
       rsn = seq_add(rsn, 1);
     end
     return rsn == upto;
@@ -473,10 +477,21 @@ class hrm_tb_model;
     t.t_deliver_valid = first_valid;
 
     if (p.ordered && t.epoch == p.epoch) check_order(ini_end, p, t, didx);
+    if (t.is_pull && must_rnr(t, didx)) t.rnr_bound = 1'b1;
+    if (traced(t)) begin
+      hrm_tb_log::info($sformatf("trace: end %0d delivers %s, delivery %0d, presented at cycle %0d",
+                                 tgt_end, t.name(), t.deliveries, first_valid));
+    end
 
     delivered[tgt_end]++;
     if (!t.is_pull) goodput_bytes[tgt_end] += payload.size();
     return t;
+  endfunction
+
+  // Transactions of the pair that TRACE_CONN names
+  function bit traced(hrm_tb_txn t);
+    return mon != null && t.pair != null &&
+           (int'(t.pair.conn[0]) == mon.trace_conn || mon.trace_conn == 65535);
   endfunction
 
   // Ordered-RNR rule: refuse what was delivered after a refused RSN and
@@ -515,6 +530,11 @@ class hrm_tb_model;
       else if (now - t.t_deliver_valid >= tmo) stale_maybe = 1'b1;
     end
 
+    if (traced(t)) begin
+      hrm_tb_log::info($sformatf("trace: end %0d ULP answers %s with status %0d delay_us %0d, %0d cycles after its presentation%s",
+                                 tgt_end, t.name(), rsp.status, rsp.delay_us, now - t.t_deliver_valid,
+                                 stale ? ", stale" : stale_maybe ? ", maybe stale" : ""));
+    end
     if (stale) begin
       t.tgt_stale = 1'b1;
       if (t.final_rsp < 0) t.final_rsp = 3;

@@ -303,7 +303,10 @@ class hrm_tb_tgt_ulp;
   int unsigned       slow_cycles;
   int unsigned       pull_extra;
   int unsigned       rnr_us;
+  int unsigned       rnr_us_max;
   int unsigned       rnr_max;
+  int unsigned       pull_lat_max;
+  int unsigned       rnr_guard;
   int unsigned       pull_len_mode;
   int unsigned       err_pct;
   int unsigned       hold_after;
@@ -343,7 +346,10 @@ class hrm_tb_tgt_ulp;
     slow_cycles   = hrm_tb_knob::get("TGT_SLOW_CYCLES", 0);
     pull_extra    = hrm_tb_knob::get("TGT_PULL_EXTRA", 0);
     rnr_us        = hrm_tb_knob::get("TGT_RNR_US", 1);
+    rnr_us_max    = hrm_tb_knob::get("TGT_RNR_US_MAX", 0);
     rnr_max       = hrm_tb_knob::get("TGT_RNR_MAX", 3);
+    pull_lat_max  = hrm_tb_knob::get("TGT_PULL_LAT_MAX", 0);
+    rnr_guard     = hrm_tb_knob::get("TGT_RNR_GUARD", 0);
     pull_len_mode = hrm_tb_knob::get("TGT_PULL_LEN_MODE", 0);
     err_pct       = hrm_tb_knob::get("TGT_ERR_PCT", 0);
     hold_after    = hrm_tb_knob::get("TGT_HOLD_AFTER", 0);
@@ -408,7 +414,7 @@ class hrm_tb_tgt_ulp;
     it.txn  = t;
     it.meta = vif.tgt_req_meta;
     it.didx = didx;
-    it.due  = vif.cycle + rnd(lat_min, lat_max);
+    it.due  = vif.cycle + rnd(lat_min, (t.is_pull && pull_lat_max > 0) ? pull_lat_max : lat_max);
     if (hold_after > 0 && model.delivered[end_id] > hold_after) it.due += hold_cycles;
     if (t.is_pull) it.due += pull_extra;
     if (!t.is_pull && chance(slow_pct)) it.due += slow_cycles;
@@ -441,13 +447,29 @@ class hrm_tb_tgt_ulp;
     return 1'b1;
   endfunction
 
+  // A pull must not be refused from RNR_GUARD cycles before its target
+  // timer expires until the timer has certainly fired, because the block
+  // may take either the answer or the timer first. The answer is put off
+  // past that span instead, where a refusal is stale.
+  function bit rnr_barred(hrm_tb_tgt_item it);
+    longint unsigned tmo, late, age;
+    if (rnr_guard == 0 || !it.txn.is_pull) return 1'b0;
+    tmo  = ns_to_cycles(model.tgt_timeout_ns);
+    late = tmo + ns_to_cycles(longint'(2) << model.tick_shift) + 512 + rnr_guard;
+    age  = vif.cycle - it.txn.t_deliver_valid;
+    if (age + rnr_guard < tmo || age > late) return 1'b0;
+    it.due = it.txn.t_deliver_valid + late + 1;
+    return 1'b1;
+  endfunction
+
   function bit build(hrm_tb_tgt_item it, output hrm_pkg::tgt_rsp_t rsp);
     hrm_tb_txn t = it.txn;
     rsp          = '0;
     rsp.handle   = it.meta.handle;
     rsp.conn     = it.meta.conn;
-    rsp.delay_us = 16'(rnr_us);
+    rsp.delay_us = 16'(rnr_us_max > rnr_us ? rnd(rnr_us, rnr_us_max) : rnr_us);
     if (rnr_next.size() > 0) begin
+      if (rnr_barred(it)) return 1'b0;
       rsp.status   = hrm_pkg::TRSP_RNR;
       rsp.delay_us = 16'(rnr_next.pop_front());
       return 1'b1;
@@ -458,10 +480,12 @@ class hrm_tb_tgt_ulp;
       rsp.status = hrm_pkg::TRSP_RNR;
       return 1'b1;
     end else if (model.must_rnr(t, it.didx)) begin
+      if (rnr_barred(it)) return 1'b0;
       rsp.status = hrm_pkg::TRSP_RNR;
       cov.sample_forced(t);
       return 1'b1;
     end else if (t.rnr_count < rnr_max && chance(rnr_pct)) begin
+      if (rnr_barred(it)) return 1'b0;
       rsp.status = hrm_pkg::TRSP_RNR;
       return 1'b1;
     end else if (chance(cie_pct)) begin
