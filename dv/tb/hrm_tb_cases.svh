@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_order;
+class hrm_tb_cases extends hrm_tb_timer;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -1275,6 +1275,13 @@ class hrm_tb_cases extends hrm_tb_order;
       "tgt_timer_refused":    t_tgt_timer_refused(1'b0);
       "tgt_timer_refused_rnr":t_tgt_timer_refused(1'b1);
       "tgt_timer_two_runs":   t_tgt_timer_two_runs();
+      "tgt_timer_stress":     t_tgt_timer_stress();
+      "tgt_timer_runs":       t_tgt_timer_runs();
+      "tgt_timer_parked":     t_tgt_timer_parked();
+      "tgt_timer_at_expected":t_tgt_timer_at_expected();
+      "tgt_timer_teardown":   t_tgt_timer_teardown();
+      "tgt_timer_late_rnr":   t_tgt_timer_late_rnr();
+      "tgt_timer_script":     t_tgt_timer_script();
       "retry_limit_rx":       t_retry_limit_rx();
       "oos_win_drop":         t_oos_win_drop();
       "admit_refuse_stall":   t_admit_refuse_stall();
