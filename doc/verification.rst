@@ -145,9 +145,10 @@ Delivery to the target      Connection, kind, ordered flag, RSN, ULP header and 
 Delivery order              On an ordered connection each delivery continues the RSN sequence, skips
                             only RSNs that may be filled (a push whose payload read fails, or a pull
                             not yet delivered whose transaction timer has fired, also while its
-                            completion record waits), or restarts at the lowest RSN refused with
-                            TRSP_RNR and not yet delivered again (section 9.3). Unordered
-                            connections may deliver in any order.
+                            completion record waits) and pulls that the target timer may have
+                            answered, or restarts at the lowest RSN refused with TRSP_RNR and not yet
+                            delivered again (section 9.3). Unordered connections may deliver in any
+                            order.
 Completion status           From the target's final answer: TRSP_ACCEPT gives CPL_OK, TRSP_CIE gives
                             CPL_CIE with the code, a failed host read gives CPL_HOST_ERR (push) or
                             CPL_REMOTE_ERR 0x01 (pull response), and a pull unanswered
@@ -416,7 +417,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``refused_rto``, ``drain``, ``unsync_repeat``, ``resend_wait``, ``dup_push``,
 ``release_retx``, ``rnr_push_floor``, ``tgt_timer_redelivery``,
 ``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
-``tgt_timer_two_runs``,
+``tgt_timer_two_runs``, ``tgt_timer_stress``, ``tgt_timer_runs``, ``tgt_timer_script``,
+``tgt_timer_parked``, ``tgt_timer_at_expected``, ``tgt_timer_teardown``, ``tgt_timer_late_rnr``,
 ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
@@ -768,6 +770,81 @@ tgt_timer_two_runs          Large build. Ordered push r, pull r + 1, push r + 2,
                             delivery of r, r + 2 and r + 4 must be delivered again, the pushes must
                             complete with CPL_OK and the pulls with CPL_REMOTE_ERR (sections 9.3 and
                             9.10). Its variant tgt_timer_two_runs_small runs in the small build.
+tgt_timer_stress_s1         Random stress of the target timer beside refusals (flow tgt_timer_stress),
+                            large build. Eight pairs, 60% of them ordered, carry 150 pushes and pulls of
+                            up to 2 KB from each end. The target ULPs answer in delivery order on ordered
+                            pairs, pushes after up to 200 cycles and pulls after up to 2,600 cycles
+                            against a REG_TGT_TIMEOUT of 4 us (2,133 cycles), and 8% of the pulls at
+                            twice the timeout, so their answers are stale. They answer 10% of the
+                            requests TRSP_RNR with 0 to 2 us, and put off a refusal of a pull that would
+                            fall between 300 cycles before its timer expires and two timer ticks plus 512
+                            cycles after, past that span (interface section 5.4). Beside the model's
+                            checks of every completion, delivery and ordered RSN, no connection may send
+                            NACK_OOS at less than REG_OOS_IVL from its last one (less two ticks and the
+                            wire time of two MTU packets), at most three NACK_OOS may name one expected
+                            RSN, and a run with transactions open and no completion for 60,000 cycles
+                            fails at once. The case must see two ordered pulls answered by the timer
+                            while an earlier refusal bound them by the ordered-RNR rule, a stale answer,
+                            and refused pushes and pulls.
+tgt_timer_stress_s2         The same with another seed.
+tgt_timer_stress_small_s1   The same in the small build. tgt_timer_stress_small_s2 runs it with another
+                            seed.
+tgt_timer_stress_unordered  tgt_timer_stress_s1 with unordered pairs alone and another seed.
+tgt_timer_three_runs        tgt_timer_two_runs with three timed-out pulls (flow tgt_timer_runs): push r,
+                            pulls r + 1, r + 3 and r + 5, and pushes r + 2, r + 4 and r + 6 between and
+                            after them. QUERY1 at B must read r + 7. Its variant
+                            tgt_timer_three_runs_small runs in the small build.
+tgt_timer_refuse_after      tgt_timer_refused (flow tgt_timer_runs) with r held at B's ULP as well until
+                            the target timer has answered the pull, so the pull times out while no
+                            request is refused and r is refused after it.
+tgt_timer_refuse_after_two  The same with the two timed-out pulls of tgt_timer_two_runs.
+tgt_timer_prior_run         Scripted answers (flow tgt_timer_script). Ordered push r, pull r + 1, push r
+                            + 2, push r + 3, pull r + 4 and push r + 5 from A, all held at B's ULP until
+                            the target timer has answered both pulls. The ULP then accepts r and r + 2,
+                            answers both pulls late (stale) and refuses r + 3 (1 us) and r + 5. When the
+                            pulls time out no request is refused, and the first pull fills the one
+                            recorded run. Once r + 3 is accepted again the expected RSN must pass r + 4,
+                            r + 5 must be delivered again and QUERY1 at B must read r + 6 within 20,000
+                            cycles of the last answer (sections 9.3 and 9.7). Its variant
+                            tgt_timer_prior_run_small runs in the small build.
+tgt_timer_parked            Ordered pull r, pull r + 1 and push r + 2 from A. B's ULP refuses r for 8 us,
+                            which parks it at the target beyond REG_TGT_TIMEOUT, holds r + 1 until the
+                            target timer has answered it, then accepts r + 1 (stale) and refuses r + 2 by
+                            the ordered-RNR rule. The expected RSN must pass r + 1 once r comes back, and
+                            r + 2 must be delivered again within 20,000 cycles of the later of the second
+                            delivery of r and the refusal of r + 2 (sections 9.2, 9.3 and 9.10). Its
+                            variant tgt_timer_parked_small runs in the small build.
+tgt_timer_parked_back       tgt_timer_parked with r refused for 1 us, so r comes back while r + 1 is
+                            still at the ULP. r then waits behind r + 1 at the ULP and may be answered by
+                            its own timer.
+tgt_timer_expected          Ordered push r, pull r + 1 and push r + 2 from A, all refused by B's ULP (r
+                            for 1 us, the others by the ordered-RNR rule). r comes back and the parked r
+                            + 1 is delivered again, then r is refused once more and comes back again,
+                            which returns the expected RSN to r + 1 while r + 1 is at the ULP and the
+                            block still holds r + 2. QUERY1 at B must read r + 1 before the target timer
+                            answers r + 1, r + 2 or r + 3 after it, and r + 3 within 20,000 cycles of the
+                            error PULL_DATA, once r + 2 is delivered again (section 9.3). The ULP's late
+                            TRSP_RNR for r + 1 is stale. Its variant tgt_timer_expected_small runs in the
+                            small build.
+tgt_timer_teardown          The stimulus of tgt_timer_two_runs, torn down at both ends after the late
+                            answers while A's copies of r are still dropped, so B still holds the timed-
+                            out pulls as passed or recorded. The pulls complete with CPL_REMOTE_ERR and
+                            the pushes with CPL_CLOSED, each exactly once. Every resource returns to its
+                            reset level, stale timer entries included (REG_TXN_TIMEOUT 50 us, REG_RTO_MAX
+                            100 us), and the pair set up again carries 40 requests from each end
+                            (sections 9.10 and 9.12).
+tgt_timer_teardown_held     The same, torn down while both timed-out pulls are still at B's ULP, which
+                            answers them after the teardown.
+tgt_timer_late_rnr_before   Ordered pull r and push r + 1 from A. B's ULP answers r TRSP_RNR 300 cycles
+                            before REG_TGT_TIMEOUT after its presentation. The refusal binds: no error
+                            PULL_DATA leaves, r is delivered again and completes with CPL_OK, and r + 1
+                            is refused by the ordered-RNR rule, sent again and completes with CPL_OK
+                            (sections 5.4 and 9.10).
+tgt_timer_late_rnr_after    The same with the TRSP_RNR given 300 cycles after REG_TGT_TIMEOUT plus two
+                            timer ticks and 512 cycles. The refusal is stale and binds nothing: exactly
+                            one error PULL_DATA leaves, r completes with CPL_REMOTE_ERR after one
+                            delivery, and r + 1 is accepted at its first delivery with no NACK. A refusal
+                            between the two times is not run, because section 5.4 forbids it.
 ==========================  =============================================================================
 
 5.6 Loss recovery
