@@ -771,11 +771,11 @@ tgt_timer_two_runs          Large build. Ordered push r, pull r + 1, push r + 2,
                             complete with CPL_OK and the pulls with CPL_REMOTE_ERR (sections 9.3 and
                             9.10). Its variant tgt_timer_two_runs_small runs in the small build.
 tgt_timer_stress_s1         Random stress of the target timer beside refusals (flow tgt_timer_stress),
-                            large build. Eight pairs, 60% of them ordered, carry 150 pushes and pulls of
+                            large build. Eight pairs, 75% of them ordered, carry 150 pushes and pulls of
                             up to 2 KB from each end. The target ULPs answer in delivery order on ordered
                             pairs, pushes after up to 200 cycles and pulls after up to 2,600 cycles
                             against a REG_TGT_TIMEOUT of 4 us (2,133 cycles), and 8% of the pulls at
-                            twice the timeout, so their answers are stale. They answer 10% of the
+                            twice the timeout, so their answers are stale. They answer 15% of the
                             requests TRSP_RNR with 0 to 2 us, and put off a refusal of a pull that would
                             fall between 300 cycles before its timer expires and two timer ticks plus 512
                             cycles after, past that span (interface section 5.4). Beside the model's
@@ -783,17 +783,19 @@ tgt_timer_stress_s1         Random stress of the target timer beside refusals (f
                             NACK_OOS at less than REG_OOS_IVL from its last one (less two ticks and the
                             wire time of two MTU packets), at most three NACK_OOS may name one expected
                             RSN, and a run with transactions open and no completion for 60,000 cycles
-                            fails at once. The case must see two ordered pulls answered by the timer
-                            while an earlier refusal bound them by the ordered-RNR rule, a stale answer,
-                            and refused pushes and pulls.
+                            fails at once. The case must see two ordered pulls answered by the timer that
+                            the refusal of an earlier RSN bound by the ordered-RNR rule, before or after
+                            the timer fired, a stale answer, and refused pushes and pulls.
 tgt_timer_stress_s2         The same with another seed.
 tgt_timer_stress_small_s1   The same in the small build. tgt_timer_stress_small_s2 runs it with another
                             seed.
 tgt_timer_stress_unordered  tgt_timer_stress_s1 with unordered pairs alone and another seed.
 tgt_timer_three_runs        tgt_timer_two_runs with three timed-out pulls (flow tgt_timer_runs): push r,
                             pulls r + 1, r + 3 and r + 5, and pushes r + 2, r + 4 and r + 6 between and
-                            after them. QUERY1 at B must read r + 7. Its variant
-                            tgt_timer_three_runs_small runs in the small build.
+                            after them. QUERY1 at B must read r + 7, and B must send no NACK_OOS from the
+                            NACK_RNR of r until r + 6 is delivered again, because the connection is in
+                            its RNR block then (section 9.3). Its variant tgt_timer_three_runs_small runs
+                            in the small build.
 tgt_timer_refuse_after      tgt_timer_refused (flow tgt_timer_runs) with r held at B's ULP as well until
                             the target timer has answered the pull, so the pull times out while no
                             request is refused and r is refused after it.

@@ -99,7 +99,7 @@ class hrm_tb_txn;
   longint unsigned t_deliver_valid;
   bit              tgt_stale;
   bit              tgt_stale_maybe;
-  bit              rnr_bound;
+  int unsigned     last_didx;
   bit              rsp_host_err;
   int unsigned     rsp_len;
   longint unsigned rsp_addr;
@@ -477,7 +477,7 @@ class hrm_tb_model;
     t.t_deliver_valid = first_valid;
 
     if (p.ordered && t.epoch == p.epoch) check_order(ini_end, p, t, didx);
-    if (t.is_pull && must_rnr(t, didx)) t.rnr_bound = 1'b1;
+    t.last_didx = didx;
     if (traced(t)) begin
       hrm_tb_log::info($sformatf("trace: end %0d delivers %s, delivery %0d, presented at cycle %0d",
                                  tgt_end, t.name(), t.deliveries, first_valid));

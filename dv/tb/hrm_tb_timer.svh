@@ -254,8 +254,9 @@ class hrm_tb_timer extends hrm_tb_order;
   // target ULPs answer late, some pulls past REG_TGT_TIMEOUT, refuse with
   // short delays and give stale answers after the timer (TGT_* knobs). The
   // model checks every completion, delivery and RSN order, and the case
-  // must have seen pulls answered by the timer while the ordered-RNR rule
-  // bound them, on ordered pairs, and stale answers.
+  // must have seen ordered pulls answered by the timer that a refusal of
+  // an earlier RSN bound by the ordered-RNR rule, before or after the
+  // timer fired, and stale answers.
   task t_tgt_timer_stress();
     int unsigned want_beside = hrm_tb_knob::get("EXPECT_TIMED_BESIDE_RNR", 1);
     int unsigned timed_ordered = 0, timed_beside = 0, timed_unordered = 0;
@@ -288,18 +289,18 @@ class hrm_tb_timer extends hrm_tb_order;
       if (!t.is_pull || !t.done || t.status != hrm_pkg::CPL_REMOTE_ERR || t.rsp_host_err) continue;
       if (!t.ordered) timed_unordered++;
       else timed_ordered++;
-      if (t.ordered && t.rnr_bound) timed_beside++;
+      if (t.ordered && model.must_rnr(t, t.last_didx)) timed_beside++;
     end
     hrm_tb_log::info($sformatf({"%0d of %0d pairs ordered; completions OK %0d, REMOTE_ERR %0d, CIE %0d, ",
                                 "TIMEOUT %0d; pulls answered by the target timer: %0d ordered (%0d bound by ",
-                                "an earlier refusal), %0d unordered; %0d stale answers; RNR answers to ",
+                                "the refusal of an earlier RSN), %0d unordered; %0d stale answers; RNR answers to ",
                                 "%0d pushes and %0d pulls"},
                                ordered_pairs, pairs.size(), status_count[hrm_pkg::CPL_OK],
                                status_count[hrm_pkg::CPL_REMOTE_ERR], status_count[hrm_pkg::CPL_CIE],
                                status_count[hrm_pkg::CPL_TIMEOUT], timed_ordered, timed_beside,
                                timed_unordered, stale, push_rnr, pull_rnr));
     if (timed_beside < want_beside) begin
-      hrm_tb_log::error($sformatf("%0d pulls answered by the target timer while an earlier refusal bound them, %0d wanted, the case proves too little",
+      hrm_tb_log::error($sformatf("%0d ordered pulls answered by the target timer and bound by the refusal of an earlier RSN, %0d wanted, the case proves too little",
                                   timed_beside, want_beside));
     end
     if (stale == 0 || pull_rnr == 0 || push_rnr == 0) begin
@@ -408,14 +409,17 @@ class hrm_tb_timer extends hrm_tb_order;
   // Once r is accepted again the expected RSN must pass every timed-out
   // pull, and every push after r sent again is delivered (interface
   // sections 9.3 and 9.10). QUERY1 at B must read the RSN after the last
-  // push within REFUSED_BOUND cycles of the second delivery of r.
+  // request within REFUSED_BOUND cycles of the second delivery of r. From
+  // the NACK_RNR of r until the last push is delivered again the
+  // connection is in its RNR block, so B sends no NACK_OOS then (section
+  // 9.3, rule 3).
   task t_tgt_timer_runs();
     int unsigned     pulls = hrm_tb_knob::get("TIMED_PULLS", 3);
     longint unsigned bound = hrm_tb_knob::get64("REFUSED_BOUND", 20000);
     longint unsigned deadline, t_again, t_last_again;
     longint unsigned push_key;
-    longint unsigned t_oos;
-    int unsigned     exp_rsn, want_rsn, oos, oos_rsn;
+    longint unsigned t_oos, t_block;
+    int unsigned     exp_rsn, want_rsn, oos, oos_rsn, block_oos;
     int unsigned     status[$], times[$];
     bit              ok;
     hrm_tb_pair      p;
@@ -439,6 +443,25 @@ class hrm_tb_timer extends hrm_tb_order;
     end
     expected_rsn(p, exp_rsn);
     want_rsn = seq_add(txn[$].rsn, 1);
+    t_block = 0;
+    foreach (net[1].kept[k]) begin
+      hrm_tb_pkt pk = net[1].kept[k];
+      if (pk.ptype() == 8'h07 && pk.kind() == 1 && pk.rsn() == txn[0].rsn && pk.dst_index() == p.conn[0]) begin
+        t_block = pk.t_first;
+        break;
+      end
+    end
+    block_oos = 0;
+    foreach (net[1].kept[k]) begin
+      hrm_tb_pkt pk = net[1].kept[k];
+      if (pk.ptype() != 8'h07 || pk.kind() != 3 || pk.dst_index() != p.conn[0] || t_block == 0) continue;
+      if (pk.t_first < t_block || (t_last_again != 0 && pk.t_first > t_last_again)) continue;
+      if (block_oos++ == 0) begin
+        hrm_tb_log::error($sformatf("end 1 conn %0d: NACK_OOS naming rsn %06h at cycle %0d, inside the RNR block from the NACK_RNR of %s at %0d until %s is delivered again%s",
+                                    p.conn[1], pk.rsn(), pk.t_first, txn[0].name(), t_block, last.name(),
+                                    t_last_again != 0 ? $sformatf(" at %0d", t_last_again) : ""));
+      end
+    end
     oos = nacks_sent(1, p, 3, t_again);
     first_oos(1, p, t_again, t_oos, oos_rsn);
     hrm_tb_log::info($sformatf("requests from rsn %06h to %06h: r delivered again at cycle %0d, the last push at %0d; %0d NACK_OOS since; QUERY1 %06h",

@@ -257,7 +257,7 @@ items below are open.
 |------|--------|
 | Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of either window (`rsn_order_refused_walk`), and a filling RESYNC can leave from the retransmission queue ahead of a walk (`rsn_order_fill_walk`, `rsn_order_fill_host_small`). When the kept packet is acknowledged while a walk of its window is under way, the rest of the window is sent again once more after that walk has reached the list tail (`rsn_order_refused_walk_small`, `rsn_order_kept_lost_small`), against interface section 9.1. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered resends. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. |
-| Timed-out pulls beside refusals | On an ordered connection the target records the RSN of a pull answered by its timer in the connection's one run of fills. When a refused request lies between two such pulls, the second cannot join the run and is not recorded, so the expected RSN stops at it and every later request draws NACK_OOS, against interface section 9.3. `tgt_timer_two_runs`, `tgt_timer_three_runs` (each with `_small`) and `tgt_timer_refuse_after_two`, where the pulls time out before the refusal, show it. The expected RSN also stops at a pull that timed out while an earlier timed-out pull held the run and nothing was refused (`tgt_timer_prior_run` and `_small`). The random cases `tgt_timer_stress_s1`, `tgt_timer_stress_s2` and `tgt_timer_stress_small_s1` stop at such pulls and hang on NACK_OOS. All of these are listed as failing. A pull that timed out alone, or next to the run, is passed as the section states (`tgt_timer_refused` and its variants, `tgt_timer_refuse_after`, `tgt_timer_parked`, `tgt_timer_expected`), and `tgt_timer_stress_small_s2` and `tgt_timer_stress_unordered` pass. |
+| Timed-out pulls beside refusals | On an ordered connection the target records the RSN of a pull answered by its timer in the connection's one run of fills. When a refused request lies between two such pulls, the second cannot join the run and is not recorded, so the expected RSN stops at it and every later request draws NACK_OOS, against interface section 9.3. `tgt_timer_two_runs`, `tgt_timer_three_runs` (each with `_small`) and `tgt_timer_refuse_after_two`, where the pulls time out before the refusal, show it. The expected RSN also stops at a pull that timed out while an earlier timed-out pull held the run and nothing was refused (`tgt_timer_prior_run` and `_small`). The random cases `tgt_timer_stress_s1`, `_s2`, `_small_s1` and `_small_s2` stop at such pulls and hang on NACK_OOS. All of these are listed as failing. A pull that timed out alone, or next to the run, is passed as the section states (`tgt_timer_refused` and its variants, `tgt_timer_refuse_after`, `tgt_timer_parked`, `tgt_timer_expected`), and `tgt_timer_stress_unordered` passes. |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` sees it at seeds 2 to 6, and at seed 1 it sees an ordered walk resend a lower RSN after a higher one. The case is listed as failing. On unordered connections nothing orders these fills, and the check no longer judges them. |
 | `reset_unsync` assumes idle pairs | The case restores every pair with the unsynchronized SETUP, which interface section 13.4 allows only for a pair that QUERY reports idle. A pair left with a request refused during the reset never becomes idle, and the case then reports errors that the design is not at fault for. It passes at seeds 1 to 5 because no refusal is outstanding at the reset. |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
