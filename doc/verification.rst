@@ -316,7 +316,14 @@ connection                                     and request windows are judged in
                                                before a NACK arrives. A walk ends when WALK_GAP
                                                cycles (500) pass without a resend, or 20,000
                                                cycles pass after the NACK without one, and is
-                                               dropped when its first resend is not a base.
+                                               dropped when its first resend is not a base. A
+                                               walk that ends so while the other window is
+                                               refused, below its kept RSN and with packets
+                                               above that RSN still to resend, waits at the
+                                               kept packet. Its first resend within WALK_GAP
+                                               cycles of the kept packet's departure continues
+                                               it and is judged against the resends before the
+                                               wait.
                                                Resends below the base, a second copy of a PSN
                                                and the newest packet of a window are not
                                                judged. A window is refused from its NACK_RNR or
@@ -328,6 +335,21 @@ connection                                     and request windows are judged in
                                                later RSN leaves second. Sends within
                                                REFUSAL_SLACK cycles of the NACK and probes
                                                other than a kept packet are not judged.
+The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
+                                               that a walk resent after the kept packet left
+                                               again is not sent again by the resend that
+                                               follows the kept packet's acknowledgment, when
+                                               that walk was still under way then (it had not
+                                               resent the list tail). With RSN_STEPS set also
+                                               when that walk had reached the list tail, as a
+                                               walk set while the window waits for the
+                                               acknowledgment ends the wait. A NACK_OOS, a
+                                               NACK_UNSYNC or a new refusal of the window
+                                               allows another copy, and so does a copy more
+                                               than REG_RTO_MIN or REG_TLP, whichever is
+                                               shorter, after the acknowledgment or the walk's
+                                               copy. The newest packet of the window is not
+                                               judged.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.

@@ -49,6 +49,7 @@ class hrm_tb_wire_mon;
     longint unsigned nack_at;
     longint unsigned expiry;
     longint unsigned acked_at;
+    longint unsigned left_at;
   } refusal_t;
   refusal_t        refusal[2][int unsigned][3];
   longint unsigned refusal_nacks[2];
@@ -136,7 +137,9 @@ class hrm_tb_wire_mon;
   // With RSN_WALK set, the resends of an ordered connection's push-data and
   // request windows leave in RSN order across the two windows, in walks
   // after a NACK_OOS, a NACK_UNSYNC or a resend of a base, until WALK_GAP
-  // cycles pass without one, and beside a refusal of the other window
+  // cycles pass without one or, for a walk that waits at the other window's
+  // kept packet, until WALK_GAP cycles after that packet has left, and
+  // beside a refusal of the other window
   localparam longint unsigned RSN_SEG_WAIT = 20000;
   bit              rsn_walk;
   longint unsigned rsn_seg_base_opened;
@@ -162,6 +165,27 @@ class hrm_tb_wire_mon;
   longint unsigned rsn_seg_count;
   longint unsigned rsn_seg_mixed;
   longint unsigned rsn_seg_resends;
+
+  // A walk that stops before the kept packet of the other window and goes
+  // on once that packet has left is one walk, so its marks and resent PSNs
+  // are kept across the wait
+  bit              rsn_pause_valid[longint unsigned];
+  int              rsn_pause_win[longint unsigned];
+  int              rsn_pause_high[longint unsigned][2];
+  longint unsigned rsn_pause_keys[longint unsigned][$];
+  longint unsigned rsn_seg_paused;
+  longint unsigned rsn_seg_resumed;
+
+  // With REST_ONCE set, a PSN after the kept packet that a walk resent
+  // after the kept packet left again is not sent again by the resend that
+  // follows the kept packet's acknowledgment. RSN_STEPS makes the check
+  // stricter (check_rest_once).
+  bit              rest_once;
+  bit              rsn_steps;
+  longint unsigned rest_once_ns;
+  longint unsigned rest_walked[longint unsigned];
+  longint unsigned rest_walked_count;
+  longint unsigned rest_judged;
 
   // every NACK_UNSYNC and NACK_OOS that reached an end, per pair
   longint unsigned nack_arrival[2][int unsigned][$];
@@ -213,6 +237,13 @@ class hrm_tb_wire_mon;
     this.walk_gap   = hrm_tb_knob::get("WALK_GAP", 500);
     this.base_slack = hrm_tb_knob::get("BASE_RESEND_SLACK", 0);
     this.rsn_walk   = hrm_tb_knob::get("RSN_WALK", 0);
+    this.rest_once  = hrm_tb_knob::get("REST_ONCE", 0);
+    this.rsn_steps  = hrm_tb_knob::get("RSN_STEPS", 0);
+    this.rest_once_ns = hrm_tb_knob::get("REG_RTO_MIN", 20000);
+    if (hrm_tb_knob::get("REG_TLP", 10000) != 0 &&
+        hrm_tb_knob::get("REG_TLP", 10000) < this.rest_once_ns) begin
+      this.rest_once_ns = hrm_tb_knob::get("REG_TLP", 10000);
+    end
   endfunction
 
   function void start_pair(hrm_tb_pair p);
@@ -600,6 +631,58 @@ class hrm_tb_wire_mon;
     if (retx_refusal_only && !covered && !(pk.ptype() == 8'h03 && pk.f_error())) begin
       hrm_tb_log::error($sformatf("%s: retransmission that no refusal explains", where));
     end
+    if (r.valid && psn == r.kept && pk.t_first + 2 >= r.expiry && pk.t_first > r.nack_at) begin
+      refusal[s][p.id][w].left_at = pk.t_first;
+    end
+    if (rest_once) check_rest_once(s, p, pk, w, where);
+  endfunction
+
+  // The packets after the kept packet are sent again once after the kept
+  // packet has left again, by a walk or by the resend that follows the
+  // acknowledgment (interface section 9.1). The resend follows only when no
+  // walk of the window is under way at the acknowledgment, which is known
+  // when a walk copy of the list tail left before it. With RSN_STEPS set, a
+  // walk set while the window waits for the acknowledgment ends that wait,
+  // so no resend follows it at all. A NACK_OOS, a NACK_UNSYNC or a new
+  // refusal of the window allows another copy, and so do the probe and the
+  // RTO, but neither can fire within rest_once_ns of the acknowledgment,
+  // which re-arms the timer, nor of a walk's resend. The newest packet of
+  // the window may be a probe, so it is recorded and not judged.
+  function void check_rest_once(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
+    refusal_t        r = refusal[s][p.id][w];
+    longint unsigned k = key(s, p, w, pk.psn());
+    longint unsigned tail;
+    longint unsigned span = ns_to_cycles(rest_once_ns);
+    bit              walk_ended;
+    if (!r.valid || r.left_at <= r.nack_at || pk.t_first <= r.left_at) return;
+    if (!seq_before(r.kept, pk.psn())) return;
+    if (r.kept_acked && pk.t_first >= r.acked_at + span) return;
+    if (rest_walked.exists(k) && pk.t_first >= rest_walked[k] + span) rest_walked.delete(k);
+    tail       = key(s, p, w, seq_add(r.hi, 24'hFF_FFFF));
+    walk_ended = r.kept_acked && rest_walked.exists(tail) && rest_walked[tail] < r.acked_at;
+    if (rest_walked.exists(k) && pk.psn() != seq_add(next_psn[s][p.id][w], 24'hFF_FFFF) &&
+        (!walk_ended || rsn_steps || !r.kept_acked)) begin
+      rest_judged++;
+      hrm_tb_log::error($sformatf("%s: sent again at cycle %0d, after it was resent at cycle %0d since the kept packet %06h left again at cycle %0d%s, so the rest of the refused window was sent twice",
+                                  where, pk.t_first, rest_walked[k], r.kept, r.left_at,
+                                  !r.kept_acked ? string'("") :
+                                  walk_ended ? $sformatf(" by a walk that reached the list tail before the acknowledgment at cycle %0d", r.acked_at) :
+                                  $sformatf(" by a walk under way at the acknowledgment at cycle %0d", r.acked_at)));
+    end else if (rest_walked.exists(k)) begin
+      rest_judged++;
+    end else begin
+      rest_walked_count++;
+    end
+    rest_walked[k] = pk.t_first;
+  endfunction
+
+  // Walk copies recorded for one window, or for every window of a pair
+  function void rest_forget(int unsigned s, hrm_tb_pair p, int w);
+    longint unsigned gone[$];
+    longint unsigned mask = (w < 0) ? ~64'h7FF_FFFF : ~64'hFF_FFFF;
+    longint unsigned k    = key(s, p, (w < 0) ? 0 : w, 0);
+    foreach (rest_walked[q]) if ((q & mask) == (k & mask)) gone.push_back(q);
+    foreach (gone[j]) rest_walked.delete(gone[j]);
   endfunction
 
   // One step of a walk: the value rises, or the walk starts again at the
@@ -713,7 +796,10 @@ class hrm_tb_wire_mon;
   // before an ACK) and the newest packet of a window (a probe) are not
   // judged. A segment with no resend RSN_SEG_WAIT cycles after its NACK is
   // dropped, which is longer than the transmit backlog of section 10 delays
-  // a walk.
+  // a walk. A walk that stops before the other window's kept packet for
+  // longer than WALK_GAP is paused rather than dropped, and the resend that
+  // goes on within WALK_GAP of the kept packet's departure is judged against
+  // everything the walk sent before the wait.
   function void check_rsn_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, bit kept,
                                string where);
     longint unsigned k = key(s, p, 3, 0);
@@ -749,6 +835,7 @@ class hrm_tb_wire_mon;
     if (rsn_seg_open.exists(k) && rsn_seg_open[k] &&
         ((rsn_seg_last_at[k] != 0 && pk.t_first > rsn_seg_last_at[k] + walk_gap) ||
          (rsn_seg_last_at[k] == 0 && pk.t_first > rsn_seg_at[k] + RSN_SEG_WAIT))) begin
+      rsn_seg_pause(s, p, k);
       rsn_seg_close(k);
     end
 
@@ -757,11 +844,19 @@ class hrm_tb_wire_mon;
     // starts within WALK_GAP cycles of it. Other packets of a refused window
     // leave then only when queued before its NACK, so they open nothing.
     if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) begin
-      if (newest || below || (!aside && pk.psn() != una[s][p.id][w])) return;
-      if (aside && !kept && pk.ptype() != 8'h04) return;
-      rsn_seg_start(k, pk.t_first);
-      if (aside) rsn_seg_last_at[k] = pk.t_first;
-      else rsn_seg_base_opened++;
+      if (newest || below) return;
+      if (!aside && pk.psn() != una[s][p.id][w]) begin
+        if (!rsn_seg_resume(s, p, k, w, pk.t_first)) return;
+      end else begin
+        if (aside && !kept && pk.ptype() != 8'h04) return;
+        rsn_seg_start(k, pk.t_first);
+        if (aside) begin
+          rsn_seg_last_at[k] = pk.t_first;
+        end else begin
+          rsn_seg_base_opened++;
+          rsn_pause_valid[k] = 1'b0;
+        end
+      end
     end
 
     if (newest) return;
@@ -776,14 +871,19 @@ class hrm_tb_wire_mon;
     end
     if (!aside && !rsn_seg_started[k]) begin
       if (pk.psn() != una[s][p.id][w]) begin
-        rsn_seg_close(k);
-        return;
+        if (!rsn_seg_resume(s, p, k, w, pk.t_first)) begin
+          rsn_seg_close(k);
+          return;
+        end
+      end else begin
+        rsn_seg_started[k] = 1'b1;
+        rsn_pause_valid[k] = 1'b0;
       end
-      rsn_seg_started[k] = 1'b1;
     end else if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
       rsn_seg_clear(k);
       rsn_seg_high[k]    = '{-1, -1};
       rsn_seg_nack_at[k] = 0;
+      rsn_pause_valid[k] = 1'b0;
     end
     rsn_seg_win_at[k][w] = pk.t_first;
     if (rsn_seg_seen.exists(pk_key)) return;
@@ -909,6 +1009,66 @@ class hrm_tb_wire_mon;
     end
   endfunction
 
+  // A walk that ends by WALK_GAP while the other window is refused, below
+  // the kept RSN and with packets above it still to resend, has stopped
+  // before the kept packet. Its marks and resent PSNs are kept.
+  function void rsn_seg_pause(int unsigned s, hrm_tb_pair p, longint unsigned k);
+    rsn_pause_valid[k] = 1'b0;
+    if (!rsn_seg_started[k] || rsn_seg_last_at[k] == 0) return;
+    for (int x = 0; x < 2; x++) begin
+      refusal_t r = refusal[s][p.id][x];
+      int       y = 1 - x;
+      if (!r.valid || !r.rsn_known || r.kept_acked) continue;
+      if (r.left_at > r.nack_at && r.left_at <= rsn_seg_last_at[k] + walk_gap) continue;
+      if (rsn_seg_high[k][y] >= 0 && !seq_before(rsn_seg_high[k][y], r.kept_rsn)) continue;
+      if (!rsn_seg_left_above(s, p, y, r.kept_rsn)) continue;
+      rsn_pause_valid[k] = 1'b1;
+      rsn_pause_win[k]   = x;
+      rsn_pause_high[k]  = rsn_seg_high[k];
+      rsn_pause_keys[k].delete();
+      foreach (rsn_seg_seen[q]) begin
+        if ((q & ~64'h7FF_FFFF) == (k & ~64'h7FF_FFFF)) rsn_pause_keys[k].push_back(q);
+      end
+      rsn_seg_paused++;
+      return;
+    end
+  endfunction
+
+  // An outstanding packet of window y with an RSN after rsn that the walk
+  // has not resent
+  function bit rsn_seg_left_above(int unsigned s, hrm_tb_pair p, int y, int unsigned rsn);
+    for (int unsigned q = una[s][p.id][y]; q != next_psn[s][p.id][y]; q = seq_add(q, 1)) begin
+      longint unsigned pk_key = key(s, p, y, q);
+      if (!sent.exists(pk_key) || sent[pk_key].size() == 0 || rsn_seg_seen.exists(pk_key)) continue;
+      if (seq_before(rsn, sent[pk_key][0].rsn())) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The first resend of the waiting window within WALK_GAP cycles of the
+  // departure of the other window's kept packet continues the paused walk
+  function bit rsn_seg_resume(int unsigned s, hrm_tb_pair p, longint unsigned k, int w,
+                              longint unsigned now);
+    refusal_t r;
+    int       x;
+    if (!rsn_pause_valid.exists(k) || !rsn_pause_valid[k]) return 1'b0;
+    x = rsn_pause_win[k];
+    r = refusal[s][p.id][x];
+    if (w != 1 - x || r.left_at <= r.nack_at || now > r.left_at + walk_gap) return 1'b0;
+    if (!rsn_seg_open.exists(k) || !rsn_seg_open[k]) rsn_seg_start(k, now);
+    for (int j = 0; j < 2; j++) begin
+      if (rsn_pause_high[k][j] >= 0 &&
+          (rsn_seg_high[k][j] < 0 || seq_before(rsn_seg_high[k][j], rsn_pause_high[k][j]))) begin
+        rsn_seg_high[k][j] = rsn_pause_high[k][j];
+      end
+    end
+    foreach (rsn_pause_keys[k][j]) rsn_seg_seen[rsn_pause_keys[k][j]] = 1'b1;
+    rsn_seg_started[k] = 1'b1;
+    rsn_pause_valid[k] = 1'b0;
+    rsn_seg_resumed++;
+    return 1'b1;
+  endfunction
+
   // A NACK that arrived up to WALK_GAP cycles before a resend of its
   // connection also counts as one that met a walk
   function void nack_before_retx(longint unsigned wk, int unsigned s, longint unsigned now);
@@ -993,6 +1153,7 @@ class hrm_tb_wire_mon;
       refusal[d][p.id][w].kept       = q;
       refusal[d][p.id][w].kept_acked = 1'b0;
     end
+    rest_forget(d, p, int'(w));
     refusal[d][p.id][w].valid        = 1'b1;
     refusal[d][p.id][w].kept_sent    = 1'b0;
     refusal[d][p.id][w].rest_started = 1'b0;
@@ -1245,11 +1406,7 @@ class hrm_tb_wire_mon;
       return;
     end
     if (pk.ptype() == 8'h07 && pk.kind() == 5) unsync_nacks[d]++;
-    if (pk.ptype() == 8'h07 && pk.kind() inside {3, 5} && p.open[d]) begin
-      nack_arrival[d][p.id].push_back(now);
-      nack_arrival_kind[d][p.id].push_back(pk.kind());
-      if (rsn_walk && p.ordered) rsn_seg_start(key(d, p, 3, 0), now);
-    end
+    if (pk.ptype() == 8'h07 && pk.kind() inside {3, 5} && p.open[d]) walk_nack(d, p, now, pk.kind());
     if (pk.ptype() inside {8'h01, 8'h04} && !pk.f_full()) cie_arrival(pk, p, d, now);
     if (pk.win() >= 0 && p.open[d]) begin
       longint unsigned k = key(1 - d, p, pk.win(), pk.psn());
@@ -1315,6 +1472,18 @@ class hrm_tb_wire_mon;
     end
 
     acks_in[d][p.id]++;
+  endfunction
+
+  // A NACK_OOS or NACK_UNSYNC that reached end d starts walks, and a case
+  // that injects one reports it here
+  function void walk_nack(int unsigned d, hrm_tb_pair p, longint unsigned now, int unsigned kind);
+    nack_arrival[d][p.id].push_back(now);
+    nack_arrival_kind[d][p.id].push_back(kind);
+    if (rsn_walk && p.ordered) begin
+      rsn_pause_valid[key(d, p, 3, 0)] = 1'b0;
+      rsn_seg_start(key(d, p, 3, 0), now);
+    end
+    rest_forget(d, p, -1);
   endfunction
 
   // First arrival after cycle t of a NACK_RNR or NACK_RESOURCE for a PSN that
