@@ -73,6 +73,54 @@ class hrm_tb_order extends hrm_tb_defects;
     return n;
   endfunction
 
+  // NACK_RNR and NACK_RESOURCE that reached A in a window of the pair
+  function int unsigned refusals_at_a(hrm_tb_pair p, int unsigned w);
+    int unsigned     n = 0;
+    longint unsigned k = mon.key(0, p, w, 0);
+    foreach (mon.refusal_rx_at[q]) begin
+      if ((q & ~64'hFF_FFFF) == k) n += mon.refusal_rx_at[q].size();
+    end
+    return n;
+  endfunction
+
+  // PSNs of the push-data and request windows that A sent again more than
+  // once between two cycles
+  function int unsigned resent_twice(hrm_tb_pair p, longint unsigned from, longint unsigned till);
+    int unsigned n = 0;
+    foreach (mon.sent[k]) begin
+      int unsigned copies = 0;
+      foreach (mon.sent[k][j]) begin
+        hrm_tb_pkt pk = mon.sent[k][j];
+        if (pk.src == 0 && pk.f_retx() && pk.win() inside {0, 1} && pk.dst_index() == p.conn[1] &&
+            pk.t_first > from && pk.t_first < till) begin
+          copies++;
+        end
+      end
+      if (copies > 1) begin
+        hrm_tb_log::info($sformatf("sent again %0d times between cycles %0d and %0d: %s", copies,
+                                   from, till, mon.sent[k][0].describe()));
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // NACK_UNSYNC from B's connection naming a packet A sent, which the wire
+  // monitor takes as one that reached A
+  task inject_unsync(hrm_tb_pair p, hrm_tb_pkt named);
+    hrm_tb_pkt pk = blank(1, 32);
+    put_cid(pk, p, 0);
+    pk.b[4] = 8'h07;
+    pk.b[5] = {4'b0, 2'(named.win()), 2'b0};
+    pk.b[6] = 8'd5;
+    put(pk, 9, 3, named.psn());
+    put(pk, 13, 3, named.rsn());
+    put(pk, 24, 4, named.src_handle());
+    net[1].inject.push_back(pk);
+    while (net[1].inject.size() > 0 || net[1].out != null) @(posedge vif[0].clk);
+    mon.walk_nack(0, p, vif[0].cycle, 5);
+  endtask
+
   function int unsigned nacks_at_a(hrm_tb_pair p, int unsigned kind);
     int unsigned n = 0;
     if (!mon.nack_arrival_kind[0].exists(p.id)) return 0;
@@ -113,6 +161,25 @@ class hrm_tb_order extends hrm_tb_defects;
   //   kept_lost     The first push is answered TRSP_RNR and the link loses
   //                 its kept copy, while the pulls after it are refused in
   //                 the RNR block.
+  //   kept_again    A pull, then pushes and pulls in turn, issued once B's
+  //                 ULP has answered the pull TRSP_RNR. They arrive in the
+  //                 RNR block and draw refusals of REG_RNR_MIN in both
+  //                 windows for the whole delay, so every kept packet is
+  //                 refused again. The kept push has the earlier RSN.
+  //   kept_again_pull  The same with two pulls first, so the kept PULL_REQ
+  //                 has the earlier RSN.
+  //   rto_wait      Push, two pulls, push r, then pulls and pushes in turn.
+  //                 B's ULP answers push r TRSP_RNR, the first copies of the
+  //                 requests after it are lost, and B's ACKs are held until
+  //                 the kept push has left again. The RTO walk resends the
+  //                 requests before r, waits at r through further expiries,
+  //                 which must neither retry nor restart the walk
+  //                 (REG_RETRY_LIMIT 2), and goes on after the kept push.
+  //   unsync_refused  The same requests and losses, with a NACK_UNSYNC in
+  //                 place of the RTO, injected once the push-data window is
+  //                 refused.
+  //   fill_both     fill_walk, and the push at ORDER_ERR_AT reads with a
+  //                 host-read error, so fills of both windows meet the walks.
   task t_rsn_order();
     string           kind   = hrm_tb_knob::get_str("ORDER_KIND", "refused_walk");
     int unsigned     reqs   = hrm_tb_knob::get("ORDER_REQS", 16);
@@ -125,7 +192,8 @@ class hrm_tb_order extends hrm_tb_defects;
     hrm_tb_txn       first, pull;
     bit              kinds[$];
     longint unsigned rto0, rto_at_kept, rto, deadline;
-    longint unsigned req_key, push_key, refused_at;
+    longint unsigned req_key, push_key, refused_at, kept_left, unsync_at;
+    int unsigned     full0;
 
     bring_up();
     make_pairs(1);
@@ -138,19 +206,36 @@ class hrm_tb_order extends hrm_tb_defects;
     regs[0].read_stat(hrm_pkg::ST_RTO, rto0);
     rto_at_kept = 0;
     refused_at  = 0;
+    kept_left   = 0;
+    unsync_at   = 0;
+    full0       = mon.full_resyncs[0];
     if (!mon.rsn_walk) hrm_tb_log::error("RSN_WALK is not set, so the case judges no order");
 
     // request pattern
     for (int unsigned k = 0; k < reqs; k++) begin
-      if (kind == "rto_kept" || kind == "both_refused") kinds.push_back(k != 0);
-      else kinds.push_back(k % 2);
+      case (kind)
+        "rto_kept", "both_refused":   kinds.push_back(k != 0);
+        "kept_again":                 kinds.push_back(k % 2 == 0);
+        "kept_again_pull":            kinds.push_back(k == 0 || k % 2 == 1);
+        "rto_wait", "unsync_refused": kinds.push_back(k == 1 || k == 2 || (k >= 4 && k % 2 == 0));
+        default:                      kinds.push_back(k % 2);
+      endcase
     end
-    if (kind != "fill_host") err_at = -1;
+    if (kind != "fill_host" && kind != "fill_both") err_at = -1;
 
     // losses and answers set before the first request
     case (kind)
       "refused_walk", "fill_host": net[0].drop_psn[req_key] = 1;
-      "fill_walk":                 net[0].drop_psn[req_key] = 1 << 20;
+      "fill_walk", "fill_both":    net[0].drop_psn[req_key] = 1 << 20;
+      "kept_again", "kept_again_pull": tgt[1].rnr_next.push_back(rnr_us);
+      "rto_wait", "unsync_refused": begin
+        tgt[1].rnr_rsn[seq_add(p.tx_rsn[0], 3)] = rnr_us;
+        for (int unsigned k = 2; k < reqs; k++) begin
+          net[0].drop_psn[mon.key(0, p, 0, seq_add(p.tx_data_psn[0], k))] = 1;
+          net[0].drop_psn[mon.key(0, p, 1, seq_add(p.tx_req_psn[0], k))] = 1;
+        end
+        net[1].ack_hold_until = deadline;
+      end
       "rto_kept": begin
         for (int unsigned k = 0; k + 1 < reqs; k++) begin
           net[0].drop_psn[mon.key(0, p, 1, seq_add(p.tx_req_psn[0], k))] = 1;
@@ -163,7 +248,8 @@ class hrm_tb_order extends hrm_tb_defects;
     order_issued = 1'b0;
     order_go     = 1'b0;
     fork
-      issue_pattern(p, kinds, len, err_at, (kind == "both_refused") ? 1 : -1);
+      issue_pattern(p, kinds, len, err_at,
+                    (kind inside {"both_refused", "kept_again", "kept_again_pull"}) ? 1 : -1);
     join_none
     accepted_txn(0, 0, first);
 
@@ -176,16 +262,33 @@ class hrm_tb_order extends hrm_tb_defects;
         while (!mon.refusal[0][p.id][0].valid && vif[0].cycle < deadline) @(posedge vif[0].clk);
         refused_at = vif[0].cycle;
       end
-      "fill_walk": begin
+      "fill_walk", "fill_both": begin
         accepted_txn(0, 1, pull);
         while (!pull.done && vif[0].cycle < deadline) @(posedge vif[0].clk);
         net[0].drop_psn[req_key] = 0;
+      end
+      "rto_wait", "unsync_refused": begin
+        while (!mon.refusal[0][p.id][0].valid && vif[0].cycle < deadline) @(posedge vif[0].clk);
+        refused_at = vif[0].cycle;
+        if (kind == "unsync_refused") begin
+          repeat (100) @(posedge vif[0].clk);
+          inject_unsync(p, mon.sent[push_key][0]);
+          unsync_at = vif[0].cycle;
+        end
+        while (mon.refusal[0][p.id][0].left_at <= mon.refusal[0][p.id][0].nack_at &&
+               vif[0].cycle < deadline) begin
+          @(posedge vif[0].clk);
+        end
+        kept_left = mon.refusal[0][p.id][0].left_at;
+        regs[0].read_stat(hrm_pkg::ST_RTO, rto_at_kept);
+        rto_at_kept -= rto0;
+        net[1].release_acks();
       end
       "kept_lost": begin
         while (mon.refusal_nacks[0] == 0 && vif[0].cycle < deadline) @(posedge vif[0].clk);
         net[0].drop_psn[push_key] = 1;
       end
-      "both_refused": begin
+      "both_refused", "kept_again", "kept_again_pull": begin
         while (!first.answered && vif[0].cycle < deadline) @(posedge vif[0].clk);
         order_go = 1'b1;
       end
@@ -209,11 +312,15 @@ class hrm_tb_order extends hrm_tb_defects;
                                 "%0d walks judged (%0d opened by a base, %0d rests of refused windows), ",
                                 "%0d resends judged in walks, %0d after one of the other window; ",
                                 "%0d resends while the other window was refused, %0d of them below ",
-                                "its kept RSN, %0d kept packets sent while the other window was refused"},
+                                "its kept RSN, %0d kept packets sent while the other window was refused; ",
+                                "%0d walks paused at a kept packet, %0d of them judged on after it; ",
+                                "%0d walk copies of the rest of a refused window, %0d sent again after the kept packet's acknowledgment"},
                                kind, nacks_at_a(p, 3), mon.refusal_nacks[0], rto, fills_sent(p, 1),
                                fills_sent(p, 0), mon.rsn_seg_count, mon.rsn_seg_base_opened,
                                mon.rsn_seg_rests, mon.rsn_seg_resends, mon.rsn_seg_mixed,
-                               mon.rsn_ref_judged, mon.rsn_ref_below, mon.rsn_ref_kept_pairs));
+                               mon.rsn_ref_judged, mon.rsn_ref_below, mon.rsn_ref_kept_pairs,
+                               mon.rsn_seg_paused, mon.rsn_seg_resumed, mon.rest_walked_count,
+                               mon.rest_judged));
     case (kind)
       "refused_walk": begin
         int unsigned later = resends_after(p, 1, refused_at);
@@ -238,6 +345,43 @@ class hrm_tb_order extends hrm_tb_defects;
         int unsigned w = (kind == "fill_walk") ? 1 : 0;
         if (fills_sent(p, w) == 0 || nacks_at_a(p, 3) == 0 || mon.rsn_seg_mixed == 0) begin
           hrm_tb_log::error("no filling RESYNC beside walks of both windows after NACK_OOS, the case proves nothing");
+        end
+      end
+      "fill_both": begin
+        if (fills_sent(p, 0) == 0 || fills_sent(p, 1) == 0 || nacks_at_a(p, 3) == 0 ||
+            mon.rsn_seg_mixed == 0) begin
+          hrm_tb_log::error("no filling RESYNCs of both windows beside walks after NACK_OOS, the case proves nothing");
+        end
+      end
+      "kept_again", "kept_again_pull": begin
+        int unsigned pushes = refusals_at_a(p, 0);
+        int unsigned pulls  = refusals_at_a(p, 1);
+        hrm_tb_log::info($sformatf("%0d refusals of the push-data window and %0d of the request window reached A",
+                                   pushes, pulls));
+        if (pushes < 2 || pulls < 2 || mon.rsn_ref_kept_pairs < 2) begin
+          hrm_tb_log::error("the kept packets of both windows were not refused again while the other window was refused, the case proves nothing");
+        end
+      end
+      "rto_wait", "unsync_refused": begin
+        longint unsigned from   = (kind == "rto_wait") ? refused_at : unsync_at;
+        int unsigned     waited = resends_after(p, 1, from) - resends_after(p, 1, kept_left);
+        int unsigned     went_on = resends_after(p, 1, kept_left);
+        int unsigned     twice  = resent_twice(p, from, kept_left);
+        hrm_tb_log::info($sformatf("%s: push-data refused at cycle %0d, kept push sent again at cycle %0d; %0d request resends before it and %0d after it, %0d RTO expiries counted before it, %0d full RESYNCs",
+                                   kind, refused_at, kept_left, waited, went_on, rto_at_kept,
+                                   mon.full_resyncs[0] - full0));
+        if (twice > 0) begin
+          hrm_tb_log::error($sformatf("%0d PSNs sent again more than once while the walk waited for the kept push, so the walk was started again (interface 6.4)",
+                                      twice));
+        end
+        if (kept_left == 0 || waited == 0 || went_on == 0 || mon.rsn_seg_resumed == 0) begin
+          hrm_tb_log::error("no request walk waited at the kept push and went on after it, the case proves nothing");
+        end
+        if (kind == "rto_wait" && rto_at_kept == 0) begin
+          hrm_tb_log::error("no RTO expiry before the kept push left again, the case proves nothing");
+        end
+        if (kind == "unsync_refused" && mon.full_resyncs[0] == full0) begin
+          hrm_tb_log::error("A sent no full RESYNC for the NACK_UNSYNC, the case proves nothing");
         end
       end
       "kept_lost": begin

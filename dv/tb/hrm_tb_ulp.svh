@@ -322,6 +322,9 @@ class hrm_tb_tgt_ulp;
   int unsigned       rnr_next[$];
   int unsigned       accept_next;
 
+  // delays in microseconds of the first answer to a request RSN, an RNR
+  int unsigned       rnr_rsn[int unsigned];
+
   localparam longint unsigned BUF_BASE = 64'h0000_2000_0000_0000;
 
   function new(virtual hrm_tb_if vif, int unsigned end_id, hrm_tb_model model,
@@ -450,6 +453,12 @@ class hrm_tb_tgt_ulp;
     if (rnr_next.size() > 0) begin
       rsp.status   = hrm_pkg::TRSP_RNR;
       rsp.delay_us = 16'(rnr_next.pop_front());
+      return 1'b1;
+    end
+    if (rnr_rsn.exists(t.rsn)) begin
+      rsp.status   = hrm_pkg::TRSP_RNR;
+      rsp.delay_us = 16'(rnr_rsn[t.rsn]);
+      rnr_rsn.delete(t.rsn);
       return 1'b1;
     end
     if (accept_next > 0) begin
