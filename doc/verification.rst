@@ -334,7 +334,10 @@ connection                                     and request windows are judged in
                                                leaves, and of two kept packets the one with the
                                                later RSN leaves second. Sends within
                                                REFUSAL_SLACK cycles of the NACK and probes
-                                               other than a kept packet are not judged.
+                                               other than a kept packet are not judged, except
+                                               a kept packet whose own delay ended more than
+                                               200 cycles after that NACK arrived, which is
+                                               queued only then.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
                                                that a walk resent after the kept packet left
                                                again is not sent again by the resend that
@@ -1012,80 +1015,86 @@ situation was provoked. A case name ending in _small runs the same in the small
 build, in which the walks take four times as long on the wire. The cases are
 listed below.
 
-================================  ======================================================================
-Case                              Covers
-================================  ======================================================================
-rsn_order_refused_walk            24 requests, a push first. The first PULL_REQ is lost once, so the
-                                  push after it draws NACK_OOS and both windows are walked. B's ULP
-                                  answers the pushes delivered in the next 4,000 cycles with TRSP_RNR
-                                  (10 us), which refuses the push-data window while the request walk
-                                  runs (sections 9.1 and 9.5). The case fails unless a NACK_OOS and a
-                                  push-data refusal reached A and a request resend was judged while the
-                                  push-data window was refused.
-rsn_order_refused_walk_small      The same in the small build.
-rsn_order_rto_kept                A push and 11 pulls, the first copy of every PULL_REQ lost. B's ULP
-                                  answers the push with TRSP_RNR (20 us), and the RTO (REG_RTO_MIN 4 us,
-                                  REG_TLP 0) expires while the kept push waits out its delay, so the
-                                  request walk must wait for it (section 9.1). The case fails unless an
-                                  RTO expiry came before the kept push left again.
-rsn_order_rto_kept_small          The same in the small build.
-rsn_order_both_refused            A push, and 11 pulls issued once B's ULP has answered the push with
-                                  TRSP_RNR (20 us). The pulls arrive in the RNR block and draw
-                                  NACK_RESOURCE with REG_RNR_MIN 1 us, so the kept PULL_REQ must not
-                                  leave before the kept push (section 9.1). The case fails unless a kept
-                                  packet left while the other window was refused.
-rsn_order_both_refused_small      The same in the small build.
-rsn_order_fill_walk               24 requests. The first PULL_REQ is lost until its pull times out
-                                  (REG_TXN_TIMEOUT 30 us), so its filling RESYNC leaves while the walks
-                                  after NACK_OOS (REG_OOS_IVL 1 us) repeat (sections 9.5 and 9.10). The
-                                  case fails unless a fill of the request window left and a walk resent
-                                  both windows.
-rsn_order_fill_walk_small         The same in the small build.
-rsn_order_fill_host               24 requests. The first PULL_REQ is lost once, and the seventh request,
-                                  a push, reads its payload with a host-read error, so its filling
-                                  RESYNC meets the walks after NACK_OOS (section 9.9). The case fails
-                                  unless a fill of the push-data window left and a walk resent both
-                                  windows.
-rsn_order_fill_host_small         The same in the small build.
-rsn_order_kept_lost               12 requests. The first push is answered with TRSP_RNR (4 us) and the
-                                  link loses its kept copy, while the requests after it are refused in
-                                  the RNR block. The lost copy is recovered by the probe or the RTO
-                                  (section 6.4). The case fails unless the kept copy was lost while the
-                                  request window was refused.
-rsn_order_kept_lost_small         The same in the small build.
-rsn_order_kept_again              A pull, then pushes and pulls in turn, issued once B's ULP has answered
-                                  the pull with TRSP_RNR (20 us). They arrive in the RNR block and draw
-                                  refusals of REG_RNR_MIN (4 us) in both windows throughout the delay,
-                                  so each kept packet is refused again while the other window is refused
-                                  (sections 9.1 and 9.3). The kept push has the earlier RSN. The case
-                                  fails unless each window was refused twice and two kept packets left
-                                  while the other window was refused.
-rsn_order_kept_again_small        The same in the small build.
-rsn_order_kept_again_pull         The same with two pulls first, so the kept PULL_REQ has the earlier
-                                  RSN.
-rsn_order_kept_again_pull_small   The same in the small build.
-rsn_order_rto_wait                A push, two pulls, a push answered with TRSP_RNR (20 us), then pulls
-                                  and pushes in turn whose first copies are lost. B's ACKs are held
-                                  until the kept push has left again, so the RTO walk (REG_TLP 0,
-                                  REG_RTO_MIN 4 us) resends the requests before the refused push, waits
-                                  at it through further expiries and goes on after it (sections 6.4 and
-                                  9.1). REG_RETRY_LIMIT is 2, so an expiry during the wait that counted
-                                  as a retry would end the connection. The case fails if a PSN left
-                                  twice before the kept push, and unless an RTO expiry came first and
-                                  the walk went on after the kept push.
-rsn_order_rto_wait_small          The same in the small build.
-rsn_order_unsync_refused          The same requests and losses, with a NACK_UNSYNC injected towards A
-                                  once the push-data window is refused and no RTO (REG_RTO_MIN 50 us).
-                                  The walks restart at the bases and wait at the kept push (section
-                                  9.8). The case fails unless A sent a full RESYNC and the walk went on
-                                  after the kept push.
-rsn_order_unsync_refused_small    The same in the small build.
-rsn_order_fill_both               rsn_order_fill_walk, and the seventh request, a push, reads its
-                                  payload with a host-read error, so fills of both windows meet the
-                                  walks after NACK_OOS (sections 9.7, 9.9 and 9.10). The case fails
-                                  unless fills of both windows left and a walk resent both windows.
-rsn_order_fill_both_small         The same in the small build.
-================================  ======================================================================
+======================================  ======================================================================
+Case                                    Covers
+======================================  ======================================================================
+rsn_order_refused_walk                  24 requests, a push first. The first PULL_REQ is lost once, so the
+                                        push after it draws NACK_OOS and both windows are walked. B's ULP
+                                        answers the pushes delivered in the next 4,000 cycles with TRSP_RNR
+                                        (10 us), which refuses the push-data window while the request walk
+                                        runs (sections 9.1 and 9.5). The case fails unless a NACK_OOS and a
+                                        push-data refusal reached A and a request resend was judged while the
+                                        push-data window was refused.
+rsn_order_refused_walk_small            The same in the small build.
+rsn_order_rto_kept                      A push and 11 pulls, the first copy of every PULL_REQ lost. B's ULP
+                                        answers the push with TRSP_RNR (20 us), and the RTO (REG_RTO_MIN 4 us,
+                                        REG_TLP 0) expires while the kept push waits out its delay, so the
+                                        request walk must wait for it (section 9.1). The case fails unless an
+                                        RTO expiry came before the kept push left again.
+rsn_order_rto_kept_small                The same in the small build.
+rsn_order_both_refused                  A push, and 11 pulls issued once B's ULP has answered the push with
+                                        TRSP_RNR (20 us). The pulls arrive in the RNR block and draw
+                                        NACK_RESOURCE with REG_RNR_MIN 1 us, so the kept PULL_REQ must not
+                                        leave before the kept push (section 9.1). The case fails unless a kept
+                                        packet left while the other window was refused.
+rsn_order_both_refused_small            The same in the small build.
+rsn_order_fill_walk                     24 requests. The first PULL_REQ is lost until its pull times out
+                                        (REG_TXN_TIMEOUT 30 us), so its filling RESYNC leaves while the walks
+                                        after NACK_OOS (REG_OOS_IVL 1 us) repeat (sections 9.5 and 9.10). The
+                                        case fails unless a fill of the request window left and a walk resent
+                                        both windows.
+rsn_order_fill_walk_small               The same in the small build.
+rsn_order_fill_host                     24 requests. The first PULL_REQ is lost once, and the seventh request,
+                                        a push, reads its payload with a host-read error, so its filling
+                                        RESYNC meets the walks after NACK_OOS (section 9.9). The case fails
+                                        unless a fill of the push-data window left and a walk resent both
+                                        windows.
+rsn_order_fill_host_small               The same in the small build.
+rsn_order_kept_lost                     12 requests. The first push is answered with TRSP_RNR (4 us) and the
+                                        link loses its kept copy, while the requests after it are refused in
+                                        the RNR block. The lost copy is recovered by the probe or the RTO
+                                        (section 6.4). The case fails unless the kept copy was lost while the
+                                        request window was refused.
+rsn_order_kept_lost_small               The same in the small build.
+rsn_order_kept_again                    A pull, then pushes and pulls in turn, issued once B's ULP has answered
+                                        the pull with TRSP_RNR (20 us). They arrive in the RNR block and draw
+                                        refusals of REG_RNR_MIN (4 us) in both windows throughout the delay,
+                                        so each kept packet is refused again while the other window is refused
+                                        (sections 9.1 and 9.3). The kept push has the earlier RSN. The case
+                                        fails unless each window was refused twice and two kept packets left
+                                        while the other window was refused.
+rsn_order_kept_again_small              The same in the small build.
+rsn_order_kept_again_pull               The same with two pulls first, so the kept PULL_REQ has the earlier
+                                        RSN.
+rsn_order_kept_again_pull_small         The same in the small build.
+rsn_order_kept_again_short              rsn_order_kept_again with REG_RNR_MIN 1 us, so each delay ends within
+                                        REFUSAL_SLACK of the other window's NACK and a kept packet is judged
+                                        only by the end of its own delay (section 3.1).
+rsn_order_kept_again_short_small        The same in the small build.
+rsn_order_kept_again_pull_short         rsn_order_kept_again_pull with REG_RNR_MIN 1 us.
+rsn_order_kept_again_pull_short_small   The same in the small build.
+rsn_order_rto_wait                      A push, two pulls, a push answered with TRSP_RNR (20 us), then pulls
+                                        and pushes in turn whose first copies are lost. B's ACKs are held
+                                        until the kept push has left again, so the RTO walk (REG_TLP 0,
+                                        REG_RTO_MIN 4 us) resends the requests before the refused push, waits
+                                        at it through further expiries and goes on after it (sections 6.4 and
+                                        9.1). REG_RETRY_LIMIT is 2, so an expiry during the wait that counted
+                                        as a retry would end the connection. The case fails if a PSN left
+                                        twice before the kept push, and unless an RTO expiry came first and
+                                        the walk went on after the kept push.
+rsn_order_rto_wait_small                The same in the small build.
+rsn_order_unsync_refused                The same requests and losses, with a NACK_UNSYNC injected towards A
+                                        once the push-data window is refused and no RTO (REG_RTO_MIN 50 us).
+                                        The walks restart at the bases and wait at the kept push (section
+                                        9.8). The case fails unless A sent a full RESYNC and the walk went on
+                                        after the kept push.
+rsn_order_unsync_refused_small          The same in the small build.
+rsn_order_fill_both                     rsn_order_fill_walk, and the seventh request, a push, reads its
+                                        payload with a host-read error, so fills of both windows meet the
+                                        walks after NACK_OOS (sections 9.7, 9.9 and 9.10). The case fails
+                                        unless fills of both windows left and a walk resent both windows.
+rsn_order_fill_both_small               The same in the small build.
+======================================  ======================================================================
 
 The kept_again, rto_wait, unsync_refused and fill_both cases also set
 RSN_STEPS (section 3.1), so the rest of a refused window is judged by the

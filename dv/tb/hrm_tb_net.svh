@@ -140,7 +140,8 @@ class hrm_tb_wire_mon;
   // cycles pass without one or, for a walk that waits at the other window's
   // kept packet, until WALK_GAP cycles after that packet has left, and
   // beside a refusal of the other window
-  localparam longint unsigned RSN_SEG_WAIT = 20000;
+  localparam longint unsigned RSN_SEG_WAIT   = 20000;
+  localparam longint unsigned RSN_NACK_TAKEN = 200;
   bit              rsn_walk;
   longint unsigned rsn_seg_base_opened;
   longint unsigned rsn_seg_rests;
@@ -920,8 +921,10 @@ class hrm_tb_wire_mon;
   // While that window is refused nothing with an RSN after its kept packet
   // leaves again, and of two kept packets the one with the later RSN leaves
   // second. A send queued before the NACK was processed may still leave
-  // within REFUSAL_SLACK cycles of it. A probe that is not a kept packet
-  // and a resend below the base are not judged.
+  // within REFUSAL_SLACK cycles of it, except a kept packet whose own delay
+  // ended more than RSN_NACK_TAKEN cycles after that NACK arrived, because
+  // it is queued only when its delay ends. A probe that is not a kept
+  // packet and a resend below the base are not judged.
   function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t own   = refusal[s][p.id][w];
     refusal_t other = refusal[s][p.id][1 - w];
@@ -932,7 +935,11 @@ class hrm_tb_wire_mon;
     if (kept) refusal[s][p.id][w].kept_sent = 1'b1;
     if (!kept && pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return kept;
     if (seq_before(pk.psn(), una[s][p.id][w])) return kept;
-    if (!refused(other, pk.t_first) || pk.t_first <= other.nack_at + refusal_slack) return kept;
+    if (!refused(other, pk.t_first)) return kept;
+    if (pk.t_first <= other.nack_at + refusal_slack &&
+        !(kept && own.expiry > other.nack_at + RSN_NACK_TAKEN)) begin
+      return kept;
+    end
     rsn_ref_judged++;
     if (kept) rsn_ref_kept_pairs++;
     if (!seq_before(other.kept_rsn, pk.rsn())) begin
