@@ -346,13 +346,16 @@ The rest of a refused window sent once         With REST_ONCE set, a PSN after t
                                                resent the list tail). With RSN_STEPS set also
                                                when that walk had reached the list tail, as a
                                                walk set while the window waits for the
-                                               acknowledgment ends the wait. A NACK_OOS, a
-                                               NACK_UNSYNC or a new refusal of the window
-                                               allows another copy, and so does a copy more
-                                               than REG_RTO_MIN or REG_TLP, whichever is
-                                               shorter, after the acknowledgment or the walk's
-                                               copy. The newest packet of the window is not
-                                               judged.
+                                               acknowledgment ends the wait. A new refusal of
+                                               the window allows another copy, and so does a
+                                               NACK_OOS or NACK_UNSYNC that arrives after the
+                                               earlier copy started or after the
+                                               acknowledgment, because its walk may follow a
+                                               resend of the rest. A copy more than
+                                               REG_RTO_MIN or REG_TLP, whichever is shorter,
+                                               after the acknowledgment or the earlier copy
+                                               is allowed too. The newest packet of the window
+                                               is not judged.
 No resend below the base                       With BASE_RESEND_SLACK set, no PSN leaves again   6.4, 10
                                                later than that many cycles after the ACK that
                                                moved its window's base past it.

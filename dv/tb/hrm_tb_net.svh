@@ -185,6 +185,7 @@ class hrm_tb_wire_mon;
   bit              rsn_steps;
   longint unsigned rest_once_ns;
   longint unsigned rest_walked[longint unsigned];
+  longint unsigned rest_nack_at[longint unsigned];
   longint unsigned rest_walked_count;
   longint unsigned rest_judged;
 
@@ -644,11 +645,15 @@ class hrm_tb_wire_mon;
   // walk of the window is under way at the acknowledgment, which is known
   // when a walk copy of the list tail left before it. With RSN_STEPS set, a
   // walk set while the window waits for the acknowledgment ends that wait,
-  // so no resend follows it at all. A NACK_OOS, a NACK_UNSYNC or a new
-  // refusal of the window allows another copy, and so do the probe and the
-  // RTO, but neither can fire within rest_once_ns of the acknowledgment,
-  // which re-arms the timer, nor of a walk's resend. The newest packet of
-  // the window may be a probe, so it is recorded and not judged.
+  // so no resend follows it at all. A new refusal of the window that
+  // arrives after a copy has started allows another copy, and so does a
+  // NACK_OOS or NACK_UNSYNC that arrives after a copy has started or after
+  // the acknowledgment, because the walk it starts may follow a resend of
+  // the rest. The probe and the RTO may also send another copy, but neither
+  // can fire within rest_once_ns of the acknowledgment, which re-arms the
+  // timer, nor of a walk's resend. A copy is recorded when its last beat
+  // has left, so the arrival times are compared as well. The newest packet
+  // of the window may be a probe, so it is recorded and not judged.
   function void check_rest_once(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t        r = refusal[s][p.id][w];
     longint unsigned k = key(s, p, w, pk.psn());
@@ -658,7 +663,14 @@ class hrm_tb_wire_mon;
     if (!r.valid || r.left_at <= r.nack_at || pk.t_first <= r.left_at) return;
     if (!seq_before(r.kept, pk.psn())) return;
     if (r.kept_acked && pk.t_first >= r.acked_at + span) return;
-    if (rest_walked.exists(k) && pk.t_first >= rest_walked[k] + span) rest_walked.delete(k);
+    if (rest_walked.exists(k)) begin
+      longint unsigned from = rest_walked[k];
+      if (r.kept_acked && r.acked_at < from) from = r.acked_at;
+      if (pk.t_first >= rest_walked[k] + span || rest_walked[k] <= r.nack_at ||
+          (rest_nack_at.exists(key(s, p, 3, 0)) && from <= rest_nack_at[key(s, p, 3, 0)])) begin
+        rest_walked.delete(k);
+      end
+    end
     tail       = key(s, p, w, seq_add(r.hi, 24'hFF_FFFF));
     walk_ended = r.kept_acked && rest_walked.exists(tail) && rest_walked[tail] < r.acked_at;
     if (rest_walked.exists(k) && pk.psn() != seq_add(next_psn[s][p.id][w], 24'hFF_FFFF) &&
@@ -1491,6 +1503,7 @@ class hrm_tb_wire_mon;
       rsn_seg_start(key(d, p, 3, 0), now);
     end
     rest_forget(d, p, -1);
+    rest_nack_at[key(d, p, 3, 0)] = now;
   endfunction
 
   // First arrival after cycle t of a NACK_RNR or NACK_RESOURCE for a PSN that

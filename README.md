@@ -256,7 +256,7 @@ items below are open.
 | Item | Reason |
 |------|--------|
 | Ordered resends beside a refusal | On an ordered connection a push-data or request walk waits before the RSN of the other window's kept packet until that packet has been sent, and of two refused windows the kept packet with the earlier RSN goes first. The rest of a refused window is still sent again only once its own kept packet is acknowledged, while the other window's walk goes on as soon as that kept packet has left. A kept packet can also leave just before an RTO walk resends earlier RSNs of either window (`rsn_order_refused_walk`), and a filling RESYNC can leave from the retransmission queue ahead of a walk (`rsn_order_fill_walk`, `rsn_order_fill_host_small`). When the kept packet is acknowledged while a walk of its window is under way, the rest of the window is sent again once more after that walk has reached the list tail (`rsn_order_refused_walk_small`, `rsn_order_kept_lost_small`), against interface section 9.1. Packets may then leave out of RSN order and be refused or dropped again at the target, against interface section 6.4, and `lossy_mix_s1` to `s6` fail the RSN order check of ordered resends. Every transaction of these cases completes. `lossy_mix_s5` also no longer has a NACK_RESOURCE of A dropped, so that class is not disturbed in it. |
-| Rest of a refused window sent twice | When a NACK_OOS or NACK_UNSYNC walk is under way as the kept packet of a refused push-data window is acknowledged, the rest of the window is sent again after that walk has sent it, against interface section 9.1, and it then leaves after later RSNs of the walk, against section 6.4. `rsn_order_rto_wait` (and `_small`), `rsn_order_unsync_refused_small` and `rsn_order_kept_again_pull_short_small` show it and are listed as failing. The walk that waits at the kept packet through RTO expiries and goes on after it is judged and passes in them. `rsn_order_kept_again_pull_small` fails only on the stricter rule that RSN_STEPS selects, because there the walk reached the list tail before the acknowledgment. `rsn_order_fill_both_small` fails on the fill order described in the row above, and a walk after NACK_OOS in it starts again below the base after the walk under way has ended. |
+| Rest of a refused window sent twice | When a NACK_OOS or NACK_UNSYNC walk is under way as the kept packet of a refused push-data window is acknowledged, the rest of the window is sent again after that walk has sent it, against interface section 9.1, and it then leaves after later RSNs of the walk, against section 6.4. `rsn_order_rto_wait` (and `_small`) and `rsn_order_unsync_refused_small` show it and are listed as failing. The walk that waits at the kept packet through RTO expiries and goes on after it is judged and passes in them. `rsn_order_kept_again_pull_small` fails only on the stricter rule that RSN_STEPS selects, because there the walk reached the list tail before the acknowledgment. `rsn_order_fill_both_small` fails on the fill order described in the row above, and a walk after NACK_OOS in it starts again below the base after the walk under way has ended. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk that had already reached the list tail, a rule the design does not follow. Every `rsn_order_` case sets REST_ONCE, and the kept_again, rto_wait, unsync_refused and fill_both cases also set RSN_STEPS. |
 | Timed-out pulls beside refusals | On an ordered connection the target records the RSN of a pull answered by its timer in the connection's one run of fills. When a refused request lies between two such pulls, the second cannot join the run and is not recorded, so the expected RSN stops at it and every later request draws NACK_OOS, against interface section 9.3. `tgt_timer_two_runs` (and `_small`) shows it and is listed as failing. A pull that timed out alone, or next to the run, is passed as the section states (`tgt_timer_refused` and its variants). |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` sees it at seeds 2 to 6, and at seed 1 it sees an ordered walk resend a lower RSN after a higher one. The case is listed as failing. On unordered connections nothing orders these fills, and the check no longer judges them. |
