@@ -687,9 +687,8 @@ and a packet of the window that left after its latest copy has been reported
 received. This holds from the arrival of that report, with no REG_REORDER wait.
 A lost packet and a probe are sent again through the retransmission queue,
 which has strict priority over new packets and is not limited by the windows or
-by pacing. On an ordered connection the request packets that the resend walks
-send again, with the kept packets and fills given to them (section 9.1), leave
-in RSN order.
+by pacing. On an ordered connection request packets that are sent again leave in
+RSN order.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
@@ -1417,8 +1416,7 @@ way or the other window is refused at the moment the sender would queue them.
 A kept packet given to a walk counts as sent again for step 1, so the window is
 no longer refused and waits for the kept packet's acknowledgment. When no walk
 is under way and the other window is not refused, the packet leaves through the
-retransmission queue at once, and a walk that starts later may still resend
-packets with earlier RSNs after it.
+retransmission queue at once.
 
 9.2 RNR on a pull
 -----------------
