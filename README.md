@@ -75,7 +75,9 @@ The features below are built and run in the top-level tests.
   of the scheduler ahead of new data, eight descriptors per pick, passing
   packets already acknowledged or queued. On an ordered connection the request
   and push-data walks are merged by RSN and stop before the other window's
-  kept packet while it waits out a refusal. A NACK_UNSYNC restarts a walk
+  kept packet while it waits out a refusal. While a walk is under way or the
+  other window is refused, an ordered connection's kept packets and fills
+  are sent as steps of that merge. A NACK_UNSYNC restarts a walk
   under way at the base, so it fills every acknowledged packet. The serial
   engine's job ends within 16 cycles, the RTO does not expire while a walk
   is under way, and after the walks it runs from the departure of the last
@@ -88,7 +90,10 @@ The features below are built and run in the top-level tests.
   send, and the answer to NACK_UNSYNC fills the packets already acknowledged
   above the values it names. Refused pulls of an ordered connection wait in an
   RSN-ordered list at the target, and an ordered fill admitted while an
-  earlier request may still be refused is recorded and stepped over.
+  earlier request may still be refused is recorded and stepped over. A pull
+  answered by the target timer waits on the same list until the requests
+  before it are settled, so the expected RSN passes it also after later
+  refusals.
 - BACK, EACK and NACK of another generation are dropped and counted like data
   packets of another generation.
 - Teardown and the retry limit close a connection in one context update and
@@ -163,38 +168,37 @@ assumed clock jitter and 30 ps margin) and a further 188 ps (10% of the
 period) that layout at reduced sizes needs. The figures are the synthesis
 tool's estimate of the layout (`make synth-BUILD-BLOCK`), and every unit is
 built with the parameters that `hrm_top` gives its instance, read from
-`rtl/top`. On commit 8ca25ef every unit of both builds and the whole small
-build were measured, all at the default array limit of 4,096 bits. ctx_tx,
-ctx_rx, desc_store, timer_mgr, tx_fmt, tgt_tl, ack_gen, rue and regs meet in
-both builds, and rx_parse meets in the small build only (+46 ps). init_tl
-misses by 112 ps (small) and 335 ps (large), tx_sched by 4 ps and 33 ps,
-rx_parse by 113 ps in the large build, ack_proc by 423 ps and 577 ps, and
-the whole small build (1,320,124 cells) by 409 ps. The whole large build was
-not run. The RTL of tgt_tl, regs, ack_gen and tx_fmt has changed since that
-commit, so their rows and those of the whole builds describe the earlier RTL.
-`syn/README.rst` has the table, with the commit and target of each row.
+`rtl/top`, at the default array limit of 4,096 bits. Each row of
+`syn/README.rst` names the commit it was measured on: every unit of both
+builds and the whole small build on commit 8ca25ef, and since then the units
+whose RTL changed. ctx_tx, ctx_rx, desc_store, timer_mgr, tx_fmt, ack_gen,
+rue, regs and init_tl meet in both builds, and rx_parse meets in the small
+build only (+5 ps). tx_sched misses by 4 ps (small) and 33 ps (large),
+rx_parse by 19 ps in the large build, ack_proc by 434 ps and 715 ps, and the
+whole small build (1,320,124 cells, commit 8ca25ef) by 409 ps. The whole
+large build was not run. The rows of tgt_tl (+8 ps and +12 ps) and of the
+whole small build describe RTL older than this tree.
 
 `make pnr` lays out the units with the stock OpenROAD flow at the WC and BC
 corners. A block meets its goals when every net is routed, the router ends
 with no DRC violation, no setup, hold, recovery or removal slack is negative
 with the clock uncertainty applied (60 ps setup, 20 ps hold), and every port
-has a minimum and a maximum delay. On the RTL of commit ddbecd5, ctx_tx
-(reduced sizes, 316,308 cells, +0.6 ps of setup slack at WC), ctx_rx
-(reduced sizes) and ack_gen (small sizes) meet every goal, and `make equiv`
-proves the routed netlist of ctx_tx equal to the RTL. On commit 0418eda
-tgt_tl (reduced sizes, 133,783 cells, +7.3 ps at WC) meets every goal at
-the default array limit, and `make equiv` proves its routed netlist equal
-to the RTL. The proofs of ctx_rx and ack_gen were not run on their
-layouts. tx_sched routes cleanly but
-misses setup at WC by 168.6 ps, on the path from a pick's resend state to
-`tmr_cmd_o`. desc_store, laid out at the small build's sizes with 96
-`fakeregfile_128x64` tiles, ends with 8,239 router DRC violations. regs and
-init_tl met every goal on earlier RTL, without clock uncertainty and with the
-reset port of every unit untimed, and have not been laid out again. ack_proc
-missed setup at WC by 424 ps, and timer_mgr, rx_parse, rue and tx_fmt missed
-on router DRC violations at the pins of the `fakeregfile_128x64` tiles, on
-earlier RTL and under the earlier constraints. The whole block has not been
-laid out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
+has a minimum and a maximum delay. ctx_tx (reduced sizes, 316,308 cells,
++0.6 ps of setup slack at WC) and ctx_rx (reduced sizes) meet every goal on
+the RTL of commit ddbecd5, tgt_tl (reduced sizes, 133,783 cells, +7.3 ps) on
+commit 0418eda, ack_gen and regs (small sizes) on commits 3fab7fb and
+05b34b7, and init_tl (reduced sizes, 50,477 cells, +110.6 ps) on commit
+b9a1b6c. `make equiv` proves the routed netlists of ctx_tx, tgt_tl, ack_gen,
+regs and init_tl equal to their RTL, and was not run on ctx_rx. tx_sched
+routes cleanly but misses setup at WC by 168.6 ps, on the path from a pick's
+resend state to `tmr_cmd_o`. desc_store and tx_fmt, laid out at the small
+build's sizes, end with 8,239 and 2,796 router DRC violations at the pins of
+their `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps, and
+timer_mgr, rx_parse and rue missed on router DRC violations at the pins of
+the same tiles, on earlier RTL and under the earlier constraints. The RTL of
+tgt_tl and ack_proc has changed since their layouts. No ECO or metal-change
+script or patch exists in the tree, since no layout needs one. The whole
+block has not been laid out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
 block at the reduced sizes, started from X, which passes with every valid,
 ready and interrupt output known on leaving reset, and `make gate-fault`
 shows that the reset check fails on a netlist with a register's reset
@@ -255,9 +259,12 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| Ordered resends beside a refusal | On an ordered connection the kept packet of a refused push-data or request window and the fills of pushes and pull requests are steps of the merged resend walk whenever a walk is under way or the other window is refused (interface section 9.1). A kept packet or fill queued while no walk is under way still leaves at once through the retransmission queue, and the copies queued ahead of it wait in the formatter for up to a few thousand cycles. A walk started by a NACK that arrives meanwhile is queued behind it and can resend earlier RSNs after it, and a fill made after a walk has been queued leaves after that walk's copies. The order check judges such packets in the same walk, so `rsn_order_fill_host_small` and `rsn_order_fill_walk` fail. `lossy_mix_s1`, `s2`, `s4`, `s5` and `s6` fail the RSN order check of ordered resends or of resends beside a refusal. In `lossy_mix_s1` a walk's copy, and in `lossy_mix_s6` the kept request RSN 296b7a, are queued before a refusal of the push-data window and leave more than REFUSAL_SLACK cycles after its NACK (the kept request waits 3,590 cycles behind the transmit backlog). In `lossy_mix_s4` the fill of push-data RSN 6e3b8c, queued at cycle 46,405 while no walk is under way, leaves at 50,609, after the NACK of 48,553 whose request walk then resends RSN 6e3b86 on. In `lossy_mix_s2` the kept request RSN 00be4f is queued at its expiry at cycle 74,630 while no walk is under way, and the walks set at 76,030 resend push-data RSN 00be4a on after it. The other failures of these cases are not traced. `rsn_order_kept_lost` fails the same way at seed 2, where the walk that recovers the lost kept push starts 232 cycles after the kept request RSN 1ac4b5 left again through the retransmission queue. It passes at seed 1. The tree before this rule passes it at seed 2, and its timing there was not traced. Every transaction of them completes. |
+| Ordered resends beside a refusal | On an ordered connection the resends of the request and push-data windows do not always leave in RSN order, against interface section 6.4, and the kept packets of two refused windows not always in the order of section 9.1. A kept packet or fill queued while no walk is under way leaves through the retransmission queue and waits behind the transmit backlog, so a walk started by a NACK that reaches the sender meanwhile resends earlier RSNs after it (`rsn_order_fill_walk`, `rsn_order_fill_host_small`, `rsn_order_fill_both_small`). In `lossy_mix_s1` and `s2` the kept packet with the later RSN leaves before the other window's kept packet, in `lossy_mix_s5` a walk resends a request while the push-data window is refused with an earlier kept RSN, and in `lossy_mix_s3`, `s6` and `cut_link_mixed` a walk resends a lower RSN after a higher one. These are not traced further. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. `lossy_mix_s4` fails its own check that a NACK_RESOURCE of B was dropped, so that class of its disturbance is not exercised. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. |
-| Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together, while no walk is under way, leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` passes at seed 1 and sees it at seeds 2 to 6, so the case stays listed as failing. On unordered connections nothing orders these fills, and the check no longer judges them. |
+| Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together while no walk is under way leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` sees it at seeds 2 to 6. On unordered connections nothing orders these fills, and the check does not judge them. |
+| Timed-out pulls held on the parked list | A pull of an ordered connection answered by the target timer stays on the list of parked pulls, holding its descriptor, until the settled RSN is known to have passed it, and is checked again every REG_RNR_MIN. On a connection with no other answer since its setup the settled RSN is not known, so the entry stays until a later answer or the teardown. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
+| Parked pulls of an older generation | A refused or timed-out pull of an older generation that reaches the parked list after the connection was set up again takes over the connection's list record, and the new generation's entries then leave through the path for entries without a list, out of list order. No case shows a hang from it. |
+| QUERY of a closed connection | Teardown leaves the RNR-block bit in the closed receive context, so QUERY of a connection closed while blocked can read REG_QUERY0 bit 5 (rx_idle) as 0. Interface section 13.4 reads the bit of open connections only. |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 300.0 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
@@ -265,10 +272,10 @@ items below are open.
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
-| File sizes | `hrm_ack_proc_serial.sv` (643 lines that are not blank or comments), `hrm_ack_proc_seq.sv` (632), `hrm_ack_proc_rel.sv` (618) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
-| Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5` and both `perf_loss` cases (with the coverage run's shorter traffic) fail, each listed with its reason in `dv/coverage/known_failures.txt`. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. At seeds other than the coverage run's, the `tgt_tl` unit test fails under Verilator (seed 3 on its watchdog, seed 4 on the RSN order property), and some top-level cases stop at time 0 on a `unique case` check in `hrm_tgt_tl_pull` that sees the random start state before reset is applied. Neither has been traced. |
-| Timing margin | By the synthesis estimate on commit 8ca25ef, with the clock uncertainty, init_tl misses the 188 ps margin by 112 ps (small) and 335 ps (large), mostly on paths from `exp_i`, tx_sched by 4 ps and 33 ps, rx_parse by 113 ps in the large build, ack_proc by 423 ps and 577 ps, and the whole small build by 409 ps. The whole large build has not been synthesized on this RTL. |
-| Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), rue, tx_fmt, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps on earlier RTL. Only ctx_tx, ctx_rx, tgt_tl, tx_sched, ack_gen and desc_store have been laid out under the present constraints, tgt_tl on commit 8ca25ef and the others on the RTL of commit ddbecd5. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| File sizes | `hrm_ack_proc_seq.sv` (702 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (643), `hrm_ack_proc_rel.sv` (619) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
+| Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5` and both `perf_loss` cases (with the coverage run's shorter traffic) fail, each listed with its reason in `dv/coverage/known_failures.txt`. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. |
+| Timing margin | By the synthesis estimate with the clock uncertainty, tx_sched misses the 188 ps margin by 4 ps (small) and 33 ps (large) and rx_parse by 19 ps in the large build, on the RTL of commits 8ca25ef and eef3e12. ack_proc misses by 434 ps and 715 ps on commit 4d9f3c0, and the whole small build by 409 ps on commit 8ca25ef. The whole large build has not been synthesized. |
+| Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ack_proc missed setup at WC by 424 ps on earlier RTL. The RTL of tgt_tl and ack_proc has changed since their last layouts. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
