@@ -1603,9 +1603,10 @@ held pull payload of admit_refuse.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
-(seed 1, the CI run of this tree) failed in one top-level case, which is
-listed: lossy_mix_s1, on the RSN order check of ordered walks. The other 103
-top-level cases and the 15 unit tests passed. Line, branch and cover-bin figures
+(seed 1, the CI run on commit ``210e0b9``) failed in the ten top-level cases
+listed there, on the RSN order checks of ordered resends and, in lossy_mix_s4,
+on the case's own check of its disturbance. The other 196 top-level cases and
+the 15 unit tests passed. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.
 
