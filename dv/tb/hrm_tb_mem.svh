@@ -22,6 +22,10 @@ class hrm_tb_hostmem;
   longint unsigned err_lo;
   longint unsigned err_hi;
 
+  // beats answered in error on the read port
+  longint unsigned err_beat_addr[$];
+  longint unsigned err_beat_at[$];
+
   function new(int unsigned end_id);
     this.end_id = end_id;
     err_lo      = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -42,6 +46,23 @@ class hrm_tb_hostmem;
   function void snapshot(longint unsigned addr, int unsigned len, ref byte unsigned data[$]);
     data.delete();
     for (int unsigned k = 0; k < len; k++) data.push_back(rd(addr + k));
+  endfunction
+
+  function void note_error(longint unsigned addr, longint unsigned now);
+    err_beat_addr.push_back(addr);
+    err_beat_at.push_back(now);
+  endfunction
+
+  // First beat in error within a range at or after a cycle, or 0
+  function longint unsigned first_error(longint unsigned addr, int unsigned len,
+                                        longint unsigned after);
+    foreach (err_beat_at[j]) begin
+      if (err_beat_at[j] >= after && err_beat_addr[j] < addr + len &&
+          err_beat_addr[j] + hrm_tb_base_pkg::BEAT_B > addr) begin
+        return err_beat_at[j];
+      end
+    end
+    return 0;
   endfunction
 
   function bit in_error(longint unsigned addr, int unsigned len);
@@ -189,6 +210,9 @@ class hrm_tb_axi_slave;
 
   function void sample_r();
     if (!(vif.m_axi_rvalid && vif.m_axi_rready)) return;
+    if (vif.m_axi_rresp[1] && bursts.size() > 0) begin
+      mem.note_error(bursts[0].addr + beat * hrm_tb_base_pkg::BEAT_B, vif.cycle);
+    end
     beat++;
     bytes_read += hrm_tb_base_pkg::BEAT_B;
     out_bytes  -= hrm_tb_base_pkg::BEAT_B;

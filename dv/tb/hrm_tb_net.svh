@@ -160,12 +160,31 @@ class hrm_tb_wire_mon;
     longint unsigned pkey;
     int              w;
     int unsigned     rsn;
+    bit              side;
+    bit              first;
+    longint unsigned due;
+    longint unsigned trig;
   } rsn_sent_t;
   rsn_sent_t       rsn_seg_log[longint unsigned][$];
   bit              rsn_seg_seen[longint unsigned];
   longint unsigned rsn_seg_count;
   longint unsigned rsn_seg_mixed;
   longint unsigned rsn_seg_resends;
+
+  // With QUEUED_FIRST set, a kept packet or a first fill that fell due
+  // before the NACK that started a walk arrived is not judged against that
+  // walk's resends, in either order, because it was queued before the walk
+  // began. Its due time is the end of its refusal delay, the pull's
+  // transaction timeout, its first host-read error beat or its NACK_CIE, and
+  // the two timer expiries get the two ticks by which a timer may fire late.
+  // A walk opened by a base, as at an RTO, has no known trigger.
+  bit              queued_first;
+  longint unsigned rsn_seg_trig[longint unsigned];
+  int              rsn_seg_carry[longint unsigned][2];
+  longint unsigned rsn_pause_trig[longint unsigned];
+  longint unsigned cie_nack_at[longint unsigned];
+  longint unsigned rsn_first_seen;
+  longint unsigned rsn_first_apart;
 
   // A walk that stops before the kept packet of the other window and goes
   // on once that packet has left is one walk, so its marks and resent PSNs
@@ -241,6 +260,7 @@ class hrm_tb_wire_mon;
     this.rsn_walk   = hrm_tb_knob::get("RSN_WALK", 0);
     this.rest_once  = hrm_tb_knob::get("REST_ONCE", 0);
     this.rsn_steps  = hrm_tb_knob::get("RSN_STEPS", 0);
+    this.queued_first = hrm_tb_knob::get("QUEUED_FIRST", 1);
     this.rest_once_ns = hrm_tb_knob::get("REG_RTO_MIN", 20000);
     if (hrm_tb_knob::get("REG_TLP", 10000) != 0 &&
         hrm_tb_knob::get("REG_TLP", 10000) < this.rest_once_ns) begin
@@ -821,6 +841,11 @@ class hrm_tb_wire_mon;
     refusal_t        r = refusal[s][p.id][w];
     bit              aside, newest, below;
     rsn_sent_t       entry;
+    int              high[2];
+    int              spared[2];
+    longint unsigned spared_due, spared_trig;
+    string           trigger;
+    bit              unjudged;
 
     // The kept packet of a refused window leaves after its delay and a
     // filling RESYNC from the retransmission queue. Both are judged and
@@ -895,31 +920,107 @@ class hrm_tb_wire_mon;
     end else if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
       rsn_seg_clear(k);
       rsn_seg_high[k]    = '{-1, -1};
+      rsn_seg_carry[k]   = '{-1, -1};
+      rsn_seg_trig[k]    = rsn_seg_nack_at[k];
       rsn_seg_nack_at[k] = 0;
       rsn_pause_valid[k] = 1'b0;
     end
     rsn_seg_win_at[k][w] = pk.t_first;
     if (rsn_seg_seen.exists(pk_key)) return;
     rsn_seg_seen[pk_key] = 1'b1;
-    entry.at   = pk.t_first;
-    entry.pkey = pk_key;
-    entry.w    = w;
-    entry.rsn  = pk.rsn();
+    entry.at    = pk.t_first;
+    entry.pkey  = pk_key;
+    entry.w     = w;
+    entry.rsn   = pk.rsn();
+    entry.side  = aside;
+    entry.due   = queued_first ? queued_due(s, p, pk, w, kept) : 0;
+    entry.first = entry.due != 0;
+    entry.trig  = rsn_seg_trig[k];
+    high = rsn_seg_high[k];
+    if (entry.first) begin
+      rsn_first_seen++;
+      if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
+        hrm_tb_log::info($sformatf("trace: %s: %s fell due at cycle %0d, walk trigger at cycle %0d",
+                                   where, kept ? string'("kept packet") : string'("first fill"),
+                                   entry.due, entry.trig));
+      end
+      high = (entry.trig != 0 && entry.due < entry.trig) ? '{-1, -1} : rsn_seg_carry[k];
+    end
+    spared = '{-1, -1};
+    foreach (rsn_seg_log[k][j]) begin
+      rsn_sent_t prior = rsn_seg_log[k][j];
+      bit        apart;
+      if (!entry.first && !prior.first) continue;
+      apart = entry.first ? (!prior.side && prior.trig != 0 && entry.due < prior.trig) :
+                            (!aside && entry.trig != 0 && prior.due < entry.trig);
+      if (!apart) begin
+        rsn_mark(high[prior.w], prior.rsn);
+      end else begin
+        rsn_mark(spared[prior.w], prior.rsn);
+        if (seq_before(pk.rsn(), prior.rsn)) begin
+          spared_due  = entry.first ? entry.due : prior.due;
+          spared_trig = entry.first ? prior.trig : entry.trig;
+        end
+      end
+    end
     rsn_seg_log[k].push_back(entry);
+    trigger = entry.trig == 0 ? string'(" (walk opened by a base)") :
+              $sformatf(" (walk opened by the NACK at cycle %0d%s)", entry.trig,
+                        entry.first ? $sformatf(", %s due at cycle %0d",
+                                                kept ? string'("kept packet") : string'("first fill"),
+                                                entry.due) : string'(""));
     if (!aside || rsn_seg_started[k]) rsn_seg_last_at[k] = pk.t_first;
     rsn_seg_resends++;
-    if (rsn_seg_high[k][other] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][other])) begin
-      hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the %s window in one walk, not in RSN order",
+    if (high[other] >= 0 && seq_before(pk.rsn(), high[other])) begin
+      hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the %s window in one walk, not in RSN order%s",
                                   where, pk.rsn(), w == 0 ? string'("push-data") : string'("request"),
-                                  rsn_seg_high[k][other], w == 0 ? string'("request") : string'("push-data")));
+                                  high[other], w == 0 ? string'("request") : string'("push-data"),
+                                  trigger));
     end
-    if (rsn_seg_high[k][w] >= 0 && seq_before(pk.rsn(), rsn_seg_high[k][w])) begin
-      hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the same window in one walk, not in RSN order",
+    if (high[w] >= 0 && seq_before(pk.rsn(), high[w])) begin
+      hrm_tb_log::error($sformatf("%s: resent rsn %06h in the %s window after rsn %06h of the same window in one walk, not in RSN order%s",
                                   where, pk.rsn(), w == 0 ? string'("push-data") : string'("request"),
-                                  rsn_seg_high[k][w]));
+                                  high[w], trigger));
     end
-    if (rsn_seg_high[k][other] >= 0) rsn_seg_mixed++;
-    if (rsn_seg_high[k][w] < 0 || seq_before(rsn_seg_high[k][w], pk.rsn())) rsn_seg_high[k][w] = pk.rsn();
+    unjudged = 1'b0;
+    for (int x = 0; x < 2; x++) begin
+      if (spared[x] >= 0 && seq_before(pk.rsn(), spared[x]) &&
+          (high[x] < 0 || !seq_before(pk.rsn(), high[x]))) begin
+        unjudged = 1'b1;
+        hrm_tb_log::info($sformatf("%s: after rsn %06h in one walk, not judged because the kept packet or fill fell due at cycle %0d, before the walk's NACK reached the sender at cycle %0d",
+                                   where, spared[x], spared_due, spared_trig));
+      end
+    end
+    if (unjudged) rsn_first_apart++;
+    if (high[other] >= 0 || spared[other] >= 0) rsn_seg_mixed++;
+    if (!entry.first) rsn_mark(rsn_seg_high[k][w], pk.rsn());
+  endfunction
+
+  function void rsn_mark(inout int mark, input int unsigned rsn);
+    if (mark < 0 || seq_before(mark, rsn)) mark = rsn;
+  endfunction
+
+  // When a kept packet or a fill fell due, or 0 where no cause is seen. A
+  // fill of a pull is made by its transaction timeout only once that has
+  // passed, and a fill of a push follows a host-read error or NACK_CIE.
+  function longint unsigned queued_due(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, bit kept);
+    longint unsigned late = ns_to_cycles(longint'(2) << model.tick_shift);
+    longint unsigned rk   = model.rsn_key(s, p, p.epoch, pk.rsn());
+    longint unsigned due;
+    hrm_tb_txn       t;
+    if (kept) return refusal[s][p.id][w].expiry + late;
+    if (pk.ptype() != 8'h04 || filled_before(s, p, w, pk.psn()) || !model.by_rsn.exists(rk)) return 0;
+    t = model.by_rsn[rk];
+    if (t.is_pull) begin
+      due = t.t_accept + ns_to_cycles(model.txn_timeout_ns);
+      return (pk.t_first < due) ? 0 : due + late;
+    end
+    if (t.host_err) begin
+      due = model.mem[s].first_error(t.addr, t.len, t.t_accept);
+      if (due != 0) return due;
+    end
+    if (cie_nack_at.exists(key(s, p, w, pk.psn()))) return cie_nack_at[key(s, p, w, pk.psn())];
+    return 0;
   endfunction
 
   // A window is refused from an accepted NACK_RNR or NACK_RESOURCE until its
@@ -938,10 +1039,11 @@ class hrm_tb_wire_mon;
   // it is queued only when its delay ends. A probe that is not a kept
   // packet and a resend below the base are not judged.
   function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
-    refusal_t own   = refusal[s][p.id][w];
-    refusal_t other = refusal[s][p.id][1 - w];
-    bit       kept;
-    string    names[2] = '{"push-data", "request"};
+    refusal_t        own   = refusal[s][p.id][w];
+    refusal_t        other = refusal[s][p.id][1 - w];
+    bit              kept;
+    longint unsigned due;
+    string           names[2] = '{"push-data", "request"};
     kept = own.valid && !own.kept_sent && !own.kept_acked && pk.psn() == own.kept &&
            pk.t_first + 2 >= own.expiry;
     if (kept) refusal[s][p.id][w].kept_sent = 1'b1;
@@ -958,14 +1060,16 @@ class hrm_tb_wire_mon;
       rsn_ref_below++;
       return kept;
     end
+    due = queued_due(s, p, pk, w, kept);
     if (kept) begin
-      hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d)",
+      hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d, own delay ended at cycle %0d)",
                                   where, pk.rsn(), other.kept, other.kept_rsn, names[1 - w],
-                                  other.nack_at));
+                                  other.nack_at, own.expiry));
     end else begin
-      hrm_tb_log::error($sformatf("%s: resent rsn %06h while the %s window is refused and its kept packet %06h with the earlier rsn %06h has not left again (NACK at cycle %0d)",
+      hrm_tb_log::error($sformatf("%s: resent rsn %06h while the %s window is refused and its kept packet %06h with the earlier rsn %06h has not left again (NACK at cycle %0d%s)",
                                   where, pk.rsn(), names[1 - w], other.kept, other.kept_rsn,
-                                  other.nack_at));
+                                  other.nack_at,
+                                  due == 0 ? string'("") : $sformatf(", a first fill due at cycle %0d", due)));
     end
     return kept;
   endfunction
@@ -992,6 +1096,8 @@ class hrm_tb_wire_mon;
     rsn_seg_high[k]    = '{-1, -1};
     rsn_seg_nack_at[k] = 0;
     rsn_seg_win_at[k]  = '{0, 0};
+    rsn_seg_trig[k]    = 0;
+    rsn_seg_carry[k]   = '{-1, -1};
     rsn_seg_count++;
   endfunction
 
@@ -1017,11 +1123,14 @@ class hrm_tb_wire_mon;
     end
     rsn_seg_clear(k);
     rsn_seg_high[k]    = '{-1, -1};
+    rsn_seg_carry[k]   = '{-1, -1};
     rsn_seg_nack_at[k] = 0;
+    rsn_seg_trig[k]    = after;
     foreach (kept[j]) begin
       int w = kept[j].w;
       rsn_seg_seen[kept[j].pkey] = 1'b1;
       rsn_seg_log[k].push_back(kept[j]);
+      if (kept[j].first) continue;
       if (rsn_seg_high[k][w] < 0 || seq_before(rsn_seg_high[k][w], kept[j].rsn)) begin
         rsn_seg_high[k][w] = kept[j].rsn;
       end
@@ -1044,6 +1153,7 @@ class hrm_tb_wire_mon;
       rsn_pause_valid[k] = 1'b1;
       rsn_pause_win[k]   = x;
       rsn_pause_high[k]  = rsn_seg_high[k];
+      rsn_pause_trig[k]  = rsn_seg_trig[k];
       rsn_pause_keys[k].delete();
       foreach (rsn_seg_seen[q]) begin
         if ((q & ~64'h7FF_FFFF) == (k & ~64'h7FF_FFFF)) rsn_pause_keys[k].push_back(q);
@@ -1082,6 +1192,8 @@ class hrm_tb_wire_mon;
       end
     end
     foreach (rsn_pause_keys[k][j]) rsn_seg_seen[rsn_pause_keys[k][j]] = 1'b1;
+    rsn_seg_carry[k]   = rsn_pause_high[k];
+    rsn_seg_trig[k]    = rsn_pause_trig[k];
     rsn_seg_started[k] = 1'b1;
     rsn_pause_valid[k] = 1'b0;
     rsn_seg_resumed++;
@@ -1426,6 +1538,10 @@ class hrm_tb_wire_mon;
     end
     if (pk.ptype() == 8'h07 && pk.kind() == 5) unsync_nacks[d]++;
     if (pk.ptype() == 8'h07 && pk.kind() inside {3, 5} && p.open[d]) walk_nack(d, p, now, pk.kind());
+    if (pk.ptype() == 8'h07 && pk.kind() == 2 && pk.f_window() < 2 &&
+        !cie_nack_at.exists(key(d, p, pk.f_window(), pk.psn()))) begin
+      cie_nack_at[key(d, p, pk.f_window(), pk.psn())] = now;
+    end
     if (pk.ptype() inside {8'h01, 8'h04} && !pk.f_full()) cie_arrival(pk, p, d, now);
     if (pk.win() >= 0 && p.open[d]) begin
       longint unsigned k = key(1 - d, p, pk.win(), pk.psn());
@@ -1501,6 +1617,7 @@ class hrm_tb_wire_mon;
     if (rsn_walk && p.ordered) begin
       rsn_pause_valid[key(d, p, 3, 0)] = 1'b0;
       rsn_seg_start(key(d, p, 3, 0), now);
+      if (rsn_seg_nack_at[key(d, p, 3, 0)] != now) rsn_seg_trig[key(d, p, 3, 0)] = now;
     end
     rest_forget(d, p, -1);
     rest_nack_at[key(d, p, 3, 0)] = now;
