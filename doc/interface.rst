@@ -688,7 +688,15 @@ received. This holds from the arrival of that report, with no REG_REORDER wait.
 A lost packet and a probe are sent again through the retransmission queue,
 which has strict priority over new packets and is not limited by the windows or
 by pacing. On an ordered connection request packets that are sent again leave in
-RSN order.
+RSN order. The exception is a kept packet or a fill (sections 9.1 and 9.7) that
+falls due before the NACK_OOS or NACK_UNSYNC that starts a resend walk reaches
+the sender, or before the RTO expiry that starts the walk. It falls due when its
+refusal delay ends, or when the sender takes the host-read error, the NACK_CIE
+or the transaction timeout that makes the fill. The sender queues it for sending
+then, and a packet queued for sending is not called back, so it may leave from
+the transmit backlog of section 10 after the walk has started and ahead of the
+walk's resends of earlier RSNs. It is exempt from RSN order against those
+resends alone, and the walk's resends keep RSN order among themselves.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
