@@ -339,6 +339,24 @@ connection                                     and request windows are judged in
                                                a kept packet whose own delay ended more than
                                                200 cycles after that NACK arrived, which is
                                                queued only then.
+                                               With QUEUED_FIRST set (the default), a kept
+                                               packet, or the first fill of a push or a pull
+                                               request, that fell due before the NACK of a walk
+                                               reached the sender is not judged against that
+                                               walk's resends, in either order, and is still
+                                               judged against other kept packets, fills and
+                                               sends of a refused window. It falls due when its
+                                               refusal delay ends or when its pull's
+                                               transaction timeout has passed since the pull
+                                               was accepted, each plus two timer ticks
+                                               (REG_TIMER), the latest a timer may fire. A fill
+                                               of a push falls due at the first beat of its
+                                               payload answered in error on the read port, or
+                                               at the arrival of its NACK_CIE, with no margin
+                                               because none is specified. A walk opened by a
+                                               resend of a base shows no trigger at the ports,
+                                               so nothing is exempt from it. The log names each
+                                               pair left unjudged.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
                                                that a walk resent after the kept packet left
                                                again is not sent again by the resend that
@@ -1110,10 +1128,11 @@ which A pushes and pulls 4 KB in turn, each request accepted before the next is
 presented. RSN_WALK and REST_ONCE are set, so the wire monitor judges the RSN
 order of every resend of the push-data and request windows and that the rest of
 a refused window is not sent twice (section 3.1), and every transaction must
-complete once as the reference model predicts. Each case fails unless its
-situation was provoked. A case name ending in _small runs the same in the small
-build, in which the walks take four times as long on the wire. The cases are
-listed below.
+complete once as the reference model predicts. QUEUED_FIRST is on, so a kept
+packet or a fill that fell due before the NACK of a walk reached A is not judged
+against that walk's resends. Each case fails unless its situation was provoked.
+A case name ending in _small runs the same in the small build, in which the
+walks take four times as long on the wire. The cases are listed below.
 
 ======================================  ======================================================================
 Case                                    Covers

@@ -256,7 +256,7 @@ items below are open.
 | Item | Reason |
 |------|--------|
 | Ordered resends beside a refusal | On an ordered connection the kept packet of a refused push-data or request window and the fills of pushes and pull requests are steps of the merged resend walk whenever a walk is under way or the other window is refused (interface section 9.1). A kept packet or fill queued while no walk is under way still leaves at once through the retransmission queue, and the copies queued ahead of it wait in the formatter for up to a few thousand cycles. A walk started by a NACK that arrives meanwhile is queued behind it and can resend earlier RSNs after it, and a fill made after a walk has been queued leaves after that walk's copies. The order check judges such packets in the same walk, so `rsn_order_fill_host_small` and `rsn_order_fill_walk` fail. `lossy_mix_s1`, `s2`, `s4`, `s5` and `s6` fail the RSN order check of ordered resends or of resends beside a refusal. In `lossy_mix_s1` a walk's copy, and in `lossy_mix_s6` the kept request RSN 296b7a, are queued before a refusal of the push-data window and leave more than REFUSAL_SLACK cycles after its NACK (the kept request waits 3,590 cycles behind the transmit backlog). In `lossy_mix_s4` the fill of push-data RSN 6e3b8c, queued at cycle 46,405 while no walk is under way, leaves at 50,609, after the NACK of 48,553 whose request walk then resends RSN 6e3b86 on. In `lossy_mix_s2` the kept request RSN 00be4f is queued at its expiry at cycle 74,630 while no walk is under way, and the walks set at 76,030 resend push-data RSN 00be4a on after it. The other failures of these cases are not traced. `rsn_order_kept_lost` fails the same way at seed 2, where the walk that recovers the lost kept push starts 232 cycles after the kept request RSN 1ac4b5 left again through the retransmission queue. It passes at seed 1. The tree before this rule passes it at seed 2, and its timing there was not traced. Every transaction of them completes. |
-| RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. |
+| RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. A kept packet or a first fill that fell due before the NACK of its walk reached the sender is not judged against that walk's resends (QUEUED_FIRST, on by default), because it was queued for sending before the walk began (interface section 6.4). Walks opened by a base, as at an RTO, show no trigger at the ports and get no such exemption. |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together, while no walk is under way, leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` passes at seed 1 and sees it at seeds 2 to 6, so the case stays listed as failing. On unordered connections nothing orders these fills, and the check no longer judges them. |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 300.0 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
