@@ -183,22 +183,23 @@ whole small build describe RTL older than this tree.
 corners. A block meets its goals when every net is routed, the router ends
 with no DRC violation, no setup, hold, recovery or removal slack is negative
 with the clock uncertainty applied (60 ps setup, 20 ps hold), and every port
-has a minimum and a maximum delay. ctx_tx (reduced sizes, 316,308 cells,
-+0.6 ps of setup slack at WC) and ctx_rx (reduced sizes) meet every goal on
-the RTL of commit ddbecd5, tgt_tl (reduced sizes, 133,783 cells, +7.3 ps) on
-commit 0418eda, ack_gen and regs (small sizes) on commits 3fab7fb and
-05b34b7, and init_tl (reduced sizes, 50,477 cells, +110.6 ps) on commit
-b9a1b6c. `make equiv` proves the routed netlists of ctx_tx, tgt_tl, ack_gen,
-regs and init_tl equal to their RTL, and was not run on ctx_rx. tx_sched
-routes cleanly but misses setup at WC by 168.6 ps, on the path from a pick's
-resend state to `tmr_cmd_o`. desc_store and tx_fmt, laid out at the small
-build's sizes, end with 8,239 and 2,796 router DRC violations at the pins of
-their `fakeregfile_128x64` tiles. ack_proc missed setup at WC by 424 ps, and
-timer_mgr, rx_parse and rue missed on router DRC violations at the pins of
-the same tiles, on earlier RTL and under the earlier constraints. The RTL of
-tgt_tl and ack_proc has changed since their layouts. No ECO or metal-change
-script or patch exists in the tree, since no layout needs one. The whole
-block has not been laid out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
+has a minimum and a maximum delay. Each row of `syn/README.rst` section 5.1
+names the commit it was laid out on. tgt_tl (reduced sizes, 132,970 cells,
++26.2 ps of setup slack at WC) and ctx_rx (reduced sizes, +29.7 ps) meet
+every goal on commit 47d9847, init_tl (reduced sizes, +110.6 ps) on commit
+b9a1b6c, regs (small sizes) on commit 05b34b7, ack_gen (small sizes) on
+commit 3fab7fb, and ctx_tx (reduced sizes, +0.6 ps) on the RTL of commit
+ddbecd5, whose transmit context was narrower than the present one. `make
+equiv` proves the routed netlists of all six, and those of ack_proc and
+tx_sched, equal to their RTL. ack_proc (commit 4d9f3c0) misses setup at WC
+by 579.1 ps and hold at BC by 17.6 ps, and tx_sched (commit 47d9847) misses
+setup at WC by 154.6 ps and hold by 13.0 ps (WC) and 80.8 ps (BC), its hold
+misses all on output ports. desc_store and tx_fmt, laid out at the small
+build's sizes, end with 8,297 and 2,796 router DRC violations at the pins of
+their `fakeregfile_128x64` tiles, and timer_mgr, rx_parse and rue missed the
+same way on earlier RTL and under the earlier constraints. No ECO or
+metal-change script or patch exists in the tree, since no layout needs one.
+The whole block has not been laid out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
 block at the reduced sizes, started from X, which passes with every valid,
 ready and interrupt output known on leaving reset, and `make gate-fault`
 shows that the reset check fails on a netlist with a register's reset
@@ -275,7 +276,7 @@ items below are open.
 | File sizes | `hrm_ack_proc_seq.sv` (702 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (643), `hrm_ack_proc_rel.sv` (619) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5` and both `perf_loss` cases (with the coverage run's shorter traffic) fail, each listed with its reason in `dv/coverage/known_failures.txt`. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. |
 | Timing margin | By the synthesis estimate with the clock uncertainty, tx_sched misses the 188 ps margin by 4 ps (small) and 33 ps (large) and rx_parse by 19 ps in the large build, on the RTL of commits 8ca25ef and eef3e12. ack_proc misses by 434 ps and 715 ps on commit 4d9f3c0, and the whole small build by 409 ps on commit 8ca25ef. The whole large build has not been synthesized. |
-| Layout incomplete | tx_sched misses setup at WC by 168.6 ps under the clock uncertainty. desc_store (small sizes, 8,239 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ack_proc missed setup at WC by 424 ps on earlier RTL. The RTL of tgt_tl and ack_proc has changed since their last layouts. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| Layout incomplete | ack_proc misses setup at WC by 579.1 ps and hold at BC by 17.6 ps, and tx_sched misses setup at WC by 154.6 ps and hold at both corners on output ports, under the clock uncertainty. desc_store (small sizes, 8,297 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ctx_tx was laid out on the RTL of commit ddbecd5, before its transmit context grew. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
