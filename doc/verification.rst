@@ -307,6 +307,7 @@ connection                                     and request windows are judged in
                                                the resends after the NACK alone. A packet at or
                                                after the kept PSN of a refused window, until
                                                that PSN is acknowledged, and a filling RESYNC
+                                               other than a later copy at its window's base
                                                are judged and raise their window's mark, but
                                                neither starts nor restarts a walk, and before
                                                the walk has started neither replaces the wait

@@ -839,7 +839,7 @@ class hrm_tb_wire_mon;
     longint unsigned pk_key = key(s, p, w, pk.psn());
     int              other = 1 - w;
     refusal_t        r = refusal[s][p.id][w];
-    bit              aside, newest, below;
+    bit              aside, newest, below, base_fill;
     rsn_sent_t       entry;
     int              high[2];
     int              spared[2];
@@ -852,10 +852,14 @@ class hrm_tb_wire_mon;
     // raise their window's mark, but neither starts nor restarts a walk, and
     // before the walk starts neither shortens its wait. So do sends of the
     // packets from the kept one on until the kept packet is acknowledged.
-    aside  = (pk.ptype() == 8'h04) || kept ||
-             (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept));
-    newest = pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF);
-    below  = seq_before(pk.psn(), una[s][p.id][w]);
+    // A fill sent again at the base is a resend of the base like any other,
+    // because a walk sends a filled PSN as its fill.
+    base_fill = pk.ptype() == 8'h04 && pk.psn() == una[s][p.id][w] &&
+                filled_before(s, p, w, pk.psn());
+    aside     = (pk.ptype() == 8'h04 && !base_fill) || kept ||
+                (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept));
+    newest    = pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF);
+    below     = seq_before(pk.psn(), una[s][p.id][w]);
 
     // rest of a refused window
     if (r.valid && r.kept_acked && !r.rest_started && seq_before(r.kept, pk.psn()) &&
