@@ -255,23 +255,27 @@ no RSN past a request not sent yet             pair against the RSNs seen on the
 EACK bits only for sent PSNs inside the        Wire monitor                                      7.8
 window, data_ack implies data_rx, pdata_ack
 likewise for the pull-data window
-A refused window is sent again only after its  Wire monitor: a NACK_RNR or NACK_RESOURCE that    9.1
+A refused window is sent again only after its  Wire monitor: a NACK_RNR or NACK_RESOURCE that    9.1, 10
 delay, from the kept packet on                 names an unacknowledged PSN keeps the
                                                earliest PSN of its window and restarts the
                                                delay at retry_ns. No PSN at or after the kept
                                                one leaves again before the delay ends, except
-                                               within REFUSAL_SLACK cycles (1,500) of the NACK,
-                                               where a send queued before it was processed may
-                                               leave. With REFUSAL_ORDER set, no later PSN
-                                               leaves again before the kept one is
-                                               acknowledged, outside the same slack.
+                                               a send that starts within the backlog bound of
+                                               interface section 10 after the NACK, which may
+                                               have been queued before the NACK was processed.
+                                               The bound takes MEM_LAT_MAX for L and the
+                                               largest packet the end has sent for S, and adds
+                                               the cycles in which the link held TX ready low
+                                               since the NACK. With REFUSAL_ORDER set, no later
+                                               PSN leaves again before the kept one is
+                                               acknowledged, outside the same bound.
 Every resend explained by a refusal            With RETX_REFUSAL_ONLY set, a packet with retx    9.1
                                                must lie at or after the kept PSN of a refused
                                                window and below the next PSN at its last NACK
                                                or at the kept packet's acknowledgment. A packet
-                                               first sent within REFUSAL_SLACK cycles after
-                                               that acknowledgment may have been picked before
-                                               it was applied and also counts.
+                                               first sent within the backlog bound after that
+                                               acknowledgment may have been picked before it
+                                               was applied and also counts.
 An ACK echoes a real packet                    With ECHO_STRICT set, echo_psn and the window     6.3
                                                flag name a transmission that arrived, with
                                                its t1
@@ -333,12 +337,13 @@ connection                                     and request windows are judged in
                                                was acknowledged. Meanwhile no resend of the
                                                other window with an RSN after the kept packet
                                                leaves, and of two kept packets the one with the
-                                               later RSN leaves second. Sends within
-                                               REFUSAL_SLACK cycles of the NACK and probes
-                                               other than a kept packet are not judged, except
-                                               a kept packet whose own delay ended more than
-                                               200 cycles after that NACK arrived, which is
-                                               queued only then.
+                                               later RSN leaves second. A send that starts
+                                               within the backlog bound of the NACK, taken by a
+                                               walk or the retransmission queue before it, and
+                                               probes other than a kept packet are not judged,
+                                               except a kept packet whose own delay ended more
+                                               than 200 cycles after that NACK arrived, which
+                                               is queued only then.
                                                With QUEUED_FIRST set (the default), a kept
                                                packet, or the first fill of a push or a pull
                                                request, that fell due before the NACK of a walk
@@ -1187,8 +1192,8 @@ rsn_order_kept_again_pull               The same with two pulls first, so the ke
                                         RSN.
 rsn_order_kept_again_pull_small         The same in the small build.
 rsn_order_kept_again_short              rsn_order_kept_again with REG_RNR_MIN 1 us, so each delay ends within
-                                        REFUSAL_SLACK of the other window's NACK and a kept packet is judged
-                                        only by the end of its own delay (section 3.1).
+                                        the backlog bound of the other window's NACK and a kept packet is
+                                        judged only by the end of its own delay (section 3.1).
 rsn_order_kept_again_short_small        The same in the small build.
 rsn_order_kept_again_pull_short         rsn_order_kept_again_pull with REG_RNR_MIN 1 us.
 rsn_order_kept_again_pull_short_small   The same in the small build.

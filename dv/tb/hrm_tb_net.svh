@@ -20,7 +20,7 @@ class hrm_tb_wire_mon;
   bit              label_fixed;
   bit              refusal_order;
   bit              retx_refusal_only;
-  int unsigned     refusal_slack;
+  longint unsigned read_latency;
   int unsigned     cwnd_cap;
   int              trace_conn;
 
@@ -50,10 +50,20 @@ class hrm_tb_wire_mon;
     longint unsigned expiry;
     longint unsigned acked_at;
     longint unsigned left_at;
+    longint unsigned held_nack;
+    longint unsigned held_ack;
   } refusal_t;
   refusal_t        refusal[2][int unsigned][3];
   longint unsigned refusal_nacks[2];
   longint unsigned refusal_resends[2];
+
+  // Transmit backlog: cycles in which the link held each end's TX ready low,
+  // their count at the first beat of the packet on TX and at the first copy
+  // of each PSN, and the largest packet each end has sent
+  longint unsigned tx_held[2];
+  longint unsigned tx_held_first[2];
+  longint unsigned held_first[longint unsigned];
+  int unsigned     wire_most[2];
 
   // every transmission of a PSN, and the handle of each PULL_REQ by RSN
   hrm_tb_pkt       sent[longint unsigned][$];
@@ -252,7 +262,10 @@ class hrm_tb_wire_mon;
     this.label_fixed = hrm_tb_knob::get("LABEL_FIXED", 0);
     this.refusal_order = hrm_tb_knob::get("REFUSAL_ORDER", 0);
     this.retx_refusal_only = hrm_tb_knob::get("RETX_REFUSAL_ONLY", 0);
-    this.refusal_slack = hrm_tb_knob::get("REFUSAL_SLACK", 1500);
+    this.read_latency  = hrm_tb_knob::get("MEM_LAT_MAX", 60);
+    if (hrm_tb_knob::get("MEM_LAT_MIN", 20) > this.read_latency) begin
+      this.read_latency = hrm_tb_knob::get("MEM_LAT_MIN", 20);
+    end
     this.cwnd_cap   = hrm_tb_knob::get("CWND_CAP", 0);
     this.trace_conn = int'(hrm_tb_knob::get("TRACE_CONN", 32'hFFFF_FFFF));
     this.walk_gap   = hrm_tb_knob::get("WALK_GAP", 500);
@@ -518,7 +531,11 @@ class hrm_tb_wire_mon;
         last_retx_at[key(s, p, 3, 0)]  = pk.t_first;
         nack_before_retx(key(s, p, 3, 0), s, pk.t_first);
       end
+      if (!sent.exists(key(s, p, w, pk.psn())) || sent[key(s, p, w, pk.psn())].size() == 0) begin
+        held_first[key(s, p, w, pk.psn())] = tx_held_first[s];
+      end
       sent[key(s, p, w, pk.psn())].push_back(pk);
+      if (pk.b.size() > wire_most[s]) wire_most[s] = pk.b.size();
     end
     if (pk.ptype() == 8'h01 || pk.ptype() == 8'h02 || (pk.ptype() == 8'h04 && !pk.f_full())) begin
       req_on_wire[model.rsn_key(s, p, p.epoch, pk.rsn())] = 1'b1;
@@ -623,29 +640,48 @@ class hrm_tb_wire_mon;
     end
   endfunction
 
+  // Bound of interface section 10 on the start of a packet that the
+  // scheduler took before an ACK or NACK arrived, from that arrival, with S
+  // the largest packet the end has sent. That covers the backlog, which has
+  // all left ahead of the packet judged. The bound assumes TX at the line
+  // rate, so the cycles in which the link has held TX ready low since the
+  // arrival are added.
+  function longint unsigned backlog_bound(int unsigned s, longint unsigned held_since,
+                                          longint unsigned held_now);
+    longint unsigned size  = wire_most[s];
+    longint unsigned jobs  = hrm_tb_base_pkg::READ_BURSTS + hrm_tb_base_pkg::READ_BURSTS / 2;
+    longint unsigned count = jobs + 1;
+    if (size > 0 && (hrm_tb_base_pkg::READ_CREDIT_B + size - 1) / size < count) begin
+      count = (hrm_tb_base_pkg::READ_CREDIT_B + size - 1) / size;
+    end
+    count += 13;
+    return 100 + 2 * read_latency +
+           (count * size * 1000 + hrm_tb_base_pkg::LINE_MB_PER_CYCLE - 1) / hrm_tb_base_pkg::LINE_MB_PER_CYCLE +
+           (held_now > held_since ? held_now - held_since : 0);
+  endfunction
+
   // A refused window is sent again only after its delay, the kept packet
   // first. A send queued before the NACK was processed may still leave, so
-  // nothing is judged within REFUSAL_SLACK cycles of the NACK, a bound on the
-  // transmit backlog. The end of the delay may round two cycles early
-  // because ts_i counts whole nanoseconds. The resend after the kept packet
-  // runs to the list tail as the ACK is applied, so a packet first sent
-  // within the same slack after that ACK may have been picked before it and
-  // is explained as well.
+  // nothing is judged that starts within the backlog bound of the NACK. The
+  // end of the delay may round two cycles early because ts_i counts whole
+  // nanoseconds. The resend after the kept packet runs to the list tail as
+  // the ACK is applied, so a packet first sent within the backlog bound of
+  // that ACK may have been picked before it and is explained as well.
   function void check_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t r = refusal[s][p.id][w];
     int unsigned psn = pk.psn();
     longint unsigned k = key(s, p, w, psn);
-    bit backlog = r.kept_acked && sent.exists(k) && sent[k].size() > 0 &&
-                  sent[k][0].t_first <= r.acked_at + refusal_slack;
+    longint unsigned nack_backlog = r.nack_at + backlog_bound(s, r.held_nack, tx_held_first[s]);
+    bit backlog = r.kept_acked && sent.exists(k) && sent[k].size() > 0 && held_first.exists(k) &&
+                  sent[k][0].t_first <= r.acked_at + backlog_bound(s, r.held_ack, held_first[k]);
     bit covered = r.valid && !seq_before(psn, r.kept) && (seq_before(psn, r.hi) || backlog);
     if (covered) refusal_resends[s]++;
     if (r.valid && !r.kept_acked && !seq_before(psn, r.kept)) begin
-      if (pk.t_first > r.nack_at + refusal_slack && pk.t_first + 2 < r.expiry) begin
+      if (pk.t_first > nack_backlog && pk.t_first + 2 < r.expiry) begin
         hrm_tb_log::error($sformatf("%s: sent again %0d cycles before the refusal delay of psn %06h ends (last NACK at cycle %0d, delay %0d cycles)",
                                     where, r.expiry - pk.t_first, r.kept, r.nack_at,
                                     r.expiry - r.nack_at));
-      end else if (refusal_order && pk.t_first >= r.expiry && pk.t_first > r.nack_at + refusal_slack &&
-                   psn != r.kept) begin
+      end else if (refusal_order && pk.t_first >= r.expiry && pk.t_first > nack_backlog && psn != r.kept) begin
         hrm_tb_log::error($sformatf("%s: sent again before the kept packet %06h was acknowledged",
                                     where, r.kept));
       end
@@ -1033,16 +1069,18 @@ class hrm_tb_wire_mon;
   // Resends beside a refusal of the other window of an ordered connection.
   // While that window is refused nothing with an RSN after its kept packet
   // leaves again, and of two kept packets the one with the later RSN leaves
-  // second. A send queued before the NACK was processed may still leave
-  // within REFUSAL_SLACK cycles of it, except a kept packet whose own delay
-  // ended more than RSN_NACK_TAKEN cycles after that NACK arrived, because
-  // it is queued only when its delay ends. A probe that is not a kept
-  // packet and a resend below the base are not judged.
+  // second. A copy that the scheduler took before the NACK arrived, by a
+  // walk or through the retransmission queue, is not recalled and may start
+  // within the backlog bound of the NACK. A kept packet whose own delay
+  // ended more than RSN_NACK_TAKEN cycles after that NACK arrived is judged
+  // even so, because it is queued only when its delay ends. A probe that is
+  // not a kept packet and a resend below the base are not judged.
   function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t        own   = refusal[s][p.id][w];
     refusal_t        other = refusal[s][p.id][1 - w];
     bit              kept;
     longint unsigned due;
+    longint unsigned bound;
     string           names[2] = '{"push-data", "request"};
     kept = own.valid && !own.kept_sent && !own.kept_acked && pk.psn() == own.kept &&
            pk.t_first + 2 >= own.expiry;
@@ -1050,8 +1088,8 @@ class hrm_tb_wire_mon;
     if (!kept && pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return kept;
     if (seq_before(pk.psn(), una[s][p.id][w])) return kept;
     if (!refused(other, pk.t_first)) return kept;
-    if (pk.t_first <= other.nack_at + refusal_slack &&
-        !(kept && own.expiry > other.nack_at + RSN_NACK_TAKEN)) begin
+    bound = backlog_bound(s, other.held_nack, tx_held_first[s]);
+    if (pk.t_first <= other.nack_at + bound && !(kept && own.expiry > other.nack_at + RSN_NACK_TAKEN)) begin
       return kept;
     end
     rsn_ref_judged++;
@@ -1062,13 +1100,13 @@ class hrm_tb_wire_mon;
     end
     due = queued_due(s, p, pk, w, kept);
     if (kept) begin
-      hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d, own delay ended at cycle %0d)",
+      hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d, backlog bound %0d cycles, own delay ended at cycle %0d)",
                                   where, pk.rsn(), other.kept, other.kept_rsn, names[1 - w],
-                                  other.nack_at, own.expiry));
+                                  other.nack_at, bound, own.expiry));
     end else begin
-      hrm_tb_log::error($sformatf("%s: resent rsn %06h while the %s window is refused and its kept packet %06h with the earlier rsn %06h has not left again (NACK at cycle %0d%s)",
+      hrm_tb_log::error($sformatf("%s: resent rsn %06h while the %s window is refused and its kept packet %06h with the earlier rsn %06h has not left again (NACK at cycle %0d, backlog bound %0d cycles%s)",
                                   where, pk.rsn(), names[1 - w], other.kept, other.kept_rsn,
-                                  other.nack_at,
+                                  other.nack_at, bound,
                                   due == 0 ? string'("") : $sformatf(", a first fill due at cycle %0d", due)));
     end
     return kept;
@@ -1289,6 +1327,7 @@ class hrm_tb_wire_mon;
     refusal[d][p.id][w].kept_sent    = 1'b0;
     refusal[d][p.id][w].rest_started = 1'b0;
     refusal[d][p.id][w].nack_at      = now;
+    refusal[d][p.id][w].held_nack    = tx_held[d];
     refusal[d][p.id][w].expiry       = now + ns_to_cycles(pk.field(16, 4));
     refusal[d][p.id][w].hi           = next_psn[d][p.id][w];
     begin
@@ -1603,6 +1642,7 @@ class hrm_tb_wire_mon;
         refusal[d][p.id][w].kept_acked = 1'b1;
         refusal[d][p.id][w].hi         = next_psn[d][p.id][w];
         refusal[d][p.id][w].acked_at   = now;
+        refusal[d][p.id][w].held_ack   = tx_held[d];
       end
     end
 
@@ -1866,6 +1906,7 @@ class hrm_tb_net;
       return;
     end
     if (cap.b.size() == 0) begin
+      mon.tx_held_first[s] = mon.tx_held[s];
       cap.t_first    = src.cycle;
       cap.ts_first   = src.ts;
       cap.flow_label = src.tx_tuser.flow_label;
@@ -2108,9 +2149,12 @@ class hrm_tb_net;
         cap = null;
         src.tx_tready <= 1'b0;
       end else begin
+        bit ready;
         capture();
         if (credit < longint'(hrm_tb_base_pkg::BEAT_B) * 1000) credit += rate;
-        src.tx_tready <= !tx_stop && tx_gen.next() && credit > 0;
+        ready = !tx_stop && tx_gen.next();
+        if (!ready) mon.tx_held[s]++;
+        src.tx_tready <= ready && credit > 0;
       end
 
       if (!dst.drv_ok) begin
