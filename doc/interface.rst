@@ -696,7 +696,11 @@ or the transaction timeout that makes the fill. The sender queues it for sending
 then, and a packet queued for sending is not called back, so it may leave from
 the transmit backlog of section 10 after the walk has started and ahead of the
 walk's resends of earlier RSNs. It is exempt from RSN order against those
-resends alone, and the walk's resends keep RSN order among themselves.
+resends alone, and the walk's resends keep RSN order among themselves. A
+packet that the scheduler has taken for sending before a refusal of the other
+window or a NACK reaches the sender, or before an RTO expiry, is not recalled
+(section 10) and may leave after that event, within the bound of section 10
+while TX takes data at the line rate.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
