@@ -343,7 +343,9 @@ connection                                     and request windows are judged in
                                                probes other than a kept packet are not judged,
                                                except a kept packet whose own delay ended more
                                                than 200 cycles after that NACK arrived, which
-                                               is queued only then.
+                                               is queued only then. When a refusal restarted
+                                               that delay after it had ended, with the kept
+                                               packet not yet sent again, the first end counts.
                                                With QUEUED_FIRST set (the default), a kept
                                                packet, or the first fill of a push or a pull
                                                request, that fell due before the NACK of a walk

@@ -48,6 +48,7 @@ class hrm_tb_wire_mon;
     int unsigned     hi;
     longint unsigned nack_at;
     longint unsigned expiry;
+    longint unsigned due_first;
     longint unsigned acked_at;
     longint unsigned left_at;
     longint unsigned held_nack;
@@ -1073,8 +1074,9 @@ class hrm_tb_wire_mon;
   // walk or through the retransmission queue, is not recalled and may start
   // within the backlog bound of the NACK. A kept packet whose own delay
   // ended more than RSN_NACK_TAKEN cycles after that NACK arrived is judged
-  // even so, because it is queued only when its delay ends. A probe that is
-  // not a kept packet and a resend below the base are not judged.
+  // even so, because it is queued only when its delay ends. When a refusal
+  // restarted that delay after it had ended, the first end counts. A probe
+  // that is not a kept packet and a resend below the base are not judged.
   function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t        own   = refusal[s][p.id][w];
     refusal_t        other = refusal[s][p.id][1 - w];
@@ -1089,7 +1091,7 @@ class hrm_tb_wire_mon;
     if (seq_before(pk.psn(), una[s][p.id][w])) return kept;
     if (!refused(other, pk.t_first)) return kept;
     bound = backlog_bound(s, other.held_nack, tx_held_first[s]);
-    if (pk.t_first <= other.nack_at + bound && !(kept && own.expiry > other.nack_at + RSN_NACK_TAKEN)) begin
+    if (pk.t_first <= other.nack_at + bound && !(kept && own.due_first > other.nack_at + RSN_NACK_TAKEN)) begin
       return kept;
     end
     rsn_ref_judged++;
@@ -1317,6 +1319,13 @@ class hrm_tb_wire_mon;
     if (w > 2 || seq_before(q, una[d][p.id][w])) return;
     refusal_nacks[d]++;
     if (w == 2) cov.sample_event(hrm_tb_cov::EV_PDATA_REFUSED);
+    // a kept packet whose delay had ended may already be queued, so it
+    // keeps that earlier due time when a new refusal restarts the delay
+    if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
+        refusal[d][p.id][w].kept_sent || seq_before(q, refusal[d][p.id][w].kept) ||
+        now + 2 < refusal[d][p.id][w].due_first) begin
+      refusal[d][p.id][w].due_first = now + ns_to_cycles(pk.field(16, 4));
+    end
     if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
         seq_before(q, refusal[d][p.id][w].kept)) begin
       refusal[d][p.id][w].kept       = q;
