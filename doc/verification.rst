@@ -1630,9 +1630,9 @@ held pull payload of admit_refuse.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
-(seed 1, the CI run on commit ``210e0b9``) failed in the ten top-level cases
+(seed 1, the CI run on commit ``116cd9c``) failed in the nine top-level cases
 listed there, on the RSN order checks of ordered resends and, in lossy_mix_s4,
-on the case's own check of its disturbance. The other 196 top-level cases and
+on the case's own check of its disturbance. The other 197 top-level cases and
 the 15 unit tests passed. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.

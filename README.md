@@ -212,16 +212,15 @@ bound), complete or to a stated depth. `make mutants` applies the deliberate
 faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
-The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores
-shared with layout and simulation runs at a load of 10 to 16) was made on
-commit 210e0b9 and passed in 3,635 s of wall time. `make test` passed 211
-cases and unit tests with the 10 known failures listed, and the later
-commits of this tree change documents only. `make mutants`
-killed 28 of 29 mutants, with M11 waived. Every proof of `make formal`
-passed. `make coverage` passed its 90% line and branch floor (98.7% of lines
-and 98.5% of branches), with 167 of 182 cover bins of the test plan hit and
-the rest listed with their reasons. It left out, each with its reason, the
-sweeps, the cases with build parameters of their own and the cases of
+The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores)
+was made on commit 116cd9c and passed in 1,838 s of wall time. `make test`
+passed 212 cases and unit tests with the 9 known failures listed, and the
+later commits of this tree change documents only. `make mutants` killed 28
+of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
+coverage` passed its 90% line and branch floor (98.7% of lines and 98.5% of
+branches), with 167 of 182 cover bins of the test plan hit and the rest
+listed with their reasons. It left out, each with its reason, the sweeps,
+the cases with build parameters of their own and the cases of
 `dv/coverage/known_failures.txt`.
 
 ## Documents
