@@ -85,6 +85,17 @@ package hrm_tb_base_pkg;
   // Line rate as thousandths of a byte per cycle (93,800 at 400 Gb/s)
   localparam int unsigned LINE_MB_PER_CYCLE = LINE_GBPS * CLK_PS / 8;
 
+  // Transmit backlog bound of interface section 10 for packets of SIZE bytes
+  // on the wire and host reads of LAT cycles, with EXTRA packets on top of N
+  function automatic longint unsigned backlog_cycles(longint unsigned size, longint unsigned lat,
+                                                     longint unsigned extra);
+    longint unsigned jobs  = READ_BURSTS + READ_BURSTS / 2;
+    longint unsigned count = jobs + 1;
+    if (size > 0 && (READ_CREDIT_B + size - 1) / size < count) count = (READ_CREDIT_B + size - 1) / size;
+    count += 13 + extra;
+    return 100 + 2 * lat + (count * size * 1000 + LINE_MB_PER_CYCLE - 1) / LINE_MB_PER_CYCLE;
+  endfunction
+
   // Init sweep bound from the rise of rst_ni
   localparam int unsigned INIT_BOUND  = 3 * NUM_CONN + POOL + 64;
 

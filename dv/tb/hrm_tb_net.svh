@@ -649,15 +649,7 @@ class hrm_tb_wire_mon;
   // arrival are added.
   function longint unsigned backlog_bound(int unsigned s, longint unsigned held_since,
                                           longint unsigned held_now);
-    longint unsigned size  = wire_most[s];
-    longint unsigned jobs  = hrm_tb_base_pkg::READ_BURSTS + hrm_tb_base_pkg::READ_BURSTS / 2;
-    longint unsigned count = jobs + 1;
-    if (size > 0 && (hrm_tb_base_pkg::READ_CREDIT_B + size - 1) / size < count) begin
-      count = (hrm_tb_base_pkg::READ_CREDIT_B + size - 1) / size;
-    end
-    count += 13;
-    return 100 + 2 * read_latency +
-           (count * size * 1000 + hrm_tb_base_pkg::LINE_MB_PER_CYCLE - 1) / hrm_tb_base_pkg::LINE_MB_PER_CYCLE +
+    return hrm_tb_base_pkg::backlog_cycles(wire_most[s], read_latency, 0) +
            (held_now > held_since ? held_now - held_since : 0);
   endfunction
 

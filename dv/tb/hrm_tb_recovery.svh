@@ -701,13 +701,7 @@ class hrm_tb_recovery extends hrm_tb_perf;
   // plus one. The resend follows the last of the N packets, so one more
   // packet time is added.
   function longint unsigned resend_wait_bound(int unsigned len, longint unsigned lat);
-    longint unsigned size  = len + 64;
-    longint unsigned jobs  = hrm_tb_base_pkg::READ_BURSTS + hrm_tb_base_pkg::READ_BURSTS / 2;
-    longint unsigned count = (hrm_tb_base_pkg::READ_CREDIT_B + size - 1) / size;
-    if (count > jobs + 1) count = jobs + 1;
-    count = 13 + count + 1;
-    return 100 + 2 * lat + (count * size * 1000 + hrm_tb_base_pkg::LINE_MB_PER_CYCLE - 1) /
-           hrm_tb_base_pkg::LINE_MB_PER_CYCLE;
+    return hrm_tb_base_pkg::backlog_cycles(len + 64, lat, 1);
   endfunction
 
   // A pushes LEN bytes on every pair without pause, so the transmit path
