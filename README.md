@@ -214,8 +214,11 @@ faults of its table and kills every one but M11, which is waived by reasoning.
 Verilator and fails below 90% of the RTL's lines or branches.
 The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores)
 was made on commit 116cd9c and passed in 1,838 s of wall time. `make test`
-passed 212 cases and unit tests with the 9 known failures listed, and the
-later commits of this tree change documents only. `make mutants` killed 28
+passed 212 cases and unit tests with the 9 known failures listed. The later
+commits of this tree change documents and move the testbench's transmit
+backlog bound into one function, after which `resend_wait_4k`,
+`lossy_ordered`, `rsn_order_kept_again_small`, `lossy_mix_s1` and
+`rsn_order_fill_both_small` were run again with the same results. `make mutants` killed 28
 of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
 coverage` passed its 90% line and branch floor (98.7% of lines and 98.5% of
 branches), with 167 of 182 cover bins of the test plan hit and the rest
