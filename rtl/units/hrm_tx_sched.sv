@@ -303,52 +303,62 @@ module hrm_tx_sched
   // Retransmission timer arms, one pick at a time
   // ===========================================================================
 
-  logic [NUM_PICKS-1:0] arm_grant, arm_rr, arm_held_q;
+  // The chosen arm is registered before the port. Its pick is answered only
+  // when the timer manager takes it, so the arm still precedes the pick's
+  // write-back and every command of the acknowledgment processor that
+  // follows it.
+  logic [NUM_PICKS-1:0] arm_req, arm_rr, arm_own_q;
   logic  [PKW-1:0] arm_id;
   time_t           rto_tab_q [16];
-  logic            arm_fire;
-  time_t           arm_now_q;
+  logic            arm_fire, arm_free, arm_load;
+  tmr_cmd_t        arm_cmd, tmr_cmd_q;
+
+  assign arm_req = pk_arm_valid & ~arm_own_q;
 
   hrm_rr_arb #(
       .N(NUM_PICKS)
   ) u_arm_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (pk_arm_valid),
-      .advance_i(arm_fire),
+      .req_i    (arm_req),
+      .advance_i(arm_load),
       .grant_o  (arm_rr)
   );
-
-  // The presented command stays until the timer manager takes it
-  assign arm_grant = (arm_held_q != '0) ? arm_held_q : arm_rr;
 
   always_comb begin
     arm_id = '0;
     for (int unsigned p = 0; p < NUM_PICKS; p++) begin
-      if (arm_grant[p]) arm_id = PKW'(p);
+      if (arm_rr[p]) arm_id = PKW'(p);
     end
   end
 
-  assign tmr_valid_o  = (arm_grant != '0);
+  assign tmr_valid_o  = (arm_own_q != '0);
+  assign tmr_cmd_o    = tmr_cmd_q;
   assign arm_fire     = tmr_valid_o && tmr_ready_i;
-  assign pk_arm_ready = tmr_ready_i ? arm_grant : '0;
+  assign arm_free     = !tmr_valid_o || tmr_ready_i;
+  assign arm_load     = arm_free && (arm_req != '0);
+  assign pk_arm_ready = arm_fire ? arm_own_q : '0;
+
+  always_comb begin
+    arm_cmd        = '0;
+    arm_cmd.op     = TMR_ARM;
+    arm_cmd.kind   = TMR_RETX;
+    arm_cmd.index  = CONN_W'(pk_conn[arm_id]);
+    arm_cmd.gen    = pk_arm_gen[arm_id];
+    arm_cmd.expiry = now + (pk_arm_walk[arm_id] ? rto_tab_q[pk_arm_backoff[arm_id]] :
+                            arm_probe_q ? cfg_i.tlp_ns : arm_rto_q);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arm_held_q <= '0;
-    end else begin
-      arm_held_q <= (tmr_valid_o && !tmr_ready_i) ? arm_grant : '0;
+      arm_own_q <= '0;
+    end else if (arm_free) begin
+      arm_own_q <= arm_rr;
     end
   end
 
-  always_comb begin
-    tmr_cmd_o        = '0;
-    tmr_cmd_o.op     = TMR_ARM;
-    tmr_cmd_o.kind   = TMR_RETX;
-    tmr_cmd_o.index  = CONN_W'(pk_conn[arm_id]);
-    tmr_cmd_o.gen    = pk_arm_gen[arm_id];
-    tmr_cmd_o.expiry = arm_now_q + (pk_arm_walk[arm_id] ? rto_tab_q[pk_arm_backoff[arm_id]] :
-                                    arm_probe_q ? cfg_i.tlp_ns : arm_rto_q);
+  always_ff @(posedge clk_i) begin
+    if (arm_load) tmr_cmd_q <= arm_cmd;
   end
 
   // RTO for each backoff, REG_RTO_MIN shifted and capped by REG_RTO_MAX
@@ -367,11 +377,6 @@ module hrm_tx_sched
   always_ff @(posedge clk_i) begin
     arm_rto_q   <= (cfg_i.rto_min_ns > cfg_i.rto_max_ns) ? cfg_i.rto_max_ns : cfg_i.rto_min_ns;
     arm_probe_q <= (cfg_i.tlp_ns != '0) && (cfg_i.tlp_ns < arm_rto_q);
-  end
-
-  // Expiry taken when the command is first presented
-  always_ff @(posedge clk_i) begin
-    if (arm_held_q == '0) arm_now_q <= now;
   end
 
   // ===========================================================================
