@@ -131,12 +131,21 @@ module hrm_tx_sched_ring
   // Wheel sweep
   // ===========================================================================
 
-  logic [SLOT_TW-1:0] now_slot, sweep_lag;
+  logic [SLOT_TW-1:0] now_slot_q, sweep_lag;
   logic [SIW-1:0] cur_idx;
   logic sweep_due, cur_valid, wheel_empty;
 
-  assign now_slot    = now_i[TIME_W-1:PACE_SHIFT];
-  assign sweep_lag   = now_slot - sweep_q;
+  // The sweep runs one cycle behind the time input, which keeps that input
+  // off the ready outputs. A due slot is spliced one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_slot_q <= '0;
+    end else begin
+      now_slot_q <= now_i[TIME_W-1:PACE_SHIFT];
+    end
+  end
+
+  assign sweep_lag   = now_slot_q - sweep_q;
   assign sweep_due   = !sweep_lag[SLOT_TW-1];
   assign cur_idx     = sweep_q[SIW-1:0];
   assign cur_valid   = slot_valid_q[cur_idx];
@@ -345,7 +354,7 @@ module hrm_tx_sched_ring
           sweep_q <= sweep_q + 1'b1;
         end
       end else if (wheel_empty) begin
-        sweep_q <= now_slot;
+        sweep_q <= now_slot_q;
       end else if (sweep_due && !cur_valid) begin
         sweep_q <= sweep_q + 1'b1;
       end
