@@ -119,6 +119,7 @@ module hrm_tx_sched_pick
   sched_word_t                           word;
   logic        [NUM_WIN-1:0][ SEQ_W-1:0] infl;
   logic        [NUM_WIN-1:0][ROOM_W-1:0] room;
+  logic        [NUM_WIN-1:0]             room_ok;
   logic        [        4:0]             budget;
   logic                                  conn_open;
   logic                                  paced;
@@ -193,6 +194,7 @@ module hrm_tx_sched_pick
       .ctx_i        (ctx),
       .flow_label_i (flow_label),
       .room_i       (room),
+      .room_ok_i    (room_ok),
       .open_i       (conn_open),
       .budget_i     (budget != '0),
       .slot_i       (slot_q),
@@ -601,6 +603,7 @@ module hrm_tx_sched_pick
       .idle_before_o  (idle_before),
       .open_o         (conn_open),
       .room_o         (room),
+      .room_ok_o      (room_ok),
       .budget_o       (budget),
       .paced_o        (paced),
       .pace_wait_o    (pace_wait),

@@ -20,6 +20,7 @@ module hrm_tx_sched_pick_cand
     input tx_ctx_t                               ctx_i,
     input flow_label_t                           flow_label_i,
     input logic        [NUM_WIN-1:0][ROOM_W-1:0] room_i,
+    input logic        [NUM_WIN-1:0]             room_ok_i,
     input logic                                  open_i,
     input logic                                  budget_i,
     input logic                                  slot_i,
@@ -98,12 +99,12 @@ module hrm_tx_sched_pick_cand
 
   assign new_ok = !rs_pick_i;
   assign e_rs = rs_act_i;
-  assign e_pdata = new_ok && ctx_i.pdata_q.valid && (room_i[WIN_PDATA] != '0) &&
+  assign e_pdata = new_ok && ctx_i.pdata_q.valid && room_ok_i[WIN_PDATA] &&
                    !walk_hold_i[WIN_PDATA];
   assign e_push = new_ok && ctx_i.push_q.valid &&
-                  ((head_pull ? room_i[WIN_REQ] : room_i[WIN_DATA]) != '0) &&
+                  (head_pull ? room_ok_i[WIN_REQ] : room_ok_i[WIN_DATA]) &&
                   !(head_pull ? walk_hold_i[WIN_REQ] : walk_hold_i[WIN_DATA]);
-  assign e_pull = new_ok && ctx_i.pull_q.valid && (room_i[WIN_REQ] != '0) && !walk_hold_i[WIN_REQ];
+  assign e_pull = new_ok && ctx_i.pull_q.valid && room_ok_i[WIN_REQ] && !walk_hold_i[WIN_REQ];
 
   assign c_rs = e_rs && (walk_skip_i || !rs_data || data_ok);
   assign c_pdata = e_pdata && data_ok;
@@ -179,6 +180,9 @@ module hrm_tx_sched_pick_cand
   // alone
   `HRM_ASSERT(a_data_paced, go_o && (win_o != WIN_REQ) |-> data_ok, clk_i, rst_ni)
   `HRM_ASSERT(a_rs_pick_resends, want_o && rs_pick_i |-> (src_o == Q_RESEND), clk_i, rst_ni)
+  for (genvar w = 0; w < NUM_WIN; w++) begin : g_room_checks
+    `HRM_ASSERT(a_room_ok, want_o |-> (room_ok_i[w] == (room_i[w] != '0)), clk_i, rst_ni)
+  end
   `HRM_ASSERT(a_new_has_room, want_o && (src_o != Q_RESEND) |-> (room_o != '0), clk_i, rst_ni)
 
 endmodule

@@ -59,6 +59,7 @@ module hrm_tx_sched_pick_ctx
     output logic                                  idle_before_o,
     output logic                                  open_o,
     output logic        [NUM_WIN-1:0][ROOM_W-1:0] room_o,
+    output logic        [NUM_WIN-1:0]             room_ok_o,
     output logic        [        4:0]             budget_o,
     output logic                                  paced_o,
     output logic                                  pace_wait_o,
@@ -72,6 +73,7 @@ module hrm_tx_sched_pick_ctx
   sched_word_t                           word_q;
   logic        [NUM_WIN-1:0][ SEQ_W-1:0] infl_q;
   logic        [NUM_WIN-1:0][ROOM_W-1:0] room_q;
+  logic        [NUM_WIN-1:0]             room_ok_q;
   logic        [ ROOM_W-1:0]             data_lim_q;
   logic        [ TIME_W-1:0]             pace_rem_q;
   logic        [ TIME_W-1:0]             send_next_q;
@@ -91,6 +93,7 @@ module hrm_tx_sched_pick_ctx
   assign idle_before_o = idle_before_q;
   assign open_o        = open_q;
   assign room_o        = room_q;
+  assign room_ok_o     = room_ok_q;
   assign budget_o      = budget_q;
   assign paced_o       = paced_q;
   assign pace_wait_o   = pace_wait_q;
@@ -170,13 +173,17 @@ module hrm_tx_sched_pick_ctx
       end
     end
 
-    // Stage 2: room in each window, resend walk, pacing verdict, wheel slots
+    // Stage 2: room in each window, resend walk, pacing verdict, wheel slots.
+    // Whether a window has room is kept in a flop of its own, because the
+    // compare on room_q was the slowest part of the next-packet choice.
     if (dec_i) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if ((infl_q[w][SEQ_W-1:ROOM_W] != '0) || (infl_q[w][ROOM_W-1:0] >= lim[w])) begin
-          room_q[w] <= '0;
+          room_q[w]    <= '0;
+          room_ok_q[w] <= 1'b0;
         end else begin
-          room_q[w] <= lim[w] - infl_q[w][ROOM_W-1:0];
+          room_q[w]    <= lim[w] - infl_q[w][ROOM_W-1:0];
+          room_ok_q[w] <= 1'b1;
         end
         // A walk that has reached its end, or lost its list, is over
         if (walk_dead_i[w]) begin
@@ -241,6 +248,7 @@ module hrm_tx_sched_pick_ctx
           end else begin
             ctx_q.win[w].next <= ctx_q.win[w].next + 1'b1;
             room_q[w] <= room_q[w] - 1'b1;
+            room_ok_q[w] <= (room_q[w] != ROOM_W'(1));
             ctx_q.win[w].out <= '{
                 valid: 1'b1,
                 head: ctx_q.win[w].out.valid ? ctx_q.win[w].out.head : list_i.head,
