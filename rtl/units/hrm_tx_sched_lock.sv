@@ -96,11 +96,22 @@ module hrm_tx_sched_lock
     end
   end
 
+  // The connection of a new grant is taken by the one-hot grant, not by
+  // its encoded index, to keep the encoder off the path to the port
+  logic [CIW-1:0] grant_conn;
+
+  always_comb begin
+    grant_conn = '0;
+    for (int unsigned r = 0; r < NUM_REQ; r++) begin
+      if (grant[r]) grant_conn = grant_conn | conn_i[r];
+    end
+  end
+
   // The presented request stays until the store takes it
   assign id              = pres_valid_q ? pres_id_q : gid;
   assign ctx_req_valid_o = pres_valid_q || (elig != '0);
   assign ctx_req_op_o    = CTX_LOCK;
-  assign ctx_req_conn_o  = conn_t'(conn_pad[id]);
+  assign ctx_req_conn_o  = pres_valid_q ? conn_t'(conn_pad[pres_id_q]) : conn_t'(grant_conn);
   assign fire            = ctx_req_valid_o && ctx_req_ready_i;
   assign take_any_o      = fire;
   assign take_id_o       = id;
