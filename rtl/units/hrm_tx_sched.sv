@@ -514,10 +514,8 @@ module hrm_tx_sched
 
   assign prm_re    = lk_fire && !lk_take[RUE_LOCK];
   assign prm_we    = setup_fire || rue_fire;
-  // A waiting setup also holds off every result, so its valid alone can
-  // choose the write. That keeps the ready terms off the label outputs.
-  assign prm_waddr = setup_valid_i ? setup_i.conn[CIW-1:0] : rue_i.conn[CIW-1:0];
-  assign prm_wdata = setup_valid_i ? setup_i : rue_i;
+  assign prm_waddr = setup_fire ? setup_i.conn[CIW-1:0] : rue_i.conn[CIW-1:0];
+  assign prm_wdata = setup_fire ? setup_i : rue_i;
 
   hrm_ram_1r1w #(
       .DEPTH(NUM_CONN),
