@@ -669,5 +669,9 @@ module hrm_tx_sched_pick
               rst_ni)
   `HRM_ASSERT(a_self_read_turn, job_valid_o && job_self_o |-> rs_act_q && walk_turn, clk_i, rst_ni)
   `HRM_ASSERT(a_new_in_window, job_valid_o && job_psn_wr_o |-> (pick_room != '0), clk_i, rst_ni)
+  // The room flags follow room_q once the decision has loaded both
+  for (genvar w = 0; w < NUM_WIN; w++) begin : g_room_checks
+    `HRM_ASSERT(a_room_ok, (state_q == P_PKT) |-> (room_ok[w] == (room[w] != '0)), clk_i, rst_ni)
+  end
 
 endmodule

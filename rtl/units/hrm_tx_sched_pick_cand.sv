@@ -180,9 +180,6 @@ module hrm_tx_sched_pick_cand
   // alone
   `HRM_ASSERT(a_data_paced, go_o && (win_o != WIN_REQ) |-> data_ok, clk_i, rst_ni)
   `HRM_ASSERT(a_rs_pick_resends, want_o && rs_pick_i |-> (src_o == Q_RESEND), clk_i, rst_ni)
-  for (genvar w = 0; w < NUM_WIN; w++) begin : g_room_checks
-    `HRM_ASSERT(a_room_ok, want_o |-> (room_ok_i[w] == (room_i[w] != '0)), clk_i, rst_ni)
-  end
   `HRM_ASSERT(a_new_has_room, want_o && (src_o != Q_RESEND) |-> (room_o != '0), clk_i, rst_ni)
 
 endmodule
