@@ -172,10 +172,11 @@ built with the parameters that `hrm_top` gives its instance, read from
 `syn/README.rst` names the commit it was measured on: every unit of both
 builds and the whole small build on commit 8ca25ef, and since then the units
 whose RTL changed. ctx_tx, ctx_rx, desc_store, timer_mgr, tx_fmt, ack_gen,
-rue, regs and init_tl meet in both builds, and rx_parse meets in the small
-build only (+5 ps). tx_sched misses by 4 ps (small) and 33 ps (large),
-rx_parse by 19 ps in the large build, ack_proc by 434 ps and 715 ps, and the
-whole small build (1,320,124 cells, commit 8ca25ef) by 409 ps. The whole
+rue, regs and init_tl meet in both builds, and rx_parse (+5 ps) and tx_sched
+(+3 ps, commit cf8afe8) meet in the small build only. tx_sched misses by
+29 ps in the large build (commit e19d876), rx_parse by 19 ps in the large
+build, ack_proc by 434 ps and 715 ps, and the whole small build (1,320,124
+cells, commit 8ca25ef) by 409 ps. The whole
 large build was not run. The rows of tgt_tl (+8 ps and +12 ps) and of the
 whole small build describe RTL older than this tree.
 
@@ -188,13 +189,12 @@ names the commit it was laid out on. tgt_tl (reduced sizes, 132,970 cells,
 +26.2 ps of setup slack at WC) and ctx_rx (reduced sizes, +29.7 ps) meet
 every goal on commit 47d9847, init_tl (reduced sizes, +110.6 ps) on commit
 b9a1b6c, regs (small sizes) on commit 05b34b7, ack_gen (small sizes) on
-commit 3fab7fb, and ctx_tx (reduced sizes, +0.6 ps) on the RTL of commit
-ddbecd5, whose transmit context was narrower than the present one. `make
-equiv` proves the routed netlists of all six, and those of ack_proc and
-tx_sched, equal to their RTL. ack_proc (commit 4d9f3c0) misses setup at WC
-by 579.1 ps and hold at BC by 17.6 ps, and tx_sched (commit 47d9847) misses
-setup at WC by 154.6 ps and hold by 13.0 ps (WC) and 80.8 ps (BC), its hold
-misses all on output ports. desc_store and tx_fmt, laid out at the small
+commit 3fab7fb, tx_sched (reduced sizes, +19.8 ps) on commit cf8afe8, and
+ctx_tx (reduced sizes, +0.6 ps) on the RTL of commit ddbecd5, whose transmit
+context was narrower than the present one. `make equiv` proves the routed
+netlists of all seven, and that of ack_proc, equal to their RTL. ack_proc
+(commit 4d9f3c0) misses setup at WC by 579.1 ps and hold at BC by 17.6 ps.
+desc_store and tx_fmt, laid out at the small
 build's sizes, end with 8,297 and 2,796 router DRC violations at the pins of
 their `fakeregfile_128x64` tiles, and timer_mgr, rx_parse and rue missed the
 same way on earlier RTL and under the earlier constraints. No ECO or
@@ -262,7 +262,7 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| Ordered resends beside a refusal | On an ordered connection the resends of the request and push-data windows do not always leave in RSN order, against interface section 6.4, and the kept packets of two refused windows not always in the order of section 9.1. The testbench allows a packet the scheduler took for sending before the event that reorders it, within the backlog bound of interface section 10, and the failures below remain after that. In `lossy_mix_s2`, `s3` and `s6` a walk opened by a resend of a base (as at an RTO) resends a push-data RSN after a later request RSN, in `lossy_mix_s5` and `cut_link_mixed` a walk opened by a NACK does the same, and in `lossy_mix_s1` the kept request leaves again before the refused push-data window's earlier kept packet. In `rsn_order_fill_walk_small` and `rsn_order_fill_both_small` fills of timed-out pulls leave inside a later walk, and a second pass of request fills from the base follows no NACK or RTO seen at the ports. The walks opened by a base and the second pass are not traced in the RTL. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. `lossy_mix_s4` fails its own check that a NACK_RESOURCE of B was dropped, so that class of its disturbance is not exercised. |
+| Ordered resends beside a refusal | On an ordered connection the resends of the request and push-data windows do not always leave in RSN order, against interface section 6.4, and the kept packets of two refused windows not always in the order of section 9.1. The testbench allows a packet the scheduler took for sending before the event that reorders it, within the backlog bound of interface section 10, and the failures below remain after that. In `lossy_mix_s2`, `s3` and `s6` a walk opened by a resend of a base (as at an RTO) resends a push-data RSN after a later request RSN, in `lossy_mix_s5`, `cut_link_mixed` and `rsn_order_fill_walk` (seeds 1 and 4) a walk opened by a NACK does the same, and in `lossy_mix_s1` the kept request leaves again before the refused push-data window's earlier kept packet. In `rsn_order_fill_walk_small` and `rsn_order_fill_both_small` fills of timed-out pulls leave inside a later walk, and a second pass of request fills from the base follows no NACK or RTO seen at the ports. The walks opened by a base and the second pass are not traced in the RTL. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. `lossy_mix_s4` fails its own check that a NACK_RESOURCE of B was dropped, so that class of its disturbance is not exercised. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. A kept packet or a first fill that fell due before the NACK of its walk reached the sender is not judged against that walk's resends (QUEUED_FIRST, on by default), because it was queued for sending before the walk began (interface section 6.4). Walks opened by a base, as at an RTO, show no trigger at the ports and get no such exemption. Beside a refusal of the other window, a resend that starts within the backlog bound of interface section 10 after the NACK arrived, plus the cycles in which TX ready was held low, is not judged, because the scheduler may have taken it before the NACK (interface section 6.4). |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together while no walk is under way leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` sees it at seeds 2 to 6. On unordered connections nothing orders these fills, and the check does not judge them. |
 | Timed-out pulls held on the parked list | A pull of an ordered connection answered by the target timer stays on the list of parked pulls, holding its descriptor, until the settled RSN is known to have passed it, and is checked again every REG_RNR_MIN. On a connection with no other answer since its setup the settled RSN is not known, so the entry stays until a later answer or the teardown. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
@@ -277,8 +277,8 @@ items below are open.
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
 | File sizes | `hrm_ack_proc_seq.sv` (702 lines that are not blank or comments), `hrm_ack_proc_serial.sv` (643), `hrm_ack_proc_rel.sv` (619) and `hrm_ack_proc.sv` (609) are past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5` and both `perf_loss` cases (with the coverage run's shorter traffic) fail, each listed with its reason in `dv/coverage/known_failures.txt`. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. |
-| Timing margin | By the synthesis estimate with the clock uncertainty, tx_sched misses the 188 ps margin by 4 ps (small) and 33 ps (large) and rx_parse by 19 ps in the large build, on the RTL of commits 8ca25ef and eef3e12. ack_proc misses by 434 ps and 715 ps on commit 4d9f3c0, and the whole small build by 409 ps on commit 8ca25ef. The whole large build has not been synthesized. |
-| Layout incomplete | ack_proc misses setup at WC by 579.1 ps and hold at BC by 17.6 ps, and tx_sched misses setup at WC by 154.6 ps and hold at both corners on output ports, under the clock uncertainty. desc_store (small sizes, 8,297 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ctx_tx was laid out on the RTL of commit ddbecd5, before its transmit context grew. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| Timing margin | By the synthesis estimate with the clock uncertainty, tx_sched misses the 188 ps margin by 29 ps and rx_parse by 19 ps in the large build, on the RTL of commits e19d876 and eef3e12. The scheduler's miss runs from `init_done_i` to `label_wr_conn_o`, port to port, and needs the label write to the formatter registered. ack_proc misses by 434 ps and 715 ps on commit 4d9f3c0, and the whole small build by 409 ps on commit 8ca25ef. The whole large build has not been synthesized. |
+| Layout incomplete | ack_proc misses setup at WC by 579.1 ps and hold at BC by 17.6 ps under the clock uncertainty. desc_store (small sizes, 8,297 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ctx_tx was laid out on the RTL of commit ddbecd5, before its transmit context grew. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
