@@ -271,7 +271,7 @@ items below are open.
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 304.4 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
-| Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). |
+| Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). With the scheduler's timer command registered, which ends an arming pick one cycle later, `perf_txrate_large` measures 0.513 and 0.525 at seed 1 and 0.512 and 0.515 at seed 2, and `perf_hdr_back_large` 0.769 at seed 1. |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
