@@ -669,6 +669,8 @@ module hrm_tx_sched
 
   `HRM_ASSERT(a_no_ctx_before_init, ctx_req_valid_o |-> init_done_i, clk_i, rst_ni)
   `HRM_ASSERT(a_one_take, $onehot0(lk_take), clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_ready_i, tmr_cmd_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_one_arm_owner, $onehot0(arm_own_q), clk_i, rst_ni)
   `HRM_ASSERT(a_wake0_range, wake_valid_i[0] |-> (int'(wake_conn_i[0]) < int'(NUM_CONN)), clk_i,
               rst_ni)
   `HRM_ASSERT(a_wake1_range, wake_valid_i[1] |-> (int'(wake_conn_i[1]) < int'(NUM_CONN)), clk_i,
