@@ -189,7 +189,7 @@ names the commit it was laid out on. tgt_tl (reduced sizes, 132,970 cells,
 +26.2 ps of setup slack at WC) and ctx_rx (reduced sizes, +29.7 ps) meet
 every goal on commit 47d9847, init_tl (reduced sizes, +110.6 ps) on commit
 b9a1b6c, regs (small sizes) on commit 05b34b7, ack_gen (small sizes) on
-commit 3fab7fb, tx_sched (reduced sizes, +19.8 ps) on commit cf8afe8, and
+commit 3fab7fb, tx_sched (reduced sizes, +19.8 ps) on commit f2bcfa8, and
 ctx_tx (reduced sizes, +0.6 ps) on the RTL of commit ddbecd5, whose transmit
 context was narrower than the present one. `make equiv` proves the routed
 netlists of all seven, and that of ack_proc, equal to their RTL. ack_proc
