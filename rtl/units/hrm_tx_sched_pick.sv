@@ -119,6 +119,7 @@ module hrm_tx_sched_pick
   sched_word_t                           word;
   logic        [NUM_WIN-1:0][ SEQ_W-1:0] infl;
   logic        [NUM_WIN-1:0][ROOM_W-1:0] room;
+  logic        [NUM_WIN-1:0]             room_ok;
   logic        [        4:0]             budget;
   logic                                  conn_open;
   logic                                  paced;
@@ -193,6 +194,7 @@ module hrm_tx_sched_pick
       .ctx_i        (ctx),
       .flow_label_i (flow_label),
       .room_i       (room),
+      .room_ok_i    (room_ok),
       .open_i       (conn_open),
       .budget_i     (budget != '0),
       .slot_i       (slot_q),
@@ -601,6 +603,7 @@ module hrm_tx_sched_pick
       .idle_before_o  (idle_before),
       .open_o         (conn_open),
       .room_o         (room),
+      .room_ok_o      (room_ok),
       .budget_o       (budget),
       .paced_o        (paced),
       .pace_wait_o    (pace_wait),
@@ -666,5 +669,9 @@ module hrm_tx_sched_pick
               rst_ni)
   `HRM_ASSERT(a_self_read_turn, job_valid_o && job_self_o |-> rs_act_q && walk_turn, clk_i, rst_ni)
   `HRM_ASSERT(a_new_in_window, job_valid_o && job_psn_wr_o |-> (pick_room != '0), clk_i, rst_ni)
+  // The room flags follow room_q once the decision has loaded both
+  for (genvar w = 0; w < NUM_WIN; w++) begin : g_room_checks
+    `HRM_ASSERT(a_room_ok, (state_q == P_PKT) |-> (room_ok[w] == (room[w] != '0)), clk_i, rst_ni)
+  end
 
 endmodule
