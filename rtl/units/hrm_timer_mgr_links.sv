@@ -8,9 +8,8 @@ module hrm_timer_mgr_links
   import hrm_pkg::*;
   import hrm_timer_mgr_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 4096,
-    parameter  int unsigned OBJ_W  = $clog2(DEPTH),
-    localparam int unsigned LINK_W = OBJ_W + 1
+    parameter int unsigned DEPTH = 4096,
+    parameter int unsigned OBJ_W = $clog2(DEPTH)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,42 +23,42 @@ module hrm_timer_mgr_links
     input logic hold_i,
     input logic held_i,
 
-    output entry_t              data_o,
-    output logic   [LINK_W-1:0] next_o,
-    output logic   [ OBJ_W-1:0] prev_o,
-    output logic   [LINK_W-1:0] chain_o,
+    output entry_t             data_o,
+    output logic   [OBJ_W-1:0] next_o,
+    output logic   [OBJ_W-1:0] prev_o,
+    output logic   [OBJ_W-1:0] chain_o,
 
     // Writes of the W stage, one per RAM and cycle
-    input logic                data_we_i,
-    input logic   [ OBJ_W-1:0] data_waddr_i,
-    input entry_t              data_wdata_i,
-    input logic                next_we_i,
-    input logic   [ OBJ_W-1:0] next_waddr_i,
-    input logic   [LINK_W-1:0] next_wdata_i,
-    input logic                prev_we_i,
-    input logic   [ OBJ_W-1:0] prev_waddr_i,
-    input logic   [ OBJ_W-1:0] prev_wdata_i
+    input logic               data_we_i,
+    input logic   [OBJ_W-1:0] data_waddr_i,
+    input entry_t             data_wdata_i,
+    input logic               next_we_i,
+    input logic   [OBJ_W-1:0] next_waddr_i,
+    input logic   [OBJ_W-1:0] next_wdata_i,
+    input logic               prev_we_i,
+    input logic   [OBJ_W-1:0] prev_waddr_i,
+    input logic   [OBJ_W-1:0] prev_wdata_i
 );
 
-  entry_t              ram_data;
-  logic   [LINK_W-1:0] ram_next;
-  logic   [ OBJ_W-1:0] ram_prev;
+  entry_t             ram_data;
+  logic   [OBJ_W-1:0] ram_next;
+  logic   [OBJ_W-1:0] ram_prev;
 
   // Writes of the last cycle, for the read made in that cycle
-  logic                lw_data_we_q;
-  logic   [ OBJ_W-1:0] lw_data_addr_q;
-  entry_t              lw_data_q;
-  logic                lw_next_we_q;
-  logic   [ OBJ_W-1:0] lw_next_addr_q;
-  logic   [LINK_W-1:0] lw_next_q;
-  logic                lw_prev_we_q;
-  logic   [ OBJ_W-1:0] lw_prev_addr_q;
-  logic   [ OBJ_W-1:0] lw_prev_q;
+  logic               lw_data_we_q;
+  logic   [OBJ_W-1:0] lw_data_addr_q;
+  entry_t             lw_data_q;
+  logic               lw_next_we_q;
+  logic   [OBJ_W-1:0] lw_next_addr_q;
+  logic   [OBJ_W-1:0] lw_next_q;
+  logic               lw_prev_we_q;
+  logic   [OBJ_W-1:0] lw_prev_addr_q;
+  logic   [OBJ_W-1:0] lw_prev_q;
 
   // Data held through a move
-  entry_t              hold_data_q;
-  logic   [LINK_W-1:0] hold_next_q;
-  logic   [ OBJ_W-1:0] hold_prev_q;
+  entry_t             hold_data_q;
+  logic   [OBJ_W-1:0] hold_next_q;
+  logic   [OBJ_W-1:0] hold_prev_q;
 
   // ===========================================================================
   // RAMs
@@ -82,7 +81,7 @@ module hrm_timer_mgr_links
 
   hrm_ram_1r1w #(
       .DEPTH (DEPTH),
-      .WIDTH (LINK_W),
+      .WIDTH (OBJ_W),
       .ADDR_W(OBJ_W)
   ) u_next_ram (
       .clk_i  (clk_i),
@@ -161,8 +160,9 @@ module hrm_timer_mgr_links
   end
 
   // The next link of a pop in R comes straight from the RAM, without the
-  // writes since its read. A write to that link comes from a command on the
-  // list, which has blocked this pop's successor.
+  // writes since its read. A write to that link is an append behind the pop,
+  // either by a command on the list, which has blocked this pop's successor,
+  // or by an expiry parked on it, which park pops wait for.
   assign chain_o = held_i ? hold_next_q : ram_next;
 
   // ===========================================================================

@@ -10,30 +10,34 @@ module hrm_timer_mgr_owner
 #(
     parameter  int unsigned OBJ_W     = 12,
     parameter  int unsigned EXP_DEPTH = 2,
-    localparam int unsigned LINK_W    = OBJ_W + 1,
     localparam int unsigned EXP_CNT_W = $clog2(EXP_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Heads of the parked lists
+    // Heads and tails of the parked lists
     input logic [3:0]            park_valid_i,
     input logic [3:0][OBJ_W-1:0] park_head_i,
+    input logic [3:0][OBJ_W-1:0] park_tail_i,
 
-    // Pops in flight in R and W, and a pop dropped in W
-    input logic                r_pop_i,
-    input where_t              r_where_i,
-    input logic   [LINK_W-1:0] r_chain_i,
-    input logic                wm_pop_i,
-    input where_t              wm_where_i,
-    input logic   [LINK_W-1:0] wm_next_i,
-    input logic                pop_drop_i,
+    // Pops in flight in R and W, each marked when it takes the tail, and a
+    // pop dropped in W
+    input logic               r_pop_i,
+    input where_t             r_where_i,
+    input logic               r_last_i,
+    input logic   [OBJ_W-1:0] r_chain_i,
+    input logic               wm_pop_i,
+    input where_t             wm_where_i,
+    input logic               wm_last_i,
+    input logic   [OBJ_W-1:0] wm_next_i,
+    input logic               pop_drop_i,
 
     // Park pop to issue: a parked entry whose owner queue has room
     output logic               park_want_o,
     input  logic               park_take_i,
     output where_t             park_where_o,
     output logic   [OBJ_W-1:0] park_obj_o,
+    output logic               park_last_o,
 
     // Expiries from the W stage
     input  logic                          push_i,
@@ -68,8 +72,8 @@ module hrm_timer_mgr_owner
       where_t                 list;
       list         = '{lvl: LVL_PARK, slot: 8'(o)};
       park_link[o] = '{valid: park_valid_i[o], obj: park_head_i[o]};
-      if (on_list(list, wm_pop_i, wm_where_i)) park_link[o] = link_t'(wm_next_i);
-      if (on_list(list, r_pop_i, r_where_i)) park_link[o] = link_t'(r_chain_i);
+      if (on_list(list, wm_pop_i, wm_where_i)) park_link[o] = '{valid: !wm_last_i, obj: wm_next_i};
+      if (on_list(list, r_pop_i, r_where_i)) park_link[o] = '{valid: !r_last_i, obj: r_chain_i};
       used = count_o[o] + EXP_CNT_W'(on_list(list, wm_pop_i, wm_where_i)) +
           EXP_CNT_W'(on_list(list, r_pop_i, r_where_i));
       park_req[o] = park_link[o].valid && (used < EXP_CNT_W'(EXP_DEPTH)) &&
@@ -90,10 +94,12 @@ module hrm_timer_mgr_owner
   always_comb begin
     park_where_o = '{lvl: LVL_PARK, slot: '0};
     park_obj_o   = '0;
+    park_last_o  = 1'b0;
     for (int unsigned o = 0; o < 4; o++) begin
       if (park_grant[o]) begin
         park_where_o.slot = 8'(o);
         park_obj_o        = park_link[o].obj;
+        park_last_o       = (park_link[o].obj == park_tail_i[o]);
       end
     end
   end

@@ -39,13 +39,15 @@ module hrm_timer_mgr_update
     input gen_t                                  wm_gen_i,
     input time_t                                 wm_expiry_i,
     input entry_t                                wm_data_i,
-    input logic      [LINK_W-1:0]                wm_next_i,
+    input logic      [ OBJ_W-1:0]                wm_next_i,
     input logic      [ OBJ_W-1:0]                wm_prev_i,
     input logic                                  pop_valid_i,
     input where_t                                cmd_where_i,
     input logic                                  same_list_i,
     input logic                                  old_is_head_i,
+    input logic                                  old_is_tail_i,
     input logic      [       3:0][EXP_CNT_W-1:0] exp_count_i,
+    input logic      [       3:0]                park_valid_i,
 
     // Cascaded entry on its way back into the wheel
     input  logic               k1_valid_i,
@@ -55,10 +57,10 @@ module hrm_timer_mgr_update
     input  logic   [     23:0] k1_tick_i,
     output logic               k1_load_o,
 
-    // Head of the list an insert enters
+    // Head and tail of the list an append enters
     output where_t             ins_place_o,
     input  logic               ins_head_valid_i,
-    input  logic   [OBJ_W-1:0] ins_head_obj_i,
+    input  logic   [OBJ_W-1:0] ins_tail_i,
 
     // Expiry to its owner queue
     output logic           push_o,
@@ -69,15 +71,18 @@ module hrm_timer_mgr_update
     output logic                hwa_en_o,
     output where_t              hwa_where_o,
     output logic   [LINK_W-1:0] hwa_link_o,
+    output logic                hwa_tail_en_o,
+    output logic   [ OBJ_W-1:0] hwa_tail_o,
     output logic                hwb_en_o,
     output where_t              hwb_where_o,
+    output logic                hwb_first_o,
     output logic   [ OBJ_W-1:0] hwb_obj_o,
     output logic                data_we_o,
     output logic   [ OBJ_W-1:0] data_waddr_o,
     output entry_t              data_wdata_o,
     output logic                next_we_o,
     output logic   [ OBJ_W-1:0] next_waddr_o,
-    output logic   [LINK_W-1:0] next_wdata_o,
+    output logic   [ OBJ_W-1:0] next_wdata_o,
     output logic                prev_we_o,
     output logic   [ OBJ_W-1:0] prev_waddr_o,
     output logic   [ OBJ_W-1:0] prev_wdata_o
@@ -102,9 +107,9 @@ module hrm_timer_mgr_update
   logic                 ins_en;
   logic     [OBJ_W-1:0] ins_obj;
   entry_t               ins_entry;
-  link_t                ins_head;
   logic                 unl_en;
   logic                 unl_is_head;
+  logic                 unl_is_tail;
   where_t               unl_where;
   logic                 pop_en;
   logic                 dwr_en;
@@ -118,20 +123,24 @@ module hrm_timer_mgr_update
   logic                 hwa_en;
   where_t               hwa_where;
   link_t                hwa_link;
+  logic                 hwa_tail_en;
+  logic     [OBJ_W-1:0] hwa_tail;
   logic                 hwb_en;
   where_t               hwb_where;
+  logic                 hwb_first;
   logic     [OBJ_W-1:0] hwb_obj;
   logic                 data_we;
   logic     [OBJ_W-1:0] data_waddr;
   entry_t               data_wdata;
   logic                 next_we;
   logic     [OBJ_W-1:0] next_waddr;
-  link_t                next_wdata;
+  logic     [OBJ_W-1:0] next_wdata;
   logic                 prev_we;
   logic     [OBJ_W-1:0] prev_waddr;
   logic     [OBJ_W-1:0] prev_wdata;
 
-  assign wm_next   = link_t'(wm_next_i);
+  // The tail of a list has no successor, whatever its next link holds
+  assign wm_next   = link_t'{valid: !old_is_tail_i, obj: wm_next_i};
   assign exp_owner = owner_of(wm_data_i.kind);
   assign exp_index = wm_obj_i - object_base(wm_data_i.kind);
 
@@ -146,6 +155,7 @@ module hrm_timer_mgr_update
     unl_en      = 1'b0;
     unl_where   = wm_data_i.place;
     unl_is_head = old_is_head_i;
+    unl_is_tail = old_is_tail_i;
     pop_en      = 1'b0;
     dwr_en      = 1'b0;
     dwr_entry   = wm_data_i;
@@ -170,12 +180,14 @@ module hrm_timer_mgr_update
         end
         OP_EXP: begin
           pop_en = pop_valid_i;
-          if (pop_valid_i && (exp_count_i[exp_owner] < EXP_CNT_W'(EXP_DEPTH))) begin
+          // An expiry parks behind those already parked for its owner, even
+          // when the owner queue has room again, to keep their order
+          if (pop_valid_i && (exp_count_i[exp_owner] < EXP_CNT_W'(EXP_DEPTH)) &&
+              !park_valid_i[exp_owner]) begin
             push_en         = 1'b1;
             dwr_en          = 1'b1;
             dwr_entry.armed = 1'b0;
           end else if (pop_valid_i) begin
-            // Owner queue full: park the entry on its owner's list
             ins_en          = 1'b1;
             ins_entry       = wm_data_i;
             ins_entry.place = '{lvl: LVL_PARK, slot: 8'(exp_owner)};
@@ -219,47 +231,52 @@ module hrm_timer_mgr_update
     end
   end
 
-  assign ins_head = link_t'{valid: ins_head_valid_i, obj: ins_head_obj_i};
-
   assign push_exp = '{kind: wm_data_i.kind, index: CONN_W'(exp_index), gen: wm_data_i.gen};
 
   // ===========================================================================
   // Writes
   // ===========================================================================
 
-  // Heads
+  // Every list is first in, first out: an append goes behind the tail, and
+  // pops take the head
   always_comb begin
-    hwa_en    = 1'b0;
-    hwa_where = wm_where_i;
-    hwa_link  = wm_next;
+    hwa_en      = 1'b0;
+    hwa_where   = wm_where_i;
+    hwa_link    = wm_next;
+    hwa_tail_en = 1'b0;
+    hwa_tail    = wm_prev_i;
     if (pop_en) begin
       hwa_en = 1'b1;
     end else if (unl_en && unl_is_head) begin
       hwa_en    = 1'b1;
       hwa_where = unl_where;
+    end else if (unl_en && unl_is_tail) begin
+      hwa_tail_en = 1'b1;
+      hwa_where   = unl_where;
     end
     hwb_en    = ins_en;
     hwb_where = ins_entry.place;
+    hwb_first = !ins_head_valid_i;
     hwb_obj   = ins_obj;
   end
 
   // Links
   always_comb begin
     next_we    = 1'b0;
-    next_waddr = ins_obj;
-    next_wdata = ins_head;
+    next_waddr = ins_tail_i;
+    next_wdata = ins_obj;
     prev_we    = 1'b0;
-    prev_waddr = ins_head.obj;
-    prev_wdata = ins_obj;
+    prev_waddr = ins_obj;
+    prev_wdata = ins_tail_i;
     if (ins_en) begin
-      next_we = 1'b1;
-      prev_we = ins_head.valid;
-    end else if (unl_en && !unl_is_head) begin
+      next_we = ins_head_valid_i;
+      prev_we = ins_head_valid_i;
+    end else if (unl_en && !unl_is_head && !unl_is_tail) begin
       next_we    = 1'b1;
       next_waddr = wm_prev_i;
-      next_wdata = wm_next;
-      prev_we    = wm_next.valid;
-      prev_waddr = wm_next.obj;
+      next_wdata = wm_next_i;
+      prev_we    = 1'b1;
+      prev_waddr = wm_next_i;
       prev_wdata = wm_prev_i;
     end
   end
@@ -282,26 +299,29 @@ module hrm_timer_mgr_update
     end
   end
 
-  assign k1_load_o    = k1_load;
-  assign ins_place_o  = ins_entry.place;
-  assign push_o       = push_en;
-  assign push_owner_o = push_owner;
-  assign push_exp_o   = push_exp;
-  assign hwa_en_o     = hwa_en;
-  assign hwa_where_o  = hwa_where;
-  assign hwa_link_o   = hwa_link;
-  assign hwb_en_o     = hwb_en;
-  assign hwb_where_o  = hwb_where;
-  assign hwb_obj_o    = hwb_obj;
-  assign data_we_o    = data_we;
-  assign data_waddr_o = data_waddr;
-  assign data_wdata_o = data_wdata;
-  assign next_we_o    = next_we;
-  assign next_waddr_o = next_waddr;
-  assign next_wdata_o = next_wdata;
-  assign prev_we_o    = prev_we;
-  assign prev_waddr_o = prev_waddr;
-  assign prev_wdata_o = prev_wdata;
+  assign k1_load_o     = k1_load;
+  assign ins_place_o   = ins_entry.place;
+  assign push_o        = push_en;
+  assign push_owner_o  = push_owner;
+  assign push_exp_o    = push_exp;
+  assign hwa_en_o      = hwa_en;
+  assign hwa_where_o   = hwa_where;
+  assign hwa_link_o    = hwa_link;
+  assign hwa_tail_en_o = hwa_tail_en;
+  assign hwa_tail_o    = hwa_tail;
+  assign hwb_en_o      = hwb_en;
+  assign hwb_where_o   = hwb_where;
+  assign hwb_first_o   = hwb_first;
+  assign hwb_obj_o     = hwb_obj;
+  assign data_we_o     = data_we;
+  assign data_waddr_o  = data_waddr;
+  assign data_wdata_o  = data_wdata;
+  assign next_we_o     = next_we;
+  assign next_waddr_o  = next_waddr;
+  assign next_wdata_o  = next_wdata;
+  assign prev_we_o     = prev_we;
+  assign prev_waddr_o  = prev_waddr;
+  assign prev_wdata_o  = prev_wdata;
 
   // ===========================================================================
   // Assertions
@@ -310,6 +330,11 @@ module hrm_timer_mgr_update
   `HRM_ASSERT(a_write_exclusive, !(ins_en && (unl_en || dwr_en)), clk_i, rst_ni)
   `HRM_ASSERT(a_one_head_write_each, !(pop_en && unl_en), clk_i, rst_ni)
   `HRM_COVER(c_park, (wm_op_i == OP_EXP) && wm_valid_i && pop_valid_i && !push_en, clk_i, rst_ni)
-  `HRM_COVER(c_unlink_inner, unl_en && !unl_is_head, clk_i, rst_ni)
+  `HRM_COVER(c_park_behind,
+             (wm_op_i == OP_EXP) && wm_valid_i && pop_valid_i && !push_en &&
+             (exp_count_i[exp_owner] < EXP_CNT_W'(EXP_DEPTH)), clk_i, rst_ni)
+  `HRM_COVER(c_unlink_inner, unl_en && !unl_is_head && !unl_is_tail, clk_i, rst_ni)
+  `HRM_COVER(c_unlink_tail, unl_en && !unl_is_head && unl_is_tail, clk_i, rst_ni)
+  `HRM_COVER(c_append, ins_en && ins_head_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -85,17 +85,22 @@ module hrm_timer_mgr_wheel
   logic                                 init_done_q;
   logic      [OBJ_W-1:0]                sweep_obj_q;
 
-  // Slot heads
+  // Slot heads and tails
   logic      [      2:0][          9:0] head_where;
   logic      [      2:0]                head_valid;
   logic      [      2:0][    OBJ_W-1:0] head_obj;
+  logic      [      2:0][    OBJ_W-1:0] head_tail;
   logic      [      3:0]                park_valid;
   logic      [      3:0][    OBJ_W-1:0] park_head;
+  logic      [      3:0][    OBJ_W-1:0] park_tail;
   logic                                 hwa_en;
   where_t                               hwa_where;
   link_t                                hwa_link;
+  logic                                 hwa_tail_en;
+  logic      [OBJ_W-1:0]                hwa_tail;
   logic                                 hwb_en;
   where_t                               hwb_where;
+  logic                                 hwb_first;
   logic      [OBJ_W-1:0]                hwb_obj;
 
   // Entry and link RAMs
@@ -106,7 +111,7 @@ module hrm_timer_mgr_wheel
   entry_t                               data_wdata;
   logic                                 next_we;
   logic      [OBJ_W-1:0]                next_waddr;
-  link_t                                next_wdata;
+  logic      [OBJ_W-1:0]                next_wdata;
   logic                                 prev_we;
   logic      [OBJ_W-1:0]                prev_waddr;
   logic      [OBJ_W-1:0]                prev_wdata;
@@ -122,6 +127,7 @@ module hrm_timer_mgr_wheel
   logic                                 park_take;
   where_t                               park_where;
   logic      [OBJ_W-1:0]                park_obj;
+  logic                                 park_last;
   logic                                 wm_pop;
   logic                                 wm_cmd;
   logic                                 ph_busy;
@@ -139,6 +145,7 @@ module hrm_timer_mgr_wheel
   wheel_op_e                            iss_op;
   logic      [OBJ_W-1:0]                iss_obj;
   where_t                               iss_where;
+  logic                                 iss_last;
 
   // R stage: the read data arrives and is registered with the writes made
   // since the read
@@ -146,6 +153,7 @@ module hrm_timer_mgr_wheel
   wheel_op_e                            r_op_q;
   logic      [OBJ_W-1:0]                r_obj_q;
   where_t                               r_where_q;
+  logic                                 r_last_q;
   tmr_op_e                              r_cmd_op_q;
   tmr_kind_e                            r_kind_q;
   gen_t                                 r_gen_q;
@@ -153,9 +161,9 @@ module hrm_timer_mgr_wheel
   logic      [     23:0]                r_tick_q;
   logic                                 r_held_q;
   entry_t                               r_data;
-  link_t                                r_next;
+  logic      [OBJ_W-1:0]                r_next;
   logic      [OBJ_W-1:0]                r_prev;
-  link_t                                r_chain;
+  logic      [OBJ_W-1:0]                r_chain;
   logic                                 r_pop;
   logic                                 r_cas;
   logic                                 r_exp;
@@ -166,6 +174,7 @@ module hrm_timer_mgr_wheel
   logic                                 wm_move2_q;
   logic      [OBJ_W-1:0]                wm_obj_q;
   where_t                               wm_where_q;
+  logic                                 wm_last_q;
   tmr_op_e                              wm_cmd_op_q;
   tmr_kind_e                            wm_kind_q;
   gen_t                                 wm_gen_q;
@@ -173,7 +182,7 @@ module hrm_timer_mgr_wheel
   logic      [     23:0]                wm_tick_q;
   time_t                                wm_delta_q;
   entry_t                               wm_data_q;
-  link_t                                wm_next_q;
+  logic      [OBJ_W-1:0]                wm_next_q;
   logic      [OBJ_W-1:0]                wm_prev_q;
   logic                                 pop_valid;
   logic                                 pop_done;
@@ -201,6 +210,7 @@ module hrm_timer_mgr_wheel
   where_t                               old_where;
   link_t                                old_head;
   logic                                 old_is_head;
+  logic                                 old_is_tail;
   logic                                 same_list;
   logic                                 move_start;
   where_t                               ins_place;
@@ -284,7 +294,7 @@ module hrm_timer_mgr_wheel
   assign armed_o = armed_q;
 
   // ===========================================================================
-  // Slot heads
+  // Slot heads and tails
   // ===========================================================================
 
   // Read ports: the phase list at issue, and the old and new lists in W
@@ -300,14 +310,19 @@ module hrm_timer_mgr_wheel
       .rd_list_i   (head_where),
       .rd_valid_o  (head_valid),
       .rd_obj_o    (head_obj),
+      .rd_tail_o   (head_tail),
       .park_valid_o(park_valid),
       .park_obj_o  (park_head),
+      .park_tail_o (park_tail),
       .wa_en_i     (hwa_en),
       .wa_list_i   (hwa_where),
       .wa_valid_i  (hwa_link.valid),
       .wa_obj_i    (hwa_link.obj),
+      .wa_tail_en_i(hwa_tail_en),
+      .wa_tail_i   (hwa_tail),
       .wb_en_i     (hwb_en),
       .wb_list_i   (hwb_where),
+      .wb_first_i  (hwb_first),
       .wb_obj_i    (hwb_obj)
   );
 
@@ -354,6 +369,9 @@ module hrm_timer_mgr_wheel
   // that reaches W right behind a command on its list becomes a bubble and
   // its list waits a cycle. A cascaded entry is off every list from its pop
   // until its re-insert one cycle after W, so no command is in W then.
+  // An append leaves the next link of the tail as it was, so each pop
+  // carries a mark, taken at issue, of whether it takes the tail of its
+  // list, and the pop behind it follows no link past the tail.
 
   always_comb begin
     if (phase_q == PH_L2) begin
@@ -402,8 +420,8 @@ module hrm_timer_mgr_wheel
   // Head of the phase list after the pops in flight
   always_comb begin
     ph_link = '{valid: head_valid[0], obj: head_obj[0]};
-    if (on_list(ph_where, wm_pop, wm_where_q)) ph_link = wm_next_q;
-    if (on_list(ph_where, r_pop, r_where_q)) ph_link = r_chain;
+    if (on_list(ph_where, wm_pop, wm_where_q)) ph_link = '{valid: !wm_last_q, obj: wm_next_q};
+    if (on_list(ph_where, r_pop, r_where_q)) ph_link = '{valid: !r_last_q, obj: r_chain};
     ph_busy = on_list(ph_where, cmd_new, cmd_where) || on_list(ph_where, cmd_old, old_where) ||
         on_list(ph_where, pop_drop, wm_where_q);
   end
@@ -434,17 +452,21 @@ module hrm_timer_mgr_wheel
       .rst_ni      (rst_ni),
       .park_valid_i(park_valid),
       .park_head_i (park_head),
+      .park_tail_i (park_tail),
       .r_pop_i     (r_pop),
       .r_where_i   (r_where_q),
+      .r_last_i    (r_last_q),
       .r_chain_i   (r_chain),
       .wm_pop_i    (wm_pop),
       .wm_where_i  (wm_where_q),
+      .wm_last_i   (wm_last_q),
       .wm_next_i   (wm_next_q),
       .pop_drop_i  (pop_drop),
       .park_want_o (park_want),
       .park_take_i (park_take),
       .park_where_o(park_where),
       .park_obj_o  (park_obj),
+      .park_last_o (park_last),
       .push_i      (push_en),
       .push_owner_i(push_owner),
       .push_exp_i  (push_exp),
@@ -484,6 +506,7 @@ module hrm_timer_mgr_wheel
     iss_op      = OP_NONE;
     iss_obj     = cmd_obj_i;
     iss_where   = ph_where;
+    iss_last    = (ph_link.obj == head_tail[0]);
     park_take   = 1'b0;
 
     if (!hold) begin
@@ -503,6 +526,7 @@ module hrm_timer_mgr_wheel
         iss_op    = OP_PARK;
         iss_obj   = park_obj;
         iss_where = park_where;
+        iss_last  = park_last;
         park_take = 1'b1;
       end else begin
         iss_op  = ph_op;
@@ -561,6 +585,7 @@ module hrm_timer_mgr_wheel
       if (r_valid_q) begin
         wm_obj_q    <= r_obj_q;
         wm_where_q  <= r_where_q;
+        wm_last_q   <= r_last_q;
         wm_cmd_op_q <= r_cmd_op_q;
         wm_kind_q   <= r_kind_q;
         wm_gen_q    <= r_gen_q;
@@ -574,6 +599,7 @@ module hrm_timer_mgr_wheel
       if (iss_op != OP_NONE) begin
         r_obj_q    <= iss_obj;
         r_where_q  <= iss_where;
+        r_last_q   <= iss_last;
         r_cmd_op_q <= cmd_op_i;
         r_kind_q   <= cmd_kind_i;
         r_gen_q    <= cmd_gen_i;
@@ -601,6 +627,7 @@ module hrm_timer_mgr_wheel
   assign old_where = wm_data_q.place;
   assign old_head = link_t'{valid: head_valid[1], obj: head_obj[1]};
   assign old_is_head = old_head.valid && (old_head.obj == wm_obj_q);
+  assign old_is_tail = old_head.valid && (head_tail[1] == wm_obj_q);
   assign same_list = wm_data_q.armed && (old_where == cmd_where);
 
   // A move unlinks in W and inserts in the cycle after, because each link
@@ -637,7 +664,9 @@ module hrm_timer_mgr_wheel
       .cmd_where_i     (cmd_where),
       .same_list_i     (same_list),
       .old_is_head_i   (old_is_head),
+      .old_is_tail_i   (old_is_tail),
       .exp_count_i     (exp_count),
+      .park_valid_i    (park_valid),
       .k1_valid_i      (k1_valid_q),
       .k1_obj_i        (k1_obj_q),
       .k1_entry_i      (k1_entry_q),
@@ -646,15 +675,18 @@ module hrm_timer_mgr_wheel
       .k1_load_o       (k1_load),
       .ins_place_o     (ins_place),
       .ins_head_valid_i(head_valid[2]),
-      .ins_head_obj_i  (head_obj[2]),
+      .ins_tail_i      (head_tail[2]),
       .push_o          (push_en),
       .push_owner_o    (push_owner),
       .push_exp_o      (push_exp),
       .hwa_en_o        (hwa_en),
       .hwa_where_o     (hwa_where),
       .hwa_link_o      (hwa_link),
+      .hwa_tail_en_o   (hwa_tail_en),
+      .hwa_tail_o      (hwa_tail),
       .hwb_en_o        (hwb_en),
       .hwb_where_o     (hwb_where),
+      .hwb_first_o     (hwb_first),
       .hwb_obj_o       (hwb_obj),
       .data_we_o       (data_we),
       .data_waddr_o    (data_waddr),
@@ -681,6 +713,8 @@ module hrm_timer_mgr_wheel
   `HRM_ASSERT(a_pop_head,
               pop_done |-> (wm_data_q.armed && (old_where == wm_where_q) && old_is_head), clk_i,
               rst_ni)
+  // The tail mark taken at issue still holds in W
+  `HRM_ASSERT(a_pop_last, pop_done |-> (wm_last_q == old_is_tail), clk_i, rst_ni)
   // Never early: an expiry is at or before the tick and the timestamp
   `HRM_ASSERT(a_exp_not_early,
               (wm_exp && pop_valid) |-> (!tick_past[TIME_W-1] && !ts_past[TIME_W-1]), clk_i, rst_ni)
@@ -700,6 +734,6 @@ module hrm_timer_mgr_wheel
   `HRM_COVER(c_move_held, move_start && r_valid_q, clk_i, rst_ni)
   `HRM_COVER(c_cascade_l2, wm_cas && (wm_where_q.lvl == 2'd2), clk_i, rst_ni)
   `HRM_COVER(c_pop_bubble, wm_pop && !pop_valid, clk_i, rst_ni)
-  `HRM_COVER(c_chain, ram_re && r_pop && (iss_obj == r_chain.obj), clk_i, rst_ni)
+  `HRM_COVER(c_chain, ram_re && r_pop && (iss_obj == r_chain), clk_i, rst_ni)
 
 endmodule
