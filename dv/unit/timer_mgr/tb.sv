@@ -135,6 +135,7 @@ module tb;
   int unsigned n_returned;
   int unsigned n_ref;
   int unsigned n_strict;
+  int unsigned n_order;
 
   function automatic void fail(string why);
     if (trace) $display("wheel time %0h, timestamp %0h", dut.u_wheel.cur_ns_q, ts[31:0]);
@@ -172,6 +173,9 @@ module tb;
     tmr_kind_e       kind;
     gen_t            gen;
     longint unsigned due;    // requested expiry, or the arm time if earlier
+    bit              fresh;  // armed while idle, far enough ahead to be judged for order
+    int              band;   // wheel level of the delay, -1 near a level boundary
+    longint unsigned seq;    // acceptance order of the arm
   } tmr_state_t;
 
   tmr_state_t tmr[NOBJ];
@@ -221,10 +225,54 @@ module tb;
     fail("testbench alternate list full");
   endfunction
 
+  // Order of expiries: an owner receives its timers in the order of their
+  // ticks, and those of one tick in the order they were armed. Only arms of
+  // an idle object count, far enough ahead that the wheel files them as
+  // asked, and for one tick only pairs filed on the same level, because
+  // entries of one tick that entered the wheel on different levels meet in
+  // the order of their cascades.
+  function automatic longint unsigned order_margin();
+    return (slack_ns + 64 * step_ns) / tick_ns + 2;
+  endfunction
+
+  function automatic int band_of(longint unsigned d);
+    longint unsigned dt = d / tick_ns;
+    longint unsigned m = order_margin();
+    if (dt + m < 256) return 0;
+    if (dt >= 256 + m && dt + m < 65536) return 1;
+    if (dt >= 65536 + m && dt + m < (64'd1 << 24)) return 2;
+    return -1;
+  endfunction
+
+  function automatic longint unsigned tick_of(longint unsigned t);
+    return (t + tick_ns - 1) / tick_ns;
+  endfunction
+
+  function automatic void check_order(int unsigned owner, int unsigned o);
+    longint unsigned to, tp;
+    to = tick_of(tmr[o].due);
+    for (int p = 0; p < NOBJ; p++) begin
+      if (p == o || !tmr[p].armed || !tmr[p].fresh || owner_of(tmr[p].kind) != owner) continue;
+      tp = tick_of(tmr[p].due);
+      if (tp < to) begin
+        fail($sformatf("expiry obj %0d of tick %0h came before obj %0d of tick %0h", o, to, p, tp));
+      end else if (tp > to) begin
+        n_order++;
+      end else if (tmr[p].band == tmr[o].band && tmr[p].band >= 0) begin
+        if (tmr[p].seq < tmr[o].seq) begin
+          fail($sformatf("expiry obj %0d came before obj %0d, armed earlier for the same tick", o, p));
+        end
+        n_order++;
+      end
+    end
+  endfunction
+
   function automatic void apply_cmd(tmr_cmd_t c, longint unsigned now);
     int unsigned     o;
     longint unsigned e;
+    bit              idle;
     o = obj_of(c.kind, 32'(c.index));
+    idle = !tmr[o].armed;
     if (trace)
       $display(
           "%0d cmd op %0d obj %0d gen %0h exp %0h now %0h", cyc, c.op, o, c.gen, c.expiry, now
@@ -241,6 +289,9 @@ module tb;
     tmr[o].gen = c.gen;
     tmr[o].due = (e < now) ? now : e;
     tmr[o].far = (e > now) && ((e - now) >= (64'd1 << (shift + 24)));
+    tmr[o].seq = n_cmd;
+    tmr[o].fresh = idle && !tmr[o].far && (e >= now + order_margin() * tick_ns);
+    tmr[o].band = tmr[o].fresh ? band_of(e - now) : -1;
   endfunction
 
   function automatic void check_exp(int unsigned owner, tmr_exp_t x, longint unsigned now);
@@ -255,6 +306,7 @@ module tb;
     if (tmr[o].armed && tmr[o].kind == x.kind && tmr[o].gen == x.gen) begin
       if (now < tmr[o].due) fail($sformatf("early expiry obj %0d by %0d ns", o, tmr[o].due - now));
       if (tmr[o].far) fail($sformatf("far timer %0d fired", o));
+      if (tmr[o].fresh) check_order(owner, o);
       if (stall_ts[owner] < tmr[o].due) begin
         n_strict++;
         if (now > tmr[o].due + tick_ns + slack_ns) begin
@@ -853,6 +905,44 @@ module tb;
     exp_mode[1] = 0;
   endtask
 
+  // Groups of one tick on each level, two owners interleaved, then a group
+  // parked while its owner stalls and a later group falling due as the
+  // parked ones drain
+  task automatic fifo_order();
+    longint unsigned t = tick_ns;
+    longint unsigned delay[3] = '{160, 1000, 70000};
+    longint unsigned due[3];
+    longint unsigned first_due, second_due;
+    int unsigned judged;
+    tmr_kind_e other[3] = '{TMR_RETX, TMR_RNR, TMR_ACK};
+    judged   = n_order;
+    slack_ns = 32 * step_ns;
+    for (int l = 0; l < 3; l++) due[l] = ts + delay[l] * t;
+    for (int l = 0; l < 3; l++) begin
+      for (int i = 0; i < 8; i++) begin
+        arm(TMR_TXN, 8 * l + i, longint'(due[l] - ts));
+        arm(other[l], i, longint'(due[l] - ts));
+      end
+    end
+    wait_timers(64'd400_000);
+    if (n_order - judged < 3 * 2 * 28) begin
+      fail($sformatf("level groups judged %0d pairs", n_order - judged));
+    end
+
+    judged   = n_order;
+    slack_ns = (6 * NOBJ + 64) * step_ns;
+    exp_mode[2] = 2;
+    first_due  = ts + 1000 * t;
+    second_due = first_due + 20 * t;
+    for (int i = 0; i < 8; i++) arm(TMR_TXN, i, longint'(first_due - ts));
+    for (int i = 8; i < 16; i++) arm(TMR_TXN, i, longint'(second_due - ts));
+    while (ts + 4 * t < second_due) @(posedge clk);
+    exp_mode[2] = 1;
+    wait_timers(64'd20_000);
+    exp_mode[2] = 0;
+    if (n_order - judged < 2 * 28 + 64) fail($sformatf("parked groups judged %0d pairs", n_order - judged));
+  endtask
+
   // Reference drops in every order
   task automatic drop_orders();
     ref_kind_e order[6][3] = '{
@@ -1021,6 +1111,7 @@ module tb;
     cascade_collision();
     owner_stall();
     park_race();
+    fifo_order();
     drop_orders();
     deep_sends();
     exhaustion(1'b0);
@@ -1043,6 +1134,7 @@ module tb;
     reset_phase(8, 128, 5, 64'h0000_0007_FFF0_0000);
     far_pct = 0;
     directed_timers();
+    fifo_order();
     exhaustion(1'b0);
     exhaustion(1'b1);
     exhaustion(1'b1, 2);
@@ -1151,8 +1243,8 @@ module tb;
            ));
     end
     $display(
-        "cycles %0d, commands %0d, expiries %0d (strict %0d, races %0d), allocations %0d, frees %0d, messages %0d, given back %0d",
-        cyc, n_cmd, n_exp, n_strict, n_alt, n_alloc, n_free, n_ref, n_returned);
+        "cycles %0d, commands %0d, expiries %0d (strict %0d, races %0d, ordered pairs %0d), allocations %0d, frees %0d, messages %0d, given back %0d",
+        cyc, n_cmd, n_exp, n_strict, n_alt, n_order, n_alloc, n_free, n_ref, n_returned);
     $display("TEST PASSED");
     $finish;
   end
