@@ -645,7 +645,7 @@ out at reduced sizes.
 | Completion order, per | 4,096 x 25        | 102,400         | 1,024 x 23        | 23,552         |
 | descriptor            |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
-| Timer entries (3 per  | 53,248 x about 75 | 3,993,600       | 4,096 x about 67  | 274,432        |
+| Timer entries (3 per  | 53,248 x about 74 | 3,940,352       | 4,096 x about 66  | 270,336        |
 | connection, 1 per     |                   |                 |                   |                |
 | descriptor)           |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
@@ -696,8 +696,9 @@ Small structures live in flops: the acknowledged marks (POOL bits), the
 descriptors' conversion records (2 x POOL bits), the
 scheduler's marks of descriptors in its retransmission queue (POOL bits), the
 64-entry caches, the TGT_SLOTS push slots
-with their CIE records (connection, generation, PSN, code), the timer wheel
-heads (3 x 256 per level), the 64-entry event queue, the statistics counters and
+with their CIE records (connection, generation, PSN, code), the heads and
+tails of the timer wheel's slot lists (256 of each per level and four of each
+for the parked lists), the 64-entry event queue, the statistics counters and
 one bit per descriptor that marks a waiting read-error report. On the transmit
 path, the 32 ``tx_ctx`` lock slots, the copies of the sixteen scheduler picks
 and the intake's eight LOCK answers hold 56 context words of 1,229 bits in flops
@@ -1572,7 +1573,13 @@ off the free list until the walk drops it.
 The timer manager runs a three-level wheel with 256 slots per level and a tick
 of 2^tick_shift ns, so the wheel spans 2^24 ticks. Each timer object has one
 entry in doubly linked slot lists with separate next and prev RAMs, so an entry
-is unlinked and relinked in one operation. An object moved to an earlier time is
+is unlinked and relinked in one operation. Every list is first in, first out.
+Its head and tail are kept in flops, an entry is appended behind the tail, and
+pops take the head, so the entries of a slot expire in the order they were
+linked and a cascade moves them to the lower level in that order. An append
+writes the next link of the old tail and the prev link of the new entry, and
+leaves the new entry's next link as it was, because a list ends at its tail.
+An object moved to an earlier time is
 moved at once. One moved to a later time stays where it is, and when it fires
 early its owner re-arms it for the current expiry, which keeps moves rare on the
 per-ACK path. Objects per connection are the retransmission timer (earliest of
@@ -1589,7 +1596,15 @@ own timeout queue (section 6.2). Entries carry the generation. Expiries
 reach their owners one per cycle and cascading moves one entry per cycle. A
 per-connection expiry whose generation differs from the context is ignored by
 its owner, and a descriptor expiry of an old generation makes the target layer
-release the descriptor silently. A pull transaction timer carries a mark in
+release the descriptor silently. An expiry whose owner queue is full waits on
+a parked list of that owner, and while that list holds entries every later
+expiry of the owner parks behind them. Each owner therefore receives its
+expiries in the order of their ticks, and those of one tick in the order they
+were linked. Pulls of one connection are armed in RSN order with one timeout,
+so their timeouts reach the initiator layer in RSN order. Entries of one tick
+that were filed on different levels meet in the order of their cascades
+instead. For timers of one delay this happens only when the delay lies within
+about a tick of 256 or 65,536 ticks. A pull transaction timer carries a mark in
 place of the generation. The initiator layer flips a descriptor's mark at every
 arm and drops an expiry with the other mark, because the expiry of a completed
 pull can still be queued when the next pull on the same descriptor arms the
@@ -1727,13 +1742,15 @@ packets and an ACK acknowledged about two.
 |                      |                | 2                              |             | 0.22 second      |
 |                      |                |                                |             | cycles of moves) |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer slot lists,    | 1              | Insert 1, unlink behind the    | 1 of 1      | 0.98             |
-| next RAM, writes     |                | head 1, move 2 over two cycles |             |                  |
+| Timer slot lists,    | 1              | Append to a list that is not   | 1 of 1      | 0.98             |
+| next RAM, writes     |                | empty 1, unlink of an entry    |             |                  |
+|                      |                | between head and tail 1, move  |             |                  |
+|                      |                | 2 over two cycles              |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer slot lists,    | 1              | Insert into a list that is not | 1 of 1      | 0.82             |
+| Timer slot lists,    | 1              | Append to a list that is not   | 1 of 1      | 0.82             |
 | prev RAM, writes     |                | empty 1, unlink of an entry    |             |                  |
-|                      |                | with a successor 1, move 2     |             |                  |
-|                      |                | over two cycles                |             |                  |
+|                      |                | between head and tail 1, move  |             |                  |
+|                      |                | 2 over two cycles              |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
 
 The rate was held at 0.368 packets per cycle by the scheduler's wake of
