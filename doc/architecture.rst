@@ -1689,7 +1689,8 @@ packets per cycle on one end. The last column gives the uses per packet at A
 that the transmit probe of the testbench counted in ``perf_txrate_large`` with
 zero-length pushes at 0.512 packets per cycle
 (``make build/test/top_perf_txrate_large.log``). There a pick sent about 1.3
-packets and an ACK acknowledged about two.
+packets and an ACK acknowledged about two. The three timer rows were counted
+in a later run of that case, which sent 0.528 packets per cycle.
 
 +----------------------+----------------+--------------------------------+-------------+------------------+
 | Port                 | Capacity per   | Uses per packet                | Per cycle   | Measured per     |
@@ -1736,18 +1737,18 @@ packets and an ACK acknowledged about two.
 | Descriptor link RAM, | 1              | Outstanding-list pop 1 at      | 0.5 of 1    | 0.81             |
 | release copy, reads  |                | release                        |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer wheel issue    | 1 command or   | Retransmission timer arm at a  | 1 of 1      | 1.14 (0.92       |
+| Timer wheel issue    | 1 command or   | Retransmission timer arm at a  | 1 of 1      | 0.92 (0.73       |
 | slot                 | wheel step     | send from idle 1, cancel at    |             | commands and     |
 |                      |                | the ACK 1, a re-arm that moves |             | wheel steps,     |
-|                      |                | 2                              |             | 0.22 second      |
+|                      |                | 2                              |             | 0.19 second      |
 |                      |                |                                |             | cycles of moves) |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer slot lists,    | 1              | Append to a list that is not   | 1 of 1      | 0.98             |
+| Timer slot lists,    | 1              | Append to a list that is not   | 1 of 1      | 0.57             |
 | next RAM, writes     |                | empty 1, unlink of an entry    |             |                  |
 |                      |                | between head and tail 1, move  |             |                  |
 |                      |                | 2 over two cycles              |             |                  |
 +----------------------+----------------+--------------------------------+-------------+------------------+
-| Timer slot lists,    | 1              | Append to a list that is not   | 1 of 1      | 0.82             |
+| Timer slot lists,    | 1              | Append to a list that is not   | 1 of 1      | 0.57             |
 | prev RAM, writes     |                | empty 1, unlink of an entry    |             |                  |
 |                      |                | between head and tail 1, move  |             |                  |
 |                      |                | 2 over two cycles              |             |                  |
@@ -1792,9 +1793,8 @@ slot of the timer wheel writes at most one row of the next RAM and one of the
 prev RAM, and a move takes two issue slots, so the slot lists never pass their
 ports. The issue slot itself is full at two commands per packet, and wheel
 work then waits behind commands (section 8). In ``perf_tput256_large`` the
-slot was busy in about 89% of the cycles at A, timer commands waited in 45% of
-them, and the ACK jobs, finding the timer queue full, took 1.9 LOCKs per ACK.
-That case names the timer manager as its limit.
+slot was busy in about 90% of the cycles at A and timer commands waited in 42%
+of them. That case names the timer manager as its limit.
 
 9.4 Other budgets
 -----------------

@@ -147,9 +147,9 @@ throughput, transmit-rate and loss cases.
 | Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.6% unordered, 92.4% ordered  |
 | Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.9% unordered (1,030 losses), 99.8% ordered (1,032) |
 | Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.9% unordered, 90.4% ordered  |
-| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.513 / 0.517                    |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.528 / 0.520                    |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 304.4 / 123.3 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 323.9 / 123.4 Gb/s               |
 
 `perf_tput256_small` is limited by the wire (its links 98% and 92% busy) and
 `perf_tput256_large` by the timer manager (see the known issues).
@@ -269,7 +269,7 @@ items below are open.
 | Parked pulls of an older generation | A refused or timed-out pull of an older generation that reaches the parked list after the connection was set up again takes over the connection's list record, and the new generation's entries then leave through the path for entries without a list, out of list order. No case shows a hang from it. |
 | QUERY of a closed connection | Teardown leaves the RNR-block bit in the closed receive context, so QUERY of a connection closed while blocked can read REG_QUERY0 bit 5 (rx_idle) as 0. Interface section 13.4 reads the bit of open connections only. |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
-| 256-byte goodput held by the timer | `perf_tput256_large` reaches 304.4 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 323.9 Gb/s with its links 62% and 61% busy, and names the timer manager as its limit: its command port waits in 42% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
 | Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
