@@ -260,25 +260,23 @@ module hrm_timer_mgr_update
     hwb_obj   = ins_obj;
   end
 
-  // Links
+  // Links. The addresses follow the operation alone, not the head and tail
+  // compares, because they reach the forwarding compare of the R stage.
   always_comb begin
-    next_we    = 1'b0;
-    next_waddr = ins_tail_i;
-    next_wdata = ins_obj;
-    prev_we    = 1'b0;
-    prev_waddr = ins_obj;
-    prev_wdata = ins_tail_i;
     if (ins_en) begin
-      next_we = ins_head_valid_i;
-      prev_we = ins_head_valid_i;
-    end else if (unl_en && !unl_is_head && !unl_is_tail) begin
-      next_we    = 1'b1;
+      next_we    = ins_head_valid_i;
+      next_waddr = ins_tail_i;
+      next_wdata = ins_obj;
+      prev_waddr = ins_obj;
+      prev_wdata = ins_tail_i;
+    end else begin
+      next_we    = unl_en && !unl_is_head && !unl_is_tail;
       next_waddr = wm_prev_i;
       next_wdata = wm_next_i;
-      prev_we    = 1'b1;
       prev_waddr = wm_next_i;
       prev_wdata = wm_prev_i;
     end
+    prev_we = next_we;
   end
 
   // Entries
