@@ -20,6 +20,7 @@ module hrm_tgt_tl_plist
     output logic  app_done_o,
     input  conn_t app_conn_i,
     input  gen_t  app_gen_i,
+    input  logic  app_current_i,     // the connection still has its generation
     input  desc_t app_desc_i,
 
     // Head query or pop of the re-delivery engine, held until done
@@ -93,7 +94,7 @@ module hrm_tgt_tl_plist
   // One operation at a time, a read-modify-write of its record
   // ===========================================================================
 
-  logic op_app_q, op_pop_q, turn_q, pick_app;
+  logic op_app_q, op_pop_q, op_cur_q, turn_q, pick_app;
   conn_t op_conn_q;
   gen_t op_gen_q;
   logic [PW-1:0] op_desc_q;
@@ -124,12 +125,20 @@ module hrm_tgt_tl_plist
       rec_waddr = sweep_q;
       rec_wdata = '0;
     end else if ((state_q == L_READ) && op_app_q) begin
-      rec_we = 1'b1;
+      // A pull whose generation has gone joins only a list of its own
+      // generation. Left out, it finds no list at its check and is released,
+      // and its link names itself, so the pop after the release kicks no
+      // other pull and never reads a link that was not written.
       if (same_gen) begin
+        rec_we         = 1'b1;
         link_we        = 1'b1;
         rec_wdata.tail = op_desc_q;
-      end else begin
+      end else if (op_cur_q) begin
+        rec_we    = 1'b1;
         rec_wdata = '{valid: 1'b1, gen: op_gen_q, head: op_desc_q, tail: op_desc_q};
+      end else begin
+        link_we    = 1'b1;
+        link_waddr = op_desc_q;
       end
     end else if ((state_q == L_READ) && op_pop_q && is_head) begin
       if (last) begin
@@ -166,6 +175,7 @@ module hrm_tgt_tl_plist
       turn_q    <= 1'b0;
       op_app_q  <= 1'b0;
       op_pop_q  <= 1'b0;
+      op_cur_q  <= 1'b0;
       op_conn_q <= '0;
       op_gen_q  <= '0;
       op_desc_q <= '0;
@@ -179,6 +189,7 @@ module hrm_tgt_tl_plist
           if (app_valid_i || eng_valid_i) begin
             op_app_q  <= pick_app;
             op_pop_q  <= !pick_app && eng_pop_i;
+            op_cur_q  <= app_current_i;
             op_conn_q <= pick_app ? app_conn_i : eng_conn_i;
             op_gen_q  <= pick_app ? app_gen_i : eng_gen_i;
             op_desc_q <= pick_app ? PW'(app_desc_i) : PW'(eng_desc_i);

@@ -253,7 +253,7 @@ module hrm_tgt_tl_pull
   end
 
   // Receive context checks: re-delivery engine, then refusals. Results come
-  // back in issue order, and only the engine waits for them.
+  // back in issue order to the unit that asked.
   logic x_op_valid, n_op_valid, op_pick_q, op_hold_q, op_x_src;
   tctx_op_t x_op, n_op;
 
@@ -572,6 +572,8 @@ module hrm_tgt_tl_pull
       .op_valid_o      (n_op_valid),
       .op_grant_i      (!op_x_src && op_ready_i),
       .op_o            (n_op),
+      .res_valid_i     (res_valid_i && !reso_engine),
+      .res_gen_ok_i    (res_gen_ok_i),
       .eng_valid_i     (pl_valid),
       .eng_pop_i       (pl_pop),
       .eng_done_o      (pl_done),

@@ -30,6 +30,8 @@ module hrm_tgt_tl_refuse
     output logic     op_valid_o,
     input  logic     op_grant_i,
     output tctx_op_t op_o,
+    input  logic     res_valid_i,
+    input  logic     res_gen_ok_i,
 
     // Lists of parked pulls, for the re-delivery engine
     input  logic  eng_valid_i,
@@ -54,7 +56,8 @@ module hrm_tgt_tl_refuse
   // and is ignored. The rewind and the append to the connection's list are
   // made before the timer is armed, so both are in place at its expiry.
   logic tmr_done_q, op_done_q, app_done_q, tmr_ok, op_ok, app, app_valid, app_done, app_ok;
-  logic parks;
+  logic parks, res_mine, res_done_q, res_ok_q, res_owed;
+  logic [3:0] owed_q;
   time_t delay_ns;
 
   // A timed-out ordered pull is parked as well. Its timer is armed with no
@@ -62,7 +65,7 @@ module hrm_tgt_tl_refuse
   // list and frees its descriptor at once.
   assign parks = !job_i.answered || (job_i.timer && job_i.word.ordered);
   assign app = job_i.word.ordered && !job_i.word.listed && parks;
-  assign app_valid = job_valid_i && app && op_done_q && !app_done_q;
+  assign app_valid = job_valid_i && app && op_done_q && res_done_q && !app_done_q;
   assign app_ok = !app || app_done_q || app_done;
 
   assign delay_ns = job_i.answered ? '0 : rnr_retry_ns(job_i.delay_us, cfg_i.rnr_min_ns);
@@ -109,6 +112,33 @@ module hrm_tgt_tl_refuse
   end
 
   // ===========================================================================
+  // Generation check of an append
+  // ===========================================================================
+
+  // A pull of a generation that has gone must not take over the record of
+  // the connection's new list, so an append waits for the result of its own
+  // context operation. Results come in issue order, and those of jobs that
+  // left without waiting are counted off first.
+  assign res_mine = res_valid_i && (owed_q == '0);
+  assign res_owed = job_pop_o && job_i.word.ordered && !res_done_q && !res_mine;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q     <= '0;
+      res_done_q <= 1'b0;
+      res_ok_q   <= 1'b0;
+    end else begin
+      owed_q <= owed_q + 4'(res_owed) - 4'(res_valid_i && !res_mine);
+      if (job_pop_o) begin
+        res_done_q <= 1'b0;
+      end else if (res_mine) begin
+        res_done_q <= 1'b1;
+        res_ok_q   <= res_gen_ok_i;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Parked pulls of ordered connections, in RSN order
   // ===========================================================================
 
@@ -122,6 +152,7 @@ module hrm_tgt_tl_refuse
       .app_done_o      (app_done),
       .app_conn_i      (job_i.word.conn),
       .app_gen_i       (job_i.word.gen),
+      .app_current_i   (res_ok_q),
       .app_desc_i      (job_i.desc),
       .eng_valid_i     (eng_valid_i),
       .eng_pop_i       (eng_pop_i),
@@ -141,5 +172,7 @@ module hrm_tgt_tl_refuse
 
   `HRM_ASSERT_HANDSHAKE(a_tmr, tmr_valid_o, tmr_grant_i, tmr_cmd_o.index, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_op, op_valid_o, op_grant_i, op_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_res_own_job, res_mine |-> (job_valid_i && op_done_q && !res_done_q), clk_i, rst_ni)
+  `HRM_ASSERT(a_res_owed_room, res_owed |-> (owed_q != '1), clk_i, rst_ni)
 
 endmodule

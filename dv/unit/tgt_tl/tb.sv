@@ -314,6 +314,7 @@ module tb;
     bit shown;  // first beat of this delivery presented on req_*
     bit spilled;  // target timer moved to the wheel
     bit kept;  // timed out on an ordered connection, still on its list
+    bit orphan;  // kept, but of a generation gone before it was listed
     bit cancel_owed;  // answered with its timer on the wheel
     longint tmo_deadline;
     longint rnr_ts;
@@ -341,6 +342,7 @@ module tb;
   int n_tmr_stale, n_tmr_stale_stat;
   int n_list_due, n_list_kick, n_list_max;
   int n_pass, n_pass_step, n_pass_left, n_pass_behind;
+  int n_orphan, n_orphan_left;
   int      free_descs  [       $];
   bit      acc_on = 0;
   int      wake_owed   [NUM_CONN];
@@ -531,9 +533,20 @@ module tb;
           go = gen_ok && (!w.c.ordered || (w.c.ans_v && (settled || s_lt(o.rsn, int'(w.c.ans_next)))));
           n_pass++;
           if (gen_ok && w.c.ordered && int'(w.c.exp_rsn) == o.rsn) n_pass_step++;
-          d = kept_pull(o.conn, o.rsn);
-          k = (d < 0) ? -1 : list_pos(o.conn, d);
-          if (k < 0) begin
+          d = orphan_pull(o.conn, o.gen, o.rsn);
+          k = (d < 0) ? -1 : 0;
+          if (d < 0) begin
+            d = kept_pull(o.conn, o.rsn);
+            k = (d < 0) ? -1 : list_pos(o.conn, d);
+          end
+          if (d >= 0 && pulls[d].orphan) begin
+            // With no list of its generation the pull goes at its first check
+            if (gen_ok) fail($sformatf("pull %0d checked as an orphan of an open generation", d));
+            pulls[d].kept   = 0;
+            pulls[d].orphan = 0;
+            n_orphan_left++;
+            if (int'(w.c.gen) != o.gen) n_tmr_stale++;
+          end else if (k < 0) begin
             fail($sformatf("pass check on %0d rsn %h with no such pull listed", o.conn, o.rsn));
           end else if (k == 0) begin
             if (go) n_pass_left++;
@@ -1765,8 +1778,26 @@ module tb;
       return;
     end
     drop_owed_answer(d);
-    list_refused(d);
     pulls[d].kept = 1;
+    // A pull whose generation has gone joins only a list of its own
+    // generation, and never takes over the list of a newer one
+    if (!(rmdl[c].c.state == CONN_OPEN && rmdl[c].c.gen == pulls[d].meta.gen) &&
+        !(plist[c].size() > 0 && pulls[plist[c][0]].meta.gen == pulls[d].meta.gen)) begin
+      pulls[d].orphan = 1;
+      n_orphan++;
+      return;
+    end
+    list_refused(d);
+  endfunction
+
+  // Timed-out pull of an old generation that no list holds
+  function automatic int orphan_pull(int c, int gen, int rsn);
+    for (int d = 0; d < POOL; d++) begin
+      if (pulls[d].orphan && int'(pulls[d].meta.conn) == c && int'(pulls[d].meta.gen) == gen &&
+          int'(pulls[d].meta.rsn) == (rsn & SEQ_MASK))
+        return d;
+    end
+    return -1;
   endfunction
 
   // Timed-out pull of connection c with RSN rsn on its list
@@ -1827,6 +1858,7 @@ module tb;
     p.shown        = 0;
     p.spilled      = 0;
     p.kept         = 0;
+    p.orphan       = 0;
     p.cancel_owed  = 0;
     p.tmo_deadline = 0;
     p.accepted     = 0;
@@ -2100,6 +2132,8 @@ module tb;
     $display("timed-out ordered pulls: %0d checks on their lists, %0d behind the head, %0d passed by the expected RSN there, %0d left",
              n_pass, n_pass_behind, n_pass_step, n_pass_left);
     if (n_pass_left == 0) fail("no timed-out ordered pull left its list");
+
+    old_gen_case();
 
     // CIE records: a push sent again is answered from its record, teardown
     // frees the records of its connection, and an answer that comes after
@@ -2382,6 +2416,123 @@ module tb;
     end
     if (ev_rnr.size() != 56 || n_redeliver - rd0 != 56)
       fail("refusal rate: not every pull was refused once and delivered again");
+  endtask
+
+  // A pull of connection c at the ULP, or -1
+  function automatic int pull_at_ulp(int c);
+    for (int d = 0; d < POOL; d++) if (pulls[d].st == P_AT_ULP && int'(pulls[d].meta.conn) == c) return d;
+    return -1;
+  endfunction
+
+  // The ULP drops what it holds of a connection's old generation
+  function automatic void ulp_forget(int c);
+    ordq[c].delete();
+    ordq_rsn[c].delete();
+    refused[c].delete();
+    need_push[c] = 0;
+  endfunction
+
+  // A pull of a generation that has gone times out after the connection's
+  // new generation has started its list of parked pulls. It must take no
+  // part in that list, whose second pull falls due behind the head.
+  task automatic old_gen_case();
+    int c, a, b1, b2, n, orphan0;
+    tx_ctx_t t;
+    c = 10;
+    orphan0 = n_orphan_left;
+
+    // A push refused earlier is sent again first
+    n = 0;
+    while (refused[c].size() > 0 && n < 20) begin
+      need_push[c] = 1;
+      send_owed_pushes();
+      wait_idle(20000);
+      n++;
+    end
+
+    // Old generation: a pull left unanswered, with a short timeout
+    cfg.tgt_timeout_ns = 32'd3000;
+    no_answer_pct = 100;
+    send(c, 1);
+    a = -1;
+    n = 0;
+    while (a < 0 && n < 2000) begin
+      a = pull_at_ulp(c);
+      @(posedge clk);
+      n++;
+    end
+    no_answer_pct = 0;
+    cfg.tgt_timeout_ns = 32'd6000;
+    if (a < 0) begin
+      fail("old generation: pull not delivered");
+      return;
+    end
+
+    // Teardown and setup again, as a generation change of both contexts.
+    // The ULP drops what it holds of the old generation.
+    while (!u_rx_store.tb_lock(c)) @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    rmdl[c].c.gen = gen_t'(rmdl[c].c.gen + 1);
+    gens[c] = int'(rmdl[c].c.gen);
+    u_rx_store.bd_write(c, rmdl[c]);
+    u_rx_store.tb_unlock(c);
+    t = tx_ctx_t'(u_tx_store.mem[c]);
+    t.gen = gen_t'(t.gen + 1);
+    u_tx_store.bd_write(c, t);
+    ulp_forget(c);
+
+    // New generation: two pulls refused with a long delay
+    hold_ans = 1;
+    ulp_rnr_all = 1;
+    rnr_first = 1;
+    send(c, 1);
+    send(c, 1);
+    n = 0;
+    while (ordq[c].size() < 2 && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    hold_ans = 0;
+    n = 0;
+    while (plist[c].size() < 2 && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    ulp_rnr_all = 0;
+    rnr_first = 0;
+    if (plist[c].size() != 2) begin
+      fail($sformatf("old generation: %0d pulls of the new generation parked, expected 2",
+                     plist[c].size()));
+      return;
+    end
+    b1 = plist[c][0];
+    b2 = plist[c][1];
+
+    // The old pull times out and goes while both wait
+    n = 0;
+    while (pulls[a].st != P_FREE && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n_orphan_left != orphan0 + 1 || pulls[b1].st != P_PARKED || pulls[b2].st != P_PARKED)
+      fail($sformatf("old generation: pull %0d in state %0d, %0d released unlisted",
+                     a, pulls[a].st, n_orphan_left - orphan0));
+
+    // The head goes out again and its answer waits until the pull behind
+    // it has fallen due there
+    hold_ans = 1;
+    n = 0;
+    while (!pdue[b2] && n < 8000) begin
+      @(posedge clk);
+      n++;
+    end
+    hold_ans = 0;
+    if (!pdue[b2]) fail("old generation: the second pull did not fall due behind the head");
+    wait_idle(40000);
+    check_store();
+    $display("old generation: timed-out pull released unlisted, new list of pulls %0d and %0d kept its order",
+             b1, b2);
   endtask
 
   // The push offered at reset reaches the ULP with a fresh slot
