@@ -237,6 +237,8 @@ module hrm_regs_cmd
     rx_setup.req_base            = setup.rx_req_psn;
     rx_setup.pdata_base          = setup.rx_pdata_psn;
     rx_setup.exp_rsn             = setup.rx_rsn;
+    rx_setup.ans_v               = 1'b1;
+    rx_setup.ans_next            = setup.rx_rsn;
     rx_setup.echo_psn            = setup.rx_data_psn - 1'b1;
     rx_setup.echo_win            = WIN_DATA;
 

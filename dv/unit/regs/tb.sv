@@ -656,6 +656,8 @@ module tb;
     r.data_base  = a.seq[5];
     r.req_base   = a.seq[4];
     r.exp_rsn    = a.seq[3];
+    r.ans_v      = 1;
+    r.ans_next   = a.seq[3];
     r.pdata_base = a.seq[7];
     r.echo_psn   = a.seq[5] - 1;
     r.echo_win   = WIN_DATA;

@@ -1504,6 +1504,12 @@ module tb;
     w.c.req_win   = RWIN_W'(REQ_WIN);
     w.c.data_base = (c % 2 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 30)) : seq_t'($urandom);
     w.c.exp_rsn   = (c % 3 == 0) ? seq_t'(24'hFFFFFE) : seq_t'($urandom);
+    // SETUP settles every RSN below the first one, and connection 11 stands
+    // for one after a full RESYNC, which leaves the settled RSN unknown
+    if (ord && c != 11) begin
+      w.c.ans_v    = 1;
+      w.c.ans_next = w.c.exp_rsn;
+    end
     if (ord && (c % 2 == 1)) begin
       w.c.preq_wait = 1;
       w.c.preq_ack  = ($urandom_range(0, 1) == 1);
@@ -2133,6 +2139,7 @@ module tb;
              n_pass, n_pass_behind, n_pass_step, n_pass_left);
     if (n_pass_left == 0) fail("no timed-out ordered pull left its list");
 
+    fresh_timeout_case();
     old_gen_case();
 
     // CIE records: a push sent again is answered from its record, teardown
@@ -2431,6 +2438,40 @@ module tb;
     refused[c].delete();
     need_push[c] = 0;
   endfunction
+
+  // The first pull of a connection just set up times out and leaves its
+  // list at its first check, with no other answer on the connection
+  task automatic fresh_timeout_case();
+    int left0, d, n;
+    ulp_forget(8);
+    setup(8, 1);
+    left0 = n_pass_left;
+    no_answer_pct = 100;
+    send(8, 1);
+    d = -1;
+    n = 0;
+    while (d < 0 && n < 2000) begin
+      d = pull_at_ulp(8);
+      @(posedge clk);
+      n++;
+    end
+    no_answer_pct = 0;
+    if (d < 0) begin
+      fail("fresh connection: pull not delivered");
+      return;
+    end
+    // Its timeout, one REG_RNR_MIN and the free, in cycles of 2 ns
+    n = 0;
+    while (pulls[d].st != P_FREE && n < int'(cfg.tgt_timeout_ns + cfg.rnr_min_ns) / 2 + 500) begin
+      @(posedge clk);
+      n++;
+    end
+    if (pulls[d].st != P_FREE || n_pass_left != left0 + 1)
+      fail($sformatf("fresh connection: timed-out pull %0d still held, state %0d", d, pulls[d].st));
+    wait_idle(20000);
+    check_store();
+    $display("fresh connection: timed-out pull left its list %0d cycles after delivery", n);
+  endtask
 
   // A pull of a generation that has gone times out after the connection's
   // new generation has started its list of parked pulls. It must take no
