@@ -251,8 +251,10 @@ module hrm_regs_cmd
     rx_closed                    = rx_lock_q;
     rx_closed.state              = CONN_CLOSED;
     rx_closed.gen                = rx_lock_q.gen + 1'b1;
+    rx_closed.rnr_block          = 1'b0;
     rx_bumped                    = rx_lock_q;
     rx_bumped.gen                = rx_lock_q.gen + 1'b1;
+    rx_bumped.rnr_block          = 1'b0;
   end
 
   // Idle flags of a query

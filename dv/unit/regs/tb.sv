@@ -804,8 +804,9 @@ module tb;
     wait_cmd(status);
     check(status[2:1] == 2'b01 && status[9:8] == 2'(CMD_TEARDOWN), $sformatf(
           "teardown status %h", status));
-    r.state = CONN_CLOSED;
-    r.gen   = r.gen + 1;
+    r.state     = CONN_CLOSED;
+    r.gen       = r.gen + 1;
+    r.rnr_block = 0;
     check(u_rctx.mem[conn] == {r, old_word[BITMAP_W-1:0]}, "teardown rx context");
     if (closed) begin
       t.gen = t.gen + 1;
