@@ -1715,12 +1715,19 @@ module tb;
   endfunction
 
   // A refusal on an ordered connection: a pull refused at its first
-  // delivery joins the tail, one delivered again stays at the head
+  // delivery joins the tail, one delivered again stays at the head, and
+  // one of a gone generation may join no list
   function automatic void list_refused(int d);
     int c, k;
     c = int'(pulls[d].meta.conn);
     if (!ordered_c[c]) return;
     k = list_pos(c, d);
+    pdue[d] = 0;
+    if (k < 0 && unlisted(d)) begin
+      pulls[d].orphan = 1;
+      n_orphan++;
+      return;
+    end
     if (k < 0) begin
       if (plist[c].size() > 0 &&
           !(((int'(pulls[d].meta.rsn) - int'(pulls[plist[c][$]].meta.rsn)) & SEQ_MASK) inside {[1:SEQ_MASK/2]}))
@@ -1730,7 +1737,6 @@ module tb;
     end else if (k != 0) begin
       fail($sformatf("pull %0d refused again behind the head of its list", d));
     end
-    pdue[d] = 0;
   endfunction
 
   // An ordered pull reports an answer other than RNR to the receive
@@ -1785,15 +1791,16 @@ module tb;
     end
     drop_owed_answer(d);
     pulls[d].kept = 1;
-    // A pull whose generation has gone joins only a list of its own
-    // generation, and never takes over the list of a newer one
-    if (!(rmdl[c].c.state == CONN_OPEN && rmdl[c].c.gen == pulls[d].meta.gen) &&
-        !(plist[c].size() > 0 && pulls[plist[c][0]].meta.gen == pulls[d].meta.gen)) begin
-      pulls[d].orphan = 1;
-      n_orphan++;
-      return;
-    end
     list_refused(d);
+  endfunction
+
+  // A pull whose generation has gone joins only a list of its own
+  // generation, and never takes over the list of a newer one
+  function automatic bit unlisted(int d);
+    int c;
+    c = int'(pulls[d].meta.conn);
+    return !(rmdl[c].c.state == CONN_OPEN && rmdl[c].c.gen == pulls[d].meta.gen) &&
+        !(plist[c].size() > 0 && pulls[plist[c][0]].meta.gen == pulls[d].meta.gen);
   endfunction
 
   // Timed-out pull of an old generation that no list holds
@@ -2475,7 +2482,10 @@ module tb;
 
   // A pull of a generation that has gone times out after the connection's
   // new generation has started its list of parked pulls. It must take no
-  // part in that list, whose second pull falls due behind the head.
+  // part in that list, whose second pull falls due behind the head. The ULP
+  // answers in delivery order (interface section 5.4), so its refusal of the
+  // old pull cannot follow the new generation's refusals, and the old pull
+  // reaches the list by its target timer.
   task automatic old_gen_case();
     int c, a, b1, b2, n, orphan0;
     tx_ctx_t t;
@@ -2572,6 +2582,7 @@ module tb;
     if (!pdue[b2]) fail("old generation: the second pull did not fall due behind the head");
     wait_idle(40000);
     check_store();
+    check_slots();
     $display("old generation: timed-out pull released unlisted, new list of pulls %0d and %0d kept its order",
              b1, b2);
   endtask
