@@ -1032,6 +1032,14 @@ which goes to the match as a new head. A stale link of the old tail names a
 pull that the match leaves alone unless it is parked and due, and such a pull
 is only checked again.
 
+An append waits for the result of the refusal's own receive-context operation,
+which tells whether the connection still has the pull's generation. A pull
+whose generation has gone joins only a list of that generation. When the record
+holds another generation or no list, the record is left as it is, so a pull of
+an old generation never takes over the list of a new one. The pull's link is
+then written to name the pull itself, and its first check finds no list and
+releases it with no delivery and no response.
+
 7 Acknowledgment and retransmission
 ===================================
 

@@ -1604,10 +1604,11 @@ expected RSN, the expected RSN steps past the whole run. Because the ULP answers
 in delivery order (section 5.4), a TRSP_ACCEPT or TRSP_CIE for RSN x settles
 every RSN up to x. It moves the settled RSN to x + 1 if that is later, and frees
 the run when x is not before the RSN the run follows. A TRSP_RNR that returns
-the expected RSN to r sets the settled RSN to r. A full RESYNC clears both
-values. A fill is therefore held back only when a second run would be needed,
-and a pull that waits for its ULP answer holds back neither the fill after it
-nor the requests behind the fill. Every answer other than TRSP_RNR updates the
+the expected RSN to r sets the settled RSN to r. SETUP sets the settled RSN to
+the receive RSN and records no run, and a full RESYNC clears both values. A
+fill is therefore held back only when a second run would be needed, and a pull
+that waits for its ULP answer holds back neither the fill after it nor the
+requests behind the fill. Every answer other than TRSP_RNR updates the
 receive context, a pull answer as well as a push answer.
 
 9.8 Resynchronization after state loss
