@@ -172,12 +172,13 @@ built with the parameters that `hrm_top` gives its instance, read from
 `syn/README.rst` names the commit it was measured on: every unit of both
 builds and the whole small build on commit 8ca25ef, and since then the units
 whose RTL changed. ctx_tx, ctx_rx, desc_store, timer_mgr, tx_fmt, ack_gen,
-rue, regs and init_tl meet in both builds, and rx_parse meets in the small
+rue, regs, init_tl and tgt_tl meet in both builds, and rx_parse meets in the small
 build only (+5 ps). tx_sched misses by 4 ps (small) and 33 ps (large),
 rx_parse by 19 ps in the large build, ack_proc by 434 ps and 715 ps, and the
 whole small build (1,320,124 cells, commit 8ca25ef) by 409 ps. The whole
-large build was not run. The rows of tgt_tl (+8 ps and +12 ps) and of the
-whole small build describe RTL older than this tree.
+large build was not run. tgt_tl meets by 1 ps (small) and 3 ps (large) on
+commit bd89727. The row of the whole small build describes RTL older than
+this tree.
 
 `make pnr` lays out the units with the stock OpenROAD flow at the WC and BC
 corners. A block meets its goals when every net is routed, the router ends
