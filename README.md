@@ -266,7 +266,7 @@ items below are open.
 | Ordered resends beside a refusal | On an ordered connection the resends of the request and push-data windows do not always leave in RSN order, against interface section 6.4, and the kept packets of two refused windows not always in the order of section 9.1. The testbench allows a packet the scheduler took for sending before the event that reorders it, within the backlog bound of interface section 10, and the failures below remain after that. In `lossy_mix_s2`, `s3` and `s6` a walk opened by a resend of a base (as at an RTO) resends a push-data RSN after a later request RSN, in `lossy_mix_s5` and `cut_link_mixed` a walk opened by a NACK does the same, and in `lossy_mix_s1` the kept request leaves again before the refused push-data window's earlier kept packet. In `rsn_order_fill_walk_small` and `rsn_order_fill_both_small` fills of timed-out pulls leave inside a later walk, and a second pass of request fills from the base follows no NACK or RTO seen at the ports. The walks opened by a base and the second pass are not traced in the RTL. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. `lossy_mix_s4` fails its own check that a NACK_RESOURCE of B was dropped, so that class of its disturbance is not exercised. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. A kept packet or a first fill that fell due before the NACK of its walk reached the sender is not judged against that walk's resends (QUEUED_FIRST, on by default), because it was queued for sending before the walk began (interface section 6.4). Walks opened by a base, as at an RTO, show no trigger at the ports and get no such exemption. Beside a refusal of the other window, a resend that starts within the backlog bound of interface section 10 after the NACK arrived, plus the cycles in which TX ready was held low, is not judged, because the scheduler may have taken it before the NACK (interface section 6.4). |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together while no walk is under way leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` sees it at seeds 2 to 6. On unordered connections nothing orders these fills, and the check does not judge them. |
-| Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the next answer other than TRSP_RNR. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until the answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
+| Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the ULP next answers a request of the connection. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until a later answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 304.4 Gb/s with its links 58% and 60% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
