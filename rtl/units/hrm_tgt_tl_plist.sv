@@ -20,6 +20,7 @@ module hrm_tgt_tl_plist
     output logic  app_done_o,
     input  conn_t app_conn_i,
     input  gen_t  app_gen_i,
+    input  logic  app_known_i,       // the generation check below has come
     input  logic  app_current_i,     // the connection still has its generation
     input  desc_t app_desc_i,
 
@@ -94,12 +95,12 @@ module hrm_tgt_tl_plist
   // One operation at a time, a read-modify-write of its record
   // ===========================================================================
 
-  logic op_app_q, op_pop_q, op_cur_q, turn_q, pick_app;
+  logic op_app_q, op_pop_q, op_known_q, op_cur_q, turn_q, pick_app;
   conn_t op_conn_q;
   gen_t op_gen_q;
   logic [PW-1:0] op_desc_q;
   rec_t rec, rec_q;
-  logic same_gen, is_head, last, op_orphan_q;
+  logic same_gen, is_head, last, op_orphan_q, app_take, app_hold;
 
   // Appends and engine operations take turns
   assign pick_app  = app_valid_i && (!eng_valid_i || turn_q);
@@ -110,6 +111,14 @@ module hrm_tgt_tl_plist
   assign same_gen  = rec.valid && (rec.gen == op_gen_q);
   assign is_head   = same_gen && (rec.head == op_desc_q);
   assign last      = (rec.head == rec.tail);
+
+  // A pull joins a list of its own generation at once. A list of another
+  // generation is taken over only by a pull of the connection's present
+  // generation, so such an append waits for its generation check and is
+  // tried again. A pull of a gone generation may start a list while there
+  // is none, which the next refusal of the new generation takes over.
+  assign app_take  = op_known_q ? op_cur_q : !rec.valid;
+  assign app_hold  = op_app_q && !same_gen && rec.valid && !op_known_q;
 
   always_comb begin
     rec_we     = 1'b0;
@@ -125,20 +134,20 @@ module hrm_tgt_tl_plist
       rec_waddr = sweep_q;
       rec_wdata = '0;
     end else if ((state_q == L_READ) && op_app_q) begin
-      // A pull whose generation has gone joins only a list of its own
-      // generation. Left out, it finds no list at its check and is released,
-      // and its link names itself, so the pop after the release kicks no
-      // other pull and never reads a link that was not written.
+      // A new list head, or a pull left out of every list, gets a link that
+      // names itself. The pop after a release of a pull that no list holds
+      // then kicks no other pull and never reads a link that was not written.
       if (same_gen) begin
         rec_we         = 1'b1;
         link_we        = 1'b1;
         rec_wdata.tail = op_desc_q;
-      end else if (op_cur_q) begin
-        rec_we    = 1'b1;
-        rec_wdata = '{valid: 1'b1, gen: op_gen_q, head: op_desc_q, tail: op_desc_q};
-      end else begin
+      end else if (!app_hold) begin
         link_we    = 1'b1;
         link_waddr = op_desc_q;
+        if (app_take) begin
+          rec_we    = 1'b1;
+          rec_wdata = '{valid: 1'b1, gen: op_gen_q, head: op_desc_q, tail: op_desc_q};
+        end
       end
     end else if ((state_q == L_READ) && op_pop_q && is_head) begin
       if (last) begin
@@ -170,15 +179,16 @@ module hrm_tgt_tl_plist
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= L_SWEEP;
-      sweep_q   <= '0;
-      turn_q    <= 1'b0;
-      op_app_q  <= 1'b0;
-      op_pop_q  <= 1'b0;
-      op_cur_q  <= 1'b0;
-      op_conn_q <= '0;
-      op_gen_q  <= '0;
-      op_desc_q <= '0;
+      state_q    <= L_SWEEP;
+      sweep_q    <= '0;
+      turn_q     <= 1'b0;
+      op_app_q   <= 1'b0;
+      op_pop_q   <= 1'b0;
+      op_known_q <= 1'b0;
+      op_cur_q   <= 1'b0;
+      op_conn_q  <= '0;
+      op_gen_q   <= '0;
+      op_desc_q  <= '0;
     end else begin
       unique case (state_q)
         L_SWEEP: begin
@@ -187,12 +197,13 @@ module hrm_tgt_tl_plist
         end
         L_IDLE: begin
           if (app_valid_i || eng_valid_i) begin
-            op_app_q  <= pick_app;
-            op_pop_q  <= !pick_app && eng_pop_i;
-            op_cur_q  <= app_current_i;
-            op_conn_q <= pick_app ? app_conn_i : eng_conn_i;
-            op_gen_q  <= pick_app ? app_gen_i : eng_gen_i;
-            op_desc_q <= pick_app ? PW'(app_desc_i) : PW'(eng_desc_i);
+            op_app_q   <= pick_app;
+            op_pop_q   <= !pick_app && eng_pop_i;
+            op_known_q <= app_known_i;
+            op_cur_q   <= app_current_i;
+            op_conn_q  <= pick_app ? app_conn_i : eng_conn_i;
+            op_gen_q   <= pick_app ? app_gen_i : eng_gen_i;
+            op_desc_q  <= pick_app ? PW'(app_desc_i) : PW'(eng_desc_i);
             if (app_valid_i && eng_valid_i) turn_q <= !pick_app;
             state_q <= L_READ;
           end
@@ -210,7 +221,7 @@ module hrm_tgt_tl_plist
   // Results
   // ===========================================================================
 
-  assign app_done_o       = (state_q == L_READ) && op_app_q;
+  assign app_done_o       = (state_q == L_READ) && op_app_q && !app_hold;
   assign eng_done_o       = ((state_q == L_READ) && !op_app_q && !link_re) || (state_q == L_LINK);
   assign eng_head_o       = is_head;
   assign eng_orphan_o     = (state_q == L_LINK) ? op_orphan_q : !same_gen;

@@ -65,7 +65,7 @@ module hrm_tgt_tl_refuse
   // list and frees its descriptor at once.
   assign parks = !job_i.answered || (job_i.timer && job_i.word.ordered);
   assign app = job_i.word.ordered && !job_i.word.listed && parks;
-  assign app_valid = job_valid_i && app && op_done_q && res_done_q && !app_done_q;
+  assign app_valid = job_valid_i && app && op_done_q && !app_done_q;
   assign app_ok = !app || app_done_q || app_done;
 
   assign delay_ns = job_i.answered ? '0 : rnr_retry_ns(job_i.delay_us, cfg_i.rnr_min_ns);
@@ -116,9 +116,10 @@ module hrm_tgt_tl_refuse
   // ===========================================================================
 
   // A pull of a generation that has gone must not take over the record of
-  // the connection's new list, so an append waits for the result of its own
-  // context operation. Results come in issue order, and those of jobs that
-  // left without waiting are counted off first.
+  // the connection's new list, so an append that finds a list of another
+  // generation waits for the result of its own context operation. Results
+  // come in issue order, and those of jobs that left before theirs came are
+  // counted off first.
   assign res_mine = res_valid_i && (owed_q == '0);
   assign res_owed = job_pop_o && job_i.word.ordered && !res_done_q && !res_mine;
 
@@ -152,6 +153,7 @@ module hrm_tgt_tl_refuse
       .app_done_o      (app_done),
       .app_conn_i      (job_i.word.conn),
       .app_gen_i       (job_i.word.gen),
+      .app_known_i     (res_done_q),
       .app_current_i   (res_ok_q),
       .app_desc_i      (job_i.desc),
       .eng_valid_i     (eng_valid_i),
