@@ -1032,13 +1032,15 @@ which goes to the match as a new head. A stale link of the old tail names a
 pull that the match leaves alone unless it is parked and due, and such a pull
 is only checked again.
 
-An append waits for the result of the refusal's own receive-context operation,
-which tells whether the connection still has the pull's generation. A pull
-whose generation has gone joins only a list of that generation. When the record
-holds another generation or no list, the record is left as it is, so a pull of
-an old generation never takes over the list of a new one. The pull's link is
-then written to name the pull itself, and its first check finds no list and
-releases it with no delivery and no response.
+An append that finds a list of another generation in the record waits for the
+result of the refusal's own receive-context operation, which tells whether the
+connection still has the pull's generation, and takes the record over only if
+it does. A pull of an old generation therefore never takes over the list of a
+new one. Left out, it gets a link that names itself, and its first check finds
+no list of its generation and releases it with no delivery and no response.
+While the record holds no list, such a pull can still start one, which the next
+refusal of the new generation takes over like any old list. The link of every
+new head names the head itself until a pull is appended behind it.
 
 7 Acknowledgment and retransmission
 ===================================
