@@ -176,8 +176,8 @@ rue, regs, init_tl and tgt_tl meet in both builds, and rx_parse meets in the sma
 build only (+5 ps). tx_sched misses by 4 ps (small) and 33 ps (large),
 rx_parse by 19 ps in the large build, ack_proc by 434 ps and 715 ps, and the
 whole small build (1,320,124 cells, commit 8ca25ef) by 409 ps. The whole
-large build was not run. tgt_tl meets by 1 ps (small) and 3 ps (large) on
-commit bd89727. The row of the whole small build describes RTL older than
+large build was not run. tgt_tl meets by 4 ps (small) and 5 ps (large) on
+commit f3c5c48. The row of the whole small build describes RTL older than
 this tree.
 
 `make pnr` lays out the units with the stock OpenROAD flow at the WC and BC
