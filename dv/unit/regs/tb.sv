@@ -1164,6 +1164,32 @@ module tb;
     check(td_closed_seen >= 16, $sformatf("only %0d teardowns of closed connections", td_closed_seen
           ));
 
+    // Teardown of an open ordered connection in the RNR block with its
+    // bitmaps clear: the closed receive side is out of the block and reads
+    // idle
+    begin
+      int conn;
+      rx_ctx_t r;
+      logic [31:0] q0;
+      conn = 2;
+      if (is_set[conn]) begin
+        do_teardown(conn);
+        is_set[conn] = 0;
+      end
+      args[conn] = random_args(conn);
+      args[conn].ordered = 1;
+      args[conn].unsync = 0;
+      do_setup(args[conn]);
+      r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+      r.rnr_block = 1;
+      r.rnr_rsn = r.exp_rsn;
+      u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)] = r;
+      do_teardown(conn);
+      do_query(conn);
+      rd(REG_QUERY0, q0);
+      check(q0[5], $sformatf("query0 %h of a connection torn down in the RNR block", q0));
+    end
+
     drain_events(0);
 
     // Refusals at the write: busy, then arguments out of range. The
