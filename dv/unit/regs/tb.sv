@@ -656,6 +656,8 @@ module tb;
     r.data_base  = a.seq[5];
     r.req_base   = a.seq[4];
     r.exp_rsn    = a.seq[3];
+    r.ans_v      = 1;
+    r.ans_next   = a.seq[3];
     r.pdata_base = a.seq[7];
     r.echo_psn   = a.seq[5] - 1;
     r.echo_win   = WIN_DATA;
@@ -802,8 +804,9 @@ module tb;
     wait_cmd(status);
     check(status[2:1] == 2'b01 && status[9:8] == 2'(CMD_TEARDOWN), $sformatf(
           "teardown status %h", status));
-    r.state = CONN_CLOSED;
-    r.gen   = r.gen + 1;
+    r.state     = CONN_CLOSED;
+    r.gen       = r.gen + 1;
+    r.rnr_block = 0;
     check(u_rctx.mem[conn] == {r, old_word[BITMAP_W-1:0]}, "teardown rx context");
     if (closed) begin
       t.gen = t.gen + 1;
@@ -1160,6 +1163,32 @@ module tb;
     end
     check(td_closed_seen >= 16, $sformatf("only %0d teardowns of closed connections", td_closed_seen
           ));
+
+    // Teardown of an open ordered connection in the RNR block with its
+    // bitmaps clear: the closed receive side is out of the block and reads
+    // idle
+    begin
+      int conn;
+      rx_ctx_t r;
+      logic [31:0] q0;
+      conn = 2;
+      if (is_set[conn]) begin
+        do_teardown(conn);
+        is_set[conn] = 0;
+      end
+      args[conn] = random_args(conn);
+      args[conn].ordered = 1;
+      args[conn].unsync = 0;
+      do_setup(args[conn]);
+      r = rx_ctx_t'(u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)]);
+      r.rnr_block = 1;
+      r.rnr_rsn = r.exp_rsn;
+      u_rctx.mem[conn][RX_CTX_W-1-:$bits(rx_ctx_t)] = r;
+      do_teardown(conn);
+      do_query(conn);
+      rd(REG_QUERY0, q0);
+      check(q0[5], $sformatf("query0 %h of a connection torn down in the RNR block", q0));
+    end
 
     drain_events(0);
 
