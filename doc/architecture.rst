@@ -195,11 +195,11 @@ Datapath   MTU       Depth        Bits
 1,024 bit  9,216 B   128 beats    131,200
 =========  ========  ===========  =========
 
-Beats enter through a two-entry input register, and the beat being decoded is
-always its front entry. The packets whose ``rx_ctx`` updates are in flight wait
-in an eight-entry queue with its head in a register of its own. The decode and
-the modify stage therefore start from flops and not from a read select, and
-neither adds a cycle.
+Beats enter through a two-entry input FIFO, and the packets whose ``rx_ctx``
+updates are in flight wait in an eight-entry queue. Both are built as
+``hrm_fifo_head``, which keeps the oldest entry in a head register and the
+others in a ring behind it. The decode and the modify stage therefore start
+from flops and not from a read select, and neither FIFO adds a cycle.
 
 At the last beat the parser issues the ``rx_ctx`` read-modify-write. The modify
 stage applies the generation check, the window and duplicate checks in the

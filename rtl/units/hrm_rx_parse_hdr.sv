@@ -63,41 +63,30 @@ module hrm_rx_parse_hdr
   // Input register
   // ===========================================================================
 
-  logic in_ready, in_valid, in_pop, in_push;
-  logic [  IN_W-1:0] in_data, in_out;
+  logic in_ready, in_valid, in_pop;
+  logic [  IN_W-1:0] in_out;
   logic [DATA_W-1:0] beat_data;
   logic [ BYTES-1:0] beat_keep;
   logic beat_last, beat_sec;
-  time_t beat_time;
+  time_t       beat_time;
+  logic  [1:0] unused_in_level;
 
-  // Two entries. The beat in use is always the front register, and a beat
-  // that arrives while it is taken waits in the back one, so the decode
-  // starts from a flop rather than from a read select.
-  logic [IN_W-1:0] in_front_q, in_back_q;
-  logic [     1:0] in_count_q;
-
-  assign in_data  = {rx_tdata_i, rx_tkeep_i, rx_tlast_i, rx_tuser_i.sec_err, ts_i[TIME_W-1:0]};
-  assign in_ready = (in_count_q != 2'd2);
-  assign in_valid = (in_count_q != 2'd0);
-  assign in_push  = rx_tvalid_i && init_done_i && in_ready;
-  assign in_out   = in_front_q;
-
-  always_ff @(posedge clk_i) begin
-    if (in_pop && (in_count_q == 2'd2)) begin
-      in_front_q <= in_back_q;
-    end else if (in_push && ((in_count_q == 2'd0) || in_pop)) begin
-      in_front_q <= in_data;
-    end
-    if (in_push && (in_count_q == 2'd1) && !in_pop) in_back_q <= in_data;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_count_q <= '0;
-    end else begin
-      in_count_q <= in_count_q + 2'(in_push) - 2'(in_pop);
-    end
-  end
+  // The beat in use comes from the head register, so the decode starts from
+  // a flop rather than from a read select
+  hrm_fifo_head #(
+      .DEPTH(2),
+      .WIDTH(IN_W)
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rx_tvalid_i && init_done_i),
+      .in_ready_o (in_ready),
+      .in_data_i  ({rx_tdata_i, rx_tkeep_i, rx_tlast_i, rx_tuser_i.sec_err, ts_i[TIME_W-1:0]}),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_pop),
+      .out_data_o (in_out),
+      .count_o    (unused_in_level)
+  );
 
   assign rx_tready_o = in_ready && init_done_i;
   assign {beat_data, beat_keep, beat_last, beat_sec, beat_time} = in_out;

@@ -85,48 +85,22 @@ module hrm_rx_parse_issue
   assign pkt_ready_o = issue_fire;
   assign fq_push = issue_fire;
 
-  // Packets in flight. The head is kept in a register of its own, so that
-  // stage 0 starts from a flop rather than from the pointer's select.
-  localparam int unsigned PTR_W = (INFL > 1) ? $clog2(INFL) : 1;
-
-  rx_pinfo_t             fq_mem_q [INFL];
-  rx_pinfo_t             fq_head_q;
-  logic      [PTR_W-1:0] fq_rd_q, fq_wr_q, fq_rd_next;
-  logic      [ IF_W-1:0] fq_count_q;
-  logic                  fq_head_load;
-
-  assign fq_count   = fq_count_q;
-  assign fq_valid   = (fq_count_q != '0);
-  assign fq_ready   = (fq_count_q != IF_W'(INFL));
-  assign fq_head    = fq_head_q;
-  assign fq_rd_next = (fq_rd_q == PTR_W'(INFL - 1)) ? '0 : fq_rd_q + 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    if (fq_push) fq_mem_q[fq_wr_q] <= pkt_i;
-  end
-
-  // A push into a queue that is empty after this cycle's pop becomes the head
-  assign fq_head_load = fq_push && (fq_count_q == IF_W'(fq_pop));
-
-  always_ff @(posedge clk_i) begin
-    if (fq_head_load) begin
-      fq_head_q <= pkt_i;
-    end else if (fq_pop) begin
-      fq_head_q <= fq_mem_q[fq_rd_next];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fq_rd_q    <= '0;
-      fq_wr_q    <= '0;
-      fq_count_q <= '0;
-    end else begin
-      if (fq_push) fq_wr_q <= (fq_wr_q == PTR_W'(INFL - 1)) ? '0 : fq_wr_q + 1'b1;
-      if (fq_pop) fq_rd_q <= fq_rd_next;
-      fq_count_q <= fq_count_q + IF_W'(fq_push) - IF_W'(fq_pop);
-    end
-  end
+  // Packets in flight, with the head in a register so that stage 0 starts
+  // from a flop rather than from the pointer's select
+  hrm_fifo_head #(
+      .DEPTH(INFL),
+      .WIDTH($bits(rx_pinfo_t))
+  ) u_inflight (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (fq_push),
+      .in_ready_o (fq_ready),
+      .in_data_i  (pkt_i),
+      .out_valid_o(fq_valid),
+      .out_ready_i(fq_pop),
+      .out_data_o (fq_head),
+      .count_o    (fq_count)
+  );
 
   // A packet retired without access waits for every earlier response, and
   // later requests wait for it, so it never meets a response at stage 0.
