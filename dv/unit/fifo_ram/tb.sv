@@ -1,10 +1,10 @@
 // =============================================================================
-// tb.sv : RAM FIFO testbench
+// tb.sv : RAM FIFO and registered-head FIFO testbench
 // =============================================================================
 
 module tb;
 
-  localparam int unsigned ENVS = 3;
+  localparam int unsigned ENVS = 7;
   localparam longint MAX_CYCLES = 100000;
 
   logic clk;
@@ -52,6 +52,60 @@ module tb;
       .finished(finished[2]),
       .errors  (errors[2]),
       .checks  (checks[2])
+  );
+
+  // Registered head: depths 8 and 2 as in the receive parser, and rings of
+  // four and two entries
+  tb_fifo_ram_env #(
+      .DEPTH   (8),
+      .WIDTH   (45),
+      .REG_HEAD(1'b1)
+  ) u_head8 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (start),
+      .finished(finished[3]),
+      .errors  (errors[3]),
+      .checks  (checks[3])
+  );
+
+  tb_fifo_ram_env #(
+      .DEPTH   (5),
+      .WIDTH   (16),
+      .REG_HEAD(1'b1)
+  ) u_head5 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (start),
+      .finished(finished[4]),
+      .errors  (errors[4]),
+      .checks  (checks[4])
+  );
+
+  tb_fifo_ram_env #(
+      .DEPTH   (3),
+      .WIDTH   (9),
+      .REG_HEAD(1'b1)
+  ) u_head3 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (start),
+      .finished(finished[5]),
+      .errors  (errors[5]),
+      .checks  (checks[5])
+  );
+
+  tb_fifo_ram_env #(
+      .DEPTH   (2),
+      .WIDTH   (70),
+      .REG_HEAD(1'b1)
+  ) u_head2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (start),
+      .finished(finished[6]),
+      .errors  (errors[6]),
+      .checks  (checks[6])
   );
 
   initial begin

@@ -1,10 +1,11 @@
 // =============================================================================
-// tb_fifo_ram_env.sv : RAM FIFO stimulus and queue model for one depth
+// tb_fifo_ram_env.sv : FIFO stimulus and queue model for one depth
 // =============================================================================
 
 module tb_fifo_ram_env #(
-    parameter int unsigned DEPTH = 8,
-    parameter int unsigned WIDTH = 67
+    parameter int unsigned DEPTH    = 8,
+    parameter int unsigned WIDTH    = 67,
+    parameter bit          REG_HEAD = 1'b0
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -17,7 +18,9 @@ module tb_fifo_ram_env #(
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
   localparam int unsigned PHASE_CYCLES = 400;
   localparam int unsigned ROUNDS = 8;
-  localparam int unsigned STARVE_MAX = 2;  // push to RAM, read, then output register
+  // Cycles an entry may be held with out_valid low: push to RAM, read, then
+  // output register, and none behind a registered head
+  localparam int unsigned STARVE_MAX = REG_HEAD ? 0 : 2;
   localparam int unsigned TPUT_SKIP = 8;  // cycles of a full-rate phase before the count
 
   // ===========================================================================
@@ -32,20 +35,37 @@ module tb_fifo_ram_env #(
   logic [WIDTH-1:0] out_data;
   logic [CNT_W-1:0] count;
 
-  hrm_fifo_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
-  ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .in_valid_i (in_valid),
-      .in_ready_o (in_ready),
-      .in_data_i  (in_data),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_data_o (out_data),
-      .count_o    (count)
-  );
+  if (REG_HEAD) begin : g_head
+    hrm_fifo_head #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_data_o (out_data),
+        .count_o    (count)
+    );
+  end else begin : g_ram
+    hrm_fifo_ram #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_data_i  (in_data),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_data_o (out_data),
+        .count_o    (count)
+    );
+  end
 
   // ===========================================================================
   // Stimulus
@@ -78,9 +98,11 @@ module tb_fifo_ram_env #(
   int unsigned tput_pops = 0;
   int unsigned tput_cycles = 0;
 
+  localparam string NAME = REG_HEAD ? "head" : "ram";
+
   task automatic fail(string why);
     errors++;
-    if (errors <= 5) $error("depth %0d: %s", DEPTH, why);
+    if (errors <= 5) $error("%s depth %0d: %s", NAME, DEPTH, why);
   endtask
 
   initial begin
@@ -104,6 +126,11 @@ module tb_fifo_ram_env #(
         fail($sformatf("in_ready %0b with %0d of %0d held", in_ready, model.size(), DEPTH));
       end
       checks++;
+
+      // The head shows the oldest entry whenever it is valid
+      if (out_valid && (model.size() != 0) && (out_data !== model[0])) begin
+        fail($sformatf("head %h, expected %h", out_data, model[0]));
+      end
 
       // Pop first, so an entry pushed in this cycle is not yet at the head
       if (out_valid && out_ready) begin
@@ -164,8 +191,8 @@ module tb_fifo_ram_env #(
     if (tput_pops != tput_cycles) begin
       fail($sformatf("full rate popped %0d in %0d cycles", tput_pops, tput_cycles));
     end
-    $display("depth %0d: %0d checks, %0d of %0d full-rate cycles popped", DEPTH, checks, tput_pops,
-             tput_cycles);
+    $display("%s depth %0d: %0d checks, %0d of %0d full-rate cycles popped", NAME, DEPTH, checks,
+             tput_pops, tput_cycles);
   end
 
 endmodule
