@@ -137,12 +137,16 @@ module hrm_ack_proc_rel
   logic [JOBS-1:0] active;  // holds or is locking its connection
   logic [JOBS-1:0] is_free;
   logic [JOBS-1:0] is_req;
+  logic [JOBS-1:0] waiting;
+  logic [JOBS-1:0] opened;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
       active[e]      = (state_q[e] == E_REQ) || (state_q[e] == E_READ) || (state_q[e] == E_HELD);
       is_free[e]     = (state_q[e] == E_FREE);
       is_req[e]      = (state_q[e] == E_REQ);
+      waiting[e]     = (state_q[e] == E_WAIT);
+      opened[e]      = open_q[e];
       held_o[e]      = active[e];
       used_o[e]      = !is_free[e];
       held_conn_o[e] = conn_q[e];
@@ -192,85 +196,60 @@ module hrm_ack_proc_rel
   assign ack_ready_o = ack_join || ack_alloc;
 
   // ===========================================================================
-  // Lock requests
+  // Lock requests and kept packets
   // ===========================================================================
 
-  // An entry may lock once no other entry and not the serial engine works on
-  // its connection
-  logic [JOBS-1:0] may_lock;
-  logic [JOBS-1:0] promote;
-  logic            req_any;
-
-  always_comb begin
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      may_lock[e] = (state_q[e] == E_WAIT) &&
-                    !(slow_act_i && (slow_act_conn_i == conn_q[e])) &&
-                    !(slow_want_i && (slow_want_conn_i == conn_q[e]));
-      // An entry that gave its lock up with an ACK still to apply goes ahead
-      // of the newer entry of its connection
-      for (int unsigned f = 0; f < JOBS; f++) begin
-        if ((f != e) && (conn_q[f] == conn_q[e]) &&
-            (active[f] || ((state_q[f] == E_WAIT) && !open_q[f] && open_q[e]))) begin
-          may_lock[e] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // One entry presents its request. The next one is chosen round robin in
-  // the cycle the store takes it, so a lock can be requested every cycle.
-  logic            req_load;
-  logic [JOBS-1:0] lock_grant;
-
-  assign req_any  = (is_req != '0);
-  assign req_load = !req_any || ctx_req_ready_i;
-  assign promote  = req_load ? lock_grant : '0;
-
-  hrm_rr_arb #(
-      .N(JOBS)
-  ) u_lock_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (may_lock),
-      .advance_i(req_load),
-      .grant_o  (lock_grant)
-  );
-
-  logic [JOB_W-1:0] req_idx;
-  always_comb begin
-    req_idx = '0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      if (is_req[e]) req_idx = JOB_W'(e);
-    end
-  end
-
-  assign ctx_req_valid_o = req_any;
-  assign ctx_req_conn_o  = conn_q[req_idx];
-  assign ctx_req_tag_o   = req_idx;
-
-  // ===========================================================================
-  // Kept packets of each connection
-  // ===========================================================================
-
-  logic                             kept_re;
+  logic [                 JOBS-1:0] may_lock;
+  logic [                 JOBS-1:0] promote;
+  logic                             req_load;
+  logic                             kept_ld;
+  logic [                JOB_W-1:0] kept_idx;
   logic [NUM_WIN*$bits(kept_t)-1:0] kept_rdata;
-  logic                             kept_ld_q;
-  logic [                JOB_W-1:0] kept_idx_q;
+  logic [                 JOBS-1:0] wb_ready;
+  tx_ctx_t [              JOBS-1:0] wb_ctx;
+  logic [                 JOBS-1:0] wb_wake;
+  logic                             wake_in_ready;
 
-  assign kept_re = ctx_req_valid_o && ctx_req_ready_i;
-
-  hrm_ram_1r1w #(
-      .DEPTH(NUM_CONN),
-      .WIDTH(NUM_WIN * $bits(kept_t))
-  ) u_kept (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (kept_re),
-      .raddr_i(IDX_W'(ctx_req_conn_o)),
-      .rdata_o(kept_rdata),
-      .we_i   (kept_we_i),
-      .waddr_i(kept_waddr_i),
-      .wdata_i(kept_wdata_i)
+  hrm_ack_proc_lock #(
+      .NUM_CONN(NUM_CONN),
+      .JOBS    (JOBS)
+  ) u_lock (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .waiting_i       (waiting),
+      .active_i        (active),
+      .open_i          (opened),
+      .is_req_i        (is_req),
+      .conn_i          (conns),
+      .slow_act_i      (slow_act_i),
+      .slow_act_conn_i (slow_act_conn_i),
+      .slow_want_i     (slow_want_i),
+      .slow_want_conn_i(slow_want_conn_i),
+      .may_lock_o      (may_lock),
+      .req_load_o      (req_load),
+      .promote_o       (promote),
+      .ctx_req_valid_o (ctx_req_valid_o),
+      .ctx_req_ready_i (ctx_req_ready_i),
+      .ctx_req_conn_o  (ctx_req_conn_o),
+      .ctx_req_tag_o   (ctx_req_tag_o),
+      .kept_we_i       (kept_we_i),
+      .kept_waddr_i    (kept_waddr_i),
+      .kept_wdata_i    (kept_wdata_i),
+      .kept_ld_o       (kept_ld),
+      .kept_idx_o      (kept_idx),
+      .kept_rdata_o    (kept_rdata),
+      .wb_ready_i      (wb_ready),
+      .wb_ctx_i        (wb_ctx),
+      .wb_wake_i       (wb_wake),
+      .wr_grant_o      (wr_grant),
+      .ctx_wr_valid_o  (ctx_wr_valid_o),
+      .ctx_wr_ready_i  (ctx_wr_ready_i),
+      .ctx_wr_conn_o   (ctx_wr_conn_o),
+      .ctx_wr_data_o   (ctx_wr_data_o),
+      .wake_in_ready_o (wake_in_ready),
+      .wake_valid_o    (wake_valid_o),
+      .wake_ready_i    (wake_ready_i),
+      .wake_o          (wake_o)
   );
 
   // ===========================================================================
@@ -422,8 +401,6 @@ module hrm_ack_proc_rel
     end
   end
 
-  logic       [      1:0]              wake_count;
-
   // ===========================================================================
   // Held contexts and walks
   // ===========================================================================
@@ -450,8 +427,6 @@ module hrm_ack_proc_rel
   logic       [ JOBS-1:0]              walks_done;
 
   logic       [ JOBS-1:0][NUM_WIN-1:0] cursor;
-  tx_ctx_t    [ JOBS-1:0]              wb_ctx;
-  logic       [ JOBS-1:0]              wb_wake;
 
   hrm_ack_proc_hold #(
       .JOBS(JOBS)
@@ -587,11 +562,8 @@ module hrm_ack_proc_rel
   );
 
   // ===========================================================================
-  // Write-back, round robin over the entries whose walks are done
+  // Write-back requests
   // ===========================================================================
-
-  logic [JOBS-1:0] wb_ready;
-  logic            wake_in_ready;
 
   // An ACK that finds the event queues full gives the lock up and waits,
   // because the scheduler locks the connection to take a rate result
@@ -603,86 +575,19 @@ module hrm_ack_proc_rel
     end
   end
 
-  // The write leaves from a register. An entry is free once its write is
-  // taken, and a new lock of the connection waits in the store until the
-  // write has reached it.
-  logic                wr_take;
-  logic                wr_valid_q;
-  conn_t               wr_conn_q;
-  tx_ctx_t             wr_data_q;
-  logic    [ JOBS-1:0] wb_grant;
-  logic    [JOB_W-1:0] wb_idx;
-
-  assign wr_take  = !wr_valid_q || ctx_wr_ready_i;
-  assign wr_grant = wr_take ? wb_grant : '0;
-
-  hrm_rr_arb #(
-      .N(JOBS)
-  ) u_wb_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (wb_ready),
-      .advance_i(wr_take),
-      .grant_o  (wb_grant)
-  );
-
-  always_comb begin
-    wb_idx = '0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      if (wb_grant[e]) wb_idx = JOB_W'(e);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-    end else if (wr_take) begin
-      wr_valid_q <= (wb_ready != '0);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_take && (wb_ready != '0)) begin
-      wr_conn_q <= conn_q[wb_idx];
-      wr_data_q <= wb_ctx[wb_idx];
-    end
-  end
-
-  assign ctx_wr_valid_o = wr_valid_q;
-  assign ctx_wr_conn_o  = wr_conn_q;
-  assign ctx_wr_data_o  = wr_data_q;
-
-  hrm_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(conn_t))
-  ) u_wake_q (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i ((wr_grant != '0) && wb_wake[wb_idx]),
-      .in_ready_o (wake_in_ready),
-      .in_data_i  (conn_q[wb_idx]),
-      .out_valid_o(wake_valid_o),
-      .out_ready_i(wake_ready_i),
-      .out_data_o (wake_o),
-      .count_o    (wake_count)
-  );
-
   // ===========================================================================
   // Entry state
   // ===========================================================================
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      kept_ld_q <= 1'b0;
-      wake_q    <= '0;
+      wake_q <= '0;
       for (int unsigned e = 0; e < JOBS; e++) begin
         state_q[e] <= E_FREE;
         open_q[e]  <= 1'b0;
         pend_q[e]  <= 1'b0;
       end
     end else begin
-      kept_ld_q <= kept_re;
-
       for (int unsigned e = 0; e < JOBS; e++) begin
         // Allocation and joins
         if (ack_alloc && free_first[e]) begin
@@ -725,16 +630,12 @@ module hrm_ack_proc_rel
         pack_q[e] <= ack_i;
       end
       if (ack_join && join_hit[e]) pack_q[e] <= ack_i;
-      if (kept_ld_q && (kept_idx_q == JOB_W'(e))) kept_q[e] <= kept_rdata;
+      if (kept_ld && (kept_idx == JOB_W'(e))) kept_q[e] <= kept_rdata;
     end
-    if (kept_re) kept_idx_q <= req_idx;
   end
 
-  assign idle_o = (is_free == '1) && !wr_valid_q && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
+  assign idle_o = (is_free == '1) && !ctx_wr_valid_o && !ref_valid_o && !cpl_valid_o && !rue_valid_o &&
                   !tmr_valid_o && !wake_valid_o;
-
-  logic unused_count;
-  assign unused_count = ^wake_count;
 
   // ===========================================================================
   // Assertions

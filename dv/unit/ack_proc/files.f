@@ -6,6 +6,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_times.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_link.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_walk.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_lock.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_drain.sv
