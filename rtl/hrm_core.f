@@ -87,6 +87,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_job_wins.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_seq.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_out.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_tests.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rx_error.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv

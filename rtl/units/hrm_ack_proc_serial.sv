@@ -288,113 +288,63 @@ module hrm_ack_proc_serial
 
   assign nack_hdr = hdr_nack_t'(job.hdr[HDR_W-1-:HDR_SHORT_B*8]);
 
-  hrm_ack_proc_check u_check (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .ctx_i        (ctx),
-      .conn_i       (job.conn),
-      .nack_i       (nack_hdr),
-      .st_i         (st_data),
-      .psn_i        (psn_data),
-      .slots_i      (slots),
-      .rnr_w_i      (rnr_w),
-      .rk_w_i       (rk_w),
-      .rk_set_i     (rk_set),
-      .rs_set_i     (rs_set),
-      .desc_valid_o (chk.desc_valid),
-      .nack_match_o (chk.nack_match),
-      .slot_keep_o  (chk.slot_keep),
-      .win_busy_o   (chk.win_busy),
-      .win_refused_o(chk.win_refused),
-      .win_wait_o   (chk.win_wait),
-      .win_waiting_o(chk.win_waiting),
-      .win_resend_o (chk.win_resend),
-      .win_need_o   (chk.win_need),
-      .rnr_slot_o   (chk.rnr_slot),
-      .rnr_win_o    (chk.rnr_win),
-      .rk_win_o     (chk.rk_win),
-      .rk_next_o    (chk.rk_next),
-      .rk_nwin_o    (chk.rk_nwin),
-      .rs_next_o    (chk.rs_next),
-      .rs_win_o     (chk.rs_win)
-  );
-
-  // Oldest request RSN and the full RESYNC of a NACK_UNSYNC, whose reads
-  // take the descriptor ports while the scan runs
-  hrm_ack_proc_unsync u_unsync (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (us_start),
-      .done_o        (us_done),
-      .active_o      (us_active),
-      .ctx_i         (ctx),
-      .conn_i        (job.conn),
-      .desc_o        (us_desc),
-      .static_rd_o   (desc_static),
-      .link_rd_o     (us_link),
-      .st_take_o     (us_take),
-      .st_rsp_valid_i(st_rsp_valid),
-      .st_i          (st_data),
-      .lk_rsp_valid_i(lk_rsp_valid),
-      .lk_rsp_next_i (lk_rsp_next_i),
-      .ctrl_o        (us_ctrl)
-  );
-
-  // Send times of the newest packets for the probe gate
-  hrm_ack_proc_probe #(
+  hrm_ack_proc_tests #(
       .POOL(POOL)
-  ) u_probe (
+  ) u_tests (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cfg_i         (cfg_i),
       .now_i         (now_i),
-      .clear_i       (job_valid_i && job_ready_o),
-      .start_i       (tp_start),
-      .set_i         (chk.win_busy & ~chk.win_refused),
-      .last_i        (tp_last),
-      .rto_i         (rto_now),
       .ctx_i         (ctx),
-      .active_o      (tp_active),
-      .done_o        (tp_done),
-      .desc_o        (tp_desc),
-      .time_rd_o     (desc_time),
+      .conn_i        (job.conn),
+      .nack_i        (nack_hdr),
+      .st_i          (st_data),
+      .psn_i         (psn_data),
+      .desc_i        (seq_desc),
+      .slots_i       (slots),
+      .rnr_w_i       (rnr_w),
+      .rk_w_i        (rk_w),
+      .rk_set_i      (rk_set),
+      .rs_set_i      (rs_set),
+      .rnr_kept_i    (rnr_kept),
+      .cur_set_i     (cur_set),
+      .send_win_i    (load.send_win),
+      .send_psn_i    (load.send_psn),
+      .chk_o         (chk),
+      .upd_o         (upd),
+      .us_start_i    (us_start),
+      .us_done_o     (us_done),
+      .us_active_o   (us_active),
+      .us_desc_o     (us_desc),
+      .us_static_o   (desc_static),
+      .us_link_o     (us_link),
+      .us_take_o     (us_take),
+      .st_rsp_valid_i(st_rsp_valid),
+      .lk_rsp_valid_i(lk_rsp_valid),
+      .lk_rsp_next_i (lk_rsp_next_i),
+      .us_ctrl_o     (us_ctrl),
+      .clear_i       (job_valid_i && job_ready_o),
+      .tp_start_i    (tp_start),
+      .tp_last_i     (tp_last),
+      .rto_i         (rto_now),
+      .tp_active_o   (tp_active),
+      .tp_done_o     (tp_done),
+      .tp_desc_o     (tp_desc),
+      .tp_time_rd_o  (desc_time),
       .tm_rsp_valid_i(tm_rsp_valid),
       .tm_sent_i     (tm_sent),
       .unsent_i      (unsent_i),
       .defer_o       (defer),
       .defer_at_o    (defer_at),
-      .again_o       (tp_again),
-      .lost_o        (tp_lost),
-      .lost_head_o   (tp_lost_head),
-      .lost_take_i   (tp_lost_take)
+      .tp_again_o    (tp_again),
+      .tp_lost_o     (tp_lost),
+      .tp_lost_head_o(tp_lost_head),
+      .tp_lost_take_i(tp_lost_take)
   );
 
   assign desc      = us_active ? us_desc : tp_active ? tp_desc : seq_desc;
   assign desc_link = seq_link || us_link;
   assign st_take   = seq_take || us_take;
-
-  hrm_ack_proc_upd u_upd (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .ctx_i         (ctx),
-      .slots_i       (slots),
-      .now_i         (now_i),
-      .psn_i         (psn_data),
-      .desc_i        (seq_desc),
-      .slot_keep_i   (chk.slot_keep),
-      .retry_ns_i    (nack_hdr.retry_ns),
-      .refuse_win_o  (upd.refuse_win),
-      .refuse_slots_o(upd.refuse_slots),
-      .rnr_w_i       (rnr_w),
-      .rnr_kept_i    (rnr_kept),
-      .expiry_win_o  (upd.expiry_win),
-      .expiry_slots_o(upd.expiry_slots),
-      .cur_set_i     (cur_set),
-      .cursor_win_o  (upd.cursor_win),
-      .send_win_i    (load.send_win),
-      .send_psn_i    (load.send_psn),
-      .sent_win_o    (upd.sent_win)
-  );
 
   assign act_conn_o     = job.conn;
   assign ctx_req_conn_o = job.conn;
@@ -423,7 +373,8 @@ module hrm_ack_proc_serial
       .sweep_o     (sweep),
       .kept_we_o   (kept_we_o),
       .kept_waddr_o(kept_waddr_o),
-      .kept_wdata_o(kept_wdata_o)
+      .kept_wdata_o(kept_wdata_o),
+      .rnr_used_o  (rnr_used_o)
   );
 
   // ===========================================================================
@@ -453,37 +404,6 @@ module hrm_ack_proc_serial
       .rnr_valid_o (rnr_arm_valid),
       .rnr_expiry_o(rnr_arm_expiry)
   );
-
-  // The slots a job finds in use at its dispatch read are replaced in the
-  // count by those of its write-back
-  function automatic logic [1:0] slots_used(slot_t [NUM_WIN-1:0] slot);
-    slots_used = '0;
-    for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      slots_used = slots_used + 2'(slot[w].state != SLOT_EMPTY);
-    end
-  endfunction
-
-  slot_t [NUM_WIN-1:0] slot_read;
-  logic slot_read_q;
-  logic [1:0] slot_old_q, slot_old;
-  logic [15:0] rnr_used_q;
-
-  assign slot_read = slot_rdata[TIME_W+1+:NUM_WIN*$bits(slot_t)];
-  assign slot_old  = slot_read_q ? slots_used(slot_read) : slot_old_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_read_q <= 1'b0;
-      slot_old_q  <= '0;
-      rnr_used_q  <= '0;
-    end else begin
-      slot_read_q <= slot_re;
-      slot_old_q  <= slot_old;
-      if (slot_we) rnr_used_q <= rnr_used_q - 16'(slot_old) + 16'(slots_used(slots));
-    end
-  end
-
-  assign rnr_used_o = rnr_used_q;
 
   // ===========================================================================
   // Release walk of closed connections

@@ -27,7 +27,10 @@ module hrm_ack_proc_slots
     // Kept packets for the release path
     output logic                kept_we_o,
     output logic  [  IDX_W-1:0] kept_waddr_o,
-    output kept_t [NUM_WIN-1:0] kept_wdata_o
+    output kept_t [NUM_WIN-1:0] kept_wdata_o,
+
+    // Slots that are not empty, over all connections
+    output logic [15:0] rnr_used_o
 );
 
   // ===========================================================================
@@ -86,6 +89,41 @@ module hrm_ack_proc_slots
 
   assign kept_we_o    = slot_we;
   assign kept_waddr_o = slot_waddr;
+
+  // ===========================================================================
+  // Slots in use
+  // ===========================================================================
+
+  // The slots a job finds in use at its dispatch read are replaced in the
+  // count by those of its write-back
+  function automatic logic [1:0] slots_used(slot_t [NUM_WIN-1:0] slot);
+    slots_used = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      slots_used = slots_used + 2'(slot[w].state != SLOT_EMPTY);
+    end
+  endfunction
+
+  slot_t [NUM_WIN-1:0] slot_read;
+  logic slot_read_q;
+  logic [1:0] slot_old_q, slot_old;
+  logic [15:0] rnr_used_q;
+
+  assign slot_read = rdata_o[TIME_W+1+:NUM_WIN*$bits(slot_t)];
+  assign slot_old  = slot_read_q ? slots_used(slot_read) : slot_old_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_read_q <= 1'b0;
+      slot_old_q  <= '0;
+      rnr_used_q  <= '0;
+    end else begin
+      slot_read_q <= re_i;
+      slot_old_q  <= slot_old;
+      if (we_i) rnr_used_q <= rnr_used_q - 16'(slot_old) + 16'(slots_used(slots_i));
+    end
+  end
+
+  assign rnr_used_o = rnr_used_q;
 
   // ===========================================================================
   // Assertions
