@@ -90,6 +90,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_out.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_tests.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rx_error.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_client.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv

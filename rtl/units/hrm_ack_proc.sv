@@ -157,8 +157,6 @@ module hrm_ack_proc
 
   localparam int unsigned JOB_W = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam int unsigned IDX_W = (NUM_CONN > 1) ? $clog2(NUM_CONN) : 1;
-  // Each entry and the serial engine have at most one lock request open
-  localparam int unsigned TAG_DEPTH = JOBS + 1;
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
 
   // The time is registered where it enters, so the expiry sums of both
@@ -244,67 +242,54 @@ module hrm_ack_proc
   // tx_ctx client shared by both engines
   // ===========================================================================
 
-  logic                              s_req_valid;
-  logic                              s_req_ready;
-  conn_t                             s_req_conn;
-  logic                              r_req_valid;
-  logic                              r_req_ready;
-  conn_t                             r_req_conn;
-  logic    [              JOB_W-1:0] r_req_tag;
-  logic                              req_sel;
-  logic                              s_wr_valid;
-  conn_t                             s_wr_conn;
-  tx_ctx_t                           s_wr_data;
-  logic                              r_wr_valid;
-  conn_t                             r_wr_conn;
-  tx_ctx_t                           r_wr_data;
+  logic                 s_req_valid;
+  logic                 s_req_ready;
+  conn_t                s_req_conn;
+  logic                 s_rsp_valid;
+  logic                 r_req_valid;
+  logic                 r_req_ready;
+  conn_t                r_req_conn;
+  logic     [JOB_W-1:0] r_req_tag;
+  logic                 r_rsp_valid;
+  logic     [JOB_W-1:0] r_rsp_tag;
+  logic                 s_wr_valid;
+  conn_t                s_wr_conn;
+  tx_ctx_t              s_wr_data;
+  logic                 r_wr_valid;
+  conn_t                r_wr_conn;
+  tx_ctx_t              r_wr_data;
 
-  logic    [              JOB_W-1:0] tag_in;
-  logic                              tag_room;
-  logic    [$clog2(TAG_DEPTH+1)-1:0] tag_count;
-  logic    [                JOB_W:0] tag_head;
-  logic                              tag_valid;
-
-  hrm_ack_proc_merge #(
-      .WIDTH(CONN_W + JOB_W)
-  ) u_req_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(s_req_valid),
-      .a_ready_o(s_req_ready),
-      .a_data_i ({s_req_conn, JOB_W'(0)}),
-      .b_valid_i(r_req_valid),
-      .b_ready_o(r_req_ready),
-      .b_data_i ({r_req_conn, r_req_tag}),
-      .valid_o  (ctx_req_valid_o),
-      .ready_i  (ctx_req_ready_i),
-      .sel_o    (req_sel),
-      .data_o   ({ctx_req_conn_o, tag_in})
+  hrm_ack_proc_client #(
+      .JOBS(JOBS)
+  ) u_client (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_req_valid_i  (s_req_valid),
+      .s_req_ready_o  (s_req_ready),
+      .s_req_conn_i   (s_req_conn),
+      .s_rsp_valid_o  (s_rsp_valid),
+      .s_wr_valid_i   (s_wr_valid),
+      .s_wr_conn_i    (s_wr_conn),
+      .s_wr_data_i    (s_wr_data),
+      .r_req_valid_i  (r_req_valid),
+      .r_req_ready_o  (r_req_ready),
+      .r_req_conn_i   (r_req_conn),
+      .r_req_tag_i    (r_req_tag),
+      .r_rsp_valid_o  (r_rsp_valid),
+      .r_rsp_tag_o    (r_rsp_tag),
+      .r_wr_valid_i   (r_wr_valid),
+      .r_wr_conn_i    (r_wr_conn),
+      .r_wr_data_i    (r_wr_data),
+      .ctx_req_valid_o(ctx_req_valid_o),
+      .ctx_req_ready_i(ctx_req_ready_i),
+      .ctx_req_op_o   (ctx_req_op_o),
+      .ctx_req_conn_o (ctx_req_conn_o),
+      .ctx_req_wdata_o(ctx_req_wdata_o),
+      .ctx_rsp_valid_i(ctx_rsp_valid_i),
+      .ctx_wr_valid_o (ctx_wr_valid_o),
+      .ctx_wr_conn_o  (ctx_wr_conn_o),
+      .ctx_wr_data_o  (ctx_wr_data_o)
   );
-
-  // Responses come back in request order
-  hrm_fifo #(
-      .DEPTH(TAG_DEPTH),
-      .WIDTH(JOB_W + 1)
-  ) u_tags (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ctx_req_valid_o && ctx_req_ready_i),
-      .in_ready_o (tag_room),
-      .in_data_i  ({req_sel, tag_in}),
-      .out_valid_o(tag_valid),
-      .out_ready_i(ctx_rsp_valid_i),
-      .out_data_o (tag_head),
-      .count_o    (tag_count)
-  );
-
-  assign ctx_req_op_o    = CTX_LOCK;
-  assign ctx_req_wdata_o = '0;
-
-  // The serial engine writes in a fixed cycle, the release path waits
-  assign ctx_wr_valid_o = s_wr_valid || r_wr_valid;
-  assign ctx_wr_conn_o  = s_wr_valid ? s_wr_conn : r_wr_conn;
-  assign ctx_wr_data_o  = s_wr_valid ? s_wr_data : r_wr_data;
 
   // ===========================================================================
   // Release path
@@ -442,8 +427,8 @@ module hrm_ack_proc
       .ctx_req_ready_i (r_req_ready),
       .ctx_req_conn_o  (r_req_conn),
       .ctx_req_tag_o   (r_req_tag),
-      .ctx_rsp_valid_i (ctx_rsp_valid_i && tag_head[JOB_W]),
-      .ctx_rsp_tag_i   (tag_head[JOB_W-1:0]),
+      .ctx_rsp_valid_i (r_rsp_valid),
+      .ctx_rsp_tag_i   (r_rsp_tag),
       .ctx_rsp_data_i  (ctx_rsp_data_i),
       .ctx_wr_valid_o  (r_wr_valid),
       .ctx_wr_ready_i  (!s_wr_valid),
@@ -520,7 +505,7 @@ module hrm_ack_proc
       .ctx_req_valid_o (s_req_valid),
       .ctx_req_ready_i (s_req_ready),
       .ctx_req_conn_o  (s_req_conn),
-      .ctx_rsp_valid_i (ctx_rsp_valid_i && !tag_head[JOB_W]),
+      .ctx_rsp_valid_i (s_rsp_valid),
       .ctx_rsp_data_i  (ctx_rsp_data_i),
       .ctx_wr_valid_o  (s_wr_valid),
       .ctx_wr_conn_o   (s_wr_conn),
@@ -628,10 +613,6 @@ module hrm_ack_proc
   // Outputs
   // ===========================================================================
 
-  logic m_ref_valid, m_ref_ready, m_cpl_valid, m_cpl_ready;
-  ref_msg_t m_ref;
-  cpl_evt_t m_cpl;
-
   hrm_ack_proc_out u_out (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -677,12 +658,18 @@ module hrm_ack_proc
       .l_retx_valid_i(l_retx_valid),
       .l_retx_ready_o(l_retx_ready),
       .l_retx_i      (l_retx),
-      .ref_valid_o   (m_ref_valid),
-      .ref_ready_i   (m_ref_ready),
-      .ref_o         (m_ref),
-      .cpl_valid_o   (m_cpl_valid),
-      .cpl_ready_i   (m_cpl_ready),
-      .cpl_o         (m_cpl),
+      .d_ref_valid_i (d_ref_valid),
+      .d_ref_ready_o (d_ref_ready),
+      .d_ref_i       (d_ref),
+      .d_cpl_valid_i (d_cpl_valid),
+      .d_cpl_ready_o (d_cpl_ready),
+      .d_cpl_i       (d_cpl),
+      .ref_valid_o   (ref_valid_o),
+      .ref_ready_i   (ref_ready_i),
+      .ref_o         (ref_o),
+      .cpl_valid_o   (cpl_valid_o),
+      .cpl_ready_i   (cpl_ready_i),
+      .cpl_o         (cpl_o),
       .rue_valid_o   (rue_valid_o),
       .rue_ready_i   (rue_ready_i),
       .rue_o         (rue_o),
@@ -697,44 +684,7 @@ module hrm_ack_proc
       .wake_o        (wake_conn_o)
   );
 
-  // The release walk takes the reference and completion ports only when
-  // every other source leaves them idle. A walk output that has been
-  // presented keeps the port until it is taken.
-  logic d_ref_hold_q, d_cpl_hold_q, d_ref_sel, d_cpl_sel;
-
-  assign d_ref_sel   = d_ref_hold_q || (!m_ref_valid && d_ref_valid);
-  assign ref_valid_o = d_ref_sel ? d_ref_valid : m_ref_valid;
-  assign ref_o       = d_ref_sel ? d_ref : m_ref;
-  assign m_ref_ready = ref_ready_i && !d_ref_sel;
-  assign d_ref_ready = ref_ready_i && d_ref_sel;
-
-  assign d_cpl_sel   = d_cpl_hold_q || (!m_cpl_valid && d_cpl_valid);
-  assign cpl_valid_o = d_cpl_sel ? d_cpl_valid : m_cpl_valid;
-  assign cpl_o       = d_cpl_sel ? d_cpl : m_cpl;
-  assign m_cpl_ready = cpl_ready_i && !d_cpl_sel;
-  assign d_cpl_ready = cpl_ready_i && d_cpl_sel;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_ref_hold_q <= 1'b0;
-      d_cpl_hold_q <= 1'b0;
-    end else begin
-      d_ref_hold_q <= d_ref_sel && d_ref_valid && !ref_ready_i;
-      d_cpl_hold_q <= d_cpl_sel && d_cpl_valid && !cpl_ready_i;
-    end
-  end
-
   logic unused_inputs;
-  assign unused_inputs = ^{slow_idle, rel_idle, tag_valid, tag_count};
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-  `HRM_ASSERT(a_rsp_tagged, ctx_rsp_valid_i |-> tag_valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_tag_room, ctx_req_valid_o && ctx_req_ready_i |-> tag_room, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_walk_ref, d_ref_valid, d_ref_ready, d_ref, clk_i, rst_ni)
-  `HRM_ASSERT_HANDSHAKE(a_walk_cpl, d_cpl_valid, d_cpl_ready, d_cpl, clk_i, rst_ni)
-  `HRM_ASSERT(a_one_write, !(s_wr_valid && r_wr_valid && (s_wr_conn == r_wr_conn)), clk_i, rst_ni)
+  assign unused_inputs = ^{slow_idle, rel_idle};
 
 endmodule

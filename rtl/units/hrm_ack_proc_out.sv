@@ -58,6 +58,14 @@ module hrm_ack_proc_out
     output logic      l_retx_ready_o,
     input  retx_req_t l_retx_i,
 
+    // Release walk of closed connections, behind every other source
+    input  logic     d_ref_valid_i,
+    output logic     d_ref_ready_o,
+    input  ref_msg_t d_ref_i,
+    input  logic     d_cpl_valid_i,
+    output logic     d_cpl_ready_o,
+    input  cpl_evt_t d_cpl_i,
+
     // Outputs
     output logic      ref_valid_o,
     input  logic      ref_ready_i,
@@ -85,6 +93,9 @@ module hrm_ack_proc_out
 
   logic rl_ref_valid, rl_ref_ready, rl_ref_sel, ref_sel;
   ref_msg_t rl_ref;
+  logic m_ref_valid, m_ref_ready, m_cpl_valid, m_cpl_ready;
+  ref_msg_t m_ref;
+  cpl_evt_t m_cpl;
 
   hrm_ack_proc_merge #(
       .WIDTH($bits(ref_msg_t))
@@ -114,10 +125,10 @@ module hrm_ack_proc_out
       .b_valid_i(rl_ref_valid),
       .b_ready_o(rl_ref_ready),
       .b_data_i (rl_ref),
-      .valid_o  (ref_valid_o),
-      .ready_i  (ref_ready_i),
+      .valid_o  (m_ref_valid),
+      .ready_i  (m_ref_ready),
       .sel_o    (ref_sel),
-      .data_o   (ref_o)
+      .data_o   (m_ref)
   );
 
   // ===========================================================================
@@ -137,10 +148,10 @@ module hrm_ack_proc_out
       .b_valid_i(r_cpl_valid_i),
       .b_ready_o(r_cpl_ready_o),
       .b_data_i (r_cpl_i),
-      .valid_o  (cpl_valid_o),
-      .ready_i  (cpl_ready_i),
+      .valid_o  (m_cpl_valid),
+      .ready_i  (m_cpl_ready),
       .sel_o    (cpl_sel),
-      .data_o   (cpl_o)
+      .data_o   (m_cpl)
   );
 
   // ===========================================================================
@@ -241,6 +252,37 @@ module hrm_ack_proc_out
       .data_o   (wake_o)
   );
 
+  // ===========================================================================
+  // Release walk of closed connections
+  // ===========================================================================
+
+  // The release walk takes the reference and completion ports only when
+  // every other source leaves them idle. A walk output that has been
+  // presented keeps the port until it is taken.
+  logic d_ref_hold_q, d_cpl_hold_q, d_ref_sel, d_cpl_sel;
+
+  assign d_ref_sel     = d_ref_hold_q || (!m_ref_valid && d_ref_valid_i);
+  assign ref_valid_o   = d_ref_sel ? d_ref_valid_i : m_ref_valid;
+  assign ref_o         = d_ref_sel ? d_ref_i : m_ref;
+  assign m_ref_ready   = ref_ready_i && !d_ref_sel;
+  assign d_ref_ready_o = ref_ready_i && d_ref_sel;
+
+  assign d_cpl_sel     = d_cpl_hold_q || (!m_cpl_valid && d_cpl_valid_i);
+  assign cpl_valid_o   = d_cpl_sel ? d_cpl_valid_i : m_cpl_valid;
+  assign cpl_o         = d_cpl_sel ? d_cpl_i : m_cpl;
+  assign m_cpl_ready   = cpl_ready_i && !d_cpl_sel;
+  assign d_cpl_ready_o = cpl_ready_i && d_cpl_sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_ref_hold_q <= 1'b0;
+      d_cpl_hold_q <= 1'b0;
+    end else begin
+      d_ref_hold_q <= d_ref_sel && d_ref_valid_i && !ref_ready_i;
+      d_cpl_hold_q <= d_cpl_sel && d_cpl_valid_i && !cpl_ready_i;
+    end
+  end
+
   logic unused_sel;
   assign unused_sel = ^{rl_ref_sel, ref_sel, cpl_sel, rl_rue_sel, rue_sel, retx_sel, tmr_sel,
                         wake_sel};
@@ -249,8 +291,10 @@ module hrm_ack_proc_out
   // Assertions
   // ===========================================================================
 
-  `HRM_ASSERT(a_ref_source, ref_valid_o |-> s_ref_valid_i || r_ref_valid_i || l_ref_valid_i, clk_i,
+  `HRM_ASSERT(a_ref_source, m_ref_valid |-> s_ref_valid_i || r_ref_valid_i || l_ref_valid_i, clk_i,
               rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_walk_ref, d_ref_valid_i, d_ref_ready_o, d_ref_i, clk_i, rst_ni)
+  `HRM_ASSERT_HANDSHAKE(a_walk_cpl, d_cpl_valid_i, d_cpl_ready_o, d_cpl_i, clk_i, rst_ni)
   `HRM_ASSERT(a_retx_source, retx_valid_o |-> s_retx_valid_i || l_retx_valid_i, clk_i, rst_ni)
 
 endmodule

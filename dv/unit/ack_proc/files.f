@@ -26,6 +26,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_out.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_tests.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rx_error.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_client.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/dv/unit/common/tb_ctx_store_model.sv
 ${HRM_ROOT}/dv/unit/ack_proc/tb_desc_model.sv
