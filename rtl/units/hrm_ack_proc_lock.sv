@@ -21,6 +21,10 @@ module hrm_ack_proc_lock
     input logic  [JOBS-1:0] is_req_i,
     input conn_t [JOBS-1:0] conn_i,
 
+    // Allocation of an entry, and the entries already on its connection
+    input logic [JOBS-1:0] alloc_i,
+    input logic [JOBS-1:0] same_conn_i,
+
     // Serial engine: the connection it works on and the one it waits for
     input logic  slow_act_i,
     input conn_t slow_act_conn_i,
@@ -64,23 +68,41 @@ module hrm_ack_proc_lock
   // Lock eligibility
   // ===========================================================================
 
+  // Entries on one connection, kept from the allocations so that the lock
+  // choice needs no compare of connections. Only pairs of entries that are
+  // both in use are read.
+  logic [JOBS-1:0] same_q[JOBS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < JOBS; e++) same_q[e] <= '0;
+    end else begin
+      for (int unsigned e = 0; e < JOBS; e++) begin
+        if (alloc_i[e]) begin
+          same_q[e] <= same_conn_i & ~(JOBS'(1) << e);
+          for (int unsigned f = 0; f < JOBS; f++) begin
+            if (f != e) same_q[f][e] <= same_conn_i[f];
+          end
+        end
+      end
+    end
+  end
+
   // An entry may lock once no other entry and not the serial engine works on
-  // its connection
+  // its connection. An entry that gave its lock up with an ACK still to
+  // apply goes ahead of the newer entry of its connection.
   logic [JOBS-1:0] may_lock;
+  logic [JOBS-1:0] ahead;
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
+      ahead[e]    = active_i[e] || (waiting_i[e] && !open_i[e]);
       may_lock[e] = waiting_i[e] &&
                     !(slow_act_i && (slow_act_conn_i == conn_i[e])) &&
                     !(slow_want_i && (slow_want_conn_i == conn_i[e]));
-      // An entry that gave its lock up with an ACK still to apply goes ahead
-      // of the newer entry of its connection
-      for (int unsigned f = 0; f < JOBS; f++) begin
-        if ((f != e) && (conn_i[f] == conn_i[e]) &&
-            (active_i[f] || (waiting_i[f] && !open_i[f] && open_i[e]))) begin
-          may_lock[e] = 1'b0;
-        end
-      end
+    end
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      if ((same_q[e] & (active_i | (open_i[e] ? ahead : '0))) != '0) may_lock[e] = 1'b0;
     end
   end
 

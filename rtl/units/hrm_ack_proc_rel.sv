@@ -221,6 +221,8 @@ module hrm_ack_proc_rel
       .open_i          (opened),
       .is_req_i        (is_req),
       .conn_i          (conns),
+      .alloc_i         (ack_alloc ? free_first : '0),
+      .same_conn_i     (same_conn),
       .slow_act_i      (slow_act_i),
       .slow_act_conn_i (slow_act_conn_i),
       .slow_want_i     (slow_want_i),
