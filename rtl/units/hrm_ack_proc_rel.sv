@@ -118,6 +118,12 @@ module hrm_ack_proc_rel
     E_HELD = 3'd4
   } ent_e;
 
+  // First request at or above the mask, else the first request
+  function automatic logic [JOBS-1:0] rr_first(logic [JOBS-1:0] req, logic [JOBS-1:0] mask);
+    automatic logic [JOBS-1:0] above = req & mask;
+    return (above != '0) ? (above & (~above + 1'b1)) : (req & (~req + 1'b1));
+  endfunction
+
   // ===========================================================================
   // Job entries
   // ===========================================================================
@@ -302,27 +308,33 @@ module hrm_ack_proc_rel
   // a lock that answers counts already. The entry applied now is left out,
   // and the choice is checked again when it is taken. The round-robin mask
   // moves past the entry that was applied, not past the next choice.
-  logic     [   JOBS-1:0]             app_want;
   logic     [   JOBS-1:0]             app_pick_q;
   logic     [   JOBS-1:0]             app_mask_q;
-  logic     [   JOBS-1:0]             app_above;
   logic     [  JOB_W-1:0]             app_idx_q;
   logic     [  JOB_W-1:0]             app_idx;
 
+  // The lock answer arrives late in the cycle, so the choice is made both
+  // with and without the answering entry and selected by the answer last
+  logic [JOBS-1:0] app_base;
+  logic [JOBS-1:0] app_tagged;
+  logic [JOBS-1:0] app_plain;
+  logic [JOBS-1:0] app_loaded;
+
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
-      app_req[e] = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
-      app_want[e] = ((state_q[e] == E_HELD) || (ctx_rsp_valid_i && (ctx_rsp_tag_i == JOB_W'(e)))) &&
-                    (pend_q[e] || (ack_valid_i && join_hit[e])) &&
-                    !(app_go && app_pick_q[e]) && !scan_flight[e];
+      app_req[e]    = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
+      app_base[e]   = (pend_q[e] || (ack_valid_i && join_hit[e])) && !(app_go && app_pick_q[e]) &&
+                      !scan_flight[e];
+      app_tagged[e] = (ctx_rsp_tag_i == JOB_W'(e));
     end
   end
 
-  assign app_go = app_room && ((app_req & app_pick_q) != '0) && !(p_valid && (p_idx == app_idx_q));
-  assign app_idx = app_idx_q;
-  assign app_above = app_want & app_mask_q;
-  assign app_grant = (app_above != '0) ? (app_above & (~app_above + 1'b1)) :
-                                         (app_want & (~app_want + 1'b1));
+  assign app_go     = app_room && ((app_req & app_pick_q) != '0) &&
+                      !(p_valid && (p_idx == app_idx_q));
+  assign app_idx    = app_idx_q;
+  assign app_plain  = rr_first(held & app_base, app_mask_q);
+  assign app_loaded = rr_first((held | app_tagged) & app_base, app_mask_q);
+  assign app_grant  = ctx_rsp_valid_i ? app_loaded : app_plain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
