@@ -29,18 +29,20 @@ package hrm_ack_proc_pkg;
     endcase
   endfunction
 
-  // Index of the highest bit set, found by halves to keep the depth low
+  // Index of the highest bit set, by a tree of pairs so that the depth
+  // grows by one select per level
   function automatic logic [BM_IDX_W-1:0] bm_top(logic [EACK_DATA_BM-1:0] bits);
-    logic [EACK_DATA_BM-1:0] part;
-    logic [EACK_DATA_BM-1:0] upper;
-    logic [    BM_IDX_W-1:0] idx;
-    part = bits;
-    for (int b = BM_IDX_W - 1; b >= 0; b--) begin
-      upper  = (part >> (1 << b)) & ((EACK_DATA_BM'(1) << (1 << b)) - 1'b1);
-      idx[b] = (upper != '0);
-      if (idx[b]) part = upper;
+    logic [EACK_DATA_BM-1:0]               any;
+    logic [EACK_DATA_BM-1:0][BM_IDX_W-1:0] idx;
+    any = bits;
+    idx = '0;
+    for (int l = 0; l < BM_IDX_W; l++) begin
+      for (int i = 0; i < (EACK_DATA_BM >> (l + 1)); i++) begin
+        idx[i] = any[2*i+1] ? (idx[2*i+1] | BM_IDX_W'(1 << l)) : idx[2*i];
+        any[i] = any[2*i+1] || any[2*i];
+      end
     end
-    return idx;
+    return idx[0];
   endfunction
 
   // An ACK reduced to the fields the release path uses
