@@ -33,6 +33,7 @@ module hrm_ack_proc_link
     input logic       [WALKS-1:0] walk_cpl_i,
     input logic       [WALKS-1:0] walk_lost_i,
     input logic       [WALKS-1:0] walk_bit_i,
+    input logic       [WALKS-1:0] walk_more_i,   // a release with more to read after its answer
 
     // Grant
     output logic                   walk_go_o,
@@ -96,17 +97,71 @@ module hrm_ack_proc_link
   // Grant
   // ===========================================================================
 
-  assign walk_go_o = (walk_req_i != '0);
+  // The store answers exactly two cycles after the read
+  logic                   rl_v1_q;
+  logic                   rl_v2_q;
+  logic       [JOB_W-1:0] rl_e1_q;
+  logic       [JOB_W-1:0] rl_e2_q;
+  win_e                   rl_w1_q;
+  win_e                   rl_w2_q;
+  logic                   rl_s1_q;
+  logic                   rl_s2_q;
+  walk_mode_e             rl_m1_q;
+  walk_mode_e             rl_m2_q;
+  desc_t                  rl_d1_q;
+  desc_t                  rl_d2_q;
+  logic                   ans_flag;
+  logic                   ans_pass;
+  logic                   rel_ans;
 
-  hrm_rr_arb #(
-      .N(WALKS)
-  ) u_walk_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (walk_req_i),
-      .advance_i(walk_go_o),
-      .grant_o  (walk_grant_o)
-  );
+  // The walk that takes the port is chosen a cycle ahead, so that the port
+  // is driven from a registered choice rather than from the requests. The
+  // choice is made round robin among the walks that request now and were
+  // not chosen, and the walks whose link answer arrives next and step on
+  // at it. As it is taken it is checked against the request of that cycle,
+  // and a walk that no longer requests leaves the port idle.
+  logic [WALKS-1:0] pick_q;
+  logic [WALKS-1:0] mask_q;
+  logic [WALKS-1:0] answer_next;
+  logic [WALKS-1:0] expected;
+  logic [WALKS-1:0] above;
+  logic [WALKS-1:0] pick;
+  logic [JOB_W-1:0] pick_e_q;
+  win_e             pick_w_q;
+
+  always_comb begin
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      for (int unsigned w = 0; w < NUM_WIN; w++) begin
+        answer_next[e*NUM_WIN+w] = rl_v1_q && (rl_e1_q == JOB_W'(e)) && (rl_w1_q == win_e'(w)) &&
+                                   ((rl_m1_q != M_REL) || walk_more_i[e*NUM_WIN+w]);
+      end
+    end
+  end
+
+  assign expected = (walk_req_i & ~pick_q) | answer_next;
+  assign above    = expected & mask_q;
+  assign pick     = (above != '0) ? (above & (~above + 1'b1)) : (expected & (~expected + 1'b1));
+
+  assign walk_grant_o = walk_req_i & pick_q;
+  assign walk_go_o    = (walk_grant_o != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_q   <= '0;
+      mask_q   <= '1;
+      pick_e_q <= '0;
+      pick_w_q <= WIN_DATA;
+    end else begin
+      pick_q <= pick;
+      if (walk_go_o) mask_q <= ~((pick_q << 1) - 1'b1) & ~pick_q;
+      for (int unsigned k = 0; k < WALKS; k++) begin
+        if (pick[k]) begin
+          pick_e_q <= JOB_W'(k / NUM_WIN);
+          pick_w_q <= win_e'(k % NUM_WIN);
+        end
+      end
+    end
+  end
 
   // The link answer reaches the read address through the last mux only
   logic       [JOB_W-1:0] g_e;
@@ -124,39 +179,30 @@ module hrm_ack_proc_link
   logic                   g_ack_bit;  // the step's data-acknowledged bit
   seq_t                   g_lost_psn;
 
+  // The choice is one-hot, so each field is an OR over the walks
   always_comb begin
-    g_e        = '0;
-    g_w        = WIN_DATA;
-    g_mode     = M_REL;
+    automatic logic [$bits(walk_mode_e)-1:0] mode;
+    automatic logic [$bits(desc_kind_e)-1:0] kind;
+    g_e        = pick_e_q;
+    g_w        = pick_w_q;
     g_held     = '0;
-    g_ans      = 1'b0;
-    g_kind     = DK_PUSH;
-    g_step     = 1'b0;
-    g_rd       = 1'b0;
-    g_self     = 1'b0;
-    g_cpl      = 1'b0;
-    g_lost     = 1'b0;
-    g_ack_bit  = 1'b0;
-    g_lost_psn = '0;
-    for (int unsigned e = 0; e < JOBS; e++) begin
-      for (int unsigned w = 0; w < NUM_WIN; w++) begin
-        if (walk_grant_o[e*NUM_WIN+w]) begin
-          g_e        = JOB_W'(e);
-          g_w        = win_e'(w);
-          g_mode     = walk_mode_i[e*NUM_WIN+w];
-          g_held     = walk_held_i[e*NUM_WIN+w];
-          g_ans      = walk_ans_i[e*NUM_WIN+w];
-          g_kind     = walk_kind_i[e*NUM_WIN+w];
-          g_step     = walk_step_i[e*NUM_WIN+w];
-          g_rd       = walk_rd_i[e*NUM_WIN+w];
-          g_self     = walk_self_i[e*NUM_WIN+w];
-          g_cpl      = walk_cpl_i[e*NUM_WIN+w];
-          g_lost     = walk_lost_i[e*NUM_WIN+w];
-          g_ack_bit  = walk_bit_i[e*NUM_WIN+w];
-          g_lost_psn = ctx_i[e].win[w].una + seq_t'(ctx_i[e].win[w].rack_cnt);
-        end
-      end
+    mode       = '0;
+    kind       = '0;
+    g_ans      = |(pick_q & walk_ans_i);
+    g_step     = |(pick_q & walk_step_i);
+    g_rd       = |(pick_q & walk_rd_i);
+    g_self     = |(pick_q & walk_self_i);
+    g_cpl      = |(pick_q & walk_cpl_i);
+    g_lost     = |(pick_q & walk_lost_i);
+    g_ack_bit  = |(pick_q & walk_bit_i);
+    g_lost_psn = ctx_i[pick_e_q].win[pick_w_q].una + seq_t'(ctx_i[pick_e_q].win[pick_w_q].rack_cnt);
+    for (int unsigned k = 0; k < WALKS; k++) begin
+      g_held = g_held | (pick_q[k] ? walk_held_i[k] : '0);
+      mode   = mode | (pick_q[k] ? walk_mode_i[k] : '0);
+      kind   = kind | (pick_q[k] ? walk_kind_i[k] : '0);
     end
+    g_mode = walk_mode_e'(mode);
+    g_kind = desc_kind_e'(kind);
   end
 
   assign g_desc = g_ans ? rl_rsp_next_i : g_held;
@@ -168,23 +214,6 @@ module hrm_ack_proc_link
   // ===========================================================================
   // Link reads
   // ===========================================================================
-
-  // The store answers exactly two cycles after the read
-  logic                   rl_v1_q;
-  logic                   rl_v2_q;
-  logic       [JOB_W-1:0] rl_e1_q;
-  logic       [JOB_W-1:0] rl_e2_q;
-  win_e                   rl_w1_q;
-  win_e                   rl_w2_q;
-  logic                   rl_s1_q;
-  logic                   rl_s2_q;
-  walk_mode_e             rl_m1_q;
-  walk_mode_e             rl_m2_q;
-  desc_t                  rl_d1_q;
-  desc_t                  rl_d2_q;
-  logic                   ans_flag;
-  logic                   ans_pass;
-  logic                   rel_ans;
 
   assign rl_rd_valid_o = walk_go_o && g_rd;
   assign rl_rd_desc_o  = g_desc;
@@ -328,6 +357,7 @@ module hrm_ack_proc_link
   // Assertions
   // ===========================================================================
 
+  `HRM_ASSERT(a_pick_onehot, $onehot0(pick_q), clk_i, rst_ni)
   `HRM_ASSERT(a_rl_answer, rl_rsp_valid_i == rl_v2_q, clk_i, rst_ni)
   `HRM_ASSERT(a_rl_range, rl_rd_valid_o |-> (32'(rl_rd_desc_o) < POOL), clk_i, rst_ni)
   `HRM_ASSERT(a_release_self, rel_ans |-> rl_s2_q, clk_i, rst_ni)

@@ -178,6 +178,7 @@ module hrm_ack_proc_walk
   logic [WALKS-1:0] tm_req;
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
+  logic [WALKS-1:0] walk_more;  // a release that reads on at its next answer
 
   // A release answer pushes its reference and completion without a grant,
   // so a release read is granted only with room kept for both, and a mark
@@ -237,6 +238,7 @@ module hrm_ack_proc_walk
         rel_head = ans_rel ? rl_rsp_next_i : win.out.head;
         rel_more = !ans_rel || (remain_q[e][w] != REM_W'(1));
         rel_step_o[k] = ans_rel;
+        walk_more[k] = (remain_q[e][w] > REM_W'(1)) || (q_valid_i && (q_idx_i == JOB_W'(e)));
 
         // Scans wait for the release and for the application of an ACK
         scan_on = held && !rel_on && !app_hold_i[e];
@@ -380,6 +382,7 @@ module hrm_ack_proc_walk
       .walk_cpl_i    (walk_cpl),
       .walk_lost_i   (walk_lost_o),
       .walk_bit_i    (walk_bit),
+      .walk_more_i   (walk_more),
       .walk_go_o     (walk_go_o),
       .walk_grant_o  (walk_grant_o),
       .grant_entry_o (g_e),
