@@ -240,8 +240,11 @@ module hrm_ack_proc_intake
   assign want_valid_o = job_valid && !sweep_i && (job.kind != J_NACK);
 
   assign td_ready_o = job_take && (job.kind == J_TD);
+  // The expiry's own take is spelled out, so that its ready does not wait
+  // for the compare of a teardown's connection, which it never needs
   assign exp_ready_o = !sweep_i && exp_valid_i && !td_valid_i &&
-                       (!exp_useful || (job_take && ((job.kind == J_RTO) || (job.kind == J_RNR))));
+                       (!exp_useful || (!nack_first && !exp_held && rel_evt_idle_i && loss_idle_i &&
+                                        job_ready_i));
   assign done_q_pop = job_take && (job.kind == J_DONE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
