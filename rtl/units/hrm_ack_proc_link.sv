@@ -53,6 +53,7 @@ module hrm_ack_proc_link
     output logic                   ans_self_o,
     output desc_t                  ans_desc_o,
     output logic                   ans_flag_o,
+    output logic                   rel_flag_o,
     output logic                   ans_pass_o,
 
     // Private link port of the descriptor store
@@ -112,6 +113,7 @@ module hrm_ack_proc_link
   desc_t                  rl_d2_q;
   logic                   ans_flag;
   logic                   ans_pass;
+  logic                   self_flag;
   logic                   rel_ans;
 
   // The walk that takes the port is chosen a cycle ahead, so that the port
@@ -242,7 +244,10 @@ module hrm_ack_proc_link
     rl_m2_q <= rl_m1_q;
   end
 
-  assign ans_flag = acked_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
+  // A release reads the descriptor itself, so its mark is looked up from
+  // the registered address alone, apart from the link answer
+  assign self_flag = acked_i[rl_d2_q[AW-1:0]];
+  assign ans_flag  = rl_s2_q ? self_flag : acked_i[rl_rsp_next_i[AW-1:0]];
   assign ans_pass = passed_i[(rl_s2_q?rl_d2_q[AW-1:0] : rl_rsp_next_i[AW-1:0])];
   assign rel_ans = rl_v2_q && (rl_m2_q == M_REL);
 
@@ -256,6 +261,7 @@ module hrm_ack_proc_link
   assign ans_self_o = rl_s2_q;
   assign ans_desc_o = rl_d2_q;
   assign ans_flag_o = ans_flag;
+  assign rel_flag_o = self_flag;
   assign ans_pass_o = ans_pass;
 
   always_comb begin
@@ -294,7 +300,7 @@ module hrm_ack_proc_link
   end
 
   assign ref_push = rel_ans;
-  assign cpl_push = (rel_ans && (rl_rsp_kind_i == DK_PUSH) && !ans_flag) || (walk_go_o && g_cpl);
+  assign cpl_push = (rel_ans && (rl_rsp_kind_i == DK_PUSH) && !self_flag) || (walk_go_o && g_cpl);
 
   hrm_fifo #(
       .DEPTH(OUT_DEPTH),

@@ -398,6 +398,7 @@ module hrm_ack_proc_walk
       .ans_self_o    (ans_self),
       .ans_desc_o    (ans_desc),
       .ans_flag_o    (ans_flag),
+      .rel_flag_o    (rel_flag_o),
       .ans_pass_o    (ans_pass),
       .rl_rd_valid_o (rl_rd_valid_o),
       .rl_rd_desc_o  (rl_rd_desc_o),
@@ -475,7 +476,6 @@ module hrm_ack_proc_walk
   end
 
   assign rel_next_o = rl_rsp_next_i;
-  assign rel_flag_o = ans_flag;
 
   // ===========================================================================
   // Walk registers
