@@ -34,6 +34,7 @@ module hrm_ack_proc_link
     input logic       [WALKS-1:0] walk_lost_i,
     input logic       [WALKS-1:0] walk_bit_i,
     input logic       [WALKS-1:0] walk_more_i,   // a release with more to read after its answer
+    input logic       [WALKS-1:0] walk_soon_i,   // a release that starts in the next cycle
 
     // Grant
     output logic                   walk_go_o,
@@ -119,9 +120,10 @@ module hrm_ack_proc_link
   // The walk that takes the port is chosen a cycle ahead, so that the port
   // is driven from a registered choice rather than from the requests. The
   // choice is made round robin among the walks that request now and were
-  // not chosen, and the walks whose link answer arrives next and step on
-  // at it. As it is taken it is checked against the request of that cycle,
-  // and a walk that no longer requests leaves the port idle.
+  // not chosen, the walks whose link answer arrives next and step on at it,
+  // and the releases that an applied ACK starts. As it is taken it is
+  // checked against the request of that cycle, and a walk that no longer
+  // requests leaves the port idle.
   logic [WALKS-1:0] pick_q;
   logic [WALKS-1:0] mask_q;
   logic [WALKS-1:0] answer_next;
@@ -140,7 +142,7 @@ module hrm_ack_proc_link
     end
   end
 
-  assign expected = (walk_req_i & ~pick_q) | answer_next;
+  assign expected = (walk_req_i & ~pick_q) | answer_next | walk_soon_i;
   assign above    = expected & mask_q;
   assign pick     = (above != '0) ? (above & (~above + 1'b1)) : (expected & (~expected + 1'b1));
 

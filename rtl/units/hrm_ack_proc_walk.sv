@@ -179,6 +179,7 @@ module hrm_ack_proc_walk
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
   logic [WALKS-1:0] walk_more;  // a release that reads on at its next answer
+  logic [WALKS-1:0] walk_soon;  // a release that starts in the next cycle
 
   // A release answer pushes its reference and completion without a grant,
   // so a release read is granted only with room kept for both, and a mark
@@ -239,6 +240,7 @@ module hrm_ack_proc_walk
         rel_more = !ans_rel || (remain_q[e][w] != REM_W'(1));
         rel_step_o[k] = ans_rel;
         walk_more[k] = (remain_q[e][w] > REM_W'(1)) || (q_valid_i && (q_idx_i == JOB_W'(e)));
+        walk_soon[k] = q_valid_i && (q_idx_i == JOB_W'(e)) && (q_adv_i[w] != '0);
 
         // Scans wait for the release and for the application of an ACK
         scan_on = held && !rel_on && !app_hold_i[e];
@@ -383,6 +385,7 @@ module hrm_ack_proc_walk
       .walk_lost_i   (walk_lost_o),
       .walk_bit_i    (walk_bit),
       .walk_more_i   (walk_more),
+      .walk_soon_i   (walk_soon),
       .walk_go_o     (walk_go_o),
       .walk_grant_o  (walk_grant_o),
       .grant_entry_o (g_e),
