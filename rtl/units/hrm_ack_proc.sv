@@ -252,6 +252,7 @@ module hrm_ack_proc
   logic     [JOB_W-1:0] r_req_tag;
   logic                 r_rsp_valid;
   logic     [JOB_W-1:0] r_rsp_tag;
+  logic     [ JOBS-1:0] r_rsp_hot;
   logic                 s_wr_valid;
   conn_t                s_wr_conn;
   tx_ctx_t              s_wr_data;
@@ -277,6 +278,7 @@ module hrm_ack_proc
       .r_req_tag_i    (r_req_tag),
       .r_rsp_valid_o  (r_rsp_valid),
       .r_rsp_tag_o    (r_rsp_tag),
+      .r_rsp_hot_o    (r_rsp_hot),
       .r_wr_valid_i   (r_wr_valid),
       .r_wr_conn_i    (r_wr_conn),
       .r_wr_data_i    (r_wr_data),
@@ -429,6 +431,7 @@ module hrm_ack_proc
       .ctx_req_tag_o   (r_req_tag),
       .ctx_rsp_valid_i (r_rsp_valid),
       .ctx_rsp_tag_i   (r_rsp_tag),
+      .ctx_rsp_hot_i   (r_rsp_hot),
       .ctx_rsp_data_i  (ctx_rsp_data_i),
       .ctx_wr_valid_o  (r_wr_valid),
       .ctx_wr_ready_i  (!s_wr_valid),

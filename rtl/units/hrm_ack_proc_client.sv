@@ -30,6 +30,7 @@ module hrm_ack_proc_client
     input  logic [JOB_W-1:0] r_req_tag_i,
     output logic             r_rsp_valid_o,
     output logic [JOB_W-1:0] r_rsp_tag_o,
+    output logic [ JOBS-1:0] r_rsp_hot_o,
     input  logic             r_wr_valid_i,
     input  conn_t            r_wr_conn_i,
     input  tx_ctx_t          r_wr_data_i,
@@ -53,12 +54,10 @@ module hrm_ack_proc_client
   // Requests
   // ===========================================================================
 
-  logic    [              JOB_W-1:0] tag_in;
-  logic                              req_sel;
-  logic                              tag_room;
-  logic    [$clog2(TAG_DEPTH+1)-1:0] tag_count;
-  logic    [                JOB_W:0] tag_head;
-  logic                              tag_valid;
+  localparam int unsigned CNT_W = $clog2(TAG_DEPTH + 1);
+
+  logic [JOB_W-1:0] tag_in;
+  logic             req_sel;
 
   hrm_ack_proc_merge #(
       .WIDTH(CONN_W + JOB_W)
@@ -84,24 +83,51 @@ module hrm_ack_proc_client
   // Responses, in request order
   // ===========================================================================
 
-  hrm_fifo #(
-      .DEPTH(TAG_DEPTH),
-      .WIDTH(JOB_W + 1)
-  ) u_tags (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ctx_req_valid_o && ctx_req_ready_i),
-      .in_ready_o (tag_room),
-      .in_data_i  ({req_sel, tag_in}),
-      .out_valid_o(tag_valid),
-      .out_ready_i(ctx_rsp_valid_i),
-      .out_data_o (tag_head),
-      .count_o    (tag_count)
-  );
+  // The tags wait oldest first in a shift queue, each with its entry
+  // decoded, so the head comes from a register. Its entry bit enables the
+  // load of a whole held context and picks the next ACK to apply.
+  logic [TAG_DEPTH-1:0][JOBS:0] tag_q;
+  logic [    CNT_W-1:0]         tag_count_q;
+  logic                         tag_push;
+  logic                         tag_valid;
+  logic                         tag_room;
 
-  assign r_rsp_valid_o = ctx_rsp_valid_i && tag_head[JOB_W];
-  assign r_rsp_tag_o   = tag_head[JOB_W-1:0];
-  assign s_rsp_valid_o = ctx_rsp_valid_i && !tag_head[JOB_W];
+  assign tag_push  = ctx_req_valid_o && ctx_req_ready_i;
+  assign tag_valid = (tag_count_q != '0);
+  assign tag_room  = (tag_count_q != CNT_W'(TAG_DEPTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q       <= '0;
+      tag_count_q <= '0;
+    end else begin
+      automatic logic [TAG_DEPTH-1:0][JOBS:0] tags;
+      automatic logic [CNT_W-1:0] count;
+      tags  = tag_q;
+      count = tag_count_q;
+      if (ctx_rsp_valid_i) begin
+        tags  = tags >> (JOBS + 1);
+        count = count - 1'b1;
+      end
+      if (tag_push) begin
+        tags[count] = {req_sel, JOBS'(1) << tag_in};
+        count       = count + 1'b1;
+      end
+      tag_q       <= tags;
+      tag_count_q <= count;
+    end
+  end
+
+  always_comb begin
+    r_rsp_tag_o = '0;
+    for (int unsigned e = 0; e < JOBS; e++) begin
+      if (tag_q[0][e]) r_rsp_tag_o = JOB_W'(e);
+    end
+  end
+
+  assign r_rsp_valid_o = ctx_rsp_valid_i && tag_q[0][JOBS];
+  assign r_rsp_hot_o   = tag_q[0][JOBS-1:0];
+  assign s_rsp_valid_o = ctx_rsp_valid_i && !tag_q[0][JOBS];
 
   // ===========================================================================
   // Write-backs
@@ -112,15 +138,12 @@ module hrm_ack_proc_client
   assign ctx_wr_conn_o  = s_wr_valid_i ? s_wr_conn_i : r_wr_conn_i;
   assign ctx_wr_data_o  = s_wr_valid_i ? s_wr_data_i : r_wr_data_i;
 
-  logic unused_count;
-  assign unused_count = ^tag_count;
-
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `HRM_ASSERT(a_rsp_tagged, ctx_rsp_valid_i |-> tag_valid, clk_i, rst_ni)
-  `HRM_ASSERT(a_tag_room, ctx_req_valid_o && ctx_req_ready_i |-> tag_room, clk_i, rst_ni)
+  `HRM_ASSERT(a_tag_room, tag_push |-> tag_room, clk_i, rst_ni)
   `HRM_ASSERT(a_one_write, !(s_wr_valid_i && r_wr_valid_i && (s_wr_conn_i == r_wr_conn_i)),
               clk_i, rst_ni)
 

@@ -42,6 +42,7 @@ module hrm_ack_proc_rel
     output logic    [JOB_W-1:0] ctx_req_tag_o,
     input  logic                ctx_rsp_valid_i,
     input  logic    [JOB_W-1:0] ctx_rsp_tag_i,
+    input  logic    [ JOBS-1:0] ctx_rsp_hot_i,
     input  tx_ctx_t             ctx_rsp_data_i,
     output logic                ctx_wr_valid_o,
     input  logic                ctx_wr_ready_i,
@@ -158,7 +159,7 @@ module hrm_ack_proc_rel
       held_conn_o[e] = conn_q[e];
       conns[e]       = conn_q[e];
       held[e]        = (state_q[e] == E_HELD);
-      load[e]        = ctx_rsp_valid_i && (ctx_rsp_tag_i == JOB_W'(e));
+      load[e]        = ctx_rsp_valid_i && ctx_rsp_hot_i[e];
     end
   end
 
@@ -316,7 +317,6 @@ module hrm_ack_proc_rel
   // The lock answer arrives late in the cycle, so the choice is made both
   // with and without the answering entry and selected by the answer last
   logic [JOBS-1:0] app_base;
-  logic [JOBS-1:0] app_tagged;
   logic [JOBS-1:0] app_plain;
   logic [JOBS-1:0] app_loaded;
 
@@ -325,7 +325,6 @@ module hrm_ack_proc_rel
       app_req[e]    = (state_q[e] == E_HELD) && pend_q[e] && !scan_flight[e];
       app_base[e]   = (pend_q[e] || (ack_valid_i && join_hit[e])) && !(app_go && app_pick_q[e]) &&
                       !scan_flight[e];
-      app_tagged[e] = (ctx_rsp_tag_i == JOB_W'(e));
     end
   end
 
@@ -333,7 +332,7 @@ module hrm_ack_proc_rel
                       !(p_valid && (p_idx == app_idx_q));
   assign app_idx    = app_idx_q;
   assign app_plain  = rr_first(held & app_base, app_mask_q);
-  assign app_loaded = rr_first((held | app_tagged) & app_base, app_mask_q);
+  assign app_loaded = rr_first((held | ctx_rsp_hot_i) & app_base, app_mask_q);
   assign app_grant  = ctx_rsp_valid_i ? app_loaded : app_plain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
