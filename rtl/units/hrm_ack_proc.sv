@@ -195,6 +195,7 @@ module hrm_ack_proc
   logic                 job_valid;
   slow_job_t            job;
   logic                 want_valid;
+  logic      [JOBS-1:0] want_hit;
   logic                 ack_valid;
   ack_job_t             ack_job;
   logic                 rel_ack_ready;
@@ -227,6 +228,7 @@ module hrm_ack_proc
       .ack_ready_i    (rel_ack_ready),
       .ack_o          (ack_job),
       .want_valid_o   (want_valid),
+      .want_hit_o     (want_hit),
       .rel_held_i     (rel_held),
       .rel_used_i     (rel_used),
       .rel_held_conn_i(rel_held_conn),
@@ -420,6 +422,7 @@ module hrm_ack_proc
       .slow_act_conn_i (slow_act_conn),
       .slow_want_i     (want_valid),
       .slow_want_conn_i(job.conn),
+      .slow_want_hit_i (want_hit),
       .held_o          (rel_held),
       .used_o          (rel_used),
       .held_conn_o     (rel_held_conn),

@@ -37,6 +37,7 @@ module hrm_ack_proc_intake
     input  logic                ack_ready_i,
     output ack_job_t            ack_o,
     output logic                want_valid_o,
+    output logic     [JOBS-1:0] want_hit_o,
     input  logic     [JOBS-1:0] rel_held_i,
     input  logic     [JOBS-1:0] rel_used_i,
     input  conn_t    [JOBS-1:0] rel_held_conn_i,
@@ -213,19 +214,22 @@ module hrm_ack_proc_intake
   // for their lock, and those do not yield to it. Each source is compared
   // apart, ahead of the choice of the job, to keep the NACK's connection
   // off a long path to the ready outputs.
-  logic td_held;
-  logic exp_held;
-  logic done_held;
+  logic            td_held;
+  logic            exp_held;
+  logic            done_held;
+  logic [JOBS-1:0] td_hit;
+  logic [JOBS-1:0] exp_hit;
+  logic [JOBS-1:0] done_hit;
 
   always_comb begin
-    td_held   = 1'b0;
-    exp_held  = 1'b0;
-    done_held = 1'b0;
     for (int unsigned e = 0; e < JOBS; e++) begin
-      if (rel_held_i[e] && (rel_held_conn_i[e] == td_conn_i)) td_held = 1'b1;
-      if (rel_held_i[e] && (rel_held_conn_i[e] == conn_t'(exp_i.index))) exp_held = 1'b1;
-      if (rel_held_i[e] && (rel_held_conn_i[e] == done_head.conn)) done_held = 1'b1;
+      td_hit[e]   = (rel_held_conn_i[e] == td_conn_i);
+      exp_hit[e]  = (rel_held_conn_i[e] == conn_t'(exp_i.index));
+      done_hit[e] = (rel_held_conn_i[e] == done_head.conn);
     end
+    td_held   = ((rel_held_i & td_hit) != '0);
+    exp_held  = ((rel_held_i & exp_hit) != '0);
+    done_held = ((rel_held_i & done_hit) != '0);
     case (job.kind)
       J_TD:         job_held = td_held;
       J_RTO, J_RNR: job_held = exp_held;
@@ -234,14 +238,25 @@ module hrm_ack_proc_intake
     endcase
   end
 
+  // Entries on the connection of the job that waits, chosen by source in
+  // the order of the job choice, so the release path needs no compare of
+  // the job's connection
+  always_comb begin
+    want_hit_o = '0;
+    if (td_valid_i) want_hit_o = td_hit;
+    else if (nack_first) want_hit_o = '0;
+    else if (exp_valid_i && exp_useful) want_hit_o = exp_hit;
+    else if (!exp_valid_i && done_q_valid) want_hit_o = done_hit;
+  end
+
   assign job_valid_o = job_valid && !job_held && rel_evt_idle_i && loss_idle_i;
   assign job_o = job;
   assign job_take = job_valid_o && job_ready_i;
   assign want_valid_o = job_valid && !sweep_i && (job.kind != J_NACK);
 
-  assign td_ready_o = job_take && (job.kind == J_TD);
-  // The expiry's own take is spelled out, so that its ready does not wait
-  // for the compare of a teardown's connection, which it never needs
+  // The takes of a teardown and an expiry are spelled out, so that each
+  // ready waits only for the compare of its own connection
+  assign td_ready_o  = td_valid_i && !td_held && rel_evt_idle_i && loss_idle_i && job_ready_i;
   assign exp_ready_o = !sweep_i && exp_valid_i && !td_valid_i &&
                        (!exp_useful || (!nack_first && !exp_held && rel_evt_idle_i && loss_idle_i &&
                                         job_ready_i));

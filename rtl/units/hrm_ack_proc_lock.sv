@@ -2,6 +2,8 @@
 // hrm_ack_proc_lock.sv : locks, kept packets and write-back of the entries
 // =============================================================================
 
+`include "hrm_assert.svh"
+
 module hrm_ack_proc_lock
   import hrm_pkg::*;
   import hrm_ack_proc_pkg::*;
@@ -25,11 +27,12 @@ module hrm_ack_proc_lock
     input logic [JOBS-1:0] alloc_i,
     input logic [JOBS-1:0] same_conn_i,
 
-    // Serial engine: the connection it works on and the one it waits for
-    input logic  slow_act_i,
-    input conn_t slow_act_conn_i,
-    input logic  slow_want_i,
-    input conn_t slow_want_conn_i,
+    // Serial engine: the connection it works on, and the entries on the
+    // connection of the job it waits for
+    input logic            slow_act_i,
+    input conn_t           slow_act_conn_i,
+    input logic            slow_want_i,
+    input logic [JOBS-1:0] slow_want_hit_i,
 
     output logic [JOBS-1:0] may_lock_o,
     output logic            req_load_o,
@@ -99,7 +102,7 @@ module hrm_ack_proc_lock
       ahead[e]    = active_i[e] || (waiting_i[e] && !open_i[e]);
       may_lock[e] = waiting_i[e] &&
                     !(slow_act_i && (slow_act_conn_i == conn_i[e])) &&
-                    !(slow_want_i && (slow_want_conn_i == conn_i[e]));
+                    !(slow_want_i && slow_want_hit_i[e]);
     end
     for (int unsigned e = 0; e < JOBS; e++) begin
       if ((same_q[e] & (active_i | (open_i[e] ? ahead : '0))) != '0) may_lock[e] = 1'b0;
@@ -123,15 +126,24 @@ module hrm_ack_proc_lock
   assign req_load_o = req_load;
   assign promote_o  = req_load ? lock_grant : '0;
 
-  hrm_rr_arb #(
-      .N(JOBS)
-  ) u_lock_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (may_lock),
-      .advance_i(req_load),
-      .grant_o  (lock_grant)
-  );
+  // Round robin from the last entry promoted. The register holds that
+  // entry rather than the mask, so the mask is formed in the next cycle
+  // beside the eligibility and not behind the grant.
+  logic [JOBS-1:0] last_q;
+  logic [JOBS-1:0] mask;
+  logic [JOBS-1:0] above;
+
+  assign mask       = (last_q == '0) ? '1 : (~((last_q << 1) - 1'b1) & ~last_q);
+  assign above      = may_lock & mask;
+  assign lock_grant = (above != '0) ? (above & (~above + 1'b1)) : (may_lock & (~may_lock + 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= '0;
+    end else if (req_load && (lock_grant != '0)) begin
+      last_q <= lock_grant;
+    end
+  end
 
   logic [JOB_W-1:0] req_idx;
   always_comb begin
@@ -257,5 +269,8 @@ module hrm_ack_proc_lock
 
   logic unused_count;
   assign unused_count = ^wake_count;
+
+  `HRM_ASSERT(a_grant_onehot, $onehot0(lock_grant), clk_i, rst_ni)
+  `HRM_ASSERT(a_grant_eligible, (lock_grant & ~may_lock) == '0, clk_i, rst_ni)
 
 endmodule

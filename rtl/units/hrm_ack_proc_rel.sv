@@ -29,6 +29,7 @@ module hrm_ack_proc_rel
     input  conn_t            slow_act_conn_i,
     input  logic             slow_want_i,
     input  conn_t            slow_want_conn_i,
+    input  logic  [JOBS-1:0] slow_want_hit_i,
     output logic  [JOBS-1:0] held_o,
     output logic  [JOBS-1:0] used_o,
     output conn_t [JOBS-1:0] held_conn_o,
@@ -233,7 +234,7 @@ module hrm_ack_proc_rel
       .slow_act_i      (slow_act_i),
       .slow_act_conn_i (slow_act_conn_i),
       .slow_want_i     (slow_want_i),
-      .slow_want_conn_i(slow_want_conn_i),
+      .slow_want_hit_i (slow_want_hit_i),
       .may_lock_o      (may_lock),
       .req_load_o      (req_load),
       .promote_o       (promote),
@@ -615,7 +616,7 @@ module hrm_ack_proc_rel
         if (promote[e]) state_q[e] <= E_REQ;
 
         // A waiting serial job closes the entry to further ACKs
-        if (active[e] && slow_want_i && (slow_want_conn_i == conn_q[e])) open_q[e] <= 1'b0;
+        if (active[e] && slow_want_i && slow_want_hit_i[e]) open_q[e] <= 1'b0;
 
         if (is_req[e] && ctx_req_ready_i) state_q[e] <= E_READ;
         if (load[e]) begin
