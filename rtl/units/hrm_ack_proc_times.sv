@@ -34,8 +34,13 @@ module hrm_ack_proc_times
   localparam int unsigned WALK_W = (WALKS > 1) ? $clog2(WALKS) : 1;
 
   logic [ WALKS-1:0] grant;
+  logic              load;
   logic              fire;
   logic [WALK_W-1:0] idx;
+  desc_t             desc;
+  logic              rd_valid_q;
+  desc_t             rd_desc_q;
+  logic [WALK_W-1:0] rd_idx_q;
   logic              v1_q;
   logic              v2_q;
   logic [WALK_W-1:0] idx1_q;
@@ -45,44 +50,55 @@ module hrm_ack_proc_times
   // Reads, one a cycle
   // ===========================================================================
 
+  // The read leaves from a register, so the port does not wait for the
+  // choice among the walks. A walk's read is taken as the register loads it.
   hrm_rr_arb #(
       .N(WALKS)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (req_i),
-      .advance_i(fire),
+      .advance_i(load),
       .grant_o  (grant)
   );
 
   always_comb begin
-    idx       = '0;
-    rd_desc_o = '0;
+    idx  = '0;
+    desc = '0;
     for (int unsigned k = 0; k < WALKS; k++) begin
       if (grant[k]) begin
-        idx       = WALK_W'(k);
-        rd_desc_o = desc_i[k];
+        idx  = WALK_W'(k);
+        desc = desc_i[k];
       end
     end
   end
 
-  assign rd_valid_o = (req_i != '0);
-  assign fire       = rd_valid_o && rd_ready_i;
+  assign fire = rd_valid_q && rd_ready_i;
+  assign load = (req_i != '0) && (!rd_valid_q || rd_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      v1_q <= 1'b0;
-      v2_q <= 1'b0;
+      rd_valid_q <= 1'b0;
+      v1_q       <= 1'b0;
+      v2_q       <= 1'b0;
     end else begin
+      if (!rd_valid_q || rd_ready_i) rd_valid_q <= (req_i != '0);
       v1_q <= fire;
       v2_q <= v1_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fire) idx1_q <= idx;
+    if (load) begin
+      rd_desc_q <= desc;
+      rd_idx_q  <= idx;
+    end
+    if (fire) idx1_q <= rd_idx_q;
     idx2_q <= idx1_q;
   end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_desc_o  = rd_desc_q;
 
   // ===========================================================================
   // Answers
@@ -102,7 +118,7 @@ module hrm_ack_proc_times
 
   always_comb begin
     for (int unsigned k = 0; k < WALKS; k++) begin
-      take_o[k] = fire && grant[k];
+      take_o[k] = load && grant[k];
       done_o[k] = v2_q && (idx2_q == WALK_W'(k));
     end
   end
