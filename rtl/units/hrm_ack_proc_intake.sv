@@ -89,7 +89,6 @@ module hrm_ack_proc_intake
   // fills it; both are kept with byte 0 at the top from here on
   logic                  rx_eack;
   logic      [HDR_W-1:0] rx_hdr;
-  hdr_base_t             rx_base;
   hdr_ack_t              rx_ack;
   hdr_nack_t             rx_nack;
   logic                  rx_is_ack;
@@ -99,11 +98,16 @@ module hrm_ack_proc_intake
 
   assign rx_eack    = (rx_i.hdr[HDR_W-33-:8] == PKT_EACK);
   assign rx_hdr     = rx_eack ? rx_i.hdr : {rx_i.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
-  assign rx_base    = hdr_base_t'(rx_hdr[HDR_W-1-:SHORT_W]);
   assign rx_ack     = hdr_ack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
   assign rx_nack    = hdr_nack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
-  assign rx_is_ack  = (rx_base.pkt_type == PKT_BACK) || (rx_base.pkt_type == PKT_EACK);
-  assign rx_is_nack = (rx_base.pkt_type == PKT_NACK);
+
+  // The class is decoded from both header positions at once rather than
+  // behind the select, because the receive port's ready waits for it
+  logic [7:0] rx_short_type;
+
+  assign rx_short_type = rx_i.hdr[SHORT_W-33-:8];
+  assign rx_is_ack     = rx_eack || (rx_short_type == PKT_BACK) || (rx_short_type == PKT_EACK);
+  assign rx_is_nack    = !rx_eack && (rx_short_type == PKT_NACK);
 
   hdr_eack_t rx_eack_hdr;
   assign rx_eack_hdr = hdr_eack_t'(rx_hdr);
