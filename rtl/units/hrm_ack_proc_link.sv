@@ -34,7 +34,7 @@ module hrm_ack_proc_link
     input logic       [WALKS-1:0] walk_lost_i,
     input logic       [WALKS-1:0] walk_bit_i,
     input logic       [WALKS-1:0] walk_more_i,   // a release with more to read after its answer
-    input logic       [WALKS-1:0] walk_soon_i,   // a release that starts in the next cycle
+    input logic       [WALKS-1:0] walk_soon_i,   // requests in the next cycle, not now
 
     // Grant
     output logic                   walk_go_o,
@@ -121,9 +121,10 @@ module hrm_ack_proc_link
   // is driven from a registered choice rather than from the requests. The
   // choice is made round robin among the walks that request now and were
   // not chosen, the walks whose link answer arrives next and step on at it,
-  // and the releases that an applied ACK starts. As it is taken it is
-  // checked against the request of that cycle, and a walk that no longer
-  // requests leaves the port idle.
+  // and the walks that request from the next cycle on (a release that an
+  // applied ACK starts, a mark step a cycle after its answer). As it is
+  // taken it is checked against the request of that cycle, and a walk that
+  // no longer requests leaves the port idle.
   logic [WALKS-1:0] pick_q;
   logic [WALKS-1:0] mask_q;
   logic [WALKS-1:0] answer_next;

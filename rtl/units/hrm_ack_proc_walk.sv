@@ -179,7 +179,7 @@ module hrm_ack_proc_walk
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
   logic [WALKS-1:0] walk_more;  // a release that reads on at its next answer
-  logic [WALKS-1:0] walk_soon;  // a release that starts in the next cycle
+  logic [WALKS-1:0] walk_soon;  // requests in the next cycle, not now
 
   // A release answer pushes its reference and completion without a grant,
   // so a release read is granted only with room kept for both, and a mark
@@ -252,12 +252,17 @@ module hrm_ack_proc_walk
         mark_on = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
         rewind_o[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
                     (behind_q[e][w] > win.mark_acked);
-        mark_have = ans_mark || mk_ok_q[e][w];
+        // A link answer steps on at once only past a packet whose bit is
+        // clear, where its mark decides nothing, and otherwise a cycle
+        // later with the mark taken, so that no step waits for the lookup
+        // of the answer's mark
+        mark_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt);
+        mark_have = (ans_mark && !mark_bit) || mk_ok_q[e][w];
         mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
         mark_kind = ans_mark ? rl_rsp_kind_i : mk_kind_q[e][w];
-        mark_flag = ans_mark ? ans_flag : mk_flag_q[e][w];
-        mark_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt);
+        mark_flag = !ans_mark && mk_flag_q[e][w];
         mark_cpl_d = mark_bit && !mark_flag;
+        walk_soon[k] = walk_soon[k] || (mark_on && ans_mark && mark_bit);
 
         loss_on   = scan_on && !mark_on && !rewind_ok_q[e][w] && !exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt);
         // A link answer steps on at once only past a packet the bitmaps
