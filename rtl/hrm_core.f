@@ -70,6 +70,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_hold.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_times.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_link.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_walk.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_lock.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rel.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_lists.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_drain.sv
@@ -86,8 +87,10 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_job_wins.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_seq.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_out.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_tests.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_serial.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rx_error.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_client.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_pkg.sv
 ${HRM_ROOT}/rtl/units/hrm_rue_recip.sv

@@ -178,6 +178,8 @@ module hrm_ack_proc_walk
   logic [WALKS-1:0] tm_req;
   logic [WALKS-1:0] scan_left;  // bitmaps to apply or packets to examine
   logic [WALKS-1:0] scan_on_k;
+  logic [WALKS-1:0] walk_more;  // a release that reads on at its next answer
+  logic [WALKS-1:0] walk_soon;  // requests in the next cycle, not now
 
   // A release answer pushes its reference and completion without a grant,
   // so a release read is granted only with room kept for both, and a mark
@@ -237,6 +239,8 @@ module hrm_ack_proc_walk
         rel_head = ans_rel ? rl_rsp_next_i : win.out.head;
         rel_more = !ans_rel || (remain_q[e][w] != REM_W'(1));
         rel_step_o[k] = ans_rel;
+        walk_more[k] = (remain_q[e][w] > REM_W'(1)) || (q_valid_i && (q_idx_i == JOB_W'(e)));
+        walk_soon[k] = q_valid_i && (q_idx_i == JOB_W'(e)) && (q_adv_i[w] != '0);
 
         // Scans wait for the release and for the application of an ACK
         scan_on = held && !rel_on && !app_hold_i[e];
@@ -248,12 +252,17 @@ module hrm_ack_proc_walk
         mark_on = scan_on && !rewind_ok_q[e][w] && (win.mark_cnt < mtgt);
         rewind_o[k] = scan_on && rewind_ok_q[e][w] && !busy_q[e][w] &&
                     (behind_q[e][w] > win.mark_acked);
-        mark_have = ans_mark || mk_ok_q[e][w];
+        // A link answer steps on at once only past a packet whose bit is
+        // clear, where its mark decides nothing, and otherwise a cycle
+        // later with the mark taken, so that no step waits for the lookup
+        // of the answer's mark
+        mark_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt);
+        mark_have = (ans_mark && !mark_bit) || mk_ok_q[e][w];
         mark_desc = ans_mark ? rl_rsp_next_i : mk_desc_q[e][w];
         mark_kind = ans_mark ? rl_rsp_kind_i : mk_kind_q[e][w];
-        mark_flag = ans_mark ? ans_flag : mk_flag_q[e][w];
-        mark_bit = bit_at(bm_bits(bm_q[e], win_e'(w), 1'b0), win.mark_cnt);
+        mark_flag = !ans_mark && mk_flag_q[e][w];
         mark_cpl_d = mark_bit && !mark_flag;
+        walk_soon[k] = walk_soon[k] || (mark_on && ans_mark && mark_bit);
 
         loss_on   = scan_on && !mark_on && !rewind_ok_q[e][w] && !exempt && !lstop_q[e][w] && (win.rack_cnt < ltgt);
         // A link answer steps on at once only past a packet the bitmaps
@@ -380,6 +389,8 @@ module hrm_ack_proc_walk
       .walk_cpl_i    (walk_cpl),
       .walk_lost_i   (walk_lost_o),
       .walk_bit_i    (walk_bit),
+      .walk_more_i   (walk_more),
+      .walk_soon_i   (walk_soon),
       .walk_go_o     (walk_go_o),
       .walk_grant_o  (walk_grant_o),
       .grant_entry_o (g_e),
@@ -395,6 +406,7 @@ module hrm_ack_proc_walk
       .ans_self_o    (ans_self),
       .ans_desc_o    (ans_desc),
       .ans_flag_o    (ans_flag),
+      .rel_flag_o    (rel_flag_o),
       .ans_pass_o    (ans_pass),
       .rl_rd_valid_o (rl_rd_valid_o),
       .rl_rd_desc_o  (rl_rd_desc_o),
@@ -472,7 +484,6 @@ module hrm_ack_proc_walk
   end
 
   assign rel_next_o = rl_rsp_next_i;
-  assign rel_flag_o = ans_flag;
 
   // ===========================================================================
   // Walk registers
