@@ -1000,12 +1000,14 @@ begin
     rx.dpos[i] := P_NONE;
     rx.rpos[i] := R_NONE;
   end;
+  rx.ans_v := false;
   if ord then
     rx.exp := RSN_INIT;
     rx.oos_armed := true;
+    rx.ans_v := true;
+    rx.ans_next := RSN_INIT;
   end;
   rx.ack_due := false;
-  rx.ans_v := false;
   rx.fill_v := false;
 
   tx.tnxt := TPSN_INIT;
