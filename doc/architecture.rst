@@ -1253,12 +1253,17 @@ holds the entries' contexts, the write-back images and the reorder-timer arms.
 7.2 Serial engine
 -----------------
 
-The serial engine takes teardowns first, then timer expiries, read-error reports
-and NACKs. A NACK leaves the ACK class for a register of its own, and the class
-waits behind it until its job is taken, so the job choice reads no input port
-and the ACKs after the NACK keep their order. A NACK in that register goes ahead
-of the expiries once one expiry job has been taken while it waits, because it
-holds every ACK behind it and ACKs that wait let more timers expire. An expiry
+The serial engine takes teardowns first, then timer expiries, NACKs and
+read-error reports. A NACK leaves the ACK class for a register of its own, and
+the class waits behind it until its job is taken, so the job choice reads no
+input port and the ACKs after the NACK keep their order. A NACK in that register
+goes ahead of the expiries once one expiry job has been taken while it waits,
+because it holds every ACK behind it and ACKs that wait let more timers expire.
+A read-error report that waited while a NACK was taken goes next, so the two
+take turns. A report can hold the engine until the retransmission queue has
+room, and that queue waits for the command queue ahead of it. A NACK_OOS taken
+after several reports would then find the walk that was under way at its
+arrival already ended, and would walk the windows again. An expiry
 whose generation differs from the context's is dropped and counted in
 ST_TMR_STALE. A NACK is validated by reading the static and PSN fields of the
 descriptor its handle names. It must match the connection, generation, window

@@ -170,8 +170,11 @@ module hrm_ack_proc_intake
   // A NACK at the head of the ACK class holds every ACK behind it, and
   // without ACKs more retransmission timers expire. It therefore goes
   // ahead of the expiries after one expiry job has been taken while it
-  // waits.
-  logic nack_wait, nack_held, nack_first, nack_turn_q;
+  // waits. It also goes ahead of read-error reports, taking turns with
+  // them. A report can hold the engine until the retransmission queue has
+  // room, and a NACK_OOS taken behind several would find the walk that was
+  // under way at its arrival already ended.
+  logic nack_wait, nack_held, nack_first, nack_turn_q, done_turn_q, done_first;
 
   assign nack_wait = nk_valid_q;
 
@@ -183,6 +186,7 @@ module hrm_ack_proc_intake
   end
 
   assign nack_first = nack_wait && nack_turn_q && !nack_held;
+  assign done_first = done_q_valid && (done_turn_q || !nack_wait || nack_held);
 
   always_comb begin
     job       = '0;
@@ -196,7 +200,7 @@ module hrm_ack_proc_intake
       job.kind = (exp_i.kind == TMR_RETX) ? J_RTO : J_RNR;
       job.conn = conn_t'(exp_i.index);
       job.gen  = exp_i.gen;
-    end else if (!exp_valid_i && done_q_valid) begin
+    end else if (!exp_valid_i && done_first) begin
       job.kind    = J_DONE;
       job.conn    = done_head.conn;
       job.desc    = done_head.desc;
@@ -251,6 +255,16 @@ module hrm_ack_proc_intake
       nk_valid_q <= 1'b1;
     end else if (job_take && (job.kind == J_NACK)) begin
       nk_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_turn_q <= 1'b0;
+    end else if (done_q_pop) begin
+      done_turn_q <= 1'b0;
+    end else if (job_take && (job.kind == J_NACK) && done_q_valid) begin
+      done_turn_q <= 1'b1;
     end
   end
 
