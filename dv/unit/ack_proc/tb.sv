@@ -373,6 +373,7 @@ module tb;
   bit     failed;
   int     bp_pct;
   bit     ref_hold;
+  bit     retx_hold;
   int     ops;
   int     op_count[string];
 
@@ -448,7 +449,7 @@ module tb;
   always @(posedge clk) begin
     cpl_ready  <= ($urandom_range(0, 99) >= bp_pct);
     ref_ready  <= !ref_hold && ($urandom_range(0, 99) >= bp_pct);
-    retx_ready <= ($urandom_range(0, 99) >= bp_pct);
+    retx_ready <= !retx_hold && ($urandom_range(0, 99) >= bp_pct);
     wake_ready <= ($urandom_range(0, 99) >= bp_pct);
     rue_ready  <= ($urandom_range(0, 99) >= bp_pct);
     tmr_ready  <= ($urandom_range(0, 99) >= bp_pct);
@@ -2448,6 +2449,58 @@ module tb;
     for (int k = 0; k < 8; k++) setup_conn(first + k);
   endtask
 
+  // Read-error reports of one connection wait while the first holds the
+  // serial engine, its fill stopped at the retransmission port. A NACK_OOS
+  // of another connection that arrives then is taken right after that
+  // report, ahead of the others.
+  task automatic nack_beside_reports(int a, int b);
+    int d[$];
+    int spins;
+    int passed;
+    setup_conn(a);
+    fill_data(a, 6);
+    setup_conn(b);
+    fill_data(b, 4);
+    for (int k = 0; k < 4; k++) begin
+      int x;
+      x = lists[a][L_DATA][k];
+      exp_cpl[x].push_back('{desc: desc_t'(x), conn: conn_t'(a), status: CPL_HOST_ERR,
+                           code: '0});
+      exp_conv[x].push_back('{fill: 1'b1, host_err: 1'b0});
+      if (!hand_to_walk(a, x, 1'b1)) expect_send(a, x, 1'b1);
+      d.push_back(x);
+    end
+    retx_hold = 1'b1;
+    fork
+      foreach (d[k]) drive_done(a, d[k], 1'b1);
+    join_none
+    spins = 0;
+    while (!(dut.u_serial.retx_valid_o && (dut.u_intake.done_count == 3))) begin
+      @(posedge clk);
+      if (++spins > 2000) fail("reports never queued behind a held fill");
+    end
+    queue_nack(b, NACK_OOS);
+    spins = 0;
+    while (!dut.u_intake.nk_valid_q) begin
+      @(posedge clk);
+      if (++spins > 2000) fail("NACK never reached its register");
+    end
+    repeat (20) @(posedge clk);
+    retx_hold = 1'b0;
+    passed = 0;
+    spins  = 0;
+    while (!(dut.u_intake.job_take && (dut.u_intake.job.kind == hrm_ack_proc_pkg::J_NACK))) begin
+      if (dut.u_intake.done_q_pop) passed++;
+      @(posedge clk);
+      if (++spins > 4000) fail("NACK never taken");
+    end
+    $display("MEASURED NACK beside read-error reports: %0d reports taken ahead of it", passed);
+    if (passed != 0) fail("a waiting NACK was taken behind queued read-error reports");
+    wait_quiet();
+    compare("nack beside reports");
+    op_count["nack beside reports"]++;
+  endtask
+
   // ===========================================================================
   // Directed refusal sequence
   // ===========================================================================
@@ -2738,6 +2791,7 @@ module tb;
     ops             = 0;
     bp_pct          = 0;
     ref_hold        = 1'b0;
+    retx_hold       = 1'b0;
     ts              = 64'h0000_0001_FFFF_0000;
     cfg             = CFG_DEFAULT;
     cfg.retry_limit = 8'd3;
@@ -2773,6 +2827,7 @@ module tb;
     rate_one_conn(4, 30, 1, 120);
     serial_bounds(5, 6);
     walk_queue_full(8);
+    nack_beside_reports(13, 14);
     slow_timing();
 
     // Random, without and with backpressure
