@@ -696,8 +696,11 @@ or the transaction timeout that makes the fill. The sender queues it for sending
 then, and a packet queued for sending is not called back, so it may leave from
 the transmit backlog of section 10 after the walk has started and ahead of the
 walk's resends of earlier RSNs. It is exempt from RSN order against those
-resends alone, and the walk's resends keep RSN order among themselves. A
-packet that the scheduler has taken for sending before a refusal of the other
+resends alone, and the walk's resends keep RSN order among themselves. A kept
+packet or a fill that falls due while the walk of its own window is under way
+and has already passed it is sent through the retransmission queue (section
+9.1), so it leaves after the resends that walk queued before it, and it is
+exempt from RSN order against them. A packet that the scheduler has taken for sending before a refusal of the other
 window or a NACK reaches the sender, or before an RTO expiry, is not recalled
 (section 10) and may leave after that event, within the bound of section 10
 while TX takes data at the line rate.
@@ -1564,6 +1567,8 @@ RSN and the window of the packet it replaces. It is sent through the
 retransmission queue, and the fills made after an UNSYNC leave with the resend
 walks. On an ordered connection a fill of a push or a pull request can also
 leave with the walks, by the rules at the end of section 9.1. Every later send of a filled PSN is the fill and reads no host memory.
+So is a copy queued before the fill was made whose descriptor the formatter
+reads after that, so the first fill of a PSN on the wire may be such a copy.
 The receiver handles a fill as follows.
 
 * A PSN that is not received is marked received and data-acknowledged (data
