@@ -1260,10 +1260,17 @@ input port and the ACKs after the NACK keep their order. A NACK in that register
 goes ahead of the expiries once one expiry job has been taken while it waits,
 because it holds every ACK behind it and ACKs that wait let more timers expire.
 A read-error report that waited while a NACK was taken goes next, so the two
-take turns. A report can hold the engine until the retransmission queue has
-room, and that queue waits for the command queue ahead of it. A NACK_OOS taken
-after several reports would then find the walk that was under way at its
-arrival already ended, and would walk the windows again. An expiry
+take turns. A report that sends a fill waits while the retransmission register
+still holds an earlier command, and a NACK_OOS taken after several reports
+would find the walk that was under way at its arrival already ended, and would
+walk the windows again.
+
+A job ends without waiting for the scheduler to take its retransmission
+command, which names its own connection. A later job of the same connection
+locks its context only once the command has been taken, so a walk it starts
+passes the packet, which is then marked in the scheduler's queue, and a
+teardown or retry limit never releases a descriptor that a command still
+names. Jobs of other connections go on meanwhile. An expiry
 whose generation differs from the context's is dropped and counted in
 ST_TMR_STALE. A NACK is validated by reading the static and PSN fields of the
 descriptor its handle names. It must match the connection, generation, window

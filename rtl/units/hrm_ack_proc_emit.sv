@@ -214,10 +214,12 @@ module hrm_ack_proc_emit
   // Outputs
   // ===========================================================================
 
+  // The retransmission command holds its own connection, so a job ends
+  // without waiting for the scheduler's retransmission queue to take it.
+  // The wake outputs name the held job's connection and must drain first.
   assign ref_busy_o = ref_valid_q;
   assign retx_busy_o = retx_valid_q;
-  assign idle_o       = !cpl_valid_q && !ref_valid_q && !retx_valid_q && !wake_valid_q &&
-                        !rs_wake_valid_q &&
+  assign idle_o       = !cpl_valid_q && !ref_valid_q && !wake_valid_q && !rs_wake_valid_q &&
                         !rue_valid_q && !tmr_valid_q && !tmr2_valid_q && !ctrl_valid_q;
 
   assign cpl_valid_o = cpl_valid_q || td_cpl_valid_i;

@@ -188,8 +188,12 @@ module hrm_ack_proc_seq
   logic                      probe_q;
   logic                      last_q;
 
-  // Lock, write-back and events
+  // Lock, write-back and events. A job of the connection whose command
+  // still waits in the retransmission register locks its context only
+  // once the scheduler has taken that command, so a walk the job starts
+  // passes the packet and a teardown never releases it under the command.
   logic                      ctx_req_q;
+  conn_t                     retx_conn_q;
   logic                      wb_q;
   cpl_status_e               walk_status_q;
   logic                      err_q;
@@ -889,6 +893,7 @@ module hrm_ack_proc_seq
   // Payload registers without reset
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) job_q <= job_i;
+    if (load_o.send_cmd) retx_conn_q <= job_q.conn;
   end
 
   // ===========================================================================
@@ -896,7 +901,7 @@ module hrm_ack_proc_seq
   // ===========================================================================
 
   assign job_o           = job_q;
-  assign ctx_req_valid_o = ctx_req_q;
+  assign ctx_req_valid_o = ctx_req_q && !(retx_busy_i && (retx_conn_q == job_q.conn));
   assign ctx_wr_valid_o  = wb_q;
   assign ctx_o           = ctx_q;
   assign rnr_kept_o      = rnr_kept;

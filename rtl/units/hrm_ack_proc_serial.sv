@@ -402,7 +402,7 @@ module hrm_ack_proc_serial
 
   assign sweep_o        = sweep;
   assign out_idle       = emit_idle;
-  assign idle_o         = !act_o && out_idle && !td_busy;
+  assign idle_o         = !act_o && out_idle && !td_busy && !retx_busy;
 
   // ===========================================================================
   // RNR slots, cleared after reset before any job is taken

@@ -2449,10 +2449,10 @@ module tb;
     for (int k = 0; k < 8; k++) setup_conn(first + k);
   endtask
 
-  // Read-error reports of one connection wait while the first holds the
-  // serial engine, its fill stopped at the retransmission port. A NACK_OOS
-  // of another connection that arrives then is taken right after that
-  // report, ahead of the others.
+  // Read-error reports of one connection wait while the fill of the first
+  // is stopped at the retransmission port. A NACK_OOS of another connection
+  // that arrives then is taken ahead of the waiting reports, and before the
+  // port is released 200 cycles later.
   task automatic nack_beside_reports(int a, int b);
     int d[$];
     int spins;
@@ -2480,22 +2480,20 @@ module tb;
       if (++spins > 2000) fail("reports never queued behind a held fill");
     end
     queue_nack(b, NACK_OOS);
-    spins = 0;
-    while (!dut.u_intake.nk_valid_q) begin
-      @(posedge clk);
-      if (++spins > 2000) fail("NACK never reached its register");
-    end
-    repeat (20) @(posedge clk);
-    retx_hold = 1'b0;
     passed = 0;
     spins  = 0;
     while (!(dut.u_intake.job_take && (dut.u_intake.job.kind == hrm_ack_proc_pkg::J_NACK))) begin
       if (dut.u_intake.done_q_pop) passed++;
       @(posedge clk);
-      if (++spins > 4000) fail("NACK never taken");
+      spins++;
+      if (spins == 200) retx_hold = 1'b0;
+      if (spins > 4000) fail("NACK never taken");
     end
-    $display("MEASURED NACK beside read-error reports: %0d reports taken ahead of it", passed);
+    retx_hold = 1'b0;
+    $display("MEASURED NACK beside read-error reports taken %0d cycles after it was sent, %0d reports ahead of it",
+             spins, passed);
     if (passed != 0) fail("a waiting NACK was taken behind queued read-error reports");
+    if (spins >= 200) fail("a NACK waited for the retransmission port of another connection");
     wait_quiet();
     compare("nack beside reports");
     op_count["nack beside reports"]++;
