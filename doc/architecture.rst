@@ -301,6 +301,13 @@ has no candidate left. After four packets, or when no slot is free, it writes
 the context back and locks the connection again with what is left of its
 weight, so that the acknowledgment processor never waits for a whole weight.
 
+Retransmissions from the acknowledgment processor enter a queue of two and go
+ahead of the command queue, each once the commands queued before it have left,
+because a packet's first transmission can still wait there. While a
+retransmission waits in that queue or at its port, no slot is given, so the
+command queue drains to it rather than filling again ahead of it, and a burst
+of retransmissions waits only for the commands queued before its first.
+
 The eligible ring keeps two rounds. Picks pop the current round, wakes and
 pacer slots append to the next one, and a pick's requeue joins the round after
 its own. The ring moves to the next round when the current one is empty and no

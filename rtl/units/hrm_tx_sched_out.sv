@@ -74,11 +74,17 @@ module hrm_tx_sched_out
   assign slot_early   = slot_req_i & slot_first_i;
   assign slot_ask     = (slot_early != '0) ? slot_early : slot_req_i;
 
+  // While retransmissions wait, here or at the port, no new slot is given,
+  // so the command queue drains to them rather than filling again ahead of
+  // them, and each waits for at most the commands queued before the first
+  logic retx_wait_q;
+
   assign slot_used    = (CQ_W + 1)'(cmdq_count) + (CQ_W + 1)'(resv_q);
-  assign slot_avail   = (slot_used < (CQ_W + 1)'(CMDQ_DEPTH));
+  assign slot_avail   = (slot_used < (CQ_W + 1)'(CMDQ_DEPTH)) && !retx_wait_q;
   assign slot_give    = slot_avail && (slot_req_i != '0);
   assign slot_grant_o = slot_give ? slot_rr : '0;
-  assign start_ok_o   = (slot_used + (CQ_W + 1)'(slot_give)) < (CQ_W + 1)'(CMDQ_DEPTH);
+  assign start_ok_o   = !retx_wait_q &&
+                        ((slot_used + (CQ_W + 1)'(slot_give)) < (CQ_W + 1)'(CMDQ_DEPTH));
 
   always_comb begin
     slot_rets = '0;
@@ -163,6 +169,11 @@ module hrm_tx_sched_out
       .out_data_o ({retxq_snap, retxq_out}),
       .count_o    (retxq_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) retx_wait_q <= 1'b0;
+    else         retx_wait_q <= retxq_valid || (retx_valid_i && !retx_ready_o);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
