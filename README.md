@@ -262,7 +262,7 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| Ordered resends beside a refusal | On an ordered connection the resends of the request and push-data windows do not always leave in RSN order, against interface section 6.4, and the kept packets of two refused windows not always in the order of section 9.1. The testbench allows a packet the scheduler took for sending before the event that reorders it, within the backlog bound of interface section 10, and the failures below remain after that. In `lossy_mix_s2` and `s3` a walk opened by a resend of a base (as at an RTO) resends a push-data RSN after a later request RSN, and in `lossy_mix_s1` the kept request leaves again before the refused push-data window's earlier kept packet. In `lossy_mix_s5` and `s6` a kept packet leaves behind copies of an earlier walk that the scheduler took before the refusal, and the check counts those copies in the walk in which it judges the kept packet. In `cut_link_mixed` (seed 1) an RTO walk starts again at its base with fills of timed-out pulls, which the walk check does not count as steps. In `rsn_order_fill_walk_small` and `rsn_order_fill_both_small` a fill whose own walk had passed it leaves through the retransmission queue behind that walk's later copies, as section 6.4 allows, and the walk's own copy of the PSN, read after the fill was made, left earlier in fill form, so the check takes the queued fill for a resend of a new walk. These fills leave up to about 1,900 cycles after they fall due, because the retransmission queue holds two commands and each waits for the commands queued ahead of it in the scheduler. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. `lossy_mix_s4` fails its own check that a NACK_RESOURCE of B was dropped, so that class of its disturbance is not exercised. |
+| Ordered resends beside a refusal | On an ordered connection the order check reports resends of the request and push-data windows out of the RSN order of interface section 6.4, and kept packets of two refused windows out of the order of section 9.1. The testbench allows a packet the scheduler took for sending before the event that reorders it, within the backlog bound of interface section 10, and the failures below remain after that. In `lossy_mix_s2`, `s5`, `s6` and `rsn_order_fill_walk_small` at seed 2 a walk's resends, or a kept packet, leave behind copies that the scheduler took for sending before the NACK or refusal that started them, and the check counts those copies in the later walk. In `lossy_mix_s3` a walk opened by a resend of a base (as at an RTO) resends a push-data RSN after a later request RSN. In `rsn_order_fill_walk_small` and `rsn_order_fill_both_small` a fill whose own walk had passed it leaves through the retransmission queue behind that walk's later copies, as section 6.4 allows, and the walk's own copy of the PSN, read after the fill was made, left earlier in fill form, so the check takes the queued fill for a resend of a new walk. With the timing of this tree `lossy_mix_s1` and `cut_link_mixed` at seed 1 pass, although the check still takes the first copy of a kept packet after its delay for the kept send and counts the fills that a walk sends at its base as outside the walk. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. `lossy_mix_s4` fails its own check that a NACK_RESOURCE of B was dropped, so that class of its disturbance is not exercised. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. A kept packet or a first fill that fell due before the NACK of its walk reached the sender is not judged against that walk's resends (QUEUED_FIRST, on by default), because it was queued for sending before the walk began (interface section 6.4). Walks opened by a base, as at an RTO, show no trigger at the ports and get no such exemption. Beside a refusal of the other window, a resend that starts within the backlog bound of interface section 10 after the NACK arrived, plus the cycles in which TX ready was held low, is not judged, because the scheduler may have taken it before the NACK (interface section 6.4). |
 | Fills of timed-out pulls in timeout order | On an ordered connection the filling RESYNCs of pulls that time out together while no walk is under way leave the retransmission queue in the order of the timeouts, which can be falling RSN order, against interface section 6.4. `cut_link_mixed` sees it at seeds 2 to 6. On unordered connections nothing orders these fills, and the check does not judge them. |
 | Timed-out pulls held on the parked list | A pull of an ordered connection answered by the target timer stays on the list of parked pulls, holding its descriptor, until the settled RSN is known to have passed it, and is checked again every REG_RNR_MIN. On a connection with no other answer since its setup the settled RSN is not known, so the entry stays until a later answer or the teardown. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
