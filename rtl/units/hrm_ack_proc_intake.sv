@@ -171,9 +171,9 @@ module hrm_ack_proc_intake
   // without ACKs more retransmission timers expire. It therefore goes
   // ahead of the expiries after one expiry job has been taken while it
   // waits. It also goes ahead of read-error reports, taking turns with
-  // them. A report can hold the engine until the retransmission queue has
-  // room, and a NACK_OOS taken behind several would find the walk that was
-  // under way at its arrival already ended.
+  // them. A report that sends a fill waits while an earlier retransmission
+  // still waits for the scheduler, and a NACK_OOS taken behind several
+  // would find the walk that was under way at its arrival already ended.
   logic nack_wait, nack_held, nack_first, nack_turn_q, done_turn_q, done_first;
 
   assign nack_wait = nk_valid_q;
