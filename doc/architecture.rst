@@ -301,6 +301,13 @@ has no candidate left. After four packets, or when no slot is free, it writes
 the context back and locks the connection again with what is left of its
 weight, so that the acknowledgment processor never waits for a whole weight.
 
+Retransmissions from the acknowledgment processor enter a queue of two and go
+ahead of the command queue, each once the commands queued before it have left,
+because a packet's first transmission can still wait there. While a
+retransmission waits in that queue or at its port, no slot is given, so the
+command queue drains to it rather than filling again ahead of it, and a burst
+of retransmissions waits only for the commands queued before its first.
+
 The eligible ring keeps two rounds. Picks pop the current round, wakes and
 pacer slots append to the next one, and a pick's requeue joins the round after
 its own. The ring moves to the next round when the current one is empty and no
@@ -1264,12 +1271,24 @@ holds the entries' contexts, the write-back images and the reorder-timer arms.
 7.2 Serial engine
 -----------------
 
-The serial engine takes teardowns first, then timer expiries, read-error reports
-and NACKs. A NACK leaves the ACK class for a register of its own, and the class
-waits behind it until its job is taken, so the job choice reads no input port
-and the ACKs after the NACK keep their order. A NACK in that register goes ahead
-of the expiries once one expiry job has been taken while it waits, because it
-holds every ACK behind it and ACKs that wait let more timers expire. An expiry
+The serial engine takes teardowns first, then timer expiries, NACKs and
+read-error reports. A NACK leaves the ACK class for a register of its own, and
+the class waits behind it until its job is taken, so the job choice reads no
+input port and the ACKs after the NACK keep their order. A NACK in that register
+goes ahead of the expiries once one expiry job has been taken while it waits,
+because it holds every ACK behind it and ACKs that wait let more timers expire.
+A read-error report that waited while a NACK was taken goes next, so the two
+take turns. A report that sends a fill waits while the retransmission register
+still holds an earlier command, and a NACK_OOS taken after several reports
+would find the walk that was under way at its arrival already ended, and would
+walk the windows again.
+
+A job ends without waiting for the scheduler to take its retransmission
+command, which names its own connection. A later job of the same connection
+locks its context only once the command has been taken, so a walk it starts
+passes the packet, which is then marked in the scheduler's queue, and a
+teardown or retry limit never releases a descriptor that a command still
+names. Jobs of other connections go on meanwhile. An expiry
 whose generation differs from the context's is dropped and counted in
 ST_TMR_STALE. A NACK is validated by reading the static and PSN fields of the
 descriptor its handle names. It must match the connection, generation, window
