@@ -76,6 +76,42 @@ package hrm_ack_proc_pkg;
     J_TD   = 3'd5
   } job_e;
 
+  // States of the serial engine's sequencer
+  typedef enum logic [5:0] {
+    S_IDLE      = 6'd0,
+    S_LOCK      = 6'd1,
+    S_CTX       = 6'd2,
+    S_DISPATCH  = 6'd3,
+    S_SLOT      = 6'd4,
+    S_DESC_RD   = 6'd5,
+    S_DESC_WAIT = 6'd6,
+    S_DESC_CHK  = 6'd7,
+    S_CIE_CPL   = 6'd8,
+    S_SEND_REF  = 6'd9,
+    S_SEND_CMD  = 6'd10,
+    S_RTO_NEXT  = 6'd11,
+    S_RTO1      = 6'd12,
+    S_RTO2      = 6'd13,
+    S_RTO3      = 6'd14,
+    S_TD_START  = 6'd15,
+    S_RK_SET    = 6'd16,
+    S_RNR_NEXT  = 6'd17,
+    S_RNR_ARM1  = 6'd18,
+    S_RNR_ARM2  = 6'd19,
+    S_WB        = 6'd20,
+    S_EMIT      = 6'd21,
+    S_TD_WAIT   = 6'd22,
+    S_US_SCAN   = 6'd23,
+    S_US_SEND   = 6'd24,
+    S_RK_NEXT   = 6'd25,
+    S_RK_LINK   = 6'd26,
+    S_TP_GO     = 6'd27,
+    S_TP        = 6'd28,
+    S_CURSOR    = 6'd29,
+    S_LAST1     = 6'd30,
+    S_LAST2     = 6'd31
+  } seq_state_e;
+
   localparam int unsigned HDR_W = HDR_EACK_B * 8;
 
   // Packet type a descriptor is sent as

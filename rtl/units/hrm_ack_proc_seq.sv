@@ -112,56 +112,21 @@ module hrm_ack_proc_seq
 );
 
   // ===========================================================================
-  // Types and constants
+  // Constants
   // ===========================================================================
 
   localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
   localparam int unsigned BACKOFF_MAX = 15;
 
-  typedef enum logic [5:0] {
-    S_IDLE      = 6'd0,
-    S_LOCK      = 6'd1,
-    S_CTX       = 6'd2,
-    S_DISPATCH  = 6'd3,
-    S_SLOT      = 6'd4,
-    S_DESC_RD   = 6'd5,
-    S_DESC_WAIT = 6'd6,
-    S_DESC_CHK  = 6'd7,
-    S_CIE_CPL   = 6'd8,
-    S_SEND_REF  = 6'd9,
-    S_SEND_CMD  = 6'd10,
-    S_RTO_NEXT  = 6'd11,
-    S_RTO1      = 6'd12,
-    S_RTO2      = 6'd13,
-    S_RTO3      = 6'd14,
-    S_TD_START  = 6'd15,
-    S_RK_SET    = 6'd16,
-    S_RNR_NEXT  = 6'd17,
-    S_RNR_ARM1  = 6'd18,
-    S_RNR_ARM2  = 6'd19,
-    S_WB        = 6'd20,
-    S_EMIT      = 6'd21,
-    S_TD_WAIT   = 6'd22,
-    S_US_SCAN   = 6'd23,
-    S_US_SEND   = 6'd24,
-    S_RK_NEXT   = 6'd25,
-    S_RK_LINK   = 6'd26,
-    S_TP_GO     = 6'd27,
-    S_TP        = 6'd28,
-    S_CURSOR    = 6'd29,
-    S_LAST1     = 6'd30,
-    S_LAST2     = 6'd31
-  } state_e;
-
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  state_e    state_q;
-  state_e    ret_q;
-  slow_job_t job_q;
-  tx_ctx_t   ctx_q;
-  hdr_nack_t nack_hdr;
+  seq_state_e state_q;
+  seq_state_e ret_q;
+  slow_job_t  job_q;
+  tx_ctx_t    ctx_q;
+  hdr_nack_t  nack_hdr;
 
   assign nack_hdr = hdr_nack_t'(job_q.hdr[HDR_W-1-:SHORT_W]);
 
@@ -202,13 +167,21 @@ module hrm_ack_proc_seq
   assign nack_stale = (job_q.kind == J_NACK) && (job_q.gen != ctx_q.gen);
 
   // Job windows
-  logic slot_dirty, us_due, rnr_more, rnr_due, refuse_go, expiry_go, rk_send, rk_sent, timed;
+  logic slot_dirty, us_due, rnr_more, rnr_due, expiry_go, rk_send, rk_sent;
 
   // Windows that take a resend cursor in this job
   logic               us_job;
   logic [NUM_WIN-1:0] cur_set;
   logic               cur_go;
   logic               tail_walk;
+
+  // Kept packets and fills handed to the walks
+  logic                  rnr_kept;
+  logic                  sched_wake;
+  logic                  expiry_wake;
+  logic                  hand_go;
+  logic                  hand_keep;
+  tx_win_t [NUM_WIN-1:0] hand_wins;
 
   // ===========================================================================
   // Requests to the submodules
@@ -237,185 +210,70 @@ module hrm_ack_proc_seq
   assign psn_take_o = (state_q == S_DESC_WAIT);
 
   // ===========================================================================
-  // Windows of the job: RNR slots, UNSYNC time, windows left to serve
+  // Windows of the job and the walks it starts
   // ===========================================================================
 
-
-  // A checked descriptor of a NACK refusal or an RNR expiry updates the slots
-  assign refuse_go = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q && (job_q.kind == J_NACK) &&
-                     chk_i.desc_valid && chk_i.nack_match &&
-                     ((nack_hdr.kind == NACK_RNR) || (nack_hdr.kind == NACK_RESOURCE));
-  assign expiry_go = (state_q == S_DESC_CHK) && !rk_job_q && !rs_walk_q &&
-                     (job_q.kind != J_NACK) && (job_q.kind != J_DONE);
-
-  // The job bound leaves out the RSN scan, the send-time read of the last
-  // resend and teardown
-  assign timed = !(state_q inside {S_US_SCAN, S_TD_START, S_TD_WAIT, S_EMIT, S_LAST1, S_LAST2,
-                                   S_TP_GO, S_TP});
-
-  hrm_ack_proc_job_wins #(
+  hrm_ack_proc_resend #(
       .POOL(POOL)
-  ) u_wins (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .now_i         (now_i),
-      .chk_i         (chk_i),
-      .psn_i         (psn_i),
-      .desc_i        (desc_q),
-      .acked_i       (acked_i),
-      .start_i       (job_valid_i && job_ready_o),
-      .load_i        (state_q == S_SLOT),
-      .rdata_i       (slot_rdata_i),
-      .refuse_i      (refuse_go),
-      .refuse_slots_i(upd_i.refuse_slots),
-      .expiry_i      (expiry_go),
-      .expiry_slots_i(upd_i.expiry_slots),
-      .clear_i       ((state_q == S_TD_WAIT) && td_done_i),
-      .tail_walk_i   (tail_walk),
-      .tail_wins_i   (cur_set & ~chk_i.win_refused),
-      .us_check_i    (state_q == S_US_SCAN),
-      .us_send_i     ((state_q == S_US_SEND) && us_due),
-      .us_due_o      (us_due),
-      .rnr_start_i   ((state_q == S_DISPATCH) && (job_q.kind == J_RNR) &&
-                      (ctx_q.state == CONN_OPEN) && (ctx_q.gen == job_q.gen)),
-      .rnr_step_i    ((state_q == S_RNR_NEXT) && rnr_more && !rnr_due),
-      .rnr_defer_i   (rnr_defer_o),
-      .rnr_w_o       (rnr_w_o),
-      .rnr_more_o    (rnr_more),
-      .rnr_due_o     (rnr_due),
-      .rk_load_i     (state_q == S_RK_SET),
-      .rk_waiting_i  (chk_i.win_waiting),
-      .rk_take_i     ((state_q == S_RK_NEXT) && (rk_set_o != '0)),
-      .rk_next_i     (chk_i.rk_next),
-      .rk_check_i    ((state_q == S_DESC_CHK) && rk_job_q),
-      .rk_send_o     (rk_send),
-      .rk_set_o      (rk_set_o),
-      .rk_w_o        (rk_w_o),
-      .rk_sent_o     (rk_sent),
-      .rs_load_i     ((state_q == S_TP) && tp_done_i && !tp_defer_i && !last_q),
-      .rs_busy_i     (chk_i.win_busy & ~chk_i.win_refused),
-      .rs_take_i     ((state_q == S_RTO_NEXT) && (rs_set_o != '0)),
-      .rs_next_i     (chk_i.rs_next),
-      .rs_set_o      (rs_set_o),
-      .len_clear_i   ((state_q == S_IDLE) || (state_q == S_LOCK) || (state_q == S_CTX)),
-      .len_count_i   (timed),
-      .len_check_i   ((state_q == S_WB) && (cur_job_q || ((job_q.kind == J_NACK) &&
-                                                          (nack_hdr.kind == NACK_UNSYNC)))),
-      .slots_o       (slots_o),
-      .us_seen_o     (us_seen_o),
-      .us_last_o     (us_last_o),
-      .dirty_o       (slot_dirty)
+  ) u_resend (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .now_i        (now_i),
+      .state_i      (state_q),
+      .job_i        (job_q),
+      .nack_i       (nack_hdr),
+      .start_i      (job_valid_i && job_ready_o),
+      .rk_job_i     (rk_job_q),
+      .rs_walk_i    (rs_walk_q),
+      .cur_job_i    (cur_job_q),
+      .cur_mask_i   (cur_mask_q),
+      .rto_count_i  (rto_count_q),
+      .last_i       (last_q),
+      .tp_done_i    (tp_done_i),
+      .tp_defer_i   (tp_defer_i),
+      .td_done_i    (td_done_i),
+      .ctx_i        (ctx_q),
+      .desc_i       (desc_q),
+      .st_i         (st_i),
+      .psn_i        (psn_i),
+      .fill_i       (conv_o.fill),
+      .chk_i        (chk_i),
+      .upd_i        (upd_i),
+      .acked_i      (acked_i),
+      .rdata_i      (slot_rdata_i),
+      .slots_o      (slots_o),
+      .dirty_o      (slot_dirty),
+      .us_seen_o    (us_seen_o),
+      .us_last_o    (us_last_o),
+      .us_due_o     (us_due),
+      .rnr_w_o      (rnr_w_o),
+      .rnr_more_o   (rnr_more),
+      .rnr_due_o    (rnr_due),
+      .rnr_defer_o  (rnr_defer_o),
+      .rk_send_o    (rk_send),
+      .rk_set_o     (rk_set_o),
+      .rk_w_o       (rk_w_o),
+      .rk_sent_o    (rk_sent),
+      .rs_set_o     (rs_set_o),
+      .expiry_go_o  (expiry_go),
+      .us_job_o     (us_job),
+      .cur_set_o    (cur_set),
+      .cur_go_o     (cur_go),
+      .tail_walk_o  (tail_walk),
+      .rnr_kept_o   (rnr_kept),
+      .sched_wake_o (sched_wake),
+      .expiry_wake_o(expiry_wake),
+      .hand_go_o    (hand_go),
+      .hand_keep_o  (hand_keep),
+      .hand_wins_o  (hand_wins)
   );
 
   // ===========================================================================
   // Loads of the output registers
   // ===========================================================================
 
-  logic rnr_kept;
-  logic sched_wake;
-
-  // On an ordered connection the kept packet with the later RSN of the
-  // push-data and request windows waits while the other window is refused,
-  // so the two leave in RSN order
-  always_comb begin
-    for (int unsigned w = 0; w < 2; w++) begin
-      rnr_defer_o[w] = ctx_q.ordered && (slots_o[w].state == SLOT_REFUSED) &&
-                       (slots_o[1-w].state == SLOT_REFUSED) &&
-                       seq_lt(ctx_q.kept_rsn[1-w], ctx_q.kept_rsn[w]);
-    end
-  end
-
-  logic expiry_wake;
-  logic other_walk;
-
-  // Windows that take a cursor now. A walk under way keeps its own cursor,
-  // so an RTO or NACK_OOS never sends a packet twice for it. NACK_UNSYNC
-  // restarts such a walk at the base instead, because the packets it has
-  // already passed may be acknowledged ones that must now go as fills.
-  assign us_job  = (job_q.kind == J_NACK) && (nack_hdr.kind == NACK_UNSYNC);
-  assign cur_set = cur_mask_q & chk_i.win_need & (~chk_i.win_resend | {NUM_WIN{us_job}});
-  assign cur_go  = (cur_set != '0) && (!rto_count_q || (ctx_q.retries < cfg_i.retry_limit));
-  assign tail_walk = (state_q == S_CURSOR) && cur_go;
-
-  // The kept packet of an RNR expiry is still outstanding, and a wake is
-  // due when the resend of its window starts instead
-  assign rnr_kept = chk_i.desc_valid && (psn_i.psn == chk_i.rnr_slot.psn) && (psn_i.window == rnr_w_o);
-  assign sched_wake = (ctx_q.sched == SCH_IDLE) || (ctx_q.sched == SCH_BLOCKED);
-
-  // On an ordered connection a walk of the other window may wait for this
-  // kept packet, and is woken as the packet leaves
-  assign other_walk  = ctx_q.ordered && (rnr_w_o != WIN_PDATA) &&
-                       ctx_q.win[(rnr_w_o == WIN_DATA) ? WIN_REQ : WIN_DATA].resend;
-  assign expiry_wake = (!rnr_kept && chk_i.rnr_win.out.valid) || other_walk;
-
-  // On an ordered connection a kept packet or a fill of the push-data or
-  // request window is sent by the walks while one is under way or the other
-  // window is refused, so it leaves in RSN order. The walk of its window
-  // sends it when its cursor has not passed it, extended past it when cut
-  // below it, and otherwise it takes a walk of one packet. A fill in a
-  // window that is still refused extends no walk and takes none of its own.
-  // Pull responses take part in no RSN comparison.
-  tx_win_t hand_own;
-  tx_win_t hand_other;
-  seq_t    hand_cursor;
-  logic    hand_ahead;
-  logic    hand_covered;
-  logic    hand_refused;
-  logic    hand_keep;
-  logic    hand_extend;
-  logic    hand_new;
-  logic    hand_go;
-
-  always_comb begin
-    hand_own     = ctx_q.win[WIN_DATA];
-    hand_other   = ctx_q.win[WIN_REQ];
-    if (psn_i.window == WIN_REQ) begin
-      hand_own   = ctx_q.win[WIN_REQ];
-      hand_other = ctx_q.win[WIN_DATA];
-    end
-    hand_cursor  = (hand_own.resend_desc == hand_own.out.head) ? hand_own.una : hand_own.resend_psn;
-    hand_ahead   = !seq_lt(psn_i.psn, hand_cursor);
-    hand_covered = !hand_own.resend_cut || seq_lt(psn_i.psn, hand_own.resend_end);
-    hand_refused = (state_q == S_CIE_CPL) && hand_own.refused;
-    hand_keep    = hand_own.resend && hand_ahead && hand_covered;
-    hand_extend  = hand_own.resend && hand_ahead && !hand_covered && !hand_refused;
-    hand_new     = !hand_own.resend && (hand_other.resend || hand_other.refused) && !hand_refused;
-    hand_go      = ctx_q.ordered && (psn_i.window != WIN_PDATA) && (st_i.kind != DK_PULL_DATA) &&
-                   (hand_keep || hand_extend || hand_new) &&
-                   (((state_q == S_CIE_CPL) && conv_o.fill) ||
-                    ((state_q == S_DESC_CHK) && expiry_go && rnr_kept));
-  end
-
   assign load_o.rs_wake = (tail_walk || (hand_go && !hand_keep)) && !ctx_q.rs_ring;
-
-  // Windows with the packet handed to a walk, on top of the RNR expiry's
-  // update for a kept packet. The Karn mark is raised at once.
-  tx_win_t [NUM_WIN-1:0] hand_wins;
-
-  always_comb begin
-    hand_wins = (state_q == S_CIE_CPL) ? ctx_q.win : upd_i.expiry_win;
-    for (int unsigned w = 0; w < 2; w++) begin
-      if (psn_i.window == win_e'(w)) begin
-        if (hand_new) begin
-          hand_wins[w].resend        = 1'b1;
-          hand_wins[w].resend_fill   = 1'b0;
-          hand_wins[w].resend_desc   = desc_q;
-          hand_wins[w].resend_psn    = psn_i.psn;
-          hand_wins[w].resend_rsn    = st_i.rsn;
-          hand_wins[w].resend_rsn_ok = 1'b1;
-          hand_wins[w].resend_cut    = 1'b1;
-          hand_wins[w].resend_end    = psn_i.psn + seq_t'(1);
-        end else if (hand_extend) begin
-          hand_wins[w].resend_end    = psn_i.psn + seq_t'(1);
-        end
-        if (!hand_wins[w].retx_valid || seq_lt(hand_wins[w].retx_hi, psn_i.psn)) begin
-          hand_wins[w].retx_hi = psn_i.psn;
-        end
-        hand_wins[w].retx_valid = 1'b1;
-      end
-    end
-  end
 
   assign load_o.wake = expiry_go && expiry_wake && sched_wake;
 

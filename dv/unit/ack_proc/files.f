@@ -20,6 +20,7 @@ ${HRM_ROOT}/rtl/units/hrm_ack_proc_arm.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_emit.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_rd.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_job_wins.sv
+${HRM_ROOT}/rtl/units/hrm_ack_proc_resend.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_seq.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_ack_proc_out.sv
