@@ -1087,6 +1087,10 @@ Slot RAM          RNR slots and the last NACK_UNSYNC resend time, the clearing
 Job windows       The slot word held for the job, the windows an RNR expiry,
                   a reorder expiry and a probe still have to serve, and the
                   count of the job bound (``hrm_ack_proc_job_wins``)
+Resend starts     The job windows, the windows that take a resend cursor, the
+                  order of the kept packets of two refused windows, and the
+                  hand-over of an ordered connection's kept packets and fills
+                  to the walks (``hrm_ack_proc_resend``)
 Checks            NACK validation and window tests
 Updates           Window and slot updates of a refusal, an RNR expiry, the
                   resend cursors and the Karn mark after a send
