@@ -974,10 +974,13 @@ lossy_mix_s2               The same in the large build, seed 2202, with half of 
                            can send a single NACK_CIE.
 lossy_mix_s3               The same as lossy_mix_s1 in the sweep build, seed 3303.
 lossy_mix_s4               The same as lossy_mix_s1 at seed 4141, with the first packet of every
-                           class dropped, because B can send a single NACK_RESOURCE, the third
-                           duplicated and reordered and the fourth held back, or the next one
-                           that can be. The case also fails unless every class was duplicated,
-                           reordered and delayed on one of the links.
+                           class dropped, the third duplicated and reordered and the fourth held
+                           back, or the next one that can be. Both target ULPs hold their request
+                           ready low from cycle 40,000 for 20,000 cycles, so the target class
+                           buffers fill and each end refuses pulls with NACK_RESOURCE. The bursts
+                           of up to 600 cycles never fill them, and at this seed no PULL_REQ from A
+                           arrives in one of B's RNR blocks. The case also fails unless every class
+                           was duplicated, reordered and delayed on one of the links.
 lossy_mix_s5               lossy_mix_s4 in the large build, seed 5252, with the target request
                            ready low half of the time in bursts of up to 1,500 cycles, so that
                            NACK_RESOURCE is sent often enough in both directions, and the second

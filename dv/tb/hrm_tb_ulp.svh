@@ -364,6 +364,8 @@ class hrm_tb_tgt_ulp;
     rsp_gen       = new(hrm_tb_knob::get("TGT_RSP_PCT", 100));
     bufs          = hrm_tb_knob::get("TGT_BUFS", 48);
     rnr_only_conn = -1;
+    hold_from     = hrm_tb_knob::get("TGT_STALL_AT", 0);
+    hold_until    = hold_from + hrm_tb_knob::get("TGT_STALL_CYCLES", 0);
     buf_uses      = new[bufs];
     for (int unsigned k = 0; k < bufs; k++) buf_free.push_back(k);
   endfunction
