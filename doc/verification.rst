@@ -311,60 +311,107 @@ connection                                     and request windows are judged in
                                                the resends after the NACK alone. A packet at or
                                                after the kept PSN of a refused window, until
                                                that PSN is acknowledged, and a filling RESYNC
-                                               other than a later copy at its window's base
-                                               are judged and raise their window's mark, but
+                                               other than a later copy at its window's base are
+                                               judged and raise their window's mark, but
                                                neither starts nor restarts a walk, and before
                                                the walk has started neither replaces the wait
                                                of 20,000 cycles for its first resend by
                                                WALK_GAP. A kept packet or a fill that leaves
-                                               while no walk is open is judged against a walk
-                                               that starts within WALK_GAP cycles of it and
-                                               before a NACK arrives. A walk ends when WALK_GAP
-                                               cycles (500) pass without a resend, or 20,000
-                                               cycles pass after the NACK without one, and is
-                                               dropped when its first resend is not a base. A
-                                               walk that ends so while the other window is
-                                               refused, below its kept RSN and with packets
-                                               above that RSN still to resend, waits at the
-                                               kept packet. Its first resend within WALK_GAP
-                                               cycles of the kept packet's departure continues
-                                               it and is judged against the resends before the
-                                               wait.
-                                               Resends below the base, a second copy of a PSN
-                                               and the newest packet of a window are not
-                                               judged. A window is refused from its NACK_RNR or
-                                               NACK_RESOURCE until its kept packet has left
-                                               again, or until its delay ends if that packet
-                                               was acknowledged. Meanwhile no resend of the
-                                               other window with an RSN after the kept packet
-                                               leaves, and of two kept packets the one with the
-                                               later RSN leaves second. A send that starts
-                                               within the backlog bound of the NACK, taken by a
-                                               walk or the retransmission queue before it, and
-                                               probes other than a kept packet are not judged,
-                                               except a kept packet whose own delay ended more
-                                               than 200 cycles after that NACK arrived, which
-                                               is queued only then. When a refusal restarted
-                                               that delay after it had ended, with the kept
-                                               packet not yet sent again, the first end counts.
-                                               With QUEUED_FIRST set (the default), a kept
-                                               packet, or the first fill of a push or a pull
-                                               request, that fell due before the NACK of a walk
-                                               reached the sender is not judged against that
-                                               walk's resends, in either order, and is still
-                                               judged against other kept packets, fills and
-                                               sends of a refused window. It falls due when its
-                                               refusal delay ends or when its pull's
+                                               while no walk is open joins a walk that starts
+                                               within WALK_GAP cycles of it and before a NACK
+                                               arrives, and is judged against the kept packets
+                                               and fills of that walk as below. A walk ends
+                                               when WALK_GAP cycles (500) pass without a
+                                               resend, or 20,000 cycles pass after the NACK
+                                               without one, and is dropped when its first
+                                               resend is not a base. A walk that ends so while
+                                               the other window is refused, below its kept RSN
+                                               and with packets above that RSN still to resend,
+                                               waits at the kept packet. Its first resend
+                                               within WALK_GAP cycles of the kept packet's
+                                               departure continues it and is judged against the
+                                               resends before the wait. Resends below the base,
+                                               a second copy of a PSN and the newest packet of
+                                               a window are not judged. A window is refused
+                                               from its NACK_RNR or NACK_RESOURCE until its
+                                               kept packet has left again, or until its delay
+                                               ends if that packet was acknowledged. Meanwhile
+                                               no resend of the other window with an RSN after
+                                               the kept packet leaves, and of two kept packets
+                                               the one with the later RSN leaves second. A send
+                                               that starts within the backlog bound of the
+                                               NACK, taken by a walk or the retransmission
+                                               queue before it, and probes other than a kept
+                                               packet are not judged, except a kept packet
+                                               whose own delay ended more than 200 cycles after
+                                               that NACK arrived, which is queued only then,
+                                               and which leaves later than the backlog bound
+                                               after its own window's last NACK. A copy of a
+                                               kept packet that leaves within that bound may
+                                               have been queued before its window's last NACK,
+                                               by an earlier delay or a walk, and still leaves
+                                               (interface section 10), so its due time is not
+                                               known. When a refusal restarted the delay after
+                                               it had ended, with the kept packet not yet sent
+                                               again, the copy that leaves from the first end
+                                               on and before the new end is the one queued at
+                                               the first end. The window stays refused until
+                                               the copy after the new end, which falls due at
+                                               the new end. With QUEUED_FIRST set (the
+                                               default), a kept packet, or the first fill of a
+                                               push or a pull request, that fell due before the
+                                               start of a walk is not judged against that
+                                               walk's resends, in either order. Against any
+                                               other earlier send it is judged only when that
+                                               send cannot have been taken for sending before
+                                               the packet fell due, at the latest, and a send
+                                               may have been taken up to the backlog bound of
+                                               interface section 10 before it left. Of two kept
+                                               packets or fills, the one that leaves second
+                                               with the earlier RSN is judged only when it fell
+                                               due, at the latest, before the other fell due at
+                                               the earliest, because a kept packet or fill that
+                                               falls due while no walk is under way and the
+                                               other window is not refused leaves through the
+                                               retransmission queue at once (interface section
+                                               9.1). A kept copy whose due time is not known is
+                                               exempt from every walk. A send other than a kept
+                                               packet or fill that leaves after the NACK of a
+                                               walk, within the backlog bound of it and before
+                                               the walk has sent a base, may have been taken
+                                               before the NACK (interface section 6.4). It
+                                               raises no mark, and the walk drops it once it
+                                               sends a base. A non-base resend in that time
+                                               does not end the walk. A walk opened by a NACK
+                                               starts when the NACK reaches the sender. A walk
+                                               opened by a resend of a base is taken to follow
+                                               an RTO expiry, which is not seen at the ports.
+                                               That expiry lies no later than the departure of
+                                               the walk's first resend and at most the backlog
+                                               bound of interface section 10 before it. Such a
+                                               walk therefore starts, for this rule, when its
+                                               first resend leaves. A packet that fell due
+                                               before then cannot be shown to break RSN order
+                                               and is not judged, and one that fell due at or
+                                               after it is judged. A packet that fell due
+                                               between the expiry and that first resend is not
+                                               judged, although section 6.4 orders it. A base
+                                               resent alone, by the loss rules or a probe
+                                               expiry, cannot be told apart from an RTO walk at
+                                               the ports and gets the same exemption. A kept
+                                               packet falls due at the end of its refusal
+                                               delay, less the two cycles by which the end may
+                                               round early, and a fill of a pull when its
                                                transaction timeout has passed since the pull
-                                               was accepted, each plus two timer ticks
-                                               (REG_TIMER), the latest a timer may fire. A fill
-                                               of a push falls due at the first beat of its
-                                               payload answered in error on the read port, or
-                                               at the arrival of its NACK_CIE, with no margin
-                                               because none is specified. A walk opened by a
-                                               resend of a base shows no trigger at the ports,
-                                               so nothing is exempt from it. The log names each
-                                               pair left unjudged.
+                                               was accepted. Both are taken at the expiry
+                                               itself, the earliest a timer may fire, because a
+                                               timer that fires up to two ticks (REG_TIMER)
+                                               late is not seen at the ports. A fill of a push
+                                               falls due at the first beat of its payload
+                                               answered in error on the read port, or at the
+                                               arrival of its NACK_CIE. The log names each pair
+                                               left unjudged, and the case summary counts those
+                                               in walks opened by a base.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
                                                that a walk resent after the kept packet left
                                                again is not sent again by the resend that
@@ -1140,8 +1187,9 @@ presented. RSN_WALK and REST_ONCE are set, so the wire monitor judges the RSN
 order of every resend of the push-data and request windows and that the rest of
 a refused window is not sent twice (section 3.1), and every transaction must
 complete once as the reference model predicts. QUEUED_FIRST is on, so a kept
-packet or a fill that fell due before the NACK of a walk reached A is not judged
-against that walk's resends. Each case fails unless its situation was provoked.
+packet or a fill that fell due before the NACK of a walk reached A, or before the
+first resend of a walk opened by a base left A, is not judged against that
+walk's resends. Each case fails unless its situation was provoked.
 A case name ending in _small runs the same in the small build, in which the
 walks take four times as long on the wire. The cases are listed below.
 

@@ -43,6 +43,7 @@ class hrm_tb_wire_mon;
     bit              kept_sent;
     bit              rsn_known;
     bit              rest_started;
+    bit              first_end_sent;
     int unsigned     kept;
     int unsigned     kept_rsn;
     int unsigned     hi;
@@ -65,6 +66,10 @@ class hrm_tb_wire_mon;
   longint unsigned tx_held_first[2];
   longint unsigned held_first[longint unsigned];
   int unsigned     wire_most[2];
+
+  // the same count at the first beat of every packet, by cycle
+  longint unsigned held_hist_at[2][$];
+  longint unsigned held_hist[2][$];
 
   // every transmission of a PSN, and the handle of each PULL_REQ by RSN
   hrm_tb_pkt       sent[longint unsigned][$];
@@ -174,7 +179,10 @@ class hrm_tb_wire_mon;
     bit              side;
     bit              first;
     longint unsigned due;
+    longint unsigned due_latest;
+    longint unsigned held;
     longint unsigned trig;
+    bit              base;
   } rsn_sent_t;
   rsn_sent_t       rsn_seg_log[longint unsigned][$];
   bit              rsn_seg_seen[longint unsigned];
@@ -183,19 +191,38 @@ class hrm_tb_wire_mon;
   longint unsigned rsn_seg_resends;
 
   // With QUEUED_FIRST set, a kept packet or a first fill that fell due
-  // before the NACK that started a walk arrived is not judged against that
-  // walk's resends, in either order, because it was queued before the walk
-  // began. Its due time is the end of its refusal delay, the pull's
-  // transaction timeout, its first host-read error beat or its NACK_CIE, and
-  // the two timer expiries get the two ticks by which a timer may fire late.
-  // A walk opened by a base, as at an RTO, has no known trigger.
+  // before the event that started a walk is not judged against that walk's
+  // resends, in either order, because it was queued before the walk began.
+  // Its due time is the end of its refusal delay, the pull's transaction
+  // timeout, its first host-read error beat or its NACK_CIE. The event is
+  // the arrival of the NACK, or for a walk opened by a base the departure
+  // of that first resend, since the RTO expiry behind it is not seen and
+  // lies at most the backlog bound before it.
   bit              queued_first;
   longint unsigned rsn_seg_trig[longint unsigned];
+  bit              rsn_seg_trig_base[longint unsigned];
   int              rsn_seg_carry[longint unsigned][2];
   longint unsigned rsn_pause_trig[longint unsigned];
+  bit              rsn_pause_trig_base[longint unsigned];
   longint unsigned cie_nack_at[longint unsigned];
   longint unsigned rsn_first_seen;
   longint unsigned rsn_first_apart;
+  longint unsigned rsn_first_base_apart;
+  longint unsigned rsn_first_pairs_apart;
+
+  // When the kept packet that check_rsn_refusal last saw fell due, at the
+  // earliest and at the latest, and the kept copies that may have been
+  // queued before their own window's last NACK
+  longint unsigned kept_due;
+  longint unsigned kept_latest;
+  longint unsigned rsn_kept_older;
+
+  // Packets taken for sending before a NACK leave after it within the
+  // backlog bound, so those that leave before the walk it starts has sent
+  // a base are not judged against that walk. TX ready held low at each
+  // NACK, and the count of such packets.
+  longint unsigned rsn_nack_held[longint unsigned];
+  longint unsigned rsn_seg_leftovers;
 
   // A walk that stops before the kept packet of the other window and goes
   // on once that packet has left is one walk, so its marks and resent PSNs
@@ -872,7 +899,11 @@ class hrm_tb_wire_mon;
     rsn_sent_t       entry;
     int              high[2];
     int              spared[2];
+    int              spared_pair[2];
+    longint unsigned pair_due;
     longint unsigned spared_due, spared_trig;
+    bit              spared_base;
+    bit              spared_take;
     string           trigger;
     bit              unjudged;
 
@@ -937,11 +968,16 @@ class hrm_tb_wire_mon;
     end
     if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_nack_at[k] != 0 &&
         rsn_seg_win_at[k][w] < rsn_seg_nack_at[k]) begin
-      rsn_seg_keep_after(k, rsn_seg_nack_at[k]);
+      rsn_seg_keep_after(k, rsn_seg_nack_at[k], nack_bound(s, k));
       rsn_seg_started[k] = 1'b1;
     end
     if (!aside && !rsn_seg_started[k]) begin
       if (pk.psn() != una[s][p.id][w]) begin
+        if (rsn_seg_trig[k] != 0 && !rsn_seg_trig_base[k] &&
+            pk.t_first <= rsn_seg_trig[k] + nack_bound(s, k)) begin
+          rsn_seg_leftovers++;
+          return;
+        end
         if (!rsn_seg_resume(s, p, k, w, pk.t_first)) begin
           rsn_seg_close(k);
           return;
@@ -949,14 +985,18 @@ class hrm_tb_wire_mon;
       end else begin
         rsn_seg_started[k] = 1'b1;
         rsn_pause_valid[k] = 1'b0;
+        if (rsn_seg_trig[k] == 0) rsn_seg_from_base(k, pk.t_first);
+        else if (!rsn_seg_trig_base[k]) rsn_seg_keep_after(k, rsn_seg_trig[k], nack_bound(s, k));
       end
     end else if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
       rsn_seg_clear(k);
       rsn_seg_high[k]    = '{-1, -1};
       rsn_seg_carry[k]   = '{-1, -1};
       rsn_seg_trig[k]    = rsn_seg_nack_at[k];
+      rsn_seg_trig_base[k] = 1'b0;
       rsn_seg_nack_at[k] = 0;
       rsn_pause_valid[k] = 1'b0;
+      if (rsn_seg_trig[k] == 0) rsn_seg_from_base(k, pk.t_first);
     end
     rsn_seg_win_at[k][w] = pk.t_first;
     if (rsn_seg_seen.exists(pk_key)) return;
@@ -966,25 +1006,47 @@ class hrm_tb_wire_mon;
     entry.w     = w;
     entry.rsn   = pk.rsn();
     entry.side  = aside;
-    entry.due   = queued_first ? queued_due(s, p, pk, w, kept) : 0;
+    entry.due   = queued_first ? queued_due(s, p, pk, w, kept, entry.due_latest) : 0;
     entry.first = entry.due != 0;
     entry.trig  = rsn_seg_trig[k];
+    entry.base  = rsn_seg_trig_base[k];
+    entry.held  = tx_held_first[s];
     high = rsn_seg_high[k];
     if (entry.first) begin
       rsn_first_seen++;
       if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
-        hrm_tb_log::info($sformatf("trace: %s: %s fell due at cycle %0d, walk trigger at cycle %0d",
+        hrm_tb_log::info($sformatf("trace: %s: %s fell due at cycle %0d, walk trigger at cycle %0d%s",
                                    where, kept ? string'("kept packet") : string'("first fill"),
-                                   entry.due, entry.trig));
+                                   entry.due, entry.trig,
+                                   entry.base ? string'(" (first resend of a base)") : string'("")));
       end
       high = (entry.trig != 0 && entry.due < entry.trig) ? '{-1, -1} : rsn_seg_carry[k];
     end
-    spared = '{-1, -1};
-    foreach (rsn_seg_log[k][j]) begin
+    spared      = '{-1, -1};
+    spared_pair = '{-1, -1};
+    if (rsn_seg_log.exists(k)) foreach (rsn_seg_log[k][j]) begin
       rsn_sent_t prior = rsn_seg_log[k][j];
       bit        apart;
       if (!entry.first && !prior.first) continue;
-      apart = entry.first ? (!prior.side && prior.trig != 0 && entry.due < prior.trig) :
+
+      // Of two kept packets or fills, the second is judged only when it
+      // fell due before the first did, since the first leaves at once
+      // through the retransmission queue unless a refusal holds it
+      if (entry.first && prior.first) begin
+        apart = entry.due_latest >= prior.due;
+        if (apart) begin
+          rsn_mark(spared_pair[prior.w], prior.rsn);
+          if (seq_before(pk.rsn(), prior.rsn)) pair_due = prior.due;
+        end else begin
+          rsn_mark(high[prior.w], prior.rsn);
+        end
+        continue;
+      end
+      // A kept packet or fill is judged against an earlier send only when
+      // that send was taken for sending after the packet fell due, and a
+      // send may have been taken up to the backlog bound before it left
+      apart = entry.first ? ((!prior.side && prior.trig != 0 && entry.due < prior.trig) ||
+                             entry.due_latest >= taken_from(s, prior.at, prior.held)) :
                             (!aside && entry.trig != 0 && prior.due < entry.trig);
       if (!apart) begin
         rsn_mark(high[prior.w], prior.rsn);
@@ -993,15 +1055,23 @@ class hrm_tb_wire_mon;
         if (seq_before(pk.rsn(), prior.rsn)) begin
           spared_due  = entry.first ? entry.due : prior.due;
           spared_trig = entry.first ? prior.trig : entry.trig;
+          spared_base = entry.first ? prior.base : entry.base;
+          spared_take = entry.first && !(!prior.side && prior.trig != 0 && entry.due < prior.trig);
+          if (spared_take) spared_trig = taken_from(s, prior.at, prior.held);
         end
       end
     end
     rsn_seg_log[k].push_back(entry);
-    trigger = entry.trig == 0 ? string'(" (walk opened by a base)") :
-              $sformatf(" (walk opened by the NACK at cycle %0d%s)", entry.trig,
-                        entry.first ? $sformatf(", %s due at cycle %0d",
+    trigger = $sformatf(" (%s%s%s)",
+                        entry.trig != 0 ? string'("") :
+                        rsn_seg_started[k] ? string'("walk of the rest of a refused window") :
+                        string'("kept packets and fills with no walk started"),
+                        entry.trig == 0 ? string'("") :
+                        entry.base ? $sformatf("walk opened by the resend of a base at cycle %0d", entry.trig) :
+                        $sformatf("walk opened by the NACK at cycle %0d", entry.trig),
+                        entry.first ? $sformatf(", %s due %s",
                                                 kept ? string'("kept packet") : string'("first fill"),
-                                                entry.due) : string'(""));
+                                                due_text(entry.due)) : string'(""));
     if (!aside || rsn_seg_started[k]) rsn_seg_last_at[k] = pk.t_first;
     rsn_seg_resends++;
     if (high[other] >= 0 && seq_before(pk.rsn(), high[other])) begin
@@ -1020,39 +1090,126 @@ class hrm_tb_wire_mon;
       if (spared[x] >= 0 && seq_before(pk.rsn(), spared[x]) &&
           (high[x] < 0 || !seq_before(pk.rsn(), high[x]))) begin
         unjudged = 1'b1;
-        hrm_tb_log::info($sformatf("%s: after rsn %06h in one walk, not judged because the kept packet or fill fell due at cycle %0d, before the walk's NACK reached the sender at cycle %0d",
-                                   where, spared[x], spared_due, spared_trig));
+        hrm_tb_log::info($sformatf("%s: after rsn %06h in one walk, not judged because the kept packet or fill fell due %s, %s at cycle %0d",
+                                   where, spared[x], due_text(spared_due),
+                                   spared_take ? string'("and that send may have been taken for sending from") :
+                                   spared_base ? string'("before the walk's first resend of a base left") :
+                                                 string'("before the walk's NACK reached the sender"),
+                                   spared_trig));
       end
     end
     if (unjudged) rsn_first_apart++;
+    if (unjudged && spared_base && !spared_take) rsn_first_base_apart++;
+    unjudged = 1'b0;
+    for (int x = 0; x < 2; x++) begin
+      if (spared_pair[x] >= 0 && seq_before(pk.rsn(), spared_pair[x]) &&
+          (high[x] < 0 || !seq_before(pk.rsn(), high[x]))) begin
+        unjudged = 1'b1;
+        hrm_tb_log::info($sformatf("%s: after rsn %06h, not judged because that kept packet or fill fell due %s, and this %s may have fallen due after it (cycle %0d at the latest)",
+                                   where, spared_pair[x], due_text(pair_due),
+                                   kept ? string'("kept packet") : string'("fill"), entry.due_latest));
+      end
+    end
+    if (unjudged) rsn_first_pairs_apart++;
     if (high[other] >= 0 || spared[other] >= 0) rsn_seg_mixed++;
-    if (!entry.first) rsn_mark(rsn_seg_high[k][w], pk.rsn());
+    if (!entry.first && !rsn_seg_leftover(s, k, pk.t_first)) rsn_mark(rsn_seg_high[k][w], pk.rsn());
+  endfunction
+
+  // A send other than a kept packet or fill that leaves after the NACK of a
+  // walk, within the backlog bound of it and before the walk has sent a
+  // base, may have been taken before the NACK. It raises no mark, and the
+  // walk drops it when it sends a base.
+  function bit rsn_seg_leftover(int unsigned s, longint unsigned k, longint unsigned at);
+    longint unsigned nack = rsn_seg_nack_at[k];
+    if (nack == 0 && !rsn_seg_started[k] && !rsn_seg_trig_base[k]) nack = rsn_seg_trig[k];
+    return nack != 0 && at > nack && at <= nack + nack_bound(s, k);
+  endfunction
+
+  function void note_held(int unsigned s, longint unsigned now);
+    held_hist_at[s].push_back(now);
+    held_hist[s].push_back(tx_held[s]);
+  endfunction
+
+  // The count of cycles TX ready was held low, as of the last packet that
+  // started at or before a cycle, which is no more than the count then
+  function longint unsigned held_before(int unsigned s, longint unsigned at);
+    int lo = 0;
+    int hi = held_hist_at[s].size() - 1;
+    if (hi < 0 || held_hist_at[s][0] > at) return 0;
+    while (lo < hi) begin
+      int mid = (lo + hi + 1) / 2;
+      if (held_hist_at[s][mid] <= at) lo = mid;
+      else hi = mid - 1;
+    end
+    return held_hist[s][lo];
+  endfunction
+
+  // The earliest cycle at which a packet that started at cycle at, with
+  // the held count held then, may have been taken for sending
+  function longint unsigned taken_from(int unsigned s, longint unsigned at, longint unsigned held);
+    longint unsigned bare  = hrm_tb_base_pkg::backlog_cycles(wire_most[s], read_latency, 0);
+    longint unsigned bound = bare;
+    repeat (4) begin
+      longint unsigned from = at > bound ? at - bound : 0;
+      bound = bare + held - held_before(s, from);
+    end
+    return at > bound ? at - bound : 0;
+  endfunction
+
+  function longint unsigned nack_bound(int unsigned s, longint unsigned k);
+    return backlog_bound(s, rsn_nack_held.exists(k) ? rsn_nack_held[k] : tx_held[s], tx_held_first[s]);
+  endfunction
+
+  function string due_text(longint unsigned due);
+    return due > 1 ? $sformatf("at cycle %0d", due) :
+                     string'("at a cycle not known, as a copy queued before its window's last NACK");
+  endfunction
+
+  // A walk with no NACK before it is timed from the departure of its first
+  // resend of a base. The RTO expiry that set it came no later.
+  function void rsn_seg_from_base(longint unsigned k, longint unsigned at);
+    rsn_seg_trig[k]      = at;
+    rsn_seg_trig_base[k] = 1'b1;
   endfunction
 
   function void rsn_mark(inout int mark, input int unsigned rsn);
     if (mark < 0 || seq_before(mark, rsn)) mark = rsn;
   endfunction
 
-  // When a kept packet or a fill fell due, or 0 where no cause is seen. A
-  // fill of a pull is made by its transaction timeout only once that has
-  // passed, and a fill of a push follows a host-read error or NACK_CIE.
-  function longint unsigned queued_due(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, bit kept);
-    longint unsigned late = ns_to_cycles(longint'(2) << model.tick_shift);
+  // The earliest cycle at which a kept packet or a fill can have fallen
+  // due, or 0 where no cause is seen. A timer fires no earlier than its
+  // expiry and possibly two ticks later, which the ports do not show, so the
+  // expiry itself is taken. A kept packet falls due at the first end of its
+  // delay, which may round two cycles early. A fill of a pull is made by its
+  // transaction timeout only once that has passed, and a fill of a push
+  // follows a host-read error or NACK_CIE.
+  function longint unsigned queued_due(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, bit kept,
+                                       output longint unsigned latest);
     longint unsigned rk   = model.rsn_key(s, p, p.epoch, pk.rsn());
+    longint unsigned late = ns_to_cycles(longint'(2) << model.tick_shift);
     longint unsigned due;
     hrm_tb_txn       t;
-    if (kept) return refusal[s][p.id][w].expiry + late;
+    latest = 0;
+    if (kept) begin
+      latest = kept_latest;
+      return kept_due;
+    end
     if (pk.ptype() != 8'h04 || filled_before(s, p, w, pk.psn()) || !model.by_rsn.exists(rk)) return 0;
     t = model.by_rsn[rk];
     if (t.is_pull) begin
       due = t.t_accept + ns_to_cycles(model.txn_timeout_ns);
-      return (pk.t_first < due) ? 0 : due + late;
+      latest = due + late;
+      return (pk.t_first < due) ? 0 : due;
     end
     if (t.host_err) begin
-      due = model.mem[s].first_error(t.addr, t.len, t.t_accept);
+      due    = model.mem[s].first_error(t.addr, t.len, t.t_accept);
+      latest = due;
       if (due != 0) return due;
     end
-    if (cie_nack_at.exists(key(s, p, w, pk.psn()))) return cie_nack_at[key(s, p, w, pk.psn())];
+    if (cie_nack_at.exists(key(s, p, w, pk.psn()))) begin
+      latest = cie_nack_at[key(s, p, w, pk.psn())];
+      return latest;
+    end
     return 0;
   endfunction
 
@@ -1076,18 +1233,40 @@ class hrm_tb_wire_mon;
   function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t        own   = refusal[s][p.id][w];
     refusal_t        other = refusal[s][p.id][1 - w];
-    bit              kept;
-    longint unsigned due;
+    bit              kept, first_end, older;
+    longint unsigned due, ended;
     longint unsigned bound;
+    longint unsigned late = ns_to_cycles(longint'(2) << model.tick_shift);
+    longint unsigned latest;
     string           names[2] = '{"push-data", "request"};
     kept = own.valid && !own.kept_sent && !own.kept_acked && pk.psn() == own.kept &&
            pk.t_first + 2 >= own.expiry;
+
+    // A refusal that restarted the delay after its first end, with the kept
+    // packet not yet sent again, finds that packet queued already. Its copy
+    // that leaves from the first end on and before the new end is the one
+    // queued then. The window stays refused until the copy after the new
+    // end, which falls due at the new end.
+    first_end = !kept && own.valid && !own.kept_sent && !own.kept_acked && pk.psn() == own.kept &&
+                !own.first_end_sent && own.due_first + 2 < own.expiry && pk.t_first + 2 >= own.due_first;
+    if (first_end) refusal[s][p.id][w].first_end_sent = 1'b1;
+
+    // A copy that leaves within the backlog bound of its own window's last
+    // NACK may be one queued before that NACK, by an earlier delay or a
+    // walk, rather than the one queued when the delay ended
+    older       = pk.t_first <= own.nack_at + backlog_bound(s, own.held_nack, tx_held_first[s]);
+    ended       = (kept && own.first_end_sent) ? own.expiry : own.due_first;
+    kept_due    = older ? 1 : ended > 2 ? ended - 2 : 1;
+    kept_latest = ended + late;
     if (kept) refusal[s][p.id][w].kept_sent = 1'b1;
+    kept = kept || first_end;
+    if (kept && older) rsn_kept_older++;
     if (!kept && pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return kept;
     if (seq_before(pk.psn(), una[s][p.id][w])) return kept;
     if (!refused(other, pk.t_first)) return kept;
     bound = backlog_bound(s, other.held_nack, tx_held_first[s]);
-    if (pk.t_first <= other.nack_at + bound && !(kept && own.due_first > other.nack_at + RSN_NACK_TAKEN)) begin
+    if (pk.t_first <= other.nack_at + bound &&
+        !(kept && !older && ended > other.nack_at + RSN_NACK_TAKEN)) begin
       return kept;
     end
     rsn_ref_judged++;
@@ -1096,11 +1275,11 @@ class hrm_tb_wire_mon;
       rsn_ref_below++;
       return kept;
     end
-    due = queued_due(s, p, pk, w, kept);
+    due = queued_due(s, p, pk, w, kept, latest);
     if (kept) begin
       hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d, backlog bound %0d cycles, own delay ended at cycle %0d)",
                                   where, pk.rsn(), other.kept, other.kept_rsn, names[1 - w],
-                                  other.nack_at, bound, own.expiry));
+                                  other.nack_at, bound, ended));
     end else begin
       hrm_tb_log::error($sformatf("%s: resent rsn %06h while the %s window is refused and its kept packet %06h with the earlier rsn %06h has not left again (NACK at cycle %0d, backlog bound %0d cycles%s)",
                                   where, pk.rsn(), names[1 - w], other.kept, other.kept_rsn,
@@ -1133,6 +1312,7 @@ class hrm_tb_wire_mon;
     rsn_seg_nack_at[k] = 0;
     rsn_seg_win_at[k]  = '{0, 0};
     rsn_seg_trig[k]    = 0;
+    rsn_seg_trig_base[k] = 1'b0;
     rsn_seg_carry[k]   = '{-1, -1};
     rsn_seg_count++;
   endfunction
@@ -1149,12 +1329,19 @@ class hrm_tb_wire_mon;
     rsn_seg_log.delete(k);
   endfunction
 
-  // The walk keeps only the resends that left after a cycle
-  function void rsn_seg_keep_after(longint unsigned k, longint unsigned after);
+  // The walk keeps only the resends that left after the NACK at cycle
+  // after, less those other than kept packets and fills that left within
+  // the backlog bound of it, which may have been taken before it
+  function void rsn_seg_keep_after(longint unsigned k, longint unsigned after, longint unsigned bound);
     rsn_sent_t kept[$];
     if (rsn_seg_log.exists(k)) begin
       foreach (rsn_seg_log[k][j]) begin
-        if (rsn_seg_log[k][j].at > after) kept.push_back(rsn_seg_log[k][j]);
+        if (rsn_seg_log[k][j].at <= after) continue;
+        if (!rsn_seg_log[k][j].first && rsn_seg_log[k][j].at <= after + bound) begin
+          rsn_seg_leftovers++;
+          continue;
+        end
+        kept.push_back(rsn_seg_log[k][j]);
       end
     end
     rsn_seg_clear(k);
@@ -1162,6 +1349,7 @@ class hrm_tb_wire_mon;
     rsn_seg_carry[k]   = '{-1, -1};
     rsn_seg_nack_at[k] = 0;
     rsn_seg_trig[k]    = after;
+    rsn_seg_trig_base[k] = 1'b0;
     foreach (kept[j]) begin
       int w = kept[j].w;
       rsn_seg_seen[kept[j].pkey] = 1'b1;
@@ -1190,6 +1378,7 @@ class hrm_tb_wire_mon;
       rsn_pause_win[k]   = x;
       rsn_pause_high[k]  = rsn_seg_high[k];
       rsn_pause_trig[k]  = rsn_seg_trig[k];
+      rsn_pause_trig_base[k] = rsn_seg_trig_base[k];
       rsn_pause_keys[k].delete();
       foreach (rsn_seg_seen[q]) begin
         if ((q & ~64'h7FF_FFFF) == (k & ~64'h7FF_FFFF)) rsn_pause_keys[k].push_back(q);
@@ -1230,6 +1419,7 @@ class hrm_tb_wire_mon;
     foreach (rsn_pause_keys[k][j]) rsn_seg_seen[rsn_pause_keys[k][j]] = 1'b1;
     rsn_seg_carry[k]   = rsn_pause_high[k];
     rsn_seg_trig[k]    = rsn_pause_trig[k];
+    rsn_seg_trig_base[k] = rsn_pause_trig_base[k];
     rsn_seg_started[k] = 1'b1;
     rsn_pause_valid[k] = 1'b0;
     rsn_seg_resumed++;
@@ -1320,7 +1510,8 @@ class hrm_tb_wire_mon;
     if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
         refusal[d][p.id][w].kept_sent || seq_before(q, refusal[d][p.id][w].kept) ||
         now + 2 < refusal[d][p.id][w].due_first) begin
-      refusal[d][p.id][w].due_first = now + ns_to_cycles(pk.field(16, 4));
+      refusal[d][p.id][w].due_first      = now + ns_to_cycles(pk.field(16, 4));
+      refusal[d][p.id][w].first_end_sent = 1'b0;
     end
     if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
         seq_before(q, refusal[d][p.id][w].kept)) begin
@@ -1660,9 +1851,13 @@ class hrm_tb_wire_mon;
     nack_arrival[d][p.id].push_back(now);
     nack_arrival_kind[d][p.id].push_back(kind);
     if (rsn_walk && p.ordered) begin
+      rsn_nack_held[key(d, p, 3, 0)]   = tx_held[d];
       rsn_pause_valid[key(d, p, 3, 0)] = 1'b0;
       rsn_seg_start(key(d, p, 3, 0), now);
-      if (rsn_seg_nack_at[key(d, p, 3, 0)] != now) rsn_seg_trig[key(d, p, 3, 0)] = now;
+      if (rsn_seg_nack_at[key(d, p, 3, 0)] != now) begin
+        rsn_seg_trig[key(d, p, 3, 0)]      = now;
+        rsn_seg_trig_base[key(d, p, 3, 0)] = 1'b0;
+      end
     end
     rest_forget(d, p, -1);
     rest_nack_at[key(d, p, 3, 0)] = now;
@@ -1912,6 +2107,7 @@ class hrm_tb_net;
     end
     if (cap.b.size() == 0) begin
       mon.tx_held_first[s] = mon.tx_held[s];
+      mon.note_held(s, src.cycle);
       cap.t_first    = src.cycle;
       cap.ts_first   = src.ts;
       cap.flow_label = src.tx_tuser.flow_label;
