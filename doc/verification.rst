@@ -241,7 +241,10 @@ the peer's generation
 No packet beyond any window                    Wire monitor, per window: a new PSN is the next   6.2
                                                one and lies below the sender's base (from the
                                                ACKs it received) plus data_win or req_win, a
-                                               resent PSN was sent before
+                                               resent PSN was sent before. A filling RESYNC at
+                                               the next PSN is the first send of that PSN, as
+                                               for a pull that timed out before its PULL_REQ
+                                               left, and counts as a new packet of the window
 Each data window bounded by cwnd on its own    With CWND_CAP and cwnd held there by              6.5
                                                REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, at most
                                                that many new PUSH_DATA and, separately,
@@ -283,17 +286,18 @@ Flow label constant within a packet, and the   Network link and wire monitor (co
 connection's label or its repath steps         in ack_flow_label only). With LABEL_FIXED set,
                                                the label of SETUP only.
 Resends in PSN order, and in RSN order on an   Wire monitor, while a case has cut both links     6.4, 9.5
-ordered connection                             and no ACK can reach the sender: within a
-                                               window each resent PSN, and on an ordered
-                                               connection each resent request or push RSN, is
-                                               above the one resent before, or equal to the
-                                               first one resent during the cut, where every
-                                               walk starts. The newest packet of a window (a
-                                               probe) is exempt. A push-data or pull-data
-                                               walk that starts again has sent every packet
-                                               from the base to the one below the newest at
-                                               its start, except those an ACK marked
-                                               data-acknowledged before the cut.
+ordered connection                             and no ACK can reach the sender: within a window
+                                               each resent PSN, and on an ordered connection
+                                               each resent request or push RSN, is above the
+                                               one resent before, or equal to the first one
+                                               resent during the cut, where every walk starts.
+                                               A first fill at that PSN is a step of the walk,
+                                               which sends it at its turn (section 9.1). The
+                                               newest packet of a window (a probe) is exempt. A
+                                               push-data or pull-data walk that starts again
+                                               has sent every packet from the base to the one
+                                               below the newest at its start, except those an
+                                               ACK marked data-acknowledged before the cut.
 RSN order of resends on an ordered             With RSN_WALK set, the resends of the push-data   6.4, 9.1, 9.5
 connection                                     and request windows are judged in walks and
                                                beside refusals. A walk opens when a NACK_OOS or

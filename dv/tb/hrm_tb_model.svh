@@ -645,6 +645,10 @@ class hrm_tb_model;
     end
     t = by_tag[end_id][cpl.tag];
     where = {where, " ", t.name()};
+    if (traced(t)) begin
+      hrm_tb_log::info($sformatf("trace: %s completes with status %0d, accepted at cycle %0d",
+                                 where, cpl.status, t.t_accept));
+    end
     if (t.lost) begin
       hrm_tb_log::error($sformatf("%s: completed after a reset lost it", where));
       return;

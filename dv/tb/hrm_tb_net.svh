@@ -93,6 +93,7 @@ class hrm_tb_wire_mon;
   longint unsigned aborted[2];
   longint unsigned new_data[2];
   longint unsigned new_pdata[2];
+  longint unsigned fresh_fills[2];
   longint unsigned retx_pair[2][int unsigned];
   longint unsigned new_push_at[2][$];
 
@@ -596,7 +597,7 @@ class hrm_tb_wire_mon;
     int unsigned base = una[s][p.id][w];
     int unsigned size = (w == 1) ? p.req_win : p.data_win;
     int unsigned limit = size;
-    bit reuse;
+    bit reuse, fresh_fill;
 
     // with cwnd held at CWND_CAP packets, each data window is bounded on its own
     if (cwnd_cap > 0 && w != 1 && cwnd_from[s][p.id] != 0 && pk.t_first >= cwnd_from[s][p.id] &&
@@ -604,9 +605,16 @@ class hrm_tb_wire_mon;
       limit = cwnd_cap;
     end
 
-    // fills, resends, and an error PULL_DATA in place of an aborted one keep their PSN
-    reuse = pk.f_retx() || pk.ptype() == 8'h04 ||
-            (pk.ptype() == 8'h03 && pk.f_error() && seq_before(psn, next));
+    // Fills, resends, and an error PULL_DATA in place of an aborted one keep
+    // their PSN. A pull that times out before its PULL_REQ has left can have
+    // its fill as the first send of the PSN.
+    fresh_fill = pk.ptype() == 8'h04 && !pk.f_full() && psn == next;
+    reuse = (pk.f_retx() || pk.ptype() == 8'h04 ||
+             (pk.ptype() == 8'h03 && pk.f_error() && seq_before(psn, next))) && !fresh_fill;
+    if (fresh_fill) begin
+      fresh_fills[s]++;
+      hrm_tb_log::info($sformatf("%s: first send of psn %06h, as its fill", where, psn));
+    end
     if (!reuse) begin
       if (psn != next) begin
         hrm_tb_log::error($sformatf("%s: new packet with psn %06h, next is %06h", where, psn, next));
@@ -619,7 +627,7 @@ class hrm_tb_wire_mon;
                                     where, psn, limit, w, base));
       end else if (limit < size && seq_diff(psn, base) + 1 == limit) begin
         cwnd_full[s]++;
-      end else if (seq_diff(psn, base) == size - 1 && !pk.f_ack_req()) begin
+      end else if (seq_diff(psn, base) == size - 1 && !pk.f_ack_req() && !fresh_fill) begin
         hrm_tb_log::error($sformatf("%s: takes the last place of window %0d at base %06h without ack_req",
                                     where, size, base));
       end
@@ -633,9 +641,9 @@ class hrm_tb_wire_mon;
         int unsigned both = (push_out > p.data_win ? 0 : push_out) + (pdata_out > p.data_win ? 0 : pdata_out);
         if (both > max_data_out[s]) max_data_out[s] = both;
       end
-      if (w == 0) new_data[s]++;
-      if (w == 0) new_push_at[s].push_back(pk.t_first);
-      if (w == 2) new_pdata[s]++;
+      if (w == 0 && !fresh_fill) new_data[s]++;
+      if (w == 0 && !fresh_fill) new_push_at[s].push_back(pk.t_first);
+      if (w == 2 && !fresh_fill) new_pdata[s]++;
     end else if (!seq_before(psn, next)) begin
       hrm_tb_log::error($sformatf("%s: resent psn %06h never sent (next %06h)", where, psn, next));
     end else if (probe_only && pk.ptype() != 8'h04 && psn != seq_add(next, 24'hFF_FFFF)) begin
@@ -798,9 +806,12 @@ class hrm_tb_wire_mon;
   function void check_walk(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     longint unsigned k = key(s, p, w, 0);
     if (pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return;
+
+    // A first fill at the PSN where every walk of its window starts is sent
+    // by a walk that has not yet passed it (interface section 9.1)
     if (pk.ptype() == 8'h04 && !filled_before(s, p, w, pk.psn())) begin
       check_fill_order(s, p, pk, w, where);
-      return;
+      if (!walk_first.exists(k) || pk.psn() != walk_first[k]) return;
     end
     walk_resends++;
     if (walk_whole && w != 1 && walk_first.exists(k) && pk.psn() == walk_first[k]) begin
