@@ -352,46 +352,53 @@ connection                                     and request windows are judged in
                                                and which leaves later than the backlog bound
                                                after its own window's last NACK. A copy of a
                                                kept packet that leaves within that bound may
-                                               have been queued before its window's last NACK,
-                                               by an earlier delay or a walk, and still leaves
-                                               (interface section 10), so its due time is not
-                                               known. When a refusal restarted the delay after
-                                               it had ended, with the kept packet not yet sent
-                                               again, the copy that leaves from the first end
-                                               on and before the new end is the one queued at
-                                               the first end. The window stays refused until
-                                               the copy after the new end, which falls due at
-                                               the new end. With QUEUED_FIRST set (the
-                                               default), a kept packet, or the first fill of a
-                                               push or a pull request, that fell due before the
-                                               start of a walk is not judged against that
-                                               walk's resends, in either order. Against any
-                                               other earlier send it is judged only when that
-                                               send cannot have been taken for sending before
-                                               the packet fell due, at the latest, and a send
-                                               may have been taken up to the backlog bound of
-                                               interface section 10 before it left. Of two kept
-                                               packets or fills, the one that leaves second
-                                               with the earlier RSN is judged only when it fell
-                                               due, at the latest, before the other fell due at
-                                               the earliest, because a kept packet or fill that
-                                               falls due while no walk is under way and the
-                                               other window is not refused leaves through the
-                                               retransmission queue at once (interface section
-                                               9.1). A kept copy whose due time is not known is
-                                               exempt from every walk. A send other than a kept
-                                               packet or fill that leaves after the NACK of a
-                                               walk, within the backlog bound of it and before
-                                               the walk has sent a base, may have been taken
-                                               before the NACK (interface section 6.4). It
-                                               raises no mark, and the walk drops it once it
-                                               sends a base. A non-base resend in that time
-                                               does not end the walk. A walk opened by a NACK
-                                               starts when the NACK reaches the sender. A walk
-                                               opened by a resend of a base is taken to follow
-                                               an RTO expiry, which is not seen at the ports.
-                                               That expiry lies no later than the departure of
-                                               the walk's first resend and at most the backlog
+                                               have been queued before its window's last NACK
+                                               and still leave (interface section 10), when a
+                                               resend of the connection other than a kept
+                                               packet left within the bound before that NACK or
+                                               later, as from a walk that may have taken the
+                                               kept PSN too, or when an earlier end of the
+                                               delay found the kept packet not yet sent again.
+                                               Its due time is then not known. A copy queued by
+                                               a walk that sent nothing else, by a probe or by
+                                               the loss rules is not foreseen. When a refusal
+                                               restarted the delay after it had ended, with the
+                                               kept packet not yet sent again, the copy that
+                                               leaves from the first end on and before the new
+                                               end is the one queued at the first end. The
+                                               window stays refused until the copy after the
+                                               new end, which falls due at the new end. With
+                                               QUEUED_FIRST set (the default), a kept packet,
+                                               or the first fill of a push or a pull request,
+                                               that fell due before the start of a walk is not
+                                               judged against that walk's resends, in either
+                                               order. Against any other earlier send it is
+                                               judged only when that send cannot have been
+                                               taken for sending before the packet fell due, at
+                                               the latest, and a send may have been taken up to
+                                               the backlog bound of interface section 10 before
+                                               it left. Of two kept packets or fills, the one
+                                               that leaves second with the earlier RSN is
+                                               judged only when it fell due, at the latest,
+                                               before the other fell due at the earliest,
+                                               because a kept packet or fill that falls due
+                                               while no walk is under way and the other window
+                                               is not refused leaves through the retransmission
+                                               queue at once (interface section 9.1). A kept
+                                               copy whose due time is not known is exempt from
+                                               every walk. A send other than a kept packet or
+                                               fill that leaves after the NACK of a walk,
+                                               within the backlog bound of it and before the
+                                               walk has sent a base, may have been taken before
+                                               the NACK (interface section 6.4). It raises no
+                                               mark, and the walk drops it once it sends a
+                                               base. A non-base resend in that time does not
+                                               end the walk. A walk opened by a NACK starts
+                                               when the NACK reaches the sender. A walk opened
+                                               by a resend of a base is taken to follow an RTO
+                                               expiry, which is not seen at the ports. That
+                                               expiry lies no later than the departure of the
+                                               walk's first resend and at most the backlog
                                                bound of interface section 10 before it. Such a
                                                walk therefore starts, for this rule, when its
                                                first resend leaves. A packet that fell due

@@ -218,6 +218,10 @@ class hrm_tb_wire_mon;
   longint unsigned kept_latest;
   longint unsigned rsn_kept_older;
 
+  // last departure of a resend of each ordered pair that is not a copy of a
+  // kept packet, the sign of a walk that may have taken a kept PSN as well
+  longint unsigned pair_walk_at[longint unsigned];
+
   // Packets taken for sending before a NACK leave after it within the
   // backlog bound, so those that leave before the walk it starts has sent
   // a base are not judged against that walk. TX ready held low at each
@@ -1244,8 +1248,8 @@ class hrm_tb_wire_mon;
   function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t        own   = refusal[s][p.id][w];
     refusal_t        other = refusal[s][p.id][1 - w];
-    bit              kept, first_end, older;
-    longint unsigned due, ended;
+    bit              kept, first_end, older, walked, owed;
+    longint unsigned due, ended, bound_own;
     longint unsigned bound;
     longint unsigned late = ns_to_cycles(longint'(2) << model.tick_shift);
     longint unsigned latest;
@@ -1263,15 +1267,21 @@ class hrm_tb_wire_mon;
     if (first_end) refusal[s][p.id][w].first_end_sent = 1'b1;
 
     // A copy that leaves within the backlog bound of its own window's last
-    // NACK may be one queued before that NACK, by an earlier delay or a
-    // walk, rather than the one queued when the delay ended
-    older       = pk.t_first <= own.nack_at + backlog_bound(s, own.held_nack, tx_held_first[s]);
+    // NACK may be one queued before that NACK, rather than the one queued
+    // when the delay ended, when a walk of the pair was sending then or an
+    // earlier end of the delay found the kept packet not yet sent again
+    bound_own = backlog_bound(s, own.held_nack, tx_held_first[s]);
+    walked    = pair_walk_at.exists(key(s, p, 3, 0)) &&
+                pair_walk_at[key(s, p, 3, 0)] + bound_own >= own.nack_at;
+    owed      = kept && own.due_first + 2 < own.expiry && !own.first_end_sent;
+    older     = pk.t_first <= own.nack_at + bound_own && (walked || owed);
     ended       = (kept && own.first_end_sent) ? own.expiry : own.due_first;
     kept_due    = older ? 1 : ended > 2 ? ended - 2 : 1;
     kept_latest = ended + late;
     if (kept) refusal[s][p.id][w].kept_sent = 1'b1;
     kept = kept || first_end;
     if (kept && older) rsn_kept_older++;
+    if (!(own.valid && !own.kept_acked && pk.psn() == own.kept)) pair_walk_at[key(s, p, 3, 0)] = pk.t_first;
     if (!kept && pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return kept;
     if (seq_before(pk.psn(), una[s][p.id][w])) return kept;
     if (!refused(other, pk.t_first)) return kept;
