@@ -926,13 +926,15 @@ class hrm_tb_wire_mon;
     // filling RESYNC from the retransmission queue. Both are judged and
     // raise their window's mark, but neither starts nor restarts a walk, and
     // before the walk starts neither shortens its wait. So do sends of the
-    // packets from the kept one on until the kept packet is acknowledged.
+    // packets from the kept one on until the kept packet has left again,
+    // which were queued before the NACK. Once it has left, the window is no
+    // longer refused, and a walk (as at an RTO) may send those packets.
     // A fill sent again at the base is a resend of the base like any other,
     // because a walk sends a filled PSN as its fill.
     base_fill = pk.ptype() == 8'h04 && pk.psn() == una[s][p.id][w] &&
                 filled_before(s, p, w, pk.psn());
     aside     = (pk.ptype() == 8'h04 && !base_fill) || kept ||
-                (r.valid && !r.kept_acked && !seq_before(pk.psn(), r.kept));
+                (r.valid && !r.kept_acked && !r.kept_sent && !seq_before(pk.psn(), r.kept));
     newest    = pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF);
     below     = seq_before(pk.psn(), una[s][p.id][w]);
 
