@@ -314,12 +314,12 @@ connection                                     and request windows are judged in
                                                window with no resend since is judged against
                                                the resends after the NACK alone. A packet at or
                                                after the kept PSN of a refused window, until
-                                               that PSN is acknowledged, and a filling RESYNC
-                                               other than a later copy at its window's base are
-                                               judged and raise their window's mark, but
-                                               neither starts nor restarts a walk, and before
-                                               the walk has started neither replaces the wait
-                                               of 20,000 cycles for its first resend by
+                                               the kept packet has left again, and a filling
+                                               RESYNC other than a later copy at its window's
+                                               base are judged and raise their window's mark,
+                                               but neither starts nor restarts a walk, and
+                                               before the walk has started neither replaces the
+                                               wait of 20,000 cycles for its first resend by
                                                WALK_GAP. A kept packet or a fill that leaves
                                                while no walk is open joins a walk that starts
                                                within WALK_GAP cycles of it and before a NACK
