@@ -1693,9 +1693,13 @@ held pull payload of admit_refuse.
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
 (seed 1, the CI run on commit ``116cd9c``) failed in the nine top-level cases
-listed there, on the RSN order checks of ordered resends and, in lossy_mix_s4,
+then listed there, on the RSN order checks of ordered resends and, in lossy_mix_s4,
 on the case's own check of its disturbance. The other 197 top-level cases and
-the 15 unit tests passed. Line, branch and cover-bin figures
+the 15 unit tests passed. After the later changes to the RSN order check and to
+lossy_mix_s4, lossy_mix_s1 to lossy_mix_s6, lossy_ordered, every rsn_order case
+and cut_link_mixed were run at seed 1, and cut_link_mixed also at seeds 2 and 3.
+At seed 1 only the three cases now listed failed. The other top-level cases and
+the unit tests were not run again. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.
 
@@ -2337,7 +2341,8 @@ coverage run does not show whether it still fails there.
 Case                  Seen under Verilator
 ====================  ==========================================================================
 ``lossy_mix_s5``      The RSN order check sees a request resent after a later push-data RSN of
-                      the same walk, the finding that fails ``lossy_mix_s1`` in the simulator.
+                      the same walk. This was seen before the later changes to that check and
+                      has not been run under Verilator since.
 ``perf_loss_large``   With the shorter traffic of section 12.1, 6 RTO expiries over 345
                       unordered losses left 98.3% recovered without an RTO, against 99%, on
                       earlier RTL.
