@@ -309,23 +309,27 @@ connection                                     and request windows are judged in
                                                A second resend of a base starts a new walk, and
                                                so does the first resend of the rest of a
                                                refused window once its kept packet is
-                                               acknowledged. A NACK that arrives while a walk
-                                               is open joins it, and a walk that it starts in a
-                                               window with no resend since is judged against
-                                               the resends after the NACK alone. A packet at or
-                                               after the kept PSN of a refused window, until
-                                               the kept packet has left again, and a filling
-                                               RESYNC other than a later copy at its window's
-                                               base are judged and raise their window's mark,
-                                               but neither starts nor restarts a walk, and
-                                               before the walk has started neither replaces the
-                                               wait of 20,000 cycles for its first resend by
-                                               WALK_GAP. A kept packet or a fill that leaves
-                                               while no walk is open joins a walk that starts
-                                               within WALK_GAP cycles of it and before a NACK
-                                               arrives, and is judged against the kept packets
-                                               and fills of that walk as below. A walk ends
-                                               when WALK_GAP cycles (500) pass without a
+                                               acknowledged. A NACK that arrived after that
+                                               acknowledgment and within the backlog bound
+                                               before that first resend joins the walk of the
+                                               rest, whose sends the scheduler may have taken
+                                               before the NACK. A NACK that arrives while a
+                                               walk is open joins it, and a walk that it starts
+                                               in a window with no resend since is judged
+                                               against the resends after the NACK alone. A
+                                               packet at or after the kept PSN of a refused
+                                               window, until the kept packet has left again,
+                                               and a filling RESYNC other than a later copy at
+                                               its window's base are judged and raise their
+                                               window's mark, but neither starts nor restarts a
+                                               walk, and before the walk has started neither
+                                               replaces the wait of 20,000 cycles for its first
+                                               resend by WALK_GAP. A kept packet or a fill that
+                                               leaves while no walk is open joins a walk that
+                                               starts within WALK_GAP cycles of it and before a
+                                               NACK arrives, and is judged against the kept
+                                               packets and fills of that walk as below. A walk
+                                               ends when WALK_GAP cycles (500) pass without a
                                                resend, or 20,000 cycles pass after the NACK
                                                without one, and is dropped when its first
                                                resend is not a base. A walk that ends so while
@@ -386,16 +390,20 @@ connection                                     and request windows are judged in
                                                is not refused leaves through the retransmission
                                                queue at once (interface section 9.1). A kept
                                                copy whose due time is not known is exempt from
-                                               every walk. A send other than a kept packet or
-                                               fill that leaves after the NACK of a walk,
-                                               within the backlog bound of it and before the
-                                               walk has sent a base, may have been taken before
-                                               the NACK (interface section 6.4). It raises no
-                                               mark, and the walk drops it once it sends a
-                                               base. A non-base resend in that time does not
-                                               end the walk. A walk opened by a NACK starts
-                                               when the NACK reaches the sender. A walk opened
-                                               by a resend of a base is taken to follow an RTO
+                                               every walk. A later copy of a fill may be a step
+                                               of a walk, which sends a filled PSN as its fill,
+                                               so a kept packet or fill that fell due before
+                                               that walk started is not judged against it
+                                               either. A send other than a kept packet or fill
+                                               that leaves after the NACK of a walk, within the
+                                               backlog bound of it and before the walk has sent
+                                               a base, may have been taken before the NACK
+                                               (interface section 6.4). It raises no mark, and
+                                               the walk drops it once it sends a base. A
+                                               non-base resend in that time does not end the
+                                               walk. A walk opened by a NACK starts when the
+                                               NACK reaches the sender. A walk opened by a
+                                               resend of a base is taken to follow an RTO
                                                expiry, which is not seen at the ports. That
                                                expiry lies no later than the departure of the
                                                walk's first resend and at most the backlog

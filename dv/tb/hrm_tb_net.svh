@@ -910,7 +910,7 @@ class hrm_tb_wire_mon;
     longint unsigned pk_key = key(s, p, w, pk.psn());
     int              other = 1 - w;
     refusal_t        r = refusal[s][p.id][w];
-    bit              aside, newest, below, base_fill;
+    bit              aside, newest, below, base_fill, refill;
     rsn_sent_t       entry;
     int              high[2];
     int              spared[2];
@@ -933,6 +933,7 @@ class hrm_tb_wire_mon;
     // because a walk sends a filled PSN as its fill.
     base_fill = pk.ptype() == 8'h04 && pk.psn() == una[s][p.id][w] &&
                 filled_before(s, p, w, pk.psn());
+    refill    = pk.ptype() == 8'h04 && filled_before(s, p, w, pk.psn());
     aside     = (pk.ptype() == 8'h04 && !base_fill) || kept ||
                 (r.valid && !r.kept_acked && !r.kept_sent && !seq_before(pk.psn(), r.kept));
     newest    = pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF);
@@ -947,6 +948,15 @@ class hrm_tb_wire_mon;
         rsn_seg_start(k, pk.t_first);
         rsn_seg_started[k] = 1'b1;
         rsn_seg_rests++;
+
+        // A NACK that arrived after the acknowledgment and before this first
+        // send of the rest, within the backlog bound of it, met a rest that
+        // the scheduler may have taken before it
+        if (rest_nack_at.exists(k) && rest_nack_at[k] > r.acked_at &&
+            pk.t_first <= rest_nack_at[k] + nack_bound(s, k)) begin
+          rsn_seg_nack_at[k]   = rest_nack_at[k];
+          rsn_seg_win_at[k][w] = pk.t_first;
+        end
       end
     end
 
@@ -1061,10 +1071,12 @@ class hrm_tb_wire_mon;
       end
       // A kept packet or fill is judged against an earlier send only when
       // that send was taken for sending after the packet fell due, and a
-      // send may have been taken up to the backlog bound before it left
+      // send may have been taken up to the backlog bound before it left. A
+      // later copy of a fill may be a walk's step, since a walk sends a
+      // filled PSN as its fill.
       apart = entry.first ? ((!prior.side && prior.trig != 0 && entry.due < prior.trig) ||
                              entry.due_latest >= taken_from(s, prior.at, prior.held)) :
-                            (!aside && entry.trig != 0 && prior.due < entry.trig);
+                            ((!aside || refill) && entry.trig != 0 && prior.due < entry.trig);
       if (!apart) begin
         rsn_mark(high[prior.w], prior.rsn);
       end else begin
