@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_timer;
+class hrm_tb_cases extends hrm_tb_parked;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -1468,6 +1468,11 @@ class hrm_tb_cases extends hrm_tb_timer;
       "refusal_resend_lost":  t_refusal_resend_lost();
       "wrr_shares":           t_wrr_shares();
       "rsn_order":            t_rsn_order();
+      "parked_old_gen":       t_parked_old_gen();
+      "parked_old_gen_sweep": t_parked_old_gen_sweep();
+      "parked_old_head":      t_parked_old_head();
+      "tgt_timer_fresh":      t_tgt_timer_fresh();
+      "teardown_blocked_query":t_teardown_blocked_query();
       default:                hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

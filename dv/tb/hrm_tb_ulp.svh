@@ -328,6 +328,9 @@ class hrm_tb_tgt_ulp;
   // delays in microseconds of the first answer to a request RSN, an RNR
   int unsigned       rnr_rsn[int unsigned];
 
+  // requests of a torn-down generation hold back no later delivery
+  bit                old_last;
+
   localparam longint unsigned BUF_BASE = 64'h0000_2000_0000_0000;
 
   function new(virtual hrm_tb_if vif, int unsigned end_id, hrm_tb_model model,
@@ -445,7 +448,9 @@ class hrm_tb_tgt_ulp;
     if (it.waiting || it.due > vif.cycle) return 1'b0;
     if (!it.meta.ordered) return 1'b1;
     for (int unsigned j = 0; j < k; j++) begin
-      if (items[j].meta.conn == it.meta.conn) return 1'b0;
+      if (items[j].meta.conn != it.meta.conn) continue;
+      if (old_last && items[j].txn.pair != null && items[j].txn.epoch != items[j].txn.pair.epoch) continue;
+      return 1'b0;
     end
     return 1'b1;
   endfunction
