@@ -421,6 +421,14 @@ Push completion follows its acknowledgment         With ACK_CPL_BOUND set, the r
                                                    that data-acknowledged its PSN
 A push arriving at a CIE record draws NACK_CIE     With CIE_RECORD set, one NACK_CIE per answer and
                                                    per arrival of the PSN before its fill
+Parked pulls come back with their delays and       In the parked_old cases (section 5.9) each
+never after their teardown                         refused pull of the new generation is presented
+                                                   again no earlier than max(1,000 x delay_us,
+                                                   REG_RNR_MIN) after its TRSP_RNR, and within
+                                                   REG_RNR_MIN plus two ticks and 500 cycles of the
+                                                   later of that time and the final answer to the
+                                                   request before it. No pull of a torn-down
+                                                   generation is delivered again.
 No descriptor leak                                 REG_STATUS free equals POOL at rest and after
                                                    teardown
 Every resource back at its reset level             Once every connection is torn down at the end
@@ -477,7 +485,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
 ``fill``, ``unsync_fill``, ``unsync_walk_under_way``, ``ack_other_gen``, ``refusal_resend_lost``,
-``wrr_shares``). The ``fill`` flow takes its input from ``+FILL_KIND``
+``wrr_shares``, ``parked_old_gen``, ``parked_old_gen_sweep``, ``parked_old_head``, ``tgt_timer_fresh``,
+``teardown_blocked_query``). The ``fill`` flow takes its input from ``+FILL_KIND``
 (``push_host_err``, ``pull_timeout``, ``push_cie`` or ``pdata_host_err``).
 ``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
 all), for debugging a hang.
@@ -1226,6 +1235,78 @@ rsn_order_fill_both_small               The same in the small build.
 The kept_again, rto_wait, unsync_refused and fill_both cases also set
 RSN_STEPS (section 3.1), so the rest of a refused window is judged by the
 stricter rule as well.
+
+5.9 Parked pulls across teardown
+--------------------------------
+
+The cases below run on one ordered connection of a lossless network. They
+check the parked pulls of B's target when the connection is torn down and set
+up again, and the first target-timer answer after a SETUP. An answer to a request of a torn-down generation is stale
+(interface section 5.1), so where a case says so B's ULP answers the new
+generation ahead of such a request. REG_NACK_IVL is 200 ns in the parked_old
+cases, so that every copy of a refused request that arrives in the RNR block
+draws its NACK and no RTO is needed. Each large-build case below has a
+variant with the suffix _small that runs in the small build. Every case ends
+with the reclamation check of section 3.2. The cases are listed below.
+
+=============================  ===============================================================================
+Case                           Covers
+=============================  ===============================================================================
+parked_old_gen                 Old pulls r, r + 1 and r + 2 from A, all presented at B. B's ULP refuses r for
+                               20 us and holds the others, and both ends tear the pair down. The ULP answers
+                               r + 1 TRSP_RNR 300 cycles before its target timer (REG_TGT_TIMEOUT 12 us), the
+                               timer of r + 2 expires before the ULP answers it TRSP_RNR, and the SETUP of the
+                               new generation follows 200 cycles later. The new generation sends pull n, pull
+                               n + 1, push n + 2 and pull n + 3, all presented at B before its ULP refuses n,
+                               for long enough that the delay of r ends 2,000 cycles before n comes back. The
+                               others are refused by the ordered-RNR rule. No old pull may be delivered again,
+                               every new request must be delivered again in RSN order, and each new pull no
+                               earlier than its delay and within REG_RNR_MIN plus two ticks and 500 cycles of
+                               the later of its delay and the final answer to the request before it. B must
+                               send no NACK_OOS, the old transactions must complete with CPL_CLOSED and the new
+                               ones with CPL_OK (sections 9.2, 9.3 and 9.12).
+parked_old_gen_after           The same with both old events just after the SETUP, before the new requests
+                               arrive.
+parked_old_gen_answered        The same with both old pulls answered TRSP_RNR just after the SETUP, so their
+                               target timers run out while the new pulls are parked.
+parked_old_gen_parked          The same with both old events once the new pulls are parked. B's ULP answers
+                               the new generation ahead of the old pulls.
+parked_old_gen_sweep           Sixteen rounds on one pair with REG_TGT_TIMEOUT 4 us, each with old pulls r and
+                               r + 1, r refused for 8 us. The old event comes at an offset of -64, -16, -4, 0,
+                               4, 16, 64 and 200 cycles from the TEARDOWN write at B, once as a TRSP_RNR of the
+                               ULP for r + 1 and once as the expiry of its target timer, and the SETUP of the
+                               next generation follows the teardown at once. Each round then runs the new
+                               generation and the checks of parked_old_gen, and r + 1 may complete with
+                               CPL_REMOTE_ERR when its timer fired before the teardown.
+parked_old_head_rnr            Old pulls r and r + 1, r refused for 2 us and r + 1 by the ordered-RNR rule.
+                               B's ULP holds r when it is delivered again, so r heads the old list at the ULP
+                               when both ends tear the pair down and set it up again. The new generation runs
+                               as in parked_old_gen with B's ULP answering it ahead of r, and once the new
+                               pulls are parked the ULP answers r TRSP_RNR before its target timer
+                               (REG_TGT_TIMEOUT 6 us). Neither old pull may be delivered again.
+parked_old_head_timer          The same with the target timer of r expiring first and the ULP answering r
+                               late.
+tgt_timer_fresh                Ordered pull r is the first request after SETUP, and B's ULP holds it until the
+                               target timer (REG_TGT_TIMEOUT 4 us) has answered it, so no request has been
+                               answered on the connection. A sends push r + 1 as the error PULL_DATA leaves B.
+                               REG_STATUS.free at B must read POOL within REG_RNR_MIN (2 us) plus two ticks and
+                               32 cycles of the later of the error PULL_DATA and the arrival at B of the ACK
+                               that covers it, while the ULP still holds r. r + 1 must then be delivered once
+                               and complete with CPL_OK, r must complete with CPL_REMOTE_ERR after one error
+                               PULL_DATA, B must send no NACK_OOS and QUERY1 at B must read r + 2 (sections
+                               9.3 and 9.10).
+tgt_timer_fresh_late           The same with r + 1 a pull, sent once the descriptor check has ended and the
+                               ULP has answered r late.
+teardown_blocked_query         Ordered pull r, push r + 1 and pull r + 2 from A, all presented at B. B's ULP
+                               refuses r for 20 us and the others by the ordered-RNR rule, and QUERY at B must
+                               read rx_idle 0. Both ends tear the pair down and set it up again. QUERY at both
+                               ends must then read both sides open with the new generation, rx_idle and
+                               tx_idle 1 and the receive values of the SETUP, at once and again once the delay
+                               of r has passed, and no old pull may be delivered again. The pair then carries
+                               40 requests from each end (sections 9.3, 9.12, 12.5 and 13.4). The QUERY of
+                               the closed connection is printed and not judged, because section 13.4 reads
+                               rx_idle of open connections only.
+=============================  ===============================================================================
 
 6 Measurements
 ==============
