@@ -485,8 +485,8 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
 ``fill``, ``unsync_fill``, ``unsync_walk_under_way``, ``ack_other_gen``, ``refusal_resend_lost``,
-``wrr_shares``, ``parked_old_gen``, ``parked_old_gen_sweep``, ``parked_old_head``, ``tgt_timer_fresh``,
-``teardown_blocked_query``). The ``fill`` flow takes its input from ``+FILL_KIND``
+``wrr_shares``, ``parked_old_gen``, ``parked_old_gen_sweep``, ``parked_old_head``, ``parked_old_buffered``,
+``tgt_timer_fresh``, ``teardown_blocked_query``). The ``fill`` flow takes its input from ``+FILL_KIND``
 (``push_host_err``, ``pull_timeout``, ``push_cie`` or ``pdata_host_err``).
 ``+TRACE_CONN=n`` prints every packet of the pair whose A index is n (65535 for
 all), for debugging a hang.
@@ -1286,6 +1286,14 @@ parked_old_head_rnr            Old pulls r and r + 1, r refused for 2 us and r +
                                (REG_TGT_TIMEOUT 6 us). Neither old pull may be delivered again.
 parked_old_head_timer          The same with the target timer of r expiring first and the ULP answering r
                                late.
+parked_old_buffered            Old pulls r and r + 1 reach B while its target request ready is held low, so
+                               they wait in the target buffer when both ends tear the pair down and set it up
+                               again. Once the ready rises B delivers them, and its ULP holds them and answers
+                               the new generation ahead of them (REG_TGT_TIMEOUT 6 us). Once the new pulls are
+                               parked the ULP answers r TRSP_RNR before its target timer, and r + 1 after its
+                               timer has expired. Each old pull may be delivered once after the teardown and
+                               never again (section 9.12), and the new generation is checked as in
+                               parked_old_gen.
 tgt_timer_fresh                Ordered pull r is the first request after SETUP, and B's ULP holds it until the
                                target timer (REG_TGT_TIMEOUT 4 us) has answered it, so no request has been
                                answered on the connection. A sends push r + 1 as the error PULL_DATA leaves B.

@@ -1471,6 +1471,7 @@ class hrm_tb_cases extends hrm_tb_parked;
       "parked_old_gen":       t_parked_old_gen();
       "parked_old_gen_sweep": t_parked_old_gen_sweep();
       "parked_old_head":      t_parked_old_head();
+      "parked_old_buffered":  t_parked_old_buffered();
       "tgt_timer_fresh":      t_tgt_timer_fresh();
       "teardown_blocked_query":t_teardown_blocked_query();
       default:                hrm_tb_log::error($sformatf("unknown case flow %s", test));

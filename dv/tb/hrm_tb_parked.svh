@@ -412,6 +412,89 @@ class hrm_tb_parked extends hrm_tb_timer;
     phase_checks(1'b1);
   endtask
 
+  // Ordered pulls r and r + 1 of the old generation from A reach B while
+  // B's target request ready is held low, so they wait in the target
+  // buffer when both ends tear the pair down and set it up again. Once the
+  // ready rises B may still deliver them (interface section 9.12), and its
+  // ULP holds them and answers the new generation ahead of them. The new
+  // pulls are parked as new_gen_parked describes, and then the ULP answers
+  // r TRSP_RNR before its target timer, and r + 1 once its timer has
+  // expired. Each old pull is delivered at most once and never after its
+  // answer, and both complete with CPL_CLOSED.
+  task t_parked_old_buffered();
+    int unsigned     len      = hrm_tb_knob::get("LEN", 256);
+    longint unsigned lead     = hrm_tb_knob::get64("OLD_RNR_LEAD", 300);
+    longint unsigned buffered = hrm_tb_knob::get64("BUFFER_WAIT", 2000);
+    longint unsigned tmo, late, deadline;
+    longint unsigned t_down, t_open, t_rnr_plan, t_fire;
+    longint unsigned t_first_refusal, t_last_refusal, t_back;
+    int unsigned     seen[$];
+    bit              kinds[$];
+    bit              stalled, ok;
+    hrm_tb_pair      p;
+    hrm_tb_txn       old[$];
+    ordered_pair(p);
+    tgt[1].old_last = 1'b1;
+    tmo  = ns_to_cycles(model.tgt_timeout_ns);
+    late = ns_to_cycles(longint'(2) << model.tick_shift) + 512;
+
+    // the old pulls wait in B's target buffer
+    tgt[1].hold_from  = vif[1].cycle;
+    tgt[1].hold_until = NEVER;
+    kinds = '{1'b1, 1'b1};
+    issue_kinds(p, kinds, len, old);
+    repeat (buffered) @(posedge vif[1].clk);
+    if (old[0].deliveries != 0 || old[1].deliveries != 0 || !mon.req_on_wire.exists(model.rsn_key(0, p, p.epoch, old[1].rsn))) begin
+      hrm_tb_log::error("the old pulls were delivered, or not sent, before the teardown, the case proves nothing");
+      return;
+    end
+    fork
+      teardown_end(0, 1);
+      teardown_end(1, 1);
+    join
+    t_down = vif[1].cycle;
+    renew_pairs();
+    t_open = vif[1].cycle;
+
+    // the ready rises, and the ULP holds whatever old pull comes
+    deadline = vif[1].cycle + buffered;
+    foreach (old[k]) begin
+      hrm_tb_tgt_item it;
+      while (old[k].deliveries == 0 && vif[1].cycle < deadline) begin
+        tgt[1].hold_until = vif[1].cycle;
+        @(posedge vif[1].clk);
+      end
+      it = held_item(1, old[k]);
+      if (it != null) it.due = NEVER;
+    end
+    tgt[1].hold_until = vif[1].cycle;
+    foreach (old[k]) seen.push_back(old[k].deliveries);
+    hrm_tb_log::info($sformatf("old %s and %s delivered %0d and %0d times after the teardown that ended at cycle %0d, SETUP at %0d",
+                               old[0].name(), old[1].name(), old[0].deliveries, old[1].deliveries, t_down, t_open));
+    if (old[0].deliveries == 0 || old[1].deliveries == 0) begin
+      hrm_tb_log::error("an old pull that waited in the target buffer was not delivered after the SETUP, the case proves less than planned");
+    end
+    t_rnr_plan = old[0].t_deliver_valid + tmo - lead;
+    t_fire     = old[1].t_deliver_valid + tmo;
+    new_gen_parked(p, t_fire + late, t_open, old[0].deliveries != 0 ? old[0] : null, t_rnr_plan,
+                   old[1].deliveries != 0 ? old[1] : null, t_fire, t_first_refusal, t_last_refusal, t_back,
+                   stalled);
+    hrm_tb_log::info($sformatf("old %s presented at cycle %0d, TRSP_RNR taken at %0d; %s presented at %0d, timer due at %0d, answered at %0d; new pulls refused from %0d to %0d, back from %0d",
+                               old[0].name(), old[0].t_deliver_valid, old[0].t_answer, old[1].name(),
+                               old[1].t_deliver_valid, t_fire, old[1].t_answer, t_first_refusal, t_last_refusal,
+                               t_back));
+    if (stalled) return;
+    expect_no_redelivery(old, seen, t_open);
+    expect_outcome(old, '{hrm_pkg::CPL_CLOSED, hrm_pkg::CPL_CLOSED}, '{0, 0});
+    ok = old[0].t_answer > t_last_refusal && old[0].t_answer < old[0].t_deliver_valid + tmo &&
+         old[1].t_answer > t_fire + late && t_fire > t_last_refusal && old[1].t_answer < t_back;
+    if (!ok) begin
+      hrm_tb_log::error("the old answers did not fall while the new pulls were parked, the case proves less than planned");
+    end
+    check_oos();
+    phase_checks(1'b1);
+  endtask
+
   // Rounds on one ordered pair, each the stimulus of t_parked_old_gen with
   // two old pulls, r refused and r + 1 held at B's ULP. For each offset d
   // of OLD_SWEEP (cycles, a leading minus for before) and each kind of
