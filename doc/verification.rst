@@ -1968,7 +1968,12 @@ Checker                   Bound into               Assertions
                                                    while an earlier one stands refused is not checked
                                                    until its next generation. An answer to a request
                                                    already answered, by the ULP or by its target
-                                                   timer, is stale and changes nothing.
+                                                   timer, is stale and changes nothing, and so is an
+                                                   answer to a request of an earlier generation. The
+                                                   first packet of a new generation closes the open
+                                                   handles of its connection, and an ordered delivery
+                                                   of the old generation still in flight after it
+                                                   opens none.
 ``hrm_ack_props``         ``hrm_ack_gen``          A threshold request is followed by an ACK of its
                                                    connection within 64 cycles, and within 16 cycles
                                                    of being taken, not counting cycles in which the

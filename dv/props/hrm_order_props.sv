@@ -42,12 +42,15 @@ module hrm_order_props
   assign intake  = rx_valid_i && rx_ready_o && !in_rx_q;
   assign new_gen = intake && (!seen_q[rx_conn] || (gen_q[rx_conn] != rx_meta_i.gen));
 
-  // RSN and order flag of each handle out at the ULP, and whether it is
-  // still unanswered. An answer to a handle answered before, by the ULP or
-  // by its target timer, is stale and changes nothing.
-  seq_t handle_rsn[logic [31:0]];
-  logic handle_ordered[logic [31:0]];
-  logic handle_open[logic [31:0]];
+  // RSN, connection and order flag of each handle out at the ULP, and
+  // whether it is still unanswered. An answer to a handle answered before,
+  // by the ULP or by its target timer, is stale and changes nothing, and so
+  // is an answer to a request of an earlier generation (interface sections
+  // 5.1 and 9.12).
+  seq_t  handle_rsn[logic [31:0]];
+  conn_t handle_conn[logic [31:0]];
+  logic  handle_ordered[logic [31:0]];
+  logic  handle_open[logic [31:0]];
   logic ans_known, ans_ordered;
   seq_t ans_rsn;
 
@@ -117,14 +120,21 @@ module hrm_order_props
   end
 
   // The timer takes a pull in the match stage, after any answer taken in
-  // an earlier cycle, so in a shared cycle the timer answers first
+  // an earlier cycle, so in a shared cycle the timer answers first. The
+  // first packet of a new generation closes every handle of its
+  // connection, and an ordered delivery of the old generation still in
+  // flight after it opens none.
   always @(posedge clk_i) begin
+    if (new_gen) begin
+      foreach (handle_open[h]) if (handle_conn[h] == rx_conn) handle_open[h] = 1'b0;
+    end
     if (rsp_valid_i && rsp_ready_o) handle_open[32'(rsp_i.handle)] = 1'b0;
     if (tmo_valid_i) handle_open[32'(tmo_handle_i)] = 1'b0;
     if (deliver) begin
       handle_rsn[32'(req_meta_o.handle)]     = rsn;
+      handle_conn[32'(req_meta_o.handle)]    = conn;
       handle_ordered[32'(req_meta_o.handle)] = req_meta_o.ordered;
-      handle_open[32'(req_meta_o.handle)]    = 1'b1;
+      handle_open[32'(req_meta_o.handle)]    = !(req_meta_o.ordered && fresh_q[conn] && (rsn != first_q[conn]));
     end
   end
 

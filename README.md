@@ -283,6 +283,5 @@ items below are open.
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
-| Order property and stale answers | The RSN order property of the target layer (`a_order_rsn`) follows the ULP's answers by handle, not by generation, so a TRSP_RNR that the ULP gives after a teardown for a pull of the old generation counts there as a refusal on the connection set up again. `parked_old_head_rnr`, `parked_old_buffered` and their small variants fail on it at the new generation's first re-delivery, while the ports show the new pulls delivered again in RSN order with their delays. |
 | Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.4% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). The ordered figure of `perf_loss_small` counts two resends as RTO expiries by the testbench's timing rule while ST_RTO stays 0, so it reads 99.8% where no RTO expired. Under the coverage run's shorter traffic the loss cases missed 99% without an RTO on earlier RTL and are not run there. |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
