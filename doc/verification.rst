@@ -1305,6 +1305,9 @@ tgt_timer_fresh                Ordered pull r is the first request after SETUP, 
                                9.3 and 9.10).
 tgt_timer_fresh_late           The same with r + 1 a pull, sent once the descriptor check has ended and the
                                ULP has answered r late.
+tgt_timer_fresh_reuse          tgt_timer_fresh after the pair has carried 12 pushes and pulls from A, all
+                               answered, and was torn down and set up again with new sequence numbers, so the
+                               settled RSN of r must come from the new SETUP.
 teardown_blocked_query         Ordered pull r, push r + 1 and pull r + 2 from A, all presented at B. B's ULP
                                refuses r for 20 us and the others by the ordered-RNR rule, and QUERY at B must
                                read rx_idle 0. Both ends tear the pair down and set it up again. QUERY at both

@@ -631,12 +631,15 @@ class hrm_tb_parked extends hrm_tb_timer;
   // of the later of the error PULL_DATA and the arrival at B of the ACK
   // that covers it, while the ULP still holds r. r + 1 must be delivered
   // once, with no NACK_OOS from B, and QUERY1 at B must end at r + 2
-  // (interface sections 9.3 and 9.10).
+  // (interface sections 9.3 and 9.10). With FRESH_REUSE the pair first
+  // carries FRESH_REUSE pushes and pulls from A, all answered, and is torn
+  // down and set up again with new sequence numbers before r.
   task t_tgt_timer_fresh();
     int unsigned     len       = hrm_tb_knob::get("LEN", 256);
     bit              late      = hrm_tb_knob::get("FRESH_NEXT_LATE", 0);
     bit              next_pull = hrm_tb_knob::get("FRESH_NEXT_PULL", 0);
     longint unsigned wait_max  = hrm_tb_knob::get64("FREE_WAIT", 40000);
+    int unsigned     reuse     = hrm_tb_knob::get("FRESH_REUSE", 0);
     longint unsigned deadline, bound, t_err, t_ref, t_free;
     int unsigned     errors, free, oos, exp_rsn;
     bit [31:0]       status;
@@ -649,6 +652,18 @@ class hrm_tb_parked extends hrm_tb_timer;
       return;
     end
     ordered_pair(p);
+    if (reuse > 0) begin
+      ini[0].plan(reuse);
+      wait_done();
+      quiesce();
+      fork
+        teardown_end(0, 1);
+        teardown_end(1, 1);
+      join
+      renew_pairs();
+      hrm_tb_log::info($sformatf("pair set up again at cycle %0d after %0d requests, receive RSN %06h at B",
+                                 vif[1].cycle, reuse, p.tx_rsn[0]));
+    end
     bound    = ns_to_cycles(hrm_tb_knob::get64("REG_RNR_MIN", 1000)) + model.timer_slack() + 32;
     deadline = vif[0].cycle + hrm_tb_knob::get64("REFUSED_WAIT", 60000);
     kinds = '{1'b1};
