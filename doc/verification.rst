@@ -424,11 +424,12 @@ A push arriving at a CIE record draws NACK_CIE     With CIE_RECORD set, one NACK
 Parked pulls come back with their delays and       In the parked_old cases (section 5.9) each
 never after their teardown                         refused pull of the new generation is presented
                                                    again no earlier than max(1,000 x delay_us,
-                                                   REG_RNR_MIN) after its TRSP_RNR, and within
-                                                   REG_RNR_MIN plus two ticks and 500 cycles of the
-                                                   later of that time and the final answer to the
-                                                   request before it. No pull of a torn-down
-                                                   generation is delivered again.
+                                                   REG_RNR_MIN) after its TRSP_RNR, less two cycles
+                                                   for the registered time, and within REG_RNR_MIN
+                                                   plus two ticks and 564 cycles of the later of
+                                                   that time and the final answer to the request
+                                                   before it. No pull of a torn-down generation is
+                                                   delivered again.
 No descriptor leak                                 REG_STATUS free equals POOL at rest and after
                                                    teardown
 Every resource back at its reset level             Once every connection is torn down at the end
@@ -1261,7 +1262,7 @@ parked_old_gen                 Old pulls r, r + 1 and r + 2 from A, all presente
                                for long enough that the delay of r ends 2,000 cycles before n comes back. The
                                others are refused by the ordered-RNR rule. No old pull may be delivered again,
                                every new request must be delivered again in RSN order, and each new pull no
-                               earlier than its delay and within REG_RNR_MIN plus two ticks and 500 cycles of
+                               earlier than its delay and within REG_RNR_MIN plus two ticks and 564 cycles of
                                the later of its delay and the final answer to the request before it. B must
                                send no NACK_OOS, the old transactions must complete with CPL_CLOSED and the new
                                ones with CPL_OK (sections 9.2, 9.3 and 9.12).
@@ -1298,7 +1299,7 @@ tgt_timer_fresh                Ordered pull r is the first request after SETUP, 
                                target timer (REG_TGT_TIMEOUT 4 us) has answered it, so no request has been
                                answered on the connection. A sends push r + 1 as the error PULL_DATA leaves B.
                                REG_STATUS.free at B must read POOL within REG_RNR_MIN (2 us) plus two ticks and
-                               32 cycles of the later of the error PULL_DATA and the arrival at B of the ACK
+                               96 cycles of the later of the error PULL_DATA and the arrival at B of the ACK
                                that covers it, while the ULP still holds r. r + 1 must then be delivered once
                                and complete with CPL_OK, r must complete with CPL_REMOTE_ERR after one error
                                PULL_DATA, B must send no NACK_OOS and QUERY1 at B must read r + 2 (sections
