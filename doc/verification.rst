@@ -2015,6 +2015,14 @@ breaks the ordered-RNR rule alone rather than flag the deliveries that follow.
 The order checker admits a skip ahead, which a push whose payload read fails
 causes, so it catches a delivery that goes back without a refusal.
 
+The unit test ``order_props`` drives the order checker alone, with its
+assertion switched off, and counts the deliveries that fail its condition on
+four connections. A delivery that skips the lowest refused RSN must be counted
+once within one generation and once in a generation that follows a stale
+TRSP_RNR of the earlier one. A stale TRSP_RNR of the earlier generation must
+not count as a refusal, whether the request was delivered before the first
+packet of the new generation or is still in flight after it.
+
 With the checkers bound, the unit tests of ``ack_gen``, ``ctx_store``,
 ``rx_parse``, ``tgt_tl`` and ``timer_mgr`` and the top-level cases smoke,
 mix_ordered, rnr_pull and perf_hdr_small passed, and no checker fired. A
