@@ -1242,11 +1242,11 @@ stricter rule as well.
 
 The cases below run on one ordered connection of a lossless network. They
 check the parked pulls of B's target when the connection is torn down and set
-up again, and the first target-timer answer after a SETUP. An answer to a request of a torn-down generation is stale
-(interface section 5.1), so where a case says so B's ULP answers the new
-generation ahead of such a request. REG_NACK_IVL is 200 ns in the parked_old
-cases, so that every copy of a refused request that arrives in the RNR block
-draws its NACK and no RTO is needed. Each large-build case below has a
+up again, and the first target-timer answer after a SETUP. An answer to a
+request of a torn-down generation is stale (interface section 5.1), so where a
+case says so B's ULP answers the new generation ahead of such a request.
+REG_NACK_IVL is 200 ns in the parked_old cases, so that every copy of a refused
+request that arrives in the RNR block draws its NACK and no RTO is needed. Each large-build case below has a
 variant with the suffix _small that runs in the small build. Every case ends
 with the reclamation check of section 3.2. The cases are listed below.
 
@@ -1259,13 +1259,13 @@ parked_old_gen                 Old pulls r, r + 1 and r + 2 from A, all presente
                                timer of r + 2 expires before the ULP answers it TRSP_RNR, and the SETUP of the
                                new generation follows 200 cycles later. The new generation sends pull n, pull
                                n + 1, push n + 2 and pull n + 3, all presented at B before its ULP refuses n,
-                               for long enough that the delay of r ends 2,000 cycles before n comes back. The
-                               others are refused by the ordered-RNR rule. No old pull may be delivered again,
-                               every new request must be delivered again in RSN order, and each new pull no
-                               earlier than its delay and within REG_RNR_MIN plus two ticks and 564 cycles of
-                               the later of its delay and the final answer to the request before it. B must
-                               send no NACK_OOS, the old transactions must complete with CPL_CLOSED and the new
-                               ones with CPL_OK (sections 9.2, 9.3 and 9.12).
+                               for long enough that the delay of r ends at least 2,000 cycles before n comes
+                               back. The others are refused by the ordered-RNR rule. No old pull may be
+                               delivered again, every new request must be delivered again in RSN order, and
+                               each new pull no earlier than its delay and within REG_RNR_MIN plus two ticks
+                               and 564 cycles of the later of its delay and the final answer to the request
+                               before it. B must send no NACK_OOS, the old transactions must complete with
+                               CPL_CLOSED and the new ones with CPL_OK (sections 9.2, 9.3 and 9.12).
 parked_old_gen_after           The same with both old events just after the SETUP, before the new requests
                                arrive.
 parked_old_gen_answered        The same with both old pulls answered TRSP_RNR just after the SETUP, so their
