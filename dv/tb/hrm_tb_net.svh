@@ -300,8 +300,9 @@ class hrm_tb_wire_mon;
     end
   endfunction
 
-  // One end of a pair sends afresh after its reset: its windows start at the
-  // values of its new SETUP, and PSNs it sent before may be used again
+  // One end of a pair sends afresh after its reset: its windows and flow
+  // label start at the values of its new SETUP, and PSNs it sent before may
+  // be used again
   function void restart_end(int unsigned e, hrm_tb_pair p);
     longint unsigned stale[$];
     next_psn[e][p.id][0] = p.tx_data_psn[e];
@@ -311,6 +312,7 @@ class hrm_tb_wire_mon;
       una[e][p.id][w]     = next_psn[e][p.id][w];
       refusal[e][p.id][w] = '{default: 0};
     end
+    label[e][p.id]     = p.flow_label[e];
     cwnd_from[e][p.id] = 0;
     push_wait[e][p.id].delete();
     pd_wait[e][p.id].delete();
