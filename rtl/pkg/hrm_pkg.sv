@@ -100,6 +100,9 @@ package hrm_pkg;
     WIN_PDATA = 2'd2
   } win_e;
 
+  // Window of a descriptor whose PSN has not been assigned
+  localparam win_e WIN_UNSENT = win_e'(2'd3);
+
   localparam int unsigned NUM_WIN = 3;
 
   typedef struct packed {

@@ -226,9 +226,44 @@ module hrm_desc_store
       .rsp_data_o (psn_rdata)
   );
 
+  // The PSN word of a descriptor holds the value of its previous use until
+  // the scheduler first writes it, so such a read answers with the unused
+  // window code WIN_UNSENT and never matches a window. The mark is taken as
+  // the read is accepted, before that cycle's writes, because the RAM may
+  // still return the old word for a write in the same cycle.
+  logic [POOL-1:0] picked_q;
+  logic            psn_picked_q;
+  logic [  AW-1:0] psn_raddr;
+  logic            psn_rd_take;
+  desc_psn_t       psn_word;
+
   always_comb begin
+    psn_raddr   = '0;
+    psn_rd_take = 1'b0;
     for (int unsigned i = 0; i < 2; i++) begin
-      psn_rsp_data_o[i] = desc_psn_t'(psn_rdata);
+      if (psn_rd_valid_i[i] && psn_rd_ready_o[i]) begin
+        psn_raddr   = psn_rd_desc_i[i][AW-1:0];
+        psn_rd_take = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q     <= '0;
+      psn_picked_q <= 1'b0;
+    end else begin
+      if (st_we) picked_q[st_waddr] <= 1'b0;
+      if (psn_wr_valid_i) picked_q[psn_wr_desc_i[AW-1:0]] <= 1'b1;
+      if (psn_rd_take) psn_picked_q <= picked_q[psn_raddr];
+    end
+  end
+
+  always_comb begin
+    psn_word = desc_psn_t'(psn_rdata);
+    if (!psn_picked_q) psn_word.window = WIN_UNSENT;
+    for (int unsigned i = 0; i < 2; i++) begin
+      psn_rsp_data_o[i] = psn_word;
     end
   end
 

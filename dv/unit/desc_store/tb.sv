@@ -410,6 +410,13 @@ module tb;
   bit            known       [NUM_A] [POOL];
   bit            link_written[ POOL];
 
+  // PSN written since the last allocation; a PSN read of any other
+  // descriptor answers with the window code WIN_UNSENT
+  localparam int unsigned PSN_WIN_LSB = $bits(desc_psn_t) - $bits(win_e);
+  bit            picked      [ POOL];
+  longint        unsent_hits;
+  longint        picked_hits;
+
   typedef struct {
     logic [DW-1:0]     value;
     bit                value_known;
@@ -577,6 +584,7 @@ module tb;
         fail("request accepted during reset");
       end
       model_forget();
+      foreach (picked[x]) picked[x] = 1'b0;
       since_reset = 0;
     end else begin
       // Responses
@@ -627,6 +635,15 @@ module tb;
             e.kind_alt_desc = wr_desc[A_ST];
             e.kind_alt      = kind_of(wr_value[A_ST]);
           end
+          if (a == A_PSN) begin
+            if (!picked[x]) begin
+              e.value[PSN_WIN_LSB+:$bits(win_e)] = WIN_UNSENT;
+              e.alt[PSN_WIN_LSB+:$bits(win_e)]   = WIN_UNSENT;
+              if (e.value_known) unsent_hits++;
+            end else begin
+              picked_hits++;
+            end
+          end
           expq[p].push_back(e);
           if ((last_wr_desc[a] == x) && (last_wr_cyc[a] == n - 1)) begin
             raw_checks[a]++;
@@ -645,6 +662,8 @@ module tb;
           last_wr_desc[a]      = wr_desc[a];
           last_wr_cyc[a]       = n;
           if (a == A_LK) link_written[wr_desc[a]] = 1'b1;
+          if (a == A_ST) picked[wr_desc[a]] = 1'b0;
+          if (a == A_PSN) picked[wr_desc[a]] = 1'b1;
         end
       end
 
@@ -700,6 +719,8 @@ module tb;
     conv_sets   = 0;
     conv_hits   = 0;
     conv_same   = 0;
+    unsent_hits = 0;
+    picked_hits = 0;
     cyc         = 0;
     rst_n       = 1'b0;
     pct_valid   = 60;
@@ -776,6 +797,9 @@ module tb;
     if (rl_checked < 1000) fail("release link port hardly read");
     if (conv_hits < 100) fail($sformatf("only %0d static answers carried a conversion", conv_hits));
     if (conv_same == 0) fail("no cycle in which both setters named one descriptor");
+    if (unsent_hits < 100) fail($sformatf("only %0d PSN answers of a descriptor allocated again", unsent_hits));
+    if (picked_hits < 100) fail($sformatf("only %0d PSN answers after a PSN write", picked_hits));
+    $display("PSN answers: %0d unsent, %0d after a PSN write", unsent_hits, picked_hits);
     $display("conversions set: %0d, answers with a conversion: %0d", conv_sets, conv_hits);
     $display("release link answers checked: %0d", rl_checked);
     $display("responses checked: %0d, read right after write per array: %0d %0d %0d %0d",
