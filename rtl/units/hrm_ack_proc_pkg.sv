@@ -109,7 +109,8 @@ package hrm_ack_proc_pkg;
     S_TP        = 6'd28,
     S_CURSOR    = 6'd29,
     S_LAST1     = 6'd30,
-    S_LAST2     = 6'd31
+    S_LAST2     = 6'd31,
+    S_FILL_MARK = 6'd32
   } seq_state_e;
 
   localparam int unsigned HDR_W = HDR_EACK_B * 8;

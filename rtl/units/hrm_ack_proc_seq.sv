@@ -273,6 +273,12 @@ module hrm_ack_proc_seq
       .hand_wins_o  (hand_wins)
   );
 
+  // A pull of this connection whose PSN the scheduler has not yet assigned
+  logic pull_unsent;
+
+  assign pull_unsent = (psn_i.window == WIN_UNSENT) && (st_i.kind == DK_PULL_REQ) &&
+                       (st_i.conn == job_q.conn) && (st_i.gen == ctx_q.gen);
+
   // ===========================================================================
   // Loads of the output registers
   // ===========================================================================
@@ -529,7 +535,11 @@ module hrm_ack_proc_seq
               end
               // A timed-out pull comes here too and fills its PULL_REQ
               J_DONE: begin
-                if (chk_i.desc_valid) state_q <= S_CIE_CPL;
+                if (chk_i.desc_valid) begin
+                  state_q <= S_CIE_CPL;
+                end else if (pull_unsent) begin
+                  state_q <= S_FILL_MARK;
+                end
               end
               default: begin
                 // RNR expiry: only the kept packet goes again
@@ -559,6 +569,11 @@ module hrm_ack_proc_seq
             if (!hand_keep) ctx_q.rs_ring <= 1'b1;
           end
         end
+
+        // A pull that timed out before the scheduler took its PULL_REQ is
+        // only marked. Its first send is then built as the fill, so nothing
+        // goes to the retransmission queue.
+        S_FILL_MARK: state_q <= S_WB;
 
         // -------------------------------------------------------------------
         // One send: the send reference is accepted before the command leaves
@@ -765,7 +780,7 @@ module hrm_ack_proc_seq
   assign rnr_kept_o      = rnr_kept;
   assign cur_set_o       = cur_set;
   assign desc_o          = desc_q;
-  assign conv_valid_o    = (state_q == S_CIE_CPL);
+  assign conv_valid_o    = (state_q == S_CIE_CPL) || (state_q == S_FILL_MARK);
   assign conv_o.host_err = (job_q.kind == J_DONE) && (st_i.kind == DK_PULL_DATA);
   assign conv_o.fill     = !conv_o.host_err;
   assign us_start_o      = (state_q == S_SLOT) && (job_q.kind == J_NACK) &&

@@ -523,6 +523,7 @@ module tb;
     win_e       win;
     seq_t       psn;
     seq_t       rsn;
+    bit         queued;  // on a pending queue, no PSN assigned
   } dinfo_t;
 
   // Pending queues, then the outstanding list of each window
@@ -743,6 +744,12 @@ module tb;
     u_static.mem[d] = st;
     ps.window       = w;
     ps.psn          = dinfo[d].psn;
+    // A descriptor the scheduler has not taken answers as the store does
+    dinfo[d].queued = (k == L_PUSH) || (k == L_PULL) || (k == L_PDATA);
+    if (dinfo[d].queued) begin
+      ps.window = WIN_UNSENT;
+      ps.psn    = seq_t'($urandom());
+    end
     u_psn.mem[d]    = ps;
     if (lists[c][k].size() != 0) begin
       prev = lists[c][k][$];
@@ -896,7 +903,7 @@ module tb;
   function automatic bit desc_live(int c, int d);
     win_e w;
     if ((d < 0) || (d >= int'(POOL))) return 0;
-    if ((dinfo[d].conn != c) || (dinfo[d].gen != mctx[c].gen)) return 0;
+    if ((dinfo[d].conn != c) || (dinfo[d].gen != mctx[c].gen) || dinfo[d].queued) return 0;
     w = dinfo[d].win;
     return in_win(mctx[c].win[w].una, mctx[c].win[w].next, dinfo[d].psn);
   endfunction
@@ -1868,6 +1875,37 @@ module tb;
     compare("read error");
   endtask
 
+  // The initiator layer reports a timed-out pull as a read error of its
+  // PULL_REQ. An outstanding PULL_REQ is filled and sent as the fill. One the
+  // scheduler has not taken is only marked, and its first send is the fill.
+  task automatic op_pull_timeout(int c);
+    int l, d;
+    int pulls[$];
+    case ($urandom_range(0, 2))
+      0:       l = L_REQ;
+      1:       l = L_PULL;
+      default: l = L_PUSH;
+    endcase
+    foreach (lists[c][l][j]) begin
+      if (dinfo[lists[c][l][j]].kind == DK_PULL_REQ) pulls.push_back(lists[c][l][j]);
+    end
+    if (pulls.size() == 0) return;
+    d = pulls[$urandom_range(0, pulls.size() - 1)];
+    if ((mctx[c].state == CONN_OPEN) && (dinfo[d].conn == c) && (dinfo[d].gen == mctx[c].gen)) begin
+      if (l != L_REQ) begin
+        exp_conv[d].push_back('{fill: 1'b1, host_err: 1'b0});
+        op_count["pull marked as a fill before its first send"]++;
+      end else if (desc_live(c, d)) begin
+        exp_conv[d].push_back('{fill: 1'b1, host_err: 1'b0});
+        op_count["outstanding pull request filled at its timeout"]++;
+        if (!hand_to_walk(c, d, 1'b1)) expect_send(c, d, 1'b1);
+      end
+    end
+    drive_done(c, d, 1'b1);
+    wait_quiet();
+    compare("pull timeout");
+  endtask
+
   // Pick of a descriptor for its first send, and its departure
   task automatic drive_pick(int d);
     pick_valid <= 1'b1;
@@ -2752,7 +2790,7 @@ module tb;
       c  = (hot > 0) ? $urandom_range(0, hot - 1) : $urandom_range(0, NUM_CONN - 1);
       ts = ts + 64'($urandom_range(0, 5000));
       case ($urandom_range(
-          0, 21
+          0, 22
       ))
         0, 1, 2, 3, 4: send_some(c);
         5, 6, 7, 8: begin
@@ -2766,6 +2804,7 @@ module tb;
         12:            op_nack(c, ($urandom_range(0, 1) != 0) ? NACK_OOS : NACK_UNSYNC);
         13, 14:        op_rnr_expiry(c);
         15:            op_read_error(c);
+        22:            op_pull_timeout(c);
         16, 17:        op_rto(c);
         18, 19: begin
           for (int k = 0; k < 6; k++) send_some($urandom_range(0, NUM_CONN - 1));
@@ -2871,7 +2910,9 @@ module tb;
         op_count["packet handed to a walk of its own"] == 0 ||
         op_count["base_rx pass"] == 0 ||
         op_count["descriptor turned into a fill"] == 0 ||
-        op_count["pull response turned into an error response"] == 0) begin
+        op_count["pull response turned into an error response"] == 0 ||
+        op_count["pull marked as a fill before its first send"] == 0 ||
+        op_count["outstanding pull request filled at its timeout"] == 0) begin
       fail("an operation kind was never exercised");
     end
     if (max_locks < 3) fail("never more than two connections locked at once");
