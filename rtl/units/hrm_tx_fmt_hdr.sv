@@ -83,6 +83,7 @@ module hrm_tx_fmt_hdr
   logic                    is_pull_data;
   logic                    rd_err_resp;
   logic                    pay_error;
+  logic                    retx_flag;
   logic                    pay;
   len_t                    pay_len;
   logic        [   LB-1:0] offset;
@@ -102,6 +103,7 @@ module hrm_tx_fmt_hdr
   assign is_pull_data = (pkt_type == PKT_PULL_DATA);
   assign rd_err_resp = is_pull_data && (s1_cmd_q.host_err || s1_conv_q.host_err);
   assign pay_error = is_pull_data && (s1_st_q.error || rd_err_resp);
+  assign retx_flag = is_resync || s1_cmd_q.retx || rd_err_resp;
   assign pay = ((pkt_type == PKT_PUSH_DATA) || is_pull_data) && !pay_error &&
                (s1_st_q.len != '0);
   assign pay_len = pay ? s1_st_q.len : '0;
@@ -129,7 +131,7 @@ module hrm_tx_fmt_hdr
     hdr_data.base.pkt_type = pkt_type;
     hdr_data.base.flags.ordered = s1_cmd_q.ordered;
     hdr_data.base.flags.ack_req = s1_cmd_q.ack_req;
-    hdr_data.base.flags.retx = s1_cmd_q.retx || rd_err_resp;
+    hdr_data.base.flags.retx = retx_flag;
     hdr_data.base.flags.window = window;
     hdr_data.base.flags.error = pay_error;
     hdr_data.base.kind = (pay_error && !rd_err_resp && s1_st_q.cie) ? PD_KIND_CIE : PD_KIND_REMOTE;
@@ -188,7 +190,7 @@ module hrm_tx_fmt_hdr
       s2_hdr_q        <= is_resync ? image_resync[JOB_HDR_W-1:0] : image_data[JOB_HDR_W-1:0];
       s2_desc_q       <= s1_cmd_q.desc;
       s2_conn_q       <= s1_cmd_q.conn;
-      s2_retx_q       <= s1_cmd_q.retx;
+      s2_retx_q       <= retx_flag;
       s2_kind_q       <= s1_st_q.kind;
     end
   end

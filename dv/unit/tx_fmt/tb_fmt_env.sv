@@ -456,7 +456,8 @@ module tb_fmt_env
     e.data = 1'b1;
     e.desc = c.desc;
     e.conn = c.conn;
-    e.retx = retx;
+    // ST_RETX counts the retx flag on the wire, which every fill carries
+    e.retx = retx || (sent == PKT_RESYNC) || herr;
     e.kind = sent;
     // An error response, from the descriptor or the command, has no payload
     err = (sent == PKT_PULL_DATA) && (s.error || herr);
@@ -1388,6 +1389,13 @@ module tb_fmt_env
     end
     wait_idle("conversions");
     p_conv = 0;
+
+    // Checked here too, because the reset phase later sets the counts equal
+    repeat (4) @(posedge clk);
+    if ((s_pkts != n_pkts) || (s_retx != n_retx)) begin
+      fail($sformatf("conversions: %0d packets and %0d with retx counted, %0d and %0d sent", s_pkts,
+                     s_retx, n_pkts, n_retx));
+    end
   endtask
 
   task automatic phase_random(int unsigned count);
