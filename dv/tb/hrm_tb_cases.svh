@@ -1463,6 +1463,7 @@ class hrm_tb_cases extends hrm_tb_timer;
       "teardown_ctrl_fence":  t_teardown_ctrl_fence();
       "ordered_pullreq_ack":  t_ordered_pullreq_ack();
       "fill":                 t_fill();
+      "fill_unsent":          t_fill_unsent();
       "unsync_fill":          t_unsync_fill();
       "unsync_fill_lost":     t_unsync_fill(1'b1);
       "unsync_walk_under_way":t_unsync_walk_under_way();

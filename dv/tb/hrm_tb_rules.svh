@@ -322,6 +322,106 @@ class hrm_tb_rules extends hrm_tb_recovery;
     phase_checks(1'b1);
   endtask
 
+  // One unordered connection with its request window of REQ_WIN_SET packets
+  // and a silent link from end 0. End 0 pulls that many times and then
+  // FILL_UNSENT more, which wait for the window and time out before their
+  // PULL_REQs can be taken. Once the link is back, the first and every later
+  // send of their PSNs must be the fill, and the target must never deliver
+  // them (interface sections 9.7 and 9.10). The ST_RETX check of the last
+  // phase counts these fills as packets with retx.
+  task t_fill_unsent();
+    int unsigned     extra = hrm_tb_knob::get("FILL_UNSENT", 2);
+    int unsigned     len   = hrm_tb_knob::get("LEN", 100);
+    longint unsigned limit = hrm_tb_knob::get64("FILL_WAIT", 60000);
+    hrm_tb_pair      p;
+    hrm_tb_txn       late[$];
+    longint unsigned deadline, t_back;
+    int unsigned     fills;
+
+    bring_up();
+    make_pairs(1);
+    pairs[0].ordered = 1'b0;
+    setup_all();
+    p = pairs[0];
+
+    // a full request window, then the pulls behind it
+    net[0].cut = 1'b1;
+    for (int unsigned n = 0; n < p.req_win + extra; n++) ini[0].plan_one(p, 1'b1, len);
+    deadline = vif[0].cycle + limit;
+    while (late.size() < extra && vif[0].cycle < deadline) begin
+      int unsigned seen = 0;
+      @(posedge vif[0].clk);
+      late.delete();
+      foreach (model.all[k]) begin
+        hrm_tb_txn t = model.all[k];
+        if (t.pair != p || !t.is_pull) continue;
+        if (seen++ >= p.req_win) late.push_back(t);
+      end
+    end
+    if (late.size() < extra) begin
+      hrm_tb_log::error($sformatf("%0d of %0d pulls behind the window accepted, the case proves nothing",
+                                  late.size(), extra));
+      return;
+    end
+
+    // each of them completes before the window can open
+    foreach (late[k]) begin
+      while (!late[k].done && vif[0].cycle < deadline) @(posedge vif[0].clk);
+      if (!late[k].done || late[k].status != hrm_pkg::CPL_TIMEOUT) begin
+        hrm_tb_log::error($sformatf("%s: status %0d at cycle %0d, expected CPL_TIMEOUT with its window full, the case proves nothing",
+                                    late[k].name(), late[k].status, vif[0].cycle));
+        return;
+      end
+      if (pull_sends(p, late[k].rsn, 8'h02) + pull_sends(p, late[k].rsn, 8'h04) != 0) begin
+        hrm_tb_log::error($sformatf("%s: sent before its CPL_TIMEOUT with its window full", late[k].name()));
+      end
+    end
+    hrm_tb_log::info($sformatf("%0d pulls timed out behind a full request window of %0d", extra, p.req_win));
+
+    // the link comes back and every pull is settled
+    repeat (200) @(posedge vif[0].clk);
+    net[0].cut = 1'b0;
+    t_back = vif[0].cycle;
+    wait_done();
+    quiesce();
+
+    fills = 0;
+    foreach (late[k]) begin
+      int unsigned reqs = pull_sends(p, late[k].rsn, 8'h02);
+      int unsigned sent = pull_sends(p, late[k].rsn, 8'h04);
+      if (reqs != 0) begin
+        hrm_tb_log::error($sformatf("%s: PULL_REQ sent %0d times after its CPL_TIMEOUT, expected its fill",
+                                    late[k].name(), reqs));
+      end
+      if (sent == 0) begin
+        hrm_tb_log::error($sformatf("%s: its rsn never sent as a fill after the link came back at cycle %0d",
+                                    late[k].name(), t_back));
+      end
+      if (late[k].deliveries != 0) begin
+        hrm_tb_log::error($sformatf("%s: delivered %0d times to the target ULP after its CPL_TIMEOUT",
+                                    late[k].name(), late[k].deliveries));
+      end
+      fills += sent;
+    end
+    hrm_tb_log::info($sformatf("%0d fills of the pulls that timed out unsent", fills));
+    phase_checks(1'b1);
+  endtask
+
+  // Packets of a type that end 0 sent on the pair with the RSN given
+  function int unsigned pull_sends(hrm_tb_pair p, int unsigned rsn, byte unsigned ptype);
+    int unsigned n = 0;
+    foreach (mon.sent[k]) begin
+      foreach (mon.sent[k][j]) begin
+        hrm_tb_pkt pk = mon.sent[k][j];
+        if (pk.ptype() == ptype && pk.rsn() == rsn && pk.dst_index() == p.conn[1] && pk.win() == 1 &&
+            !(ptype == 8'h04 && pk.f_full())) begin
+          n++;
+        end
+      end
+    end
+    return n;
+  endfunction
+
   // ===========================================================================
   // Fills after NACK_UNSYNC
   // ===========================================================================
