@@ -492,7 +492,9 @@ a fill carry the window of the packet they stand for. The packet type follows
 the conversion record that comes with the static fields, whatever the command
 names. A descriptor marked ``fill`` is sent as a filling RESYNC, and a pull
 response marked ``host_err`` as an error PULL_DATA of kind 0x00 and code 0x01.
-Neither reads host memory, and both carry ``retx``. The ordered flag of a fill
+Neither reads host memory, and both carry ``retx``. ST_RETX counts the
+``retx`` flag of the header as built, so such a packet counts also when its
+command is a first send. The ordered flag of a fill
 is that of the command unless the fill stands for a PULL_DATA. Every send of a
 PSN whose static read follows the conversion is therefore the fill or the error
 response, whether it comes from a walk, a probe, a loss, a refusal resend or
@@ -621,6 +623,12 @@ in the same cycle as an allocation. Every answer of the static port carries the
 record of the descriptor read, taking account of sets and clears up to the
 cycle of the read.
 
+The PSN RAM still holds the word of a descriptor's previous use until the
+scheduler's first pick writes it. A flop per descriptor marks that write and is
+cleared at allocation. A PSN read of a descriptor without the mark answers with
+window code 3 (``WIN_UNSENT``), which no window test accepts. The mark is taken
+as the read is accepted, before the writes of that cycle.
+
 4.3 RAM sizes
 -------------
 
@@ -700,7 +708,8 @@ out at reduced sizes.
 +-----------------------+-------------------+-----------------+-------------------+----------------+
 
 Small structures live in flops: the acknowledged marks (POOL bits), the
-descriptors' conversion records (2 x POOL bits), the
+descriptors' conversion records (2 x POOL bits) and their PSN marks (POOL
+bits), the
 scheduler's marks of descriptors in its retransmission queue (POOL bits), the
 64-entry caches, the TGT_SLOTS push slots
 with their CIE records (connection, generation, PSN, code), the heads and
@@ -1308,7 +1317,11 @@ RESYNC, or sends a pull response again as an error PULL_DATA
 CPL_CIE and fills its PSN, and so does the report of a pull that timed out
 while its PULL_REQ is outstanding. In the cycle in which it decides, the engine
 sets the descriptor's conversion record (section 4.2), so every later send of
-the PSN is built as the fill or the error PULL_DATA. On an ordered connection
+the PSN is built as the fill or the error PULL_DATA. A pull that timed out
+before the scheduler took its PULL_REQ answers its PSN read with
+``WIN_UNSENT``. The engine then only sets the record and sends nothing, and the
+pull's first send takes the next request PSN as usual and is built as the
+fill. On an ordered connection
 a fill may be given to the walks instead of the retransmission queue (section
 7.3). NACK_OOS, an RTO expiry
 and the answer to NACK_UNSYNC send nothing themselves. Each sets a resend

@@ -1681,7 +1681,10 @@ If it fires before the first beat of the payload is presented and before a
 PULL_DATA with no payload or in error arrives, the pull completes with
 CPL_TIMEOUT. A pull whose first beat has been presented completes with CPL_OK
 after its last beat. If the PULL_REQ of a timed-out pull is not yet
-acknowledged, the PSN is filled with a RESYNC. A PULL_DATA that arrives later
+acknowledged, the PSN is filled with a RESYNC. A pull that times out before its
+PULL_REQ is sent still takes the next request PSN when the request window
+allows, and every send of that PSN, the first included, is the fill, so the
+target never receives the PULL_REQ. A PULL_DATA that arrives later
 is stale, and it is acknowledged and discarded. So is a PULL_DATA for a pull
 that a reset of the initiator has lost (section 13.4), even when the connection
 has been set up again with the same generation.

@@ -1068,6 +1068,12 @@ fill_pull_timeout          The same for a PULL_REQ whose REG_TXN_TIMEOUT (2 us) 
                            to B is cut. The request PSN leaves only as its fill, and the pull is never
                            delivered after its CPL_TIMEOUT (sections 9.7 and 9.10).
 fill_pull_timeout_small    The same in the small build.
+fill_pull_unsent           One unordered connection with req_win 4 and the link to B cut. A pulls
+                           six times, so the last two wait for the window and complete with
+                           CPL_TIMEOUT (2 us) before their PULL_REQs can be taken. Once the link is
+                           restored, neither is sent as a PULL_REQ or delivered at B, each leaves as
+                           its fill, and ST_RETX counts these fills (sections 9.7, 9.10 and 12.7).
+fill_pull_unsent_small     The same in the small build.
 fill_push_cie              The same for a push answered TRSP_CIE, with the link to B cut once the push
                            has been delivered (sections 9.4 and 9.7).
 fill_push_cie_small        The same in the small build.
