@@ -1074,6 +1074,7 @@ fill_pull_unsent           One unordered connection with req_win 4 and the link 
                            restored, neither is sent as a PULL_REQ or delivered at B, each leaves as
                            its fill, and ST_RETX counts these fills (sections 9.7, 9.10 and 12.7).
 fill_pull_unsent_small     The same in the small build.
+fill_pull_unsent_ordered   The same on an ordered connection, whose pulls wait on the push queue.
 fill_push_cie              The same for a push answered TRSP_CIE, with the link to B cut once the push
                            has been delivered (sections 9.4 and 9.7).
 fill_push_cie_small        The same in the small build.

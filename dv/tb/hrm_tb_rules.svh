@@ -322,17 +322,18 @@ class hrm_tb_rules extends hrm_tb_recovery;
     phase_checks(1'b1);
   endtask
 
-  // One unordered connection with its request window of REQ_WIN_SET packets
-  // and a silent link from end 0. End 0 pulls that many times and then
-  // FILL_UNSENT more, which wait for the window and time out before their
-  // PULL_REQs can be taken. Once the link is back, the first and every later
-  // send of their PSNs must be the fill, and the target must never deliver
-  // them (interface sections 9.7 and 9.10). The ST_RETX check of the last
-  // phase counts these fills as packets with retx.
+  // One connection, unordered unless FILL_ORDERED is set, with its request
+  // window of REQ_WIN_SET packets and a silent link from end 0. End 0 pulls
+  // that many times and then FILL_UNSENT more, which wait for the window and
+  // time out before their PULL_REQs can be taken. Once the link is back, the
+  // first and every later send of their PSNs must be the fill, and the target
+  // must never deliver them (interface sections 9.7 and 9.10). The ST_RETX
+  // check of the last phase counts these fills as packets with retx.
   task t_fill_unsent();
-    int unsigned     extra = hrm_tb_knob::get("FILL_UNSENT", 2);
-    int unsigned     len   = hrm_tb_knob::get("LEN", 100);
-    longint unsigned limit = hrm_tb_knob::get64("FILL_WAIT", 60000);
+    bit              ordered = hrm_tb_knob::get("FILL_ORDERED", 0);
+    int unsigned     extra   = hrm_tb_knob::get("FILL_UNSENT", 2);
+    int unsigned     len     = hrm_tb_knob::get("LEN", 100);
+    longint unsigned limit   = hrm_tb_knob::get64("FILL_WAIT", 60000);
     hrm_tb_pair      p;
     hrm_tb_txn       late[$];
     longint unsigned deadline, t_back;
@@ -340,7 +341,7 @@ class hrm_tb_rules extends hrm_tb_recovery;
 
     bring_up();
     make_pairs(1);
-    pairs[0].ordered = 1'b0;
+    pairs[0].ordered = ordered;
     setup_all();
     p = pairs[0];
 
