@@ -55,6 +55,67 @@ module hrm_ack_proc_intake
   localparam int unsigned SHORT_W = HDR_SHORT_B * 8;
 
   // ===========================================================================
+  // Input queues
+  // ===========================================================================
+
+  // The ACK class, the teardowns and the timer expiries enter through
+  // queues of two, so that their readies come from registers and not from
+  // the job choice and the compares with the release entries
+  logic       rx_valid, rx_ready, td_valid, td_ready, exp_valid, exp_ready;
+  rx_ctrl_t   rx;
+  conn_t      td_conn;
+  tmr_exp_t   exp;
+  logic [1:0] rx_count, td_count, exp_count;
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(rx_ctrl_t))
+  ) u_rx_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rx_valid_i),
+      .in_ready_o (rx_ready_o),
+      .in_data_i  (rx_i),
+      .out_valid_o(rx_valid),
+      .out_ready_i(rx_ready),
+      .out_data_o (rx),
+      .count_o    (rx_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(conn_t))
+  ) u_td_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (td_valid_i),
+      .in_ready_o (td_ready_o),
+      .in_data_i  (td_conn_i),
+      .out_valid_o(td_valid),
+      .out_ready_i(td_ready),
+      .out_data_o (td_conn),
+      .count_o    (td_count)
+  );
+
+  hrm_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(tmr_exp_t))
+  ) u_exp_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (exp_valid_i),
+      .in_ready_o (exp_ready_o),
+      .in_data_i  (exp_i),
+      .out_valid_o(exp_valid),
+      .out_ready_i(exp_ready),
+      .out_data_o (exp),
+      .count_o    (exp_count)
+  );
+
+  logic unused_count;
+  assign unused_count = ^{rx_count, td_count, exp_count};
+
+  // ===========================================================================
   // Formatter reports with a read error
   // ===========================================================================
 
@@ -96,16 +157,16 @@ module hrm_ack_proc_intake
   logic                  nk_valid_q;
   slow_job_t             nk_job_q;
 
-  assign rx_eack    = (rx_i.hdr[HDR_W-33-:8] == PKT_EACK);
-  assign rx_hdr     = rx_eack ? rx_i.hdr : {rx_i.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
+  assign rx_eack    = (rx.hdr[HDR_W-33-:8] == PKT_EACK);
+  assign rx_hdr     = rx_eack ? rx.hdr : {rx.hdr[SHORT_W-1:0], {(HDR_W - SHORT_W) {1'b0}}};
   assign rx_ack     = hdr_ack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
   assign rx_nack    = hdr_nack_t'(rx_hdr[HDR_W-1-:SHORT_W]);
 
   // The class is decoded from both header positions at once rather than
-  // behind the select, because the receive port's ready waits for it
+  // behind the select, because the take of the ACK class waits for it
   logic [7:0] rx_short_type;
 
-  assign rx_short_type = rx_i.hdr[SHORT_W-33-:8];
+  assign rx_short_type = rx.hdr[SHORT_W-33-:8];
   assign rx_is_ack     = rx_eack || (rx_short_type == PKT_BACK) || (rx_short_type == PKT_EACK);
   assign rx_is_nack    = !rx_eack && (rx_short_type == PKT_NACK);
 
@@ -114,9 +175,9 @@ module hrm_ack_proc_intake
 
   always_comb begin
     ack_o = '0;
-    ack_o.conn = rx_i.conn;
+    ack_o.conn = rx.conn;
     ack_o.gen = rx_ack.dst_cid.gen;
-    ack_o.arrival = rx_i.arrival;
+    ack_o.arrival = rx.arrival;
     ack_o.cum[WIN_DATA] = rx_ack.data_cum;
     ack_o.cum[WIN_REQ] = rx_ack.req_cum;
     ack_o.cum[WIN_PDATA] = rx_ack.pdata_cum;
@@ -134,7 +195,7 @@ module hrm_ack_proc_intake
     end
   end
 
-  assign ack_valid_o = !sweep_i && rx_valid_i && rx_is_ack && !nk_valid_q;
+  assign ack_valid_o = !sweep_i && rx_valid && rx_is_ack && !nk_valid_q;
 
   // NACK register. A NACK leaves the ACK class for this register, and the
   // class waits behind it until its job is taken, so the ACKs of its
@@ -143,14 +204,14 @@ module hrm_ack_proc_intake
   logic      nk_load;
   slow_job_t nk_job;
 
-  assign nk_load = !sweep_i && rx_valid_i && rx_is_nack && !nk_valid_q;
+  assign nk_load = !sweep_i && rx_valid && rx_is_nack && !nk_valid_q;
 
   always_comb begin
     nk_job         = '0;
     nk_job.kind    = J_NACK;
-    nk_job.conn    = rx_i.conn;
+    nk_job.conn    = rx.conn;
     nk_job.gen     = rx_nack.dst_cid.gen;
-    nk_job.arrival = rx_i.arrival;
+    nk_job.arrival = rx.arrival;
     nk_job.hdr     = rx_hdr;
     nk_job.desc    = desc_t'(rx_nack.handle);
     nk_job.desc_ok = (rx_nack.handle < POOL);
@@ -170,7 +231,7 @@ module hrm_ack_proc_intake
   logic      job_take;
   logic      exp_useful;
 
-  assign exp_useful = (exp_i.kind == TMR_RETX) || (exp_i.kind == TMR_RNR);
+  assign exp_useful = (exp.kind == TMR_RETX) || (exp.kind == TMR_RNR);
 
   // A NACK at the head of the ACK class holds every ACK behind it, and
   // without ACKs more retransmission timers expire. It therefore goes
@@ -192,21 +253,21 @@ module hrm_ack_proc_intake
   always_comb begin
     job       = '0;
     job_valid = 1'b1;
-    if (td_valid_i) begin
+    if (td_valid) begin
       job.kind = J_TD;
-      job.conn = td_conn_i;
+      job.conn = td_conn;
     end else if (nack_first) begin
       job = nk_job_q;
-    end else if (exp_valid_i && exp_useful) begin
-      job.kind = (exp_i.kind == TMR_RETX) ? J_RTO : J_RNR;
-      job.conn = conn_t'(exp_i.index);
-      job.gen  = exp_i.gen;
-    end else if (!exp_valid_i && done_q_valid) begin
+    end else if (exp_valid && exp_useful) begin
+      job.kind = (exp.kind == TMR_RETX) ? J_RTO : J_RNR;
+      job.conn = conn_t'(exp.index);
+      job.gen  = exp.gen;
+    end else if (!exp_valid && done_q_valid) begin
       job.kind    = J_DONE;
       job.conn    = done_head.conn;
       job.desc    = done_head.desc;
       job.desc_ok = 1'b1;
-    end else if (!exp_valid_i && nk_valid_q) begin
+    end else if (!exp_valid && nk_valid_q) begin
       job = nk_job_q;
     end else begin
       job_valid = 1'b0;
@@ -227,8 +288,8 @@ module hrm_ack_proc_intake
 
   always_comb begin
     for (int unsigned e = 0; e < JOBS; e++) begin
-      td_hit[e]   = (rel_held_conn_i[e] == td_conn_i);
-      exp_hit[e]  = (rel_held_conn_i[e] == conn_t'(exp_i.index));
+      td_hit[e]   = (rel_held_conn_i[e] == td_conn);
+      exp_hit[e]  = (rel_held_conn_i[e] == conn_t'(exp.index));
       done_hit[e] = (rel_held_conn_i[e] == done_head.conn);
     end
     td_held   = ((rel_held_i & td_hit) != '0);
@@ -247,10 +308,10 @@ module hrm_ack_proc_intake
   // the job's connection
   always_comb begin
     want_hit_o = '0;
-    if (td_valid_i) want_hit_o = td_hit;
+    if (td_valid) want_hit_o = td_hit;
     else if (nack_first) want_hit_o = '0;
-    else if (exp_valid_i && exp_useful) want_hit_o = exp_hit;
-    else if (!exp_valid_i && done_q_valid) want_hit_o = done_hit;
+    else if (exp_valid && exp_useful) want_hit_o = exp_hit;
+    else if (!exp_valid && done_q_valid) want_hit_o = done_hit;
   end
 
   assign job_valid_o = job_valid && !job_held && rel_evt_idle_i && loss_idle_i;
@@ -260,8 +321,8 @@ module hrm_ack_proc_intake
 
   // The takes of a teardown and an expiry are spelled out, so that each
   // ready waits only for the compare of its own connection
-  assign td_ready_o  = td_valid_i && !td_held && rel_evt_idle_i && loss_idle_i && job_ready_i;
-  assign exp_ready_o = !sweep_i && exp_valid_i && !td_valid_i &&
+  assign td_ready  = td_valid && !td_held && rel_evt_idle_i && loss_idle_i && job_ready_i;
+  assign exp_ready = !sweep_i && exp_valid && !td_valid &&
                        (!exp_useful || (!nack_first && !exp_held && rel_evt_idle_i && loss_idle_i &&
                                         job_ready_i));
   assign done_q_pop = job_take && (job.kind == J_DONE);
@@ -286,15 +347,15 @@ module hrm_ack_proc_intake
     end
   end
 
-  assign rx_ready_o = !sweep_i && rx_valid_i && !nk_valid_q && (!rx_is_ack || ack_ready_i);
+  assign rx_ready = !sweep_i && rx_valid && !nk_valid_q && (!rx_is_ack || ack_ready_i);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
   `HRM_ASSERT(a_done_queue, done_count <= ($clog2(DONE_DEPTH + 1))'(DONE_DEPTH), clk_i, rst_ni)
-  `HRM_ASSERT(a_one_take, $onehot0({td_ready_o, done_q_pop, exp_ready_o && exp_useful,
+  `HRM_ASSERT(a_one_take, $onehot0({td_ready, done_q_pop, exp_ready && exp_useful,
                                     job_take && (job.kind == J_NACK)}), clk_i, rst_ni)
-  `HRM_ASSERT(a_nack_held_class, nk_valid_q |-> !rx_ready_o && !ack_valid_o, clk_i, rst_ni)
+  `HRM_ASSERT(a_nack_held_class, nk_valid_q |-> !rx_ready && !ack_valid_o, clk_i, rst_ni)
 
 endmodule
