@@ -60,8 +60,10 @@ module hrm_ack_proc_intake
 
   // The ACK class, the teardowns and the timer expiries enter through
   // queues of two, so that their readies come from registers and not from
-  // the job choice and the compares with the release entries
+  // the job choice and the compares with the release entries. None is
+  // taken while the slots are cleared after reset.
   logic       rx_valid, rx_ready, td_valid, td_ready, exp_valid, exp_ready;
+  logic       rx_room, td_room, exp_room;
   rx_ctrl_t   rx;
   conn_t      td_conn;
   tmr_exp_t   exp;
@@ -73,8 +75,8 @@ module hrm_ack_proc_intake
   ) u_rx_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rx_valid_i),
-      .in_ready_o (rx_ready_o),
+      .in_valid_i (rx_valid_i && !sweep_i),
+      .in_ready_o (rx_room),
       .in_data_i  (rx_i),
       .out_valid_o(rx_valid),
       .out_ready_i(rx_ready),
@@ -88,8 +90,8 @@ module hrm_ack_proc_intake
   ) u_td_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (td_valid_i),
-      .in_ready_o (td_ready_o),
+      .in_valid_i (td_valid_i && !sweep_i),
+      .in_ready_o (td_room),
       .in_data_i  (td_conn_i),
       .out_valid_o(td_valid),
       .out_ready_i(td_ready),
@@ -103,14 +105,18 @@ module hrm_ack_proc_intake
   ) u_exp_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (exp_valid_i),
-      .in_ready_o (exp_ready_o),
+      .in_valid_i (exp_valid_i && !sweep_i),
+      .in_ready_o (exp_room),
       .in_data_i  (exp_i),
       .out_valid_o(exp_valid),
       .out_ready_i(exp_ready),
       .out_data_o (exp),
       .count_o    (exp_count)
   );
+
+  assign rx_ready_o  = rx_room && !sweep_i;
+  assign td_ready_o  = td_room && !sweep_i;
+  assign exp_ready_o = exp_room && !sweep_i;
 
   logic unused_count;
   assign unused_count = ^{rx_count, td_count, exp_count};
