@@ -1061,7 +1061,9 @@ CTX_LOCK, and a connection is never held by both at once. The configuration
 is registered at the boundary of the acknowledgment processor, so a register
 write takes effect there one cycle later.
 
-An intake stage decodes the ACK class and chooses the next serial job, and an
+The ACK class, the teardown commands and the timer expiries enter through
+queues of two entries, so that their readies come from registers. An intake
+stage decodes the ACK class and chooses the next serial job, and an
 output stage merges the completions, references, events, timer commands and
 wakes of both engines and the loss queue. The processor registers the time
 where it enters, so every time that its engines stamp or compare is one cycle
@@ -1165,8 +1167,13 @@ descriptor every two cycles. The link of the answer reaches the read address
 only through the last multiplexer, after the grant, so the answer port drives
 the read port over one level. The port takes one read per cycle, and walks of
 all entries and windows share it in round robin, so an ACK that releases one
-descriptor takes one grant. A release read is granted only while the reference
-and completion queues have room for every release answer in flight, because
+descriptor takes one grant. The walk that takes the port is chosen a cycle
+ahead, among the walks that request and were not chosen, the walks whose
+link answer arrives next and steps on at it, and the walks that request from
+the next cycle on. The choice is checked against the request as it is taken,
+and the port idles for a cycle when the chosen walk no longer requests. A
+release read is granted only while the reference and completion queues have
+room for every release answer in flight, because
 the answer pushes to them without a grant. A completion of the bitmap walk
 waits for a cycle without a release answer. A new ACK of a held connection
 adds its advance to the walk in progress.
@@ -1188,8 +1195,10 @@ its mark cursor (``win[w].mark_cnt`` packets from the base, the last of them
 acknowledge are ``data_ack``, ``pdata_ack`` and, on an unordered connection
 only, ``req_rx``, because there a request is acknowledged once received. A step
 reads the next link, sets the descriptor's acknowledged mark and sends CPL_OK
-for a push whose bit is set and whose mark is clear. The marks are POOL flops
-in the acknowledgment processor, set by these steps and cleared when the list
+for a push whose bit is set and whose mark is clear. A step at its link answer
+passes only a packet whose bit is clear, and a packet whose bit is set is
+stepped a cycle later, so that no step waits for the lookup of the answer's
+mark. The marks are POOL flops in the acknowledgment processor, set by these steps and cleared when the list
 reference of the descriptor is dropped. A walk takes the mark of a descriptor with the
 link answer that names it, which is safe because only the walk of its own window
 marks a descriptor, and never while it is the head. ``win[w].mark_acked`` counts
@@ -1233,22 +1242,24 @@ again later, because the scheduler locks the connection to take a rate-update
 result, and waiting under the lock could deadlock.
 
 The job entries are sized by Little's law for the header rate of one ACK every
-two cycles. An entry that holds one ACK releasing one descriptor lives 15
+two cycles. An entry that holds one ACK releasing one descriptor lives 16
 cycles from its intake to its write-back when nothing stalls (measured by
 ``make build/test/unit_ack_proc.log`` with a store that answers in four
-cycles). At 0.5 ACKs per cycle, 15 cycles keep 7.5 entries busy on average.
+cycles). At 0.5 ACKs per cycle, 16 cycles keep 8 entries busy on average.
 The 16 entries cover a life of 32 cycles, twice that need, which leaves margin
 for store stalls, bank conflicts and walks that wait for the link port. The
 count is a power of two so that every entry index selects an entry without a
 range check.
 
-The release path is split into five modules. The entry module holds the intake,
-lock requests, application and write-back. The walk module holds the state and
-the step requests of the release, bitmap and loss walks. The link module grants
-the steps in round robin, issues the link reads, carries their answers back to
-the walks and holds the reference, completion and loss outputs. The send-time
-module reads and keeps the send times of the loss search. The context module
-holds the entries' contexts, the write-back images and the reorder-timer arms.
+The release path is split into six modules. The entry module holds the intake
+and the application. The lock module holds the lock requests, the read of the
+kept packets and the write-back. The walk module holds the state and the step
+requests of the release, bitmap and loss walks. The link module grants the
+steps, issues the link reads, carries their answers back to the walks and
+holds the reference, completion and loss outputs. The send-time module
+presents the reads of the loss search from a register and keeps their send
+times. The context module holds the entries' contexts, the write-back images
+and the reorder-timer arms.
 
 7.2 Serial engine
 -----------------
@@ -1496,8 +1507,8 @@ Probe                                           44 + 12 per packet sent again (a
 
 The unit test of the acknowledgment processor (``make
 build/test/unit_ack_proc.log``, seed 1) checks the RTO and teardown rows. It
-measured a teardown of 58 descriptors that held the serial engine for 13
-cycles, and whose release walk ended 281 cycles after the command was taken.
+measured a teardown of 58 descriptors that held the serial engine for 14
+cycles, and whose release walk ended 279 cycles after the command was taken.
 
 Over its life an outstanding descriptor is visited once by the release walk,
 at most once by the loss search and once at a reorder expiry, once by the
@@ -1510,9 +1521,9 @@ step per released descriptor and one per descriptor a cursor passes, never a
 pass over the window.
 
 The latency of a rate-update result after an ACK does not depend on the
-descriptors it releases: the ACK waits one cycle for its entry, the lock takes
-the store latency (about 5 cycles), the application 3 cycles, and the engine
-and the parameter write 21 cycles, about 35 cycles after parsing.
+descriptors it releases: the ACK waits one cycle in its queue and one for its
+entry, the lock takes the store latency (about 5 cycles), the application 3 cycles, and the engine
+and the parameter write 21 cycles, about 36 cycles after parsing.
 
 7.5 Release walk
 ----------------
