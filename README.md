@@ -278,7 +278,7 @@ items below are open.
 | File sizes | `hrm_ack_proc_seq.sv` (702 lines that are not blank or comments) is past the 600-line split rule. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5` and both `perf_loss` cases (with the coverage run's shorter traffic) fail, each listed with its reason in `dv/coverage/known_failures.txt`. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. |
 | Timing margin | By the synthesis estimate with the clock uncertainty, tx_sched misses the 188 ps margin by 4 ps (small) and 33 ps (large) and rx_parse by 19 ps in the large build, on the RTL of commits 8ca25ef and eef3e12. The whole small build misses by 409 ps on commit 8ca25ef. ack_proc meets the margin by only 3 ps (small) and 1 ps (large) on commit 85711c2. The whole large build has not been synthesized. |
-| Layout incomplete | ack_proc misses setup at WC by 579.1 ps and hold at BC by 17.6 ps, and tx_sched misses setup at WC by 154.6 ps and hold at both corners on output ports, under the clock uncertainty. desc_store (small sizes, 8,297 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ctx_tx was laid out on the RTL of commit ddbecd5, before its transmit context grew. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| Layout incomplete | ack_proc misses setup at WC by 91.9 ps at its link read port (29.1 ps between registers) on commit 85711c2, and tx_sched misses setup at WC by 154.6 ps and hold at both corners on output ports, under the clock uncertainty. desc_store (small sizes, 8,297 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ctx_tx was laid out on the RTL of commit ddbecd5, before its transmit context grew. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
