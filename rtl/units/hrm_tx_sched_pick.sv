@@ -270,7 +270,7 @@ module hrm_tx_sched_pick
   // Outcome of the pick
   // ===========================================================================
 
-  logic requeue, arm_need;
+  logic requeue, arm_need, kept_last;
 
   hrm_tx_sched_pick_end #(
       .PACE_SHIFT(PACE_SHIFT)
@@ -291,6 +291,7 @@ module hrm_tx_sched_pick
       .rs_pick_i     (rs_pick_q),
       .rs_act_i      (rs_act_q),
       .rs_ended_i    (rs_ended_q),
+      .kept_last_i   (kept_last),
       .walk_wait_i   (walk_wait),
       .any_cand_i    (any_cand),
       .data_held_i   (data_held),
@@ -597,6 +598,7 @@ module hrm_tx_sched_pick
       .lk_kind_i      (lk_kind),
       .lk_rsn_i       (lk_rsn),
       .ctx_o          (ctx),
+      .kept_last_o    (kept_last),
       .flow_label_o   (flow_label),
       .word_o         (word),
       .infl_o         (infl),

@@ -53,6 +53,7 @@ module hrm_tx_sched_pick_ctx
 
     // Context and decision
     output tx_ctx_t                               ctx_o,
+    output logic                                  kept_last_o,
     output flow_label_t                           flow_label_o,
     output sched_word_t                           word_o,
     output logic        [NUM_WIN-1:0][ SEQ_W-1:0] infl_o,
@@ -85,8 +86,10 @@ module hrm_tx_sched_pick_ctx
   logic        [SLOT_TW-1:0]             slot_send_q;
   logic        [SLOT_TW-1:0]             slot_wait_q;
   pick_src_e                             src_q;
+  logic                                  kept_last_q;
 
   assign ctx_o         = ctx_q;
+  assign kept_last_o   = kept_last_q;
   assign flow_label_o  = prm_q.flow_label;
   assign word_o        = word_q;
   assign infl_o        = infl_q;
@@ -294,6 +297,31 @@ module hrm_tx_sched_pick_ctx
         end
         default: ctx_q.pull_q.head <= lk_next_i;
       endcase
+    end
+  end
+
+  // Last resend of the pick was its window's kept packet. Walks that end
+  // with it arm no timer, because an arm cannot be taken back when that
+  // copy is refused again.
+  logic kept_send;
+
+  always_comb begin
+    kept_send = 1'b0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (win_i == win_e'(w)) begin
+        kept_send = ctx_q.ordered && ctx_q.win[w].resend_rsn_ok &&
+                    (ctx_q.win[w].resend_rsn == ctx_q.kept_rsn[w]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_last_q <= 1'b0;
+    end else if (load_i && !resume_i) begin
+      kept_last_q <= 1'b0;
+    end else if (pkt_i && (src_i == Q_RESEND)) begin
+      kept_last_q <= kept_send;
     end
   end
 

@@ -29,6 +29,7 @@ module hrm_tx_sched_pick_end
     input logic                      rs_pick_i,
     input logic                      rs_act_i,
     input logic                      rs_ended_i,
+    input logic                      kept_last_i,
     input logic        [NUM_WIN-1:0] walk_wait_i,
     input logic                      any_cand_i,
     input logic                      data_held_i,
@@ -169,9 +170,10 @@ module hrm_tx_sched_pick_end
 
   // The timer command is accepted before the write-back, so it is ordered
   // with the acknowledgment processor's own commands for the connection.
-  // The end of the connection's last resend walk arms the current RTO.
+  // The end of the connection's last resend walk arms the current RTO,
+  // unless the walks ended with a kept packet.
   assign arm_first     = sent_i && idle_before_i && open_i;
-  assign arm_walk      = rs_ended_i && !rs_left && open_i && !yield_i;
+  assign arm_walk      = rs_ended_i && !rs_left && open_i && !yield_i && !kept_last_i;
   assign arm_need_o    = arm_first || arm_walk;
   assign arm_valid_o   = wb_i && arm_need_o && !arm_done_i;
   assign arm_gen_o     = ctx_i.gen;

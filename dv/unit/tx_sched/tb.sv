@@ -75,7 +75,7 @@ module tb;
   // REG_TLP is set and shorter than REG_RTO_MIN capped at REG_RTO_MAX, and
   // the write-back that follows carries the same tlp_armed. The end of a
   // resend walk arms the current RTO, REG_RTO_MIN shifted by the backoff and
-  // capped, and clears tlp_armed.
+  // capped, and clears tlp_armed, unless the walk ended with a kept packet.
   logic     tmr_valid, tmr_ready;
   tmr_cmd_t tmr_cmd;
   int       n_arm, n_arm_probe, n_arm_walk;
@@ -300,6 +300,7 @@ module tb;
   // Coverage of interesting events
   int cov_blocked, cov_pacer, cov_req_closed_data, cov_ack_req, cov_lock_wait;
   int cov_pdata_past_push, cov_walks, cov_stale_walk, cov_behind_walk, cov_merged;
+  int cov_kept_walk[2];
   int cov_rate_requeue, cov_rate_wake;
 
   function automatic int cwnd_lim(int c, int cw);
@@ -1609,6 +1610,89 @@ module tb;
     cov_merged++;
   endtask
 
+  // Directed: a walk of one packet in the push-data or request window of an
+  // ordered connection, as a kept packet takes after its refusal delay. A
+  // walk that ends with the kept packet of its window arms no timer, since
+  // a refusal of that copy must leave the RTO where it stood. The same walk
+  // of a packet that is not the kept one arms the RTO.
+  task automatic kept_case(int c, win_e w, int n, bit kept);
+    int d, k, base, t0;
+    int lst[$];
+    tx_ctx_t m;
+    bit was_ordered;
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
+    if (wout[c][w].size() != 0) fail("kept case needs an empty list");
+    was_ordered  = c_ordered[c];
+    c_ordered[c] = 1'b1;
+    m.ordered    = 1'b1;
+    base = int'(m.win[w].next);
+    for (int i = 0; i < n; i++) begin
+      d = free_pool.pop_front();
+      kind_m[d]  = (w == WIN_REQ) ? DK_PULL_REQ : DK_PUSH;
+      rsn_m[d]   = 24'h000100 + 2 * i;
+      psn_m[d]   = '{window: w, psn: seq_t'(base + i)};
+      psn_set[d] = 1'b1;
+      m.win[w].out = append(m.win[w].out, d);
+      wout[c][w].push_back(d);
+      lst.push_back(d);
+    end
+    k = n / 2;
+    rs_list[c].delete();
+    rs_wl[c].delete();
+    rs_pl[c].delete();
+    rs_list[c].push_back(lst[k]);
+    rs_wl[c].push_back(w);
+    rs_pl[c].push_back((base + k) & 32'hFFFFFF);
+    m.win[w].una           = seq_t'(base);
+    m.win[w].next          = seq_t'(base + n);
+    m.win[w].resend        = 1'b1;
+    m.win[w].resend_fill   = 1'b0;
+    m.win[w].resend_desc   = desc_t'(lst[k]);
+    m.win[w].resend_psn    = seq_t'(base + k);
+    m.win[w].resend_rsn    = seq_t'(rsn_m[lst[k]]);
+    m.win[w].resend_rsn_ok = 1'b1;
+    m.win[w].resend_cut    = 1'b1;
+    m.win[w].resend_end    = seq_t'(base + k + 1);
+    m.win[w].retx_valid    = 1'b0;
+    m.win[w].refused       = 1'b0;
+    m.win[w].rack_cnt      = '0;
+    m.win[w].rack_wait     = 1'b0;
+    m.kept_rsn[w]          = seq_t'(kept ? rsn_m[lst[k]] : rsn_m[lst[k]] + 1);
+    exp_psn[c][w]   = (base + n) & 32'hFFFFFF;
+    una_w[c][w]     = base;
+    rs_on[c]        = 1'b1;
+    walk_armed[c]   = 1'b0;
+    rs_seen[c]      = 0;
+    rs_cut[c]       = -1;
+    last_send_ts[c] = -1;
+    pace_min[c]     = 1 << 30;
+    pace_n[c]       = 0;
+    u_ctx.bd_write(c, m);
+    hold_until[c] = cyc;
+    wake_if_idle(c, 2);
+
+    t0 = cyc;
+    while ((rs_seen[c] < 1) && (cyc - t0 < 20000)) wait_cycles(1);
+    wait_cycles(300);
+    if (rs_seen[c] != 1) begin
+      fail($sformatf("conn %0d window %0d: %0d resends by the walk of one packet", c, w, rs_seen[c]));
+    end
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
+    if (m.win[w].resend) fail($sformatf("conn %0d window %0d walk of one packet not cleared", c, w));
+    if (walk_armed[c] == kept) begin
+      fail($sformatf("conn %0d window %0d: timer %0s at the end of a walk of %0s packet", c, w,
+                     kept ? "armed" : "not armed", kept ? "the kept" : "another"));
+    end
+    m.ordered    = was_ordered;
+    c_ordered[c] = was_ordered;
+    u_ctx.bd_write(c, m);
+    hold_until[c] = cyc;
+    rs_on[c] = 1'b0;
+    cov_kept_walk[kept]++;
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -1834,6 +1918,9 @@ module tb;
     if (cov_fills == 0) fail("no walk marked a fill");
     merged_case(7, 10, c_rwin[7], 1);
     merged_case(2, 6, c_rwin[2], 3);
+    kept_case(3, WIN_DATA, 4, 1'b1);
+    kept_case(3, WIN_REQ, 3, 1'b1);
+    kept_case(5, WIN_DATA, 4, 1'b0);
     run_ack = 1;
     drain("resend");
 
@@ -1845,6 +1932,8 @@ module tb;
              n_label);
     $display("resend walks %0d, %0d cut short, %0d with the base moved under the cursor", cov_walks,
              cov_stale_walk, cov_behind_walk);
+    $display("walks of one packet: %0d of a kept packet, %0d of another", cov_kept_walk[1],
+             cov_kept_walk[0]);
     $display("merged walks %0d, %0d RSN reads, %0d fills marked by walks", cov_merged, n_self_rd,
              cov_fills);
     $display("ring order: %0d pops checked, %0d wakes during a round", ring_pops_checked,
@@ -1856,6 +1945,7 @@ module tb;
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 12 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
         cov_merged != 2 || n_self_rd == 0 || share_cases != 4 ||
+        cov_kept_walk[0] == 0 || cov_kept_walk[1] == 0 ||
         n_label == 0 || cov_rate_requeue == 0 || cov_rate_wake == 0) begin
       fail("a scenario was not reached");
     end
