@@ -392,8 +392,14 @@ pick time in ``rs_last_desc``, ``rs_last_win``, ``rs_last_psn`` and
 ``rs_last_at`` and sets ``rs_last_valid``. An ACK that advances a base clears
 ``rs_last_valid``, because it arms the timer again itself. So does a refusal of
 ``rs_last_desc``, because the kept packet is sent again after every delay and its
-send times would otherwise put the RTO off for as long as the refusals go on. A
-pick taken from the
+send times would otherwise put the RTO off for as long as the refusals go on.
+For the same reason a pick arms no timer at the end of the walks when its last
+resend was the kept packet of its window, which on an ordered connection is the
+resend whose RSN equals ``kept_rsn`` of the window. This is the case when a kept
+packet takes a walk of one packet after its delay (section 7.3). An arm moves
+the expiry later, and the refusal that follows could not move it back, so the
+expiry stays where the acknowledgment processor set it and checks the copy
+there. A pick taken from the
 eligible ring serves walks only while ``rs_ring`` is clear, which is the case
 for the rest of a refused window. On a paced connection the resend-ring pick
 sends one resend, then clears ``rs_ring`` and leaves the rest of the walk to the
@@ -1333,8 +1339,9 @@ when no window has packets to resend, it re-arms the timer likewise. Else it
 counts a retry, sets the cursors, raises the backoff, sends RUE_TIMEOUT and arms
 the timer for the new RTO. The scheduler arms the timer again for the current
 RTO when the last walk of the connection ends, so a long walk is never cut short
-by the next expiry. That arm is taken as the pick ends, before the resent copies
-leave, so the expiry checks the last of them. An expiry that finds
+by the next expiry, unless the walks ended with a kept packet (section 3.4).
+That arm is taken as the pick ends, before the resent copies leave, so the
+expiry checks the last of them. An expiry that finds
 ``rs_last_valid`` set, with no walk under way and no probe due, shifts and caps
 the current RTO and has the probe gate read the send time of ``rs_last_desc``.
 When that packet is still outstanding (``rs_last_psn`` between ``una`` and
