@@ -258,7 +258,9 @@ module hrm_ack_proc_intake
   end
 
   assign nack_first = nack_wait && nack_turn_q && !nack_held;
-  assign done_first = done_q_valid && (done_turn_q || !nack_wait || nack_held);
+  // A report waits in the cycle a NACK loads, so it never passes a NACK
+  // that reached the input queue before it was chosen
+  assign done_first = done_q_valid && !nk_load && (done_turn_q || !nack_wait || nack_held);
 
   always_comb begin
     job       = '0;
