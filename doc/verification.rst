@@ -2545,11 +2545,12 @@ the testbenches. They are deliberate test bugs, and each is applied to a copy
 of the tree, never to the design. ``dv/mutants/draw.py`` drew the lines once
 with ``shuf`` from the RTL of the units, half of them in control logic, and
 chose each fault from a fixed list of operators. The table was committed
-before any run. Rows M31 to M36 were written after the draw, for rules that
+before any run. Rows M31 to M37 were written after the draw, for rules that
 no drawn row reaches: the RSN compare of the merged walks of an ordered
 connection (M31, run against lossy_ordered), the first-in first-out order of
 the timer lists and of expiries parked behind their owner's entries (M32 to
-M35) and the generation check of a parked pull's append (M36).
+M35), the generation check of a parked pull's append (M36) and the end of a
+walk of one kept packet, which arms no timer (M37).
 
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row, each row as a make
 job (section 12.3). The script copies the tree, finds the row's line, applies
@@ -2604,7 +2605,7 @@ seconds.
 =====================  =====  ===============================================================
 Result                 Rows   Rows by name
 =====================  =====  ===============================================================
-Killed                 34     M01 to M10, M12 to M24, M26 to M36
+Killed                 35     M01 to M10, M12 to M24, M26 to M37
 Survived, waived       1      M11, equivalent by reasoning (``dv/mutants/waivers.txt``)
 =====================  =====  ===============================================================
 
