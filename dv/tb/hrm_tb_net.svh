@@ -210,6 +210,7 @@ class hrm_tb_wire_mon;
   longint unsigned rsn_first_apart;
   longint unsigned rsn_first_base_apart;
   longint unsigned rsn_first_pairs_apart;
+  longint unsigned rsn_fill_either;
 
   // When the kept packet that check_rsn_refusal last saw fell due, at the
   // earliest and at the latest, and the kept copies that may have been
@@ -913,6 +914,8 @@ class hrm_tb_wire_mon;
     bit              aside, newest, below, base_fill, refill;
     rsn_sent_t       entry;
     int              high[2];
+    int              step_high[2];
+    bit              either;
     int              spared[2];
     int              spared_pair[2];
     longint unsigned pair_due;
@@ -1038,7 +1041,9 @@ class hrm_tb_wire_mon;
     entry.trig  = rsn_seg_trig[k];
     entry.base  = rsn_seg_trig_base[k];
     entry.held  = tx_held_first[s];
-    high = rsn_seg_high[k];
+    high      = rsn_seg_high[k];
+    step_high = rsn_seg_high[k];
+    either    = entry.first && refill;
     if (entry.first) begin
       rsn_first_seen++;
       if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
@@ -1054,6 +1059,9 @@ class hrm_tb_wire_mon;
     if (rsn_seg_log.exists(k)) foreach (rsn_seg_log[k][j]) begin
       rsn_sent_t prior = rsn_seg_log[k][j];
       bit        apart;
+      if (either && prior.first && !(entry.trig != 0 && prior.due < entry.trig)) begin
+        rsn_mark(step_high[prior.w], prior.rsn);
+      end
       if (!entry.first && !prior.first) continue;
 
       // Of two kept packets or fills, the second is judged only when it
@@ -1088,6 +1096,14 @@ class hrm_tb_wire_mon;
           spared_take = entry.first && !(!prior.side && prior.trig != 0 && entry.due < prior.trig);
           if (spared_take) spared_trig = taken_from(s, prior.at, prior.held);
         end
+      end
+    end
+    // A later fill copy that may be the fill queued when it fell due may as
+    // well be a walk's step, so it is judged only where both would be
+    if (either) begin
+      rsn_fill_either++;
+      for (int x = 0; x < 2; x++) begin
+        if (high[x] >= 0 && (step_high[x] < 0 || seq_before(step_high[x], high[x]))) high[x] = step_high[x];
       end
     end
     rsn_seg_log[k].push_back(entry);
@@ -1223,23 +1239,43 @@ class hrm_tb_wire_mon;
       latest = kept_latest;
       return kept_due;
     end
-    if (pk.ptype() != 8'h04 || filled_before(s, p, w, pk.psn()) || !model.by_rsn.exists(rk)) return 0;
+    if (pk.ptype() != 8'h04 || !model.by_rsn.exists(rk)) return 0;
     t = model.by_rsn[rk];
+    due = 0;
     if (t.is_pull) begin
-      due = t.t_accept + ns_to_cycles(model.txn_timeout_ns);
+      due    = t.t_accept + ns_to_cycles(model.txn_timeout_ns);
       latest = due + late;
-      return (pk.t_first < due) ? 0 : due;
-    end
-    if (t.host_err) begin
+      if (pk.t_first < due) due = 0;
+    end else if (t.host_err) begin
       due    = model.mem[s].first_error(t.addr, t.len, t.t_accept);
       latest = due;
-      if (due != 0) return due;
     end
-    if (cie_nack_at.exists(key(s, p, w, pk.psn()))) begin
-      latest = cie_nack_at[key(s, p, w, pk.psn())];
-      return latest;
+    if (due == 0 && !t.is_pull && cie_nack_at.exists(key(s, p, w, pk.psn()))) begin
+      due    = cie_nack_at[key(s, p, w, pk.psn())];
+      latest = due;
     end
-    return 0;
+    if (due == 0 || fill_queued_before(s, p, w, pk.psn(), latest)) begin
+      latest = 0;
+      return 0;
+    end
+    return due;
+  endfunction
+
+  // A copy taken for sending before the fill was made whose descriptor the
+  // formatter reads after that leaves as the fill (interface section 9.7),
+  // so the fill queued when it fell due is the first fill copy of its PSN
+  // that cannot have been taken before the latest cycle it was made at.
+  // Every fill copy after that one is a later send of the fill.
+  function bit fill_queued_before(int unsigned s, hrm_tb_pair p, int w, int unsigned psn,
+                                  longint unsigned latest);
+    longint unsigned k = key(s, p, w, psn);
+    if (!sent.exists(k)) return 1'b0;
+    foreach (sent[k][j]) begin
+      hrm_tb_pkt c = sent[k][j];
+      if (c.ptype() != 8'h04) continue;
+      if (taken_from(s, c.t_first, held_before(s, c.t_first)) > latest) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // A window is refused from an accepted NACK_RNR or NACK_RESOURCE until its
