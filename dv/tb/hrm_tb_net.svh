@@ -44,6 +44,7 @@ class hrm_tb_wire_mon;
     bit              rsn_known;
     bit              rest_started;
     bit              first_end_sent;
+    bit              later_end_owed;
     int unsigned     kept;
     int unsigned     kept_rsn;
     int unsigned     hi;
@@ -1323,7 +1324,7 @@ class hrm_tb_wire_mon;
     bound_own = backlog_bound(s, own.held_nack, tx_held_first[s]);
     walked    = pair_walk_at.exists(key(s, p, 3, 0)) &&
                 pair_walk_at[key(s, p, 3, 0)] + bound_own >= own.nack_at;
-    owed      = kept && own.due_first + 2 < own.expiry && !own.first_end_sent;
+    owed      = kept && ((own.due_first + 2 < own.expiry && !own.first_end_sent) || own.later_end_owed);
     older     = pk.t_first <= own.nack_at + bound_own && (walked || owed);
     ended       = (kept && own.first_end_sent) ? own.expiry : own.due_first;
     kept_due    = older ? 1 : ended > 2 ? ended - 2 : 1;
@@ -1573,8 +1574,16 @@ class hrm_tb_wire_mon;
   function void note_refusal(int unsigned d, hrm_tb_pair p, hrm_tb_pkt pk, longint unsigned now);
     int unsigned w = pk.f_window();
     int unsigned q = pk.psn();
+    bit          end_owed;
     if (w > 2 || seq_before(q, una[d][p.id][w])) return;
     refusal_nacks[d]++;
+
+    // A restarted delay that has ended with no copy of the kept packet since
+    // queued one that may still be in the backlog
+    end_owed = refusal[d][p.id][w].valid && !refusal[d][p.id][w].kept_acked &&
+               !refusal[d][p.id][w].kept_sent && !seq_before(q, refusal[d][p.id][w].kept) &&
+               now + 2 >= refusal[d][p.id][w].expiry &&
+               refusal[d][p.id][w].expiry > refusal[d][p.id][w].due_first + 2;
     if (w == 2) cov.sample_event(hrm_tb_cov::EV_PDATA_REFUSED);
     // a kept packet whose delay had ended may already be queued, so it
     // keeps that earlier due time when a new refusal restarts the delay
@@ -1583,7 +1592,9 @@ class hrm_tb_wire_mon;
         now + 2 < refusal[d][p.id][w].due_first) begin
       refusal[d][p.id][w].due_first      = now + ns_to_cycles(pk.field(16, 4));
       refusal[d][p.id][w].first_end_sent = 1'b0;
+      refusal[d][p.id][w].later_end_owed = 1'b0;
     end
+    if (end_owed) refusal[d][p.id][w].later_end_owed = 1'b1;
     if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
         seq_before(q, refusal[d][p.id][w].kept)) begin
       refusal[d][p.id][w].kept       = q;
