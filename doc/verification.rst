@@ -298,7 +298,7 @@ ordered connection                             and no ACK can reach the sender: 
                                                has sent every packet from the base to the one
                                                below the newest at its start, except those an
                                                ACK marked data-acknowledged before the cut.
-RSN order of resends on an ordered             With RSN_WALK set, the resends of the push-data   6.4, 9.1, 9.5
+RSN order of resends on an ordered             With RSN_WALK set, the resends of the push-data   6.4, 9.1, 9.5, 9.7
 connection                                     and request windows are judged in walks and
                                                beside refusals. A walk opens when a NACK_OOS or
                                                NACK_UNSYNC reaches the sender, or at a resend
@@ -362,9 +362,10 @@ connection                                     and request windows are judged in
                                                packet left within the bound before that NACK or
                                                later, as from a walk that may have taken the
                                                kept PSN too, or when an earlier end of the
-                                               delay found the kept packet not yet sent again.
-                                               Its due time is then not known. A copy queued by
-                                               a walk that sent nothing else, by a probe or by
+                                               delay, the first one or one after a restart,
+                                               found the kept packet not yet sent again. Its
+                                               due time is then not known. A copy queued by a
+                                               walk that sent nothing else, by a probe or by
                                                the loss rules is not foreseen. When a refusal
                                                restarted the delay after it had ended, with the
                                                kept packet not yet sent again, the copy that
@@ -373,16 +374,25 @@ connection                                     and request windows are judged in
                                                window stays refused until the copy after the
                                                new end, which falls due at the new end. With
                                                QUEUED_FIRST set (the default), a kept packet,
-                                               or the first fill of a push or a pull request,
-                                               that fell due before the start of a walk is not
-                                               judged against that walk's resends, in either
-                                               order. Against any other earlier send it is
-                                               judged only when that send cannot have been
-                                               taken for sending before the packet fell due, at
-                                               the latest, and a send may have been taken up to
-                                               the backlog bound of interface section 10 before
-                                               it left. Of two kept packets or fills, the one
-                                               that leaves second with the earlier RSN is
+                                               or the queued fill of a push or a pull request
+                                               (below), that fell due before the start of a
+                                               walk is not judged against that walk's resends,
+                                               in either order. Against any other earlier send
+                                               it is judged only when that send cannot have
+                                               been taken for sending before the packet fell
+                                               due, at the latest, and a send may have been
+                                               taken up to the backlog bound of interface
+                                               section 10 before it left. This covers a kept
+                                               packet or fill that falls due after its own
+                                               window's walk has passed it, which interface
+                                               section 6.4 exempts from the resends that walk
+                                               took before it fell due. The rule is applied to
+                                               every kept packet and fill, because the ports do
+                                               not show the position of a walk, and a packet
+                                               given to a walk of one packet (interface section
+                                               9.1) also leaves after the resends taken before
+                                               it fell due. Of two kept packets or fills, the
+                                               one that leaves second with the earlier RSN is
                                                judged only when it fell due, at the latest,
                                                before the other fell due at the earliest,
                                                because a kept packet or fill that falls due
@@ -390,12 +400,23 @@ connection                                     and request windows are judged in
                                                is not refused leaves through the retransmission
                                                queue at once (interface section 9.1). A kept
                                                copy whose due time is not known is exempt from
-                                               every walk. A later copy of a fill may be a step
-                                               of a walk, which sends a filled PSN as its fill,
-                                               so a kept packet or fill that fell due before
-                                               that walk started is not judged against it
-                                               either. A send other than a kept packet or fill
-                                               that leaves after the NACK of a walk, within the
+                                               every walk. A copy of a PSN taken for sending
+                                               before its fill was made leaves as the fill when
+                                               the formatter reads its descriptor after that
+                                               (interface section 9.7). The queued fill is
+                                               therefore the first fill copy of the PSN on the
+                                               wire, or a later one as long as every fill copy
+                                               before it may have been taken before the latest
+                                               cycle at which the fill was made. Such a later
+                                               copy may as well be a step of a walk, so it is
+                                               judged only against the sends it would be judged
+                                               against both as the queued fill and as a walk
+                                               step. Every other later fill copy is a step of a
+                                               walk, which sends a filled PSN as its fill, so a
+                                               kept packet or fill that fell due before that
+                                               walk started is not judged against it either. A
+                                               send other than a kept packet or fill that
+                                               leaves after the NACK of a walk, within the
                                                backlog bound of it and before the walk has sent
                                                a base, may have been taken before the NACK
                                                (interface section 6.4). It raises no mark, and
@@ -430,7 +451,8 @@ connection                                     and request windows are judged in
                                                answered in error on the read port, or at the
                                                arrival of its NACK_CIE. The log names each pair
                                                left unjudged, and the case summary counts those
-                                               in walks opened by a base.
+                                               in walks opened by a base and the later fill
+                                               copies judged both ways.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
                                                that a walk resent after the kept packet left
                                                again is not sent again by the resend that
@@ -1208,7 +1230,11 @@ a refused window is not sent twice (section 3.1), and every transaction must
 complete once as the reference model predicts. QUEUED_FIRST is on, so a kept
 packet or a fill that fell due before the NACK of a walk reached A, or before the
 first resend of a walk opened by a base left A, is not judged against that
-walk's resends. Each case fails unless its situation was provoked.
+walk's resends, and no kept packet or fill is judged against a resend that A may
+have taken for sending before it fell due. The fill queued when it fell due may
+leave behind an earlier copy of its PSN that left as the fill, and such a later
+copy is judged as section 3.1 states. Each case fails unless its situation was
+provoked.
 A case name ending in _small runs the same in the small build, in which the
 walks take four times as long on the wire. The cases are listed below.
 
@@ -1703,11 +1729,14 @@ reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
 (seed 1, the CI run on commit ``116cd9c``) failed in the nine top-level cases
 then listed there, on the RSN order checks of ordered resends and, in lossy_mix_s4,
 on the case's own check of its disturbance. The other 197 top-level cases and
-the 15 unit tests passed. After the later changes to the RSN order check and to
-lossy_mix_s4, lossy_mix_s1 to lossy_mix_s6, lossy_ordered, every rsn_order case
-and cut_link_mixed were run at seed 1, and cut_link_mixed also at seeds 2 and 3.
-At seed 1 only the three cases now listed failed. The other top-level cases and
-the unit tests were not run again. Line, branch and cover-bin figures
+the 15 unit tests passed. After the latest changes to the RSN order check,
+lossy_mix_s1 to lossy_mix_s6, lossy_ordered, every rsn_order case and
+cut_link_mixed were run at seed 1, and rsn_order_fill_walk also at seeds 3 and
+4. Only lossy_mix_s6 failed. cut_link_mixed, listed for its seed 2, was not run
+at that seed again. With the two operands of the scheduler's RSN compare of the
+walk merge swapped in a copy of the design, lossy_ordered, rsn_order_refused_walk,
+rsn_order_fill_walk and rsn_order_both_refused fail on the RSN order check. The
+other top-level cases and the unit tests were not run again. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.
 
