@@ -1731,9 +1731,8 @@ then listed there, on the RSN order checks of ordered resends and, in lossy_mix_
 on the case's own check of its disturbance. The other 197 top-level cases and
 the 15 unit tests passed. After the latest changes to the RSN order check,
 lossy_mix_s1 to lossy_mix_s6, lossy_ordered, every rsn_order case and
-cut_link_mixed were run at seed 1, and rsn_order_fill_walk also at seeds 3 and
-4. Only lossy_mix_s6 failed. cut_link_mixed, listed for its seed 2, was not run
-at that seed again. With the two operands of the scheduler's RSN compare of the
+cut_link_mixed were run at seed 1, rsn_order_fill_walk also at seeds 3 and 4 and
+cut_link_mixed at seeds 2 and 3. Only lossy_mix_s6 failed. With the two operands of the scheduler's RSN compare of the
 walk merge swapped in a copy of the design, lossy_ordered, rsn_order_refused_walk,
 rsn_order_fill_walk and rsn_order_both_refused fail on the RSN order check. The
 other top-level cases and the unit tests were not run again. Line, branch and cover-bin figures
