@@ -126,6 +126,11 @@ class hrm_tb_txn;
   longint unsigned t_acked;
   longint unsigned t_cpl_shown;
 
+  // a pull presented with CPL_TIMEOUT, and a PULL_REQ first sent too long
+  // after that
+  longint unsigned t_timeout_shown;
+  bit              req_after_timeout;
+
   // CIE record: the final answer's time, NACK_CIE sent and due, fill seen
   longint unsigned t_answer;
   longint unsigned t_final;
@@ -467,6 +472,10 @@ class hrm_tb_model;
       hrm_tb_log::error($sformatf("%s: pull delivered again with handle %h, first %h", where,
                                   meta.handle, t.handle));
     end
+    if (t.req_after_timeout) begin
+      hrm_tb_log::error($sformatf("%s: %s delivered, whose PULL_REQ was first sent after its CPL_TIMEOUT and the backlog bound",
+                                  where, t.name()));
+    end
     if (t.deliveries > 0) cov.sample_event(t.is_pull ? hrm_tb_cov::EV_PULL_REDELIVER :
                                                        hrm_tb_cov::EV_PUSH_REDELIVER);
     t.deliveries++;
@@ -624,6 +633,7 @@ class hrm_tb_model;
     if (t.cpl_presented || t.done) return;
     t.cpl_presented = 1'b1;
     t.t_cpl_shown   = now;
+    if (t.is_pull && cpl.status == hrm_pkg::CPL_TIMEOUT) t.t_timeout_shown = now;
     if (ack_cpl_bound > 0 && !t.is_pull && t.t_acked != 0 && now - t.t_acked > ack_cpl_bound) begin
       hrm_tb_log::error($sformatf("end %0d: %s completed %0d cycles after an ACK acknowledged its PSN, bound %0d",
                                   end_id, t.name(), now - t.t_acked, ack_cpl_bound));

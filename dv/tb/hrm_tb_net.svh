@@ -584,7 +584,7 @@ class hrm_tb_wire_mon;
       8'h01: note_push(s, p, pk, where);
       8'h02: begin
         preq_handle[key(s, p, 1, pk.rsn())] = pk.handle();
-        note_pull_req(s, p, pk);
+        note_pull_req(s, p, pk, where);
       end
       8'h03: note_pull_data(s, p, pk, where);
       8'h07: check_nack(s, p, pk, where);
@@ -1629,7 +1629,7 @@ class hrm_tb_wire_mon;
     push_wait[s][p.id].push_back(t);
   endfunction
 
-  function void note_pull_req(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk);
+  function void note_pull_req(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
     longint unsigned rk = model.rsn_key(s, p, p.epoch, pk.rsn());
     hrm_tb_txn t;
     if (!model.by_rsn.exists(rk)) return;
@@ -1637,6 +1637,18 @@ class hrm_tb_wire_mon;
     if (t.req_psn_valid) return;
     t.req_psn_valid = 1'b1;
     t.req_psn       = pk.psn();
+
+    // A pull that timed out before its PULL_REQ was acknowledged has its PSN
+    // filled (interface section 9.10), so its PULL_REQ may first leave only
+    // when the scheduler took it before the completion was made
+    if (t.t_timeout_shown != 0 && t.epoch == p.epoch) begin
+      longint unsigned bound = backlog_bound(s, held_before(s, t.t_timeout_shown), tx_held_first[s]);
+      if (pk.t_first > t.t_timeout_shown + bound) begin
+        t.req_after_timeout = 1'b1;
+        hrm_tb_log::error($sformatf("%s: first PULL_REQ of rsn %06h starts %0d cycles after its CPL_TIMEOUT at cycle %0d, past the backlog bound of %0d cycles, where the PSN is to be filled",
+                                    where, pk.rsn(), pk.t_first - t.t_timeout_shown, t.t_timeout_shown, bound));
+      end
+    end
   endfunction
 
   // PULL_DATA: handle of the PULL_REQ it answers, then wait for its ACK
