@@ -245,6 +245,14 @@ No packet beyond any window                    Wire monitor, per window: a new P
                                                the next PSN is the first send of that PSN, as
                                                for a pull that timed out before its PULL_REQ
                                                left, and counts as a new packet of the window
+A timed-out pull is filled, not requested      Wire monitor and scoreboard: the first PULL_REQ   9.10
+                                               of a pull presented with CPL_TIMEOUT starts no
+                                               later than the backlog bound of interface
+                                               section 10 after that completion, plus the
+                                               cycles in which TX ready was held low, because
+                                               its PSN is then filled. A pull whose first
+                                               PULL_REQ started later must not be delivered at
+                                               the target
 Each data window bounded by cwnd on its own    With CWND_CAP and cwnd held there by              6.5
                                                REG_RUE_CWND_MIN and REG_RUE_CWND_MAX, at most
                                                that many new PUSH_DATA and, separately,
@@ -1731,8 +1739,10 @@ then listed there, on the RSN order checks of ordered resends and, in lossy_mix_
 on the case's own check of its disturbance. The other 197 top-level cases and
 the 15 unit tests passed. After the latest changes to the RSN order check,
 lossy_mix_s1 to lossy_mix_s6, lossy_ordered, every rsn_order case and
-cut_link_mixed were run at seed 1, rsn_order_fill_walk also at seeds 3 and 4 and
-cut_link_mixed at seeds 2 and 3. Only lossy_mix_s6 failed. With the two operands of the scheduler's RSN compare of the
+cut_link_mixed were run at seed 1, and rsn_order_fill_walk also at seeds 3 and 4.
+Only lossy_mix_s6 and cut_link_mixed failed, the latter on the check that a
+timed-out pull is filled (also at seed 2). The other cases with a transaction
+timeout below 1 ms were run at seed 1 and passed. With the two operands of the scheduler's RSN compare of the
 walk merge swapped in a copy of the design, lossy_ordered, rsn_order_refused_walk,
 rsn_order_fill_walk and rsn_order_both_refused fail on the RSN order check. The
 other top-level cases and the unit tests were not run again. Line, branch and cover-bin figures
