@@ -1742,10 +1742,11 @@ lossy_mix_s1 to lossy_mix_s6, lossy_ordered, every rsn_order case and
 cut_link_mixed were run at seed 1, and rsn_order_fill_walk also at seeds 3 and 4.
 Only lossy_mix_s6 and cut_link_mixed failed, the latter on the check that a
 timed-out pull is filled (also at seed 2). The other cases with a transaction
-timeout below 1 ms were run at seed 1 and passed. With the two operands of the scheduler's RSN compare of the
-walk merge swapped in a copy of the design, lossy_ordered, rsn_order_refused_walk,
-rsn_order_fill_walk and rsn_order_both_refused fail on the RSN order check. The
-other top-level cases and the unit tests were not run again. Line, branch and cover-bin figures
+timeout below 1 ms were run at seed 1 and passed. With the two operands of the
+scheduler's RSN compare of the walk merge swapped in a copy of the design,
+lossy_ordered, rsn_order_refused_walk, rsn_order_fill_walk and
+rsn_order_both_refused fail on the RSN order check. The other top-level cases
+and the unit tests were not run again. Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.
 

@@ -223,7 +223,8 @@ the testbench's RSN order check, the cases `lossy_mix_s1` to `s6`, `lossy_ordere
 every `rsn_order_` case and `cut_link_mixed` were run at seed 1, and
 `rsn_order_fill_walk` also at seeds 3 and 4. Only `lossy_mix_s6` and `cut_link_mixed`
 failed, the latter on the check that a timed-out pull is filled (also at seed 2). The
-other cases with a transaction timeout below 1 ms were run at seed 1 and passed. `make mutants` killed 28
+other cases with a transaction timeout below 1 ms were run at seed 1 and passed.
+`make mutants` killed 28
 of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
 coverage` passed its 90% line and branch floor (98.7% of lines and 98.5% of
 branches), with 167 of 182 cover bins of the test plan hit and the rest
