@@ -44,6 +44,7 @@ class hrm_tb_wire_mon;
     bit              rsn_known;
     bit              rest_started;
     bit              first_end_sent;
+    bit              later_end_owed;
     int unsigned     kept;
     int unsigned     kept_rsn;
     int unsigned     hi;
@@ -210,6 +211,7 @@ class hrm_tb_wire_mon;
   longint unsigned rsn_first_apart;
   longint unsigned rsn_first_base_apart;
   longint unsigned rsn_first_pairs_apart;
+  longint unsigned rsn_fill_either;
 
   // When the kept packet that check_rsn_refusal last saw fell due, at the
   // earliest and at the latest, and the kept copies that may have been
@@ -584,7 +586,7 @@ class hrm_tb_wire_mon;
       8'h01: note_push(s, p, pk, where);
       8'h02: begin
         preq_handle[key(s, p, 1, pk.rsn())] = pk.handle();
-        note_pull_req(s, p, pk);
+        note_pull_req(s, p, pk, where);
       end
       8'h03: note_pull_data(s, p, pk, where);
       8'h07: check_nack(s, p, pk, where);
@@ -915,6 +917,8 @@ class hrm_tb_wire_mon;
     bit              aside, newest, below, base_fill, refill;
     rsn_sent_t       entry;
     int              high[2];
+    int              step_high[2];
+    bit              either;
     int              spared[2];
     int              spared_pair[2];
     longint unsigned pair_due;
@@ -1040,7 +1044,9 @@ class hrm_tb_wire_mon;
     entry.trig  = rsn_seg_trig[k];
     entry.base  = rsn_seg_trig_base[k];
     entry.held  = tx_held_first[s];
-    high = rsn_seg_high[k];
+    high      = rsn_seg_high[k];
+    step_high = rsn_seg_high[k];
+    either    = entry.first && refill;
     if (entry.first) begin
       rsn_first_seen++;
       if (int'(p.conn[0]) == trace_conn || trace_conn == 65535) begin
@@ -1056,6 +1062,9 @@ class hrm_tb_wire_mon;
     if (rsn_seg_log.exists(k)) foreach (rsn_seg_log[k][j]) begin
       rsn_sent_t prior = rsn_seg_log[k][j];
       bit        apart;
+      if (either && prior.first && !(entry.trig != 0 && prior.due < entry.trig)) begin
+        rsn_mark(step_high[prior.w], prior.rsn);
+      end
       if (!entry.first && !prior.first) continue;
 
       // Of two kept packets or fills, the second is judged only when it
@@ -1090,6 +1099,14 @@ class hrm_tb_wire_mon;
           spared_take = entry.first && !(!prior.side && prior.trig != 0 && entry.due < prior.trig);
           if (spared_take) spared_trig = taken_from(s, prior.at, prior.held);
         end
+      end
+    end
+    // A later fill copy that may be the fill queued when it fell due may as
+    // well be a walk's step, so it is judged only where both would be
+    if (either) begin
+      rsn_fill_either++;
+      for (int x = 0; x < 2; x++) begin
+        if (high[x] >= 0 && (step_high[x] < 0 || seq_before(step_high[x], high[x]))) high[x] = step_high[x];
       end
     end
     rsn_seg_log[k].push_back(entry);
@@ -1225,23 +1242,43 @@ class hrm_tb_wire_mon;
       latest = kept_latest;
       return kept_due;
     end
-    if (pk.ptype() != 8'h04 || filled_before(s, p, w, pk.psn()) || !model.by_rsn.exists(rk)) return 0;
+    if (pk.ptype() != 8'h04 || !model.by_rsn.exists(rk)) return 0;
     t = model.by_rsn[rk];
+    due = 0;
     if (t.is_pull) begin
-      due = t.t_accept + ns_to_cycles(model.txn_timeout_ns);
+      due    = t.t_accept + ns_to_cycles(model.txn_timeout_ns);
       latest = due + late;
-      return (pk.t_first < due) ? 0 : due;
-    end
-    if (t.host_err) begin
+      if (pk.t_first < due) due = 0;
+    end else if (t.host_err) begin
       due    = model.mem[s].first_error(t.addr, t.len, t.t_accept);
       latest = due;
-      if (due != 0) return due;
     end
-    if (cie_nack_at.exists(key(s, p, w, pk.psn()))) begin
-      latest = cie_nack_at[key(s, p, w, pk.psn())];
-      return latest;
+    if (due == 0 && !t.is_pull && cie_nack_at.exists(key(s, p, w, pk.psn()))) begin
+      due    = cie_nack_at[key(s, p, w, pk.psn())];
+      latest = due;
     end
-    return 0;
+    if (due == 0 || fill_queued_before(s, p, w, pk.psn(), latest)) begin
+      latest = 0;
+      return 0;
+    end
+    return due;
+  endfunction
+
+  // A copy taken for sending before the fill was made whose descriptor the
+  // formatter reads after that leaves as the fill (interface section 9.7),
+  // so the fill queued when it fell due is the first fill copy of its PSN
+  // that cannot have been taken before the latest cycle it was made at.
+  // Every fill copy after that one is a later send of the fill.
+  function bit fill_queued_before(int unsigned s, hrm_tb_pair p, int w, int unsigned psn,
+                                  longint unsigned latest);
+    longint unsigned k = key(s, p, w, psn);
+    if (!sent.exists(k)) return 1'b0;
+    foreach (sent[k][j]) begin
+      hrm_tb_pkt c = sent[k][j];
+      if (c.ptype() != 8'h04) continue;
+      if (taken_from(s, c.t_first, held_before(s, c.t_first)) > latest) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // A window is refused from an accepted NACK_RNR or NACK_RESOURCE until its
@@ -1289,7 +1326,7 @@ class hrm_tb_wire_mon;
     bound_own = backlog_bound(s, own.held_nack, tx_held_first[s]);
     walked    = pair_walk_at.exists(key(s, p, 3, 0)) &&
                 pair_walk_at[key(s, p, 3, 0)] + bound_own >= own.nack_at;
-    owed      = kept && own.due_first + 2 < own.expiry && !own.first_end_sent;
+    owed      = kept && ((own.due_first + 2 < own.expiry && !own.first_end_sent) || own.later_end_owed);
     older     = pk.t_first <= own.nack_at + bound_own && (walked || owed);
     ended       = (kept && own.first_end_sent) ? own.expiry : own.due_first;
     kept_due    = older ? 1 : ended > 2 ? ended - 2 : 1;
@@ -1539,8 +1576,16 @@ class hrm_tb_wire_mon;
   function void note_refusal(int unsigned d, hrm_tb_pair p, hrm_tb_pkt pk, longint unsigned now);
     int unsigned w = pk.f_window();
     int unsigned q = pk.psn();
+    bit          end_owed;
     if (w > 2 || seq_before(q, una[d][p.id][w])) return;
     refusal_nacks[d]++;
+
+    // A restarted delay that has ended with no copy of the kept packet since
+    // queued one that may still be in the backlog
+    end_owed = refusal[d][p.id][w].valid && !refusal[d][p.id][w].kept_acked &&
+               !refusal[d][p.id][w].kept_sent && !seq_before(q, refusal[d][p.id][w].kept) &&
+               now + 2 >= refusal[d][p.id][w].expiry &&
+               refusal[d][p.id][w].expiry > refusal[d][p.id][w].due_first + 2;
     if (w == 2) cov.sample_event(hrm_tb_cov::EV_PDATA_REFUSED);
     // a kept packet whose delay had ended may already be queued, so it
     // keeps that earlier due time when a new refusal restarts the delay
@@ -1549,7 +1594,9 @@ class hrm_tb_wire_mon;
         now + 2 < refusal[d][p.id][w].due_first) begin
       refusal[d][p.id][w].due_first      = now + ns_to_cycles(pk.field(16, 4));
       refusal[d][p.id][w].first_end_sent = 1'b0;
+      refusal[d][p.id][w].later_end_owed = 1'b0;
     end
+    if (end_owed) refusal[d][p.id][w].later_end_owed = 1'b1;
     if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
         seq_before(q, refusal[d][p.id][w].kept)) begin
       refusal[d][p.id][w].kept       = q;
@@ -1584,7 +1631,7 @@ class hrm_tb_wire_mon;
     push_wait[s][p.id].push_back(t);
   endfunction
 
-  function void note_pull_req(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk);
+  function void note_pull_req(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
     longint unsigned rk = model.rsn_key(s, p, p.epoch, pk.rsn());
     hrm_tb_txn t;
     if (!model.by_rsn.exists(rk)) return;
@@ -1592,6 +1639,18 @@ class hrm_tb_wire_mon;
     if (t.req_psn_valid) return;
     t.req_psn_valid = 1'b1;
     t.req_psn       = pk.psn();
+
+    // A pull that timed out before its PULL_REQ was acknowledged has its PSN
+    // filled (interface section 9.10), so its PULL_REQ may first leave only
+    // when the scheduler took it before the completion was made
+    if (t.t_timeout_shown != 0 && t.epoch == p.epoch) begin
+      longint unsigned bound = backlog_bound(s, held_before(s, t.t_timeout_shown), tx_held_first[s]);
+      if (pk.t_first > t.t_timeout_shown + bound) begin
+        t.req_after_timeout = 1'b1;
+        hrm_tb_log::error($sformatf("%s: first PULL_REQ of rsn %06h starts %0d cycles after its CPL_TIMEOUT at cycle %0d, past the backlog bound of %0d cycles, where the PSN is to be filled",
+                                    where, pk.rsn(), pk.t_first - t.t_timeout_shown, t.t_timeout_shown, bound));
+      end
+    end
   endfunction
 
   // PULL_DATA: handle of the PULL_REQ it answers, then wait for its ACK
