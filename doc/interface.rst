@@ -699,11 +699,12 @@ walk's resends of earlier RSNs. It is exempt from RSN order against those
 resends alone, and the walk's resends keep RSN order among themselves. A kept
 packet or a fill that falls due while the walk of its own window is under way
 and has already passed it is sent through the retransmission queue (section
-9.1), so it leaves after the resends that walk queued before it, and it is
-exempt from RSN order against them. A packet that the scheduler has taken for sending before a refusal of the other
-window or a NACK reaches the sender, or before an RTO expiry, is not recalled
-(section 10) and may leave after that event, within the bound of section 10
-while TX takes data at the line rate.
+9.1). It may leave after the resends that the walks of its connection took
+for sending before it fell due, and it is exempt from RSN order against those
+resends alone. A packet that the scheduler has taken for sending before a
+refusal of the other window or a NACK reaches the sender, or before an RTO
+expiry, is not recalled (section 10) and may leave after that event, within
+the bound of section 10 while TX takes data at the line rate.
 
 The retransmission timeout (RTO) is REG_RTO_MIN x 2^b, at most REG_RTO_MAX,
 where b counts consecutive expiries and returns to 0 when an ACK advances any
@@ -1569,6 +1570,8 @@ walks. On an ordered connection a fill of a push or a pull request can also
 leave with the walks, by the rules at the end of section 9.1. Every later send of a filled PSN is the fill and reads no host memory.
 So is a copy queued before the fill was made whose descriptor the formatter
 reads after that, so the first fill of a PSN on the wire may be such a copy.
+The exceptions of section 6.4 for a fill apply to the copy queued when the
+fill is made.
 The receiver handles a fill as follows.
 
 * A PSN that is not received is marked received and data-acknowledged (data
