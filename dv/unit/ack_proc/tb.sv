@@ -1260,8 +1260,11 @@ module tb;
       mctx[c].win[w].mark_cnt = DWIN_W'(m);
       if (m > 0) mctx[c].win[w].mark_desc = desc_t'(lists[c][l][m-1]);
 
-      // A refused window waits out its refusal and resend
-      exempt = mctx[c].win[w].refused || mctx[c].win[w].resend || kept_hit[w] ||
+      // A refused window waits out its refusal and resend. A cut walk whose
+      // end this ACK's base reaches is over, so its window is searched now.
+      exempt = mctx[c].win[w].refused || kept_hit[w] ||
+               (mctx[c].win[w].resend && !(mctx[c].win[w].resend_cut &&
+                                           !seq_lt(mctx[c].win[w].una, mctx[c].win[w].resend_end))) ||
                ((s_state[c][w] == K_WAITING) &&
                 in_win(mctx[c].win[w].una, mctx[c].win[w].next, s_psn[c][w]));
       r = rcut[w];
