@@ -268,7 +268,7 @@ items below are open.
 
 | Item | Reason |
 |------|--------|
-| Ordered resends beside a refusal | On an ordered connection the resends of the request and push-data windows do not always leave in RSN order, against interface sections 6.4 and 9.1. The testbench judges the order at the transmit port and allows a packet that the scheduler may have taken for sending before the event that reorders it, within the backlog bound of interface section 10, so it reports only what that bound leaves in no doubt. In `lossy_mix_s1` a kept request leaves before the push-data window's kept packet with an earlier RSN, because it entered the scheduler's retransmission queue before the push-data window was refused again. That order follows interface section 6.4, and the check is too strict there. In `lossy_mix_s2` a fill in a refused push-data window leaves through the retransmission queue, as interface section 9.1 gives for a fill in a window that is still refused, ahead of that window's kept packet with an earlier RSN, which section 6.4 does not exempt. In `rsn_order_fill_walk_small` and `rsn_order_fill_both_small` a fill of a timed-out pull leaves after walk resends of later RSNs that left after the fill fell due, while an earlier copy of the PSN had already left as a fill. These are not traced in the RTL. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. |
+| Ordered resends beside a refusal | On an ordered connection the resends of the request and push-data windows do not always leave in RSN order, against interface sections 6.4 and 9.1. The testbench judges the order at the transmit port and allows a packet that the scheduler may have taken for sending before the event that reorders it, within the backlog bound of interface section 10, so it reports only what that bound leaves in no doubt. In `lossy_mix_s1` a kept request leaves before the push-data window's kept packet with an earlier RSN, because it entered the scheduler's retransmission queue before the push-data window was refused again. That order follows interface section 6.4, and the check is too strict there. In `lossy_mix_s2` a fill in a refused push-data window leaves through the retransmission queue, as interface section 9.1 gives for a fill in a window that is still refused, ahead of that window's kept packet with an earlier RSN, whose delay ended after the fill fell due. The check is too strict there as well. In `rsn_order_fill_walk_small` and `rsn_order_fill_both_small` a fill of a timed-out pull leaves after walk resends of later RSNs that left after the fill fell due, while an earlier copy of the PSN had already left as a fill. These are not traced in the RTL. The target drops such packets as out of sequence or refuses them again, and every transaction of these cases completes. |
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. A kept packet or a first fill that fell due before the NACK of its walk reached the sender is not judged against that walk's resends (QUEUED_FIRST, on by default), because it was queued for sending before the walk began (interface section 6.4). A walk opened by a base follows an RTO expiry that is not seen at the ports. The expiry lies no later than the walk's first resend and at most the backlog bound of interface section 10 before it, so a kept packet or fill that fell due before that resend left is not judged against the walk, and one that fell due at or after it is. A packet that fell due between the expiry and the first resend is therefore not judged, although section 6.4 orders it, and a base resent alone by the loss rules or a probe expiry gets the same exemption. Due times are taken at the timer expiry, the earliest a timer may fire. Beside a refusal of the other window, a resend that starts within the backlog bound of interface section 10 after the NACK arrived, plus the cycles in which TX ready was held low, is not judged, because the scheduler may have taken it before the NACK (interface section 6.4). A copy of a kept packet that leaves within the backlog bound of its own window's last NACK may have been queued before that NACK when a walk of the connection was sending then or an earlier end of its delay found it not yet sent again. Its due time is then not known, and it is neither judged by the end of its own delay nor against a walk. Of two kept packets or fills the second is judged only when it fell due before the first, and a kept packet or fill only against sends that cannot have been taken for sending before it fell due. Sends that leave after a walk's NACK, within the bound of it and before the walk has sent a base, raise no mark. |
 | Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the ULP next answers a request of the connection. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until a later answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
