@@ -2584,12 +2584,7 @@ the testbenches. They are deliberate test bugs, and each is applied to a copy
 of the tree, never to the design. ``dv/mutants/draw.py`` drew the lines once
 with ``shuf`` from the RTL of the units, half of them in control logic, and
 chose each fault from a fixed list of operators. The table was committed
-before any run. Rows M31 to M37 were written after the draw, for rules that
-no drawn row reaches: the RSN compare of the merged walks of an ordered
-connection (M31, run against lossy_ordered), the first-in first-out order of
-the timer lists and of expiries parked behind their owner's entries (M32 to
-M35), the generation check of a parked pull's append (M36) and the end of a
-walk of one kept packet, which arms no timer (M37).
+before any run.
 
 ``make mutants`` runs ``dv/mutants/run.sh`` on every row, each row as a make
 job (section 12.3). The script copies the tree, finds the row's line, applies
@@ -2644,7 +2639,7 @@ seconds.
 =====================  =====  ===============================================================
 Result                 Rows   Rows by name
 =====================  =====  ===============================================================
-Killed                 35     M01 to M10, M12 to M24, M26 to M37
+Killed                 28     M01 to M10, M12 to M24, M26 to M30
 Survived, waived       1      M11, equivalent by reasoning (``dv/mutants/waivers.txt``)
 =====================  =====  ===============================================================
 
@@ -2675,6 +2670,30 @@ The equivalence checker, given the original RTL and the synthesized mutant at
 two connections, found no difference and no proof within its budget, once in
 1,107 seconds without a named reset and once in 900 seconds with ``rst_ni``
 named.
+
+13.3 Faults planted by hand
+---------------------------
+
+The faults below are not rows of the mutant table, which holds drawn lines
+only. Each was applied once to a copy of the tree, never to the design, to
+show that the named test fails on a breach of the rule, and it is not run by
+``make mutants``.
+
+============================  =======================================  ================================  ===============
+File                          Fault                                    Rule                              Test that fails
+============================  =======================================  ================================  ===============
+``hrm_tx_sched_walk.sv``      The two RSNs of the walk merge compare   RSN order of the merged walks     lossy_ordered
+                              swapped                                  (interface 6.4)
+``hrm_timer_mgr_update.sv``   An expiry never parks behind parked      Expiry order per owner            unit timer_mgr
+                              entries                                  (architecture section 8)
+``hrm_timer_mgr_wheel.sv``    The issue's last mark held at 0          First-in first-out slot lists     unit timer_mgr
+``hrm_timer_mgr_update.sv``   The tail write of an append turned off   First-in first-out slot lists     unit timer_mgr
+``hrm_timer_mgr_owner.sv``    The parked list's last mark held at 0    First-in first-out parked lists   unit timer_mgr
+``hrm_tgt_tl_plist.sv``       An append of a gone generation takes     Parked pull of a gone generation  unit tgt_tl
+                              the list record                          (architecture section 6.2)
+``hrm_tx_sched_pick_end.sv``  The end of a walk of one kept packet     The RTO after walks               unit tx_sched
+                              arms the timer                           (interface 6.4)
+============================  =======================================  ================================  ===============
 
 14 Netlist checks
 =================
