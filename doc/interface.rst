@@ -701,7 +701,11 @@ packet or a fill that falls due while the walk of its own window is under way
 and has already passed it is sent through the retransmission queue (section
 9.1). It may leave after the resends that the walks of its connection took
 for sending before it fell due, and it is exempt from RSN order against those
-resends alone. A packet that the scheduler has taken for sending before a
+resends alone. A fill made while its own window is refused also leaves
+through the retransmission queue (section 9.1), and it is exempt from RSN
+order against that window's kept packet. The target drops it unreceived
+during its RNR block (section 9.3), and it is sent again with the rest of
+the window. A packet that the scheduler has taken for sending before a
 refusal of the other window or a NACK reaches the sender, or before an RTO
 expiry, is not recalled (section 10) and may leave after that event, within
 the bound of section 10 while TX takes data at the line rate.
