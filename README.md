@@ -138,18 +138,18 @@ throughput, transmit-rate and loss cases.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.761 / 0.831                    |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.761 / 0.849                    |
 | Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.761 / 0.333                    |
-| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 51 cycles worst                  |
+| Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 55 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 49 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 100% unordered (1,113 losses), 100% ordered (1,111) |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.6% unordered, 92.4% ordered  |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.9% unordered (1,030 losses), 99.8% ordered (1,032) |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.9% unordered, 90.4% ordered  |
-| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.528 / 0.520                    |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.7% unordered (1,110 losses), 100% ordered (1,117) |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.6% unordered, 92.6% ordered  |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.6% unordered (1,028 losses), 99.9% ordered (1,030) |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.8% unordered, 90.9% ordered  |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.537 / 0.528                    |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 323.9 / 123.4 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 321.6 / 123.0 Gb/s               |
 
 `perf_tput256_small` is limited by the wire (its links 98% and 92% busy) and
 `perf_tput256_large` by the timer manager (see the known issues).
@@ -274,9 +274,8 @@ items below are open.
 | RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. A kept packet or a queued fill that fell due before the NACK of its walk reached the sender is not judged against that walk's resends (QUEUED_FIRST, on by default), because it was queued for sending before the walk began (interface section 6.4). A walk opened by a base follows an RTO expiry that is not seen at the ports. The expiry lies no later than the walk's first resend and at most the backlog bound of interface section 10 before it, so a kept packet or fill that fell due before that resend left is not judged against the walk, and one that fell due at or after it is. A packet that fell due between the expiry and the first resend is therefore not judged, although section 6.4 orders it, and a base resent alone by the loss rules or a probe expiry gets the same exemption. Due times are taken at the timer expiry, the earliest a timer may fire. Beside a refusal of the other window, a resend that starts within the backlog bound of interface section 10 after the NACK arrived, plus the cycles in which TX ready was held low, is not judged, because the scheduler may have taken it before the NACK (interface section 6.4). A copy of a kept packet that leaves within the backlog bound of its own window's last NACK may have been queued before that NACK when a walk of the connection was sending then or an earlier end of its delay found it not yet sent again. Its due time is then not known, and it is neither judged by the end of its own delay nor against a walk. Of two kept packets or fills the second is judged only when it fell due before the first, and a kept packet or fill only against sends that cannot have been taken for sending before it fell due, which covers one that falls due after its own window's walk has passed it (interface section 6.4). A copy taken for sending before a fill was made can leave as the fill (interface section 9.7), so a later fill copy is taken for the queued fill while every earlier fill copy of its PSN may have been taken before the fill was made, and it is then judged only where it would be judged both as that fill and as a walk step. Sends that leave after a walk's NACK, within the bound of it and before the walk has sent a base, raise no mark. |
 | Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the ULP next answers a request of the connection. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until a later answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
-| 256-byte goodput held by the timer | `perf_tput256_large` reaches 323.9 Gb/s with its links 62% and 61% busy, and names the timer manager as its limit: its command port waits in 42% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 321.6 Gb/s with its links 61% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
-| Transmit rate after the rounds | With the scheduler's rounds `perf_txrate_large` measures 0.513 and 0.517 packets per cycle at seed 1, against 0.516 and 0.521 before them, and `perf_hdr_back_large` 0.761 against 0.762. All stay above their targets, and at seed 2 the transmit rate rose (0.516 and 0.531 against 0.515 and 0.516). With the scheduler's timer command registered, which ends an arming pick one cycle later, `perf_txrate_large` measures 0.513 and 0.525 at seed 1 and 0.512 and 0.515 at seed 2, and `perf_hdr_back_large` 0.769 at seed 1. |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits per descriptor in flops with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
@@ -287,5 +286,5 @@ items below are open.
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
-| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.4% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). The ordered figure of `perf_loss_small` counts two resends as RTO expiries by the testbench's timing rule while ST_RTO stays 0, so it reads 99.8% where no RTO expired. Under the coverage run's shorter traffic the loss cases missed 99% without an RTO on earlier RTL and are not run there. |
+| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.9% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). The unordered figure of `perf_loss_small` counts four resends as RTO expiries by the testbench's timing rule while ST_RTO reads 3. Under the coverage run's shorter traffic the loss cases missed 99% without an RTO on earlier RTL and are not run there. |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
