@@ -75,11 +75,11 @@ class hrm_tb_cases extends hrm_tb_parked;
     if (hrm_tb_knob::get("EXPECT_LOST_RNR", 0)) check_lost_rnr();
     if (hrm_tb_knob::get("EXPECT_UNSYNC", 0)) check_unsync();
     if (mon.rsn_walk) begin
-      hrm_tb_log::info($sformatf("%0d walks on ordered connections (%0d opened by a resend of a base, %0d rests of refused windows), %0d resends judged, %0d of them after a resend of the other window, %0d resends while the other window was refused, %0d resends not judged against a kept packet or fill that fell due before the walk's NACK or first resend of a base (%0d of them in walks opened by a base), %0d not judged against a kept packet or fill that fell due first, %0d kept copies that may have been queued before their own window's last NACK, %0d sends after a NACK that may have been taken before it, %0d later fill copies judged both as the queued fill and as a walk step",
+      hrm_tb_log::info($sformatf("%0d walks on ordered connections (%0d opened by a resend of a base, %0d rests of refused windows), %0d resends judged, %0d of them after a resend of the other window, %0d resends while the other window was refused, %0d resends not judged against a kept packet or fill that fell due before the walk's NACK or first resend of a base (%0d of them in walks opened by a base), %0d not judged against a kept packet or fill that fell due first, %0d kept copies that more than one end of a delay may have queued, %0d sends after a NACK that may have been taken before it, %0d later fill copies judged both as the queued fill and as a walk step",
                                  mon.rsn_seg_count, mon.rsn_seg_base_opened, mon.rsn_seg_rests,
                                  mon.rsn_seg_resends, mon.rsn_seg_mixed, mon.rsn_ref_judged,
                                  mon.rsn_first_apart, mon.rsn_first_base_apart, mon.rsn_first_pairs_apart,
-                                 mon.rsn_kept_older, mon.rsn_seg_leftovers, mon.rsn_fill_either));
+                                 mon.rsn_kept_either, mon.rsn_seg_leftovers, mon.rsn_fill_either));
       if (mon.rsn_seg_mixed == 0) begin
         hrm_tb_log::error("no walk resent both the request and push-data windows of an ordered connection, the RSN order check proves nothing");
       end

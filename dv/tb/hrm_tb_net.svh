@@ -43,14 +43,12 @@ class hrm_tb_wire_mon;
     bit              kept_sent;
     bit              rsn_known;
     bit              rest_started;
-    bit              first_end_sent;
-    bit              later_end_owed;
     int unsigned     kept;
     int unsigned     kept_rsn;
     int unsigned     hi;
     longint unsigned nack_at;
     longint unsigned expiry;
-    longint unsigned due_first;
+    longint unsigned first_nack_at;
     longint unsigned acked_at;
     longint unsigned left_at;
     longint unsigned held_nack;
@@ -185,6 +183,7 @@ class hrm_tb_wire_mon;
     longint unsigned held;
     longint unsigned trig;
     bit              base;
+    int              shelter;
   } rsn_sent_t;
   rsn_sent_t       rsn_seg_log[longint unsigned][$];
   bit              rsn_seg_seen[longint unsigned];
@@ -214,11 +213,19 @@ class hrm_tb_wire_mon;
   longint unsigned rsn_fill_either;
 
   // When the kept packet that check_rsn_refusal last saw fell due, at the
-  // earliest and at the latest, and the kept copies that may have been
-  // queued before their own window's last NACK
+  // earliest and at the latest, and the kept copies that more than one end
+  // of a delay may have queued
   longint unsigned kept_due;
   longint unsigned kept_latest;
-  longint unsigned rsn_kept_older;
+  longint unsigned rsn_kept_either;
+
+  // Kept copies per refusal slot: every end of a delay of the slot's kept
+  // packet that passed (each queued one copy), and the departure of each
+  // copy matched to them with the earliest cycle it may have been taken at.
+  // A copy is matched to no end in particular.
+  longint unsigned kept_src[longint unsigned][$];
+  longint unsigned kept_copy_at[longint unsigned][$];
+  longint unsigned kept_copy_from[longint unsigned][$];
 
   // last departure of a resend of each ordered pair that is not a copy of a
   // kept packet, the sign of a walk that may have taken a kept PSN as well
@@ -1044,6 +1051,15 @@ class hrm_tb_wire_mon;
     entry.trig  = rsn_seg_trig[k];
     entry.base  = rsn_seg_trig_base[k];
     entry.held  = tx_held_first[s];
+
+    // A fill made while its own window is refused leaves through the
+    // retransmission queue and is exempt from RSN order against that
+    // window's kept packet, in either order
+    entry.shelter = -1;
+    if (entry.first && !kept && pk.ptype() == 8'h04 && r.valid && r.rsn_known && !r.kept_acked &&
+        entry.due_latest + 2 >= r.first_nack_at && (!r.kept_sent || entry.due <= r.left_at)) begin
+      entry.shelter = int'(r.kept_rsn);
+    end
     high      = rsn_seg_high[k];
     step_high = rsn_seg_high[k];
     either    = entry.first && refill;
@@ -1070,6 +1086,11 @@ class hrm_tb_wire_mon;
       // Of two kept packets or fills, the second is judged only when it
       // fell due before the first did, since the first leaves at once
       // through the retransmission queue unless a refusal holds it
+      if (entry.w == prior.w &&
+          ((prior.shelter >= 0 && prior.shelter == int'(entry.rsn)) ||
+           (entry.shelter >= 0 && entry.shelter == int'(prior.rsn)))) begin
+        continue;
+      end
       if (entry.first && prior.first) begin
         apart = entry.due_latest >= prior.due;
         if (apart) begin
@@ -1293,56 +1314,53 @@ class hrm_tb_wire_mon;
   // leaves again, and of two kept packets the one with the later RSN leaves
   // second. A copy that the scheduler took before the NACK arrived, by a
   // walk or through the retransmission queue, is not recalled and may start
-  // within the backlog bound of the NACK. A kept packet whose own delay
-  // ended more than RSN_NACK_TAKEN cycles after that NACK arrived is judged
-  // even so, because it is queued only when its delay ends. When a refusal
-  // restarted that delay after it had ended, the first end counts. A probe
-  // that is not a kept packet and a resend below the base are not judged.
+  // within the backlog bound of the NACK. A kept packet is judged even so
+  // when every end of its own delay that may have queued the copy came more
+  // than RSN_NACK_TAKEN cycles after that NACK arrived, because it is queued
+  // only when its delay ends. A probe that is not a kept packet and a
+  // resend below the base are not judged.
   function bit check_rsn_refusal(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, int w, string where);
     refusal_t        own   = refusal[s][p.id][w];
     refusal_t        other = refusal[s][p.id][1 - w];
-    bit              kept, first_end, older, walked, owed;
-    longint unsigned due, ended, bound_own;
+    bit              kept, walked, older, early, plain;
+    longint unsigned ends[$];
+    longint unsigned due, bound_own;
     longint unsigned bound;
     longint unsigned late = ns_to_cycles(longint'(2) << model.tick_shift);
     longint unsigned latest;
     string           names[2] = '{"push-data", "request"};
-    kept = own.valid && !own.kept_sent && !own.kept_acked && pk.psn() == own.kept &&
-           pk.t_first + 2 >= own.expiry;
 
-    // A refusal that restarted the delay after its first end, with the kept
-    // packet not yet sent again, finds that packet queued already. Its copy
-    // that leaves from the first end on and before the new end is the one
-    // queued then. The window stays refused until the copy after the new
-    // end, which falls due at the new end.
-    first_end = !kept && own.valid && !own.kept_sent && !own.kept_acked && pk.psn() == own.kept &&
-                !own.first_end_sent && own.due_first + 2 < own.expiry && pk.t_first + 2 >= own.due_first;
-    if (first_end) refusal[s][p.id][w].first_end_sent = 1'b1;
+    // A copy of the kept packet after the window stopped being refused may
+    // as well be a plain resend of its PSN, so it is judged only where both
+    // readings fail, and in walks as a plain resend
+    kept  = 1'b0;
+    plain = !(own.valid && !own.kept_acked && pk.psn() == own.kept) || own.kept_sent;
+    if (own.valid && !own.kept_acked && pk.psn() == own.kept) begin
+      kept_ends(s, key(s, p, w, 0), pk.t_first, late, ends);
+      kept = ends.size() > 0;
+    end
 
-    // A copy that leaves within the backlog bound of its own window's last
-    // NACK may be one queued before that NACK, rather than the one queued
-    // when the delay ended, when a walk of the pair was sending then or an
-    // earlier end of the delay found the kept packet not yet sent again
+    // A copy within the backlog bound of its own window's last NACK may
+    // also be one that a walk of the pair took before that NACK
     bound_own = backlog_bound(s, own.held_nack, tx_held_first[s]);
     walked    = pair_walk_at.exists(key(s, p, 3, 0)) &&
                 pair_walk_at[key(s, p, 3, 0)] + bound_own >= own.nack_at;
-    owed      = kept && ((own.due_first + 2 < own.expiry && !own.first_end_sent) || own.later_end_owed);
-    older     = pk.t_first <= own.nack_at + bound_own && (walked || owed);
-    ended       = (kept && own.first_end_sent) ? own.expiry : own.due_first;
-    kept_due    = older ? 1 : ended > 2 ? ended - 2 : 1;
-    kept_latest = ended + late;
-    if (kept) refusal[s][p.id][w].kept_sent = 1'b1;
-    kept = kept || first_end;
-    if (kept && older) rsn_kept_older++;
+    older     = kept && walked && pk.t_first <= own.nack_at + bound_own;
+    if (kept) begin
+      kept_due    = older ? 1 : ends[0] > 2 ? ends[0] - 2 : 1;
+      kept_latest = ends[ends.size() - 1] + late;
+      if (pk.t_first + 2 >= own.expiry) refusal[s][p.id][w].kept_sent = 1'b1;
+      if (older || ends.size() > 1) rsn_kept_either++;
+    end
     if (!(own.valid && !own.kept_acked && pk.psn() == own.kept)) pair_walk_at[key(s, p, 3, 0)] = pk.t_first;
+    if (!kept) plain = 1'b1;
+    if (plain) kept = 1'b0;
     if (!kept && pk.psn() == seq_add(next_psn[s][p.id][w], 24'hFF_FFFF)) return kept;
     if (seq_before(pk.psn(), una[s][p.id][w])) return kept;
     if (!refused(other, pk.t_first)) return kept;
     bound = backlog_bound(s, other.held_nack, tx_held_first[s]);
-    if (pk.t_first <= other.nack_at + bound &&
-        !(kept && !older && ended > other.nack_at + RSN_NACK_TAKEN)) begin
-      return kept;
-    end
+    early = older || (ends.size() > 0 && ends[0] <= other.nack_at + RSN_NACK_TAKEN);
+    if (pk.t_first <= other.nack_at + bound && (plain || early)) return kept;
     rsn_ref_judged++;
     if (kept) rsn_ref_kept_pairs++;
     if (!seq_before(other.kept_rsn, pk.rsn())) begin
@@ -1351,9 +1369,9 @@ class hrm_tb_wire_mon;
     end
     due = queued_due(s, p, pk, w, kept, latest);
     if (kept) begin
-      hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d, backlog bound %0d cycles, own delay ended at cycle %0d)",
+      hrm_tb_log::error($sformatf("%s: kept packet with rsn %06h sent again before the kept packet %06h with the earlier rsn %06h of the refused %s window (NACK at cycle %0d, backlog bound %0d cycles, the earliest end of its own delay that may have queued it at cycle %0d)",
                                   where, pk.rsn(), other.kept, other.kept_rsn, names[1 - w],
-                                  other.nack_at, bound, ended));
+                                  other.nack_at, bound, ends[0]));
     end else begin
       hrm_tb_log::error($sformatf("%s: resent rsn %06h while the %s window is refused and its kept packet %06h with the earlier rsn %06h has not left again (NACK at cycle %0d, backlog bound %0d cycles%s)",
                                   where, pk.rsn(), names[1 - w], other.kept, other.kept_rsn,
@@ -1361,6 +1379,87 @@ class hrm_tb_wire_mon;
                                   due == 0 ? string'("") : $sformatf(", a first fill due at cycle %0d", due)));
     end
     return kept;
+  endfunction
+
+  // ===========================================================================
+  // Kept copies
+  // ===========================================================================
+
+  // Every end of a delay queues one copy of the kept packet, which leaves
+  // within the backlog bound, and a refusal that cuts a delay before its end
+  // queues none. The ends that a new copy may be matched to, in time order,
+  // are those for which the copies seen so far and this one can still each
+  // be given an end of their own. The copy is recorded when there is one.
+  // The latest end is held until a copy takes it, because a kept packet
+  // whose delay ends while the other window is refused waits for that
+  // window's kept packet.
+  function void kept_ends(int unsigned s, longint unsigned ks, longint unsigned at,
+                          longint unsigned late, output longint unsigned ends[$]);
+    longint unsigned from = taken_from(s, at, tx_held_first[s]);
+    ends = {};
+    if (!kept_src.exists(ks)) return;
+    kept_copy_at[ks].push_back(at);
+    kept_copy_from[ks].push_back(from);
+    for (int j = 0; j < kept_src[ks].size(); j++) begin
+      if (!kept_fits(ks, j, at, from, late, 1'b1)) continue;
+      if (kept_match(ks, j, late)) ends.push_back(kept_src[ks][j]);
+    end
+    if (ends.size() == 0) begin
+      void'(kept_copy_at[ks].pop_back());
+      void'(kept_copy_from[ks].pop_back());
+    end
+  endfunction
+
+  // A copy seen before keeps every end it fitted when it left, because an
+  // end that was the latest then may have waited past the backlog bound
+  function bit kept_fits(longint unsigned ks, int j, longint unsigned at, longint unsigned from,
+                         longint unsigned late, bit newest);
+    longint unsigned q = kept_src[ks][j];
+    return q <= at + 2 && (!newest || j == kept_src[ks].size() - 1 || q + late + RSN_NACK_TAKEN >= from);
+  endfunction
+
+  // Whether every copy but the newest has an end of its own once the
+  // newest takes end TAKEN. Copies are in departure order and the ends a
+  // copy fits form a run, so the earliest copy that fits each end in turn
+  // takes it.
+  function bit kept_match(longint unsigned ks, int taken, longint unsigned late);
+    int n = kept_copy_at[ks].size() - 1;
+    int left = n;
+    bit used[$];
+    for (int c = 0; c < n; c++) used.push_back(1'b0);
+    for (int j = 0; j < kept_src[ks].size(); j++) begin
+      if (j == taken) continue;
+      for (int c = 0; c < n; c++) begin
+        if (used[c] || !kept_fits(ks, j, kept_copy_at[ks][c], kept_copy_from[ks][c], late, 1'b0)) continue;
+        used[c] = 1'b1;
+        left--;
+        break;
+      end
+    end
+    return left == 0;
+  endfunction
+
+  // A refusal that starts a slot or names an earlier kept packet forgets
+  // the ends, one that cuts a delay before its end drops that end, and
+  // each adds the end of its own delay
+  function void kept_end_add(longint unsigned ks, bit fresh, longint unsigned now,
+                             longint unsigned expiry);
+    if (fresh || !kept_src.exists(ks)) begin
+      kept_src[ks]       = {};
+      kept_copy_at[ks]   = {};
+      kept_copy_from[ks] = {};
+    end
+    while (kept_src[ks].size() > 0 && kept_src[ks][kept_src[ks].size() - 1] > now + 2) begin
+      void'(kept_src[ks].pop_back());
+    end
+    kept_src[ks].push_back(expiry);
+    if (kept_src[ks].size() > 16) begin
+      void'(kept_src[ks].pop_front());
+      if (kept_copy_at[ks].size() > 0) begin
+        void'(kept_copy_at[ks].pop_front());
+        void'(kept_copy_from[ks].pop_front());
+      end
+    end
   endfunction
 
   // A NACK during a segment that is still live joins it. A walk that it
@@ -1576,32 +1675,22 @@ class hrm_tb_wire_mon;
   function void note_refusal(int unsigned d, hrm_tb_pair p, hrm_tb_pkt pk, longint unsigned now);
     int unsigned w = pk.f_window();
     int unsigned q = pk.psn();
-    bit          end_owed;
+    bit          fresh;
     if (w > 2 || seq_before(q, una[d][p.id][w])) return;
     refusal_nacks[d]++;
-
-    // A restarted delay that has ended with no copy of the kept packet since
-    // queued one that may still be in the backlog
-    end_owed = refusal[d][p.id][w].valid && !refusal[d][p.id][w].kept_acked &&
-               !refusal[d][p.id][w].kept_sent && !seq_before(q, refusal[d][p.id][w].kept) &&
-               now + 2 >= refusal[d][p.id][w].expiry &&
-               refusal[d][p.id][w].expiry > refusal[d][p.id][w].due_first + 2;
     if (w == 2) cov.sample_event(hrm_tb_cov::EV_PDATA_REFUSED);
-    // a kept packet whose delay had ended may already be queued, so it
-    // keeps that earlier due time when a new refusal restarts the delay
-    if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
-        refusal[d][p.id][w].kept_sent || seq_before(q, refusal[d][p.id][w].kept) ||
-        now + 2 < refusal[d][p.id][w].due_first) begin
-      refusal[d][p.id][w].due_first      = now + ns_to_cycles(pk.field(16, 4));
-      refusal[d][p.id][w].first_end_sent = 1'b0;
-      refusal[d][p.id][w].later_end_owed = 1'b0;
+
+    // A kept packet whose delay has ended may already be queued, so the
+    // ends of the slot stay until its kept packet is acknowledged or an
+    // earlier one is kept
+    fresh = !refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
+            seq_before(q, refusal[d][p.id][w].kept);
+    if (fresh) begin
+      refusal[d][p.id][w].kept          = q;
+      refusal[d][p.id][w].kept_acked    = 1'b0;
+      refusal[d][p.id][w].first_nack_at = now;
     end
-    if (end_owed) refusal[d][p.id][w].later_end_owed = 1'b1;
-    if (!refusal[d][p.id][w].valid || refusal[d][p.id][w].kept_acked ||
-        seq_before(q, refusal[d][p.id][w].kept)) begin
-      refusal[d][p.id][w].kept       = q;
-      refusal[d][p.id][w].kept_acked = 1'b0;
-    end
+    kept_end_add(key(d, p, w, 0), fresh, now, now + ns_to_cycles(pk.field(16, 4)));
     rest_forget(d, p, int'(w));
     refusal[d][p.id][w].valid        = 1'b1;
     refusal[d][p.id][w].kept_sent    = 1'b0;

@@ -317,8 +317,8 @@ class hrm_tb_order extends hrm_tb_defects;
                                 "%0d walk copies of the rest of a refused window, %0d sent again after the kept packet's acknowledgment; ",
                                 "%0d kept packets and first fills judged in walks, %0d resends not judged against one that fell due before the walk's NACK ",
                                 "or first resend of a base, %0d of them in walks opened by a base, %0d kept packets and fills ",
-                                "not judged against one that fell due first, %0d kept copies that may have been queued ",
-                                "before their own window's last NACK, %0d sends after a NACK that may have been taken before it, ",
+                                "not judged against one that fell due first, %0d kept copies that more than one end of a ",
+                                "delay may have queued, %0d sends after a NACK that may have been taken before it, ",
                                 "%0d later fill copies judged both as the queued fill and as a walk step"},
                                kind, nacks_at_a(p, 3), mon.refusal_nacks[0], rto, fills_sent(p, 1),
                                fills_sent(p, 0), mon.rsn_seg_count, mon.rsn_seg_base_opened,
@@ -326,7 +326,7 @@ class hrm_tb_order extends hrm_tb_defects;
                                mon.rsn_ref_judged, mon.rsn_ref_below, mon.rsn_ref_kept_pairs,
                                mon.rsn_seg_paused, mon.rsn_seg_resumed, mon.rest_walked_count,
                                mon.rest_judged, mon.rsn_first_seen, mon.rsn_first_apart,
-                               mon.rsn_first_base_apart, mon.rsn_first_pairs_apart, mon.rsn_kept_older,
+                               mon.rsn_first_base_apart, mon.rsn_first_pairs_apart, mon.rsn_kept_either,
                                mon.rsn_seg_leftovers, mon.rsn_fill_either));
     case (kind)
       "refused_walk": begin
