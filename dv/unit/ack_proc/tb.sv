@@ -2777,7 +2777,7 @@ module tb;
     end
     for (int d = 0; d < POOL; d++) begin
       free_q.push_back(d);
-      dinfo[d] = '{kind: DK_PUSH, conn: -1, gen: '0, win: WIN_DATA, psn: '0, rsn: '0};
+      dinfo[d] = '{kind: DK_PUSH, conn: -1, gen: '0, win: WIN_DATA, psn: '0, rsn: '0, queued: 1'b0};
     end
     for (int c = 0; c < NUM_CONN; c++) begin
       for (int k = 0; k < NUM_LISTS; k++) lists[c][k].delete();
