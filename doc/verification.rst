@@ -1859,18 +1859,14 @@ held pull payload of admit_refuse.
 =========
 
 The cases that fail against the current design are listed, each with its
-reason, in ``dv/tests/known_failures.txt``. The last full run of ``make test``
-(seed 1, the CI run on commit ``116cd9c``) failed in the nine top-level cases
-then listed there, on the RSN order checks of ordered resends and, in lossy_mix_s4,
-on the case's own check of its disturbance. The other 197 top-level cases and
-the 15 unit tests passed. After the latest change to the RSN order check,
-which matches the copies of a kept packet to no end of its delay in particular
-(section 3.1), lossy_mix_s1 to lossy_mix_s6, lossy_ordered and every rsn_order
-case were run at seed 1 and passed. With the two operands of the scheduler's
-RSN compare of the walk merge swapped in a copy of the design, lossy_ordered,
-rsn_order_both_refused, rsn_order_kept_again, rsn_order_refused_walk and
-rsn_order_fill_walk fail on the RSN order check. The other top-level cases
-and the unit tests were not run again. Line, branch and cover-bin figures
+reason, in ``dv/tests/known_failures.txt``, which is empty at present. The last
+full run of ``make test`` (seed 1, the CI run on commit ``ec1de8f``) passed
+every top-level case and unit test. msg_fill_lost_after_pull_rnr fails at
+seeds 2 and 4, which CI does not run (README known issues). With the two
+operands of the scheduler's RSN compare of the walk merge swapped in a copy of
+the design, lossy_ordered, rsn_order_both_refused, rsn_order_kept_again,
+rsn_order_refused_walk and rsn_order_fill_walk fail on the RSN order check.
+Line, branch and cover-bin figures
 from Verilator, and the cases whose result differs between the simulator and
 Verilator, are given in section 12.
 

@@ -216,19 +216,12 @@ faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
 The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores)
-was made on commit 116cd9c and passed in 1,838 s of wall time. `make test`
-passed 212 cases and unit tests with the 9 known failures listed. The later
-commits of this tree change documents and move the testbench's transmit
-backlog bound into one function, after which `resend_wait_4k`,
-`lossy_ordered`, `rsn_order_kept_again_small`, `lossy_mix_s1` and
-`rsn_order_fill_both_small` were run again with the same results. After the latest change to
-the testbench's RSN order check, which matches the copies of a kept packet to no
-end of its delay in particular, the cases `lossy_mix_s1` to `s6`, `lossy_ordered`
-and every `rsn_order_` case were run at seed 1 and passed. The other cases were
-not run again on it.
+was made on commit ec1de8f and passed in 2,008 s of wall time. `make test`
+passed all 249 cases and unit tests, with no known failure listed. The later
+commits of this tree change documents only.
 `make mutants` killed 28
 of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
-coverage` passed its 90% line and branch floor (98.7% of lines and 98.5% of
+coverage` passed its 90% line and branch floor (98.7% of lines and 98.2% of
 branches), with 167 of 182 cover bins of the test plan hit and the rest
 listed with their reasons. It left out, each with its reason, the sweeps,
 the cases with build parameters of their own and the cases of
