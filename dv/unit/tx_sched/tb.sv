@@ -1494,6 +1494,20 @@ module tb;
   // the two windows, starting near the top of the RSN space, and the
   // expected sending order is the testbench's own merge of the two lists by
   // serial RSN comparison.
+  // Write the walk context of connection c, reset its walk records and wake it
+  task automatic start_walks(int c, tx_ctx_t m);
+    rs_on[c]        = 1'b1;
+    walk_armed[c]   = 1'b0;
+    rs_seen[c]      = 0;
+    rs_cut[c]       = -1;
+    last_send_ts[c] = -1;
+    pace_min[c]     = 1 << 30;
+    pace_n[c]       = 0;
+    u_ctx.bd_write(c, m);
+    hold_until[c] = cyc;
+    wake_if_idle(c, 2);
+  endtask
+
   task automatic merged_case(int c, int nd, int nr, int weight);
     int d, t0, rsn, cd, cr, n;
     int dl[$], rl[$], dp[$], rp[$];
@@ -1574,16 +1588,7 @@ module tb;
     end
     m.weight        = 4'(weight);
     c_weight[c]     = weight;
-    rs_on[c]        = 1'b1;
-    walk_armed[c]   = 1'b0;
-    rs_seen[c]      = 0;
-    rs_cut[c]       = -1;
-    last_send_ts[c] = -1;
-    pace_min[c]     = 1 << 30;
-    pace_n[c]       = 0;
-    u_ctx.bd_write(c, m);
-    hold_until[c] = cyc;
-    wake_if_idle(c, 2);
+    start_walks(c, m);
 
     t0 = cyc;
     while ((rs_seen[c] < nd + nr) && (cyc - t0 < 200000)) wait_cycles(1);
@@ -1661,16 +1666,7 @@ module tb;
     m.kept_rsn[w]          = seq_t'(kept ? rsn_m[lst[k]] : rsn_m[lst[k]] + 1);
     exp_psn[c][w]   = (base + n) & 32'hFFFFFF;
     una_w[c][w]     = base;
-    rs_on[c]        = 1'b1;
-    walk_armed[c]   = 1'b0;
-    rs_seen[c]      = 0;
-    rs_cut[c]       = -1;
-    last_send_ts[c] = -1;
-    pace_min[c]     = 1 << 30;
-    pace_n[c]       = 0;
-    u_ctx.bd_write(c, m);
-    hold_until[c] = cyc;
-    wake_if_idle(c, 2);
+    start_walks(c, m);
 
     t0 = cyc;
     while ((rs_seen[c] < 1) && (cyc - t0 < 20000)) wait_cycles(1);
