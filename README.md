@@ -218,7 +218,9 @@ Verilator and fails below 90% of the RTL's lines or branches.
 The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores)
 was made on commit ec1de8f and passed in 2,008 s of wall time. `make test`
 passed all 249 cases and unit tests, with no known failure listed. The later
-commits of this tree change documents only.
+commits of this tree change documents and move a repeated block of the
+scheduler's unit test into one task, after which that test was run again and
+passed.
 `make mutants` killed 28
 of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
 coverage` passed its 90% line and branch floor (98.7% of lines and 98.2% of
