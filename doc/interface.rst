@@ -2009,8 +2009,9 @@ tgt_rel_ready_i (held low)                     Releases collect in the release q
                                                5.5).
 rx_tready_o                                    The parser is at its header rate (one packet per two
                                                cycles), the ACK and NACK buffer is full, or packets
-                                               of one connection arrive while the target layer
-                                               updates that connection's context (a few cycles).
+                                               of one connection arrive while that connection's
+                                               context is updated for the target layer's answers
+                                               or for its ACKs and NACKs (a few cycles).
 tx_tvalid_o                                    The MAC holds tx_tready_i low, and the block then
                                                holds m_axi_rready_o low. A teardown of a
                                                connection with packets taken for sending stays
