@@ -438,6 +438,8 @@ package hrm_pkg;
     seq_t         echo_psn;
     win_e         echo_win;
     time_t        echo_arrival;
+    logic         last_oos_v;    // last_oos holds a NACK time
+    logic [NUM_WIN-1:0] last_nack_v; // last_nack holds one, per window
     time_t        last_oos;      // NACK OOS rate limit
     time_t [NUM_WIN-1:0] last_nack; // admission NACK rate limit, per window
   } rx_ctx_t;

@@ -8,11 +8,14 @@ module hrm_ack_gen
   import hrm_pkg::*;
   import hrm_rx_parse_pkg::stamp_recent;
   import hrm_rx_parse_pkg::nack_stamp;
+  import hrm_rx_parse_pkg::nack_stamp_v;
 #(
-    parameter  int unsigned NUM_CONN = 1024,
-    parameter  int unsigned DATA_WIN = 128,
-    parameter  int unsigned REQ_WIN  = 32,
-    localparam int unsigned RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN)
+    parameter  int unsigned NUM_CONN  = 1024,
+    parameter  int unsigned DATA_WIN  = 128,
+    parameter  int unsigned REQ_WIN   = 32,
+    // Cycles between two visits of the stamp sweep
+    parameter  int unsigned SWEEP_GAP = 2048,
+    localparam int unsigned RX_CTX_W  = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
     input logic            rst_ni,
@@ -72,7 +75,8 @@ module hrm_ack_gen
   typedef enum logic [1:0] {
     OP_ACK   = 2'd0,  // threshold or immediate
     OP_TIMER = 2'd1,  // coalescing timer expired
-    OP_NACK  = 2'd2
+    OP_NACK  = 2'd2,
+    OP_SWEEP = 2'd3   // retire old NACK stamps
   } op_e;
 
   typedef struct packed {
@@ -144,10 +148,49 @@ module hrm_ack_gen
       .count_o    (unused_tq_level)
   );
 
+  // ===========================================================================
+  // Stamp sweep
+  // ===========================================================================
+
+  // One connection is visited every SWEEP_GAP cycles, in a cycle with no
+  // other request. A visit that has waited another SWEEP_GAP cycles takes
+  // the turn of the target layer or the timer, never that of the parser,
+  // whose threshold ACKs have a bound.
+  localparam int unsigned GAP_W = (SWEEP_GAP > 1) ? $clog2(SWEEP_GAP) : 1;
+
+  logic [GAP_W-1:0] sweep_count_q;
+  logic sweep_due_q, sweep_late_q, sweep_take, sweep_issue;
+  conn_t sweep_conn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_count_q <= '0;
+      sweep_due_q   <= 1'b0;
+      sweep_late_q  <= 1'b0;
+      sweep_conn_q  <= '0;
+    end else if (sweep_issue) begin
+      sweep_count_q <= '0;
+      sweep_due_q   <= 1'b0;
+      sweep_late_q  <= 1'b0;
+      sweep_conn_q  <= (sweep_conn_q == conn_t'(NUM_CONN - 1)) ? '0 : sweep_conn_q + 1'b1;
+    end else if (sweep_count_q == GAP_W'(SWEEP_GAP - 1)) begin
+      sweep_count_q <= '0;
+      sweep_due_q   <= 1'b1;
+      sweep_late_q  <= sweep_due_q;
+    end else begin
+      sweep_count_q <= sweep_count_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+
   // Round robin over port 0, port 1 and timer expiries. A request is taken
-  // in the cycle the store takes its context request, and the choice is
-  // held while the store waits.
-  logic [2:0] cand, grant, sel, held_q;
+  // in the cycle the store takes its context request, and the choice is held
+  // while the store waits.
+  logic [2:0] cand, grant;
+  logic [3:0] sel, held_q;
   logic held_valid_q, issue;
   op_t  op_d;
   logic exp_ack;
@@ -166,11 +209,16 @@ module hrm_ack_gen
       .grant_o  (grant)
   );
 
-  assign sel = held_valid_q ? held_q : grant;
+  assign sweep_take = running_q && sweep_due_q && ((cand == '0) || (sweep_late_q && !grant[0]));
+  assign sel = held_valid_q ? held_q : (sweep_take ? 4'b1000 : {1'b0, grant});
+  assign sweep_issue = issue && sel[3];
 
   always_comb begin
     op_d = '0;
-    if (sel[2]) begin
+    if (sel[3]) begin
+      op_d.op       = OP_SWEEP;
+      op_d.req.conn = sweep_conn_q;
+    end else if (sel[2]) begin
       op_d.op         = OP_TIMER;
       op_d.req.conn   = conn_t'(exp_i.index);
       op_d.req.reason = AR_TIMER;
@@ -248,7 +296,7 @@ module hrm_ack_gen
   // three cycles old.
   localparam int unsigned HALF = TIME_W / 2;
 
-  time_t now_q, time2_q, oos_lo_q, nack_lo_q;
+  time_t now_q, time2_q, oos_lo_q, nack_lo_q, old_lo;
   logic [HALF:0] oos_low_q, nack_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -280,8 +328,10 @@ module hrm_ack_gen
   word_t w, nw;
   op_t  op;
   win_e nack_win;
-  logic send_ack, send_nack, is_nack, open_ok, closed;
+  logic send_ack, send_nack, is_nack, is_ack, is_sweep, open_ok, closed;
   logic kind_oos, kind_rn, stamp_oos, stamp_nack, wr;
+  logic keep_oos, sweep_wr;
+  logic [NUM_WIN-1:0] keep_nack;
 
   assign s0_valid = ctx_rsp_valid_i;
   assign op       = opq_head;
@@ -301,9 +351,11 @@ module hrm_ack_gen
   assign open_ok = (w.c.state == CONN_OPEN);
   assign closed = (w.c.state == CONN_CLOSED);
   assign is_nack = (op.op == OP_NACK);
+  assign is_ack = (op.op == OP_ACK) || (op.op == OP_TIMER);
+  assign is_sweep = (op.op == OP_SWEEP);
   // A threshold request finds a zero count when an ACK built after it was
   // queued already covers it, and sends nothing
-  assign send_ack = !is_nack && open_ok &&
+  assign send_ack = is_ack && open_ok &&
                     (((op.op == OP_ACK) && (op.req.reason != AR_THRESHOLD)) ||
                      (w.c.ack_count != '0));
 
@@ -313,12 +365,26 @@ module hrm_ack_gen
   assign kind_oos = (op.req.nack_kind == NACK_OOS);
   assign kind_rn = op.limited && ((op.req.nack_kind == NACK_RNR) ||
                                   (op.req.nack_kind == NACK_RESOURCE));
-  assign stamp_oos = is_nack && !closed && kind_oos && !stamp_recent(w.c.last_oos, oos_lo_q, now_q);
+  assign stamp_oos = is_nack && !closed && kind_oos && !stamp_recent(
+      w.c.last_oos_v, w.c.last_oos, oos_lo_q, now_q
+  );
   assign stamp_nack = is_nack && !closed && kind_rn && !stamp_recent(
-      nack_stamp(w.c.last_nack, nack_win), nack_lo_q, now_q
+      nack_stamp_v(w.c.last_nack_v, nack_win), nack_stamp(w.c.last_nack, nack_win), nack_lo_q, now_q
   );
   assign send_nack = is_nack && !closed && (kind_oos ? stamp_oos : (kind_rn ? stamp_nack : 1'b1));
-  assign wr = (send_ack && ((w.c.ack_count != '0) || w.c.ack_due)) || stamp_oos || stamp_nack;
+
+  // The sweep clears every stamp 2^31 ns old or older
+  assign old_lo = {~now_q[TIME_W-1], now_q[TIME_W-2:0]};
+  assign keep_oos = stamp_recent(w.c.last_oos_v, w.c.last_oos, old_lo, now_q);
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_WIN; k++) begin
+      keep_nack[k] = stamp_recent(w.c.last_nack_v[k], w.c.last_nack[k], old_lo, now_q);
+    end
+  end
+  assign sweep_wr = is_sweep && ((w.c.last_oos_v && !keep_oos) || (w.c.last_nack_v != keep_nack));
+
+  assign wr = (send_ack && ((w.c.ack_count != '0) || w.c.ack_due)) || stamp_oos || stamp_nack ||
+              sweep_wr;
 
   always_comb begin
     nw = w;
@@ -326,8 +392,18 @@ module hrm_ack_gen
       nw.c.ack_count = '0;
       nw.c.ack_due   = 1'b0;
     end
-    if (stamp_oos) nw.c.last_oos = now_q;
-    if (stamp_nack) nw.c.last_nack[nack_win] = now_q;
+    if (is_sweep) begin
+      nw.c.last_oos_v  = keep_oos;
+      nw.c.last_nack_v = keep_nack;
+    end
+    if (stamp_oos) begin
+      nw.c.last_oos_v = 1'b1;
+      nw.c.last_oos   = now_q;
+    end
+    if (stamp_nack) begin
+      nw.c.last_nack_v[nack_win] = 1'b1;
+      nw.c.last_nack[nack_win]   = now_q;
+    end
   end
 
   // Bitmaps rotated so that bit i stands for base + 1 + i

@@ -335,15 +335,17 @@ module hrm_rx_parse_admit
   logic oos_due, nack_due;
 
   hrm_rx_parse_limit u_limit (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg_i),
-      .ts_i       (ts_i),
-      .last_oos_i (w.c.last_oos),
-      .last_nack_i(w.c.last_nack),
-      .win_i      (pwin),
-      .oos_due_o  (oos_due),
-      .nack_due_o (nack_due)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .ts_i         (ts_i),
+      .last_oos_v_i (w.c.last_oos_v),
+      .last_oos_i   (w.c.last_oos),
+      .last_nack_v_i(w.c.last_nack_v),
+      .last_nack_i  (w.c.last_nack),
+      .win_i        (pwin),
+      .oos_due_o    (oos_due),
+      .nack_due_o   (nack_due)
   );
 
   // Decision

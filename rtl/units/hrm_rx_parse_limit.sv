@@ -14,7 +14,9 @@ module hrm_rx_parse_limit
     input logic [TS_W-1:0] ts_i,
 
     // Stamps of the last answers of the connection
+    input logic                last_oos_v_i,
     input time_t               last_oos_i,
+    input logic  [NUM_WIN-1:0] last_nack_v_i,
     input time_t [NUM_WIN-1:0] last_nack_i,
     input win_e                win_i,
 
@@ -58,7 +60,9 @@ module hrm_rx_parse_limit
     end
   end
 
-  assign oos_due_o  = !stamp_recent(last_oos_i, oos_lo_q, now_q);
-  assign nack_due_o = !stamp_recent(nack_stamp(last_nack_i, win_i), nack_lo_q, now_q);
+  assign oos_due_o = !stamp_recent(last_oos_v_i, last_oos_i, oos_lo_q, now_q);
+  assign nack_due_o = !stamp_recent(
+      nack_stamp_v(last_nack_v_i, win_i), nack_stamp(last_nack_i, win_i), nack_lo_q, now_q
+  );
 
 endmodule

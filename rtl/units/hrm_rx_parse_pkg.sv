@@ -52,13 +52,15 @@ package hrm_rx_parse_pkg;
     rx_pkt_meta_t meta;
   } rx_disp_t;
 
-  // A stamp within (lo, now], circularly, is younger than the interval that
-  // gave lo = now - interval. One compare deep, unlike (now - stamp) >= ivl.
-  function automatic logic stamp_recent(time_t stamp, time_t lo, time_t now);
+  // A valid stamp within (lo, now], circularly, is younger than the interval
+  // that gave lo = now - interval. One compare deep, unlike (now - stamp) >=
+  // ivl. The circular compare is exact because the generator's sweep clears
+  // the valid bit of every stamp before it is 2^32 ns old.
+  function automatic logic stamp_recent(logic valid, time_t stamp, time_t lo, time_t now);
     if (lo <= now) begin
-      return (stamp > lo) && (stamp <= now);
+      return valid && (stamp > lo) && (stamp <= now);
     end
-    return (stamp > lo) || (stamp <= now);
+    return valid && ((stamp > lo) || (stamp <= now));
   endfunction
 
   // Admission NACK stamp of a window; the unused code reads the push-data one
@@ -67,6 +69,14 @@ package hrm_rx_parse_pkg;
       WIN_REQ:   return stamps[WIN_REQ];
       WIN_PDATA: return stamps[WIN_PDATA];
       default:   return stamps[WIN_DATA];
+    endcase
+  endfunction
+
+  function automatic logic nack_stamp_v(logic [NUM_WIN-1:0] valid, win_e win);
+    unique case (win)
+      WIN_REQ:   return valid[WIN_REQ];
+      WIN_PDATA: return valid[WIN_PDATA];
+      default:   return valid[WIN_DATA];
     endcase
   endfunction
 

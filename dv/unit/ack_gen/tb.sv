@@ -8,8 +8,9 @@ module tb;
   parameter int NUM_CONN = 64;
   parameter int DATA_WIN = 128;
   parameter int REQ_WIN = 32;
-  parameter int CYCLES = 40000;
+  parameter int CYCLES = 80000;
   parameter int LAT_MAX = 4;
+  parameter int SWEEP_GAP = 16;
 
   localparam int RX_CTX_W = rx_word_bits(REQ_WIN, DATA_WIN);
   localparam longint TS0 = 64'h0000_0002_0000_0000;
@@ -21,6 +22,10 @@ module tb;
   // Cycles from a threshold request's acceptance to its packet: store
   // request and response, then the output queue
   localparam int ACK_BOUND = 1 + STORE_QUEUE + LAT_MAX;
+  // Longest gap between two sweep visits: a late visit waits for the store
+  // and for room in the output queue
+  localparam int SWEEP_BOUND = 2 * SWEEP_GAP + 64;
+  localparam longint HALF_RANGE = 64'h8000_0000;
 
   typedef struct packed {
     rx_ctx_t             c;
@@ -37,9 +42,15 @@ module tb;
   cfg_t cfg;
   int errors = 0;
 
+  // Time runs at 2 ns a cycle plus jumps, which the sequence makes at a
+  // falling edge. The time of every cycle is kept for the model.
+  longint warp = 0;
+  longint ts_hist[longint];
+
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
-  assign ts = TS0 + 64'(cycle) * 2;
+  assign ts = TS0 + 64'(cycle) * 2 + 64'(warp);
+  always @(posedge clk) ts_hist[cycle] = longint'(ts);
 
   task automatic fail(string msg);
     errors++;
@@ -74,9 +85,10 @@ module tb;
   logic init_done;
 
   hrm_ack_gen #(
-      .NUM_CONN(NUM_CONN),
-      .DATA_WIN(DATA_WIN),
-      .REQ_WIN (REQ_WIN)
+      .NUM_CONN (NUM_CONN),
+      .DATA_WIN (DATA_WIN),
+      .REQ_WIN  (REQ_WIN),
+      .SWEEP_GAP(SWEEP_GAP)
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -182,7 +194,7 @@ module tb;
   // ===========================================================================
 
   typedef struct {
-    int       src;      // 0 parser, 1 target layer, 2 timer
+    int       src;      // 0 parser, 1 target layer, 2 timer, 3 sweep
     ack_req_t r;
     longint   acc_cyc;
   } op_t;
@@ -203,6 +215,13 @@ module tb;
   longint n_ack, n_nack, n_back, n_eack, n_supp, max_lat, n_thr;
   longint n_base_rx[2];  // BACKs and EACKs with base_rx
   longint got_ack_stat, got_nack_stat;
+
+  // NACK times of the model, in full, and whether each is held
+  bit     ref_oos_v [NUM_CONN];
+  longint ref_oos   [NUM_CONN];
+  bit     ref_nack_v[NUM_CONN] [NUM_WIN];
+  longint ref_nack  [NUM_CONN] [NUM_WIN];
+  longint n_sweep, n_cleared;
 
   function automatic ctrl_pkt_t build_ack(word_t w, int conn);
     ctrl_pkt_t c;
@@ -288,8 +307,27 @@ module tb;
     nw   = w;
     send = 0;
     // Rate limits use the time of three cycles before the response
-    now  = TS0 + (rsp_cyc - 3) * 2;
-    if (o.src == 2 || o.r.reason != AR_NACK) begin
+    now  = ts_hist[rsp_cyc-3];
+    if (o.src == 3) begin
+      // Stamps 2^31 ns old or older are dropped; one 2^32 ns old would alias
+      n_sweep++;
+      if (ref_oos_v[conn] && now - ref_oos[conn] >= 2 * HALF_RANGE)
+        fail($sformatf("stamp of %0d not swept before it aliased", conn));
+      if (ref_oos_v[conn] && now - ref_oos[conn] >= HALF_RANGE) begin
+        ref_oos_v[conn] = 0;
+        nw.c.last_oos_v = 0;
+        n_cleared++;
+      end
+      for (int k = 0; k < NUM_WIN; k++) begin
+        if (ref_nack_v[conn][k] && now - ref_nack[conn][k] >= 2 * HALF_RANGE)
+          fail($sformatf("stamp of %0d window %0d not swept before it aliased", conn, k));
+        if (ref_nack_v[conn][k] && now - ref_nack[conn][k] >= HALF_RANGE) begin
+          ref_nack_v[conn][k] = 0;
+          nw.c.last_nack_v[k] = 0;
+          n_cleared++;
+        end
+      end
+    end else if (o.src == 2 || o.r.reason != AR_NACK) begin
       // A threshold request already covered by an earlier ACK sends nothing
       if (w.c.state == CONN_OPEN &&
           ((o.src != 2 && o.r.reason != AR_THRESHOLD) || w.c.ack_count != 0)) begin
@@ -301,11 +339,25 @@ module tb;
     end else if (w.c.state != CONN_CLOSED) begin
       send = 1;
       if (o.r.nack_kind == NACK_OOS) begin
-        send = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
-        if (send) nw.c.last_oos = time_t'(now);
+        send = !ref_oos_v[conn] || (now - ref_oos[conn] >= longint'(cfg.oos_interval_ns));
+        if (send) begin
+          ref_oos_v[conn] = 1;
+          ref_oos[conn]   = now;
+          nw.c.last_oos_v = 1;
+          nw.c.last_oos   = time_t'(now);
+        end
       end else if (o.src == 0 && (o.r.nack_kind == NACK_RNR || o.r.nack_kind == NACK_RESOURCE)) begin
-        send = (32'(now - longint'(w.c.last_nack[o.r.window])) >= cfg.nack_interval_ns);
-        if (send) nw.c.last_nack[o.r.window] = time_t'(now);
+        int k;
+        // The unused window code shares the push-data stamp
+        k = (o.r.window == WIN_REQ || o.r.window == WIN_PDATA) ? int'(o.r.window) : int'(WIN_DATA);
+        send = !ref_nack_v[conn][k] ||
+               (now - ref_nack[conn][k] >= longint'(cfg.nack_interval_ns));
+        if (send) begin
+          ref_nack_v[conn][k] = 1;
+          ref_nack[conn][k]   = now;
+          nw.c.last_nack_v[k] = 1;
+          nw.c.last_nack[k]   = time_t'(now);
+        end
       end
       if (!send) n_supp++;
       if (send) c = build_nack(w, o.r);
@@ -361,6 +413,10 @@ module tb;
   int pkt_ready_pct = 70;
   bit thr_only = 0;
   bit quiet = 0;
+  ack_req_t dir_q[$];
+  longint last_sweep_cyc = 0;
+  int sweep_next = 0;
+  bit ctx_wait_q = 0;
 
   function automatic ack_req_t rand_req(int port);
     ack_req_t r;
@@ -400,7 +456,7 @@ module tb;
             t.kind   = TMR_ACK;
             t.index  = CONN_W'(req[p].conn);
             // The arm uses the time of the cycle before
-            t.expiry = time_t'(TS0 + 64'(cycle - 1) * 2) + cfg.ack_delay_ns;
+            t.expiry = time_t'(ts_hist[cycle-1]) + cfg.ack_delay_ns;
             exp_tmr.push_back(t);
           end else begin
             op_q.push_back('{p, req[p], cycle});
@@ -408,10 +464,37 @@ module tb;
           end
         end
         if (!req_valid[p] || req_ready[p]) begin
-          req_valid[p] <= !quiet && ($urandom_range(0, 99) < valid_pct);
-          req[p]       <= rand_req(p);
+          if (p == 0 && dir_q.size() > 0) begin
+            req_valid[p] <= 1;
+            req[p]       <= dir_q.pop_front();
+          end else begin
+            req_valid[p] <= !quiet && ($urandom_range(0, 99) < valid_pct);
+            req[p]       <= rand_req(p);
+          end
         end
       end
+
+      // A store request taken with no input taken is a sweep visit. It goes
+      // ahead of a waiting request only once late.
+      if (cs_req_valid[0] && cs_req_ready[0] && !exp_ready &&
+          !(req_ready[0] && req[0].reason != AR_ARM) && !(req_ready[1] && req[1].reason != AR_ARM)) begin
+        ack_req_t r;
+        r = '0;
+        r.conn = cs_req_conn[0];
+        op_q.push_back('{3, r, cycle});
+        if (cycle - last_sweep_cyc < SWEEP_GAP) fail("sweep visit early");
+        if (cycle - last_sweep_cyc > SWEEP_BOUND)
+          fail($sformatf("sweep visit after %0d cycles", cycle - last_sweep_cyc));
+        if (!ctx_wait_q && cycle - last_sweep_cyc < 2 * SWEEP_GAP &&
+            ((req_valid[0] && req[0].reason != AR_ARM) ||
+             (req_valid[1] && req[1].reason != AR_ARM) || exp_valid)) begin
+          fail("sweep visit ahead of a request before it was late");
+        end
+        if (int'(cs_req_conn[0]) != (sweep_next)) fail("sweep visit out of order");
+        sweep_next = (sweep_next + 1) % NUM_CONN;
+        last_sweep_cyc = cycle;
+      end
+      ctx_wait_q = cs_req_valid[0] && !cs_req_ready[0];
       if (exp_valid && exp_ready) begin
         ack_req_t r;
         r = '0;
@@ -489,8 +572,15 @@ module tb;
     w.c.echo_win = win_e'($urandom_range(0, 2));
     w.c.pdata_base = (i % 4 == 1) ? seq_t'(24'hFFFFFF - $urandom_range(0, 200)) : seq_t'($urandom);
     w.c.echo_arrival = $urandom;
-    w.c.last_oos = time_t'(TS0 - 1000);
-    for (int k = 0; k < NUM_WIN; k++) w.c.last_nack[k] = time_t'(TS0 - 1000 + 60 * k);
+    // A fresh connection holds no stamp; the others hold recent ones
+    if (i % 4 != 0) begin
+      w.c.last_oos_v = $urandom_range(0, 1);
+      w.c.last_oos   = time_t'(ts) - time_t'($urandom_range(0, 1000));
+      for (int k = 0; k < NUM_WIN; k++) begin
+        w.c.last_nack_v[k] = $urandom_range(0, 1);
+        w.c.last_nack[k]   = time_t'(ts) - time_t'($urandom_range(0, 400));
+      end
+    end
     if (i % 5 == 2) begin
       w.c.ordered   = 1;
       w.c.preq_wait = 1;
@@ -519,9 +609,20 @@ module tb;
     return w;
   endfunction
 
+  // A stamp's full time, from its age below 2^32 ns
+  function automatic longint full_time(time_t stamp);
+    return longint'(ts) - longint'(32'(time_t'(ts) - stamp));
+  endfunction
+
   task automatic refresh(int lo, int n);
     for (int i = lo; i < lo + n; i++) begin
       mdl[i] = new_conn(i);
+      ref_oos_v[i] = mdl[i].c.last_oos_v;
+      ref_oos[i]   = full_time(mdl[i].c.last_oos);
+      for (int k = 0; k < NUM_WIN; k++) begin
+        ref_nack_v[i][k] = mdl[i].c.last_nack_v[k];
+        ref_nack[i][k]   = full_time(mdl[i].c.last_nack[k]);
+      end
       u_store.bd_write(i, mdl[i]);
       u_store_fixed.bd_write(i, mdl[i]);
     end
@@ -531,7 +632,7 @@ module tb;
     int n;
     n = 0;
     while ((op_q.size() > 0 || exp_pkt.size() > 0 || got_pkt.size() > 0 || exp_tmr.size() > 0 ||
-            req_valid != 0 || exp_valid) && n < 5000) begin
+            dir_q.size() > 0 || req_valid != 0 || exp_valid) && n < 5000) begin
       @(posedge clk);
       n++;
     end
@@ -541,6 +642,32 @@ module tb;
       fail($sformatf(
            "not idle: ops %0d packets %0d timers %0d", op_q.size(), exp_pkt.size(), exp_tmr.size()
            ));
+  endtask
+
+  // Store accesses in flight, and cycles since the last one ended
+  int ctx_out = 0, ctx_idle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_out  = 0;
+      ctx_idle = 0;
+    end else begin
+      if (cs_req_valid[0] && cs_req_ready[0]) ctx_out++;
+      if (cs_rsp_valid[0]) ctx_out--;
+      ctx_idle = (ctx_out == 0 && !cs_wr_valid[0]) ? ctx_idle + 1 : 0;
+    end
+  end
+
+  // Sweep visits go on while the inputs are quiet, so contexts are loaded
+  // and the stores change places only between accesses, with no request
+  // presented
+  task automatic settle();
+    do @(negedge clk); while (ctx_idle < 3 || cs_req_valid[0]);
+  endtask
+
+  task automatic switch_store(bit fixed);
+    settle();
+    fixed_lat = fixed;
   endtask
 
   task automatic check_store();
@@ -576,6 +703,9 @@ module tb;
     end
     @(posedge clk);
     rst_n <= 1;
+    last_sweep_cyc = cycle + 1;
+    sweep_next = 0;
+    ctx_wait_q = 0;
     wait ((u_store.init_count >= 3) && (u_store_fixed.init_count >= 3));
     @(posedge clk);
     refresh(0, NUM_CONN);
@@ -600,6 +730,7 @@ module tb;
     quiet = 1;
     wait_idle();
     check_store();
+    settle();
     refresh(0, NUM_CONN);
     quiet  = 0;
     conn_n = 3;
@@ -620,6 +751,7 @@ module tb;
     end
 
     // ACK bound: threshold requests only, formatter always ready
+    settle();
     refresh(0, NUM_CONN);
     thr_only = 1;
     pkt_ready_pct = 100;
@@ -638,7 +770,7 @@ module tb;
     if (max_lat == 0) fail("bound not measured");
 
     // The same at the design store's latency, no stalls
-    fixed_lat = 1'b1;
+    switch_store(1'b1);
     refresh(0, NUM_CONN);
     max_lat = 0;
     quiet = 0;
@@ -651,6 +783,53 @@ module tb;
     if (max_lat == 0 || max_lat > STORE_QUEUE + STORE_LAT + 1) begin
       fail("ACK latency at the store latency");
     end
+
+    // Stamps across 2^32 ns. Connection 1 draws a NACK_OOS and a rate-limited
+    // NACK_RNR, time then moves in steps of 2^30 ns with a sweep pass after
+    // each, and the same two NACKs come again exactly 2^32 ns after the
+    // later one, where a stamp left in place would suppress both.
+    settle();
+    refresh(0, NUM_CONN);
+    thr_only = 0;
+    valid_pct = 30;
+    pkt_ready_pct = 70;
+    conn_lo = 0;
+    conn_n = NUM_CONN;
+    quiet = 0;
+    repeat (2000) @(posedge clk);
+    quiet = 1;
+    wait_idle();
+    begin
+      ack_req_t oos, rnr;
+      longint t_last, nacks;
+      oos           = '0;
+      oos.conn      = conn_t'(1);
+      oos.reason    = AR_NACK;
+      oos.nack_kind = NACK_OOS;
+      oos.window    = WIN_DATA;
+      rnr           = oos;
+      rnr.nack_kind = NACK_RNR;
+      rnr.window    = WIN_REQ;
+      dir_q.push_back(oos);
+      dir_q.push_back(rnr);
+      wait_idle();
+      if (!ref_oos_v[1] || !ref_nack_v[1][WIN_REQ]) fail("connection 1 holds no stamps");
+      t_last = (ref_oos[1] > ref_nack[1][WIN_REQ]) ? ref_oos[1] : ref_nack[1][WIN_REQ];
+      for (int step = 0; step < 3; step++) begin
+        @(negedge clk) warp += 64'h4000_0000;
+        repeat (NUM_CONN * SWEEP_BOUND) @(posedge clk);
+      end
+      if (ref_oos_v[1] || ref_nack_v[1][WIN_REQ]) fail("stamps of connection 1 not swept");
+      @(negedge clk) warp += t_last + 2 * HALF_RANGE - longint'(ts);
+      nacks = n_nack;
+      dir_q.push_back(oos);
+      dir_q.push_back(rnr);
+      wait_idle();
+      if (n_nack != nacks + 2) fail("NACKs one wrap after their stamps not sent");
+    end
+    check_store();
+    $display("sweep visits %0d, stamps cleared %0d", n_sweep, n_cleared);
+    if (n_sweep == 0 || n_cleared == 0) fail("sweep not reached");
 
     if (u_store.errors != 0 || u_store_fixed.errors != 0) fail("store protocol errors");
     if (errors == 0) begin

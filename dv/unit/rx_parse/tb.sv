@@ -476,13 +476,14 @@ module tb_rx_parse_run
         a.reason = AR_NACK;
         if (w.c.rnr_block) begin
           a.nack_kind = is_preq ? NACK_RESOURCE : NACK_RNR;
-          ack_v = !is_fill && (32'(now - longint'(w.c.last_nack[pwin])) >= cfg.nack_interval_ns);
+          ack_v = !is_fill && (!w.c.last_nack_v[pwin] ||
+                               (32'(now - longint'(w.c.last_nack[pwin])) >= cfg.nack_interval_ns));
           return O_BLOCKED;
         end
         a.nack_kind = NACK_OOS;
         a.rsn = w.c.exp_rsn;
         a.retry_ns = 0;
-        ack_v = (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
+        ack_v = !w.c.last_oos_v || (32'(now - longint'(w.c.last_oos)) >= cfg.oos_interval_ns);
         return O_OOS;
       end
       // An ordered fill not known to be safe joins the recorded run behind
@@ -674,7 +675,8 @@ module tb_rx_parse_run
       a.reason = AR_NACK;
       a.nack_kind = (p.ptype == PKT_PULL_REQ) ? NACK_RESOURCE : NACK_RNR;
       a.rsn = seq_t'(p.rsn);
-      ack_v = (32'(now - longint'(w.c.last_nack[win_of(p)])) >= cfg.nack_interval_ns);
+      ack_v = !w.c.last_nack_v[win_of(p)] ||
+              (32'(now - longint'(w.c.last_nack[win_of(p)])) >= cfg.nack_interval_ns);
       refusals++;
       if ($test$plusargs("trace"))
         $display(
@@ -1414,6 +1416,9 @@ module tb_rx_parse_run
     w.c.req_base = (i % 3 == 1) ? seq_t'(24'hFFFFFF - $urandom_range(0, 20)) : seq_t'($urandom);
     w.c.exp_rsn = (i % 2 == 0) ? seq_t'(24'hFFFFFF - $urandom_range(0, 10)) : seq_t'($urandom);
     w.c.pdata_base = (i % 3 == 2) ? seq_t'(24'hFFFFFF - $urandom_range(0, 40)) : seq_t'($urandom);
+    // No NACK sent yet, while the time's low half is near zero
+    w.c.last_oos_v = 0;
+    w.c.last_nack_v = '0;
     w.c.last_oos = 0;
     for (int k = 0; k < NUM_WIN; k++) w.c.last_nack[k] = 0;
     if (mode == 1) w.c.state = CONN_UNSYNC;
@@ -1487,9 +1492,11 @@ module tb_rx_parse_run
             w  = word_t'(cs_rsp_data[1]);
             nw = w;
             if (tb_mode == 1) begin
-              nw.c.last_oos = time_t'(ts);
+              nw.c.last_oos_v = 1;
+              nw.c.last_oos   = time_t'(ts);
             end else if (tb_mode == 2) begin
-              nw.c.last_nack[tb_win] = time_t'(ts);
+              nw.c.last_nack_v[tb_win] = 1;
+              nw.c.last_nack[tb_win]   = time_t'(ts);
             end else if (w.c.state == CONN_OPEN) begin
               // Accept the oldest received PSN, or refuse one now and then
               for (int i = 0; i < eff_dwin(w); i++) begin
