@@ -12,6 +12,7 @@ module hrm_fv_ack
     parameter  int unsigned RDY_GAP     = 0,        // longest run of ready low
     parameter  int unsigned BOUND       = 5,        // cycles from request to ACK
     parameter  int unsigned TAKEN_BOUND = LAT + 1,  // cycles from acceptance to ACK
+    parameter  int unsigned SWEEP_GAP   = 2,        // short, so that visits meet requests
     localparam int unsigned RX_CTX_W    = rx_word_bits(REQ_WIN, DATA_WIN)
 ) (
     input logic            clk_i,
@@ -65,9 +66,10 @@ module hrm_fv_ack
   logic [ST_NUM-1:0] unused_stat;
 
   hrm_ack_gen #(
-      .NUM_CONN(NUM_CONN),
-      .DATA_WIN(DATA_WIN),
-      .REQ_WIN (REQ_WIN)
+      .NUM_CONN (NUM_CONN),
+      .DATA_WIN (DATA_WIN),
+      .REQ_WIN  (REQ_WIN),
+      .SWEEP_GAP(SWEEP_GAP)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -112,20 +114,22 @@ module hrm_fv_ack
   word_t rsp_word, wr_word;
   logic issue;
 
-  // Operation classes: sends always, sends on a count, never sends
+  // Operation classes: sends always, sends on a count, a NACK, a sweep visit
   localparam logic [1:0] K_ALWAYS = 2'd0;
   localparam logic [1:0] K_COUNT = 2'd1;
   localparam logic [1:0] K_NACK = 2'd2;
+  localparam logic [1:0] K_SWEEP = 2'd3;
 
   assign issue = ctx_req_valid && ctx_ready_i;
   assign ctx_rsp_valid = pipe_valid_q[LAT-1];
   assign rsp_conn = pipe_conn_q[LAT-1];
   assign rsp_kind = pipe_kind_q[LAT-1];
 
-  // The operation taken, from the port that saw ready
+  // The operation taken, from the port that saw ready. With no port
+  // taken it is a sweep visit.
   always_comb begin
-    issue_conn = conn_t'(exp_i.index);
-    issue_kind = K_COUNT;
+    issue_conn = exp_ready ? conn_t'(exp_i.index) : ctx_req_conn;
+    issue_kind = exp_ready ? K_COUNT : K_SWEEP;
     for (int p = 1; p >= 0; p--) begin
       if (req_ready[p] && (req_i[p].reason != AR_ARM)) begin
         issue_conn = req_i[p].conn;
@@ -300,6 +304,7 @@ module hrm_fv_ack
   end
 
   function automatic logic [1:0] kind_of(op_image_t op);
+    if (op.op == 2'd3) return K_SWEEP;
     if (op.op == 2'd2) return K_NACK;
     if ((op.op == 2'd1) || (op.req.reason == AR_THRESHOLD)) return K_COUNT;
     return K_ALWAYS;
@@ -335,6 +340,7 @@ module hrm_fv_ack
       if (pipe_valid_q[0] && pipe_valid_q[1]) begin
         assert ((next_op.req.conn == pipe_conn_q[0]) && (kind_of(next_op) == pipe_kind_q[0]));
       end
+      assert ((32'(u_dut.sweep_conn_q) < NUM_CONN) && (!u_dut.sweep_late_q || u_dut.sweep_due_q));
       assert (u_dut.s1_valid_q == rsp_d1_q);
       assert (u_dut.s2_valid_q == rsp_d2_q);
       if (!rsp_d1_q) assert (!u_dut.s1_wr_q);
@@ -407,6 +413,7 @@ module hrm_fv_ack
       cover (track_q && ack_out);
       cover (track_q && ack_out && (32'(age_q) == BOUND - 1));
       cover (taken_q && ack_out && (32'(since_q) == TAKEN_BOUND - 1));
+      cover (track_q && u_dut.sweep_issue && u_dut.sweep_late_q && (u_dut.cand != '0));
     end
   end
 
