@@ -1533,6 +1533,21 @@ packets take part in no RSN comparison. Later early arrivals or probes repeat
 the NACK after the interval, so a lost NACK or a lost resend costs one interval
 rather than an RTO.
 
+The receiver keeps, per connection, the time of its last NACK_OOS and of its
+last refusal NACK in each window (section 9.6) as the low 32 bits of ``ts_i``,
+each with a valid bit. A new connection holds none, so its first NACK of each
+kind goes out whatever the time. The acknowledgment generator visits the
+connections in turn, one every 2,048 cycles, in a cycle with no other request
+or, once a visit has waited another 2,048 cycles, ahead of a request of the
+target layer or a timer expiry. A visit clears every kept time that is 2^31 ns
+old or older. A pass over all connections takes at most 4 x 2,048 x NUM_CONN
+cycles (252 ms at NUM_CONN 16,384) while the formatter takes control packets, so
+no kept time reaches an age of 2^32 ns and none reads as recent again after the
+time wraps. Clearing a time of that age changes no decision, because REG_OOS_IVL
+and REG_NACK_IVL, like every interval, must be below 2^31 ns (section 3). A
+testbench that moves ``ts_i`` faster than real time must advance it by less than
+2^31 ns over any pass.
+
 9.6 Admission and RESOURCE
 --------------------------
 
