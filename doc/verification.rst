@@ -593,6 +593,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
 ``tgt_timer_two_runs``, ``tgt_timer_stress``, ``tgt_timer_runs``, ``tgt_timer_script``,
 ``tgt_timer_parked``, ``tgt_timer_at_expected``, ``tgt_timer_teardown``, ``tgt_timer_late_rnr``,
+``tgt_timer_fill_parked``,
 ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
@@ -1040,6 +1041,18 @@ tgt_timer_late_rnr_after    The same with the TRSP_RNR given 300 cycles after RE
                             one error PULL_DATA leaves, r completes with CPL_REMOTE_ERR after one
                             delivery, and r + 1 is accepted at its first delivery with no NACK. A refusal
                             between the two times is not run, because section 5.4 forbids it.
+tgt_timer_fill_parked       Ordered pull r, push r + 1, pulls r + 2 and r + 3 from A. The push reads its
+                            payload with a host-read error, and r + 2 is issued once the fill of r + 1
+                            has left A, so B admits the fill behind r while r waits at its ULP. The ULP
+                            answers r TRSP_RNR (1 us) and r + 2 and r + 3 by the ordered-RNR rule,
+                            accepts r when it comes back, which leaves the settled RSN at the fill, and
+                            holds r + 2 after its second delivery past REG_TGT_TIMEOUT (4 us). 200 cycles
+                            after the error PULL_DATA it answers r + 2 TRSP_ACCEPT (stale). r + 3 must be
+                            delivered again within 20,000 cycles of the error PULL_DATA, QUERY1 at B must
+                            read r + 4 once r + 3 is answered, and four later pushes and pulls must each
+                            be delivered once. r and r + 3 complete with CPL_OK, the push with
+                            CPL_HOST_ERR and r + 2 with CPL_REMOTE_ERR (sections 9.3, 9.7 and 9.10). Its
+                            variant tgt_timer_fill_parked_small runs in the small build.
 ==========================  =============================================================================
 
 5.6 Loss recovery
@@ -1859,7 +1872,7 @@ held pull payload of admit_refuse.
 =========
 
 The cases that fail against the current design are listed, each with its
-reason, in ``dv/tests/known_failures.txt``, which is empty at present. The last
+reason, in ``dv/tests/known_failures.txt``. The last
 full run of ``make test`` (seed 1, the CI run on commit ``ec1de8f``) passed
 every top-level case and unit test. msg_fill_lost_after_pull_rnr fails at
 seeds 2 and 4, which CI does not run (README known issues). With the two
