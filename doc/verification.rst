@@ -984,6 +984,14 @@ tgt_timer_stress_s2         The same with another seed.
 tgt_timer_stress_small_s1   The same in the small build. tgt_timer_stress_small_s2 runs it with another
                             seed.
 tgt_timer_stress_unordered  tgt_timer_stress_s1 with unordered pairs alone and another seed.
+tgt_timer_fill_stress_s1    The flow of tgt_timer_stress_s1 in the sweep build with ordered pairs alone,
+                            two pairs and 300 pushes and pulls from each end. One push in ten reads its
+                            payload with a host-read error, the ULPs answer pulls 800 to 1,000 cycles
+                            after their delivery and 8% of them at twice REG_TGT_TIMEOUT (6 us), and
+                            refuse a third of the requests with 0 to 2 us. Every transaction must
+                            complete. tgt_timer_fill_stress_s2 runs it with another seed.
+tgt_timer_fill_stress_s3    The same mix on eight pairs with 150 requests from each end.
+                            tgt_timer_fill_stress_s4 runs it with another seed.
 tgt_timer_three_runs        tgt_timer_two_runs with three timed-out pulls (flow tgt_timer_runs): push r,
                             pulls r + 1, r + 3 and r + 5, and pushes r + 2, r + 4 and r + 6 between and
                             after them. QUERY1 at B must read r + 7, and B must send no NACK_OOS from the
