@@ -593,7 +593,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
 ``tgt_timer_two_runs``, ``tgt_timer_stress``, ``tgt_timer_runs``, ``tgt_timer_script``,
 ``tgt_timer_parked``, ``tgt_timer_at_expected``, ``tgt_timer_teardown``, ``tgt_timer_late_rnr``,
-``tgt_timer_fill_parked``,
+``tgt_timer_fill_parked``, ``nack_time_wrap``, ``nack_resource_wrap``,
 ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
@@ -1477,6 +1477,44 @@ teardown_blocked_query         Ordered pull r, push r + 1 and pull r + 2 from A,
                                the closed connection is printed and not judged, because section 13.4 reads
                                rx_idle of open connections only.
 =============================  ===============================================================================
+
+5.10 NACK intervals across the time wrap
+----------------------------------------
+
+The cases below check the NACKs that are limited per interval (interface
+section 7.9) on fresh connections around a wrap of the low 32 bits of B's
+``ts_i``. B's time starts 250 us below 5 x 2^32 ns (``+TS_OFFSET_B``), and A
+holds its transmit port while the packets of a round are queued, so that they
+reach B within 2 us after the time of the round. Each case runs a control
+round 40 us before the wrap on two fresh connections and the same round just
+after the wrap on two others, and each round must draw its NACKs. A case that
+sees a packet of a round arrive outside its 2 us fails as proving nothing. The
+cases are listed below.
+
+=========================  ===============================================================================
+Case                       Covers
+=========================  ===============================================================================
+nack_time_wrap             Large build, four ordered pairs, REG_OOS_IVL 5 us, REG_NACK_IVL 3 us, REG_RNR_MIN
+                           1 us. On the second pair of a round B's ULP answers push r TRSP_RNR, which puts
+                           the pair in its RNR block, and B's packets of the pair are lost until that
+                           NACK_RNR has left, so A goes on sending. In the round the link loses A's push
+                           r on the first pair, whose push r + 1 then arrives one RSN ahead, and push
+                           r + 1 of the second pair arrives in the block, 300 ns after the time of the
+                           round. Within
+                           REG_OOS_IVL B must send exactly one NACK_OOS naming r on the first pair, and
+                           within REG_NACK_IVL exactly one NACK_RNR naming r + 1 with retry_ns
+                           REG_RNR_MIN on the second (sections 9.3, 9.5 and 9.6). Every transaction then
+                           completes. Its variant nack_time_wrap_small runs in the small build.
+nack_resource_wrap         Sweep build, three unordered pairs, REG_NACK_IVL 3 us. B pushes on the first
+                           pair and leaves the completions untaken until its push stream stalls, and
+                           A's pulls on that pair, which B's ULP holds, then take every free descriptor
+                           at B until one is refused. In each round a PULL_REQ of a fresh pair arrives
+                           90 ns after the time of the round and must be refused, counted in
+                           ST_ADMIT_REFUSE and answered within REG_NACK_IVL by exactly one NACK_RESOURCE
+                           with retry_ns REG_RNR_MIN (section 9.6). B's ULPs then answer and take
+                           everything and every transaction completes. Its variant
+                           nack_resource_wrap_small runs in the small build with REG_PULL_CAP 960.
+=========================  ===============================================================================
 
 6 Measurements
 ==============

@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_fill_park;
+class hrm_tb_cases extends hrm_tb_wrap;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -1478,6 +1478,8 @@ class hrm_tb_cases extends hrm_tb_fill_park;
       "tgt_timer_fresh":      t_tgt_timer_fresh();
       "teardown_blocked_query":t_teardown_blocked_query();
       "tgt_timer_fill_parked":t_tgt_timer_fill_parked();
+      "nack_time_wrap":       t_nack_time_wrap();
+      "nack_resource_wrap":   t_nack_resource_wrap();
       default:                hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

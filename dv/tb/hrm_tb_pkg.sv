@@ -27,6 +27,7 @@ package hrm_tb_pkg;
   `include "hrm_tb_timer.svh"
   `include "hrm_tb_parked.svh"
   `include "hrm_tb_fill_park.svh"
+  `include "hrm_tb_wrap.svh"
   `include "hrm_tb_cases.svh"
 
 endpackage
