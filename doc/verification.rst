@@ -593,6 +593,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
 ``tgt_timer_two_runs``, ``tgt_timer_stress``, ``tgt_timer_runs``, ``tgt_timer_script``,
 ``tgt_timer_parked``, ``tgt_timer_at_expected``, ``tgt_timer_teardown``, ``tgt_timer_late_rnr``,
+``tgt_timer_fill_parked``, ``nack_time_wrap``, ``nack_resource_wrap``,
 ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
@@ -983,6 +984,14 @@ tgt_timer_stress_s2         The same with another seed.
 tgt_timer_stress_small_s1   The same in the small build. tgt_timer_stress_small_s2 runs it with another
                             seed.
 tgt_timer_stress_unordered  tgt_timer_stress_s1 with unordered pairs alone and another seed.
+tgt_timer_fill_stress_s1    The flow of tgt_timer_stress_s1 in the sweep build with ordered pairs alone,
+                            two pairs and 300 pushes and pulls from each end. One push in ten reads its
+                            payload with a host-read error, the ULPs answer pulls 800 to 1,000 cycles
+                            after their delivery and 8% of them at twice REG_TGT_TIMEOUT (6 us), and
+                            refuse a third of the requests with 0 to 2 us. Every transaction must
+                            complete. tgt_timer_fill_stress_s2 runs it with another seed.
+tgt_timer_fill_stress_s3    The same mix on eight pairs with 150 requests from each end.
+                            tgt_timer_fill_stress_s4 runs it with another seed.
 tgt_timer_three_runs        tgt_timer_two_runs with three timed-out pulls (flow tgt_timer_runs): push r,
                             pulls r + 1, r + 3 and r + 5, and pushes r + 2, r + 4 and r + 6 between and
                             after them. QUERY1 at B must read r + 7, and B must send no NACK_OOS from the
@@ -1040,6 +1049,18 @@ tgt_timer_late_rnr_after    The same with the TRSP_RNR given 300 cycles after RE
                             one error PULL_DATA leaves, r completes with CPL_REMOTE_ERR after one
                             delivery, and r + 1 is accepted at its first delivery with no NACK. A refusal
                             between the two times is not run, because section 5.4 forbids it.
+tgt_timer_fill_parked       Ordered pull r, push r + 1, pulls r + 2 and r + 3 from A. The push reads its
+                            payload with a host-read error, and r + 2 is issued once the fill of r + 1
+                            has left A, so B admits the fill behind r while r waits at its ULP. The ULP
+                            answers r TRSP_RNR (1 us) and r + 2 and r + 3 by the ordered-RNR rule,
+                            accepts r when it comes back, which leaves the settled RSN at the fill, and
+                            holds r + 2 after its second delivery past REG_TGT_TIMEOUT (4 us). 200 cycles
+                            after the error PULL_DATA it answers r + 2 TRSP_ACCEPT (stale). r + 3 must be
+                            delivered again within 20,000 cycles of the error PULL_DATA, QUERY1 at B must
+                            read r + 4 once r + 3 is answered, and four later pushes and pulls must each
+                            be delivered once. r and r + 3 complete with CPL_OK, the push with
+                            CPL_HOST_ERR and r + 2 with CPL_REMOTE_ERR (sections 9.3, 9.7 and 9.10). Its
+                            variant tgt_timer_fill_parked_small runs in the small build.
 ==========================  =============================================================================
 
 5.6 Loss recovery
@@ -1457,6 +1478,44 @@ teardown_blocked_query         Ordered pull r, push r + 1 and pull r + 2 from A,
                                rx_idle of open connections only.
 =============================  ===============================================================================
 
+5.10 NACK intervals across the time wrap
+----------------------------------------
+
+The cases below check the NACKs that are limited per interval (interface
+section 7.9) on fresh connections around a wrap of the low 32 bits of B's
+``ts_i``. B's time starts 250 us below 5 x 2^32 ns (``+TS_OFFSET_B``), and A
+holds its transmit port while the packets of a round are queued, so that they
+reach B within 2 us after the time of the round. Each case runs a control
+round 40 us before the wrap on two fresh connections and the same round just
+after the wrap on two others, and each round must draw its NACKs. A case that
+sees a packet of a round arrive outside its 2 us fails as proving nothing. The
+cases are listed below.
+
+=========================  ===============================================================================
+Case                       Covers
+=========================  ===============================================================================
+nack_time_wrap             Large build, four ordered pairs, REG_OOS_IVL 5 us, REG_NACK_IVL 3 us, REG_RNR_MIN
+                           1 us. On the second pair of a round B's ULP answers push r TRSP_RNR, which puts
+                           the pair in its RNR block, and B's packets of the pair are lost until that
+                           NACK_RNR has left, so A goes on sending. In the round the link loses A's push
+                           r on the first pair, whose push r + 1 then arrives one RSN ahead, and push
+                           r + 1 of the second pair arrives in the block, 300 ns after the time of the
+                           round. Within
+                           REG_OOS_IVL B must send exactly one NACK_OOS naming r on the first pair, and
+                           within REG_NACK_IVL exactly one NACK_RNR naming r + 1 with retry_ns
+                           REG_RNR_MIN on the second (sections 9.3, 9.5 and 9.6). Every transaction then
+                           completes. Its variant nack_time_wrap_small runs in the small build.
+nack_resource_wrap         Sweep build, three unordered pairs, REG_NACK_IVL 3 us. B pushes on the first
+                           pair and leaves the completions untaken until its push stream stalls, and
+                           A's pulls on that pair, which B's ULP holds, then take every free descriptor
+                           at B until one is refused. In each round a PULL_REQ of a fresh pair arrives
+                           90 ns after the time of the round and must be refused, counted in
+                           ST_ADMIT_REFUSE and answered within REG_NACK_IVL by exactly one NACK_RESOURCE
+                           with retry_ns REG_RNR_MIN (section 9.6). B's ULPs then answer and take
+                           everything and every transaction completes. Its variant
+                           nack_resource_wrap_small runs in the small build with REG_PULL_CAP 960.
+=========================  ===============================================================================
+
 6 Measurements
 ==============
 
@@ -1859,7 +1918,7 @@ held pull payload of admit_refuse.
 =========
 
 The cases that fail against the current design are listed, each with its
-reason, in ``dv/tests/known_failures.txt``, which is empty at present. The last
+reason, in ``dv/tests/known_failures.txt``. The last
 full run of ``make test`` (seed 1, the CI run on commit ``ec1de8f``) passed
 every top-level case and unit test. msg_fill_lost_after_pull_rnr fails at
 seeds 2 and 4, which CI does not run (README known issues). With the two
