@@ -7,8 +7,6 @@
 module hrm_ack_gen
   import hrm_pkg::*;
   import hrm_rx_parse_pkg::stamp_recent;
-  import hrm_rx_parse_pkg::nack_stamp;
-  import hrm_rx_parse_pkg::nack_stamp_v;
 #(
     parameter  int unsigned NUM_CONN  = 1024,
     parameter  int unsigned DATA_WIN  = 128,
@@ -330,23 +328,73 @@ module hrm_ack_gen
   win_e nack_win;
   logic send_ack, send_nack, is_nack, is_ack, is_sweep, open_ok, closed;
   logic kind_oos, kind_rn, stamp_oos, stamp_nack, wr;
-  logic keep_oos, sweep_wr;
-  logic [NUM_WIN-1:0] keep_nack;
+  logic keep_oos, sweep_wr, fwd1, fwd2, oos_recent;
+  logic [NUM_WIN-1:0] nack_recent, keep_nack;
+  logic [NUM_WIN:0] recent1, recent2, recent_rsp;
+  word_t rsp_word;
 
   assign s0_valid = ctx_rsp_valid_i;
   assign op       = opq_head;
 
   // The response holds every write made before its cycle, so only the two
   // write-backs still in stages 1 and 2 are forwarded
+  assign rsp_word = word_t'(ctx_rsp_data_i);
+  assign fwd1     = s1_valid_q && (s1_conn_q == op.req.conn);
+  assign fwd2     = s2_valid_q && (s2_conn_q == op.req.conn);
+
   always_comb begin
-    if (s1_valid_q && (s1_conn_q == op.req.conn)) begin
+    if (fwd1) begin
       w = s1_word_q;
-    end else if (s2_valid_q && (s2_conn_q == op.req.conn)) begin
+    end else if (fwd2) begin
       w = s2_word_q;
     end else begin
-      w = word_t'(ctx_rsp_data_i);
+      w = rsp_word;
     end
   end
+
+  // Rate-limit stamps of one source, NACK_OOS above the windows
+  function automatic logic [NUM_WIN:0] stamps_recent(
+      logic oos_v, time_t oos, logic [NUM_WIN-1:0] nack_v, time_t [NUM_WIN-1:0] nack, time_t oos_lo,
+      time_t nack_lo, time_t now);
+    logic [NUM_WIN:0] r;
+    r[NUM_WIN] = stamp_recent(oos_v, oos, oos_lo, now);
+    for (int unsigned k = 0; k < NUM_WIN; k++) begin
+      r[k] = stamp_recent(nack_v[k], nack[k], nack_lo, now);
+    end
+    return r;
+  endfunction
+
+  // The stamps of each source are compared and the result forwarded, and
+  // every window's result is chosen after, so the response passes one
+  // compare and no wide select on its way to the packet
+  assign recent1 = stamps_recent(
+      s1_word_q.c.last_oos_v,
+      s1_word_q.c.last_oos,
+      s1_word_q.c.last_nack_v,
+      s1_word_q.c.last_nack,
+      oos_lo_q,
+      nack_lo_q,
+      now_q
+  );
+  assign recent2 = stamps_recent(
+      s2_word_q.c.last_oos_v,
+      s2_word_q.c.last_oos,
+      s2_word_q.c.last_nack_v,
+      s2_word_q.c.last_nack,
+      oos_lo_q,
+      nack_lo_q,
+      now_q
+  );
+  assign recent_rsp = stamps_recent(
+      rsp_word.c.last_oos_v,
+      rsp_word.c.last_oos,
+      rsp_word.c.last_nack_v,
+      rsp_word.c.last_nack,
+      oos_lo_q,
+      nack_lo_q,
+      now_q
+  );
+  assign {oos_recent, nack_recent} = fwd1 ? recent1 : (fwd2 ? recent2 : recent_rsp);
 
   assign open_ok = (w.c.state == CONN_OPEN);
   assign closed = (w.c.state == CONN_CLOSED);
@@ -365,12 +413,8 @@ module hrm_ack_gen
   assign kind_oos = (op.req.nack_kind == NACK_OOS);
   assign kind_rn = op.limited && ((op.req.nack_kind == NACK_RNR) ||
                                   (op.req.nack_kind == NACK_RESOURCE));
-  assign stamp_oos = is_nack && !closed && kind_oos && !stamp_recent(
-      w.c.last_oos_v, w.c.last_oos, oos_lo_q, now_q
-  );
-  assign stamp_nack = is_nack && !closed && kind_rn && !stamp_recent(
-      nack_stamp_v(w.c.last_nack_v, nack_win), nack_stamp(w.c.last_nack, nack_win), nack_lo_q, now_q
-  );
+  assign stamp_oos = is_nack && !closed && kind_oos && !oos_recent;
+  assign stamp_nack = is_nack && !closed && kind_rn && !nack_recent[nack_win];
   assign send_nack = is_nack && !closed && (kind_oos ? stamp_oos : (kind_rn ? stamp_nack : 1'b1));
 
   // The sweep clears every stamp 2^31 ns old or older
