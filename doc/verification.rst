@@ -593,7 +593,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
 ``tgt_timer_two_runs``, ``tgt_timer_stress``, ``tgt_timer_runs``, ``tgt_timer_script``,
 ``tgt_timer_parked``, ``tgt_timer_at_expected``, ``tgt_timer_teardown``, ``tgt_timer_late_rnr``,
-``tgt_timer_fill_parked``, ``nack_time_wrap``, ``nack_resource_wrap``,
+``tgt_timer_fill_parked``, ``nack_time_wrap``, ``nack_resource_wrap``, ``nack_stamp_alias``,
 ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
@@ -1488,8 +1488,14 @@ holds its transmit port while the packets of a round are queued, so that they
 reach B within 2 us after the time of the round. Each case runs a control
 round 40 us before the wrap on two fresh connections and the same round just
 after the wrap on two others, and each round must draw its NACKs. A case that
-sees a packet of a round arrive outside its 2 us fails as proving nothing. The
-cases are listed below.
+sees a packet of a round arrive outside its 2 us fails as proving nothing.
+nack_stamp_alias instead moves B's time faster than real time, which
+interface section 4.1 does not allow. It keeps to less than 2^31 ns over
+4 x 2,048 x NUM_CONN cycles (a bound on a pass of the receiver's sweep of old
+NACK times), and REG_TIMER 12 gives a tick longer than the step, because the
+timer wheel passes at most one tick per cycle. It shows that a NACK_OOS goes
+out 2^32 ns after the last one of its connection while time moves that way,
+and says nothing of a run at real time. The cases are listed below.
 
 =========================  ===============================================================================
 Case                       Covers
@@ -1514,6 +1520,11 @@ nack_resource_wrap         Sweep build, three unordered pairs, REG_NACK_IVL 3 us
                            with retry_ns REG_RNR_MIN (section 9.6). B's ULPs then answer and take
                            everything and every transaction completes. Its variant
                            nack_resource_wrap_small runs in the small build with REG_PULL_CAP 960.
+nack_stamp_alias           Sweep build, one ordered pair, REG_OOS_IVL 5 us. A push one RSN ahead draws a
+                           NACK_OOS. B's ``ts_i`` then runs 3,900 ns per cycle faster than the clock
+                           until 20 us before 2^32 ns plus 300 ns have passed since that NACK, and at the
+                           clock's rate after. A second push one RSN ahead arrives at that time and
+                           must draw one new NACK_OOS within REG_OOS_IVL (section 9.5).
 =========================  ===============================================================================
 
 6 Measurements

@@ -285,6 +285,17 @@ package hrm_tb_base_pkg;
   endclass
 
   // ===========================================================================
+  // Time of each end ahead of the clock, for cases that move ts_i faster
+  // ===========================================================================
+
+  // tb adds step[e] ns to ahead[e] every cycle, on top of the clock's own
+  // time, so ts_i never decreases
+  class hrm_tb_ts;
+    static longint unsigned ahead[2];
+    static longint unsigned step[2];
+  endclass
+
+  // ===========================================================================
   // Error log
   // ===========================================================================
 

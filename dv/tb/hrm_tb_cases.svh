@@ -1480,6 +1480,7 @@ class hrm_tb_cases extends hrm_tb_wrap;
       "tgt_timer_fill_parked":t_tgt_timer_fill_parked();
       "nack_time_wrap":       t_nack_time_wrap();
       "nack_resource_wrap":   t_nack_resource_wrap();
+      "nack_stamp_alias":     t_nack_stamp_alias();
       default:                hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin

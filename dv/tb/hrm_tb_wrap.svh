@@ -344,4 +344,103 @@ class hrm_tb_wrap extends hrm_tb_fill_park;
     phase_checks(1'b1);
   endtask
 
+  // ===========================================================================
+  // NACK_OOS 2^32 ns after the last one
+  // ===========================================================================
+
+  // The link loses A's push at psn on pair o, and push r + 1 after it
+  // reaches B when B's time reads at_ns, one RSN ahead. B must send one
+  // NACK_OOS naming r within REG_OOS_IVL (interface section 9.5), which is
+  // returned.
+  task oos_round(hrm_tb_pair o, int unsigned psn, longint unsigned at_ns, longint unsigned ref_ns,
+                 longint unsigned span_ns, string when, output hrm_tb_pkt nack, output bit ok);
+    longint unsigned oos_ivl = ns_to_cycles(hrm_tb_knob::get64("REG_OOS_IVL", 8000));
+    longint unsigned released;
+    bit              kinds[$];
+    hrm_tb_txn       ahead[$];
+    hrm_tb_pkt       early;
+    int unsigned     n;
+
+    net[0].tx_stop = 1'b1;
+    net[0].drop_psn[mon.key(0, o, 0, psn)] = 1;
+    kinds = '{1'b0, 1'b0};
+    issue_kinds(o, kinds, hrm_tb_knob::get("LEN", 256), ahead);
+    repeat (200) @(posedge vif[0].clk);
+    release_at(at_ns, released);
+    while (vif[1].cycle < released + oos_ivl) @(posedge vif[1].clk);
+
+    early = sent_copy(ahead[1], released);
+    hrm_tb_log::info($sformatf("%s: %s arrived at B %s", when, ahead[1].name(),
+                               arrival(early, ref_ns, "the reference time")));
+    ok = arrived_in(early, ref_ns, span_ns);
+    if (!ok) begin
+      hrm_tb_log::error($sformatf("%s: the push arrived outside %0d ns from the reference time, the case proves nothing",
+                                  when, span_ns));
+      return;
+    end
+    n = nacks_between(o, 3, released, released + oos_ivl, nack);
+    expect_one_nack(o, 3, "NACK_OOS", released, released + oos_ivl, ahead[0].rsn, -1, when);
+    ok = n == 1;
+  endtask
+
+  // One ordered pair. B sends NACK_OOS for a push one RSN ahead. Once both
+  // pushes have completed, B's ts_i runs TS_STEP_NS faster per cycle until
+  // WARP_STOP_NS before 2^32 ns plus WRAP_AFTER_NS have passed since that
+  // NACK left, and then at the clock's rate again. A second push one RSN
+  // ahead arrives at that time and must draw a new NACK_OOS. Interface
+  // section 4.1 asks ts_i to follow real time, and section 9.5 allows a
+  // testbench to move it faster by less than 2^31 ns over a pass of the
+  // stamp sweep, at most 4 x 2,048 x NUM_CONN cycles. TS_STEP_NS must keep
+  // to that bound, and REG_TIMER must give a tick of at least the step,
+  // because the timer wheel passes at most one tick per cycle.
+  task t_nack_stamp_alias();
+    longint unsigned after_ns = hrm_tb_knob::get64("WRAP_AFTER_NS", 300);
+    longint unsigned span_ns  = hrm_tb_knob::get64("WRAP_SPAN_NS", 2000);
+    longint unsigned step_ns  = hrm_tb_knob::get64("TS_STEP_NS", 3900);
+    longint unsigned stop_ns  = hrm_tb_knob::get64("WARP_STOP_NS", 20000);
+    longint unsigned pass     = 4 * 2048 * longint'(hrm_tb_base_pkg::NUM_CONN);
+    longint unsigned tick_ns  = longint'(1) << hrm_tb_knob::get("REG_TIMER", 6);
+    longint unsigned at, target, t_warp, ts_warp;
+    bit              ok;
+    hrm_tb_pkt       nack[2];
+    hrm_tb_pair      p;
+
+    if ((step_ns + 2) * pass >= WRAP_NS / 2 || tick_ns < step_ns + 2) begin
+      hrm_tb_log::error($sformatf("TS_STEP_NS %0d moves ts_i by 2^31 ns or more over %0d cycles, or exceeds the tick of %0d ns",
+                                  step_ns, pass, tick_ns));
+      return;
+    end
+    bring_up();
+    make_pairs(1);
+    pairs[0].ordered = 1'b1;
+    setup_all();
+    p = pairs[0];
+    net[0].keep = 1'b1;
+    net[1].keep = 1'b1;
+
+    at = vif[1].ts + 2000;
+    oos_round(p, p.tx_data_psn[0], at, at, span_ns, "first NACK_OOS", nack[0], ok);
+    if (!ok) return;
+    wait_done();
+    quiesce();
+
+    // faster time at B
+    target  = nack[0].ts_first + WRAP_NS + after_ns;
+    t_warp  = vif[1].cycle;
+    ts_warp = vif[1].ts;
+    hrm_tb_ts::step[1] = step_ns;
+    wait_ts(target - stop_ns);
+    hrm_tb_ts::step[1] = 0;
+    hrm_tb_log::info($sformatf("B's time moved from %0d to %0d ns in %0d cycles, the first NACK_OOS left at %0d ns",
+                               ts_warp, vif[1].ts, vif[1].cycle - t_warp, nack[0].ts_first));
+
+    oos_round(p, seq_add(p.tx_data_psn[0], 2), target, target, span_ns,
+              $sformatf("2^32 ns and %0d ns after the first NACK_OOS", after_ns), nack[1], ok);
+    if (!ok) return;
+    wait_done();
+    quiesce();
+    check_oos();
+    phase_checks(1'b1);
+  endtask
+
 endclass

@@ -38,7 +38,8 @@ module tb;
   for (genvar e = 0; e < 2; e++) begin : g_end
     assign ends[e].cycle = cycle;
 
-    always_ff @(posedge clk) ends[e].ts <= ts_offset[e] + cycle * CLK_PS / 1000;
+    always_ff @(posedge clk) ends[e].ts <= ts_offset[e] + hrm_tb_ts::ahead[e] + cycle * CLK_PS / 1000;
+    always @(posedge clk) hrm_tb_ts::ahead[e] += hrm_tb_ts::step[e];
 
     // A synthesized netlist has its parameters built in and no unit
     // hierarchy, so HRM_GATE leaves out the overrides and the probes
