@@ -168,7 +168,7 @@ class hrm_tb_timer extends hrm_tb_order;
           hrm_tb_pkt       pk = net[s].kept[j];
           longint unsigned key;
           if (pk.ptype() != 8'h07 || pk.kind() != 3 || pk.dst_index() != p.conn[1 - s]) continue;
-          if (int'(pk.dst_gen()) == gen && pk.t_first < last + ivl - slack) begin
+          if (int'(pk.dst_gen()) == gen && pk.t_first + slack < last + ivl) begin
             hrm_tb_log::error($sformatf("end %0d conn %0d: NACK_OOS naming rsn %06h at cycle %0d, %0d cycles after the one at %0d, REG_OOS_IVL is %0d cycles",
                                         s, p.conn[s], pk.rsn(), pk.t_first, pk.t_first - last, last, ivl));
           end
