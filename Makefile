@@ -49,9 +49,11 @@ unit: $(addprefix $(BUILD)/test/unit_,$(addsuffix .log,$(UNIT_TESTS)))
 
 # Longest first: the cases below by the CPU time of their last measured run
 # (30 s and more), then the others by their cycle limit (MAX_CYCLES)
-TOP_LONGEST  := perf_loss_large perf_loss_small perf_tput_small perf_tput_large perf_txrate_small \
-                perf_tput256_small teardown_in_flight resend_wait_4k admit_refuse perf_hdr_eack_large \
-                lossy_mix_s3 sweep_req_win refused_rto drain_retry
+TOP_LONGEST  := perf_loss_large perf_loss_small nack_stamp_alias perf_tput_small perf_tput_large \
+                perf_txrate_small perf_tput256_small teardown_in_flight resend_wait_4k admit_refuse \
+                perf_hdr_eack_large lossy_mix_s3 sweep_req_win refused_rto drain_retry \
+                tgt_timer_fill_stress_s2 tgt_timer_fill_stress_s1 nack_time_wrap nack_time_wrap_small \
+                nack_resource_wrap_small nack_resource_wrap
 TOP_BY_LIMIT := $(shell for f in dv/tests/cases/*.args; do \
                   echo "$$(sed -n 's/^+MAX_CYCLES=//p' $$f | tail -n 1) $$(basename $$f .args)"; \
                 done | sort -k1,1nr -k2,2 | cut -d' ' -f2)
@@ -92,7 +94,7 @@ VL_KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/coverage/known_failures.txt 2>/dev
 # or scaled from the simulator's, then the others in the order of make test.
 # A case took 0.7 to 3.5 times its simulator time under Verilator, about
 # twice on the whole.
-VL_LONGEST := perf_loss_large perf_loss_small admit_refuse perf_txrate_small perf_tput_small \
+VL_LONGEST := perf_loss_large perf_loss_small nack_stamp_alias admit_refuse perf_txrate_small perf_tput_small \
               perf_tput_large teardown_in_flight resend_wait_4k lossy_mix_s3 perf_hdr_eack_large \
               refused_rto
 VL_ORDER   := $(filter $(TOP_CASES),$(VL_LONGEST)) $(filter-out $(VL_LONGEST),$(TOP_ORDER))
