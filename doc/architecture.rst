@@ -1086,6 +1086,13 @@ timestamp reaches many units. A coalescing-timer arm therefore takes the time
 of the previous cycle. The bounds are subtracted in two 16-bit halves over two
 cycles, so the stamps and bounds take the time of three cycles before.
 
+Each stamp carries a valid bit, clear on a new connection. A slow sweep keeps
+the 32-bit circular compare exact: every SWEEP_GAP cycles (2,048) the generator
+reads one connection's context in a cycle with no other request, or after a
+further SWEEP_GAP cycles in the turn of the target layer or the timer, and
+clears the valid bit of every stamp 2^31 ns old or older. The parser's
+threshold requests are never put off by a sweep visit.
+
 The acknowledgment processor has two engines that share its ``tx_ctx`` client
 port and its outputs. The release path handles BACK and EACK in a pipeline. The
 serial engine handles NACKs, timer expiries, formatter read-error reports and
