@@ -211,14 +211,19 @@ module hrm_tgt_tl_ctx
   ack_req_t ack;
 
   // Ordered answers and fill records
-  logic ans_op, ans_raise, ans_free, fill_step;
-  seq_t ans_next;
+  logic ans_op, ans_raise, ans_free, fill_step, run_after;
+  seq_t ans_next, settle_next;
 
   assign ans_op    = (op_q.op == TOP_PUSH_ACC) || (op_q.op == TOP_PUSH_CIE) || (op_q.op == TOP_PULL_ANS);
   assign ans_next = op_q.rsn + 1'b1;
   assign ans_raise = !w.c.ans_v || !seq_lt(op_q.rsn, w.c.ans_next);
   assign ans_free = w.c.fill_v && !seq_lt(op_q.rsn, w.c.fill_pred);
   assign fill_step = w.c.fill_v && (w.c.fill_pred == w.c.exp_rsn);
+
+  // No answer will come for the recorded run, so the settled RSN that
+  // reaches it moves past the whole run at once
+  assign run_after = w.c.fill_v && (w.c.fill_pred == op_q.rsn);
+  assign settle_next = run_after ? w.c.fill_end : ans_next;
 
   // Pull answered by the target timer
   logic tmo_settled;
@@ -314,7 +319,8 @@ module hrm_tgt_tl_ctx
         if (gen_ok && ordered) begin
           if (tmo_settled) begin
             wr            = 1'b1;
-            nw.c.ans_next = ans_next;
+            nw.c.ans_next = settle_next;
+            if (run_after) nw.c.fill_v = 1'b0;
           end
           if (op_q.rsn == w.c.exp_rsn) begin
             wr           = 1'b1;
@@ -348,7 +354,7 @@ module hrm_tgt_tl_ctx
       if (ans_raise) begin
         wr            = 1'b1;
         nw.c.ans_v    = 1'b1;
-        nw.c.ans_next = ans_next;
+        nw.c.ans_next = settle_next;
       end
       if (ans_free) begin
         wr          = 1'b1;

@@ -382,6 +382,14 @@ module tb;
     return (((a - b) & SEQ_MASK) >= 24'h800000);
   endfunction
 
+  // Settled RSN once every RSN up to rsn is settled. A recorded run of
+  // fills behind rsn draws no answer, so it is passed as well (interface
+  // section 9.7).
+  function automatic seq_t settle_after(word_t w, int rsn);
+    if (w.c.fill_v && int'(w.c.fill_pred) == rsn) return w.c.fill_end;
+    return seq_t'(rsn + 1);
+  endfunction
+
   function automatic word_t adv_data(word_t w);
     for (int i = 0; i < DATA_WIN; i++) begin
       int b;
@@ -509,7 +517,10 @@ module tb;
         bit settled;
         settled = w.c.ans_v && int'(w.c.ans_next) == o.rsn;
         if (gen_ok && w.c.ordered) begin
-          if (settled) nw.c.ans_next = seq_t'(o.rsn + 1);
+          if (settled) begin
+            nw.c.ans_next = settle_after(w, o.rsn);
+            if (w.c.fill_v && int'(w.c.fill_pred) == o.rsn) nw.c.fill_v = 0;
+          end
           if (int'(w.c.exp_rsn) == o.rsn) begin
             nw.c.exp_rsn = (w.c.fill_v && w.c.fill_pred == w.c.exp_rsn) ? w.c.fill_end :
                 seq_t'(o.rsn + 1);
@@ -568,7 +579,7 @@ module tb;
     if ((o.op == Q_PUSH_ACC || o.op == Q_PUSH_CIE || o.op == Q_PULL_ANS) && gen_ok && w.c.ordered) begin
       if (!w.c.ans_v || !s_lt(o.rsn, int'(w.c.ans_next))) begin
         nw.c.ans_v    = 1;
-        nw.c.ans_next = seq_t'(o.rsn + 1);
+        nw.c.ans_next = settle_after(w, o.rsn);
       end
       if (w.c.fill_v && !s_lt(o.rsn, int'(w.c.fill_pred))) nw.c.fill_v = 0;
     end
@@ -672,11 +683,40 @@ module tb;
   // Admission by the testbench: marks a push received, like the parser
   // ===========================================================================
 
+  int n_fill_admit = 0;
+
+  // Ordered fill at the expected RSN by the rules of interface section 9.7.
+  // A fill that would need a second run is not admitted.
+  function automatic bit fill_admit(inout word_t w);
+    bit safe, step, joins;
+    safe = w.c.ans_v && w.c.ans_next == w.c.exp_rsn;
+    step = w.c.fill_v && w.c.fill_pred == w.c.exp_rsn;
+    joins = w.c.fill_v && w.c.fill_end == w.c.exp_rsn;
+    if (safe) begin
+      w.c.ans_next = step ? w.c.fill_end : seq_t'(w.c.exp_rsn + 1);
+      if (step) w.c.fill_v = 0;
+    end else if (!w.c.fill_v) begin
+      w.c.fill_v    = 1;
+      w.c.fill_pred = seq_t'(w.c.exp_rsn - 1);
+      w.c.fill_end  = seq_t'(w.c.exp_rsn + 1);
+    end else if (step) begin
+      w.c.fill_pred = seq_t'(w.c.exp_rsn - 1);
+    end else if (joins) begin
+      w.c.fill_end = seq_t'(w.c.exp_rsn + 1);
+    end else begin
+      return 0;
+    end
+    if (w.c.rnr_block && w.c.rnr_rsn == w.c.exp_rsn) w.c.rnr_block = 0;
+    w.c.exp_rsn = step ? w.c.fill_end : seq_t'(w.c.exp_rsn + 1);
+    return 1;
+  endfunction
+
   typedef struct {
     rx_pkt_meta_t meta;
     int           id;
     bit           ack_req;
     bit           probe;
+    bit           fill;  // ordered fill, recorded at admission only
   } cls_t;
 
   cls_t adm_q  [$];  // waiting for their mark
@@ -757,7 +797,10 @@ module tb;
                   end
                 end
               end
-              if (ad_write) begin
+              if (ad_write && p.fill) begin
+                p.meta.rsn = w.c.exp_rsn;
+                ad_write   = fill_admit(w);
+              end else if (ad_write) begin
                 p.meta.rsn = w.c.exp_rsn;
                 if (w.c.rnr_block && w.c.rnr_rsn == w.c.exp_rsn) w.c.rnr_block = 0;
                 w.c.exp_rsn = seq_t'(w.c.exp_rsn + 1);
@@ -771,7 +814,9 @@ module tb;
             end
             ad_wr_conn <= p.meta.conn;
             ad_wr_data <= w;
-            if (ad_write) begin
+            if (ad_write && p.fill) begin
+              n_fill_admit++;
+            end else if (ad_write) begin
               cls_q.push_back(p);
               admits <= admits + 1'b1;
               if (p.meta.pkt_type == PKT_PULL_REQ) pulls[int'(p.meta.desc)].meta = p.meta;
@@ -959,6 +1004,7 @@ module tb;
   int   slot_of            [int];  // push handle index -> class id
   cls_t held               [int];  // outstanding pushes by slot
   int   no_answer_pct = 10;
+  int   ans_script         [$];  // answers of the next pull deliveries, as pull_t.answer
   bit   ulp_rnr_all = 0;
   byte  dlv_bytes          [$];
   int   dlv_beats;
@@ -1008,6 +1054,7 @@ module tb;
           pulls[d].answer = fast ? ((rnr_first && pulls[d].redeliveries == 0) ? 1 : 0) :
               ulp_rnr_all ? 1 : ($urandom_range(0, 99) < no_answer_pct) ? 3 :
               $urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 2);
+          if (ans_script.size() > 0) pulls[d].answer = ans_script.pop_front();
           an.r.status   = (pulls[d].answer == 1) ? TRSP_RNR : (pulls[d].answer == 2) ? TRSP_CIE : TRSP_ACCEPT;
           an.r.delay_us = rnr_first ? 16'd8 : 16'($urandom_range(1, 3));
           an.r.code = 8'($urandom_range(1, 200));
@@ -1566,6 +1613,20 @@ module tb;
       pulls[d] = empty_pull();
       pulls[d].st = P_CLASS;
     end
+    adm_q.push_back(p);
+  endtask
+
+  // Ordered fill of the connection's next RSN, as the parser admits it
+  task automatic send_fill(int c);
+    cls_t p;
+    p.id            = next_id++;
+    p.meta          = '0;
+    p.meta.conn     = conn_t'(c);
+    p.meta.pkt_type = PKT_RESYNC;
+    p.meta.ordered  = 1;
+    p.ack_req       = 0;
+    p.probe         = 0;
+    p.fill          = 1;
     adm_q.push_back(p);
   endtask
 
@@ -2148,6 +2209,7 @@ module tb;
 
     fresh_timeout_case();
     old_gen_case();
+    timer_fill_case();
 
     // CIE records: a push sent again is answered from its record, teardown
     // frees the records of its connection, and an answer that comes after
@@ -2585,6 +2647,70 @@ module tb;
     check_slots();
     $display("old generation: timed-out pull released unlisted, new list of pulls %0d and %0d kept its order",
              b1, b2);
+  endtask
+
+  // Pulls r, r + 2 and r + 3 with a fill at r + 1, all refused in turn. Pull
+  // r comes back and is accepted, and pull r + 2 comes back and is answered
+  // by its target timer. The settled RSN then passes the fill, so r + 2
+  // leaves its list and r + 3 goes out again (interface sections 9.3 and
+  // 9.7).
+  task automatic timer_fill_case();
+    int c, n, r, redlv0, fills0;
+    int d[3];
+    bit ok;
+    c = 9;
+    ulp_forget(c);
+    setup(c, 1);
+    r = int'(rmdl[c].c.exp_rsn);
+    redlv0 = n_redeliver;
+    fills0 = n_fill_admit;
+    hold_ans = 1;
+    ans_script = '{1, 1, 1, 0, 3, 0};
+    send(c, 1);
+    send_fill(c);
+    send(c, 1);
+    send(c, 1);
+    n = 0;
+    while (ordq[c].size() < 3 && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    hold_ans = 0;
+    if (ordq[c].size() != 3 || n_fill_admit != fills0 + 1) begin
+      fail($sformatf("timer behind a fill: %0d pulls delivered, %0d fills admitted", ordq[c].size(),
+                     n_fill_admit - fills0));
+      return;
+    end
+    foreach (d[k]) d[k] = -1;
+    for (int k = 0; k < POOL; k++) begin
+      if (pulls[k].st != P_FREE && int'(pulls[k].meta.conn) == c) begin
+        int i;
+        i = (int'(pulls[k].meta.rsn) - r) & SEQ_MASK;
+        i = (i == 0) ? 0 : (i == 2) ? 1 : (i == 3) ? 2 : 3;
+        if (i < 3) d[i] = k;
+      end
+    end
+
+    // Two refusal delays, the target timeout and a few checks, in cycles
+    n = 0;
+    while ((pulls[d[0]].st != P_FREE || pulls[d[1]].st != P_FREE || pulls[d[2]].st != P_FREE) &&
+           n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    ok = pulls[d[0]].st == P_FREE && pulls[d[1]].st == P_FREE && pulls[d[2]].st == P_FREE &&
+        n_redeliver == redlv0 + 3 && ans_script.size() == 0;
+    if (!ok)
+      fail($sformatf({"timer behind a fill: pulls %0d %0d %0d in states %0d %0d %0d, %0d re-deliveries, ",
+                      "%0d answers unused, expected RSN %h"}, d[0], d[1], d[2], pulls[d[0]].st,
+                     pulls[d[1]].st, pulls[d[2]].st, n_redeliver - redlv0, ans_script.size(),
+                     rmdl[c].c.exp_rsn));
+    ans_script.delete();
+    wait_idle(20000);
+    check_store();
+    if (ok)
+      $display("timer behind a fill: the pull behind the timed-out pull went out again, all free after %0d cycles",
+               n);
   endtask
 
   // The push offered at reset reaches the ULP with a fresh slot
