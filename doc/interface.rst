@@ -1476,10 +1476,11 @@ request with RSN r with TRSP_RNR.
    nor delivered again, so the expected RSN passes its RSN without it. If the
    expected RSN equals that RSN when the timer answers, it steps past it and
    past the run of fills recorded behind it. If the settled RSN (section 9.7)
-   equals that RSN, the settled RSN moves past it. Otherwise the RSN is
-   recorded in the run of fills where a fill with that RSN would start or
-   join the run, and the expected RSN then steps past it as soon as the
-   request before it is admitted or delivered again.
+   equals that RSN, the settled RSN moves past it and past the run recorded
+   behind it, which is then freed. Otherwise the RSN is recorded in the run
+   of fills where a fill with that RSN would start or join the run, and the
+   expected RSN then steps past it as soon as the request before it is
+   admitted or delivered again.
 #. Such a pull also waits among the parked pulls, in RSN order, until the
    settled RSN is known to have passed it, because until then a refusal below
    it can return the expected RSN below it again. It is checked at once and
@@ -1489,7 +1490,10 @@ request with RSN r with TRSP_RNR.
    refused requests lie between two such pulls (pulls r + 1 and r + 3
    answered by the timer while r and r + 2 are refused), at the latest
    REG_RNR_MIN after reaching it. The parked pulls behind it go out again
-   only after it has left.
+   only after it has left. Beyond their own delays they wait only until
+   every request before it has been answered other than with TRSP_RNR, by the
+   ULP or by the timer, and for the next check of each pull that the timer
+   answered. No answer is awaited for a fill (section 9.7).
 
 By the ordered-RNR rule every request after r that is delivered before r is
 delivered again is refused as well, so the target ULP sees the requests from r
@@ -1614,13 +1618,14 @@ is handled by the first rule that applies.
 When the request that a run follows is admitted or delivered again with the
 expected RSN, the expected RSN steps past the whole run. Because the ULP answers
 in delivery order (section 5.4), a TRSP_ACCEPT or TRSP_CIE for RSN x settles
-every RSN up to x. It moves the settled RSN to x + 1 if that is later, and frees
-the run when x is not before the RSN the run follows. A TRSP_RNR that returns
-the expected RSN to r sets the settled RSN to r. SETUP sets the settled RSN to
-the receive RSN and records no run, and a full RESYNC clears both values. A
-fill is therefore held back only when a second run would be needed, and a pull
-that waits for its ULP answer holds back neither the fill after it nor the
-requests behind the fill. Every answer other than TRSP_RNR updates the
+every RSN up to x. It moves the settled RSN to x + 1 if that is later, or to the
+RSN after the run if the run follows x, and frees the run when x is not before
+the RSN the run follows. No answer comes for a fill, so the settled RSN never
+stops at one. A TRSP_RNR that returns the expected RSN to r sets the settled
+RSN to r. SETUP sets the settled RSN to the receive RSN and records no run, and
+a full RESYNC clears both values. A fill is therefore held back only when a
+second run would be needed, and a pull that waits for its ULP answer holds back
+neither the fill after it nor the requests behind the fill. Every answer other than TRSP_RNR updates the
 receive context, a pull answer as well as a push answer.
 
 9.8 Resynchronization after state loss
