@@ -1851,6 +1851,12 @@ module tb;
       return;
     end
     drop_owed_answer(d);
+
+    // A refusal already on the response port when the timer fired is stale
+    // and binds nothing (interface section 5.4)
+    for (int k = refused[c].size() - 1; k >= 0; k--) begin
+      if (refused[c][k] == int'(pulls[d].meta.rsn)) refused[c].delete(k);
+    end
     pulls[d].kept = 1;
     list_refused(d);
   endfunction
