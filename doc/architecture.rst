@@ -1035,7 +1035,9 @@ because the check delivers nothing. The check applies the rules of the timeout
 again. It steps the expected RSN past the pull and past the run of fills
 recorded behind it when the expected RSN equals its RSN, records the pull in
 the run where the run allows otherwise, and moves a settled RSN that equals its
-RSN past it. An entry leaves only from the head and only once the check finds
+RSN past it, and past the run of fills that follows it, since no answer comes
+for a fill. A ULP answer moves the settled RSN past such a run in the same
+way. An entry leaves only from the head and only once the check finds
 the settled RSN known and past it, because a refusal below it can move the
 expected RSN back below it until then. Between checks its timer is re-armed for
 REG_RNR_MIN. The timer armed with no delay lets the entry of a pull that the
