@@ -39,8 +39,8 @@ class hrm_tb_wrap extends hrm_tb_fill_park;
     return null;
   endfunction
 
-  // NACKs of one kind that B sent on pair p between two cycles, the first
-  // of them and its RSN and retry_ns
+  // NACKs of one kind that B sent on pair p between two cycles, and the
+  // first of them
   function int unsigned nacks_between(hrm_tb_pair p, int unsigned kind, longint unsigned from,
                                       longint unsigned till, output hrm_tb_pkt first);
     int unsigned n = 0;
@@ -67,8 +67,8 @@ class hrm_tb_wrap extends hrm_tb_fill_park;
     return pk != null && pk.rx_seen && pk.rx_ts_lo >= at_ns && pk.rx_ts_lo < at_ns + span_ns;
   endfunction
 
-  // Exactly one NACK of one kind from B on pair p in the REG_*_IVL window
-  // from cycle from, naming rsn, with retry_ns where given
+  // Exactly one NACK of one kind from B on pair p between two cycles,
+  // naming rsn and, unless retry_ns is negative, carrying retry_ns
   function void expect_one_nack(hrm_tb_pair p, int unsigned kind, string name, longint unsigned from,
                                 longint unsigned till, int unsigned rsn, int retry_ns, string when);
     hrm_tb_pkt first;
