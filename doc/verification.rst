@@ -1357,6 +1357,16 @@ rsn_order_fill_both                     rsn_order_fill_walk, and the seventh req
                                         walks after NACK_OOS (sections 9.7, 9.9 and 9.10). The case fails
                                         unless fills of both windows left and a walk resent both windows.
 rsn_order_fill_both_small               The same in the small build.
+rsn_order_kept_rest                     Seven requests, pushes and pulls in turn, whose first copies are all
+                                        lost, with REG_TLP 0 and REG_RTO_MIN 400 us. Once all have left, a
+                                        NACK_RNR for the second push (3,000 ns) and then a NACK_OOS at the
+                                        first RSN are injected towards A, and B's ACKs are held until the kept
+                                        push sent again reaches B. No exception of interface section 6.4
+                                        applies, so the first copies after the NACK_OOS must leave in RSN
+                                        order, the rest of the push-data window among the pulls (sections 6.4
+                                        and 9.1). The case fails unless the kept push waited out its delay and
+                                        every request was sent again after the NACK_OOS.
+rsn_order_kept_rest_small               The same in the small build.
 ======================================  ======================================================================
 
 The kept_again, rto_wait, unsync_refused and fill_both cases also set

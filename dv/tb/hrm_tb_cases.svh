@@ -1471,6 +1471,7 @@ class hrm_tb_cases extends hrm_tb_parked;
       "refusal_resend_lost":  t_refusal_resend_lost();
       "wrr_shares":           t_wrr_shares();
       "rsn_order":            t_rsn_order();
+      "rsn_order_rest":       t_rsn_order_rest();
       "parked_old_gen":       t_parked_old_gen();
       "parked_old_gen_sweep": t_parked_old_gen_sweep();
       "parked_old_head":      t_parked_old_head();

@@ -401,4 +401,6 @@ class hrm_tb_order extends hrm_tb_defects;
     phase_checks(1'b1);
   endtask
 
+  `include "hrm_tb_order_rest.svh"
+
 endclass
