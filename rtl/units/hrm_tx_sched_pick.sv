@@ -147,6 +147,10 @@ module hrm_tx_sched_pick
   logic               walk_turn;
   logic               walk_need;
   logic               walk_stop;
+  logic [NUM_WIN-1:0] walk_revive;
+  logic [NUM_WIN-1:0] walk_park;
+  logic               walk_parked;
+  logic               walk_mark;
   win_e               walk_need_win;
   desc_t              walk_need_desc;
   logic [VW-1:0] visits_q;
@@ -250,7 +254,7 @@ module hrm_tx_sched_pick
   assign job_desc_o = rsn_rd ? walk_need_desc : pick_desc;
   assign job_psn_o = '{window: pick_win, psn: new_cmd.psn};
   assign job_psn_wr_o = !rsn_rd && (pick_src != Q_RESEND);
-  assign job_pop_o = rsn_rd || !pick_tail;
+  assign job_pop_o = rsn_rd || !pick_tail || ((pick_src == Q_RESEND) && walk_mark);
   assign job_append_o = !rsn_rd && (pick_src != Q_RESEND) && pick_out.valid;
   assign job_ref_o = !rsn_rd && !skip;
   assign job_self_o = rsn_rd;
@@ -293,6 +297,7 @@ module hrm_tx_sched_pick
       .rs_ended_i    (rs_ended_q),
       .kept_last_i   (kept_last),
       .walk_wait_i   (walk_wait),
+      .walk_parked_i (walk_parked),
       .any_cand_i    (any_cand),
       .data_held_i   (data_held),
       .send_next_i   (send_next),
@@ -356,7 +361,11 @@ module hrm_tx_sched_pick
       .last_o     (walk_last),
       .more_o     (walk_more),
       .step_i     (step_fire || (pkt_fire && (pick_src == Q_RESEND))),
-      .fill_o     (walk_fill)
+      .fill_o     (walk_fill),
+      .revive_o   (walk_revive),
+      .park_o     (walk_park),
+      .parked_o   (walk_parked),
+      .mark_o     (walk_mark)
   );
 
   // ===========================================================================
@@ -580,6 +589,9 @@ module hrm_tx_sched_pick
       .rs_pick_i      (rs_pick_q),
       .dec_i          (state_q == P_DEC),
       .walk_dead_i    (walk_dead),
+      .walk_revive_i  (walk_revive),
+      .walk_park_i    (walk_park),
+      .walk_mark_i    (walk_mark),
       .walk_win_i     (walk_win),
       .walk_psn_i     (walk_psn),
       .walk_last_i    (walk_last),

@@ -29,6 +29,9 @@ module hrm_tx_sched_pick_ctx
 
     // Resend walk
     input logic  [NUM_WIN-1:0] walk_dead_i,
+    input logic  [NUM_WIN-1:0] walk_revive_i,
+    input logic  [NUM_WIN-1:0] walk_park_i,
+    input logic                walk_mark_i,
     input win_e                walk_win_i,
     input seq_t                walk_psn_i,
     input logic                walk_last_i,
@@ -86,6 +89,7 @@ module hrm_tx_sched_pick_ctx
   logic        [SLOT_TW-1:0]             slot_send_q;
   logic        [SLOT_TW-1:0]             slot_wait_q;
   pick_src_e                             src_q;
+  win_e                                  link_win_q;
   logic                                  kept_last_q;
 
   assign ctx_o         = ctx_q;
@@ -189,6 +193,7 @@ module hrm_tx_sched_pick_ctx
           room_ok_q[w] <= 1'b1;
         end
         // A walk that has reached its end, or lost its list, is over
+        if (walk_revive_i[w]) ctx_q.win[w].resend <= 1'b1;
         if (walk_dead_i[w]) begin
           ctx_q.win[w].resend     <= 1'b0;
           ctx_q.win[w].resend_cut <= 1'b0;
@@ -199,6 +204,15 @@ module hrm_tx_sched_pick_ctx
       if (paced_q) budget_q <= 5'd1;
       slot_send_q <= send_next_q[TIME_W-1:PACE_SHIFT] + 1'b1;
       slot_wait_q <= word_q.pace_next[TIME_W-1:PACE_SHIFT] + 1'b1;
+    end
+
+    // A parked walk keeps its cursor and ends where it would have ended
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      if (walk_park_i[w]) begin
+        ctx_q.win[w].resend     <= 1'b0;
+        ctx_q.win[w].resend_cut <= 1'b1;
+        if (!ctx_q.win[w].resend_cut) ctx_q.win[w].resend_end <= ctx_q.win[w].next;
+      end
     end
 
     // Walk step: pass the packet if data-acknowledged or queued for
@@ -214,7 +228,8 @@ module hrm_tx_sched_pick_ctx
           end
         end
       end
-      src_q <= Q_RESEND;
+      src_q      <= Q_RESEND;
+      link_win_q <= walk_win_i;
     end
 
     // Packet accepted. A new packet takes the next PSN of its window and
@@ -235,14 +250,17 @@ module hrm_tx_sched_pick_ctx
             ctx_q.rs_last_win       <= walk_win_i;
             ctx_q.rs_last_psn       <= walk_psn_i;
             ctx_q.rs_last_at        <= now_i;
+            // A walk that ends with its window's kept packet below the
+            // rest of the window stays as a parked walk at its end, with
+            // the RSN of the rest's first packet from the link read
+            if (tail_i) begin
+              ctx_q.win[w].resend     <= 1'b0;
+              ctx_q.win[w].resend_cut <= walk_mark_i;
+            end
             // A resend that reaches its tail moves the loss search past
             // every outstanding packet. The copies may still wait in the
             // transmit path with their earlier send times, and RACK would
             // declare them lost.
-            if (tail_i) begin
-              ctx_q.win[w].resend     <= 1'b0;
-              ctx_q.win[w].resend_cut <= 1'b0;
-            end
             if (tail_i && (walk_cursor_i == walk_out_i.tail)) begin
               ctx_q.win[w].rack_cnt  <= DWIN_W'(ctx_q.win[w].next - ctx_q.win[w].una);
               ctx_q.win[w].rack_desc <= ctx_q.win[w].out.tail;
@@ -268,7 +286,8 @@ module hrm_tx_sched_pick_ctx
           default: ;
         endcase
       end
-      src_q <= src_i;
+      src_q      <= src_i;
+      link_win_q <= walk_win_i;
     end
 
     // New pending head or resend cursor from the link read
@@ -283,7 +302,7 @@ module hrm_tx_sched_pick_ctx
       case (src_q)
         Q_RESEND: begin
           for (int unsigned w = 0; w < NUM_WIN; w++) begin
-            if (walk_win_i == win_e'(w)) begin
+            if (link_win_q == win_e'(w)) begin
               ctx_q.win[w].resend_desc   <= lk_next_i;
               ctx_q.win[w].resend_rsn    <= lk_rsn_i;
               ctx_q.win[w].resend_rsn_ok <= 1'b1;

@@ -31,6 +31,7 @@ module hrm_tx_sched_pick_end
     input logic                      rs_ended_i,
     input logic                      kept_last_i,
     input logic        [NUM_WIN-1:0] walk_wait_i,
+    input logic                      walk_parked_i,
     input logic                      any_cand_i,
     input logic                      data_held_i,
     input logic        [ TIME_W-1:0] send_next_i,
@@ -80,7 +81,7 @@ module hrm_tx_sched_pick_end
   assign rs_other  = (walk_wait_i != '0);
   assign rs_left   = rs_act_i || rs_other;
   assign new_work  = ctx_i.pdata_q.valid || ctx_i.push_q.valid || ctx_i.pull_q.valid;
-  assign more_work = new_work || rs_left;
+  assign more_work = new_work || rs_left || walk_parked_i;
 
   // Data held only by pacing waits on a pacer slot; a request still
   // sendable keeps the connection on the ring. Work behind a closed window
@@ -105,7 +106,8 @@ module hrm_tx_sched_pick_end
 
   // A resend-ring pick leaves the eligible state alone, except to wake the
   // new packets its walk held back, or to hand a paced walk to the
-  // connection's own picks
+  // connection's own picks. A parked walk leaves an idle connection
+  // blocked, so that an ACK that advances a base wakes it.
   logic parked, rs_keep, rs_paced;
   sched_state_e rs_sched;
 
@@ -119,6 +121,8 @@ module hrm_tx_sched_pick_end
       rs_sched = SCH_PACER;
     end else if (parked && open_i && !rs_left && new_work) begin
       rs_sched = SCH_RING;
+    end else if (parked && open_i && !rs_left && walk_parked_i) begin
+      rs_sched = SCH_BLOCKED;
     end
   end
 
@@ -127,7 +131,7 @@ module hrm_tx_sched_pick_end
     if (yield_i) begin
       requeue_o = 1'b0;
     end else if (rs_pick_i) begin
-      requeue_o = rs_keep || (rs_sched != ctx_i.sched);
+      requeue_o = rs_keep || ((rs_sched != ctx_i.sched) && (rs_sched != SCH_BLOCKED));
     end else begin
       requeue_o = (next_sched == SCH_RING) || (next_sched == SCH_PACER);
     end

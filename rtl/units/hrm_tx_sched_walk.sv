@@ -52,7 +52,15 @@ module hrm_tx_sched_walk
 
     // The cursor is acknowledged, and a walk after NACK_UNSYNC sends it as
     // a fill
-    output logic            fill_o
+    output logic            fill_o,
+
+    // Parked walks: taken up again at the decision, parked at a stop, and
+    // left parked at the end of the pick. The step that sends a window's
+    // kept packet as the last of its walk leaves the window waiting.
+    output logic [NUM_WIN-1:0] revive_o,
+    output logic [NUM_WIN-1:0] park_o,
+    output logic               parked_o,
+    output logic               mark_o
 );
 
   localparam int unsigned AW = (POOL > 1) ? $clog2(POOL) : 1;
@@ -69,15 +77,36 @@ module hrm_tx_sched_walk
   logic [NUM_WIN-1:0]            head_q;
   logic [NUM_WIN-1:0]            before_q;
   logic [NUM_WIN-1:0]            rsn_ok_q;
+  logic [NUM_WIN-1:0]            left_q;
+  logic [NUM_WIN-1:0]            revive_q;
 
   // ===========================================================================
   // Choice
   // ===========================================================================
 
+  // A parked walk has resend clear and resend_cut set. It waits with its
+  // cursor's RSN known, and one whose cursor stands at its end only marks
+  // its window's rest as waiting for the kept packet's acknowledgment. A
+  // parked walk with packets left goes on once the other window walks, is
+  // refused or has nothing outstanding.
+  logic [NUM_WIN-1:0] act;
+  logic [NUM_WIN-1:0] parked;
+
+  always_comb begin
+    parked = '0;
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      act[w] = ctx_i.win[w].resend || (dec_i && revive_q[w]);
+    end
+    for (int unsigned w = 0; w < 2; w++) begin
+      parked[w] = !act[w] && ctx_i.win[w].resend_cut && ctx_i.win[w].resend_rsn_ok;
+    end
+  end
+
   // On an ordered connection a push-data or request walk waits at a packet
   // after the kept packet of the other window while that window is refused,
-  // so the kept packet leaves first. The RSN of a cursor at the head is read
-  // before the test.
+  // and at a packet after the cursor of the other window's parked walk, so
+  // the two windows' resends leave in RSN order. The RSN of a cursor at the
+  // head is read before the test.
   logic [NUM_WIN-1:0] gate;
   logic [NUM_WIN-1:0] after_kept;
   logic [NUM_WIN-1:0] blocked;
@@ -86,8 +115,10 @@ module hrm_tx_sched_walk
     gate       = '0;
     after_kept = '0;
     for (int unsigned w = 0; w < 2; w++) begin
-      gate[w]       = ctx_i.ordered && ctx_i.win[1-w].refused;
-      after_kept[w] = !seq_lt(ctx_i.win[w].resend_rsn, ctx_i.kept_rsn[1-w]);
+      automatic seq_t stop_rsn;
+      stop_rsn      = ctx_i.win[1-w].refused ? ctx_i.kept_rsn[1-w] : ctx_i.win[1-w].resend_rsn;
+      gate[w]       = ctx_i.ordered && (ctx_i.win[1-w].refused || parked[1-w]);
+      after_kept[w] = !seq_lt(ctx_i.win[w].resend_rsn, stop_rsn);
     end
   end
 
@@ -102,11 +133,11 @@ module hrm_tx_sched_walk
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      dead_o[w]  = ctx_i.win[w].resend && (!ctx_i.win[w].out.valid ||
+      dead_o[w]  = act[w] && (!ctx_i.win[w].out.valid ||
                    !(head_q[w] || (off_q[w] < infl_i[w])) ||
                    (ctx_i.win[w].resend_cut && !before_q[w]));
-      blocked[w] = ctx_i.win[w].resend && !dead_o[w] && gate[w] && rsn_ok_q[w] && after_kept[w];
-      live[w]    = ctx_i.win[w].resend && !dead_o[w] && !blocked[w] &&
+      blocked[w] = act[w] && !dead_o[w] && gate[w] && rsn_ok_q[w] && after_kept[w];
+      live[w]    = act[w] && !dead_o[w] && !blocked[w] &&
                    (ctx_i.win[w].resend_cut || !ctx_i.win[w].refused);
     end
   end
@@ -134,7 +165,7 @@ module hrm_tx_sched_walk
   // On an ordered connection the request and push-data walks hold the new
   // packets of both windows, so these leave in RSN order
   always_comb begin
-    hold = live | blocked;
+    hold = live | blocked | (left_q & ~revive_q);
     if (ctx_i.ordered && (hold[WIN_REQ] || hold[WIN_DATA])) begin
       hold[WIN_REQ]  = 1'b1;
       hold[WIN_DATA] = 1'b1;
@@ -179,6 +210,33 @@ module hrm_tx_sched_walk
   assign stop_o   = !need_o && (turn_win != WIN_PDATA) && gate[turn_win] && after_kept[turn_win];
 
   // ===========================================================================
+  // Parking
+  // ===========================================================================
+
+  // A walk that stops at the other window's parked walk is parked in turn.
+  // It then no longer counts as under way, so the RTO is not put off while
+  // the other window waits for its kept packet's acknowledgment. A walk
+  // that stops at a refused window stays under way until the refusal's
+  // delay ends.
+  logic [NUM_WIN-1:0] park_stop;
+  logic [NUM_WIN-1:0] left_now_q;
+
+  always_comb begin
+    park_stop = '0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      park_stop[w] = !ctx_i.win[1-w].refused &&
+                     (dec_i ? blocked[w] : (turn_i && stop_o && (turn_win == win_e'(w))));
+    end
+    parked_o = 1'b0;
+    for (int unsigned w = 0; w < 2; w++) begin
+      if (left_now_q[w] && !ctx_i.win[w].resend && ctx_i.win[w].resend_cut) parked_o = 1'b1;
+    end
+  end
+
+  assign park_o   = park_stop;
+  assign revive_o = dec_i ? revive_q : '0;
+
+  // ===========================================================================
   // Walk of the pick
   // ===========================================================================
 
@@ -194,6 +252,13 @@ module hrm_tx_sched_walk
   logic [NUM_WIN-1:0] win_bit;
   logic [NUM_WIN-1:0] served_next;
   logic               order_busy;
+  logic               mark_q;
+  logic               kept_cursor;
+
+  // The cursor is its window's kept packet
+  assign kept_cursor = (win_q == WIN_REQ) ?
+      (ctx_i.win[WIN_REQ].resend_rsn_ok && (ctx_i.win[WIN_REQ].resend_rsn == ctx_i.kept_rsn[1])) :
+      (ctx_i.win[WIN_DATA].resend_rsn_ok && (ctx_i.win[WIN_DATA].resend_rsn == ctx_i.kept_rsn[0]));
 
   always_comb begin
     cursor_o  = '0;
@@ -246,6 +311,8 @@ module hrm_tx_sched_walk
   // ordered connection that waits for both the request and push-data walks.
   always_ff @(posedge clk_i) begin
     if (load_i) begin
+      left_q   <= '0;
+      revive_q <= '0;
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         automatic logic head;
         head        = (rsp_i.win[w].resend_desc == rsp_i.win[w].out.head);
@@ -255,6 +322,21 @@ module hrm_tx_sched_walk
         before_q[w] <= seq_lt(head ? rsp_i.win[w].una : rsp_i.win[w].resend_psn,
                               rsp_i.win[w].resend_end);
       end
+      for (int unsigned w = 0; w < 2; w++) begin
+        automatic seq_t cursor;
+        automatic logic left;
+        cursor = (rsp_i.win[w].resend_desc == rsp_i.win[w].out.head) ? rsp_i.win[w].una :
+                                                                         rsp_i.win[w].resend_psn;
+        left   = rsp_i.ordered && !rsp_i.win[w].resend && rsp_i.win[w].resend_cut &&
+                 rsp_i.win[w].out.valid && seq_lt(cursor, rsp_i.win[w].resend_end);
+        left_q[w]     <= left;
+        left_now_q[w] <= left;
+        revive_q[w]   <= left && (rsp_i.win[1-w].resend || rsp_i.win[1-w].refused ||
+                                  (rsp_i.win[1-w].una == rsp_i.win[1-w].next));
+      end
+      left_now_q[WIN_PDATA] <= 1'b0;
+    end else begin
+      left_now_q <= left_now_q | park_stop;
     end
 
     if (dec_i) begin
@@ -274,6 +356,8 @@ module hrm_tx_sched_walk
                 queued_i[cursor_o[AW-1:0]];
       fill_q <= acked_i[cursor_o[AW-1:0]] && fill_walk;
       last_q <= (cursor_o == out_o.tail) || (cut && ((psn + 1'b1) == end_psn));
+      mark_q <= ctx_i.ordered && (win_q != WIN_PDATA) && cut && ((psn + 1'b1) == end_psn) &&
+                (cursor_o != out_o.tail) && kept_cursor;
     end
 
     // A walk that ends hands the pick to the other one it serves
@@ -300,6 +384,7 @@ module hrm_tx_sched_walk
   assign skip_o = skip_q;
   assign fill_o = fill_q;
   assign last_o = last_q;
+  assign mark_o = mark_q;
 
   // ===========================================================================
   // Assertions
@@ -331,6 +416,9 @@ module hrm_tx_sched_walk
   `HRM_ASSERT(a_step_served, step_i |-> ((served_q & win_bit) != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_turn_merged, turn_i |-> merge_q || gate_q, clk_i, rst_ni)
   `HRM_ASSERT(a_more_merged, step_i && last_q && more_o |-> merge_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_park_ordered, (park_o != '0) |-> ctx_i.ordered, clk_i, rst_ni)
+  `HRM_ASSERT(a_park_not_live, dec_i |-> ((park_o & live) == '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_mark_last, step_i && mark_q |-> last_q, clk_i, rst_ni)
   `HRM_ASSERT(a_merged_step_known, step_i && merge_q |-> ((rsn_ok_q & win_bit) != '0), clk_i, rst_ni)
   `HRM_ASSERT(a_merged_rsn_order,
               step_i && merge_q && last_rsn_valid_q |-> seq_lt(last_rsn_q, step_rsn),

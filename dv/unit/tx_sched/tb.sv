@@ -301,6 +301,7 @@ module tb;
   int cov_blocked, cov_pacer, cov_req_closed_data, cov_ack_req, cov_lock_wait;
   int cov_pdata_past_push, cov_walks, cov_stale_walk, cov_behind_walk, cov_merged;
   int cov_kept_walk[2];
+  int cov_parked;
   int cov_rate_requeue, cov_rate_wake;
 
   function automatic int cwnd_lim(int c, int cw);
@@ -1681,12 +1682,175 @@ module tb;
       fail($sformatf("conn %0d window %0d: timer %0s at the end of a walk of %0s packet", c, w,
                      kept ? "armed" : "not armed", kept ? "the kept" : "another"));
     end
+    // The kept packet below the rest of its window leaves the walk parked
+    // at its end, on the rest's first packet and its RSN
+    if (kept && (!m.win[w].resend_cut || (int'(m.win[w].resend_end) != ((base + k + 1) & 32'hFFFFFF)) ||
+                 (int'(m.win[w].resend_desc) != lst[k+1]) || !m.win[w].resend_rsn_ok ||
+                 (m.win[w].resend_rsn != seq_t'(rsn_m[lst[k+1]])))) begin
+      fail($sformatf("conn %0d window %0d: the walk of the kept packet left no parked walk on the rest", c, w));
+    end
+    if (!kept && m.win[w].resend_cut) begin
+      fail($sformatf("conn %0d window %0d: a walk of another packet left a parked walk", c, w));
+    end
+    m.win[w].resend_cut = 1'b0;
     m.ordered    = was_ordered;
     c_ordered[c] = was_ordered;
     u_ctx.bd_write(c, m);
     hold_until[c] = cyc;
     rs_on[c] = 1'b0;
     cov_kept_walk[kept]++;
+  endtask
+
+  // Directed: on an ordered connection the window mw waits for its kept
+  // packet's acknowledgment, its walk parked at the rest's first packet. A
+  // walk of the other window sends the packets with lower RSNs, then parks
+  // and leaves the connection blocked. The rest's walk, once written, goes
+  // on merged with the parked walk by RSN.
+  task automatic park_case(int c, win_e mw, int nd, int nr);
+    int d, t0, rsn, k, n1, rest_rsn;
+    int lst[NUM_WIN][$];
+    int base[NUM_WIN];
+    int ol[$], ml[$], op[$], mp[$];
+    win_e ow;
+    tx_ctx_t m;
+    bit was_ordered;
+    ow = (mw == WIN_DATA) ? WIN_REQ : WIN_DATA;
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    ack_conn(c);
+    m = u_ctx.mem[c];
+    if ((wout[c][WIN_DATA].size() != 0) || (wout[c][WIN_REQ].size() != 0)) begin
+      fail("park case needs empty lists");
+    end
+    was_ordered  = c_ordered[c];
+    c_ordered[c] = 1'b1;
+    m.ordered    = 1'b1;
+    base[WIN_DATA] = int'(m.win[WIN_DATA].next);
+    base[WIN_REQ]  = int'(m.win[WIN_REQ].next);
+
+    // RSNs dealt to the two windows in turn, across the top of the space
+    rsn = 24'hFFFFFF - ($urandom % 4);
+    for (int i = 0; i < nd + nr; i++) begin
+      win_e w;
+      w = ((i % 2 == 0) && (lst[WIN_DATA].size() < nd)) || (lst[WIN_REQ].size() == nr) ?
+          WIN_DATA : WIN_REQ;
+      d = free_pool.pop_front();
+      rsn_m[d]   = rsn;
+      rsn        = (rsn + 1) & 32'hFFFFFF;
+      kind_m[d]  = (w == WIN_REQ) ? DK_PULL_REQ : DK_PUSH;
+      psn_m[d]   = '{window: w, psn: seq_t'(base[w] + lst[w].size())};
+      psn_set[d] = 1'b1;
+      m.win[w].out = append(m.win[w].out, d);
+      wout[c][w].push_back(d);
+      lst[w].push_back(d);
+    end
+
+    // The kept packet is the second of mw; the other window's walk sends
+    // what lies below the rest's first packet and parks at the next one
+    k        = 1;
+    rest_rsn = rsn_m[lst[mw][k+1]];
+    n1       = 0;
+    foreach (lst[ow][i]) if (seqdiff(rsn_m[lst[ow][i]], rest_rsn) >= 32'h800000) n1++;
+    rs_list[c].delete();
+    rs_wl[c].delete();
+    rs_pl[c].delete();
+    for (int i = 0; i < n1; i++) begin
+      rs_list[c].push_back(lst[ow][i]);
+      rs_wl[c].push_back(ow);
+      rs_pl[c].push_back((base[ow] + i) & 32'hFFFFFF);
+    end
+    foreach (base[w]) begin
+      if (win_e'(w) == WIN_PDATA) continue;
+      m.win[w].una         = seq_t'(base[w]);
+      m.win[w].next        = seq_t'(base[w] + lst[w].size());
+      m.win[w].retx_valid  = 1'b0;
+      m.win[w].refused     = 1'b0;
+      m.win[w].resend_fill = 1'b0;
+      m.win[w].rack_cnt    = '0;
+      m.win[w].rack_wait   = 1'b0;
+      exp_psn[c][w]        = (base[w] + lst[w].size()) & 32'hFFFFFF;
+      una_w[c][w]          = base[w];
+    end
+    m.win[ow].resend        = 1'b1;
+    m.win[ow].resend_desc   = m.win[ow].out.head;
+    m.win[ow].resend_rsn_ok = 1'b0;
+    m.win[ow].resend_cut    = 1'b0;
+    m.win[mw].resend        = 1'b0;
+    m.win[mw].resend_cut    = 1'b1;
+    m.win[mw].resend_end    = seq_t'(base[mw] + k + 1);
+    m.win[mw].resend_psn    = seq_t'(base[mw] + k + 1);
+    m.win[mw].resend_desc   = desc_t'(lst[mw][k+1]);
+    m.win[mw].resend_rsn    = seq_t'(rest_rsn);
+    m.win[mw].resend_rsn_ok = 1'b1;
+    m.kept_rsn[mw]          = seq_t'(rsn_m[lst[mw][k]]);
+    start_walks(c, m);
+
+    t0 = cyc;
+    while ((rs_seen[c] < n1) && (cyc - t0 < 20000)) wait_cycles(1);
+    wait_cycles(600);
+    if (rs_seen[c] != n1) begin
+      fail($sformatf("conn %0d: %0d resends before the parked walk, expected %0d", c, rs_seen[c], n1));
+    end
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
+    if (m.win[ow].resend || !m.win[ow].resend_cut || (int'(m.win[ow].resend_desc) != lst[ow][n1]) ||
+        (m.win[ow].resend_end != m.win[ow].next)) begin
+      fail($sformatf("conn %0d window %0d: walk not parked at entry %0d", c, ow, n1));
+    end
+    if (m.sched != SCH_BLOCKED) begin
+      fail($sformatf("conn %0d left in %s by a parked walk", c, m.sched.name()));
+    end
+    if (m.win[mw].resend || !m.win[mw].resend_cut) fail($sformatf("conn %0d: waiting window changed", c));
+
+    // The rest's walk starts at its first packet, RSN still to be read
+    rs_list[c].delete();
+    rs_wl[c].delete();
+    rs_pl[c].delete();
+    begin
+      int oi, mi;
+      oi = n1;
+      mi = k + 1;
+      while ((oi < lst[ow].size()) || (mi < lst[mw].size())) begin
+        if ((mi == lst[mw].size()) || ((oi < lst[ow].size()) &&
+            (seqdiff(rsn_m[lst[ow][oi]], rsn_m[lst[mw][mi]]) >= 32'h800000))) begin
+          rs_list[c].push_back(lst[ow][oi]);
+          rs_wl[c].push_back(ow);
+          rs_pl[c].push_back((base[ow] + oi) & 32'hFFFFFF);
+          oi++;
+        end else begin
+          rs_list[c].push_back(lst[mw][mi]);
+          rs_wl[c].push_back(mw);
+          rs_pl[c].push_back((base[mw] + mi) & 32'hFFFFFF);
+          mi++;
+        end
+      end
+    end
+    m.win[mw].resend        = 1'b1;
+    m.win[mw].resend_cut    = 1'b0;
+    m.win[mw].resend_rsn_ok = 1'b0;
+    start_walks(c, m);
+
+    t0 = cyc;
+    while ((rs_seen[c] < rs_list[c].size()) && (cyc - t0 < 20000)) wait_cycles(1);
+    wait_cycles(300);
+    if (rs_seen[c] != rs_list[c].size()) begin
+      fail($sformatf("conn %0d: %0d resends after the rest's walk started, expected %0d", c,
+                     rs_seen[c], rs_list[c].size()));
+    end
+    while (!u_ctx.tb_lock(c)) wait_cycles(1);
+    m = u_ctx.mem[c];
+    foreach (base[w]) begin
+      if (win_e'(w) == WIN_PDATA) continue;
+      if (m.win[w].resend || m.win[w].resend_cut) begin
+        fail($sformatf("conn %0d window %0d walk not cleared after the merge", c, w));
+      end
+    end
+    if (!walk_armed[c]) fail($sformatf("conn %0d: no timer arm at the end of the merged walks", c));
+    m.ordered    = was_ordered;
+    c_ordered[c] = was_ordered;
+    u_ctx.bd_write(c, m);
+    hold_until[c] = cyc;
+    rs_on[c] = 1'b0;
+    cov_parked++;
   endtask
 
   // ===========================================================================
@@ -1917,6 +2081,8 @@ module tb;
     kept_case(3, WIN_DATA, 4, 1'b1);
     kept_case(3, WIN_REQ, 3, 1'b1);
     kept_case(5, WIN_DATA, 4, 1'b0);
+    park_case(6, WIN_DATA, 4, 4);
+    park_case(4, WIN_REQ, 5, c_rwin[4]);
     run_ack = 1;
     drain("resend");
 
@@ -1932,6 +2098,7 @@ module tb;
              cov_kept_walk[0]);
     $display("merged walks %0d, %0d RSN reads, %0d fills marked by walks", cov_merged, n_self_rd,
              cov_fills);
+    $display("walks parked beside a window that waits for its kept packet %0d", cov_parked);
     $display("ring order: %0d pops checked, %0d wakes during a round", ring_pops_checked,
              ring_wakes_mid_round);
     $display("rate results during a pick that would park %0d, blocked connections woken %0d",
@@ -1940,7 +2107,7 @@ module tb;
         n_arm == n_arm_probe ||
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 12 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
-        cov_merged != 2 || n_self_rd == 0 || share_cases != 4 ||
+        cov_merged != 2 || cov_parked != 2 || n_self_rd == 0 || share_cases != 4 ||
         cov_kept_walk[0] == 0 || cov_kept_walk[1] == 0 ||
         n_label == 0 || cov_rate_requeue == 0 || cov_rate_wake == 0) begin
       fail("a scenario was not reached");
