@@ -728,7 +728,8 @@ its base to the window's next PSN. In a refused window it ends below the kept
 packet, whose delay is still running. An RTO expiry starts walks in all three
 windows, NACK_OOS in the push-data and request windows (section 9.5), and
 NACK_UNSYNC in all three (section 9.8). Only windows with packets to resend and
-no walk under way start one, so an RTO or NACK_OOS never restarts a walk.
+no walk under way start one, so an RTO or NACK_OOS never restarts a walk. A
+parked walk (section 9.1) is not under way and starts again at the base.
 NACK_UNSYNC is the exception. In every window with packets to resend it starts
 the walk again at the base, so the packets that a walk under way has already
 passed are sent again or filled. The walks follow these rules.
@@ -750,8 +751,10 @@ passed are sent again or filled. The walks follow these rules.
   the new packets of both, and the two walks are merged by RSN. Each step
   sends the packet with the lower RSN of the two positions, so resends of
   both windows leave in RSN order. Kept packets and fills given to the walks
-  (section 9.1) are steps of the same merge. The pull-data walk takes part in
-  no RSN comparison and follows the other two.
+  (section 9.1) are steps of the same merge. Neither walk passes the RSN of
+  a packet of the other window that a refusal holds back, as section 9.1
+  describes. The pull-data walk takes part in no RSN comparison and follows
+  the other two.
 * An ACK that moves the base past a walk's position moves the walk to the new
   base. A refusal accepted in the window during a walk cuts the walk at the new
   kept packet.
@@ -1412,11 +1415,20 @@ yields no delay sample and no rate-update event (sections 6.3 and 6.5).
 On an ordered connection the push-data and request windows keep RSN order
 between them. While one of the two is refused, a resend walk of the other
 (section 6.4) stops before its first packet with an RSN after the refused
-window's kept packet, and goes on once the kept packet has been sent again.
-Such a walk counts as under way, so the RTO is put off until then at most.
-When both windows are refused, the kept packet with the later RSN is not sent
-again before the other kept packet has been, even when its own delay has
-passed.
+window's kept packet. Such a walk counts as under way, so the RTO is put off
+until the refusal's delay ends at most. When both windows are refused, the
+kept packet with the later RSN is not sent again before the other kept packet
+has been, even when its own delay has passed.
+
+When a walk has sent a kept packet that has packets of its window after it,
+these packets wait for its acknowledgment (step 2), and a walk of the other
+window stops before its first packet with an RSN after the first of them.
+Such a walk is parked. It is not under way, so it does not put off the RTO,
+and an RTO or NACK_OOS starts the walks of both windows again at their bases.
+A parked walk goes on from where it stopped once the other window has a walk
+(the resend of step 2 among them), is refused or has nothing outstanding,
+and the two walks are then merged by RSN. While a walk with packets left is
+parked, new packets of both windows are held.
 
 On an ordered connection the kept packet of the push-data or request window,
 and a fill of a push or a pull request in either window (section 9.7), are
@@ -1429,7 +1441,9 @@ way or the other window is refused at the moment the sender would queue them.
 #. When its own window has no walk under way and is not refused, the packet
    takes a walk of one packet in its window. The merge sends it after every
    resend of the other window with an earlier RSN, and not while the other
-   window is refused and its kept packet has an earlier RSN.
+   window is refused and its kept packet has an earlier RSN, or while a packet
+   of the other window with an earlier RSN waits for its kept packet's
+   acknowledgment.
 #. In every other case, as when the walk of its own window has already passed
    it, it is sent through the retransmission queue.
 
