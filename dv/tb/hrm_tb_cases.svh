@@ -80,6 +80,7 @@ class hrm_tb_cases extends hrm_tb_parked;
                                  mon.rsn_seg_resends, mon.rsn_seg_mixed, mon.rsn_ref_judged,
                                  mon.rsn_first_apart, mon.rsn_first_base_apart, mon.rsn_first_pairs_apart,
                                  mon.rsn_kept_either, mon.rsn_seg_leftovers, mon.rsn_fill_either));
+      hrm_tb_log::info(mon.rest_order_summary());
       if (mon.rsn_seg_mixed == 0) begin
         hrm_tb_log::error("no walk resent both the request and push-data windows of an ordered connection, the RSN order check proves nothing");
       end

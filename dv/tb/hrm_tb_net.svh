@@ -316,6 +316,7 @@ class hrm_tb_wire_mon;
     this.rest_once  = hrm_tb_knob::get("REST_ONCE", 0);
     this.rsn_steps  = hrm_tb_knob::get("RSN_STEPS", 0);
     this.queued_first = hrm_tb_knob::get("QUEUED_FIRST", 1);
+    this.rest_order_probe = hrm_tb_knob::get("REG_TLP", 10000) != 0;
     this.rest_once_ns = hrm_tb_knob::get("REG_RTO_MIN", 20000);
     if (hrm_tb_knob::get("REG_TLP", 10000) != 0 &&
         hrm_tb_knob::get("REG_TLP", 10000) < this.rest_once_ns) begin
@@ -353,6 +354,7 @@ class hrm_tb_wire_mon;
       una[e][p.id][w]     = next_psn[e][p.id][w];
       refusal[e][p.id][w] = '{default: 0};
     end
+    for (int unsigned w = 0; w < 2; w++) rest_order_drop(e, p, w);
     label[e][p.id]     = p.flow_label[e];
     cwnd_from[e][p.id] = 0;
     push_wait[e][p.id].delete();
@@ -568,6 +570,7 @@ class hrm_tb_wire_mon;
         if (rsn_walk && p.ordered && w != 2) begin
           bit kept = check_rsn_refusal(s, p, pk, w, where);
           check_rsn_walk(s, p, pk, w, kept, where);
+          check_rest_order(s, p, pk, w, kept, where);
         end
         retx_pair[s][p.id] = retx_pair[s].exists(p.id) ? retx_pair[s][p.id] + 1 : 1;
         last_retx_psn[key(s, p, w, 0)] = pk.psn();
@@ -1704,6 +1707,7 @@ class hrm_tb_wire_mon;
       refusal[d][p.id][w].rsn_known = sent.exists(k) && sent[k].size() > 0;
       if (refusal[d][p.id][w].rsn_known) refusal[d][p.id][w].kept_rsn = sent[k][0].rsn();
     end
+    rest_order_start(d, p, w, now);
   endfunction
 
   function void note_push(int unsigned s, hrm_tb_pair p, hrm_tb_pkt pk, string where);
@@ -2126,6 +2130,9 @@ class hrm_tb_wire_mon;
       una_at[e][p.id][w] = last_activity;
     end
   endfunction
+
+  `include "hrm_tb_rest_order.svh"
+
 endclass
 
 // =============================================================================

@@ -328,6 +328,7 @@ class hrm_tb_order extends hrm_tb_defects;
                                mon.rest_judged, mon.rsn_first_seen, mon.rsn_first_apart,
                                mon.rsn_first_base_apart, mon.rsn_first_pairs_apart, mon.rsn_kept_either,
                                mon.rsn_seg_leftovers, mon.rsn_fill_either));
+    hrm_tb_log::info(mon.rest_order_summary());
     case (kind)
       "refused_walk": begin
         int unsigned later = resends_after(p, 1, refused_at);

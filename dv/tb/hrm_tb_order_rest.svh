@@ -138,6 +138,7 @@
     end
     hrm_tb_log::info($sformatf("first copies after the NACK_OOS (rsn@cycles after it):%s; kept push sent again %0d cycles after the NACK_RNR, reached B at cycle %0d",
                                seen, kept_at - rnr_at, acked_at));
+    hrm_tb_log::info(mon.rest_order_summary());
     if (out_of_order >= 0) begin
       hrm_tb_log::error($sformatf("rsn %06h was sent again at cycle %0d, after rsn %06h at cycle %0d, so the resends after the NACK_OOS left out of RSN order (interface section 6.4)",
                                   order_rsn[out_of_order], order_at[out_of_order],

@@ -220,7 +220,10 @@ was made on commit ec1de8f and passed in 2,008 s of wall time. `make test`
 passed all 249 cases and unit tests, with no known failure listed. The later
 commits of this tree change documents and move a repeated block of the
 scheduler's unit test into one task, after which that test was run again and
-passed.
+passed. Later still, the case `rsn_order_kept_rest` was added and the RSN
+order check extended to the rest of a refused window. Under that check 15
+top-level cases fail in the simulator at seed 1, each listed in
+`dv/tests/known_failures.txt`.
 `make mutants` killed 28
 of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
 coverage` passed its 90% line and branch floor (98.7% of lines and 98.2% of
@@ -268,7 +271,7 @@ items below are open.
 | Early RTO after a stalled window | While a window is stalled its own expiry stays where it was armed, and walks move the connection's timer past it. An ACK that then advances the other window's base re-arms the timer for the earlier of the two expiries (interface section 6.4), which has passed, and the same ACK ends the hold of the last resend, so the RTO expires at once and walks both windows again, as the text allows. It was seen in `rsn_order_fill_walk` at seed 3. |
 | Push stall in msg_fill_lost_after_pull_rnr | In the simulator `msg_fill_lost_after_pull_rnr` passes at seeds 1, 3 and 5 but at seed 2 end 0 makes no push progress for 40,000 cycles while pulls stall, and at seed 4 the case reaches its watchdog with 16 transactions open. It passes at seed 2 on the tree before the acknowledgment processor took ACKs, teardowns and timer expiries through input queues of two, and fails from that change on. The cause is not traced. CI runs the case at seed 1. |
 | Fills sent twice | A copy of a PSN queued before its fill was made leaves in fill form when the formatter reads its descriptor after the fill (interface section 9.7), and the fill queued for the conversion is sent as well, so the target receives the fill twice and drops the second as a duplicate. |
-| RSN order check scope | The testbench judges the RSN order of the resends of an ordered connection in walks after a NACK_OOS, a NACK_UNSYNC or a resend of a base (as at an RTO), for kept packets and filling RESYNCs that leave within WALK_GAP cycles of a walk, and beside a refusal of the other window. A walk that waits at the other window's kept packet for longer than WALK_GAP is judged on after that packet has left. Probes, resends below the base, resends more than WALK_GAP cycles apart, and the rest of a refused window against resends of the other window that left before that rest started are not judged, because interface section 6.4 gives no order for them. With REST_ONCE set, the rest of a refused window must not be sent again after a walk that was under way at the kept packet's acknowledgment has sent it (interface section 9.1). RSN_STEPS extends that to a walk set while the window waits for the kept packet's acknowledgment, which ends the wait (interface section 9.1). Every `rsn_order_` case sets both. A kept packet or a queued fill that fell due before the NACK of its walk reached the sender is not judged against that walk's resends (QUEUED_FIRST, on by default), because it was queued for sending before the walk began (interface section 6.4). A walk opened by a base follows an RTO expiry that is not seen at the ports. The expiry lies no later than the walk's first resend and at most the backlog bound of interface section 10 before it, so a kept packet or fill that fell due before that resend left is not judged against the walk, and one that fell due at or after it is. A packet that fell due between the expiry and the first resend is therefore not judged, although section 6.4 orders it, and a base resent alone by the loss rules or a probe expiry gets the same exemption. Due times are taken at the timer expiry, the earliest a timer may fire. Beside a refusal of the other window, a resend that starts within the backlog bound of interface section 10 after the NACK arrived, plus the cycles in which TX ready was held low, is not judged, because the scheduler may have taken it before the NACK (interface section 6.4). Every end of a refusal delay that passed queues one copy of the kept packet, and a copy is matched to no end in particular. It may come from any end that leaves every earlier copy of that packet an end of its own. Within the backlog bound of the other window's NACK it is judged against that window's kept packet only when every such end came more than 200 cycles after that NACK arrived. Its due time runs from the earliest of those ends to the latest. A copy that leaves after its window has stopped being refused may as well be a resend of its PSN by a walk or a probe, so beside a refusal it is reported only where both readings fail, and in walks it is judged as such a resend. A copy within the backlog bound of its own window's last NACK may also have been taken by a walk before that NACK, and its due time is then not known. The ports show neither which end queued a copy nor when the scheduler took it, so a kept copy that the scheduler took after the other window's NACK is passed when an earlier end of its delay lies within the backlog bound, and an end whose copy never left lets a later copy of the same packet pass for up to that bound. A fill made while its own window is refused is not judged against that window's kept packet, in either order (interface section 6.4). Of two kept packets or fills the second is judged only when it fell due before the first, and a kept packet or fill only against sends that cannot have been taken for sending before it fell due, which covers one that falls due after its own window's walk has passed it (interface section 6.4). A copy taken for sending before a fill was made can leave as the fill (interface section 9.7), so a later fill copy is taken for the queued fill while every earlier fill copy of its PSN may have been taken before the fill was made, and it is then judged only where it would be judged both as that fill and as a walk step. Sends that leave after a walk's NACK, within the bound of it and before the walk has sent a base, raise no mark. |
+| RSN order check scope | With RSN_WALK set the wire monitor judges the RSN order of the push-data and request resends of an ordered connection in walks, beside a refusal of the other window, and for the rest of a refused window against the other window's resends from the refusal until that rest has been sent again (verification section 3.1). It leaves out what interface section 6.4 exempts: a send the scheduler may have taken before the NACK, refusal or RTO expiry it follows, and a kept packet or fill against the resends that section names. The ports show neither when the scheduler took a packet, nor an RTO expiry, nor which end of a refusal delay queued a kept copy, so the check reads each in the sender's favour within the backlog bound of interface section 10 and the two ticks by which a timer may fire late, and a send out of RSN order within that slack is not reported. For the same reason the newest packet of a window, which may be a probe, is not judged (beside the rest of a refused window only while REG_TLP is not 0), nor a resend below the base, a second copy of a PSN in one walk, or a resend more than WALK_GAP cycles after the last one of a walk. |
 | Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the ULP next answers a request of the connection. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until a later answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
 | 256-byte goodput held by the timer | `perf_tput256_large` reaches 321.6 Gb/s with its links 61% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
