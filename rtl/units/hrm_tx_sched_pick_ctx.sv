@@ -291,11 +291,15 @@ module hrm_tx_sched_pick_ctx
     end
 
     // New pending head or resend cursor from the link read
+    // The RSN read for a window with no walk is that of its list head
     if (self_done_i) begin
       for (int unsigned w = 0; w < NUM_WIN; w++) begin
         if (walk_need_win_i == win_e'(w)) begin
           ctx_q.win[w].resend_rsn    <= lk_rsn_i;
           ctx_q.win[w].resend_rsn_ok <= 1'b1;
+          if (!ctx_q.win[w].resend && !ctx_q.win[w].resend_cut) begin
+            ctx_q.win[w].resend_desc <= ctx_q.win[w].out.head;
+          end
         end
       end
     end else if (link_done_i) begin

@@ -103,21 +103,36 @@ module hrm_tx_sched_walk
   end
 
   // On an ordered connection a push-data or request walk waits at a packet
-  // after the kept packet of the other window while that window is refused,
-  // and at a packet after the cursor of the other window's parked walk, so
-  // the two windows' resends leave in RSN order. The RSN of a cursor at the
-  // head is read before the test.
+  // after the kept packet of the other window while that window is refused
+  // or, with no walk, still holds its kept packet. It also waits at a packet
+  // after the cursor of the other window's parked walk. The two windows'
+  // resends so leave in RSN order. The RSN of a cursor at the head is read
+  // before the test, and so is the RSN at the head of the other window's
+  // list, which shows whether that window's kept packet is outstanding.
   logic [NUM_WIN-1:0] gate;
   logic [NUM_WIN-1:0] after_kept;
   logic [NUM_WIN-1:0] blocked;
+  logic [NUM_WIN-1:0] head_need;
 
   always_comb begin
     gate       = '0;
     after_kept = '0;
+    head_need  = '0;
     for (int unsigned w = 0; w < 2; w++) begin
-      automatic seq_t stop_rsn;
-      stop_rsn      = ctx_i.win[1-w].refused ? ctx_i.kept_rsn[1-w] : ctx_i.win[1-w].resend_rsn;
-      gate[w]       = ctx_i.ordered && (ctx_i.win[1-w].refused || parked[1-w]);
+      automatic tx_win_t other;
+      automatic logic    idle;
+      automatic logic    head_known;
+      automatic logic    kept_out;
+      automatic seq_t    stop_rsn;
+      other      = ctx_i.win[1-w];
+      idle       = !act[1-w] && !other.resend_cut && !other.refused && other.out.valid;
+      head_known = (other.resend_desc == other.out.head) && other.resend_rsn_ok;
+      kept_out   = other.retx_valid && !seq_lt(ctx_i.kept_rsn[1-w], other.resend_rsn) &&
+                   seq_lt(ctx_i.kept_rsn[1-w], ctx_i.next_rsn);
+      stop_rsn   = parked[1-w] ? other.resend_rsn : ctx_i.kept_rsn[1-w];
+      gate[w]       = ctx_i.ordered && (other.refused || parked[1-w] ||
+                                        (idle && (!head_known || kept_out)));
+      head_need[w]  = ctx_i.ordered && idle && !head_known;
       after_kept[w] = !seq_lt(ctx_i.win[w].resend_rsn, stop_rsn);
     end
   end
@@ -136,7 +151,8 @@ module hrm_tx_sched_walk
       dead_o[w]  = act[w] && (!ctx_i.win[w].out.valid ||
                    !(head_q[w] || (off_q[w] < infl_i[w])) ||
                    (ctx_i.win[w].resend_cut && !before_q[w]));
-      blocked[w] = act[w] && !dead_o[w] && gate[w] && rsn_ok_q[w] && after_kept[w];
+      blocked[w] = act[w] && !dead_o[w] && gate[w] && rsn_ok_q[w] && !head_need[w] &&
+                   after_kept[w];
       live[w]    = act[w] && !dead_o[w] && !blocked[w] &&
                    (ctx_i.win[w].resend_cut || !ctx_i.win[w].refused);
     end
@@ -183,24 +199,34 @@ module hrm_tx_sched_walk
   win_e               rsn_win;
   win_e               turn_win;
 
-  // A walk served alone takes turns too while the other window is refused
+  // A walk served alone takes turns too while the other window may hold it
   assign gate_dec = pick_o && !merge_dec && (pick_win != WIN_PDATA) && gate[pick_win] &&
-                    !rsn_ok_q[pick_win];
+                    (!rsn_ok_q[pick_win] || head_need[pick_win]);
   assign merge_q  = ctx_i.ordered && served_q[WIN_DATA] && served_q[WIN_REQ];
   assign gate_q   = (win_q != WIN_PDATA) && gate[win_q];
   assign turn_o   = dec_i ? (merge_dec || gate_dec) : (merge_q || gate_q);
 
-  // A cursor at its head has its RSN read first, the push-data one first
+  // A cursor at its head has its RSN read first, the push-data one first.
+  // A walk served alone reads its own RSN, then that at the head of the
+  // other window's list, which becomes the idle window's cursor.
+  logic need_head;
+
   always_comb begin
+    need_head = 1'b0;
     if (merge_q) begin
       need_o      = !(rsn_ok_q[WIN_DATA] && rsn_ok_q[WIN_REQ]);
       need_win_o  = rsn_ok_q[WIN_DATA] ? WIN_REQ : WIN_DATA;
     end else begin
-      need_o      = gate_q && !rsn_ok_q[win_q];
-      need_win_o  = win_q;
+      need_head   = (win_q != WIN_PDATA) && rsn_ok_q[win_q] && head_need[win_q];
+      need_o      = gate_q && (!rsn_ok_q[win_q] || head_need[win_q]);
+      need_win_o  = !need_head ? win_q : (win_q == WIN_DATA) ? WIN_REQ : WIN_DATA;
     end
-    need_desc_o = (need_win_o == WIN_REQ) ? ctx_i.win[WIN_REQ].resend_desc :
-                                            ctx_i.win[WIN_DATA].resend_desc;
+    if (need_head) begin
+      need_desc_o = ctx_i.win[need_win_o].out.head;
+    end else begin
+      need_desc_o = (need_win_o == WIN_REQ) ? ctx_i.win[WIN_REQ].resend_desc :
+                                              ctx_i.win[WIN_DATA].resend_desc;
+    end
   end
 
   // The lower RSN goes; no two packets of these windows share one
@@ -414,7 +440,20 @@ module hrm_tx_sched_walk
   `HRM_ASSERT(a_pick_live, dec_i && pick_o |-> ((live & (NUM_WIN'(1) << pick_win)) != '0), clk_i,
               rst_ni)
   `HRM_ASSERT(a_step_served, step_i |-> ((served_q & win_bit) != '0), clk_i, rst_ni)
-  `HRM_ASSERT(a_turn_merged, turn_i |-> merge_q || gate_q, clk_i, rst_ni)
+  // A turn follows a self read, whose RSN may have lifted the gate
+  logic self_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      self_read_q <= 1'b0;
+    end else if (rsn_load_i) begin
+      self_read_q <= 1'b1;
+    end else if (dec_i || step_i) begin
+      self_read_q <= 1'b0;
+    end
+  end
+
+  `HRM_ASSERT(a_turn_merged, turn_i |-> merge_q || gate_q || self_read_q, clk_i, rst_ni)
   `HRM_ASSERT(a_more_merged, step_i && last_q && more_o |-> merge_q, clk_i, rst_ni)
   `HRM_ASSERT(a_park_ordered, (park_o != '0) |-> ctx_i.ordered, clk_i, rst_ni)
   `HRM_ASSERT(a_park_not_live, dec_i |-> ((park_o & live) == '0), clk_i, rst_ni)

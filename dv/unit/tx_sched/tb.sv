@@ -1526,6 +1526,7 @@ module tb;
     base[WIN_DATA] = int'(m.win[WIN_DATA].next);
     base[WIN_REQ]  = int'(m.win[WIN_REQ].next);
     rsn = 24'hFFFFFF - ($urandom % 8);
+    m.kept_rsn = '{seq_t'(rsn - 1), seq_t'(rsn - 1)};
     cd = 0;
     cr = 0;
     while ((cd < nd) || (cr < nr)) begin
@@ -1553,6 +1554,8 @@ module tb;
       end
       psn_set[d] = 1'b1;
     end
+
+    m.next_rsn = seq_t'(rsn);
 
     // Expected order: the lower serial RSN of the two list heads goes first
     rs_list[c].delete();
@@ -1665,6 +1668,8 @@ module tb;
     m.win[w].rack_cnt      = '0;
     m.win[w].rack_wait     = 1'b0;
     m.kept_rsn[w]          = seq_t'(kept ? rsn_m[lst[k]] : rsn_m[lst[k]] + 1);
+    m.next_rsn             = seq_t'(24'h000100 + 2 * n);
+    m.kept_rsn[1-w]        = m.next_rsn;
     exp_psn[c][w]   = (base + n) & 32'hFFFFFF;
     una_w[c][w]     = base;
     start_walks(c, m);
@@ -1702,12 +1707,15 @@ module tb;
   endtask
 
   // Directed: on an ordered connection the window mw waits for its kept
-  // packet's acknowledgment, its walk parked at the rest's first packet. A
-  // walk of the other window sends the packets with lower RSNs, then parks
-  // and leaves the connection blocked. The rest's walk, once written, goes
-  // on merged with the parked walk by RSN.
-  task automatic park_case(int c, win_e mw, int nd, int nr);
-    int d, t0, rsn, k, n1, rest_rsn;
+  // packet's acknowledgment, its walk parked at the rest's first packet, or
+  // with no walk (marked 0) as when the kept packet left through the
+  // retransmission queue. A walk of the other window sends the packets with
+  // lower RSNs than the rest's first packet, or than the kept packet, then
+  // parks and leaves the connection blocked. The rest's walk, once written
+  // as the kept packet's acknowledgment starts it, goes on merged with the
+  // parked walk by RSN.
+  task automatic park_case(int c, win_e mw, int nd, int nr, bit marked);
+    int d, t0, rsn, k, n1, rest_rsn, stop_rsn;
     int lst[NUM_WIN][$];
     int base[NUM_WIN];
     int ol[$], ml[$], op[$], mp[$];
@@ -1729,6 +1737,7 @@ module tb;
 
     // RSNs dealt to the two windows in turn, across the top of the space
     rsn = 24'hFFFFFF - ($urandom % 4);
+    m.kept_rsn[ow] = seq_t'(rsn - 1);
     for (int i = 0; i < nd + nr; i++) begin
       win_e w;
       w = ((i % 2 == 0) && (lst[WIN_DATA].size() < nd)) || (lst[WIN_REQ].size() == nr) ?
@@ -1748,8 +1757,9 @@ module tb;
     // what lies below the rest's first packet and parks at the next one
     k        = 1;
     rest_rsn = rsn_m[lst[mw][k+1]];
+    stop_rsn = marked ? rest_rsn : rsn_m[lst[mw][k]];
     n1       = 0;
-    foreach (lst[ow][i]) if (seqdiff(rsn_m[lst[ow][i]], rest_rsn) >= 32'h800000) n1++;
+    foreach (lst[ow][i]) if (seqdiff(rsn_m[lst[ow][i]], stop_rsn) >= 32'h800000) n1++;
     rs_list[c].delete();
     rs_wl[c].delete();
     rs_pl[c].delete();
@@ -1775,13 +1785,16 @@ module tb;
     m.win[ow].resend_rsn_ok = 1'b0;
     m.win[ow].resend_cut    = 1'b0;
     m.win[mw].resend        = 1'b0;
-    m.win[mw].resend_cut    = 1'b1;
+    m.win[mw].resend_cut    = marked;
     m.win[mw].resend_end    = seq_t'(base[mw] + k + 1);
     m.win[mw].resend_psn    = seq_t'(base[mw] + k + 1);
     m.win[mw].resend_desc   = desc_t'(lst[mw][k+1]);
     m.win[mw].resend_rsn    = seq_t'(rest_rsn);
     m.win[mw].resend_rsn_ok = 1'b1;
+    m.win[mw].retx_valid    = 1'b1;
+    m.win[mw].retx_hi       = seq_t'(base[mw] + k);
     m.kept_rsn[mw]          = seq_t'(rsn_m[lst[mw][k]]);
+    m.next_rsn              = seq_t'(rsn);
     start_walks(c, m);
 
     t0 = cyc;
@@ -1799,7 +1812,13 @@ module tb;
     if (m.sched != SCH_BLOCKED) begin
       fail($sformatf("conn %0d left in %s by a parked walk", c, m.sched.name()));
     end
-    if (m.win[mw].resend || !m.win[mw].resend_cut) fail($sformatf("conn %0d: waiting window changed", c));
+    if (m.win[mw].resend || (m.win[mw].resend_cut != marked)) begin
+      fail($sformatf("conn %0d: waiting window changed", c));
+    end
+    if (!marked && ((int'(m.win[mw].resend_desc) != lst[mw][0]) || !m.win[mw].resend_rsn_ok ||
+                    (m.win[mw].resend_rsn != seq_t'(rsn_m[lst[mw][0]])))) begin
+      fail($sformatf("conn %0d: RSN at the head of the waiting window not read", c));
+    end
 
     // The rest's walk starts at its first packet, RSN still to be read
     rs_list[c].delete();
@@ -1824,8 +1843,18 @@ module tb;
         end
       end
     end
+    // The kept packet's acknowledgment takes it and those below it off the
+    // list, and the rest's walk starts at the new head
+    for (int i = 0; i <= k; i++) begin
+      d = wout[c][mw].pop_front();
+      m.win[mw].out = pop_out(m.win[mw].out);
+      free_pool.push_back(d);
+    end
+    m.win[mw].una           = seq_t'(base[mw] + k + 1);
+    una_w[c][mw]            = base[mw] + k + 1;
     m.win[mw].resend        = 1'b1;
     m.win[mw].resend_cut    = 1'b0;
+    m.win[mw].resend_desc   = m.win[mw].out.head;
     m.win[mw].resend_rsn_ok = 1'b0;
     start_walks(c, m);
 
@@ -2081,8 +2110,10 @@ module tb;
     kept_case(3, WIN_DATA, 4, 1'b1);
     kept_case(3, WIN_REQ, 3, 1'b1);
     kept_case(5, WIN_DATA, 4, 1'b0);
-    park_case(6, WIN_DATA, 4, 4);
-    park_case(4, WIN_REQ, 5, c_rwin[4]);
+    park_case(6, WIN_DATA, 4, 4, 1'b1);
+    park_case(4, WIN_REQ, 5, c_rwin[4], 1'b1);
+    park_case(6, WIN_REQ, 5, 4, 1'b0);
+    park_case(4, WIN_DATA, 4, c_rwin[4], 1'b0);
     run_ack = 1;
     drain("resend");
 
@@ -2107,7 +2138,7 @@ module tb;
         n_arm == n_arm_probe ||
         ring_pops_checked == 0 || ring_wakes_mid_round == 0 ||
         cov_pdata_past_push == 0 || cov_walks != 12 || cov_stale_walk == 0 || cov_behind_walk == 0 ||
-        cov_merged != 2 || cov_parked != 2 || n_self_rd == 0 || share_cases != 4 ||
+        cov_merged != 2 || cov_parked != 4 || n_self_rd == 0 || share_cases != 4 ||
         cov_kept_walk[0] == 0 || cov_kept_walk[1] == 0 ||
         n_label == 0 || cov_rate_requeue == 0 || cov_rate_wake == 0) begin
       fail("a scenario was not reached");
