@@ -1423,7 +1423,10 @@ has been, even when its own delay has passed.
 When a walk has sent a kept packet that has packets of its window after it,
 these packets wait for its acknowledgment (step 2), and a walk of the other
 window stops before its first packet with an RSN after the first of them.
-Such a walk is parked. It is not under way, so it does not put off the RTO,
+When the kept packet was sent again through the retransmission queue, the
+walk stops before its first packet with an RSN after the kept packet, for as
+long as the kept packet is outstanding and its window has no walk. Such a
+walk is parked. It is not under way, so it does not put off the RTO,
 and an RTO or NACK_OOS starts the walks of both windows again at their bases.
 A parked walk goes on from where it stopped once the other window has a walk
 (the resend of step 2 among them), is refused or has nothing outstanding,
