@@ -159,7 +159,7 @@
     rest_order_sent[pkey] = 1'b1;
     rest_order_judged++;
     worst = -1;
-    foreach (rest_order_other[k][j]) begin
+    if (rest_order_other.exists(k)) foreach (rest_order_other[k][j]) begin
       rest_other_t y = rest_order_other[k][j];
       if (!seq_before(pk.rsn(), y.rsn)) continue;
       if (y.queued && rest_order_walk_since(s, p, y.due, now)) begin
