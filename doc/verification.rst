@@ -476,6 +476,28 @@ connection                                     and request windows are judged in
                                                left unjudged, and the case summary counts those
                                                in walks opened by a base and the later fill
                                                copies judged both ways.
+                                               Once the kept packet of a refused window has
+                                               left again, the first copy of each later packet
+                                               of that window (its rest) is judged against
+                                               every resend of the other window since then,
+                                               until the rest has been sent again up to the
+                                               list tail at the kept packet's acknowledgment,
+                                               or acknowledged. None of those resends may have
+                                               a later RSN. Three are exempt. A resend that
+                                               starts within the backlog bound of interface
+                                               section 10 after the NACK of the refusal may
+                                               have been taken before it. The bound is counted
+                                               with the packets the end started in between,
+                                               because a packet queued at the NACK waits for
+                                               those alone. A kept packet or fill of the other
+                                               window that fell due before a NACK_OOS, a
+                                               NACK_UNSYNC or the first resend of a base of a
+                                               walk, all before the rest copy, is exempt
+                                               against that walk. The newest packet of the
+                                               other window is exempt while REG_TLP is not 0,
+                                               because it may be a probe. The case summary
+                                               counts the copies judged and the pairs left
+                                               unjudged.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
                                                that a walk resent after the kept packet left
                                                again is not sent again by the resend that
@@ -1378,6 +1400,16 @@ rsn_order_fill_both                     rsn_order_fill_walk, and the seventh req
                                         walks after NACK_OOS (sections 9.7, 9.9 and 9.10). The case fails
                                         unless fills of both windows left and a walk resent both windows.
 rsn_order_fill_both_small               The same in the small build.
+rsn_order_kept_rest                     Seven requests, pushes and pulls in turn, whose first copies are all
+                                        lost, with REG_TLP 0 and REG_RTO_MIN 400 us. Once all have left, a
+                                        NACK_RNR for the second push (3,000 ns) and then a NACK_OOS at the
+                                        first RSN are injected towards A, and B's ACKs are held until the kept
+                                        push sent again reaches B. No exception of interface section 6.4
+                                        applies, so the first copies after the NACK_OOS must leave in RSN
+                                        order, the rest of the push-data window among the pulls (sections 6.4
+                                        and 9.1). The case fails unless the kept push waited out its delay and
+                                        every request was sent again after the NACK_OOS.
+rsn_order_kept_rest_small               The same in the small build.
 ======================================  ======================================================================
 
 The kept_again, rto_wait, unsync_refused and fill_both cases also set
