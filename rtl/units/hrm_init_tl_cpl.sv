@@ -10,16 +10,19 @@ module hrm_init_tl_cpl
     parameter  int unsigned POOL      = 1024,
     parameter  int unsigned OUT_DEPTH = 4,
     localparam int unsigned DIW       = $clog2(POOL),
-    localparam int unsigned CNT_W     = $clog2(OUT_DEPTH + 1)
+    localparam int unsigned CNT_W     = $clog2(OUT_DEPTH + 1),
+    localparam int unsigned HELD_W    = $clog2(POOL + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Records released by the order stage
-    input  logic                 emit_i,
-    input  ini_cpl_t             emit_cpl_i,
-    input  logic     [  DIW-1:0] emit_desc_i,
-    output logic     [CNT_W-1:0] count_o,
+    // Records released by the order stage, and those of its backlog
+    input  logic                  emit_i,
+    input  ini_cpl_t              emit_cpl_i,
+    input  logic     [   DIW-1:0] emit_desc_i,
+    output logic     [ CNT_W-1:0] count_o,
+    input  logic     [HELD_W-1:0] held_i,
+    input  logic                  add_i,
 
     // Refused requests, completed at once
     input  logic     bad_valid_i,
@@ -49,7 +52,7 @@ module hrm_init_tl_cpl
   ini_cpl_t cplq_cpl;
   logic [DIW-1:0] cplq_desc;
   logic refq_in_ready, refq_valid;
-  logic [DIW-1:0] refq_desc;
+  logic [  DIW-1:0] refq_desc;
   logic [CNT_W-1:0] refq_count;
 
   hrm_fifo #(
@@ -73,7 +76,7 @@ module hrm_init_tl_cpl
   // the record is queued, so a pull stays under the pull cap until then.
   // A record is offered only with room for its drop.
   assign cplq_avail = cplq_valid && refq_in_ready;
-  assign cpl_taken  = cplq_avail && cplq_ready;
+  assign cpl_taken = cplq_avail && cplq_ready;
 
   hrm_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -121,10 +124,11 @@ module hrm_init_tl_cpl
   // Teardown end
   // ===========================================================================
 
-  // The walk's records are the newest in the queue when it ends, so the
-  // teardown is done once every record queued up to then has been taken
-  logic             td_wait_q;
-  logic [CNT_W-1:0] td_owed_q;
+  // The walk's records are the newest in the queue and the backlog when it
+  // ends, so the teardown is done once every record released up to then has
+  // been taken
+  logic              td_wait_q;
+  logic [HELD_W-1:0] td_owed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,7 +136,7 @@ module hrm_init_tl_cpl
       td_owed_q <= '0;
     end else if (td_end_i) begin
       td_wait_q <= 1'b1;
-      td_owed_q <= count_o + CNT_W'(emit_i) - CNT_W'(cpl_taken);
+      td_owed_q <= HELD_W'(count_o) + held_i + HELD_W'(add_i) - HELD_W'(cpl_taken);
     end else if (td_wait_q) begin
       if (td_owed_q == '0) td_wait_q <= 1'b0;
       else if (cpl_taken) td_owed_q <= td_owed_q - 1'b1;
@@ -148,7 +152,8 @@ module hrm_init_tl_cpl
   `HRM_ASSERT(a_cplq_room, emit_i |-> cplq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_refq_room, cpl_taken |-> refq_in_ready, clk_i, rst_ni)
   `HRM_ASSERT(a_refq_bound, 32'(refq_count) <= OUT_DEPTH, clk_i, rst_ni)
-  `HRM_ASSERT(a_td_owed_bound, td_wait_q |-> (td_owed_q <= count_o), clk_i, rst_ni)
+  `HRM_ASSERT(a_td_owed_bound, td_wait_q |-> (td_owed_q <= HELD_W'(count_o) + held_i), clk_i,
+              rst_ni)
   `HRM_ASSERT(a_td_one, td_end_i |-> !td_wait_q, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)

@@ -81,7 +81,7 @@ module hrm_init_tl_order
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned RPT_DEPTH = 4;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OP_APPEND,
     OP_COMPLETE,
     OP_TIMEOUT,
@@ -89,7 +89,8 @@ module hrm_init_tl_order
     OP_FINISH,
     OP_DRAIN,
     OP_TD_START,
-    OP_TD_STEP
+    OP_TD_STEP,
+    OP_EMIT
   } op_kind_e;
 
   typedef struct packed {
@@ -126,6 +127,7 @@ module hrm_init_tl_order
   } olist_t;
 
   localparam int unsigned REC_W = $bits(rec_t);
+  localparam int unsigned HELD_W = $clog2(POOL + 1);
   localparam int unsigned OL_W = $bits(olist_t);
   localparam int unsigned OP_W = $bits(op_t);
 
@@ -171,7 +173,7 @@ module hrm_init_tl_order
   assign sweep_done_o = !sweep_q;
 
   // ===========================================================================
-  // Input selection: drains first, then round robin, within credits
+  // Input selection: drains first, then the backlog, then round robin
   // ===========================================================================
 
   logic s1_valid_q, s2_valid_q;
@@ -182,21 +184,22 @@ module hrm_init_tl_order
   logic [$clog2(INJ_DEPTH+1)-1:0] inj_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] cplq_count;
   logic [$clog2(RPT_DEPTH+1)-1:0] rptq_count;
-  logic rpt_room;
+  logic                           rpt_room;
   logic [3:0] ext_req, ext_grant;
-  logic ext_take, credit, room_ext;
+  logic ext_take, room_ext;
   logic [2:0] in_flight;
-  op_t ext_op, new_op;
+  op_t ext_op, new_op, bl_op;
 
   assign in_flight = 3'(s1_valid_q) + 3'(s2_valid_q);
 
-  // Every op in flight may release one record and inject one drain
-  assign credit = (3'(cplq_count) + in_flight < 3'(OUT_DEPTH));
-  assign room_ext = (3'(inj_count) + in_flight < 3'(INJ_DEPTH)) && !inj_out_valid;
+  // Every op in flight may inject one drain. A released record that finds
+  // the output queue full waits in the backlog, so no input waits for the
+  // ULP.
+  assign room_ext  = (3'(inj_count) + in_flight < 3'(INJ_DEPTH)) && !inj_out_valid;
 
   // A timeout is taken only with room for its report
-  assign rpt_room = (3'(rptq_count) + in_flight < 3'(RPT_DEPTH));
-  assign ext_req = {pd_valid_i, tmo_valid_i && rpt_room, evt_valid_i, app_valid_i};
+  assign rpt_room  = (3'(rptq_count) + in_flight < 3'(RPT_DEPTH));
+  assign ext_req   = {pd_valid_i, tmo_valid_i && rpt_room, evt_valid_i, app_valid_i};
 
   hrm_rr_arb #(
       .N(4)
@@ -215,7 +218,7 @@ module hrm_init_tl_order
   logic pipe_empty;
 
   assign pipe_empty = !s1_valid_q && !s2_valid_q && (inj_count == '0) && !inj_out_valid;
-  assign td_start   = td_pend_q && !td_run_q && !sweep_q && pipe_empty && credit;
+  assign td_start   = td_pend_q && !td_run_q && !sweep_q && pipe_empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,8 +238,28 @@ module hrm_init_tl_order
     end
   end
 
-  assign inj_take = inj_out_valid && credit;
-  assign ext_take = !sweep_q && !td_pend_q && room_ext && credit && (ext_req != '0);
+  // A backlog record enters every second cycle at most, each with its place
+  // in the output queue, and none while a teardown waits for an empty
+  // pipeline. The record behind the one leaving stage 2 is named by the link
+  // read there.
+  logic bl_valid_q, bl_issue, bl_pop, bl_more;
+  logic [DIW-1:0] bl_head_q, bl_tail_q, bl_next;
+  logic [$clog2(OUT_DEPTH+1)-1:0] cplq_owed;
+
+  assign bl_pop = s2_valid_q && (s2_q.kind == OP_EMIT);
+  assign bl_more = bl_pop ? (bl_head_q != bl_tail_q) : bl_valid_q;
+  assign cplq_owed = cplq_count + $bits(cplq_owed)'(bl_pop);
+  assign bl_issue  = bl_more && !(s1_valid_q && (s1_q.kind == OP_EMIT)) && !inj_out_valid && !sweep_q &&
+                     (td_run_q || !td_pend_q) && (int'(cplq_owed) < int'(OUT_DEPTH));
+
+  always_comb begin
+    bl_op      = '0;
+    bl_op.kind = OP_EMIT;
+    bl_op.desc = bl_pop ? bl_next : bl_head_q;
+  end
+
+  assign inj_take = inj_out_valid;
+  assign ext_take = !sweep_q && !td_pend_q && room_ext && !bl_issue && (ext_req != '0);
 
   assign app_ready_o = ext_take && ext_grant[0];
   assign evt_ready_o = ext_take && ext_grant[1];
@@ -277,14 +300,14 @@ module hrm_init_tl_order
     end
   end
 
-  assign new_op = inj_take ? op_t'(inj_out) : ext_op;
+  assign new_op = inj_take ? op_t'(inj_out) : (bl_issue ? bl_op : ext_op);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= inj_take || ext_take || td_start;
+      s1_valid_q <= inj_take || bl_issue || ext_take || td_start;
       s2_valid_q <= s1_valid_q;
     end
   end
@@ -544,6 +567,10 @@ module hrm_init_tl_order
           end
         end
 
+        OP_EMIT: begin
+          // Backlog record, out of its list since its release
+        end
+
         default: begin
           // Drain: release the head once its record is ready, or a timed
           // out unordered record from its place
@@ -668,6 +695,74 @@ module hrm_init_tl_order
   );
 
   // ===========================================================================
+  // Backlog of released records
+  // ===========================================================================
+
+  // Records released while the output queue is full, or behind others that
+  // wait, are linked in release order and enter the queue later through the
+  // pipeline, which reads their records again. A record stays unchanged from
+  // its release until the ULP takes it, because its descriptor is held by
+  // the REF_TXN reference until then.
+  logic emit_direct, emit_held, bl_we;
+  logic [DIW-1:0] bl_raw;
+  logic [HELD_W-1:0] bl_count_q;
+  logic fw_bl_q;
+  logic [DIW-1:0] fw_bl_addr_q, fw_bl_data_q;
+
+  assign emit_direct = emit && !bl_valid_q && (int'(cplq_count) < int'(OUT_DEPTH));
+  assign emit_held   = emit && !emit_direct;
+  assign bl_we       = emit_held && bl_valid_q;
+
+  hrm_ram_1r1w #(
+      .DEPTH(POOL),
+      .WIDTH(DIW)
+  ) u_blink (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (s1_valid_q),
+      .raddr_i(s1_q.desc),
+      .rdata_o(bl_raw),
+      .we_i   (bl_we),
+      .waddr_i(bl_tail_q),
+      .wdata_i(s2_q.desc)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_bl_q <= 1'b0;
+    end else begin
+      fw_bl_q <= bl_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fw_bl_addr_q <= bl_tail_q;
+    fw_bl_data_q <= s2_q.desc;
+  end
+
+  assign bl_next = (fw_bl_q && (fw_bl_addr_q == s2_q.desc)) ? fw_bl_data_q : bl_raw;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bl_valid_q <= 1'b0;
+      bl_head_q  <= '0;
+      bl_tail_q  <= '0;
+      bl_count_q <= '0;
+    end else begin
+      if (bl_pop) begin
+        if (bl_head_q == bl_tail_q) bl_valid_q <= 1'b0;
+        else bl_head_q <= bl_next;
+      end
+      if (emit_held) begin
+        bl_valid_q <= 1'b1;
+        bl_tail_q  <= s2_q.desc;
+        if (!bl_valid_q) bl_head_q <= s2_q.desc;
+      end
+      bl_count_q <= bl_count_q + HELD_W'(emit_held) - HELD_W'(bl_pop);
+    end
+  end
+
+  // ===========================================================================
   // Completion output
   // ===========================================================================
 
@@ -688,10 +783,12 @@ module hrm_init_tl_order
   ) u_cpl (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .emit_i     (emit),
+      .emit_i     (emit_direct || bl_pop),
       .emit_cpl_i (emit_cpl),
       .emit_desc_i(s2_q.desc),
       .count_o    (cplq_count),
+      .held_i     (bl_count_q),
+      .add_i      (emit),
       .bad_valid_i(bad_valid_i),
       .bad_ready_o(bad_ready_o),
       .bad_i      (bad_i),
@@ -723,6 +820,10 @@ module hrm_init_tl_order
       clk_i, rst_ni)
   `HRM_ASSERT(a_td_rest_alone, td_rest_q |-> !td_valid_i && !td_pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_emit_ready, emit |-> out_rec.completed && out_rec.ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_bl_head, bl_pop |-> bl_valid_q && (bl_head_q == s2_q.desc), clk_i, rst_ni)
+  `HRM_ASSERT(a_bl_ready, bl_pop |-> rec.completed && rec.ready, clk_i, rst_ni)
+  `HRM_ASSERT(a_bl_count, bl_valid_q == (bl_count_q != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_bl_bound, 32'(bl_count_q) <= POOL, clk_i, rst_ni)
   `HRM_ASSERT(
       a_evt_range,
       evt_valid_i |-> ((int'(evt_i.desc) < int'(POOL)) && (int'(evt_i.conn) < int'(NUM_CONN))),
