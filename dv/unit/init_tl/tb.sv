@@ -362,6 +362,7 @@ module tb;
   int cov_bad[4];
   int cov_blocked_wake, cov_ring_nowake, cov_cie_data, cov_stale_exp, cov_td_closed;
   int cov_old_exp;
+  int cov_backlog, n_evt_taken;
 
   // ===========================================================================
   // Resets of the models
@@ -1682,6 +1683,37 @@ module tb;
     bad_pct       = 10;
   endtask
 
+  // Directed: the ULP takes no record for a while. The intake still takes
+  // requests and every completion event due still enters, because untaken
+  // records wait in the backlog and hold only their descriptors.
+  task automatic held_case();
+    int n0, e0;
+    same_conn_pct = 30;
+    bad_pct       = 0;
+    pull_pct      = 0;
+    fate_min      = 5;
+    fate_span     = 50;
+    cpl_pct       = 0;
+    n0            = accepted;
+    e0            = n_evt_taken;
+    run_ulp       = 1'b1;
+    wait_cycles(3000);
+    run_ulp = 1'b0;
+    wait_cycles(500);
+    $display("held records: %0d requests and %0d events taken, %0d events waiting, %0d free descriptors",
+             accepted - n0, n_evt_taken - e0, evt_q.size() + int'(evt_valid), free_list.size());
+    if (evt_valid || (evt_q.size() != 0)) begin
+      fail($sformatf("held records: %0d completion events wait while the ULP takes no record",
+                     evt_q.size() + int'(evt_valid)));
+    end else if (n_evt_taken - e0 < POOL / 2) begin
+      fail($sformatf("held records: %0d events taken, the case proves nothing", n_evt_taken - e0));
+    end
+    cpl_pct = 70;
+    fate_span = 300;
+    bad_pct = 10;
+    pull_pct = 50;
+  endtask
+
   // REG_CTRL.enable at 0 holds both request streams' ready low
   task automatic enable_case();
     int t0, shown;
@@ -1851,6 +1883,10 @@ module tb;
     enable_case();
     drain("enable");
 
+    configure(8, 50);
+    held_case();
+    drain("held records");
+
     // 2: random traffic with a small pull cap, a reset in the middle
     configure(16, 50);
     run_ulp = 1'b1;
@@ -1906,11 +1942,12 @@ module tb;
         cov_bad[3]);
     $display("cover: blocked then woken %0d, left on ring %0d, closed by teardown %0d, timeout reports %0d",
              cov_blocked_wake, cov_ring_nowake, cov_td_closed, n_rpt);
-    $display("cover: expiries presented after their descriptor's reuse %0d", cov_old_exp);
+    $display("cover: expiries presented after their descriptor's reuse %0d, backlog peak %0d", cov_old_exp,
+             cov_backlog);
     if ((cov_cap_stall == 0) || (cov_ooo_held == 0) || (cov_unordered_pass == 0) || (cov_dup == 0) ||
         (cov_stale == 0) || (cov_timeout == 0) || (cov_cie_data == 0) || (cov_bad[0] == 0) ||
         (cov_bad[1] == 0) || (cov_bad[2] == 0) || (cov_bad[3] == 0) || (cov_td_closed == 0) ||
-        (n_rpt == 0) || (cov_old_exp == 0)) begin
+        (n_rpt == 0) || (cov_old_exp == 0) || (cov_backlog == 0)) begin
       fail("a scenario was not reached");
     end
     if (errors == 0) $display("TEST PASSED");
@@ -1922,6 +1959,12 @@ module tb;
   end
 
   always @(posedge clk) if (rst_n && stat_inc[ST_STALE_DROP]) n_stale_stat++;
+
+  // Records held back behind a full output queue, and events taken
+  always @(posedge clk) begin
+    if (rst_n && (int'(dut.u_order.bl_count_q) > cov_backlog)) cov_backlog = int'(dut.u_order.bl_count_q);
+    if (rst_n && evt_valid && evt_ready) n_evt_taken++;
+  end
 
   // Watchdog
   initial begin
