@@ -594,7 +594,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``tgt_timer_two_runs``, ``tgt_timer_stress``, ``tgt_timer_runs``, ``tgt_timer_script``,
 ``tgt_timer_parked``, ``tgt_timer_at_expected``, ``tgt_timer_teardown``, ``tgt_timer_late_rnr``,
 ``retry_limit_rx``, ``oos_win_drop``,
-``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
+``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``, ``cpl_hold_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
 ``fill``, ``unsync_fill``, ``unsync_walk_under_way``, ``ack_other_gen``, ``refusal_resend_lost``,
 ``wrr_shares``, ``parked_old_gen``, ``parked_old_gen_sweep``, ``parked_old_head``, ``parked_old_buffered``,
@@ -778,6 +778,11 @@ reserve_lowered              As reserve_stall with REG_RESERVE first 8, so admis
                              PULL_REQs, then written to 1. The push stream stalls after POOL - 1 - REG_PULL_CAP
                              pushes with REG_STATUS.free at 1 (section 11).
 reserve_lowered_small        The same in the small build.
+cpl_hold_stall_small         A pushes to B on one unordered connection of the small build while A's ULP holds
+                             ini_cpl_ready low. The push stream stalls after POOL - REG_RESERVE pushes with
+                             REG_STATUS.free at REG_RESERVE, not before, and every push completes once the
+                             records are taken (section 11).
+cpl_hold_ordered_small       The same on an ordered connection.
 teardown_busy_cpl            TEARDOWN at A with three requests open toward a silent B and ini_cpl_ready low.
                              REG_CMD_STATUS.busy stays set for 3,000 cycles while a CPL_CLOSED record waits,
                              and clears with done and without error only after the ULP has taken every record

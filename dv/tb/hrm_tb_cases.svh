@@ -1457,6 +1457,7 @@ class hrm_tb_cases extends hrm_tb_parked;
       "admit_refuse_stall":   t_admit_refuse_stall();
       "enable_holds_requests":t_enable_holds_requests();
       "reserve_stall":        t_reserve_stall();
+      "cpl_hold_stall":       t_cpl_hold_stall();
       "delay_sample_echo":    t_delay_sample_echo();
       "teardown_busy_cpl":    t_teardown_busy_cpl();
       "teardown_pull_cpl":    t_teardown_pull_cpl();

@@ -890,6 +890,51 @@ class hrm_tb_defects extends hrm_tb_rules;
   endtask
 
   // ===========================================================================
+  // Request streams while completions are held
+  // ===========================================================================
+
+  // A pushes to a live B on one connection while A's ULP holds
+  // ini_cpl_ready low. Each completed push keeps its descriptor in its
+  // untaken record, so the push stream stalls with REG_RESERVE descriptors
+  // free after POOL - REG_RESERVE pushes, and not before (interface section
+  // 11). The ULP then takes every record and every push completes.
+  task t_cpl_hold_stall();
+    int unsigned     reserve = hrm_tb_knob::get("REG_RESERVE", hrm_tb_base_pkg::POOL / 8);
+    longint unsigned quiet   = hrm_tb_knob::get64("STALL_CYCLES", 20000);
+    int unsigned     len     = hrm_tb_knob::get("LEN", 64);
+    int unsigned     want    = hrm_tb_base_pkg::POOL - reserve;
+    int unsigned     pushes, delivered;
+    bit [31:0]       status;
+    hrm_tb_pair      p;
+    bring_up();
+    make_pairs(1);
+    setup_all();
+    p = pairs[0];
+
+    ini[0].cpl_hold = 1'b1;
+    for (int unsigned k = 0; k < want + 8; k++) ini[0].plan_one(p, 1'b0, len);
+    count_until_stall(1'b0, quiet, pushes);
+    regs[0].read(hrm_pkg::REG_STATUS, status);
+    delivered = 0;
+    foreach (model.all[k]) if (model.all[k].ini_end == 0 && model.all[k].deliveries > 0) delivered++;
+    hrm_tb_log::info($sformatf("end 0, %s connection with windows %0d/%0d: push stream stalled after %0d pushes with %0d descriptors free and REG_RESERVE %0d, %0d pushes delivered at B, a record %0spresented",
+                               p.ordered ? "ordered" : "unordered", p.data_win, p.req_win, pushes,
+                               status[28:16], reserve, delivered, vif[0].ini_cpl_valid ? "" : "not "));
+    if (!vif[0].ini_cpl_valid || delivered == 0) begin
+      hrm_tb_log::error("end 0: no completion record waits at the stall, the case proves nothing");
+    end
+    if (pushes != want || status[28:16] != reserve) begin
+      hrm_tb_log::error($sformatf("end 0: push stream stalled after %0d pushes with %0d descriptors free and ini_cpl_ready low, expected %0d pushes and REG_RESERVE %0d free",
+                                  pushes, status[28:16], want, reserve));
+    end
+
+    ini[0].cpl_hold = 1'b0;
+    wait_done();
+    quiesce();
+    phase_checks(1'b1);
+  endtask
+
+  // ===========================================================================
   // Delay sample from an ACK that echoes a packet above the base
   // ===========================================================================
 
