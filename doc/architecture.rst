@@ -666,6 +666,9 @@ out at reduced sizes.
 | Completion order, per | 4,096 x 25        | 102,400         | 1,024 x 23        | 23,552         |
 | descriptor            |                   |                 |                   |                |
 +-----------------------+-------------------+-----------------+-------------------+----------------+
+| Completion backlog    | 4,096 x 12        | 49,152          | 1,024 x 10        | 10,240         |
+| links                 |                   |                 |                   |                |
++-----------------------+-------------------+-----------------+-------------------+----------------+
 | Timer entries (3 per  | 53,248 x about 74 | 3,940,352       | 4,096 x about 66  | 270,336        |
 | connection, 1 per     |                   |                 |                   |                |
 | descriptor)           |                   |                 |                   |                |
@@ -814,7 +817,12 @@ event writes the record, and on an ordered connection records leave from the
 head only, so a later transaction that completes first waits. Records leave
 through a four-entry queue, and the transaction reference of a descriptor is
 dropped when the ULP takes its record. A pull therefore counts against
-REG_PULL_CAP until its record has been taken.
+REG_PULL_CAP until its record has been taken. A record released while that
+queue is full, or while older records wait, is linked into a backlog by a link
+per descriptor and re-enters the pipeline to join the queue, in release order,
+at most every second cycle. The inputs of the completion-order pipeline
+therefore never wait for ``ini_cpl_ready_i``, and records the ULP leaves
+untaken hold only their descriptors.
 
 Pull data passes through the in-order stages below, so the match of one packet
 overlaps the streaming of the packets ahead of it.
@@ -853,9 +861,9 @@ stage loads the arm, so the timer command leaves from registers.
 On TEARDOWN the layer walks the connection's open transactions in the
 completion-order RAM and completes each one not yet completed with CPL_CLOSED,
 in RSN order. Other inputs resume when the walk ends. The walk's records are
-then the newest in the four-entry output queue, so the layer counts the entries
-queued at that point and signals the end of the teardown once the ULP has taken
-that many. Records of an ordered connection held behind a pull whose payload is
+then the newest in the output queue and its backlog, so the layer counts the
+records in both at that point and signals the end of the teardown once the ULP
+has taken that many. Records of an ordered connection held behind a pull whose payload is
 still passing stay in the connection's list and leave at that pull's finish.
 The layer then waits until the list is empty before it counts the queue, so
 these records are counted too.
