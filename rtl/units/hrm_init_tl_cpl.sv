@@ -22,7 +22,6 @@ module hrm_init_tl_cpl
     input  logic     [   DIW-1:0] emit_desc_i,
     output logic     [ CNT_W-1:0] count_o,
     input  logic     [HELD_W-1:0] held_i,
-    input  logic                  add_i,
 
     // Refused requests, completed at once
     input  logic     bad_valid_i,
@@ -126,17 +125,25 @@ module hrm_init_tl_cpl
 
   // The walk's records are the newest in the queue and the backlog when it
   // ends, so the teardown is done once every record released up to then has
-  // been taken
-  logic              td_wait_q;
+  // been taken. They are counted a cycle after the end, from registers.
+  logic td_end_q, td_wait_q;
   logic [HELD_W-1:0] td_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      td_end_q <= 1'b0;
+    end else begin
+      td_end_q <= td_end_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       td_wait_q <= 1'b0;
       td_owed_q <= '0;
-    end else if (td_end_i) begin
+    end else if (td_end_q) begin
       td_wait_q <= 1'b1;
-      td_owed_q <= HELD_W'(count_o) + held_i + HELD_W'(add_i) - HELD_W'(cpl_taken);
+      td_owed_q <= HELD_W'(count_o) + held_i - HELD_W'(cpl_taken);
     end else if (td_wait_q) begin
       if (td_owed_q == '0) td_wait_q <= 1'b0;
       else if (cpl_taken) td_owed_q <= td_owed_q - 1'b1;
@@ -154,7 +161,7 @@ module hrm_init_tl_cpl
   `HRM_ASSERT(a_refq_bound, 32'(refq_count) <= OUT_DEPTH, clk_i, rst_ni)
   `HRM_ASSERT(a_td_owed_bound, td_wait_q |-> (td_owed_q <= HELD_W'(count_o) + held_i), clk_i,
               rst_ni)
-  `HRM_ASSERT(a_td_one, td_end_i |-> !td_wait_q, clk_i, rst_ni)
+  `HRM_ASSERT(a_td_one, td_end_i |-> !td_wait_q && !td_end_q, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_cpl, cpl_valid_o, cpl_ready_i, cpl_o, clk_i, rst_ni)
   `HRM_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_ni)
 

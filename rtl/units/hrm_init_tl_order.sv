@@ -241,13 +241,14 @@ module hrm_init_tl_order
   // A backlog record enters every second cycle at most, each with its place
   // in the output queue, and none while a teardown waits for an empty
   // pipeline. The record behind the one leaving stage 2 is named by the link
-  // read there.
-  logic bl_valid_q, bl_issue, bl_pop, bl_more;
-  logic [DIW-1:0] bl_head_q, bl_tail_q, bl_next;
+  // read there, or is the one being linked when the list empties.
+  logic bl_valid_q, bl_issue, bl_pop, bl_empties, bl_more, link_q;
+  logic [DIW-1:0] bl_head_q, bl_tail_q, bl_next, link_desc_q;
   logic [$clog2(OUT_DEPTH+1)-1:0] cplq_owed;
 
   assign bl_pop = s2_valid_q && (s2_q.kind == OP_EMIT);
-  assign bl_more = bl_pop ? (bl_head_q != bl_tail_q) : bl_valid_q;
+  assign bl_empties = bl_pop && (bl_head_q == bl_tail_q);
+  assign bl_more = bl_pop ? (!bl_empties || link_q) : (bl_valid_q || link_q);
   assign cplq_owed = cplq_count + $bits(cplq_owed)'(bl_pop);
   assign bl_issue  = bl_more && !(s1_valid_q && (s1_q.kind == OP_EMIT)) && !inj_out_valid && !sweep_q &&
                      (td_run_q || !td_pend_q) && (int'(cplq_owed) < int'(OUT_DEPTH));
@@ -255,7 +256,8 @@ module hrm_init_tl_order
   always_comb begin
     bl_op      = '0;
     bl_op.kind = OP_EMIT;
-    bl_op.desc = bl_pop ? bl_next : bl_head_q;
+    if (bl_pop) bl_op.desc = bl_empties ? link_desc_q : bl_next;
+    else bl_op.desc = bl_valid_q ? bl_head_q : link_desc_q;
   end
 
   assign inj_take = inj_out_valid;
@@ -702,16 +704,29 @@ module hrm_init_tl_order
   // wait, are linked in release order and enter the queue later through the
   // pipeline, which reads their records again. A record stays unchanged from
   // its release until the ULP takes it, because its descriptor is held by
-  // the REF_TXN reference until then.
-  logic emit_direct, emit_held, bl_we;
+  // the REF_TXN reference until then. A record is linked in the cycle after
+  // its release, from registers, to keep the list off the stage-2 paths.
+  logic emit_direct, emit_held, bl_we, held_out_q;
   logic [DIW-1:0] bl_raw;
-  logic [HELD_W-1:0] bl_count_q;
+  logic [HELD_W-1:0] bl_count_q, bl_count;
   logic fw_bl_q;
   logic [DIW-1:0] fw_bl_addr_q, fw_bl_data_q;
 
-  assign emit_direct = emit && !bl_valid_q && (int'(cplq_count) < int'(OUT_DEPTH));
+  assign emit_direct = emit && !bl_valid_q && !link_q && (int'(cplq_count) < int'(OUT_DEPTH));
   assign emit_held   = emit && !emit_direct;
-  assign bl_we       = emit_held && bl_valid_q;
+  assign bl_we       = link_q && bl_valid_q && !bl_empties;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_q <= 1'b0;
+    end else begin
+      link_q <= emit_held;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    link_desc_q <= s2_q.desc;
+  end
 
   hrm_ram_1r1w #(
       .DEPTH(POOL),
@@ -724,7 +739,7 @@ module hrm_init_tl_order
       .rdata_o(bl_raw),
       .we_i   (bl_we),
       .waddr_i(bl_tail_q),
-      .wdata_i(s2_q.desc)
+      .wdata_i(link_desc_q)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -737,7 +752,7 @@ module hrm_init_tl_order
 
   always_ff @(posedge clk_i) begin
     fw_bl_addr_q <= bl_tail_q;
-    fw_bl_data_q <= s2_q.desc;
+    fw_bl_data_q <= link_desc_q;
   end
 
   assign bl_next = (fw_bl_q && (fw_bl_addr_q == s2_q.desc)) ? fw_bl_data_q : bl_raw;
@@ -747,20 +762,31 @@ module hrm_init_tl_order
       bl_valid_q <= 1'b0;
       bl_head_q  <= '0;
       bl_tail_q  <= '0;
-      bl_count_q <= '0;
     end else begin
-      if (bl_pop) begin
-        if (bl_head_q == bl_tail_q) bl_valid_q <= 1'b0;
+      if (link_q) begin
+        bl_valid_q <= 1'b1;
+        bl_tail_q  <= link_desc_q;
+        if (!bl_valid_q || bl_empties) bl_head_q <= link_desc_q;
+        else if (bl_pop) bl_head_q <= bl_next;
+      end else if (bl_pop) begin
+        if (bl_empties) bl_valid_q <= 1'b0;
         else bl_head_q <= bl_next;
       end
-      if (emit_held) begin
-        bl_valid_q <= 1'b1;
-        bl_tail_q  <= s2_q.desc;
-        if (!bl_valid_q) bl_head_q <= s2_q.desc;
-      end
-      bl_count_q <= bl_count_q + HELD_W'(emit_held) - HELD_W'(bl_pop);
     end
   end
+
+  // Records held, the one being linked among them, counted a cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_out_q <= 1'b0;
+      bl_count_q <= '0;
+    end else begin
+      held_out_q <= bl_pop;
+      bl_count_q <= bl_count;
+    end
+  end
+
+  assign bl_count = bl_count_q + HELD_W'(link_q) - HELD_W'(held_out_q);
 
   // ===========================================================================
   // Completion output
@@ -787,8 +813,7 @@ module hrm_init_tl_order
       .emit_cpl_i (emit_cpl),
       .emit_desc_i(s2_q.desc),
       .count_o    (cplq_count),
-      .held_i     (bl_count_q),
-      .add_i      (emit),
+      .held_i     (bl_count),
       .bad_valid_i(bad_valid_i),
       .bad_ready_o(bad_ready_o),
       .bad_i      (bad_i),
@@ -822,8 +847,8 @@ module hrm_init_tl_order
   `HRM_ASSERT(a_emit_ready, emit |-> out_rec.completed && out_rec.ready, clk_i, rst_ni)
   `HRM_ASSERT(a_bl_head, bl_pop |-> bl_valid_q && (bl_head_q == s2_q.desc), clk_i, rst_ni)
   `HRM_ASSERT(a_bl_ready, bl_pop |-> rec.completed && rec.ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_bl_count, bl_valid_q == (bl_count_q != '0), clk_i, rst_ni)
-  `HRM_ASSERT(a_bl_bound, 32'(bl_count_q) <= POOL, clk_i, rst_ni)
+  `HRM_ASSERT(a_bl_count, (bl_valid_q || link_q) == (bl_count != '0), clk_i, rst_ni)
+  `HRM_ASSERT(a_bl_bound, 32'(bl_count) <= POOL, clk_i, rst_ni)
   `HRM_ASSERT(
       a_evt_range,
       evt_valid_i |-> ((int'(evt_i.desc) < int'(POOL)) && (int'(evt_i.conn) < int'(NUM_CONN))),
