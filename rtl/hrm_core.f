@@ -17,6 +17,8 @@ ${HRM_ROOT}/rtl/units/hrm_timer_mgr_ref.sv
 ${HRM_ROOT}/rtl/units/hrm_timer_mgr.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_intake.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_cpl.sv
+${HRM_ROOT}/rtl/units/hrm_init_tl_lists.sv
+${HRM_ROOT}/rtl/units/hrm_init_tl_backlog.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_order.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl_pdata.sv
 ${HRM_ROOT}/rtl/units/hrm_init_tl.sv

@@ -156,7 +156,6 @@ module hrm_init_tl_order
 
   logic           sweep_q;
   logic [SWW-1:0] sweep_addr_q;
-  logic sweep_ol, sweep_rec;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,8 +167,6 @@ module hrm_init_tl_order
     end
   end
 
-  assign sweep_ol     = sweep_q && (32'(sweep_addr_q) < NUM_CONN);
-  assign sweep_rec    = sweep_q && (32'(sweep_addr_q) < POOL);
   assign sweep_done_o = !sweep_q;
 
   // ===========================================================================
@@ -238,26 +235,18 @@ module hrm_init_tl_order
     end
   end
 
-  // A backlog record enters every second cycle at most, each with its place
-  // in the output queue, and none while a teardown waits for an empty
-  // pipeline. The record behind the one leaving stage 2 is named by the link
-  // read there, or is the one being linked when the list empties.
-  logic bl_valid_q, bl_issue, bl_pop, bl_empties, bl_more, link_q;
-  logic [DIW-1:0] bl_head_q, bl_tail_q, bl_next, link_desc_q;
-  logic [$clog2(OUT_DEPTH+1)-1:0] cplq_owed;
+  // No backlog record enters while a teardown waits for an empty pipeline
+  logic bl_issue_en, bl_issue, bl_pop;
+  logic [DIW-1:0] bl_desc;
 
   assign bl_pop = s2_valid_q && (s2_q.kind == OP_EMIT);
-  assign bl_empties = bl_pop && (bl_head_q == bl_tail_q);
-  assign bl_more = bl_pop ? (!bl_empties || link_q) : (bl_valid_q || link_q);
-  assign cplq_owed = cplq_count + $bits(cplq_owed)'(bl_pop);
-  assign bl_issue  = bl_more && !(s1_valid_q && (s1_q.kind == OP_EMIT)) && !inj_out_valid && !sweep_q &&
-                     (td_run_q || !td_pend_q) && (int'(cplq_owed) < int'(OUT_DEPTH));
+  assign bl_issue_en = !(s1_valid_q && (s1_q.kind == OP_EMIT)) && !inj_out_valid && !sweep_q &&
+                       (td_run_q || !td_pend_q);
 
   always_comb begin
     bl_op      = '0;
     bl_op.kind = OP_EMIT;
-    if (bl_pop) bl_op.desc = bl_empties ? link_desc_q : bl_next;
-    else bl_op.desc = bl_valid_q ? bl_head_q : link_desc_q;
+    bl_op.desc = bl_desc;
   end
 
   assign inj_take = inj_out_valid;
@@ -324,113 +313,51 @@ module hrm_init_tl_order
   // ===========================================================================
 
   logic rec_we, ol_we, cl_we, pl_we;
-  logic [DIW-1:0] rec_waddr, cl_waddr, cl_wdata, pl_waddr, pl_wdata;
+  logic [DIW-1:0] rec_waddr, cl_waddr, cl_wdata, pl_waddr, pl_wdata, nx, pv;
   logic   [  CIW-1:0] ol_waddr;
   rec_t               rec_wdata;
+  rec_t               rec;
   olist_t             ol_wdata;
-  logic   [REC_W-1:0] rec_raw;
-  logic   [ OL_W-1:0] ol_raw;
-  logic   [  DIW-1:0] cl_raw;
-  logic   [  DIW-1:0] pl_raw;
+  olist_t             ol;
+  logic   [REC_W-1:0] rec_rd;
+  logic   [ OL_W-1:0] ol_rd;
 
-  hrm_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(REC_W)
-  ) u_rec (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (s1_valid_q),
-      .raddr_i(s1_q.desc),
-      .rdata_o(rec_raw),
-      .we_i   (rec_we || sweep_rec),
-      .waddr_i(sweep_q ? DIW'(sweep_addr_q) : rec_waddr),
-      .wdata_i(sweep_q ? REC_CLOSED : rec_wdata)
+  hrm_init_tl_lists #(
+      .NUM_CONN(NUM_CONN),
+      .POOL    (POOL),
+      .REC_W   (REC_W),
+      .OL_W    (OL_W),
+      .REC_INIT(REC_CLOSED)
+  ) u_lists (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sweep_i     (sweep_q),
+      .sweep_addr_i(sweep_addr_q),
+      .re_i        (s1_valid_q),
+      .s1_desc_i   (s1_q.desc),
+      .s1_conn_i   (s1_q.conn),
+      .rec_we_i    (rec_we),
+      .rec_waddr_i (rec_waddr),
+      .rec_wdata_i (rec_wdata),
+      .ol_we_i     (ol_we),
+      .ol_waddr_i  (ol_waddr),
+      .ol_wdata_i  (ol_wdata),
+      .cl_we_i     (cl_we),
+      .cl_waddr_i  (cl_waddr),
+      .cl_wdata_i  (cl_wdata),
+      .pl_we_i     (pl_we),
+      .pl_waddr_i  (pl_waddr),
+      .pl_wdata_i  (pl_wdata),
+      .s2_desc_i   (s2_q.desc),
+      .s2_conn_i   (s2_q.conn),
+      .rec_o       (rec_rd),
+      .ol_o        (ol_rd),
+      .next_o      (nx),
+      .prev_o      (pv)
   );
 
-  hrm_ram_1r1w #(
-      .DEPTH(NUM_CONN),
-      .WIDTH(OL_W)
-  ) u_olist (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (s1_valid_q),
-      .raddr_i(s1_q.conn),
-      .rdata_o(ol_raw),
-      .we_i   (ol_we || sweep_ol),
-      .waddr_i(sweep_q ? CIW'(sweep_addr_q) : ol_waddr),
-      .wdata_i(sweep_q ? '0 : ol_wdata)
-  );
-
-  // Next and previous links
-  hrm_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(DIW)
-  ) u_clink (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (s1_valid_q),
-      .raddr_i(s1_q.desc),
-      .rdata_o(cl_raw),
-      .we_i   (cl_we),
-      .waddr_i(cl_waddr),
-      .wdata_i(cl_wdata)
-  );
-
-  hrm_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(DIW)
-  ) u_plink (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (s1_valid_q),
-      .raddr_i(s1_q.desc),
-      .rdata_o(pl_raw),
-      .we_i   (pl_we),
-      .waddr_i(pl_waddr),
-      .wdata_i(pl_wdata)
-  );
-
-  // Stage 1 read in the cycle of the previous stage-2 write, so that
-  // write is forwarded
-  logic fw_rec_q, fw_ol_q, fw_cl_q, fw_pl_q;
-  logic [DIW-1:0] fw_rec_addr_q, fw_cl_addr_q, fw_cl_data_q, fw_pl_addr_q, fw_pl_data_q;
-  logic   [CIW-1:0] fw_ol_addr_q;
-  rec_t             fw_rec_data_q;
-  olist_t           fw_ol_data_q;
-  rec_t             rec;
-  olist_t           ol;
-  logic   [DIW-1:0] nx;
-  logic   [DIW-1:0] pv;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fw_rec_q <= 1'b0;
-      fw_ol_q  <= 1'b0;
-      fw_cl_q  <= 1'b0;
-      fw_pl_q  <= 1'b0;
-    end else begin
-      fw_rec_q <= rec_we;
-      fw_ol_q  <= ol_we;
-      fw_cl_q  <= cl_we;
-      fw_pl_q  <= pl_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fw_rec_addr_q <= rec_waddr;
-    fw_rec_data_q <= rec_wdata;
-    fw_ol_addr_q  <= ol_waddr;
-    fw_ol_data_q  <= ol_wdata;
-    fw_cl_addr_q  <= cl_waddr;
-    fw_cl_data_q  <= cl_wdata;
-    fw_pl_addr_q  <= pl_waddr;
-    fw_pl_data_q  <= pl_wdata;
-  end
-
-  assign rec = (fw_rec_q && (fw_rec_addr_q == s2_q.desc)) ? fw_rec_data_q : rec_t'(rec_raw);
-  assign ol  = (fw_ol_q && (fw_ol_addr_q == s2_q.conn)) ? fw_ol_data_q : olist_t'(ol_raw);
-  assign nx  = (fw_cl_q && (fw_cl_addr_q == s2_q.desc)) ? fw_cl_data_q : cl_raw;
-  assign pv  = (fw_pl_q && (fw_pl_addr_q == s2_q.desc)) ? fw_pl_data_q : pl_raw;
+  assign rec = rec_t'(rec_rd);
+  assign ol  = olist_t'(ol_rd);
 
   // ===========================================================================
   // Stage 2
@@ -700,93 +627,27 @@ module hrm_init_tl_order
   // Backlog of released records
   // ===========================================================================
 
-  // Records released while the output queue is full, or behind others that
-  // wait, are linked in release order and enter the queue later through the
-  // pipeline, which reads their records again. A record stays unchanged from
-  // its release until the ULP takes it, because its descriptor is held by
-  // the REF_TXN reference until then. A record is linked in the cycle after
-  // its release, from registers, to keep the list off the stage-2 paths.
-  logic emit_direct, emit_held, bl_we, held_out_q;
-  logic [DIW-1:0] bl_raw;
-  logic [HELD_W-1:0] bl_count_q, bl_count;
-  logic fw_bl_q;
-  logic [DIW-1:0] fw_bl_addr_q, fw_bl_data_q;
+  logic emit_direct;
+  logic [HELD_W-1:0] bl_count;
 
-  assign emit_direct = emit && !bl_valid_q && !link_q && (int'(cplq_count) < int'(OUT_DEPTH));
-  assign emit_held   = emit && !emit_direct;
-  assign bl_we       = link_q && bl_valid_q && !bl_empties;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_q <= 1'b0;
-    end else begin
-      link_q <= emit_held;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    link_desc_q <= s2_q.desc;
-  end
-
-  hrm_ram_1r1w #(
-      .DEPTH(POOL),
-      .WIDTH(DIW)
-  ) u_blink (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (s1_valid_q),
-      .raddr_i(s1_q.desc),
-      .rdata_o(bl_raw),
-      .we_i   (bl_we),
-      .waddr_i(bl_tail_q),
-      .wdata_i(link_desc_q)
+  hrm_init_tl_backlog #(
+      .POOL     (POOL),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_backlog (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .s1_valid_i  (s1_valid_q),
+      .s1_desc_i   (s1_q.desc),
+      .s2_desc_i   (s2_q.desc),
+      .emit_i      (emit),
+      .cplq_count_i(cplq_count),
+      .direct_o    (emit_direct),
+      .issue_en_i  (bl_issue_en),
+      .issue_o     (bl_issue),
+      .issue_desc_o(bl_desc),
+      .pop_i       (bl_pop),
+      .held_o      (bl_count)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fw_bl_q <= 1'b0;
-    end else begin
-      fw_bl_q <= bl_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fw_bl_addr_q <= bl_tail_q;
-    fw_bl_data_q <= link_desc_q;
-  end
-
-  assign bl_next = (fw_bl_q && (fw_bl_addr_q == s2_q.desc)) ? fw_bl_data_q : bl_raw;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bl_valid_q <= 1'b0;
-      bl_head_q  <= '0;
-      bl_tail_q  <= '0;
-    end else begin
-      if (link_q) begin
-        bl_valid_q <= 1'b1;
-        bl_tail_q  <= link_desc_q;
-        if (!bl_valid_q || bl_empties) bl_head_q <= link_desc_q;
-        else if (bl_pop) bl_head_q <= bl_next;
-      end else if (bl_pop) begin
-        if (bl_empties) bl_valid_q <= 1'b0;
-        else bl_head_q <= bl_next;
-      end
-    end
-  end
-
-  // Records held, the one being linked among them, counted a cycle late
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_out_q <= 1'b0;
-      bl_count_q <= '0;
-    end else begin
-      held_out_q <= bl_pop;
-      bl_count_q <= bl_count;
-    end
-  end
-
-  assign bl_count = bl_count_q + HELD_W'(link_q) - HELD_W'(held_out_q);
 
   // ===========================================================================
   // Completion output
@@ -845,10 +706,7 @@ module hrm_init_tl_order
       clk_i, rst_ni)
   `HRM_ASSERT(a_td_rest_alone, td_rest_q |-> !td_valid_i && !td_pend_q, clk_i, rst_ni)
   `HRM_ASSERT(a_emit_ready, emit |-> out_rec.completed && out_rec.ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_bl_head, bl_pop |-> bl_valid_q && (bl_head_q == s2_q.desc), clk_i, rst_ni)
   `HRM_ASSERT(a_bl_ready, bl_pop |-> rec.completed && rec.ready, clk_i, rst_ni)
-  `HRM_ASSERT(a_bl_count, (bl_valid_q || link_q) == (bl_count != '0), clk_i, rst_ni)
-  `HRM_ASSERT(a_bl_bound, 32'(bl_count) <= POOL, clk_i, rst_ni)
   `HRM_ASSERT(
       a_evt_range,
       evt_valid_i |-> ((int'(evt_i.desc) < int'(POOL)) && (int'(evt_i.conn) < int'(NUM_CONN))),

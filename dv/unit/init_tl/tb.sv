@@ -1962,7 +1962,7 @@ module tb;
 
   // Records held back behind a full output queue, and events taken
   always @(posedge clk) begin
-    if (rst_n && (int'(dut.u_order.bl_count_q) > cov_backlog)) cov_backlog = int'(dut.u_order.bl_count_q);
+    if (rst_n && (int'(dut.u_order.u_backlog.count_q) > cov_backlog)) cov_backlog = int'(dut.u_order.u_backlog.count_q);
     if (rst_n && evt_valid && evt_ready) n_evt_taken++;
   end
 
