@@ -11,7 +11,9 @@
   // check_rsn_refusal judges the other window's resends against the kept
   // packet, so this check takes them once the window is no longer refused.
   // The first copy of each packet of the rest that leaves after then is
-  // judged against every resend of the other window logged before it.
+  // judged against every resend of the other window logged before it. That
+  // copy may also be one taken before the NACK, but every resend logged
+  // before it left before the rest copy as well.
   //
   // Exempt, by section 6.4:
   // * a resend that leaves within the backlog bound of section 10 after the
@@ -154,7 +156,6 @@
     if (!rest_order_open.exists(k) || !rest_order_open[k] || !r.valid || !r.rsn_known) return;
     if (refused(r, now) || !seq_before(r.kept, pk.psn())) return;
     if (seq_before(pk.psn(), una[s][p.id][w])) return;
-    if (now <= rest_order_from[k] + rest_order_bound(s, rest_order_from[k], rest_order_held[k], now)) return;
     if (rest_order_sent.exists(pkey)) return;
     rest_order_sent[pkey] = 1'b1;
     rest_order_judged++;
