@@ -72,12 +72,15 @@
   endfunction
 
   // The wait ends once the kept packet is acknowledged and the rest has
-  // been sent again up to the list tail of that moment, or acknowledged
+  // been sent again up to the list tail of that moment, or acknowledged.
+  // A later refusal can overwrite the slot before this is seen, so a tail
+  // once known ends the wait when the base passes it.
   function void rest_order_close(int unsigned s, hrm_tb_pair p, int unsigned w);
     longint unsigned k = key(s, p, w, 0);
     refusal_t        r = refusal[s][p.id][w];
     if (!rest_order_open.exists(k) || !rest_order_open[k]) return;
-    if (!r.valid) begin
+    if (!r.valid || una[s][p.id][w] == next_psn[s][p.id][w] ||
+        (rest_order_tail[k] >= 0 && seq_before(rest_order_tail[k], una[s][p.id][w]))) begin
       rest_order_drop(s, p, w);
       return;
     end
