@@ -2028,6 +2028,7 @@ class hrm_tb_wire_mon;
         refusal[d][p.id][w].hi         = next_psn[d][p.id][w];
         refusal[d][p.id][w].acked_at   = now;
         refusal[d][p.id][w].held_ack   = tx_held[d];
+        rest_order_acked(d, p, w);
       end
     end
 

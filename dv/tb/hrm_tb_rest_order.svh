@@ -73,8 +73,8 @@
 
   // The wait ends once the kept packet is acknowledged and the rest has
   // been sent again up to the list tail of that moment, or acknowledged.
-  // A later refusal can overwrite the slot before this is seen, so a tail
-  // once known ends the wait when the base passes it.
+  // A later refusal of the window keeps the wait open while that rest is
+  // still outstanding.
   function void rest_order_close(int unsigned s, hrm_tb_pair p, int unsigned w);
     longint unsigned k = key(s, p, w, 0);
     refusal_t        r = refusal[s][p.id][w];
@@ -84,10 +84,7 @@
       rest_order_drop(s, p, w);
       return;
     end
-    if (!r.kept_acked) begin
-      rest_order_tail[k] = -1;
-      return;
-    end
+    if (!r.kept_acked) return;
     if (rest_order_tail[k] < 0) rest_order_tail[k] = int'(seq_add(r.hi, 24'hFF_FFFF));
     if (seq_before(rest_order_tail[k], una[s][p.id][w]) ||
         rest_order_sent.exists(key(s, p, w, rest_order_tail[k]))) begin
@@ -123,6 +120,14 @@
       else hi = mid;
     end
     return lo;
+  endfunction
+
+  // The list tail at the kept packet's acknowledgment, taken at once
+  // because a later refusal of the window overwrites the slot
+  function void rest_order_acked(int unsigned s, hrm_tb_pair p, int unsigned w);
+    longint unsigned k = key(s, p, w, 0);
+    if (w > 1 || !rest_order_open.exists(k) || !rest_order_open[k]) return;
+    rest_order_tail[k] = int'(seq_add(refusal[s][p.id][w].hi, 24'hFF_FFFF));
   endfunction
 
   // A walk of the connection that started after cycle due and no later
