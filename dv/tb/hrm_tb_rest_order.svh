@@ -13,7 +13,10 @@
   // The first copy of each packet of the rest that leaves after then is
   // judged against every resend of the other window logged before it. That
   // copy may also be one taken before the NACK, but every resend logged
-  // before it left before the rest copy as well.
+  // before it left before the rest copy as well. A resend counts only when
+  // the packet lay after the kept packet of the slot when the resend left
+  // and had not been sent since, because a later refusal that names an
+  // earlier packet puts packets already sent again back into the rest.
   //
   // Exempt, by section 6.4:
   // * a resend that leaves within the backlog bound of section 10 after the
@@ -32,6 +35,7 @@
     longint unsigned due;
     int unsigned     rsn;
     int unsigned     psn;
+    int unsigned     kept;
     bit              queued;
     string           what;
   } rest_other_t;
@@ -161,16 +165,18 @@
     refusal_t        r    = refusal[s][p.id][w];
     string           names[2] = '{"push-data", "request"};
     int              worst;
+    longint unsigned last = 0;
     if (!rest_order_open.exists(k) || !rest_order_open[k] || !r.valid || !r.rsn_known) return;
     if (refused(r, now) || !seq_before(r.kept, pk.psn())) return;
     if (seq_before(pk.psn(), una[s][p.id][w])) return;
     if (rest_order_sent.exists(pkey)) return;
     rest_order_sent[pkey] = 1'b1;
     rest_order_judged++;
+    if (sent.exists(pkey) && sent[pkey].size() > 0) last = sent[pkey][sent[pkey].size() - 1].t_first;
     worst = -1;
     if (rest_order_other.exists(k)) foreach (rest_order_other[k][j]) begin
       rest_other_t y = rest_order_other[k][j];
-      if (!seq_before(pk.rsn(), y.rsn)) continue;
+      if (!seq_before(pk.rsn(), y.rsn) || !seq_before(y.kept, pk.psn()) || y.at <= last) continue;
       if (y.queued && rest_order_walk_since(s, p, y.due, now)) begin
         rest_order_exempt++;
         hrm_tb_log::info($sformatf("%s: after rsn %06h of the %s window, not judged because that kept packet or fill fell due at cycle %0d, before the walk that sends this copy",
@@ -203,6 +209,7 @@
     y.at     = now;
     y.rsn    = pk.rsn();
     y.psn    = pk.psn();
+    y.kept   = r.kept;
     y.due    = queued_first ? queued_due(s, p, pk, w, kept, latest) : 0;
     y.queued = y.due != 0;
     y.what   = kept ? "the kept packet" : pk.ptype() == 8'h04 ? "a fill" :
