@@ -478,24 +478,28 @@ connection                                     and request windows are judged in
                                                copies judged both ways.
                                                Once the kept packet of a refused window has
                                                left again, the first copy of each later packet
-                                               of that window (its rest) is judged against
-                                               every resend of the other window since then,
-                                               until the rest has been sent again up to the
-                                               list tail at the kept packet's acknowledgment,
-                                               or acknowledged. None of those resends may have
-                                               a later RSN. Three are exempt. A resend that
-                                               starts within the backlog bound of interface
-                                               section 10 after the NACK of the refusal may
-                                               have been taken before it. The bound is counted
-                                               with the packets the end started in between,
-                                               because a packet queued at the NACK waits for
-                                               those alone. A kept packet or fill of the other
-                                               window that fell due before a NACK_OOS, a
-                                               NACK_UNSYNC or the first resend of a base of a
-                                               walk, all before the rest copy, is exempt
-                                               against that walk. The newest packet of the
-                                               other window is exempt while REG_TLP is not 0,
-                                               because it may be a probe. The case summary
+                                               of that window (its rest) is judged against the
+                                               resends of the other window since then, until
+                                               the rest has been sent again up to the list tail
+                                               at the kept packet's acknowledgment, or
+                                               acknowledged. A resend counts when the packet
+                                               lay after the slot's kept packet as it left and
+                                               had not been sent since, because a refusal that
+                                               names an earlier packet puts packets already
+                                               sent again back into the rest. None of those
+                                               resends may have a later RSN. Three are exempt.
+                                               A resend that starts within the backlog bound of
+                                               interface section 10 after the NACK of the
+                                               refusal may have been taken before it. The bound
+                                               is counted with the packets the end started in
+                                               between, because a packet queued at the NACK
+                                               waits for those alone. A kept packet or fill of
+                                               the other window that fell due before a
+                                               NACK_OOS, a NACK_UNSYNC or the first resend of a
+                                               base of a walk, all before the rest copy, is
+                                               exempt against that walk. The newest packet of
+                                               the other window is exempt while REG_TLP is not
+                                               0, because it may be a probe. The case summary
                                                counts the copies judged and the pairs left
                                                unjudged.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
