@@ -1031,7 +1031,8 @@ class hrm_tb_wire_mon;
         if (rsn_seg_trig[k] == 0) rsn_seg_from_base(k, pk.t_first);
         else if (!rsn_seg_trig_base[k]) rsn_seg_keep_after(k, rsn_seg_trig[k], nack_bound(s, k));
       end
-    end else if (!aside && pk.psn() == una[s][p.id][w] && rsn_seg_seen.exists(pk_key)) begin
+    end else if (!aside && pk.psn() == una[s][p.id][w] &&
+                 (rsn_seg_seen.exists(pk_key) || rsn_seg_was_dropped(k, pk_key))) begin
       rsn_seg_clear(k);
       rsn_seg_high[k]    = '{-1, -1};
       rsn_seg_carry[k]   = '{-1, -1};
@@ -1496,6 +1497,7 @@ class hrm_tb_wire_mon;
   function void rsn_seg_close(longint unsigned k);
     rsn_seg_open[k] = 1'b0;
     rsn_seg_clear(k);
+    rsn_seg_dropped.delete(k);
   endfunction
 
   function void rsn_seg_clear(longint unsigned k);
@@ -1515,6 +1517,7 @@ class hrm_tb_wire_mon;
         if (rsn_seg_log[k][j].at <= after) continue;
         if (!rsn_seg_log[k][j].first && rsn_seg_log[k][j].at <= after + bound) begin
           rsn_seg_leftovers++;
+          rsn_seg_dropped[k][rsn_seg_log[k][j].pkey] = 1'b1;
           continue;
         end
         kept.push_back(rsn_seg_log[k][j]);

@@ -223,3 +223,14 @@
     return $sformatf("%0d refusals opened a wait for the rest of their window, %0d copies of a rest judged against %0d resends of the other window, %0d pairs exempt as due before the walk of the rest copy",
                      rest_order_waits, rest_order_judged, rest_order_others, rest_order_exempt);
   endfunction
+
+  // A walk copy dropped as one the scheduler may have taken before the
+  // NACK may as well have been the walk's own, so a later resend of that
+  // PSN at its window's base is read as a walk that starts again there
+  bit rsn_seg_dropped[longint unsigned][longint unsigned];
+
+  function bit rsn_seg_was_dropped(longint unsigned k, longint unsigned pk_key);
+    if (!rsn_seg_dropped.exists(k) || !rsn_seg_dropped[k].exists(pk_key)) return 1'b0;
+    rsn_seg_dropped.delete(k);
+    return 1'b1;
+  endfunction
