@@ -444,9 +444,12 @@ connection                                     and request windows are judged in
                                                the walk has sent a base, may have been taken
                                                before the NACK (interface section 6.4). It
                                                raises no mark, and the walk drops it once it
-                                               sends a base. A non-base resend in that time
-                                               does not end the walk. A walk opened by a NACK
-                                               starts when the NACK reaches the sender. A walk
+                                               sends a base. A later resend of a dropped base
+                                               starts a new walk, because the dropped copy may
+                                               have been the walk's own. A non-base resend in
+                                               that time does not end the walk. A walk opened
+                                               by a NACK starts when the NACK reaches the
+                                               sender. A walk
                                                opened by a resend of a base is taken to follow
                                                an RTO expiry, which is not seen at the ports.
                                                That expiry lies no later than the departure of
