@@ -793,8 +793,9 @@ outstanding.
 
 A window is stalled when an ACK re-armed the timer while the window had packets
 outstanding and was neither refused nor resending, and no ACK has advanced its
-base since. The push-data window does not stall on an ACK that sets ``base_rx``,
-because the target ULP holds the push at its base. The expiry set by that
+base since. A later refusal or walk in the window does not end the stall. The
+push-data window does not stall on an ACK that sets ``base_rx``, because the
+target ULP holds the push at its base. The expiry set by that
 re-arm, or by a later probe or RTO of the connection, is the expiry of the
 stalled window. While a window of the connection is stalled, a re-arm by an ACK,
 and a re-arm at the end of a reorder wait or after a reorder expiry of another

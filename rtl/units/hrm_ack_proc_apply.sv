@@ -286,9 +286,13 @@ module hrm_ack_proc_apply
   // expiry forward but never move it past retx_at, so ACKs of the other
   // windows cannot put off the probe or the RTO that the stalled one needs.
   // A push held by the target ULP at the base (base_rx) is not lost, and
-  // its window does not stall.
+  // its window does not stall. A refused or resending window does not start
+  // to stall, but a later refusal or walk leaves a stall in place, because
+  // the packets below a kept packet still wait for the RTO.
+  logic  [NUM_WIN-1:0] c_held;
   logic  [NUM_WIN-1:0] c_left;
   logic  [NUM_WIN-1:0] c_stuck;
+  logic  [NUM_WIN-1:0] c_stall;
   logic                c_capped;
   time_t               c_expiry;
   time_t               c_ahead;
@@ -296,14 +300,15 @@ module hrm_ack_proc_apply
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      c_left[w]  = !c_empty[w] && !p_exempt_q[w] &&
-                   !((win_e'(w) == WIN_DATA) && c_ok[w] && p_ack_q.base_rx);
-      c_stuck[w] = p_stalled_q[w] && c_left[w] && !(c_ok[w] && p_moved_q[w]);
+      c_held[w]  = !c_empty[w] && !((win_e'(w) == WIN_DATA) && c_ok[w] && p_ack_q.base_rx);
+      c_left[w]  = c_held[w] && !p_exempt_q[w];
+      c_stuck[w] = p_stalled_q[w] && c_held[w] && !(c_ok[w] && p_moved_q[w]);
     end
     c_expiry  = time_add(now_i, retx_first);
     c_ahead   = time_sub(p_retx_at_q, now_i);
     c_capped  = (c_stuck != '0) && (c_ahead[TIME_W-1] || (c_ahead <= retx_first));
     c_retx_at = c_capped ? p_retx_at_q : c_expiry;
+    c_stall   = (c_progress && !c_capped) ? (c_left | c_stuck) : c_stuck;
   end
 
   // After progress the timer runs for REG_TLP when that is set and shorter
@@ -446,7 +451,7 @@ module hrm_ack_proc_apply
   assign p_blocked_o  = p_blocked_q;
   assign p_tlp_o      = c_capped ? p_tlp_armed_q : tlp_first && (c_empty != '1);
   assign p_retx_at_o  = c_retx_at;
-  assign p_stall_o    = !p_open_q ? p_stalled_q : (c_progress && !c_capped) ? c_left : c_stuck;
+  assign p_stall_o    = !p_open_q ? p_stalled_q : c_stall;
   // Data-acknowledged packets behind the mark cursor. More of them than are
   // marked means the cursor passed a packet before its acknowledgment.
   always_comb begin

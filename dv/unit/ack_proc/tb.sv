@@ -1175,8 +1175,11 @@ module tb;
                          fabric_ns: fabric, host_ns: h.hold_ns,
                          acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
     // A window outstanding at the last re-arm by an ACK whose base has not
-    // moved since is stalled, and holds the timer at its expiry
+    // moved since is stalled, and holds the timer at its expiry. Only a
+    // window neither refused nor resending starts to stall, and a refusal
+    // or a walk since does not end the stall.
     begin
+      bit    held [NUM_WIN];
       bit    left [NUM_WIN];
       bit    stuck[NUM_WIN];
       bit    stuck_any;
@@ -1184,16 +1187,17 @@ module tb;
       time_t at;
       stuck_any = 0;
       for (int w = 0; w < NUM_WIN; w++) begin
-        left[w]  = busy_win(c, w) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
-                   !((w == WIN_DATA) && ok[w] && h.flags.base_rx);
-        stuck[w] = mctx[c].win[w].stalled && left[w] && (adv[w] == 0);
+        held[w]  = busy_win(c, w) && !((w == WIN_DATA) && ok[w] && h.flags.base_rx);
+        left[w]  = held[w] && !mctx[c].win[w].refused && !mctx[c].win[w].resend;
+        stuck[w] = mctx[c].win[w].stalled && held[w] && (adv[w] == 0);
         if (stuck[w]) stuck_any = 1;
+        if (stuck[w] && !left[w]) op_count["stall kept through a refusal or walk"]++;
       end
       tlp = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
       at  = now32() + (tlp ? cfg.tlp_ns : rto_for(0));
       capped = stuck_any && t_le(mctx[c].retx_at, at);
       for (int w = 0; w < NUM_WIN; w++) begin
-        mctx[c].win[w].stalled = (progress && !capped) ? left[w] : stuck[w];
+        mctx[c].win[w].stalled = (progress && !capped) ? (left[w] || stuck[w]) : stuck[w];
       end
       if (progress) begin
         mctx[c].rto_backoff   = '0;
