@@ -1384,7 +1384,10 @@ the send time of the newest packet of each window that is not refused, or of
 each stalled window among them when there is one (``win[w].stalled``). It shares
 the time port of the descriptor store with the release path, which goes first.
 A window that is still acknowledged can have a fresh newest packet at every
-expiry, so it is left out of the timing while another window is stalled.
+expiry, so it is left out of the timing while another window is stalled. A
+kept packet at the tail of its window (the slot's PSN one below ``next``) is
+read for the Karn mark test but not timed, because it leaves again after each
+refusal delay.
 When the newest of these packets left less than REG_TLP ns ago, the timer is
 re-armed for REG_TLP after that send and ``tlp_armed`` stays set. A packet
 picked for its first send that has not left yet re-arms it for REG_TLP from now.

@@ -669,8 +669,10 @@ highest one data-acknowledged once more.
 When packets are outstanding and the timer expires while it is armed for the
 probe, the newest outstanding packet of each window is sent again as a probe
 with the ack-request flag set. The probe is timed from the departure of the
-newest outstanding packet, its send time t1 (section 7.3). An expiry that
-comes before that packet has been on the wire for REG_TLP ns sends no probe and arms the timer again for REG_TLP ns
+newest outstanding packet, its send time t1 (section 7.3). A kept packet
+(section 9.1) that is the newest outstanding packet of its window is left out
+of this timing, because it is sent again after each refusal delay. An expiry
+that comes before that packet has been on the wire for REG_TLP ns sends no probe and arms the timer again for REG_TLP ns
 after its departure, or for REG_TLP ns from the expiry while the packet still
 waits to leave. Such an expiry counts neither as a probe nor as a retry. After
 the first probe the timer is armed for REG_TLP ns again, under the same timing

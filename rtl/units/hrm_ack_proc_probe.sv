@@ -21,6 +21,7 @@ module hrm_ack_proc_probe
     input  logic                  clear_i,
     input  logic                  start_i,
     input  logic    [NUM_WIN-1:0] set_i,
+    input  logic    [NUM_WIN-1:0] kept_tail_i,
     input  logic                  last_i,
     input  time_t                 rto_i,
     input  tx_ctx_t               ctx_i,
@@ -62,6 +63,7 @@ module hrm_ack_proc_probe
   gate_state_e               state_q;
   logic        [NUM_WIN-1:0] set_q;
   logic                      any_q;
+  logic                      timed_q;
   logic                      unsent_q;
   time_t                     sent_q;
   logic                      done_q;
@@ -152,6 +154,7 @@ module hrm_ack_proc_probe
       state_q    <= G_IDLE;
       set_q      <= '0;
       any_q      <= 1'b0;
+      timed_q    <= 1'b0;
       unsent_q   <= 1'b0;
       sent_q     <= '0;
       done_q     <= 1'b0;
@@ -199,6 +202,7 @@ module hrm_ack_proc_probe
             marked_q <= win.retx_valid;
             mark_q <= win.retx_hi;
             newest_q <= win.next - seq_t'(1);
+            timed_q <= ((first & kept_tail_i) == '0);
             win_q <= first;
             check_q   <= win.rack_valid && win.retx_valid && (win.retx_hi == win.una) &&
                          (win.out.head != win.out.tail);
@@ -225,9 +229,15 @@ module hrm_ack_proc_probe
             head_at_q <= tm_sent_i;
             state_q   <= G_LOST;
           end else if (tm_rsp_valid_i) begin
-            if (!any_q || time_le(sent_q, tm_sent_i)) sent_q <= tm_sent_i;
-            any_q <= 1'b1;
-            if (waiting) unsent_q <= 1'b1;
+            // A kept packet at the tail of its window leaves again after
+            // each refusal delay, so its send time would put off every
+            // probe, and the RTO behind them, while the window is refused
+            // at each resend
+            if (timed_q || last_q) begin
+              if (!any_q || time_le(sent_q, tm_sent_i)) sent_q <= tm_sent_i;
+              any_q <= 1'b1;
+              if (waiting) unsent_q <= 1'b1;
+            end
             head_rd_q <= check_q;
             state_q   <= check_q ? G_RD : G_NEXT;
           end

@@ -119,7 +119,17 @@ module hrm_ack_proc_tests
       .ctrl_o        (us_ctrl_o)
   );
 
-  // Send times of the newest packets for the probe gate
+  // Send times of the newest packets for the probe gate, less the kept
+  // packets at the tails of their windows
+  logic [NUM_WIN-1:0] kept_tail;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NUM_WIN; w++) begin
+      kept_tail[w] = (slots_i[w].state != SLOT_EMPTY) &&
+                     (slots_i[w].psn == ctx_i.win[w].next - seq_t'(1));
+    end
+  end
+
   hrm_ack_proc_probe #(
       .POOL(POOL)
   ) u_probe (
@@ -130,6 +140,7 @@ module hrm_ack_proc_tests
       .clear_i       (clear_i),
       .start_i       (tp_start_i),
       .set_i         (chk_o.win_busy & ~chk_o.win_refused),
+      .kept_tail_i   (kept_tail),
       .last_i        (tp_last_i),
       .rto_i         (rto_i),
       .ctx_i         (ctx_i),

@@ -656,6 +656,13 @@ module tb;
     return busy_win(c, w) && !mctx[c].win[w].refused && (!some || mctx[c].win[w].stalled);
   endfunction
 
+  // Windows whose newest send times the probe: a kept packet at the tail of
+  // its window leaves again after each refusal delay and is not timed
+  function automatic bit gate_timed(int c, int w);
+    return gate_win(c, w) &&
+           !((s_state[c][w] != K_EMPTY) && (s_psn[c][w] == mctx[c].win[w].next - seq_t'(1)));
+  endfunction
+
   // A timer arm that a stalled window outside served holds no later than
   // its expiry
   function automatic time_t stall_cap(int c, time_t at, bit [NUM_WIN-1:0] served);
@@ -1984,7 +1991,20 @@ module tb;
   function automatic bit probe_early(int c);
     for (int w = 0; w < NUM_WIN; w++) begin
       int d;
-      if (gate_win(c, w)) begin
+      if (gate_timed(c, w)) begin
+        d = lists[c][list_of(win_e'(w))][$];
+        if (unsent[d] || (time_t'(now32() - sent_mem[d]) < cfg.tlp_ns)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A kept packet at a window's tail, sent within REG_TLP, that the gate
+  // passes over
+  function automatic bit kept_tail_fresh(int c);
+    for (int w = 0; w < NUM_WIN; w++) begin
+      int d;
+      if (gate_win(c, w) && !gate_timed(c, w)) begin
         d = lists[c][list_of(win_e'(w))][$];
         if (unsent[d] || (time_t'(now32() - sent_mem[d]) < cfg.tlp_ns)) return 1;
       end
@@ -2095,7 +2115,7 @@ module tb;
         held   = 0;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
-          if (gate_win(c, w)) begin
+          if (gate_timed(c, w)) begin
             d = lists[c][list_of(win_e'(w))][$];
             if (unsent[d]) held = 1;
             if (!found || t_le(newest, sent_mem[d])) newest = sent_mem[d];
@@ -2111,6 +2131,7 @@ module tb;
         // second probe, unless each of them had been sent again, then the RTO
         bit again;
         time_t t;
+        if (kept_tail_fresh(c)) op_count["probe past a fresh kept packet"]++;
         again = 1;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
@@ -2725,6 +2746,55 @@ module tb;
     end
   endtask
 
+  // The tail of the push-data window is refused and sent again after its
+  // delay. An expiry armed for the probe just after that send probes at
+  // once, since the kept packet's own send time does not put the probe off.
+  task automatic kept_tail_sequence(int c);
+    hdr_nack_t h;
+    int        d;
+    int        seen;
+    setup_conn(c);
+    mctx[c].sched   = SCH_IDLE;
+    mctx[c].ordered = 1'b0;
+    fill_data(c, 3);
+    for (int i = 0; i < 3; i++) sent_mem[lists[c][L_DATA][i]] = now32() - cfg.tlp_ns - 32'd4000;
+    d                             = lists[c][L_DATA][2];
+    h                             = '0;
+    h.dst_cid                     = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type                    = PKT_NACK;
+    h.kind                        = NACK_RNR;
+    h.psn                         = dinfo[d].psn;
+    h.rsn                         = dinfo[d].rsn;
+    h.flags.window                = WIN_DATA;
+    h.retry_ns                    = 32'd3000;
+    h.handle                      = 32'(d);
+    s_state[c][WIN_DATA]          = K_REFUSED;
+    s_psn[c][WIN_DATA]            = dinfo[d].psn;
+    s_desc[c][WIN_DATA]           = d;
+    s_exp[c][WIN_DATA]            = now32() + 32'd3000;
+    mctx[c].kept_rsn[WIN_DATA]    = dinfo[d].rsn;
+    mctx[c].win[WIN_DATA].refused = 1'b1;
+    expect_rnr_arm(c);
+    send_rx(c, HDR_W'(h));
+    wait_quiet();
+    compare("refusal of the tail");
+
+    // Delay over: the kept packet leaves again, just before the expiry
+    ts = ts + 64'd3000;
+    op_rnr_expiry(c, 1'b0);
+    sent_mem[d]       = now32() - 32'd500;
+    mctx[c].tlp_armed = 1'b1;
+    backdoor_store(c);
+    if (!kept_tail_fresh(c) || probe_early(c)) fail("kept packet at the tail not set up");
+    seen = op_count.exists("probe past a fresh kept packet") ?
+        op_count["probe past a fresh kept packet"] : 0;
+    model_rto(c, mctx[c].gen);
+    drive_exp(TMR_RETX, c, mctx[c].gen);
+    wait_quiet();
+    compare("probe past a fresh kept packet");
+    if (op_count["probe past a fresh kept packet"] == seen) fail("the model sent no probe");
+  endtask
+
   // A push held at the base is reported by base_rx, and the search passes it
   task automatic base_rx_sequence(int c);
     hdr_ack_t h;
@@ -2861,6 +2931,7 @@ module tb;
     reorder_expiry_sequence(12);
     base_rx_sequence(8);
     lost_head_sequence(10);
+    kept_tail_sequence(2);
     last_resend_sequence(11);
     fast_timing();
     rate_other_conns();
@@ -2907,6 +2978,8 @@ module tb;
         op_count["probe with a lost head"] == 0 || op_count["put-off expiry with a lost head"] == 0 ||
         op_count["loss"] == 0 ||
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
+        op_count["probe past a fresh kept packet"] == 0 ||
+        op_count["stall kept through a refusal or walk"] == 0 ||
         op_count["RTO put off after a walk"] == 0 || op_count["RTO after a walk"] == 0 ||
         op_count["RTO put off, last resend not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
