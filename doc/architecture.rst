@@ -1184,16 +1184,17 @@ the new expiry and every window outstanding that is neither refused nor
 resending becomes stalled, except the push-data window of an ACK that sets
 ``base_rx``. Otherwise the expiry is the earlier of the new one and ``retx_at``,
 ``tlp_armed`` keeps its value when ``retx_at`` is the earlier, and only the
-windows still standing stay stalled. A refusal or a walk does not end a stall,
-so a stalled window that is refused or resending still counts. The compare takes
-``retx_at`` as an offset from the current time against the timer period, so it
-runs beside the sum for the timer command rather than behind it. The re-arm that
-ends a reorder wait and the re-arm of the serial engine after a reorder expiry
-take the same earlier expiry when a stalled window is left other than those that
-waited, and every other arm of the serial engine writes its expiry to
-``retx_at``, so the ACKs of one window never put off the probe or the RTO that a
-stalled window needs. This costs no timer command, since each of these re-arms
-sends one command as before.
+windows still standing stay stalled. ``retx_at`` is kept as well when it is
+armed for the RTO (``tlp_armed`` clear) and the new expiry would be a probe. A
+refusal or a walk does not end a stall, so a stalled window that is refused or
+resending still counts. The compare takes ``retx_at`` as an offset from the
+current time against the timer period, so it runs beside the sum for the timer
+command rather than behind it. The re-arm that ends a reorder wait and the
+re-arm of the serial engine after a reorder expiry take the same earlier expiry
+when a stalled window is left other than those that waited, and every other arm
+of the serial engine writes its expiry to ``retx_at``, so the ACKs of one window
+never put off the probe or the RTO that a stalled window needs. This costs no
+timer command, since each of these re-arms sends one command as before.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk reads the link and the kind of the window's head

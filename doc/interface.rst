@@ -797,21 +797,24 @@ A window is stalled when an ACK re-armed the timer while the window had packets
 outstanding and was neither refused nor resending, and no ACK has advanced its
 base since. A later refusal or walk in the window does not end the stall. The
 push-data window does not stall on an ACK that sets ``base_rx``, because the
-target ULP holds the push at its base. The expiry set by that
-re-arm, or by a later probe or RTO of the connection, is the expiry of the
-stalled window. While a window of the connection is stalled, a re-arm by an ACK,
-and a re-arm at the end of a reorder wait or after a reorder expiry of another
-window, sets the earlier of its own expiry and that of the stalled window, and
-keeps the kind (probe or RTO) of the one it sets. While any window with packets
-to probe is stalled, the timing rule of the probe looks at the newest
-outstanding packets of the stalled windows only, and the probe still sends the
-newest packet of every window. The ACKs of one window therefore never put off
-the probe or the RTO that another window waits for. A window whose packets no
-rule of the loss search can declare lost is served by the probe, or by the RTO
-when no probe is armed, no later than one timer period (REG_TLP, or the current
-RTO) after the first ACK that re-arms the timer while its base stands still,
-plus REG_REORDER when another window of the connection arms the reorder timer in
-that time.
+target ULP holds the push at its base. The expiry set by that re-arm, or by a
+later probe or RTO of the connection, is the expiry of the stalled window. While
+a window of the connection is stalled, a re-arm by an ACK, and a re-arm at the
+end of a reorder wait or after a reorder expiry of another window, sets the
+earlier of its own expiry and that of the stalled window, and keeps the kind
+(probe or RTO) of the one it sets. An ACK that would arm the probe keeps the
+expiry of the stalled window when that is for the RTO, because a probe sends
+only the newest packets and a packet below them may need the RTO. While any
+window with packets to probe is stalled, the timing rule of the probe looks at
+the newest outstanding packets of the stalled windows only, and the probe still
+sends the newest packet of every window. The ACKs of one window therefore never
+put off the probe or the RTO that another window waits for. A window whose
+packets no rule of the loss search can declare lost is served by the probe, or
+by the RTO when no probe is armed, no later than one timer period (REG_TLP, or
+the current RTO) after the first ACK that re-arms the timer while its base
+stands still, plus REG_REORDER when another window of the connection arms the
+reorder timer in that time, and by the RTO no later than the current RTO after
+its second probe.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory, unless it has been turned

@@ -288,11 +288,14 @@ module hrm_ack_proc_apply
   // A push held by the target ULP at the base (base_rx) is not lost, and
   // its window does not stall. A refused or resending window does not start
   // to stall, but a later refusal or walk leaves a stall in place, because
-  // the packets below a kept packet still wait for the RTO.
+  // the packets below a kept packet still wait for the RTO. For the same
+  // reason a stalled window's RTO is never turned back into a probe, which
+  // sends the newest packets alone.
   logic  [NUM_WIN-1:0] c_held;
   logic  [NUM_WIN-1:0] c_left;
   logic  [NUM_WIN-1:0] c_stuck;
   logic  [NUM_WIN-1:0] c_stall;
+  logic                c_rto;
   logic                c_capped;
   time_t               c_expiry;
   time_t               c_ahead;
@@ -306,7 +309,8 @@ module hrm_ack_proc_apply
     end
     c_expiry  = time_add(now_i, retx_first);
     c_ahead   = time_sub(p_retx_at_q, now_i);
-    c_capped  = (c_stuck != '0) && (c_ahead[TIME_W-1] || (c_ahead <= retx_first));
+    c_rto     = tlp_first && !p_tlp_armed_q;
+    c_capped  = (c_stuck != '0) && (c_ahead[TIME_W-1] || (c_ahead <= retx_first) || c_rto);
     c_retx_at = c_capped ? p_retx_at_q : c_expiry;
     c_stall   = (c_progress && !c_capped) ? (c_left | c_stuck) : c_stuck;
   end

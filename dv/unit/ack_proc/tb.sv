@@ -1202,7 +1202,8 @@ module tb;
       end
       tlp = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
       at  = now32() + (tlp ? cfg.tlp_ns : rto_for(0));
-      capped = stuck_any && t_le(mctx[c].retx_at, at);
+      // A stalled window's RTO is never turned back into a probe
+      capped = stuck_any && (t_le(mctx[c].retx_at, at) || (tlp && !mctx[c].tlp_armed));
       for (int w = 0; w < NUM_WIN; w++) begin
         mctx[c].win[w].stalled = (progress && !capped) ? (left[w] || stuck[w]) : stuck[w];
       end
