@@ -1035,7 +1035,9 @@ because the check delivers nothing. The check applies the rules of the timeout
 again. It steps the expected RSN past the pull and past the run of fills
 recorded behind it when the expected RSN equals its RSN, records the pull in
 the run where the run allows otherwise, and moves a settled RSN that equals its
-RSN past it. An entry leaves only from the head and only once the check finds
+RSN past it, and past the run of fills that follows it, since no answer comes
+for a fill. A ULP answer moves the settled RSN past such a run in the same
+way. An entry leaves only from the head and only once the check finds
 the settled RSN known and past it, because a refusal below it can move the
 expected RSN back below it until then. Between checks its timer is re-armed for
 REG_RNR_MIN. The timer armed with no delay lets the entry of a pull that the
@@ -1085,6 +1087,13 @@ the response. The time is registered where it enters the generator, because the
 timestamp reaches many units. A coalescing-timer arm therefore takes the time
 of the previous cycle. The bounds are subtracted in two 16-bit halves over two
 cycles, so the stamps and bounds take the time of three cycles before.
+
+Each stamp carries a valid bit, clear on a new connection. A slow sweep keeps
+the 32-bit circular compare exact: every SWEEP_GAP cycles (2,048) the generator
+reads one connection's context in a cycle with no other request, or after a
+further SWEEP_GAP cycles in the turn of the target layer or the timer, and
+clears the valid bit of every stamp 2^31 ns old or older. The parser's
+threshold requests are never put off by a sweep visit.
 
 The acknowledgment processor has two engines that share its ``tx_ctx`` client
 port and its outputs. The release path handles BACK and EACK in a pipeline. The

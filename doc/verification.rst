@@ -476,6 +476,28 @@ connection                                     and request windows are judged in
                                                left unjudged, and the case summary counts those
                                                in walks opened by a base and the later fill
                                                copies judged both ways.
+                                               Once the kept packet of a refused window has
+                                               left again, the first copy of each later packet
+                                               of that window (its rest) is judged against
+                                               every resend of the other window since then,
+                                               until the rest has been sent again up to the
+                                               list tail at the kept packet's acknowledgment,
+                                               or acknowledged. None of those resends may have
+                                               a later RSN. Three are exempt. A resend that
+                                               starts within the backlog bound of interface
+                                               section 10 after the NACK of the refusal may
+                                               have been taken before it. The bound is counted
+                                               with the packets the end started in between,
+                                               because a packet queued at the NACK waits for
+                                               those alone. A kept packet or fill of the other
+                                               window that fell due before a NACK_OOS, a
+                                               NACK_UNSYNC or the first resend of a base of a
+                                               walk, all before the rest copy, is exempt
+                                               against that walk. The newest packet of the
+                                               other window is exempt while REG_TLP is not 0,
+                                               because it may be a probe. The case summary
+                                               counts the copies judged and the pairs left
+                                               unjudged.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
                                                that a walk resent after the kept packet left
                                                again is not sent again by the resend that
@@ -593,7 +615,7 @@ and of the design count as errors. The case's flow is chosen by ``+TEST``
 ``order_stale_rnr``, ``tgt_timer_refused``, ``tgt_timer_refused_rnr``,
 ``tgt_timer_two_runs``, ``tgt_timer_stress``, ``tgt_timer_runs``, ``tgt_timer_script``,
 ``tgt_timer_parked``, ``tgt_timer_at_expected``, ``tgt_timer_teardown``, ``tgt_timer_late_rnr``,
-``tgt_timer_fill_parked``,
+``tgt_timer_fill_parked``, ``nack_time_wrap``, ``nack_resource_wrap``, ``nack_stamp_alias``,
 ``retry_limit_rx``, ``oos_win_drop``,
 ``admit_refuse_stall``, ``enable_holds_requests``, ``reserve_stall``,
 ``delay_sample_echo``, ``teardown_busy_cpl``, ``teardown_pull_cpl``, ``ordered_pullreq_ack``,
@@ -1378,6 +1400,16 @@ rsn_order_fill_both                     rsn_order_fill_walk, and the seventh req
                                         walks after NACK_OOS (sections 9.7, 9.9 and 9.10). The case fails
                                         unless fills of both windows left and a walk resent both windows.
 rsn_order_fill_both_small               The same in the small build.
+rsn_order_kept_rest                     Seven requests, pushes and pulls in turn, whose first copies are all
+                                        lost, with REG_TLP 0 and REG_RTO_MIN 400 us. Once all have left, a
+                                        NACK_RNR for the second push (3,000 ns) and then a NACK_OOS at the
+                                        first RSN are injected towards A, and B's ACKs are held until the kept
+                                        push sent again reaches B. No exception of interface section 6.4
+                                        applies, so the first copies after the NACK_OOS must leave in RSN
+                                        order, the rest of the push-data window among the pulls (sections 6.4
+                                        and 9.1). The case fails unless the kept push waited out its delay and
+                                        every request was sent again after the NACK_OOS.
+rsn_order_kept_rest_small               The same in the small build.
 ======================================  ======================================================================
 
 The kept_again, rto_wait, unsync_refused and fill_both cases also set
@@ -1477,6 +1509,55 @@ teardown_blocked_query         Ordered pull r, push r + 1 and pull r + 2 from A,
                                the closed connection is printed and not judged, because section 13.4 reads
                                rx_idle of open connections only.
 =============================  ===============================================================================
+
+5.10 NACK intervals across the time wrap
+----------------------------------------
+
+The cases below check the NACKs that are limited per interval (interface
+section 7.9) on fresh connections around a wrap of the low 32 bits of B's
+``ts_i``. B's time starts 250 us below 5 x 2^32 ns (``+TS_OFFSET_B``), and A
+holds its transmit port while the packets of a round are queued, so that they
+reach B within 2 us after the time of the round. Each case runs a control
+round 40 us before the wrap on two fresh connections and the same round just
+after the wrap on two others, and each round must draw its NACKs. A case that
+sees a packet of a round arrive outside its 2 us fails as proving nothing.
+nack_stamp_alias instead moves B's time faster than real time, which
+interface section 4.1 does not allow. It keeps to less than 2^31 ns over
+4 x 2,048 x NUM_CONN cycles (a bound on a pass of the receiver's sweep of old
+NACK times), and REG_TIMER 12 gives a tick longer than the step, because the
+timer wheel passes at most one tick per cycle. It shows that a NACK_OOS goes
+out 2^32 ns after the last one of its connection while time moves that way,
+and says nothing of a run at real time. The cases are listed below.
+
+=========================  ===============================================================================
+Case                       Covers
+=========================  ===============================================================================
+nack_time_wrap             Large build, four ordered pairs, REG_OOS_IVL 5 us, REG_NACK_IVL 3 us, REG_RNR_MIN
+                           1 us. On the second pair of a round B's ULP answers push r TRSP_RNR, which puts
+                           the pair in its RNR block, and B's packets of the pair are lost until that
+                           NACK_RNR has left, so A goes on sending. In the round the link loses A's push
+                           r on the first pair, whose push r + 1 then arrives one RSN ahead, and push
+                           r + 1 of the second pair arrives in the block, 300 ns after the time of the
+                           round. Within
+                           REG_OOS_IVL B must send exactly one NACK_OOS naming r on the first pair, and
+                           within REG_NACK_IVL exactly one NACK_RNR naming r + 1 with retry_ns
+                           REG_RNR_MIN on the second (sections 9.3, 9.5 and 9.6). Every transaction then
+                           completes. Its variant nack_time_wrap_small runs in the small build.
+nack_resource_wrap         Sweep build, three unordered pairs, REG_NACK_IVL 3 us. B pushes on the first
+                           pair and leaves the completions untaken until its push stream stalls, and
+                           A's pulls on that pair, which B's ULP holds, then take every free descriptor
+                           at B until one is refused. In each round a PULL_REQ of a fresh pair arrives
+                           90 ns after the time of the round and must be refused, counted in
+                           ST_ADMIT_REFUSE and answered within REG_NACK_IVL by exactly one NACK_RESOURCE
+                           with retry_ns REG_RNR_MIN (section 9.6). B's ULPs then answer and take
+                           everything and every transaction completes. Its variant
+                           nack_resource_wrap_small runs in the small build with REG_PULL_CAP 960.
+nack_stamp_alias           Sweep build, one ordered pair, REG_OOS_IVL 5 us. A push one RSN ahead draws a
+                           NACK_OOS. B's ``ts_i`` then runs 3,900 ns per cycle faster than the clock
+                           until 20 us before 2^32 ns plus 300 ns have passed since that NACK, and at the
+                           clock's rate after. A second push one RSN ahead arrives at that time and
+                           must draw one new NACK_OOS within REG_OOS_IVL (section 9.5).
+=========================  ===============================================================================
 
 6 Measurements
 ==============

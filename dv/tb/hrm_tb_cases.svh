@@ -2,7 +2,7 @@
 // hrm_tb_cases.svh : case flows and measurements
 // =============================================================================
 
-class hrm_tb_cases extends hrm_tb_fill_park;
+class hrm_tb_cases extends hrm_tb_wrap;
 
   function new(virtual hrm_tb_if a, virtual hrm_tb_if b);
     super.new(a, b);
@@ -80,6 +80,7 @@ class hrm_tb_cases extends hrm_tb_fill_park;
                                  mon.rsn_seg_resends, mon.rsn_seg_mixed, mon.rsn_ref_judged,
                                  mon.rsn_first_apart, mon.rsn_first_base_apart, mon.rsn_first_pairs_apart,
                                  mon.rsn_kept_either, mon.rsn_seg_leftovers, mon.rsn_fill_either));
+      hrm_tb_log::info(mon.rest_order_summary());
       if (mon.rsn_seg_mixed == 0) begin
         hrm_tb_log::error("no walk resent both the request and push-data windows of an ordered connection, the RSN order check proves nothing");
       end
@@ -1471,6 +1472,7 @@ class hrm_tb_cases extends hrm_tb_fill_park;
       "refusal_resend_lost":  t_refusal_resend_lost();
       "wrr_shares":           t_wrr_shares();
       "rsn_order":            t_rsn_order();
+      "rsn_order_rest":       t_rsn_order_rest();
       "parked_old_gen":       t_parked_old_gen();
       "parked_old_gen_sweep": t_parked_old_gen_sweep();
       "parked_old_head":      t_parked_old_head();
@@ -1478,6 +1480,9 @@ class hrm_tb_cases extends hrm_tb_fill_park;
       "tgt_timer_fresh":      t_tgt_timer_fresh();
       "teardown_blocked_query":t_teardown_blocked_query();
       "tgt_timer_fill_parked":t_tgt_timer_fill_parked();
+      "nack_time_wrap":       t_nack_time_wrap();
+      "nack_resource_wrap":   t_nack_resource_wrap();
+      "nack_stamp_alias":     t_nack_stamp_alias();
       default:                hrm_tb_log::error($sformatf("unknown case flow %s", test));
     endcase
     for (int unsigned e = 0; e < 2; e++) begin
