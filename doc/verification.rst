@@ -1963,8 +1963,7 @@ held pull payload of admit_refuse.
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last
 full run of ``make test`` (seed 1, the CI run on commit ``ec1de8f``) passed
-every top-level case and unit test. msg_fill_lost_after_pull_rnr fails at
-seeds 2 and 4, which CI does not run (README known issues). With the two
+every top-level case and unit test. With the two
 operands of the scheduler's RSN compare of the walk merge swapped in a copy of
 the design, lossy_ordered, rsn_order_both_refused, rsn_order_kept_again,
 rsn_order_refused_walk and rsn_order_fill_walk fail on the RSN order check.

@@ -269,7 +269,6 @@ items below are open.
 | Item | Reason |
 |------|--------|
 | Early RTO after a stalled window | While a window is stalled its own expiry stays where it was armed, and walks move the connection's timer past it. An ACK that then advances the other window's base re-arms the timer for the earlier of the two expiries (interface section 6.4), which has passed, and the same ACK ends the hold of the last resend, so the RTO expires at once and walks both windows again, as the text allows. It was seen in `rsn_order_fill_walk` at seed 3. |
-| Push stall in msg_fill_lost_after_pull_rnr | In the simulator `msg_fill_lost_after_pull_rnr` passes at seeds 1, 3 and 5 but at seed 2 end 0 makes no push progress for 40,000 cycles while pulls stall, and at seed 4 the case reaches its watchdog with 16 transactions open. It passes at seed 2 on the tree before the acknowledgment processor took ACKs, teardowns and timer expiries through input queues of two, and fails from that change on. The cause is not traced. CI runs the case at seed 1. |
 | Fills sent twice | A copy of a PSN queued before its fill was made leaves in fill form when the formatter reads its descriptor after the fill (interface section 9.7), and the fill queued for the conversion is sent as well, so the target receives the fill twice and drops the second as a duplicate. |
 | RSN order check scope | With RSN_WALK set the wire monitor judges the RSN order of the push-data and request resends of an ordered connection in walks, beside a refusal of the other window, and for the rest of a refused window against the other window's resends from the refusal until that rest has been sent again (verification section 3.1). It leaves out what interface section 6.4 exempts: a send the scheduler may have taken before the NACK, refusal or RTO expiry it follows, and a kept packet or fill against the resends that section names. The ports show neither when the scheduler took a packet, nor an RTO expiry, nor which end of a refusal delay queued a kept copy, so the check reads each in the sender's favour within the backlog bound of interface section 10 and the two ticks by which a timer may fire late, and a send out of RSN order within that slack is not reported. For the same reason the newest packet of a window, which may be a probe, is not judged (beside the rest of a refused window only while REG_TLP is not 0), nor a resend below the base, a second copy of a PSN in one walk, or a resend more than WALK_GAP cycles after the last one of a walk. |
 | Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the ULP next answers a request of the connection. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until a later answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
