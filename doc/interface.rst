@@ -816,8 +816,7 @@ packets no rule of the loss search can declare lost is served by the probe, or
 by the RTO when no probe is armed, no later than one timer period (REG_TLP, or
 the current RTO) after the first ACK that re-arms the timer while its base
 stands still, plus REG_REORDER when another window of the connection arms the
-reorder timer in that time, and by the RTO no later than the current RTO after
-its second probe.
+reorder timer in that time.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory, unless it has been turned
