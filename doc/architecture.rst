@@ -1517,9 +1517,12 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   outstanding packet, and moves an idle or blocked connection to the ring with
   a wake. A kept packet acknowledged during the delay starts the resend in the
   same way at the TMR_RNR expiry. An RTO, NACK_OOS or NACK_UNSYNC job that
-  sets a cursor to the list tail in a window whose slot waits empties the
-  slot, because that walk sends the rest of the window. A walk that releases the resend cursor
-  moves it to the new head, or clears ``resend`` when the list is empty.
+  sets a cursor to the list tail in a window whose slot waits marks the slot
+  passed (SLOT_PASSED). That walk sends the rest of the window, so the kept
+  packet's acknowledgment starts no resend, and the slot still keeps the
+  packet for a later refusal of the window. A walk that releases the resend
+  cursor moves it to the new head, or clears ``resend`` when the list is
+  empty.
 * Until its delay has ended, a refused window is skipped by the probe, and the
   RTO and NACK_OOS resend only the packets below its kept packet.
 * On an ordered connection a refusal that sets a slot's packet writes the RSN

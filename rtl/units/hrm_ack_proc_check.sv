@@ -151,7 +151,8 @@ module hrm_ack_proc_check
       automatic logic    base_ok;
       win = ctx_i.win[w];
       left = seq_t'(win.rack_cnt) < seq_off(win.next, win.una);
-      kept = (slots_i[w].state != SLOT_EMPTY) && in_window(win.una, win.next, slots_i[w].psn);
+      kept = ((slots_i[w].state == SLOT_REFUSED) || (slots_i[w].state == SLOT_WAITING)) &&
+             in_window(win.una, win.next, slots_i[w].psn);
       base_ok = (win_e'(w) != WIN_DATA) || (win.rack_cnt != '0) || (win.mark_acked != '0);
       win_wait_o[w] = win.rack_wait;
       win_waiting_o[w] = win_wait_o[w] && left && !win.refused && !win.resend && !kept && base_ok;

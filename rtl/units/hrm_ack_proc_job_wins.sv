@@ -139,11 +139,12 @@ module hrm_ack_proc_job_wins
       end
 
       // Such a walk sends the rest of the window, so no resend follows
-      // the kept packet's acknowledgment
+      // the kept packet's acknowledgment. The slot keeps the packet, so a
+      // later refusal of the window still keeps it while it is outstanding.
       if (tail_walk_i) begin
         for (int unsigned w = 0; w < NUM_WIN; w++) begin
           if (tail_wins_i[w] && (slot_q[w].state == SLOT_WAITING)) begin
-            slot_q[w].state <= SLOT_EMPTY;
+            slot_q[w].state <= SLOT_PASSED;
             dirty_q         <= 1'b1;
           end
         end

@@ -135,11 +135,13 @@ package hrm_ack_proc_pkg;
   } slow_job_t;
 
   // RNR slot of one window: the kept packet, refused or resent and
-  // waiting for its acknowledgment
+  // waiting for its acknowledgment, or passed by a walk to the list tail,
+  // which sent the rest of the window, so its acknowledgment starts no resend
   typedef enum logic [1:0] {
     SLOT_EMPTY   = 2'd0,
     SLOT_REFUSED = 2'd1,
-    SLOT_WAITING = 2'd2
+    SLOT_WAITING = 2'd2,
+    SLOT_PASSED  = 2'd3
   } slot_state_e;
 
   typedef struct packed {

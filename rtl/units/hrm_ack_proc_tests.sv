@@ -125,7 +125,7 @@ module hrm_ack_proc_tests
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WIN; w++) begin
-      kept_tail[w] = (slots_i[w].state != SLOT_EMPTY) &&
+      kept_tail[w] = ((slots_i[w].state == SLOT_REFUSED) || (slots_i[w].state == SLOT_WAITING)) &&
                      (slots_i[w].psn == ctx_i.win[w].next - seq_t'(1));
     end
   end

@@ -537,7 +537,8 @@ module tb;
   typedef enum int {
     K_EMPTY,
     K_REFUSED,
-    K_WAITING
+    K_WAITING,
+    K_PASSED
   } kept_e;
 
   dinfo_t    dinfo       [    POOL];
@@ -660,7 +661,8 @@ module tb;
   // its window leaves again after each refusal delay and is not timed
   function automatic bit gate_timed(int c, int w);
     return gate_win(c, w) &&
-           !((s_state[c][w] != K_EMPTY) && (s_psn[c][w] == mctx[c].win[w].next - seq_t'(1)));
+           !(((s_state[c][w] == K_REFUSED) || (s_state[c][w] == K_WAITING)) &&
+             (s_psn[c][w] == mctx[c].win[w].next - seq_t'(1)));
   endfunction
 
   // A timer arm that a stalled window outside served holds no later than
@@ -987,9 +989,10 @@ module tb;
           op_count["resend cursor cut at a kept packet"]++;
         end else begin
           skip_loss_search(c, w);
-          // A walk to the tail sends the rest after a kept packet that waits
+          // A walk to the tail sends the rest after a kept packet that waits,
+          // and the slot keeps the packet for a later refusal
           if (s_state[c][w] == K_WAITING) begin
-            s_state[c][w] = K_EMPTY;
+            s_state[c][w] = K_PASSED;
             op_count["walk to the tail ends the wait for a kept packet"]++;
           end
         end
@@ -1785,6 +1788,10 @@ module tb;
           if ((s_state[c][w] == K_REFUSED) && !seq_le(mctx[c].win[w].una, s_psn[c][w])) begin
             op_count["refusal after the kept packet's ACK"]++;
           end
+          if ((s_state[c][w] == K_PASSED) && seq_le(mctx[c].win[w].una, s_psn[c][w]) &&
+              seq_lt(s_psn[c][w], dinfo[d].psn)) begin
+            op_count["refusal keeps a kept packet that a walk passed"]++;
+          end
           if (!((s_state[c][w] != K_EMPTY) && (seq_le(mctx[c].win[w].una, s_psn[c][w]) ?
                                                 seq_lt(s_psn[c][w], dinfo[d].psn) :
                                                 (s_state[c][w] == K_REFUSED)))) begin
@@ -2058,7 +2065,7 @@ module tb;
         waiting                  = mctx[c].win[w].rack_wait;
         mctx[c].win[w].rack_wait = 1'b0;
         if (waiting && (r < lists[c][l].size()) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
-            !((s_state[c][w] != K_EMPTY) &&
+            !(((s_state[c][w] == K_REFUSED) || (s_state[c][w] == K_WAITING)) &&
               in_win(
                 mctx[c].win[w].una, mctx[c].win[w].next, s_psn[c][w]
             )) && ((w != WIN_DATA) || (r != 0) || (mctx[c].win[w].mark_acked != 0)) &&
@@ -2981,6 +2988,7 @@ module tb;
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
         op_count["probe past a fresh kept packet"] == 0 ||
         op_count["stall kept through a refusal or walk"] == 0 ||
+        op_count["refusal keeps a kept packet that a walk passed"] == 0 ||
         op_count["RTO put off after a walk"] == 0 || op_count["RTO after a walk"] == 0 ||
         op_count["RTO put off, last resend not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
