@@ -1530,22 +1530,22 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   slots are refused, the one whose kept packet has the later RSN is not due at
   its expiry and is left out of the TMR_RNR arm. Its kept packet leaves in the
   expiry job that sends the other one, or in the next.
-* On an ordered connection the sequencer gives a kept packet at its expiry, and
-  a fill of a push or a pull request (section 7.2), to the walks when a
-  push-data or request walk is under way, or the other window is refused or has
-  a parked walk (``resend`` clear, ``resend_cut`` and ``resend_rsn_ok`` set,
-  section 3.4). It compares the packet's PSN with the cursor of its own window
-  (``una`` for a cursor at the list head). A walk under way that has not passed
-  the packet sends it, with ``resend_end`` raised to the PSN after it when the
-  walk is cut below it. A window with no walk takes a walk of one packet, with
-  the cursor on the packet's descriptor, ``resend_rsn`` and ``resend_rsn_ok``
-  set from the static read and ``resend_cut`` set one PSN past it. The merge of
+* On an ordered connection the sequencer gives a kept packet at its expiry,
+  and a fill of a push or a pull request (section 7.2), to the walks when a
+  push-data or request walk is under way or the other window is refused. It
+  compares the packet's PSN with the cursor of its own window (``una`` for a
+  cursor at the list head). A walk under way that has not passed the packet
+  sends it, with ``resend_end`` raised to the PSN after it when the walk is
+  cut below it. A window with no walk takes a walk of one packet, with the
+  cursor on the packet's descriptor, ``resend_rsn`` and ``resend_rsn_ok`` set
+  from the static read and ``resend_cut`` set one PSN past it. The merge of
   section 3.4 then orders it by RSN. A fill in a window that is still refused
-  extends no walk and takes no walk of its own, and such a fill, like a packet
-  that the walk of its window has passed, goes through the retransmission queue.
-  Pull responses are never given to a walk. The job raises the Karn mark to the
-  packet's PSN, sets ``rs_ring`` and links the connection on the resend ring
-  when the bit was clear. No send reference is taken, because the pick takes it.
+  extends no walk and takes no walk of its own, and such a fill, like a
+  packet that the walk of its window has passed, goes through the
+  retransmission queue. Pull responses are never given to a walk. The job raises the Karn mark
+  to the packet's PSN, sets ``rs_ring`` and links the connection on the
+  resend ring when the bit was clear. No send reference is taken, because
+  the pick takes it.
 
 The scheduler then sends the rest of the window again from ``resend_desc``.
 

@@ -1441,8 +1441,7 @@ parked, new packets of both windows are held.
 On an ordered connection the kept packet of the push-data or request window,
 and a fill of a push or a pull request in either window (section 9.7), are
 handled by the rules below, in order, when a walk of either window is under
-way, or the other window is refused or has a parked walk, at the moment the
-sender would queue them.
+way or the other window is refused at the moment the sender would queue them.
 
 #. When the walk of the packet's own window has not yet passed it, that walk
    sends it at its turn. A walk cut below the packet is extended to end just
@@ -1458,8 +1457,8 @@ sender would queue them.
 
 A kept packet given to a walk counts as sent again for step 1, so the window is
 no longer refused and waits for the kept packet's acknowledgment. When no walk
-is under way and the other window is neither refused nor has a parked walk, the
-packet leaves through the retransmission queue at once.
+is under way and the other window is not refused, the packet leaves through the
+retransmission queue at once.
 
 9.2 RNR on a pull
 -----------------

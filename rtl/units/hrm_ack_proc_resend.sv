@@ -195,9 +195,8 @@ module hrm_ack_proc_resend
   // ===========================================================================
 
   // On an ordered connection a kept packet or a fill of the push-data or
-  // request window is sent by the walks while one is under way, or the other
-  // window is refused or has a parked walk (resend clear, resend_cut set and
-  // its cursor's RSN known), so it leaves in RSN order. The walk of its window
+  // request window is sent by the walks while one is under way or the other
+  // window is refused, so it leaves in RSN order. The walk of its window
   // sends it when its cursor has not passed it, extended past it when cut
   // below it, and otherwise it takes a walk of one packet. A fill in a
   // window that is still refused extends no walk and takes none of its own.
@@ -208,7 +207,6 @@ module hrm_ack_proc_resend
   logic    hand_ahead;
   logic    hand_covered;
   logic    hand_refused;
-  logic    hand_parked;
   logic    hand_keep;
   logic    hand_extend;
   logic    hand_new;
@@ -227,9 +225,7 @@ module hrm_ack_proc_resend
     hand_refused = (state_i == S_CIE_CPL) && hand_own.refused;
     hand_keep    = hand_own.resend && hand_ahead && hand_covered;
     hand_extend  = hand_own.resend && hand_ahead && !hand_covered && !hand_refused;
-    hand_parked  = hand_other.resend_cut && hand_other.resend_rsn_ok;
-    hand_new     = !hand_own.resend && !hand_refused &&
-                   (hand_other.resend || hand_other.refused || hand_parked);
+    hand_new     = !hand_own.resend && (hand_other.resend || hand_other.refused) && !hand_refused;
     hand_go      = ctx_i.ordered && (psn_i.window != WIN_PDATA) && (st_i.kind != DK_PULL_DATA) &&
                    (hand_keep || hand_extend || hand_new) &&
                    (((state_i == S_CIE_CPL) && fill_i) ||

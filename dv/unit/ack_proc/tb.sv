@@ -879,10 +879,8 @@ module tb;
     refused = fill && mctx[c].win[w].refused;
     keep    = mctx[c].win[w].resend && ahead && covered;
     extend  = mctx[c].win[w].resend && ahead && !covered && !refused;
-    // The other window walks, is refused or has a parked walk
-    fresh   = !mctx[c].win[w].resend && !refused &&
-              (mctx[c].win[1-w].resend || mctx[c].win[1-w].refused ||
-               (mctx[c].win[1-w].resend_cut && mctx[c].win[1-w].resend_rsn_ok));
+    fresh   = !mctx[c].win[w].resend && (mctx[c].win[1-w].resend || mctx[c].win[1-w].refused) &&
+              !refused;
     if (!(keep || extend || fresh)) return 0;
     if (fresh) begin
       mctx[c].win[w].resend        = 1'b1;
@@ -894,9 +892,6 @@ module tb;
       mctx[c].win[w].resend_cut    = 1'b1;
       mctx[c].win[w].resend_end    = psn + seq_t'(1);
       op_count["packet handed to a walk of its own"]++;
-      if (!mctx[c].win[1-w].resend && !mctx[c].win[1-w].refused) begin
-        op_count["packet handed to a walk beside a parked walk"]++;
-      end
     end else if (extend) begin
       mctx[c].win[w].resend_end = psn + seq_t'(1);
       op_count["packet handed to a walk extended past it"]++;
