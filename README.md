@@ -221,9 +221,11 @@ passed all 249 cases and unit tests, with no known failure listed. The later
 commits of this tree change documents and move a repeated block of the
 scheduler's unit test into one task, after which that test was run again and
 passed. Later still, the case `rsn_order_kept_rest` was added and the RSN
-order check extended to the rest of a refused window. Under that check 15
-top-level cases fail in the simulator at seed 1, each listed in
-`dv/tests/known_failures.txt`.
+order check extended to the rest of a refused window. Of the cases run at
+seed 1 in the simulator since (lossy_mix_s1 to s6, lossy_ordered, the rnr_ and
+rsn_order_ cases and tgt_timer_fill_stress_s1 to s4) lossy_mix_s4 and s5 fail
+on that check, each listed in `dv/tests/known_failures.txt`, and `make test`
+has not been run as a whole.
 `make mutants` killed 28
 of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
 coverage` passed its 90% line and branch floor (98.7% of lines and 98.2% of
