@@ -1201,14 +1201,17 @@ the new expiry and every window outstanding that is neither refused nor
 resending becomes stalled, except the push-data window of an ACK that sets
 ``base_rx``. Otherwise the expiry is the earlier of the new one and ``retx_at``,
 ``tlp_armed`` keeps its value when ``retx_at`` is the earlier, and only the
-windows still standing stay stalled. The compare takes ``retx_at`` as an offset
-from the current time against the timer period, so it runs beside the sum for
-the timer command rather than behind it. The re-arm that ends a reorder wait and
-the re-arm of the serial engine after a reorder expiry take the same earlier
-expiry when a stalled window is left other than those that waited, and every
-other arm of the serial engine writes its expiry to ``retx_at``, so the ACKs of
-one window never put off the probe or the RTO that a stalled window needs. This
-costs no timer command, since each of these re-arms sends one command as before.
+windows still standing stay stalled. ``retx_at`` is kept as well when it is
+armed for the RTO (``tlp_armed`` clear) and the new expiry would be a probe. A
+refusal or a walk does not end a stall, so a stalled window that is refused or
+resending still counts. The compare takes ``retx_at`` as an offset from the
+current time against the timer period, so it runs beside the sum for the timer
+command rather than behind it. The re-arm that ends a reorder wait and the
+re-arm of the serial engine after a reorder expiry take the same earlier expiry
+when a stalled window is left other than those that waited, and every other arm
+of the serial engine writes its expiry to ``retx_at``, so the ACKs of one window
+never put off the probe or the RTO that a stalled window needs. This costs no
+timer command, since each of these re-arms sends one command as before.
 
 The advances are then released by one walk per entry and window, the same logic
 for the three windows. A walk reads the link and the kind of the window's head
@@ -1399,7 +1402,10 @@ the send time of the newest packet of each window that is not refused, or of
 each stalled window among them when there is one (``win[w].stalled``). It shares
 the time port of the descriptor store with the release path, which goes first.
 A window that is still acknowledged can have a fresh newest packet at every
-expiry, so it is left out of the timing while another window is stalled.
+expiry, so it is left out of the timing while another window is stalled. A
+kept packet at the tail of its window (the slot's PSN one below ``next``) is
+read for the Karn mark test but not timed, because it leaves again after each
+refusal delay.
 When the newest of these packets left less than REG_TLP ns ago, the timer is
 re-armed for REG_TLP after that send and ``tlp_armed`` stays set. A packet
 picked for its first send that has not left yet re-arms it for REG_TLP from now.
@@ -1519,9 +1525,12 @@ engine, holding the kept packet (PSN and descriptor), its expiry and its state.
   outstanding packet, and moves an idle or blocked connection to the ring with
   a wake. A kept packet acknowledged during the delay starts the resend in the
   same way at the TMR_RNR expiry. An RTO, NACK_OOS or NACK_UNSYNC job that
-  sets a cursor to the list tail in a window whose slot waits empties the
-  slot, because that walk sends the rest of the window. A walk that releases the resend cursor
-  moves it to the new head, or clears ``resend`` when the list is empty.
+  sets a cursor to the list tail in a window whose slot waits marks the slot
+  passed (SLOT_PASSED). That walk sends the rest of the window, so the kept
+  packet's acknowledgment starts no resend, and the slot still keeps the
+  packet for a later refusal of the window. A walk that releases the resend
+  cursor moves it to the new head, or clears ``resend`` when the list is
+  empty.
 * Until its delay has ended, a refused window is skipped by the probe, and the
   RTO and NACK_OOS resend only the packets below its kept packet.
 * On an ordered connection a refusal that sets a slot's packet writes the RSN
