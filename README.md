@@ -271,6 +271,9 @@ items below are open.
 | Item | Reason |
 |------|--------|
 | Early RTO after a stalled window | While a window is stalled its own expiry stays where it was armed, and walks move the connection's timer past it. An ACK that then advances the other window's base re-arms the timer for the earlier of the two expiries (interface section 6.4), which has passed, and the same ACK ends the hold of the last resend, so the RTO expires at once and walks both windows again, as the text allows. It was seen in `rsn_order_fill_walk` at seed 3. |
+| RSN order beside a waiting rest | `lossy_mix_s4` and `lossy_mix_s5` fail the RSN order check. In s5 a kept PULL_REQ that the acknowledgment processor sends through the retransmission queue, because no walk is under way and the push-data window is not refused, leaves ahead of a push of that window's rest, which waits for its own kept packet's acknowledgment (interface sections 6.4 and 9.1). Handing such a kept packet to a walk of one packet ordered it, but the held walk put off the RTO that the waiting rest needs, and three other cases hung, so that change was not kept. The failure of s4 (a request resend 15,000 cycles ahead of the push rest) is not traced. |
+| Pass check ahead of the settled RSN | A pass check of the target timer can record, as the start of a run of fills, a pull that the settled RSN has already passed. The settled RSN then passes that run only at the next answer of the connection. No case shows a stall from it. A mend lengthens a path of the target layer that meets by a few picoseconds. |
+| Stale kept RSN at the walk gate | The scheduler reads the other window's kept packet as outstanding from its RSN, which stays in the context after the packet is acknowledged. When the connection's RSNs come round to that value (once in 2^24 requests) while the window's retransmission mark is set, a walk of the other window waits at it until the next ACK of that window or the RTO. |
 | Fills sent twice | A copy of a PSN queued before its fill was made leaves in fill form when the formatter reads its descriptor after the fill (interface section 9.7), and the fill queued for the conversion is sent as well, so the target receives the fill twice and drops the second as a duplicate. |
 | RSN order check scope | With RSN_WALK set the wire monitor judges the RSN order of the push-data and request resends of an ordered connection in walks, beside a refusal of the other window, and for the rest of a refused window against the other window's resends from the refusal until that rest has been sent again (verification section 3.1). It leaves out what interface section 6.4 exempts: a send the scheduler may have taken before the NACK, refusal or RTO expiry it follows, and a kept packet or fill against the resends that section names. The ports show neither when the scheduler took a packet, nor an RTO expiry, nor which end of a refusal delay queued a kept copy, so the check reads each in the sender's favour within the backlog bound of interface section 10 and the two ticks by which a timer may fire late, and a send out of RSN order within that slack is not reported. For the same reason the newest packet of a window, which may be a probe, is not judged (beside the rest of a refused window only while REG_TLP is not 0), nor a resend below the base, a second copy of a PSN in one walk, or a resend more than WALK_GAP cycles after the last one of a walk. |
 | Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the ULP next answers a request of the connection. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until a later answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
