@@ -94,9 +94,12 @@ VL_KNOWN_FAIL := $(shell sed -e 's/\#.*//' dv/coverage/known_failures.txt 2>/dev
 # or scaled from the simulator's, then the others in the order of make test.
 # A case took 0.7 to 3.5 times its simulator time under Verilator, about
 # twice on the whole.
-VL_LONGEST := perf_loss_large perf_loss_small nack_stamp_alias admit_refuse perf_txrate_small perf_tput_small \
-              perf_tput_large teardown_in_flight resend_wait_4k lossy_mix_s3 perf_hdr_eack_large \
-              refused_rto
+VL_LONGEST := perf_loss_large perf_loss_small reset_unsync_parked_small lossy_mix_s6 \
+              parked_old_gen_sweep reset_unsync_refused pull_stall perf_tput_small \
+              reset_unsync_refused_small nack_time_wrap perf_tput_large nvme_target_pool \
+              parked_old_gen_sweep_small nack_time_wrap_small nack_resource_wrap_small \
+              lossy_mix_s4 nack_resource_wrap teardown_in_flight admit_refuse perf_txrate_small \
+              resend_wait_4k lossy_mix_s3 perf_hdr_eack_large refused_rto
 VL_ORDER   := $(filter $(TOP_CASES),$(VL_LONGEST)) $(filter-out $(VL_LONGEST),$(TOP_ORDER))
 
 # One model per build and per unit testbench, each built once and run by
@@ -127,6 +130,7 @@ coverage: $(VL_TOP_MODELS) $(VL_UNIT_MODELS)
 	  cat $(VL_OUT)/summary.txt; \
 	  dv/coverage/report.py --logs $(VL_OUT)/log --expected $(VL_OUT)/expected.txt \
 	    --models $(VL_OUT)/obj --missed $(VL_OUT)/missed.txt --sweep "$(VL_SWEEP_CASES)" --own-set "$(VL_OWN_SET_CASES)" \
+	    --test-only "$(VL_TEST_ONLY_CASES)" \
 	    --known-fail "$(VL_KNOWN_CASES)" $(VL_OUT)/cov/*.dat \
 	    > $(VL_OUT)/coverage.txt || status=1; \
 	  cat $(VL_OUT)/coverage.txt; \

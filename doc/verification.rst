@@ -2369,7 +2369,12 @@ perf_tput_large         4 pushes per connection                     2
 perf_tput_small         2 pushes per connection                     1
 perf_tput256_large      4 transactions per connection               2
 perf_tput256_small      2 transactions per connection               1
+tgt_timer_fill_stress   300 transactions (each of s1 to s4)         100
 ======================  ==========================================  ==============================
+
+``nack_stamp_alias`` is not run under coverage at all. It moves the time of one
+end ahead over 1.1 million cycles, which take about 9 minutes under Verilator,
+and ``dv/coverage/test_only.txt`` lists it with that reason.
 
 Unit tests start from zero, because they start from X in the simulator.
 Top-level cases start from a random state, except those listed in

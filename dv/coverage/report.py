@@ -72,6 +72,8 @@ def main():
     parser.add_argument("--sweep", default="", help="sweep cases, run by make test only")
     parser.add_argument("--own-set", default="",
                         help="cases with build parameters of their own, run by make test only")
+    parser.add_argument("--test-only", default="",
+                        help="cases left to make test for their run time")
     parser.add_argument("--known-fail", default="",
                         help="cases that fail under Verilator alone, run by make test only")
     parser.add_argument("files", nargs="*")
@@ -172,6 +174,8 @@ def main():
         print(f"  not run: top_{name} (parameter sweep, run by make test only)")
     for name in args.own_set.split():
         print(f"  not run: top_{name} (build parameters of its own, run by make test only)")
+    for name in args.test_only.split():
+        print(f"  not run: top_{name} (run time, dv/coverage/test_only.txt, run by make test only)")
     for name in args.known_fail.split():
         print(f"  not run: {name} (fails under Verilator alone, dv/coverage/known_failures.txt,"
               " run by make test only)")

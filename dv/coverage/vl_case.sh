@@ -10,6 +10,7 @@ root=${HRM_ROOT:?}
 cases=$root/dv/tests/cases
 short=$root/dv/coverage/short.txt
 known=$root/dv/coverage/known_failures.txt
+test_only=$root/dv/coverage/test_only.txt
 
 # Verilation runs on one thread. The C++ is compiled by a make of its own,
 # which takes its jobs from the calling make's job server.
@@ -81,12 +82,24 @@ case $1 in
       return 1
     }
 
+    # Cases left to make test for their run time
+    mapfile -t only_test < <(sed -e 's/#.*//' "$test_only" 2>/dev/null | awk 'NF { print $1 }')
+    is_test_only() {
+      local k
+      for k in "${only_test[@]}"; do [ "$k" = "$1" ] && return 0; done
+      return 1
+    }
+
     # Top-level cases in the order given, longest first. The sweep cases and
     # the cases with build parameters of their own stay in make test, since
     # each of their parameter sets would need a model.
     for name in "$@"; do
       if is_known "$name"; then
         echo "VL_KNOWN_CASES += top_$name"
+        continue
+      fi
+      if is_test_only "$name"; then
+        echo "VL_TEST_ONLY_CASES += $name"
         continue
       fi
       model=$(model_of "$name")

@@ -283,7 +283,7 @@ items below are open.
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits and a sent mark per descriptor in flops, each with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
-| Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic), `lossy_mix_s2`, `rsn_order_fill_both_small` (RSN order check), `msg_fill_lost_after_pull_rnr` (no push progress for 40,000 cycles, a possible stall), `rsn_order_kept_again_pull_short_small` and `teardown_blocked_query_small` (their own checks of the stimulus) fail, each listed with its reason in `dv/coverage/known_failures.txt`. They pass in the simulator at seed 1, and the last five are not traced there. The unit test of the acknowledgment processor stops under Verilator in its case of a NACK beside queued read-error reports, which waits for three reports queued behind a held fill, and is listed there too. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. |
+| Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`, nor `nack_stamp_alias`, whose 1.1 million cycles take about 9 minutes under Verilator (`dv/coverage/test_only.txt`). Under Verilator `rsn_order_kept_lost` (the RSN order check of the rest of a refused window), `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic), `lossy_mix_s2`, `rsn_order_fill_both_small` (RSN order check), `msg_fill_lost_after_pull_rnr` (no push progress for 40,000 cycles, a possible stall), `rsn_order_kept_again_pull_short_small` and `teardown_blocked_query_small` (their own checks of the stimulus) fail, each listed with its reason in `dv/coverage/known_failures.txt`. They pass in the simulator at seed 1, except `lossy_mix_s5`. `rsn_order_kept_lost` and the last five are not traced there, and `msg_fill_lost_after_pull_rnr` was listed before the stall mends of the acknowledgment processor and has not been run under Verilator on this tree. The unit test of the acknowledgment processor stops under Verilator in its case of a NACK beside queued read-error reports, which waits for three reports queued behind a held fill, and is listed there too. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. |
 | Timing margin | By the synthesis estimate with the clock uncertainty, tx_sched misses the 188 ps margin by 29 ps in the large build on the RTL of commit e19d876, and rx_parse meets it in the large build with less than 1 ps to spare on commit f5f6e65. The scheduler's miss runs from `init_done_i` to `label_wr_conn_o`, port to port, and needs the label write to the formatter registered. The whole small build misses by 409 ps on commit 8ca25ef. ack_proc misses by 1 ps in the small build and meets by 6 ps in the large build on commit 13403ce, after two attempts at its paths. The whole large build has not been synthesized. |
 | Layout incomplete | ack_proc misses setup at WC by 66.6 ps at its link read port (15.7 ps between registers) and hold at WC by 2.1 ps on commit bf9b29b, and its proof ended with no answer within 1,800 s, under the clock uncertainty. desc_store (small sizes, 8,297 violations), tx_fmt (2,796), rue, timer_mgr and rx_parse miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, the last three on earlier RTL and constraints. ctx_tx was laid out on the RTL of commit ddbecd5, before its transmit context grew. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
