@@ -669,8 +669,10 @@ highest one data-acknowledged once more.
 When packets are outstanding and the timer expires while it is armed for the
 probe, the newest outstanding packet of each window is sent again as a probe
 with the ack-request flag set. The probe is timed from the departure of the
-newest outstanding packet, its send time t1 (section 7.3). An expiry that
-comes before that packet has been on the wire for REG_TLP ns sends no probe and arms the timer again for REG_TLP ns
+newest outstanding packet, its send time t1 (section 7.3). A kept packet
+(section 9.1) that is the newest outstanding packet of its window is left out
+of this timing, because it is sent again after each refusal delay. An expiry
+that comes before that packet has been on the wire for REG_TLP ns sends no probe and arms the timer again for REG_TLP ns
 after its departure, or for REG_TLP ns from the expiry while the packet still
 waits to leave. Such an expiry counts neither as a probe nor as a retry. After
 the first probe the timer is armed for REG_TLP ns again, under the same timing
@@ -796,22 +798,25 @@ outstanding.
 
 A window is stalled when an ACK re-armed the timer while the window had packets
 outstanding and was neither refused nor resending, and no ACK has advanced its
-base since. The push-data window does not stall on an ACK that sets ``base_rx``,
-because the target ULP holds the push at its base. The expiry set by that
-re-arm, or by a later probe or RTO of the connection, is the expiry of the
-stalled window. While a window of the connection is stalled, a re-arm by an ACK,
-and a re-arm at the end of a reorder wait or after a reorder expiry of another
-window, sets the earlier of its own expiry and that of the stalled window, and
-keeps the kind (probe or RTO) of the one it sets. While any window with packets
-to probe is stalled, the timing rule of the probe looks at the newest
-outstanding packets of the stalled windows only, and the probe still sends the
-newest packet of every window. The ACKs of one window therefore never put off
-the probe or the RTO that another window waits for. A window whose packets no
-rule of the loss search can declare lost is served by the probe, or by the RTO
-when no probe is armed, no later than one timer period (REG_TLP, or the current
-RTO) after the first ACK that re-arms the timer while its base stands still,
-plus REG_REORDER when another window of the connection arms the reorder timer in
-that time.
+base since. A later refusal or walk in the window does not end the stall. The
+push-data window does not stall on an ACK that sets ``base_rx``, because the
+target ULP holds the push at its base. The expiry set by that re-arm, or by a
+later probe or RTO of the connection, is the expiry of the stalled window. While
+a window of the connection is stalled, a re-arm by an ACK, and a re-arm at the
+end of a reorder wait or after a reorder expiry of another window, sets the
+earlier of its own expiry and that of the stalled window, and keeps the kind
+(probe or RTO) of the one it sets. An ACK that would arm the probe keeps the
+expiry of the stalled window when that is for the RTO, because a probe sends
+only the newest packets and a packet below them may need the RTO. While any
+window with packets to probe is stalled, the timing rule of the probe looks at
+the newest outstanding packets of the stalled windows only, and the probe still
+sends the newest packet of every window. The ACKs of one window therefore never
+put off the probe or the RTO that another window waits for. A window whose
+packets no rule of the loss search can declare lost is served by the probe, or
+by the RTO when no probe is armed, no later than one timer period (REG_TLP, or
+the current RTO) after the first ACK that re-arms the timer while its base
+stands still, plus REG_REORDER when another window of the connection arms the
+reorder timer in that time.
 
 A packet sent again carries the retransmission flag. It keeps its PSN, RSN and
 handle and rereads its payload from host memory, unless it has been turned

@@ -444,9 +444,12 @@ connection                                     and request windows are judged in
                                                the walk has sent a base, may have been taken
                                                before the NACK (interface section 6.4). It
                                                raises no mark, and the walk drops it once it
-                                               sends a base. A non-base resend in that time
-                                               does not end the walk. A walk opened by a NACK
-                                               starts when the NACK reaches the sender. A walk
+                                               sends a base. A later resend of a dropped base
+                                               starts a new walk, because the dropped copy may
+                                               have been the walk's own. A non-base resend in
+                                               that time does not end the walk. A walk opened
+                                               by a NACK starts when the NACK reaches the
+                                               sender. A walk
                                                opened by a resend of a base is taken to follow
                                                an RTO expiry, which is not seen at the ports.
                                                That expiry lies no later than the departure of
@@ -478,24 +481,28 @@ connection                                     and request windows are judged in
                                                copies judged both ways.
                                                Once the kept packet of a refused window has
                                                left again, the first copy of each later packet
-                                               of that window (its rest) is judged against
-                                               every resend of the other window since then,
-                                               until the rest has been sent again up to the
-                                               list tail at the kept packet's acknowledgment,
-                                               or acknowledged. None of those resends may have
-                                               a later RSN. Three are exempt. A resend that
-                                               starts within the backlog bound of interface
-                                               section 10 after the NACK of the refusal may
-                                               have been taken before it. The bound is counted
-                                               with the packets the end started in between,
-                                               because a packet queued at the NACK waits for
-                                               those alone. A kept packet or fill of the other
-                                               window that fell due before a NACK_OOS, a
-                                               NACK_UNSYNC or the first resend of a base of a
-                                               walk, all before the rest copy, is exempt
-                                               against that walk. The newest packet of the
-                                               other window is exempt while REG_TLP is not 0,
-                                               because it may be a probe. The case summary
+                                               of that window (its rest) is judged against the
+                                               resends of the other window since then, until
+                                               the rest has been sent again up to the list tail
+                                               at the kept packet's acknowledgment, or
+                                               acknowledged. A resend counts when the packet
+                                               lay after the slot's kept packet as it left and
+                                               had not been sent since, because a refusal that
+                                               names an earlier packet puts packets already
+                                               sent again back into the rest. None of those
+                                               resends may have a later RSN. Three are exempt.
+                                               A resend that starts within the backlog bound of
+                                               interface section 10 after the NACK of the
+                                               refusal may have been taken before it. The bound
+                                               is counted with the packets the end started in
+                                               between, because a packet queued at the NACK
+                                               waits for those alone. A kept packet or fill of
+                                               the other window that fell due before a
+                                               NACK_OOS, a NACK_UNSYNC or the first resend of a
+                                               base of a walk, all before the rest copy, is
+                                               exempt against that walk. The newest packet of
+                                               the other window is exempt while REG_TLP is not
+                                               0, because it may be a probe. The case summary
                                                counts the copies judged and the pairs left
                                                unjudged.
 The rest of a refused window sent once         With REST_ONCE set, a PSN after the kept packet   9.1
@@ -1968,8 +1975,7 @@ held pull payload of admit_refuse.
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last
 full run of ``make test`` (seed 1, the CI run on commit ``ec1de8f``) passed
-every top-level case and unit test. msg_fill_lost_after_pull_rnr fails at
-seeds 2 and 4, which CI does not run (README known issues). With the two
+every top-level case and unit test. With the two
 operands of the scheduler's RSN compare of the walk merge swapped in a copy of
 the design, lossy_ordered, rsn_order_both_refused, rsn_order_kept_again,
 rsn_order_refused_walk and rsn_order_fill_walk fail on the RSN order check.

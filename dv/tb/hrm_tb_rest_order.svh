@@ -11,7 +11,12 @@
   // check_rsn_refusal judges the other window's resends against the kept
   // packet, so this check takes them once the window is no longer refused.
   // The first copy of each packet of the rest that leaves after then is
-  // judged against every resend of the other window logged before it.
+  // judged against every resend of the other window logged before it. That
+  // copy may also be one taken before the NACK, but every resend logged
+  // before it left before the rest copy as well. A resend counts only when
+  // the packet lay after the kept packet of the slot when the resend left
+  // and had not been sent since, because a later refusal that names an
+  // earlier packet puts packets already sent again back into the rest.
   //
   // Exempt, by section 6.4:
   // * a resend that leaves within the backlog bound of section 10 after the
@@ -30,6 +35,7 @@
     longint unsigned due;
     int unsigned     rsn;
     int unsigned     psn;
+    int unsigned     kept;
     bit              queued;
     string           what;
   } rest_other_t;
@@ -70,19 +76,19 @@
   endfunction
 
   // The wait ends once the kept packet is acknowledged and the rest has
-  // been sent again up to the list tail of that moment, or acknowledged
+  // been sent again up to the list tail of that moment, or acknowledged.
+  // A later refusal of the window keeps the wait open while that rest is
+  // still outstanding.
   function void rest_order_close(int unsigned s, hrm_tb_pair p, int unsigned w);
     longint unsigned k = key(s, p, w, 0);
     refusal_t        r = refusal[s][p.id][w];
     if (!rest_order_open.exists(k) || !rest_order_open[k]) return;
-    if (!r.valid) begin
+    if (!r.valid || una[s][p.id][w] == next_psn[s][p.id][w] ||
+        (rest_order_tail[k] >= 0 && seq_before(rest_order_tail[k], una[s][p.id][w]))) begin
       rest_order_drop(s, p, w);
       return;
     end
-    if (!r.kept_acked) begin
-      rest_order_tail[k] = -1;
-      return;
-    end
+    if (!r.kept_acked) return;
     if (rest_order_tail[k] < 0) rest_order_tail[k] = int'(seq_add(r.hi, 24'hFF_FFFF));
     if (seq_before(rest_order_tail[k], una[s][p.id][w]) ||
         rest_order_sent.exists(key(s, p, w, rest_order_tail[k]))) begin
@@ -120,6 +126,14 @@
     return lo;
   endfunction
 
+  // The list tail at the kept packet's acknowledgment, taken at once
+  // because a later refusal of the window overwrites the slot
+  function void rest_order_acked(int unsigned s, hrm_tb_pair p, int unsigned w);
+    longint unsigned k = key(s, p, w, 0);
+    if (w > 1 || !rest_order_open.exists(k) || !rest_order_open[k]) return;
+    rest_order_tail[k] = int'(seq_add(refusal[s][p.id][w].hi, 24'hFF_FFFF));
+  endfunction
+
   // A walk of the connection that started after cycle due and no later
   // than cycle now: a NACK_OOS or NACK_UNSYNC that reached the sender, or
   // the first resend of a base of the walk open now
@@ -151,17 +165,18 @@
     refusal_t        r    = refusal[s][p.id][w];
     string           names[2] = '{"push-data", "request"};
     int              worst;
+    longint unsigned last = 0;
     if (!rest_order_open.exists(k) || !rest_order_open[k] || !r.valid || !r.rsn_known) return;
     if (refused(r, now) || !seq_before(r.kept, pk.psn())) return;
     if (seq_before(pk.psn(), una[s][p.id][w])) return;
-    if (now <= rest_order_from[k] + rest_order_bound(s, rest_order_from[k], rest_order_held[k], now)) return;
     if (rest_order_sent.exists(pkey)) return;
     rest_order_sent[pkey] = 1'b1;
     rest_order_judged++;
+    if (sent.exists(pkey) && sent[pkey].size() > 0) last = sent[pkey][sent[pkey].size() - 1].t_first;
     worst = -1;
     if (rest_order_other.exists(k)) foreach (rest_order_other[k][j]) begin
       rest_other_t y = rest_order_other[k][j];
-      if (!seq_before(pk.rsn(), y.rsn)) continue;
+      if (!seq_before(pk.rsn(), y.rsn) || !seq_before(y.kept, pk.psn()) || y.at <= last) continue;
       if (y.queued && rest_order_walk_since(s, p, y.due, now)) begin
         rest_order_exempt++;
         hrm_tb_log::info($sformatf("%s: after rsn %06h of the %s window, not judged because that kept packet or fill fell due at cycle %0d, before the walk that sends this copy",
@@ -194,6 +209,7 @@
     y.at     = now;
     y.rsn    = pk.rsn();
     y.psn    = pk.psn();
+    y.kept   = r.kept;
     y.due    = queued_first ? queued_due(s, p, pk, w, kept, latest) : 0;
     y.queued = y.due != 0;
     y.what   = kept ? "the kept packet" : pk.ptype() == 8'h04 ? "a fill" :
@@ -206,4 +222,15 @@
   function string rest_order_summary();
     return $sformatf("%0d refusals opened a wait for the rest of their window, %0d copies of a rest judged against %0d resends of the other window, %0d pairs exempt as due before the walk of the rest copy",
                      rest_order_waits, rest_order_judged, rest_order_others, rest_order_exempt);
+  endfunction
+
+  // A walk copy dropped as one the scheduler may have taken before the
+  // NACK may as well have been the walk's own, so a later resend of that
+  // PSN at its window's base is read as a walk that starts again there
+  bit rsn_seg_dropped[longint unsigned][longint unsigned];
+
+  function bit rsn_seg_was_dropped(longint unsigned k, longint unsigned pk_key);
+    if (!rsn_seg_dropped.exists(k) || !rsn_seg_dropped[k].exists(pk_key)) return 1'b0;
+    rsn_seg_dropped.delete(k);
+    return 1'b1;
   endfunction

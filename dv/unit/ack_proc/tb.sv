@@ -537,7 +537,8 @@ module tb;
   typedef enum int {
     K_EMPTY,
     K_REFUSED,
-    K_WAITING
+    K_WAITING,
+    K_PASSED
   } kept_e;
 
   dinfo_t    dinfo       [    POOL];
@@ -654,6 +655,14 @@ module tb;
       if (busy_win(c, v) && !mctx[c].win[v].refused && mctx[c].win[v].stalled) some = 1;
     end
     return busy_win(c, w) && !mctx[c].win[w].refused && (!some || mctx[c].win[w].stalled);
+  endfunction
+
+  // Windows whose newest send times the probe: a kept packet at the tail of
+  // its window leaves again after each refusal delay and is not timed
+  function automatic bit gate_timed(int c, int w);
+    return gate_win(c, w) &&
+           !(((s_state[c][w] == K_REFUSED) || (s_state[c][w] == K_WAITING)) &&
+             (s_psn[c][w] == mctx[c].win[w].next - seq_t'(1)));
   endfunction
 
   // A timer arm that a stalled window outside served holds no later than
@@ -980,9 +989,10 @@ module tb;
           op_count["resend cursor cut at a kept packet"]++;
         end else begin
           skip_loss_search(c, w);
-          // A walk to the tail sends the rest after a kept packet that waits
+          // A walk to the tail sends the rest after a kept packet that waits,
+          // and the slot keeps the packet for a later refusal
           if (s_state[c][w] == K_WAITING) begin
-            s_state[c][w] = K_EMPTY;
+            s_state[c][w] = K_PASSED;
             op_count["walk to the tail ends the wait for a kept packet"]++;
           end
         end
@@ -1175,8 +1185,11 @@ module tb;
                          fabric_ns: fabric, host_ns: h.hold_ns,
                          acked: (acked > 4095) ? 12'hFFF : 12'(acked), now: now32()});
     // A window outstanding at the last re-arm by an ACK whose base has not
-    // moved since is stalled, and holds the timer at its expiry
+    // moved since is stalled, and holds the timer at its expiry. Only a
+    // window neither refused nor resending starts to stall, and a refusal
+    // or a walk since does not end the stall.
     begin
+      bit    held [NUM_WIN];
       bit    left [NUM_WIN];
       bit    stuck[NUM_WIN];
       bit    stuck_any;
@@ -1184,16 +1197,18 @@ module tb;
       time_t at;
       stuck_any = 0;
       for (int w = 0; w < NUM_WIN; w++) begin
-        left[w]  = busy_win(c, w) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
-                   !((w == WIN_DATA) && ok[w] && h.flags.base_rx);
-        stuck[w] = mctx[c].win[w].stalled && left[w] && (adv[w] == 0);
+        held[w]  = busy_win(c, w) && !((w == WIN_DATA) && ok[w] && h.flags.base_rx);
+        left[w]  = held[w] && !mctx[c].win[w].refused && !mctx[c].win[w].resend;
+        stuck[w] = mctx[c].win[w].stalled && held[w] && (adv[w] == 0);
         if (stuck[w]) stuck_any = 1;
+        if (stuck[w] && !left[w]) op_count["stall kept through a refusal or walk"]++;
       end
       tlp = (cfg.tlp_ns != 0) && (cfg.tlp_ns < rto_for(0));
       at  = now32() + (tlp ? cfg.tlp_ns : rto_for(0));
-      capped = stuck_any && t_le(mctx[c].retx_at, at);
+      // A stalled window's RTO is never turned back into a probe
+      capped = stuck_any && (t_le(mctx[c].retx_at, at) || (tlp && !mctx[c].tlp_armed));
       for (int w = 0; w < NUM_WIN; w++) begin
-        mctx[c].win[w].stalled = (progress && !capped) ? left[w] : stuck[w];
+        mctx[c].win[w].stalled = (progress && !capped) ? (left[w] || stuck[w]) : stuck[w];
       end
       if (progress) begin
         mctx[c].rto_backoff   = '0;
@@ -1773,6 +1788,10 @@ module tb;
           if ((s_state[c][w] == K_REFUSED) && !seq_le(mctx[c].win[w].una, s_psn[c][w])) begin
             op_count["refusal after the kept packet's ACK"]++;
           end
+          if ((s_state[c][w] == K_PASSED) && seq_le(mctx[c].win[w].una, s_psn[c][w]) &&
+              seq_lt(s_psn[c][w], dinfo[d].psn)) begin
+            op_count["refusal keeps a kept packet that a walk passed"]++;
+          end
           if (!((s_state[c][w] != K_EMPTY) && (seq_le(mctx[c].win[w].una, s_psn[c][w]) ?
                                                 seq_lt(s_psn[c][w], dinfo[d].psn) :
                                                 (s_state[c][w] == K_REFUSED)))) begin
@@ -1980,7 +1999,20 @@ module tb;
   function automatic bit probe_early(int c);
     for (int w = 0; w < NUM_WIN; w++) begin
       int d;
-      if (gate_win(c, w)) begin
+      if (gate_timed(c, w)) begin
+        d = lists[c][list_of(win_e'(w))][$];
+        if (unsent[d] || (time_t'(now32() - sent_mem[d]) < cfg.tlp_ns)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A kept packet at a window's tail, sent within REG_TLP, that the gate
+  // passes over
+  function automatic bit kept_tail_fresh(int c);
+    for (int w = 0; w < NUM_WIN; w++) begin
+      int d;
+      if (gate_win(c, w) && !gate_timed(c, w)) begin
         d = lists[c][list_of(win_e'(w))][$];
         if (unsent[d] || (time_t'(now32() - sent_mem[d]) < cfg.tlp_ns)) return 1;
       end
@@ -2033,7 +2065,7 @@ module tb;
         waiting                  = mctx[c].win[w].rack_wait;
         mctx[c].win[w].rack_wait = 1'b0;
         if (waiting && (r < lists[c][l].size()) && !mctx[c].win[w].refused && !mctx[c].win[w].resend &&
-            !((s_state[c][w] != K_EMPTY) &&
+            !(((s_state[c][w] == K_REFUSED) || (s_state[c][w] == K_WAITING)) &&
               in_win(
                 mctx[c].win[w].una, mctx[c].win[w].next, s_psn[c][w]
             )) && ((w != WIN_DATA) || (r != 0) || (mctx[c].win[w].mark_acked != 0)) &&
@@ -2091,7 +2123,7 @@ module tb;
         held   = 0;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
-          if (gate_win(c, w)) begin
+          if (gate_timed(c, w)) begin
             d = lists[c][list_of(win_e'(w))][$];
             if (unsent[d]) held = 1;
             if (!found || t_le(newest, sent_mem[d])) newest = sent_mem[d];
@@ -2107,6 +2139,7 @@ module tb;
         // second probe, unless each of them had been sent again, then the RTO
         bit again;
         time_t t;
+        if (kept_tail_fresh(c)) op_count["probe past a fresh kept packet"]++;
         again = 1;
         for (int w = 0; w < NUM_WIN; w++) begin
           int d;
@@ -2721,6 +2754,55 @@ module tb;
     end
   endtask
 
+  // The tail of the push-data window is refused and sent again after its
+  // delay. An expiry armed for the probe just after that send probes at
+  // once, since the kept packet's own send time does not put the probe off.
+  task automatic kept_tail_sequence(int c);
+    hdr_nack_t h;
+    int        d;
+    int        seen;
+    setup_conn(c);
+    mctx[c].sched   = SCH_IDLE;
+    mctx[c].ordered = 1'b0;
+    fill_data(c, 3);
+    for (int i = 0; i < 3; i++) sent_mem[lists[c][L_DATA][i]] = now32() - cfg.tlp_ns - 32'd4000;
+    d                             = lists[c][L_DATA][2];
+    h                             = '0;
+    h.dst_cid                     = '{gen: mctx[c].gen, index: 24'(c)};
+    h.pkt_type                    = PKT_NACK;
+    h.kind                        = NACK_RNR;
+    h.psn                         = dinfo[d].psn;
+    h.rsn                         = dinfo[d].rsn;
+    h.flags.window                = WIN_DATA;
+    h.retry_ns                    = 32'd3000;
+    h.handle                      = 32'(d);
+    s_state[c][WIN_DATA]          = K_REFUSED;
+    s_psn[c][WIN_DATA]            = dinfo[d].psn;
+    s_desc[c][WIN_DATA]           = d;
+    s_exp[c][WIN_DATA]            = now32() + 32'd3000;
+    mctx[c].kept_rsn[WIN_DATA]    = dinfo[d].rsn;
+    mctx[c].win[WIN_DATA].refused = 1'b1;
+    expect_rnr_arm(c);
+    send_rx(c, HDR_W'(h));
+    wait_quiet();
+    compare("refusal of the tail");
+
+    // Delay over: the kept packet leaves again, just before the expiry
+    ts = ts + 64'd3000;
+    op_rnr_expiry(c, 1'b0);
+    sent_mem[d]       = now32() - 32'd500;
+    mctx[c].tlp_armed = 1'b1;
+    backdoor_store(c);
+    if (!kept_tail_fresh(c) || probe_early(c)) fail("kept packet at the tail not set up");
+    seen = op_count.exists("probe past a fresh kept packet") ?
+        op_count["probe past a fresh kept packet"] : 0;
+    model_rto(c, mctx[c].gen);
+    drive_exp(TMR_RETX, c, mctx[c].gen);
+    wait_quiet();
+    compare("probe past a fresh kept packet");
+    if (op_count["probe past a fresh kept packet"] == seen) fail("the model sent no probe");
+  endtask
+
   // A push held at the base is reported by base_rx, and the search passes it
   task automatic base_rx_sequence(int c);
     hdr_ack_t h;
@@ -2857,6 +2939,7 @@ module tb;
     reorder_expiry_sequence(12);
     base_rx_sequence(8);
     lost_head_sequence(10);
+    kept_tail_sequence(2);
     last_resend_sequence(11);
     fast_timing();
     rate_other_conns();
@@ -2903,6 +2986,9 @@ module tb;
         op_count["probe with a lost head"] == 0 || op_count["put-off expiry with a lost head"] == 0 ||
         op_count["loss"] == 0 ||
         op_count["probe put off"] == 0 || op_count["probe put off, not left"] == 0 ||
+        op_count["probe past a fresh kept packet"] == 0 ||
+        op_count["stall kept through a refusal or walk"] == 0 ||
+        op_count["refusal keeps a kept packet that a walk passed"] == 0 ||
         op_count["RTO put off after a walk"] == 0 || op_count["RTO after a walk"] == 0 ||
         op_count["RTO put off, last resend not left"] == 0 ||
         op_count["reorder expiry"] == 0 || op_count["bitmap completion"] == 0 ||
