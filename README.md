@@ -187,20 +187,20 @@ with no DRC violation, no setup, hold, recovery or removal slack is negative
 with the clock uncertainty applied (60 ps setup, 20 ps hold), and every port
 has a minimum and a maximum delay. Each row of `syn/README.rst` section 5.1
 names the commit it was laid out on, and the RTL of each unit there is that
-of this tree, except for ack_proc. tx_sched (reduced sizes, 184,979 cells, +13.4 ps of setup slack
+of this tree. tx_sched (reduced sizes, 184,979 cells, +13.4 ps of setup slack
 at WC), ctx_rx (reduced sizes, +118.1 ps), tgt_tl (reduced sizes, +23.8 ps),
 init_tl (reduced sizes, +66.0 ps), regs and ack_gen (small sizes) meet every
 goal, and `make equiv` proves their routed netlists equal to their RTL.
 ctx_tx (reduced sizes, 338,506 cells) misses hold at BC by 3.4 ps at its
-response output on the second attempt, and ack_proc (reduced sizes, on the RTL
-of commit bf9b29b, before its receive context gained the stamp valid bits)
-misses setup at WC by 66.6 ps at its link read port and hold at WC by 2.1 ps at its
-receive input. Both route without a fault, and their routed netlists are
-proved equal to their RTL. rx_parse (reduced sizes), tx_fmt and desc_store
-(small sizes) end with 558, 1,785 and 8,367 router DRC violations at the pins
-of their `fakeregfile_128x64` tiles, and timer_mgr and rue missed the same
-way on older RTL and under the earlier constraints. No ECO or metal-change
-script or patch exists in the tree, since no layout needs one.
+response output on the second attempt, and ack_proc (reduced sizes) misses
+setup at WC by 60.6 ps at its link read port, with every path between
+registers met. Both route without a fault. The routed netlist of ctx_tx is
+proved equal to its RTL, and the proof of that of ack_proc has not been run.
+rx_parse (reduced sizes), tx_fmt and desc_store (small sizes) end with 558,
+1,785 and 8,367 router DRC violations at the pins of their
+`fakeregfile_128x64` tiles, and timer_mgr and rue missed the same way on
+older RTL and under the earlier constraints. No ECO or metal-change script or
+patch exists in the tree, since no layout needs one.
 The whole block has not been laid out. `make gate` runs `smoke_4state` on the synthesized netlist of the whole
 block at the reduced sizes, started from X, which passes with every valid,
 ready and interrupt output known on leaving reset, and `make gate-fault`
@@ -281,7 +281,7 @@ items below are open.
 | Flop area | Sixteen picks, sixteen ACK job entries and 32 `tx_ctx` lock slots each hold a 1,229-bit context in flops, the descriptor store holds two conversion bits and a sent mark per descriptor in flops, each with a POOL-to-one read, and the initiator layer holds one timer mark per descriptor in flops with two POOL-to-one reads. Their area and timing have not been measured. |
 | Coverage run gaps | `make coverage` does not run the nine sweep cases or the eight cases with build parameters of their own (cut_link, cut_link_retry, drain_retry, drain_teardown, perf_rue_release, refusal_no_congestion, rnr_storage_window, stats_count), which run in `make test`. Under Verilator `lossy_mix_s5`, both `perf_loss` cases (with the coverage run's shorter traffic), `lossy_mix_s2`, `rsn_order_fill_both_small` (RSN order check), `msg_fill_lost_after_pull_rnr` (no push progress for 40,000 cycles, a possible stall), `rsn_order_kept_again_pull_short_small` and `teardown_blocked_query_small` (their own checks of the stimulus) fail, each listed with its reason in `dv/coverage/known_failures.txt`. They pass in the simulator at seed 1, and the last five are not traced there. The unit test of the acknowledgment processor stops under Verilator in its case of a NACK beside queued read-error reports, which waits for three reports queued behind a held fill, and is listed there too. Since only passing cases are counted, `make coverage` runs none of the listed cases, so it does not show whether they still fail there. |
 | Timing margin | By the synthesis estimate with the clock uncertainty, tx_sched misses the 188 ps margin by 29 ps in the large build on the RTL of commit e19d876, and rx_parse meets it in the large build with less than 1 ps to spare on commit f5f6e65. The scheduler's miss runs from `init_done_i` to `label_wr_conn_o`, port to port, and needs the label write to the formatter registered. The whole small build misses by 409 ps on commit 8ca25ef. ack_proc misses by 1 ps in the small build and meets by 6 ps in the large build on commit 13403ce, after two attempts at its paths. The whole large build has not been synthesized. |
-| Layout incomplete | ctx_tx misses hold at BC by 3.4 ps at `rsp_data_o` (6.5 ps on the first attempt). ack_proc misses setup at WC by 66.6 ps at its link read port (15.7 ps between registers) and hold at WC by 2.1 ps at its receive input, on RTL older than this tree. rx_parse (558 violations), tx_fmt (1,785) and desc_store (8,367) miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, and so did timer_mgr and rue, whose layouts describe older RTL and the earlier constraints. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
+| Layout incomplete | ctx_tx misses hold at BC by 3.4 ps at `rsp_data_o` (6.5 ps on the first attempt). ack_proc misses setup at WC by 60.6 ps at its link read port `rl_rd_desc_o`, and every path between its registers meets. rx_parse (558 violations), tx_fmt (1,785) and desc_store (8,367) miss on router DRC violations at the pin edges of the `fakeregfile_128x64` tiles, and so did timer_mgr and rue, whose layouts describe older RTL and the earlier constraints. The whole block (1.1 million cells at the reduced sizes) has not been laid out. |
 | Top-level reset tree untimed | The reset port of the whole block is cut by a false path, because it is released through the reset synchronizer. The tree from the synchronizer to the clear pins of every unit is built only in layout, and no layout of the whole block has been run, so its recovery and removal are not yet timed. Each unit times recovery and removal on its own reset port. |
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
