@@ -194,8 +194,8 @@ goal, and `make equiv` proves their routed netlists equal to their RTL.
 ctx_tx (reduced sizes, 338,506 cells) misses hold at BC by 3.4 ps at its
 response output on the second attempt, and ack_proc (reduced sizes) misses
 setup at WC by 60.6 ps at its link read port, with every path between
-registers met. Both route without a fault. The routed netlist of ctx_tx is
-proved equal to its RTL, and the proof of that of ack_proc has not been run.
+registers met. Both route without a fault, and their routed netlists are
+proved equal to their RTL.
 rx_parse (reduced sizes), tx_fmt and desc_store (small sizes) end with 558,
 1,785 and 8,367 router DRC violations at the pins of their
 `fakeregfile_128x64` tiles, and timer_mgr and rue missed the same way on
