@@ -1974,8 +1974,9 @@ held pull payload of admit_refuse.
 
 The cases that fail against the current design are listed, each with its
 reason, in ``dv/tests/known_failures.txt``. The last
-full run of ``make test`` (seed 1, the CI run on commit ``ec1de8f``) passed
-every top-level case and unit test. With the two
+full run of ``make test`` (seed 1, the CI run on commit ``89f6c1c``) passed
+every top-level case and unit test except ``lossy_mix_s4`` and
+``lossy_mix_s5``, which are listed there. With the two
 operands of the scheduler's RSN compare of the walk merge swapped in a copy of
 the design, lossy_ordered, rsn_order_both_refused, rsn_order_kept_again,
 rsn_order_refused_walk and rsn_order_fill_walk fail on the RSN order check.
@@ -2541,8 +2542,8 @@ model was built would start only after every other case. Its jobs take turns
 for the job slots with the rest of the run, and start in the order of
 ``VL_LONGEST`` and then that of ``make test``.
 
-The CPU time of each kind of job is listed below. The jobs were measured one
-or two at a time on the eight-core machine while other runs held its load at
+The CPU time of each kind of job is listed below for an earlier tree with
+143 top-level cases. The jobs were measured one or two at a time on the eight-core machine while other runs held its load at
 11 to 16, which adds to the figures, and the simulator ran at one thread. Each
 figure is the sum of user and system time, and the sums over a kind of job are
 estimates from the jobs measured.
@@ -2570,8 +2571,10 @@ Formal proof                15     510 s in all, one at a time in 417 s. hrm_fv_
 Lint and elaboration        5      60 s in all (15 s to lint one build, 2 s to elaborate one)
 ==========================  =====  =============================================================
 
-At one thread per job the run needs about 14,600 CPU seconds, 30 minutes on
-eight cores with every core busy. The longest chain is shorter. perf_loss_large
+At one thread per job that run needed about 14,600 CPU seconds, 30 minutes on
+eight cores with every core busy. The last CI run, with 248 top-level cases,
+took 17,630 CPU seconds (user and system time of ``.ci/run``) and 2,274 s of
+wall time on an otherwise idle eight-core machine. The longest chain is shorter. perf_loss_large
 takes 12 minutes in the simulator, and the coverage cases start once the
 models are built, about 3,500 CPU seconds of work that the first jobs share
 with the longest simulator cases and proofs, after which the longest coverage
@@ -2582,14 +2585,13 @@ CPU time and the simulator cases a third.
 ------------
 
 The figures below come from the coverage step of the CI run of this tree
-(``.ci/run`` from a fresh clone, seed 1, eight cores, 2,010 s for the whole
-run, 2,002 s of it in ``make coverage``).
+(``.ci/run`` from a fresh clone, seed 1, eight cores, 2,274 s for the whole
+run, 2,258 s of it in ``make coverage``).
 
-Of the 155 cases of the run, 145 passed and were counted. The other ten are
-the cases of ``make test``'s own known failures and of
-``dv/coverage/known_failures.txt``, which the run leaves out (section 12.1).
-The sweeps and the cases with build parameters of their own run in ``make
-test`` only.
+All 235 cases and unit tests that the run started passed and were counted.
+The run leaves out the cases of ``dv/coverage/known_failures.txt`` and of
+``dv/coverage/test_only.txt`` (section 12.1). The sweeps and the cases with
+build parameters of their own run in ``make test`` only.
 
 The line and branch figures of each unit of the RTL are listed below. The
 whole RTL is above the target of 90% of lines and of branches.
@@ -2597,30 +2599,29 @@ whole RTL is above the target of 90% of lines and of branches.
 ============  ===================  ===================
 Unit          Lines                Branches
 ============  ===================  ===================
-ack_gen       21/21 100.0%         48/48 100.0%
-ack_proc      375/384 97.7%        745/756 98.5%
-common        18/19 94.7%          49/50 98.0%
+ack_gen       33/33 100.0%         56/56 100.0%
+ack_proc      406/416 97.6%        801/822 97.4%
+common        24/25 96.0%          65/66 98.5%
 ctx_store     72/72 100.0%         64/64 100.0%
-desc_store    23/23 100.0%         42/42 100.0%
-init_tl       60/60 100.0%         177/178 99.4%
-regs          153/157 97.5%        137/138 99.3%
+desc_store    26/26 100.0%         54/54 100.0%
+init_tl       74/74 100.0%         207/208 99.5%
+regs          155/159 97.5%        141/142 99.3%
 rue           317/318 99.7%        81/82 98.8%
 rx_parse      121/122 99.2%        209/216 96.8%
-tgt_tl        177/181 97.8%        379/396 95.7%
-timer_mgr     122/124 98.4%        172/172 100.0%
-tx_fmt        81/81 100.0%         158/158 100.0%
-tx_sched      175/176 99.4%        380/382 99.5%
-All           1,715/1,738 98.7%    2,641/2,682 98.5%
+tgt_tl        187/190 98.4%        411/426 96.5%
+timer_mgr     131/133 98.5%        176/176 100.0%
+tx_fmt        81/81 100.0%         160/160 100.0%
+tx_sched      197/198 99.5%        414/416 99.5%
+All           1,824/1,847 98.8%    2,839/2,888 98.3%
 ============  ===================  ===================
 
 The covergroups of section 9 hit 167 of 182 bins. The 15 bins not hit are
 those of the table in section 12.1, each with its reason. The RTL cover
-properties hit 46 of 52. The six not hit are ``c_job_retry_limit`` and
-``c_job_unsync`` of ``hrm_ack_proc_serial`` in the large parameterization,
-``c_pop_bubble`` of ``hrm_timer_mgr_wheel`` in one parameterization and
-``c_cascade_l2`` of ``hrm_timer_mgr_wheel`` in three. The retry-limit cases
-have build parameters of their own and are not in the coverage run. The other
-three were not looked into.
+properties hit 55 of 59. The four not hit are ``c_job_retry_limit`` of
+``hrm_ack_proc_serial`` in the large parameterization and ``c_cascade_l2`` of
+``hrm_timer_mgr_wheel`` in three. The retry-limit cases have build parameters
+of their own and are not in the coverage run. The other three were not looked
+into.
 
 The points missed are listed in ``build/vl/missed.txt``. The 61 points missed
 in an earlier run were read line by line, and none was in code that only the

@@ -138,18 +138,18 @@ throughput, transmit-rate and loss cases.
 | Header rate, PUSH_DATA, large / small               | `perf_hdr_large`, `_small`| 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_REQ, large / small                | `perf_hdr_pullreq_*`      | 0.5 packet/cycle    | 0.500 / 0.500                    |
 | Header rate, PULL_DATA, large / small               | `perf_hdr_pdata_*`        | 0.5 packet/cycle    | 0.500 / 0.500                    |
-| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.761 / 0.849                    |
-| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.761 / 0.333                    |
+| Header rate, BACK, large / small                    | `perf_hdr_back_*`         | 0.5 packet/cycle    | 0.765 / 0.647                    |
+| Header rate, EACK, large / small (wire rate)        | `perf_hdr_eack_*`         | 0.5 / 0.333         | 0.765 / 0.333                    |
 | Rate-update result after the triggering ACK         | `perf_rue`                | within 100 cycles   | 55 cycles worst                  |
 | The same for an ACK releasing 100 or more packets   | `perf_rue_release`        | within 100 cycles   | 49 cycles worst                  |
 | First ACK beat after its trigger                    | `perf_rue`                | 16 cycles           | 15 cycles                        |
-| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.7% unordered (1,110 losses), 100% ordered (1,117) |
-| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.6% unordered, 92.6% ordered  |
-| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.6% unordered (1,028 losses), 99.9% ordered (1,030) |
-| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.8% unordered, 90.9% ordered  |
-| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.537 / 0.528                    |
+| Losses recovered without an RTO, 1% drop, large     | `perf_loss_large`         | at least 99%        | 99.7% unordered (1,110 losses), 100% ordered (1,114) |
+| Goodput with 1% drop against the lossless run, large| `perf_loss_large`         | at least 90%        | 97.6% unordered, 92.5% ordered  |
+| Losses recovered without an RTO, 1% drop, small     | `perf_loss_small`         | at least 99%        | 99.7% unordered (1,027 losses), 100% ordered (1,032) |
+| Goodput with 1% drop against the lossless run, small| `perf_loss_small`         | at least 90%        | 93.8% unordered, 90.5% ordered  |
+| Transmit rate, zero-length / 64-byte pushes, large  | `perf_txrate_large`       | 0.5 packet/cycle    | 0.540 / 0.521                    |
 | Transmit rate, zero-length / 64-byte pushes, small  | `perf_txrate_small`       | 0.366 / 0.183 (wire)| 0.366 / 0.183                    |
-| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 321.6 / 123.0 Gb/s               |
+| Goodput, 256-byte pushes and pulls, large / small   | `perf_tput256_*`          | none set            | 321.8 / 123.0 Gb/s               |
 
 `perf_tput256_small` is limited by the wire (its links 98% and 92% busy) and
 `perf_tput256_large` by the timer manager (see the known issues).
@@ -214,23 +214,16 @@ bound), complete or to a stated depth. `make mutants` applies the deliberate
 faults of its table and kills every one but M11, which is waived by reasoning.
 `make coverage` runs the top-level cases and the unit testbenches under
 Verilator and fails below 90% of the RTL's lines or branches.
-The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores)
-was made on commit ec1de8f and passed in 2,008 s of wall time. `make test`
-passed all 249 cases and unit tests, with no known failure listed. The later
-commits of this tree change documents and move a repeated block of the
-scheduler's unit test into one task, after which that test was run again and
-passed. Later still, the case `rsn_order_kept_rest` was added and the RSN
-order check extended to the rest of a refused window. Of the cases run at
-seed 1 in the simulator since (lossy_mix_s1 to s6, lossy_ordered, the rnr_ and
-rsn_order_ cases and tgt_timer_fill_stress_s1 to s4) lossy_mix_s4 and s5 fail
-on that check, each listed in `dv/tests/known_failures.txt`, and `make test`
-has not been run as a whole.
-`make mutants` killed 28
-of 29 mutants, with M11 waived. Every proof of `make formal` passed. `make
-coverage` passed its 90% line and branch floor (98.7% of lines and 98.2% of
-branches), with 167 of 182 cover bins of the test plan hit and the rest
-listed with their reasons. It left out, each with its reason, the sweeps,
-the cases with build parameters of their own and the cases of
+The last CI run (`.ci/run` from a fresh clone with an empty HOME, 8 cores,
+no other load) was made on commit 89f6c1c and passed in 2,274 s of wall time.
+`make test` passed 262 cases and unit tests and reported the two listed
+failures (`lossy_mix_s4` and `lossy_mix_s5`). The later commits of this tree
+change documents only. `make mutants` killed 28 of 29 mutants, with M11
+waived. All 15 proofs of `make formal` passed. `make coverage` passed its 90%
+line and branch floor (98.8% of lines and 98.3% of branches), with 167 of 182
+cover bins of the test plan hit and the rest listed with their reasons. It
+left out, each with its reason, the sweeps, the cases with build parameters
+of their own, `nack_stamp_alias` and the cases of
 `dv/coverage/known_failures.txt`.
 
 ## Documents
@@ -277,7 +270,7 @@ items below are open.
 | RSN order check scope | With RSN_WALK set the wire monitor judges the RSN order of the push-data and request resends of an ordered connection in walks, beside a refusal of the other window, and for the rest of a refused window against the other window's resends from the refusal until that rest has been sent again (verification section 3.1). It leaves out what interface section 6.4 exempts: a send the scheduler may have taken before the NACK, refusal or RTO expiry it follows, and a kept packet or fill against the resends that section names. The ports show neither when the scheduler took a packet, nor an RTO expiry, nor which end of a refusal delay queued a kept copy, so the check reads each in the sender's favour within the backlog bound of interface section 10 and the two ticks by which a timer may fire late, and a send out of RSN order within that slack is not reported. For the same reason the newest packet of a window, which may be a probe, is not judged (beside the rest of a refused window only while REG_TLP is not 0), nor a resend below the base, a second copy of a PSN in one walk, or a resend more than WALK_GAP cycles after the last one of a walk. |
 | Timed-out pulls held after a full RESYNC | A full RESYNC leaves the settled RSN of an ordered receive side unknown (interface section 9.7) until the ULP next answers a request of the connection. A pull answered by the target timer before that answer stays on the list of parked pulls, holding its descriptor, until a later answer or the teardown, and is checked again every REG_RNR_MIN. Until it leaves, a request that arrives at its RSN can draw one NACK_OOS (interface section 9.3). |
 | Lost resend as the last packet | A resent head that is lost again while it is the last packet its window sent is not found lost by the probe, because no later packet is reported received after its copy. The probe then resends the tail, which moves the Karn mark off the base, and the head waits for the RTO. `perf_loss_small` shows one such RTO in about 1,000 losses. A duplicate's send time is not echoed, so the probes' own ACKs do not help. The probe also counts a resent head as lost as soon as a packet sent after its copy is reported received, without waiting REG_REORDER (interface section 6.4), so reordering longer than REG_TLP - REG_REORDER can send it again spuriously. |
-| 256-byte goodput held by the timer | `perf_tput256_large` reaches 321.6 Gb/s with its links 61% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
+| 256-byte goodput held by the timer | `perf_tput256_large` reaches 321.8 Gb/s with its links 61% busy, and names the timer manager as its limit: its command port waits in 45% of the cycles at A. The acknowledgment processor re-arms the retransmission timer on every ACK that makes progress, and a re-arm moves the timer's list entry. The small-packet row of interface section 14 (256-byte packets at line rate) is met in the small build only. |
 | Transmit backlog | The formatter holds at most READ_CREDIT_B bytes (96 KB large, 24 KB small, about 1,050 cycles of line-rate data) committed ahead of the wire. The scheduler's queued packets and the formatter's intake queue come on top, so with 4 KB payloads and 1 us host reads a resend waits up to 2,852 cycles (large) or 4,714 cycles (small) behind new data by the bound of interface section 10, where the plan aims at about 1,200 cycles of line-rate data. `resend_wait_4k` measured 4,707 cycles against its bound. |
 | Shared ports at capacity | The static RAM's read port and the timer wheel's issue slot are not split. At the transmit target the static read port is full, and the issue slot is full at two timer commands per packet (architecture section 9.3). |
 | Constant ports | Every context-store client drives its write data to zero (CTX_WRITE is never used), the initiator's PSN read port is idle, its acceptance port to the target layer is tied to zero, and `rx_ack_req_i` of the initiator is not read. Removing them changes logic inside the context store, the descriptor store and the target layer. |
@@ -289,5 +282,5 @@ items below are open.
 | Clock jitter assumed | The setup uncertainty includes 30 ps of clock jitter (1.6% of the period), an assumed budget that must be confirmed against the PLL that drives `clk_i`. |
 | M11 waived | The mutant is waived by reasoning. Proof attempts with SMT induction and with the equivalence checker ended undecided. |
 | Message model run time | The runs of `make model` check 5.0 and 7.2 million states in 225 s and 160 s and the pipeline model in 48 s, measured under a load of 9 to 25, not on an idle machine. The three-transaction run covers an ordered connection only (`doc/protocol_model.rst`). |
-| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.9% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). The unordered figure of `perf_loss_small` counts four resends as RTO expiries by the testbench's timing rule while ST_RTO reads 3. Under the coverage run's shorter traffic the loss cases missed 99% without an RTO on earlier RTL and are not run there. |
+| Thin margins | Some figures sit close to their targets: the small build's ordered goodput with drops (90.5% against 90%) and the wait of `resend_wait_4k` (4,707 cycles against 4,714). Under the coverage run's shorter traffic the loss cases missed 99% without an RTO on earlier RTL and are not run there. |
 | Long cases | `perf_loss_large` and `perf_loss_small` take about 10 and 5 minutes of simulation. |
